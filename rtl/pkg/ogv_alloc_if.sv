@@ -5,11 +5,11 @@
 // Handshake: commit drives ready (queue not full) and the tag the next
 //            allocation receives; the entry is allocated when valid and ready.
 interface ogv_alloc_if;
-  logic           valid;
-  logic           ready;
-  ogv_pkg::tag_t  tag;     // tag of the next allocation (from commit)
-  ogv_pkg::uop_t  uop;     // uop.tag equals tag
+  logic          valid;
+  logic          ready;
+  ogv_pkg::tag_t tag;  // tag of the next allocation (from commit)
+  ogv_pkg::uop_t uop;  // uop.tag equals tag
 
-  modport issue  (output valid, output uop, input ready, input tag);
-  modport commit (input valid, input uop, output ready, output tag);
+  modport issue(output valid, output uop, input ready, input tag);
+  modport commit(input valid, input uop, output ready, output tag);
 endinterface

@@ -7,6 +7,6 @@ interface ogv_cpl_if;
   logic          valid;
   ogv_pkg::cpl_t cpl;
 
-  modport unit   (output valid, output cpl);
-  modport commit (input valid, input cpl);
+  modport unit(output valid, output cpl);
+  modport commit(input valid, input cpl);
 endinterface

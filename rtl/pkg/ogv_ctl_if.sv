@@ -8,23 +8,32 @@
 //            instruction, at most one per cycle.
 interface ogv_ctl_if;
   // commit -> units
-  logic           commit_valid;   // the instruction with commit_tag committed
+  logic           commit_valid;  // the instruction with commit_tag committed
   ogv_pkg::tag_t  commit_tag;
-  logic           flush;          // kill all uncommitted work (pulse)
-  logic           trapped;        // unit is trapped until a clear-trap commits
-  logic           vcfg_valid;     // a configuration command committed (pulse)
-  ogv_pkg::vcfg_t vcfg;           // committed vector configuration after it
+  logic           flush;  // kill all uncommitted work (pulse)
+  logic           trapped;  // unit is trapped until a clear-trap commits
+  logic           vcfg_valid;  // a configuration command committed (pulse)
+  ogv_pkg::vcfg_t vcfg;  // committed vector configuration after it
   // units -> commit
-  logic           lsu_wr_idle;    // no committed store waits for AXI or B
-  logic           units_idle;     // no instruction in any unit
+  logic           lsu_wr_idle;  // no committed store waits for AXI or B
+  logic           units_idle;  // no instruction in any unit
 
-  modport commit (
-    output commit_valid, output commit_tag, output flush, output trapped,
-    output vcfg_valid, output vcfg,
-    input lsu_wr_idle, input units_idle
+  modport commit(
+      output commit_valid,
+      output commit_tag,
+      output flush,
+      output trapped,
+      output vcfg_valid,
+      output vcfg,
+      input lsu_wr_idle,
+      input units_idle
   );
-  modport unit (
-    input commit_valid, input commit_tag, input flush, input trapped,
-    input vcfg_valid, input vcfg
+  modport unit(
+      input commit_valid,
+      input commit_tag,
+      input flush,
+      input trapped,
+      input vcfg_valid,
+      input vcfg
   );
 endinterface

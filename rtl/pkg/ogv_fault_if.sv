@@ -7,6 +7,6 @@ interface ogv_fault_if;
   logic                 valid;
   ogv_pkg::fault_info_t info;
 
-  modport src (output valid, output info);
-  modport dst (input valid, input info);
+  modport src(output valid, output info);
+  modport dst(input valid, input info);
 endinterface

@@ -5,17 +5,17 @@
 // Latency  : valid in the cycle named by the producing pipe's stage map.
 // Handshake: valid only (broadcast).
 interface ogv_fwd_if #(
-  parameter ogv_pkg::cfg_t CFG = ogv_pkg::CFG_EDGE
+    parameter ogv_pkg::cfg_t CFG = ogv_pkg::CFG_EDGE
 );
   localparam int unsigned BW = ogv_pkg::beat_w(CFG);
   localparam int unsigned NL = CFG.nlanes;
 
-  logic                valid;
-  ogv_pkg::slot_t      slot;
-  logic                par;
-  logic [BW-1:0]       data;
-  logic [NL-1:0]       lane_we;
+  logic                    valid;
+  ogv_pkg::slot_t          slot;
+  logic                    par;
+  logic           [BW-1:0] data;
+  logic           [NL-1:0] lane_we;
 
-  modport src (output valid, output slot, output par, output data, output lane_we);
-  modport dst (input valid, input slot, input par, input data, input lane_we);
+  modport src(output valid, output slot, output par, output data, output lane_we);
+  modport dst(input valid, input slot, input par, input data, input lane_we);
 endinterface

@@ -31,44 +31,44 @@ package ogv_pkg;
 
   // Edge-inference (main) configuration.
   localparam cfg_t CFG_EDGE = '{
-    nlanes:      4,
-    nfma:        2,
-    vlen:        512,
-    cmdq_depth:  16,
-    cq_depth:    16,
-    nrd_out:     16,
-    nwr_out:     8,
-    nmpu:        8,
-    nbank:       2,
-    nread_fma:   3,
-    uq_depth:    4,
-    hb_depth:    64,
-    ldb_depth:   128,
-    stb_depth:   64,
-    force_macro: 0
+      nlanes: 4,
+      nfma: 2,
+      vlen: 512,
+      cmdq_depth: 16,
+      cq_depth: 16,
+      nrd_out: 16,
+      nwr_out: 8,
+      nmpu: 8,
+      nbank: 2,
+      nread_fma: 3,
+      uq_depth: 4,
+      hb_depth: 64,
+      ldb_depth: 128,
+      stb_depth: 64,
+      force_macro: 0
   };
 
   // Safety-monitor configuration.
   localparam cfg_t CFG_SAFETY = '{
-    nlanes:      1,
-    nfma:        1,
-    vlen:        128,
-    cmdq_depth:  4,
-    cq_depth:    4,
-    nrd_out:     4,
-    nwr_out:     2,
-    nmpu:        2,
-    nbank:       2,
-    nread_fma:   3,
-    uq_depth:    2,
-    hb_depth:    32,
-    ldb_depth:   32,
-    stb_depth:   16,
-    force_macro: 1
+      nlanes: 1,
+      nfma: 1,
+      vlen: 128,
+      cmdq_depth: 4,
+      cq_depth: 4,
+      nrd_out: 4,
+      nwr_out: 2,
+      nmpu: 2,
+      nbank: 2,
+      nread_fma: 3,
+      uq_depth: 2,
+      hb_depth: 32,
+      ldb_depth: 32,
+      stb_depth: 16,
+      force_macro: 1
   };
 
   // Top-level selector (a plain integer so that every tool can set it with -G).
-  localparam int unsigned CONFIG_EDGE   = 0;
+  localparam int unsigned CONFIG_EDGE = 0;
   localparam int unsigned CONFIG_SAFETY = 1;
 
   function automatic cfg_t cfg_select(int unsigned config_id);
@@ -78,44 +78,44 @@ package ogv_pkg;
   // ---------------------------------------------------------------------------
   // Fixed geometry and maxima (record widths do not depend on the configuration)
   // ---------------------------------------------------------------------------
-  localparam int unsigned LANE_W        = 64;            // bits per lane word
-  localparam int unsigned ECC_W         = 8;             // SECDED check bits per lane word
-  localparam int unsigned LANE_ECC_W    = LANE_W + ECC_W;
-  localparam int unsigned NVREG         = 32;            // architectural vector registers
-  localparam int unsigned VREG_W        = 5;
-  localparam int unsigned MAX_LANES     = 8;
-  localparam int unsigned MAX_BPR       = 4;             // beats per register, maximum
-  localparam int unsigned MAX_LMUL      = 8;
-  localparam int unsigned MAX_GRP_BEATS = MAX_LMUL * MAX_BPR;   // beats in a register group
-  localparam int unsigned GRP_BEAT_W    = $clog2(MAX_GRP_BEATS + 1);
-  localparam int unsigned SLOT_W        = $clog2(NVREG * MAX_BPR);  // register beat index
-  localparam int unsigned VL_W          = 12;            // VL up to 2048
-  localparam int unsigned ELEM_IDX_W    = 16;            // element index in reports
-  localparam int unsigned MAX_CQ        = 16;
-  localparam int unsigned TAG_IDX_W     = $clog2(MAX_CQ);
-  localparam int unsigned HOST_TAG_W    = 16;
-  localparam int unsigned SEQ_W         = 16;
+  localparam int unsigned LANE_W = 64;  // bits per lane word
+  localparam int unsigned ECC_W = 8;  // SECDED check bits per lane word
+  localparam int unsigned LANE_ECC_W = LANE_W + ECC_W;
+  localparam int unsigned NVREG = 32;  // architectural vector registers
+  localparam int unsigned VREG_W = 5;
+  localparam int unsigned MAX_LANES = 8;
+  localparam int unsigned MAX_BPR = 4;  // beats per register, maximum
+  localparam int unsigned MAX_LMUL = 8;
+  localparam int unsigned MAX_GRP_BEATS = MAX_LMUL * MAX_BPR;  // beats in a register group
+  localparam int unsigned GRP_BEAT_W = $clog2(MAX_GRP_BEATS + 1);
+  localparam int unsigned SLOT_W = $clog2(NVREG * MAX_BPR);  // register beat index
+  localparam int unsigned VL_W = 12;  // VL up to 2048
+  localparam int unsigned ELEM_IDX_W = 16;  // element index in reports
+  localparam int unsigned MAX_CQ = 16;
+  localparam int unsigned TAG_IDX_W = $clog2(MAX_CQ);
+  localparam int unsigned HOST_TAG_W = 16;
+  localparam int unsigned SEQ_W = 16;
 
   // AXI widths. Data width is 64 x nlanes (see axi_data_w()).
-  localparam int unsigned AXI_ADDR_W    = 32;
-  localparam int unsigned AXI_ID_W      = 4;
-  localparam int unsigned AXI_MAX_BURST = 8;             // beats per burst
-  localparam int unsigned AXIL_ADDR_W   = 12;
-  localparam int unsigned AXIL_DATA_W   = 32;
-  localparam int unsigned CMD_W         = 64;            // s_cmd TDATA
-  localparam int unsigned RSP_W         = 128;           // m_rsp TDATA
+  localparam int unsigned AXI_ADDR_W = 32;
+  localparam int unsigned AXI_ID_W = 4;
+  localparam int unsigned AXI_MAX_BURST = 8;  // beats per burst
+  localparam int unsigned AXIL_ADDR_W = 12;
+  localparam int unsigned AXIL_DATA_W = 32;
+  localparam int unsigned CMD_W = 64;  // s_cmd TDATA
+  localparam int unsigned RSP_W = 128;  // m_rsp TDATA
 
   // Derived geometry of a configuration.
   function automatic int unsigned beat_w(cfg_t c);
     return LANE_W * c.nlanes;
   endfunction
-  function automatic int unsigned bpr(cfg_t c);          // beats per register
+  function automatic int unsigned bpr(cfg_t c);  // beats per register
     return c.vlen / (LANE_W * c.nlanes);
   endfunction
-  function automatic int unsigned nslot(cfg_t c);        // register beats in the VRF
+  function automatic int unsigned nslot(cfg_t c);  // register beats in the VRF
     return NVREG * bpr(c);
   endfunction
-  function automatic int unsigned bank_depth(cfg_t c);   // words per bank per lane
+  function automatic int unsigned bank_depth(cfg_t c);  // words per bank per lane
     return nslot(c) / c.nbank;
   endfunction
   function automatic int unsigned axi_data_w(cfg_t c);
@@ -172,7 +172,7 @@ package ogv_pkg;
 
   // Selected element width (vector configuration).
   typedef enum logic [1:0] {
-    SEW_8  = 2'd0,   // reserved in the first release (illegal)
+    SEW_8  = 2'd0,  // reserved in the first release (illegal)
     SEW_16 = 2'd1,
     SEW_32 = 2'd2,
     SEW_64 = 2'd3
@@ -188,21 +188,21 @@ package ogv_pkg;
 
   // IEEE 754 rounding modes; RM_DYN in a command selects the dynamic mode.
   typedef enum logic [2:0] {
-    RM_RNE = 3'd0,   // to nearest, ties to even
-    RM_RTZ = 3'd1,   // toward zero
-    RM_RDN = 3'd2,   // toward negative infinity
-    RM_RUP = 3'd3,   // toward positive infinity
-    RM_RMM = 3'd4,   // to nearest, ties away from zero
-    RM_DYN = 3'd7    // command field only: use the dynamic rounding mode
+    RM_RNE = 3'd0,  // to nearest, ties to even
+    RM_RTZ = 3'd1,  // toward zero
+    RM_RDN = 3'd2,  // toward negative infinity
+    RM_RUP = 3'd3,  // toward positive infinity
+    RM_RMM = 3'd4,  // to nearest, ties away from zero
+    RM_DYN = 3'd7   // command field only: use the dynamic rounding mode
   } rm_e;
 
   // Floating-point exception flags, one bit each (flags_t bit positions).
-  localparam int unsigned FLAG_NX = 0;   // inexact
-  localparam int unsigned FLAG_UF = 1;   // underflow
-  localparam int unsigned FLAG_OF = 2;   // overflow
-  localparam int unsigned FLAG_DZ = 3;   // divide by zero
-  localparam int unsigned FLAG_NV = 4;   // invalid operation
-  localparam int unsigned NFLAGS  = 5;
+  localparam int unsigned FLAG_NX = 0;  // inexact
+  localparam int unsigned FLAG_UF = 1;  // underflow
+  localparam int unsigned FLAG_OF = 2;  // overflow
+  localparam int unsigned FLAG_DZ = 3;  // divide by zero
+  localparam int unsigned FLAG_NV = 4;  // invalid operation
+  localparam int unsigned NFLAGS = 5;
   typedef logic [NFLAGS-1:0] flags_t;
 
   // Per-beat operation of an FMA lane. The pipe maps the command function onto
@@ -251,31 +251,31 @@ package ogv_pkg;
   // Command word (64 bits, first beat of a command frame)
   // ---------------------------------------------------------------------------
   // Common fields (all classes)
-  localparam int unsigned CMD_CLASS_LSB  = 0;   // [3:0]
-  localparam int unsigned CMD_CLASS_W    = 4;
-  localparam int unsigned CMD_FUNCT_LSB  = 4;   // [9:4]
-  localparam int unsigned CMD_FUNCT_W    = 6;
-  localparam int unsigned CMD_SUPPRESS   = 32;  // suppress the OK response
-  localparam int unsigned CMD_IRQ        = 33;  // completion interrupt when it commits
-  localparam int unsigned CMD_HTAG_LSB   = 48;  // [63:48] host tag, echoed
+  localparam int unsigned CMD_CLASS_LSB = 0;  // [3:0]
+  localparam int unsigned CMD_CLASS_W = 4;
+  localparam int unsigned CMD_FUNCT_LSB = 4;  // [9:4]
+  localparam int unsigned CMD_FUNCT_W = 6;
+  localparam int unsigned CMD_SUPPRESS = 32;  // suppress the OK response
+  localparam int unsigned CMD_IRQ = 33;  // completion interrupt when it commits
+  localparam int unsigned CMD_HTAG_LSB = 48;  // [63:48] host tag, echoed
   // Vector classes (FMA, DIV, MISC, LOAD, STORE)
-  localparam int unsigned CMD_VD_LSB     = 10;  // [14:10] destination (store: data source)
-  localparam int unsigned CMD_VS1_LSB    = 15;  // [19:15]
-  localparam int unsigned CMD_VS2_LSB    = 20;  // [24:20]
-  localparam int unsigned CMD_RM_LSB     = 25;  // [27:25] rm_e
-  localparam int unsigned CMD_FMT_LSB    = 28;  // [29:28] fp_fmt_e
-  localparam int unsigned CMD_VSCALAR    = 30;  // vs1 replaced by the scalar beat
-  localparam int unsigned CMD_WIDEN      = 31;  // widening 16-bit -> FP32
-  localparam int unsigned CMD_DTYPE_LSB  = 34;  // [36:34] MISC convert: destination type
-  localparam int unsigned CMD_STYPE_LSB  = 37;  // [39:37] MISC convert: source type
-  localparam int unsigned CMD_RSVD_LSB   = 40;  // [47:40] reserved, must be zero
-  localparam int unsigned CMD_RSVD_W     = 8;
+  localparam int unsigned CMD_VD_LSB = 10;  // [14:10] destination (store: data source)
+  localparam int unsigned CMD_VS1_LSB = 15;  // [19:15]
+  localparam int unsigned CMD_VS2_LSB = 20;  // [24:20]
+  localparam int unsigned CMD_RM_LSB = 25;  // [27:25] rm_e
+  localparam int unsigned CMD_FMT_LSB = 28;  // [29:28] fp_fmt_e
+  localparam int unsigned CMD_VSCALAR = 30;  // vs1 replaced by the scalar beat
+  localparam int unsigned CMD_WIDEN = 31;  // widening 16-bit -> FP32
+  localparam int unsigned CMD_DTYPE_LSB = 34;  // [36:34] MISC convert: destination type
+  localparam int unsigned CMD_STYPE_LSB = 37;  // [39:37] MISC convert: source type
+  localparam int unsigned CMD_RSVD_LSB = 40;  // [47:40] reserved, must be zero
+  localparam int unsigned CMD_RSVD_W = 8;
   // Configuration class
-  localparam int unsigned CMD_SEW_LSB    = 10;  // SETVL [11:10] sew_e
-  localparam int unsigned CMD_LMUL_LSB   = 12;  // SETVL [13:12] lmul_e
-  localparam int unsigned CMD_AVL_LSB    = 16;  // SETVL [31:16] application vector length
-  localparam int unsigned CMD_AVL_W      = 16;
-  localparam int unsigned CMD_SETRM_LSB  = 10;  // SETRM [12:10] rm_e (RM_DYN illegal)
+  localparam int unsigned CMD_SEW_LSB = 10;  // SETVL [11:10] sew_e
+  localparam int unsigned CMD_LMUL_LSB = 12;  // SETVL [13:12] lmul_e
+  localparam int unsigned CMD_AVL_LSB = 16;  // SETVL [31:16] application vector length
+  localparam int unsigned CMD_AVL_W = 16;
+  localparam int unsigned CMD_SETRM_LSB = 10;  // SETRM [12:10] rm_e (RM_DYN illegal)
   localparam int unsigned CMD_TRAPEN_LSB = 10;  // SETTRAP [14:10] flags_t of enabled traps
 
   typedef enum logic [3:0] {
@@ -289,72 +289,72 @@ package ogv_pkg;
 
   // Configuration functions (executed by the command front end, in order).
   typedef enum logic [5:0] {
-    CFG_SETVL    = 6'd0,   // grant VL = min(AVL, VLMAX); response returns it
-    CFG_SETRM    = 6'd1,   // set the dynamic rounding mode
-    CFG_SETTRAP  = 6'd2,   // set the trap enables
-    CFG_CLRTRAP  = 6'd3,   // leave the trapped state
-    CFG_FENCE    = 6'd4,   // completes after all older work, store responses included
-    CFG_GETFLAGS = 6'd5,   // response returns the accrued flags
-    CFG_CLRFLAGS = 6'd6    // clear the accrued flags
+    CFG_SETVL    = 6'd0,  // grant VL = min(AVL, VLMAX); response returns it
+    CFG_SETRM    = 6'd1,  // set the dynamic rounding mode
+    CFG_SETTRAP  = 6'd2,  // set the trap enables
+    CFG_CLRTRAP  = 6'd3,  // leave the trapped state
+    CFG_FENCE    = 6'd4,  // completes after all older work, store responses included
+    CFG_GETFLAGS = 6'd5,  // response returns the accrued flags
+    CFG_CLRFLAGS = 6'd6   // clear the accrued flags
   } cfg_funct_e;
 
   // FMA-pipe functions. a = vs1 (or the scalar), b = vs2, d = vd.
   typedef enum logic [5:0] {
-    FMA_ADD    = 6'd0,    // d = b + a
-    FMA_SUB    = 6'd1,    // d = b - a
-    FMA_RSUB   = 6'd2,    // d = a - b
-    FMA_MUL    = 6'd3,    // d = b * a
-    FMA_MACC   = 6'd4,    // d = +(a * b) + d
-    FMA_NMACC  = 6'd5,    // d = -(a * b) - d
-    FMA_MSAC   = 6'd6,    // d = +(a * b) - d
-    FMA_NMSAC  = 6'd7,    // d = -(a * b) + d
-    FMA_MADD   = 6'd8,    // d = +(a * d) + b
-    FMA_NMADD  = 6'd9,    // d = -(a * d) - b
-    FMA_MSUB   = 6'd10,   // d = +(a * d) - b
-    FMA_NMSUB  = 6'd11    // d = -(a * d) + b
+    FMA_ADD   = 6'd0,   // d = b + a
+    FMA_SUB   = 6'd1,   // d = b - a
+    FMA_RSUB  = 6'd2,   // d = a - b
+    FMA_MUL   = 6'd3,   // d = b * a
+    FMA_MACC  = 6'd4,   // d = +(a * b) + d
+    FMA_NMACC = 6'd5,   // d = -(a * b) - d
+    FMA_MSAC  = 6'd6,   // d = +(a * b) - d
+    FMA_NMSAC = 6'd7,   // d = -(a * b) + d
+    FMA_MADD  = 6'd8,   // d = +(a * d) + b
+    FMA_NMADD = 6'd9,   // d = -(a * d) - b
+    FMA_MSUB  = 6'd10,  // d = +(a * d) - b
+    FMA_NMSUB = 6'd11   // d = -(a * d) + b
   } fma_funct_e;
 
   // Divide/square-root functions.
   typedef enum logic [5:0] {
-    DIV_DIV  = 6'd0,   // d = b / a
-    DIV_RDIV = 6'd1,   // d = a / b
-    DIV_SQRT = 6'd2    // d = sqrt(b)
+    DIV_DIV  = 6'd0,  // d = b / a
+    DIV_RDIV = 6'd1,  // d = a / b
+    DIV_SQRT = 6'd2   // d = sqrt(b)
   } div_funct_e;
 
   // Misc/convert functions.
   typedef enum logic [5:0] {
-    MISC_MIN     = 6'd0,   // d = minimumNumber(b, a)
-    MISC_MAX     = 6'd1,   // d = maximumNumber(b, a)
-    MISC_SGNJ    = 6'd2,   // d = |b| with sign of a
-    MISC_SGNJN   = 6'd3,   // d = |b| with inverted sign of a
-    MISC_SGNJX   = 6'd4,   // d = b with sign(b) xor sign(a)
-    MISC_FEQ     = 6'd5,   // d = all ones if b == a else zero (quiet)
-    MISC_FLT     = 6'd6,   // d = all ones if b < a else zero (signaling)
-    MISC_FLE     = 6'd7,   // d = all ones if b <= a else zero (signaling)
-    MISC_CLASS   = 6'd8,   // d = 10-bit class mask of b, zero extended
-    MISC_MVVF    = 6'd9,   // d = scalar broadcast
-    MISC_MVVV    = 6'd10,  // d = b
-    MISC_MVFS    = 6'd11,  // response result = element 0 of b
-    MISC_CVT     = 6'd12   // d = convert(b) from STYPE to DTYPE, through the rounder
+    MISC_MIN   = 6'd0,   // d = minimumNumber(b, a)
+    MISC_MAX   = 6'd1,   // d = maximumNumber(b, a)
+    MISC_SGNJ  = 6'd2,   // d = |b| with sign of a
+    MISC_SGNJN = 6'd3,   // d = |b| with inverted sign of a
+    MISC_SGNJX = 6'd4,   // d = b with sign(b) xor sign(a)
+    MISC_FEQ   = 6'd5,   // d = all ones if b == a else zero (quiet)
+    MISC_FLT   = 6'd6,   // d = all ones if b < a else zero (signaling)
+    MISC_FLE   = 6'd7,   // d = all ones if b <= a else zero (signaling)
+    MISC_CLASS = 6'd8,   // d = 10-bit class mask of b, zero extended
+    MISC_MVVF  = 6'd9,   // d = scalar broadcast
+    MISC_MVVV  = 6'd10,  // d = b
+    MISC_MVFS  = 6'd11,  // response result = element 0 of b
+    MISC_CVT   = 6'd12   // d = convert(b) from STYPE to DTYPE, through the rounder
   } misc_funct_e;
 
   // Load and store functions.
   typedef enum logic [5:0] {
-    LS_UNIT    = 6'd0,   // unit stride; scalar beat: base address
-    LS_STRIDED = 6'd1,   // scalar beats: base address, byte stride
-    LS_INDEXED = 6'd2    // scalar beat: base address; vs2 holds byte offsets
+    LS_UNIT    = 6'd0,  // unit stride; scalar beat: base address
+    LS_STRIDED = 6'd1,  // scalar beats: base address, byte stride
+    LS_INDEXED = 6'd2   // scalar beat: base address; vs2 holds byte offsets
   } ls_funct_e;
 
   // ---------------------------------------------------------------------------
   // Response word (128 bits, one beat per command)
   // ---------------------------------------------------------------------------
-  localparam int unsigned RSP_STATUS_LSB = 0;    // [2:0]   rsp_status_e
-  localparam int unsigned RSP_FLAGS_LSB  = 3;    // [7:3]   flags_t of this command
-  localparam int unsigned RSP_CAUSE_LSB  = 8;    // [11:8]  cause_e
-  localparam int unsigned RSP_HTAG_LSB   = 16;   // [31:16] host tag
-  localparam int unsigned RSP_ELEM_LSB   = 32;   // [47:32] lowest faulting element index
-  localparam int unsigned RSP_SEQ_LSB    = 48;   // [63:48] command sequence number
-  localparam int unsigned RSP_RESULT_LSB = 64;   // [127:64] granted VL or scalar result
+  localparam int unsigned RSP_STATUS_LSB = 0;  // [2:0]   rsp_status_e
+  localparam int unsigned RSP_FLAGS_LSB = 3;  // [7:3]   flags_t of this command
+  localparam int unsigned RSP_CAUSE_LSB = 8;  // [11:8]  cause_e
+  localparam int unsigned RSP_HTAG_LSB = 16;  // [31:16] host tag
+  localparam int unsigned RSP_ELEM_LSB = 32;  // [47:32] lowest faulting element index
+  localparam int unsigned RSP_SEQ_LSB = 48;  // [63:48] command sequence number
+  localparam int unsigned RSP_RESULT_LSB = 64;  // [127:64] granted VL or scalar result
 
   typedef enum logic [2:0] {
     ST_OK        = 3'd0,
@@ -365,21 +365,21 @@ package ogv_pkg;
   } rsp_status_e;
 
   typedef enum logic [3:0] {
-    CAUSE_NONE        = 4'd0,
-    CAUSE_ILLEGAL     = 4'd1,   // malformed or unsupported command
-    CAUSE_FP          = 4'd2,   // FP exception with its trap enabled
-    CAUSE_LOAD_PERM   = 4'd3,   // MPU: no read permission
-    CAUSE_STORE_PERM  = 4'd4,   // MPU: no write permission
-    CAUSE_MISALIGNED  = 4'd5,   // element address not aligned to the element width
-    CAUSE_LOAD_SLVERR = 4'd6,
-    CAUSE_LOAD_DECERR = 4'd7,
-    CAUSE_STORE_SLVERR = 4'd8,  // BUS_ERROR responses
+    CAUSE_NONE         = 4'd0,
+    CAUSE_ILLEGAL      = 4'd1,   // malformed or unsupported command
+    CAUSE_FP           = 4'd2,   // FP exception with its trap enabled
+    CAUSE_LOAD_PERM    = 4'd3,   // MPU: no read permission
+    CAUSE_STORE_PERM   = 4'd4,   // MPU: no write permission
+    CAUSE_MISALIGNED   = 4'd5,   // element address not aligned to the element width
+    CAUSE_LOAD_SLVERR  = 4'd6,
+    CAUSE_LOAD_DECERR  = 4'd7,
+    CAUSE_STORE_SLVERR = 4'd8,   // BUS_ERROR responses
     CAUSE_STORE_DECERR = 4'd9,
-    CAUSE_ECC_UE      = 4'd10,  // machine check: uncorrectable VRF error
-    CAUSE_RESIDUE     = 4'd11,  // machine check: residue mismatch
-    CAUSE_WATCHDOG    = 4'd12,  // machine check: command watchdog
-    CAUSE_AXI_TIMEOUT = 4'd13,  // machine check: AXI transaction timeout
-    CAUSE_LANE_CMP    = 4'd14   // machine check: lane-compare mismatch
+    CAUSE_ECC_UE       = 4'd10,  // machine check: uncorrectable VRF error
+    CAUSE_RESIDUE      = 4'd11,  // machine check: residue mismatch
+    CAUSE_WATCHDOG     = 4'd12,  // machine check: command watchdog
+    CAUSE_AXI_TIMEOUT  = 4'd13,  // machine check: AXI transaction timeout
+    CAUSE_LANE_CMP     = 4'd14   // machine check: lane-compare mismatch
   } cause_e;
 
   // ---------------------------------------------------------------------------
@@ -404,23 +404,23 @@ package ogv_pkg;
 
   // Residue-checked base blocks (position in a fault report's block field).
   typedef enum logic [3:0] {
-    BLK_FORMAT  = 4'd0,
-    BLK_ALIGN   = 4'd1,
-    BLK_MUL     = 4'd2,
-    BLK_ADD     = 4'd3,
-    BLK_NORM    = 4'd4,
-    BLK_ROUND   = 4'd5,
-    BLK_DIV     = 4'd6,
-    BLK_CVT     = 4'd7
+    BLK_FORMAT = 4'd0,
+    BLK_ALIGN  = 4'd1,
+    BLK_MUL    = 4'd2,
+    BLK_ADD    = 4'd3,
+    BLK_NORM   = 4'd4,
+    BLK_ROUND  = 4'd5,
+    BLK_DIV    = 4'd6,
+    BLK_CVT    = 4'd7
   } res_block_e;
   localparam int unsigned RESIDUE_MOD = 15;
-  localparam int unsigned RESIDUE_W   = 4;
+  localparam int unsigned RESIDUE_W = 4;
 
   // ---------------------------------------------------------------------------
   // Execution units and tags
   // ---------------------------------------------------------------------------
   typedef enum logic [2:0] {
-    UNIT_NONE  = 3'd0,   // completes at issue (configuration, FLUSHED, ILLEGAL)
+    UNIT_NONE  = 3'd0,  // completes at issue (configuration, FLUSHED, ILLEGAL)
     UNIT_FMA   = 3'd1,
     UNIT_DIV   = 3'd2,
     UNIT_MISC  = 3'd3,
@@ -439,8 +439,8 @@ package ogv_pkg;
     return (a.wrap == b.wrap) ? (a.idx < b.idx) : (a.idx > b.idx);
   endfunction
 
-  typedef logic [SLOT_W-1:0]         slot_t;
-  typedef logic [MAX_GRP_BEATS-1:0]  grp_par_t;   // per-beat generation parity of a group
+  typedef logic [SLOT_W-1:0] slot_t;
+  typedef logic [MAX_GRP_BEATS-1:0] grp_par_t;  // per-beat generation parity of a group
 
   // ---------------------------------------------------------------------------
   // Micro-instruction (decoded by the front end, completed by issue)
@@ -496,12 +496,12 @@ package ogv_pkg;
   // ---------------------------------------------------------------------------
   typedef struct packed {
     tag_t                  tag;
-    flags_t                flags;       // OR of element flags
-    logic                  trap;        // precise trap (enabled FP flag, access fault)
-    logic                  mcheck;      // machine check
+    flags_t                flags;   // OR of element flags
+    logic                  trap;    // precise trap (enabled FP flag, access fault)
+    logic                  mcheck;  // machine check
     cause_e                cause;
-    logic [ELEM_IDX_W-1:0] elem;        // lowest faulting element index
-    logic [LANE_W-1:0]     result;      // scalar result where the command has one
+    logic [ELEM_IDX_W-1:0] elem;    // lowest faulting element index
+    logic [LANE_W-1:0]     result;  // scalar result where the command has one
   } cpl_t;
 
   // Asynchronous bus error (LSU -> commit), after a store committed.
@@ -523,63 +523,63 @@ package ogv_pkg;
 
   // Fault report (any checker -> safety manager).
   typedef struct packed {
-    fault_src_e  src;
-    logic [1:0]  pipe;     // FMA pipe, or 3 for divide/convert
-    logic [2:0]  lane;
-    res_block_e  block;
-    logic        sub;      // 32-bit sub-datapath (0 wide/low, 1 narrow/high)
+    fault_src_e src;
+    logic [1:0] pipe;   // FMA pipe, or 3 for divide/convert
+    logic [2:0] lane;
+    res_block_e block;
+    logic       sub;    // 32-bit sub-datapath (0 wide/low, 1 narrow/high)
   } fault_info_t;
 
   // ---------------------------------------------------------------------------
   // Register map (AXI4-Lite, 32-bit registers, byte addresses)
   // ---------------------------------------------------------------------------
-  localparam logic [AXIL_ADDR_W-1:0] REG_ID          = 12'h000;  // RO
-  localparam logic [AXIL_ADDR_W-1:0] REG_VERSION     = 12'h004;  // RO
-  localparam logic [AXIL_ADDR_W-1:0] REG_CFG0        = 12'h008;  // RO
-  localparam logic [AXIL_ADDR_W-1:0] REG_CFG1        = 12'h00C;  // RO
-  localparam logic [AXIL_ADDR_W-1:0] REG_CTRL        = 12'h010;  // RW
-  localparam logic [AXIL_ADDR_W-1:0] REG_STATUS      = 12'h014;  // RO
-  localparam logic [AXIL_ADDR_W-1:0] REG_IRQ_EN      = 12'h018;  // RW
-  localparam logic [AXIL_ADDR_W-1:0] REG_IRQ_STATUS  = 12'h01C;  // W1C
-  localparam logic [AXIL_ADDR_W-1:0] REG_WDOG_LIMIT  = 12'h020;  // RW, shadowed
+  localparam logic [AXIL_ADDR_W-1:0] REG_ID = 12'h000;  // RO
+  localparam logic [AXIL_ADDR_W-1:0] REG_VERSION = 12'h004;  // RO
+  localparam logic [AXIL_ADDR_W-1:0] REG_CFG0 = 12'h008;  // RO
+  localparam logic [AXIL_ADDR_W-1:0] REG_CFG1 = 12'h00C;  // RO
+  localparam logic [AXIL_ADDR_W-1:0] REG_CTRL = 12'h010;  // RW
+  localparam logic [AXIL_ADDR_W-1:0] REG_STATUS = 12'h014;  // RO
+  localparam logic [AXIL_ADDR_W-1:0] REG_IRQ_EN = 12'h018;  // RW
+  localparam logic [AXIL_ADDR_W-1:0] REG_IRQ_STATUS = 12'h01C;  // W1C
+  localparam logic [AXIL_ADDR_W-1:0] REG_WDOG_LIMIT = 12'h020;  // RW, shadowed
   localparam logic [AXIL_ADDR_W-1:0] REG_AXI_TIMEOUT = 12'h024;  // RW, shadowed
-  localparam logic [AXIL_ADDR_W-1:0] REG_AXI_ATTR    = 12'h028;  // RW, shadowed
+  localparam logic [AXIL_ADDR_W-1:0] REG_AXI_ATTR = 12'h028;  // RW, shadowed
   localparam logic [AXIL_ADDR_W-1:0] REG_PERF_CYCLES = 12'h040;  // RO
-  localparam logic [AXIL_ADDR_W-1:0] REG_PERF_CMDS   = 12'h044;  // RO
-  localparam logic [AXIL_ADDR_W-1:0] REG_PERF_FMA    = 12'h048;  // RO
+  localparam logic [AXIL_ADDR_W-1:0] REG_PERF_CMDS = 12'h044;  // RO
+  localparam logic [AXIL_ADDR_W-1:0] REG_PERF_FMA = 12'h048;  // RO
   localparam logic [AXIL_ADDR_W-1:0] REG_PERF_RBEATS = 12'h04C;  // RO
-  localparam logic [AXIL_ADDR_W-1:0] REG_PERF_STALL  = 12'h050;  // RO
-  localparam logic [AXIL_ADDR_W-1:0] REG_MPU_BASE0   = 12'h100;  // region i at +16*i
-  localparam int unsigned            MPU_STRIDE      = 16;       // BASE +0, LIMIT +4, ATTR +8
-  localparam logic [AXIL_ADDR_W-1:0] REG_SAF_SYND    = 12'h200;  // W1C
-  localparam logic [AXIL_ADDR_W-1:0] REG_SAF_FIRST   = 12'h204;  // RO
-  localparam logic [AXIL_ADDR_W-1:0] REG_SAF_LEVEL   = 12'h208;  // RO
-  localparam logic [AXIL_ADDR_W-1:0] REG_SAF_INJECT  = 12'h20C;  // RW
-  localparam logic [AXIL_ADDR_W-1:0] REG_SAF_CNT0    = 12'h240;  // source i at +4*i
-  localparam logic [AXIL_ADDR_W-1:0] REG_LC_CTRL     = 12'h280;  // RW
-  localparam logic [AXIL_ADDR_W-1:0] REG_LC_STATUS   = 12'h284;  // RO
+  localparam logic [AXIL_ADDR_W-1:0] REG_PERF_STALL = 12'h050;  // RO
+  localparam logic [AXIL_ADDR_W-1:0] REG_MPU_BASE0 = 12'h100;  // region i at +16*i
+  localparam int unsigned MPU_STRIDE = 16;  // BASE +0, LIMIT +4, ATTR +8
+  localparam logic [AXIL_ADDR_W-1:0] REG_SAF_SYND = 12'h200;  // W1C
+  localparam logic [AXIL_ADDR_W-1:0] REG_SAF_FIRST = 12'h204;  // RO
+  localparam logic [AXIL_ADDR_W-1:0] REG_SAF_LEVEL = 12'h208;  // RO
+  localparam logic [AXIL_ADDR_W-1:0] REG_SAF_INJECT = 12'h20C;  // RW
+  localparam logic [AXIL_ADDR_W-1:0] REG_SAF_CNT0 = 12'h240;  // source i at +4*i
+  localparam logic [AXIL_ADDR_W-1:0] REG_LC_CTRL = 12'h280;  // RW
+  localparam logic [AXIL_ADDR_W-1:0] REG_LC_STATUS = 12'h284;  // RO
 
-  localparam logic [31:0] OGV_ID      = 32'h4F47_5646;  // "OGVF"
+  localparam logic [31:0] OGV_ID = 32'h4F47_5646;  // "OGVF"
   localparam logic [31:0] OGV_VERSION = 32'h0001_0000;  // 1.0.0
 
   // REG_CTRL bits
   localparam int unsigned CTRL_SHADOW_APPLY = 0;  // write 1: apply shadowed registers
   // REG_STATUS bits
-  localparam int unsigned STAT_IDLE         = 0;
-  localparam int unsigned STAT_TRAPPED      = 1;
-  localparam int unsigned STAT_SHADOW_PEND  = 2;
-  localparam int unsigned STAT_WATCHDOG     = 3;
-  localparam int unsigned STAT_AXI_TIMEOUT  = 4;
-  localparam int unsigned STAT_ECC_CE       = 5;
-  localparam int unsigned STAT_ECC_UE       = 6;
+  localparam int unsigned STAT_IDLE = 0;
+  localparam int unsigned STAT_TRAPPED = 1;
+  localparam int unsigned STAT_SHADOW_PEND = 2;
+  localparam int unsigned STAT_WATCHDOG = 3;
+  localparam int unsigned STAT_AXI_TIMEOUT = 4;
+  localparam int unsigned STAT_ECC_CE = 5;
+  localparam int unsigned STAT_ECC_UE = 6;
   // REG_IRQ_EN / REG_IRQ_STATUS bits
-  localparam int unsigned IRQ_DONE  = 0;
+  localparam int unsigned IRQ_DONE = 0;
   localparam int unsigned IRQ_FAULT = 1;
 
   // Configuration from the register block into the core domain.
   typedef struct packed {
-    logic [31:0] wdog_limit;     // cycles; 0 disables the watchdog
-    logic [31:0] axi_timeout;    // cycles; 0 disables the AXI timeout
+    logic [31:0] wdog_limit;   // cycles; 0 disables the watchdog
+    logic [31:0] axi_timeout;  // cycles; 0 disables the AXI timeout
     logic [3:0]  arcache;
     logic [3:0]  awcache;
     logic [2:0]  arprot;
@@ -588,11 +588,11 @@ package ogv_pkg;
 
   // MPU region (register block -> LSU), applied with the shadowed set.
   typedef struct packed {
-    logic [AXI_ADDR_W-1:0] base;    // first byte
-    logic [AXI_ADDR_W-1:0] limit;   // last byte (inclusive)
+    logic [AXI_ADDR_W-1:0] base;   // first byte
+    logic [AXI_ADDR_W-1:0] limit;  // last byte (inclusive)
     logic                  en;
-    logic                  rd;      // read permitted
-    logic                  wr;      // write permitted
+    logic                  rd;     // read permitted
+    logic                  wr;     // write permitted
   } mpu_region_t;
 
   // Status from the core domain to the register block.

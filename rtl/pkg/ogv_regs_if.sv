@@ -5,15 +5,15 @@
 //            shadow apply is pending (safe point); events are pulses.
 // Handshake: none beyond the safe-point rule.
 interface ogv_regs_if #(
-  parameter ogv_pkg::cfg_t CFG = ogv_pkg::CFG_EDGE
+    parameter ogv_pkg::cfg_t CFG = ogv_pkg::CFG_EDGE
 );
   // register block -> core
-  ogv_pkg::core_cfg_t                      cfg;
-  ogv_pkg::mpu_region_t [CFG.nmpu-1:0]     mpu;
+  ogv_pkg::core_cfg_t                   cfg;
+  ogv_pkg::mpu_region_t  [CFG.nmpu-1:0] mpu;
   // core -> register block
-  ogv_pkg::core_status_t                   status;
-  logic                                    done_evt;    // command with IRQ flag committed
+  ogv_pkg::core_status_t                status;
+  logic                                 done_evt;  // command with IRQ flag committed
 
-  modport regs (output cfg, output mpu, input status, input done_evt);
-  modport core (input cfg, input mpu, output status, output done_evt);
+  modport regs(output cfg, output mpu, input status, input done_evt);
+  modport core(input cfg, input mpu, output status, output done_evt);
 endinterface

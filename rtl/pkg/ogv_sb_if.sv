@@ -9,16 +9,16 @@
 // Latency  : state reflects events of earlier cycles.
 // Handshake: events are valid-only pulses, one per client per cycle.
 interface ogv_sb_if #(
-  parameter ogv_pkg::cfg_t CFG = ogv_pkg::CFG_EDGE
+    parameter ogv_pkg::cfg_t CFG = ogv_pkg::CFG_EDGE
 );
   localparam int unsigned NS = ogv_pkg::nslot(CFG);
 
-  logic [NS-1:0][1:0]  written;   // [slot][generation]
-  logic [NS-1:0][1:0]  rd_idle;   // [slot][generation]: no pending reader
-  logic                evt_valid; // client read (or, on the writeback port, wrote) a beat
-  ogv_pkg::slot_t      evt_slot;
-  logic                evt_par;
+  logic           [NS-1:0][1:0] written;  // [slot][generation]
+  logic           [NS-1:0][1:0] rd_idle;  // [slot][generation]: no pending reader
+  logic                         evt_valid;  // client read (or, on the writeback port, wrote) a beat
+  ogv_pkg::slot_t               evt_slot;
+  logic                         evt_par;
 
-  modport sb     (output written, output rd_idle, input evt_valid, input evt_slot, input evt_par);
-  modport client (input written, input rd_idle, output evt_valid, output evt_slot, output evt_par);
+  modport sb(output written, output rd_idle, input evt_valid, input evt_slot, input evt_par);
+  modport client(input written, input rd_idle, output evt_valid, output evt_slot, output evt_par);
 endinterface

@@ -8,18 +8,18 @@
 //            (the bank phase guarantees it); shared ports are arbitrated and
 //            the client holds req and slot until gnt.
 interface ogv_vrf_rd_if #(
-  parameter ogv_pkg::cfg_t CFG = ogv_pkg::CFG_EDGE
+    parameter ogv_pkg::cfg_t CFG = ogv_pkg::CFG_EDGE
 );
   localparam int unsigned BW = ogv_pkg::beat_w(CFG);
   localparam int unsigned NL = CFG.nlanes;
 
-  logic                req;
-  logic                gnt;
-  ogv_pkg::slot_t      slot;
-  logic [BW-1:0]       rdata;   // corrected data
-  logic [NL-1:0]       ce;      // lane word had a corrected single-bit error
-  logic [NL-1:0]       ue;      // lane word had an uncorrectable error
+  logic                    req;
+  logic                    gnt;
+  ogv_pkg::slot_t          slot;
+  logic           [BW-1:0] rdata;  // corrected data
+  logic           [NL-1:0] ce;  // lane word had a corrected single-bit error
+  logic           [NL-1:0] ue;  // lane word had an uncorrectable error
 
-  modport client (output req, output slot, input gnt, input rdata, input ce, input ue);
-  modport vrf    (input req, input slot, output gnt, output rdata, output ce, output ue);
+  modport client(output req, output slot, input gnt, input rdata, input ce, input ue);
+  modport vrf(input req, input slot, output gnt, output rdata, output ce, output ue);
 endinterface

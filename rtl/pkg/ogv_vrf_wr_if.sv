@@ -9,25 +9,27 @@
 //            and are granted in the cycle they present the beat; other writers
 //            hold req and the payload until gnt.
 interface ogv_vrf_wr_if #(
-  parameter ogv_pkg::cfg_t CFG = ogv_pkg::CFG_EDGE
+    parameter ogv_pkg::cfg_t CFG = ogv_pkg::CFG_EDGE
 );
   localparam int unsigned BW = ogv_pkg::beat_w(CFG);
   localparam int unsigned NL = CFG.nlanes;
 
-  logic                req;
-  logic                gnt;
-  ogv_pkg::slot_t      slot;
-  logic                par;
-  ogv_pkg::tag_t       tag;
-  logic [BW-1:0]       wdata;
-  logic [NL-1:0]       lane_we;
+  logic                    req;
+  logic                    gnt;
+  ogv_pkg::slot_t          slot;
+  logic                    par;
+  ogv_pkg::tag_t           tag;
+  logic           [BW-1:0] wdata;
+  logic           [NL-1:0] lane_we;
 
-  modport client (
-    output req, output slot, output par, output tag, output wdata, output lane_we,
-    input gnt
+  modport client(
+      output req,
+      output slot,
+      output par,
+      output tag,
+      output wdata,
+      output lane_we,
+      input gnt
   );
-  modport wb (
-    input req, input slot, input par, input tag, input wdata, input lane_we,
-    output gnt
-  );
+  modport wb(input req, input slot, input par, input tag, input wdata, input lane_we, output gnt);
 endinterface

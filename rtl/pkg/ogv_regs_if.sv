@@ -16,4 +16,6 @@ interface ogv_regs_if #(
 
   modport regs(output cfg, output mpu, input status, input done_evt);
   modport core(input cfg, input mpu, output status, output done_evt);
+  modport cmd(input cfg);  // front end: watchdog limit
+  modport lsu(input cfg, input mpu);  // AXI attributes, timeout, MPU regions
 endinterface

@@ -1,0 +1,291 @@
+Programming model
+=================
+
+This chapter is the contract between software and the block, and between the
+units of the block. The encodings are defined once, in ``rtl/pkg/ogv_pkg.sv``;
+this chapter gives their meaning. The reference model (``dv/model``) is written
+from this chapter.
+
+Terms
+-----
+
+Lane
+   A 64-bit slice of the datapath. The edge-inference configuration has four
+   lanes, the safety-monitor configuration one.
+Beat
+   One VRF access of all lanes, ``64 x NLANES`` bits; also one AXI data beat.
+Slot
+   One beat of one architectural register: slot ``s = reg x BPR + beat``,
+   where ``BPR = VLEN / (64 x NLANES)`` beats per register (2 in both shipped
+   configurations).
+Register group
+   ``LMUL`` consecutive registers starting at a register number that is a
+   multiple of ``LMUL``; an instruction operates on whole groups.
+SEW, VL, VLMAX
+   Selected element width (16, 32 or 64 bits), vector length, and
+   ``VLMAX = LMUL x VLEN / SEW``.
+
+Architectural state
+-------------------
+
+- 32 vector registers of ``VLEN`` bits (512 or 128). After reset every
+  register reads as all zeros: the writeback network clears the VRF (with
+  valid check bits) before the first command issues.
+- Vector configuration: ``VL`` (reset 0), ``SEW`` (reset 32), ``LMUL``
+  (reset 1).
+- Dynamic rounding mode (reset RNE) and trap enables (reset none).
+- Accrued flags NV, DZ, OF, UF, NX (reset none).
+- Trapped state (reset clear).
+
+Element layout
+--------------
+
+Layout is sequential: byte ``i`` of a register group is byte ``i`` of a
+unit-stride access of it, and lane ``l`` holds bytes ``[8l, 8l+8)`` of every
+beat. Element ``i`` of width ``SEW`` occupies bytes ``[i x SEW/8,
+(i+1) x SEW/8)`` of the group. A 64-bit lane word holds one FP64, two FP32 or
+four FP16/BF16 elements, lowest element in the least significant bits.
+
+An instruction touches beats ``0 .. ceil(VL x SEW / BEAT) - 1`` of each source
+group (widening destinations: ``ceil(VL x 32 / BEAT)``). Beats past that are
+not executed. Elements at index ``VL`` or above keep their old values
+(tail-undisturbed); a partial beat is merged with the old destination word
+before ECC encoding. There is no element masking in the first release.
+
+Command stream
+--------------
+
+A command is a frame on the ``s_cmd`` AXI4-Stream: one 64-bit command word,
+then 0 to 2 scalar beats, ``TLAST`` on the last beat. The number of scalar
+beats is fixed by the command:
+
+============================================== ===============================
+Command                                        Scalar beats
+============================================== ===============================
+configuration                                  none
+FMA, DIV (except SQRT), MISC MIN/MAX/SGNJ*/     one FP scalar when ``VSCALAR``
+FEQ/FLT/FLE                                    is set, else none
+MISC MVVF                                      one FP scalar
+other MISC, DIV SQRT                           none (``VSCALAR`` is illegal)
+LOAD/STORE unit stride, indexed                one base address
+LOAD/STORE strided                             base address, then byte stride
+============================================== ===============================
+
+An FP scalar is taken from the low ``SEW`` bits of its beat (16-bit scalars
+for widening operations); the other bits are ignored. A base address must fit
+in 32 bits (bits 63:32 zero). The stride is a signed 64-bit byte count.
+
+A frame whose ``TLAST`` comes early or late is malformed: the front end
+consumes beats up to and including ``TLAST`` and the command completes as an
+illegal command. The stream never hangs on a malformed frame.
+
+Command word
+------------
+
+Fields common to all classes:
+
+========= ======= ============================================================
+Bits      Field   Meaning
+========= ======= ============================================================
+3:0       CLASS   0 configuration, 1 FMA, 2 DIV, 3 MISC, 4 LOAD, 5 STORE
+9:4       FUNCT   function within the class (tables below)
+32        SUPP    suppress the OK response (never TRAP, MCHECK or FLUSHED)
+33        IRQ     raise the completion interrupt when the command commits
+47:40     --      reserved, must be zero
+63:48     HTAG    host tag, echoed in the response
+========= ======= ============================================================
+
+Vector classes (FMA, DIV, MISC, LOAD, STORE):
+
+========= ======= ============================================================
+Bits      Field   Meaning
+========= ======= ============================================================
+14:10     VD      destination group (STORE: the data source group)
+19:15     VS1     source ``a``
+24:20     VS2     source ``b`` (indexed access: byte offsets)
+27:25     RM      0 RNE, 1 RTZ, 2 RDN, 3 RUP, 4 RMM, 7 dynamic; 5, 6 illegal
+29:28     FMT     0 FP64, 1 FP32, 2 FP16, 3 BF16 (source format)
+30        VSCAL   ``a`` is the FP scalar beat, broadcast to every element
+31        WIDEN   widening: 16-bit sources, FP32 destination
+36:34     DTYPE   MISC CVT destination type
+39:37     STYPE   MISC CVT source type
+========= ======= ============================================================
+
+Element types for DTYPE/STYPE: 0 FP64, 1 FP32, 2 FP16, 3 BF16, 4 int32,
+5 uint32, 6 int64, 7 uint64.
+
+Configuration class:
+
+====== ========= ======================================================== =====
+FUNCT  Name      Effect                                                   Fields
+====== ========= ======================================================== =====
+0      SETVL     ``SEW``, ``LMUL`` set; ``VL = min(AVL, VLMAX)``;           SEW [11:10] (1 e16, 2 e32,
+                 the response result is the granted VL                    3 e64; 0 illegal), LMUL [13:12]
+                                                                          (0..3 = 1, 2, 4, 8), AVL [31:16]
+1      SETRM     dynamic rounding mode                                    RM [12:10], 0..4
+2      SETTRAP   trap enables (bit per flag)                              [14:10] = {NV, DZ, OF, UF, NX}
+3      CLRTRAP   leave the trapped state (no-op when not trapped)
+4      FENCE     completes when every older command has committed and
+                 every committed store has its write response
+5      GETFLAGS  the response result is the accrued flags of all older
+                 committed commands, ``{NV, DZ, OF, UF, NX}`` in bits 4:0
+6      CLRFLAGS  clear the accrued flags
+====== ========= ======================================================== =====
+
+In the configuration class bits 47:34 and all bits not named above between 10
+and 31 are reserved and must be zero.
+
+FMA class (``a`` = VS1 element or the scalar, ``b`` = VS2 element, ``d`` = VD
+element, one rounding per element):
+
+====== ====== ===========================  ====== ====== ===========================
+FUNCT  Name   Result                       FUNCT  Name   Result
+====== ====== ===========================  ====== ====== ===========================
+0      ADD    ``d = b + a``                6      MSAC   ``d = +(a x b) - d``
+1      SUB    ``d = b - a``                7      NMSAC  ``d = -(a x b) + d``
+2      RSUB   ``d = a - b``                8      MADD   ``d = +(a x d) + b``
+3      MUL    ``d = b x a``                9      NMADD  ``d = -(a x d) - b``
+4      MACC   ``d = +(a x b) + d``         10     MSUB   ``d = +(a x d) - b``
+5      NMACC  ``d = -(a x b) - d``         11     NMSUB  ``d = -(a x d) + b``
+====== ====== ===========================  ====== ====== ===========================
+
+Widening (WIDEN = 1) is legal for ADD, SUB, RSUB, MUL, MACC, NMACC, MSAC and
+NMSAC with FMT FP16 or BF16, ``SEW`` = 16 and ``LMUL`` at most 4: sources are
+16-bit groups of ``LMUL`` registers, the destination is an FP32 group of
+``2 x LMUL`` registers (VD aligned to ``2 x LMUL``) that must not overlap a
+source group; the 16-bit operands are converted exactly and the result is
+rounded once to FP32.
+
+DIV class: 0 DIV ``d = b / a``, 1 RDIV ``d = a / b``, 2 SQRT ``d = sqrt(b)``.
+
+MISC class: 0 MIN and 1 MAX (IEEE 754-2019 minimumNumber / maximumNumber:
+a quiet NaN operand loses, -0 < +0; NV on a signaling NaN), 2 SGNJ, 3 SGNJN,
+4 SGNJX (``b`` with the sign of ``a``, its inverse, or the exclusive or; no
+flags, NaNs not canonicalized), 5 FEQ (quiet), 6 FLT and 7 FLE (signaling):
+each element is all ones when ``b op a`` holds, else zero; 8 CLASS: a 10-bit
+class mask of ``b`` (bit 0 -inf, 1 negative normal, 2 negative subnormal,
+3 -0, 4 +0, 5 positive subnormal, 6 positive normal, 7 +inf, 8 signaling NaN,
+9 quiet NaN) zero-extended to ``SEW``; 9 MVVF: ``d`` = the scalar in every
+element; 10 MVVV: ``d = b``; 11 MVFS: the response result is element 0 of
+``b`` zero-extended to 64 bits; 12 CVT: convert ``b`` from STYPE to DTYPE.
+
+A convert reads elements of the source width and writes elements of the
+destination width; ``SEW`` is the source width and VL counts elements. The
+destination group is ``LMUL x dst_width / SEW`` registers (at least one;
+VD aligned to it). FP-to-FP conversions round once with the instruction's
+rounding mode (FP64 to FP16 may land in the subnormal range). FP-to-integer
+conversions round with the instruction's rounding mode and saturate: NaN and
+positive overflow give the largest value of the type, negative overflow the
+smallest (0 for unsigned), with NV; an inexact in-range result raises NX.
+
+LOAD and STORE classes: 0 unit stride (element ``i`` at ``base + i x
+SEW/8``, any byte-aligned base), 1 strided (``base + i x stride``), 2 indexed
+(``base + VS2[i]``, VS2 elements unsigned of width ``SEW``). Strided and
+indexed element addresses must be aligned to ``SEW/8`` bytes.
+
+Legality
+--------
+
+A command is illegal, and completes as TRAP with cause ILLEGAL, when: CLASS or
+FUNCT is not listed; a reserved field is non-zero; RM is 5 or 6, or SETRM
+names a mode above 4; FMT does not match ``SEW`` (FP64 needs 64, FP32 32,
+FP16 and BF16 16) or ``SEW`` is 8; a register group (VD, and VS1/VS2 where
+read) is not aligned to its group size; VSCALAR is set where the table above
+does not allow it; WIDEN is set outside the cases above; a base address has
+bits 63:32 set; the frame is malformed; or the command needs a unit this
+build does not contain (see the known-issues list).
+
+Instruction semantics, exceptions and traps
+-------------------------------------------
+
+Each element raises NV, DZ, OF, UF, NX per IEEE 754-2019 with these rules,
+which are Berkeley SoftFloat's RISC-V specialization:
+
+- NaN policy: every NaN result is the positive canonical quiet NaN of its
+  format (FP64 ``0x7FF8000000000000``, FP32 ``0x7FC00000``, FP16 ``0x7E00``,
+  BF16 ``0x7FC0``). NV is raised for any signaling NaN operand, for
+  ``inf x 0`` (also when the addend is a quiet NaN), and for ``inf - inf``.
+- Tininess is detected after rounding; UF is raised when the result is tiny
+  and inexact.
+- Subnormal operands and results are handled exactly; there is no flush to
+  zero.
+- An exact zero sum has the sign of IEEE 754: ``x + (-x)`` is +0, except in
+  RDN where it is -0.
+- Integer conversions saturate as described above.
+
+The instruction's flags are the OR over its active elements (index below VL).
+An instruction traps when an active element raises a flag whose trap is
+enabled: it reports cause FP, the lowest such element index, and its flags.
+Load and store faults (MPU permission, misaligned element, SLVERR or DECERR on
+a read) are precise traps reporting the lowest faulting element index; when a
+bus error and an MPU fault occur in one instruction the lower element index
+wins. For a read error the element is the lowest-indexed element with a byte
+in the failing AXI beat.
+
+Traps are taken at commit, in order. The trapping instruction's destination
+and the destinations of all younger instructions are restored, younger work is
+killed (stores not yet committed never reach AXI), the TRAP response is sent,
+and every younger command completes FLUSHED. The unit then stays trapped:
+every command until the next CLRTRAP completes FLUSHED (CLRTRAP itself
+completes OK). Accrued flags collect the flags of committed OK commands only.
+
+Machine checks (uncorrectable VRF error on an operand, residue mismatch,
+watchdog, AXI timeout, lane-compare mismatch) complete the affected
+instruction as MCHECK with its cause; its destination is unspecified (no
+rollback), younger work is flushed and the unit is trapped as above. Every
+machine check is also reported to the safety manager, exactly once.
+
+Memory
+------
+
+The MPU checks every element before its burst is issued: when at least one
+region is enabled, every byte of an element must lie in an enabled region
+(``base <= address <= limit``) that grants the access; otherwise the access
+faults (cause LOAD_PERM or STORE_PERM). With no region enabled every access is
+permitted. Stores write only the bytes of active elements (exact WSTRB).
+Stores reach AXI only after they commit; a write-response error then produces
+an extra BUS_ERROR response (host tag and sequence number of the store, cause
+STORE_SLVERR or STORE_DECERR), placed in the response stream after the
+store's own response; the memory contents written by that store are then
+unspecified. A load waits for every older store whose bytes overlap it and
+that has not received its write response.
+
+Responses
+---------
+
+Every command produces exactly one 128-bit response beat on ``m_rsp``, in
+program order, except an OK response with SUPP set. ``TLAST`` is high on every
+beat.
+
+========= ======= ============================================================
+Bits      Field   Meaning
+========= ======= ============================================================
+2:0       STATUS  0 OK, 1 TRAP, 2 MCHECK, 3 FLUSHED, 4 BUS_ERROR
+7:3       FLAGS   the command's flags ``{NV, DZ, OF, UF, NX}``
+11:8      CAUSE   0 none, 1 ILLEGAL, 2 FP, 3 LOAD_PERM, 4 STORE_PERM,
+                  5 MISALIGNED, 6 LOAD_SLVERR, 7 LOAD_DECERR, 8 STORE_SLVERR,
+                  9 STORE_DECERR, 10 ECC_UE, 11 RESIDUE, 12 WATCHDOG,
+                  13 AXI_TIMEOUT, 14 LANE_CMP
+15:12     --      zero
+31:16     HTAG    host tag of the command
+47:32     ELEM    lowest faulting element index (TRAP, MCHECK where known)
+63:48     SEQ     command sequence number: 0 for the first command after
+                  reset, incremented per command frame, modulo 2^16
+127:64    RESULT  SETVL: granted VL; GETFLAGS: accrued flags; MISC MVFS:
+                  element 0; otherwise zero
+========= ======= ============================================================
+
+FLUSHED responses carry zero flags, cause and element. ``FLAGS`` is zero on a
+command with no FP operation.
+
+Interrupts and fault outputs
+----------------------------
+
+``irq_done_o`` is the completion interrupt: set when a command with IRQ set
+commits (any status), masked and cleared through the register block.
+``irq_fault_o`` and ``fault_level_o`` come from the safety manager:
+``fault_level_o`` is 0 (none), 1 (corrected: single-bit ECC), 2
+(uncorrectable data fault: residue, double-bit ECC, lane compare) or 3 (loss
+of function: watchdog, AXI timeout), the highest active source, held until
+software clears it. A residue or ECC error reaches both outputs within 8
+``clk`` cycles of the checker seeing it.

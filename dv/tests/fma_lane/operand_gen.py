@@ -1,0 +1,194 @@
+"""Biased random operand triples for one floating-point format.
+
+Each triple is drawn from one scenario, so that the stream covers special
+values and exponent boundaries much more often than uniform bits would:
+special operands (zeros, infinities, quiet and signaling NaNs), subnormal
+operands, products at the subnormal and overflow boundaries, addends that
+align closely with the product (cancellation) or far from it (beyond the
+significand width, both directions), exact and near cancellation, and
+uniform bits. Significands favour all-ones, all-zeros and single-bit
+patterns, which exercise rounding carries and sticky bits.
+"""
+
+import random
+
+import exact_fma as xf
+
+SCENARIOS = (
+    ("uniform", 10),
+    ("normal", 10),
+    ("special", 10),
+    ("subnormal", 10),
+    ("close", 12),
+    ("cancel", 8),
+    ("far", 12),
+    ("tiny", 14),
+    ("huge", 10),
+    ("zero_result", 4),
+)
+
+
+class OperandGen:
+    """Random operand triples (raw bits) of format fmt from a seeded generator."""
+
+    def __init__(self, fmt, seed):
+        self.fmt = fmt
+        self.rng = random.Random(seed)
+        self._names = [s for s, _ in SCENARIOS]
+        self._weights = [w for _, w in SCENARIOS]
+
+    # -- fields ------------------------------------------------------------
+    def _man(self):
+        f, r = self.fmt, self.rng
+        k = r.randrange(8)
+        if k == 0:
+            return 0
+        if k == 1:
+            return f.man_mask
+        if k == 2:
+            return 1 << r.randrange(f.man_w)
+        if k == 3:
+            return f.man_mask ^ (1 << r.randrange(f.man_w))
+        if k == 4:
+            # a run of ones at the bottom or the top
+            n = r.randrange(1, f.man_w + 1)
+            return ((1 << n) - 1) << (0 if r.random() < 0.5 else f.man_w - n)
+        return r.getrandbits(f.man_w)
+
+    def _sign(self):
+        return self.rng.getrandbits(1) << (self.fmt.width - 1)
+
+    def _pack(self, sign, biased, man):
+        f = self.fmt
+        return sign | (biased << f.man_w) | (man & f.man_mask)
+
+    def _normal(self, biased=None):
+        f = self.fmt
+        if biased is None:
+            biased = self.rng.randrange(1, f.exp_max)
+        biased = min(max(biased, 1), f.exp_max - 1)
+        return self._pack(self._sign(), biased, self._man())
+
+    def _subnormal(self):
+        man = self._man() or 1
+        return self._pack(self._sign(), 0, man)
+
+    def _special(self):
+        f, r = self.fmt, self.rng
+        k = r.randrange(7)
+        if k == 0:
+            return self._sign()  # signed zero
+        if k == 1:
+            return self._sign() | f.inf
+        if k == 2:  # quiet NaN, random payload and sign
+            return self._sign() | f.qnan | r.getrandbits(f.man_w - 1)
+        if k == 3:  # signaling NaN
+            return self._sign() | f.inf | (r.getrandbits(f.man_w - 1) or 1)
+        if k == 4:
+            return self._sign() | f.max_finite
+        if k == 5:
+            return self._sign() | (1 << f.man_w)  # smallest normal
+        return self._sign() | r.choice((1, f.man_mask))  # smallest, largest subnormal
+
+    def _boundary(self):
+        """Operand with an exponent at a range boundary."""
+        f, r = self.fmt, self.rng
+        return self._normal(r.choice((1, 2, f.exp_max - 2, f.exp_max - 1, f.bias)))
+
+    def _any(self):
+        k = self.rng.randrange(10)
+        if k < 5:
+            return self._normal()
+        if k < 7:
+            return self._boundary()
+        if k < 8:
+            return self._subnormal()
+        return self._special()
+
+    def _prod_exp(self, a, b):
+        """Unbiased exponent of the exact product of two finite nonzero operands."""
+        v = abs(self.fmt.value(a) * self.fmt.value(b))
+        return xf._floor_log2(v)
+
+    def _pair_for_product(self, target):
+        """Normal a, b whose product has unbiased exponent target or target + 1."""
+        f, r = self.fmt, self.rng
+        total = target + 2 * f.bias  # ea + eb (biased)
+        lo = max(1, total - (f.exp_max - 1))
+        hi = min(f.exp_max - 1, total - 1)
+        ea = r.randrange(lo, hi + 1) if lo <= hi else min(max(total // 2, 1), f.exp_max - 1)
+        return self._normal(ea), self._normal(total - ea)
+
+    def _with_exp(self, exp):
+        """Operand with unbiased exponent exp (subnormal or clamped at the ends)."""
+        f = self.fmt
+        biased = exp + f.bias
+        if biased < 1:
+            shift = 1 - biased
+            if shift > f.man_w:
+                return self._sign() | 1
+            man = (1 << (f.man_w - shift)) | (self.rng.getrandbits(f.man_w) >> shift)
+            return self._pack(self._sign(), 0, man)
+        return self._normal(biased)
+
+    # -- scenarios ---------------------------------------------------------
+    def triple(self):
+        """One (a, b, c) triple and its scenario name."""
+        f, r = self.fmt, self.rng
+        s = r.choices(self._names, self._weights)[0]
+        if s == "uniform":
+            a, b, c = (r.getrandbits(f.width) for _ in range(3))
+        elif s == "normal":
+            a, b, c = self._normal(), self._normal(), self._normal()
+        elif s == "special":
+            ops = [self._any(), self._any(), self._any()]
+            ops[r.randrange(3)] = self._special()
+            a, b, c = ops
+        elif s == "subnormal":
+            ops = [self._any(), self._any(), self._any()]
+            for i in r.sample(range(3), r.randrange(1, 3)):
+                ops[i] = self._subnormal()
+            a, b, c = ops
+        elif s in ("close", "far", "cancel", "zero_result"):
+            a, b = self._pair_for_product(r.randrange(f.emin, f.emax + 1))
+            pe = self._prod_exp(a, b)
+            if s == "close":
+                c = self._with_exp(pe + r.randrange(-3, 4))
+            elif s == "far":
+                gap = r.randrange(f.man_w + 2, 3 * f.man_w + 8)
+                c = self._with_exp(pe + (gap if r.random() < 0.5 else -gap))
+            elif s == "cancel":
+                # c = the product rounded (exactly -a*b when the product is
+                # representable), possibly one unit in the last place off.
+                rb, _ = xf.fma(f, a, b, 0, xf.RTZ, no_add=True)
+                c = rb ^ f.sign_bit
+                if not f.is_inf(rb) and r.random() < 0.5:
+                    c = (c + r.choice((-1, 1))) & ((1 << f.width) - 1)
+            else:
+                # a zero product with a zero addend of random sign, or exact x - x
+                a = self._sign() if r.random() < 0.5 else a
+                c = self._sign()
+        elif s == "tiny":
+            # product around the smallest normal, addend zero, tiny or near it
+            a, b = self._pair_for_product(f.emin + r.randrange(-f.man_w - 3, 3))
+            k = r.randrange(4)
+            if k == 0:
+                c = self._sign()
+            elif k == 1:
+                c = self._subnormal()
+            elif k == 2:
+                c = self._sign() | (1 << f.man_w)
+            else:
+                c = self._with_exp(f.emin + r.randrange(-3, 2))
+        else:  # huge: product around the largest finite value
+            a, b = self._pair_for_product(f.emax + r.randrange(-2, 2))
+            k = r.randrange(3)
+            if k == 0:
+                c = self._sign() | f.max_finite
+            elif k == 1:
+                c = self._normal(f.exp_max - 1 - r.randrange(3))
+            else:
+                c = self._any()
+        if r.random() < 0.5:
+            a, b = b, a
+        return a, b, c, s

@@ -1,0 +1,29 @@
+// fakeram7_256x256: behavioural simulation model of the ASAP7 1RW macro of the
+// same name (256 words of 256 bits). Simulation and elaboration only; synthesis
+// uses the macro's LEF and Liberty views.
+// Function : ce_in & we_in writes wd_in at addr_in; ce_in & !we_in reads.
+// Latency  : rd_out is the word read, the cycle after the read; it holds its
+//            value until the next read (unspecified after a write cycle).
+// Handshake: none.
+module fakeram7_256x256 (
+    // clock
+    input  logic          clk,
+    // port
+    input  logic          ce_in,
+    input  logic          we_in,
+    input  logic [7:0] addr_in,
+    input  logic [255:0] wd_in,
+    output logic [255:0] rd_out
+);
+
+  logic [255:0] mem_q[256];
+
+  always_ff @(posedge clk) begin
+    if (ce_in && we_in) mem_q[addr_in] <= wd_in;
+  end
+
+  always_ff @(posedge clk) begin
+    if (ce_in && !we_in) rd_out <= mem_q[addr_in];
+  end
+
+endmodule

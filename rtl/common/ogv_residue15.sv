@@ -1,0 +1,67 @@
+// ogv_residue15: residue modulo 15 of an unsigned word.
+// Function : data_i is split into 4-bit digits (zero-extended to a multiple of
+//            4 bits); since 16 = 1 mod 15 the residue is the sum of the digits
+//            mod 15, formed by a balanced tree of 4-bit end-around-carry
+//            adders. Inside the tree 4'hF and 4'h0 both stand for zero; res_o
+//            is normalized, so residue 0 is always 4'h0 (never 4'hF).
+// Latency  : combinational, ceil(log2(digits)) adder levels.
+// Handshake: none.
+module ogv_residue15 #(
+    parameter int unsigned WIDTH = 64
+) (
+    // operand
+    input  logic [WIDTH-1:0] data_i,
+    // residue
+    output logic [      3:0] res_o
+);
+
+  localparam int unsigned NDIG = (WIDTH + 3) / 4;
+  localparam int unsigned LEVELS = (NDIG > 1) ? $clog2(NDIG) : 0;
+  localparam int unsigned PAD_W = 4 * NDIG;
+
+  if (WIDTH < 1) begin : g_chk
+    $fatal(1, "ogv_residue15: WIDTH must be at least 1");
+  end
+
+  // Digits remaining after l levels of pairwise addition.
+  function automatic int unsigned ndig_at(int unsigned l);
+    int unsigned n;
+    n = NDIG;
+    for (int unsigned k = 0; k < l; k++) n = (n + 1) / 2;
+    return n;
+  endfunction
+
+  // a + b mod 15 for a, b in 0..15 (15 = 0): the carry out is added back in;
+  // the result is again in 0..15 with no second carry.
+  function automatic logic [3:0] add15(logic [3:0] a, logic [3:0] b);
+    logic [4:0] s;
+    s = {1'b0, a} + {1'b0, b};
+    return s[3:0] + {3'b000, s[4]};
+  endfunction
+
+  logic [PAD_W-1:0] data_pad;
+  logic [LEVELS:0][NDIG-1:0][3:0] node;
+
+  assign data_pad = PAD_W'(data_i);
+
+  for (genvar d = 0; d < NDIG; d++) begin : g_digit
+    assign node[0][d] = data_pad[4*d+:4];
+  end
+
+  for (genvar l = 0; l < LEVELS; l++) begin : g_level
+    localparam int unsigned NIN = ndig_at(l);
+    localparam int unsigned NOUT = ndig_at(l + 1);
+    for (genvar d = 0; d < NDIG; d++) begin : g_node
+      if (d < NOUT && 2 * d + 1 < NIN) begin : g_add
+        assign node[l+1][d] = add15(node[l][2*d], node[l][2*d+1]);
+      end else if (d < NOUT) begin : g_pass
+        assign node[l+1][d] = node[l][2*d];
+      end else begin : g_unused
+        assign node[l+1][d] = '0;
+      end
+    end
+  end
+
+  assign res_o = (node[LEVELS][0] == 4'hF) ? 4'h0 : node[LEVELS][0];
+
+endmodule

@@ -1,0 +1,33 @@
+# OpenROAD-flow-scripts design configuration of ogv_top on ASAP7.
+# OGV_ROOT (repository root) and OGV_CONFIG (edge or safety) are set by
+# syn/run_synth.sh and syn/run_pnr.sh.
+export DESIGN_NAME     = ogv_top
+export DESIGN_NICKNAME = ogv_$(OGV_CONFIG)
+export PLATFORM        = asap7
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export VERILOG_FILES      = $(shell bash $(OGV_ROOT)/syn/filelist.sh $(OGV_ROOT) syn)
+export VERILOG_DEFINES    = -D OGV_ASAP7
+export SDC_FILE           = $(OGV_ROOT)/syn/constraints.sdc
+
+ifeq ($(OGV_CONFIG),safety)
+export VERILOG_TOP_PARAMS = CONFIG 1
+else
+export VERILOG_TOP_PARAMS = CONFIG 0
+endif
+
+# Macros used by the RAM wrappers (the safety-monitor configuration forces the
+# VRF, history, landing and store buffers into them).
+export ADDITIONAL_LEFS = $(wildcard $(foreach m,$(OGV_MACROS),$(PLATFORM_DIR)/lef/$(m).lef))
+export ADDITIONAL_LIBS = $(wildcard $(foreach m,$(OGV_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib))
+
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export ADDER_MAP_FILE :=
+
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY    ?= 0.60
+export MACRO_PLACE_HALO  = 2 2

@@ -1,8 +1,8 @@
 # OpenROAD-flow-scripts design configuration of ogv_top on ASAP7.
 # OGV_ROOT (repository root) and OGV_CONFIG (edge or safety) are set by
 # syn/run_synth.sh and syn/run_pnr.sh.
-export DESIGN_NAME     = ogv_top
-export DESIGN_NICKNAME = ogv_$(OGV_CONFIG)
+export DESIGN_NAME     = $(if $(OGV_TOP),$(OGV_TOP),ogv_top)
+export DESIGN_NICKNAME = ogv_$(OGV_CONFIG)_$(DESIGN_NAME)
 export PLATFORM        = asap7
 
 export SYNTH_HDL_FRONTEND = slang
@@ -11,10 +11,12 @@ export VERILOG_FILES      = $(shell bash $(OGV_ROOT)/syn/filelist.sh $(OGV_ROOT)
 export VERILOG_DEFINES    = -D OGV_ASAP7
 export SDC_FILE           = $(OGV_ROOT)/syn/constraints.sdc
 
+ifeq ($(DESIGN_NAME),ogv_top)
 ifeq ($(OGV_CONFIG),safety)
 export VERILOG_TOP_PARAMS = CONFIG 1
 else
 export VERILOG_TOP_PARAMS = CONFIG 0
+endif
 endif
 
 # Macros used by the RAM wrappers (the safety-monitor configuration forces the

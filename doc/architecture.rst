@@ -1,0 +1,128 @@
+Architecture
+============
+
+Ogive-VFU is a vector floating-point unit driven by a host core over a
+command stream. This chapter fixes the units, what passes between them, the
+pipelines, the clock domains, the memories, and how ordering, flow control
+and errors work. The unit chapters give the microarchitecture; the
+programming model chapter gives the command and response formats.
+
+Configurations
+--------------
+
+Both shipped configurations are parameter sets of one top level, ``ogv_top``
+with ``CONFIG = 0`` (edge inference) or ``CONFIG = 1`` (safety monitor); the
+records are ``CFG_EDGE`` and ``CFG_SAFETY`` in ``rtl/pkg/ogv_pkg.sv``, and
+``cfg_legal()`` rejects any other combination at elaboration.
+
+=============================== =============== ===============
+Parameter                       Edge inference  Safety monitor
+=============================== =============== ===============
+64-bit lanes (``nlanes``)       4               1
+FMA pipes (``nfma``)            2               1
+VLEN (bits per register)        512             128
+beat = AXI data width           256             64
+beats per register              2               2
+command / completion queue      16 / 16         4 / 4
+outstanding AXI reads / writes  16 / 8          4 / 2
+MPU regions                     8               2
+VRF, history, load/store        flops (arrays   ASAP7 macros
+buffers                         up to 4 Kbit)   (forced)
+=============================== =============== ===============
+
+Units
+-----
+
+========== ===================== ================================================
+Folder     Top module            Function
+========== ===================== ================================================
+cmd        ogv_cmd               AXI4-Stream command subordinate, frame
+                                 assembly, command queue, decode, vector
+                                 configuration, watchdog
+issue      ogv_issue             in-order issue, completion-queue tag
+                                 allocation, per-beat scoreboard, FMA
+                                 sequencers, pipe choice
+fma        ogv_fma_pipe          operand stage (ECC-corrected VRF data,
+                                 forwarding, scalar broadcast, tail merge)
+                                 and NLANES lanes ``ogv_fma_lane``
+fpu_common ogv_fp_round          single-rounding rounder shared by all pipes
+vrf        ogv_vrf               banked register file, SECDED decode, read ports
+wb         ogv_wb                writeback arbitration, ECC encode, VRF clear
+lsu        ogv_lsu               unit-stride loads and stores, AXI4 manager,
+                                 landing and store buffers
+commit     ogv_commit            completion queue, in-order commit, responses,
+                                 traps and flush
+regs       ogv_regs              AXI4-Lite register block on pclk, shadowed
+                                 configuration, clock-domain crossing
+safety     ogv_safety            fault collection, syndrome, counters, fault
+                                 level and interrupt, error injection
+common     ogv_*                 FIFOs, arbiters, credits, synchronizers, RAM
+                                 and clock-gate wrappers, SECDED, residue, LZC
+========== ===================== ================================================
+
+The units talk through SystemVerilog interfaces with modports, defined in
+``rtl/pkg``: ``ogv_uop_if`` (micro-instructions), ``ogv_alloc_if``
+(completion-queue allocation), ``ogv_cpl_if`` (completion reports),
+``ogv_ctl_if`` (commit broadcast: commit events, flush, trapped state,
+committed configuration), ``ogv_vrf_rd_if`` and ``ogv_vrf_wr_if`` (register
+file ports), ``ogv_fwd_if`` (result buses), ``ogv_sb_if`` and
+``ogv_wr_evt_if`` (scoreboard), ``ogv_axi_if``, ``ogv_axil_if``,
+``ogv_axis_if`` (ports), ``ogv_regs_if`` (register block), ``ogv_fault_if``
+(fault reports) and ``ogv_buserr_if`` (asynchronous bus errors).
+
+Clocks and resets
+-----------------
+
+``clk`` (400 MHz target) runs everything except the AXI4-Lite side of the
+register block, which runs on ``pclk`` (100 MHz). The only crossings are in
+the register block, through the common synchronizer cells. ``rst_ni`` and
+``prst_ni`` each pass through a reset synchronizer (``ogv_rst_sync``) in their
+domain; every flip-flop uses the synchronized reset synchronously. Control
+state is reset; datapath registers have enables and no reset.
+
+Instruction flow
+----------------
+
+1. The front end assembles a command frame, queues it, decodes it into a
+   micro-instruction stamped with VL, SEW, LMUL, the resolved rounding mode
+   and the trap enables. Configuration commands execute here, in order.
+2. Issue allocates a completion-queue tag, captures the scoreboard
+   generation of every source and destination beat, and pushes the
+   instruction into the queue of its unit (one instruction per cycle).
+3. Unit sequencers launch beats when their operands are written (or on a
+   forwarding bus in the operand cycle) and their write is allowed (WAW and
+   WAR resolved per beat by the scoreboard generations). Fixed-latency pipes
+   never stall once a beat has entered.
+4. Every unit reports completion (flags, trap, cause, lowest faulting element,
+   result) to commit, which commits in order, sends one response per command,
+   releases committed stores to AXI, and takes traps and machine checks.
+
+Per-beat scoreboard
+-------------------
+
+Every register beat (slot) has a generation parity and, per generation, a
+written flag and a pending-reader count. A reader of a generation waits for
+its written flag; a writer of the next generation waits until the previous
+generation is written and has no pending reader. This gives RAW chaining at
+beat granularity (load to FMA to store), keeps per-beat write order, and
+keeps a younger write behind every older read without a per-register stall at
+issue. The issue chapter gives the details.
+
+Ordering and flow control
+-------------------------
+
+Commands are accepted in order, issued in order, executed out of order across
+units and committed in order. Back-pressure is end to end: ``s_cmd_tready``
+falls when the command queue is full; issue stalls on a full unit queue or
+completion queue; commit stalls when the response FIFO is full; the LSU always
+accepts R and B into space reserved when it issued the request.
+
+Exceptions and faults
+---------------------
+
+Traps are precise and taken at commit; machine checks complete the affected
+instruction as MCHECK; both flush all uncommitted work and leave the unit
+trapped until a CLRTRAP command. Fault reports (ECC, watchdog, AXI timeout,
+residue, lane compare) go to the safety manager, which keeps syndrome,
+first-error and counter registers and drives ``fault_level_o`` and
+``irq_fault_o``. The programming model chapter gives the software view.

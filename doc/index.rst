@@ -1,0 +1,24 @@
+Ogive-VFU specification
+=======================
+
+.. toctree::
+   :maxdepth: 2
+
+   architecture
+   programming_model
+   registers
+   integration
+   units/common
+   units/cmd
+   units/issue
+   units/vrf
+   units/wb
+   units/fma_pipe
+   units/fma_lane
+   units/rounder
+   units/lsu
+   units/commit
+   units/regs
+   units/safety
+   testplan
+   testplan_fma_lane

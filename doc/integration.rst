@@ -1,0 +1,63 @@
+Integration guide
+=================
+
+Deliverables
+------------
+
+- ``rtl/``: the RTL. ``rtl/ogv_top.f`` lists every source file of the design
+  for simulation and elaboration (nested ``-f`` lists per unit, paths relative
+  to the repository root); ``rtl/ogv_chk.f`` lists the bound assertion
+  checkers. The macro simulation models (``rtl/common/macro_models``) are for
+  simulation only; synthesis reads the macros' Liberty and LEF views.
+- ``syn/``: the timing constraints (``constraints.sdc``) and the
+  OpenROAD-flow-scripts settings (``config.mk``).
+- ``sw/``: register header and a small driver.
+
+Top level and configuration
+---------------------------
+
+Instantiate ``ogv_top`` with ``CONFIG = 0`` (edge inference) or ``CONFIG = 1``
+(safety monitor). Every port is listed, grouped and commented in
+``rtl/top/ogv_top.sv``. The AXI4 data width is ``64 x nlanes`` bits (256 or
+64); IDs are 4 bits, addresses 32 bits; the AXI4-Lite port is 32-bit with a
+12-bit address.
+
+Clocks and resets
+-----------------
+
+``clk`` is the core clock (400 MHz target), ``pclk`` the register clock
+(100 MHz); the two may be unrelated. ``rst_ni`` and ``prst_ni`` are
+active-low and may be asserted asynchronously; each is synchronized inside
+(two flops) and used synchronously, so hold each for at least three cycles of
+its clock with the clock running. After ``rst_ni`` deasserts the block clears
+its register file (``NSLOT / 2`` cycles, 32 in both configurations) before it
+issues the first command; commands are accepted and queued meanwhile.
+
+``test_en_i`` forces the clock-gate cells open in scan test; tie it low in
+functional mode.
+
+Timing constraints
+------------------
+
+``syn/constraints.sdc`` defines both clocks, declares them asynchronous (every
+crossing is inside the register block through the common synchronizer cells)
+and puts 20% of a period of input and output delay on every port of each
+domain. Adjust the I/O budgets to the SoC.
+
+Interrupts and safety outputs
+-----------------------------
+
+``irq_done_o`` and ``irq_fault_o`` are level interrupts, registered in the
+``clk`` domain; they stay high until software clears their status bits in the
+register block (cross them into the interrupt controller's domain with the
+SoC's synchronizer). ``fault_level_o`` is the safety manager's level (0 to 3),
+registered in the ``clk`` domain, for the SoC safety controller.
+
+Software
+--------
+
+Program the AXI attributes, watchdog and AXI-timeout limits and the MPU
+regions through the shadow registers and apply them with
+``CTRL.SHADOW_APPLY``; they take effect when the block is idle. Push command
+frames on ``s_cmd`` and read one response per command on ``m_rsp`` (OK
+responses may be suppressed per command).

@@ -1,0 +1,1 @@
+"""Instruction-accurate reference model of Ogive-VFU (programming model chapter)."""

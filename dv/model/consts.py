@@ -1,0 +1,74 @@
+"""Field positions and encodings of the programming model (command and response words).
+
+The values mirror the programming model chapter of the specification; they are
+typed in from its tables, not read from the RTL package.
+"""
+
+# Command classes
+CLS_CFG, CLS_FMA, CLS_DIV, CLS_MISC, CLS_LOAD, CLS_STORE = range(6)
+
+# Configuration functions
+SETVL, SETRM, SETTRAP, CLRTRAP, FENCE, GETFLAGS, CLRFLAGS = range(7)
+
+# FMA functions
+(ADD, SUB, RSUB, MUL, MACC, NMACC, MSAC, NMSAC, MADD, NMADD, MSUB, NMSUB) = range(12)
+FMA_NAMES = ["ADD", "SUB", "RSUB", "MUL", "MACC", "NMACC", "MSAC", "NMSAC",
+             "MADD", "NMADD", "MSUB", "NMSUB"]
+
+# DIV functions
+DIV, RDIV, SQRT = range(3)
+
+# MISC functions
+(MIN, MAX, SGNJ, SGNJN, SGNJX, FEQ, FLT, FLE, CLASS, MVVF, MVVV, MVFS, CVT) = range(13)
+
+# Load/store functions
+LS_UNIT, LS_STRIDED, LS_INDEXED = range(3)
+
+# Rounding modes (command RM field)
+RNE, RTZ, RDN, RUP, RMM = range(5)
+RM_DYN = 7
+RM_NAMES = ["RNE", "RTZ", "RDN", "RUP", "RMM"]
+
+# FP formats (command FMT field)
+FP64, FP32, FP16, BF16 = range(4)
+FMT_NAMES = ["FP64", "FP32", "FP16", "BF16"]
+FMT_WIDTH = {FP64: 64, FP32: 32, FP16: 16, BF16: 16}
+
+# Element types (DTYPE/STYPE)
+T_FP64, T_FP32, T_FP16, T_BF16, T_I32, T_U32, T_I64, T_U64 = range(8)
+TYPE_WIDTH = {T_FP64: 64, T_FP32: 32, T_FP16: 16, T_BF16: 16,
+              T_I32: 32, T_U32: 32, T_I64: 64, T_U64: 64}
+
+# SETVL SEW and LMUL encodings
+SEW_ENC = {1: 16, 2: 32, 3: 64}
+SEW_CODE = {16: 1, 32: 2, 64: 3}
+LMUL_CODE = {1: 0, 2: 1, 4: 2, 8: 3}
+
+# Flags: bit positions of {NV, DZ, OF, UF, NX} in bits 4:0
+NX, UF, OF, DZ, NV = 1, 2, 4, 8, 16
+
+# Response status
+ST_OK, ST_TRAP, ST_MCHECK, ST_FLUSHED, ST_BUS_ERROR = range(5)
+ST_NAMES = ["OK", "TRAP", "MCHECK", "FLUSHED", "BUS_ERROR"]
+
+# Causes
+(C_NONE, C_ILLEGAL, C_FP, C_LOAD_PERM, C_STORE_PERM, C_MISALIGNED, C_LOAD_SLVERR,
+ C_LOAD_DECERR, C_STORE_SLVERR, C_STORE_DECERR, C_ECC_UE, C_RESIDUE, C_WATCHDOG,
+ C_AXI_TIMEOUT, C_LANE_CMP) = range(15)
+
+# AXI responses
+RESP_OKAY, RESP_EXOKAY, RESP_SLVERR, RESP_DECERR = range(4)
+
+# Register map (AXI4-Lite byte addresses) and identification values
+REG_ID = 0x000
+REG_VERSION = 0x004
+REG_CFG0 = 0x008
+REG_CFG1 = 0x00C
+REG_CTRL = 0x010
+REG_STATUS = 0x014
+REG_IRQ_EN = 0x018
+REG_IRQ_STATUS = 0x01C
+REG_MPU_BASE0 = 0x100
+MPU_STRIDE = 16
+OGV_ID = 0x4F475646
+OGV_VERSION = 0x00010000

@@ -1,0 +1,245 @@
+"""Cycle-exact driver, monitor and scoreboard for the FMA lane.
+
+Inputs are driven just after the falling clock edge and captured at the next
+rising edge; outputs are sampled at the falling edge, half a cycle after the
+rising edge that updated them. An input driven at falling edge k is expected
+on out_valid_o/res_o/flags_o at falling edge k + 6 and, for the 32-bit and
+16-bit formats, on early_valid_o/early_res_o at falling edge k + 5; FP64 has
+no early output. The scoreboard is keyed by the cycle in which an output is
+due, so a result one cycle early or late is reported as a missing and a
+spurious output, and a valid with no input behind it is an error. Reset
+clears every expectation: results of inputs before the reset must never
+appear.
+"""
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge
+
+import lane_ref as ref
+
+LATENCY = 6
+EARLY_LATENCY = 5
+FLAG_W = 5
+FLAG_MASK = (1 << FLAG_W) - 1
+MAX_REPORTS = 25
+
+
+class LaneItem:
+    """One lane input and its expected result."""
+
+    __slots__ = ("label", "rm", "neg_prod", "neg_add", "no_add", "a", "b", "c",
+                 "op", "res", "flags", "note")
+
+    def __init__(self, label, rm, neg_prod, neg_add, no_add, a, b, c, note=""):
+        fmt, widen = ref.LABEL_FMT[label]
+        self.label = label
+        self.rm = rm
+        self.neg_prod = neg_prod
+        self.neg_add = neg_add
+        self.no_add = no_add
+        self.a, self.b, self.c = a, b, c
+        self.op = ref.encode_op(fmt, widen, rm, neg_prod, neg_add, no_add)
+        self.res, self.flags = ref.lane_expected(
+            label, rm, neg_prod, neg_add, no_add, a, b, c
+        )
+        self.note = note
+
+    def text(self):
+        return (
+            f"{ref.op_text(self.label, self.rm, self.neg_prod, self.neg_add, self.no_add)} "
+            f"op=0x{self.op:03x} a=0x{self.a:016x} b=0x{self.b:016x} c=0x{self.c:016x}"
+            + (f" [{self.note}]" if self.note else "")
+        )
+
+
+class LaneStats:
+    """Per-format counts of element triples checked and mismatching."""
+
+    def __init__(self):
+        self.vectors = {label: 0 for label in ref.LABELS}
+        self.mismatches = {label: 0 for label in ref.LABELS}
+        self.protocol_errors = 0
+        self.reports = []
+
+    def report(self, line, log):
+        if len(self.reports) < MAX_REPORTS:
+            log.error(line)
+        self.reports.append(line)
+
+    def failures(self):
+        return sum(self.mismatches.values()) + self.protocol_errors
+
+    def table(self):
+        lines = [f"{'format':8} {'vectors':>9} {'mismatches':>11}"]
+        for label in ref.LABELS:
+            lines.append(f"{label:8} {self.vectors[label]:9d} {self.mismatches[label]:11d}")
+        lines.append(f"protocol errors (latency, spurious or missing output): "
+                     f"{self.protocol_errors}")
+        return "\n".join(lines)
+
+    def as_dict(self):
+        return {
+            "vectors": self.vectors,
+            "mismatches": self.mismatches,
+            "protocol_errors": self.protocol_errors,
+            "reports": self.reports[:200],
+        }
+
+
+class LaneHarness:
+    """Drives one input per call of step() and checks the outputs of that cycle."""
+
+    def __init__(self, dut, stats=None):
+        self.dut = dut
+        self.log = dut._log
+        self.stats = stats or LaneStats()
+        self.cycle = 0
+        self.due_out = {}
+        self.due_early = {}
+        self.idle_word = 0
+        self.in_reset = False
+
+    async def start(self, reset_cycles=4):
+        dut = self.dut
+        Clock(dut.clk, 10, unit="ns").start()
+        dut.in_valid_i.value = 0
+        dut.op_i.value = 0
+        dut.a_i.value = 0
+        dut.b_i.value = 0
+        dut.c_i.value = 0
+        dut.rst_ni.value = 0
+        self.in_reset = True
+        for _ in range(reset_cycles):
+            await self.step(None)
+        dut.rst_ni.value = 1
+        self.in_reset = False
+
+    async def reset(self, cycles, inputs=()):
+        """Synchronous reset for a number of cycles, in the middle of traffic.
+
+        The inputs given are presented with in_valid_i high while reset is
+        asserted; they must be dropped like everything already in flight.
+        """
+        inputs = list(inputs)
+        self.dut.rst_ni.value = 0
+        self.in_reset = True
+        # Everything driven before this point was captured before the reset.
+        self.due_out.clear()
+        self.due_early.clear()
+        for i in range(cycles):
+            item = inputs[i] if i < len(inputs) else None
+            await self.step(item, expect=False)
+        self.dut.rst_ni.value = 1
+        self.in_reset = False
+
+    async def drain(self):
+        for _ in range(LATENCY + 2):
+            await self.step(None)
+        for due in (self.due_out, self.due_early):
+            for cyc, item in sorted(due.items()):
+                self.stats.protocol_errors += 1
+                self.stats.report(f"no output for {item.text()} (due at cycle {cyc})", self.log)
+            due.clear()
+
+    async def step(self, item, expect=True):
+        """Advance one cycle: check the outputs, then drive item (None: idle)."""
+        await FallingEdge(self.dut.clk)
+        self.cycle += 1
+        self._check_outputs()
+        dut = self.dut
+        if item is None:
+            dut.in_valid_i.value = 0
+            # Junk on the data inputs while idle: it must never produce a result.
+            self.idle_word = (self.idle_word * 6364136223846793005 + 1442695040888963407) & (
+                (1 << 64) - 1)
+            dut.a_i.value = self.idle_word
+            dut.op_i.value = self.idle_word & 0x1FF
+            return
+        dut.in_valid_i.value = 1
+        dut.op_i.value = item.op
+        dut.a_i.value = item.a
+        dut.b_i.value = item.b
+        dut.c_i.value = item.c
+        if expect:
+            self.due_out[self.cycle + LATENCY] = item
+            if item.label in ref.EARLY_LABELS:
+                self.due_early[self.cycle + EARLY_LATENCY] = item
+
+    # -- monitor and scoreboard --------------------------------------------
+    def _check_outputs(self):
+        dut = self.dut
+        out_valid = int(dut.out_valid_o.value)
+        early_valid = int(dut.early_valid_o.value)
+        item = self.due_out.pop(self.cycle, None)
+        early = self.due_early.pop(self.cycle, None)
+        if out_valid and item is None:
+            self.stats.protocol_errors += 1
+            self.stats.report(
+                f"cycle {self.cycle}: out_valid_o with no input 6 cycles before"
+                + (" (during or after reset)" if self.in_reset else ""), self.log)
+        elif item is not None and not out_valid:
+            self.stats.protocol_errors += 1
+            self.stats.report(
+                f"cycle {self.cycle}: out_valid_o low, expected the result of {item.text()}",
+                self.log)
+        elif item is not None:
+            self._compare(item, int(dut.res_o.value), int(dut.flags_o.value), "res_o")
+        if early_valid and early is None:
+            self.stats.protocol_errors += 1
+            self.stats.report(
+                f"cycle {self.cycle}: early_valid_o with no 32/16-bit input 5 cycles before",
+                self.log)
+        elif early is not None and not early_valid:
+            self.stats.protocol_errors += 1
+            self.stats.report(
+                f"cycle {self.cycle}: early_valid_o low, expected the early result of "
+                f"{early.text()}", self.log)
+        elif early is not None:
+            self._compare(early, int(dut.early_res_o.value), None, "early_res_o")
+
+    def _compare(self, item, res, flags_word, port):
+        label = item.label
+        positions = ref.RES_POS[label]
+        bad = 0
+        for i, pos in enumerate(positions):
+            got = ref.get_elem(res, pos)
+            want = ref.get_elem(item.res, pos)
+            got_fl = None if flags_word is None else (flags_word >> (FLAG_W * i)) & FLAG_MASK
+            if got != want or (got_fl is not None and got_fl != item.flags[i]):
+                bad += 1
+                self.stats.report(
+                    f"MISMATCH {port} element {i}: {item.text()}: expected "
+                    f"0x{want:0{pos[1] // 4}x} flags {self._flag_text(item.flags[i])}, got "
+                    f"0x{got:0{pos[1] // 4}x}"
+                    + ("" if got_fl is None else f" flags {self._flag_text(got_fl)}"),
+                    self.log)
+        used = 0
+        for lsb, width in positions:
+            used |= ((1 << width) - 1) << lsb
+        word_bad = False
+        if res & ~used & ((1 << 64) - 1):
+            word_bad = True
+            self.stats.report(
+                f"MISMATCH {port}: bits outside the result elements not zero: "
+                f"0x{res:016x} for {item.text()}", self.log)
+        if flags_word is not None and len(positions) == 1 and flags_word >> FLAG_W:
+            word_bad = True
+            self.stats.report(
+                f"MISMATCH flags_o[1] not zero for FP64: "
+                f"{self._flag_text(flags_word >> FLAG_W)} for {item.text()}", self.log)
+        if word_bad and not bad:
+            bad = 1
+        if port == "res_o":
+            self.stats.vectors[label] += len(positions)
+        self.stats.mismatches[label] += bad
+
+    @staticmethod
+    def _flag_text(fl):
+        names = ["NX", "UF", "OF", "DZ", "NV"]
+        on = [n for i, n in enumerate(names) if (fl >> i) & 1]
+        return "{" + ",".join(on) + "}"
+
+
+def start_soon(coro):
+    return cocotb.start_soon(coro)

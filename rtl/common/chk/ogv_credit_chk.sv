@@ -1,0 +1,43 @@
+// ogv_credit_chk: checker of ogv_credit.
+// Function : no take without a credit, no give past MAX, count within
+//            0..MAX, avail_o consistent, count changes by give minus take.
+// Latency  : checks every clk edge outside reset.
+// Handshake: none (observer only).
+module ogv_credit_chk #(
+    parameter int unsigned MAX = 8,
+    localparam int unsigned CNT_W = $clog2(MAX + 1)
+) (
+    input logic             clk,
+    input logic             rst_ni,
+    input logic             take_i,
+    input logic             give_i,
+    input logic             avail_o,
+    input logic [CNT_W-1:0] count_o
+);
+
+  localparam logic [CNT_W-1:0] MAX_CNT = CNT_W'(MAX);
+
+  a_no_take_empty :
+  assert property (@(posedge clk) disable iff (!rst_ni) !(take_i && count_o == '0))
+  else $error("ogv_credit: take without a credit");
+
+  a_no_give_full :
+  assert property (@(posedge clk) disable iff (!rst_ni) !(give_i && !take_i && count_o == MAX_CNT))
+  else $error("ogv_credit: give past MAX");
+
+  a_range :
+  assert property (@(posedge clk) disable iff (!rst_ni) count_o <= MAX_CNT)
+  else $error("ogv_credit: count above MAX");
+
+  a_avail :
+  assert property (@(posedge clk) disable iff (!rst_ni) avail_o == (count_o != '0))
+  else $error("ogv_credit: avail_o disagrees with count_o");
+
+  a_step :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      ##1 1'b1 |-> count_o == $past(count_o) + CNT_W'($past(give_i && !(take_i && count_o == '0)
+                                  && !(give_i && !take_i && count_o == MAX_CNT)))
+                   - CNT_W'($past(take_i && count_o != '0)))
+  else $error("ogv_credit: count does not follow take and give");
+
+endmodule

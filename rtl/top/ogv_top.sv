@@ -1,0 +1,374 @@
+// ogv_top: Ogive-VFU top level.
+// Function : instantiates the units and connects them through interfaces:
+//            command front end, issue and scoreboard, FMA pipes, register file
+//            and writeback network, load-store unit, commit, register block
+//            and safety manager. Flat ports, grouped by interface.
+// Latency  : see the unit chapters of the specification.
+// Handshake: s_cmd AXI4-Stream subordinate (64-bit, TLAST ends a command),
+//            m_rsp AXI4-Stream manager (128-bit, one beat per response),
+//            m_axi AXI4 manager (64 x NLANES data bits, INCR bursts of up to
+//            8 beats), s_axil AXI4-Lite subordinate on pclk. irq_*_o and
+//            fault_level_o are registered in the clk domain.
+module ogv_top #(
+    parameter  int unsigned   CONFIG = ogv_pkg::CONFIG_EDGE,
+    localparam ogv_pkg::cfg_t CFG    = ogv_pkg::cfg_select(CONFIG),
+    localparam int unsigned   AXI_DW = ogv_pkg::axi_data_w(CFG),
+    localparam int unsigned   AXI_SW = ogv_pkg::axi_strb_w(CFG),
+    localparam int unsigned   AXI_AW = ogv_pkg::AXI_ADDR_W,
+    localparam int unsigned   AXI_IW = ogv_pkg::AXI_ID_W,
+    localparam int unsigned   AXL_AW = ogv_pkg::AXIL_ADDR_W,
+    localparam int unsigned   AXL_DW = ogv_pkg::AXIL_DATA_W
+) (
+    // Clocks, resets, test
+    input  logic                clk,            // core clock
+    input  logic                rst_ni,         // core reset, active low
+    input  logic                pclk,           // register clock
+    input  logic                prst_ni,        // register reset, active low
+    input  logic                test_en_i,      // clock-gate test enable
+    // s_cmd: command stream (AXI4-Stream subordinate)
+    input  logic                s_cmd_tvalid,
+    output logic                s_cmd_tready,
+    input  logic [        63:0] s_cmd_tdata,
+    input  logic                s_cmd_tlast,
+    // m_rsp: response stream (AXI4-Stream manager)
+    output logic                m_rsp_tvalid,
+    input  logic                m_rsp_tready,
+    output logic [       127:0] m_rsp_tdata,
+    output logic                m_rsp_tlast,
+    // m_axi: memory (AXI4 manager), write address
+    output logic [  AXI_IW-1:0] m_axi_awid,
+    output logic [  AXI_AW-1:0] m_axi_awaddr,
+    output logic [         7:0] m_axi_awlen,
+    output logic [         2:0] m_axi_awsize,
+    output logic [         1:0] m_axi_awburst,
+    output logic                m_axi_awlock,
+    output logic [         3:0] m_axi_awcache,
+    output logic [         2:0] m_axi_awprot,
+    output logic                m_axi_awvalid,
+    input  logic                m_axi_awready,
+    // m_axi: write data
+    output logic [  AXI_DW-1:0] m_axi_wdata,
+    output logic [  AXI_SW-1:0] m_axi_wstrb,
+    output logic                m_axi_wlast,
+    output logic                m_axi_wvalid,
+    input  logic                m_axi_wready,
+    // m_axi: write response
+    input  logic [  AXI_IW-1:0] m_axi_bid,
+    input  logic [         1:0] m_axi_bresp,
+    input  logic                m_axi_bvalid,
+    output logic                m_axi_bready,
+    // m_axi: read address
+    output logic [  AXI_IW-1:0] m_axi_arid,
+    output logic [  AXI_AW-1:0] m_axi_araddr,
+    output logic [         7:0] m_axi_arlen,
+    output logic [         2:0] m_axi_arsize,
+    output logic [         1:0] m_axi_arburst,
+    output logic                m_axi_arlock,
+    output logic [         3:0] m_axi_arcache,
+    output logic [         2:0] m_axi_arprot,
+    output logic                m_axi_arvalid,
+    input  logic                m_axi_arready,
+    // m_axi: read data
+    input  logic [  AXI_IW-1:0] m_axi_rid,
+    input  logic [  AXI_DW-1:0] m_axi_rdata,
+    input  logic [         1:0] m_axi_rresp,
+    input  logic                m_axi_rlast,
+    input  logic                m_axi_rvalid,
+    output logic                m_axi_rready,
+    // s_axil: registers (AXI4-Lite subordinate, pclk domain)
+    input  logic [  AXL_AW-1:0] s_axil_awaddr,
+    input  logic [         2:0] s_axil_awprot,
+    input  logic                s_axil_awvalid,
+    output logic                s_axil_awready,
+    input  logic [  AXL_DW-1:0] s_axil_wdata,
+    input  logic [AXL_DW/8-1:0] s_axil_wstrb,
+    input  logic                s_axil_wvalid,
+    output logic                s_axil_wready,
+    output logic [         1:0] s_axil_bresp,
+    output logic                s_axil_bvalid,
+    input  logic                s_axil_bready,
+    input  logic [  AXL_AW-1:0] s_axil_araddr,
+    input  logic [         2:0] s_axil_arprot,
+    input  logic                s_axil_arvalid,
+    output logic                s_axil_arready,
+    output logic [  AXL_DW-1:0] s_axil_rdata,
+    output logic [         1:0] s_axil_rresp,
+    output logic                s_axil_rvalid,
+    input  logic                s_axil_rready,
+    // Interrupts and fault level (clk domain, registered)
+    output logic                irq_fault_o,    // fault interrupt
+    output logic                irq_done_o,     // completion interrupt
+    output logic [         1:0] fault_level_o   // ogv_pkg::fault_level_e
+);
+
+  localparam int unsigned NFMA  = CFG.nfma;
+  localparam int unsigned NBANK = CFG.nbank;
+  localparam int unsigned NCPL  = NFMA + 2;  // FMA pipes, load, store
+
+  if (!ogv_pkg::cfg_legal(CFG)) begin : g_cfg_check
+    $fatal(1, "ogv_top: configuration %0d is not legal", CONFIG);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reset synchronizers
+  // ---------------------------------------------------------------------------
+  logic rst_n;  // core reset, synchronized to clk
+  logic prst_n;  // register reset, synchronized to pclk
+
+  ogv_rst_sync u_rst_sync (
+      .clk   (clk),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
+  ogv_rst_sync u_prst_sync (
+      .clk   (pclk),
+      .rst_ni(prst_ni),
+      .rst_no(prst_n)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Port bundles
+  // ---------------------------------------------------------------------------
+  ogv_axis_if #(.DATA_W(64)) s_cmd ();
+  ogv_axis_if #(.DATA_W(128)) m_rsp ();
+  ogv_axi_if #(.CFG(CFG)) m_axi ();
+  ogv_axil_if s_axil ();
+
+  assign s_cmd.tvalid   = s_cmd_tvalid;
+  assign s_cmd.tdata    = s_cmd_tdata;
+  assign s_cmd.tlast    = s_cmd_tlast;
+  assign s_cmd_tready   = s_cmd.tready;
+
+  assign m_rsp_tvalid   = m_rsp.tvalid;
+  assign m_rsp_tdata    = m_rsp.tdata;
+  assign m_rsp_tlast    = m_rsp.tlast;
+  assign m_rsp.tready   = m_rsp_tready;
+
+  assign m_axi_awid     = m_axi.awid;
+  assign m_axi_awaddr   = m_axi.awaddr;
+  assign m_axi_awlen    = m_axi.awlen;
+  assign m_axi_awsize   = m_axi.awsize;
+  assign m_axi_awburst  = m_axi.awburst;
+  assign m_axi_awlock   = m_axi.awlock;
+  assign m_axi_awcache  = m_axi.awcache;
+  assign m_axi_awprot   = m_axi.awprot;
+  assign m_axi_awvalid  = m_axi.awvalid;
+  assign m_axi.awready  = m_axi_awready;
+  assign m_axi_wdata    = m_axi.wdata;
+  assign m_axi_wstrb    = m_axi.wstrb;
+  assign m_axi_wlast    = m_axi.wlast;
+  assign m_axi_wvalid   = m_axi.wvalid;
+  assign m_axi.wready   = m_axi_wready;
+  assign m_axi.bid      = m_axi_bid;
+  assign m_axi.bresp    = m_axi_bresp;
+  assign m_axi.bvalid   = m_axi_bvalid;
+  assign m_axi_bready   = m_axi.bready;
+  assign m_axi_arid     = m_axi.arid;
+  assign m_axi_araddr   = m_axi.araddr;
+  assign m_axi_arlen    = m_axi.arlen;
+  assign m_axi_arsize   = m_axi.arsize;
+  assign m_axi_arburst  = m_axi.arburst;
+  assign m_axi_arlock   = m_axi.arlock;
+  assign m_axi_arcache  = m_axi.arcache;
+  assign m_axi_arprot   = m_axi.arprot;
+  assign m_axi_arvalid  = m_axi.arvalid;
+  assign m_axi.arready  = m_axi_arready;
+  assign m_axi.rid      = m_axi_rid;
+  assign m_axi.rdata    = m_axi_rdata;
+  assign m_axi.rresp    = m_axi_rresp;
+  assign m_axi.rlast    = m_axi_rlast;
+  assign m_axi.rvalid   = m_axi_rvalid;
+  assign m_axi_rready   = m_axi.rready;
+
+  assign s_axil.awaddr  = s_axil_awaddr;
+  assign s_axil.awprot  = s_axil_awprot;
+  assign s_axil.awvalid = s_axil_awvalid;
+  assign s_axil_awready = s_axil.awready;
+  assign s_axil.wdata   = s_axil_wdata;
+  assign s_axil.wstrb   = s_axil_wstrb;
+  assign s_axil.wvalid  = s_axil_wvalid;
+  assign s_axil_wready  = s_axil.wready;
+  assign s_axil_bresp   = s_axil.bresp;
+  assign s_axil_bvalid  = s_axil.bvalid;
+  assign s_axil.bready  = s_axil_bready;
+  assign s_axil.araddr  = s_axil_araddr;
+  assign s_axil.arprot  = s_axil_arprot;
+  assign s_axil.arvalid = s_axil_arvalid;
+  assign s_axil_arready = s_axil.arready;
+  assign s_axil_rdata   = s_axil.rdata;
+  assign s_axil_rresp   = s_axil.rresp;
+  assign s_axil_rvalid  = s_axil.rvalid;
+  assign s_axil.rready  = s_axil_rready;
+
+  // ---------------------------------------------------------------------------
+  // Unit interconnect
+  // ---------------------------------------------------------------------------
+  ogv_uop_if uop_dec ();  // front end -> issue
+  ogv_alloc_if alloc ();  // issue -> commit
+  ogv_ctl_if ctl ();  // commit -> all
+  ogv_uop_if ld_uop ();  // issue -> LSU load queue
+  ogv_uop_if st_uop ();  // issue -> LSU store queue
+  ogv_fma_beat_if #(.CFG(CFG)) fma_beat[NFMA] ();  // sequencers -> FMA pipes
+  ogv_sb_if #(.CFG(CFG)) sb_ld ();  // scoreboard <-> LSU load path
+  ogv_sb_if #(.CFG(CFG)) sb_st ();  // scoreboard <-> LSU store path
+  ogv_wr_evt_if wr_evt[NBANK] ();  // writeback -> scoreboard
+  ogv_vrf_rd_if #(.CFG(CFG)) fma_rd[NFMA*3] ();  // FMA operand reads
+  ogv_vrf_rd_if #(.CFG(CFG)) sh_rd[2] ();  // shared reads: 0 store, 1 load merge
+  ogv_vrf_bank_if #(.CFG(CFG)) bank_wr[NBANK] ();  // writeback -> VRF banks
+  ogv_vrf_wr_if #(.CFG(CFG)) fma_wr[NFMA] ();  // FMA writeback
+  ogv_vrf_wr_if #(.CFG(CFG)) ld_wr ();  // load writeback
+  ogv_fwd_if #(.CFG(CFG)) fwd_early[NFMA] ();  // 32/16-bit results, a cycle early
+  ogv_fwd_if #(.CFG(CFG)) fwd_final[NFMA] ();  // writeback beats
+  ogv_cpl_if cpl[NCPL] ();  // completion reports
+  ogv_buserr_if buserr ();  // store write errors after commit
+  ogv_regs_if #(.CFG(CFG)) regs ();  // register block <-> core
+  ogv_fault_if wdog_fault ();  // watchdog
+  ogv_fault_if ecc_ce ();  // VRF corrected error
+  ogv_fault_if ecc_ue ();  // VRF uncorrectable error
+  ogv_fault_if tmo_fault ();  // AXI timeout
+
+  logic vrf_init_busy;  // VRF clear after reset
+  logic wdog_expired;
+  logic commit_idle;
+  logic commit_trapped;
+  logic done_evt;
+  logic perf_stall;
+  logic perf_cmd;
+  logic perf_rbeat;
+  logic [NFMA-1:0] perf_fma_beat;
+
+  // ---------------------------------------------------------------------------
+  // Command front end, issue, commit
+  // ---------------------------------------------------------------------------
+  ogv_cmd #(
+      .CFG(CFG)
+  ) u_cmd (
+      .clk           (clk),
+      .rst_ni        (rst_n),
+      .s_cmd         (s_cmd),
+      .uop_o         (uop_dec),
+      .ctl           (ctl),
+      .regs          (regs),
+      .wdog_fault    (wdog_fault),
+      .wdog_expired_o(wdog_expired)
+  );
+
+  ogv_issue #(
+      .CFG(CFG)
+  ) u_issue (
+      .clk            (clk),
+      .rst_ni         (rst_n),
+      .uop_i          (uop_dec),
+      .alloc          (alloc),
+      .ctl            (ctl),
+      .ld_uop         (ld_uop),
+      .st_uop         (st_uop),
+      .fma_beat       (fma_beat),
+      .sb_ld          (sb_ld),
+      .sb_st          (sb_st),
+      .wr_evt         (wr_evt),
+      .vrf_init_busy_i(vrf_init_busy),
+      .perf_stall_o   (perf_stall)
+  );
+
+  ogv_commit #(
+      .CFG(CFG)
+  ) u_commit (
+      .clk       (clk),
+      .rst_ni    (rst_n),
+      .alloc     (alloc),
+      .cpl       (cpl),
+      .buserr    (buserr),
+      .ctl       (ctl),
+      .m_rsp     (m_rsp),
+      .done_evt_o(done_evt),
+      .idle_o    (commit_idle),
+      .trapped_o (commit_trapped),
+      .perf_cmd_o(perf_cmd)
+  );
+
+  // ---------------------------------------------------------------------------
+  // FMA pipes
+  // ---------------------------------------------------------------------------
+  for (genvar p = 0; p < NFMA; p++) begin : g_fma
+    ogv_fma_pipe #(
+        .CFG (CFG),
+        .PIPE(p)
+    ) u_fma_pipe (
+        .clk         (clk),
+        .rst_ni      (rst_n),
+        .beat        (fma_beat[p]),
+        .rd          (fma_rd[3*p+:3]),
+        .wr          (fma_wr[p]),
+        .fwd_early   (fwd_early[p]),
+        .fwd_final   (fwd_final[p]),
+        .fwd_in_early(fwd_early),
+        .fwd_in_final(fwd_final),
+        .cpl         (cpl[p]),
+        .ctl         (ctl),
+        .perf_beat_o (perf_fma_beat[p])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Register file and writeback network
+  // ---------------------------------------------------------------------------
+  ogv_vrf_pkg::vrf_inj_t vrf_inj;
+
+  ogv_vrf #(
+      .CFG(CFG)
+  ) u_vrf (
+      .clk    (clk),
+      .rst_ni (rst_n),
+      .fma_rd (fma_rd),
+      .sh_rd  (sh_rd),
+      .bank_wr(bank_wr),
+      .ecc_ce (ecc_ce),
+      .ecc_ue (ecc_ue),
+      .inj_i  (vrf_inj)
+  );
+
+  ogv_wb #(
+      .CFG(CFG)
+  ) u_wb (
+      .clk        (clk),
+      .rst_ni     (rst_n),
+      .fma_wr     (fma_wr),
+      .ld_wr      (ld_wr),
+      .bank_wr    (bank_wr),
+      .wr_evt     (wr_evt),
+      .init_busy_o(vrf_init_busy)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Load-store unit
+  // ---------------------------------------------------------------------------
+  ogv_lsu #(
+      .CFG(CFG)
+  ) u_lsu (
+      .clk         (clk),
+      .rst_ni      (rst_n),
+      .ld_uop      (ld_uop),
+      .st_uop      (st_uop),
+      .sb_ld       (sb_ld),
+      .sb_st       (sb_st),
+      .st_rd       (sh_rd[0]),
+      .ld_rd       (sh_rd[1]),
+      .ld_wr       (ld_wr),
+      .ld_cpl      (cpl[NFMA]),
+      .st_cpl      (cpl[NFMA+1]),
+      .buserr      (buserr),
+      .ctl         (ctl),
+      .regs        (regs),
+      .tmo_fault   (tmo_fault),
+      .axi         (m_axi),
+      .perf_rbeat_o(perf_rbeat)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Register block and safety manager
+  // ---------------------------------------------------------------------------
+  // REGS_AND_SAFETY
+
+endmodule

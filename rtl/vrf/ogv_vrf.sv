@@ -1,0 +1,358 @@
+// ogv_vrf: vector register file: banks, read-port routing and arbitration,
+// SECDED-corrected read data, ECC fault reports and ECC error injection.
+// Function : NBANK banks (bank = slot % 2, word = slot / 2), each with three
+//            FMA read ports and one shared port (ogv_vrf_bank). FMA port
+//            fma_rd[3p+k] goes to port k of its slot's bank and is always
+//            granted (the issue bank phase keeps pipes off each other's ports).
+//            Shared clients sh_rd[c] are arbitrated round-robin per bank.
+//            Bank writes come from the writeback network (bank_wr), with an
+//            armed injection XORed into the next written word of its lane.
+// Latency  : gnt in the request cycle; rdata/ce/ue the cycle after (RAM read,
+//            then decode). ecc_ce/ecc_ue report two cycles after the request
+//            (registered). inj_applied_o pulses the cycle after the write that
+//            carried the injected error.
+// Handshake: shared clients hold req and slot until gnt. Fault reports are
+//            valid-only, at most one per interface per cycle.
+module ogv_vrf #(
+    parameter ogv_pkg::cfg_t CFG = ogv_pkg::CFG_EDGE
+) (
+    // clock and reset
+    input  logic                  clk,
+    input  logic                  rst_ni,
+    // FMA read ports: pipe p operand k at index 3p+k
+    ogv_vrf_rd_if.vrf             fma_rd [CFG.nfma*CFG.nread_fma],
+    // shared read ports: 0 store data, 1 load merge
+    ogv_vrf_rd_if.vrf             sh_rd  [ogv_vrf_pkg::NSH],
+    // bank writes from the writeback network
+    ogv_vrf_bank_if.vrf           bank_wr[CFG.nbank],
+    // fault reports to the safety manager
+    ogv_fault_if.src              ecc_ce,
+    ogv_fault_if.src              ecc_ue,
+    // ECC error injection
+    input  ogv_vrf_pkg::vrf_inj_t inj_i,
+    output logic                  inj_applied_o
+);
+
+  import ogv_pkg::*;
+
+  localparam int unsigned NL = CFG.nlanes;
+  localparam int unsigned NFMA = CFG.nfma;
+  localparam int unsigned NBANK = CFG.nbank;
+  localparam int unsigned NRF = CFG.nread_fma;  // FMA read ports per bank
+  localparam int unsigned NREAD = NRF + 1;  // plus the shared port
+  localparam int unsigned SH_PORT = NRF;  // bank port index of the shared port
+  localparam int unsigned NFP = NFMA * NRF;  // FMA client ports
+  localparam int unsigned NSH = ogv_vrf_pkg::NSH;
+  localparam int unsigned DEPTH = bank_depth(CFG);
+  localparam int unsigned AW = $clog2(DEPTH);
+  localparam int unsigned DW = LANE_W;
+  localparam int unsigned BW = beat_w(CFG);
+  localparam int unsigned LIW = ogv_vrf_pkg::LANE_IDX_W;
+
+  if (!cfg_legal(CFG) || NBANK != 2 || NRF != 3 || DEPTH < 2) begin : g_chk
+    $fatal(1, "ogv_vrf: illegal configuration (two banks and three FMA ports per bank)");
+  end
+
+  // ---------------------------------------------------------------------------
+  // Flat views of the client ports
+  // ---------------------------------------------------------------------------
+  logic [  NFP-1:0]         fma_req;
+  slot_t [ NFP-1:0]         fma_slot;
+  logic [  NFP-1:0]         fma_bank;
+  logic [  NFP-1:0][AW-1:0] fma_addr;
+  logic [  NSH-1:0]         sh_req;
+  slot_t [ NSH-1:0]         sh_slot;
+  logic [  NSH-1:0]         sh_bank;
+  logic [  NSH-1:0][AW-1:0] sh_addr;
+  logic [  NSH-1:0]         sh_gnt;
+
+  for (genvar i = 0; i < NFP; i++) begin : g_fma_in
+    assign fma_req[i]  = fma_rd[i].req;
+    assign fma_slot[i] = fma_rd[i].slot;
+    assign fma_bank[i] = ogv_vrf_pkg::slot_bank(fma_rd[i].slot);
+    assign fma_addr[i] = fma_rd[i].slot[AW:1];
+    assign fma_rd[i].gnt = fma_rd[i].req;
+  end
+
+  for (genvar c = 0; c < NSH; c++) begin : g_sh_in
+    assign sh_req[c]  = sh_rd[c].req;
+    assign sh_slot[c] = sh_rd[c].slot;
+    assign sh_bank[c] = ogv_vrf_pkg::slot_bank(sh_rd[c].slot);
+    assign sh_addr[c] = sh_rd[c].slot[AW:1];
+    assign sh_rd[c].gnt = sh_gnt[c];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Per-bank read-port routing and shared-port arbitration
+  // ---------------------------------------------------------------------------
+  logic [NBANK-1:0][NREAD-1:0]                 bank_re;
+  logic [NBANK-1:0][NREAD-1:0][      AW-1:0]   bank_raddr;
+  logic [NBANK-1:0][NREAD-1:0][  NL-1:0][DW-1:0] bank_rdata;
+  logic [NBANK-1:0][NREAD-1:0][      NL-1:0]   bank_ce;
+  logic [NBANK-1:0][NREAD-1:0][      NL-1:0]   bank_ue;
+  logic [NBANK-1:0][  NRF-1:0][    NFMA-1:0]   fma_sel;  // pipe p drives bank port k
+  logic [NBANK-1:0][  NSH-1:0]                 sh_bank_req;
+  logic [NBANK-1:0][  NSH-1:0]                 sh_bank_gnt;
+  logic [NBANK-1:0]                            sh_bank_valid;
+
+  for (genvar b = 0; b < NBANK; b++) begin : g_route
+    // FMA ports: at most one pipe per bank port (asserted in ogv_vrf_chk).
+    for (genvar k = 0; k < NRF; k++) begin : g_fport
+      always_comb begin
+        bank_raddr[b][k] = '0;
+        for (int unsigned p = 0; p < NFMA; p++) begin
+          fma_sel[b][k][p] = fma_req[p*NRF+k] && (fma_bank[p*NRF+k] == 1'(b));
+          if (fma_sel[b][k][p]) bank_raddr[b][k] = bank_raddr[b][k] | fma_addr[p*NRF+k];
+        end
+        bank_re[b][k] = |fma_sel[b][k];
+      end
+    end
+
+    // Shared port: round-robin among the clients whose slot is in this bank.
+    always_comb begin
+      for (int unsigned c = 0; c < NSH; c++) begin
+        sh_bank_req[b][c] = sh_req[c] && (sh_bank[c] == 1'(b));
+      end
+    end
+
+    ogv_arb_rr #(
+        .N(NSH)
+    ) u_sh_arb (
+        .clk        (clk),
+        .rst_ni     (rst_ni),
+        .req_i      (sh_bank_req[b]),
+        .adv_i      (1'b1),
+        .gnt_o      (sh_bank_gnt[b]),
+        .gnt_idx_o  (),
+        .gnt_valid_o(sh_bank_valid[b])
+    );
+
+    always_comb begin
+      bank_raddr[b][SH_PORT] = '0;
+      for (int unsigned c = 0; c < NSH; c++) begin
+        if (sh_bank_gnt[b][c]) bank_raddr[b][SH_PORT] = bank_raddr[b][SH_PORT] | sh_addr[c];
+      end
+      bank_re[b][SH_PORT] = sh_bank_valid[b];
+    end
+  end
+
+  // A client's slot is in one bank, so at most one bank grants it.
+  always_comb begin
+    sh_gnt = '0;
+    for (int unsigned b = 0; b < NBANK; b++) sh_gnt = sh_gnt | sh_bank_gnt[b];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Error injection: armed by a request, applied to the next written word of
+  // its lane (lowest bank first when both banks write that lane), then cleared.
+  // ---------------------------------------------------------------------------
+  logic                       inj_accept;
+  logic                       inj_armed_q;
+  logic                       inj_armed_d;
+  logic [    LIW-1:0]         inj_lane_q;
+  ogv_vrf_pkg::word_t         inj_flip_q;
+  logic [  NBANK-1:0]         inj_bank_hit;
+  logic [  NBANK-1:0]         inj_apply;
+  logic                       inj_applied_q;
+  logic [  NBANK-1:0][NL-1:0] bank_we;
+  ogv_vrf_pkg::word_t [NBANK-1:0][NL-1:0] bank_wdata;
+
+  assign inj_accept = inj_i.valid && (inj_i.lane < LIW'(NL));
+
+  always_comb begin
+    for (int unsigned b = 0; b < NBANK; b++) begin
+      bank_we[b] = bank_wr[b].lane_we & {NL{bank_wr[b].valid}};
+    end
+  end
+
+  for (genvar b = 0; b < NBANK; b++) begin : g_inj_hit
+    assign inj_bank_hit[b] = inj_armed_q && bank_we[b][inj_lane_q];
+  end
+
+  // Lowest bank with a hit takes the injection.
+  ogv_arb_fixed #(
+      .N(NBANK)
+  ) u_inj_sel (
+      .req_i      (inj_bank_hit),
+      .gnt_o      (inj_apply),
+      .gnt_idx_o  (),
+      .gnt_valid_o()
+  );
+
+  for (genvar b = 0; b < NBANK; b++) begin : g_wdata
+    for (genvar l = 0; l < NL; l++) begin : g_lane
+      logic hit;
+      assign hit = inj_apply[b] && (inj_lane_q == LIW'(l));
+      assign bank_wdata[b][l] = bank_wr[b].wdata[l] ^ (hit ? inj_flip_q : '0);
+    end
+  end
+
+  always_comb begin
+    inj_armed_d = inj_armed_q;
+    if (|inj_apply) inj_armed_d = 1'b0;
+    if (inj_accept) inj_armed_d = 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) begin
+      inj_armed_q   <= 1'b0;
+      inj_applied_q <= 1'b0;
+    end else begin
+      inj_armed_q   <= inj_armed_d;
+      inj_applied_q <= |inj_apply;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (inj_accept) begin
+      inj_lane_q <= inj_i.lane;
+      inj_flip_q <= inj_i.flip;
+    end
+  end
+
+  assign inj_applied_o = inj_applied_q;
+
+  // ---------------------------------------------------------------------------
+  // Banks
+  // ---------------------------------------------------------------------------
+  for (genvar b = 0; b < NBANK; b++) begin : g_bank
+    ogv_vrf_bank #(
+        .CFG  (CFG),
+        .NREAD(NREAD)
+    ) u_bank (
+        .clk    (clk),
+        .we_i   (bank_we[b]),
+        .waddr_i(bank_wr[b].addr),
+        .wdata_i(bank_wdata[b]),
+        .re_i   (bank_re[b]),
+        .raddr_i(bank_raddr[b]),
+        .rdata_o(bank_rdata[b]),
+        .ce_o   (bank_ce[b]),
+        .ue_o   (bank_ue[b])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Read data return: the cycle after the request, from the bank and port the
+  // request used. ce/ue are qualified by the registered grant.
+  // ---------------------------------------------------------------------------
+  logic [NFP-1:0] fma_vld_q;
+  logic [NFP-1:0] fma_bank_q;
+  logic [NSH-1:0] sh_vld_q;
+  logic [NSH-1:0] sh_bank_q;
+  logic [NBANK-1:0][NREAD-1:0] bank_re_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) begin
+      fma_vld_q <= '0;
+      sh_vld_q  <= '0;
+      bank_re_q <= '0;
+    end else begin
+      fma_vld_q <= fma_req;
+      sh_vld_q  <= sh_gnt;
+      bank_re_q <= bank_re;
+    end
+  end
+
+  for (genvar i = 0; i < NFP; i++) begin : g_fma_bank_q
+    always_ff @(posedge clk) begin
+      if (fma_req[i]) fma_bank_q[i] <= fma_bank[i];
+    end
+  end
+
+  for (genvar c = 0; c < NSH; c++) begin : g_sh_bank_q
+    always_ff @(posedge clk) begin
+      if (sh_gnt[c]) sh_bank_q[c] <= sh_bank[c];
+    end
+  end
+
+  for (genvar i = 0; i < NFP; i++) begin : g_fma_out
+    localparam int unsigned K = i % NRF;  // bank port of this operand
+    assign fma_rd[i].rdata = BW'(bank_rdata[fma_bank_q[i]][K]);
+    assign fma_rd[i].ce    = bank_ce[fma_bank_q[i]][K] & {NL{fma_vld_q[i]}};
+    assign fma_rd[i].ue    = bank_ue[fma_bank_q[i]][K] & {NL{fma_vld_q[i]}};
+  end
+
+  for (genvar c = 0; c < NSH; c++) begin : g_sh_out
+    assign sh_rd[c].rdata = BW'(bank_rdata[sh_bank_q[c]][SH_PORT]);
+    assign sh_rd[c].ce    = bank_ce[sh_bank_q[c]][SH_PORT] & {NL{sh_vld_q[c]}};
+    assign sh_rd[c].ue    = bank_ue[sh_bank_q[c]][SH_PORT] & {NL{sh_vld_q[c]}};
+  end
+
+  // ---------------------------------------------------------------------------
+  // ECC fault reports: any granted read that saw an error, lowest lane.
+  // ---------------------------------------------------------------------------
+  logic [ NL-1:0] ce_lane;
+  logic [ NL-1:0] ue_lane;
+  logic [ NL-1:0] ce_first;
+  logic [ NL-1:0] ue_first;
+  logic [LIW-1:0] ce_lane_idx;
+  logic [LIW-1:0] ue_lane_idx;
+  logic           ce_any;
+  logic           ue_any;
+  logic           ce_valid_q;
+  logic           ue_valid_q;
+  logic [LIW-1:0] ce_lane_q;
+  logic [LIW-1:0] ue_lane_q;
+
+  always_comb begin
+    ce_lane = '0;
+    ue_lane = '0;
+    for (int unsigned b = 0; b < NBANK; b++) begin
+      for (int unsigned p = 0; p < NREAD; p++) begin
+        ce_lane = ce_lane | (bank_ce[b][p] & {NL{bank_re_q[b][p]}});
+        ue_lane = ue_lane | (bank_ue[b][p] & {NL{bank_re_q[b][p]}});
+      end
+    end
+  end
+
+  ogv_arb_fixed #(
+      .N(NL)
+  ) u_ce_first (
+      .req_i      (ce_lane),
+      .gnt_o      (ce_first),
+      .gnt_idx_o  (ce_lane_idx[((NL>1)?$clog2(NL):1)-1:0]),
+      .gnt_valid_o(ce_any)
+  );
+
+  ogv_arb_fixed #(
+      .N(NL)
+  ) u_ue_first (
+      .req_i      (ue_lane),
+      .gnt_o      (ue_first),
+      .gnt_idx_o  (ue_lane_idx[((NL>1)?$clog2(NL):1)-1:0]),
+      .gnt_valid_o(ue_any)
+  );
+
+  if (((NL > 1) ? $clog2(NL) : 1) < LIW) begin : g_lane_idx_pad
+    assign ce_lane_idx[LIW-1:((NL>1)?$clog2(NL):1)] = '0;
+    assign ue_lane_idx[LIW-1:((NL>1)?$clog2(NL):1)] = '0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) begin
+      ce_valid_q <= 1'b0;
+      ue_valid_q <= 1'b0;
+    end else begin
+      ce_valid_q <= ce_any;
+      ue_valid_q <= ue_any;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ce_any) ce_lane_q <= ce_lane_idx;
+    if (ue_any) ue_lane_q <= ue_lane_idx;
+  end
+
+  always_comb begin
+    ecc_ce.valid      = ce_valid_q;
+    ecc_ce.info       = '0;
+    ecc_ce.info.src   = FSRC_ECC_CE;
+    ecc_ce.info.lane  = ce_lane_q;
+    ecc_ue.valid      = ue_valid_q;
+    ecc_ue.info       = '0;
+    ecc_ue.info.src   = FSRC_ECC_UE;
+    ecc_ue.info.lane  = ue_lane_q;
+  end
+
+endmodule

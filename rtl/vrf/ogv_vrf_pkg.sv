@@ -1,0 +1,43 @@
+// ogv_vrf_pkg: definitions of the vector register file and writeback network.
+// Function : layout of a stored lane word (64 data bits, 8 SECDED check bits),
+//            the ECC error-injection request, the shared read-port client list
+//            and the bank of a register beat (slot).
+// Latency  : none (definitions only).
+// Handshake: vrf_inj_t.valid is a one-cycle request; see ogv_vrf.
+package ogv_vrf_pkg;
+
+  // Stored lane word: data in [LANE_W-1:0], check bits above.
+  localparam int unsigned WORD_W = ogv_pkg::LANE_ECC_W;
+  localparam int unsigned DATA_LSB = 0;
+  localparam int unsigned CHECK_LSB = ogv_pkg::LANE_W;
+  typedef logic [WORD_W-1:0] word_t;
+
+  // Lane index as carried in fault reports and injection requests.
+  localparam int unsigned LANE_IDX_W = $clog2(ogv_pkg::MAX_LANES);
+
+  // ECC error injection (safety manager -> VRF). A request arms the injection;
+  // the flip mask is XORed into the stored 72 bits of the next word written in
+  // that lane (either bank), once. One bit set: single-bit error; two: double.
+  typedef struct packed {
+    logic                  valid;  // one-cycle request; replaces a pending one
+    logic [LANE_IDX_W-1:0] lane;   // lane index (ignored when not below nlanes)
+    word_t                 flip;   // bits to flip in the stored code word
+  } vrf_inj_t;
+
+  // Shared read-port clients, in arbitration index order (round-robin).
+  localparam int unsigned SH_STORE = 0;  // store data
+  localparam int unsigned SH_LOAD = 1;  // load merge / old value
+  localparam int unsigned NSH = 2;  // shared-port clients
+
+  // FMA read-port operands of a pipe (port index 3p+k).
+  localparam int unsigned OPND_A = 0;  // vs1
+  localparam int unsigned OPND_B = 1;  // vs2
+  localparam int unsigned OPND_D = 2;  // vd (old value)
+
+  // Bank of a register beat: slot % nbank with nbank = 2 (the low slot bit).
+  localparam int unsigned BANK_W = 1;
+  function automatic logic [BANK_W-1:0] slot_bank(ogv_pkg::slot_t s);
+    return s[0];
+  endfunction
+
+endpackage

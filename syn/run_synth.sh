@@ -1,0 +1,29 @@
+#!/usr/bin/env bash
+# Synthesis and post-synthesis timing on ASAP7 (OpenROAD-flow-scripts).
+# Usage: run_synth.sh edge|safety [top_module]
+# Runs the flow's synth and synth-report steps in build/syn/<config>-<top>/
+# and prints the worst negative slack and total negative slack of the slow
+# corner. Fails when a step fails or the report has no timing figures.
+set -uo pipefail
+cfg="${1:-edge}"
+top="${2:-ogv_top}"
+root="$(cd "$(dirname "$0")/.." && pwd)"
+: "${FLOW_HOME:?FLOW_HOME must point to OpenROAD-flow-scripts/flow}"
+work="$root/build/syn/$cfg-$top"
+mkdir -p "$work"
+macros=""
+if [ "$cfg" = "safety" ]; then
+  macros="$(sed -n 's/.*macro_models\/\(fake[a-z0-9_]*\)\.v.*/\1/p' "$root/rtl/common/macro_models.f" | tr '\n' ' ')"
+fi
+make -C "$work" -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
+  OGV_ROOT="$root" OGV_CONFIG="$cfg" OGV_TOP="$top" OGV_MACROS="$macros" \
+  WORK_HOME="$work" NUM_CORES="${NUM_CORES:-2}" synth-report > "$work/flow.log" 2>&1
+rc=$?
+log="$(find "$work/logs" -name '1_2_yosys_metrics.log' 2>/dev/null | head -1)"
+if [ "$rc" -ne 0 ] || [ -z "$log" ]; then
+  echo "synth: flow failed (rc=$rc); see $work/flow.log"; tail -30 "$work/flow.log"; exit 1
+fi
+grep -iE "^(tns|wns|worst slack|design area|instance count)|report_(tns|wns)|slack" "$log" | head -20
+area="$(find "$work/reports" -name 'synth_stat.txt' | head -1)"
+[ -n "$area" ] && grep -m3 -iE "Chip area|Number of cells" "$area"
+grep -qiE "wns|tns|slack" "$log" || { echo "synth: no timing figures in $log"; exit 1; }

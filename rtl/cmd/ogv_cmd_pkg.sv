@@ -13,13 +13,10 @@ package ogv_cmd_pkg;
 
   // One assembled frame as it waits in the command queue.
   typedef struct packed {
-    logic                                malformed;  // early or late TLAST
-    logic [ogv_pkg::CMD_W-1:0]           word;       // command word
-    logic [MAX_SCALARS-1:0][ogv_pkg::CMD_W-1:0] scalar;  // scalar beats, [0] first
+    logic                                       malformed;  // early or late TLAST
+    logic [ogv_pkg::CMD_W-1:0]                  word;       // command word
+    logic [MAX_SCALARS-1:0][ogv_pkg::CMD_W-1:0] scalar;     // scalar beats, [0] first
   } frame_t;
-
-  // Vector configuration state (speculative at decode, committed at commit).
-  typedef ogv_pkg::vcfg_t vcfg_t;
 
   // Reset state of the vector configuration (programming model: VL 0, SEW 32,
   // LMUL 1, rounding RNE, no trap enabled).
@@ -52,7 +49,7 @@ package ogv_cmd_pkg;
       ogv_pkg::CLS_LOAD, ogv_pkg::CLS_STORE: begin
         return (fn == ogv_pkg::LS_STRIDED) ? 2'd2 : 2'd1;
       end
-      default: return 2'd0;
+      default:          return 2'd0;
     endcase
   endfunction
 

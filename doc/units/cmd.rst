@@ -1,0 +1,218 @@
+Command front end
+=================
+
+``ogv_cmd`` (``rtl/cmd/``) takes command frames from the ``s_cmd``
+AXI4-Stream, queues them, decodes them in order into micro-instructions
+(``ogv_pkg::uop_t``) for issue, executes the configuration commands, keeps the
+trapped state of the front end and runs the command watchdog.
+
+Files: ``rtl/cmd/cmd.f`` lists ``ogv_cmd_pkg.sv`` (frame record, frame length
+rule, reset configuration), ``ogv_cmd_frame.sv`` (frame assembly),
+``ogv_cmd_dec.sv`` (decode and legality), ``ogv_cmd_wdog.sv`` (watchdog) and
+``ogv_cmd.sv`` (the unit). It needs ``rtl/pkg`` and ``ogv_fifo`` from
+``rtl/common/common.f``. ``rtl/cmd/cmd_chk.f`` lists the bound checker
+``ogv_cmd_chk.sv`` (with its ``bind`` statement; simulation only).
+
+Ports
+-----
+
+============== ==================== ==========================================
+port           type                 meaning
+============== ==================== ==========================================
+clk, rst_ni    in                   clock, synchronous active-low reset
+s_cmd          ogv_axis_if.dst      64-bit command frames
+uop_o          ogv_uop_if.src       decoded micro-instructions to issue
+ctl            ogv_ctl_if.unit      flush, trapped, committed configuration,
+                                    ``cq_busy``, ``commit_valid``
+regs           ogv_regs_if.cmd      ``cfg.wdog_limit``
+wdog_fault     ogv_fault_if.src     watchdog expiry report (FSRC_WATCHDOG)
+wdog_expired_o out                  watchdog has expired (sticky until reset)
+============== ==================== ==========================================
+
+Pipeline
+--------
+
+=========== ===================================================================
+stage       work
+=========== ===================================================================
+frame       ``ogv_cmd_frame``: one beat per cycle; the command word and up to
+            two scalar beats are kept; on the TLAST beat the frame (word,
+            scalars, malformed bit) is pushed into the command queue
+queue       ``ogv_fifo`` of ``CFG.cmdq_depth`` frames (193 bits each)
+decode      ``ogv_cmd_dec`` (combinational) on the queue head, against the
+            speculative configuration; the result is registered in the output
+            stage when the stage is empty or issue takes its uop
+output      one registered uop, offered to issue on ``uop_o``
+=========== ===================================================================
+
+A one-beat frame accepted in cycle t is offered to issue in cycle t+2. With
+issue taking a uop every cycle, one-beat commands flow at one per cycle end to
+end; a frame of n beats takes n cycles on ``s_cmd``. TREADY is low only while
+the command queue is full (the output stage holds one more command).
+
+Frames
+------
+
+The number of scalar beats a command needs follows the programming model's
+command-stream table and is computed from the command word (the first beat).
+A frame whose TLAST comes on another beat is malformed: the front end takes
+every beat up to and including TLAST (the beat count saturates at three, so
+a frame of any length is consumed), pushes one frame marked malformed, and
+the command decodes as illegal. Commands of unknown class or function need no
+scalar beat; they are illegal whatever their length. Scalar beats a frame
+does not carry read as zero.
+
+Decode
+------
+
+Every uop field is filled except ``tag`` and ``par_*`` (issue fills them):
+
+- identity: ``seq`` (frame counter from 0 after reset, modulo 2^16),
+  ``host_tag``, ``suppress``, ``irq``;
+- ``cls``, ``funct``, ``fmt``, ``stype``, ``dtype``, ``widen``, ``vscalar``,
+  ``vd``, ``vs1``, ``vs2`` from the command word;
+- ``rm``: the command's mode, or the dynamic mode when the field is 7;
+  ``trap_en``, ``sew``, ``lmul``, ``vl``: the configuration at decode;
+- ``unit``: UNIT_FMA, UNIT_LOAD, UNIT_STORE for legal vector commands, else
+  UNIT_NONE;
+- register use: FMA reads ``vs1`` unless VSCALAR, always ``vs2``, ``vd`` for
+  MACC to NMSUB (functions 4 to 11), writes ``vd``; LOAD writes ``vd`` and
+  reads ``vs2`` when indexed; STORE reads ``vd`` (its data) and ``vs2`` when
+  indexed. UNIT_NONE uops read and write nothing. The old destination value
+  needed to merge a partial last beat is not flagged in ``rd_vd``; the pipe
+  and the LSU read it through their own ports;
+- ``scalar``: the FP scalar beat of an FMA with VSCALAR, bits above SEW
+  cleared; ``addr``: the first scalar beat of a load or store; ``stride``: the
+  second scalar beat of a strided access; otherwise zero;
+- ``src_beats = ceil(VL x SEW / BEAT)`` and ``dst_beats`` the same, or
+  ``ceil(VL x 32 / BEAT)`` for widening; both by shift and a rounding add,
+  with BEAT = 64 x NLANES. For a store, ``dst_beats`` counts the beats of its
+  data group;
+- ``pre_status``, ``pre_cause``, ``pre_result`` (below).
+
+Legality
+--------
+
+A command is illegal (UNIT_NONE, ``pre_status`` ST_TRAP, ``pre_cause``
+CAUSE_ILLEGAL, no register access) when any rule of the programming model's
+legality section fails:
+
+- the frame is malformed;
+- the class is not 0 to 5, or the function is not listed for the class;
+- vector classes: bits 47:40 are not zero; RM is 5 or 6; the FMT width differs
+  from SEW (the current SEW is never 8: SETVL refuses it); VD is not aligned to
+  its group (``2 x LMUL`` for widening), VS1 (when read) or VS2 (FMA, indexed
+  access) is not aligned to LMUL;
+- FMA: WIDEN outside functions 0 to 7 with FMT FP16 or BF16 and LMUL at most
+  4, or a widening destination group that overlaps a source group read;
+- LOAD and STORE: VSCALAR or WIDEN set, or the base address has bits 63:32
+  set;
+- configuration class: bits 47:34 or bits 31:10 outside the function's fields
+  are not zero; SETVL with SEW 0; SETRM with a mode above 4.
+
+FMT is checked against SEW for every vector class, loads and stores included,
+as the legality rule is written. DIV and MISC commands are illegal in this
+build: the divide and square-root unit and the misc and convert pipe do not
+exist yet (known issue). DTYPE and STYPE are passed through but not checked.
+
+Configuration commands
+----------------------
+
+Configuration commands execute at decode, in program order, on the
+speculative configuration (VL, SEW, LMUL, dynamic rounding mode, trap
+enables): SETVL sets SEW and LMUL and grants ``VL = min(AVL, VLMAX)`` with
+``VLMAX = LMUL x VLEN / SEW`` (a shift of ``VLEN / 16``); SETRM and SETTRAP
+set their fields. CLRTRAP, FENCE, GETFLAGS and CLRFLAGS change nothing here;
+commit acts on them. Each configuration command leaves as a UNIT_NONE uop
+with ``pre_status`` ST_OK, stamped with the configuration after it, and
+``pre_result`` the granted VL for SETVL (zero otherwise). Every later
+command is stamped with the new configuration.
+
+The configuration at decode is speculative: commands decoded after a command
+that will trap must not keep its effects. The front end keeps a copy of the
+committed configuration, loaded from ``ctl.vcfg`` on every
+``ctl.vcfg_valid``, and on ``ctl.flush`` restores the speculative
+configuration from it (including an update in the same cycle).
+
+Trapped state and flush
+-----------------------
+
+On ``ctl.flush`` the front end enters flushing: every command it decodes
+afterwards leaves as UNIT_NONE with ``pre_status`` ST_FLUSHED and cause
+NONE, configuration commands included (they change nothing), until it decodes
+a legal CLRTRAP, which passes as a normal CLRTRAP and ends flushing. Commands
+waiting in the command queue at the flush are younger than the trap and are
+decoded this way; the queue is not emptied, since each of them owes a
+response.
+
+In the flush cycle ``uop_o.valid`` is low and no command is decoded. A uop
+held in the output stage at the flush is rewritten to FLUSHED (this is the
+only case in which the uop changes before issue takes it), except a legal
+CLRTRAP: it is the first CLRTRAP after the trap, so it stays a CLRTRAP, takes
+the restored committed configuration, and the front end does not enter
+flushing. A CLRTRAP that issue already took when the flush comes is answered
+FLUSHED by commit; the front end then stays flushing until the next CLRTRAP.
+
+Watchdog
+--------
+
+``regs.cfg.wdog_limit`` (cycles, 0 = off) limits the time the oldest command
+may go without progress. The oldest command is the completion-queue head
+while ``ctl.cq_busy`` is high, else the oldest command waiting in the command
+queue or the output stage. A cycle is a stall cycle when
+
+- ``ctl.cq_busy`` is high, the unit is not trapped, and ``ctl.commit_valid``
+  is low; or
+- the completion queue is empty (or the unit trapped), a command waits in the
+  front end, and issue does not take a uop.
+
+Any other cycle (a commit, issue taking a uop, nothing in flight) clears the
+count. While trapped the completion queue retires FLUSHED entries without
+commit events; that is progress, so the commit condition is not applied then.
+When the count of consecutive stall cycles reaches the limit (the limit-th
+stall cycle), one report is sent on ``wdog_fault`` in the next cycle (source
+FSRC_WATCHDOG, other fields zero) and ``wdog_expired_o`` is set until reset.
+The count then holds until the next cycle that is not a stall cycle, so one
+stall gives one report. The expiry is reported to the safety manager only;
+turning the stalled instruction into an MCHECK response is not built (the
+commit unit has no watchdog input).
+
+Assertions
+----------
+
+``ogv_cmd_chk`` (bound into ``ogv_cmd``): TREADY equals "command queue not
+full"; no push into a full queue, no pop from an empty one; a push only with
+an accepted beat; the uop and its valid are held until issue takes it, except
+at a flush; no uop is offered in the flush cycle; a UNIT_NONE uop accesses no
+register; a uop for a unit has ``pre_status`` ST_OK; a watchdog report lasts
+one cycle. The common FIFO checker binds to the command queue.
+
+Verification
+------------
+
+``dv/tests/cmd/run.py`` builds the harness ``ogv_cmd_tb`` (flat ports) for
+both configurations with assertions on and random initial state, and runs:
+
+=================== ===========================================================
+test                what
+=================== ===========================================================
+cmd_random          3,000 random frames near the legality boundary (about 5%
+                    malformed), random s_cmd gaps and uop back-pressure
+cmd_legality        78 directed commands, one per legality rule next to a
+                    legal neighbour; the intended verdict is typed in and the
+                    model must agree with it
+cmd_setvl           every SEW and LMUL with AVL 0, 1, VLMAX-1, VLMAX, VLMAX+1
+                    and 65535, each followed by an FMA and a load whose stamp
+                    and beat counts are checked; SEW 0
+cmd_flush           60 flushes with a uop held and commands queued, committed
+                    configuration updates, CLRTRAP held at the flush
+cmd_watchdog        off, front-end stall (exact cycle), completion-queue stall,
+                    progress just before the limit, one report per stall,
+                    sticky status, no report while trapped
+cmd_throughput      200 one-beat commands in 200 cycles, 200 two-beat loads in
+                    399 cycles
+=================== ===========================================================
+
+Expected uops come from ``cmd_model.py``, a Python model of the programming
+model's decode written for the test (not from the RTL). Every uop field the
+front end fills is compared in program order.

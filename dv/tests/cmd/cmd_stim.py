@@ -1,0 +1,88 @@
+"""Random command frames for the front-end tests.
+
+Commands are drawn near the legality boundary: most fields legal for the
+current configuration, each rule broken now and then, and frames of the wrong
+length at a low rate. The generator only needs the configuration to bias the
+draw; expected values come from cmd_model.
+"""
+
+from cmd_consts import (
+    CLS_CFG, CLS_DIV, CLS_FMA, CLS_LOAD, CLS_MISC, CLS_STORE, FP16, FP32, FP64, BF16,
+    LS_STRIDED, SETVL,
+)
+from cmd_model import FrontEndModel
+
+FMT_OF_SEW = {64: [FP64], 32: [FP32], 16: [FP16, BF16]}
+
+
+def _reg(rng, grp):
+    if rng.random() < 0.85:
+        return rng.randrange(0, 32, grp)
+    return rng.randrange(32)
+
+
+def cfg_word(rng, fn=None):
+    fn = rng.choice([0, 0, 0, 1, 2, 3, 4, 5, 6, 7, 9]) if fn is None else fn
+    w = CLS_CFG | (fn << 4)
+    if fn == SETVL:
+        sew = rng.choice([1, 2, 3, 1, 2, 3, 0]) if rng.random() < 0.97 else 0
+        avl = rng.choice([0, 1, 2, 3, 7, 8, 15, 16, 17, 31, 32, 33, 63, 64, 65, 127, 128,
+                          129, 255, 256, 257, 0xFFFF, rng.randrange(1 << 16)])
+        w |= (sew << 10) | (rng.randrange(4) << 12) | (avl << 16)
+    elif fn == 1:
+        w |= rng.choice([0, 1, 2, 3, 4, 0, 1, 2, 3, 4, 5, 6, 7]) << 10
+    elif fn == 2:
+        w |= rng.randrange(32) << 10
+    if rng.random() < 0.04:
+        w |= 1 << rng.randrange(10, 48)  # possibly a reserved bit
+    return w
+
+
+def vec_word(rng, model: FrontEndModel, cls):
+    grp = model.lmul
+    w = cls
+    fn_max = {CLS_FMA: 11, CLS_LOAD: 2, CLS_STORE: 2, CLS_DIV: 2, CLS_MISC: 12}.get(cls, 3)
+    fn = rng.randrange(fn_max + 1) if rng.random() < 0.95 else rng.randrange(64)
+    widen = 1 if (cls == CLS_FMA and rng.random() < 0.15) or rng.random() < 0.02 else 0
+    vscal = 1 if (cls in (CLS_FMA, CLS_DIV, CLS_MISC) and rng.random() < 0.3) \
+        or rng.random() < 0.02 else 0
+    dgrp = 2 * grp if widen else grp
+    vd, vs1, vs2 = _reg(rng, dgrp), _reg(rng, grp), _reg(rng, grp)
+    rm = rng.choice([0, 1, 2, 3, 4, 7, 7]) if rng.random() < 0.95 else rng.choice([5, 6])
+    fmt = rng.choice(FMT_OF_SEW[model.sew]) if rng.random() < 0.9 else rng.randrange(4)
+    w |= (fn << 4) | (vd << 10) | (vs1 << 15) | (vs2 << 20) | (rm << 25) | (fmt << 28)
+    w |= (vscal << 30) | (widen << 31) | (rng.randrange(64) << 34)
+    if rng.random() < 0.03:
+        w |= 1 << rng.randrange(40, 48)
+    return w
+
+
+def frame(rng, model: FrontEndModel, bad_len_rate=0.05):
+    """One frame (list of beats) drawn for the model's current configuration."""
+    r = rng.random()
+    if r < 0.30:
+        w = cfg_word(rng)
+    elif r < 0.95:
+        cls = rng.choice([CLS_FMA] * 6 + [CLS_LOAD] * 2 + [CLS_STORE] * 2 + [CLS_DIV, CLS_MISC])
+        w = vec_word(rng, model, cls)
+    else:
+        w = rng.randrange(6, 16) | (rng.randrange(1 << 60) << 4)
+    w |= rng.randrange(1 << 16) << 48  # host tag
+    w |= (rng.random() < 0.2) << 32 | (rng.random() < 0.2) << 33
+    n = FrontEndModel.scalars_needed(w)
+    if rng.random() < bad_len_rate:
+        n = rng.choice([x for x in range(5) if x != n])
+    beats = [w]
+    for i in range(n):
+        if field_cls(w) in (CLS_LOAD, CLS_STORE) and i == 0 and rng.random() < 0.95:
+            beats.append(rng.randrange(1 << 32))
+        elif field_cls(w) in (CLS_LOAD, CLS_STORE) and i == 1 and \
+                (w >> 4) & 63 == LS_STRIDED:
+            beats.append(rng.randrange(1 << 64))
+        else:
+            beats.append(rng.randrange(1 << 64))
+    return beats
+
+
+def field_cls(w):
+    return w & 15

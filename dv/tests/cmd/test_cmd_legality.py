@@ -1,0 +1,131 @@
+"""Every legality rule of the programming model, one directed command each,
+next to a legal neighbour: reserved fields, rounding modes, FMT against SEW,
+group alignment of the registers read, VSCALAR and WIDEN rules, the base
+address, unknown classes and functions, DIV and MISC (not in this build),
+configuration reserved bits and values, early and late TLAST."""
+
+import cocotb
+
+from cmd_consts import (BF16, CLS_CFG, CLS_DIV, CLS_FMA, CLS_LOAD, CLS_MISC, CLS_STORE,
+                        FP16, FP32, FP64, LMUL_CODE, SETVL, SEW_CODE)
+from cmd_env import CmdEnv
+from cmd_model import FrontEndModel
+
+
+def vec(cls, fn, vd=0, vs1=0, vs2=0, rm=0, fmt=FP32, vscal=0, widen=0, extra=0):
+    return (cls | (fn << 4) | (vd << 10) | (vs1 << 15) | (vs2 << 20) | (rm << 25)
+            | (fmt << 28) | (vscal << 30) | (widen << 31) | extra)
+
+
+def setvl(sew, lmul, avl):
+    return CLS_CFG | (SETVL << 4) | (SEW_CODE[sew] << 10) | (LMUL_CODE[lmul] << 12) | (avl << 16)
+
+
+A = 0x2000  # a legal base address
+
+# (frame, legal, note); the configuration commands among them are executed
+CASES = [
+    ([setvl(32, 2, 10)], True, "SEW 32, LMUL 2"),
+    ([vec(CLS_FMA, 4, vd=4, vs1=2, vs2=6)], True, "MACC baseline"),
+    ([vec(CLS_FMA, 4, vd=4, vs1=2, vs2=6, extra=1 << 40)], False, "reserved bit 40"),
+    ([vec(CLS_FMA, 4, vd=4, vs1=2, vs2=6, extra=1 << 47)], False, "reserved bit 47"),
+    ([vec(CLS_FMA, 4, vd=4, vs1=2, vs2=6, extra=(1 << 48) | (3 << 32))], True,
+     "host tag, SUPP, IRQ"),
+    ([vec(CLS_FMA, 4, vd=4, vs1=2, vs2=6, rm=5)], False, "RM 5"),
+    ([vec(CLS_FMA, 4, vd=4, vs1=2, vs2=6, rm=6)], False, "RM 6"),
+    ([vec(CLS_FMA, 4, vd=4, vs1=2, vs2=6, rm=7)], True, "RM dynamic"),
+    ([vec(CLS_FMA, 4, vd=4, vs1=2, vs2=6, rm=4)], True, "RM RMM"),
+    ([vec(CLS_FMA, 4, vd=4, vs1=2, vs2=6, fmt=FP64)], False, "FP64 at SEW 32"),
+    ([vec(CLS_FMA, 4, vd=4, vs1=2, vs2=6, fmt=FP16)], False, "FP16 at SEW 32"),
+    ([vec(CLS_FMA, 4, vd=3, vs1=2, vs2=6)], False, "VD not aligned"),
+    ([vec(CLS_FMA, 4, vd=4, vs1=3, vs2=6)], False, "VS1 not aligned"),
+    ([vec(CLS_FMA, 4, vd=4, vs1=3, vs2=6, vscal=1), 0x3F80_0000], True,
+     "VS1 not read with VSCALAR"),
+    ([vec(CLS_FMA, 4, vd=4, vs1=2, vs2=7)], False, "VS2 not aligned"),
+    ([vec(CLS_FMA, 11, vd=4, vs1=2, vs2=6)], True, "NMSUB"),
+    ([vec(CLS_FMA, 12, vd=4, vs1=2, vs2=6)], False, "FMA function 12"),
+    ([vec(CLS_FMA, 0, vd=4, vs1=2, vs2=6, widen=1)], False, "WIDEN at SEW 32"),
+    ([vec(CLS_FMA, 0, vd=4, vs1=2, vs2=6, vscal=1)], False, "VSCALAR without its beat"),
+    ([vec(CLS_FMA, 0, vd=4, vs1=2, vs2=6), 5], False, "scalar beat without VSCALAR"),
+    ([vec(CLS_LOAD, 0, vd=2), A], True, "unit-stride load"),
+    ([vec(CLS_LOAD, 0, vd=3), A], False, "load VD not aligned"),
+    ([vec(CLS_LOAD, 0, vd=2, vs1=1, vs2=1), A], True, "load VS1/VS2 not read"),
+    ([vec(CLS_LOAD, 0, vd=2, vscal=1), A], False, "load with VSCALAR"),
+    ([vec(CLS_LOAD, 0, vd=2, widen=1), A], False, "load with WIDEN"),
+    ([vec(CLS_LOAD, 0, vd=2), A | (1 << 32)], False, "base address bit 32"),
+    ([vec(CLS_LOAD, 0, vd=2), A | (1 << 63)], False, "base address bit 63"),
+    ([vec(CLS_LOAD, 0, vd=2, fmt=FP64), A], False, "load FMT against SEW"),
+    ([vec(CLS_LOAD, 2, vd=2, vs2=4), A], True, "indexed load"),
+    ([vec(CLS_LOAD, 2, vd=2, vs2=5), A], False, "indexed VS2 not aligned"),
+    ([vec(CLS_LOAD, 1, vd=2), A, (1 << 64) - 8], True, "strided load"),
+    ([vec(CLS_LOAD, 1, vd=2), A], False, "strided load without its stride beat"),
+    ([vec(CLS_LOAD, 0, vd=2), A, 8], False, "unit-stride load with a stride beat"),
+    ([vec(CLS_LOAD, 0, vd=2)], False, "load without its address beat"),
+    ([vec(CLS_LOAD, 3, vd=2), A], False, "load function 3"),
+    ([vec(CLS_STORE, 0, vd=6), A], True, "unit-stride store"),
+    ([vec(CLS_STORE, 0, vd=7), A], False, "store data group not aligned"),
+    ([vec(CLS_STORE, 2, vd=6, vs2=3), A], False, "indexed store VS2 not aligned"),
+    ([vec(CLS_STORE, 1, vd=6), A, 64], True, "strided store"),
+    ([vec(CLS_DIV, 0, vd=4, vs1=2, vs2=6)], False, "DIV (not in this build)"),
+    ([vec(CLS_DIV, 2, vd=4, vs2=6)], False, "SQRT (not in this build)"),
+    ([vec(CLS_MISC, 9, vd=4), 1], False, "MVVF (not in this build)"),
+    ([vec(CLS_MISC, 12, vd=4, vs2=6)], False, "CVT (not in this build)"),
+    ([vec(6, 0)], False, "class 6"),
+    ([vec(15, 0)], False, "class 15"),
+    ([vec(CLS_FMA, 4, vd=4, vs1=2, vs2=6), 1, 2, 3, 4], False, "five-beat frame"),
+    ([CLS_CFG | (7 << 4)], False, "configuration function 7"),
+    ([CLS_CFG | (1 << 4) | (4 << 10)], True, "SETRM RMM"),
+    ([CLS_CFG | (1 << 4) | (5 << 10)], False, "SETRM 5"),
+    ([CLS_CFG | (1 << 4) | (7 << 10)], False, "SETRM dynamic"),
+    ([CLS_CFG | (1 << 4) | (1 << 13)], False, "SETRM bit 13"),
+    ([CLS_CFG | (2 << 4) | (0x1F << 10)], True, "SETTRAP all"),
+    ([CLS_CFG | (2 << 4) | (1 << 15)], False, "SETTRAP bit 15"),
+    ([CLS_CFG | (3 << 4) | (1 << 10)], False, "CLRTRAP bit 10"),
+    ([CLS_CFG | (4 << 4) | (1 << 31)], False, "FENCE bit 31"),
+    ([CLS_CFG | (5 << 4) | (1 << 34)], False, "GETFLAGS bit 34"),
+    ([CLS_CFG | (6 << 4) | (1 << 47)], False, "CLRFLAGS bit 47"),
+    ([CLS_CFG | (6 << 4) | (0xFFFF << 48) | (3 << 32)], True, "CLRFLAGS host tag"),
+    ([CLS_CFG | (5 << 4), 0], False, "GETFLAGS with a beat"),
+    ([setvl(32, 2, 10) & ~(3 << 10)], False, "SETVL SEW 8"),
+    ([setvl(32, 2, 10) | (1 << 14)], False, "SETVL bit 14"),
+    ([setvl(32, 2, 10) | (1 << 15)], False, "SETVL bit 15"),
+    ([setvl(16, 2, 20)], True, "SEW 16, LMUL 2"),
+    ([vec(CLS_FMA, 4, vd=4, vs1=2, vs2=0, fmt=FP16, widen=1)], True, "widening MACC"),
+    ([vec(CLS_FMA, 7, vd=4, vs1=2, vs2=0, fmt=BF16, widen=1)], True, "widening NMSAC BF16"),
+    ([vec(CLS_FMA, 8, vd=4, vs1=2, vs2=0, fmt=FP16, widen=1)], False, "widening MADD"),
+    ([vec(CLS_FMA, 0, vd=2, vs1=0, vs2=6, fmt=FP16, widen=1)], False,
+     "widening VD not aligned to 2 x LMUL"),
+    ([vec(CLS_FMA, 0, vd=4, vs1=0, vs2=6, fmt=FP16, widen=1)], False,
+     "widening VS2 overlaps VD"),
+    ([vec(CLS_FMA, 0, vd=4, vs1=4, vs2=0, fmt=FP16, widen=1)], False,
+     "widening VS1 overlaps VD"),
+    ([vec(CLS_FMA, 0, vd=4, vs1=4, vs2=0, fmt=FP16, widen=1, vscal=1), 0x3C00], True,
+     "widening VS1 not read"),
+    ([setvl(16, 4, 20)], True, "SEW 16, LMUL 4"),
+    ([vec(CLS_FMA, 3, vd=8, vs1=0, vs2=4, fmt=FP16, widen=1)], True, "widening MUL LMUL 4"),
+    ([setvl(16, 8, 20)], True, "SEW 16, LMUL 8"),
+    ([vec(CLS_FMA, 3, vd=16, vs1=0, vs2=8, fmt=FP16, widen=1)], False, "widening LMUL 8"),
+    ([vec(CLS_FMA, 3, vd=16, vs1=0, vs2=8, fmt=FP16)], True, "MUL LMUL 8"),
+    ([setvl(64, 1, 3)], True, "SEW 64"),
+    ([vec(CLS_FMA, 3, vd=1, vs1=3, vs2=5, fmt=FP64)], True, "FP64 any register"),
+    ([vec(CLS_FMA, 3, vd=1, vs1=3, vs2=5, fmt=BF16)], False, "BF16 at SEW 64"),
+]
+
+
+@cocotb.test()
+async def cmd_legality(dut):
+    env = CmdEnv(dut, seed=16)
+    env.valid_prob, env.ready_prob = 0.9, 0.8
+    await env.start()
+    # The intended verdict of each case is typed in; the model must agree
+    # with it, and the design with the model.
+    probe = FrontEndModel(env.model.vlen, env.model.beat_bits // 64)
+    wrong = []
+    for beats, legal, note in CASES:
+        exp = probe.decode(beats)
+        if (exp["pre_status"] == 0) != legal:
+            wrong.append(note)
+        env.send(beats)
+    assert not wrong, f"model disagrees with the intended verdict: {wrong}"
+    await env.drain()
+    env.finish("cmd_legality")

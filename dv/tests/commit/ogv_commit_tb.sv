@@ -1,0 +1,97 @@
+// ogv_commit_tb: test harness of the commit unit with flat ports.
+// Function : instantiates ogv_commit on the configuration CONFIG and exposes
+//            its interfaces as plain ports for the cocotb test; uop, cpl_t,
+//            buserr_t and vcfg_t travel as packed ogv_pkg records, the
+//            completion ports concatenated (port p at bits p x CPL_W).
+// Latency  : none (wires).
+// Handshake: those of ogv_commit.
+module ogv_commit_tb #(
+    parameter  int unsigned   CONFIG = ogv_pkg::CONFIG_EDGE,
+    localparam ogv_pkg::cfg_t CFG    = ogv_pkg::cfg_select(CONFIG),
+    localparam int unsigned   NCPL   = CFG.nfma + 2,
+    localparam int unsigned   CPL_W  = $bits(ogv_pkg::cpl_t)
+) (
+    // clock and reset
+    input  logic                                clk,
+    input  logic                                rst_ni,
+    // allocation
+    input  logic                                alloc_valid,
+    output logic                                alloc_ready,
+    output logic [   $bits(ogv_pkg::tag_t)-1:0] alloc_tag,
+    input  logic [   $bits(ogv_pkg::uop_t)-1:0] alloc_uop,
+    // completion reports
+    input  logic [                    NCPL-1:0] cpl_valid,
+    input  logic [              NCPL*CPL_W-1:0] cpl_data,
+    // bus errors
+    input  logic                                buserr_valid,
+    output logic                                buserr_ready,
+    input  logic [$bits(ogv_pkg::buserr_t)-1:0] buserr_err,
+    // commit broadcast
+    output logic                                ctl_commit_valid,
+    output logic [   $bits(ogv_pkg::tag_t)-1:0] ctl_commit_tag,
+    output logic                                ctl_flush,
+    output logic                                ctl_trapped,
+    output logic                                ctl_vcfg_valid,
+    output logic [  $bits(ogv_pkg::vcfg_t)-1:0] ctl_vcfg,
+    output logic                                ctl_cq_busy,
+    input  logic                                lsu_wr_idle,
+    // responses
+    output logic                                m_rsp_tvalid,
+    input  logic                                m_rsp_tready,
+    output logic [                       127:0] m_rsp_tdata,
+    output logic                                m_rsp_tlast,
+    // status
+    output logic                                done_evt,
+    output logic                                idle,
+    output logic                                trapped,
+    output logic                                perf_cmd
+);
+
+  ogv_alloc_if alloc ();
+  ogv_cpl_if cpl_ch[NCPL] ();
+  ogv_buserr_if buserr ();
+  ogv_ctl_if ctl ();
+  ogv_axis_if #(.DATA_W(128)) m_rsp ();
+
+  assign alloc.valid      = alloc_valid;
+  assign alloc.uop        = alloc_uop;
+  assign alloc_ready      = alloc.ready;
+  assign alloc_tag        = alloc.tag;
+  assign buserr.valid     = buserr_valid;
+  assign buserr.err       = buserr_err;
+  assign buserr_ready     = buserr.ready;
+  assign ctl_commit_valid = ctl.commit_valid;
+  assign ctl_commit_tag   = ctl.commit_tag;
+  assign ctl_flush        = ctl.flush;
+  assign ctl_trapped      = ctl.trapped;
+  assign ctl_vcfg_valid   = ctl.vcfg_valid;
+  assign ctl_vcfg         = ctl.vcfg;
+  assign ctl_cq_busy      = ctl.cq_busy;
+  assign ctl.lsu_wr_idle  = lsu_wr_idle;
+  assign m_rsp_tvalid     = m_rsp.tvalid;
+  assign m_rsp_tdata      = m_rsp.tdata;
+  assign m_rsp_tlast      = m_rsp.tlast;
+  assign m_rsp.tready     = m_rsp_tready;
+
+  for (genvar p = 0; p < NCPL; p++) begin : g_cpl
+    assign cpl_ch[p].valid = cpl_valid[p];
+    assign cpl_ch[p].cpl   = cpl_data[p*CPL_W+:CPL_W];
+  end
+
+  ogv_commit #(
+      .CFG(CFG)
+  ) u_dut (
+      .clk       (clk),
+      .rst_ni    (rst_ni),
+      .alloc     (alloc),
+      .cpl       (cpl_ch),
+      .buserr    (buserr),
+      .ctl       (ctl),
+      .m_rsp     (m_rsp),
+      .done_evt_o(done_evt),
+      .idle_o    (idle),
+      .trapped_o (trapped),
+      .perf_cmd_o(perf_cmd)
+  );
+
+endmodule

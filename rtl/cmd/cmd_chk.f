@@ -1,0 +1,2 @@
+// Bound checkers of the command front end (paths from the repository root).
+rtl/cmd/ogv_cmd_chk.sv

@@ -1,0 +1,210 @@
+// ogv_cmd: command front end.
+// Function : assembles s_cmd frames (ogv_cmd_frame) into a CFG.cmdq_depth
+//            command queue, decodes the head (ogv_cmd_dec) one command per
+//            cycle into a registered uop stage, executes configuration
+//            commands in order on a speculative configuration (restored from
+//            the committed copy on a flush), marks commands FLUSHED after a
+//            flush until a CLRTRAP, and runs the command watchdog.
+// Latency  : a one-beat frame accepted in cycle t is offered to issue in
+//            cycle t+2 (queue write, decode into the uop stage).
+// Handshake: s_cmd TREADY drops only while the command queue is full. uop_o is
+//            valid/ready; one uop per cycle while issue accepts. In the cycle
+//            of ctl.flush uop_o.valid is low, and a held uop is rewritten to
+//            FLUSHED (a held CLRTRAP stays and ends the trapped state).
+module ogv_cmd #(
+    parameter ogv_pkg::cfg_t CFG = ogv_pkg::CFG_EDGE
+) (
+    // clock and reset
+    input  logic            clk,
+    input  logic            rst_ni,
+    // command stream (AXI4-Stream subordinate, 64-bit frames)
+           ogv_axis_if.dst  s_cmd,
+    // decoded micro-instructions to issue
+           ogv_uop_if.src   uop_o,
+    // commit broadcast: flush, trapped, committed configuration, progress
+           ogv_ctl_if.unit  ctl,
+    // register block: watchdog limit
+           ogv_regs_if.cmd  regs,
+    // watchdog
+           ogv_fault_if.src wdog_fault,
+    output logic            wdog_expired_o
+);
+
+  import ogv_pkg::*;
+  import ogv_cmd_pkg::*;
+
+  localparam int unsigned FRAME_W = $bits(frame_t);
+
+  if (CFG.cmdq_depth < 2) begin : g_chk_cfg
+    $fatal(1, "ogv_cmd: the command queue needs at least two entries");
+  end
+
+  // ---------------------------------------------------------------------------
+  // Frame assembly and command queue
+  // ---------------------------------------------------------------------------
+  logic   q_push;
+  logic   q_pop;
+  logic   q_full;
+  logic   q_empty;
+  frame_t q_wframe;
+  frame_t q_head;
+
+  ogv_cmd_frame u_frame (
+      .clk     (clk),
+      .rst_ni  (rst_ni),
+      .s_cmd   (s_cmd),
+      .q_full_i(q_full),
+      .push_o  (q_push),
+      .frame_o (q_wframe)
+  );
+
+  // The queue is never flushed: commands in it at a flush are decoded as
+  // FLUSHED, since each still owes a response.
+  ogv_fifo #(
+      .WIDTH(FRAME_W),
+      .DEPTH(CFG.cmdq_depth)
+  ) u_cmdq (
+      .clk    (clk),
+      .rst_ni (rst_ni),
+      .flush_i(1'b0),
+      .push_i (q_push),
+      .wdata_i(q_wframe),
+      .full_o (q_full),
+      .pop_i  (q_pop),
+      .rdata_o(q_head),
+      .empty_o(q_empty),
+      .count_o()
+  );
+
+  // ---------------------------------------------------------------------------
+  // Decode
+  // ---------------------------------------------------------------------------
+  vcfg_t             vcfg_spec_q;  // configuration as of the last decoded command
+  vcfg_t             vcfg_spec_d;
+  vcfg_t             vcfg_cmt_q;  // configuration as of the last committed command
+  vcfg_t             vcfg_cmt_now;  // committed copy including this cycle's update
+  logic              flushing_q;
+  logic              flushing_d;
+  logic  [SEQ_W-1:0] seq_q;
+  uop_t              dec_uop;
+  vcfg_t             dec_vcfg;
+  logic              dec_clrtrap;
+
+  ogv_cmd_dec #(
+      .CFG(CFG)
+  ) u_dec (
+      .frame_i   (q_head),
+      .vcfg_i    (vcfg_spec_q),
+      .flushing_i(flushing_q),
+      .seq_i     (seq_q),
+      .uop_o     (dec_uop),
+      .vcfg_o    (dec_vcfg),
+      .clrtrap_o (dec_clrtrap)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Output stage and queue pop
+  // ---------------------------------------------------------------------------
+  logic out_valid_q;
+  logic out_valid_d;
+  logic out_clrtrap_q;  // the held uop is a CLRTRAP that passes as one
+  uop_t out_uop_q;
+  logic xfer;  // issue takes the held uop
+  logic advance;  // a command is decoded into the output stage
+
+  assign uop_o.valid = out_valid_q && !ctl.flush;
+  assign uop_o.uop   = out_uop_q;
+  assign xfer        = uop_o.valid && uop_o.ready;
+  assign advance     = !ctl.flush && !q_empty && (!out_valid_q || xfer);
+  assign q_pop       = advance;
+
+  always_comb begin
+    out_valid_d = out_valid_q;
+    if (advance) out_valid_d = 1'b1;
+    else if (xfer) out_valid_d = 1'b0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+    end else begin
+      out_valid_q <= out_valid_d;
+    end
+  end
+
+  // A uop held at a flush is younger than the trap: it becomes FLUSHED,
+  // except a CLRTRAP, which is the first CLRTRAP after the trap. It then
+  // carries the committed configuration, because the configuration commands
+  // decoded between the trap and it are flushed.
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      out_uop_q     <= dec_uop;
+      out_clrtrap_q <= dec_clrtrap;
+    end else if (ctl.flush && out_valid_q) begin
+      if (out_clrtrap_q) begin
+        out_uop_q.vl      <= vcfg_cmt_now.vl;
+        out_uop_q.sew     <= vcfg_cmt_now.sew;
+        out_uop_q.lmul    <= vcfg_cmt_now.lmul;
+        out_uop_q.rm      <= vcfg_cmt_now.rm;
+        out_uop_q.trap_en <= vcfg_cmt_now.trap_en;
+      end else begin
+        out_uop_q.unit       <= UNIT_NONE;
+        out_uop_q.rd_vd      <= 1'b0;
+        out_uop_q.rd_vs1     <= 1'b0;
+        out_uop_q.rd_vs2     <= 1'b0;
+        out_uop_q.wr_vd      <= 1'b0;
+        out_uop_q.pre_status <= ST_FLUSHED;
+        out_uop_q.pre_cause  <= CAUSE_NONE;
+        out_uop_q.pre_result <= '0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Configuration, trapped state and sequence number
+  // ---------------------------------------------------------------------------
+  assign vcfg_cmt_now = ctl.vcfg_valid ? ctl.vcfg : vcfg_cmt_q;
+
+  always_comb begin
+    vcfg_spec_d = vcfg_spec_q;
+    if (ctl.flush) vcfg_spec_d = vcfg_cmt_now;
+    else if (advance) vcfg_spec_d = dec_vcfg;
+  end
+
+  always_comb begin
+    flushing_d = flushing_q;
+    if (ctl.flush) flushing_d = !(out_valid_q && out_clrtrap_q);
+    else if (advance && dec_clrtrap) flushing_d = 1'b0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) begin
+      vcfg_spec_q <= VCFG_RESET;
+      vcfg_cmt_q  <= VCFG_RESET;
+      flushing_q  <= 1'b0;
+      seq_q       <= '0;
+    end else begin
+      vcfg_spec_q <= vcfg_spec_d;
+      vcfg_cmt_q  <= vcfg_cmt_now;
+      flushing_q  <= flushing_d;
+      if (advance) seq_q <= seq_q + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Watchdog. While trapped the completion queue drains FLUSHED entries
+  // without commit events; that is progress, not a stall.
+  // ---------------------------------------------------------------------------
+  ogv_cmd_wdog u_wdog (
+      .clk         (clk),
+      .rst_ni      (rst_ni),
+      .limit_i     (regs.cfg.wdog_limit),
+      .fe_pending_i(out_valid_q || !q_empty),
+      .fe_accept_i (xfer),
+      .cq_busy_i   (ctl.cq_busy && !ctl.trapped),
+      .commit_i    (ctl.commit_valid),
+      .fault       (wdog_fault),
+      .expired_o   (wdog_expired_o)
+  );
+
+endmodule

@@ -1,0 +1,305 @@
+// ogv_cmd_dec: command decode and legality (combinational).
+// Function : turns the frame at the head of the command queue into an
+//            ogv_pkg::uop_t stamped with the speculative vector configuration,
+//            applies every legality rule of the programming model, executes
+//            the configuration commands (next configuration out) and marks
+//            commands FLUSHED while the front end is flushing. Illegal and
+//            flushed commands leave as UNIT_NONE with no register access.
+// Latency  : combinational; the caller registers the result.
+// Handshake: none. tag and par_* are left zero for issue to fill.
+module ogv_cmd_dec #(
+    parameter ogv_pkg::cfg_t CFG = ogv_pkg::CFG_EDGE
+) (
+    // decode input
+    input  ogv_cmd_pkg::frame_t                      frame_i,
+    input  ogv_pkg::vcfg_t                           vcfg_i,      // speculative configuration
+    input  logic                                     flushing_i,  // trapped: flush until CLRTRAP
+    input  logic                [ogv_pkg::SEQ_W-1:0] seq_i,       // frame sequence number
+    // decode output
+    output ogv_pkg::uop_t                            uop_o,
+    output ogv_pkg::vcfg_t                           vcfg_o,      // configuration after the command
+    output logic                                     clrtrap_o    // a legal CLRTRAP (ends flushing)
+);
+
+  import ogv_pkg::*;
+
+  localparam int unsigned BEAT_W = LANE_W * CFG.nlanes;
+  localparam int unsigned BEAT_LOG = $clog2(BEAT_W);
+  localparam int unsigned VLMAX_BASE = CFG.vlen / 16;  // VLMAX at SEW 16, LMUL 1
+  localparam int unsigned BITS_W = VL_W + 7;  // VL x 64 and a rounding carry
+  localparam int unsigned CFG_FIELD_W = 22;  // configuration fields, bits 31:10
+  localparam int unsigned CFG_RSVD_HI = 47;  // configuration reserved bits 47:34
+  localparam int unsigned CFG_RSVD_LO = 34;
+  localparam logic [CFG_FIELD_W-1:0] MASK_SETVL = 22'h3F_FFCF;  // AVL 31:16, LMUL, SEW
+  localparam logic [CFG_FIELD_W-1:0] MASK_SETRM = 22'h00_0007;  // RM 12:10
+  localparam logic [CFG_FIELD_W-1:0] MASK_SETTRAP = 22'h00_001F;  // enables 14:10
+  localparam logic [2:0] RM_RSVD5 = 3'd5;
+  localparam logic [2:0] RM_RSVD6 = 3'd6;
+
+  if (BEAT_W != (1 << BEAT_LOG)) begin : g_chk_beat
+    $fatal(1, "ogv_cmd_dec: the beat width must be a power of two");
+  end
+  if (VLMAX_BASE * MAX_LMUL >= (1 << VL_W)) begin : g_chk_vl
+    $fatal(1, "ogv_cmd_dec: VLMAX does not fit in VL_W bits");
+  end
+
+  // Beats of a group touched by VL elements of width 8 << sew: a shift and
+  // a rounding add, no divider.
+  function automatic logic [GRP_BEAT_W-1:0] beats_of(logic [VL_W-1:0] vl, sew_e sew);
+    logic [BITS_W-1:0] bits;
+    bits = BITS_W'(vl) << (32'(sew) + 3);
+    bits = bits + BITS_W'(BEAT_W - 1);
+    return GRP_BEAT_W'(bits >> BEAT_LOG);
+  endfunction
+
+  // A register number aligned to a group of 2^k registers.
+  function automatic logic aligned(logic [VREG_W-1:0] r, int unsigned k);
+    logic [VREG_W-1:0] m;
+    m = VREG_W'((1 << k) - 1);
+    return (r & m) == '0;
+  endfunction
+
+  // Two groups overlap: same group number at the larger group size 2^k.
+  function automatic logic same_group(logic [VREG_W-1:0] a, logic [VREG_W-1:0] b, int unsigned k);
+    return (a >> k) == (b >> k);
+  endfunction
+
+  // Element width that a source format needs.
+  function automatic sew_e fmt_sew(fp_fmt_e f);
+    case (f)
+      FMT_FP64: return SEW_64;
+      FMT_FP32: return SEW_32;
+      default:  return SEW_16;
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Command word fields
+  // ---------------------------------------------------------------------------
+  logic    [      CMD_W-1:0] w;
+  logic    [CMD_CLASS_W-1:0] cls;
+  logic    [CMD_FUNCT_W-1:0] fn;
+  logic    [     VREG_W-1:0] vd;
+  logic    [     VREG_W-1:0] vs1;
+  logic    [     VREG_W-1:0] vs2;
+  logic    [            2:0] rm_f;
+  fp_fmt_e                   fmt;
+  logic                      vscal;
+  logic                      widen;
+  logic    [ CMD_RSVD_W-1:0] rsvd;
+  sew_e                      set_sew;
+  lmul_e                     set_lmul;
+  logic    [  CMD_AVL_W-1:0] set_avl;
+  logic    [            2:0] set_rm;
+  flags_t                    set_trap;
+  logic    [CFG_FIELD_W-1:0] cfg_fields;
+
+  assign w          = frame_i.word;
+  assign cls        = w[CMD_CLASS_LSB+:CMD_CLASS_W];
+  assign fn         = w[CMD_FUNCT_LSB+:CMD_FUNCT_W];
+  assign vd         = w[CMD_VD_LSB+:VREG_W];
+  assign vs1        = w[CMD_VS1_LSB+:VREG_W];
+  assign vs2        = w[CMD_VS2_LSB+:VREG_W];
+  assign rm_f       = w[CMD_RM_LSB+:3];
+  assign fmt        = fp_fmt_e'(w[CMD_FMT_LSB+:2]);
+  assign vscal      = w[CMD_VSCALAR];
+  assign widen      = w[CMD_WIDEN];
+  assign rsvd       = w[CMD_RSVD_LSB+:CMD_RSVD_W];
+  assign set_sew    = sew_e'(w[CMD_SEW_LSB+:2]);
+  assign set_lmul   = lmul_e'(w[CMD_LMUL_LSB+:2]);
+  assign set_avl    = w[CMD_AVL_LSB+:CMD_AVL_W];
+  assign set_rm     = w[CMD_SETRM_LSB+:3];
+  assign set_trap   = w[CMD_TRAPEN_LSB+:NFLAGS];
+  assign cfg_fields = w[CMD_VD_LSB+:CFG_FIELD_W];
+
+  // ---------------------------------------------------------------------------
+  // Configuration class: legality and the next configuration
+  // ---------------------------------------------------------------------------
+  logic                   cfgcmd_legal;
+  logic [CFG_FIELD_W-1:0] cfg_mask;
+  logic [  CMD_AVL_W-1:0] set_vlmax;
+
+  always_comb begin
+    case (fn)
+      CFG_SETVL:   cfg_mask = MASK_SETVL;
+      CFG_SETRM:   cfg_mask = MASK_SETRM;
+      CFG_SETTRAP: cfg_mask = MASK_SETTRAP;
+      default:     cfg_mask = '0;
+    endcase
+  end
+
+  always_comb begin
+    cfgcmd_legal = (fn <= CMD_FUNCT_W'(CFG_CLRFLAGS));
+    if ((cfg_fields & ~cfg_mask) != '0) cfgcmd_legal = 1'b0;
+    if (w[CFG_RSVD_HI:CFG_RSVD_LO] != '0) cfgcmd_legal = 1'b0;
+    if (fn == CFG_SETVL && set_sew == SEW_8) cfgcmd_legal = 1'b0;
+    if (fn == CFG_SETRM && set_rm > 3'(RM_RMM)) cfgcmd_legal = 1'b0;
+  end
+
+  // VLMAX = LMUL x VLEN / SEW as shifts of the SEW-16, LMUL-1 value.
+  assign set_vlmax = (CMD_AVL_W'(VLMAX_BASE) >> (32'(set_sew) - 1)) << set_lmul;
+
+  always_comb begin
+    vcfg_o = vcfg_i;
+    if (cls == CLS_CFG && cfgcmd_legal && !frame_i.malformed && !flushing_i) begin
+      case (fn)
+        CFG_SETVL: begin
+          vcfg_o.sew  = set_sew;
+          vcfg_o.lmul = set_lmul;
+          vcfg_o.vl   = VL_W'((set_avl < set_vlmax) ? set_avl : set_vlmax);
+        end
+        CFG_SETRM:   vcfg_o.rm = rm_e'(set_rm);
+        CFG_SETTRAP: vcfg_o.trap_en = set_trap;
+        default:     ;
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Vector classes: legality
+  // ---------------------------------------------------------------------------
+  logic        common_legal;  // rules shared by every vector class
+  logic        fma_legal;
+  logic        ls_legal;
+  logic        vec_legal;
+  logic        rd_vs1_fma;
+  int unsigned grp_k;  // log2 of the source group size
+  int unsigned dst_k;  // log2 of the destination group size
+
+  assign grp_k      = 32'(vcfg_i.lmul);
+  assign dst_k      = widen ? grp_k + 1 : grp_k;
+  assign rd_vs1_fma = !vscal;
+
+  always_comb begin
+    common_legal = !frame_i.malformed && (rsvd == '0);
+    if (rm_f == RM_RSVD5 || rm_f == RM_RSVD6) common_legal = 1'b0;
+    if (vcfg_i.sew == SEW_8 || fmt_sew(fmt) != vcfg_i.sew) common_legal = 1'b0;
+  end
+
+  always_comb begin
+    fma_legal = common_legal && (fn <= CMD_FUNCT_W'(FMA_NMSUB));
+    if (!aligned(vd, dst_k)) fma_legal = 1'b0;
+    if (rd_vs1_fma && !aligned(vs1, grp_k)) fma_legal = 1'b0;
+    if (!aligned(vs2, grp_k)) fma_legal = 1'b0;
+    if (widen) begin
+      if (fn > CMD_FUNCT_W'(FMA_NMSAC)) fma_legal = 1'b0;
+      if (fmt != FMT_FP16 && fmt != FMT_BF16) fma_legal = 1'b0;
+      if (vcfg_i.lmul == LMUL_8) fma_legal = 1'b0;
+      if (same_group(vd, vs2, dst_k)) fma_legal = 1'b0;
+      if (rd_vs1_fma && same_group(vd, vs1, dst_k)) fma_legal = 1'b0;
+    end
+  end
+
+  always_comb begin
+    ls_legal = common_legal && (fn <= CMD_FUNCT_W'(LS_INDEXED));
+    if (vscal || widen) ls_legal = 1'b0;
+    if (!aligned(vd, grp_k)) ls_legal = 1'b0;
+    if (fn == LS_INDEXED && !aligned(vs2, grp_k)) ls_legal = 1'b0;
+    if (frame_i.scalar[0][CMD_W-1:AXI_ADDR_W] != '0) ls_legal = 1'b0;
+  end
+
+  // DIV and MISC commands need units this build does not contain.
+  always_comb begin
+    case (cls)
+      CLS_FMA:             vec_legal = fma_legal;
+      CLS_LOAD, CLS_STORE: vec_legal = ls_legal;
+      default:             vec_legal = 1'b0;
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------
+  // Micro-instruction
+  // ---------------------------------------------------------------------------
+  logic                  is_cfg;
+  logic                  legal;
+  logic                  flushed;
+  logic [    LANE_W-1:0] scalar_mask;
+  logic [GRP_BEAT_W-1:0] beats_sew;
+  logic [GRP_BEAT_W-1:0] beats_e32;
+
+  assign is_cfg    = (cls == CLS_CFG);
+  assign legal     = is_cfg ? (cfgcmd_legal && !frame_i.malformed) : vec_legal;
+  assign clrtrap_o = is_cfg && legal && (fn == CFG_CLRTRAP);
+  assign flushed   = flushing_i && !clrtrap_o;
+  assign beats_sew = beats_of(vcfg_i.vl, vcfg_i.sew);
+  assign beats_e32 = beats_of(vcfg_i.vl, SEW_32);
+
+  always_comb begin
+    case (vcfg_i.sew)
+      SEW_16:  scalar_mask = LANE_W'(16'hFFFF);
+      SEW_32:  scalar_mask = LANE_W'(32'hFFFF_FFFF);
+      default: scalar_mask = '1;
+    endcase
+  end
+
+  // Identity and configuration stamp: every command.
+  always_comb begin
+    uop_o          = '0;
+    uop_o.seq      = seq_i;
+    uop_o.host_tag = w[CMD_HTAG_LSB+:HOST_TAG_W];
+    uop_o.suppress = w[CMD_SUPPRESS];
+    uop_o.irq      = w[CMD_IRQ];
+    uop_o.unit     = UNIT_NONE;
+    uop_o.cls      = cmd_class_e'(cls);
+    uop_o.funct    = fn;
+    uop_o.sew      = vcfg_i.sew;
+    uop_o.lmul     = vcfg_i.lmul;
+    uop_o.vl       = vcfg_i.vl;
+    uop_o.rm       = vcfg_i.rm;
+    uop_o.trap_en  = vcfg_i.trap_en;
+    if (flushed) begin
+      uop_o.pre_status = ST_FLUSHED;
+      uop_o.pre_cause  = CAUSE_NONE;
+    end else if (!legal) begin
+      uop_o.pre_status = ST_TRAP;
+      uop_o.pre_cause  = CAUSE_ILLEGAL;
+    end else if (is_cfg) begin
+      // Configuration commands carry the configuration after them.
+      uop_o.pre_status = ST_OK;
+      uop_o.sew        = vcfg_o.sew;
+      uop_o.lmul       = vcfg_o.lmul;
+      uop_o.vl         = vcfg_o.vl;
+      uop_o.rm         = vcfg_o.rm;
+      uop_o.trap_en    = vcfg_o.trap_en;
+      if (fn == CFG_SETVL) uop_o.pre_result = LANE_W'(vcfg_o.vl);
+    end else begin
+      uop_o.pre_status = ST_OK;
+      uop_o.fmt        = fmt;
+      uop_o.stype      = elem_type_e'(w[CMD_STYPE_LSB+:3]);
+      uop_o.dtype      = elem_type_e'(w[CMD_DTYPE_LSB+:3]);
+      uop_o.widen      = widen;
+      uop_o.vscalar    = vscal;
+      uop_o.rm         = (rm_f == RM_DYN) ? vcfg_i.rm : rm_e'(rm_f);
+      uop_o.vd         = vd;
+      uop_o.vs1        = vs1;
+      uop_o.vs2        = vs2;
+      uop_o.src_beats  = beats_sew;
+      uop_o.dst_beats  = widen ? beats_e32 : beats_sew;
+      case (cls)
+        CLS_FMA: begin
+          uop_o.unit   = UNIT_FMA;
+          uop_o.rd_vs1 = rd_vs1_fma;
+          uop_o.rd_vs2 = 1'b1;
+          uop_o.rd_vd  = (fn >= CMD_FUNCT_W'(FMA_MACC));
+          uop_o.wr_vd  = 1'b1;
+          if (vscal) uop_o.scalar = frame_i.scalar[0] & scalar_mask;
+        end
+        CLS_LOAD: begin
+          uop_o.unit   = UNIT_LOAD;
+          uop_o.rd_vs2 = (fn == LS_INDEXED);
+          uop_o.wr_vd  = 1'b1;
+          uop_o.addr   = frame_i.scalar[0];
+          if (fn == LS_STRIDED) uop_o.stride = frame_i.scalar[1];
+        end
+        default: begin  // CLS_STORE (the only other legal vector class)
+          uop_o.unit   = UNIT_STORE;
+          uop_o.rd_vs2 = (fn == LS_INDEXED);
+          uop_o.rd_vd  = 1'b1;
+          uop_o.addr   = frame_i.scalar[0];
+          if (fn == LS_STRIDED) uop_o.stride = frame_i.scalar[1];
+        end
+      endcase
+    end
+  end
+
+endmodule

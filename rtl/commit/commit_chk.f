@@ -1,0 +1,2 @@
+// Bound checkers of the commit unit (paths from the repository root).
+rtl/commit/ogv_commit_chk.sv

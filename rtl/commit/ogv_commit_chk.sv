@@ -1,0 +1,163 @@
+// ogv_commit_chk: assertions of the commit unit, bound into ogv_commit.
+// Function : completion queue never over- or underflows, at most one
+//            retirement per cycle and in tag order, reports name live entries
+//            and complete each once, the response FIFO is never written when
+//            full and m_rsp holds a beat under back-pressure (no response is
+//            lost), bus-error reports are held until accepted.
+// Latency  : none (checker only).
+// Handshake: none.
+module ogv_commit_chk #(
+    parameter ogv_pkg::cfg_t CFG  = ogv_pkg::CFG_EDGE,
+    parameter int unsigned   NCPL = CFG.nfma + 2
+) (
+    input logic                                          clk,
+    input logic                                          rst_ni,
+    // completion queue
+    input logic             [$clog2(CFG.cq_depth+1)-1:0] cq_count,
+    input logic                                          alloc_valid,
+    input logic                                          alloc_ready,
+    input ogv_pkg::tag_t                                 alloc_tag,
+    input ogv_pkg::tag_t                                 alloc_uop_tag,
+    input logic             [          CFG.cq_depth-1:0] ent_valid,
+    input logic             [          CFG.cq_depth-1:0] ent_done,
+    input logic             [          CFG.cq_depth-1:0] ent_flushed,
+    input logic             [          CFG.cq_depth-1:0] ent_wrap,
+    input logic             [                  NCPL-1:0] rep_valid,
+    input ogv_pkg::tag_t                                 rep_tag         [NCPL],
+    // head
+    input logic                                          retire,
+    input logic                                          head_valid,
+    input ogv_pkg::tag_t                                 head_tag,
+    input logic                                          ok_commit,
+    input logic                                          flush_now,
+    input logic                                          head_flushed,
+    // responses
+    input logic                                          rsp_push,
+    input logic                                          rsp_full,
+    input logic                                          m_tvalid,
+    input logic                                          m_tready,
+    input logic             [        ogv_pkg::RSP_W-1:0] m_tdata,
+    input logic                                          bus_valid,
+    input logic                                          bus_ready,
+    input ogv_pkg::buserr_t                              bus_err,
+    // broadcast
+    input logic                                          ctl_commit_valid,
+    input logic                                          ctl_flush
+);
+
+  import ogv_pkg::*;
+
+  localparam int unsigned DEPTH = CFG.cq_depth;
+  localparam int unsigned IDX_W = $clog2(DEPTH);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_ni);
+
+  // Expected tag of the next retirement (program order).
+  tag_t exp_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) begin
+      exp_q <= '0;
+    end else if (retire) begin
+      if (32'(exp_q.idx) == DEPTH - 1) exp_q <= '{wrap: !exp_q.wrap, idx: '0};
+      else exp_q <= '{wrap: exp_q.wrap, idx: exp_q.idx + 1'b1};
+    end
+  end
+
+  a_cq_bound :
+  assert property (32'(cq_count) <= DEPTH)
+  else $error("ogv_commit: completion queue count above its depth");
+
+  a_alloc_not_full :
+  assert property (alloc_valid && alloc_ready |-> 32'(cq_count) < DEPTH)
+  else $error("ogv_commit: allocation into a full completion queue");
+
+  a_alloc_tag :
+  assert property (alloc_valid && alloc_ready |-> alloc_uop_tag == alloc_tag)
+  else $error("ogv_commit: allocated uop carries a tag other than the one offered");
+
+  a_no_underflow :
+  assert property (retire |-> head_valid && cq_count != '0)
+  else $error("ogv_commit: retirement from an empty completion queue");
+
+  a_one_retire :
+  assert property ($onehot0({ok_commit, flush_now, retire && head_flushed}))
+  else $error("ogv_commit: more than one retirement kind in a cycle");
+
+  a_retire_order :
+  assert property (retire |-> head_tag == exp_q)
+  else $error("ogv_commit: retirement out of tag order");
+
+  a_commit_not_flush :
+  assert property (!(ctl_commit_valid && ctl_flush))
+  else $error("ogv_commit: commit and flush pulses in one cycle");
+
+  for (genvar p = 0; p < NCPL; p++) begin : g_rep
+    logic [IDX_W-1:0] ri;
+    assign ri = rep_tag[p].idx[IDX_W-1:0];
+
+    a_rep_live :
+    assert property (rep_valid[p] |-> ent_valid[ri] && ent_wrap[ri] == rep_tag[p].wrap)
+    else $error("ogv_commit: report on port %0d names no live entry", p);
+
+    a_rep_once :
+    assert property (rep_valid[p] && !ent_flushed[ri] |-> !ent_done[ri])
+    else $error("ogv_commit: second report on port %0d for one entry", p);
+
+    for (genvar q = p + 1; q < NCPL; q++) begin : g_pair
+      a_rep_distinct :
+      assert property (rep_valid[p] && rep_valid[q] |-> rep_tag[p] != rep_tag[q])
+      else $error("ogv_commit: ports %0d and %0d report one entry together", p, q);
+    end
+  end
+
+  a_rsp_room :
+  assert property (rsp_push |-> !rsp_full)
+  else $error("ogv_commit: response FIFO written while full (response lost)");
+
+  a_rsp_held :
+  assert property (m_tvalid && !m_tready |=> m_tvalid && $stable(m_tdata))
+  else $error("ogv_commit: m_rsp beat changed under back-pressure");
+
+  a_bus_held :
+  assert property (bus_valid && !bus_ready |=> bus_valid && $stable(bus_err))
+  else $error("ogv_commit: bus-error report withdrawn before it was accepted");
+
+endmodule
+
+bind ogv_commit ogv_commit_chk #(
+    .CFG (CFG),
+    .NCPL(NCPL)
+) u_commit_chk (
+    .clk             (clk),
+    .rst_ni          (rst_ni),
+    .cq_count        (u_cq.cnt_q),
+    .alloc_valid     (alloc.valid),
+    .alloc_ready     (alloc.ready),
+    .alloc_tag       (alloc.tag),
+    .alloc_uop_tag   (alloc.uop.tag),
+    .ent_valid       (u_cq.valid_q),
+    .ent_done        (u_cq.done_q),
+    .ent_flushed     (u_cq.flushed_q),
+    .ent_wrap        (u_cq.wrap_q),
+    .rep_valid       (u_cq.rep_valid),
+    .rep_tag         (u_cq.rep_tag),
+    .retire          (retire),
+    .head_valid      (head_valid),
+    .head_tag        (head_tag),
+    .ok_commit       (ok_commit),
+    .flush_now       (flush_now),
+    .head_flushed    (head_flushed),
+    .rsp_push        (rsp_push),
+    .rsp_full        (rsp_full),
+    .m_tvalid        (m_rsp.tvalid),
+    .m_tready        (m_rsp.tready),
+    .m_tdata         (m_rsp.tdata),
+    .bus_valid       (buserr.valid),
+    .bus_ready       (buserr.ready),
+    .bus_err         (buserr.err),
+    .ctl_commit_valid(ctl.commit_valid),
+    .ctl_flush       (ctl.flush)
+);

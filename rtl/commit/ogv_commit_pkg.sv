@@ -1,0 +1,66 @@
+// ogv_commit_pkg: definitions private to the commit unit.
+// Function : the completion-queue entry fields (identity written at
+//            allocation, result written at allocation or completion), the
+//            entry kinds that need commit-time actions, and the response-word
+//            packing of the programming model.
+// Latency  : none (definitions only).
+// Handshake: none.
+package ogv_commit_pkg;
+
+  // What commit does besides answering, per entry. Only configuration
+  // commands with an OK pre-status get a configuration kind.
+  typedef enum logic [2:0] {
+    K_VEC      = 3'd0,  // vector instruction or a command without action
+    K_STORE    = 3'd1,  // store: arms the FENCE guard at commit
+    K_SETVL    = 3'd2,  // configuration update, result = granted VL
+    K_VCFG     = 3'd3,  // SETRM, SETTRAP: configuration update
+    K_CLRTRAP  = 3'd4,  // leaves the trapped state
+    K_FENCE    = 3'd5,  // waits for committed stores to finish
+    K_GETFLAGS = 3'd6,  // result = accrued flags
+    K_CLRFLAGS = 3'd7   // clears the accrued flags
+  } cq_kind_e;
+
+  // Identity of an entry (written at allocation).
+  typedef struct packed {
+    logic [ogv_pkg::SEQ_W-1:0]      seq;
+    logic [ogv_pkg::HOST_TAG_W-1:0] host_tag;
+    logic                           suppress;
+    logic                           irq;
+    cq_kind_e                       kind;
+  } cq_id_t;
+
+  // Outcome of an entry. For configuration kinds, result holds the committed
+  // configuration after the command (ogv_pkg::vcfg_t in its low bits).
+  typedef struct packed {
+    ogv_pkg::flags_t                flags;
+    logic                           trap;
+    logic                           mcheck;
+    ogv_pkg::cause_e                cause;
+    logic [ogv_pkg::ELEM_IDX_W-1:0] elem;
+    logic [ogv_pkg::LANE_W-1:0]     result;
+  } cq_res_t;
+
+  localparam int unsigned VCFG_W = $bits(ogv_pkg::vcfg_t);
+
+  function automatic logic cfg_kind(cq_kind_e k);
+    return k inside {K_SETVL, K_VCFG, K_CLRTRAP, K_FENCE, K_GETFLAGS, K_CLRFLAGS};
+  endfunction
+
+  // Response word of the programming model.
+  function automatic logic [ogv_pkg::RSP_W-1:0] rsp_word(
+      ogv_pkg::rsp_status_e status, ogv_pkg::flags_t flags, ogv_pkg::cause_e cause,
+      logic [ogv_pkg::HOST_TAG_W-1:0] htag, logic [ogv_pkg::ELEM_IDX_W-1:0] elem,
+      logic [ogv_pkg::SEQ_W-1:0] seq, logic [ogv_pkg::LANE_W-1:0] result);
+    logic [ogv_pkg::RSP_W-1:0] r;
+    r                                             = '0;
+    r[ogv_pkg::RSP_STATUS_LSB+:3]                 = status;
+    r[ogv_pkg::RSP_FLAGS_LSB+:ogv_pkg::NFLAGS]    = flags;
+    r[ogv_pkg::RSP_CAUSE_LSB+:4]                  = cause;
+    r[ogv_pkg::RSP_HTAG_LSB+:ogv_pkg::HOST_TAG_W] = htag;
+    r[ogv_pkg::RSP_ELEM_LSB+:ogv_pkg::ELEM_IDX_W] = elem;
+    r[ogv_pkg::RSP_SEQ_LSB+:ogv_pkg::SEQ_W]       = seq;
+    r[ogv_pkg::RSP_RESULT_LSB+:ogv_pkg::LANE_W]   = result;
+    return r;
+  endfunction
+
+endpackage

@@ -4,7 +4,7 @@
 // Handshake: gnt_valid_o is high when any request is present; gnt_idx_o is
 //            the index of the granted requester (0 when none).
 module ogv_arb_fixed #(
-    parameter int unsigned N = 4,
+    parameter  int unsigned N     = 4,
     localparam int unsigned IDX_W = (N > 1) ? $clog2(N) : 1
 ) (
     // requests

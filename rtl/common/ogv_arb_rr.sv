@@ -8,7 +8,7 @@
 //            granted index, so a requester that stays asserted is granted
 //            within N advanced grants.
 module ogv_arb_rr #(
-    parameter int unsigned N = 4,
+    parameter  int unsigned N     = 4,
     localparam int unsigned IDX_W = (N > 1) ? $clog2(N) : 1
 ) (
     // clock and reset

@@ -45,11 +45,11 @@ package ogv_common_pkg;
 
   // Row mask of check bit j: the data bits it covers.
   function automatic logic [SECDED_DATA_W-1:0] secded_row(logic [2:0] j);
-    logic [SECDED_DATA_W-1:0] m;
+    logic [ SECDED_DATA_W-1:0] m;
     logic [SECDED_CHECK_W-1:0] c;
     m = '0;
     for (int unsigned i = 0; i < SECDED_DATA_W; i++) begin
-      c = secded_col(i);
+      c    = secded_col(i);
       m[i] = c[j];
     end
     return m;
@@ -79,27 +79,27 @@ package ogv_common_pkg;
 
   // Index of the chosen shape; rf selects the 1R1W table.
   function automatic int unsigned pick_shape(bit rf, int unsigned width, int unsigned depth);
-    int unsigned best;
+    int unsigned     best;
     longint unsigned best_bits;
-    int unsigned best_cnt;
-    int unsigned n;
-    best = 0;
+    int unsigned     best_cnt;
+    int unsigned     n;
+    best      = 0;
     best_bits = 64'hFFFF_FFFF_FFFF_FFFF;
-    best_cnt = 32'hFFFF_FFFF;
-    n = rf ? N_RF_SHAPES : N_SP_SHAPES;
+    best_cnt  = 32'hFFFF_FFFF;
+    n         = rf ? N_RF_SHAPES : N_SP_SHAPES;
     for (int unsigned s = 0; s < n; s++) begin
-      int unsigned d;
-      int unsigned w;
-      int unsigned cnt;
+      int unsigned     d;
+      int unsigned     w;
+      int unsigned     cnt;
       longint unsigned bits;
-      d = rf ? RF_DEPTH[s] : SP_DEPTH[s];
-      w = rf ? RF_WIDTH[s] : SP_WIDTH[s];
-      cnt = ceil_div(depth, d) * ceil_div(width, w);
+      d    = rf ? RF_DEPTH[s] : SP_DEPTH[s];
+      w    = rf ? RF_WIDTH[s] : SP_WIDTH[s];
+      cnt  = ceil_div(depth, d) * ceil_div(width, w);
       bits = longint'(cnt) * d * w;
       if (bits < best_bits || (bits == best_bits && cnt < best_cnt)) begin
-        best = s;
+        best      = s;
         best_bits = bits;
-        best_cnt = cnt;
+        best_cnt  = cnt;
       end
     end
     return best;

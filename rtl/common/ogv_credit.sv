@@ -7,8 +7,8 @@
 //            illegal when it would raise the count above MAX. Illegal requests
 //            are dropped (and flagged by the bound checker).
 module ogv_credit #(
-    parameter int unsigned MAX = 8,
-    parameter int unsigned INIT = MAX,
+    parameter  int unsigned MAX   = 8,
+    parameter  int unsigned INIT  = MAX,
     localparam int unsigned CNT_W = $clog2(MAX + 1)
 ) (
     // clock and reset

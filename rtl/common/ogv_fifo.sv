@@ -8,8 +8,8 @@
 //            cycle. flush_i empties the queue and overrides push and pop in
 //            that cycle. full_o, empty_o and count_o depend on state only.
 module ogv_fifo #(
-    parameter int unsigned WIDTH = 8,
-    parameter int unsigned DEPTH = 4,
+    parameter  int unsigned WIDTH = 8,
+    parameter  int unsigned DEPTH = 4,
     localparam int unsigned CNT_W = $clog2(DEPTH + 1)
 ) (
     // clock and reset
@@ -36,7 +36,7 @@ module ogv_fifo #(
     $fatal(1, "ogv_fifo: WIDTH and DEPTH must be at least 1");
   end
 
-  logic [WIDTH-1:0] mem_q[DEPTH];
+  logic [WIDTH-1:0] mem_q   [DEPTH];
   logic [PTR_W-1:0] wptr_q;
   logic [PTR_W-1:0] wptr_d;
   logic [PTR_W-1:0] rptr_q;

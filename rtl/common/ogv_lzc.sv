@@ -2,12 +2,13 @@
 // Function : cnt_o = number of zero bits above the most significant one of
 //            data_i (WIDTH when data_i is zero); zero_o = data_i is zero.
 //            Balanced tree: the word is padded with zeros below the LSB to a
-//            power of two (the leading one, when present, is in data_i); each node merges its upper and lower halves
-//            (upper has a one: {0, upper count}; else {1, lower count}).
+//            power of two (the leading one, when present, is in data_i); each
+//            node merges its upper and lower halves (upper has a one:
+//            {0, upper count}; else {1, lower count}).
 // Latency  : combinational, log2(WIDTH) mux levels.
 // Handshake: none.
 module ogv_lzc #(
-    parameter int unsigned WIDTH = 64,
+    parameter  int unsigned WIDTH = 64,
     localparam int unsigned CNT_W = $clog2(WIDTH + 1)
 ) (
     // operand
@@ -25,7 +26,7 @@ module ogv_lzc #(
     $fatal(1, "ogv_lzc: WIDTH must be at least 1");
   end
 
-  logic [P-1:0] data_pad;
+  logic [ P-1:0] data_pad;
   logic [TW-1:0] tree_cnt;
 
   if (P > WIDTH) begin : g_pad
@@ -46,8 +47,8 @@ module ogv_lzc #(
       logic [NN-1:0][CW-1:0] cnt;
       for (genvar n = 0; n < NN; n++) begin : g_node
         logic up_v;
-        assign up_v     = g_lvl[l-1].valid[2*n+1];
-        assign valid[n] = up_v || g_lvl[l-1].valid[2*n];
+        assign up_v        = g_lvl[l-1].valid[2*n+1];
+        assign valid[n]    = up_v || g_lvl[l-1].valid[2*n];
         // Upper bit of the merged count: the upper half is all zeros.
         assign cnt[n][l-1] = !up_v;
         if (l > 1) begin : g_low
@@ -64,6 +65,6 @@ module ogv_lzc #(
     assign tree_cnt = '0;
   end
   assign zero_o = !g_lvl[LEVELS].valid[0];
-  assign cnt_o    = zero_o ? CNT_W'(WIDTH) : CNT_W'(tree_cnt);
+  assign cnt_o  = zero_o ? CNT_W'(WIDTH) : CNT_W'(tree_cnt);
 
 endmodule

@@ -7,10 +7,10 @@
 // Handshake: none; en_i & we_i writes wdata_i at addr_i. rdata_o after a
 //            write cycle is unspecified until the next read.
 module ogv_ram_1rw #(
-    parameter int unsigned WIDTH = 32,
-    parameter int unsigned DEPTH = 64,
-    parameter bit FORCE_MACRO = 1'b0,
-    localparam int unsigned AW = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int unsigned WIDTH       = 32,
+    parameter  int unsigned DEPTH       = 64,
+    parameter  bit          FORCE_MACRO = 1'b0,
+    localparam int unsigned AW          = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     // clock
     input  logic             clk,
@@ -41,7 +41,7 @@ module ogv_ram_1rw #(
         .rdata_o(rdata_o)
     );
   end else begin : g_flop
-    logic [WIDTH-1:0] mem_q [DEPTH];
+    logic [WIDTH-1:0] mem_q   [DEPTH];
     logic [WIDTH-1:0] rdata_q;
 
     always_ff @(posedge clk) begin

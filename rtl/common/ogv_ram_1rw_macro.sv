@@ -7,9 +7,9 @@
 //            registered to select the output, so rdata_o holds between reads.
 // Handshake: none.
 module ogv_ram_1rw_macro #(
-    parameter int unsigned WIDTH = 32,
-    parameter int unsigned DEPTH = 64,
-    localparam int unsigned AW = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int unsigned WIDTH = 32,
+    parameter  int unsigned DEPTH = 64,
+    localparam int unsigned AW    = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     // clock
     input  logic             clk,
@@ -30,11 +30,11 @@ module ogv_ram_1rw_macro #(
   localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
   localparam int unsigned PAD_W = COLS * MW;
 
-  logic [PAD_W-1:0] wdata_pad;
-  logic [MAW-1:0] maddr;
-  logic [ROW_W-1:0] row;
-  logic [ROW_W-1:0] rd_row_q;
-  logic [ROWS-1:0][PAD_W-1:0] row_rdata;
+  logic [PAD_W-1:0]            wdata_pad;
+  logic [  MAW-1:0]            maddr;
+  logic [ROW_W-1:0]            row;
+  logic [ROW_W-1:0]            rd_row_q;
+  logic [ ROWS-1:0][PAD_W-1:0] row_rdata;
 
   assign wdata_pad = PAD_W'(wdata_i);
 

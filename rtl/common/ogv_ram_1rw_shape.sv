@@ -4,10 +4,10 @@
 // Latency  : read data the cycle after ce_i & !we_i (macro behaviour).
 // Handshake: none.
 module ogv_ram_1rw_shape #(
-    parameter int unsigned SHAPE = 0,
-    localparam int unsigned MD = ogv_common_pkg::SP_DEPTH[SHAPE],
-    localparam int unsigned MW = ogv_common_pkg::SP_WIDTH[SHAPE],
-    localparam int unsigned MAW = $clog2(MD)
+    parameter  int unsigned SHAPE = 0,
+    localparam int unsigned MD    = ogv_common_pkg::SP_DEPTH[SHAPE],
+    localparam int unsigned MW    = ogv_common_pkg::SP_WIDTH[SHAPE],
+    localparam int unsigned MAW   = $clog2(MD)
 ) (
     // clock
     input  logic           clk,
@@ -104,7 +104,8 @@ module ogv_ram_1rw_shape #(
           .rd_out (rdata_o)
       );
     end
-    default: begin : g_2048x39
+    default:
+    begin : g_2048x39
       fakeram7_2048x39 u_ram (
           .clk    (clk),
           .ce_in  (ce_i),

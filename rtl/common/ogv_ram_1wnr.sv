@@ -8,22 +8,22 @@
 //            written in the same cycle returns the old word.
 // Handshake: none; we_i writes wdata_i at waddr_i.
 module ogv_ram_1wnr #(
-    parameter int unsigned WIDTH = 32,
-    parameter int unsigned DEPTH = 32,
-    parameter int unsigned NREAD = 1,
-    parameter bit FORCE_MACRO = 1'b0,
-    localparam int unsigned AW = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int unsigned WIDTH       = 32,
+    parameter  int unsigned DEPTH       = 32,
+    parameter  int unsigned NREAD       = 1,
+    parameter  bit          FORCE_MACRO = 1'b0,
+    localparam int unsigned AW          = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     // clock
     input  logic                        clk,
     // write port
     input  logic                        we_i,
-    input  logic [     AW-1:0]          waddr_i,
-    input  logic [  WIDTH-1:0]          wdata_i,
+    input  logic [   AW-1:0]            waddr_i,
+    input  logic [WIDTH-1:0]            wdata_i,
     // read ports
-    input  logic [  NREAD-1:0]          re_i,
-    input  logic [  NREAD-1:0][ AW-1:0] raddr_i,
-    output logic [  NREAD-1:0][WIDTH-1:0] rdata_o
+    input  logic [NREAD-1:0]            re_i,
+    input  logic [NREAD-1:0][   AW-1:0] raddr_i,
+    output logic [NREAD-1:0][WIDTH-1:0] rdata_o
 );
 
   localparam bit USE_MACRO = FORCE_MACRO || (WIDTH * DEPTH > ogv_common_pkg::FLOP_MAX_BITS);

@@ -9,9 +9,9 @@
 //            word (macro behaviour).
 // Handshake: none.
 module ogv_ram_1wnr_macro #(
-    parameter int unsigned WIDTH = 32,
-    parameter int unsigned DEPTH = 32,
-    localparam int unsigned AW = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int unsigned WIDTH = 32,
+    parameter  int unsigned DEPTH = 32,
+    localparam int unsigned AW    = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     // clock
     input  logic             clk,
@@ -34,13 +34,13 @@ module ogv_ram_1wnr_macro #(
   localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
   localparam int unsigned PAD_W = COLS * MW;
 
-  logic [PAD_W-1:0] wdata_pad;
-  logic [MAW-1:0] mwaddr;
-  logic [MAW-1:0] mraddr;
-  logic [ROW_W-1:0] wrow;
-  logic [ROW_W-1:0] rrow;
-  logic [ROW_W-1:0] rd_row_q;
-  logic [ROWS-1:0][PAD_W-1:0] row_rdata;
+  logic [PAD_W-1:0]            wdata_pad;
+  logic [  MAW-1:0]            mwaddr;
+  logic [  MAW-1:0]            mraddr;
+  logic [ROW_W-1:0]            wrow;
+  logic [ROW_W-1:0]            rrow;
+  logic [ROW_W-1:0]            rd_row_q;
+  logic [ ROWS-1:0][PAD_W-1:0] row_rdata;
 
   assign wdata_pad = PAD_W'(wdata_i);
 

@@ -4,10 +4,10 @@
 // Latency  : read data the cycle after re_i (macro behaviour).
 // Handshake: none.
 module ogv_ram_1wnr_shape #(
-    parameter int unsigned SHAPE = 0,
-    localparam int unsigned MD = ogv_common_pkg::RF_DEPTH[SHAPE],
-    localparam int unsigned MW = ogv_common_pkg::RF_WIDTH[SHAPE],
-    localparam int unsigned MAW = $clog2(MD)
+    parameter  int unsigned SHAPE = 0,
+    localparam int unsigned MD    = ogv_common_pkg::RF_DEPTH[SHAPE],
+    localparam int unsigned MW    = ogv_common_pkg::RF_WIDTH[SHAPE],
+    localparam int unsigned MAW   = $clog2(MD)
 ) (
     // clock
     input  logic           clk,
@@ -54,7 +54,8 @@ module ogv_ram_1wnr_shape #(
           .rdata_out(rdata_o)
       );
     end
-    default: begin : g_128x64
+    default:
+    begin : g_128x64
       fakeregfile_128x64 u_rf (
           .wclk     (clk),
           .wen_in   (we_i),

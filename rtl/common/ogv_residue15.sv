@@ -40,28 +40,27 @@ module ogv_residue15 #(
   endfunction
 
   logic [PAD_W-1:0] data_pad;
-  logic [LEVELS:0][NDIG-1:0][3:0] node;
 
   assign data_pad = PAD_W'(data_i);
 
-  for (genvar d = 0; d < NDIG; d++) begin : g_digit
-    assign node[0][d] = data_pad[4*d+:4];
-  end
-
-  for (genvar l = 0; l < LEVELS; l++) begin : g_level
-    localparam int unsigned NIN = ndig_at(l);
-    localparam int unsigned NOUT = ndig_at(l + 1);
-    for (genvar d = 0; d < NDIG; d++) begin : g_node
-      if (d < NOUT && 2 * d + 1 < NIN) begin : g_add
-        assign node[l+1][d] = add15(node[l][2*d], node[l][2*d+1]);
-      end else if (d < NOUT) begin : g_pass
-        assign node[l+1][d] = node[l][2*d];
-      end else begin : g_unused
-        assign node[l+1][d] = '0;
+  // Level l holds ndig_at(l) partial residues; odd ones out pass through.
+  for (genvar l = 0; l <= LEVELS; l++) begin : g_lvl
+    localparam int unsigned NN = ndig_at(l);
+    logic [NN-1:0][3:0] node;
+    if (l == 0) begin : g_digits
+      assign node = data_pad;
+    end else begin : g_add
+      localparam int unsigned NIN = ndig_at(l - 1);
+      for (genvar d = 0; d < NN; d++) begin : g_node
+        if (2 * d + 1 < NIN) begin : g_pair
+          assign node[d] = add15(g_lvl[l-1].node[2*d], g_lvl[l-1].node[2*d+1]);
+        end else begin : g_pass
+          assign node[d] = g_lvl[l-1].node[2*d];
+        end
       end
     end
   end
 
-  assign res_o = (node[LEVELS][0] == 4'hF) ? 4'h0 : node[LEVELS][0];
+  assign res_o = (g_lvl[LEVELS].node[0] == 4'hF) ? 4'h0 : g_lvl[LEVELS].node[0];
 
 endmodule

@@ -19,10 +19,10 @@ module ogv_secded_dec (
 
   localparam int unsigned DW = ogv_common_pkg::SECDED_DATA_W;
 
-  logic [ 7:0] recomputed;
+  logic [   7:0] recomputed;
   logic [DW-1:0] flip;
-  logic        data_err;
-  logic        check_err;
+  logic          data_err;
+  logic          check_err;
 
   ogv_secded_enc u_enc (
       .data_i (data_i),
@@ -37,7 +37,7 @@ module ogv_secded_dec (
   end
 
   assign data_err  = |flip;
-  assign check_err = $onehot(syndrome_o);
+  assign check_err = (syndrome_o != '0) && ((syndrome_o & (syndrome_o - 1'b1)) == '0);
   assign data_o    = data_i ^ flip;
   assign ce_o      = data_err || check_err;
   assign ue_o      = (syndrome_o != '0) && !ce_o;

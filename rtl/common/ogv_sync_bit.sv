@@ -6,8 +6,8 @@
 //            stays stable for longer than STAGES + 1 destination cycles when
 //            every change has to be seen.
 module ogv_sync_bit #(
-    parameter int unsigned STAGES = 2,
-    parameter bit RESET_VAL = 1'b0
+    parameter int unsigned STAGES    = 2,
+    parameter bit          RESET_VAL = 1'b0
 ) (
     // destination clock and reset
     input  logic clk,

@@ -20,20 +20,18 @@ module ogv_vrf #(
     input  logic                  clk,
     input  logic                  rst_ni,
     // FMA read ports: pipe p operand k at index 3p+k
-    ogv_vrf_rd_if.vrf             fma_rd [CFG.nfma*CFG.nread_fma],
+           ogv_vrf_rd_if.vrf      fma_rd       [CFG.nfma*CFG.nread_fma],
     // shared read ports: 0 store data, 1 load merge
-    ogv_vrf_rd_if.vrf             sh_rd  [ogv_vrf_pkg::NSH],
+           ogv_vrf_rd_if.vrf      sh_rd        [      ogv_vrf_pkg::NSH],
     // bank writes from the writeback network
-    ogv_vrf_bank_if.vrf           bank_wr[CFG.nbank],
+           ogv_vrf_bank_if.vrf    bank_wr      [             CFG.nbank],
     // fault reports to the safety manager
-    ogv_fault_if.src              ecc_ce,
-    ogv_fault_if.src              ecc_ue,
+           ogv_fault_if.src       ecc_ce,
+           ogv_fault_if.src       ecc_ue,
     // ECC error injection
     input  ogv_vrf_pkg::vrf_inj_t inj_i,
     output logic                  inj_applied_o
 );
-
-  import ogv_pkg::*;
 
   localparam int unsigned NL = CFG.nlanes;
   localparam int unsigned NFMA = CFG.nfma;
@@ -43,42 +41,42 @@ module ogv_vrf #(
   localparam int unsigned SH_PORT = NRF;  // bank port index of the shared port
   localparam int unsigned NFP = NFMA * NRF;  // FMA client ports
   localparam int unsigned NSH = ogv_vrf_pkg::NSH;
-  localparam int unsigned DEPTH = bank_depth(CFG);
+  localparam int unsigned DEPTH = ogv_pkg::bank_depth(CFG);
   localparam int unsigned AW = $clog2(DEPTH);
-  localparam int unsigned DW = LANE_W;
-  localparam int unsigned BW = beat_w(CFG);
+  localparam int unsigned DW = ogv_pkg::LANE_W;
+  localparam int unsigned BW = ogv_pkg::beat_w(CFG);
   localparam int unsigned LIW = ogv_vrf_pkg::LANE_IDX_W;
 
-  if (!cfg_legal(CFG) || NBANK != 2 || NRF != 3 || DEPTH < 2) begin : g_chk
+  if (!ogv_pkg::cfg_legal(CFG) || NBANK != 2 || NRF != 3 || DEPTH < 2) begin : g_chk
     $fatal(1, "ogv_vrf: illegal configuration (two banks and three FMA ports per bank)");
   end
 
   // ---------------------------------------------------------------------------
   // Flat views of the client ports
   // ---------------------------------------------------------------------------
-  logic [  NFP-1:0]         fma_req;
-  slot_t [ NFP-1:0]         fma_slot;
-  logic [  NFP-1:0]         fma_bank;
-  logic [  NFP-1:0][AW-1:0] fma_addr;
-  logic [  NSH-1:0]         sh_req;
-  slot_t [ NSH-1:0]         sh_slot;
-  logic [  NSH-1:0]         sh_bank;
-  logic [  NSH-1:0][AW-1:0] sh_addr;
-  logic [  NSH-1:0]         sh_gnt;
+  logic           [NFP-1:0]         fma_req;
+  ogv_pkg::slot_t [NFP-1:0]         fma_slot;
+  logic           [NFP-1:0]         fma_bank;
+  logic           [NFP-1:0][AW-1:0] fma_addr;
+  logic           [NSH-1:0]         sh_req;
+  ogv_pkg::slot_t [NSH-1:0]         sh_slot;
+  logic           [NSH-1:0]         sh_bank;
+  logic           [NSH-1:0][AW-1:0] sh_addr;
+  logic           [NSH-1:0]         sh_gnt;
 
   for (genvar i = 0; i < NFP; i++) begin : g_fma_in
-    assign fma_req[i]  = fma_rd[i].req;
-    assign fma_slot[i] = fma_rd[i].slot;
-    assign fma_bank[i] = ogv_vrf_pkg::slot_bank(fma_rd[i].slot);
-    assign fma_addr[i] = fma_rd[i].slot[AW:1];
+    assign fma_req[i]    = fma_rd[i].req;
+    assign fma_slot[i]   = fma_rd[i].slot;
+    assign fma_bank[i]   = fma_rd[i].slot[ogv_vrf_pkg::BANK_BIT];
+    assign fma_addr[i]   = fma_rd[i].slot[AW:1];
     assign fma_rd[i].gnt = fma_rd[i].req;
   end
 
   for (genvar c = 0; c < NSH; c++) begin : g_sh_in
-    assign sh_req[c]  = sh_rd[c].req;
-    assign sh_slot[c] = sh_rd[c].slot;
-    assign sh_bank[c] = ogv_vrf_pkg::slot_bank(sh_rd[c].slot);
-    assign sh_addr[c] = sh_rd[c].slot[AW:1];
+    assign sh_req[c]    = sh_rd[c].req;
+    assign sh_slot[c]   = sh_rd[c].slot;
+    assign sh_bank[c]   = sh_rd[c].slot[ogv_vrf_pkg::BANK_BIT];
+    assign sh_addr[c]   = sh_rd[c].slot[AW:1];
     assign sh_rd[c].gnt = sh_gnt[c];
   end
 
@@ -86,33 +84,36 @@ module ogv_vrf #(
   // Per-bank read-port routing and shared-port arbitration
   // ---------------------------------------------------------------------------
   logic [NBANK-1:0][NREAD-1:0]                 bank_re;
-  logic [NBANK-1:0][NREAD-1:0][      AW-1:0]   bank_raddr;
-  logic [NBANK-1:0][NREAD-1:0][  NL-1:0][DW-1:0] bank_rdata;
-  logic [NBANK-1:0][NREAD-1:0][      NL-1:0]   bank_ce;
-  logic [NBANK-1:0][NREAD-1:0][      NL-1:0]   bank_ue;
-  logic [NBANK-1:0][  NRF-1:0][    NFMA-1:0]   fma_sel;  // pipe p drives bank port k
-  logic [NBANK-1:0][  NSH-1:0]                 sh_bank_req;
+  logic [NBANK-1:0][NREAD-1:0][AW-1:0]         bank_raddr;
+  logic [NBANK-1:0][NREAD-1:0][NL-1:0][DW-1:0] bank_rdata;
+  logic [NBANK-1:0][NREAD-1:0][NL-1:0]         bank_ce;
+  logic [NBANK-1:0][NREAD-1:0][NL-1:0]         bank_ue;
   logic [NBANK-1:0][  NSH-1:0]                 sh_bank_gnt;
-  logic [NBANK-1:0]                            sh_bank_valid;
 
   for (genvar b = 0; b < NBANK; b++) begin : g_route
     // FMA ports: at most one pipe per bank port (asserted in ogv_vrf_chk).
     for (genvar k = 0; k < NRF; k++) begin : g_fport
+      logic [NFMA-1:0] sel;
+      logic [  AW-1:0] addr;
       always_comb begin
-        bank_raddr[b][k] = '0;
+        addr = '0;
         for (int unsigned p = 0; p < NFMA; p++) begin
-          fma_sel[b][k][p] = fma_req[p*NRF+k] && (fma_bank[p*NRF+k] == 1'(b));
-          if (fma_sel[b][k][p]) bank_raddr[b][k] = bank_raddr[b][k] | fma_addr[p*NRF+k];
+          sel[p] = fma_req[p*NRF+k] && (fma_bank[p*NRF+k] == 1'(b));
+          if (sel[p]) addr = addr | fma_addr[p*NRF+k];
         end
-        bank_re[b][k] = |fma_sel[b][k];
       end
+      assign bank_raddr[b][k] = addr;
+      assign bank_re[b][k]    = |sel;
     end
 
     // Shared port: round-robin among the clients whose slot is in this bank.
-    always_comb begin
-      for (int unsigned c = 0; c < NSH; c++) begin
-        sh_bank_req[b][c] = sh_req[c] && (sh_bank[c] == 1'(b));
-      end
+    logic [NSH-1:0] sh_breq;
+    logic [NSH-1:0] sh_bgnt;
+    logic           sh_bvalid;
+    logic [ AW-1:0] sh_baddr;
+
+    for (genvar c = 0; c < NSH; c++) begin : g_sh_req
+      assign sh_breq[c] = sh_req[c] && (sh_bank[c] == 1'(b));
     end
 
     ogv_arb_rr #(
@@ -120,20 +121,23 @@ module ogv_vrf #(
     ) u_sh_arb (
         .clk        (clk),
         .rst_ni     (rst_ni),
-        .req_i      (sh_bank_req[b]),
+        .req_i      (sh_breq),
         .adv_i      (1'b1),
-        .gnt_o      (sh_bank_gnt[b]),
+        .gnt_o      (sh_bgnt),
         .gnt_idx_o  (),
-        .gnt_valid_o(sh_bank_valid[b])
+        .gnt_valid_o(sh_bvalid)
     );
 
     always_comb begin
-      bank_raddr[b][SH_PORT] = '0;
+      sh_baddr = '0;
       for (int unsigned c = 0; c < NSH; c++) begin
-        if (sh_bank_gnt[b][c]) bank_raddr[b][SH_PORT] = bank_raddr[b][SH_PORT] | sh_addr[c];
+        if (sh_bgnt[c]) sh_baddr = sh_baddr | sh_addr[c];
       end
-      bank_re[b][SH_PORT] = sh_bank_valid[b];
     end
+
+    assign sh_bank_gnt[b]         = sh_bgnt;
+    assign bank_raddr[b][SH_PORT] = sh_baddr;
+    assign bank_re[b][SH_PORT]    = sh_bvalid;
   end
 
   // A client's slot is in one bank, so at most one bank grants it.
@@ -146,27 +150,27 @@ module ogv_vrf #(
   // Error injection: armed by a request, applied to the next written word of
   // its lane (lowest bank first when both banks write that lane), then cleared.
   // ---------------------------------------------------------------------------
-  logic                       inj_accept;
-  logic                       inj_armed_q;
-  logic                       inj_armed_d;
-  logic [    LIW-1:0]         inj_lane_q;
-  ogv_vrf_pkg::word_t         inj_flip_q;
-  logic [  NBANK-1:0]         inj_bank_hit;
-  logic [  NBANK-1:0]         inj_apply;
-  logic                       inj_applied_q;
-  logic [  NBANK-1:0][NL-1:0] bank_we;
+  logic                                   inj_accept;
+  logic                                   inj_armed_q;
+  logic                                   inj_armed_d;
+  logic               [   NL-1:0]         inj_lane_oh;
+  logic               [   NL-1:0]         inj_lane_q;  // one-hot lane of the armed injection
+  ogv_vrf_pkg::word_t                     inj_flip_q;
+  logic               [NBANK-1:0]         inj_bank_hit;
+  logic               [NBANK-1:0]         inj_apply;
+  logic                                   inj_applied_q;
+  logic               [NBANK-1:0][NL-1:0] bank_we;
   ogv_vrf_pkg::word_t [NBANK-1:0][NL-1:0] bank_wdata;
 
-  assign inj_accept = inj_i.valid && (inj_i.lane < LIW'(NL));
-
+  // A lane index at or above nlanes names no lane: the request is ignored.
   always_comb begin
-    for (int unsigned b = 0; b < NBANK; b++) begin
-      bank_we[b] = bank_wr[b].lane_we & {NL{bank_wr[b].valid}};
-    end
+    for (int unsigned l = 0; l < NL; l++) inj_lane_oh[l] = (inj_i.lane == LIW'(l));
   end
+  assign inj_accept = inj_i.valid && (|inj_lane_oh);
 
   for (genvar b = 0; b < NBANK; b++) begin : g_inj_hit
-    assign inj_bank_hit[b] = inj_armed_q && bank_we[b][inj_lane_q];
+    assign bank_we[b]      = bank_wr[b].lane_we & {NL{bank_wr[b].valid}};
+    assign inj_bank_hit[b] = inj_armed_q && (|(bank_we[b] & inj_lane_q));
   end
 
   // Lowest bank with a hit takes the injection.
@@ -182,11 +186,12 @@ module ogv_vrf #(
   for (genvar b = 0; b < NBANK; b++) begin : g_wdata
     for (genvar l = 0; l < NL; l++) begin : g_lane
       logic hit;
-      assign hit = inj_apply[b] && (inj_lane_q == LIW'(l));
+      assign hit              = inj_apply[b] && inj_lane_q[l];
       assign bank_wdata[b][l] = bank_wr[b].wdata[l] ^ (hit ? inj_flip_q : '0);
     end
   end
 
+  // A new request replaces a pending one; one applied in the same cycle is done.
   always_comb begin
     inj_armed_d = inj_armed_q;
     if (|inj_apply) inj_armed_d = 1'b0;
@@ -205,7 +210,7 @@ module ogv_vrf #(
 
   always_ff @(posedge clk) begin
     if (inj_accept) begin
-      inj_lane_q <= inj_i.lane;
+      inj_lane_q <= inj_lane_oh;
       inj_flip_q <= inj_i.flip;
     end
   end
@@ -236,10 +241,10 @@ module ogv_vrf #(
   // Read data return: the cycle after the request, from the bank and port the
   // request used. ce/ue are qualified by the registered grant.
   // ---------------------------------------------------------------------------
-  logic [NFP-1:0] fma_vld_q;
-  logic [NFP-1:0] fma_bank_q;
-  logic [NSH-1:0] sh_vld_q;
-  logic [NSH-1:0] sh_bank_q;
+  logic [  NFP-1:0]            fma_vld_q;
+  logic [  NFP-1:0]            fma_bank_q;
+  logic [  NSH-1:0]            sh_vld_q;
+  logic [  NSH-1:0]            sh_bank_q;
   logic [NBANK-1:0][NREAD-1:0] bank_re_q;
 
   always_ff @(posedge clk) begin
@@ -282,18 +287,20 @@ module ogv_vrf #(
   // ---------------------------------------------------------------------------
   // ECC fault reports: any granted read that saw an error, lowest lane.
   // ---------------------------------------------------------------------------
-  logic [ NL-1:0] ce_lane;
-  logic [ NL-1:0] ue_lane;
-  logic [ NL-1:0] ce_first;
-  logic [ NL-1:0] ue_first;
-  logic [LIW-1:0] ce_lane_idx;
-  logic [LIW-1:0] ue_lane_idx;
-  logic           ce_any;
-  logic           ue_any;
-  logic           ce_valid_q;
-  logic           ue_valid_q;
-  logic [LIW-1:0] ce_lane_q;
-  logic [LIW-1:0] ue_lane_q;
+  localparam int unsigned LW = (NL > 1) ? $clog2(NL) : 1;
+
+  logic                 [NL-1:0] ce_lane;
+  logic                 [NL-1:0] ue_lane;
+  logic                 [LW-1:0] ce_lane_idx;
+  logic                 [LW-1:0] ue_lane_idx;
+  logic                          ce_any;
+  logic                          ue_any;
+  logic                          ce_valid_q;
+  logic                          ue_valid_q;
+  logic                 [LW-1:0] ce_lane_q;
+  logic                 [LW-1:0] ue_lane_q;
+  ogv_pkg::fault_info_t          ce_info;
+  ogv_pkg::fault_info_t          ue_info;
 
   always_comb begin
     ce_lane = '0;
@@ -310,8 +317,8 @@ module ogv_vrf #(
       .N(NL)
   ) u_ce_first (
       .req_i      (ce_lane),
-      .gnt_o      (ce_first),
-      .gnt_idx_o  (ce_lane_idx[((NL>1)?$clog2(NL):1)-1:0]),
+      .gnt_o      (),
+      .gnt_idx_o  (ce_lane_idx),
       .gnt_valid_o(ce_any)
   );
 
@@ -319,15 +326,10 @@ module ogv_vrf #(
       .N(NL)
   ) u_ue_first (
       .req_i      (ue_lane),
-      .gnt_o      (ue_first),
-      .gnt_idx_o  (ue_lane_idx[((NL>1)?$clog2(NL):1)-1:0]),
+      .gnt_o      (),
+      .gnt_idx_o  (ue_lane_idx),
       .gnt_valid_o(ue_any)
   );
-
-  if (((NL > 1) ? $clog2(NL) : 1) < LIW) begin : g_lane_idx_pad
-    assign ce_lane_idx[LIW-1:((NL>1)?$clog2(NL):1)] = '0;
-    assign ue_lane_idx[LIW-1:((NL>1)?$clog2(NL):1)] = '0;
-  end
 
   always_ff @(posedge clk) begin
     if (!rst_ni) begin
@@ -345,14 +347,17 @@ module ogv_vrf #(
   end
 
   always_comb begin
-    ecc_ce.valid      = ce_valid_q;
-    ecc_ce.info       = '0;
-    ecc_ce.info.src   = FSRC_ECC_CE;
-    ecc_ce.info.lane  = ce_lane_q;
-    ecc_ue.valid      = ue_valid_q;
-    ecc_ue.info       = '0;
-    ecc_ue.info.src   = FSRC_ECC_UE;
-    ecc_ue.info.lane  = ue_lane_q;
+    ce_info      = '0;
+    ce_info.src  = ogv_pkg::FSRC_ECC_CE;
+    ce_info.lane = 3'(ce_lane_q);
+    ue_info      = '0;
+    ue_info.src  = ogv_pkg::FSRC_ECC_UE;
+    ue_info.lane = 3'(ue_lane_q);
   end
+
+  assign ecc_ce.valid = ce_valid_q;
+  assign ecc_ce.info  = ce_info;
+  assign ecc_ue.valid = ue_valid_q;
+  assign ecc_ue.info  = ue_info;
 
 endmodule

@@ -9,22 +9,22 @@
 //            returns the old word.
 // Handshake: none (the caller routes and arbitrates the ports).
 module ogv_vrf_bank #(
-    parameter ogv_pkg::cfg_t CFG = ogv_pkg::CFG_EDGE,
-    parameter int unsigned NREAD = 4,
-    localparam int unsigned NL = CFG.nlanes,
-    localparam int unsigned DEPTH = ogv_pkg::bank_depth(CFG),
-    localparam int unsigned AW = (DEPTH > 1) ? $clog2(DEPTH) : 1,
-    localparam int unsigned DW = ogv_pkg::LANE_W
+    parameter  ogv_pkg::cfg_t CFG   = ogv_pkg::CFG_EDGE,
+    parameter  int unsigned   NREAD = 4,
+    localparam int unsigned   NL    = CFG.nlanes,
+    localparam int unsigned   DEPTH = ogv_pkg::bank_depth(CFG),
+    localparam int unsigned   AW    = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    localparam int unsigned   DW    = ogv_pkg::LANE_W
 ) (
     // clock
-    input  logic                                          clk,
+    input  logic                                           clk,
     // write port (per-lane write enables, already qualified by the bank write)
-    input  logic               [   NL-1:0]                we_i,
-    input  logic               [   AW-1:0]                waddr_i,
-    input  ogv_vrf_pkg::word_t [   NL-1:0]                wdata_i,
+    input  logic               [   NL-1:0]                 we_i,
+    input  logic               [   AW-1:0]                 waddr_i,
+    input  ogv_vrf_pkg::word_t [   NL-1:0]                 wdata_i,
     // read ports
-    input  logic               [NREAD-1:0]                re_i,
-    input  logic               [NREAD-1:0][AW-1:0]        raddr_i,
+    input  logic               [NREAD-1:0]                 re_i,
+    input  logic               [NREAD-1:0][AW-1:0]         raddr_i,
     // decoded read data and status per port and lane
     output logic               [NREAD-1:0][NL-1:0][DW-1:0] rdata_o,
     output logic               [NREAD-1:0][NL-1:0]         ce_o,

@@ -13,10 +13,10 @@ interface ogv_vrf_bank_if #(
   localparam int unsigned DEPTH = ogv_pkg::bank_depth(CFG);
   localparam int unsigned AW = (DEPTH > 1) ? $clog2(DEPTH) : 1;
 
-  logic                                 valid;
-  logic               [AW-1:0]          addr;
-  ogv_vrf_pkg::word_t [NL-1:0]          wdata;
-  logic               [NL-1:0]          lane_we;
+  logic                        valid;
+  logic               [AW-1:0] addr;
+  ogv_vrf_pkg::word_t [NL-1:0] wdata;
+  logic               [NL-1:0] lane_we;
 
   modport wb(output valid, output addr, output wdata, output lane_we);
   modport vrf(input valid, input addr, input wdata, input lane_we);

@@ -24,6 +24,16 @@ package ogv_vrf_pkg;
     word_t                 flip;   // bits to flip in the stored code word
   } vrf_inj_t;
 
+  // Injection request for a single-bit (data bit 0) or double-bit (data bits 0
+  // and 1) error in a lane, e.g. from the safety manager's injection target.
+  function automatic vrf_inj_t ecc_inj(logic valid, logic double_err, logic [LANE_IDX_W-1:0] lane);
+    vrf_inj_t r;
+    r.valid = valid;
+    r.lane  = lane;
+    r.flip  = double_err ? word_t'(2'b11) : word_t'(1'b1);
+    return r;
+  endfunction
+
   // Shared read-port clients, in arbitration index order (round-robin).
   localparam int unsigned SH_STORE = 0;  // store data
   localparam int unsigned SH_LOAD = 1;  // load merge / old value
@@ -34,10 +44,8 @@ package ogv_vrf_pkg;
   localparam int unsigned OPND_B = 1;  // vs2
   localparam int unsigned OPND_D = 2;  // vd (old value)
 
-  // Bank of a register beat: slot % nbank with nbank = 2 (the low slot bit).
-  localparam int unsigned BANK_W = 1;
-  function automatic logic [BANK_W-1:0] slot_bank(ogv_pkg::slot_t s);
-    return s[0];
-  endfunction
+  // Bank of a register beat: slot % nbank with nbank = 2, the low slot bit;
+  // the word address in the bank is the slot bits above it (slot / 2).
+  localparam int unsigned BANK_BIT = 0;
 
 endpackage

@@ -1,5 +1,9 @@
 """Cycle-exact driver, monitor and scoreboard for the FMA lane.
 
+The lane sits in the wrapper ogv_fma_lane_tb, which packs its inputs into one
+stimulus word and its outputs into one response word (one write and one read
+per cycle keep the simulation fast).
+
 Inputs are driven just after the falling clock edge and captured at the next
 rising edge; outputs are sampled at the falling edge, half a cycle after the
 rising edge that updated them. An input driven at falling edge k is expected
@@ -12,7 +16,6 @@ clears every expectation: results of inputs before the reset must never
 appear.
 """
 
-import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
@@ -23,13 +26,25 @@ EARLY_LATENCY = 5
 FLAG_W = 5
 FLAG_MASK = (1 << FLAG_W) - 1
 MAX_REPORTS = 25
+WORD_MASK = (1 << 64) - 1
+
+# Stimulus word of ogv_fma_lane_tb: {c, b, a, op, in_valid}.
+STIM_OP_LSB = 1
+STIM_A_LSB = 10
+STIM_B_LSB = 74
+STIM_C_LSB = 138
+# Response word: {early_res, res, flags, early_valid, out_valid}.
+RESP_FLAGS_LSB = 2
+RESP_RES_LSB = 12
+RESP_EARLY_LSB = 76
+RESP_FLAGS_MASK = (1 << (2 * FLAG_W)) - 1
 
 
 class LaneItem:
     """One lane input and its expected result."""
 
     __slots__ = ("label", "rm", "neg_prod", "neg_add", "no_add", "a", "b", "c",
-                 "op", "res", "flags", "note")
+                 "op", "res", "flags", "note", "stim")
 
     def __init__(self, label, rm, neg_prod, neg_add, no_add, a, b, c, note=""):
         fmt, widen = ref.LABEL_FMT[label]
@@ -44,6 +59,12 @@ class LaneItem:
             label, rm, neg_prod, neg_add, no_add, a, b, c
         )
         self.note = note
+        self.stim = self.pack()
+
+    def pack(self):
+        """Stimulus word with in_valid set."""
+        return (1 | (self.op << STIM_OP_LSB) | (self.a << STIM_A_LSB) | (self.b << STIM_B_LSB)
+                | (self.c << STIM_C_LSB))
 
     def text(self):
         return (
@@ -59,6 +80,7 @@ class LaneStats:
     def __init__(self):
         self.vectors = {label: 0 for label in ref.LABELS}
         self.mismatches = {label: 0 for label in ref.LABELS}
+        self.early_mismatches = {label: 0 for label in ref.LABELS}
         self.protocol_errors = 0
         self.reports = []
 
@@ -68,12 +90,14 @@ class LaneStats:
         self.reports.append(line)
 
     def failures(self):
-        return sum(self.mismatches.values()) + self.protocol_errors
+        return (sum(self.mismatches.values()) + sum(self.early_mismatches.values())
+                + self.protocol_errors)
 
     def table(self):
-        lines = [f"{'format':8} {'vectors':>9} {'mismatches':>11}"]
+        lines = [f"{'format':8} {'vectors':>9} {'mismatches':>11} {'early':>6}"]
         for label in ref.LABELS:
-            lines.append(f"{label:8} {self.vectors[label]:9d} {self.mismatches[label]:11d}")
+            lines.append(f"{label:8} {self.vectors[label]:9d} {self.mismatches[label]:11d} "
+                         f"{self.early_mismatches[label]:6d}")
         lines.append(f"protocol errors (latency, spurious or missing output): "
                      f"{self.protocol_errors}")
         return "\n".join(lines)
@@ -82,6 +106,7 @@ class LaneStats:
         return {
             "vectors": self.vectors,
             "mismatches": self.mismatches,
+            "early_mismatches": self.early_mismatches,
             "protocol_errors": self.protocol_errors,
             "reports": self.reports[:200],
         }
@@ -98,40 +123,34 @@ class LaneHarness:
         self.due_out = {}
         self.due_early = {}
         self.idle_word = 0
-        self.in_reset = False
+        self.in_reset = True
+        # Outputs are unspecified (random initial state) until a rising edge
+        # has seen reset; checking starts with the first sample after it.
+        self.checking = False
+        # Handles looked up once: this loop runs for every cycle.
+        self.clk_fall = FallingEdge(dut.clk)
+        self.rst_ni = dut.rst_ni
+        self.stim_i = dut.stim_i
+        self.resp_o = dut.resp_o
 
     async def start(self, reset_cycles=4):
         dut = self.dut
         Clock(dut.clk, 10, unit="ns").start()
-        dut.in_valid_i.value = 0
-        dut.op_i.value = 0
-        dut.a_i.value = 0
-        dut.b_i.value = 0
-        dut.c_i.value = 0
+        dut.stim_i.value = 0
         dut.rst_ni.value = 0
-        self.in_reset = True
-        for _ in range(reset_cycles):
-            await self.step(None)
-        dut.rst_ni.value = 1
-        self.in_reset = False
+        await self.reset(reset_cycles)
 
     async def reset(self, cycles, inputs=()):
         """Synchronous reset for a number of cycles, in the middle of traffic.
 
-        The inputs given are presented with in_valid_i high while reset is
-        asserted; they must be dropped like everything already in flight.
+        Reset is driven low together with the inputs of the next cycles, so it
+        is low at exactly `cycles` rising edges. The inputs given are presented
+        with in_valid_i high in those cycles; they must be dropped like every
+        result already in flight.
         """
         inputs = list(inputs)
-        self.dut.rst_ni.value = 0
-        self.in_reset = True
-        # Everything driven before this point was captured before the reset.
-        self.due_out.clear()
-        self.due_early.clear()
         for i in range(cycles):
-            item = inputs[i] if i < len(inputs) else None
-            await self.step(item, expect=False)
-        self.dut.rst_ni.value = 1
-        self.in_reset = False
+            await self.step(inputs[i] if i < len(inputs) else None, rst_n=0)
 
     async def drain(self):
         for _ in range(LATENCY + 2):
@@ -142,49 +161,58 @@ class LaneHarness:
                 self.stats.report(f"no output for {item.text()} (due at cycle {cyc})", self.log)
             due.clear()
 
-    async def step(self, item, expect=True):
-        """Advance one cycle: check the outputs, then drive item (None: idle)."""
-        await FallingEdge(self.dut.clk)
+    async def step(self, item, rst_n=1):
+        """Advance one cycle: check the outputs, then drive item (None: idle).
+
+        rst_n is driven with the item and captured at the same rising edge;
+        an item driven with rst_n low is expected to vanish.
+        """
+        await self.clk_fall
         self.cycle += 1
-        self._check_outputs()
-        dut = self.dut
+        if self.checking:
+            self._check_outputs()
+        if not rst_n:
+            # Reset is captured at the next rising edge: every result still
+            # in flight must vanish.
+            self.due_out.clear()
+            self.due_early.clear()
+            self.checking = True
+        if rst_n != (0 if self.in_reset else 1):
+            self.rst_ni.value = rst_n
+            self.in_reset = not rst_n
         if item is None:
-            dut.in_valid_i.value = 0
-            # Junk on the data inputs while idle: it must never produce a result.
+            # Junk on the data inputs while idle (in_valid low, bit 0 clear):
+            # it must never produce a result.
             self.idle_word = (self.idle_word * 6364136223846793005 + 1442695040888963407) & (
-                (1 << 64) - 1)
-            dut.a_i.value = self.idle_word
-            dut.op_i.value = self.idle_word & 0x1FF
+                WORD_MASK)
+            self.stim_i.value = (self.idle_word << STIM_A_LSB) | ((self.idle_word & 0x1FF) << 1)
             return
-        dut.in_valid_i.value = 1
-        dut.op_i.value = item.op
-        dut.a_i.value = item.a
-        dut.b_i.value = item.b
-        dut.c_i.value = item.c
-        if expect:
+        self.stim_i.value = item.stim
+        if rst_n:
             self.due_out[self.cycle + LATENCY] = item
             if item.label in ref.EARLY_LABELS:
                 self.due_early[self.cycle + EARLY_LATENCY] = item
 
     # -- monitor and scoreboard --------------------------------------------
     def _check_outputs(self):
-        dut = self.dut
-        out_valid = int(dut.out_valid_o.value)
-        early_valid = int(dut.early_valid_o.value)
+        resp = int(self.resp_o.value)
+        out_valid = resp & 1
+        early_valid = (resp >> 1) & 1
         item = self.due_out.pop(self.cycle, None)
         early = self.due_early.pop(self.cycle, None)
         if out_valid and item is None:
             self.stats.protocol_errors += 1
             self.stats.report(
                 f"cycle {self.cycle}: out_valid_o with no input 6 cycles before"
-                + (" (during or after reset)" if self.in_reset else ""), self.log)
+                + (" (reset low at that edge)" if self.in_reset else ""), self.log)
         elif item is not None and not out_valid:
             self.stats.protocol_errors += 1
             self.stats.report(
                 f"cycle {self.cycle}: out_valid_o low, expected the result of {item.text()}",
                 self.log)
         elif item is not None:
-            self._compare(item, int(dut.res_o.value), int(dut.flags_o.value), "res_o")
+            self._compare(item, (resp >> RESP_RES_LSB) & WORD_MASK,
+                          (resp >> RESP_FLAGS_LSB) & RESP_FLAGS_MASK, "res_o")
         if early_valid and early is None:
             self.stats.protocol_errors += 1
             self.stats.report(
@@ -196,7 +224,7 @@ class LaneHarness:
                 f"cycle {self.cycle}: early_valid_o low, expected the early result of "
                 f"{early.text()}", self.log)
         elif early is not None:
-            self._compare(early, int(dut.early_res_o.value), None, "early_res_o")
+            self._compare(early, (resp >> RESP_EARLY_LSB) & WORD_MASK, None, "early_res_o")
 
     def _compare(self, item, res, flags_word, port):
         label = item.label
@@ -232,7 +260,9 @@ class LaneHarness:
             bad = 1
         if port == "res_o":
             self.stats.vectors[label] += len(positions)
-        self.stats.mismatches[label] += bad
+            self.stats.mismatches[label] += bad
+        else:
+            self.stats.early_mismatches[label] += bad
 
     @staticmethod
     def _flag_text(fl):
@@ -240,6 +270,3 @@ class LaneHarness:
         on = [n for i, n in enumerate(names) if (fl >> i) & 1]
         return "{" + ",".join(on) + "}"
 
-
-def start_soon(coro):
-    return cocotb.start_soon(coro)

@@ -4,10 +4,11 @@ Each triple is drawn from one scenario, so that the stream covers special
 values and exponent boundaries much more often than uniform bits would:
 special operands (zeros, infinities, quiet and signaling NaNs), subnormal
 operands, products at the subnormal and overflow boundaries, addends that
-align closely with the product (cancellation) or far from it (beyond the
-significand width, both directions), exact and near cancellation, and
-uniform bits. Significands favour all-ones, all-zeros and single-bit
-patterns, which exercise rounding carries and sticky bits.
+align closely with the product (cancellation), at any gap up to twice the
+significand width, or far from it (beyond the significand width, both
+directions), exact and near cancellation, and uniform bits. Significands
+favour all-ones, all-zeros and single-bit patterns, which exercise rounding
+carries and sticky bits.
 """
 
 import random
@@ -21,7 +22,8 @@ SCENARIOS = (
     ("subnormal", 10),
     ("close", 12),
     ("cancel", 8),
-    ("far", 12),
+    ("far", 10),
+    ("gap", 10),
     ("tiny", 14),
     ("huge", 10),
     ("zero_result", 4),
@@ -149,13 +151,18 @@ class OperandGen:
             for i in r.sample(range(3), r.randrange(1, 3)):
                 ops[i] = self._subnormal()
             a, b, c = ops
-        elif s in ("close", "far", "cancel", "zero_result"):
+        elif s in ("close", "far", "gap", "cancel", "zero_result"):
             a, b = self._pair_for_product(r.randrange(f.emin, f.emax + 1))
             pe = self._prod_exp(a, b)
             if s == "close":
                 c = self._with_exp(pe + r.randrange(-3, 4))
             elif s == "far":
                 gap = r.randrange(f.man_w + 2, 3 * f.man_w + 8)
+                c = self._with_exp(pe + (gap if r.random() < 0.5 else -gap))
+            elif s == "gap":
+                # every gap up to twice the significand width, both directions
+                # (the aligner's shift-limit boundaries lie in this range)
+                gap = r.randrange(0, 2 * f.man_w + 8)
                 c = self._with_exp(pe + (gap if r.random() < 0.5 else -gap))
             elif s == "cancel":
                 # c = the product rounded (exactly -a*b when the product is

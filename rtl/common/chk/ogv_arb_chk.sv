@@ -7,9 +7,9 @@
 // Latency  : checks every clk edge outside reset (combinational for fixed).
 // Handshake: none (observer only).
 module ogv_arb_chk #(
-    parameter int unsigned N = 4,
-    parameter bit ROUND_ROBIN = 1'b1,
-    localparam int unsigned IDX_W = (N > 1) ? $clog2(N) : 1
+    parameter  int unsigned N           = 4,
+    parameter  bit          ROUND_ROBIN = 1'b1,
+    localparam int unsigned IDX_W       = (N > 1) ? $clog2(N) : 1
 ) (
     input logic             clk,
     input logic             rst_ni,
@@ -58,6 +58,9 @@ module ogv_arb_chk #(
       else $error("ogv_arb: requester %0d starved", i);
     end
   end else begin : g_fixed
+    // The fixed-priority arbiter has no clock, reset or advance.
+    logic unused_fixed;
+    assign unused_fixed = clk ^ rst_ni ^ adv_i;
     always_comb begin
       a_onehot : assert #0 ($onehot0(gnt_o));
       a_to_requester : assert #0 ((gnt_o & ~req_i) == '0);

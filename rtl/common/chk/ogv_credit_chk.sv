@@ -4,7 +4,7 @@
 // Latency  : checks every clk edge outside reset.
 // Handshake: none (observer only).
 module ogv_credit_chk #(
-    parameter int unsigned MAX = 8,
+    parameter  int unsigned MAX   = 8,
     localparam int unsigned CNT_W = $clog2(MAX + 1)
 ) (
     input logic             clk,
@@ -25,19 +25,33 @@ module ogv_credit_chk #(
   assert property (@(posedge clk) disable iff (!rst_ni) !(give_i && !take_i && count_o == MAX_CNT))
   else $error("ogv_credit: give past MAX");
 
-  a_range :
-  assert property (@(posedge clk) disable iff (!rst_ni) count_o <= MAX_CNT)
-  else $error("ogv_credit: count above MAX");
+  // The range check is meaningful only when count_o can encode values above MAX.
+  if ((1 << CNT_W) - 1 > MAX) begin : g_range
+    a_range :
+    assert property (@(posedge clk) disable iff (!rst_ni) count_o <= MAX_CNT)
+    else $error("ogv_credit: count above MAX");
+  end
 
   a_avail :
   assert property (@(posedge clk) disable iff (!rst_ni) avail_o == (count_o != '0))
   else $error("ogv_credit: avail_o disagrees with count_o");
 
+  // Expected count one cycle later, from the accepted events of this cycle.
+  logic             take_ok;
+  logic             give_ok;
+  logic             check_step_q;
+  logic [CNT_W-1:0] exp_cnt_q;
+
+  assign take_ok = take_i && (count_o != '0);
+  assign give_ok = give_i && ((count_o != MAX_CNT) || take_ok);
+
+  always_ff @(posedge clk) begin
+    check_step_q <= rst_ni;
+    exp_cnt_q    <= count_o + CNT_W'(give_ok) - CNT_W'(take_ok);
+  end
+
   a_step :
-  assert property (@(posedge clk) disable iff (!rst_ni)
-      ##1 1'b1 |-> count_o == $past(count_o) + CNT_W'($past(give_i && !(take_i && count_o == '0)
-                                  && !(give_i && !take_i && count_o == MAX_CNT)))
-                   - CNT_W'($past(take_i && count_o != '0)))
+  assert property (@(posedge clk) disable iff (!rst_ni) check_step_q |-> count_o == exp_cnt_q)
   else $error("ogv_credit: count does not follow take and give");
 
 endmodule

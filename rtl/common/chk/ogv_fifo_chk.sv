@@ -6,8 +6,8 @@
 // Latency  : checks every clk edge outside reset.
 // Handshake: none (observer only).
 module ogv_fifo_chk #(
-    parameter int unsigned WIDTH = 8,
-    parameter int unsigned DEPTH = 4,
+    parameter  int unsigned WIDTH = 8,
+    parameter  int unsigned DEPTH = 4,
     localparam int unsigned CNT_W = $clog2(DEPTH + 1)
 ) (
     input logic             clk,
@@ -31,9 +31,12 @@ module ogv_fifo_chk #(
   assert property (@(posedge clk) disable iff (!rst_ni) !(pop_i && empty_o && !flush_i))
   else $error("ogv_fifo: pop while empty");
 
-  a_count_range :
-  assert property (@(posedge clk) disable iff (!rst_ni) count_o <= FULL_CNT)
-  else $error("ogv_fifo: count above DEPTH");
+  // The range check is meaningful only when count_o can encode values above DEPTH.
+  if ((1 << CNT_W) - 1 > DEPTH) begin : g_range
+    a_count_range :
+    assert property (@(posedge clk) disable iff (!rst_ni) count_o <= FULL_CNT)
+    else $error("ogv_fifo: count above DEPTH");
+  end
 
   a_empty_consistent :
   assert property (@(posedge clk) disable iff (!rst_ni) empty_o == (count_o == '0))
@@ -43,19 +46,26 @@ module ogv_fifo_chk #(
   assert property (@(posedge clk) disable iff (!rst_ni) full_o == (count_o == FULL_CNT))
   else $error("ogv_fifo: full_o disagrees with count_o");
 
-  a_flush_empties :
-  assert property (@(posedge clk) disable iff (!rst_ni) flush_i |=> count_o == '0)
-  else $error("ogv_fifo: not empty after flush");
+  // Expected count one cycle later, from the accepted events of this cycle.
+  logic             check_step_q;
+  logic [CNT_W-1:0] exp_cnt_q;
+  logic [WIDTH-1:0] head_q;
+  logic             head_hold_q;
+
+  always_ff @(posedge clk) begin
+    check_step_q <= rst_ni;
+    if (flush_i) exp_cnt_q <= '0;
+    else exp_cnt_q <= count_o + CNT_W'(push_i && !full_o) - CNT_W'(pop_i && !empty_o);
+    head_hold_q <= rst_ni && !empty_o && !pop_i && !flush_i;
+    head_q      <= rdata_o;
+  end
 
   a_count_step :
-  assert property (@(posedge clk) disable iff (!rst_ni)
-      !flush_i |=> count_o == $past(count_o) + CNT_W'($past(push_i && !full_o))
-                               - CNT_W'($past(pop_i && !empty_o)))
+  assert property (@(posedge clk) disable iff (!rst_ni) check_step_q |-> count_o == exp_cnt_q)
   else $error("ogv_fifo: count does not follow push and pop");
 
   a_head_stable :
-  assert property (@(posedge clk) disable iff (!rst_ni)
-      (!empty_o && !pop_i && !flush_i) |=> $stable(rdata_o))
+  assert property (@(posedge clk) disable iff (!rst_ni) head_hold_q |-> rdata_o == head_q)
   else $error("ogv_fifo: head changed without a pop");
 
 endmodule

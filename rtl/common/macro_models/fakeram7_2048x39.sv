@@ -7,10 +7,10 @@
 // Handshake: none.
 module fakeram7_2048x39 (
     // clock
-    input  logic          clk,
+    input  logic        clk,
     // port
-    input  logic          ce_in,
-    input  logic          we_in,
+    input  logic        ce_in,
+    input  logic        we_in,
     input  logic [10:0] addr_in,
     input  logic [38:0] wd_in,
     output logic [38:0] rd_out

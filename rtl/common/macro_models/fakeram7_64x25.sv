@@ -7,11 +7,11 @@
 // Handshake: none.
 module fakeram7_64x25 (
     // clock
-    input  logic          clk,
+    input  logic        clk,
     // port
-    input  logic          ce_in,
-    input  logic          we_in,
-    input  logic [5:0] addr_in,
+    input  logic        ce_in,
+    input  logic        we_in,
+    input  logic [ 5:0] addr_in,
     input  logic [24:0] wd_in,
     output logic [24:0] rd_out
 );

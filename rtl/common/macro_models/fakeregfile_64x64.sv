@@ -9,15 +9,15 @@
 // Handshake: none.
 module fakeregfile_64x64 (
     // write port
-    input  logic          wclk,
-    input  logic          wen_in,
-    input  logic [5:0] waddr_in,
+    input  logic        wclk,
+    input  logic        wen_in,
+    input  logic [ 5:0] waddr_in,
     input  logic [63:0] wdata_in,
     input  logic [63:0] wmask_in,
     // read port
-    input  logic          rclk,
-    input  logic          ren_in,
-    input  logic [5:0] raddr_in,
+    input  logic        rclk,
+    input  logic        ren_in,
+    input  logic [ 5:0] raddr_in,
     output logic [63:0] rdata_out
 );
 

@@ -1,0 +1,187 @@
+Vector register file
+====================
+
+``ogv_vrf`` (``rtl/vrf/``) holds the 32 vector registers, corrects and checks
+every read with a (72,64) SECDED code, routes the FMA operand ports to the
+banks, arbitrates the shared read port of each bank, reports ECC errors to the
+safety manager and applies injected ECC errors. Writes reach it already
+arbitrated and encoded from the writeback network (``ogv_wb``, see the
+writeback chapter) through one ``ogv_vrf_bank_if`` per bank.
+
+Files: ``rtl/vrf/vrf.f`` lists ``ogv_vrf_pkg.sv`` (definitions),
+``ogv_vrf_bank_if.sv`` (bank write interface), ``ogv_vrf_bank.sv`` (one bank
+of all lanes with its decoders) and ``ogv_vrf.sv`` (the unit);
+``rtl/vrf/vrf_chk.f`` lists the bound checker ``ogv_vrf_chk.sv`` and its bind
+statement ``ogv_vrf_bind.sv`` (simulation only).
+
+Organisation
+------------
+
+A register is ``BPR = VLEN / (64 x NLANES)`` beats; register beat (slot)
+``s = reg x BPR + beat``, ``NSLOT = 32 x BPR``. Slots are interleaved over
+two banks by the low slot bit: bank ``s % 2``, word address ``s / 2`` (the
+slot bits above bit 0). Because BPR is even, beat ``b`` of every register is
+in bank ``b % 2``; the issue logic gives the two FMA pipes opposite bank
+phases, so the pipes never meet on a bank.
+
+Each bank is, per lane, one ``ogv_ram_1wnr`` of ``NSLOT / 2`` words of 72 bits
+(data in bits 63..0, check bits in 71..64, ``ogv_vrf_pkg::word_t``) with
+``NREAD = nread_fma + 1 = 4`` read ports, written together with the lane's
+write enable.
+
+============================== ================== =====================
+                               Edge inference     Safety monitor
+============================== ================== =====================
+lanes, beat width              4, 256 bits        1, 64 bits
+slots (NSLOT), words per bank  64, 32             64, 32
+RAMs (banks x lanes)           8                  2
+RAM shape                      72 x 32, 4 read    72 x 32, 4 read
+mapping                        flop array         forced macros: per
+                               (2,304 bits each)  read-port copy two
+                                                  ``fakeregfile_32x46``
+                                                  side by side; 16 macros
+storage                        18,432 bits        4,608 bits (x4 copies)
+============================== ================== =====================
+
+The RAM wrapper decides the mapping (``FORCE_MACRO = CFG.force_macro``): a
+flop array with four read multiplexers, or four 1R1W macro copies written
+together.
+
+Ports
+-----
+
+============= ====================== ==========================================
+port          type                   meaning
+============= ====================== ==========================================
+clk, rst_ni   in                     clock, synchronous active-low reset
+fma_rd        ogv_vrf_rd_if.vrf      ``[nfma x 3]``; pipe p operand k at 3p+k
+                                     (k: 0 vs1, 1 vs2, 2 vd old value)
+sh_rd         ogv_vrf_rd_if.vrf      ``[NSH = 2]``: 0 store data, 1 load merge
+bank_wr       ogv_vrf_bank_if.vrf    ``[nbank]`` bank writes from ``ogv_wb``
+ecc_ce        ogv_fault_if.src       corrected error seen on a granted read
+ecc_ue        ogv_fault_if.src       uncorrectable error seen on a granted read
+inj_i         ogv_vrf_pkg::vrf_inj_t ECC error injection request
+inj_applied_o out                    pulse: the armed injection was written
+============= ====================== ==========================================
+
+``inj_applied_o`` is an addition to the unit's published port list: the
+status pulse that says an injection was applied.
+
+Read-port budget
+----------------
+
+Per bank: three FMA ports (one per operand) for the pipe in that bank's phase
+and one shared port.
+
+- FMA port ``fma_rd[3p+k]`` goes to port ``k`` of the bank of its slot and is
+  granted whenever it requests (``gnt = req``). The issue logic guarantees
+  that a bank's port ``k`` has at most one pipe in a cycle; the checker
+  asserts exactly that condition (per bank and port index), which also
+  admits a single pipe whose operands sit in different banks (a widening
+  beat reads a source half-beat and a destination beat of another index).
+  With one pipe there is no conflict at all.
+- Shared port: per bank, an ``ogv_arb_rr`` over the shared clients whose slot
+  is in that bank; the grant is in the request cycle and the pointer moves
+  past every granted client, so a client that holds its request is granted
+  within ``NSH`` cycles. Clients on different banks are granted in the same
+  cycle. The client count ``ogv_vrf_pkg::NSH`` and the client indices
+  (``SH_STORE``, ``SH_LOAD``) are in the package so that misc, divide,
+  index-vector and scrubber clients can be added by extending the list.
+
+Timing
+------
+
+====== ====================================================================
+cycle  event
+====== ====================================================================
+C0     request: ``req``/``slot``; ``gnt`` (FMA: always; shared: arbitrated);
+       the bank port is read (RAM address registered)
+C1     RAM data out, SECDED decode per lane word, ``rdata`` (corrected),
+       ``ce``, ``ue`` valid for the request of C0; the client registers it
+C2     ``ecc_ce`` / ``ecc_ue`` report (registered) for errors seen in C1
+====== ====================================================================
+
+A read in C0 returns every write of earlier cycles; a write in C0 itself is
+not seen (RAM behaviour of ``ogv_ram_1wnr``). ``rdata`` holds until the port's
+next read; ``ce`` and ``ue`` are qualified by the registered grant, so they
+are zero the cycle after a cycle without a read. Decode is combinational on
+the RAM output (one 2:1 bank select in front): the decoder's XOR tree and the
+correction fit the C1 cycle together with the client's operand register.
+
+ECC
+---
+
+The code is the common cells' (72,64) odd-weight-column (Hsiao) SECDED code
+(``ogv_secded_enc`` in the writeback network, ``ogv_secded_dec`` here, one per
+bank read port and lane: 32 decoders in the edge-inference configuration, 8
+in the safety-monitor one). A single-bit error, in a data or a check bit, is
+corrected in ``rdata`` and flagged in ``ce`` for that lane; a double-bit error
+is flagged in ``ue`` and the data passes uncorrected. The stored word is not
+rewritten: every read of it reports again until it is written (a background
+scrubber is a later feature).
+
+Fault reports: one per interface per cycle, registered (C2), when any bank
+read port that was read in C0 returned an erroneous lane word. ``info.src``
+is ``FSRC_ECC_CE`` or ``FSRC_ECC_UE``, ``info.lane`` the lowest erroneous lane
+among all ports that cycle; ``pipe``, ``block`` and ``sub`` are zero. A CE and
+a UE in the same cycle give one report on each interface. Only reads that were
+granted are reported; lanes past VL of a tail beat are reported like any
+other (the word is read whole).
+
+Error injection
+---------------
+
+``ogv_vrf_pkg::vrf_inj_t``: ``valid`` (one-cycle request), ``lane`` (3 bits),
+``flip`` (72-bit mask). A request with a lane below ``nlanes`` arms the
+injection (a new request replaces a pending one; a lane at or above
+``nlanes`` is ignored). The armed mask is XORed into the 72 stored bits of the
+next word written in that lane, in either bank (bank 0 first when both banks
+write the lane in one cycle), including a write of the clear after reset, and
+is then consumed; ``inj_applied_o`` pulses in the next cycle. A write whose
+lane enable for that lane is low does not consume it. One bit set in the
+mask makes a single-bit error, two bits a double-bit error.
+``ogv_vrf_pkg::ecc_inj()`` builds a request for data bit 0 (single) or data
+bits 0 and 1 (double).
+
+Checker
+-------
+
+``ogv_vrf_chk`` (bound into every ``ogv_vrf``): one pipe per bank FMA port,
+slots below NSLOT, shared grants one-hot per bank and only to requesters, a
+waiting shared client holds ``req`` and ``slot``, and waits fewer than ``NSH``
+cycles. Checks start after the first reset.
+
+Verification
+------------
+
+``dv/tests/vrf/run.py`` builds ``ogv_vrf_tb_top`` (``ogv_vrf`` and
+``ogv_wb`` with flat ports) in both configurations (the safety-monitor one
+with its forced macros and the macro simulation models) with assertions on
+and random initial state, and runs five cocotb tests on fixed seeds against a
+Python model of the register contents (``vrf_model.py``); the harness
+(``vrf_harness.py``) checks every cycle every grant, write event, read data
+word, ``ce``/``ue`` bit, fault report and injection pulse.
+
+=============== ===========================================================
+test            content
+=============== ===========================================================
+test_vrf_clear  clear after reset from random RAM contents: length NSLOT/2
+                cycles, a load write held off during it, then every slot
+                read through every port: zero, no error, no report
+test_vrf_random 3,000 cycles of random reads and writes on every port,
+                tail lane enables, shared-port and write-port contention,
+                then 1,500 more with random single- and double-bit
+                injections (both banks writing the injected lane included)
+test_vrf_tail   lane write enables, read in the write cycle (old data) and
+                in the next cycle (merged data)
+test_vrf_arb    round-robin fairness with both shared clients on one bank,
+                parallel grants on two banks, a load held off by FMA writes
+test_vrf_ecc    60 injections (single, double, check-bit), correction and
+                reports with the right lane, injection held until a write
+                enables its lane, lowest lane of two erroneous lanes read in
+                one cycle, rewrite clears the error, no report on clean data
+=============== ===========================================================
+
+Not covered here: the read ports of several pipes under real issue timing
+(top-level tests), and the flop/macro RAM mappings themselves (common-cell
+tests).

@@ -1,0 +1,113 @@
+Writeback network
+=================
+
+``ogv_wb`` (``rtl/wb/``) arbitrates the VRF write port of each bank among the
+writers, SECDED-encodes every lane word on its way to the bank, reports every
+performed write to the scoreboard, and clears the VRF after reset. The
+forwarding buses of the pipes run from pipe to pipe (``ogv_fwd_if``) and do
+not pass through this unit.
+
+Files: ``rtl/wb/wb.f`` lists ``ogv_wb.sv`` (it needs ``rtl/vrf/vrf.f`` for
+``ogv_vrf_pkg`` and ``ogv_vrf_bank_if``); ``rtl/wb/wb_chk.f`` lists the bound
+checker ``ogv_wb_chk.sv`` and ``ogv_wb_bind.sv`` (simulation only).
+
+Ports
+-----
+
+============ ===================== ============================================
+port         type                  meaning
+============ ===================== ============================================
+clk, rst_ni  in                    clock, synchronous active-low reset
+fma_wr       ogv_vrf_wr_if.wb      ``[nfma]`` FMA pipe writebacks
+ld_wr        ogv_vrf_wr_if.wb      load data writes
+bank_wr      ogv_vrf_bank_if.wb    ``[nbank]`` bank writes to ``ogv_vrf``
+wr_evt       ogv_wr_evt_if.src     ``[nbank]`` write events (slot, par, tag)
+init_busy_o  out                   VRF clear after reset in progress
+============ ===================== ============================================
+
+Writers and arbitration
+-----------------------
+
+A writer's bank is the low bit of its slot, the bank word address the slot
+bits above it. Per bank, an ``ogv_arb_fixed`` grants one writer among those
+requesting that bank, by the writer list, highest priority first:
+
+========= ======================= ==========================================
+index     writer                  rule
+========= ======================= ==========================================
+0..nfma-1 FMA pipes               fixed latency, slot reserved at beat launch;
+                                  granted in the cycle they present the beat
+nfma      load data               granted when its bank has no FMA write that
+                                  cycle; holds ``req`` and payload until gnt
+========= ======================= ==========================================
+
+The list is a set of localparams (``WR_FMA0``, ``WR_LD``, ``NWR``) so that
+history restore (ahead of every other writer while it runs), misc and divide
+take their places in it. The two FMA pipes write opposite banks by
+construction (equal latency, opposite bank phases); the checker asserts that
+no two FMA writers meet on a bank and that an FMA writer is never refused.
+
+A writer's lane words are whole 64-bit words: a writer that owns only part of
+a lane word (tail elements past VL) has merged it with the old value before
+presenting it; ``lane_we`` selects the lane words written.
+
+Timing
+------
+
+Everything is in the writer's request cycle: ``gnt``, the bank write
+(``bank_wr``: valid, word address, per-lane encoded words and write enables)
+and the write event. The RAM is written at the end of that cycle, so a read
+requested in the next cycle returns the new data, and a read in the same
+cycle returns the old data. The path is writer register, grant, one-hot
+payload select, SECDED encode (an XOR tree of at most 27 inputs per check
+bit), the VRF's injection XOR and the RAM write data: well within the
+400 MHz cycle.
+
+Write events
+------------
+
+``wr_evt[b]`` is **combinational, in the write cycle**: valid with the slot,
+generation parity and tag of the write that bank ``b`` performs in this
+cycle. The scoreboard sets ``written[slot][par]`` from it at the clock edge,
+so a consumer that sees the flag from the next cycle on reads the new data.
+The clear after reset produces no write events.
+
+Clear after reset
+-----------------
+
+After reset a sequencer (``INIT_CLEAR`` then ``INIT_DONE``) writes word
+addresses 0 to ``NSLOT/2 - 1`` in both banks in parallel, all lanes enabled,
+with zero data and the check bits the encoder computes for zero: NSLOT/2
+cycles (32 in both shipped configurations), counted from the cycle in which
+reset is released. ``init_busy_o`` is high until the last word is written;
+meanwhile no writer is granted and no write event is produced (the issue
+logic issues nothing while it is high, so no FMA writer can be present; the
+checker asserts that). A held load request is granted in the first cycle
+after the clear.
+
+Checker
+-------
+
+``ogv_wb_chk`` (bound into every ``ogv_wb``): per bank at most one grant
+(one-hot), grants only to requesters, no two FMA writers on one bank, FMA
+writers always granted, no grant during the clear, a refused load writer
+holds ``req`` and its whole payload, slots below NSLOT. Checks start after
+the first reset.
+
+Verification
+------------
+
+Tested together with the register file by ``dv/tests/vrf/run.py`` (see the
+register file chapter): every grant, bank write, write event and the clear
+are checked against the rules above in both configurations.
+
+Limitations
+-----------
+
+- A load write waits as long as FMA writes occupy its bank. With both FMA
+  pipes writing every cycle (the FP32 kernel at full rate), each bank has an
+  FMA write every cycle and the load waits until the pipes leave a gap; the
+  writeback network has no starvation guard because FMA writes cannot be
+  refused. Any guarantee has to come from the issue logic (a write slot left
+  free at beat launch).
+- History restore, misc and divide writers are not present yet.

@@ -1,0 +1,163 @@
+// ogv_vrf_tb_top: test wrapper of ogv_vrf and ogv_wb with flat ports.
+// Function : instantiates the VRF read, write, bank and event interfaces of
+//            one configuration (CONFIG: 0 edge-inference, 1 safety-monitor),
+//            connects ogv_wb to ogv_vrf and exposes every port as a flat
+//            vector (port i of an array in bits [i*W +: W]).
+// Latency  : that of ogv_vrf and ogv_wb.
+// Handshake: that of ogv_vrf_rd_if and ogv_vrf_wr_if.
+module ogv_vrf_tb_top #(
+    parameter  int unsigned   CONFIG = 0,
+    localparam ogv_pkg::cfg_t CFG    = ogv_pkg::cfg_select(CONFIG),
+    localparam int unsigned   NL     = CFG.nlanes,
+    localparam int unsigned   NFMA   = CFG.nfma,
+    localparam int unsigned   NBANK  = CFG.nbank,
+    localparam int unsigned   NFP    = CFG.nfma * CFG.nread_fma,
+    localparam int unsigned   NSH    = ogv_vrf_pkg::NSH,
+    localparam int unsigned   BW     = ogv_pkg::beat_w(CFG),
+    localparam int unsigned   SW     = ogv_pkg::SLOT_W,
+    localparam int unsigned   TW     = $bits(ogv_pkg::tag_t),
+    localparam int unsigned   FW     = $bits(ogv_pkg::fault_info_t),
+    localparam int unsigned   LIW    = ogv_vrf_pkg::LANE_IDX_W,
+    localparam int unsigned   WW     = ogv_vrf_pkg::WORD_W
+) (
+    // clock and reset
+    input  logic                clk,
+    input  logic                rst_ni,
+    // FMA read ports
+    input  logic [     NFP-1:0] fma_rd_req,
+    input  logic [  NFP*SW-1:0] fma_rd_slot,
+    output logic [     NFP-1:0] fma_rd_gnt,
+    output logic [  NFP*BW-1:0] fma_rd_data,
+    output logic [  NFP*NL-1:0] fma_rd_ce,
+    output logic [  NFP*NL-1:0] fma_rd_ue,
+    // shared read ports
+    input  logic [     NSH-1:0] sh_rd_req,
+    input  logic [  NSH*SW-1:0] sh_rd_slot,
+    output logic [     NSH-1:0] sh_rd_gnt,
+    output logic [  NSH*BW-1:0] sh_rd_data,
+    output logic [  NSH*NL-1:0] sh_rd_ce,
+    output logic [  NSH*NL-1:0] sh_rd_ue,
+    // FMA writers
+    input  logic [    NFMA-1:0] fma_wr_req,
+    input  logic [ NFMA*SW-1:0] fma_wr_slot,
+    input  logic [    NFMA-1:0] fma_wr_par,
+    input  logic [ NFMA*TW-1:0] fma_wr_tag,
+    input  logic [ NFMA*BW-1:0] fma_wr_data,
+    input  logic [ NFMA*NL-1:0] fma_wr_lane_we,
+    output logic [    NFMA-1:0] fma_wr_gnt,
+    // load writer
+    input  logic                ld_wr_req,
+    input  logic [      SW-1:0] ld_wr_slot,
+    input  logic                ld_wr_par,
+    input  logic [      TW-1:0] ld_wr_tag,
+    input  logic [      BW-1:0] ld_wr_data,
+    input  logic [      NL-1:0] ld_wr_lane_we,
+    output logic                ld_wr_gnt,
+    // write events
+    output logic [   NBANK-1:0] evt_valid,
+    output logic [NBANK*SW-1:0] evt_slot,
+    output logic [   NBANK-1:0] evt_par,
+    output logic [NBANK*TW-1:0] evt_tag,
+    // clear after reset
+    output logic                init_busy,
+    // fault reports
+    output logic                ecc_ce_valid,
+    output logic [      FW-1:0] ecc_ce_info,
+    output logic                ecc_ue_valid,
+    output logic [      FW-1:0] ecc_ue_info,
+    // error injection
+    input  logic                inj_valid,
+    input  logic [     LIW-1:0] inj_lane,
+    input  logic [      WW-1:0] inj_flip,
+    output logic                inj_applied
+);
+
+  ogv_vrf_rd_if #(.CFG(CFG)) fma_rd[NFP] ();
+  ogv_vrf_rd_if #(.CFG(CFG)) sh_rd[NSH] ();
+  ogv_vrf_wr_if #(.CFG(CFG)) fma_wr[NFMA] ();
+  ogv_vrf_wr_if #(.CFG(CFG)) ld_wr ();
+  ogv_vrf_bank_if #(.CFG(CFG)) bank_wr[NBANK] ();
+  ogv_wr_evt_if wr_evt[NBANK] ();
+  ogv_fault_if ecc_ce ();
+  ogv_fault_if ecc_ue ();
+  ogv_vrf_pkg::vrf_inj_t inj;
+
+  for (genvar i = 0; i < NFP; i++) begin : g_fma_rd
+    assign fma_rd[i].req         = fma_rd_req[i];
+    assign fma_rd[i].slot        = fma_rd_slot[i*SW+:SW];
+    assign fma_rd_gnt[i]         = fma_rd[i].gnt;
+    assign fma_rd_data[i*BW+:BW] = fma_rd[i].rdata;
+    assign fma_rd_ce[i*NL+:NL]   = fma_rd[i].ce;
+    assign fma_rd_ue[i*NL+:NL]   = fma_rd[i].ue;
+  end
+
+  for (genvar c = 0; c < NSH; c++) begin : g_sh_rd
+    assign sh_rd[c].req         = sh_rd_req[c];
+    assign sh_rd[c].slot        = sh_rd_slot[c*SW+:SW];
+    assign sh_rd_gnt[c]         = sh_rd[c].gnt;
+    assign sh_rd_data[c*BW+:BW] = sh_rd[c].rdata;
+    assign sh_rd_ce[c*NL+:NL]   = sh_rd[c].ce;
+    assign sh_rd_ue[c*NL+:NL]   = sh_rd[c].ue;
+  end
+
+  for (genvar p = 0; p < NFMA; p++) begin : g_fma_wr
+    assign fma_wr[p].req     = fma_wr_req[p];
+    assign fma_wr[p].slot    = fma_wr_slot[p*SW+:SW];
+    assign fma_wr[p].par     = fma_wr_par[p];
+    assign fma_wr[p].tag     = fma_wr_tag[p*TW+:TW];
+    assign fma_wr[p].wdata   = fma_wr_data[p*BW+:BW];
+    assign fma_wr[p].lane_we = fma_wr_lane_we[p*NL+:NL];
+    assign fma_wr_gnt[p]     = fma_wr[p].gnt;
+  end
+
+  assign ld_wr.req     = ld_wr_req;
+  assign ld_wr.slot    = ld_wr_slot;
+  assign ld_wr.par     = ld_wr_par;
+  assign ld_wr.tag     = ld_wr_tag;
+  assign ld_wr.wdata   = ld_wr_data;
+  assign ld_wr.lane_we = ld_wr_lane_we;
+  assign ld_wr_gnt     = ld_wr.gnt;
+
+  for (genvar b = 0; b < NBANK; b++) begin : g_evt
+    assign evt_valid[b]       = wr_evt[b].valid;
+    assign evt_slot[b*SW+:SW] = wr_evt[b].slot;
+    assign evt_par[b]         = wr_evt[b].par;
+    assign evt_tag[b*TW+:TW]  = wr_evt[b].tag;
+  end
+
+  assign ecc_ce_valid = ecc_ce.valid;
+  assign ecc_ce_info  = ecc_ce.info;
+  assign ecc_ue_valid = ecc_ue.valid;
+  assign ecc_ue_info  = ecc_ue.info;
+
+  assign inj.valid    = inj_valid;
+  assign inj.lane     = inj_lane;
+  assign inj.flip     = inj_flip;
+
+  ogv_wb #(
+      .CFG(CFG)
+  ) u_wb (
+      .clk        (clk),
+      .rst_ni     (rst_ni),
+      .fma_wr     (fma_wr),
+      .ld_wr      (ld_wr),
+      .bank_wr    (bank_wr),
+      .wr_evt     (wr_evt),
+      .init_busy_o(init_busy)
+  );
+
+  ogv_vrf #(
+      .CFG(CFG)
+  ) u_vrf (
+      .clk          (clk),
+      .rst_ni       (rst_ni),
+      .fma_rd       (fma_rd),
+      .sh_rd        (sh_rd),
+      .bank_wr      (bank_wr),
+      .ecc_ce       (ecc_ce),
+      .ecc_ue       (ecc_ue),
+      .inj_i        (inj),
+      .inj_applied_o(inj_applied)
+  );
+
+endmodule

@@ -1,0 +1,410 @@
+"""Cycle-level driver and checker of the VRF test wrapper (ogv_vrf_tb_top).
+
+Every cycle the harness drives the plan of the cycle, lets the combinational
+logic settle, checks the read data of the previous cycle's granted reads, the
+fault reports due from reads two cycles back and the injection status, then
+checks grants and write events against the rules of the unit chapter.
+Expected values come from VrfModel, never from the design.
+
+A plan is a dict with any of:
+  fma_rd: {port: slot}            FMA read port 3p+k reads slot this cycle
+  fma_wr: {pipe: write}           FMA pipe writes this cycle
+  sh_rd:  {client: slot}          new shared read request (client must be idle)
+  ld_wr:  write                   new load write request (must be idle)
+  inj:    (lane, flip)            injection request pulse
+where write = (slot, par, tag, [lane words], lane_we).
+"""
+
+import random
+from collections import Counter, deque
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
+
+from vrf_geometry import VrfGeometry
+from vrf_model import VrfModel
+
+
+class VrfHarness:
+    """Drives the flat ports of ogv_vrf_tb_top and checks every cycle."""
+
+    def __init__(self, dut, seed=None):
+        self.dut = dut
+        self.geo = VrfGeometry.from_env()
+        self.model = VrfModel(self.geo)
+        self.rng = random.Random(cocotb.RANDOM_SEED if seed is None else seed)
+        self.cycle = 0
+        self.stats = Counter()
+        self.sh_held = [None] * self.geo.NSH
+        self.sh_wait = [0] * self.geo.NSH
+        self.ld_held = None
+        self.ld_wait = 0
+        self.read_chk = []
+        self.fault_chk = deque()
+        self.inj_armed = None
+        self.inj_due = None
+        self.init_busy = False
+        self.recent = deque(maxlen=8)
+        self.last_reads = []
+
+    # ------------------------------------------------------------------
+    # Set-up
+    # ------------------------------------------------------------------
+    def _idle_inputs(self):
+        d = self.dut
+        for name in (
+            "fma_rd_req", "fma_rd_slot", "sh_rd_req", "sh_rd_slot",
+            "fma_wr_req", "fma_wr_slot", "fma_wr_par", "fma_wr_tag",
+            "fma_wr_data", "fma_wr_lane_we", "ld_wr_req", "ld_wr_slot",
+            "ld_wr_par", "ld_wr_tag", "ld_wr_data", "ld_wr_lane_we",
+            "inj_valid", "inj_lane", "inj_flip",
+        ):
+            getattr(d, name).value = 0
+
+    async def start(self):
+        """Start the clock; inputs idle."""
+        self._idle_inputs()
+        self.dut.rst_ni.value = 0
+        self.dut.clk.value = 0
+        await Timer(1, unit="ns")
+        Clock(self.dut.clk, 10, unit="ns").start(start_high=False)
+        await RisingEdge(self.dut.clk)
+
+    async def reset(self, ld_during_clear=None, cycles=3):
+        """Reset, then step through the VRF clear; returns its length in cycles.
+
+        ld_during_clear: a load write held from the first cycle of the clear
+        (it must not be granted before the clear ends).
+        """
+        await FallingEdge(self.dut.clk)
+        self._idle_inputs()
+        self.dut.rst_ni.value = 0
+        for _ in range(cycles):
+            await RisingEdge(self.dut.clk)
+        await FallingEdge(self.dut.clk)
+        self.dut.rst_ni.value = 1
+        self.model.reset()
+        self.sh_held = [None] * self.geo.NSH
+        self.sh_wait = [0] * self.geo.NSH
+        self.ld_held = None
+        self.ld_wait = 0
+        self.read_chk = []
+        self.fault_chk.clear()
+        self.inj_armed = None
+        self.inj_due = None
+        await ReadOnly()
+        assert self.dut.init_busy.value == 1, "init_busy low right after reset"
+        busy = 1  # the cycle in which reset is released writes the first word
+        plan = {"ld_wr": ld_during_clear} if ld_during_clear else {}
+        while True:
+            await self.step(plan)
+            plan = {}
+            if not self.init_busy:
+                break
+            busy += 1
+        return busy
+
+    # ------------------------------------------------------------------
+    # Helpers
+    # ------------------------------------------------------------------
+    @staticmethod
+    def _pack(values, width):
+        v = 0
+        for i, x in enumerate(values):
+            v |= (x & ((1 << width) - 1)) << (i * width)
+        return v
+
+    @staticmethod
+    def _field(value, idx, width):
+        return (value >> (idx * width)) & ((1 << width) - 1)
+
+    def _get(self, name):
+        return int(getattr(self.dut, name).value)
+
+    def random_words(self):
+        return [self.rng.getrandbits(64) for _ in range(self.geo.nlanes)]
+
+    def random_lane_we(self):
+        nl = self.geo.nlanes
+        r = self.rng.random()
+        if r < 0.5:
+            return (1 << nl) - 1
+        if r < 0.8:  # tail: the lowest k lanes
+            return (1 << self.rng.randint(1, nl)) - 1
+        return self.rng.randint(1, (1 << nl) - 1)
+
+    def random_write(self, slot):
+        return (slot, self.rng.getrandbits(1), self.rng.getrandbits(self.geo.TAG_W),
+                self.random_words(), self.random_lane_we())
+
+    def random_slot(self, bank=None):
+        if self.recent and self.rng.random() < 0.3:
+            s = self.rng.choice(list(self.recent))
+            if bank is None or VrfGeometry.bank(s) == bank:
+                return s
+        s = self.rng.randrange(self.geo.nslot)
+        if bank is not None:
+            s = (s & ~1) | bank
+        return s
+
+    def fma_bank(self, pipe):
+        """Bank pipe p may use this cycle (the issue bank phase)."""
+        if self.geo.nfma == 1:
+            return None
+        return (self.cycle + pipe) % 2
+
+    def random_plan(self, p_rd=0.7, p_wr=0.5, p_sh=0.5, p_ld=0.4, p_inj=0.0):
+        geo = self.geo
+        plan = {"fma_rd": {}, "fma_wr": {}, "sh_rd": {}}
+        if self.rng.random() < p_inj:
+            bits = self.rng.sample(range(geo.WORD_W), self.rng.choice([1, 2]))
+            plan["inj"] = (self.rng.randrange(geo.nlanes), sum(1 << b for b in bits))
+        for p in range(geo.nfma):
+            bank = self.fma_bank(p)
+            if bank is None:
+                bank_rd = self.rng.getrandbits(1)
+                bank_wr = self.rng.getrandbits(1)
+            else:
+                bank_rd = bank_wr = bank
+            if self.rng.random() < p_rd:
+                for k in range(geo.NREAD_FMA):
+                    if self.rng.random() < 0.8:
+                        plan["fma_rd"][p * geo.NREAD_FMA + k] = self.random_slot(bank_rd)
+            if self.rng.random() < p_wr:
+                plan["fma_wr"][p] = self.random_write(self.random_slot(bank_wr))
+        for c in range(geo.NSH):
+            if self.sh_held[c] is None and self.rng.random() < p_sh:
+                plan["sh_rd"][c] = self.random_slot()
+        if self.ld_held is None and self.rng.random() < p_ld:
+            plan["ld_wr"] = self.random_write(self.random_slot())
+        return plan
+
+    # ------------------------------------------------------------------
+    # One cycle
+    # ------------------------------------------------------------------
+    async def step(self, plan=None):
+        plan = plan or {}
+        await FallingEdge(self.dut.clk)
+        # The next requests are driven before the returning data is checked,
+        # as real clients do: read data must not depend on the new requests.
+        self._drive(plan)
+        await ReadOnly()
+        self._check_reads()
+        self._check_faults()
+        self._check_inj()
+        self._sample(plan)
+        self.cycle += 1
+
+    async def run(self, cycles, **knobs):
+        for _ in range(cycles):
+            await self.step(self.random_plan(**knobs))
+
+    async def drain(self, cycles=4):
+        for _ in range(cycles):
+            await self.step({})
+
+    def _drive(self, plan):
+        geo, d = self.geo, self.dut
+        for c, slot in plan.get("sh_rd", {}).items():
+            assert self.sh_held[c] is None, f"shared client {c} busy"
+            self.sh_held[c] = slot
+            self.sh_wait[c] = 0
+        if plan.get("ld_wr") is not None:
+            assert self.ld_held is None, "load writer busy"
+            self.ld_held = plan["ld_wr"]
+            self.ld_wait = 0
+        fr = plan.get("fma_rd", {})
+        self.cur_fma_rd = fr
+        d.fma_rd_req.value = self._pack([int(i in fr) for i in range(geo.nfp)], 1)
+        d.fma_rd_slot.value = self._pack([fr.get(i, 0) for i in range(geo.nfp)], geo.SLOT_W)
+        d.sh_rd_req.value = self._pack([int(s is not None) for s in self.sh_held], 1)
+        d.sh_rd_slot.value = self._pack([s or 0 for s in self.sh_held], geo.SLOT_W)
+        fw = plan.get("fma_wr", {})
+        self.cur_fma_wr = fw
+        wl = [fw.get(p) for p in range(geo.nfma)]
+        d.fma_wr_req.value = self._pack([int(w is not None) for w in wl], 1)
+        d.fma_wr_slot.value = self._pack([w[0] if w else 0 for w in wl], geo.SLOT_W)
+        d.fma_wr_par.value = self._pack([w[1] if w else 0 for w in wl], 1)
+        d.fma_wr_tag.value = self._pack([w[2] if w else 0 for w in wl], geo.TAG_W)
+        d.fma_wr_data.value = self._pack(
+            [self._pack(w[3], 64) if w else 0 for w in wl], geo.beat_w)
+        d.fma_wr_lane_we.value = self._pack([w[4] if w else 0 for w in wl], geo.nlanes)
+        lw = self.ld_held
+        d.ld_wr_req.value = int(lw is not None)
+        d.ld_wr_slot.value = lw[0] if lw else 0
+        d.ld_wr_par.value = lw[1] if lw else 0
+        d.ld_wr_tag.value = lw[2] if lw else 0
+        d.ld_wr_data.value = self._pack(lw[3], 64) if lw else 0
+        d.ld_wr_lane_we.value = lw[4] if lw else 0
+        inj = plan.get("inj")
+        d.inj_valid.value = int(inj is not None)
+        d.inj_lane.value = inj[0] if inj else 0
+        d.inj_flip.value = inj[1] if inj else 0
+
+    def _sample(self, plan):
+        geo, d = self.geo, self.dut
+        self.init_busy = bool(d.init_busy.value)
+        busy = self.init_busy
+        fr = self.cur_fma_rd
+        fw = self.cur_fma_wr
+
+        # Read grants: FMA ports always; shared ports per bank.
+        fgnt = int(d.fma_rd_gnt.value)
+        for i in range(geo.nfp):
+            assert ((fgnt >> i) & 1) == int(i in fr), f"FMA read port {i} grant"
+        sgnt = int(d.sh_rd_gnt.value)
+        reads = [("fma", i, s) for i, s in fr.items()]
+        for b in range(geo.NBANK):
+            reqs = [c for c in range(geo.NSH)
+                    if self.sh_held[c] is not None and VrfGeometry.bank(self.sh_held[c]) == b]
+            gnts = [c for c in reqs if (sgnt >> c) & 1]
+            if reqs:
+                assert len(gnts) == 1, f"bank {b}: shared requests {reqs}, grants {gnts}"
+            if len(reqs) > 1:
+                self.stats["sh_contention"] += 1
+        for c in range(geo.NSH):
+            g = (sgnt >> c) & 1
+            if self.sh_held[c] is None:
+                assert not g, f"shared client {c} granted without request"
+                continue
+            if g:
+                reads.append(("sh", c, self.sh_held[c]))
+                self.stats[f"sh_gnt{c}"] += 1
+                self.stats["sh_wait_max"] = max(self.stats["sh_wait_max"], self.sh_wait[c])
+                self.sh_held[c] = None
+            else:
+                self.sh_wait[c] += 1
+                assert self.sh_wait[c] < geo.NSH, f"shared client {c} waited too long"
+
+        # Expected read data: contents before this cycle's writes.
+        self.read_chk = []
+        ce_lanes, ue_lanes = set(), set()
+        for kind, idx, slot in reads:
+            words, status = self.model.read(slot)
+            self.read_chk.append((kind, idx, slot, words, status))
+            for lane, st in enumerate(status):
+                if st == "ce":
+                    ce_lanes.add(lane)
+                elif st == "ue":
+                    ue_lanes.add(lane)
+            self.stats["reads"] += 1
+        self.fault_chk.append((self.cycle + 2, ce_lanes, ue_lanes))
+        self.last_reads = reads
+
+        # Write grants: FMA always; load when its bank has no FMA write.
+        wgnt = int(d.fma_wr_gnt.value)
+        per_bank = [None] * geo.NBANK
+        for p in range(geo.nfma):
+            w = fw.get(p)
+            assert ((wgnt >> p) & 1) == int(w is not None and not busy), f"FMA writer {p} grant"
+            if w is not None:
+                b = VrfGeometry.bank(w[0])
+                assert per_bank[b] is None, "test error: two FMA writes on one bank"
+                per_bank[b] = w
+                self.stats["fma_writes"] += 1
+        lg = int(d.ld_wr_gnt.value)
+        if self.ld_held is not None:
+            b = VrfGeometry.bank(self.ld_held[0])
+            exp = int(per_bank[b] is None and not busy)
+            assert lg == exp, f"load grant {lg}, expected {exp}"
+            if lg:
+                per_bank[b] = self.ld_held
+                self.stats["ld_writes"] += 1
+                self.stats["ld_wait_max"] = max(self.stats["ld_wait_max"], self.ld_wait)
+                self.ld_held = None
+            else:
+                self.ld_wait += 1
+                self.stats["ld_refused"] += 1
+        else:
+            assert lg == 0, "load granted without request"
+
+        # Write events, same cycle as the write.
+        ev = int(d.evt_valid.value)
+        eslot = int(d.evt_slot.value)
+        epar = int(d.evt_par.value)
+        etag = int(d.evt_tag.value)
+        for b in range(geo.NBANK):
+            w = per_bank[b]
+            assert ((ev >> b) & 1) == int(w is not None), f"bank {b} write event valid"
+            if w is not None:
+                assert self._field(eslot, b, geo.SLOT_W) == w[0], f"bank {b} event slot"
+                assert self._field(epar, b, 1) == w[1], f"bank {b} event par"
+                assert self._field(etag, b, geo.TAG_W) == w[2], f"bank {b} event tag"
+
+        # Apply writes; an armed injection goes to the lowest bank writing its lane.
+        applied = False
+        for b in range(geo.NBANK):
+            w = per_bank[b]
+            if w is None:
+                continue
+            flip_lane, flip = None, 0
+            if self.inj_armed and not applied and (w[4] >> self.inj_armed[0]) & 1:
+                flip_lane, flip = self.inj_armed
+                applied = True
+                self.stats["inj_applied"] += 1
+            self.model.write(w[0], w[3], w[4], flip_lane, flip)
+            self.recent.append(w[0])
+        if applied:
+            self.inj_armed = None
+            self.inj_due = self.cycle + 1
+        inj = plan.get("inj")
+        if inj is not None and inj[0] < geo.nlanes:
+            self.inj_armed = inj
+
+    def _check_reads(self):
+        geo = self.geo
+        data = {"fma": self._get("fma_rd_data"), "sh": self._get("sh_rd_data")}
+        ce = {"fma": self._get("fma_rd_ce"), "sh": self._get("sh_rd_ce")}
+        ue = {"fma": self._get("fma_rd_ue"), "sh": self._get("sh_rd_ue")}
+        seen = {("fma", i): False for i in range(geo.nfp)}
+        seen.update({("sh", c): False for c in range(geo.NSH)})
+        for kind, idx, slot, words, status in self.read_chk:
+            seen[(kind, idx)] = True
+            beat = self._field(data[kind], idx, geo.beat_w)
+            for lane in range(geo.nlanes):
+                got = self._field(beat, lane, 64)
+                g_ce = (ce[kind] >> (idx * geo.nlanes + lane)) & 1
+                g_ue = (ue[kind] >> (idx * geo.nlanes + lane)) & 1
+                st = status[lane]
+                where = f"{kind} port {idx} slot {slot} lane {lane} cycle {self.cycle}"
+                assert g_ce == int(st == "ce"), f"{where}: ce {g_ce}, expected {st}"
+                assert g_ue == int(st == "ue"), f"{where}: ue {g_ue}, expected {st}"
+                if st != "ue":
+                    assert got == words[lane], (
+                        f"{where}: data {got:#018x}, expected {words[lane]:#018x}")
+                if st == "ce":
+                    self.stats["ce_reads"] += 1
+                if st == "ue":
+                    self.stats["ue_reads"] += 1
+        # Ports without a read in the previous cycle report no error.
+        for (kind, idx), was in seen.items():
+            if not was:
+                m = ((1 << geo.nlanes) - 1) << (idx * geo.nlanes)
+                assert (ce[kind] & m) == 0 and (ue[kind] & m) == 0, (
+                    f"{kind} port {idx}: error status without a read")
+        self.read_chk = []
+
+    def _check_faults(self):
+        geo = self.geo
+        exp_ce, exp_ue = set(), set()
+        while self.fault_chk and self.fault_chk[0][0] <= self.cycle:
+            due, c, u = self.fault_chk.popleft()
+            if due == self.cycle:
+                exp_ce, exp_ue = c, u
+        for name, exp, src in (("ecc_ce", exp_ce, geo.FSRC_ECC_CE),
+                               ("ecc_ue", exp_ue, geo.FSRC_ECC_UE)):
+            valid = self._get(name + "_valid")
+            assert valid == int(bool(exp)), f"cycle {self.cycle}: {name} valid {valid}"
+            if valid:
+                info = self._get(name + "_info")
+                src_got = (info >> geo.FAULT_SRC_LSB) & 7
+                lane_got = (info >> geo.FAULT_LANE_LSB) & 7
+                assert src_got == src, f"{name} source {src_got}"
+                assert lane_got == min(exp), f"{name} lane {lane_got}, expected {min(exp)}"
+                self.stats[name + "_reports"] += 1
+
+    def _check_inj(self):
+        got = self._get("inj_applied")
+        exp = int(self.inj_due == self.cycle)
+        assert got == exp, f"cycle {self.cycle}: inj_applied {got}, expected {exp}"

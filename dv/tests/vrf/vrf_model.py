@@ -1,0 +1,48 @@
+"""Reference model of the register contents and of stored ECC errors.
+
+Written from the unit chapter: a write replaces the lane words whose lane
+enable is set; a read returns the contents before the writes of its own cycle.
+An injected flip mask stays with a stored lane word until the word is written
+again. The SECDED outcome depends only on the number of flipped bits of the
+72-bit word: one is corrected (CE), two are detected (UE).
+"""
+
+
+class VrfModel:
+    """Register beats (slots) as lists of 64-bit lane words."""
+
+    def __init__(self, geo):
+        self.geo = geo
+        self.reset()
+
+    def reset(self):
+        """State after the clear that follows reset: all zero, no errors."""
+        self.mem = [[0] * self.geo.nlanes for _ in range(self.geo.nslot)]
+        self.err = {}  # (slot, lane) -> flip mask of the stored word
+
+    def read(self, slot):
+        """Lane words and per-lane error class: None, 'ce' or 'ue'."""
+        words = list(self.mem[slot])
+        status = []
+        for lane in range(self.geo.nlanes):
+            flip = self.err.get((slot, lane), 0)
+            nbits = bin(flip).count("1")
+            if nbits == 0:
+                status.append(None)
+            elif nbits == 1:
+                status.append("ce")
+            elif nbits == 2:
+                status.append("ue")
+            else:
+                raise ValueError("only single and double errors are modelled")
+        return words, status
+
+    def write(self, slot, words, lane_we, flip_lane=None, flip=0):
+        """Write the enabled lanes; flip_lane receives the injected mask."""
+        for lane in range(self.geo.nlanes):
+            if (lane_we >> lane) & 1:
+                self.mem[slot][lane] = words[lane]
+                if lane == flip_lane and flip:
+                    self.err[(slot, lane)] = flip
+                else:
+                    self.err.pop((slot, lane), None)

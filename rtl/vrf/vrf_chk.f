@@ -1,0 +1,3 @@
+// Bound assertion checker of the vector register file (simulation only).
+rtl/vrf/ogv_vrf_chk.sv
+rtl/vrf/ogv_vrf_bind.sv

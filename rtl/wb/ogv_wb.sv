@@ -1,0 +1,204 @@
+// ogv_wb: writeback network: VRF write arbitration, ECC encode, VRF clear.
+// Function : per bank, the writers whose slot is in that bank (bank = slot % 2)
+//            are granted by fixed priority in writer-list order: the FMA pipes
+//            (fixed latency, slot reserved at beat launch, never refused), then
+//            the load path. The granted beat is SECDED-encoded per lane word
+//            and written with its lane enables (bank_wr); a write event names
+//            its slot, generation and tag (wr_evt). After reset a sequencer
+//            clears every slot (zero data, valid check bits), both banks in
+//            parallel, in NSLOT/2 cycles, with init_busy_o high and no writer
+//            granted and no write event.
+// Latency  : combinational: gnt, bank_wr and wr_evt are all in the writer's
+//            request cycle; a read requested in the next cycle sees the data.
+// Handshake: req/gnt; a refused (load) writer holds req and payload until gnt.
+module ogv_wb #(
+    parameter ogv_pkg::cfg_t CFG = ogv_pkg::CFG_EDGE
+) (
+    // clock and reset
+    input  logic              clk,
+    input  logic              rst_ni,
+    // writers
+           ogv_vrf_wr_if.wb   fma_wr     [ CFG.nfma],
+           ogv_vrf_wr_if.wb   ld_wr,
+    // bank write ports to the VRF
+           ogv_vrf_bank_if.wb bank_wr    [CFG.nbank],
+    // write events to the scoreboard (same cycle as the bank write)
+           ogv_wr_evt_if.src  wr_evt     [CFG.nbank],
+    // VRF clear after reset in progress
+    output logic              init_busy_o
+);
+
+  localparam int unsigned NL = CFG.nlanes;
+  localparam int unsigned NFMA = CFG.nfma;
+  localparam int unsigned NBANK = CFG.nbank;
+  localparam int unsigned DEPTH = ogv_pkg::bank_depth(CFG);
+  localparam int unsigned AW = $clog2(DEPTH);
+  localparam int unsigned DW = ogv_pkg::LANE_W;
+  localparam int unsigned CW = ogv_pkg::ECC_W;
+
+  // Writer list, highest priority first. History restore (ahead of all),
+  // misc and divide take indices here when they exist.
+  localparam int unsigned WR_FMA0 = 0;  // FMA pipe p at WR_FMA0 + p
+  localparam int unsigned WR_LD = WR_FMA0 + NFMA;  // load data
+  localparam int unsigned NWR = WR_LD + 1;
+
+  localparam logic [AW-1:0] LAST_ADDR = AW'(DEPTH - 1);
+
+  if (!ogv_pkg::cfg_legal(CFG) || NBANK != 2 || DEPTH < 2) begin : g_chk
+    $fatal(1, "ogv_wb: illegal configuration (two banks required)");
+  end
+
+  typedef enum logic {
+    INIT_CLEAR = 1'b0,  // writing zero words to every slot
+    INIT_DONE  = 1'b1   // normal operation
+  } init_state_e;
+
+  // ---------------------------------------------------------------------------
+  // Flat view of the writers
+  // ---------------------------------------------------------------------------
+  logic           [NWR-1:0]                 wr_req;
+  logic           [NWR-1:0]                 wr_gnt;
+  ogv_pkg::slot_t [NWR-1:0]                 wr_slot;
+  logic           [NWR-1:0]                 wr_bank;
+  logic           [NWR-1:0][AW-1:0]         wr_addr;
+  logic           [NWR-1:0]                 wr_par;
+  ogv_pkg::tag_t  [NWR-1:0]                 wr_tag;
+  logic           [NWR-1:0][NL-1:0][DW-1:0] wr_data;
+  logic           [NWR-1:0][NL-1:0]         wr_lane_we;
+
+  for (genvar p = 0; p < NFMA; p++) begin : g_fma_in
+    assign wr_req[WR_FMA0+p]     = fma_wr[p].req;
+    assign wr_slot[WR_FMA0+p]    = fma_wr[p].slot;
+    assign wr_par[WR_FMA0+p]     = fma_wr[p].par;
+    assign wr_tag[WR_FMA0+p]     = fma_wr[p].tag;
+    assign wr_data[WR_FMA0+p]    = fma_wr[p].wdata;
+    assign wr_lane_we[WR_FMA0+p] = fma_wr[p].lane_we;
+    assign fma_wr[p].gnt         = wr_gnt[WR_FMA0+p];
+  end
+
+  assign wr_req[WR_LD]     = ld_wr.req;
+  assign wr_slot[WR_LD]    = ld_wr.slot;
+  assign wr_par[WR_LD]     = ld_wr.par;
+  assign wr_tag[WR_LD]     = ld_wr.tag;
+  assign wr_data[WR_LD]    = ld_wr.wdata;
+  assign wr_lane_we[WR_LD] = ld_wr.lane_we;
+  assign ld_wr.gnt         = wr_gnt[WR_LD];
+
+  for (genvar i = 0; i < NWR; i++) begin : g_slot
+    assign wr_bank[i] = wr_slot[i][ogv_vrf_pkg::BANK_BIT];
+    assign wr_addr[i] = wr_slot[i][AW:1];
+  end
+
+  // ---------------------------------------------------------------------------
+  // VRF clear after reset
+  // ---------------------------------------------------------------------------
+  init_state_e          init_state_q;
+  init_state_e          init_state_d;
+  logic        [AW-1:0] init_addr_q;
+  logic        [AW-1:0] init_addr_d;
+  logic                 init_busy;
+
+  assign init_busy = (init_state_q == INIT_CLEAR);
+
+  always_comb begin
+    init_state_d = init_state_q;
+    init_addr_d  = init_addr_q;
+    if (init_busy) begin
+      init_addr_d = init_addr_q + 1'b1;
+      if (init_addr_q == LAST_ADDR) init_state_d = INIT_DONE;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) begin
+      init_state_q <= INIT_CLEAR;
+      init_addr_q  <= '0;
+    end else begin
+      init_state_q <= init_state_d;
+      init_addr_q  <= init_addr_d;
+    end
+  end
+
+  assign init_busy_o = init_busy;
+
+  // ---------------------------------------------------------------------------
+  // Per-bank arbitration, payload select and ECC encode
+  // ---------------------------------------------------------------------------
+  logic [NBANK-1:0][NWR-1:0] bank_gnt;
+
+  for (genvar b = 0; b < NBANK; b++) begin : g_bank
+    logic           [NWR-1:0]         breq;
+    logic           [NWR-1:0]         bgnt;
+    logic                             bvalid;
+    logic           [ AW-1:0]         sel_addr;
+    ogv_pkg::slot_t                   sel_slot;
+    logic                             sel_par;
+    ogv_pkg::tag_t                    sel_tag;
+    logic           [ NL-1:0][DW-1:0] sel_data;
+    logic           [ NL-1:0]         sel_we;
+    logic           [ NL-1:0][DW-1:0] enc_data;
+
+    // No writer is granted while the clear runs (nothing issues then).
+    for (genvar i = 0; i < NWR; i++) begin : g_req
+      assign breq[i] = wr_req[i] && (wr_bank[i] == 1'(b)) && !init_busy;
+    end
+
+    ogv_arb_fixed #(
+        .N(NWR)
+    ) u_arb (
+        .req_i      (breq),
+        .gnt_o      (bgnt),
+        .gnt_idx_o  (),
+        .gnt_valid_o(bvalid)
+    );
+
+    // One-hot AND-OR select of the granted writer's payload.
+    always_comb begin
+      sel_addr = '0;
+      sel_slot = '0;
+      sel_par  = 1'b0;
+      sel_tag  = '0;
+      sel_data = '0;
+      sel_we   = '0;
+      for (int unsigned i = 0; i < NWR; i++) begin
+        if (bgnt[i]) begin
+          sel_addr = sel_addr | wr_addr[i];
+          sel_slot = sel_slot | wr_slot[i];
+          sel_par  = sel_par | wr_par[i];
+          sel_tag  = sel_tag | wr_tag[i];
+          sel_data = sel_data | wr_data[i];
+          sel_we   = sel_we | wr_lane_we[i];
+        end
+      end
+    end
+
+    // The clear writes zero data; its check bits come from the same encoder.
+    assign enc_data = init_busy ? '0 : sel_data;
+
+    for (genvar l = 0; l < NL; l++) begin : g_lane
+      logic [CW-1:0] check;
+      ogv_secded_enc u_enc (
+          .data_i (enc_data[l]),
+          .check_o(check)
+      );
+      assign bank_wr[b].wdata[l] = {check, enc_data[l]};
+    end
+
+    assign bank_wr[b].valid   = bvalid || init_busy;
+    assign bank_wr[b].addr    = init_busy ? init_addr_q : sel_addr;
+    assign bank_wr[b].lane_we = init_busy ? '1 : sel_we;
+
+    assign wr_evt[b].valid    = bvalid;
+    assign wr_evt[b].slot     = sel_slot;
+    assign wr_evt[b].par      = sel_par;
+    assign wr_evt[b].tag      = sel_tag;
+
+    assign bank_gnt[b]        = bgnt;
+  end
+
+  always_comb begin
+    wr_gnt = '0;
+    for (int unsigned b = 0; b < NBANK; b++) wr_gnt = wr_gnt | bank_gnt[b];
+  end
+
+endmodule

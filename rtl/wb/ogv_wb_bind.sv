@@ -1,0 +1,20 @@
+// ogv_wb_bind: binds ogv_wb_chk into every ogv_wb (simulation only).
+bind ogv_wb ogv_wb_chk #(
+    .CFG    (CFG),
+    .NWR    (NWR),
+    .WR_FMA0(WR_FMA0),
+    .WR_LD  (WR_LD)
+) u_wb_chk (
+    .clk       (clk),
+    .rst_ni    (rst_ni),
+    .wr_req    (wr_req),
+    .wr_gnt    (wr_gnt),
+    .wr_slot   (wr_slot),
+    .wr_bank   (wr_bank),
+    .wr_par    (wr_par),
+    .wr_tag    (wr_tag),
+    .wr_data   (wr_data),
+    .wr_lane_we(wr_lane_we),
+    .bank_gnt  (bank_gnt),
+    .init_busy (init_busy)
+);

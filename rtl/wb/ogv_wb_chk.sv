@@ -1,0 +1,99 @@
+// ogv_wb_chk: bound assertion checker of ogv_wb (bound by ogv_wb_bind).
+// Function : per bank at most one writer granted (one-hot grant), grant only
+//            to a requester, never two FMA writers on one bank, FMA writers
+//            never refused (and never present during the VRF clear), nothing
+//            granted during the clear, a refused load holds req and payload,
+//            slots in range.
+// Latency  : none (checker only).
+// Handshake: observes the writer req/gnt handshakes.
+module ogv_wb_chk #(
+    parameter  ogv_pkg::cfg_t CFG     = ogv_pkg::CFG_EDGE,
+    parameter  int unsigned   NWR     = 3,
+    parameter  int unsigned   WR_FMA0 = 0,
+    parameter  int unsigned   WR_LD   = 2,
+    localparam int unsigned   NBANK   = CFG.nbank,
+    localparam int unsigned   NL      = CFG.nlanes,
+    localparam int unsigned   BW      = ogv_pkg::beat_w(CFG)
+) (
+    // clock and reset
+    input logic                                clk,
+    input logic                                rst_ni,
+    // writers (flat views inside ogv_wb)
+    input logic           [  NWR-1:0]          wr_req,
+    input logic           [  NWR-1:0]          wr_gnt,
+    input ogv_pkg::slot_t [  NWR-1:0]          wr_slot,
+    input logic           [  NWR-1:0]          wr_bank,
+    input logic           [  NWR-1:0]          wr_par,
+    input ogv_pkg::tag_t  [  NWR-1:0]          wr_tag,
+    input logic           [  NWR-1:0][ BW-1:0] wr_data,
+    input logic           [  NWR-1:0][ NL-1:0] wr_lane_we,
+    // per-bank grants
+    input logic           [NBANK-1:0][NWR-1:0] bank_gnt,
+    // clear after reset
+    input logic                                init_busy
+);
+
+  localparam int unsigned NFMA = CFG.nfma;
+  localparam int unsigned NSLOT = ogv_pkg::nslot(CFG);
+
+  // Checks start with the first reset: before it, state and inputs are unknown
+  // (random initial values in simulation). Checker-only state.
+  logic rst_seen_q;
+  logic chk_off;
+  initial rst_seen_q = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_ni) rst_seen_q <= 1'b1;
+  end
+  assign chk_off = !rst_ni || !rst_seen_q;
+
+  for (genvar b = 0; b < NBANK; b++) begin : g_bank
+    logic [NFMA-1:0] fma_in_bank;
+    for (genvar p = 0; p < NFMA; p++) begin : g_pipe
+      assign fma_in_bank[p] = wr_req[WR_FMA0+p] && (wr_bank[WR_FMA0+p] == 1'(b));
+    end
+
+    a_gnt_onehot :
+    assert property (@(posedge clk) disable iff (chk_off) $onehot0(bank_gnt[b]))
+    else $error("ogv_wb: two writers granted on bank %0d", b);
+
+    a_fma_no_collision :
+    assert property (@(posedge clk) disable iff (chk_off) $onehot0(fma_in_bank))
+    else $error("ogv_wb: two FMA writers on bank %0d", b);
+  end
+
+  for (genvar i = 0; i < NWR; i++) begin : g_wr
+    a_gnt_to_req :
+    assert property (@(posedge clk) disable iff (chk_off) wr_gnt[i] |-> wr_req[i])
+    else $error("ogv_wb: writer %0d granted without a request", i);
+
+    a_slot_range :
+    assert property (@(posedge clk) disable iff (chk_off) wr_req[i] |-> (32'(wr_slot[i]) < NSLOT))
+    else $error("ogv_wb: writer %0d slot out of range", i);
+  end
+
+  for (genvar p = 0; p < NFMA; p++) begin : g_fma
+    a_fma_granted :
+    assert property (@(posedge clk) disable iff (chk_off) wr_req[WR_FMA0+p] |-> wr_gnt[WR_FMA0+p])
+    else $error("ogv_wb: FMA writer %0d refused", p);
+  end
+
+  a_no_gnt_in_clear :
+  assert property (@(posedge clk) disable iff (chk_off) init_busy |-> (wr_gnt == '0))
+  else $error("ogv_wb: writer granted during the VRF clear");
+
+  a_ld_hold :
+  assert property (@(posedge clk) disable iff (chk_off)
+      wr_req[WR_LD] && !wr_gnt[WR_LD] |=> wr_req[WR_LD] && $stable(
+      wr_slot[WR_LD]
+  ) && $stable(
+      wr_par[WR_LD]
+  ) && $stable(
+      wr_tag[WR_LD]
+  ) && $stable(
+      wr_data[WR_LD]
+  ) && $stable(
+      wr_lane_we[WR_LD]
+  ))
+  else $error("ogv_wb: load writer dropped or changed a waiting request");
+
+endmodule

@@ -23,7 +23,12 @@ log="$(find "$work/logs" -name '1_2_yosys_metrics.log' 2>/dev/null | head -1)"
 if [ "$rc" -ne 0 ] || [ -z "$log" ]; then
   echo "synth: flow failed (rc=$rc); see $work/flow.log"; tail -30 "$work/flow.log"; exit 1
 fi
-grep -iE "^(tns|wns|worst slack|design area|instance count)|report_(tns|wns)|slack" "$log" | head -20
-area="$(find "$work/reports" -name 'synth_stat.txt' | head -1)"
-[ -n "$area" ] && grep -m3 -iE "Chip area|Number of cells" "$area"
-grep -qiE "wns|tns|slack" "$log" || { echo "synth: no timing figures in $log"; exit 1; }
+make -C "$work" -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
+  OGV_ROOT="$root" OGV_CONFIG="$cfg" OGV_TOP="$top" OGV_MACROS="$macros" \
+  WORK_HOME="$work" RUN_SCRIPT="$root/syn/sta.tcl" RUN_LOG_NAME_STEM=ogv_sta run \
+  > "$work/sta.log" 2>&1 || { echo "synth: timing run failed; see $work/sta.log"; exit 1; }
+stat="$(find "$work/reports" -name 'synth_stat.txt' | head -1)"
+[ -n "$stat" ] || { echo "synth: no synthesis statistics"; exit 1; }
+grep -m1 -E "cells$" "$stat"
+grep -m1 -iE "Chip area" "$stat"
+grep -E "^ogv_sta" "$work/sta.log" || { echo "synth: no timing figures in $work/sta.log"; exit 1; }

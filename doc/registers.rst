@@ -1,0 +1,189 @@
+Registers
+=========
+
+The register block is an AXI4-Lite subordinate (32-bit data, 12-bit byte
+address) on ``pclk``. Every register is 32 bits wide at a word-aligned
+address; byte strobes are honoured for the read/write fields. Every access
+responds OKAY: unmapped addresses read 0 and ignore writes, and writes to
+read-only registers or fields are ignored. One read and one write may be
+outstanding; the register block performs them one at a time.
+
+Access types: RO read-only; RW read/write; W1C write 1 to clear; W1S write 1
+to trigger (reads 0); WC any write clears. *Shadowed* registers are written
+into a shadow set and read back from it; the core uses the applied set, which
+takes the whole shadow set at once when ``CTRL.SHADOW_APPLY`` has been written
+and the core reports idle (no command in flight). ``STATUS.SHADOW_PEND`` reads
+1 from the apply request until that moment.
+
+Timing: the registers live in the ``clk`` domain behind a request/acknowledge
+crossing; an access takes about four ``clk`` plus four ``pclk`` cycles, and
+its effect is in place when its AXI response is returned. Status and counters
+read the value at the time of the access in the ``clk`` domain.
+
+Register map
+------------
+
+========= ================= ====== ======== ======================================
+offset    name              access shadowed reset
+========= ================= ====== ======== ======================================
+0x000     ID                RO     no       0x4F475646 ("OGVF")
+0x004     VERSION           RO     no       0x00010000 (1.0.0)
+0x008     CFG0              RO     no       configuration (below)
+0x00C     CFG1              RO     no       configuration (below)
+0x010     CTRL              W1S    no       0
+0x014     STATUS            RO     no       core state
+0x018     IRQ_EN            RW     no       0
+0x01C     IRQ_STATUS        W1C    no       0
+0x020     WDOG_LIMIT        RW     yes      0 (watchdog disabled)
+0x024     AXI_TIMEOUT       RW     yes      0 (timeout disabled)
+0x028     AXI_ATTR          RW     yes      0x00000033
+0x040     PERF_CYCLES       RO     no       core counter
+0x044     PERF_CMDS         RO     no       core counter
+0x048     PERF_FMA          RO     no       core counter
+0x04C     PERF_RBEATS       RO     no       core counter
+0x050     PERF_STALL        RO     no       core counter
+0x100+16i MPU_BASE(i)       RW     yes      0
+0x104+16i MPU_LIMIT(i)      RW     yes      0
+0x108+16i MPU_ATTR(i)       RW     yes      0 (region disabled)
+0x200     SAF_SYND          W1C    no       0
+0x204     SAF_FIRST         RO     no       0
+0x208     SAF_LEVEL         RO     no       0
+0x20C     SAF_INJECT        RW     no       0
+0x240+4s  SAF_CNT(s)        RO, WC no       0
+0x280     LC_CTRL           W1S    no       0
+0x284     LC_STATUS         RO     no       0
+========= ================= ====== ======== ======================================
+
+Region index i runs from 0 to NMPU-1 (8 in the edge-inference
+configuration, 2 in the safety-monitor configuration); regions past NMPU and
+the fourth word of each region are unmapped. Source index s runs from 0 to 5
+(table of fault sources below).
+
+Fields
+------
+
+ID, VERSION: constants of this release.
+
+CFG0: [7:0] NLANES, [15:8] NFMA, [23:16] VLEN/64, [31:24] NMPU.
+
+CFG1: [7:0] command queue depth, [15:8] completion queue depth, [23:16]
+outstanding AXI read bursts, [31:24] outstanding AXI write bursts.
+
+============= ============ ====== =========================================
+register      bits         access meaning
+============= ============ ====== =========================================
+CTRL          [0]          W1S    SHADOW_APPLY: apply the shadow set at the
+                                  next idle point (reads 0)
+STATUS        [0]          RO     IDLE: no command in flight
+STATUS        [1]          RO     TRAPPED: the unit is trapped until a
+                                  clear-trap command
+STATUS        [2]          RO     SHADOW_PEND: an apply is pending
+STATUS        [3]          RO     WATCHDOG: the command watchdog expired
+STATUS        [4]          RO     AXI_TIMEOUT: an AXI transaction timed out
+STATUS        [5]          RO     ECC_CE: a corrected VRF error was seen
+STATUS        [6]          RO     ECC_UE: an uncorrectable VRF error was seen
+IRQ_EN        [0]          RW     DONE enable
+IRQ_EN        [1]          RW     FAULT enable
+IRQ_STATUS    [0]          W1C    DONE: a command with the IRQ flag committed
+IRQ_STATUS    [1]          W1C    FAULT: the safety manager received a fault
+                                  report
+WDOG_LIMIT    [31:0]       RW     watchdog limit in ``clk`` cycles; 0
+                                  disables the watchdog
+AXI_TIMEOUT   [31:0]       RW     AXI transaction timeout in ``clk`` cycles;
+                                  0 disables it
+AXI_ATTR      [3:0]        RW     ARCACHE (reset 0011: normal, bufferable)
+AXI_ATTR      [7:4]        RW     AWCACHE (reset 0011)
+AXI_ATTR      [10:8]       RW     ARPROT (reset 0)
+AXI_ATTR      [14:12]      RW     AWPROT (reset 0)
+PERF_CYCLES   [31:0]       RO     ``clk`` cycles counted by the core
+PERF_CMDS     [31:0]       RO     commands committed
+PERF_FMA      [31:0]       RO     FMA beats executed
+PERF_RBEATS   [31:0]       RO     AXI read data beats received
+PERF_STALL    [31:0]       RO     issue stall cycles
+MPU_BASE(i)   [31:0]       RW     first byte address of region i
+MPU_LIMIT(i)  [31:0]       RW     last byte address of region i (inclusive)
+MPU_ATTR(i)   [0]          RW     EN: region enabled
+MPU_ATTR(i)   [1]          RW     RD: reads permitted
+MPU_ATTR(i)   [2]          RW     WR: writes permitted
+SAF_SYND      [5:0]        W1C    sticky bit per fault source (bit s =
+                                  source s)
+SAF_FIRST     [2:0]        RO     SRC: source of the first error
+SAF_FIRST     [5:4]        RO     PIPE: FMA pipe, 3 for divide/convert
+SAF_FIRST     [10:8]       RO     LANE
+SAF_FIRST     [15:12]      RO     BLOCK (residue block, below)
+SAF_FIRST     [16]         RO     SUB: 32-bit sub-datapath
+SAF_FIRST     [31]         RO     VALID: a first error is recorded
+SAF_LEVEL     [1:0]        RO     current fault level (= ``fault_level_o``)
+SAF_INJECT    [0]          W1S    ARM: inject once with the fields below
+                                  (reads 0)
+SAF_INJECT    [2:1]        RW     TARGET: 0 residue, 1 VRF ECC single bit, 2
+                                  VRF ECC double bit, 3 reserved (no
+                                  injection)
+SAF_INJECT    [5:4]        RW     PIPE: FMA pipe, 3 for divide/convert
+SAF_INJECT    [10:8]       RW     LANE
+SAF_INJECT    [15:12]      RW     BLOCK (residue target)
+SAF_INJECT    [16]         RW     SUB: 32-bit sub-datapath (residue target)
+SAF_CNT(s)    [7:0]        RO, WC reports of source s, saturating at 255; any
+                                  write clears it
+LC_CTRL       [0]          W1S    ARM: run the lane-compare diagnostic on
+                                  the next FMA-pipe instruction (reads 0)
+LC_STATUS     [0]          RO     BUSY: armed or running
+LC_STATUS     [1]          RO     DONE: the last diagnostic finished
+LC_STATUS     [2]          RO     MISMATCH: the last diagnostic mismatched
+LC_STATUS     [3]          RO     NOT_DIAG: the last instruction could not be
+                                  diagnosed (FP64 with one lane)
+============= ============ ====== =========================================
+
+All other bits are reserved: they read 0 and ignore writes.
+
+Fault sources and levels
+------------------------
+
+= ============= ============================== =====
+s source        reported by                    level
+= ============= ============================== =====
+0 RESIDUE       residue checkers (any port)    2
+1 ECC_CE        VRF, corrected single error    1
+2 ECC_UE        VRF, uncorrectable error       2
+3 WATCHDOG      command front end watchdog     3
+4 AXI_TMO       load-store unit AXI timeout    3
+5 LANE_CMP      lane-compare diagnostic        2
+= ============= ============================== =====
+
+``SAF_LEVEL`` and ``fault_level_o`` are the highest level among the sources
+whose ``SAF_SYND`` bit is set (0 when none): they hold until software clears
+those bits. ``SAF_FIRST`` records the first report after ``SAF_SYND`` was last
+all clear (the lowest source index when several report in the same cycle, and
+the lowest residue port among residue reports); it keeps its value until a
+``SAF_SYND`` write leaves no bit set, which clears VALID. A report in the same
+cycle as the clear of its source wins (the bit stays set). Each reporting
+cycle counts once per source, also when several residue ports report in that
+cycle.
+
+Residue block codes (BLOCK): 0 formatter, 1 aligner, 2 multiplier, 3 adder, 4
+normalizer, 5 rounder, 6 divide, 7 convert.
+
+Error injection
+---------------
+
+A write of ``SAF_INJECT`` with ARM set stores the fields and sends one
+one-cycle injection request (``ogv_safety_pkg::inject_t``) to the units; the
+unit selected by TARGET, PIPE and LANE acts on it once, at its next
+operation. A write without ARM only updates the fields. TARGET 3 sends
+nothing.
+
+Interrupts
+----------
+
+``irq_done_o`` = IRQ_STATUS.DONE and IRQ_EN.DONE; ``irq_fault_o`` =
+IRQ_STATUS.FAULT and IRQ_EN.FAULT; both registered in the ``clk`` domain. A
+fault report reaches ``fault_level_o`` one ``clk`` cycle after the checker's
+report and ``irq_fault_o`` three cycles after it (the specification's limit
+is 8); both figures are measured by the register-block test.
+
+Software view
+-------------
+
+``sw/ogv_regs.h`` gives these addresses and fields as C macros;
+``sw/ogv_driver.h`` and ``sw/ogv_driver.c`` are a small driver (init, shadow
+apply, status, fault clear, command push).

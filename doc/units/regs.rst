@@ -1,0 +1,102 @@
+Register block
+==============
+
+``ogv_regs #(CFG)`` (``rtl/regs/``) is the AXI4-Lite subordinate of the unit
+and its only clock-domain crossing. The register map is in the register
+chapter; this page describes the structure.
+
+Structure
+---------
+
+::
+
+   pclk domain                       |  clk domain
+                                     |
+   s_axil --> ogv_regs_axil --req--> ogv_sync_handshake --> ogv_regs_file --> core (ogv_regs_if)
+              (AW, W, AR held;       |  (47-bit request)      (all registers) --> saf (ogv_safety_regs_if)
+               B, R responses) <--- ogv_sync_handshake <--    (reply)         --> irq_done_o, irq_fault_o
+                                     |  (32-bit reply)
+
+- ``ogv_regs_axil`` (pclk): accepts AW and W independently, one of each
+  held, and one AR. A complete write (AW and W) or read becomes one request
+  ``ogv_regs_pkg::req_t`` (write flag, word address, strobes, data). One
+  access is in the crossing at a time; when a read and a write both wait they
+  alternate. The B or R response is raised when the reply returns and held
+  until BREADY or RREADY; the held AW/W (or AR) slot is freed then, so a new
+  address can be accepted while a response waits. BRESP and RRESP are OKAY.
+- Two ``ogv_sync_handshake`` cells carry the request to ``clk`` and the reply
+  (read data, zero for a write) back. These are the only crossings: the
+  interrupts, the shadow apply, the status and the safety registers all live
+  in the ``clk`` domain and need no further synchronization.
+- ``ogv_regs_file`` (clk) performs the access in the cycle the request
+  arrives and offers the reply the next cycle (held until the crossing takes
+  it). It holds CTRL, IRQ_EN, IRQ_STATUS, the shadow and applied sets, the
+  injection fields, and reads the core status, performance counters and the
+  safety manager's state combinationally for the read multiplexer.
+
+Resets: ``prst_ni`` and ``rst_ni`` are the outputs of ``ogv_rst_sync`` in
+their own domains (the top level instantiates them); every flop resets
+synchronously. A reset of one domain alone is not supported while an access
+is in flight.
+
+Latency: about 4 ``clk`` plus 4 ``pclk`` cycles per access (request crossing
+about 3 ``clk``, reply crossing about 3 ``pclk``, one cycle each in the front
+end and the register file). Register accesses are rare, so one access at a
+time is enough; the crossing is not a throughput path.
+
+Shadowed configuration
+----------------------
+
+WDOG_LIMIT, AXI_TIMEOUT, AXI_ATTR and the MPU regions are written into a
+shadow set. Writing CTRL.SHADOW_APPLY sets a pending flag (STATUS.SHADOW_PEND);
+in the first ``clk`` cycle with the flag set and ``core.status.idle`` high the
+whole shadow set is copied into the applied set (``core.cfg``, ``core.mpu``)
+and the flag clears. The core therefore never sees a partly updated set, and
+never a change while a command is in flight. Reads of a shadowed register
+return the shadow value. Reset: both sets zero, except AXI_ATTR ARCACHE and
+AWCACHE 0011; all MPU regions disabled.
+
+Interrupts
+----------
+
+IRQ_STATUS.DONE is set by ``core.done_evt``, IRQ_STATUS.FAULT by the safety
+manager's ``irq_req`` (a pulse on every cycle with a fault report); an event
+in the same cycle as a W1C of its bit wins. ``irq_done_o`` and
+``irq_fault_o`` are registered ``status & enable``.
+
+Safety and lane-compare registers
+---------------------------------
+
+SAF_SYND writes become a ``synd_clr`` pulse with the written mask; a write of
+SAF_CNT(s) becomes ``cnt_clr`` with index s; a write of SAF_INJECT with ARM
+becomes ``inj_wr`` with the new fields; a write of LC_CTRL with ARM becomes
+``lc_arm``. All are one-cycle pulses on ``ogv_safety_regs_if`` in the
+``clk`` domain. The safety manager's syndrome, first error, level, counters
+and lane-compare status are read through the same interface.
+
+Verification
+------------
+
+``dv/tests/regs/run.py`` builds ``ogv_regs_tb`` (register block, safety
+manager, reset synchronizers) for both configurations and runs, with the
+cocotbext-axi AXI4-Lite master on ``pclk`` (100 MHz) and ``clk`` at 400 MHz
+with an unrelated phase:
+
+- ``test_regs_id``: ID, VERSION, CFG0 and CFG1 against the configuration
+  table typed in the test; writes to them are ignored.
+- ``test_regs_rw``: reset values; write and read back of every RW register
+  and MPU region with random values; byte strobes; unmapped addresses read 0
+  with OKAY; read-only registers ignore writes.
+- ``test_regs_traffic``: three concurrent access streams with random
+  backpressure on all five channels (AW and W paused independently); every
+  read returns the latest completed write.
+- ``test_regs_shadow``: shadow writes and an apply request do not reach the
+  core while it is busy; everything applies in the first idle cycle;
+  SHADOW_PEND follows.
+- ``test_regs_irq``: DONE and FAULT set, enable masking, W1C.
+- ``test_safety``: the safety manager through the registers (see its
+  chapter), including the measured fault latency.
+
+Not verified here: AXI4-Lite protocol checkers are not bound on the bench
+(the project's protocol checkers live with the top-level environment); reset
+of one domain during an access is not tested.

@@ -1,0 +1,91 @@
+Safety manager
+==============
+
+``ogv_safety #(CFG, NRES)`` (``rtl/safety/``) collects the fault reports of
+the unit, keeps the syndrome, first-error and counter state that software
+reads through the register block, drives ``fault_level_o`` and requests the
+fault interrupt. It also turns an injection write into a one-shot request to
+the units. The register fields are in the register chapter.
+
+Ports
+-----
+
+============== ================================= =================================
+port           type                              meaning
+============== ================================= =================================
+clk, rst_ni    logic                             core clock, synchronous reset
+residue[NRES]  ``ogv_fault_if.dst``              residue checkers, one port each
+ecc_ce         ``ogv_fault_if.dst``              VRF corrected single-bit error
+ecc_ue         ``ogv_fault_if.dst``              VRF uncorrectable error
+wdog           ``ogv_fault_if.dst``              command watchdog expiry
+axi_tmo        ``ogv_fault_if.dst``              LSU AXI timeout
+lane_cmp       ``ogv_fault_if.dst``              lane-compare mismatch
+regs           ``ogv_safety_regs_if.safety``     register block (controls, state)
+inject_o       ``ogv_safety_pkg::inject_t``      one-shot injection request
+fault_level_o  ``ogv_pkg::fault_level_e``        registered fault level
+============== ================================= =================================
+
+NRES is the number of residue checker ports; the top level sizes it to the
+checkers it has (a single port tied to zero is legal). Fault reports are
+valid-only: each checker registers its report and raises valid for one cycle
+per fault, so every report is counted exactly once; the safety manager always
+accepts.
+
+Behaviour
+---------
+
+- Syndrome: one sticky bit per source (``ogv_pkg::fault_src_e`` order),
+  cleared by a W1C write; a report in the same cycle as the clear keeps the
+  bit set.
+- First error: the first report after the syndrome was all clear, with the
+  reporting port's source and the report's pipe, lane, block and sub fields.
+  When several sources report in that cycle the lowest source index wins; among
+  residue ports the lowest port index. VALID clears when a syndrome clear
+  leaves no bit set.
+- Counters: 8 bits per source, +1 per cycle in which the source reports
+  (several residue ports in one cycle count once), saturating at 255, cleared
+  by a write of the source's counter register.
+- Fault level: the highest level among the set syndrome bits (1 corrected
+  ECC; 2 residue, uncorrectable ECC, lane compare; 3 watchdog, AXI timeout),
+  computed from the next-state syndrome and registered, so it holds until
+  software clears the sources.
+- Interrupt request: a one-cycle pulse in the cycle after any report; the
+  register block sets IRQ_STATUS.FAULT from it.
+- Injection: a SAF_INJECT write with ARM and a target other than 3 gives one
+  ``inject_o`` with valid high for one cycle and the target, pipe, lane,
+  block and sub fields as written; the fields stay on ``inject_o`` (valid
+  low) until the next arming write. The targeted unit flips one residue (or
+  one or two bits of its next VRF write) once, so the checker reports it
+  exactly once.
+
+Latency
+-------
+
+A report in cycle t sets the syndrome, counter and first error and drives
+``fault_level_o`` in cycle t+1; the interrupt request pulses in t+1, the
+register block's IRQ_STATUS follows in t+2 and ``irq_fault_o`` in t+3. Measured
+by ``test_safety`` for every source: level after 1 cycle, interrupt after 3
+(the specification's limit is 8 from the checker seeing the fault; the checker
+adds its own register stage).
+
+Lane-compare diagnostic
+-----------------------
+
+The diagnostic is not built yet. LC_CTRL is decoded by the register block and
+its ARM pulse reaches the safety manager on ``regs.lc_arm``, which ignores it;
+LC_STATUS reads 0 and the ``lane_cmp`` fault port is wired by the top level
+to the future diagnostic (tie it off until then).
+
+Verification
+------------
+
+``dv/tests/regs/test_safety.py`` (both configurations): every source sets its
+syndrome bit, counter, level and first error (fields checked); a second source
+does not replace the first error and the level is the maximum; clearing one
+source keeps the other's level and the first error, clearing both re-arms it
+and drops ``fault_level_o``; simultaneous reports record the lowest source;
+a 300-cycle report saturates the counter at 255 and a write clears it; an
+arming injection write gives exactly one one-cycle ``inject_o`` with the
+written fields and a write without ARM gives none. Not tested: more than two
+residue ports reporting together (the lowest-port rule is covered with one
+port at a time on port 1).

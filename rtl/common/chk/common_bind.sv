@@ -1,0 +1,72 @@
+// common_bind: binds the common-cell checkers into every instance of the
+// FIFOs, arbiters and credit counters (simulation with assertions on).
+// Function : bind statements at compilation-unit scope, so compiling this
+//            file (after the cells and checkers) is enough.
+// Latency  : none.
+// Handshake: none.
+bind ogv_fifo ogv_fifo_chk #(
+    .WIDTH(WIDTH),
+    .DEPTH(DEPTH)
+) u_fifo_chk (
+    .clk    (clk),
+    .rst_ni (rst_ni),
+    .flush_i(flush_i),
+    .push_i (push_i),
+    .full_o (full_o),
+    .pop_i  (pop_i),
+    .rdata_o(rdata_o),
+    .empty_o(empty_o),
+    .count_o(count_o)
+);
+
+bind ogv_fifo_ram ogv_fifo_chk #(
+    .WIDTH(WIDTH),
+    .DEPTH(DEPTH)
+) u_fifo_chk (
+    .clk    (clk),
+    .rst_ni (rst_ni),
+    .flush_i(flush_i),
+    .push_i (push_i),
+    .full_o (full_o),
+    .pop_i  (pop_i),
+    .rdata_o(rdata_o),
+    .empty_o(empty_o),
+    .count_o(count_o)
+);
+
+bind ogv_arb_rr ogv_arb_chk #(
+    .N          (N),
+    .ROUND_ROBIN(1'b1)
+) u_arb_chk (
+    .clk        (clk),
+    .rst_ni     (rst_ni),
+    .req_i      (req_i),
+    .adv_i      (adv_i),
+    .gnt_o      (gnt_o),
+    .gnt_idx_o  (gnt_idx_o),
+    .gnt_valid_o(gnt_valid_o)
+);
+
+bind ogv_arb_fixed ogv_arb_chk #(
+    .N          (N),
+    .ROUND_ROBIN(1'b0)
+) u_arb_chk (
+    .clk        (1'b0),
+    .rst_ni     (1'b1),
+    .req_i      (req_i),
+    .adv_i      (1'b0),
+    .gnt_o      (gnt_o),
+    .gnt_idx_o  (gnt_idx_o),
+    .gnt_valid_o(gnt_valid_o)
+);
+
+bind ogv_credit ogv_credit_chk #(
+    .MAX(MAX)
+) u_credit_chk (
+    .clk    (clk),
+    .rst_ni (rst_ni),
+    .take_i (take_i),
+    .give_i (give_i),
+    .avail_o(avail_o),
+    .count_o(count_o)
+);

@@ -1,0 +1,70 @@
+// ogv_safety_pkg: definitions of the safety manager and its register view.
+// Function : error-injection request (one-shot struct to the units), the
+//            SAF_* and LC_* register field positions, and the fault level of
+//            each fault source.
+// Latency  : none (definitions only).
+// Handshake: none. doc/registers.rst gives the register map.
+package ogv_safety_pkg;
+
+  // Error-injection target (REG_SAF_INJECT.TARGET).
+  typedef enum logic [1:0] {
+    INJ_RESIDUE    = 2'd0,  // flip a residue at pipe/lane/block/sub once
+    INJ_ECC_SINGLE = 2'd1,  // flip one data bit of the next VRF write of lane
+    INJ_ECC_DOUBLE = 2'd2,  // flip two data bits of the next VRF write of lane
+    INJ_RSVD       = 2'd3   // reserved: no injection
+  } inj_target_e;
+
+  // One-shot injection request: valid for one clk cycle per arming write.
+  typedef struct packed {
+    logic                valid;
+    inj_target_e         target;
+    logic [1:0]          pipe;    // FMA pipe, or 3 for divide/convert
+    logic [2:0]          lane;
+    ogv_pkg::res_block_e block;
+    logic                sub;     // 32-bit sub-datapath
+  } inject_t;
+
+  // REG_SAF_INJECT fields
+  localparam int unsigned INJ_ARM = 0;
+  localparam int unsigned INJ_TARGET_LSB = 1;  // [2:1]
+  localparam int unsigned INJ_PIPE_LSB = 4;  // [5:4]
+  localparam int unsigned INJ_LANE_LSB = 8;  // [10:8]
+  localparam int unsigned INJ_BLOCK_LSB = 12;  // [15:12]
+  localparam int unsigned INJ_SUB = 16;
+
+  // REG_SAF_FIRST fields
+  localparam int unsigned FIRST_SRC_LSB = 0;  // [2:0] fault_src_e
+  localparam int unsigned FIRST_PIPE_LSB = 4;  // [5:4]
+  localparam int unsigned FIRST_LANE_LSB = 8;  // [10:8]
+  localparam int unsigned FIRST_BLOCK_LSB = 12;  // [15:12]
+  localparam int unsigned FIRST_SUB = 16;
+  localparam int unsigned FIRST_VALID = 31;
+
+  // REG_LC_CTRL / REG_LC_STATUS fields
+  localparam int unsigned LC_ARM = 0;  // CTRL: write 1 arms the diagnostic once
+  localparam int unsigned LC_BUSY = 0;  // STATUS: diagnostic armed or running
+  localparam int unsigned LC_DONE = 1;  // STATUS: last diagnostic finished
+  localparam int unsigned LC_MISMATCH = 2;  // STATUS: last diagnostic mismatched
+  localparam int unsigned LC_NOT_DIAG = 3;  // STATUS: last instruction not diagnosable
+  localparam int unsigned LC_STATUS_W = 4;
+
+  localparam int unsigned CNT_W = 8;  // per-source saturating counter
+
+  // First-error record.
+  typedef struct packed {
+    logic                 valid;
+    ogv_pkg::fault_info_t info;   // info.src is the reporting port's source
+  } first_err_t;
+
+  // Fault level of each source (architecture, exceptions and faults).
+  function automatic ogv_pkg::fault_level_e src_level(ogv_pkg::fault_src_e src);
+    case (src)
+      ogv_pkg::FSRC_ECC_CE:   return ogv_pkg::FLVL_CORRECTED;
+      ogv_pkg::FSRC_RESIDUE:  return ogv_pkg::FLVL_DATA;
+      ogv_pkg::FSRC_ECC_UE:   return ogv_pkg::FLVL_DATA;
+      ogv_pkg::FSRC_LANE_CMP: return ogv_pkg::FLVL_DATA;
+      default:                return ogv_pkg::FLVL_LOSS;  // watchdog, AXI timeout
+    endcase
+  endfunction
+
+endpackage

@@ -1,0 +1,59 @@
+// ogv_safety_regs_if: register block <-> safety manager (both in clk domain).
+// Function : software controls (syndrome clear, counter clear, injection,
+//            lane-compare arm) into the safety manager; syndrome, first
+//            error, level, counters, lane-compare status and the fault
+//            interrupt request back.
+// Latency  : controls are one-cycle pulses acted on in the next cycle; state
+//            reflects reports of earlier cycles.
+// Handshake: none (pulses and levels).
+interface ogv_safety_regs_if;
+  localparam int unsigned NS = ogv_pkg::NFSRC;
+  localparam int unsigned CW = ogv_safety_pkg::CNT_W;
+
+  // register block -> safety manager
+  logic synd_clr;  // pulse: clear bits in synd_clr_mask
+  logic [NS-1:0] synd_clr_mask;
+  logic cnt_clr;  // pulse: clear counter cnt_clr_idx
+  logic [2:0] cnt_clr_idx;
+  logic inj_wr;  // pulse: inject once with inj
+  ogv_safety_pkg::inject_t inj;  // inj.valid unused
+  logic lc_arm;  // pulse: arm the lane compare
+  // safety manager -> register block
+  logic [NS-1:0] synd;  // sticky bit per source
+  ogv_safety_pkg::first_err_t first;
+  ogv_pkg::fault_level_e level;
+  logic [NS-1:0][CW-1:0] cnt;
+  logic irq_req;  // pulse: a fault was reported
+  logic [ogv_safety_pkg::LC_STATUS_W-1:0] lc_status;
+
+  modport regs(
+      output synd_clr,
+      output synd_clr_mask,
+      output cnt_clr,
+      output cnt_clr_idx,
+      output inj_wr,
+      output inj,
+      output lc_arm,
+      input synd,
+      input first,
+      input level,
+      input cnt,
+      input irq_req,
+      input lc_status
+  );
+  modport safety(
+      input synd_clr,
+      input synd_clr_mask,
+      input cnt_clr,
+      input cnt_clr_idx,
+      input inj_wr,
+      input inj,
+      input lc_arm,
+      output synd,
+      output first,
+      output level,
+      output cnt,
+      output irq_req,
+      output lc_status
+  );
+endinterface

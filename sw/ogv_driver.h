@@ -1,0 +1,73 @@
+/*
+ * ogv_driver.h: small driver for Ogive-VFU.
+ *
+ * The register block is reached through memory-mapped 32-bit accesses at
+ * dev->regs. Commands go to the AXI4-Stream command port through a function
+ * the host supplies (one 64-bit beat per call, last set on the final beat of
+ * a command). Functions that wait poll a bounded number of times and return
+ * OGV_ETIMEOUT when the bound is reached.
+ */
+#ifndef OGV_DRIVER_H
+#define OGV_DRIVER_H
+
+#include <stddef.h>
+#include <stdint.h>
+
+#define OGV_OK        0
+#define OGV_EID       (-1) /* ID or version mismatch */
+#define OGV_ETIMEOUT  (-2) /* a poll bound was reached */
+#define OGV_EARG      (-3) /* invalid argument */
+#define OGV_ESTREAM   (-4) /* the stream function reported an error */
+
+/* Pushes one command-stream beat; returns 0 on success. */
+typedef int (*ogv_stream_push_fn)(void *ctx, uint64_t beat, int last);
+
+typedef struct {
+  volatile uint32_t *regs;    /* register block base */
+  ogv_stream_push_fn push;    /* command stream */
+  void *push_ctx;
+  uint32_t nmpu;              /* MPU regions (from CFG0) */
+} ogv_dev_t;
+
+/* Checks ID and version, reads the configuration, clears the fault syndrome,
+ * the counters and the interrupt status, and enables the given interrupts
+ * (OGV_IRQ_DONE, OGV_IRQ_FAULT). */
+int ogv_init(ogv_dev_t *dev, volatile uint32_t *regs, ogv_stream_push_fn push,
+             void *push_ctx, uint32_t irq_enable);
+
+uint32_t ogv_read(const ogv_dev_t *dev, uint32_t offset);
+void ogv_write(const ogv_dev_t *dev, uint32_t offset, uint32_t value);
+
+/* Shadowed settings: written now, used by the core after ogv_apply_shadow. */
+void ogv_set_watchdog(const ogv_dev_t *dev, uint32_t limit_cycles);
+void ogv_set_axi_timeout(const ogv_dev_t *dev, uint32_t timeout_cycles);
+void ogv_set_axi_attr(const ogv_dev_t *dev, uint32_t attr);
+int ogv_set_mpu_region(const ogv_dev_t *dev, uint32_t region, uint32_t base,
+                       uint32_t limit, uint32_t attr);
+
+/* Requests the shadow apply and waits (at most max_polls reads of STATUS)
+ * until the core, once idle, has taken the shadow set. */
+int ogv_apply_shadow(const ogv_dev_t *dev, uint32_t max_polls);
+
+/* STATUS register. */
+uint32_t ogv_status(const ogv_dev_t *dev);
+
+/* Fault state: syndrome, first error, level. */
+typedef struct {
+  uint32_t syndrome;
+  uint32_t first;
+  uint32_t level;
+} ogv_faults_t;
+
+void ogv_read_faults(const ogv_dev_t *dev, ogv_faults_t *faults);
+
+/* Clears the syndrome bits in mask and the fault interrupt status; returns
+ * the fault level after the clear. */
+uint32_t ogv_clear_faults(const ogv_dev_t *dev, uint32_t mask);
+
+/* Pushes one command: the command word and n_scalars scalar beats (0 to 2),
+ * TLAST on the last beat. */
+int ogv_push_command(const ogv_dev_t *dev, uint64_t cmd, const uint64_t *scalars,
+                     size_t n_scalars);
+
+#endif /* OGV_DRIVER_H */

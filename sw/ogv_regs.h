@@ -1,0 +1,130 @@
+/*
+ * ogv_regs.h: Ogive-VFU register map (AXI4-Lite, 32-bit registers).
+ *
+ * Byte offsets from the register block base and field masks. The register
+ * chapter of the specification (doc/registers.rst) defines every field.
+ */
+#ifndef OGV_REGS_H
+#define OGV_REGS_H
+
+#define OGV_REG_ID            0x000u /* RO */
+#define OGV_REG_VERSION       0x004u /* RO */
+#define OGV_REG_CFG0          0x008u /* RO */
+#define OGV_REG_CFG1          0x00Cu /* RO */
+#define OGV_REG_CTRL          0x010u /* W1S */
+#define OGV_REG_STATUS        0x014u /* RO */
+#define OGV_REG_IRQ_EN        0x018u /* RW */
+#define OGV_REG_IRQ_STATUS    0x01Cu /* W1C */
+#define OGV_REG_WDOG_LIMIT    0x020u /* RW, shadowed */
+#define OGV_REG_AXI_TIMEOUT   0x024u /* RW, shadowed */
+#define OGV_REG_AXI_ATTR      0x028u /* RW, shadowed */
+#define OGV_REG_PERF_CYCLES   0x040u /* RO */
+#define OGV_REG_PERF_CMDS     0x044u /* RO */
+#define OGV_REG_PERF_FMA      0x048u /* RO */
+#define OGV_REG_PERF_RBEATS   0x04Cu /* RO */
+#define OGV_REG_PERF_STALL    0x050u /* RO */
+#define OGV_REG_MPU_BASE(i)   (0x100u + 16u * (unsigned)(i)) /* RW, shadowed */
+#define OGV_REG_MPU_LIMIT(i)  (0x104u + 16u * (unsigned)(i)) /* RW, shadowed */
+#define OGV_REG_MPU_ATTR(i)   (0x108u + 16u * (unsigned)(i)) /* RW, shadowed */
+#define OGV_REG_SAF_SYND      0x200u /* W1C */
+#define OGV_REG_SAF_FIRST     0x204u /* RO */
+#define OGV_REG_SAF_LEVEL     0x208u /* RO */
+#define OGV_REG_SAF_INJECT    0x20Cu /* RW, ARM is W1S */
+#define OGV_REG_SAF_CNT(s)    (0x240u + 4u * (unsigned)(s)) /* RO, any write clears */
+#define OGV_REG_LC_CTRL       0x280u /* W1S */
+#define OGV_REG_LC_STATUS     0x284u /* RO */
+
+#define OGV_ID_VALUE          0x4F475646u /* "OGVF" */
+#define OGV_VERSION_VALUE     0x00010000u /* 1.0.0 */
+
+/* CFG0 / CFG1 */
+#define OGV_CFG0_NLANES(v)    ((v) & 0xFFu)
+#define OGV_CFG0_NFMA(v)      (((v) >> 8) & 0xFFu)
+#define OGV_CFG0_VLEN64(v)    (((v) >> 16) & 0xFFu) /* VLEN / 64 */
+#define OGV_CFG0_NMPU(v)      (((v) >> 24) & 0xFFu)
+#define OGV_CFG1_CMDQ(v)      ((v) & 0xFFu)
+#define OGV_CFG1_CQ(v)        (((v) >> 8) & 0xFFu)
+#define OGV_CFG1_NRD(v)       (((v) >> 16) & 0xFFu)
+#define OGV_CFG1_NWR(v)       (((v) >> 24) & 0xFFu)
+
+/* CTRL */
+#define OGV_CTRL_SHADOW_APPLY (1u << 0)
+
+/* STATUS */
+#define OGV_STATUS_IDLE        (1u << 0)
+#define OGV_STATUS_TRAPPED     (1u << 1)
+#define OGV_STATUS_SHADOW_PEND (1u << 2)
+#define OGV_STATUS_WATCHDOG    (1u << 3)
+#define OGV_STATUS_AXI_TIMEOUT (1u << 4)
+#define OGV_STATUS_ECC_CE      (1u << 5)
+#define OGV_STATUS_ECC_UE      (1u << 6)
+
+/* IRQ_EN / IRQ_STATUS */
+#define OGV_IRQ_DONE          (1u << 0)
+#define OGV_IRQ_FAULT         (1u << 1)
+
+/* AXI_ATTR */
+#define OGV_AXI_ATTR_ARCACHE(c) (((unsigned)(c) & 0xFu) << 0)
+#define OGV_AXI_ATTR_AWCACHE(c) (((unsigned)(c) & 0xFu) << 4)
+#define OGV_AXI_ATTR_ARPROT(p)  (((unsigned)(p) & 0x7u) << 8)
+#define OGV_AXI_ATTR_AWPROT(p)  (((unsigned)(p) & 0x7u) << 12)
+#define OGV_AXI_ATTR_RESET      0x00000033u
+
+/* MPU_ATTR */
+#define OGV_MPU_ATTR_EN       (1u << 0)
+#define OGV_MPU_ATTR_RD       (1u << 1)
+#define OGV_MPU_ATTR_WR       (1u << 2)
+
+/* Fault sources: SAF_SYND bit and SAF_CNT index */
+#define OGV_FSRC_RESIDUE      0u
+#define OGV_FSRC_ECC_CE       1u
+#define OGV_FSRC_ECC_UE       2u
+#define OGV_FSRC_WATCHDOG     3u
+#define OGV_FSRC_AXI_TMO      4u
+#define OGV_FSRC_LANE_CMP     5u
+#define OGV_NFSRC             6u
+#define OGV_SAF_SYND_ALL      0x3Fu
+
+/* SAF_FIRST */
+#define OGV_SAF_FIRST_SRC(v)   ((v) & 0x7u)
+#define OGV_SAF_FIRST_PIPE(v)  (((v) >> 4) & 0x3u)
+#define OGV_SAF_FIRST_LANE(v)  (((v) >> 8) & 0x7u)
+#define OGV_SAF_FIRST_BLOCK(v) (((v) >> 12) & 0xFu)
+#define OGV_SAF_FIRST_SUB(v)   (((v) >> 16) & 0x1u)
+#define OGV_SAF_FIRST_VALID    (1u << 31)
+
+/* SAF_LEVEL */
+#define OGV_LEVEL_NONE        0u
+#define OGV_LEVEL_CORRECTED   1u
+#define OGV_LEVEL_DATA        2u
+#define OGV_LEVEL_LOSS        3u
+
+/* SAF_INJECT */
+#define OGV_INJ_ARM           (1u << 0)
+#define OGV_INJ_TARGET(t)     (((unsigned)(t) & 0x3u) << 1)
+#define OGV_INJ_PIPE(p)       (((unsigned)(p) & 0x3u) << 4)
+#define OGV_INJ_LANE(l)       (((unsigned)(l) & 0x7u) << 8)
+#define OGV_INJ_BLOCK(b)      (((unsigned)(b) & 0xFu) << 12)
+#define OGV_INJ_SUB           (1u << 16)
+#define OGV_INJ_T_RESIDUE     0u
+#define OGV_INJ_T_ECC_SINGLE  1u
+#define OGV_INJ_T_ECC_DOUBLE  2u
+
+/* Residue blocks (SAF_FIRST.BLOCK, SAF_INJECT.BLOCK) */
+#define OGV_BLK_FORMAT        0u
+#define OGV_BLK_ALIGN         1u
+#define OGV_BLK_MUL           2u
+#define OGV_BLK_ADD           3u
+#define OGV_BLK_NORM          4u
+#define OGV_BLK_ROUND         5u
+#define OGV_BLK_DIV           6u
+#define OGV_BLK_CVT           7u
+
+/* LC_CTRL / LC_STATUS */
+#define OGV_LC_CTRL_ARM       (1u << 0)
+#define OGV_LC_STATUS_BUSY    (1u << 0)
+#define OGV_LC_STATUS_DONE    (1u << 1)
+#define OGV_LC_STATUS_MISMATCH (1u << 2)
+#define OGV_LC_STATUS_NOT_DIAG (1u << 3)
+
+#endif /* OGV_REGS_H */

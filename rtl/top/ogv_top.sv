@@ -326,7 +326,8 @@ module ogv_top #(
       .bank_wr(bank_wr),
       .ecc_ce (ecc_ce),
       .ecc_ue (ecc_ue),
-      .inj_i  (vrf_inj)
+      .inj_i  (vrf_inj),
+      .inj_applied_o(vrf_inj_applied)
   );
 
   ogv_wb #(
@@ -369,6 +370,82 @@ module ogv_top #(
   // ---------------------------------------------------------------------------
   // Register block and safety manager
   // ---------------------------------------------------------------------------
-  // REGS_AND_SAFETY
+  localparam int unsigned NRES = 1;  // residue checker ports of the safety manager
+
+  ogv_safety_regs_if saf_regs ();  // register block <-> safety manager
+  ogv_fault_if residue_fault[NRES] ();  // residue checkers
+  ogv_fault_if lc_fault ();  // lane-compare diagnostic
+
+  ogv_safety_pkg::inject_t inject;
+  ogv_pkg::fault_level_e   fault_level;
+  logic                    vrf_inj_applied;
+
+  // The FMA residue checkers and the lane-compare diagnostic are not built
+  // yet (see the known-issues list): their fault ports report nothing.
+  assign residue_fault[0].valid = 1'b0;
+  assign residue_fault[0].info  = '0;
+  assign lc_fault.valid         = 1'b0;
+  assign lc_fault.info          = '0;
+
+  // ECC error injection: the safety manager's one-shot request flips one or
+  // two bits of the next word written in the chosen lane.
+  assign vrf_inj = ogv_vrf_pkg::ecc_inj(
+      inject.valid && (inject.target inside {ogv_safety_pkg::INJ_ECC_SINGLE,
+                                             ogv_safety_pkg::INJ_ECC_DOUBLE}),
+      inject.target == ogv_safety_pkg::INJ_ECC_DOUBLE,
+      inject.lane);
+
+  ogv_safety #(
+      .CFG (CFG),
+      .NRES(NRES)
+  ) u_safety (
+      .clk          (clk),
+      .rst_ni       (rst_n),
+      .residue      (residue_fault),
+      .ecc_ce       (ecc_ce),
+      .ecc_ue       (ecc_ue),
+      .wdog         (wdog_fault),
+      .axi_tmo      (tmo_fault),
+      .lane_cmp     (lc_fault),
+      .regs         (saf_regs),
+      .inject_o     (inject),
+      .fault_level_o(fault_level)
+  );
+
+  assign fault_level_o = fault_level;
+
+  ogv_perf #(
+      .NFMA(NFMA)
+  ) u_perf (
+      .clk           (clk),
+      .rst_ni        (rst_n),
+      .cmd_evt_i     (perf_cmd),
+      .fma_beat_evt_i(perf_fma_beat),
+      .rbeat_evt_i   (perf_rbeat),
+      .stall_evt_i   (perf_stall),
+      .idle_i        (commit_idle && !vrf_init_busy),
+      .trapped_i     (commit_trapped),
+      .wdog_expired_i(wdog_expired),
+      .axi_tmo_i     (saf_regs.synd[ogv_pkg::FSRC_AXI_TMO]),
+      .ecc_ce_i      (saf_regs.synd[ogv_pkg::FSRC_ECC_CE]),
+      .ecc_ue_i      (saf_regs.synd[ogv_pkg::FSRC_ECC_UE]),
+      .status_o      (regs.status)
+  );
+
+  assign regs.done_evt = done_evt;
+
+  ogv_regs #(
+      .CFG(CFG)
+  ) u_regs (
+      .pclk       (pclk),
+      .prst_ni    (prst_n),
+      .s_axil     (s_axil),
+      .clk        (clk),
+      .rst_ni     (rst_n),
+      .core       (regs),
+      .saf        (saf_regs),
+      .irq_done_o (irq_done_o),
+      .irq_fault_o(irq_fault_o)
+  );
 
 endmodule

@@ -9,26 +9,26 @@
 module ogv_perf #(
     parameter int unsigned NFMA = 1
 ) (
-    input  logic                  clk,
-    input  logic                  rst_ni,
+    input  logic                             clk,
+    input  logic                             rst_ni,
     // events (one-cycle pulses)
-    input  logic                  cmd_evt_i,       // a command committed
-    input  logic [      NFMA-1:0] fma_beat_evt_i,  // an FMA pipe launched a beat
-    input  logic                  rbeat_evt_i,     // an AXI read beat was accepted
-    input  logic                  stall_evt_i,     // issue held a valid command
+    input  logic                             cmd_evt_i,       // a command committed
+    input  logic                  [NFMA-1:0] fma_beat_evt_i,  // an FMA pipe launched a beat
+    input  logic                             rbeat_evt_i,     // an AXI read beat was accepted
+    input  logic                             stall_evt_i,     // issue held a valid command
     // levels
-    input  logic                  idle_i,          // no command in flight
-    input  logic                  trapped_i,
-    input  logic                  wdog_expired_i,
-    input  logic                  axi_tmo_i,       // AXI-timeout syndrome bit
-    input  logic                  ecc_ce_i,        // corrected-error syndrome bit
-    input  logic                  ecc_ue_i,        // uncorrectable-error syndrome bit
+    input  logic                             idle_i,          // no command in flight
+    input  logic                             trapped_i,
+    input  logic                             wdog_expired_i,
+    input  logic                             axi_tmo_i,       // AXI-timeout syndrome bit
+    input  logic                             ecc_ce_i,        // corrected-error syndrome bit
+    input  logic                             ecc_ue_i,        // uncorrectable-error syndrome bit
     // to the register block
-    output ogv_pkg::core_status_t status_o
+    output ogv_pkg::core_status_t            status_o
 );
 
   localparam int unsigned CNT_W = 32;
-  localparam int unsigned NB_W  = $clog2(NFMA + 1);
+  localparam int unsigned NB_W = $clog2(NFMA + 1);
 
   logic [CNT_W-1:0] cycles_q;
   logic [CNT_W-1:0] cmds_q;

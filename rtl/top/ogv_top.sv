@@ -20,11 +20,11 @@ module ogv_top #(
     localparam int unsigned   AXL_DW = ogv_pkg::AXIL_DATA_W
 ) (
     // Clocks, resets, test
-    input  logic                clk,            // core clock
-    input  logic                rst_ni,         // core reset, active low
-    input  logic                pclk,           // register clock
-    input  logic                prst_ni,        // register reset, active low
-    input  logic                test_en_i,      // clock-gate test enable
+    input  logic                clk,             // core clock
+    input  logic                rst_ni,          // core reset, active low
+    input  logic                pclk,            // register clock
+    input  logic                prst_ni,         // register reset, active low
+    input  logic                test_en_i,       // clock-gate test enable
     // s_cmd: command stream (AXI4-Stream subordinate)
     input  logic                s_cmd_tvalid,
     output logic                s_cmd_tready,
@@ -96,14 +96,14 @@ module ogv_top #(
     output logic                s_axil_rvalid,
     input  logic                s_axil_rready,
     // Interrupts and fault level (clk domain, registered)
-    output logic                irq_fault_o,    // fault interrupt
-    output logic                irq_done_o,     // completion interrupt
-    output logic [         1:0] fault_level_o   // ogv_pkg::fault_level_e
+    output logic                irq_fault_o,     // fault interrupt
+    output logic                irq_done_o,      // completion interrupt
+    output logic [         1:0] fault_level_o    // ogv_pkg::fault_level_e
 );
 
-  localparam int unsigned NFMA  = CFG.nfma;
+  localparam int unsigned NFMA = CFG.nfma;
   localparam int unsigned NBANK = CFG.nbank;
-  localparam int unsigned NCPL  = NFMA + 2;  // FMA pipes, load, store
+  localparam int unsigned NCPL = NFMA + 2;  // FMA pipes, load, store
 
   if (!ogv_pkg::cfg_legal(CFG)) begin : g_cfg_check
     $fatal(1, "ogv_top: configuration %0d is not legal", CONFIG);
@@ -220,7 +220,7 @@ module ogv_top #(
   ogv_vrf_wr_if #(.CFG(CFG)) ld_wr ();  // load writeback
   ogv_fwd_if #(.CFG(CFG)) fwd_early[NFMA] ();  // 32/16-bit results, a cycle early
   ogv_fwd_if #(.CFG(CFG)) fwd_final[NFMA] ();  // writeback beats
-  ogv_cpl_if cpl[NCPL] ();  // completion reports
+  ogv_cpl_if cpl_rpt[NCPL] ();  // completion reports
   ogv_buserr_if buserr ();  // store write errors after commit
   ogv_regs_if #(.CFG(CFG)) regs ();  // register block <-> core
   ogv_fault_if wdog_fault ();  // watchdog
@@ -228,14 +228,15 @@ module ogv_top #(
   ogv_fault_if ecc_ue ();  // VRF uncorrectable error
   ogv_fault_if tmo_fault ();  // AXI timeout
 
-  logic vrf_init_busy;  // VRF clear after reset
-  logic wdog_expired;
-  logic commit_idle;
-  logic commit_trapped;
-  logic done_evt;
-  logic perf_stall;
-  logic perf_cmd;
-  logic perf_rbeat;
+  logic            vrf_init_busy;  // VRF clear after reset
+  logic            vrf_inj_applied;  // VRF injection acknowledgement (unused here)
+  logic            wdog_expired;
+  logic            commit_idle;
+  logic            commit_trapped;
+  logic            done_evt;
+  logic            perf_stall;
+  logic            perf_cmd;
+  logic            perf_rbeat;
   logic [NFMA-1:0] perf_fma_beat;
 
   // ---------------------------------------------------------------------------
@@ -278,7 +279,7 @@ module ogv_top #(
       .clk       (clk),
       .rst_ni    (rst_n),
       .alloc     (alloc),
-      .cpl       (cpl),
+      .cpl       (cpl_rpt),
       .buserr    (buserr),
       .ctl       (ctl),
       .m_rsp     (m_rsp),
@@ -305,7 +306,7 @@ module ogv_top #(
         .fwd_final   (fwd_final[p]),
         .fwd_in_early(fwd_early),
         .fwd_in_final(fwd_final),
-        .cpl         (cpl[p]),
+        .cpl         (cpl_rpt[p]),
         .ctl         (ctl),
         .perf_beat_o (perf_fma_beat[p])
     );
@@ -319,14 +320,14 @@ module ogv_top #(
   ogv_vrf #(
       .CFG(CFG)
   ) u_vrf (
-      .clk    (clk),
-      .rst_ni (rst_n),
-      .fma_rd (fma_rd),
-      .sh_rd  (sh_rd),
-      .bank_wr(bank_wr),
-      .ecc_ce (ecc_ce),
-      .ecc_ue (ecc_ue),
-      .inj_i  (vrf_inj),
+      .clk          (clk),
+      .rst_ni       (rst_n),
+      .fma_rd       (fma_rd),
+      .sh_rd        (sh_rd),
+      .bank_wr      (bank_wr),
+      .ecc_ce       (ecc_ce),
+      .ecc_ue       (ecc_ue),
+      .inj_i        (vrf_inj),
       .inj_applied_o(vrf_inj_applied)
   );
 
@@ -357,8 +358,8 @@ module ogv_top #(
       .st_rd       (sh_rd[0]),
       .ld_rd       (sh_rd[1]),
       .ld_wr       (ld_wr),
-      .ld_cpl      (cpl[NFMA]),
-      .st_cpl      (cpl[NFMA+1]),
+      .ld_cpl      (cpl_rpt[NFMA]),
+      .st_cpl      (cpl_rpt[NFMA+1]),
       .buserr      (buserr),
       .ctl         (ctl),
       .regs        (regs),
@@ -378,14 +379,13 @@ module ogv_top #(
 
   ogv_safety_pkg::inject_t inject;
   ogv_pkg::fault_level_e   fault_level;
-  logic                    vrf_inj_applied;
 
   // The FMA residue checkers and the lane-compare diagnostic are not built
   // yet (see the known-issues list): their fault ports report nothing.
   assign residue_fault[0].valid = 1'b0;
-  assign residue_fault[0].info  = '0;
-  assign lc_fault.valid         = 1'b0;
-  assign lc_fault.info          = '0;
+  assign residue_fault[0].info = '0;
+  assign lc_fault.valid = 1'b0;
+  assign lc_fault.info = '0;
 
   // ECC error injection: the safety manager's one-shot request flips one or
   // two bits of the next word written in the chosen lane.
@@ -393,7 +393,8 @@ module ogv_top #(
       inject.valid && (inject.target inside {ogv_safety_pkg::INJ_ECC_SINGLE,
                                              ogv_safety_pkg::INJ_ECC_DOUBLE}),
       inject.target == ogv_safety_pkg::INJ_ECC_DOUBLE,
-      inject.lane);
+      inject.lane
+  );
 
   ogv_safety #(
       .CFG (CFG),

@@ -1,0 +1,293 @@
+FMA lane datapath
+=================
+
+``ogv_fma_lane`` is one 64-bit lane of an FMA pipe: a fixed-latency, fully
+pipelined fused multiply-add datapath that accepts one beat per cycle and
+never stalls. The pipe (``ogv_fma_pipe``) instantiates one lane per 64-bit
+lane of the beat, registers the operands in its operand stage and maps the
+command function onto the lane operation. The lane and the floating-point
+helpers it uses are listed in ``rtl/fma/lane.f`` (after ``rtl/pkg/ogv_pkg.sv``
+and the common cells, of which the lane uses ``ogv_lzc``).
+
+Function
+--------
+
+Per element, with one rounding of the exact value (IEEE 754-2019
+fusedMultiplyAdd)::
+
+  res = round( (neg_prod ? -1 : +1) * a * b + (neg_add ? -1 : +1) * c )
+  res = round( (neg_prod ? -1 : +1) * a * b )            when no_add
+
+``a`` is the multiplicand, ``b`` the multiplier, ``c`` the addend.
+
+============== ======================================== =====================
+``op_i.fmt``   elements and positions                   result
+============== ======================================== =====================
+FMT_FP64       one element, [63:0]                      FP64 in [63:0]
+FMT_FP32       two, [31:0] (low) and [63:32] (high)     same positions
+FMT_FP16/BF16  two, [15:0] and [47:32]                  same positions, bits
+                                                        [31:16], [63:48] zero
++ ``widen``    FP16/BF16 sources a, b, c at [15:0] and  FP32 in [31:0] and
+               [47:32] (exact conversion, one rounding) [63:32]
+============== ======================================== =====================
+
+``widen`` with FP64 or FP32 sources is ignored. The rounding mode is one of
+RNE, RTZ, RDN, RUP, RMM (never RM_DYN). ``flags_o[0]`` holds the flags of the
+FP64 or low element, ``flags_o[1]`` those of the high element (zero for
+FP64); bit positions are ``FLAG_*`` of ``ogv_pkg``. DZ is never raised.
+
+Numerical rules (one NaN policy and one tininess rule for the whole unit,
+matching Berkeley SoftFloat's RISC-V specialization):
+
+- Subnormal inputs and outputs in hardware, no flush to zero.
+- Tininess is detected after rounding; UF is raised when the result is tiny
+  and inexact. Overflow gives infinity or the largest finite number per
+  rounding mode, with OF and NX.
+- Every NaN result is the positive canonical quiet NaN of the result format.
+
+Special cases (decided in the formatter, S1; packed by the rounder):
+
+======================================== ================== =================
+operands                                 result             flags
+======================================== ================== =================
+any NaN among a, b (c unless no_add)     canonical qNaN     NV if any sNaN
+inf * 0 (also when c is a quiet NaN)     canonical qNaN     NV
+inf * x + inf of the opposite sign       canonical qNaN     NV
+inf * x (x finite non-zero), c finite    inf, product sign  none
+a * b finite, c infinite                 c                  none
+zero product, c zero or no_add           signed zero (1)    none
+zero product, c finite non-zero          c (through the     none
+                                         datapath, exact)
+finite non-zero product, c zero or       round(product)     per rounding
+no_add
+all finite, non-zero                     round(a*b + c)     per rounding
+exact zero from cancellation             +0 (-0 in RDN)     none
+======================================== ================== =================
+
+(1) A zero product alone keeps its own sign in every mode; the sum of two
+zeros keeps a common sign, else it is +0 (-0 in RDN).
+
+Ports and latency
+-----------------
+
+========================== ===== =============================================
+port                       dir   meaning
+========================== ===== =============================================
+clk, rst_ni                in    clock, synchronous active-low reset
+in_valid_i                 in    a beat is presented this cycle
+op_i                       in    ``ogv_pkg::fma_op_t``
+a_i, b_i, c_i              in    [64] operands
+early_valid_o              out   early result valid (32/16-bit formats)
+early_res_o                out   [64] early result
+out_valid_o                out   result valid
+res_o                      out   [64] result
+flags_o                    out   ``flags_t [1:0]``: [0] FP64/low, [1] high
+========================== ===== =============================================
+
+- ``out_valid_o`` is exactly 6 cycles after ``in_valid_i`` for every format
+  (six register stages from the input to ``res_o``).
+- ``early_valid_o`` is exactly 5 cycles after ``in_valid_i`` for FMT_FP32,
+  FMT_FP16 and FMT_BF16 (widening or not) and never for FP64;
+  ``early_res_o`` then equals the ``res_o`` of the next cycle. The flags are
+  not on the early tap (they follow with ``res_o``).
+- Valid bits are reset; data registers load with their stage's valid bit and
+  are not reset. After reset no result of an earlier beat appears.
+
+Stage map and block diagram
+---------------------------
+
+The lane has a wide path (FP64, or the low 32-bit element) and a narrow path
+(the high 32-bit element). They share one Booth multiplier; every other base
+block exists in a wide and a narrow copy. Narrower formats sit left-aligned
+in the significand field of their path (FP32 in the top 24 of the wide path's
+53 bits, FP16/BF16 in the top 11/8 bits of 24 or 53), so that the alignment,
+addition and normalization are format independent; only the exponent range
+and the rounding position depend on the format.
+
+::
+
+            a_i b_i c_i, op_i
+                  |
+  S1   [format_w (53)]  [format_n (24)]      unpack, classify, subnormal LZC
+          |   \            /   |             and shift, signs, exponents,
+          |    [booth_enc 29 digits]         LIMIT of the alignment shift,
+          |            |                     special cases
+  ---------------------------------------------------------------- R1
+  S2   [align_w coarse] [mul: PP + 4 CSA] [align_n coarse]
+  ---------------------------------------------------------------- R2
+  S3   [align_w fine]   [mul: 4 CSA + CPA] [align_n fine]
+          | 161 + sticky   | 116              | 74 + sticky
+  ---------------------------------------------------------------- R3
+  S4   [add_w + 2 LZA]  (product split)   [add_n + 2 LZA]
+  ---------------------------------------------------------------- R4
+  S5   [norm_w] -> top 26 -> [round_lo (24)]  [norm_n] -> [round_hi (24)]
+          | 55 + sticky            \                   /
+  ------------------------------------- R5 (early result) --------
+  S6   [round_w (53)]   FP64 only; 32/16-bit formats pass R5
+  ---------------------------------------------------------------- R6 = res_o
+
+Block widths (wide / narrow):
+
+================== ============================ ============================
+block              wide path (PREC = 53)        narrow path (PREC = 24)
+================== ============================ ============================
+``ogv_fma_format`` significands 53, shift 8 b   significands 24, shift 7 b
+``ogv_fma_align``  field 161 + 53 sticky ext.   field 74 + 24 sticky ext.
+``ogv_fma_mul``    shared: 56 x 58 field, 116-bit product
+``ogv_fma_add``    162-bit compound adder,      75-bit compound adder,
+                   two 163-bit anticipators     two 76-bit anticipators
+``ogv_fma_norm``   161-bit shift, 55 out        74-bit shift, 26 out
+``ogv_fp_round``   PREC 53 (S6) and 24 (S5)     PREC 24 (S5)
+================== ============================ ============================
+
+Formatter (S1)
+~~~~~~~~~~~~~~
+
+``ogv_fma_format`` unpacks a, b and c with ``ogv_fp_unpack`` (subnormal
+significands normalized with ``ogv_lzc`` and a shift, their exponent
+emin - shift), so the product of two significands is always in
+[2^(2P-2), 2^(2P)). Adder field of WF = 3P + 2 bits: the product occupies
+[2P-1:0], the unshifted addend [WF-1:2P+2] (two guard positions between the
+addend's LSB and the product's MSB). The exponent of the field's top bit is
+ea + eb + P + 3 and the addend shift is sh = ea + eb + P + 3 - ec:
+
+- sh <= 0: the addend stays at the top (the product then lies at least two
+  bits below the addend's LSB and affects only the guard, round and sticky
+  positions, with the same outcome as at its true position); the field's top
+  exponent is ec.
+- LIMIT circuit (after "Formal Verification of the VAMP Floating Point Unit",
+  section 3.3, circuit LIMIT): when any bit of sh above the shift width is set
+  the shift is forced to all ones; a shift at or beyond WF is "far": the
+  addend contributes only a sticky bit, exactly.
+- A zero product passes the addend through unshifted; an absent or zero
+  addend is far out with a zero significand.
+
+It also computes the normalizer's limit (top exponent - emin, clamped to
+[0, WF]) and the Booth digits of the multiplier (``ogv_fma_booth_enc``).
+
+Split-mode multiplier (S2, S3)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+One radix-4 Booth array, after "SIMD Multi Format Floating-Point Unit on the
+IBM z15", section III (multiplier reuse with partial-product suppression)::
+
+  multiplicand field (56 bits)   multiplier field (58 bits)
+  FP64:  [52:0] = sig_a          [52:0] = sig_b, [57:53] = 0
+  split: [55:32] = a_hi (24)     [55:32] = b_hi, [31:24] = 0, [57:56] = 0
+         [31:24] = 0             [23:0]  = b_lo
+         [23:0]  = a_lo (24)
+
+29 Booth digits (digit j from multiplier bits 2j+1, 2j, 2j-1). In split mode
+digits 0..12 depend only on b_lo, digits 13..15 are zero and digits 16..28
+depend only on b_hi. Each partial-product row is split into a low half
+(multiplicand [31:0]) and a high half (multiplicand [55:32]), suppressed
+separately: rows of the low digits use only a_lo and their sign extension is
+cut at bit 64; rows of the high digits use only a_hi, their bits below
+2j + 32 are dropped and their negation +1 moves to bit 2j + 32. The 3:2
+compressor tree and the carry-propagate adder kill the carry into bit 64 in
+split mode, so::
+
+  FP64:  prod[105:0]   = sig_a * sig_b
+  split: prod[47:0]    = a_lo * b_lo      prod[111:64] = a_hi * b_hi
+
+Partial products: 29 rows + 1 row of negation bits = 30 rows of 116 bits,
+reduced 30 -> 20 -> 14 -> 10 -> 7 in S2 (register of 7 rows) and
+7 -> 5 -> 4 -> 3 -> 2 in S3, then a 116-bit Kogge-Stone carry-propagate add
+(``ogv_fp_add_pp``). No ``*`` operator is used. The low product moves to the
+top of the wide path's 106-bit product field (``<< 58``).
+
+Aligner (S2, S3)
+~~~~~~~~~~~~~~~~
+
+``ogv_fma_align`` shifts the addend, placed at the top of a WF + P bit
+vector (field plus a P-bit sticky extension), right by the limited shift: S2
+by the multiple of 16, S3 by the remainder; the extension ORs into the sticky
+bit. Nothing falls off the vector for a shift below WF; a far shift gives an
+empty field and sticky = (addend non-zero).
+
+Adder with leading-zero anticipation (S4)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``ogv_fma_add``: effective subtraction when the product and addend signs
+differ. With x = product and y = ~addend (one sign bit above the field), a
+compound Kogge-Stone adder gives r = x + y and r + 1. Then prod - add = r + 1
+when r + 1 is not negative, else add - prod = ~r (end-around form, no
+magnitude comparison; the result takes the addend's sign). When the aligner's
+sticky bit is set the +1 is left out: the addend is then below the product's
+LSB, the result is positive and truncated with the sticky bit still set.
+
+Two leading-zero anticipators (``ogv_fma_lza``) run in parallel with the
+adder on the same operands, extended by one bit below the LSB: one with the
+carry-in (positive result), one without (negative result, whose leading ones
+are the leading zeros of ~r). The indicator of each position is formed from
+the transfer, generate and zero signals of the position and its neighbours;
+its leading-zero count (``ogv_lzc``) equals that of the magnitude or is one
+less, never more. The count matching the result sign is selected.
+
+Normalizer (S5)
+~~~~~~~~~~~~~~~
+
+``ogv_fma_norm`` shifts left by min(LZA count, limit): the limit keeps the
+exponent at or above emin, so a result below 2^emin stays denormalized for
+the rounder ("Formal Verification of the VAMP Floating Point Unit",
+section 3.2.2, eta-computation). The anticipation may leave the leading one
+one place below the top: the rounder corrects that in its rounding position
+(below). Exact zero (magnitude and sticky zero) selects the zero sign rule.
+
+Rounder (S5 and S6)
+~~~~~~~~~~~~~~~~~~~
+
+One module, ``ogv_fp_round`` (see the rounder chapter), in three instances:
+PREC 24 in S5 for the low element (top 26 bits of the wide normalizer, the
+rest as sticky) and for the high element, PREC 53 in S6 for FP64. No value
+is rounded twice.
+
+Timing plan
+-----------
+
+Target 2.5 ns per stage at the ASAP7 slow corner (32-bit add about 1.1 ns,
+16x16 multiply about 1.5 ns). One wide add or shift per stage, log-depth
+structures: Kogge-Stone adders for the 116-bit product, the 162-bit sum and
+the rounder increments; tree leading-zero counters; mux-level shifters. The
+critical stages are expected to be S1 (subnormal LZC and shift feeding the
+Booth recoding and the exponent difference), S4 (adder and anticipators) and
+S5 for the 32-bit formats (normalizer shift, then the 24-bit rounder). Not
+yet measured: no synthesis timing run has been made for the lane.
+
+Residue checking (planned)
+--------------------------
+
+Every base block keeps its inputs and outputs as module ports so that a
+mod-15 residue generator (``ogv_residue15``) and a checker can be attached
+per block, in both the wide and the narrow copy (architecture, section 6;
+"SIMD Multi Format Floating-Point Unit on the IBM z15", section IV):
+
+================ ============================================================
+block            planned check
+================ ============================================================
+formatter        residue of the significand before and after the subnormal
+                 shift (shift by k multiplies by 2^k; 2^4 = 1 mod 15)
+multiplier       res(prod) = res(mcand) * res(mplier) mod 15, per product in
+                 split mode; inputs' residues carried with the S2/S3 register
+aligner          res(field) + res(sticky extension bits) = res(addend) *
+                 2^(-sh) mod 15 (shifted-out bits kept in the residue)
+adder            res(mag) against res(prod) +/- res(add) (the +1 and the
+                 negation included)
+normalizer       res(out) = res(in) * 2^shift mod 15, the bits below the
+                 output collapsed into the sticky bit covered by their residue
+rounder          res(rounded significand) = res(kept bits) + increment
+================ ============================================================
+
+Checkers are gated by the stage valid bit and register their result; the
+error bits go to the safety manager. Not built yet.
+
+Verification
+------------
+
+The lane is tested against softfloatpy (FP64, FP32, FP16 and the widening
+forms) and an exact-arithmetic model (BF16) by the lane testbench described
+in the FMA lane test plan. Lint (Verilator ``-Wall`` with ``lint/fma_lane.vlt``,
+slang) and the Yosys elaboration check (``read_slang``, ``hierarchy; proc;
+check -assert``: no latch, loop, undriven or multiply driven net) were run on
+``ogv_fma_lane`` alone and are clean. Residue checkers and synthesis timing
+are not done.

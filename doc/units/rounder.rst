@@ -1,0 +1,133 @@
+Single-rounding rounder
+=======================
+
+``ogv_fp_round`` (``rtl/fpu_common/``) is the one rounder of the unit. The FMA
+lanes use it now; the misc/convert pipe and the divide unit are to use it
+through the same interface. It rounds an unrounded value once to a format
+chosen at run time, denormalizing before rounding, and packs the result with
+its flags. Its construction follows "Formal Verification of the VAMP Floating
+Point Unit", section 3.2 (eta-computation, sticky collapse, significand
+rounding, post-normalization, exponent rounding) and "SIMD Multi Format
+Floating-Point Unit on the IBM z15", section II.F (leading-zero correction
+combined with rounding). It is purely combinational.
+
+Parameters and ports
+--------------------
+
+``ogv_fp_round #(PREC = 53)``; ``SW = PREC + 2`` is the significand input
+width. PREC is the widest precision the instance supports: 53 handles FP64,
+FP32, FP16 and BF16; 24 handles FP32, FP16 and BF16 (FP64 packs a zero
+fraction and must not be selected).
+
+================ ===== ==========================================================
+port             dir   meaning
+================ ===== ==========================================================
+fmt_i            in    ``ogv_pkg::fp_fmt_e``: result format (the descriptor:
+                       precision, bias, emin and emax come from
+                       ``ogv_fpu_pkg::fmt_prec/fmt_bias/fmt_emin/fmt_emax``)
+rm_i             in    ``ogv_pkg::rm_e``: RNE, RTZ, RDN, RUP or RMM
+sign_i           in    sign of the value (also the sign of an exact zero)
+exp_i            in    ``ogv_fpu_pkg::exp_t`` (14-bit two's complement):
+                       unbiased exponent of ``sig_i[SW-1]``
+sig_i            in    [SW] unrounded significand, fixed point:
+                       value = sig_i * 2^(exp_i - SW + 1)
+sticky_i         in    OR of every bit of the exact value below ``sig_i[0]``
+spec_i           in    ``ogv_fpu_pkg::spec_e``: SPEC_NONE rounds the value;
+                       SPEC_ZERO, SPEC_INF, SPEC_QNAN override the result
+spec_sign_i      in    sign of an overriding zero or infinity
+spec_flags_i     in    ``flags_t`` reported with an override (e.g. NV)
+res_o            out   [64] packed result in the low bits of the format,
+                       zeros above (FP32 in [31:0], FP16/BF16 in [15:0])
+flags_o          out   ``flags_t``: NX, UF, OF (DZ and NV only through
+                       spec_flags_i)
+================ ===== ==========================================================
+
+Input contract
+--------------
+
+- The leading one of ``sig_i`` is at ``sig_i[SW-1]``, or one place lower
+  (``sig_i[SW-2]``: a leading-zero anticipator fell one short), or anywhere
+  when the value is below 2^emin of the format (the caller stops normalizing
+  at emin or does not normalize a tiny value at all).
+- ``exp_i`` may lie below emin by any amount (the rounder denormalizes) and
+  above emax (overflow).
+- A narrower result format rounds at a lower position of the same ``sig_i``:
+  the kept bits are always the top ``fmt_prec(fmt_i)`` bits of the aligned
+  significand, followed by the guard and round bits; everything below
+  collapses into the sticky bit. A caller left-aligns its significand; bits
+  beyond SW go into ``sticky_i``.
+- An exact zero is ``sig_i = 0`` with ``sticky_i = 0``; the result is a zero
+  of sign ``sign_i`` without flags (the caller chooses the sign, e.g. +0 for
+  x - x except in RDN).
+
+The leading-zero correction indication is the top bit of ``sig_i`` itself: a
+zero there moves the rounding position one place down instead of a second
+normalization shift.
+
+Algorithm
+---------
+
+1. Correction and denormalization (one right shift): corr = !sig_i[SW-1];
+   e_c = exp_i - corr; d = max(0, emin - e_c). The significand extended by
+   one bit below is shifted right once by (1 - corr) + d, limited to SW + 1
+   (every bit out); the bits shifted out collapse into a sticky bit. The
+   aligned significand's top bit then weighs 2^max(e_c, emin). Rounding after
+   this denormalization is the single rounding; the double-rounding pitfall of
+   rounding first at full precision and then denormalizing ("Formal
+   Verification of the VAMP Floating Point Unit", section 5.2) cannot occur.
+2. Sticky collapse and rounding decision: for the format's LSB position the
+   guard bit, the round bit and the sticky (bits below, shift sticky,
+   ``sticky_i``) give the increment: RNE guard & (round | sticky | lsb);
+   RMM guard; RUP (+) and RDN (-) guard | round | sticky; RTZ never.
+3. Significand rounding: the bits below the LSB are filled with ones and one
+   Kogge-Stone incrementer (``ogv_fp_add_pp``) adds 1 at bit 0, which carries
+   into the LSB; the unincremented value is the truncation.
+4. Post-normalization: a carry out of the top gives significand 1.0 and
+   exponent + 1; a denormalized value that rounds up into the top bit becomes
+   the smallest normal.
+5. Exponent rounding: overflow when the result exponent exceeds emax: infinity
+   in RNE and RMM, toward the sign's infinity in RUP/RDN, otherwise the
+   largest finite number; OF and NX.
+6. Flags: NX when guard, round or sticky is set (or overflow). Tininess after
+   rounding: the aligned value is below 2^emin and is not brought to 2^emin by
+   a rounding at full precision with unbounded exponent (that rounding would
+   keep one more bit: it reaches 2^emin only when the denormalized result
+   rounded up into the normal range, the guard bit is set and the rounding
+   decision with LSB 1, guard = round bit, sticky = sticky is up). UF = tiny
+   and inexact. This is the rule of Berkeley SoftFloat's RISC-V
+   specialization.
+7. Packing per format; ``spec_i`` overrides with a signed zero, a signed
+   infinity or the positive canonical quiet NaN (``QNAN_*`` of ``ogv_pkg``)
+   and reports ``spec_flags_i``.
+
+Use by other units
+------------------
+
+- FMA lanes: the normalizer output (top SW bits, sticky, exponent of the top
+  bit) connects directly; the lane uses PREC 24 instances in S5 for the
+  32-bit and 16-bit formats and a PREC 53 instance in S6 for FP64.
+- FP-to-FP conversion (e.g. FP64 -> FP16 narrowing into the subnormal range):
+  unpack the source with ``ogv_fp_unpack`` (normalized significand, unbiased
+  exponent), pass its top SW bits left-aligned (the PREC 53 instance takes
+  {significand, 2'b00}; a PREC 24 instance the top 26 bits, the rest ORed into
+  ``sticky_i``), exp_i = source exponent, fmt_i = destination: the rounder
+  denormalizes below the destination's emin and rounds once. NaN and
+  infinity sources use spec_i.
+- Integer-to-FP conversion: normalize the integer magnitude with ``ogv_lzc``
+  and a left shift, take the top SW bits, OR the rest into ``sticky_i``,
+  exp_i = (integer width - 1 - leading zeros).
+- Divide and square root: quotient significand in (1/2, 2) placed with its
+  weight-1 bit at ``sig_i[SW-1]`` (a quotient below 1 has its leading one one
+  place lower, which the correction handles), exp_i = exponent difference
+  (halved for the square root); sticky_i = remainder non-zero.
+- Not covered: FP-to-integer conversion, which rounds at the binary point of
+  the integer rather than at a format precision; the convert pipe needs its
+  own integer rounding step for it.
+
+Timing
+------
+
+Right shift (log-depth mux levels, up to SW + 1 places), guard/round/sticky
+OR trees, one incrementer of SW + 1 bits, exponent add and compare, pack
+multiplexers. The PREC 24 instance shares stage S5 with the FMA normalizer;
+the PREC 53 instance has stage S6 to itself. Not yet timed in synthesis.

@@ -1,0 +1,24 @@
+`verilator_config
+// FMA lane and the floating-point helpers.
+// The operand class record also carries the subnormal bit for the classify
+// and convert users; the FMA formatter folds subnormals into the significand.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fma/ogv_fma_format.sv" -match "*'cls_*"
+// Bits that are zero or meaningless by construction: the sign position of
+// r = prod + ~add is read from the +1 sum; the carry out of the top compressor
+// column falls off modulo the product width; the transfer bit below the LSB
+// has no position below it; the top bit of the rounder's shifted significand
+// is always zero; the biased exponent is formed at the internal width and only
+// its field bits are packed (out-of-range values give the overflow encodings).
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fma/ogv_fma_add.sv" -match "*'sum0'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fma/ogv_fma_csa_tree.sv" -match "*'maj'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fma/ogv_fma_lza.sv" -match "*'tr'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fpu_common/ogv_fp_round.sv" -match "*'shifted'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fpu_common/ogv_fp_round.sv" -match "*'exp_biased'*"
+// The lane's product bits above the high 32-bit product, the upper halves of
+// the 32-bit rounders' results (always zero) and the control fields a later
+// stage no longer needs are left unread; synthesis removes their registers.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fma/ogv_fma_lane.sv" -match "*'prod_s3'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fma/ogv_fma_lane.sv" -match "*'res_lo_s5'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fma/ogv_fma_lane.sv" -match "*'res_hi_s5'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fma/ogv_fma_lane.sv" -match "*'ctl_n_s5'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fma/ogv_fma_lane.sv" -match "*'ctl_w_s6'*"

@@ -1,0 +1,18 @@
+// FMA lane and the floating-point helpers (paths from the repository root).
+// Needs rtl/pkg/ogv_pkg.sv and rtl/common/ogv_lzc.sv (rtl/common/common.f)
+// ahead of these files.
+rtl/fpu_common/ogv_fpu_pkg.sv
+rtl/fpu_common/ogv_fp_unpack.sv
+rtl/fpu_common/ogv_fp_add_pp.sv
+rtl/fpu_common/ogv_fp_round.sv
+rtl/fma/ogv_fma_format.sv
+rtl/fma/ogv_fma_booth_enc.sv
+rtl/fma/ogv_fma_mul_pp.sv
+rtl/fma/ogv_fma_csa_tree.sv
+rtl/fma/ogv_fma_mul.sv
+rtl/fma/ogv_fma_align.sv
+rtl/fma/ogv_fma_lza.sv
+rtl/fma/ogv_fma_add.sv
+rtl/fma/ogv_fma_norm_amt.sv
+rtl/fma/ogv_fma_norm.sv
+rtl/fma/ogv_fma_lane.sv

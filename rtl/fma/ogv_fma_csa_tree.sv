@@ -1,0 +1,80 @@
+// ogv_fma_csa_tree: carry-save reduction of NIN rows to NOUT rows.
+// Function : levels of 3:2 compressors (full adders written as logic): every
+//            group of three rows becomes a sum row and a carry row shifted up
+//            one bit; rows left over pass to the next level. The sum of the
+//            outputs equals the sum of the inputs modulo 2^W, except that no
+//            carry enters a bit whose cin_kill_i bit is set (the split-mode
+//            product boundary), so the segments on either side stay exact
+//            modulo their own widths.
+// Latency  : combinational, one full-adder delay per level.
+// Handshake: none.
+module ogv_fma_csa_tree #(
+    parameter int unsigned W    = 116,
+    parameter int unsigned NIN  = 30,
+    parameter int unsigned NOUT = 7
+) (
+    // input rows
+    input  logic [ NIN-1:0][W-1:0] rows_i,
+    input  logic [   W-1:0]        cin_kill_i,
+    // reduced rows
+    output logic [NOUT-1:0][W-1:0] rows_o
+);
+
+  // Rows after l levels.
+  function automatic int unsigned nrows(int unsigned l);
+    int unsigned n;
+    n = NIN;
+    for (int unsigned k = 0; k < l; k++) begin
+      if (n > NOUT) n = 2 * (n / 3) + (n % 3);
+    end
+    return n;
+  endfunction
+
+  function automatic int unsigned nlevels();
+    int unsigned l;
+    l = 0;
+    while (nrows(l) > NOUT) l++;
+    return l;
+  endfunction
+
+  localparam int unsigned LEVELS = nlevels();
+
+  if (NOUT < 2 || NIN < NOUT) begin : g_chk
+    $fatal(1, "ogv_fma_csa_tree: need NIN >= NOUT >= 2");
+  end
+
+  for (genvar l = 0; l <= LEVELS; l++) begin : g_lvl
+    localparam int unsigned N = nrows(l);
+    logic [N-1:0][W-1:0] row;
+    if (l == 0) begin : g_in
+      assign row = rows_i;
+    end else begin : g_csa
+      localparam int unsigned NP = nrows(l - 1);
+      localparam int unsigned NG = NP / 3;
+      for (genvar g = 0; g < NG; g++) begin : g_fa
+        logic [W-1:0] x;
+        logic [W-1:0] y;
+        logic [W-1:0] z;
+        logic [W-1:0] maj;
+        assign x          = g_lvl[l-1].row[3*g];
+        assign y          = g_lvl[l-1].row[3*g+1];
+        assign z          = g_lvl[l-1].row[3*g+2];
+        assign maj        = (x & y) | (x & z) | (y & z);
+        assign row[2*g]   = x ^ y ^ z;
+        assign row[2*g+1] = {maj[W-2:0], 1'b0} & ~cin_kill_i;
+      end
+      for (genvar r = 3 * NG; r < NP; r++) begin : g_pass
+        assign row[2*NG+r-3*NG] = g_lvl[l-1].row[r];
+      end
+    end
+  end
+
+  for (genvar r = 0; r < NOUT; r++) begin : g_out
+    if (r < nrows(LEVELS)) begin : g_row
+      assign rows_o[r] = g_lvl[LEVELS].row[r];
+    end else begin : g_zero
+      assign rows_o[r] = '0;
+    end
+  end
+
+endmodule

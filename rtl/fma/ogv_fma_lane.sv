@@ -1,0 +1,565 @@
+// ogv_fma_lane: one 64-bit lane of an FMA pipe (fused multiply-add datapath).
+// Function : res = round((neg_prod ? -1 : 1) * a * b + (neg_add ? -1 : 1) * c)
+//            with one rounding (the addend absent with no_add), per element:
+//            one FP64 element, or two independent 32-bit-format elements in
+//            the halves (FP32; FP16/BF16 in bits [15:0] of each half; widening
+//            16-bit sources give FP32 per half). One split-mode Booth array
+//            serves both elements; the wide path (FP64 or the low element)
+//            and the narrow path (the high element) have their own
+//            formatter, aligner, adder, normalizer and rounder. Stage map:
+//            S1 formatter and Booth recoding, S2-S3 multiplier and aligner,
+//            S4 adder with leading-zero anticipation and the normalization
+//            shift amount, S5 normalizer (32-bit formats: normalizer and
+//            rounder, early result), S6 FP64 rounder.
+// Latency  : out_valid_o 6 cycles after in_valid_i for every format;
+//            early_valid_o 5 cycles after in_valid_i for the 32-bit and 16-bit
+//            formats (never for FP64), and early_res_o equals the next
+//            cycle's res_o. Valid bits are reset; data registers load with
+//            their stage's valid bit.
+// Handshake: none: one beat per cycle, never stalls.
+module ogv_fma_lane (
+    input  logic                    clk,
+    input  logic                    rst_ni,
+    // beat input (operands registered by the pipe's operand stage)
+    input  logic                    in_valid_i,
+    input  ogv_pkg::fma_op_t        op_i,
+    input  logic             [63:0] a_i,            // multiplicand
+    input  logic             [63:0] b_i,            // multiplier
+    input  logic             [63:0] c_i,            // addend
+    // early result: 32-bit and 16-bit formats, 5 cycles after in_valid_i
+    output logic                    early_valid_o,
+    output logic             [63:0] early_res_o,
+    // result: 6 cycles after in_valid_i for every format
+    output logic                    out_valid_o,
+    output logic             [63:0] res_o,
+    output ogv_pkg::flags_t  [ 1:0] flags_o         // [0] FP64 or low element, [1] high element
+);
+
+  import ogv_pkg::*;
+  import ogv_fpu_pkg::*;
+
+  // Path geometry: wide (FP64 / low element) and narrow (high element).
+  localparam int unsigned PW_PREC = 53;
+  localparam int unsigned PN_PREC = 24;
+  localparam int unsigned WF_W = 3 * PW_PREC + 2;  // 161-bit adder field
+  localparam int unsigned WF_N = 3 * PN_PREC + 2;  // 74-bit adder field
+  localparam int unsigned SHW_W = $clog2(WF_W + 1);
+  localparam int unsigned SHW_N = $clog2(WF_N + 1);
+  localparam int unsigned SW_W = PW_PREC + 2;  // rounder input widths
+  localparam int unsigned SW_N = PN_PREC + 2;
+  localparam int unsigned NDIG = 29;  // Booth digits of the 58-bit multiplier field
+  localparam int unsigned MC_W = 56;  // multiplicand field
+  localparam int unsigned MP_W = 2 * NDIG;  // multiplier field
+  localparam int unsigned PROD_W = 116;  // multiplier output
+  localparam int unsigned SPLIT_ALIGN = PW_PREC - PN_PREC;  // 29: 32-bit in the wide frame
+
+  // Per-path control carried down the pipeline.
+  typedef struct packed {
+    fp_fmt_e          res_fmt;
+    rm_e              rm;
+    logic             sign_prod;
+    logic             sign_add;
+    logic             eff_sub;
+    logic             prod_zero;
+    exp_t             exp_top;
+    logic [SHW_W-1:0] norm_lim;
+    spec_e            spec;
+    logic             spec_sign;
+    flags_t           spec_flags;
+  } path_ctl_t;
+
+  // ---------------------------------------------------------------------------
+  // Valid pipeline
+  // ---------------------------------------------------------------------------
+  logic [6:1] vld;
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) begin
+      vld <= '0;
+    end else begin
+      vld <= {vld[5:1], in_valid_i};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // S1: formatters and Booth recoding
+  // ---------------------------------------------------------------------------
+  logic                    is_fp64_s1;
+  fp_fmt_e                 fmt_n_s1;
+  path_ctl_t               ctl_w_s1;
+  path_ctl_t               ctl_n_s1;
+  logic      [PW_PREC-1:0] sig_a_w;
+  logic      [PW_PREC-1:0] sig_b_w;
+  logic      [PW_PREC-1:0] sig_c_w;
+  logic      [PN_PREC-1:0] sig_a_n;
+  logic      [PN_PREC-1:0] sig_b_n;
+  logic      [PN_PREC-1:0] sig_c_n;
+  logic      [  SHW_W-1:0] sh_w;
+  logic      [  SHW_N-1:0] sh_n;
+  logic      [  SHW_N-1:0] lim_n;
+  logic                    far_w;
+  logic                    far_n;
+
+  assign is_fp64_s1 = (op_i.fmt == FMT_FP64);
+  // The narrow path is idle for FP64; it never sees that format.
+  assign fmt_n_s1   = is_fp64_s1 ? FMT_FP32 : op_i.fmt;
+
+  ogv_fma_format #(
+      .PREC(PW_PREC)
+  ) u_format_w (
+      .fmt_i       (op_i.fmt),
+      .widen_i     (op_i.widen),
+      .rm_i        (op_i.rm),
+      .neg_prod_i  (op_i.neg_prod),
+      .neg_add_i   (op_i.neg_add),
+      .no_add_i    (op_i.no_add),
+      .a_i         (a_i),
+      .b_i         (b_i),
+      .c_i         (c_i),
+      .sig_a_o     (sig_a_w),
+      .sig_b_o     (sig_b_w),
+      .sig_c_o     (sig_c_w),
+      .align_sh_o  (sh_w),
+      .align_far_o (far_w),
+      .exp_top_o   (ctl_w_s1.exp_top),
+      .norm_lim_o  (ctl_w_s1.norm_lim),
+      .sign_prod_o (ctl_w_s1.sign_prod),
+      .sign_add_o  (ctl_w_s1.sign_add),
+      .eff_sub_o   (ctl_w_s1.eff_sub),
+      .prod_zero_o (ctl_w_s1.prod_zero),
+      .res_fmt_o   (ctl_w_s1.res_fmt),
+      .spec_o      (ctl_w_s1.spec),
+      .spec_sign_o (ctl_w_s1.spec_sign),
+      .spec_flags_o(ctl_w_s1.spec_flags)
+  );
+
+  ogv_fma_format #(
+      .PREC(PN_PREC)
+  ) u_format_n (
+      .fmt_i       (fmt_n_s1),
+      .widen_i     (op_i.widen),
+      .rm_i        (op_i.rm),
+      .neg_prod_i  (op_i.neg_prod),
+      .neg_add_i   (op_i.neg_add),
+      .no_add_i    (op_i.no_add),
+      .a_i         ({32'b0, a_i[63:32]}),
+      .b_i         ({32'b0, b_i[63:32]}),
+      .c_i         ({32'b0, c_i[63:32]}),
+      .sig_a_o     (sig_a_n),
+      .sig_b_o     (sig_b_n),
+      .sig_c_o     (sig_c_n),
+      .align_sh_o  (sh_n),
+      .align_far_o (far_n),
+      .exp_top_o   (ctl_n_s1.exp_top),
+      .norm_lim_o  (lim_n),
+      .sign_prod_o (ctl_n_s1.sign_prod),
+      .sign_add_o  (ctl_n_s1.sign_add),
+      .eff_sub_o   (ctl_n_s1.eff_sub),
+      .prod_zero_o (ctl_n_s1.prod_zero),
+      .res_fmt_o   (ctl_n_s1.res_fmt),
+      .spec_o      (ctl_n_s1.spec),
+      .spec_sign_o (ctl_n_s1.spec_sign),
+      .spec_flags_o(ctl_n_s1.spec_flags)
+  );
+
+  assign ctl_w_s1.rm       = op_i.rm;
+  assign ctl_n_s1.rm       = op_i.rm;
+  assign ctl_n_s1.norm_lim = SHW_W'(lim_n);
+
+  // Multiplier operand fields: FP64 right-aligned; split mode low element in
+  // [23:0] and high element from bit 32 (the 32-bit significand sits in the
+  // top 24 bits of the wide path's 53-bit significand).
+  logic [MC_W-1:0] mcand_s1;
+  logic [MP_W-1:0] mplier_s1;
+  logic [NDIG-1:0] bneg_s1;
+  logic [NDIG-1:0] bone_s1;
+  logic [NDIG-1:0] btwo_s1;
+
+  always_comb begin
+    if (is_fp64_s1) begin
+      mcand_s1  = MC_W'(sig_a_w);
+      mplier_s1 = MP_W'(sig_b_w);
+    end else begin
+      mcand_s1  = {sig_a_n, 8'b0, sig_a_w[PW_PREC-1-:PN_PREC]};
+      mplier_s1 = {2'b0, sig_b_n, 8'b0, sig_b_w[PW_PREC-1-:PN_PREC]};
+    end
+  end
+
+  ogv_fma_booth_enc #(
+      .NDIG(NDIG)
+  ) u_booth (
+      .mplier_i(mplier_s1),
+      .neg_o   (bneg_s1),
+      .one_o   (bone_s1),
+      .two_o   (btwo_s1)
+  );
+
+  // S1/S2 register.
+  logic                    is_fp64_s2;
+  path_ctl_t               ctl_w_s2;
+  path_ctl_t               ctl_n_s2;
+  logic      [   MC_W-1:0] mcand_s2;
+  logic      [   NDIG-1:0] bneg_s2;
+  logic      [   NDIG-1:0] bone_s2;
+  logic      [   NDIG-1:0] btwo_s2;
+  logic      [PW_PREC-1:0] sig_c_w_s2;
+  logic      [PN_PREC-1:0] sig_c_n_s2;
+  logic      [  SHW_W-1:0] sh_w_s2;
+  logic      [  SHW_N-1:0] sh_n_s2;
+  logic                    far_w_s2;
+  logic                    far_n_s2;
+
+  always_ff @(posedge clk) begin
+    if (in_valid_i) begin
+      is_fp64_s2 <= is_fp64_s1;
+      ctl_w_s2   <= ctl_w_s1;
+      ctl_n_s2   <= ctl_n_s1;
+      mcand_s2   <= mcand_s1;
+      bneg_s2    <= bneg_s1;
+      bone_s2    <= bone_s1;
+      btwo_s2    <= btwo_s1;
+      sig_c_w_s2 <= sig_c_w;
+      sig_c_n_s2 <= sig_c_n;
+      sh_w_s2    <= sh_w;
+      sh_n_s2    <= sh_n;
+      far_w_s2   <= far_w;
+      far_n_s2   <= far_n;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // S2-S3: multiplier and aligners (internal S2/S3 registers)
+  // ---------------------------------------------------------------------------
+  logic [PROD_W-1:0] prod_s3;
+  logic [  WF_W-1:0] add_w_s3;
+  logic [  WF_N-1:0] add_n_s3;
+  logic              sticky_w_s3;
+  logic              sticky_n_s3;
+
+  ogv_fma_mul #(
+      .NDIG(NDIG),
+      .MC_W(MC_W)
+  ) u_mul (
+      .clk    (clk),
+      .en_i   (vld[1]),
+      .mcand_i(mcand_s2),
+      .neg_i  (bneg_s2),
+      .one_i  (bone_s2),
+      .two_i  (btwo_s2),
+      .split_i(!is_fp64_s2),
+      .prod_o (prod_s3)
+  );
+
+  ogv_fma_align #(
+      .PREC(PW_PREC)
+  ) u_align_w (
+      .clk     (clk),
+      .en_i    (vld[1]),
+      .sig_c_i (sig_c_w_s2),
+      .sh_i    (sh_w_s2),
+      .far_i   (far_w_s2),
+      .add_o   (add_w_s3),
+      .sticky_o(sticky_w_s3)
+  );
+
+  ogv_fma_align #(
+      .PREC(PN_PREC)
+  ) u_align_n (
+      .clk     (clk),
+      .en_i    (vld[1]),
+      .sig_c_i (sig_c_n_s2),
+      .sh_i    (sh_n_s2),
+      .far_i   (far_n_s2),
+      .add_o   (add_n_s3),
+      .sticky_o(sticky_n_s3)
+  );
+
+  // Control registers at the S2/S3 boundary, beside the multiplier's.
+  logic      is_fp64_s3;
+  path_ctl_t ctl_w_s3;
+  path_ctl_t ctl_n_s3;
+
+  always_ff @(posedge clk) begin
+    if (vld[1]) begin
+      is_fp64_s3 <= is_fp64_s2;
+      ctl_w_s3   <= ctl_w_s2;
+      ctl_n_s3   <= ctl_n_s2;
+    end
+  end
+
+  // Product per path: FP64 in [105:0]; the low 32-bit product moves to the
+  // top of the wide path's 106-bit product field.
+  logic [2*PW_PREC-1:0] prod_w_s3;
+  logic [2*PN_PREC-1:0] prod_n_s3;
+
+  assign prod_w_s3 = is_fp64_s3 ? prod_s3[2*PW_PREC-1:0] :
+      {prod_s3[2*PN_PREC-1:0], {(2 * SPLIT_ALIGN) {1'b0}}};
+  assign prod_n_s3 = prod_s3[64+:2*PN_PREC];
+
+  // S3/S4 register.
+  logic                      is_fp64_s4;
+  path_ctl_t                 ctl_w_s4;
+  path_ctl_t                 ctl_n_s4;
+  logic      [2*PW_PREC-1:0] prod_w_s4;
+  logic      [2*PN_PREC-1:0] prod_n_s4;
+  logic      [     WF_W-1:0] add_w_s4;
+  logic      [     WF_N-1:0] add_n_s4;
+  logic                      sticky_w_s4;
+  logic                      sticky_n_s4;
+
+  always_ff @(posedge clk) begin
+    if (vld[2]) begin
+      is_fp64_s4  <= is_fp64_s3;
+      ctl_w_s4    <= ctl_w_s3;
+      ctl_n_s4    <= ctl_n_s3;
+      prod_w_s4   <= prod_w_s3;
+      prod_n_s4   <= prod_n_s3;
+      add_w_s4    <= add_w_s3;
+      add_n_s4    <= add_n_s3;
+      sticky_w_s4 <= sticky_w_s3;
+      sticky_n_s4 <= sticky_n_s3;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // S4: adders with leading-zero anticipation
+  // ---------------------------------------------------------------------------
+  logic [ WF_W-1:0] mag_w_s4;
+  logic [ WF_N-1:0] mag_n_s4;
+  logic             neg_w_s4;
+  logic             neg_n_s4;
+  logic [SHW_W-1:0] lza_w_s4;
+  logic [SHW_N-1:0] lza_n_s4;
+
+  ogv_fma_add #(
+      .PREC(PW_PREC)
+  ) u_add_w (
+      .prod_i   (prod_w_s4),
+      .add_i    (add_w_s4),
+      .sticky_i (sticky_w_s4),
+      .eff_sub_i(ctl_w_s4.eff_sub),
+      .mag_o    (mag_w_s4),
+      .neg_o    (neg_w_s4),
+      .lza_o    (lza_w_s4)
+  );
+
+  ogv_fma_add #(
+      .PREC(PN_PREC)
+  ) u_add_n (
+      .prod_i   (prod_n_s4),
+      .add_i    (add_n_s4),
+      .sticky_i (sticky_n_s4),
+      .eff_sub_i(ctl_n_s4.eff_sub),
+      .mag_o    (mag_n_s4),
+      .neg_o    (neg_n_s4),
+      .lza_o    (lza_n_s4)
+  );
+
+  // Normalization shift and exponent, beside the adders.
+  logic [SHW_W-1:0] nsh_w_s4;
+  logic [SHW_N-1:0] nsh_n_s4;
+  exp_t             nexp_w_s4;
+  exp_t             nexp_n_s4;
+
+  ogv_fma_norm_amt #(
+      .SHW(SHW_W),
+      .PAD(PW_PREC + 3)
+  ) u_norm_amt_w (
+      .lza_i  (lza_w_s4),
+      .lim_i  (ctl_w_s4.norm_lim),
+      .exp_i  (ctl_w_s4.exp_top),
+      .shift_o(nsh_w_s4),
+      .exp_o  (nexp_w_s4)
+  );
+
+  ogv_fma_norm_amt #(
+      .SHW(SHW_N),
+      .PAD(PN_PREC + 3)
+  ) u_norm_amt_n (
+      .lza_i  (lza_n_s4),
+      .lim_i  (ctl_n_s4.norm_lim[SHW_N-1:0]),
+      .exp_i  (ctl_n_s4.exp_top),
+      .shift_o(nsh_n_s4),
+      .exp_o  (nexp_n_s4)
+  );
+
+  // S4/S5 register.
+  logic                  is_fp64_s5;
+  path_ctl_t             ctl_w_s5;
+  path_ctl_t             ctl_n_s5;
+  logic      [ WF_W-1:0] mag_w_s5;
+  logic      [ WF_N-1:0] mag_n_s5;
+  logic                  neg_w_s5;
+  logic                  neg_n_s5;
+  logic      [SHW_W-1:0] nsh_w_s5;
+  logic      [SHW_N-1:0] nsh_n_s5;
+  exp_t                  nexp_w;
+  exp_t                  nexp_n;
+  logic                  sticky_w_s5;
+  logic                  sticky_n_s5;
+
+  always_ff @(posedge clk) begin
+    if (vld[3]) begin
+      is_fp64_s5  <= is_fp64_s4;
+      ctl_w_s5    <= ctl_w_s4;
+      ctl_n_s5    <= ctl_n_s4;
+      mag_w_s5    <= mag_w_s4;
+      mag_n_s5    <= mag_n_s4;
+      neg_w_s5    <= neg_w_s4;
+      neg_n_s5    <= neg_n_s4;
+      nsh_w_s5    <= nsh_w_s4;
+      nsh_n_s5    <= nsh_n_s4;
+      nexp_w      <= nexp_w_s4;
+      nexp_n      <= nexp_n_s4;
+      sticky_w_s5 <= sticky_w_s4;
+      sticky_n_s5 <= sticky_n_s4;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // S5: normalizers; 32-bit formats also round here (early result)
+  // ---------------------------------------------------------------------------
+  logic [SW_W-1:0] nsig_w;
+  logic [SW_N-1:0] nsig_n;
+  logic            nsticky_w;
+  logic            nsticky_n;
+  logic            nzero_w;
+  logic            nzero_n;
+  logic            sign_w_s5;
+  logic            sign_n_s5;
+
+  ogv_fma_norm #(
+      .WF (WF_W),
+      .SWO(SW_W)
+  ) u_norm_w (
+      .mag_i   (mag_w_s5),
+      .sticky_i(sticky_w_s5),
+      .shift_i (nsh_w_s5),
+      .sig_o   (nsig_w),
+      .sticky_o(nsticky_w),
+      .zero_o  (nzero_w)
+  );
+
+  ogv_fma_norm #(
+      .WF (WF_N),
+      .SWO(SW_N)
+  ) u_norm_n (
+      .mag_i   (mag_n_s5),
+      .sticky_i(sticky_n_s5),
+      .shift_i (nsh_n_s5),
+      .sig_o   (nsig_n),
+      .sticky_o(nsticky_n),
+      .zero_o  (nzero_n)
+  );
+
+  // Result sign: the addend's when it was the larger or the product is zero;
+  // an exact zero from cancellation is +0, or -0 when rounding down.
+  always_comb begin
+    sign_w_s5 = (neg_w_s5 || ctl_w_s5.prod_zero) ? ctl_w_s5.sign_add : ctl_w_s5.sign_prod;
+    sign_n_s5 = (neg_n_s5 || ctl_n_s5.prod_zero) ? ctl_n_s5.sign_add : ctl_n_s5.sign_prod;
+    if (nzero_w) sign_w_s5 = (ctl_w_s5.rm == RM_RDN);
+    if (nzero_n) sign_n_s5 = (ctl_n_s5.rm == RM_RDN);
+  end
+
+  // Low element: the top SW_N bits of the wide normalizer, the rest as sticky.
+  logic   [63:0] res_lo_s5;
+  logic   [63:0] res_hi_s5;
+  flags_t        flags_lo_s5;
+  flags_t        flags_hi_s5;
+  logic          sticky_lo_s5;
+
+  assign sticky_lo_s5 = nsticky_w | (|nsig_w[SW_W-SW_N-1:0]);
+
+  ogv_fp_round #(
+      .PREC  (PN_PREC),
+      .DENORM(1'b0)
+  ) u_round_lo (
+      .fmt_i       (ctl_w_s5.res_fmt),
+      .rm_i        (ctl_w_s5.rm),
+      .sign_i      (sign_w_s5),
+      .exp_i       (nexp_w),
+      .sig_i       (nsig_w[SW_W-1-:SW_N]),
+      .sticky_i    (sticky_lo_s5),
+      .spec_i      (ctl_w_s5.spec),
+      .spec_sign_i (ctl_w_s5.spec_sign),
+      .spec_flags_i(ctl_w_s5.spec_flags),
+      .res_o       (res_lo_s5),
+      .flags_o     (flags_lo_s5)
+  );
+
+  ogv_fp_round #(
+      .PREC  (PN_PREC),
+      .DENORM(1'b0)
+  ) u_round_hi (
+      .fmt_i       (ctl_n_s5.res_fmt),
+      .rm_i        (ctl_n_s5.rm),
+      .sign_i      (sign_n_s5),
+      .exp_i       (nexp_n),
+      .sig_i       (nsig_n),
+      .sticky_i    (nsticky_n),
+      .spec_i      (ctl_n_s5.spec),
+      .spec_sign_i (ctl_n_s5.spec_sign),
+      .spec_flags_i(ctl_n_s5.spec_flags),
+      .res_o       (res_hi_s5),
+      .flags_o     (flags_hi_s5)
+  );
+
+  // S5/S6 register: early result and the FP64 rounder inputs.
+  logic                 is_fp64_s6;
+  logic      [    63:0] early_res_q;
+  flags_t    [     1:0] early_flags_q;
+  path_ctl_t            ctl_w_s6;
+  logic      [SW_W-1:0] nsig_w_s6;
+  logic                 nsticky_w_s6;
+  exp_t                 nexp_w_s6;
+  logic                 sign_w_s6;
+
+  always_ff @(posedge clk) begin
+    if (vld[4]) begin
+      is_fp64_s6    <= is_fp64_s5;
+      early_res_q   <= {res_hi_s5[31:0], res_lo_s5[31:0]};
+      early_flags_q <= {flags_hi_s5, flags_lo_s5};
+      ctl_w_s6      <= ctl_w_s5;
+      nsig_w_s6     <= nsig_w;
+      nsticky_w_s6  <= nsticky_w;
+      nexp_w_s6     <= nexp_w;
+      sign_w_s6     <= sign_w_s5;
+    end
+  end
+
+  assign early_valid_o = vld[5] && !is_fp64_s6;
+  assign early_res_o   = early_res_q;
+
+  // ---------------------------------------------------------------------------
+  // S6: FP64 rounder; 32-bit formats pass the early result
+  // ---------------------------------------------------------------------------
+  logic   [63:0] res_w_s6;
+  flags_t        flags_w_s6;
+
+  ogv_fp_round #(
+      .PREC  (PW_PREC),
+      .DENORM(1'b0)
+  ) u_round_w (
+      .fmt_i       (ctl_w_s6.res_fmt),
+      .rm_i        (ctl_w_s6.rm),
+      .sign_i      (sign_w_s6),
+      .exp_i       (nexp_w_s6),
+      .sig_i       (nsig_w_s6),
+      .sticky_i    (nsticky_w_s6),
+      .spec_i      (ctl_w_s6.spec),
+      .spec_sign_i (ctl_w_s6.spec_sign),
+      .spec_flags_i(ctl_w_s6.spec_flags),
+      .res_o       (res_w_s6),
+      .flags_o     (flags_w_s6)
+  );
+
+  always_ff @(posedge clk) begin
+    if (vld[5]) begin
+      res_o   <= is_fp64_s6 ? res_w_s6 : early_res_q;
+      flags_o <= is_fp64_s6 ? {flags_t'('0), flags_w_s6} : early_flags_q;
+    end
+  end
+
+  assign out_valid_o = vld[6];
+
+endmodule

@@ -1,0 +1,215 @@
+#!/usr/bin/env python3
+"""Runner of the FMA lane testbench.
+
+Cross-checks the two references (SoftFloat and the exact-arithmetic model,
+ml-dtypes for BF16), builds ogv_fma_lane with Verilator from rtl/fma/lane.f
+and the shared package, with assertions on and random initial state, runs
+every lane test, prints per-format counts of vectors and mismatches and
+exits non-zero on any failure, including a build or simulation that does not
+complete.
+
+    python dv/tests/fma_lane/run.py            CI mode: 100,000 random triples per format
+    python dv/tests/fma_lane/run.py --quick    a few thousand per format
+    python dv/tests/fma_lane/run.py --triples 300000 --salt 1   a longer soak run
+"""
+
+import argparse
+import json
+import os
+import pathlib
+import shutil
+import sys
+import time
+
+HERE = pathlib.Path(__file__).resolve().parent
+REPO = HERE.parents[2]
+sys.path.insert(0, str(HERE))
+
+import model_selfcheck  # noqa: E402
+
+TOPLEVEL = "ogv_fma_lane_tb"
+TEST_MODULES = [
+    "test_lane_directed",
+    "test_lane_reset",
+    "test_lane_input_bits",
+    "test_lane_random",
+]
+# File lists that rtl/fma/lane.f names as prerequisites (the common cells).
+PREREQ_LISTS = ["rtl/common/common.f"]
+CI_TRIPLES = 100_000
+QUICK_TRIPLES = 3_000
+CI_SELFCHECK = 4_000
+QUICK_SELFCHECK = 500
+SIM_SEED = 1
+
+
+def read_file_list(path, root, seen=None):
+    """Source files of a Verilator-style file list (-f/-F nesting, +incdir+)."""
+    seen = seen if seen is not None else set()
+    sources, incdirs = [], []
+    for raw in path.read_text().splitlines():
+        line = raw.split("//", 1)[0].split("#", 1)[0].strip()
+        if not line:
+            continue
+        for tok in line.split():
+            if tok.startswith("+incdir+"):
+                for d in tok[len("+incdir+"):].split("+"):
+                    if d:
+                        incdirs.append(_resolve(d, path.parent, root))
+            elif tok in ("-f", "-F"):
+                continue
+            elif tok.endswith(".f"):
+                sub = _resolve(tok, path.parent, root)
+                if sub not in seen:
+                    seen.add(sub)
+                    s, i = read_file_list(sub, root, seen)
+                    sources += s
+                    incdirs += i
+            elif tok.startswith(("-", "+")):
+                continue
+            else:
+                sources.append(_resolve(tok, path.parent, root))
+    return sources, incdirs
+
+
+def _resolve(name, base, root):
+    name = os.path.expandvars(name)
+    p = pathlib.Path(name)
+    if p.is_absolute():
+        return p
+    for cand in (root / p, base / p):
+        if cand.exists():
+            return cand.resolve()
+    raise FileNotFoundError(f"file list entry {name} not found")
+
+
+def collect_summaries(summary_dir):
+    vectors, mismatches, early, protocol = {}, {}, {}, 0
+    found = []
+    for f in sorted(summary_dir.glob("*.json")):
+        data = json.loads(f.read_text())
+        found.append(f.stem)
+        for k, v in data["vectors"].items():
+            vectors[k] = vectors.get(k, 0) + v
+        for k, v in data["mismatches"].items():
+            mismatches[k] = mismatches.get(k, 0) + v
+        for k, v in data["early_mismatches"].items():
+            early[k] = early.get(k, 0) + v
+        protocol += data["protocol_errors"]
+    return found, vectors, mismatches, early, protocol
+
+
+def main():
+    ap = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    ap.add_argument("--quick", action="store_true", help="short random test")
+    ap.add_argument("--root", default=str(REPO),
+                    help="tree that holds rtl/fma/lane.f and rtl/pkg (default: this repository)")
+    ap.add_argument("--build", default=str(REPO / "build" / "lanetb"), help="build folder")
+    ap.add_argument("--triples", type=int, default=None,
+                    help="random element triples per format (overrides the mode)")
+    ap.add_argument("--salt", type=int, default=0,
+                    help="move the random streams to other seeds (soak runs; CI uses 0)")
+    args = ap.parse_args()
+
+    t0 = time.monotonic()
+    root = pathlib.Path(args.root).resolve()
+    build = pathlib.Path(args.build).resolve()
+    triples = args.triples or (QUICK_TRIPLES if args.quick else CI_TRIPLES)
+    failed = []
+
+    print("== reference cross-check")
+    bad = model_selfcheck.check(QUICK_SELFCHECK if args.quick else CI_SELFCHECK)
+    if bad:
+        failed.append(f"reference cross-check: {bad} disagreements")
+
+    print("== build")
+    lane_f = root / "rtl" / "fma" / "lane.f"
+    pkg = REPO / "rtl" / "pkg" / "ogv_pkg.sv"
+    if not lane_f.is_file():
+        print(f"FAIL: {lane_f.relative_to(root)} not found; the lane cannot be built")
+        return 1
+    sources, incdirs = [], []
+    for rel in PREREQ_LISTS:
+        pre = root / rel
+        if not pre.is_file():
+            pre = REPO / rel
+        if pre.is_file():
+            s, i = read_file_list(pre, pre.parents[2])
+            sources += s
+            incdirs += i
+    s, i = read_file_list(lane_f, root)
+    sources += [x for x in s if x not in sources]
+    incdirs += i
+    sources = [pkg] + [s for s in sources if s.name != pkg.name] + [HERE / "ogv_fma_lane_tb.sv"]
+
+    from cocotb_tools import runner as cocotb_runner
+
+    # At most two compile jobs (the CI machine has two cores).
+    cocotb_runner.MAX_PARALLEL_BUILD_JOBS = 2
+    sim = cocotb_runner.get_runner("verilator")
+    sim_build = build / "sim"
+    sim.build(
+        sources=[str(s) for s in sources],
+        includes=[str(i) for i in incdirs],
+        hdl_toplevel=TOPLEVEL,
+        build_dir=str(sim_build),
+        build_args=["--assert", "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique"],
+        always=True,
+    )
+    t_build = time.monotonic()
+
+    print("== simulate")
+    summary_dir = build / "summary"
+    shutil.rmtree(summary_dir, ignore_errors=True)
+    results = build / "results.xml"
+    env = {
+        "LANE_RANDOM_TRIPLES": str(triples),
+        "LANE_SEED_SALT": str(args.salt),
+        "LANE_CASES_DIR": str(REPO / "dv" / "tests" / "cases" / "fma_lane"),
+        "LANE_SUMMARY_DIR": str(summary_dir),
+        "PYTHONPATH": os.pathsep.join([str(HERE), os.environ.get("PYTHONPATH", "")]),
+    }
+    try:
+        sim.test(
+            hdl_toplevel=TOPLEVEL,
+            test_module=TEST_MODULES,
+            build_dir=str(sim_build),
+            test_dir=str(build),
+            results_xml=str(results),
+            extra_env=env,
+            plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{SIM_SEED}"],
+        )
+    except SystemExit as exc:
+        failed.append(f"simulator exited with status {exc.code}")
+    t_sim = time.monotonic()
+
+    from cocotb_tools.check_results import get_results
+
+    try:
+        ntests, nfail = get_results(results)
+        if nfail:
+            failed.append(f"{nfail} of {ntests} tests failed")
+        if ntests != len(TEST_MODULES):
+            failed.append(f"{ntests} tests ran, {len(TEST_MODULES)} expected")
+    except RuntimeError as exc:
+        failed.append(str(exc))
+
+    found, vectors, mismatches, early, protocol = collect_summaries(summary_dir)
+    print("== per-format counts (element triples, all tests; early: early_res_o mismatches)")
+    print(f"{'format':8} {'vectors':>9} {'mismatches':>11} {'early':>6}")
+    for label in ("FP64", "FP32", "FP16", "BF16", "W_FP16", "W_BF16"):
+        print(f"{label:8} {vectors.get(label, 0):9d} {mismatches.get(label, 0):11d} "
+              f"{early.get(label, 0):6d}")
+    print(f"protocol errors (latency, spurious or missing output): {protocol}")
+    print(f"tests reporting counts: {', '.join(found) or 'none'}")
+    print(f"time: build {t_build - t0:.0f} s, simulation {t_sim - t_build:.0f} s, "
+          f"total {time.monotonic() - t0:.0f} s")
+    if failed:
+        print("FAIL: " + "; ".join(failed))
+        return 1
+    print("PASS")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,180 @@
+FMA pipe shell
+==============
+
+``ogv_fma_pipe #(CFG, PIPE)`` (``rtl/fma/ogv_fma_pipe.sv``) is one FMA
+pipe: the operand stage, ``CFG.nlanes`` lane datapaths (``ogv_fma_lane``,
+see the FMA lane chapter) and the writeback stage. It never stalls; its
+sequencer (``ogv_fma_seq`` in ``ogv_issue``) starts a step only when the
+step's operands will be present and its write is allowed. Its launch
+interface is ``ogv_fma_beat_if`` (``rtl/fma/ogv_fma_beat_if.sv``, modports
+``seq`` and ``pipe``). File list: ``rtl/fma/pipe.f``, after
+``rtl/issue/issue.f`` and with ``rtl/fma/lane.f``.
+
+Stage map
+---------
+
+===== ======================================================================
+Stage Work
+===== ======================================================================
+C0    The sequencer starts a step: the pipe drives its three VRF reads
+      (``rd[0]`` vs1, ``rd[1]`` vs2, ``rd[2]`` old vd; FMA ports, always
+      granted) and registers the step record.
+C1    Operand stage: corrected VRF data arrive; forwarding mux; the pass
+      hold and the widening source hold; scalar broadcast; 16-bit pass
+      selection; widening spread; function mapping; the lane inputs
+      (operation and three 64-bit words per lane) are registered at the end
+      of C1.
+C2-C7 The lane's six stages. In C7 the lane's early result (FP32, FP16,
+      BF16, widening) is merged with the old destination and driven on
+      ``fwd_early``.
+C8    Writeback: the lane result, merged with the old destination, on
+      ``wr`` (always granted: the bank phase reserved the slot at launch)
+      and on ``fwd_final``. Flags are collected.
+C9    The instruction's completion on ``cpl`` after its last beat.
+===== ======================================================================
+
+A 16-bit beat has its first pass in C1..C8 of step ``t`` and its second
+pass in C1..C8 of step ``t + 2``; its write, early bus and completion are
+those of the second pass (10 cycles after the first pass's launch).
+
+Every step record travels with the lane (C2..C8, with the old destination
+beat for the tail merge) and is shown to every sequencer through
+``ogv_fma_beat_if.flt_*``: stage record ``c`` (C1..C8) writes slot
+``flt_slot``, generation ``flt_par``, in ``flt_dist = 8 - c`` cycles
+(``10 - c`` for a 16-bit first pass) and appears on the early bus one cycle
+before when ``flt_early``.
+
+Forwarding
+----------
+
+A dependent step launched in cycle ``L`` takes its operand in its operand
+cycle ``L + 1`` from:
+
+============================ ========= ===================================
+producer state at ``L``      distance  source in ``L + 1``
+============================ ========= ===================================
+two cycles before its write  6         ``fwd_early`` of the producing pipe
+(32/16-bit formats)
+one cycle before its write   7         ``fwd_final``
+writing in ``L``             8         the operand stage's one-cycle copy
+                                       of ``fwd_final`` (a read in the write
+                                       cycle does not see the write)
+written before ``L``         > 8       the VRF (once ``written`` shows it)
+============================ ========= ===================================
+
+Every pipe watches the early and final buses of every pipe and keeps the
+delayed copy of each final bus. The operand stage compares slot and
+generation: a generation is written once, and the pending read keeps the
+next writer of that generation from issuing, so any match carries the right
+value. Bus data are whole merged beats (lanes wholly past VL carry the old
+value), so a consumer never needs ``lane_we``. A forwarded operand carries
+no ECC status; a VRF operand does.
+
+Operand mapping
+---------------
+
+``a`` = vs1 element or the scalar broadcast to every element of the source
+width, ``b`` = vs2 element, ``d`` = old vd element, ``1.0`` the constant of
+the format. The lane computes ``(neg_prod ? -1 : 1) x A x B + (neg_add ?
+-1 : 1) x C``, or the rounded product with ``no_add``.
+
+======= ======== ======= ======= ======== ======= =========================
+funct   A        B       C       neg_prod neg_add result
+======= ======== ======= ======= ======== ======= =========================
+ADD     b        1.0     a       0        0       b + a
+SUB     b        1.0     a       0        1       b - a
+RSUB    b        1.0     a       1        0       a - b
+MUL     a        b       --      0        0       a x b (``no_add``)
+MACC    a        b       d       0        0       +(a x b) + d
+NMACC   a        b       d       1        1       -(a x b) - d
+MSAC    a        b       d       0        1       +(a x b) - d
+NMSAC   a        b       d       1        0       -(a x b) + d
+MADD    a        d       b       0        0       +(a x d) + b
+NMADD   a        d       b       1        1       -(a x d) - b
+MSUB    a        d       b       0        1       +(a x d) - b
+NMSUB   a        d       b       1        0       -(a x d) + b
+======= ======== ======= ======= ======== ======= =========================
+
+The product ``b x 1.0`` is exact, so the add forms round once and keep the
+IEEE 754 signs of zero sums and the invalid cases. The rounding mode is
+``uop.rm`` (resolved by the front end).
+
+16-bit layout
+-------------
+
+A lane word holds four 16-bit elements ``e0..e3`` (``e0`` in bits 15:0).
+The lane takes one 16-bit element per 32-bit half, in bits [15:0] and
+[47:32]. Pass 0 feeds ``e0`` and ``e1``, pass 1 ``e2`` and ``e3``, for
+every operand (and the scalar, broadcast to all four). The first pass's
+result and flags are held per hold index (the launch phase, so two beats
+can interleave); the written word is ``{p1[47:32], p1[15:0], p0[47:32],
+p0[15:0]}``.
+
+Widening spread
+---------------
+
+Destination beat ``j`` (FP32 elements) takes source half ``j % 2`` of source
+beat ``j / 2``: destination lane ``l``, half ``h`` receives source element
+``(j % 2) x 2 x NLANES + 2l + h`` in bits [15:0] of that half, for ``a`` and
+``b``. For the add forms the addend is the 16-bit ``a`` element in the same
+position, as the lane converts every widening operand from 16 bits. The
+accumulate forms need an FP32 addend (the old FP32 destination), which the
+lane does not accept in widening mode: widening MACC, NMACC, MSAC and NMSAC
+give wrong results (known issue, lane interface).
+
+Tail merge
+----------
+
+The sequencer computes the active 16-bit units of each destination beat
+(element ``e`` of the beat is active when ``elem_base + e < VL``). A partial
+beat always reads the old destination (uncounted read: the writer itself
+needs that generation written for WAW anyway). At C7 and C8 the result is
+merged per 16-bit unit with the old value; ``lane_we`` is set for every lane
+word with an active unit, so the written words are always whole.
+
+Completion
+----------
+
+Per instruction, over the steps that close a beat, in launch order:
+
+- ``flags`` = OR of the flags of the active elements;
+- ``trap`` when an active element raised a flag enabled in
+  ``uop.trap_en``; ``elem`` = the lowest such index (the minimum over beats,
+  as widening beats are not in element order); cause ``CAUSE_FP``;
+- ``mcheck`` when a VRF operand read from the VRF had an uncorrectable error
+  (``rd[k].ue``) in a lane word of a beat with an active element (widening:
+  any lane of such a beat); cause ``CAUSE_ECC_UE``, ``trap`` cleared, element
+  not known (0).
+
+``cpl`` is valid the cycle after the last beat is written. ``ctl.flush``
+clears every stage valid bit, the holds' users and the completion state: no
+write, no early or final bus and no completion after it, and none in the
+flush cycle itself.
+
+Latencies
+---------
+
+=============================== ===========================================
+launch to write                 8 cycles (16-bit beats: 10 from the first pass)
+launch to early bus             7 cycles (32-bit and 16-bit formats)
+dependent FMA distance          FP32/FP16/BF16 6, FP64 7
+last step to completion         9 cycles
+=============================== ===========================================
+
+``perf_beat_o`` pulses once per destination beat started.
+
+Checks
+------
+
+``ogv_fma_pipe_chk`` (bound by ``rtl/issue/ogv_issue_bind.sv``): the bank
+phase rule on every VRF read and every reserved write, no launch in a flush
+cycle, the second pass two cycles after its first, FMA reads and writes
+granted, no write in a flush cycle, lane valid outputs present for every
+C7/C8 record.
+
+Unit test results
+-----------------
+
+``dv/tests/issue/run.py`` runs the unit tests in both configurations with
+the lane of ``rtl/fma/lane.f``. The results of the last run are in the
+report of the unit's landing; see the known-issues list of the README.

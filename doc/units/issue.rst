@@ -1,0 +1,184 @@
+Scoreboard and issue
+====================
+
+``ogv_issue`` (``rtl/issue/``) issues decoded instructions in order, at most
+one per cycle, keeps the per-beat scoreboard and contains one FMA sequencer
+(``ogv_fma_seq``) per FMA pipe. Files: ``ogv_issue_pkg.sv`` (queue record,
+bank phase rule, pipe timing constants, operand helpers), ``ogv_issue_sb.sv``
+(scoreboard), ``ogv_fma_seq.sv`` (sequencer), ``ogv_issue.sv`` (issue stage,
+queues, pipe choice); checkers ``ogv_issue_chk.sv``, ``ogv_issue_sb_chk.sv``
+and ``rtl/fma/ogv_fma_pipe_chk.sv``, bound by ``ogv_issue_bind.sv``. File
+lists: ``rtl/issue/issue.f`` (before ``rtl/fma/pipe.f``) and
+``rtl/issue/issue_chk.f``.
+
+Scoreboard state
+----------------
+
+A slot is one beat of one register (``slot = reg x BPR + beat``, NSLOT =
+32 x BPR). Per slot ``s``:
+
+=================== ======================================================
+``gen[s]``          current generation parity (the generation the latest
+                    issued writer of ``s`` produces)
+``written[s][p]``   generation ``p`` of ``s`` is in the VRF
+``rdcnt[s][p]``     issued, not yet performed, counted reads of
+                    generation ``p`` (width ``clog2(3 x cq_depth + 1)``:
+                    an instruction reads a slot at most three times)
+=================== ======================================================
+
+Reset and ``ctl.flush``: every generation written, every count zero, every
+``gen`` 0 (a flush kills every uncommitted instruction, so no read or write
+of the old state remains; the pipes and queues drop everything in the same
+cycle).
+
+Updates, all in one cycle and summed per slot (``ogv_issue_sb``):
+
+- Issue of an instruction: for every slot it reads, ``rdcnt[s][gen[s]]``
+  grows by the number of its counted reads of ``s`` (0 to 3); the
+  instruction records ``p = gen[s]`` of every beat it reads in
+  ``par_vs1/par_vs2/par_vd``. For every slot it writes it records the old
+  ``p = gen[s]`` in ``par_vd``, sets ``gen[s] = !p`` and clears
+  ``written[s][!p]``; its write completes generation ``!p``.
+- Read events subtract from ``rdcnt[s][p]``: three ports per FMA pipe (at
+  the launch of a step), the LSU's ``sb_ld`` and ``sb_st`` events.
+- Write events (``wr_evt[bank]`` from the writeback network) set
+  ``written[s][par]``.
+
+Counted reads are those whose unit reports a read event per beat: FMA
+``vs1`` (not when the scalar replaces it), ``vs2`` and ``vd`` of the
+accumulate forms, each over the source beats (``vd``: destination beats);
+store data (``vd`` of a store, source beats), reported by the LSU through
+``sb_st``. Load old-value merge reads and index vectors (``vs2`` of indexed
+accesses) are not counted, because the LSU reports no event for them.
+
+``sb_ld`` and ``sb_st`` both carry ``written`` and ``rd_idle = (rdcnt == 0)``
+of every slot and generation.
+
+Hazard rules
+------------
+
+RAW
+   A reader of generation ``p`` of slot ``s`` may read when
+   ``written[s][p]``; an FMA step may also launch when the producing FMA
+   beat will be on a forwarding bus in the step's operand cycle (see the FMA
+   pipe chapter).
+WAW
+   A writer of generation ``!p`` may write when ``written[s][p]``. An FMA
+   step checks this at launch and also accepts an older FMA writer of
+   ``(s, p)`` still in flight in any pipe whose write comes before this
+   step's (all pipes have the same write distance, and the distance check
+   covers the longer 16-bit one). Loads check it at write time through
+   ``sb_ld``.
+WAR
+   A writer may write when ``rdcnt[s][p] == 0`` apart from its own reads of
+   ``s`` in the same step (an accumulate reads the slot it writes). FMA
+   steps check this at launch (their reads are counted as performed at
+   launch: the VRF read happens in that cycle and a forwarded operand does
+   not depend on the VRF); loads check ``rd_idle`` at write time.
+Generation reuse
+   Issue stalls when a slot the instruction writes has
+   ``rdcnt[s][!gen[s]] != 0`` (readers of the generation before last still
+   pending) or ``!written[s][!gen[s]]`` (the writer of that generation has
+   not written yet: its late write would mark the new generation written
+   with old data). Both need three writers of one beat in flight and are
+   rare.
+
+Issue
+-----
+
+The presented uop issues when it is valid, the VRF clear after reset is not
+running (``vrf_init_busy_i``), there is no flush, no generation-reuse stall,
+the completion queue can allocate (``alloc.ready``) and the target queue has
+room. In that cycle issue writes the uop with its tag (``alloc.tag``) and
+captured parities into the completion queue, updates the scoreboard and
+pushes the uop into its queue:
+
+============ ===============================================================
+unit         target
+============ ===============================================================
+UNIT_NONE    allocation only (configuration, illegal and flushed commands)
+UNIT_FMA     the queue of the pipe with fewer queued lane cycles (pipe 0
+             on a tie or when pipe 1 is full); CFG.uq_depth entries each,
+             ``ogv_fifo`` cells holding only the fields the FMA path needs
+UNIT_LOAD    ``ld_uop`` (the LSU's load queue)
+UNIT_STORE   ``st_uop``
+============ ===============================================================
+
+A pipe's queued lane cycles grow at push by the instruction's step count
+(16-bit non-widening: twice its beats; widening: twice its source beats) and
+drop by one per step the pipe starts. ``ld_uop.valid`` and ``st_uop.valid``
+include the allocation and scoreboard checks, so they may drop while a uop
+waits; ``alloc.valid`` includes the target queue's ready. DIV and MISC uops
+are never presented in this build (the front end makes them illegal); the
+checker flags one. ``perf_stall_o`` is high in each cycle a valid uop does
+not issue.
+
+Issue is combinational from ``uop_i`` to the queue inputs and the
+allocation; a uop pushed in cycle ``t`` can start its first FMA step in
+``t + 1``. ``ctl.flush`` empties the queues, resets the sequencers and the
+scoreboard, and blocks issue in its cycle.
+
+FMA sequencer
+-------------
+
+One ``ogv_fma_seq`` per pipe steps the head instruction of its queue.
+A step is one lane pass of one destination beat:
+
+- FP64 and FP32: step ``j`` is beat ``j`` (sources and destination beat
+  ``j``), one per cycle.
+- FP16 and BF16 (non-widening): every beat is two lane passes. The first
+  pass reads the operands; the second pass starts exactly two cycles later
+  from the pipe's hold and writes the beat (the sequencer forces it and
+  starts nothing else in that cycle). Beats ``j`` and ``j + 1`` interleave:
+  first passes in cycles ``t`` and ``t + 1``, second passes in ``t + 2`` and
+  ``t + 3``, so the lane is busy every cycle.
+- Widening FP16/BF16 to FP32: steps go by source beat ``i``; the first
+  step writes the destination beat in the source's bank (``2i`` for even
+  ``i``, ``2i + 1`` for odd ``i``) and reads the source beat, the second
+  writes the other destination beat from the pipe's held copy of the
+  source. A destination beat past ``dst_beats`` is a step with no write.
+- VL = 0: one step with no read and no write that only completes the
+  instruction.
+
+A step launches when:
+
+1. there is a head instruction, no flush and no forced second pass;
+2. the bank phase allows it (``ogv_issue_pkg::phase_ok``, the one place the
+   rule is written): with two pipes, pipe ``p`` starts a step of bank ``k``
+   only when ``(phase + p) % 2 == k``, ``phase`` being a free-running bit in
+   ``ogv_issue``; the step's bank is its destination beat's, which is also
+   the bank of every slot it reads from the VRF;
+3. the pipe's writes stay in order: no step in flight in this pipe writes
+   later than this one would (only after a 16-bit instruction);
+4. every operand it reads (``vs1``, ``vs2``, ``vd`` when accumulated or for
+   the tail merge of a partial beat) is written or will be on a forwarding
+   bus in its operand cycle;
+5. its write obeys WAW and WAR as above.
+
+At launch the sequencer reports its counted reads (``vs1``, ``vs2``,
+accumulated ``vd``) to the scoreboard and pops the instruction with its last
+step. The in-flight view it checks comes from every pipe through
+``ogv_fma_beat_if``: for each stage record C1..C8 whether it writes, its slot
+and generation, the cycles until its write and whether its result also
+appears on the early bus.
+
+Timing
+------
+
+- Issue: one instruction per cycle when nothing stalls; the FP32 kernel
+  with eight accumulators keeps both pipes launching a beat every cycle.
+- Dependent FMA distance (launch to dependent launch): FP32, FP16 and BF16
+  6 cycles (early bus), FP64 7 cycles (final bus); a later launch uses the
+  delayed copy of the final bus (distance 8) or the VRF.
+- The paths of concern are the sequencer's ready checks (NFMA x 8 stage
+  comparators per operand) and issue's per-slot group decode; both are
+  shallow compare-and-reduce trees.
+
+Verification
+------------
+
+``dv/tests/issue`` holds a unit test of issue, the sequencers and the pipes
+with a behavioural register file (``ogv_issue_tb``) and a SoftFloat
+reference model written from the programming model (``issue_ref.py``). It
+is run by ``dv/tests/issue/run.py`` in both configurations; results are
+listed in the FMA pipe chapter.

@@ -1,0 +1,637 @@
+// ogv_fma_pipe: FMA pipe shell: operand stage, NLANES lanes, writeback.
+// Function : C0 drives the three VRF reads of a step; C1 (operand stage)
+//            takes VRF data or a forwarding bus, the scalar, the 16-bit pass,
+//            the widening spread, maps the function onto the lane
+//            (a*b+c with signs) and registers the lane inputs; C2..C7 lanes;
+//            C7 early result on fwd_early (32/16-bit); C8 the tail-merged beat
+//            on wr and fwd_final. A 16-bit first pass keeps operands and result
+//            in a hold indexed by the launch phase for its second pass. Flags,
+//            lowest trapping element and ECC machine checks are collected per
+//            instruction and reported on cpl the cycle after its last beat.
+// Latency  : launch to write 8 cycles (16-bit beats: 10 from the first pass);
+//            early bus 7; completion 9 after the last step.
+// Handshake: beat valid only (never stalls); VRF FMA reads and the write are
+//            always granted; ctl.flush clears every stage (no write, no
+//            completion after it).
+module ogv_fma_pipe #(
+    parameter  ogv_pkg::cfg_t CFG  = ogv_pkg::CFG_EDGE,
+    parameter  int unsigned   PIPE = 0,
+    localparam int unsigned   NFMA = CFG.nfma
+) (
+    // clock and reset
+    input  logic                clk,
+    input  logic                rst_ni,
+    // step launch from the sequencer, in-flight view back
+           ogv_fma_beat_if.pipe beat,
+    // VRF reads: 0 vs1 (a), 1 vs2 (b), 2 vd (old value)
+           ogv_vrf_rd_if.client rd          [   3],
+    // writeback (reserved at launch, always granted)
+           ogv_vrf_wr_if.client wr,
+    // result buses of this pipe
+           ogv_fwd_if.src       fwd_early,
+           ogv_fwd_if.src       fwd_final,
+    // result buses of every pipe
+           ogv_fwd_if.dst       fwd_in_early[NFMA],
+           ogv_fwd_if.dst       fwd_in_final[NFMA],
+    // completion report
+           ogv_cpl_if.unit      cpl,
+    // commit broadcast (flush)
+           ogv_ctl_if.unit      ctl,
+    // performance event
+    output logic                perf_beat_o          // a beat started
+);
+
+  import ogv_pkg::*;
+  import ogv_issue_pkg::*;
+
+  localparam int unsigned NL = CFG.nlanes;
+  localparam int unsigned BW = ogv_pkg::beat_w(CFG);
+  localparam int unsigned NU = 4 * NL;  // 16-bit units per beat
+  localparam int unsigned NST = FMA_NST;
+
+  if (PIPE >= NFMA || !ogv_pkg::cfg_legal(CFG)) begin : g_chk
+    $fatal(1, "ogv_fma_pipe: illegal PIPE or configuration");
+  end
+
+  // Step record carried from C1 to C8.
+  typedef struct packed {
+    logic                   pass_a;
+    logic                   pass_b;
+    logic [NRD-1:0]         rd_en;
+    slot_t [NRD-1:0]        rd_slot;
+    logic [NRD-1:0]         rd_par;
+    logic                   src_hold;
+    logic                   half;
+    logic                   hidx;       // hold index: phase of the launch cycle
+    logic                   wr;
+    slot_t                  wr_slot;
+    logic                   wr_par;
+    tag_t                   tag;
+    logic                   last;
+    logic [CMD_FUNCT_W-1:0] funct;
+    fp_fmt_e                fmt;
+    logic                   widen;
+    logic                   vscalar;
+    rm_e                    rm;
+    flags_t                 trap_en;
+    logic [LANE_W-1:0]      scalar;
+    logic [NU-1:0]          act16;
+    logic [ELEM_IDX_W-1:0]  elem_base;
+    logic                   ue;         // uncorrectable VRF error on an operand
+  } rec_t;
+
+  // ---------------------------------------------------------------------------
+  // C0: VRF reads and the step record into C1
+  // ---------------------------------------------------------------------------
+  rec_t rec_c0;
+  rec_t c1_q;
+  logic c1_valid_q;
+
+  for (genvar k = 0; k < NRD; k++) begin : g_rd
+    assign rd[k].req  = beat.valid && beat.rd_en[k];
+    assign rd[k].slot = beat.rd_slot[k];
+  end
+
+  always_comb begin
+    rec_c0.pass_a    = beat.pass_a;
+    rec_c0.pass_b    = beat.pass_b;
+    rec_c0.rd_en     = beat.rd_en;
+    rec_c0.rd_slot   = beat.rd_slot;
+    rec_c0.rd_par    = beat.rd_par;
+    rec_c0.src_hold  = beat.src_hold;
+    rec_c0.half      = beat.half;
+    rec_c0.hidx      = beat.phase;
+    rec_c0.wr        = beat.wr;
+    rec_c0.wr_slot   = beat.wr_slot;
+    rec_c0.wr_par    = beat.wr_par;
+    rec_c0.tag       = beat.tag;
+    rec_c0.last      = beat.last;
+    rec_c0.funct     = beat.funct;
+    rec_c0.fmt       = beat.fmt;
+    rec_c0.widen     = beat.widen;
+    rec_c0.vscalar   = beat.vscalar;
+    rec_c0.rm        = beat.rm;
+    rec_c0.trap_en   = beat.trap_en;
+    rec_c0.scalar    = beat.scalar;
+    rec_c0.act16     = beat.act16;
+    rec_c0.elem_base = beat.elem_base;
+    rec_c0.ue        = 1'b0;
+  end
+
+  assign perf_beat_o = beat.valid && !beat.pass_b && beat.wr;
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni || ctl.flush) c1_valid_q <= 1'b0;
+    else c1_valid_q <= beat.valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat.valid) c1_q <= rec_c0;
+  end
+
+  // ---------------------------------------------------------------------------
+  // C1: operand collection (VRF or forwarding bus), holds
+  // ---------------------------------------------------------------------------
+  logic  [NFMA-1:0]         fin_d_valid_q;  // final buses delayed by one cycle
+  slot_t [NFMA-1:0]         fin_d_slot_q;
+  logic  [NFMA-1:0]         fin_d_par_q;
+  logic  [NFMA-1:0][BW-1:0] fin_d_data_q;
+  logic  [NFMA-1:0]         ein_valid;
+  slot_t [NFMA-1:0]         ein_slot;
+  logic  [NFMA-1:0]         ein_par;
+  logic  [NFMA-1:0][BW-1:0] ein_data;
+  logic  [NFMA-1:0]         fin_valid;
+  slot_t [NFMA-1:0]         fin_slot;
+  logic  [NFMA-1:0]         fin_par;
+  logic  [NFMA-1:0][BW-1:0] fin_data;
+
+  for (genvar q = 0; q < NFMA; q++) begin : g_bus
+    assign ein_valid[q] = fwd_in_early[q].valid;
+    assign ein_slot[q]  = fwd_in_early[q].slot;
+    assign ein_par[q]   = fwd_in_early[q].par;
+    assign ein_data[q]  = fwd_in_early[q].data;
+    assign fin_valid[q] = fwd_in_final[q].valid;
+    assign fin_slot[q]  = fwd_in_final[q].slot;
+    assign fin_par[q]   = fwd_in_final[q].par;
+    assign fin_data[q]  = fwd_in_final[q].data;
+
+    always_ff @(posedge clk) begin
+      if (!rst_ni) fin_d_valid_q[q] <= 1'b0;
+      else fin_d_valid_q[q] <= fin_valid[q];
+    end
+
+    always_ff @(posedge clk) begin
+      if (fin_valid[q]) begin
+        fin_d_slot_q[q] <= fin_slot[q];
+        fin_d_par_q[q]  <= fin_par[q];
+        fin_d_data_q[q] <= fin_data[q];
+      end
+    end
+  end
+
+  logic [NRD-1:0][BW-1:0] vrf_data;
+  logic [NRD-1:0][NL-1:0] vrf_ue;
+
+  for (genvar k = 0; k < NRD; k++) begin : g_rdata
+    assign vrf_data[k] = rd[k].rdata;
+    assign vrf_ue[k]   = rd[k].ue;
+  end
+
+  rec_t hold_rec_q[2];  // 16-bit first pass: record
+  logic [NRD-1:0][BW-1:0] hold_opnd_q[2];  // 16-bit first pass: operands
+  logic [1:0][BW-1:0] src_hold_q;  // widening: vs1, vs2 of the source beat
+  rec_t c1;  // effective record in C1
+  logic [NRD-1:0][BW-1:0] opnd;  // operands after forwarding and holds
+  logic [NRD-1:0] opnd_ue;
+  logic [NL-1:0] lane_act;
+
+  // A second pass takes the first pass's record and operands.
+  assign c1 = c1_q.pass_b ? hold_rec_q[c1_q.hidx] : c1_q;
+
+  // Any bus carrying the generation read holds its value: a generation is
+  // written once, and its readers keep the next-but-one writer from issuing.
+  always_comb begin
+    for (int k = 0; k < NRD; k++) begin
+      logic hit;
+      hit     = 1'b0;
+      opnd[k] = vrf_data[k];
+      for (int q = 0; q < NFMA; q++) begin
+        if (fin_d_valid_q[q] && fin_d_slot_q[q] == c1_q.rd_slot[k] &&
+            fin_d_par_q[q] == c1_q.rd_par[k]) begin
+          hit     = 1'b1;
+          opnd[k] = fin_d_data_q[q];
+        end
+        if (fin_valid[q] && fin_slot[q] == c1_q.rd_slot[k] && fin_par[q] == c1_q.rd_par[k]) begin
+          hit     = 1'b1;
+          opnd[k] = fin_data[q];
+        end
+        if (ein_valid[q] && ein_slot[q] == c1_q.rd_slot[k] && ein_par[q] == c1_q.rd_par[k]) begin
+          hit     = 1'b1;
+          opnd[k] = ein_data[q];
+        end
+      end
+      opnd_ue[k] = c1_q.rd_en[k] && !hit && (|vrf_ue[k]);
+      if (c1_q.src_hold && k != RD_VD) begin
+        opnd[k]    = src_hold_q[k];
+        opnd_ue[k] = 1'b0;
+      end
+      if (c1_q.pass_b) begin
+        opnd[k]    = hold_opnd_q[c1_q.hidx][k];
+        opnd_ue[k] = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int l = 0; l < NL; l++) begin
+      lane_act[l] = c1.widen ? (|c1.act16) : (|c1.act16[4*l+:4]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // C1: operand formatting and function mapping (per lane), lane inputs
+  // ---------------------------------------------------------------------------
+  fma_op_t                op_c1;
+  logic    [NL-1:0][63:0] la_c1;
+  logic    [NL-1:0][63:0] lb_c1;
+  logic    [NL-1:0][63:0] lc_c1;
+  logic                   ue_c1;
+  logic                   lane_vld_q;
+  fma_op_t                op_q;
+  logic    [NL-1:0][63:0] la_q;
+  logic    [NL-1:0][63:0] lb_q;
+  logic    [NL-1:0][63:0] lc_q;
+
+  assign ue_c1 = c1_q.pass_b ? hold_rec_q[c1_q.hidx].ue :
+      ((|(opnd_ue[0] | opnd_ue[1] | opnd_ue[2])) && (|lane_act));
+
+  always_comb begin
+    op_c1.fmt      = c1.fmt;
+    op_c1.widen    = c1.widen;
+    op_c1.rm       = c1.rm;
+    op_c1.neg_prod = 1'b0;
+    op_c1.neg_add  = 1'b0;
+    op_c1.no_add   = 1'b0;
+    case (fma_funct_e'(c1.funct))
+      FMA_SUB:              op_c1.neg_add = 1'b1;
+      FMA_RSUB:             op_c1.neg_prod = 1'b1;
+      FMA_MUL:              op_c1.no_add = 1'b1;
+      FMA_NMACC, FMA_NMADD: begin
+        op_c1.neg_prod = 1'b1;
+        op_c1.neg_add  = 1'b1;
+      end
+      FMA_MSAC, FMA_MSUB:   op_c1.neg_add = 1'b1;
+      FMA_NMSAC, FMA_NMSUB: op_c1.neg_prod = 1'b1;
+      default:              ;
+    endcase
+  end
+
+  always_comb begin
+    logic [63:0] w1;
+    logic [63:0] w2;
+    logic [63:0] wd;
+    logic [63:0] x1;
+    logic [63:0] x2;
+    logic [63:0] xd;
+    logic [63:0] xc;  // addend of the add forms
+    logic [15:0] e1;
+    logic [15:0] e2;
+    int          e;
+    la_c1 = '0;
+    lb_c1 = '0;
+    lc_c1 = '0;
+    for (int l = 0; l < NL; l++) begin
+      e1 = '0;
+      e2 = '0;
+      e  = 0;
+      w1 = c1.vscalar ? bcast(c1.fmt, c1.scalar) : opnd[RD_VS1][64*l+:64];
+      w2 = opnd[RD_VS2][64*l+:64];
+      wd = opnd[RD_VD][64*l+:64];
+      x1 = w1;
+      x2 = w2;
+      xd = wd;
+      xc = w1;
+      if (c1.widen) begin
+        // Spread: destination lane l, half h takes source element
+        // half * 2 * NL + 2 * l + h of the source beat.
+        for (int h = 0; h < 2; h++) begin
+          e            = int'(c1.half) * 2 * NL + 2 * l + h;
+          e1           = c1.vscalar ? c1.scalar[15:0] : opnd[RD_VS1][16*e+:16];
+          e2           = opnd[RD_VS2][16*e+:16];
+          x1[32*h+:32] = {16'h0, e1};
+          x2[32*h+:32] = {16'h0, e2};
+          xc[32*h+:32] = {16'h0, e1};
+        end
+      end else if (is_two_pass(c1.fmt, c1.widen)) begin
+        x1 = pass16(w1, c1_q.pass_b);
+        x2 = pass16(w2, c1_q.pass_b);
+        xd = pass16(wd, c1_q.pass_b);
+        xc = x1;
+      end
+      case (fma_funct_e'(c1.funct))
+        FMA_ADD, FMA_SUB, FMA_RSUB: begin
+          la_c1[l] = x2;
+          lb_c1[l] = one_of(c1.fmt);
+          lc_c1[l] = xc;
+        end
+        FMA_MUL: begin
+          la_c1[l] = x1;
+          lb_c1[l] = x2;
+          lc_c1[l] = '0;
+        end
+        FMA_MADD, FMA_NMADD, FMA_MSUB, FMA_NMSUB: begin
+          la_c1[l] = x1;
+          lb_c1[l] = xd;
+          lc_c1[l] = x2;
+        end
+        default: begin  // MACC family
+          la_c1[l] = x1;
+          lb_c1[l] = x2;
+          lc_c1[l] = xd;
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni || ctl.flush) lane_vld_q <= 1'b0;
+    else lane_vld_q <= c1_valid_q;
+  end
+
+  always_ff @(posedge clk) begin
+    if (c1_valid_q) begin
+      op_q <= op_c1;
+      la_q <= la_c1;
+      lb_q <= lb_c1;
+      lc_q <= lc_c1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // C2..C8: step records and old destination values beside the lanes
+  // ---------------------------------------------------------------------------
+  logic [ NST:2] st_valid_q;
+  rec_t          st_q       [NST:2];
+  logic [BW-1:0] old_q      [NST:2];
+  rec_t          rec_c1;
+
+  always_comb begin
+    rec_c1    = c1;
+    rec_c1.ue = ue_c1;
+    if (c1_q.pass_b) begin
+      rec_c1.pass_a = 1'b0;
+      rec_c1.pass_b = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (c1_valid_q && c1_q.pass_a) begin
+      hold_rec_q[c1_q.hidx]  <= rec_c1;
+      hold_opnd_q[c1_q.hidx] <= opnd;
+    end
+    if (c1_valid_q && c1_q.widen && !c1_q.src_hold) begin
+      src_hold_q[0] <= opnd[RD_VS1];
+      src_hold_q[1] <= opnd[RD_VS2];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni || ctl.flush) begin
+      st_valid_q <= '0;
+    end else begin
+      st_valid_q[2] <= c1_valid_q;
+      for (int c = 3; c <= NST; c++) st_valid_q[c] <= st_valid_q[c-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (c1_valid_q) begin
+      st_q[2]  <= rec_c1;
+      old_q[2] <= opnd[RD_VD];
+    end
+    for (int c = 3; c <= NST; c++) begin
+      if (st_valid_q[c-1]) begin
+        st_q[c]  <= st_q[c-1];
+        old_q[c] <= old_q[c-1];
+      end
+    end
+  end
+
+  // In-flight view for the sequencers (index 0 is C1).
+  rec_t [NST:1] flt_rec;
+  logic [NST:1] flt_v;
+
+  always_comb begin
+    flt_rec[1] = rec_c1;
+    flt_v[1]   = c1_valid_q;
+    for (int c = 2; c <= NST; c++) begin
+      flt_rec[c] = st_q[c];
+      flt_v[c]   = st_valid_q[c];
+    end
+    for (int c = 1; c <= NST; c++) begin
+      beat.flt_valid[c-1] = flt_v[c];
+      beat.flt_wr[c-1]    = flt_v[c] && flt_rec[c].wr;
+      beat.flt_slot[c-1]  = flt_rec[c].wr_slot;
+      beat.flt_par[c-1]   = flt_rec[c].wr_par;
+      beat.flt_dist[c-1]  = DIST_W'((flt_rec[c].pass_a ? FMA_WLAT16 : FMA_WLAT) - c);
+      beat.flt_early[c-1] = (flt_rec[c].fmt != FMT_FP64);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lanes
+  // ---------------------------------------------------------------------------
+  logic   [NL-1:0]       ln_early_valid;
+  logic   [NL-1:0][63:0] ln_early_res;
+  logic   [NL-1:0]       ln_out_valid;
+  logic   [NL-1:0][63:0] ln_res;
+  flags_t [NL-1:0][ 1:0] ln_flags;
+
+  for (genvar l = 0; l < NL; l++) begin : g_lane
+    ogv_fma_lane u_lane (
+        .clk          (clk),
+        .rst_ni       (rst_ni),
+        .in_valid_i   (lane_vld_q),
+        .op_i         (op_q),
+        .a_i          (la_q[l]),
+        .b_i          (lb_q[l]),
+        .c_i          (lc_q[l]),
+        .early_valid_o(ln_early_valid[l]),
+        .early_res_o  (ln_early_res[l]),
+        .out_valid_o  (ln_out_valid[l]),
+        .res_o        (ln_res[l]),
+        .flags_o      (ln_flags[l])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // C7/C8: 16-bit pass merge, tail merge, buses and write
+  // ---------------------------------------------------------------------------
+  logic   [   1:0][BW-1:0]      res_a_q;  // 16-bit first-pass results per hold index
+  flags_t [   1:0][NL-1:0][1:0] flags_a_q;
+  rec_t                         r7;
+  rec_t                         r8;
+  logic   [BW-1:0]              early_beat;
+  logic   [BW-1:0]              final_beat;
+  logic   [NL-1:0]              lane_we;
+
+  assign r7 = st_q[7];
+  assign r8 = st_q[8];
+
+  function automatic logic [BW-1:0] tail_merge(logic [BW-1:0] nw, logic [BW-1:0] old,
+                                               logic [NU-1:0] act);
+    logic [BW-1:0] m;
+    for (int n = 0; n < NU; n++) m[16*n+:16] = act[n] ? nw[16*n+:16] : old[16*n+:16];
+    return m;
+  endfunction
+
+  always_comb begin
+    logic [BW-1:0] e;
+    logic [BW-1:0] f;
+    for (int l = 0; l < NL; l++) begin
+      // 16-bit: first-pass elements 0, 1 and second-pass elements 2, 3 come
+      // from bits [15:0] and [47:32] of each pass result.
+      e[64*l+:64] = ln_early_res[l];
+      f[64*l+:64] = ln_res[l];
+      if (r7.pass_b) begin
+        e[64*l+:64] = {
+          ln_early_res[l][47:32],
+          ln_early_res[l][15:0],
+          res_a_q[r7.hidx][64*l+32+:16],
+          res_a_q[r7.hidx][64*l+:16]
+        };
+      end
+      if (r8.pass_b) begin
+        f[64*l+:64] = {
+          ln_res[l][47:32],
+          ln_res[l][15:0],
+          res_a_q[r8.hidx][64*l+32+:16],
+          res_a_q[r8.hidx][64*l+:16]
+        };
+      end
+      lane_we[l] = |r8.act16[4*l+:4];
+    end
+    early_beat = tail_merge(e, old_q[7], r7.act16);
+    final_beat = tail_merge(f, old_q[8], r8.act16);
+  end
+
+  always_ff @(posedge clk) begin
+    if (st_valid_q[8] && r8.pass_a) begin
+      for (int l = 0; l < NL; l++) begin
+        res_a_q[r8.hidx][64*l+:64] <= ln_res[l];
+        flags_a_q[r8.hidx][l]      <= ln_flags[l];
+      end
+    end
+  end
+
+  logic wr_step;
+
+  assign wr_step = st_valid_q[8] && r8.wr && !r8.pass_a;
+
+  assign wr.req = wr_step && !ctl.flush;
+  assign wr.slot = r8.wr_slot;
+  assign wr.par = r8.wr_par;
+  assign wr.tag = r8.tag;
+  assign wr.wdata = final_beat;
+  assign wr.lane_we = lane_we;
+
+  assign fwd_final.valid = wr_step && !ctl.flush;
+  assign fwd_final.slot = r8.wr_slot;
+  assign fwd_final.par = r8.wr_par;
+  assign fwd_final.data = final_beat;
+  assign fwd_final.lane_we = lane_we;
+
+  assign fwd_early.valid = st_valid_q[7] && r7.wr && !r7.pass_a && (r7.fmt != FMT_FP64) &&
+      !ctl.flush;
+  assign fwd_early.slot = r7.wr_slot;
+  assign fwd_early.par = r7.wr_par;
+  assign fwd_early.data = early_beat;
+  always_comb begin
+    for (int l = 0; l < NL; l++) fwd_early.lane_we[l] = |r7.act16[4*l+:4];
+  end
+
+  // ---------------------------------------------------------------------------
+  // C8: flags, lowest trapping element, completion
+  // ---------------------------------------------------------------------------
+  flags_t [        NU-1:0] uflags;  // flags of the element starting at each unit
+  logic   [        NU-1:0] ustart;  // unit starts an active element
+  logic   [           1:0] ushift;  // log2(element width / 16)
+  flags_t                  beat_flags;
+  logic                    beat_trap;
+  logic   [ELEM_IDX_W-1:0] beat_elem;
+  logic                    acc_valid_q;
+  flags_t                  acc_flags_q;
+  logic                    acc_trap_q;
+  logic                    acc_mcheck_q;
+  logic   [ELEM_IDX_W-1:0] acc_elem_q;
+  logic                    cpl_valid_q;
+  cpl_t                    cpl_q;
+
+  always_comb begin
+    if (r8.fmt == FMT_FP64) ushift = 2'd2;
+    else if (r8.fmt == FMT_FP32 || r8.widen) ushift = 2'd1;
+    else ushift = 2'd0;
+    for (int n = 0; n < NU; n++) begin
+      int l;
+      int u4;
+      l  = n >> 2;
+      u4 = n & 3;
+      case (ushift)
+        2'd2:    uflags[n] = ln_flags[l][0];
+        2'd1:    uflags[n] = ln_flags[l][u4/2];
+        default: uflags[n] = (u4 < 2) ? flags_a_q[r8.hidx][l][u4] : ln_flags[l][u4-2];
+      endcase
+      ustart[n] = r8.act16[n] && ((n & ((1 << ushift) - 1)) == 0);
+    end
+  end
+
+  always_comb begin
+    logic found;
+    beat_flags = '0;
+    beat_trap  = 1'b0;
+    beat_elem  = '0;
+    found      = 1'b0;
+    for (int n = 0; n < NU; n++) begin
+      if (ustart[n]) begin
+        beat_flags = beat_flags | uflags[n];
+        if (!found && ((uflags[n] & r8.trap_en) != '0)) begin
+          found     = 1'b1;
+          beat_trap = 1'b1;
+          beat_elem = r8.elem_base + ELEM_IDX_W'(n >> ushift);
+        end
+      end
+    end
+  end
+
+  logic                    done_step;  // a step that closes a beat reaches C8
+  flags_t                  sum_flags;
+  logic                    sum_trap;
+  logic                    sum_mcheck;
+  logic   [ELEM_IDX_W-1:0] sum_elem;
+
+  assign done_step = st_valid_q[8] && !r8.pass_a;
+
+  // Beats of one instruction reach C8 in launch order, instructions too, but
+  // a widening instruction's beats are not in element order: keep the minimum.
+  always_comb begin
+    logic prev;
+    prev       = acc_valid_q;
+    sum_flags  = (prev ? acc_flags_q : '0) | beat_flags;
+    sum_mcheck = (prev && acc_mcheck_q) || r8.ue;
+    sum_trap   = (prev && acc_trap_q) || beat_trap;
+    sum_elem   = beat_elem;
+    if (prev && acc_trap_q && (!beat_trap || acc_elem_q < beat_elem)) sum_elem = acc_elem_q;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni || ctl.flush) begin
+      acc_valid_q <= 1'b0;
+      cpl_valid_q <= 1'b0;
+    end else begin
+      cpl_valid_q <= done_step && r8.last;
+      if (done_step) acc_valid_q <= !r8.last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (done_step) begin
+      acc_flags_q  <= sum_flags;
+      acc_trap_q   <= sum_trap;
+      acc_mcheck_q <= sum_mcheck;
+      acc_elem_q   <= sum_elem;
+    end
+    if (done_step && r8.last) begin
+      cpl_q.tag    <= r8.tag;
+      cpl_q.flags  <= sum_flags;
+      cpl_q.trap   <= sum_trap && !sum_mcheck;
+      cpl_q.mcheck <= sum_mcheck;
+      cpl_q.cause  <= sum_mcheck ? CAUSE_ECC_UE : (sum_trap ? CAUSE_FP : CAUSE_NONE);
+      cpl_q.elem   <= sum_trap ? sum_elem : '0;
+      cpl_q.result <= '0;
+    end
+  end
+
+  assign cpl.valid = cpl_valid_q && !ctl.flush;
+  assign cpl.cpl   = cpl_q;
+
+endmodule

@@ -1,0 +1,88 @@
+// ogv_fma_pipe_chk: bound assertion checker of ogv_fma_pipe.
+// Function : the bank phase rule on every step that uses the VRF (reads and
+//            the write reserved at launch); no step starts in a flush cycle;
+//            a 16-bit second pass follows its first pass by two cycles; FMA
+//            reads and the write are granted in their cycle; the lane valid
+//            outputs agree with the pipe's stage records.
+// Latency  : none (checker only).
+// Handshake: observes the beat launch and the VRF handshakes.
+module ogv_fma_pipe_chk #(
+    parameter  ogv_pkg::cfg_t CFG  = ogv_pkg::CFG_EDGE,
+    parameter  int unsigned   PIPE = 0,
+    localparam int unsigned   NRD  = ogv_issue_pkg::NRD,
+    localparam int unsigned   NL   = CFG.nlanes
+) (
+    // clock and reset
+    input logic                     clk,
+    input logic                     rst_ni,
+    input logic                     flush,
+    // step launch
+    input logic                     valid,
+    input logic                     phase,
+    input logic                     pass_a,
+    input logic                     pass_b,
+    input logic                     wr,
+    input logic                     wr_bank,
+    input logic           [NRD-1:0] rd_en,
+    input ogv_pkg::slot_t [NRD-1:0] rd_slot,
+    input logic           [NRD-1:0] rd_gnt,
+    input logic                     wr_req,
+    input logic                     wr_gnt,
+    // stage records and lane outputs
+    input logic                     c7_valid,
+    input logic                     c7_early,
+    input logic                     c8_valid,
+    input logic           [ NL-1:0] ln_early_valid,
+    input logic           [ NL-1:0] ln_out_valid
+);
+
+  import ogv_issue_pkg::*;
+
+  localparam logic TWO = (CFG.nfma > 1);
+
+  for (genvar k = 0; k < NRD; k++) begin : g_rd
+    a_rd_phase :
+    assert property (@(posedge clk) disable iff (!rst_ni) (valid && rd_en[k]) |-> phase_ok(
+        rd_slot[k][0], phase, PIPE[0], TWO
+    ))
+    else $error("ogv_fma_pipe %0d: read port %0d outside its bank phase", PIPE, k);
+
+    a_rd_gnt :
+    assert property (@(posedge clk) disable iff (!rst_ni) (valid && rd_en[k]) |-> rd_gnt[k])
+    else $error("ogv_fma_pipe %0d: FMA read port %0d not granted", PIPE, k);
+  end
+
+  a_wr_phase :
+  assert property (@(posedge clk) disable iff (!rst_ni) (valid && wr && !pass_b) |-> phase_ok(
+      wr_bank, phase, PIPE[0], TWO
+  ))
+  else $error("ogv_fma_pipe %0d: write reserved outside its bank phase", PIPE);
+
+  a_no_launch_flush :
+  assert property (@(posedge clk) disable iff (!rst_ni) valid |-> !flush)
+  else $error("ogv_fma_pipe %0d: step launched in a flush cycle", PIPE);
+
+  a_pass_b_gap :
+  assert property (@(posedge clk) disable iff (!rst_ni) (valid && pass_b) |-> $past(
+      valid && pass_a, 2
+  ))
+  else $error("ogv_fma_pipe %0d: second pass without a first pass two cycles before", PIPE);
+
+  a_wr_gnt :
+  assert property (@(posedge clk) disable iff (!rst_ni) wr_req |-> wr_gnt)
+  else $error("ogv_fma_pipe %0d: write not granted in its reserved cycle", PIPE);
+
+  a_wr_not_in_flush :
+  assert property (@(posedge clk) disable iff (!rst_ni) wr_req |-> !flush)
+  else $error("ogv_fma_pipe %0d: write in a flush cycle", PIPE);
+
+  a_lane_out :
+  assert property (@(posedge clk) disable iff (!rst_ni) c8_valid |-> (&ln_out_valid))
+  else $error("ogv_fma_pipe %0d: stage 8 record without lane result", PIPE);
+
+  a_lane_early :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      (c7_valid && c7_early) |-> (&ln_early_valid))
+  else $error("ogv_fma_pipe %0d: early record without lane early result", PIPE);
+
+endmodule

@@ -1,0 +1,5 @@
+// FMA pipe shell and its launch interface (paths from the repository root).
+// Needs rtl/issue/issue.f (ogv_issue_pkg) ahead of it and rtl/fma/lane.f
+// (ogv_fma_lane) in the same compilation.
+rtl/fma/ogv_fma_beat_if.sv
+rtl/fma/ogv_fma_pipe.sv

@@ -1,0 +1,289 @@
+// ogv_fma_seq: FMA sequencer of one pipe.
+// Function : steps the beats of the head instruction of the pipe's queue and
+//            launches one step per cycle when the bank phase allows it, its
+//            operands will be present (written, or on a forwarding bus in its
+//            operand cycle), its write keeps write-after-write and
+//            write-after-read order and the pipe's writes stay in order.
+//            32/64-bit: step j is beat j. 16-bit: each beat runs a first pass
+//            (operands read) and, exactly two cycles later, a second pass from
+//            the pipe's hold that writes the beat. Widening: steps go by source
+//            beat i, first the destination beat in the source's bank (2i for
+//            even i, 2i+1 for odd i, reading the source), then the other one
+//            (sources from the hold); a missing last beat is a step without
+//            write. VL = 0 is one step without reads or write. Reports the
+//            counted reads of every launch to the scoreboard.
+// Latency  : a queued instruction can launch the cycle after it is pushed.
+// Handshake: pop_o removes the head when its last step launches; flush_i
+//            drops the instruction in progress at once.
+module ogv_fma_seq #(
+    parameter  ogv_pkg::cfg_t CFG   = ogv_pkg::CFG_EDGE,
+    parameter  int unsigned   PIPE  = 0,
+    localparam int unsigned   NS    = ogv_pkg::nslot(CFG),
+    localparam int unsigned   NFMA  = CFG.nfma,
+    localparam int unsigned   NST   = ogv_issue_pkg::FMA_NST,
+    localparam int unsigned   NRD   = ogv_issue_pkg::NRD,
+    localparam int unsigned   DW    = ogv_issue_pkg::DIST_W,
+    localparam int unsigned   CNT_W = $clog2(3 * CFG.cq_depth + 1)
+) (
+    // clock and reset
+    input  logic                                                   clk,
+    input  logic                                                   rst_ni,
+    // control
+    input  logic                                                   flush_i,
+    input  logic                                                   phase_i,
+    // head of the pipe's instruction queue
+    input  logic                                                   head_valid_i,
+    input  ogv_issue_pkg::fma_uop_t                                head_i,
+    output logic                                                   pop_o,
+    // scoreboard state
+    input  logic                    [  NS-1:0][    1:0]            written_i,
+    input  logic                    [  NS-1:0][    1:0][CNT_W-1:0] rdcnt_i,
+    // in-flight stage records of every pipe
+    input  logic                    [NFMA-1:0][NST-1:0]            flt_wr_i,
+    input  ogv_pkg::slot_t          [NFMA-1:0][NST-1:0]            flt_slot_i,
+    input  logic                    [NFMA-1:0][NST-1:0]            flt_par_i,
+    input  logic                    [NFMA-1:0][NST-1:0][   DW-1:0] flt_dist_i,
+    input  logic                    [NFMA-1:0][NST-1:0]            flt_early_i,
+    // step launch to the pipe
+           ogv_fma_beat_if.seq                                     beat,
+    // counted reads of this cycle's launch (to the scoreboard)
+    output logic                    [ NRD-1:0]                     dec_valid_o,
+    output ogv_pkg::slot_t          [ NRD-1:0]                     dec_slot_o,
+    output logic                    [ NRD-1:0]                     dec_par_o,
+    // a writing step passed its checks (the scoreboard's pending writer)
+    output logic                                                   wl_valid_o,
+    output ogv_pkg::slot_t                                         wl_slot_o
+);
+
+  import ogv_pkg::*;
+  import ogv_issue_pkg::*;
+
+  localparam int unsigned NL = CFG.nlanes;
+  localparam int unsigned BPR = ogv_pkg::bpr(CFG);
+  localparam int unsigned NU = 4 * NL;  // 16-bit units per beat
+  localparam int unsigned LOG_NL = $clog2(NL);
+  localparam int unsigned PIDX_W = $clog2(MAX_GRP_BEATS);  // beat index within a group
+
+  if (PIPE >= NFMA) begin : g_chk
+    $fatal(1, "ogv_fma_seq: PIPE out of range");
+  end
+
+  fma_uop_t                  u;
+  logic     [    STEP_W-1:0] step_q;
+  logic     [           1:0] passb_due_q;  // [0]: a second pass is due this cycle
+  logic                      two_pass;
+  logic     [    STEP_W-1:0] nsteps;
+  logic     [    STEP_W-1:0] src_i;  // source beat of the step
+  logic     [    STEP_W-1:0] dst_j;  // destination beat of the step
+  logic                      src_read;
+  logic                      has_src;
+  logic                      has_dst;
+  logic                      last;
+  slot_t    [       NRD-1:0] slot;
+  logic     [       NRD-1:0] par;
+  logic     [       NRD-1:0] rd_en;
+  logic     [       NRD-1:0] cnt_en;  // counted reads (the scoreboard's pending readers)
+  logic                      par_old;  // generation of vd before this instruction
+  logic     [        NU-1:0] act16;
+  logic     [ELEM_IDX_W-1:0] elem_base;
+  logic     [           1:0] dst_shift;  // log2(destination width / 16)
+  logic     [        DW-1:0] wlat;
+  logic                      phase_good;
+  logic                      order_good;
+  logic                      raw_good;
+  logic                      waw_good;
+  logic                      war_good;
+  logic                      launch;
+
+  assign u        = head_i;
+  assign two_pass = is_two_pass(u.fmt, u.widen);
+
+  // ---------------------------------------------------------------------------
+  // Step geometry
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    if (u.widen) begin
+      nsteps   = STEP_W'({u.src_beats, 1'b0});
+      src_i    = {1'b0, step_q[STEP_W-1:1]};
+      dst_j    = {step_q[STEP_W-1:1], step_q[0] ^ step_q[1]};
+      src_read = !step_q[0];
+    end else begin
+      nsteps   = STEP_W'(u.dst_beats);
+      src_i    = step_q;
+      dst_j    = step_q;
+      src_read = 1'b1;
+    end
+    if (nsteps == '0) nsteps = STEP_W'(1);
+  end
+
+  assign has_src = src_read && (src_i < STEP_W'(u.src_beats));
+  assign has_dst = dst_j < STEP_W'(u.dst_beats);
+  assign last    = (step_q == nsteps - 1'b1);
+
+  always_comb begin
+    slot[RD_VS1] = slot_t'(u.vs1 * BPR) + slot_t'(src_i);
+    slot[RD_VS2] = slot_t'(u.vs2 * BPR) + slot_t'(src_i);
+    slot[RD_VD]  = slot_t'(u.vd * BPR) + slot_t'(dst_j);
+    par[RD_VS1]  = u.par_vs1[src_i[PIDX_W-1:0]];
+    par[RD_VS2]  = u.par_vs2[src_i[PIDX_W-1:0]];
+    par[RD_VD]   = u.par_vd[dst_j[PIDX_W-1:0]];
+    par_old      = par[RD_VD];
+  end
+
+  // Active 16-bit units of the destination beat: element e of the beat is
+  // active when elem_base + e < VL.
+  always_comb begin
+    if (u.fmt == FMT_FP64) dst_shift = 2'd2;
+    else if (u.fmt == FMT_FP32 || u.widen) dst_shift = 2'd1;
+    else dst_shift = 2'd0;
+  end
+
+  always_comb begin
+    logic [VL_W+STEP_W-1:0] base;
+    logic [VL_W+STEP_W-1:0] idx;
+    base      = (VL_W + STEP_W)'(dst_j) << (LOG_NL + 2 - 32'(dst_shift));
+    elem_base = ELEM_IDX_W'(base);
+    for (int n = 0; n < NU; n++) begin
+      idx      = base + ((VL_W + STEP_W)'(n) >> dst_shift);
+      act16[n] = has_dst && (idx < (VL_W + STEP_W)'(u.vl));
+    end
+  end
+
+  // Reads: sources on a reading step; the old destination for an accumulate
+  // form or for a partial beat (tail merge).
+  always_comb begin
+    rd_en[RD_VS1] = has_src && u.rd_vs1;
+    rd_en[RD_VS2] = has_src && u.rd_vs2;
+    rd_en[RD_VD]  = has_dst && (u.rd_vd || !(&act16));
+    cnt_en        = rd_en;
+    cnt_en[RD_VD] = has_dst && u.rd_vd;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Launch checks
+  // ---------------------------------------------------------------------------
+  assign wlat       = two_pass ? DW'(FMA_WLAT16) : DW'(FMA_WLAT);
+  assign phase_good = phase_ok(slot[RD_VD][0], phase_i, PIPE[0], NFMA > 1);
+
+  // Writes of this pipe stay in launch order: nothing in flight writes later
+  // than this step would.
+  always_comb begin
+    order_good = 1'b1;
+    for (int c = 0; c < NST; c++) begin
+      if (beat.flt_valid[c] && (beat.flt_dist[c] >= wlat)) order_good = 1'b0;
+    end
+  end
+
+  // Read after write: written, or the producer's beat is on a bus in this
+  // step's operand cycle (final bus: 1 cycle, early bus: 2 cycles, delayed
+  // copy of the final bus: writing now).
+  function automatic logic fwd_hit(slot_t s, logic p);
+    logic hit;
+    hit = 1'b0;
+    for (int q = 0; q < NFMA; q++) begin
+      for (int c = 0; c < NST; c++) begin
+        if (flt_wr_i[q][c] && (flt_slot_i[q][c] == s) && (flt_par_i[q][c] == p)) begin
+          if (flt_dist_i[q][c] <= DW'(1)) hit = 1'b1;
+          if ((flt_dist_i[q][c] == DW'(2)) && flt_early_i[q][c]) hit = 1'b1;
+        end
+      end
+    end
+    return hit;
+  endfunction
+
+  always_comb begin
+    raw_good = 1'b1;
+    for (int k = 0; k < NRD; k++) begin
+      if (rd_en[k] && !written_i[slot[k]][par[k]] && !fwd_hit(slot[k], par[k])) begin
+        raw_good = 1'b0;
+      end
+    end
+  end
+
+  // Write after write: the old generation is written, or its FMA writer is in
+  // flight and writes before this step would.
+  always_comb begin
+    logic older_in_flight;
+    older_in_flight = 1'b0;
+    for (int q = 0; q < NFMA; q++) begin
+      for (int c = 0; c < NST; c++) begin
+        if (flt_wr_i[q][c] && (flt_slot_i[q][c] == slot[RD_VD]) &&
+            (flt_par_i[q][c] == par_old) && (flt_dist_i[q][c] < wlat)) begin
+          older_in_flight = 1'b1;
+        end
+      end
+    end
+    waw_good = !has_dst || written_i[slot[RD_VD]][par_old] || older_in_flight;
+  end
+
+  // Write after read: the only pending readers of the old generation are this
+  // step's own counted reads of the destination slot.
+  always_comb begin
+    logic [CNT_W-1:0] own;
+    own = '0;
+    for (int k = 0; k < NRD; k++) begin
+      if (cnt_en[k] && (slot[k] == slot[RD_VD]) && (par[k] == par_old)) begin
+        own = own + 1'b1;
+      end
+    end
+    war_good = !has_dst || (rdcnt_i[slot[RD_VD]][par_old] == own);
+  end
+
+  assign launch = head_valid_i && !flush_i && !passb_due_q[0] && phase_good && order_good &&
+      raw_good && waw_good && war_good;
+
+  always_comb begin
+    for (int k = 0; k < NRD; k++) begin
+      dec_slot_o[k] = slot[k];
+      dec_par_o[k]  = par[k];
+    end
+    dec_valid_o = launch ? cnt_en : '0;
+  end
+
+  // ---------------------------------------------------------------------------
+  // State
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (!rst_ni || flush_i) begin
+      step_q      <= '0;
+      passb_due_q <= '0;
+    end else begin
+      passb_due_q <= {launch && two_pass, passb_due_q[1]};
+      if (launch) step_q <= last ? '0 : step_q + 1'b1;
+    end
+  end
+
+  assign pop_o      = launch && last;
+  assign wl_valid_o = launch && has_dst;
+  assign wl_slot_o  = slot[RD_VD];
+
+  // ---------------------------------------------------------------------------
+  // Step payload (a second pass takes everything but its kind from the hold)
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    beat.valid     = launch || (passb_due_q[0] && !flush_i);
+    beat.phase     = phase_i;
+    beat.pass_a    = launch && two_pass;
+    beat.pass_b    = passb_due_q[0];
+    beat.rd_en     = launch ? rd_en : '0;
+    beat.rd_slot   = slot;
+    beat.rd_par    = par;
+    beat.src_hold  = u.widen && !src_read;
+    beat.half      = dst_j[0];
+    beat.wr        = has_dst;
+    beat.wr_slot   = slot[RD_VD];
+    beat.wr_par    = !par_old;
+    beat.tag       = u.tag;
+    beat.last      = last;
+    beat.funct     = u.funct;
+    beat.fmt       = u.fmt;
+    beat.widen     = u.widen;
+    beat.vscalar   = u.vscalar;
+    beat.rm        = u.rm;
+    beat.trap_en   = u.trap_en;
+    beat.scalar    = u.scalar;
+    beat.act16     = act16;
+    beat.elem_base = elem_base;
+  end
+
+endmodule

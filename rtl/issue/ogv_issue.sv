@@ -1,0 +1,339 @@
+// ogv_issue: in-order issue, per-beat scoreboard and the FMA sequencers.
+// Function : takes one decoded uop per cycle, allocates its completion-queue
+//            entry (tag), captures the scoreboard generation of every beat it
+//            reads or writes, updates the scoreboard and pushes the uop to its
+//            unit queue, all in the same cycle. FMA uops go to the pipe with
+//            fewer queued lane cycles (ties to pipe 0), loads and stores to the
+//            LSU queues; UNIT_NONE uops only allocate. Stalls: allocation not
+//            ready, unit queue full, a written beat's previous-but-one
+//            generation still pending (reader or write) or its current writer
+//            not yet past its checks, VRF clear in progress.
+// Latency  : issue is combinational from uop_i to the queues (registered
+//            there); a pushed FMA uop can launch its first beat one cycle later.
+// Handshake: uop_i valid/ready; alloc valid/ready; ld_uop/st_uop valid/ready
+//            (each pushes only when allocation and the other checks pass, so
+//            their valid may drop while the uop waits); ctl.flush clears the
+//            queues, the sequencers and the scoreboard in the same cycle.
+module ogv_issue #(
+    parameter  ogv_pkg::cfg_t CFG   = ogv_pkg::CFG_EDGE,
+    localparam int unsigned   NFMA  = CFG.nfma,
+    localparam int unsigned   NBANK = CFG.nbank
+) (
+    // clock and reset
+    input  logic               clk,
+    input  logic               rst_ni,
+    // decoded uops from the front end
+           ogv_uop_if.dst      uop_i,
+    // completion-queue allocation
+           ogv_alloc_if.issue  alloc,
+    // commit broadcast (flush)
+           ogv_ctl_if.unit     ctl,
+    // LSU instruction queues
+           ogv_uop_if.src      ld_uop,
+           ogv_uop_if.src      st_uop,
+    // FMA pipes
+           ogv_fma_beat_if.seq fma_beat       [ NFMA],
+    // scoreboard views and read events of the LSU
+           ogv_sb_if.sb        sb_ld,
+           ogv_sb_if.sb        sb_st,
+    // VRF write events (writeback network)
+           ogv_wr_evt_if.dst   wr_evt         [NBANK],
+    // status
+    input  logic               vrf_init_busy_i,         // VRF clear after reset: issue nothing
+    output logic               perf_stall_o             // a valid uop could not issue this cycle
+);
+
+  import ogv_pkg::*;
+  import ogv_issue_pkg::*;
+
+  localparam int unsigned NS = ogv_pkg::nslot(CFG);
+  localparam int unsigned BPR = ogv_pkg::bpr(CFG);
+  localparam int unsigned NST = FMA_NST;
+  localparam int unsigned NEVT = NFMA * NRD + 2;
+  localparam int unsigned CNT_W = $clog2(3 * CFG.cq_depth + 1);
+  localparam int unsigned QW = $bits(fma_uop_t);
+  localparam int unsigned LOAD_W = 10;  // queued lane cycles of a pipe
+
+  if (!ogv_pkg::cfg_legal(CFG)) begin : g_chk_cfg
+    $fatal(1, "ogv_issue: illegal configuration");
+  end
+  if (NS > (1 << SLOT_W) || (NS & (NS - 1)) != 0 || CFG.uq_depth < 1) begin : g_chk_geom
+    $fatal(1, "ogv_issue: slot or queue geometry out of range");
+  end
+
+  // ---------------------------------------------------------------------------
+  // Free-running bank phase (see ogv_issue_pkg::phase_ok)
+  // ---------------------------------------------------------------------------
+  logic phase_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) phase_q <= 1'b0;
+    else phase_q <= !phase_q;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Scoreboard
+  // ---------------------------------------------------------------------------
+  logic  [   NS-1:0]                 sb_gen;
+  logic  [   NS-1:0]                 sb_wpend;
+  logic  [ NFMA-1:0]                 wl_valid;
+  slot_t [ NFMA-1:0]                 wl_slot;
+  logic  [   NS-1:0][1:0]            sb_written;
+  logic  [   NS-1:0][1:0][CNT_W-1:0] sb_rdcnt;
+  logic  [   NS-1:0][1:0]            iss_inc;
+  logic  [   NS-1:0]                 iss_wr;
+  logic  [ NEVT-1:0]                 rd_valid;
+  slot_t [ NEVT-1:0]                 rd_slot;
+  logic  [ NEVT-1:0]                 rd_par;
+  logic  [NBANK-1:0]                 wr_valid;
+  slot_t [NBANK-1:0]                 wr_slot;
+  logic  [NBANK-1:0]                 wr_par;
+  logic                              issue;
+
+  for (genvar b = 0; b < NBANK; b++) begin : g_wr_evt
+    assign wr_valid[b] = wr_evt[b].valid;
+    assign wr_slot[b]  = wr_evt[b].slot;
+    assign wr_par[b]   = wr_evt[b].par;
+  end
+
+  // LSU read events come last in the event list.
+  assign rd_valid[NEVT-2] = sb_ld.evt_valid;
+  assign rd_slot[NEVT-2]  = sb_ld.evt_slot;
+  assign rd_par[NEVT-2]   = sb_ld.evt_par;
+  assign rd_valid[NEVT-1] = sb_st.evt_valid;
+  assign rd_slot[NEVT-1]  = sb_st.evt_slot;
+  assign rd_par[NEVT-1]   = sb_st.evt_par;
+
+  ogv_issue_sb #(
+      .CFG(CFG)
+  ) u_sb (
+      .clk        (clk),
+      .rst_ni     (rst_ni),
+      .flush_i    (ctl.flush),
+      .iss_valid_i(issue),
+      .iss_inc_i  (iss_inc),
+      .iss_wr_i   (iss_wr),
+      .rd_valid_i (rd_valid),
+      .rd_slot_i  (rd_slot),
+      .rd_par_i   (rd_par),
+      .wl_valid_i (wl_valid),
+      .wl_slot_i  (wl_slot),
+      .wr_valid_i (wr_valid),
+      .wr_slot_i  (wr_slot),
+      .wr_par_i   (wr_par),
+      .gen_o      (sb_gen),
+      .wpend_o    (sb_wpend),
+      .written_o  (sb_written),
+      .rdcnt_o    (sb_rdcnt)
+  );
+
+  always_comb begin
+    for (int s = 0; s < NS; s++) begin
+      for (int p = 0; p < 2; p++) begin
+        sb_ld.written[s][p] = sb_written[s][p];
+        sb_ld.rd_idle[s][p] = (sb_rdcnt[s][p] == '0);
+        sb_st.written[s][p] = sb_written[s][p];
+        sb_st.rd_idle[s][p] = (sb_rdcnt[s][p] == '0);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Beats the presented uop reads and writes
+  // ---------------------------------------------------------------------------
+  uop_t                  u;
+  logic                  is_fma;
+  logic                  is_load;
+  logic                  is_store;
+  logic                  is_none;
+  logic                  cnt_vs1;
+  logic                  cnt_vs2;
+  logic                  cnt_vd;
+  logic                  wr_any;
+  logic [GRP_BEAT_W-1:0] vd_beats;
+  logic                  reuse_busy;
+
+  assign u        = uop_i.uop;
+  assign is_fma   = (u.unit == UNIT_FMA);
+  assign is_load  = (u.unit == UNIT_LOAD);
+  assign is_store = (u.unit == UNIT_STORE);
+  assign is_none  = (u.unit == UNIT_NONE);
+
+  // Counted reads: the ones whose unit reports a read event per beat (FMA
+  // sources, store data). Load merge reads and index vectors are not counted.
+  assign cnt_vs1  = is_fma && u.rd_vs1 && !u.vscalar;
+  assign cnt_vs2  = is_fma && u.rd_vs2;
+  assign cnt_vd   = (is_fma || is_store) && u.rd_vd;
+  assign wr_any   = (is_fma || is_load) && u.wr_vd;
+  assign vd_beats = u.wr_vd ? u.dst_beats : u.src_beats;
+
+  function automatic logic in_grp(int unsigned s, logic [VREG_W-1:0] r, logic [GRP_BEAT_W-1:0] n);
+    int unsigned base;
+    base = int'(r) * BPR;
+    return (s >= base) && (s < base + int'(n));
+  endfunction
+
+  always_comb begin
+    for (int s = 0; s < NS; s++) begin
+      iss_inc[s] = 2'(cnt_vs1 && in_grp(s, u.vs1, u.src_beats)) +
+          2'(cnt_vs2 && in_grp(s, u.vs2, u.src_beats)) + 2'(cnt_vd && in_grp(s, u.vd, vd_beats));
+      iss_wr[s] = wr_any && in_grp(s, u.vd, u.dst_beats);
+    end
+  end
+
+  // A write reuses the parity of the generation before last. That generation
+  // must have no pending reader and must be written (a late write would mark
+  // the new generation written with old data), and the current generation's
+  // writer must have passed its own checks of it (FMA: launched; load:
+  // written), else it would see the new generation's flags and readers.
+  always_comb begin
+    reuse_busy = 1'b0;
+    for (int s = 0; s < NS; s++) begin
+      if (iss_wr[s] && ((sb_rdcnt[s][!sb_gen[s]] != '0) || !sb_written[s][!sb_gen[s]] ||
+                        sb_wpend[s])) begin
+        reuse_busy = 1'b1;
+      end
+    end
+  end
+
+  // Generation parities captured for the uop (per beat of each group).
+  uop_t u_iss;
+
+  always_comb begin
+    u_iss     = u;
+    u_iss.tag = alloc.tag;
+    for (int b = 0; b < MAX_GRP_BEATS; b++) begin
+      u_iss.par_vd[b]  = sb_gen[(int'(u.vd)*BPR+b)&(NS-1)];
+      u_iss.par_vs1[b] = sb_gen[(int'(u.vs1)*BPR+b)&(NS-1)];
+      u_iss.par_vs2[b] = sb_gen[(int'(u.vs2)*BPR+b)&(NS-1)];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // FMA pipe queues and pipe choice
+  // ---------------------------------------------------------------------------
+  logic     [  NFMA-1:0]             q_full;
+  logic     [  NFMA-1:0]             q_empty;
+  logic     [  NFMA-1:0]             q_push;
+  logic     [  NFMA-1:0]             q_pop;
+  fma_uop_t [  NFMA-1:0]             q_head;
+  logic     [  NFMA-1:0][LOAD_W-1:0] load_q;
+  logic     [  NFMA-1:0]             step;
+  logic                              tgt;
+  logic                              fma_room;
+  logic     [LOAD_W-1:0]             cost;
+
+  // Lane cycles the uop occupies its pipe: one per step, two per 16-bit beat.
+  always_comb begin
+    if (u.widen) cost = LOAD_W'({u.src_beats, 1'b0});
+    else if (is_two_pass(u.fmt, u.widen)) cost = LOAD_W'({u.dst_beats, 1'b0});
+    else cost = LOAD_W'(u.dst_beats);
+    if (cost == '0) cost = LOAD_W'(1);
+  end
+
+  if (NFMA == 1) begin : g_one_pipe
+    assign tgt = 1'b0;
+  end else begin : g_two_pipes
+    assign tgt = q_full[0] || (!q_full[1] && (load_q[1] < load_q[0]));
+  end
+  assign fma_room = !q_full[tgt];
+
+  // ---------------------------------------------------------------------------
+  // Issue decision
+  // ---------------------------------------------------------------------------
+  logic base_ok;  // everything but the allocation and the unit queue
+  logic unit_ok;
+
+  assign base_ok = !vrf_init_busy_i && !ctl.flush && !reuse_busy;
+  always_comb begin
+    unit_ok = 1'b0;
+    if (is_none) unit_ok = 1'b1;
+    if (is_fma) unit_ok = fma_room;
+    if (is_load) unit_ok = ld_uop.ready;
+    if (is_store) unit_ok = st_uop.ready;
+  end
+
+  assign issue        = uop_i.valid && base_ok && unit_ok && alloc.ready;
+  assign uop_i.ready  = base_ok && unit_ok && alloc.ready;
+  assign alloc.valid  = uop_i.valid && base_ok && unit_ok;
+  assign alloc.uop    = u_iss;
+  assign ld_uop.valid = uop_i.valid && is_load && base_ok && alloc.ready;
+  assign ld_uop.uop   = u_iss;
+  assign st_uop.valid = uop_i.valid && is_store && base_ok && alloc.ready;
+  assign st_uop.uop   = u_iss;
+  assign perf_stall_o = uop_i.valid && !uop_i.ready;
+
+  // ---------------------------------------------------------------------------
+  // Per pipe: queue, sequencer, load counter
+  // ---------------------------------------------------------------------------
+  logic  [NFMA-1:0][NST-1:0]             flt_wr;
+  slot_t [NFMA-1:0][NST-1:0]             flt_slot;
+  logic  [NFMA-1:0][NST-1:0]             flt_par;
+  logic  [NFMA-1:0][NST-1:0][DIST_W-1:0] flt_dist;
+  logic  [NFMA-1:0][NST-1:0]             flt_early;
+
+  for (genvar p = 0; p < NFMA; p++) begin : g_pipe
+    logic [QW-1:0] q_rdata;
+
+    assign flt_wr[p]    = fma_beat[p].flt_wr;
+    assign flt_slot[p]  = fma_beat[p].flt_slot;
+    assign flt_par[p]   = fma_beat[p].flt_par;
+    assign flt_dist[p]  = fma_beat[p].flt_dist;
+    assign flt_early[p] = fma_beat[p].flt_early;
+    assign step[p]      = fma_beat[p].valid;
+    assign q_push[p]    = issue && is_fma && (tgt == 1'(p));
+    assign q_head[p]    = fma_uop_t'(q_rdata);
+
+    ogv_fifo #(
+        .WIDTH(QW),
+        .DEPTH(CFG.uq_depth)
+    ) u_queue (
+        .clk    (clk),
+        .rst_ni (rst_ni),
+        .flush_i(ctl.flush),
+        .push_i (q_push[p]),
+        .wdata_i(QW'(fma_uop_of(u_iss))),
+        .full_o (q_full[p]),
+        .pop_i  (q_pop[p]),
+        .rdata_o(q_rdata),
+        .empty_o(q_empty[p]),
+        .count_o()
+    );
+
+    ogv_fma_seq #(
+        .CFG (CFG),
+        .PIPE(p)
+    ) u_seq (
+        .clk         (clk),
+        .rst_ni      (rst_ni),
+        .flush_i     (ctl.flush),
+        .phase_i     (phase_q),
+        .head_valid_i(!q_empty[p]),
+        .head_i      (q_head[p]),
+        .pop_o       (q_pop[p]),
+        .written_i   (sb_written),
+        .rdcnt_i     (sb_rdcnt),
+        .flt_wr_i    (flt_wr),
+        .flt_slot_i  (flt_slot),
+        .flt_par_i   (flt_par),
+        .flt_dist_i  (flt_dist),
+        .flt_early_i (flt_early),
+        .beat        (fma_beat[p]),
+        .dec_valid_o (rd_valid[p*NRD+:NRD]),
+        .dec_slot_o  (rd_slot[p*NRD+:NRD]),
+        .dec_par_o   (rd_par[p*NRD+:NRD]),
+        .wl_valid_o  (wl_valid[p]),
+        .wl_slot_o   (wl_slot[p])
+    );
+
+    // Queued lane cycles: added at push, one removed per step launched.
+    always_ff @(posedge clk) begin
+      if (!rst_ni || ctl.flush) begin
+        load_q[p] <= '0;
+      end else begin
+        load_q[p] <= load_q[p] + (q_push[p] ? cost : '0) - LOAD_W'(step[p]);
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,63 @@
+// ogv_issue_bind: binds the issue, scoreboard and FMA pipe checkers
+// (simulation with assertions on).
+bind ogv_issue ogv_issue_chk #(
+    .CFG(CFG)
+) u_issue_chk (
+    .clk        (clk),
+    .rst_ni     (rst_ni),
+    .flush      (ctl.flush),
+    .init_busy  (vrf_init_busy_i),
+    .uop_valid  (uop_i.valid),
+    .uop_ready  (uop_i.ready),
+    .uop_unit   (uop_i.uop.unit),
+    .issue      (issue),
+    .alloc_valid(alloc.valid),
+    .alloc_ready(alloc.ready),
+    .q_push     (q_push),
+    .q_full     (q_full),
+    .ld_push    (ld_uop.valid && ld_uop.ready),
+    .st_push    (st_uop.valid && st_uop.ready)
+);
+
+bind ogv_issue_sb ogv_issue_sb_chk #(
+    .CFG(CFG)
+) u_sb_chk (
+    .clk        (clk),
+    .rst_ni     (rst_ni),
+    .flush_i    (flush_i),
+    .iss_valid_i(iss_valid_i),
+    .iss_inc_i  (iss_inc_i),
+    .iss_wr_i   (iss_wr_i),
+    .rd_valid_i (rd_valid_i),
+    .rd_slot_i  (rd_slot_i),
+    .rd_par_i   (rd_par_i),
+    .gen_o      (gen_o),
+    .wpend_o    (wpend_o),
+    .written_o  (written_o),
+    .rdcnt_o    (rdcnt_o)
+);
+
+bind ogv_fma_pipe ogv_fma_pipe_chk #(
+    .CFG (CFG),
+    .PIPE(PIPE)
+) u_pipe_chk (
+    .clk           (clk),
+    .rst_ni        (rst_ni),
+    .flush         (ctl.flush),
+    .valid         (beat.valid),
+    .phase         (beat.phase),
+    .pass_a        (beat.pass_a),
+    .pass_b        (beat.pass_b),
+    .wr            (beat.wr),
+    .wr_bank       (beat.wr_slot[0]),
+    .rd_en         (beat.rd_en),
+    .rd_slot       (beat.rd_slot),
+    .rd_gnt        ({rd[2].gnt, rd[1].gnt, rd[0].gnt}),
+    .wr_req        (wr.req),
+    .wr_gnt        (wr.gnt),
+    .c7_valid      (st_valid_q[7] && st_q[7].wr && !st_q[7].pass_a),
+    .c7_early      (st_q[7].fmt != ogv_pkg::FMT_FP64),
+    .c8_valid      (st_valid_q[8]),
+    .ln_early_valid(ln_early_valid),
+    .ln_out_valid  (ln_out_valid)
+);

@@ -1,0 +1,70 @@
+// ogv_issue_chk: bound assertion checker of ogv_issue (bound by ogv_issue_bind).
+// Function : at most one instruction issues per cycle and into at most one
+//            queue; nothing issues in a flush cycle or while the VRF is being
+//            cleared; no push into a full pipe queue; only the units of this
+//            build are presented; uop_i is held until accepted.
+// Latency  : none (checker only).
+// Handshake: observes the uop, allocation and queue handshakes.
+module ogv_issue_chk #(
+    parameter  ogv_pkg::cfg_t CFG  = ogv_pkg::CFG_EDGE,
+    localparam int unsigned   NFMA = CFG.nfma
+) (
+    // clock and reset
+    input logic                      clk,
+    input logic                      rst_ni,
+    // control
+    input logic                      flush,
+    input logic                      init_busy,
+    // uop input and allocation
+    input logic                      uop_valid,
+    input logic                      uop_ready,
+    input ogv_pkg::unit_e            uop_unit,
+    input logic                      issue,
+    input logic                      alloc_valid,
+    input logic                      alloc_ready,
+    // unit queues
+    input logic           [NFMA-1:0] q_push,
+    input logic           [NFMA-1:0] q_full,
+    input logic                      ld_push,
+    input logic                      st_push
+);
+
+  import ogv_pkg::*;
+
+  a_issue_is_alloc :
+  assert property (@(posedge clk) disable iff (!rst_ni) issue == (alloc_valid && alloc_ready))
+  else $error("ogv_issue: issue without allocation or allocation without issue");
+
+  a_one_queue :
+  assert property (@(posedge clk) disable iff (!rst_ni) $onehot0({q_push, ld_push, st_push}))
+  else $error("ogv_issue: more than one unit queue pushed in a cycle");
+
+  a_push_is_issue :
+  assert property (@(posedge clk) disable iff (!rst_ni) (|{q_push, ld_push, st_push}) |-> issue)
+  else $error("ogv_issue: queue push without issue");
+
+  a_no_issue_flush :
+  assert property (@(posedge clk) disable iff (!rst_ni) issue |-> !flush)
+  else $error("ogv_issue: issue in a flush cycle");
+
+  a_no_issue_init :
+  assert property (@(posedge clk) disable iff (!rst_ni) issue |-> !init_busy)
+  else $error("ogv_issue: issue while the VRF clear runs");
+
+  for (genvar p = 0; p < NFMA; p++) begin : g_q
+    a_push_not_full :
+    assert property (@(posedge clk) disable iff (!rst_ni) q_push[p] |-> !q_full[p])
+    else $error("ogv_issue: push into the full queue of pipe %0d", p);
+  end
+
+  a_known_unit :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      uop_valid |-> (uop_unit inside {UNIT_NONE, UNIT_FMA, UNIT_LOAD, UNIT_STORE}))
+  else $error("ogv_issue: uop for a unit this build does not have");
+
+  a_uop_held :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      (uop_valid && !uop_ready && !flush) |=> uop_valid)
+  else $error("ogv_issue: uop_i withdrawn before it was accepted");
+
+endmodule

@@ -1,0 +1,9 @@
+// Load-store unit (paths from the repository root). Needs rtl/pkg and
+// rtl/common/common.f first.
+rtl/lsu/ogv_lsu_pkg.sv
+rtl/lsu/ogv_lsu_rot.sv
+rtl/lsu/ogv_lsu_ld_ctl.sv
+rtl/lsu/ogv_lsu_ld_data.sv
+rtl/lsu/ogv_lsu_st_ctl.sv
+rtl/lsu/ogv_lsu_st_axi.sv
+rtl/lsu/ogv_lsu.sv

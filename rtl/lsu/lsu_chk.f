@@ -1,0 +1,6 @@
+// Load-store unit bound checkers (simulation only; after lsu.f).
+rtl/lsu/ogv_lsu_ld_chk.sv
+rtl/lsu/ogv_lsu_st_chk.sv
+rtl/lsu/ogv_lsu_port_chk.sv
+rtl/lsu/ogv_lsu_buf_chk.sv
+rtl/lsu/ogv_lsu_bind.sv

@@ -1,0 +1,323 @@
+// ogv_lsu: load-store unit (unit stride, AXI4 manager).
+// Function : load path (ogv_lsu_ld_ctl: queue, slots with one ARID each,
+//            memory ordering, burst split, credits, landing-buffer
+//            reservation; ogv_lsu_ld_data: landing buffer, realigner, VRF
+//            write with tail merge) and store path (ogv_lsu_st_ctl: store
+//            table, data reader with chaining, store buffer, commit release;
+//            ogv_lsu_st_axi: AW/W with exact WSTRB, B, bus-error reports),
+//            AXI attributes from the register block, AXI timeout reports.
+// Latency  : see the sub-units; R and B are always accepted (rready and
+//            bready high) into space reserved at request time.
+// Handshake: uop channels valid/ready; VRF ports req/gnt; completions and
+//            fault reports valid-only; buserr valid/ready; AXI4 per channel.
+module ogv_lsu #(
+    parameter ogv_pkg::cfg_t CFG = ogv_pkg::CFG_EDGE
+) (
+    // clock and reset
+    input  logic                clk,
+    input  logic                rst_ni,
+    // instruction queues (issue)
+           ogv_uop_if.dst       ld_uop,
+           ogv_uop_if.dst       st_uop,
+    // scoreboard
+           ogv_sb_if.client     sb_ld,
+           ogv_sb_if.client     sb_st,
+    // VRF shared read ports: store data, load old value
+           ogv_vrf_rd_if.client st_rd,
+           ogv_vrf_rd_if.client ld_rd,
+    // VRF write (load data)
+           ogv_vrf_wr_if.client ld_wr,
+    // completion reports
+           ogv_cpl_if.unit      ld_cpl,
+           ogv_cpl_if.unit      st_cpl,
+    // asynchronous store bus errors
+           ogv_buserr_if.src    buserr,
+    // commit broadcast
+           ogv_ctl_if.lsu       ctl,
+    // configuration
+           ogv_regs_if.lsu      regs,
+    // AXI timeout fault report
+           ogv_fault_if.src     tmo_fault,
+    // AXI4 manager
+           ogv_axi_if.mgr       axi,
+    // performance event
+    output logic                perf_rbeat_o
+);
+
+  localparam int unsigned NLS = ogv_lsu_pkg::nld_slots(CFG);
+  localparam int unsigned SIW = (NLS > 1) ? $clog2(NLS) : 1;
+  localparam int unsigned NST = ogv_lsu_pkg::nst_entries(CFG);
+  localparam int unsigned NTW = $clog2(NST);
+  localparam int unsigned BW = ogv_pkg::axi_data_w(CFG);
+  localparam int unsigned LBW = BW + 2;
+  localparam int unsigned LAW = $clog2(CFG.ldb_depth);
+  localparam int unsigned SBW = $clog2(CFG.stb_depth);
+  localparam logic [2:0] AXSIZE = 3'($clog2(ogv_pkg::axi_strb_w(CFG)));
+
+  if (!ogv_pkg::cfg_legal(CFG)) begin : g_chk
+    $fatal(1, "ogv_lsu: illegal configuration");
+  end
+
+  // ---------------------------------------------------------------------------
+  // Load path
+  // ---------------------------------------------------------------------------
+  logic                   [NST-1:0]                           st_live_v;
+  logic                   [NST-1:0]                           st_cmt;
+  ogv_pkg::tag_t          [NST-1:0]                           st_tag;
+  logic                   [NST-1:0][ogv_lsu_pkg::XADDR_W-1:0] st_lo;
+  logic                   [NST-1:0][ogv_lsu_pkg::XADDR_W-1:0] st_hi;
+  logic                                                       lb_we;
+  logic                   [LAW-1:0]                           lb_waddr;
+  logic                   [LBW-1:0]                           lb_wdata;
+  ogv_lsu_pkg::acc_desc_t [NLS-1:0]                           slot_desc;
+  logic                   [NLS-1:0][ ogv_lsu_pkg::BCNT_W-1:0] slot_recv;
+  logic                   [NLS-1:0]                           slot_cpl_done;
+  logic                                                       wrq_valid;
+  logic                   [SIW-1:0]                           wrq_slot;
+  logic                                                       wrq_pop;
+  logic                                                       lb_rd;
+  logic                   [SIW-1:0]                           lb_rd_slot;
+  logic                                                       slot_done;
+  logic                   [SIW-1:0]                           slot_done_slot;
+  logic                                                       aux_valid;
+  ogv_pkg::cpl_t                                              aux_cpl;
+  logic                                                       aux_ack;
+  logic                                                       rd_tmo_req;
+  logic                                                       rd_tmo_ack;
+  logic                                                       wr_tmo_req;
+  logic                                                       wr_tmo_ack;
+
+  ogv_lsu_ld_ctl #(
+      .CFG(CFG)
+  ) u_ld_ctl (
+      .clk             (clk),
+      .rst_ni          (rst_ni),
+      .uop_valid_i     (ld_uop.valid),
+      .uop_ready_o     (ld_uop.ready),
+      .uop_i           (ld_uop.uop),
+      .flush_i         (ctl.flush),
+      .axi_timeout_i   (regs.cfg.axi_timeout),
+      .st_live_i       (st_live_v),
+      .st_cmt_i        (st_cmt),
+      .st_tag_i        (st_tag),
+      .st_lo_i         (st_lo),
+      .st_hi_i         (st_hi),
+      .arvalid_o       (axi.arvalid),
+      .arready_i       (axi.arready),
+      .arid_o          (axi.arid),
+      .araddr_o        (axi.araddr),
+      .arlen_o         (axi.arlen),
+      .rvalid_i        (axi.rvalid),
+      .rid_i           (axi.rid),
+      .rdata_i         (axi.rdata),
+      .rresp_i         (axi.rresp),
+      .rlast_i         (axi.rlast),
+      .lb_we_o         (lb_we),
+      .lb_waddr_o      (lb_waddr),
+      .lb_wdata_o      (lb_wdata),
+      .slot_desc_o     (slot_desc),
+      .slot_recv_o     (slot_recv),
+      .slot_cpl_done_o (slot_cpl_done),
+      .wrq_valid_o     (wrq_valid),
+      .wrq_slot_o      (wrq_slot),
+      .wrq_pop_i       (wrq_pop),
+      .lb_rd_i         (lb_rd),
+      .lb_rd_slot_i    (lb_rd_slot),
+      .slot_done_i     (slot_done),
+      .slot_done_slot_i(slot_done_slot),
+      .aux_valid_o     (aux_valid),
+      .aux_cpl_o       (aux_cpl),
+      .aux_ack_i       (aux_ack),
+      .tmo_req_o       (rd_tmo_req),
+      .tmo_ack_i       (rd_tmo_ack)
+  );
+
+  ogv_lsu_ld_data #(
+      .CFG(CFG)
+  ) u_ld_data (
+      .clk             (clk),
+      .rst_ni          (rst_ni),
+      .flush_i         (ctl.flush),
+      .lb_we_i         (lb_we),
+      .lb_waddr_i      (lb_waddr),
+      .lb_wdata_i      (lb_wdata),
+      .slot_desc_i     (slot_desc),
+      .slot_recv_i     (slot_recv),
+      .slot_cpl_done_i (slot_cpl_done),
+      .wrq_valid_i     (wrq_valid),
+      .wrq_slot_i      (wrq_slot),
+      .wrq_pop_o       (wrq_pop),
+      .lb_rd_o         (lb_rd),
+      .lb_rd_slot_o    (lb_rd_slot),
+      .slot_done_o     (slot_done),
+      .slot_done_slot_o(slot_done_slot),
+      .sb_written_i    (sb_ld.written),
+      .sb_rd_idle_i    (sb_ld.rd_idle),
+      .rd_req_o        (ld_rd.req),
+      .rd_slot_o       (ld_rd.slot),
+      .rd_gnt_i        (ld_rd.gnt),
+      .rd_rdata_i      (ld_rd.rdata),
+      .wr_req_o        (ld_wr.req),
+      .wr_slot_o       (ld_wr.slot),
+      .wr_par_o        (ld_wr.par),
+      .wr_tag_o        (ld_wr.tag),
+      .wr_wdata_o      (ld_wr.wdata),
+      .wr_lane_we_o    (ld_wr.lane_we),
+      .wr_gnt_i        (ld_wr.gnt),
+      .aux_valid_i     (aux_valid),
+      .aux_cpl_i       (aux_cpl),
+      .aux_ack_o       (aux_ack),
+      .cpl_valid_o     (ld_cpl.valid),
+      .cpl_o           (ld_cpl.cpl)
+  );
+
+  // Loads do not read through the scoreboard: the old-value read is part of
+  // the write.
+  assign sb_ld.evt_valid = 1'b0;
+  assign sb_ld.evt_slot  = '0;
+  assign sb_ld.evt_par   = 1'b0;
+
+  // ---------------------------------------------------------------------------
+  // Store path
+  // ---------------------------------------------------------------------------
+  ogv_lsu_pkg::acc_desc_t [NST-1:0] st_desc;
+  logic                   [  NTW:0] cm_ptr;
+  logic                   [  NTW:0] aw_ptr;
+  logic                   [  NTW:0] w_ptr;
+  logic                             bdone;
+  logic                   [NTW-1:0] bdone_idx;
+  logic                             sb_re;
+  logic                   [SBW-1:0] sb_raddr;
+  logic                   [ BW-1:0] sb_rdata;
+  logic                   [  SBW:0] sb_rptr;
+
+  ogv_lsu_st_ctl #(
+      .CFG(CFG)
+  ) u_st_ctl (
+      .clk           (clk),
+      .rst_ni        (rst_ni),
+      .flush_i       (ctl.flush),
+      .commit_valid_i(ctl.commit_valid),
+      .commit_tag_i  (ctl.commit_tag),
+      .wr_idle_o     (ctl.lsu_wr_idle),
+      .uop_valid_i   (st_uop.valid),
+      .uop_ready_o   (st_uop.ready),
+      .uop_i         (st_uop.uop),
+      .sb_written_i  (sb_st.written),
+      .evt_valid_o   (sb_st.evt_valid),
+      .evt_slot_o    (sb_st.evt_slot),
+      .evt_par_o     (sb_st.evt_par),
+      .rd_req_o      (st_rd.req),
+      .rd_slot_o     (st_rd.slot),
+      .rd_gnt_i      (st_rd.gnt),
+      .rd_rdata_i    (st_rd.rdata),
+      .rd_ue_i       (st_rd.ue),
+      .cpl_valid_o   (st_cpl.valid),
+      .cpl_o         (st_cpl.cpl),
+      .st_live_o     (st_live_v),
+      .st_cmt_o      (st_cmt),
+      .st_tag_o      (st_tag),
+      .st_lo_o       (st_lo),
+      .st_hi_o       (st_hi),
+      .desc_o        (st_desc),
+      .cm_ptr_o      (cm_ptr),
+      .aw_ptr_i      (aw_ptr),
+      .w_ptr_i       (w_ptr),
+      .bdone_i       (bdone),
+      .bdone_idx_i   (bdone_idx),
+      .sb_re_i       (sb_re),
+      .sb_raddr_i    (sb_raddr),
+      .sb_rdata_o    (sb_rdata),
+      .sb_rptr_i     (sb_rptr)
+  );
+
+  ogv_lsu_st_axi #(
+      .CFG(CFG)
+  ) u_st_axi (
+      .clk          (clk),
+      .rst_ni       (rst_ni),
+      .desc_i       (st_desc),
+      .cm_ptr_i     (cm_ptr),
+      .aw_ptr_o     (aw_ptr),
+      .w_ptr_o      (w_ptr),
+      .bdone_o      (bdone),
+      .bdone_idx_o  (bdone_idx),
+      .sb_re_o      (sb_re),
+      .sb_raddr_o   (sb_raddr),
+      .sb_rdata_i   (sb_rdata),
+      .sb_rptr_o    (sb_rptr),
+      .awvalid_o    (axi.awvalid),
+      .awready_i    (axi.awready),
+      .awaddr_o     (axi.awaddr),
+      .awlen_o      (axi.awlen),
+      .wvalid_o     (axi.wvalid),
+      .wready_i     (axi.wready),
+      .wdata_o      (axi.wdata),
+      .wstrb_o      (axi.wstrb),
+      .wlast_o      (axi.wlast),
+      .bvalid_i     (axi.bvalid),
+      .bresp_i      (axi.bresp),
+      .berr_valid_o (buserr.valid),
+      .berr_ready_i (buserr.ready),
+      .berr_o       (buserr.err),
+      .axi_timeout_i(regs.cfg.axi_timeout),
+      .tmo_req_o    (wr_tmo_req),
+      .tmo_ack_i    (wr_tmo_ack)
+  );
+
+  // ---------------------------------------------------------------------------
+  // AXI attributes and fixed fields
+  // ---------------------------------------------------------------------------
+  assign axi.arsize  = AXSIZE;
+  assign axi.arburst = ogv_lsu_pkg::BURST_INCR;
+  assign axi.arlock  = 1'b0;
+  assign axi.arcache = regs.cfg.arcache;
+  assign axi.arprot  = regs.cfg.arprot;
+  assign axi.rready  = 1'b1;
+  assign axi.awid    = '0;
+  assign axi.awsize  = AXSIZE;
+  assign axi.awburst = ogv_lsu_pkg::BURST_INCR;
+  assign axi.awlock  = 1'b0;
+  assign axi.awcache = regs.cfg.awcache;
+  assign axi.awprot  = regs.cfg.awprot;
+  assign axi.bready  = 1'b1;
+
+  // ---------------------------------------------------------------------------
+  // AXI timeout report: one per timed-out transaction, registered; the read
+  // side has priority, the other waits a cycle.
+  // ---------------------------------------------------------------------------
+  logic tmo_valid_q;
+
+  assign rd_tmo_ack = rd_tmo_req;
+  assign wr_tmo_ack = wr_tmo_req && !rd_tmo_req;
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) tmo_valid_q <= 1'b0;
+    else tmo_valid_q <= rd_tmo_req || wr_tmo_req;
+  end
+
+  assign tmo_fault.valid = tmo_valid_q;
+  always_comb begin
+    tmo_fault.info     = '0;
+    tmo_fault.info.src = ogv_pkg::FSRC_AXI_TMO;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Performance event
+  // ---------------------------------------------------------------------------
+  logic perf_rbeat_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) perf_rbeat_q <= 1'b0;
+    else perf_rbeat_q <= axi.rvalid;
+  end
+
+  assign perf_rbeat_o = perf_rbeat_q;
+
+  // Unused inputs of the shared interfaces.
+  logic unused_ok;
+  assign unused_ok = ^{sb_st.rd_idle, st_rd.ce, ld_rd.ce, ld_rd.ue,
+                       ctl.trapped, ctl.vcfg_valid, ctl.vcfg, ctl.cq_busy, regs.cfg.wdog_limit,
+                       regs.mpu};
+
+endmodule

@@ -1,0 +1,89 @@
+// ogv_lsu_bind: binds the load-store unit checkers (simulation only).
+// Function : attaches ogv_lsu_ld_chk, ogv_lsu_st_chk, ogv_lsu_buf_chk and
+//            ogv_lsu_port_chk to the LSU sub-units.
+// Latency  : none.
+// Handshake: none.
+bind ogv_lsu_ld_ctl ogv_lsu_ld_chk #(
+    .CFG(CFG)
+) u_ld_chk (
+    .clk      (clk),
+    .rst_ni   (rst_ni),
+    .arvalid_o(arvalid_o),
+    .arready_i(arready_i),
+    .arid_o   (arid_o),
+    .araddr_o (araddr_o),
+    .arlen_o  (arlen_o),
+    .rvalid_i (rvalid_i),
+    .rlast_i  (rlast_i),
+    .rid_i    (rid_i),
+    .slot_free(slot_free),
+    .alloc    (alloc),
+    .free_idx (free_idx),
+    .ar_load  (ar_load),
+    .arq_slot (arq_slot),
+    .used_q   (used_q)
+);
+
+bind ogv_lsu_st_axi ogv_lsu_st_chk #(
+    .CFG(CFG)
+) u_st_chk (
+    .clk         (clk),
+    .rst_ni      (rst_ni),
+    .awvalid_o   (awvalid_o),
+    .awready_i   (awready_i),
+    .awaddr_o    (awaddr_o),
+    .awlen_o     (awlen_o),
+    .wvalid_o    (wvalid_o),
+    .wready_i    (wready_i),
+    .wdata_o     (wdata_o),
+    .wstrb_o     (wstrb_o),
+    .wlast_o     (wlast_o),
+    .bvalid_i    (bvalid_i),
+    .berr_valid_o(berr_valid_o),
+    .berr_ready_i(berr_ready_i),
+    .berr_o      (berr_o)
+);
+
+bind ogv_lsu_st_ctl ogv_lsu_buf_chk #(
+    .SBW  (SBW),
+    .DEPTH(CFG.stb_depth)
+) u_buf_chk (
+    .clk      (clk),
+    .rst_ni   (rst_ni),
+    .res_q    (res_q),
+    .wptr_q   (wptr_q),
+    .sb_rptr_i(sb_rptr_i)
+);
+
+bind ogv_lsu_st_ctl ogv_lsu_port_chk #(
+    .PW($bits(ogv_pkg::slot_t))
+) u_st_rd_chk (
+    .clk    (clk),
+    .rst_ni (rst_ni),
+    .flush_i(flush_i),
+    .req    (rd_req_o),
+    .gnt    (rd_gnt_i),
+    .payload(rd_slot_o)
+);
+
+bind ogv_lsu_ld_data ogv_lsu_port_chk #(
+    .PW($bits(ogv_pkg::slot_t))
+) u_ld_rd_chk (
+    .clk    (clk),
+    .rst_ni (rst_ni),
+    .flush_i(flush_i),
+    .req    (rd_req_o),
+    .gnt    (rd_gnt_i),
+    .payload(rd_slot_o)
+);
+
+bind ogv_lsu_ld_data ogv_lsu_port_chk #(
+    .PW($bits(ogv_pkg::slot_t) + 1 + $bits(ogv_pkg::tag_t) + BW + NL)
+) u_ld_wr_chk (
+    .clk    (clk),
+    .rst_ni (rst_ni),
+    .flush_i(flush_i),
+    .req    (wr_req_o),
+    .gnt    (wr_gnt_i),
+    .payload({wr_slot_o, wr_par_o, wr_tag_o, wr_wdata_o, wr_lane_we_o})
+);

@@ -1,0 +1,469 @@
+// ogv_lsu_ld_data: load data path of the load-store unit.
+// Function : landing buffer (ldb_depth beats, one region per load slot, in an
+//            ogv_ram_1wnr), read stage that walks the oldest load's bus beats
+//            and realigns two consecutive bus beats into each register beat
+//            (rotate by base % bus bytes), read-error tracking (lowest
+//            faulting element), a 4-entry queue of realigned beats, and the
+//            VRF write stage: scoreboard check (old generation written, no
+//            pending reader), old-value merge read for a partly active lane
+//            word, write, completion report.
+// Latency  : a landed beat reaches the VRF write request 3 cycles after its R
+//            beat at the earliest; one register beat per cycle.
+// Handshake: ld_rd and ld_wr req held with a stable payload until gnt (a
+//            flush withdraws them); completion valid-only, registered.
+module ogv_lsu_ld_data #(
+    parameter  ogv_pkg::cfg_t CFG = ogv_pkg::CFG_EDGE,
+    localparam int unsigned   NLS = ogv_lsu_pkg::nld_slots(CFG),
+    localparam int unsigned   SIW = (NLS > 1) ? $clog2(NLS) : 1,
+    localparam int unsigned   BW  = ogv_pkg::axi_data_w(CFG),
+    localparam int unsigned   LBW = BW + 2,
+    localparam int unsigned   LAW = $clog2(CFG.ldb_depth),
+    localparam int unsigned   NS  = ogv_pkg::nslot(CFG),
+    localparam int unsigned   NL  = CFG.nlanes
+) (
+    // clock and reset
+    input  logic                                                      clk,
+    input  logic                                                      rst_ni,
+    input  logic                                                      flush_i,
+    // landing-buffer write port (R channel)
+    input  logic                                                      lb_we_i,
+    input  logic                   [LAW-1:0]                          lb_waddr_i,
+    input  logic                   [LBW-1:0]                          lb_wdata_i,
+    // slot table (ogv_lsu_ld_ctl)
+    input  ogv_lsu_pkg::acc_desc_t [NLS-1:0]                          slot_desc_i,
+    input  logic                   [NLS-1:0][ogv_lsu_pkg::BCNT_W-1:0] slot_recv_i,
+    input  logic                   [NLS-1:0]                          slot_cpl_done_i,
+    input  logic                                                      wrq_valid_i,
+    input  logic                   [SIW-1:0]                          wrq_slot_i,
+    output logic                                                      wrq_pop_o,
+    output logic                                                      lb_rd_o,
+    output logic                   [SIW-1:0]                          lb_rd_slot_o,
+    output logic                                                      slot_done_o,
+    output logic                   [SIW-1:0]                          slot_done_slot_o,
+    // scoreboard view
+    input  logic                   [ NS-1:0][                    1:0] sb_written_i,
+    input  logic                   [ NS-1:0][                    1:0] sb_rd_idle_i,
+    // old-value read port (shared VRF port)
+    output logic                                                      rd_req_o,
+    output ogv_pkg::slot_t                                            rd_slot_o,
+    input  logic                                                      rd_gnt_i,
+    input  logic                   [ BW-1:0]                          rd_rdata_i,
+    // VRF write
+    output logic                                                      wr_req_o,
+    output ogv_pkg::slot_t                                            wr_slot_o,
+    output logic                                                      wr_par_o,
+    output ogv_pkg::tag_t                                             wr_tag_o,
+    output logic                   [ BW-1:0]                          wr_wdata_o,
+    output logic                   [ NL-1:0]                          wr_lane_we_o,
+    input  logic                                                      wr_gnt_i,
+    // auxiliary completions (ogv_lsu_ld_ctl)
+    input  logic                                                      aux_valid_i,
+    input  ogv_pkg::cpl_t                                             aux_cpl_i,
+    output logic                                                      aux_ack_o,
+    // completion report
+    output logic                                                      cpl_valid_o,
+    output ogv_pkg::cpl_t                                             cpl_o
+);
+
+  import ogv_lsu_pkg::*;
+
+  localparam int unsigned BB = ogv_pkg::axi_strb_w(CFG);
+  localparam int unsigned OFF_W = $clog2(BB);
+  localparam int unsigned LR = CFG.ldb_depth / NLS;
+  localparam int unsigned LR_W = $clog2(LR);
+  localparam int unsigned BPR = ogv_pkg::bpr(CFG);
+  localparam int unsigned TOK_DEPTH = 4;
+  localparam int unsigned TOK_CNT_W = $clog2(TOK_DEPTH + 1);
+
+  // Realigned register beat on its way to the VRF.
+  typedef struct packed {
+    logic [SIW-1:0]                 slot;
+    logic [BCNT_W-1:0]              j;      // register beat of the group
+    logic                           wr;     // no read error so far: write it
+    logic                           last;   // last register beat of the load
+    logic                           fault;  // read error (valid with last)
+    ogv_pkg::cause_e                cause;
+    logic [ogv_pkg::ELEM_IDX_W-1:0] elem;
+    logic [BW-1:0]                  data;
+  } tok_t;
+
+  typedef enum logic [1:0] {
+    WS_IDLE,   // write the head beat directly, or start a merge
+    WS_MRD,    // old-value read requested
+    WS_MDATA,  // old value arrives: merge
+    WS_MWR     // merged beat written
+  } wr_state_e;
+
+  // ---------------------------------------------------------------------------
+  // Landing buffer
+  // ---------------------------------------------------------------------------
+  logic           lb_re;
+  logic [LAW-1:0] lb_raddr;
+  logic [LBW-1:0] lb_rdata;
+
+  ogv_ram_1wnr #(
+      .WIDTH      (LBW),
+      .DEPTH      (CFG.ldb_depth),
+      .NREAD      (1),
+      .FORCE_MACRO(CFG.force_macro != 0)
+  ) u_lb (
+      .clk    (clk),
+      .we_i   (lb_we_i),
+      .waddr_i(lb_waddr_i),
+      .wdata_i(lb_wdata_i),
+      .re_i   (lb_re),
+      .raddr_i(lb_raddr),
+      .rdata_o(lb_rdata)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Read stage: one step per bus beat, plus one when the base is unaligned
+  // ---------------------------------------------------------------------------
+  acc_desc_t                 rd_desc;
+  logic      [    OFF_W-1:0] rd_off;
+  logic      [   BCNT_W-1:0] rd_nsteps;
+  logic      [   BCNT_W-1:0] rs_k_q;
+  logic                      rd_need;
+  logic                      rd_avail;
+  logic                      rd_space;
+  logic                      rd_step;
+  logic                      rd_last;
+  logic      [TOK_CNT_W-1:0] tok_cnt;
+  logic                      d_valid_q;
+  logic      [    OFF_W-1:0] rd_eoff;
+  logic      [    OFF_W-1:0] rs_eoff_q;
+
+  assign rd_desc = slot_desc_i[wrq_slot_i];
+  // Strided: offset of element k in its bus beat (running sum of the stride).
+  assign rd_eoff = (rs_k_q == '0) ? rd_desc.addr[OFF_W-1:0] : rs_eoff_q;
+  assign rd_off = rd_desc.strided ? rd_eoff : rd_desc.addr[OFF_W-1:0];
+  assign rd_nsteps = rd_desc.strided ? rd_desc.nbus : rd_desc.beats + BCNT_W'(rd_off != '0);
+  assign rd_need = (rs_k_q < rd_desc.nbus);
+  assign rd_avail = !rd_need || (slot_recv_i[wrq_slot_i] > rs_k_q);
+  assign rd_space  = ((TOK_CNT_W + 1)'(tok_cnt) + (TOK_CNT_W + 1)'(d_valid_q)) <
+                     (TOK_CNT_W + 1)'(TOK_DEPTH);
+  assign rd_step = wrq_valid_i && rd_avail && rd_space && !flush_i;
+  assign rd_last = (rs_k_q == rd_nsteps - 1'b1);
+
+  assign lb_re = rd_step && rd_need;
+  assign lb_raddr = {wrq_slot_i, rs_k_q[LR_W-1:0]};
+  assign lb_rd_o = lb_re;
+  assign lb_rd_slot_o = wrq_slot_i;
+  assign wrq_pop_o = rd_step && rd_last;
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni || flush_i) begin
+      rs_k_q <= '0;
+    end else if (rd_step) begin
+      rs_k_q <= rd_last ? '0 : rs_k_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rd_step) rs_eoff_q <= rd_eoff + rd_desc.stride[OFF_W-1:0];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Data stage: realign, track read errors, queue the register beat
+  // ---------------------------------------------------------------------------
+  logic            [                SIW-1:0] d_slot_q;
+  logic            [             BCNT_W-1:0] d_k_q;
+  logic            [              OFF_W-1:0] d_off_q;
+  logic                                      d_rd_q;
+  ogv_pkg::sew_e                             d_sew_q;
+  logic            [             BCNT_W-1:0] d_beats_q;
+  logic                                      d_str_q;  // strided: one element per step
+  logic            [             BCNT_W-1:0] d_nbus_q;
+  logic            [                 BW-1:0] prev_q;  // previous bus beat of the load
+  logic            [                 BW-1:0] asm_q;  // strided: register beat being packed
+  logic            [                 BW-1:0] asm_d;
+  logic            [                 BW-1:0] elem_raw;
+  logic            [                 BW-1:0] elem_val;
+  logic            [                 BW-1:0] elem_mask;
+  logic            [              LEN_W-1:0] s_gbyte;  // strided: group byte of element k
+  logic            [              OFF_W-1:0] s_pos;
+  logic                                      s_full;
+  logic                                      s_emit;
+  logic                                      err_q;
+  ogv_pkg::cause_e                           err_cause_q;
+  logic            [ogv_pkg::ELEM_IDX_W-1:0] err_elem_q;
+  logic            [                 BW-1:0] cur;
+  logic            [                    1:0] cur_resp;
+  logic                                      err_now;
+  logic                                      err_base;
+  logic                                      emit;
+  logic            [             BCNT_W-1:0] d_j;
+  logic            [                 BW-1:0] rot_data;
+  logic            [              LEN_W-1:0] beat_gbyte;
+  logic            [ogv_pkg::ELEM_IDX_W-1:0] elem_now;
+  ogv_pkg::cause_e                           cause_now;
+  tok_t                                      tok_in;
+  logic                                      tok_push;
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni || flush_i) begin
+      d_valid_q <= 1'b0;
+    end else begin
+      d_valid_q <= rd_step;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rd_step) begin
+      d_slot_q  <= wrq_slot_i;
+      d_k_q     <= rs_k_q;
+      d_off_q   <= rd_off;
+      d_rd_q    <= rd_need;
+      d_sew_q   <= rd_desc.sew;
+      d_beats_q <= rd_desc.beats;
+      d_str_q   <= rd_desc.strided;
+      d_nbus_q  <= rd_desc.nbus;
+    end
+  end
+
+  assign cur = d_rd_q ? lb_rdata[BW-1:0] : '0;
+  assign cur_resp = d_rd_q ? lb_rdata[BW+:2] : RESP_OKAY;
+  assign err_now = cur_resp[1];
+  assign err_base = (d_k_q == '0) ? 1'b0 : err_q;
+  // Strided: element k goes to group byte k * esz; a register beat is
+  // emitted when full or at the last element.
+  assign s_gbyte = LEN_W'(d_k_q) << esz_log2(d_sew_q);
+  assign s_pos = s_gbyte[OFF_W-1:0];
+  assign s_full = (OFF_W + 1)'(s_pos) + ((OFF_W + 1)'(1) << esz_log2(d_sew_q)) == (OFF_W + 1)'(BB);
+  assign s_emit = s_full || (d_k_q == d_nbus_q - 1'b1);
+  assign emit = d_str_q ? s_emit : (d_off_q == '0) || (d_k_q != '0);
+  assign d_j = d_str_q ? BCNT_W'(s_gbyte >> OFF_W) : (d_off_q == '0) ? d_k_q : d_k_q - 1'b1;
+
+  // Lowest element with a byte in this bus beat (strided: the element).
+  assign beat_gbyte = (d_k_q == '0) ? '0 : ((LEN_W'(d_k_q) << OFF_W) - LEN_W'(d_off_q));
+  assign elem_now = d_str_q ? ogv_pkg::ELEM_IDX_W'(d_k_q) : elem_of(beat_gbyte, d_sew_q);
+  assign cause_now  = (cur_resp == RESP_DECERR) ? ogv_pkg::CAUSE_LOAD_DECERR :
+                                                  ogv_pkg::CAUSE_LOAD_SLVERR;
+
+  ogv_lsu_rot #(
+      .NBYTES(BB)
+  ) u_rot (
+      .lo_i  (prev_q),
+      .hi_i  (cur),
+      .sh_i  (d_off_q),
+      .data_o(rot_data)
+  );
+
+  always_ff @(posedge clk) begin
+    if (d_valid_q) prev_q <= cur;
+  end
+
+  // Strided element: bytes [off, off + esz) of its bus beat, placed at byte
+  // s_pos of the register beat.
+  ogv_lsu_rot #(
+      .NBYTES(BB)
+  ) u_erot (
+      .lo_i  (cur),
+      .hi_i  ('0),
+      .sh_i  (d_off_q),
+      .data_o(elem_raw)
+  );
+
+  assign elem_mask = ~(BW'('1) << (8 << esz_log2(d_sew_q)));
+  assign elem_val  = elem_raw & elem_mask;
+  assign asm_d     = (asm_q & ~(elem_mask << {s_pos, 3'b000})) | (elem_val << {s_pos, 3'b000});
+
+  always_ff @(posedge clk) begin
+    if (d_valid_q && d_str_q) asm_q <= asm_d;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) begin
+      err_q <= 1'b0;
+    end else if (d_valid_q) begin
+      err_q <= err_base || err_now;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (d_valid_q && err_now && !err_base) begin
+      err_cause_q <= cause_now;
+      err_elem_q  <= elem_now;
+    end
+  end
+
+  always_comb begin
+    tok_in       = '0;
+    tok_in.slot  = d_slot_q;
+    tok_in.j     = d_j;
+    tok_in.fault = err_base || err_now;
+    tok_in.wr    = !(err_base || err_now);
+    tok_in.last  = (d_j == d_beats_q - 1'b1);
+    tok_in.cause = err_base ? err_cause_q : cause_now;
+    tok_in.elem  = err_base ? err_elem_q : elem_now;
+    tok_in.data  = d_str_q ? asm_d : (d_off_q == '0) ? cur : rot_data;
+  end
+
+  assign tok_push = d_valid_q && emit && !flush_i;
+
+  logic tok_full;
+  logic tok_empty;
+  logic tok_pop;
+  tok_t tok;
+
+  ogv_fifo #(
+      .WIDTH($bits(tok_t)),
+      .DEPTH(TOK_DEPTH)
+  ) u_tok (
+      .clk    (clk),
+      .rst_ni (rst_ni),
+      .flush_i(flush_i),
+      .push_i (tok_push),
+      .wdata_i(tok_in),
+      .full_o (tok_full),
+      .pop_i  (tok_pop),
+      .rdata_o(tok),
+      .empty_o(tok_empty),
+      .count_o(tok_cnt)
+  );
+
+  // ---------------------------------------------------------------------------
+  // VRF write stage
+  // ---------------------------------------------------------------------------
+  acc_desc_t                  wd;
+  ogv_pkg::slot_t             w_slot;
+  logic                       w_par;  // generation before this load
+  logic                       sb_ok;
+  logic           [LEN_W-1:0] w_jb;  // group byte of the beat's first byte
+  logic           [   NL-1:0] lane_we;
+  logic           [   NL-1:0] lane_part;
+  logic           [   BB-1:0] byte_en;
+  logic                       need_merge;
+  wr_state_e                  ws_q;
+  wr_state_e                  ws_d;
+  logic           [   BW-1:0] merged_q;
+  logic                       fin;  // head beat done (written or dropped)
+
+  assign wd     = slot_desc_i[tok.slot];
+  assign w_slot = ogv_pkg::slot_t'(wd.vd) * ogv_pkg::slot_t'(BPR) + ogv_pkg::slot_t'(tok.j);
+  assign w_par  = wd.par[tok.j[GBEAT_W-1:0]];
+  assign sb_ok  = sb_written_i[w_slot][w_par] && sb_rd_idle_i[w_slot][w_par];
+  assign w_jb   = LEN_W'(tok.j) << OFF_W;
+
+  always_comb begin
+    for (int l = 0; l < NL; l++) begin
+      logic [LEN_W:0] lo;
+      lo           = (LEN_W + 1)'(w_jb) + (LEN_W + 1)'(8 * l);
+      lane_we[l]   = lo < (LEN_W + 1)'(wd.len);
+      lane_part[l] = lane_we[l] && (lo + (LEN_W + 1)'(8) > (LEN_W + 1)'(wd.len));
+    end
+    for (int b = 0; b < BB; b++) begin
+      byte_en[b] = ((LEN_W + 1)'(w_jb) + (LEN_W + 1)'(b)) < (LEN_W + 1)'(wd.len);
+    end
+  end
+
+  assign need_merge = |lane_part;
+
+  always_comb begin
+    ws_d     = ws_q;
+    rd_req_o = 1'b0;
+    wr_req_o = 1'b0;
+    fin      = 1'b0;
+    case (ws_q)
+      WS_IDLE: begin
+        if (!tok_empty) begin
+          if (!tok.wr) begin
+            fin = 1'b1;
+          end else if (sb_ok) begin
+            if (need_merge) begin
+              ws_d = WS_MRD;
+            end else begin
+              wr_req_o = 1'b1;
+              fin      = wr_gnt_i;
+            end
+          end
+        end
+      end
+      WS_MRD: begin
+        rd_req_o = 1'b1;
+        if (rd_gnt_i) ws_d = WS_MDATA;
+      end
+      WS_MDATA: ws_d = WS_MWR;
+      WS_MWR: begin
+        wr_req_o = 1'b1;
+        if (wr_gnt_i) begin
+          fin  = 1'b1;
+          ws_d = WS_IDLE;
+        end
+      end
+      default:  ws_d = WS_IDLE;
+    endcase
+    if (flush_i) begin
+      ws_d     = WS_IDLE;
+      rd_req_o = 1'b0;
+      wr_req_o = 1'b0;
+      fin      = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) ws_q <= WS_IDLE;
+    else ws_q <= ws_d;
+  end
+
+  // Old value of the bytes past VL, new bytes below it.
+  always_ff @(posedge clk) begin
+    if (ws_q == WS_MDATA) begin
+      for (int b = 0; b < BB; b++) begin
+        merged_q[8*b+:8] <= byte_en[b] ? tok.data[8*b+:8] : rd_rdata_i[8*b+:8];
+      end
+    end
+  end
+
+  assign tok_pop          = fin;
+  assign rd_slot_o        = w_slot;
+  assign wr_slot_o        = w_slot;
+  assign wr_par_o         = !w_par;
+  assign wr_tag_o         = wd.tag;
+  assign wr_wdata_o       = (ws_q == WS_MWR) ? merged_q : tok.data;
+  assign wr_lane_we_o     = lane_we;
+
+  assign slot_done_o      = fin && tok.last;
+  assign slot_done_slot_o = tok.slot;
+
+  // ---------------------------------------------------------------------------
+  // Completion report (registered); the write stage has priority
+  // ---------------------------------------------------------------------------
+  logic          wr_cpl_v;
+  ogv_pkg::cpl_t wr_cpl;
+  logic          cpl_valid_q;
+  ogv_pkg::cpl_t cpl_q;
+
+  assign wr_cpl_v = fin && tok.last && !slot_cpl_done_i[tok.slot];
+
+  always_comb begin
+    wr_cpl     = '0;
+    wr_cpl.tag = wd.tag;
+    if (tok.fault) begin
+      wr_cpl.trap  = 1'b1;
+      wr_cpl.cause = tok.cause;
+      wr_cpl.elem  = tok.elem;
+    end
+  end
+
+  assign aux_ack_o = aux_valid_i && !wr_cpl_v && !flush_i;
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) begin
+      cpl_valid_q <= 1'b0;
+    end else begin
+      cpl_valid_q <= !flush_i && (wr_cpl_v || aux_valid_i);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wr_cpl_v || aux_valid_i) cpl_q <= wr_cpl_v ? wr_cpl : aux_cpl_i;
+  end
+
+  assign cpl_valid_o = cpl_valid_q;
+  assign cpl_o       = cpl_q;
+
+  logic unused_tok_full;
+  assign unused_tok_full = tok_full;
+
+endmodule

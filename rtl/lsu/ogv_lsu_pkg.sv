@@ -1,0 +1,104 @@
+// ogv_lsu_pkg: definitions local to the load-store unit.
+// Function : access descriptors kept per load slot and per store-table entry,
+//            sizing of the load slots and the store table, and helpers for the
+//            byte length and element index of a unit-stride access.
+// Latency  : none (definitions only).
+// Handshake: none.
+package ogv_lsu_pkg;
+
+  // Step counters of one access: bus beats of a unit-stride group (plus one
+  // for a realigned start) or elements of a strided access (up to VL).
+  localparam int unsigned BCNT_W = ogv_pkg::VL_W;
+  // Index of a beat within a group (generation-parity vector position).
+  localparam int unsigned GBEAT_W = $clog2(ogv_pkg::MAX_GRP_BEATS);
+  // Byte length of an access: VL elements of up to 8 bytes.
+  localparam int unsigned LEN_W = ogv_pkg::VL_W + 3;
+  // Byte addresses with one carry bit, for range compares across the top.
+  localparam int unsigned XADDR_W = ogv_pkg::AXI_ADDR_W + 1;
+  // Load slots (one AXI read ID each) are at most this many.
+  localparam int unsigned MAX_LD_SLOTS = 8;
+  // AXI response codes.
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam logic [1:0] RESP_DECERR = 2'b11;
+  localparam logic [1:0] BURST_INCR = 2'b01;
+
+  // Load slots of a configuration: one per read ID, bounded by the read
+  // burst limit and by a landing-buffer region of at least one whole register
+  // group (LMUL 8), so that an aligned load never waits for its own data to
+  // drain before its last burst can be requested.
+  function automatic int unsigned nld_slots(ogv_pkg::cfg_t c);
+    int unsigned n;
+    n = c.ldb_depth / (ogv_pkg::MAX_LMUL * ogv_pkg::bpr(c));
+    if (n > c.nrd_out) n = c.nrd_out;
+    if (n > MAX_LD_SLOTS) n = MAX_LD_SLOTS;
+    if (n < 1) n = 1;
+    return n;
+  endfunction
+
+  // Store-table entries: queued stores plus committed stores awaiting B.
+  function automatic int unsigned nst_entries(ogv_pkg::cfg_t c);
+    return 2 * c.uq_depth;
+  endfunction
+
+  // Byte length of a unit-stride access of vl elements of width sew.
+  function automatic logic [LEN_W-1:0] acc_len(logic [ogv_pkg::VL_W-1:0] vl, ogv_pkg::sew_e sew);
+    logic [LEN_W-1:0] v;
+    v = LEN_W'(vl);
+    case (sew)
+      ogv_pkg::SEW_16: return v << 1;
+      ogv_pkg::SEW_32: return v << 2;
+      ogv_pkg::SEW_64: return v << 3;
+      default:         return v;
+    endcase
+  endfunction
+
+  // log2 of the element size in bytes.
+  function automatic logic [1:0] esz_log2(ogv_pkg::sew_e sew);
+    case (sew)
+      ogv_pkg::SEW_16: return 2'd1;
+      ogv_pkg::SEW_32: return 2'd2;
+      ogv_pkg::SEW_64: return 2'd3;
+      default:         return 2'd0;
+    endcase
+  endfunction
+
+  // Misalignment of a strided access: the lowest element whose address is
+  // not a multiple of the element size (base, else element 1 when VL > 1).
+  function automatic logic misaligned(logic [ogv_pkg::AXI_ADDR_W-1:0] base,
+                                      logic [ogv_pkg::AXI_ADDR_W-1:0] stride,
+                                      logic [ogv_pkg::VL_W-1:0] vl, ogv_pkg::sew_e sew);
+    logic [2:0] m;
+    m = 3'((4'd1 << esz_log2(sew)) - 4'd1);
+    return ((base[2:0] & m) != '0) || ((vl > 1) && ((stride[2:0] & m) != '0));
+  endfunction
+
+  // Element index of the element holding group byte gbyte.
+  function automatic logic [ogv_pkg::ELEM_IDX_W-1:0] elem_of(logic [LEN_W-1:0] gbyte,
+                                                             ogv_pkg::sew_e sew);
+    logic [LEN_W-1:0] e;
+    case (sew)
+      ogv_pkg::SEW_16: e = gbyte >> 1;
+      ogv_pkg::SEW_32: e = gbyte >> 2;
+      ogv_pkg::SEW_64: e = gbyte >> 3;
+      default:         e = gbyte;
+    endcase
+    return ogv_pkg::ELEM_IDX_W'(e);
+  endfunction
+
+  // Access descriptor of a load slot or store-table entry.
+  typedef struct packed {
+    ogv_pkg::tag_t                  tag;
+    logic [ogv_pkg::HOST_TAG_W-1:0] host_tag;
+    logic [ogv_pkg::SEQ_W-1:0]      seq;
+    logic [ogv_pkg::VREG_W-1:0]     vd;
+    logic [ogv_pkg::AXI_ADDR_W-1:0] addr;      // first byte
+    logic [LEN_W-1:0]               len;       // bytes
+    ogv_pkg::sew_e                  sew;
+    logic [BCNT_W-1:0]              beats;     // register beats of the group touched
+    logic [BCNT_W-1:0]              nbus;      // bus beats touched (strided: elements)
+    logic                           strided;   // one element per single-beat burst
+    logic [ogv_pkg::AXI_ADDR_W-1:0] stride;    // byte stride (low address bits)
+    ogv_pkg::grp_par_t              par;       // par_vd of the uop
+  } acc_desc_t;
+
+endpackage

@@ -1,0 +1,126 @@
+// ogv_lsu_st_chk: bound checker of ogv_lsu_st_axi (AW/W/B side of the LSU).
+// Function : concurrent assertions: AW and W valid held until ready with a
+//            stable payload, AW bursts of at most 8 beats aligned to the bus
+//            width and not crossing 4 KB, WLAST exactly on the last beat of
+//            each burst (lengths kept in AW order), at most nwr_out write
+//            bursts outstanding, B only when a burst is outstanding, bus-error
+//            report held until ready with a stable payload.
+// Latency  : none (checker).
+// Handshake: none.
+module ogv_lsu_st_chk #(
+    parameter  ogv_pkg::cfg_t CFG = ogv_pkg::CFG_EDGE,
+    localparam int unsigned   SW  = ogv_pkg::axi_strb_w(CFG),
+    localparam int unsigned   BW  = ogv_pkg::axi_data_w(CFG)
+) (
+    input logic                                       clk,
+    input logic                                       rst_ni,
+    input logic                                       awvalid_o,
+    input logic                                       awready_i,
+    input logic             [ogv_pkg::AXI_ADDR_W-1:0] awaddr_o,
+    input logic             [                    7:0] awlen_o,
+    input logic                                       wvalid_o,
+    input logic                                       wready_i,
+    input logic             [                 BW-1:0] wdata_o,
+    input logic             [                 SW-1:0] wstrb_o,
+    input logic                                       wlast_o,
+    input logic                                       bvalid_i,
+    input logic                                       berr_valid_o,
+    input logic                                       berr_ready_i,
+    input ogv_pkg::buserr_t                           berr_o
+);
+
+  localparam int unsigned OFF_W = $clog2(SW);
+  localparam int unsigned NQ = CFG.nwr_out + 2;  // AW lengths not yet matched by W
+  localparam int unsigned QW = $clog2(NQ);
+  localparam int unsigned CNT_W = $clog2(CFG.nwr_out + 2);
+
+  logic [CNT_W-1:0] outst_q;
+  logic [      7:0] len_q   [NQ];
+  logic [   QW-1:0] wr_q;
+  logic [   QW-1:0] rd_q;
+  logic [     QW:0] cnt_q;
+  logic [      7:0] wbeat_q;
+  logic             aw_hs;
+  logic             w_hs;
+
+  assign aw_hs = awvalid_o && awready_i;
+  assign w_hs  = wvalid_o && wready_i;
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) begin
+      outst_q <= '0;
+      wr_q    <= '0;
+      rd_q    <= '0;
+      cnt_q   <= '0;
+      wbeat_q <= '0;
+    end else begin
+      outst_q <= outst_q + CNT_W'(aw_hs) - CNT_W'(bvalid_i);
+      if (aw_hs) begin
+        len_q[wr_q] <= awlen_o;
+        wr_q        <= (wr_q == QW'(NQ - 1)) ? '0 : wr_q + 1'b1;
+      end
+      if (w_hs && wlast_o) rd_q <= (rd_q == QW'(NQ - 1)) ? '0 : rd_q + 1'b1;
+      cnt_q <= cnt_q + (QW + 1)'(aw_hs) - (QW + 1)'(w_hs && wlast_o);
+      if (w_hs) wbeat_q <= wlast_o ? '0 : wbeat_q + 1'b1;
+    end
+  end
+
+  a_aw_hold :
+  assert property (@(posedge clk) disable iff (!rst_ni) awvalid_o && !awready_i |=> awvalid_o)
+  else $error("AW valid dropped before ready");
+
+  a_aw_stable :
+  assert property (@(posedge clk) disable iff (!rst_ni) awvalid_o && !awready_i |=> $stable(
+      {awaddr_o, awlen_o}
+  ))
+  else $error("AW payload changed while stalled");
+
+  a_aw_len :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      awvalid_o |-> awlen_o < 8'(ogv_pkg::AXI_MAX_BURST))
+  else $error("AW burst longer than 8 beats");
+
+  a_aw_align :
+  assert property (@(posedge clk) disable iff (!rst_ni) awvalid_o |-> awaddr_o[OFF_W-1:0] == '0)
+  else $error("AW address not aligned to the bus width");
+
+  a_aw_4k :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      awvalid_o |-> (13'(awaddr_o[11:0]) + ((13'(awlen_o) + 13'd1) << OFF_W)) <= 13'd4096)
+  else $error("AW burst crosses 4 KB");
+
+  a_w_hold :
+  assert property (@(posedge clk) disable iff (!rst_ni) wvalid_o && !wready_i |=> wvalid_o)
+  else $error("W valid dropped before ready");
+
+  a_w_stable :
+  assert property (@(posedge clk) disable iff (!rst_ni) wvalid_o && !wready_i |=> $stable(
+      {wdata_o, wstrb_o, wlast_o}
+  ))
+  else $error("W payload changed while stalled");
+
+  a_w_after_aw :
+  assert property (@(posedge clk) disable iff (!rst_ni) wvalid_o |-> cnt_q != '0)
+  else $error("W beat before its AW was accepted");
+
+  a_wlast :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      wvalid_o && cnt_q != '0 |-> wlast_o == (wbeat_q == len_q[rd_q]))
+  else $error("WLAST not on the last beat of the burst");
+
+  a_wr_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_ni) outst_q <= CNT_W'(CFG.nwr_out))
+  else $error("more than nwr_out write bursts outstanding");
+
+  a_b_expected :
+  assert property (@(posedge clk) disable iff (!rst_ni) bvalid_i |-> outst_q != '0)
+  else $error("B response with no write burst outstanding");
+
+  a_berr_hold :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      berr_valid_o && !berr_ready_i |=> berr_valid_o && $stable(
+      berr_o
+  ))
+  else $error("bus-error report dropped or changed before ready");
+
+endmodule

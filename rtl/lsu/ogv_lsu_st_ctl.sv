@@ -1,0 +1,369 @@
+// ogv_lsu_st_ctl: store control of the load-store unit.
+// Function : store table (the store instruction queue, 2 x uq_depth entries
+//            in program order, each held until its last B response), commit
+//            tracking (a store whose tag commits is released to AXI), flush of
+//            uncommitted stores, store-data reader (one register beat per
+//            cycle as soon as the scoreboard says it is written, a read event
+//            per beat), store buffer (stb_depth beats, ogv_ram_1wnr, circular),
+//            completion report (all data in, or MCHECK on an uncorrectable
+//            store-data word), byte ranges of held stores for load ordering.
+// Latency  : store data enters the buffer the cycle after the VRF read grant;
+//            the completion is reported the cycle after the last beat enters.
+// Handshake: uop valid/ready; st_rd req held with its slot until gnt (a flush
+//            withdraws it); read events and completions valid-only.
+module ogv_lsu_st_ctl #(
+    parameter  ogv_pkg::cfg_t CFG = ogv_pkg::CFG_EDGE,
+    localparam int unsigned   NST = ogv_lsu_pkg::nst_entries(CFG),
+    localparam int unsigned   NTW = $clog2(NST),
+    localparam int unsigned   BW  = ogv_pkg::axi_data_w(CFG),
+    localparam int unsigned   NS  = ogv_pkg::nslot(CFG),
+    localparam int unsigned   NL  = CFG.nlanes,
+    localparam int unsigned   SBW = $clog2(CFG.stb_depth)
+) (
+    // clock and reset
+    input  logic                                                       clk,
+    input  logic                                                       rst_ni,
+    // commit broadcast
+    input  logic                                                       flush_i,
+    input  logic                                                       commit_valid_i,
+    input  ogv_pkg::tag_t                                              commit_tag_i,
+    output logic                                                       wr_idle_o,
+    // store instruction queue input (issue)
+    input  logic                                                       uop_valid_i,
+    output logic                                                       uop_ready_o,
+    input  ogv_pkg::uop_t                                              uop_i,
+    // scoreboard view and read events
+    input  logic                   [ NS-1:0][                     1:0] sb_written_i,
+    output logic                                                       evt_valid_o,
+    output ogv_pkg::slot_t                                             evt_slot_o,
+    output logic                                                       evt_par_o,
+    // store-data read port (shared VRF port)
+    output logic                                                       rd_req_o,
+    output ogv_pkg::slot_t                                             rd_slot_o,
+    input  logic                                                       rd_gnt_i,
+    input  logic                   [ BW-1:0]                           rd_rdata_i,
+    input  logic                   [ NL-1:0]                           rd_ue_i,
+    // completion report
+    output logic                                                       cpl_valid_o,
+    output ogv_pkg::cpl_t                                              cpl_o,
+    // store table view (load ordering, AXI side)
+    output logic                   [NST-1:0]                           st_live_o,
+    output logic                   [NST-1:0]                           st_cmt_o,
+    output ogv_pkg::tag_t          [NST-1:0]                           st_tag_o,
+    output logic                   [NST-1:0][ogv_lsu_pkg::XADDR_W-1:0] st_lo_o,
+    output logic                   [NST-1:0][ogv_lsu_pkg::XADDR_W-1:0] st_hi_o,
+    output ogv_lsu_pkg::acc_desc_t [NST-1:0]                           desc_o,
+    output logic                   [  NTW:0]                           cm_ptr_o,
+    input  logic                   [  NTW:0]                           aw_ptr_i,
+    input  logic                   [  NTW:0]                           w_ptr_i,
+    input  logic                                                       bdone_i,
+    input  logic                   [NTW-1:0]                           bdone_idx_i,
+    // store buffer read port (AXI side)
+    input  logic                                                       sb_re_i,
+    input  logic                   [SBW-1:0]                           sb_raddr_i,
+    output logic                   [ BW-1:0]                           sb_rdata_o,
+    input  logic                   [  SBW:0]                           sb_rptr_i
+);
+
+  import ogv_lsu_pkg::*;
+
+  localparam int unsigned BB = ogv_pkg::axi_strb_w(CFG);
+  localparam int unsigned OFF_W = $clog2(BB);
+  localparam int unsigned BPR = ogv_pkg::bpr(CFG);
+  localparam logic [SBW:0] STB_CNT = (SBW + 1)'(CFG.stb_depth);
+
+  if ((NST & (NST - 1)) != 0 || NST < 2 || (CFG.stb_depth & (CFG.stb_depth - 1)) != 0) begin : g_chk
+    $fatal(1, "ogv_lsu_st_ctl: store-table and store-buffer depths must be powers of two");
+  end
+
+  // ---------------------------------------------------------------------------
+  // Store table
+  // ---------------------------------------------------------------------------
+  acc_desc_t [  NST-1:0] desc_q;
+  logic      [  NST-1:0] valid_q;
+  logic      [  NST-1:0] cmt_q;
+  logic      [  NST-1:0] bdone_q;  // every B received (or nothing to write)
+  logic      [  NST-1:0] unsup_q;  // access type not built: completes illegal
+  logic      [  NST-1:0] mis_q;  // misaligned strided element: completes as a trap
+  logic      [  NST-1:0] mis_e1_q;  // the misaligned element is element 1 (else 0)
+  logic      [  NST-1:0] ue_q;  // uncorrectable error on its data
+  logic      [    NTW:0] head_q;
+  logic      [    NTW:0] tail_q;
+  logic      [    NTW:0] cm_q;  // oldest uncommitted entry
+  logic      [    NTW:0] rd_q;  // entry whose data is being read
+  logic      [    NTW:0] cm_d;
+  logic                  full;
+  logic                  alloc;
+  logic                  commit_hit;
+  logic                  head_free;
+  logic      [  NTW-1:0] head_e;
+  logic      [  NTW-1:0] tail_e;
+  logic      [  NTW-1:0] cm_e;
+  acc_desc_t             new_desc;
+  logic      [OFF_W-1:0] new_off;
+
+  assign head_e      = head_q[NTW-1:0];
+  assign tail_e      = tail_q[NTW-1:0];
+  assign cm_e        = cm_q[NTW-1:0];
+  assign full        = (tail_q[NTW] != head_q[NTW]) && (tail_e == head_e);
+  assign alloc       = uop_valid_i && !full && !flush_i;
+  assign uop_ready_o = !full;
+
+  always_comb begin
+    new_desc          = '0;
+    new_desc.tag      = uop_i.tag;
+    new_desc.host_tag = uop_i.host_tag;
+    new_desc.seq      = uop_i.seq;
+    new_desc.vd       = uop_i.vd;
+    new_desc.addr     = uop_i.addr[ogv_pkg::AXI_ADDR_W-1:0];
+    new_desc.len      = acc_len(uop_i.vl, uop_i.sew);
+    new_desc.sew      = uop_i.sew;
+    new_desc.beats    = BCNT_W'(uop_i.src_beats);
+    new_desc.par      = uop_i.par_vd;
+    new_desc.strided  = (uop_i.funct == ogv_pkg::CMD_FUNCT_W'(ogv_pkg::LS_STRIDED));
+    new_desc.stride   = uop_i.stride[ogv_pkg::AXI_ADDR_W-1:0];
+    new_off           = uop_i.addr[OFF_W-1:0];
+    if (new_desc.strided) begin
+      new_desc.nbus = BCNT_W'(uop_i.vl);
+    end else if (new_desc.len == '0) begin
+      new_desc.nbus = '0;
+    end else begin
+      new_desc.nbus = BCNT_W'(((LEN_W + 1)'(new_off) + (LEN_W + 1)'(new_desc.len) - 1'b1)
+                              >> OFF_W) + 1'b1;
+    end
+  end
+
+  // A store commits in program order: only the oldest uncommitted entry can
+  // match. A faulted store never commits (its trap flushes it).
+  assign commit_hit = commit_valid_i && (cm_q != tail_q) && (desc_q[cm_e].tag == commit_tag_i) &&
+                      !ue_q[cm_e] && !unsup_q[cm_e] && !mis_q[cm_e];
+  assign cm_d = commit_hit ? cm_q + 1'b1 : cm_q;
+  // The head leaves when all its B responses are in and both AXI-side
+  // pointers have passed it.
+  assign head_free  = valid_q[head_e] && bdone_q[head_e] && (head_q != aw_ptr_i) &&
+                      (head_q != w_ptr_i);
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) begin
+      head_q <= '0;
+      tail_q <= '0;
+      cm_q   <= '0;
+    end else begin
+      if (head_free) head_q <= head_q + 1'b1;
+      cm_q <= cm_d;
+      if (flush_i) tail_q <= cm_d;
+      else if (alloc) tail_q <= tail_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+      cmt_q   <= '0;
+      bdone_q <= '0;
+      unsup_q <= '0;
+      mis_q   <= '0;
+    end else begin
+      for (int e = 0; e < NST; e++) begin
+        if (alloc && tail_e == NTW'(e)) begin
+          valid_q[e] <= 1'b1;
+          cmt_q[e] <= 1'b0;
+          bdone_q[e] <= 1'b0;
+          unsup_q[e] <= (uop_i.funct != ogv_pkg::CMD_FUNCT_W'(ogv_pkg::LS_UNIT)) &&
+                        !new_desc.strided;
+          mis_q[e] <= new_desc.strided && (new_desc.len != '0) && misaligned(
+              new_desc.addr, new_desc.stride, uop_i.vl, uop_i.sew
+          );
+        end else begin
+          if (commit_hit && cm_e == NTW'(e)) begin
+            cmt_q[e] <= 1'b1;
+            if (desc_q[e].nbus == '0) bdone_q[e] <= 1'b1;
+          end
+          if (bdone_i && bdone_idx_i == NTW'(e)) bdone_q[e] <= 1'b1;
+          if (head_free && head_e == NTW'(e)) begin
+            valid_q[e] <= 1'b0;
+            cmt_q[e]   <= 1'b0;
+          end
+          if (flush_i && !cmt_q[e] && !(commit_hit && cm_e == NTW'(e))) valid_q[e] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alloc) desc_q[tail_e] <= new_desc;
+    if (alloc) begin
+      mis_e1_q[tail_e] <= (new_desc.addr[2:0] & 3'((4'd1 << esz_log2(uop_i.sew)) - 4'd1)) == '0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Store-data reader
+  // ---------------------------------------------------------------------------
+  logic      [   NTW-1:0] rd_e;
+  acc_desc_t              rdsc;
+  logic                   rd_active;
+  logic                   rd_imm;
+  logic      [BCNT_W-1:0] rj_q;
+  logic                   rd_par;
+  logic                   rd_last;
+  logic      [     SBW:0] res_q;  // store-buffer entries reserved (granted reads)
+  logic      [     SBW:0] wptr_q;  // next store-buffer entry written
+  logic      [     SBW:0] cwptr_q;  // end of the data of committed stores
+  logic      [     SBW:0] cwptr_d;
+  logic                   space;
+  logic                   rd_take;
+  logic                   imm_cpl;
+  logic                   dv_q;  // store data arrives this cycle
+  logic      [   NTW-1:0] dv_e_q;
+  logic                   dv_last_q;
+  logic                   d_cpl;
+  logic                   ue_now;
+
+  assign rd_e        = rd_q[NTW-1:0];
+  assign rdsc        = desc_q[rd_e];
+  assign rd_active   = (rd_q != tail_q) && !flush_i;
+  assign rd_imm      = unsup_q[rd_e] || mis_q[rd_e] || (rdsc.beats == '0);
+  assign rd_slot_o   = ogv_pkg::slot_t'(rdsc.vd) * ogv_pkg::slot_t'(BPR) + ogv_pkg::slot_t'(rj_q);
+  assign rd_par      = rdsc.par[rj_q[GBEAT_W-1:0]];
+  assign rd_last     = (rj_q == rdsc.beats - 1'b1);
+  assign space       = (res_q - sb_rptr_i) < STB_CNT;
+  assign rd_req_o    = rd_active && !rd_imm && sb_written_i[rd_slot_o][rd_par] && space;
+  assign rd_take     = rd_req_o && rd_gnt_i;
+  assign d_cpl       = dv_q && dv_last_q;
+  assign imm_cpl     = rd_active && rd_imm && !d_cpl;
+
+  assign evt_valid_o = rd_take;
+  assign evt_slot_o  = rd_slot_o;
+  assign evt_par_o   = rd_par;
+
+  assign cwptr_d     = commit_hit ? cwptr_q + (SBW + 1)'(desc_q[cm_e].beats) : cwptr_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) begin
+      rd_q    <= '0;
+      rj_q    <= '0;
+      res_q   <= '0;
+      wptr_q  <= '0;
+      cwptr_q <= '0;
+      dv_q    <= 1'b0;
+    end else begin
+      cwptr_q <= cwptr_d;
+      if (flush_i) begin
+        rd_q   <= cm_d;
+        rj_q   <= '0;
+        res_q  <= cwptr_d;
+        wptr_q <= cwptr_d;
+        dv_q   <= 1'b0;
+      end else begin
+        dv_q <= rd_take;
+        if (rd_take) begin
+          res_q <= res_q + 1'b1;
+          rj_q  <= rd_last ? '0 : rj_q + 1'b1;
+          if (rd_last) rd_q <= rd_q + 1'b1;
+        end else if (imm_cpl) begin
+          rd_q <= rd_q + 1'b1;
+        end
+        if (dv_q) wptr_q <= wptr_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rd_take) begin
+      dv_e_q    <= rd_e;
+      dv_last_q <= rd_last;
+    end
+  end
+
+  // Any uncorrectable lane word of the store data makes the store MCHECK.
+  assign ue_now = dv_q && (rd_ue_i != '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) begin
+      ue_q <= '0;
+    end else begin
+      for (int e = 0; e < NST; e++) begin
+        if (alloc && tail_e == NTW'(e)) ue_q[e] <= 1'b0;
+        else if (ue_now && dv_e_q == NTW'(e)) ue_q[e] <= 1'b1;
+      end
+    end
+  end
+
+  ogv_ram_1wnr #(
+      .WIDTH      (BW),
+      .DEPTH      (CFG.stb_depth),
+      .NREAD      (1),
+      .FORCE_MACRO(CFG.force_macro != 0)
+  ) u_sbuf (
+      .clk    (clk),
+      .we_i   (dv_q && !flush_i),
+      .waddr_i(wptr_q[SBW-1:0]),
+      .wdata_i(rd_rdata_i),
+      .re_i   (sb_re_i),
+      .raddr_i(sb_raddr_i),
+      .rdata_o(sb_rdata_o)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Completion report (registered); data completion has priority
+  // ---------------------------------------------------------------------------
+  logic          cpl_valid_q;
+  ogv_pkg::cpl_t cpl_q;
+  ogv_pkg::cpl_t cpl_d;
+
+  always_comb begin
+    cpl_d = '0;
+    if (d_cpl) begin
+      cpl_d.tag = desc_q[dv_e_q].tag;
+      if (ue_q[dv_e_q] || ue_now) begin
+        cpl_d.mcheck = 1'b1;
+        cpl_d.cause  = ogv_pkg::CAUSE_ECC_UE;
+      end
+    end else begin
+      cpl_d.tag = rdsc.tag;
+      if (unsup_q[rd_e]) begin
+        cpl_d.trap  = 1'b1;
+        cpl_d.cause = ogv_pkg::CAUSE_ILLEGAL;
+      end else if (mis_q[rd_e]) begin
+        cpl_d.trap  = 1'b1;
+        cpl_d.cause = ogv_pkg::CAUSE_MISALIGNED;
+        cpl_d.elem  = ogv_pkg::ELEM_IDX_W'(mis_e1_q[rd_e]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) begin
+      cpl_valid_q <= 1'b0;
+    end else begin
+      cpl_valid_q <= !flush_i && (d_cpl || imm_cpl);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (d_cpl || imm_cpl) cpl_q <= cpl_d;
+  end
+
+  assign cpl_valid_o = cpl_valid_q;
+  assign cpl_o       = cpl_q;
+
+  // ---------------------------------------------------------------------------
+  // Views
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    for (int e = 0; e < NST; e++) begin
+      st_live_o[e] = valid_q[e] && !bdone_q[e];
+      st_tag_o[e]  = desc_q[e].tag;
+      // A strided store is treated as covering all of memory.
+      st_lo_o[e]   = desc_q[e].strided ? '0 : XADDR_W'(desc_q[e].addr);
+      st_hi_o[e]   = desc_q[e].strided ? '1 : XADDR_W'(desc_q[e].addr) + XADDR_W'(desc_q[e].len);
+    end
+  end
+
+  assign st_cmt_o  = cmt_q;
+  assign desc_o    = desc_q;
+  assign cm_ptr_o  = cm_q;
+  assign wr_idle_o = (head_q == cm_q);
+
+endmodule

@@ -1,0 +1,270 @@
+Test plan
+=========
+
+This chapter describes how the top level ``ogv_top`` is verified: the
+reference model, the verification environment, the protocol checkers, the
+top-level tests with the features they cover, the cover points, how expected
+values are produced and which seeds are run. Unit test benches are described
+in their units' chapters.
+
+Reference model
+---------------
+
+``dv/model`` is one transaction-level model of the block, written from the
+programming model chapter of the specification and not from the RTL.
+
+- It is instruction-accurate, not cycle-accurate. ``OgvModel.execute()`` takes
+  one command frame (command word and scalar beats) in program order and
+  returns the expected in-order response (``None`` for a suppressed OK) and
+  any asynchronous BUS_ERROR responses, and updates the architectural state.
+- State: the VRF (32 x VLEN bits, zero after reset), VL, SEW, LMUL (reset 0,
+  32, 1), the dynamic rounding mode (reset RNE), the trap enables, the accrued
+  flags, the trapped state and the sequence counter. Memory is the test's
+  byte-addressed image (``MemImage``), updated by stores, with the test's
+  read and write error maps (bus-beat-aligned addresses that answer SLVERR
+  or DECERR) and the set of bytes whose contents the specification leaves
+  unspecified (bytes written by a store whose write response failed).
+- Commands: every command of the programming model. Configuration (SETVL,
+  SETRM, SETTRAP, CLRTRAP, FENCE, GETFLAGS, CLRFLAGS); the FMA class (all 12
+  functions, vector-vector and vector-scalar, FP64, FP32, FP16, BF16,
+  widening FP16/BF16 to FP32); DIV (DIV, RDIV, SQRT); MISC (MIN, MAX, sign
+  injection, compares, CLASS, moves, MVFS, conversions among the FP formats
+  and to and from int32, uint32, int64, uint64 with saturation); LOAD and
+  STORE (unit stride, strided, indexed) with misaligned-element, MPU and
+  read-error faults; every legality rule; FP traps (lowest trapping element,
+  cause FP, the instruction's flags); FLUSHED until CLRTRAP; accrued flags of
+  committed OK commands only.
+- Units present: the model takes the set of units of the build under test
+  (``OGV_UNITS``, default ``FMA,LOAD,STORE``) and the load/store functions of
+  the build (``OGV_LS_FUNCTS``, default unit stride only). Commands of an
+  absent unit are predicted ILLEGAL, as the specification's legality rules
+  require.
+- A trapping instruction (FP trap, access fault, ILLEGAL) changes no
+  architectural state: its destination and memory are unchanged, as after
+  the history-buffer restore the specification describes.
+
+Arithmetic
+~~~~~~~~~~
+
+- FP64, FP32 and FP16 results and flags come from softfloatpy (Berkeley
+  SoftFloat, RISC-V specialization), with the rounding mode set per element
+  (RNE = NEAR_EVEN, RTZ = MIN_MAG, RDN = MIN, RUP = MAX, RMM = NEAR_MAX_MAG),
+  the flags cleared before and read after each operation, and tininess set
+  explicitly to after rounding (the package default was checked to be the
+  same). Every NaN result is replaced by the canonical quiet NaN of its
+  format, as the NaN policy requires.
+- FMA functions map onto one fused multiply-add with negated operands
+  (for example NMACC = ``(-a) x b + (-d)``), so each element is rounded once.
+- BF16 results come from an exact path with ``fractions.Fraction``: the exact
+  result, one rounding to the format in the instruction's mode, tininess after
+  rounding, IEEE 754 rules for the sign of exact zeros. Where the mode is RNE
+  and the exact result is a float64 value, the result is cross-checked
+  against ml-dtypes (float64 to bfloat16 conversion, one rounding); a
+  disagreement stops the test as a model defect.
+- The same exact path is checked against softfloatpy for FP32 and FP16 (fused
+  multiply-add, add, multiply, divide, square root, all modes, special values
+  and subnormals) by the model self-test ``dv/model/test_model.py``.
+- Widening operations convert the 16-bit operands exactly to FP32 and round
+  once with the FP32 operation (``f32_mul_add`` of the converted values).
+- Conversions to integers use the exact path (round in the instruction's
+  mode, saturate, NV on NaN and overflow, NX on an inexact in-range result);
+  conversions between FP64, FP32 and FP16 and from integers use softfloatpy;
+  conversions to BF16 use the exact path (no double rounding).
+
+Interpretations
+~~~~~~~~~~~~~~~
+
+Where the programming model leaves a choice open, the model takes the one
+below; a test that depends on it says so.
+
+- The FLAGS of a TRAP response with cause FP are the OR of the flags of all
+  active elements of the instruction, not only of the trapping element.
+- DTYPE and STYPE are not checked outside MISC CVT; FMT is not checked for
+  loads and stores (the tests always set FMT to the format of SEW). For CVT,
+  the width of STYPE must equal SEW; integer to integer is illegal.
+- MISC MVVF always takes one scalar beat; its VSCALAR bit is ignored.
+- A command while trapped completes FLUSHED unless it is a legal CLRTRAP; a
+  CLRTRAP with reserved bits set is FLUSHED.
+- A store that has several failing write bursts produces one BUS_ERROR
+  response, with the cause of the failing beat at the lowest address (the
+  tests place one failing beat per store).
+- Strided and indexed addresses wrap at 32 bits.
+
+Verification environment
+------------------------
+
+``dv/env`` is a pyuvm environment on cocotb, one class per file.
+
+================== ===========================================================
+Component          Function
+================== ===========================================================
+OgvCmdDriver       cocotbext-axi AxiStreamSource on ``s_cmd`` (64-bit beats,
+                   TLAST on the last beat of a frame), random gaps; publishes
+                   each frame in program order to the scoreboard
+OgvFrameSeq        sequence of command frames built with ``dv/model/encode.py``
+OgvRspMonitor      AxiStreamSink on ``m_rsp`` under random back-pressure;
+                   decodes every 128-bit response; TLAST must be high on every
+                   beat
+OgvMemAgent        testbench memory on ``m_axi``: OgvAxiRamRead and
+                   OgvAxiRamWrite (the package's AxiRamRead/AxiRamWrite
+                   extended) over one memory image, random back-pressure on
+                   AR, R, AW, W and B, pipelined read latency (fixed plus a
+                   random jitter per burst, bursts overlapping), SLVERR or
+                   DECERR on chosen read beats and write bursts
+OgvRegAgent        AxiLiteMaster on ``s_axil`` in the ``pclk`` domain
+OgvProbe           samples the handshakes every core cycle: cycle stamps for
+                   the performance checks, s_cmd stall cycles, last cycle of
+                   progress for the hang watchdog
+OgvScoreboard      runs the model on every frame; compares every response
+                   with the expected one in order; BUS_ERROR responses are
+                   matched apart and must follow their store's own response;
+                   compares the memory image after the test except bytes the
+                   specification leaves unspecified
+OgvBaseTest        clocks (``clk`` 2.5 ns, ``pclk`` 10 ns), reset, random fill
+                   of the whole memory image, the hang watchdog, the
+                   end-of-test VRF dump (CLRTRAP, SETVL e64 m8, four stores of
+                   eight registers, FENCE) and the final checks
+================== ===========================================================
+
+A mismatch, a missing or unexpected response, a memory difference, a protocol
+error seen by the memory models or a missed performance target fails the
+test. The hang watchdog fails a test when no handshake has happened for
+20,000 core cycles while work is outstanding, or after 2,000,000 cycles.
+
+Protocol checkers
+-----------------
+
+``dv/assert`` holds SystemVerilog checker modules with concurrent assertions
+(``disable iff`` reset), bound to the ports of ``ogv_top`` by
+``dv/assert/top_bind.sv`` and compiled into every top-level simulation with
+assertions enabled:
+
+- ``ogv_axis_chk`` on ``s_cmd`` and ``m_rsp``: TVALID known, held until
+  TREADY, payload stable and known while stalled; TLAST on every ``m_rsp``
+  beat.
+- ``ogv_axi4_chk`` on ``m_axi``: per channel VALID held and payload stable
+  while stalled; bursts INCR, at most 8 beats, size within the bus, no 4 KB
+  crossing; WLAST on the last W beat of each burst; outstanding reads and
+  writes within the configuration's limits (16/8 or 4/2); R and B IDs with a
+  request outstanding; R and B always accepted.
+- ``ogv_axil_chk`` on ``s_axil`` (``pclk``): VALID held and payload stable on
+  all five channels, subordinate outputs known.
+
+Top-level tests
+---------------
+
+``dv/tests/top`` holds one test per file; ``run.py`` builds ``ogv_top`` with
+Verilator for both configurations (``-GCONFIG=0`` and ``1``, build folders
+``build/dv/cfg0`` and ``build/dv/cfg1``) and runs each test in a simulator
+process of its own.
+
+======================== =====================================================
+Test                     Features
+======================== =====================================================
+test_smoke               configuration commands, SUPP, IRQ flag, host tags,
+                         sequence numbers, load/store round trip
+test_setvl               SETVL with AVL 0, 1, VLMAX - 1, VLMAX, VLMAX + 1,
+                         65535 for every SEW and LMUL; granted VL used by the
+                         next access
+test_fma_fp64            FP64: 12 functions x 5 static modes and the dynamic
+                         mode x vector-vector and vector-scalar, special values
+                         and subnormals
+test_fma_fp32            the same in FP32 (paired elements; special values in
+                         either half of a lane word)
+test_fma_vl_lmul         LMUL 1, 2, 4, 8, random VL including 0 and partial
+                         beats, tail-undisturbed elements
+test_fma_fp16_bf16       FP16 and BF16, all functions and modes
+test_fma_widen           widening FP16/BF16 to FP32, LMUL 1, 2, 4
+test_ldst_unit           unit-stride loads and stores: SEW 16/32/64, LMUL
+                         1..8, unaligned bases, 4 KB crossings, accesses
+                         inside one bus beat, back-pressure, read latency
+test_ldst_fma_chain      load-FMA-store strips back to back (chaining, RAW, WAR,
+                         WAW on reused groups)
+test_trap_fp             enabled FP traps (OF, NV, NX, UF), lowest element,
+                         younger work FLUSHED including a chained store of
+                         the trapping destination, CLRTRAP, accrued flags,
+                         destination restored
+test_load_buserr         SLVERR and DECERR on load beats, lowest element of the
+                         failing beat, lower element wins, FLUSHED, destination
+                         restored
+test_store_buserr        write-response errors after commit: BUS_ERROR after the
+                         store's response, later commands unaffected
+test_illegal             every legality rule, malformed frames (early and late
+                         TLAST), commands of absent units, trapped state
+test_rsp_backpressure    ``m_rsp`` TREADY low 90% of cycles: no loss, no
+                         reordering, ``s_cmd`` back-pressure follows
+test_reset_traffic       reset asserted with loads, FMAs and stores in flight;
+                         reset state and a checked sequence afterwards
+test_random_mix          random mix of every command of the build, random
+                         back-pressure (``OGV_ITER`` commands)
+test_regs_id             REG_ID and REG_VERSION through AXI4-Lite
+test_perf_fma_kernel     FP32 FMA kernel, eight accumulators, 1,000
+                         instructions: FMAs per cycle, target >= 15
+test_perf_fma_latency    chains of dependent single-beat MACCs, FP32 and FP64:
+                         cycles per link (slope of 20- and 60-link chains),
+                         targets <= 6 and <= 7
+test_perf_axpy           unit-stride FP32 axpy, LMUL 8 strips, 100-cycle read
+                         latency: R beats / cycles from the first AR to the
+                         last R beat, target >= 85%
+======================== =====================================================
+
+The performance targets are the specification's figures for the main
+configuration; in the safety-monitor configuration the figures are printed
+and not checked. A missed target fails the test.
+
+Every test also ends with the VRF dump, so every register is compared with the
+model through memory.
+
+Cover points
+------------
+
+To be measured once the coverage target runs (not measured yet):
+
+- every FMA function x format x rounding mode x form (vector-vector,
+  vector-scalar), and widening x function x format;
+- result classes per format: zero, subnormal, normal, infinity, NaN; each flag
+  raised; tininess cases (tiny and exact, tiny and inexact, rounding up to the
+  smallest normal);
+- LMUL x SEW x VL class (0, one element, partial beat, full);
+- unit-stride base offset within a bus beat x access length class; 4 KB
+  crossing; access within one beat;
+- trap causes (FP per flag, LOAD_SLVERR, LOAD_DECERR, ILLEGAL per rule) and
+  the trapping element's position (first, middle, last);
+- BUS_ERROR with SLVERR and DECERR; FENCE with write responses outstanding;
+- outstanding AXI reads at the configuration's limit; outstanding writes at
+  the limit (checker cover properties ``c_rd_full``, ``c_wr_full``);
+- s_cmd stalled by a full command queue; m_rsp stalled with responses queued
+  (``c_stall``);
+- reset asserted with reads, writes and responses outstanding.
+
+Seeds and runs
+--------------
+
+Seeds are fixed and named in ``run.py``: ``--quick`` (the default, used in
+CI) runs every test once per configuration, seed 11 in the main and 12 in the
+safety-monitor configuration; ``--long`` adds seeds 21, 31, 41 (main) and 22,
+32, 42 (safety-monitor) for the random tests and raises ``test_random_mix``
+to 2,000 commands. Each agent draws from a generator of its own, derived
+from the seed, the test name and the agent, so a change in one agent does not
+change another's stimulus. The simulator starts from random initial state
+(``+verilator+rand+reset+2``, ``+verilator+seed+N``).
+
+::
+
+   python dv/tests/top/run.py --quick
+   python dv/tests/top/run.py --long --config 0
+   python dv/tests/top/run.py --tests test_fma_fp32,test_trap_fp --config 1
+
+``run.py`` exits non-zero when a build fails, a test fails or a test does not
+report a result.
+
+Not yet covered
+---------------
+
+- MPU permission faults, strided and indexed accesses, DIV and MISC commands
+  against the RTL: the model predicts them, the first RTL does not contain
+  them (their commands are checked as ILLEGAL).
+- Machine checks (residue, ECC, watchdog, AXI timeout, lane compare), error
+  injection, ``irq_fault_o``, ``fault_level_o`` and the fault latency target.
+- ``irq_done_o`` and the register block beyond REG_ID and REG_VERSION.
+- The cover points above are listed, not measured.

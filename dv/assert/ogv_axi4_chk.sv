@@ -1,0 +1,253 @@
+// ogv_axi4_chk: AXI4 manager protocol checker (bound on m_axi of ogv_top).
+// Function : per channel, VALID held until READY and payload stable while
+//            stalled; AR/AW bursts INCR, at most AXI_MAX_BURST beats, no
+//            4 KB crossing, size within the bus; WLAST on the last W beat of
+//            each burst; outstanding reads and writes within the
+//            configuration's limits (nrd_out / nwr_out); every R and B beat
+//            carries an ID with a request outstanding; R and B always accepted.
+// Latency  : none (concurrent assertions sampled on clk; the outstanding
+//            counters update on the handshakes).
+// Handshake: AXI4 VALID/READY per channel. W beats are matched to AW bursts
+//            in order (a W beat ahead of its AW is checked once the AW arrives
+//            only for its count of beats, not for WLAST).
+module ogv_axi4_chk #(
+    parameter  int unsigned   CONFIG = 0,
+    localparam ogv_pkg::cfg_t CFG    = ogv_pkg::cfg_select(CONFIG),
+    localparam int unsigned   DW     = ogv_pkg::axi_data_w(CFG),
+    localparam int unsigned   SW     = DW / 8
+) (
+    // clock and reset
+    input logic          clk,
+    input logic          rst_ni,
+    // write address
+    input logic [   3:0] awid,
+    input logic [  31:0] awaddr,
+    input logic [   7:0] awlen,
+    input logic [   2:0] awsize,
+    input logic [   1:0] awburst,
+    input logic          awlock,
+    input logic [   3:0] awcache,
+    input logic [   2:0] awprot,
+    input logic          awvalid,
+    input logic          awready,
+    // write data
+    input logic [DW-1:0] wdata,
+    input logic [SW-1:0] wstrb,
+    input logic          wlast,
+    input logic          wvalid,
+    input logic          wready,
+    // write response
+    input logic [   3:0] bid,
+    input logic [   1:0] bresp,
+    input logic          bvalid,
+    input logic          bready,
+    // read address
+    input logic [   3:0] arid,
+    input logic [  31:0] araddr,
+    input logic [   7:0] arlen,
+    input logic [   2:0] arsize,
+    input logic [   1:0] arburst,
+    input logic          arlock,
+    input logic [   3:0] arcache,
+    input logic [   2:0] arprot,
+    input logic          arvalid,
+    input logic          arready,
+    // read data
+    input logic [   3:0] rid,
+    input logic [DW-1:0] rdata,
+    input logic [   1:0] rresp,
+    input logic          rlast,
+    input logic          rvalid,
+    input logic          rready
+);
+  localparam int unsigned MAX_SIZE = $clog2(SW);
+  localparam int unsigned NID = 16;
+  localparam int unsigned CNT_W = 6;
+  localparam int unsigned AWQ_DEPTH = 32;
+  localparam int unsigned AWQ_W = $clog2(AWQ_DEPTH);
+  localparam logic [1:0] BURST_INCR = 2'b01;
+
+  // last byte offset of a burst within its 4 KB page, 13 bits wide
+  function automatic logic [12:0] burst_end(logic [11:0] page_offset, logic [7:0] len,
+                                            logic [2:0] size);
+    logic [12:0] start;
+    logic [12:0] bytes;
+    start = {1'b0, page_offset} & ~((13'd1 << size) - 13'd1);
+    bytes = ({5'd0, len} + 13'd1) << size;
+    return start + bytes;
+  endfunction
+
+  logic aw_hs;
+  logic w_hs;
+  logic b_hs;
+  logic ar_hs;
+  logic r_hs;
+  assign aw_hs = awvalid && awready;
+  assign w_hs  = wvalid && wready;
+  assign b_hs  = bvalid && bready;
+  assign ar_hs = arvalid && arready;
+  assign r_hs  = rvalid && rready;
+
+  // ---------------------------------------------------------------- counters
+  logic [CNT_W-1:0] rd_out;
+  logic [CNT_W-1:0] wr_out;
+  logic [CNT_W-1:0] rd_id_out                                      [      NID];
+  logic [CNT_W-1:0] wr_id_out                                      [      NID];
+  logic [      7:0] awq_len                                        [AWQ_DEPTH];
+  logic [  AWQ_W:0] awq_wr;
+  logic [  AWQ_W:0] awq_rd;
+  logic [      8:0] w_beat;  // beats of the current W burst so far
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) begin
+      rd_out <= '0;
+      wr_out <= '0;
+      awq_wr <= '0;
+      awq_rd <= '0;
+      w_beat <= '0;
+      for (int i = 0; i < NID; i++) begin
+        rd_id_out[i] <= '0;
+        wr_id_out[i] <= '0;
+      end
+    end else begin
+      rd_out <= rd_out + CNT_W'(ar_hs) - CNT_W'(r_hs && rlast);
+      wr_out <= wr_out + CNT_W'(aw_hs) - CNT_W'(b_hs);
+      for (int i = 0; i < NID; i++) begin
+        rd_id_out[i] <= rd_id_out[i] + CNT_W'(ar_hs && arid == 4'(i))
+            - CNT_W'(r_hs && rlast && rid == 4'(i));
+        wr_id_out[i] <= wr_id_out[i] + CNT_W'(aw_hs && awid == 4'(i))
+            - CNT_W'(b_hs && bid == 4'(i));
+      end
+      if (aw_hs) begin
+        awq_wr <= awq_wr + 1'b1;
+      end
+      if (w_hs) begin
+        w_beat <= wlast ? 9'd0 : w_beat + 9'd1;
+        if (wlast) begin
+          awq_rd <= awq_rd + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (aw_hs) begin
+      awq_len[awq_wr[AWQ_W-1:0]] <= awlen;
+    end
+  end
+
+  // AW of the W burst in progress is known (received earlier, or this cycle)
+  logic       w_aw_known;
+  logic [7:0] w_aw_len;
+  assign w_aw_known = (awq_wr != awq_rd) || aw_hs;
+  assign w_aw_len   = (awq_wr != awq_rd) ? awq_len[awq_rd[AWQ_W-1:0]] : awlen;
+
+  // ---------------------------------------------------------------- handshakes
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_ni) !$isunknown(
+      {awvalid, wvalid, bready, arvalid, rready}
+  ))
+  else $error("AXI4: manager handshake output unknown");
+
+  a_aw_held :
+  assert property (@(posedge clk) disable iff (!rst_ni) awvalid && !awready |=> awvalid && $stable(
+      {awid, awaddr, awlen, awsize, awburst, awlock, awcache, awprot}
+  ))
+  else $error("AXI4: AW dropped or changed while stalled");
+
+  a_w_held :
+  assert property (@(posedge clk) disable iff (!rst_ni) wvalid && !wready |=> wvalid && $stable(
+      {wdata, wstrb, wlast}
+  ))
+  else $error("AXI4: W dropped or changed while stalled");
+
+  a_ar_held :
+  assert property (@(posedge clk) disable iff (!rst_ni) arvalid && !arready |=> arvalid && $stable(
+      {arid, araddr, arlen, arsize, arburst, arlock, arcache, arprot}
+  ))
+  else $error("AXI4: AR dropped or changed while stalled");
+
+  a_r_held :
+  assert property (@(posedge clk) disable iff (!rst_ni) rvalid && !rready |=> rvalid && $stable(
+      {rid, rdata, rresp, rlast}
+  ))
+  else $error("AXI4: R dropped or changed while stalled");
+
+  a_b_held :
+  assert property (@(posedge clk) disable iff (!rst_ni) bvalid && !bready |=> bvalid && $stable(
+      {bid, bresp}
+  ))
+  else $error("AXI4: B dropped or changed while stalled");
+
+  a_r_b_accepted :
+  assert property (@(posedge clk) disable iff (!rst_ni) rready && bready)
+  else $error("AXI4: R or B not always accepted");
+
+  a_payload_known :
+  assert property (@(posedge clk) disable iff (!rst_ni) (arvalid |-> !$isunknown(
+      {arid, araddr, arlen, arsize, arburst}
+  )) and(awvalid |-> !$isunknown(
+      {awid, awaddr, awlen, awsize, awburst}
+  )) and(wvalid |-> !$isunknown(
+      {wstrb, wlast}
+  )))
+  else $error("AXI4: request payload unknown while VALID");
+
+  // ---------------------------------------------------------------- bursts
+  a_ar_burst :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      arvalid |-> arburst == BURST_INCR && arlen < 8'(ogv_pkg::AXI_MAX_BURST)
+      && arsize <= 3'(MAX_SIZE))
+  else $error("AXI4: AR burst not INCR, too long or too wide");
+
+  a_aw_burst :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      awvalid |-> awburst == BURST_INCR && awlen < 8'(ogv_pkg::AXI_MAX_BURST)
+      && awsize <= 3'(MAX_SIZE))
+  else $error("AXI4: AW burst not INCR, too long or too wide");
+
+  a_ar_4k :
+  assert property (@(posedge clk) disable iff (!rst_ni) arvalid |-> burst_end(
+      araddr[11:0], arlen, arsize
+  ) <= 13'h1000)
+  else $error("AXI4: AR burst crosses a 4 KB boundary");
+
+  a_aw_4k :
+  assert property (@(posedge clk) disable iff (!rst_ni) awvalid |-> burst_end(
+      awaddr[11:0], awlen, awsize
+  ) <= 13'h1000)
+  else $error("AXI4: AW burst crosses a 4 KB boundary");
+
+  a_wlast :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      w_hs && w_aw_known |-> wlast == (w_beat == {1'b0, w_aw_len}))
+  else $error("AXI4: WLAST not on the last beat of its burst");
+
+  a_w_len :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      w_hs |-> w_beat < 9'(ogv_pkg::AXI_MAX_BURST))
+  else $error("AXI4: W burst longer than the maximum");
+
+  // ---------------------------------------------------------------- outstanding
+  a_rd_limit :
+  assert property (@(posedge clk) disable iff (!rst_ni) rd_out <= CNT_W'(CFG.nrd_out))
+  else $error("AXI4: more read bursts outstanding than the configuration allows");
+
+  a_wr_limit :
+  assert property (@(posedge clk) disable iff (!rst_ni) wr_out <= CNT_W'(CFG.nwr_out))
+  else $error("AXI4: more write bursts outstanding than the configuration allows");
+
+  a_rid_known :
+  assert property (@(posedge clk) disable iff (!rst_ni) r_hs |-> rd_id_out[rid] != '0)
+  else $error("AXI4: R beat with an ID that has no read outstanding");
+
+  a_bid_known :
+  assert property (@(posedge clk) disable iff (!rst_ni) b_hs |-> wr_id_out[bid] != '0)
+  else $error("AXI4: B with an ID that has no write outstanding");
+
+  c_rd_full :
+  cover property (@(posedge clk) disable iff (!rst_ni) rd_out == CNT_W'(CFG.nrd_out));
+  c_wr_full :
+  cover property (@(posedge clk) disable iff (!rst_ni) wr_out == CNT_W'(CFG.nwr_out));
+
+endmodule

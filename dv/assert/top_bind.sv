@@ -1,0 +1,95 @@
+// top_bind: binds the protocol checkers to the ports of ogv_top.
+// Function : ogv_axis_chk on s_cmd and m_rsp (TLAST on every response beat),
+//            ogv_axi4_chk on m_axi with the configuration's limits,
+//            ogv_axil_chk on s_axil in the register clock domain.
+// Latency  : none.
+// Handshake: none (observation only).
+bind ogv_top ogv_axis_chk #(
+    .DATA_W         (64),
+    .LAST_EVERY_BEAT(1'b0)
+) u_chk_s_cmd (
+    .clk   (clk),
+    .rst_ni(rst_ni),
+    .tvalid(s_cmd_tvalid),
+    .tready(s_cmd_tready),
+    .tdata (s_cmd_tdata),
+    .tlast (s_cmd_tlast)
+);
+
+bind ogv_top ogv_axis_chk #(
+    .DATA_W         (128),
+    .LAST_EVERY_BEAT(1'b1)
+) u_chk_m_rsp (
+    .clk   (clk),
+    .rst_ni(rst_ni),
+    .tvalid(m_rsp_tvalid),
+    .tready(m_rsp_tready),
+    .tdata (m_rsp_tdata),
+    .tlast (m_rsp_tlast)
+);
+
+bind ogv_top ogv_axi4_chk #(
+    .CONFIG(CONFIG)
+) u_chk_m_axi (
+    .clk    (clk),
+    .rst_ni (rst_ni),
+    .awid   (m_axi_awid),
+    .awaddr (m_axi_awaddr),
+    .awlen  (m_axi_awlen),
+    .awsize (m_axi_awsize),
+    .awburst(m_axi_awburst),
+    .awlock (m_axi_awlock),
+    .awcache(m_axi_awcache),
+    .awprot (m_axi_awprot),
+    .awvalid(m_axi_awvalid),
+    .awready(m_axi_awready),
+    .wdata  (m_axi_wdata),
+    .wstrb  (m_axi_wstrb),
+    .wlast  (m_axi_wlast),
+    .wvalid (m_axi_wvalid),
+    .wready (m_axi_wready),
+    .bid    (m_axi_bid),
+    .bresp  (m_axi_bresp),
+    .bvalid (m_axi_bvalid),
+    .bready (m_axi_bready),
+    .arid   (m_axi_arid),
+    .araddr (m_axi_araddr),
+    .arlen  (m_axi_arlen),
+    .arsize (m_axi_arsize),
+    .arburst(m_axi_arburst),
+    .arlock (m_axi_arlock),
+    .arcache(m_axi_arcache),
+    .arprot (m_axi_arprot),
+    .arvalid(m_axi_arvalid),
+    .arready(m_axi_arready),
+    .rid    (m_axi_rid),
+    .rdata  (m_axi_rdata),
+    .rresp  (m_axi_rresp),
+    .rlast  (m_axi_rlast),
+    .rvalid (m_axi_rvalid),
+    .rready (m_axi_rready)
+);
+
+bind ogv_top ogv_axil_chk u_chk_s_axil (
+    .pclk   (pclk),
+    .prst_ni(prst_ni),
+    .awaddr (s_axil_awaddr),
+    .awprot (s_axil_awprot),
+    .awvalid(s_axil_awvalid),
+    .awready(s_axil_awready),
+    .wdata  (s_axil_wdata),
+    .wstrb  (s_axil_wstrb),
+    .wvalid (s_axil_wvalid),
+    .wready (s_axil_wready),
+    .bresp  (s_axil_bresp),
+    .bvalid (s_axil_bvalid),
+    .bready (s_axil_bready),
+    .araddr (s_axil_araddr),
+    .arprot (s_axil_arprot),
+    .arvalid(s_axil_arvalid),
+    .arready(s_axil_arready),
+    .rdata  (s_axil_rdata),
+    .rresp  (s_axil_rresp),
+    .rvalid (s_axil_rvalid),
+    .rready (s_axil_rready)
+);

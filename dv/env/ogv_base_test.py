@@ -1,0 +1,163 @@
+"""Base test of the top level: clocks, reset, the environment, a hang watchdog,
+the end-of-test VRF dump (every register stored to memory) and the final
+checks (responses, memory image, protocol errors, performance figures).
+
+A test overrides configure() to adjust the testbench configuration and body()
+to send its traffic."""
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, First, RisingEdge
+from pyuvm import uvm_test
+
+from model import encode as E
+
+from .ogv_env import OgvEnv
+from .ogv_frame_seq import OgvFrameSeq
+from .ogv_tb_cfg import TbCfg
+
+
+class TestHang(Exception):
+    pass
+
+
+class OgvBaseTest(uvm_test):
+    dump_vrf = True
+    random_memory = True  # fill the whole memory image with random bytes first
+
+    def configure(self, cfg):
+        """Adjust the testbench configuration (override)."""
+
+    async def body(self):
+        """Test traffic (override)."""
+
+    # ------------------------------------------------------------------ phases
+    def build_phase(self):
+        self.dut = cocotb.top
+        self.cfg = TbCfg.from_env()
+        self.cfg.test_name = type(self).__name__
+        self.configure(self.cfg)
+        self.g = self.cfg.geom
+        self.env = OgvEnv("env", self, self.dut, self.cfg)
+        self.failures = []
+        self.perf = []
+
+    async def run_phase(self):
+        self.raise_objection()
+        d = self.dut
+        self.sb = self.env.sb
+        self.probe = self.env.probe
+        Clock(d.clk, self.cfg.clk_ps, unit="ps").start()
+        Clock(d.pclk, self.cfg.pclk_ps, unit="ps").start()
+        d.test_en_i.value = 0
+        await self.reset_dut(cycles=16)
+        if self.random_memory:
+            self.set_memory(0, self.cfg.rng("memfill").randbytes(self.cfg.mem_size))
+        try:
+            await self.guarded(self.body())
+            await self.drain()
+            if self.dump_vrf:
+                await self.send(self.vrf_dump_frames())
+                await self.drain()
+            self.sb.compare_memory(self.env.mem.mem)
+        except TestHang as e:
+            self.fail(f"hang: {e}")
+        self.drop_objection()
+
+    def check_phase(self):
+        errs = []
+        errs += self.env.sb.errors
+        errs += self.env.rsp_mon.errors
+        errs += self.env.mem.protocol_errors
+        errs += self.failures
+        for name, value, target, ok in self.perf:
+            self.logger.info(f"PERF {name}: {value:.3f} (target {target}) "
+                             f"{'met' if ok else 'MISSED'}")
+        self.logger.info(f"responses matched {self.env.sb.matched}, bus errors matched "
+                         f"{self.env.sb.matched_async}, errors {len(errs)}")
+        assert not errs, f"{len(errs)} errors; first: {errs[0]}"
+
+    # ------------------------------------------------------------------ helpers
+    def fail(self, msg):
+        self.failures.append(msg)
+        self.logger.error(msg)
+
+    def check(self, cond, msg):
+        if not cond:
+            self.fail(msg)
+        return cond
+
+    def perf_check(self, name, value, target, ok):
+        self.perf.append((name, value, target, ok))
+        if not ok:
+            self.fail(f"performance target missed: {name} = {value:.3f}, target {target}")
+
+    async def cycles(self, n):
+        await ClockCycles(self.dut.clk, n)
+
+    async def reset_dut(self, cycles=16):
+        d = self.dut
+        d.rst_ni.value = 0
+        d.prst_ni.value = 0
+        await ClockCycles(d.clk, cycles)
+        self.env.sb.flush()
+        d.prst_ni.value = 1
+        await RisingEdge(d.clk)
+        d.rst_ni.value = 1
+        await ClockCycles(d.clk, 2)
+
+    async def guarded(self, coro):
+        """Run coro under the hang watchdog (no handshake progress for
+        watchdog_cycles while work is outstanding, or the absolute limit)."""
+        task = cocotb.start_soon(coro)
+        start = self.probe.cycle
+        while not task.done():
+            await First(task.complete, ClockCycles(self.dut.clk, 200))
+            if task.done():
+                break
+            idle = self.probe.cycle - self.probe.last_progress
+            if idle > self.cfg.watchdog_cycles:
+                task.cancel()
+                raise TestHang(f"no handshake for {idle} cycles; "
+                               f"{self.sb.outstanding()} responses outstanding")
+            if self.probe.cycle - start > self.cfg.max_cycles:
+                task.cancel()
+                raise TestHang(f"test exceeded {self.cfg.max_cycles} cycles")
+        task.result()  # re-raise an exception of the test body
+
+    async def send(self, frames):
+        """Send frames in order; returns when the last one is handed to the stream."""
+        seq = OgvFrameSeq("frames", frames)
+        await self.guarded(seq.start(self.env.seqr))
+
+    async def drain(self):
+        """Wait until every expected response has arrived."""
+        async def wait_all():
+            while self.sb.outstanding() or not self.env.driver.source.empty():
+                await RisingEdge(self.dut.clk)
+            await ClockCycles(self.dut.clk, 20)
+        self.probe.last_progress = self.probe.cycle
+        await self.guarded(wait_all())
+
+    def vrf_dump_frames(self):
+        """Store all 32 registers to the dump area (SEW 64, LMUL 8, four stores)."""
+        vlmax = 8 * self.g.vlen // 64
+        frames = [E.clrtrap(htag=0xD000), E.setvl(vlmax, 64, 8, htag=0xD001)]
+        grp = 8 * self.g.vreg_bytes
+        for k, reg in enumerate((0, 8, 16, 24)):
+            frames.append(E.store(reg, self.cfg.dump_base + k * grp, sew=64,
+                                  htag=0xD002 + k))
+        frames.append(E.fence(htag=0xD00F))
+        return frames
+
+    # ------------------------------------------------------------- memory setup
+    def set_memory(self, addr, payload):
+        self.sb.set_memory(addr, bytes(payload), self.env.mem.mem)
+
+    def set_read_error(self, beat_addr, resp):
+        self.env.mem.set_read_error(beat_addr, resp)
+        self.sb.mem.rd_err[beat_addr % self.cfg.mem_size] = resp
+
+    def set_write_error(self, beat_addr, resp):
+        self.env.mem.set_write_error(beat_addr, resp)
+        self.sb.mem.wr_err[beat_addr % self.cfg.mem_size] = resp

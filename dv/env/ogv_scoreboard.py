@@ -1,0 +1,116 @@
+"""Scoreboard: runs the reference model on every command frame in program order
+and compares every response with the model's, in order. BUS_ERROR responses
+are asynchronous and are matched apart (each must follow its store's own
+response). After the test the memory image is compared with the model's,
+except bytes the specification leaves unspecified."""
+
+from collections import deque
+
+from pyuvm import uvm_component, uvm_subscriber
+
+from model import consts as C
+from model.memory import MemImage
+from model.model import OgvModel
+
+MAX_REPORTED = 20
+
+
+class OgvScoreboard(uvm_component):
+    def __init__(self, name, parent, cfg):
+        super().__init__(name, parent)
+        self.cfg = cfg
+
+    def build_phase(self):
+        g = self.cfg.geom
+        self.mem = MemImage(self.cfg.mem_size, g.beat_bytes)
+        self.model = OgvModel(g, self.mem, units=self.cfg.units,
+                              ls_functs=self.cfg.ls_functs)
+        self.cmd_export = uvm_subscriber.uvm_AnalysisImp("cmd_export", self, self.write_cmd)
+        self.rsp_export = uvm_subscriber.uvm_AnalysisImp("rsp_export", self, self.write_rsp)
+        self.expected = deque()      # (Rsp, note) in program order
+        self.expected_async = []     # BUS_ERROR Rsp
+        self.pending_seq = set()     # sequence numbers of in-order responses not yet seen
+        self.errors = []
+        self.matched = 0
+        self.matched_async = 0
+        self.fma_elems = 0
+        self.log_all = False
+
+    # --------------------------------------------------------------- errors
+    def error(self, msg):
+        self.errors.append(msg)
+        if len(self.errors) <= MAX_REPORTED:
+            self.logger.error(msg)
+
+    # --------------------------------------------------------------- inputs
+    def write_cmd(self, item):
+        out = self.model.execute(item.frame)
+        self.fma_elems += out.fma_elems
+        note = f"{out.kind} {item}"
+        if out.rsp is not None:
+            self.expected.append((out.rsp, note))
+            self.pending_seq.add(out.rsp.seq)
+        for be in out.bus_errors:
+            self.expected_async.append(be)
+        if self.log_all:
+            self.logger.info(f"cmd {note} -> {out.rsp}")
+
+    def write_rsp(self, rsp):
+        if rsp.status == C.ST_BUS_ERROR:
+            if rsp in self.expected_async:
+                if rsp.seq in self.pending_seq:
+                    self.error(f"BUS_ERROR {rsp} arrived before its store's own response")
+                self.expected_async.remove(rsp)
+                self.matched_async += 1
+            else:
+                self.error(f"unexpected BUS_ERROR response {rsp}; expected one of "
+                           f"{[str(r) for r in self.expected_async]}")
+            return
+        if not self.expected:
+            self.error(f"unexpected response {rsp}")
+            return
+        exp, note = self.expected.popleft()
+        self.pending_seq.discard(exp.seq)
+        if rsp != exp:
+            self.error(f"response mismatch for {note}:\n  expected {exp}\n  got      {rsp}")
+        else:
+            self.matched += 1
+
+    # --------------------------------------------------------------- control
+    def outstanding(self):
+        return len(self.expected) + len(self.expected_async)
+
+    def flush(self):
+        """Reset of the DUT: forget every expectation and reset the model state."""
+        self.expected.clear()
+        self.expected_async.clear()
+        self.pending_seq.clear()
+        self.model.reset()
+
+    def set_memory(self, addr, payload, dut_mem):
+        """Initial memory contents, written to both the DUT memory and the model."""
+        self.mem.write(addr, payload)
+        if addr + len(payload) <= len(dut_mem):
+            dut_mem[addr:addr + len(payload)] = payload
+        else:
+            for k, b in enumerate(payload):
+                dut_mem[(addr + k) % len(dut_mem)] = b
+
+    def compare_memory(self, dut_mem):
+        model = self.mem.data
+        if bytes(dut_mem) == bytes(model):
+            return 0
+        diffs = [a for a in range(len(model)) if dut_mem[a] != model[a]
+                 and a not in self.mem.unspecified]
+        for a in diffs[:MAX_REPORTED]:
+            self.error(f"memory mismatch at 0x{a:05x}: expected 0x{model[a]:02x} "
+                       f"got 0x{dut_mem[a]:02x}")
+        if len(diffs) > MAX_REPORTED:
+            self.error(f"... {len(diffs)} mismatching bytes in all")
+        return len(diffs)
+
+    def check_phase(self):
+        for exp, note in list(self.expected)[:MAX_REPORTED]:
+            self.error(f"missing response: expected {exp} for {note}")
+        for exp in self.expected_async[:MAX_REPORTED]:
+            self.error(f"missing BUS_ERROR response {exp}")

@@ -1,0 +1,429 @@
+"""Transaction-level reference model of Ogive-VFU, written from the programming
+model chapter of the specification.
+
+Instruction-accurate, not cycle-accurate: execute() takes one command frame in
+program order and returns the expected in-order response (None when an OK is
+suppressed) and any asynchronous BUS_ERROR responses, and updates the
+architectural state (VRF, vector configuration, rounding mode, trap enables,
+accrued flags, trapped state, sequence counter) and the memory image.
+"""
+
+from dataclasses import dataclass, field
+
+from . import consts as C
+from . import fparith as F
+from .encode import Rsp
+from .memory import MemImage
+
+MASK64 = (1 << 64) - 1
+ALL_UNITS = frozenset({"FMA", "DIV", "MISC", "LOAD", "STORE"})
+ALL_LS = frozenset({C.LS_UNIT, C.LS_STRIDED, C.LS_INDEXED})
+
+
+@dataclass
+class Geometry:
+    nlanes: int
+    vlen: int
+    nfma: int
+    nrd_out: int
+    nwr_out: int
+
+    @property
+    def beat_bytes(self):
+        return 8 * self.nlanes
+
+    @property
+    def vreg_bytes(self):
+        return self.vlen // 8
+
+    @staticmethod
+    def of_config(config_id):
+        if config_id == 1:
+            return Geometry(nlanes=1, vlen=128, nfma=1, nrd_out=4, nwr_out=2)
+        return Geometry(nlanes=4, vlen=512, nfma=2, nrd_out=16, nwr_out=8)
+
+
+@dataclass
+class MpuRegion:
+    base: int
+    limit: int
+    rd: bool
+    wr: bool
+
+
+@dataclass
+class Outcome:
+    """What one command produces."""
+    rsp: Rsp = None                               # in-order response, None if suppressed
+    bus_errors: list = field(default_factory=list)  # asynchronous BUS_ERROR responses
+    kind: str = ""                                # short description for logs
+    fma_elems: int = 0                            # FP operations executed (for throughput)
+
+
+class Illegal(Exception):
+    pass
+
+
+def _bits(w, lo, hi):
+    return (w >> lo) & ((1 << (hi - lo + 1)) - 1)
+
+
+def scalar_beats(w):
+    """Scalar beats the command word calls for, or None when CLASS/FUNCT is not listed."""
+    cls, funct, vscal = w & 0xF, (w >> 4) & 0x3F, (w >> 30) & 1
+    if cls == C.CLS_CFG:
+        return 0 if funct <= C.CLRFLAGS else None
+    if cls == C.CLS_FMA:
+        return vscal if funct <= C.NMSUB else None
+    if cls == C.CLS_DIV:
+        if funct in (C.DIV, C.RDIV):
+            return vscal
+        return 0 if funct == C.SQRT else None
+    if cls == C.CLS_MISC:
+        if funct <= C.FLE:
+            return vscal
+        if funct == C.MVVF:
+            return 1
+        return 0 if funct <= C.CVT else None
+    if cls in (C.CLS_LOAD, C.CLS_STORE):
+        if funct in (C.LS_UNIT, C.LS_INDEXED):
+            return 1
+        return 2 if funct == C.LS_STRIDED else None
+    return None
+
+
+class OgvModel:
+    def __init__(self, geom, mem: MemImage, units=ALL_UNITS, ls_functs=ALL_LS,
+                 ls_check_fmt=False):
+        self.g = geom
+        self.mem = mem
+        self.units = frozenset(units)
+        self.ls_functs = frozenset(ls_functs)
+        self.ls_check_fmt = ls_check_fmt
+        self.mpu = []  # list of MpuRegion (enabled regions only)
+        self.reset()
+
+    # ------------------------------------------------------------------ state
+    def reset(self):
+        self.vrf = bytearray(32 * self.g.vreg_bytes)
+        self.vl = 0
+        self.sew = 32
+        self.lmul = 1
+        self.dyn_rm = C.RNE
+        self.trap_en = 0
+        self.accrued = 0
+        self.trapped = False
+        self.seq = 0
+        self.irq_events = 0
+
+    def vlmax(self, sew=None, lmul=None):
+        return (lmul or self.lmul) * self.g.vlen // (sew or self.sew)
+
+    def reg_bytes(self, reg, nregs):
+        b = self.g.vreg_bytes
+        return self.vrf[reg * b:(reg + nregs) * b]
+
+    def get_elem(self, reg, i, width):
+        nb = width // 8
+        off = reg * self.g.vreg_bytes + i * nb
+        return int.from_bytes(self.vrf[off:off + nb], "little")
+
+    def set_elem(self, vrf, reg, i, width, val):
+        nb = width // 8
+        off = reg * self.g.vreg_bytes + i * nb
+        vrf[off:off + nb] = (val & ((1 << width) - 1)).to_bytes(nb, "little")
+
+    # ------------------------------------------------------------------ entry
+    def execute(self, frame):
+        """Execute one command frame (list of 64-bit words) in program order."""
+        w = frame[0]
+        seq = self.seq
+        self.seq = (self.seq + 1) & 0xFFFF
+        htag = _bits(w, 48, 63)
+        supp = _bits(w, 32, 32)
+        if _bits(w, 33, 33):
+            self.irq_events += 1
+        out = Outcome()
+
+        def rsp(status, flags=0, cause=0, elem=0, result=0):
+            return Rsp(status=status, flags=flags, cause=cause, htag=htag, elem=elem,
+                       seq=seq, result=result)
+
+        if self.trapped:
+            if self._is_legal_clrtrap(frame):
+                self.trapped = False
+                out.kind = "CLRTRAP"
+                out.rsp = None if supp else rsp(C.ST_OK)
+            else:
+                out.kind = "FLUSHED"
+                out.rsp = rsp(C.ST_FLUSHED)
+            return out
+        try:
+            status, flags, cause, elem, result = self._dispatch(frame, out, htag, seq)
+        except Illegal as e:
+            out.kind = f"ILLEGAL({e})"
+            self.trapped = True
+            out.rsp = rsp(C.ST_TRAP, cause=C.C_ILLEGAL)
+            return out
+        if status == C.ST_OK:
+            out.rsp = None if supp else rsp(C.ST_OK, flags, 0, 0, result)
+        else:
+            self.trapped = True
+            out.rsp = rsp(status, flags, cause, elem)
+        return out
+
+    def _is_legal_clrtrap(self, frame):
+        w = frame[0]
+        return (len(frame) == 1 and w & 0xF == C.CLS_CFG and (w >> 4) & 0x3F == C.CLRTRAP
+                and _bits(w, 10, 31) == 0 and _bits(w, 34, 47) == 0)
+
+    def _dispatch(self, frame, out, htag, seq):
+        w = frame[0]
+        nb = scalar_beats(w)
+        if nb is None:
+            raise Illegal("class/funct")
+        if len(frame) != 1 + nb:
+            raise Illegal("malformed frame")
+        if _bits(w, 40, 47):
+            raise Illegal("reserved bits 47:40")
+        cls = w & 0xF
+        if cls == C.CLS_CFG:
+            return self._config(w, out)
+        if cls == C.CLS_FMA:
+            unit = "FMA"
+        elif cls == C.CLS_DIV:
+            unit = "DIV"
+        elif cls == C.CLS_MISC:
+            unit = "MISC"
+        else:
+            unit = "LOAD" if cls == C.CLS_LOAD else "STORE"
+        if unit not in self.units:
+            raise Illegal(f"unit {unit} not in this build")
+        rm = _bits(w, 25, 27)
+        if rm in (5, 6):
+            raise Illegal("RM 5/6")
+        rm = self.dyn_rm if rm == C.RM_DYN else rm
+        if unit in ("LOAD", "STORE"):
+            return self._loadstore(frame, unit, out, htag, seq)
+        return self._arith(frame, unit, rm, out)
+
+    # ------------------------------------------------------------- configuration
+    def _config(self, w, out):
+        funct = (w >> 4) & 0x3F
+        if _bits(w, 34, 47):
+            raise Illegal("reserved bits 47:34")
+        allowed = {C.SETVL: 0xFFFF3C00, C.SETRM: 0x1C00, C.SETTRAP: 0x7C00}.get(funct, 0)
+        if (w & 0xFFFFFC00) & ~allowed & 0xFFFFFFFF:
+            raise Illegal("reserved configuration bits")
+        out.kind = ["SETVL", "SETRM", "SETTRAP", "CLRTRAP", "FENCE", "GETFLAGS",
+                    "CLRFLAGS"][funct]
+        if funct == C.SETVL:
+            sew_c, lmul_c, avl = _bits(w, 10, 11), _bits(w, 12, 13), _bits(w, 16, 31)
+            if sew_c == 0:
+                raise Illegal("SEW 8")
+            self.sew = C.SEW_ENC[sew_c]
+            self.lmul = 1 << lmul_c
+            self.vl = min(avl, self.vlmax())
+            return C.ST_OK, 0, 0, 0, self.vl
+        if funct == C.SETRM:
+            rm = _bits(w, 10, 12)
+            if rm > 4:
+                raise Illegal("SETRM mode")
+            self.dyn_rm = rm
+        elif funct == C.SETTRAP:
+            self.trap_en = _bits(w, 10, 14)
+        elif funct == C.GETFLAGS:
+            return C.ST_OK, 0, 0, 0, self.accrued
+        elif funct == C.CLRFLAGS:
+            self.accrued = 0
+        return C.ST_OK, 0, 0, 0, 0
+
+    # ------------------------------------------------------------- arithmetic
+    def _aligned(self, reg, size, what):
+        if reg % size:
+            raise Illegal(f"{what} v{reg} not aligned to {size}")
+
+    def _arith(self, frame, unit, rm, out):
+        w = frame[0]
+        funct = (w >> 4) & 0x3F
+        vd, vs1, vs2 = _bits(w, 10, 14), _bits(w, 15, 19), _bits(w, 20, 24)
+        fmt, vscal, widen = _bits(w, 28, 29), _bits(w, 30, 30), _bits(w, 31, 31)
+        dtype, stype = _bits(w, 34, 36), _bits(w, 37, 39)
+        sew, lmul, vl = self.sew, self.lmul, self.vl
+        scalar = frame[1] if len(frame) > 1 else 0
+        if widen:
+            if not (unit == "FMA" and funct <= C.NMSAC and fmt in (C.FP16, C.BF16)
+                    and sew == 16 and lmul <= 4):
+                raise Illegal("WIDEN")
+        is_cvt = unit == "MISC" and funct == C.CVT
+        if is_cvt:
+            if C.TYPE_WIDTH[stype] != sew:
+                raise Illegal("CVT source width != SEW")
+            if stype >= C.T_I32 and dtype >= C.T_I32:
+                raise Illegal("CVT integer to integer")
+        elif C.FMT_WIDTH[fmt] != sew:
+            raise Illegal("FMT does not match SEW")
+        if vscal and unit == "DIV" and funct == C.SQRT:
+            raise Illegal("VSCALAR")
+        if vscal and unit == "MISC" and funct > C.FLE and funct != C.MVVF:
+            raise Illegal("VSCALAR")
+        # operand usage
+        if unit == "FMA" or (unit == "DIV" and funct != C.SQRT) or (
+                unit == "MISC" and funct <= C.FLE):
+            rd_vs1 = not vscal
+        else:
+            rd_vs1 = False
+        rd_vs2 = not (unit == "MISC" and funct == C.MVVF)
+        wr_vd = not (unit == "MISC" and funct == C.MVFS)
+        dw = 32 if widen else (C.TYPE_WIDTH[dtype] if is_cvt else sew)
+        dst_regs = max(1, lmul * dw // sew)
+        self._aligned(vd, dst_regs, "VD") if wr_vd else None
+        if rd_vs1:
+            self._aligned(vs1, lmul, "VS1")
+        if rd_vs2:
+            self._aligned(vs2, lmul, "VS2")
+        if widen:
+            for s, used in ((vs1, rd_vs1), (vs2, rd_vs2)):
+                if used and s < vd + dst_regs and vd < s + lmul:
+                    raise Illegal("widening destination overlaps a source")
+        sw = 16 if widen else sew
+        efmt = fmt
+        sval = scalar & ((1 << sw) - 1)
+        new_vrf = bytearray(self.vrf)
+        flags_or = 0
+        trap_elem = None
+        result = 0
+        for i in range(vl):
+            a = sval if vscal or (unit == "MISC" and funct == C.MVVF) else (
+                self.get_elem(vs1, i, sw) if rd_vs1 else 0)
+            b = self.get_elem(vs2, i, sw) if rd_vs2 else 0
+            d = self.get_elem(vd, i, dw) if wr_vd else 0
+            if unit == "FMA":
+                if widen:
+                    r, fl = F.fma_funct_widen(efmt, funct, a, b, d, rm)
+                else:
+                    r, fl = F.fma_funct(efmt, funct, a, b, d, rm)
+            elif unit == "DIV":
+                if funct == C.DIV:
+                    r, fl = F.div2(efmt, b, a, rm)
+                elif funct == C.RDIV:
+                    r, fl = F.div2(efmt, a, b, rm)
+                else:
+                    r, fl = F.sqrt1(efmt, b, rm)
+            else:
+                r, fl = self._misc_elem(funct, efmt, a, b, rm, stype, dtype, sew)
+            flags_or |= fl
+            if trap_elem is None and fl & self.trap_en:
+                trap_elem = i
+            if wr_vd:
+                self.set_elem(new_vrf, vd, i, dw, r)
+        if unit == "MISC" and funct == C.MVFS:
+            result = self.get_elem(vs2, 0, sew)
+        out.kind = f"{unit}.{funct}"
+        out.fma_elems = vl if unit == "FMA" else 0
+        if trap_elem is not None:
+            return C.ST_TRAP, flags_or, C.C_FP, trap_elem, 0
+        self.vrf = new_vrf
+        self.accrued |= flags_or
+        return C.ST_OK, flags_or, 0, 0, result
+
+    def _misc_elem(self, funct, fmt, a, b, rm, stype, dtype, sew):
+        ones = (1 << sew) - 1
+        sign = 1 << (sew - 1)
+        if funct in (C.MIN, C.MAX):
+            return F.minmax(fmt, funct == C.MAX, b, a)
+        if funct == C.SGNJ:
+            return (b & ~sign & ones) | (a & sign), 0
+        if funct == C.SGNJN:
+            return (b & ~sign & ones) | (~a & sign), 0
+        if funct == C.SGNJX:
+            return b ^ (a & sign), 0
+        if funct in (C.FEQ, C.FLT, C.FLE):
+            t, fl = F.compare(fmt, funct, b, a)
+            return (ones if t else 0), fl
+        if funct == C.CLASS:
+            return F.classify(fmt, b), 0
+        if funct == C.MVVF:
+            return a, 0
+        if funct == C.MVVV:
+            return b, 0
+        if funct == C.MVFS:
+            return 0, 0
+        return F.cvt(stype, dtype, b, rm)
+
+    # ------------------------------------------------------------- load / store
+    def _mpu_ok(self, addr, n, write):
+        if not self.mpu:
+            return True
+        for k in range(n):
+            a = (addr + k) & 0xFFFFFFFF
+            if not any(r.base <= a <= r.limit and (r.wr if write else r.rd)
+                       for r in self.mpu):
+                return False
+        return True
+
+    def _loadstore(self, frame, unit, out, htag, seq):
+        w = frame[0]
+        funct = (w >> 4) & 0x3F
+        vd, vs2 = _bits(w, 10, 14), _bits(w, 20, 24)
+        fmt, vscal, widen = _bits(w, 28, 29), _bits(w, 30, 30), _bits(w, 31, 31)
+        if funct not in self.ls_functs:
+            raise Illegal(f"{unit} function {funct} not in this build")
+        if vscal or widen:
+            raise Illegal("VSCALAR/WIDEN on a memory access")
+        if self.ls_check_fmt and C.FMT_WIDTH[fmt] != self.sew:
+            raise Illegal("FMT does not match SEW")
+        base = frame[1]
+        if base >> 32:
+            raise Illegal("base address above 32 bits")
+        stride = frame[2] if funct == C.LS_STRIDED else 0
+        if stride >> 63:
+            stride -= 1 << 64
+        sew, lmul, vl = self.sew, self.lmul, self.vl
+        nb = sew // 8
+        self._aligned(vd, lmul, "VD")
+        if funct == C.LS_INDEXED:
+            self._aligned(vs2, lmul, "VS2")
+        addrs = []
+        for i in range(vl):
+            if funct == C.LS_UNIT:
+                a = base + i * nb
+            elif funct == C.LS_STRIDED:
+                a = base + i * stride
+            else:
+                a = base + self.get_elem(vs2, i, sew)
+            addrs.append(a & 0xFFFFFFFF)
+        store = unit == "STORE"
+        out.kind = f"{unit}.{['UNIT', 'STRIDED', 'INDEXED'][funct]}"
+        for i, a in enumerate(addrs):
+            cause = None
+            if funct != C.LS_UNIT and a % nb:
+                cause = C.C_MISALIGNED
+            elif not self._mpu_ok(a, nb, store):
+                cause = C.C_STORE_PERM if store else C.C_LOAD_PERM
+            elif not store:
+                r = self.mem.rd_error(a, nb)
+                if r == C.RESP_SLVERR:
+                    cause = C.C_LOAD_SLVERR
+                elif r == C.RESP_DECERR:
+                    cause = C.C_LOAD_DECERR
+            if cause is not None:
+                return C.ST_TRAP, 0, cause, i, 0
+        if store:
+            err = C.RESP_OKAY
+            for i, a in enumerate(addrs):
+                self.mem.write(a, self.get_elem(vd, i, sew).to_bytes(nb, "little"))
+                e = self.mem.wr_error(a, nb)
+                if e and not err:
+                    err = e
+            if err:
+                for a in addrs:
+                    self.mem.mark_unspecified(a, nb)
+                cause = C.C_STORE_SLVERR if err == C.RESP_SLVERR else C.C_STORE_DECERR
+                out.bus_errors.append(Rsp(status=C.ST_BUS_ERROR, cause=cause, htag=htag,
+                                          seq=seq))
+        else:
+            for i, a in enumerate(addrs):
+                v = int.from_bytes(self.mem.read(a, nb), "little")
+                self.set_elem(self.vrf, vd, i, sew, v)
+        return C.ST_OK, 0, 0, 0, 0

@@ -1,0 +1,50 @@
+"""Unit-stride loads and stores: SEW 16/32/64, LMUL 1..8, random and partial VL,
+byte-unaligned bases, ranges crossing 4 KB boundaries, loads and stores that
+start and end in one bus beat; under random AXI back-pressure and read latency.
+Destinations are preloaded so tail-undisturbed elements are visible."""
+
+import pyuvm
+
+from env.ogv_base_test import OgvBaseTest
+from model import encode as E
+
+
+@pyuvm.test()
+class TestLdstUnit(OgvBaseTest):
+    def configure(self, cfg):
+        cfg.rd_latency = 6
+        cfg.rd_jitter = 20
+
+    async def body(self):
+        rng = self.cfg.rng("ldst")
+        g = self.g
+        frames = []
+        for k in range(48):
+            sew = rng.choice((16, 32, 64))
+            lmul = rng.choice((1, 2, 4, 8))
+            vlmax = lmul * g.vlen // sew
+            vl = rng.choice((vlmax, vlmax, rng.randint(0, vlmax), 1))
+            nbytes = vl * sew // 8
+            if k % 4 == 0:   # cross a 4 KB boundary
+                src = 0x1000 * rng.randint(1, 20) - rng.randint(1, max(1, nbytes))
+            else:
+                src = rng.randrange(0x100, 0x18000)
+            if k % 4 == 1:
+                dst = 0x1000 * rng.randint(24, 40) - rng.randint(1, max(1, nbytes))
+            else:
+                dst = rng.randrange(0x19000, 0x3E000 - 0x1000)
+            reg = rng.randrange(0, 32, lmul)
+            frames.append(E.setvl(vlmax, sew, lmul))
+            frames.append(E.load(reg, rng.randrange(0x20000, 0x28000), sew=sew))  # old value
+            frames.append(E.setvl(vl, sew, lmul))
+            frames.append(E.load(reg, src, sew=sew))
+            frames.append(E.store(reg, dst, sew=sew))
+            if k % 8 == 7:
+                frames.append(E.fence())
+        # within one bus beat: short accesses at every offset of a beat
+        bb = g.beat_bytes
+        for off in range(0, bb, 3):
+            frames.append(E.setvl(1, 16, 1))
+            frames.append(E.load(1, 0x2C000 + off, sew=16))
+            frames.append(E.store(1, 0x2D000 + bb - 2 - (off % (bb - 1)), sew=16))
+        await self.send(frames)

@@ -116,21 +116,46 @@ Element types for DTYPE/STYPE: 0 FP64, 1 FP32, 2 FP16, 3 BF16, 4 int32,
 
 Configuration class:
 
-====== ========= ======================================================== =====
-FUNCT  Name      Effect                                                   Fields
-====== ========= ======================================================== =====
-0      SETVL     ``SEW``, ``LMUL`` set; ``VL = min(AVL, VLMAX)``;           SEW [11:10] (1 e16, 2 e32,
-                 the response result is the granted VL                    3 e64; 0 illegal), LMUL [13:12]
-                                                                          (0..3 = 1, 2, 4, 8), AVL [31:16]
-1      SETRM     dynamic rounding mode                                    RM [12:10], 0..4
-2      SETTRAP   trap enables (bit per flag)                              [14:10] = {NV, DZ, OF, UF, NX}
-3      CLRTRAP   leave the trapped state (no-op when not trapped)
-4      FENCE     completes when every older command has committed and
-                 every committed store has its write response
-5      GETFLAGS  the response result is the accrued flags of all older
-                 committed commands, ``{NV, DZ, OF, UF, NX}`` in bits 4:0
-6      CLRFLAGS  clear the accrued flags
-====== ========= ======================================================== =====
+.. list-table::
+   :header-rows: 1
+   :widths: 8 12 50 30
+
+   * - FUNCT
+     - Name
+     - Effect
+     - Fields
+   * - 0
+     - SETVL
+     - ``SEW``, ``LMUL`` set; ``VL = min(AVL, VLMAX)``; the response result
+       is the granted VL
+     - SEW [11:10] (1 e16, 2 e32, 3 e64; 0 illegal), LMUL [13:12]
+       (0..3 = 1, 2, 4, 8), AVL [31:16]
+   * - 1
+     - SETRM
+     - dynamic rounding mode
+     - RM [12:10], 0..4
+   * - 2
+     - SETTRAP
+     - trap enables (bit per flag)
+     - [14:10] = {NV, DZ, OF, UF, NX}
+   * - 3
+     - CLRTRAP
+     - leave the trapped state (no-op when not trapped)
+     -
+   * - 4
+     - FENCE
+     - completes when every older command has committed and every committed
+       store has its write response
+     -
+   * - 5
+     - GETFLAGS
+     - the response result is the accrued flags of all older committed
+       commands, ``{NV, DZ, OF, UF, NX}`` in bits 4:0
+     -
+   * - 6
+     - CLRFLAGS
+     - clear the accrued flags
+     -
 
 In the configuration class bits 47:34 and all bits not named above between 10
 and 31 are reserved and must be zero.

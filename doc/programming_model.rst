@@ -252,7 +252,10 @@ and the destinations of all younger instructions are restored, younger work is
 killed (stores not yet committed never reach AXI), the TRAP response is sent,
 and every younger command completes FLUSHED. The unit then stays trapped:
 every command until the next CLRTRAP completes FLUSHED (CLRTRAP itself
-completes OK). Accrued flags collect the flags of committed OK commands only.
+completes OK). A CLRTRAP is not issued while an older command is
+still uncommitted, so this holds whatever the timing of the host's commands: a
+CLRTRAP sent behind a trapping command completes OK and the commands behind
+it execute normally. Accrued flags collect the flags of committed OK commands only.
 
 Machine checks (uncorrectable VRF error on an operand, residue mismatch,
 watchdog, AXI timeout, lane-compare mismatch) complete the affected

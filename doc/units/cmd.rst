@@ -150,8 +150,10 @@ held in the output stage at the flush is rewritten to FLUSHED (this is the
 only case in which the uop changes before issue takes it), except a legal
 CLRTRAP: it is the first CLRTRAP after the trap, so it stays a CLRTRAP, takes
 the restored committed configuration, and the front end does not enter
-flushing. A CLRTRAP that issue already took when the flush comes is answered
-FLUSHED by commit; the front end then stays flushing until the next CLRTRAP.
+flushing. A CLRTRAP is offered to issue only while the completion queue is
+empty (``ctl.cq_busy`` low), so issue never holds a CLRTRAP behind an older
+command that may still trap: the first CLRTRAP after a trap is always in this
+stage or in the command queue when the flush comes.
 
 Watchdog
 --------

@@ -10,7 +10,8 @@
 // Handshake: s_cmd TREADY drops only while the command queue is full. uop_o is
 //            valid/ready; one uop per cycle while issue accepts. In the cycle
 //            of ctl.flush uop_o.valid is low, and a held uop is rewritten to
-//            FLUSHED (a held CLRTRAP stays and ends the trapped state).
+//            FLUSHED (a held CLRTRAP stays and ends the trapped state). A
+//            CLRTRAP is offered only while the completion queue is empty.
 module ogv_cmd #(
     parameter ogv_pkg::cfg_t CFG = ogv_pkg::CFG_EDGE
 ) (
@@ -112,7 +113,12 @@ module ogv_cmd #(
   logic xfer;  // issue takes the held uop
   logic advance;  // a command is decoded into the output stage
 
-  assign uop_o.valid = out_valid_q && !ctl.flush;
+  // A CLRTRAP is held until the completion queue is empty: no older command
+  // can then still trap, so a trap never finds a CLRTRAP already issued
+  // behind it, and "every command up to the next CLRTRAP completes FLUSHED"
+  // holds for every command order and timing (the CLRTRAP is then still in
+  // this stage or the command queue, where the flushing state applies).
+  assign uop_o.valid = out_valid_q && !ctl.flush && !(out_clrtrap_q && ctl.cq_busy);
   assign uop_o.uop   = out_uop_q;
   assign xfer        = uop_o.valid && uop_o.ready;
   assign advance     = !ctl.flush && !q_empty && (!out_valid_q || xfer);

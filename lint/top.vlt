@@ -1,6 +1,6 @@
 `verilator_config
 // test_en_i is the architecture's clock-gate test enable; the clock gates of
-// idle pipes that use it are not built yet (known-issues list).
+// idle pipes that would use it are not part of this build.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ogv_top.sv" -match "*test_en_i*"
 // The VRF's injection acknowledgement is for its own testbench; the safety
 // manager's request is one-shot and needs no acknowledgement.

@@ -20,90 +20,94 @@ module ogv_top #(
     localparam int unsigned   AXL_DW = ogv_pkg::AXIL_DATA_W
 ) (
     // Clocks, resets, test
-    input  logic                clk,             // core clock
-    input  logic                rst_ni,          // core reset, active low
-    input  logic                pclk,            // register clock
-    input  logic                prst_ni,         // register reset, active low
-    input  logic                test_en_i,       // clock-gate test enable
+    input  logic                      clk,             // core clock
+    input  logic                      rst_ni,          // core reset, active low
+    input  logic                      pclk,            // register clock
+    input  logic                      prst_ni,         // register reset, active low
+    input  logic                      test_en_i,       // clock-gate test enable
     // s_cmd: command stream (AXI4-Stream subordinate)
-    input  logic                s_cmd_tvalid,
-    output logic                s_cmd_tready,
-    input  logic [        63:0] s_cmd_tdata,
-    input  logic                s_cmd_tlast,
+    input  logic                      s_cmd_tvalid,
+    output logic                      s_cmd_tready,
+    input  logic [ogv_pkg::CMD_W-1:0] s_cmd_tdata,
+    input  logic                      s_cmd_tlast,
     // m_rsp: response stream (AXI4-Stream manager)
-    output logic                m_rsp_tvalid,
-    input  logic                m_rsp_tready,
-    output logic [       127:0] m_rsp_tdata,
-    output logic                m_rsp_tlast,
+    output logic                      m_rsp_tvalid,
+    input  logic                      m_rsp_tready,
+    output logic [ogv_pkg::RSP_W-1:0] m_rsp_tdata,
+    output logic                      m_rsp_tlast,
     // m_axi: memory (AXI4 manager), write address
-    output logic [  AXI_IW-1:0] m_axi_awid,
-    output logic [  AXI_AW-1:0] m_axi_awaddr,
-    output logic [         7:0] m_axi_awlen,
-    output logic [         2:0] m_axi_awsize,
-    output logic [         1:0] m_axi_awburst,
-    output logic                m_axi_awlock,
-    output logic [         3:0] m_axi_awcache,
-    output logic [         2:0] m_axi_awprot,
-    output logic                m_axi_awvalid,
-    input  logic                m_axi_awready,
+    output logic [        AXI_IW-1:0] m_axi_awid,
+    output logic [        AXI_AW-1:0] m_axi_awaddr,
+    output logic [               7:0] m_axi_awlen,
+    output logic [               2:0] m_axi_awsize,
+    output logic [               1:0] m_axi_awburst,
+    output logic                      m_axi_awlock,
+    output logic [               3:0] m_axi_awcache,
+    output logic [               2:0] m_axi_awprot,
+    output logic                      m_axi_awvalid,
+    input  logic                      m_axi_awready,
     // m_axi: write data
-    output logic [  AXI_DW-1:0] m_axi_wdata,
-    output logic [  AXI_SW-1:0] m_axi_wstrb,
-    output logic                m_axi_wlast,
-    output logic                m_axi_wvalid,
-    input  logic                m_axi_wready,
+    output logic [        AXI_DW-1:0] m_axi_wdata,
+    output logic [        AXI_SW-1:0] m_axi_wstrb,
+    output logic                      m_axi_wlast,
+    output logic                      m_axi_wvalid,
+    input  logic                      m_axi_wready,
     // m_axi: write response
-    input  logic [  AXI_IW-1:0] m_axi_bid,
-    input  logic [         1:0] m_axi_bresp,
-    input  logic                m_axi_bvalid,
-    output logic                m_axi_bready,
+    input  logic [        AXI_IW-1:0] m_axi_bid,
+    input  logic [               1:0] m_axi_bresp,
+    input  logic                      m_axi_bvalid,
+    output logic                      m_axi_bready,
     // m_axi: read address
-    output logic [  AXI_IW-1:0] m_axi_arid,
-    output logic [  AXI_AW-1:0] m_axi_araddr,
-    output logic [         7:0] m_axi_arlen,
-    output logic [         2:0] m_axi_arsize,
-    output logic [         1:0] m_axi_arburst,
-    output logic                m_axi_arlock,
-    output logic [         3:0] m_axi_arcache,
-    output logic [         2:0] m_axi_arprot,
-    output logic                m_axi_arvalid,
-    input  logic                m_axi_arready,
+    output logic [        AXI_IW-1:0] m_axi_arid,
+    output logic [        AXI_AW-1:0] m_axi_araddr,
+    output logic [               7:0] m_axi_arlen,
+    output logic [               2:0] m_axi_arsize,
+    output logic [               1:0] m_axi_arburst,
+    output logic                      m_axi_arlock,
+    output logic [               3:0] m_axi_arcache,
+    output logic [               2:0] m_axi_arprot,
+    output logic                      m_axi_arvalid,
+    input  logic                      m_axi_arready,
     // m_axi: read data
-    input  logic [  AXI_IW-1:0] m_axi_rid,
-    input  logic [  AXI_DW-1:0] m_axi_rdata,
-    input  logic [         1:0] m_axi_rresp,
-    input  logic                m_axi_rlast,
-    input  logic                m_axi_rvalid,
-    output logic                m_axi_rready,
+    input  logic [        AXI_IW-1:0] m_axi_rid,
+    input  logic [        AXI_DW-1:0] m_axi_rdata,
+    input  logic [               1:0] m_axi_rresp,
+    input  logic                      m_axi_rlast,
+    input  logic                      m_axi_rvalid,
+    output logic                      m_axi_rready,
     // s_axil: registers (AXI4-Lite subordinate, pclk domain)
-    input  logic [  AXL_AW-1:0] s_axil_awaddr,
-    input  logic [         2:0] s_axil_awprot,
-    input  logic                s_axil_awvalid,
-    output logic                s_axil_awready,
-    input  logic [  AXL_DW-1:0] s_axil_wdata,
-    input  logic [AXL_DW/8-1:0] s_axil_wstrb,
-    input  logic                s_axil_wvalid,
-    output logic                s_axil_wready,
-    output logic [         1:0] s_axil_bresp,
-    output logic                s_axil_bvalid,
-    input  logic                s_axil_bready,
-    input  logic [  AXL_AW-1:0] s_axil_araddr,
-    input  logic [         2:0] s_axil_arprot,
-    input  logic                s_axil_arvalid,
-    output logic                s_axil_arready,
-    output logic [  AXL_DW-1:0] s_axil_rdata,
-    output logic [         1:0] s_axil_rresp,
-    output logic                s_axil_rvalid,
-    input  logic                s_axil_rready,
+    input  logic [        AXL_AW-1:0] s_axil_awaddr,
+    input  logic [               2:0] s_axil_awprot,
+    input  logic                      s_axil_awvalid,
+    output logic                      s_axil_awready,
+    input  logic [        AXL_DW-1:0] s_axil_wdata,
+    input  logic [      AXL_DW/8-1:0] s_axil_wstrb,
+    input  logic                      s_axil_wvalid,
+    output logic                      s_axil_wready,
+    output logic [               1:0] s_axil_bresp,
+    output logic                      s_axil_bvalid,
+    input  logic                      s_axil_bready,
+    input  logic [        AXL_AW-1:0] s_axil_araddr,
+    input  logic [               2:0] s_axil_arprot,
+    input  logic                      s_axil_arvalid,
+    output logic                      s_axil_arready,
+    output logic [        AXL_DW-1:0] s_axil_rdata,
+    output logic [               1:0] s_axil_rresp,
+    output logic                      s_axil_rvalid,
+    input  logic                      s_axil_rready,
     // Interrupts and fault level (clk domain, registered)
-    output logic                irq_fault_o,     // fault interrupt
-    output logic                irq_done_o,      // completion interrupt
-    output logic [         1:0] fault_level_o    // ogv_pkg::fault_level_e
+    output logic                      irq_fault_o,     // fault interrupt
+    output logic                      irq_done_o,      // completion interrupt
+    output logic [               1:0] fault_level_o    // ogv_pkg::fault_level_e
 );
 
   localparam int unsigned NFMA = CFG.nfma;
   localparam int unsigned NBANK = CFG.nbank;
   localparam int unsigned NCPL = NFMA + 2;  // FMA pipes, load, store
+
+  if (!(CONFIG inside {ogv_pkg::CONFIG_EDGE, ogv_pkg::CONFIG_SAFETY})) begin : g_config_check
+    $fatal(1, "ogv_top: CONFIG %0d names no shipped configuration", CONFIG);
+  end
 
   if (!ogv_pkg::cfg_legal(CFG)) begin : g_cfg_check
     $fatal(1, "ogv_top: configuration %0d is not legal", CONFIG);
@@ -130,8 +134,8 @@ module ogv_top #(
   // ---------------------------------------------------------------------------
   // Port bundles
   // ---------------------------------------------------------------------------
-  ogv_axis_if #(.DATA_W(64)) s_cmd ();
-  ogv_axis_if #(.DATA_W(128)) m_rsp ();
+  ogv_axis_if #(.DATA_W(ogv_pkg::CMD_W)) s_cmd ();
+  ogv_axis_if #(.DATA_W(ogv_pkg::RSP_W)) m_rsp ();
   ogv_axi_if #(.CFG(CFG)) m_axi ();
   ogv_axil_if s_axil ();
 
@@ -380,8 +384,8 @@ module ogv_top #(
   ogv_safety_pkg::inject_t inject;
   ogv_pkg::fault_level_e   fault_level;
 
-  // The FMA residue checkers and the lane-compare diagnostic are not built
-  // yet (see the known-issues list): their fault ports report nothing.
+  // This build has no FMA residue checkers and no lane-compare diagnostic:
+  // their fault ports of the safety manager report nothing.
   assign residue_fault[0].valid = 1'b0;
   assign residue_fault[0].info = '0;
   assign lc_fault.valid = 1'b0;

@@ -3,11 +3,11 @@ Load-store unit (``lsu``)
 
 The load-store unit moves register groups between the vector register file
 (VRF) and memory through the AXI4 manager port. This release implements
-unit-stride loads and stores of any length (``VL x SEW/8`` bytes) at any byte
-base address. Strided and indexed accesses are not built: they complete as a
-precise trap with cause ILLEGAL and touch neither memory nor registers (see
-the known-issues list). The memory-protection check point exists in the
-address generator but checks nothing yet.
+unit-stride accesses of any length (``VL x SEW/8`` bytes) at any byte base
+address, strided accesses (element-aligned addresses, any signed stride,
+addresses wrapping at 32 bits) and the memory protection unit (MPU). Indexed
+accesses are not built: they complete as a precise trap with cause ILLEGAL
+and touch neither memory nor registers (see the known-issues list).
 
 Files: ``rtl/lsu/lsu.f`` (design), ``rtl/lsu/lsu_chk.f`` (bound checkers,
 simulation only), ``lint/lsu.vlt`` (waivers), ``dv/tests/lsu/`` (unit test).
@@ -19,10 +19,16 @@ Structure
 Module               Function
 ==================== ========================================================
 ``ogv_lsu``          top: interfaces, AXI attributes, timeout report
-``ogv_lsu_ld_ctl``   load queue, load slots, ordering, burst split, AR, R
-``ogv_lsu_ld_data``  landing buffer, load realigner, VRF write, completion
-``ogv_lsu_st_ctl``   store table, commit release, store-data reader, buffer
+``ogv_lsu_ld_ctl``   load queue, load slots, ordering, access-fault scan,
+                     burst split, landing-buffer space, AR, R
+``ogv_lsu_ld_data``  landing buffer, load realigner, VRF write with tail
+                     merge, completion
+``ogv_lsu_st_ctl``   store table, access-fault scan, commit release,
+                     store-data reader, store buffer, completion
 ``ogv_lsu_st_axi``   store burst split, AW, W realigner and WSTRB, B, errors
+``ogv_lsu_scan``     access-fault scanner (misaligned element, MPU), one
+                     instance for loads and one for stores
+``ogv_lsu_mpu``      MPU checks: byte check of one bus beat, range check
 ``ogv_lsu_rot``      byte realigner (select a beat from two beats)
 ``ogv_lsu_pkg``      descriptors, sizing functions
 ==================== ========================================================
@@ -34,42 +40,72 @@ Item                           edge-inference       safety-monitor
 ============================== ==================== ===================
 bus beat (bytes)               32                   8
 load queue (``uq_depth``)      4                    2
-load slots (read IDs)          8                    2
-landing buffer / per slot      128 / 16 beats       32 / 16 beats
+load slots (read IDs)          8                    4
+landing buffer (shared)        128 beats            32 beats
 read bursts outstanding        16                   4
 store table entries            8                    4
 store buffer                   64 beats             16 beats
 write bursts outstanding       8                    2
+MPU regions                    8                    2
 ============================== ==================== ===================
 
-The number of load slots is the smallest of 8, ``nrd_out`` and the landing
-buffer divided by one LMUL-8 group (16 beats): a slot region then holds a
-whole aligned group, so an aligned load never waits for its own data to drain
-before its last burst can be requested. The landing and store buffers are
-``ogv_ram_1wnr`` instances (macros in the safety-monitor configuration and
-wherever the array exceeds 4,096 bits).
+The number of load slots is the largest power of two within ``nrd_out`` and
+8. The landing buffer is one circular buffer shared by the slots; the
+landing and store buffers are ``ogv_ram_1wnr`` instances (macros in the
+safety-monitor configuration and wherever the array exceeds 4,096 bits).
 
 Address generation and burst splitting
 --------------------------------------
 
-An access covers bytes ``[base, base + len)``, ``len = VL x SEW/8``. With
-``BB`` bytes per bus beat and ``off = base mod BB``, it touches
-``nbus = floor((off + len - 1) / BB) + 1`` bus beats from the bus-aligned
-address ``base - off``; the register group has ``beats = ceil(len / BB)``
-beats (the uop's ``dst_beats`` or ``src_beats``), and ``nbus`` is ``beats``
-or ``beats + 1``.
+A unit-stride access covers bytes ``[base, base + len)``, ``len = VL x
+SEW/8``. With ``BB`` bytes per bus beat and ``off = base mod BB``, it
+touches ``nbus = floor((off + len - 1) / BB) + 1`` bus beats from the
+bus-aligned address ``base - off``; the register group has ``beats =
+ceil(len / BB)`` beats (the uop's ``dst_beats`` or ``src_beats``), and
+``nbus`` is ``beats`` or ``beats + 1``.
 
 Bursts are INCR with ``AxSIZE`` equal to the bus width. A burst runs from the
 next bus beat to the end of the access or to the end of the 8-beat-aligned
 block that contains it, whichever is first, so it has at most 8 beats and,
-as 4 KB is a multiple of the block, never crosses a 4 KB boundary. An access
-has at most three bursts (up to 17 bus beats). The generator issues one
-burst per cycle into the AR (or AW) output register; the register is loaded
-when empty or accepted and is never dropped once valid.
+as 4 KB is a multiple of the block, never crosses a 4 KB boundary. A strided
+access has one single-beat burst per element, at the element's bus beat.
+The generator issues one burst per cycle into the AR (or AW) output
+register; the register is loaded when empty or accepted and is never
+dropped once valid. Bus-beat addresses wrap at 32 bits.
 
-The per-element memory-protection check belongs where the burst is formed
-(``perm_ok`` in ``ogv_lsu_ld_ctl``), before AR is loaded; it is constant
-true in this release.
+Access faults and the MPU
+-------------------------
+
+Each direction has an ``ogv_lsu_scan`` that walks its accesses in program
+order, one step per cycle, ahead of the bursts:
+
+- A unit-stride step is the rest of the access in the current 8-beat block
+  (the burst the AR or AW side forms) when one enabled region that grants
+  the access holds all of its bytes (``ogv_lsu_mpu`` range check: two
+  compares per region). Otherwise the step is one bus beat, checked byte by
+  byte: a byte is permitted when some enabled granting region holds it, so
+  an element may span two adjacent regions, as the programming model's MPU
+  rule says. With no region enabled every access is permitted.
+- A strided step is one element: misaligned (its address not a multiple of
+  ``SEW/8``) or with a byte that no granting region holds.
+
+Per load slot and store-table entry the scanner keeps the number of leading
+bus beats (strided: elements) found permitted and the first fault: its
+position, cause (MISALIGNED before LOAD_PERM or STORE_PERM at the same
+element) and element. For a unit-stride fault the element is the one holding
+the first byte that is not permitted. The check stage and the result stage
+take one cycle each.
+
+A load burst is requested only when the scan found all its bus beats
+permitted. When the scan found a fault, the bursts stop before the faulting
+bus beat (the last burst is shortened) and the load leaves the AR stage: no
+byte of the faulting bus beat or of a later one is read. The bursts before
+it are requested, so that a read error on a lower element is seen (see
+Errors). A store's completion waits for its scan; a faulted store never
+commits and so never reaches AW or W.
+
+The regions come from the register block's applied set (``regs.mpu``),
+which changes only when the core is idle.
 
 Loads
 -----
@@ -77,27 +113,36 @@ Loads
 Load queue and slots
    ``ld_uop`` feeds a queue of ``uq_depth`` instructions. The head takes the
    lowest free load slot; the slot index is the AXI read ID of all its
-   bursts, so the data of one load returns in order. Two order queues of slot
-   indices keep program order: one for address generation, one for the read
-   stage. A load of length zero completes at the queue head without a slot
-   (OK); a strided or indexed load completes there as ILLEGAL.
+   bursts, so the data of one load returns in order. Three order queues of
+   slot indices keep program order: one for the scan, one for address
+   generation, one for the read stage. A load of length zero completes at the
+   queue head without a slot (OK); an indexed load completes there as
+   ILLEGAL.
 
 Memory ordering
-   When a load takes its slot, its byte range is compared with every store
-   held in the store table (from ``st_uop`` acceptance to its last B
-   response) that is older: committed, or with an older tag. The result is a
-   mask of stores the load waits for; a store's bit clears when it has all
-   its B responses. No burst of the load is requested while a bit is set.
-   Stores that enter the table later are younger (issue is in order), so the
-   mask is complete when it is formed.
+   When a load takes its slot, it is compared with every store held in the
+   store table (from ``st_uop`` acceptance to its last B response) that is
+   older: committed, or with an older tag. A unit-stride load waits for the
+   stores whose byte ranges overlap ``[base, base + len)``; a strided load,
+   and a load that wraps at the top of the address space, wait for every
+   older store; a strided store, and a unit-stride store that wraps, count as
+   covering all of memory. The result is a mask of stores the load waits
+   for; a store's bit clears when it has all its B responses. No burst of
+   the load is requested while a bit is set. Stores that enter the table
+   later are younger (issue is in order), so the mask is complete when it is
+   formed.
 
 Credits and landing buffer
    A burst is requested only when a read credit is available (``ogv_credit``
-   of ``nrd_out``, taken at AR load, returned at RLAST) and the slot's
-   landing region has room for all its beats (reserved at AR load, released
-   as the read stage reads each beat). R is therefore always accepted
-   (``rready = 1``); each beat is written at the slot's next landing entry
-   with its response code.
+   of ``nrd_out``, taken at AR load, returned at RLAST) and the landing
+   buffer has room for all its beats. Bursts reserve consecutive entries of
+   the circular landing buffer in AR order, which is program order, and the
+   read stage frees them in the same order, so one reservation pointer and
+   one read pointer describe the buffer; each slot records where its first
+   burst's entries start and advances a write pointer per landed beat. R is
+   therefore always accepted (``rready = 1``); each beat is written with its
+   response code. A flush frees the whole buffer: every entry belongs to a
+   load that has not completed.
 
 Realigner
    The read stage walks the oldest load's bus beats in order, one per cycle
@@ -106,25 +151,33 @@ Realigner
    ``j + 1`` (high) and ``j`` (low): ``ogv_lsu_rot`` with shift ``off``.
    With ``off = 0`` bus beat ``j`` is register beat ``j``. With ``off > 0``
    one extra step without a read emits the last register beat when
-   ``nbus = beats``. This covers loads that start and end inside one bus beat.
+   ``nbus = beats``. This covers loads that start and end inside one bus
+   beat. A strided load packs one element per step into the register beat
+   and emits it when full or at the last element. For a load whose scan
+   found a fault at step ``f``, step ``f`` reads nothing and ends the load
+   with its fault.
 
 VRF write
    Realigned beats pass through a 4-entry queue to the write stage. Beat
    ``j`` goes to slot ``vd x BPR + j``; with ``p = par_vd[j]`` it waits until
    ``written[s][p]`` and ``rd_idle[s][p]`` (the old generation is written and
    has no pending reader), then writes with ``par = !p``. Lanes with no byte
-   below ``len`` are not enabled. A lane word that is only partly below
-   ``len`` (the tail) is merged with the old value first: the stage reads the
-   slot through ``ld_rd`` (after the scoreboard check, so the old value is
-   final), merges bytewise and writes the whole word. Requests are held with
-   a stable payload until granted. A full-lane beat is written in the cycle
-   it reaches the head when the port grants, so landed data is written every
-   cycle when allowed.
+   below ``len`` are not enabled. The lane word that holds the access's last
+   byte, when only partly below ``len`` (the tail), is merged with its old
+   value first: the stage reads the slot through ``ld_rd`` (after the
+   scoreboard check, so the old value is final), merges bytewise and writes
+   the whole word. An uncorrectable error (``ue``) in that old word makes the
+   load complete as MCHECK with cause ECC_UE instead of hiding the error
+   under new check bits. Requests are held with a stable payload until
+   granted. A full-lane beat is written in the cycle it reaches the head when
+   the port grants, so landed data is written every cycle when allowed.
 
 Completion
-   The load completes when its last register beat is written. The completion
-   port is registered; the write stage has priority over auxiliary
-   completions (zero length, unsupported, timeout), which wait a cycle.
+   The load completes when its last register beat is written (or, for a
+   faulting load, when its last requested beat has been read). The
+   completion port is registered; the write stage has priority over
+   auxiliary completions (zero length, unsupported, timeout), which wait a
+   cycle.
 
 Stores
 ------
@@ -141,9 +194,13 @@ Data reader (chaining)
    pulses ``sb_st.evt_*`` with the slot and generation; the data arrives the
    next cycle and is written to the store buffer. An uncorrectable error
    (``ue``) in any lane word of the beat marks the store MCHECK with cause
-   ECC_UE. The store completes when its last beat is in the buffer. A store
-   of length zero completes at once; a strided or indexed store completes as
-   ILLEGAL.
+   ECC_UE.
+
+Completion
+   Stores complete in program order, when all their data is in the buffer
+   and their scan is done: OK, TRAP with the scan's cause and element, or
+   MCHECK (ECC_UE, which comes before an access fault). A store of length
+   zero completes without data; an indexed store completes as ILLEGAL.
 
 Release at commit
    Stores commit in program order, so only the oldest uncommitted entry can
@@ -157,23 +214,27 @@ Write side
    the store buffer and builds bus beat ``k`` from register beats ``k - 1``
    (low) and ``k`` (high) with ``ogv_lsu_rot`` (shift ``BB - off``). Byte
    ``b`` of bus beat ``k`` is strobed exactly when group byte
-   ``k x BB + b - off`` lies in ``[0, len)``. WLAST is set on the last beat of
-   the 8-beat block or of the store. W beats of a burst are sent only after
-   its AW was accepted. One AWID is used, so B returns in order; ``bready`` is
-   1. ``lsu_wr_idle`` is high when no committed store waits for AW, W or B.
+   ``k x BB + b - off`` lies in ``[0, len)``; a strided element is strobed
+   alone in its single-beat burst. WLAST is set on the last beat of the
+   8-beat block or of the store. W beats of a burst are sent only after its
+   AW was accepted. One AWID is used, so B returns in order; ``bready`` is 1.
+   ``lsu_wr_idle`` is high when no committed store waits for AW, W or B.
 
 Flush
 -----
 
-``ctl.flush`` drops every uncommitted load and store in that cycle. Loads:
-the queue, the order queues, the read stage, the realigned-beat queue and
-the write stage are cleared; a slot with bursts still outstanding becomes
-draining (its R beats are discarded) and is free after its last RLAST; an AR
-already in the output register still goes out and is drained. Stores: the
-entries after the last committed one are removed, the store-buffer write
-pointer returns to the end of the committed data and a read in flight is
-discarded; committed stores still go out. No completion is reported for
-flushed work after the flush cycle.
+``ctl.flush`` drops every uncommitted load and store in that cycle (a trap or
+machine check is taken at commit of the oldest instruction, so every
+uncommitted instruction is younger or the trapping one). Loads: the queue,
+the order queues, the scan, the read stage, the realigned-beat queue and the
+write stage are cleared and the landing buffer is freed; a slot with bursts
+still outstanding becomes draining (its R beats are discarded) and is free
+after its last RLAST; an AR already in the output register still goes out
+and is drained. Stores: the entries after the last committed one are
+removed, the store-buffer write pointer returns to the end of the committed
+data and a read in flight is discarded, so a store that already read its data
+never reaches AXI; committed stores still go out. No completion is reported
+for flushed work after the flush cycle.
 
 Errors
 ------
@@ -182,10 +243,17 @@ Read errors
    A SLVERR or DECERR on a read beat faults the load with cause LOAD_SLVERR
    or LOAD_DECERR. The reported element is the lowest-indexed element with a
    byte in that bus beat (``floor(max(0, k x BB - off) / (SEW/8))`` for bus
-   beat ``k`` of the access). Beats of one load return in order, so the first
-   faulting beat gives the lowest element. From that beat on no register beat
-   of the load is written; its remaining beats are still requested and
-   drained; the completion (trap) is reported when they have landed.
+   beat ``k`` of a unit-stride access; the element itself for a strided one).
+   Beats of one load return in order, so the first faulting beat gives the
+   lowest element. From that beat on no register beat of the load is
+   written; its remaining requested beats are still drained; the completion
+   (trap) is reported when they have landed.
+
+Read error and access fault in one load
+   The lower element wins; at the same element the access fault wins, as
+   the programming model checks an element's alignment and permission before
+   its read. A read error can only come from a bus beat before the faulting
+   one, since later beats are never read.
 
 Write errors
    A SLVERR or DECERR B response of a committed store produces one bus-error
@@ -196,32 +264,49 @@ Write errors
 
 AXI timeout
    With ``cfg.axi_timeout`` nonzero, each load slot counts the cycles since
-   its oldest outstanding burst was requested or last returned a beat, and
-   the write side counts the cycles since the oldest outstanding write burst
-   was requested or the previous B arrived. Reaching the limit raises one
-   ``tmo_fault`` report (FSRC_AXI_TMO), also for a draining load, and a load
-   still in flight completes as MCHECK with cause AXI_TIMEOUT. Loads are
-   written in program order, so younger loads wait for the flush that the
-   machine check causes; the timed-out slot stays draining until its data
-   arrives. A write timeout only reports (the store completed at its data).
-   The time an AR or AW waits for ready, and a W channel that stalls, are not
-   counted.
+   its oldest outstanding burst was loaded into the AR register (so an AR
+   waiting for ARREADY counts) or last returned a beat, and the write side
+   counts the cycles since the oldest outstanding write burst was loaded into
+   the AW register (an AW waiting for AWREADY and a stalled W channel count)
+   or the previous B arrived. Reaching the limit raises one ``tmo_fault``
+   report (FSRC_AXI_TMO), also for a draining load, and a load still in
+   flight completes as MCHECK with cause AXI_TIMEOUT. Loads are written in
+   program order, so younger loads wait for the flush that the machine check
+   causes; the timed-out slot stays draining until its data arrives. A write
+   timeout only reports (the store completed at its data).
 
 Throughput
 ----------
 
-With 8 slots of 16 landing beats, up to 128 beats (16 bursts of 8) are in
-flight in the edge-inference configuration; a burst is requested per cycle
-when credits and landing space allow, and consecutive loads are requested
-back to back. The unit test streams the FP32 axpy memory pattern (two LMUL-8
-loads and one LMUL-8 store per iteration, 16 iterations) against a
-subordinate with a 100-cycle read latency and measures R-beat occupancy from
-the first to the last R beat: 1.000 in the edge-inference configuration
-(specification: at least 0.85), 0.275 in the safety-monitor configuration
-(no target; bounded by 4 outstanding bursts and 32 landing beats). The
-measurement covers the LSU alone with the register file always granting and
-the scoreboard always ready; the end-to-end figure with the FMA pipes is
-measured at the top level.
+With 8 slots and a 128-beat landing buffer, up to 128 beats (16 bursts of
+8) are in flight in the edge-inference configuration; a burst is requested
+per cycle when the scan, credits and landing space allow, and consecutive
+loads are requested back to back. ``test_throughput`` streams the memory
+pattern of a unit-stride FP32 axpy (per LMUL-8 strip: load x, load y, store
+y; 4,096 elements, 1,024 in the safety-monitor configuration) against a
+subordinate with a 100-cycle read latency and measures the R-beat busy
+fraction as the test plan defines it: R beats divided by the cycles from the
+first AR handshake to the last R beat. ``test_throughput_unaligned`` does the
+same with arrays at bases that are not bus-beat aligned. Measured with
+``python dv/tests/lsu/run.py --tests test_throughput,test_throughput_unaligned``:
+
+================ ======================== ===================== ============
+configuration    arrays                   busy (first AR)       bursts in
+                                          / from first R beat   flight, most
+================ ======================== ===================== ============
+edge-inference   aligned                  0.910 / 1.000         16
+edge-inference   unaligned (+20, +12)     0.791 / 0.853         16
+safety-monitor   aligned                  0.287 / 0.295         4
+safety-monitor   unaligned                0.210 / 0.214         4
+================ ======================== ===================== ============
+
+The specification's figure (at least 0.85) is met for aligned arrays. An
+unaligned LMUL-8 FP32 load touches 17 bus beats in 3 bursts, so 16 bursts
+hold about 91 beats against a 100-cycle latency; that bounds the unaligned
+stream below the figure (known issue). The safety-monitor configuration has
+no target. The measurement covers the LSU alone with the register file
+always granting and the scoreboard always ready; the end-to-end figure with
+the FMA pipes is measured at the top level.
 
 Bound checkers
 --------------
@@ -229,46 +314,99 @@ Bound checkers
 ``ogv_lsu_bind`` binds: ``ogv_lsu_ld_chk`` (AR valid held and payload stable
 until ready, at most 8 beats, bus-aligned, no 4 KB crossing, at most
 ``nrd_out`` outstanding, R only for an ID in use and with a burst
-outstanding, slot allocation only of a free slot, landing-buffer region
-reservation within its size); ``ogv_lsu_st_chk`` (the
-same for AW, W valid and payload stability, W only after its AW, WLAST
-exactly on the last beat of each burst, at most ``nwr_out`` outstanding, B
-only with a burst outstanding, bus-error report held until ready);
-``ogv_lsu_buf_chk`` (store-buffer reservation within ``stb_depth``);
-``ogv_lsu_port_chk`` on ``st_rd``, ``ld_rd`` and ``ld_wr`` (request held with a
-stable payload until granted unless a flush withdraws it). The common FIFOs
-and credit counters carry their own checkers.
+outstanding, slot allocation only of a free slot, landing-buffer reservation
+within its size); ``ogv_lsu_st_chk`` (the same for AW, W valid and payload
+stability, W only after its AW, WLAST exactly on the last beat of each
+burst, at most ``nwr_out`` outstanding, B only with a burst outstanding,
+bus-error report held until ready); ``ogv_lsu_buf_chk`` (store-buffer
+reservation within ``stb_depth``); ``ogv_lsu_port_chk`` on ``st_rd``,
+``ld_rd`` and ``ld_wr`` (request held with a stable payload until granted
+unless a flush withdraws it). The common FIFOs and credit counters carry
+their own checkers. The unit test also instantiates the project's AXI4
+protocol checker (``dv/assert/ogv_axi4_chk.sv``) on the harness's manager
+port.
 
 Verification
 ------------
 
 ``dv/tests/lsu/run.py`` builds ``ogv_lsu_harness`` in both configurations
-(Verilator, assertions on) and runs ``test_lsu``: directed aligned, unaligned,
-one-beat, partial-lane and 4 KB-crossing accesses; 120 random loads and
-stores with overlapping addresses under AXI back-pressure (cocotbext-axi
-AxiRam) and random VRF-port grants; read SLVERR/DECERR with the expected
-element; store B errors; read timeout; uncorrectable store data;
-zero-length and unsupported accesses;
-flush and reset under traffic; scoreboard generation checks; throughput.
-Expected memory and register contents come from a byte-level model of the
-programming model's memory semantics in ``lsu_env.py``.
+(Verilator, assertions on, random initial state, build folders
+``build/lsu/cfg0`` and ``build/lsu/cfg1``) and runs every ``test_*.py``
+(one test per file; shared set-up in ``lsu_tb.py``, environment and model
+in ``lsu_env.py``, a fixed-latency subordinate in ``lat_sub.py``). It exits
+non-zero when a build fails, a test fails or a test reports no result; every
+test has a simulated-time limit, so a hang fails. Expected memory and
+register contents come from a byte-level model of the programming model's
+memory semantics, and expected faults from the programming model's element
+order (misaligned, permission, read error), both in ``lsu_env.py``.
 
-An uncorrectable store-data word is injected through the harness VRF and
-must give MCHECK (ECC_UE) with nothing on AW. Not covered by the unit test:
-back-pressure on the bus-error report, write timeouts, and simultaneous read
-and write timeouts.
+=========================== ==================================================
+Test                        Checks
+=========================== ==================================================
+test_directed               aligned, unaligned, one-beat, partial-lane, 4 KB
+                            crossing loads and stores
+test_random                 120 random unit-stride loads and stores with
+                            overlapping addresses, AXI back-pressure
+                            (cocotbext-axi AxiRam), random VRF-port grants
+test_strided                random strided and unit-stride mix (positive,
+                            negative, zero strides)
+test_strided_order          strided loads wait for older stores; loads wait
+                            for older strided stores
+test_addr_wrap              accesses wrapping at 2^32: bursts and ordering
+test_load_errors            SLVERR/DECERR element of a unit-stride load
+test_fault_race             read error against permission fault in one load
+test_strided_misaligned     misaligned base and stride, element 0 read first
+test_mpu_directed           regions, spanning elements, read-only region,
+                            beats read by a faulting load, no region enabled
+test_mpu_random             random regions against random accesses
+test_store_bus_error        BUS_ERROR reports with host tag and sequence
+test_buserr_backpressure    reports held back: none lost, AW held
+test_timeout                read never answered: one report, MCHECK, the
+                            younger load waits for the flush
+test_axi_timeouts           AR never accepted, B never returned
+test_unsupported_and_empty  indexed (ILLEGAL) and zero-length accesses
+test_flush_and_reset        flush drains reads and drops an uncommitted store
+                            that read its data; reset under traffic
+test_random_flush           random traffic with flushes: exactly the
+                            committed stores reach memory
+test_scoreboard             generation checks of load writes and store reads
+test_store_ecc_ue           uncorrectable store data: MCHECK, nothing on AW
+test_merge_ue               uncorrectable old value in the tail merge
+test_wr_outstanding         write bursts reach ``nwr_out``; RREADY and BREADY
+                            always high
+test_throughput             FP32 axpy stream, aligned arrays (target checked
+                            in the edge-inference configuration)
+test_throughput_unaligned   the same, unaligned arrays
+=========================== ==================================================
+
+Result (``python dv/tests/lsu/run.py``, seed 1): 22 of 23 tests pass in the
+edge-inference configuration (``test_throughput_unaligned`` misses the
+figure) and 23 of 23 in the safety-monitor configuration.
+
+Not covered by the unit test: simultaneous read and write timeouts, and
+register-hazard chaining against a real scoreboard (the harness reports
+every beat ready except a held generation; chaining is tested at the top
+level).
 
 Known weaknesses
 ----------------
 
-- Strided and indexed accesses are not built (ILLEGAL); the MPU check is a
-  placeholder.
+- Indexed accesses are not built (ILLEGAL).
+- A unit-stride FP32 axpy on arrays that are not bus-beat aligned stays
+  below the specification's 0.85 (0.791 measured): 17 bus beats per LMUL-8
+  load need 3 bursts, and 16 bursts in flight do not cover the 100-cycle
+  latency.
+- A bus beat that holds a byte the MPU does not permit is never read, so a
+  read error in that beat on a lower, permitted element is not seen; the
+  permission fault is reported (the programming model would report the read
+  error).
 - Loads are written to the VRF strictly in program order: a load whose data
   is late (or timed out) holds younger loads.
-- An AXI timeout does not cover AR or AW waiting for ready or a stalled W
-  channel; a timed-out read slot stays draining until its data arrives.
-- An uncorrectable error on the old-value read of a tail merge is not
-  reported by the LSU (the VRF reports it to the safety manager); the merged
-  word is written with the corrected data.
-- An unaligned 16-beat load needs 17 landing entries; with 16-entry slot
-  regions its last burst waits until the first beat has been read out.
+- A timed-out read slot stays draining until its data arrives; a write
+  response that never arrives holds its store-table entry (and
+  ``lsu_wr_idle`` low) until reset.
+- Two paths are long and not yet timed at 400 MHz (the unit is not
+  synthesized on its own): the AR request compares the scan's permitted
+  count with the burst (``perm_ok`` in ``ogv_lsu_ld_ctl``) in the cycle the
+  AR register is loaded, and the scan's check stage selects the descriptor,
+  forms the block step and runs the region compares in one cycle.

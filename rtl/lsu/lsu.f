@@ -2,6 +2,8 @@
 // rtl/common/common.f first.
 rtl/lsu/ogv_lsu_pkg.sv
 rtl/lsu/ogv_lsu_rot.sv
+rtl/lsu/ogv_lsu_mpu.sv
+rtl/lsu/ogv_lsu_scan.sv
 rtl/lsu/ogv_lsu_ld_ctl.sv
 rtl/lsu/ogv_lsu_ld_data.sv
 rtl/lsu/ogv_lsu_st_ctl.sv

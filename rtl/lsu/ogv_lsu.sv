@@ -1,11 +1,12 @@
-// ogv_lsu: load-store unit (unit stride, AXI4 manager).
+// ogv_lsu: load-store unit (unit-stride and strided accesses, AXI4 manager).
 // Function : load path (ogv_lsu_ld_ctl: queue, slots with one ARID each,
-//            memory ordering, burst split, credits, landing-buffer
-//            reservation; ogv_lsu_ld_data: landing buffer, realigner, VRF
-//            write with tail merge) and store path (ogv_lsu_st_ctl: store
-//            table, data reader with chaining, store buffer, commit release;
-//            ogv_lsu_st_axi: AW/W with exact WSTRB, B, bus-error reports),
-//            AXI attributes from the register block, AXI timeout reports.
+//            memory ordering, access-fault scan with the MPU, burst split,
+//            credits, landing-buffer reservation; ogv_lsu_ld_data: landing
+//            buffer, realigner, VRF write with tail merge) and store path
+//            (ogv_lsu_st_ctl: store table, access-fault scan, data reader with
+//            chaining, store buffer, commit release; ogv_lsu_st_axi: AW/W with
+//            exact WSTRB, B, bus-error reports), AXI attributes from the
+//            register block, AXI timeout reports.
 // Latency  : see the sub-units; R and B are always accepted (rready and
 //            bready high) into space reserved at request time.
 // Handshake: uop channels valid/ready; VRF ports req/gnt; completions and
@@ -72,11 +73,15 @@ module ogv_lsu #(
   ogv_lsu_pkg::acc_desc_t [NLS-1:0]                           slot_desc;
   logic                   [NLS-1:0][ ogv_lsu_pkg::BCNT_W-1:0] slot_recv;
   logic                   [NLS-1:0]                           slot_cpl_done;
+  logic                   [NLS-1:0]                           slot_flt;
+  logic                   [NLS-1:0][ ogv_lsu_pkg::BCNT_W-1:0] slot_fpos;
+  ogv_pkg::cause_e        [NLS-1:0]                           slot_fcause;
+  logic                   [NLS-1:0][ ogv_pkg::ELEM_IDX_W-1:0] slot_felem;
   logic                                                       wrq_valid;
   logic                   [SIW-1:0]                           wrq_slot;
   logic                                                       wrq_pop;
   logic                                                       lb_rd;
-  logic                   [SIW-1:0]                           lb_rd_slot;
+  logic                   [LAW-1:0]                           lb_raddr;
   logic                                                       slot_done;
   logic                   [SIW-1:0]                           slot_done_slot;
   logic                                                       aux_valid;
@@ -97,6 +102,7 @@ module ogv_lsu #(
       .uop_i           (ld_uop.uop),
       .flush_i         (ctl.flush),
       .axi_timeout_i   (regs.cfg.axi_timeout),
+      .mpu_i           (regs.mpu),
       .st_live_i       (st_live_v),
       .st_cmt_i        (st_cmt),
       .st_tag_i        (st_tag),
@@ -118,11 +124,15 @@ module ogv_lsu #(
       .slot_desc_o     (slot_desc),
       .slot_recv_o     (slot_recv),
       .slot_cpl_done_o (slot_cpl_done),
+      .slot_flt_o      (slot_flt),
+      .slot_fpos_o     (slot_fpos),
+      .slot_fcause_o   (slot_fcause),
+      .slot_felem_o    (slot_felem),
       .wrq_valid_o     (wrq_valid),
       .wrq_slot_o      (wrq_slot),
       .wrq_pop_i       (wrq_pop),
       .lb_rd_i         (lb_rd),
-      .lb_rd_slot_i    (lb_rd_slot),
+      .lb_raddr_o      (lb_raddr),
       .slot_done_i     (slot_done),
       .slot_done_slot_i(slot_done_slot),
       .aux_valid_o     (aux_valid),
@@ -144,11 +154,15 @@ module ogv_lsu #(
       .slot_desc_i     (slot_desc),
       .slot_recv_i     (slot_recv),
       .slot_cpl_done_i (slot_cpl_done),
+      .slot_flt_i      (slot_flt),
+      .slot_fpos_i     (slot_fpos),
+      .slot_fcause_i   (slot_fcause),
+      .slot_felem_i    (slot_felem),
       .wrq_valid_i     (wrq_valid),
       .wrq_slot_i      (wrq_slot),
       .wrq_pop_o       (wrq_pop),
       .lb_rd_o         (lb_rd),
-      .lb_rd_slot_o    (lb_rd_slot),
+      .lb_raddr_i      (lb_raddr),
       .slot_done_o     (slot_done),
       .slot_done_slot_o(slot_done_slot),
       .sb_written_i    (sb_ld.written),
@@ -157,6 +171,7 @@ module ogv_lsu #(
       .rd_slot_o       (ld_rd.slot),
       .rd_gnt_i        (ld_rd.gnt),
       .rd_rdata_i      (ld_rd.rdata),
+      .rd_ue_i         (ld_rd.ue),
       .wr_req_o        (ld_wr.req),
       .wr_slot_o       (ld_wr.slot),
       .wr_par_o        (ld_wr.par),
@@ -200,6 +215,7 @@ module ogv_lsu #(
       .commit_valid_i(ctl.commit_valid),
       .commit_tag_i  (ctl.commit_tag),
       .wr_idle_o     (ctl.lsu_wr_idle),
+      .mpu_i         (regs.mpu),
       .uop_valid_i   (st_uop.valid),
       .uop_ready_o   (st_uop.ready),
       .uop_i         (st_uop.uop),
@@ -316,8 +332,7 @@ module ogv_lsu #(
 
   // Unused inputs of the shared interfaces.
   logic unused_ok;
-  assign unused_ok = ^{sb_st.rd_idle, st_rd.ce, ld_rd.ce, ld_rd.ue,
-                       ctl.trapped, ctl.vcfg_valid, ctl.vcfg, ctl.cq_busy, regs.cfg.wdog_limit,
-                       regs.mpu};
+  assign unused_ok = ^{sb_st.rd_idle, st_rd.ce, ld_rd.ce,
+                       ctl.trapped, ctl.vcfg_valid, ctl.vcfg, ctl.cq_busy, regs.cfg.wdog_limit};
 
 endmodule

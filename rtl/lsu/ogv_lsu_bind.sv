@@ -21,7 +21,8 @@ bind ogv_lsu_ld_ctl ogv_lsu_ld_chk #(
     .free_idx (free_idx),
     .ar_load  (ar_load),
     .arq_slot (arq_slot),
-    .used_q   (used_q)
+    .lres_q   (lres_q),
+    .lrd_q    (lrd_q)
 );
 
 bind ogv_lsu_st_axi ogv_lsu_st_chk #(

@@ -3,15 +3,14 @@
 //            payload, bursts of at most 8 beats aligned to the bus width and
 //            not crossing 4 KB, at most nrd_out read bursts outstanding (AR
 //            accepted, RLAST not seen), R only for an ID in use, landing-buffer
-//            reservation within its region, allocation only of a free slot.
+//            reservation within its size, allocation only of a free slot.
 // Latency  : none (checker).
 // Handshake: none.
 module ogv_lsu_ld_chk #(
-    parameter  ogv_pkg::cfg_t CFG   = ogv_pkg::CFG_EDGE,
-    localparam int unsigned   NLS   = ogv_lsu_pkg::nld_slots(CFG),
-    localparam int unsigned   SIW   = (NLS > 1) ? $clog2(NLS) : 1,
-    localparam int unsigned   LR    = CFG.ldb_depth / NLS,
-    localparam int unsigned   LBC_W = $clog2(LR + 1)
+    parameter  ogv_pkg::cfg_t CFG = ogv_pkg::CFG_EDGE,
+    localparam int unsigned   NLS = ogv_lsu_pkg::nld_slots(CFG),
+    localparam int unsigned   SIW = (NLS > 1) ? $clog2(NLS) : 1,
+    localparam int unsigned   LAW = $clog2(CFG.ldb_depth)
 ) (
     input logic                           clk,
     input logic                           rst_ni,
@@ -28,7 +27,8 @@ module ogv_lsu_ld_chk #(
     input logic [                SIW-1:0] free_idx,
     input logic                           ar_load,
     input logic [                SIW-1:0] arq_slot,
-    input logic [              LBC_W-1:0] used_q   [NLS]
+    input logic [                  LAW:0] lres_q,
+    input logic [                  LAW:0] lrd_q
 );
 
   localparam int unsigned BB = ogv_pkg::axi_strb_w(CFG);
@@ -90,10 +90,9 @@ module ogv_lsu_ld_chk #(
   assert property (@(posedge clk) disable iff (!rst_ni) ar_load |-> !slot_free[arq_slot])
   else $error("burst requested for a free slot");
 
-  for (genvar s = 0; s < NLS; s++) begin : g_slot
-    a_lb_region :
-    assert property (@(posedge clk) disable iff (!rst_ni) used_q[s] <= LBC_W'(LR))
-    else $error("landing-buffer region over-reserved");
-  end
+  a_lb_space :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      (lres_q - lrd_q) <= (LAW + 1)'(CFG.ldb_depth))
+  else $error("landing buffer over-reserved or read before reservation");
 
 endmodule

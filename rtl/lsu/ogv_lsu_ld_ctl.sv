@@ -1,12 +1,15 @@
 // ogv_lsu_ld_ctl: load control of the load-store unit.
 // Function : load instruction queue (uq_depth), load slots (one AXI read ID
-//            each, in program order through two order queues), memory-order
-//            check against older stores, address generation and burst split
+//            each, in program order through three order queues), memory-order
+//            check against older stores, access-fault scan (ogv_lsu_scan:
+//            misaligned element, MPU permission per element before its burst
+//            is requested), address generation and burst split
 //            (INCR, full bus width, at most 8 beats, never crossing an
 //            8-beat-aligned block and so never 4 KB), read-burst credits,
-//            landing-buffer space reserved per burst before AR, R acceptance
-//            (rready = 1) into the landing buffer, drain of flushed loads and
-//            the per-slot read timeout.
+//            landing-buffer space reserved per burst before AR (one circular
+//            buffer shared by all slots, reserved and read in program order),
+//            R acceptance (rready = 1) into the landing buffer, drain of
+//            flushed loads and the per-slot read timeout.
 // Latency  : a load at the queue head takes a slot in one cycle; its first AR
 //            is valid the cycle after, one burst per cycle while allowed.
 // Handshake: uop valid/ready; AR valid held with a stable payload until ready;
@@ -31,6 +34,7 @@ module ogv_lsu_ld_ctl #(
     // commit broadcast and configuration
     input logic flush_i,
     input logic [31:0] axi_timeout_i,
+    input ogv_pkg::mpu_region_t [CFG.nmpu-1:0] mpu_i,
     // store table view (memory ordering)
     input logic [NST-1:0] st_live_i,
     input logic [NST-1:0] st_cmt_i,
@@ -57,11 +61,15 @@ module ogv_lsu_ld_ctl #(
     output ogv_lsu_pkg::acc_desc_t [NLS-1:0] slot_desc_o,
     output logic [NLS-1:0][ogv_lsu_pkg::BCNT_W-1:0] slot_recv_o,
     output logic [NLS-1:0] slot_cpl_done_o,
+    output logic [NLS-1:0] slot_flt_o,
+    output logic [NLS-1:0][ogv_lsu_pkg::BCNT_W-1:0] slot_fpos_o,
+    output ogv_pkg::cause_e [NLS-1:0] slot_fcause_o,
+    output logic [NLS-1:0][ogv_pkg::ELEM_IDX_W-1:0] slot_felem_o,
     output logic wrq_valid_o,
     output logic [SIW-1:0] wrq_slot_o,
     input logic wrq_pop_i,
     input logic lb_rd_i,
-    input logic [SIW-1:0] lb_rd_slot_i,
+    output logic [LAW-1:0] lb_raddr_o,
     input logic slot_done_i,
     input logic [SIW-1:0] slot_done_slot_i,
     // auxiliary completions (zero-length, unsupported, timeout)
@@ -78,17 +86,14 @@ module ogv_lsu_ld_ctl #(
   localparam int unsigned BB = ogv_pkg::axi_strb_w(CFG);
   localparam int unsigned OFF_W = $clog2(BB);
   localparam int unsigned BA_W = ogv_pkg::AXI_ADDR_W - OFF_W;
-  localparam int unsigned LR = CFG.ldb_depth / NLS;
-  localparam int unsigned LR_W = $clog2(LR);
-  localparam int unsigned LBC_W = $clog2(LR + 1);
-  localparam int unsigned OUT_W = LBC_W;  // bursts of one slot: at most its region
+  localparam int unsigned OUT_W = $clog2(CFG.nrd_out + 1);  // bursts outstanding per slot
   localparam int unsigned BLK_W = $clog2(ogv_pkg::AXI_MAX_BURST);
-  localparam logic [LBC_W-1:0] LR_CNT = LBC_W'(LR);
+  localparam logic [LAW:0] LB_CNT = (LAW + 1)'(CFG.ldb_depth);
 
-  if ((NLS & (NLS - 1)) != 0 || (CFG.ldb_depth % NLS) != 0 || (LR & (LR - 1)) != 0 ||
-      LR < ogv_pkg::AXI_MAX_BURST || SIW > ogv_pkg::AXI_ID_W ||
+  if ((NLS & (NLS - 1)) != 0 || (CFG.ldb_depth & (CFG.ldb_depth - 1)) != 0 ||
+      CFG.ldb_depth < ogv_pkg::AXI_MAX_BURST || SIW > ogv_pkg::AXI_ID_W ||
       (CFG.uq_depth & (CFG.uq_depth - 1)) != 0) begin : g_chk
-    $fatal(1, "ogv_lsu_ld_ctl: load slots and landing-buffer regions must be powers of two");
+    $fatal(1, "ogv_lsu_ld_ctl: load slots and landing buffer must be powers of two");
   end
 
   typedef enum logic [1:0] {
@@ -130,7 +135,9 @@ module ogv_lsu_ld_ctl #(
   slot_state_e state_q[NLS];
   acc_desc_t [NLS-1:0] desc_q;
   logic [NLS-1:0][BCNT_W-1:0] recv_q;  // beats landed
-  logic [LBC_W-1:0] used_q[NLS];  // landing entries reserved, not yet read
+  logic [LAW-1:0] lwp_q[NLS];  // landing entry of the slot's next R beat
+  logic [LAW:0] lres_q;  // landing entries reserved (circular, program order)
+  logic [LAW:0] lrd_q;  // landing entries read by the read stage
   logic [OUT_W-1:0] outst_q[NLS];  // bursts with AR loaded and no RLAST yet
   logic [NST-1:0] dep_q[NLS];  // older overlapping stores
   logic [31:0] tmr_q[NLS];  // cycles without progress
@@ -146,7 +153,6 @@ module ogv_lsu_ld_ctl #(
   logic [OFF_W-1:0] head_off;
   logic head_imm;  // completes without memory access
   logic head_unsup;
-  logic head_mis;
   logic [NST-1:0] head_dep;
   logic [NLS-1:0] slot_free;
   logic [SIW-1:0] free_idx;
@@ -177,33 +183,32 @@ module ogv_lsu_ld_ctl #(
     end
   end
 
-  // Indexed accesses are not built: they complete as illegal. A strided
-  // access with a misaligned element completes as a precise trap before any
-  // burst.
+  // Indexed accesses are not built: they complete as illegal. Misaligned
+  // elements and permission faults are found by the scan, element by element.
   assign head_unsup = (lq_head.funct != ogv_pkg::CMD_FUNCT_W'(ogv_pkg::LS_UNIT)) &&
                       !head_desc.strided;
-  assign head_mis = head_desc.strided && (head_desc.len != '0) && misaligned(
-      head_desc.addr, head_desc.stride, lq_head.vl, lq_head.sew
-  );
-  assign head_imm = head_unsup || head_mis || (head_desc.len == '0);
+  assign head_imm = head_unsup || (head_desc.len == '0);
 
   // Older stores the load waits for: a unit-stride load waits for those whose
   // byte range overlaps [base, base + len); a strided load, whose elements
-  // are not in that range, waits for every older store (a strided store
-  // reports the whole address space as its range). Committed stores are
-  // always older; uncommitted ones are compared by tag. Stores entering the
-  // table later are younger (issue is in order), so the mask is final here.
+  // are not in that range, and a load that wraps at the top of the address
+  // space wait for every older store (a strided or wrapping store reports
+  // the whole address space as its range). Committed stores are always
+  // older; uncommitted ones are compared by tag. Stores entering the table
+  // later are younger (issue is in order), so the mask is final here.
   always_comb begin
     for (int e = 0; e < NST; e++) begin
       logic [XADDR_W-1:0] lo;
       logic [XADDR_W-1:0] hi;
       logic               older;
       logic               overlap;
+      logic               all_st;
       lo          = XADDR_W'(head_desc.addr);
       hi          = XADDR_W'(head_desc.addr) + XADDR_W'(head_desc.len);
       older       = st_cmt_i[e] || ogv_pkg::tag_older(st_tag_i[e], head_desc.tag);
       overlap     = (lo < st_hi_i[e]) && (st_lo_i[e] < hi);
-      head_dep[e] = st_live_i[e] && older && (head_desc.strided || overlap);
+      all_st      = head_desc.strided || (hi[XADDR_W-1] && (hi[XADDR_W-2:0] != '0));
+      head_dep[e] = st_live_i[e] && older && (all_st || overlap);
     end
   end
 
@@ -268,6 +273,59 @@ module ogv_lsu_ld_ctl #(
   assign wrq_valid_o = !wrq_empty && !flush_i;
 
   // ---------------------------------------------------------------------------
+  // Access-fault scan, in allocation (program) order, ahead of the bursts
+  // ---------------------------------------------------------------------------
+  logic                                                         scq_empty;
+  logic                                                         scq_pop;
+  logic            [          SIW-1:0]                          scq_slot;
+  logic                                                         unused_scq_full;
+  logic            [$clog2(NLS+1)-1:0]                          unused_scq_cnt;
+  logic            [          NLS-1:0]                          unused_sc_done;
+  logic            [          NLS-1:0][             BCNT_W-1:0] sc_ok;
+  logic            [          NLS-1:0]                          sc_flt;
+  ogv_pkg::cause_e [          NLS-1:0]                          sc_cause;
+  logic            [          NLS-1:0][ogv_pkg::ELEM_IDX_W-1:0] sc_elem;
+
+  ogv_fifo #(
+      .WIDTH(SIW),
+      .DEPTH(NLS)
+  ) u_scq (
+      .clk    (clk),
+      .rst_ni (rst_ni),
+      .flush_i(flush_i),
+      .push_i (alloc),
+      .wdata_i(free_idx),
+      .full_o (unused_scq_full),
+      .pop_i  (scq_pop),
+      .rdata_o(scq_slot),
+      .empty_o(scq_empty),
+      .count_o(unused_scq_cnt)
+  );
+
+  ogv_lsu_scan #(
+      .CFG  (CFG),
+      .NENT (NLS),
+      .WRITE(1'b0)
+  ) u_scan (
+      .clk       (clk),
+      .rst_ni    (rst_ni),
+      .flush_i   (flush_i),
+      .mpu_i     (mpu_i),
+      .in_valid_i(!scq_empty),
+      .in_idx_i  (scq_slot),
+      .in_desc_i (desc_q[scq_slot]),
+      .in_skip_i (1'b0),
+      .in_pop_o  (scq_pop),
+      .clr_i     (alloc),
+      .clr_idx_i (free_idx),
+      .ok_o      (sc_ok),
+      .flt_o     (sc_flt),
+      .cause_o   (sc_cause),
+      .elem_o    (sc_elem),
+      .done_o    (unused_sc_done)
+  );
+
+  // ---------------------------------------------------------------------------
   // Address generation and burst split
   // ---------------------------------------------------------------------------
   logic                             ar_first_q;  // next burst is the first of the arq head
@@ -278,10 +336,16 @@ module ogv_lsu_ld_ctl #(
   logic                             ar_strided;
   logic [               BCNT_W-1:0] cur_rem;
   logic [                  BLK_W:0] blk_room;
+  logic [               BCNT_W-1:0] blen_full;
   logic [               BCNT_W-1:0] blen;
+  logic [               BCNT_W-1:0] ar_pos_q;  // steps requested of the arq head
+  logic [               BCNT_W-1:0] cur_pos;
+  logic [               BCNT_W-1:0] sc_room;
   logic                             perm_ok;
+  logic                             ar_stop;
   logic                             cred_avail;
   logic                             ar_slot_ok;
+  logic [                    LAW:0] lb_room;
   logic                             ar_load;
   logic                             arvalid_q;
   logic [    ogv_pkg::AXI_ID_W-1:0] arid_q;
@@ -298,18 +362,27 @@ module ogv_lsu_ld_ctl #(
   assign ar_strided = desc_q[arq_slot].strided;
   assign cur_rem = ar_first_q ? desc_q[arq_slot].nbus : ar_rem_q;
   assign blk_room = (BLK_W + 1)'(ogv_pkg::AXI_MAX_BURST) - (BLK_W + 1)'(cur_nba[BLK_W-1:0]);
-  assign blen = ar_strided ? BCNT_W'(1) :
-                (BCNT_W'(blk_room) < cur_rem) ? BCNT_W'(blk_room) : cur_rem;
+  assign blen_full = ar_strided ? BCNT_W'(1) :
+                     (BCNT_W'(blk_room) < cur_rem) ? BCNT_W'(blk_room) : cur_rem;
 
-  // Memory-protection check point: every element of the burst is checked
-  // here before AR is loaded. Regions are not checked yet: all accesses pass.
-  assign perm_ok = 1'b1;
+  // Access-fault check point: a burst is requested only when the scan found
+  // every step of it permitted. When the scan found a fault, the bursts stop
+  // before the faulting step (the last one is shortened) and the load leaves
+  // the AR stage; no byte of the faulting step is ever read.
+  assign cur_pos = ar_first_q ? '0 : ar_pos_q;
+  assign sc_room = sc_ok[arq_slot] - cur_pos;
+  assign perm_ok = (sc_room >= blen_full) || (sc_flt[arq_slot] && sc_room != '0);
+  assign blen = (sc_room < blen_full) ? sc_room : blen_full;
+  assign ar_stop = !arq_empty && sc_flt[arq_slot] && (sc_room == '0) && !flush_i;
 
+  // Landing space: bursts reserve consecutive entries of the shared buffer
+  // in AR order, which is program order; the read stage frees them in the
+  // same order, so one reservation and one read pointer describe it.
+  assign lb_room = LB_CNT - (lres_q - lrd_q);
   assign ar_slot_ok = !arq_empty && ((dep_q[arq_slot] & st_live_i) == '0) &&
-                      ((LBC_W + 1)'(used_q[arq_slot]) + (LBC_W + 1)'(blen) <=
-                       (LBC_W + 1)'(LR_CNT));
+                      ((LAW + 1)'(blen) <= lb_room);
   assign ar_load = ar_slot_ok && perm_ok && cred_avail && (!arvalid_q || arready_i) && !flush_i;
-  assign arq_pop = ar_load && (cur_rem == blen);
+  assign arq_pop = (ar_load && (cur_rem == blen)) || ar_stop;
 
   ogv_credit #(
       .MAX (CFG.nrd_out),
@@ -328,13 +401,17 @@ module ogv_lsu_ld_ctl #(
       ar_first_q <= 1'b1;
       ar_rem_q   <= '0;
       ar_ea_q    <= '0;
-    end else if (flush_i) begin
+    end else if (flush_i || ar_stop) begin
       ar_first_q <= 1'b1;
     end else if (ar_load) begin
       ar_first_q <= arq_pop;
       ar_ea_q <= ar_strided ? cur_ea + desc_q[arq_slot].stride : {cur_nba + BA_W'(blen), OFF_W'(0)};
       ar_rem_q <= cur_rem - blen;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ar_load) ar_pos_q <= cur_pos + blen;
   end
 
   // AR output register: loaded when empty or accepted; never dropped once
@@ -369,8 +446,22 @@ module ogv_lsu_ld_ctl #(
   assign rslot       = rid_i[SIW-1:0];
   assign r_last_beat = rvalid_i && rlast_i;
   assign lb_we_o     = rvalid_i && (state_q[rslot] == SL_ACTIVE);
-  assign lb_waddr_o  = {rslot, recv_q[rslot][LR_W-1:0]};
+  assign lb_waddr_o  = lwp_q[rslot];
   assign lb_wdata_o  = {rresp_i, rdata_i};
+  assign lb_raddr_o  = lrd_q[LAW-1:0];
+
+  // Landing-buffer pointers. Every landing entry belongs to a load that has
+  // not completed, so a flush frees them all; R beats of drained slots are
+  // not written.
+  always_ff @(posedge clk) begin
+    if (!rst_ni || flush_i) begin
+      lres_q <= '0;
+      lrd_q  <= '0;
+    end else begin
+      if (ar_load) lres_q <= lres_q + (LAW + 1)'(blen);
+      if (lb_rd_i) lrd_q <= lrd_q + 1'b1;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Per-slot state
@@ -378,7 +469,6 @@ module ogv_lsu_ld_ctl #(
   logic [  NLS-1:0] ar_for;
   logic [  NLS-1:0] r_for;
   logic [  NLS-1:0] rlast_for;
-  logic [  NLS-1:0] rd_for;
   logic [  NLS-1:0] done_for;
   logic [  NLS-1:0] alloc_for;
   logic [OUT_W-1:0] outst_d    [NLS];
@@ -394,7 +484,6 @@ module ogv_lsu_ld_ctl #(
       ar_for[s]    = ar_load && (arq_slot == SIW'(s));
       r_for[s]     = rvalid_i && (rslot == SIW'(s));
       rlast_for[s] = r_last_beat && (rslot == SIW'(s));
-      rd_for[s]    = lb_rd_i && (lb_rd_slot_i == SIW'(s));
       done_for[s]  = slot_done_i && (slot_done_slot_i == SIW'(s));
       alloc_for[s] = alloc && (free_idx == SIW'(s));
       outst_d[s]   = outst_q[s] + OUT_W'(ar_for[s]) - OUT_W'(rlast_for[s]);
@@ -422,21 +511,25 @@ module ogv_lsu_ld_ctl #(
     always_ff @(posedge clk) begin
       if (!rst_ni) begin
         recv_q[s]  <= '0;
-        used_q[s]  <= '0;
         outst_q[s] <= '0;
         dep_q[s]   <= '0;
       end else begin
         outst_q[s] <= outst_d[s];
         if (alloc_for[s]) begin
           recv_q[s] <= '0;
-          used_q[s] <= '0;
           dep_q[s]  <= head_dep;
         end else begin
           if (r_for[s] && state_q[s] == SL_ACTIVE) recv_q[s] <= recv_q[s] + 1'b1;
-          used_q[s] <= used_q[s] + (ar_for[s] ? LBC_W'(blen) : '0) - LBC_W'(rd_for[s]);
-          dep_q[s]  <= dep_q[s] & st_live_i;
+          dep_q[s] <= dep_q[s] & st_live_i;
         end
       end
+    end
+
+    // landing write pointer (datapath): the first burst of the load sets it
+    // to the reservation pointer, each landed beat advances it
+    always_ff @(posedge clk) begin
+      if (ar_for[s] && ar_first_q) lwp_q[s] <= lres_q[LAW-1:0];
+      else if (r_for[s] && state_q[s] == SL_ACTIVE) lwp_q[s] <= lwp_q[s] + 1'b1;
     end
 
     // descriptor (datapath)
@@ -505,11 +598,6 @@ module ogv_lsu_ld_ctl #(
       if (head_unsup) begin
         aux_cpl_o.trap  = 1'b1;
         aux_cpl_o.cause = ogv_pkg::CAUSE_ILLEGAL;
-      end else if (head_mis) begin
-        aux_cpl_o.trap = 1'b1;
-        aux_cpl_o.cause = ogv_pkg::CAUSE_MISALIGNED;
-        aux_cpl_o.elem = (head_desc.addr[2:0] & 3'((4'd1 << esz_log2(head_desc.sew)) - 4'd1)) !=
-            '0 ? '0 : ogv_pkg::ELEM_IDX_W'(1);
       end
     end
   end
@@ -523,5 +611,9 @@ module ogv_lsu_ld_ctl #(
   assign slot_desc_o     = desc_q;
   assign slot_recv_o     = recv_q;
   assign slot_cpl_done_o = cpl_done_q;
+  assign slot_flt_o      = sc_flt;
+  assign slot_fpos_o     = sc_ok;
+  assign slot_fcause_o   = sc_cause;
+  assign slot_felem_o    = sc_elem;
 
 endmodule

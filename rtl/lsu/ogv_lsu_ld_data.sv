@@ -1,12 +1,14 @@
 // ogv_lsu_ld_data: load data path of the load-store unit.
-// Function : landing buffer (ldb_depth beats, one region per load slot, in an
+// Function : landing buffer (ldb_depth beats shared by the load slots, in an
 //            ogv_ram_1wnr), read stage that walks the oldest load's bus beats
 //            and realigns two consecutive bus beats into each register beat
 //            (rotate by base % bus bytes), read-error tracking (lowest
-//            faulting element), a 4-entry queue of realigned beats, and the
+//            faulting element, merged with the scan's access fault at the
+//            load's last requested step), a 4-entry queue of realigned beats, and the
 //            VRF write stage: scoreboard check (old generation written, no
 //            pending reader), old-value merge read for a partly active lane
-//            word, write, completion report.
+//            word (an uncorrectable error in it makes the load MCHECK), write,
+//            completion report.
 // Latency  : a landed beat reaches the VRF write request 3 cycles after its R
 //            beat at the earliest; one register beat per cycle.
 // Handshake: ld_rd and ld_wr req held with a stable payload until gnt (a
@@ -33,11 +35,15 @@ module ogv_lsu_ld_data #(
     input  ogv_lsu_pkg::acc_desc_t [NLS-1:0]                          slot_desc_i,
     input  logic                   [NLS-1:0][ogv_lsu_pkg::BCNT_W-1:0] slot_recv_i,
     input  logic                   [NLS-1:0]                          slot_cpl_done_i,
+    input  logic                   [NLS-1:0]                          slot_flt_i,
+    input  logic                   [NLS-1:0][ogv_lsu_pkg::BCNT_W-1:0] slot_fpos_i,
+    input  ogv_pkg::cause_e        [NLS-1:0]                          slot_fcause_i,
+    input  logic                   [NLS-1:0][ogv_pkg::ELEM_IDX_W-1:0] slot_felem_i,
     input  logic                                                      wrq_valid_i,
     input  logic                   [SIW-1:0]                          wrq_slot_i,
     output logic                                                      wrq_pop_o,
     output logic                                                      lb_rd_o,
-    output logic                   [SIW-1:0]                          lb_rd_slot_o,
+    input  logic                   [LAW-1:0]                          lb_raddr_i,
     output logic                                                      slot_done_o,
     output logic                   [SIW-1:0]                          slot_done_slot_o,
     // scoreboard view
@@ -48,6 +54,7 @@ module ogv_lsu_ld_data #(
     output ogv_pkg::slot_t                                            rd_slot_o,
     input  logic                                                      rd_gnt_i,
     input  logic                   [ BW-1:0]                          rd_rdata_i,
+    input  logic                   [ NL-1:0]                          rd_ue_i,
     // VRF write
     output logic                                                      wr_req_o,
     output ogv_pkg::slot_t                                            wr_slot_o,
@@ -69,8 +76,6 @@ module ogv_lsu_ld_data #(
 
   localparam int unsigned BB = ogv_pkg::axi_strb_w(CFG);
   localparam int unsigned OFF_W = $clog2(BB);
-  localparam int unsigned LR = CFG.ldb_depth / NLS;
-  localparam int unsigned LR_W = $clog2(LR);
   localparam int unsigned BPR = ogv_pkg::bpr(CFG);
   localparam int unsigned TOK_DEPTH = 4;
   localparam int unsigned TOK_CNT_W = $clog2(TOK_DEPTH + 1);
@@ -132,23 +137,30 @@ module ogv_lsu_ld_data #(
   logic                      d_valid_q;
   logic      [    OFF_W-1:0] rd_eoff;
   logic      [    OFF_W-1:0] rs_eoff_q;
+  logic                      rd_fin;  // access fault: the step after the last requested one
 
   assign rd_desc = slot_desc_i[wrq_slot_i];
   // Strided: offset of element k in its bus beat (running sum of the stride).
   assign rd_eoff = (rs_k_q == '0) ? rd_desc.addr[OFF_W-1:0] : rs_eoff_q;
   assign rd_off = rd_desc.strided ? rd_eoff : rd_desc.addr[OFF_W-1:0];
   assign rd_nsteps = rd_desc.strided ? rd_desc.nbus : rd_desc.beats + BCNT_W'(rd_off != '0);
-  assign rd_need = (rs_k_q < rd_desc.nbus);
+  // A load whose scan found a fault at step f had only steps below f
+  // requested: step f reads nothing and ends the load with its fault. The
+  // read stage cannot pass step f - 1 before the scan result is in, as step f
+  // never lands.
+  assign rd_fin = slot_flt_i[wrq_slot_i] && (rs_k_q == slot_fpos_i[wrq_slot_i]);
+  assign rd_need = (rs_k_q < rd_desc.nbus) && !rd_fin;
   assign rd_avail = !rd_need || (slot_recv_i[wrq_slot_i] > rs_k_q);
   assign rd_space  = ((TOK_CNT_W + 1)'(tok_cnt) + (TOK_CNT_W + 1)'(d_valid_q)) <
                      (TOK_CNT_W + 1)'(TOK_DEPTH);
   assign rd_step = wrq_valid_i && rd_avail && rd_space && !flush_i;
-  assign rd_last = (rs_k_q == rd_nsteps - 1'b1);
+  assign rd_last = rd_fin || (rs_k_q == rd_nsteps - 1'b1);
 
   assign lb_re = rd_step && rd_need;
-  assign lb_raddr = {wrq_slot_i, rs_k_q[LR_W-1:0]};
+  // The landing entries of the loads are consecutive in program order: the
+  // read pointer of ogv_lsu_ld_ctl addresses the next one.
+  assign lb_raddr = lb_raddr_i;
   assign lb_rd_o = lb_re;
-  assign lb_rd_slot_o = wrq_slot_i;
   assign wrq_pop_o = rd_step && rd_last;
 
   always_ff @(posedge clk) begin
@@ -173,6 +185,10 @@ module ogv_lsu_ld_data #(
   ogv_pkg::sew_e                             d_sew_q;
   logic            [             BCNT_W-1:0] d_beats_q;
   logic                                      d_str_q;  // strided: one element per step
+  logic                                      d_fin_q;  // the faulted load's final step
+  ogv_pkg::cause_e                           d_fcause_q;
+  logic            [ogv_pkg::ELEM_IDX_W-1:0] d_felem_q;
+  logic                                      rd_err_first;  // the read error is the lowest fault
   logic            [             BCNT_W-1:0] d_nbus_q;
   logic            [                 BW-1:0] prev_q;  // previous bus beat of the load
   logic            [                 BW-1:0] asm_q;  // strided: register beat being packed
@@ -210,14 +226,17 @@ module ogv_lsu_ld_data #(
 
   always_ff @(posedge clk) begin
     if (rd_step) begin
-      d_slot_q  <= wrq_slot_i;
-      d_k_q     <= rs_k_q;
-      d_off_q   <= rd_off;
-      d_rd_q    <= rd_need;
-      d_sew_q   <= rd_desc.sew;
-      d_beats_q <= rd_desc.beats;
-      d_str_q   <= rd_desc.strided;
-      d_nbus_q  <= rd_desc.nbus;
+      d_slot_q   <= wrq_slot_i;
+      d_k_q      <= rs_k_q;
+      d_off_q    <= rd_off;
+      d_rd_q     <= rd_need;
+      d_sew_q    <= rd_desc.sew;
+      d_beats_q  <= rd_desc.beats;
+      d_str_q    <= rd_desc.strided;
+      d_nbus_q   <= rd_desc.nbus;
+      d_fin_q    <= rd_fin;
+      d_fcause_q <= slot_fcause_i[wrq_slot_i];
+      d_felem_q  <= slot_felem_i[wrq_slot_i];
     end
   end
 
@@ -287,6 +306,10 @@ module ogv_lsu_ld_data #(
     end
   end
 
+  // At the final step of a faulted load, a read error wins only at a lower
+  // element: at the same element the access fault comes first.
+  assign rd_err_first = err_base && (err_elem_q < d_felem_q);
+
   always_comb begin
     tok_in       = '0;
     tok_in.slot  = d_slot_q;
@@ -297,9 +320,16 @@ module ogv_lsu_ld_data #(
     tok_in.cause = err_base ? err_cause_q : cause_now;
     tok_in.elem  = err_base ? err_elem_q : elem_now;
     tok_in.data  = d_str_q ? asm_d : (d_off_q == '0) ? cur : rot_data;
+    if (d_fin_q) begin
+      tok_in.fault = 1'b1;
+      tok_in.wr    = 1'b0;
+      tok_in.last  = 1'b1;
+      tok_in.cause = rd_err_first ? err_cause_q : d_fcause_q;
+      tok_in.elem  = rd_err_first ? err_elem_q : d_felem_q;
+    end
   end
 
-  assign tok_push = d_valid_q && emit && !flush_i;
+  assign tok_push = d_valid_q && (emit || d_fin_q) && !flush_i;
 
   logic tok_full;
   logic tok_empty;
@@ -337,6 +367,7 @@ module ogv_lsu_ld_data #(
   wr_state_e                  ws_q;
   wr_state_e                  ws_d;
   logic           [   BW-1:0] merged_q;
+  logic                       merge_ue_q;  // the merged old value was uncorrectable
   logic                       fin;  // head beat done (written or dropped)
 
   assign wd     = slot_desc_i[tok.slot];
@@ -406,12 +437,17 @@ module ogv_lsu_ld_data #(
     else ws_q <= ws_d;
   end
 
-  // Old value of the bytes past VL, new bytes below it.
+  // Old value of the bytes past VL, new bytes below it. Only the lane word
+  // that holds the last byte of the access is partial, so a load merges at
+  // most once, on its last register beat: an uncorrectable old value there
+  // completes the load as a machine check (its destination is then
+  // unspecified) instead of hiding the error under new check bits.
   always_ff @(posedge clk) begin
     if (ws_q == WS_MDATA) begin
       for (int b = 0; b < BB; b++) begin
         merged_q[8*b+:8] <= byte_en[b] ? tok.data[8*b+:8] : rd_rdata_i[8*b+:8];
       end
+      merge_ue_q <= (rd_ue_i & lane_part) != '0;
     end
   end
 
@@ -443,6 +479,9 @@ module ogv_lsu_ld_data #(
       wr_cpl.trap  = 1'b1;
       wr_cpl.cause = tok.cause;
       wr_cpl.elem  = tok.elem;
+    end else if (ws_q == WS_MWR && merge_ue_q) begin
+      wr_cpl.mcheck = 1'b1;
+      wr_cpl.cause  = ogv_pkg::CAUSE_ECC_UE;
     end
   end
 

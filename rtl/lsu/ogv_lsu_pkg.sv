@@ -22,16 +22,14 @@ package ogv_lsu_pkg;
   localparam logic [1:0] RESP_DECERR = 2'b11;
   localparam logic [1:0] BURST_INCR = 2'b01;
 
-  // Load slots of a configuration: one per read ID, bounded by the read
-  // burst limit and by a landing-buffer region of at least one whole register
-  // group (LMUL 8), so that an aligned load never waits for its own data to
-  // drain before its last burst can be requested.
+  // Load slots of a configuration: one per read ID, the largest power of two
+  // within the read burst limit and MAX_LD_SLOTS. The landing buffer is
+  // shared by all slots (space is reserved per burst in program order), so
+  // the slot count does not depend on its size.
   function automatic int unsigned nld_slots(ogv_pkg::cfg_t c);
     int unsigned n;
-    n = c.ldb_depth / (ogv_pkg::MAX_LMUL * ogv_pkg::bpr(c));
-    if (n > c.nrd_out) n = c.nrd_out;
-    if (n > MAX_LD_SLOTS) n = MAX_LD_SLOTS;
-    if (n < 1) n = 1;
+    n = 1;
+    while (2 * n <= c.nrd_out && 2 * n <= MAX_LD_SLOTS) n = 2 * n;
     return n;
   endfunction
 
@@ -60,16 +58,6 @@ package ogv_lsu_pkg;
       ogv_pkg::SEW_64: return 2'd3;
       default:         return 2'd0;
     endcase
-  endfunction
-
-  // Misalignment of a strided access: the lowest element whose address is
-  // not a multiple of the element size (base, else element 1 when VL > 1).
-  function automatic logic misaligned(logic [ogv_pkg::AXI_ADDR_W-1:0] base,
-                                      logic [ogv_pkg::AXI_ADDR_W-1:0] stride,
-                                      logic [ogv_pkg::VL_W-1:0] vl, ogv_pkg::sew_e sew);
-    logic [2:0] m;
-    m = 3'((4'd1 << esz_log2(sew)) - 4'd1);
-    return ((base[2:0] & m) != '0) || ((vl > 1) && ((stride[2:0] & m) != '0));
   endfunction
 
   // Element index of the element holding group byte gbyte.

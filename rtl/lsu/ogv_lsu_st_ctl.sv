@@ -2,13 +2,17 @@
 // Function : store table (the store instruction queue, 2 x uq_depth entries
 //            in program order, each held until its last B response), commit
 //            tracking (a store whose tag commits is released to AXI), flush of
-//            uncommitted stores, store-data reader (one register beat per
-//            cycle as soon as the scoreboard says it is written, a read event
-//            per beat), store buffer (stb_depth beats, ogv_ram_1wnr, circular),
-//            completion report (all data in, or MCHECK on an uncorrectable
-//            store-data word), byte ranges of held stores for load ordering.
+//            uncommitted stores, access-fault scan (ogv_lsu_scan: misaligned
+//            element, MPU write permission per element), store-data reader
+//            (one register beat per cycle as soon as the scoreboard says it is
+//            written, a read event per beat), store buffer (stb_depth beats,
+//            ogv_ram_1wnr, circular), completion report in program order (data
+//            all in and scan done: OK, TRAP for an access fault, MCHECK on an
+//            uncorrectable store-data word), byte ranges of held stores for
+//            load ordering.
 // Latency  : store data enters the buffer the cycle after the VRF read grant;
-//            the completion is reported the cycle after the last beat enters.
+//            the completion is reported two cycles after the last beat enters
+//            or the scan ends, whichever is later.
 // Handshake: uop valid/ready; st_rd req held with its slot until gnt (a flush
 //            withdraws it); read events and completions valid-only.
 module ogv_lsu_st_ctl #(
@@ -21,48 +25,50 @@ module ogv_lsu_st_ctl #(
     localparam int unsigned   SBW = $clog2(CFG.stb_depth)
 ) (
     // clock and reset
-    input  logic                                                       clk,
-    input  logic                                                       rst_ni,
+    input  logic                                                            clk,
+    input  logic                                                            rst_ni,
     // commit broadcast
-    input  logic                                                       flush_i,
-    input  logic                                                       commit_valid_i,
-    input  ogv_pkg::tag_t                                              commit_tag_i,
-    output logic                                                       wr_idle_o,
+    input  logic                                                            flush_i,
+    input  logic                                                            commit_valid_i,
+    input  ogv_pkg::tag_t                                                   commit_tag_i,
+    output logic                                                            wr_idle_o,
+    // regions (register block, applied set)
+    input  ogv_pkg::mpu_region_t   [CFG.nmpu-1:0]                           mpu_i,
     // store instruction queue input (issue)
-    input  logic                                                       uop_valid_i,
-    output logic                                                       uop_ready_o,
-    input  ogv_pkg::uop_t                                              uop_i,
+    input  logic                                                            uop_valid_i,
+    output logic                                                            uop_ready_o,
+    input  ogv_pkg::uop_t                                                   uop_i,
     // scoreboard view and read events
-    input  logic                   [ NS-1:0][                     1:0] sb_written_i,
-    output logic                                                       evt_valid_o,
-    output ogv_pkg::slot_t                                             evt_slot_o,
-    output logic                                                       evt_par_o,
+    input  logic                   [      NS-1:0][                     1:0] sb_written_i,
+    output logic                                                            evt_valid_o,
+    output ogv_pkg::slot_t                                                  evt_slot_o,
+    output logic                                                            evt_par_o,
     // store-data read port (shared VRF port)
-    output logic                                                       rd_req_o,
-    output ogv_pkg::slot_t                                             rd_slot_o,
-    input  logic                                                       rd_gnt_i,
-    input  logic                   [ BW-1:0]                           rd_rdata_i,
-    input  logic                   [ NL-1:0]                           rd_ue_i,
+    output logic                                                            rd_req_o,
+    output ogv_pkg::slot_t                                                  rd_slot_o,
+    input  logic                                                            rd_gnt_i,
+    input  logic                   [      BW-1:0]                           rd_rdata_i,
+    input  logic                   [      NL-1:0]                           rd_ue_i,
     // completion report
-    output logic                                                       cpl_valid_o,
-    output ogv_pkg::cpl_t                                              cpl_o,
+    output logic                                                            cpl_valid_o,
+    output ogv_pkg::cpl_t                                                   cpl_o,
     // store table view (load ordering, AXI side)
-    output logic                   [NST-1:0]                           st_live_o,
-    output logic                   [NST-1:0]                           st_cmt_o,
-    output ogv_pkg::tag_t          [NST-1:0]                           st_tag_o,
-    output logic                   [NST-1:0][ogv_lsu_pkg::XADDR_W-1:0] st_lo_o,
-    output logic                   [NST-1:0][ogv_lsu_pkg::XADDR_W-1:0] st_hi_o,
-    output ogv_lsu_pkg::acc_desc_t [NST-1:0]                           desc_o,
-    output logic                   [  NTW:0]                           cm_ptr_o,
-    input  logic                   [  NTW:0]                           aw_ptr_i,
-    input  logic                   [  NTW:0]                           w_ptr_i,
-    input  logic                                                       bdone_i,
-    input  logic                   [NTW-1:0]                           bdone_idx_i,
+    output logic                   [     NST-1:0]                           st_live_o,
+    output logic                   [     NST-1:0]                           st_cmt_o,
+    output ogv_pkg::tag_t          [     NST-1:0]                           st_tag_o,
+    output logic                   [     NST-1:0][ogv_lsu_pkg::XADDR_W-1:0] st_lo_o,
+    output logic                   [     NST-1:0][ogv_lsu_pkg::XADDR_W-1:0] st_hi_o,
+    output ogv_lsu_pkg::acc_desc_t [     NST-1:0]                           desc_o,
+    output logic                   [       NTW:0]                           cm_ptr_o,
+    input  logic                   [       NTW:0]                           aw_ptr_i,
+    input  logic                   [       NTW:0]                           w_ptr_i,
+    input  logic                                                            bdone_i,
+    input  logic                   [     NTW-1:0]                           bdone_idx_i,
     // store buffer read port (AXI side)
-    input  logic                                                       sb_re_i,
-    input  logic                   [SBW-1:0]                           sb_raddr_i,
-    output logic                   [ BW-1:0]                           sb_rdata_o,
-    input  logic                   [  SBW:0]                           sb_rptr_i
+    input  logic                                                            sb_re_i,
+    input  logic                   [     SBW-1:0]                           sb_raddr_i,
+    output logic                   [      BW-1:0]                           sb_rdata_o,
+    input  logic                   [       SBW:0]                           sb_rptr_i
 );
 
   import ogv_lsu_pkg::*;
@@ -84,9 +90,9 @@ module ogv_lsu_st_ctl #(
   logic      [  NST-1:0] cmt_q;
   logic      [  NST-1:0] bdone_q;  // every B received (or nothing to write)
   logic      [  NST-1:0] unsup_q;  // access type not built: completes illegal
-  logic      [  NST-1:0] mis_q;  // misaligned strided element: completes as a trap
-  logic      [  NST-1:0] mis_e1_q;  // the misaligned element is element 1 (else 0)
   logic      [  NST-1:0] ue_q;  // uncorrectable error on its data
+  logic      [  NST-1:0] dd_q;  // all its data read (or none to read)
+  logic      [  NST-1:0] sc_flt;  // the scan found an access fault
   logic      [    NTW:0] head_q;
   logic      [    NTW:0] tail_q;
   logic      [    NTW:0] cm_q;  // oldest uncommitted entry
@@ -136,7 +142,7 @@ module ogv_lsu_st_ctl #(
   // A store commits in program order: only the oldest uncommitted entry can
   // match. A faulted store never commits (its trap flushes it).
   assign commit_hit = commit_valid_i && (cm_q != tail_q) && (desc_q[cm_e].tag == commit_tag_i) &&
-                      !ue_q[cm_e] && !unsup_q[cm_e] && !mis_q[cm_e];
+                      !ue_q[cm_e] && !unsup_q[cm_e] && !sc_flt[cm_e];
   assign cm_d = commit_hit ? cm_q + 1'b1 : cm_q;
   // The head leaves when all its B responses are in and both AXI-side
   // pointers have passed it.
@@ -162,7 +168,6 @@ module ogv_lsu_st_ctl #(
       cmt_q   <= '0;
       bdone_q <= '0;
       unsup_q <= '0;
-      mis_q   <= '0;
     end else begin
       for (int e = 0; e < NST; e++) begin
         if (alloc && tail_e == NTW'(e)) begin
@@ -171,9 +176,6 @@ module ogv_lsu_st_ctl #(
           bdone_q[e] <= 1'b0;
           unsup_q[e] <= (uop_i.funct != ogv_pkg::CMD_FUNCT_W'(ogv_pkg::LS_UNIT)) &&
                         !new_desc.strided;
-          mis_q[e] <= new_desc.strided && (new_desc.len != '0) && misaligned(
-              new_desc.addr, new_desc.stride, uop_i.vl, uop_i.sew
-          );
         end else begin
           if (commit_hit && cm_e == NTW'(e)) begin
             cmt_q[e] <= 1'b1;
@@ -192,9 +194,49 @@ module ogv_lsu_st_ctl #(
 
   always_ff @(posedge clk) begin
     if (alloc) desc_q[tail_e] <= new_desc;
-    if (alloc) begin
-      mis_e1_q[tail_e] <= (new_desc.addr[2:0] & 3'((4'd1 << esz_log2(uop_i.sew)) - 4'd1)) == '0;
-    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Access-fault scan, in program order
+  // ---------------------------------------------------------------------------
+  logic            [  NTW:0]                          sc_q;  // next entry to scan
+  logic            [NTW-1:0]                          sc_e;
+  logic                                               sc_pop;
+  logic            [NST-1:0]                          sc_done;
+  logic            [NST-1:0][             BCNT_W-1:0] unused_sc_ok;
+  ogv_pkg::cause_e [NST-1:0]                          sc_cause;
+  logic            [NST-1:0][ogv_pkg::ELEM_IDX_W-1:0] sc_elem;
+
+  assign sc_e = sc_q[NTW-1:0];
+
+  ogv_lsu_scan #(
+      .CFG  (CFG),
+      .NENT (NST),
+      .WRITE(1'b1)
+  ) u_scan (
+      .clk       (clk),
+      .rst_ni    (rst_ni),
+      .flush_i   (flush_i),
+      .mpu_i     (mpu_i),
+      .in_valid_i(sc_q != tail_q),
+      .in_idx_i  (sc_e),
+      .in_desc_i (desc_q[sc_e]),
+      .in_skip_i (unsup_q[sc_e]),
+      .in_pop_o  (sc_pop),
+      .clr_i     (alloc),
+      .clr_idx_i (tail_e),
+      .ok_o      (unused_sc_ok),
+      .flt_o     (sc_flt),
+      .cause_o   (sc_cause),
+      .elem_o    (sc_elem),
+      .done_o    (sc_done)
+  );
+
+  // Entries surviving a flush are committed, so already scanned.
+  always_ff @(posedge clk) begin
+    if (!rst_ni) sc_q <= '0;
+    else if (flush_i) sc_q <= cm_d;
+    else if (sc_pop) sc_q <= sc_q + 1'b1;
   end
 
   // ---------------------------------------------------------------------------
@@ -223,7 +265,7 @@ module ogv_lsu_st_ctl #(
   assign rd_e        = rd_q[NTW-1:0];
   assign rdsc        = desc_q[rd_e];
   assign rd_active   = (rd_q != tail_q) && !flush_i;
-  assign rd_imm      = unsup_q[rd_e] || mis_q[rd_e] || (rdsc.beats == '0);
+  assign rd_imm      = unsup_q[rd_e] || (rdsc.beats == '0);
   assign rd_slot_o   = ogv_pkg::slot_t'(rdsc.vd) * ogv_pkg::slot_t'(BPR) + ogv_pkg::slot_t'(rj_q);
   assign rd_par      = rdsc.par[rj_q[GBEAT_W-1:0]];
   assign rd_last     = (rj_q == rdsc.beats - 1'b1);
@@ -231,7 +273,7 @@ module ogv_lsu_st_ctl #(
   assign rd_req_o    = rd_active && !rd_imm && sb_written_i[rd_slot_o][rd_par] && space;
   assign rd_take     = rd_req_o && rd_gnt_i;
   assign d_cpl       = dv_q && dv_last_q;
-  assign imm_cpl     = rd_active && rd_imm && !d_cpl;
+  assign imm_cpl     = rd_active && rd_imm;
 
   assign evt_valid_o = rd_take;
   assign evt_slot_o  = rd_slot_o;
@@ -282,10 +324,18 @@ module ogv_lsu_st_ctl #(
   always_ff @(posedge clk) begin
     if (!rst_ni) begin
       ue_q <= '0;
+      dd_q <= '0;
     end else begin
       for (int e = 0; e < NST; e++) begin
-        if (alloc && tail_e == NTW'(e)) ue_q[e] <= 1'b0;
-        else if (ue_now && dv_e_q == NTW'(e)) ue_q[e] <= 1'b1;
+        if (alloc && tail_e == NTW'(e)) begin
+          ue_q[e] <= 1'b0;
+          dd_q[e] <= 1'b0;
+        end else begin
+          if (ue_now && dv_e_q == NTW'(e)) ue_q[e] <= 1'b1;
+          if ((d_cpl && !flush_i && dv_e_q == NTW'(e)) || (imm_cpl && rd_e == NTW'(e))) begin
+            dd_q[e] <= 1'b1;
+          end
+        end
       end
     end
   end
@@ -306,30 +356,39 @@ module ogv_lsu_st_ctl #(
   );
 
   // ---------------------------------------------------------------------------
-  // Completion report (registered); data completion has priority
+  // Completion report (registered), in program order: an entry completes when
+  // all its data is in the buffer and its scan is done. A machine check on the
+  // data comes before an access fault.
   // ---------------------------------------------------------------------------
-  logic          cpl_valid_q;
-  ogv_pkg::cpl_t cpl_q;
-  ogv_pkg::cpl_t cpl_d;
+  logic          [  NTW:0] cp_q;  // next entry to complete
+  logic          [NTW-1:0] cp_e;
+  logic                    cp_fire;
+  logic                    cpl_valid_q;
+  ogv_pkg::cpl_t           cpl_q;
+  ogv_pkg::cpl_t           cpl_d;
+
+  assign cp_e    = cp_q[NTW-1:0];
+  assign cp_fire = (cp_q != tail_q) && dd_q[cp_e] && sc_done[cp_e] && !flush_i;
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) cp_q <= '0;
+    else if (flush_i) cp_q <= cm_d;
+    else if (cp_fire) cp_q <= cp_q + 1'b1;
+  end
 
   always_comb begin
-    cpl_d = '0;
-    if (d_cpl) begin
-      cpl_d.tag = desc_q[dv_e_q].tag;
-      if (ue_q[dv_e_q] || ue_now) begin
-        cpl_d.mcheck = 1'b1;
-        cpl_d.cause  = ogv_pkg::CAUSE_ECC_UE;
-      end
-    end else begin
-      cpl_d.tag = rdsc.tag;
-      if (unsup_q[rd_e]) begin
-        cpl_d.trap  = 1'b1;
-        cpl_d.cause = ogv_pkg::CAUSE_ILLEGAL;
-      end else if (mis_q[rd_e]) begin
-        cpl_d.trap  = 1'b1;
-        cpl_d.cause = ogv_pkg::CAUSE_MISALIGNED;
-        cpl_d.elem  = ogv_pkg::ELEM_IDX_W'(mis_e1_q[rd_e]);
-      end
+    cpl_d     = '0;
+    cpl_d.tag = desc_q[cp_e].tag;
+    if (unsup_q[cp_e]) begin
+      cpl_d.trap  = 1'b1;
+      cpl_d.cause = ogv_pkg::CAUSE_ILLEGAL;
+    end else if (ue_q[cp_e]) begin
+      cpl_d.mcheck = 1'b1;
+      cpl_d.cause  = ogv_pkg::CAUSE_ECC_UE;
+    end else if (sc_flt[cp_e]) begin
+      cpl_d.trap  = 1'b1;
+      cpl_d.cause = sc_cause[cp_e];
+      cpl_d.elem  = sc_elem[cp_e];
     end
   end
 
@@ -337,12 +396,12 @@ module ogv_lsu_st_ctl #(
     if (!rst_ni) begin
       cpl_valid_q <= 1'b0;
     end else begin
-      cpl_valid_q <= !flush_i && (d_cpl || imm_cpl);
+      cpl_valid_q <= cp_fire;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (d_cpl || imm_cpl) cpl_q <= cpl_d;
+    if (cp_fire) cpl_q <= cpl_d;
   end
 
   assign cpl_valid_o = cpl_valid_q;
@@ -351,13 +410,18 @@ module ogv_lsu_st_ctl #(
   // ---------------------------------------------------------------------------
   // Views
   // ---------------------------------------------------------------------------
+  // A strided store, and a unit-stride store that wraps at the top of the
+  // address space, are treated as covering all of memory.
   always_comb begin
     for (int e = 0; e < NST; e++) begin
+      logic [XADDR_W-1:0] end_a;
+      logic               whole;
+      end_a        = XADDR_W'(desc_q[e].addr) + XADDR_W'(desc_q[e].len);
+      whole        = desc_q[e].strided || (end_a[XADDR_W-1] && (end_a[XADDR_W-2:0] != '0));
       st_live_o[e] = valid_q[e] && !bdone_q[e];
       st_tag_o[e]  = desc_q[e].tag;
-      // A strided store is treated as covering all of memory.
-      st_lo_o[e]   = desc_q[e].strided ? '0 : XADDR_W'(desc_q[e].addr);
-      st_hi_o[e]   = desc_q[e].strided ? '1 : XADDR_W'(desc_q[e].addr) + XADDR_W'(desc_q[e].len);
+      st_lo_o[e]   = whole ? '0 : XADDR_W'(desc_q[e].addr);
+      st_hi_o[e]   = whole ? '1 : end_a;
     end
   end
 

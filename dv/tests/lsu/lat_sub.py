@@ -1,10 +1,12 @@
 """Fixed-latency AXI4 subordinate for the load-store unit test.
 
-Read bursts are answered in arrival order, each beat after `latency` cycles
-from its AR handshake, one beat per cycle; reads and writes of addresses in
+Read bursts are answered in arrival order, the first beat `latency` cycles
+after the AR handshake, one beat per cycle; reads and writes of addresses in
 the error maps answer with the mapped response code; reads of addresses in
-`hang` are accepted and never answered. Writes apply WSTRB to the memory
-and answer B a few cycles after WLAST.
+`hang` are accepted and never answered. Writes apply WSTRB to the memory and
+answer B `b_latency` cycles after WLAST, except bursts whose address is in
+`b_hang`, which are never answered. The memory image repeats across the
+address space (an address selects byte address mod its size).
 """
 
 from collections import deque
@@ -13,7 +15,8 @@ from cocotb.triggers import ReadOnly, RisingEdge
 
 
 class LatSub:
-    def __init__(self, dut, mem, bb, latency=100, rd_err=None, wr_err=None, hang=None):
+    def __init__(self, dut, mem, bb, latency=100, rd_err=None, wr_err=None, hang=None,
+                 b_latency=5, b_hang=None):
         self.dut = dut
         self.mem = mem
         self.bb = bb
@@ -21,6 +24,8 @@ class LatSub:
         self.rd_err = rd_err or {}  # bus-beat address -> rresp
         self.wr_err = wr_err or {}  # bus-beat address -> bresp
         self.hang = hang or set()  # burst addresses never answered
+        self.b_latency = b_latency
+        self.b_hang = b_hang or set()  # write bursts never answered
         self.cycle = 0
         self.arq = deque()
         self.awq = deque()
@@ -57,25 +62,26 @@ class LatSub:
                 self.cur = None
                 self.wbeat = 0
                 self.wresp = 0
-            if int(d.m_axi_arvalid.value):
+            if int(d.m_axi_arvalid.value) and int(d.m_axi_arready.value):
                 a = int(d.m_axi_araddr.value)
                 n = int(d.m_axi_arlen.value) + 1
                 if a not in self.hang:
                     self.arq.append([self.cycle + self.latency, int(d.m_axi_arid.value), a, n, 0])
-            if int(d.m_axi_awvalid.value):
+            if int(d.m_axi_awvalid.value) and int(d.m_axi_awready.value):
                 self.awq.append([int(d.m_axi_awaddr.value), int(d.m_axi_awlen.value) + 1])
-            if int(d.m_axi_wvalid.value):
+            if int(d.m_axi_wvalid.value) and int(d.m_axi_wready.value):
                 a0, n = self.awq[0]
                 a = a0 + self.wbeat * bb
                 data = int(d.m_axi_wdata.value).to_bytes(bb, "little")
                 strb = int(d.m_axi_wstrb.value)
                 for b in range(bb):
                     if (strb >> b) & 1:
-                        self.mem[a + b] = data[b]
+                        self.mem[(a + b) % len(self.mem)] = data[b]
                 self.wresp = max(self.wresp, self.wr_err.get(a, 0))
                 self.wbeat += 1
                 if int(d.m_axi_wlast.value):
-                    self.bq.append([self.cycle + 5, self.wresp])
+                    if a0 not in self.b_hang:
+                        self.bq.append([self.cycle + self.b_latency, self.wresp])
                     self.awq.popleft()
                     self.wbeat = 0
                     self.wresp = 0
@@ -90,7 +96,8 @@ class LatSub:
                 a = a0 + k * bb
                 d.m_axi_rvalid.value = 1
                 d.m_axi_rid.value = rid
-                d.m_axi_rdata.value = int.from_bytes(self.mem[a:a + bb], "little")
+                m = a % len(self.mem)
+                d.m_axi_rdata.value = int.from_bytes(self.mem[m:m + bb], "little")
                 d.m_axi_rresp.value = self.rd_err.get(a, 0)
                 d.m_axi_rlast.value = int(k == n - 1)
                 self.cur[4] += 1

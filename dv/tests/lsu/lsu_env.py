@@ -1,16 +1,15 @@
 """Environment of the load-store unit test: drivers, monitors, reference model.
 
-The reference model follows the programming model's memory semantics: a
-unit-stride load of VL elements of SEW bits from base writes group bytes
-[0, VL*SEW/8) of the destination group from memory bytes [base, base+len)
-and leaves the other bytes of the group unchanged; a store writes exactly
-those memory bytes from the source group. Instructions take effect in
-program order.
+The reference model follows the programming model's memory semantics: a load
+of VL elements of SEW bits writes element i of the destination group (group
+bytes [i*SEW/8, (i+1)*SEW/8)) from the memory bytes at its address (unit
+stride: base + i*SEW/8; strided: base + i*stride, wrapping at 32 bits) and
+leaves the other bytes of the group unchanged; a store writes exactly those
+memory bytes from the source group. Instructions take effect in program
+order. access_fault() gives the precise fault of an access in the programming
+model's element order: misaligned element, MPU permission, read error.
 """
 
-import random
-
-import cocotb
 from cocotb.utils import get_sim_time
 from cocotb.triggers import ReadOnly, RisingEdge
 
@@ -20,6 +19,8 @@ FUNCT_STRIDED = 1
 FUNCT_INDEXED = 2
 CAUSE_MISALIGNED = 5
 CAUSE_ILLEGAL = 1
+CAUSE_LOAD_PERM = 3
+CAUSE_STORE_PERM = 4
 CAUSE_LOAD_SLVERR = 6
 CAUSE_LOAD_DECERR = 7
 CAUSE_STORE_SLVERR = 8
@@ -67,11 +68,13 @@ class Instr:
         esz = self.sew // 8
         if self.funct == FUNCT_STRIDED:
             return [(self.addr + i * self.stride) & 0xFFFFFFFF for i in range(self.vl)]
-        return [self.addr + i * esz for i in range(self.vl)]
+        return [(self.addr + i * esz) & 0xFFFFFFFF for i in range(self.vl)]
 
 
 class Model:
-    """Byte-level reference model of memory and the register file."""
+    """Byte-level reference model of memory and the register file. Addresses
+    wrap at 32 bits; the memory image repeats across the address space, as the
+    test subordinate's does."""
 
     def __init__(self, geo, mem_bytes, vrf_bytes):
         self.geo = geo
@@ -85,13 +88,53 @@ class Model:
         g = self.group_off(ins.vd)
         esz = ins.sew // 8
         for i, a in enumerate(ins.elem_addrs()):
-            self.vrf[g + i * esz:g + (i + 1) * esz] = self.mem[a:a + esz]
+            m = a % len(self.mem)
+            self.vrf[g + i * esz:g + (i + 1) * esz] = self.mem[m:m + esz]
 
     def store(self, ins):
         g = self.group_off(ins.vd)
         esz = ins.sew // 8
         for i, a in enumerate(ins.elem_addrs()):
-            self.mem[a:a + esz] = self.vrf[g + i * esz:g + (i + 1) * esz]
+            m = a % len(self.mem)
+            self.mem[m:m + esz] = self.vrf[g + i * esz:g + (i + 1) * esz]
+
+
+class Region:
+    """One MPU region as the register block applies it."""
+
+    def __init__(self, base, limit, en=True, rd=True, wr=True):
+        self.base = base
+        self.limit = limit
+        self.en = en
+        self.rd = rd
+        self.wr = wr
+
+    def attr(self):
+        return int(self.en) | (int(self.rd) << 1) | (int(self.wr) << 2)
+
+
+def access_fault(ins, regions, bb, rd_err=None):
+    """Precise fault of an access per the programming model: elements in index
+    order; for each, a misaligned strided element, then an element with a byte
+    that no enabled region granting the access holds (every byte permitted when
+    no region is enabled), then (loads) a read error on a bus beat holding one
+    of its bytes. Returns (cause, element) of the first, or None."""
+    on = [r for r in regions if r.en]
+    esz = ins.sew // 8
+    store = ins.kind == "st"
+    for i, a in enumerate(ins.elem_addrs()):
+        if ins.funct == FUNCT_STRIDED and a % esz:
+            return CAUSE_MISALIGNED, i
+        for k in range(esz):
+            b = (a + k) & 0xFFFFFFFF
+            if on and not any(r.base <= b <= r.limit and (r.wr if store else r.rd) for r in on):
+                return (CAUSE_STORE_PERM if store else CAUSE_LOAD_PERM), i
+        if not store and rd_err:
+            for k in range(esz):
+                resp = rd_err.get(((a + k) // bb) * bb, 0)
+                if resp:
+                    return (CAUSE_LOAD_DECERR if resp == 3 else CAUSE_LOAD_SLVERR), i
+    return None
 
 
 class LsuEnv:
@@ -146,6 +189,12 @@ class LsuEnv:
         d.ue_slot.value = 0
         d.sb_hold_slot.value = 0
         d.sb_hold_gen.value = 0
+        d.ue_lanes.value = 1
+        d.mpu_we.value = 0
+        d.mpu_idx.value = 0
+        d.mpu_base.value = 0
+        d.mpu_limit.value = 0
+        d.mpu_attr.value = 0
 
     async def vrf_write(self, slot, data):
         d = self.dut
@@ -154,6 +203,16 @@ class LsuEnv:
         d.dbg_wdata.value = int.from_bytes(data, "little")
         await RisingEdge(d.clk)
         d.dbg_we.value = 0
+
+    async def mpu_write(self, idx, region):
+        d = self.dut
+        d.mpu_we.value = 1
+        d.mpu_idx.value = idx
+        d.mpu_base.value = region.base
+        d.mpu_limit.value = region.limit
+        d.mpu_attr.value = region.attr()
+        await RisingEdge(d.clk)
+        d.mpu_we.value = 0
 
     async def vrf_read_all(self):
         d = self.dut
@@ -262,7 +321,7 @@ class LsuEnv:
                                            f"{self.cycle}, flushes {self.flush_cycles[-3:]} "
                                            f"nc={self.next_commit} cand={cand[-2:]}")
                         continue
-                    elem = int(d.ld_cpl_elem.value) if p == "ld" else 0
+                    elem = int(getattr(d, f"{p}_cpl_elem").value)
                     ins.cpl = (int(getattr(d, f"{p}_cpl_trap").value),
                                int(getattr(d, f"{p}_cpl_mcheck").value),
                                int(getattr(d, f"{p}_cpl_cause").value), elem)

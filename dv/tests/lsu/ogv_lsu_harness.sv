@@ -2,10 +2,12 @@
 // Function : ogv_lsu of configuration CONFIG with flat ports for the
 //            testbench: load and store uop fields, commit controls,
 //            completion reports, bus-error and timeout reports, the AXI4
-//            manager as m_axi_*, and a behavioural VRF (debug write and read
-//            port) whose shared read and write ports grant when the testbench
-//            enables them. The scoreboard view reports every slot written and
-//            free of readers.
+//            manager as m_axi_*, MPU regions written through a small port, a
+//            behavioural VRF (debug write and read port) whose shared read and
+//            write ports grant when the testbench enables them and that marks
+//            chosen words uncorrectable, and the project's AXI4 protocol
+//            checker on m_axi. The scoreboard view reports every slot written
+//            and free of readers, except one generation the testbench holds.
 // Latency  : VRF reads return data the cycle after the grant.
 // Handshake: as ogv_lsu.
 module ogv_lsu_harness #(
@@ -62,6 +64,7 @@ module ogv_lsu_harness #(
     output logic                           st_cpl_trap,
     output logic                           st_cpl_mcheck,
     output logic [                    3:0] st_cpl_cause,
+    output logic [                   15:0] st_cpl_elem,
     // bus errors and timeouts
     output logic                           berr_valid,
     input  logic                           berr_ready,
@@ -83,8 +86,16 @@ module ogv_lsu_harness #(
     input  logic                           sb_hold,
     input  logic [    ogv_pkg::SLOT_W-1:0] sb_hold_slot,
     input  logic                           sb_hold_gen,
+    // uncorrectable read data: lanes ue_lanes of slot ue_slot while ue_en
     input  logic                           ue_en,
     input  logic [    ogv_pkg::SLOT_W-1:0] ue_slot,
+    input  logic [                 NL-1:0] ue_lanes,
+    // MPU region write (applied at once)
+    input  logic                           mpu_we,
+    input  logic [                    3:0] mpu_idx,
+    input  logic [                   31:0] mpu_base,
+    input  logic [                   31:0] mpu_limit,
+    input  logic [                    2:0] mpu_attr,       // {wr, rd, en}
     output logic                           ld_wr_fire,
     output logic [    ogv_pkg::SLOT_W-1:0] ld_wr_slot,
     output logic                           ld_wr_par,
@@ -211,13 +222,29 @@ module ogv_lsu_harness #(
   assign ctl.cq_busy      = 1'b0;
   assign lsu_wr_idle      = ctl.lsu_wr_idle;
 
+  ogv_pkg::mpu_region_t [CFG.nmpu-1:0] mpu_q;
+
+  // core status towards the register block: not used by the LSU
+  assign regs.status   = '0;
+  assign regs.done_evt = 1'b0;
+
   // configuration
   always_comb begin
     regs.cfg             = '0;
     regs.cfg.axi_timeout = axi_timeout;
     regs.cfg.arcache     = 4'h3;
     regs.cfg.awcache     = 4'h3;
-    regs.mpu             = '0;
+    regs.mpu             = mpu_q;
+  end
+
+  // MPU regions
+  always_ff @(posedge clk) begin
+    if (!rst_ni) begin
+      mpu_q <= '0;
+    end else if (mpu_we && 32'(mpu_idx) < CFG.nmpu) begin
+      mpu_q[mpu_idx[$clog2(CFG.nmpu)-1:0]] <=
+          '{base: mpu_base, limit: mpu_limit, en: mpu_attr[0], rd: mpu_attr[1], wr: mpu_attr[2]};
+    end
   end
 
   // scoreboard: every slot written and without pending reader, except the
@@ -242,6 +269,7 @@ module ogv_lsu_harness #(
   logic [BW-1:0] st_rdata_q;
   logic [BW-1:0] ld_rdata_q;
   logic          st_ue_q;
+  logic          ld_ue_q;
 
   assign st_rd.gnt = st_rd.req && rd_gnt_en;
   assign ld_rd.gnt = ld_rd.req && rd_gnt_en;
@@ -251,6 +279,7 @@ module ogv_lsu_harness #(
     if (st_rd.gnt) st_rdata_q <= vrf_q[st_rd.slot];
     if (st_rd.gnt) st_ue_q <= ue_en && (st_rd.slot == ue_slot);
     if (ld_rd.gnt) ld_rdata_q <= vrf_q[ld_rd.slot];
+    if (ld_rd.gnt) ld_ue_q <= ue_en && (ld_rd.slot == ue_slot);
     if (dbg_we) vrf_q[dbg_slot] <= dbg_wdata;
     if (ld_wr.gnt) begin
       for (int l = 0; l < NL; l++) begin
@@ -261,10 +290,10 @@ module ogv_lsu_harness #(
 
   assign st_rd.rdata   = st_rdata_q;
   assign st_rd.ce      = '0;
-  assign st_rd.ue      = NL'(st_ue_q);
+  assign st_rd.ue      = st_ue_q ? ue_lanes : '0;
   assign ld_rd.rdata   = ld_rdata_q;
   assign ld_rd.ce      = '0;
-  assign ld_rd.ue      = '0;
+  assign ld_rd.ue      = ld_ue_q ? ue_lanes : '0;
   assign dbg_rdata     = vrf_q[dbg_slot];
 
   // completions and reports
@@ -279,6 +308,7 @@ module ogv_lsu_harness #(
   assign st_cpl_trap   = st_cpl.cpl.trap;
   assign st_cpl_mcheck = st_cpl.cpl.mcheck;
   assign st_cpl_cause  = st_cpl.cpl.cause;
+  assign st_cpl_elem   = st_cpl.cpl.elem;
   assign berr_valid    = buserr.valid;
   assign buserr.ready  = berr_ready;
   assign berr_htag     = buserr.err.host_tag;
@@ -323,9 +353,51 @@ module ogv_lsu_harness #(
   assign axi.rvalid    = m_axi_rvalid;
   assign m_axi_rready  = axi.rready;
 
+  // AXI4 protocol checker of the project on the manager port
+  ogv_axi4_chk #(
+      .CONFIG(CONFIG)
+  ) u_axi_chk (
+      .clk    (clk),
+      .rst_ni (rst_ni),
+      .awid   (m_axi_awid),
+      .awaddr (m_axi_awaddr),
+      .awlen  (m_axi_awlen),
+      .awsize (m_axi_awsize),
+      .awburst(m_axi_awburst),
+      .awlock (m_axi_awlock),
+      .awcache(m_axi_awcache),
+      .awprot (m_axi_awprot),
+      .awvalid(m_axi_awvalid),
+      .awready(m_axi_awready),
+      .wdata  (m_axi_wdata),
+      .wstrb  (m_axi_wstrb),
+      .wlast  (m_axi_wlast),
+      .wvalid (m_axi_wvalid),
+      .wready (m_axi_wready),
+      .bid    (m_axi_bid),
+      .bresp  (m_axi_bresp),
+      .bvalid (m_axi_bvalid),
+      .bready (m_axi_bready),
+      .arid   (m_axi_arid),
+      .araddr (m_axi_araddr),
+      .arlen  (m_axi_arlen),
+      .arsize (m_axi_arsize),
+      .arburst(m_axi_arburst),
+      .arlock (m_axi_arlock),
+      .arcache(m_axi_arcache),
+      .arprot (m_axi_arprot),
+      .arvalid(m_axi_arvalid),
+      .arready(m_axi_arready),
+      .rid    (m_axi_rid),
+      .rdata  (m_axi_rdata),
+      .rresp  (m_axi_rresp),
+      .rlast  (m_axi_rlast),
+      .rvalid (m_axi_rvalid),
+      .rready (m_axi_rready)
+  );
+
   logic unused_ok;
   assign unused_ok = ^{m_axi_bid, ld_wr.tag, sb_hold_slot, sb_ld.evt_valid, sb_ld.evt_slot,
-                       sb_ld.evt_par, sb_st.evt_slot, sb_st.evt_par, regs.status, regs.done_evt,
-                       tmo_fault.info};
+                       sb_ld.evt_par, sb_st.evt_slot, sb_st.evt_par, tmo_fault.info};
 
 endmodule

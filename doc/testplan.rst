@@ -79,9 +79,10 @@ below; a test that depends on it says so.
 
 - The FLAGS of a TRAP response with cause FP are the OR of the flags of all
   active elements of the instruction, not only of the trapping element.
-- DTYPE and STYPE are not checked outside MISC CVT; FMT is not checked for
-  loads and stores (the tests always set FMT to the format of SEW). For CVT,
-  the width of STYPE must equal SEW; integer to integer is illegal.
+- DTYPE and STYPE are not checked outside MISC CVT. FMT is checked against
+  SEW for every vector class, loads and stores included, as the legality rule
+  is written (a load or store whose FMT width differs from SEW is ILLEGAL).
+  For CVT, the width of STYPE must equal SEW; integer to integer is illegal.
 - MISC MVVF always takes one scalar beat; its VSCALAR bit is ignored.
 - A command while trapped completes FLUSHED unless it is a legal CLRTRAP; a
   CLRTRAP with reserved bits set is FLUSHED.
@@ -100,7 +101,9 @@ Component          Function
 ================== ===========================================================
 OgvCmdDriver       cocotbext-axi AxiStreamSource on ``s_cmd`` (64-bit beats,
                    TLAST on the last beat of a frame), random gaps; publishes
-                   each frame in program order to the scoreboard
+                   each frame in program order to the scoreboard in the step
+                   it enters the source's queue; a reset empties the queue
+                   and the scoreboard's expectations together
 OgvFrameSeq        sequence of command frames built with ``dv/model/encode.py``
 OgvRspMonitor      AxiStreamSink on ``m_rsp`` under random back-pressure;
                    decodes every 128-bit response; TLAST must be high on every
@@ -119,8 +122,14 @@ OgvScoreboard      runs the model on every frame; compares every response
                    with the expected one in order; BUS_ERROR responses are
                    matched apart and must follow their store's own response;
                    compares the memory image after the test except bytes the
-                   specification leaves unspecified
-OgvBaseTest        clocks (``clk`` 2.5 ns, ``pclk`` 10 ns), reset, random fill
+                   specification leaves unspecified, naming for each
+                   mismatching byte the store that wrote it last (or the
+                   register and byte of the VRF dump)
+OgvBaseTest        clocks (``clk`` 2.5 ns, ``pclk`` 10 ns, both starting low),
+                   reset (both resets driven low before the first clock edge,
+                   released one ``clk`` edge apart; traffic resumes two edges
+                   after the release in each clock domain, the earliest the
+                   AXI reset rule allows a master to drive VALID), random fill
                    of the whole memory image, the hang watchdog, the
                    end-of-test VRF dump (CLRTRAP, SETVL e64 m8, four stores of
                    eight registers, FENCE) and the final checks
@@ -128,16 +137,19 @@ OgvBaseTest        clocks (``clk`` 2.5 ns, ``pclk`` 10 ns), reset, random fill
 
 A mismatch, a missing or unexpected response, a memory difference, a protocol
 error seen by the memory models or a missed performance target fails the
-test. The hang watchdog fails a test when no handshake has happened for
-20,000 core cycles while work is outstanding, or after 2,000,000 cycles.
+test. The hang watchdog fails a test when no handshake (``s_cmd``, ``m_rsp``,
+AR, R or W) has happened for 20,000 core cycles, or after 2,000,000 cycles;
+a test that waits for an AXI4-Lite response that never comes fails the same
+way.
 
 Protocol checkers
 -----------------
 
 ``dv/assert`` holds SystemVerilog checker modules with concurrent assertions
-(``disable iff`` reset), bound to the ports of ``ogv_top`` by
-``dv/assert/top_bind.sv`` and compiled into every top-level simulation with
-assertions enabled:
+(``disable iff`` the synchronized reset of their clock domain), bound to the
+ports of ``ogv_top`` by ``dv/assert/top_bind.sv`` and compiled into every
+top-level simulation with assertions enabled, together with the design's own
+bound checkers (``rtl/ogv_chk.f``):
 
 - ``ogv_axis_chk`` on ``s_cmd`` and ``m_rsp``: TVALID known, held until
   TREADY, payload stable and known while stalled; TLAST on every ``m_rsp``
@@ -149,6 +161,13 @@ assertions enabled:
   request outstanding; R and B always accepted.
 - ``ogv_axil_chk`` on ``s_axil`` (``pclk``): VALID held and payload stable on
   all five channels, subordinate outputs known.
+- ``ogv_assert_ctl`` turns every assertion of the simulation off at time zero
+  and on at the first ``clk`` edge in reset: the simulation starts from random
+  state, and a clock edge at time zero would otherwise sample it before any
+  reset.
+
+A failing assertion stops the simulation; ``run.py`` reports the test as
+``FAIL (assertion)``.
 
 Top-level tests
 ---------------
@@ -189,10 +208,17 @@ test_load_buserr         SLVERR and DECERR on load beats, lowest element of the
                          restored
 test_store_buserr        write-response errors after commit: BUS_ERROR after the
                          store's response, later commands unaffected
-test_illegal             every legality rule, malformed frames (early and late
-                         TLAST), commands of absent units, trapped state
+test_illegal             every legality rule (FMT against SEW for loads and
+                         stores too), malformed frames (early and late TLAST),
+                         commands of absent units, trapped state
 test_rsp_backpressure    ``m_rsp`` TREADY low 90% of cycles: no loss, no
                          reordering, ``s_cmd`` back-pressure follows
+test_queue_full          ``m_rsp`` TREADY held low, then a load with a
+                         600-cycle read latency ahead of independent FMAs:
+                         no response leaves, ``s_cmd`` TREADY drops and not
+                         before the command queue and the completion queue
+                         (16 + 16 or 4 + 4 entries) have taken their commands;
+                         every response follows in order afterwards
 test_reset_traffic       reset asserted with loads, FMAs and stores in flight;
                          reset state and a checked sequence afterwards
 test_random_mix          random mix of every command of the build, random
@@ -200,17 +226,20 @@ test_random_mix          random mix of every command of the build, random
 test_regs_id             REG_ID and REG_VERSION through AXI4-Lite
 test_perf_fma_kernel     FP32 FMA kernel, eight accumulators, 1,000
                          instructions: FMAs per cycle, target >= 15
-test_perf_fma_latency    chains of dependent single-beat MACCs, FP32 and FP64:
-                         cycles per link (slope of 20- and 60-link chains),
-                         targets <= 6 and <= 7
+test_perf_fma_latency    a chain of 64 dependent single-beat MACCs (the
+                         accumulator is the previous result) per format:
+                         cycles per link = steady-state response spacing
+                         from link 16 to link 63; targets <= 6 (FP32, FP16,
+                         BF16) and <= 7 (FP64)
 test_perf_axpy           unit-stride FP32 axpy, LMUL 8 strips, 100-cycle read
                          latency: R beats / cycles from the first AR to the
                          last R beat, target >= 85%
 ======================== =====================================================
 
-The performance targets are the specification's figures for the main
+The performance targets are the specification's figures, set at the main
 configuration; in the safety-monitor configuration the figures are printed
-and not checked. A missed target fails the test.
+and not checked. A missed target fails the test. The figures are printed in
+cycles (``PERF name: value (target ...)`` in each test's ``sim.log``).
 
 Every test also ends with the VRF dump, so every register is compared with the
 model through memory.
@@ -255,15 +284,26 @@ change another's stimulus. The simulator starts from random initial state
    python dv/tests/top/run.py --long --config 0
    python dv/tests/top/run.py --tests test_fma_fp32,test_trap_fp --config 1
 
-``run.py`` exits non-zero when a build fails, a test fails or a test does not
-report a result.
+Before the builds, ``run.py`` runs the model self-test
+(``python -m pytest dv/model/test_model.py``, results in
+``build/dv/model``); a failing self-test fails the run. ``run.py`` exits
+non-zero when the self-test, a build or a test fails, or a test does not
+report a result; it prints each test's wall time and the simulation wall time
+per configuration.
+
+``python dv/tests/top/run.py --quick --jobs 2`` (two simulations at a time,
+on a machine shared with other jobs) measured 133 s of simulation wall time
+in the main configuration and 102 s in the safety-monitor configuration,
+after Verilator builds of 355 s and 137 s.
 
 Not yet covered
 ---------------
 
-- MPU permission faults, strided and indexed accesses, DIV and MISC commands
-  against the RTL: the model predicts them, the first RTL does not contain
-  them (their commands are checked as ILLEGAL).
+- MPU permission faults, indexed accesses, DIV and MISC commands against the
+  RTL: the model predicts them, the RTL does not contain them yet (their
+  commands are checked as ILLEGAL).
+- Strided loads and stores: the load-store unit has them, the top-level tests
+  do not send them yet (the model predicts them with ``OGV_LS_FUNCTS=0,1``).
 - Machine checks (residue, ECC, watchdog, AXI timeout, lane compare), error
   injection, ``irq_fault_o``, ``fault_level_o`` and the fault latency target.
 - ``irq_done_o`` and the register block beyond REG_ID and REG_VERSION.

@@ -1,15 +1,23 @@
 // top_bind: binds the protocol checkers to the ports of ogv_top.
 // Function : ogv_axis_chk on s_cmd and m_rsp (TLAST on every response beat),
 //            ogv_axi4_chk on m_axi with the configuration's limits,
-//            ogv_axil_chk on s_axil in the register clock domain.
+//            ogv_axil_chk on s_axil in the register clock domain;
+//            ogv_assert_ctl holds every assertion of the simulation off
+//            until the first reset. The checkers take the synchronized
+//            resets of ogv_top (rst_n, prst_n), as the design's flops do.
 // Latency  : none.
 // Handshake: none (observation only).
+bind ogv_top ogv_assert_ctl u_assert_ctl (
+    .clk   (clk),
+    .rst_ni(rst_n)
+);
+
 bind ogv_top ogv_axis_chk #(
     .DATA_W         (64),
     .LAST_EVERY_BEAT(1'b0)
 ) u_chk_s_cmd (
     .clk   (clk),
-    .rst_ni(rst_ni),
+    .rst_ni(rst_n),
     .tvalid(s_cmd_tvalid),
     .tready(s_cmd_tready),
     .tdata (s_cmd_tdata),
@@ -21,7 +29,7 @@ bind ogv_top ogv_axis_chk #(
     .LAST_EVERY_BEAT(1'b1)
 ) u_chk_m_rsp (
     .clk   (clk),
-    .rst_ni(rst_ni),
+    .rst_ni(rst_n),
     .tvalid(m_rsp_tvalid),
     .tready(m_rsp_tready),
     .tdata (m_rsp_tdata),
@@ -32,7 +40,7 @@ bind ogv_top ogv_axi4_chk #(
     .CONFIG(CONFIG)
 ) u_chk_m_axi (
     .clk    (clk),
-    .rst_ni (rst_ni),
+    .rst_ni (rst_n),
     .awid   (m_axi_awid),
     .awaddr (m_axi_awaddr),
     .awlen  (m_axi_awlen),
@@ -72,7 +80,7 @@ bind ogv_top ogv_axi4_chk #(
 
 bind ogv_top ogv_axil_chk u_chk_s_axil (
     .pclk   (pclk),
-    .prst_ni(prst_ni),
+    .prst_ni(prst_n),
     .awaddr (s_axil_awaddr),
     .awprot (s_axil_awprot),
     .awvalid(s_axil_awvalid),

@@ -47,9 +47,13 @@ class OgvBaseTest(uvm_test):
         d = self.dut
         self.sb = self.env.sb
         self.probe = self.env.probe
-        Clock(d.clk, self.cfg.clk_ps, unit="ps").start()
-        Clock(d.pclk, self.cfg.pclk_ps, unit="ps").start()
+        # Resets are driven low before the first clock edge: the design starts
+        # from random state, and its checkers are only disabled in reset.
+        d.rst_ni.value = 0
+        d.prst_ni.value = 0
         d.test_en_i.value = 0
+        Clock(d.clk, self.cfg.clk_ps, unit="ps").start(start_high=False)
+        Clock(d.pclk, self.cfg.pclk_ps, unit="ps").start(start_high=False)
         await self.reset_dut(cycles=16)
         if self.random_memory:
             self.set_memory(0, self.cfg.rng("memfill").randbytes(self.cfg.mem_size))
@@ -96,15 +100,22 @@ class OgvBaseTest(uvm_test):
         await ClockCycles(self.dut.clk, n)
 
     async def reset_dut(self, cycles=16):
+        """Assert both resets for cycles core clock cycles. Frames not yet sent
+        and every expectation are dropped together. After the release the test
+        continues two edges later in both clock domains, so that a master
+        starts driving VALID at the earliest edge the AXI reset rule allows
+        (the edge after the first one that samples the reset high)."""
         d = self.dut
         d.rst_ni.value = 0
         d.prst_ni.value = 0
         await ClockCycles(d.clk, cycles)
+        self.env.driver.flush()
         self.env.sb.flush()
         d.prst_ni.value = 1
         await RisingEdge(d.clk)
         d.rst_ni.value = 1
         await ClockCycles(d.clk, 2)
+        await ClockCycles(d.pclk, 2)
 
     async def guarded(self, coro):
         """Run coro under the hang watchdog (no handshake progress for

@@ -1,9 +1,13 @@
 """Command driver: AxiStreamSource on s_cmd (64-bit beats, TLAST frames a command)
-with random gaps. Every frame is published on ap, in program order, when it is
-handed to the stream source; the scoreboard runs the model on it."""
+with random gaps. Every frame is published on ap, in program order, in the same
+step as it enters the stream source's queue (the driver first waits for room),
+so that a reset, which empties the queue and the scoreboard's expectations
+together (flush()), leaves the two consistent; the scoreboard runs the model on
+each published frame."""
 
 import logging
 
+from cocotb.triggers import RisingEdge
 from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSource
 from pyuvm import uvm_analysis_port, uvm_driver
 
@@ -37,10 +41,17 @@ class OgvCmdDriver(uvm_driver):
     async def run_phase(self):
         while True:
             item = await self.seq_item_port.get_next_item()
+            while self.source.full():
+                await RisingEdge(self.dut.clk)
             self.ap.write(item)
-            await self.source.send(AxiStreamFrame(tdata=list(item.frame)))
+            self.source.send_nowait(AxiStreamFrame(tdata=list(item.frame)))
             self.sent += 1
             self.seq_item_port.item_done()
+
+    def flush(self):
+        """Reset: drop the frames queued and not yet sent (their expectations
+        are dropped by the scoreboard at the same time)."""
+        self.source.clear()
 
     async def idle(self):
         await self.source.wait()

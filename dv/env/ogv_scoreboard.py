@@ -31,15 +31,18 @@ class OgvScoreboard(uvm_component):
         self.expected_async = []     # BUS_ERROR Rsp
         self.pending_seq = set()     # sequence numbers of in-order responses not yet seen
         self.errors = []
+        self.logged = {}
         self.matched = 0
         self.matched_async = 0
         self.fma_elems = 0
         self.log_all = False
 
     # --------------------------------------------------------------- errors
-    def error(self, msg):
+    def error(self, msg, kind="response"):
+        """Record an error; the first MAX_REPORTED of each kind are logged."""
         self.errors.append(msg)
-        if len(self.errors) <= MAX_REPORTED:
+        self.logged[kind] = self.logged.get(kind, 0) + 1
+        if self.logged[kind] <= MAX_REPORTED:
             self.logger.error(msg)
 
     # --------------------------------------------------------------- inputs
@@ -103,14 +106,27 @@ class OgvScoreboard(uvm_component):
         diffs = [a for a in range(len(model)) if dut_mem[a] != model[a]
                  and a not in self.mem.unspecified]
         for a in diffs[:MAX_REPORTED]:
+            seq = self.mem.writer.get(a)
+            src = f" (last stored by seq {seq})" if seq is not None else " (initial contents)"
+            off = a - self.cfg.dump_base
+            if 0 <= off < 32 * self.cfg.geom.vreg_bytes:  # end-of-test VRF dump
+                vb = self.cfg.geom.vreg_bytes
+                src = f" (VRF dump: v{off // vb} byte {off % vb})"
             self.error(f"memory mismatch at 0x{a:05x}: expected 0x{model[a]:02x} "
-                       f"got 0x{dut_mem[a]:02x}")
+                       f"got 0x{dut_mem[a]:02x}{src}", kind="memory")
         if len(diffs) > MAX_REPORTED:
-            self.error(f"... {len(diffs)} mismatching bytes in all")
+            self.error(f"... {len(diffs)} mismatching bytes in all", kind="memory summary")
+            by_seq = {}
+            for a in diffs:
+                seq = self.mem.writer.get(a)
+                by_seq[seq] = by_seq.get(seq, 0) + 1
+            self.logger.error("mismatching bytes per storing command: " + ", ".join(
+                f"{'initial' if q is None else f'seq {q}'}: {n}"
+                for q, n in sorted(by_seq.items(), key=lambda kv: -1 if kv[0] is None else kv[0])))
         return len(diffs)
 
     def check_phase(self):
         for exp, note in list(self.expected)[:MAX_REPORTED]:
-            self.error(f"missing response: expected {exp} for {note}")
+            self.error(f"missing response: expected {exp} for {note}", kind="missing")
         for exp in self.expected_async[:MAX_REPORTED]:
-            self.error(f"missing BUS_ERROR response {exp}")
+            self.error(f"missing BUS_ERROR response {exp}", kind="missing")

@@ -15,6 +15,7 @@ class MemImage:
         self.rd_err = {}  # beat address -> RESP_SLVERR / RESP_DECERR
         self.wr_err = {}
         self.unspecified = set()  # byte addresses whose contents are unspecified
+        self.writer = {}  # byte address -> sequence number of the last store to it
 
     def beat_of(self, addr):
         return (addr % self.size) // self.beat_bytes * self.beat_bytes
@@ -47,3 +48,8 @@ class MemImage:
     def mark_unspecified(self, addr, n):
         for k in range(n):
             self.unspecified.add((addr + k) % self.size)
+
+    def note_writer(self, addr, n, seq):
+        """Remember which command wrote [addr, addr+n) last (diagnostics)."""
+        for k in range(n):
+            self.writer[(addr + k) % self.size] = seq

@@ -27,6 +27,8 @@ class Geometry:
     nfma: int
     nrd_out: int
     nwr_out: int
+    cmdq_depth: int  # command queue entries
+    cq_depth: int    # completion queue entries
 
     @property
     def beat_bytes(self):
@@ -39,8 +41,10 @@ class Geometry:
     @staticmethod
     def of_config(config_id):
         if config_id == 1:
-            return Geometry(nlanes=1, vlen=128, nfma=1, nrd_out=4, nwr_out=2)
-        return Geometry(nlanes=4, vlen=512, nfma=2, nrd_out=16, nwr_out=8)
+            return Geometry(nlanes=1, vlen=128, nfma=1, nrd_out=4, nwr_out=2, cmdq_depth=4,
+                            cq_depth=4)
+        return Geometry(nlanes=4, vlen=512, nfma=2, nrd_out=16, nwr_out=8, cmdq_depth=16,
+                        cq_depth=16)
 
 
 @dataclass
@@ -94,7 +98,7 @@ def scalar_beats(w):
 
 class OgvModel:
     def __init__(self, geom, mem: MemImage, units=ALL_UNITS, ls_functs=ALL_LS,
-                 ls_check_fmt=False):
+                 ls_check_fmt=True):
         self.g = geom
         self.mem = mem
         self.units = frozenset(units)
@@ -413,6 +417,7 @@ class OgvModel:
             err = C.RESP_OKAY
             for i, a in enumerate(addrs):
                 self.mem.write(a, self.get_elem(vd, i, sew).to_bytes(nb, "little"))
+                self.mem.note_writer(a, nb, seq)
                 e = self.mem.wr_error(a, nb)
                 if e and not err:
                     err = e

@@ -83,6 +83,11 @@ def test_setvl_and_illegal():
     assert m.execute(E.setvl(4, 32, 1)).rsp.status == C.ST_FLUSHED
     assert m.execute(E.clrtrap()).rsp.status == C.ST_OK
     assert m.execute(E.setvl(4, 32, 1)).rsp.result == 4
+    # FMT of a load or store must match SEW
+    r = m.execute(E.load(0, 0x100, sew=64)).rsp
+    assert (r.status, r.cause) == (C.ST_TRAP, C.C_ILLEGAL)
+    assert m.execute(E.clrtrap()).rsp.status == C.ST_OK
+    assert m.execute(E.store(0, 0x100, sew=32)).rsp.status == C.ST_OK
 
 
 def test_fp_trap_lowest_element():

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
-"""Build ogv_top with Verilator (assertions on, protocol checkers bound) for
-both shipped configurations and run the top-level tests.
+"""Build ogv_top with Verilator (assertions on: the design's bound checkers of
+rtl/ogv_chk.f and the AXI protocol checkers of dv/assert) for both shipped
+configurations and run the top-level tests.
 
   run.py [--quick | --long] [--config 0|1] [--tests a,b] [--seed N]
 
@@ -12,10 +13,12 @@ import argparse
 import copy
 import os
 import sys
+import time
 import xml.etree.ElementTree as ET
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
+from cocotb_tools import runner as cocotb_runner
 from cocotb_tools.runner import get_runner
 
 HERE = Path(__file__).resolve().parent
@@ -24,6 +27,8 @@ ROOT = DV.parent
 # the runner passes sys.path to the simulator's Python: the model and the
 # environment packages live in dv/
 sys.path.insert(0, str(DV))
+# the CI machine has two cores: the C++ build runs two jobs
+cocotb_runner.MAX_PARALLEL_BUILD_JOBS = 2
 
 QUICK_SEEDS = {0: [11], 1: [12]}
 LONG_SEEDS = {0: [11, 21, 31, 41], 1: [12, 22, 32, 42]}
@@ -56,27 +61,50 @@ def read_filelist(path, seen=None):
     return srcs, incs
 
 
+# OGV_DV_BUILD moves the build folders (several people can build at once)
+BUILD_ROOT = Path(os.environ.get("OGV_DV_BUILD", str(ROOT / "build" / "dv")))
+
+
 def build(config, standin=None, filelist=None, reuse=False):
-    build_dir = ROOT / "build" / "dv" / f"cfg{config}"
+    build_dir = BUILD_ROOT / f"cfg{config}"
     args = ["--assert", "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique",
             "-j", "2", "--timescale", "1ns/1ps", "-Wno-lint", "-Wno-style"]
     if standin:
         srcs, incs = [str(ROOT / "rtl" / "pkg" / "ogv_pkg.sv"), str(standin)], []
         args += ["--timing"]
-        build_dir = ROOT / "build" / "dv" / f"standin{config}"
+        build_dir = BUILD_ROOT / f"standin{config}"
     else:
         flist = Path(filelist) if filelist else ROOT / "rtl" / "ogv_top.f"
         if filelist:
-            build_dir = ROOT / "build" / "dv" / f"alt{config}"
+            build_dir = BUILD_ROOT / f"alt{config}"
         if not flist.exists():
             raise SystemExit(f"cannot run: {flist} does not exist")
         srcs, incs = read_filelist(flist)
+        if not filelist:  # the design's bound checkers need the RTL hierarchy
+            chk_srcs, chk_incs = read_filelist(ROOT / "rtl" / "ogv_chk.f")
+            srcs += chk_srcs
+            incs += chk_incs
     srcs += [str(DV / "assert" / f) for f in
-             ("ogv_axis_chk.sv", "ogv_axi4_chk.sv", "ogv_axil_chk.sv", "top_bind.sv")]
+             ("ogv_assert_ctl.sv", "ogv_axis_chk.sv", "ogv_axi4_chk.sv", "ogv_axil_chk.sv",
+              "top_bind.sv")]
     r = get_runner("verilator")
     r.build(sources=srcs, includes=incs, hdl_toplevel="ogv_top", build_dir=str(build_dir),
             build_args=args, parameters={"CONFIG": config}, always=not reuse)
     return r, build_dir
+
+
+def model_selftest():
+    """The reference model's self-test (dv/model/test_model.py, pytest): the
+    model is checked against softfloatpy and ml-dtypes before it checks the
+    design. Returns PASS or FAIL; JUnit results in <build>/model."""
+    import subprocess
+    out = BUILD_ROOT / "model"
+    out.mkdir(parents=True, exist_ok=True)
+    cmd = [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider",
+           f"--junitxml={out / 'results.xml'}", str(DV / "model" / "test_model.py")]
+    r = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True)
+    (out / "pytest.log").write_text(r.stdout + r.stderr)
+    return "PASS" if r.returncode == 0 else f"FAIL (pytest exit {r.returncode})"
 
 
 def run_one(built, build_dir, config, test, seed, units, ls, extra):
@@ -91,6 +119,7 @@ def run_one(built, build_dir, config, test, seed, units, ls, extra):
     if xml.exists():
         xml.unlink()
     note = ""
+    t0 = time.monotonic()
     try:
         r.test(hdl_toplevel="ogv_top", test_module=test, build_dir=str(build_dir),
                test_dir=str(test_dir), extra_env=env,
@@ -98,15 +127,16 @@ def run_one(built, build_dir, config, test, seed, units, ls, extra):
                results_xml=str(xml), log_file=str(test_dir / "sim.log"))
     except Exception as e:  # the runner raises when a test fails or the simulator stops
         note = f" ({type(e).__name__}: {str(e).splitlines()[0][:60] if str(e) else ''})"
+    secs = time.monotonic() - t0
     if "Assertion failed" in _read(test_dir / "sim.log"):
-        return "FAIL (assertion)"
+        return "FAIL (assertion)", secs
     res = parse_results(xml, [test])
     if note and all(v == "PASS" for v in res.values()):
-        return "FAIL" + note
+        return "FAIL" + note, secs
     vals = list(res.values())
     if len(vals) != 1:
-        return "FAIL (no single result)"
-    return vals[0]
+        return "FAIL (no single result)", secs
+    return vals[0], secs
 
 
 def _read(path):
@@ -148,7 +178,13 @@ def main():
     tests = [t for t in a.tests.split(",") if t] or all_tests()
     configs = a.config or [0, 1]
     summary = []
+    sim_secs = {}
+    if not a.tests and not a.standin:
+        v = model_selftest()
+        summary.append(("-", "-", "model self-test", v))
+        print(f"model self-test: {v}", flush=True)
     for cfg in configs:
+        t0 = time.monotonic()
         try:
             built, bdir = build(cfg, a.standin, a.filelist, a.reuse_build)
         except SystemExit as e:
@@ -157,6 +193,8 @@ def main():
         except Exception as e:  # a build that fails is a failing check
             summary.append((cfg, "-", "build", f"FAIL ({type(e).__name__})"))
             continue
+        print(f"CONFIG={cfg} build {time.monotonic() - t0:.0f} s", flush=True)
+        t0 = time.monotonic()
         seeds = [a.seed] if a.seed is not None else (LONG_SEEDS if a.long else QUICK_SEEDS)[cfg]
         jobs = []
         for k, seed in enumerate(seeds):
@@ -164,15 +202,19 @@ def main():
             extra = {"OGV_ITER": "2000"} if a.long else {}
             jobs += [(t, seed, extra) for t in sel]
         with ThreadPoolExecutor(max_workers=a.jobs) as ex:
-            futs = [(t, seed, ex.submit(run_one, built, bdir, cfg, t, seed, a.units, a.ls_functs, x))
+            futs = [(t, seed, ex.submit(run_one, built, bdir, cfg, t, seed, a.units,
+                                        a.ls_functs, x))
                     for t, seed, x in jobs]
             for t, seed, f in futs:
-                v = f.result()
+                v, secs = f.result()
                 summary.append((cfg, seed, t, v))
-                print(f"CONFIG={cfg} seed={seed} {t}: {v}", flush=True)
+                print(f"CONFIG={cfg} seed={seed} {t}: {v} ({secs:.0f} s)", flush=True)
+        sim_secs[cfg] = time.monotonic() - t0
     print("\n==== top-level test summary ====")
     for cfg, seed, t, v in summary:
-        print(f"CONFIG={cfg} seed={seed:<4} {t:<28} {v}")
+        print(f"CONFIG={cfg} seed={seed!s:<4} {t:<28} {v}")
+    for cfg, secs in sim_secs.items():
+        print(f"CONFIG={cfg} simulation wall time {secs:.0f} s ({a.jobs} jobs)")
     npass = sum(1 for *_, v in summary if v == "PASS")
     print(f"{npass}/{len(summary)} passed")
     return 0 if npass == len(summary) else 1

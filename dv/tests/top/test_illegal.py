@@ -4,7 +4,8 @@ command completes FLUSHED) and are left with CLRTRAP: unknown class and
 function, reserved bits, SETVL SEW 8, SETRM above 4, RM 5 and 6, FMT not
 matching SEW, misaligned register groups, VSCALAR and WIDEN where not allowed,
 widening overlap, base address above 32 bits, malformed frames (early and late
-TLAST), and commands of units this build does not contain."""
+TLAST), loads and stores whose FMT does not match SEW, and commands of units
+this build does not contain."""
 
 import pyuvm
 
@@ -13,8 +14,10 @@ from model import consts as C
 from model import encode as E
 
 
-def _cmd(cls, funct, **kw):
-    return E.vector_word(cls, funct, **kw)
+def _cmd(cls, funct, fmt=C.FP32, **kw):
+    """A vector-class command word; FMT matches the SEW 32 the cases run at, so
+    that each case breaks one rule only."""
+    return E.vector_word(cls, funct, fmt=fmt, **kw)
 
 
 @pyuvm.test()
@@ -38,6 +41,7 @@ class TestIllegal(OgvBaseTest):
             E.fma(C.ADD, 1, 2, 3, fmt=C.FP16), E.fma(C.ADD, 1, 2, 3, fmt=C.BF16),
             E.fma(C.ADD, 1, 2, 3, fmt=C.FP32, widen=1),                  # WIDEN at SEW 32
             E.load(0, 1 << 32), E.store(0, 0xFFFF_0000_0000_1000),       # base > 32 bits
+            E.load(0, 0x100, sew=64), E.store(0, 0x100, sew=16),         # FMT vs SEW 32
             [_cmd(C.CLS_LOAD, C.LS_UNIT, vscal=1), 0x100],               # VSCALAR on a load
             [_cmd(C.CLS_STORE, C.LS_UNIT, widen=1), 0x100],              # WIDEN on a store
             [_cmd(C.CLS_LOAD, C.LS_UNIT)],                               # early TLAST

@@ -61,7 +61,7 @@ class TestTrapFp(OgvBaseTest):
         a = [ONE64] * vlmax64
         a[-1] = BIG64
         self.set_memory(addr, pack(a, 64))
-        frames += [E.setvl(vlmax64, 64, 1), E.load(14, addr), E.settrap(C.OF),
+        frames += [E.setvl(vlmax64, 64, 1), E.load(14, addr, sew=64), E.settrap(C.OF),
                    E.fma(C.MUL, 15, 14, 14, fmt=C.FP64), E.fma(C.ADD, 16, 14, 14, fmt=C.FP64),
                    E.clrtrap(), E.settrap(0), E.store(15, addr + 0x100, sew=64)]
         await self.send(frames)

@@ -3,9 +3,10 @@
 #   make test    every self-checking unit and top-level test (CI mode)
 #   make elab    Yosys elaboration check per configuration
 #   make formal  SymbiYosys proofs of the small control blocks
-#   make test-long   longer random runs
+#   make test-long   the same tests with their full iteration counts and seeds
 #   make synth   ASAP7 synthesis and timing of the main configuration
 #   make pnr     ASAP7 place and route of the safety-monitor configuration
+#                (unit by unit past 40,000 cells; outside CI)
 PYTHON ?= python3
 
 .PHONY: all ci lint test test-long elab formal synth pnr clean

@@ -19,8 +19,14 @@ export VERILOG_TOP_PARAMS = CONFIG 0
 endif
 endif
 
-# Macros used by the RAM wrappers (the safety-monitor configuration forces the
-# VRF, history, landing and store buffers into them).
+# Macros the RAM wrappers may instantiate (the safety-monitor configuration
+# forces the VRF, history, landing and store buffers into them): every shape
+# that has a simulation model in rtl/common/macro_models.f.
+OGV_MACROS ?= $(shell sed -n 's/.*macro_models\/\(fake[a-z0-9_]*\)\.s\{0,1\}v.*/\1/p' \
+                $(OGV_ROOT)/rtl/common/macro_models.f)
+ifeq ($(strip $(OGV_MACROS)),)
+$(error no macro shape found in $(OGV_ROOT)/rtl/common/macro_models.f)
+endif
 export ADDITIONAL_LEFS = $(wildcard $(foreach m,$(OGV_MACROS),$(PLATFORM_DIR)/lef/$(m).lef))
 export ADDITIONAL_LIBS = $(wildcard $(foreach m,$(OGV_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib))
 

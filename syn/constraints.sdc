@@ -1,30 +1,45 @@
 # Timing constraints of ogv_top for the ASAP7 reference flow (units: ps).
-# Core clock 400 MHz, register clock 100 MHz.
+# Core clock 400 MHz, register clock 100 MHz. The flow reads the first
+# "set clk_period" line as the synthesis clock period.
 set clk_period  2500
 set pclk_period 10000
 
-create_clock -name clk  -period $clk_period  [get_ports clk]
-create_clock -name pclk -period $pclk_period [get_ports pclk]
+# ogv_top has both clock ports; a unit laid out on its own may have only clk.
+create_clock -name clk -period $clk_period [get_ports clk]
+if {[llength [get_ports -quiet pclk]] > 0} {
+  create_clock -name pclk -period $pclk_period [get_ports pclk]
+  # The two clocks are unrelated. Every crossing goes through the common
+  # synchronizer cells (two-flop level and pulse synchronizers, and the
+  # request/acknowledge handshake whose data is held stable while the
+  # request crosses), so no path between the domains is timed.
+  set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks pclk]
+}
 
-# The two clocks are unrelated. Every crossing goes through the common
-# synchronizer cells (two-flop level and pulse synchronizers, and the
-# request/acknowledge handshake whose data is held stable while the request
-# crosses), so no path between the domains is timed.
-set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks pclk]
-
-# I/O delays: the SoC side is assumed to consume or produce 20% of a period
-# outside the block on every port of each domain.
+# I/O delays: the SoC side (or, for a unit laid out on its own, the
+# neighbouring units) is assumed to consume or produce 20% of a period outside
+# the block on every port. The AXI4-Lite port and its reset (prst_ni) belong
+# to pclk, every other port except the clocks to clk, so each input and output
+# of the block has a delay.
 set clk_io  [expr {0.2 * $clk_period}]
 set pclk_io [expr {0.2 * $pclk_period}]
-set pclk_ports [get_ports -quiet {s_axil_*}]
-set clk_in  [get_ports -quiet {s_cmd_* m_rsp_tready m_axi_awready m_axi_wready m_axi_b* \
-                               m_axi_arready m_axi_r* rst_ni test_en_i}]
-set clk_out [get_ports -quiet {s_cmd_tready m_rsp_tvalid m_rsp_tdata* m_rsp_tlast \
-                               m_axi_aw* m_axi_w* m_axi_bready m_axi_ar* m_axi_rready \
-                               irq_fault_o irq_done_o fault_level_o*}]
-set_input_delay  $clk_io -clock clk $clk_in
-set_output_delay $clk_io -clock clk $clk_out
-set_input_delay  $pclk_io -clock pclk [get_ports -quiet {s_axil_aw* s_axil_w* s_axil_bready \
-                                                          s_axil_ar* s_axil_rready prst_ni}]
-set_output_delay $pclk_io -clock pclk [get_ports -quiet {s_axil_awready s_axil_wready \
-                                                           s_axil_b* s_axil_arready s_axil_r*}]
+
+# Ports of the register clock: s_axil_* of ogv_top, s_axil.* of the register
+# block laid out on its own, and prst_ni.
+proc ogv_pclk_port {name} {
+  return [expr {[string match s_axil* $name] || $name eq "prst_ni"}]
+}
+
+foreach port [all_inputs -no_clocks] {
+  if {[ogv_pclk_port [get_name $port]]} {
+    set_input_delay $pclk_io -clock pclk $port
+  } else {
+    set_input_delay $clk_io -clock clk $port
+  }
+}
+foreach port [all_outputs] {
+  if {[ogv_pclk_port [get_name $port]]} {
+    set_output_delay $pclk_io -clock pclk $port
+  } else {
+    set_output_delay $clk_io -clock clk $port
+  }
+}

@@ -11,12 +11,8 @@ root="$(cd "$(dirname "$0")/.." && pwd)"
 : "${FLOW_HOME:?FLOW_HOME must point to OpenROAD-flow-scripts/flow}"
 work="$root/build/syn/$cfg-$top"
 mkdir -p "$work"
-macros=""
-if [ "$cfg" = "safety" ]; then
-  macros="$(sed -n 's/.*macro_models\/\(fake[a-z0-9_]*\)\.v.*/\1/p' "$root/rtl/common/macro_models.f" | tr '\n' ' ')"
-fi
 make -C "$work" -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
-  OGV_ROOT="$root" OGV_CONFIG="$cfg" OGV_TOP="$top" OGV_MACROS="$macros" \
+  OGV_ROOT="$root" OGV_CONFIG="$cfg" OGV_TOP="$top" \
   WORK_HOME="$work" NUM_CORES="${NUM_CORES:-2}" synth-report > "$work/flow.log" 2>&1
 rc=$?
 log="$(find "$work/logs" -name '1_2_yosys_metrics.log' 2>/dev/null | head -1)"
@@ -24,7 +20,7 @@ if [ "$rc" -ne 0 ] || [ -z "$log" ]; then
   echo "synth: flow failed (rc=$rc); see $work/flow.log"; tail -30 "$work/flow.log"; exit 1
 fi
 make -C "$work" -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
-  OGV_ROOT="$root" OGV_CONFIG="$cfg" OGV_TOP="$top" OGV_MACROS="$macros" \
+  OGV_ROOT="$root" OGV_CONFIG="$cfg" OGV_TOP="$top" \
   WORK_HOME="$work" RUN_SCRIPT="$root/syn/sta.tcl" RUN_LOG_NAME_STEM=ogv_sta run \
   > "$work/sta.log" 2>&1 || { echo "synth: timing run failed; see $work/sta.log"; exit 1; }
 stat="$(find "$work/reports" -name 'synth_stat.txt' | head -1)"

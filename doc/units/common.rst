@@ -233,6 +233,14 @@ the crossing cells a third (``ogv_sync_tb``); the other cells are built as
 their own top level per parameter set. Every run starts from random initial
 flop values (``+verilator+rand+reset+2``) with a fixed seed.
 
+These are the full runs (``run.py --full``, part of ``make test-long``). The
+CI mode (``run.py``, part of ``make test``) runs every test with every check
+in one build and one simulation: ``ogv_cells_tb`` holds the three harnesses
+and every parameter set above side by side, and the random parts run fewer
+iterations (10 random SECDED words and 200 double-bit errors, 600 residue,
+500 LZC values per width, 1,200 FIFO cycles, 1,000 RAM, arbiter and credit
+cycles, 30 handshake words and 20 pulses).
+
 Not covered: the ``OGV_ASAP7`` branch of ``ogv_clk_gate`` (it needs the
 platform's Liberty cell, read as a black box in synthesis); the macro models
 against the real macros (the models follow the pin names and the synchronous

@@ -12,9 +12,9 @@ import random
 import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
-from tb_util import start_clock_and_reset
+from tb_util import harness_ports, iterations, start_clock_and_reset
 
-N_CYCLES = 3000
+N_CYCLES = iterations(full=3000, ci=1000)
 
 
 class RoundRobinModel:
@@ -50,6 +50,7 @@ def check_rr(name, model, req, adv, gnt, idx, valid, cyc):
 
 @cocotb.test()
 async def test_arb(dut):
+    dut = harness_ports(dut, "arb")
     n = len(dut.req_i)
     rng = random.Random(n)
     dut.req_i.value = 0

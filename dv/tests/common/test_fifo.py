@@ -2,7 +2,8 @@
 
 Only legal requests are made (the bound checker stops the simulation on an
 illegal one). Every cycle the outputs are compared with the model: empty_o,
-full_o, count_o, and rdata_o whenever the model holds an entry.
+full_o, count_o, and rdata_o whenever the model holds an entry. On the
+ogv_cells_tb harness every FIFO variant runs in turn on the shared clock.
 """
 
 import random
@@ -11,26 +12,26 @@ from collections import deque
 import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
-from tb_util import start_clock_and_reset
+from tb_util import iterations, start_clock_and_reset, variants
 
-N_CYCLES = 4000
+N_CYCLES = iterations(full=4000, ci=1200)
 
 
-@cocotb.test()
-async def test_fifo(dut):
-    depth = int(dut.DEPTH.value)
-    width = len(dut.wdata_i)
+def idle(p):
+    p.flush_i.value = 0
+    p.push_i.value = 0
+    p.pop_i.value = 0
+    p.wdata_i.value = 0
+
+
+async def run_fifo(name, p, clk, depth, width):
+    assert len(p.wdata_i) == width, f"{name}: wdata_i is {len(p.wdata_i)} bits, not {width}"
     rng = random.Random(depth * 131 + width)
-    dut.flush_i.value = 0
-    dut.push_i.value = 0
-    dut.pop_i.value = 0
-    dut.wdata_i.value = 0
-    await start_clock_and_reset(dut, dut.clk, dut.rst_ni)
     model = deque()
     pushes = pops = 0
     op = (False, False, False, 0)  # flush, push, pop, data driven last cycle
     for cyc in range(N_CYCLES):
-        await RisingEdge(dut.clk)
+        await RisingEdge(clk)
         flush, push, pop, data = op
         if flush:
             model.clear()
@@ -42,12 +43,12 @@ async def test_fifo(dut):
                 model.append(data)
                 pushes += 1
         await ReadOnly()
-        assert int(dut.empty_o.value) == (len(model) == 0), f"cycle {cyc}: empty_o"
-        assert int(dut.full_o.value) == (len(model) == depth), f"cycle {cyc}: full_o"
-        assert int(dut.count_o.value) == len(model), f"cycle {cyc}: count_o"
+        assert int(p.empty_o.value) == (len(model) == 0), f"{name} cycle {cyc}: empty_o"
+        assert int(p.full_o.value) == (len(model) == depth), f"{name} cycle {cyc}: full_o"
+        assert int(p.count_o.value) == len(model), f"{name} cycle {cyc}: count_o"
         if model:
-            assert int(dut.rdata_o.value) == model[0], f"cycle {cyc}: head data"
-        await FallingEdge(dut.clk)
+            assert int(p.rdata_o.value) == model[0], f"{name} cycle {cyc}: head data"
+        await FallingEdge(clk)
         # phases bias the traffic so the queue is seen full, empty and in between
         phase = (cyc // 300) % 3
         p_push = (0.8, 0.5, 0.25)[phase]
@@ -56,9 +57,26 @@ async def test_fifo(dut):
         push = (len(model) < depth) and rng.random() < p_push
         pop = bool(model) and rng.random() < p_pop
         data = rng.getrandbits(width)
-        dut.flush_i.value = int(flush)
-        dut.push_i.value = int(push)
-        dut.pop_i.value = int(pop)
-        dut.wdata_i.value = data
+        p.flush_i.value = int(flush)
+        p.push_i.value = int(push)
+        p.pop_i.value = int(pop)
+        p.wdata_i.value = data
         op = (flush, push, pop, data)
-    assert pushes > N_CYCLES // 6 and pops > N_CYCLES // 6
+    await RisingEdge(clk)
+    await FallingEdge(clk)
+    idle(p)
+    assert pushes > N_CYCLES // 6 and pops > N_CYCLES // 6, f"{name}: too little traffic"
+
+
+@cocotb.test()
+async def test_fifo(dut):
+    cells = variants(dut, "fifo", {"DEPTH": None})
+    harness = cells[0][0] != "top"
+    clk = dut.fifo_clk if harness else dut.clk
+    rst_n = dut.fifo_rst_ni if harness else dut.rst_ni
+    for _, p, _ in cells:
+        idle(p)
+    await start_clock_and_reset(dut, clk, rst_n)
+    for name, p, params in cells:
+        width = params["WIDTH"] if harness else len(p.wdata_i)
+        await run_fifo(name, p, clk, params["DEPTH"], width)

@@ -5,7 +5,9 @@ import random
 import cocotb
 from cocotb.triggers import Timer
 
-N_RANDOM = 2000
+from tb_util import harness_ports, iterations
+
+N_RANDOM = iterations(full=2000, ci=500)
 
 
 def lzc(v: int, width: int) -> int:
@@ -18,6 +20,7 @@ INSTANCES = [("lzc64", 64), ("lzc53", 53), ("lzc1", 1)]
 
 @cocotb.test()
 async def test_lzc(dut):
+    dut = harness_ports(dut, "comb")
     for prefix, width in INSTANCES:
         await check_instance(getattr(dut, f"{prefix}_data_i"), getattr(dut, f"{prefix}_cnt_o"),
                              getattr(dut, f"{prefix}_zero_o"), width)

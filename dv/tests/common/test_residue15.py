@@ -5,7 +5,9 @@ import random
 import cocotb
 from cocotb.triggers import Timer
 
-N_RANDOM = 3000
+from tb_util import harness_ports, iterations
+
+N_RANDOM = iterations(full=3000, ci=600)
 
 
 # harness ports: prefix, width
@@ -14,6 +16,7 @@ INSTANCES = [("res64", 64), ("res27", 27), ("res4", 4)]
 
 @cocotb.test()
 async def test_residue15(dut):
+    dut = harness_ports(dut, "comb")
     for prefix, width in INSTANCES:
         await check_instance(getattr(dut, f"{prefix}_data_i"), getattr(dut, f"{prefix}_res_o"),
                              width)

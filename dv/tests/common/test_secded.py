@@ -6,9 +6,10 @@ import cocotb
 from cocotb.triggers import Timer
 
 from secded_ref import COLS, encode
+from tb_util import harness_ports, iterations
 
-N_WORDS = 40
-N_DOUBLE = 600
+N_WORDS = iterations(full=40, ci=10)
+N_DOUBLE = iterations(full=600, ci=200)
 
 
 async def settle():
@@ -17,6 +18,7 @@ async def settle():
 
 @cocotb.test()
 async def test_secded(dut):
+    dut = harness_ports(dut, "comb")
     rng = random.Random(1234)
     words = [0, (1 << 64) - 1, 0x5555_5555_5555_5555] + [
         rng.getrandbits(64) for _ in range(N_WORDS)

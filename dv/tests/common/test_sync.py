@@ -14,8 +14,10 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Timer
 
-N_WORDS = 60
-N_PULSES = 40
+from tb_util import harness_ports, iterations
+
+N_WORDS = iterations(full=60, ci=30)
+N_PULSES = iterations(full=40, ci=20)
 
 
 async def count_edges(sig, n_store, stop):
@@ -26,6 +28,7 @@ async def count_edges(sig, n_store, stop):
 
 @cocotb.test()
 async def test_sync(dut):
+    dut = harness_ports(dut, "sync")
     rng = random.Random(99)
     for s in (dut.src_level_i, dut.src_pulse_i, dut.src_valid_i, dut.gate_en_i,
               dut.gate_test_en_i):

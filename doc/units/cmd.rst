@@ -26,7 +26,7 @@ ctl            ogv_ctl_if.unit      flush, trapped, committed configuration,
                                     ``cq_busy``, ``commit_valid``
 regs           ogv_regs_if.cmd      ``cfg.wdog_limit``
 wdog_fault     ogv_fault_if.src     watchdog expiry report (FSRC_WATCHDOG)
-wdog_expired_o out                  watchdog has expired (sticky until reset)
+wdog_expired_o out                  watchdog has expired since reset
 ============== ==================== ==========================================
 
 Pipeline
@@ -76,9 +76,8 @@ Every uop field is filled except ``tag`` and ``par_*`` (issue fills them):
 - ``unit``: UNIT_FMA, UNIT_LOAD, UNIT_STORE for legal vector commands, else
   UNIT_NONE;
 - register use: FMA reads ``vs1`` unless VSCALAR, always ``vs2``, ``vd`` for
-  MACC to NMSUB (functions 4 to 11), writes ``vd``; LOAD writes ``vd`` and
-  reads ``vs2`` when indexed; STORE reads ``vd`` (its data) and ``vs2`` when
-  indexed. UNIT_NONE uops read and write nothing. The old destination value
+  MACC to NMSUB (functions 4 to 11), writes ``vd``; LOAD writes ``vd``; STORE
+  reads ``vd`` (its data). UNIT_NONE uops read and write nothing. The old destination value
   needed to merge a partial last beat is not flagged in ``rd_vd``; the pipe
   and the LSU read it through their own ports;
 - ``scalar``: the FP scalar beat of an FMA with VSCALAR, bits above SEW
@@ -101,19 +100,23 @@ legality section fails:
 - the class is not 0 to 5, or the function is not listed for the class;
 - vector classes: bits 47:40 are not zero; RM is 5 or 6; the FMT width differs
   from SEW (the current SEW is never 8: SETVL refuses it); VD is not aligned to
-  its group (``2 x LMUL`` for widening), VS1 (when read) or VS2 (FMA, indexed
-  access) is not aligned to LMUL;
+  its group (``2 x LMUL`` for widening), VS1 (when read) or VS2 (FMA) is not
+  aligned to LMUL;
 - FMA: WIDEN outside functions 0 to 7 with FMT FP16 or BF16 and LMUL at most
   4, or a widening destination group that overlaps a source group read;
-- LOAD and STORE: VSCALAR or WIDEN set, or the base address has bits 63:32
-  set;
-- configuration class: bits 47:34 or bits 31:10 outside the function's fields
-  are not zero; SETVL with SEW 0; SETRM with a mode above 4.
+- LOAD and STORE: the function is indexed (2), VSCALAR or WIDEN set, or the
+  base address has bits 63:32 set;
+- configuration class: a bit outside CLASS, FUNCT, SUPPRESS, IRQ, HTAG and
+  the function's own fields is set (the masks are built from the package's
+  named field positions and the widths of their types); SETVL with SEW 0;
+  SETRM with a mode above 4.
 
 FMT is checked against SEW for every vector class, loads and stores included,
-as the legality rule is written. DIV and MISC commands are illegal in this
-build: the divide and square-root unit and the misc and convert pipe do not
-exist yet (known issue). DTYPE and STYPE are passed through but not checked.
+as the legality rule is written. A command that needs a unit this build does
+not contain is illegal at decode: DIV and MISC commands (this build has no
+divide and square-root unit and no misc and convert pipe) and indexed loads
+and stores (this build's load-store unit has no index path). DTYPE and STYPE
+are passed through but not checked.
 
 Configuration commands
 ----------------------
@@ -173,11 +176,16 @@ count. While trapped the completion queue retires FLUSHED entries without
 commit events; that is progress, so the commit condition is not applied then.
 When the count of consecutive stall cycles reaches the limit (the limit-th
 stall cycle), one report is sent on ``wdog_fault`` in the next cycle (source
-FSRC_WATCHDOG, other fields zero) and ``wdog_expired_o`` is set until reset.
+FSRC_WATCHDOG, other fields zero: block code 0 is the formatter's residue
+code, since the package defines no neutral block code; only the source is
+meaningful for a watchdog report) and ``wdog_expired_o`` is set until reset.
 The count then holds until the next cycle that is not a stall cycle, so one
 stall gives one report. The expiry is reported to the safety manager only;
-turning the stalled instruction into an MCHECK response is not built (the
-commit unit has no watchdog input).
+this build does not turn the stalled instruction into an MCHECK response (the
+commit unit has no watchdog input). The register block's
+``STATUS.WATCHDOG`` is the safety manager's watchdog syndrome bit, not
+``wdog_expired_o``: it is held until software clears the source in
+``SAF_SYND``.
 
 Assertions
 ----------
@@ -200,7 +208,7 @@ test                what
 =================== ===========================================================
 cmd_random          3,000 random frames near the legality boundary (about 5%
                     malformed), random s_cmd gaps and uop back-pressure
-cmd_legality        78 directed commands, one per legality rule next to a
+cmd_legality        79 directed commands, one per legality rule next to a
                     legal neighbour; the intended verdict is typed in and the
                     model must agree with it
 cmd_setvl           every SEW and LMUL with AVL 0, 1, VLMAX-1, VLMAX, VLMAX+1

@@ -160,8 +160,11 @@ retirements in tag order, no commit and flush pulse together, every report
 names a live entry of the same generation, no second report for an unflushed
 entry, no two ports report one entry in a cycle, the response FIFO is never
 written when full, an ``m_rsp`` beat is held under back-pressure, a bus-error
-report is held until accepted. The common FIFO checker binds to the response
-FIFO.
+report is held until accepted, and the premise of the FENCE guard: after an
+OK store retirement in cycle t, ``ctl.lsu_wr_idle`` is low in at least one of
+the cycles t+1 to t+4 (t+4 is the first cycle in which commit trusts it
+again; the guard length is passed to the checker from ``ogv_commit``). The
+common FIFO checker binds to the response FIFO.
 
 Verification
 ------------

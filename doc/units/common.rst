@@ -129,7 +129,11 @@ one with the fewest total macro bits, then the fewest macros
 (``ogv_common_pkg::pick_shape``). It is tiled ``ceil(DEPTH/d)`` rows deep (the
 upper address bits decode the enables; the row of each read is registered to
 select the output) and ``ceil(WIDTH/w)`` columns wide (unused top bits tied to
-zero). Shapes used, all present on the platform with LEF and Liberty views:
+zero). ``ogv_ram_1rw_macro`` and ``ogv_ram_1wnr_macro`` check at elaboration
+that WIDTH is at least 1 and DEPTH at least 2 and that the chosen shape
+tiles the array (power-of-two macro depth, rows and columns covering DEPTH
+and WIDTH). Shapes used, all present on the platform with LEF and Liberty
+views:
 
 - 1RW: fakeram7_64x21, 64x25, 64x28, 64x256, 128x64, 256x32, 256x34, 256x256,
   2048x39.
@@ -200,7 +204,20 @@ to a requester, valid exactly with a request, index matching, fairness within
 N-1 advanced grants), ``ogv_arb_fixed`` (the same checker; the arbiter has no
 clock, so these are deferred immediate assertions, plus lowest-index-wins) and
 ``ogv_credit`` (``ogv_credit_chk``: no take at zero, no give past MAX, range,
-``avail_o`` consistent, count step).
+``avail_o`` consistent, count step), ``ogv_sync_pulse``
+(``ogv_sync_pulse_chk``: a new ``pulse_i`` only once the previous toggle has
+reached the destination edge-detector register, so that no two pulses merge;
+``pulse_o`` lasts one cycle) and ``ogv_sync_handshake``
+(``ogv_sync_handshake_chk``: the request level toggles only on an accepted
+transfer, ``src_ready_o`` stays low from an accepted transfer until its
+acknowledge returns, the source word register is stable while the request is
+pending, the destination captures the word only while the source still holds
+it, ``dst_valid_o`` lasts one cycle and presents the word captured the cycle
+before). The two synchronizer checkers observe both clock domains (each
+property is clocked by the domain of the signal it constrains) and are off
+while either reset is low. ``src_valid_i`` high while ``src_ready_o`` is low
+is not an error: the cell's handshake starts a transfer only with both high,
+and the cell test drives that case.
 
 ``dv/formal/`` proves the same properties with SymbiYosys (smtbmc with yices,
 mode prove, k-induction), each in a wrapper with immediate assertions:

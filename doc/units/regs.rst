@@ -73,6 +73,10 @@ becomes ``inj_wr`` with the new fields; a write of LC_CTRL with ARM becomes
 ``lc_arm``. All are one-cycle pulses on ``ogv_safety_regs_if`` in the
 ``clk`` domain. The safety manager's syndrome, first error, level, counters
 and lane-compare status are read through the same interface.
+STATUS.WATCHDOG reads the safety manager's watchdog syndrome bit, so it is
+held until software clears that source in SAF_SYND (as the fault level is);
+the front end's own expiry indication, held until reset, does not reach the
+register.
 
 Verification
 ------------
@@ -96,6 +100,10 @@ with an unrelated phase:
 - ``test_regs_irq``: DONE and FAULT set, enable masking, W1C.
 - ``test_safety``: the safety manager through the registers (see its
   chapter), including the measured fault latency.
+- ``test_regs_status``: STATUS.WATCHDOG set by a watchdog report, held,
+  not cleared by clearing other SAF_SYND bits, cleared with its SAF_SYND bit
+  although the front end's expiry indication stays high, set again by a new
+  report.
 
 Not verified here: AXI4-Lite protocol checkers are not bound on the bench
 (the project's protocol checkers live with the top-level environment); reset

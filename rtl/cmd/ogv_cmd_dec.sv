@@ -27,14 +27,37 @@ module ogv_cmd_dec #(
   localparam int unsigned BEAT_LOG = $clog2(BEAT_W);
   localparam int unsigned VLMAX_BASE = CFG.vlen / 16;  // VLMAX at SEW 16, LMUL 1
   localparam int unsigned BITS_W = VL_W + 7;  // VL x 64 and a rounding carry
-  localparam int unsigned CFG_FIELD_W = 22;  // configuration fields, bits 31:10
-  localparam int unsigned CFG_RSVD_HI = 47;  // configuration reserved bits 47:34
-  localparam int unsigned CFG_RSVD_LO = 34;
-  localparam logic [CFG_FIELD_W-1:0] MASK_SETVL = 22'h3F_FFCF;  // AVL 31:16, LMUL, SEW
-  localparam logic [CFG_FIELD_W-1:0] MASK_SETRM = 22'h00_0007;  // RM 12:10
-  localparam logic [CFG_FIELD_W-1:0] MASK_SETTRAP = 22'h00_001F;  // enables 14:10
-  localparam logic [2:0] RM_RSVD5 = 3'd5;
-  localparam logic [2:0] RM_RSVD6 = 3'd6;
+  localparam int unsigned RM_W = $bits(rm_e);
+  localparam int unsigned FMT_W = $bits(fp_fmt_e);
+  localparam int unsigned SEW_W = $bits(sew_e);
+  localparam int unsigned LMUL_W = $bits(lmul_e);
+  localparam int unsigned ETYPE_W = $bits(elem_type_e);
+  localparam logic [RM_W-1:0] RM_RSVD5 = RM_W'(5);
+  localparam logic [RM_W-1:0] RM_RSVD6 = RM_W'(6);
+  // Highest LOAD/STORE function this build decodes: indexed accesses need an
+  // index path that this build's load-store unit does not contain.
+  localparam logic [CMD_FUNCT_W-1:0] LS_FUNCT_MAX = CMD_FUNCT_W'(LS_STRIDED);
+
+  // Command-word bits of a field.
+  function automatic logic [CMD_W-1:0] fld(int unsigned lsb, int unsigned width);
+    return ((CMD_W'(1) << width) - CMD_W'(1)) << lsb;
+  endfunction
+
+  // Bits a configuration command may set: the fields of every command plus
+  // those of its function; every other bit is reserved and must be zero.
+  localparam logic [CMD_W-1:0] FLD_CLASS = fld(CMD_CLASS_LSB, CMD_CLASS_W);
+  localparam logic [CMD_W-1:0] FLD_FUNCT = fld(CMD_FUNCT_LSB, CMD_FUNCT_W);
+  localparam logic [CMD_W-1:0] FLD_SUPPRESS = fld(CMD_SUPPRESS, 1);
+  localparam logic [CMD_W-1:0] FLD_IRQ = fld(CMD_IRQ, 1);
+  localparam logic [CMD_W-1:0] FLD_HTAG = fld(CMD_HTAG_LSB, HOST_TAG_W);
+  localparam logic [CMD_W-1:0] FLD_SEW = fld(CMD_SEW_LSB, SEW_W);
+  localparam logic [CMD_W-1:0] FLD_LMUL = fld(CMD_LMUL_LSB, LMUL_W);
+  localparam logic [CMD_W-1:0] FLD_AVL = fld(CMD_AVL_LSB, CMD_AVL_W);
+  localparam logic [CMD_W-1:0] MASK_CFG_COMMON = FLD_CLASS | FLD_FUNCT | FLD_SUPPRESS | FLD_IRQ
+      | FLD_HTAG;
+  localparam logic [CMD_W-1:0] MASK_SETVL = FLD_SEW | FLD_LMUL | FLD_AVL;
+  localparam logic [CMD_W-1:0] MASK_SETRM = fld(CMD_SETRM_LSB, RM_W);
+  localparam logic [CMD_W-1:0] MASK_SETTRAP = fld(CMD_TRAPEN_LSB, NFLAGS);
 
   if (BEAT_W != (1 << BEAT_LOG)) begin : g_chk_beat
     $fatal(1, "ogv_cmd_dec: the beat width must be a power of two");
@@ -82,7 +105,7 @@ module ogv_cmd_dec #(
   logic    [     VREG_W-1:0] vd;
   logic    [     VREG_W-1:0] vs1;
   logic    [     VREG_W-1:0] vs2;
-  logic    [            2:0] rm_f;
+  logic    [       RM_W-1:0] rm_f;
   fp_fmt_e                   fmt;
   logic                      vscal;
   logic                      widen;
@@ -90,50 +113,47 @@ module ogv_cmd_dec #(
   sew_e                      set_sew;
   lmul_e                     set_lmul;
   logic    [  CMD_AVL_W-1:0] set_avl;
-  logic    [            2:0] set_rm;
+  logic    [       RM_W-1:0] set_rm;
   flags_t                    set_trap;
-  logic    [CFG_FIELD_W-1:0] cfg_fields;
 
-  assign w          = frame_i.word;
-  assign cls        = w[CMD_CLASS_LSB+:CMD_CLASS_W];
-  assign fn         = w[CMD_FUNCT_LSB+:CMD_FUNCT_W];
-  assign vd         = w[CMD_VD_LSB+:VREG_W];
-  assign vs1        = w[CMD_VS1_LSB+:VREG_W];
-  assign vs2        = w[CMD_VS2_LSB+:VREG_W];
-  assign rm_f       = w[CMD_RM_LSB+:3];
-  assign fmt        = fp_fmt_e'(w[CMD_FMT_LSB+:2]);
-  assign vscal      = w[CMD_VSCALAR];
-  assign widen      = w[CMD_WIDEN];
-  assign rsvd       = w[CMD_RSVD_LSB+:CMD_RSVD_W];
-  assign set_sew    = sew_e'(w[CMD_SEW_LSB+:2]);
-  assign set_lmul   = lmul_e'(w[CMD_LMUL_LSB+:2]);
-  assign set_avl    = w[CMD_AVL_LSB+:CMD_AVL_W];
-  assign set_rm     = w[CMD_SETRM_LSB+:3];
-  assign set_trap   = w[CMD_TRAPEN_LSB+:NFLAGS];
-  assign cfg_fields = w[CMD_VD_LSB+:CFG_FIELD_W];
+  assign w        = frame_i.word;
+  assign cls      = w[CMD_CLASS_LSB+:CMD_CLASS_W];
+  assign fn       = w[CMD_FUNCT_LSB+:CMD_FUNCT_W];
+  assign vd       = w[CMD_VD_LSB+:VREG_W];
+  assign vs1      = w[CMD_VS1_LSB+:VREG_W];
+  assign vs2      = w[CMD_VS2_LSB+:VREG_W];
+  assign rm_f     = w[CMD_RM_LSB+:RM_W];
+  assign fmt      = fp_fmt_e'(w[CMD_FMT_LSB+:FMT_W]);
+  assign vscal    = w[CMD_VSCALAR];
+  assign widen    = w[CMD_WIDEN];
+  assign rsvd     = w[CMD_RSVD_LSB+:CMD_RSVD_W];
+  assign set_sew  = sew_e'(w[CMD_SEW_LSB+:SEW_W]);
+  assign set_lmul = lmul_e'(w[CMD_LMUL_LSB+:LMUL_W]);
+  assign set_avl  = w[CMD_AVL_LSB+:CMD_AVL_W];
+  assign set_rm   = w[CMD_SETRM_LSB+:RM_W];
+  assign set_trap = w[CMD_TRAPEN_LSB+:NFLAGS];
 
   // ---------------------------------------------------------------------------
   // Configuration class: legality and the next configuration
   // ---------------------------------------------------------------------------
-  logic                   cfgcmd_legal;
-  logic [CFG_FIELD_W-1:0] cfg_mask;
-  logic [  CMD_AVL_W-1:0] set_vlmax;
+  logic                 cfgcmd_legal;
+  logic [    CMD_W-1:0] cfg_mask;
+  logic [CMD_AVL_W-1:0] set_vlmax;
 
   always_comb begin
     case (fn)
       CFG_SETVL:   cfg_mask = MASK_SETVL;
       CFG_SETRM:   cfg_mask = MASK_SETRM;
       CFG_SETTRAP: cfg_mask = MASK_SETTRAP;
-      default:     cfg_mask = '0;
+      default:     cfg_mask = '0;  // CLRTRAP, FENCE, GETFLAGS, CLRFLAGS
     endcase
   end
 
   always_comb begin
     cfgcmd_legal = (fn <= CMD_FUNCT_W'(CFG_CLRFLAGS));
-    if ((cfg_fields & ~cfg_mask) != '0) cfgcmd_legal = 1'b0;
-    if (w[CFG_RSVD_HI:CFG_RSVD_LO] != '0) cfgcmd_legal = 1'b0;
+    if ((w & ~(MASK_CFG_COMMON | cfg_mask)) != '0) cfgcmd_legal = 1'b0;
     if (fn == CFG_SETVL && set_sew == SEW_8) cfgcmd_legal = 1'b0;
-    if (fn == CFG_SETRM && set_rm > 3'(RM_RMM)) cfgcmd_legal = 1'b0;
+    if (fn == CFG_SETRM && set_rm > RM_W'(RM_RMM)) cfgcmd_legal = 1'b0;
   end
 
   // VLMAX = LMUL x VLEN / SEW as shifts of the SEW-16, LMUL-1 value.
@@ -191,14 +211,14 @@ module ogv_cmd_dec #(
   end
 
   always_comb begin
-    ls_legal = common_legal && (fn <= CMD_FUNCT_W'(LS_INDEXED));
+    ls_legal = common_legal && (fn <= LS_FUNCT_MAX);
     if (vscal || widen) ls_legal = 1'b0;
     if (!aligned(vd, grp_k)) ls_legal = 1'b0;
-    if (fn == LS_INDEXED && !aligned(vs2, grp_k)) ls_legal = 1'b0;
     if (frame_i.scalar[0][CMD_W-1:AXI_ADDR_W] != '0) ls_legal = 1'b0;
   end
 
-  // DIV and MISC commands need units this build does not contain.
+  // DIV and MISC commands need units this build does not contain (as do
+  // indexed accesses, above).
   always_comb begin
     case (cls)
       CLS_FMA:             vec_legal = fma_legal;
@@ -265,8 +285,8 @@ module ogv_cmd_dec #(
     end else begin
       uop_o.pre_status = ST_OK;
       uop_o.fmt        = fmt;
-      uop_o.stype      = elem_type_e'(w[CMD_STYPE_LSB+:3]);
-      uop_o.dtype      = elem_type_e'(w[CMD_DTYPE_LSB+:3]);
+      uop_o.stype      = elem_type_e'(w[CMD_STYPE_LSB+:ETYPE_W]);
+      uop_o.dtype      = elem_type_e'(w[CMD_DTYPE_LSB+:ETYPE_W]);
       uop_o.widen      = widen;
       uop_o.vscalar    = vscal;
       uop_o.rm         = (rm_f == RM_DYN) ? vcfg_i.rm : rm_e'(rm_f);
@@ -285,17 +305,15 @@ module ogv_cmd_dec #(
           if (vscal) uop_o.scalar = frame_i.scalar[0] & scalar_mask;
         end
         CLS_LOAD: begin
-          uop_o.unit   = UNIT_LOAD;
-          uop_o.rd_vs2 = (fn == LS_INDEXED);
-          uop_o.wr_vd  = 1'b1;
-          uop_o.addr   = frame_i.scalar[0];
+          uop_o.unit  = UNIT_LOAD;
+          uop_o.wr_vd = 1'b1;
+          uop_o.addr  = frame_i.scalar[0];
           if (fn == LS_STRIDED) uop_o.stride = frame_i.scalar[1];
         end
         default: begin  // CLS_STORE (the only other legal vector class)
-          uop_o.unit   = UNIT_STORE;
-          uop_o.rd_vs2 = (fn == LS_INDEXED);
-          uop_o.rd_vd  = 1'b1;
-          uop_o.addr   = frame_i.scalar[0];
+          uop_o.unit  = UNIT_STORE;
+          uop_o.rd_vd = 1'b1;
+          uop_o.addr  = frame_i.scalar[0];
           if (fn == LS_STRIDED) uop_o.stride = frame_i.scalar[1];
         end
       endcase

@@ -22,6 +22,7 @@ module ogv_cmd_frame (
   import ogv_cmd_pkg::*;
 
   localparam logic [FRAME_CNT_W-1:0] CNT_SAT = '1;
+  localparam logic [FRAME_CNT_W-1:0] CNT_WORD = '0;  // beat 0: the command word
 
   logic                                          beat;  // a beat is accepted
   logic [   FRAME_CNT_W-1:0]                     cnt_q;  // beats taken so far in this frame
@@ -55,7 +56,7 @@ module ogv_cmd_frame (
 
   // Frame payload registers (datapath: enables, no reset).
   always_ff @(posedge clk) begin
-    if (beat && cnt_q == 2'd0) begin
+    if (beat && cnt_q == CNT_WORD) begin
       word_q <= s_cmd.tdata;
       nsc_q  <= nsc_first;
     end
@@ -70,8 +71,8 @@ module ogv_cmd_frame (
   // Frame as pushed on the TLAST beat: the current beat completes it. Scalar
   // beats that the frame does not have read as zero.
   always_comb begin
-    frame_o.word      = (cnt_q == 2'd0) ? s_cmd.tdata : word_q;
-    frame_o.malformed = (cnt_q == 2'd0) ? (nsc_first != 2'd0) : (cnt_q != nsc_q);
+    frame_o.word      = (cnt_q == CNT_WORD) ? s_cmd.tdata : word_q;
+    frame_o.malformed = (cnt_q == CNT_WORD) ? (nsc_first != '0) : (cnt_q != nsc_q);
     for (int unsigned s = 0; s < MAX_SCALARS; s++) begin
       if (cnt_q == FRAME_CNT_W'(s + 1)) frame_o.scalar[s] = s_cmd.tdata;
       else if (cnt_q > FRAME_CNT_W'(s + 1)) frame_o.scalar[s] = scalar_q[s];

@@ -39,17 +39,17 @@ package ogv_cmd_pkg;
     fn    = w[ogv_pkg::CMD_FUNCT_LSB+:ogv_pkg::CMD_FUNCT_W];
     vscal = w[ogv_pkg::CMD_VSCALAR];
     case (cls)
-      ogv_pkg::CLS_FMA: return {1'b0, vscal};
-      ogv_pkg::CLS_DIV: return (fn == ogv_pkg::DIV_SQRT) ? 2'd0 : {1'b0, vscal};
+      ogv_pkg::CLS_FMA: return FRAME_CNT_W'(vscal);
+      ogv_pkg::CLS_DIV: return (fn == ogv_pkg::DIV_SQRT) ? FRAME_CNT_W'(0) : FRAME_CNT_W'(vscal);
       ogv_pkg::CLS_MISC: begin
-        if (fn <= ogv_pkg::MISC_FLE) return {1'b0, vscal};
-        if (fn == ogv_pkg::MISC_MVVF) return 2'd1;
-        return 2'd0;
+        if (fn <= ogv_pkg::MISC_FLE) return FRAME_CNT_W'(vscal);
+        if (fn == ogv_pkg::MISC_MVVF) return FRAME_CNT_W'(1);
+        return FRAME_CNT_W'(0);
       end
       ogv_pkg::CLS_LOAD, ogv_pkg::CLS_STORE: begin
-        return (fn == ogv_pkg::LS_STRIDED) ? 2'd2 : 2'd1;
+        return (fn == ogv_pkg::LS_STRIDED) ? FRAME_CNT_W'(2) : FRAME_CNT_W'(1);
       end
-      default:          return 2'd0;
+      default:          return FRAME_CNT_W'(0);
     endcase
   endfunction
 

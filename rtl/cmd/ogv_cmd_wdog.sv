@@ -4,9 +4,11 @@
 //            the completion queue is busy (progress: a commit), else the
 //            oldest command in the front end (progress: issue accepts a uop).
 //            With nothing in flight the count is cleared. When the count
-//            reaches the limit (0 disables) one fault report is sent and the
-//            sticky expired status is set; the count then holds until the next
-//            progress or idle cycle, so one stall gives one report.
+//            reaches the limit (0 disables) one fault report is sent and
+//            expired_o is set until reset; the count then holds until the
+//            next progress or idle cycle, so one stall gives one report. The
+//            register block's STATUS.WATCHDOG follows the safety manager's
+//            watchdog syndrome bit, which software clears.
 // Latency  : the report is registered: valid the cycle after the count
 //            reaches the limit.
 // Handshake: the fault report is a one-cycle valid pulse.
@@ -23,7 +25,7 @@ module ogv_cmd_wdog (
     input  logic                   commit_i,      // an instruction committed this cycle
     // fault report to the safety manager
            ogv_fault_if.src        fault,
-    output logic                   expired_o      // sticky until reset
+    output logic                   expired_o      // an expiry since reset
 );
 
   logic [31:0] cnt_q;
@@ -70,6 +72,9 @@ module ogv_cmd_wdog (
     end
   end
 
+  // Only the source identifies a watchdog report: pipe, lane, block and sub
+  // locate residue reports and read zero here (block code 0 is the lowest
+  // residue block code; the package defines no code for "no block").
   assign fault.valid = fault_q;
   assign fault.info = '{
           src: ogv_pkg::FSRC_WATCHDOG,

@@ -102,9 +102,10 @@ module ogv_commit #(
   logic [GUARD_W-1:0] guard_q;
   logic [GUARD_W-1:0] guard_d;
 
-  // History-buffer hook: the trap sequence will wait here for the restore of
-  // the destinations of the trapping and younger instructions before the TRAP
-  // or MCHECK response and the flush. No rollback is built yet.
+  // History-buffer hook: a rollback would hold the trap sequence here until
+  // the destinations of the trapping and younger instructions are restored,
+  // before the TRAP or MCHECK response and the flush. This build has no
+  // history buffer, so the trap retires at once.
   assign rollback_done = 1'b1;
 
   assign head_trap = !head_flushed && (head_res.trap || head_res.mcheck);

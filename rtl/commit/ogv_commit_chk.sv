@@ -3,12 +3,16 @@
 //            retirement per cycle and in tag order, reports name live entries
 //            and complete each once, the response FIFO is never written when
 //            full and m_rsp holds a beat under back-pressure (no response is
-//            lost), bus-error reports are held until accepted.
+//            lost), bus-error reports are held until accepted, and a
+//            committed store lowers lsu_wr_idle no later than the first cycle
+//            the FENCE guard has run out (the guard's premise).
 // Latency  : none (checker only).
 // Handshake: none.
 module ogv_commit_chk #(
-    parameter ogv_pkg::cfg_t CFG  = ogv_pkg::CFG_EDGE,
-    parameter int unsigned   NCPL = CFG.nfma + 2
+    parameter ogv_pkg::cfg_t CFG         = ogv_pkg::CFG_EDGE,
+    parameter int unsigned   NCPL        = CFG.nfma + 2,
+    // cycles after a store's commit during which commit ignores lsu_wr_idle
+    parameter int unsigned   FENCE_GUARD = 3
 ) (
     input logic                                          clk,
     input logic                                          rst_ni,
@@ -42,7 +46,10 @@ module ogv_commit_chk #(
     input ogv_pkg::buserr_t                              bus_err,
     // broadcast
     input logic                                          ctl_commit_valid,
-    input logic                                          ctl_flush
+    input logic                                          ctl_flush,
+    // FENCE guard
+    input logic                                          store_commit,
+    input logic                                          lsu_wr_idle
 );
 
   import ogv_pkg::*;
@@ -121,6 +128,13 @@ module ogv_commit_chk #(
   assert property (m_tvalid && !m_tready |=> m_tvalid && $stable(m_tdata))
   else $error("ogv_commit: m_rsp beat changed under back-pressure");
 
+  // A store that retires in cycle t is on ctl.commit_valid in t+1; commit's
+  // FENCE guard ignores lsu_wr_idle in t+1 .. t+FENCE_GUARD and trusts it
+  // again in t+FENCE_GUARD+1, so the LSU must have lowered it by then.
+  a_fence_guard :
+  assert property (store_commit |-> ##[1:FENCE_GUARD+1] !lsu_wr_idle)
+  else $error("ogv_commit: committed store left lsu_wr_idle high past the FENCE guard");
+
   a_bus_held :
   assert property (bus_valid && !bus_ready |=> bus_valid && $stable(bus_err))
   else $error("ogv_commit: bus-error report withdrawn before it was accepted");
@@ -128,8 +142,9 @@ module ogv_commit_chk #(
 endmodule
 
 bind ogv_commit ogv_commit_chk #(
-    .CFG (CFG),
-    .NCPL(NCPL)
+    .CFG        (CFG),
+    .NCPL       (NCPL),
+    .FENCE_GUARD(FENCE_GUARD)
 ) u_commit_chk (
     .clk             (clk),
     .rst_ni          (rst_ni),
@@ -159,5 +174,7 @@ bind ogv_commit ogv_commit_chk #(
     .bus_ready       (buserr.ready),
     .bus_err         (buserr.err),
     .ctl_commit_valid(ctl.commit_valid),
-    .ctl_flush       (ctl.flush)
+    .ctl_flush       (ctl.flush),
+    .store_commit    (ok_commit && head_id.kind == ogv_commit_pkg::K_STORE),
+    .lsu_wr_idle     (ctl.lsu_wr_idle)
 );

@@ -52,14 +52,14 @@ package ogv_commit_pkg;
       logic [ogv_pkg::HOST_TAG_W-1:0] htag, logic [ogv_pkg::ELEM_IDX_W-1:0] elem,
       logic [ogv_pkg::SEQ_W-1:0] seq, logic [ogv_pkg::LANE_W-1:0] result);
     logic [ogv_pkg::RSP_W-1:0] r;
-    r                                             = '0;
-    r[ogv_pkg::RSP_STATUS_LSB+:3]                 = status;
-    r[ogv_pkg::RSP_FLAGS_LSB+:ogv_pkg::NFLAGS]    = flags;
-    r[ogv_pkg::RSP_CAUSE_LSB+:4]                  = cause;
-    r[ogv_pkg::RSP_HTAG_LSB+:ogv_pkg::HOST_TAG_W] = htag;
-    r[ogv_pkg::RSP_ELEM_LSB+:ogv_pkg::ELEM_IDX_W] = elem;
-    r[ogv_pkg::RSP_SEQ_LSB+:ogv_pkg::SEQ_W]       = seq;
-    r[ogv_pkg::RSP_RESULT_LSB+:ogv_pkg::LANE_W]   = result;
+    r                                                        = '0;
+    r[ogv_pkg::RSP_STATUS_LSB+:$bits(ogv_pkg::rsp_status_e)] = status;
+    r[ogv_pkg::RSP_FLAGS_LSB+:ogv_pkg::NFLAGS]               = flags;
+    r[ogv_pkg::RSP_CAUSE_LSB+:$bits(ogv_pkg::cause_e)]       = cause;
+    r[ogv_pkg::RSP_HTAG_LSB+:ogv_pkg::HOST_TAG_W]            = htag;
+    r[ogv_pkg::RSP_ELEM_LSB+:ogv_pkg::ELEM_IDX_W]            = elem;
+    r[ogv_pkg::RSP_SEQ_LSB+:ogv_pkg::SEQ_W]                  = seq;
+    r[ogv_pkg::RSP_RESULT_LSB+:ogv_pkg::LANE_W]              = result;
     return r;
   endfunction
 

@@ -30,6 +30,15 @@ module ogv_ram_1rw_macro #(
   localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
   localparam int unsigned PAD_W = COLS * MW;
 
+  // A macro row is addressed by the low MAW address bits and the rows by the
+  // bits above, so the tiling needs a power-of-two macro depth.
+  if (WIDTH < 1 || DEPTH < 2) begin : g_chk_size
+    $fatal(1, "ogv_ram_1rw_macro: WIDTH must be at least 1 and DEPTH at least 2");
+  end
+  if (MD != (1 << MAW) || ROWS * MD < DEPTH || PAD_W < WIDTH) begin : g_chk_tiling
+    $fatal(1, "ogv_ram_1rw_macro: macro tiling does not cover WIDTH x DEPTH");
+  end
+
   logic [PAD_W-1:0]            wdata_pad;
   logic [  MAW-1:0]            maddr;
   logic [ROW_W-1:0]            row;

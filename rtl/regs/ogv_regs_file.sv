@@ -279,7 +279,9 @@ module ogv_regs_file #(
     status_word[STAT_IDLE]        = core.status.idle;
     status_word[STAT_TRAPPED]     = core.status.trapped;
     status_word[STAT_SHADOW_PEND] = apply_pend_q;
-    status_word[STAT_WATCHDOG]    = core.status.wdog_expired;
+    // The watchdog status is the safety manager's watchdog syndrome bit: held
+    // until software clears the source in SAF_SYND.
+    status_word[STAT_WATCHDOG]    = saf.synd[ogv_pkg::FSRC_WATCHDOG];
     status_word[STAT_AXI_TIMEOUT] = core.status.axi_timeout;
     status_word[STAT_ECC_CE]      = core.status.ecc_ce;
     status_word[STAT_ECC_UE]      = core.status.ecc_ue;

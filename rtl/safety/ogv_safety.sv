@@ -205,7 +205,7 @@ module ogv_safety #(
   assign regs.first     = first_q;
   assign regs.level     = level_q;
   assign regs.cnt       = cnt_q;
-  // The lane-compare diagnostic is not built yet: it is never busy and has no
+  // This build has no lane-compare diagnostic: it is never busy and has no
   // result; lc_arm is accepted and has no effect.
   assign regs.lc_status = '0;
 

@@ -50,6 +50,9 @@ module ogv_vrf #(
   if (!ogv_pkg::cfg_legal(CFG) || NBANK != 2 || NRF != 3 || DEPTH < 2) begin : g_chk
     $fatal(1, "ogv_vrf: illegal configuration (two banks and three FMA ports per bank)");
   end
+  if (ogv_vrf_pkg::ADDR_LSB + AW > ogv_pkg::SLOT_W) begin : g_chk_slot
+    $fatal(1, "ogv_vrf: the bank word address does not fit in a slot");
+  end
 
   // ---------------------------------------------------------------------------
   // Flat views of the client ports
@@ -68,7 +71,7 @@ module ogv_vrf #(
     assign fma_req[i]    = fma_rd[i].req;
     assign fma_slot[i]   = fma_rd[i].slot;
     assign fma_bank[i]   = fma_rd[i].slot[ogv_vrf_pkg::BANK_BIT];
-    assign fma_addr[i]   = fma_rd[i].slot[AW:1];
+    assign fma_addr[i]   = fma_rd[i].slot[ogv_vrf_pkg::ADDR_LSB+:AW];
     assign fma_rd[i].gnt = fma_rd[i].req;
   end
 
@@ -76,7 +79,7 @@ module ogv_vrf #(
     assign sh_req[c]    = sh_rd[c].req;
     assign sh_slot[c]   = sh_rd[c].slot;
     assign sh_bank[c]   = sh_rd[c].slot[ogv_vrf_pkg::BANK_BIT];
-    assign sh_addr[c]   = sh_rd[c].slot[AW:1];
+    assign sh_addr[c]   = sh_rd[c].slot[ogv_vrf_pkg::ADDR_LSB+:AW];
     assign sh_rd[c].gnt = sh_gnt[c];
   end
 
@@ -349,10 +352,10 @@ module ogv_vrf #(
   always_comb begin
     ce_info      = '0;
     ce_info.src  = ogv_pkg::FSRC_ECC_CE;
-    ce_info.lane = 3'(ce_lane_q);
+    ce_info.lane = $bits(ce_info.lane)'(ce_lane_q);
     ue_info      = '0;
     ue_info.src  = ogv_pkg::FSRC_ECC_UE;
-    ue_info.lane = 3'(ue_lane_q);
+    ue_info.lane = $bits(ue_info.lane)'(ue_lane_q);
   end
 
   assign ecc_ce.valid = ce_valid_q;

@@ -31,15 +31,16 @@ module ogv_vrf_chk #(
   localparam int unsigned NSLOT = ogv_pkg::nslot(CFG);
   localparam int unsigned WAIT_W = $clog2(NSH + 2);
 
-  // Checks start with the first reset: before it, state and inputs are unknown
-  // (random initial values in simulation). Checker-only state.
-  logic rst_seen_q;
+  // Checks are off while rst_ni is low and in the cycle after its release
+  // (rst_ni of the previous edge, the $past of the reset input): the design
+  // and this checker's counters are then known without any initial value,
+  // given a reset that is low for at least one clock edge.
+  logic rst_past_q;
   logic chk_off;
-  initial rst_seen_q = 1'b0;
-  always @(posedge clk) begin
-    if (!rst_ni) rst_seen_q <= 1'b1;
+  always_ff @(posedge clk) begin
+    rst_past_q <= rst_ni;
   end
-  assign chk_off = !rst_ni || !rst_seen_q;
+  assign chk_off = !rst_ni || !rst_past_q;
 
   // FMA bank ports: one pipe per bank and operand port in a cycle.
   for (genvar b = 0; b < NBANK; b++) begin : g_bank

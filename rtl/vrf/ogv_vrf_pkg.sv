@@ -47,5 +47,6 @@ package ogv_vrf_pkg;
   // Bank of a register beat: slot % nbank with nbank = 2, the low slot bit;
   // the word address in the bank is the slot bits above it (slot / 2).
   localparam int unsigned BANK_BIT = 0;
+  localparam int unsigned ADDR_LSB = BANK_BIT + 1;  // word address within the bank
 
 endpackage

@@ -32,7 +32,7 @@ SOURCES = (PKG + file_list("rtl/common/common.f") + file_list("rtl/common/chk/ch
            + file_list("rtl/regs/regs.f") + [HERE / "hdl" / "ogv_regs_tb.sv"])
 TESTS = [
     "test_regs_id", "test_regs_rw", "test_regs_traffic", "test_regs_shadow", "test_regs_irq",
-    "test_safety",
+    "test_safety", "test_regs_status",
 ]
 
 

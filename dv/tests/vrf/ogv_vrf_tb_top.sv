@@ -2,7 +2,8 @@
 // Function : instantiates the VRF read, write, bank and event interfaces of
 //            one configuration (CONFIG: 0 edge-inference, 1 safety-monitor),
 //            connects ogv_wb to ogv_vrf and exposes every port as a flat
-//            vector (port i of an array in bits [i*W +: W]).
+//            vector (port i of an array in bits [i*W +: W]); assertions are
+//            enabled at the first reset (ogv_assert_ctl).
 // Latency  : that of ogv_vrf and ogv_wb.
 // Handshake: that of ogv_vrf_rd_if and ogv_vrf_wr_if.
 module ogv_vrf_tb_top #(
@@ -158,6 +159,15 @@ module ogv_vrf_tb_top #(
       .ecc_ue       (ecc_ue),
       .inj_i        (inj),
       .inj_applied_o(inj_applied)
+  );
+
+  // Simulation control: assertions off until the first clock edge with reset
+  // low (the bench starts from random state, and an edge at time zero can
+  // sample it before the bench drives rst_ni); the checkers' own reset gating
+  // applies from then on.
+  ogv_assert_ctl u_assert_ctl (
+      .clk   (clk),
+      .rst_ni(rst_ni)
   );
 
 endmodule

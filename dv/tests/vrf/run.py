@@ -36,7 +36,7 @@ def sources():
     out = pkg
     for rel in lists:
         out += file_list(rel)
-    return out + [TEST_DIR / "ogv_vrf_tb_top.sv"]
+    return out + [ROOT / "dv/assert/ogv_assert_ctl.sv", TEST_DIR / "ogv_vrf_tb_top.sv"]
 
 
 def main():

@@ -1,5 +1,6 @@
 // common_bind: binds the common-cell checkers into every instance of the
-// FIFOs, arbiters and credit counters (simulation with assertions on).
+// FIFOs, arbiters, credit counters and clock-crossing synchronizers
+// (simulation with assertions on).
 // Function : bind statements at compilation-unit scope, so compiling this
 //            file (after the cells and checkers) is enough.
 // Latency  : none.
@@ -69,4 +70,31 @@ bind ogv_credit ogv_credit_chk #(
     .give_i (give_i),
     .avail_o(avail_o),
     .count_o(count_o)
+);
+
+bind ogv_sync_pulse ogv_sync_pulse_chk u_sync_pulse_chk (
+    .src_clk     (src_clk),
+    .src_rst_ni  (src_rst_ni),
+    .pulse_i     (pulse_i),
+    .src_toggle_q(src_toggle_q),
+    .dst_clk     (dst_clk),
+    .dst_rst_ni  (dst_rst_ni),
+    .dst_toggle_q(dst_toggle_q),
+    .pulse_o     (pulse_o)
+);
+
+bind ogv_sync_handshake ogv_sync_handshake_chk #(
+    .WIDTH(WIDTH)
+) u_sync_handshake_chk (
+    .src_clk    (src_clk),
+    .src_rst_ni (src_rst_ni),
+    .src_valid_i(src_valid_i),
+    .src_ready_o(src_ready_o),
+    .src_req_q  (src_req_q),
+    .src_data_q (src_data_q),
+    .dst_clk    (dst_clk),
+    .dst_rst_ni (dst_rst_ni),
+    .dst_new    (dst_new),
+    .dst_valid_o(dst_valid_o),
+    .dst_data_o (dst_data_o)
 );

@@ -19,17 +19,21 @@ Stage Work
 C0    The sequencer starts a step: the pipe drives its three VRF reads
       (``rd[0]`` vs1, ``rd[1]`` vs2, ``rd[2]`` old vd; FMA ports, always
       granted) and registers the step record.
-C1    Operand stage: corrected VRF data arrive; forwarding mux; the pass
-      hold and the widening source hold; scalar broadcast; 16-bit pass
-      selection; widening spread; function mapping; the lane inputs
-      (operation and three 64-bit words per lane) are registered at the end
-      of C1.
-C2-C7 The lane's six stages. In C7 the lane's early result (FP32, FP16,
-      BF16, widening) is merged with the old destination and driven on
-      ``fwd_early``.
+C1    Operand stage: corrected VRF data arrive; forwarding mux (early,
+      final and delayed final buses of every pipe; for a 16-bit first pass
+      also this pipe's half buses); the pass hold and the widening source
+      hold; scalar broadcast; 16-bit pass selection; widening spread;
+      function mapping; the lane inputs (operation and three 64-bit words
+      per lane) are registered at the end of C1.
+C2-C7 The lane's six stages (lane input register at the start of C2, lane
+      result register at the end of C7). In C7 the lane's early result
+      (FP32, FP16, BF16, widening) is merged with the old destination and
+      driven on ``fwd_early``; a 16-bit first pass drives its half result
+      on this pipe's half bus instead.
 C8    Writeback: the lane result, merged with the old destination, on
       ``wr`` (always granted: the bank phase reserved the slot at launch)
-      and on ``fwd_final``. Flags are collected.
+      and on ``fwd_final``; a 16-bit first pass drives its half result on
+      the second half bus and into the result hold. Flags are collected.
 C9    The instruction's completion on ``cpl`` after its last beat.
 ===== ======================================================================
 
@@ -61,6 +65,34 @@ writing in ``L``             8         the operand stage's one-cycle copy
                                        cycle does not see the write)
 written before ``L``         > 8       the VRF (once ``written`` shows it)
 ============================ ========= ===================================
+
+For a 16-bit beat (first pass launched in ``P``, second pass in ``P + 2``,
+write in ``P + 10``) a dependent 16-bit beat whose first pass launches in
+``Q`` takes elements 0 and 1 in ``Q + 1`` and elements 2 and 3 in ``Q + 3``:
+
+===================== ======== ===================== =====================
+launch ``Q``          distance first pass operand     second pass operand
+===================== ======== ===================== =====================
+``P + 6``             6        half bus C7 (this     ``fwd_early`` of the
+                               pipe only)            producer's second pass
+``P + 7``             7        half bus C8 (this     ``fwd_final``
+                               pipe only)
+``P + 8``             8        ``fwd_early``         delayed ``fwd_final``
+                               (second pass)
+``P + 9``, ``P + 10`` 9, 10    ``fwd_final``,        the hold (whole beat)
+                               delayed copy
+later                 > 10     the VRF               the hold
+===================== ======== ===================== =====================
+
+A half bus carries the tail-merged elements 0 and 1 of every lane word of a
+16-bit first pass (the upper half of each word is the old value); only a
+16-bit first pass of the same pipe takes it, as the other elements are not
+there. Its second pass then compares its held read slots with the whole-beat
+buses again: the producer's second pass runs exactly two cycles behind its
+first, so the whole beat is on ``fwd_early`` or ``fwd_final`` in that cycle;
+with no match the pass takes the held operands. With two pipes the bank
+phase keeps a dependent step of the same bank at an even distance in the
+same pipe, so the C8 half bus is used only with one pipe.
 
 Every pipe watches the early and final buses of every pipe and keeps the
 delayed copy of each final bus. The operand stage compares slot and
@@ -157,9 +189,15 @@ Latencies
 =============================== ===========================================
 launch to write                 8 cycles (16-bit beats: 10 from the first pass)
 launch to early bus             7 cycles (32-bit and 16-bit formats)
+16-bit first pass to half buses 7 and 8 cycles (this pipe only)
 dependent FMA distance          FP32/FP16/BF16 6, FP64 7
 last step to completion         9 cycles
 =============================== ===========================================
+
+The dependent distances are the specification's targets (issue of a beat to
+issue of the dependent beat; for a 16-bit beat, the launch of its first
+pass). ``test_issue_latency`` measures them as launch-to-launch distances of
+beat 0 of a chain of accumulations into one register.
 
 ``perf_beat_o`` pulses once per destination beat started.
 
@@ -170,11 +208,37 @@ Checks
 phase rule on every VRF read and every reserved write, no launch in a flush
 cycle, the second pass two cycles after its first, FMA reads and writes
 granted, no write in a flush cycle, lane valid outputs present for every
-C7/C8 record.
+C7/C8 record. Its checks, like those of ``ogv_issue_chk`` and
+``ogv_issue_sb_chk``, start with the first reset: before it the stage
+valid bits and the checker inputs hold random initial values in simulation.
 
 Unit test results
 -----------------
 
-``dv/tests/issue/run.py`` runs the unit tests in both configurations with
-the lane of ``rtl/fma/lane.f``. The results of the last run are in the
-report of the unit's landing; see the known-issues list of the README.
+``python dv/tests/issue/run.py`` (Verilator 5.052, assertions on, random
+initial state, seeds 20 to 28 in CONFIG 0 and 120 to 128 in CONFIG 1): all
+nine tests of ``dv/tests/issue`` pass in both configurations (listed in the
+issue chapter). Two runs on a shared 8-core machine took 334 s and 430 s,
+most of it the two Verilator builds; the simulations took 88 to 97 s
+(CONFIG 0) and 16 to 21 s (CONFIG 1).
+
+====================== ============================== =========================
+test                   CONFIG 0                       CONFIG 1
+====================== ============================== =========================
+``test_issue_latency`` distances FP32 6, FP64 7,      the same
+                       FP16 6, BF16 6 (accumulation
+                       and product chains)
+``test_issue_kernel``  1,000 MACCs, 2,000 beats in    2,000 beats in 2,000
+                       1,001 cycles: 15.98 FMAs per   cycles: 2.00 FMAs per
+                       cycle                          cycle
+``test_issue_random``  300 instructions, 683 beats    300 instructions, 686 beats
+``test_issue_fp16``    240 instructions, 639 beats    240 instructions, 627 beats
+``test_issue_mix``     300 instructions, 1,093 beats  300 instructions, 1,098 beats
+``test_issue_fwd``     256 instructions, 384 beats    256 instructions, 384 beats
+``test_issue_reset``   40 instructions after the      40 instructions, 105 beats
+                       reset, 108 beats
+====================== ============================== =========================
+
+Known limits: widening accumulate forms give wrong results (lane interface,
+see Widening spread), so the tests issue no widening MACC, NMACC, MSAC or
+NMSAC.

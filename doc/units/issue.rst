@@ -43,6 +43,11 @@ Updates, all in one cycle and summed per slot (``ogv_issue_sb``):
   the launch of a step), the LSU's ``sb_ld`` and ``sb_st`` events.
 - Write events (``wr_evt[bank]`` from the writeback network) set
   ``written[s][par]``.
+- ``wpend[s]``: the current generation's writer has not yet passed its own
+  WAW and WAR checks. Set by the issue of a writer of ``s``; cleared when an
+  FMA step writing ``s`` launches or when the write of the current
+  generation (``par = gen[s]``) happens. The write of the previous
+  generation, by an older writer still in flight, does not clear it.
 
 Counted reads are those whose unit reports a read event per beat: FMA
 ``vs1`` (not when the scalar replaces it), ``vs2`` and ``vd`` of the
@@ -78,10 +83,19 @@ WAR
 Generation reuse
    Issue stalls when a slot the instruction writes has
    ``rdcnt[s][!gen[s]] != 0`` (readers of the generation before last still
-   pending) or ``!written[s][!gen[s]]`` (the writer of that generation has
-   not written yet: its late write would mark the new generation written
-   with old data). Both need three writers of one beat in flight and are
-   rare.
+   pending), ``wpend[s]`` (the current writer has not checked the previous
+   generation yet: the reuse would change what it checks), or generation
+   ``!gen[s]`` neither written nor written in this cycle (a later write
+   would mark the new generation written with old data, and its bus copies
+   could be taken for the new generation). A write event in the issue cycle
+   counts (``wr_now`` of ``ogv_issue_sb``): the issue clears the written flag
+   after the write sets it, and the earliest reader of the new generation
+   starts its operand cycle two cycles after the old write's last bus copy.
+   In a chain of accumulations into one register the dependent instruction
+   issues right after its producer's last step launched; the reuse check
+   then waits for the write of the instruction before the producer, which
+   comes in time for the 6-cycle distance of 16-bit beats (10-cycle write
+   latency) only because the write cycle itself counts.
 
 Issue
 -----
@@ -89,17 +103,18 @@ Issue
 The presented uop issues when it is valid, the VRF clear after reset is not
 running (``vrf_init_busy_i``), there is no flush, no generation-reuse stall,
 the completion queue can allocate (``alloc.ready``) and the target queue has
-room. In that cycle issue writes the uop with its tag (``alloc.tag``) and
-captured parities into the completion queue, updates the scoreboard and
-pushes the uop into its queue:
+room (FMA: either pipe queue; the pipe choice never picks a full one). In
+that cycle issue writes the uop with its tag (``alloc.tag``) and captured
+parities into the completion queue, updates the scoreboard and pushes the
+uop into its queue:
 
 ============ ===============================================================
 unit         target
 ============ ===============================================================
 UNIT_NONE    allocation only (configuration, illegal and flushed commands)
-UNIT_FMA     the queue of the pipe with fewer queued lane cycles (pipe 0
-             on a tie or when pipe 1 is full); CFG.uq_depth entries each,
-             ``ogv_fifo`` cells holding only the fields the FMA path needs
+UNIT_FMA     the queue of the pipe that can start the first step first (see
+             Pipe choice); CFG.uq_depth entries each, ``ogv_fifo`` cells
+             holding only the fields the FMA path needs
 UNIT_LOAD    ``ld_uop`` (the LSU's load queue)
 UNIT_STORE   ``st_uop``
 ============ ===============================================================
@@ -112,6 +127,43 @@ waits; ``alloc.valid`` includes the target queue's ready. DIV and MISC uops
 are never presented in this build (the front end makes them illegal); the
 checker flags one. ``perf_stall_o`` is high in each cycle a valid uop does
 not issue.
+
+Pipe choice
+-----------
+
+With two pipes, issue estimates for each pipe ``p`` the cycle, counted from
+the next one, in which the uop's first step could launch there:
+
+- no earlier than ``1 + queued lane cycles of p``;
+- no earlier than its operands can be forwarded, for every read of the first
+  step (beat 0 of the counted sources ``vs1``, ``vs2`` and the accumulated
+  ``vd``):
+
+  - generation produced by a stage record in flight in any pipe: ``d - 2``
+    cycles for a record on the early bus, ``d - 1`` otherwise, ``d`` being
+    the record's write distance; for a 16-bit first pass and a 16-bit
+    first-pass record of the same pipe ``d - 4`` (the half result, see the
+    FMA pipe chapter);
+  - generation not written and no record in flight, its writer an FMA uop
+    (still queued, or launching in this cycle) of pipe ``q``: issue keeps,
+    per slot, whether its latest writer is an FMA uop and its pipe. The
+    producer's first step can launch at the earliest in ``t0`` (1 or 2: the
+    first cycle in which ``q`` may start a bank-0 step); assuming the
+    producer has the consumer's format, the estimate is ``t0 + 6`` in ``q``
+    (FP64: ``t0 + 8``) and ``t0 + 7`` in the other pipe (16-bit two-pass:
+    ``t0 + 9``). The absolute value is a lower bound; its parity is exact,
+    which is what places the dependent step on the right phase;
+
+- rounded up to a cycle in which the bank phase lets ``p`` start a step of
+  bank 0 (the first step's destination beat 0 is in bank 0, a register
+  being a whole number of bank rows).
+
+The uop goes to the pipe with the earlier estimate, then to the one with
+fewer queued lane cycles, then to pipe 0; a full queue is never chosen. The
+estimate decides only the queue: the sequencer makes the exact checks. The
+rule puts a dependent FP32 or 16-bit step in its producer's pipe (even
+distance 6) and a dependent FP64 step in the other pipe (odd distance 7),
+and spreads independent instructions over both pipes on opposite phases.
 
 Issue is combinational from ``uop_i`` to the queue inputs and the
 allocation; a uop pushed in cycle ``t`` can start its first FMA step in
@@ -128,7 +180,8 @@ A step is one lane pass of one destination beat:
   ``j``), one per cycle.
 - FP16 and BF16 (non-widening): every beat is two lane passes. The first
   pass reads the operands; the second pass starts exactly two cycles later
-  from the pipe's hold and writes the beat (the sequencer forces it and
+  from the pipe's hold (see the FMA pipe chapter for operands that arrive
+  as half results) and writes the beat (the sequencer forces it and
   starts nothing else in that cycle). Beats ``j`` and ``j + 1`` interleave:
   first passes in cycles ``t`` and ``t + 1``, second passes in ``t + 2`` and
   ``t + 3``, so the lane is busy every cycle.
@@ -152,15 +205,18 @@ A step launches when:
    later than this one would (only after a 16-bit instruction);
 4. every operand it reads (``vs1``, ``vs2``, ``vd`` when accumulated or for
    the tail merge of a partial beat) is written or will be on a forwarding
-   bus in its operand cycle;
+   bus in its operand cycle (a 16-bit first pass: also the half result of a
+   16-bit first pass of its own pipe at that pipe's C7 or C8, write distance
+   4 or 3 at launch);
 5. its write obeys WAW and WAR as above.
 
 At launch the sequencer reports its counted reads (``vs1``, ``vs2``,
 accumulated ``vd``) to the scoreboard and pops the instruction with its last
 step. The in-flight view it checks comes from every pipe through
 ``ogv_fma_beat_if``: for each stage record C1..C8 whether it writes, its slot
-and generation, the cycles until its write and whether its result also
-appears on the early bus.
+and generation, the cycles until its write, whether its result also
+appears on the early bus, and whether it is a 16-bit first pass (half
+result on its pipe's half buses).
 
 Timing
 ------
@@ -168,17 +224,76 @@ Timing
 - Issue: one instruction per cycle when nothing stalls; the FP32 kernel
   with eight accumulators keeps both pipes launching a beat every cycle.
 - Dependent FMA distance (launch to dependent launch): FP32, FP16 and BF16
-  6 cycles (early bus), FP64 7 cycles (final bus); a later launch uses the
-  delayed copy of the final bus (distance 8) or the VRF.
+  6 cycles (early bus, 16-bit: half result), FP64 7 cycles (final bus); a
+  later launch uses the delayed copy of the final bus (distance 8) or the
+  VRF.
 - The paths of concern are the sequencer's ready checks (NFMA x 8 stage
-  comparators per operand) and issue's per-slot group decode; both are
-  shallow compare-and-reduce trees.
+  comparators per operand), issue's per-slot group decode and reuse check,
+  and the pipe choice (3 x NFMA x 8 stage comparators, a minimum and a
+  maximum of 4-bit distances, an 11-bit compare) into the queue push; all
+  are compare-and-reduce trees. The uop's ready does not depend on the pipe
+  choice (it needs one queue with room).
+
+Measured with ``python dv/tests/issue/run.py`` (both configurations, unit
+bench ``ogv_issue_tb``):
+
+============================================ ============= ===============
+measure                                      CONFIG 0      CONFIG 1
+============================================ ============= ===============
+dependent launch distance, accumulation      6 / 7 / 6 / 6 6 / 7 / 6 / 6
+chain, FP32 / FP64 / FP16 / BF16
+(``test_issue_latency``, 2-beat groups)
+dependent launch distance, product chain     6 / 7 / 6 / 6 6 / 7 / 6 / 6
+alternating between two registers
+FP32 kernel, 8 accumulators, 1,000 MACCs     15.98 FMAs    2.00 FMAs per
+(``test_issue_kernel``, first to last beat   per cycle     cycle (the peak
+launch)                                                    of one lane)
+============================================ ============= ===============
+
+Through the whole unit, ``python dv/tests/top/run.py --config 0 --tests
+test_perf_fma_kernel,test_perf_fma_latency`` measured 15.76 FP32 FMAs per
+cycle for the kernel (1,000 instructions, first command beat to last
+response) and 6.00 (FP32, FP16, BF16) and 7.00 (FP64) cycles per link of a
+dependent accumulation chain.
 
 Verification
 ------------
 
 ``dv/tests/issue`` holds a unit test of issue, the sequencers and the pipes
-with a behavioural register file (``ogv_issue_tb``) and a SoftFloat
-reference model written from the programming model (``issue_ref.py``). It
-is run by ``dv/tests/issue/run.py`` in both configurations; results are
-listed in the FMA pipe chapter.
+with a behavioural register file (``ogv_issue_tb``). The reference model
+(``issue_ref.py``) executes each instruction on a register file of slots as
+the programming model describes; element results and flags come from the
+project's model arithmetic (``dv/model/fparith``: SoftFloat for FP64, FP32
+and FP16, the exact path cross-checked with ml-dtypes for BF16). The harness
+checks every VRF write as it happens against the model's value of that beat
+after the writing instruction (writes of one beat come in program order),
+every completion (flags, trap, element) and, at the end, the whole register
+file. ``dv/tests/issue/run.py`` builds ``build/issue/cfg0`` and
+``build/issue/cfg1`` and runs every test in both configurations:
+
+====================== =====================================================
+test                   content
+====================== =====================================================
+``test_issue_smoke``   three dependent FP32 instructions
+``test_issue_random``  150 random FP32, then 150 FP64 instructions on 16
+                       registers (all functions, LMUL 1 and 2, partial VL,
+                       scalar operands, all rounding modes, trap enables)
+``test_issue_latency`` dependent launch distances (targets) of accumulation
+                       chains into one register and of product chains
+                       alternating between two registers, every format
+``test_issue_kernel``  the eight-accumulator FP32 kernel (target in CONFIG 0)
+``test_issue_fp16``    120 FP16, then 120 BF16 instructions, 40 % widening
+``test_issue_flush``   flush in the middle of a stream: no write or
+                       completion after it, then a clean stream
+``test_issue_mix``     300 instructions mixing all formats and widening on one
+                       register pool (cross-format and cross-pass
+                       forwarding), allocation back-pressure, idle gaps
+``test_issue_fwd``     producer, second producer after 0 to 7 idle cycles,
+                       consumer of both: every forwarding source in turn, in
+                       every format, one- and two-beat groups
+``test_issue_reset``   reset of a few cycles under traffic: no write or
+                       completion from the first reset edge on, then a clean
+                       stream
+====================== =====================================================
+
+Results are listed in the FMA pipe chapter.

@@ -6,8 +6,10 @@
 //            pass (pass_a) only holds its result, the matching second pass
 //            (pass_b, operands from the pipe's hold) writes the beat. Back:
 //            per stage record C1..C8 whether it writes, its destination slot
-//            and generation, the cycles until that write, and whether its
-//            result is on the early forwarding bus the cycle before.
+//            and generation, the cycles until that write, whether its result
+//            is on the early forwarding bus the cycle before, and whether it is
+//            a 16-bit first pass (elements 0 and 1 of every lane word on the
+//            pipe's own half-result buses at C7 and C8).
 // Latency  : the step enters the operand stage (C1) the cycle after valid.
 // Handshake: valid only; the pipe never stalls.
 interface ogv_fma_beat_if #(
@@ -49,6 +51,7 @@ interface ogv_fma_beat_if #(
   logic             [                 NST-1:0]         flt_par;
   logic             [                 NST-1:0][DW-1:0] flt_dist;  // cycles until the write
   logic             [                 NST-1:0]         flt_early;  // early bus the cycle before
+  logic             [                 NST-1:0]         flt_half;  // 16-bit first pass (half result)
 
   modport seq(
       output valid,
@@ -79,7 +82,8 @@ interface ogv_fma_beat_if #(
       input flt_slot,
       input flt_par,
       input flt_dist,
-      input flt_early
+      input flt_early,
+      input flt_half
   );
   modport pipe(
       input valid,
@@ -110,6 +114,7 @@ interface ogv_fma_beat_if #(
       output flt_slot,
       output flt_par,
       output flt_dist,
-      output flt_early
+      output flt_early,
+      output flt_half
   );
 endinterface

@@ -5,9 +5,11 @@
 //            (a*b+c with signs) and registers the lane inputs; C2..C7 lanes;
 //            C7 early result on fwd_early (32/16-bit); C8 the tail-merged beat
 //            on wr and fwd_final. A 16-bit first pass keeps operands and result
-//            in a hold indexed by the launch phase for its second pass. Flags,
-//            lowest trapping element and ECC machine checks are collected per
-//            instruction and reported on cpl the cycle after its last beat.
+//            in a hold indexed by the launch phase for its second pass, and
+//            puts its half result (elements 0, 1) on this pipe's own half buses
+//            at C7 and C8 for a dependent first pass. Flags, lowest trapping
+//            element and ECC machine checks are collected per instruction and
+//            reported on cpl the cycle after its last beat.
 // Latency  : launch to write 8 cycles (16-bit beats: 10 from the first pass);
 //            early bus 7; completion 9 after the last step.
 // Handshake: beat valid only (never stalls); VRF FMA reads and the write are
@@ -78,6 +80,7 @@ module ogv_fma_pipe #(
     logic [NU-1:0]          act16;
     logic [ELEM_IDX_W-1:0]  elem_base;
     logic                   ue;         // uncorrectable VRF error on an operand
+    logic [NRD-1:0]         half_rd;    // 16-bit first pass: operand from a half bus
   } rec_t;
 
   // ---------------------------------------------------------------------------
@@ -116,6 +119,7 @@ module ogv_fma_pipe #(
     rec_c0.act16     = beat.act16;
     rec_c0.elem_base = beat.elem_base;
     rec_c0.ue        = 1'b0;
+    rec_c0.half_rd   = '0;
   end
 
   assign perf_beat_o = beat.valid && !beat.pass_b && beat.wr;
@@ -183,40 +187,60 @@ module ogv_fma_pipe #(
   rec_t c1;  // effective record in C1
   logic [NRD-1:0][BW-1:0] opnd;  // operands after forwarding and holds
   logic [NRD-1:0] opnd_ue;
+  logic [NRD-1:0] opnd_half;  // operand from a half bus only
+  logic [NRD-1:0] opnd_whole;  // operand from a whole-beat bus
   logic [NL-1:0] lane_act;
+  logic [1:0] half_valid;  // this pipe's half-result buses: [0] C7, [1] C8
+  slot_t [1:0] half_slot;
+  logic [1:0] half_par;
+  logic [1:0][BW-1:0] half_data;  // elements 0 and 1 of every lane word valid
 
   // A second pass takes the first pass's record and operands.
   assign c1 = c1_q.pass_b ? hold_rec_q[c1_q.hidx] : c1_q;
 
   // Any bus carrying the generation read holds its value: a generation is
   // written once, and its readers keep the next-but-one writer from issuing.
+  // A 16-bit first pass may also take a half result of this pipe (it only
+  // uses elements 0 and 1 of each lane word); its second pass then finds the
+  // whole beat on the early or final bus, as the producing beat's second
+  // pass runs two cycles behind its first. A second pass therefore compares
+  // its held read slots with the whole-beat buses again and falls back to
+  // the held operands.
   always_comb begin
     for (int k = 0; k < NRD; k++) begin
-      logic hit;
-      hit     = 1'b0;
-      opnd[k] = vrf_data[k];
-      for (int q = 0; q < NFMA; q++) begin
-        if (fin_d_valid_q[q] && fin_d_slot_q[q] == c1_q.rd_slot[k] &&
-            fin_d_par_q[q] == c1_q.rd_par[k]) begin
-          hit     = 1'b1;
-          opnd[k] = fin_d_data_q[q];
-        end
-        if (fin_valid[q] && fin_slot[q] == c1_q.rd_slot[k] && fin_par[q] == c1_q.rd_par[k]) begin
-          hit     = 1'b1;
-          opnd[k] = fin_data[q];
-        end
-        if (ein_valid[q] && ein_slot[q] == c1_q.rd_slot[k] && ein_par[q] == c1_q.rd_par[k]) begin
-          hit     = 1'b1;
-          opnd[k] = ein_data[q];
+      logic half_hit;
+      logic whole_hit;
+      half_hit  = 1'b0;
+      whole_hit = 1'b0;
+      opnd[k]   = c1_q.pass_b ? hold_opnd_q[c1_q.hidx][k] : vrf_data[k];
+      if (c1_q.pass_a) begin
+        for (int h = 0; h < 2; h++) begin
+          if (half_valid[h] && half_slot[h] == c1.rd_slot[k] && half_par[h] == c1.rd_par[k]) begin
+            half_hit = 1'b1;
+            opnd[k]  = half_data[h];
+          end
         end
       end
-      opnd_ue[k] = c1_q.rd_en[k] && !hit && (|vrf_ue[k]);
+      for (int q = 0; q < NFMA; q++) begin
+        if (fin_d_valid_q[q] && fin_d_slot_q[q] == c1.rd_slot[k] &&
+            fin_d_par_q[q] == c1.rd_par[k]) begin
+          whole_hit = 1'b1;
+          opnd[k]   = fin_d_data_q[q];
+        end
+        if (fin_valid[q] && fin_slot[q] == c1.rd_slot[k] && fin_par[q] == c1.rd_par[k]) begin
+          whole_hit = 1'b1;
+          opnd[k]   = fin_data[q];
+        end
+        if (ein_valid[q] && ein_slot[q] == c1.rd_slot[k] && ein_par[q] == c1.rd_par[k]) begin
+          whole_hit = 1'b1;
+          opnd[k]   = ein_data[q];
+        end
+      end
+      opnd_half[k]  = c1_q.rd_en[k] && half_hit && !whole_hit;
+      opnd_whole[k] = whole_hit;
+      opnd_ue[k]    = c1_q.rd_en[k] && !half_hit && !whole_hit && (|vrf_ue[k]);
       if (c1_q.src_hold && k != RD_VD) begin
         opnd[k]    = src_hold_q[k];
-        opnd_ue[k] = 1'b0;
-      end
-      if (c1_q.pass_b) begin
-        opnd[k]    = hold_opnd_q[c1_q.hidx][k];
         opnd_ue[k] = 1'b0;
       end
     end
@@ -356,8 +380,9 @@ module ogv_fma_pipe #(
   rec_t          rec_c1;
 
   always_comb begin
-    rec_c1    = c1;
-    rec_c1.ue = ue_c1;
+    rec_c1         = c1;
+    rec_c1.ue      = ue_c1;
+    rec_c1.half_rd = c1_q.pass_a ? opnd_half : '0;
     if (c1_q.pass_b) begin
       rec_c1.pass_a = 1'b0;
       rec_c1.pass_b = 1'b1;
@@ -415,6 +440,7 @@ module ogv_fma_pipe #(
       beat.flt_par[c-1]   = flt_rec[c].wr_par;
       beat.flt_dist[c-1]  = DIST_W'((flt_rec[c].pass_a ? FMA_WLAT16 : FMA_WLAT) - c);
       beat.flt_early[c-1] = (flt_rec[c].fmt != FMT_FP64);
+      beat.flt_half[c-1]  = flt_rec[c].pass_a;
     end
   end
 
@@ -493,6 +519,26 @@ module ogv_fma_pipe #(
     end
     early_beat = tail_merge(e, old_q[7], r7.act16);
     final_beat = tail_merge(f, old_q[8], r8.act16);
+  end
+
+  // Half results of a 16-bit first pass at C7 (early) and C8 for this pipe's
+  // own operand stage: elements 0 and 1 of every lane word, tail-merged; the
+  // upper half of each word keeps the old value.
+  always_comb begin
+    logic [BW-1:0] he;
+    logic [BW-1:0] hf;
+    for (int l = 0; l < NL; l++) begin
+      he[64*l+:64] = {old_q[7][64*l+32+:32], ln_early_res[l][47:32], ln_early_res[l][15:0]};
+      hf[64*l+:64] = {old_q[8][64*l+32+:32], ln_res[l][47:32], ln_res[l][15:0]};
+    end
+    half_valid[0] = st_valid_q[7] && r7.wr && r7.pass_a && !ctl.flush;
+    half_valid[1] = st_valid_q[8] && r8.wr && r8.pass_a && !ctl.flush;
+    half_slot[0]  = r7.wr_slot;
+    half_slot[1]  = r8.wr_slot;
+    half_par[0]   = r7.wr_par;
+    half_par[1]   = r8.wr_par;
+    half_data[0]  = tail_merge(he, old_q[7], r7.act16);
+    half_data[1]  = tail_merge(hf, old_q[8], r8.act16);
   end
 
   always_ff @(posedge clk) begin

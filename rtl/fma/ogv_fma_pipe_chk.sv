@@ -1,9 +1,10 @@
 // ogv_fma_pipe_chk: bound assertion checker of ogv_fma_pipe.
 // Function : the bank phase rule on every step that uses the VRF (reads and
 //            the write reserved at launch); no step starts in a flush cycle;
-//            a 16-bit second pass follows its first pass by two cycles; FMA
-//            reads and the write are granted in their cycle; the lane valid
-//            outputs agree with the pipe's stage records.
+//            a 16-bit second pass follows its first pass by two cycles and
+//            finds on a whole-beat bus every operand its first pass took from
+//            a half bus; FMA reads and the write are granted in their cycle;
+//            the lane valid outputs agree with the pipe's stage records.
 // Latency  : none (checker only).
 // Handshake: observes the beat launch and the VRF handshakes.
 module ogv_fma_pipe_chk #(
@@ -28,6 +29,11 @@ module ogv_fma_pipe_chk #(
     input logic           [NRD-1:0] rd_gnt,
     input logic                     wr_req,
     input logic                     wr_gnt,
+    // 16-bit second pass in C1: first-pass operands from a half bus, and
+    // operands found on a whole-beat bus now
+    input logic                     c1_pass_b,
+    input logic           [NRD-1:0] c1_half_rd,
+    input logic           [NRD-1:0] c1_whole,
     // stage records and lane outputs
     input logic                     c7_valid,
     input logic                     c7_early,
@@ -38,50 +44,65 @@ module ogv_fma_pipe_chk #(
 
   import ogv_issue_pkg::*;
 
+  // Checks start with the first reset: before it, state and inputs are unknown
+  // (random initial values in simulation). Checker-only state.
+  logic rst_seen_q;
+  logic chk_off;
+  initial rst_seen_q = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_ni) rst_seen_q <= 1'b1;
+  end
+  assign chk_off = !rst_ni || !rst_seen_q;
+
   localparam logic TWO = (CFG.nfma > 1);
 
   for (genvar k = 0; k < NRD; k++) begin : g_rd
     a_rd_phase :
-    assert property (@(posedge clk) disable iff (!rst_ni) (valid && rd_en[k]) |-> phase_ok(
+    assert property (@(posedge clk) disable iff (chk_off) (valid && rd_en[k]) |-> phase_ok(
         rd_slot[k][0], phase, PIPE[0], TWO
     ))
     else $error("ogv_fma_pipe %0d: read port %0d outside its bank phase", PIPE, k);
 
     a_rd_gnt :
-    assert property (@(posedge clk) disable iff (!rst_ni) (valid && rd_en[k]) |-> rd_gnt[k])
+    assert property (@(posedge clk) disable iff (chk_off) (valid && rd_en[k]) |-> rd_gnt[k])
     else $error("ogv_fma_pipe %0d: FMA read port %0d not granted", PIPE, k);
   end
 
   a_wr_phase :
-  assert property (@(posedge clk) disable iff (!rst_ni) (valid && wr && !pass_b) |-> phase_ok(
+  assert property (@(posedge clk) disable iff (chk_off) (valid && wr && !pass_b) |-> phase_ok(
       wr_bank, phase, PIPE[0], TWO
   ))
   else $error("ogv_fma_pipe %0d: write reserved outside its bank phase", PIPE);
 
   a_no_launch_flush :
-  assert property (@(posedge clk) disable iff (!rst_ni) valid |-> !flush)
+  assert property (@(posedge clk) disable iff (chk_off) valid |-> !flush)
   else $error("ogv_fma_pipe %0d: step launched in a flush cycle", PIPE);
 
   a_pass_b_gap :
-  assert property (@(posedge clk) disable iff (!rst_ni) (valid && pass_b) |-> $past(
+  assert property (@(posedge clk) disable iff (chk_off) (valid && pass_b) |-> $past(
       valid && pass_a, 2
   ))
   else $error("ogv_fma_pipe %0d: second pass without a first pass two cycles before", PIPE);
 
+  a_half_then_whole :
+  assert property (@(posedge clk) disable iff (chk_off)
+      c1_pass_b |-> ((c1_half_rd & ~c1_whole) == '0))
+  else $error("ogv_fma_pipe %0d: second pass without the whole beat of a half operand", PIPE);
+
   a_wr_gnt :
-  assert property (@(posedge clk) disable iff (!rst_ni) wr_req |-> wr_gnt)
+  assert property (@(posedge clk) disable iff (chk_off) wr_req |-> wr_gnt)
   else $error("ogv_fma_pipe %0d: write not granted in its reserved cycle", PIPE);
 
   a_wr_not_in_flush :
-  assert property (@(posedge clk) disable iff (!rst_ni) wr_req |-> !flush)
+  assert property (@(posedge clk) disable iff (chk_off) wr_req |-> !flush)
   else $error("ogv_fma_pipe %0d: write in a flush cycle", PIPE);
 
   a_lane_out :
-  assert property (@(posedge clk) disable iff (!rst_ni) c8_valid |-> (&ln_out_valid))
+  assert property (@(posedge clk) disable iff (chk_off) c8_valid |-> (&ln_out_valid))
   else $error("ogv_fma_pipe %0d: stage 8 record without lane result", PIPE);
 
   a_lane_early :
-  assert property (@(posedge clk) disable iff (!rst_ni)
+  assert property (@(posedge clk) disable iff (chk_off)
       (c7_valid && c7_early) |-> (&ln_early_valid))
   else $error("ogv_fma_pipe %0d: early record without lane early result", PIPE);
 

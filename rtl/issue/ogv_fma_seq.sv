@@ -2,7 +2,8 @@
 // Function : steps the beats of the head instruction of the pipe's queue and
 //            launches one step per cycle when the bank phase allows it, its
 //            operands will be present (written, or on a forwarding bus in its
-//            operand cycle), its write keeps write-after-write and
+//            operand cycle; for a 16-bit first pass also the half result of a
+//            16-bit first pass of this pipe), its write keeps write-after-write and
 //            write-after-read order and the pipe's writes stay in order.
 //            32/64-bit: step j is beat j. 16-bit: each beat runs a first pass
 //            (operands read) and, exactly two cycles later, a second pass from
@@ -44,6 +45,7 @@ module ogv_fma_seq #(
     input  logic                    [NFMA-1:0][NST-1:0]            flt_par_i,
     input  logic                    [NFMA-1:0][NST-1:0][   DW-1:0] flt_dist_i,
     input  logic                    [NFMA-1:0][NST-1:0]            flt_early_i,
+    input  logic                    [ NST-1:0]                     flt_half_i,    // own pipe
     // step launch to the pipe
            ogv_fma_beat_if.seq                                     beat,
     // counted reads of this cycle's launch (to the scoreboard)
@@ -191,12 +193,28 @@ module ogv_fma_seq #(
     return hit;
   endfunction
 
+  // A 16-bit first pass may also take the half result of a 16-bit first pass
+  // of this pipe at its C7 or C8 (distance 3 or 4 at launch); the pipe's
+  // second pass then finds the whole beat on a bus (see ogv_fma_pipe).
+  function automatic logic half_hit(slot_t s, logic p);
+    logic hit;
+    hit = 1'b0;
+    for (int c = 0; c < NST; c++) begin
+      if (flt_wr_i[PIPE][c] && flt_half_i[c] && (flt_slot_i[PIPE][c] == s) &&
+          (flt_par_i[PIPE][c] == p) && (flt_dist_i[PIPE][c] inside {DW'(3), DW'(4)})) begin
+        hit = 1'b1;
+      end
+    end
+    return hit;
+  endfunction
+
   always_comb begin
     raw_good = 1'b1;
     for (int k = 0; k < NRD; k++) begin
-      if (rd_en[k] && !written_i[slot[k]][par[k]] && !fwd_hit(slot[k], par[k])) begin
-        raw_good = 1'b0;
-      end
+      logic present;
+      present = written_i[slot[k]][par[k]] || fwd_hit(slot[k], par[k]) ||
+          (two_pass && half_hit(slot[k], par[k]));
+      if (rd_en[k] && !present) raw_good = 1'b0;
     end
   end
 

@@ -2,12 +2,13 @@
 // Function : takes one decoded uop per cycle, allocates its completion-queue
 //            entry (tag), captures the scoreboard generation of every beat it
 //            reads or writes, updates the scoreboard and pushes the uop to its
-//            unit queue, all in the same cycle. FMA uops go to the pipe with
-//            fewer queued lane cycles (ties to pipe 0), loads and stores to the
-//            LSU queues; UNIT_NONE uops only allocate. Stalls: allocation not
-//            ready, unit queue full, a written beat's previous-but-one
-//            generation still pending (reader or write) or its current writer
-//            not yet past its checks, VRF clear in progress.
+//            unit queue, all in the same cycle. FMA uops go to the pipe that
+//            can start their first beat first (queued lane cycles, in-flight
+//            producers, bank phase), loads and stores to the LSU queues;
+//            UNIT_NONE uops only allocate. Stalls: allocation not ready, unit
+//            queue full, a written beat's previous-but-one generation still
+//            pending (reader, or write not done by this cycle) or its current
+//            writer not yet past its checks, VRF clear in progress.
 // Latency  : issue is combinational from uop_i to the queues (registered
 //            there); a pushed FMA uop can launch its first beat one cycle later.
 // Handshake: uop_i valid/ready; alloc valid/ready; ld_uop/st_uop valid/ready
@@ -79,6 +80,7 @@ module ogv_issue #(
   logic  [ NFMA-1:0]                 wl_valid;
   slot_t [ NFMA-1:0]                 wl_slot;
   logic  [   NS-1:0][1:0]            sb_written;
+  logic  [   NS-1:0][1:0]            sb_wr_now;
   logic  [   NS-1:0][1:0][CNT_W-1:0] sb_rdcnt;
   logic  [   NS-1:0][1:0]            iss_inc;
   logic  [   NS-1:0]                 iss_wr;
@@ -113,6 +115,7 @@ module ogv_issue #(
       .iss_valid_i(issue),
       .iss_inc_i  (iss_inc),
       .iss_wr_i   (iss_wr),
+      .iss_ld_i   (uop_i.uop.unit == UNIT_LOAD),
       .rd_valid_i (rd_valid),
       .rd_slot_i  (rd_slot),
       .rd_par_i   (rd_par),
@@ -124,6 +127,7 @@ module ogv_issue #(
       .gen_o      (sb_gen),
       .wpend_o    (sb_wpend),
       .written_o  (sb_written),
+      .wr_now_o   (sb_wr_now),
       .rdcnt_o    (sb_rdcnt)
   );
 
@@ -134,6 +138,10 @@ module ogv_issue #(
         sb_ld.rd_idle[s][p] = (sb_rdcnt[s][p] == '0);
         sb_st.written[s][p] = sb_written[s][p];
         sb_st.rd_idle[s][p] = (sb_rdcnt[s][p] == '0);
+        // The writer of generation p has passed its checks: a younger writer
+        // has issued (which needs that), or the slot's writer is not pending.
+        sb_ld.wr_ok[s][p]   = (sb_gen[s] != 1'(p)) || !sb_wpend[s];
+        sb_st.wr_ok[s][p]   = sb_ld.wr_ok[s][p];
       end
     end
   end
@@ -182,14 +190,15 @@ module ogv_issue #(
   end
 
   // A write reuses the parity of the generation before last. That generation
-  // must have no pending reader and must be written (a late write would mark
-  // the new generation written with old data), and the current generation's
-  // writer must have passed its own checks of it (FMA: launched; load:
-  // written), else it would see the new generation's flags and readers.
+  // must have no pending reader and must be written, at the latest in this
+  // cycle (a later write would mark the new generation written with old data,
+  // and its bus copies could be taken for the new generation), and the current
+  // generation's writer must have passed its own checks of it (FMA: launched;
+  // load: written), else it would see the new generation's flags and readers.
   always_comb begin
     reuse_busy = 1'b0;
     for (int s = 0; s < NS; s++) begin
-      if (iss_wr[s] && ((sb_rdcnt[s][!sb_gen[s]] != '0) || !sb_written[s][!sb_gen[s]] ||
+      if (iss_wr[s] && ((sb_rdcnt[s][!sb_gen[s]] != '0) || !sb_wr_now[s][!sb_gen[s]] ||
                         sb_wpend[s])) begin
         reuse_busy = 1'b1;
       end
@@ -231,12 +240,7 @@ module ogv_issue #(
     if (cost == '0) cost = LOAD_W'(1);
   end
 
-  if (NFMA == 1) begin : g_one_pipe
-    assign tgt = 1'b0;
-  end else begin : g_two_pipes
-    assign tgt = q_full[0] || (!q_full[1] && (load_q[1] < load_q[0]));
-  end
-  assign fma_room = !q_full[tgt];
+  assign fma_room = !(&q_full);
 
   // ---------------------------------------------------------------------------
   // Issue decision
@@ -271,6 +275,7 @@ module ogv_issue #(
   logic  [NFMA-1:0][NST-1:0]             flt_par;
   logic  [NFMA-1:0][NST-1:0][DIST_W-1:0] flt_dist;
   logic  [NFMA-1:0][NST-1:0]             flt_early;
+  logic  [NFMA-1:0][NST-1:0]             flt_half;
 
   for (genvar p = 0; p < NFMA; p++) begin : g_pipe
     logic [QW-1:0] q_rdata;
@@ -280,6 +285,7 @@ module ogv_issue #(
     assign flt_par[p]   = fma_beat[p].flt_par;
     assign flt_dist[p]  = fma_beat[p].flt_dist;
     assign flt_early[p] = fma_beat[p].flt_early;
+    assign flt_half[p]  = fma_beat[p].flt_half;
     assign step[p]      = fma_beat[p].valid;
     assign q_push[p]    = issue && is_fma && (tgt == 1'(p));
     assign q_head[p]    = fma_uop_t'(q_rdata);
@@ -318,6 +324,7 @@ module ogv_issue #(
         .flt_par_i   (flt_par),
         .flt_dist_i  (flt_dist),
         .flt_early_i (flt_early),
+        .flt_half_i  (flt_half[p]),
         .beat        (fma_beat[p]),
         .dec_valid_o (rd_valid[p*NRD+:NRD]),
         .dec_slot_o  (rd_slot[p*NRD+:NRD]),
@@ -334,6 +341,127 @@ module ogv_issue #(
         load_q[p] <= load_q[p] + (q_push[p] ? cost : '0) - LOAD_W'(step[p]);
       end
     end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pipe choice: the pipe that can start the uop's first step first
+  // ---------------------------------------------------------------------------
+  // The first step writes destination beat 0, which is in bank 0 (a register
+  // is a whole number of bank rows), and reads beat 0 of vs1, vs2 and the
+  // accumulated vd. Its earliest launch in pipe p, in cycles after this one:
+  // at least 1 + the pipe's queued lane cycles, no earlier than its operands
+  // can be forwarded in its operand cycle, rounded up to a cycle in which the
+  // bank phase lets pipe p start a bank-0 step. Ties go to the pipe with
+  // fewer queued lane cycles, then to pipe 0; a full queue is never chosen.
+  // The estimate only picks the queue; the sequencer makes the exact checks.
+  if (NFMA == 1) begin : g_one_pipe
+    assign tgt = 1'b0;
+  end else begin : g_two_pipes
+    localparam int unsigned EST_W = LOAD_W + 1;
+    localparam logic [DIST_W-1:0] Q_SAME = DIST_W'(6);  // queued producer, same pipe
+    localparam logic [DIST_W-1:0] Q_SAME64 = DIST_W'(8);  // ... FP64
+    localparam logic [DIST_W-1:0] Q_OTHER = DIST_W'(7);  // queued producer, other pipe
+    localparam logic [DIST_W-1:0] Q_OTHER16 = DIST_W'(9);  // ... 16-bit two-pass
+
+    slot_t [ NRD-1:0]            f_slot;
+    logic  [ NRD-1:0]            f_par;
+    logic  [ NRD-1:0]            f_rd;
+    logic  [ NRD-1:0]            f_queued;  // producer is an FMA uop not yet launched
+    logic  [ NRD-1:0]            f_qpipe;  // ... in this pipe
+    logic  [  NS-1:0]            wfma_q;  // the latest writer of the slot is an FMA uop
+    logic  [  NS-1:0]            wpipe_q;  // ... of this pipe
+    logic  [NFMA-1:0][EST_W-1:0] start;
+    logic                        two_pass_u;
+    logic                        pref;
+
+    // Pipe of the latest FMA writer of every slot, for producers still queued.
+    always_ff @(posedge clk) begin
+      if (!rst_ni || ctl.flush) begin
+        wfma_q  <= '0;
+        wpipe_q <= '0;
+      end else begin
+        for (int s = 0; s < NS; s++) begin
+          if (issue && iss_wr[s]) begin
+            wfma_q[s]  <= is_fma;
+            wpipe_q[s] <= tgt;
+          end
+        end
+      end
+    end
+
+    assign two_pass_u     = is_two_pass(u.fmt, u.widen);
+    assign f_slot[RD_VS1] = slot_t'(int'(u.vs1) * BPR);
+    assign f_slot[RD_VS2] = slot_t'(int'(u.vs2) * BPR);
+    assign f_slot[RD_VD]  = slot_t'(int'(u.vd) * BPR);
+    assign f_par[RD_VS1]  = u_iss.par_vs1[0];
+    assign f_par[RD_VS2]  = u_iss.par_vs2[0];
+    assign f_par[RD_VD]   = u_iss.par_vd[0];
+    assign f_rd[RD_VS1]   = cnt_vs1 && (u.src_beats != '0);
+    assign f_rd[RD_VS2]   = cnt_vs2 && (u.src_beats != '0);
+    assign f_rd[RD_VD]    = is_fma && u.rd_vd && (u.dst_beats != '0);
+
+    always_comb begin
+      for (int i = 0; i < NRD; i++) begin
+        logic [$clog2(NS)-1:0] si;
+        si          = f_slot[i][$clog2(NS)-1:0];  // a register beat of this VRF
+        f_queued[i] = !sb_written[si][f_par[i]] && wfma_q[si];
+        f_qpipe[i]  = wpipe_q[si];
+      end
+    end
+
+    // Earliest launch offset of a read of (slot, par) in pipe p. In-flight
+    // producer with write distance d: d - 2 for a record on the early bus,
+    // d - 1 otherwise; a 16-bit first pass of the same pipe may take its half
+    // result from d - 4 on. Producer still queued (or launching now) in pipe
+    // q, assumed of the consumer's format: its first bank-0 cycle t0 (1 or
+    // 2) plus the distance of the chosen pipe; the parity of t0 is exact, so
+    // the dependent step lands on the right phase (same pipe for 32/16-bit,
+    // the other pipe for FP64).
+    function automatic logic [DIST_W-1:0] ready_off(int unsigned i, int unsigned p);
+      logic [DIST_W-1:0] off;
+      logic [DIST_W-1:0] w;
+      logic [DIST_W-1:0] t0;
+      logic              hit;
+      off = '1;
+      hit = 1'b0;
+      for (int q = 0; q < NFMA; q++) begin
+        for (int c = 0; c < NST; c++) begin
+          if (flt_wr[q][c] && (flt_slot[q][c] == f_slot[i]) && (flt_par[q][c] == f_par[i])) begin
+            hit = 1'b1;
+            w   = flt_dist[q][c] - (flt_early[q][c] ? DIST_W'(2) : DIST_W'(1));
+            if (flt_dist[q][c] < (flt_early[q][c] ? DIST_W'(2) : DIST_W'(1))) w = '0;
+            if (two_pass_u && (q == p) && flt_half[q][c]) begin
+              w = (flt_dist[q][c] > DIST_W'(4)) ? flt_dist[q][c] - DIST_W'(4) : '0;
+            end
+            if (w < off) off = w;
+          end
+        end
+      end
+      t0 = (phase_q ^ f_qpipe[i]) ? DIST_W'(1) : DIST_W'(2);
+      if (!hit && f_queued[i]) begin
+        hit = 1'b1;
+        if (f_qpipe[i] == 1'(p)) off = t0 + ((u.fmt == FMT_FP64) ? Q_SAME64 : Q_SAME);
+        else off = t0 + (two_pass_u ? Q_OTHER16 : Q_OTHER);
+      end
+      return hit ? off : '0;
+    endfunction
+
+    for (genvar p = 0; p < NFMA; p++) begin : g_est
+      always_comb begin
+        logic [ EST_W-1:0] k;
+        logic [DIST_W-1:0] r;
+        k = EST_W'(load_q[p]) + EST_W'(1);
+        for (int i = 0; i < NRD; i++) begin
+          r = ready_off(i, p);
+          if (f_rd[i] && (EST_W'(r) > k)) k = EST_W'(r);
+        end
+        if (k[0] != (phase_q ^ 1'(p))) k = k + EST_W'(1);
+        start[p] = k;
+      end
+    end
+
+    assign pref = (start[1] < start[0]) || ((start[1] == start[0]) && (load_q[1] < load_q[0]));
+    assign tgt  = q_full[pref] ? !pref : pref;
   end
 
 endmodule

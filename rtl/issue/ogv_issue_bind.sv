@@ -33,7 +33,7 @@ bind ogv_issue_sb ogv_issue_sb_chk #(
     .rd_par_i   (rd_par_i),
     .gen_o      (gen_o),
     .wpend_o    (wpend_o),
-    .written_o  (written_o),
+    .wr_now_o   (wr_now_o),
     .rdcnt_o    (rdcnt_o)
 );
 
@@ -55,6 +55,9 @@ bind ogv_fma_pipe ogv_fma_pipe_chk #(
     .rd_gnt        ({rd[2].gnt, rd[1].gnt, rd[0].gnt}),
     .wr_req        (wr.req),
     .wr_gnt        (wr.gnt),
+    .c1_pass_b     (c1_valid_q && c1_q.pass_b),
+    .c1_half_rd    (c1.half_rd),
+    .c1_whole      (opnd_whole),
     .c7_valid      (st_valid_q[7] && st_q[7].wr && !st_q[7].pass_a),
     .c7_early      (st_q[7].fmt != ogv_pkg::FMT_FP64),
     .c8_valid      (st_valid_q[8]),

@@ -31,40 +31,50 @@ module ogv_issue_chk #(
 
   import ogv_pkg::*;
 
+  // Checks start with the first reset: before it, state and inputs are unknown
+  // (random initial values in simulation). Checker-only state.
+  logic rst_seen_q;
+  logic chk_off;
+  initial rst_seen_q = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_ni) rst_seen_q <= 1'b1;
+  end
+  assign chk_off = !rst_ni || !rst_seen_q;
+
   a_issue_is_alloc :
-  assert property (@(posedge clk) disable iff (!rst_ni) issue == (alloc_valid && alloc_ready))
+  assert property (@(posedge clk) disable iff (chk_off) issue == (alloc_valid && alloc_ready))
   else $error("ogv_issue: issue without allocation or allocation without issue");
 
   a_one_queue :
-  assert property (@(posedge clk) disable iff (!rst_ni) $onehot0({q_push, ld_push, st_push}))
+  assert property (@(posedge clk) disable iff (chk_off) $onehot0({q_push, ld_push, st_push}))
   else $error("ogv_issue: more than one unit queue pushed in a cycle");
 
   a_push_is_issue :
-  assert property (@(posedge clk) disable iff (!rst_ni) (|{q_push, ld_push, st_push}) |-> issue)
+  assert property (@(posedge clk) disable iff (chk_off) (|{q_push, ld_push, st_push}) |-> issue)
   else $error("ogv_issue: queue push without issue");
 
   a_no_issue_flush :
-  assert property (@(posedge clk) disable iff (!rst_ni) issue |-> !flush)
+  assert property (@(posedge clk) disable iff (chk_off) issue |-> !flush)
   else $error("ogv_issue: issue in a flush cycle");
 
   a_no_issue_init :
-  assert property (@(posedge clk) disable iff (!rst_ni) issue |-> !init_busy)
+  assert property (@(posedge clk) disable iff (chk_off) issue |-> !init_busy)
   else $error("ogv_issue: issue while the VRF clear runs");
 
   for (genvar p = 0; p < NFMA; p++) begin : g_q
     a_push_not_full :
-    assert property (@(posedge clk) disable iff (!rst_ni) q_push[p] |-> !q_full[p])
+    assert property (@(posedge clk) disable iff (chk_off) q_push[p] |-> !q_full[p])
     else $error("ogv_issue: push into the full queue of pipe %0d", p);
   end
 
   a_known_unit :
-  assert property (@(posedge clk) disable iff (!rst_ni)
+  assert property (@(posedge clk) disable iff (chk_off)
       uop_valid |-> (uop_unit inside {UNIT_NONE, UNIT_FMA, UNIT_LOAD, UNIT_STORE}))
   else $error("ogv_issue: uop for a unit this build does not have");
 
   a_uop_held :
-  assert property (@(posedge clk) disable iff (!rst_ni)
-      (uop_valid && !uop_ready && !flush) |=> uop_valid)
+  assert property (@(posedge clk) disable iff (chk_off)
+      (uop_valid && !uop_ready && !flush) |=> (uop_valid || flush))
   else $error("ogv_issue: uop_i withdrawn before it was accepted");
 
 endmodule

@@ -5,10 +5,14 @@
 //            slot it writes, flips gen[s] and clears written of the new
 //            generation. Read events (FMA launches, LSU store-data reads)
 //            subtract, summed per slot; VRF write events set written. Reset
-//            and flush: all written, all counts zero, all generations 0.
-// Latency  : state is registered; outputs reflect events of earlier cycles.
+//            and flush: all written, all counts zero, all generations 0. A
+//            load writer has passed its checks once the previous generation
+//            is written and has no pending reader (it then waits for no one).
+// Latency  : state is registered; outputs reflect events of earlier cycles,
+//            except wr_now_o: written, or written by a write event this cycle.
 // Handshake: events are valid-only pulses; the issue logic only issues when
-//            the generation to be reused has no reader and is written.
+//            the generation to be reused has no reader and is written (or is
+//            being written in the issue cycle).
 module ogv_issue_sb #(
     parameter  ogv_pkg::cfg_t CFG   = ogv_pkg::CFG_EDGE,
     localparam int unsigned   NS    = ogv_pkg::nslot(CFG),
@@ -26,6 +30,7 @@ module ogv_issue_sb #(
     input  logic                                      iss_valid_i,
     input  logic           [  NS-1:0][1:0]            iss_inc_i,
     input  logic           [  NS-1:0]                 iss_wr_i,
+    input  logic                                      iss_ld_i,     // the writer is a load
     // read events (pipe ports, then LSU load and store clients)
     input  logic           [NEVT-1:0]                 rd_valid_i,
     input  ogv_pkg::slot_t [NEVT-1:0]                 rd_slot_i,
@@ -41,6 +46,7 @@ module ogv_issue_sb #(
     output logic           [  NS-1:0]                 gen_o,
     output logic           [  NS-1:0]                 wpend_o,
     output logic           [  NS-1:0][1:0]            written_o,
+    output logic           [  NS-1:0][1:0]            wr_now_o,
     output logic           [  NS-1:0][1:0][CNT_W-1:0] rdcnt_o
 );
 
@@ -52,6 +58,7 @@ module ogv_issue_sb #(
 
   logic [NS-1:0]                 gen_q;
   logic [NS-1:0]                 wpend_q;
+  logic [NS-1:0]                 wld_q;  // the pending writer is a load
   logic [NS-1:0][1:0]            written_q;
   logic [NS-1:0][1:0][CNT_W-1:0] rdcnt_q;
 
@@ -81,10 +88,21 @@ module ogv_issue_sb #(
       end
     end
 
+    // A generation written in this cycle may be reused by an issue in this
+    // cycle: the issue clears its written flag after the write sets it.
+    assign wr_now_o[s] = written_q[s] | set_wr;
+
     // The current generation's writer no longer looks at the previous
-    // generation once an FMA step has passed its checks or the write happened.
+    // generation once an FMA step has passed its checks or its own write
+    // happened. The write of the previous generation (an older writer still
+    // in flight) does not count: the current writer has not checked it yet.
+    // A load's checks are the previous generation's written flag and reader
+    // count: once both hold they stay true until that generation is reused,
+    // and the reuse waits for this. The load's data may arrive much later; it
+    // then writes on the flags or on wr_ok (ogv_sb_if), which stays set.
     always_comb begin
-      wr_done = |set_wr;
+      wr_done = set_wr[gen_q[s]];
+      if (wld_q[s] && written_q[s][!gen_q[s]] && (rdcnt_q[s][!gen_q[s]] == '0)) wr_done = 1'b1;
       for (int q = 0; q < NFMA; q++) begin
         if (wl_valid_i[q] && (32'(wl_slot_i[q]) == s)) wr_done = 1'b1;
       end
@@ -113,11 +131,13 @@ module ogv_issue_sb #(
     always_ff @(posedge clk) begin
       if (!rst_ni || flush_i) begin
         wpend_q[s]   <= 1'b0;
+        wld_q[s]     <= 1'b0;
         gen_q[s]     <= 1'b0;
         written_q[s] <= 2'b11;
         rdcnt_q[s]   <= '0;
       end else begin
         wpend_q[s]   <= (iss_valid_i && iss_wr_i[s]) || (wpend_q[s] && !wr_done);
+        wld_q[s]     <= (iss_valid_i && iss_wr_i[s]) ? iss_ld_i : wld_q[s];
         gen_q[s]     <= gen_d;
         written_q[s] <= written_d;
         rdcnt_q[s]   <= rdcnt_d;

@@ -25,11 +25,21 @@ module ogv_issue_sb_chk #(
     // state
     input logic           [  NS-1:0]                 gen_o,
     input logic           [  NS-1:0]                 wpend_o,
-    input logic           [  NS-1:0][1:0]            written_o,
+    input logic           [  NS-1:0][1:0]            wr_now_o,
     input logic           [  NS-1:0][1:0][CNT_W-1:0] rdcnt_o
 );
 
   localparam int unsigned MAXC = (1 << CNT_W) - 1;
+
+  // Checks start with the first reset: before it, state and inputs are unknown
+  // (random initial values in simulation). Checker-only state.
+  logic rst_seen_q;
+  logic chk_off;
+  initial rst_seen_q = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_ni) rst_seen_q <= 1'b1;
+  end
+  assign chk_off = !rst_ni || !rst_seen_q || flush_i;
 
   for (genvar s = 0; s < NS; s++) begin : g_slot
     for (genvar p = 0; p < 2; p++) begin : g_gen
@@ -44,20 +54,18 @@ module ogv_issue_sb_chk #(
       end
 
       a_cnt_no_underflow :
-      assert property (@(posedge clk) disable iff (!rst_ni || flush_i)
-          dec <= int'(rdcnt_o[s][p]) + inc)
+      assert property (@(posedge clk) disable iff (chk_off) dec <= int'(rdcnt_o[s][p]) + inc)
       else $error("ogv_issue_sb: slot %0d generation %0d: read without a pending reader", s, p);
 
       a_cnt_no_overflow :
-      assert property (@(posedge clk) disable iff (!rst_ni || flush_i)
-          int'(rdcnt_o[s][p]) + inc <= MAXC)
+      assert property (@(posedge clk) disable iff (chk_off) int'(rdcnt_o[s][p]) + inc <= MAXC)
       else $error("ogv_issue_sb: slot %0d generation %0d: reader count overflow", s, p);
     end
 
     a_reuse_free :
-    assert property (@(posedge clk) disable iff (!rst_ni || flush_i)
+    assert property (@(posedge clk) disable iff (chk_off)
         (iss_valid_i && iss_wr_i[s]) |->
-        (written_o[s][!gen_o[s]] && rdcnt_o[s][!gen_o[s]] == '0 && !wpend_o[s]))
+        (wr_now_o[s][!gen_o[s]] && rdcnt_o[s][!gen_o[s]] == '0 && !wpend_o[s]))
     else $error("ogv_issue_sb: slot %0d: generation reused while pending", s);
   end
 

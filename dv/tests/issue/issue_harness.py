@@ -2,16 +2,20 @@
 
 The harness loads registers through the back door, issues FMA uops in order
 (holding each until ready), records completions by tag and beat launches by
-cycle, and compares the register file and every completion with the
-reference model (issue_ref) once all instructions have completed.
+cycle, checks every VRF write against the reference model as it happens
+(writes of one beat come in program order: the expected value of a beat is
+the model's value after the instruction that writes it), and compares the
+register file and every completion with the model once all instructions have
+completed.
 """
 
+import collections
 import os
 import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ReadOnly, RisingEdge
+from cocotb.triggers import ReadOnly, RisingEdge, Timer
 
 import issue_ref as ref
 
@@ -39,10 +43,12 @@ class IssueHarness:
         self.cpls = {}  # tag -> list of (flags, trap, elem, mcheck)
         self.launches = []  # (cycle, pipe, slot)
         self.stalls = 0
+        self.wr_expect = collections.defaultdict(collections.deque)  # slot -> (idx, value)
+        self.wr_errors = []
+        self.writes = 0
 
     async def start(self):
         d = self.dut
-        cocotb.start_soon(Clock(d.clk, 10, unit="ns").start())
         for name in ("uop_valid_i", "uop_unit_i", "uop_funct_i", "uop_fmt_i", "uop_widen_i",
                      "uop_vscalar_i", "uop_rm_i", "uop_trap_en_i", "uop_vd_i", "uop_vs1_i",
                      "uop_vs2_i", "uop_rd_vd_i", "uop_rd_vs1_i", "uop_rd_vs2_i", "uop_wr_vd_i",
@@ -51,6 +57,10 @@ class IssueHarness:
             getattr(d, name).value = 0
         d.alloc_ready_i.value = 1
         d.rst_ni.value = 0
+        # Reset is low before the first clock edge (the state is random until
+        # then, and so are the bound checkers' inputs).
+        await Timer(1, unit="ns")
+        cocotb.start_soon(Clock(d.clk, 10, unit="ns").start())
         for _ in range(4):
             await RisingEdge(d.clk)
         d.rst_ni.value = 1
@@ -81,6 +91,45 @@ class IssueHarness:
                     self.launches.append((self.cycle, p, slot))
             if int(d.stall_o.value):
                 self.stalls += 1
+            wv = int(d.wr_valid_o.value)
+            if wv:
+                self._check_writes(wv)
+
+    def _check_writes(self, wv):
+        d = self.dut
+        slots = int(d.wr_slot_o.value)
+        data = int(d.wr_data_o.value)
+        we = int(d.wr_we_o.value)
+        for p in range(self.nfma):
+            if not (wv >> p) & 1:
+                continue
+            s = (slots >> (7 * p)) & 127
+            word = (data >> (self.bw * p)) & ((1 << self.bw) - 1)
+            lanes = (we >> (self.nlanes * p)) & ((1 << self.nlanes) - 1)
+            q = self.wr_expect.get(s)
+            if not q:
+                self.wr_errors.append(f"cycle {self.cycle}: pipe {p} wrote slot {s}, no write due")
+                continue
+            idx, exp = q.popleft()
+            for lane in range(self.nlanes):
+                if (lanes >> lane) & 1:
+                    got_w = (word >> (64 * lane)) & (2**64 - 1)
+                    exp_w = (exp >> (64 * lane)) & (2**64 - 1)
+                    if got_w != exp_w:
+                        self.wr_errors.append(
+                            f"cycle {self.cycle}: slot {s} lane {lane} written {got_w:#018x}, "
+                            f"expected {exp_w:#018x} (instruction {idx}: {self.text(idx)})")
+
+    def expect_writes(self, idx, ins):
+        """Queue the beats instruction idx writes with the model's values."""
+        dbeats = ins["dst_beats"]
+        for k in range(dbeats):
+            s = ins["vd"] * self.bpr + k
+            self.wr_expect[s].append((idx, self.rf.slots[s]))
+
+    def clear_writes(self):
+        """Forget the writes still due (a flush kills their instructions)."""
+        self.wr_expect.clear()
 
     # ------------------------------------------------------------------
     # Back door
@@ -154,6 +203,7 @@ class IssueHarness:
         idx = len(self.issued)
         self.issued.append(ins)
         self.expect[idx] = ref.execute(self.rf, ins)
+        self.expect_writes(idx, ins)
 
     async def drain(self, timeout=2000):
         """Wait until every issued instruction has completed."""
@@ -167,7 +217,10 @@ class IssueHarness:
 
     async def check(self):
         """Compare completions and the whole register file with the model."""
-        errors = []
+        errors = list(self.wr_errors)
+        for s, q in sorted(self.wr_expect.items()):
+            for idx, _ in q:
+                errors.append(f"slot {s}: write of instruction {idx} ({self.text(idx)}) missing")
         seen = {t: list(v) for t, v in self.cpls.items()}
         for idx, (flags, trap, elem) in self.expect.items():
             tag = idx % 32
@@ -211,17 +264,20 @@ class IssueHarness:
             log.info(f"no scoreboard view: {exc}")
 
     def text(self, idx):
-        i = self.issued[idx]
+        i = self.issued[idx] if idx < len(self.issued) else None
+        if i is None:
+            return "?"
         return (f"{ref.FUNCT_NAMES[i['funct']]} fmt={i['fmt']} vd=v{i['vd']} vs1=v{i['vs1']} "
                 f"vs2=v{i['vs2']} vl={i['vl']} lmul={i['lmul']} rm={i['rm']}")
 
     # ------------------------------------------------------------------
     # Operand generation
     # ------------------------------------------------------------------
-    def rand_elem(self, w):
-        """A finite value of moderate range, sometimes a special."""
+    def rand_elem(self, w, bf16=False):
+        """A finite value of moderate range, sometimes a special (w = 16 with
+        bf16: a BF16 value, else FP16)."""
         r = self.rng.random()
-        ew, mw = {64: (11, 52), 32: (8, 23), 16: (5, 10)}[w]
+        ew, mw = (8, 7) if bf16 else {64: (11, 52), 32: (8, 23), 16: (5, 10)}[w]
         bias = (1 << (ew - 1)) - 1
         sign = self.rng.getrandbits(1)
         if r < 0.03:
@@ -234,9 +290,9 @@ class IssueHarness:
         exp = bias + self.rng.randint(-span, span)
         return (sign << (w - 1)) | (exp << mw) | self.rng.getrandbits(mw)
 
-    def rand_reg_value(self, w):
+    def rand_reg_value(self, w, bf16=False):
         n = self.bpr * self.bw // w
         v = 0
         for i in range(n):
-            v |= self.rand_elem(w) << (w * i)
+            v |= self.rand_elem(w, bf16) << (w * i)
         return v

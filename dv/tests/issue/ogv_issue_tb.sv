@@ -3,7 +3,8 @@
 //            register file (synchronous reads, per-lane writes, write events in
 //            the write cycle, a back door for loading and reading registers),
 //            a completion-queue allocator that counts tags, and flat ports for
-//            the test: uop fields in, completions and launch events out.
+//            the test: uop fields in, completions, VRF writes and launch
+//            events out.
 // Latency  : VRF read data the cycle after the request; writes visible to
 //            reads of the next cycle.
 // Handshake: uop_valid_i/uop_ready_o; the test holds the uop until ready.
@@ -11,59 +12,64 @@ module ogv_issue_tb #(
     parameter  int unsigned   CONFIG = ogv_pkg::CONFIG_EDGE,
     localparam ogv_pkg::cfg_t CFG    = ogv_pkg::cfg_select(CONFIG),
     localparam int unsigned   NFMA   = CFG.nfma,
-    localparam int unsigned   BW     = ogv_pkg::beat_w(CFG)
+    localparam int unsigned   BW     = ogv_pkg::beat_w(CFG),
+    localparam int unsigned   NL     = CFG.nlanes
 ) (
     // clock and reset
-    input  logic                                 clk,
-    input  logic                                 rst_ni,
+    input  logic                                   clk,
+    input  logic                                   rst_ni,
     // uop fields
-    input  logic                                 uop_valid_i,
-    output logic                                 uop_ready_o,
-    input  logic [                    2:0]       uop_unit_i,
-    input  logic [                    5:0]       uop_funct_i,
-    input  logic [                    1:0]       uop_fmt_i,
-    input  logic                                 uop_widen_i,
-    input  logic                                 uop_vscalar_i,
-    input  logic [                    2:0]       uop_rm_i,
-    input  logic [                    4:0]       uop_trap_en_i,
-    input  logic [                    4:0]       uop_vd_i,
-    input  logic [                    4:0]       uop_vs1_i,
-    input  logic [                    4:0]       uop_vs2_i,
-    input  logic                                 uop_rd_vd_i,
-    input  logic                                 uop_rd_vs1_i,
-    input  logic                                 uop_rd_vs2_i,
-    input  logic                                 uop_wr_vd_i,
-    input  logic [                   63:0]       uop_scalar_i,
-    input  logic [                   11:0]       uop_vl_i,
-    input  logic [ogv_pkg::GRP_BEAT_W-1:0]       uop_src_beats_i,
-    input  logic [ogv_pkg::GRP_BEAT_W-1:0]       uop_dst_beats_i,
+    input  logic                                   uop_valid_i,
+    output logic                                   uop_ready_o,
+    input  logic [                    2:0]         uop_unit_i,
+    input  logic [                    5:0]         uop_funct_i,
+    input  logic [                    1:0]         uop_fmt_i,
+    input  logic                                   uop_widen_i,
+    input  logic                                   uop_vscalar_i,
+    input  logic [                    2:0]         uop_rm_i,
+    input  logic [                    4:0]         uop_trap_en_i,
+    input  logic [                    4:0]         uop_vd_i,
+    input  logic [                    4:0]         uop_vs1_i,
+    input  logic [                    4:0]         uop_vs2_i,
+    input  logic                                   uop_rd_vd_i,
+    input  logic                                   uop_rd_vs1_i,
+    input  logic                                   uop_rd_vs2_i,
+    input  logic                                   uop_wr_vd_i,
+    input  logic [                   63:0]         uop_scalar_i,
+    input  logic [                   11:0]         uop_vl_i,
+    input  logic [ogv_pkg::GRP_BEAT_W-1:0]         uop_src_beats_i,
+    input  logic [ogv_pkg::GRP_BEAT_W-1:0]         uop_dst_beats_i,
     // allocation and flush control
-    input  logic                                 alloc_ready_i,
-    input  logic                                 flush_i,
-    input  logic                                 init_busy_i,
+    input  logic                                   alloc_ready_i,
+    input  logic                                   flush_i,
+    input  logic                                   init_busy_i,
     // register file back door (use while no write is in flight)
-    input  logic                                 bd_we_i,
-    input  logic [                    5:0]       bd_slot_i,
-    input  logic [                 BW-1:0]       bd_wdata_i,
-    output logic [                 BW-1:0]       bd_rdata_o,
+    input  logic                                   bd_we_i,
+    input  logic [                    5:0]         bd_slot_i,
+    input  logic [                 BW-1:0]         bd_wdata_i,
+    output logic [                 BW-1:0]         bd_rdata_o,
     // completions per pipe
-    output logic [               NFMA-1:0]       cpl_valid_o,
-    output logic [               NFMA-1:0][ 4:0] cpl_tag_o,
-    output logic [               NFMA-1:0][ 4:0] cpl_flags_o,
-    output logic [               NFMA-1:0]       cpl_trap_o,
-    output logic [               NFMA-1:0]       cpl_mcheck_o,
-    output logic [               NFMA-1:0][15:0] cpl_elem_o,
+    output logic [               NFMA-1:0]         cpl_valid_o,
+    output logic [               NFMA-1:0][   4:0] cpl_tag_o,
+    output logic [               NFMA-1:0][   4:0] cpl_flags_o,
+    output logic [               NFMA-1:0]         cpl_trap_o,
+    output logic [               NFMA-1:0]         cpl_mcheck_o,
+    output logic [               NFMA-1:0][  15:0] cpl_elem_o,
+    // VRF writes per pipe (the write checker of the test)
+    output logic [               NFMA-1:0]         wr_valid_o,
+    output logic [               NFMA-1:0][   6:0] wr_slot_o,
+    output logic [               NFMA-1:0][BW-1:0] wr_data_o,
+    output logic [               NFMA-1:0][NL-1:0] wr_we_o,
     // launch events per pipe (a beat with a write started), issue stalls
-    output logic [               NFMA-1:0]       beat_o,
-    output logic [               NFMA-1:0][ 6:0] beat_slot_o,
-    output logic                                 stall_o,
-    output logic                                 alloc_o
+    output logic [               NFMA-1:0]         beat_o,
+    output logic [               NFMA-1:0][   6:0] beat_slot_o,
+    output logic                                   stall_o,
+    output logic                                   alloc_o
 );
 
   import ogv_pkg::*;
 
   localparam int unsigned NS = ogv_pkg::nslot(CFG);
-  localparam int unsigned NL = CFG.nlanes;
   localparam int unsigned NBANK = CFG.nbank;
 
   ogv_uop_if uop_dec ();
@@ -197,6 +203,10 @@ module ogv_issue_tb #(
     assign w_tag[p]        = fma_wr[p].tag;
     assign w_data[p]       = fma_wr[p].wdata;
     assign w_we[p]         = fma_wr[p].lane_we;
+    assign wr_valid_o[p]   = fma_wr[p].req;
+    assign wr_slot_o[p]    = 7'(fma_wr[p].slot);
+    assign wr_data_o[p]    = fma_wr[p].wdata;
+    assign wr_we_o[p]      = fma_wr[p].lane_we;
   end
 
   // behavioural register file

@@ -4,7 +4,6 @@ configurations (CONFIG 0 edge-inference, 1 safety-monitor). Arguments: test
 names and/or configuration numbers; none runs everything. Exits non-zero when
 a build fails or any test fails."""
 
-import os
 import pathlib
 import sys
 
@@ -14,9 +13,14 @@ from cocotb_tools.runner import get_results, get_runner
 ROOT = pathlib.Path(__file__).resolve().parents[3]
 TEST_DIR = pathlib.Path(__file__).resolve().parent
 TOP = "ogv_issue_tb"
-TESTS = {"test_issue_smoke": 20, "test_issue_random": 21, "test_issue_latency": 22, "test_issue_kernel": 23,
-         "test_issue_fp16": 24, "test_issue_flush": 25}
+TESTS = {"test_issue_smoke": 20, "test_issue_random": 21, "test_issue_latency": 22,
+         "test_issue_kernel": 23, "test_issue_fp16": 24, "test_issue_flush": 25,
+         "test_issue_mix": 26, "test_issue_fwd": 27, "test_issue_reset": 28}
 cocotb_runner.MAX_PARALLEL_BUILD_JOBS = 2
+# The runner hands sys.path to the simulator's Python: the harness imports the
+# reference model arithmetic from dv/model.
+sys.path.insert(0, str(ROOT / "dv"))
+sys.path.insert(0, str(TEST_DIR))
 
 
 def file_list(rel):
@@ -71,9 +75,7 @@ def main():
                     seed=seed,
                     results_xml=str(xml),
                     plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
-                    extra_env={"OGV_CONFIG": str(config),
-                               "PYTHONPATH": os.pathsep.join(
-                                   [str(TEST_DIR), os.environ.get("PYTHONPATH", "")])},
+                    extra_env={"OGV_CONFIG": str(config)},
                 )
                 ntests, nfail = get_results(xml)
             except Exception as exc:  # a simulation that cannot run is a failure

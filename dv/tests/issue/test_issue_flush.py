@@ -24,6 +24,7 @@ async def test_issue_flush(dut):
     dut.flush_i.value = 1
     await RisingEdge(dut.clk)
     dut.flush_i.value = 0
+    h.clear_writes()  # from here on, any write of a flushed instruction is an error
     flushed = len(h.issued)
     ncpl = sum(len(v) for v in h.cpls.values())
     for _ in range(20):

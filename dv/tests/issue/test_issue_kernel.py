@@ -1,5 +1,5 @@
 """Register-resident FP32 FMA kernel with eight independent accumulators
-(LMUL 1, full VL): sustained FMAs per cycle from the first to the last beat
+(LMUL 1, full VL) over 1,000 instructions: sustained FMAs per cycle from the first to the last beat
 launch. The edge-inference configuration must reach at least 15 (the
 specification's target; 16 is the peak). The harness allocates without a
 completion-queue limit, so this measures issue and the pipes only."""
@@ -9,7 +9,7 @@ import cocotb
 import issue_ref as ref
 from issue_harness import IssueHarness
 
-NINS = 400
+NINS = 1000
 
 
 @cocotb.test()

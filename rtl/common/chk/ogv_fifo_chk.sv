@@ -23,27 +23,37 @@ module ogv_fifo_chk #(
 
   localparam logic [CNT_W-1:0] FULL_CNT = CNT_W'(DEPTH);
 
+  // Checks start with the first reset: before it, state and inputs are unknown
+  // (random initial values in simulation). Checker-only state.
+  logic rst_seen_q;
+  logic chk_off;
+  initial rst_seen_q = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_ni) rst_seen_q <= 1'b1;
+  end
+  assign chk_off = !rst_ni || !rst_seen_q;
+
   a_no_push_full :
-  assert property (@(posedge clk) disable iff (!rst_ni) !(push_i && full_o && !flush_i))
+  assert property (@(posedge clk) disable iff (chk_off) !(push_i && full_o && !flush_i))
   else $error("ogv_fifo: push while full");
 
   a_no_pop_empty :
-  assert property (@(posedge clk) disable iff (!rst_ni) !(pop_i && empty_o && !flush_i))
+  assert property (@(posedge clk) disable iff (chk_off) !(pop_i && empty_o && !flush_i))
   else $error("ogv_fifo: pop while empty");
 
   // The range check is meaningful only when count_o can encode values above DEPTH.
   if ((1 << CNT_W) - 1 > DEPTH) begin : g_range
     a_count_range :
-    assert property (@(posedge clk) disable iff (!rst_ni) count_o <= FULL_CNT)
+    assert property (@(posedge clk) disable iff (chk_off) count_o <= FULL_CNT)
     else $error("ogv_fifo: count above DEPTH");
   end
 
   a_empty_consistent :
-  assert property (@(posedge clk) disable iff (!rst_ni) empty_o == (count_o == '0))
+  assert property (@(posedge clk) disable iff (chk_off) empty_o == (count_o == '0))
   else $error("ogv_fifo: empty_o disagrees with count_o");
 
   a_full_consistent :
-  assert property (@(posedge clk) disable iff (!rst_ni) full_o == (count_o == FULL_CNT))
+  assert property (@(posedge clk) disable iff (chk_off) full_o == (count_o == FULL_CNT))
   else $error("ogv_fifo: full_o disagrees with count_o");
 
   // Expected count one cycle later, from the accepted events of this cycle.
@@ -61,11 +71,11 @@ module ogv_fifo_chk #(
   end
 
   a_count_step :
-  assert property (@(posedge clk) disable iff (!rst_ni) check_step_q |-> count_o == exp_cnt_q)
+  assert property (@(posedge clk) disable iff (chk_off) check_step_q |-> count_o == exp_cnt_q)
   else $error("ogv_fifo: count does not follow push and pop");
 
   a_head_stable :
-  assert property (@(posedge clk) disable iff (!rst_ni) head_hold_q |-> rdata_o == head_q)
+  assert property (@(posedge clk) disable iff (chk_off) head_hold_q |-> rdata_o == head_q)
   else $error("ogv_fifo: head changed without a pop");
 
 endmodule

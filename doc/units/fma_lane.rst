@@ -116,15 +116,38 @@ and the rounding position depend on the format.
   S2   [align_w coarse] [mul: PP + 4 CSA] [align_n coarse]
   ---------------------------------------------------------------- R2
   S3   [align_w fine]   [mul: 4 CSA + CPA] [align_n fine]
-          | 161 + sticky   | 116              | 74 + sticky
+          |              (product split)     |
+          | 161 + sticky   | 106 / 48         | 74 + sticky
   ---------------------------------------------------------------- R3
-  S4   [add_w + 2 LZA]  (product split)   [add_n + 2 LZA]
+  S4   [add_w + 2 LZA]                    [add_n + 2 LZA]
+       [norm_amt_w]                       [norm_amt_n]
   ---------------------------------------------------------------- R4
   S5   [norm_w] -> top 26 -> [round_lo (24)]  [norm_n] -> [round_hi (24)]
           | 55 + sticky            \                   /
   ------------------------------------- R5 (early result) --------
   S6   [round_w (53)]   FP64 only; 32/16-bit formats pass R5
   ---------------------------------------------------------------- R6 = res_o
+
+=====  ======================================================================
+Stage  Work
+=====  ======================================================================
+S1     Three unpackers per path (fields per format, class, subnormal LZC and
+       normalizing shift); product and addend signs, special result; exponent
+       sum, alignment shift with the LIMIT circuit, normalizer limit;
+       multiplier operand fields and Booth recoding.
+S2     Partial products (29 rows and the negation row), four 3:2 levels
+       (30 to 7 rows); aligners: shift by the multiple of 16.
+S3     Four 3:2 levels (7 to 2 rows), 116-bit carry-propagate add with the
+       split-mode carry kill; product split into the wide path's 106-bit and
+       the narrow path's 48-bit product; aligners: remaining shift and
+       sticky.
+S4     162-bit and 75-bit compound adders, two anticipators per path, result
+       magnitude and sign; normalization shift (the smaller of the count and
+       the limit) and the exponent of the normalized top bit.
+S5     Normalizers (shift, sticky, exact zero) and result sign; PREC 24
+       rounders of the low and high elements (early result).
+S6     PREC 53 rounder (FP64); result and flag multiplexer.
+=====  ======================================================================
 
 Block widths (wide / narrow):
 
@@ -133,7 +156,8 @@ block              wide path (PREC = 53)        narrow path (PREC = 24)
 ================== ============================ ============================
 ``ogv_fma_format`` significands 53, shift 8 b   significands 24, shift 7 b
 ``ogv_fma_align``  field 161 + 53 sticky ext.   field 74 + 24 sticky ext.
-``ogv_fma_mul``    shared: 56 x 58 field, 116-bit product
+``ogv_fma_mul``    shared: 56 x 58 field,       (the same array)
+                   116-bit product
 ``ogv_fma_add``    162-bit compound adder,      75-bit compound adder,
                    two 163-bit anticipators     two 76-bit anticipators
 ``ogv_fma_norm``   161-bit shift, 55 out        74-bit shift, 26 out
@@ -242,17 +266,87 @@ PREC 24 in S5 for the low element (top 26 bits of the wide normalizer, the
 rest as sticky) and for the high element, PREC 53 in S6 for FP64. No value
 is rounded twice.
 
-Timing plan
------------
+Timing
+------
 
 Target 2.5 ns per stage at the ASAP7 slow corner (32-bit add about 1.1 ns,
 16x16 multiply about 1.5 ns). One wide add or shift per stage, log-depth
 structures: Kogge-Stone adders for the 116-bit product, the 162-bit sum and
-the rounder increments; tree leading-zero counters; mux-level shifters. The
-critical stages are expected to be S1 (subnormal LZC and shift feeding the
-Booth recoding and the exponent difference), S4 (adder and anticipators) and
-S5 for the 32-bit formats (normalizer shift, then the 24-bit rounder). Not
-yet measured: no synthesis timing run has been made for the lane.
+the rounder increments; tree leading-zero counters; mux-level shifters.
+
+Measured with ``NUM_CORES=2 bash syn/run_synth.sh edge ogv_fma_lane``
+(OpenROAD-flow-scripts synthesis of the lane alone, ASAP7, ``syn/config.mk``
+and ``syn/constraints.sdc``: clock 2,500 ps, 500 ps input and output delay on
+every port; timing of the synthesized netlist, before placement, ideal
+clocks): 42,245 cells, 5,020 square micrometres of cell area, 2,236
+flip-flops; worst setup slack +528.8 ps at the slow corner (WC), total
+negative slack 0, worst hold slack +48.9 ps. No path fails.
+
+Worst setup slack per stage, from OpenSTA on the same netlist and
+constraints (``find_timing_paths -to`` the registers that end each stage):
+
+=====  ============  =========  ================================================
+Stage  registers     slack, ps  worst path
+=====  ============  =========  ================================================
+S1     302 (R1)      528.8      ``op_i`` (input, 500 ps delay) to the top
+                                exponent of the wide path: format decode,
+                                subnormal count, exponent sums, alignment
+                                shift sign and the top-exponent selection
+S2     941 (R2)      1,676.7    split-mode select to the partial products
+                                and the first four 3:2 levels
+S3     458 (R3)      1,088.8    four 3:2 levels and the 116-bit
+                                carry-propagate add (high product)
+S4     304 (R4)      931.7      162-bit adder or anticipator, count
+                                selection, normalization shift and exponent
+S5     153 (R5)      937.6      normalizer shift and the PREC 24 rounder
+S6     72 (R6)       1,045.3    PREC 53 rounder and the result multiplexer
+=====  ============  =========  ================================================
+
+In the pipe the lane's inputs come from the operand-stage registers, so the
+500 ps input delay of the S1 figure is an assumption of the stand-alone run.
+Placement and routing have not been run for the lane.
+
+Simulation model
+----------------
+
+Every multi-level structure is written so that each level is a signal of
+its own and each level is a word-wide expression: the prefix levels of
+``ogv_fp_add_pp`` (generate block per level), the rows of every 3:2 level of
+``ogv_fma_csa_tree`` (unpacked array per level), the partial-product rows
+(unpacked array); the Booth digit bits and the split-mode negation bits are
+gathered or placed by a loop that is wiring only, followed by word-wide
+logic. A level held as one row of a two-dimensional packed array and written
+bit by bit is a circular dependency for Verilator (UNOPTFLAT) and yields
+bit-by-bit C++ code; the lane has none.
+
+Measured on ``ogv_top`` CONFIG 0 (Verilator 5.052, two compile jobs on a
+shared eight-core machine, so the times depend on its load)::
+
+  verilator --cc --build -j 2 --assert --x-assign unique --x-initial unique \
+    -Wno-fatal --top-module ogv_top -GCONFIG=0 -f rtl/ogv_top.f -Mdir DIR
+
+and the same with ``--vpi --public-flat-rw`` (the options the cocotb runner
+adds for the top-level tests):
+
+========================== ========= ======== ========================= ======== =======
+options                    C++ files C++ (MB) of which ``ogv_fma_lane`` wall (s) CPU (s)
+========================== ========= ======== ========================= ======== =======
+as above                   69        35.0     19 files, 22.6 MB         119      180
+``--vpi --public-flat-rw`` 133       75.2     26 files, 36.3 MB         268      471
+========================== ========= ======== ========================= ======== =======
+
+The wall times were taken at a machine load of eight to nine; an earlier run
+of the same builds at loads of 8 and 14 took 124 s and 371 s. No UNOPTFLAT
+warning is reported.
+
+The largest remaining part of the lane model is its ten leading-zero
+counters (``ogv_lzc``: one per anticipator, one per unpacker), whose tree has
+one generate block per node: verilated alone with ``--vpi
+--public-flat-rw``, a 163-bit ``ogv_lzc`` gives 0.76 MB of C++ and the
+whole lane 7.3 MB.
+
+The lane testbench (``python dv/tests/fma_lane/run.py``, CI mode: 620,603
+element triples, 0 mismatches) took 125 s: build 52 s, simulation 72 s.
 
 Residue checking (planned)
 --------------------------
@@ -286,8 +380,8 @@ Verification
 
 The lane is tested against softfloatpy (FP64, FP32, FP16 and the widening
 forms) and an exact-arithmetic model (BF16) by the lane testbench described
-in the FMA lane test plan. Lint (Verilator ``-Wall`` with ``lint/fma_lane.vlt``,
-slang) and the Yosys elaboration check (``read_slang``, ``hierarchy; proc;
-check -assert``: no latch, loop, undriven or multiply driven net) were run on
-``ogv_fma_lane`` alone and are clean. Residue checkers and synthesis timing
-are not done.
+in the FMA lane test plan. Lint (Verilator ``-Wall`` with ``lint/*.vlt``,
+slang) of ``ogv_top`` in both configurations and the Yosys elaboration check
+(``read_slang``, ``hierarchy; proc; check -assert``: no latch, loop, undriven
+or multiply driven net) of ``ogv_fma_lane`` alone are clean. Synthesis timing
+is in the timing section above. Residue checkers are not done.

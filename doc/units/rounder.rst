@@ -128,6 +128,14 @@ Timing
 ------
 
 Right shift (log-depth mux levels, up to SW + 1 places), guard/round/sticky
-OR trees, one incrementer of SW + 1 bits, exponent add and compare, pack
-multiplexers. The PREC 24 instance shares stage S5 with the FMA normalizer;
-the PREC 53 instance has stage S6 to itself. Not yet timed in synthesis.
+OR trees, one incrementer of SW + 1 bits (``ogv_fp_add_pp``, one prefix
+level per signal), exponent add and compare, pack multiplexers. The PREC 24
+instance shares stage S5 with the FMA normalizer; the PREC 53 instance has
+stage S6 to itself.
+
+Measured in the synthesis of the FMA lane (``NUM_CORES=2 bash
+syn/run_synth.sh edge ogv_fma_lane``, ASAP7 slow corner, 2,500 ps clock,
+before placement; see the FMA lane chapter, timing section): the worst path
+of S5 (normalizer shift, then a PREC 24 rounder) has +937.6 ps of setup
+slack, that of S6 (the PREC 53 rounder and the lane's result multiplexer)
++1,045.3 ps. The rounder has not been synthesized on its own.

@@ -18,6 +18,9 @@ module ogv_fma_booth_enc #(
 );
 
   logic [2*NDIG:0] bits;  // multiplier with bit -1 at index 0
+  logic [NDIG-1:0] b_hi;  // bit 2j+1 of the multiplier, per digit
+  logic [NDIG-1:0] b_mid;  // bit 2j
+  logic [NDIG-1:0] b_lo;  // bit 2j-1
 
   if (NDIG < 1) begin : g_chk
     $fatal(1, "ogv_fma_booth_enc: NDIG must be at least 1");
@@ -25,16 +28,17 @@ module ogv_fma_booth_enc #(
 
   assign bits = {mplier_i, 1'b0};
 
-  for (genvar j = 0; j < NDIG; j++) begin : g_dig
-    logic b_hi;
-    logic b_mid;
-    logic b_lo;
-    assign b_hi     = bits[2*j+2];
-    assign b_mid    = bits[2*j+1];
-    assign b_lo     = bits[2*j];
-    assign one_o[j] = b_mid ^ b_lo;
-    assign two_o[j] = (b_hi & !b_mid & !b_lo) | (!b_hi & b_mid & b_lo);
-    assign neg_o[j] = b_hi & !(b_mid & b_lo);
+  // Wiring only: the three bits of each digit gathered into one word each.
+  always_comb begin
+    for (int unsigned j = 0; j < NDIG; j++) begin
+      b_hi[j]  = bits[2*j+2];
+      b_mid[j] = bits[2*j+1];
+      b_lo[j]  = bits[2*j];
+    end
   end
+
+  assign one_o = b_mid ^ b_lo;
+  assign two_o = (b_hi & ~b_mid & ~b_lo) | (~b_hi & b_mid & b_lo);
+  assign neg_o = b_hi & ~(b_mid & b_lo);
 
 endmodule

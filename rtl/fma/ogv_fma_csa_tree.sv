@@ -14,10 +14,10 @@ module ogv_fma_csa_tree #(
     parameter int unsigned NOUT = 7
 ) (
     // input rows
-    input  logic [ NIN-1:0][W-1:0] rows_i,
-    input  logic [   W-1:0]        cin_kill_i,
+    input  logic [W-1:0] rows_i    [ NIN],
+    input  logic [W-1:0] cin_kill_i,
     // reduced rows
-    output logic [NOUT-1:0][W-1:0] rows_o
+    output logic [W-1:0] rows_o    [NOUT]
 );
 
   // Rows after l levels.
@@ -39,29 +39,32 @@ module ogv_fma_csa_tree #(
 
   localparam int unsigned LEVELS = nlevels();
 
+  // Carry row of a 3:2 compressor: the majority moves up one bit (its top bit
+  // falls off modulo 2^W) and no carry enters a killed bit.
+  function automatic logic [W-1:0] carry_row(logic [W-1:0] x, logic [W-1:0] y, logic [W-1:0] z,
+                                             logic [W-1:0] kill);
+    return (((x & y) | (x & z) | (y & z)) << 1) & ~kill;
+  endfunction
+
   if (NOUT < 2 || NIN < NOUT) begin : g_chk
     $fatal(1, "ogv_fma_csa_tree: need NIN >= NOUT >= 2");
   end
 
+  // Level l holds nrows(l) rows, each a signal of its own; a compressor is
+  // three word-wide expressions.
   for (genvar l = 0; l <= LEVELS; l++) begin : g_lvl
     localparam int unsigned N = nrows(l);
-    logic [N-1:0][W-1:0] row;
+    logic [W-1:0] row[N];
     if (l == 0) begin : g_in
       assign row = rows_i;
     end else begin : g_csa
       localparam int unsigned NP = nrows(l - 1);
       localparam int unsigned NG = NP / 3;
       for (genvar g = 0; g < NG; g++) begin : g_fa
-        logic [W-1:0] x;
-        logic [W-1:0] y;
-        logic [W-1:0] z;
-        logic [W-1:0] maj;
-        assign x          = g_lvl[l-1].row[3*g];
-        assign y          = g_lvl[l-1].row[3*g+1];
-        assign z          = g_lvl[l-1].row[3*g+2];
-        assign maj        = (x & y) | (x & z) | (y & z);
-        assign row[2*g]   = x ^ y ^ z;
-        assign row[2*g+1] = {maj[W-2:0], 1'b0} & ~cin_kill_i;
+        assign row[2*g] = g_lvl[l-1].row[3*g] ^ g_lvl[l-1].row[3*g+1] ^ g_lvl[l-1].row[3*g+2];
+        assign row[2*g+1] = carry_row(
+            g_lvl[l-1].row[3*g], g_lvl[l-1].row[3*g+1], g_lvl[l-1].row[3*g+2], cin_kill_i
+        );
       end
       for (genvar r = 3 * NG; r < NP; r++) begin : g_pass
         assign row[2*NG+r-3*NG] = g_lvl[l-1].row[r];

@@ -31,16 +31,16 @@ module ogv_fma_mul #(
   localparam int unsigned NROW = NDIG + 1;
   localparam int unsigned NMID = 7;  // rows held at the S2/S3 boundary
 
-  logic [NROW-1:0][PW-1:0] rows;
-  logic [NMID-1:0][PW-1:0] mid_d;
-  logic [NMID-1:0][PW-1:0] mid_q;
-  logic                    split_q;
-  logic [     1:0][PW-1:0] fin;
-  logic [  PW-1:0]         kill_s2;
-  logic [  PW-1:0]         kill_s3;
-  logic [  PW-1:0]         cpa_kill;
-  logic [  PW-1:0]         cpa_inc_unused;
-  logic                    cpa_cout_unused;
+  logic [PW-1:0] rows            [NROW];
+  logic [PW-1:0] mid_d           [NMID];
+  logic [PW-1:0] mid_q           [NMID];
+  logic          split_q;
+  logic [PW-1:0] fin             [   2];
+  logic [PW-1:0] kill_s2;
+  logic [PW-1:0] kill_s3;
+  logic [PW-1:0] cpa_kill;
+  logic [PW-1:0] cpa_inc_unused;
+  logic          cpa_cout_unused;
 
   assign kill_s2  = PW'(split_i) << SPLIT_POS;
   assign kill_s3  = PW'(split_q) << SPLIT_POS;

@@ -21,13 +21,13 @@ module ogv_fma_mul_pp #(
     localparam int unsigned NROW      = NDIG + 1
 ) (
     // operands
-    input  logic [MC_W-1:0]         mcand_i,
-    input  logic [NDIG-1:0]         neg_i,
-    input  logic [NDIG-1:0]         one_i,
-    input  logic [NDIG-1:0]         two_i,
-    input  logic                    split_i,
+    input  logic [MC_W-1:0] mcand_i,
+    input  logic [NDIG-1:0] neg_i,
+    input  logic [NDIG-1:0] one_i,
+    input  logic [NDIG-1:0] two_i,
+    input  logic            split_i,
     // partial-product rows; row NDIG holds the negation bits
-    output logic [NROW-1:0][PW-1:0] rows_o
+    output logic [  PW-1:0] rows_o [NROW]
 );
 
   localparam int unsigned HALF = 32;  // multiplicand half boundary
@@ -39,52 +39,50 @@ module ogv_fma_mul_pp #(
 
   logic [MC_W-1:0] mcand_lo;
   logic [MC_W-1:0] mcand_hi;
+  logic [MC_W-1:0] mc_lo_rows;  // multiplicand seen by the low-digit rows
+  logic [MC_W-1:0] mc_hi_rows;  // multiplicand seen by the high-digit rows
+  logic [  PW-1:0] lo_mask;  // row bits kept by the low-digit rows
   logic [  PW-1:0] neg_bits;
-  logic [  PW-1:0] neg_row;
 
-  assign mcand_lo = {{(MC_W - HALF) {1'b0}}, mcand_i[HALF-1:0]};
-  assign mcand_hi = {mcand_i[MC_W-1:HALF], {HALF{1'b0}}};
+  // Partial-product suppression: in split mode each row sees one half of the
+  // multiplicand only.
+  assign mcand_lo   = {{(MC_W - HALF) {1'b0}}, mcand_i[HALF-1:0]};
+  assign mcand_hi   = {mcand_i[MC_W-1:HALF], {HALF{1'b0}}};
+  assign mc_lo_rows = split_i ? mcand_lo : mcand_i;
+  assign mc_hi_rows = split_i ? mcand_hi : mcand_i;
+  // Split: the sign extension of the low rows stops at the product boundary.
+  assign lo_mask    = split_i ? ~({PW{1'b1}} << SPLIT_POS) : '1;
 
   for (genvar j = 0; j < NDIG; j++) begin : g_row
     localparam bit HI_ROW = (j >= SPLIT_DIG);
-    logic [ MC_W-1:0] mc_sel;
     logic [MAG_W-1:0] mag;
-    logic [MAG_W-1:0] row_val;
-    logic [   PW-1:0] row_ext;
     logic [   PW-1:0] row_mask;
 
-    // Partial-product suppression: pick the multiplicand half of this row.
-    assign mc_sel  = !split_i ? mcand_i : (HI_ROW ? mcand_hi : mcand_lo);
-    assign mag     = two_i[j] ? {mc_sel, 1'b0} : (one_i[j] ? {1'b0, mc_sel} : '0);
-    assign row_val = neg_i[j] ? ~mag : mag;
-    assign row_ext = {{(PW - MAG_W) {neg_i[j]}}, row_val} << (2 * j);
-
     if (HI_ROW) begin : g_hi
+      assign mag      = two_i[j] ? {mc_hi_rows, 1'b0} : (one_i[j] ? {1'b0, mc_hi_rows} : '0);
       // Split: bits below 2j + 32 belong to the low product; drop them.
       assign row_mask = split_i ? ({PW{1'b1}} << (2 * j + HALF)) : '1;
     end else begin : g_lo
-      // Split: the sign extension stops at the product boundary.
-      assign row_mask = split_i ? ~({PW{1'b1}} << SPLIT_POS) : '1;
+      assign mag      = two_i[j] ? {mc_lo_rows, 1'b0} : (one_i[j] ? {1'b0, mc_lo_rows} : '0);
+      assign row_mask = lo_mask;
     end
-    assign rows_o[j] = row_ext & row_mask;
-
-    if (HI_ROW) begin : g_neg_hi
-      assign neg_bits[2*j] = neg_i[j] & !split_i;
-    end else begin : g_neg_lo
-      assign neg_bits[2*j] = neg_i[j];
-    end
-    assign neg_bits[2*j+1] = 1'b0;
+    assign rows_o[j] = ({{(PW - MAG_W) {neg_i[j]}}, neg_i[j] ? ~mag : mag} << (2 * j)) & row_mask;
   end
-  assign neg_bits[PW-1:2*NDIG] = '0;
 
-  // Negation bits of the high rows in split mode, at bit 2j + 32.
+  // Negation bits (+1 of each negative row) at bit 2j; in split mode those of
+  // the high rows move to bit 2j + 32. The loop only places bits.
   always_comb begin
-    neg_row = neg_bits;
-    for (int j = SPLIT_DIG; j < NDIG; j++) begin
-      if (split_i && neg_i[j]) neg_row[2*j+HALF] = 1'b1;
+    neg_bits = '0;
+    for (int unsigned j = 0; j < NDIG; j++) begin
+      if (j < SPLIT_DIG) begin
+        neg_bits[2*j] = neg_i[j];
+      end else begin
+        neg_bits[2*j]      = neg_i[j] & !split_i;
+        neg_bits[2*j+HALF] = neg_i[j] & split_i;
+      end
     end
   end
 
-  assign rows_o[NDIG] = neg_row;
+  assign rows_o[NDIG] = neg_bits;
 
 endmodule

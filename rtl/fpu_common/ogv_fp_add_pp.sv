@@ -4,6 +4,8 @@
 //            of bit k, which splits the adder into independent segments (the
 //            split-mode product uses it); sum_inc_o is only meaningful with
 //            kill_i = 0. cout_o is the carry out of the top bit (cin = 0).
+//            Level l merges every position i >= 2^l with position i - 2^l;
+//            each level is a word-wide expression on signals of its own.
 // Latency  : combinational, log2(WIDTH) prefix levels.
 // Handshake: none.
 module ogv_fp_add_pp #(
@@ -25,33 +27,40 @@ module ogv_fp_add_pp #(
     $fatal(1, "ogv_fp_add_pp: WIDTH must be at least 2");
   end
 
-  logic [WIDTH-1:0]            half_sum;  // bitwise propagate
-  logic [ LEVELS:0][WIDTH-1:0] grp_g;  // group generate, span 2^l
-  logic [ LEVELS:0][WIDTH-1:0] grp_p;  // group propagate, span 2^l
-  logic [WIDTH-1:0]            carry0;  // carry into each bit, carry-in 0
-  logic [WIDTH-1:0]            carry1;  // carry into each bit, carry-in 1
+  logic [WIDTH-1:0] half_sum;  // bitwise propagate
+  logic [WIDTH-1:0] grp_g_top;  // group generate over all lower bits
+  logic [WIDTH-1:0] grp_p_top;  // group propagate over all lower bits
+  logic [WIDTH-1:0] carry0;  // carry into each bit, carry-in 0
+  logic [WIDTH-1:0] carry1;  // carry into each bit, carry-in 1
 
   assign half_sum = a_i ^ b_i;
-  assign grp_g[0] = a_i & b_i & ~kill_i;
-  assign grp_p[0] = half_sum & ~kill_i;
 
+  // Level l: group signals of span 2^(l+1) from those of span 2^l. Positions
+  // below 2^l have no partner and keep their group (the shifted-in zeros of
+  // the generate and the ones of the propagate leave them unchanged).
   for (genvar l = 0; l < LEVELS; l++) begin : g_lvl
     localparam int unsigned D = 1 << l;
-    for (genvar i = 0; i < WIDTH; i++) begin : g_bit
-      if (i >= D) begin : g_merge
-        assign grp_g[l+1][i] = grp_g[l][i] | (grp_p[l][i] & grp_g[l][i-D]);
-        assign grp_p[l+1][i] = grp_p[l][i] & grp_p[l][i-D];
-      end else begin : g_pass
-        assign grp_g[l+1][i] = grp_g[l][i];
-        assign grp_p[l+1][i] = grp_p[l][i];
-      end
+    logic [WIDTH-1:0] g_in;
+    logic [WIDTH-1:0] p_in;
+    logic [WIDTH-1:0] g_out;
+    logic [WIDTH-1:0] p_out;
+    if (l == 0) begin : g_first
+      assign g_in = a_i & b_i & ~kill_i;
+      assign p_in = half_sum & ~kill_i;
+    end else begin : g_next
+      assign g_in = g_lvl[l-1].g_out;
+      assign p_in = g_lvl[l-1].p_out;
     end
+    assign g_out = g_in | (p_in & (g_in << D));
+    assign p_out = p_in & ((p_in << D) | ~({WIDTH{1'b1}} << D));
   end
 
-  assign carry0    = {grp_g[LEVELS][WIDTH-2:0], 1'b0};
-  assign carry1    = {grp_g[LEVELS][WIDTH-2:0] | grp_p[LEVELS][WIDTH-2:0], 1'b1};
+  assign grp_g_top = g_lvl[LEVELS-1].g_out;
+  assign grp_p_top = g_lvl[LEVELS-1].p_out;
+  assign carry0    = {grp_g_top[WIDTH-2:0], 1'b0};
+  assign carry1    = {grp_g_top[WIDTH-2:0] | grp_p_top[WIDTH-2:0], 1'b1};
   assign sum_o     = half_sum ^ carry0;
   assign sum_inc_o = half_sum ^ carry1;
-  assign cout_o    = grp_g[LEVELS][WIDTH-1];
+  assign cout_o    = grp_g_top[WIDTH-1];
 
 endmodule

@@ -4,7 +4,10 @@
 //            Balanced tree: the word is padded with zeros below the LSB to a
 //            power of two (the leading one, when present, is in data_i); each
 //            node merges its upper and lower halves (upper has a one:
-//            {0, upper count}; else {1, lower count}).
+//            {0, upper count}; else {1, lower count}). The nodes of a level
+//            are stored in bit-reversed order, so that the two halves merged
+//            at a level are the upper and lower halves of the previous
+//            level's vectors and every level is a word-wide expression.
 // Latency  : combinational, log2(WIDTH) mux levels.
 // Handshake: none.
 module ogv_lzc #(
@@ -27,6 +30,7 @@ module ogv_lzc #(
   end
 
   logic [ P-1:0] data_pad;
+  logic [ P-1:0] data_rev;  // data_pad in bit-reversed index order
   logic [TW-1:0] tree_cnt;
 
   if (P > WIDTH) begin : g_pad
@@ -35,34 +39,47 @@ module ogv_lzc #(
     assign data_pad = data_i;
   end
 
-  // Level l has P >> l nodes; node n covers data_pad[(n+1)*2^l-1 : n*2^l].
-  // valid: the node holds a one; cnt: leading zeros within the node (l bits).
+  // Wiring only: position s holds bit bitrev(s) of the padded word.
+  always_comb begin
+    for (int unsigned s = 0; s < P; s++) begin
+      int unsigned r;
+      r = 0;
+      for (int unsigned k = 0; k < LEVELS; k++) begin
+        r = r | (((s >> k) & 1) << (LEVELS - 1 - k));
+      end
+      data_rev[s] = data_pad[r];
+    end
+  end
+
+  // Level l has NN = P >> l nodes; stored node n merges the previous level's
+  // stored nodes n + NN (upper half of the range) and n (lower half).
+  // valid: the node holds a one; cnt[k]: bit k of the node's leading-zero
+  // count, one word per count bit.
   for (genvar l = 0; l <= LEVELS; l++) begin : g_lvl
     localparam int unsigned NN = P >> l;
-    localparam int unsigned CW = (l > 0) ? l : 1;
     logic [NN-1:0] valid;
     if (l == 0) begin : g_leaf
-      assign valid = data_pad;
+      assign valid = data_rev;
     end else begin : g_merge
-      logic [NN-1:0][CW-1:0] cnt;
-      for (genvar n = 0; n < NN; n++) begin : g_node
-        logic up_v;
-        assign up_v        = g_lvl[l-1].valid[2*n+1];
-        assign valid[n]    = up_v || g_lvl[l-1].valid[2*n];
-        // Upper bit of the merged count: the upper half is all zeros.
-        assign cnt[n][l-1] = !up_v;
-        if (l > 1) begin : g_low
-          assign cnt[n][l-2:0] = up_v ? g_lvl[l-1].g_merge.cnt[2*n+1][l-2:0]
-                                      : g_lvl[l-1].g_merge.cnt[2*n][l-2:0];
-        end
+      logic [NN-1:0] up_v;
+      logic [NN-1:0] cnt  [l];
+      assign up_v     = g_lvl[l-1].valid[2*NN-1:NN];
+      assign valid    = up_v | g_lvl[l-1].valid[NN-1:0];
+      // Upper bit of the merged count: the upper half is all zeros.
+      assign cnt[l-1] = ~up_v;
+      for (genvar k = 0; k + 1 < l; k++) begin : g_low
+        assign cnt[k] = (up_v & g_lvl[l-1].g_merge.cnt[k][2*NN-1:NN]) |
+            (~up_v & g_lvl[l-1].g_merge.cnt[k][NN-1:0]);
       end
     end
   end
 
-  if (LEVELS > 0) begin : g_cnt
-    assign tree_cnt = g_lvl[LEVELS].g_merge.cnt[0];
-  end else begin : g_cnt1
-    assign tree_cnt = '0;
+  for (genvar k = 0; k < TW; k++) begin : g_cnt
+    if (LEVELS > 0) begin : g_bit
+      assign tree_cnt[k] = g_lvl[LEVELS].g_merge.cnt[k][0];
+    end else begin : g_bit1
+      assign tree_cnt[k] = 1'b0;
+    end
   end
   assign zero_o = !g_lvl[LEVELS].valid[0];
   assign cnt_o  = zero_o ? CNT_W'(WIDTH) : CNT_W'(tree_cnt);

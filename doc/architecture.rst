@@ -48,8 +48,9 @@ fma        ogv_fma_pipe          operand stage (ECC-corrected VRF data,
 fpu_common ogv_fp_round          single-rounding rounder shared by all pipes
 vrf        ogv_vrf               banked register file, SECDED decode, read ports
 wb         ogv_wb                writeback arbitration, ECC encode, VRF clear
-lsu        ogv_lsu               unit-stride loads and stores, AXI4 manager,
-                                 landing and store buffers
+lsu        ogv_lsu               unit-stride and strided loads and stores,
+                                 memory protection per element, AXI4
+                                 manager, landing and store buffers
 commit     ogv_commit            completion queue, in-order commit, responses,
                                  traps and flush
 regs       ogv_regs              AXI4-Lite register block on pclk, shadowed

@@ -6,6 +6,8 @@
 //            written[s][!p] and rd_idle[s][!p] (WAW and WAR). Clients report
 //            each beat they read (rd_valid) so its reader count drops; writes
 //            are reported by the writeback network on its own event port.
+//            wr_ok[s][p]: the writer of generation p has passed those checks
+//            (they may no longer hold once a younger writer has issued).
 // Latency  : state reflects events of earlier cycles.
 // Handshake: events are valid-only pulses, one per client per cycle.
 interface ogv_sb_if #(
@@ -15,10 +17,25 @@ interface ogv_sb_if #(
 
   logic           [NS-1:0][1:0] written;  // [slot][generation]
   logic           [NS-1:0][1:0] rd_idle;  // [slot][generation]: no pending reader
+  logic           [NS-1:0][1:0] wr_ok;  // [slot][generation]: its writer passed WAW/WAR
   logic                         evt_valid;  // client read (or, on the writeback port, wrote) a beat
   ogv_pkg::slot_t               evt_slot;
   logic                         evt_par;
 
-  modport sb(output written, output rd_idle, input evt_valid, input evt_slot, input evt_par);
-  modport client(input written, input rd_idle, output evt_valid, output evt_slot, output evt_par);
+  modport sb(
+      output written,
+      output rd_idle,
+      output wr_ok,
+      input evt_valid,
+      input evt_slot,
+      input evt_par
+  );
+  modport client(
+      input written,
+      input rd_idle,
+      input wr_ok,
+      output evt_valid,
+      output evt_slot,
+      output evt_par
+  );
 endinterface

@@ -42,6 +42,15 @@ programming model chapter of the specification and not from the RTL.
 - A trapping instruction (FP trap, access fault, ILLEGAL) changes no
   architectural state: its destination and memory are unchanged, as after
   the history-buffer restore the specification describes.
+- Uncorrectable VRF words: a test that injects a double-bit error names the
+  word (``inject_ecc_ue(reg, beat, lane)``); a later instruction that reads
+  that beat as an operand (FMA sources, the accumulator of the
+  multiply-accumulate functions, store data, index vectors) completes MCHECK
+  with cause ECC_UE, flags 0 and element 0 (not known) and traps; a write of
+  the whole word clears it. Machine checks whose timing an instruction-level
+  model cannot know (watchdog, AXI timeout) are set by the test in the cycle
+  the fault report is seen (``OgvScoreboard.machine_check``: the youngest
+  command's expected response becomes MCHECK with that cause).
 
 Arithmetic
 ~~~~~~~~~~
@@ -208,6 +217,53 @@ test_load_buserr         SLVERR and DECERR on load beats, lowest element of the
                          restored
 test_store_buserr        write-response errors after commit: BUS_ERROR after the
                          store's response, later commands unaffected
+test_ldst_strided        strided loads and stores (``OGV_LS_FUNCTS`` 0,1 in the
+                         model): SEW 16/32/64, LMUL 1..8, full, partial and
+                         single-element VL; positive, negative, zero,
+                         element-sized, page-sized and larger strides, a
+                         negative stride wrapping below address 0, unit-stride
+                         reads of stored ranges; back-pressure, read latency;
+                         misaligned base or stride: MISALIGNED at the lowest
+                         misaligned element, younger store FLUSHED, CLRTRAP
+test_mpu_fault           MPU regions over AXI4-Lite: shadow writes read back
+                         and not applied without SHADOW_APPLY; an apply
+                         requested with loads in flight stays pending
+                         (SHADOW_PEND, not IDLE) and applies at idle;
+                         read-write, read-only, write-only, no-permission,
+                         disabled and adjacent regions (8, or 2 in the
+                         safety-monitor configuration); random unit-stride
+                         and strided accesses across region edges: LOAD_PERM /
+                         STORE_PERM at the lowest element, destination
+                         unchanged, younger store FLUSHED; a W-channel
+                         monitor checks that no strobed byte outside a write
+                         region is written; all regions disabled permits
+                         everything again
+test_ecc_fault           SAF_INJECT single bit (corrected, level 1) and double
+                         bit on an FMA operand and on store data (MCHECK
+                         ECC_UE, store never written, level 2):
+                         ``vrf_inj_applied`` seen on the load, SAF_SYND,
+                         SAF_LEVEL, SAF_FIRST (source, lane), SAF_CNT,
+                         STATUS.ECC_CE / ECC_UE, IRQ_STATUS.FAULT,
+                         ``irq_fault_o``; fault latency from the VRF's
+                         registered report (``ecc_ce`` / ``ecc_ue`` valid) to
+                         ``fault_level_o`` and ``irq_fault_o``, plus one cycle
+                         for the checker stage, target <= 8; clearing SAF_SYND
+                         clears level, first error and interrupt
+test_wdog_fault          WDOG_LIMIT 400 through the shadow set; no report under
+                         ordinary traffic; a load with 3,000-cycle read
+                         latency: one watchdog report 400 +- 16 cycles after
+                         its AR, level 3, SAF_SYND/SAF_FIRST/SAF_CNT,
+                         STATUS.WATCHDOG,
+                         interrupt; the stalled load completes MCHECK
+                         WATCHDOG (scoreboard ``machine_check``); disabling
+                         and clearing drops the level
+test_axi_timeout         AXI_TIMEOUT 300 through the shadow set; a load with
+                         1,500-cycle read latency: one report 300 +- 8 cycles
+                         after its AR, MCHECK AXI_TIMEOUT, late data drained;
+                         a store whose B is held: one report 300 +- 8 cycles
+                         after AWVALID, the store completes OK; level 3,
+                         SAF_SYND/SAF_FIRST/SAF_CNT, STATUS.AXI_TIMEOUT,
+                         interrupt; clearing drops the level
 test_illegal             every legality rule (FMT against SEW for loads and
                          stores too), malformed frames (early and late TLAST),
                          commands of absent units, trapped state
@@ -243,6 +299,15 @@ cycles (``PERF name: value (target ...)`` in each test's ``sim.log``).
 
 Every test also ends with the VRF dump, so every register is compared with the
 model through memory.
+
+Fault figures measured with ``python dv/tests/top/run.py --tests
+test_ecc_fault,test_wdog_fault,test_axi_timeout`` (both configurations, seeds
+11 and 12): ``fault_level_o`` follows an ECC_CE or ECC_UE report by 1 cycle and
+``irq_fault_o`` by 3 (2 and 4 cycles from the checker; limit 8); the watchdog
+reports 396 cycles after the stalled load's AR with a limit of 400 (the stall
+count starts before the AR); the AXI timeout reports 301 to 302 cycles after
+the AR or AWVALID with a limit of 300. Each of the five tests above takes 4 to
+17 s of wall time per configuration.
 
 Cover points
 ------------
@@ -299,12 +364,11 @@ after Verilator builds of 355 s and 137 s.
 Not yet covered
 ---------------
 
-- MPU permission faults, indexed accesses, DIV and MISC commands against the
-  RTL: the model predicts them, the RTL does not contain them yet (their
-  commands are checked as ILLEGAL).
-- Strided loads and stores: the load-store unit has them, the top-level tests
-  do not send them yet (the model predicts them with ``OGV_LS_FUNCTS=0,1``).
-- Machine checks (residue, ECC, watchdog, AXI timeout, lane compare), error
-  injection, ``irq_fault_o``, ``fault_level_o`` and the fault latency target.
+- Indexed accesses, DIV and MISC commands against the RTL: the model
+  predicts them, the RTL does not contain them yet (their commands are
+  checked as ILLEGAL).
+- Machine checks from residue checkers and the lane-compare diagnostic (not
+  built); ECC injection on a partial-beat load merge; a watchdog expiry while
+  trapped; simultaneous read and write timeouts.
 - ``irq_done_o`` and the register block beyond REG_ID and REG_VERSION.
 - The cover points above are listed, not measured.

@@ -10,7 +10,9 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, First, RisingEdge
 from pyuvm import uvm_test
 
+from model import consts as C
 from model import encode as E
+from model.model import MpuRegion
 
 from .ogv_env import OgvEnv
 from .ogv_frame_seq import OgvFrameSeq
@@ -172,3 +174,42 @@ class OgvBaseTest(uvm_test):
     def set_write_error(self, beat_addr, resp):
         self.env.mem.set_write_error(beat_addr, resp)
         self.sb.mem.wr_err[beat_addr % self.cfg.mem_size] = resp
+
+    # ------------------------------------------------------------- registers
+    async def reg_write(self, addr, value):
+        resp = await self.env.regs.write32(addr, value)
+        self.check(resp == 0, f"register write 0x{addr:03x}: response {resp}, expected OKAY")
+
+    async def reg_read(self, addr):
+        value, resp = await self.env.regs.read32(addr)
+        self.check(resp == 0, f"register read 0x{addr:03x}: response {resp}, expected OKAY")
+        return value
+
+    async def shadow_apply(self, limit=200):
+        """Request CTRL.SHADOW_APPLY and poll STATUS until SHADOW_PEND clears
+        (the unit applies the shadow set when it is idle). Returns the number of
+        STATUS reads with SHADOW_PEND still set; fails after limit reads."""
+        await self.reg_write(C.REG_CTRL, C.CTRL_SHADOW_APPLY)
+        for n in range(limit):
+            if not await self.reg_read(C.REG_STATUS) & C.STAT_SHADOW_PEND:
+                return n
+        self.fail(f"STATUS.SHADOW_PEND still set after {limit} reads")
+        return limit
+
+    async def mpu_write(self, regions):
+        """Write the shadow MPU regions: regions[i] = (base, limit, attr); the
+        remaining regions of the configuration are disabled."""
+        nmpu = (await self.reg_read(C.REG_CFG0)) >> 24
+        for i in range(nmpu):
+            base, limit, attr = regions[i] if i < len(regions) else (0, 0, 0)
+            off = C.REG_MPU_BASE0 + C.MPU_STRIDE * i
+            await self.reg_write(off, base)
+            await self.reg_write(off + C.MPU_LIMIT_OFF, limit)
+            await self.reg_write(off + C.MPU_ATTR_OFF, attr)
+        return nmpu
+
+    @staticmethod
+    def mpu_model_regions(regions):
+        """The model's view of the enabled regions among (base, limit, attr)."""
+        return [MpuRegion(b, lim, bool(a & C.MPU_RD), bool(a & C.MPU_WR))
+                for b, lim, a in regions if a & C.MPU_EN]

@@ -9,6 +9,7 @@ from collections import deque
 from pyuvm import uvm_component, uvm_subscriber
 
 from model import consts as C
+from model.encode import Rsp
 from model.memory import MemImage
 from model.model import OgvModel
 
@@ -80,6 +81,27 @@ class OgvScoreboard(uvm_component):
             self.matched += 1
 
     # --------------------------------------------------------------- control
+    def machine_check(self, seq, cause):
+        """A machine check whose timing the instruction-level model cannot know
+        (watchdog, AXI timeout) hits the youngest command sent, sequence number
+        seq: its expected response becomes MCHECK with that cause (flags and
+        element 0) and the model traps. The command's destination is then
+        unspecified: the test rewrites it before comparing."""
+        if (self.model.seq - 1) & 0xFFFF != seq:
+            raise ValueError(f"machine_check: seq {seq} is not the youngest command")
+        old = None
+        if self.expected and self.expected[-1][0].seq == seq:
+            old, note = self.expected.pop()
+        else:
+            note = f"seq {seq}"
+        htag = old.htag if old is not None else None
+        if htag is None:
+            raise ValueError("machine_check needs the command's expected response")
+        exp = Rsp(status=C.ST_MCHECK, cause=cause, htag=htag, seq=seq)
+        self.expected.append((exp, f"machine check {note}"))
+        self.pending_seq.add(seq)
+        self.model.trapped = True
+
     def outstanding(self):
         return len(self.expected) + len(self.expected_async)
 
@@ -123,6 +145,15 @@ class OgvScoreboard(uvm_component):
             self.logger.error("mismatching bytes per storing command: " + ", ".join(
                 f"{'initial' if q is None else f'seq {q}'}: {n}"
                 for q, n in sorted(by_seq.items(), key=lambda kv: -1 if kv[0] is None else kv[0])))
+        vb = self.cfg.geom.vreg_bytes
+        by_reg = {}
+        for a in diffs:
+            off = a - self.cfg.dump_base
+            if 0 <= off < 32 * vb:
+                by_reg[off // vb] = by_reg.get(off // vb, 0) + 1
+        if by_reg:
+            self.logger.error("VRF dump: mismatching bytes per register: " + ", ".join(
+                f"v{r}: {n}" for r, n in sorted(by_reg.items())))
         return len(diffs)
 
     def check_phase(self):

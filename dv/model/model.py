@@ -119,6 +119,7 @@ class OgvModel:
         self.trapped = False
         self.seq = 0
         self.irq_events = 0
+        self.ue_words = set()  # (reg, beat, lane) words holding an uncorrectable error
 
     def vlmax(self, sew=None, lmul=None):
         return (lmul or self.lmul) * self.g.vlen // (sew or self.sew)
@@ -136,6 +137,43 @@ class OgvModel:
         nb = width // 8
         off = reg * self.g.vreg_bytes + i * nb
         vrf[off:off + nb] = (val & ((1 << width) - 1)).to_bytes(nb, "little")
+
+    # ------------------------------------------------------------------ VRF ECC
+    def inject_ecc_ue(self, reg, beat, lane):
+        """The stored lane word `lane` of beat `beat` of register `reg` holds an
+        uncorrectable error: every later instruction that reads that beat as an
+        operand completes as MCHECK with cause ECC_UE (element 0: not known), until
+        the word is written again. A corrected (single-bit) error changes nothing
+        architectural and needs no call."""
+        self.ue_words.add((reg, beat, lane))
+
+    def _group_beats(self, reg, nelem, width):
+        """(register, beat) pairs holding elements [0, nelem) of width bits of
+        the group starting at reg."""
+        bb, rb = self.g.beat_bytes, self.g.vreg_bytes
+        nbytes = nelem * width // 8
+        return {(reg + off // rb, (off % rb) // bb) for off in range(0, nbytes, bb)} | (
+            {(reg + (nbytes - 1) // rb, ((nbytes - 1) % rb) // bb)} if nbytes else set())
+
+    def _reads_ue(self, groups):
+        """True when an operand beat of groups [(reg, nelem, width)] holds an
+        uncorrectable word."""
+        if not self.ue_words:
+            return False
+        beats = set()
+        for reg, nelem, width in groups:
+            beats |= self._group_beats(reg, nelem, width)
+        return any((r, b) in beats for r, b, _ in self.ue_words)
+
+    def _written(self, reg, nelem, width):
+        """Forget uncorrectable words wholly rewritten by elements [0, nelem)."""
+        if not self.ue_words:
+            return
+        bb, rb = self.g.beat_bytes, self.g.vreg_bytes
+        end = reg * rb + nelem * width // 8
+        self.ue_words = {(r, b, ln) for r, b, ln in self.ue_words
+                         if not (reg * rb <= r * rb + b * bb + 8 * ln
+                                 and r * rb + b * bb + 8 * ln + 8 <= end)}
 
     # ------------------------------------------------------------------ entry
     def execute(self, frame):
@@ -292,6 +330,13 @@ class OgvModel:
                     raise Illegal("widening destination overlaps a source")
         sw = 16 if widen else sew
         efmt = fmt
+        rd_vd = wr_vd and unit == "FMA" and funct >= C.MACC
+        groups = [(vs1, vl, sw)] if rd_vs1 else []
+        groups += [(vs2, vl, sw)] if rd_vs2 else []
+        groups += [(vd, vl, dw)] if rd_vd else []
+        if self._reads_ue(groups):
+            out.kind = f"{unit}.{funct} ECC_UE"
+            return C.ST_MCHECK, 0, C.C_ECC_UE, 0, 0
         sval = scalar & ((1 << sw) - 1)
         new_vrf = bytearray(self.vrf)
         flags_or = 0
@@ -328,6 +373,8 @@ class OgvModel:
         if trap_elem is not None:
             return C.ST_TRAP, flags_or, C.C_FP, trap_elem, 0
         self.vrf = new_vrf
+        if wr_vd:
+            self._written(vd, vl, dw)
         self.accrued |= flags_or
         return C.ST_OK, flags_or, 0, 0, result
 
@@ -399,6 +446,11 @@ class OgvModel:
             addrs.append(a & 0xFFFFFFFF)
         store = unit == "STORE"
         out.kind = f"{unit}.{['UNIT', 'STRIDED', 'INDEXED'][funct]}"
+        groups = [(vd, vl, sew)] if store else []
+        groups += [(vs2, vl, sew)] if funct == C.LS_INDEXED else []
+        if self._reads_ue(groups):
+            out.kind += " ECC_UE"
+            return C.ST_MCHECK, 0, C.C_ECC_UE, 0, 0
         for i, a in enumerate(addrs):
             cause = None
             if funct != C.LS_UNIT and a % nb:
@@ -431,4 +483,5 @@ class OgvModel:
             for i, a in enumerate(addrs):
                 v = int.from_bytes(self.mem.read(a, nb), "little")
                 self.set_elem(self.vrf, vd, i, sew, v)
+            self._written(vd, vl, sew)
         return C.ST_OK, 0, 0, 0, 0

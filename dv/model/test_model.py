@@ -120,3 +120,23 @@ def test_int_conversion_matches_softfloat():
             fl = int(sf.get_exception_flags()) & 0x1F
             assert X.to_int(C.FP32, X.decode(C.FP32, x), signed, width, rm) == (ref, fl), (
                 hex(x), rm, signed, width)
+
+
+def test_ecc_ue_operand_and_rewrite():
+    """An uncorrectable VRF word makes a reader of its beat MCHECK (ECC_UE) and
+    trap; readers of other beats run; a full rewrite of the word clears it."""
+    m = _model()
+    m.execute(E.setvl(16, 32, 1))  # one register: two beats of 32 bytes
+    m.inject_ecc_ue(6, 1, 2)       # v6, beat 1 (elements 8..15), lane 2
+    r = m.execute(E.store(6, 0x100, sew=32)).rsp
+    assert (r.status, r.cause, r.elem) == (C.ST_MCHECK, C.C_ECC_UE, 0)
+    assert m.execute(E.fma(C.ADD, 1, 2, 3)).rsp.status == C.ST_FLUSHED
+    assert m.execute(E.clrtrap()).rsp.status == C.ST_OK
+    m.execute(E.setvl(8, 32, 1))   # only beat 0 is read: no machine check
+    assert m.execute(E.fma(C.ADD, 1, 6, 6)).rsp.status == C.ST_OK
+    m.execute(E.setvl(16, 32, 1))
+    r = m.execute(E.fma(C.MACC, 6, 2, 3)).rsp  # VD is an operand of MACC
+    assert (r.status, r.cause) == (C.ST_MCHECK, C.C_ECC_UE)
+    assert m.execute(E.clrtrap()).rsp.status == C.ST_OK
+    assert m.execute(E.load(6, 0x200, sew=32)).rsp.status == C.ST_OK
+    assert m.execute(E.store(6, 0x300, sew=32)).rsp.status == C.ST_OK

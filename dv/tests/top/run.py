@@ -62,7 +62,7 @@ def read_filelist(path, seen=None):
 
 
 # OGV_DV_BUILD moves the build folders (several people can build at once)
-BUILD_ROOT = Path(os.environ.get("OGV_DV_BUILD", str(ROOT / "build" / "dv")))
+BUILD_ROOT = Path(os.environ.get("OGV_DV_BUILD", str(ROOT / "build" / "dv"))).resolve()
 
 
 def build(config, standin=None, filelist=None, reuse=False):

@@ -161,7 +161,13 @@ VRF write
    Realigned beats pass through a 4-entry queue to the write stage. Beat
    ``j`` goes to slot ``vd x BPR + j``; with ``p = par_vd[j]`` it waits until
    ``written[s][p]`` and ``rd_idle[s][p]`` (the old generation is written and
-   has no pending reader), then writes with ``par = !p``. Lanes with no byte
+   has no pending reader) or ``wr_ok[s][!p]`` (the scoreboard reports the
+   load's own generation as checked), then writes with ``par = !p``. The
+   scoreboard marks a load writer checked as soon as the old generation is
+   written and idle, without waiting for the load's data, so that a younger
+   writer of the beat can issue while the load's bursts are in flight; that
+   issue reuses the old generation's flags, and from then on ``wr_ok`` is the
+   load's permission (see the issue chapter, Hazard rules). Lanes with no byte
    below ``len`` are not enabled. The lane word that holds the access's last
    byte, when only partly below ``len`` (the tail), is merged with its old
    value first: the stage reads the slot through ``ld_rd`` (after the
@@ -305,8 +311,25 @@ unaligned LMUL-8 FP32 load touches 17 bus beats in 3 bursts, so 16 bursts
 hold about 91 beats against a 100-cycle latency; that bounds the unaligned
 stream below the figure (known issue). The safety-monitor configuration has
 no target. The measurement covers the LSU alone with the register file
-always granting and the scoreboard always ready; the end-to-end figure with
-the FMA pipes is measured at the top level.
+always granting and the scoreboard always ready.
+
+The end-to-end figure is the top-level ``test_perf_axpy`` (per LMUL-8 strip:
+load x, load y, vector-scalar MACC into y, store y; the strips alternate
+between the register groups v0/v8 and v16/v24), measured with
+``OGV_DV_BUILD=$PWD/build/axpy python dv/tests/top/run.py --config 0 --tests
+test_perf_axpy``: 0.491 (1,024 R beats in 2,087 cycles). The checked mark
+of a load writer (VRF write above) is what lets the MACC of a strip issue
+before its load of y has landed: the MACC reuses the generation parity of
+the beat before that load, and without the mark it would wait at issue for
+the load's last beat, with every later command behind it.
+
+What bounds it is the scoreboard's two generations per beat, not the LSU: the load of y two strips later writes the group the MACC writes, and
+its issue reuses the parity of the earlier load's generation, so it waits
+until that load's data are written and the MACC has launched; in-order issue
+holds every later command behind it. At most about two strips of loads are
+then requested ahead of the data, where a 100-cycle latency needs about
+three. The load-store unit's landing buffer, credits and slots are not the
+limit (they hold four strips).
 
 Bound checkers
 --------------
@@ -370,6 +393,9 @@ test_flush_and_reset        flush drains reads and drops an uncommitted store
 test_random_flush           random traffic with flushes: exactly the
                             committed stores reach memory
 test_scoreboard             generation checks of load writes and store reads
+test_scoreboard_passed      a load writes on the scoreboard's checked report
+                            while the old generation reads as busy, and waits
+                            without it
 test_store_ecc_ue           uncorrectable store data: MCHECK, nothing on AW
 test_merge_ue               uncorrectable old value in the tail merge
 test_wr_outstanding         write bursts reach ``nwr_out``; RREADY and BREADY
@@ -379,9 +405,9 @@ test_throughput             FP32 axpy stream, aligned arrays (target checked
 test_throughput_unaligned   the same, unaligned arrays
 =========================== ==================================================
 
-Result (``python dv/tests/lsu/run.py``, seed 1): 22 of 23 tests pass in the
+Result (``python dv/tests/lsu/run.py``, seed 1): 23 of 24 tests pass in the
 edge-inference configuration (``test_throughput_unaligned`` misses the
-figure) and 23 of 23 in the safety-monitor configuration.
+figure) and 24 of 24 in the safety-monitor configuration.
 
 Not covered by the unit test: simultaneous read and write timeouts, and
 register-hazard chaining against a real scoreboard (the harness reports
@@ -396,6 +422,9 @@ Known weaknesses
   below the specification's 0.85 (0.791 measured): 17 bus beats per LMUL-8
   load need 3 bursts, and 16 bursts in flight do not cover the 100-cycle
   latency.
+- The FP32 axpy through the whole unit (``test_perf_axpy``) reaches 0.491,
+  below the specification's 0.85: the scoreboard's two generations per beat
+  hold the loads of later strips at issue (see Throughput).
 - A bus beat that holds a byte the MPU does not permit is never read, so a
   read error in that beat on a lower, permitted element is not seen; the
   permission fault is reported (the programming model would report the read

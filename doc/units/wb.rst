@@ -101,6 +101,12 @@ Tested together with the register file by ``dv/tests/vrf/run.py`` (see the
 register file chapter): every grant, bank write, write event and the clear
 are checked against the rules above in both configurations.
 
+At the top level every test writes through it. In the FP32 axpy
+(``test_perf_axpy``, 0.491 of R beats busy; command and analysis in the
+load-store unit chapter, Throughput) the load writes wait only in the cycles
+in which an FMA pipe writes the same bank; the figure is bounded by issue
+(scoreboard generations), not by this arbitration.
+
 Limitations
 -----------
 

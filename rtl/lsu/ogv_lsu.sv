@@ -167,6 +167,7 @@ module ogv_lsu #(
       .slot_done_slot_o(slot_done_slot),
       .sb_written_i    (sb_ld.written),
       .sb_rd_idle_i    (sb_ld.rd_idle),
+      .sb_wr_ok_i      (sb_ld.wr_ok),
       .rd_req_o        (ld_rd.req),
       .rd_slot_o       (ld_rd.slot),
       .rd_gnt_i        (ld_rd.gnt),
@@ -332,7 +333,7 @@ module ogv_lsu #(
 
   // Unused inputs of the shared interfaces.
   logic unused_ok;
-  assign unused_ok = ^{sb_st.rd_idle, st_rd.ce, ld_rd.ce,
+  assign unused_ok = ^{sb_st.rd_idle, sb_st.wr_ok, st_rd.ce, ld_rd.ce,
                        ctl.trapped, ctl.vcfg_valid, ctl.vcfg, ctl.cq_busy, regs.cfg.wdog_limit};
 
 endmodule

@@ -4,11 +4,11 @@
 //            and realigns two consecutive bus beats into each register beat
 //            (rotate by base % bus bytes), read-error tracking (lowest
 //            faulting element, merged with the scan's access fault at the
-//            load's last requested step), a 4-entry queue of realigned beats, and the
-//            VRF write stage: scoreboard check (old generation written, no
-//            pending reader), old-value merge read for a partly active lane
-//            word (an uncorrectable error in it makes the load MCHECK), write,
-//            completion report.
+//            load's last requested step), a 4-entry queue of realigned beats,
+//            and the VRF write stage: scoreboard check (old generation written
+//            with no pending reader, or the load's checks passed), old-value
+//            merge read for a partly active lane word (an uncorrectable error
+//            in it makes the load MCHECK), write, completion report.
 // Latency  : a landed beat reaches the VRF write request 3 cycles after its R
 //            beat at the earliest; one register beat per cycle.
 // Handshake: ld_rd and ld_wr req held with a stable payload until gnt (a
@@ -49,6 +49,7 @@ module ogv_lsu_ld_data #(
     // scoreboard view
     input  logic                   [ NS-1:0][                    1:0] sb_written_i,
     input  logic                   [ NS-1:0][                    1:0] sb_rd_idle_i,
+    input  logic                   [ NS-1:0][                    1:0] sb_wr_ok_i,
     // old-value read port (shared VRF port)
     output logic                                                      rd_req_o,
     output ogv_pkg::slot_t                                            rd_slot_o,
@@ -370,11 +371,17 @@ module ogv_lsu_ld_data #(
   logic                       merge_ue_q;  // the merged old value was uncorrectable
   logic                       fin;  // head beat done (written or dropped)
 
-  assign wd     = slot_desc_i[tok.slot];
+  assign wd = slot_desc_i[tok.slot];
   assign w_slot = ogv_pkg::slot_t'(wd.vd) * ogv_pkg::slot_t'(BPR) + ogv_pkg::slot_t'(tok.j);
-  assign w_par  = wd.par[tok.j[GBEAT_W-1:0]];
-  assign sb_ok  = sb_written_i[w_slot][w_par] && sb_rd_idle_i[w_slot][w_par];
-  assign w_jb   = LEN_W'(tok.j) << OFF_W;
+  assign w_par = wd.par[tok.j[GBEAT_W-1:0]];
+  assign w_jb = LEN_W'(tok.j) << OFF_W;
+
+  // WAW and WAR: the old generation is written and has no pending reader,
+  // or the scoreboard reports that this load has passed those checks (a
+  // younger writer of the slot may have issued since, reusing the old
+  // generation's flags).
+  assign sb_ok = (sb_written_i[w_slot][w_par] && sb_rd_idle_i[w_slot][w_par]) ||
+      sb_wr_ok_i[w_slot][!w_par];
 
   always_comb begin
     for (int l = 0; l < NL; l++) begin

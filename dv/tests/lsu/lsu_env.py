@@ -189,6 +189,7 @@ class LsuEnv:
         d.ue_slot.value = 0
         d.sb_hold_slot.value = 0
         d.sb_hold_gen.value = 0
+        d.sb_hold_passed.value = 0
         d.ue_lanes.value = 1
         d.mpu_we.value = 0
         d.mpu_idx.value = 0

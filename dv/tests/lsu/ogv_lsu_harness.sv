@@ -7,7 +7,9 @@
 //            write ports grant when the testbench enables them and that marks
 //            chosen words uncorrectable, and the project's AXI4 protocol
 //            checker on m_axi. The scoreboard view reports every slot written
-//            and free of readers, except one generation the testbench holds.
+//            and free of readers, except one generation the testbench holds,
+//            and no writer as checked, except optionally the next generation
+//            of the held one.
 // Latency  : VRF reads return data the cycle after the grant.
 // Handshake: as ogv_lsu.
 module ogv_lsu_harness #(
@@ -86,6 +88,8 @@ module ogv_lsu_harness #(
     input  logic                           sb_hold,
     input  logic [    ogv_pkg::SLOT_W-1:0] sb_hold_slot,
     input  logic                           sb_hold_gen,
+    // ... and the writer of the next generation has passed its checks
+    input  logic                           sb_hold_passed,
     // uncorrectable read data: lanes ue_lanes of slot ue_slot while ue_en
     input  logic                           ue_en,
     input  logic [    ogv_pkg::SLOT_W-1:0] ue_slot,
@@ -95,7 +99,7 @@ module ogv_lsu_harness #(
     input  logic [                    3:0] mpu_idx,
     input  logic [                   31:0] mpu_base,
     input  logic [                   31:0] mpu_limit,
-    input  logic [                    2:0] mpu_attr,       // {wr, rd, en}
+    input  logic [                    2:0] mpu_attr,        // {wr, rd, en}
     output logic                           ld_wr_fire,
     output logic [    ogv_pkg::SLOT_W-1:0] ld_wr_slot,
     output logic                           ld_wr_par,
@@ -252,13 +256,16 @@ module ogv_lsu_harness #(
   always_comb begin
     sb_ld.written = '1;
     sb_ld.rd_idle = '1;
+    sb_ld.wr_ok   = '0;
     if (sb_hold) begin
       sb_ld.written[sb_hold_slot[$clog2(NSL)-1:0]][sb_hold_gen] = 1'b0;
       sb_ld.rd_idle[sb_hold_slot[$clog2(NSL)-1:0]][sb_hold_gen] = 1'b0;
+      sb_ld.wr_ok[sb_hold_slot[$clog2(NSL)-1:0]][!sb_hold_gen]  = sb_hold_passed;
     end
   end
   assign sb_st.written = sb_ld.written;
   assign sb_st.rd_idle = sb_ld.rd_idle;
+  assign sb_st.wr_ok   = sb_ld.wr_ok;
   assign st_evt_valid  = sb_st.evt_valid;
   assign ld_wr_fire    = ld_wr.req && ld_wr.gnt;
   assign ld_wr_slot    = ld_wr.slot;

@@ -27,11 +27,16 @@ FMT_FP64       one element, [63:0]                      FP64 in [63:0]
 FMT_FP32       two, [31:0] (low) and [63:32] (high)     same positions
 FMT_FP16/BF16  two, [15:0] and [47:32]                  same positions, bits
                                                         [31:16], [63:48] zero
-+ ``widen``    FP16/BF16 sources a, b, c at [15:0] and  FP32 in [31:0] and
-               [47:32] (exact conversion, one rounding) [63:32]
++ ``widen``    FP16/BF16 a, b at [15:0] and [47:32]     FP32 in [31:0] and
+               (exact conversion, one rounding); FP32 c [63:32]
+               at [31:0] and [63:32]
 ============== ======================================== =====================
 
-``widen`` with FP64 or FP32 sources is ignored. The rounding mode is one of
+``widen`` with FP64 or FP32 sources is ignored. In widening mode the addend
+``c`` is an FP32 value in the positions of the FP32 result (the formatters
+unpack it in the result format): the accumulate forms pass the old FP32
+destination word unchanged, and the pipe converts a 16-bit addend of the add
+forms to FP32 before the lane (see the FMA pipe, Widening spread). The rounding mode is one of
 RNE, RTZ, RDN, RUP, RMM (never RM_DYN). ``flags_o[0]`` holds the flags of the
 FP64 or low element, ``flags_o[1]`` those of the high element (zero for
 FP64); bit positions are ``FLAG_*`` of ``ogv_pkg``. DZ is never raised.
@@ -301,6 +306,12 @@ S4     304 (R4)      931.7      162-bit adder or anticipator, count
 S5     153 (R5)      937.6      normalizer shift and the PREC 24 rounder
 S6     72 (R6)       1,045.3    PREC 53 rounder and the result multiplexer
 =====  ============  =========  ================================================
+
+With the FP32 widening addend (the addend unpacker takes the result format)
+the same command gives 42,679 cells and a worst setup slack of +351.3 ps at
+the slow corner (hold +47.9 ps), at the S1 register of the wide path's
+normalizer limit (``op_i.fmt`` through the addend format select, the addend
+unpacker and the limit); the per-stage table above predates that change.
 
 In the pipe the lane's inputs come from the operand-stage registers, so the
 500 ps input delay of the S1 figure is an assumption of the stand-alone run.

@@ -148,11 +148,18 @@ Widening spread
 Destination beat ``j`` (FP32 elements) takes source half ``j % 2`` of source
 beat ``j / 2``: destination lane ``l``, half ``h`` receives source element
 ``(j % 2) x 2 x NLANES + 2l + h`` in bits [15:0] of that half, for ``a`` and
-``b``. For the add forms the addend is the 16-bit ``a`` element in the same
-position, as the lane converts every widening operand from 16 bits. The
-accumulate forms need an FP32 addend (the old FP32 destination), which the
-lane does not accept in widening mode: widening MACC, NMACC, MSAC and NMSAC
-give wrong results (known issue, lane interface).
+``b``. The lane takes a widening addend ``c`` as an FP32 value in the
+positions of the FP32 result ([31:0] and [63:32] of the lane word). The
+accumulate forms (MACC, NMACC, MSAC, NMSAC) pass the old FP32 destination
+word as ``c``. For the add forms (ADD, SUB, RSUB) the addend is the 16-bit
+``a`` element of the same destination element (or the scalar), converted
+exactly to FP32 in the operand stage by ``ogv_fma_widen_cvt``, one per lane
+half, beside the function mapping: FP16 is rebiased, a subnormal is
+normalized with the common leading-zero counter, and infinity and NaN keep
+their fraction bits in the top of the FP32 fraction, so a signaling NaN stays
+signaling (quiet bit clear, payload non-zero) and the lane raises NV; BF16
+is the upper half of the FP32 word. The converted value is exact, so the
+result is still rounded once.
 
 Tail merge
 ----------
@@ -239,6 +246,6 @@ test                   CONFIG 0                       CONFIG 1
                        reset, 108 beats
 ====================== ============================== =========================
 
-Known limits: widening accumulate forms give wrong results (lane interface,
-see Widening spread), so the tests issue no widening MACC, NMACC, MSAC or
-NMSAC.
+Known limits: the widening streams of these tests use ADD, SUB, RSUB and MUL
+only; the widening accumulate forms (FP32 addend from the old destination)
+are run at the top level (``test_fma_widen``).

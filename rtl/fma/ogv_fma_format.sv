@@ -1,7 +1,8 @@
 // ogv_fma_format: FMA formatter of one element path (stage S1).
 // Function : unpacks and classifies a (multiplicand), b (multiplier) and c
-//            (addend) in the source format, normalizes subnormal significands,
-//            forms the product and addend signs and the effective operation,
+//            (addend) in the source format (the addend in FP32 when widening),
+//            normalizes subnormal significands, forms the product and addend
+//            signs and the effective operation,
 //            the exponent of the top bit of the adder field, the addend
 //            alignment shift with the shift-limiting circuit (a shift at or
 //            past the field width only leaves a sticky bit), the normalizer's
@@ -69,6 +70,10 @@ module ogv_fma_format #(
   fp_class_t            cls_b;
   fp_class_t            cls_c;
   logic      [PREC-1:0] sig_c;
+  fp_fmt_e              fmt_c;
+
+  // Addend format: a widening operation's addend is FP32 (the result format).
+  assign fmt_c = res_fmt_o;
 
   ogv_fp_unpack #(
       .PREC(PREC)
@@ -96,7 +101,7 @@ module ogv_fma_format #(
       .PREC(PREC)
   ) u_unpack_c (
       .raw_i (c_i),
-      .fmt_i (fmt_i),
+      .fmt_i (fmt_c),
       .sign_o(sign_c),
       .exp_o (exp_c),
       .sig_o (sig_c),

@@ -1,8 +1,9 @@
 // ogv_fma_pipe: FMA pipe shell: operand stage, NLANES lanes, writeback.
 // Function : C0 drives the three VRF reads of a step; C1 (operand stage)
 //            takes VRF data or a forwarding bus, the scalar, the 16-bit pass,
-//            the widening spread, maps the function onto the lane
-//            (a*b+c with signs) and registers the lane inputs; C2..C7 lanes;
+//            the widening spread (a 16-bit addend converted to FP32), maps
+//            the function onto the lane (a*b+c with signs) and registers the
+//            lane inputs; C2..C7 lanes;
 //            C7 early result on fwd_early (32/16-bit); C8 the tail-merged beat
 //            on wr and fwd_final. A 16-bit first pass keeps operands and result
 //            in a hold indexed by the launch phase for its second pass, and
@@ -290,6 +291,33 @@ module ogv_fma_pipe #(
     endcase
   end
 
+  // Widening add forms: the addend is the 16-bit source element of vs1 (or
+  // the scalar), converted exactly to FP32 at the position of the FP32 result
+  // (lane half h); the accumulate forms take the old FP32 destination word.
+  // The conversion runs in parallel with the function mapping below.
+  logic [NL-1:0][1:0][15:0] wsrc_c1;  // widening: vs1 source element per half
+  logic [NL-1:0][1:0][31:0] wadd_c1;  // widening: that element in FP32
+
+  always_comb begin
+    for (int l = 0; l < NL; l++) begin
+      for (int h = 0; h < 2; h++) begin
+        int e;
+        e             = int'(c1.half) * 2 * NL + 2 * l + h;
+        wsrc_c1[l][h] = c1.vscalar ? c1.scalar[15:0] : opnd[RD_VS1][16*e+:16];
+      end
+    end
+  end
+
+  for (genvar l = 0; l < NL; l++) begin : g_wcvt
+    for (genvar h = 0; h < 2; h++) begin : g_half
+      ogv_fma_widen_cvt u_cvt (
+          .fmt_i (c1.fmt),
+          .elem_i(wsrc_c1[l][h]),
+          .res_o (wadd_c1[l][h])
+      );
+    end
+  end
+
   always_comb begin
     logic [63:0] w1;
     logic [63:0] w2;
@@ -324,7 +352,7 @@ module ogv_fma_pipe #(
           e2           = opnd[RD_VS2][16*e+:16];
           x1[32*h+:32] = {16'h0, e1};
           x2[32*h+:32] = {16'h0, e2};
-          xc[32*h+:32] = {16'h0, e1};
+          xc[32*h+:32] = wadd_c1[l][h];
         end
       end else if (is_two_pass(c1.fmt, c1.widen)) begin
         x1 = pass16(w1, c1_q.pass_b);

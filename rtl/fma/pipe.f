@@ -2,4 +2,5 @@
 // Needs rtl/issue/issue.f (ogv_issue_pkg) ahead of it and rtl/fma/lane.f
 // (ogv_fma_lane) in the same compilation.
 rtl/fma/ogv_fma_beat_if.sv
+rtl/fma/ogv_fma_widen_cvt.sv
 rtl/fma/ogv_fma_pipe.sv

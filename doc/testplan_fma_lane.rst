@@ -31,6 +31,12 @@ Formats are counted as FP64, FP32, FP16, BF16, W_FP16 and W_BF16 (widening
 FP16 and BF16 sources to FP32 results). A "vector" is one element triple
 (a, b, c): one per FP64 lane word, two per word for the other formats.
 
+In the widening forms a and b are 16-bit elements at bits [15:0] and
+[47:32], and the addend c is an FP32 element per 32-bit half, ``c[31:0]``
+for the low element and ``c[63:32]`` for the high one, at the positions of
+the FP32 result. The result is one fused FP32 operation: a and b converted
+exactly to FP32, one rounding, the flags of that one operation.
+
 How expected values are made
 ----------------------------
 
@@ -39,11 +45,18 @@ How expected values are made
   when the addend is absent), with the rounding mode set and the exception
   flags cleared and read around every call. Negation is applied to the
   operands' sign bits first (it is exact).
-- Widening FP16: ``f16_to_f32`` of each operand (exact), then
-  ``f32_mul_add``; the flags are the union (a signaling NaN operand raises
-  invalid in the conversion). Widening BF16: the FP32 value of a BF16 operand
-  is its bits shifted left by 16 (exact, a signaling NaN stays signaling),
-  then ``f32_mul_add``.
+- Widening FP16: ``f16_to_f32`` of a and b (exact), then ``f32_mul_add``
+  with the FP32 addend c; the flags are the union. ``f16_to_f32`` raises
+  invalid for a signaling NaN and returns a quiet NaN, so a signaling NaN
+  among a and b raises invalid once, as the one fused operation does.
+  Widening BF16: the FP32 value of a BF16 operand is its bits shifted left by
+  16 (exact, a signaling NaN stays signaling and ``f32_mul_add`` raises
+  invalid for it), then ``f32_mul_add`` with c.
+- Widening, round to nearest even, finite operands and a nonzero sum: the
+  exact value of a * b + c is also formed from the sources as converted by
+  ml-dtypes (``bfloat16``, for W_BF16) or numpy (``float16``, for W_FP16)
+  and rounded once to ``float32`` (round-to-odd to float64, then the numpy
+  cast); SoftFloat's result must agree on every call or the test fails.
 - BF16: an exact-arithmetic model (``exact_fma.py``) forms the product and
   sum as Python ``fractions.Fraction`` values and rounds once, in all five
   rounding modes, with the lane's rules: tininess after rounding, underflow
@@ -54,7 +67,7 @@ How expected values are made
   last bit), then cast to ``bfloat16``, which is one correct rounding; the
   exact model must agree on every call or the test fails.
 - The same exact model is compared with SoftFloat for FP64, FP32, FP16 and
-  widening FP16 in the runner's cross-check, so a fault in either reference
+  both widening forms (FP32 addend) in the runner's cross-check, so a fault in either reference
   stops the run before simulation. The cross-check was shown to catch a
   changed tininess rule.
 - The multiply-only operation (``no_add``) ignores the addend: the tables
@@ -85,7 +98,7 @@ Tests
    gives format, rounding mode (or all five), operation kind (or all four
    fused sign variants) and operands; a single 32/16-bit element is run in
    the low element with a fixed exact companion triple in the high element
-   and again the other way round. Tables (8,760 lane inputs in all):
+   and again the other way round. Tables (10,920 lane inputs in all):
 
    - ``fp32_half_pairs``: one element NaN (quiet, signaling) or subnormal,
      or with invalid, overflow or underflow, the other normal, both orders;
@@ -115,6 +128,16 @@ Tests
      signaling NaN addends; opposite infinities; quiet and signaling NaNs in
      every operand position; signaling NaN only on the ignored addend.
    - ``extremes``: largest and smallest normal and subnormal operands.
+   - ``widening_addend``: widening forms with FP32 addends that no 16-bit
+     addend can carry: significand bits below bit 16 that decide the
+     rounding, exact and one-ulp cancellation against full-width products,
+     FP32 subnormal addends (exact, sticky-only, cancellation into the FP32
+     subnormal range, underflow), far-out addends both ways, the FP32
+     largest finite value and overflow, FP32 infinities and quiet and
+     signaling NaNs (also signaling NaNs whose upper 16 bits read as an
+     infinity), signaling NaN sources (invalid once), multiply-only with a
+     signaling NaN on the ignored FP32 addend, and different addends per
+     element in both positions.
    - ``multiplier_course_vectors``: the multiplication vectors of the
      "Floating Point Multiplier" course project (Hardware and Software
      Codesign final project, ECE 587), section 3.8, table 3.8, typed in, and
@@ -137,7 +160,15 @@ Tests
    significand width plus two to three times it), both directions, the
    negated rounded product with or without one ulp offset, and zero
    results; significands favour all-ones, all-zeros, single-bit and
-   run patterns. A worker process generates the stream in chunks while the
+   run patterns. The widening streams draw 16-bit a and b and an FP32
+   addend (``WideningGen``): FP32 special addends (zeros, infinities, quiet
+   and signaling NaNs, largest finite value, smallest normal, subnormals)
+   with any sources, FP32 subnormal addends, addends within three binades of
+   the exact product, at any gap up to 53 binades and from 25 to 76
+   binades away (the FP32 significand width), the product rounded to FP32
+   and negated (exact cancellation) or moved by one or more ulps or in its
+   low significand bits, FP32 results near the smallest normal and near
+   overflow, and zero results. A worker process generates the stream in chunks while the
    simulation runs; the stream does not depend on that.
 
 ``lane_reset_under_traffic``
@@ -148,8 +179,8 @@ Tests
 
 ``lane_unused_input_bits``
    2,000 inputs of FP16, BF16 and both widening forms with random bits in
-   operand bits [31:16] and [63:48]; the results must equal those of the
-   elements alone. This reads the specification's "one element per 32-bit
+   operand bits [31:16] and [63:48] (widening: of a and b; the FP32 addend
+   uses all of c); the results must equal those of the elements alone. This reads the specification's "one element per 32-bit
    half in bits [15:0] and [47:32]" as: the other input bits are ignored.
    It is a separate test so that a lane that requires them to be zero fails
    here alone.

@@ -8,7 +8,8 @@ format  FP64, FP32, FP16, BF16, W_FP16 (FP16 sources, FP32 result) or W_BF16
 rm      RNE, RTZ, RDN, RUP, RMM, or * for all five
 kind    fma  a*b + c      fms  a*b - c      nfma  -(a*b) + c    nfms  -(a*b) - c
         mul  a*b          nmul -(a*b)       or * for the four fused kinds
-a b c   element bits in hexadecimal. For the two-element formats, HI:LO gives
+a b c   element bits in hexadecimal (W_FP16, W_BF16: a and b 16-bit, c an
+        FP32 addend, 8 hex digits). For the two-element formats, HI:LO gives
         both elements of the lane word explicitly. A single element is run
         twice: in the low element with a fixed companion triple in the high
         element, and in the high element with the companion in the low one.
@@ -30,14 +31,15 @@ KINDS = {
 }
 FUSED = ("fma", "fms", "nfma", "nfms")
 
-# Companion triple per source format: 1.5 * 2.5 + 0.25 = 4.0, exact in all
-# formats, so a fault that leaks one element into the other shows up.
+# Companion triple per format label: 1.5 * 2.5 + 0.25 = 4.0, exact in all
+# formats, so a fault that leaks one element into the other shows up (the
+# widening addend is the FP32 0.25).
 COMPANION = {
     "FP32": (0x3FC00000, 0x40200000, 0x3E800000),
     "FP16": (0x3E00, 0x4100, 0x3400),
     "BF16": (0x3FC0, 0x4020, 0x3E80),
-    "W_FP16": (0x3E00, 0x4100, 0x3400),
-    "W_BF16": (0x3FC0, 0x4020, 0x3E80),
+    "W_FP16": (0x3E00, 0x4100, 0x3E800000),
+    "W_BF16": (0x3FC0, 0x4020, 0x3E800000),
 }
 # Signaling NaN placed on the ignored addend of mul and nmul.
 IGNORED_ADDEND = {64: 0x7FF0000000000001, 32: 0x7F800001, 16: 0x7C01}
@@ -49,9 +51,9 @@ class CaseError(Exception):
 
 
 def _ignored_addend(label):
-    if label in ("BF16", "W_BF16"):
+    if label == "BF16":
         return BF16_IGNORED_ADDEND
-    return IGNORED_ADDEND[ref.LABEL_SRC[label].width]
+    return IGNORED_ADDEND[ref.LABEL_ADD[label].width]
 
 
 def _elements(field, label, width):
@@ -83,7 +85,8 @@ def parse_line(line, where):
         if k not in KINDS:
             raise CaseError(f"{where}: unknown kind {k}")
     width = ref.LABEL_SRC[label].width
-    a, b, c = (_elements(f, label, width) for f in (a_f, b_f, c_f))
+    a, b = (_elements(f, label, width) for f in (a_f, b_f))
+    c = _elements(c_f, label, ref.LABEL_ADD[label].width)
     if a is None or b is None:
         raise CaseError(f"{where}: a and b are required")
     out = []
@@ -95,17 +98,18 @@ def parse_line(line, where):
         if len({len(a), len(b), len(cc)}) != 1:
             raise CaseError(f"{where}: operands disagree in element count")
         spos = ref.SRC_POS[label]
+        poss = (spos, spos, ref.C_POS[label])
         if len(spos) == 1 or len(a) == 2:
-            words = [[ref.pack_elems(v, spos) for v in (a, b, cc)]]
+            words = [[ref.pack_elems(v, p) for v, p in zip((a, b, cc), poss)]]
         else:
             comp = COMPANION[label]
             words = []
             for slot in (0, 1):
                 w = []
-                for mine, other in zip((a[0], b[0], cc[0]), comp):
+                for mine, other, pos in zip((a[0], b[0], cc[0]), comp, poss):
                     pair = [other, other]
                     pair[slot] = mine
-                    w.append(ref.pack_elems(pair, spos))
+                    w.append(ref.pack_elems(pair, pos))
                 words.append(w)
         for rm in rms:
             for aw, bw, cw in words:

@@ -9,6 +9,14 @@ FP16 and the widening forms, and for BF16 from ml-dtypes (round to nearest
 even) and the exact-arithmetic model in exact_fma.py (all rounding modes and
 all BF16 flags). The BF16 round-to-nearest-even value of the exact model is
 compared with ml-dtypes on every call; a disagreement raises ModelError.
+
+Widening (W_FP16, W_BF16): a and b are 16-bit elements at [15:0] and
+[47:32]; the addend c is an FP32 value per 32-bit half, c[31:0] and
+c[63:32], at the positions of the FP32 result. The result is one fused
+FP32 operation on a and b converted exactly to FP32. Its round-to-nearest-
+even value is compared on every call with an independent one: the exact
+value of the sources as converted by numpy (FP16) or ml-dtypes (BF16),
+rounded to float32 by numpy.
 """
 
 import math
@@ -69,6 +77,10 @@ RES_POS = {
     "W_FP16": [(0, 32), (32, 32)],
     "W_BF16": [(0, 32), (32, 32)],
 }
+# Addend element format and positions: the source format, except for the
+# widening forms, whose addend is FP32 at the result positions.
+LABEL_ADD = dict(LABEL_SRC, W_FP16=xf.FP32, W_BF16=xf.FP32)
+C_POS = dict(SRC_POS, W_FP16=RES_POS["W_FP16"], W_BF16=RES_POS["W_BF16"])
 # Formats whose result also appears on the early output (5 cycles).
 EARLY_LABELS = {"FP32", "FP16", "BF16", "W_FP16", "W_BF16"}
 
@@ -111,6 +123,12 @@ def get_elem(word, pos):
     return (word >> lsb) & ((1 << width) - 1)
 
 
+def pack_triples(label, elems):
+    """(a, b, c) lane words of per-element (a, b, c, ...) tuples of a format label."""
+    pos = (SRC_POS[label], SRC_POS[label], C_POS[label])
+    return [pack_elems([e[k] for e in elems], pos[k]) for k in range(3)]
+
+
 def pack_elems(elems, positions):
     word = 0
     for e, (lsb, width) in zip(elems, positions):
@@ -151,21 +169,69 @@ def softfloat_fma(width, a, b, c, rm, neg_prod, neg_add, no_add):
 
 
 def softfloat_widen_fp16(a, b, c, rm, neg_prod, neg_add, no_add):
-    """FP16 sources, FP32 result: f32_mul_add of the exactly converted operands."""
+    """FP16 a and b, FP32 c and result: f32_mul_add of f16_to_f32(a), f16_to_f32(b)
+    and c. f16_to_f32 raises invalid for a signaling NaN (and quiets it), so
+    the union of the flags raises invalid once, as the one fused operation."""
     sf.set_rounding_mode(_SF_RM[rm])
     sf.set_exception_flags(0)
     fa = _sf_bits(sf.f16_to_f32(_sf_val(16, a)))
     fb = _sf_bits(sf.f16_to_f32(_sf_val(16, b)))
-    fc = 0 if no_add else _sf_bits(sf.f16_to_f32(_sf_val(16, c)))
     conv_flags = int(sf.get_exception_flags())
-    bits, flags = softfloat_fma(32, fa, fb, fc, rm, neg_prod, neg_add, no_add)
+    bits, flags = softfloat_fma(32, fa, fb, c, rm, neg_prod, neg_add, no_add)
     return bits, flags | conv_flags
 
 
 def softfloat_widen_bf16(a, b, c, rm, neg_prod, neg_add, no_add):
-    """BF16 sources, FP32 result: a BF16 value is exactly the FP32 value of its
-    bits shifted left by 16 (a signaling NaN stays signaling)."""
-    return softfloat_fma(32, a << 16, b << 16, c << 16, rm, neg_prod, neg_add, no_add)
+    """BF16 a and b, FP32 c and result: a BF16 value is exactly the FP32 value
+    of its bits shifted left by 16 (a signaling NaN stays signaling, so
+    f32_mul_add raises invalid for it)."""
+    return softfloat_fma(32, a << 16, b << 16, c, rm, neg_prod, neg_add, no_add)
+
+
+_WIDEN_NP = {"W_FP16": (np.float16, xf.FP16), "W_BF16": (ml_dtypes.bfloat16, xf.BF16)}
+
+
+def widen_exact_value(label, a, b, c, neg_prod, neg_add, no_add):
+    """Exact value of a finite widening result from numpy / ml-dtypes conversions
+    of the sources, or None where an operand is special or the sum is zero."""
+    dtype, src = _WIDEN_NP[label]
+    for x in (a, b):
+        if src.fields(x)[1] == src.exp_max:
+            return None
+    if not no_add and xf.FP32.fields(c)[1] == xf.FP32.exp_max:
+        return None
+    va = xf.Fraction(float(np.array([a], dtype=np.uint16).view(dtype)[0]))
+    vb = xf.Fraction(float(np.array([b], dtype=np.uint16).view(dtype)[0]))
+    total = -(va * vb) if neg_prod else va * vb
+    if not no_add:
+        vc = xf.Fraction(float(np.array([c], dtype=np.uint32).view(np.float32)[0]))
+        total += -vc if neg_add else vc
+    return total if total != 0 else None
+
+
+def numpy_f32_rne(value):
+    """numpy round-to-nearest-even FP32 bits of a nonzero exact Fraction."""
+    f = np.float64(_round_to_odd_f64(value))
+    with np.errstate(over="ignore"):
+        return int(np.array([f]).astype(np.float32).view(np.uint32)[0])
+
+
+def widen_fma(label, a, b, c, rm, neg_prod, neg_add, no_add):
+    """Widening expected value: SoftFloat, cross-checked in round to nearest even."""
+    if label == "W_FP16":
+        bits, flags = softfloat_widen_fp16(a, b, c, rm, neg_prod, neg_add, no_add)
+    else:
+        bits, flags = softfloat_widen_bf16(a, b, c, rm, neg_prod, neg_add, no_add)
+    if rm == xf.RNE:
+        value = widen_exact_value(label, a, b, c, neg_prod, neg_add, no_add)
+        if value is not None:
+            other = numpy_f32_rne(value)
+            if other != bits:
+                raise ModelError(
+                    f"{label} RNE a={a:04x} b={b:04x} c={c:08x}: SoftFloat {bits:08x}, "
+                    f"{'ml-dtypes' if label == 'W_BF16' else 'numpy'} {other:08x}"
+                )
+    return bits, flags
 
 
 # ---------------------------------------------------------------------------
@@ -243,10 +309,8 @@ def element_fma(label, a, b, c, rm, neg_prod, neg_add, no_add):
         return softfloat_fma(16, a, b, c, rm, neg_prod, neg_add, no_add)
     if label == "BF16":
         return bf16_fma(a, b, c, rm, neg_prod, neg_add, no_add)
-    if label == "W_FP16":
-        return softfloat_widen_fp16(a, b, c, rm, neg_prod, neg_add, no_add)
-    if label == "W_BF16":
-        return softfloat_widen_bf16(a, b, c, rm, neg_prod, neg_add, no_add)
+    if label in ("W_FP16", "W_BF16"):
+        return widen_fma(label, a, b, c, rm, neg_prod, neg_add, no_add)
     raise ValueError(label)
 
 
@@ -254,12 +318,12 @@ def lane_expected(label, rm, neg_prod, neg_add, no_add, a_word, b_word, c_word):
     """Expected (result word, [flags element 0, flags element 1]) of a lane word."""
     res = 0
     flags = [0, 0]
-    for i, (spos, rpos) in enumerate(zip(SRC_POS[label], RES_POS[label])):
+    for i, (spos, cpos, rpos) in enumerate(zip(SRC_POS[label], C_POS[label], RES_POS[label])):
         bits, fl = element_fma(
             label,
             get_elem(a_word, spos),
             get_elem(b_word, spos),
-            get_elem(c_word, spos),
+            get_elem(c_word, cpos),
             rm,
             neg_prod,
             neg_add,

@@ -9,11 +9,14 @@ significand width, or far from it (beyond the significand width, both
 directions), exact and near cancellation, and uniform bits. Significands
 favour all-ones, all-zeros and single-bit patterns, which exercise rounding
 carries and sticky bits.
+
+The widening streams (WideningGen) draw 16-bit a and b and an FP32 addend c.
 """
 
 import random
 
 import exact_fma as xf
+import lane_ref as ref
 
 SCENARIOS = (
     ("uniform", 10),
@@ -199,3 +202,164 @@ class OperandGen:
         if r.random() < 0.5:
             a, b = b, a
         return a, b, c, s
+
+
+# Scenarios of the widening streams: 16-bit a and b, FP32 addend c.
+WIDEN_SCENARIOS = (
+    ("uniform", 8),
+    ("normal", 8),
+    ("special", 8),
+    ("c_special", 8),
+    ("subnormal", 10),
+    ("close", 12),
+    ("cancel", 10),
+    ("far", 10),
+    ("gap", 10),
+    ("tiny", 10),
+    ("huge", 10),
+    ("zero_result", 4),
+)
+
+
+class WideningGen:
+    """Random (a, b, c) of the widening forms: a and b of the 16-bit source
+    format src, c an FP32 addend. The addend is placed relative to the exact
+    product of a and b (close for cancellation, at every gap up to twice the
+    FP32 significand width and beyond it, exactly or nearly cancelling it),
+    or is an FP32 special value (zeros, infinities, quiet and signaling NaNs,
+    subnormals, the largest finite value), which a 16-bit addend could not
+    be. One generator (seed) drives both the source and the addend fields.
+    """
+
+    def __init__(self, src, seed):
+        self.src = OperandGen(src, seed)
+        self.acc = OperandGen(xf.FP32, 0)
+        self.acc.rng = self.src.rng  # one stream
+        self.rng = self.src.rng
+        self._names = [s for s, _ in WIDEN_SCENARIOS]
+        self._weights = [w for _, w in WIDEN_SCENARIOS]
+        # Unbiased exponents of the exact products of two finite nonzero sources.
+        self.pmin = 2 * (src.emin - src.man_w)
+        self.pmax = 2 * src.emax + 1
+
+    def _pair(self, target):
+        """Normal a, b with a product exponent near target (clamped to the
+        product range of normal sources)."""
+        s = self.src
+        target = min(max(target, 2 * s.fmt.emin), 2 * s.fmt.emax)
+        return s._pair_for_product(target)
+
+    def _prod(self, a, b):
+        f = self.src.fmt
+        return f.value(a) * f.value(b)
+
+    def _c_near(self, exp):
+        return self.acc._with_exp(min(exp, xf.FP32.emax))
+
+    def _c_cancel(self, a, b):
+        """-(a*b) in FP32 (exact when representable), maybe a few ulps off."""
+        r = self.rng
+        p = self._prod(a, b)
+        if p == 0:
+            return self.acc._sign()
+        bits, _ = xf.round_to_format(xf.FP32, p, xf.RTZ)
+        c = bits ^ xf.FP32.sign_bit
+        k = r.randrange(4)
+        if k == 1:
+            c = c + r.choice((-1, 1))
+        elif k == 2:
+            c = c + r.choice((-1, 1)) * r.randrange(2, 1 << r.randrange(2, 12))
+        elif k == 3:
+            c ^= r.getrandbits(r.randrange(1, 12))  # low significand bits
+        c &= (1 << xf.FP32.width) - 1
+        if xf.FP32.is_nan(c):  # stepped off the end of the finite range
+            c = bits ^ xf.FP32.sign_bit
+        return c
+
+    def triple(self):
+        """One (a, b, c) triple and its scenario name."""
+        s, acc, r = self.src, self.acc, self.rng
+        f = s.fmt
+        name = r.choices(self._names, self._weights)[0]
+        if name == "uniform":
+            a, b, c = r.getrandbits(f.width), r.getrandbits(f.width), r.getrandbits(32)
+        elif name == "normal":
+            a, b, c = s._normal(), s._normal(), acc._normal()
+        elif name == "special":
+            ops = [s._any(), s._any(), acc._any()]
+            k = r.randrange(3)
+            ops[k] = acc._special() if k == 2 else s._special()
+            a, b, c = ops
+        elif name == "c_special":
+            # FP32 special addend with finite, infinite, zero or NaN sources
+            a = s._any() if r.random() < 0.7 else s._special()
+            b = s._any()
+            c = acc._special()
+        elif name == "subnormal":
+            k = r.randrange(4)
+            a = s._subnormal() if k in (0, 2) else s._any()
+            b = s._subnormal() if k == 2 else s._any()
+            c = acc._subnormal() if k in (1, 3) else acc._any()
+        elif name in ("close", "far", "gap", "cancel", "zero_result"):
+            a, b = self._pair(r.randrange(self.pmin, self.pmax + 1))
+            if name != "cancel" and r.random() < 0.15:
+                a = s._subnormal()
+            p = self._prod(a, b)
+            pe = xf._floor_log2(abs(p))
+            m = xf.FP32.man_w
+            if name == "close":
+                c = self._c_near(pe + r.randrange(-3, 4))
+            elif name == "far":
+                gap = r.randrange(m + 2, 3 * m + 8)
+                c = self._c_near(pe + (gap if r.random() < 0.5 else -gap))
+            elif name == "gap":
+                gap = r.randrange(0, 2 * m + 8)
+                c = self._c_near(pe + (gap if r.random() < 0.5 else -gap))
+            elif name == "cancel":
+                c = self._c_cancel(a, b)
+            else:
+                if r.random() < 0.5:
+                    a = s._sign()
+                    c = acc._sign()
+                else:
+                    # exact x - x (every product of two FP16 or two BF16
+                    # values is exact in FP32 when it lies in its range)
+                    bits, _ = xf.round_to_format(xf.FP32, p, xf.RTZ)
+                    c = bits ^ xf.FP32.sign_bit
+        elif name == "tiny":
+            # FP32 results near the smallest normal: products there (BF16
+            # sources reach it) or tiny FP32 addends with small products
+            e32 = xf.FP32.emin
+            a, b = self._pair(e32 + r.randrange(-xf.FP32.man_w - 3, 3))
+            k = r.randrange(5)
+            if k == 0:
+                c = acc._sign()
+            elif k == 1:
+                c = acc._subnormal()
+            elif k == 2:
+                c = acc._sign() | (1 << xf.FP32.man_w)
+            elif k == 3:
+                c = acc._with_exp(e32 + r.randrange(-3, 2))
+            else:
+                c = self._c_cancel(a, b)
+        else:  # huge: products and addends near the FP32 overflow boundary
+            a, b = self._pair(xf.FP32.emax + r.randrange(-2, 2))
+            k = r.randrange(4)
+            if k == 0:
+                c = acc._sign() | xf.FP32.max_finite
+            elif k == 1:
+                c = acc._normal(xf.FP32.exp_max - 1 - r.randrange(3))
+            elif k == 2:
+                c = self._c_cancel(a, b)
+            else:
+                c = acc._any()
+        if r.random() < 0.5:
+            a, b = b, a
+        return a, b, c, name
+
+
+def make_gen(label, seed):
+    """Operand generator of a test-stream format label (see lane_ref.LABELS)."""
+    if label in ("W_FP16", "W_BF16"):
+        return WideningGen(ref.LABEL_SRC[label], seed)
+    return OperandGen(ref.LABEL_SRC[label], seed)

@@ -19,7 +19,7 @@ import cocotb
 import lane_config as cfg
 import lane_ref as ref
 from lane_harness import LaneHarness, LaneItem
-from operand_gen import OperandGen
+from operand_gen import make_gen
 
 BUBBLE_PROBABILITY = 0.03
 NO_ADD_PROBABILITY = 0.1
@@ -32,7 +32,7 @@ def chunk_items(args):
     index, triples = args
     mix = random.Random(cfg.SEEDS["mix"] * SEED_STRIDE + index)
     gens = {
-        label: OperandGen(ref.LABEL_SRC[label], cfg.SEEDS[label] * SEED_STRIDE + index)
+        label: make_gen(label, cfg.SEEDS[label] * SEED_STRIDE + index)
         for label in ref.LABELS
     }
     left = {label: triples for label in ref.LABELS}
@@ -43,7 +43,7 @@ def chunk_items(args):
         positions = ref.SRC_POS[label]
         elems = [gens[label].triple() for _ in positions]
         left[label] = max(0, left[label] - len(positions))
-        words = [ref.pack_elems([e[k] for e in elems], positions) for k in range(3)]
+        words = ref.pack_triples(label, elems)
         rm = mix.randrange(5)
         neg_prod = mix.random() < 0.5
         neg_add = mix.random() < 0.5

@@ -15,7 +15,7 @@ import cocotb
 import lane_config as cfg
 import lane_ref as ref
 from lane_harness import LaneHarness, LaneItem
-from operand_gen import OperandGen
+from operand_gen import make_gen
 
 ROUNDS = 48
 
@@ -24,14 +24,14 @@ ROUNDS = 48
 async def lane_reset_under_traffic(dut):
     """Reset at every pipeline fill level; in-flight results must vanish."""
     rng = random.Random(cfg.SEEDS["reset"])
-    gens = {label: OperandGen(ref.LABEL_SRC[label], cfg.SEEDS["reset"] + i)
+    gens = {label: make_gen(label, cfg.SEEDS["reset"] + i)
             for i, label in enumerate(ref.LABELS)}
 
     def item():
         label = rng.choice(ref.LABELS)
         positions = ref.SRC_POS[label]
         elems = [gens[label].triple() for _ in positions]
-        words = [ref.pack_elems([e[k] for e in elems], positions) for k in range(3)]
+        words = ref.pack_triples(label, elems)
         return LaneItem(label, rng.randrange(5), rng.random() < 0.5, rng.random() < 0.5,
                         rng.random() < 0.1, *words)
 

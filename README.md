@@ -156,6 +156,14 @@ Failing tests:
   into the same group waits for the previous load's data. A prototype with
   four generations per beat reached 88.8% on the same test but was not
   landed (it changes the scoreboard, the sequencers and three unit benches).
+- `top::TestRandomMix`: fails in the safety-monitor configuration (CONFIG 1,
+  seed 12; passes in CONFIG 0): 11 FMA responses of a random mix of loads,
+  stores and FMAs differ from the model in flags or lowest faulting element,
+  and the register contents at the end differ, so results are corrupted.
+  The same failure is seen before the widening-addend change; the cause is
+  not found yet (suspects: the scoreboard's load-writer rule with one pipe,
+  or forwarding with one lane). Earlier runs stopped sooner on a checker
+  property that has since been corrected, which hid it.
 - `lsu::test_throughput_unaligned`: an unaligned load stream keeps 79.1% of
   R beats busy in the LSU bench (85% figure): an unaligned 16-beat load takes
   three bursts, so 16 bursts in flight hold about 91 beats against the

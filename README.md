@@ -134,7 +134,7 @@ Only what was run is listed; each figure names the command that measured it.
 | load stream alone (LSU bench), CONFIG 0 | - | 91.0% aligned, 79.1% unaligned R beats busy | `make test` (lsu::test_throughput, lsu::test_throughput_unaligned) |
 | safety-monitor configuration, synthesis | 400 MHz / 100 MHz | 111,247 cells, 15,674 um2, setup WS +808.8 ps, hold WS +1.4 ps (post-synthesis, slow corner) | `make pnr` (synthesis step, `syn/run_synth.sh safety`) |
 | safety-monitor configuration, layout unit by unit | routed, 0 DRC, no negative slack WC/BC | units ogv_perf, ogv_safety, ogv_wb, ogv_regs, ogv_cmd: routed, 0 DRC, positive setup and hold slack at WC and BC; ogv_vrf, ogv_commit, ogv_lsu, ogv_fma_pipe, ogv_issue not finished when the run was last read (that run used an earlier revision of the RTL) | `make pnr` |
-| main configuration, synthesis | 400 MHz | not measured: the run had not finished (technology mapping of the flattened design) when these results were written | `make synth` |
+| main configuration, synthesis (RTL of commit 3db04d1, before the later issue, load-store and lane changes) | 400 MHz | 772,007 cells, 96,101 um2, setup WS +509.5 ps, TNS 0, hold WS +7.8 ps (post-synthesis, slow corner) | `make synth` |
 
 ## Known issues
 
@@ -194,9 +194,10 @@ Weaknesses found by tests, probes and review:
   writeback slots the FMA pipes leave free (fixed priority, no starvation
   guard); the second writer after a pending load of a beat waits at issue
   for the load's data.
-- The issue and scoreboard paths (per-beat checks feeding the scoreboard
-  counters and the front end's ready in one cycle) have not been timed: the
-  main-configuration synthesis did not finish.
+- The main-configuration timing figure is post-synthesis (no placement or
+  wires) and from an earlier revision of the RTL; the deep one-cycle paths
+  of the issue unit (per-beat checks feeding the scoreboard counters and the
+  front end's ready) have not been timed after placement.
 - Widening FMA: the addend format select lowers the lane's worst S1 slack
   from +475.9 ps to +351.3 ps (still met); the pipe operand stage with the
   16-to-32-bit addend converter has not been timed.

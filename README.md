@@ -160,9 +160,10 @@ Failing tests:
   seed 12; passes in CONFIG 0): 11 FMA responses of a random mix of loads,
   stores and FMAs differ from the model in flags or lowest faulting element,
   and the register contents at the end differ, so results are corrupted.
-  The same failure is seen before the widening-addend change; the cause is
-  not found yet (suspects: the scoreboard's load-writer rule with one pipe,
-  or forwarding with one lane). Earlier runs stopped sooner on a checker
+  The same failure is seen before the widening-addend change and with the
+  scoreboard's early load-writer rule disabled; the cause is not found yet
+  (the CONFIG 1 FMA-only tests pass, so the suspects are the interaction of
+  loads, stores and FMAs with one pipe and one lane). Earlier runs stopped sooner on a checker
   property that has since been corrected, which hid it.
 - `lsu::test_throughput_unaligned`: an unaligned load stream keeps 79.1% of
   R beats busy in the LSU bench (85% figure): an unaligned 16-beat load takes

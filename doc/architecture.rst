@@ -48,6 +48,10 @@ fma        ogv_fma_pipe          operand stage (ECC-corrected VRF data,
 fpu_common ogv_fp_round          single-rounding rounder shared by all pipes
 vrf        ogv_vrf               banked register file, SECDED decode, read ports
 wb         ogv_wb                writeback arbitration, ECC encode, VRF clear
+misc       ogv_misc              misc and convert pipe: compare, min/max,
+                                 classify, sign injection, moves, MVFS,
+                                 conversions among FP formats and integers
+                                 through the shared rounder
 lsu        ogv_lsu               unit-stride and strided loads and stores,
                                  memory protection per element, AXI4
                                  manager, landing and store buffers

@@ -17,6 +17,7 @@ Ogive-VFU specification
    units/fma_lane
    units/rounder
    units/lsu
+   units/misc
    units/commit
    units/regs
    units/safety

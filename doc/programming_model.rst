@@ -193,6 +193,9 @@ class mask of ``b`` (bit 0 -inf, 1 negative normal, 2 negative subnormal,
 9 quiet NaN) zero-extended to ``SEW``; 9 MVVF: ``d`` = the scalar in every
 element; 10 MVVV: ``d = b``; 11 MVFS: the response result is element 0 of
 ``b`` zero-extended to 64 bits; 12 CVT: convert ``b`` from STYPE to DTYPE.
+MVFS reads element 0 of ``b`` whatever VL is and writes no register. The
+misc and convert pipe chapter gives the exact semantics, flags and latencies
+of every MISC function.
 
 A convert reads elements of the source width and writes elements of the
 destination width; ``SEW`` is the source width and VL counts elements. The
@@ -216,7 +219,10 @@ FUNCT is not listed; a reserved field is non-zero; RM is 5 or 6, or SETRM
 names a mode above 4; FMT does not match ``SEW`` (FP64 needs 64, FP32 32,
 FP16 and BF16 16) or ``SEW`` is 8; a register group (VD, and VS1/VS2 where
 read) is not aligned to its group size; VSCALAR is set where the table above
-does not allow it; WIDEN is set outside the cases above; a base address has
+does not allow it; WIDEN is set outside the cases above; a MISC CVT names
+two integer types, a STYPE whose width is not ``SEW``, a destination group of
+more than 8 registers, or a destination group that overlaps the source group
+when the source and destination widths differ (for CVT, FMT is not checked); a base address has
 bits 63:32 set; the frame is malformed; or the command needs a unit this
 build does not contain (see the known-issues list).
 

@@ -1,0 +1,342 @@
+Misc and convert pipe (``misc``)
+================================
+
+The misc and convert pipe executes the MISC class of the programming model:
+compare (FEQ, FLT, FLE), minimum and maximum (MIN, MAX), classify (CLASS),
+sign injection (SGNJ, SGNJN, SGNJX), scalar broadcast (MVVF), register move
+(MVVV), element-to-response move (MVFS) and conversions (CVT) among FP64,
+FP32, FP16 and BF16 and to and from int32, uint32, int64 and uint64. Every
+rounded convert result goes through the shared single-rounding rounder
+``ogv_fp_round`` (rounder chapter). The pipe has one instruction queue, one
+client of the VRF shared read port, one scoreboard client, one writer of the
+writeback network and one completion port.
+
+Files: ``rtl/misc/misc.f`` (design), ``rtl/misc/misc_chk.f`` (bound checker,
+simulation only).
+
+Structure
+---------
+
+==================== ========================================================
+Module               Function
+==================== ========================================================
+``ogv_misc``         unit: instruction queue, read sequencer, operand
+                     registers, spread network, lanes, converters, gather
+                     and tail merge, result queue, write and completion
+``ogv_misc_lane``    short operations of one 64-bit lane word (one FP64, two
+                     FP32 or four FP16/BF16 elements), combinational
+``ogv_misc_elem``    short operations of one element of 64, 32 or 16 bits
+``ogv_misc_cvt``     converter core of one lane: two conversion slots,
+                     ``CVT_LAT`` pipeline stages
+``ogv_misc_pkg``     latencies, conversion geometry, step and pass records
+``ogv_misc_chk``     bound checker of the unit's handshakes
+==================== ========================================================
+
+Operation semantics
+-------------------
+
+``a`` is the VS1 element, or the scalar when VSCALAR is set (MVVF: always the
+scalar); ``b`` is the VS2 element; SEW is the element width and FMT its FP
+format (for every MISC function except CVT, FMT must match SEW). Results are
+written to the elements below VL of the destination group; elements at index
+VL or above keep their old values.
+
+- MIN, MAX: IEEE 754-2019 minimumNumber and maximumNumber of ``b`` and
+  ``a``. A NaN operand (quiet or signaling) loses to a number; when both are
+  NaN the result is the positive canonical quiet NaN of FMT. -0 is below +0.
+  NV is raised when either operand is a signaling NaN; no other flag. When
+  the two operands are equal numbers (same encoding) the result is ``b``.
+- SGNJ, SGNJN, SGNJX: the bits of ``b`` with the sign bit replaced by the
+  sign of ``a``, by its inverse, or by the exclusive or of both signs. No
+  flags; NaNs are not canonicalized.
+- FEQ (quiet), FLT, FLE (signaling): the element is all ones (SEW bits) when
+  ``b == a``, ``b < a`` or ``b <= a`` holds, else zero. A NaN operand makes
+  the relation false. FEQ raises NV only for a signaling NaN operand; FLT and
+  FLE raise NV for any NaN operand. -0 equals +0.
+- CLASS: a 10-bit mask of ``b`` with exactly one bit set, zero-extended to
+  SEW: bit 0 -inf, 1 negative normal, 2 negative subnormal, 3 -0, 4 +0,
+  5 positive subnormal, 6 positive normal, 7 +inf, 8 signaling NaN, 9 quiet
+  NaN. No flags.
+- MVVF: every element below VL is the scalar (its low SEW bits). No flags.
+- MVVV: the element is ``b``, bit for bit. No flags.
+- MVFS: reads beat 0 of VS2 whatever VL is (also when VL is 0) and writes
+  no register; the OK response's RESULT field is element 0 of VS2 (its low
+  SEW bits), zero-extended to 64 bits. No flags.
+- CVT: convert every element below VL of VS2 from STYPE to DTYPE, as below.
+
+Conversion semantics
+~~~~~~~~~~~~~~~~~~~~
+
+STYPE and DTYPE are element types (0 FP64, 1 FP32, 2 FP16, 3 BF16, 4 int32,
+5 uint32, 6 int64, 7 uint64); SEW is the width of STYPE, and FMT is not
+used. Every pair of types is a command except integer to integer.
+
+- The conversion is rounded once with the instruction's resolved rounding
+  mode (FP to FP, integer to FP), through ``ogv_fp_round``: the source is
+  exact in the rounder's input, the rounder denormalizes before rounding
+  and rounds once. Tininess is detected after rounding; UF is raised when
+  the result is tiny and inexact; overflow gives infinity or the largest
+  finite number per rounding mode with OF and NX; NX on any inexact result.
+- A NaN result is the positive canonical quiet NaN of DTYPE (FP64
+  ``0x7FF8000000000000``, FP32 ``0x7FC00000``, FP16 ``0x7E00``, BF16
+  ``0x7FC0``); NV is raised when the source is a signaling NaN. A zero or an
+  infinity converts to the zero or infinity of the same sign without flags.
+  A conversion between equal FP types returns the source unchanged except
+  for NaNs, which are canonicalized as above.
+- Integer to FP: the signed or unsigned integer value, rounded once; an
+  integer zero gives +0. Only NX and, for an integer beyond the range of the
+  destination format (e.g. int64 to FP16), OF are raised.
+- FP to integer: rounded to an integer with the instruction's rounding mode,
+  then saturated: NaN and positive overflow give the largest value of the
+  type, negative overflow the smallest (0 for unsigned), with NV; an inexact
+  in-range result raises NX. Overflow is decided on the rounded value: for
+  int32 the range is ``[-2^31, 2^31 - 1]``, uint32 ``[0, 2^32 - 1]``, int64
+  ``[-2^63, 2^63 - 1]``, uint64 ``[0, 2^64 - 1]``; +inf is positive overflow
+  and -inf negative overflow. A negative source that rounds to zero is in
+  range for an unsigned type (result 0, NX when inexact). This is Berkeley
+  SoftFloat's RISC-V specialization.
+
+Destination group and legality
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A convert reads elements of the source width ``sw`` (= SEW) and writes
+elements of the destination width ``dw``; VL counts elements. The source
+group is LMUL registers; the destination group is ``max(1, LMUL x dw /
+SEW)`` registers, and VD must be aligned to it. A destination group of more
+than 8 registers is illegal (e.g. LMUL 8 with a 16-bit source and a 32-bit
+destination). When ``dw != sw`` the destination group must not overlap the
+source group (the two groups overlap when VD and VS2 fall in the same
+aligned group of the larger size); an overlapping convert of equal widths
+is legal. The decoder sets ``src_beats = ceil(VL x sw / BEAT)`` and
+``dst_beats = ceil(VL x dw / BEAT)``; for MVFS ``src_beats = 1`` and no
+destination beat.
+
+Converter core ``ogv_misc_cvt``
+-------------------------------
+
+One instance per lane. Ports (fixed):
+
+================ ===== ========================================================
+port             dir   meaning
+================ ===== ========================================================
+clk, rst_ni      in    clock, synchronous active-low reset
+in_valid_i       in    one conversion (pair) per cycle, fully pipelined
+stype_i          in    ``ogv_pkg::elem_type_e``: source type
+dtype_i          in    ``ogv_pkg::elem_type_e``: destination type
+rm_i             in    ``ogv_pkg::rm_e``: resolved mode (never RM_DYN)
+act_i            in    [2] active slots
+src_i            in    [64] source slots
+out_valid_o      out   ``in_valid_i`` delayed by ``ogv_misc_pkg::CVT_LAT``
+                       cycles
+res_o            out   [64] result slots
+flags_o          out   ``ogv_pkg::flags_t [1:0]``: flags per slot
+================ ===== ========================================================
+
+``CVT_LAT = 3``: the inputs of cycle t give ``out_valid_o``, ``res_o`` and
+``flags_o`` in cycle t + 3 (stage 1: unpack or integer magnitude; stage 2:
+normalization shift of an integer source, or the integer alignment shift of
+an FP-to-integer conversion; stage 3: ``ogv_fp_round`` or the integer
+increment and saturation; every stage ends in a register). The stage
+registers are datapath registers with enables and no reset; only the valid
+bits are reset. ``stype_i``, ``dtype_i``, ``rm_i`` and ``act_i`` travel with
+their conversion, so consecutive cycles may carry different types.
+
+Packing: slot 0 holds a 64-bit type (FP64, int64, uint64) in the whole word,
+a 32-bit type (FP32, int32, uint32) in bits [31:0], a 16-bit type (FP16,
+BF16) in bits [15:0]. Slot 1 is used only when both stype and dtype are 16-
+or 32-bit types: it is bits [63:32] with the same packing inside ([47:32]
+for 16-bit types). Bits of a slot above its element are ignored on input and
+zero on output. An inactive slot gives zero result and flags. Result: the
+conversion rounded once with rm_i (FP to FP, integer to FP), FP to integer
+rounded with rm_i and saturated per the programming model (NaN and positive
+overflow give the largest value of the type, negative overflow the smallest,
+0 for unsigned, with NV; an inexact in-range result raises NX; this is
+SoftFloat's RISC-V behaviour), NaN results the canonical quiet NaN,
+tininess after rounding, every rounded result through the shared rounder
+ogv_fp_round (rtl/fpu_common: denormalize before rounding, one rounding).
+When slot 1 is not used (a 64-bit type on either side) its result and flags
+are zero whatever ``act_i[1]`` is.
+
+Datapaths: slot 0 has a PREC 53 unpacker and rounder and a 64-bit integer
+path; slot 1 a PREC 24 unpacker and rounder and a 32-bit integer path.
+
+- FP to FP: ``ogv_fp_unpack`` gives the normalized significand and the
+  unbiased exponent; the rounder takes ``{significand, 2'b00}`` with the
+  source exponent and the destination format. Zero, infinity and NaN sources
+  use the rounder's ``spec_i`` override (NaN: canonical NaN, NV for a
+  signaling NaN).
+- Integer to FP: the magnitude (two's complement negation of a negative
+  signed source) is normalized with ``ogv_lzc`` and a left shift; its top
+  ``SW`` bits go to the rounder, the rest ORs into ``sticky_i``; the exponent
+  is the integer width - 1 - the leading-zero count.
+- FP to integer: the significand is placed at the top of an integer-width
+  field and shifted right by ``width - 1 - exponent`` (limited so that
+  every bit lands below the binary point); the shifted-out bits give the
+  guard bit and the sticky bit; the increment uses the rounder's rounding
+  decision rule (RNE guard & (sticky | lsb), RMM guard, RUP and RDN guard |
+  sticky toward their infinity, RTZ never); the rounded magnitude is compared
+  with the type's range, and the result is the negated magnitude for a
+  negative source, or the saturation value with NV.
+
+Unit ``ogv_misc``
+-----------------
+
+Interfaces:
+
+============ ============================ ========================================
+port         type                         use
+============ ============================ ========================================
+uop_i        ``ogv_uop_if.dst``           MISC uops from issue (its own queue of
+                                          ``uq_depth`` entries; ready = not full)
+sb           ``ogv_sb_if.client``         written, rd_idle, wr_ok; read events
+rd           ``ogv_vrf_rd_if.client``     shared read port client ``SH_MISC``
+wr           ``ogv_vrf_wr_if.client``     writer ``WR_MISC`` of the writeback
+                                          network
+cpl          ``ogv_cpl_if.unit``          completion report
+ctl          ``ogv_ctl_if.unit``          flush
+============ ============================ ========================================
+
+Read sequencer
+~~~~~~~~~~~~~~
+
+The head instruction of the queue is executed destination beat by
+destination beat, ``j = 0 .. dst_beats - 1`` (MVFS and an instruction with
+no destination beat: one step without a write). Each destination beat is a
+list of steps; a step is one shared-port read, or no read (MVVF). The steps
+of a beat, in order:
+
+1. Old destination (tail merge): when the beat is the last one and
+   ``VL x dw`` is not a multiple of the beat width, beat j of VD, generation
+   ``par_vd[j]``. This read is not counted (the scoreboard has no reader for
+   it); it waits until that generation is written. One merge value is held
+   at a time: the read waits while the merge value of an earlier beat has
+   not left the gather stage.
+2. Short operations: ``a`` = beat j of VS1 (when VS1 is read), then ``b`` =
+   beat j of VS2 (when VS2 is read). The last read of the beat launches its
+   pass; MVVF launches its pass with a step that reads nothing.
+3. Converts, one step per pass, each reading one beat of VS2:
+
+   ======================== ========= =======================================
+   widths                   passes    source beat of pass k
+   ======================== ========= =======================================
+   ``dw = sw``, not 16-bit  1         j
+   ``dw = sw = 16``         2         j (read twice, elements 2k, 2k + 1 of
+                                      every lane word)
+   widening ``dw = r x sw`` 1         ``j / r`` (r = 2 or 4)
+   narrowing ``sw = r x dw`` up to r  ``r x j + k``, for ``r x j + k <
+                                      src_beats``
+   ======================== ========= =======================================
+
+A read of ``(slot, par)`` is requested only when ``written[slot][par]``
+holds (RAW through the VRF written flags), and is held until ``gnt``. A
+counted read (VS1, VS2) reports one read event ``(slot, par)`` in its grant
+cycle; a source beat read more than once (widening, ``dw = sw = 16``) reports
+its event on its last read only, so that its reader count holds until then.
+One step is taken per cycle at most.
+
+A step that launches a pass is taken only when the result queue has room
+for the beat it completes (a count of queue entries plus beats in flight),
+and a short-operation pass only when no convert pass is in flight, so that
+results leave the pipe in order.
+
+Spread and gather network
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+There is no crossbar; every lane sees fixed positions of the source beat
+and writes fixed positions of the destination beat (BEAT = 64 x NLANES):
+
+- Widening (``dw = r x sw``): source beat ``j / r`` feeds destination beats
+  ``r x (j / r) .. r x (j / r) + r - 1``: destination beat j, lane l takes
+  source bits ``[(c x 64 / r) +: 64 / r]`` with ``c = (j mod r) x NLANES +
+  l``; for 16-bit sources the two elements go to converter slots 0 and 1.
+  With r = 2 this is: source beat j feeds destination beats 2j and 2j + 1.
+- Narrowing (``sw = r x dw``): source beats ``r x j .. r x j + r - 1`` feed
+  destination beat j: pass k converts source beat ``r x j + k`` in every
+  lane (each lane its own word) and its lane-l result of ``64 / r`` bits
+  goes to destination bits ``[k x BEAT / r + l x 64 / r +: 64 / r]``. With
+  r = 2 this is: source beats 2j and 2j + 1 feed destination beat j.
+- Equal widths: lane l of the source beat feeds lane l of the destination
+  beat (16-bit: pass k handles bits ``[32k +: 32]`` of every lane word).
+
+The gather stage collects the passes of a beat; the last pass completes it.
+Elements at or past VL of a partial last beat take the old destination value
+(16-bit granularity: a 16-bit chunk at group bit ``p`` is new when ``p < VL
+x dw``), so a write carries whole lane words with all lane enables set.
+
+Element index and flags
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The element of lane l, element (or slot) e of a pass has index ``base + l x
+stride + e``: short operations ``base = j x BEAT / sw``, ``stride = 64 /
+sw``; converts with equal widths (not 16-bit) and narrowing ``base = s x
+BEAT / sw``, ``stride = 64 / sw`` (s the source beat of the pass); 16-bit
+equal widths ``base = j x BEAT / 16 + 2k``, ``stride = 4``; widening ``base =
+j x BEAT / dw``, ``stride = 64 / dw``. An element is active when its index is
+below VL; inactive elements give no flags. The instruction's flags are the
+OR of its active elements' flags. When an active element raises a flag whose
+trap is enabled, the completion reports a trap with cause FP and the lowest
+such element index. An uncorrectable VRF error on a counted source read
+makes the completion a machine check with cause ECC_UE (it takes precedence
+over an FP trap).
+
+Result queue, write and completion
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Completed beats enter the result queue (``RQ_DEPTH = 4`` entries, in
+order). The head beat j of VD writes generation ``!par_vd[j]``: it requests
+the write when the previous generation is written and has no pending reader
+(``written[slot][par_vd[j]] && rd_idle[slot][par_vd[j]]``), or when the
+scoreboard reports that this writer has passed those checks
+(``wr_ok[slot][!par_vd[j]]``), like the load path; it then holds ``req`` and
+the payload until ``gnt``. The writer is the last in the writeback network's
+priority list; its wait is bounded only by the other writers leaving the
+bank free (no starvation guard). The entry that completes the instruction
+sends the completion report in its grant cycle (an entry without a write in
+the cycle it is at the head): tag, flags, trap or machine check, cause,
+lowest element index, and for MVFS the result.
+
+A flush (``ctl.flush``) empties the instruction queue, the sequencer, the
+pipe and the result queue in the cycle it is seen: no write and no
+completion follow it for any instruction accepted before it.
+
+Latency
+-------
+
+Fixed per operation class, counted from the grant of the last read of a
+pass (or the cycle a step that reads nothing is taken) as cycle 0, with an
+empty result queue and an immediate write grant:
+
+=========================== ====== ==========================================
+class                        write  stages
+=========================== ====== ==========================================
+short operations (MIN, MAX,  3      1 read data, 2 operand registers into the
+SGNJ*, FEQ, FLT, FLE, CLASS,        lane and the gather stage (result queue
+MVVF, MVVV, MVFS)                   push), 3 write request and grant
+CVT                          6      1 read data, 2 converter input, 3 .. 5
+                                    converter stages (``CVT_LAT`` = 3), 5
+                                    gather, 6 write request and grant
+=========================== ====== ==========================================
+
+The write is visible to reads from the cycle after the grant, so a dependent
+instruction may read a short-operation result beat 4 cycles after the last
+read of its producer's beat, and a convert result 7 cycles after. Results
+are not forwarded on a result bus: dependents read them from the VRF (RAW on
+the written flags). The completion report follows the last write in the same
+cycle. The figures are ``SHORT_LAT`` and ``CVT_WR_LAT`` in ``ogv_misc_pkg``.
+
+Bound checker
+-------------
+
+``ogv_misc_chk`` (bound to every ``ogv_misc``): the write request holds its
+slot, generation and data until granted unless a flush intervenes; the read
+request holds its slot until granted unless a flush intervenes; no read,
+read event, write request or completion in a flush cycle or the cycle after
+it; a read event only with a granted counted read; at most one completion
+per instruction; the instruction queue is never pushed while full.
+
+What was run
+------------
+
+The unit-level bench of the converter core (``dv/tests/misc_cvt``) and the
+top-level MISC tests are written separately from this chapter and from the
+RTL; their status is in the README's known-issues list and results table.

@@ -21,6 +21,7 @@ rtl/pkg/ogv_buserr_if.sv
 -f rtl/common/macro_models.f
 -f rtl/fma/lane.f
 -f rtl/fma/pipe.f
+-f rtl/misc/misc.f
 -f rtl/issue/issue.f
 -f rtl/vrf/vrf.f
 -f rtl/wb/wb.f

@@ -1,0 +1,87 @@
+// ogv_misc_cvt: converter core of one 64-bit lane (misc and convert pipe).
+// Function : converts the active slots of src_i from stype_i to dtype_i with
+//            rounding mode rm_i: FP to FP and integer to FP rounded once
+//            through ogv_fp_round, FP to integer rounded and saturated (NaN
+//            and positive overflow: largest value, negative overflow:
+//            smallest, 0 for unsigned, with NV; NX when inexact in range).
+//            Slot 0 is the whole word (64-bit types) or its low 32 or 16
+//            bits; slot 1 is bits [63:32] ([47:32] for 16-bit types), used
+//            only when both types are 16- or 32-bit. Inactive or unused slots
+//            give zero result and flags; bits above an element are zero.
+// Latency  : ogv_misc_pkg::CVT_LAT = 3 cycles, fully pipelined (stage 1
+//            unpack or integer magnitude, stage 2 shift, stage 3 rounding).
+// Handshake: in_valid_i only; out_valid_o is in_valid_i delayed by CVT_LAT.
+module ogv_misc_cvt (
+    input logic clk,
+    input logic rst_ni,
+    input logic in_valid_i,  // one conversion (pair) per cycle, fully pipelined
+    input ogv_pkg::elem_type_e stype_i,
+    input ogv_pkg::elem_type_e dtype_i,
+    input ogv_pkg::rm_e rm_i,  // resolved mode (never RM_DYN)
+    input logic [1:0] act_i,  // active slots
+    input logic [63:0] src_i,
+    output logic out_valid_o,  // in_valid_i delayed by ogv_misc_pkg::CVT_LAT cycles
+    output logic [63:0] res_o,
+    output ogv_pkg::flags_t [1:0] flags_o
+);
+
+  import ogv_pkg::*;
+  import ogv_misc_pkg::*;
+
+  if (CVT_LAT != 3) begin : g_chk
+    $fatal(1, "ogv_misc_cvt: the stage structure gives CVT_LAT = 3");
+  end
+
+  // Valid bits of the three stages (control state, reset).
+  logic [CVT_LAT-1:0] vld_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) vld_q <= '0;
+    else vld_q <= {vld_q[CVT_LAT-2:0], in_valid_i};
+  end
+
+  assign out_valid_o = vld_q[CVT_LAT-1];
+
+  // Slot 1 only when both types are 16- or 32-bit.
+  logic        pair;
+  logic [ 1:0] act;
+  logic [63:0] res0;
+  logic [31:0] res1;
+
+  assign pair = (type_width(stype_i) != 64) && (type_width(dtype_i) != 64);
+  assign act  = {act_i[1] && pair, act_i[0]};
+
+  ogv_misc_cvt_slot #(
+      .PREC(53),
+      .IW  (64)
+  ) u_slot0 (
+      .clk    (clk),
+      .en_i   ({vld_q[1:0], in_valid_i}),
+      .stype_i(stype_i),
+      .dtype_i(dtype_i),
+      .rm_i   (rm_i),
+      .act_i  (act[0]),
+      .src_i  (src_i),
+      .res_o  (res0),
+      .flags_o(flags_o[0])
+  );
+
+  ogv_misc_cvt_slot #(
+      .PREC(24),
+      .IW  (32)
+  ) u_slot1 (
+      .clk    (clk),
+      .en_i   ({vld_q[1:0], in_valid_i}),
+      .stype_i(stype_i),
+      .dtype_i(dtype_i),
+      .rm_i   (rm_i),
+      .act_i  (act[1]),
+      .src_i  (src_i[63:32]),
+      .res_o  (res1),
+      .flags_o(flags_o[1])
+  );
+
+  // Slot 0 results narrower than 64 bits have zeros above their element.
+  assign res_o = res0 | {res1, 32'b0};
+
+endmodule

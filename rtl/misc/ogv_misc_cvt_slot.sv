@@ -1,0 +1,316 @@
+// ogv_misc_cvt_slot: one conversion slot of the converter core.
+// Function : converts one element of up to IW bits (PREC 53 / IW 64: every
+//            type; PREC 24 / IW 32: 16- and 32-bit types only). Stage 1:
+//            FP unpack (ogv_fp_unpack) and integer magnitude. Stage 2:
+//            integer normalization (ogv_lzc, left shift) or the FP-to-integer
+//            alignment shift (guard and sticky bits). Stage 3: ogv_fp_round
+//            for FP results, or the integer increment, range check and
+//            saturation. Result in the low bits of res_o, zeros above.
+// Latency  : 3 cycles; en_i[k] is the valid bit of stage k + 1's input.
+// Handshake: none (the core carries the valid bits).
+module ogv_misc_cvt_slot #(
+    parameter int unsigned PREC = 53,
+    parameter int unsigned IW   = 64
+) (
+    // clock and stage enables
+    input  logic                         clk,
+    input  logic                [   2:0] en_i,
+    // conversion
+    input  ogv_pkg::elem_type_e          stype_i,
+    input  ogv_pkg::elem_type_e          dtype_i,
+    input  ogv_pkg::rm_e                 rm_i,
+    input  logic                         act_i,
+    input  logic                [IW-1:0] src_i,
+    // result (stage 3 registers)
+    output logic                [IW-1:0] res_o,
+    output ogv_pkg::flags_t              flags_o
+);
+
+  import ogv_pkg::*;
+  import ogv_fpu_pkg::*;
+  import ogv_misc_pkg::*;
+
+  localparam int unsigned SW = PREC + 2;  // rounder significand width
+  localparam int unsigned LZ_W = $clog2(IW + 1);
+  localparam int unsigned SH_W = $clog2(IW + 2);
+
+  if (!((PREC == 53 && IW == 64) || (PREC == 24 && IW == 32))) begin : g_chk
+    $fatal(1, "ogv_misc_cvt_slot: PREC 53 with IW 64, or PREC 24 with IW 32");
+  end
+
+  // Conversion type carried through the stages.
+  typedef struct packed {
+    elem_type_e stype;
+    elem_type_e dtype;
+    rm_e        rm;
+    logic       act;
+  } op_t;
+
+  // ---------------------------------------------------------------------------
+  // Stage 1: unpack an FP source, magnitude of an integer source
+  // ---------------------------------------------------------------------------
+  op_t                  op_in;
+  logic                 s1_sign;
+  exp_t                 s1_exp;
+  logic      [PREC-1:0] s1_sig;
+  fp_class_t            s1_cls;
+  logic                 up_sign;
+  logic      [  IW-1:0] int_x;
+  logic                 int_neg;
+  logic      [  IW-1:0] s1_mag;
+
+  assign op_in = '{stype: stype_i, dtype: dtype_i, rm: rm_i, act: act_i};
+
+  ogv_fp_unpack #(
+      .PREC(PREC)
+  ) u_unpack (
+      .raw_i (64'(src_i)),
+      .fmt_i (type_fmt(stype_i)),
+      .sign_o(up_sign),
+      .exp_o (s1_exp),
+      .sig_o (s1_sig),
+      .cls_o (s1_cls)
+  );
+
+  // A 32-bit integer ignores the bits above it.
+  always_comb begin
+    int_x = src_i;
+    if (type_width(stype_i) == 32) begin
+      int_x = IW'(src_i[31:0]);
+      if (type_is_signed(stype_i)) int_x = IW'($signed(src_i[31:0]));
+    end
+    int_neg = type_is_signed(stype_i) && int_x[IW-1];
+    s1_mag  = int_neg ? (~int_x + IW'(1)) : int_x;
+    s1_sign = type_is_int(stype_i) ? int_neg : up_sign;
+  end
+
+  op_t                  op1_q;
+  logic                 sign1_q;
+  exp_t                 exp1_q;
+  logic      [PREC-1:0] sig1_q;
+  fp_class_t            cls1_q;
+  logic      [  IW-1:0] mag1_q;
+
+  always_ff @(posedge clk) begin
+    if (en_i[0]) begin
+      op1_q   <= op_in;
+      sign1_q <= s1_sign;
+      exp1_q  <= s1_exp;
+      sig1_q  <= s1_sig;
+      cls1_q  <= s1_cls;
+      mag1_q  <= s1_mag;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 2: integer normalization; FP-to-integer alignment
+  // ---------------------------------------------------------------------------
+  logic [LZ_W-1:0] lz;
+  logic            mag_zero;
+  logic [  IW-1:0] norm;
+  logic [  SW-1:0] s2_sig;
+  logic            s2_sticky;
+  exp_t            s2_exp;
+  logic            int_src1;
+
+  assign int_src1 = type_is_int(op1_q.stype);
+
+  ogv_lzc #(
+      .WIDTH(IW)
+  ) u_lzc (
+      .data_i(mag1_q),
+      .cnt_o (lz),
+      .zero_o(mag_zero)
+  );
+
+  assign norm = mag1_q << lz;
+
+  // Rounder input: the unpacked significand with two zero bits below, or the
+  // top SW bits of the normalized integer with the rest as sticky.
+  always_comb begin
+    if (int_src1) begin
+      s2_sig    = norm[IW-1-:SW];
+      s2_sticky = |norm[IW-SW-1:0];
+      s2_exp    = exp_t'(IW - 1) - exp_t'(lz);
+    end else begin
+      s2_sig    = {sig1_q, 2'b00};
+      s2_sticky = 1'b0;
+      s2_exp    = exp1_q;
+    end
+  end
+
+  // FP to integer: value = X * 2^(exp - (IW - 1)) with the significand at
+  // the top of X; shifted right by IW - 1 - exp, limited to IW + 1 (every
+  // bit below the binary point, the guard bit zero).
+  logic [  IW-1:0] fx;
+  exp_t            sh_full;
+  logic [SH_W-1:0] sh;
+  logic            s2_ovf;
+  logic [2*IW-1:0] wide;
+  logic [  IW-1:0] s2_int;
+  logic            s2_guard;
+  logic            s2_isticky;
+
+  assign fx      = {sig1_q, {(IW - PREC) {1'b0}}};
+  assign sh_full = exp_t'(IW - 1) - exp1_q;
+  assign s2_ovf  = (sh_full < 0);  // magnitude at least 2^IW
+
+  always_comb begin
+    if (sh_full < 0) sh = '0;
+    else if (sh_full > exp_t'(IW + 1)) sh = SH_W'(IW + 1);
+    else sh = SH_W'(sh_full);
+  end
+
+  assign wide       = {fx, {IW{1'b0}}} >> sh;
+  assign s2_int     = wide[2*IW-1:IW];
+  assign s2_guard   = wide[IW-1];
+  assign s2_isticky = |wide[IW-2:0];
+
+  op_t                op2_q;
+  logic               sign2_q;
+  fp_class_t          cls2_q;
+  logic               izero2_q;
+  exp_t               exp2_q;
+  logic      [SW-1:0] sig2_q;
+  logic               sticky2_q;
+  logic      [IW-1:0] int2_q;
+  logic               guard2_q;
+  logic               isticky2_q;
+  logic               ovf2_q;
+
+  always_ff @(posedge clk) begin
+    if (en_i[1]) begin
+      op2_q      <= op1_q;
+      sign2_q    <= sign1_q;
+      cls2_q     <= cls1_q;
+      izero2_q   <= mag_zero;
+      exp2_q     <= s2_exp;
+      sig2_q     <= s2_sig;
+      sticky2_q  <= s2_sticky;
+      int2_q     <= s2_int;
+      guard2_q   <= s2_guard;
+      isticky2_q <= s2_isticky;
+      ovf2_q     <= s2_ovf;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 3: single rounding to FP, or integer rounding and saturation
+  // ---------------------------------------------------------------------------
+  logic          int_src2;
+  spec_e         spec;
+  flags_t        spec_flags;
+  logic   [63:0] rnd_res;
+  flags_t        rnd_flags;
+
+  assign int_src2 = type_is_int(op2_q.stype);
+
+  always_comb begin
+    spec       = SPEC_NONE;
+    spec_flags = '0;
+    if (int_src2) begin
+      if (izero2_q) spec = SPEC_ZERO;
+    end else if (cls2_q.snan || cls2_q.qnan) begin
+      spec                = SPEC_QNAN;
+      spec_flags[FLAG_NV] = cls2_q.snan;
+    end else if (cls2_q.infinite) begin
+      spec = SPEC_INF;
+    end else if (cls2_q.zero) begin
+      spec = SPEC_ZERO;
+    end
+  end
+
+  ogv_fp_round #(
+      .PREC(PREC)
+  ) u_round (
+      .fmt_i       (type_fmt(op2_q.dtype)),
+      .rm_i        (op2_q.rm),
+      .sign_i      (sign2_q),
+      .exp_i       (exp2_q),
+      .sig_i       (sig2_q),
+      .sticky_i    (sticky2_q),
+      .spec_i      (spec),
+      .spec_sign_i (sign2_q && !int_src2),
+      .spec_flags_i(spec_flags),
+      .res_o       (rnd_res),
+      .flags_o     (rnd_flags)
+  );
+
+  // Integer result: the rounded magnitude for the range check, and the
+  // signed result as one increment of the conditionally inverted value
+  // (-(m + inc) = ~m + !inc), so no negation follows the increment.
+  logic            inc;
+  logic   [  IW:0] mag_r;
+  logic   [IW-1:0] sgn_r;
+  logic            i64;
+  logic            isigned;
+  logic            pos_ovf;
+  logic            neg_ovf;
+  logic   [IW-1:0] imax;
+  logic   [IW-1:0] imin;
+  logic   [IW-1:0] int_res;
+  flags_t          int_flags;
+
+  assign inc     = round_up(op2_q.rm, sign2_q, int2_q[0], guard2_q, isticky2_q);
+  assign mag_r   = {1'b0, int2_q} + (IW + 1)'(inc);
+  assign sgn_r   = (int2_q ^ {IW{sign2_q}}) + IW'(sign2_q ? !inc : inc);
+  assign i64     = (type_width(op2_q.dtype) == 64) && (IW == 64);
+  assign isigned = type_is_signed(op2_q.dtype);
+
+  // Range of the destination type on the rounded magnitude.
+  always_comb begin
+    logic [IW:0] lim;  // 2^(N-1) signed, 2^N unsigned
+    if (isigned) lim = i64 ? (IW + 1)'(1) << 63 : (IW + 1)'(1) << 31;
+    else lim = i64 ? (IW + 1)'(1) << (IW == 64 ? 64 : 32) : (IW + 1)'(1) << 32;
+    pos_ovf = !sign2_q && (ovf2_q || (mag_r >= lim));
+    if (isigned) neg_ovf = sign2_q && (ovf2_q || (mag_r > lim));
+    else neg_ovf = sign2_q && (ovf2_q || (mag_r != '0));
+    imax = isigned ? IW'(lim - 1'b1) : IW'(lim - 1'b1);
+    imin = isigned ? IW'(lim) : '0;
+  end
+
+  always_comb begin
+    int_flags = '0;
+    int_res   = i64 ? sgn_r : IW'(sgn_r[31:0]);
+    if (cls2_q.snan || cls2_q.qnan) begin
+      int_res            = imax;
+      int_flags[FLAG_NV] = 1'b1;
+    end else if (cls2_q.infinite) begin
+      int_res            = sign2_q ? imin : imax;
+      int_flags[FLAG_NV] = 1'b1;
+    end else if (pos_ovf) begin
+      int_res            = imax;
+      int_flags[FLAG_NV] = 1'b1;
+    end else if (neg_ovf) begin
+      int_res            = imin;
+      int_flags[FLAG_NV] = 1'b1;
+    end else begin
+      int_flags[FLAG_NX] = guard2_q || isticky2_q;
+    end
+  end
+
+  logic   [IW-1:0] s3_res;
+  flags_t          s3_flags;
+
+  always_comb begin
+    if (type_is_int(op2_q.dtype)) begin
+      s3_res   = int_res;
+      s3_flags = int_flags;
+    end else begin
+      s3_res   = rnd_res[IW-1:0];
+      s3_flags = rnd_flags;
+    end
+    if (!op2_q.act) begin
+      s3_res   = '0;
+      s3_flags = '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (en_i[2]) begin
+      res_o   <= s3_res;
+      flags_o <= s3_flags;
+    end
+  end
+
+endmodule

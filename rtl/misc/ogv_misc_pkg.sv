@@ -1,0 +1,78 @@
+// ogv_misc_pkg: definitions of the misc and convert pipe.
+// Function : latencies, result-queue depth, element-type helpers of the
+//            conversions (width, integer or FP, format) and the conversion
+//            geometry (width ratio and passes per destination beat).
+// Latency  : none (definitions only).
+// Handshake: none. The misc and convert pipe chapter of the specification
+//            gives the meaning of every figure defined here.
+package ogv_misc_pkg;
+
+  // Converter core stages: inputs of cycle t give the outputs of t + CVT_LAT.
+  localparam int unsigned CVT_LAT = 3;
+  // Cycles from the grant of a pass's last read to its write request and
+  // grant (empty result queue, immediate grant): short operations, converts.
+  localparam int unsigned SHORT_LAT = 3;
+  localparam int unsigned CVT_WR_LAT = SHORT_LAT + CVT_LAT;
+  // Result queue entries (completed destination beats waiting for a write).
+  localparam int unsigned RQ_DEPTH = 4;
+
+  // Element width in bits of a conversion type.
+  function automatic int unsigned type_width(ogv_pkg::elem_type_e t);
+    case (t)
+      ogv_pkg::TYP_FP64, ogv_pkg::TYP_I64, ogv_pkg::TYP_U64: return 64;
+      ogv_pkg::TYP_FP16, ogv_pkg::TYP_BF16:                  return 16;
+      default:                                               return 32;
+    endcase
+  endfunction
+
+  // log2 of the element width in bits (4, 5 or 6).
+  function automatic logic [2:0] type_wlog(ogv_pkg::elem_type_e t);
+    case (t)
+      ogv_pkg::TYP_FP64, ogv_pkg::TYP_I64, ogv_pkg::TYP_U64: return 3'd6;
+      ogv_pkg::TYP_FP16, ogv_pkg::TYP_BF16:                  return 3'd4;
+      default:                                               return 3'd5;
+    endcase
+  endfunction
+
+  function automatic logic type_is_int(ogv_pkg::elem_type_e t);
+    return t inside {ogv_pkg::TYP_I32, ogv_pkg::TYP_U32, ogv_pkg::TYP_I64, ogv_pkg::TYP_U64};
+  endfunction
+
+  function automatic logic type_is_signed(ogv_pkg::elem_type_e t);
+    return t inside {ogv_pkg::TYP_I32, ogv_pkg::TYP_I64};
+  endfunction
+
+  // FP format of an FP type (the low two bits of its encoding).
+  function automatic ogv_pkg::fp_fmt_e type_fmt(ogv_pkg::elem_type_e t);
+    case (t)
+      ogv_pkg::TYP_FP64: return ogv_pkg::FMT_FP64;
+      ogv_pkg::TYP_FP32: return ogv_pkg::FMT_FP32;
+      ogv_pkg::TYP_FP16: return ogv_pkg::FMT_FP16;
+      ogv_pkg::TYP_BF16: return ogv_pkg::FMT_BF16;
+      default:           return ogv_pkg::FMT_FP32;  // integer types: not used
+    endcase
+  endfunction
+
+  // Element width log2 of an FP format and of an element width code.
+  function automatic logic [2:0] fmt_wlog(ogv_pkg::fp_fmt_e f);
+    case (f)
+      ogv_pkg::FMT_FP64: return 3'd6;
+      ogv_pkg::FMT_FP32: return 3'd5;
+      default:           return 3'd4;
+    endcase
+  endfunction
+
+  // Rounding decision of the single-rounding rounder (rounder chapter):
+  // increment the magnitude at its LSB.
+  function automatic logic round_up(ogv_pkg::rm_e rm, logic sign, logic lsb, logic guard,
+                                    logic sticky);
+    case (rm)
+      ogv_pkg::RM_RNE: return guard & (sticky | lsb);
+      ogv_pkg::RM_RDN: return sign & (guard | sticky);
+      ogv_pkg::RM_RUP: return !sign & (guard | sticky);
+      ogv_pkg::RM_RMM: return guard;
+      default:         return 1'b0;  // RM_RTZ
+    endcase
+  endfunction
+
+endpackage

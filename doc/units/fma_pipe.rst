@@ -95,7 +95,10 @@ phase keeps a dependent step of the same bank at an even distance in the
 same pipe, so the C8 half bus is used only with one pipe.
 
 Every pipe watches the early and final buses of every pipe and keeps the
-delayed copy of each final bus. The operand stage compares slot and
+delayed copy of each final bus. It also watches the misc and convert pipe's
+bus (``fwd_in_misc``): a step launched in ``L`` while that pipe showed the
+beat pending takes it from the bus in ``L + 1`` (misc and convert pipe
+chapter, Forwarding). The operand stage compares slot and
 generation: a generation is written once, and the pending read keeps the
 next writer of that generation from issuing, so any match carries the right
 value. Bus data are whole merged beats (lanes wholly past VL carry the old

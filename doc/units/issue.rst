@@ -40,7 +40,9 @@ Updates, all in one cycle and summed per slot (``ogv_issue_sb``):
   ``p = gen[s]`` in ``par_vd``, sets ``gen[s] = !p`` and clears
   ``written[s][!p]``; its write completes generation ``!p``.
 - Read events subtract from ``rdcnt[s][p]``: three ports per FMA pipe (at
-  the launch of a step), the LSU's ``sb_ld`` and ``sb_st`` events.
+  the launch of a step), the misc and convert pipe's ``sb_misc`` events
+  (in the grant cycle of its counted reads), the LSU's ``sb_ld`` and
+  ``sb_st`` events.
 - Write events (``wr_evt[bank]`` from the writeback network) set
   ``written[s][par]``.
 - ``wpend[s]``: the current generation's writer has not yet passed its own
@@ -66,7 +68,10 @@ RAW
    A reader of generation ``p`` of slot ``s`` may read when
    ``written[s][p]``; an FMA step may also launch when the producing FMA
    beat will be on a forwarding bus in the step's operand cycle (see the FMA
-   pipe chapter).
+   pipe chapter), or when the misc and convert pipe shows the beat pending
+   at the head of its result queue in the launch cycle (``misc_pend_i``;
+   the beat is on that pipe's bus in the operand cycle, misc and convert
+   pipe chapter, Forwarding).
 WAW
    A writer of generation ``!p`` may write when ``written[s][p]``. An FMA
    step checks this at launch and also accepts an older FMA writer of
@@ -117,16 +122,22 @@ UNIT_FMA     the queue of the pipe that can start the first step first (see
              holding only the fields the FMA path needs
 UNIT_LOAD    ``ld_uop`` (the LSU's load queue)
 UNIT_STORE   ``st_uop``
+UNIT_MISC    ``misc_uop`` (the misc and convert pipe's queue; its RAW, WAW
+             and WAR checks are the pipe's own, through ``sb_misc``)
 ============ ===============================================================
 
 A pipe's queued lane cycles grow at push by the instruction's step count
 (16-bit non-widening: twice its beats; widening: twice its source beats) and
 drop by one per step the pipe starts. ``ld_uop.valid`` and ``st_uop.valid``
 include the allocation and scoreboard checks, so they may drop while a uop
-waits; ``alloc.valid`` includes the target queue's ready. DIV and MISC uops
-are never presented in this build (the front end makes them illegal); the
-checker flags one. ``perf_stall_o`` is high in each cycle a valid uop does
-not issue.
+waits; ``alloc.valid`` includes the target queue's ready. DIV uops are never
+presented in this build (the front end makes them illegal); the checker flags
+one. ``perf_stall_o`` is high in each cycle a valid uop does not issue.
+
+``wb_hold_i`` (the misc and convert pipe's writeback starvation guard, see
+the writeback chapter) stops every FMA sequencer from launching a step
+while it is high; a due second pass of a 16-bit beat still runs. Issue
+itself goes on (uops are queued).
 
 Pipe choice
 -----------

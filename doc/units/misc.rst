@@ -107,7 +107,9 @@ than 8 registers is illegal (e.g. LMUL 8 with a 16-bit source and a 32-bit
 destination). When ``dw != sw`` the destination group must not overlap the
 source group (the two groups overlap when VD and VS2 fall in the same
 aligned group of the larger size); an overlapping convert of equal widths
-is legal. The decoder sets ``src_beats = ceil(VL x sw / BEAT)`` and
+is legal. VD is not checked for MVFS, which writes no register (the
+register groups checked are those written or read). The decoder sets
+``src_beats = ceil(VL x sw / BEAT)`` and
 ``dst_beats = ceil(VL x dw / BEAT)``; for MVFS ``src_beats = 1`` and no
 destination beat.
 
@@ -192,6 +194,13 @@ sb           ``ogv_sb_if.client``         written, rd_idle, wr_ok; read events
 rd           ``ogv_vrf_rd_if.client``     shared read port client ``SH_MISC``
 wr           ``ogv_vrf_wr_if.client``     writer ``WR_MISC`` of the writeback
                                           network
+wb_hold_o    out                          starvation guard of the write (to
+                                          issue and the writeback network)
+fwd_pend_o   out (+ ``fwd_pend_slot_o``,  result beat pending at the head of
+             ``fwd_pend_par_o``)          the result queue (to the FMA
+                                          sequencers)
+fwd          ``ogv_fwd_if.src``           that beat one cycle later (to the
+                                          FMA operand stages)
 cpl          ``ogv_cpl_if.unit``          completion report
 ctl          ``ogv_ctl_if.unit``          flush
 ============ ============================ ========================================
@@ -289,10 +298,20 @@ the write when the previous generation is written and has no pending reader
 scoreboard reports that this writer has passed those checks
 (``wr_ok[slot][!par_vd[j]]``), like the load path; it then holds ``req`` and
 the payload until ``gnt``. The writer is the last in the writeback network's
-priority list; its wait is bounded only by the other writers leaving the
-bank free (no starvation guard). The entry that completes the instruction
-sends the completion report in its grant cycle (an entry without a write in
-the cycle it is at the head): tag, flags, trap or machine check, cause,
+priority list. Its wait is bounded by a starvation guard: after
+``WB_WAIT = 8`` consecutive cycles in which the request is refused,
+``wb_hold_o`` rises and stays high until the grant (or a flush). While it is
+high, issue launches no FMA step (``ogv_fma_seq`` ``hold_i``; a due second
+pass of a 16-bit beat still runs) and the writeback network puts this writer
+ahead of the load writer of its bank. The last FMA beat launched before the
+hold writes at most 10 cycles after its launch, so the write is refused for
+at most ``WB_WAIT + 10`` consecutive cycles; the bound checker asserts it.
+The guard costs nothing when the pipe's writes are granted in time (an FMA
+stream without MISC work never sees it).
+
+The entry that completes the instruction is popped in its grant cycle (an
+entry without a write: in the cycle it is at the head), and the completion
+report follows in the next cycle: tag, flags, trap or machine check, cause,
 lowest element index, and for MVFS the result.
 
 A flush (``ctl.flush``) empties the instruction queue, the sequencer, the
@@ -320,9 +339,51 @@ CVT                          6      1 read data, 2 converter input, 3 .. 5
 The write is visible to reads from the cycle after the grant, so a dependent
 instruction may read a short-operation result beat 4 cycles after the last
 read of its producer's beat, and a convert result 7 cycles after. Results
-are not forwarded on a result bus: dependents read them from the VRF (RAW on
-the written flags). The completion report follows the last write in the same
-cycle. The figures are ``SHORT_LAT`` and ``CVT_WR_LAT`` in ``ogv_misc_pkg``.
+are also forwarded to FMA dependents from the cycle they reach the head of
+the result queue (see Forwarding): an FMA step can launch in the cycle the
+beat is at the head (cycle 3 of a short operation, 6 of a convert, the
+write request cycle) and take it in its operand cycle, one cycle earlier
+than through the VRF, and without waiting for the write when the write is
+held back by its WAW and WAR checks or by the arbitration. The completion report follows the last
+write one cycle later. The figures are ``SHORT_LAT`` and ``CVT_WR_LAT`` in
+``ogv_misc_pkg``.
+
+Forwarding
+----------
+
+The beat at the head of the result queue is the final value of its
+destination generation (whole lane words, tail merged), whether or not it
+has passed its WAW and WAR checks or been granted. In every cycle ``L`` the
+unit shows it as pending (``fwd_pend_o`` with its slot and generation) and
+registers it; in ``L + 1`` the registered copy is on ``fwd`` (valid, slot,
+generation, data). A flush clears both.
+
+- FMA sequencers (issue chapter, RAW): a read of ``(slot, par)`` is present
+  also when the misc pipe shows that beat pending in the launch cycle ``L``.
+- FMA operand stage (C1, cycle ``L + 1``): ``fwd`` is one more whole-beat
+  bus; a match of slot and generation takes its data (no ECC status), like
+  the FMA buses. Every match carries the same value: a generation is written
+  once, and the generation reuse rule of issue keeps a reader of a reused
+  generation from launching before the old beat's bus copy has gone (its
+  writer issues no earlier than the old beat's write, its readers launch two
+  cycles later at the earliest).
+- Only the head entry is shown: a beat behind it in the queue waits for the
+  entries before it to be written.
+
+Residue checking
+----------------
+
+The residue checks of the converters' rounding (``ogv_fp_round``) and of the
+integer-to-FP path (magnitude, leading-zero count and normalization shift)
+are not built in this unit yet. The hook is in place: each converter slot
+has a ``res_err_o`` output registered with its stage-3 result (the mismatch
+of an active FP result, from a signal that is low in this build), the core
+``ogv_misc_cvt`` gives ``res_err_o[1:0]`` with ``out_valid_o``, and the unit
+ORs the lanes' bits of a convert pass into the instruction's completion: a
+mismatch makes it a machine check with cause RESIDUE (an uncorrectable VRF
+error, cause ECC_UE, takes precedence). When the rounder carries its residue
+check, its mismatch output drives the slot's hook; a report to the safety
+manager under a block code of this unit is still to be added with it.
 
 Bound checker
 -------------
@@ -332,7 +393,19 @@ slot, generation and data until granted unless a flush intervenes; the read
 request holds its slot until granted unless a flush intervenes; no read,
 read event, write request or completion in a flush cycle or the cycle after
 it; a read event only with a granted counted read; at most one completion
-per instruction; the instruction queue is never pushed while full.
+per instruction; the instruction queue is never pushed while full; a write
+is refused for at most ``WB_WAIT + 10`` consecutive cycles, and
+``wb_hold_o`` is high only while a write waits.
+
+Limitations
+-----------
+
+- Forwarding reaches the FMA pipes only: store data and this pipe's own
+  reads of a result take it from the VRF, from the cycle after its write
+  (the store path has no forwarding input from any pipe).
+- Residue checks of the converters: hook only (see Residue checking).
+- History buffer: the pipe's writes save nothing yet (no history buffer in
+  this build).
 
 What was run
 ------------

@@ -56,7 +56,7 @@ port          type                   meaning
 clk, rst_ni   in                     clock, synchronous active-low reset
 fma_rd        ogv_vrf_rd_if.vrf      ``[nfma x 3]``; pipe p operand k at 3p+k
                                      (k: 0 vs1, 1 vs2, 2 vd old value)
-sh_rd         ogv_vrf_rd_if.vrf      ``[NSH = 2]``: 0 store data, 1 load merge
+sh_rd         ogv_vrf_rd_if.vrf      ``[NSH = 3]``: 0 store data, 1 load merge, 2 misc
 bank_wr       ogv_vrf_bank_if.vrf    ``[nbank]`` bank writes from ``ogv_wb``
 ecc_ce        ogv_fault_if.src       corrected error seen on a granted read
 ecc_ue        ogv_fault_if.src       uncorrectable error seen on a granted read
@@ -85,8 +85,9 @@ and one shared port.
   past every granted client, so a client that holds its request is granted
   within ``NSH`` cycles. Clients on different banks are granted in the same
   cycle. The client count ``ogv_vrf_pkg::NSH`` and the client indices
-  (``SH_STORE``, ``SH_LOAD``) are in the package so that misc, divide,
-  index-vector and scrubber clients can be added by extending the list.
+  (``SH_STORE``, ``SH_LOAD``, ``SH_MISC``) are in the package so that
+  divide, index-vector and scrubber clients can be added by extending the
+  list.
 
 Timing
 ------

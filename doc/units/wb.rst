@@ -39,11 +39,23 @@ index     writer                  rule
                                   granted in the cycle they present the beat
 nfma      load data               granted when its bank has no FMA write that
                                   cycle; holds ``req`` and payload until gnt
+nfma+1    misc and convert pipe   granted when its bank has no FMA or load
+                                  write that cycle (while ``misc_hold_i``:
+                                  no FMA write; ahead of the load writer);
+                                  holds ``req`` and payload until gnt
 ========= ======================= ==========================================
 
-The list is a set of localparams (``WR_FMA0``, ``WR_LD``, ``NWR``) so that
-history restore (ahead of every other writer while it runs), misc and divide
-take their places in it. The two FMA pipes write opposite banks by
+``misc_hold_i`` is the misc and convert pipe's starvation guard
+(``wb_hold_o``, misc and convert pipe chapter): after ``WB_WAIT``
+consecutive refused cycles the pipe raises it, issue stops launching FMA
+steps, and this network masks the load writer's request in the misc
+writer's bank, so the misc write is granted at the latest when the FMA
+beats already launched have written (at most 10 cycles later). The load
+writer's own wait grows by the misc writes granted ahead of it.
+
+The list is a set of localparams (``WR_FMA0``, ``WR_LD``, ``WR_MISC``,
+``NWR``) so that history restore (ahead of every other writer while it runs)
+and divide take their places in it. The two FMA pipes write opposite banks by
 construction (equal latency, opposite bank phases); the checker asserts that
 no two FMA writers meet on a bank and that an FMA writer is never refused.
 
@@ -116,4 +128,6 @@ Limitations
   writeback network has no starvation guard because FMA writes cannot be
   refused. Any guarantee has to come from the issue logic (a write slot left
   free at beat launch).
-- History restore, misc and divide writers are not present yet.
+- The misc writer's guard does not cover the load writer: a load write
+  still has no bound of its own against a continuous FMA stream.
+- History restore and divide writers are not present yet.

@@ -87,6 +87,15 @@ module ogv_cmd_dec #(
     return (a >> k) == (b >> k);
   endfunction
 
+  // log2 of the element width of a conversion type (16, 32 or 64 bits).
+  function automatic int unsigned type_wlog(elem_type_e t);
+    case (t)
+      TYP_FP64, TYP_I64, TYP_U64: return 6;
+      TYP_FP16, TYP_BF16:         return 4;
+      default:                    return 5;
+    endcase
+  endfunction
+
   // Element width that a source format needs.
   function automatic sew_e fmt_sew(fp_fmt_e f);
     case (f)
@@ -181,6 +190,7 @@ module ogv_cmd_dec #(
   logic        common_legal;  // rules shared by every vector class
   logic        fma_legal;
   logic        ls_legal;
+  logic        misc_legal;
   logic        vec_legal;
   logic        rd_vs1_fma;
   int unsigned grp_k;  // log2 of the source group size
@@ -217,12 +227,57 @@ module ogv_cmd_dec #(
     if (frame_i.scalar[0][CMD_W-1:AXI_ADDR_W] != '0) ls_legal = 1'b0;
   end
 
-  // DIV and MISC commands need units this build does not contain (as do
-  // indexed accesses, above).
+  // MISC class. A convert's source type sets SEW (FMT is not used); its
+  // destination group is LMUL x dst_width / SEW registers (at least one, at
+  // most 8) and must not overlap the source group when the widths differ.
+  elem_type_e  cvt_st;
+  elem_type_e  cvt_dt;
+  logic        misc_cvt;
+  logic        misc_rd_vs1;
+  logic        misc_rd_vs2;
+  logic        misc_wr_vd;
+  int          misc_dst_k;  // log2 of the destination group size
+  int unsigned misc_big_k;  // the larger of the two group sizes
+
+  assign cvt_st      = elem_type_e'(w[CMD_STYPE_LSB+:ETYPE_W]);
+  assign cvt_dt      = elem_type_e'(w[CMD_DTYPE_LSB+:ETYPE_W]);
+  assign misc_cvt    = (fn == CMD_FUNCT_W'(MISC_CVT));
+  assign misc_rd_vs1 = (fn <= CMD_FUNCT_W'(MISC_FLE)) && !vscal;
+  assign misc_rd_vs2 = (fn != CMD_FUNCT_W'(MISC_MVVF));
+  assign misc_wr_vd  = (fn != CMD_FUNCT_W'(MISC_MVFS));
+
+  always_comb begin
+    misc_dst_k = int'(grp_k);
+    if (misc_cvt) misc_dst_k = int'(grp_k) + int'(type_wlog(cvt_dt)) - int'(type_wlog(cvt_st));
+    if (misc_dst_k < 0) misc_dst_k = 0;
+    misc_big_k = (misc_dst_k > int'(grp_k)) ? 32'(misc_dst_k) : grp_k;
+  end
+
+  always_comb begin
+    misc_legal = !frame_i.malformed && (rsvd == '0) && (fn <= CMD_FUNCT_W'(MISC_CVT));
+    if (rm_f == RM_RSVD5 || rm_f == RM_RSVD6 || vcfg_i.sew == SEW_8) misc_legal = 1'b0;
+    if (!misc_cvt && fmt_sew(fmt) != vcfg_i.sew) misc_legal = 1'b0;
+    if (misc_cvt && (type_wlog(cvt_st) != 32'(vcfg_i.sew) + 3)) misc_legal = 1'b0;
+    if (misc_cvt && (cvt_st >= TYP_I32) && (cvt_dt >= TYP_I32)) misc_legal = 1'b0;
+    if (widen) misc_legal = 1'b0;
+    if (vscal && (fn > CMD_FUNCT_W'(MISC_FLE)) && (fn != CMD_FUNCT_W'(MISC_MVVF))) begin
+      misc_legal = 1'b0;
+    end
+    if (misc_dst_k > 3) misc_legal = 1'b0;
+    if (misc_wr_vd && !aligned(vd, 32'(misc_dst_k))) misc_legal = 1'b0;
+    if (misc_rd_vs1 && !aligned(vs1, grp_k)) misc_legal = 1'b0;
+    if (misc_rd_vs2 && !aligned(vs2, grp_k)) misc_legal = 1'b0;
+    if (misc_cvt && (type_wlog(cvt_dt) != type_wlog(cvt_st)) && same_group(vd, vs2, misc_big_k))
+      misc_legal = 1'b0;
+  end
+
+  // DIV commands need a unit this build does not contain (as do indexed
+  // accesses, above).
   always_comb begin
     case (cls)
       CLS_FMA:             vec_legal = fma_legal;
       CLS_LOAD, CLS_STORE: vec_legal = ls_legal;
+      CLS_MISC:            vec_legal = misc_legal;
       default:             vec_legal = 1'b0;
     endcase
   end
@@ -303,6 +358,21 @@ module ogv_cmd_dec #(
           uop_o.rd_vd  = (fn >= CMD_FUNCT_W'(FMA_MACC));
           uop_o.wr_vd  = 1'b1;
           if (vscal) uop_o.scalar = frame_i.scalar[0] & scalar_mask;
+        end
+        CLS_MISC: begin
+          uop_o.unit   = UNIT_MISC;
+          uop_o.rd_vs1 = misc_rd_vs1;
+          uop_o.rd_vs2 = misc_rd_vs2;
+          uop_o.wr_vd  = misc_wr_vd;
+          if (vscal || fn == CMD_FUNCT_W'(MISC_MVVF))
+            uop_o.scalar = frame_i.scalar[0] & scalar_mask;
+          // MVFS reads beat 0 of VS2 whatever VL is and writes no beat.
+          if (fn == CMD_FUNCT_W'(MISC_MVFS)) begin
+            uop_o.src_beats = GRP_BEAT_W'(1);
+            uop_o.dst_beats = '0;
+          end else if (misc_cvt) begin
+            uop_o.dst_beats = beats_of(vcfg_i.vl, sew_e'(type_wlog(cvt_dt) - 3));
+          end
         end
         CLS_LOAD: begin
           uop_o.unit  = UNIT_LOAD;

@@ -36,6 +36,7 @@ module ogv_fma_pipe #(
     // result buses of every pipe
            ogv_fwd_if.dst       fwd_in_early[NFMA],
            ogv_fwd_if.dst       fwd_in_final[NFMA],
+           ogv_fwd_if.dst       fwd_in_misc,
     // completion report
            ogv_cpl_if.unit      cpl,
     // commit broadcast (flush)
@@ -221,6 +222,11 @@ module ogv_fma_pipe #(
             opnd[k]  = half_data[h];
           end
         end
+      end
+      if (fwd_in_misc.valid && fwd_in_misc.slot == c1.rd_slot[k] &&
+          fwd_in_misc.par == c1.rd_par[k]) begin
+        whole_hit = 1'b1;
+        opnd[k]   = fwd_in_misc.data;
       end
       for (int q = 0; q < NFMA; q++) begin
         if (fin_d_valid_q[q] && fin_d_slot_q[q] == c1.rd_slot[k] &&

@@ -15,7 +15,8 @@
 //            counted reads of every launch to the scoreboard.
 // Latency  : a queued instruction can launch the cycle after it is pushed.
 // Handshake: pop_o removes the head when its last step launches; flush_i
-//            drops the instruction in progress at once.
+//            drops the instruction in progress at once; hold_i (writeback
+//            starvation guard) stops new launches, not a due second pass.
 module ogv_fma_seq #(
     parameter  ogv_pkg::cfg_t CFG   = ogv_pkg::CFG_EDGE,
     parameter  int unsigned   PIPE  = 0,
@@ -32,6 +33,7 @@ module ogv_fma_seq #(
     // control
     input  logic                                                   flush_i,
     input  logic                                                   phase_i,
+    input  logic                                                   hold_i,        // launch nothing
     // head of the pipe's instruction queue
     input  logic                                                   head_valid_i,
     input  ogv_issue_pkg::fma_uop_t                                head_i,
@@ -46,6 +48,10 @@ module ogv_fma_seq #(
     input  logic                    [NFMA-1:0][NST-1:0][   DW-1:0] flt_dist_i,
     input  logic                    [NFMA-1:0][NST-1:0]            flt_early_i,
     input  logic                    [ NST-1:0]                     flt_half_i,    // own pipe
+    // misc pipe: result beat pending now, on its bus in the next cycle
+    input  logic                                                   xp_valid_i,
+    input  ogv_pkg::slot_t                                         xp_slot_i,
+    input  logic                                                   xp_par_i,
     // step launch to the pipe
            ogv_fma_beat_if.seq                                     beat,
     // counted reads of this cycle's launch (to the scoreboard)
@@ -178,10 +184,10 @@ module ogv_fma_seq #(
 
   // Read after write: written, or the producer's beat is on a bus in this
   // step's operand cycle (final bus: 1 cycle, early bus: 2 cycles, delayed
-  // copy of the final bus: writing now).
+  // copy of the final bus: writing now; misc pipe bus: pending now).
   function automatic logic fwd_hit(slot_t s, logic p);
     logic hit;
-    hit = 1'b0;
+    hit = xp_valid_i && (xp_slot_i == s) && (xp_par_i == p);
     for (int q = 0; q < NFMA; q++) begin
       for (int c = 0; c < NST; c++) begin
         if (flt_wr_i[q][c] && (flt_slot_i[q][c] == s) && (flt_par_i[q][c] == p)) begin
@@ -247,8 +253,8 @@ module ogv_fma_seq #(
     war_good = !has_dst || (rdcnt_i[slot[RD_VD]][par_old] == own);
   end
 
-  assign launch = head_valid_i && !flush_i && !passb_due_q[0] && phase_good && order_good &&
-      raw_good && waw_good && war_good;
+  assign launch = head_valid_i && !flush_i && !hold_i && !passb_due_q[0] && phase_good &&
+      order_good && raw_good && waw_good && war_good;
 
   always_comb begin
     for (int k = 0; k < NRD; k++) begin

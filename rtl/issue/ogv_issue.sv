@@ -4,14 +4,15 @@
 //            reads or writes, updates the scoreboard and pushes the uop to its
 //            unit queue, all in the same cycle. FMA uops go to the pipe that
 //            can start their first beat first (queued lane cycles, in-flight
-//            producers, bank phase), loads and stores to the LSU queues;
+//            producers, bank phase), loads and stores to the LSU queues, MISC
+//            uops to the misc pipe's queue;
 //            UNIT_NONE uops only allocate. Stalls: allocation not ready, unit
 //            queue full, a written beat's previous-but-one generation still
 //            pending (reader, or write not done by this cycle) or its current
 //            writer not yet past its checks, VRF clear in progress.
 // Latency  : issue is combinational from uop_i to the queues (registered
 //            there); a pushed FMA uop can launch its first beat one cycle later.
-// Handshake: uop_i valid/ready; alloc valid/ready; ld_uop/st_uop valid/ready
+// Handshake: uop_i valid/ready; alloc valid/ready; ld/st/misc_uop valid/ready
 //            (each pushes only when allocation and the other checks pass, so
 //            their valid may drop while the uop waits); ctl.flush clears the
 //            queues, the sequencers and the scoreboard in the same cycle.
@@ -32,16 +33,25 @@ module ogv_issue #(
     // LSU instruction queues
            ogv_uop_if.src      ld_uop,
            ogv_uop_if.src      st_uop,
+    // misc and convert pipe instruction queue
+           ogv_uop_if.src      misc_uop,
     // FMA pipes
-           ogv_fma_beat_if.seq fma_beat       [ NFMA],
+           ogv_fma_beat_if.seq fma_beat        [ NFMA],
     // scoreboard views and read events of the LSU
            ogv_sb_if.sb        sb_ld,
            ogv_sb_if.sb        sb_st,
+    // scoreboard view and read events of the misc pipe
+           ogv_sb_if.sb        sb_misc,
     // VRF write events (writeback network)
-           ogv_wr_evt_if.dst   wr_evt         [NBANK],
+           ogv_wr_evt_if.dst   wr_evt          [NBANK],
     // status
-    input  logic               vrf_init_busy_i,         // VRF clear after reset: issue nothing
-    output logic               perf_stall_o             // a valid uop could not issue this cycle
+    input  logic               vrf_init_busy_i,          // VRF clear after reset: issue nothing
+    output logic               perf_stall_o,             // a valid uop could not issue this cycle
+    // misc pipe: writeback hold (no FMA launch); result beat pending now
+    input  logic               wb_hold_i,
+    input  logic               misc_pend_i,
+    input  ogv_pkg::slot_t     misc_pend_slot_i,
+    input  logic               misc_pend_par_i
 );
 
   import ogv_pkg::*;
@@ -50,7 +60,7 @@ module ogv_issue #(
   localparam int unsigned NS = ogv_pkg::nslot(CFG);
   localparam int unsigned BPR = ogv_pkg::bpr(CFG);
   localparam int unsigned NST = FMA_NST;
-  localparam int unsigned NEVT = NFMA * NRD + 2;
+  localparam int unsigned NEVT = NFMA * NRD + 3;
   localparam int unsigned CNT_W = $clog2(3 * CFG.cq_depth + 1);
   localparam int unsigned QW = $bits(fma_uop_t);
   localparam int unsigned LOAD_W = 10;  // queued lane cycles of a pipe
@@ -98,13 +108,16 @@ module ogv_issue #(
     assign wr_par[b]   = wr_evt[b].par;
   end
 
-  // LSU read events come last in the event list.
-  assign rd_valid[NEVT-2] = sb_ld.evt_valid;
-  assign rd_slot[NEVT-2]  = sb_ld.evt_slot;
-  assign rd_par[NEVT-2]   = sb_ld.evt_par;
-  assign rd_valid[NEVT-1] = sb_st.evt_valid;
-  assign rd_slot[NEVT-1]  = sb_st.evt_slot;
-  assign rd_par[NEVT-1]   = sb_st.evt_par;
+  // The misc pipe's read events follow the FMA ports; LSU events come last.
+  assign rd_valid[NFMA*NRD] = sb_misc.evt_valid;
+  assign rd_slot[NFMA*NRD]  = sb_misc.evt_slot;
+  assign rd_par[NFMA*NRD]   = sb_misc.evt_par;
+  assign rd_valid[NEVT-2]   = sb_ld.evt_valid;
+  assign rd_slot[NEVT-2]    = sb_ld.evt_slot;
+  assign rd_par[NEVT-2]     = sb_ld.evt_par;
+  assign rd_valid[NEVT-1]   = sb_st.evt_valid;
+  assign rd_slot[NEVT-1]    = sb_st.evt_slot;
+  assign rd_par[NEVT-1]     = sb_st.evt_par;
 
   ogv_issue_sb #(
       .CFG(CFG)
@@ -134,14 +147,17 @@ module ogv_issue #(
   always_comb begin
     for (int s = 0; s < NS; s++) begin
       for (int p = 0; p < 2; p++) begin
-        sb_ld.written[s][p] = sb_written[s][p];
-        sb_ld.rd_idle[s][p] = (sb_rdcnt[s][p] == '0);
-        sb_st.written[s][p] = sb_written[s][p];
-        sb_st.rd_idle[s][p] = (sb_rdcnt[s][p] == '0);
+        sb_ld.written[s][p]   = sb_written[s][p];
+        sb_ld.rd_idle[s][p]   = (sb_rdcnt[s][p] == '0);
+        sb_st.written[s][p]   = sb_written[s][p];
+        sb_st.rd_idle[s][p]   = (sb_rdcnt[s][p] == '0);
         // The writer of generation p has passed its checks: a younger writer
         // has issued (which needs that), or the slot's writer is not pending.
-        sb_ld.wr_ok[s][p]   = (sb_gen[s] != 1'(p)) || !sb_wpend[s];
-        sb_st.wr_ok[s][p]   = sb_ld.wr_ok[s][p];
+        sb_ld.wr_ok[s][p]     = (sb_gen[s] != 1'(p)) || !sb_wpend[s];
+        sb_st.wr_ok[s][p]     = sb_ld.wr_ok[s][p];
+        sb_misc.written[s][p] = sb_written[s][p];
+        sb_misc.rd_idle[s][p] = sb_ld.rd_idle[s][p];
+        sb_misc.wr_ok[s][p]   = sb_ld.wr_ok[s][p];
       end
     end
   end
@@ -154,6 +170,7 @@ module ogv_issue #(
   logic                  is_load;
   logic                  is_store;
   logic                  is_none;
+  logic                  is_misc;
   logic                  cnt_vs1;
   logic                  cnt_vs2;
   logic                  cnt_vd;
@@ -166,13 +183,15 @@ module ogv_issue #(
   assign is_load  = (u.unit == UNIT_LOAD);
   assign is_store = (u.unit == UNIT_STORE);
   assign is_none  = (u.unit == UNIT_NONE);
+  assign is_misc  = (u.unit == UNIT_MISC);
 
   // Counted reads: the ones whose unit reports a read event per beat (FMA
-  // sources, store data). Load merge reads and index vectors are not counted.
-  assign cnt_vs1  = is_fma && u.rd_vs1 && !u.vscalar;
-  assign cnt_vs2  = is_fma && u.rd_vs2;
+  // and misc sources, store data). Load and misc merge reads and index
+  // vectors are not counted.
+  assign cnt_vs1  = (is_fma || is_misc) && u.rd_vs1 && !u.vscalar;
+  assign cnt_vs2  = (is_fma || is_misc) && u.rd_vs2;
   assign cnt_vd   = (is_fma || is_store) && u.rd_vd;
-  assign wr_any   = (is_fma || is_load) && u.wr_vd;
+  assign wr_any   = (is_fma || is_load || is_misc) && u.wr_vd;
   assign vd_beats = u.wr_vd ? u.dst_beats : u.src_beats;
 
   function automatic logic in_grp(int unsigned s, logic [VREG_W-1:0] r, logic [GRP_BEAT_W-1:0] n);
@@ -255,17 +274,20 @@ module ogv_issue #(
     if (is_fma) unit_ok = fma_room;
     if (is_load) unit_ok = ld_uop.ready;
     if (is_store) unit_ok = st_uop.ready;
+    if (is_misc) unit_ok = misc_uop.ready;
   end
 
-  assign issue        = uop_i.valid && base_ok && unit_ok && alloc.ready;
-  assign uop_i.ready  = base_ok && unit_ok && alloc.ready;
-  assign alloc.valid  = uop_i.valid && base_ok && unit_ok;
-  assign alloc.uop    = u_iss;
-  assign ld_uop.valid = uop_i.valid && is_load && base_ok && alloc.ready;
-  assign ld_uop.uop   = u_iss;
-  assign st_uop.valid = uop_i.valid && is_store && base_ok && alloc.ready;
-  assign st_uop.uop   = u_iss;
-  assign perf_stall_o = uop_i.valid && !uop_i.ready;
+  assign issue          = uop_i.valid && base_ok && unit_ok && alloc.ready;
+  assign uop_i.ready    = base_ok && unit_ok && alloc.ready;
+  assign alloc.valid    = uop_i.valid && base_ok && unit_ok;
+  assign alloc.uop      = u_iss;
+  assign ld_uop.valid   = uop_i.valid && is_load && base_ok && alloc.ready;
+  assign ld_uop.uop     = u_iss;
+  assign st_uop.valid   = uop_i.valid && is_store && base_ok && alloc.ready;
+  assign st_uop.uop     = u_iss;
+  assign misc_uop.valid = uop_i.valid && is_misc && base_ok && alloc.ready;
+  assign misc_uop.uop   = u_iss;
+  assign perf_stall_o   = uop_i.valid && !uop_i.ready;
 
   // ---------------------------------------------------------------------------
   // Per pipe: queue, sequencer, load counter
@@ -314,6 +336,7 @@ module ogv_issue #(
         .rst_ni      (rst_ni),
         .flush_i     (ctl.flush),
         .phase_i     (phase_q),
+        .hold_i      (wb_hold_i),
         .head_valid_i(!q_empty[p]),
         .head_i      (q_head[p]),
         .pop_o       (q_pop[p]),
@@ -325,6 +348,9 @@ module ogv_issue #(
         .flt_dist_i  (flt_dist),
         .flt_early_i (flt_early),
         .flt_half_i  (flt_half[p]),
+        .xp_valid_i  (misc_pend_i),
+        .xp_slot_i   (misc_pend_slot_i),
+        .xp_par_i    (misc_pend_par_i),
         .beat        (fma_beat[p]),
         .dec_valid_o (rd_valid[p*NRD+:NRD]),
         .dec_slot_o  (rd_slot[p*NRD+:NRD]),

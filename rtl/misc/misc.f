@@ -5,3 +5,7 @@
 rtl/misc/ogv_misc_pkg.sv
 rtl/misc/ogv_misc_cvt_slot.sv
 rtl/misc/ogv_misc_cvt.sv
+rtl/misc/ogv_misc_elem.sv
+rtl/misc/ogv_misc_lane.sv
+rtl/misc/ogv_misc_seq.sv
+rtl/misc/ogv_misc.sv

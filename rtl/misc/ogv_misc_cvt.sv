@@ -10,6 +10,8 @@
 //            give zero result and flags; bits above an element are zero.
 // Latency  : ogv_misc_pkg::CVT_LAT = 3 cycles, fully pipelined (stage 1
 //            unpack or integer magnitude, stage 2 shift, stage 3 rounding).
+//            res_err_o: residue mismatch per slot (hook for the residue
+//            checks of the rounder and the integer path; low in this build).
 // Handshake: in_valid_i only; out_valid_o is in_valid_i delayed by CVT_LAT.
 module ogv_misc_cvt (
     input logic clk,
@@ -22,7 +24,8 @@ module ogv_misc_cvt (
     input logic [63:0] src_i,
     output logic out_valid_o,  // in_valid_i delayed by ogv_misc_pkg::CVT_LAT cycles
     output logic [63:0] res_o,
-    output ogv_pkg::flags_t [1:0] flags_o
+    output ogv_pkg::flags_t [1:0] flags_o,
+    output logic [1:0] res_err_o  // residue mismatch per slot, with out_valid_o (hook)
 );
 
   import ogv_pkg::*;
@@ -47,6 +50,7 @@ module ogv_misc_cvt (
   logic [ 1:0] act;
   logic [63:0] res0;
   logic [31:0] res1;
+  logic [ 1:0] res_err;
 
   assign pair = (type_width(stype_i) != 64) && (type_width(dtype_i) != 64);
   assign act  = {act_i[1] && pair, act_i[0]};
@@ -55,33 +59,36 @@ module ogv_misc_cvt (
       .PREC(53),
       .IW  (64)
   ) u_slot0 (
-      .clk    (clk),
-      .en_i   ({vld_q[1:0], in_valid_i}),
-      .stype_i(stype_i),
-      .dtype_i(dtype_i),
-      .rm_i   (rm_i),
-      .act_i  (act[0]),
-      .src_i  (src_i),
-      .res_o  (res0),
-      .flags_o(flags_o[0])
+      .clk      (clk),
+      .en_i     ({vld_q[1:0], in_valid_i}),
+      .stype_i  (stype_i),
+      .dtype_i  (dtype_i),
+      .rm_i     (rm_i),
+      .act_i    (act[0]),
+      .src_i    (src_i),
+      .res_o    (res0),
+      .flags_o  (flags_o[0]),
+      .res_err_o(res_err[0])
   );
 
   ogv_misc_cvt_slot #(
       .PREC(24),
       .IW  (32)
   ) u_slot1 (
-      .clk    (clk),
-      .en_i   ({vld_q[1:0], in_valid_i}),
-      .stype_i(stype_i),
-      .dtype_i(dtype_i),
-      .rm_i   (rm_i),
-      .act_i  (act[1]),
-      .src_i  (src_i[63:32]),
-      .res_o  (res1),
-      .flags_o(flags_o[1])
+      .clk      (clk),
+      .en_i     ({vld_q[1:0], in_valid_i}),
+      .stype_i  (stype_i),
+      .dtype_i  (dtype_i),
+      .rm_i     (rm_i),
+      .act_i    (act[1]),
+      .src_i    (src_i[63:32]),
+      .res_o    (res1),
+      .flags_o  (flags_o[1]),
+      .res_err_o(res_err[1])
   );
 
   // Slot 0 results narrower than 64 bits have zeros above their element.
-  assign res_o = res0 | {res1, 32'b0};
+  assign res_o     = res0 | {res1, 32'b0};
+  assign res_err_o = res_err & {2{out_valid_o}};
 
 endmodule

@@ -6,6 +6,8 @@
 //            alignment shift (guard and sticky bits). Stage 3: ogv_fp_round
 //            for FP results, or the integer increment, range check and
 //            saturation. Result in the low bits of res_o, zeros above.
+//            res_err_o: residue hook of the rounder and the integer-to-FP
+//            path, low until those blocks carry their residue checks.
 // Latency  : 3 cycles; en_i[k] is the valid bit of stage k + 1's input.
 // Handshake: none (the core carries the valid bits).
 module ogv_misc_cvt_slot #(
@@ -23,7 +25,9 @@ module ogv_misc_cvt_slot #(
     input  logic                [IW-1:0] src_i,
     // result (stage 3 registers)
     output logic                [IW-1:0] res_o,
-    output ogv_pkg::flags_t              flags_o
+    output ogv_pkg::flags_t              flags_o,
+    // residue mismatch of this conversion (stage 3 register; hook, see below)
+    output logic                         res_err_o
 );
 
   import ogv_pkg::*;
@@ -260,8 +264,9 @@ module ogv_misc_cvt_slot #(
   // Range of the destination type on the rounded magnitude.
   always_comb begin
     logic [IW:0] lim;  // 2^(N-1) signed, 2^N unsigned
-    if (isigned) lim = i64 ? (IW + 1)'(1) << 63 : (IW + 1)'(1) << 31;
-    else lim = i64 ? (IW + 1)'(1) << (IW == 64 ? 64 : 32) : (IW + 1)'(1) << 32;
+    // i64 holds only with IW = 64, so IW - 1 is 63 and IW is 64 there.
+    if (isigned) lim = i64 ? (IW + 1)'(1) << (IW - 1) : (IW + 1)'(1) << 31;
+    else lim = i64 ? (IW + 1)'(1) << IW : (IW + 1)'(1) << 32;
     pos_ovf = !sign2_q && (ovf2_q || (mag_r >= lim));
     if (isigned) neg_ovf = sign2_q && (ovf2_q || (mag_r > lim));
     else neg_ovf = sign2_q && (ovf2_q || (mag_r != '0));
@@ -306,10 +311,20 @@ module ogv_misc_cvt_slot #(
     end
   end
 
+  // Residue hook: the mismatch of the rounder's and the integer-to-FP
+  // normalization's residue checks of an active FP result. Neither block has
+  // a residue check in this build, so the mismatch is low (the misc and
+  // convert pipe chapter lists the missing check).
+  logic rnd_res_err;
+  logic s3_res_err;
+  assign rnd_res_err = 1'b0;
+  assign s3_res_err  = op2_q.act && !type_is_int(op2_q.dtype) && rnd_res_err;
+
   always_ff @(posedge clk) begin
     if (en_i[2]) begin
-      res_o   <= s3_res;
-      flags_o <= s3_flags;
+      res_o     <= s3_res;
+      flags_o   <= s3_flags;
+      res_err_o <= s3_res_err;
     end
   end
 

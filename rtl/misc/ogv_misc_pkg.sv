@@ -75,4 +75,52 @@ package ogv_misc_pkg;
     endcase
   endfunction
 
+  // Writeback starvation guard: after WB_WAIT consecutive refused write
+  // cycles the pipe raises its hold (FMA launches stop, the load writer of its
+  // bank goes behind it) until the write is granted.
+  localparam int unsigned WB_WAIT = 8;
+
+  // Kind of a sequencer step (one shared-port read or none).
+  typedef enum logic [1:0] {
+    STEP_NONE = 2'd0,  // no read (scalar broadcast, no-write step)
+    STEP_OLD  = 2'd1,  // old destination beat for the tail merge (not counted)
+    STEP_A    = 2'd2,  // beat of VS1 (counted)
+    STEP_B    = 2'd3   // beat of VS2 (counted); launches a pass
+  } step_e;
+
+  // One pass through a lane datapath (short operation or converter), with
+  // what the gather stage, the result queue and the completion need. Lane
+  // fields are sized for MAX_LANES; a configuration uses the low NLANES.
+  typedef struct packed {
+    ogv_pkg::tag_t                      tag;
+    logic                               cvt;         // converter pass
+    logic [ogv_pkg::CMD_FUNCT_W-1:0]    funct;
+    ogv_pkg::fp_fmt_e                   fmt;
+    ogv_pkg::sew_e                      sew;
+    ogv_pkg::elem_type_e                stype;
+    ogv_pkg::elem_type_e                dtype;
+    ogv_pkg::rm_e                       rm;
+    ogv_pkg::flags_t                    trap_en;
+    logic                               widen;
+    logic                               narrow;
+    logic                               h16;         // 16-bit to 16-bit
+    logic [1:0]                         rl;          // log2 of the width ratio
+    logic [1:0]                         k;           // pass within the beat
+    logic [1:0]                         jm;          // destination beat mod ratio
+    logic                               has_a;       // the beat read VS1
+    logic                               first;       // first pass of the uop
+    logic                               beat_done;   // completes a destination beat
+    logic                               instr_done;  // last pass of the uop
+    logic                               write;       // the beat is written
+    logic                               need_old;    // tail merge with old value
+    logic                               mvfs;        // result to the completion
+    ogv_pkg::slot_t                     slot;        // destination beat
+    logic                               par;         // generation written
+    logic [ogv_pkg::MAX_LANES*4-1:0]    keep;        // new 16-bit chunks
+    logic [ogv_pkg::ELEM_IDX_W-1:0]     base;        // element index of lane 0
+    logic [2:0]                         stride_log;  // index step per lane
+    logic [ogv_pkg::MAX_LANES-1:0][3:0] act;         // active elements
+    logic                               ue;          // uncorrectable operand
+  } pass_t;
+
 endpackage

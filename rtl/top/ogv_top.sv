@@ -1,8 +1,9 @@
 // ogv_top: Ogive-VFU top level.
 // Function : instantiates the units and connects them through interfaces:
-//            command front end, issue and scoreboard, FMA pipes, register file
-//            and writeback network, load-store unit, commit, register block
-//            and safety manager. Flat ports, grouped by interface.
+//            command front end, issue and scoreboard, FMA pipes, misc and
+//            convert pipe, register file and writeback network, load-store
+//            unit, commit, register block and safety manager. Flat ports,
+//            grouped by interface.
 // Latency  : see the unit chapters of the specification.
 // Handshake: s_cmd AXI4-Stream subordinate (64-bit, TLAST ends a command),
 //            m_rsp AXI4-Stream manager (128-bit, one beat per response),
@@ -103,7 +104,7 @@ module ogv_top #(
 
   localparam int unsigned NFMA = CFG.nfma;
   localparam int unsigned NBANK = CFG.nbank;
-  localparam int unsigned NCPL = NFMA + 2;  // FMA pipes, load, store
+  localparam int unsigned NCPL = NFMA + 3;  // FMA pipes, load, store, misc
 
   if (!(CONFIG inside {ogv_pkg::CONFIG_EDGE, ogv_pkg::CONFIG_SAFETY})) begin : g_config_check
     $fatal(1, "ogv_top: CONFIG %0d names no shipped configuration", CONFIG);
@@ -213,15 +214,24 @@ module ogv_top #(
   ogv_ctl_if ctl ();  // commit -> all
   ogv_uop_if ld_uop ();  // issue -> LSU load queue
   ogv_uop_if st_uop ();  // issue -> LSU store queue
+  ogv_uop_if misc_uop ();  // issue -> misc pipe queue
   ogv_fma_beat_if #(.CFG(CFG)) fma_beat[NFMA] ();  // sequencers -> FMA pipes
   ogv_sb_if #(.CFG(CFG)) sb_ld ();  // scoreboard <-> LSU load path
   ogv_sb_if #(.CFG(CFG)) sb_st ();  // scoreboard <-> LSU store path
+  ogv_sb_if #(.CFG(CFG)) sb_misc ();  // scoreboard <-> misc pipe
   ogv_wr_evt_if wr_evt[NBANK] ();  // writeback -> scoreboard
   ogv_vrf_rd_if #(.CFG(CFG)) fma_rd[NFMA*3] ();  // FMA operand reads
-  ogv_vrf_rd_if #(.CFG(CFG)) sh_rd[2] ();  // shared reads: 0 store, 1 load merge
+  ogv_vrf_rd_if #(.CFG(CFG)) sh_rd[ogv_vrf_pkg::NSH] ();  // shared: store, load merge, misc
   ogv_vrf_bank_if #(.CFG(CFG)) bank_wr[NBANK] ();  // writeback -> VRF banks
   ogv_vrf_wr_if #(.CFG(CFG)) fma_wr[NFMA] ();  // FMA writeback
   ogv_vrf_wr_if #(.CFG(CFG)) ld_wr ();  // load writeback
+  ogv_vrf_wr_if #(.CFG(CFG)) misc_wr ();  // misc pipe writeback
+  logic misc_wb_hold;  // misc writer waited its limit: FMA launches stop
+  ogv_fwd_if #(.CFG(CFG)) misc_fwd ();  // misc result beats, a cycle after pending
+  logic           misc_pend;  // misc result beat pending (slot, generation)
+  ogv_pkg::slot_t misc_pend_slot;
+  logic           misc_pend_par;
+
   ogv_fwd_if #(.CFG(CFG)) fwd_early[NFMA] ();  // 32/16-bit results, a cycle early
   ogv_fwd_if #(.CFG(CFG)) fwd_final[NFMA] ();  // writeback beats
   ogv_cpl_if cpl_rpt[NCPL] ();  // completion reports
@@ -262,19 +272,25 @@ module ogv_top #(
   ogv_issue #(
       .CFG(CFG)
   ) u_issue (
-      .clk            (clk),
-      .rst_ni         (rst_n),
-      .uop_i          (uop_dec),
-      .alloc          (alloc),
-      .ctl            (ctl),
-      .ld_uop         (ld_uop),
-      .st_uop         (st_uop),
-      .fma_beat       (fma_beat),
-      .sb_ld          (sb_ld),
-      .sb_st          (sb_st),
-      .wr_evt         (wr_evt),
-      .vrf_init_busy_i(vrf_init_busy),
-      .perf_stall_o   (perf_stall)
+      .clk             (clk),
+      .rst_ni          (rst_n),
+      .uop_i           (uop_dec),
+      .alloc           (alloc),
+      .ctl             (ctl),
+      .ld_uop          (ld_uop),
+      .st_uop          (st_uop),
+      .misc_uop        (misc_uop),
+      .fma_beat        (fma_beat),
+      .sb_ld           (sb_ld),
+      .sb_st           (sb_st),
+      .sb_misc         (sb_misc),
+      .wr_evt          (wr_evt),
+      .vrf_init_busy_i (vrf_init_busy),
+      .wb_hold_i       (misc_wb_hold),
+      .misc_pend_i     (misc_pend),
+      .misc_pend_slot_i(misc_pend_slot),
+      .misc_pend_par_i (misc_pend_par),
+      .perf_stall_o    (perf_stall)
   );
 
   ogv_commit #(
@@ -310,11 +326,33 @@ module ogv_top #(
         .fwd_final   (fwd_final[p]),
         .fwd_in_early(fwd_early),
         .fwd_in_final(fwd_final),
+        .fwd_in_misc (misc_fwd),
         .cpl         (cpl_rpt[p]),
         .ctl         (ctl),
         .perf_beat_o (perf_fma_beat[p])
     );
   end
+
+  // ---------------------------------------------------------------------------
+  // Misc and convert pipe
+  // ---------------------------------------------------------------------------
+  ogv_misc #(
+      .CFG(CFG)
+  ) u_misc (
+      .clk            (clk),
+      .rst_ni         (rst_n),
+      .uop_i          (misc_uop),
+      .sb             (sb_misc),
+      .rd             (sh_rd[ogv_vrf_pkg::SH_MISC]),
+      .wr             (misc_wr),
+      .wb_hold_o      (misc_wb_hold),
+      .fwd_pend_o     (misc_pend),
+      .fwd_pend_slot_o(misc_pend_slot),
+      .fwd_pend_par_o (misc_pend_par),
+      .fwd            (misc_fwd),
+      .cpl            (cpl_rpt[NFMA+2]),
+      .ctl            (ctl)
+  );
 
   // ---------------------------------------------------------------------------
   // Register file and writeback network
@@ -342,6 +380,8 @@ module ogv_top #(
       .rst_ni     (rst_n),
       .fma_wr     (fma_wr),
       .ld_wr      (ld_wr),
+      .misc_wr    (misc_wr),
+      .misc_hold_i(misc_wb_hold),
       .bank_wr    (bank_wr),
       .wr_evt     (wr_evt),
       .init_busy_o(vrf_init_busy)
@@ -359,8 +399,8 @@ module ogv_top #(
       .st_uop      (st_uop),
       .sb_ld       (sb_ld),
       .sb_st       (sb_st),
-      .st_rd       (sh_rd[0]),
-      .ld_rd       (sh_rd[1]),
+      .st_rd       (sh_rd[ogv_vrf_pkg::SH_STORE]),
+      .ld_rd       (sh_rd[ogv_vrf_pkg::SH_LOAD]),
       .ld_wr       (ld_wr),
       .ld_cpl      (cpl_rpt[NFMA]),
       .st_cpl      (cpl_rpt[NFMA+1]),

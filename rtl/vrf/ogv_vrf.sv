@@ -21,7 +21,7 @@ module ogv_vrf #(
     input  logic                  rst_ni,
     // FMA read ports: pipe p operand k at index 3p+k
            ogv_vrf_rd_if.vrf      fma_rd       [CFG.nfma*CFG.nread_fma],
-    // shared read ports: 0 store data, 1 load merge
+    // shared read ports: 0 store data, 1 load merge, 2 misc
            ogv_vrf_rd_if.vrf      sh_rd        [      ogv_vrf_pkg::NSH],
     // bank writes from the writeback network
            ogv_vrf_bank_if.vrf    bank_wr      [             CFG.nbank],

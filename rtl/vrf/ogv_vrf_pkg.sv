@@ -37,7 +37,8 @@ package ogv_vrf_pkg;
   // Shared read-port clients, in arbitration index order (round-robin).
   localparam int unsigned SH_STORE = 0;  // store data
   localparam int unsigned SH_LOAD = 1;  // load merge / old value
-  localparam int unsigned NSH = 2;  // shared-port clients
+  localparam int unsigned SH_MISC = 2;  // misc and convert pipe operands, tail merge
+  localparam int unsigned NSH = 3;  // shared-port clients
 
   // FMA read-port operands of a pipe (port index 3p+k).
   localparam int unsigned OPND_A = 0;  // vs1

@@ -2,15 +2,18 @@
 // Function : per bank, the writers whose slot is in that bank (bank = slot % 2)
 //            are granted by fixed priority in writer-list order: the FMA pipes
 //            (fixed latency, slot reserved at beat launch, never refused), then
-//            the load path. The granted beat is SECDED-encoded per lane word
-//            and written with its lane enables (bank_wr); a write event names
-//            its slot, generation and tag (wr_evt). After reset a sequencer
+//            the load path, then the misc and convert pipe (ahead of the load
+//            path while misc_hold_i). The granted beat is
+//            SECDED-encoded per lane word and written with its lane enables
+//            (bank_wr); a write event names its slot, generation and tag
+//            (wr_evt). After reset a sequencer
 //            clears every slot (zero data, valid check bits), both banks in
 //            parallel, in NSLOT/2 cycles, with init_busy_o high and no writer
 //            granted and no write event.
 // Latency  : combinational: gnt, bank_wr and wr_evt are all in the writer's
 //            request cycle; a read requested in the next cycle sees the data.
-// Handshake: req/gnt; a refused (load) writer holds req and payload until gnt.
+// Handshake: req/gnt; a refused (load, misc) writer holds req and payload until
+//            gnt.
 module ogv_wb #(
     parameter ogv_pkg::cfg_t CFG = ogv_pkg::CFG_EDGE
 ) (
@@ -20,6 +23,9 @@ module ogv_wb #(
     // writers
            ogv_vrf_wr_if.wb   fma_wr     [ CFG.nfma],
            ogv_vrf_wr_if.wb   ld_wr,
+           ogv_vrf_wr_if.wb   misc_wr,
+    // the misc writer has waited its limit: ahead of the load writer
+    input  logic              misc_hold_i,
     // bank write ports to the VRF
            ogv_vrf_bank_if.wb bank_wr    [CFG.nbank],
     // write events to the scoreboard (same cycle as the bank write)
@@ -36,11 +42,12 @@ module ogv_wb #(
   localparam int unsigned DW = ogv_pkg::LANE_W;
   localparam int unsigned CW = ogv_pkg::ECC_W;
 
-  // Writer list, highest priority first. History restore (ahead of all),
-  // misc and divide take indices here when they exist.
+  // Writer list, highest priority first. History restore (ahead of all) and
+  // divide take indices here when they exist.
   localparam int unsigned WR_FMA0 = 0;  // FMA pipe p at WR_FMA0 + p
   localparam int unsigned WR_LD = WR_FMA0 + NFMA;  // load data
-  localparam int unsigned NWR = WR_LD + 1;
+  localparam int unsigned WR_MISC = WR_LD + 1;  // misc and convert pipe
+  localparam int unsigned NWR = WR_MISC + 1;
 
   localparam logic [AW-1:0] LAST_ADDR = AW'(DEPTH - 1);
 
@@ -76,13 +83,21 @@ module ogv_wb #(
     assign fma_wr[p].gnt         = wr_gnt[WR_FMA0+p];
   end
 
-  assign wr_req[WR_LD]     = ld_wr.req;
-  assign wr_slot[WR_LD]    = ld_wr.slot;
-  assign wr_par[WR_LD]     = ld_wr.par;
-  assign wr_tag[WR_LD]     = ld_wr.tag;
-  assign wr_data[WR_LD]    = ld_wr.wdata;
-  assign wr_lane_we[WR_LD] = ld_wr.lane_we;
-  assign ld_wr.gnt         = wr_gnt[WR_LD];
+  assign wr_req[WR_LD]       = ld_wr.req;
+  assign wr_slot[WR_LD]      = ld_wr.slot;
+  assign wr_par[WR_LD]       = ld_wr.par;
+  assign wr_tag[WR_LD]       = ld_wr.tag;
+  assign wr_data[WR_LD]      = ld_wr.wdata;
+  assign wr_lane_we[WR_LD]   = ld_wr.lane_we;
+  assign ld_wr.gnt           = wr_gnt[WR_LD];
+
+  assign wr_req[WR_MISC]     = misc_wr.req;
+  assign wr_slot[WR_MISC]    = misc_wr.slot;
+  assign wr_par[WR_MISC]     = misc_wr.par;
+  assign wr_tag[WR_MISC]     = misc_wr.tag;
+  assign wr_data[WR_MISC]    = misc_wr.wdata;
+  assign wr_lane_we[WR_MISC] = misc_wr.lane_we;
+  assign misc_wr.gnt         = wr_gnt[WR_MISC];
 
   for (genvar i = 0; i < NWR; i++) begin : g_slot
     assign wr_bank[i] = wr_slot[i][ogv_vrf_pkg::BANK_BIT];
@@ -138,9 +153,14 @@ module ogv_wb #(
     logic           [ NL-1:0]         sel_we;
     logic           [ NL-1:0][DW-1:0] enc_data;
 
-    // No writer is granted while the clear runs (nothing issues then).
+    // No writer is granted while the clear runs (nothing issues then). A
+    // holding misc writer goes ahead of the load writer of its bank.
+    logic                             ld_behind;
+    assign ld_behind = misc_hold_i && wr_req[WR_MISC] && (wr_bank[WR_MISC] == 1'(b));
+
     for (genvar i = 0; i < NWR; i++) begin : g_req
-      assign breq[i] = wr_req[i] && (wr_bank[i] == 1'(b)) && !init_busy;
+      assign breq[i] = wr_req[i] && (wr_bank[i] == 1'(b)) && !init_busy &&
+          !(i == WR_LD && ld_behind);
     end
 
     ogv_arb_fixed #(

@@ -9,9 +9,9 @@ updates the configuration and trapped state as the specification says.
 from cmd_consts import (
     BF16, CAUSE_ILLEGAL, CAUSE_NONE, CLRTRAP, CLS_CFG, CLS_DIV, CLS_FMA, CLS_LOAD,
     CLS_MISC, CLS_STORE, DIV_SQRT, FMA_NMSAC, FMA_NMSUB, FMT_WIDTH, FP16, LMUL_CODE,
-    LMUL_OF_CODE, LS_STRIDED, MISC_FLE, MISC_MVVF, RM_DYN, SETRM, SETTRAP,
-    SETVL, SEW_CODE, SEW_OF_CODE, ST_FLUSHED, ST_OK, ST_TRAP, UNIT_FMA, UNIT_LOAD,
-    UNIT_NONE, UNIT_STORE, field,
+    LMUL_OF_CODE, LS_STRIDED, MISC_CVT, MISC_FLE, MISC_MVFS, MISC_MVVF, RM_DYN, SETRM,
+    SETTRAP, SETVL, SEW_CODE, SEW_OF_CODE, ST_FLUSHED, ST_OK, ST_TRAP, TYPE_I32,
+    TYPE_WIDTH, UNIT_FMA, UNIT_LOAD, UNIT_MISC, UNIT_NONE, UNIT_STORE, field,
 )
 
 M64 = (1 << 64) - 1
@@ -82,6 +82,8 @@ class FrontEndModel:
         vscal, widen = field(w, 30, 1), field(w, 31, 1)
         if field(w, 40, 8) or rm in (5, 6):
             return False
+        if cls == CLS_MISC:
+            return self._misc_legal(w)
         if FMT_WIDTH[fmt] != self.sew:
             return False
         grp = self.lmul
@@ -108,7 +110,48 @@ class FrontEndModel:
             if vd % grp:
                 return False
             return (scalars[0] >> 32) == 0
-        return False  # DIV, MISC: not in this build; other classes unknown
+        return False  # DIV: not in this build; other classes unknown
+
+    @staticmethod
+    def misc_dst_width(w, sew):
+        return TYPE_WIDTH[field(w, 34, 3)] if field(w, 4, 6) == MISC_CVT else sew
+
+    @staticmethod
+    def misc_usage(w):
+        """(reads vs1, reads vs2, writes vd) of a MISC command."""
+        fn, vscal = field(w, 4, 6), field(w, 30, 1)
+        return (fn <= MISC_FLE and not vscal, fn != MISC_MVVF, fn != MISC_MVFS)
+
+    def _misc_legal(self, w):
+        # programming model, Legality, and the misc and convert pipe chapter
+        # (Destination group and legality)
+        fn = field(w, 4, 6)
+        vd, vs1, vs2 = field(w, 10, 5), field(w, 15, 5), field(w, 20, 5)
+        fmt, vscal, widen = field(w, 28, 2), field(w, 30, 1), field(w, 31, 1)
+        dtype, stype = field(w, 34, 3), field(w, 37, 3)
+        grp = self.lmul
+        if fn > MISC_CVT or widen:
+            return False
+        if vscal and fn > MISC_FLE and fn != MISC_MVVF:
+            return False
+        if fn == MISC_CVT:
+            if TYPE_WIDTH[stype] != self.sew:
+                return False
+            if stype >= TYPE_I32 and dtype >= TYPE_I32:
+                return False
+        elif FMT_WIDTH[fmt] != self.sew:
+            return False
+        dw = self.misc_dst_width(w, self.sew)
+        dgrp = max(1, grp * dw // self.sew)
+        if dgrp > 8:
+            return False
+        rd_vs1, rd_vs2, wr_vd = self.misc_usage(w)
+        if (wr_vd and vd % dgrp) or (rd_vs1 and vs1 % grp) or (rd_vs2 and vs2 % grp):
+            return False
+        big = max(dgrp, grp)
+        if fn == MISC_CVT and dw != self.sew and vd // big == vs2 // big:
+            return False
+        return True
 
     # -- decode -------------------------------------------------------------
     def decode(self, beats):
@@ -150,7 +193,7 @@ class FrontEndModel:
             self._stamp(exp)
             exp.update(pre_status=ST_OK, rm=self.rm)
             return exp
-        # legal FMA, LOAD or STORE
+        # legal FMA, MISC, LOAD or STORE
         vscal, widen, rm = field(w, 30, 1), field(w, 31, 1), field(w, 25, 3)
         self._stamp(exp)
         nb = self.beats(self.vl, self.sew)
@@ -164,6 +207,17 @@ class FrontEndModel:
                        rd_vd=1 if fn >= 4 else 0)
             if vscal:
                 exp["scalar"] = scalars[0] & ((1 << self.sew) - 1)
+        elif cls == CLS_MISC:
+            rd_vs1, rd_vs2, wr_vd = self.misc_usage(w)
+            exp.update(unit=UNIT_MISC, rd_vs1=int(rd_vs1), rd_vs2=int(rd_vs2),
+                       wr_vd=int(wr_vd), rd_vd=0, stype=field(w, 37, 3),
+                       dtype=field(w, 34, 3))
+            if vscal or fn == MISC_MVVF:
+                exp["scalar"] = scalars[0] & ((1 << self.sew) - 1)
+            if fn == MISC_MVFS:
+                exp.update(src_beats=1, dst_beats=0)
+            else:
+                exp["dst_beats"] = self.beats(self.vl, self.misc_dst_width(w, self.sew))
         else:
             exp.update(unit=UNIT_LOAD if cls == CLS_LOAD else UNIT_STORE,
                        rd_vs2=0,

@@ -1,8 +1,8 @@
 """Every legality rule of the programming model, one directed command each,
 next to a legal neighbour: reserved fields, rounding modes, FMT against SEW,
 group alignment of the registers read, VSCALAR and WIDEN rules, the base
-address, unknown classes and functions, DIV, MISC and indexed LOAD/STORE
-(not in this build),
+address, unknown classes and functions, the MISC rules (VSCALAR, CVT types,
+destination group and overlap), DIV and indexed LOAD/STORE (not in this build),
 configuration reserved bits and values, early and late TLAST."""
 
 import cocotb
@@ -70,8 +70,24 @@ CASES = [
     ([vec(CLS_STORE, 1, vd=6), A, 64], True, "strided store"),
     ([vec(CLS_DIV, 0, vd=4, vs1=2, vs2=6)], False, "DIV (not in this build)"),
     ([vec(CLS_DIV, 2, vd=4, vs2=6)], False, "SQRT (not in this build)"),
-    ([vec(CLS_MISC, 9, vd=4), 1], False, "MVVF (not in this build)"),
-    ([vec(CLS_MISC, 12, vd=4, vs2=6)], False, "CVT (not in this build)"),
+    ([vec(CLS_MISC, 9, vd=4), 1], True, "MVVF"),
+    ([vec(CLS_MISC, 9, vd=4)], False, "MVVF without its scalar beat"),
+    ([vec(CLS_MISC, 6, vd=4, vs1=2, vs2=6)], True, "FLT"),
+    ([vec(CLS_MISC, 6, vd=4, vs1=3, vs2=6)], False, "FLT VS1 not aligned"),
+    ([vec(CLS_MISC, 8, vd=4, vs2=6, vscal=1), 1], False, "CLASS with VSCALAR"),
+    ([vec(CLS_MISC, 11, vd=5, vs2=6)], True, "MVFS (VD not written, not checked)"),
+    ([vec(CLS_MISC, 13, vd=4, vs2=6)], False, "MISC function 13"),
+    ([vec(CLS_MISC, 12, vd=4, vs2=6)], False, "CVT STYPE FP64 at SEW 32"),
+    ([vec(CLS_MISC, 12, vd=4, vs2=0, fmt=FP64, extra=(1 << 37))], True,
+     "CVT FP32 to FP64 (FMT not checked)"),
+    ([vec(CLS_MISC, 12, vd=2, vs2=0, extra=(1 << 37))], False,
+     "CVT FP32 to FP64, VD not aligned to 4"),
+    ([vec(CLS_MISC, 12, vd=4, vs2=6, extra=(1 << 37))], False,
+     "CVT FP32 to FP64, groups overlap"),
+    ([vec(CLS_MISC, 12, vd=4, vs2=6, extra=(1 << 37) | (4 << 34))], True,
+     "CVT FP32 to int32, groups overlap with equal widths"),
+    ([vec(CLS_MISC, 12, vd=4, vs2=6, extra=(4 << 37) | (6 << 34))], False,
+     "CVT int32 to int64"),
     ([vec(6, 0)], False, "class 6"),
     ([vec(15, 0)], False, "class 15"),
     ([vec(CLS_FMA, 4, vd=4, vs1=2, vs2=6), 1, 2, 3, 4], False, "five-beat frame"),

@@ -77,14 +77,17 @@ module ogv_issue_tb #(
   ogv_ctl_if ctl ();
   ogv_uop_if ld_uop ();
   ogv_uop_if st_uop ();
+  ogv_uop_if misc_uop ();
   ogv_fma_beat_if #(.CFG(CFG)) fma_beat[NFMA] ();
   ogv_sb_if #(.CFG(CFG)) sb_ld ();
   ogv_sb_if #(.CFG(CFG)) sb_st ();
+  ogv_sb_if #(.CFG(CFG)) sb_misc ();
   ogv_wr_evt_if wr_evt[NBANK] ();
   ogv_vrf_rd_if #(.CFG(CFG)) fma_rd[NFMA*3] ();
   ogv_vrf_wr_if #(.CFG(CFG)) fma_wr[NFMA] ();
   ogv_fwd_if #(.CFG(CFG)) fwd_early[NFMA] ();
   ogv_fwd_if #(.CFG(CFG)) fwd_final[NFMA] ();
+  ogv_fwd_if #(.CFG(CFG)) fwd_misc ();
   ogv_cpl_if cpl_b[NFMA] ();
 
   // uop assembly
@@ -137,31 +140,47 @@ module ogv_issue_tb #(
   end
 
   // LSU side: queues always ready, no read events
-  assign ld_uop.ready    = 1'b1;
-  assign st_uop.ready    = 1'b1;
-  assign sb_ld.evt_valid = 1'b0;
-  assign sb_ld.evt_slot  = '0;
-  assign sb_ld.evt_par   = 1'b0;
-  assign sb_st.evt_valid = 1'b0;
-  assign sb_st.evt_slot  = '0;
-  assign sb_st.evt_par   = 1'b0;
+  assign ld_uop.ready      = 1'b1;
+  assign st_uop.ready      = 1'b1;
+  assign sb_ld.evt_valid   = 1'b0;
+  assign sb_ld.evt_slot    = '0;
+  assign sb_ld.evt_par     = 1'b0;
+  assign sb_st.evt_valid   = 1'b0;
+  assign sb_st.evt_slot    = '0;
+  assign sb_st.evt_par     = 1'b0;
+  // The misc pipe is not part of this bench (the stimulus has no MISC uops).
+  assign misc_uop.ready    = 1'b1;
+  assign sb_misc.evt_valid = 1'b0;
+  assign sb_misc.evt_slot  = '0;
+  assign sb_misc.evt_par   = 1'b0;
+  assign fwd_misc.valid    = 1'b0;
+  assign fwd_misc.slot     = '0;
+  assign fwd_misc.par      = 1'b0;
+  assign fwd_misc.data     = '0;
+  assign fwd_misc.lane_we  = '0;
 
   ogv_issue #(
       .CFG(CFG)
   ) u_issue (
-      .clk            (clk),
-      .rst_ni         (rst_ni),
-      .uop_i          (uop_dec),
-      .alloc          (alloc),
-      .ctl            (ctl),
-      .ld_uop         (ld_uop),
-      .st_uop         (st_uop),
-      .fma_beat       (fma_beat),
-      .sb_ld          (sb_ld),
-      .sb_st          (sb_st),
-      .wr_evt         (wr_evt),
-      .vrf_init_busy_i(init_busy_i),
-      .perf_stall_o   (stall_o)
+      .clk             (clk),
+      .rst_ni          (rst_ni),
+      .uop_i           (uop_dec),
+      .alloc           (alloc),
+      .ctl             (ctl),
+      .ld_uop          (ld_uop),
+      .st_uop          (st_uop),
+      .misc_uop        (misc_uop),
+      .fma_beat        (fma_beat),
+      .sb_ld           (sb_ld),
+      .sb_st           (sb_st),
+      .sb_misc         (sb_misc),
+      .wr_evt          (wr_evt),
+      .vrf_init_busy_i (init_busy_i),
+      .wb_hold_i       (1'b0),
+      .misc_pend_i     (1'b0),
+      .misc_pend_slot_i('0),
+      .misc_pend_par_i (1'b0),
+      .perf_stall_o    (stall_o)
   );
 
   logic  [NFMA-1:0]         w_req;
@@ -185,6 +204,7 @@ module ogv_issue_tb #(
         .fwd_final   (fwd_final[p]),
         .fwd_in_early(fwd_early),
         .fwd_in_final(fwd_final),
+        .fwd_in_misc (fwd_misc),
         .cpl         (cpl_b[p]),
         .ctl         (ctl),
         .perf_beat_o (beat_o[p])

@@ -1,0 +1,589 @@
+// ogv_misc: misc and convert pipe (MISC class of the programming model).
+// Function : own instruction queue; read sequencer (ogv_misc_seq) on the VRF
+//            shared read port with RAW on the written flags and read events;
+//            operand registers; short operations in NLANES ogv_misc_lane and
+//            conversions in NLANES ogv_misc_cvt behind a fixed spread network;
+//            gather of a destination beat's passes with the tail merge; flags
+//            and the lowest trapping element; result queue; VRF write of
+//            generation !par_vd[j] after WAW/WAR (like the load path), held
+//            until granted; completion report (MVFS result in it).
+// Latency  : from the grant of a pass's last read: short operations write in
+//            cycle SHORT_LAT = 3, converts in CVT_WR_LAT = 6 (empty result
+//            queue, immediate grant); completion the cycle after the last
+//            write's grant.
+// Handshake: uop_i valid/ready (ready = queue not full); rd req/gnt (held);
+//            wr req/gnt (held; wb_hold_o after WB_WAIT refused cycles); cpl
+//            valid only; ctl.flush drops every instruction: no write or
+//            completion in or after its cycle.
+module ogv_misc #(
+    parameter ogv_pkg::cfg_t CFG = ogv_pkg::CFG_EDGE
+) (
+    // clock and reset
+    input  logic                clk,
+    input  logic                rst_ni,
+    // MISC uops from issue
+           ogv_uop_if.dst       uop_i,
+    // scoreboard view and read events
+           ogv_sb_if.client     sb,
+    // VRF shared read port client
+           ogv_vrf_rd_if.client rd,
+    // writeback network writer; its starvation guard (to issue and writeback)
+           ogv_vrf_wr_if.client wr,
+    output logic                wb_hold_o,
+    // forwarding: result-queue head now (FMA RAW rule), its beat a cycle later
+    output logic                fwd_pend_o,
+    output ogv_pkg::slot_t      fwd_pend_slot_o,
+    output logic                fwd_pend_par_o,
+           ogv_fwd_if.src       fwd,
+    // completion report
+           ogv_cpl_if.unit      cpl,
+    // commit broadcast (flush)
+           ogv_ctl_if.unit      ctl
+);
+
+  import ogv_pkg::*;
+  import ogv_misc_pkg::*;
+
+  localparam int unsigned NL = CFG.nlanes;
+  localparam int unsigned BW = ogv_pkg::beat_w(CFG);
+  localparam int unsigned NS = ogv_pkg::nslot(CFG);
+  localparam int unsigned NCH = BW / 16;
+  localparam int unsigned UW = $bits(uop_t);
+  localparam int unsigned RQ_CNT_W = $clog2(RQ_DEPTH + 1);
+  localparam int unsigned FL_W = $clog2(RQ_DEPTH + CVT_LAT + 4);
+
+  if (!ogv_pkg::cfg_legal(CFG) || NL > MAX_LANES || CFG.uq_depth < 1) begin : g_chk
+    $fatal(1, "ogv_misc: illegal configuration");
+  end
+
+  // Result-queue entry: one destination beat, or a completion without write.
+  typedef struct packed {
+    logic                  write;
+    logic                  cpl;     // completes the uop
+    slot_t                 slot;
+    logic                  par;
+    tag_t                  tag;
+    flags_t                flags;
+    logic                  trap;
+    logic                  mcheck;
+    logic                  res;     // machine check by a residue mismatch
+    logic [ELEM_IDX_W-1:0] elem;
+    logic [BW-1:0]         data;    // beat, or the MVFS result in [63:0]
+  } rq_t;
+  localparam int unsigned RQW = $bits(rq_t);
+
+  logic flush;
+  assign flush = ctl.flush;
+
+  // ---------------------------------------------------------------------------
+  // Instruction queue
+  // ---------------------------------------------------------------------------
+  logic          q_full;
+  logic          q_empty;
+  logic          q_pop;
+  logic [UW-1:0] q_rdata;
+
+  ogv_fifo #(
+      .WIDTH(UW),
+      .DEPTH(CFG.uq_depth)
+  ) u_queue (
+      .clk    (clk),
+      .rst_ni (rst_ni),
+      .flush_i(flush),
+      .push_i (uop_i.valid && !q_full),
+      .wdata_i(uop_i.uop),
+      .full_o (q_full),
+      .pop_i  (q_pop),
+      .rdata_o(q_rdata),
+      .empty_o(q_empty),
+      .count_o()
+  );
+
+  assign uop_i.ready = !q_full;
+
+  // ---------------------------------------------------------------------------
+  // Read sequencer
+  // ---------------------------------------------------------------------------
+  logic                 credit_ok;
+  logic                 cvt_idle;
+  logic                 old_free;
+  logic                 s_fire;
+  step_e                s_kind;
+  logic                 s_launch;
+  pass_t                s_pass;
+  logic                 s_usc;
+  logic  [        63:0] s_scalar;
+  logic  [    FL_W-1:0] inflight_q;
+  logic  [    FL_W-1:0] cvt_busy_q;
+  logic                 old_busy_q;
+  logic  [RQ_CNT_W-1:0] rq_count;
+
+  ogv_misc_seq #(
+      .CFG(CFG)
+  ) u_seq (
+      .clk         (clk),
+      .rst_ni      (rst_ni),
+      .flush_i     (flush),
+      .head_valid_i(!q_empty),
+      .head_i      (uop_t'(q_rdata)),
+      .pop_o       (q_pop),
+      .written_i   (sb.written),
+      .credit_ok_i (credit_ok),
+      .cvt_idle_i  (cvt_idle),
+      .old_free_i  (old_free),
+      .rd_req_o    (rd.req),
+      .rd_slot_o   (rd.slot),
+      .rd_gnt_i    (rd.gnt),
+      .evt_valid_o (sb.evt_valid),
+      .evt_slot_o  (sb.evt_slot),
+      .evt_par_o   (sb.evt_par),
+      .fire_o      (s_fire),
+      .kind_o      (s_kind),
+      .launch_o    (s_launch),
+      .pass_o      (s_pass),
+      .use_scalar_o(s_usc),
+      .scalar_o    (s_scalar)
+  );
+
+  assign credit_ok = (FL_W'(rq_count) + inflight_q) < FL_W'(RQ_DEPTH);
+  assign cvt_idle  = (cvt_busy_q == '0);
+  assign old_free  = !old_busy_q;
+
+  // ---------------------------------------------------------------------------
+  // Stage 1: read data into the operand registers
+  // ---------------------------------------------------------------------------
+  logic           st1_v_q;
+  step_e          st1_kind_q;
+  logic           st1_launch_q;
+  pass_t          st1_pass_q;
+  logic           st1_usc_q;
+  logic  [  63:0] st1_scalar_q;
+  logic  [BW-1:0] opa_q;
+  logic  [BW-1:0] opb_q;
+  logic  [BW-1:0] old_q;
+  logic           ue_a_q;
+  logic           rd_ue;
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni || flush) st1_v_q <= 1'b0;
+    else st1_v_q <= s_fire;
+  end
+
+  always_ff @(posedge clk) begin
+    if (s_fire) begin
+      st1_kind_q   <= s_kind;
+      st1_launch_q <= s_launch;
+      st1_pass_q   <= s_pass;
+      st1_usc_q    <= s_usc;
+      st1_scalar_q <= s_scalar;
+    end
+  end
+
+  assign rd_ue = |rd.ue;
+
+  always_ff @(posedge clk) begin
+    if (st1_v_q && st1_kind_q == STEP_A) opa_q <= rd.rdata;
+    else if (st1_v_q && st1_launch_q && st1_usc_q) opa_q <= {NL{st1_scalar_q}};
+    if (st1_v_q && st1_kind_q == STEP_B) opb_q <= rd.rdata;
+    if (st1_v_q && st1_kind_q == STEP_OLD) old_q <= rd.rdata;
+    if (st1_v_q && st1_kind_q == STEP_A) ue_a_q <= rd_ue;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 2: pass launch (short operation, or converter input)
+  // ---------------------------------------------------------------------------
+  logic  st2_v_q;
+  pass_t st2_pass_q;
+  pass_t st2_pass_d;
+
+  always_comb begin
+    st2_pass_d    = st1_pass_q;
+    st2_pass_d.ue = ((st1_kind_q == STEP_B) && rd_ue) || (st1_pass_q.has_a && ue_a_q);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni || flush) st2_v_q <= 1'b0;
+    else st2_v_q <= st1_v_q && st1_launch_q;
+  end
+
+  always_ff @(posedge clk) begin
+    if (st1_v_q && st1_launch_q) st2_pass_q <= st2_pass_d;
+  end
+
+  // Short operations.
+  logic   [NL-1:0][63:0] sres;
+  flags_t [NL-1:0][ 3:0] sflags;
+
+  for (genvar l = 0; l < NL; l++) begin : g_lane
+    ogv_misc_lane u_lane (
+        .fmt_i  (st2_pass_q.fmt),
+        .funct_i(st2_pass_q.funct),
+        .a_i    (opa_q[64*l+:64]),
+        .b_i    (opb_q[64*l+:64]),
+        .res_o  (sres[l]),
+        .flags_o(sflags[l])
+    );
+  end
+
+  // Spread network into the converters: fixed positions of the VS2 beat.
+  logic   [NL-1:0][63:0] csrc;
+  logic   [NL-1:0][63:0] cres;
+  flags_t [NL-1:0][ 1:0] cflags;
+  logic   [NL-1:0]       cvt_ovalid;
+  logic   [NL-1:0][ 1:0] cres_err;
+  logic                  cvt_in;
+  logic                  src16;
+
+  assign cvt_in = st2_v_q && st2_pass_q.cvt;
+  assign src16  = (type_width(st2_pass_q.stype) == 16);
+
+  always_comb begin
+    for (int l = 0; l < NL; l++) begin
+      logic [63:0] w;
+      logic [31:0] p32;
+      logic [15:0] p16;
+      w   = opb_q[64*l+:64];
+      p32 = '0;
+      p16 = '0;
+      for (int m = 0; m < 4; m++) begin
+        if (32'(st2_pass_q.jm) == m && m < 2) p32 = opb_q[32*(m*NL+l)+:32];
+        if (32'(st2_pass_q.jm) == m) p16 = opb_q[16*(m*NL+l)+:16];
+      end
+      if (st2_pass_q.h16) begin
+        csrc[l] = st2_pass_q.k[0] ? {16'b0, w[63:48], 16'b0, w[47:32]} :
+            {16'b0, w[31:16], 16'b0, w[15:0]};
+      end else if (st2_pass_q.widen && st2_pass_q.rl == 2'd1) begin
+        csrc[l] = src16 ? {16'b0, p32[31:16], 16'b0, p32[15:0]} : {32'b0, p32};
+      end else if (st2_pass_q.widen) begin
+        csrc[l] = {48'b0, p16};
+      end else begin
+        csrc[l] = w;
+      end
+    end
+  end
+
+  for (genvar l = 0; l < NL; l++) begin : g_cvt_lane
+    ogv_misc_cvt u_cvt (
+        .clk        (clk),
+        .rst_ni     (rst_ni),
+        .in_valid_i (cvt_in),
+        .stype_i    (st2_pass_q.stype),
+        .dtype_i    (st2_pass_q.dtype),
+        .rm_i       (st2_pass_q.rm),
+        .act_i      (st2_pass_q.act[l][1:0]),
+        .src_i      (csrc[l]),
+        .out_valid_o(cvt_ovalid[l]),
+        .res_o      (cres[l]),
+        .flags_o    (cflags[l]),
+        .res_err_o  (cres_err[l])
+    );
+  end
+
+  // Pass records alongside the converter stages (flushed, unlike the core's
+  // own valid bits, whose outputs after a flush are ignored).
+  logic  [CVT_LAT-1:0] mv_q;
+  pass_t [CVT_LAT-1:0] mp_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni || flush) mv_q <= '0;
+    else mv_q <= {mv_q[CVT_LAT-2:0], cvt_in};
+  end
+
+  always_ff @(posedge clk) begin
+    if (cvt_in) mp_q[0] <= st2_pass_q;
+    for (int i = 1; i < CVT_LAT; i++) begin
+      if (mv_q[i-1]) mp_q[i] <= mp_q[i-1];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Gather, tail merge, flags and trap element
+  // ---------------------------------------------------------------------------
+  logic           g_short;
+  logic           g_cvt;
+  logic           g_valid;
+  pass_t          g_pass;
+  logic  [BW-1:0] contrib;
+  logic  [BW-1:0] cmask;
+  logic  [BW-1:0] asm_q;
+  logic  [BW-1:0] asm_d;
+  logic  [BW-1:0] beat;
+
+  assign g_short = st2_v_q && !st2_pass_q.cvt;
+  assign g_cvt   = mv_q[CVT_LAT-1];
+  assign g_valid = g_short || g_cvt;
+  assign g_pass  = g_cvt ? mp_q[CVT_LAT-1] : st2_pass_q;
+
+  logic [NL-1:0][31:0] pair16;  // the two 16-bit slots of a converter result
+  logic [NL-1:0][31:0] nar32;  // a lane's half-width piece when narrowing by 2
+
+  always_comb begin
+    for (int l = 0; l < NL; l++) begin
+      pair16[l] = {cres[l][47:32], cres[l][15:0]};
+      nar32[l]  = (type_width(g_pass.dtype) == 32) ? cres[l][31:0] : pair16[l];
+    end
+  end
+
+  always_comb begin
+    contrib = '0;
+    cmask   = '0;
+    if (g_short || !(g_pass.h16 || g_pass.narrow)) begin
+      for (int l = 0; l < NL; l++) contrib[64*l+:64] = g_short ? sres[l] : cres[l];
+      cmask = '1;
+    end else begin
+      for (int l = 0; l < NL; l++) begin
+        for (int m = 0; m < 4; m++) begin
+          if (32'(g_pass.k) == m) begin
+            if (g_pass.h16 && m < 2) begin
+              contrib[64*l+32*m+:32] = pair16[l];
+              cmask[64*l+32*m+:32]   = '1;
+            end else if (g_pass.narrow && g_pass.rl == 2'd1 && m < 2) begin
+              contrib[m*(BW/2)+32*l+:32] = nar32[l];
+              cmask[m*(BW/2)+32*l+:32]   = '1;
+            end else if (g_pass.narrow && g_pass.rl == 2'd2) begin
+              contrib[m*(BW/4)+16*l+:16] = cres[l][15:0];
+              cmask[m*(BW/4)+16*l+:16]   = '1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  assign asm_d = (asm_q & ~cmask) | contrib;
+
+  always_comb begin
+    for (int c = 0; c < NCH; c++) begin
+      beat[16*c+:16] = g_pass.keep[c] ? asm_d[16*c+:16] : old_q[16*c+:16];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (g_valid) asm_q <= asm_d;
+  end
+
+  // Flags of the active elements, lowest trapping element of the pass.
+  flags_t                  pass_flags;
+  logic                    pass_trap;
+  logic   [ELEM_IDX_W-1:0] pass_idx;
+
+  always_comb begin
+    pass_flags = '0;
+    pass_trap  = 1'b0;
+    pass_idx   = '0;
+    for (int l = NL - 1; l >= 0; l--) begin
+      for (int e = 3; e >= 0; e--) begin
+        flags_t f;
+        f = '0;
+        if (g_short) f = sflags[l][e] & {NFLAGS{g_pass.act[l][e]}};
+        else if (e < 2) f = cflags[l][e];
+        pass_flags = pass_flags | f;
+        if ((f & g_pass.trap_en) != '0) begin
+          pass_trap = 1'b1;
+          pass_idx  = g_pass.base + (ELEM_IDX_W'(l) << g_pass.stride_log) + ELEM_IDX_W'(e);
+        end
+      end
+    end
+  end
+
+  // Residue mismatch of a converter pass (hook of the converters' checks).
+  logic pass_res;
+  assign pass_res = g_cvt && (cres_err != '0);
+
+  // Per-uop accumulation (passes leave the pipe in order).
+  flags_t                  acc_flags_q;
+  logic                    acc_trap_q;
+  logic   [ELEM_IDX_W-1:0] acc_idx_q;
+  logic                    acc_ue_q;
+  logic                    acc_res_q;
+  logic                    acc_res_d;
+  flags_t                  acc_flags_d;
+  logic                    acc_trap_d;
+  logic   [ELEM_IDX_W-1:0] acc_idx_d;
+  logic                    acc_ue_d;
+
+  always_comb begin
+    acc_flags_d = (g_pass.first ? '0 : acc_flags_q) | pass_flags;
+    acc_ue_d    = (g_pass.first ? 1'b0 : acc_ue_q) | g_pass.ue;
+    acc_res_d   = (g_pass.first ? 1'b0 : acc_res_q) | pass_res;
+    acc_trap_d  = g_pass.first ? 1'b0 : acc_trap_q;
+    acc_idx_d   = acc_idx_q;
+    if (pass_trap && (!acc_trap_d || pass_idx < acc_idx_q)) acc_idx_d = pass_idx;
+    acc_trap_d = acc_trap_d || pass_trap;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni || flush) begin
+      acc_flags_q <= '0;
+      acc_trap_q  <= 1'b0;
+      acc_idx_q   <= '0;
+      acc_ue_q    <= 1'b0;
+      acc_res_q   <= 1'b0;
+    end else if (g_valid) begin
+      acc_flags_q <= acc_flags_d;
+      acc_trap_q  <= acc_trap_d;
+      acc_idx_q   <= acc_idx_d;
+      acc_ue_q    <= acc_ue_d;
+      acc_res_q   <= acc_res_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Result queue
+  // ---------------------------------------------------------------------------
+  logic           rq_push;
+  logic           rq_pop;
+  logic           rq_full;
+  logic           rq_empty;
+  rq_t            rq_in;
+  logic [RQW-1:0] rq_rdata;
+  rq_t            rq_head;
+  logic [   63:0] mvfs_res;
+
+  always_comb begin
+    case (g_pass.sew)
+      SEW_16:  mvfs_res = 64'(opb_q[15:0]);
+      SEW_32:  mvfs_res = 64'(opb_q[31:0]);
+      default: mvfs_res = opb_q[63:0];
+    endcase
+  end
+
+  assign rq_push = g_valid && (g_pass.beat_done || g_pass.instr_done) && !flush;
+
+  always_comb begin
+    rq_in        = '0;
+    rq_in.write  = g_pass.beat_done;
+    rq_in.cpl    = g_pass.instr_done;
+    rq_in.slot   = g_pass.slot;
+    rq_in.par    = g_pass.par;
+    rq_in.tag    = g_pass.tag;
+    rq_in.flags  = acc_flags_d;
+    rq_in.mcheck = acc_ue_d || acc_res_d;
+    rq_in.res    = acc_res_d && !acc_ue_d;
+    rq_in.trap   = acc_trap_d && !rq_in.mcheck;
+    rq_in.elem   = acc_trap_d ? acc_idx_d : '0;
+    rq_in.data   = beat;
+    if (!g_pass.beat_done) rq_in.data = g_pass.mvfs ? BW'(mvfs_res) : '0;
+  end
+
+  ogv_fifo #(
+      .WIDTH(RQW),
+      .DEPTH(RQ_DEPTH)
+  ) u_rq (
+      .clk    (clk),
+      .rst_ni (rst_ni),
+      .flush_i(flush),
+      .push_i (rq_push),
+      .wdata_i(rq_in),
+      .full_o (rq_full),
+      .pop_i  (rq_pop),
+      .rdata_o(rq_rdata),
+      .empty_o(rq_empty),
+      .count_o(rq_count)
+  );
+
+  assign rq_head = rq_t'(rq_rdata);
+
+  // ---------------------------------------------------------------------------
+  // Write (WAW and WAR at write time, like the load path) and completion
+  // ---------------------------------------------------------------------------
+  logic                  sb_ok;
+  logic [$clog2(NS)-1:0] wslot;
+
+  assign wslot = rq_head.slot[$clog2(NS)-1:0];
+  assign sb_ok  = (sb.written[wslot][!rq_head.par] && sb.rd_idle[wslot][!rq_head.par]) ||
+      sb.wr_ok[wslot][rq_head.par];
+  assign wr.req = !rq_empty && rq_head.write && sb_ok && !flush;
+  assign wr.slot = rq_head.slot;
+  assign wr.par = rq_head.par;
+  assign wr.tag = rq_head.tag;
+  assign wr.wdata = rq_head.data;
+  assign wr.lane_we = '1;
+  assign rq_pop = !rq_empty && !flush && (rq_head.write ? wr.gnt : 1'b1);
+
+  // Forwarding: the head beat of the result queue is the final value of its
+  // generation (whole merged lane words), whether or not it is written yet.
+  // A reader that sees it pending in cycle L takes it from the bus in L + 1.
+  logic           fwd_v_q;
+  slot_t          fwd_slot_q;
+  logic           fwd_par_q;
+  logic  [BW-1:0] fwd_data_q;
+
+  assign fwd_pend_o      = !rq_empty && rq_head.write && !flush;
+  assign fwd_pend_slot_o = rq_head.slot;
+  assign fwd_pend_par_o  = rq_head.par;
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni || flush) fwd_v_q <= 1'b0;
+    else fwd_v_q <= fwd_pend_o;
+  end
+
+  always_ff @(posedge clk) begin
+    if (fwd_pend_o) begin
+      fwd_slot_q <= rq_head.slot;
+      fwd_par_q  <= rq_head.par;
+      fwd_data_q <= rq_head.data;
+    end
+  end
+
+  assign fwd.valid   = fwd_v_q && !flush;
+  assign fwd.slot    = fwd_slot_q;
+  assign fwd.par     = fwd_par_q;
+  assign fwd.data    = fwd_data_q;
+  assign fwd.lane_we = '1;
+
+  // Starvation guard: consecutive refused write cycles, hold at WB_WAIT.
+  localparam int unsigned WAIT_W = $clog2(WB_WAIT + 1);
+  logic [WAIT_W-1:0] wait_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni || flush || !wr.req || wr.gnt) wait_q <= '0;
+    else if (wait_q != WAIT_W'(WB_WAIT)) wait_q <= wait_q + 1'b1;
+  end
+
+  assign wb_hold_o = (wait_q == WAIT_W'(WB_WAIT)) && !flush;
+
+  logic cpl_v_q;
+  cpl_t cpl_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni || flush) cpl_v_q <= 1'b0;
+    else cpl_v_q <= rq_pop && rq_head.cpl;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rq_pop && rq_head.cpl) begin
+      cpl_q.tag <= rq_head.tag;
+      cpl_q.flags <= rq_head.flags;
+      cpl_q.trap <= rq_head.trap;
+      cpl_q.mcheck <= rq_head.mcheck;
+      cpl_q.cause  <= rq_head.res ? CAUSE_RESIDUE :
+          (rq_head.mcheck ? CAUSE_ECC_UE : (rq_head.trap ? CAUSE_FP : CAUSE_NONE));
+      cpl_q.elem <= rq_head.elem;
+      cpl_q.result <= rq_head.write ? '0 : rq_head.data[63:0];  // MVFS: its element
+    end
+  end
+
+  assign cpl.valid = cpl_v_q && !flush;
+  assign cpl.cpl   = cpl_q;
+
+  // ---------------------------------------------------------------------------
+  // Result-queue credit, converter occupancy, merge register
+  // ---------------------------------------------------------------------------
+  logic rsv;  // a launched pass will push a result-queue entry
+  assign rsv = s_fire && s_launch && (s_pass.beat_done || s_pass.instr_done);
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni || flush) begin
+      inflight_q <= '0;
+      cvt_busy_q <= '0;
+      old_busy_q <= 1'b0;
+    end else begin
+      inflight_q <= inflight_q + FL_W'(rsv) - FL_W'(rq_push);
+      cvt_busy_q <= cvt_busy_q + FL_W'(s_fire && s_launch && s_pass.cvt) - FL_W'(g_cvt);
+      if (s_fire && s_kind == STEP_OLD) old_busy_q <= 1'b1;
+      else if (rq_push && g_pass.need_old && g_pass.beat_done) old_busy_q <= 1'b0;
+    end
+  end
+
+endmodule

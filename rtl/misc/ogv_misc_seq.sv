@@ -1,0 +1,359 @@
+// ogv_misc_seq: read sequencer of the misc and convert pipe.
+// Function : walks the head uop destination beat by destination beat; each
+//            beat is a list of steps (old destination for the tail merge,
+//            VS1 beat, then one VS2 read per pass, or a step without a read)
+//            as the misc chapter's sequencing table gives. A read is
+//            requested when its generation is written (RAW on the VRF
+//            written flags) and held until granted; a counted read reports
+//            its read event in its grant cycle (a source beat read more than
+//            once reports on its last read). A pass-launching step waits for
+//            result-queue room and, for a short operation, an idle converter.
+//            Emits per step its kind and the pass record; pops the uop with
+//            its last step. A request waiting at a flush is kept until
+//            granted and its data dropped (the shared port's hold rule).
+// Latency  : one step per cycle at most; fire_o is the grant cycle (or the
+//            cycle a step without a read is taken).
+// Handshake: head_valid_i/pop_o; rd_req_o/rd_gnt_i (req and slot held until
+//            gnt); flush_i resets the state in the cycle it is seen.
+module ogv_misc_seq #(
+    parameter  ogv_pkg::cfg_t CFG = ogv_pkg::CFG_EDGE,
+    localparam int unsigned   NS  = ogv_pkg::nslot(CFG)
+) (
+    // clock and reset
+    input  logic                              clk,
+    input  logic                              rst_ni,
+    input  logic                              flush_i,
+    // head of the instruction queue
+    input  logic                              head_valid_i,
+    input  ogv_pkg::uop_t                     head_i,
+    output logic                              pop_o,
+    // scoreboard written flags
+    input  logic                [NS-1:0][1:0] written_i,
+    // launch conditions from the pipe
+    input  logic                              credit_ok_i,   // result-queue room for a beat
+    input  logic                              cvt_idle_i,    // no convert pass in flight
+    input  logic                              old_free_i,    // merge register free
+    // shared read port
+    output logic                              rd_req_o,
+    output ogv_pkg::slot_t                    rd_slot_o,
+    input  logic                              rd_gnt_i,
+    // scoreboard read event
+    output logic                              evt_valid_o,
+    output ogv_pkg::slot_t                    evt_slot_o,
+    output logic                              evt_par_o,
+    // step taken
+    output logic                              fire_o,
+    output ogv_misc_pkg::step_e               kind_o,
+    output logic                              launch_o,      // the step launches a pass
+    output ogv_misc_pkg::pass_t               pass_o,
+    output logic                              use_scalar_o,  // operand a is the scalar
+    output logic                [  63:0]      scalar_o       // replicated per element
+);
+
+  import ogv_pkg::*;
+  import ogv_misc_pkg::*;
+
+  localparam int unsigned BPR = ogv_pkg::bpr(CFG);
+  localparam int unsigned NL = CFG.nlanes;
+  localparam int unsigned BW = ogv_pkg::beat_w(CFG);
+  localparam int unsigned BWL = $clog2(BW);
+  localparam int unsigned NCH = BW / 16;  // 16-bit chunks of a beat
+  localparam int unsigned JW = GRP_BEAT_W;
+  localparam int unsigned IW = ELEM_IDX_W;
+  localparam int unsigned JI = $clog2(MAX_GRP_BEATS);  // beat index in a group
+
+  if (!ogv_pkg::cfg_legal(CFG) || NL > MAX_LANES || BW != (1 << BWL)) begin : g_chk
+    $fatal(1, "ogv_misc_seq: illegal configuration");
+  end
+
+  // ---------------------------------------------------------------------------
+  // Head uop: widths, ratio, operand use
+  // ---------------------------------------------------------------------------
+  uop_t            h;
+  logic            is_cvt;
+  logic            mvfs;
+  logic [     2:0] swl;  // log2 source element width
+  logic [     2:0] dwl;  // log2 destination element width
+  logic            widen;
+  logic            narrow;
+  logic            h16;
+  logic [     1:0] rl;
+  logic [     1:0] rmask;
+  logic            nowrite;
+  logic            pass_cvt;
+  logic            rd_a;
+  logic            rd_b;
+  logic [  JW-1:0] last_j;
+  logic            tail_part;
+  logic [VL_W+6:0] vl_bits;
+
+  assign h         = head_i;
+  assign is_cvt    = (h.funct == CMD_FUNCT_W'(MISC_CVT));
+  assign mvfs      = (h.funct == CMD_FUNCT_W'(MISC_MVFS));
+  assign swl       = is_cvt ? type_wlog(h.stype) : 3'(h.sew) + 3'd3;
+  assign dwl       = is_cvt ? type_wlog(h.dtype) : swl;
+  assign widen     = (dwl > swl);
+  assign narrow    = (swl > dwl);
+  assign rl        = 2'(widen ? dwl - swl : swl - dwl);
+  assign rmask     = 2'((3'd1 << rl) - 3'd1);
+  assign h16       = is_cvt && (swl == 3'd4) && (dwl == 3'd4);
+  assign nowrite   = !h.wr_vd || (h.dst_beats == '0);
+  assign pass_cvt  = is_cvt && !nowrite;
+  assign rd_a      = h.rd_vs1 && !nowrite;
+  assign rd_b      = h.rd_vs2 && (!nowrite || mvfs);
+  assign last_j    = h.dst_beats - JW'(1);
+  assign vl_bits   = (VL_W + 7)'(h.vl) << dwl;
+  assign tail_part = (vl_bits[BWL-1:0] != '0);
+
+  function automatic step_e first_ph(logic [JW-1:0] jj);
+    if (!nowrite && (jj == last_j) && tail_part) return STEP_OLD;
+    if (rd_a) return STEP_A;
+    return STEP_B;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Sequencer state (control, reset)
+  // ---------------------------------------------------------------------------
+  logic           started_q;
+  step_e          ph_q;
+  logic  [JW-1:0] j_q;
+  logic  [   1:0] k_q;
+  step_e          ph;
+  logic  [JW-1:0] j;
+  logic  [   1:0] k;
+
+  assign ph = started_q ? ph_q : first_ph('0);
+  assign j  = started_q ? j_q : '0;
+  assign k  = started_q ? k_q : '0;
+
+  // Passes of the current beat and the source beat of pass k.
+  logic [   2:0] npass;
+  logic [JW+1:0] nbase;  // first source beat of a narrowing beat
+  logic [JW+1:0] rem;
+  logic [JW+1:0] sbeat;
+  logic          last_k;
+  logic          last_beat;
+
+  always_comb begin
+    nbase = (JW + 2)'(j) << rl;
+    rem   = (JW + 2)'(h.src_beats) - nbase;
+    npass = 3'd1;
+    if (h16) npass = 3'd2;
+    else if (narrow) npass = (rem < (JW + 2)'(1 << rl)) ? 3'(rem) : 3'(3'd1 << rl);
+    if (nowrite || !is_cvt) npass = 3'd1;
+    if (mvfs || nowrite) sbeat = '0;
+    else if (!is_cvt || h16 || (!widen && !narrow)) sbeat = (JW + 2)'(j);
+    else if (widen) sbeat = (JW + 2)'(j >> rl);
+    else sbeat = nbase + (JW + 2)'(k);
+    last_k    = (3'(k) == npass - 3'd1);
+    last_beat = nowrite || (j == last_j);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Current step: read, scoreboard check, launch condition
+  // ---------------------------------------------------------------------------
+  logic           reads;
+  logic           counted;
+  slot_t          slot;
+  logic           par;
+  logic           beat_done;
+  logic           instr_done;
+  logic           cond;
+  logic           raw_ok;
+  logic           evt_b;
+  logic  [JW-1:0] sb_idx;
+
+  assign sb_idx = JW'(sbeat);
+
+  // A widened source beat is read by r destination beats; its event goes with
+  // the last of them (or the group's last beat).
+  always_comb begin
+    evt_b = 1'b1;
+    if (h16) evt_b = (k == 2'd1);
+    else if (is_cvt && widen) evt_b = ((2'(j) & rmask) == rmask) || (j == last_j);
+  end
+
+  always_comb begin
+    reads   = 1'b0;
+    counted = 1'b0;
+    slot    = '0;
+    par     = 1'b0;
+    case (ph)
+      STEP_OLD: begin
+        reads = 1'b1;
+        slot  = slot_t'(h.vd) * slot_t'(BPR) + slot_t'(j);
+        par   = h.par_vd[j[JI-1:0]];
+      end
+      STEP_A: begin
+        reads   = 1'b1;
+        counted = 1'b1;
+        slot    = slot_t'(h.vs1) * slot_t'(BPR) + slot_t'(j);
+        par     = h.par_vs1[j[JI-1:0]];
+      end
+      default: begin
+        reads   = rd_b;
+        counted = rd_b && evt_b;
+        slot    = slot_t'(h.vs2) * slot_t'(BPR) + slot_t'(sb_idx);
+        par     = h.par_vs2[sb_idx[JI-1:0]];
+      end
+    endcase
+  end
+
+  assign beat_done  = (ph == STEP_B) && !nowrite && last_k;
+  assign instr_done = (ph == STEP_B) && last_k && last_beat;
+  assign raw_ok     = written_i[32'(slot)&(NS-1)][par];
+
+  always_comb begin
+    case (ph)
+      STEP_OLD: cond = old_free_i;
+      STEP_A:   cond = 1'b1;
+      default:  cond = (!(beat_done || instr_done) || credit_ok_i) && (pass_cvt || cvt_idle_i);
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------
+  // Shared-port request with hold; a request waiting at a flush is orphaned
+  // ---------------------------------------------------------------------------
+  logic  hold_q;
+  slot_t hold_slot_q;
+  logic  orphan_q;
+  logic  want;
+
+  assign want      = head_valid_i && !flush_i && !orphan_q && cond && (!reads || raw_ok);
+  assign rd_req_o  = hold_q || (want && reads);
+  assign rd_slot_o = hold_q ? hold_slot_q : slot;
+  assign fire_o    = reads ? (rd_gnt_i && !orphan_q && !flush_i && head_valid_i) : want;
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) begin
+      hold_q   <= 1'b0;
+      orphan_q <= 1'b0;
+    end else begin
+      hold_q   <= rd_req_o && !rd_gnt_i;
+      orphan_q <= rd_req_o && !rd_gnt_i && (orphan_q || flush_i);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rd_req_o) hold_slot_q <= rd_slot_o;
+  end
+
+  assign evt_valid_o = fire_o && reads && counted;
+  assign evt_slot_o  = slot;
+  assign evt_par_o   = par;
+
+  // ---------------------------------------------------------------------------
+  // State update
+  // ---------------------------------------------------------------------------
+  assign pop_o       = fire_o && instr_done;
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni || flush_i) begin
+      started_q <= 1'b0;
+      ph_q      <= STEP_B;
+      j_q       <= '0;
+      k_q       <= '0;
+    end else if (fire_o) begin
+      started_q <= !instr_done;
+      case (ph)
+        STEP_OLD: begin
+          ph_q <= rd_a ? STEP_A : STEP_B;
+          j_q  <= j;
+          k_q  <= '0;
+        end
+        STEP_A: begin
+          ph_q <= STEP_B;
+          j_q  <= j;
+          k_q  <= '0;
+        end
+        default: begin
+          if (!last_k) begin
+            ph_q <= STEP_B;
+            j_q  <= j;
+            k_q  <= k + 2'd1;
+          end else begin
+            ph_q <= first_ph(j + JW'(1));
+            j_q  <= j + JW'(1);
+            k_q  <= '0;
+          end
+        end
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pass record of the step
+  // ---------------------------------------------------------------------------
+  logic [IW-1:0] base;
+  logic [   2:0] stride_log;
+  logic [   2:0] epl;  // elements per lane in the pass
+
+  always_comb begin
+    if (h16) begin
+      base       = (IW'(j) << (BWL - 4)) + IW'({k, 1'b0});
+      stride_log = 3'd2;
+      epl        = 3'd2;
+    end else if (is_cvt && widen) begin
+      base       = IW'(j) << (3'(BWL) - dwl);
+      stride_log = 3'd6 - dwl;
+      epl        = 3'(4'd1 << (3'd6 - dwl));
+    end else begin
+      base       = IW'(sbeat) << (3'(BWL) - swl);
+      stride_log = 3'd6 - swl;
+      epl        = 3'(4'd1 << (3'd6 - swl));
+    end
+  end
+
+  always_comb begin
+    pass_o            = '0;
+    pass_o.tag        = h.tag;
+    pass_o.cvt        = pass_cvt;
+    pass_o.funct      = h.funct;
+    pass_o.fmt        = h.fmt;
+    pass_o.sew        = h.sew;
+    pass_o.stype      = h.stype;
+    pass_o.dtype      = h.dtype;
+    pass_o.rm         = h.rm;
+    pass_o.trap_en    = h.trap_en;
+    pass_o.widen      = is_cvt && widen;
+    pass_o.narrow     = is_cvt && narrow;
+    pass_o.h16        = h16;
+    pass_o.rl         = rl;
+    pass_o.k          = k;
+    pass_o.jm         = 2'(j) & rmask;
+    pass_o.has_a      = rd_a;
+    pass_o.first      = (j == '0) && (k == '0);
+    pass_o.beat_done  = beat_done;
+    pass_o.instr_done = instr_done;
+    pass_o.write      = !nowrite;
+    pass_o.need_old   = !nowrite && (j == last_j) && tail_part;
+    pass_o.mvfs       = mvfs;
+    pass_o.slot       = slot_t'(h.vd) * slot_t'(BPR) + slot_t'(j);
+    pass_o.par        = !h.par_vd[j[JI-1:0]];
+    pass_o.base       = base;
+    pass_o.stride_log = stride_log;
+    for (int c = 0; c < NCH; c++) begin
+      pass_o.keep[c] = ((VL_W + 7)'(j) << (BWL - 4)) + (VL_W + 7)'(c) < (vl_bits >> 4);
+    end
+    for (int l = 0; l < NL; l++) begin
+      for (int e = 0; e < 4; e++) begin
+        logic [IW:0] idx;
+        idx              = (IW + 1)'(base) + ((IW + 1)'(l) << stride_log) + (IW + 1)'(e);
+        pass_o.act[l][e] = !nowrite && (3'(e) < epl) && (idx < (IW + 1)'(h.vl));
+      end
+    end
+  end
+
+  assign kind_o       = reads ? ph : STEP_NONE;
+  assign launch_o     = (ph == STEP_B);
+  assign use_scalar_o = h.vscalar || (h.funct == CMD_FUNCT_W'(MISC_MVVF));
+
+  always_comb begin
+    case (h.sew)
+      SEW_16:  scalar_o = {4{h.scalar[15:0]}};
+      SEW_32:  scalar_o = {2{h.scalar[31:0]}};
+      default: scalar_o = h.scalar;
+    endcase
+  end
+
+endmodule

@@ -59,6 +59,18 @@ clock. The specification is in `doc/` (reStructuredText, start at
   trap at commit with the lowest faulting element index, younger work
   FLUSHED (the history-buffer restore of destinations is not built: see the
   known-issues list).
+- Misc and convert pipe: compare (FEQ, FLT, FLE), minimumNumber and
+  maximumNumber, classify, sign injection, scalar broadcast, register move,
+  element-to-response move, and conversions among FP64, FP32, FP16 and
+  BF16 and to and from int32, uint32, int64 and uint64 (every rounded
+  result through the shared single-rounding rounder, FP-to-integer
+  saturation), widening and narrowing through a fixed spread and gather
+  network; its own instruction queue, one client of the VRF shared read
+  port, fixed latency per class (short operations write 3 cycles after
+  their last read, converts 6), results forwarded to the FMA operand
+  stages from the head of its result queue, writes through the writeback
+  network with a starvation guard (FMA launches held after 8 refused
+  cycles), completion with flags and the lowest trapping element.
 - Scoreboard per register beat (RAW, WAW, WAR), in-order issue at one
   instruction per cycle, beat-level chaining and forwarding.
 - Register file: 32 registers, banked per lane, SECDED per 64-bit word;
@@ -179,8 +191,13 @@ Features of the specification that this build does not contain:
 - Watchdog expiry reports the fault (level 3, syndrome, status, interrupt)
   but does not complete the stalled instruction as MCHECK
   (`top::TestWdogFault`).
-- Divide and square root, misc and convert pipe: their commands complete as
-  TRAP with the illegal-command cause.
+- Divide and square root: its commands complete as TRAP with the
+  illegal-command cause.
+- Misc and convert pipe: no forwarding into the store data path (store data
+  of a MISC result is read from the VRF after the write); the residue
+  checks of its rounders and integer-to-FP path are a hook only (the
+  machine-check path exists, nothing drives it); its writes save no
+  history entries (no history buffer in this build).
 - Indexed loads and stores: illegal at decode.
 - Residue generation and checkers in the FMA base blocks, and the
   lane-compare diagnostic: the safety manager's ports for them report
@@ -191,6 +208,15 @@ Features of the specification that this build does not contain:
 - `make pnr`: the gate-level netlist test in Icarus is not built.
 
 Weaknesses found by tests, probes and review:
+- Misc and convert pipe: the converter bench and the top-level MISC tests
+  (every operation, format pair and rounding mode against softfloatpy and
+  ml-dtypes) are written separately and are not in this build's test list
+  yet; what ran on the integrated pipe is the existing suites (their MISC
+  commands: `top::TestIllegal` runs MIN, CVT and MVVF against the reference
+  model) and a private probe that is not part of the repository.
+- Misc and convert pipe: a MISC write waits for FMA and load writes of its
+  bank; its starvation guard stops every FMA launch (not only those of its
+  bank) for the few cycles until it is granted.
 - Loads are written to the register file in program order and take the
   writeback slots the FMA pipes leave free (fixed priority, no starvation
   guard); the second writer after a pending load of a beat waits at issue

@@ -237,7 +237,9 @@ of a beat, in order:
    ======================== ========= =======================================
 
 A read of ``(slot, par)`` is requested only when ``written[slot][par]``
-holds (RAW through the VRF written flags), and is held until ``gnt``. A
+holds (RAW through the VRF written flags), and is held until ``gnt``; the
+shared port's round robin grants a held request within ``NSH = 3`` cycles
+(VRF chapter), so the wait of a read whose beat is written is bounded. A
 counted read (VS1, VS2) reports one read event ``(slot, par)`` in its grant
 cycle; a source beat read more than once (widening, ``dw = sw = 16``) reports
 its event on its last read only, so that its reader count holds until then.

@@ -26,9 +26,30 @@ beats per register              2               2
 command / completion queue      16 / 16         4 / 4
 outstanding AXI reads / writes  16 / 8          4 / 2
 MPU regions                     8               2
+history buffer (``hb_depth``)   256 (128 per    32 (16 per
+                                bank)           bank)
 VRF, history, load/store        flops (arrays   ASAP7 macros
 buffers                         up to 4 Kbit)   (forced)
 =============================== =============== ===============
+
+History-buffer size: an instruction reserves one entry per destination beat
+in each bank it writes, at most ``LMUL x BPR / 2 = 8`` per bank. In the
+edge-inference configuration 128 entries per bank hold the whole reservations
+of all 16 instructions the completion queue can hold, which is what the FP32
+axpy with LMUL-8 strips needs: its completion queue is full of loads (every
+load may trap, so every load and every younger FMA saves), and a smaller
+buffer would stall issue before the completion queue does. The bound is not
+absolute: an entry freed at commit leaves the buffer only when the head has
+passed it, and an older instruction's entries pushed after a younger
+instruction's still-live entries wait for that instruction to commit, so a
+stream whose younger instructions write before older ones can still stall
+issue on the buffer (back-pressure, never overflow; the axpy figure is
+measured by ``test_perf_axpy``). 36,864 bits per bank are above the
+4,096-bit flop limit, so both configurations keep the buffer in macros. In the
+safety-monitor configuration 16 entries per bank hold two LMUL-8
+instructions (the smallest legal depth is 8 per bank, one such instruction);
+that configuration has no throughput target, and issue stalls on the history
+buffer there.
 
 Units
 -----

@@ -248,20 +248,51 @@ wins. For a read error the element is the lowest-indexed element with a byte
 in the failing AXI beat.
 
 Traps are taken at commit, in order. The trapping instruction's destination
-and the destinations of all younger instructions are restored, younger work is
-killed (stores not yet committed never reach AXI), the TRAP response is sent,
-and every younger command completes FLUSHED. The unit then stays trapped:
-every command until the next CLRTRAP completes FLUSHED (CLRTRAP itself
-completes OK). A CLRTRAP is not issued while an older command is
+and the destinations of all younger instructions are restored to the values
+they held before the trapping instruction (every register beat that any of
+them wrote holds its old value, with its old check bits), younger work is
+killed (stores not yet committed never reach AXI; reads already on AXI are
+drained and discarded), the TRAP response is sent, and every younger command
+completes FLUSHED. The TRAP response follows the restore: when the host reads
+it, the registers already hold the restored values. The unit then stays
+trapped: every command until the next CLRTRAP completes FLUSHED (CLRTRAP
+itself completes OK). A CLRTRAP is not issued while an older command is
 still uncommitted, so this holds whatever the timing of the host's commands: a
 CLRTRAP sent behind a trapping command completes OK and the commands behind
-it execute normally. Accrued flags collect the flags of committed OK commands only.
+it execute normally. Accrued flags collect the flags of committed OK commands
+only.
 
-Machine checks (uncorrectable VRF error on an operand, residue mismatch,
-watchdog, AXI timeout, lane-compare mismatch) complete the affected
-instruction as MCHECK with its cause; its destination is unspecified (no
-rollback), younger work is flushed and the unit is trapped as above. Every
-machine check is also reported to the safety manager, exactly once.
+If a restored word holds an uncorrectable error (it was damaged while it sat
+in the history buffer or before it was overwritten), the trapping command
+completes MCHECK with cause ECC_UE instead of TRAP (flags and element as for
+the trap), the error is reported to the safety manager once, and the
+destinations are unspecified.
+
+Machine checks (uncorrectable VRF error on an operand, on store data or on a
+load's merge read, residue mismatch, watchdog, AXI read timeout, lane-compare
+mismatch) complete the affected instruction as MCHECK with its cause; its
+destination, and the destinations of younger instructions, are unspecified
+(no rollback), younger work is flushed and the unit is trapped as above. Every
+machine check is also reported to the safety manager, exactly once, also when
+the instruction is flushed in the same cycle.
+
+- Watchdog: when the oldest command makes no progress for ``WDOG_LIMIT``
+  cycles, the command it names completes MCHECK with cause WATCHDOG. If that
+  command has issued (it is in the completion queue), commit completes it
+  MCHECK, whatever its unit reports later; if it has not issued, the front
+  end completes it MCHECK without executing it. An operation still under
+  way for it (for example a read burst on AXI) is drained and discarded.
+- AXI timeout: a load whose read data is missing ``AXI_TIMEOUT`` cycles after
+  its oldest outstanding burst was issued completes MCHECK with cause
+  AXI_TIMEOUT. A store whose write response is missing is reported to the
+  safety manager only (the store has already completed). The load slot or
+  store entry of a missing response stays allocated until the response
+  arrives; a late response is drained and discarded. Recovery: after an
+  MCHECK or a report with cause AXI_TIMEOUT the host sends CLRTRAP and may go
+  on if it knows the interconnect will still answer; otherwise (a response
+  that may never come) it must reset the block (``rst_ni``, together with the
+  interconnect port) before it sends further memory commands, since the held
+  slots never return and a later load or store could wait for them forever.
 
 Memory
 ------

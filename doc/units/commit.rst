@@ -8,7 +8,8 @@ writes the response stream and merges the asynchronous BUS_ERROR reports into
 it.
 
 Files: ``rtl/commit/commit.f`` lists ``ogv_commit_pkg.sv`` (entry fields,
-entry kinds, response packing), ``ogv_commit_cq.sv`` (queue storage) and
+entry kinds, response packing), ``ogv_commit_cq.sv`` (queue storage), ``ogv_commit_hb_bank.sv`` (one bank of
+the history buffer), ``ogv_commit_hb.sv`` (history-buffer control) and
 ``ogv_commit.sv`` (the unit). It needs ``rtl/pkg`` and ``ogv_fifo`` from
 ``rtl/common/common.f``. ``rtl/commit/commit_chk.f`` lists the bound checker
 ``ogv_commit_chk.sv`` (with its ``bind`` statement; simulation only).
@@ -26,6 +27,12 @@ cpl          ogv_cpl_if.commit      ``[nfma+2]`` reports: 0..nfma-1 FMA pipes,
 buserr       ogv_buserr_if.dst      write-response errors of committed stores
 ctl          ogv_ctl_if.commit      commit broadcast; ``lsu_wr_idle`` in
 m_rsp        ogv_axis_if.src        128-bit responses, TLAST on every beat
+hb           ogv_hb_if.commit       history buffer: ``save`` per queue index,
+                                    saves pushed by ``ogv_wb``, restore
+                                    writes to ``ogv_wb``
+hb_ue        ogv_fault_if.src       uncorrectable word found by a restore
+wdog_i       in                     pulse: watchdog expiry while the queue
+                                    is busy
 done_evt_o   out                    pulse: a command with IRQ set retired
 idle_o       out                    queue empty and committed stores finished
 trapped_o    out                    trapped state
@@ -38,7 +45,8 @@ Completion queue
 ``CFG.cq_depth`` entries (a power of two). The tag of an entry is its index
 and a wrap bit that toggles each time the tail passes the last index, so a
 tag names one entry generation. ``alloc.ready`` is high while the queue is
-not full (state only) and ``alloc.tag`` is the tail tag; the uop allocated
+not full and the history-buffer reservation of ``alloc.uop`` fits (see
+History buffer; the uop is the front end's registered stage) and ``alloc.tag`` is the tail tag; the uop allocated
 must carry that tag.
 
 An entry stores only what commit needs, not the uop:
@@ -77,8 +85,8 @@ The head retires when it is valid and
   in the last three cycles (see below);
 - when it produces a response: the response FIFO has room and no BUS_ERROR
   report is waiting (BUS_ERROR reports go first);
-- for a trap or machine check: the history-buffer restore is done (see
-  Rollback).
+- for a trap or machine check: the trap sequence has reached TS_RSP (see
+  Trap sequence).
 
 At most one entry retires per cycle. What a retirement does:
 
@@ -89,9 +97,9 @@ OK             response unless SUPP; ``commit_valid`` with the tag; flags OR
                into the accrued flags (CLRFLAGS: cleared); CLRTRAP clears the
                trapped state; configuration commands pulse ``vcfg_valid``
                with the configuration they carry
-TRAP, MCHECK   response (cause, elem, flags); ``flush``; trapped state set;
-               every other entry in the queue, and every entry allocated in
-               this cycle or the flush cycle, is marked flushed
+TRAP, MCHECK   response (cause, elem, flags) after the trap sequence
+               (flush first, then restore); trapped state set; every other
+               entry in the queue is marked flushed
 flushed        FLUSHED response (flags, cause, elem, result zero)
 ============== ===============================================================
 
@@ -106,14 +114,15 @@ Response result: SETVL the granted VL, GETFLAGS the accrued flags of all older
 committed commands, other OK entries the result of their report (MVFS), zero
 otherwise. FLUSHED responses carry zero flags, cause, element and result.
 
-The broadcast is registered: ``ctl.commit_valid``, ``commit_tag``, ``flush``,
-``vcfg_valid`` and ``vcfg`` follow the retiring cycle by one cycle, and
-``ctl.trapped`` changes one cycle after the retirement that sets or clears it.
-``ctl.cq_busy`` is "queue not empty". Because the flush pulse comes one cycle
-after the trap retires, entries allocated in the trap cycle and in the flush
-cycle are flushed by commit; issue must not drop a uop it took before the
-flush without allocating it (every command owes a response). After the
-flush the front end marks new commands FLUSHED until CLRTRAP.
+The broadcast is registered: ``ctl.commit_valid``, ``commit_tag``,
+``vcfg_valid`` and ``vcfg`` follow the retiring cycle by one cycle,
+``ctl.flush`` follows the TS_IDLE cycle of the trap sequence by one cycle,
+and ``ctl.trapped`` changes one cycle after the retirement that sets or
+clears it. ``ctl.cq_busy`` is "queue not empty". Entries allocated from the
+TS_IDLE cycle until the trap retires are flushed by commit; issue must not
+drop a uop it took before the flush without allocating it (every command owes
+a response). After the flush the front end marks new commands FLUSHED until
+CLRTRAP.
 
 FENCE and committed stores
 --------------------------
@@ -141,14 +150,139 @@ store retired, before the LSU could release the store to AXI. BUS_ERROR
 responses carry the store's host tag, sequence number and cause; flags,
 element and result are zero.
 
-Rollback
---------
+Trap sequence
+-------------
 
-The history buffer is not built yet: a trap does not restore the destinations
-of the trapping and younger instructions (known issue). The hook is the
-``rollback_done`` condition in ``ogv_commit``: the trap sequence (TRAP or
-MCHECK response, flush, trapped state) waits for it; it is tied high until
-the history buffer drives it when its youngest-first restore is complete.
+A head that takes a trap or a machine check (its report has the trap or
+mcheck bit, it was allocated with ST_TRAP or ST_MCHECK, or the watchdog forced
+it, see Machine checks) does not retire at once. Commit runs the trap
+sequence (state ``ts_q``):
+
+============ =================================================================
+state        what happens
+============ =================================================================
+TS_IDLE      the head is complete with a trap: ``flush_now`` this cycle
+             (``ctl.flush`` in the next cycle); every other queue entry is
+             marked flushed, and so is every entry allocated from this cycle
+             until the head retires
+TS_DRAIN     the ``ctl.flush`` cycle: every unit kills its uncommitted work
+             and no writer is granted from this cycle on; the save of a write
+             granted in the cycle before is pushed in this cycle
+TS_RESTORE   a TRAP head: every bank of the history buffer restores its
+             live entries youngest-first (below); a MCHECK head skips the
+             restore (no rollback). Left when both banks are done
+TS_RSP       the head retires when the response FIFO has room and no
+             BUS_ERROR report waits: TRAP or MCHECK response, trapped state
+             set, the history buffer cleared
+============ =================================================================
+
+The flush therefore comes before the response: a TRAP response is sent only
+after the destinations are restored, and ``ctl.flush`` precedes the
+retirement by at least three cycles. Reports that arrive for younger entries
+after TS_IDLE are ignored (the entries are flushed). A reset in any state
+returns to TS_IDLE with an empty history buffer; the VRF clear after reset
+then rewrites every register, so a restore cut short by reset leaves no
+partial state.
+
+History buffer
+--------------
+
+``ogv_commit_hb`` keeps, for every completion-queue index, whether the
+instruction's writes save the old value (``hb_save``), whether it may still
+trap, and per bank the number of reserved entries it has not used. It holds
+one ``ogv_commit_hb_bank`` per VRF bank. A slot lives in one bank (bank =
+slot bit 0), so a last-in-first-out restore per bank restores every slot's
+writes in reverse order; each bank takes at most one save per cycle (the
+bank has one write port).
+
+Depth per bank ``HBD = CFG.hb_depth / nbank``: 128 in the edge-inference
+configuration, 16 in the safety-monitor one (the configuration table of the
+architecture chapter gives the reason). Storage per bank: an ``ogv_ram_1wnr``
+of HBD words of ``NLANES x 72`` bits (the saved word with its stored check
+bits, never re-encoded; ``FORCE_MACRO = CFG.force_macro``, else the
+4,096-bit rule: 36,864 bits per bank in the edge-inference configuration,
+so macros in both). Per-entry control in flops: slot, writer tag and a live
+bit (written, not freed).
+
+*May trap.* An instruction may trap from its allocation until it completes
+without a trap. At allocation it may trap when
+
+- it is an FMA, DIV or MISC instruction (``UNIT_FMA``, ``UNIT_DIV``,
+  ``UNIT_MISC``) whose ``trap_en`` is not zero;
+- it is a LOAD or a STORE (an access can fault);
+- it is allocated with ``pre_status`` ST_TRAP (an illegal command).
+
+A report with the trap bit keeps it may-trap; a report without the trap bit
+(also one with only the mcheck bit: machine checks do not roll back) clears
+it. Retirement clears it.
+
+*Save decision.* ``hb_save(tag)`` is fixed at allocation: the instruction
+may trap, or an entry already in the queue (all of them are older) may trap.
+A register-resident FMA kernel with traps disabled and no load or store in
+flight therefore uses no entry. The writeback network looks ``hb_save`` up by
+the write's tag (``ogv_hb_if.save``, one bit per queue index).
+
+*Reservation.* An instruction with ``hb_save`` that writes its destination
+(``wr_vd``, unit FMA or LOAD) reserves at allocation one entry per
+destination beat in each bank it writes: the group starts on an even slot
+(beats per register is even), so bank 0 gets ``ceil(dst_beats / 2)`` and bank
+1 ``floor(dst_beats / 2)`` entries. Every writer writes each destination beat
+exactly once (a two-pass 16-bit FMA beat writes at the second pass; a load
+merges before its single write). Per bank, ``resv`` counts reserved entries
+not yet used and ``occ`` the entries between head and tail. ``alloc.ready``
+is low while, in some bank, ``occ + resv + need > HBD`` (issue then stalls):
+the buffer never overflows. A push uses one reserved entry. When an
+instruction retires OK its unused reservation is released at once; its
+entries are freed (below) and leave ``occ`` when the head passes them.
+Legal configurations have ``HBD`` at least one largest instruction
+(``MAX_LMUL x BPR / 2`` entries), so an instruction alone in the queue always
+fits.
+
+*Save.* When the writeback network grants bank ``b`` a write whose tag has
+``hb_save``, the VRF reads the same word address on the bank's history read
+port in that cycle (the old word: a read in the write cycle does not see the
+write) and the network pushes slot, tag and the raw word into bank ``b``'s
+buffer the next cycle, at the tail.
+
+*Freeing.* In the cycle an instruction retires OK, every entry whose writer
+tag equals the retiring tag loses its live bit (comparators on the flop tags),
+including an entry pushed in that cycle. The head pointer then moves to the
+first live entry at or after it in push order, or to the tail when there is
+none (a find-first over the live bits).
+
+*Restore.* Per bank, a read pointer starts at the tail and walks down to the
+head, one entry per cycle: a live entry is read from the RAM and, the cycle
+after, written back to its slot through the writeback network's restore
+writer, raw (the stored check bits are written unchanged), ahead of every
+other writer; dead entries are skipped in one cycle. No write event goes to
+the scoreboard: the flush has already reset it. Each restored lane word is
+decoded on the way; an uncorrectable word turns the TRAP into MCHECK with
+cause ECC_UE (flags and element of the trap are kept) and is reported to the
+safety manager once per restore (``hb_ue``, merged into the VRF's
+``ecc_ue`` report). The restore takes at most ``HBD + 2`` cycles per bank,
+both banks in parallel.
+
+Machine checks
+--------------
+
+Every machine check completes its instruction MCHECK with its cause, with no
+rollback (the history buffer is cleared without a restore), younger work
+flushed and the unit trapped until CLRTRAP. The sources:
+
+- uncorrectable VRF error on an FMA operand (the pipe's report: mcheck,
+  ECC_UE), on a load merge read or on store data (the LSU's report);
+- residue mismatch (the FMA pipe's report: mcheck, RESIDUE);
+- AXI read timeout (the LSU's report: mcheck, AXI_TIMEOUT);
+- watchdog (``wdog_i``, the watchdog's fault report): when the completion
+  queue holds an instruction, the expiry forces the head complete with
+  MCHECK and cause WATCHDOG (``wdog_head_q``), whatever its report says or
+  will say; an expiry in the cycle the head retires forces nothing (the stall
+  has ended). When the queue is empty the front end completes the stalled
+  command itself as MCHECK WATCHDOG (command front end chapter).
+
+The safety manager gets each report from its source (the pipe, the VRF, the
+LSU, the watchdog), not from commit, so a fault is reported exactly once
+whether or not its instruction is flushed in the same cycle.
 
 Assertions
 ----------
@@ -165,6 +299,14 @@ OK store retirement in cycle t, ``ctl.lsu_wr_idle`` is low in at least one of
 the cycles t+1 to t+4 (t+4 is the first cycle in which commit trusts it
 again; the guard length is passed to the checker from ``ogv_commit``). The
 common FIFO checker binds to the response FIFO.
+
+``ogv_commit_hb_chk`` (bound into every ``ogv_commit_hb_bank``): head and
+tail at most HBD apart, ``occ + resv`` never above HBD, no push without a
+reservation (``resv`` not zero, and the writer's own count not zero), no push
+while full, no push and no freeing during a restore, the restore pointer
+between head and tail and moving down by one per step, the restore writes
+in strictly decreasing push order (youngest first), and no restore write
+outside TS_RESTORE.
 
 Verification
 ------------

@@ -26,8 +26,18 @@ phases, so the pipes never meet on a bank.
 
 Each bank is, per lane, one ``ogv_ram_1wnr`` of ``NSLOT / 2`` words of 72 bits
 (data in bits 63..0, check bits in 71..64, ``ogv_vrf_pkg::word_t``) with
-``NREAD = nread_fma + 1 = 4`` read ports, written together with the lane's
-write enable.
+``NREAD = nread_fma + 1 = 4`` decoded read ports and one history read port
+(five RAM read ports), written together with the lane's write enable.
+
+The history read port serves only the history buffer: the writeback network
+raises ``bank_wr[b].save`` with a write that must save the old word, the
+port reads the write address in that cycle (so it returns the word before
+the write) and ``bank_wr[b].old_word`` carries the raw 72-bit lane words in
+the next cycle, with no decode and no ECC report (an error in a saved word is
+found when it is restored). It costs the FMA pipes none of their operand
+ports. In the edge-inference configuration it is one more read multiplexer
+on the flop array; in the safety-monitor configuration one more 1R1W macro
+copy per bank (five copies written together instead of four).
 
 ============================== ================== =====================
                                Edge inference     Safety monitor
@@ -35,16 +45,16 @@ write enable.
 lanes, beat width              4, 256 bits        1, 64 bits
 slots (NSLOT), words per bank  64, 32             64, 32
 RAMs (banks x lanes)           8                  2
-RAM shape                      72 x 32, 4 read    72 x 32, 4 read
+RAM shape                      72 x 32, 5 read    72 x 32, 5 read
 mapping                        flop array         forced macros: per
                                (2,304 bits each)  read-port copy two
                                                   ``fakeregfile_32x46``
-                                                  side by side; 16 macros
-storage                        18,432 bits        4,608 bits (x4 copies)
+                                                  side by side; 20 macros
+storage                        18,432 bits        4,608 bits (x5 copies)
 ============================== ================== =====================
 
 The RAM wrapper decides the mapping (``FORCE_MACRO = CFG.force_macro``): a
-flop array with four read multiplexers, or four 1R1W macro copies written
+flop array with five read multiplexers, or five 1R1W macro copies written
 together.
 
 Ports
@@ -59,7 +69,10 @@ fma_rd        ogv_vrf_rd_if.vrf      ``[nfma x 3]``; pipe p operand k at 3p+k
 sh_rd         ogv_vrf_rd_if.vrf      ``[NSH = 2]``: 0 store data, 1 load merge
 bank_wr       ogv_vrf_bank_if.vrf    ``[nbank]`` bank writes from ``ogv_wb``
 ecc_ce        ogv_fault_if.src       corrected error seen on a granted read
-ecc_ue        ogv_fault_if.src       uncorrectable error seen on a granted read
+ecc_ue        ogv_fault_if.src       uncorrectable error seen on a granted read,
+                                     or found by a history restore
+hb_ue         ogv_fault_if.dst       uncorrectable word found by a history
+                                     restore (from commit), merged into ecc_ue
 inj_i         ogv_vrf_pkg::vrf_inj_t ECC error injection request
 inj_applied_o out                    pulse: the armed injection was written
 ============= ====================== ==========================================

@@ -22,6 +22,9 @@ fma_wr       ogv_vrf_wr_if.wb      ``[nfma]`` FMA pipe writebacks
 ld_wr        ogv_vrf_wr_if.wb      load data writes
 bank_wr      ogv_vrf_bank_if.wb    ``[nbank]`` bank writes to ``ogv_vrf``
 wr_evt       ogv_wr_evt_if.src     ``[nbank]`` write events (slot, par, tag)
+hb           ogv_hb_if.wb          history buffer: ``save`` bit per queue
+                                   index (in), saves pushed to commit (out),
+                                   restore writes from commit (in)
 init_busy_o  out                   VRF clear after reset in progress
 ============ ===================== ============================================
 
@@ -42,8 +45,10 @@ nfma      load data               granted when its bank has no FMA write that
 ========= ======================= ==========================================
 
 The list is a set of localparams (``WR_FMA0``, ``WR_LD``, ``NWR``) so that
-history restore (ahead of every other writer while it runs), misc and divide
-take their places in it. The two FMA pipes write opposite banks by
+misc and divide take their places in it. The history restore writer of a
+bank (``hb.rst_valid[b]``) is ahead of the whole list: while it writes, no
+listed writer of that bank is granted (none requests: the flush has stopped
+every writer before a restore starts, which the checker asserts). The two FMA pipes write opposite banks by
 construction (equal latency, opposite bank phases); the checker asserts that
 no two FMA writers meet on a bank and that an FMA writer is never refused.
 
@@ -62,6 +67,24 @@ cycle returns the old data. The path is writer register, grant, one-hot
 payload select, SECDED encode (an XOR tree of at most 27 inputs per check
 bit), the VRF's injection XOR and the RAM write data: well within the
 400 MHz cycle.
+
+History saves and restores
+--------------------------
+
+*Save.* Each listed writer's ``hb.save`` bit is looked up by the index of its
+tag before arbitration; when bank ``b`` grants a writer whose bit is set, the
+network raises ``bank_wr[b].save``: the VRF reads the word at the write
+address on the bank's history read port in that cycle and returns the raw
+stored word (check bits included, before the write) on
+``bank_wr[b].old_word`` in the next cycle. The network registers slot and tag
+of the write and, in that next cycle, pushes slot, tag and raw word to commit
+(``hb.push_valid[b]``): at most one push per bank per cycle, one cycle after
+the grant. The clear after reset and restore writes save nothing.
+
+*Restore.* ``hb.rst_valid[b]`` with ``hb.rst_slot[b]`` and ``hb.rst_word[b]``
+(per lane 72 raw bits) writes that word to the bank unchanged: all lanes
+enabled, the encoder bypassed, no write event (the scoreboard was reset by
+the flush), no save.
 
 Write events
 ------------
@@ -116,4 +139,4 @@ Limitations
   writeback network has no starvation guard because FMA writes cannot be
   refused. Any guarantee has to come from the issue logic (a write slot left
   free at beat launch).
-- History restore, misc and divide writers are not present yet.
+- Misc and divide writers are not present yet.

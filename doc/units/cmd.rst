@@ -180,9 +180,15 @@ FSRC_WATCHDOG, other fields zero: block code 0 is the formatter's residue
 code, since the package defines no neutral block code; only the source is
 meaningful for a watchdog report) and ``wdog_expired_o`` is set until reset.
 The count then holds until the next cycle that is not a stall cycle, so one
-stall gives one report. The expiry is reported to the safety manager only;
-this build does not turn the stalled instruction into an MCHECK response (the
-commit unit has no watchdog input). The register block's
+stall gives one report. The expiry is also a machine check of the stalled
+command. While the completion queue is busy the report itself
+(``wdog_fault.valid``) goes to the commit unit, which forces its head
+complete as MCHECK WATCHDOG (commit unit chapter). A front-end stall
+(completion queue empty, ``fe_hit_o`` of ``ogv_cmd_wdog`` in the expiry
+cycle) names the uop held in the output stage: it is rewritten as a
+UNIT_NONE uop with ``pre_status`` ST_MCHECK and ``pre_cause`` WATCHDOG, so it
+completes MCHECK without executing; not a CLRTRAP, and not while the front
+end is flushing (the uop then completes FLUSHED). The register block's
 ``STATUS.WATCHDOG`` is the safety manager's watchdog syndrome bit, not
 ``wdog_expired_o``: it is held until software clears the source in
 ``SAF_SYND``.
@@ -193,7 +199,7 @@ Assertions
 ``ogv_cmd_chk`` (bound into ``ogv_cmd``): TREADY equals "command queue not
 full"; no push into a full queue, no pop from an empty one; a push only with
 an accepted beat; the uop and its valid are held until issue takes it, except
-at a flush; no uop is offered in the flush cycle; a UNIT_NONE uop accesses no
+at a flush (the payload also at a front-end watchdog machine check); no uop is offered in the flush cycle; a UNIT_NONE uop accesses no
 register; a uop for a unit has ``pre_status`` ST_OK; a watchdog report lasts
 one cycle. The common FIFO checker binds to the command queue.
 
@@ -216,7 +222,8 @@ cmd_setvl           every SEW and LMUL with AVL 0, 1, VLMAX-1, VLMAX, VLMAX+1
                     and beat counts are checked; SEW 0
 cmd_flush           60 flushes with a uop held and commands queued, committed
                     configuration updates, CLRTRAP held at the flush
-cmd_watchdog        off, front-end stall (exact cycle), completion-queue stall,
+cmd_watchdog        off, front-end stall (exact cycle; the held uop becomes
+                    MCHECK WATCHDOG), completion-queue stall,
                     progress just before the limit, one report per stall,
                     sticky status, no report while trapped
 cmd_throughput      200 one-beat commands in 200 cycles, 200 two-beat loads in

@@ -112,6 +112,8 @@ module ogv_cmd #(
   uop_t out_uop_q;
   logic xfer;  // issue takes the held uop
   logic advance;  // a command is decoded into the output stage
+  logic wdog_fe_hit;  // watchdog expiry of a front-end stall
+  logic wdog_mck;  // the held uop completes MCHECK WATCHDOG
 
   // A CLRTRAP is held until the completion queue is empty: no older command
   // can then still trap, so a trap never finds a CLRTRAP already issued
@@ -138,6 +140,11 @@ module ogv_cmd #(
     end
   end
 
+  // A watchdog expiry while the completion queue is empty names the held
+  // uop (it has not issued): it completes MCHECK WATCHDOG without executing.
+  // Not while flushing (it completes FLUSHED) and not a CLRTRAP.
+  assign wdog_mck = wdog_fe_hit && out_valid_q && !out_clrtrap_q && !flushing_q && !ctl.flush;
+
   // A uop held at a flush is younger than the trap: it becomes FLUSHED,
   // except a CLRTRAP, which is the first CLRTRAP after the trap. It then
   // carries the committed configuration, because the configuration commands
@@ -163,6 +170,15 @@ module ogv_cmd #(
         out_uop_q.pre_cause  <= CAUSE_NONE;
         out_uop_q.pre_result <= '0;
       end
+    end else if (wdog_mck) begin
+      out_uop_q.unit       <= UNIT_NONE;
+      out_uop_q.rd_vd      <= 1'b0;
+      out_uop_q.rd_vs1     <= 1'b0;
+      out_uop_q.rd_vs2     <= 1'b0;
+      out_uop_q.wr_vd      <= 1'b0;
+      out_uop_q.pre_status <= ST_MCHECK;
+      out_uop_q.pre_cause  <= CAUSE_WATCHDOG;
+      out_uop_q.pre_result <= '0;
     end
   end
 
@@ -210,7 +226,8 @@ module ogv_cmd #(
       .cq_busy_i   (ctl.cq_busy && !ctl.trapped),
       .commit_i    (ctl.commit_valid),
       .fault       (wdog_fault),
-      .expired_o   (wdog_expired_o)
+      .expired_o   (wdog_expired_o),
+      .fe_hit_o    (wdog_fe_hit)
   );
 
 endmodule

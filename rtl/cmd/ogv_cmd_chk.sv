@@ -1,7 +1,8 @@
 // ogv_cmd_chk: assertions of the command front end, bound into ogv_cmd.
 // Function : checks the s_cmd ready rule, the command queue against overflow
 //            and underflow, the uop handshake (valid and payload held until
-//            accepted, except at a flush), that UNIT_NONE uops touch no
+//            accepted, except at a flush and at a watchdog machine check of
+//            the held uop), that UNIT_NONE uops touch no
 //            register, and that each watchdog report is a single pulse.
 // Latency  : none (checker only).
 // Handshake: none.
@@ -22,7 +23,8 @@ module ogv_cmd_chk (
     input ogv_pkg::uop_t out_uop,
     input logic          flush,
     // watchdog
-    input logic          wdog_valid
+    input logic          wdog_valid,
+    input logic          wdog_mck     // the held uop becomes MCHECK WATCHDOG
 );
 
   import ogv_pkg::*;
@@ -50,7 +52,9 @@ module ogv_cmd_chk (
   else $error("ogv_cmd: uop withdrawn before issue accepted it");
 
   a_uop_stable :
-  assert property (out_valid && !(uop_valid && uop_ready) && !flush |=> $stable(out_uop))
+  assert property (out_valid && !(uop_valid && uop_ready) && !flush && !wdog_mck |=> $stable(
+      out_uop
+  ))
   else $error("ogv_cmd: uop changed before issue accepted it");
 
   a_no_valid_at_flush :
@@ -86,5 +90,6 @@ bind ogv_cmd ogv_cmd_chk u_cmd_chk (
     .out_valid (out_valid_q),
     .out_uop   (out_uop_q),
     .flush     (ctl.flush),
-    .wdog_valid(wdog_fault.valid)
+    .wdog_valid(wdog_fault.valid),
+    .wdog_mck  (wdog_mck)
 );

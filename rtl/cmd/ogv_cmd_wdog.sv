@@ -6,7 +6,9 @@
 //            With nothing in flight the count is cleared. When the count
 //            reaches the limit (0 disables) one fault report is sent and
 //            expired_o is set until reset; the count then holds until the
-//            next progress or idle cycle, so one stall gives one report. The
+//            next progress or idle cycle, so one stall gives one report.
+//            fe_hit_o marks an expiry of a front-end stall (completion queue
+//            not busy): the front end completes the held command MCHECK. The
 //            register block's STATUS.WATCHDOG follows the safety manager's
 //            watchdog syndrome bit, which software clears.
 // Latency  : the report is registered: valid the cycle after the count
@@ -25,7 +27,8 @@ module ogv_cmd_wdog (
     input  logic                   commit_i,      // an instruction committed this cycle
     // fault report to the safety manager
            ogv_fault_if.src        fault,
-    output logic                   expired_o      // an expiry since reset
+    output logic                   expired_o,     // an expiry since reset
+    output logic                   fe_hit_o       // expiry now, of a front-end stall
 );
 
   logic [31:0] cnt_q;
@@ -84,5 +87,6 @@ module ogv_cmd_wdog (
           sub: 1'b0
       };
   assign expired_o = expired_q;
+  assign fe_hit_o = hit && !cq_busy_i;
 
 endmodule

@@ -14,7 +14,8 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
-from cmd_consts import CONFIGS, LMUL_CODE, SEW_CODE
+from cmd_consts import (CAUSE_WATCHDOG, CONFIGS, LMUL_CODE, SEW_CODE, ST_MCHECK,
+                        UNIT_NONE)
 from cmd_model import FrontEndModel
 from ogv_records import UOP_FIELDS, VCFG_FIELDS, check_width, pack, unpack
 
@@ -35,6 +36,7 @@ class CmdEnv:
         self.ready_prob = 1.0
         self.hold_ready = False
         self.flush_marks = {}  # uop index -> (held, committed)
+        self.wdog_marks = set()  # uop indices held at a front-end watchdog expiry
         self.committed = (0, 32, 1, 0, 0)
         self.uop_cycles = []  # cycle of every uop transfer
         self.stats = collections.Counter()  # (class, pre-status) of expected uops
@@ -113,6 +115,12 @@ class CmdEnv:
             self.held_kinds[(exp["cls"], exp["funct"], exp["pre_status"])] += 1
             self.model.set_committed(*mark[1])
             exp = self.model.flush(exp)
+        if idx in self.wdog_marks:
+            # the command front end chapter: the held uop completes MCHECK
+            # WATCHDOG without executing
+            exp = dict(exp)
+            exp.update(unit=UNIT_NONE, rd_vd=0, rd_vs1=0, rd_vs2=0, wr_vd=0,
+                       pre_status=ST_MCHECK, pre_cause=CAUSE_WATCHDOG, pre_result=0)
         return exp
 
     def _check(self, got):

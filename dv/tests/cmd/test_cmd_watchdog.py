@@ -1,5 +1,6 @@
 """Command watchdog: a command that issue does not take, a completion-queue
 head that does not commit, progress clearing the count, one report per stall,
+the held uop of a front-end stall rewritten as MCHECK WATCHDOG,
 the sticky status, the trapped drain and the disabled watchdog."""
 
 import cocotb
@@ -49,6 +50,8 @@ async def cmd_watchdog(dut):
         errors.append(f"front-end stall: first report at {first}, {count} report cycles")
     if not int(d.wdog_expired.value):
         errors.append("expired status not set")
+    # the held FENCE has not issued: it becomes an MCHECK WATCHDOG uop
+    env.wdog_marks.add(env.received)
     info = int(d.wdog_fault_info.value)
     if info >> (len(d.wdog_fault_info) - 3) != FSRC_WATCHDOG:
         errors.append(f"fault source field {info:#x}")

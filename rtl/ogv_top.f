@@ -17,6 +17,7 @@ rtl/pkg/ogv_sb_if.sv
 rtl/pkg/ogv_regs_if.sv
 rtl/pkg/ogv_wr_evt_if.sv
 rtl/pkg/ogv_buserr_if.sv
+rtl/pkg/ogv_hb_if.sv
 -f rtl/common/common.f
 -f rtl/common/macro_models.f
 -f rtl/fma/lane.f

@@ -275,8 +275,8 @@ flushed and the unit trapped until CLRTRAP. The sources:
 - AXI read timeout (the LSU's report: mcheck, AXI_TIMEOUT);
 - watchdog (``wdog_i``, the watchdog's fault report): when the completion
   queue holds an instruction, the expiry forces the head complete with
-  MCHECK and cause WATCHDOG (``wdog_head_q``), whatever its report says or
-  will say; an expiry in the cycle the head retires forces nothing (the stall
+  MCHECK and cause WATCHDOG (``wdog_head_q``), with zero flags and element,
+  whatever its report says or will say; an expiry in the cycle the head retires forces nothing (the stall
   has ended). When the queue is empty the front end completes the stalled
   command itself as MCHECK WATCHDOG (command front end chapter).
 

@@ -1,2 +1,3 @@
 // Bound checkers of the commit unit (paths from the repository root).
 rtl/commit/ogv_commit_chk.sv
+rtl/commit/ogv_commit_hb_chk.sv

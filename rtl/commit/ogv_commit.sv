@@ -2,13 +2,15 @@
 // Function : retires the completion-queue head (ogv_commit_cq) in order, at
 //            most one per cycle, when it is complete (FENCE: also when the
 //            committed stores have finished) and the response FIFO has room.
-//            Keeps the accrued flags and the trapped state, takes traps and
-//            machine checks at the head (response, flush, younger entries
-//            answered FLUSHED), and merges asynchronous BUS_ERROR reports into
-//            the response stream.
+//            Keeps the accrued flags and the trapped state, runs the trap
+//            sequence for a trap or machine check at the head (flush, drain,
+//            history-buffer restore of a TRAP, response, younger entries
+//            answered FLUSHED), forces the head MCHECK on a watchdog expiry,
+//            and merges asynchronous BUS_ERROR reports into the responses.
 // Latency  : an entry complete in cycle t retires in t+1 at the earliest; its
-//            response is on m_rsp in t+2. ctl outputs are registered: commit
-//            and flush pulses follow the retiring cycle by one cycle.
+//            response is on m_rsp in t+2. A trap head: flush pulse in t+2,
+//            retirement after the restore (t+4 at the earliest). ctl outputs
+//            are registered (one cycle after the deciding cycle).
 // Handshake: alloc ready = queue not full; cpl valid only; buserr valid/ready
 //            (accepted whenever the response FIFO has room, ahead of commit);
 //            m_rsp AXI4-Stream, one beat per response, TLAST high.
@@ -28,6 +30,12 @@ module ogv_commit #(
            ogv_ctl_if.commit   ctl,
     // responses (AXI4-Stream manager, 128-bit)
            ogv_axis_if.src     m_rsp,
+    // history buffer: save bits, saves from and restores to the writeback
+           ogv_hb_if.commit    hb,
+    // uncorrectable word found by a restore (to the VRF's ECC report)
+           ogv_fault_if.src    hb_ue,
+    // watchdog expiry while the completion queue is busy (pulse)
+    input  logic               wdog_i,
     // status and events
     output logic               done_evt_o,              // pulse: a command with IRQ set committed
     output logic               idle_o,                  // queue empty and committed stores finished
@@ -54,8 +62,11 @@ module ogv_commit #(
   // Completion queue
   // ---------------------------------------------------------------------------
   logic    retire;
-  logic    flush_now;  // a trap or machine check retires this cycle
+  logic    flush_now;  // the trap sequence starts: flush in the next cycle
   logic    flush_q;  // registered flush pulse (ctl.flush)
+  logic    trap_retire;  // the head of a trap sequence retires
+  logic    hb_fits;
+  logic    ts_busy;  // a trap sequence runs (allocations are flushed)
   logic    head_valid;
   tag_t    head_tag;
   logic    head_done;
@@ -75,8 +86,10 @@ module ogv_commit #(
       .alloc         (alloc),
       .cpl           (cpl),
       .retire_i      (retire),
-      .flush_all_i   (flush_now),
-      .flush_alloc_i (flush_q),
+      .flush_all_i   (trap_retire),
+      .flush_young_i (flush_now),
+      .hb_fits_i     (hb_fits),
+      .flush_alloc_i (ts_busy),
       .head_valid_o  (head_valid),
       .head_tag_o    (head_tag),
       .head_done_o   (head_done),
@@ -97,34 +110,97 @@ module ogv_commit #(
   logic               head_trap;  // the head takes a trap or machine check
   logic               need_rsp;
   logic               fence_wait;
-  logic               rollback_done;
   logic               ok_commit;
   logic [GUARD_W-1:0] guard_q;
   logic [GUARD_W-1:0] guard_d;
 
-  // History-buffer hook: a rollback would hold the trap sequence here until
-  // the destinations of the trapping and younger instructions are restored,
-  // before the TRAP or MCHECK response and the flush. This build has no
-  // history buffer, so the trap retires at once.
-  assign rollback_done = 1'b1;
+  // ---------------------------------------------------------------------------
+  // Watchdog: an expiry forces the head complete as MCHECK WATCHDOG
+  // ---------------------------------------------------------------------------
+  logic               wdog_head_q;
 
-  assign head_trap = !head_flushed && (head_res.trap || head_res.mcheck);
+  always_ff @(posedge clk) begin
+    if (!rst_ni || retire) wdog_head_q <= 1'b0;
+    else if (wdog_i && head_valid && !head_flushed) wdog_head_q <= 1'b1;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Trap sequence: flush, drain of saves in flight, restore, response
+  // ---------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    TS_IDLE    = 2'd0,  // no trap at the head
+    TS_DRAIN   = 2'd1,  // ctl.flush cycle: saves of the last grants are pushed
+    TS_RESTORE = 2'd2,  // history-buffer restore (TRAP only)
+    TS_RSP     = 2'd3   // the head retires with its response
+  } ts_state_e;
+
+  ts_state_e ts_q;
+  ts_state_e ts_d;
+  logic      head_mck;  // the head's trap is a machine check (no rollback)
+  logic      hb_busy;
+  logic      hb_ue_seen;
+  logic      hb_restore;
+
+  assign head_trap = !head_flushed && (wdog_head_q || (head_done && (head_res.trap ||
+      head_res.mcheck)));
+  assign head_mck = wdog_head_q || head_res.mcheck;
   assign need_rsp = head_flushed || head_trap || !head_id.suppress;
   assign fence_wait = (head_id.kind == K_FENCE) && !head_flushed
       && !(ctl.lsu_wr_idle && guard_q == '0);
   assign bus_go = buserr.valid && !rsp_full;
+  assign ts_busy = (ts_q != TS_IDLE);
+  assign flush_now = (ts_q == TS_IDLE) && head_valid && head_trap;
+  assign hb_restore = (ts_q == TS_DRAIN) && !head_mck;
+
+  always_comb begin
+    ts_d = ts_q;
+    case (ts_q)
+      TS_IDLE:    if (flush_now) ts_d = TS_DRAIN;
+      TS_DRAIN:   ts_d = TS_RESTORE;
+      TS_RESTORE: if (!hb_busy && !hb_restore) ts_d = TS_RSP;
+      TS_RSP:     if (retire) ts_d = TS_IDLE;
+      default:    ts_d = TS_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) ts_q <= TS_IDLE;
+    else ts_q <= ts_d;
+  end
 
   // The head retires when complete (flushed entries need no report), when a
   // FENCE has seen every committed store finish, and when its response, if
   // any, can enter the FIFO in this cycle (a pending BUS_ERROR goes first).
+  // A trap head retires only at the end of its trap sequence.
   always_comb begin
-    retire = head_valid && (head_flushed || head_done) && !fence_wait;
+    retire = head_valid && (head_flushed || head_done) && !fence_wait && !head_trap;
+    if (ts_q == TS_RSP) retire = head_valid;
     if (need_rsp && (rsp_full || buserr.valid)) retire = 1'b0;
-    if (head_trap && !rollback_done) retire = 1'b0;
   end
 
-  assign flush_now = retire && head_trap;
-  assign ok_commit = retire && !head_flushed && !head_trap;
+  assign trap_retire = retire && (ts_q == TS_RSP);
+  assign ok_commit   = retire && !head_flushed && !head_trap;
+
+  ogv_commit_hb #(
+      .CFG (CFG),
+      .NCPL(NCPL)
+  ) u_hb (
+      .clk         (clk),
+      .rst_ni      (rst_ni),
+      .alloc_i     (alloc.valid && alloc.ready),
+      .alloc_uop_i (alloc.uop),
+      .fits_o      (hb_fits),
+      .cpl         (cpl),
+      .retire_i    (retire),
+      .retire_ok_i (ok_commit),
+      .retire_tag_i(head_tag),
+      .clear_i     (trap_retire),
+      .restore_i   (hb_restore),
+      .busy_o      (hb_busy),
+      .ue_o        (hb_ue_seen),
+      .hb          (hb),
+      .hb_ue       (hb_ue)
+  );
 
   always_comb begin
     guard_d = guard_q;
@@ -150,7 +226,7 @@ module ogv_commit #(
 
   always_comb begin
     trapped_d = trapped_q;
-    if (flush_now) trapped_d = 1'b1;
+    if (trap_retire) trapped_d = 1'b1;
     else if (ok_commit && head_id.kind == K_CLRTRAP) trapped_d = 1'b0;
   end
 
@@ -178,9 +254,17 @@ module ogv_commit #(
       rsp_status = ST_FLUSHED;
       rsp_flags  = '0;
     end else if (head_trap) begin
-      rsp_status = head_res.mcheck ? ST_MCHECK : ST_TRAP;
+      rsp_status = (head_mck || hb_ue_seen) ? ST_MCHECK : ST_TRAP;
       rsp_cause  = head_res.cause;
       rsp_elem   = head_res.elem;
+      if (!head_mck && hb_ue_seen) rsp_cause = CAUSE_ECC_UE;
+      // a watchdog machine check reports no flags and no element, whatever
+      // the stalled instruction reports during the trap sequence
+      if (wdog_head_q) begin
+        rsp_cause = CAUSE_WATCHDOG;
+        rsp_flags = '0;
+        rsp_elem  = '0;
+      end
     end else begin
       case (head_id.kind)
         K_SETVL:        rsp_result = LANE_W'(head_vcfg.vl);

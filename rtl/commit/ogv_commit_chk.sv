@@ -163,7 +163,7 @@ bind ogv_commit ogv_commit_chk #(
     .head_valid      (head_valid),
     .head_tag        (head_tag),
     .ok_commit       (ok_commit),
-    .flush_now       (flush_now),
+    .flush_now       (trap_retire),
     .head_flushed    (head_flushed),
     .rsp_push        (rsp_push),
     .rsp_full        (rsp_full),

@@ -7,9 +7,11 @@
 //            answered FLUSHED; reports for them are ignored.
 // Latency  : an entry allocated or completed in cycle t is visible at the
 //            head outputs in cycle t+1.
-// Handshake: alloc.ready = not full (state only). retire_i removes the head;
-//            flush_all_i marks every entry flushed; flush_alloc_i marks the
-//            entry allocated in the same cycle flushed.
+// Handshake: alloc.ready = not full and hb_fits_i (the history-buffer
+//            reservation of the offered uop fits). retire_i removes the head;
+//            flush_all_i marks every entry flushed, flush_young_i every entry
+//            but the head; flush_alloc_i marks the entry allocated in the same
+//            cycle flushed.
 module ogv_commit_cq #(
     parameter ogv_pkg::cfg_t CFG  = ogv_pkg::CFG_EDGE,
     parameter int unsigned   NCPL = CFG.nfma + 2
@@ -24,6 +26,8 @@ module ogv_commit_cq #(
     // head control (from ogv_commit)
     input  logic                    retire_i,
     input  logic                    flush_all_i,
+    input  logic                    flush_young_i,         // mark every entry but the head
+    input  logic                    hb_fits_i,             // the allocation's reservation fits
     input  logic                    flush_alloc_i,
     // head entry
     output logic                    head_valid_o,
@@ -88,7 +92,7 @@ module ogv_commit_cq #(
   logic             do_alloc;
   logic             do_retire;
 
-  assign alloc.ready = (cnt_q != FULL_CNT);
+  assign alloc.ready = (cnt_q != FULL_CNT) && hb_fits_i;
   assign alloc.tag   = tail_q;
   assign do_alloc    = alloc.valid && alloc.ready;
   assign do_retire   = retire_i && (cnt_q != '0);
@@ -202,14 +206,16 @@ module ogv_commit_cq #(
         wrap_q[i]    <= 1'b0;
       end else begin
         if (here_alloc) begin
-          valid_q[i]   <= 1'b1;
-          done_q[i]    <= alloc_none;
-          flushed_q[i] <= flush_alloc_i || flush_all_i || (alloc.uop.pre_status == ST_FLUSHED);
-          wrap_q[i]    <= tail_q.wrap;
+          valid_q[i] <= 1'b1;
+          done_q[i] <= alloc_none;
+          flushed_q[i] <= flush_alloc_i || flush_all_i || flush_young_i ||
+              (alloc.uop.pre_status == ST_FLUSHED);
+          wrap_q[i] <= tail_q.wrap;
         end else begin
           if (here_retire) valid_q[i] <= 1'b0;
           if (here_cpl) done_q[i] <= 1'b1;
           if (flush_all_i) flushed_q[i] <= 1'b1;
+          if (flush_young_i && (32'(head_q.idx) != i)) flushed_q[i] <= 1'b1;
         end
       end
     end

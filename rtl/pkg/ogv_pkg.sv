@@ -23,7 +23,7 @@ package ogv_pkg;
     int unsigned nbank;        // VRF banks per lane, interleaved by beat index
     int unsigned nread_fma;    // VRF read ports per bank for the FMA pipe in phase
     int unsigned uq_depth;     // per-unit instruction queue entries
-    int unsigned hb_depth;     // history buffer entries (one beat each)
+    int unsigned hb_depth;     // history buffer entries (one beat each), split over the banks
     int unsigned ldb_depth;    // load landing buffer entries (one beat each)
     int unsigned stb_depth;    // store buffer entries (one beat each)
     int unsigned force_macro;  // 1: VRF, history, landing and store buffers in macros
@@ -42,7 +42,7 @@ package ogv_pkg;
       nbank: 2,
       nread_fma: 3,
       uq_depth: 4,
-      hb_depth: 64,
+      hb_depth: 256,
       ldb_depth: 128,
       stb_depth: 64,
       force_macro: 0
@@ -144,6 +144,10 @@ package ogv_pkg;
     if (c.nread_fma != 3) ok = 1'b0;
     if (c.ldb_depth < AXI_MAX_BURST) ok = 1'b0;
     if (c.stb_depth < AXI_MAX_BURST) ok = 1'b0;
+    // history buffer: a power of two per bank holding one largest group
+    if ((c.hb_depth / c.nbank) * c.nbank != c.hb_depth) ok = 1'b0;
+    if ((c.hb_depth / c.nbank) < (MAX_LMUL * bpr(c)) / c.nbank) ok = 1'b0;
+    if (((c.hb_depth / c.nbank) & ((c.hb_depth / c.nbank) - 1)) != 0) ok = 1'b0;
     return ok;
   endfunction
 

@@ -231,6 +231,8 @@ module ogv_top #(
   ogv_fault_if ecc_ce ();  // VRF corrected error
   ogv_fault_if ecc_ue ();  // VRF uncorrectable error
   ogv_fault_if tmo_fault ();  // AXI timeout
+  ogv_hb_if #(.CFG(CFG)) hb ();  // history buffer: commit <-> writeback
+  ogv_fault_if hb_ue ();  // uncorrectable word found by a history restore
 
   logic            vrf_init_busy;  // VRF clear after reset
   logic            vrf_inj_applied;  // VRF injection acknowledgement (unused here)
@@ -287,6 +289,9 @@ module ogv_top #(
       .buserr    (buserr),
       .ctl       (ctl),
       .m_rsp     (m_rsp),
+      .hb        (hb),
+      .hb_ue     (hb_ue),
+      .wdog_i    (wdog_fault.valid),
       .done_evt_o(done_evt),
       .idle_o    (commit_idle),
       .trapped_o (commit_trapped),
@@ -331,6 +336,7 @@ module ogv_top #(
       .bank_wr      (bank_wr),
       .ecc_ce       (ecc_ce),
       .ecc_ue       (ecc_ue),
+      .hb_ue        (hb_ue),
       .inj_i        (vrf_inj),
       .inj_applied_o(vrf_inj_applied)
   );
@@ -344,6 +350,7 @@ module ogv_top #(
       .ld_wr      (ld_wr),
       .bank_wr    (bank_wr),
       .wr_evt     (wr_evt),
+      .hb         (hb),
       .init_busy_o(vrf_init_busy)
   );
 

@@ -7,10 +7,13 @@
 //            Shared clients sh_rd[c] are arbitrated round-robin per bank.
 //            Bank writes come from the writeback network (bank_wr), with an
 //            armed injection XORed into the next written word of its lane.
+//            A write with bank_wr.save also reads the old word on the bank's
+//            history port (raw, returned on bank_wr.old_word).
 // Latency  : gnt in the request cycle; rdata/ce/ue the cycle after (RAM read,
 //            then decode). ecc_ce/ecc_ue report two cycles after the request
-//            (registered). inj_applied_o pulses the cycle after the write that
-//            carried the injected error.
+//            (registered; a history-restore UE from hb_ue is merged in the
+//            same register). inj_applied_o pulses the cycle after the write
+//            that carried the injected error. old_word: the cycle after save.
 // Handshake: shared clients hold req and slot until gnt. Fault reports are
 //            valid-only, at most one per interface per cycle.
 module ogv_vrf #(
@@ -28,6 +31,8 @@ module ogv_vrf #(
     // fault reports to the safety manager
            ogv_fault_if.src       ecc_ce,
            ogv_fault_if.src       ecc_ue,
+    // uncorrectable word found by a history restore (merged into ecc_ue)
+           ogv_fault_if.dst       hb_ue,
     // ECC error injection
     input  ogv_vrf_pkg::vrf_inj_t inj_i,
     output logic                  inj_applied_o
@@ -228,15 +233,18 @@ module ogv_vrf #(
         .CFG  (CFG),
         .NREAD(NREAD)
     ) u_bank (
-        .clk    (clk),
-        .we_i   (bank_we[b]),
-        .waddr_i(bank_wr[b].addr),
-        .wdata_i(bank_wdata[b]),
-        .re_i   (bank_re[b]),
-        .raddr_i(bank_raddr[b]),
-        .rdata_o(bank_rdata[b]),
-        .ce_o   (bank_ce[b]),
-        .ue_o   (bank_ue[b])
+        .clk     (clk),
+        .we_i    (bank_we[b]),
+        .waddr_i (bank_wr[b].addr),
+        .wdata_i (bank_wdata[b]),
+        .re_i    (bank_re[b]),
+        .raddr_i (bank_raddr[b]),
+        .rdata_o (bank_rdata[b]),
+        .ce_o    (bank_ce[b]),
+        .ue_o    (bank_ue[b]),
+        .hre_i   (bank_wr[b].save),
+        .hraddr_i(bank_wr[b].addr),
+        .hraw_o  (bank_wr[b].old_word)
     );
   end
 
@@ -340,13 +348,14 @@ module ogv_vrf #(
       ue_valid_q <= 1'b0;
     end else begin
       ce_valid_q <= ce_any;
-      ue_valid_q <= ue_any;
+      ue_valid_q <= ue_any || hb_ue.valid;
     end
   end
 
   always_ff @(posedge clk) begin
     if (ce_any) ce_lane_q <= ce_lane_idx;
     if (ue_any) ue_lane_q <= ue_lane_idx;
+    else if (hb_ue.valid) ue_lane_q <= LW'(hb_ue.info.lane);
   end
 
   always_comb begin

@@ -3,8 +3,12 @@
 //            per-lane encoded 72-bit code words (ogv_vrf_pkg::word_t: data in
 //            the low 64 bits, SECDED check bits above) and per-lane write
 //            enables. The VRF may XOR an injected error into a lane word.
+//            save asks the VRF to read the old word of addr on the bank's
+//            history read port; old_word returns it raw (72 bits per lane).
 // Latency  : the RAM is written at the end of the cycle in which valid is
 //            high; a read requested in the next cycle returns the new word.
+//            old_word is valid the cycle after save (the word before the
+//            write of the save cycle).
 // Handshake: valid only (the writeback network has already arbitrated).
 interface ogv_vrf_bank_if #(
     parameter ogv_pkg::cfg_t CFG = ogv_pkg::CFG_EDGE
@@ -17,7 +21,9 @@ interface ogv_vrf_bank_if #(
   logic               [AW-1:0] addr;
   ogv_vrf_pkg::word_t [NL-1:0] wdata;
   logic               [NL-1:0] lane_we;
+  logic                        save;  // read the old word of addr (history port)
+  ogv_vrf_pkg::word_t [NL-1:0] old_word;  // raw old word, the cycle after save
 
-  modport wb(output valid, output addr, output wdata, output lane_we);
-  modport vrf(input valid, input addr, input wdata, input lane_we);
+  modport wb(output valid, output addr, output wdata, output lane_we, output save, input old_word);
+  modport vrf(input valid, input addr, input wdata, input lane_we, input save, output old_word);
 endinterface

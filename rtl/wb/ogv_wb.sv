@@ -7,7 +7,10 @@
 //            its slot, generation and tag (wr_evt). After reset a sequencer
 //            clears every slot (zero data, valid check bits), both banks in
 //            parallel, in NSLOT/2 cycles, with init_busy_o high and no writer
-//            granted and no write event.
+//            granted and no write event. A granted write whose tag has the
+//            history save bit (hb.save) reads the old word (bank_wr.save) and
+//            pushes it to the history buffer the next cycle; a history restore
+//            write (hb.rst_valid, ahead of every writer) is written raw.
 // Latency  : combinational: gnt, bank_wr and wr_evt are all in the writer's
 //            request cycle; a read requested in the next cycle sees the data.
 // Handshake: req/gnt; a refused (load) writer holds req and payload until gnt.
@@ -24,6 +27,8 @@ module ogv_wb #(
            ogv_vrf_bank_if.wb bank_wr    [CFG.nbank],
     // write events to the scoreboard (same cycle as the bank write)
            ogv_wr_evt_if.src  wr_evt     [CFG.nbank],
+    // history buffer: save bits, saved words to commit, restore writes
+           ogv_hb_if.wb       hb,
     // VRF clear after reset in progress
     output logic              init_busy_o
 );
@@ -65,6 +70,7 @@ module ogv_wb #(
   ogv_pkg::tag_t  [NWR-1:0]                 wr_tag;
   logic           [NWR-1:0][NL-1:0][DW-1:0] wr_data;
   logic           [NWR-1:0][NL-1:0]         wr_lane_we;
+  logic           [NWR-1:0]                 wr_save;
 
   for (genvar p = 0; p < NFMA; p++) begin : g_fma_in
     assign wr_req[WR_FMA0+p]     = fma_wr[p].req;
@@ -87,6 +93,7 @@ module ogv_wb #(
   for (genvar i = 0; i < NWR; i++) begin : g_slot
     assign wr_bank[i] = wr_slot[i][ogv_vrf_pkg::BANK_BIT];
     assign wr_addr[i] = wr_slot[i][AW:1];
+    assign wr_save[i] = hb.save[wr_tag[i].idx];
   end
 
   // ---------------------------------------------------------------------------
@@ -127,20 +134,29 @@ module ogv_wb #(
   logic [NBANK-1:0][NWR-1:0] bank_gnt;
 
   for (genvar b = 0; b < NBANK; b++) begin : g_bank
-    logic           [NWR-1:0]         breq;
-    logic           [NWR-1:0]         bgnt;
-    logic                             bvalid;
-    logic           [ AW-1:0]         sel_addr;
-    ogv_pkg::slot_t                   sel_slot;
-    logic                             sel_par;
-    ogv_pkg::tag_t                    sel_tag;
-    logic           [ NL-1:0][DW-1:0] sel_data;
-    logic           [ NL-1:0]         sel_we;
-    logic           [ NL-1:0][DW-1:0] enc_data;
+    logic               [NWR-1:0]         breq;
+    logic               [NWR-1:0]         bgnt;
+    logic                                 bvalid;
+    logic               [ AW-1:0]         sel_addr;
+    ogv_pkg::slot_t                       sel_slot;
+    logic                                 sel_par;
+    ogv_pkg::tag_t                        sel_tag;
+    logic               [ NL-1:0][DW-1:0] sel_data;
+    logic               [ NL-1:0]         sel_we;
+    logic               [ NL-1:0][DW-1:0] enc_data;
+    logic                                 sel_save;
+    logic                                 rst_now;
+    logic                                 save_q;
+    ogv_pkg::slot_t                       save_slot_q;
+    ogv_pkg::tag_t                        save_tag_q;
+    ogv_vrf_pkg::word_t [ NL-1:0]         enc_word;
 
-    // No writer is granted while the clear runs (nothing issues then).
+    // No writer is granted while the clear runs (nothing issues then) or
+    // while a history restore writes this bank (every writer is flushed).
+    assign rst_now = hb.rst_valid[b] && !init_busy;
+
     for (genvar i = 0; i < NWR; i++) begin : g_req
-      assign breq[i] = wr_req[i] && (wr_bank[i] == 1'(b)) && !init_busy;
+      assign breq[i] = wr_req[i] && (wr_bank[i] == 1'(b)) && !init_busy && !rst_now;
     end
 
     ogv_arb_fixed #(
@@ -160,8 +176,10 @@ module ogv_wb #(
       sel_tag  = '0;
       sel_data = '0;
       sel_we   = '0;
+      sel_save = 1'b0;
       for (int unsigned i = 0; i < NWR; i++) begin
         if (bgnt[i]) begin
+          sel_save = sel_save | wr_save[i];
           sel_addr = sel_addr | wr_addr[i];
           sel_slot = sel_slot | wr_slot[i];
           sel_par  = sel_par | wr_par[i];
@@ -181,19 +199,40 @@ module ogv_wb #(
           .data_i (enc_data[l]),
           .check_o(check)
       );
-      assign bank_wr[b].wdata[l] = {check, enc_data[l]};
+      assign enc_word[l] = {check, enc_data[l]};
     end
 
-    assign bank_wr[b].valid   = bvalid || init_busy;
-    assign bank_wr[b].addr    = init_busy ? init_addr_q : sel_addr;
-    assign bank_wr[b].lane_we = init_busy ? '1 : sel_we;
+    // A restore writes the saved word with its stored check bits.
+    assign bank_wr[b].wdata = rst_now ? hb.rst_word[b] : enc_word;
+    assign bank_wr[b].valid = bvalid || init_busy || rst_now;
+    assign bank_wr[b].addr = init_busy ? init_addr_q : (rst_now ? hb.rst_slot[b][AW:1] : sel_addr);
+    assign bank_wr[b].lane_we = (init_busy || rst_now) ? '1 : sel_we;
+    assign bank_wr[b].save = bvalid && sel_save;
 
-    assign wr_evt[b].valid    = bvalid;
-    assign wr_evt[b].slot     = sel_slot;
-    assign wr_evt[b].par      = sel_par;
-    assign wr_evt[b].tag      = sel_tag;
+    // Save: slot and tag of the write now, the old word from the VRF next.
+    always_ff @(posedge clk) begin
+      if (!rst_ni) save_q <= 1'b0;
+      else save_q <= bvalid && sel_save;
+    end
 
-    assign bank_gnt[b]        = bgnt;
+    always_ff @(posedge clk) begin
+      if (bvalid && sel_save) begin
+        save_slot_q <= sel_slot;
+        save_tag_q  <= sel_tag;
+      end
+    end
+
+    assign hb.push_valid[b] = save_q;
+    assign hb.push_slot[b]  = save_slot_q;
+    assign hb.push_tag[b]   = save_tag_q;
+    assign hb.push_word[b]  = bank_wr[b].old_word;
+
+    assign wr_evt[b].valid  = bvalid;
+    assign wr_evt[b].slot   = sel_slot;
+    assign wr_evt[b].par    = sel_par;
+    assign wr_evt[b].tag    = sel_tag;
+
+    assign bank_gnt[b]      = bgnt;
   end
 
   always_comb begin

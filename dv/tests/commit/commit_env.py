@@ -82,7 +82,8 @@ class CommitEnv:
         assert len(d.cpl_data) == self.ncpl * width(CPL_FIELDS), "cpl_data width"
         cocotb.start_soon(Clock(d.clk, 10, unit="ns").start())
         for s in ("alloc_valid", "alloc_uop", "cpl_valid", "cpl_data", "buserr_valid",
-                  "buserr_err", "m_rsp_tready"):
+                  "buserr_err", "m_rsp_tready", "hb_push_valid", "hb_push_slot",
+                  "hb_push_tag", "hb_push_word", "wdog"):
             getattr(d, s).value = 0
         d.lsu_wr_idle.value = 1
         d.rst_ni.value = 0
@@ -159,7 +160,11 @@ class CommitEnv:
                 u["tag"] = tag
                 alloc_cur = Entry(idx, tag, u, None, kind)
                 idx += 1
-            if alloc_cur is not None:
+            # as the front end does, a CLRTRAP is offered only while the
+            # completion queue is empty (so never during a trap sequence)
+            offered = alloc_cur is not None and not (
+                self._is_clrtrap(alloc_cur) and int(d.ctl_cq_busy.value))
+            if offered:
                 d.alloc_uop.value = pack(UOP_FIELDS, alloc_cur.uop)
                 d.alloc_valid.value = 1
             else:
@@ -200,13 +205,25 @@ class CommitEnv:
                                       and not self.buserr_q)
             d.m_rsp_tready.value = int(rng.random() < self.ready_prob)
             await ReadOnly()
-            self._sample(alloc_cur)
-            if alloc_cur is not None and int(d.alloc_ready.value):
+            taken = offered and int(d.alloc_ready.value)
+            self._sample(alloc_cur if taken else None)
+            if taken:
                 alloc_cur = None
+            elif alloc_cur is not None and int(d.ctl_flush.value) \
+                    and not self._is_clrtrap(alloc_cur):
+                # a uop held at the flush is younger than the trap: FLUSHED
+                alloc_cur.uop.update(unit=UNIT_NONE, wr_vd=0, pre_status=ST_FLUSHED)
+                alloc_cur.kind = "flushed"
             if idx >= self.n_cmds and alloc_cur is None \
                     and not self.writes and self.buserr_cur is None and not self.buserr_q \
                     and int(d.idle.value) and not int(d.m_rsp_tvalid.value):
                 break
+
+    @staticmethod
+    def _is_clrtrap(e):
+        u = e.uop
+        return (u["unit"] == UNIT_NONE and u["cls"] == CLS_CFG and u["funct"] == CLRTRAP
+                and u["pre_status"] == ST_OK)
 
     def _sample(self, alloc_cur):
         d = self.dut
@@ -218,7 +235,7 @@ class CommitEnv:
             # units drop all uncommitted work; the held allocation, if taken
             # now, is flushed by commit
             self.pending = []
-        if alloc_cur is not None and int(d.alloc_ready.value):
+        if alloc_cur is not None:
             alloc_cur.alloc_cycle = self.cycle
             m.entries.append(alloc_cur)
             if alloc_cur.uop["unit"] != UNIT_NONE and not int(d.ctl_flush.value):

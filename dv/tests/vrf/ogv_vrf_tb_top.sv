@@ -135,6 +135,18 @@ module ogv_vrf_tb_top #(
   assign inj.lane     = inj_lane;
   assign inj.flip     = inj_flip;
 
+  // The history buffer is not part of this bench: no write saves its old
+  // word and no restore write is offered (commit unit bench and top level).
+  ogv_hb_if #(.CFG(CFG)) hb ();
+  ogv_fault_if hb_ue ();
+
+  assign hb.save      = '0;
+  assign hb.rst_valid = '0;
+  assign hb.rst_slot  = '0;
+  assign hb.rst_word  = '0;
+  assign hb_ue.valid  = 1'b0;
+  assign hb_ue.info   = '0;
+
   ogv_wb #(
       .CFG(CFG)
   ) u_wb (
@@ -144,6 +156,7 @@ module ogv_vrf_tb_top #(
       .ld_wr      (ld_wr),
       .bank_wr    (bank_wr),
       .wr_evt     (wr_evt),
+      .hb         (hb),
       .init_busy_o(init_busy)
   );
 
@@ -157,6 +170,7 @@ module ogv_vrf_tb_top #(
       .bank_wr      (bank_wr),
       .ecc_ce       (ecc_ce),
       .ecc_ue       (ecc_ue),
+      .hb_ue        (hb_ue),
       .inj_i        (inj),
       .inj_applied_o(inj_applied)
   );

@@ -1,0 +1,269 @@
+// ogv_commit_hb: history-buffer control of the commit unit.
+// Function : per completion-queue index: may-trap, the save decision
+//            (hb_save: the instruction may trap, or an older one in the queue
+//            may) and per bank the reserved entries it has not used yet. At
+//            allocation an instruction with hb_save that writes its
+//            destination reserves one entry per destination beat and bank;
+//            fits_o is low while that does not fit. Holds one
+//            ogv_commit_hb_bank per VRF bank; a retirement frees its entries
+//            and releases its unused reservation. A restore runs every bank in
+//            parallel; the first uncorrectable restored word of a restore is
+//            reported once (hb_ue) and kept in ue_o.
+// Latency  : fits_o is combinational on the allocation's uop; push, free and
+//            reservation updates act at the clock edge; restore: see the bank.
+// Handshake: none (valid-only inputs from the commit unit).
+module ogv_commit_hb #(
+    parameter  ogv_pkg::cfg_t CFG  = ogv_pkg::CFG_EDGE,
+    parameter  int unsigned   NCPL = CFG.nfma + 2,
+    localparam int unsigned   HBD  = CFG.hb_depth / CFG.nbank,
+    localparam int unsigned   CW   = $clog2(HBD + 1)
+) (
+    // clock and reset
+    input  logic             clk,
+    input  logic             rst_ni,
+    // allocation (the uop on the allocation interface)
+    input  logic             alloc_i,             // an allocation is made
+    input  ogv_pkg::uop_t    alloc_uop_i,
+    output logic             fits_o,              // its reservation fits
+    // completion reports
+           ogv_cpl_if.commit cpl         [NCPL],
+    // retirement of the head
+    input  logic             retire_i,            // the head retires (any outcome)
+    input  logic             retire_ok_i,         // ... and commits OK
+    input  ogv_pkg::tag_t    retire_tag_i,
+    // trap sequence
+    input  logic             clear_i,             // empty the buffer (trap retires)
+    input  logic             restore_i,           // start the restore of every bank
+    output logic             busy_o,              // restore running
+    output logic             ue_o,                // a restored word was uncorrectable
+    // saves from and restore writes to the writeback network
+           ogv_hb_if.commit  hb,
+    // uncorrectable restored word (to the VRF's ECC report)
+           ogv_fault_if.src  hb_ue
+);
+
+  import ogv_pkg::*;
+
+  localparam int unsigned NB = CFG.nbank;
+  localparam int unsigned NL = CFG.nlanes;
+  localparam int unsigned DEPTH = CFG.cq_depth;
+  localparam int unsigned IDX_W = $clog2(DEPTH);
+  localparam int unsigned MAX_NEED = (MAX_LMUL * bpr(CFG) + NB - 1) / NB;
+  localparam int unsigned LW = (NL > 1) ? $clog2(NL) : 1;
+
+  if (NB != 2 || HBD < MAX_NEED || HBD * NB != CFG.hb_depth) begin : g_chk
+    $fatal(1, "ogv_commit_hb: hb_depth must split over two banks and hold one largest group");
+  end
+
+  // ---------------------------------------------------------------------------
+  // Allocation: may trap, save decision, reservation per bank
+  // ---------------------------------------------------------------------------
+  logic [DEPTH-1:0]                 mt_q;  // may still trap
+  logic [DEPTH-1:0]                 save_q;  // hb_save
+  logic [DEPTH-1:0][NB-1:0][CW-1:0] left_q;  // reserved, unused entries
+  logic                             self_mt;
+  logic                             writes;
+  logic                             save_new;
+  logic [   NB-1:0][CW-1:0]         need;
+  logic [   NB-1:0][CW-1:0]         add;
+  logic [   NB-1:0]                 fits_b;
+
+  always_comb begin
+    self_mt = 1'b0;
+    if (alloc_uop_i.unit inside {UNIT_FMA, UNIT_DIV, UNIT_MISC}) begin
+      self_mt = (alloc_uop_i.trap_en != '0);
+    end
+    if (alloc_uop_i.unit inside {UNIT_LOAD, UNIT_STORE}) self_mt = 1'b1;
+    if (alloc_uop_i.pre_status == ST_TRAP) self_mt = 1'b1;
+  end
+
+  assign writes = alloc_uop_i.wr_vd &&
+      (alloc_uop_i.unit inside {UNIT_FMA, UNIT_DIV, UNIT_MISC, UNIT_LOAD});
+  assign save_new = self_mt || (mt_q != '0);
+
+  // The group starts on an even slot: bank 0 holds beats 0, 2, ...
+  logic [GRP_BEAT_W:0] dst_inc;  // dst_beats + 1; bits above bit 0 are the bank-0 count
+
+  assign dst_inc = {1'b0, alloc_uop_i.dst_beats} + 1'b1;
+
+  always_comb begin
+    need = '0;
+    if (save_new && writes) begin
+      need[0] = CW'(dst_inc[GRP_BEAT_W:1]);
+      need[1] = CW'(alloc_uop_i.dst_beats[GRP_BEAT_W-1:1]);
+    end
+  end
+
+  for (genvar b = 0; b < NB; b++) begin : g_add
+    assign add[b] = alloc_i ? need[b] : '0;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Banks
+  // ---------------------------------------------------------------------------
+  logic [   NB-1:0][CW-1:0] occ;
+  logic [   NB-1:0][CW-1:0] resv;
+  logic [   NB-1:0][CW-1:0] rel;
+  logic [   NB-1:0]         bbusy;
+  logic [   NB-1:0][NL-1:0] bue;
+  logic [IDX_W-1:0]         ret_idx;
+
+  assign ret_idx = retire_tag_i.idx[IDX_W-1:0];
+
+  for (genvar b = 0; b < NB; b++) begin : g_bank
+    logic [CW-1:0] occ_b;
+
+    // Unused reservation of the retiring instruction, less a push of it now.
+    always_comb begin
+      rel[b] = '0;
+      if (retire_ok_i) begin
+        rel[b] = left_q[ret_idx][b];
+        if (hb.push_valid[b] && hb.push_tag[b] == retire_tag_i && rel[b] != '0) begin
+          rel[b] = rel[b] - 1'b1;
+        end
+      end
+    end
+
+    ogv_commit_hb_bank #(
+        .CFG(CFG)
+    ) u_bank (
+        .clk        (clk),
+        .rst_ni     (rst_ni),
+        .resv_add_i (add[b]),
+        .resv_rel_i (rel[b]),
+        .clear_i    (clear_i),
+        .occ_o      (occ_b),
+        .resv_o     (resv[b]),
+        .push_i     (hb.push_valid[b]),
+        .push_slot_i(hb.push_slot[b]),
+        .push_tag_i (hb.push_tag[b]),
+        .push_word_i(hb.push_word[b]),
+        .free_i     (retire_ok_i),
+        .free_tag_i (retire_tag_i),
+        .start_i    (restore_i),
+        .busy_o     (bbusy[b]),
+        .wr_valid_o (hb.rst_valid[b]),
+        .wr_slot_o  (hb.rst_slot[b]),
+        .wr_word_o  (hb.rst_word[b]),
+        .wr_ue_o    (bue[b])
+    );
+
+    assign occ[b]    = occ_b;
+    // HBD + CW-bit values: compare one bit wider to avoid a wrap.
+    assign fits_b[b] = ({1'b0, occ[b]} + {1'b0, resv[b]} + {1'b0, need[b]}) <= (CW + 1)'(HBD);
+  end
+
+  assign fits_o = &fits_b;
+  assign busy_o = |bbusy;
+
+  // ---------------------------------------------------------------------------
+  // Per-index state
+  // ---------------------------------------------------------------------------
+  logic [ NCPL-1:0]            rep_ok;  // report without a trap: may-trap ends
+  logic [ NCPL-1:0][IDX_W-1:0] rep_idx;
+  logic [IDX_W-1:0]            alloc_idx;
+
+  assign alloc_idx = alloc_uop_i.tag.idx[IDX_W-1:0];
+
+  for (genvar p = 0; p < NCPL; p++) begin : g_rep
+    assign rep_ok[p]  = cpl[p].valid && !cpl[p].cpl.trap;
+    assign rep_idx[p] = cpl[p].cpl.tag.idx[IDX_W-1:0];
+  end
+
+  for (genvar i = 0; i < DEPTH; i++) begin : g_idx
+    logic here_alloc;
+    logic here_retire;
+    logic here_ok;
+
+    assign here_alloc  = alloc_i && (alloc_idx == IDX_W'(i));
+    assign here_retire = retire_i && (ret_idx == IDX_W'(i));
+
+    always_comb begin
+      here_ok = 1'b0;
+      for (int unsigned p = 0; p < NCPL; p++) begin
+        if (rep_ok[p] && (rep_idx[p] == IDX_W'(i))) here_ok = 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_ni) begin
+        mt_q[i]   <= 1'b0;
+        save_q[i] <= 1'b0;
+        left_q[i] <= '0;
+      end else if (here_alloc) begin
+        mt_q[i]   <= self_mt;
+        save_q[i] <= save_new;
+        left_q[i] <= need;
+      end else if (here_retire || clear_i) begin
+        mt_q[i]   <= 1'b0;
+        save_q[i] <= 1'b0;
+        left_q[i] <= '0;
+      end else begin
+        if (here_ok) mt_q[i] <= 1'b0;
+        for (int unsigned b = 0; b < NB; b++) begin
+          if (hb.push_valid[b] && (hb.push_tag[b].idx[IDX_W-1:0] == IDX_W'(i)) &&
+              (left_q[i][b] != '0)) begin
+            left_q[i][b] <= left_q[i][b] - 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    hb.save = '0;
+    for (int unsigned i = 0; i < DEPTH; i++) hb.save[i] = save_q[i];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Uncorrectable restored words: one report per restore
+  // ---------------------------------------------------------------------------
+  logic [NL-1:0] ue_lanes;
+  logic          ue_any;
+  logic [LW-1:0] ue_idx;
+  logic          ue_q;
+  logic          rep_q;
+  logic [LW-1:0] rep_lane_q;
+
+  always_comb begin
+    ue_lanes = '0;
+    for (int unsigned b = 0; b < NB; b++) ue_lanes = ue_lanes | bue[b];
+  end
+
+  ogv_arb_fixed #(
+      .N(NL)
+  ) u_ue_first (
+      .req_i      (ue_lanes),
+      .gnt_o      (),
+      .gnt_idx_o  (ue_idx),
+      .gnt_valid_o(ue_any)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni || clear_i || restore_i) begin
+      ue_q  <= 1'b0;
+      rep_q <= 1'b0;
+    end else begin
+      ue_q  <= ue_q || ue_any;
+      rep_q <= ue_any && !ue_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ue_any && !ue_q) rep_lane_q <= ue_idx;
+  end
+
+  assign ue_o = ue_q;
+
+  fault_info_t ue_info;
+
+  always_comb begin
+    ue_info      = '0;
+    ue_info.src  = FSRC_ECC_UE;
+    ue_info.lane = $bits(ue_info.lane)'(rep_lane_q);
+  end
+
+  assign hb_ue.valid = rep_q;
+  assign hb_ue.info  = ue_info;
+
+endmodule

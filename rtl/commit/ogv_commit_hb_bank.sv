@@ -1,0 +1,251 @@
+// ogv_commit_hb_bank: one VRF bank's history buffer.
+// Function : a circular buffer of HBD saved beats in push order: the raw old
+//            word (NLANES x 72 bits, check bits as stored) in an ogv_ram_1wnr,
+//            slot, writer tag and live bit (saved, not freed) in flops. Keeps
+//            the count of reserved, unused entries. A retiring tag frees its
+//            entries; the head moves to the first live entry (find-first) or
+//            to the tail. A restore walks from the tail down to the head, one
+//            entry per cycle, and writes every live entry back (youngest
+//            first), decoding it on the way (uncorrectable lanes reported).
+// Latency  : a push is stored at the clock edge; a restore write follows the
+//            read of its entry by one cycle; a restore of n entries takes
+//            n + 2 cycles after start_i.
+// Handshake: none (valid-only inputs): the parent admits an allocation only
+//            when occ_o + resv_o + its need fits HBD; start_i only while no
+//            push, free or allocation can happen.
+module ogv_commit_hb_bank #(
+    parameter  ogv_pkg::cfg_t CFG = ogv_pkg::CFG_EDGE,
+    localparam int unsigned   HBD = CFG.hb_depth / CFG.nbank,
+    localparam int unsigned   PW  = $clog2(HBD),
+    localparam int unsigned   CW  = $clog2(HBD + 1)
+) (
+    // clock and reset
+    input logic clk,
+    input logic rst_ni,
+    // reservation bookkeeping
+    input logic [CW-1:0] resv_add_i,  // reserved at allocation
+    input logic [CW-1:0] resv_rel_i,  // released at commit
+    input logic clear_i,  // empty everything
+    output logic [PW:0] occ_o,  // entries head to tail
+    output logic [CW-1:0] resv_o,  // reserved, unused
+    // saves pushed by the writeback network
+    input logic push_i,
+    input ogv_pkg::slot_t push_slot_i,
+    input ogv_pkg::tag_t push_tag_i,
+    input logic [CFG.nlanes-1:0][ogv_pkg::LANE_ECC_W-1:0] push_word_i,
+    // freeing: the instruction with free_tag_i retires OK
+    input logic free_i,
+    input ogv_pkg::tag_t free_tag_i,
+    // restore
+    input logic start_i,  // begin a restore
+    output logic busy_o,  // restore running
+    output logic wr_valid_o,  // restore write
+    output ogv_pkg::slot_t wr_slot_o,
+    output logic [CFG.nlanes-1:0][ogv_pkg::LANE_ECC_W-1:0] wr_word_o,
+    output logic [CFG.nlanes-1:0] wr_ue_o  // lane uncorrectable
+);
+
+  localparam int unsigned NL = CFG.nlanes;
+  localparam int unsigned WW = ogv_pkg::LANE_ECC_W;
+  localparam int unsigned DW = ogv_pkg::LANE_W;
+  localparam int unsigned EW = ogv_pkg::ECC_W;
+
+  if (HBD < 2 || (HBD & (HBD - 1)) != 0) begin : g_chk
+    $fatal(1, "ogv_commit_hb_bank: hb_depth / nbank must be a power of two of at least 2");
+  end
+
+  typedef logic [PW:0] ptr_t;  // index and a wrap bit
+
+  function automatic ptr_t ptr_inc(ptr_t p);
+    return p + 1'b1;
+  endfunction
+
+  function automatic ptr_t ptr_dec(ptr_t p);
+    return p - 1'b1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Pointers, per-entry control and the reservation count
+  // ---------------------------------------------------------------------------
+  ptr_t                     head_q;
+  ptr_t                     head_d;
+  ptr_t                     tail_q;
+  ptr_t                     tail_d;
+  logic           [HBD-1:0] live_q;
+  ogv_pkg::slot_t           ent_slot_q[HBD];
+  ogv_pkg::tag_t            ent_tag_q [HBD];
+  logic           [ CW-1:0] resv_q;
+  logic           [ CW-1:0] resv_d;
+  logic                     rs_busy_q;
+
+  assign occ_o  = tail_q - head_q;
+  assign resv_o = resv_q;
+  assign tail_d = push_i ? ptr_inc(tail_q) : tail_q;
+
+  always_comb begin
+    resv_d = resv_q + resv_add_i - resv_rel_i - CW'(push_i);
+    if (clear_i) resv_d = resv_add_i;
+  end
+
+  // Head: the first live entry at or after the head in push order, else the
+  // tail (entries outside head..tail are never live). Frozen while a restore
+  // walks the buffer.
+  logic [HBD-1:0] hi_mask;
+  logic [HBD-1:0] live_hi;
+  logic [ PW-1:0] first_hi;
+  logic [ PW-1:0] first_any;
+  logic           any_hi;
+  logic           any_live;
+
+  always_comb begin
+    for (int unsigned i = 0; i < HBD; i++) hi_mask[i] = (PW'(i) >= head_q[PW-1:0]);
+  end
+  assign live_hi = live_q & hi_mask;
+
+  ogv_arb_fixed #(
+      .N(HBD)
+  ) u_first_hi (
+      .req_i      (live_hi),
+      .gnt_o      (),
+      .gnt_idx_o  (first_hi),
+      .gnt_valid_o(any_hi)
+  );
+
+  ogv_arb_fixed #(
+      .N(HBD)
+  ) u_first_any (
+      .req_i      (live_q),
+      .gnt_o      (),
+      .gnt_idx_o  (first_any),
+      .gnt_valid_o(any_live)
+  );
+
+  always_comb begin
+    head_d = head_q;
+    if (!rs_busy_q) begin
+      if (any_hi) head_d = {head_q[PW], first_hi};
+      else if (any_live) head_d = {!head_q[PW], first_any};
+      else head_d = tail_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) begin
+      head_q <= '0;
+      tail_q <= '0;
+      resv_q <= '0;
+    end else if (clear_i) begin
+      head_q <= '0;
+      tail_q <= '0;
+      resv_q <= resv_d;
+    end else begin
+      head_q <= head_d;
+      tail_q <= tail_d;
+      resv_q <= resv_d;
+    end
+  end
+
+  // Live bits: set by a push (unless its writer retires in the same cycle),
+  // cleared by the retirement of the writer.
+  for (genvar i = 0; i < HBD; i++) begin : g_ent
+    logic here_push;
+    logic here_free;
+
+    assign here_push = push_i && (tail_q[PW-1:0] == PW'(i));
+    assign here_free = free_i && (ent_tag_q[i] == free_tag_i);
+
+    always_ff @(posedge clk) begin
+      if (!rst_ni || clear_i) live_q[i] <= 1'b0;
+      else if (here_push) live_q[i] <= !(free_i && (push_tag_i == free_tag_i));
+      else if (here_free) live_q[i] <= 1'b0;
+    end
+
+    always_ff @(posedge clk) begin
+      if (here_push) begin
+        ent_slot_q[i] <= push_slot_i;
+        ent_tag_q[i]  <= push_tag_i;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Restore walk: rp from the tail (including a push of the start cycle) down
+  // to the head; a live entry is read, and written back the next cycle.
+  // ---------------------------------------------------------------------------
+  ptr_t                    rp_q;
+  ptr_t                    rp_step;
+  logic                    step;
+  logic                    rd_en;
+  logic                    rd_q;
+  ogv_pkg::slot_t          rd_slot_q;
+  logic           [PW-1:0] rd_idx;
+
+  assign step    = rs_busy_q && (rp_q != head_q);
+  assign rp_step = ptr_dec(rp_q);
+  assign rd_idx  = rp_step[PW-1:0];
+  assign rd_en   = step && live_q[rd_idx];
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni || clear_i) begin
+      rs_busy_q <= 1'b0;
+      rd_q      <= 1'b0;
+    end else begin
+      if (start_i) rs_busy_q <= 1'b1;
+      else if (rs_busy_q && !step) rs_busy_q <= 1'b0;
+      rd_q <= rd_en;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni || clear_i) rp_q <= '0;
+    else if (start_i) rp_q <= tail_d;
+    else if (step) rp_q <= rp_step;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rd_en) rd_slot_q <= ent_slot_q[rd_idx];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Storage
+  // ---------------------------------------------------------------------------
+  logic [NL*WW-1:0] ram_rdata;
+
+  ogv_ram_1wnr #(
+      .WIDTH      (NL * WW),
+      .DEPTH      (HBD),
+      .NREAD      (1),
+      .FORCE_MACRO(CFG.force_macro != 0)
+  ) u_ram (
+      .clk    (clk),
+      .we_i   (push_i),
+      .waddr_i(tail_q[PW-1:0]),
+      .wdata_i(push_word_i),
+      .re_i   (rd_en),
+      .raddr_i(rd_idx),
+      .rdata_o(ram_rdata)
+  );
+
+  assign busy_o     = rs_busy_q || rd_q;
+  assign wr_valid_o = rd_q;
+  assign wr_slot_o  = rd_slot_q;
+  assign wr_word_o  = ram_rdata;
+
+  // Decode of the restored word: only the uncorrectable status is used (the
+  // word is written back as stored).
+  for (genvar l = 0; l < NL; l++) begin : g_dec
+    logic dec_ue;
+
+    ogv_secded_dec u_dec (
+        .data_i    (ram_rdata[l*WW+:DW]),
+        .check_i   (ram_rdata[l*WW+DW+:EW]),
+        .data_o    (),
+        .ce_o      (),
+        .ue_o      (dec_ue),
+        .syndrome_o()
+    );
+
+    assign wr_ue_o[l] = rd_q && dec_ue;
+  end
+
+endmodule

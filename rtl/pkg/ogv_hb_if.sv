@@ -1,0 +1,50 @@
+// ogv_hb_if: history buffer between the writeback network and commit.
+// Function : commit gives, per completion-queue index, whether the writes of
+//            that instruction save the old word (save). The writeback network
+//            pushes per bank the slot, tag and raw old word of every saving
+//            write; commit writes restored words back per bank through the
+//            network (raw 72-bit lane words, check bits as stored).
+// Latency  : a push is valid the cycle after the saving write's grant; a
+//            restore write is performed in the cycle it is valid.
+// Handshake: valid only: at most one push and one restore write per bank per
+//            cycle; restore writes are never refused (no other writer is
+//            active during a restore).
+interface ogv_hb_if #(
+    parameter ogv_pkg::cfg_t CFG = ogv_pkg::CFG_EDGE
+);
+  localparam int unsigned NB = CFG.nbank;
+  localparam int unsigned NL = CFG.nlanes;
+  localparam int unsigned WW = ogv_pkg::LANE_ECC_W;
+
+  // commit -> writeback network
+  logic           [ogv_pkg::MAX_CQ-1:0]                 save;  // per queue index: writes save
+  logic           [             NB-1:0]                 rst_valid;  // restore write per bank
+  ogv_pkg::slot_t [             NB-1:0]                 rst_slot;
+  logic           [             NB-1:0][NL-1:0][WW-1:0] rst_word;
+  // writeback network -> commit
+  logic           [             NB-1:0]                 push_valid;  // saved old word per bank
+  ogv_pkg::slot_t [             NB-1:0]                 push_slot;
+  ogv_pkg::tag_t  [             NB-1:0]                 push_tag;
+  logic           [             NB-1:0][NL-1:0][WW-1:0] push_word;
+
+  modport commit(
+      output save,
+      output rst_valid,
+      output rst_slot,
+      output rst_word,
+      input push_valid,
+      input push_slot,
+      input push_tag,
+      input push_word
+  );
+  modport wb(
+      input save,
+      input rst_valid,
+      input rst_slot,
+      input rst_word,
+      output push_valid,
+      output push_slot,
+      output push_tag,
+      output push_word
+  );
+endinterface

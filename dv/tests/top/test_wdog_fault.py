@@ -8,7 +8,8 @@ SAF_FIRST SRC 3, SAF_CNT(3) = 1, STATUS.WATCHDOG, IRQ_STATUS.FAULT and
 ``irq_fault_o``. Per the programming model a watchdog expiry is a machine
 check: the stalled load completes MCHECK with cause WATCHDOG and the unit
 traps until CLRTRAP (expected response from the scoreboard's machine-check
-hook). Disabling the watchdog and clearing SAF_SYND bit 3 clears the level."""
+hook). Recovery: after the late read data has returned, CLRTRAP and a load
+of the same register complete OK. Disabling the watchdog and clearing SAF_SYND bit 3 clears the level."""
 
 import pyuvm
 
@@ -92,6 +93,13 @@ class TestWdogFault(OgvBaseTest):
         irq = await self.reg_read(C.REG_IRQ_STATUS)
         self.check(irq & C.IRQ_FAULT, f"IRQ_STATUS 0x{irq:x} lacks FAULT")
         await self.drain()
+        # Recovery as the programming model gives it: the interconnect still
+        # answers, so software waits for the late read data (drained and
+        # discarded by the load-store unit) before it sends further memory
+        # commands. The memory returns bursts in AR order: a load sent before
+        # the late burst returns would wait behind it, past the limit.
+        while self.probe.cycle < t_ar + SLOW + MARGIN:
+            await self.cycles(1)
         # the destination of the machine-checked load is unspecified: rewrite it
         await self.send([E.clrtrap(), E.load(3, 0x4000, sew=32), E.fence()])
         await self.drain()

@@ -7,7 +7,7 @@ to send its traffic."""
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, First, RisingEdge
+from cocotb.triggers import ClockCycles, First, RisingEdge, Timer
 from pyuvm import uvm_test
 
 from model import consts as C
@@ -50,7 +50,16 @@ class OgvBaseTest(uvm_test):
         self.sb = self.env.sb
         self.probe = self.env.probe
         # Resets are driven low before the first clock edge: the design starts
-        # from random state, and its checkers are only disabled in reset.
+        # from random state, and its checkers are only disabled in reset. They
+        # are driven high first and lowered 1 ns later (before the first clock
+        # edge), so that the falling edge always happens: the random initial
+        # value of an input may already be low, and with no edge neither the
+        # reset synchronizers' asynchronous assertion nor the bus models'
+        # reset handling would see the reset, and one cycle of random design
+        # state would reach the ports while the models listen.
+        d.rst_ni.value = 1
+        d.prst_ni.value = 1
+        await Timer(1, unit="ns")
         d.rst_ni.value = 0
         d.prst_ni.value = 0
         d.test_en_i.value = 0

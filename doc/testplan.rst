@@ -278,7 +278,17 @@ test_queue_full          ``m_rsp`` TREADY held low, then a load with a
 test_reset_traffic       reset asserted with loads, FMAs and stores in flight;
                          reset state and a checked sequence afterwards
 test_random_mix          random mix of every command of the build, random
-                         back-pressure (``OGV_ITER`` commands)
+                         back-pressure (``OGV_ITER`` commands); SETTRAP
+                         enables OF, NV or DZ at random, so some seeds take
+                         traps
+test_random_mix_notrap   the same mix generator with every trap enable zero
+                         (loads, stores, FMAs and chaining checked apart from
+                         the trap rollback)
+test_trap_younger_write  an FMA that traps on one element with an independent
+                         FMA behind it that writes part of its destination
+                         before the flush: that destination keeps its old
+                         value (the trapping FMA rewrites the values its
+                         destination already holds)
 test_regs_id             REG_ID and REG_VERSION through AXI4-Lite
 test_perf_fma_kernel     FP32 FMA kernel, eight accumulators, 1,000
                          instructions: FMAs per cycle, target >= 15
@@ -336,9 +346,10 @@ Seeds and runs
 
 Seeds are fixed and named in ``run.py``: ``--quick`` (the default, used in
 CI) runs every test once per configuration, seed 11 in the main and 12 in the
-safety-monitor configuration; ``--long`` adds seeds 21, 31, 41 (main) and 22,
-32, 42 (safety-monitor) for the random tests and raises ``test_random_mix``
-to 2,000 commands. Each agent draws from a generator of its own, derived
+safety-monitor configuration; ``--long`` (``make test-long``) runs the random
+tests (``RANDOM_TESTS`` in ``run.py``) on 20 seeds per configuration, 11, 21,
+... 201 (main) and 12, 22, ... 202 (safety-monitor), and raises the random
+mixes to 2,000 commands. Each agent draws from a generator of its own, derived
 from the seed, the test name and the agent, so a change in one agent does not
 change another's stimulus. The simulator starts from random initial state
 (``+verilator+rand+reset+2``, ``+verilator+seed+N``).

@@ -31,9 +31,11 @@ sys.path.insert(0, str(DV))
 cocotb_runner.MAX_PARALLEL_BUILD_JOBS = 2
 
 QUICK_SEEDS = {0: [11], 1: [12]}
-LONG_SEEDS = {0: [11, 21, 31, 41], 1: [12, 22, 32, 42]}
+# --long: 20 seeds per configuration (11, 21, ... 201 and 12, 22, ... 202)
+LONG_SEEDS = {0: list(range(11, 211, 10)), 1: list(range(12, 212, 10))}
 # tests repeated on every seed in --long; the others run once
-RANDOM_TESTS = {"test_random_mix", "test_fma_fp32", "test_fma_fp64", "test_ldst_unit"}
+RANDOM_TESTS = {"test_random_mix", "test_random_mix_notrap", "test_fma_fp32", "test_fma_fp64",
+                "test_ldst_unit"}
 
 
 def all_tests():

@@ -156,15 +156,22 @@ Failing tests:
   into the same group waits for the previous load's data. A prototype with
   four generations per beat reached 88.8% on the same test but was not
   landed (it changes the scoreboard, the sequencers and three unit benches).
-- `top::TestRandomMix`: fails in the safety-monitor configuration (CONFIG 1,
-  seed 12; passes in CONFIG 0): 11 FMA responses of a random mix of loads,
-  stores and FMAs differ from the model in flags or lowest faulting element,
-  and the register contents at the end differ, so results are corrupted.
-  The same failure is seen before the widening-addend change and with the
-  scoreboard's early load-writer rule disabled; the cause is not found yet
-  (the CONFIG 1 FMA-only tests pass, so the suspects are the interaction of
-  loads, stores and FMAs with one pipe and one lane). Earlier runs stopped sooner on a checker
-  property that has since been corrected, which hid it.
+- `top::TestRandomMix`: fails on every seed whose mix takes a trap (the mix
+  enables OF, NV or DZ traps at random), for the history-buffer reason below:
+  the destinations of the trapping instruction and of younger FLUSHED
+  instructions that wrote before the flush keep the values written, where
+  the specification restores them, so later FMAs read other operands (flags
+  and lowest trapping element differ from the model) and later stores and
+  the final register dump differ. Seed 12 in the safety-monitor
+  configuration takes 9 traps; seed 11 in the main configuration takes none
+  and passes. Nothing else was found: the same generator with every trap
+  enable zero (`top::TestRandomMixNoTrap`) passes, and on seed 12 a probe
+  model that keeps the trapping instruction's results leaves only the
+  writes of FLUSHED instructions (a write trace shows an FMA behind a
+  trapping one writing two beats of its destination before the flush).
+- `top::TestTrapYoungerWrite`: the shortest sequence of that failure: an FMA
+  behind a trapping FMA writes part of its destination before the flush
+  (no history buffer).
 - `lsu::test_throughput_unaligned`: an unaligned load stream keeps 79.1% of
   R beats busy in the LSU bench (85% figure): an unaligned 16-beat load takes
   three bursts, so 16 bursts in flight hold about 91 beats against the
@@ -174,8 +181,9 @@ Features of the specification that this build does not contain:
 - History buffer and rollback: on a TRAP the destinations of the trapping
   and younger instructions keep the values already written (the response,
   flags, element index and FLUSHED younger work are as specified).
-  `top::TestTrapFp`, `top::TestLoadBuserr` and `top::TestMpuFault` fail on
-  the register contents.
+  `top::TestTrapFp`, `top::TestLoadBuserr`, `top::TestMpuFault`,
+  `top::TestTrapYoungerWrite` and the trap-taking seeds of
+  `top::TestRandomMix` fail on the register contents.
 - Watchdog expiry reports the fault (level 3, syndrome, status, interrupt)
   but does not complete the stalled instruction as MCHECK
   (`top::TestWdogFault`).

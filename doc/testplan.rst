@@ -255,8 +255,10 @@ test_wdog_fault          WDOG_LIMIT 400 through the shadow set; no report under
                          its AR, level 3, SAF_SYND/SAF_FIRST/SAF_CNT,
                          STATUS.WATCHDOG,
                          interrupt; the stalled load completes MCHECK
-                         WATCHDOG (scoreboard ``machine_check``); disabling
-                         and clearing drops the level
+                         WATCHDOG (scoreboard ``machine_check``); recovery
+                         after the late data has returned: CLRTRAP and a
+                         reload complete OK; disabling and clearing drops
+                         the level
 test_axi_timeout         AXI_TIMEOUT 300 through the shadow set; a load with
                          1,500-cycle read latency: one report 300 +- 8 cycles
                          after its AR, MCHECK AXI_TIMEOUT, late data drained;
@@ -291,7 +293,10 @@ test_trap_younger_write  an FMA that traps on one element with an independent
                          destination already holds)
 test_regs_id             REG_ID and REG_VERSION through AXI4-Lite
 test_perf_fma_kernel     FP32 FMA kernel, eight accumulators, 1,000
-                         instructions: FMAs per cycle, target >= 15
+                         instructions: FMAs per cycle, target >= 15; then
+                         the same kernel with the DZ trap enabled (every
+                         destination beat saved in the history buffer):
+                         figure printed, no target
 test_perf_fma_latency    a chain of 64 dependent single-beat MACCs (the
                          accumulator is the previous result) per format:
                          cycles per link = steady-state response spacing

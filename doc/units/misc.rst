@@ -406,8 +406,10 @@ Limitations
   reads of a result take it from the VRF, from the cycle after its write
   (the store path has no forwarding input from any pipe).
 - Residue checks of the converters: hook only (see Residue checking).
-- History buffer: the pipe's writes save nothing yet (no history buffer in
-  this build).
+- History buffer: the pipe's writes are saved like every writer's (the
+  writeback network looks up the save bit of the write's tag); this unit
+  has no part of its own in the trap sequence beyond dropping its work at
+  ``ctl.flush``.
 
 What was run
 ------------

@@ -380,9 +380,15 @@ after Verilator builds of 355 s and 137 s.
 Not yet covered
 ---------------
 
-- Indexed accesses, DIV and MISC commands against the RTL: the model
-  predicts them, the RTL does not contain them yet (their commands are
-  checked as ILLEGAL).
+- Indexed accesses and DIV commands against the RTL: the model predicts
+  them, the RTL does not contain them yet (their commands are checked as
+  ILLEGAL).
+- MISC commands against the RTL: the misc and convert pipe is built; the
+  top-level tests of the class (every function, format pair, integer type
+  and rounding mode) and the converter bench are not in the test list yet.
+  Today only ``top::TestIllegal`` sends MISC commands (MIN, CVT, MVVF),
+  checked against the model; the per-class latencies of the misc and
+  convert pipe chapter are not measured by a test yet.
 - Machine checks from residue checkers and the lane-compare diagnostic (not
   built); ECC injection on a partial-beat load merge; a watchdog expiry while
   trapped; simultaneous read and write timeouts.

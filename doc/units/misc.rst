@@ -225,16 +225,16 @@ of a beat, in order:
    pass; MVVF launches its pass with a step that reads nothing.
 3. Converts, one step per pass, each reading one beat of VS2:
 
-   ======================== ========= =======================================
-   widths                   passes    source beat of pass k
-   ======================== ========= =======================================
-   ``dw = sw``, not 16-bit  1         j
-   ``dw = sw = 16``         2         j (read twice, elements 2k, 2k + 1 of
-                                      every lane word)
-   widening ``dw = r x sw`` 1         ``j / r`` (r = 2 or 4)
-   narrowing ``sw = r x dw`` up to r  ``r x j + k``, for ``r x j + k <
-                                      src_beats``
-   ======================== ========= =======================================
+   ========================== ========= =======================================
+   widths                     passes    source beat of pass k
+   ========================== ========= =======================================
+   ``dw = sw``, not 16-bit    1         j
+   ``dw = sw = 16``           2         j (read twice, elements 2k, 2k + 1 of
+                                        every lane word)
+   widening ``dw = r x sw``   1         ``j / r`` (r = 2 or 4)
+   narrowing ``sw = r x dw``  up to r   ``r x j + k``, for ``r x j + k <
+                                        src_beats``
+   ========================== ========= =======================================
 
 A read of ``(slot, par)`` is requested only when ``written[slot][par]``
 holds (RAW through the VRF written flags), and is held until ``gnt``; the
@@ -327,16 +327,16 @@ Fixed per operation class, counted from the grant of the last read of a
 pass (or the cycle a step that reads nothing is taken) as cycle 0, with an
 empty result queue and an immediate write grant:
 
-=========================== ====== ==========================================
-class                        write  stages
-=========================== ====== ==========================================
-short operations (MIN, MAX,  3      1 read data, 2 operand registers into the
-SGNJ*, FEQ, FLT, FLE, CLASS,        lane and the gather stage (result queue
-MVVF, MVVV, MVFS)                   push), 3 write request and grant
-CVT                          6      1 read data, 2 converter input, 3 .. 5
-                                    converter stages (``CVT_LAT`` = 3), 5
-                                    gather, 6 write request and grant
-=========================== ====== ==========================================
+============================= ====== ==========================================
+class                         write  stages
+============================= ====== ==========================================
+short operations (MIN, MAX,   3      1 read data, 2 operand registers into the
+SGNJ*, FEQ, FLT, FLE, CLASS,         lane and the gather stage (result queue
+MVVF, MVVV, MVFS)                    push), 3 write request and grant
+CVT                           6      1 read data, 2 converter input, 3 .. 5
+                                     converter stages (``CVT_LAT`` = 3), 5
+                                     gather, 6 write request and grant
+============================= ====== ==========================================
 
 The write is visible to reads from the cycle after the grant, so a dependent
 instruction may read a short-operation result beat 4 cycles after the last

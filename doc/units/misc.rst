@@ -417,3 +417,11 @@ What was run
 The unit-level bench of the converter core (``dv/tests/misc_cvt``) and the
 top-level MISC tests are written separately from this chapter and from the
 RTL; their status is in the README's known-issues list and results table.
+The per-class latencies above are the design's figures; no test in this
+build measures them yet.
+
+Synthesis of the unit alone with the main configuration's parameters (4
+lanes), through the flat-port wrapper ``syn/wrap/ogv_misc_syn.sv``
+(``bash syn/run_synth.sh edge ogv_misc_syn``): 69,763 cells, setup worst
+slack +457.7 ps at 400 MHz, slow corner, post-synthesis (no placement), with
+20% of the period of I/O delay on every port.

@@ -147,6 +147,7 @@ Only what was run is listed; each figure names the command that measured it.
 | figure | requirement | measured | command |
 |---|---|---|---|
 | FMA lane against SoftFloat / ml-dtypes | - | 624,923 element triples (FP64, FP32, FP16, BF16, widening FP16/BF16 with FP32 addends), 0 mismatches | `make test` (suite fma_lane) |
+| misc and convert pipe alone (`ogv_misc`, CONFIG 0 parameters, 4 lanes), synthesis (slow corner, post-synthesis; flat-port wrapper `syn/wrap/ogv_misc_syn.sv`) | 400 MHz | 69,763 cells, 8,391 um2, setup WS +457.7 ps, TNS 0, hold WS +48.5 ps (worst path: sequencer state to the shared-port read request) | `bash syn/run_synth.sh edge ogv_misc_syn` |
 | FMA lane alone, synthesis (slow corner, post-synthesis) | 400 MHz | 42,679 cells, setup WS +351.3 ps, hold WS +47.9 ps | `bash syn/run_synth.sh edge ogv_fma_lane` |
 | FP32 FMA kernel, 8 accumulators, 1,000 instructions, CONFIG 0 | >= 15 FMAs/cycle | 15.76 FMAs/cycle (1,015 cycles) | `make test` (top::TestPerfFmaKernel) |
 | the same kernel with the DZ trap enabled (every destination beat saved in the history buffer), CONFIG 0 | no target (printed) | 15.76 FMAs/cycle (1,015 cycles) | `make test` (top::TestPerfFmaKernel) |
@@ -206,9 +207,19 @@ Weaknesses found by tests, probes and review:
 - Misc and convert pipe: the converter bench and the top-level MISC tests
   (every operation, format pair and rounding mode against softfloatpy and
   ml-dtypes) are written separately and are not in this build's test list
-  yet; what ran on the integrated pipe is the existing suites (their MISC
-  commands: `top::TestIllegal` runs MIN, CVT and MVVF against the reference
-  model) and a private probe that is not part of the repository.
+  yet, so no test here measures the class latencies. What ran on the
+  integrated pipe: the existing suites (`top::TestIllegal` sends MIN, CVT
+  and MVVF, checked against the reference model), and outside the
+  repository a probe of every short operation, converts to and from every
+  type, MISC results feeding FMAs and enabled NV/NX/OF traps on MISC
+  commands (both configurations, against the reference model, responses and
+  final register file matched) and the separately written converter bench
+  run on this RTL (48 type pairs, 4,817,090 conversions in its full mode,
+  0 mismatches).
+- Misc and convert pipe: the scoreboard does not reserve its writes at a
+  fixed latency as it does for the FMA pipes; the pipe checks WAW and WAR at
+  write time (like the load path), so its latency is fixed only while its
+  write is not held back.
 - Misc and convert pipe: a MISC write waits for FMA and load writes of its
   bank; its starvation guard stops every FMA launch (not only those of its
   bank) for the few cycles until it is granted.

@@ -244,6 +244,15 @@ port in that cycle (the old word: a read in the write cycle does not see the
 write) and the network pushes slot, tag and the raw word into bank ``b``'s
 buffer the next cycle, at the tail.
 
+*Ordering of saves and reports.* A unit reports an instruction complete no
+earlier than the cycle after the grant of its last destination write (the
+FMA pipe reports after its last beat, the LSU's load report is registered
+from the grant of the load's last register write), so every push of an
+instruction reaches the buffer at the latest in the cycle its report is
+seen, before or with its retirement. A push after the writer's retirement
+would find no reservation; the checker flags it (no push without a
+reservation).
+
 *Freeing.* In the cycle an instruction retires OK, every entry whose writer
 tag equals the retiring tag loses its live bit (comparators on the flop tags),
 including an entry pushed in that cycle. The head pointer then moves to the

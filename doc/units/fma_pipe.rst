@@ -213,7 +213,10 @@ Checks
 
 ``ogv_fma_pipe_chk`` (bound by ``rtl/issue/ogv_issue_bind.sv``): the bank
 phase rule on every VRF read and every reserved write, no launch in a flush
-cycle, the second pass two cycles after its first, FMA reads and writes
+cycle, the second pass two cycles after its first, a second pass finding
+on a whole-beat bus every operand its first pass took from a half bus (not
+in a flush cycle: the flush withdraws the buses and the beat is cleared),
+FMA reads and writes
 granted, no write in a flush cycle, lane valid outputs present for every
 C7/C8 record. Its checks, like those of ``ogv_issue_chk`` and
 ``ogv_issue_sb_chk``, start with the first reset: before it the stage

@@ -25,6 +25,8 @@ wr_evt       ogv_wr_evt_if.src     ``[nbank]`` write events (slot, par, tag)
 hb           ogv_hb_if.wb          history buffer: ``save`` bit per queue
                                    index (in), saves pushed to commit (out),
                                    restore writes from commit (in)
+flush_i      in                    ``ctl.flush``: every writer withdraws its
+                                   request; nothing is granted
 init_busy_o  out                   VRF clear after reset in progress
 ============ ===================== ============================================
 
@@ -114,8 +116,10 @@ Checker
 ``ogv_wb_chk`` (bound into every ``ogv_wb``): per bank at most one grant
 (one-hot), grants only to requesters, no two FMA writers on one bank, FMA
 writers always granted, no grant during the clear, a refused load writer
-holds ``req`` and its whole payload, slots below NSLOT. Checks start after
-the first reset.
+holds ``req`` and its whole payload unless the next cycle is a flush cycle
+(the flush withdraws it), no writer request in a flush cycle, none for a
+bank while a history restore writes it, slots below NSLOT. Checks start
+after the first reset.
 
 Verification
 ------------

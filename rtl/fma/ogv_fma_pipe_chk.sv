@@ -3,7 +3,8 @@
 //            the write reserved at launch); no step starts in a flush cycle;
 //            a 16-bit second pass follows its first pass by two cycles and
 //            finds on a whole-beat bus every operand its first pass took from
-//            a half bus; FMA reads and the write are granted in their cycle;
+//            a half bus (not in a flush cycle, which withdraws the buses and
+//            clears the beat); FMA reads and the write are granted in their cycle;
 //            the lane valid outputs agree with the pipe's stage records.
 // Latency  : none (checker only).
 // Handshake: observes the beat launch and the VRF handshakes.
@@ -86,7 +87,7 @@ module ogv_fma_pipe_chk #(
 
   a_half_then_whole :
   assert property (@(posedge clk) disable iff (chk_off)
-      c1_pass_b |-> ((c1_half_rd & ~c1_whole) == '0))
+      c1_pass_b && !flush |-> ((c1_half_rd & ~c1_whole) == '0))
   else $error("ogv_fma_pipe %0d: second pass without the whole beat of a half operand", PIPE);
 
   a_wr_gnt :

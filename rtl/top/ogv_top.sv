@@ -351,6 +351,7 @@ module ogv_top #(
       .bank_wr    (bank_wr),
       .wr_evt     (wr_evt),
       .hb         (hb),
+      .flush_i    (ctl.flush),
       .init_busy_o(vrf_init_busy)
   );
 

@@ -13,7 +13,8 @@
 //            write (hb.rst_valid, ahead of every writer) is written raw.
 // Latency  : combinational: gnt, bank_wr and wr_evt are all in the writer's
 //            request cycle; a read requested in the next cycle sees the data.
-// Handshake: req/gnt; a refused (load) writer holds req and payload until gnt.
+// Handshake: req/gnt; a refused (load) writer holds req and payload until gnt
+//            or a flush (flush_i) withdraws it; nothing is granted at a flush.
 module ogv_wb #(
     parameter ogv_pkg::cfg_t CFG = ogv_pkg::CFG_EDGE
 ) (
@@ -29,6 +30,8 @@ module ogv_wb #(
            ogv_wr_evt_if.src  wr_evt     [CFG.nbank],
     // history buffer: save bits, saved words to commit, restore writes
            ogv_hb_if.wb       hb,
+    // commit broadcast: flush (every writer withdraws its request)
+    input  logic              flush_i,
     // VRF clear after reset in progress
     output logic              init_busy_o
 );
@@ -156,7 +159,7 @@ module ogv_wb #(
     assign rst_now = hb.rst_valid[b] && !init_busy;
 
     for (genvar i = 0; i < NWR; i++) begin : g_req
-      assign breq[i] = wr_req[i] && (wr_bank[i] == 1'(b)) && !init_busy && !rst_now;
+      assign breq[i] = wr_req[i] && (wr_bank[i] == 1'(b)) && !init_busy && !rst_now && !flush_i;
     end
 
     ogv_arb_fixed #(

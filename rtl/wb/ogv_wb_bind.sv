@@ -16,5 +16,7 @@ bind ogv_wb ogv_wb_chk #(
     .wr_data   (wr_data),
     .wr_lane_we(wr_lane_we),
     .bank_gnt  (bank_gnt),
-    .init_busy (init_busy)
+    .init_busy (init_busy),
+    .flush     (flush_i),
+    .rst_valid (hb.rst_valid)
 );

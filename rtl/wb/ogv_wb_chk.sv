@@ -2,8 +2,10 @@
 // Function : per bank at most one writer granted (one-hot grant), grant only
 //            to a requester, never two FMA writers on one bank, FMA writers
 //            never refused (and never present during the VRF clear), nothing
-//            granted during the clear, a refused load holds req and payload,
-//            slots in range.
+//            granted during the clear, a refused load holds req and payload
+//            (unless a flush withdraws it), slots in range, no writer request
+//            in a flush cycle, none for a bank while a history restore writes
+//            it.
 // Latency  : none (checker only).
 // Handshake: observes the writer req/gnt handshakes.
 module ogv_wb_chk #(
@@ -30,7 +32,9 @@ module ogv_wb_chk #(
     // per-bank grants
     input logic           [NBANK-1:0][NWR-1:0] bank_gnt,
     // clear after reset
-    input logic                                init_busy
+    input logic                                init_busy,
+    input logic                                flush,
+    input logic           [NBANK-1:0]          rst_valid
 );
 
   localparam int unsigned NFMA = CFG.nfma;
@@ -81,9 +85,24 @@ module ogv_wb_chk #(
   assert property (@(posedge clk) disable iff (chk_off) init_busy |-> (wr_gnt == '0))
   else $error("ogv_wb: writer granted during the VRF clear");
 
+  a_no_req_in_flush :
+  assert property (@(posedge clk) disable iff (chk_off) flush |-> (wr_req == '0))
+  else $error("ogv_wb: writer request in a flush cycle");
+
+  for (genvar b = 0; b < NBANK; b++) begin : g_rst
+    logic [NWR-1:0] in_bank;
+    for (genvar i = 0; i < NWR; i++) begin : g_w
+      assign in_bank[i] = wr_req[i] && (wr_bank[i] == 1'(b));
+    end
+
+    a_no_req_in_restore :
+    assert property (@(posedge clk) disable iff (chk_off) rst_valid[b] |-> (in_bank == '0))
+    else $error("ogv_wb: writer request on bank %0d during a history restore write", b);
+  end
+
   a_ld_hold :
   assert property (@(posedge clk) disable iff (chk_off)
-      wr_req[WR_LD] && !wr_gnt[WR_LD] |=> wr_req[WR_LD] && $stable(
+      wr_req[WR_LD] && !wr_gnt[WR_LD] ##1 !flush |-> wr_req[WR_LD] && $stable(
       wr_slot[WR_LD]
   ) && $stable(
       wr_par[WR_LD]

@@ -157,6 +157,7 @@ module ogv_vrf_tb_top #(
       .bank_wr    (bank_wr),
       .wr_evt     (wr_evt),
       .hb         (hb),
+      .flush_i    (1'b0),
       .init_busy_o(init_busy)
   );
 

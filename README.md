@@ -160,15 +160,6 @@ Failing tests:
   into the same group waits for the previous load's data. A prototype with
   four generations per beat reached 88.8% on the same test but was not
   landed (it changes the scoreboard, the sequencers and three unit benches).
-- `top::TestRandomMix`: passes on the `make test` seeds (11 in CONFIG 0,
-  12 in CONFIG 1, which takes 9 traps, destinations restored) and on 20
-  seeds (12 to 202) in CONFIG 1, but stops on a bound-checker assertion on 5
-  of 20 CONFIG 0 seeds (`make test-long` seeds; 51, 101, 121, 151, 191 with
-  400 commands): `ogv_wb_chk.a_ld_hold` (a refused load write dropped) or
-  `ogv_fma_pipe_chk.a_half_then_whole` (second pass of a two-pass 16-bit beat
-  without the whole operand beat). The same assertions stop seeds 51 and 101
-  on the RTL without the history buffer, where they were hidden behind the
-  register mismatches; the cause is not found yet.
 - `lsu::test_throughput_unaligned`: an unaligned load stream keeps 79.1% of
   R beats busy in the LSU bench (85% figure): an unaligned 16-beat load takes
   three bursts, so 16 bursts in flight hold about 91 beats against the
@@ -211,3 +202,19 @@ Weaknesses found by tests, probes and review:
   the period; the paths between units are not laid out together.
 - Verilator is two-state: the `$isunknown` checks of the protocol checkers
   cannot fire in these runs.
+- History buffer: the new RTL (buffer banks with a 128-entry find-first and
+  per-entry tag comparators in the main configuration, the allocation-time
+  fit check on the issue-to-commit ready path, the VRF's fifth read port)
+  has not been synthesized or timed. The history read in the safety-monitor
+  configuration relies on the same old-word assumption as the VRF macros.
+- History buffer in the safety-monitor configuration: 16 entries per bank
+  hold two LMUL-8 destinations, so a third LMUL-8 writer behind two saving
+  ones waits at issue until the older one commits (specified
+  back-pressure; no throughput target there).
+- A watchdog expiry of a front-end stall completes the command MCHECK only
+  when its uop is held in the front end's output stage; a command whose
+  frame is still incomplete (scalar beats missing) gets the fault report
+  and no response until its frame completes.
+- The FMA-kernel figure with a trap enabled does not count history-buffer
+  pushes; that every destination beat saves follows from the save rule
+  (the commit and top-level trap tests check saves and restores).

@@ -16,7 +16,8 @@
 // Latency  : combinational: gnt, bank_wr and wr_evt are all in the writer's
 //            request cycle; a read requested in the next cycle sees the data.
 // Handshake: req/gnt; a refused (load, misc) writer holds req and payload until
-//            gnt.
+//            gnt or a flush (flush_i) withdraws it; nothing is granted at a
+//            flush.
 module ogv_wb #(
     parameter ogv_pkg::cfg_t CFG = ogv_pkg::CFG_EDGE
 ) (
@@ -35,6 +36,8 @@ module ogv_wb #(
            ogv_wr_evt_if.src  wr_evt     [CFG.nbank],
     // history buffer: save bits, saved words to commit, restore writes
            ogv_hb_if.wb       hb,
+    // commit broadcast: flush (every writer withdraws its request)
+    input  logic              flush_i,
     // VRF clear after reset in progress
     output logic              init_busy_o
 );
@@ -176,7 +179,7 @@ module ogv_wb #(
 
     for (genvar i = 0; i < NWR; i++) begin : g_req
       assign breq[i] = wr_req[i] && (wr_bank[i] == 1'(b)) && !init_busy && !rst_now &&
-          !(i == WR_LD && ld_behind);
+          !flush_i && !(i == WR_LD && ld_behind);
     end
 
     ogv_arb_fixed #(

@@ -198,15 +198,19 @@ Weaknesses found by tests, probes and review:
 - Misc and convert pipe: the converter bench and the top-level MISC tests
   (every operation, format pair and rounding mode against softfloatpy and
   ml-dtypes) are written separately and are not in this build's test list
-  yet, so no test here measures the class latencies. What ran on the
-  integrated pipe: the existing suites (`top::TestIllegal` sends MIN, CVT
-  and MVVF, checked against the reference model), and outside the
-  repository a probe of every short operation, converts to and from every
+  yet. What ran on this RTL: the existing suites (`top::TestIllegal` sends
+  MIN, CVT and MVVF, checked against the reference model); outside the
+  repository, a probe of every short operation, converts to and from every
   type, MISC results feeding FMAs and enabled NV/NX/OF traps on MISC
-  commands (both configurations, against the reference model, responses and
-  final register file matched) and the separately written converter bench
-  run on this RTL (48 type pairs, 4,817,090 conversions in its full mode,
-  0 mismatches).
+  commands (both configurations, responses and final register file matched
+  against the reference model); and the separately written tests run on a
+  copy of this RTL: the converter bench (48 type pairs, 4,817,090
+  conversions in its full mode, 0 mismatches) and the top-level tests
+  TestMiscOps, TestMiscCvtFp, TestMiscCvtInt, TestMiscCvtLmul, TestMiscTrap
+  and TestPerfMiscLatency (all pass in both configurations; dependent chains
+  alternating two registers take 4 cycles per link for MVVV and SGNJX and 7
+  for CVT, the chapter's figures; in place 5, 6 and 8). These figures come
+  from those tests, which this branch does not contain.
 - Misc and convert pipe: the scoreboard does not reserve its writes at a
   fixed latency as it does for the FMA pipes; the pipe checks WAW and WAR at
   write time (like the load path), so its latency is fixed only while its

@@ -322,8 +322,12 @@ Verification
 
 ``dv/tests/commit/run.py`` builds the harness ``ogv_commit_tb`` for both
 configurations with assertions on and random initial state. One clocked loop
-plays issue (allocations, FLUSHED after a flush until a CLRTRAP), the units
-(reports after random delays, none after a flush), the LSU (write completion
+plays issue as the front end feeds it (allocations; a uop held at the flush
+and every later one FLUSHED until a CLRTRAP; a CLRTRAP offered only while the
+queue is empty), the units
+(reports after random delays, none after a flush; no history-buffer push
+and no watchdog: the history-buffer ports are driven idle, the buffer is
+exercised by the top-level trap tests), the LSU (write completion
 one to three cycles after the commit pulse and later, ``lsu_wr_idle``,
 BUS_ERROR reports on 30% to 60% of the stores) and the response sink (random
 TREADY). ``commit_model.py``, written from the programming model for the

@@ -140,6 +140,7 @@ Only what was run is listed; each figure names the command that measured it.
 | the same kernel with the DZ trap enabled (every destination beat saved in the history buffer), CONFIG 0 | no target (printed) | 15.76 FMAs/cycle (1,015 cycles) | `make test` (top::TestPerfFmaKernel) |
 | dependent FMA issue distance, CONFIG 0 | FP32/FP16/BF16 <= 6, FP64 <= 7 | 6.00 / 6.00 / 6.00 / 7.00 cycles | `make test` (top::TestPerfFmaLatency) |
 | FP32 axpy, 100-cycle read latency, CONFIG 0 | >= 85% R beats busy | 49.1% (not met; see known issues) | `make test` (top::TestPerfAxpy) |
+| history-buffer bank alone, CONFIG 0 (128 entries, synthesis, slow corner, post-synthesis) | 400 MHz | 11,558 cells (5 `fakeregfile_128x64` macros), 2,966.9 um2, setup WS +1130.9 ps, hold WS +10.5 ps | `bash syn/run_synth.sh edge ogv_commit_hb_bank` |
 | ECC error to fault level / fault interrupt | within 8 cycles | 2 / 4 cycles from the checker (both configurations) | `make test` (top::TestEccFault) |
 | load stream alone (LSU bench), CONFIG 0 | - | 91.0% aligned, 79.1% unaligned R beats busy | `make test` (lsu::test_throughput, lsu::test_throughput_unaligned) |
 | safety-monitor configuration, synthesis | 400 MHz / 100 MHz | 111,247 cells, 15,674 um2, setup WS +808.8 ps, hold WS +1.4 ps (post-synthesis, slow corner) | `make pnr` (synthesis step, `syn/run_synth.sh safety`) |
@@ -202,10 +203,10 @@ Weaknesses found by tests, probes and review:
   the period; the paths between units are not laid out together.
 - Verilator is two-state: the `$isunknown` checks of the protocol checkers
   cannot fire in these runs.
-- History buffer: the new RTL (buffer banks with a 128-entry find-first and
-  per-entry tag comparators in the main configuration, the allocation-time
-  fit check on the issue-to-commit ready path, the VRF's fifth read port)
-  has not been synthesized or timed. The history read in the safety-monitor
+- History buffer: only one buffer bank has been synthesized and timed
+  alone (post-synthesis, measured results); the allocation-time fit check
+  on the issue-to-commit ready path, the commit unit with both banks and the
+  VRF's fifth read port have not been timed. The history read in the safety-monitor
   configuration relies on the same old-word assumption as the VRF macros.
 - History buffer in the safety-monitor configuration: 16 entries per bank
   hold two LMUL-8 destinations, so a third LMUL-8 writer behind two saving

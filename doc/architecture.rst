@@ -26,7 +26,7 @@ beats per register              2               2
 command / completion queue      16 / 16         4 / 4
 outstanding AXI reads / writes  16 / 8          4 / 2
 MPU regions                     8               2
-history buffer (``hb_depth``)   256 (128 per    32 (16 per
+history buffer (``hb_depth``)   256 (128 per    64 (32 per
                                 bank)           bank)
 VRF, history, load/store        flops (arrays   ASAP7 macros
 buffers                         up to 4 Kbit)   (forced)
@@ -46,10 +46,12 @@ stream whose younger instructions write before older ones can still stall
 issue on the buffer (back-pressure, never overflow; the axpy figure is
 measured by ``test_perf_axpy``). 36,864 bits per bank are above the
 4,096-bit flop limit, so both configurations keep the buffer in macros. In the
-safety-monitor configuration 16 entries per bank hold two LMUL-8
-instructions (the smallest legal depth is 8 per bank, one such instruction);
-that configuration has no throughput target, and issue stalls on the history
-buffer there.
+safety-monitor configuration 32 entries per bank likewise hold the whole
+reservations of the 4 instructions its completion queue can hold (the
+smallest legal depth is 8 per bank, one LMUL-8 instruction). The words are
+72 bits wide there (one lane), and the smallest register-file macro is 32
+words deep (``fakeregfile_32x46``, two side by side per bank), so a shallower
+buffer would save no macro area, only the per-entry flops.
 
 Units
 -----

@@ -196,7 +196,7 @@ writes in reverse order; each bank takes at most one save per cycle (the
 bank has one write port).
 
 Depth per bank ``HBD = CFG.hb_depth / nbank``: 128 in the edge-inference
-configuration, 16 in the safety-monitor one (the configuration table of the
+configuration, 32 in the safety-monitor one (the configuration table of the
 architecture chapter gives the reason). Storage per bank: an ``ogv_ram_1wnr``
 of HBD words of ``NLANES x 72`` bits (the saved word with its stored check
 bits, never re-encoded; ``FORCE_MACRO = CFG.force_macro``, else the

@@ -61,7 +61,7 @@ package ogv_pkg;
       nbank: 2,
       nread_fma: 3,
       uq_depth: 2,
-      hb_depth: 32,
+      hb_depth: 64,
       ldb_depth: 32,
       stb_depth: 16,
       force_macro: 1

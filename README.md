@@ -100,7 +100,7 @@ Both configurations are parameter sets of one top level, `ogv_top`
 | command / completion queue | 16 / 16 | 4 / 4 |
 | outstanding AXI reads / writes | 16 / 8 | 4 / 2 |
 | MPU regions | 8 | 2 |
-| history buffer entries (beats) | 256 (128 per bank) | 32 (16 per bank) |
+| history buffer entries (beats) | 256 (128 per bank) | 64 (32 per bank) |
 | memories | flop arrays up to 4,096 bits (VRF banks); larger arrays (landing and store buffers, history buffer banks of 36,864 bits) in ASAP7 macros | VRF banks, landing, store and history buffers forced into ASAP7 macros |
 
 ## Repository
@@ -208,10 +208,6 @@ Weaknesses found by tests, probes and review:
   on the issue-to-commit ready path, the commit unit with both banks and the
   VRF's fifth read port have not been timed. The history read in the safety-monitor
   configuration relies on the same old-word assumption as the VRF macros.
-- History buffer in the safety-monitor configuration: 16 entries per bank
-  hold two LMUL-8 destinations, so a third LMUL-8 writer behind two saving
-  ones waits at issue until the older one commits (specified
-  back-pressure; no throughput target there).
 - A watchdog expiry of a front-end stall completes the command MCHECK only
   when its uop is held in the front end's output stage; a command whose
   frame is still incomplete (scalar beats missing) gets the fault report

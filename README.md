@@ -112,7 +112,7 @@ Both configurations are parameter sets of one top level, `ogv_top`
 | command / completion queue | 16 / 16 | 4 / 4 |
 | outstanding AXI reads / writes | 16 / 8 | 4 / 2 |
 | MPU regions | 8 | 2 |
-| history buffer entries (beats) | 256 (128 per bank) | 32 (16 per bank) |
+| history buffer entries (beats) | 256 (128 per bank) | 64 (32 per bank) |
 | memories | flop arrays up to 4,096 bits (VRF banks); larger arrays (landing and store buffers, history buffer banks of 36,864 bits) in ASAP7 macros | VRF banks, landing, store and history buffers forced into ASAP7 macros |
 
 ## Repository
@@ -153,6 +153,7 @@ Only what was run is listed; each figure names the command that measured it.
 | the same kernel with the DZ trap enabled (every destination beat saved in the history buffer), CONFIG 0 | no target (printed) | 15.76 FMAs/cycle (1,015 cycles) | `make test` (top::TestPerfFmaKernel) |
 | dependent FMA issue distance, CONFIG 0 | FP32/FP16/BF16 <= 6, FP64 <= 7 | 6.00 / 6.00 / 6.00 / 7.00 cycles | `make test` (top::TestPerfFmaLatency) |
 | FP32 axpy, 100-cycle read latency, CONFIG 0 | >= 85% R beats busy | 49.1% (not met; see known issues) | `make test` (top::TestPerfAxpy) |
+| history-buffer bank alone, CONFIG 0 (128 entries, synthesis, slow corner, post-synthesis) | 400 MHz | 11,558 cells (5 `fakeregfile_128x64` macros), 2,966.9 um2, setup WS +1130.9 ps, hold WS +10.5 ps | `bash syn/run_synth.sh edge ogv_commit_hb_bank` |
 | ECC error to fault level / fault interrupt | within 8 cycles | 2 / 4 cycles from the checker (both configurations) | `make test` (top::TestEccFault) |
 | load stream alone (LSU bench), CONFIG 0 | - | 91.0% aligned, 79.1% unaligned R beats busy | `make test` (lsu::test_throughput, lsu::test_throughput_unaligned) |
 | safety-monitor configuration, synthesis | 400 MHz / 100 MHz | 111,247 cells, 15,674 um2, setup WS +808.8 ps, hold WS +1.4 ps (post-synthesis, slow corner) | `make pnr` (synthesis step, `syn/run_synth.sh safety`) |
@@ -242,15 +243,11 @@ Weaknesses found by tests, probes and review:
   the period; the paths between units are not laid out together.
 - Verilator is two-state: the `$isunknown` checks of the protocol checkers
   cannot fire in these runs.
-- History buffer: the new RTL (buffer banks with a 128-entry find-first and
-  per-entry tag comparators in the main configuration, the allocation-time
-  fit check on the issue-to-commit ready path, the VRF's fifth read port)
-  has not been synthesized or timed. The history read in the safety-monitor
+- History buffer: only one buffer bank has been synthesized and timed
+  alone (post-synthesis, measured results); the allocation-time fit check
+  on the issue-to-commit ready path, the commit unit with both banks and the
+  VRF's fifth read port have not been timed. The history read in the safety-monitor
   configuration relies on the same old-word assumption as the VRF macros.
-- History buffer in the safety-monitor configuration: 16 entries per bank
-  hold two LMUL-8 destinations, so a third LMUL-8 writer behind two saving
-  ones waits at issue until the older one commits (specified
-  back-pressure; no throughput target there).
 - A watchdog expiry of a front-end stall completes the command MCHECK only
   when its uop is held in the front end's output stage; a command whose
   frame is still incomplete (scalar beats missing) gets the fault report

@@ -50,6 +50,7 @@ offset    name              access shadowed reset
 0x208     SAF_LEVEL         RO     no       0
 0x20C     SAF_INJECT        RW     no       0
 0x240+4s  SAF_CNT(s)        RO, WC no       0
+0x2C0+4b  SAF_RCNT(b)       RO, WC no       0
 0x280     LC_CTRL           W1S    no       0
 0x284     LC_STATUS         RO     no       0
 ========= ================= ====== ======== ======================================
@@ -57,7 +58,8 @@ offset    name              access shadowed reset
 Region index i runs from 0 to NMPU-1 (8 in the edge-inference
 configuration, 2 in the safety-monitor configuration); regions past NMPU and
 the fourth word of each region are unmapped. Source index s runs from 0 to 5
-(table of fault sources below).
+(table of fault sources below); residue block index b from 0 to 9 (residue
+block codes below).
 
 Fields
 ------
@@ -121,10 +123,13 @@ SAF_INJECT    [2:1]        RW     TARGET: 0 residue, 1 VRF ECC single bit, 2
                                   injection)
 SAF_INJECT    [5:4]        RW     PIPE: FMA pipe, 3 for divide/convert
 SAF_INJECT    [10:8]       RW     LANE
-SAF_INJECT    [15:12]      RW     BLOCK (residue target)
+SAF_INJECT    [15:12]      RW     BLOCK (residue target, block codes below)
 SAF_INJECT    [16]         RW     SUB: 32-bit sub-datapath (residue target)
 SAF_CNT(s)    [7:0]        RO, WC reports of source s, saturating at 255; any
                                   write clears it
+SAF_RCNT(b)   [7:0]        RO, WC residue reports of block code b (any pipe,
+                                  lane, sub-datapath), saturating at 255;
+                                  any write clears it
 LC_CTRL       [0]          W1S    ARM: run the lane-compare diagnostic on
                                   the next FMA-pipe instruction (reads 0)
 LC_STATUS     [0]          RO     BUSY: armed or running
@@ -160,8 +165,14 @@ cycle as the clear of its source wins (the bit stays set). Each reporting
 cycle counts once per source, also when several residue ports report in that
 cycle.
 
-Residue block codes (BLOCK): 0 formatter, 1 aligner, 2 multiplier, 3 adder, 4
-normalizer, 5 rounder, 6 divide, 7 convert.
+Residue block codes (BLOCK): 0 formatter, 1 aligner (first stage), 2
+multiplier, 3 adder, 4 normalizer, 5 rounder, 6 divide, 7 convert, 8 aligner
+(second stage, with the bits shifted below the field), 9 leading-zero
+anticipator. SUB names the 32-bit sub-datapath of an FMA lane: 0 the wide path
+(FP64, or the low 32-bit element), 1 the narrow path (the high element). Each
+cycle in which at least one residue checker of block b reports counts once in
+SAF_RCNT(b) (and once in SAF_CNT(0)); several blocks reporting in one cycle
+each count.
 
 Error injection
 ---------------
@@ -171,6 +182,17 @@ one-cycle injection request (``ogv_safety_pkg::inject_t``) to the units; the
 unit selected by TARGET, PIPE and LANE acts on it once, at its next
 operation. A write without ARM only updates the fields. TARGET 3 sends
 nothing.
+
+TARGET 0 (residue) with an FMA pipe (PIPE below NFMA), a LANE below NLANES,
+an FMA block code (0 to 5, 8, 9) and SUB arms a flip of one bit of that
+checker's output-side residue in that lane; the checker applies it once, at
+the next valid beat it checks (for a narrow-path checker: the next beat of a
+32-bit or 16-bit format), and reports one residue error: SAF_SYND bit 0,
+SAF_FIRST with PIPE, LANE, BLOCK and SUB as written, SAF_CNT(0) and
+SAF_RCNT(BLOCK) + 1, and the instruction of that beat completes MCHECK with
+cause RESIDUE (unless it is flushed). A new arming write replaces a flip not
+yet applied. Other PIPE, LANE or BLOCK values (divide, convert: not built)
+inject nothing.
 
 Interrupts
 ----------
@@ -186,4 +208,5 @@ Software view
 
 ``sw/ogv_regs.h`` gives these addresses and fields as C macros;
 ``sw/ogv_driver.h`` and ``sw/ogv_driver.c`` are a small driver (init, shadow
-apply, status, fault clear, command push).
+apply, status, fault clear, residue injection and the per-block residue
+counters, command push).

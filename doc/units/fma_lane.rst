@@ -87,6 +87,12 @@ early_res_o                out   [64] early result
 out_valid_o                out   result valid
 res_o                      out   [64] result
 flags_o                    out   ``flags_t [1:0]``: [0] FP64/low, [1] high
+inj_i                      in    ``ogv_pkg::res_inj_t``: arm a one-shot residue
+                                 flip at one checker (block, sub-datapath)
+res_err_o                  out   with ``res_o``: a residue checker mismatched
+                                 on this beat
+chk_err_o                  out   [FMA_NCHK_LANE] per checker, one-cycle pulse
+                                 per mismatch (index sub * 8 + checker)
 ========================== ===== =============================================
 
 - ``out_valid_o`` is exactly 6 cycles after ``in_valid_i`` for every format
@@ -359,32 +365,101 @@ whole lane 7.3 MB.
 The lane testbench (``python dv/tests/fma_lane/run.py``, CI mode: 620,603
 element triples, 0 mismatches) took 125 s: build 52 s, simulation 72 s.
 
-Residue checking (planned)
---------------------------
+Residue checking
+----------------
 
-Every base block keeps its inputs and outputs as module ports so that a
-mod-15 residue generator (``ogv_residue15``) and a checker can be attached
-per block, in both the wide and the narrow copy (architecture, section 6;
-"SIMD Multi Format Floating-Point Unit on the IBM z15", section IV):
+Every base block of both paths has mod-15 residue generation on its inputs
+and outputs and a checker of its own (architecture, section 6; "SIMD Multi
+Format Floating-Point Unit on the IBM z15", section IV). Residues are formed
+by the common cell ``ogv_residue15``; the arithmetic on residues is in
+``ogv_fpu_pkg`` (``res_add``, ``res_sub``, ``res_neg`` as the complement,
+``res_rot`` and ``res_rotr`` as rotations, ``res_mul``, ``res_eq`` with 15 and
+0 equal). Since 2^4 = 1 mod 15, a shift by k multiplies a residue by
+2^(k mod 4), a left rotation of its four bits by k mod 4; the residue of a
+concatenation {x, y} with y of n bits is res(x) * 2^n + res(y). The checks
+cover the bits a block shifts out or rounds away, so a correct block never
+mismatches, for any operands, format or rounding mode.
 
-================ ============================================================
-block            planned check
-================ ============================================================
-formatter        residue of the significand before and after the subnormal
-                 shift (shift by k multiplies by 2^k; 2^4 = 1 mod 15)
-multiplier       res(prod) = res(mcand) * res(mplier) mod 15, per product in
-                 split mode; inputs' residues carried with the S2/S3 register
-aligner          res(field) + res(sticky extension bits) = res(addend) *
-                 2^(-sh) mod 15 (shifted-out bits kept in the residue)
-adder            res(mag) against res(prod) +/- res(add) (the +1 and the
-                 negation included)
-normalizer       res(out) = res(in) * 2^shift mod 15, the bits below the
-                 output collapsed into the sticky bit covered by their residue
-rounder          res(rounded significand) = res(kept bits) + increment
-================ ============================================================
+``ogv_fma_res_path #(PREC)`` holds the generators and checkers of one path
+(one instance per path); ``ogv_fma_res_mulop`` forms the multiplier operand
+residues of both paths from the shared array's operands; the rounder's check
+is inside ``ogv_fp_round`` (rounder chapter); ``ogv_fma_res_ctl`` holds the
+injection and joins the checkers' errors to the beat. ``ogv_fp_res_chk`` is
+the checker: it compares a residue predicted from the block's inputs with
+the residue generated from its outputs while its enable is high (the stage's
+valid bit and the path in use), and registers the mismatch.
 
-Checkers are gated by the stage valid bit and register their result; the
-error bits go to the safety manager. Not built yet.
+Identities, with res(x) the residue of x read as an unsigned integer (the
+checkers of a path are numbered as ``ogv_pkg::fma_chk_block`` gives them):
+
+=== ============== ===== ========================================================
+#   block          stage identity checked
+=== ============== ===== ========================================================
+0   formatter      S2    res(op) = res(raw) * 2^(f + n) for a, b and c: raw is
+                         {hidden bit, fraction} of the element (0 for infinity
+                         and NaN), f the place of the format in the path's frame
+                         (PREC - format precision; 24 - precision for a and b of
+                         a split-mode wide path), n the subnormal normalization
+                         shift (``nsh_*_o`` of the formatter, mod 4). op is the
+                         multiplicand field of this path's element, the value
+                         the Booth digits encode (sum of d_j * 4^j, so the
+                         recoder is checked too) and the addend significand
+1   aligner (1)    S3    res(coarse) = res(sig_c) * 2^WF: the first stage's
+                         shift by a multiple of 16 keeps the residue and nothing
+                         leaves the WF + PREC bit vector
+2   aligner (2)    S4    res(add) * 2^PREC + res(ext) = res(coarse) * 2^(-s):
+                         s is the second stage's shift (mod 4), ext the bits
+                         shifted below the field (the sticky extension). The
+                         aligner checks are off for a far addend (only a sticky
+                         bit is left)
+3   multiplier     S4    res(prod) = res(mcand) * res(mplier); in split mode per
+                         product: the wide path's low product sits 58 bits up in
+                         its field (* 2^58 = * 4), the narrow path's high
+                         product uses the high operand halves. 2^32 = 1 mod 15,
+                         so the suppressed partial-product halves leave each
+                         32-bit product's residue exact
+4   adder          S5    addition res(mag) = res(prod) + res(add); subtraction
+                         res(prod) - res(add) (the +1 of the end-around form
+                         included), minus 1 when the aligner's sticky bit left
+                         the +1 out, res(add) - res(prod) for a larger addend
+                         (the complement ~r)
+5   LZA            S5    not a residue: the anticipated shift, unless limited
+                         by emin, leaves the leading one of a non-zero
+                         magnitude in the top two bits of the normalizer output
+                         (count exact or one less)
+6   normalizer     S5    res(sig) * 2^(WF + 1) + res(drop) = res(mag) * 2^shift:
+                         drop is every bit below the output (the sticky bits)
+7   rounder        S5/S6 in ``ogv_fp_round``: the rounded significand, the bits
+                         dropped by the denormalizing shift and by the rounding
+                         against the input significand and the increment
+=== ============== ===== ========================================================
+
+The formatter's checker compares three residue pairs (a, b, c) and reports one
+error. The adder, LZA and normalizer checks apply to beats without a special
+result: the datapath value of an infinity or NaN operand is a zero
+significand that does not meet the adder's input contract and is discarded.
+The narrow path's checkers are off for FP64 (the path is idle); the 32-bit
+rounders check in S5 for the 32-bit and 16-bit formats, the PREC 53 rounder
+in S6 for FP64, and both report as checker 7 of the wide path.
+
+Timing: the checkers read the stage registers the datapath already has and
+their own prediction registers (loaded with the stage valid bit), and each
+registers its mismatch: no datapath register moves and no residue logic sits
+on a datapath path, so the stage latencies and the dependent-issue figures do
+not change. A checker's error is visible one cycle after its stage
+(``chk_err_o``): formatter at S3, aligner first stage at S4, multiplier and
+aligner second stage at S5, adder, LZA, normalizer and 32-bit rounders at S6,
+FP64 rounder at S7. ``ogv_fma_res_ctl`` carries these errors down with the
+beat (data registers loaded with the stage valid bit) so that ``res_err_o``
+comes with the beat's ``res_o``.
+
+Injection: ``inj_i.valid`` (one cycle) arms the flip for checker
+(``inj_i.block``, ``inj_i.sub``); a later request replaces one not yet
+applied. The checker applies it at its next enabled check (it flips bit 0 of
+the observed residue, which always mismatches) and disarms it, so exactly one
+mismatch is reported. Block codes that are not FMA checkers (divide,
+convert) arm nothing in the lane. For the rounder of the wide path the flip
+goes to the rounder in use (PREC 24 in S5, PREC 53 in S6 for FP64).
 
 Verification
 ------------
@@ -395,4 +470,7 @@ in the FMA lane test plan. Lint (Verilator ``-Wall`` with ``lint/*.vlt``,
 slang) of ``ogv_top`` in both configurations and the Yosys elaboration check
 (``read_slang``, ``hierarchy; proc; check -assert``: no latch, loop, undriven
 or multiply driven net) of ``ogv_fma_lane`` alone are clean. Synthesis timing
-is in the timing section above. Residue checkers are not done.
+is in the timing section above. The lane testbench runs with every residue
+checker of both paths in and fails on any checker error (``chk_err_o``) and
+on a ``res_err_o`` beat; its injection input is tied off (injection is tested
+at the top level).

@@ -183,7 +183,26 @@ Per instruction, over the steps that close a beat, in launch order:
 - ``mcheck`` when a VRF operand read from the VRF had an uncorrectable error
   (``rd[k].ue``) in a lane word of a beat with an active element (widening:
   any lane of such a beat); cause ``CAUSE_ECC_UE``, ``trap`` cleared, element
-  not known (0).
+  not known (0);
+- ``mcheck`` when a residue checker of any lane mismatched on a beat of the
+  instruction (the lane's ``res_err_o`` with the beat's result; for a 16-bit
+  beat, either pass), whatever its elements' activity; cause
+  ``CAUSE_RESIDUE`` (``CAUSE_ECC_UE`` when both), ``trap`` cleared, element 0.
+  Commit completes the instruction MCHECK with no rollback and flushes the
+  younger work (commit chapter).
+
+Residue reports: each residue checker of each lane reports on its own
+``res_fault`` port (``ogv_fault_if``, index ``lane * FMA_NCHK_LANE + sub *
+FMA_NCHK_SUB + checker``; info: source RESIDUE, this pipe, the lane, the
+block code of ``ogv_pkg::fma_chk_block`` and the sub-datapath), one cycle
+after its stage, one pulse per mismatch. The report does not depend on what
+happens to the beat in the pipe: a beat flushed in the cycle of its check,
+or before, is still reported, exactly once, while its completion is dropped
+with the flush (the response is the one commit gives a flushed instruction).
+``inject_i`` (the safety manager's one-shot request) with TARGET residue,
+this pipe and lane L arms the flip in lane L for the block and sub-datapath
+it names; the lane applies it once, at the next valid beat that block
+checks.
 
 ``cpl`` is valid the cycle after the last beat is written. ``ctl.flush``
 clears every stage valid bit, the holds' users and the completion state: no

@@ -40,6 +40,11 @@ res_o            out   [64] packed result in the low bits of the format,
                        zeros above (FP32 in [31:0], FP16/BF16 in [15:0])
 flags_o          out   ``flags_t``: NX, UF, OF (DZ and NV only through
                        spec_flags_i)
+res_inj_i        in    flip bit 0 of the output-side residue (injection: the
+                       check then mismatches)
+res_err_o        out   residue mismatch of this rounding (combinational: the
+                       caller gates it with its stage's valid bit and
+                       registers it)
 ================ ===== ==========================================================
 
 Input contract
@@ -99,6 +104,32 @@ Algorithm
 7. Packing per format; ``spec_i`` overrides with a signed zero, a signed
    infinity or the positive canonical quiet NaN (``QNAN_*`` of ``ogv_pkg``)
    and reports ``spec_flags_i``.
+
+Residue check
+-------------
+
+The rounder is a base block with its own mod-15 residue check (architecture,
+section 6). With XW = SW + 1 the width of the extended significand and
+T = {sig_i, 0} * 2^XW, the denormalizing shift by r places gives
+aligned * 2^XW + low = T / 2^r exactly (low: the XW bits shifted below the
+aligned significand), and the rounding gives
+rounded = (aligned & keep) + inc * 2^pos (keep: the kept bits of the format,
+pos: the LSB position in the XW-bit increment result). So, mod 15::
+
+  (res(rounded) + res(aligned & ~keep)) * 2^XW + res(low)
+      = res(sig_i) * 2^(1 + XW - r) + inc * 2^(pos + XW)
+
+Every bit that the shift or the rounding drops is in the left side, the
+increment on the right, so a correct rounding never mismatches; the
+overflow, packing and special-result multiplexers after the significand are
+not covered (no residue relation). Every instance has the check, since it is
+part of the module: the FMA lanes use it (checker 7 of each path), and the
+divide and convert units get it with the module; each caller gates
+``res_err_o`` with its stage's valid bit, registers it and reports it to the
+safety manager under its own block code (rounder 5 in the FMA lanes). A
+caller without a residue report yet ties ``res_inj_i`` low and leaves
+``res_err_o`` unread, which the specification lists as a missing check of that
+unit.
 
 Use by other units
 ------------------

@@ -26,7 +26,11 @@ fault_level_o  ``ogv_pkg::fault_level_e``        registered fault level
 ============== ================================= =================================
 
 NRES is the number of residue checker ports; the top level sizes it to the
-checkers it has (a single port tied to zero is legal). Fault reports are
+checkers it has (a single port tied to zero is legal): NFMA * NLANES * 16
+ports of the FMA lanes, in the order pipe, lane, sub-datapath, checker (the
+FMA pipe chapter gives the index), each report naming its pipe, lane, block
+code and sub-datapath. The divide and convert units add their ports after
+these. Fault reports are
 valid-only: each checker registers its report and raises valid for one cycle
 per fault, so every report is counted exactly once; the safety manager always
 accepts.
@@ -44,7 +48,9 @@ Behaviour
   leaves no bit set.
 - Counters: 8 bits per source, +1 per cycle in which the source reports
   (several residue ports in one cycle count once), saturating at 255, cleared
-  by a write of the source's counter register.
+  by a write of the source's counter register (SAF_CNT). Residue errors are
+  also counted per block code (SAF_RCNT, 10 counters): +1 per cycle in which
+  a residue port of that block reports, saturating, cleared by a write.
 - Fault level: the highest level among the set syndrome bits (1 corrected
   ECC; 2 residue, uncorrectable ECC, lane compare; 3 watchdog, AXI timeout),
   computed from the next-state syndrome and registered, so it holds until
@@ -53,8 +59,9 @@ Behaviour
   register block sets IRQ_STATUS.FAULT from it.
 - Injection: a SAF_INJECT write with ARM and a target other than 3 gives one
   ``inject_o`` with valid high for one cycle and the target, pipe, lane,
-  block and sub fields as written; the fields stay on ``inject_o`` (valid
-  low) until the next arming write. The targeted unit flips one residue (or
+  block and sub fields as written (residue targets: the FMA pipe and lane
+  named arm the flip, see the FMA pipe chapter); the fields stay on
+  ``inject_o`` (valid low) until the next arming write. The targeted unit flips one residue (or
   one or two bits of its next VRF write) once, so the checker reports it
   exactly once.
 
@@ -66,7 +73,11 @@ A report in cycle t sets the syndrome, counter and first error and drives
 register block's IRQ_STATUS follows in t+2 and ``irq_fault_o`` in t+3. Measured
 by ``test_safety`` for every source: level after 1 cycle, interrupt after 3
 (the specification's limit is 8 from the checker seeing the fault; the checker
-adds its own register stage).
+adds its own register stage). At the top level ``test_residue_fault``
+(``dv/tests/top/run.py --tests test_residue_fault``) measures, for an injected
+residue error, the cycles from the checker's registered report to
+``fault_level_o`` and to ``irq_fault_o`` and checks each plus the checker's
+own stage against the limit of 8.
 
 Lane-compare diagnostic
 -----------------------

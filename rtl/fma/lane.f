@@ -5,6 +5,7 @@ rtl/fpu_common/ogv_fpu_pkg.sv
 rtl/fpu_common/ogv_fp_unpack.sv
 rtl/fpu_common/ogv_fp_add_pp.sv
 rtl/fpu_common/ogv_fp_round.sv
+rtl/fpu_common/ogv_fp_res_chk.sv
 rtl/fma/ogv_fma_format.sv
 rtl/fma/ogv_fma_booth_enc.sv
 rtl/fma/ogv_fma_mul_pp.sv
@@ -15,4 +16,7 @@ rtl/fma/ogv_fma_lza.sv
 rtl/fma/ogv_fma_add.sv
 rtl/fma/ogv_fma_norm_amt.sv
 rtl/fma/ogv_fma_norm.sv
+rtl/fma/ogv_fma_res_mulop.sv
+rtl/fma/ogv_fma_res_path.sv
+rtl/fma/ogv_fma_res_ctl.sv
 rtl/fma/ogv_fma_lane.sv

@@ -7,7 +7,8 @@
 //            alignment shift with the shift-limiting circuit (a shift at or
 //            past the field width only leaves a sticky bit), the normalizer's
 //            shift limit down to emin, and the special result (NaN, infinity,
-//            signed zero) with its invalid flag.
+//            signed zero) with its invalid flag, and for the residue check
+//            the subnormal normalization shift of each significand mod 4.
 //            Adder field (WF = 3*PREC + 2 bits): product in [2*PREC-1:0], the
 //            unshifted addend in [WF-1:2*PREC+2]; a zero product passes the
 //            addend through unshifted; an absent or zero addend is far out.
@@ -36,6 +37,10 @@ module ogv_fma_format #(
     output logic               [PREC-1:0] sig_a_o,
     output logic               [PREC-1:0] sig_b_o,
     output logic               [PREC-1:0] sig_c_o,
+    // subnormal normalization shift mod 4 (0 for other classes)
+    output logic               [     1:0] nsh_a_o,
+    output logic               [     1:0] nsh_b_o,
+    output logic               [     1:0] nsh_c_o,
     // alignment and normalization control
     output logic               [ SHW-1:0] align_sh_o,
     output logic                          align_far_o,
@@ -107,6 +112,19 @@ module ogv_fma_format #(
       .sig_o (sig_c),
       .cls_o (cls_c)
   );
+
+  // Subnormal normalization shift: the unpacker gives exponent
+  // emin - shift, so the shift mod 4 is (emin - exp) mod 4.
+  logic [1:0] emin_ab;
+  logic [1:0] emin_c;
+
+  always_comb begin
+    emin_ab = 2'(fmt_emin(fmt_i));
+    emin_c  = 2'(fmt_emin(fmt_c));
+    nsh_a_o = cls_a.sub ? (emin_ab - exp_a[1:0]) : 2'd0;
+    nsh_b_o = cls_b.sub ? (emin_ab - exp_b[1:0]) : 2'd0;
+    nsh_c_o = cls_c.sub ? (emin_c - exp_c[1:0]) : 2'd0;
+  end
 
   // Result format: widening 16-bit sources give FP32.
   always_comb begin

@@ -10,29 +10,38 @@
 //            S1 formatter and Booth recoding, S2-S3 multiplier and aligner,
 //            S4 adder with leading-zero anticipation and the normalization
 //            shift amount, S5 normalizer (32-bit formats: normalizer and
-//            rounder, early result), S6 FP64 rounder.
+//            rounder, early result), S6 FP64 rounder. Every base block of
+//            both paths has a mod-15 residue checker (ogv_fma_res_path,
+//            ogv_fp_round) with its own registered error; inj_i arms a
+//            one-shot residue flip at one checker.
 // Latency  : out_valid_o 6 cycles after in_valid_i for every format;
 //            early_valid_o 5 cycles after in_valid_i for the 32-bit and 16-bit
 //            formats (never for FP64), and early_res_o equals the next
-//            cycle's res_o. Valid bits are reset; data registers load with
+//            cycle's res_o; res_err_o with res_o: a checker mismatched on that
+//            beat. chk_err_o pulses once per mismatch, one cycle after the
+//            checker's stage. Valid bits are reset; data registers load with
 //            their stage's valid bit.
 // Handshake: none: one beat per cycle, never stalls.
 module ogv_fma_lane (
-    input  logic                    clk,
-    input  logic                    rst_ni,
+    input logic clk,
+    input logic rst_ni,
     // beat input (operands registered by the pipe's operand stage)
-    input  logic                    in_valid_i,
-    input  ogv_pkg::fma_op_t        op_i,
-    input  logic             [63:0] a_i,            // multiplicand
-    input  logic             [63:0] b_i,            // multiplier
-    input  logic             [63:0] c_i,            // addend
+    input logic in_valid_i,
+    input ogv_pkg::fma_op_t op_i,
+    input logic [63:0] a_i,  // multiplicand
+    input logic [63:0] b_i,  // multiplier
+    input logic [63:0] c_i,  // addend
     // early result: 32-bit and 16-bit formats, 5 cycles after in_valid_i
-    output logic                    early_valid_o,
-    output logic             [63:0] early_res_o,
+    output logic early_valid_o,
+    output logic [63:0] early_res_o,
     // result: 6 cycles after in_valid_i for every format
-    output logic                    out_valid_o,
-    output logic             [63:0] res_o,
-    output ogv_pkg::flags_t  [ 1:0] flags_o         // [0] FP64 or low element, [1] high element
+    output logic out_valid_o,
+    output logic [63:0] res_o,
+    output ogv_pkg::flags_t [1:0] flags_o,  // [0] FP64 or low element, [1] high element
+    // residue checks: injection request, beat error with res_o, per checker
+    input ogv_pkg::res_inj_t inj_i,
+    output logic res_err_o,
+    output logic [ogv_pkg::FMA_NCHK_LANE-1:0] chk_err_o
 );
 
   import ogv_pkg::*;
@@ -52,6 +61,8 @@ module ogv_fma_lane (
   localparam int unsigned MP_W = 2 * NDIG;  // multiplier field
   localparam int unsigned PROD_W = 116;  // multiplier output
   localparam int unsigned SPLIT_ALIGN = PW_PREC - PN_PREC;  // 29: 32-bit in the wide frame
+  localparam int unsigned NC = FMA_NCHK_SUB;  // checkers per sub-datapath
+  localparam int unsigned RND = NC - 1;  // rounder: last checker of a sub-datapath
 
   // Per-path control carried down the pipeline.
   typedef struct packed {
@@ -68,10 +79,21 @@ module ogv_fma_lane (
     flags_t           spec_flags;
   } path_ctl_t;
 
+  // Residue checks: injection per checker (index sub * NC + checker), the
+  // rounders' unregistered mismatches (checked in their own stage).
+  logic [2*NC-1:0] chk_inj;
+  logic [2*NC-1:0] chk_taken;
+  logic            rnd_lo_inj;
+  logic            rnd_hi_inj;
+  logic            rnd_w_inj;
+  logic            rnd_lo_mis;
+  logic            rnd_hi_mis;
+  logic            rnd_w_mis;
+
   // ---------------------------------------------------------------------------
   // Valid pipeline
   // ---------------------------------------------------------------------------
-  logic [6:1] vld;
+  logic [     6:1] vld;
 
   always_ff @(posedge clk) begin
     if (!rst_ni) begin
@@ -99,6 +121,12 @@ module ogv_fma_lane (
   logic      [  SHW_N-1:0] lim_n;
   logic                    far_w;
   logic                    far_n;
+  logic      [        1:0] nsh_a_w;
+  logic      [        1:0] nsh_b_w;
+  logic      [        1:0] nsh_c_w;
+  logic      [        1:0] nsh_a_n;
+  logic      [        1:0] nsh_b_n;
+  logic      [        1:0] nsh_c_n;
 
   assign is_fp64_s1 = (op_i.fmt == FMT_FP64);
   // The narrow path is idle for FP64; it never sees that format.
@@ -119,6 +147,9 @@ module ogv_fma_lane (
       .sig_a_o     (sig_a_w),
       .sig_b_o     (sig_b_w),
       .sig_c_o     (sig_c_w),
+      .nsh_a_o     (nsh_a_w),
+      .nsh_b_o     (nsh_b_w),
+      .nsh_c_o     (nsh_c_w),
       .align_sh_o  (sh_w),
       .align_far_o (far_w),
       .exp_top_o   (ctl_w_s1.exp_top),
@@ -148,6 +179,9 @@ module ogv_fma_lane (
       .sig_a_o     (sig_a_n),
       .sig_b_o     (sig_b_n),
       .sig_c_o     (sig_c_n),
+      .nsh_a_o     (nsh_a_n),
+      .nsh_b_o     (nsh_b_n),
+      .nsh_c_o     (nsh_c_n),
       .align_sh_o  (sh_n),
       .align_far_o (far_n),
       .exp_top_o   (ctl_n_s1.exp_top),
@@ -230,11 +264,20 @@ module ogv_fma_lane (
   // ---------------------------------------------------------------------------
   // S2-S3: multiplier and aligners (internal S2/S3 registers)
   // ---------------------------------------------------------------------------
-  logic [PROD_W-1:0] prod_s3;
-  logic [  WF_W-1:0] add_w_s3;
-  logic [  WF_N-1:0] add_n_s3;
-  logic              sticky_w_s3;
-  logic              sticky_n_s3;
+  logic [      PROD_W-1:0] prod_s3;
+  logic [        WF_W-1:0] add_w_s3;
+  logic [        WF_N-1:0] add_n_s3;
+  logic                    sticky_w_s3;
+  logic                    sticky_n_s3;
+  // aligner residue-check taps
+  logic [WF_W+PW_PREC-1:0] coarse_w_s3;
+  logic [WF_N+PN_PREC-1:0] coarse_n_s3;
+  logic [     PW_PREC-1:0] ext_w_s3;
+  logic [     PN_PREC-1:0] ext_n_s3;
+  logic [             1:0] fine_sh_w_s3;
+  logic [             1:0] fine_sh_n_s3;
+  logic                    far_w_s3;
+  logic                    far_n_s3;
 
   ogv_fma_mul #(
       .NDIG(NDIG),
@@ -253,25 +296,33 @@ module ogv_fma_lane (
   ogv_fma_align #(
       .PREC(PW_PREC)
   ) u_align_w (
-      .clk     (clk),
-      .en_i    (vld[1]),
-      .sig_c_i (sig_c_w_s2),
-      .sh_i    (sh_w_s2),
-      .far_i   (far_w_s2),
-      .add_o   (add_w_s3),
-      .sticky_o(sticky_w_s3)
+      .clk      (clk),
+      .en_i     (vld[1]),
+      .sig_c_i  (sig_c_w_s2),
+      .sh_i     (sh_w_s2),
+      .far_i    (far_w_s2),
+      .add_o    (add_w_s3),
+      .sticky_o (sticky_w_s3),
+      .coarse_o (coarse_w_s3),
+      .ext_o    (ext_w_s3),
+      .fine_sh_o(fine_sh_w_s3),
+      .far_o    (far_w_s3)
   );
 
   ogv_fma_align #(
       .PREC(PN_PREC)
   ) u_align_n (
-      .clk     (clk),
-      .en_i    (vld[1]),
-      .sig_c_i (sig_c_n_s2),
-      .sh_i    (sh_n_s2),
-      .far_i   (far_n_s2),
-      .add_o   (add_n_s3),
-      .sticky_o(sticky_n_s3)
+      .clk      (clk),
+      .en_i     (vld[1]),
+      .sig_c_i  (sig_c_n_s2),
+      .sh_i     (sh_n_s2),
+      .far_i    (far_n_s2),
+      .add_o    (add_n_s3),
+      .sticky_o (sticky_n_s3),
+      .coarse_o (coarse_n_s3),
+      .ext_o    (ext_n_s3),
+      .fine_sh_o(fine_sh_n_s3),
+      .far_o    (far_n_s3)
   );
 
   // Control registers at the S2/S3 boundary, beside the multiplier's.
@@ -360,27 +411,31 @@ module ogv_fma_lane (
   logic [SHW_N-1:0] nsh_n_s4;
   exp_t             nexp_w_s4;
   exp_t             nexp_n_s4;
+  logic             nlim_w_s4;
+  logic             nlim_n_s4;
 
   ogv_fma_norm_amt #(
       .SHW(SHW_W),
       .PAD(PW_PREC + 3)
   ) u_norm_amt_w (
-      .lza_i  (lza_w_s4),
-      .lim_i  (ctl_w_s4.norm_lim),
-      .exp_i  (ctl_w_s4.exp_top),
-      .shift_o(nsh_w_s4),
-      .exp_o  (nexp_w_s4)
+      .lza_i    (lza_w_s4),
+      .lim_i    (ctl_w_s4.norm_lim),
+      .exp_i    (ctl_w_s4.exp_top),
+      .shift_o  (nsh_w_s4),
+      .exp_o    (nexp_w_s4),
+      .limited_o(nlim_w_s4)
   );
 
   ogv_fma_norm_amt #(
       .SHW(SHW_N),
       .PAD(PN_PREC + 3)
   ) u_norm_amt_n (
-      .lza_i  (lza_n_s4),
-      .lim_i  (ctl_n_s4.norm_lim[SHW_N-1:0]),
-      .exp_i  (ctl_n_s4.exp_top),
-      .shift_o(nsh_n_s4),
-      .exp_o  (nexp_n_s4)
+      .lza_i    (lza_n_s4),
+      .lim_i    (ctl_n_s4.norm_lim[SHW_N-1:0]),
+      .exp_i    (ctl_n_s4.exp_top),
+      .shift_o  (nsh_n_s4),
+      .exp_o    (nexp_n_s4),
+      .limited_o(nlim_n_s4)
   );
 
   // S4/S5 register.
@@ -397,9 +452,13 @@ module ogv_fma_lane (
   exp_t                  nexp_n;
   logic                  sticky_w_s5;
   logic                  sticky_n_s5;
+  logic                  nlim_w_s5;
+  logic                  nlim_n_s5;
 
   always_ff @(posedge clk) begin
     if (vld[3]) begin
+      nlim_w_s5   <= nlim_w_s4;
+      nlim_n_s5   <= nlim_n_s4;
       is_fp64_s5  <= is_fp64_s4;
       ctl_w_s5    <= ctl_w_s4;
       ctl_n_s5    <= ctl_n_s4;
@@ -425,6 +484,8 @@ module ogv_fma_lane (
   logic            nsticky_n;
   logic            nzero_w;
   logic            nzero_n;
+  logic [  WF_W:0] ndrop_w;
+  logic [  WF_N:0] ndrop_n;
   logic            sign_w_s5;
   logic            sign_n_s5;
 
@@ -437,7 +498,8 @@ module ogv_fma_lane (
       .shift_i (nsh_w_s5),
       .sig_o   (nsig_w),
       .sticky_o(nsticky_w),
-      .zero_o  (nzero_w)
+      .zero_o  (nzero_w),
+      .drop_o  (ndrop_w)
   );
 
   ogv_fma_norm #(
@@ -449,7 +511,8 @@ module ogv_fma_lane (
       .shift_i (nsh_n_s5),
       .sig_o   (nsig_n),
       .sticky_o(nsticky_n),
-      .zero_o  (nzero_n)
+      .zero_o  (nzero_n),
+      .drop_o  (ndrop_n)
   );
 
   // Result sign: the addend's when it was the larger or the product is zero;
@@ -484,7 +547,9 @@ module ogv_fma_lane (
       .spec_sign_i (ctl_w_s5.spec_sign),
       .spec_flags_i(ctl_w_s5.spec_flags),
       .res_o       (res_lo_s5),
-      .flags_o     (flags_lo_s5)
+      .flags_o     (flags_lo_s5),
+      .res_inj_i   (rnd_lo_inj),
+      .res_err_o   (rnd_lo_mis)
   );
 
   ogv_fp_round #(
@@ -501,7 +566,9 @@ module ogv_fma_lane (
       .spec_sign_i (ctl_n_s5.spec_sign),
       .spec_flags_i(ctl_n_s5.spec_flags),
       .res_o       (res_hi_s5),
-      .flags_o     (flags_hi_s5)
+      .flags_o     (flags_hi_s5),
+      .res_inj_i   (rnd_hi_inj),
+      .res_err_o   (rnd_hi_mis)
   );
 
   // S5/S6 register: early result and the FP64 rounder inputs.
@@ -550,7 +617,9 @@ module ogv_fma_lane (
       .spec_sign_i (ctl_w_s6.spec_sign),
       .spec_flags_i(ctl_w_s6.spec_flags),
       .res_o       (res_w_s6),
-      .flags_o     (flags_w_s6)
+      .flags_o     (flags_w_s6),
+      .res_inj_i   (rnd_w_inj),
+      .res_err_o   (rnd_w_mis)
   );
 
   always_ff @(posedge clk) begin
@@ -561,5 +630,171 @@ module ogv_fma_lane (
   end
 
   assign out_valid_o = vld[6];
+
+  // ---------------------------------------------------------------------------
+  // Residue checks: multiplier operand residues (S2), one checker set per
+  // path, the rounders' checkers, injection and the beat error
+  // ---------------------------------------------------------------------------
+  ogv_fpu_pkg::res_t            mcand_res_w;
+  ogv_fpu_pkg::res_t            mcand_res_n;
+  ogv_fpu_pkg::res_t            mplier_res_w;
+  ogv_fpu_pkg::res_t            mplier_res_n;
+  logic              [     5:1] split_stg;
+  logic              [     5:1] en_w;
+  logic              [     5:1] en_n;
+  logic              [  NC-1:0] path_err_w;
+  logic              [  NC-1:0] path_err_n;
+  logic              [  NC-1:0] path_taken_w;
+  logic              [  NC-1:0] path_taken_n;
+  logic                         rnd_lo_err_q;
+  logic                         rnd_hi_err_q;
+  logic                         rnd_w_err_q;
+  logic              [2*NC-1:0] beat_err;
+
+  ogv_fma_res_mulop #(
+      .NDIG(NDIG),
+      .MC_W(MC_W)
+  ) u_res_mulop (
+      .mcand_i   (mcand_s2),
+      .neg_i     (bneg_s2),
+      .one_i     (bone_s2),
+      .two_i     (btwo_s2),
+      .split_i   (!is_fp64_s2),
+      .mcand_w_o (mcand_res_w),
+      .mcand_n_o (mcand_res_n),
+      .mplier_w_o(mplier_res_w),
+      .mplier_n_o(mplier_res_n)
+  );
+
+  // The narrow path is idle (not checked) for FP64.
+  assign split_stg = {!is_fp64_s5, !is_fp64_s4, !is_fp64_s3, !is_fp64_s2, !is_fp64_s1};
+  assign en_w      = {vld[4:1], in_valid_i};
+  assign en_n      = en_w & split_stg;
+
+  ogv_fma_res_path #(
+      .PREC(PW_PREC)
+  ) u_res_w (
+      .clk         (clk),
+      .rst_ni      (rst_ni),
+      .en_i        (en_w),
+      .split_i     (split_stg),
+      .fmt_i       (op_i.fmt),
+      .cfmt_i      (ctl_w_s1.res_fmt),
+      .no_add_i    (op_i.no_add),
+      .a_i         (a_i),
+      .b_i         (b_i),
+      .c_i         (c_i),
+      .nsh_a_i     (nsh_a_w),
+      .nsh_b_i     (nsh_b_w),
+      .nsh_c_i     (nsh_c_w),
+      .mcand_res_i (mcand_res_w),
+      .mplier_res_i(mplier_res_w),
+      .sig_c_i     (sig_c_w_s2),
+      .coarse_i    (coarse_w_s3),
+      .ext_i       (ext_w_s3),
+      .fine_sh_i   (fine_sh_w_s3),
+      .far_i       (far_w_s3),
+      .prod_i      (prod_w_s4),
+      .add_i       (add_w_s4),
+      .mag_i       (mag_w_s5),
+      .neg_i       (neg_w_s5),
+      .sticky_i    (sticky_w_s5),
+      .eff_sub_i   (ctl_w_s5.eff_sub),
+      .numeric_i   (ctl_w_s5.spec == SPEC_NONE),
+      .nsh_i       (nsh_w_s5[1:0]),
+      .limited_i   (nlim_w_s5),
+      .nsig_i      (nsig_w),
+      .drop_i      (ndrop_w),
+      .inj_i       (chk_inj[NC-1:0]),
+      .inj_taken_o (path_taken_w),
+      .err_o       (path_err_w)
+  );
+
+  ogv_fma_res_path #(
+      .PREC(PN_PREC)
+  ) u_res_n (
+      .clk         (clk),
+      .rst_ni      (rst_ni),
+      .en_i        (en_n),
+      .split_i     (split_stg),
+      .fmt_i       (fmt_n_s1),
+      .cfmt_i      (ctl_n_s1.res_fmt),
+      .no_add_i    (op_i.no_add),
+      .a_i         ({32'b0, a_i[63:32]}),
+      .b_i         ({32'b0, b_i[63:32]}),
+      .c_i         ({32'b0, c_i[63:32]}),
+      .nsh_a_i     (nsh_a_n),
+      .nsh_b_i     (nsh_b_n),
+      .nsh_c_i     (nsh_c_n),
+      .mcand_res_i (mcand_res_n),
+      .mplier_res_i(mplier_res_n),
+      .sig_c_i     (sig_c_n_s2),
+      .coarse_i    (coarse_n_s3),
+      .ext_i       (ext_n_s3),
+      .fine_sh_i   (fine_sh_n_s3),
+      .far_i       (far_n_s3),
+      .prod_i      (prod_n_s4),
+      .add_i       (add_n_s4),
+      .mag_i       (mag_n_s5),
+      .neg_i       (neg_n_s5),
+      .sticky_i    (sticky_n_s5),
+      .eff_sub_i   (ctl_n_s5.eff_sub),
+      .numeric_i   (ctl_n_s5.spec == SPEC_NONE),
+      .nsh_i       (nsh_n_s5[1:0]),
+      .limited_i   (nlim_n_s5),
+      .nsig_i      (nsig_n),
+      .drop_i      (ndrop_n),
+      .inj_i       (chk_inj[2*NC-1:NC]),
+      .inj_taken_o (path_taken_n),
+      .err_o       (path_err_n)
+  );
+
+  // Rounders: the 32-bit ones in S5 (not for FP64), the FP64 one in S6; the
+  // injection of the wide path's rounder goes to the one in use.
+  logic rnd_lo_en;
+  logic rnd_hi_en;
+  logic rnd_w_en;
+
+  assign rnd_lo_en  = vld[4] && !is_fp64_s5;
+  assign rnd_hi_en  = vld[4] && !is_fp64_s5;
+  assign rnd_w_en   = vld[5] && is_fp64_s6;
+  assign rnd_lo_inj = rnd_lo_en && chk_inj[RND];
+  assign rnd_hi_inj = rnd_hi_en && chk_inj[NC+RND];
+  assign rnd_w_inj  = rnd_w_en && chk_inj[RND];
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) begin
+      rnd_lo_err_q <= 1'b0;
+      rnd_hi_err_q <= 1'b0;
+      rnd_w_err_q  <= 1'b0;
+    end else begin
+      rnd_lo_err_q <= rnd_lo_en && rnd_lo_mis;
+      rnd_hi_err_q <= rnd_hi_en && rnd_hi_mis;
+      rnd_w_err_q  <= rnd_w_en && rnd_w_mis;
+    end
+  end
+
+  always_comb begin
+    chk_taken         = {path_taken_n, path_taken_w};
+    chk_taken[RND]    = rnd_lo_inj || rnd_w_inj;
+    chk_taken[NC+RND] = rnd_hi_inj;
+    beat_err          = {path_err_n, path_err_w};
+    beat_err[RND]     = rnd_lo_err_q;
+    beat_err[NC+RND]  = rnd_hi_err_q;
+    chk_err_o         = beat_err;
+    chk_err_o[RND]    = rnd_lo_err_q || rnd_w_err_q;
+  end
+
+  ogv_fma_res_ctl u_res_ctl (
+      .clk        (clk),
+      .rst_ni     (rst_ni),
+      .vld_i      (vld[5:2]),
+      .inj_i      (inj_i),
+      .inj_taken_i(chk_taken),
+      .inj_o      (chk_inj),
+      .err_i      (beat_err),
+      .late_err_i (rnd_w_err_q),
+      .res_err_o  (res_err_o)
+  );
 
 endmodule

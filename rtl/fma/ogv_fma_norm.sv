@@ -5,7 +5,8 @@
 //            emin). A shift below PAD is a right shift: a result below 2^emin
 //            leaves the normalizer denormalized at emin, ready for rounding.
 //            Returns the top SWO bits, a sticky bit for everything below (and
-//            the aligner's sticky) and an exact-zero flag. The anticipation
+//            the aligner's sticky) and an exact-zero flag, and the bits below
+//            the output (drop_o) for the residue check. The anticipation
 //            may leave the leading one one place below the top; the rounder
 //            corrects that in its rounding position, not with a second shift.
 // Latency  : combinational.
@@ -23,7 +24,9 @@ module ogv_fma_norm #(
     // normalized significand
     output logic [SWO-1:0] sig_o,
     output logic           sticky_o,
-    output logic           zero_o
+    output logic           zero_o,
+    // residue-check tap: the shifted bits below sig_o
+    output logic [   WF:0] drop_o
 );
 
   localparam int unsigned XW = WF + PAD;
@@ -38,5 +41,6 @@ module ogv_fma_norm #(
   assign sig_o    = shifted[XW-1:XW-SWO];
   assign sticky_o = (|shifted[XW-SWO-1:0]) | sticky_i;
   assign zero_o   = !(|mag_i) && !sticky_i;
+  assign drop_o   = shifted[XW-SWO-1:0];
 
 endmodule

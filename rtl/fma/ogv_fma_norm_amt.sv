@@ -4,7 +4,8 @@
 //            the distance of the adder field's top exponent to emin, clamped
 //            to [0, WF + PAD] by the formatter. exp_o = exp_i + PAD - shift_o
 //            is the exponent of the normalizer's top output bit (never below
-//            emin). Computed beside the adder so that stage S5 only shifts and
+//            emin); limited_o when the limit, not the count, set the shift.
+//            Computed beside the adder so that stage S5 only shifts and
 //            rounds.
 // Latency  : combinational.
 // Handshake: none.
@@ -18,7 +19,8 @@ module ogv_fma_norm_amt #(
     input  ogv_fpu_pkg::exp_t           exp_i,
     // normalization control
     output logic              [SHW-1:0] shift_o,
-    output ogv_fpu_pkg::exp_t           exp_o
+    output ogv_fpu_pkg::exp_t           exp_o,
+    output logic                        limited_o
 );
 
   import ogv_fpu_pkg::*;
@@ -29,8 +31,9 @@ module ogv_fma_norm_amt #(
 
   logic [SHW:0] lza_pad;
 
-  assign lza_pad = (SHW + 1)'(lza_i) + (SHW + 1)'(PAD);
-  assign shift_o = (lza_pad < (SHW + 1)'(lim_i)) ? lza_pad[SHW-1:0] : lim_i;
-  assign exp_o   = exp_i + exp_t'(PAD) - exp_t'(shift_o);
+  assign lza_pad   = (SHW + 1)'(lza_i) + (SHW + 1)'(PAD);
+  assign limited_o = !(lza_pad < (SHW + 1)'(lim_i));
+  assign shift_o   = limited_o ? lim_i : lza_pad[SHW-1:0];
+  assign exp_o     = exp_i + exp_t'(PAD) - exp_t'(shift_o);
 
 endmodule

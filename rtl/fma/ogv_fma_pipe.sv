@@ -10,7 +10,11 @@
 //            puts its half result (elements 0, 1) on this pipe's own half buses
 //            at C7 and C8 for a dependent first pass. Flags, lowest trapping
 //            element and ECC machine checks are collected per instruction and
-//            reported on cpl the cycle after its last beat.
+//            reported on cpl the cycle after its last beat; so are the lanes'
+//            residue errors (machine check, CAUSE_RESIDUE), while each residue
+//            checker reports to the safety manager on res_fault itself, also
+//            for a beat that is flushed. inject_i arms a residue flip in the
+//            lane it names.
 // Latency  : launch to write 8 cycles (16-bit beats: 10 from the first pass);
 //            early bus 7; completion 9 after the last step.
 // Handshake: beat valid only (never stalls); VRF FMA reads and the write are
@@ -19,29 +23,34 @@
 module ogv_fma_pipe #(
     parameter  ogv_pkg::cfg_t CFG  = ogv_pkg::CFG_EDGE,
     parameter  int unsigned   PIPE = 0,
-    localparam int unsigned   NFMA = CFG.nfma
+    localparam int unsigned   NFMA = CFG.nfma,
+    localparam int unsigned   NCHK = CFG.nlanes * ogv_pkg::FMA_NCHK_LANE
 ) (
     // clock and reset
-    input  logic                clk,
-    input  logic                rst_ni,
+    input  logic                    clk,
+    input  logic                    rst_ni,
     // step launch from the sequencer, in-flight view back
-           ogv_fma_beat_if.pipe beat,
+           ogv_fma_beat_if.pipe     beat,
     // VRF reads: 0 vs1 (a), 1 vs2 (b), 2 vd (old value)
-           ogv_vrf_rd_if.client rd          [   3],
+           ogv_vrf_rd_if.client     rd          [   3],
     // writeback (reserved at launch, always granted)
-           ogv_vrf_wr_if.client wr,
+           ogv_vrf_wr_if.client     wr,
     // result buses of this pipe
-           ogv_fwd_if.src       fwd_early,
-           ogv_fwd_if.src       fwd_final,
+           ogv_fwd_if.src           fwd_early,
+           ogv_fwd_if.src           fwd_final,
     // result buses of every pipe
-           ogv_fwd_if.dst       fwd_in_early[NFMA],
-           ogv_fwd_if.dst       fwd_in_final[NFMA],
+           ogv_fwd_if.dst           fwd_in_early[NFMA],
+           ogv_fwd_if.dst           fwd_in_final[NFMA],
     // completion report
-           ogv_cpl_if.unit      cpl,
+           ogv_cpl_if.unit          cpl,
     // commit broadcast (flush)
-           ogv_ctl_if.unit      ctl,
+           ogv_ctl_if.unit          ctl,
+    // residue checkers (index lane * FMA_NCHK_LANE + sub * FMA_NCHK_SUB + i)
+    // and the safety manager's injection request
+           ogv_fault_if.src         res_fault   [NCHK],
+    input  ogv_safety_pkg::inject_t inject_i,
     // performance event
-    output logic                perf_beat_o          // a beat started
+    output logic                    perf_beat_o          // a beat started
 );
 
   import ogv_pkg::*;
@@ -475,13 +484,36 @@ module ogv_fma_pipe #(
   // ---------------------------------------------------------------------------
   // Lanes
   // ---------------------------------------------------------------------------
-  logic   [NL-1:0]       ln_early_valid;
-  logic   [NL-1:0][63:0] ln_early_res;
-  logic   [NL-1:0]       ln_out_valid;
-  logic   [NL-1:0][63:0] ln_res;
-  flags_t [NL-1:0][ 1:0] ln_flags;
+  logic [NL-1:0] ln_early_valid;
+  logic [NL-1:0][63:0] ln_early_res;
+  logic [NL-1:0] ln_out_valid;
+  logic [NL-1:0][63:0] ln_res;
+  flags_t [NL-1:0][1:0] ln_flags;
+  logic [NL-1:0] ln_res_err;  // a residue checker mismatched on the lane's beat
+  logic [NL-1:0][FMA_NCHK_LANE-1:0] ln_chk_err;
 
   for (genvar l = 0; l < NL; l++) begin : g_lane
+    res_inj_t inj;
+
+    // A residue injection for this pipe and lane arms the lane's checker.
+    assign inj.valid = inject_i.valid && (inject_i.target == ogv_safety_pkg::INJ_RESIDUE) &&
+        (inject_i.pipe == 2'(PIPE)) && (inject_i.lane == 3'(l));
+    assign inj.block = inject_i.block;
+    assign inj.sub = inject_i.sub;
+
+    // Each checker reports by itself (registered in the lane), whatever
+    // happens to the beat in the pipe.
+    for (genvar k = 0; k < FMA_NCHK_LANE; k++) begin : g_rep
+      assign res_fault[l*FMA_NCHK_LANE+k].valid = ln_chk_err[l][k];
+      assign res_fault[l*FMA_NCHK_LANE+k].info.src = FSRC_RESIDUE;
+      assign res_fault[l*FMA_NCHK_LANE+k].info.pipe = 2'(PIPE);
+      assign res_fault[l*FMA_NCHK_LANE+k].info.lane = 3'(l);
+      assign res_fault[l*FMA_NCHK_LANE+k].info.block = fma_chk_block(
+          (k >= FMA_NCHK_SUB) ? k - FMA_NCHK_SUB : k
+      );
+      assign res_fault[l*FMA_NCHK_LANE+k].info.sub = (k >= FMA_NCHK_SUB);
+    end
+
     ogv_fma_lane u_lane (
         .clk          (clk),
         .rst_ni       (rst_ni),
@@ -494,7 +526,10 @@ module ogv_fma_pipe #(
         .early_res_o  (ln_early_res[l]),
         .out_valid_o  (ln_out_valid[l]),
         .res_o        (ln_res[l]),
-        .flags_o      (ln_flags[l])
+        .flags_o      (ln_flags[l]),
+        .inj_i        (inj),
+        .res_err_o    (ln_res_err[l]),
+        .chk_err_o    (ln_chk_err[l])
     );
   end
 
@@ -503,6 +538,7 @@ module ogv_fma_pipe #(
   // ---------------------------------------------------------------------------
   logic   [   1:0][BW-1:0]      res_a_q;  // 16-bit first-pass results per hold index
   flags_t [   1:0][NL-1:0][1:0] flags_a_q;
+  logic   [   1:0]              res_err_a_q;  // 16-bit first pass: residue error
   rec_t                         r7;
   rec_t                         r8;
   logic   [BW-1:0]              early_beat;
@@ -575,6 +611,7 @@ module ogv_fma_pipe #(
         res_a_q[r8.hidx][64*l+:64] <= ln_res[l];
         flags_a_q[r8.hidx][l]      <= ln_flags[l];
       end
+      res_err_a_q[r8.hidx] <= |ln_res_err;
     end
   end
 
@@ -617,6 +654,7 @@ module ogv_fma_pipe #(
   flags_t                  acc_flags_q;
   logic                    acc_trap_q;
   logic                    acc_mcheck_q;
+  logic                    acc_res_q;
   logic   [ELEM_IDX_W-1:0] acc_elem_q;
   logic                    cpl_valid_q;
   cpl_t                    cpl_q;
@@ -661,9 +699,12 @@ module ogv_fma_pipe #(
   flags_t                  sum_flags;
   logic                    sum_trap;
   logic                    sum_mcheck;
+  logic                    sum_res;
   logic   [ELEM_IDX_W-1:0] sum_elem;
+  logic                    beat_res;  // residue error on this beat (either pass)
 
   assign done_step = st_valid_q[8] && !r8.pass_a;
+  assign beat_res  = (|ln_res_err) || (r8.pass_b && res_err_a_q[r8.hidx]);
 
   // Beats of one instruction reach C8 in launch order, instructions too, but
   // a widening instruction's beats are not in element order: keep the minimum.
@@ -671,6 +712,7 @@ module ogv_fma_pipe #(
     logic prev;
     prev       = acc_valid_q;
     sum_flags  = (prev ? acc_flags_q : '0) | beat_flags;
+    sum_res    = (prev && acc_res_q) || beat_res;
     sum_mcheck = (prev && acc_mcheck_q) || r8.ue;
     sum_trap   = (prev && acc_trap_q) || beat_trap;
     sum_elem   = beat_elem;
@@ -692,15 +734,18 @@ module ogv_fma_pipe #(
       acc_flags_q  <= sum_flags;
       acc_trap_q   <= sum_trap;
       acc_mcheck_q <= sum_mcheck;
+      acc_res_q    <= sum_res;
       acc_elem_q   <= sum_elem;
     end
     if (done_step && r8.last) begin
-      cpl_q.tag    <= r8.tag;
-      cpl_q.flags  <= sum_flags;
-      cpl_q.trap   <= sum_trap && !sum_mcheck;
-      cpl_q.mcheck <= sum_mcheck;
-      cpl_q.cause  <= sum_mcheck ? CAUSE_ECC_UE : (sum_trap ? CAUSE_FP : CAUSE_NONE);
-      cpl_q.elem   <= sum_trap ? sum_elem : '0;
+      cpl_q.tag <= r8.tag;
+      cpl_q.flags <= sum_flags;
+      cpl_q.trap <= sum_trap && !sum_mcheck && !sum_res;
+      cpl_q.mcheck <= sum_mcheck || sum_res;
+      // An uncorrectable operand error precedes a residue error.
+      cpl_q.cause  <= sum_mcheck ? CAUSE_ECC_UE :
+          (sum_res ? CAUSE_RESIDUE : (sum_trap ? CAUSE_FP : CAUSE_NONE));
+      cpl_q.elem <= sum_trap ? sum_elem : '0;
       cpl_q.result <= '0;
     end
   end

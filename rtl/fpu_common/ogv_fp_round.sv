@@ -15,7 +15,12 @@
 //            spec_flags_i as the flags. PREC (53 or 24) is the widest format;
 //            DENORM = 0 when the caller denormalizes (exp_i >= emin always):
 //            the shift then only applies the one-place correction.
-// Latency  : combinational (shift, increment, pack).
+//            Residue check (mod 15): the residue of the rounded significand
+//            and of every bit dropped by the denormalizing shift and the
+//            rounding, against the input significand's residue and the
+//            increment; res_err_o flags a mismatch, res_inj_i flips one bit.
+// Latency  : combinational (shift, increment, pack; the caller registers
+//            res_err_o with its stage's valid bit).
 // Handshake: none.
 module ogv_fp_round #(
     parameter  int unsigned PREC   = 53,
@@ -36,7 +41,10 @@ module ogv_fp_round #(
     input  ogv_pkg::flags_t             spec_flags_i,
     // packed result and flags
     output logic               [  63:0] res_o,
-    output ogv_pkg::flags_t             flags_o
+    output ogv_pkg::flags_t             flags_o,
+    // residue check: flip one residue bit this cycle; mismatch (unregistered)
+    input  logic                        res_inj_i,
+    output logic                        res_err_o
 );
 
   import ogv_pkg::*;
@@ -73,6 +81,7 @@ module ogv_fp_round #(
   exp_t            efin0;  // exponent of the aligned top bit, no correction
   exp_t            efin1;  // same with the correction
   logic [2*XW-1:0] shifted;
+  logic [     1:0] rshift_lo;  // right shift of the denormalization, mod 4
   logic [  SW-1:0] aligned;  // top bit weighs 2^exp_fin
   logic            sticky_shift;
   exp_t            exp_fin;
@@ -116,13 +125,15 @@ module ogv_fp_round #(
         rs1 = RS_W'(dist1);
       end
     end
-    assign rshift  = corr ? rs1 : rs0;
-    assign shifted = {sig_i, 1'b0, {XW{1'b0}}} >> rshift;
+    assign rshift    = corr ? rs1 : rs0;
+    assign shifted   = {sig_i, 1'b0, {XW{1'b0}}} >> rshift;
+    assign rshift_lo = rshift[1:0];
   end else begin : g_corr_only
     // The caller has denormalized (exp_i >= emin): the shift is 0 or 1.
     logic shift_one;
     assign shift_one = !corr || (exp_i == emin);
     assign shifted = shift_one ? {1'b0, sig_i, 1'b0, {(XW - 1) {1'b0}}} : {sig_i, 1'b0, {XW{1'b0}}};
+    assign rshift_lo = {1'b0, shift_one};
   end
   assign aligned      = shifted[XW+SW-1:XW];
   assign sticky_shift = |shifted[XW-1:0];
@@ -168,6 +179,59 @@ module ogv_fp_round #(
   );
 
   assign rounded = inc ? inc_sum : {1'b0, aligned & keep_mask};
+
+  // Residue check. With T = {sig_i, 0} * 2^XW, the shift gives
+  // aligned * 2^XW + shifted[XW-1:0] = T / 2^rshift exactly, and the rounding
+  // gives rounded = (aligned & keep_mask) + inc * 2^pos, so
+  //   (res(rounded) + res(aligned & ~keep_mask)) * 2^XW + res(shifted[XW-1:0])
+  //     = res(sig_i) * 2^(1 + XW - rshift) + inc * 2^(pos + XW)   (mod 15).
+  ogv_fpu_pkg::res_t       r_rounded;
+  ogv_fpu_pkg::res_t       r_dropped;
+  ogv_fpu_pkg::res_t       r_low;
+  ogv_fpu_pkg::res_t       r_sig;
+  ogv_fpu_pkg::res_t       r_out;
+  ogv_fpu_pkg::res_t       r_in;
+  logic              [1:0] pos_lo;
+
+  ogv_residue15 #(
+      .WIDTH(XW)
+  ) u_res_rounded (
+      .data_i(rounded),
+      .res_o (r_rounded)
+  );
+
+  ogv_residue15 #(
+      .WIDTH(SW)
+  ) u_res_dropped (
+      .data_i(aligned & ~keep_mask),
+      .res_o (r_dropped)
+  );
+
+  ogv_residue15 #(
+      .WIDTH(XW)
+  ) u_res_low (
+      .data_i(shifted[XW-1:0]),
+      .res_o (r_low)
+  );
+
+  ogv_residue15 #(
+      .WIDTH(SW)
+  ) u_res_sig (
+      .data_i(sig_i),
+      .res_o (r_sig)
+  );
+
+  always_comb begin
+    int unsigned pos;
+    pos    = lsb_pos(fmt_i);
+    pos_lo = 2'(pos + XW);
+    r_out  = res_add(res_rot(res_add(r_rounded, r_dropped), 2'(XW)), r_low);
+    r_out  = r_out ^ {3'b000, res_inj_i};
+    r_in   = res_rot(r_sig, 2'(1 + XW) - rshift_lo);
+    if (inc) r_in = res_add(r_in, res_rot(4'h1, pos_lo));
+  end
+
+  assign res_err_o = !res_eq(r_out, r_in);
 
   // Exponent candidates ahead of the rounding carry.
   exp_t exp_fin_p1;

@@ -2,7 +2,8 @@
 // Function : internal exponent type, operand class record, special-result
 //            kinds and the per-format constants (precision, bias, exponent
 //            range) that the unpacker and the single-rounding rounder decode
-//            from the run-time format.
+//            from the run-time format; mod-15 residue arithmetic of the
+//            residue checkers (4-bit residues, 4'hF and 4'h0 both zero).
 // Latency  : none (definitions only).
 // Handshake: none.
 package ogv_fpu_pkg;
@@ -46,6 +47,60 @@ package ogv_fpu_pkg;
   // Largest finite exponent (unbiased).
   function automatic exp_t fmt_emax(ogv_pkg::fp_fmt_e f);
     return fmt_bias(f);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Mod-15 residue arithmetic. A residue is 4 bits; 4'hF and 4'h0 both stand
+  // for zero. Since 2^4 = 1 mod 15, multiplying by 2^k is a left rotation by
+  // k mod 4, and the negation is the bitwise complement.
+  // ---------------------------------------------------------------------------
+  typedef logic [3:0] res_t;
+
+  function automatic res_t res_add(res_t a, res_t b);
+    logic [4:0] s;
+    s = {1'b0, a} + {1'b0, b};
+    return s[3:0] + {3'b000, s[4]};
+  endfunction
+
+  function automatic res_t res_neg(res_t a);
+    return ~a;
+  endfunction
+
+  function automatic res_t res_sub(res_t a, res_t b);
+    return res_add(a, ~b);
+  endfunction
+
+  // a * 2^k mod 15 (left rotation by k).
+  function automatic res_t res_rot(res_t a, logic [1:0] k);
+    case (k)
+      2'd0:    return a;
+      2'd1:    return {a[2:0], a[3]};
+      2'd2:    return {a[1:0], a[3:2]};
+      default: return {a[0], a[3:1]};
+    endcase
+  endfunction
+
+  // a * 2^-k mod 15 (right rotation by k).
+  function automatic res_t res_rotr(res_t a, logic [1:0] k);
+    return res_rot(a, 2'(-k));
+  endfunction
+
+  // a * b mod 15: the sum of a * 2^i over the set bits i of b.
+  function automatic res_t res_mul(res_t a, res_t b);
+    res_t p01;
+    res_t p23;
+    p01 = res_add(b[0] ? a : 4'h0, b[1] ? res_rot(a, 2'd1) : 4'h0);
+    p23 = res_add(b[2] ? res_rot(a, 2'd2) : 4'h0, b[3] ? res_rot(a, 2'd3) : 4'h0);
+    return res_add(p01, p23);
+  endfunction
+
+  // Residues are equal mod 15 (4'hF equals 4'h0).
+  function automatic logic res_eq(res_t a, res_t b);
+    res_t an;
+    res_t bn;
+    an = (a == 4'hF) ? 4'h0 : a;
+    bn = (b == 4'hF) ? 4'h0 : b;
+    return an == bn;
   endfunction
 
 endpackage

@@ -411,10 +411,40 @@ package ogv_pkg;
     BLK_NORM   = 4'd4,
     BLK_ROUND  = 4'd5,
     BLK_DIV    = 4'd6,
-    BLK_CVT    = 4'd7
+    BLK_CVT    = 4'd7,
+    BLK_ALIGN2 = 4'd8,  // aligner, second (fine) stage; BLK_ALIGN is the first
+    BLK_LZA    = 4'd9   // leading-zero anticipator (leading-one position check)
   } res_block_e;
+  localparam int unsigned NRBLK = 10;  // residue block codes (per-block counters)
   localparam int unsigned RESIDUE_MOD = 15;
   localparam int unsigned RESIDUE_W = 4;
+
+  // Checkers per 32-bit sub-datapath of an FMA lane, and their order in a
+  // lane's (and a pipe's) checker vector: index sub * FMA_NCHK_SUB + i.
+  localparam int unsigned FMA_NCHK_SUB = 8;
+  localparam int unsigned FMA_NCHK_LANE = 2 * FMA_NCHK_SUB;
+
+  // Block of checker i (0 to FMA_NCHK_SUB - 1) of a sub-datapath.
+  function automatic res_block_e fma_chk_block(int unsigned i);
+    case (i)
+      0:       return BLK_FORMAT;
+      1:       return BLK_ALIGN;
+      2:       return BLK_ALIGN2;
+      3:       return BLK_MUL;
+      4:       return BLK_ADD;
+      5:       return BLK_LZA;
+      6:       return BLK_NORM;
+      default: return BLK_ROUND;
+    endcase
+  endfunction
+
+  // Residue error injection into one FMA lane: armed by a one-cycle valid,
+  // applied once at the next active check of that block and sub-datapath.
+  typedef struct packed {
+    logic       valid;
+    res_block_e block;
+    logic       sub;
+  } res_inj_t;
 
   // ---------------------------------------------------------------------------
   // Execution units and tags
@@ -556,6 +586,7 @@ package ogv_pkg;
   localparam logic [AXIL_ADDR_W-1:0] REG_SAF_LEVEL = 12'h208;  // RO
   localparam logic [AXIL_ADDR_W-1:0] REG_SAF_INJECT = 12'h20C;  // RW
   localparam logic [AXIL_ADDR_W-1:0] REG_SAF_CNT0 = 12'h240;  // source i at +4*i
+  localparam logic [AXIL_ADDR_W-1:0] REG_SAF_RCNT0 = 12'h2C0;  // residue block b at +4*b
   localparam logic [AXIL_ADDR_W-1:0] REG_LC_CTRL = 12'h280;  // RW
   localparam logic [AXIL_ADDR_W-1:0] REG_LC_STATUS = 12'h284;  // RO
 

@@ -293,6 +293,15 @@ module ogv_top #(
       .perf_cmd_o(perf_cmd)
   );
 
+  // Residue checker ports of the safety manager: every checker of every FMA
+  // lane (the divide and convert units add theirs after these).
+  localparam int unsigned NCHK_PIPE = CFG.nlanes * ogv_pkg::FMA_NCHK_LANE;
+  localparam int unsigned NRES = NFMA * NCHK_PIPE;
+
+  ogv_fault_if residue_fault[NRES] ();  // residue checkers
+  ogv_safety_pkg::inject_t inject;  // one-shot error injection
+  ogv_pkg::fault_level_e   fault_level;
+
   // ---------------------------------------------------------------------------
   // FMA pipes
   // ---------------------------------------------------------------------------
@@ -312,6 +321,8 @@ module ogv_top #(
         .fwd_in_final(fwd_final),
         .cpl         (cpl_rpt[p]),
         .ctl         (ctl),
+        .res_fault   (residue_fault[p*NCHK_PIPE+:NCHK_PIPE]),
+        .inject_i    (inject),
         .perf_beat_o (perf_fma_beat[p])
     );
   end
@@ -375,19 +386,11 @@ module ogv_top #(
   // ---------------------------------------------------------------------------
   // Register block and safety manager
   // ---------------------------------------------------------------------------
-  localparam int unsigned NRES = 1;  // residue checker ports of the safety manager
-
   ogv_safety_regs_if saf_regs ();  // register block <-> safety manager
-  ogv_fault_if residue_fault[NRES] ();  // residue checkers
   ogv_fault_if lc_fault ();  // lane-compare diagnostic
 
-  ogv_safety_pkg::inject_t inject;
-  ogv_pkg::fault_level_e   fault_level;
-
-  // This build has no FMA residue checkers and no lane-compare diagnostic:
-  // their fault ports of the safety manager report nothing.
-  assign residue_fault[0].valid = 1'b0;
-  assign residue_fault[0].info = '0;
+  // This build has no lane-compare diagnostic: its fault port reports
+  // nothing.
   assign lc_fault.valid = 1'b0;
   assign lc_fault.info = '0;
 

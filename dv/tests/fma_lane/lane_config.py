@@ -46,6 +46,7 @@ def finish(dut, test_name, stats):
     assert stats.failures() == 0, (
         f"{test_name}: {sum(stats.mismatches.values())} element mismatches, "
         f"{sum(stats.early_mismatches.values())} early-output mismatches, "
-        f"{stats.protocol_errors} protocol errors (first: "
+        f"{stats.protocol_errors} protocol errors, "
+        f"{stats.residue_errors} residue checker errors (first: "
         f"{stats.reports[0] if stats.reports else '-'})"
     )

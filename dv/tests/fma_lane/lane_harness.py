@@ -37,6 +37,9 @@ STIM_C_LSB = 138
 RESP_FLAGS_LSB = 2
 RESP_RES_LSB = 12
 RESP_EARLY_LSB = 76
+RESP_RES_ERR = 140  # the beat on res_o had a residue error
+RESP_CHK_LSB = 141  # residue checker error pulses of this cycle (16 bits)
+CHK_NAMES = ["format", "align1", "align2", "mul", "add", "lza", "norm", "round"]
 RESP_FLAGS_MASK = (1 << (2 * FLAG_W)) - 1
 
 
@@ -82,6 +85,7 @@ class LaneStats:
         self.mismatches = {label: 0 for label in ref.LABELS}
         self.early_mismatches = {label: 0 for label in ref.LABELS}
         self.protocol_errors = 0
+        self.residue_errors = 0
         self.reports = []
 
     def report(self, line, log):
@@ -91,7 +95,7 @@ class LaneStats:
 
     def failures(self):
         return (sum(self.mismatches.values()) + sum(self.early_mismatches.values())
-                + self.protocol_errors)
+                + self.protocol_errors + self.residue_errors)
 
     def table(self):
         lines = [f"{'format':8} {'vectors':>9} {'mismatches':>11} {'early':>6}"]
@@ -100,6 +104,7 @@ class LaneStats:
                          f"{self.early_mismatches[label]:6d}")
         lines.append(f"protocol errors (latency, spurious or missing output): "
                      f"{self.protocol_errors}")
+        lines.append(f"residue checker errors: {self.residue_errors}")
         return "\n".join(lines)
 
     def as_dict(self):
@@ -108,6 +113,7 @@ class LaneStats:
             "mismatches": self.mismatches,
             "early_mismatches": self.early_mismatches,
             "protocol_errors": self.protocol_errors,
+            "residue_errors": self.residue_errors,
             "reports": self.reports[:200],
         }
 
@@ -200,6 +206,17 @@ class LaneHarness:
         early_valid = (resp >> 1) & 1
         item = self.due_out.pop(self.cycle, None)
         early = self.due_early.pop(self.cycle, None)
+        # A correct lane never mismatches a residue check, whatever the
+        # operands, format or rounding mode.
+        chk = (resp >> RESP_CHK_LSB) & 0xFFFF
+        if chk:
+            self.stats.residue_errors += 1
+            names = [f"{CHK_NAMES[i % 8]}/{'narrow' if i >= 8 else 'wide'}"
+                     for i in range(16) if (chk >> i) & 1]
+            self.stats_report_residue("residue checker error: " + ", ".join(names))
+        if out_valid and item is not None and (resp >> RESP_RES_ERR) & 1:
+            self.stats.residue_errors += 1
+            self.stats_report_residue(f"res_err_o set for {item.text()}")
         if out_valid and item is None:
             self.stats.protocol_errors += 1
             self.stats.report(
@@ -225,6 +242,13 @@ class LaneHarness:
                 f"{early.text()}", self.log)
         elif early is not None:
             self._compare(early, (resp >> RESP_EARLY_LSB) & WORD_MASK, None, "early_res_o")
+
+    def stats_report_residue(self, what):
+        # The checkers register their result: the beat concerned entered a
+        # few cycles earlier, so the recent inputs are named.
+        recent = [f"{c}: {it.text()}" for c, it in sorted(self.due_out.items())[:3]]
+        self.stats.report(f"RESIDUE cycle {self.cycle}: {what}; next results due "
+                          f"{'; '.join(recent) or 'none'}", self.log)
 
     def _compare(self, item, res, flags_word, port):
         label = item.label

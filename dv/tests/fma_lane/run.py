@@ -85,6 +85,7 @@ def _resolve(name, base, root):
 
 def collect_summaries(summary_dir):
     vectors, mismatches, early, protocol = {}, {}, {}, 0
+    residue = 0
     found = []
     for f in sorted(summary_dir.glob("*.json")):
         data = json.loads(f.read_text())
@@ -96,7 +97,9 @@ def collect_summaries(summary_dir):
         for k, v in data["early_mismatches"].items():
             early[k] = early.get(k, 0) + v
         protocol += data["protocol_errors"]
-    return found, vectors, mismatches, early, protocol
+        # A summary without the residue count is a failure, never a zero.
+        residue += data.get("residue_errors", 1)
+    return found, vectors, mismatches, early, protocol, residue
 
 
 def main():
@@ -194,13 +197,16 @@ def main():
     except RuntimeError as exc:
         failed.append(str(exc))
 
-    found, vectors, mismatches, early, protocol = collect_summaries(summary_dir)
+    found, vectors, mismatches, early, protocol, residue = collect_summaries(summary_dir)
     print("== per-format counts (element triples, all tests; early: early_res_o mismatches)")
     print(f"{'format':8} {'vectors':>9} {'mismatches':>11} {'early':>6}")
     for label in ("FP64", "FP32", "FP16", "BF16", "W_FP16", "W_BF16"):
         print(f"{label:8} {vectors.get(label, 0):9d} {mismatches.get(label, 0):11d} "
               f"{early.get(label, 0):6d}")
     print(f"protocol errors (latency, spurious or missing output): {protocol}")
+    print(f"residue checker errors (every checker of both paths, every beat): {residue}")
+    if residue:
+        failed.append(f"{residue} residue checker errors")
     print(f"tests reporting counts: {', '.join(found) or 'none'}")
     print(f"time: build {t_build - t0:.0f} s, simulation {t_sim - t_build:.0f} s, "
           f"total {time.monotonic() - t0:.0f} s")

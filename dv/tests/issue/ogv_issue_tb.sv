@@ -172,6 +172,9 @@ module ogv_issue_tb #(
   logic  [NFMA-1:0][NL-1:0] w_we;
 
   for (genvar p = 0; p < NFMA; p++) begin : g_fma
+    // Residue checker reports: not observed by this bench (no injection).
+    ogv_fault_if res_fault[NL*ogv_pkg::FMA_NCHK_LANE] ();
+
     ogv_fma_pipe #(
         .CFG (CFG),
         .PIPE(p)
@@ -187,6 +190,8 @@ module ogv_issue_tb #(
         .fwd_in_final(fwd_final),
         .cpl         (cpl_b[p]),
         .ctl         (ctl),
+        .res_fault   (res_fault),
+        .inject_i    ('0),
         .perf_beat_o (beat_o[p])
     );
     assign beat_slot_o[p]  = fma_beat[p].wr_slot;

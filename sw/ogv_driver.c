@@ -90,6 +90,29 @@ uint32_t ogv_clear_faults(const ogv_dev_t *dev, uint32_t mask) {
   return ogv_read(dev, OGV_REG_SAF_LEVEL);
 }
 
+int ogv_inject_residue(const ogv_dev_t *dev, uint32_t pipe, uint32_t lane, uint32_t block,
+                       uint32_t sub) {
+  if (pipe > 3u || lane > 7u || block >= OGV_NRBLK || sub > 1u) {
+    return OGV_EARG;
+  }
+  ogv_write(dev, OGV_REG_SAF_INJECT,
+            OGV_INJ_ARM | OGV_INJ_TARGET(OGV_INJ_T_RESIDUE) | OGV_INJ_PIPE(pipe) |
+                OGV_INJ_LANE(lane) | OGV_INJ_BLOCK(block) | (sub ? OGV_INJ_SUB : 0u));
+  return 0;
+}
+
+uint32_t ogv_residue_count(const ogv_dev_t *dev, uint32_t block, int clear) {
+  uint32_t n;
+  if (block >= OGV_NRBLK) {
+    return 0u;
+  }
+  n = ogv_read(dev, OGV_REG_SAF_RCNT(block));
+  if (clear) {
+    ogv_write(dev, OGV_REG_SAF_RCNT(block), 0u);
+  }
+  return n;
+}
+
 int ogv_push_command(const ogv_dev_t *dev, uint64_t cmd, const uint64_t *scalars,
                      size_t n_scalars) {
   size_t i;

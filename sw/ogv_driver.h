@@ -65,6 +65,17 @@ void ogv_read_faults(const ogv_dev_t *dev, ogv_faults_t *faults);
  * the fault level after the clear. */
 uint32_t ogv_clear_faults(const ogv_dev_t *dev, uint32_t mask);
 
+/* Arms a residue error injection (SAF_INJECT TARGET residue): one residue bit
+ * of checker block (OGV_BLK_*) of the sub-datapath sub (0 wide, 1 narrow) of
+ * lane `lane` of FMA pipe `pipe` flips once, at the next valid beat it checks.
+ * Returns OGV_EARG for a field out of range. */
+int ogv_inject_residue(const ogv_dev_t *dev, uint32_t pipe, uint32_t lane, uint32_t block,
+                       uint32_t sub);
+
+/* Residue reports of block b (SAF_RCNT(b)); with clear set, clears the
+ * counter after reading it. Returns 0 for b out of range. */
+uint32_t ogv_residue_count(const ogv_dev_t *dev, uint32_t block, int clear);
+
 /* Pushes one command: the command word and n_scalars scalar beats (0 to 2),
  * TLAST on the last beat. */
 int ogv_push_command(const ogv_dev_t *dev, uint64_t cmd, const uint64_t *scalars,

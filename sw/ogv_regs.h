@@ -31,6 +31,7 @@
 #define OGV_REG_SAF_LEVEL     0x208u /* RO */
 #define OGV_REG_SAF_INJECT    0x20Cu /* RW, ARM is W1S */
 #define OGV_REG_SAF_CNT(s)    (0x240u + 4u * (unsigned)(s)) /* RO, any write clears */
+#define OGV_REG_SAF_RCNT(b)   (0x2C0u + 4u * (unsigned)(b)) /* RO, any write clears */
 #define OGV_REG_LC_CTRL       0x280u /* W1S */
 #define OGV_REG_LC_STATUS     0x284u /* RO */
 
@@ -119,6 +120,9 @@
 #define OGV_BLK_ROUND         5u
 #define OGV_BLK_DIV           6u
 #define OGV_BLK_CVT           7u
+#define OGV_BLK_ALIGN2        8u /* aligner second stage */
+#define OGV_BLK_LZA           9u /* leading-zero anticipator */
+#define OGV_NRBLK             10u /* SAF_RCNT(b), b < OGV_NRBLK */
 
 /* LC_CTRL / LC_STATUS */
 #define OGV_LC_CTRL_ARM       (1u << 0)

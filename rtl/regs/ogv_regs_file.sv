@@ -43,6 +43,7 @@ module ogv_regs_file #(
   localparam int unsigned NIRQ = 2;
   localparam int unsigned MPU_W0 = 32'(REG_MPU_BASE0) >> 2;  // word address of region 0
   localparam int unsigned CNT_W0 = 32'(REG_SAF_CNT0) >> 2;
+  localparam int unsigned RCNT_W0 = 32'(REG_SAF_RCNT0) >> 2;
   localparam logic [31:0] CFG0_VAL = {
     8'(CFG.nmpu), 8'(CFG.vlen / 64), 8'(CFG.nfma), 8'(CFG.nlanes)
   };
@@ -67,6 +68,8 @@ module ogv_regs_file #(
   logic [            1:0] mpu_ofs;
   logic                   cnt_hit;
   logic [            2:0] cnt_idx;
+  logic                   rcnt_hit;
+  logic [            3:0] rcnt_idx;
 
   assign wr    = req_valid_i && req_i.we;
   assign addr  = req_i.addr;
@@ -75,13 +78,15 @@ module ogv_regs_file #(
   always_comb begin
     for (int unsigned b = 0; b < STRB_W; b++) wmask[8*b+:8] = {8{req_i.wstrb[b]}};
   end
-  assign wbits0  = req_i.wdata[7:0] & {8{req_i.wstrb[0]}};
+  assign wbits0   = req_i.wdata[7:0] & {8{req_i.wstrb[0]}};
 
-  assign mpu_hit = (32'(addr) >= MPU_W0) && (32'(addr) < MPU_W0 + 4 * NMPU);
-  assign mpu_idx = 4'((32'(addr) - MPU_W0) >> 2);
-  assign mpu_ofs = addr[1:0];
-  assign cnt_hit = (32'(addr) >= CNT_W0) && (32'(addr) < CNT_W0 + NFSRC);
-  assign cnt_idx = 3'(32'(addr) - CNT_W0);
+  assign mpu_hit  = (32'(addr) >= MPU_W0) && (32'(addr) < MPU_W0 + 4 * NMPU);
+  assign mpu_idx  = 4'((32'(addr) - MPU_W0) >> 2);
+  assign mpu_ofs  = addr[1:0];
+  assign cnt_hit  = (32'(addr) >= CNT_W0) && (32'(addr) < CNT_W0 + NFSRC);
+  assign cnt_idx  = 3'(32'(addr) - CNT_W0);
+  assign rcnt_hit = (32'(addr) >= RCNT_W0) && (32'(addr) < RCNT_W0 + NRBLK);
+  assign rcnt_idx = 4'(32'(addr) - RCNT_W0);
 
   function automatic logic [DW-1:0] merge(logic [DW-1:0] old, logic [DW-1:0] data,
                                           logic [DW-1:0] mask);
@@ -265,6 +270,8 @@ module ogv_regs_file #(
   assign saf.synd_clr_mask = wbits0[NFSRC-1:0];
   assign saf.cnt_clr       = wr && cnt_hit;
   assign saf.cnt_clr_idx   = cnt_idx;
+  assign saf.rcnt_clr      = wr && rcnt_hit;
+  assign saf.rcnt_clr_idx  = rcnt_idx;
   assign saf.lc_arm        = wr && baddr == REG_LC_CTRL && wbits0[ogv_safety_pkg::LC_ARM];
 
   // ---------------------------------------------------------------------------
@@ -312,6 +319,8 @@ module ogv_regs_file #(
       endcase
     end else if (cnt_hit) begin
       rdata = 32'(saf.cnt[cnt_idx]);
+    end else if (rcnt_hit) begin
+      rdata = 32'(saf.rcnt[rcnt_idx]);
     end else begin
       case (baddr)
         REG_ID:          rdata = OGV_ID;

@@ -3,7 +3,7 @@
 //            corrected/uncorrectable, command watchdog, AXI timeout, lane
 //            compare), keeps a sticky syndrome bit and an 8-bit saturating
 //            counter per source, the first error since the syndrome was last
-//            all clear, and the fault level (the highest level of the sources
+//            all clear, a residue counter per block code, and the fault level (the highest level of the sources
 //            whose syndrome bit is set: held until software clears them).
 //            Requests the fault interrupt on every reporting cycle and turns
 //            an injection write into a one-shot inject_o.
@@ -149,6 +149,33 @@ module ogv_safety #(
   end
 
   // ---------------------------------------------------------------------------
+  // Residue counters per block code: +1 per cycle in which a residue port of
+  // that block reports
+  // ---------------------------------------------------------------------------
+  localparam int unsigned NB = NRBLK;
+
+  logic [NB-1:0]         rblk;  // block b reported this cycle
+  logic [NB-1:0][CW-1:0] rcnt_q;
+  logic [NB-1:0][CW-1:0] rcnt_d;
+
+  always_comb begin
+    rblk = '0;
+    for (int unsigned r = 0; r < NRES; r++) begin
+      for (int unsigned b = 0; b < NB; b++) begin
+        if (res_valid[r] && (res_info[r].block == res_block_e'(b))) rblk[b] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    rcnt_d = rcnt_q;
+    for (int unsigned b = 0; b < NB; b++) begin
+      if (regs.rcnt_clr && (regs.rcnt_clr_idx == 4'(b))) rcnt_d[b] = '0;
+      if (rblk[b] && (rcnt_d[b] != CNT_MAX)) rcnt_d[b] = rcnt_d[b] + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Fault level: highest level among the set syndrome bits
   // ---------------------------------------------------------------------------
   fault_level_e level_d;
@@ -175,6 +202,7 @@ module ogv_safety #(
       synd_q      <= '0;
       first_q     <= '0;
       cnt_q       <= '0;
+      rcnt_q      <= '0;
       level_q     <= FLVL_NONE;
       inj_valid_q <= 1'b0;
       irq_req_q   <= 1'b0;
@@ -182,6 +210,7 @@ module ogv_safety #(
       synd_q      <= synd_d;
       first_q     <= first_d;
       cnt_q       <= cnt_d;
+      rcnt_q      <= rcnt_d;
       level_q     <= level_d;
       inj_valid_q <= regs.inj_wr && (regs.inj.target != ogv_safety_pkg::INJ_RSVD);
       irq_req_q   <= |rep;
@@ -205,6 +234,7 @@ module ogv_safety #(
   assign regs.first     = first_q;
   assign regs.level     = level_q;
   assign regs.cnt       = cnt_q;
+  assign regs.rcnt      = rcnt_q;
   // This build has no lane-compare diagnostic: it is never busy and has no
   // result; lc_arm is accepted and has no effect.
   assign regs.lc_status = '0;

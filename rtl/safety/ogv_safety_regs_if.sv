@@ -15,6 +15,8 @@ interface ogv_safety_regs_if;
   logic [NS-1:0] synd_clr_mask;
   logic cnt_clr;  // pulse: clear counter cnt_clr_idx
   logic [2:0] cnt_clr_idx;
+  logic rcnt_clr;  // pulse: clear residue block counter rcnt_clr_idx
+  logic [3:0] rcnt_clr_idx;
   logic inj_wr;  // pulse: inject once with inj
   ogv_safety_pkg::inject_t inj;  // inj.valid unused
   logic lc_arm;  // pulse: arm the lane compare
@@ -23,6 +25,7 @@ interface ogv_safety_regs_if;
   ogv_safety_pkg::first_err_t first;
   ogv_pkg::fault_level_e level;
   logic [NS-1:0][CW-1:0] cnt;
+  logic [ogv_pkg::NRBLK-1:0][CW-1:0] rcnt;  // residue reports per block code
   logic irq_req;  // pulse: a fault was reported
   logic [ogv_safety_pkg::LC_STATUS_W-1:0] lc_status;
 
@@ -31,6 +34,8 @@ interface ogv_safety_regs_if;
       output synd_clr_mask,
       output cnt_clr,
       output cnt_clr_idx,
+      output rcnt_clr,
+      output rcnt_clr_idx,
       output inj_wr,
       output inj,
       output lc_arm,
@@ -38,6 +43,7 @@ interface ogv_safety_regs_if;
       input first,
       input level,
       input cnt,
+      input rcnt,
       input irq_req,
       input lc_status
   );
@@ -46,6 +52,8 @@ interface ogv_safety_regs_if;
       input synd_clr_mask,
       input cnt_clr,
       input cnt_clr_idx,
+      input rcnt_clr,
+      input rcnt_clr_idx,
       input inj_wr,
       input inj,
       input lc_arm,
@@ -53,6 +61,7 @@ interface ogv_safety_regs_if;
       output first,
       output level,
       output cnt,
+      output rcnt,
       output irq_req,
       output lc_status
   );

@@ -1,9 +1,11 @@
 """Safety manager through the register block: each fault source sets its
 syndrome bit, counter and the fault level; the first error since the
 syndrome was clear is recorded; counters saturate at 255 and clear on write;
-syndrome W1C lowers the level; latency from a report to fault_level_o and
-irq_fault_o is measured (the specification's limit is 8 clk cycles); an
-injection write produces one one-cycle inject_o."""
+syndrome W1C lowers the level; residue reports are counted per block code
+(SAF_RCNT: once per cycle and block, saturating, cleared on write); latency
+from a report to fault_level_o and irq_fault_o is measured (the
+specification's limit is 8 clk cycles); an injection write produces one
+one-cycle inject_o."""
 
 import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
@@ -129,6 +131,37 @@ async def test_safety(dut):
     await env.write(R.SAF_CNT0 + 4 * R.SRC_ECC_CE, 0)
     assert await env.read(R.SAF_CNT0 + 4 * R.SRC_ECC_CE) == 0
     assert await env.read(R.SAF_SYND) == 1 << R.SRC_ECC_CE, "counter clear touched syndrome"
+    await clear_all(env)
+
+    # residue counters per block code: one count per cycle and block, both ports
+    # reporting the same block count once, two blocks count each; saturation,
+    # clear on write, nothing for the other blocks
+    async def res_both(info0, info1, cycles=1):
+        await FallingEdge(dut.clk)
+        dut.res_info_i.value = info0 | (info1 << 13)
+        dut.res_valid_i.value = 3
+        for _ in range(cycles):
+            await FallingEdge(dut.clk)
+        dut.res_valid_i.value = 0
+
+    for b in range(R.NRBLK):  # the residue reports above counted block 0
+        await env.write(R.SAF_RCNT0 + 4 * b, 0)
+    await report(env, R.SRC_RESIDUE, info_bits(block=9), res_port=0)
+    await res_both(info_bits(block=3), info_bits(block=3, sub=1))
+    await res_both(info_bits(block=3), info_bits(block=8))
+    exp = {b: 0 for b in range(R.NRBLK)}
+    exp.update({9: 1, 3: 2, 8: 1})
+    got = {b: await env.read(R.SAF_RCNT0 + 4 * b) for b in range(R.NRBLK)}
+    assert got == exp, f"per-block residue counters {got}, expected {exp}"
+    assert await env.read(R.SAF_CNT0 + 4 * R.SRC_RESIDUE) == 3, "residue source counter"
+    await env.write(R.SAF_RCNT0 + 4 * 3, 0)
+    assert await env.read(R.SAF_RCNT0 + 4 * 3) == 0, "per-block counter not cleared"
+    assert await env.read(R.SAF_RCNT0 + 4 * 9) == 1, "clear touched another block"
+    await report(env, R.SRC_RESIDUE, info_bits(block=5), res_port=1, cycles=300)
+    assert await env.read(R.SAF_RCNT0 + 4 * 5) == 255, "per-block counter does not saturate"
+    assert await env.read(R.SAF_RCNT0 + 4 * R.NRBLK) == 0, "past the last block is unmapped"
+    for b in range(R.NRBLK):
+        await env.write(R.SAF_RCNT0 + 4 * b, 0)
     await clear_all(env)
 
     # injection: one one-cycle pulse per arming write, fields as written

@@ -189,7 +189,8 @@ Per instruction, over the steps that close a beat, in launch order:
   beat, either pass), whatever its elements' activity; cause
   ``CAUSE_RESIDUE`` (``CAUSE_ECC_UE`` when both), ``trap`` cleared, element 0.
   Commit completes the instruction MCHECK with no rollback and flushes the
-  younger work (commit chapter).
+  younger work (commit chapter). A machine-check completion (either cause)
+  carries zero flags and element 0: the computation is not trusted.
 
 Residue reports: each residue checker of each lane reports on its own
 ``res_fault`` port (``ogv_fault_if``, index ``lane * FMA_NCHK_LANE + sub *

@@ -739,13 +739,14 @@ module ogv_fma_pipe #(
     end
     if (done_step && r8.last) begin
       cpl_q.tag <= r8.tag;
-      cpl_q.flags <= sum_flags;
+      // A machine check reports no flags: the computation is not trusted.
+      cpl_q.flags <= (sum_mcheck || sum_res) ? '0 : sum_flags;
       cpl_q.trap <= sum_trap && !sum_mcheck && !sum_res;
       cpl_q.mcheck <= sum_mcheck || sum_res;
       // An uncorrectable operand error precedes a residue error.
       cpl_q.cause  <= sum_mcheck ? CAUSE_ECC_UE :
           (sum_res ? CAUSE_RESIDUE : (sum_trap ? CAUSE_FP : CAUSE_NONE));
-      cpl_q.elem <= sum_trap ? sum_elem : '0;
+      cpl_q.elem <= (sum_trap && !sum_mcheck && !sum_res) ? sum_elem : '0;
       cpl_q.result <= '0;
     end
   end

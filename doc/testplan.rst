@@ -249,6 +249,24 @@ test_ecc_fault           SAF_INJECT single bit (corrected, level 1) and double
                          ``fault_level_o`` and ``irq_fault_o``, plus one cycle
                          for the checker stage, target <= 8; clearing SAF_SYND
                          clears level, first error and interrupt
+test_residue_fault       SAF_INJECT residue at every FMA checker (8 blocks, both
+                         sub-datapaths, twice each, FP32; FP64 adder and PREC
+                         53 rounder; random lane; armed in every pipe, the
+                         others disarmed with block code 6 after the FMA):
+                         the FMA completes MCHECK RESIDUE (model), younger
+                         load FLUSHED; one report: SAF_SYND, SAF_LEVEL,
+                         SAF_FIRST (source, lane, block, sub, pipe in
+                         range), SAF_CNT(0) = 1, SAF_RCNT(block) = 1 and no
+                         other, IRQ_STATUS.FAULT, ``irq_fault_o``; every
+                         pipe reports at least once; fault latency as for
+                         ECC; paired FP32 with one half NaN (quiet and
+                         signalling) or subnormal: no report, results
+                         against the model, then an adder and a rounder
+                         injection into the other half report only that
+                         half; injection swept around the flush of a
+                         trapping FMA (check 4 cycles before to 3 after the
+                         ``ctl.flush`` cycle, the flush cycle itself
+                         required): one report each, TRAP then FLUSHED
 test_wdog_fault          WDOG_LIMIT 400 through the shadow set; no report under
                          ordinary traffic; a load with 3,000-cycle read
                          latency: one watchdog report 400 +- 16 cycles after
@@ -307,7 +325,10 @@ test_ecc_fault,test_wdog_fault,test_axi_timeout`` (both configurations, seeds
 reports 396 cycles after the stalled load's AR with a limit of 400 (the stall
 count starts before the AR); the AXI timeout reports 301 to 302 cycles after
 the AR or AWVALID with a limit of 300. Each of the five tests above takes 4 to
-17 s of wall time per configuration.
+17 s of wall time per configuration. ``python dv/tests/top/run.py --tests
+test_residue_fault`` (CONFIG 0 seed 11, CONFIG 1 seed 12): ``fault_level_o``
+follows the residue report by 1 cycle and ``irq_fault_o`` by 3 (2 and 4 from
+the checker; limit 8); 86 s and 35 s of wall time.
 
 Cover points
 ------------
@@ -367,8 +388,8 @@ Not yet covered
 - Indexed accesses, DIV and MISC commands against the RTL: the model
   predicts them, the RTL does not contain them yet (their commands are
   checked as ILLEGAL).
-- Machine checks from residue checkers and the lane-compare diagnostic (not
-  built); ECC injection on a partial-beat load merge; a watchdog expiry while
+- The lane-compare diagnostic (not built); residue checks of the divide
+  and convert units (not built); ECC injection on a partial-beat load merge; a watchdog expiry while
   trapped; simultaneous read and write timeouts.
 - ``irq_done_o`` and the register block beyond REG_ID and REG_VERSION.
 - The cover points above are listed, not measured.

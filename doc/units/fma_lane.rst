@@ -319,6 +319,16 @@ the slow corner (hold +47.9 ps), at the S1 register of the wide path's
 normalizer limit (``op_i.fmt`` through the addend format select, the addend
 unpacker and the limit); the per-stage table above predates that change.
 
+With the residue generators and checkers (Residue checking, below) the same
+command (``NUM_CORES=1``) gives 62,931 cells and 7,310 square micrometres;
+worst setup slack +169.2 ps at the slow corner, total negative slack 0, worst
+hold slack +48.7 ps. The worst endpoint is the normalizer checker's error
+register of the wide path (the registered normalization shift through the
+residue rotations and the comparison); the worst datapath endpoints are S1
+control registers of the wide path (``ctl_w_s2``, +200.0 ps, against +351.3
+ps before: the residue generators load the unpacker outputs). No datapath
+register moved and the stage count is unchanged.
+
 In the pipe the lane's inputs come from the operand-stage registers, so the
 500 ps input delay of the S1 figure is an assumption of the stand-alone run.
 Placement and routing have not been run for the lane.
@@ -363,7 +373,9 @@ one generate block per node: verilated alone with ``--vpi
 whole lane 7.3 MB.
 
 The lane testbench (``python dv/tests/fma_lane/run.py``, CI mode: 620,603
-element triples, 0 mismatches) took 125 s: build 52 s, simulation 72 s.
+element triples, 0 mismatches) took 125 s: build 52 s, simulation 72 s. With
+the residue checkers: 624,923 triples, 0 mismatches, 0 residue checker
+errors, 115 s (build 49 s, simulation 66 s).
 
 Residue checking
 ----------------

@@ -95,8 +95,14 @@ syndrome bit, counter, level and first error (fields checked); a second source
 does not replace the first error and the level is the maximum; clearing one
 source keeps the other's level and the first error, clearing both re-arms it
 and drops ``fault_level_o``; simultaneous reports record the lowest source;
-a 300-cycle report saturates the counter at 255 and a write clears it; an
+a 300-cycle report saturates the counter at 255 and a write clears it;
+per-block residue counters: two ports reporting one block in a cycle count
+once, two blocks in a cycle count each, a write clears one counter only, a
+300-cycle report saturates at 255, the word past the last block reads 0; an
 arming injection write gives exactly one one-cycle ``inject_o`` with the
-written fields and a write without ARM gives none. Not tested: more than two
+written fields and a write without ARM gives none. At the top level,
+``test_residue_fault`` (both configurations) injects into every FMA checker
+and checks the syndrome, first error, counters, level, interrupt, the
+machine-check response and the fault latency (see the FMA pipe chapter). Not tested: more than two
 residue ports reporting together (the lowest-port rule is covered with one
 port at a time on port 1).

@@ -120,6 +120,7 @@ class OgvModel:
         self.seq = 0
         self.irq_events = 0
         self.ue_words = set()  # (reg, beat, lane) words holding an uncorrectable error
+        self.residue_next = set()  # k: the k-th next FMA instruction has a residue error
 
     def vlmax(self, sew=None, lmul=None):
         return (lmul or self.lmul) * self.g.vlen // (sew or self.sew)
@@ -146,6 +147,22 @@ class OgvModel:
         the word is written again. A corrected (single-bit) error changes nothing
         architectural and needs no call."""
         self.ue_words.add((reg, beat, lane))
+
+    def inject_residue(self, nth=0):
+        """A residue checker will mismatch on a beat of the nth next FMA instruction
+        that executes (0: the next one): it completes as MCHECK with cause RESIDUE,
+        no flags, element 0; its destination is unspecified (the caller rewrites
+        it before comparing registers) and the unit traps. Which instruction a
+        hardware injection reaches is the caller's knowledge (pipe and lane)."""
+        self.residue_next.add(nth)
+
+    def _take_residue(self):
+        """An FMA instruction executes: True when it is the one with the error."""
+        if not self.residue_next:
+            return False
+        hit = 0 in self.residue_next
+        self.residue_next = {k - 1 for k in self.residue_next if k > 0}
+        return hit
 
     def _group_beats(self, reg, nelem, width):
         """(register, beat) pairs holding elements [0, nelem) of width bits of
@@ -335,8 +352,13 @@ class OgvModel:
         groups += [(vs2, vl, sw)] if rd_vs2 else []
         groups += [(vd, vl, dw)] if rd_vd else []
         if self._reads_ue(groups):
+            if unit == "FMA":
+                self._take_residue()
             out.kind = f"{unit}.{funct} ECC_UE"
             return C.ST_MCHECK, 0, C.C_ECC_UE, 0, 0
+        if unit == "FMA" and self._take_residue():
+            out.kind = f"{unit}.{funct} RESIDUE"
+            return C.ST_MCHECK, 0, C.C_RESIDUE, 0, 0
         sval = scalar & ((1 << sw) - 1)
         new_vrf = bytearray(self.vrf)
         flags_or = 0

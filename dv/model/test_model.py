@@ -140,3 +140,18 @@ def test_ecc_ue_operand_and_rewrite():
     assert m.execute(E.clrtrap()).rsp.status == C.ST_OK
     assert m.execute(E.load(6, 0x200, sew=32)).rsp.status == C.ST_OK
     assert m.execute(E.store(6, 0x300, sew=32)).rsp.status == C.ST_OK
+
+
+def test_residue_machine_check():
+    """A residue error on the nth next FMA makes it MCHECK (RESIDUE, no flags,
+    element 0) and trap; loads, stores and flushed FMAs do not count."""
+    m = _model()
+    m.execute(E.setvl(16, 32, 1))
+    m.inject_residue(nth=1)
+    assert m.execute(E.load(6, 0x100, sew=32)).rsp.status == C.ST_OK
+    assert m.execute(E.fma(C.MUL, 1, 6, 6)).rsp.status == C.ST_OK  # FMA number 0
+    r = m.execute(E.fma(C.ADD, 2, 6, 6)).rsp                      # FMA number 1
+    assert (r.status, r.cause, r.elem, r.flags) == (C.ST_MCHECK, C.C_RESIDUE, 0, 0)
+    assert m.execute(E.fma(C.ADD, 3, 6, 6)).rsp.status == C.ST_FLUSHED
+    assert m.execute(E.clrtrap()).rsp.status == C.ST_OK
+    assert m.execute(E.fma(C.ADD, 3, 6, 6)).rsp.status == C.ST_OK  # nothing left armed

@@ -59,6 +59,13 @@ clock. The specification is in `doc/` (reStructuredText, start at
   trap at commit with the lowest faulting element index, younger work
   FLUSHED (the history-buffer restore of destinations is not built: see the
   known-issues list).
+- Residue-checked FMA lanes: mod-15 residue generation and a checker on
+  every base block of both sub-datapaths of every lane (formatter, both
+  aligner stages with the shifted-out bits, multiplier per product half,
+  adder, leading-zero anticipator, normalizer with the dropped bits, rounder
+  with the increment and the dropped bits); a mismatch is a machine check of
+  the instruction (MCHECK, cause RESIDUE) and a report to the safety manager
+  naming pipe, lane, block and sub-datapath.
 - Scoreboard per register beat (RAW, WAW, WAR), in-order issue at one
   instruction per cycle, beat-level chaining and forwarding.
 - Register file: 32 registers, banked per lane, SECDED per 64-bit word;
@@ -71,7 +78,8 @@ clock. The specification is in `doc/` (reStructuredText, start at
   SLVERR/DECERR reported as load faults with the lowest element index, AXI
   timeout.
 - Safety manager: fault sources, syndrome and first-error registers,
-  saturating per-source counters, error injection, fault level output and
+  saturating per-source counters and per-block residue counters, error
+  injection (residue at pipe, lane, block and sub-datapath; VRF ECC), fault level output and
   fault interrupt. Register block on `pclk` with shadowed configuration
   applied at a safe point in the core domain.
 
@@ -125,12 +133,13 @@ Only what was run is listed; each figure names the command that measured it.
 
 | figure | requirement | measured | command |
 |---|---|---|---|
-| FMA lane against SoftFloat / ml-dtypes | - | 624,923 element triples (FP64, FP32, FP16, BF16, widening FP16/BF16 with FP32 addends), 0 mismatches | `make test` (suite fma_lane) |
-| FMA lane alone, synthesis (slow corner, post-synthesis) | 400 MHz | 42,679 cells, setup WS +351.3 ps, hold WS +47.9 ps | `bash syn/run_synth.sh edge ogv_fma_lane` |
+| FMA lane against SoftFloat / ml-dtypes | - | 624,923 element triples (FP64, FP32, FP16, BF16, widening FP16/BF16 with FP32 addends), 0 mismatches, 0 residue checker errors (every checker of both paths on every beat) | `make test` (suite fma_lane) |
+| FMA lane alone with the residue checkers, synthesis (slow corner, post-synthesis) | 400 MHz | 62,931 cells, 7,310 um2, setup WS +169.2 ps (normalizer residue checker; worst datapath register +200.0 ps, S1), TNS 0, hold WS +48.7 ps | `bash syn/run_synth.sh edge ogv_fma_lane` |
 | FP32 FMA kernel, 8 accumulators, 1,000 instructions, CONFIG 0 | >= 15 FMAs/cycle | 15.76 FMAs/cycle (1,015 cycles) | `make test` (top::TestPerfFmaKernel) |
 | dependent FMA issue distance, CONFIG 0 | FP32/FP16/BF16 <= 6, FP64 <= 7 | 6.00 / 6.00 / 6.00 / 7.00 cycles | `make test` (top::TestPerfFmaLatency) |
 | FP32 axpy, 100-cycle read latency, CONFIG 0 | >= 85% R beats busy | 49.1% (not met; see known issues) | `make test` (top::TestPerfAxpy) |
 | ECC error to fault level / fault interrupt | within 8 cycles | 2 / 4 cycles from the checker (both configurations) | `make test` (top::TestEccFault) |
+| residue error to fault level / fault interrupt | within 8 cycles | 2 / 4 cycles from the checker (both configurations) | `make test` (top::TestResidueFault) |
 | load stream alone (LSU bench), CONFIG 0 | - | 91.0% aligned, 79.1% unaligned R beats busy | `make test` (lsu::test_throughput, lsu::test_throughput_unaligned) |
 | safety-monitor configuration, synthesis | 400 MHz / 100 MHz | 111,247 cells, 15,674 um2, setup WS +808.8 ps, hold WS +1.4 ps (post-synthesis, slow corner) | `make pnr` (synthesis step, `syn/run_synth.sh safety`) |
 | safety-monitor configuration, layout unit by unit | routed, 0 DRC, no negative slack WC/BC | units ogv_perf, ogv_safety, ogv_wb, ogv_regs, ogv_cmd: routed, 0 DRC, positive setup and hold slack at WC and BC; ogv_vrf, ogv_commit, ogv_lsu, ogv_fma_pipe, ogv_issue not finished when the run was last read (that run used an earlier revision of the RTL) | `make pnr` |
@@ -182,9 +191,12 @@ Features of the specification that this build does not contain:
 - Divide and square root, misc and convert pipe: their commands complete as
   TRAP with the illegal-command cause.
 - Indexed loads and stores: illegal at decode.
-- Residue generation and checkers in the FMA base blocks, and the
-  lane-compare diagnostic: the safety manager's ports for them report
-  nothing; the residue error-injection fields have no effect.
+- Lane-compare diagnostic: LC_CTRL.ARM is accepted and has no effect,
+  LC_STATUS reads 0 and the safety manager's lane-compare port reports
+  nothing (no two-pass execution, no data injection target).
+- Residue checks of the divide and convert units: not built with those
+  units; `ogv_fp_round` carries its own check, which their instances must
+  gate, register and report (rounder chapter).
 - Clock gating of idle pipes: `test_en_i` has no consumer.
 - Coverage, mutant and formal-in-CI targets of the sign-off section
   (`make formal` exists and runs outside CI).

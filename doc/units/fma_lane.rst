@@ -465,6 +465,15 @@ FP64 rounder at S7. ``ogv_fma_res_ctl`` carries these errors down with the
 beat (data registers loaded with the stage valid bit) so that ``res_err_o``
 comes with the beat's ``res_o``.
 
+Not covered by a residue: the exponent paths, signs, classes and special
+results; the aligner for a far addend (only its sticky bit is left); the
+adder, LZA and normalizer for beats with a special result; the rounder's
+exponent rounding, overflow selection and packing; the early-result and
+result multiplexers after the rounders; the pipe's operand and hold
+registers. The LZA check is a position check, not a residue: it catches an
+anticipation that falls more than one place short, not one that is one place
+short (which the rounder corrects by design).
+
 Injection: ``inj_i.valid`` (one cycle) arms the flip for checker
 (``inj_i.block``, ``inj_i.sub``); a later request replaces one not yet
 applied. The checker applies it at its next enabled check (it flips bit 0 of

@@ -35,6 +35,7 @@ def file_list(rel):
 
 def sources():
     pkg = [ROOT / "rtl/pkg/ogv_pkg.sv"] + sorted((ROOT / "rtl/pkg").glob("ogv_*_if.sv"))
+    pkg += [ROOT / "rtl/safety/ogv_safety_pkg.sv"]  # the pipe's injection request type
     out = pkg
     for rel in ["rtl/common/common.f", "rtl/fma/lane.f", "rtl/issue/issue.f", "rtl/fma/pipe.f",
                 "rtl/common/chk/chk.f", "rtl/issue/issue_chk.f"]:

@@ -186,6 +186,17 @@ Failing tests:
   three bursts, so 16 bursts in flight hold about 91 beats against the
   100-cycle latency.
 
+Weaknesses found by reasoning (no failing test):
+- The FMA residue checks do not cover the exponent, sign and special-result
+  logic, a far addend's alignment (sticky bit only), the adder, LZA and
+  normalizer on beats with a special result, the rounder's exponent rounding
+  and packing, the result multiplexers after the rounders or the pipe's
+  operand and hold registers (FMA lane chapter, Residue checking). The LZA
+  check is a leading-one position check, not a residue.
+- The residue logic takes the lane from 42,679 to 62,931 cells and its worst
+  setup slack from +351.3 ps to +169.2 ps (a residue checker; the worst
+  datapath register is at +200.0 ps) in the stand-alone lane synthesis.
+
 Features of the specification that this build does not contain:
 - History buffer and rollback: on a TRAP the destinations of the trapping
   and younger instructions keep the values already written (the response,

@@ -18,14 +18,17 @@ The runner
    package and the common cells that ``lane.f`` names as prerequisites
    (``rtl/common/common.f``), inside the simulation wrapper
    ``ogv_fma_lane_tb`` (it packs the lane's inputs and outputs into one word
-   each; no logic), with ``--assert``, ``--x-assign unique`` and
+   each, adds the residue error outputs to the response word; no logic), with ``--assert``, ``--x-assign unique`` and
    ``--x-initial unique``, at most two compile jobs;
 3. runs the four cocotb tests with random initial state
    (``+verilator+rand+reset+2``, seed 1);
 4. prints, per format, the element triples checked, the result mismatches
-   and the early-output mismatches, and the protocol errors, and exits
-   non-zero on any failure, a build or simulation that does not finish, or a
-   test that does not report.
+   and the early-output mismatches, the protocol errors and the residue
+   checker errors (every checker of both paths on every cycle, through
+   ``chk_err_o``, and ``res_err_o`` with each result; the wrapper ties the
+   injection input off), and exits non-zero on any failure, a build or
+   simulation that does not finish, or a test that does not report (a
+   summary without the residue count counts as a residue error).
 
 Formats are counted as FP64, FP32, FP16, BF16, W_FP16 and W_BF16 (widening
 FP16 and BF16 sources to FP32 results). A "vector" is one element triple

@@ -474,6 +474,28 @@ registers. The LZA check is a position check, not a residue: it catches an
 anticipation that falls more than one place short, not one that is one place
 short (which the rounder corrects by design).
 
+Planted faults: each applied to a copy of the repository (never to the
+product), then ``python dv/tests/fma_lane/run.py --quick`` on the copy
+(42,923 element triples; the lane bench counts result mismatches and residue
+checker errors):
+
+=========================================== ============ ================
+planted fault                               mismatches   residue errors
+=========================================== ============ ================
+adder: end-around +1 also with the sticky   505          3,684
+bit (``carry_in = eff_sub_i``)
+normalizer: output bit 3 stuck at 0         4,756        15,166
+multiplier: the +1 of negative high rows    8,549        36,328
+dropped in split mode (``neg_bits``)
+aligner: addend field bit 7 stuck at 1      13,403       40,261
+rounder: dropped bits kept in the           0            12,839
+unincremented significand (not visible in
+the packed result, seen by the check)
+multiplier: split-mode carry kill one bit   0            0
+lower (no effect: the carry there is
+always 0, an equivalent fault)
+=========================================== ============ ================
+
 Injection: ``inj_i.valid`` (one cycle) arms the flip for checker
 (``inj_i.block``, ``inj_i.sub``); a later request replaces one not yet
 applied. The checker applies it at its next enabled check (it flips bit 0 of

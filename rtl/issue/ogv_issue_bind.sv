@@ -1,4 +1,4 @@
-// ogv_issue_bind: binds the issue, scoreboard and FMA pipe checkers
+// ogv_issue_bind: binds the issue, scoreboard, FMA pipe and FMA lane checkers
 // (simulation with assertions on).
 bind ogv_issue ogv_issue_chk #(
     .CFG(CFG)
@@ -63,4 +63,13 @@ bind ogv_fma_pipe ogv_fma_pipe_chk #(
     .c8_valid      (st_valid_q[8]),
     .ln_early_valid(ln_early_valid),
     .ln_out_valid  (ln_out_valid)
+);
+
+bind ogv_fma_lane ogv_fma_lane_chk u_lane_chk (
+    .clk    (clk),
+    .rst_ni (rst_ni),
+    .req_i  (inj_i.valid),
+    .offer_i(chk_inj),
+    .taken_i(chk_taken),
+    .err_i  (chk_err_o)
 );

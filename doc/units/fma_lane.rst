@@ -492,8 +492,8 @@ rounder: dropped bits kept in the           0            12,839
 unincremented significand (not visible in
 the packed result, seen by the check)
 multiplier: split-mode carry kill one bit   0            0
-lower (no effect: the carry there is
-always 0, an equivalent fault)
+lower (by reasoning the carry into that
+bit is always 0 in split mode: equivalent)
 =========================================== ============ ================
 
 Injection: ``inj_i.valid`` (one cycle) arms the flip for checker

@@ -6,8 +6,8 @@
 //            alignment shift (guard and sticky bits). Stage 3: ogv_fp_round
 //            for FP results, or the integer increment, range check and
 //            saturation. Result in the low bits of res_o, zeros above.
-//            res_err_o: residue hook of the rounder and the integer-to-FP
-//            path, low until those blocks carry their residue checks.
+//            res_err_o: the rounder's residue mismatch of an active FP
+//            result (stage 3 register).
 // Latency  : 3 cycles; en_i[k] is the valid bit of stage k + 1's input.
 // Handshake: none (the core carries the valid bits).
 module ogv_misc_cvt_slot #(
@@ -224,6 +224,8 @@ module ogv_misc_cvt_slot #(
     end
   end
 
+  logic rnd_res_err;  // the rounder's residue mismatch (combinational)
+
   ogv_fp_round #(
       .PREC(PREC)
   ) u_round (
@@ -237,7 +239,9 @@ module ogv_misc_cvt_slot #(
       .spec_sign_i (sign2_q && !int_src2),
       .spec_flags_i(spec_flags),
       .res_o       (rnd_res),
-      .flags_o     (rnd_flags)
+      .flags_o     (rnd_flags),
+      .res_inj_i   (1'b0),
+      .res_err_o   (rnd_res_err)
   );
 
   // Integer result: the rounded magnitude for the range check, and the
@@ -311,14 +315,11 @@ module ogv_misc_cvt_slot #(
     end
   end
 
-  // Residue hook: the mismatch of the rounder's and the integer-to-FP
-  // normalization's residue checks of an active FP result. Neither block has
-  // a residue check in this build, so the mismatch is low (the misc and
-  // convert pipe chapter lists the missing check).
-  logic rnd_res_err;
+  // Residue check of an active FP result: the rounder's own mod-15 check
+  // (rounder chapter). The integer-to-FP normalization (leading-zero count
+  // and shift) has no residue check (misc and convert pipe chapter).
   logic s3_res_err;
-  assign rnd_res_err = 1'b0;
-  assign s3_res_err  = op2_q.act && !type_is_int(op2_q.dtype) && rnd_res_err;
+  assign s3_res_err = op2_q.act && !type_is_int(op2_q.dtype) && rnd_res_err;
 
   always_ff @(posedge clk) begin
     if (en_i[2]) begin

@@ -411,8 +411,7 @@ Not yet covered
   checked against the model; the per-class latencies of the misc and
   convert pipe chapter are not measured by a test yet.
 - The lane-compare diagnostic (not built); residue checks of the divide
-  unit (not built) and of the converters (the rounders' checks are wired to
-  a machine check, no injection reaches them); ECC injection on a
+  unit (not built) and of the converters (not taken, hook only); ECC injection on a
   partial-beat load merge; a watchdog expiry while
   trapped; simultaneous read and write timeouts.
 - ``irq_done_o`` and the register block beyond REG_ID and REG_VERSION.

@@ -376,16 +376,22 @@ Residue checking
 ----------------
 
 Each converter slot's rounder (``ogv_fp_round``) carries its own mod-15
-residue check (rounder chapter). The slot registers the rounder's
-``res_err_o`` with its stage-3 result for an active FP result (an integer
-destination does not use the rounder), the core ``ogv_misc_cvt`` gives
+residue check (rounder chapter), but the slot does not take it: the check
+follows the rounding in the slot's last stage, and with it that stage misses
+the cycle (``bash syn/run_synth.sh edge ogv_misc_syn`` on the revision that
+registered the check into the slot's result: setup worst slack -444.6 ps at
+400 MHz,
+from the stage-2 exponent register through the rounder's shift amount and
+the residue compare). Taking it needs the check split over a further stage
+(the rounder's residue terms registered, the compare a cycle later). The
+hook is in place: each slot has a ``res_err_o`` output registered with its
+stage-3 result (low in this build), the core ``ogv_misc_cvt`` gives
 ``res_err_o[1:0]`` with ``out_valid_o``, and the unit ORs the lanes' bits of
 a convert pass into the instruction's completion: a mismatch makes it a
 machine check with cause RESIDUE (an uncorrectable VRF error, cause ECC_UE,
-takes precedence). Not built: a residue check of the integer-to-FP
-normalization (leading-zero count and left shift) and of the FP-to-integer
-path, injection into these checkers (``res_inj_i`` is tied low), and a
-report to the safety manager under a block code of this unit.
+takes precedence). Not built either: a residue check of the integer-to-FP
+normalization and of the FP-to-integer path, injection, and a report to the
+safety manager under a block code of this unit.
 
 Bound checker
 -------------
@@ -405,8 +411,8 @@ Limitations
 - Forwarding reaches the FMA pipes only: store data and this pipe's own
   reads of a result take it from the VRF, from the cycle after its write
   (the store path has no forwarding input from any pipe).
-- Residue checks of the converters: the rounders' checks only, without
-  injection or a safety-manager report (see Residue checking).
+- Residue checks of the converters: hook only, the rounders' checks are
+  not taken (timing; see Residue checking).
 - History buffer: the pipe's writes are saved like every writer's (the
   writeback network looks up the save bit of the write's tag); this unit
   has no part of its own in the trap sequence beyond dropping its work at

@@ -124,9 +124,9 @@ increment on the right, so a correct rounding never mismatches; the
 overflow, packing and special-result multiplexers after the significand are
 not covered (no residue relation). Every instance has the check, since it is
 part of the module: the FMA lanes use it (checker 7 of each path), the
-converters of the misc and convert pipe gate it into a machine check of the
-instruction (no safety-manager report yet, misc and convert pipe chapter),
-and the divide unit gets it with the module; each caller gates
+converters of the misc and convert pipe do not take it yet (timing, misc
+and convert pipe chapter), and the divide unit gets it with the module; each
+caller gates
 ``res_err_o`` with its stage's valid bit, registers it and reports it to the
 safety manager under its own block code (rounder 5 in the FMA lanes). A
 caller without a residue report yet ties ``res_inj_i`` low and leaves

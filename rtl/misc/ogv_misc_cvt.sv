@@ -10,8 +10,8 @@
 //            give zero result and flags; bits above an element are zero.
 // Latency  : ogv_misc_pkg::CVT_LAT = 3 cycles, fully pipelined (stage 1
 //            unpack or integer magnitude, stage 2 shift, stage 3 rounding).
-//            res_err_o: the rounders' residue mismatch per slot (FP
-//            results; the integer-to-FP normalization is not checked).
+//            res_err_o: residue hook per slot, low in this build (the
+//            rounders' checks are not taken; misc chapter, Residue checking).
 // Handshake: in_valid_i only; out_valid_o is in_valid_i delayed by CVT_LAT.
 module ogv_misc_cvt (
     input logic clk,
@@ -25,7 +25,7 @@ module ogv_misc_cvt (
     output logic out_valid_o,  // in_valid_i delayed by ogv_misc_pkg::CVT_LAT cycles
     output logic [63:0] res_o,
     output ogv_pkg::flags_t [1:0] flags_o,
-    output logic [1:0] res_err_o  // rounder residue mismatch per slot, with out_valid_o
+    output logic [1:0] res_err_o  // residue hook per slot, with out_valid_o (low)
 );
 
   import ogv_pkg::*;

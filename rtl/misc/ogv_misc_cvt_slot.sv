@@ -6,8 +6,8 @@
 //            alignment shift (guard and sticky bits). Stage 3: ogv_fp_round
 //            for FP results, or the integer increment, range check and
 //            saturation. Result in the low bits of res_o, zeros above.
-//            res_err_o: the rounder's residue mismatch of an active FP
-//            result (stage 3 register).
+//            res_err_o: residue hook of an active FP result (stage 3
+//            register), low: the rounder's check is not taken (timing).
 // Latency  : 3 cycles; en_i[k] is the valid bit of stage k + 1's input.
 // Handshake: none (the core carries the valid bits).
 module ogv_misc_cvt_slot #(
@@ -224,7 +224,8 @@ module ogv_misc_cvt_slot #(
     end
   end
 
-  logic rnd_res_err;  // the rounder's residue mismatch (combinational)
+  logic rnd_res_chk;  // the rounder's residue mismatch (combinational, not used)
+  logic rnd_res_err;  // residue mismatch taken into the result (see below)
 
   ogv_fp_round #(
       .PREC(PREC)
@@ -241,7 +242,7 @@ module ogv_misc_cvt_slot #(
       .res_o       (rnd_res),
       .flags_o     (rnd_flags),
       .res_inj_i   (1'b0),
-      .res_err_o   (rnd_res_err)
+      .res_err_o   (rnd_res_chk)
   );
 
   // Integer result: the rounded magnitude for the range check, and the
@@ -315,11 +316,13 @@ module ogv_misc_cvt_slot #(
     end
   end
 
-  // Residue check of an active FP result: the rounder's own mod-15 check
-  // (rounder chapter). The integer-to-FP normalization (leading-zero count
-  // and shift) has no residue check (misc and convert pipe chapter).
+  // Residue hook of an active FP result. The rounder's own check
+  // (rnd_res_chk) is not taken: in this stage, after the rounding, it misses
+  // the 400 MHz cycle (misc and convert pipe chapter, Residue checking). The
+  // integer-to-FP normalization has no residue check either.
   logic s3_res_err;
-  assign s3_res_err = op2_q.act && !type_is_int(op2_q.dtype) && rnd_res_err;
+  assign rnd_res_err = 1'b0;
+  assign s3_res_err  = op2_q.act && !type_is_int(op2_q.dtype) && rnd_res_err;
 
   always_ff @(posedge clk) begin
     if (en_i[2]) begin

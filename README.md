@@ -193,10 +193,12 @@ Features of the specification that this build does not contain:
 - Divide and square root: its commands complete as TRAP with the
   illegal-command cause.
 - Misc and convert pipe: no forwarding into the store data path (store data
-  of a MISC result is read from the VRF after the write); of the residue
-  checks only the converters' rounders are wired (machine check RESIDUE),
-  without injection and without a report to the safety manager; the
-  integer-to-FP normalization and the FP-to-integer path are not checked.
+  of a MISC result is read from the VRF after the write); no residue
+  check is taken: the converters' rounders carry their check, but taking it
+  in the slot's last stage misses 400 MHz (setup WS -444.6 ps, measured with `bash
+  syn/run_synth.sh edge ogv_misc_syn` on the revision that connected it), so the
+  hook (machine check RESIDUE of the completion) is driven low; the
+  integer-to-FP normalization and the FP-to-integer path have no check.
 - Indexed loads and stores: illegal at decode.
 - Lane-compare diagnostic: LC_CTRL.ARM is accepted and has no effect,
   LC_STATUS reads 0 and the safety manager's lane-compare port reports

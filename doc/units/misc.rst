@@ -429,6 +429,6 @@ build measures them yet.
 
 Synthesis of the unit alone with the main configuration's parameters (4
 lanes), through the flat-port wrapper ``syn/wrap/ogv_misc_syn.sv``
-(``bash syn/run_synth.sh edge ogv_misc_syn``): 69,763 cells, setup worst
-slack +457.7 ps at 400 MHz, slow corner, post-synthesis (no placement), with
+(``bash syn/run_synth.sh edge ogv_misc_syn``): 69,135 cells, setup worst
+slack +490.9 ps at 400 MHz, slow corner, post-synthesis (no placement), with
 20% of the period of I/O delay on every port.

@@ -156,7 +156,7 @@ Only what was run is listed; each figure names the command that measured it.
 |---|---|---|---|
 | FMA lane against SoftFloat / ml-dtypes | - | 624,923 element triples (FP64, FP32, FP16, BF16, widening FP16/BF16 with FP32 addends), 0 mismatches, 0 residue checker errors (every checker of both paths on every beat) | `make test` (suite fma_lane) |
 | FMA lane alone with the residue checkers, synthesis (slow corner, post-synthesis) | 400 MHz | 62,931 cells, 7,310 um2, setup WS +169.2 ps (normalizer residue checker; worst datapath register +200.0 ps, S1), TNS 0, hold WS +48.7 ps | `bash syn/run_synth.sh edge ogv_fma_lane` |
-| misc and convert pipe alone (`ogv_misc`, CONFIG 0 parameters, 4 lanes), synthesis (slow corner, post-synthesis; flat-port wrapper `syn/wrap/ogv_misc_syn.sv`) | 400 MHz | 69,763 cells, 8,391 um2, setup WS +457.7 ps, TNS 0, hold WS +48.5 ps (worst path: sequencer state to the shared-port read request) | `bash syn/run_synth.sh edge ogv_misc_syn` |
+| misc and convert pipe alone (`ogv_misc`, CONFIG 0 parameters, 4 lanes), synthesis (slow corner, post-synthesis; flat-port wrapper `syn/wrap/ogv_misc_syn.sv`) | 400 MHz | 69,135 cells, 8,279 um2, setup WS +490.9 ps, TNS 0, hold WS +48.7 ps (worst path: sequencer state to the shared-port read request) | `bash syn/run_synth.sh edge ogv_misc_syn` |
 | FP32 FMA kernel, 8 accumulators, 1,000 instructions, CONFIG 0 | >= 15 FMAs/cycle | 15.76 FMAs/cycle (1,015 cycles) | `make test` (top::TestPerfFmaKernel) |
 | the same kernel with the DZ trap enabled (every destination beat saved in the history buffer), CONFIG 0 | no target (printed) | 15.76 FMAs/cycle (1,015 cycles) | `make test` (top::TestPerfFmaKernel) |
 | dependent FMA issue distance, CONFIG 0 | FP32/FP16/BF16 <= 6, FP64 <= 7 | 6.00 / 6.00 / 6.00 / 7.00 cycles | `make test` (top::TestPerfFmaLatency) |

@@ -84,23 +84,17 @@ class OgvScoreboard(uvm_component):
     def machine_check(self, seq, cause):
         """A machine check whose timing the instruction-level model cannot know
         (watchdog, AXI timeout) hits the youngest command sent, sequence number
-        seq: its expected response becomes MCHECK with that cause (flags and
-        element 0) and the model traps. The command's destination is then
-        unspecified: the test rewrites it before comparing."""
+        seq: the model undoes it and its expected response becomes MCHECK with
+        that cause (flags and element 0); the model traps, and the command's
+        destination is unspecified (OgvModel.machine_check_last)."""
         if (self.model.seq - 1) & 0xFFFF != seq:
             raise ValueError(f"machine_check: seq {seq} is not the youngest command")
-        old = None
+        note = f"seq {seq}"
         if self.expected and self.expected[-1][0].seq == seq:
-            old, note = self.expected.pop()
-        else:
-            note = f"seq {seq}"
-        htag = old.htag if old is not None else None
-        if htag is None:
-            raise ValueError("machine_check needs the command's expected response")
-        exp = Rsp(status=C.ST_MCHECK, cause=cause, htag=htag, seq=seq)
+            _, note = self.expected.pop()
+        exp = self.model.machine_check_last(cause)
         self.expected.append((exp, f"machine check {note}"))
         self.pending_seq.add(seq)
-        self.model.trapped = True
 
     def outstanding(self):
         return len(self.expected) + len(self.expected_async)
@@ -157,6 +151,10 @@ class OgvScoreboard(uvm_component):
         return len(diffs)
 
     def check_phase(self):
+        for seq, what in self.model.unspec_reads[:MAX_REPORTED]:
+            self.error(f"test defect: seq {seq} ({what}) reads register bytes the model "
+                       f"holds unspecified (after a machine check); its results cannot be "
+                       f"checked", kind="unspecified")
         for exp, note in list(self.expected)[:MAX_REPORTED]:
             self.error(f"missing response: expected {exp} for {note}", kind="missing")
         for exp in self.expected_async[:MAX_REPORTED]:

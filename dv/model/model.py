@@ -6,6 +6,25 @@ program order and returns the expected in-order response (None when an OK is
 suppressed) and any asynchronous BUS_ERROR responses, and updates the
 architectural state (VRF, vector configuration, rounding mode, trap enables,
 accrued flags, trapped state, sequence counter) and the memory image.
+
+Traps and machine checks (programming model, traps and machine checks):
+
+- TRAP: the trapping instruction and every younger one leave no trace (the
+  history-buffer rollback restores every destination beat they wrote), so the
+  model simply does not write their results.
+- MCHECK: the machine-checked instruction's destination and the destinations
+  of the younger instructions flushed behind it (until CLRTRAP) are
+  unspecified (no rollback). The model keeps the set of unspecified VRF bytes
+  (``vrf_unspec``): a store of such bytes marks the memory bytes unspecified
+  (the scoreboard's memory comparison skips them), a load or an instruction
+  that writes an element makes its bytes specified again, and an instruction
+  that reads an unspecified operand byte is counted in ``unspec_reads`` (its
+  results and flags cannot be predicted: a test defect the scoreboard
+  reports).
+- A machine check whose timing only the testbench knows (watchdog, AXI
+  timeout) is applied after the fact by machine_check_last(): the youngest
+  command's effects are undone, it completes MCHECK with the cause, and its
+  destination becomes unspecified.
 """
 
 from dataclasses import dataclass, field
@@ -120,6 +139,10 @@ class OgvModel:
         self.seq = 0
         self.irq_events = 0
         self.ue_words = set()  # (reg, beat, lane) words holding an uncorrectable error
+        self.vrf_unspec = set()  # VRF byte offsets whose contents are unspecified
+        self.mcheck_shadow = False  # trapped by a machine check: flushed writers unspecify
+        self.unspec_reads = []  # (seq, note) of commands that read unspecified bytes
+        self._last = None  # state before the youngest command (machine_check_last)
 
     def vlmax(self, sew=None, lmul=None):
         return (lmul or self.lmul) * self.g.vlen // (sew or self.sew)
@@ -180,6 +203,8 @@ class OgvModel:
         """Execute one command frame (list of 64-bit words) in program order."""
         w = frame[0]
         seq = self.seq
+        self._last = (seq, frame, bytearray(self.vrf), self.accrued, set(self.vrf_unspec),
+                      set(self.ue_words), self.trapped, self.mcheck_shadow)
         self.seq = (self.seq + 1) & 0xFFFF
         htag = _bits(w, 48, 63)
         supp = _bits(w, 32, 32)
@@ -194,11 +219,14 @@ class OgvModel:
         if self.trapped:
             if self._is_legal_clrtrap(frame):
                 self.trapped = False
+                self.mcheck_shadow = False
                 out.kind = "CLRTRAP"
                 out.rsp = None if supp else rsp(C.ST_OK)
             else:
                 out.kind = "FLUSHED"
                 out.rsp = rsp(C.ST_FLUSHED)
+                if self.mcheck_shadow:  # may have written before the flush: no rollback
+                    self._unspecify_dest(frame)
             return out
         try:
             status, flags, cause, elem, result = self._dispatch(frame, out, htag, seq)
@@ -212,7 +240,78 @@ class OgvModel:
         else:
             self.trapped = True
             out.rsp = rsp(status, flags, cause, elem)
+            if status == C.ST_MCHECK:
+                self.mcheck_shadow = True
+                self._unspecify_dest(frame)
         return out
+
+    # ------------------------------------------------------------------ machine checks
+    def dest_group(self, frame):
+        """(first register, registers) of the destination a vector command may
+        write under the current configuration, or None (no register written)."""
+        w = frame[0]
+        cls, funct = w & 0xF, (w >> 4) & 0x3F
+        vd, widen = _bits(w, 10, 14), _bits(w, 31, 31)
+        if cls == C.CLS_LOAD:
+            n = self.lmul
+        elif cls in (C.CLS_FMA, C.CLS_DIV):
+            n = self.lmul * (2 if widen else 1)
+        elif cls == C.CLS_MISC:
+            if funct == C.MVFS:
+                return None
+            n = self.lmul * 2  # a widening convert writes up to twice the group
+        else:
+            return None
+        return vd, max(1, min(n, 32 - vd))
+
+    def _unspecify_dest(self, frame):
+        grp = self.dest_group(frame)
+        if grp is None:
+            return
+        rb = self.g.vreg_bytes
+        self.vrf_unspec.update(range(grp[0] * rb, (grp[0] + grp[1]) * rb))
+
+    def machine_check_last(self, cause):
+        """The youngest command completes MCHECK with cause (flags, element and
+        result 0) instead of what execute() gave it: its effects on the VRF,
+        the accrued flags and the trapped state are undone, the unit traps,
+        and its destination becomes unspecified. Returns the expected
+        response, or raises ValueError for a command that cannot be undone (a
+        store: its memory writes; a configuration command)."""
+        if self._last is None:
+            raise ValueError("machine_check_last: no command executed")
+        seq, frame, vrf, accrued, unspec, ue, trapped, mshadow = self._last
+        w = frame[0]
+        if trapped:
+            raise ValueError("machine_check_last: the command was already FLUSHED")
+        if w & 0xF in (C.CLS_STORE, C.CLS_CFG):
+            raise ValueError("machine_check_last: a store or configuration command "
+                             "cannot be undone by the model")
+        self.vrf[:] = vrf
+        self.accrued = accrued
+        self.vrf_unspec = unspec
+        self.ue_words = ue
+        self.trapped = True
+        self.mcheck_shadow = True
+        self._unspecify_dest(frame)
+        return Rsp(status=C.ST_MCHECK, cause=cause, htag=_bits(w, 48, 63), seq=seq)
+
+    def _note_reads(self, groups, what):
+        """Record a command that reads unspecified VRF bytes."""
+        if not self.vrf_unspec:
+            return
+        rb = self.g.vreg_bytes
+        for reg, nelem, width in groups:
+            lo = reg * rb
+            if any(b in self.vrf_unspec for b in range(lo, lo + nelem * width // 8)):
+                self.unspec_reads.append(((self.seq - 1) & 0xFFFF, what))
+                return
+
+    def _specify(self, reg, nelem, width):
+        """Elements [0, nelem) of width bits of the group at reg were written."""
+        if self.vrf_unspec:
+            lo = reg * self.g.vreg_bytes
+            self.vrf_unspec.difference_update(range(lo, lo + nelem * width // 8))
 
     def _is_legal_clrtrap(self, frame):
         w = frame[0]
@@ -337,6 +436,7 @@ class OgvModel:
         if self._reads_ue(groups):
             out.kind = f"{unit}.{funct} ECC_UE"
             return C.ST_MCHECK, 0, C.C_ECC_UE, 0, 0
+        self._note_reads(groups, f"{unit}.{funct}")
         sval = scalar & ((1 << sw) - 1)
         new_vrf = bytearray(self.vrf)
         flags_or = 0
@@ -375,6 +475,7 @@ class OgvModel:
         self.vrf = new_vrf
         if wr_vd:
             self._written(vd, vl, dw)
+            self._specify(vd, vl, dw)
         self.accrued |= flags_or
         return C.ST_OK, flags_or, 0, 0, result
 
@@ -451,6 +552,7 @@ class OgvModel:
         if self._reads_ue(groups):
             out.kind += " ECC_UE"
             return C.ST_MCHECK, 0, C.C_ECC_UE, 0, 0
+        self._note_reads([(vs2, vl, sew)] if funct == C.LS_INDEXED else [], out.kind)
         for i, a in enumerate(addrs):
             cause = None
             if funct != C.LS_UNIT and a % nb:
@@ -470,6 +572,12 @@ class OgvModel:
             for i, a in enumerate(addrs):
                 self.mem.write(a, self.get_elem(vd, i, sew).to_bytes(nb, "little"))
                 self.mem.note_writer(a, nb, seq)
+                off = vd * self.g.vreg_bytes + i * nb
+                for k in range(nb):
+                    if off + k in self.vrf_unspec:
+                        self.mem.mark_unspecified(a + k, 1)
+                    else:
+                        self.mem.unspecified.discard((a + k) % self.mem.size)
                 e = self.mem.wr_error(a, nb)
                 if e and not err:
                     err = e
@@ -484,4 +592,5 @@ class OgvModel:
                 v = int.from_bytes(self.mem.read(a, nb), "little")
                 self.set_elem(self.vrf, vd, i, sew, v)
             self._written(vd, vl, sew)
+            self._specify(vd, vl, sew)
         return C.ST_OK, 0, 0, 0, 0

@@ -140,3 +140,71 @@ def test_ecc_ue_operand_and_rewrite():
     assert m.execute(E.clrtrap()).rsp.status == C.ST_OK
     assert m.execute(E.load(6, 0x200, sew=32)).rsp.status == C.ST_OK
     assert m.execute(E.store(6, 0x300, sew=32)).rsp.status == C.ST_OK
+
+
+def test_trap_rollback_leaves_no_trace():
+    """A trapping instruction and the FLUSHED ones behind it change no register;
+    the next instruction after CLRTRAP sees the old values."""
+    m = _model()
+    m.execute(E.setvl(16, 32, 1))
+    one, big = 0x3F800000, 0x7F7FFFFF
+    for i in range(16):
+        m.set_elem(m.vrf, 2, i, 32, big if i == 7 else one)
+        m.set_elem(m.vrf, 4, i, 32, 0x40000000 + i)
+    before = bytes(m.vrf)
+    m.execute(E.settrap(C.OF))
+    r = m.execute(E.fma(C.MUL, 4, 2, 2)).rsp  # writes v4 in the design before the trap
+    assert (r.status, r.cause, r.elem) == (C.ST_TRAP, C.C_FP, 7)
+    assert m.execute(E.load(5, 0x100, sew=32)).rsp.status == C.ST_FLUSHED
+    assert m.execute(E.fma(C.ADD, 6, 2, 2)).rsp.status == C.ST_FLUSHED
+    assert bytes(m.vrf) == before
+    assert not m.vrf_unspec  # a trap rolls back: nothing unspecified
+    assert m.execute(E.clrtrap()).rsp.status == C.ST_OK
+
+
+def test_mcheck_destinations_unspecified():
+    """A machine check leaves its destination and those of the writers flushed
+    behind it unspecified (no rollback); a store of them leaves memory
+    unspecified; a rewrite makes them specified again; a reader is counted."""
+    m = _model()
+    m.execute(E.setvl(16, 32, 1))
+    rb = m.g.vreg_bytes
+    m.inject_ecc_ue(2, 0, 0)
+    r = m.execute(E.fma(C.ADD, 8, 2, 2)).rsp
+    assert (r.status, r.cause) == (C.ST_MCHECK, C.C_ECC_UE)
+    assert m.execute(E.fma(C.ADD, 9, 3, 3)).rsp.status == C.ST_FLUSHED   # writer
+    assert m.execute(E.store(3, 0x100, sew=32)).rsp.status == C.ST_FLUSHED
+    assert m.vrf_unspec == set(range(8 * rb, 10 * rb))
+    assert m.execute(E.clrtrap()).rsp.status == C.ST_OK
+    m.execute(E.fma(C.ADD, 10, 3, 3))  # after CLRTRAP: ordinary, specified
+    assert m.vrf_unspec == set(range(8 * rb, 10 * rb))
+    m.execute(E.store(8, 0x200, sew=32))
+    assert set(range(0x200, 0x200 + rb)) <= m.mem.unspecified
+    m.execute(E.load(8, 0x400, sew=32))
+    m.execute(E.store(8, 0x200, sew=32))
+    assert not set(range(0x200, 0x200 + rb)) & m.mem.unspecified
+    assert not m.unspec_reads
+    m.execute(E.fma(C.ADD, 11, 9, 9))
+    assert len(m.unspec_reads) == 1
+
+
+def test_machine_check_last_undoes_a_load():
+    """A watchdog or AXI-timeout machine check on the youngest command (a load):
+    its VRF write is undone, it completes MCHECK and its destination is
+    unspecified; younger commands are FLUSHED."""
+    m = _model()
+    m.execute(E.setvl(16, 32, 1))
+    m.mem.write(0x100, bytes(range(64)))
+    before = bytes(m.vrf)
+    m.execute(E.load(3, 0x100, sew=32, htag=0x55))
+    r = m.machine_check_last(C.C_WATCHDOG)
+    assert (r.status, r.cause, r.htag, r.seq) == (C.ST_MCHECK, C.C_WATCHDOG, 0x55, 1)
+    assert bytes(m.vrf) == before
+    rb = m.g.vreg_bytes
+    assert m.vrf_unspec == set(range(3 * rb, 4 * rb))
+    assert m.execute(E.fma(C.ADD, 4, 1, 1)).rsp.status == C.ST_FLUSHED
+    assert m.vrf_unspec == set(range(3 * rb, 5 * rb))
+    with pytest.raises(ValueError):
+        m.execute(E.clrtrap())
+        m.execute(E.store(1, 0x300, sew=32))
+        m.machine_check_last(C.C_WATCHDOG)

@@ -5,6 +5,9 @@ overlap), and SLVERR/DECERR on chosen bus beats.
 
 Bursts return in AR order. rresp of a beat comes from err_map, keyed by the
 bus-aligned beat address; the data of a failing beat is still the memory data.
+A burst whose AR address is in ``lost`` is never answered (a lost response,
+for the AXI-timeout recovery test); ``lost_seen`` counts such bursts. A reset
+drops every pending burst.
 """
 
 from collections import deque
@@ -21,6 +24,8 @@ class OgvAxiRamRead(AxiRamRead):
         self.jitter = jitter
         self.rng = rng
         self.err_map = {}
+        self.lost = set()
+        self.lost_seen = 0
         self.protocol_errors = []
         self.bursts = 0
         self._pending = deque()
@@ -73,6 +78,9 @@ class OgvAxiRamRead(AxiRamRead):
             self.protocol_errors.append(f"AR burst type {int(ar.arburst)} is not INCR")
         if (addr & 0xFFF) + beats * nbytes - (addr % nbytes) > 0x1000:
             self.protocol_errors.append(f"AR burst at 0x{addr:x} x{beats} crosses 4 KB")
+        if addr in self.lost:
+            self.lost_seen += 1
+            return
         cur = addr - addr % nbytes
         for n in range(beats):
             word = cur // self.byte_lanes * self.byte_lanes

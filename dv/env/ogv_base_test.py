@@ -161,16 +161,41 @@ class OgvBaseTest(uvm_test):
         self.probe.last_progress = self.probe.cycle
         await self.guarded(wait_all())
 
-    def vrf_dump_frames(self):
-        """Store all 32 registers to the dump area (SEW 64, LMUL 8, four stores)."""
+    def vrf_dump_frames(self, base=None, htag=0xD000):
+        """Store all 32 registers to the dump area (SEW 64, LMUL 8, four stores),
+        or to base. Leaves the unit untrapped with VL = VLMAX at SEW 64, LMUL 8."""
+        base = self.cfg.dump_base if base is None else base
         vlmax = 8 * self.g.vlen // 64
-        frames = [E.clrtrap(htag=0xD000), E.setvl(vlmax, 64, 8, htag=0xD001)]
+        frames = [E.clrtrap(htag=htag), E.setvl(vlmax, 64, 8, htag=htag + 1)]
         grp = 8 * self.g.vreg_bytes
         for k, reg in enumerate((0, 8, 16, 24)):
-            frames.append(E.store(reg, self.cfg.dump_base + k * grp, sew=64,
-                                  htag=0xD002 + k))
-        frames.append(E.fence(htag=0xD00F))
+            frames.append(E.store(reg, base + k * grp, sew=64, htag=htag + 2 + k))
+        frames.append(E.fence(htag=htag + 0xF))
         return frames
+
+    def check_dump(self, base, label):
+        """Compare the register dump at base (vrf_dump_frames, already drained)
+        with the model's memory, except unspecified bytes; one failure per
+        label naming the mismatching registers. Returns True when equal."""
+        vb = self.g.vreg_bytes
+        dut = self.env.mem.mem
+        model = self.sb.mem
+        bad = {}
+        for off in range(32 * vb):
+            a = base + off
+            if dut[a] != model.data[a] and a not in model.unspecified:
+                bad[off // vb] = bad.get(off // vb, 0) + 1
+        return self.check(not bad, f"{label}: register file differs from the model in "
+                          + ", ".join(f"v{r} ({n} bytes)" for r, n in sorted(bad.items())))
+
+    async def check_vrf_now(self, label, base=None):
+        """Dump the register file now (after the commands sent so far) to the
+        check area, wait for it and compare it with the model. The unit is
+        left untrapped at SEW 64, LMUL 8 (the caller sets its own VL again)."""
+        base = self.cfg.check_base if base is None else base
+        await self.send(self.vrf_dump_frames(base, htag=0xC000))
+        await self.drain()
+        return self.check_dump(base, label)
 
     # ------------------------------------------------------------- memory setup
     def set_memory(self, addr, payload):

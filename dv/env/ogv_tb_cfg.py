@@ -29,6 +29,7 @@ class TbCfg:
     rd_jitter: int = 8        # extra random cycles per burst
     mem_size: int = 1 << 18
     dump_base: int = 0x3F000  # end-of-test VRF dump area (4 KB)
+    check_base: int = 0x3E000  # VRF dump area of the checks during a test (4 KB)
     watchdog_cycles: int = 20000   # cycles without progress before a hang is declared
     max_cycles: int = 2_000_000    # absolute cycle limit of one test
     units: frozenset = field(default_factory=lambda: frozenset({"FMA", "LOAD", "STORE"}))

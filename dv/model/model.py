@@ -24,7 +24,10 @@ Traps and machine checks (programming model, traps and machine checks):
 - A machine check whose timing only the testbench knows (watchdog, AXI
   timeout) is applied after the fact by machine_check_last(): the youngest
   command's effects are undone, it completes MCHECK with the cause, and its
-  destination becomes unspecified.
+  destination becomes unspecified. When the test arranges the machine check
+  in advance (a read burst the memory never answers, a stall longer than the
+  watchdog limit), expect_mcheck() makes the next command that is not
+  FLUSHED complete MCHECK with the cause instead of executing.
 """
 
 from dataclasses import dataclass, field
@@ -143,6 +146,7 @@ class OgvModel:
         self.mcheck_shadow = False  # trapped by a machine check: flushed writers unspecify
         self.unspec_reads = []  # (seq, note) of commands that read unspecified bytes
         self._last = None  # state before the youngest command (machine_check_last)
+        self.forced_mcheck = None  # cause the next executed command completes MCHECK with
 
     def vlmax(self, sew=None, lmul=None):
         return (lmul or self.lmul) * self.g.vlen // (sew or self.sew)
@@ -228,6 +232,14 @@ class OgvModel:
                 if self.mcheck_shadow:  # may have written before the flush: no rollback
                     self._unspecify_dest(frame)
             return out
+        if self.forced_mcheck is not None:
+            cause, self.forced_mcheck = self.forced_mcheck, None
+            out.kind = f"MCHECK({cause}, arranged by the test)"
+            self.trapped = True
+            self.mcheck_shadow = True
+            self._unspecify_dest(frame)
+            out.rsp = rsp(C.ST_MCHECK, cause=cause)
+            return out
         try:
             status, flags, cause, elem, result = self._dispatch(frame, out, htag, seq)
         except Illegal as e:
@@ -270,6 +282,12 @@ class OgvModel:
             return
         rb = self.g.vreg_bytes
         self.vrf_unspec.update(range(grp[0] * rb, (grp[0] + grp[1]) * rb))
+
+    def expect_mcheck(self, cause):
+        """The next command that is not FLUSHED completes MCHECK with cause
+        (flags, element and result 0) without executing: no register or
+        memory write, its destination unspecified, the unit trapped."""
+        self.forced_mcheck = cause
 
     def machine_check_last(self, cause):
         """The youngest command completes MCHECK with cause (flags, element and

@@ -208,3 +208,17 @@ def test_machine_check_last_undoes_a_load():
         m.execute(E.clrtrap())
         m.execute(E.store(1, 0x300, sew=32))
         m.machine_check_last(C.C_WATCHDOG)
+
+
+def test_expect_mcheck():
+    """A machine check arranged by the test hits the next command (a store: no
+    memory write); FLUSHED commands behind it do not consume it."""
+    m = _model()
+    m.execute(E.setvl(16, 32, 1))
+    m.expect_mcheck(C.C_AXI_TIMEOUT)
+    r = m.execute(E.store(1, 0x100, sew=32, htag=7)).rsp
+    assert (r.status, r.cause, r.htag) == (C.ST_MCHECK, C.C_AXI_TIMEOUT, 7)
+    assert m.mem.read(0x100, 64) == bytes(64)
+    assert m.execute(E.load(2, 0x100, sew=32)).rsp.status == C.ST_FLUSHED
+    assert m.execute(E.clrtrap()).rsp.status == C.ST_OK
+    assert m.execute(E.load(2, 0x100, sew=32)).rsp.status == C.ST_OK

@@ -40,6 +40,7 @@ SUITES = [
     ("regs", ["dv/tests/regs/run.py"], [], [], ["build/common/regs/cfg[01]"]),
     ("cmd", ["dv/tests/cmd/run.py"], [], [], ["build/cmd_tests/cfg[01]"]),
     ("commit", ["dv/tests/commit/run.py"], [], [], ["build/commit_tests/cfg[01]"]),
+    ("commit_hb", ["dv/tests/commit/run_hb.py"], [], [], ["build/commit_hb/cfg[01]"]),
     ("issue", ["dv/tests/issue/run.py"], [], [], ["build/issue/cfg[01]"]),
     ("lsu", ["dv/tests/lsu/run.py"], [], [], ["build/lsu/cfg[01]"]),
     ("top", ["dv/tests/top/run.py"], ["--quick"], ["--long"], [TOP_BUILD + "/cfg[01]"]),

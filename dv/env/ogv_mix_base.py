@@ -5,8 +5,16 @@ form, rounding mode, operands from memory with special values), unit-stride
 loads and stores at random unaligned addresses, FENCE, GETFLAGS, CLRFLAGS,
 CLRTRAP, suppressed responses; random back-pressure everywhere. OGV_ITER sets
 the number of commands (run.py --long raises it). A test class sets
-TRAP_ENABLES and may override after_frame() to add frames behind a command."""
+TRAP_ENABLES and may override after_frame() to add frames behind a command.
 
+The register file is compared with the model after every trap: the generator
+runs a copy of the reference model on the frames it produces, and right
+behind the CLRTRAP that ends each trapped stretch (after the trapping command
+and the FLUSHED ones behind it) it adds a register dump to the check area and
+a SETVL that restores the configuration; the body waits for the dump and
+compares it with the model before it sends the rest."""
+
+import copy
 import os
 
 from model import consts as C
@@ -26,6 +34,37 @@ class OgvMixBase(OgvBaseTest):
         return []
 
     def mix_frames(self):
+        """The whole mix as one frame list (the chunks of mix_chunks joined)."""
+        return [f for chunk, _ in self.mix_chunks() for f in chunk]
+
+    def mix_chunks(self):
+        """The mix cut after each post-trap register dump: a list of (frames,
+        label), label naming the trap when the chunk ends with a dump, else
+        None."""
+        frames = self._mix_frames()
+        shadow = copy.deepcopy(self.sb.model)
+        chunks, cur, trap = [], [], None
+        for f in frames:
+            was = shadow.trapped
+            out = shadow.execute(f)
+            cur.append(f)
+            if not was and shadow.trapped:
+                r = out.rsp
+                trap = (f"trap of seq {r.seq} (htag 0x{r.htag:x}, status {r.status}, "
+                        f"cause {r.cause}, element {r.elem})") if r is not None else "trap"
+            elif was and not shadow.trapped:
+                vl, sew, lmul = shadow.vl, shadow.sew, shadow.lmul
+                extra = self.vrf_dump_frames(self.cfg.check_base, htag=0xC000)
+                extra.append(E.setvl(vl, sew, lmul, htag=0xC010))
+                for x in extra:
+                    shadow.execute(x)
+                cur += extra
+                chunks.append((cur, f"after the {trap}"))
+                cur, trap = [], None
+        chunks.append((cur, None))
+        return chunks
+
+    def _mix_frames(self):
         rng = self.cfg.rng("mix")
         g = self.g
         n_cmd = int(os.environ.get("OGV_ITER", "400"))
@@ -75,4 +114,12 @@ class OgvMixBase(OgvBaseTest):
         return frames
 
     async def body(self):
-        await self.send(self.mix_frames())
+        chunks = self.mix_chunks()
+        ntrap = sum(1 for _, label in chunks if label)
+        self.logger.info(f"mix: {sum(len(c) for c, _ in chunks)} frames, {ntrap} traps, "
+                         f"register file compared after each")
+        for n, (frames, label) in enumerate(chunks):
+            await self.send(frames)
+            if label:
+                await self.drain()
+                self.check_dump(self.cfg.check_base, f"mix trap {n}: {label}")

@@ -5,6 +5,7 @@ response). After the test the memory image is compared with the model's,
 except bytes the specification leaves unspecified."""
 
 from collections import deque
+from dataclasses import replace
 
 from pyuvm import uvm_component, uvm_subscriber
 
@@ -31,6 +32,7 @@ class OgvScoreboard(uvm_component):
         self.expected = deque()      # (Rsp, note) in program order
         self.expected_async = []     # BUS_ERROR Rsp
         self.pending_seq = set()     # sequence numbers of in-order responses not yet seen
+        self.flags_dc = set()        # sequence numbers whose FLAGS the specification leaves open
         self.errors = []
         self.logged = {}
         self.matched = 0
@@ -54,6 +56,8 @@ class OgvScoreboard(uvm_component):
         if out.rsp is not None:
             self.expected.append((out.rsp, note))
             self.pending_seq.add(out.rsp.seq)
+            if out.flags_dc:
+                self.flags_dc.add(out.rsp.seq)
         for be in out.bus_errors:
             self.expected_async.append(be)
         if self.log_all:
@@ -75,6 +79,9 @@ class OgvScoreboard(uvm_component):
             return
         exp, note = self.expected.popleft()
         self.pending_seq.discard(exp.seq)
+        if exp.seq in self.flags_dc:  # FLAGS not specified (machine check on an operand)
+            self.flags_dc.discard(exp.seq)
+            exp = replace(exp, flags=rsp.flags)
         if rsp != exp:
             self.error(f"response mismatch for {note}:\n  expected {exp}\n  got      {rsp}")
         else:
@@ -104,6 +111,7 @@ class OgvScoreboard(uvm_component):
         self.expected.clear()
         self.expected_async.clear()
         self.pending_seq.clear()
+        self.flags_dc.clear()
         self.model.reset()
 
     def set_memory(self, addr, payload, dut_mem):

@@ -84,6 +84,7 @@ class Outcome:
     bus_errors: list = field(default_factory=list)  # asynchronous BUS_ERROR responses
     kind: str = ""                                # short description for logs
     fma_elems: int = 0                            # FP operations executed (for throughput)
+    flags_dc: bool = False                        # FLAGS of the response not specified
 
 
 class Illegal(Exception):
@@ -452,7 +453,10 @@ class OgvModel:
         groups += [(vs2, vl, sw)] if rd_vs2 else []
         groups += [(vd, vl, dw)] if rd_vd else []
         if self._reads_ue(groups):
+            # the programming model gives the cause, not the flags, of a machine
+            # check on an operand: the pipe computes on the damaged word
             out.kind = f"{unit}.{funct} ECC_UE"
+            out.flags_dc = True
             return C.ST_MCHECK, 0, C.C_ECC_UE, 0, 0
         self._note_reads(groups, f"{unit}.{funct}")
         sval = scalar & ((1 << sw) - 1)

@@ -1,0 +1,266 @@
+"""Environment of the commit unit's history-buffer tests (harness
+ogv_commit_hb_tb), written from the commit chapter (History buffer, Trap
+sequence, Machine checks).
+
+One clocked loop, driven at the falling edge and sampled in the read-only
+phase after driving: it plays issue (queued allocations, held until
+accepted), the units (reports scheduled at a cycle), the writeback network
+(history pushes scheduled at a cycle, at most one per bank per cycle, and
+optionally one push in the ctl.flush cycle), the watchdog (pulses at a
+cycle) and an always-ready response sink. It records every allocation with
+its tag and save bit, every restore write (cycle, bank, slot, word), every
+response, the flush cycles and the alloc.ready trace."""
+
+import collections
+import os
+import pathlib
+import random
+import sys
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent.parent / "cmd"))
+
+from ogv_records import CPL_FIELDS, UOP_FIELDS, check_width, pack, unpack_rsp, width  # noqa
+
+UNIT_NONE, UNIT_FMA, UNIT_LOAD, UNIT_STORE = 0, 1, 4, 5
+CLS_CFG, CLS_FMA, CLS_LOAD, CLS_STORE = 0, 1, 4, 5
+ST_OK, ST_TRAP, ST_MCHECK, ST_FLUSHED = 0, 1, 2, 3
+CLRTRAP = 3
+C_FP, C_LOAD_SLVERR, C_ECC_UE, C_WATCHDOG = 2, 6, 10, 12
+GEOM = {0: dict(nfma=2, cq=16, hbd=128, nl=4, bpr=2),   # architecture chapter
+        1: dict(nfma=1, cq=4, hbd=16, nl=1, bpr=2)}
+NB = 2
+TAG_W = 5
+
+
+class HbEnv:
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.config = int(os.environ.get("OGV_CONFIG", "0"))
+        g = GEOM[self.config]
+        self.nfma, self.cq, self.hbd, self.nl, self.bpr = (g[k] for k in
+                                                           ("nfma", "cq", "hbd", "nl", "bpr"))
+        self.ncpl = self.nfma + 2
+        self.ww = self.nl * 72
+        self.sw = len(dut.hb_rst_slot) // NB
+        self.rng = random.Random(seed)
+        self.cycle = 0
+        self.errors = []
+        self.alloc_q = collections.deque()
+        self.alloc_cur = None
+        self.allocs = []        # dicts: n, tag, uop, save (bit at allocation), cycle
+        self.reports = collections.defaultdict(list)   # cycle -> [(port, cpl)]
+        self.pushes = collections.defaultdict(list)    # cycle -> [(bank, slot, tag, word)]
+        self.pushed = []        # (cycle, bank, slot, tag, word)
+        self.wdog = set()
+        self.flush_push = []    # pushes to make in the next ctl.flush cycle
+        self.restores = []      # (cycle, bank, slot, word)
+        self.rsps = []          # (cycle, rsp dict)
+        self.flushes = []
+        self.ready = []         # (cycle, alloc_ready, alloc_valid)
+        self.hb_ue = []
+        self.seq = 0
+
+    def error(self, msg):
+        self.errors.append(msg)
+        self.dut._log.error(msg)
+
+    def check(self, cond, msg):
+        if not cond:
+            self.error(msg)
+        return cond
+
+    # ------------------------------------------------------------------ setup
+    async def start(self):
+        d = self.dut
+        check_width(d.alloc_uop, UOP_FIELDS, "alloc_uop")
+        assert len(d.cpl_data) == self.ncpl * width(CPL_FIELDS), "cpl_data width"
+        assert len(d.hb_rst_word) == NB * self.ww, "hb_rst_word width"
+        cocotb.start_soon(Clock(d.clk, 10, unit="ns").start())
+        for s in ("alloc_valid", "alloc_uop", "cpl_valid", "cpl_data", "buserr_valid",
+                  "buserr_err", "hb_push_valid", "hb_push_slot", "hb_push_tag",
+                  "hb_push_word", "wdog_i"):
+            getattr(d, s).value = 0
+        d.m_rsp_tready.value = 1
+        d.lsu_wr_idle.value = 1
+        d.rst_ni.value = 0
+        for _ in range(3):
+            await RisingEdge(d.clk)
+        d.rst_ni.value = 1
+        cocotb.start_soon(self._loop())
+
+    # ------------------------------------------------------------ stimulus
+    def uop(self, kind, vd=0, lmul=0, trap_en=0, htag=None):
+        """A uop of kind fma, load, store, clrtrap or flushed (issue's FLUSHED
+        shortcut); lmul is the code (0..3), destination beats LMUL x BPR."""
+        u = dict(seq=self.seq & 0xFFFF, host_tag=self.seq if htag is None else htag,
+                 sew=2, lmul=lmul, vl=1, trap_en=trap_en, vd=vd, pre_status=ST_OK)
+        self.seq += 1
+        beats = (1 << lmul) * self.bpr
+        if kind == "fma":
+            u.update(unit=UNIT_FMA, cls=CLS_FMA, wr_vd=1, dst_beats=beats, src_beats=beats)
+        elif kind == "load":
+            u.update(unit=UNIT_LOAD, cls=CLS_LOAD, wr_vd=1, dst_beats=beats)
+        elif kind == "store":
+            u.update(unit=UNIT_STORE, cls=CLS_STORE, src_beats=beats)
+        elif kind == "clrtrap":
+            u.update(unit=UNIT_NONE, cls=CLS_CFG, funct=CLRTRAP)
+        else:
+            u.update(unit=UNIT_NONE, cls=CLS_FMA, pre_status=ST_FLUSHED)
+        return u
+
+    def alloc(self, u):
+        """Queue an allocation; returns its record (tag and save bit filled in
+        when it is accepted)."""
+        rec = dict(n=len(self.allocs) + len(self.alloc_q), uop=u, tag=None, save=None,
+                   cycle=None)
+        self.alloc_q.append(rec)
+        return rec
+
+    def slots(self, rec):
+        u = rec["uop"]
+        return [u["vd"] * self.bpr + k for k in range(u["dst_beats"])]
+
+    def report(self, at, rec, trap=0, mcheck=0, cause=0, elem=0, flags=0):
+        u = rec["uop"]
+        port = {UNIT_FMA: 0, UNIT_LOAD: self.nfma, UNIT_STORE: self.nfma + 1}[u["unit"]]
+        self.reports[at].append((port, rec, dict(flags=flags, trap=trap, mcheck=mcheck,
+                                                 cause=cause, elem=elem, result=0)))
+
+    def push(self, at, rec, slot, word=None):
+        """A history push of slot for rec at cycle at (or the next free cycle of
+        the slot's bank); returns the word pushed."""
+        bank = slot % NB
+        word = self.rng.getrandbits(self.ww) if word is None else word
+        while any(b == bank for b, *_ in self.pushes[at]):
+            at += 1
+        self.pushes[at].append((bank, slot, rec, word))
+        return word
+
+    # ------------------------------------------------------------------ loop
+    async def _loop(self):
+        d = self.dut
+        cw = width(CPL_FIELDS)
+        while True:
+            await FallingEdge(d.clk)
+            self.cycle += 1
+            c = self.cycle
+            flush_now = int(d.ctl_flush.value) == 1
+            # issue
+            if self.alloc_cur is None and self.alloc_q:
+                self.alloc_cur = self.alloc_q.popleft()
+            if self.alloc_cur is not None:
+                self.alloc_cur["uop"]["tag"] = int(d.alloc_tag.value)
+                d.alloc_uop.value = pack(UOP_FIELDS, self.alloc_cur["uop"])
+                d.alloc_valid.value = 1
+            else:
+                d.alloc_valid.value = 0
+            # units
+            cv, cd = 0, 0
+            for port, rec, cpl in self.reports.pop(c, []):
+                if rec["tag"] is None:
+                    self.error(f"cycle {c}: report for an entry not allocated yet")
+                    continue
+                cpl = dict(cpl, tag=rec["tag"])
+                cv |= 1 << port
+                cd |= pack(CPL_FIELDS, cpl) << (port * cw)
+            d.cpl_valid.value = cv
+            d.cpl_data.value = cd
+            # writeback network: pushes
+            pv, ps, pt, pw = 0, 0, 0, 0
+            todo = self.pushes.pop(c, [])
+            if flush_now and self.flush_push:
+                todo += self.flush_push
+                self.flush_push = []
+            for bank, slot, rec, word in todo:
+                if rec["tag"] is None:
+                    self.error(f"cycle {c}: push for an entry not allocated yet")
+                    continue
+                pv |= 1 << bank
+                ps |= slot << (bank * self.sw)
+                pt |= rec["tag"] << (bank * TAG_W)
+                pw |= word << (bank * self.ww)
+                self.pushed.append((c, bank, slot, rec["tag"], word))
+            d.hb_push_valid.value = pv
+            d.hb_push_slot.value = ps
+            d.hb_push_tag.value = pt
+            d.hb_push_word.value = pw
+            d.wdog_i.value = int(c in self.wdog)
+            await ReadOnly()
+            # sample
+            rdy = int(d.alloc_ready.value)
+            val = int(d.alloc_valid.value)
+            self.ready.append((c, rdy, val))
+            if val and rdy:
+                rec = self.alloc_cur
+                rec["tag"] = rec["uop"]["tag"]
+                rec["save"] = (int(d.hb_save.value) >> (rec["tag"] % self.cq)) & 1
+                rec["cycle"] = c
+                self.allocs.append(rec)
+                self.alloc_cur = None
+            if int(d.ctl_flush.value):
+                self.flushes.append(c)
+            rv = int(d.hb_rst_valid.value)
+            for b in range(NB):
+                if rv >> b & 1:
+                    slot = (int(d.hb_rst_slot.value) >> (b * self.sw)) & ((1 << self.sw) - 1)
+                    word = (int(d.hb_rst_word.value) >> (b * self.ww)) & ((1 << self.ww) - 1)
+                    self.restores.append((c, b, slot, word))
+            if int(d.m_rsp_tvalid.value) and int(d.m_rsp_tready.value):
+                self.rsps.append((c, unpack_rsp(int(d.m_rsp_tdata.value))))
+            if int(d.hb_ue_valid.value):
+                self.hb_ue.append(c)
+
+    # ------------------------------------------------------------ helpers
+    async def cycles(self, n):
+        for _ in range(n):
+            await RisingEdge(self.dut.clk)
+
+    async def wait_for(self, cond, limit, what):
+        for _ in range(limit):
+            if cond():
+                return True
+            await RisingEdge(self.dut.clk)
+        self.error(f"timed out after {limit} cycles waiting for {what}")
+        return False
+
+    async def wait_allocated(self, rec, limit=200):
+        return await self.wait_for(lambda: rec["tag"] is not None, limit,
+                                   f"allocation of uop {rec['n']}")
+
+    def rsp_of(self, rec):
+        for c, r in self.rsps:
+            if r["htag"] == rec["uop"]["host_tag"] and r["seq"] == rec["uop"]["seq"]:
+                return c, r
+        return None, None
+
+    def check_rsp(self, rec, status, cause=None, elem=None, label=""):
+        c, r = self.rsp_of(rec)
+        if not self.check(r is not None, f"{label}: no response for uop {rec['n']}"):
+            return None
+        ok = r["status"] == status and (cause is None or r["cause"] == cause) and (
+            elem is None or r["elem"] == elem)
+        self.check(ok, f"{label}: uop {rec['n']} response status {r['status']} cause "
+                       f"{r['cause']} elem {r['elem']}, expected {status} {cause} {elem}")
+        return c
+
+    def check_restore(self, pushes, t0, t1, label):
+        """The restore writes in cycles [t0, t1] are, per bank, exactly the given
+        pushes (cycle, bank, slot, tag, word) in reverse push order."""
+        for b in range(NB):
+            exp = [(s, w) for _, bank, s, _, w in sorted(pushes, key=lambda p: p[0])
+                   if bank == b][::-1]
+            got = [(s, w) for c, bank, s, w in self.restores if bank == b and t0 <= c <= t1]
+            if got != exp:
+                first = next((i for i, (x, y) in enumerate(zip(got, exp)) if x != y),
+                             min(len(got), len(exp)))
+                self.error(f"{label}: bank {b}: {len(got)} restore writes, expected "
+                           f"{len(exp)} (youngest first); first difference at write {first}: "
+                           f"got slot {got[first][0] if first < len(got) else None}, expected "
+                           f"slot {exp[first][0] if first < len(exp) else None}")
+
+    def finish(self, name):
+        assert not self.errors, f"{name}: {len(self.errors)} errors; first: {self.errors[0]}"

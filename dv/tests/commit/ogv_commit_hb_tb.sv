@@ -1,0 +1,124 @@
+// ogv_commit_hb_tb: test harness of the commit unit's history buffer.
+// Function : ogv_commit on the configuration CONFIG with every interface as
+//            plain ports, including the history-buffer port (save bits,
+//            pushes in, restore writes out), the restore ECC report and the
+//            watchdog input; records packed as in ogv_commit_tb.
+// Latency  : none (wires).
+// Handshake: those of ogv_commit.
+module ogv_commit_hb_tb #(
+    parameter  int unsigned   CONFIG = ogv_pkg::CONFIG_EDGE,
+    localparam ogv_pkg::cfg_t CFG    = ogv_pkg::cfg_select(CONFIG),
+    localparam int unsigned   NCPL   = CFG.nfma + 2,
+    localparam int unsigned   CPL_W  = $bits(ogv_pkg::cpl_t),
+    localparam int unsigned   NB     = CFG.nbank,
+    localparam int unsigned   SW     = $bits(ogv_pkg::slot_t),
+    localparam int unsigned   TW     = $bits(ogv_pkg::tag_t),
+    localparam int unsigned   WW     = CFG.nlanes * ogv_pkg::LANE_ECC_W
+) (
+    // clock and reset
+    input  logic                                clk,
+    input  logic                                rst_ni,
+    // allocation
+    input  logic                                alloc_valid,
+    output logic                                alloc_ready,
+    output logic [   $bits(ogv_pkg::tag_t)-1:0] alloc_tag,
+    input  logic [   $bits(ogv_pkg::uop_t)-1:0] alloc_uop,
+    // completion reports
+    input  logic [                    NCPL-1:0] cpl_valid,
+    input  logic [              NCPL*CPL_W-1:0] cpl_data,
+    // bus errors
+    input  logic                                buserr_valid,
+    output logic                                buserr_ready,
+    input  logic [$bits(ogv_pkg::buserr_t)-1:0] buserr_err,
+    // commit broadcast
+    output logic                                ctl_commit_valid,
+    output logic [   $bits(ogv_pkg::tag_t)-1:0] ctl_commit_tag,
+    output logic                                ctl_flush,
+    output logic                                ctl_trapped,
+    output logic                                ctl_cq_busy,
+    input  logic                                lsu_wr_idle,
+    // history buffer
+    output logic [         ogv_pkg::MAX_CQ-1:0] hb_save,
+    output logic [                      NB-1:0] hb_rst_valid,
+    output logic [                   NB*SW-1:0] hb_rst_slot,
+    output logic [                   NB*WW-1:0] hb_rst_word,
+    input  logic [                      NB-1:0] hb_push_valid,
+    input  logic [                   NB*SW-1:0] hb_push_slot,
+    input  logic [                   NB*TW-1:0] hb_push_tag,
+    input  logic [                   NB*WW-1:0] hb_push_word,
+    output logic                                hb_ue_valid,
+    input  logic                                wdog_i,
+    // responses
+    output logic                                m_rsp_tvalid,
+    input  logic                                m_rsp_tready,
+    output logic [                       127:0] m_rsp_tdata,
+    // status
+    output logic                                idle,
+    output logic                                trapped
+);
+
+  ogv_alloc_if alloc ();
+  ogv_cpl_if cpl_ch[NCPL] ();
+  ogv_buserr_if buserr ();
+  ogv_ctl_if ctl ();
+  ogv_axis_if #(.DATA_W(128)) m_rsp ();
+  ogv_hb_if #(.CFG(CFG)) hb ();
+  ogv_fault_if hb_ue ();
+
+  logic done_evt;
+  logic perf_cmd;
+
+  assign alloc.valid      = alloc_valid;
+  assign alloc.uop        = alloc_uop;
+  assign alloc_ready      = alloc.ready;
+  assign alloc_tag        = alloc.tag;
+  assign buserr.valid     = buserr_valid;
+  assign buserr.err       = buserr_err;
+  assign buserr_ready     = buserr.ready;
+  assign ctl_commit_valid = ctl.commit_valid;
+  assign ctl_commit_tag   = ctl.commit_tag;
+  assign ctl_flush        = ctl.flush;
+  assign ctl_trapped      = ctl.trapped;
+  assign ctl_cq_busy      = ctl.cq_busy;
+  assign ctl.lsu_wr_idle  = lsu_wr_idle;
+  assign m_rsp_tvalid     = m_rsp.tvalid;
+  assign m_rsp_tdata      = m_rsp.tdata;
+  assign m_rsp.tready     = m_rsp_tready;
+  assign hb_save          = hb.save;
+  assign hb_rst_valid     = hb.rst_valid;
+  assign hb_ue_valid      = hb_ue.valid;
+  assign hb.push_valid    = hb_push_valid;
+
+  for (genvar b = 0; b < NB; b++) begin : g_bank
+    assign hb_rst_slot[b*SW+:SW] = hb.rst_slot[b];
+    assign hb_rst_word[b*WW+:WW] = hb.rst_word[b];
+    assign hb.push_slot[b]       = hb_push_slot[b*SW+:SW];
+    assign hb.push_tag[b]        = hb_push_tag[b*TW+:TW];
+    assign hb.push_word[b]       = hb_push_word[b*WW+:WW];
+  end
+
+  for (genvar p = 0; p < NCPL; p++) begin : g_cpl
+    assign cpl_ch[p].valid = cpl_valid[p];
+    assign cpl_ch[p].cpl   = cpl_data[p*CPL_W+:CPL_W];
+  end
+
+  ogv_commit #(
+      .CFG(CFG)
+  ) u_dut (
+      .clk       (clk),
+      .rst_ni    (rst_ni),
+      .alloc     (alloc),
+      .cpl       (cpl_ch),
+      .buserr    (buserr),
+      .ctl       (ctl),
+      .m_rsp     (m_rsp),
+      .hb        (hb),
+      .hb_ue     (hb_ue),
+      .wdog_i    (wdog_i),
+      .done_evt_o(done_evt),
+      .idle_o    (idle),
+      .trapped_o (trapped),
+      .perf_cmd_o(perf_cmd)
+  );
+
+endmodule

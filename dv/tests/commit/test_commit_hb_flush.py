@@ -1,0 +1,83 @@
+"""Flush during the restore, and machine checks without a restore (commit
+chapter, Trap sequence and Machine checks). A traps with a large restore
+(LMUL 8, plus a younger saving FMA); a push arrives in the ctl.flush cycle
+(the save of a write granted the cycle before the flush) and must be
+restored first; during the restore issue keeps allocating (ordinary uops
+and FLUSHED shortcuts: all must complete FLUSHED) and the units send
+reports for the younger entries (ignored). Then an instruction reports a
+machine check (ECC_UE) after pushing entries: MCHECK response, no restore
+write at all. Then the watchdog pulses while an instruction with pushed
+entries is at the head: MCHECK with cause WATCHDOG, no restore, and its
+later OK report changes nothing."""
+
+import cocotb
+
+from hb_env import C_ECC_UE, C_FP, C_WATCHDOG, ST_FLUSHED, ST_MCHECK, ST_TRAP, HbEnv
+
+
+@cocotb.test()
+async def commit_hb_flush(dut):
+    env = HbEnv(dut, seed=47)
+    await env.start()
+    await env.cycles(5)
+    lm = 3 if env.config == 0 else 2
+    a = env.alloc(env.uop("fma", vd=8, lmul=lm, trap_en=4))
+    y = env.alloc(env.uop("fma", vd=16, lmul=0))
+    z = env.alloc(env.uop("fma", vd=24, lmul=0))
+    for r in (a, y, z):
+        await env.wait_allocated(r)
+    n0 = len(env.pushed)
+    t = env.cycle + 2
+    for s in env.slots(a):
+        env.push(t + s // 2, a, s)
+    for s in env.slots(y):
+        env.push(t + len(env.slots(a)) // 2 + 1, y, s)
+    t += len(env.slots(a)) // 2 + 4
+    env.flush_push = [(env.slots(z)[0] % 2, env.slots(z)[0], z, env.rng.getrandbits(env.ww))]
+    env.report(t, a, trap=1, cause=C_FP, elem=3, flags=4)
+    late = [env.alloc(env.uop("fma", vd=0, lmul=0)) for _ in range(3)]
+    late += [env.alloc(env.uop("flushed")) for _ in range(3)]
+    await env.wait_for(lambda: env.flushes, 200, "the flush")
+    for k, r in enumerate((y, z)):
+        env.report(env.cycle + 2 + k, r)  # during the restore: ignored
+    await env.wait_for(lambda: all(env.rsp_of(r)[1] for r in late if r["tag"] is not None)
+                       and env.rsp_of(a)[1], 600, "the trap and the FLUSHED responses")
+    t_trap = env.check_rsp(a, ST_TRAP, C_FP, 3, label="trap")
+    for r in (y, z):
+        env.check_rsp(r, ST_FLUSHED, label="younger with a report during the restore")
+    for r in late:
+        if r["tag"] is not None:
+            env.check_rsp(r, ST_FLUSHED, label="allocated during the trap sequence")
+    live = env.pushed[n0:]
+    env.check(any(p[2] == env.slots(z)[0] for p in live), "the flush-cycle push was not made")
+    if t_trap is not None and env.flushes:
+        env.check_restore(live, env.flushes[0], t_trap, "trap with a flush-cycle push")
+    clr = env.alloc(env.uop("clrtrap"))
+    await env.wait_for(lambda: env.rsp_of(clr)[1] is not None, 300, "CLRTRAP")
+    # machine check: no rollback
+    env.restores.clear()
+    m = env.alloc(env.uop("fma", vd=8, lmul=1, trap_en=4))
+    await env.wait_allocated(m)
+    t = env.cycle + 2
+    for s in env.slots(m):
+        env.push(t + s // 2, m, s)
+    env.report(t + 6, m, mcheck=1, cause=C_ECC_UE)
+    await env.wait_for(lambda: env.rsp_of(m)[1] is not None, 300, "the MCHECK response")
+    env.check_rsp(m, ST_MCHECK, C_ECC_UE, label="machine check")
+    env.check(not env.restores, f"machine check: {len(env.restores)} restore writes, expected 0")
+    clr = env.alloc(env.uop("clrtrap"))
+    await env.wait_for(lambda: env.rsp_of(clr)[1] is not None, 300, "CLRTRAP")
+    # watchdog: the head completes MCHECK WATCHDOG whatever it reports later
+    env.restores.clear()
+    w = env.alloc(env.uop("load", vd=4, lmul=1))
+    await env.wait_allocated(w)
+    t = env.cycle + 2
+    for s in env.slots(w):
+        env.push(t + s // 2, w, s)
+    env.wdog.add(t + 8)
+    env.report(t + 30, w)
+    await env.wait_for(lambda: env.rsp_of(w)[1] is not None, 300, "the watchdog MCHECK")
+    await env.cycles(40)
+    env.check_rsp(w, ST_MCHECK, C_WATCHDOG, label="watchdog")
+    env.check(not env.restores, f"watchdog: {len(env.restores)} restore writes, expected 0")
+    env.finish("commit_hb_flush")

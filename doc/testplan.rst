@@ -280,7 +280,9 @@ test_reset_traffic       reset asserted with loads, FMAs and stores in flight;
 test_random_mix          random mix of every command of the build, random
                          back-pressure (``OGV_ITER`` commands); SETTRAP
                          enables OF, NV or DZ at random, so some seeds take
-                         traps
+                         traps; after every trap (behind the CLRTRAP that
+                         ends the trapped stretch) the register file is
+                         dumped and compared with the model
 test_random_mix_notrap   the same mix generator with every trap enable zero
                          (loads, stores, FMAs and chaining checked apart from
                          the trap rollback)
@@ -289,6 +291,42 @@ test_trap_younger_write  an FMA that traps on one element with an independent
                          before the flush: that destination keeps its old
                          value (the trapping FMA rewrites the values its
                          destination already holds)
+test_trap_chained_store  an enabled OF trap on one element in the last beats
+                         of an LMUL 4 or 8 FMA whose chained store has read
+                         its first beats (checked on the store-data read
+                         port): no AW or W for the store, TRAP with the lowest
+                         trapping element, the destination restored
+test_trap_load_chain     load traps (SLVERR, DECERR, MPU hole, misaligned
+                         strided element) with a chained FMA and store
+                         behind: FLUSHED, the store never on AXI, both
+                         destinations restored (the load wrote beats before
+                         its TRAP: checked on the VRF write ports)
+test_trap_older_stores   a trap while older committed stores wait for B (B
+                         held; one store answers SLVERR): the TRAP response
+                         does not wait, the older stores land, their
+                         BUS_ERROR follows, the younger store never on AXI
+test_trap_restore_load   a trap whose restore overlaps a younger load's R
+                         beats (read latency swept): the load FLUSHED, its
+                         beats drained, both destinations restored
+test_trap_reset_restore  rst_ni asserted 1 to 9 cycles after ``ctl.flush``,
+                         before the TRAP response: reset state, then a trap
+                         with its rollback runs normally
+test_trap_back_to_back   traps (FP, load SLVERR, illegal) separated only by
+                         CLRTRAP, FLUSHED writers between: responses and the
+                         register file against the model
+test_mcheck_wdog         watchdog MCHECK on a stalled load with a chained FMA
+                         and store behind (FLUSHED, store never on AXI), one
+                         report; registers except the unspecified
+                         destinations against the model
+test_mcheck_ecc_operand  uncorrectable VRF word on an FMA operand: MCHECK
+                         ECC_UE, younger FLUSHED, store never on AXI, one
+                         SAF_CNT count, registers except the unspecified
+                         destinations; a reader of the word flushed by an
+                         older trap counts at most once
+test_axi_tmo_recovery    AXI read timeout and the programming model's
+                         recovery: late data (CLRTRAP, then more loads than
+                         read slots) and a lost burst (reset of the block,
+                         then the reset state and more loads than slots)
 test_regs_id             REG_ID and REG_VERSION through AXI4-Lite
 test_perf_fma_kernel     FP32 FMA kernel, eight accumulators, 1,000
                          instructions: FMAs per cycle, target >= 15
@@ -308,7 +346,16 @@ and not checked. A missed target fails the test. The figures are printed in
 cycles (``PERF name: value (target ...)`` in each test's ``sim.log``).
 
 Every test also ends with the VRF dump, so every register is compared with the
-model through memory.
+model through memory. The trap tests (``env/ogv_trap_base.py``) also dump and
+compare the register file right after each trap, watch AW, W, B, R, the
+responses, ``ctl.flush``, the store-data read port and the VRF bank write
+ports (``env/ogv_bus_watch.py``), and fail when a scenario's timing
+precondition did not hold. After a machine check the model holds the
+destinations of the machine-checked instruction and of the writers flushed
+behind it unspecified (no rollback): those bytes are not compared, and a test
+that reads them is reported as defective. A machine check whose timing only
+the test knows (watchdog, AXI timeout) is arranged in the model before the
+command is sent.
 
 Fault figures measured with ``python dv/tests/top/run.py --tests
 test_ecc_fault,test_wdog_fault,test_axi_timeout`` (both configurations, seeds

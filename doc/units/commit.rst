@@ -192,3 +192,37 @@ commit_backpressure  1,500 commands, TREADY high 15% of cycles, 60% of stores
 commit_traps         2,000 commands, allocation every cycle, frequent traps,
                      machine checks and illegal commands
 ==================== ==========================================================
+
+``dv/tests/commit/run_hb.py`` (suite ``commit_hb``) builds the harness
+``ogv_commit_hb_tb``, which also brings out the history-buffer port, the
+restore ECC report and the watchdog input, for both configurations. Its
+environment (``hb_env.py``) plays issue, the units, the writeback network's
+history pushes (random raw words, one per bank per cycle, and one in the
+``ctl.flush`` cycle) and the watchdog, and records the save bit of every
+allocation, every restore write and every response. Expected values come from
+this chapter's rules, not from the design:
+
+==================== ==========================================================
+test                 what
+==================== ==========================================================
+commit_hb_full       HBD / (LMUL x BPR / 2) LMUL-8 reservations fit and the
+                     next allocation waits; freed entries behind a younger
+                     instruction's live ones keep issue waiting until that
+                     instruction commits; FMAs without trap enables and
+                     nothing that may trap get save 0 and never wait
+commit_hb_restore    a trap restores, per bank, exactly the live entries of
+                     the trapping and younger instructions in reverse push
+                     order (slots and raw words), none of a committed one's,
+                     all before the TRAP response
+commit_hb_flush      a push in the flush cycle is restored first; allocations
+                     and reports during the restore end FLUSHED and are
+                     ignored; an MCHECK report and a watchdog expiry give
+                     MCHECK with no restore write
+commit_hb_free       300 instructions push, commit OK and free their entries
+                     with no restore and no lasting stall; a final trap
+                     restores only its own entries
+==================== ==========================================================
+
+When the harness does not build (a design without the history-buffer port),
+the runner records every test of the configuration as failed with the build
+failure.

@@ -29,7 +29,7 @@ SLOW = 1200
 
 
 @pyuvm.test()
-class TestAxiTimeoutRecovery(OgvTrapBase):
+class TestAxiTmoRecovery(OgvTrapBase):
     async def program(self):
         await self.reg_write(C.REG_AXI_TIMEOUT, TMO)
         await self.shadow_apply()

@@ -22,8 +22,10 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent.parent / "cmd"))
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent.parent / "common"))
 
 from ogv_records import CPL_FIELDS, UOP_FIELDS, check_width, pack, unpack_rsp, width  # noqa
+from secded_ref import encode as secded  # noqa: E402
 
 UNIT_NONE, UNIT_FMA, UNIT_LOAD, UNIT_STORE = 0, 1, 4, 5
 CLS_CFG, CLS_FMA, CLS_LOAD, CLS_STORE = 0, 1, 4, 5
@@ -130,11 +132,25 @@ class HbEnv:
         self.reports[at].append((port, rec, dict(flags=flags, trap=trap, mcheck=mcheck,
                                                  cause=cause, elem=elem, result=0)))
 
+    def codeword(self, bad_lane=None):
+        """A raw saved beat: per lane 64 random data bits and their SECDED check
+        bits (common cells chapter); bad_lane gets two data bits flipped (an
+        uncorrectable word)."""
+        w = 0
+        for ln in range(self.nl):
+            data = self.rng.getrandbits(64)
+            lw = (secded(data) << 64) | data
+            if ln == bad_lane:
+                lw ^= 0b11 << self.rng.randrange(62)
+            w |= lw << (72 * ln)
+        return w
+
     def push(self, at, rec, slot, word=None):
         """A history push of slot for rec at cycle at (or the next free cycle of
-        the slot's bank); returns the word pushed."""
+        the slot's bank); returns the word pushed (a valid codeword unless
+        given)."""
         bank = slot % NB
-        word = self.rng.getrandbits(self.ww) if word is None else word
+        word = self.codeword() if word is None else word
         while any(b == bank for b, *_ in self.pushes[at]):
             at += 1
         self.pushes[at].append((bank, slot, rec, word))

@@ -31,7 +31,7 @@ BENCH = {
     "pkg": ["ogv_pkg.sv", "ogv_axis_if.sv", "ogv_alloc_if.sv", "ogv_cpl_if.sv",
             "ogv_buserr_if.sv", "ogv_ctl_if.sv", "ogv_hb_if.sv", "ogv_fault_if.sv"],
     "lists": ["rtl/commit/commit.f", "rtl/commit/commit_chk.f"],
-    "pythonpath": [HERE, HERE.parent / "cmd"],
+    "pythonpath": [HERE, HERE.parent / "cmd", HERE.parent / "common"],
     "build": "commit_hb",
 }
 

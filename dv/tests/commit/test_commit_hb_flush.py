@@ -33,7 +33,7 @@ async def commit_hb_flush(dut):
     for s in env.slots(y):
         env.push(t + len(env.slots(a)) // 2 + 1, y, s)
     t += len(env.slots(a)) // 2 + 4
-    env.flush_push = [(env.slots(z)[0] % 2, env.slots(z)[0], z, env.rng.getrandbits(env.ww))]
+    env.flush_push = [(env.slots(z)[0] % 2, env.slots(z)[0], z, env.codeword())]
     env.report(t, a, trap=1, cause=C_FP, elem=3, flags=4)
     late = [env.alloc(env.uop("fma", vd=0, lmul=0)) for _ in range(3)]
     late += [env.alloc(env.uop("flushed")) for _ in range(3)]

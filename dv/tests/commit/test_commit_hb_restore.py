@@ -6,11 +6,13 @@ interleaved; C and B complete OK, then A reports a trap. Expected: one
 ctl.flush; per bank the restore writes are exactly the live entries of A, B
 and C in reverse push order, with the slots and the raw words pushed; every
 restore write comes before the TRAP response (cause, element from A's
-report); B and C FLUSHED. Repeated with random sizes and push orders."""
+report); B and C FLUSHED. Repeated with random sizes and push orders. Last, one
+pushed word holds an uncorrectable lane word: the trap completes MCHECK with
+cause ECC_UE and the trap's element, and hb_ue reports it once."""
 
 import cocotb
 
-from hb_env import C_FP, ST_FLUSHED, ST_OK, ST_TRAP, HbEnv
+from hb_env import C_ECC_UE, C_FP, ST_FLUSHED, ST_MCHECK, ST_OK, ST_TRAP, HbEnv
 
 
 @cocotb.test()
@@ -61,4 +63,19 @@ async def commit_hb_restore(dut):
         env.restores.clear()
         clr = env.alloc(env.uop("clrtrap"))
         await env.wait_for(lambda: env.rsp_of(clr)[1] is not None, 200, "CLRTRAP")
+    # an uncorrectable saved word: MCHECK ECC_UE, reported once
+    a = env.alloc(env.uop("fma", vd=8, lmul=1, trap_en=4))
+    await env.wait_allocated(a)
+    t = env.cycle + 2
+    bad = env.rng.randrange(len(env.slots(a)))
+    for k, s in enumerate(env.slots(a)):
+        env.push(t + k // 2, a, s,
+                 env.codeword(bad_lane=env.rng.randrange(env.nl)) if k == bad else None)
+    n_ue = len(env.hb_ue)
+    env.report(t + 6, a, trap=1, cause=C_FP, elem=9, flags=4)
+    await env.wait_for(lambda: env.rsp_of(a)[1] is not None, 300, "the ECC_UE MCHECK")
+    await env.cycles(10)
+    env.check_rsp(a, ST_MCHECK, C_ECC_UE, 9, label="uncorrectable saved word")
+    env.check(len(env.hb_ue) - n_ue == 1,
+              f"uncorrectable saved word: {len(env.hb_ue) - n_ue} hb_ue reports, expected 1")
     env.finish("commit_hb_restore")

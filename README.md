@@ -162,7 +162,9 @@ Failing tests:
   instructions that wrote before the flush keep the values written, where
   the specification restores them, so later FMAs read other operands (flags
   and lowest trapping element differ from the model) and later stores and
-  the final register dump differ. Seed 12 in the safety-monitor
+  the final register dump differ. The register file is now compared with
+  the model after every trap, so the first differing dump names the first
+  trap whose rollback is missing. Seed 12 in the safety-monitor
   configuration takes 9 traps; seed 11 in the main configuration takes none
   and passes. Nothing else was found: the same generator with every trap
   enable zero (`top::TestRandomMixNoTrap`) passes, and on seed 12 a probe
@@ -172,6 +174,33 @@ Failing tests:
 - `top::TestTrapYoungerWrite`: the shortest sequence of that failure: an FMA
   behind a trapping FMA writes part of its destination before the flush
   (no history buffer).
+- `top::TestTrapChainedStore`: the FMA destination keeps the beats the
+  trapping FMA wrote (no history buffer). The chained store read its first
+  beats before the trap and never reached AW or W, and the responses match.
+- `top::TestTrapLoadChain`: the destinations of the trapping load and of the
+  chained FMA behind it keep the beats written before the trap (SLVERR,
+  DECERR, MPU and misaligned rounds); causes, elements, FLUSHED responses and
+  the missing AW/W of the chained store match.
+- `top::TestTrapOlderStores`: the destinations of the trapping FMA and of the
+  FLUSHED FMA behind it are not restored; the TRAP response came while the
+  older stores' B responses were held, as specified.
+- `top::TestTrapRestoreLoad`: the destinations of the trapping FMA and of the
+  younger FLUSHED load are not restored (without a restore the TRAP response
+  leaves in the flush cycle).
+- `top::TestTrapResetRestore`: the scenario does not arise: with no restore
+  the TRAP response leaves in the flush cycle, before any of the swept reset
+  times, so the precondition (reset between the flush and the TRAP response)
+  fails.
+- `top::TestTrapBackToBack`: destinations not restored, so later trapping
+  FMAs read the values of FLUSHED writers and complete OK where the model
+  traps.
+- `top::TestMcheckWdog`: the stalled load completes OK instead of MCHECK
+  WATCHDOG, and the FMA and the store behind it complete OK: the store
+  reaches AXI.
+- `commit_hb::commit_hb_full`, `commit_hb::commit_hb_restore`,
+  `commit_hb::commit_hb_flush`, `commit_hb::commit_hb_free`: the harness
+  `ogv_commit_hb_tb` does not build: `ogv_commit` has no history-buffer port
+  (`ogv_hb_if`) in this build; the runner records each test as failed.
 - `lsu::test_throughput_unaligned`: an unaligned load stream keeps 79.1% of
   R beats busy in the LSU bench (85% figure): an unaligned 16-beat load takes
   three bursts, so 16 bursts in flight hold about 91 beats against the
@@ -221,5 +250,19 @@ Weaknesses found by tests, probes and review:
   cycle is assumed to return the old word (safety-monitor configuration).
 - Layout is checked unit by unit, each against its own I/O budget of 20% of
   the period; the paths between units are not laid out together.
+- The programming model does not say what FLAGS an MCHECK response carries
+  after an uncorrectable error on an operand (the pipe computes on the damaged
+  word); the scoreboard does not compare them for those responses.
+- The history-buffer bench (`dv/tests/commit/run_hb.py`) is written from the
+  commit chapter and has not run against any design: the harness needs the
+  history-buffer port. Its expected values (reservation per bank, restore
+  order and words, flush-cycle push, MCHECK without restore, save bits) are
+  the chapter's rules.
+- An uncorrectable word found by a restore (MCHECK ECC_UE) is tested only in
+  the history-buffer bench; at the top level whether a damaged beat is saved
+  depends on write timing, and no test arranges it.
+- A machine check on a store cannot be applied after the fact by the
+  scoreboard (its memory writes are not undone); the tests arrange every
+  machine check of a store in advance.
 - Verilator is two-state: the `$isunknown` checks of the protocol checkers
   cannot fire in these runs.

@@ -12,6 +12,9 @@ Traps and machine checks (programming model, traps and machine checks):
 - TRAP: the trapping instruction and every younger one leave no trace (the
   history-buffer rollback restores every destination beat they wrote), so the
   model simply does not write their results.
+- A trapping FMA whose destination beats hold an uncorrectable word (the old
+  word it overwrote, saved with its check bits) completes MCHECK with cause
+  ECC_UE and the trap's flags and element: the restore finds the word.
 - MCHECK: the machine-checked instruction's destination and the destinations
   of the younger instructions flushed behind it (until CLRTRAP) are
   unspecified (no rollback). The model keeps the set of unspecified VRF bytes
@@ -493,6 +496,12 @@ class OgvModel:
         out.kind = f"{unit}.{funct}"
         out.fma_elems = vl if unit == "FMA" else 0
         if trap_elem is not None:
+            if wr_vd and self.ue_words and unit == "FMA" and any(
+                    (r, b) in self._group_beats(vd, vl, dw) for r, b, _ in self.ue_words):
+                # an FMA reports after its last beat is written, so the damaged
+                # old word was saved: the restore finds it uncorrectable
+                out.kind = f"{unit}.{funct} TRAP, restore ECC_UE"
+                return C.ST_MCHECK, flags_or, C.C_ECC_UE, trap_elem, 0
             return C.ST_TRAP, flags_or, C.C_FP, trap_elem, 0
         self.vrf = new_vrf
         if wr_vd:

@@ -222,3 +222,23 @@ def test_expect_mcheck():
     assert m.execute(E.load(2, 0x100, sew=32)).rsp.status == C.ST_FLUSHED
     assert m.execute(E.clrtrap()).rsp.status == C.ST_OK
     assert m.execute(E.load(2, 0x100, sew=32)).rsp.status == C.ST_OK
+
+
+def test_restore_ecc_ue():
+    """A trapping FMA that overwrote an uncorrectable word completes MCHECK
+    ECC_UE with the trap's flags and element; a trap that did not write the
+    damaged beat stays a TRAP."""
+    m = _model()
+    m.execute(E.setvl(8, 32, 1))   # beat 0 of each register only
+    one, big = 0x3F800000, 0x7F7FFFFF
+    for i in range(16):
+        m.set_elem(m.vrf, 2, i, 32, big if i == 3 else one)
+    m.inject_ecc_ue(7, 1, 0)       # beat 1: not written with VL 8
+    m.execute(E.settrap(C.OF))
+    r = m.execute(E.fma(C.MUL, 7, 2, 2)).rsp
+    assert (r.status, r.cause, r.elem) == (C.ST_TRAP, C.C_FP, 3)
+    m.execute(E.clrtrap())
+    m.inject_ecc_ue(7, 0, 0)
+    r = m.execute(E.fma(C.MUL, 7, 2, 2)).rsp
+    assert (r.status, r.cause, r.elem) == (C.ST_MCHECK, C.C_ECC_UE, 3)
+    assert r.flags & C.OF

@@ -7,8 +7,11 @@ phase after driving: it plays issue (queued allocations, held until
 accepted), the units (reports scheduled at a cycle), the writeback network
 (history pushes scheduled at a cycle, at most one per bank per cycle, and
 optionally one push in the ctl.flush cycle), the watchdog (pulses at a
-cycle) and an always-ready response sink. It records every allocation with
-its tag and save bit, every restore write (cycle, bank, slot, word), every
+cycle) and an always-ready response sink. Issue follows the front end's flush rules (a held uop and every later
+one become FLUSHED shortcuts until a CLRTRAP; a CLRTRAP waits for an empty
+queue). It records every allocation with
+its tag and save bit (``hb.save`` of its index in the cycle after the
+allocation), every restore write (cycle, bank, slot, word), every
 response, the flush cycles and the alloc.ready trace."""
 
 import collections
@@ -65,6 +68,8 @@ class HbEnv:
         self.ready = []         # (cycle, alloc_ready, alloc_valid)
         self.hb_ue = []
         self.seq = 0
+        self._save_next = []
+        self.flushing = False
 
     def error(self, msg):
         self.errors.append(msg)
@@ -127,10 +132,19 @@ class HbEnv:
         return [u["vd"] * self.bpr + k for k in range(u["dst_beats"])]
 
     def report(self, at, rec, trap=0, mcheck=0, cause=0, elem=0, flags=0):
+        """A completion report for rec at cycle at, on a port of its unit that
+        is free in that cycle (else the next cycle with one)."""
         u = rec["uop"]
-        port = {UNIT_FMA: 0, UNIT_LOAD: self.nfma, UNIT_STORE: self.nfma + 1}[u["unit"]]
-        self.reports[at].append((port, rec, dict(flags=flags, trap=trap, mcheck=mcheck,
-                                                 cause=cause, elem=elem, result=0)))
+        ports = {UNIT_FMA: list(range(self.nfma)), UNIT_LOAD: [self.nfma],
+                 UNIT_STORE: [self.nfma + 1]}[u["unit"]]
+        while True:
+            used = {p for p, *_ in self.reports[at]}
+            free = [p for p in ports if p not in used]
+            if free:
+                break
+            at += 1
+        self.reports[at].append((free[0], rec, dict(flags=flags, trap=trap, mcheck=mcheck,
+                                                    cause=cause, elem=elem, result=0)))
 
     def codeword(self, bad_lane=None):
         """A raw saved beat: per lane 64 random data bits and their SECDED check
@@ -156,6 +170,13 @@ class HbEnv:
         self.pushes[at].append((bank, slot, rec, word))
         return word
 
+    def _to_flushed(self, rec):
+        u = rec["uop"]
+        if u["unit"] == UNIT_NONE and u.get("funct") == CLRTRAP:
+            return
+        u.update(unit=UNIT_NONE, pre_status=ST_FLUSHED, wr_vd=0, dst_beats=0, trap_en=0)
+        rec["flushed_by_issue"] = True
+
     # ------------------------------------------------------------------ loop
     async def _loop(self):
         d = self.dut
@@ -165,10 +186,24 @@ class HbEnv:
             self.cycle += 1
             c = self.cycle
             flush_now = int(d.ctl_flush.value) == 1
-            # issue
+            # issue, as the command front end feeds it (command front-end
+            # chapter, trapped state and flush): at the flush the held uop and
+            # every later one until a CLRTRAP become FLUSHED shortcuts, and a
+            # CLRTRAP is offered only while the queue is empty
+            if flush_now:
+                self.flushing = True
+                if self.alloc_cur is not None:
+                    self._to_flushed(self.alloc_cur)
             if self.alloc_cur is None and self.alloc_q:
-                self.alloc_cur = self.alloc_q.popleft()
-            if self.alloc_cur is not None:
+                nxt = self.alloc_q[0]
+                is_clr = nxt["uop"]["unit"] == UNIT_NONE and nxt["uop"].get("funct") == CLRTRAP
+                if not is_clr or not int(d.ctl_cq_busy.value):
+                    self.alloc_cur = self.alloc_q.popleft()
+                    if is_clr:
+                        self.flushing = False
+                    elif self.flushing:
+                        self._to_flushed(self.alloc_cur)
+            if self.alloc_cur is not None and not flush_now:
                 self.alloc_cur["uop"]["tag"] = int(d.alloc_tag.value)
                 d.alloc_uop.value = pack(UOP_FIELDS, self.alloc_cur["uop"])
                 d.alloc_valid.value = 1
@@ -191,9 +226,17 @@ class HbEnv:
             if flush_now and self.flush_push:
                 todo += self.flush_push
                 self.flush_push = []
+            banks = [b for b, *_ in todo]
+            if len(set(banks)) != len(banks):
+                self.error(f"cycle {c}: bench error: two pushes on one bank")
             for bank, slot, rec, word in todo:
                 if rec["tag"] is None:
                     self.error(f"cycle {c}: push for an entry not allocated yet")
+                    continue
+                if self.flushes and not flush_now and rec["cycle"] <= self.flushes[-1] and (
+                        c > self.flushes[-1]):
+                    self.error(f"cycle {c}: bench error: push after the flush "
+                               f"(no writer is granted from the flush cycle on)")
                     continue
                 pv |= 1 << bank
                 ps |= slot << (bank * self.sw)
@@ -210,10 +253,14 @@ class HbEnv:
             rdy = int(d.alloc_ready.value)
             val = int(d.alloc_valid.value)
             self.ready.append((c, rdy, val))
+            save = int(d.hb_save.value)
+            for rec in self._save_next:  # the bit is written at the allocation edge
+                rec["save"] = (save >> (rec["tag"] % self.cq)) & 1
+            self._save_next = []
             if val and rdy:
                 rec = self.alloc_cur
                 rec["tag"] = rec["uop"]["tag"]
-                rec["save"] = (int(d.hb_save.value) >> (rec["tag"] % self.cq)) & 1
+                self._save_next.append(rec)
                 rec["cycle"] = c
                 self.allocs.append(rec)
                 self.alloc_cur = None
@@ -244,7 +291,9 @@ class HbEnv:
         return False
 
     async def wait_allocated(self, rec, limit=200):
-        return await self.wait_for(lambda: rec["tag"] is not None, limit,
+        """Wait until rec is allocated and its save bit (read in the cycle after
+        the allocation) is known."""
+        return await self.wait_for(lambda: rec["save"] is not None, limit,
                                    f"allocation of uop {rec['n']}")
 
     def rsp_of(self, rec):

@@ -30,10 +30,55 @@ BENCH = {
     "tests": TESTS,
     "pkg": ["ogv_pkg.sv", "ogv_axis_if.sv", "ogv_alloc_if.sv", "ogv_cpl_if.sv",
             "ogv_buserr_if.sv", "ogv_ctl_if.sv", "ogv_hb_if.sv", "ogv_fault_if.sv"],
-    "lists": ["rtl/commit/commit.f", "rtl/commit/commit_chk.f"],
+    # the history buffer keeps its words in the common RAM wrappers (macro
+    # models) and decodes them with the common SECDED decoder
+    "lists": ["rtl/common/common.f", "rtl/common/macro_models.f", "rtl/commit/commit.f",
+              "rtl/commit/commit_chk.f", "rtl/common/chk/chk.f"],
     "pythonpath": [HERE, HERE.parent / "cmd", HERE.parent / "common"],
     "build": "commit_hb",
 }
+
+
+def run(config, build):
+    """Builds and runs one configuration (as unit_runner.run, with the whole
+    common-cell list); returns the failure messages."""
+    import os
+
+    from cocotb_tools.check_results import get_results
+    from cocotb_tools.runner import get_runner
+
+    repo = unit_runner.REPO
+    sources = [repo / "rtl" / "pkg" / p for p in BENCH["pkg"]]
+    for rel in BENCH["lists"]:
+        sources += unit_runner.file_list(repo / rel)
+    sources += [HERE / f"{BENCH['toplevel']}.sv"]
+    sim = get_runner("verilator")
+    bdir = build / f"cfg{config}"
+    sim.build(sources=[str(s) for s in sources], hdl_toplevel=BENCH["toplevel"],
+              build_dir=str(bdir),
+              build_args=["--assert", "-Wno-fatal", "--x-assign", "unique", "--x-initial",
+                          "unique", "-j", "2"],
+              parameters={"CONFIG": config}, always=True)
+    results = bdir / "results.xml"
+    paths = [str(p) for p in BENCH["pythonpath"]] + [os.environ.get("PYTHONPATH", "")]
+    env = {"OGV_CONFIG": str(config), "PYTHONPATH": os.pathsep.join(paths)}
+    try:
+        sim.test(hdl_toplevel=BENCH["toplevel"], test_module=BENCH["tests"],
+                 build_dir=str(bdir), test_dir=str(bdir), results_xml=str(results),
+                 extra_env=env,
+                 plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{unit_runner.SEED}"])
+    except SystemExit as exc:
+        return [f"config {config}: simulator exited with status {exc.code}"]
+    try:
+        ntests, nfail = get_results(results)
+    except RuntimeError as exc:
+        return [f"config {config}: {exc}"]
+    fails = []
+    if nfail:
+        fails.append(f"config {config}: {nfail} of {ntests} tests failed")
+    if ntests != len(TESTS):
+        fails.append(f"config {config}: {ntests} tests ran, {len(TESTS)} expected")
+    return fails
 
 
 def record_build_failure(bdir, config, reason):
@@ -62,7 +107,7 @@ def main():
             fails.append(f"config {config}: {reason}")
             continue
         try:
-            fails += unit_runner.run(BENCH, config, build)
+            fails += run(config, build)
         except (Exception, SystemExit) as exc:  # a harness that does not build: all fail
             reason = f"build failed ({type(exc).__name__})"
             record_build_failure(build / f"cfg{config}", config, reason)

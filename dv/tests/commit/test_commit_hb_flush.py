@@ -7,8 +7,7 @@ and FLUSHED shortcuts: all must complete FLUSHED) and the units send
 reports for the younger entries (ignored). Then an instruction reports a
 machine check (ECC_UE) after pushing entries: MCHECK response, no restore
 write at all. Then the watchdog pulses while an instruction with pushed
-entries is at the head: MCHECK with cause WATCHDOG, no restore, and its
-later OK report changes nothing."""
+entries is at the head: MCHECK with cause WATCHDOG (the load never reports), and no restore."""
 
 import cocotb
 
@@ -28,8 +27,8 @@ async def commit_hb_flush(dut):
         await env.wait_allocated(r)
     n0 = len(env.pushed)
     t = env.cycle + 2
-    for s in env.slots(a):
-        env.push(t + s // 2, a, s)
+    for k, s in enumerate(env.slots(a)):
+        env.push(t + k // 2, a, s)
     for s in env.slots(y):
         env.push(t + len(env.slots(a)) // 2 + 1, y, s)
     t += len(env.slots(a)) // 2 + 4
@@ -59,8 +58,8 @@ async def commit_hb_flush(dut):
     m = env.alloc(env.uop("fma", vd=8, lmul=1, trap_en=4))
     await env.wait_allocated(m)
     t = env.cycle + 2
-    for s in env.slots(m):
-        env.push(t + s // 2, m, s)
+    for k, s in enumerate(env.slots(m)):
+        env.push(t + k // 2, m, s)
     env.report(t + 6, m, mcheck=1, cause=C_ECC_UE)
     await env.wait_for(lambda: env.rsp_of(m)[1] is not None, 300, "the MCHECK response")
     env.check_rsp(m, ST_MCHECK, C_ECC_UE, label="machine check")
@@ -72,10 +71,9 @@ async def commit_hb_flush(dut):
     w = env.alloc(env.uop("load", vd=4, lmul=1))
     await env.wait_allocated(w)
     t = env.cycle + 2
-    for s in env.slots(w):
-        env.push(t + s // 2, w, s)
-    env.wdog.add(t + 8)
-    env.report(t + 30, w)
+    for k, s in enumerate(env.slots(w)):
+        env.push(t + k // 2, w, s)
+    env.wdog.add(t + 8)  # the load never reports (its data does not come)
     await env.wait_for(lambda: env.rsp_of(w)[1] is not None, 300, "the watchdog MCHECK")
     await env.cycles(40)
     env.check_rsp(w, ST_MCHECK, C_WATCHDOG, label="watchdog")

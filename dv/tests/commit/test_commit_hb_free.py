@@ -51,8 +51,8 @@ async def commit_hb_free(dut):
     x = env.alloc(env.uop("load", vd=16, lmul=1))
     await env.wait_allocated(x)
     t = env.cycle + 2
-    for s in env.slots(x):
-        env.push(t + s // 2, x, s)
+    for k, s in enumerate(env.slots(x)):
+        env.push(t + k // 2, x, s)
     env.report(t + 5, x, trap=1, cause=C_LOAD_SLVERR, elem=1)
     await env.wait_for(lambda: env.rsp_of(x)[1] is not None, 300, "the trap response")
     t_trap = env.check_rsp(x, ST_TRAP, C_LOAD_SLVERR, 1, label="final trap")

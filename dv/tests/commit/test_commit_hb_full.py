@@ -30,11 +30,11 @@ async def commit_hb_full(dut):
     env.check(all(r["save"] == 1 for r in recs), "an instruction with a trap enable has save 0")
     # the second instruction writes first, then the first
     t = env.cycle + 2
-    for s in env.slots(recs[1]):
-        env.push(t + s // 2, recs[1], s)
+    for k, s in enumerate(env.slots(recs[1])):
+        env.push(t + k // 2, recs[1], s)
     t += len(env.slots(recs[1]))
-    for s in env.slots(recs[0]):
-        env.push(t + s // 2, recs[0], s)
+    for k, s in enumerate(env.slots(recs[0])):
+        env.push(t + k // 2, recs[0], s)
     t += len(env.slots(recs[0])) + 2
     env.report(t, recs[0])
     await env.wait_for(lambda: env.rsp_of(recs[0])[1] is not None, 100, "first commit")

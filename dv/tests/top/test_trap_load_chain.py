@@ -58,11 +58,12 @@ class TestTrapLoadChain(OgvTrapBase):
                     kw = dict(funct=C.LS_STRIDED, stride=nb + 1)
                 st = 0x20000 + n * 0x1000
                 htag = 0x100 + n
-                frames = [E.setvl(vlmax, sew, lmul),
-                          E.load(vd, 0x12000 + n * 0x400, sew=sew),  # old values
-                          E.load(vf, 0x16000 + n * 0x400, sew=sew),
-                          E.fence(),
-                          E.load(vd, src, sew=sew, htag=htag, **kw),  # TRAP
+                await self.send([E.setvl(vlmax, sew, lmul),
+                                 E.load(vd, 0x12000 + n * 0x400, sew=sew),  # old values
+                                 E.load(vf, 0x16000 + n * 0x400, sew=sew),
+                                 E.fence()])
+                await self.drain()
+                frames = [E.load(vd, src, sew=sew, htag=htag, **kw),  # TRAP
                           E.fma(C.MUL, vf, vd, vd, fmt=C.FP32 if sew == 32 else C.FP64,
                                 htag=htag + 0x100),                   # FLUSHED
                           E.store(vf, st, sew=sew, htag=htag + 0x200),  # FLUSHED
@@ -70,7 +71,8 @@ class TestTrapLoadChain(OgvTrapBase):
                 self.watch.clear()
                 await self.send(frames)
                 await self.drain()
-                label = f"round {n} ({kind}, SEW {sew}, LMUL {lmul}, element {k})"
+                elem = 1 if kind == "MISALIGNED" else k
+                label = f"round {n} ({kind}, SEW {sew}, LMUL {lmul}, element {elem})"
                 self.check_not_written(st, nbytes, f"{label}: FLUSHED store")
                 t_rsp = self.watch.rsp_cycle(htag)
                 ld_w = self.watch.writes_to(set(self.group_slots(vd, lmul)), hi=t_rsp)

@@ -311,6 +311,9 @@ test_trap_restore_load   a trap whose restore overlaps a younger load's R
 test_trap_reset_restore  rst_ni asserted 1 to 9 cycles after ``ctl.flush``,
                          before the TRAP response: reset state, then a trap
                          with its rollback runs normally
+test_trap_restore_ecc    a double-bit error in the old word an OF-trapping FMA
+                         overwrites: the restore finds it, MCHECK ECC_UE with
+                         the trap's flags and element, one SAF_CNT count
 test_trap_back_to_back   traps (FP, load SLVERR, illegal) separated only by
                          CLRTRAP, FLUSHED writers between: responses and the
                          register file against the model

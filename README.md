@@ -194,6 +194,9 @@ Failing tests:
 - `top::TestTrapBackToBack`: destinations not restored, so later trapping
   FMAs read the values of FLUSHED writers and complete OK where the model
   traps.
+- `top::TestTrapRestoreEcc`: the trapping FMA that overwrote a damaged word
+  completes TRAP instead of MCHECK ECC_UE (no restore finds the word) and no
+  uncorrectable error is counted.
 - `top::TestMcheckWdog`: the stalled load completes OK instead of MCHECK
   WATCHDOG, and the FMA and the store behind it complete OK: the store
   reaches AXI.
@@ -258,9 +261,10 @@ Weaknesses found by tests, probes and review:
   history-buffer port. Its expected values (reservation per bank, restore
   order and words, flush-cycle push, MCHECK without restore, save bits) are
   the chapter's rules.
-- An uncorrectable word found by a restore (MCHECK ECC_UE) is tested only in
-  the history-buffer bench; at the top level whether a damaged beat is saved
-  depends on write timing, and no test arranges it.
+- An uncorrectable word found by a restore is tested at the top level only
+  for the trapping FMA's own destination (an FMA reports after its last
+  write, so the damaged word is always saved); a damaged word overwritten by
+  a younger FLUSHED writer depends on timing and is not arranged.
 - A machine check on a store cannot be applied after the fact by the
   scoreboard (its memory writes are not undone); the tests arrange every
   machine check of a store in advance.

@@ -279,8 +279,8 @@ test_reset_traffic       reset asserted with loads, FMAs and stores in flight;
                          reset state and a checked sequence afterwards
 test_random_mix          random mix of every command of the build, random
                          back-pressure (``OGV_ITER`` commands); SETTRAP
-                         enables OF, NV or DZ at random, so some seeds take
-                         traps; after every trap (behind the CLRTRAP that
+                         enables OF, NV, DZ or all three at random, so most
+                         seeds take traps; after every trap (behind the CLRTRAP that
                          ends the trapped stretch) the register file is
                          dumped and compared with the model
 test_random_mix_notrap   the same mix generator with every trap enable zero

@@ -157,19 +157,20 @@ Failing tests:
   four generations per beat reached 88.8% on the same test but was not
   landed (it changes the scoreboard, the sequencers and three unit benches).
 - `top::TestRandomMix`: fails on every seed whose mix takes a trap (the mix
-  enables OF, NV or DZ traps at random), for the history-buffer reason below:
-  the destinations of the trapping instruction and of younger FLUSHED
+  enables OF, NV, DZ or all three at random), for the history-buffer reason
+  below: the destinations of the trapping instruction and of younger FLUSHED
   instructions that wrote before the flush keep the values written, where
   the specification restores them, so later FMAs read other operands (flags
   and lowest trapping element differ from the model) and later stores and
-  the final register dump differ. The register file is now compared with
-  the model after every trap, so the first differing dump names the first
-  trap whose rollback is missing. Seed 12 in the safety-monitor
-  configuration takes 9 traps; seed 11 in the main configuration takes none
-  and passes. Nothing else was found: the same generator with every trap
-  enable zero (`top::TestRandomMixNoTrap`) passes, and on seed 12 a probe
-  model that keeps the trapping instruction's results leaves only the
-  writes of FLUSHED instructions (a write trace shows an FMA behind a
+  the final register dump differ. The register file is compared with the
+  model after every trap, so the first differing dump names the first trap
+  whose rollback is missing. Seed 11 takes 13 traps in the main
+  configuration and seed 12 takes 14 in the safety-monitor one; both fail at
+  the first trap's register comparison. Nothing else was found: the same
+  generator with every trap enable zero (`top::TestRandomMixNoTrap`)
+  passes, and on the stream of seed 12 before the trap enables were widened
+  a probe model that keeps the trapping instruction's results left only the
+  writes of FLUSHED instructions (a write trace showed an FMA behind a
   trapping one writing two beats of its destination before the flush).
 - `top::TestTrapYoungerWrite`: the shortest sequence of that failure: an FMA
   behind a trapping FMA writes part of its destination before the flush

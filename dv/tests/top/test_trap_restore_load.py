@@ -10,7 +10,8 @@ element; the load FLUSHED; both destinations hold their old values (a
 register dump right after each trap and the end-of-test dump compared with
 the model); no R beat is lost or left (the AXI checker, and later loads on
 the same IDs). Precondition: in at least a third of the rounds an R beat was
-accepted between the flush and the TRAP response."""
+accepted after the flush cycle and before the TRAP response (during the
+restore)."""
 
 import pyuvm
 
@@ -55,7 +56,7 @@ class TestTrapRestoreLoad(OgvTrapBase):
             t_rsp = self.watch.rsp_cycle(htag)
             t_fl = self.watch.flushes[0] if self.watch.flushes else None
             during = [c for c, _, _ in self.watch.r
-                      if t_fl is not None and t_rsp is not None and t_fl <= c <= t_rsp]
+                      if t_fl is not None and t_rsp is not None and t_fl < c < t_rsp]
             after = [c for c, _, _ in self.watch.r if t_rsp is not None and c > t_rsp]
             overlapped += bool(during)
             self.logger.info(f"round {rnd}: read latency {lat}: flush at {t_fl}, TRAP "

@@ -186,8 +186,9 @@ Failing tests:
   FLUSHED FMA behind it are not restored; the TRAP response came while the
   older stores' B responses were held, as specified.
 - `top::TestTrapRestoreLoad`: the destinations of the trapping FMA and of the
-  younger FLUSHED load are not restored (without a restore the TRAP response
-  leaves in the flush cycle).
+  younger FLUSHED load are not restored, and the scenario does not arise:
+  without a restore the TRAP response leaves in the flush cycle, so no R
+  beat falls inside a restore (precondition).
 - `top::TestTrapResetRestore`: the scenario does not arise: with no restore
   the TRAP response leaves in the flush cycle, before any of the swept reset
   times, so the precondition (reset between the flush and the TRAP response)

@@ -280,9 +280,9 @@ test_reset_traffic       reset asserted with loads, FMAs and stores in flight;
 test_random_mix          random mix of every command of the build, random
                          back-pressure (``OGV_ITER`` commands); SETTRAP
                          enables OF, NV, DZ or all three at random, so most
-                         seeds take traps; after every trap (behind the CLRTRAP that
-                         ends the trapped stretch) the register file is
-                         dumped and compared with the model
+                         seeds take traps; after every trap (behind the
+                         CLRTRAP that ends the trapped stretch) the register
+                         file is dumped and compared with the model
 test_random_mix_notrap   the same mix generator with every trap enable zero
                          (loads, stores, FMAs and chaining checked apart from
                          the trap rollback)

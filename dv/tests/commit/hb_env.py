@@ -132,8 +132,11 @@ class HbEnv:
         return [u["vd"] * self.bpr + k for k in range(u["dst_beats"])]
 
     def report(self, at, rec, trap=0, mcheck=0, cause=0, elem=0, flags=0):
-        """A completion report for rec at cycle at, on a port of its unit that
-        is free in that cycle (else the next cycle with one)."""
+        """A completion report for rec at cycle at, but not before the cycle
+        after its last push (a unit reports after its last write), on a port
+        of its unit that is free in that cycle (else the next cycle with
+        one)."""
+        at = max(at, rec.get("last_push", 0) + 1)
         u = rec["uop"]
         ports = {UNIT_FMA: list(range(self.nfma)), UNIT_LOAD: [self.nfma],
                  UNIT_STORE: [self.nfma + 1]}[u["unit"]]
@@ -168,6 +171,7 @@ class HbEnv:
         while any(b == bank for b, *_ in self.pushes[at]):
             at += 1
         self.pushes[at].append((bank, slot, rec, word))
+        rec["last_push"] = max(rec.get("last_push", 0), at)
         return word
 
     def _to_flushed(self, rec):
@@ -232,6 +236,9 @@ class HbEnv:
             for bank, slot, rec, word in todo:
                 if rec["tag"] is None:
                     self.error(f"cycle {c}: push for an entry not allocated yet")
+                    continue
+                if self.rsp_of(rec)[1] is not None:
+                    self.error(f"cycle {c}: bench error: push after its writer's response")
                     continue
                 if self.flushes and not flush_now and rec["cycle"] <= self.flushes[-1] and (
                         c > self.flushes[-1]):

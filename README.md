@@ -259,10 +259,13 @@ Weaknesses found by tests, probes and review:
   after an uncorrectable error on an operand (the pipe computes on the damaged
   word); the scoreboard does not compare them for those responses.
 - The history-buffer bench (`dv/tests/commit/run_hb.py`) is written from the
-  commit chapter and has not run against any design: the harness needs the
-  history-buffer port. Its expected values (reservation per bank, restore
-  order and words, flush-cycle push, MCHECK without restore, save bits) are
-  the chapter's rules.
+  commit chapter; its expected values (reservation per bank, restore order
+  and words, flush-cycle push, MCHECK without restore, save bits) are the
+  chapter's rules. This build has no history buffer, so it has run only
+  against a copy of the history-buffer RTL in progress (not on any branch
+  yet), without its bound checkers (they did not elaborate there): all four
+  tests passed in both configurations, and two faults planted in that copy
+  (entries never freed; reservation check off) were each caught.
 - An uncorrectable word found by a restore is tested at the top level only
   for the trapping FMA's own destination (an FMA reports after its last
   write, so the damaged word is always saved); a damaged word overwritten by

@@ -1,17 +1,17 @@
 """A trap whose restore overlaps a younger load's in-flight R beats (the
 programming model's trap rules: reads already on AXI are drained and
-discarded). Loads fill the history buffer's work: an FMA of a whole LMUL 8
-group traps (OF on one element of its last beat) behind an older load, so
-each of its register-beat writes saves the old value; a younger unit-stride
-load into another group has its AR on AXI before the flush, and the read
-latency is swept over the rounds so that its R beats arrive before, during
-and after the flush and the restore. Expected: TRAP with the lowest trapping
-element; the load FLUSHED; both destinations hold their old values (a
-register dump right after each trap and the end-of-test dump compared with
-the model); no R beat is lost or left (the AXI checker, and later loads on
-the same IDs). Precondition: in at least a third of the rounds an R beat was
-accepted after the flush cycle and before the TRAP response (during the
-restore)."""
+discarded). An FMA of a whole LMUL 8 group traps (OF on one element of its
+last beat; its trap enable makes each of its register-beat writes save the
+old value); a younger unit-stride load into another group has its AR on AXI
+before the flush (its reservation and the FMA's fit the safety-monitor
+history buffer together, so it issues before the trap), and the read latency
+is swept over the rounds so that its R beats arrive before, during and after
+the flush and the restore. Expected: TRAP with the lowest trapping element;
+the load FLUSHED; both destinations hold their old values (a register dump
+right after each trap and the end-of-test dump compared with the model); no
+R beat is lost or left (the AXI checker, and later loads on the same IDs).
+Precondition: in at least a third of the rounds an R beat was accepted after
+the flush cycle and before the TRAP response (during the restore)."""
 
 import pyuvm
 
@@ -47,8 +47,7 @@ class TestTrapRestoreLoad(OgvTrapBase):
             self.env.mem.rd.latency = lat
             self.watch.clear()
             htag = 0x500 + rnd
-            frames = [E.load(16, 0x6000 + rnd * 0x80),        # older, OK (HB saves start)
-                      E.fma(C.MUL, 8, 0, 0, htag=htag),        # TRAP FP, last element
+            frames = [E.fma(C.MUL, 8, 0, 0, htag=htag),        # TRAP FP, last element
                       E.load(24, 0x14000 + rnd * 0x100, htag=htag + 1),  # FLUSHED, R in flight
                       E.clrtrap(), E.settrap(0)]
             await self.send(frames)

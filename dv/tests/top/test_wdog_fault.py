@@ -92,6 +92,10 @@ class TestWdogFault(OgvBaseTest):
         irq = await self.reg_read(C.REG_IRQ_STATUS)
         self.check(irq & C.IRQ_FAULT, f"IRQ_STATUS 0x{irq:x} lacks FAULT")
         await self.drain()
+        # the stalled load's read burst is still on AXI (drained and discarded);
+        # the memory returns bursts in AR order, so a load sent before that
+        # data arrives would stall behind it: wait for it first
+        await self.cycles(SLOW)
         # the destination of the machine-checked load is unspecified: rewrite it
         await self.send([E.clrtrap(), E.load(3, 0x4000, sew=32), E.fence()])
         await self.drain()

@@ -339,8 +339,9 @@ commit_traps         2,000 commands, allocation every cycle, frequent traps,
 ``ogv_commit_hb_tb``, which also brings out the history-buffer port, the
 restore ECC report and the watchdog input, for both configurations. Its
 environment (``hb_env.py``) plays issue, the units, the writeback network's
-history pushes (random raw words, one per bank per cycle, and one in the
-``ctl.flush`` cycle) and the watchdog, and records the save bit of every
+history pushes (raw words: random data with their SECDED check bits, one
+push per bank per cycle and one in the ``ctl.flush`` cycle) and the watchdog,
+with issue fed as the command front end does at a flush, and records the save bit of every
 allocation, every restore write and every response. Expected values come from
 this chapter's rules, not from the design:
 
@@ -355,7 +356,9 @@ commit_hb_full       HBD / (LMUL x BPR / 2) LMUL-8 reservations fit and the
 commit_hb_restore    a trap restores, per bank, exactly the live entries of
                      the trapping and younger instructions in reverse push
                      order (slots and raw words), none of a committed one's,
-                     all before the TRAP response
+                     all before the TRAP response; a saved word with an
+                     uncorrectable lane turns the trap into MCHECK ECC_UE
+                     with the trap's element, reported once on ``hb_ue``
 commit_hb_flush      a push in the flush cycle is restored first; allocations
                      and reports during the restore end FLUSHED and are
                      ignored; an MCHECK report and a watchdog expiry give

@@ -212,14 +212,12 @@ Weaknesses found by tests, probes and review:
 - The programming model does not say what FLAGS an MCHECK response carries
   after an uncorrectable error on an operand (the pipe computes on the damaged
   word); the scoreboard does not compare them for those responses.
-- The history-buffer bench (`dv/tests/commit/run_hb.py`) is written from the
-  commit chapter; its expected values (reservation per bank, restore order
-  and words, flush-cycle push, MCHECK without restore, save bits) are the
-  chapter's rules. This build has no history buffer, so it has run only
-  against a copy of the history-buffer RTL in progress (not on any branch
-  yet), without its bound checkers (they did not elaborate there): all four
-  tests passed in both configurations, and two faults planted in that copy
-  (entries never freed; reservation check off) were each caught.
+- The history-buffer bench (`dv/tests/commit/run_hb.py`) checks the
+  commit chapter's rules (reservation per bank, restore order and words,
+  flush-cycle push, MCHECK without restore, save bits where the rule is
+  unambiguous); it does not model the exact cycle of each `alloc.ready`
+  change. Two faults planted in a copy of the history buffer (entries never
+  freed; reservation check off) were each caught by it.
 - An uncorrectable word found by a restore is tested at the top level only
   for the trapping FMA's own destination (an FMA reports after its last
   write, so the damaged word is always saved); a damaged word overwritten by

@@ -160,15 +160,20 @@ Failing tests:
   into the same group waits for the previous load's data. A prototype with
   four generations per beat reached 88.8% on the same test but was not
   landed (it changes the scoreboard, the sequencers and three unit benches).
-- `top::TestRandomMix`: passes on the `make test` seeds (11 in CONFIG 0,
-  12 in CONFIG 1, which takes 9 traps, destinations restored) and on 20
-  seeds (12 to 202) in CONFIG 1, but stops on a bound-checker assertion on 5
-  of 20 CONFIG 0 seeds (`make test-long` seeds; 51, 101, 121, 151, 191 with
-  400 commands): `ogv_wb_chk.a_ld_hold` (a refused load write dropped) or
-  `ogv_fma_pipe_chk.a_half_then_whole` (second pass of a two-pass 16-bit beat
-  without the whole operand beat). The same assertions stop seeds 51 and 101
-  on the RTL without the history buffer, where they were hidden behind the
-  register mismatches; the cause is not found yet.
+- `top::TestRandomMix`: passes on the `make test` seeds (11 in CONFIG 0
+  with 13 traps, 12 in CONFIG 1 with 14 traps; the register file is compared
+  with the model after every trap) and on all 20 `make test-long` seeds of
+  CONFIG 1 (2,000 commands), but stops on the bound-checker assertion
+  `ogv_wb_chk.a_ld_hold` ("load writer dropped or changed a waiting
+  request") on 13 of the 20 CONFIG 0 long seeds (21, 61, 71, 81, 101, 111,
+  121, 131, 151, 161, 171, 181, 191; the other 7 pass with 94 to 140 traps
+  each). On seeds 21, 61 and 81 a probe of `ld_wr` and `ctl.flush` shows the
+  same sequence every time: a load write refused in one cycle is withdrawn
+  in the next, which is a `ctl.flush` cycle. The load-store chapter allows
+  that (a flush withdraws a waiting request); the writeback chapter and its
+  checker require the request held until granted with no flush exemption,
+  so the checker (or the writeback chapter) is wrong, not the data: the
+  seeds that run on show no register or memory difference.
 - `lsu::test_throughput_unaligned`: an unaligned load stream keeps 79.1% of
   R beats busy in the LSU bench (85% figure): an unaligned 16-beat load takes
   three bursts, so 16 bursts in flight hold about 91 beats against the

@@ -160,20 +160,6 @@ Failing tests:
   into the same group waits for the previous load's data. A prototype with
   four generations per beat reached 88.8% on the same test but was not
   landed (it changes the scoreboard, the sequencers and three unit benches).
-- `top::TestRandomMix`: passes on the `make test` seeds (11 in CONFIG 0
-  with 13 traps, 12 in CONFIG 1 with 14 traps; the register file is compared
-  with the model after every trap) and on all 20 `make test-long` seeds of
-  CONFIG 1 (2,000 commands), but stops on the bound-checker assertion
-  `ogv_wb_chk.a_ld_hold` ("load writer dropped or changed a waiting
-  request") on 13 of the 20 CONFIG 0 long seeds (21, 61, 71, 81, 101, 111,
-  121, 131, 151, 161, 171, 181, 191; the other 7 pass with 94 to 140 traps
-  each). On seeds 21, 61 and 81 a probe of `ld_wr` and `ctl.flush` shows the
-  same sequence every time: a load write refused in one cycle is withdrawn
-  in the next, which is a `ctl.flush` cycle. The load-store chapter allows
-  that (a flush withdraws a waiting request); the writeback chapter and its
-  checker require the request held until granted with no flush exemption,
-  so the checker (or the writeback chapter) is wrong, not the data: the
-  seeds that run on show no register or memory difference.
 - `lsu::test_throughput_unaligned`: an unaligned load stream keeps 79.1% of
   R beats busy in the LSU bench (85% figure): an unaligned 16-beat load takes
   three bursts, so 16 bursts in flight hold about 91 beats against the
@@ -232,3 +218,19 @@ Weaknesses found by tests, probes and review:
   machine check of a store in advance.
 - Verilator is two-state: the `$isunknown` checks of the protocol checkers
   cannot fire in these runs.
+- History buffer: the new RTL (buffer banks with a 128-entry find-first and
+  per-entry tag comparators in the main configuration, the allocation-time
+  fit check on the issue-to-commit ready path, the VRF's fifth read port)
+  has not been synthesized or timed. The history read in the safety-monitor
+  configuration relies on the same old-word assumption as the VRF macros.
+- History buffer in the safety-monitor configuration: 16 entries per bank
+  hold two LMUL-8 destinations, so a third LMUL-8 writer behind two saving
+  ones waits at issue until the older one commits (specified
+  back-pressure; no throughput target there).
+- A watchdog expiry of a front-end stall completes the command MCHECK only
+  when its uop is held in the front end's output stage; a command whose
+  frame is still incomplete (scalar beats missing) gets the fault report
+  and no response until its frame completes.
+- The FMA-kernel figure with a trap enabled does not count history-buffer
+  pushes; that every destination beat saves follows from the save rule
+  (the commit and top-level trap tests check saves and restores).

@@ -132,11 +132,11 @@ class HbEnv:
         return [u["vd"] * self.bpr + k for k in range(u["dst_beats"])]
 
     def report(self, at, rec, trap=0, mcheck=0, cause=0, elem=0, flags=0):
-        """A completion report for rec at cycle at, but not before the cycle
-        after its last push (a unit reports after its last write), on a port
-        of its unit that is free in that cycle (else the next cycle with
-        one)."""
-        at = max(at, rec.get("last_push", 0) + 1)
+        """A completion report for rec at cycle at, but not before its last
+        push (commit chapter: a unit reports no earlier than the cycle after
+        its last write's grant, the cycle of that write's push), on a port of
+        its unit that is free in that cycle (else the next cycle with one)."""
+        at = max(at, rec.get("last_push", 0))
         u = rec["uop"]
         ports = {UNIT_FMA: list(range(self.nfma)), UNIT_LOAD: [self.nfma],
                  UNIT_STORE: [self.nfma + 1]}[u["unit"]]

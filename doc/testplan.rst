@@ -409,6 +409,13 @@ from the seed, the test name and the agent, so a change in one agent does not
 change another's stimulus. The simulator starts from random initial state
 (``+verilator+rand+reset+2``, ``+verilator+seed+N``).
 
+Random mix with the history buffer, measured with ``python
+dv/tests/top/run.py --long --tests test_random_mix`` (2,000 commands per
+seed): 20 of 20 seeds pass in each configuration; the mixes took 2,401 traps
+in the main configuration (68 to 155 per seed) and 2,181 in the
+safety-monitor one (76 to 134 per seed), each followed by a register-file
+comparison with the model.
+
 ::
 
    python dv/tests/top/run.py --quick

@@ -87,7 +87,6 @@ class Outcome:
     bus_errors: list = field(default_factory=list)  # asynchronous BUS_ERROR responses
     kind: str = ""                                # short description for logs
     fma_elems: int = 0                            # FP operations executed (for throughput)
-    flags_dc: bool = False                        # FLAGS of the response not specified
 
 
 class Illegal(Exception):
@@ -151,6 +150,7 @@ class OgvModel:
         self.unspec_reads = []  # (seq, note) of commands that read unspecified bytes
         self._last = None  # state before the youngest command (machine_check_last)
         self.forced_mcheck = None  # cause the next executed command completes MCHECK with
+        self.residue_next = set()  # k: the k-th next FMA instruction has a residue error
 
     def vlmax(self, sew=None, lmul=None):
         return (lmul or self.lmul) * self.g.vlen // (sew or self.sew)
@@ -177,6 +177,22 @@ class OgvModel:
         the word is written again. A corrected (single-bit) error changes nothing
         architectural and needs no call."""
         self.ue_words.add((reg, beat, lane))
+
+    def inject_residue(self, nth=0):
+        """A residue checker will mismatch on a beat of the nth next FMA instruction
+        that executes (0: the next one): it completes as MCHECK with cause RESIDUE,
+        no flags, element 0; its destination is unspecified (the caller rewrites
+        it before comparing registers) and the unit traps. Which instruction a
+        hardware injection reaches is the caller's knowledge (pipe and lane)."""
+        self.residue_next.add(nth)
+
+    def _take_residue(self):
+        """An FMA instruction executes: True when it is the one with the error."""
+        if not self.residue_next:
+            return False
+        hit = 0 in self.residue_next
+        self.residue_next = {k - 1 for k in self.residue_next if k > 0}
+        return hit
 
     def _group_beats(self, reg, nelem, width):
         """(register, beat) pairs holding elements [0, nelem) of width bits of
@@ -456,11 +472,13 @@ class OgvModel:
         groups += [(vs2, vl, sw)] if rd_vs2 else []
         groups += [(vd, vl, dw)] if rd_vd else []
         if self._reads_ue(groups):
-            # the programming model gives the cause, not the flags, of a machine
-            # check on an operand: the pipe computes on the damaged word
+            if unit == "FMA":
+                self._take_residue()
             out.kind = f"{unit}.{funct} ECC_UE"
-            out.flags_dc = True
             return C.ST_MCHECK, 0, C.C_ECC_UE, 0, 0
+        if unit == "FMA" and self._take_residue():
+            out.kind = f"{unit}.{funct} RESIDUE"
+            return C.ST_MCHECK, 0, C.C_RESIDUE, 0, 0
         self._note_reads(groups, f"{unit}.{funct}")
         sval = scalar & ((1 << sw) - 1)
         new_vrf = bytearray(self.vrf)

@@ -35,8 +35,8 @@ CLS_CFG, CLS_FMA, CLS_LOAD, CLS_STORE = 0, 1, 4, 5
 ST_OK, ST_TRAP, ST_MCHECK, ST_FLUSHED = 0, 1, 2, 3
 CLRTRAP = 3
 C_FP, C_LOAD_SLVERR, C_ECC_UE, C_WATCHDOG = 2, 6, 10, 12
-GEOM = {0: dict(nfma=2, cq=16, hbd=128, nl=4, bpr=2),   # architecture chapter
-        1: dict(nfma=1, cq=4, hbd=16, nl=1, bpr=2)}
+GEOM = {0: dict(nfma=2, cq=16, hbd=128, nl=4, bpr=2),   # architecture chapter,
+        1: dict(nfma=1, cq=4, hbd=32, nl=1, bpr=2)}     # configuration table
 NB = 2
 TAG_W = 5
 

@@ -19,7 +19,7 @@ async def commit_hb_flush(dut):
     env = HbEnv(dut, seed=47)
     await env.start()
     await env.cycles(5)
-    lm = 3 if env.config == 0 else 2
+    lm = 3
     a = env.alloc(env.uop("fma", vd=8, lmul=lm, trap_en=4))
     y = env.alloc(env.uop("fma", vd=16, lmul=0))
     z = env.alloc(env.uop("fma", vd=24, lmul=0))

@@ -22,7 +22,7 @@ async def commit_hb_restore(dut):
     await env.cycles(5)
     rng = env.rng
     for rnd in range(12):
-        lm = rng.randrange(3) if env.config == 1 else rng.randrange(4)
+        lm = rng.randrange(4)
         o = env.alloc(env.uop("fma", vd=0, lmul=lm, trap_en=1))
         a = env.alloc(env.uop("fma", vd=8, lmul=lm, trap_en=4))
         b = env.alloc(env.uop("load", vd=16, lmul=0))

@@ -67,6 +67,13 @@ clock. The specification is in `doc/` (reStructuredText, start at
   uncorrectable VRF error on an operand or a restored word, AXI read
   timeout, watchdog expiry (also of a command not yet issued), residue
   mismatch reported by an FMA pipe.
+- Residue-checked FMA lanes: mod-15 residue generation and a checker on
+  every base block of both sub-datapaths of every lane (formatter, both
+  aligner stages with the shifted-out bits, multiplier per product half,
+  adder, leading-zero anticipator, normalizer with the dropped bits, rounder
+  with the increment and the dropped bits); a mismatch is a machine check of
+  the instruction (MCHECK, cause RESIDUE) and a report to the safety manager
+  naming pipe, lane, block and sub-datapath.
 - Scoreboard per register beat (RAW, WAW, WAR), in-order issue at one
   instruction per cycle, beat-level chaining and forwarding.
 - Register file: 32 registers, banked per lane, SECDED per 64-bit word;
@@ -79,8 +86,9 @@ clock. The specification is in `doc/` (reStructuredText, start at
   SLVERR/DECERR reported as load faults with the lowest element index, AXI
   timeout.
 - Safety manager: fault sources, syndrome and first-error registers,
-  saturating per-source counters, error injection, fault level output and
-  fault interrupt. Register block on `pclk` with shadowed configuration
+  saturating per-source counters and per-block residue counters, error
+  injection (residue at pipe, lane, block and sub-datapath; VRF ECC), fault
+  level output and fault interrupt. Register block on `pclk` with shadowed configuration
   applied at a safe point in the core domain.
 
 Features of the specification that are not built yet are in the known-issues
@@ -100,7 +108,7 @@ Both configurations are parameter sets of one top level, `ogv_top`
 | command / completion queue | 16 / 16 | 4 / 4 |
 | outstanding AXI reads / writes | 16 / 8 | 4 / 2 |
 | MPU regions | 8 | 2 |
-| history buffer entries (beats) | 256 (128 per bank) | 32 (16 per bank) |
+| history buffer entries (beats) | 256 (128 per bank) | 64 (32 per bank) |
 | memories | flop arrays up to 4,096 bits (VRF banks); larger arrays (landing and store buffers, history buffer banks of 36,864 bits) in ASAP7 macros | VRF banks, landing, store and history buffers forced into ASAP7 macros |
 
 ## Repository
@@ -134,13 +142,16 @@ Only what was run is listed; each figure names the command that measured it.
 
 | figure | requirement | measured | command |
 |---|---|---|---|
-| FMA lane against SoftFloat / ml-dtypes | - | 624,923 element triples (FP64, FP32, FP16, BF16, widening FP16/BF16 with FP32 addends), 0 mismatches | `make test` (suite fma_lane) |
-| FMA lane alone, synthesis (slow corner, post-synthesis) | 400 MHz | 42,679 cells, setup WS +351.3 ps, hold WS +47.9 ps | `bash syn/run_synth.sh edge ogv_fma_lane` |
+| FMA lane against SoftFloat / ml-dtypes | - | 624,923 element triples (FP64, FP32, FP16, BF16, widening FP16/BF16 with FP32 addends), 0 mismatches, 0 residue checker errors (every checker of both paths on every beat) | `make test` (suite fma_lane) |
+| FMA lane alone with the residue checkers, synthesis (slow corner, post-synthesis) | 400 MHz | 62,931 cells, 7,310 um2, setup WS +169.2 ps (normalizer residue checker; worst datapath register +200.0 ps, S1), TNS 0, hold WS +48.7 ps | `bash syn/run_synth.sh edge ogv_fma_lane` |
 | FP32 FMA kernel, 8 accumulators, 1,000 instructions, CONFIG 0 | >= 15 FMAs/cycle | 15.76 FMAs/cycle (1,015 cycles) | `make test` (top::TestPerfFmaKernel) |
 | the same kernel with the DZ trap enabled (every destination beat saved in the history buffer), CONFIG 0 | no target (printed) | 15.76 FMAs/cycle (1,015 cycles) | `make test` (top::TestPerfFmaKernel) |
 | dependent FMA issue distance, CONFIG 0 | FP32/FP16/BF16 <= 6, FP64 <= 7 | 6.00 / 6.00 / 6.00 / 7.00 cycles | `make test` (top::TestPerfFmaLatency) |
 | FP32 axpy, 100-cycle read latency, CONFIG 0 | >= 85% R beats busy | 49.1% (not met; see known issues) | `make test` (top::TestPerfAxpy) |
+| history-buffer bank alone, CONFIG 0 (128 entries, synthesis, slow corner, post-synthesis) | 400 MHz | 11,558 cells (5 `fakeregfile_128x64` macros), 2,966.9 um2, setup WS +1130.9 ps, hold WS +10.5 ps | `bash syn/run_synth.sh edge ogv_commit_hb_bank` |
 | ECC error to fault level / fault interrupt | within 8 cycles | 2 / 4 cycles from the checker (both configurations) | `make test` (top::TestEccFault) |
+| FMA residue checks against planted faults (each in a copy of the repository) | - | 5 of 6 faults flagged by the checkers (adder, normalizer, multiplier, aligner, rounder; the sixth, a split-mode carry kill one bit lower, changed no result and no residue in the run: by reasoning that carry is always 0); FMA lane chapter, Residue checking | `python dv/tests/fma_lane/run.py --quick` on each copy |
+| residue error to fault level / fault interrupt | within 8 cycles | 2 / 4 cycles from the checker (both configurations) | `make test` (top::TestResidueFault) |
 | load stream alone (LSU bench), CONFIG 0 | - | 91.0% aligned, 79.1% unaligned R beats busy | `make test` (lsu::test_throughput, lsu::test_throughput_unaligned) |
 | safety-monitor configuration, synthesis | 400 MHz / 100 MHz | 111,247 cells, 15,674 um2, setup WS +808.8 ps, hold WS +1.4 ps (post-synthesis, slow corner) | `make pnr` (synthesis step, `syn/run_synth.sh safety`) |
 | safety-monitor configuration, layout unit by unit | routed, 0 DRC, no negative slack WC/BC | units ogv_perf, ogv_safety, ogv_wb, ogv_regs, ogv_cmd: routed, 0 DRC, positive setup and hold slack at WC and BC; ogv_vrf, ogv_commit, ogv_lsu, ogv_fma_pipe, ogv_issue not finished when the run was last read (that run used an earlier revision of the RTL) | `make pnr` |
@@ -169,15 +180,27 @@ Features of the specification that this build does not contain:
 - Divide and square root, misc and convert pipe: their commands complete as
   TRAP with the illegal-command cause.
 - Indexed loads and stores: illegal at decode.
-- Residue generation and checkers in the FMA base blocks, and the
-  lane-compare diagnostic: the safety manager's ports for them report
-  nothing; the residue error-injection fields have no effect.
+- Lane-compare diagnostic: LC_CTRL.ARM is accepted and has no effect,
+  LC_STATUS reads 0 and the safety manager's lane-compare port reports
+  nothing (no two-pass execution, no data injection target).
+- Residue checks of the divide and convert units: not built with those
+  units; `ogv_fp_round` carries its own check, which their instances must
+  gate, register and report (rounder chapter).
 - Clock gating of idle pipes: `test_en_i` has no consumer.
 - Coverage, mutant and formal-in-CI targets of the sign-off section
   (`make formal` exists and runs outside CI).
 - `make pnr`: the gate-level netlist test in Icarus is not built.
 
 Weaknesses found by tests, probes and review:
+- The FMA residue checks do not cover the exponent, sign and special-result
+  logic, a far addend's alignment (sticky bit only), the adder, LZA and
+  normalizer on beats with a special result, the rounder's exponent rounding
+  and packing, the result multiplexers after the rounders or the pipe's
+  operand and hold registers (FMA lane chapter, Residue checking). The LZA
+  check is a leading-one position check, not a residue.
+- The residue logic takes the lane from 42,679 to 62,931 cells and its worst
+  setup slack from +351.3 ps to +169.2 ps (a residue checker; the worst
+  datapath register is at +200.0 ps) in the stand-alone lane synthesis.
 - Loads are written to the register file in program order and take the
   writeback slots the FMA pipes leave free (fixed priority, no starvation
   guard); the second writer after a pending load of a beat waits at issue
@@ -200,9 +223,6 @@ Weaknesses found by tests, probes and review:
   cycle is assumed to return the old word (safety-monitor configuration).
 - Layout is checked unit by unit, each against its own I/O budget of 20% of
   the period; the paths between units are not laid out together.
-- The programming model does not say what FLAGS an MCHECK response carries
-  after an uncorrectable error on an operand (the pipe computes on the damaged
-  word); the scoreboard does not compare them for those responses.
 - The history-buffer bench (`dv/tests/commit/run_hb.py`) checks the
   commit chapter's rules (reservation per bank, restore order and words,
   flush-cycle push, MCHECK without restore, save bits where the rule is
@@ -218,15 +238,11 @@ Weaknesses found by tests, probes and review:
   machine check of a store in advance.
 - Verilator is two-state: the `$isunknown` checks of the protocol checkers
   cannot fire in these runs.
-- History buffer: the new RTL (buffer banks with a 128-entry find-first and
-  per-entry tag comparators in the main configuration, the allocation-time
-  fit check on the issue-to-commit ready path, the VRF's fifth read port)
-  has not been synthesized or timed. The history read in the safety-monitor
+- History buffer: only one buffer bank has been synthesized and timed
+  alone (post-synthesis, measured results); the allocation-time fit check
+  on the issue-to-commit ready path, the commit unit with both banks and the
+  VRF's fifth read port have not been timed. The history read in the safety-monitor
   configuration relies on the same old-word assumption as the VRF macros.
-- History buffer in the safety-monitor configuration: 16 entries per bank
-  hold two LMUL-8 destinations, so a third LMUL-8 writer behind two saving
-  ones waits at issue until the older one commits (specified
-  back-pressure; no throughput target there).
 - A watchdog expiry of a front-end stall completes the command MCHECK only
   when its uop is held in the front end's output stage; a command whose
   frame is still incomplete (scalar beats missing) gets the fault report

@@ -46,6 +46,11 @@ fma        ogv_fma_pipe          operand stage (ECC-corrected VRF data,
                                  forwarding, scalar broadcast, tail merge)
                                  and NLANES lanes ``ogv_fma_lane``
 fpu_common ogv_fp_round          single-rounding rounder shared by all pipes
+divsqrt    ogv_divsqrt           divide and square root: unit queue, beat
+                                 sequencing through the shared VRF read port,
+                                 NLANES radix-4 digit-recurrence lane cores
+                                 ``ogv_div_lane`` (variable latency, early exit
+                                 on special operands, abort on flush)
 vrf        ogv_vrf               banked register file, SECDED decode, read ports
 wb         ogv_wb                writeback arbitration, ECC encode, VRF clear
 lsu        ogv_lsu               unit-stride and strided loads and stores,

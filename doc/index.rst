@@ -16,6 +16,7 @@ Ogive-VFU specification
    units/fma_pipe
    units/fma_lane
    units/rounder
+   units/divsqrt
    units/lsu
    units/commit
    units/regs

@@ -138,7 +138,7 @@ def main():
     out.append(f"  localparam int unsigned SQRT_J0 = {J0};  // digits given by the start table")
     out.append(f"  localparam int unsigned SQRT_IDX_FRAC = {B};  // radicand fraction bits")
     out.append(f"  localparam int unsigned SQRT_S0_W = {n_w};  // start root, {2 * J0} fraction bits")
-    out.append(f"  localparam int unsigned SQRT_SQ_W = {sq_w};  // 2^(2 J0 - 1) S0^2 mod 16")
+    out.append(f"  localparam int unsigned SQRT_SQ_W = {sq_w};  // -2^(2 J0 - 1) S0^2 mod 16")
     out.append("")
     out.append("  typedef logic signed [QDS_EST_W-1:0] qds_est_t;")
     out.append("")
@@ -150,24 +150,24 @@ def main():
         key = f"{DELTA}'d{i}"
         if i == len(table) - 1:
             key = "default"
-        out.append(f"      {key}: return {{{vals}}};")
+        out.append(f"      {(key + ':').ljust(9)}return {{{vals}}};")
     out.append("    endcase")
     out.append("  endfunction")
     out.append("")
-    out.append("  // Start root S0 (units 2^-2J0) and 2^(2 J0 - 1) * S0^2 mod 16 (units")
+    out.append("  // Start root S0 (units 2^-2J0) and -2^(2 J0 - 1) * S0^2 mod 16 (units")
     out.append("  // 2^-(2 J0 + 1)) for the radicand bin idx = floor(x * 2^SQRT_IDX_FRAC), x in [1, 4).")
-    out.append(f"  function automatic logic [SQRT_S0_W+SQRT_SQ_W-1:0] sqrt_start(")
-    out.append(f"      logic [SQRT_IDX_FRAC+1:0] idx);")
+    out.append("  function automatic logic [SQRT_S0_W+SQRT_SQ_W-1:0] sqrt_start("
+               "logic [SQRT_IDX_FRAC+1:0] idx);")
     out.append("    unique case (idx)")
     idxw = B + 2
     items = sorted(start.items())
     for j, (idx, n) in enumerate(items):
-        # 2^(2 J0 - 1) * (n / 4^J0)^2 = n^2 / 2^(2 J0 + 1): 2 J0 + 1 fraction bits
-        sq = n * n % (16 << (2 * J0 + 1))
+        # -2^(2 J0 - 1) * (n / 4^J0)^2 = -n^2 / 2^(2 J0 + 1): 2 J0 + 1 fraction bits
+        sq = -(n * n) % (16 << (2 * J0 + 1))
         key = f"{idxw}'d{idx}"
         if j == len(items) - 1:
             key = "default"
-        out.append(f"      {key}: return {{{sv(n, n_w)}, {sv(sq, sq_w)}}};")
+        out.append(f"      {(key + ':').ljust(9)}return {{{sv(n, n_w)}, {sv(sq, sq_w)}}};")
     out.append("    endcase")
     out.append("  endfunction")
     out.append("")

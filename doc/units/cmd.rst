@@ -113,9 +113,10 @@ legality section fails:
 
 FMT is checked against SEW for every vector class, loads and stores included,
 as the legality rule is written. A command that needs a unit this build does
-not contain is illegal at decode: DIV and MISC commands (this build has no
-divide and square-root unit and no misc and convert pipe) and indexed loads
-and stores (this build's load-store unit has no index path). DTYPE and STYPE
+not contain is illegal at decode: MISC commands (this build has no misc and
+convert pipe) and indexed loads and stores (this build's load-store unit has
+no index path). DIV commands (DIV, RDIV, SQRT) go to ``UNIT_DIV`` with the
+rules of the divide and square root chapter (Front end). DTYPE and STYPE
 are passed through but not checked.
 
 Configuration commands

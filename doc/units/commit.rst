@@ -21,8 +21,8 @@ port         type                   meaning
 ============ ====================== ===========================================
 clk, rst_ni  in                     clock, synchronous active-low reset
 alloc        ogv_alloc_if.commit    allocation from issue
-cpl          ogv_cpl_if.commit      ``[nfma+2]`` reports: 0..nfma-1 FMA pipes,
-                                    nfma load, nfma+1 store
+cpl          ogv_cpl_if.commit      ``[nfma+3]`` reports: 0..nfma-1 FMA pipes,
+                                    nfma load, nfma+1 store, nfma+2 divide
 buserr       ogv_buserr_if.dst      write-response errors of committed stores
 ctl          ogv_ctl_if.commit      commit broadcast; ``lsu_wr_idle`` in
 m_rsp        ogv_axis_if.src        128-bit responses, TLAST on every beat

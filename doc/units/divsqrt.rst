@@ -237,49 +237,158 @@ test, the correction multiplexer and the rounder.
 Divide unit
 -----------
 
-``ogv_divsqrt #(CFG)`` executes one DIV instruction at a time from its unit
-queue (``ogv_uop_if``, fed by issue like the store and load queues), beat by
-beat:
+Files: ``rtl/divsqrt/divsqrt.f`` lists the lane core (``ogv_div_tab_pkg``,
+``ogv_div_pkg``, ``ogv_div_step``, ``ogv_div_prep``, ``ogv_div_res_chk``,
+``ogv_div_lane``; it needs the packages, the common cells and the
+floating-point helpers of ``rtl/fma/lane.f``); ``rtl/divsqrt/unit.f`` lists
+the unit ``ogv_divsqrt`` (it needs the interfaces of ``rtl/pkg`` and the
+safety manager's package); ``rtl/divsqrt/divsqrt_chk.f`` lists the bound
+checker ``ogv_divsqrt_chk`` and its ``bind`` (simulation only).
 
-- Operands: through the VRF's shared read port (``ogv_vrf_rd_if`` client of
-  the shared-port arbitration, next to store data and load merge): per beat
-  the ``b`` source (``VS2``) and, unless ``VSCALAR``, the ``a`` source
-  (``VS1``); DIV takes ``x = b, y = a``, RDIV ``x = a, y = b``, SQRT
-  ``x = b``. The scalar of a ``VSCALAR`` command is broadcast to every
-  element. Before each source beat read the unit waits for the scoreboard's
-  RAW check ``written[slot][par]`` (``ogv_sb_if``) and reports a read event
-  for each counted read.
-- Tail: the last partial beat (elements at or past ``VL``) reads the old
-  destination beat through the same port and keeps its tail elements.
-- Execution: the elements of one beat run in parallel across the lanes; an
-  FP64 or FP32 beat is one pass per lane, an FP16/BF16 beat two passes (the
-  low then the high 16-bit element of every 32-bit half). Beats go through
-  one at a time.
-- Write: destination beat ``j`` waits for the scoreboard's WAW/WAR checks at
-  write time (``written[slot][!par]`` and ``rd_idle[slot][!par]``, as the
-  load path does), then requests the writeback network (``ogv_vrf_wr_if``,
-  one writer in the arbitration, holding the request until granted) with
-  generation ``!par_vd[j]``. Dependents chain on the written flags beat by
-  beat; younger independent work keeps issuing meanwhile (the scoreboard
-  treats the unit as a pipe of variable latency).
-- Completion (``ogv_cpl_if``): after the last beat is written, flags = OR of
-  the active elements' flags; an enabled flag traps with cause FP and the
-  lowest element index whose enabled flag is set; a residue mismatch (or an
-  uncorrectable VRF error on an operand) completes as a machine check with
-  cause RESIDUE (ECC_UE).
-- Flush (``ogv_ctl_if``): the instruction is dropped, the lanes abort, no
-  further write and no completion.
-- Faults: a residue mismatch of any lane and half is reported to the safety
-  manager on the unit's ``ogv_fault_if`` port (source FSRC_RESIDUE, block
-  BLK_DIV, pipe 3, lane and sub-datapath of the first mismatch).
-- A bound checker (``ogv_divsqrt_chk``) carries the unit's handshake
-  assertions.
+Ports
+~~~~~
+
+============ ========================== ==========================================
+port         type                       meaning
+============ ========================== ==========================================
+clk, rst_ni  in                         clock, synchronous active-low reset
+uop_i        ``ogv_uop_if.dst``         DIV uops from issue (unit queue input)
+sb           ``ogv_sb_if.client``       written, rd_idle, wr_ok; read events
+rd           ``ogv_vrf_rd_if.client``   shared read-port client ``SH_DIV``
+wr           ``ogv_vrf_wr_if.client``   writer ``WR_DIV`` of the writeback network
+cpl          ``ogv_cpl_if.unit``        completion report (commit port
+                                        ``nfma + 2``)
+ctl          ``ogv_ctl_if.unit``        commit broadcast (``flush``)
+res_fault    ``ogv_fault_if.src``       residue mismatches to the safety manager
+inj_i        ``inject_t`` (in)          error injection from the register block
+============ ========================== ==========================================
+
+Sequencing
+~~~~~~~~~~
+
+``ogv_divsqrt #(CFG)`` executes the DIV instructions of its unit queue
+(``ogv_fifo``, ``CFG.uq_depth`` entries, pushed by issue like the load and
+store queues) one at a time in order, destination beat by destination beat,
+with one pass (FP64, FP32) or two passes (FP16, BF16: the low, then the high
+16-bit element of every 32-bit half) per beat. The elements of one pass run
+in parallel in the ``NLANES`` lane cores. Per beat ``j`` the sequencer
+(``seq_state_e``) goes through:
+
+=========== ==================================================================
+state       work
+=========== ==================================================================
+S_RDA       read source ``a`` (``VS1``) of beat ``j`` on the shared read port
+            once ``written[slot][par_vs1[j]]`` (RAW); skipped (one cycle) for
+            ``VSCALAR`` and SQRT
+S_RDB       read source ``b`` (``VS2``) once ``written[slot][par_vs2[j]]``
+S_RDW       the last source word arrives (read data one cycle after the grant)
+S_LAUNCH    every lane accepts the pass (all lanes are idle here)
+S_WAIT      collect the lanes' results (each lane's ``out_valid_o``; the
+            lanes' latencies differ when some elements exit early)
+S_SUM       accumulate the pass's flags and the lowest trapping element; a
+            second 16-bit pass returns to S_LAUNCH
+S_WCHK      WAW/WAR check of destination beat ``j`` at write time, as the load
+            path: ``written[slot][par_vd[j]] && rd_idle[slot][par_vd[j]]``, or
+            ``wr_ok[slot][!par_vd[j]]`` (this writer has passed them already)
+S_RDO       a partial beat (a lane word holding elements at and past ``VL``)
+            reads the old destination word on the shared port
+S_ROW       the old word arrives
+S_WR        request the writeback network with generation ``!par_vd[j]``,
+            request and payload held until ``gnt``; the last beat goes to
+            S_CPL, the others to S_RDA of beat ``j + 1``
+S_CPL       completion report; the queue entry is popped
+=========== ==================================================================
+
+Operands: DIV takes ``x = b, y = a``, RDIV ``x = a, y = b``, SQRT ``x = b``.
+The scalar of a ``VSCALAR`` command replaces ``a`` in every element
+(replicated per element width). Source reads are counted reads (issue adds
+them to the reader counts; the unit reports a read event ``sb.evt_*`` in the
+grant cycle of each); the old-value read of a partial beat is not counted
+(the S_WCHK checks come first, and a younger writer of the slot waits for
+this unit's write). Lane words wholly at or past ``VL`` are not written
+(``lane_we`` low); elements at or past ``VL`` in a written lane word keep
+their old value. ``VL = 0`` (no destination beat) goes straight to S_CPL.
+
+Latency
+~~~~~~~
+
+With every check passing at once, immediate grants and ``L`` the lane
+latency of the table above (per format, operation and early exit), a beat
+takes ``L + 7`` cycles with one pass and ``2 L + 9`` with two passes (plus 2
+for the old-value read of a partial beat); an instruction of ``n`` beats
+takes ``1 + n (L + 7) + 1`` cycles from the cycle its uop is at the head of
+an idle unit to its completion report (one pass). For example an FP32
+division of one full beat: 1 + 25 + 1 = 27 cycles; FP64 division of 16
+beats (LMUL 8): 1 + 16 x 39 + 1 = 626 cycles. These figures follow from the
+state sequence above; the lane latencies ``L`` are measured by the lane bench
+(``dv/tests/divsqrt``, test ``test_div_latency``); the unit's sequence has no
+measurement at the top level yet (see the README's known-issues list).
+
+Bounded waits
+~~~~~~~~~~~~~
+
+- Shared read port: the VRF grants the clients of a bank round-robin
+  (register file chapter): a held request is granted within ``NSH`` (3)
+  cycles.
+- Writeback: the unit is a variable-latency writer of the writeback network;
+  its wait is bounded by the network's rule (writeback chapter, Bounded
+  wait): at most ``WB_WAIT_BOUND`` (28) cycles from its first request cycle.
+- The bound checker asserts both bounds at the top level.
+
+Completion, traps and machine checks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+After the last beat is written the unit reports on its completion port:
+flags = OR of every active element's flags; when an element's flags meet
+``trap_en``, trap with cause FP and the lowest such element index. A residue
+mismatch in any lane and half of the instruction makes the report a machine
+check (``mcheck``, cause RESIDUE); an uncorrectable VRF error on a source
+or old-value read makes it a machine check with cause ECC_UE (RESIDUE takes
+precedence when both occur). A machine check carries no trap bit. Commit
+then handles the trap or machine check like any unit's (commit chapter):
+the instruction's writes are history-buffer saves like any writer's (the
+network looks the save bit up by the write's tag), a trap restores them,
+a machine check does not.
+
+Flush
+~~~~~
+
+In a cycle with ``ctl.flush`` the unit empties its queue, returns to
+S_IDLE, drops its read and write requests and its completion report (all
+gated by the flush in that cycle) and the lanes abort (``flush_i``): no write
+and no completion follow for any instruction issued before the flush.
+
+Faults and injection
+~~~~~~~~~~~~~~~~~~~~
+
+Every residue mismatch of a lane check (``res_err_o``, one pulse per
+mismatching element) is reported to the safety manager on ``res_fault`` one
+cycle later (registered): source FSRC_RESIDUE, pipe 3, block BLK_DIV, the
+lowest lane and half that mismatched in that cycle. The report is made also
+when a flush arrives in the cycle of the check (the lane reports the check
+of its round cycle regardless of the flush), so it is made exactly once. An
+injection from the register block (``inj_i``: target INJ_RESIDUE, pipe 3,
+block BLK_DIV, lane, sub-datapath) arms the chosen lane and half
+(``res_inj_i``); the next check there mismatches.
+
+Checker
+~~~~~~~
+
+``ogv_divsqrt_chk`` (bound into every ``ogv_divsqrt``): a refused read or
+write request is held with its payload unless a flush withdraws it; the
+read and write waits stay within their bounds; a read event only with a
+granted source read; a lane starts only when ready; no two completion
+reports in consecutive cycles; a lane presents a result only while the unit
+waits for one.
 
 Front end
 ~~~~~~~~~
 
-DIV, RDIV and SQRT are legal with FMT matching SEW; VSCALAR is legal for DIV
-and RDIV and illegal for SQRT; WIDEN is illegal.
+DIV, RDIV and SQRT are legal with FMT matching SEW and aligned register
+groups (VD, VS2, and VS1 where read); VSCALAR is legal for DIV and RDIV and
+illegal for SQRT; WIDEN is illegal. The decoder sends them to ``UNIT_DIV``
+with ``rd_vs1`` for DIV and RDIV without VSCALAR, ``rd_vs2`` and ``wr_vd``.
+Both configurations contain the unit.
 
 Synthesis
 ~~~~~~~~~

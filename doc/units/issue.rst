@@ -40,24 +40,33 @@ Updates, all in one cycle and summed per slot (``ogv_issue_sb``):
   ``p = gen[s]`` in ``par_vd``, sets ``gen[s] = !p`` and clears
   ``written[s][!p]``; its write completes generation ``!p``.
 - Read events subtract from ``rdcnt[s][p]``: three ports per FMA pipe (at
-  the launch of a step), the LSU's ``sb_ld`` and ``sb_st`` events.
+  the launch of a step), the LSU's ``sb_ld`` and ``sb_st`` events and the
+  divide unit's ``sb_div`` events.
 - Write events (``wr_evt[bank]`` from the writeback network) set
   ``written[s][par]``.
 - ``wpend[s]``: the current generation's writer has not yet passed its own
   WAW and WAR checks. Set by the issue of a writer of ``s``; cleared when an
   FMA step writing ``s`` launches or when the write of the current
   generation (``par = gen[s]``) happens. The write of the previous
-  generation, by an older writer still in flight, does not clear it.
+  generation, by an older writer still in flight, does not clear it. A
+  load or divide writer (``iss_ld_i``: both check WAW and WAR at write time)
+  has passed its checks once the previous generation is written and has no
+  pending reader: both stay true until that generation is reused, and the
+  reuse waits for ``wpend`` to clear. The unit then writes on ``wr_ok``
+  (below), which stays set.
 
 Counted reads are those whose unit reports a read event per beat: FMA
 ``vs1`` (not when the scalar replaces it), ``vs2`` and ``vd`` of the
 accumulate forms, each over the source beats (``vd``: destination beats);
 store data (``vd`` of a store, source beats), reported by the LSU through
-``sb_st``. Load old-value merge reads and index vectors (``vs2`` of indexed
+``sb_st``; divide ``vs1`` (DIV and RDIV without the scalar) and ``vs2``,
+over the source beats, reported by the divide unit through ``sb_div``. Load old-value merge reads and index vectors (``vs2`` of indexed
 accesses) are not counted, because the LSU reports no event for them.
 
-``sb_ld`` and ``sb_st`` both carry ``written`` and ``rd_idle = (rdcnt == 0)``
-of every slot and generation.
+``sb_ld``, ``sb_st`` and ``sb_div`` carry ``written`` and
+``rd_idle = (rdcnt == 0)`` of every slot and generation, and ``wr_ok[s][p]``
+(the writer of generation ``p`` has passed its checks: a younger writer of
+``s`` has issued, or ``s`` has no pending writer).
 
 Hazard rules
 ------------
@@ -72,14 +81,15 @@ WAW
    step checks this at launch and also accepts an older FMA writer of
    ``(s, p)`` still in flight in any pipe whose write comes before this
    step's (all pipes have the same write distance, and the distance check
-   covers the longer 16-bit one). Loads check it at write time through
-   ``sb_ld``.
+   covers the longer 16-bit one). Loads and the divide unit check it at
+   write time through ``sb_ld`` and ``sb_div``.
 WAR
    A writer may write when ``rdcnt[s][p] == 0`` apart from its own reads of
    ``s`` in the same step (an accumulate reads the slot it writes). FMA
    steps check this at launch (their reads are counted as performed at
    launch: the VRF read happens in that cycle and a forwarded operand does
-   not depend on the VRF); loads check ``rd_idle`` at write time.
+   not depend on the VRF); loads and the divide unit check ``rd_idle`` at
+   write time.
 Generation reuse
    Issue stalls when a slot the instruction writes has
    ``rdcnt[s][!gen[s]] != 0`` (readers of the generation before last still
@@ -117,15 +127,21 @@ UNIT_FMA     the queue of the pipe that can start the first step first (see
              holding only the fields the FMA path needs
 UNIT_LOAD    ``ld_uop`` (the LSU's load queue)
 UNIT_STORE   ``st_uop``
+UNIT_DIV     ``div_uop`` (the divide unit's queue, divide and square root
+             chapter)
 ============ ===============================================================
 
 A pipe's queued lane cycles grow at push by the instruction's step count
 (16-bit non-widening: twice its beats; widening: twice its source beats) and
 drop by one per step the pipe starts. ``ld_uop.valid`` and ``st_uop.valid``
 include the allocation and scoreboard checks, so they may drop while a uop
-waits; ``alloc.valid`` includes the target queue's ready. DIV and MISC uops
-are never presented in this build (the front end makes them illegal); the
-checker flags one. ``perf_stall_o`` is high in each cycle a valid uop does
+waits; ``alloc.valid`` includes the target queue's ready; ``div_uop.valid``
+likewise. The scoreboard treats the divide unit as a pipe of variable
+latency: its writes are checked at write time like the loads', so younger
+independent FMA, load and store instructions keep issuing while it runs, and
+its destination beats chain into dependents beat by beat through
+``written``. MISC uops are never presented in this build (the front end
+makes them illegal); the checker flags one. ``perf_stall_o`` is high in each cycle a valid uop does
 not issue.
 
 Pipe choice
@@ -195,7 +211,10 @@ A step is one lane pass of one destination beat:
 
 A step launches when:
 
-1. there is a head instruction, no flush and no forced second pass;
+1. there is a head instruction, no flush, no forced second pass and no
+   writeback hold (``wb_hold_i``, the writeback network's ``fma_hold_o``: a
+   variable-latency writer has waited its bound, writeback chapter,
+   Bounded wait; a forced second pass still goes);
 2. the bank phase allows it (``ogv_issue_pkg::phase_ok``, the one place the
    rule is written): with two pipes, pipe ``p`` starts a step of bank ``k``
    only when ``(phase + p) % 2 == k``, ``phase`` being a free-running bit in

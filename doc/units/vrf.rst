@@ -56,7 +56,7 @@ port          type                   meaning
 clk, rst_ni   in                     clock, synchronous active-low reset
 fma_rd        ogv_vrf_rd_if.vrf      ``[nfma x 3]``; pipe p operand k at 3p+k
                                      (k: 0 vs1, 1 vs2, 2 vd old value)
-sh_rd         ogv_vrf_rd_if.vrf      ``[NSH = 2]``: 0 store data, 1 load merge
+sh_rd         ogv_vrf_rd_if.vrf      ``[NSH = 3]``: 0 store data, 1 load merge, 2 divide
 bank_wr       ogv_vrf_bank_if.vrf    ``[nbank]`` bank writes from ``ogv_wb``
 ecc_ce        ogv_fault_if.src       corrected error seen on a granted read
 ecc_ue        ogv_fault_if.src       uncorrectable error seen on a granted read
@@ -84,9 +84,10 @@ and one shared port.
   is in that bank; the grant is in the request cycle and the pointer moves
   past every granted client, so a client that holds its request is granted
   within ``NSH`` cycles. Clients on different banks are granted in the same
-  cycle. The client count ``ogv_vrf_pkg::NSH`` and the client indices
-  (``SH_STORE``, ``SH_LOAD``) are in the package so that misc, divide,
-  index-vector and scrubber clients can be added by extending the list.
+  cycle. The client count ``ogv_vrf_pkg::NSH`` (3) and the client indices
+  (``SH_STORE`` store data, ``SH_LOAD`` load merge, ``SH_DIV`` divide
+  operands and old values) are in the package so that misc, index-vector
+  and scrubber clients can be added by extending the list.
 
 Timing
 ------
@@ -176,7 +177,7 @@ test_vrf_random 3,000 cycles of random reads and writes on every port,
                 injections (both banks writing the injected lane included)
 test_vrf_tail   lane write enables, read in the write cycle (old data) and
                 in the next cycle (merged data)
-test_vrf_arb    round-robin fairness with both shared clients on one bank,
+test_vrf_arb    round-robin fairness with every shared client on one bank,
                 parallel grants on two banks, a load held off by FMA writes
 test_vrf_ecc    60 injections (single, double, check-bit), correction and
                 reports with the right lane, injection held until a write

@@ -20,32 +20,75 @@ port         type                  meaning
 clk, rst_ni  in                    clock, synchronous active-low reset
 fma_wr       ogv_vrf_wr_if.wb      ``[nfma]`` FMA pipe writebacks
 ld_wr        ogv_vrf_wr_if.wb      load data writes
+div_wr       ogv_vrf_wr_if.wb      divide and square-root unit writes
 bank_wr      ogv_vrf_bank_if.wb    ``[nbank]`` bank writes to ``ogv_vrf``
 wr_evt       ogv_wr_evt_if.src     ``[nbank]`` write events (slot, par, tag)
 init_busy_o  out                   VRF clear after reset in progress
+fma_hold_o   out                   a variable-latency writer waits past
+                                   ``WB_HOLD_WAIT``: FMA launches stop
+                                   (registered, to issue)
 ============ ===================== ============================================
 
 Writers and arbitration
 -----------------------
 
 A writer's bank is the low bit of its slot, the bank word address the slot
-bits above it. Per bank, an ``ogv_arb_fixed`` grants one writer among those
-requesting that bank, by the writer list, highest priority first:
+bits above it. Per bank, one writer among those requesting that bank is
+granted: the FMA pipes first (an ``ogv_arb_fixed`` over them; at most one
+requests a bank), then, in a cycle without an FMA write on the bank, the
+variable-latency writers round-robin (an ``ogv_arb_rr`` whose pointer moves
+past every granted writer):
 
 ========= ======================= ==========================================
 index     writer                  rule
 ========= ======================= ==========================================
 0..nfma-1 FMA pipes               fixed latency, slot reserved at beat launch;
                                   granted in the cycle they present the beat
-nfma      load data               granted when its bank has no FMA write that
-                                  cycle; holds ``req`` and payload until gnt
+nfma      load data               variable latency: granted when its bank has
+                                  no FMA write that cycle and the
+                                  round-robin reaches it; holds ``req`` and
+                                  payload until gnt
+nfma+1    divide unit             the same
 ========= ======================= ==========================================
 
-The list is a set of localparams (``WR_FMA0``, ``WR_LD``, ``NWR``) so that
-history restore (ahead of every other writer while it runs), misc and divide
-take their places in it. The two FMA pipes write opposite banks by
-construction (equal latency, opposite bank phases); the checker asserts that
-no two FMA writers meet on a bank and that an FMA writer is never refused.
+The list is a set of localparams (``WR_FMA0``, ``WR_LD``, ``WR_DIV``,
+``WR_VAR0`` the first variable-latency writer, ``NVAR`` their number,
+``NWR``) so that history restore (ahead of every other writer while it
+runs) and misc take their places in it; ``ogv_vrf_pkg::WB_NVAR`` names the
+number of variable-latency writers the wait bound counts, and the unit
+checks it against ``NVAR`` at elaboration. The two FMA pipes write
+opposite banks by construction (equal latency, opposite bank phases); the
+checker asserts that no two FMA writers meet on a bank and that an FMA
+writer is never refused.
+
+Bounded wait
+------------
+
+FMA writes cannot be refused (their slot was reserved at beat launch), so a
+variable-latency writer could otherwise wait as long as the pipes write its
+bank every cycle. The network bounds the wait with the FMA launches:
+
+- Per variable-latency writer a counter holds the number of consecutive
+  cycles it has been refused (reset by a grant or when it stops requesting;
+  the clear after reset does not count).
+- In a cycle in which a writer is refused for the ``WB_HOLD_WAIT``-th time
+  (``ogv_vrf_pkg::WB_HOLD_WAIT`` = 16) ``fma_hold_o`` is set for the next
+  cycle; it stays high as long as some writer has waited that long and is
+  still refused.
+- While ``fma_hold_o`` is high no FMA sequencer launches a new step (issue
+  chapter); the beats already launched write within ``WB_FMA_DRAIN`` (10)
+  cycles of their launch (the 16-bit first pass to its beat's write, the
+  longest distance; the top level checks ``ogv_issue_pkg`` against it at
+  elaboration), after which the bank has no FMA write and the round-robin
+  grants the writer after at most ``WB_NVAR - 1`` other variable writers.
+
+A variable-latency writer is therefore granted within
+``WB_WAIT_BOUND = WB_HOLD_WAIT + WB_FMA_DRAIN + WB_NVAR`` = 28 cycles of its
+first request cycle. The rule costs FMA throughput only when a variable
+writer has already waited 16 cycles; an FMA kernel alone never raises it.
+The bound checker of the divide unit asserts the bound for the divide writer
+at the top level; this unit's checker asserts that ``fma_hold_o`` follows
+the waits exactly.
 
 A writer's lane words are whole 64-bit words: a writer that owns only part of
 a lane word (tail elements past VL) has merged it with the old value before
@@ -90,9 +133,11 @@ Checker
 
 ``ogv_wb_chk`` (bound into every ``ogv_wb``): per bank at most one grant
 (one-hot), grants only to requesters, no two FMA writers on one bank, FMA
-writers always granted, no grant during the clear, a refused load writer
-holds ``req`` and its whole payload, slots below NSLOT. Checks start after
-the first reset.
+writers always granted, no grant during the clear, a refused variable-latency
+writer holds ``req`` and its whole payload, slots below NSLOT,
+``fma_hold_o`` high exactly in the cycle after a cycle in which a variable
+writer was refused for at least the ``WB_HOLD_WAIT``-th consecutive time.
+Checks start after the first reset.
 
 Verification
 ------------
@@ -110,10 +155,8 @@ in which an FMA pipe writes the same bank; the figure is bounded by issue
 Limitations
 -----------
 
-- A load write waits as long as FMA writes occupy its bank. With both FMA
-  pipes writing every cycle (the FP32 kernel at full rate), each bank has an
-  FMA write every cycle and the load waits until the pipes leave a gap; the
-  writeback network has no starvation guard because FMA writes cannot be
-  refused. Any guarantee has to come from the issue logic (a write slot left
-  free at beat launch).
-- History restore, misc and divide writers are not present yet.
+- The register file bench drives the FMA writers itself and does not follow
+  ``fma_hold_o``; the wait bound is asserted only at the top level, and no
+  top-level test yet makes a variable writer wait long enough to raise the
+  hold (see the README's known-issues list).
+- History restore and misc writers are not present yet.

@@ -17,26 +17,26 @@
 //            drops the operation (also one accepted or presented in the same
 //            cycle); out_valid_o is low in the flush cycle.
 module ogv_div_lane (
-    input  logic                   clk,
-    input  logic                   rst_ni,
-    input  logic                   flush_i,      // abort: no out_valid_o for any operation accepted before
+    input logic clk,
+    input logic rst_ni,
+    input logic flush_i,  // abort: no out_valid_o for any operation accepted before
     // request
-    input  logic                   in_valid_i,
-    output logic                   in_ready_o,   // idle (one operation per lane at a time)
-    input  ogv_pkg::fp_fmt_e       fmt_i,
-    input  logic                   sqrt_i,       // 1: sqrt(x), y ignored
-    input  ogv_pkg::rm_e           rm_i,         // resolved mode (never RM_DYN)
-    input  logic             [1:0] act_i,        // active halves (FP64: bit 0 only)
-    input  logic             [63:0] x_i,         // dividend or radicand
-    input  logic             [63:0] y_i,         // divisor
+    input logic in_valid_i,
+    output logic in_ready_o,  // idle (one operation per lane at a time)
+    input ogv_pkg::fp_fmt_e fmt_i,
+    input logic sqrt_i,  // 1: sqrt(x), y ignored
+    input ogv_pkg::rm_e rm_i,  // resolved mode (never RM_DYN)
+    input logic [1:0] act_i,  // active halves (FP64: bit 0 only)
+    input logic [63:0] x_i,  // dividend or radicand
+    input logic [63:0] y_i,  // divisor
     // result, held until accepted
-    output logic                   out_valid_o,
-    input  logic                   out_ready_i,
-    output logic             [63:0] res_o,
-    output ogv_pkg::flags_t  [1:0] flags_o,      // per half (FP64: half 0)
+    output logic out_valid_o,
+    input logic out_ready_i,
+    output logic [63:0] res_o,
+    output ogv_pkg::flags_t [1:0] flags_o,  // per half (FP64: half 0)
     // residue check of the recurrence
-    output logic             [1:0] res_err_o,    // mismatch per half, one-cycle pulse, registered
-    input  logic             [1:0] res_inj_i     // flip one residue bit of the next check of that half
+    output logic [1:0] res_err_o,  // mismatch per half, one-cycle pulse, registered
+    input logic [1:0] res_inj_i  // flip one residue bit of the next check of that half
 );
 
   import ogv_pkg::*;
@@ -47,13 +47,13 @@ module ogv_div_lane (
   // ---------------------------------------------------------------------------
   // Control
   // ---------------------------------------------------------------------------
-  state_e           state_q;
-  state_e           state_d;
-  logic [CNT_W-1:0] cnt_q;
-  logic [CNT_W-1:0] cnt_d;
-  logic             accept;
-  logic             need_iter;
-  logic             out_vld_q;
+  state_e             state_q;
+  state_e             state_d;
+  logic   [CNT_W-1:0] cnt_q;
+  logic   [CNT_W-1:0] cnt_d;
+  logic               accept;
+  logic               need_iter;
+  logic               out_vld_q;
 
   assign in_ready_o = (state_q == ST_IDLE);
   assign accept     = in_valid_i && in_ready_o;
@@ -127,20 +127,20 @@ module ogv_div_lane (
   // ---------------------------------------------------------------------------
   // Preparation (cycle 1): unpack, special cases, start values
   // ---------------------------------------------------------------------------
-  logic      [          52:0] xsig0;
-  logic      [          52:0] ysig0;
-  logic      [          23:0] xsig1;
-  logic      [          23:0] ysig1;
-  logic      [           1:0] odd_p;
-  exp_t      [           1:0] exp_p;
-  logic      [           1:0] sign_p;
-  logic      [           1:0] iter_p;
-  spec_e     [           1:0] spec_p;
-  logic      [           1:0] spec_sign_p;
-  flags_t    [           1:0] spec_flags_p;
-  logic      [SQRT_S0_W-1:0] s0_p        [2];
-  logic      [SQRT_SQ_W-1:0] negsq_p     [2];
-  logic      [           1:0] [3:0] xres_p;
+  logic   [         52:0]      xsig0;
+  logic   [         52:0]      ysig0;
+  logic   [         23:0]      xsig1;
+  logic   [         23:0]      ysig1;
+  logic   [          1:0]      odd_p;
+  exp_t   [          1:0]      exp_p;
+  logic   [          1:0]      sign_p;
+  logic   [          1:0]      iter_p;
+  spec_e  [          1:0]      spec_p;
+  logic   [          1:0]      spec_sign_p;
+  flags_t [          1:0]      spec_flags_p;
+  logic   [SQRT_S0_W-1:0]      s0_p         [2];
+  logic   [SQRT_SQ_W-1:0]      negsq_p      [2];
+  logic   [          1:0][3:0] xres_p;
 
   ogv_div_prep #(
       .PREC(53)
@@ -217,31 +217,31 @@ module ogv_div_lane (
         qm_p[DW-1-:INT_W] = QM_DIV;
         pos_p[FRAC64]     = 1'b1;
       end else begin
-        ws_p                = DW'({xsig0, 7'b0000000} << odd_p[0]);
-        wc_p[DW-1-:SQRT_SQ_W] = negsq_p[0];
-        q_p[DW-3-:SQRT_S0_W]  = s0_p[0];
-        qm_p[DW-3-:SQRT_S0_W] = s0_p[0] - SQRT_S0_W'(1);
+        ws_p                      = DW'({xsig0, 7'b0000000} << odd_p[0]);
+        wc_p[DW-1-:SQRT_SQ_W]     = negsq_p[0];
+        q_p[DW-3-:SQRT_S0_W]      = s0_p[0];
+        qm_p[DW-3-:SQRT_S0_W]     = s0_p[0] - SQRT_S0_W'(1);
         pos_p[FRAC64-2*SQRT_J0-2] = 1'b1;
       end
     end else begin
       d_p[HW+:HW] = {3'b000, ysig1, 3'b000};
       d_p[0+:HW]  = {3'b000, ysig0[52-:24], 3'b000};
       if (!sqrt_q) begin
-        ws_p[HW+:HW]          = {5'b00000, xsig1, 1'b0};
-        ws_p[0+:HW]           = {5'b00000, xsig0[52-:24], 1'b0};
-        qm_p[DW-1-:INT_W]     = QM_DIV;
-        qm_p[HW-1-:INT_W]     = QM_DIV;
-        pos_p[HW+FRAC32]      = 1'b1;
-        pos_p[FRAC32]         = 1'b1;
+        ws_p[HW+:HW]      = {5'b00000, xsig1, 1'b0};
+        ws_p[0+:HW]       = {5'b00000, xsig0[52-:24], 1'b0};
+        qm_p[DW-1-:INT_W] = QM_DIV;
+        qm_p[HW-1-:INT_W] = QM_DIV;
+        pos_p[HW+FRAC32]  = 1'b1;
+        pos_p[FRAC32]     = 1'b1;
       end else begin
-        ws_p[HW+:HW]          = HW'({xsig1, 6'b000000} << odd_p[1]);
-        ws_p[0+:HW]           = HW'({xsig0[52-:24], 6'b000000} << odd_p[0]);
-        wc_p[DW-1-:SQRT_SQ_W] = negsq_p[1];
-        wc_p[HW-1-:SQRT_SQ_W] = negsq_p[0];
-        q_p[DW-3-:SQRT_S0_W]  = s0_p[1];
-        q_p[HW-3-:SQRT_S0_W]  = s0_p[0];
-        qm_p[DW-3-:SQRT_S0_W] = s0_p[1] - SQRT_S0_W'(1);
-        qm_p[HW-3-:SQRT_S0_W] = s0_p[0] - SQRT_S0_W'(1);
+        ws_p[HW+:HW]                 = HW'({xsig1, 6'b000000} << odd_p[1]);
+        ws_p[0+:HW]                  = HW'({xsig0[52-:24], 6'b000000} << odd_p[0]);
+        wc_p[DW-1-:SQRT_SQ_W]        = negsq_p[1];
+        wc_p[HW-1-:SQRT_SQ_W]        = negsq_p[0];
+        q_p[DW-3-:SQRT_S0_W]         = s0_p[1];
+        q_p[HW-3-:SQRT_S0_W]         = s0_p[0];
+        qm_p[DW-3-:SQRT_S0_W]        = s0_p[1] - SQRT_S0_W'(1);
+        qm_p[HW-3-:SQRT_S0_W]        = s0_p[0] - SQRT_S0_W'(1);
         pos_p[HW+FRAC32-2*SQRT_J0-2] = 1'b1;
         pos_p[FRAC32-2*SQRT_J0-2]    = 1'b1;
       end
@@ -297,14 +297,14 @@ module ogv_div_lane (
   end
 
   // Per-element values of the preparation, held to the round stage.
-  logic      [1:0]       odd_q;
-  exp_t      [1:0]       exp_q;
-  logic      [1:0]       sign_q;
-  logic      [1:0]       iter_q;
-  spec_e     [1:0]       spec_q;
-  logic      [1:0]       spec_sign_q;
-  flags_t    [1:0]       spec_flags_q;
-  logic      [1:0] [3:0] xres_q;
+  logic   [1:0]      odd_q;
+  exp_t   [1:0]      exp_q;
+  logic   [1:0]      sign_q;
+  logic   [1:0]      iter_q;
+  spec_e  [1:0]      spec_q;
+  logic   [1:0]      spec_sign_q;
+  flags_t [1:0]      spec_flags_q;
+  logic   [1:0][3:0] xres_q;
 
   always_ff @(posedge clk) begin
     if (state_q == ST_PREP) begin
@@ -329,8 +329,8 @@ module ogv_div_lane (
   word_t rem_q;
 
   always_comb begin
-    rem_kill         = '0;
-    rem_kill[HW-1]   = split;
+    rem_kill       = '0;
+    rem_kill[HW-1] = split;
   end
 
   ogv_fp_add_pp #(
@@ -361,7 +361,7 @@ module ogv_div_lane (
       rem_zero = {1'b1, rem_q == '0};
       q_sel    = rem_q[DW-1] ? qm_q : q_q;
     end else begin
-      rem_zero = {rem_q[HW+:HW] == '0, rem_q[0+:HW] == '0};
+      rem_zero      = {rem_q[HW+:HW] == '0, rem_q[0+:HW] == '0};
       q_sel[HW+:HW] = rem_q[DW-1] ? qm_q[HW+:HW] : q_q[HW+:HW];
       q_sel[0+:HW]  = rem_q[HW-1] ? qm_q[0+:HW] : q_q[0+:HW];
     end
@@ -423,8 +423,8 @@ module ogv_div_lane (
   );
 
   // Result registers: an inactive element gives zero result and flags.
-  logic   [63:0]      res_q;
-  flags_t [1:0]       flags_q;
+  logic   [63:0] res_q;
+  flags_t [ 1:0] flags_q;
 
   always_ff @(posedge clk) begin
     if (state_q == ST_RND) begin

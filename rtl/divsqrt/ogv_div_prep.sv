@@ -10,35 +10,35 @@
 //            32-bit formats, PREC 24 the 32-bit formats only.
 // Latency  : combinational.
 // Handshake: none.
-module ogv_div_prep #(
-    parameter int unsigned PREC = 53
-) (
-    // operation
-    input  ogv_pkg::fp_fmt_e                                       fmt_i,
-    input  logic                                                   sqrt_i,
-    input  logic                   [                         63:0] x_i,
-    input  logic                   [                         63:0] y_i,
-    // normalized significands (leading one at the top bit)
-    output logic                   [                     PREC-1:0] xsig_o,
-    output logic                   [                     PREC-1:0] ysig_o,
-    output logic                                                   odd_o,        // radicand exponent odd
-    // result exponent, sign and special case
-    output ogv_fpu_pkg::exp_t                                      exp_o,
-    output logic                                                   sign_o,
-    output logic                                                   iter_o,       // needs the recurrence
-    output ogv_fpu_pkg::spec_e                                     spec_o,
-    output logic                                                   spec_sign_o,
-    output ogv_pkg::flags_t                                        spec_flags_o,
-    // square-root start: root S0 and -8 S0^2 mod 16
-    output logic                   [ogv_div_tab_pkg::SQRT_S0_W-1:0] s0_o,
-    output logic                   [ogv_div_tab_pkg::SQRT_SQ_W-1:0] negsq_o,
-    // residue of xsig_o
-    output logic                   [                          3:0] xres_o
-);
-
+module ogv_div_prep
   import ogv_pkg::*;
   import ogv_fpu_pkg::*;
   import ogv_div_tab_pkg::*;
+#(
+    parameter int unsigned PREC = 53
+) (
+    // operation
+    input  fp_fmt_e                 fmt_i,
+    input  logic                    sqrt_i,
+    input  logic    [         63:0] x_i,
+    input  logic    [         63:0] y_i,
+    // normalized significands (leading one at the top bit)
+    output logic    [     PREC-1:0] xsig_o,
+    output logic    [     PREC-1:0] ysig_o,
+    output logic                    odd_o,         // radicand exponent odd
+    // result exponent, sign and special case
+    output exp_t                    exp_o,
+    output logic                    sign_o,
+    output logic                    iter_o,        // needs the recurrence
+    output spec_e                   spec_o,
+    output logic                    spec_sign_o,
+    output flags_t                  spec_flags_o,
+    // square-root start: root S0 and -8 S0^2 mod 16
+    output logic    [SQRT_S0_W-1:0] s0_o,
+    output logic    [SQRT_SQ_W-1:0] negsq_o,
+    // residue of xsig_o
+    output logic    [          3:0] xres_o
+);
 
   logic      x_sign;
   logic      y_sign;
@@ -70,12 +70,12 @@ module ogv_div_prep #(
   );
 
   // Special cases of the division x / y.
-  logic      div_nan;
-  logic      div_inv;
-  spec_e     div_spec;
-  flags_t    div_flags;
-  logic      x_nan;
-  logic      y_nan;
+  logic   div_nan;
+  logic   div_inv;
+  spec_e  div_spec;
+  flags_t div_flags;
+  logic   x_nan;
+  logic   y_nan;
 
   assign x_nan   = x_cls.qnan || x_cls.snan;
   assign y_nan   = y_cls.qnan || y_cls.snan;
@@ -85,14 +85,14 @@ module ogv_div_prep #(
   always_comb begin
     div_flags = '0;
     if (div_nan || div_inv) begin
-      div_spec = SPEC_QNAN;
+      div_spec           = SPEC_QNAN;
       div_flags[FLAG_NV] = x_cls.snan || y_cls.snan || div_inv;
     end else if (x_cls.infinite) begin
       div_spec = SPEC_INF;
     end else if (y_cls.infinite) begin
       div_spec = SPEC_ZERO;
     end else if (y_cls.zero) begin
-      div_spec = SPEC_INF;
+      div_spec           = SPEC_INF;
       div_flags[FLAG_DZ] = 1'b1;
     end else if (x_cls.zero) begin
       div_spec = SPEC_ZERO;
@@ -108,12 +108,12 @@ module ogv_div_prep #(
   always_comb begin
     sqrt_flags = '0;
     if (x_nan) begin
-      sqrt_spec = SPEC_QNAN;
+      sqrt_spec           = SPEC_QNAN;
       sqrt_flags[FLAG_NV] = x_cls.snan;
     end else if (x_cls.zero) begin
       sqrt_spec = SPEC_ZERO;
     end else if (x_sign) begin
-      sqrt_spec = SPEC_QNAN;
+      sqrt_spec           = SPEC_QNAN;
       sqrt_flags[FLAG_NV] = 1'b1;
     end else if (x_cls.infinite) begin
       sqrt_spec = SPEC_INF;

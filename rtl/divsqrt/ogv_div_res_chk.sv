@@ -16,17 +16,17 @@ module ogv_div_res_chk
   import ogv_div_pkg::*;
 (
     // operation
-    input  ogv_pkg::fp_fmt_e       fmt_i,
-    input  logic                   sqrt_i,
-    input  logic             [1:0] odd_i,   // radicand exponent odd, per element
+    input  ogv_pkg::fp_fmt_e            fmt_i,
+    input  logic                        sqrt_i,
+    input  logic             [1:0]      odd_i,   // radicand exponent odd, per element
     // registers at the end of the recurrence
-    input  word_t                  q_i,
-    input  word_t                  d_i,
-    input  word_t                  rem_i,
-    input  logic             [1:0] [3:0] xres_i,
+    input  word_t                       q_i,
+    input  word_t                       d_i,
+    input  word_t                       rem_i,
+    input  logic             [1:0][3:0] xres_i,
     // injection and result
-    input  logic             [1:0] inj_i,
-    output logic             [1:0] err_o
+    input  logic             [1:0]      inj_i,
+    output logic             [1:0]      err_o
 );
 
   import ogv_pkg::*;
@@ -64,22 +64,22 @@ module ogv_div_res_chk
   // of the field, P: precision of the unpacked significand (53 half 0, 24
   // half 1), J: digits.
   function automatic logic [5:0] scales(fp_fmt_e f, logic sq, int unsigned half, logic odd);
-    int ff;
-    int pp;
-    int jj;
+    int         ff;
+    logic [1:0] pp;
+    int         jj;
     logic [1:0] a;
     logic [1:0] b;
     logic [1:0] c;
     ff = (f == FMT_FP64) ? FRAC64 : FRAC32;
-    pp = (half == 0) ? 53 : 24;
+    pp = (half == 0) ? 2'(53) : 2'(24);
     if (sq) begin
       jj = sqrt_digits(f);
-      a  = 2'(odd) - 2'(pp) + 2'd1 + 2'(2 * ff) + 2'(2 * jj);
+      a  = 2'(odd) - pp + 2'd1 + 2'(2 * ff) + 2'(2 * jj);
       b  = 2'(2 * jj);
       c  = 2'(ff) + 2'd1;
     end else begin
       jj = div_digits(f);
-      a  = 2'(2 * ff) - 2'(pp) + 2'(2 * jj) - 2'd1;
+      a  = 2'(2 * ff) - pp + 2'(2 * jj) - 2'd1;
       b  = 2'(2 * jj) - 2'd2;
       c  = 2'(ff);
     end
@@ -145,11 +145,11 @@ module ogv_div_res_chk
     logic [3:0] prod;
     logic [3:0] r_inj;
     logic [3:0] rhs;
-    assign sc    = scales(fmt_i, sqrt_i, h, odd_i[h]);
-    assign lhs   = rot15(xres_i[h], sc[5:4]);
-    assign prod  = sqrt_i ? mul15(q_el[h], q_el[h]) : mul15(q_el[h], d_el[h]);
-    assign r_inj = r_el[h] ^ {3'b000, inj_i[h]};
-    assign rhs   = add15(rot15(prod, sc[3:2]), rot15(r_inj, sc[1:0]));
+    assign sc       = scales(fmt_i, sqrt_i, h, odd_i[h]);
+    assign lhs      = rot15(xres_i[h], sc[5:4]);
+    assign prod     = sqrt_i ? mul15(q_el[h], q_el[h]) : mul15(q_el[h], d_el[h]);
+    assign r_inj    = r_el[h] ^ {3'b000, inj_i[h]};
+    assign rhs      = add15(rot15(prod, sc[3:2]), rot15(r_inj, sc[1:0]));
     assign err_o[h] = (norm15(lhs) != norm15(rhs));
   end
 

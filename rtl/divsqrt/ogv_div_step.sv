@@ -36,6 +36,11 @@ module ogv_div_step
 
   localparam int unsigned EW = QDS_EST_W;
 
+  // The estimate covers the field's integer bits and the table's fraction bits.
+  if (QDS_EST_W - QDS_FRAC != INT_W || QDS_EST_W + 2 > HW) begin : g_chk
+    $fatal(1, "ogv_div_step: estimate geometry does not match the residual field");
+  end
+
   // Shifts of a word that keep the halves apart when split.
   function automatic word_t shl(word_t v, int unsigned n, logic split);
     word_t r;
@@ -61,20 +66,20 @@ module ogv_div_step
   logic [1:0] sel_two;  // |digit| = 2
 
   for (genvar h = 0; h < 2; h++) begin : g_qds
-    qds_est_t est;
-    qds_est_t m_p2;
-    qds_est_t m_p1;
-    qds_est_t m_z;
-    qds_est_t m_m1;
-    logic [QDS_DELTA-1:0] idx;
-    logic [HW-1:0] root;  // partial root field of this half
-    logic ge_p2;
-    logic ge_p1;
-    logic ge_z;
-    logic ge_m1;
+    qds_est_t                 est;
+    qds_est_t                 m_p2;
+    qds_est_t                 m_p1;
+    qds_est_t                 m_z;
+    qds_est_t                 m_m1;
+    logic     [QDS_DELTA-1:0] idx;
+    logic     [       HW-1:0] root;  // partial root field of this half
+    logic                     ge_p2;
+    logic                     ge_p1;
+    logic                     ge_z;
+    logic                     ge_m1;
 
     // Estimate of 4 w: both vectors truncated to 5 fraction bits.
-    assign est = qds_est_t'(ws_i[HW*h+HW-3-:EW]) + qds_est_t'(wc_i[HW*h+HW-3-:EW]);
+    assign est  = qds_est_t'(ws_i[HW*h+HW-3-:EW]) + qds_est_t'(wc_i[HW*h+HW-3-:EW]);
 
     // Table index: divisor fraction bits, or the partial root clamped to
     // [1, 2) (it may lie slightly outside).
@@ -92,10 +97,10 @@ module ogv_div_step
     end
 
     assign {m_p2, m_p1, m_z, m_m1} = qds_thr(idx);
-    assign ge_p2 = (est >= m_p2);
-    assign ge_p1 = (est >= m_p1);
-    assign ge_z  = (est >= m_z);
-    assign ge_m1 = (est >= m_m1);
+    assign ge_p2                   = (est >= m_p2);
+    assign ge_p1                   = (est >= m_p1);
+    assign ge_z                    = (est >= m_z);
+    assign ge_m1                   = (est >= m_m1);
 
     logic dig_pos;
     logic dig_neg;

@@ -6,3 +6,4 @@
 -f rtl/lsu/lsu_chk.f
 -f rtl/cmd/cmd_chk.f
 -f rtl/commit/commit_chk.f
+-f rtl/divsqrt/divsqrt_chk.f

@@ -28,5 +28,7 @@ rtl/pkg/ogv_buserr_if.sv
 -f rtl/cmd/cmd.f
 -f rtl/commit/commit.f
 -f rtl/regs/regs.f
+-f rtl/divsqrt/divsqrt.f
+-f rtl/divsqrt/unit.f
 rtl/top/ogv_perf.sv
 rtl/top/ogv_top.sv

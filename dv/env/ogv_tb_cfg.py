@@ -31,7 +31,7 @@ class TbCfg:
     dump_base: int = 0x3F000  # end-of-test VRF dump area (4 KB)
     watchdog_cycles: int = 20000   # cycles without progress before a hang is declared
     max_cycles: int = 2_000_000    # absolute cycle limit of one test
-    units: frozenset = field(default_factory=lambda: frozenset({"FMA", "LOAD", "STORE"}))
+    units: frozenset = field(default_factory=lambda: frozenset({"FMA", "DIV", "LOAD", "STORE"}))
     ls_functs: frozenset = field(default_factory=lambda: frozenset({0}))
     test_name: str = ""
     clk_ps: int = 2500

@@ -181,14 +181,17 @@ module ogv_cmd_dec #(
   logic        common_legal;  // rules shared by every vector class
   logic        fma_legal;
   logic        ls_legal;
+  logic        div_legal;
   logic        vec_legal;
   logic        rd_vs1_fma;
+  logic        rd_vs1_div;
   int unsigned grp_k;  // log2 of the source group size
   int unsigned dst_k;  // log2 of the destination group size
 
   assign grp_k      = 32'(vcfg_i.lmul);
   assign dst_k      = widen ? grp_k + 1 : grp_k;
   assign rd_vs1_fma = !vscal;
+  assign rd_vs1_div = !vscal && (fn != CMD_FUNCT_W'(DIV_SQRT));
 
   always_comb begin
     common_legal = !frame_i.malformed && (rsvd == '0);
@@ -217,11 +220,22 @@ module ogv_cmd_dec #(
     if (frame_i.scalar[0][CMD_W-1:AXI_ADDR_W] != '0) ls_legal = 1'b0;
   end
 
-  // DIV and MISC commands need units this build does not contain (as do
-  // indexed accesses, above).
+  // DIV: DIV, RDIV, SQRT; VSCALAR only for DIV and RDIV; no widening.
+  always_comb begin
+    div_legal = common_legal && (fn <= CMD_FUNCT_W'(DIV_SQRT));
+    if (widen) div_legal = 1'b0;
+    if (vscal && (fn == CMD_FUNCT_W'(DIV_SQRT))) div_legal = 1'b0;
+    if (!aligned(vd, grp_k)) div_legal = 1'b0;
+    if (rd_vs1_div && !aligned(vs1, grp_k)) div_legal = 1'b0;
+    if (!aligned(vs2, grp_k)) div_legal = 1'b0;
+  end
+
+  // MISC commands need a unit this build does not contain (as do indexed
+  // accesses, above).
   always_comb begin
     case (cls)
       CLS_FMA:             vec_legal = fma_legal;
+      CLS_DIV:             vec_legal = div_legal;
       CLS_LOAD, CLS_STORE: vec_legal = ls_legal;
       default:             vec_legal = 1'b0;
     endcase
@@ -301,6 +315,13 @@ module ogv_cmd_dec #(
           uop_o.rd_vs1 = rd_vs1_fma;
           uop_o.rd_vs2 = 1'b1;
           uop_o.rd_vd  = (fn >= CMD_FUNCT_W'(FMA_MACC));
+          uop_o.wr_vd  = 1'b1;
+          if (vscal) uop_o.scalar = frame_i.scalar[0] & scalar_mask;
+        end
+        CLS_DIV: begin
+          uop_o.unit   = UNIT_DIV;
+          uop_o.rd_vs1 = rd_vs1_div;
+          uop_o.rd_vs2 = 1'b1;
           uop_o.wr_vd  = 1'b1;
           if (vscal) uop_o.scalar = frame_i.scalar[0] & scalar_mask;
         end

@@ -21,7 +21,7 @@ module ogv_commit #(
     // completion-queue allocation (from issue)
            ogv_alloc_if.commit alloc,
     // completion reports: [0..NFMA-1] FMA pipes, [NFMA] load, [NFMA+1] store
-           ogv_cpl_if.commit   cpl       [CFG.nfma+2],
+           ogv_cpl_if.commit   cpl       [CFG.nfma+3],
     // asynchronous write-response errors (from the LSU)
            ogv_buserr_if.dst   buserr,
     // commit broadcast to every unit
@@ -38,7 +38,7 @@ module ogv_commit #(
   import ogv_pkg::*;
   import ogv_commit_pkg::*;
 
-  localparam int unsigned NCPL = CFG.nfma + 2;
+  localparam int unsigned NCPL = CFG.nfma + 3;  // FMA pipes, load, store, divide
   localparam int unsigned RSP_DEPTH = 4;  // response FIFO entries
   // Cycles after a store commits during which lsu_wr_idle is not trusted: the
   // commit pulse is registered here and the LSU lowers lsu_wr_idle within two

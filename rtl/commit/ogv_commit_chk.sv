@@ -10,7 +10,7 @@
 // Handshake: none.
 module ogv_commit_chk #(
     parameter ogv_pkg::cfg_t CFG         = ogv_pkg::CFG_EDGE,
-    parameter int unsigned   NCPL        = CFG.nfma + 2,
+    parameter int unsigned   NCPL        = CFG.nfma + 3,
     // cycles after a store's commit during which commit ignores lsu_wr_idle
     parameter int unsigned   FENCE_GUARD = 3
 ) (

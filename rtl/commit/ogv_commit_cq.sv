@@ -12,7 +12,7 @@
 //            entry allocated in the same cycle flushed.
 module ogv_commit_cq #(
     parameter ogv_pkg::cfg_t CFG  = ogv_pkg::CFG_EDGE,
-    parameter int unsigned   NCPL = CFG.nfma + 2
+    parameter int unsigned   NCPL = CFG.nfma + 3
 ) (
     // clock and reset
     input  logic                    clk,

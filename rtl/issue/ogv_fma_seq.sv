@@ -27,34 +27,35 @@ module ogv_fma_seq #(
     localparam int unsigned   CNT_W = $clog2(3 * CFG.cq_depth + 1)
 ) (
     // clock and reset
-    input  logic                                                   clk,
-    input  logic                                                   rst_ni,
+    input logic clk,
+    input logic rst_ni,
     // control
-    input  logic                                                   flush_i,
-    input  logic                                                   phase_i,
+    input logic flush_i,
+    input logic phase_i,
+    input logic hold_i,  // writeback: no launch
     // head of the pipe's instruction queue
-    input  logic                                                   head_valid_i,
-    input  ogv_issue_pkg::fma_uop_t                                head_i,
-    output logic                                                   pop_o,
+    input logic head_valid_i,
+    input ogv_issue_pkg::fma_uop_t head_i,
+    output logic pop_o,
     // scoreboard state
-    input  logic                    [  NS-1:0][    1:0]            written_i,
-    input  logic                    [  NS-1:0][    1:0][CNT_W-1:0] rdcnt_i,
+    input logic [NS-1:0][1:0] written_i,
+    input logic [NS-1:0][1:0][CNT_W-1:0] rdcnt_i,
     // in-flight stage records of every pipe
-    input  logic                    [NFMA-1:0][NST-1:0]            flt_wr_i,
-    input  ogv_pkg::slot_t          [NFMA-1:0][NST-1:0]            flt_slot_i,
-    input  logic                    [NFMA-1:0][NST-1:0]            flt_par_i,
-    input  logic                    [NFMA-1:0][NST-1:0][   DW-1:0] flt_dist_i,
-    input  logic                    [NFMA-1:0][NST-1:0]            flt_early_i,
-    input  logic                    [ NST-1:0]                     flt_half_i,    // own pipe
+    input logic [NFMA-1:0][NST-1:0] flt_wr_i,
+    input ogv_pkg::slot_t [NFMA-1:0][NST-1:0] flt_slot_i,
+    input logic [NFMA-1:0][NST-1:0] flt_par_i,
+    input logic [NFMA-1:0][NST-1:0][DW-1:0] flt_dist_i,
+    input logic [NFMA-1:0][NST-1:0] flt_early_i,
+    input logic [NST-1:0] flt_half_i,  // own pipe
     // step launch to the pipe
-           ogv_fma_beat_if.seq                                     beat,
+    ogv_fma_beat_if.seq beat,
     // counted reads of this cycle's launch (to the scoreboard)
-    output logic                    [ NRD-1:0]                     dec_valid_o,
-    output ogv_pkg::slot_t          [ NRD-1:0]                     dec_slot_o,
-    output logic                    [ NRD-1:0]                     dec_par_o,
+    output logic [NRD-1:0] dec_valid_o,
+    output ogv_pkg::slot_t [NRD-1:0] dec_slot_o,
+    output logic [NRD-1:0] dec_par_o,
     // a writing step passed its checks (the scoreboard's pending writer)
-    output logic                                                   wl_valid_o,
-    output ogv_pkg::slot_t                                         wl_slot_o
+    output logic wl_valid_o,
+    output ogv_pkg::slot_t wl_slot_o
 );
 
   import ogv_pkg::*;
@@ -247,8 +248,10 @@ module ogv_fma_seq #(
     war_good = !has_dst || (rdcnt_i[slot[RD_VD]][par_old] == own);
   end
 
-  assign launch = head_valid_i && !flush_i && !passb_due_q[0] && phase_good && order_good &&
-      raw_good && waw_good && war_good;
+  // hold_i: a variable-latency writer has waited its bound in the writeback
+  // network; no new step launches until the pipes have left it a free cycle.
+  assign launch = head_valid_i && !flush_i && !hold_i && !passb_due_q[0] && phase_good &&
+      order_good && raw_good && waw_good && war_good;
 
   always_comb begin
     for (int k = 0; k < NRD; k++) begin

@@ -4,7 +4,8 @@
 //            reads or writes, updates the scoreboard and pushes the uop to its
 //            unit queue, all in the same cycle. FMA uops go to the pipe that
 //            can start their first beat first (queued lane cycles, in-flight
-//            producers, bank phase), loads and stores to the LSU queues;
+//            producers, bank phase), loads and stores to the LSU queues, DIV
+//            uops to the divide unit's queue;
 //            UNIT_NONE uops only allocate. Stalls: allocation not ready, unit
 //            queue full, a written beat's previous-but-one generation still
 //            pending (reader, or write not done by this cycle) or its current
@@ -29,18 +30,21 @@ module ogv_issue #(
            ogv_alloc_if.issue  alloc,
     // commit broadcast (flush)
            ogv_ctl_if.unit     ctl,
-    // LSU instruction queues
+    // LSU and divide-unit instruction queues
            ogv_uop_if.src      ld_uop,
            ogv_uop_if.src      st_uop,
+           ogv_uop_if.src      div_uop,
     // FMA pipes
            ogv_fma_beat_if.seq fma_beat       [ NFMA],
     // scoreboard views and read events of the LSU
            ogv_sb_if.sb        sb_ld,
            ogv_sb_if.sb        sb_st,
+           ogv_sb_if.sb        sb_div,
     // VRF write events (writeback network)
            ogv_wr_evt_if.dst   wr_evt         [NBANK],
     // status
     input  logic               vrf_init_busy_i,         // VRF clear after reset: issue nothing
+    input  logic               wb_hold_i,               // writeback: launch no FMA beat
     output logic               perf_stall_o             // a valid uop could not issue this cycle
 );
 
@@ -50,7 +54,7 @@ module ogv_issue #(
   localparam int unsigned NS = ogv_pkg::nslot(CFG);
   localparam int unsigned BPR = ogv_pkg::bpr(CFG);
   localparam int unsigned NST = FMA_NST;
-  localparam int unsigned NEVT = NFMA * NRD + 2;
+  localparam int unsigned NEVT = NFMA * NRD + 3;
   localparam int unsigned CNT_W = $clog2(3 * CFG.cq_depth + 1);
   localparam int unsigned QW = $bits(fma_uop_t);
   localparam int unsigned LOAD_W = 10;  // queued lane cycles of a pipe
@@ -98,13 +102,16 @@ module ogv_issue #(
     assign wr_par[b]   = wr_evt[b].par;
   end
 
-  // LSU read events come last in the event list.
-  assign rd_valid[NEVT-2] = sb_ld.evt_valid;
-  assign rd_slot[NEVT-2]  = sb_ld.evt_slot;
-  assign rd_par[NEVT-2]   = sb_ld.evt_par;
-  assign rd_valid[NEVT-1] = sb_st.evt_valid;
-  assign rd_slot[NEVT-1]  = sb_st.evt_slot;
-  assign rd_par[NEVT-1]   = sb_st.evt_par;
+  // LSU and divide-unit read events come last in the event list.
+  assign rd_valid[NEVT-3] = sb_ld.evt_valid;
+  assign rd_slot[NEVT-3]  = sb_ld.evt_slot;
+  assign rd_par[NEVT-3]   = sb_ld.evt_par;
+  assign rd_valid[NEVT-2] = sb_st.evt_valid;
+  assign rd_slot[NEVT-2]  = sb_st.evt_slot;
+  assign rd_par[NEVT-2]   = sb_st.evt_par;
+  assign rd_valid[NEVT-1] = sb_div.evt_valid;
+  assign rd_slot[NEVT-1]  = sb_div.evt_slot;
+  assign rd_par[NEVT-1]   = sb_div.evt_par;
 
   ogv_issue_sb #(
       .CFG(CFG)
@@ -115,7 +122,7 @@ module ogv_issue #(
       .iss_valid_i(issue),
       .iss_inc_i  (iss_inc),
       .iss_wr_i   (iss_wr),
-      .iss_ld_i   (uop_i.uop.unit == UNIT_LOAD),
+      .iss_ld_i   (uop_i.uop.unit inside {UNIT_LOAD, UNIT_DIV}),
       .rd_valid_i (rd_valid),
       .rd_slot_i  (rd_slot),
       .rd_par_i   (rd_par),
@@ -146,6 +153,17 @@ module ogv_issue #(
     end
   end
 
+  // The divide unit's view is the load path's (its writes check at write time).
+  always_comb begin
+    for (int s = 0; s < NS; s++) begin
+      for (int p = 0; p < 2; p++) begin
+        sb_div.written[s][p] = sb_written[s][p];
+        sb_div.rd_idle[s][p] = (sb_rdcnt[s][p] == '0);
+        sb_div.wr_ok[s][p]   = sb_ld.wr_ok[s][p];
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Beats the presented uop reads and writes
   // ---------------------------------------------------------------------------
@@ -153,6 +171,7 @@ module ogv_issue #(
   logic                  is_fma;
   logic                  is_load;
   logic                  is_store;
+  logic                  is_div;
   logic                  is_none;
   logic                  cnt_vs1;
   logic                  cnt_vs2;
@@ -165,14 +184,16 @@ module ogv_issue #(
   assign is_fma   = (u.unit == UNIT_FMA);
   assign is_load  = (u.unit == UNIT_LOAD);
   assign is_store = (u.unit == UNIT_STORE);
+  assign is_div   = (u.unit == UNIT_DIV);
   assign is_none  = (u.unit == UNIT_NONE);
 
   // Counted reads: the ones whose unit reports a read event per beat (FMA
-  // sources, store data). Load merge reads and index vectors are not counted.
-  assign cnt_vs1  = is_fma && u.rd_vs1 && !u.vscalar;
-  assign cnt_vs2  = is_fma && u.rd_vs2;
+  // and divide sources, store data). Load and divide merge reads and index
+  // vectors are not counted.
+  assign cnt_vs1  = (is_fma || is_div) && u.rd_vs1 && !u.vscalar;
+  assign cnt_vs2  = (is_fma || is_div) && u.rd_vs2;
   assign cnt_vd   = (is_fma || is_store) && u.rd_vd;
-  assign wr_any   = (is_fma || is_load) && u.wr_vd;
+  assign wr_any   = (is_fma || is_load || is_div) && u.wr_vd;
   assign vd_beats = u.wr_vd ? u.dst_beats : u.src_beats;
 
   function automatic logic in_grp(int unsigned s, logic [VREG_W-1:0] r, logic [GRP_BEAT_W-1:0] n);
@@ -255,17 +276,21 @@ module ogv_issue #(
     if (is_fma) unit_ok = fma_room;
     if (is_load) unit_ok = ld_uop.ready;
     if (is_store) unit_ok = st_uop.ready;
+    if (is_div) unit_ok = div_uop.ready;
   end
 
-  assign issue        = uop_i.valid && base_ok && unit_ok && alloc.ready;
-  assign uop_i.ready  = base_ok && unit_ok && alloc.ready;
-  assign alloc.valid  = uop_i.valid && base_ok && unit_ok;
-  assign alloc.uop    = u_iss;
-  assign ld_uop.valid = uop_i.valid && is_load && base_ok && alloc.ready;
-  assign ld_uop.uop   = u_iss;
-  assign st_uop.valid = uop_i.valid && is_store && base_ok && alloc.ready;
-  assign st_uop.uop   = u_iss;
-  assign perf_stall_o = uop_i.valid && !uop_i.ready;
+  assign issue         = uop_i.valid && base_ok && unit_ok && alloc.ready;
+  assign uop_i.ready   = base_ok && unit_ok && alloc.ready;
+  assign alloc.valid   = uop_i.valid && base_ok && unit_ok;
+  assign alloc.uop     = u_iss;
+  assign ld_uop.valid  = uop_i.valid && is_load && base_ok && alloc.ready;
+  assign ld_uop.uop    = u_iss;
+  assign st_uop.valid  = uop_i.valid && is_store && base_ok && alloc.ready;
+  assign st_uop.uop    = u_iss;
+  assign perf_stall_o  = uop_i.valid && !uop_i.ready;
+
+  assign div_uop.valid = uop_i.valid && is_div && base_ok && alloc.ready;
+  assign div_uop.uop   = u_iss;
 
   // ---------------------------------------------------------------------------
   // Per pipe: queue, sequencer, load counter
@@ -314,6 +339,7 @@ module ogv_issue #(
         .rst_ni      (rst_ni),
         .flush_i     (ctl.flush),
         .phase_i     (phase_q),
+        .hold_i      (wb_hold_i),
         .head_valid_i(!q_empty[p]),
         .head_i      (q_head[p]),
         .pop_o       (q_pop[p]),

@@ -16,7 +16,8 @@ bind ogv_issue ogv_issue_chk #(
     .q_push     (q_push),
     .q_full     (q_full),
     .ld_push    (ld_uop.valid && ld_uop.ready),
-    .st_push    (st_uop.valid && st_uop.ready)
+    .st_push    (st_uop.valid && st_uop.ready),
+    .div_push   (div_uop.valid && div_uop.ready)
 );
 
 bind ogv_issue_sb ogv_issue_sb_chk #(

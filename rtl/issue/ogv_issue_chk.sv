@@ -26,7 +26,8 @@ module ogv_issue_chk #(
     input logic           [NFMA-1:0] q_push,
     input logic           [NFMA-1:0] q_full,
     input logic                      ld_push,
-    input logic                      st_push
+    input logic                      st_push,
+    input logic                      div_push
 );
 
   import ogv_pkg::*;
@@ -46,11 +47,14 @@ module ogv_issue_chk #(
   else $error("ogv_issue: issue without allocation or allocation without issue");
 
   a_one_queue :
-  assert property (@(posedge clk) disable iff (chk_off) $onehot0({q_push, ld_push, st_push}))
+  assert property (@(posedge clk) disable iff (chk_off) $onehot0(
+      {q_push, ld_push, st_push, div_push}
+  ))
   else $error("ogv_issue: more than one unit queue pushed in a cycle");
 
   a_push_is_issue :
-  assert property (@(posedge clk) disable iff (chk_off) (|{q_push, ld_push, st_push}) |-> issue)
+  assert property (@(posedge clk) disable iff (chk_off)
+      (|{q_push, ld_push, st_push, div_push}) |-> issue)
   else $error("ogv_issue: queue push without issue");
 
   a_no_issue_flush :
@@ -69,7 +73,7 @@ module ogv_issue_chk #(
 
   a_known_unit :
   assert property (@(posedge clk) disable iff (chk_off)
-      uop_valid |-> (uop_unit inside {UNIT_NONE, UNIT_FMA, UNIT_LOAD, UNIT_STORE}))
+      uop_valid |-> (uop_unit inside {UNIT_NONE, UNIT_FMA, UNIT_DIV, UNIT_LOAD, UNIT_STORE}))
   else $error("ogv_issue: uop for a unit this build does not have");
 
   a_uop_held :

@@ -16,7 +16,7 @@
 module ogv_issue_sb #(
     parameter  ogv_pkg::cfg_t CFG   = ogv_pkg::CFG_EDGE,
     localparam int unsigned   NS    = ogv_pkg::nslot(CFG),
-    localparam int unsigned   NEVT  = CFG.nfma * ogv_issue_pkg::NRD + 2,
+    localparam int unsigned   NEVT  = CFG.nfma * ogv_issue_pkg::NRD + 3,
     localparam int unsigned   NWR   = CFG.nbank,
     localparam int unsigned   NFMA  = CFG.nfma,
     localparam int unsigned   CNT_W = $clog2(3 * CFG.cq_depth + 1)
@@ -30,8 +30,8 @@ module ogv_issue_sb #(
     input  logic                                      iss_valid_i,
     input  logic           [  NS-1:0][1:0]            iss_inc_i,
     input  logic           [  NS-1:0]                 iss_wr_i,
-    input  logic                                      iss_ld_i,     // the writer is a load
-    // read events (pipe ports, then LSU load and store clients)
+    input  logic                                      iss_ld_i,     // a load or divide
+    // read events (pipe ports, LSU load and store clients, divide unit)
     input  logic           [NEVT-1:0]                 rd_valid_i,
     input  ogv_pkg::slot_t [NEVT-1:0]                 rd_slot_i,
     input  logic           [NEVT-1:0]                 rd_par_i,

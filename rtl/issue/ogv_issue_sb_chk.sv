@@ -7,7 +7,7 @@
 module ogv_issue_sb_chk #(
     parameter  ogv_pkg::cfg_t CFG   = ogv_pkg::CFG_EDGE,
     localparam int unsigned   NS    = ogv_pkg::nslot(CFG),
-    localparam int unsigned   NEVT  = CFG.nfma * ogv_issue_pkg::NRD + 2,
+    localparam int unsigned   NEVT  = CFG.nfma * ogv_issue_pkg::NRD + 3,
     localparam int unsigned   CNT_W = $clog2(3 * CFG.cq_depth + 1)
 ) (
     // clock and reset

@@ -1,8 +1,9 @@
 // ogv_top: Ogive-VFU top level.
 // Function : instantiates the units and connects them through interfaces:
-//            command front end, issue and scoreboard, FMA pipes, register file
-//            and writeback network, load-store unit, commit, register block
-//            and safety manager. Flat ports, grouped by interface.
+//            command front end, issue and scoreboard, FMA pipes, divide and
+//            square-root unit, register file and writeback network,
+//            load-store unit, commit, register block and safety manager.
+//            Flat ports, grouped by interface.
 // Latency  : see the unit chapters of the specification.
 // Handshake: s_cmd AXI4-Stream subordinate (64-bit, TLAST ends a command),
 //            m_rsp AXI4-Stream manager (128-bit, one beat per response),
@@ -103,10 +104,18 @@ module ogv_top #(
 
   localparam int unsigned NFMA = CFG.nfma;
   localparam int unsigned NBANK = CFG.nbank;
-  localparam int unsigned NCPL = NFMA + 2;  // FMA pipes, load, store
+  localparam int unsigned NCPL = NFMA + 3;  // FMA pipes, load, store, divide
+  localparam int unsigned CPL_DIV = NFMA + 2;  // divide unit's completion port
 
   if (!(CONFIG inside {ogv_pkg::CONFIG_EDGE, ogv_pkg::CONFIG_SAFETY})) begin : g_config_check
     $fatal(1, "ogv_top: CONFIG %0d names no shipped configuration", CONFIG);
+  end
+
+  // The writeback network's wait bound counts on every FMA beat in flight
+  // writing within WB_FMA_DRAIN cycles of its launch.
+  if (ogv_issue_pkg::FMA_WLAT16 > ogv_vrf_pkg::WB_FMA_DRAIN ||
+      ogv_issue_pkg::FMA_WLAT > ogv_issue_pkg::FMA_WLAT16) begin : g_drain_check
+    $fatal(1, "ogv_top: FMA write latency exceeds the writeback drain bound");
   end
 
   if (!ogv_pkg::cfg_legal(CFG)) begin : g_cfg_check
@@ -213,15 +222,18 @@ module ogv_top #(
   ogv_ctl_if ctl ();  // commit -> all
   ogv_uop_if ld_uop ();  // issue -> LSU load queue
   ogv_uop_if st_uop ();  // issue -> LSU store queue
+  ogv_uop_if div_uop ();  // issue -> divide unit queue
   ogv_fma_beat_if #(.CFG(CFG)) fma_beat[NFMA] ();  // sequencers -> FMA pipes
   ogv_sb_if #(.CFG(CFG)) sb_ld ();  // scoreboard <-> LSU load path
   ogv_sb_if #(.CFG(CFG)) sb_st ();  // scoreboard <-> LSU store path
+  ogv_sb_if #(.CFG(CFG)) sb_div ();  // scoreboard <-> divide unit
   ogv_wr_evt_if wr_evt[NBANK] ();  // writeback -> scoreboard
   ogv_vrf_rd_if #(.CFG(CFG)) fma_rd[NFMA*3] ();  // FMA operand reads
-  ogv_vrf_rd_if #(.CFG(CFG)) sh_rd[2] ();  // shared reads: 0 store, 1 load merge
+  ogv_vrf_rd_if #(.CFG(CFG)) sh_rd[ogv_vrf_pkg::NSH] ();  // shared reads (ogv_vrf_pkg::SH_*)
   ogv_vrf_bank_if #(.CFG(CFG)) bank_wr[NBANK] ();  // writeback -> VRF banks
   ogv_vrf_wr_if #(.CFG(CFG)) fma_wr[NFMA] ();  // FMA writeback
   ogv_vrf_wr_if #(.CFG(CFG)) ld_wr ();  // load writeback
+  ogv_vrf_wr_if #(.CFG(CFG)) div_wr ();  // divide writeback
   ogv_fwd_if #(.CFG(CFG)) fwd_early[NFMA] ();  // 32/16-bit results, a cycle early
   ogv_fwd_if #(.CFG(CFG)) fwd_final[NFMA] ();  // writeback beats
   ogv_cpl_if cpl_rpt[NCPL] ();  // completion reports
@@ -233,6 +245,7 @@ module ogv_top #(
   ogv_fault_if tmo_fault ();  // AXI timeout
 
   logic            vrf_init_busy;  // VRF clear after reset
+  logic            wb_fma_hold;  // writeback: a variable-latency writer waits past its bound
   logic            vrf_inj_applied;  // VRF injection acknowledgement (unused here)
   logic            wdog_expired;
   logic            commit_idle;
@@ -269,11 +282,14 @@ module ogv_top #(
       .ctl            (ctl),
       .ld_uop         (ld_uop),
       .st_uop         (st_uop),
+      .div_uop        (div_uop),
       .fma_beat       (fma_beat),
       .sb_ld          (sb_ld),
       .sb_st          (sb_st),
+      .sb_div         (sb_div),
       .wr_evt         (wr_evt),
       .vrf_init_busy_i(vrf_init_busy),
+      .wb_hold_i      (wb_fma_hold),
       .perf_stall_o   (perf_stall)
   );
 
@@ -342,9 +358,11 @@ module ogv_top #(
       .rst_ni     (rst_n),
       .fma_wr     (fma_wr),
       .ld_wr      (ld_wr),
+      .div_wr     (div_wr),
       .bank_wr    (bank_wr),
       .wr_evt     (wr_evt),
-      .init_busy_o(vrf_init_busy)
+      .init_busy_o(vrf_init_busy),
+      .fma_hold_o (wb_fma_hold)
   );
 
   // ---------------------------------------------------------------------------
@@ -359,8 +377,8 @@ module ogv_top #(
       .st_uop      (st_uop),
       .sb_ld       (sb_ld),
       .sb_st       (sb_st),
-      .st_rd       (sh_rd[0]),
-      .ld_rd       (sh_rd[1]),
+      .st_rd       (sh_rd[ogv_vrf_pkg::SH_STORE]),
+      .ld_rd       (sh_rd[ogv_vrf_pkg::SH_LOAD]),
       .ld_wr       (ld_wr),
       .ld_cpl      (cpl_rpt[NFMA]),
       .st_cpl      (cpl_rpt[NFMA+1]),
@@ -373,21 +391,42 @@ module ogv_top #(
   );
 
   // ---------------------------------------------------------------------------
+  // Divide and square-root unit
+  // ---------------------------------------------------------------------------
+  localparam int unsigned NRES = 2;  // residue checker ports of the safety manager
+  localparam int unsigned RES_FMA = 0;  // FMA base blocks (not built)
+  localparam int unsigned RES_DIV = 1;  // divide and square-root recurrence
+
+  ogv_fault_if residue_fault[NRES] ();  // residue checkers
+  ogv_safety_pkg::inject_t inject;
+
+  ogv_divsqrt #(
+      .CFG(CFG)
+  ) u_divsqrt (
+      .clk      (clk),
+      .rst_ni   (rst_n),
+      .uop_i    (div_uop),
+      .sb       (sb_div),
+      .rd       (sh_rd[ogv_vrf_pkg::SH_DIV]),
+      .wr       (div_wr),
+      .cpl      (cpl_rpt[CPL_DIV]),
+      .ctl      (ctl),
+      .res_fault(residue_fault[RES_DIV]),
+      .inj_i    (inject)
+  );
+
+  // ---------------------------------------------------------------------------
   // Register block and safety manager
   // ---------------------------------------------------------------------------
-  localparam int unsigned NRES = 1;  // residue checker ports of the safety manager
-
   ogv_safety_regs_if saf_regs ();  // register block <-> safety manager
-  ogv_fault_if residue_fault[NRES] ();  // residue checkers
   ogv_fault_if lc_fault ();  // lane-compare diagnostic
 
-  ogv_safety_pkg::inject_t inject;
-  ogv_pkg::fault_level_e   fault_level;
+  ogv_pkg::fault_level_e fault_level;
 
   // This build has no FMA residue checkers and no lane-compare diagnostic:
   // their fault ports of the safety manager report nothing.
-  assign residue_fault[0].valid = 1'b0;
-  assign residue_fault[0].info = '0;
+  assign residue_fault[RES_FMA].valid = 1'b0;
+  assign residue_fault[RES_FMA].info = '0;
   assign lc_fault.valid = 1'b0;
   assign lc_fault.info = '0;
 

@@ -37,7 +37,22 @@ package ogv_vrf_pkg;
   // Shared read-port clients, in arbitration index order (round-robin).
   localparam int unsigned SH_STORE = 0;  // store data
   localparam int unsigned SH_LOAD = 1;  // load merge / old value
-  localparam int unsigned NSH = 2;  // shared-port clients
+  localparam int unsigned SH_DIV = 2;  // divide unit operands and old value
+  localparam int unsigned NSH = 3;  // shared-port clients
+
+  // Writeback: cycles a variable-latency writer (load, divide) may be refused
+  // before the FMA launches stop for it (ogv_wb fma_hold_o).
+  localparam int unsigned WB_HOLD_WAIT = 16;
+  // Longest FMA launch-to-write distance (16-bit first pass; ogv_issue checks
+  // it against ogv_issue_pkg at elaboration).
+  localparam int unsigned WB_FMA_DRAIN = 10;
+  // Variable writers besides the load path and the divide unit (none yet).
+  localparam int unsigned WB_NVAR = 2;
+  // A variable writer whose FMA launches stop honour fma_hold_o is granted
+  // within this many cycles of its first request cycle: the hold wait, the
+  // drain of the beats launched before the hold, one grant of every other
+  // variable writer.
+  localparam int unsigned WB_WAIT_BOUND = WB_HOLD_WAIT + WB_FMA_DRAIN + WB_NVAR;
 
   // FMA read-port operands of a pipe (port index 3p+k).
   localparam int unsigned OPND_A = 0;  // vs1

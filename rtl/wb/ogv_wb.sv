@@ -1,16 +1,19 @@
 // ogv_wb: writeback network: VRF write arbitration, ECC encode, VRF clear.
-// Function : per bank, the writers whose slot is in that bank (bank = slot % 2)
-//            are granted by fixed priority in writer-list order: the FMA pipes
-//            (fixed latency, slot reserved at beat launch, never refused), then
-//            the load path. The granted beat is SECDED-encoded per lane word
-//            and written with its lane enables (bank_wr); a write event names
-//            its slot, generation and tag (wr_evt). After reset a sequencer
-//            clears every slot (zero data, valid check bits), both banks in
-//            parallel, in NSLOT/2 cycles, with init_busy_o high and no writer
-//            granted and no write event.
+// Function : per bank, the writers whose slot is in that bank (bank = slot % 2):
+//            the FMA pipes first (fixed latency, slot reserved at beat launch,
+//            never refused), then the variable-latency writers (load path,
+//            divide unit) round-robin. A variable writer refused for
+//            WB_HOLD_WAIT cycles raises fma_hold_o (registered) until it is
+//            granted: the FMA sequencers launch no beat meanwhile, so the pipes
+//            drain and its wait is bounded. The granted beat is SECDED-encoded
+//            per lane word and written with its lane enables (bank_wr); a write
+//            event names its slot, generation and tag (wr_evt). After reset a
+//            sequencer clears every slot (zero data, valid check bits), both
+//            banks in parallel, in NSLOT/2 cycles, with init_busy_o high and no
+//            writer granted and no write event.
 // Latency  : combinational: gnt, bank_wr and wr_evt are all in the writer's
 //            request cycle; a read requested in the next cycle sees the data.
-// Handshake: req/gnt; a refused (load) writer holds req and payload until gnt.
+// Handshake: req/gnt; a refused writer holds req and payload until gnt.
 module ogv_wb #(
     parameter ogv_pkg::cfg_t CFG = ogv_pkg::CFG_EDGE
 ) (
@@ -20,12 +23,15 @@ module ogv_wb #(
     // writers
            ogv_vrf_wr_if.wb   fma_wr     [ CFG.nfma],
            ogv_vrf_wr_if.wb   ld_wr,
+           ogv_vrf_wr_if.wb   div_wr,
     // bank write ports to the VRF
            ogv_vrf_bank_if.wb bank_wr    [CFG.nbank],
     // write events to the scoreboard (same cycle as the bank write)
            ogv_wr_evt_if.src  wr_evt     [CFG.nbank],
     // VRF clear after reset in progress
-    output logic              init_busy_o
+    output logic              init_busy_o,
+    // a variable-latency writer waits past its bound: FMA launches stop
+    output logic              fma_hold_o
 );
 
   localparam int unsigned NL = CFG.nlanes;
@@ -36,15 +42,23 @@ module ogv_wb #(
   localparam int unsigned DW = ogv_pkg::LANE_W;
   localparam int unsigned CW = ogv_pkg::ECC_W;
 
-  // Writer list, highest priority first. History restore (ahead of all),
-  // misc and divide take indices here when they exist.
+  // Writer list, highest priority first. History restore (ahead of all) and
+  // misc take indices here when they exist.
   localparam int unsigned WR_FMA0 = 0;  // FMA pipe p at WR_FMA0 + p
   localparam int unsigned WR_LD = WR_FMA0 + NFMA;  // load data
-  localparam int unsigned NWR = WR_LD + 1;
+  localparam int unsigned WR_DIV = WR_LD + 1;  // divide unit
+  localparam int unsigned NWR = WR_DIV + 1;
+  localparam int unsigned WR_VAR0 = WR_LD;  // first variable-latency writer
+  localparam int unsigned NVAR = NWR - WR_VAR0;  // variable-latency writers
+  // Cycles a variable writer may be refused before the FMA launches stop.
+  localparam int unsigned WB_HOLD_WAIT = ogv_vrf_pkg::WB_HOLD_WAIT;
+  localparam int unsigned WAIT_W = $clog2(WB_HOLD_WAIT + 1);
 
   localparam logic [AW-1:0] LAST_ADDR = AW'(DEPTH - 1);
 
-  if (!ogv_pkg::cfg_legal(CFG) || NBANK != 2 || DEPTH < 2) begin : g_chk
+  if (!ogv_pkg::cfg_legal(
+          CFG
+      ) || NBANK != 2 || DEPTH < 2 || NVAR != ogv_vrf_pkg::WB_NVAR) begin : g_chk
     $fatal(1, "ogv_wb: illegal configuration (two banks required)");
   end
 
@@ -76,13 +90,21 @@ module ogv_wb #(
     assign fma_wr[p].gnt         = wr_gnt[WR_FMA0+p];
   end
 
-  assign wr_req[WR_LD]     = ld_wr.req;
-  assign wr_slot[WR_LD]    = ld_wr.slot;
-  assign wr_par[WR_LD]     = ld_wr.par;
-  assign wr_tag[WR_LD]     = ld_wr.tag;
-  assign wr_data[WR_LD]    = ld_wr.wdata;
-  assign wr_lane_we[WR_LD] = ld_wr.lane_we;
-  assign ld_wr.gnt         = wr_gnt[WR_LD];
+  assign wr_req[WR_LD]      = ld_wr.req;
+  assign wr_slot[WR_LD]     = ld_wr.slot;
+  assign wr_par[WR_LD]      = ld_wr.par;
+  assign wr_tag[WR_LD]      = ld_wr.tag;
+  assign wr_data[WR_LD]     = ld_wr.wdata;
+  assign wr_lane_we[WR_LD]  = ld_wr.lane_we;
+  assign ld_wr.gnt          = wr_gnt[WR_LD];
+
+  assign wr_req[WR_DIV]     = div_wr.req;
+  assign wr_slot[WR_DIV]    = div_wr.slot;
+  assign wr_par[WR_DIV]     = div_wr.par;
+  assign wr_tag[WR_DIV]     = div_wr.tag;
+  assign wr_data[WR_DIV]    = div_wr.wdata;
+  assign wr_lane_we[WR_DIV] = div_wr.lane_we;
+  assign div_wr.gnt         = wr_gnt[WR_DIV];
 
   for (genvar i = 0; i < NWR; i++) begin : g_slot
     assign wr_bank[i] = wr_slot[i][ogv_vrf_pkg::BANK_BIT];
@@ -143,14 +165,39 @@ module ogv_wb #(
       assign breq[i] = wr_req[i] && (wr_bank[i] == 1'(b)) && !init_busy;
     end
 
+    // FMA writers first (at most one per bank, never refused), then the
+    // variable-latency writers round-robin in the cycles without an FMA write.
+    logic [NFMA-1:0] fma_gnt;
+    logic            fma_any;
+    logic [NVAR-1:0] var_req;
+    logic [NVAR-1:0] var_gnt;
+    logic            var_valid;
+
     ogv_arb_fixed #(
-        .N(NWR)
-    ) u_arb (
-        .req_i      (breq),
-        .gnt_o      (bgnt),
+        .N(NFMA)
+    ) u_arb_fma (
+        .req_i      (breq[WR_FMA0+:NFMA]),
+        .gnt_o      (fma_gnt),
         .gnt_idx_o  (),
-        .gnt_valid_o(bvalid)
+        .gnt_valid_o(fma_any)
     );
+
+    assign var_req = fma_any ? '0 : breq[WR_VAR0+:NVAR];
+
+    ogv_arb_rr #(
+        .N(NVAR)
+    ) u_arb_var (
+        .clk        (clk),
+        .rst_ni     (rst_ni),
+        .req_i      (var_req),
+        .adv_i      (1'b1),
+        .gnt_o      (var_gnt),
+        .gnt_idx_o  (),
+        .gnt_valid_o(var_valid)
+    );
+
+    assign bgnt   = {var_gnt, fma_gnt};
+    assign bvalid = fma_any || var_valid;
 
     // One-hot AND-OR select of the granted writer's payload.
     always_comb begin
@@ -200,5 +247,37 @@ module ogv_wb #(
     wr_gnt = '0;
     for (int unsigned b = 0; b < NBANK; b++) wr_gnt = wr_gnt | bank_gnt[b];
   end
+
+  // ---------------------------------------------------------------------------
+  // Bounded wait of the variable-latency writers
+  // ---------------------------------------------------------------------------
+  // A refused writer counts its waiting cycles; from WB_HOLD_WAIT on, the FMA
+  // launches stop until it is granted. Beats already launched still write (at
+  // most the pipe latency), then its bank is free and the round-robin grants
+  // it after at most NVAR - 1 other variable writers.
+  logic [NVAR-1:0][WAIT_W-1:0] wait_q;
+  logic [NVAR-1:0]             starved;
+  logic                        fma_hold_q;
+
+  for (genvar v = 0; v < NVAR; v++) begin : g_wait
+    logic refused;
+    assign refused    = wr_req[WR_VAR0+v] && !wr_gnt[WR_VAR0+v] && !init_busy;
+    assign starved[v] = refused && (wait_q[v] >= WAIT_W'(WB_HOLD_WAIT - 1));
+
+    always_ff @(posedge clk) begin
+      if (!rst_ni || !refused) begin
+        wait_q[v] <= '0;
+      end else if (wait_q[v] != WAIT_W'(WB_HOLD_WAIT)) begin
+        wait_q[v] <= wait_q[v] + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) fma_hold_q <= 1'b0;
+    else fma_hold_q <= |starved;
+  end
+
+  assign fma_hold_o = fma_hold_q;
 
 endmodule

@@ -3,7 +3,8 @@ bind ogv_wb ogv_wb_chk #(
     .CFG    (CFG),
     .NWR    (NWR),
     .WR_FMA0(WR_FMA0),
-    .WR_LD  (WR_LD)
+    .WR_VAR0(WR_VAR0),
+    .NVAR   (NVAR)
 ) u_wb_chk (
     .clk       (clk),
     .rst_ni    (rst_ni),
@@ -16,5 +17,6 @@ bind ogv_wb ogv_wb_chk #(
     .wr_data   (wr_data),
     .wr_lane_we(wr_lane_we),
     .bank_gnt  (bank_gnt),
-    .init_busy (init_busy)
+    .init_busy (init_busy),
+    .fma_hold  (fma_hold_q)
 );

@@ -2,15 +2,18 @@
 // Function : per bank at most one writer granted (one-hot grant), grant only
 //            to a requester, never two FMA writers on one bank, FMA writers
 //            never refused (and never present during the VRF clear), nothing
-//            granted during the clear, a refused load holds req and payload,
-//            slots in range.
+//            granted during the clear, a refused variable-latency writer (load,
+//            divide) holds req and payload, slots in range; a variable writer
+//            refused for WB_HOLD_WAIT cycles raises fma_hold in the next cycle
+//            and fma_hold is only high after such a wait.
 // Latency  : none (checker only).
 // Handshake: observes the writer req/gnt handshakes.
 module ogv_wb_chk #(
     parameter  ogv_pkg::cfg_t CFG     = ogv_pkg::CFG_EDGE,
     parameter  int unsigned   NWR     = 3,
     parameter  int unsigned   WR_FMA0 = 0,
-    parameter  int unsigned   WR_LD   = 2,
+    parameter  int unsigned   WR_VAR0 = 2,
+    parameter  int unsigned   NVAR    = 1,
     localparam int unsigned   NBANK   = CFG.nbank,
     localparam int unsigned   NL      = CFG.nlanes,
     localparam int unsigned   BW      = ogv_pkg::beat_w(CFG)
@@ -30,7 +33,9 @@ module ogv_wb_chk #(
     // per-bank grants
     input logic           [NBANK-1:0][NWR-1:0] bank_gnt,
     // clear after reset
-    input logic                                init_busy
+    input logic                                init_busy,
+    // FMA launch hold
+    input logic                                fma_hold
 );
 
   localparam int unsigned NFMA = CFG.nfma;
@@ -81,19 +86,47 @@ module ogv_wb_chk #(
   assert property (@(posedge clk) disable iff (chk_off) init_busy |-> (wr_gnt == '0))
   else $error("ogv_wb: writer granted during the VRF clear");
 
-  a_ld_hold :
-  assert property (@(posedge clk) disable iff (chk_off)
-      wr_req[WR_LD] && !wr_gnt[WR_LD] |=> wr_req[WR_LD] && $stable(
-      wr_slot[WR_LD]
-  ) && $stable(
-      wr_par[WR_LD]
-  ) && $stable(
-      wr_tag[WR_LD]
-  ) && $stable(
-      wr_data[WR_LD]
-  ) && $stable(
-      wr_lane_we[WR_LD]
-  ))
-  else $error("ogv_wb: load writer dropped or changed a waiting request");
+  for (genvar v = 0; v < NVAR; v++) begin : g_var
+    localparam int unsigned I = WR_VAR0 + v;
+    a_var_hold :
+    assert property (@(posedge clk) disable iff (chk_off)
+        wr_req[I] && !wr_gnt[I] |=> wr_req[I] && $stable(
+        wr_slot[I]
+    ) && $stable(
+        wr_par[I]
+    ) && $stable(
+        wr_tag[I]
+    ) && $stable(
+        wr_data[I]
+    ) && $stable(
+        wr_lane_we[I]
+    ))
+    else $error("ogv_wb: variable writer %0d dropped or changed a waiting request", I);
+  end
+
+  // Consecutive refused cycles per variable writer (checker-only state).
+  int unsigned refused_q   [NVAR];
+  logic        any_starved;
+
+  always_ff @(posedge clk) begin
+    for (int v = 0; v < NVAR; v++) begin
+      if (chk_off || !wr_req[WR_VAR0+v] || wr_gnt[WR_VAR0+v] || init_busy) refused_q[v] <= 0;
+      else refused_q[v] <= refused_q[v] + 1;
+    end
+  end
+
+  always_comb begin
+    any_starved = 1'b0;
+    for (int v = 0; v < NVAR; v++) begin
+      if (refused_q[v] + 1 >= ogv_vrf_pkg::WB_HOLD_WAIT && wr_req[WR_VAR0+v] &&
+          !wr_gnt[WR_VAR0+v] && !init_busy) begin
+        any_starved = 1'b1;
+      end
+    end
+  end
+
+  a_hold_rule :
+  assert property (@(posedge clk) disable iff (chk_off) ##1 (fma_hold == $past(any_starved)))
+  else $error("ogv_wb: fma_hold does not follow the variable writers' waits");
 
 endmodule

@@ -10,7 +10,7 @@ from cmd_consts import (
     BF16, CAUSE_ILLEGAL, CAUSE_NONE, CLRTRAP, CLS_CFG, CLS_DIV, CLS_FMA, CLS_LOAD,
     CLS_MISC, CLS_STORE, DIV_SQRT, FMA_NMSAC, FMA_NMSUB, FMT_WIDTH, FP16, LMUL_CODE,
     LMUL_OF_CODE, LS_STRIDED, MISC_FLE, MISC_MVVF, RM_DYN, SETRM, SETTRAP,
-    SETVL, SEW_CODE, SEW_OF_CODE, ST_FLUSHED, ST_OK, ST_TRAP, UNIT_FMA, UNIT_LOAD,
+    SETVL, SEW_CODE, SEW_OF_CODE, ST_FLUSHED, ST_OK, ST_TRAP, UNIT_DIV, UNIT_FMA, UNIT_LOAD,
     UNIT_NONE, UNIT_STORE, field,
 )
 
@@ -108,7 +108,13 @@ class FrontEndModel:
             if vd % grp:
                 return False
             return (scalars[0] >> 32) == 0
-        return False  # DIV, MISC: not in this build; other classes unknown
+        if cls == CLS_DIV:
+            # DIV, RDIV, SQRT; VSCALAR only for DIV and RDIV; no widening
+            if fn > DIV_SQRT or widen or (vscal and fn == DIV_SQRT):
+                return False
+            rd_vs1 = not vscal and fn != DIV_SQRT
+            return not (vd % grp or vs2 % grp or (rd_vs1 and vs1 % grp))
+        return False  # MISC: not in this build; other classes unknown
 
     # -- decode -------------------------------------------------------------
     def decode(self, beats):
@@ -150,7 +156,7 @@ class FrontEndModel:
             self._stamp(exp)
             exp.update(pre_status=ST_OK, rm=self.rm)
             return exp
-        # legal FMA, LOAD or STORE
+        # legal FMA, DIV, LOAD or STORE
         vscal, widen, rm = field(w, 30, 1), field(w, 31, 1), field(w, 25, 3)
         self._stamp(exp)
         nb = self.beats(self.vl, self.sew)
@@ -162,6 +168,11 @@ class FrontEndModel:
         if cls == CLS_FMA:
             exp.update(unit=UNIT_FMA, rd_vs1=1 - vscal, rd_vs2=1, wr_vd=1,
                        rd_vd=1 if fn >= 4 else 0)
+            if vscal:
+                exp["scalar"] = scalars[0] & ((1 << self.sew) - 1)
+        elif cls == CLS_DIV:
+            exp.update(unit=UNIT_DIV, rd_vs1=0 if (vscal or fn == DIV_SQRT) else 1,
+                       rd_vs2=1, wr_vd=1, rd_vd=0)
             if vscal:
                 exp["scalar"] = scalars[0] & ((1 << self.sew) - 1)
         else:

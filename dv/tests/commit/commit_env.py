@@ -41,7 +41,7 @@ class CommitEnv:
         self.dut = dut
         self.config = int(os.environ.get("OGV_CONFIG", "0"))
         self.nfma = NFMA[self.config]
-        self.ncpl = self.nfma + 2
+        self.ncpl = self.nfma + 3  # FMA pipes, load, store, divide
         self.rng = random.Random(seed)
         self.model = CommitModel()
         self.errors = []

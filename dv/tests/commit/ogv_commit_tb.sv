@@ -8,7 +8,7 @@
 module ogv_commit_tb #(
     parameter  int unsigned   CONFIG = ogv_pkg::CONFIG_EDGE,
     localparam ogv_pkg::cfg_t CFG    = ogv_pkg::cfg_select(CONFIG),
-    localparam int unsigned   NCPL   = CFG.nfma + 2,
+    localparam int unsigned   NCPL   = CFG.nfma + 3,
     localparam int unsigned   CPL_W  = $bits(ogv_pkg::cpl_t)
 ) (
     // clock and reset

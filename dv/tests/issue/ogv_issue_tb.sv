@@ -77,9 +77,11 @@ module ogv_issue_tb #(
   ogv_ctl_if ctl ();
   ogv_uop_if ld_uop ();
   ogv_uop_if st_uop ();
+  ogv_uop_if div_uop ();
   ogv_fma_beat_if #(.CFG(CFG)) fma_beat[NFMA] ();
   ogv_sb_if #(.CFG(CFG)) sb_ld ();
   ogv_sb_if #(.CFG(CFG)) sb_st ();
+  ogv_sb_if #(.CFG(CFG)) sb_div ();
   ogv_wr_evt_if wr_evt[NBANK] ();
   ogv_vrf_rd_if #(.CFG(CFG)) fma_rd[NFMA*3] ();
   ogv_vrf_wr_if #(.CFG(CFG)) fma_wr[NFMA] ();
@@ -137,14 +139,21 @@ module ogv_issue_tb #(
   end
 
   // LSU side: queues always ready, no read events
-  assign ld_uop.ready    = 1'b1;
-  assign st_uop.ready    = 1'b1;
-  assign sb_ld.evt_valid = 1'b0;
-  assign sb_ld.evt_slot  = '0;
-  assign sb_ld.evt_par   = 1'b0;
-  assign sb_st.evt_valid = 1'b0;
-  assign sb_st.evt_slot  = '0;
-  assign sb_st.evt_par   = 1'b0;
+  assign ld_uop.ready     = 1'b1;
+  assign st_uop.ready     = 1'b1;
+  assign sb_ld.evt_valid  = 1'b0;
+  assign sb_ld.evt_slot   = '0;
+  assign sb_ld.evt_par    = 1'b0;
+  assign sb_st.evt_valid  = 1'b0;
+  assign sb_st.evt_slot   = '0;
+  assign sb_st.evt_par    = 1'b0;
+
+  // Divide unit: queue always ready, no read events (the bench drives no DIV
+  // uops).
+  assign div_uop.ready    = 1'b1;
+  assign sb_div.evt_valid = 1'b0;
+  assign sb_div.evt_slot  = '0;
+  assign sb_div.evt_par   = 1'b0;
 
   ogv_issue #(
       .CFG(CFG)
@@ -156,11 +165,14 @@ module ogv_issue_tb #(
       .ctl            (ctl),
       .ld_uop         (ld_uop),
       .st_uop         (st_uop),
+      .div_uop        (div_uop),
       .fma_beat       (fma_beat),
       .sb_ld          (sb_ld),
       .sb_st          (sb_st),
+      .sb_div         (sb_div),
       .wr_evt         (wr_evt),
       .vrf_init_busy_i(init_busy_i),
+      .wb_hold_i      (1'b0),
       .perf_stall_o   (stall_o)
   );
 

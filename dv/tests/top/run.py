@@ -166,7 +166,7 @@ def main():
     ap.add_argument("--config", type=int, choices=[0, 1], action="append")
     ap.add_argument("--tests", default="")
     ap.add_argument("--seed", type=int)
-    ap.add_argument("--units", default=os.environ.get("OGV_UNITS", "FMA,LOAD,STORE"))
+    ap.add_argument("--units", default=os.environ.get("OGV_UNITS", "FMA,DIV,LOAD,STORE"))
     ap.add_argument("--ls-functs", default=os.environ.get("OGV_LS_FUNCTS", "0"))
     ap.add_argument("--jobs", type=int, default=2, help="simulations run at once")
     ap.add_argument("--reuse-build", action="store_true",

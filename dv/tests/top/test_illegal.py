@@ -49,7 +49,9 @@ class TestIllegal(OgvBaseTest):
             [_cmd(C.CLS_FMA, C.ADD, fmt=C.FP32), 0x3F800000],            # late TLAST
             [E.fence()[0], 0],
             [_cmd(C.CLS_STORE, C.LS_UNIT), 0x100, 0x200],
-            E.div(C.DIV, 1, 2, 3), E.div(C.SQRT, 1, 0, 3),               # unit not built
+            E.div(C.DIV, 1, 2, 3, fmt=C.FP64),                           # FMT vs SEW 32
+            [_cmd(C.CLS_DIV, C.DIV, fmt=C.FP32, widen=1)],               # WIDEN on DIV
+            [_cmd(C.CLS_DIV, 3, fmt=C.FP32)],                            # DIV function 3
             [_cmd(C.CLS_DIV, C.SQRT, vs2=3, fmt=C.FP32, vscal=1), 0],
             E.misc(C.MIN, 1, 2, 3), E.misc(C.CVT, 1, 0, 2, dtype=C.T_I32, stype=C.T_FP32),
             E.misc(C.MVVF, 1, 0, 0, scalar=0x3F800000),

@@ -77,6 +77,7 @@ module ogv_vrf_tb_top #(
   ogv_vrf_rd_if #(.CFG(CFG)) sh_rd[NSH] ();
   ogv_vrf_wr_if #(.CFG(CFG)) fma_wr[NFMA] ();
   ogv_vrf_wr_if #(.CFG(CFG)) ld_wr ();
+  ogv_vrf_wr_if #(.CFG(CFG)) div_wr ();
   ogv_vrf_bank_if #(.CFG(CFG)) bank_wr[NBANK] ();
   ogv_wr_evt_if wr_evt[NBANK] ();
   ogv_fault_if ecc_ce ();
@@ -111,13 +112,21 @@ module ogv_vrf_tb_top #(
     assign fma_wr_gnt[p]     = fma_wr[p].gnt;
   end
 
-  assign ld_wr.req     = ld_wr_req;
-  assign ld_wr.slot    = ld_wr_slot;
-  assign ld_wr.par     = ld_wr_par;
-  assign ld_wr.tag     = ld_wr_tag;
-  assign ld_wr.wdata   = ld_wr_data;
-  assign ld_wr.lane_we = ld_wr_lane_we;
-  assign ld_wr_gnt     = ld_wr.gnt;
+  assign ld_wr.req      = ld_wr_req;
+  assign ld_wr.slot     = ld_wr_slot;
+  assign ld_wr.par      = ld_wr_par;
+  assign ld_wr.tag      = ld_wr_tag;
+  assign ld_wr.wdata    = ld_wr_data;
+  assign ld_wr.lane_we  = ld_wr_lane_we;
+  assign ld_wr_gnt      = ld_wr.gnt;
+
+  // The divide writer is not driven by this bench.
+  assign div_wr.req     = 1'b0;
+  assign div_wr.slot    = '0;
+  assign div_wr.par     = 1'b0;
+  assign div_wr.tag     = '0;
+  assign div_wr.wdata   = '0;
+  assign div_wr.lane_we = '0;
 
   for (genvar b = 0; b < NBANK; b++) begin : g_evt
     assign evt_valid[b]       = wr_evt[b].valid;
@@ -142,9 +151,11 @@ module ogv_vrf_tb_top #(
       .rst_ni     (rst_ni),
       .fma_wr     (fma_wr),
       .ld_wr      (ld_wr),
+      .div_wr     (div_wr),
       .bank_wr    (bank_wr),
       .wr_evt     (wr_evt),
-      .init_busy_o(init_busy)
+      .init_busy_o(init_busy),
+      .fma_hold_o ()
   );
 
   ogv_vrf #(

@@ -15,7 +15,7 @@ async def test_vrf_arb(dut):
     await h.start()
     await h.reset()
 
-    # Both shared clients on bank 0, re-requesting as soon as granted.
+    # Every shared client on bank 0, re-requesting as soon as granted.
     for _ in range(200):
         plan = {"sh_rd": {}}
         for c in range(geo.NSH):
@@ -26,13 +26,13 @@ async def test_vrf_arb(dut):
         await h.step({})
     grants = [h.stats[f"sh_gnt{c}"] for c in range(geo.NSH)]
     assert sum(grants) == 200 + geo.NSH - 1, f"shared port idle under contention {grants}"
-    assert min(grants) >= 99, f"uneven shared-port grants {grants}"
+    assert min(grants) >= 200 // geo.NSH - 1, f"uneven shared-port grants {grants}"
     assert h.stats["sh_wait_max"] == geo.NSH - 1
 
     # Clients on different banks are granted in the same cycle.
     for i in range(20):
         await h.step({"sh_rd": {0: 2 * i, 1: 2 * i + 1}})
-        assert h.sh_held == [None, None], "clients on different banks not both granted"
+        assert h.sh_held == [None] * geo.NSH, "clients on different banks not both granted"
     await h.drain()
 
     # Load write against FMA writes to its bank.

@@ -15,7 +15,7 @@ class VrfGeometry:
     LANE_W = 64
     WORD_W = 72  # stored lane word: 64 data + 8 check bits
     NREAD_FMA = 3
-    NSH = 2  # shared read clients: 0 store data, 1 load merge
+    NSH = 3  # shared read clients: 0 store data, 1 load merge, 2 divide unit
     NBANK = 2
     # fault_info_t = {src[2:0], pipe[1:0], lane[2:0], block[3:0], sub}
     FAULT_W = 13

@@ -1,0 +1,4 @@
+// Divide and square-root unit shell (paths from the repository root). Needs
+// rtl/divsqrt/divsqrt.f (the lane core), the interfaces of rtl/pkg and the
+// safety manager's package (rtl/regs/regs.f) ahead of it.
+rtl/divsqrt/ogv_divsqrt.sv

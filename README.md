@@ -61,6 +61,19 @@ clock. The specification is in `doc/` (reStructuredText, start at
   known-issues list).
 - Scoreboard per register beat (RAW, WAW, WAR), in-order issue at one
   instruction per cycle, beat-level chaining and forwarding.
+- Divide and square root (DIV, RDIV, SQRT; vector-vector and vector-scalar
+  for DIV and RDIV) in FP64, paired FP32, FP16 and BF16, both
+  configurations: one radix-4 digit-recurrence lane core per 64-bit lane
+  (carry-save residual, constant digit-selection table, on-the-fly
+  quotient conversion, one FP64 or two 32-bit-format elements per pass),
+  subnormals normalized in hardware, single rounding through the shared
+  rounder, early exit on special operands, abort on flush, mod-15 residue
+  check of every iterated element (mismatch as a machine check and a
+  safety-manager fault, error injection). Its own unit queue; the
+  scoreboard treats it as a variable-latency pipe (younger independent work
+  keeps issuing, results chain beat by beat); operands through the shared
+  VRF read port and results through the writeback network, each with a
+  bounded wait.
 - Register file: 32 registers, banked per lane, SECDED per 64-bit word;
   corrected and uncorrectable errors reported to the safety manager.
 - Load-store unit: unit-stride and strided loads and stores (unit-stride
@@ -134,6 +147,7 @@ Only what was run is listed; each figure names the command that measured it.
 | load stream alone (LSU bench), CONFIG 0 | - | 91.0% aligned, 79.1% unaligned R beats busy | `make test` (lsu::test_throughput, lsu::test_throughput_unaligned) |
 | safety-monitor configuration, synthesis | 400 MHz / 100 MHz | 111,247 cells, 15,674 um2, setup WS +808.8 ps, hold WS +1.4 ps (post-synthesis, slow corner) | `make pnr` (synthesis step, `syn/run_synth.sh safety`) |
 | safety-monitor configuration, layout unit by unit | routed, 0 DRC, no negative slack WC/BC | units ogv_perf, ogv_safety, ogv_wb, ogv_regs, ogv_cmd: routed, 0 DRC, positive setup and hold slack at WC and BC; ogv_vrf, ogv_commit, ogv_lsu, ogv_fma_pipe, ogv_issue not finished when the run was last read (that run used an earlier revision of the RTL) | `make pnr` |
+| divide lane core alone, synthesis (slow corner, post-synthesis) | 400 MHz | 13,747 cells, 1,568 um2, setup WS +402.7 ps, TNS 0, hold WS +48.7 ps | `bash syn/run_synth.sh edge ogv_div_lane` |
 | main configuration, synthesis (RTL of commit 3db04d1, before the later issue, load-store and lane changes) | 400 MHz | 772,007 cells, 96,101 um2, setup WS +509.5 ps, TNS 0, hold WS +7.8 ps (post-synthesis, slow corner) | `make synth` |
 
 ## Known issues
@@ -179,8 +193,14 @@ Features of the specification that this build does not contain:
 - Watchdog expiry reports the fault (level 3, syndrome, status, interrupt)
   but does not complete the stalled instruction as MCHECK
   (`top::TestWdogFault`).
-- Divide and square root, misc and convert pipe: their commands complete as
-  TRAP with the illegal-command cause.
+- Misc and convert pipe: its commands complete as TRAP with the
+  illegal-command cause.
+- Divide and square root: no unit bench of the lane core and no top-level
+  test of the DIV class in this build (both are written from the divide and
+  square root chapter by the verification side); the top-level suite sends
+  DIV commands only in the illegal-command cases (`top::TestIllegal`).
+  The unit latency per beat in the chapter is derived from the sequencer's
+  states, not measured.
 - Indexed loads and stores: illegal at decode.
 - Residue generation and checkers in the FMA base blocks, and the
   lane-compare diagnostic: the safety manager's ports for them report
@@ -191,6 +211,15 @@ Features of the specification that this build does not contain:
 - `make pnr`: the gate-level netlist test in Icarus is not built.
 
 Weaknesses found by tests, probes and review:
+- The divide unit runs one destination beat at a time: the source reads of
+  beat j + 1 wait for the write of beat j, so a beat costs the lane latency
+  plus 7 cycles (divide and square root chapter, Latency). No throughput is
+  specified for the class; overlapping the reads with the recurrence would
+  save about a fifth of an FP32 beat.
+- The writeback network's FMA launch hold (bounded wait of the load and
+  divide writers) has not been raised by any test: no top-level test keeps
+  a bank busy with FMA writes for 16 cycles while a load or divide write
+  waits, so the 28-cycle bound is asserted but not exercised.
 - Loads are written to the register file in program order and take the
   writeback slots the FMA pipes leave free (fixed priority, no starvation
   guard); the second writer after a pending load of a beat waits at issue

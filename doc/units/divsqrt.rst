@@ -344,7 +344,9 @@ flags = OR of every active element's flags; when an element's flags meet
 mismatch in any lane and half of the instruction makes the report a machine
 check (``mcheck``, cause RESIDUE); an uncorrectable VRF error on a source
 or old-value read makes it a machine check with cause ECC_UE (RESIDUE takes
-precedence when both occur). A machine check carries no trap bit. Commit
+precedence when both occur). A machine check carries no trap bit, zero
+flags and element 0 (the programming model's MCHECK response; the
+destination is unspecified). Commit
 then handles the trap or machine check like any unit's (commit chapter):
 the instruction's writes are history-buffer saves like any writer's (the
 network looks the save bit up by the write's tag), a trap restores them,

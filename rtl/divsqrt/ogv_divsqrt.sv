@@ -474,7 +474,7 @@ module ogv_divsqrt #(
   always_comb begin
     cpl.cpl        = '0;
     cpl.cpl.tag    = hd.tag;
-    cpl.cpl.flags  = acc_flags_q;
+    cpl.cpl.flags  = mcheck ? '0 : acc_flags_q;  // a machine check reports no flags
     cpl.cpl.trap   = trap_q && !mcheck;
     cpl.cpl.mcheck = mcheck;
     if (res_mc_q) begin

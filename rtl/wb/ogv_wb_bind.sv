@@ -18,5 +18,7 @@ bind ogv_wb ogv_wb_chk #(
     .wr_lane_we(wr_lane_we),
     .bank_gnt  (bank_gnt),
     .init_busy (init_busy),
+    .flush     (flush_i),
+    .rst_valid (hb.rst_valid),
     .fma_hold  (fma_hold_q)
 );

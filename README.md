@@ -203,6 +203,14 @@ Weaknesses found by tests, probes and review:
   plus 7 cycles (divide and square root chapter, Latency). No throughput is
   specified for the class; overlapping the reads with the recurrence would
   save about a fifth of an FP32 beat.
+- A machine check restores nothing, so an instruction younger than the
+  machine-checked one that wrote its destination before the flush keeps
+  that write although it completes FLUSHED. Seen in a probe (not in the
+  suite): a DIV whose residue check was injected (MCHECK, cause RESIDUE, one
+  residue fault at level 2, as specified) with an independent FMA behind
+  it; the FMA's destination held its result where the reference model keeps
+  the old value. A DIV runs long enough for younger independent work to
+  write, so this is the common case for a DIV machine check.
 - The writeback network's FMA launch hold (bounded wait of the load and
   divide writers) has not been raised by any test: no top-level test keeps
   a bank busy with FMA writes for 16 cycles while a load or divide write

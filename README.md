@@ -203,9 +203,11 @@ Features of the specification that this build does not contain:
 - Lane-compare diagnostic: LC_CTRL.ARM is accepted and has no effect,
   LC_STATUS reads 0 and the safety manager's lane-compare port reports
   nothing (no two-pass execution, no data injection target).
-- Residue checks of the divide and convert units: not built with those
-  units; `ogv_fp_round` carries its own check, which their instances must
-  gate, register and report (rounder chapter).
+- Residue checks of the convert unit: not built with that unit;
+  `ogv_fp_round` carries its own check, which its instances must gate,
+  register and report (rounder chapter). The divide lane reports its
+  rounders' checks with its recurrence check, but the rounders' injection
+  inputs are tied off, so only the recurrence check can be injected.
 - Clock gating of idle pipes: `test_en_i` has no consumer.
 - Coverage, mutant and formal-in-CI targets of the sign-off section
   (`make formal` exists and runs outside CI).

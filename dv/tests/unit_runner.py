@@ -1,87 +1,326 @@
-"""Shared runner of the unit benches that build one harness per shipped
-configuration and run all their test modules in one simulation.
+"""Shared runner of the test benches: the file-list reader, the Verilator build
+and the simulation loop used by every dv/tests/<suite>/run.py.
 
-A bench's run.py names its harness, test modules, package files and design
-file lists and calls main(); the build runs Verilator with assertions on and
-random initial state, and the run exits non-zero on any failure, including a
-build or simulation that does not run or a test module that records no
-result.
+A bench's run.py describes its harness (sources, build arguments, parameters
+per configuration) and its simulations (which test modules run together, with
+which seed and environment) and calls the functions here:
+
+- read_file_list() reads a Verilator file list: one entry per token, //
+  and # comments, nested -f/-F lists, +incdir+ folders; relative paths are
+  taken from the repository root, else from the list's folder.
+- build() verilates and compiles one harness with assertions on and random
+  initial state, into a build folder of its own.
+- run_sims() runs simulations of one build, up to `jobs` at a time, each in a
+  test folder of its own with a result file of its own and its output in its
+  own log file; a simulation that crashes, exits non-zero, writes no result
+  file or records fewer tests than it ran fails, and so does an assertion
+  message in its log.
+
+The number of simulations run at once comes from --jobs (run_tests.py sets
+it from the cores of the machine; alone, a bench runs two at a time).
 """
 
 import argparse
+import copy
 import os
 import pathlib
 import sys
+import time
+import xml.etree.ElementTree as ET
+from concurrent.futures import ThreadPoolExecutor
+from dataclasses import dataclass, field
 
 REPO = pathlib.Path(__file__).resolve().parents[2]
 SEED = 1
+# compile jobs of one build (a CI machine may have two cores only)
+BUILD_JOBS = 2
+# checks of every harness: assertions on, random initial state
+BASE_ARGS = ["--assert", "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique"]
+RAND_RESET = "+verilator+rand+reset+2"
 
 
-def file_list(path):
-    """Design files of a flat .f list (paths from the repository root)."""
+def read_file_list(path, seen=None, root=REPO):
+    """(sources, include folders) of a Verilator file list, nested lists followed;
+    relative entries are taken from root (default: this repository)."""
+    path = pathlib.Path(path).resolve()
+    seen = seen if seen is not None else set()
+    seen.add(path)
+    sources, incdirs = [], []
+    nested = False
+    for raw in path.read_text().splitlines():
+        line = raw.split("//", 1)[0].split("#", 1)[0].strip()
+        for tok in line.split():
+            if nested:
+                nested = False
+                sub = _resolve(tok, path.parent, root)
+                if sub not in seen:
+                    s, i = read_file_list(sub, seen, root)
+                    sources += s
+                    incdirs += i
+            elif tok in ("-f", "-F"):
+                nested = True
+            elif tok.startswith("+incdir+"):
+                incdirs += [_resolve(d, path.parent, root) for d in tok[8:].split("+") if d]
+            elif tok.startswith(("-", "+")):
+                raise SystemExit(f"{path}: option {tok} not understood by the file-list reader")
+            else:
+                sources.append(_resolve(tok, path.parent, root))
+    if nested:
+        raise SystemExit(f"{path}: -f without a file list")
+    return sources, incdirs
+
+
+def _resolve(name, base, root):
+    p = pathlib.Path(os.path.expandvars(name))
+    if p.is_absolute():
+        return p
+    for cand in (root / p, base / p):
+        if cand.exists():
+            return cand.resolve()
+    raise SystemExit(f"file list entry {name} not found")
+
+
+def sources_of(files=(), lists=()):
+    """Sources and include folders of single files and file lists (repository
+    paths), in order, each once."""
+    srcs, incs = [], []
+    for f in files:
+        srcs.append((REPO / f).resolve())
+    for rel in lists:
+        s, i = read_file_list(REPO / rel)
+        srcs += s
+        incs += i
+    return _unique(srcs), _unique(incs)
+
+
+def _unique(items):
     out = []
-    for line in path.read_text().splitlines():
-        line = line.split("//", 1)[0].strip()
-        if line:
-            out.append(REPO / line)
+    for x in items:
+        if x not in out:
+            out.append(x)
     return out
 
 
-def run(bench, config, build):
-    """Builds and runs one configuration; returns the failure messages."""
-    from cocotb_tools.check_results import get_results
-    from cocotb_tools.runner import get_runner
+def build(top, sources, build_dir, includes=(), parameters=None, args=(), always=True):
+    """Verilates and compiles one harness; returns the cocotb runner."""
+    from cocotb_tools import runner as cocotb_runner
 
-    sources = [REPO / "rtl" / "pkg" / p for p in bench["pkg"]]
-    sources += [REPO / "rtl" / "common" / "ogv_fifo.sv"]
-    for rel in bench["lists"]:
-        sources += file_list(REPO / rel)
-    # common-cell checkers (the FIFO checker binds to the queues)
-    sources += file_list(REPO / "rtl" / "common" / "chk" / "chk.f")
-    sources += [bench["here"] / f"{bench['toplevel']}.sv"]
-    sim = get_runner("verilator")
-    bdir = build / f"cfg{config}"
-    sim.build(sources=[str(s) for s in sources], hdl_toplevel=bench["toplevel"],
-              build_dir=str(bdir),
-              build_args=["--assert", "-Wno-fatal", "--x-assign", "unique", "--x-initial",
-                          "unique", "-j", "2"],
-              parameters={"CONFIG": config}, always=True)
-    results = bdir / "results.xml"
-    paths = [str(p) for p in bench["pythonpath"]] + [os.environ.get("PYTHONPATH", "")]
-    env = {"OGV_CONFIG": str(config), "PYTHONPATH": os.pathsep.join(paths)}
+    cocotb_runner.MAX_PARALLEL_BUILD_JOBS = BUILD_JOBS
+    r = cocotb_runner.get_runner("verilator")
+    r.build(sources=[str(s) for s in sources], includes=[str(i) for i in includes],
+            hdl_toplevel=top, build_dir=str(build_dir),
+            build_args=BASE_ARGS + ["-j", str(BUILD_JOBS)] + list(args),
+            parameters=dict(parameters or {}), always=always)
+    return r
+
+
+@dataclass
+class Sim:
+    """One simulation of a build: test modules run in one simulator process."""
+    name: str                      # label in the summary
+    modules: list                  # cocotb test modules
+    test_dir: pathlib.Path         # its own folder: results.xml and sim.log
+    seed: int = SEED               # Verilator's seed (+verilator+seed+)
+    cocotb_seed: int = None        # COCOTB_RANDOM_SEED, where the bench fixes it
+    env: dict = field(default_factory=dict)
+    expect: int = None             # tests it must record (default: one per module)
+
+
+def run_sim(runner, top, build_dir, sim):
+    """Runs one simulation; returns (list of (test, passed), notes, seconds)."""
+    sim.test_dir.mkdir(parents=True, exist_ok=True)
+    xml = sim.test_dir / "results.xml"
+    log = sim.test_dir / "sim.log"
+    for f in (xml, log):
+        if f.exists():
+            f.unlink()
+    notes = []
+    t0 = time.monotonic()
+    r = copy.deepcopy(runner)  # the runner keeps per-run state: one copy per run
+    set_env = r._set_env_test
+
+    def _set_env_test():
+        # the runner lets the calling process's environment override extra_env:
+        # the simulation's own settings (configuration, seed) come last
+        set_env()
+        r.env.update(sim.env)
+    r._set_env_test = _set_env_test
     try:
-        sim.test(hdl_toplevel=bench["toplevel"], test_module=bench["tests"],
-                 build_dir=str(bdir), test_dir=str(bdir), results_xml=str(results),
-                 extra_env=env,
-                 plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{SEED}"])
-    except SystemExit as exc:
-        return [f"config {config}: simulator exited with status {exc.code}"]
+        r.test(hdl_toplevel=top, test_module=sim.modules, build_dir=str(build_dir),
+               test_dir=str(sim.test_dir), results_xml=str(xml), extra_env=sim.env,
+               seed=sim.cocotb_seed, log_file=str(log),
+               plusargs=[RAND_RESET, f"+verilator+seed+{sim.seed}"])
+    except BaseException as exc:  # noqa: BLE001  a simulator that stops is a failure
+        if isinstance(exc, KeyboardInterrupt):
+            raise
+        text = str(exc).splitlines()[0][:80] if str(exc) else ""
+        notes.append(f"simulator stopped ({type(exc).__name__}: {text})")
+    secs = time.monotonic() - t0
+    cases = parse_results(xml)
+    if cases is None:
+        notes.append("no result file")
+        cases = []
+    expect = sim.expect if sim.expect is not None else len(sim.modules)
+    if len(cases) != expect:
+        notes.append(f"{len(cases)} tests recorded, {expect} expected")
+    if "Assertion failed" in _read(log) or "%Error" in _read(log):
+        notes.append("assertion or simulator error in the log")
+    return cases, notes, secs
+
+
+def parse_results(xml):
+    """(test name, passed) of every test case of a JUnit file, None if unreadable."""
     try:
-        ntests, nfail = get_results(results)
-    except RuntimeError as exc:
-        return [f"config {config}: {exc}"]
+        root = ET.parse(xml).getroot()
+    except (ET.ParseError, OSError):
+        return None
+    out = []
+    for tc in root.iter("testcase"):
+        bad = tc.find("failure") is not None or tc.find("error") is not None
+        out.append((tc.get("name", "?"), not bad))
+    return out
+
+
+def _read(path):
+    try:
+        return path.read_text(errors="replace")
+    except OSError:
+        return ""
+
+
+def run_sims(runner, top, build_dir, sims, jobs, label=""):
+    """Runs the simulations of one build, `jobs` at a time; prints one line per
+    simulation and returns the failure messages."""
     fails = []
-    if nfail:
-        fails.append(f"config {config}: {nfail} of {ntests} tests failed")
-    if ntests != len(bench["tests"]):
-        fails.append(f"config {config}: {ntests} tests ran, {len(bench['tests'])} expected")
+    with ThreadPoolExecutor(max_workers=max(1, jobs)) as ex:
+        futs = [(s, ex.submit(run_sim, runner, top, build_dir, s)) for s in sims]
+        for s, fut in futs:
+            fails += _report(label, s, *fut.result())
     return fails
 
 
-def main(bench, description):
-    """Command line of a bench: [--config 0|1] [--build DIR]."""
+def _rel(path):
+    try:
+        return path.relative_to(REPO)
+    except ValueError:
+        return path
+
+
+def add_path(*dirs):
+    """Puts folders on sys.path: the runner hands sys.path to the simulator's
+    Python as PYTHONPATH (it overrides a PYTHONPATH given in the environment)."""
+    for d in reversed(dirs):
+        d = str(d)
+        if d not in sys.path:
+            sys.path.insert(0, d)
+
+
+def arg_parser(description):
     ap = argparse.ArgumentParser(description=description)
+    ap.add_argument("--jobs", type=int, default=int(os.environ.get("OGV_JOBS", "2")),
+                    help="simulations run at once (default 2, or OGV_JOBS)")
+    return ap
+
+
+def finish(fails, name):
+    """Prints the bench's verdict; returns the exit status."""
+    for f in fails:
+        print(f"{name}: FAIL {f}")
+    print(f"{name}: {'FAIL' if fails else 'PASS'}", flush=True)
+    return 1 if fails else 0
+
+
+@dataclass
+class Build:
+    """One harness build (one configuration) and the simulations run on it."""
+    label: str
+    top: str
+    sources: list
+    build_dir: pathlib.Path
+    sims: list
+    includes: list = field(default_factory=list)
+    parameters: dict = field(default_factory=dict)
+    args: list = field(default_factory=list)
+    always: bool = True
+
+
+def run_builds(builds, jobs, name):
+    """Builds side by side (up to jobs / BUILD_JOBS at once) and runs each
+    build's simulations as soon as it is built, `jobs` at a time in all;
+    prints the bench's verdict and returns the exit status."""
+    fails = []
+    nbuild = max(1, min(len(builds), jobs // BUILD_JOBS))
+    t0 = time.monotonic()
+
+    def do_build(b):
+        t = time.monotonic()
+        try:
+            r = build(b.top, b.sources, b.build_dir, b.includes, b.parameters, b.args, b.always)
+        except BaseException as exc:  # noqa: BLE001  a build that fails is a failure
+            if isinstance(exc, KeyboardInterrupt):
+                raise
+            print(f"FAIL {b.label}: build failed ({type(exc).__name__}: {exc})", flush=True)
+            return None
+        print(f"{b.label}: built in {time.monotonic() - t:.0f} s", flush=True)
+        return r
+
+    with ThreadPoolExecutor(max_workers=max(1, jobs)) as sims, \
+            ThreadPoolExecutor(max_workers=nbuild) as builders:
+        bfuts = [(b, builders.submit(do_build, b)) for b in builds]
+        sfuts = []
+        for b, f in bfuts:
+            r = f.result()
+            if r is None:
+                fails.append(f"{b.label}: build failed")
+                continue
+            sfuts += [(b, s, sims.submit(run_sim, r, b.top, b.build_dir, s)) for s in b.sims]
+        for b, s, f in sfuts:
+            cases, notes, secs = f.result()
+            fails += _report(f"{b.label} ", s, cases, notes, secs)
+    print(f"{name}: {time.monotonic() - t0:.0f} s", flush=True)
+    return finish(fails, name)
+
+
+def _report(label, s, cases, notes, secs):
+    bad = [n for n, ok in cases if not ok]
+    ok = not bad and not notes
+    what = f"{len(cases) - len(bad)}/{len(cases)} passed"
+    if bad:
+        what += ", failed: " + " ".join(bad)
+    if notes:
+        what += "; " + "; ".join(notes)
+    print(f"{'PASS' if ok else 'FAIL'} {label}{s.name}: {what} ({secs:.0f} s, "
+          f"log {_rel(s.test_dir / 'sim.log')})", flush=True)
+    return [] if ok else [f"{label}{s.name}: {what}"]
+
+
+# ---------------------------------------------------------------------------
+# Benches that build one harness per shipped configuration (cmd, commit)
+# ---------------------------------------------------------------------------
+
+def bench_build(bench, config, build_root):
+    """The build of one configuration of a bench, all test modules in one
+    simulation."""
+    files = [pathlib.Path("rtl/pkg") / p for p in bench["pkg"]]
+    files += [pathlib.Path("rtl/common/ogv_fifo.sv")]
+    srcs, incs = sources_of(files, bench["lists"] + ["rtl/common/chk/chk.f"])
+    srcs += [bench["here"] / f"{bench['toplevel']}.sv"]
+    bdir = build_root / f"cfg{config}"
+    sim = Sim("tests", list(bench["tests"]), bdir / "run", env={"OGV_CONFIG": str(config)})
+    return Build(f"cfg{config}", bench["toplevel"], srcs, bdir, [sim], incs,
+                 {"CONFIG": config})
+
+
+def main(bench, description):
+    """Command line of a bench: [--config 0|1] [--build DIR] [--jobs N]."""
+    ap = arg_parser(description)
     ap.add_argument("--config", type=int, choices=(0, 1), action="append")
     ap.add_argument("--build", default=str(REPO / "build" / bench["build"]))
     args = ap.parse_args()
-    fails = []
-    for config in args.config or [0, 1]:
-        fails += run(bench, config, pathlib.Path(args.build).resolve())
-    if fails:
-        print("FAIL: " + "; ".join(fails))
-        return 1
-    print("PASS")
-    return 0
+    add_path(*bench["pythonpath"])
+    root = pathlib.Path(args.build).resolve()
+    builds = [bench_build(bench, c, root) for c in args.config or [0, 1]]
+    return run_builds(builds, args.jobs, bench["build"])
 
 
 if __name__ == "__main__":

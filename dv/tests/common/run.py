@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 """Builds and runs every common-cell unit test (cocotb + Verilator).
 
-Usage: run.py [--full] [name ...]   (default: every build of the mode; a
+Usage: run.py [--full] [--jobs N] [name ...]   (default: every build of the mode; a
 CASES name selects its own build with --full, the one CI build otherwise).
 
 CI mode (the default) runs every test with its CI iteration counts in one
@@ -14,34 +14,18 @@ Exits non-zero when any test fails, errors or does not run.
 """
 
 import json
-import os
 import sys
-import time
 from pathlib import Path
 
-from cocotb_tools import runner as cocotb_runner
-from cocotb_tools.check_results import get_results
-
 HERE = Path(__file__).resolve().parent
-ROOT = HERE.parents[2]
+sys.path.insert(0, str(HERE.parent))
+import unit_runner as ur  # noqa: E402
+
+ROOT = ur.REPO
 BUILD = ROOT / "build" / "common" / "tests"
 
-# At most two compile jobs (the CI machine has two cores).
-cocotb_runner.MAX_PARALLEL_BUILD_JOBS = 2
-
-
-def file_list(rel: str):
-    """Source files of a .f list (paths from the repository root)."""
-    out = []
-    for line in (ROOT / rel).read_text().splitlines():
-        line = line.split("//")[0].strip()
-        if line:
-            out.append(ROOT / line)
-    return out
-
-
-CELLS = file_list("rtl/common/common.f") + file_list("rtl/common/macro_models.f")
-CHECKERS = file_list("rtl/common/chk/chk.f")
+CELLS = ur.sources_of((), ["rtl/common/common.f", "rtl/common/macro_models.f"])[0]
+CHECKERS = ur.sources_of((), ["rtl/common/chk/chk.f"])[0]
 HDL = HERE / "hdl"
 
 # name, top level, test module(s), parameters, extra sources
@@ -96,41 +80,24 @@ def ci_cases():
              {"OGV_CELLS_VARIANTS": json.dumps(table)})]
 
 
-def run_case(name, top, module, params, extra, env, build_root, mode):
+def case_build(name, top, module, params, extra, env, build_root, mode):
+    """The build of one case and its one simulation."""
     build_dir = build_root / name
-    runner = cocotb_runner.get_runner("verilator")
-    runner.build(
-        sources=CELLS + CHECKERS + extra,
-        hdl_toplevel=top,
-        build_dir=build_dir,
-        build_args=["--assert", "-Wno-fatal", "--x-assign", "unique",
-                    "--x-initial", "unique", "-j", "2", "--timescale", "1ns/1ps"],
-        parameters=params,
-        always=True,
-    )
-    results = runner.test(
-        hdl_toplevel=top,
-        test_module=module,
-        build_dir=build_dir,
-        test_dir=HERE,
-        results_xml=str(build_dir / "results.xml"),
-        plusargs=["+verilator+rand+reset+2", "+verilator+seed+7"],
-        extra_env={"OGV_COMMON_MODE": mode, **env},
-    )
-    total, failed = get_results(results)
-    expected = len(module) if isinstance(module, list) else 1  # one test per module
-    if total != expected:
-        print(f"{name}: {total} tests ran, {expected} expected")
-        failed = max(failed, 1)
-    return total, failed
+    modules = module if isinstance(module, list) else [module]  # one test per module
+    sim = ur.Sim(name, modules, build_dir / "run", seed=7,
+                 env={"OGV_COMMON_MODE": mode, **env})
+    return ur.Build(name, top, CELLS + CHECKERS + extra, build_dir, [sim], parameters=params,
+                    args=["--timescale", "1ns/1ps"])
 
 
 def main(argv):
-    full = "--full" in argv
-    names = [a for a in argv if a != "--full"]
-    sys.path.insert(0, str(HERE))
-    os.environ["PYTHONPATH"] = str(HERE) + os.pathsep + os.environ.get("PYTHONPATH", "")
-    os.environ.pop("OGV_CELLS_VARIANTS", None)
+    ap = ur.arg_parser("common-cell unit tests")
+    ap.add_argument("--full", action="store_true")
+    ap.add_argument("names", nargs="*")
+    a = ap.parse_args(argv)
+    full = a.full
+    names = a.names
+    ur.add_path(HERE)
     if full:
         cases = [c + ({},) for c in CASES]
         build_root, mode = BUILD, "full"
@@ -144,26 +111,8 @@ def main(argv):
         print(f"unknown build(s) in {mode} mode: {' '.join(unknown)}")
         return 1
     selected = [c for c in cases if not names or c[0] in names]
-    bad = []
-    t0 = time.monotonic()
-    for case in selected:
-        t_case = time.monotonic()
-        try:
-            total, failed = run_case(*case, build_root, mode)
-        except Exception as exc:  # a build or simulator failure is a failure
-            print(f"ERROR {case[0]}: {exc}")
-            bad.append(case[0])
-            continue
-        ok = total > 0 and failed == 0
-        print(f"{'PASS' if ok else 'FAIL'} {case[0]}: {total - failed}/{total} "
-              f"({time.monotonic() - t_case:.0f} s)")
-        if not ok:
-            bad.append(case[0])
-    print(f"{len(selected) - len(bad)}/{len(selected)} passed ({mode} mode, "
-          f"{time.monotonic() - t0:.0f} s)")
-    if bad:
-        print("failed: " + " ".join(bad))
-    return 1 if bad else 0
+    builds = [case_build(*case, build_root, mode) for case in selected]
+    return ur.run_builds(builds, a.jobs, f"common ({mode} mode)")
 
 
 if __name__ == "__main__":

@@ -11,21 +11,23 @@ complete.
     python dv/tests/fma_lane/run.py            CI mode: 100,000 random triples per format
     python dv/tests/fma_lane/run.py --quick    a few thousand per format
     python dv/tests/fma_lane/run.py --triples 300000 --salt 1   a longer soak run
+    --jobs N: test modules simulated at once (default 2)
 """
 
-import argparse
 import json
-import os
 import pathlib
 import shutil
 import sys
 import time
+from concurrent.futures import ThreadPoolExecutor
 
 HERE = pathlib.Path(__file__).resolve().parent
 REPO = HERE.parents[2]
+sys.path.insert(0, str(HERE.parent))
 sys.path.insert(0, str(HERE))
 
 import model_selfcheck  # noqa: E402
+import unit_runner as ur  # noqa: E402
 
 TOPLEVEL = "ogv_fma_lane_tb"
 TEST_MODULES = [
@@ -41,46 +43,6 @@ QUICK_TRIPLES = 3_000
 CI_SELFCHECK = 4_000
 QUICK_SELFCHECK = 500
 SIM_SEED = 1
-
-
-def read_file_list(path, root, seen=None):
-    """Source files of a Verilator-style file list (-f/-F nesting, +incdir+)."""
-    seen = seen if seen is not None else set()
-    sources, incdirs = [], []
-    for raw in path.read_text().splitlines():
-        line = raw.split("//", 1)[0].split("#", 1)[0].strip()
-        if not line:
-            continue
-        for tok in line.split():
-            if tok.startswith("+incdir+"):
-                for d in tok[len("+incdir+"):].split("+"):
-                    if d:
-                        incdirs.append(_resolve(d, path.parent, root))
-            elif tok in ("-f", "-F"):
-                continue
-            elif tok.endswith(".f"):
-                sub = _resolve(tok, path.parent, root)
-                if sub not in seen:
-                    seen.add(sub)
-                    s, i = read_file_list(sub, root, seen)
-                    sources += s
-                    incdirs += i
-            elif tok.startswith(("-", "+")):
-                continue
-            else:
-                sources.append(_resolve(tok, path.parent, root))
-    return sources, incdirs
-
-
-def _resolve(name, base, root):
-    name = os.path.expandvars(name)
-    p = pathlib.Path(name)
-    if p.is_absolute():
-        return p
-    for cand in (root / p, base / p):
-        if cand.exists():
-            return cand.resolve()
-    raise FileNotFoundError(f"file list entry {name} not found")
 
 
 def collect_summaries(summary_dir):
@@ -100,7 +62,7 @@ def collect_summaries(summary_dir):
 
 
 def main():
-    ap = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    ap = ur.arg_parser(__doc__.splitlines()[0])
     ap.add_argument("--quick", action="store_true", help="short random test")
     ap.add_argument("--root", default=str(REPO),
                     help="tree that holds rtl/fma/lane.f and rtl/pkg (default: this repository)")
@@ -117,12 +79,6 @@ def main():
     triples = args.triples or (QUICK_TRIPLES if args.quick else CI_TRIPLES)
     failed = []
 
-    print("== reference cross-check")
-    bad = model_selfcheck.check(QUICK_SELFCHECK if args.quick else CI_SELFCHECK)
-    if bad:
-        failed.append(f"reference cross-check: {bad} disagreements")
-
-    print("== build")
     lane_f = root / "rtl" / "fma" / "lane.f"
     pkg = REPO / "rtl" / "pkg" / "ogv_pkg.sv"
     if not lane_f.is_file():
@@ -134,65 +90,37 @@ def main():
         if not pre.is_file():
             pre = REPO / rel
         if pre.is_file():
-            s, i = read_file_list(pre, pre.parents[2])
+            s, i = ur.read_file_list(pre, root=pre.parents[2])
             sources += s
             incdirs += i
-    s, i = read_file_list(lane_f, root)
+    s, i = ur.read_file_list(lane_f, root=root)
     sources += [x for x in s if x not in sources]
     incdirs += i
     sources = [pkg] + [s for s in sources if s.name != pkg.name] + [HERE / "ogv_fma_lane_tb.sv"]
 
-    from cocotb_tools import runner as cocotb_runner
-
-    # At most two compile jobs (the CI machine has two cores).
-    cocotb_runner.MAX_PARALLEL_BUILD_JOBS = 2
-    sim = cocotb_runner.get_runner("verilator")
-    sim_build = build / "sim"
-    sim.build(
-        sources=[str(s) for s in sources],
-        includes=[str(i) for i in incdirs],
-        hdl_toplevel=TOPLEVEL,
-        build_dir=str(sim_build),
-        build_args=["--assert", "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique"],
-        always=True,
-    )
-    t_build = time.monotonic()
-
-    print("== simulate")
     summary_dir = build / "summary"
     shutil.rmtree(summary_dir, ignore_errors=True)
-    results = build / "results.xml"
     env = {
         "LANE_RANDOM_TRIPLES": str(triples),
         "LANE_SEED_SALT": str(args.salt),
         "LANE_CASES_DIR": str(REPO / "dv" / "tests" / "cases" / "fma_lane"),
         "LANE_SUMMARY_DIR": str(summary_dir),
-        "PYTHONPATH": os.pathsep.join([str(HERE), os.environ.get("PYTHONPATH", "")]),
     }
-    try:
-        sim.test(
-            hdl_toplevel=TOPLEVEL,
-            test_module=TEST_MODULES,
-            build_dir=str(sim_build),
-            test_dir=str(build),
-            results_xml=str(results),
-            extra_env=env,
-            plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{SIM_SEED}"],
-        )
-    except SystemExit as exc:
-        failed.append(f"simulator exited with status {exc.code}")
-    t_sim = time.monotonic()
+    # each test module in a simulation of its own, side by side
+    sims = [ur.Sim(m, [m], build / "run" / m, seed=SIM_SEED, env=env) for m in TEST_MODULES]
+    lane = ur.Build("lane", TOPLEVEL, sources, build / "sim", sims, incdirs)
 
-    from cocotb_tools.check_results import get_results
-
-    try:
-        ntests, nfail = get_results(results)
-        if nfail:
-            failed.append(f"{nfail} of {ntests} tests failed")
-        if ntests != len(TEST_MODULES):
-            failed.append(f"{ntests} tests ran, {len(TEST_MODULES)} expected")
-    except RuntimeError as exc:
-        failed.append(str(exc))
+    # the reference cross-check runs in this process while the lane builds
+    with ThreadPoolExecutor(max_workers=1) as ex:
+        check = ex.submit(model_selfcheck.check,
+                          QUICK_SELFCHECK if args.quick else CI_SELFCHECK)
+        print("== build and simulate", flush=True)
+        if ur.run_builds([lane], args.jobs, "fma_lane"):
+            failed.append("lane tests failed")
+        print("== reference cross-check", flush=True)
+        bad = check.result()
+    if bad:
+        failed.append(f"reference cross-check: {bad} disagreements")
 
     found, vectors, mismatches, early, protocol = collect_summaries(summary_dir)
     print("== per-format counts (element triples, all tests; early: early_res_o mismatches)")
@@ -202,8 +130,7 @@ def main():
               f"{early.get(label, 0):6d}")
     print(f"protocol errors (latency, spurious or missing output): {protocol}")
     print(f"tests reporting counts: {', '.join(found) or 'none'}")
-    print(f"time: build {t_build - t0:.0f} s, simulation {t_sim - t_build:.0f} s, "
-          f"total {time.monotonic() - t0:.0f} s")
+    print(f"time: total {time.monotonic() - t0:.0f} s")
     if failed:
         print("FAIL: " + "; ".join(failed))
         return 1

@@ -1,90 +1,57 @@
-"""Builds the load-store unit harness and runs its tests in both configurations.
+"""Builds the load-store unit harness and runs its tests in both configurations,
+each test in a simulation of its own, several at once.
 
-Usage: python run.py [--tests a,b] [config ...]   (default: all tests, configs 0 1).
-Exits non-zero when a build fails, a test fails or a test reports no result.
-LSU_SEED (default 1) and LSU_NRAND (random instructions, default 120) vary
-the random tests.
+Usage: python run.py [--tests a,b] [--jobs N] [config ...]   (default: all
+tests, configs 0 1). Exits non-zero when a build fails, a test fails or a test
+reports no result. LSU_SEED (default 1) and LSU_NRAND (random instructions,
+default 120) vary the random tests.
 """
 
-import argparse
 import os
 import sys
-import xml.etree.ElementTree as ET
 from pathlib import Path
 
-from cocotb_tools.runner import get_runner
-
-ROOT = Path(__file__).resolve().parents[3]
 HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE.parent))
+import unit_runner as ur  # noqa: E402
 
-
-def flist(path):
-    out = []
-    for line in (ROOT / path).read_text().splitlines():
-        line = line.strip()
-        if line and not line.startswith("//"):
-            out.append(ROOT / line)
-    return out
+ROOT = ur.REPO
+ur.add_path(HERE)
 
 
 def sources():
-    pkg = ROOT / "rtl" / "pkg"
-    srcs = [pkg / "ogv_pkg.sv"] + sorted(pkg.glob("ogv_*_if.sv"))
-    srcs += flist("rtl/common/common.f") + flist("rtl/common/macro_models.f")
-    srcs += flist("rtl/lsu/lsu.f") + flist("rtl/lsu/lsu_chk.f")
-    srcs += [ROOT / "dv" / "assert" / "ogv_axi4_chk.sv", HERE / "ogv_lsu_harness.sv"]
-    return srcs
+    pkg = ["rtl/pkg/ogv_pkg.sv"] + sorted(
+        str(p.relative_to(ROOT)) for p in (ROOT / "rtl/pkg").glob("ogv_*_if.sv"))
+    srcs, _ = ur.sources_of(pkg, ["rtl/common/common.f", "rtl/common/macro_models.f",
+                                  "rtl/lsu/lsu.f", "rtl/lsu/lsu_chk.f"])
+    return srcs + [ROOT / "dv" / "assert" / "ogv_axi4_chk.sv", HERE / "ogv_lsu_harness.sv"]
 
 
 def all_tests():
     return sorted(p.stem for p in HERE.glob("test_*.py"))
 
 
-def run(config, tests, seed):
-    build = ROOT / "build" / "lsu" / f"cfg{config}"
-    r = get_runner("verilator")
-    r.build(sources=sources(), hdl_toplevel="ogv_lsu_harness", build_dir=build,
-            build_args=["--assert", "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique",
-                        "-j", "2", "--timing"],
-            parameters={"CONFIG": config}, always=True)
-    xml = build / "results.xml"
-    if xml.exists():
-        xml.unlink()
-    env = {"LSU_CONFIG": str(config), "LSU_SEED": str(seed),
-           "LSU_NRAND": os.environ.get("LSU_NRAND", "120")}
-    r.test(hdl_toplevel="ogv_lsu_harness", test_module=tests, build_dir=build, test_dir=HERE,
-           results_xml=str(xml), plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
-           extra_env=env)
-    return xml
-
-
-def failures(xml, tests):
-    """Failed or missing tests of one run (a test without a result fails)."""
-    if not xml.exists():
-        return [f"{t} (no result)" for t in tests]
-    seen, bad = set(), []
-    for case in ET.parse(xml).getroot().iter("testcase"):
-        seen.add(case.get("name"))
-        if case.find("failure") is not None or case.find("error") is not None:
-            bad.append(case.get("name"))
-    bad += [f"{t} (no result)" for t in tests if t not in seen]
-    return bad
-
-
 def main():
-    ap = argparse.ArgumentParser()
+    ap = ur.arg_parser(__doc__.splitlines()[0])
     ap.add_argument("--tests", default="", help="comma-separated test names (default: all)")
     ap.add_argument("configs", nargs="*", type=int, default=[0, 1])
     a = ap.parse_args()
     tests = [t for t in a.tests.split(",") if t] or all_tests()
+    unknown = [t for t in tests if t not in all_tests()]
+    if unknown:
+        print(f"unknown test(s): {' '.join(unknown)}")
+        return 1
     seed = int(os.environ.get("LSU_SEED", "1"))
-    bad = []
+    builds = []
     for c in a.configs:
-        bad += [f"cfg{c}: {t}" for t in failures(run(c, tests, seed), tests)]
-    for b in bad:
-        print(f"FAILED {b}")
-    sys.exit(1 if bad else 0)
+        bdir = ROOT / "build" / "lsu" / f"cfg{c}"
+        env = {"LSU_CONFIG": str(c), "LSU_SEED": str(seed),
+               "LSU_NRAND": os.environ.get("LSU_NRAND", "120")}
+        sims = [ur.Sim(t, [t], bdir / t, seed=seed, env=env) for t in tests]
+        builds.append(ur.Build(f"cfg{c}", "ogv_lsu_harness", sources(), bdir, sims,
+                               parameters={"CONFIG": c}, args=["--timing"]))
+    return ur.run_builds(builds, a.jobs, "lsu")
 
 
 if __name__ == "__main__":
-    main()
+    sys.exit(main())

@@ -2,15 +2,23 @@
 """Runs every self-checking test suite and sums up the results.
 
 Each suite is a runner script that builds its bench with Verilator and runs
-its cocotb tests; cocotb writes one JUnit results file per run. A failing test
-is accepted only when the known-issues list of the README names it
-(`suite::test`); any other failure, a suite that exits non-zero without a
-recorded failure (build error, crash), a suite that runs past its time-out
-or a suite that records no test at all fails the run. Only the JUnit files
-written during the suite's run in the suite's own build folders count.
+its cocotb tests; cocotb writes one JUnit results file per simulation. The
+suites run side by side: a pool of job slots sized from the machine's cores
+(os.cpu_count(), or --jobs), each suite taking the slots it is given (its
+simulations at once, passed to it as --jobs), the top-level suite first and
+with the largest share, as it is the longest. Each suite writes its output to
+its own log file (build/logs/<suite>.log) and has its own build folders; the
+summary at the end gives per-suite counts and times.
 
-  run_tests.py [--suite NAME ...]   CI mode (make test)
-  run_tests.py --full               full runs (make test-long)
+A failing test is accepted only when the known-issues list of the README
+names it (`suite::test`); any other failure, a suite that exits non-zero
+without a recorded failure (build error, crash), a suite that runs past its
+time-out or a suite that records no test at all fails the run. Only the
+JUnit files written during the suite's run in the suite's own build folders
+count. The last line is `N passed, N failed`.
+
+  run_tests.py [--suite NAME ...] [--jobs N]   CI mode (make test)
+  run_tests.py --full                          full runs (make test-long)
 """
 import argparse
 import glob
@@ -26,24 +34,34 @@ import xml.etree.ElementTree as ET
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 PY = sys.executable
 TOP_BUILD = os.environ.get("OGV_DV_BUILD", "build/dv")  # top/run.py honours it too
+LOGS = ROOT / "build" / "logs"
 
 # name, command (run from the repository root), CI-mode arguments, --full
 # arguments, and the paths (glob patterns from the repository root) where
 # the suite's runner writes its JUnit files. Only these are read for the
 # suite, so a suite never counts another suite's results (build/common/regs
 # lies beside the common cells' build/common/tests) nor a debug run's in a
-# neighbouring folder (for example build/issue/dbg0).
+# neighbouring folder (for example build/issue/dbg0). The order is the
+# order of start: longest first.
 SUITES = [
-    ("common", ["dv/tests/common/run.py"], [], ["--full"], ["build/common/tests"]),
-    ("fma_lane", ["dv/tests/fma_lane/run.py"], [], [], ["build/lanetb/results.xml"]),
+    ("top", ["dv/tests/top/run.py"], ["--quick"], ["--long"], [TOP_BUILD + "/cfg[01]"]),
+    ("fma_lane", ["dv/tests/fma_lane/run.py"], [], [], ["build/lanetb/run"]),
+    ("lsu", ["dv/tests/lsu/run.py"], [], [], ["build/lsu/cfg[01]"]),
+    ("issue", ["dv/tests/issue/run.py"], [], [], ["build/issue/cfg[01]"]),
     ("vrf", ["dv/tests/vrf/run.py"], [], [], ["build/vrf/cfg[01]"]),
+    ("common", ["dv/tests/common/run.py"], [], ["--full"], ["build/common/tests"]),
     ("regs", ["dv/tests/regs/run.py"], [], [], ["build/common/regs/cfg[01]"]),
     ("cmd", ["dv/tests/cmd/run.py"], [], [], ["build/cmd_tests/cfg[01]"]),
     ("commit", ["dv/tests/commit/run.py"], [], [], ["build/commit_tests/cfg[01]"]),
-    ("issue", ["dv/tests/issue/run.py"], [], [], ["build/issue/cfg[01]"]),
-    ("lsu", ["dv/tests/lsu/run.py"], [], [], ["build/lsu/cfg[01]"]),
-    ("top", ["dv/tests/top/run.py"], ["--quick"], ["--long"], [TOP_BUILD + "/cfg[01]"]),
 ]
+
+
+def share(name, slots):
+    """Job slots of a suite: half the pool for the top-level suite, two for the
+    others (one build's compile jobs, or two simulations)."""
+    if name == "top":
+        return max(2, slots // 2)
+    return min(2, slots)
 
 
 def known_failures():
@@ -79,11 +97,57 @@ def results_since(start, patterns):
     return cases
 
 
+class Run:
+    """One suite in flight."""
+
+    def __init__(self, suite, args, slots):
+        self.name, cmd, ci_args, full_args, self.paths = suite
+        self.slots = share(self.name, slots)
+        self.log = LOGS / f"{self.name}.log"
+        self.start = time.time() - 1
+        self.t0 = time.monotonic()
+        self.timed_out = False
+        full = [PY] + cmd + (full_args if args.full else ci_args) + ["--jobs", str(self.slots)]
+        self.out = open(self.log, "w")
+        self.out.write(" ".join(full[1:]) + "\n")
+        self.out.flush()
+        self.proc = subprocess.Popen(full, cwd=ROOT, start_new_session=True, stdout=self.out,
+                                     stderr=subprocess.STDOUT)
+
+    def poll(self, timeout):
+        rc = self.proc.poll()
+        if rc is None and time.monotonic() - self.t0 > timeout:
+            os.killpg(self.proc.pid, signal.SIGKILL)
+            self.proc.wait()
+            self.timed_out = True
+            rc = -1
+        if rc is not None:
+            self.secs = time.monotonic() - self.t0
+            self.out.close()
+        return rc
+
+    def kill(self):
+        if self.proc.poll() is None:
+            os.killpg(self.proc.pid, signal.SIGKILL)
+            self.proc.wait()
+
+
+def fail_lines(log):
+    """The lines of a suite log that name a failure (for the summary)."""
+    try:
+        text = log.read_text(errors="replace").splitlines()
+    except OSError:
+        return []
+    return [x for x in text if re.match(r"^(FAIL|ERROR|FAILED)\b", x)][:20]
+
+
 def main():
     ap = argparse.ArgumentParser()
     ap.add_argument("--suite", action="append", help="run only these suites")
     ap.add_argument("--full", action="store_true",
                     help="full runs: the suites' long arguments instead of the CI mode")
+    ap.add_argument("--jobs", type=int, default=os.cpu_count() or 2,
+                    help="job slots of the pool (default: the machine's cores)")
     ap.add_argument("--timeout", type=float, default=3600,
                     help="seconds a suite may run before it is stopped and fails")
     args = ap.parse_args()
@@ -93,48 +157,66 @@ def main():
         print(f"run_tests: unknown suite(s) {' '.join(unknown)}; suites: {' '.join(names)}")
         return 1
     known = known_failures()
+    slots = max(1, args.jobs)
+    LOGS.mkdir(parents=True, exist_ok=True)
     n_pass = n_fail = n_known = 0
     bad = []
     times = []
     t_all = time.time()
-    for name, cmd, ci_args, full_args, paths in SUITES:
-        if args.suite and name not in args.suite:
-            continue
-        script = ROOT / cmd[0]
-        start = time.time() - 1
-        print(f"=== suite {name}", flush=True)
-        if not script.exists():
+    todo = [s for s in SUITES if not args.suite or s[0] in args.suite]
+    for name, cmd, *_ in todo:
+        if not (ROOT / cmd[0]).exists():
             print(f"run_tests: {name}: runner {cmd[0]} missing")
             bad.append(f"{name}: runner missing")
-            continue
-        full = [PY] + cmd + (full_args if args.full else ci_args)
-        proc = subprocess.Popen(full, cwd=ROOT, start_new_session=True)
-        try:
-            rc = proc.wait(timeout=args.timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(proc.pid, signal.SIGKILL)
-            proc.wait()
-            rc = -1
-            bad.append(f"{name}: stopped after the time-out of {args.timeout:.0f} s")
-        cases = results_since(start, paths)
-        fails = [c for c, ok in cases if not ok]
-        n_pass += sum(1 for _, ok in cases if ok)
-        for c in fails:
-            if f"{name}::{c}" in known:
-                n_known += 1
-                print(f"run_tests: {name}::{c} failed (known issue)")
-            else:
-                n_fail += 1
-                bad.append(f"{name}::{c}")
-        if not cases:
-            bad.append(f"{name}: no test result recorded in {' '.join(paths)} (rc={rc})")
-        elif rc != 0 and not fails:
-            bad.append(f"{name}: runner exited {rc} without a recorded failure")
-        dt = time.time() - start
-        times.append((name, len(cases), len(fails), rc, dt))
-        print(f"=== suite {name}: {len(cases)} tests, {len(fails)} failed, rc={rc}, {dt:.0f} s",
-              flush=True)
-    print(f"==== suites ({'full' if args.full else 'CI'} mode)")
+    todo = [s for s in todo if (ROOT / s[1][0]).exists()]
+    print(f"run_tests: {len(todo)} suites, {slots} job slots "
+          f"({'full' if args.full else 'CI'} mode), logs in {LOGS.relative_to(ROOT)}/",
+          flush=True)
+    running = []
+    try:
+        while todo or running:
+            used = sum(r.slots for r in running)
+            # start the next suite when its share fits, or when nothing runs
+            while todo and (not running or used + share(todo[0][0], slots) <= slots):
+                r = Run(todo.pop(0), args, slots)
+                running.append(r)
+                used += r.slots
+                print(f"=== suite {r.name} started ({r.slots} jobs, log "
+                      f"{r.log.relative_to(ROOT)})", flush=True)
+            time.sleep(1)
+            for r in list(running):
+                rc = r.poll(args.timeout)
+                if rc is None:
+                    continue
+                running.remove(r)
+                name = r.name
+                if r.timed_out:
+                    bad.append(f"{name}: stopped after the time-out of {args.timeout:.0f} s")
+                cases = results_since(r.start, r.paths)
+                fails = [c for c, ok in cases if not ok]
+                n_pass += sum(1 for _, ok in cases if ok)
+                for c in fails:
+                    if f"{name}::{c}" in known:
+                        n_known += 1
+                        print(f"run_tests: {name}::{c} failed (known issue)")
+                    else:
+                        n_fail += 1
+                        bad.append(f"{name}::{c}")
+                if not cases:
+                    bad.append(f"{name}: no test result recorded in {' '.join(r.paths)} "
+                               f"(rc={rc})")
+                elif rc != 0 and not fails:
+                    bad.append(f"{name}: runner exited {rc} without a recorded failure")
+                if rc != 0:
+                    for line in fail_lines(r.log):
+                        print(f"  {name}: {line}")
+                times.append((name, len(cases), len(fails), rc, r.secs))
+                print(f"=== suite {name}: {len(cases)} tests, {len(fails)} failed, rc={rc}, "
+                      f"{r.secs:.0f} s", flush=True)
+    finally:
+        for r in running:
+            r.kill()
+    print(f"==== suites ({'full' if args.full else 'CI'} mode, {slots} job slots)")
     for name, n, nf, rc, dt in times:
         print(f"{name:10} {n:4d} tests {nf:3d} failed  rc={rc:<3d} {dt:6.0f} s")
     print(f"total {time.time() - t_all:.0f} s")

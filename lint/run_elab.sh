@@ -16,6 +16,9 @@ status=0
 # source of the reset synchronizer, whose flip-flops are the intended ones
 async='t:$adff t:$adffe t:$aldff t:$aldffe t:$dffsr t:$dffsre %u %u %u %u %u'
 rst_sync='a:src=*rtl/common/ogv_rst_sync.sv:*'
+# The two configurations are read side by side (one Yosys each); their
+# reports are checked in order once both have finished.
+pids=()
 for cfg in 0 1; do
   log="build/elab/elab_$cfg.log"
   rm -f "$log" build/elab/{check,stat,latch,async,async_other}_"$cfg".txt
@@ -30,7 +33,12 @@ for cfg in 0 1; do
     tee -o build/elab/latch_$cfg.txt select -list t:\$dlatch t:\$adlatch t:\$dlatchsr;
     tee -o build/elab/async_$cfg.txt select -list $async;
     tee -o build/elab/async_other_$cfg.txt select -list $async $rst_sync %d;
-  " > /dev/null 2>&1
+  " > /dev/null 2>&1 &
+  pids+=("$!")
+done
+for cfg in 0 1; do
+  log="build/elab/elab_$cfg.log"
+  wait "${pids[$cfg]}"
   rc=$?
   if [ "$rc" -ne 0 ] || [ ! -s "build/elab/check_$cfg.txt" ]; then
     echo "elab: CONFIG=$cfg yosys failed (rc=$rc); see $log"; tail -20 "$log"; status=1; continue

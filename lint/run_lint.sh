@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # Lint of the shipped configurations: Verilator -Wall and slang on the whole
 # design (RTL, bound checkers), and Verible's format check on every
-# SystemVerilog file. Any tool missing or any finding fails.
+# SystemVerilog file. Any tool missing or any finding fails. The Verilator
+# and slang runs go side by side.
 set -uo pipefail
 cd "$(dirname "$0")/.."
 status=0
@@ -9,17 +10,16 @@ for tool in verilator slang verible-verilog-format; do
   command -v "$tool" > /dev/null || { echo "lint: missing tool $tool"; exit 1; }
 done
 mkdir -p build/lint
+# The four tool runs are independent: they run side by side, each with its log;
+# the format check runs meanwhile, and the results are read in a fixed order.
+pids=()
 for cfg in 0 1; do
-  echo "lint: verilator -Wall CONFIG=$cfg"
-  if ! verilator --lint-only -Wall --top-module ogv_top -GCONFIG="$cfg" \
-      lint/*.vlt -f rtl/ogv_top.f -f rtl/ogv_chk.f > "build/lint/verilator_$cfg.log" 2>&1; then
-    cat "build/lint/verilator_$cfg.log"; status=1
-  fi
-  echo "lint: slang CONFIG=$cfg"
-  if ! slang --top ogv_top -G CONFIG="$cfg" -f rtl/ogv_top.f -f rtl/ogv_chk.f \
-      > "build/lint/slang_$cfg.log" 2>&1; then
-    cat "build/lint/slang_$cfg.log"; status=1
-  fi
+  verilator --lint-only -Wall --top-module ogv_top -GCONFIG="$cfg" \
+    lint/*.vlt -f rtl/ogv_top.f -f rtl/ogv_chk.f > "build/lint/verilator_$cfg.log" 2>&1 &
+  pids+=("$!")
+  slang --top ogv_top -G CONFIG="$cfg" -f rtl/ogv_top.f -f rtl/ogv_chk.f \
+    > "build/lint/slang_$cfg.log" 2>&1 &
+  pids+=("$!")
 done
 echo "lint: verible format check"
 nfmt=0
@@ -31,5 +31,15 @@ while IFS= read -r f; do
 done < <(git ls-files --cached --others --exclude-standard '*.sv' '*.svh' '*.v')
 [ "$nfmt" -gt 0 ] || { echo "lint: no SystemVerilog file found"; status=1; }
 echo "lint: $nfmt files format-checked"
+k=0
+for cfg in 0 1; do
+  for tool in verilator slang; do
+    echo "lint: $tool CONFIG=$cfg"
+    if ! wait "${pids[$k]}"; then
+      cat "build/lint/${tool}_$cfg.log"; status=1
+    fi
+    k=$((k + 1))
+  done
+done
 [ "$status" -eq 0 ] && echo "lint: PASS" || echo "lint: FAIL"
 exit "$status"

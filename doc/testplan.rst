@@ -122,7 +122,11 @@ OgvMemAgent        testbench memory on ``m_axi``: OgvAxiRamRead and
                    extended) over one memory image, random back-pressure on
                    AR, R, AW, W and B, pipelined read latency (fixed plus a
                    random jitter per burst, bursts overlapping), SLVERR or
-                   DECERR on chosen read beats and write bursts
+                   DECERR on chosen read beats and write bursts; by default
+                   (``mem_order`` reorder) read bursts of different IDs
+                   return out of order and their R beats interleave, and B
+                   responses of different IDs return out of order (see
+                   Memory order)
 OgvRegAgent        AxiLiteMaster on ``s_axil`` in the ``pclk`` domain
 OgvProbe           samples the handshakes every core cycle: cycle stamps for
                    the performance checks, s_cmd stall cycles, last cycle of
@@ -150,6 +154,32 @@ test. The hang watchdog fails a test when no handshake (``s_cmd``, ``m_rsp``,
 AR, R or W) has happened for 20,000 core cycles, or after 2,000,000 cycles;
 a test that waits for an AXI4-Lite response that never comes fails the same
 way.
+
+Memory order
+~~~~~~~~~~~~
+
+AXI4 lets a subordinate return the bursts of different IDs in any order and
+interleave their R beats; bursts of one ID, and the beats of one burst, stay
+in order. The testbench memory does both by default, so that the load-store
+unit's per-load IDs, landing pointers and out-of-order completion are
+exercised: each read burst is due its latency plus a random jitter after its
+AR handshake, and each cycle the R beat comes from a due burst, the one of
+the previous beat again with probability 0.5, otherwise the head burst of a
+random ID that has one due; R valid gaps come from the back-pressure
+generator. Write responses are held a random 0 to 8 cycles and released one
+per cycle from a random ID that has one due. The load-store unit uses one
+AWID, so its write responses stay in order. The read side counts the bursts
+that overtook an older burst of another ID and the interleaved beats.
+
+The performance test ``test_perf_axpy`` uses the in-order mode
+(``mem_order`` in_order): the specification's figure is defined with a
+100-cycle read latency, that is one fixed latency for every burst, and a
+memory whose bursts all take the same latency returns them in AR order;
+returning them out of order needs unequal latencies, a different memory
+than the figure's. The same holds for the LSU bench's ``test_throughput``
+and ``test_throughput_unaligned``. The other performance tests
+(``test_perf_fma_kernel``, ``test_perf_fma_latency``) load their operands
+before the measured part and run with the default.
 
 Protocol checkers
 -----------------
@@ -356,10 +386,13 @@ non-zero when the self-test, a build or a test fails, or a test does not
 report a result; it prints each test's wall time and the simulation wall time
 per configuration.
 
-``python dv/tests/top/run.py --quick --jobs 2`` (two simulations at a time,
-on a machine shared with other jobs) measured 133 s of simulation wall time
-in the main configuration and 102 s in the safety-monitor configuration,
-after Verilator builds of 355 s and 137 s.
+``run.py`` builds ``ogv_top`` once per configuration (both side by side
+when ``--jobs`` allows two builds of two compile jobs each) and runs every
+test, on every seed, in a simulator process of its own on that build
+(folder ``build/dv/cfgN/s<seed>/<test>``, with its own ``results.xml`` and
+``sim.log``), ``--jobs`` of them at once (default 2; ``make test`` passes
+half the machine's cores). A test's simulations start as soon as its
+configuration is built.
 
 Not yet covered
 ---------------

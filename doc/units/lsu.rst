@@ -356,9 +356,24 @@ Verification
 (Verilator, assertions on, random initial state, build folders
 ``build/lsu/cfg0`` and ``build/lsu/cfg1``) and runs every ``test_*.py``
 (one test per file; shared set-up in ``lsu_tb.py``, environment and model
-in ``lsu_env.py``, a fixed-latency subordinate in ``lat_sub.py``). It exits
-non-zero when a build fails, a test fails or a test reports no result; every
-test has a simulated-time limit, so a hang fails. Expected memory and
+in ``lsu_env.py``, a latency subordinate in ``lat_sub.py``, the RAM of the
+tests that use one in ``lsu_ram.py``), each test in a simulation of its own
+(``build/lsu/cfgN/<test>``), ``--jobs`` at once. It exits non-zero when a
+build fails, a test fails or a test reports no result; every test has a
+simulated-time limit, so a hang fails.
+
+Both memories return read bursts of different IDs (load slots) out of order
+and interleave their R beats by default, as AXI4 allows (bursts of one ID
+stay in order), so the per-slot landing pointers and out-of-order arrival
+are exercised: ``lat_sub.py`` makes each burst due its latency plus a random
+0 to 8 cycles, leaves an R cycle empty with probability 0.2 and returns B
+responses (BID = AWID) of different IDs out of order; ``lsu_ram.py`` is the
+top-level environment's AXI memory (test plan, Memory order) over the test's
+image, with a read latency of 2 plus 0 to 8 cycles, under the tests' own
+back-pressure. Each test logs how many bursts overtook an older one of
+another ID and how many beats interleaved. The throughput tests use the
+in-order mode with a fixed 100-cycle latency and no gaps, the memory the
+specification's figure is defined with. Expected memory and
 register contents come from a byte-level model of the programming model's
 memory semantics, and expected faults from the programming model's element
 order (misaligned, permission, read error), both in ``lsu_env.py``.
@@ -370,7 +385,7 @@ test_directed               aligned, unaligned, one-beat, partial-lane, 4 KB
                             crossing loads and stores
 test_random                 120 random unit-stride loads and stores with
                             overlapping addresses, AXI back-pressure
-                            (cocotbext-axi AxiRam), random VRF-port grants
+                            (the reordering RAM), random VRF-port grants
 test_strided                random strided and unit-stride mix (positive,
                             negative, zero strides)
 test_strided_order          strided loads wait for older stores; loads wait

@@ -1,6 +1,9 @@
 """Memory agent: the testbench memory on m_axi (shared image of the read and
-write sides), random back-pressure on AR/R/AW/W/B, random read latency, and
-error maps for chosen read and write beats."""
+write sides), random back-pressure on AR/R/AW/W/B, random read latency,
+out-of-order return (cfg.mem_order: "reorder", the default, returns read
+bursts and write responses of different IDs out of order and interleaves R
+beats of different IDs; "in_order" keeps AR order), and error maps for chosen
+read and write beats."""
 
 import logging
 
@@ -23,9 +26,10 @@ class OgvMemAgent(uvm_component):
         self.mem = bytearray(c.mem_size)
         bus = AxiBus.from_prefix(self.dut, "m_axi")
         self.rd = OgvAxiRamRead(bus.read, self.dut.clk, self.dut.rst_ni, c.mem_size,
-                                self.mem, c.rng("rdlat"), c.rd_latency, c.rd_jitter)
+                                self.mem, c.rng("rdlat"), c.rd_latency, c.rd_jitter,
+                                order=c.mem_order)
         self.wr = OgvAxiRamWrite(bus.write, self.dut.clk, self.dut.rst_ni, c.mem_size,
-                                 self.mem)
+                                 self.mem, c.rng("bresp"), order=c.mem_order)
         self.rd.log.setLevel(logging.WARNING)
         self.wr.log.setLevel(logging.WARNING)
         self.apply_backpressure()
@@ -43,6 +47,8 @@ class OgvMemAgent(uvm_component):
                 ch.pause = False
         self.rd.latency = c.rd_latency
         self.rd.jitter = c.rd_jitter
+        self.rd.order = c.mem_order
+        self.wr.order = c.mem_order
 
     def set_read_error(self, beat_addr, resp):
         self.rd.err_map[beat_addr % self.cfg.mem_size] = resp

@@ -27,6 +27,10 @@ class TbCfg:
     b_bp: float = 0.2
     rd_latency: int = 4       # cycles from AR to the first R beat
     rd_jitter: int = 8        # extra random cycles per burst
+    # testbench memory order: "reorder" (read bursts and B responses of
+    # different IDs out of order, R beats of different IDs interleaved) or
+    # "in_order" (AR order; the axpy figure's fixed-latency memory)
+    mem_order: str = "reorder"
     mem_size: int = 1 << 18
     dump_base: int = 0x3F000  # end-of-test VRF dump area (4 KB)
     watchdog_cycles: int = 20000   # cycles without progress before a hang is declared

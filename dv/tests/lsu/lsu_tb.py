@@ -12,9 +12,8 @@ import random
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
-from cocotbext.axi import AxiBus, AxiRam
-
 from lat_sub import LatSub
+from lsu_ram import LsuRam
 from lsu_env import Geometry, Instr, LsuEnv, Model, access_fault
 
 CONFIG = int(os.environ.get("LSU_CONFIG", "0"))
@@ -29,13 +28,11 @@ async def setup(dut, geo, rng, use_ram=True, **sub_args):
     env = LsuEnv(dut, geo, dut._log)
     env.init_signals()
     mem = bytearray(rng.randbytes(MEM_SIZE))
+    # both memories return reads of different IDs out of order by default
     if use_ram:
-        ram = AxiRam(AxiBus.from_prefix(dut, "m_axi"), dut.clk, dut.rst_ni,
-                     reset_active_level=False, size=MEM_SIZE)
-        ram.write(0, bytes(mem))
-        sub = ram
+        sub = LsuRam(dut, bytearray(mem), random.Random(f"{SEED}:ram"))
     else:
-        sub = LatSub(dut, mem, geo.bb, **sub_args)
+        sub = LatSub(dut, mem, geo.bb, seed=SEED, **sub_args)
         sub.init()
     dut.rst_ni.value = 0
     await ClockCycles(dut.clk, 5)
@@ -52,8 +49,6 @@ async def setup(dut, geo, rng, use_ram=True, **sub_args):
 
 
 def mem_image(sub):
-    if isinstance(sub, AxiRam):
-        return bytes(sub.read(0, MEM_SIZE))
     return bytes(sub.mem)
 
 
@@ -70,7 +65,15 @@ async def run_program(env, model, prog):
             model.store(ins)
 
 
+def order_counts(sub):
+    """Bursts that overtook an older one of another ID, and interleaved beats."""
+    rd = sub.read_if if isinstance(sub, LsuRam) else sub
+    return rd.reordered, rd.interleaved
+
+
 async def check_state(env, model, sub):
+    env.dut._log.info("memory: %d read bursts out of AR order, %d interleaved R beats",
+                      *order_counts(sub))
     assert not env.errors, env.errors[:5]
     got_mem = mem_image(sub)
     if got_mem != bytes(model.mem):
@@ -93,8 +96,10 @@ async def axpy_stream(dut, geo, rng, n_elem, x_base, y_base):
     load x, load y, store y) against a subordinate with a 100-cycle read
     latency. Returns (R beats, cycles from the first AR handshake to the last R
     beat, cycles from the first to the last R beat, most read bursts
-    outstanding)."""
-    env, model, sub = await setup(dut, geo, rng, use_ram=False, latency=100)
+    outstanding). The figure's memory has one fixed latency, so its bursts
+    return in AR order, with no gaps (test plan, performance tests)."""
+    env, model, sub = await setup(dut, geo, rng, use_ram=False, latency=100, order="in_order",
+                                  jitter=0, r_gap=0)
     vl = 8 * geo.vlen // 32
     nbytes = vl * 4
     prog = []

@@ -16,7 +16,8 @@ sys.path.insert(0, str(HERE.parent))
 import unit_runner as ur  # noqa: E402
 
 ROOT = ur.REPO
-ur.add_path(HERE)
+# the bench's RAM is the top-level environment's AXI memory (dv/env)
+ur.add_path(HERE, ROOT / "dv")
 
 
 def sources():

@@ -20,6 +20,9 @@ class TestPerfAxpy(OgvBaseTest):
     def configure(self, cfg):
         cfg.quiet()
         cfg.rd_latency = 100
+        # the figure's memory has one fixed latency, so its bursts return in
+        # AR order (test plan, performance tests)
+        cfg.mem_order = "in_order"
 
     async def body(self):
         rng = self.cfg.rng("axpy")

@@ -2,13 +2,14 @@
 """Runs every self-checking test suite and sums up the results.
 
 Each suite is a runner script that builds its bench with Verilator and runs
-its cocotb tests; cocotb writes one JUnit results file per simulation. The
-suites run side by side: a pool of job slots sized from the machine's cores
-(os.cpu_count(), or --jobs), each suite taking the slots it is given (its
-simulations at once, passed to it as --jobs), the top-level suite first and
-with the largest share, as it is the longest. Each suite writes its output to
-its own log file (build/logs/<suite>.log) and has its own build folders; the
-summary at the end gives per-suite counts and times.
+its cocotb tests; cocotb writes one JUnit results file per simulation. All
+suites start at once and share a pool of job slots sized from the machine's
+cores (os.cpu_count(), or --jobs): a token pipe passed to every suite
+(OGV_JOBSERVER), from which each build and each simulation takes one slot
+while it runs, so the long top-level suite takes whatever slots the short
+suites leave free. Each suite writes its output to its own log file
+(build/logs/<suite>.log) and has its own build folders; the summary at the
+end gives per-suite counts and times.
 
 A failing test is accepted only when the known-issues list of the README
 names it (`suite::test`); any other failure, a suite that exits non-zero
@@ -56,14 +57,6 @@ SUITES = [
 ]
 
 
-def share(name, slots):
-    """Job slots of a suite: half the pool for the top-level suite, two for the
-    others (one build's compile jobs, or two simulations)."""
-    if name == "top":
-        return max(2, slots // 2)
-    return min(2, slots)
-
-
 def known_failures():
     """`suite::test` names listed in the README's known-issues section."""
     text = (ROOT / "README.md").read_text(encoding="utf-8")
@@ -100,9 +93,9 @@ def results_since(start, patterns):
 class Run:
     """One suite in flight."""
 
-    def __init__(self, suite, args, slots):
+    def __init__(self, suite, args, slots, fds):
         self.name, cmd, ci_args, full_args, self.paths = suite
-        self.slots = share(self.name, slots)
+        self.slots = slots
         self.log = LOGS / f"{self.name}.log"
         self.start = time.time() - 1
         self.t0 = time.monotonic()
@@ -111,8 +104,9 @@ class Run:
         self.out = open(self.log, "w")
         self.out.write(" ".join(full[1:]) + "\n")
         self.out.flush()
+        env = dict(os.environ, OGV_JOBSERVER=f"{fds[0]},{fds[1]}")
         self.proc = subprocess.Popen(full, cwd=ROOT, start_new_session=True, stdout=self.out,
-                                     stderr=subprocess.STDOUT)
+                                     stderr=subprocess.STDOUT, env=env, pass_fds=fds)
 
     def poll(self, timeout):
         rc = self.proc.poll()
@@ -172,17 +166,16 @@ def main():
     print(f"run_tests: {len(todo)} suites, {slots} job slots "
           f"({'full' if args.full else 'CI'} mode), logs in {LOGS.relative_to(ROOT)}/",
           flush=True)
+    # the job slots: one byte per free slot
+    fds = os.pipe()
+    os.write(fds[1], b"+" * slots)
     running = []
     try:
-        while todo or running:
-            used = sum(r.slots for r in running)
-            # start the next suite when its share fits, or when nothing runs
-            while todo and (not running or used + share(todo[0][0], slots) <= slots):
-                r = Run(todo.pop(0), args, slots)
-                running.append(r)
-                used += r.slots
-                print(f"=== suite {r.name} started ({r.slots} jobs, log "
-                      f"{r.log.relative_to(ROOT)})", flush=True)
+        for suite in todo:
+            r = Run(suite, args, slots, fds)
+            running.append(r)
+            print(f"=== suite {r.name} started (log {r.log.relative_to(ROOT)})", flush=True)
+        while running:
             time.sleep(1)
             for r in list(running):
                 rc = r.poll(args.timeout)

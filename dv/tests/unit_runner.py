@@ -16,8 +16,10 @@ which seed and environment) and calls the functions here:
   file or records fewer tests than it ran fails, and so does an assertion
   message in its log.
 
-The number of simulations run at once comes from --jobs (run_tests.py sets
-it from the cores of the machine; alone, a bench runs two at a time).
+The number of simulations run at once comes from --jobs (alone, a bench runs
+two at a time). Under run_tests.py all suites run at once and share the
+machine's job slots through a token pipe (OGV_JOBSERVER): each build and each
+simulation holds one token while it runs.
 """
 
 import argparse
@@ -27,7 +29,7 @@ import pathlib
 import sys
 import time
 import xml.etree.ElementTree as ET
-from concurrent.futures import ThreadPoolExecutor
+from concurrent.futures import ThreadPoolExecutor, as_completed
 from dataclasses import dataclass, field
 
 REPO = pathlib.Path(__file__).resolve().parents[2]
@@ -114,6 +116,30 @@ def build(top, sources, build_dir, includes=(), parameters=None, args=(), always
     return r
 
 
+class _JobServer:
+    """Job slots shared by the suites of one run_tests.py run: a pipe holding
+    one byte per free slot (OGV_JOBSERVER = "read fd,write fd"). Without it
+    every job may start (the bench's own --jobs limits it)."""
+
+    def __init__(self):
+        spec = os.environ.get("OGV_JOBSERVER", "")
+        self.fds = tuple(int(x) for x in spec.split(",")) if spec else None
+
+    def __enter__(self):
+        if self.fds:
+            if not os.read(self.fds[0], 1):
+                raise SystemExit("unit_runner: the job-slot pipe was closed")
+        return self
+
+    def __exit__(self, *exc):
+        if self.fds:
+            os.write(self.fds[1], b"+")
+        return False
+
+
+SLOT = _JobServer()
+
+
 @dataclass
 class Sim:
     """One simulation of a build: test modules run in one simulator process."""
@@ -127,7 +153,13 @@ class Sim:
 
 
 def run_sim(runner, top, build_dir, sim):
-    """Runs one simulation; returns (list of (test, passed), notes, seconds)."""
+    """Runs one simulation in a job slot; returns (list of (test, passed),
+    notes, seconds)."""
+    with SLOT:
+        return _run_sim(runner, top, build_dir, sim)
+
+
+def _run_sim(runner, top, build_dir, sim):
     sim.test_dir.mkdir(parents=True, exist_ok=True)
     xml = sim.test_dir / "results.xml"
     log = sim.test_dir / "sim.log"
@@ -253,9 +285,11 @@ def run_builds(builds, jobs, name):
     t0 = time.monotonic()
 
     def do_build(b):
-        t = time.monotonic()
         try:
-            r = build(b.top, b.sources, b.build_dir, b.includes, b.parameters, b.args, b.always)
+            with SLOT:
+                t = time.monotonic()
+                r = build(b.top, b.sources, b.build_dir, b.includes, b.parameters, b.args,
+                          b.always)
         except BaseException as exc:  # noqa: BLE001  a build that fails is a failure
             if isinstance(exc, KeyboardInterrupt):
                 raise
@@ -266,15 +300,19 @@ def run_builds(builds, jobs, name):
 
     with ThreadPoolExecutor(max_workers=max(1, jobs)) as sims, \
             ThreadPoolExecutor(max_workers=nbuild) as builders:
-        bfuts = [(b, builders.submit(do_build, b)) for b in builds]
-        sfuts = []
-        for b, f in bfuts:
+        bfuts = {builders.submit(do_build, b): b for b in builds}
+        sfuts = {}
+        # each build's simulations start as soon as it is built
+        for f in as_completed(bfuts):
+            b = bfuts[f]
             r = f.result()
             if r is None:
                 fails.append(f"{b.label}: build failed")
                 continue
-            sfuts += [(b, s, sims.submit(run_sim, r, b.top, b.build_dir, s)) for s in b.sims]
-        for b, s, f in sfuts:
+            for s in b.sims:
+                sfuts[sims.submit(run_sim, r, b.top, b.build_dir, s)] = (b, s)
+        for f in as_completed(sfuts):
+            b, s = sfuts[f]
             cases, notes, secs = f.result()
             fails += _report(f"{b.label} ", s, cases, notes, secs)
     print(f"{name}: {time.monotonic() - t0:.0f} s", flush=True)

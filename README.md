@@ -113,7 +113,40 @@ in `dv/requirements.txt`.
 
 Test command (what CI runs, through `.ci/run`):
 
-    make lint test elab
+    make -j3 lint test elab
+
+The three targets run side by side (`make lint test elab` runs them one
+after the other, with the same checks); each target's output is printed in
+one piece when it ends. `make test` (`dv/run_tests.py`) runs the nine suites
+side by side in a pool of job slots sized from the machine's cores
+(`TEST_JOBS=N` sets it): the top-level suite first, with half the slots, the
+unit suites with two each. Every suite builds its Verilator models once per
+configuration in its own build folder, runs the simulations of one build in
+parallel processes (one per test where tests are independent, each with its
+own result and log file), and writes its output to `build/logs/<suite>.log`;
+the summary gives each suite's tests, failures and wall time and ends with
+the line `N passed, N failed`. A failing test listed below as `suite::test`
+is accepted; any other failure, a suite that crashes or records no test, and
+a suite past its time-out fail `make test`. A suite alone:
+`python dv/tests/<suite>/run.py [--jobs N]`; top-level tests:
+`python dv/tests/top/run.py --config 0|1 --tests test_a,test_b`.
+
+What each mode runs (`make test` is the CI mode, `make test-long` the full
+one):
+
+| suite | `make test` | `make test-long` |
+|---|---|---|
+| top | every test once per configuration, seed 11 (CONFIG 0) and 12 (CONFIG 1); `test_random_mix` 400 commands | also seeds 21, 31, 41 and 22, 32, 42 for the random tests; `test_random_mix` 2,000 commands |
+| fma_lane | 100,000 random element triples per format, 4,000 reference cross-checks | the same |
+| common | every cell variant in one build, CI iteration counts | every variant in its own build, full iteration counts |
+| lsu | every test, 120 random instructions (`LSU_NRAND`), seed 1 | the same |
+| issue, vrf, regs, cmd, commit | every test, both configurations, fixed seeds | the same |
+
+The testbench AXI memory (top level and LSU bench) returns read bursts of
+different IDs out of order, interleaves their R beats and returns write
+responses of different IDs out of order, under random latency and
+back-pressure; the axpy throughput tests use its in-order, fixed-latency mode
+(test plan, performance tests).
 
 Other targets: `make test-long` (longer random runs), `make formal`
 (SymbiYosys proofs), `make synth` (ASAP7 synthesis and timing of the main

@@ -27,9 +27,11 @@ import unit_runner as ur  # noqa: E402
 ur.add_path(DV)
 
 QUICK_SEEDS = {0: [11], 1: [12]}
-LONG_SEEDS = {0: [11, 21, 31, 41], 1: [12, 22, 32, 42]}
+# --long: 20 seeds per configuration (11, 21, ... 201 and 12, 22, ... 202)
+LONG_SEEDS = {0: list(range(11, 211, 10)), 1: list(range(12, 212, 10))}
 # tests repeated on every seed in --long; the others run once
-RANDOM_TESTS = {"test_random_mix", "test_fma_fp32", "test_fma_fp64", "test_ldst_unit"}
+RANDOM_TESTS = {"test_random_mix", "test_random_mix_notrap", "test_fma_fp32", "test_fma_fp64",
+                "test_ldst_unit"}
 # OGV_DV_BUILD moves the build folders (several people can build at once)
 BUILD_ROOT = Path(os.environ.get("OGV_DV_BUILD", str(ROOT / "build" / "dv"))).resolve()
 CHECKERS = ["dv/assert/ogv_assert_ctl.sv", "dv/assert/ogv_axis_chk.sv",

@@ -88,6 +88,7 @@ class OgvBaseTest(uvm_test):
         for name, value, target, ok in self.perf:
             self.logger.info(f"PERF {name}: {value:.3f} (target {target}) "
                              f"{'met' if ok else 'MISSED'}")
+        self.logger.info(self.env.mem.order_summary())
         self.logger.info(f"responses matched {self.env.sb.matched}, bus errors matched "
                          f"{self.env.sb.matched_async}, errors {len(errs)}")
         assert not errs, f"{len(errs)} errors; first: {errs[0]}"

@@ -56,6 +56,12 @@ class OgvMemAgent(uvm_component):
     def set_write_error(self, beat_addr, resp):
         self.wr.err_map[beat_addr % self.cfg.mem_size] = resp
 
+    def order_summary(self):
+        """One line: the memory's order mode and how much it reordered."""
+        return (f"memory {self.rd.order}: {self.rd.bursts} read bursts, {self.rd.reordered} "
+                f"returned before an older burst of another ID, {self.rd.interleaved} R beats "
+                f"interleaved, {self.wr.reordered} B responses out of order")
+
     @property
     def protocol_errors(self):
         return self.rd.protocol_errors + self.wr.protocol_errors

@@ -1,7 +1,8 @@
 """Unit-stride loads and stores: SEW 16/32/64, LMUL 1..8, random and partial VL,
 byte-unaligned bases, ranges crossing 4 KB boundaries, loads and stores that
 start and end in one bus beat; under random AXI back-pressure and read latency.
-Destinations are preloaded so tail-undisturbed elements are visible."""
+Destinations are preloaded so tail-undisturbed elements are visible. The memory
+returns read bursts of different IDs out of order; the test checks that it did."""
 
 import pyuvm
 
@@ -48,3 +49,9 @@ class TestLdstUnit(OgvBaseTest):
             frames.append(E.load(1, 0x2C000 + off, sew=16))
             frames.append(E.store(1, 0x2D000 + bb - 2 - (off % (bb - 1)), sew=16))
         await self.send(frames)
+        await self.drain()
+        # the loads must have met the reordering memory: bursts returned out
+        # of AR order and R beats of different IDs interleaved
+        rd = self.env.mem.rd
+        self.check(rd.order != "reorder" or (rd.reordered > 0 and rd.interleaved > 0),
+                   f"memory did not reorder: {self.env.mem.order_summary()}")

@@ -327,9 +327,10 @@ test_perf_fma_latency    a chain of 64 dependent single-beat MACCs (the
                          cycles per link = steady-state response spacing
                          from link 16 to link 63; targets <= 6 (FP32, FP16,
                          BF16) and <= 7 (FP64)
-test_perf_axpy           unit-stride FP32 axpy, LMUL 8 strips, 100-cycle read
-                         latency: R beats / cycles from the first AR to the
-                         last R beat, target >= 85%
+test_perf_axpy           unit-stride FP32 axpy, LMUL 8 strips, fixed 100-cycle
+                         read latency (in-order memory, no back-pressure):
+                         R beats / cycles from the first AR to the last R
+                         beat, target >= 85%
 ======================== =====================================================
 
 The performance targets are the specification's figures, set at the main
@@ -401,9 +402,15 @@ per configuration.
 when ``--jobs`` allows two builds of two compile jobs each) and runs every
 test, on every seed, in a simulator process of its own on that build
 (folder ``build/dv/cfgN/s<seed>/<test>``, with its own ``results.xml`` and
-``sim.log``), ``--jobs`` of them at once (default 2; ``make test`` passes
-half the machine's cores). A test's simulations start as soon as its
-configuration is built.
+``sim.log``), ``--jobs`` of them at once (default 2). Under ``make test``
+every suite starts at once and each build and each simulation takes one of
+the job slots shared by all suites (as many as the machine's cores), so the
+top-level simulations take the slots that the shorter suites leave free. A
+test's simulations start as soon as its configuration is built. The
+runner's last line is its verdict (``RESULT: PASS``, ``RESULT:
+TEST-FAILURES N`` when only test cases failed, ``RESULT: BROKEN N`` when a
+build, a simulator or the model self-test failed); ``make test`` accepts the
+known-issues list's failures only under ``TEST-FAILURES``.
 
 Not yet covered
 ---------------

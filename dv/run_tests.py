@@ -4,7 +4,7 @@
 Each suite is a runner script that builds its bench with Verilator and runs
 its cocotb tests; cocotb writes one JUnit results file per simulation. All
 suites start at once and share a pool of job slots sized from the machine's
-cores (os.cpu_count(), or --jobs): a token pipe passed to every suite
+cores (the cores this process may run on, or --jobs): a token pipe passed to every suite
 (OGV_JOBSERVER), from which each build and each simulation takes one slot
 while it runs, so the long top-level suite takes whatever slots the short
 suites leave free. Each suite writes its output to its own log file
@@ -12,9 +12,13 @@ suites leave free. Each suite writes its output to its own log file
 end gives per-suite counts and times.
 
 A failing test is accepted only when the known-issues list of the README
-names it (`suite::test`); any other failure, a suite that exits non-zero
-without a recorded failure (build error, crash), a suite that runs past its
-time-out or a suite that records no test at all fails the run. Only the
+names it (`suite::test`) and the suite's runner ends with the verdict line
+`RESULT: TEST-FAILURES N` (only test cases failed; tests/unit_runner.py).
+Any other failure fails the run: a failed test not listed, a runner whose
+last line is not its verdict or says BROKEN (a failed build, a crashed or
+stopped simulator, a missing result file, an error of the runner itself),
+a verdict that does not match the exit status, a suite that runs past its
+time-out, and a suite that records no test at all. Only the
 JUnit files written during the suite's run in the suite's own build folders
 count. The last line is `N passed, N failed`.
 
@@ -55,6 +59,15 @@ SUITES = [
     ("cmd", ["dv/tests/cmd/run.py"], [], [], ["build/cmd_tests/cfg[01]"]),
     ("commit", ["dv/tests/commit/run.py"], [], [], ["build/commit_tests/cfg[01]"]),
 ]
+
+
+def cores():
+    """Cores this process may run on (a CI container may have fewer than the
+    machine)."""
+    try:
+        return max(1, len(os.sched_getaffinity(0)))
+    except AttributeError:
+        return os.cpu_count() or 2
 
 
 def known_failures():
@@ -126,13 +139,22 @@ class Run:
             self.proc.wait()
 
 
+def verdict_line(log):
+    """The last non-empty line of a suite log (the runner's verdict)."""
+    try:
+        lines = [x for x in log.read_text(errors="replace").splitlines() if x.strip()]
+    except OSError:
+        return ""
+    return lines[-1].strip() if lines else ""
+
+
 def fail_lines(log):
     """The lines of a suite log that name a failure (for the summary)."""
     try:
         text = log.read_text(errors="replace").splitlines()
     except OSError:
         return []
-    return [x for x in text if re.match(r"^(FAIL|ERROR|FAILED)\b", x)][:20]
+    return [x for x in text if re.match(r"^(FAIL|ERROR|FAILED|RUN-ERROR)\b", x)][:20]
 
 
 def main():
@@ -140,7 +162,7 @@ def main():
     ap.add_argument("--suite", action="append", help="run only these suites")
     ap.add_argument("--full", action="store_true",
                     help="full runs: the suites' long arguments instead of the CI mode")
-    ap.add_argument("--jobs", type=int, default=os.cpu_count() or 2,
+    ap.add_argument("--jobs", type=int, default=cores(),
                     help="job slots of the pool (default: the machine's cores)")
     ap.add_argument("--timeout", type=float, default=3600,
                     help="seconds a suite may run before it is stopped and fails")
@@ -195,11 +217,17 @@ def main():
                     else:
                         n_fail += 1
                         bad.append(f"{name}::{c}")
+                last = verdict_line(r.log)
                 if not cases:
                     bad.append(f"{name}: no test result recorded in {' '.join(r.paths)} "
                                f"(rc={rc})")
-                elif rc != 0 and not fails:
-                    bad.append(f"{name}: runner exited {rc} without a recorded failure")
+                if last.startswith("RESULT: BROKEN"):
+                    bad.append(f"{name}: runner verdict {last!r} (build, simulator or runner "
+                               f"error; RUN-ERROR lines in {r.log.relative_to(ROOT)})")
+                elif not ((rc == 0 and last == "RESULT: PASS" and not fails)
+                          or (rc == 1 and last.startswith("RESULT: TEST-FAILURES") and fails)):
+                    bad.append(f"{name}: runner exited {rc} with last line {last[:80]!r} "
+                               f"({len(fails)} failed tests recorded)")
                 if rc != 0:
                     for line in fail_lines(r.log):
                         print(f"  {name}: {line}")

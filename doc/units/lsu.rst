@@ -293,7 +293,13 @@ y; 4,096 elements, 1,024 in the safety-monitor configuration) against a
 subordinate with a 100-cycle read latency and measures the R-beat busy
 fraction as the test plan defines it: R beats divided by the cycles from the
 first AR handshake to the last R beat. ``test_throughput_unaligned`` does the
-same with arrays at bases that are not bus-beat aligned. Measured with
+same with arrays at bases that are not bus-beat aligned. The figure is
+defined for a memory with one fixed read latency of 100 cycles, one R beat
+per cycle and no back-pressure: in such a memory a burst requested later is
+never due earlier, so it returns the bursts in AR order. The throughput
+tests (here and ``test_perf_axpy`` at the top level) therefore use the
+in-order mode of the testbench memory; every other test uses its default,
+reordering mode (Verification below). Measured with
 ``python dv/tests/lsu/run.py --tests test_throughput,test_throughput_unaligned``:
 
 ================ ======================== ===================== ============

@@ -16,6 +16,14 @@ which seed and environment) and calls the functions here:
   file or records fewer tests than it ran fails, and so does an assertion
   message in its log.
 
+Every runner ends its output with one verdict line (verdict()):
+`RESULT: PASS`, `RESULT: TEST-FAILURES N` (exit 1: only test cases failed,
+each recorded as failed in its result file) or `RESULT: BROKEN N` (exit 2: a
+build failed, a simulator crashed or stopped, a result file is missing or
+short, an assertion or simulator error is in a log, or a check of the runner
+itself failed). run_tests.py accepts known test failures only under
+`RESULT: TEST-FAILURES`.
+
 The number of simulations run at once comes from --jobs (alone, a bench runs
 two at a time). Under run_tests.py all suites run at once and share the
 machine's job slots through a token pipe (OGV_JOBSERVER): each build and each
@@ -231,6 +239,32 @@ def run_sims(runner, top, build_dir, sims, jobs, label=""):
     return fails
 
 
+# failures of this runner process: test cases that failed, and problems (a
+# build, a simulator or a check of the runner that did not work)
+_TEST_FAILURES = []
+_PROBLEMS = []
+
+
+def problem(msg):
+    """Records a failure that is not a failed test case (it makes the verdict
+    BROKEN)."""
+    _PROBLEMS.append(msg)
+    print(f"RUN-ERROR {msg}", flush=True)
+
+
+def verdict():
+    """Prints the runner's verdict line (the last line of its output) and
+    returns its exit status: 0 pass, 1 failed test cases only, 2 broken."""
+    if _PROBLEMS:
+        print(f"RESULT: BROKEN {len(_PROBLEMS)}", flush=True)
+        return 2
+    if _TEST_FAILURES:
+        print(f"RESULT: TEST-FAILURES {len(_TEST_FAILURES)}", flush=True)
+        return 1
+    print("RESULT: PASS", flush=True)
+    return 0
+
+
 def _rel(path):
     try:
         return path.relative_to(REPO)
@@ -255,7 +289,7 @@ def arg_parser(description):
 
 
 def finish(fails, name):
-    """Prints the bench's verdict; returns the exit status."""
+    """Prints the bench's failures and PASS or FAIL; returns 1 on a failure."""
     for f in fails:
         print(f"{name}: FAIL {f}")
     print(f"{name}: {'FAIL' if fails else 'PASS'}", flush=True)
@@ -276,10 +310,12 @@ class Build:
     always: bool = True
 
 
-def run_builds(builds, jobs, name):
+def run_builds(builds, jobs, name, final=True):
     """Builds side by side (up to jobs / BUILD_JOBS at once) and runs each
-    build's simulations as soon as it is built, `jobs` at a time in all;
-    prints the bench's verdict and returns the exit status."""
+    build's simulations as soon as it is built, `jobs` at a time in all.
+    With final (a bench whose runner does nothing else) it prints the
+    verdict line and returns the exit status; otherwise it returns 1 on a
+    failure and the runner calls verdict() at its end."""
     fails = []
     nbuild = max(1, min(len(builds), jobs // BUILD_JOBS))
     t0 = time.monotonic()
@@ -308,6 +344,7 @@ def run_builds(builds, jobs, name):
             r = f.result()
             if r is None:
                 fails.append(f"{b.label}: build failed")
+                problem(f"{name} {b.label}: build failed")
                 continue
             for s in b.sims:
                 sfuts[sims.submit(run_sim, r, b.top, b.build_dir, s)] = (b, s)
@@ -316,7 +353,8 @@ def run_builds(builds, jobs, name):
             cases, notes, secs = f.result()
             fails += _report(f"{b.label} ", s, cases, notes, secs)
     print(f"{name}: {time.monotonic() - t0:.0f} s", flush=True)
-    return finish(fails, name)
+    rc = finish(fails, name)
+    return verdict() if final else rc
 
 
 def _report(label, s, cases, notes, secs):
@@ -329,6 +367,9 @@ def _report(label, s, cases, notes, secs):
         what += "; " + "; ".join(notes)
     print(f"{'PASS' if ok else 'FAIL'} {label}{s.name}: {what} ({secs:.0f} s, "
           f"log {_rel(s.test_dir / 'sim.log')})", flush=True)
+    _TEST_FAILURES.extend(f"{label}{s.name}: {n}" for n in bad)
+    for n in notes:
+        problem(f"{label}{s.name}: {n}")
     return [] if ok else [f"{label}{s.name}: {what}"]
 
 

@@ -115,12 +115,13 @@ def main():
         check = ex.submit(model_selfcheck.check,
                           QUICK_SELFCHECK if args.quick else CI_SELFCHECK)
         print("== build and simulate", flush=True)
-        if ur.run_builds([lane], args.jobs, "fma_lane"):
+        if ur.run_builds([lane], args.jobs, "fma_lane", final=False):
             failed.append("lane tests failed")
         print("== reference cross-check", flush=True)
         bad = check.result()
     if bad:
         failed.append(f"reference cross-check: {bad} disagreements")
+        ur.problem(f"fma_lane: reference cross-check: {bad} disagreements")
 
     found, vectors, mismatches, early, protocol = collect_summaries(summary_dir)
     print("== per-format counts (element triples, all tests; early: early_res_o mismatches)")
@@ -133,9 +134,9 @@ def main():
     print(f"time: total {time.monotonic() - t0:.0f} s")
     if failed:
         print("FAIL: " + "; ".join(failed))
-        return 1
-    print("PASS")
-    return 0
+    else:
+        print("PASS")
+    return ur.verdict()
 
 
 if __name__ == "__main__":

@@ -113,15 +113,15 @@ def main():
         if not a.tests and not a.standin:
             selftest = ex.submit(model_selftest)
         t0 = time.monotonic()
-        rc = ur.run_builds(builds, a.jobs, "top")
+        ur.run_builds(builds, a.jobs, "top", final=False)
         if selftest is not None:
             v = selftest.result()
             print(f"{'PASS' if v == 'PASS' else 'FAIL'} model self-test: {v}", flush=True)
             if v != "PASS":
                 print("top: FAIL model self-test")
-                rc = 1
+                ur.problem("top: model self-test failed")
     print(f"top: wall time {time.monotonic() - t0:.0f} s ({a.jobs} simulations at once)")
-    return rc
+    return ur.verdict()
 
 
 if __name__ == "__main__":

@@ -111,42 +111,66 @@ Tools: Verilator 5, slang, Yosys with read_slang, Verible, SymbiYosys,
 OpenROAD-flow-scripts with ASAP7 (`FLOW_HOME`), Python 3.11 with the packages
 in `dv/requirements.txt`.
 
-Test command (what CI runs, through `.ci/run`):
+Test command (what CI runs, through `.ci/run`, in a clean clone with an
+empty `HOME`; it first installs the pinned packages of
+`dv/requirements.txt` into `build/venv`):
 
     make -j3 lint test elab
 
 The three targets run side by side (`make lint test elab` runs them one
 after the other, with the same checks); each target's output is printed in
-one piece when it ends. `make test` (`dv/run_tests.py`) runs the nine suites
-side by side in a pool of job slots sized from the machine's cores
-(`TEST_JOBS=N` sets it): the top-level suite first, with half the slots, the
-unit suites with two each. Every suite builds its Verilator models once per
-configuration in its own build folder, runs the simulations of one build in
-parallel processes (one per test where tests are independent, each with its
-own result and log file), and writes its output to `build/logs/<suite>.log`;
-the summary gives each suite's tests, failures and wall time and ends with
-the line `N passed, N failed`. A failing test listed below as `suite::test`
-is accepted; any other failure, a suite that crashes or records no test, and
-a suite past its time-out fail `make test`. A suite alone:
-`python dv/tests/<suite>/run.py [--jobs N]`; top-level tests:
-`python dv/tests/top/run.py --config 0|1 --tests test_a,test_b`.
+one piece when it ends, and any failing target fails the command. `lint`
+runs its four tool runs side by side, `elab` its two Yosys runs.
+
+`make test` (`dv/run_tests.py`) starts the nine suites at once. They share
+one pool of job slots, as many as the cores the process may use
+(`TEST_JOBS=N` sets it): every Verilator build (two compile jobs) and every
+simulation holds one slot while it runs, so the top-level simulations take
+the slots the short suites leave free. Every suite builds each of its
+Verilator models once per configuration, in its own build folder, runs its
+simulations in processes of their own (one per test where tests are
+independent, each with its own result and log file) and writes its output
+to `build/logs/<suite>.log`, whose last line is the suite's verdict
+(`RESULT: PASS`, `RESULT: TEST-FAILURES N` or `RESULT: BROKEN N`). The
+summary gives each suite's tests, failures and wall time and ends with the
+line `N passed, N failed`. A failing test listed below as `suite::test` is
+accepted when only test cases failed; any other failed test, a failed
+build, a crashed or stopped simulator, a missing result file, a suite that
+records no test and a suite past its time-out (3,600 s) fail `make test`.
+A suite alone: `python dv/tests/<suite>/run.py [--jobs N]`; top-level
+tests: `python dv/tests/top/run.py --config 0|1 --tests test_a,test_b`.
 
 What each mode runs (`make test` is the CI mode, `make test-long` the full
-one):
+one). No suite's count is lowered for CI: every test runs in both modes.
 
 | suite | `make test` | `make test-long` |
 |---|---|---|
-| top | every test once per configuration, seed 11 (CONFIG 0) and 12 (CONFIG 1); `test_random_mix` 400 commands | also seeds 21, 31, 41 and 22, 32, 42 for the random tests; `test_random_mix` 2,000 commands |
+| top | every test once per configuration, seed 11 (CONFIG 0) and 12 (CONFIG 1); the random mixes 400 commands | also the random tests (`RANDOM_TESTS` in `dv/tests/top/run.py`) on 19 more seeds per configuration (21 to 201 and 22 to 202); the random mixes 2,000 commands |
 | fma_lane | 100,000 random element triples per format, 4,000 reference cross-checks | the same |
 | common | every cell variant in one build, CI iteration counts | every variant in its own build, full iteration counts |
-| lsu | every test, 120 random instructions (`LSU_NRAND`), seed 1 | the same |
+| lsu | every test in both configurations, 120 random instructions (`LSU_NRAND`), seed 1 | the same |
 | issue, vrf, regs, cmd, commit | every test, both configurations, fixed seeds | the same |
 
 The testbench AXI memory (top level and LSU bench) returns read bursts of
 different IDs out of order, interleaves their R beats and returns write
 responses of different IDs out of order, under random latency and
-back-pressure; the axpy throughput tests use its in-order, fixed-latency mode
-(test plan, performance tests).
+back-pressure; the axpy throughput tests (`top::TestPerfAxpy`,
+`lsu::test_throughput`, `lsu::test_throughput_unaligned`) use its in-order,
+fixed-latency mode, the memory the specification's figure is defined with
+(test plan, Memory order; load-store unit chapter, Throughput).
+
+Time of the CI mode, measured one suite at a time with two job slots
+(`python dv/run_tests.py --suite NAME --jobs 2`; top and lsu with `python
+dv/tests/<suite>/run.py --jobs 2`) on the 8-core development machine while
+other jobs loaded it (load average 9 to 15): top 295 s (two builds of 113 s
+each, 56 simulations, 363 s of simulation in all), issue 111 s, fma_lane 103
+s (57 s in a second run), lsu 76 s, vrf 57 s, regs 40 s, commit 33 s, cmd 21
+s, common 21 s; elab 45 s (`bash lint/run_elab.sh`), the Verilator and slang
+lint of one configuration 13 s. The suites add up to 757 s with two slots,
+so CI is expected to take about 15 minutes on a 2-core machine and, from the
+longest chain (a top-level build, then its simulations spread over the
+slots), about 4 to 5 minutes on the idle 8-core machine. The whole of
+`.ci/run` has not been timed on an idle machine.
 
 Other targets: `make test-long` (longer random runs), `make formal`
 (SymbiYosys proofs), `make synth` (ASAP7 synthesis and timing of the main

@@ -391,7 +391,9 @@ test_directed               aligned, unaligned, one-beat, partial-lane, 4 KB
                             crossing loads and stores
 test_random                 120 random unit-stride loads and stores with
                             overlapping addresses, AXI back-pressure
-                            (the reordering RAM), random VRF-port grants
+                            (the reordering RAM), random VRF-port grants;
+                            checks that bursts came back out of AR order
+                            and R beats interleaved
 test_strided                random strided and unit-stride mix (positive,
                             negative, zero strides)
 test_strided_order          strided loads wait for older stores; loads wait

@@ -1,4 +1,6 @@
-"""Load-store unit: random unit-stride mix under AXI and VRF-port back-pressure."""
+"""Load-store unit: random unit-stride mix under AXI and VRF-port back-pressure,
+against the reordering RAM (the test checks that it returned bursts out of AR
+order and interleaved R beats of different IDs)."""
 
 import os
 import random
@@ -7,7 +9,8 @@ import cocotb
 from cocotb.triggers import RisingEdge
 
 from lsu_env import Geometry, random_access
-from lsu_tb import CONFIG, SEED, setup, run_program, check_state, backpressure, TEST_TIMEOUT_US
+from lsu_tb import (CONFIG, SEED, setup, run_program, check_state, backpressure, order_counts,
+                    TEST_TIMEOUT_US)
 
 
 @cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
@@ -35,3 +38,6 @@ async def test_random(dut):
         prog.append(random_access(rng, geo, kind, 0x3000, 0 if kind == "ld" else 16))
     await run_program(env, model, prog)
     await check_state(env, model, sub)
+    reordered, interleaved = order_counts(sub)
+    assert reordered > 0 and interleaved > 0, \
+        f"the RAM did not reorder: {reordered} bursts, {interleaved} beats"

@@ -375,6 +375,12 @@ To be measured once the coverage target runs (not measured yet):
 Seeds and runs
 --------------
 
+``make test`` (the CI mode) runs the top-level suite with ``--quick`` and
+every unit bench in its CI mode; ``make test-long`` runs ``--long`` and the
+unit benches' full modes. No test is left out of the CI mode: only the seeds
+and iteration counts differ (the table in the README's How to run gives
+each suite's counts per mode).
+
 Seeds are fixed and named in ``run.py``: ``--quick`` (the default, used in
 CI) runs every test once per configuration, seed 11 in the main and 12 in the
 safety-monitor configuration; ``--long`` (``make test-long``) runs the random

@@ -353,7 +353,11 @@ reservation within ``stb_depth``); ``ogv_lsu_port_chk`` on ``st_rd``,
 unless a flush withdraws it). The common FIFOs and credit counters carry
 their own checkers. The unit test also instantiates the project's AXI4
 protocol checker (``dv/assert/ogv_axi4_chk.sv``) on the harness's manager
-port.
+port, and ``ogv_assert_ctl``, which holds every assertion off until the
+first clock edge with reset low: the simulation starts from random state,
+and a clock edge at time zero would otherwise let the checkers sample it
+(with some Verilator seeds ``a_sb_order`` fired at time zero). The bench
+also drives ``rst_ni`` high and then low before it starts the clock.
 
 Verification
 ------------

@@ -389,7 +389,9 @@ def random_access(rng, geo, kind, mem_size, vd_base, max_lmul=8):
     if r < 0.15:
         vl = vlmax
     elif r < 0.3:
-        vl = rng.randint(1, 3)
+        # a short access, never past VLMAX (VLMAX is 2 for SEW 64, LMUL 1 in
+        # the safety-monitor configuration)
+        vl = rng.randint(1, min(3, vlmax))
     else:
         vl = rng.randint(1, vlmax)
     vd = vd_base + lmul * rng.randrange(16 // lmul)
@@ -413,6 +415,11 @@ def random_strided(rng, geo, kind, mem_size, vd_base, max_lmul=8):
     vl = rng.randint(1, min(vlmax, 40))
     stride = esz * rng.choice([0, 1, -1, 2, 3, -5, 7, rng.randint(-64, 64)])
     span = (vl - 1) * abs(stride) + esz
+    if span > mem_size // 2:
+        # a long stride: fewer elements, so that the access fits in the area
+        # (the random stream of the other draws is unchanged)
+        vl = (mem_size // 2 - esz) // abs(stride) + 1
+        span = (vl - 1) * abs(stride) + esz
     lo = rng.randrange(0, (mem_size - span) // esz) * esz
     base = lo if stride >= 0 else lo + (vl - 1) * abs(stride)
     vd = vd_base + lmul * rng.randrange(16 // lmul)

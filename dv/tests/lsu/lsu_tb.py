@@ -11,7 +11,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge, Timer
 from lat_sub import LatSub
 from lsu_ram import LsuRam
 from lsu_env import Geometry, Instr, LsuEnv, Model, access_fault
@@ -24,7 +24,6 @@ TEST_TIMEOUT_US = 400
 
 
 async def setup(dut, geo, rng, use_ram=True, **sub_args):
-    cocotb.start_soon(Clock(dut.clk, 2500, unit="ps").start())
     env = LsuEnv(dut, geo, dut._log)
     env.init_signals()
     mem = bytearray(rng.randbytes(MEM_SIZE))
@@ -34,7 +33,14 @@ async def setup(dut, geo, rng, use_ram=True, **sub_args):
     else:
         sub = LatSub(dut, mem, geo.bb, seed=SEED, **sub_args)
         sub.init()
+    # reset is driven high, then low, before the first clock edge: with a
+    # random initial value of rst_ni, a clock edge at time 0 would let the
+    # bound checkers sample random state (and the bus models see no reset)
+    dut.rst_ni.value = 1
+    await Timer(1, unit="ns")
     dut.rst_ni.value = 0
+    await Timer(1, unit="ns")
+    cocotb.start_soon(Clock(dut.clk, 2500, unit="ps").start(start_high=False))
     await ClockCycles(dut.clk, 5)
     dut.rst_ni.value = 1
     vrf = bytearray(rng.randbytes(geo.nslot * geo.bb))

@@ -6,10 +6,10 @@
 //            behavioural VRF (debug write and read port) whose shared read and
 //            write ports grant when the testbench enables them and that marks
 //            chosen words uncorrectable, and the project's AXI4 protocol
-//            checker on m_axi. The scoreboard view reports every slot written
-//            and free of readers, except one generation the testbench holds,
-//            and no writer as checked, except optionally the next generation
-//            of the held one.
+//            checker on m_axi (assertions on from the first reset). The
+//            scoreboard view reports every slot written and free of readers,
+//            except one generation the testbench holds, and no writer as
+//            checked, except optionally the next generation of the held one.
 // Latency  : VRF reads return data the cycle after the grant.
 // Handshake: as ogv_lsu.
 module ogv_lsu_harness #(
@@ -406,5 +406,14 @@ module ogv_lsu_harness #(
   logic unused_ok;
   assign unused_ok = ^{m_axi_bid, ld_wr.tag, sb_hold_slot, sb_ld.evt_valid, sb_ld.evt_slot,
                        sb_ld.evt_par, sb_st.evt_slot, sb_st.evt_par, tmo_fault.info};
+
+  // Simulation control: assertions off until the first clock edge with reset
+  // low (the bench starts from random state, and an edge at time zero can
+  // sample it before the bench drives rst_ni); the checkers' own reset gating
+  // applies from then on.
+  ogv_assert_ctl u_assert_ctl (
+      .clk   (clk),
+      .rst_ni(rst_ni)
+  );
 
 endmodule

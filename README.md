@@ -280,3 +280,25 @@ Weaknesses found by tests, probes and review:
   the period; the paths between units are not laid out together.
 - Verilator is two-state: the `$isunknown` checks of the protocol checkers
   cannot fire in these runs.
+- The load-store unit issues every write burst with one AWID, so the
+  testbench memory's out-of-order write responses are never exercised at
+  the top level or in the LSU bench; read reordering is (each test logs the
+  counts, `top::TestLdstUnit` and `lsu::test_random` check them). The LSU
+  bench's directed tests that use the latency subordinate without its
+  end-of-test check (for example `lsu::test_load_errors`,
+  `lsu::test_fault_race`) do not log how much their memory reordered.
+- `make test` shares its job slots through a pipe: a suite stopped at its
+  time-out loses the slots it held, so the suites still running go on with
+  fewer (the run fails anyway on the time-out). A Verilator build holds one
+  slot and compiles with two jobs, so during builds up to twice as many
+  compile processes as slots can run.
+- The reordering memory was probed beyond the CI seeds (these runs are not
+  part of `make test` or `make test-long`): the LSU bench's random, strided,
+  MPU, flush, outstanding-write, read-error and fault-race tests on seeds 2
+  to 12 with `LSU_NRAND=400`, and the top-level `TestLdstUnit`,
+  `TestRandomMixNoTrap`, `TestLdstFmaChain`, `TestLdstStrided`,
+  `TestStoreBuserr` and `TestResetTraffic` on seeds 21 to 61 in both
+  configurations. They found no LSU fault; they found three testbench
+  errors of the LSU bench (fixed: a checker sampling random state at time
+  zero, an access longer than VLMAX, a strided access larger than the test
+  area).

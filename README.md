@@ -294,8 +294,9 @@ Weaknesses found by tests, probes and review:
   compile processes as slots can run.
 - The reordering memory was probed beyond the CI seeds (these runs are not
   part of `make test` or `make test-long`): the LSU bench's random, strided,
-  MPU, flush, outstanding-write, read-error and fault-race tests on seeds 2
-  to 12 with `LSU_NRAND=400`, and the top-level `TestLdstUnit`,
+  MPU, flush and outstanding-write tests on seeds 2 to 12 and its read-error
+  and fault-race tests on seeds 3 and 8 to 12, with `LSU_NRAND=400`, and the
+  top-level `TestLdstUnit`,
   `TestRandomMixNoTrap`, `TestLdstFmaChain`, `TestLdstStrided`,
   `TestStoreBuserr` and `TestResetTraffic` on seeds 21 to 61 in both
   configurations. They found no LSU fault; they found three testbench

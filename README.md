@@ -168,18 +168,24 @@ back-pressure; the axpy throughput tests (`top::TestPerfAxpy`,
 fixed-latency mode, the memory the specification's figure is defined with
 (test plan, Memory order; load-store unit chapter, Throughput).
 
-Time of the CI mode, measured one suite at a time with two job slots
-(`python dv/run_tests.py --suite NAME --jobs 2`; top and lsu with `python
-dv/tests/<suite>/run.py --jobs 2`) on the 8-core development machine while
-other jobs loaded it (load average 9 to 15): top 295 s (two builds of 113 s
-each, 56 simulations, 363 s of simulation in all), issue 111 s, fma_lane 103
-s (57 s in a second run), lsu 76 s, vrf 57 s, regs 40 s, commit 33 s, cmd 21
-s, common 21 s; elab 45 s (`bash lint/run_elab.sh`), the Verilator and slang
-lint of one configuration 13 s. The suites add up to 757 s with two slots,
-so CI is expected to take about 15 minutes on a 2-core machine and, from the
-longest chain (a top-level build, then its simulations spread over the
-slots), about 4 to 5 minutes on the idle 8-core machine. The whole of
-`.ci/run` has not been timed on an idle machine.
+Measured time: `.ci/run` in a clean clone of this branch with an empty
+`HOME`, `TEST_JOBS=2` and the process held to two cores (`taskset -c 6,7`),
+on the 8-core development machine while other jobs loaded it (load average
+about 15), took 14 min 19 s, package installation included (Python 3.13 from
+the system); `make test` took 845 s of it (the last suites to finish: top
+845 s, lsu 799 s, issue 745 s), with lint and elab passing beside it; 174
+tests passed and the two listed failures (`top::TestPerfAxpy`,
+`lsu::test_throughput_unaligned`) failed. One suite at a time with two job
+slots, top on the RTL of that run and the others on the RTL before the
+history buffer landed (`python dv/run_tests.py --suite NAME --jobs 2`) on
+the same loaded machine: top 469 s (builds of 149 s and 127 s, 56
+simulations, 508 s of simulation in all), issue 111 s, fma_lane 57 to 103 s,
+lsu 35 to 76 s, vrf 57 s, regs 40 s, commit 33 s, cmd 21 s, common 21 s;
+elab 45 s (`bash lint/run_elab.sh`); the Verilator and slang lint of one
+configuration 13 s. From these, CI on the idle 8-core machine is expected to
+take about 5 minutes (the longest chain is a top-level build, then its
+simulations spread over the slots); the whole of `.ci/run` has not been
+timed on an idle machine.
 
 Other targets: `make test-long` (longer random runs), `make formal`
 (SymbiYosys proofs), `make synth` (ASAP7 synthesis and timing of the main

@@ -96,8 +96,9 @@ class TestWdogFault(OgvBaseTest):
         # Recovery as the programming model gives it: the interconnect still
         # answers, so software waits for the late read data (drained and
         # discarded by the load-store unit) before it sends further memory
-        # commands. The memory returns bursts in AR order: a load sent before
-        # the late burst returns would wait behind it, past the limit.
+        # commands. The memory's read latency is still SLOW for every burst:
+        # a load sent before the late burst returns would stall past the
+        # limit as well.
         while self.probe.cycle < t_ar + SLOW + MARGIN:
             await self.cycles(1)
         # the destination of the machine-checked load is unspecified: rewrite it

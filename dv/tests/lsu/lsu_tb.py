@@ -103,7 +103,7 @@ async def axpy_stream(dut, geo, rng, n_elem, x_base, y_base):
     latency. Returns (R beats, cycles from the first AR handshake to the last R
     beat, cycles from the first to the last R beat, most read bursts
     outstanding). The figure's memory has one fixed latency, so its bursts
-    return in AR order, with no gaps (test plan, performance tests)."""
+    return in AR order, with no gaps (test plan, Memory order)."""
     env, model, sub = await setup(dut, geo, rng, use_ram=False, latency=100, order="in_order",
                                   jitter=0, r_gap=0)
     vl = 8 * geo.vlen // 32

@@ -21,7 +21,7 @@ class TestPerfAxpy(OgvBaseTest):
         cfg.quiet()
         cfg.rd_latency = 100
         # the figure's memory has one fixed latency, so its bursts return in
-        # AR order (test plan, performance tests)
+        # AR order (test plan, Memory order)
         cfg.mem_order = "in_order"
 
     async def body(self):

@@ -252,6 +252,11 @@ def problem(msg):
     print(f"RUN-ERROR {msg}", flush=True)
 
 
+def failed():
+    """True when a test case or a problem has been recorded."""
+    return bool(_TEST_FAILURES or _PROBLEMS)
+
+
 def verdict():
     """Prints the runner's verdict line (the last line of its output) and
     returns its exit status: 0 pass, 1 failed test cases only, 2 broken."""

@@ -24,6 +24,7 @@ ur.add_path(ROOT / "dv", TEST_DIR)
 def sources():
     pkg = ["rtl/pkg/ogv_pkg.sv"] + sorted(
         str(p.relative_to(ROOT)) for p in (ROOT / "rtl/pkg").glob("ogv_*_if.sv"))
+    pkg += ["rtl/safety/ogv_safety_pkg.sv"]  # the pipe's injection request type
     srcs, _ = ur.sources_of(pkg, ["rtl/common/common.f", "rtl/fma/lane.f",
                                   "rtl/issue/issue.f", "rtl/fma/pipe.f",
                                   "rtl/common/chk/chk.f", "rtl/issue/issue_chk.f"])

@@ -293,7 +293,13 @@ y; 4,096 elements, 1,024 in the safety-monitor configuration) against a
 subordinate with a 100-cycle read latency and measures the R-beat busy
 fraction as the test plan defines it: R beats divided by the cycles from the
 first AR handshake to the last R beat. ``test_throughput_unaligned`` does the
-same with arrays at bases that are not bus-beat aligned. Measured with
+same with arrays at bases that are not bus-beat aligned. The figure is
+defined for a memory with one fixed read latency of 100 cycles, one R beat
+per cycle and no back-pressure: in such a memory a burst requested later is
+never due earlier, so it returns the bursts in AR order. The throughput
+tests (here and ``test_perf_axpy`` at the top level) therefore use the
+in-order mode of the testbench memory; every other test uses its default,
+reordering mode (Verification below). Measured with
 ``python dv/tests/lsu/run.py --tests test_throughput,test_throughput_unaligned``:
 
 ================ ======================== ===================== ============
@@ -347,7 +353,11 @@ reservation within ``stb_depth``); ``ogv_lsu_port_chk`` on ``st_rd``,
 unless a flush withdraws it). The common FIFOs and credit counters carry
 their own checkers. The unit test also instantiates the project's AXI4
 protocol checker (``dv/assert/ogv_axi4_chk.sv``) on the harness's manager
-port.
+port, and ``ogv_assert_ctl``, which holds every assertion off until the
+first clock edge with reset low: the simulation starts from random state,
+and a clock edge at time zero would otherwise let the checkers sample it
+(with some Verilator seeds ``a_sb_order`` fired at time zero). The bench
+also drives ``rst_ni`` high and then low before it starts the clock.
 
 Verification
 ------------
@@ -356,9 +366,24 @@ Verification
 (Verilator, assertions on, random initial state, build folders
 ``build/lsu/cfg0`` and ``build/lsu/cfg1``) and runs every ``test_*.py``
 (one test per file; shared set-up in ``lsu_tb.py``, environment and model
-in ``lsu_env.py``, a fixed-latency subordinate in ``lat_sub.py``). It exits
-non-zero when a build fails, a test fails or a test reports no result; every
-test has a simulated-time limit, so a hang fails. Expected memory and
+in ``lsu_env.py``, a latency subordinate in ``lat_sub.py``, the RAM of the
+tests that use one in ``lsu_ram.py``), each test in a simulation of its own
+(``build/lsu/cfgN/<test>``), ``--jobs`` at once. It exits non-zero when a
+build fails, a test fails or a test reports no result; every test has a
+simulated-time limit, so a hang fails.
+
+Both memories return read bursts of different IDs (load slots) out of order
+and interleave their R beats by default, as AXI4 allows (bursts of one ID
+stay in order), so the per-slot landing pointers and out-of-order arrival
+are exercised: ``lat_sub.py`` makes each burst due its latency plus a random
+0 to 8 cycles, leaves an R cycle empty with probability 0.2 and returns B
+responses (BID = AWID) of different IDs out of order; ``lsu_ram.py`` is the
+top-level environment's AXI memory (test plan, Memory order) over the test's
+image, with a read latency of 2 plus 0 to 8 cycles, under the tests' own
+back-pressure. Each test logs how many bursts overtook an older one of
+another ID and how many beats interleaved. The throughput tests use the
+in-order mode with a fixed 100-cycle latency and no gaps, the memory the
+specification's figure is defined with. Expected memory and
 register contents come from a byte-level model of the programming model's
 memory semantics, and expected faults from the programming model's element
 order (misaligned, permission, read error), both in ``lsu_env.py``.
@@ -370,7 +395,9 @@ test_directed               aligned, unaligned, one-beat, partial-lane, 4 KB
                             crossing loads and stores
 test_random                 120 random unit-stride loads and stores with
                             overlapping addresses, AXI back-pressure
-                            (cocotbext-axi AxiRam), random VRF-port grants
+                            (the reordering RAM), random VRF-port grants;
+                            checks that bursts came back out of AR order
+                            and R beats interleaved
 test_strided                random strided and unit-stride mix (positive,
                             negative, zero strides)
 test_strided_order          strided loads wait for older stores; loads wait

@@ -141,9 +141,72 @@ Tools: Verilator 5, slang, Yosys with read_slang, Verible, SymbiYosys,
 OpenROAD-flow-scripts with ASAP7 (`FLOW_HOME`), Python 3.11 with the packages
 in `dv/requirements.txt`.
 
-Test command (what CI runs, through `.ci/run`):
+Test command (what CI runs, through `.ci/run`, in a clean clone with an
+empty `HOME`; it first installs the pinned packages of
+`dv/requirements.txt` into `build/venv`):
 
-    make lint test elab
+    make -j3 lint test elab
+
+The three targets run side by side (`make lint test elab` runs them one
+after the other, with the same checks); each target's output is printed in
+one piece when it ends, and any failing target fails the command. `lint`
+runs its four tool runs side by side, `elab` its two Yosys runs.
+
+`make test` (`dv/run_tests.py`) starts the nine suites at once. They share
+one pool of job slots, as many as the cores the process may use
+(`TEST_JOBS=N` sets it): every Verilator build (two compile jobs) and every
+simulation holds one slot while it runs, so the top-level simulations take
+the slots the short suites leave free. Every suite builds each of its
+Verilator models once per configuration, in its own build folder, runs its
+simulations in processes of their own (one per test where tests are
+independent, each with its own result and log file) and writes its output
+to `build/logs/<suite>.log`, whose last line is the suite's verdict
+(`RESULT: PASS`, `RESULT: TEST-FAILURES N` or `RESULT: BROKEN N`). The
+summary gives each suite's tests, failures and wall time and ends with the
+line `N passed, N failed`. A failing test listed below as `suite::test` is
+accepted when only test cases failed; any other failed test, a failed
+build, a crashed or stopped simulator, a missing result file, a suite that
+records no test and a suite past its time-out (3,600 s) fail `make test`.
+A suite alone: `python dv/tests/<suite>/run.py [--jobs N]`; top-level
+tests: `python dv/tests/top/run.py --config 0|1 --tests test_a,test_b`.
+
+What each mode runs (`make test` is the CI mode, `make test-long` the full
+one). No suite's count is lowered for CI: every test runs in both modes.
+
+| suite | `make test` | `make test-long` |
+|---|---|---|
+| top | every test once per configuration, seed 11 (CONFIG 0) and 12 (CONFIG 1); the random mixes 400 commands | also the random tests (`RANDOM_TESTS` in `dv/tests/top/run.py`) on 19 more seeds per configuration (21 to 201 and 22 to 202); the random mixes 2,000 commands |
+| fma_lane | 100,000 random element triples per format, 4,000 reference cross-checks | the same |
+| common | every cell variant in one build, CI iteration counts | every variant in its own build, full iteration counts |
+| lsu | every test in both configurations, 120 random instructions (`LSU_NRAND`), seed 1 | the same |
+| issue, vrf, regs, cmd, commit | every test, both configurations, fixed seeds | the same |
+
+The testbench AXI memory (top level and LSU bench) returns read bursts of
+different IDs out of order, interleaves their R beats and returns write
+responses of different IDs out of order, under random latency and
+back-pressure; the axpy throughput tests (`top::TestPerfAxpy`,
+`lsu::test_throughput`, `lsu::test_throughput_unaligned`) use its in-order,
+fixed-latency mode, the memory the specification's figure is defined with
+(test plan, Memory order; load-store unit chapter, Throughput).
+
+Measured time: `.ci/run` in a clean clone of this branch with an empty
+`HOME`, `TEST_JOBS=2` and the process held to two cores (`taskset -c 6,7`),
+on the 8-core development machine while other jobs loaded it (load average
+about 15), took 14 min 19 s, package installation included (Python 3.13 from
+the system); `make test` took 845 s of it (the last suites to finish: top
+845 s, lsu 799 s, issue 745 s), with lint and elab passing beside it; 174
+tests passed and the two listed failures (`top::TestPerfAxpy`,
+`lsu::test_throughput_unaligned`) failed. One suite at a time with two job
+slots, top on the RTL of that run and the others on the RTL before the
+history buffer landed (`python dv/run_tests.py --suite NAME --jobs 2`) on
+the same loaded machine: top 469 s (builds of 149 s and 127 s, 56
+simulations, 508 s of simulation in all), issue 111 s, fma_lane 57 to 103 s,
+lsu 35 to 76 s, vrf 57 s, regs 40 s, commit 33 s, cmd 21 s, common 21 s;
+elab 45 s (`bash lint/run_elab.sh`); the Verilator and slang lint of one
+configuration 13 s. From these, CI on the idle 8-core machine is expected to
+take about 5 minutes (the longest chain is a top-level build, then its
+simulations spread over the slots); the whole of `.ci/run` has not been
+timed on an idle machine.
 
 Other targets: `make test-long` (longer random runs), `make formal`
 (SymbiYosys proofs), `make synth` (ASAP7 synthesis and timing of the main
@@ -276,3 +339,25 @@ Weaknesses found by tests, probes and review:
 - The FMA-kernel figure with a trap enabled does not count history-buffer
   pushes; that every destination beat saves follows from the save rule
   (the commit and top-level trap tests check saves and restores).
+- The load-store unit issues every write burst with one AWID, so the
+  testbench memory's out-of-order write responses are never exercised at
+  the top level or in the LSU bench; read reordering is (each test logs the
+  counts, `top::TestLdstUnit` and `lsu::test_random` check them). The LSU
+  bench's directed tests that use the latency subordinate without its
+  end-of-test check (for example `lsu::test_load_errors`,
+  `lsu::test_fault_race`) do not log how much their memory reordered.
+- `make test` shares its job slots through a pipe: a suite stopped at its
+  time-out loses the slots it held, so the suites still running go on with
+  fewer (the run fails anyway on the time-out). A Verilator build holds one
+  slot and compiles with two jobs, so during builds up to twice as many
+  compile processes as slots can run.
+- The reordering memory was probed beyond the CI seeds (these runs are not
+  part of `make test` or `make test-long`): the LSU bench's random, strided,
+  MPU, flush and outstanding-write tests on seeds 2 to 12 and its read-error
+  and fault-race tests on seeds 3 and 8 to 12, with `LSU_NRAND=400`, and the
+  top-level `TestLdstUnit`, `TestRandomMixNoTrap`, `TestLdstFmaChain`,
+  `TestLdstStrided`, `TestStoreBuserr` and `TestResetTraffic` on seeds 21
+  to 61 in both configurations (before the history buffer landed). They found no LSU fault; they found three testbench
+  errors of the LSU bench (fixed: a checker sampling random state at time
+  zero, an access longer than VLMAX, a strided access larger than the test
+  area).

@@ -48,7 +48,7 @@ class HbEnv:
         g = GEOM[self.config]
         self.nfma, self.cq, self.hbd, self.nl, self.bpr = (g[k] for k in
                                                            ("nfma", "cq", "hbd", "nl", "bpr"))
-        self.ncpl = self.nfma + 2
+        self.ncpl = self.nfma + 3  # FMA pipes, load, store, divide
         self.ww = self.nl * 72
         self.sw = len(dut.hb_rst_slot) // NB
         self.rng = random.Random(seed)

@@ -1,14 +1,15 @@
 // ogv_commit_hb_tb: test harness of the commit unit's history buffer.
 // Function : ogv_commit on the configuration CONFIG with every interface as
-//            plain ports, including the history-buffer port (save bits,
-//            pushes in, restore writes out), the restore ECC report and the
-//            watchdog input; records packed as in ogv_commit_tb.
+//            plain ports (reports: FMA pipes, load, store, divide), including
+//            the history-buffer port (save bits, pushes in, restore writes
+//            out), the restore ECC report and the watchdog input; records
+//            packed as in ogv_commit_tb.
 // Latency  : none (wires).
 // Handshake: those of ogv_commit.
 module ogv_commit_hb_tb #(
     parameter  int unsigned   CONFIG = ogv_pkg::CONFIG_EDGE,
     localparam ogv_pkg::cfg_t CFG    = ogv_pkg::cfg_select(CONFIG),
-    localparam int unsigned   NCPL   = CFG.nfma + 2,
+    localparam int unsigned   NCPL   = CFG.nfma + 3,
     localparam int unsigned   CPL_W  = $bits(ogv_pkg::cpl_t),
     localparam int unsigned   NB     = CFG.nbank,
     localparam int unsigned   SW     = $bits(ogv_pkg::slot_t),

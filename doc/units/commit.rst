@@ -22,8 +22,9 @@ port         type                   meaning
 ============ ====================== ===========================================
 clk, rst_ni  in                     clock, synchronous active-low reset
 alloc        ogv_alloc_if.commit    allocation from issue
-cpl          ogv_cpl_if.commit      ``[nfma+3]`` reports: 0..nfma-1 FMA pipes,
-                                    nfma load, nfma+1 store, nfma+2 misc
+cpl          ogv_cpl_if.commit      ``[nfma+4]`` reports: 0..nfma-1 FMA pipes,
+                                    nfma load, nfma+1 store, nfma+2 divide,
+                                    nfma+3 misc
 buserr       ogv_buserr_if.dst      write-response errors of committed stores
 ctl          ogv_ctl_if.commit      commit broadcast; ``lsu_wr_idle`` in
 m_rsp        ogv_axis_if.src        128-bit responses, TLAST on every beat
@@ -347,3 +348,40 @@ commit_backpressure  1,500 commands, TREADY high 15% of cycles, 60% of stores
 commit_traps         2,000 commands, allocation every cycle, frequent traps,
                      machine checks and illegal commands
 ==================== ==========================================================
+
+``dv/tests/commit/run_hb.py`` (suite ``commit_hb``) builds the harness
+``ogv_commit_hb_tb``, which also brings out the history-buffer port, the
+restore ECC report and the watchdog input, for both configurations. Its
+environment (``hb_env.py``) plays issue, the units, the writeback network's
+history pushes (raw words: random data with their SECDED check bits, one
+push per bank per cycle and one in the ``ctl.flush`` cycle) and the watchdog,
+with issue fed as the command front end does at a flush, and records the save bit of every
+allocation, every restore write and every response. Expected values come from
+this chapter's rules, not from the design:
+
+==================== ==========================================================
+test                 what
+==================== ==========================================================
+commit_hb_full       HBD / (LMUL x BPR / 2) LMUL-8 reservations fit and the
+                     next allocation waits; freed entries behind a younger
+                     instruction's live ones keep issue waiting until that
+                     instruction commits; FMAs without trap enables and
+                     nothing that may trap get save 0 and never wait
+commit_hb_restore    a trap restores, per bank, exactly the live entries of
+                     the trapping and younger instructions in reverse push
+                     order (slots and raw words), none of a committed one's,
+                     all before the TRAP response; a saved word with an
+                     uncorrectable lane turns the trap into MCHECK ECC_UE
+                     with the trap's element, reported once on ``hb_ue``
+commit_hb_flush      a push in the flush cycle is restored first; allocations
+                     and reports during the restore end FLUSHED and are
+                     ignored; an MCHECK report and a watchdog expiry give
+                     MCHECK with no restore write
+commit_hb_free       300 instructions push, commit OK and free their entries
+                     with no restore and no lasting stall; a final trap
+                     restores only its own entries
+==================== ==========================================================
+
+When the harness does not build (a design without the history-buffer port),
+the runner records every test of the configuration as failed with the build
+failure.

@@ -193,9 +193,7 @@ uop_i        ``ogv_uop_if.dst``           MISC uops from issue (its own queue of
 sb           ``ogv_sb_if.client``         written, rd_idle, wr_ok; read events
 rd           ``ogv_vrf_rd_if.client``     shared read port client ``SH_MISC``
 wr           ``ogv_vrf_wr_if.client``     writer ``WR_MISC`` of the writeback
-                                          network
-wb_hold_o    out                          starvation guard of the write (to
-                                          issue and the writeback network)
+                                          network (variable latency)
 fwd_pend_o   out (+ ``fwd_pend_slot_o``,  result beat pending at the head of
              ``fwd_pend_par_o``)          the result queue (to the FMA
                                           sequencers)
@@ -238,7 +236,7 @@ of a beat, in order:
 
 A read of ``(slot, par)`` is requested only when ``written[slot][par]``
 holds (RAW through the VRF written flags), and is held until ``gnt``; the
-shared port's round robin grants a held request within ``NSH = 3`` cycles
+shared port's round robin grants a held request within ``NSH = 4`` cycles
 (VRF chapter), so the wait of a read whose beat is written is bounded. A
 counted read (VS1, VS2) reports one read event ``(slot, par)`` in its grant
 cycle; a source beat read more than once (widening, ``dw = sw = 16``) reports
@@ -299,17 +297,17 @@ the write when the previous generation is written and has no pending reader
 (``written[slot][par_vd[j]] && rd_idle[slot][par_vd[j]]``), or when the
 scoreboard reports that this writer has passed those checks
 (``wr_ok[slot][!par_vd[j]]``), like the load path; it then holds ``req`` and
-the payload until ``gnt``. The writer is the last in the writeback network's
-priority list. Its wait is bounded by a starvation guard: after
-``WB_WAIT = 8`` consecutive cycles in which the request is refused,
-``wb_hold_o`` rises and stays high until the grant (or a flush). While it is
-high, issue launches no FMA step (``ogv_fma_seq`` ``hold_i``; a due second
-pass of a 16-bit beat still runs) and the writeback network puts this writer
-ahead of the load writer of its bank. The last FMA beat launched before the
-hold writes at most 10 cycles after its launch, so the write is refused for
-at most ``WB_WAIT + 10`` consecutive cycles; the bound checker asserts it.
-The guard costs nothing when the pipe's writes are granted in time (an FMA
-stream without MISC work never sees it).
+the payload until ``gnt``. The writer is one of the writeback network's
+variable-latency writers (``WR_MISC``, after the load path and the divide
+unit): granted in a cycle without an FMA write on its bank when the
+round-robin among the variable-latency writers reaches it. Its wait is
+bounded by the network's rule (writeback chapter, Bounded wait): after
+``WB_HOLD_WAIT`` (16) refused cycles the network raises ``fma_hold_o``, issue
+launches no FMA step (``ogv_fma_seq`` ``hold_i``; a due second pass of a
+16-bit beat still runs), and the write is granted within ``WB_WAIT_BOUND``
+(29) cycles of its first request cycle; the bound checker asserts it. The
+hold costs nothing when the pipe's writes are granted in time (an FMA stream
+without MISC work never sees it).
 
 The entry that completes the instruction is popped in its grant cycle (an
 entry without a write: in the cycle it is at the head), and the completion
@@ -402,8 +400,7 @@ request holds its slot until granted unless a flush intervenes; no read,
 read event, write request or completion in a flush cycle or the cycle after
 it; a read event only with a granted counted read; at most one completion
 per instruction; the instruction queue is never pushed while full; a write
-is refused for at most ``WB_WAIT + 10`` consecutive cycles, and
-``wb_hold_o`` is high only while a write waits.
+is granted within ``WB_WAIT_BOUND`` cycles of its first request cycle.
 
 Limitations
 -----------

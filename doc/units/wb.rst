@@ -20,6 +20,8 @@ port         type                  meaning
 clk, rst_ni  in                    clock, synchronous active-low reset
 fma_wr       ogv_vrf_wr_if.wb      ``[nfma]`` FMA pipe writebacks
 ld_wr        ogv_vrf_wr_if.wb      load data writes
+div_wr       ogv_vrf_wr_if.wb      divide and square-root unit writes
+misc_wr      ogv_vrf_wr_if.wb      misc and convert pipe writes
 bank_wr      ogv_vrf_bank_if.wb    ``[nbank]`` bank writes to ``ogv_vrf``
 wr_evt       ogv_wr_evt_if.src     ``[nbank]`` write events (slot, par, tag)
 hb           ogv_hb_if.wb          history buffer: ``save`` bit per queue
@@ -28,44 +30,77 @@ hb           ogv_hb_if.wb          history buffer: ``save`` bit per queue
 flush_i      in                    ``ctl.flush``: every writer withdraws its
                                    request; nothing is granted
 init_busy_o  out                   VRF clear after reset in progress
+fma_hold_o   out                   a variable-latency writer waits past
+                                   ``WB_HOLD_WAIT``: FMA launches stop
+                                   (registered, to issue)
 ============ ===================== ============================================
 
 Writers and arbitration
 -----------------------
 
 A writer's bank is the low bit of its slot, the bank word address the slot
-bits above it. Per bank, an ``ogv_arb_fixed`` grants one writer among those
-requesting that bank, by the writer list, highest priority first:
+bits above it. Per bank, one writer among those requesting that bank is
+granted: the FMA pipes first (an ``ogv_arb_fixed`` over them; at most one
+requests a bank), then, in a cycle without an FMA write on the bank, the
+variable-latency writers round-robin (an ``ogv_arb_rr`` whose pointer moves
+past every granted writer):
 
 ========= ======================= ==========================================
 index     writer                  rule
 ========= ======================= ==========================================
 0..nfma-1 FMA pipes               fixed latency, slot reserved at beat launch;
                                   granted in the cycle they present the beat
-nfma      load data               granted when its bank has no FMA write that
-                                  cycle; holds ``req`` and payload until gnt
-nfma+1    misc and convert pipe   granted when its bank has no FMA or load
-                                  write that cycle (while ``misc_hold_i``:
-                                  no FMA write; ahead of the load writer);
-                                  holds ``req`` and payload until gnt
+nfma      load data               variable latency: granted when its bank has
+                                  no FMA write that cycle and the
+                                  round-robin reaches it; holds ``req`` and
+                                  payload until gnt
+nfma+1    divide unit             the same
+nfma+2    misc and convert pipe   the same
 ========= ======================= ==========================================
 
-``misc_hold_i`` is the misc and convert pipe's starvation guard
-(``wb_hold_o``, misc and convert pipe chapter): after ``WB_WAIT``
-consecutive refused cycles the pipe raises it, issue stops launching FMA
-steps, and this network masks the load writer's request in the misc
-writer's bank, so the misc write is granted at the latest when the FMA
-beats already launched have written (at most 10 cycles later). The load
-writer's own wait grows by the misc writes granted ahead of it.
+The list is a set of localparams (``WR_FMA0``, ``WR_LD``, ``WR_DIV``,
+``WR_MISC``, ``WR_VAR0`` the first variable-latency writer, ``NVAR`` their
+number, ``NWR``) so that further writers take their place in it;
+``ogv_vrf_pkg::WB_NVAR`` (3) names the number of variable-latency writers
+the wait bound counts, and the unit checks it against ``NVAR`` at
+elaboration. The history restore writer of a
+bank (``hb.rst_valid[b]``) is ahead of the whole list: while it writes, no
+listed writer of that bank is granted (none requests: the flush has stopped
+every writer before a restore starts, which the checker asserts); a restore
+runs only in the trap sequence, when no writer waits, so it is outside the
+bounded wait. The two FMA pipes write
+opposite banks by construction (equal latency, opposite bank phases); the
+checker asserts that no two FMA writers meet on a bank and that an FMA
+writer is never refused.
 
-The list is a set of localparams (``WR_FMA0``, ``WR_LD``, ``WR_MISC``,
-``NWR``) so that divide takes its place in it. The history restore writer
-of a bank (``hb.rst_valid[b]``) is ahead of the whole list: while it writes,
-no listed writer of that bank is granted (none requests: the flush has
-stopped every writer before a restore starts, which the checker asserts).
-The two FMA pipes write opposite banks by
-construction (equal latency, opposite bank phases); the checker asserts that
-no two FMA writers meet on a bank and that an FMA writer is never refused.
+Bounded wait
+------------
+
+FMA writes cannot be refused (their slot was reserved at beat launch), so a
+variable-latency writer could otherwise wait as long as the pipes write its
+bank every cycle. The network bounds the wait with the FMA launches:
+
+- Per variable-latency writer a counter holds the number of consecutive
+  cycles it has been refused (reset by a grant or when it stops requesting;
+  the clear after reset does not count).
+- In a cycle in which a writer is refused for the ``WB_HOLD_WAIT``-th time
+  (``ogv_vrf_pkg::WB_HOLD_WAIT`` = 16) ``fma_hold_o`` is set for the next
+  cycle; it stays high as long as some writer has waited that long and is
+  still refused.
+- While ``fma_hold_o`` is high no FMA sequencer launches a new step (issue
+  chapter); the beats already launched write within ``WB_FMA_DRAIN`` (10)
+  cycles of their launch (the 16-bit first pass to its beat's write, the
+  longest distance; the top level checks ``ogv_issue_pkg`` against it at
+  elaboration), after which the bank has no FMA write and the round-robin
+  grants the writer after at most ``WB_NVAR - 1`` other variable writers.
+
+A variable-latency writer is therefore granted within
+``WB_WAIT_BOUND = WB_HOLD_WAIT + WB_FMA_DRAIN + WB_NVAR`` = 29 cycles of its
+first request cycle. The rule costs FMA throughput only when a variable
+writer has already waited 16 cycles; an FMA kernel alone never raises it.
+The bound checkers of the divide unit and of the misc and convert pipe
+assert the bound for their writers at the top level; this unit's checker
+asserts that ``fma_hold_o`` follows the waits exactly.
 
 A writer's lane words are whole 64-bit words: a writer that owns only part of
 a lane word (tail elements past VL) has merged it with the old value before
@@ -128,11 +163,13 @@ Checker
 
 ``ogv_wb_chk`` (bound into every ``ogv_wb``): per bank at most one grant
 (one-hot), grants only to requesters, no two FMA writers on one bank, FMA
-writers always granted, no grant during the clear, a refused load writer
-holds ``req`` and its whole payload unless the next cycle is a flush cycle
-(the flush withdraws it), no writer request in a flush cycle, none for a
-bank while a history restore writes it, slots below NSLOT. Checks start
-after the first reset.
+writers always granted, no grant during the clear, a refused
+variable-latency writer holds ``req`` and its whole payload unless the next
+cycle is a flush cycle (the flush withdraws it), no writer request in a flush
+cycle, none for a bank while a history restore writes it, slots below NSLOT,
+``fma_hold_o`` high exactly in the cycle after a cycle in which a variable
+writer was refused for at least the ``WB_HOLD_WAIT``-th consecutive time.
+Checks start after the first reset.
 
 Verification
 ------------
@@ -150,12 +187,7 @@ in which an FMA pipe writes the same bank; the figure is bounded by issue
 Limitations
 -----------
 
-- A load write waits as long as FMA writes occupy its bank. With both FMA
-  pipes writing every cycle (the FP32 kernel at full rate), each bank has an
-  FMA write every cycle and the load waits until the pipes leave a gap; the
-  writeback network has no starvation guard because FMA writes cannot be
-  refused. Any guarantee has to come from the issue logic (a write slot left
-  free at beat launch).
-- The misc writer's guard does not cover the load writer: a load write
-  still has no bound of its own against a continuous FMA stream.
-- The divide writer is not present yet.
+- The register file bench drives the FMA writers itself and does not follow
+  ``fma_hold_o``; the wait bound is asserted only at the top level, and no
+  top-level test yet makes a variable writer wait long enough to raise the
+  hold (see the README's known-issues list).

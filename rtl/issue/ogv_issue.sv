@@ -4,15 +4,15 @@
 //            reads or writes, updates the scoreboard and pushes the uop to its
 //            unit queue, all in the same cycle. FMA uops go to the pipe that
 //            can start their first beat first (queued lane cycles, in-flight
-//            producers, bank phase), loads and stores to the LSU queues, MISC
-//            uops to the misc pipe's queue;
+//            producers, bank phase), loads and stores to the LSU queues, DIV
+//            uops to the divide unit's queue, MISC uops to the misc pipe's queue;
 //            UNIT_NONE uops only allocate. Stalls: allocation not ready, unit
 //            queue full, a written beat's previous-but-one generation still
 //            pending (reader, or write not done by this cycle) or its current
 //            writer not yet past its checks, VRF clear in progress.
 // Latency  : issue is combinational from uop_i to the queues (registered
 //            there); a pushed FMA uop can launch its first beat one cycle later.
-// Handshake: uop_i valid/ready; alloc valid/ready; ld/st/misc_uop valid/ready
+// Handshake: uop_i valid/ready; alloc valid/ready; ld/st/div/misc_uop valid/ready
 //            (each pushes only when allocation and the other checks pass, so
 //            their valid may drop while the uop waits); ctl.flush clears the
 //            queues, the sequencers and the scoreboard in the same cycle.
@@ -30,9 +30,10 @@ module ogv_issue #(
            ogv_alloc_if.issue  alloc,
     // commit broadcast (flush)
            ogv_ctl_if.unit     ctl,
-    // LSU instruction queues
+    // LSU and divide-unit instruction queues
            ogv_uop_if.src      ld_uop,
            ogv_uop_if.src      st_uop,
+           ogv_uop_if.src      div_uop,
     // misc and convert pipe instruction queue
            ogv_uop_if.src      misc_uop,
     // FMA pipes
@@ -40,15 +41,16 @@ module ogv_issue #(
     // scoreboard views and read events of the LSU
            ogv_sb_if.sb        sb_ld,
            ogv_sb_if.sb        sb_st,
+           ogv_sb_if.sb        sb_div,
     // scoreboard view and read events of the misc pipe
            ogv_sb_if.sb        sb_misc,
     // VRF write events (writeback network)
            ogv_wr_evt_if.dst   wr_evt          [NBANK],
     // status
     input  logic               vrf_init_busy_i,          // VRF clear after reset: issue nothing
+    input  logic               wb_hold_i,                // writeback: launch no FMA beat
     output logic               perf_stall_o,             // a valid uop could not issue this cycle
-    // misc pipe: writeback hold (no FMA launch); result beat pending now
-    input  logic               wb_hold_i,
+    // misc pipe: result beat pending now (slot, generation)
     input  logic               misc_pend_i,
     input  ogv_pkg::slot_t     misc_pend_slot_i,
     input  logic               misc_pend_par_i
@@ -60,7 +62,7 @@ module ogv_issue #(
   localparam int unsigned NS = ogv_pkg::nslot(CFG);
   localparam int unsigned BPR = ogv_pkg::bpr(CFG);
   localparam int unsigned NST = FMA_NST;
-  localparam int unsigned NEVT = NFMA * NRD + 3;
+  localparam int unsigned NEVT = NFMA * NRD + 4;  // FMA ports, misc, load, store, divide
   localparam int unsigned CNT_W = $clog2(3 * CFG.cq_depth + 1);
   localparam int unsigned QW = $bits(fma_uop_t);
   localparam int unsigned LOAD_W = 10;  // queued lane cycles of a pipe
@@ -108,16 +110,20 @@ module ogv_issue #(
     assign wr_par[b]   = wr_evt[b].par;
   end
 
-  // The misc pipe's read events follow the FMA ports; LSU events come last.
+  // The misc pipe's read events follow the FMA ports; the LSU and
+  // divide-unit events come last.
   assign rd_valid[NFMA*NRD] = sb_misc.evt_valid;
   assign rd_slot[NFMA*NRD]  = sb_misc.evt_slot;
   assign rd_par[NFMA*NRD]   = sb_misc.evt_par;
-  assign rd_valid[NEVT-2]   = sb_ld.evt_valid;
-  assign rd_slot[NEVT-2]    = sb_ld.evt_slot;
-  assign rd_par[NEVT-2]     = sb_ld.evt_par;
-  assign rd_valid[NEVT-1]   = sb_st.evt_valid;
-  assign rd_slot[NEVT-1]    = sb_st.evt_slot;
-  assign rd_par[NEVT-1]     = sb_st.evt_par;
+  assign rd_valid[NEVT-3]   = sb_ld.evt_valid;
+  assign rd_slot[NEVT-3]    = sb_ld.evt_slot;
+  assign rd_par[NEVT-3]     = sb_ld.evt_par;
+  assign rd_valid[NEVT-2]   = sb_st.evt_valid;
+  assign rd_slot[NEVT-2]    = sb_st.evt_slot;
+  assign rd_par[NEVT-2]     = sb_st.evt_par;
+  assign rd_valid[NEVT-1]   = sb_div.evt_valid;
+  assign rd_slot[NEVT-1]    = sb_div.evt_slot;
+  assign rd_par[NEVT-1]     = sb_div.evt_par;
 
   ogv_issue_sb #(
       .CFG(CFG)
@@ -128,7 +134,7 @@ module ogv_issue #(
       .iss_valid_i(issue),
       .iss_inc_i  (iss_inc),
       .iss_wr_i   (iss_wr),
-      .iss_ld_i   (uop_i.uop.unit == UNIT_LOAD),
+      .iss_ld_i   (uop_i.uop.unit inside {UNIT_LOAD, UNIT_DIV}),
       .rd_valid_i (rd_valid),
       .rd_slot_i  (rd_slot),
       .rd_par_i   (rd_par),
@@ -162,6 +168,17 @@ module ogv_issue #(
     end
   end
 
+  // The divide unit's view is the load path's (its writes check at write time).
+  always_comb begin
+    for (int s = 0; s < NS; s++) begin
+      for (int p = 0; p < 2; p++) begin
+        sb_div.written[s][p] = sb_written[s][p];
+        sb_div.rd_idle[s][p] = (sb_rdcnt[s][p] == '0);
+        sb_div.wr_ok[s][p]   = sb_ld.wr_ok[s][p];
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Beats the presented uop reads and writes
   // ---------------------------------------------------------------------------
@@ -169,6 +186,7 @@ module ogv_issue #(
   logic                  is_fma;
   logic                  is_load;
   logic                  is_store;
+  logic                  is_div;
   logic                  is_none;
   logic                  is_misc;
   logic                  cnt_vs1;
@@ -182,16 +200,17 @@ module ogv_issue #(
   assign is_fma   = (u.unit == UNIT_FMA);
   assign is_load  = (u.unit == UNIT_LOAD);
   assign is_store = (u.unit == UNIT_STORE);
+  assign is_div   = (u.unit == UNIT_DIV);
   assign is_none  = (u.unit == UNIT_NONE);
   assign is_misc  = (u.unit == UNIT_MISC);
 
   // Counted reads: the ones whose unit reports a read event per beat (FMA
-  // and misc sources, store data). Load and misc merge reads and index
-  // vectors are not counted.
-  assign cnt_vs1  = (is_fma || is_misc) && u.rd_vs1 && !u.vscalar;
-  assign cnt_vs2  = (is_fma || is_misc) && u.rd_vs2;
+  // divide and misc sources, store data). Load, divide and misc merge reads
+  // and index vectors are not counted.
+  assign cnt_vs1  = (is_fma || is_div || is_misc) && u.rd_vs1 && !u.vscalar;
+  assign cnt_vs2  = (is_fma || is_div || is_misc) && u.rd_vs2;
   assign cnt_vd   = (is_fma || is_store) && u.rd_vd;
-  assign wr_any   = (is_fma || is_load || is_misc) && u.wr_vd;
+  assign wr_any   = (is_fma || is_load || is_div || is_misc) && u.wr_vd;
   assign vd_beats = u.wr_vd ? u.dst_beats : u.src_beats;
 
   function automatic logic in_grp(int unsigned s, logic [VREG_W-1:0] r, logic [GRP_BEAT_W-1:0] n);
@@ -274,6 +293,7 @@ module ogv_issue #(
     if (is_fma) unit_ok = fma_room;
     if (is_load) unit_ok = ld_uop.ready;
     if (is_store) unit_ok = st_uop.ready;
+    if (is_div) unit_ok = div_uop.ready;
     if (is_misc) unit_ok = misc_uop.ready;
   end
 
@@ -288,6 +308,9 @@ module ogv_issue #(
   assign misc_uop.valid = uop_i.valid && is_misc && base_ok && alloc.ready;
   assign misc_uop.uop   = u_iss;
   assign perf_stall_o   = uop_i.valid && !uop_i.ready;
+
+  assign div_uop.valid  = uop_i.valid && is_div && base_ok && alloc.ready;
+  assign div_uop.uop    = u_iss;
 
   // ---------------------------------------------------------------------------
   // Per pipe: queue, sequencer, load counter

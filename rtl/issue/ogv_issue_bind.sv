@@ -17,6 +17,7 @@ bind ogv_issue ogv_issue_chk #(
     .q_full     (q_full),
     .ld_push    (ld_uop.valid && ld_uop.ready),
     .st_push    (st_uop.valid && st_uop.ready),
+    .div_push   (div_uop.valid && div_uop.ready),
     .misc_push  (misc_uop.valid && misc_uop.ready)
 );
 

@@ -27,6 +27,7 @@ module ogv_issue_chk #(
     input logic           [NFMA-1:0] q_full,
     input logic                      ld_push,
     input logic                      st_push,
+    input logic                      div_push,
     input logic                      misc_push
 );
 
@@ -46,8 +47,8 @@ module ogv_issue_chk #(
   assert property (@(posedge clk) disable iff (chk_off) issue == (alloc_valid && alloc_ready))
   else $error("ogv_issue: issue without allocation or allocation without issue");
 
-  logic [NFMA+2:0] pushes;  // every unit queue's push
-  assign pushes = {q_push, ld_push, st_push, misc_push};
+  logic [NFMA+3:0] pushes;  // every unit queue's push
+  assign pushes = {q_push, ld_push, st_push, div_push, misc_push};
 
   a_one_queue :
   assert property (@(posedge clk) disable iff (chk_off) $onehot0(pushes))
@@ -73,7 +74,8 @@ module ogv_issue_chk #(
 
   a_known_unit :
   assert property (@(posedge clk) disable iff (chk_off)
-      uop_valid |-> (uop_unit inside {UNIT_NONE, UNIT_FMA, UNIT_LOAD, UNIT_STORE, UNIT_MISC}))
+      uop_valid |-> (uop_unit inside {UNIT_NONE, UNIT_FMA, UNIT_DIV, UNIT_LOAD, UNIT_STORE,
+      UNIT_MISC}))
   else $error("ogv_issue: uop for a unit this build does not have");
 
   a_uop_held :

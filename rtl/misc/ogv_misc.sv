@@ -12,8 +12,8 @@
 //            queue, immediate grant); completion the cycle after the last
 //            write's grant.
 // Handshake: uop_i valid/ready (ready = queue not full); rd req/gnt (held);
-//            wr req/gnt (held; wb_hold_o after WB_WAIT refused cycles); cpl
-//            valid only; ctl.flush drops every instruction: no write or
+//            wr req/gnt (held; a variable-latency writer of the writeback
+//            network, granted within WB_WAIT_BOUND cycles); cpl valid only; ctl.flush drops every instruction: no write or
 //            completion in or after its cycle.
 module ogv_misc #(
     parameter ogv_pkg::cfg_t CFG = ogv_pkg::CFG_EDGE
@@ -27,9 +27,8 @@ module ogv_misc #(
            ogv_sb_if.client     sb,
     // VRF shared read port client
            ogv_vrf_rd_if.client rd,
-    // writeback network writer; its starvation guard (to issue and writeback)
+    // writeback network writer (variable latency)
            ogv_vrf_wr_if.client wr,
-    output logic                wb_hold_o,
     // forwarding: result-queue head now (FMA RAW rule), its beat a cycle later
     output logic                fwd_pend_o,
     output ogv_pkg::slot_t      fwd_pend_slot_o,
@@ -531,17 +530,6 @@ module ogv_misc #(
   assign fwd.par     = fwd_par_q;
   assign fwd.data    = fwd_data_q;
   assign fwd.lane_we = '1;
-
-  // Starvation guard: consecutive refused write cycles, hold at WB_WAIT.
-  localparam int unsigned WAIT_W = $clog2(WB_WAIT + 1);
-  logic [WAIT_W-1:0] wait_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_ni || flush || !wr.req || wr.gnt) wait_q <= '0;
-    else if (wait_q != WAIT_W'(WB_WAIT)) wait_q <= wait_q + 1'b1;
-  end
-
-  assign wb_hold_o = (wait_q == WAIT_W'(WB_WAIT)) && !flush;
 
   logic cpl_v_q;
   cpl_t cpl_q;

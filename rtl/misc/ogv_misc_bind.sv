@@ -22,6 +22,5 @@ bind ogv_misc ogv_misc_chk #(
     .rq_full   (rq_full),
     .g_short   (g_short),
     .g_cvt     (g_cvt),
-    .cvt_ovalid(cvt_ovalid),
-    .wb_hold   (wb_hold_o)
+    .cvt_ovalid(cvt_ovalid)
 );

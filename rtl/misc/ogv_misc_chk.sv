@@ -6,9 +6,9 @@
 //            cycle; one completion per accepted uop; the result queue is
 //            never pushed while full; short and convert passes never reach
 //            the gather stage together; a convert pass leaves the converter
-//            cores with their valid bits; a write is refused for at most
-//            WB_WAIT + 10 consecutive cycles (starvation guard); the hold
-//            only while a write waits.
+//            cores with their valid bits; a write is granted within
+//            WB_WAIT_BOUND cycles of its first request cycle (the writeback
+//            network's bound of a variable-latency writer).
 // Latency  : none (checker only).
 // Handshake: observes the unit's handshakes.
 module ogv_misc_chk #(
@@ -42,8 +42,7 @@ module ogv_misc_chk #(
     input logic                                    rq_full,
     input logic                                    g_short,
     input logic                                    g_cvt,
-    input logic           [                NL-1:0] cvt_ovalid,
-    input logic                                    wb_hold
+    input logic           [                NL-1:0] cvt_ovalid
 );
 
   localparam int unsigned NTAG = 1 << ogv_pkg::TAG_IDX_W;
@@ -102,12 +101,10 @@ module ogv_misc_chk #(
   assert property (@(posedge clk) disable iff (chk_off) rq_push |-> !rq_full)
   else $error("ogv_misc: result queue pushed while full");
 
-  // Bounded write wait: the hold rises after WB_WAIT refused cycles; FMA
-  // launches stop then, and the last beat launched before writes at most
-  // FMA_MAX_DIST = 10 cycles after its launch (16-bit two-pass beats), after
-  // which the holding writer is ahead of every remaining writer of its bank.
-  localparam int unsigned FMA_MAX_DIST = 10;
-  localparam int unsigned WAIT_MAX = ogv_misc_pkg::WB_WAIT + FMA_MAX_DIST;
+  // Bounded write wait: the writeback network stops the FMA launches after
+  // WB_HOLD_WAIT refused cycles of a variable-latency writer; the write is
+  // granted within WB_WAIT_BOUND cycles of its first request cycle.
+  localparam int unsigned WR_BOUND = ogv_vrf_pkg::WB_WAIT_BOUND;
   int unsigned refused_q;
   always_ff @(posedge clk) begin
     if (!rst_ni || flush || !wr_req || wr_gnt) refused_q <= 0;
@@ -115,12 +112,8 @@ module ogv_misc_chk #(
   end
 
   a_wr_bounded :
-  assert property (@(posedge clk) disable iff (chk_off) refused_q <= WAIT_MAX)
-  else $error("ogv_misc: write refused for more than %0d cycles", WAIT_MAX);
-
-  a_hold_waiting :
-  assert property (@(posedge clk) disable iff (chk_off) wb_hold |-> wr_req && !flush)
-  else $error("ogv_misc: writeback hold without a waiting write");
+  assert property (@(posedge clk) disable iff (chk_off) refused_q < WR_BOUND)
+  else $error("ogv_misc: write refused for %0d cycles", refused_q);
 
   a_gather_one :
   assert property (@(posedge clk) disable iff (chk_off) !(g_short && g_cvt))

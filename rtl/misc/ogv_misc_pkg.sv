@@ -75,11 +75,6 @@ package ogv_misc_pkg;
     endcase
   endfunction
 
-  // Writeback starvation guard: after WB_WAIT consecutive refused write
-  // cycles the pipe raises its hold (FMA launches stop, the load writer of its
-  // bank goes behind it) until the write is granted.
-  localparam int unsigned WB_WAIT = 8;
-
   // Kind of a sequencer step (one shared-port read or none).
   typedef enum logic [1:0] {
     STEP_NONE = 2'd0,  // no read (scalar broadcast, no-write step)

@@ -1,9 +1,9 @@
 // ogv_top: Ogive-VFU top level.
 // Function : instantiates the units and connects them through interfaces:
-//            command front end, issue and scoreboard, FMA pipes, misc and
-//            convert pipe, register file and writeback network, load-store
-//            unit, commit, register block and safety manager. Flat ports,
-//            grouped by interface.
+//            command front end, issue and scoreboard, FMA pipes, divide and
+//            square-root unit, misc and convert pipe, register file and
+//            writeback network, load-store unit, commit, register block and
+//            safety manager. Flat ports, grouped by interface.
 // Latency  : see the unit chapters of the specification.
 // Handshake: s_cmd AXI4-Stream subordinate (64-bit, TLAST ends a command),
 //            m_rsp AXI4-Stream manager (128-bit, one beat per response),
@@ -104,10 +104,22 @@ module ogv_top #(
 
   localparam int unsigned NFMA = CFG.nfma;
   localparam int unsigned NBANK = CFG.nbank;
-  localparam int unsigned NCPL = NFMA + 3;  // FMA pipes, load, store, misc
+  // Completion ports of commit: FMA pipes, load, store, divide, misc.
+  localparam int unsigned CPL_LD = NFMA;  // load path
+  localparam int unsigned CPL_ST = NFMA + 1;  // store path
+  localparam int unsigned CPL_DIV = NFMA + 2;  // divide unit
+  localparam int unsigned CPL_MISC = NFMA + 3;  // misc and convert pipe
+  localparam int unsigned NCPL = NFMA + 4;
 
   if (!(CONFIG inside {ogv_pkg::CONFIG_EDGE, ogv_pkg::CONFIG_SAFETY})) begin : g_config_check
     $fatal(1, "ogv_top: CONFIG %0d names no shipped configuration", CONFIG);
+  end
+
+  // The writeback network's wait bound counts on every FMA beat in flight
+  // writing within WB_FMA_DRAIN cycles of its launch.
+  if (ogv_issue_pkg::FMA_WLAT16 > ogv_vrf_pkg::WB_FMA_DRAIN ||
+      ogv_issue_pkg::FMA_WLAT > ogv_issue_pkg::FMA_WLAT16) begin : g_drain_check
+    $fatal(1, "ogv_top: FMA write latency exceeds the writeback drain bound");
   end
 
   if (!ogv_pkg::cfg_legal(CFG)) begin : g_cfg_check
@@ -214,19 +226,21 @@ module ogv_top #(
   ogv_ctl_if ctl ();  // commit -> all
   ogv_uop_if ld_uop ();  // issue -> LSU load queue
   ogv_uop_if st_uop ();  // issue -> LSU store queue
+  ogv_uop_if div_uop ();  // issue -> divide unit queue
   ogv_uop_if misc_uop ();  // issue -> misc pipe queue
   ogv_fma_beat_if #(.CFG(CFG)) fma_beat[NFMA] ();  // sequencers -> FMA pipes
   ogv_sb_if #(.CFG(CFG)) sb_ld ();  // scoreboard <-> LSU load path
   ogv_sb_if #(.CFG(CFG)) sb_st ();  // scoreboard <-> LSU store path
+  ogv_sb_if #(.CFG(CFG)) sb_div ();  // scoreboard <-> divide unit
   ogv_sb_if #(.CFG(CFG)) sb_misc ();  // scoreboard <-> misc pipe
   ogv_wr_evt_if wr_evt[NBANK] ();  // writeback -> scoreboard
   ogv_vrf_rd_if #(.CFG(CFG)) fma_rd[NFMA*3] ();  // FMA operand reads
-  ogv_vrf_rd_if #(.CFG(CFG)) sh_rd[ogv_vrf_pkg::NSH] ();  // shared: store, load merge, misc
+  ogv_vrf_rd_if #(.CFG(CFG)) sh_rd[ogv_vrf_pkg::NSH] ();  // shared reads (ogv_vrf_pkg::SH_*)
   ogv_vrf_bank_if #(.CFG(CFG)) bank_wr[NBANK] ();  // writeback -> VRF banks
   ogv_vrf_wr_if #(.CFG(CFG)) fma_wr[NFMA] ();  // FMA writeback
   ogv_vrf_wr_if #(.CFG(CFG)) ld_wr ();  // load writeback
+  ogv_vrf_wr_if #(.CFG(CFG)) div_wr ();  // divide writeback
   ogv_vrf_wr_if #(.CFG(CFG)) misc_wr ();  // misc pipe writeback
-  logic misc_wb_hold;  // misc writer waited its limit: FMA launches stop
   ogv_fwd_if #(.CFG(CFG)) misc_fwd ();  // misc result beats, a cycle after pending
   logic           misc_pend;  // misc result beat pending (slot, generation)
   ogv_pkg::slot_t misc_pend_slot;
@@ -245,6 +259,7 @@ module ogv_top #(
   ogv_fault_if hb_ue ();  // uncorrectable word found by a history restore
 
   logic            vrf_init_busy;  // VRF clear after reset
+  logic            wb_fma_hold;  // writeback: a variable-latency writer waits past its bound
   logic            vrf_inj_applied;  // VRF injection acknowledgement (unused here)
   logic            wdog_expired;
   logic            commit_idle;
@@ -281,14 +296,16 @@ module ogv_top #(
       .ctl             (ctl),
       .ld_uop          (ld_uop),
       .st_uop          (st_uop),
+      .div_uop         (div_uop),
       .misc_uop        (misc_uop),
       .fma_beat        (fma_beat),
       .sb_ld           (sb_ld),
       .sb_st           (sb_st),
+      .sb_div          (sb_div),
       .sb_misc         (sb_misc),
       .wr_evt          (wr_evt),
       .vrf_init_busy_i (vrf_init_busy),
-      .wb_hold_i       (misc_wb_hold),
+      .wb_hold_i       (wb_fma_hold),
       .misc_pend_i     (misc_pend),
       .misc_pend_slot_i(misc_pend_slot),
       .misc_pend_par_i (misc_pend_par),
@@ -315,9 +332,10 @@ module ogv_top #(
   );
 
   // Residue checker ports of the safety manager: every checker of every FMA
-  // lane (the divide and convert units add theirs after these).
+  // lane, then the divide unit's (the convert unit adds its own after these).
   localparam int unsigned NCHK_PIPE = CFG.nlanes * ogv_pkg::FMA_NCHK_LANE;
-  localparam int unsigned NRES = NFMA * NCHK_PIPE;
+  localparam int unsigned RES_DIV = NFMA * NCHK_PIPE;  // divide and square root
+  localparam int unsigned NRES = RES_DIV + 1;
 
   ogv_fault_if residue_fault[NRES] ();  // residue checkers
   ogv_safety_pkg::inject_t inject;  // one-shot error injection
@@ -361,12 +379,11 @@ module ogv_top #(
       .sb             (sb_misc),
       .rd             (sh_rd[ogv_vrf_pkg::SH_MISC]),
       .wr             (misc_wr),
-      .wb_hold_o      (misc_wb_hold),
       .fwd_pend_o     (misc_pend),
       .fwd_pend_slot_o(misc_pend_slot),
       .fwd_pend_par_o (misc_pend_par),
       .fwd            (misc_fwd),
-      .cpl            (cpl_rpt[NFMA+2]),
+      .cpl            (cpl_rpt[CPL_MISC]),
       .ctl            (ctl)
   );
 
@@ -397,13 +414,14 @@ module ogv_top #(
       .rst_ni     (rst_n),
       .fma_wr     (fma_wr),
       .ld_wr      (ld_wr),
+      .div_wr     (div_wr),
       .misc_wr    (misc_wr),
-      .misc_hold_i(misc_wb_hold),
       .bank_wr    (bank_wr),
       .wr_evt     (wr_evt),
       .hb         (hb),
       .flush_i    (ctl.flush),
-      .init_busy_o(vrf_init_busy)
+      .init_busy_o(vrf_init_busy),
+      .fma_hold_o (wb_fma_hold)
   );
 
   // ---------------------------------------------------------------------------
@@ -421,14 +439,32 @@ module ogv_top #(
       .st_rd       (sh_rd[ogv_vrf_pkg::SH_STORE]),
       .ld_rd       (sh_rd[ogv_vrf_pkg::SH_LOAD]),
       .ld_wr       (ld_wr),
-      .ld_cpl      (cpl_rpt[NFMA]),
-      .st_cpl      (cpl_rpt[NFMA+1]),
+      .ld_cpl      (cpl_rpt[CPL_LD]),
+      .st_cpl      (cpl_rpt[CPL_ST]),
       .buserr      (buserr),
       .ctl         (ctl),
       .regs        (regs),
       .tmo_fault   (tmo_fault),
       .axi         (m_axi),
       .perf_rbeat_o(perf_rbeat)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Divide and square-root unit
+  // ---------------------------------------------------------------------------
+  ogv_divsqrt #(
+      .CFG(CFG)
+  ) u_divsqrt (
+      .clk      (clk),
+      .rst_ni   (rst_n),
+      .uop_i    (div_uop),
+      .sb       (sb_div),
+      .rd       (sh_rd[ogv_vrf_pkg::SH_DIV]),
+      .wr       (div_wr),
+      .cpl      (cpl_rpt[CPL_DIV]),
+      .ctl      (ctl),
+      .res_fault(residue_fault[RES_DIV]),
+      .inj_i    (inject)
   );
 
   // ---------------------------------------------------------------------------

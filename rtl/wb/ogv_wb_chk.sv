@@ -2,17 +2,20 @@
 // Function : per bank at most one writer granted (one-hot grant), grant only
 //            to a requester, never two FMA writers on one bank, FMA writers
 //            never refused (and never present during the VRF clear), nothing
-//            granted during the clear, a refused load holds req and payload
-//            (unless a flush withdraws it), slots in range, no writer request
-//            in a flush cycle, none for a bank while a history restore writes
-//            it.
+//            granted during the clear, a refused variable-latency writer (load,
+//            divide) holds req and payload (unless a flush withdraws it), slots
+//            in range, no writer request in a flush cycle, none for a bank while
+//            a history restore writes it; a variable writer refused for
+//            WB_HOLD_WAIT cycles raises fma_hold in the next cycle and fma_hold
+//            is only high after such a wait.
 // Latency  : none (checker only).
 // Handshake: observes the writer req/gnt handshakes.
 module ogv_wb_chk #(
     parameter  ogv_pkg::cfg_t CFG     = ogv_pkg::CFG_EDGE,
     parameter  int unsigned   NWR     = 3,
     parameter  int unsigned   WR_FMA0 = 0,
-    parameter  int unsigned   WR_LD   = 2,
+    parameter  int unsigned   WR_VAR0 = 2,
+    parameter  int unsigned   NVAR    = 1,
     localparam int unsigned   NBANK   = CFG.nbank,
     localparam int unsigned   NL      = CFG.nlanes,
     localparam int unsigned   BW      = ogv_pkg::beat_w(CFG)
@@ -34,7 +37,9 @@ module ogv_wb_chk #(
     // clear after reset
     input logic                                init_busy,
     input logic                                flush,
-    input logic           [NBANK-1:0]          rst_valid
+    input logic           [NBANK-1:0]          rst_valid,
+    // FMA launch hold
+    input logic                                fma_hold
 );
 
   localparam int unsigned NFMA = CFG.nfma;
@@ -100,19 +105,47 @@ module ogv_wb_chk #(
     else $error("ogv_wb: writer request on bank %0d during a history restore write", b);
   end
 
-  a_ld_hold :
-  assert property (@(posedge clk) disable iff (chk_off)
-      wr_req[WR_LD] && !wr_gnt[WR_LD] ##1 !flush |-> wr_req[WR_LD] && $stable(
-      wr_slot[WR_LD]
-  ) && $stable(
-      wr_par[WR_LD]
-  ) && $stable(
-      wr_tag[WR_LD]
-  ) && $stable(
-      wr_data[WR_LD]
-  ) && $stable(
-      wr_lane_we[WR_LD]
-  ))
-  else $error("ogv_wb: load writer dropped or changed a waiting request");
+  for (genvar v = 0; v < NVAR; v++) begin : g_var
+    localparam int unsigned I = WR_VAR0 + v;
+    a_var_hold :
+    assert property (@(posedge clk) disable iff (chk_off)
+        wr_req[I] && !wr_gnt[I] ##1 !flush |-> wr_req[I] && $stable(
+        wr_slot[I]
+    ) && $stable(
+        wr_par[I]
+    ) && $stable(
+        wr_tag[I]
+    ) && $stable(
+        wr_data[I]
+    ) && $stable(
+        wr_lane_we[I]
+    ))
+    else $error("ogv_wb: variable writer %0d dropped or changed a waiting request", I);
+  end
+
+  // Consecutive refused cycles per variable writer (checker-only state).
+  int unsigned refused_q   [NVAR];
+  logic        any_starved;
+
+  always_ff @(posedge clk) begin
+    for (int v = 0; v < NVAR; v++) begin
+      if (chk_off || !wr_req[WR_VAR0+v] || wr_gnt[WR_VAR0+v] || init_busy) refused_q[v] <= 0;
+      else refused_q[v] <= refused_q[v] + 1;
+    end
+  end
+
+  always_comb begin
+    any_starved = 1'b0;
+    for (int v = 0; v < NVAR; v++) begin
+      if (refused_q[v] + 1 >= ogv_vrf_pkg::WB_HOLD_WAIT && wr_req[WR_VAR0+v] &&
+          !wr_gnt[WR_VAR0+v] && !init_busy) begin
+        any_starved = 1'b1;
+      end
+    end
+  end
+
+  a_hold_rule :
+  assert property (@(posedge clk) disable iff (chk_off) ##1 (fma_hold == $past(any_starved)))
+  else $error("ogv_wb: fma_hold does not follow the variable writers' waits");
 
 endmodule

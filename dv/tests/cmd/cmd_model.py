@@ -11,7 +11,7 @@ from cmd_consts import (
     CLS_MISC, CLS_STORE, DIV_SQRT, FMA_NMSAC, FMA_NMSUB, FMT_WIDTH, FP16, LMUL_CODE,
     LMUL_OF_CODE, LS_STRIDED, MISC_CVT, MISC_FLE, MISC_MVFS, MISC_MVVF, RM_DYN, SETRM,
     SETTRAP, SETVL, SEW_CODE, SEW_OF_CODE, ST_FLUSHED, ST_OK, ST_TRAP, TYPE_I32,
-    TYPE_WIDTH, UNIT_FMA, UNIT_LOAD, UNIT_MISC, UNIT_NONE, UNIT_STORE, field,
+    TYPE_WIDTH, UNIT_DIV, UNIT_FMA, UNIT_LOAD, UNIT_MISC, UNIT_NONE, UNIT_STORE, field,
 )
 
 M64 = (1 << 64) - 1
@@ -110,7 +110,13 @@ class FrontEndModel:
             if vd % grp:
                 return False
             return (scalars[0] >> 32) == 0
-        return False  # DIV: not in this build; other classes unknown
+        if cls == CLS_DIV:
+            # DIV, RDIV, SQRT; VSCALAR only for DIV and RDIV; no widening
+            if fn > DIV_SQRT or widen or (vscal and fn == DIV_SQRT):
+                return False
+            rd_vs1 = not vscal and fn != DIV_SQRT
+            return not (vd % grp or vs2 % grp or (rd_vs1 and vs1 % grp))
+        return False  # other classes unknown
 
     @staticmethod
     def misc_dst_width(w, sew):
@@ -193,7 +199,7 @@ class FrontEndModel:
             self._stamp(exp)
             exp.update(pre_status=ST_OK, rm=self.rm)
             return exp
-        # legal FMA, MISC, LOAD or STORE
+        # legal FMA, DIV, MISC, LOAD or STORE
         vscal, widen, rm = field(w, 30, 1), field(w, 31, 1), field(w, 25, 3)
         self._stamp(exp)
         nb = self.beats(self.vl, self.sew)
@@ -218,6 +224,11 @@ class FrontEndModel:
                 exp.update(src_beats=1, dst_beats=0)
             else:
                 exp["dst_beats"] = self.beats(self.vl, self.misc_dst_width(w, self.sew))
+        elif cls == CLS_DIV:
+            exp.update(unit=UNIT_DIV, rd_vs1=0 if (vscal or fn == DIV_SQRT) else 1,
+                       rd_vs2=1, wr_vd=1, rd_vd=0)
+            if vscal:
+                exp["scalar"] = scalars[0] & ((1 << self.sew) - 1)
         else:
             exp.update(unit=UNIT_LOAD if cls == CLS_LOAD else UNIT_STORE,
                        rd_vs2=0,

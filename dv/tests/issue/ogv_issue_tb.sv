@@ -77,10 +77,12 @@ module ogv_issue_tb #(
   ogv_ctl_if ctl ();
   ogv_uop_if ld_uop ();
   ogv_uop_if st_uop ();
+  ogv_uop_if div_uop ();
   ogv_uop_if misc_uop ();
   ogv_fma_beat_if #(.CFG(CFG)) fma_beat[NFMA] ();
   ogv_sb_if #(.CFG(CFG)) sb_ld ();
   ogv_sb_if #(.CFG(CFG)) sb_st ();
+  ogv_sb_if #(.CFG(CFG)) sb_div ();
   ogv_sb_if #(.CFG(CFG)) sb_misc ();
   ogv_wr_evt_if wr_evt[NBANK] ();
   ogv_vrf_rd_if #(.CFG(CFG)) fma_rd[NFMA*3] ();
@@ -148,6 +150,14 @@ module ogv_issue_tb #(
   assign sb_st.evt_valid   = 1'b0;
   assign sb_st.evt_slot    = '0;
   assign sb_st.evt_par     = 1'b0;
+
+  // Divide unit: queue always ready, no read events (the bench drives no DIV
+  // uops).
+  assign div_uop.ready     = 1'b1;
+  assign sb_div.evt_valid  = 1'b0;
+  assign sb_div.evt_slot   = '0;
+  assign sb_div.evt_par    = 1'b0;
+
   // The misc pipe is not part of this bench (the stimulus has no MISC uops).
   assign misc_uop.ready    = 1'b1;
   assign sb_misc.evt_valid = 1'b0;
@@ -169,10 +179,12 @@ module ogv_issue_tb #(
       .ctl             (ctl),
       .ld_uop          (ld_uop),
       .st_uop          (st_uop),
+      .div_uop         (div_uop),
       .misc_uop        (misc_uop),
       .fma_beat        (fma_beat),
       .sb_ld           (sb_ld),
       .sb_st           (sb_st),
+      .sb_div          (sb_div),
       .sb_misc         (sb_misc),
       .wr_evt          (wr_evt),
       .vrf_init_busy_i (init_busy_i),

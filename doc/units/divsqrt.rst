@@ -1,0 +1,403 @@
+Divide and square root unit
+===========================
+
+``ogv_divsqrt`` (``rtl/divsqrt/``) executes the DIV class of the programming
+model (DIV ``d = b / a``, RDIV ``d = a / b``, SQRT ``d = sqrt(b)``) for all
+four formats. It holds ``NLANES`` lane cores ``ogv_div_lane``, each a shared
+iterative radix-4 digit-recurrence datapath for division and square root that
+computes one FP64 element or two independent 32-bit-format elements at a
+time. Special operands exit early without iterating, a flush aborts the
+recurrence within one cycle, every result is rounded once by the shared
+rounder ``ogv_fp_round``, and every iterated element is checked by a mod-15
+residue check of the recurrence.
+
+Lane core
+---------
+
+Ports
+~~~~~
+
+::
+
+  module ogv_div_lane (
+      input  logic                  clk,
+      input  logic                  rst_ni,
+      input  logic                  flush_i,      // abort: no out_valid_o for any operation accepted before
+      // request
+      input  logic                  in_valid_i,
+      output logic                  in_ready_o,   // idle (one operation per lane at a time)
+      input  ogv_pkg::fp_fmt_e      fmt_i,
+      input  logic                  sqrt_i,       // 1: sqrt(x), y ignored
+      input  ogv_pkg::rm_e          rm_i,         // resolved mode (never RM_DYN)
+      input  logic            [1:0] act_i,        // active halves (FP64: bit 0 only)
+      input  logic           [63:0] x_i,          // dividend or radicand
+      input  logic           [63:0] y_i,          // divisor
+      // result, held until accepted
+      output logic                  out_valid_o,
+      input  logic                  out_ready_i,
+      output logic           [63:0] res_o,
+      output ogv_pkg::flags_t [1:0] flags_o,      // per half (FP64: half 0)
+      // residue check of the recurrence
+      output logic            [1:0] res_err_o,    // mismatch per half, one-cycle pulse, registered
+      input  logic            [1:0] res_inj_i     // flip one residue bit of the next check of that half
+  );
+
+Function
+~~~~~~~~
+
+Packing: FP64 uses the whole word. A 32-bit-format operation (FP32, FP16,
+BF16) carries two independent elements: half h in bits [32h+31:32h] for FP32,
+in bits [32h+15:32h] for FP16/BF16 (upper 16 bits of each half ignored on
+input, zero on output). An inactive half gives zero result and flags.
+res = x / y or sqrt(x), rounded once in mode rm_i, with the programming
+model's NaN policy (canonical quiet NaN), tininess after rounding, flags NV DZ
+OF UF NX (SoftFloat's RISC-V behaviour).
+
+In detail, per active element (``flags_o[h]`` bit positions are ``FLAG_*``
+of ``ogv_pkg``; for FP64 ``act_i[1]`` is ignored and ``flags_o[1]`` is zero):
+
+- The result is the exact quotient ``x / y`` or the exact square root
+  ``sqrt(x)`` rounded once to the format in mode ``rm_i`` (RNE, RTZ, RDN,
+  RUP, RMM), as IEEE 754-2019 division and squareRoot with Berkeley
+  SoftFloat's RISC-V specialization (``f64_div``, ``f32_sqrt``, ... with
+  ``softfloat_tininess_afterRounding``; BF16 follows the same rules with 8
+  significand bits).
+- Subnormal operands are exact inputs; subnormal results are produced
+  exactly (no flush to zero). Tininess is detected after rounding; UF is
+  raised when the result is tiny and inexact. Overflow gives infinity or the
+  largest finite number per rounding mode with OF and NX.
+- Every NaN result is the positive canonical quiet NaN of the format
+  (FP64 ``0x7FF8000000000000``, FP32 ``0x7FC00000``, FP16 ``0x7E00``, BF16
+  ``0x7FC0``).
+- The sign of a quotient is the exclusive or of the operand signs, also for
+  zero and infinite quotients.
+
+Special cases (decided before the recurrence; these elements do not
+iterate):
+
+============================================ ================== ============
+operands (division ``x / y``)                result             flags
+============================================ ================== ============
+``x`` or ``y`` NaN                           canonical qNaN     NV if either
+                                                                is signaling
+``inf / inf``                                canonical qNaN     NV
+``0 / 0``                                    canonical qNaN     NV
+``inf / y``, ``y`` finite                    signed infinity    none
+``x / inf``, ``x`` finite                    signed zero        none
+``x / 0``, ``x`` finite non-zero             signed infinity    DZ
+``0 / y``, ``y`` finite non-zero             signed zero        none
+============================================ ================== ============
+
+============================================ ================== ============
+operand (square root ``sqrt(x)``)            result             flags
+============================================ ================== ============
+NaN                                          canonical qNaN     NV if
+                                                                signaling
+``+0`` or ``-0``                             the same zero      none
+``x < 0`` (non-zero, ``-inf`` included)      canonical qNaN     NV
+``+inf``                                     ``+inf``           none
+============================================ ================== ============
+
+Handshake, latency and abort
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- ``in_ready_o`` is high when the lane holds no operation (no operation in
+  the recurrence and no result waiting): one operation per lane at a time.
+  An operation is accepted in a cycle with ``in_valid_i`` and ``in_ready_o``
+  high (cycle 0).
+- ``out_valid_o`` rises in cycle ``L`` and stays high with ``res_o`` and
+  ``flags_o`` stable until a cycle with ``out_ready_i`` high; ``in_ready_o``
+  is high again from the next cycle. ``L`` depends only on the format, the
+  operation and whether every active element exits early:
+
+  ========== ============== ============== =================================
+  format     division       square root    iterations (division / root)
+  ========== ============== ============== =================================
+  FP64       32             29             28 / 25
+  FP32       18             14             14 / 10
+  FP16       11             8              7 / 4
+  BF16       10             6              6 / 2
+  ========== ============== ============== =================================
+
+  ``L`` = iterations + 4. When every active element is a special case (or no
+  half is active) the recurrence is skipped and ``L`` = 4. In a 32-bit-format
+  pair one half can be a special case while the other iterates; the pair
+  then completes with the iterating half's latency.
+- ``flush_i`` aborts: in a cycle with ``flush_i`` high the lane drops its
+  operation, including one accepted in the same cycle and a result waiting
+  at the output; ``out_valid_o`` is low in that cycle and is never raised for
+  a dropped operation. The lane is idle (``in_ready_o`` high) from the next
+  cycle.
+- Control state (the stage, the iteration counter, the valid bits and the
+  pending residue injections) is reset by ``rst_ni``; the datapath registers
+  load with their stage and are not reset.
+
+Stages
+~~~~~~
+
+=========== ======== ==========================================================
+cycle       stage    work
+=========== ======== ==========================================================
+0           accept   operands, format, mode, operation and active halves
+                     registered
+1           unpack   per half: ``ogv_fp_unpack`` (leading-zero count and
+                     shift normalize subnormals), special cases, result
+                     exponent, residual, divisor and root start values,
+                     residues of the operands
+2 .. N+1    iterate  one radix-4 digit per cycle per element
+N+2         remain   carry-propagate addition of the final residual (per half)
+N+3         round    residual sign and zero test, quotient correction, sticky
+                     bit, ``ogv_fp_round`` (PREC 53 for FP64 and half 0,
+                     PREC 24 for half 1), residue check; result registered
+=========== ======== ==========================================================
+
+Recurrence
+~~~~~~~~~~
+
+The datapath follows the digit-recurrence construction of the textbook
+literature on division and square root (radix 4, redundant digit set
+``{-2, -1, 0, 1, 2}``, redundancy factor ``rho = 2/3``).
+
+Operands are normalized to significands ``x, d`` in ``[1, 2)`` with
+unbiased exponents ``ex, ey`` (subnormals through the unpacker's leading-zero
+count and shift).
+
+- Division: residual ``w[0] = x / 4``; per iteration
+  ``w[j+1] = 4 w[j] - q[j+1] d`` with ``|w[j]| <= rho d``. The quotient
+  ``Q = 4 sum q[j] 4^-j`` approximates ``x / d`` in ``(1/2, 2)``; the result
+  exponent of its weight-1 bit is ``ex - ey``.
+- Square root: the radicand is ``x`` (``ex`` even) or ``2x`` (``ex`` odd,
+  exponent ``ex - 1``), in ``[1, 4)``; the root ``S`` is in ``[1, 2)`` with
+  exponent ``floor(ex / 2)``. The first two digits come from a start table
+  indexed by the radicand's top bits (``S[2]`` with 4 fraction bits,
+  ``|sqrt(x) - S[2]| <= rho / 16``); with the scaled residual
+  ``w[j] = 4^j (x - S[j]^2) / 2`` each iteration is
+  ``w[j+1] = 4 w[j] - s[j+1] (S[j] + s[j+1] 4^-(j+1) / 2)``, so the root
+  digit is selected from the same table as a quotient digit, with ``S[j]``
+  in place of ``d``.
+- Residual: carry-save (sum and carry vectors), 4 integer bits (sign
+  included) and 56 fraction bits for FP64; for the 32-bit formats the word
+  splits into two 30-bit halves of 4 integer and 26 fraction bits, one per
+  element, with the carries, the two-place residual shift and the divisor
+  multiple killed at the boundary (like the split-mode multiplier of the FMA
+  lane). FP16 and BF16 elements sit at the top of their half.
+- Digit selection: the estimate is the sum of the top 9 bits (4 integer,
+  5 fraction) of the two residual vectors, compared with four thresholds
+  ``m[-1], m[0], m[1], m[2]`` chosen by the divisor (or partial root)
+  truncated to 3 fraction bits (``ogv_div_tab_pkg``, a constant table
+  generated and proved by ``ogv_div_tab_gen.py`` for both operations).
+  The divisor multiple ``-q d`` (division) or the root term (square root,
+  formed from the root registers ``S`` and ``S - 4^-j`` with a one-hot digit
+  position) is added with one row of 3:2 carry-save adders.
+- On-the-fly conversion: two registers hold the quotient (root) ``Q`` and
+  ``Q - ulp`` as digits arrive, so no carry-propagate addition is needed for
+  the digits; the square root uses them for its root term.
+- Final step: the residual sum is added (carry-propagate); a negative
+  residual selects ``Q - ulp``; sticky = residual non-zero. The
+  quotient with its weight-1 bit at the rounder's top significand bit (a
+  quotient below 1 has its leading one one place lower, which the rounder's
+  correction handles), the exponent and the sticky bit go to
+  ``ogv_fp_round``, which denormalizes a tiny result before its single
+  rounding. Special cases reach the rounder's ``spec_i`` override.
+
+Residue check
+~~~~~~~~~~~~~
+
+After each iterated element the round stage checks, modulo 15 (common cell
+``ogv_residue15``), the relation the recurrence maintains between the
+registers: ``x = Q d + r`` for division and ``x = S S + r`` for the square
+root, with ``x`` the unpacked significand of the dividend or radicand,
+``d`` the divisor, ``Q`` / ``S`` the uncorrected quotient or root register and
+``r`` the final residual (the powers of two that scale each term are
+rotations of the 4-bit residue, since ``16 = 1 mod 15``). A mismatch sets
+``res_err_o[h]`` of the element's half (FP64: bit 0) for one cycle, the cycle
+``out_valid_o`` rises (registered). A pulse on ``res_inj_i[h]`` arms an
+injection that flips bit 0 of the residual's residue in the next check of
+that half, once; it stays armed across operations and flushes until a check
+of that half consumes it. The check of an operation in its round cycle is
+reported even when ``flush_i`` is high in that cycle; an operation flushed
+earlier is not checked.
+
+The check covers the carry-save additions of the recurrence, the divisor
+multiple and root-term formation, the on-the-fly conversion registers and
+the final residual addition. The residue check of each half's rounder
+(``ogv_fp_round``'s own check, rounder chapter) reports in the same
+``res_err_o[h]`` bit for iterated elements; ``res_inj_i`` injects into the
+recurrence check only (the rounders' injection inputs are tied off). Not
+covered: the digit selection (a wrong digit keeps the relation; only a
+residual out of bounds would show it) and the quotient correction.
+
+Timing
+~~~~~~
+
+One iteration: a 9-bit estimate addition, four 9-bit comparisons against the
+table thresholds, the multiple selection (5:1) and one 3:2 carry-save row,
+in parallel the on-the-fly conversion multiplexers. The unpack stage holds
+the unpacker (leading-zero count and shift) and the start-table lookup; the
+remain stage one 60-bit carry-propagate addition; the round stage the zero
+test, the correction multiplexer and the rounder.
+
+Divide unit
+-----------
+
+Files: ``rtl/divsqrt/divsqrt.f`` lists the lane core (``ogv_div_tab_pkg``,
+``ogv_div_pkg``, ``ogv_div_step``, ``ogv_div_prep``, ``ogv_div_res_chk``,
+``ogv_div_lane``; it needs the packages, the common cells and the
+floating-point helpers of ``rtl/fma/lane.f``); ``rtl/divsqrt/unit.f`` lists
+the unit ``ogv_divsqrt`` (it needs the interfaces of ``rtl/pkg`` and the
+safety manager's package); ``rtl/divsqrt/divsqrt_chk.f`` lists the bound
+checker ``ogv_divsqrt_chk`` and its ``bind`` (simulation only).
+
+Ports
+~~~~~
+
+============ ========================== ==========================================
+port         type                       meaning
+============ ========================== ==========================================
+clk, rst_ni  in                         clock, synchronous active-low reset
+uop_i        ``ogv_uop_if.dst``         DIV uops from issue (unit queue input)
+sb           ``ogv_sb_if.client``       written, rd_idle, wr_ok; read events
+rd           ``ogv_vrf_rd_if.client``   shared read-port client ``SH_DIV``
+wr           ``ogv_vrf_wr_if.client``   writer ``WR_DIV`` of the writeback network
+cpl          ``ogv_cpl_if.unit``        completion report (commit port
+                                        ``nfma + 2``)
+ctl          ``ogv_ctl_if.unit``        commit broadcast (``flush``)
+res_fault    ``ogv_fault_if.src``       residue mismatches to the safety manager
+inj_i        ``inject_t`` (in)          error injection from the register block
+============ ========================== ==========================================
+
+Sequencing
+~~~~~~~~~~
+
+``ogv_divsqrt #(CFG)`` executes the DIV instructions of its unit queue
+(``ogv_fifo``, ``CFG.uq_depth`` entries, pushed by issue like the load and
+store queues) one at a time in order, destination beat by destination beat,
+with one pass (FP64, FP32) or two passes (FP16, BF16: the low, then the high
+16-bit element of every 32-bit half) per beat. The elements of one pass run
+in parallel in the ``NLANES`` lane cores. Per beat ``j`` the sequencer
+(``seq_state_e``) goes through:
+
+=========== ==================================================================
+state       work
+=========== ==================================================================
+S_RDA       read source ``a`` (``VS1``) of beat ``j`` on the shared read port
+            once ``written[slot][par_vs1[j]]`` (RAW); skipped (one cycle) for
+            ``VSCALAR`` and SQRT
+S_RDB       read source ``b`` (``VS2``) once ``written[slot][par_vs2[j]]``
+S_RDW       the last source word arrives (read data one cycle after the grant)
+S_LAUNCH    every lane accepts the pass (all lanes are idle here)
+S_WAIT      collect the lanes' results (each lane's ``out_valid_o``; the
+            lanes' latencies differ when some elements exit early)
+S_SUM       accumulate the pass's flags and the lowest trapping element; a
+            second 16-bit pass returns to S_LAUNCH
+S_WCHK      WAW/WAR check of destination beat ``j`` at write time, as the load
+            path: ``written[slot][par_vd[j]] && rd_idle[slot][par_vd[j]]``, or
+            ``wr_ok[slot][!par_vd[j]]`` (this writer has passed them already)
+S_RDO       a partial beat (a lane word holding elements at and past ``VL``)
+            reads the old destination word on the shared port
+S_ROW       the old word arrives
+S_WR        request the writeback network with generation ``!par_vd[j]``,
+            request and payload held until ``gnt``; the last beat goes to
+            S_CPL, the others to S_RDA of beat ``j + 1``
+S_CPL       completion report; the queue entry is popped
+=========== ==================================================================
+
+Operands: DIV takes ``x = b, y = a``, RDIV ``x = a, y = b``, SQRT ``x = b``.
+The scalar of a ``VSCALAR`` command replaces ``a`` in every element
+(replicated per element width). Source reads are counted reads (issue adds
+them to the reader counts; the unit reports a read event ``sb.evt_*`` in the
+grant cycle of each); the old-value read of a partial beat is not counted
+(the S_WCHK checks come first, and a younger writer of the slot waits for
+this unit's write). Lane words wholly at or past ``VL`` are not written
+(``lane_we`` low); elements at or past ``VL`` in a written lane word keep
+their old value. ``VL = 0`` (no destination beat) goes straight to S_CPL.
+
+Latency
+~~~~~~~
+
+With every check passing at once, immediate grants and ``L`` the lane
+latency of the table above (per format, operation and early exit), a beat
+takes ``L + 7`` cycles with one pass and ``2 L + 9`` with two passes (plus 2
+for the old-value read of a partial beat); an instruction of ``n`` beats
+takes ``1 + n (L + 7) + 1`` cycles from the cycle its uop is at the head of
+an idle unit to its completion report (one pass). For example an FP32
+division of one full beat: 1 + 25 + 1 = 27 cycles; FP64 division of 16
+beats (LMUL 8): 1 + 16 x 39 + 1 = 626 cycles. These figures follow from the
+state sequence above; the lane latencies ``L`` are measured by the lane bench
+(``dv/tests/divsqrt``, test ``test_div_latency``); the unit's sequence has no
+measurement at the top level yet (see the README's known-issues list).
+
+Bounded waits
+~~~~~~~~~~~~~
+
+- Shared read port: the VRF grants the clients of a bank round-robin
+  (register file chapter): a held request is granted within ``NSH`` (4)
+  cycles.
+- Writeback: the unit is a variable-latency writer of the writeback network;
+  its wait is bounded by the network's rule (writeback chapter, Bounded
+  wait): at most ``WB_WAIT_BOUND`` (29) cycles from its first request cycle.
+- The bound checker asserts both bounds at the top level.
+
+Completion, traps and machine checks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+After the last beat is written the unit reports on its completion port:
+flags = OR of every active element's flags; when an element's flags meet
+``trap_en``, trap with cause FP and the lowest such element index. A residue
+mismatch in any lane and half of the instruction makes the report a machine
+check (``mcheck``, cause RESIDUE); an uncorrectable VRF error on a source
+or old-value read makes it a machine check with cause ECC_UE (RESIDUE takes
+precedence when both occur). A machine check carries no trap bit, zero
+flags and element 0 (the programming model's MCHECK response; the
+destination is unspecified). Commit
+then handles the trap or machine check like any unit's (commit chapter):
+the instruction's writes are history-buffer saves like any writer's (the
+network looks the save bit up by the write's tag), a trap restores them,
+a machine check does not.
+
+Flush
+~~~~~
+
+In a cycle with ``ctl.flush`` the unit empties its queue, returns to
+S_IDLE, drops its read and write requests and its completion report (all
+gated by the flush in that cycle) and the lanes abort (``flush_i``): no write
+and no completion follow for any instruction issued before the flush.
+
+Faults and injection
+~~~~~~~~~~~~~~~~~~~~
+
+Every residue mismatch of a lane check (``res_err_o``, one pulse per
+mismatching element) is reported to the safety manager on ``res_fault`` one
+cycle later (registered): source FSRC_RESIDUE, pipe 3, block BLK_DIV, the
+lowest lane and half that mismatched in that cycle. The report is made also
+when a flush arrives in the cycle of the check (the lane reports the check
+of its round cycle regardless of the flush), so it is made exactly once. An
+injection from the register block (``inj_i``: target INJ_RESIDUE, pipe 3,
+block BLK_DIV, lane, sub-datapath) arms the chosen lane and half
+(``res_inj_i``); the next check there mismatches.
+
+Checker
+~~~~~~~
+
+``ogv_divsqrt_chk`` (bound into every ``ogv_divsqrt``): a refused read or
+write request is held with its payload unless a flush withdraws it; the
+read and write waits stay within their bounds; a read event only with a
+granted source read; a lane starts only when ready; no two completion
+reports in consecutive cycles; a lane presents a result only while the unit
+waits for one.
+
+Front end
+~~~~~~~~~
+
+DIV, RDIV and SQRT are legal with FMT matching SEW and aligned register
+groups (VD, VS2, and VS1 where read); VSCALAR is legal for DIV and RDIV and
+illegal for SQRT; WIDEN is illegal. The decoder sends them to ``UNIT_DIV``
+with ``rd_vs1`` for DIV and RDIV without VSCALAR, ``rd_vs2`` and ``wr_vd``.
+Both configurations contain the unit.
+
+Synthesis
+~~~~~~~~~
+
+The lane core is synthesized alone at the slow corner in the main
+configuration with ``bash syn/run_synth.sh edge ogv_div_lane``; the figures
+are in the README's measured results.

@@ -12,8 +12,10 @@ from dataclasses import dataclass, field
 
 from . import consts as C
 from . import fparith as F
+from .div_class import DivClass
 from .encode import Rsp
 from .memory import MemImage
+from .misc_class import MiscClass
 
 MASK64 = (1 << 64) - 1
 ALL_UNITS = frozenset({"FMA", "DIV", "MISC", "LOAD", "STORE"})
@@ -80,15 +82,9 @@ def scalar_beats(w):
     if cls == C.CLS_FMA:
         return vscal if funct <= C.NMSUB else None
     if cls == C.CLS_DIV:
-        if funct in (C.DIV, C.RDIV):
-            return vscal
-        return 0 if funct == C.SQRT else None
+        return DivClass.scalar_beats(funct, vscal)
     if cls == C.CLS_MISC:
-        if funct <= C.FLE:
-            return vscal
-        if funct == C.MVVF:
-            return 1
-        return 0 if funct <= C.CVT else None
+        return MiscClass.scalar_beats(funct, vscal)
     if cls in (C.CLS_LOAD, C.CLS_STORE):
         if funct in (C.LS_UNIT, C.LS_INDEXED):
             return 1
@@ -297,27 +293,21 @@ class OgvModel:
             if not (unit == "FMA" and funct <= C.NMSAC and fmt in (C.FP16, C.BF16)
                     and sew == 16 and lmul <= 4):
                 raise Illegal("WIDEN")
-        is_cvt = unit == "MISC" and funct == C.CVT
-        if is_cvt:
-            if C.TYPE_WIDTH[stype] != sew:
-                raise Illegal("CVT source width != SEW")
-            if stype >= C.T_I32 and dtype >= C.T_I32:
-                raise Illegal("CVT integer to integer")
-        elif C.FMT_WIDTH[fmt] != sew:
+        if C.FMT_WIDTH[fmt] != sew:
             raise Illegal("FMT does not match SEW")
-        if vscal and unit == "DIV" and funct == C.SQRT:
-            raise Illegal("VSCALAR")
-        if vscal and unit == "MISC" and funct > C.FLE and funct != C.MVVF:
-            raise Illegal("VSCALAR")
+        why = (DivClass.illegal(funct, vscal) if unit == "DIV" else
+               MiscClass.illegal(funct, vscal, stype, dtype, sew) if unit == "MISC" else None)
+        if why:
+            raise Illegal(why)
         # operand usage
-        if unit == "FMA" or (unit == "DIV" and funct != C.SQRT) or (
-                unit == "MISC" and funct <= C.FLE):
-            rd_vs1 = not vscal
-        else:
-            rd_vs1 = False
-        rd_vs2 = not (unit == "MISC" and funct == C.MVVF)
-        wr_vd = not (unit == "MISC" and funct == C.MVFS)
-        dw = 32 if widen else (C.TYPE_WIDTH[dtype] if is_cvt else sew)
+        rd_vs1, rd_vs2, wr_vd, dw = not vscal, True, True, 32 if widen else sew
+        if unit == "DIV":
+            rd_vs1 = DivClass.reads_vs1(funct, vscal)
+        elif unit == "MISC":
+            rd_vs1 = MiscClass.reads_vs1(funct, vscal)
+            rd_vs2 = MiscClass.reads_vs2(funct)
+            wr_vd = MiscClass.writes_vd(funct)
+            dw = MiscClass.dst_width(funct, dtype, sew)
         dst_regs = max(1, lmul * dw // sew)
         self._aligned(vd, dst_regs, "VD") if wr_vd else None
         if rd_vs1:
@@ -343,7 +333,8 @@ class OgvModel:
         trap_elem = None
         result = 0
         for i in range(vl):
-            a = sval if vscal or (unit == "MISC" and funct == C.MVVF) else (
+            scal = vscal or (unit == "MISC" and MiscClass.scalar_operand(funct, vscal))
+            a = sval if scal else (
                 self.get_elem(vs1, i, sw) if rd_vs1 else 0)
             b = self.get_elem(vs2, i, sw) if rd_vs2 else 0
             d = self.get_elem(vd, i, dw) if wr_vd else 0
@@ -353,14 +344,9 @@ class OgvModel:
                 else:
                     r, fl = F.fma_funct(efmt, funct, a, b, d, rm)
             elif unit == "DIV":
-                if funct == C.DIV:
-                    r, fl = F.div2(efmt, b, a, rm)
-                elif funct == C.RDIV:
-                    r, fl = F.div2(efmt, a, b, rm)
-                else:
-                    r, fl = F.sqrt1(efmt, b, rm)
+                r, fl = DivClass.elem(funct, efmt, a, b, rm)
             else:
-                r, fl = self._misc_elem(funct, efmt, a, b, rm, stype, dtype, sew)
+                r, fl = MiscClass.elem(funct, efmt, a, b, rm, stype, dtype, sew)
             flags_or |= fl
             if trap_elem is None and fl & self.trap_en:
                 trap_elem = i
@@ -377,30 +363,6 @@ class OgvModel:
             self._written(vd, vl, dw)
         self.accrued |= flags_or
         return C.ST_OK, flags_or, 0, 0, result
-
-    def _misc_elem(self, funct, fmt, a, b, rm, stype, dtype, sew):
-        ones = (1 << sew) - 1
-        sign = 1 << (sew - 1)
-        if funct in (C.MIN, C.MAX):
-            return F.minmax(fmt, funct == C.MAX, b, a)
-        if funct == C.SGNJ:
-            return (b & ~sign & ones) | (a & sign), 0
-        if funct == C.SGNJN:
-            return (b & ~sign & ones) | (~a & sign), 0
-        if funct == C.SGNJX:
-            return b ^ (a & sign), 0
-        if funct in (C.FEQ, C.FLT, C.FLE):
-            t, fl = F.compare(fmt, funct, b, a)
-            return (ones if t else 0), fl
-        if funct == C.CLASS:
-            return F.classify(fmt, b), 0
-        if funct == C.MVVF:
-            return a, 0
-        if funct == C.MVVV:
-            return b, 0
-        if funct == C.MVFS:
-            return 0, 0
-        return F.cvt(stype, dtype, b, rm)
 
     # ------------------------------------------------------------- load / store
     def _mpu_ok(self, addr, n, write):

@@ -1,0 +1,60 @@
+// ogv_div_lane_tb: simulation wrapper of ogv_div_lane for the divide lane bench.
+// Function : flat ports for the testbench (format, rounding mode and flags as
+//            plain vectors); the lane itself is configuration-free, CONFIG is
+//            accepted for the shared unit runner and only range-checked.
+// Latency  : none added (wiring only); the lane's variable latency applies.
+// Handshake: the lane's own: in_valid_i/in_ready_o, out_valid_o/out_ready_i.
+module ogv_div_lane_tb #(
+    parameter int unsigned CONFIG = 0
+) (
+    input  logic        clk,
+    input  logic        rst_ni,
+    input  logic        flush_i,
+    // request
+    input  logic        in_valid_i,
+    output logic        in_ready_o,
+    input  logic [ 1:0] fmt_i,
+    input  logic        sqrt_i,
+    input  logic [ 2:0] rm_i,
+    input  logic [ 1:0] act_i,
+    input  logic [63:0] x_i,
+    input  logic [63:0] y_i,
+    // result
+    output logic        out_valid_o,
+    input  logic        out_ready_i,
+    output logic [63:0] res_o,
+    output logic [ 9:0] flags_o,
+    // residue check
+    output logic [ 1:0] res_err_o,
+    input  logic [ 1:0] res_inj_i
+);
+
+  if (CONFIG > 1) begin : g_chk_config
+    $fatal(1, "ogv_div_lane_tb: CONFIG must be 0 or 1");
+  end
+
+  ogv_pkg::flags_t [1:0] flags;
+
+  assign flags_o = flags;
+
+  ogv_div_lane u_lane (
+      .clk        (clk),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_i),
+      .in_valid_i (in_valid_i),
+      .in_ready_o (in_ready_o),
+      .fmt_i      (ogv_pkg::fp_fmt_e'(fmt_i)),
+      .sqrt_i     (sqrt_i),
+      .rm_i       (ogv_pkg::rm_e'(rm_i)),
+      .act_i      (act_i),
+      .x_i        (x_i),
+      .y_i        (y_i),
+      .out_valid_o(out_valid_o),
+      .out_ready_i(out_ready_i),
+      .res_o      (res_o),
+      .flags_o    (flags),
+      .res_err_o  (res_err_o),
+      .res_inj_i  (res_inj_i)
+  );
+
+endmodule

@@ -1,0 +1,119 @@
+#!/usr/bin/env python3
+"""Runner of the converter bench (ogv_misc_cvt).
+
+Runs the self-test of the model's DIV and MISC parts (pytest, JUnit results
+in <build>/model), then builds the converter in its wrapper ogv_misc_cvt_tb
+with the shared unit runner (Verilator, assertions on, random initial state;
+the converter is configuration-free, so one build), runs every test module,
+prints per conversion pair the conversions checked and mismatches, and exits
+non-zero on any failure, including a build or simulation that does not run
+or a test that records no result.
+
+    python dv/tests/misc_cvt/run.py           CI mode: 2,000 random conversions per pair
+    python dv/tests/misc_cvt/run.py --full    100,000 random conversions per pair
+"""
+
+import argparse
+import json
+import os
+import pathlib
+import subprocess
+import sys
+import time
+
+HERE = pathlib.Path(__file__).resolve().parent
+DV = HERE.parents[1]
+REPO = DV.parent
+sys.path.insert(0, str(HERE.parent))
+sys.path.insert(0, str(DV))
+sys.path.insert(0, str(HERE))
+
+import unit_runner  # noqa: E402
+
+CI_PER_PAIR = 2_000
+FULL_PER_PAIR = 100_000
+DESIGN_LISTS = ["rtl/common/common.f", "rtl/misc/misc.f"]
+CHECKER_LISTS = ["rtl/misc/misc_chk.f"]
+
+BENCH = {
+    "here": HERE,
+    "toplevel": "ogv_misc_cvt_tb",
+    "tests": ["test_cvt_directed", "test_cvt_random", "test_cvt_pipeline"],
+    "pkg": ["ogv_pkg.sv"],
+    "lists": DESIGN_LISTS,
+    "pythonpath": [HERE, DV],
+    "build": "misc_cvt",
+}
+
+
+def model_selftest(build):
+    out = build / "model"
+    out.mkdir(parents=True, exist_ok=True)
+    cmd = [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider",
+           f"--junitxml={out / 'results.xml'}", str(DV / "model" / "test_div_misc.py")]
+    r = subprocess.run(cmd, cwd=REPO, capture_output=True, text=True)
+    (out / "pytest.log").write_text(r.stdout + r.stderr)
+    print(r.stdout.strip().splitlines()[-1] if r.stdout.strip() else "pytest: no output")
+    return r.returncode == 0
+
+
+def summary(summary_dir):
+    conv, mism, proto = {}, {}, 0
+    found = []
+    for f in sorted(summary_dir.glob("*.json")):
+        d = json.loads(f.read_text())
+        found.append(f.stem)
+        proto += d["protocol_errors"]
+        for k, v in d["conv"].items():
+            conv[k] = conv.get(k, 0) + v
+        for k, v in d["mismatches"].items():
+            mism[k] = mism.get(k, 0) + v
+    print("== per conversion pair (all tests)")
+    print(f"{'pair':12} {'conversions':>11} {'mismatches':>10}")
+    for k in sorted(conv):
+        print(f"{k:12} {conv[k]:11d} {mism.get(k, 0):10d}")
+    print(f"pairs: {len(conv)}, conversions: {sum(conv.values())}, mismatches: "
+          f"{sum(mism.values())}, protocol errors (latency, spurious, missing): {proto}")
+    print(f"tests reporting counts: {', '.join(found) or 'none'}")
+
+
+def main():
+    ap = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    ap.add_argument("--full", action="store_true", help="long random run")
+    ap.add_argument("--per-pair", type=int, help="random conversions per pair")
+    ap.add_argument("--build", default=str(REPO / "build" / "misc_cvt"))
+    ap.add_argument("--root", default=str(REPO),
+                    help="tree that holds rtl/ (default: this repository)")
+    args = ap.parse_args()
+    root = pathlib.Path(args.root).resolve()
+    unit_runner.REPO = root
+    BENCH["lists"] = DESIGN_LISTS + [p for p in CHECKER_LISTS if (root / p).is_file()]
+    t0 = time.monotonic()
+    build = pathlib.Path(args.build).resolve()
+    fails = []
+    print("== model self-test (DIV and MISC parts)")
+    if not model_selftest(build):
+        fails.append("model self-test failed")
+    summary_dir = build / "summary"
+    for f in summary_dir.glob("*.json"):
+        f.unlink()
+    n = args.per_pair or (FULL_PER_PAIR if args.full else CI_PER_PAIR)
+    os.environ["CVT_RANDOM_PER_PAIR"] = str(n)
+    os.environ["CVT_CASES_DIR"] = str(DV / "tests" / "cases" / "misc_cvt")
+    os.environ["CVT_SUMMARY_DIR"] = str(summary_dir)
+    print(f"== converter bench ({n} random conversions per pair)")
+    try:
+        fails += unit_runner.run(BENCH, 0, build)
+    except Exception as exc:  # a build that does not complete is a failure
+        fails.append(f"build or run did not complete: {type(exc).__name__}: {exc}")
+    summary(summary_dir)
+    print(f"time: {time.monotonic() - t0:.0f} s")
+    if fails:
+        print("FAIL: " + "; ".join(fails))
+        return 1
+    print("PASS")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -18,7 +18,10 @@ elements of the destination type's width into a group of
 10 MVVV: ``d = b``.
 11 MVFS: no destination; the response result is element 0 of ``b``,
   zero-extended to 64 bits.
-12 CVT: ``b`` converted from STYPE to DTYPE (cvt_arith).
+12 CVT: ``b`` converted from STYPE to DTYPE (cvt_arith); FMT is not used.
+
+Legality and the exact semantics follow the programming model and the misc
+and convert pipe chapter (MVFS reads element 0 of ``b`` whatever VL is).
 """
 
 from . import consts as C
@@ -45,8 +48,17 @@ class MiscClass:
         return 0 if funct <= C.CVT else None
 
     @staticmethod
-    def illegal(funct, vscal, stype, dtype, sew):
-        """Reason the command is illegal for class-specific reasons, or None."""
+    def checks_fmt(funct):
+        """FMT must match SEW for every function but CVT (CVT uses STYPE)."""
+        return funct != C.CVT
+
+    @staticmethod
+    def illegal(funct, vscal, stype, dtype, sew, lmul=1, vd=0, vs2=0):
+        """Reason the command is illegal for class-specific reasons, or None.
+        CVT: two integer types, a STYPE whose width is not SEW, a destination
+        group of more than 8 registers, or a destination group overlapping
+        the source group when the widths differ (the two groups overlap when
+        VD and VS2 fall in one aligned group of the larger size)."""
         if funct not in FUNCT_NAMES:
             return "MISC function"
         if vscal and funct > C.FLE and funct != C.MVVF:
@@ -56,6 +68,13 @@ class MiscClass:
                 return "CVT source width != SEW"
             if not V.is_fp(stype) and not V.is_fp(dtype):
                 return "CVT integer to integer"
+            dw = C.TYPE_WIDTH[dtype]
+            dst_regs = max(1, lmul * dw // sew)
+            if dst_regs > 8:
+                return "CVT destination group above 8 registers"
+            big = max(dst_regs, lmul)
+            if dw != sew and vd // big == vs2 // big:
+                return "CVT destination overlaps the source group"
         return None
 
     @staticmethod

@@ -293,10 +293,11 @@ class OgvModel:
             if not (unit == "FMA" and funct <= C.NMSAC and fmt in (C.FP16, C.BF16)
                     and sew == 16 and lmul <= 4):
                 raise Illegal("WIDEN")
-        if C.FMT_WIDTH[fmt] != sew:
+        if C.FMT_WIDTH[fmt] != sew and not (unit == "MISC" and not MiscClass.checks_fmt(funct)):
             raise Illegal("FMT does not match SEW")
         why = (DivClass.illegal(funct, vscal) if unit == "DIV" else
-               MiscClass.illegal(funct, vscal, stype, dtype, sew) if unit == "MISC" else None)
+               MiscClass.illegal(funct, vscal, stype, dtype, sew, lmul, vd, vs2)
+               if unit == "MISC" else None)
         if why:
             raise Illegal(why)
         # operand usage

@@ -246,6 +246,26 @@ def test_misc_instruction_forms():
     _fill(m, 10, 1, 16, [0x5555] * 32)
     m.execute(E.misc(C.CVT, 10, 0, 8, fmt=C.FP64, stype=C.T_FP64, dtype=C.T_FP16))
     assert [m.get_elem(10, i, 16) for i in range(4)] == [0x3C00, 0x3C01, 0x3C02, 0x5555]
-    # FMT must match SEW for CVT too
-    r = m.execute(E.misc(C.CVT, 10, 0, 8, fmt=C.FP32, stype=C.T_FP64, dtype=C.T_FP16)).rsp
+    # FMT is not checked for CVT; STYPE must match SEW
+    r = m.execute(E.misc(C.CVT, 12, 0, 8, fmt=C.FP32, stype=C.T_FP64, dtype=C.T_FP16)).rsp
+    assert r.status == C.ST_OK
+    r = m.execute(E.misc(C.CVT, 12, 0, 8, fmt=C.FP64, stype=C.T_FP32, dtype=C.T_FP16)).rsp
     assert (r.status, r.cause) == (C.ST_TRAP, C.C_ILLEGAL)
+    m.execute(E.clrtrap())
+    # widths differ: the destination group must not overlap the source group
+    m.execute(E.setvl(8, 32, 2))
+    for vd, vs2, ok in ((4, 6, False), (8, 6, True), (4, 4, False)):
+        r = m.execute(E.misc(C.CVT, vd, 0, vs2, fmt=C.FP32, stype=C.T_FP32,
+                             dtype=C.T_FP64)).rsp
+        assert (r.status == C.ST_OK) == ok, (vd, vs2)
+        m.execute(E.clrtrap())
+    # equal widths may overlap; more than 8 destination registers is illegal
+    assert m.execute(E.misc(C.CVT, 6, 0, 6, fmt=C.FP32, stype=C.T_FP32,
+                            dtype=C.T_I32)).rsp.status == C.ST_OK
+    m.execute(E.setvl(8, 16, 8))
+    r = m.execute(E.misc(C.CVT, 0, 0, 16, fmt=C.FP16, stype=C.T_FP16, dtype=C.T_FP32)).rsp
+    assert (r.status, r.cause) == (C.ST_TRAP, C.C_ILLEGAL)
+    m.execute(E.clrtrap())
+    # MVFS reads element 0 whatever VL is
+    m.execute(E.setvl(0, 16, 1))
+    assert m.execute(E.misc(C.MVFS, 0, 0, 4, fmt=C.FP16)).rsp.result == 0x4000

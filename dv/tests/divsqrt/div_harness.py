@@ -15,7 +15,10 @@ The stream the harness runs is a list of items: DivOp (one operation), Gap(n)
 (n idle cycles), Flush(k) (flush_i for one cycle, k cycles after the last
 operation was accepted, with out_ready_i low meanwhile, so that the flush
 finds the operation in its recurrence or holding its result), Inject(mask)
-(res_inj_i = mask for one idle cycle).
+(res_inj_i = mask for one idle cycle). Flush(k, with_op) also presents
+with_op in the flush cycle itself: the lane must drop it (divide and square
+root chapter: an operation accepted in the flush cycle is dropped too), and
+out_valid_o must be low in a flush cycle.
 
 Latency of an operation: cycles from the rising edge that accepted it to the
 first cycle its out_valid_o is high (1 = valid right after the accepting edge).
@@ -63,8 +66,9 @@ class Gap:
 
 
 class Flush:
-    def __init__(self, k):
+    def __init__(self, k, with_op=None):
         self.k = k
+        self.with_op = with_op
 
 
 class Inject:
@@ -132,6 +136,7 @@ class DivHarness:
         self.cycle = 0
         self.outstanding = collections.deque()  # [op, accept_cycle, seen_value or None]
         self.expect_pulses = [0, 0]
+        self.valid_cycle = {}  # id(op) -> cycle its out_valid_o rose
 
     async def start(self):
         d = self.dut
@@ -179,6 +184,10 @@ class DivHarness:
             if (err >> h) & 1:
                 self.stats.res_err_pulses.append((self.cycle, h))
         accepted = op is not None and bool(int(d.in_ready_o.value))
+        if flush:
+            if int(d.out_valid_o.value):
+                self.stats.error(f"cycle {self.cycle}: out_valid_o high in a flush cycle")
+            return False
         if int(d.out_valid_o.value):
             self._check_output(int(d.res_o.value), int(d.flags_o.value), rdy)
         if accepted:
@@ -197,6 +206,7 @@ class DivHarness:
         flags = (flags_word & 0x1F, (flags_word >> ref.FLAG_W) & 0x1F)
         if seen is None:
             st.add_latency(op, self.cycle - t_acc)
+            self.valid_cycle[id(op)] = self.cycle
             bad = []
             for h in ref.halves(op.fmt):
                 field = (res >> (32 * h)) & 0xFFFFFFFF if op.fmt != 0 else res
@@ -249,8 +259,9 @@ class DivHarness:
                     self.stats.flushes["recurrence"] += 1
                 else:
                     self.stats.flushes["held"] += 1
-                await self._cycle(ready=False, flush=1)
+                await self._cycle(op=item.with_op, ready=False, flush=1)
                 self.outstanding.clear()
+                self.last_progress = self.cycle
         await self.drain()
 
     async def drain(self, margin=20):

@@ -32,9 +32,10 @@ import unit_runner  # noqa: E402
 
 CI_ELEMS = 3_000
 FULL_ELEMS = 100_000
-DESIGN_LISTS = ["rtl/common/common.f", "rtl/divsqrt/divsqrt.f"]
-# the lane's bound checkers, when the unit has them
-CHECKER_LISTS = ["rtl/divsqrt/divsqrt_chk.f"]
+# the design file lists (paths from the repository root) and their
+# prerequisites; the core has no bound checker of its own (the unit's
+# checker binds to the unit, which this bench does not build)
+DESIGN_LISTS = ["rtl/common/common.f", "rtl/fma/lane.f", "rtl/divsqrt/divsqrt.f"]
 
 BENCH = {
     "here": HERE,
@@ -92,7 +93,6 @@ def main():
     args = ap.parse_args()
     root = pathlib.Path(args.root).resolve()
     unit_runner.REPO = root
-    BENCH["lists"] = DESIGN_LISTS + [p for p in CHECKER_LISTS if (root / p).is_file()]
     t0 = time.monotonic()
     build = pathlib.Path(args.build).resolve()
     fails = []

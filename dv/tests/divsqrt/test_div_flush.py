@@ -2,7 +2,10 @@
 later (out_ready_i low meanwhile, so the operation is in its recurrence or
 holds its result), and no out_valid_o may follow for it; the next operation,
 sent right after the flush, must complete correctly. k covers the first
-cycles after acceptance to past the longest latency."""
+cycles after acceptance to past the longest latency. Some flushes present a
+new operation in the flush cycle itself, which the lane must drop as well
+(divide and square root chapter); out_valid_o must be low in every flush
+cycle."""
 
 import random
 
@@ -22,8 +25,10 @@ async def div_flush(dut):
         for fmt in FMTS:
             for sqrt in (False, True):
                 items.append(gen.op(fmt, sqrt))
-                items.append(Flush(rng.choice([1, 2, 3]) if rng.random() < 0.3
-                                   else rng.randint(1, 70)))
+                k = rng.choice([1, 2, 3]) if rng.random() < 0.3 else rng.randint(1, 70)
+                extra = gen.op(rng.choice(FMTS), rng.random() < 0.5) if rng.random() < 0.3 \
+                    else None
+                items.append(Flush(k, with_op=extra))
                 if rng.random() < 0.5:  # the next operation right after the flush
                     items.append(Gap(rng.randint(1, 3)))
                 items.append(gen.op(rng.choice(FMTS), rng.random() < 0.5))

@@ -1,8 +1,11 @@
-"""Latency per format and operation, out_ready_i always high: normal operands
-(the full recurrence) and special operands (zero, infinity, NaN, and x / 0:
-the early exit). Prints the table; fails when a special-operand operation is
-not faster than every normal one of its format and operation (the early exit
-on special operands of the requirements)."""
+"""Latency per format and operation, out_ready_i always high, against the
+divide and square root chapter (lane core, handshake and latency): an
+operation accepted in cycle 0 raises out_valid_o in cycle L, with L =
+iterations + 4 when an element iterates (FP64 32 / 29, FP32 18 / 14, FP16
+11 / 8, BF16 10 / 6 for division / square root) and L = 4 when every active
+element is a special case (zero, infinity, NaN, x / 0, a negative radicand)
+or no half is active; a pair with one special and one iterating half takes
+the iterating latency. Prints the measured table."""
 
 import random
 
@@ -13,8 +16,10 @@ import div_ref as ref
 from div_harness import DivHarness, DivOp, Gap
 from div_stream import FMTS, StreamGen
 from model import consts as C
-from model import fpexact as X
 
+# (division, square root) latency of the chapter's table
+CHAPTER_LAT = {C.FP64: (32, 29), C.FP32: (18, 14), C.FP16: (11, 8), C.BF16: (10, 6)}
+SPECIAL_LAT = 4
 SPECIALS = {
     C.FP64: [0, 0x8000000000000000, 0x7FF0000000000000, 0x7FF8000000000000, 0x7FF0000000000001],
     C.FP32: [0, 0x80000000, 0x7F800000, 0x7FC00000, 0x7F800001],
@@ -22,23 +27,38 @@ SPECIALS = {
     C.BF16: [0, 0x8000, 0x7F80, 0x7FC0, 0x7F81],
 }
 ONE = {C.FP64: 0x3FF0000000000000, C.FP32: 0x3F800000, C.FP16: 0x3C00, C.BF16: 0x3F80}
+NEG_ONE = {f: v | (1 << (ref.ELEM_W[f] - 1)) for f, v in ONE.items()}
+
+
+def special_elem(fmt, sqrt, rng):
+    """(x, y) of one special-case element."""
+    s = rng.choice(SPECIALS[fmt])
+    if sqrt:
+        return (NEG_ONE[fmt] + 5 if rng.random() < 0.2 else s), 0
+    if rng.random() < 0.3:
+        return ONE[fmt] + 1, 0  # x / 0: DZ
+    return (s, ONE[fmt] + 3) if rng.random() < 0.5 else (ONE[fmt] + 3, s)
 
 
 def special_op(fmt, sqrt, rng):
-    s = rng.choice(SPECIALS[fmt])
-    if sqrt:
-        x, y = s, 0
-    elif rng.random() < 0.3:
-        x, y = ONE[fmt] + 1, 0  # x / 0: DZ
-    else:
-        x, y = (s, ONE[fmt] + 3) if rng.random() < 0.5 else (ONE[fmt] + 3, s)
+    x0, y0 = special_elem(fmt, sqrt, rng)
     if fmt == C.FP64:
-        return DivOp(fmt, sqrt, rng.randrange(5), 1, x, y, kind="special")
-    # both halves special, or the other half inactive
-    act = 3 if rng.random() < 0.5 else 1
-    x2 = rng.choice(SPECIALS[fmt]) if sqrt else x
-    return DivOp(fmt, sqrt, rng.randrange(5), act, ref.pack({0: x, 1: x2}, fmt),
-                 ref.pack({0: y, 1: y}, fmt), kind="special")
+        return DivOp(fmt, sqrt, rng.randrange(5), 1, x0, y0, kind="special")
+    x1, y1 = special_elem(fmt, sqrt, rng)
+    act = rng.choice([3, 3, 1, 2, 0])
+    return DivOp(fmt, sqrt, rng.randrange(5), act, ref.pack({0: x0, 1: x1}, fmt),
+                 ref.pack({0: y0, 1: y1}, fmt), kind="special")
+
+
+def mixed_op(fmt, sqrt, gen, rng):
+    """A pair with one special half and one iterating half."""
+    n = gen.normal_op(fmt, sqrt, act=3)
+    h = rng.randrange(2)
+    xs, ys = special_elem(fmt, sqrt, rng)
+    xe = {k: ref.elem(n.x, fmt, k) for k in (0, 1)}
+    ye = {k: ref.elem(n.y, fmt, k) for k in (0, 1)}
+    xe[h], ye[h] = xs, ys
+    return DivOp(fmt, sqrt, n.rm, 3, ref.pack(xe, fmt), ref.pack(ye, fmt), kind="mixed")
 
 
 @cocotb.test()
@@ -46,49 +66,37 @@ async def div_latency(dut):
     rng = random.Random(cfg.SEEDS["latency"])
     gen = StreamGen(salt=0x300)
     items = []
-    for _ in range(40):
+    for _ in range(30):
         for fmt in FMTS:
             for sqrt in (False, True):
-                op = gen.op(fmt, sqrt, kind="normal")
-                # normal operands only: redraw until both are finite, non-zero
-                while any(_special(fmt, v, sqrt) for v in _elems(op)):
-                    op = gen.op(fmt, sqrt, kind="normal")
-                items += [op, Gap(2), special_op(fmt, sqrt, rng), Gap(2)]
+                items += [gen.normal_op(fmt, sqrt), Gap(2), special_op(fmt, sqrt, rng), Gap(1)]
+                if fmt != C.FP64:
+                    items += [mixed_op(fmt, sqrt, gen, rng)]
     h = DivHarness(dut, p_ready=1.0)
     await h.start()
     await h.run(items)
     h.check_pulses()
     st = h.stats
-    lines = [f"{'format.op':12} {'normal min':>10} {'max':>5} {'mean':>7} "
-             f"{'special min':>11} {'max':>5}"]
+    lines = [f"{'format.op':12} {'chapter':>7} {'normal min':>10} {'max':>4} {'mixed min':>9} "
+             f"{'max':>4} {'special min':>11} {'max':>4}"]
     errors = []
-    for lb in ref.LABELS:
-        n = st.lat_by_kind.get((lb, "normal"))
-        s = st.lat_by_kind.get((lb, "special"))
-        if not n or not s:
-            errors.append(f"{lb}: no latency measured")
-            continue
-        lines.append(f"{lb:12} {n[0]:10d} {n[1]:5d} {n[2] / n[3]:7.2f} {s[0]:11d} {s[1]:5d}")
-        if s[1] >= n[0]:
-            errors.append(f"{lb}: special operands take up to {s[1]} cycles, normal ones "
-                          f"at least {n[0]}: no early exit")
-    dut._log.info("latency in cycles (acceptance edge to out_valid_o):\n%s", "\n".join(lines))
+    for fmt in FMTS:
+        for sqrt in (False, True):
+            lb = ref.label(fmt, sqrt)
+            want = CHAPTER_LAT[fmt][int(sqrt)]
+            row = f"{lb:12} {want:7d}"
+            for kind, exp in (("normal", want), ("mixed", want), ("special", SPECIAL_LAT)):
+                s = st.lat_by_kind.get((lb, kind))
+                if s is None:
+                    if not (kind == "mixed" and fmt == C.FP64):
+                        errors.append(f"{lb} {kind}: no latency measured")
+                    row += f" {'-':>10} {'-':>4}" if kind != "special" else f" {'-':>11} {'-':>4}"
+                    continue
+                row += (f" {s[0]:10d} {s[1]:4d}" if kind == "normal" else
+                        f" {s[0]:9d} {s[1]:4d}" if kind == "mixed" else f" {s[0]:11d} {s[1]:4d}")
+                if s[0] != exp or s[1] != exp:
+                    errors.append(f"{lb} {kind}: latency {s[0]}..{s[1]} cycles, chapter {exp}")
+            lines.append(row)
+    dut._log.info("latency in cycles (acceptance cycle 0 to out_valid_o):\n%s",
+                  "\n".join(lines))
     cfg.finish(dut, "div_latency", st, errors)
-
-
-def _elems(op):
-    vals = []
-    for h in ref.halves(op.fmt):
-        if (op.act >> h) & 1:
-            vals.append(ref.elem(op.x, op.fmt, h))
-            if not op.sqrt:
-                vals.append(ref.elem(op.y, op.fmt, h))
-    return vals
-
-
-def _special(fmt, bits, sqrt):
-    """Zero, subnormal, infinity, NaN, or a negative radicand."""
-    eb, mb = X.GEOM[fmt]
-    e = (bits >> mb) & ((1 << eb) - 1)
-    negative = (bits >> (ref.ELEM_W[fmt] - 1)) & 1
-    return e == 0 or e == (1 << eb) - 1 or (sqrt and negative)

@@ -18,6 +18,7 @@ Ogive-VFU specification
    units/rounder
    units/divsqrt
    units/lsu
+   units/misc
    units/commit
    units/regs
    units/safety

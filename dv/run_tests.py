@@ -42,6 +42,10 @@ SUITES = [
     ("commit", ["dv/tests/commit/run.py"], [], [], ["build/commit_tests/cfg[01]"]),
     ("issue", ["dv/tests/issue/run.py"], [], [], ["build/issue/cfg[01]"]),
     ("lsu", ["dv/tests/lsu/run.py"], [], [], ["build/lsu/cfg[01]"]),
+    ("divsqrt", ["dv/tests/divsqrt/run.py"], [], ["--full"],
+     ["build/divsqrt/cfg0", "build/divsqrt/model"]),
+    ("misc_cvt", ["dv/tests/misc_cvt/run.py"], [], ["--full"],
+     ["build/misc_cvt/cfg0", "build/misc_cvt/model"]),
     ("top", ["dv/tests/top/run.py"], ["--quick"], ["--long"], [TOP_BUILD + "/cfg[01]"]),
 ]
 

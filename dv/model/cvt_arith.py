@@ -41,9 +41,9 @@ def is_fp(t):
 
 
 def is_conversion(stype, dtype):
-    """True when (stype, dtype) is a conversion of the core (not integer to
-    integer, not a format to itself)."""
-    return stype != dtype and (is_fp(stype) or is_fp(dtype))
+    """True when (stype, dtype) is a CVT command: every pair of types except
+    integer to integer (a conversion between equal FP types included)."""
+    return is_fp(stype) or is_fp(dtype)
 
 
 def _flags():

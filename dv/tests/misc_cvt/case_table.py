@@ -5,8 +5,8 @@ Line syntax (comments start with '#'):
     <stype> <dtype> <rm> <src>
 
 stype   FP64, FP32, FP16, BF16, I32, U32, I64 or U64
-dtype   the same names, a comma-separated list of them, FP (every FP type
-        other than stype) or INT (every integer type)
+dtype   the same names, a comma-separated list of them, FP (every FP type,
+        stype included) or INT (every integer type)
 rm      RNE, RTZ, RDN, RUP, RMM, or * for all five
 src     comma-separated source elements in hexadecimal (two's complement for
         the signed types). When both types are 16- or 32-bit types, each
@@ -35,7 +35,7 @@ class CaseError(Exception):
 
 def _dtypes(field, stype, where):
     if field == "FP":
-        return [t for t in (C.T_FP64, C.T_FP32, C.T_FP16, C.T_BF16) if t != stype]
+        return [C.T_FP64, C.T_FP32, C.T_FP16, C.T_BF16]
     if field == "INT":
         return [C.T_I32, C.T_U32, C.T_I64, C.T_U64]
     out = []

@@ -24,3 +24,5 @@ Ogive-VFU specification
    units/safety
    testplan
    testplan_fma_lane
+   testplan_divsqrt
+   testplan_misc_cvt

@@ -5,7 +5,8 @@ This chapter describes how the top level ``ogv_top`` is verified: the
 reference model, the verification environment, the protocol checkers, the
 top-level tests with the features they cover, the cover points, how expected
 values are produced and which seeds are run. Unit test benches are described
-in their units' chapters.
+in their units' chapters and in the lane test plans (FMA lane, divide
+lane, converter).
 
 Reference model
 ---------------
@@ -289,6 +290,68 @@ test_trap_younger_write  an FMA that traps on one element with an independent
                          before the flush: that destination keeps its old
                          value (the trapping FMA rewrites the values its
                          destination already holds)
+test_div_fp              DIV class: DIV, RDIV, SQRT in FP64, FP32, FP16, BF16,
+                         every static mode and the dynamic mode,
+                         vector-vector and vector-scalar (SQRT vector only),
+                         special values, subnormals, threshold values
+test_div_vl_lmul         DIV class at LMUL 1, 2, 4, 8 in every format, random
+                         and partial VL (tails, beats past VL)
+test_div_trap            enabled DZ and NV traps of DIV, RDIV, SQRT (x / 0,
+                         0 / 0, negative radicand, signaling NaN, zero
+                         scalar, FP64 last element, FP16 and BF16 inside a
+                         lane word): cause FP, lowest element, flags, younger
+                         work FLUSHED until CLRTRAP, no accrual; an enabled
+                         flag not raised does not trap (the trapping
+                         division rewrites its destination's values, so no
+                         restore is needed)
+test_div_chain           FMA to DIV to FMA, DIV and chained store (RAW in and
+                         out of the divide unit), WAR and WAW right behind a
+                         division, independent FMAs, loads and stores
+                         completing while an LMUL 8 FP64 division runs,
+                         response back-pressure 50%
+test_div_flush           a trap of an older FMA while an FP64 LMUL 8 DIV,
+                         SQRT or RDIV runs: FLUSHED, no write; the same
+                         instruction after CLRTRAP correct
+test_div_misc_rollback   trap rollback of DIV and CVT destinations, of a
+                         younger FMA that writes before a long division traps,
+                         of a younger MVVV behind a trapping division (needs
+                         the history buffer)
+test_perf_div_latency    per format and operation: one single-beat
+                         instruction, s_cmd beat to response, and a chain of
+                         16 dependent single-beat instructions, cycles per
+                         link; printed, checked not to be below the lane
+                         latency times the passes per beat
+test_misc_ops            every short MISC operation in every format,
+                         vector-vector and vector-scalar, operands from a
+                         pool of NaN payloads and signs, signed zeros,
+                         infinities, subnormals and equal numbers; LMUL 2, 4,
+                         8 with random VL; MVFS at VL 0, 1, 3 and every SEW
+test_misc_cvt_fp         CVT between every pair of FP formats (equal formats
+                         included), every static mode and the dynamic mode,
+                         the directed elements of ``dv/env/ogv_cvt_values.py``
+                         (NaNs, zeros, infinities, subnormals, narrowing at
+                         overflow and in the subnormal range) and 8 random
+                         elements per pair (64 with ``OGV_ITER`` set)
+test_misc_cvt_int        CVT between every FP format and int32, uint32, int64,
+                         uint64 both ways, every mode: integer boundaries and
+                         the FP values just inside and outside them,
+                         saturation, NV and NX
+test_misc_cvt_lmul       widening, narrowing and equal-width CVT at every
+                         legal LMUL with random VL (tails at the destination
+                         width, spread and gather of beats)
+test_misc_trap           enabled NV traps of FLT, FLE (quiet NaN), FEQ, MIN
+                         (signaling NaN), OF, UF, NX and NV traps of CVT;
+                         FEQ on a quiet NaN, CLASS, SGNJN and MVVV of NaNs do
+                         not trap with every trap enabled
+test_perf_misc_latency   chains of 32 dependent single-beat MVVV, SGNJX and
+                         CVT instructions: cycles per link against the misc
+                         and convert pipe chapter (4 for short operations, 7
+                         for converts; main configuration), single-instruction
+                         latency printed
+test_random_mix_div_misc the random mix with the DIV and MISC units in the
+                         model's build (divisions, short operations, converts
+                         of every legal group among loads, stores and FMAs),
+                         no trap enables
 test_regs_id             REG_ID and REG_VERSION through AXI4-Lite
 test_perf_fma_kernel     FP32 FMA kernel, eight accumulators, 1,000
                          instructions: FMAs per cycle, target >= 15
@@ -347,7 +410,9 @@ Seeds and runs
 Seeds are fixed and named in ``run.py``: ``--quick`` (the default, used in
 CI) runs every test once per configuration, seed 11 in the main and 12 in the
 safety-monitor configuration; ``--long`` (``make test-long``) runs the random
-tests (``RANDOM_TESTS`` in ``run.py``) on 20 seeds per configuration, 11, 21,
+tests (``RANDOM_TESTS`` in ``run.py``; with the DIV and MISC tests
+``test_div_fp``, ``test_misc_cvt_fp``, ``test_misc_cvt_int`` and
+``test_random_mix_div_misc``) on 20 seeds per configuration, 11, 21,
 ... 201 (main) and 12, 22, ... 202 (safety-monitor), and raises the random
 mixes to 2,000 commands. Each agent draws from a generator of its own, derived
 from the seed, the test name and the agent, so a change in one agent does not
@@ -375,9 +440,18 @@ after Verilator builds of 355 s and 137 s.
 Not yet covered
 ---------------
 
-- Indexed accesses, DIV and MISC commands against the RTL: the model
-  predicts them, the RTL does not contain them yet (their commands are
-  checked as ILLEGAL).
+- Indexed accesses against the RTL: the model predicts them, the RTL does
+  not contain them yet (their commands are checked as ILLEGAL).
+- DIV and MISC commands: the ``test_div_*``, ``test_misc_*``,
+  ``test_perf_div_latency``, ``test_perf_misc_latency`` and
+  ``test_random_mix_div_misc`` tests add the DIV or MISC unit to the model's
+  build in their ``configure()``, so they expect the commands to execute;
+  until the top level contains the units they fail (README known issues).
+  The other tests and the random mixes take the build's units from
+  ``OGV_UNITS``; the mix generator adds DIV and MISC commands when the set
+  names them.
+- The divide unit's residue machine check at the top level (lane
+  injections are checked by the divide lane bench only).
 - Machine checks from residue checkers and the lane-compare diagnostic (not
   built); ECC injection on a partial-beat load merge; a watchdog expiry while
   trapped; simultaneous read and write timeouts.

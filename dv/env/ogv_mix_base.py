@@ -1,9 +1,12 @@
 """Random command mix (the body of the top-level random-mix tests): SETVL
 (random SEW, LMUL, AVL), SETRM, SETTRAP (trap enables drawn from
 TRAP_ENABLES), FMA-class operations of the current SEW (random function,
-form, rounding mode, operands from memory with special values), unit-stride
-loads and stores at random unaligned addresses, FENCE, GETFLAGS, CLRFLAGS,
-CLRTRAP, suppressed responses; random back-pressure everywhere. OGV_ITER sets
+form, rounding mode, operands from memory with special values), DIV and
+MISC commands of the current SEW when the build under test has those units
+(cfg.units: DIV, RDIV, SQRT; short operations and CVT to a legal
+destination group), unit-stride loads and stores at random unaligned
+addresses, FENCE, GETFLAGS, CLRFLAGS, CLRTRAP, suppressed responses; random
+back-pressure everywhere. OGV_ITER sets
 the number of commands (run.py --long raises it). A test class sets
 TRAP_ENABLES and may override after_frame() to add frames behind a command."""
 
@@ -16,6 +19,8 @@ from .ogv_base_test import OgvBaseTest
 from .ogv_stim import pack, rand_fp
 
 FMT_OF = {16: (C.FP16, C.BF16), 32: (C.FP32,), 64: (C.FP64,)}
+SRC_TYPES = {16: (C.T_FP16, C.T_BF16), 32: (C.T_FP32, C.T_I32, C.T_U32),
+             64: (C.T_FP64, C.T_I64, C.T_U64)}
 
 
 class OgvMixBase(OgvBaseTest):
@@ -24,6 +29,54 @@ class OgvMixBase(OgvBaseTest):
     def after_frame(self, n, frame):
         """Frames to send right behind command n (override); none by default."""
         return []
+
+    def pick_unit(self, rng):
+        """FMA, or DIV / MISC when the build under test has them (cfg.units):
+        the random draws are made only then, so a build without them gets the
+        same command stream as before."""
+        extra = [u for u in ("DIV", "MISC") if u in self.cfg.units]
+        if not extra:
+            return "FMA"
+        u = rng.random()
+        if u < 0.15 and "DIV" in extra:
+            return "DIV"
+        if u < 0.45 and "MISC" in extra:
+            return "MISC"
+        return "FMA"
+
+    @staticmethod
+    def div_frame(rng, fmt, regs, n, supp):
+        funct = rng.choice((C.DIV, C.RDIV, C.SQRT))
+        scalar = rand_fp(fmt, rng) if funct != C.SQRT and rng.random() < 0.3 else None
+        return E.div(funct, rng.choice(regs), rng.choice(regs), rng.choice(regs), fmt=fmt,
+                     rm=rng.choice((0, 1, 2, 3, 4, 7)), scalar=scalar, htag=n, supp=supp)
+
+    @staticmethod
+    def misc_frame(rng, fmt, sew, lmul, n, supp):
+        """A MISC command of the current SEW: a short operation, or a CVT whose
+        source type has SEW bits to a destination type whose group is legal
+        (at most 8 registers, aligned, not overlapping the source group when
+        the widths differ)."""
+        regs = list(range(0, 32, lmul))
+        funct = rng.randrange(13)
+        rm = rng.choice((0, 1, 2, 3, 4, 7))
+        if funct != C.CVT:
+            scalar = None
+            if funct == C.MVVF or (funct <= C.FLE and rng.random() < 0.3):
+                scalar = rand_fp(fmt, rng)
+            return E.misc(funct, rng.choice(regs), rng.choice(regs), rng.choice(regs),
+                          fmt=fmt, rm=rm, scalar=scalar, htag=n, supp=supp)
+        stype = rng.choice(SRC_TYPES[sew])
+        dtypes = [d for d in range(8) if (d < 4 or stype < 4)
+                  and max(1, lmul * C.TYPE_WIDTH[d] // sew) <= 8]
+        dtype = rng.choice(dtypes)
+        dregs = max(1, lmul * C.TYPE_WIDTH[dtype] // sew)
+        big = max(dregs, lmul)
+        vs2 = rng.choice(regs)
+        vds = [v for v in range(0, 32, dregs)
+               if C.TYPE_WIDTH[dtype] == sew or v // big != vs2 // big]
+        return E.misc(C.CVT, rng.choice(vds), 0, vs2, rm=rm, stype=stype, dtype=dtype,
+                      htag=n, supp=supp)
 
     def mix_frames(self):
         rng = self.cfg.rng("mix")
@@ -49,12 +102,18 @@ class OgvMixBase(OgvBaseTest):
             elif r < 0.14:
                 f = E.settrap(rng.choice(self.TRAP_ENABLES), htag=n)
             elif r < 0.50:
+                unit = self.pick_unit(rng)
                 fmt = rng.choice(FMT_OF[sew])
                 regs = list(range(0, 32, lmul))
-                scalar = rand_fp(fmt, rng) if rng.random() < 0.3 else None
-                f = E.fma(rng.randrange(12), rng.choice(regs), rng.choice(regs),
-                          rng.choice(regs), fmt=fmt, rm=rng.choice((0, 1, 2, 3, 4, 7)),
-                          scalar=scalar, htag=n, supp=supp)
+                if unit == "DIV":
+                    f = self.div_frame(rng, fmt, regs, n, supp)
+                elif unit == "MISC":
+                    f = self.misc_frame(rng, fmt, sew, lmul, n, supp)
+                else:
+                    scalar = rand_fp(fmt, rng) if rng.random() < 0.3 else None
+                    f = E.fma(rng.randrange(12), rng.choice(regs), rng.choice(regs),
+                              rng.choice(regs), fmt=fmt, rm=rng.choice((0, 1, 2, 3, 4, 7)),
+                              scalar=scalar, htag=n, supp=supp)
             elif r < 0.70:
                 reg = rng.randrange(0, 32, lmul)
                 f = E.load(reg, rng.randrange(0x2000, 0x9000), sew=sew, htag=n, supp=supp)

@@ -35,7 +35,8 @@ QUICK_SEEDS = {0: [11], 1: [12]}
 LONG_SEEDS = {0: list(range(11, 211, 10)), 1: list(range(12, 212, 10))}
 # tests repeated on every seed in --long; the others run once
 RANDOM_TESTS = {"test_random_mix", "test_random_mix_notrap", "test_fma_fp32", "test_fma_fp64",
-                "test_ldst_unit"}
+                "test_ldst_unit", "test_random_mix_div_misc", "test_div_fp", "test_misc_cvt_fp",
+                "test_misc_cvt_int"}
 
 
 def all_tests():

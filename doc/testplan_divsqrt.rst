@@ -1,0 +1,110 @@
+Divide lane test plan
+=====================
+
+The divide and square-root lane core (``ogv_div_lane``) has a testbench of
+its own, written from the divide and square root chapter (the lane core's
+ports, packing, function, special-case tables, handshake, latency table,
+abort and residue check) and not from the RTL. It lives in
+``dv/tests/divsqrt``; its directed case tables are in
+``dv/tests/cases/divsqrt``. It is the ``divsqrt`` suite of
+``dv/run_tests.py``.
+
+Running it
+----------
+
+``python dv/tests/divsqrt/run.py`` (CI mode, ``make test``) or ``... run.py
+--full`` (``make test-long``). The runner
+
+1. runs the self-test of the reference model's DIV and MISC parts
+   (``python -m pytest dv/model/test_div_misc.py``, JUnit results in
+   ``build/divsqrt/model``);
+2. builds the lane with Verilator from ``rtl/divsqrt/divsqrt.f`` and its
+   prerequisites (the package, the common cells, the floating-point helpers
+   of ``rtl/fma/lane.f``) inside the wrapper ``ogv_div_lane_tb`` (flat ports,
+   no logic), with ``--assert``, ``--x-assign unique`` and ``--x-initial
+   unique``, at most two compile jobs; the lane has no configuration
+   parameter, so there is one build;
+3. runs the six cocotb tests with random initial state;
+4. prints, per format and operation, the elements checked, the mismatches
+   and the latency (minimum, maximum, mean), and exits non-zero on any
+   failure, a build or simulation that does not finish, or a test that does
+   not report.
+
+Random elements per format and operation (FP64, FP32, FP16, BF16 times
+division and square root): 3,000 in CI mode, 100,000 with ``--full``
+(``DIV_RANDOM_ELEMS`` in ``run.py``; ``--elems N`` overrides it).
+
+How expected values are made
+----------------------------
+
+The reference model's ``dv/model/divsqrt_arith.py``: FP64, FP32 and FP16
+results and flags from softfloatpy (``f64_div``, ``f32_sqrt``, ...; Berkeley
+SoftFloat, RISC-V specialization, tininess after rounding) with the rounding
+mode set and the flags cleared and read around every call; BF16 from an
+exact computation (fractions, one rounding), cross-checked in
+round-to-nearest-even against ml-dtypes' rounding of the float64 quotient or
+root (a first rounding to 53 bits never changes an 8-bit round-to-nearest
+result of a division or square root). Nothing comes from the RTL.
+
+The harness drives inputs after the falling edge and reads outputs in the
+read-only phase; an operation is accepted on ``in_valid_i && in_ready_o``,
+a result leaves on ``out_valid_o && out_ready_i``. A valid with nothing
+outstanding, a held result that changes before it is taken, a result or
+flag difference (the unused upper 16 bits of a 16-bit half and the flags of
+an inactive half included), a ``res_err_o`` pulse without an injection, or
+no handshake for 2,000 cycles is an error.
+
+Tests
+-----
+
+==================== ========================================================
+Test                 Features
+==================== ========================================================
+div_directed         the case tables, every rounding mode, random
+                     back-pressure: every special operand pair (zeros,
+                     infinities, quiet and signaling NaNs of both signs and
+                     with payloads, subnormals, normals, the largest finite
+                     value) as dividend and divisor and under the root; exact
+                     quotients and roots (no NX); quotients on the subnormal
+                     boundary (ties with zero, tininess after rounding);
+                     overflow by mode and sign, x / subnormal overflowing;
+                     roots of subnormals; paired halves where one element
+                     exits early and the other iterates; every single
+                     element in half 0, in half 1 and with half 1 inactive
+div_random           biased random operands (any pattern, specials,
+                     subnormals, exponent extremes, exact quotients and
+                     roots, quotients near overflow and underflow), every
+                     format, operation and mode mixed, random active halves,
+                     random ignored bits, ``out_ready_i`` high 80% of cycles
+div_backpressure     ``out_ready_i`` high in 15% of cycles with long low
+                     stretches: held results stable, no overtaking
+div_flush            ``flush_i`` 1 to 70 cycles after acceptance (in the
+                     recurrence or holding the result), sometimes with a new
+                     operation presented in the flush cycle: no
+                     ``out_valid_o`` in the flush cycle or for a dropped
+                     operation, the next operation correct
+div_latency          latency per format and operation against the chapter's
+                     table (L = iterations + 4; 4 when every active element
+                     is special or no half is active; a pair with one
+                     special half takes the iterating latency)
+div_residue          an injection on each half before an iterating
+                     operation gives exactly one ``res_err_o`` pulse on that
+                     half in the cycle ``out_valid_o`` rises, the result
+                     unchanged; an injection armed before a flush survives
+                     it
+==================== ========================================================
+
+Measured with ``python dv/tests/divsqrt/run.py``: every format and
+operation at the chapter's latencies (FP64 32 / 29, FP32 18 / 14, FP16
+11 / 8, BF16 10 / 6 cycles for division / square root; 4 for special
+operands), no mismatch. The counts of the last runs are in the README's
+measured results.
+
+Not covered
+-----------
+
+- The divide unit ``ogv_divsqrt`` (sequencing, VRF reads, writeback,
+  completion) is tested at the top level only (``test_div_*`` in the top
+  level test plan).
+- A wrong quotient digit that keeps the residue relation is not a residue
+  mismatch (the chapter's limit); the bench checks the results instead.

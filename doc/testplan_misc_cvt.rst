@@ -1,0 +1,80 @@
+Converter test plan
+===================
+
+The converter core of the misc and convert pipe (``ogv_misc_cvt``) has a
+testbench of its own, written from the misc and convert pipe chapter (the
+converter core's ports, packing, latency, conversion semantics) and the
+programming model, and not from the RTL. It lives in ``dv/tests/misc_cvt``;
+its directed case tables are in ``dv/tests/cases/misc_cvt``. It is the
+``misc_cvt`` suite of ``dv/run_tests.py``.
+
+Running it
+----------
+
+``python dv/tests/misc_cvt/run.py`` (CI mode, ``make test``) or ``...
+run.py --full`` (``make test-long``). The runner runs the self-test of the
+reference model's DIV and MISC parts, builds the core with Verilator from
+``rtl/misc/misc.f`` and its prerequisites inside the wrapper
+``ogv_misc_cvt_tb`` (one stimulus and one response word, no logic), with
+assertions on and random initial state, runs the three cocotb tests, prints
+per conversion pair the conversions checked and the mismatches, and exits
+non-zero on any failure, a build or simulation that does not finish, or a
+test that does not report.
+
+Pairs: every source and destination type among FP64, FP32, FP16, BF16,
+int32, uint32, int64 and uint64 except integer to integer, equal FP types
+included (48 pairs). Random conversions per pair: 2,000 in CI mode, 100,000
+with ``--full`` (``CVT_RANDOM_PER_PAIR`` in ``run.py``; ``--per-pair N``
+overrides it).
+
+How expected values are made
+----------------------------
+
+The reference model's ``dv/model/cvt_arith.py``: softfloatpy for every
+conversion among FP64, FP32, FP16 and the integer types (``f64_to_f16``,
+``f32_to_i64``, ``ui64_to_f32``, ...; RISC-V specialization, saturation with
+NV, NX on inexact results) with the mode set and the flags read around each
+call; BF16 from an exact computation with one rounding, cross-checked
+against softfloatpy through FP32 (BF16 widening, BF16 to integer) and
+against ml-dtypes or numpy in round-to-nearest-even (narrowing to BF16 and
+FP16, integer to BF16). A conversion between equal FP types returns the
+source, a NaN the canonical quiet NaN with NV for a signaling one.
+
+The harness is cycle-exact: an input driven before rising edge k must
+appear on ``out_valid_o``, ``res_o`` and ``flags_o`` exactly ``CVT_LAT``
+cycles later and at no other time; the result of an inactive slot, of slot 1
+when a 64-bit type is on either side, and the bits above an element must be
+zero.
+
+Tests
+-----
+
+==================== ========================================================
+Test                 Features
+==================== ========================================================
+cvt_directed         the case tables, every rounding mode, one input a
+                     cycle: NaN payloads and signs into every destination
+                     (canonical NaN, NV for a signaling NaN; integer
+                     saturation), signed zeros and infinities; subnormal
+                     sources; the integer boundaries 2^31 - 1, -2^31,
+                     2^32 - 1, 2^63 - 1, -2^63, 2^64 - 1 and the FP values
+                     just inside and outside them; narrowing FP64 and FP32 to
+                     FP16, BF16 and FP32 at overflow and in the subnormal
+                     range; each element in slot 0, in slot 1 and alone
+cvt_random           biased random sources per pair (specials, subnormals,
+                     values near the destination's thresholds or the integer
+                     boundaries, integers of every bit length), every pair
+                     and mode mixed in consecutive cycles, random active
+                     slots and ignored bits, bubbles in 3% of cycles
+cvt_pipeline         a valid input every cycle for 2,000 cycles, then gap
+                     patterns: every output exactly ``CVT_LAT`` cycles after
+                     its input; reset in flight drops the inputs in the
+                     pipeline
+==================== ========================================================
+
+Not covered
+-----------
+
+- The misc pipe ``ogv_misc`` (short operations, sequencing, spread and
+  gather network, tails, completion) is tested at the top level only
+  (``test_misc_*`` in the top level test plan).

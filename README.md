@@ -119,6 +119,12 @@ Other targets: `make test-long` (longer random runs), `make formal`
 (SymbiYosys proofs), `make synth` (ASAP7 synthesis and timing of the main
 configuration), `make pnr` (layout of the safety-monitor configuration).
 
+Random volumes of the unit benches of the divide lane and the converter:
+`make test` runs 3,000 random operand pairs per format and operation
+(FP64, FP32, FP16, BF16 times division and square root) and 2,000 random
+conversions per conversion pair (48 pairs); `make test-long` runs 100,000 of
+each (`doc/testplan_divsqrt.rst`, `doc/testplan_misc_cvt.rst`).
+
 ## Measured results
 
 Only what was run is listed; each figure names the command that measured it.
@@ -126,6 +132,8 @@ Only what was run is listed; each figure names the command that measured it.
 | figure | requirement | measured | command |
 |---|---|---|---|
 | FMA lane against SoftFloat / ml-dtypes | - | 624,923 element triples (FP64, FP32, FP16, BF16, widening FP16/BF16 with FP32 addends), 0 mismatches | `make test` (suite fma_lane) |
+| divide lane (`ogv_div_lane`) against SoftFloat / the exact BF16 path | - | CI mode (3,000 random elements per format and operation): 46,580 elements (FP64, FP32, FP16, BF16 division and square root, directed and random, every rounding mode), 0 mismatches; latencies FP64 32 / 29, FP32 18 / 14, FP16 11 / 8, BF16 10 / 6 (division / square root), 4 for special operands, as the chapter's table | `make test` (suite divsqrt) |
+| converter (`ogv_misc_cvt`) against SoftFloat / the exact BF16 path | - | CI mode (2,000 random conversions per pair): 113,169 conversions over 48 pairs (every FP and integer type pair except integer to integer), 0 mismatches, every output 3 cycles after its input | `make test` (suite misc_cvt) |
 | FMA lane alone, synthesis (slow corner, post-synthesis) | 400 MHz | 42,679 cells, setup WS +351.3 ps, hold WS +47.9 ps | `bash syn/run_synth.sh edge ogv_fma_lane` |
 | FP32 FMA kernel, 8 accumulators, 1,000 instructions, CONFIG 0 | >= 15 FMAs/cycle | 15.76 FMAs/cycle (1,015 cycles) | `make test` (top::TestPerfFmaKernel) |
 | dependent FMA issue distance, CONFIG 0 | FP32/FP16/BF16 <= 6, FP64 <= 7 | 6.00 / 6.00 / 6.00 / 7.00 cycles | `make test` (top::TestPerfFmaLatency) |
@@ -172,6 +180,20 @@ Failing tests:
 - `top::TestTrapYoungerWrite`: the shortest sequence of that failure: an FMA
   behind a trapping FMA writes part of its destination before the flush
   (no history buffer).
+- `top::TestDivFp`, `top::TestDivVlLmul`, `top::TestDivTrap`,
+  `top::TestDivChain`, `top::TestDivFlush`, `top::TestPerfDivLatency`: the
+  top level does not contain the divide unit yet; DIV commands complete as
+  TRAP with the illegal-command cause, where these tests expect them to
+  execute (they add the DIV unit to the model's build).
+- `top::TestMiscOps`, `top::TestMiscCvtFp`, `top::TestMiscCvtInt`,
+  `top::TestMiscCvtLmul`, `top::TestMiscTrap`, `top::TestPerfMiscLatency`:
+  the same for the misc and convert pipe (MISC commands complete as TRAP
+  with the illegal-command cause).
+- `top::TestRandomMixDivMisc`: the random mix with DIV and MISC commands;
+  fails for both reasons above.
+- `top::TestDivMiscRollback`: needs the divide unit, the misc pipe and the
+  history-buffer restore (trap rollback of DIV and CVT destinations and of
+  the younger writers behind them).
 - `lsu::test_throughput_unaligned`: an unaligned load stream keeps 79.1% of
   R beats busy in the LSU bench (85% figure): an unaligned 16-beat load takes
   three bursts, so 16 bursts in flight hold about 91 beats against the

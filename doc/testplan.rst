@@ -316,11 +316,18 @@ test_div_misc_rollback   trap rollback of DIV and CVT destinations, of a
                          younger FMA that writes before a long division traps,
                          of a younger MVVV behind a trapping division (needs
                          the history buffer)
+test_div_residue_fault   SAF_INJECT residue injection into the divide unit
+                         (pipe 3, block 6, a lane and sub-datapath): the next
+                         division completes MCHECK RESIDUE, one report
+                         (SAF_SYND, SAF_LEVEL, SAF_FIRST fields, SAF_CNT 1,
+                         interrupt), cleared level, next division OK; an
+                         injection survives a flushed division
 test_perf_div_latency    per format and operation: one single-beat
-                         instruction, s_cmd beat to response, and a chain of
-                         16 dependent single-beat instructions, cycles per
-                         link; printed, checked not to be below the lane
-                         latency times the passes per beat
+                         instruction, s_cmd beat to response (printed), and a
+                         chain of 16 dependent single-beat instructions,
+                         cycles per link, against the divide unit's latency
+                         (L + 9 one pass, 2 L + 11 two passes) and not below
+                         the lane latency times the passes per beat
 test_misc_ops            every short MISC operation in every format,
                          vector-vector and vector-scalar, operands from a
                          pool of NaN payloads and signs, signed zeros,
@@ -450,8 +457,9 @@ Not yet covered
   The other tests and the random mixes take the build's units from
   ``OGV_UNITS``; the mix generator adds DIV and MISC commands when the set
   names them.
-- The divide unit's residue machine check at the top level (lane
-  injections are checked by the divide lane bench only).
+- A residue injection in the same cycle as a flush at the top level (the
+  divide lane bench checks a check in the flush cycle; the top-level test
+  checks an injection armed across a flush).
 - Machine checks from residue checkers and the lane-compare diagnostic (not
   built); ECC injection on a partial-beat load merge; a watchdog expiry while
   trapped; simultaneous read and write timeouts.

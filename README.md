@@ -181,7 +181,8 @@ Failing tests:
   behind a trapping FMA writes part of its destination before the flush
   (no history buffer).
 - `top::TestDivFp`, `top::TestDivVlLmul`, `top::TestDivTrap`,
-  `top::TestDivChain`, `top::TestDivFlush`, `top::TestPerfDivLatency`: the
+  `top::TestDivChain`, `top::TestDivFlush`, `top::TestPerfDivLatency`,
+  `top::TestDivResidueFault`: the
   top level does not contain the divide unit yet; DIV commands complete as
   TRAP with the illegal-command cause, where these tests expect them to
   execute (they add the DIV unit to the model's build).

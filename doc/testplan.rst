@@ -457,9 +457,9 @@ Not yet covered
   The other tests and the random mixes take the build's units from
   ``OGV_UNITS``; the mix generator adds DIV and MISC commands when the set
   names them.
-- A residue check in the same cycle as a flush (the chapter: reported once
-  even then) is not provoked, neither at the top level nor in the divide
-  lane bench; both check an injection armed across a flush.
+- A residue check in the same cycle as a flush is provoked in the divide
+  lane bench only (``div_residue``: reported exactly once); the top-level
+  test checks an injection armed across a flushed division.
 - Machine checks from residue checkers and the lane-compare diagnostic (not
   built); ECC injection on a partial-beat load merge; a watchdog expiry while
   trapped; simultaneous read and write timeouts.

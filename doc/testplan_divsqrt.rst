@@ -91,7 +91,11 @@ div_residue          an injection on each half before an iterating
                      operation gives exactly one ``res_err_o`` pulse on that
                      half in the cycle ``out_valid_o`` rises, the result
                      unchanged; an injection armed before a flush survives
-                     it
+                     it; a check in the cycle of a flush (flush in the round
+                     cycle L - 1, or in cycle L) is reported exactly once,
+                     in cycle L, and consumes the injection; a flush in the
+                     remain stage (cycle L - 2) gives no pulse and leaves
+                     the injection armed for the next operation
 ==================== ========================================================
 
 Measured with ``python dv/tests/divsqrt/run.py``: every format and

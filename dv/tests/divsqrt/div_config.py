@@ -12,6 +12,11 @@ RANDOM_ELEMS = int(os.environ.get("DIV_RANDOM_ELEMS", "2000"))
 CASES_DIR = pathlib.Path(os.environ.get("DIV_CASES_DIR", HERE.parent / "cases" / "divsqrt"))
 # Where each test writes its counts and latencies for the runner's summary.
 SUMMARY_DIR = pathlib.Path(os.environ.get("DIV_SUMMARY_DIR", "."))
+# Latency L of the chapter's table (division, square root) when an element
+# iterates, and when every active element is a special case; format codes
+# 0 FP64, 1 FP32, 2 FP16, 3 BF16.
+CHAPTER_LAT = {0: (32, 29), 1: (18, 14), 2: (11, 8), 3: (10, 6)}
+SPECIAL_LAT = 4
 # Cycles without any handshake, with an operation outstanding, that count as a hang.
 HANG_CYCLES = 2000
 

@@ -137,6 +137,7 @@ class DivHarness:
         self.outstanding = collections.deque()  # [op, accept_cycle, seen_value or None]
         self.expect_pulses = [0, 0]
         self.valid_cycle = {}  # id(op) -> cycle its out_valid_o rose
+        self.flush_cycles = []  # cycles with flush_i high
 
     async def start(self):
         d = self.dut
@@ -260,6 +261,7 @@ class DivHarness:
                 else:
                     self.stats.flushes["held"] += 1
                 await self._cycle(op=item.with_op, ready=False, flush=1)
+                self.flush_cycles.append(self.cycle)
                 self.outstanding.clear()
                 self.last_progress = self.cycle
         await self.drain()

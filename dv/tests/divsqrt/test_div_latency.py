@@ -18,8 +18,8 @@ from div_stream import FMTS, StreamGen
 from model import consts as C
 
 # (division, square root) latency of the chapter's table
-CHAPTER_LAT = {C.FP64: (32, 29), C.FP32: (18, 14), C.FP16: (11, 8), C.BF16: (10, 6)}
-SPECIAL_LAT = 4
+CHAPTER_LAT = cfg.CHAPTER_LAT
+SPECIAL_LAT = cfg.SPECIAL_LAT
 SPECIALS = {
     C.FP64: [0, 0x8000000000000000, 0x7FF0000000000000, 0x7FF8000000000000, 0x7FF0000000000001],
     C.FP32: [0, 0x80000000, 0x7F800000, 0x7FC00000, 0x7F800001],

@@ -1,6 +1,6 @@
 """Random conversion streams on fixed seeds: every conversion pair, every
-rounding mode, mixed in consecutive cycles, with random active slots and
-random bits above the elements."""
+rounding mode, mixed in consecutive cycles, with random active slots (also
+act_i[1] where slot 1 is unused) and random bits above the elements."""
 
 import random
 
@@ -25,7 +25,10 @@ class CvtStream:
             act = 3 if r >= P_SINGLE_SLOT else (1 if r < P_SINGLE_SLOT / 2 else 2)
             elems = {s: self.gen.source(stype, dtype) for s in (0, 1)}
         else:
-            act = 1
+            # slot 1 is unused with a 64-bit type on either side: its result
+            # and flags are zero whatever act_i[1] is (driven at random); slot
+            # 0 is inactive now and then (zero result and flags)
+            act = mix.getrandbits(1) << 1 | int(mix.random() >= P_SINGLE_SLOT / 2)
             elems = {0: self.gen.source(stype, dtype)}
         src = ref.pack(elems, stype, mix.getrandbits(64))
         return CvtItem(stype, dtype, rm, act, src)

@@ -27,31 +27,31 @@ class TestDivChain(OgvBaseTest):
         rng = self.cfg.rng("div_chain")
         g = self.g
         frames = []
-        for fmt in (C.FP32, C.FP64, C.FP16):
+        combos = [(fmt, lmul) for fmt in (C.FP32, C.FP64, C.FP16) for lmul in (1, 2, 8)]
+        for idx, (fmt, lmul) in enumerate(combos):
             sew = C.FMT_WIDTH[fmt]
-            for lmul in (1, 2, 8):
-                vlmax = lmul * g.vlen // sew
-                base = 0x4000 + 0x8000 * (sew // 32) + 0x2000 * (lmul // 2)
-                for k in range(3):
-                    self.set_memory(base + k * 0x800,
-                                    pack(rand_elems(fmt, vlmax, rng, p_special=0.05), sew))
-                out = 0x20000 + 0x4000 * (sew // 32) + 0x1000 * (lmul // 2)
-                vl = vlmax if lmul != 2 else rng.randint(1, vlmax)
-                frames += [E.setvl(vlmax, sew, lmul),
-                           E.load(8, base, sew=sew), E.load(16, base + 0x800, sew=sew),
-                           E.load(24, base + 0x1000, sew=sew),
-                           E.setvl(vl, sew, lmul),
-                           E.fma(C.MUL, 0, 8, 16, fmt=fmt),          # producer
-                           E.div(C.DIV, 0, 24, 0, fmt=fmt),          # v0 = v0 / v24 in place
-                           E.fma(C.ADD, 8, 0, 0, fmt=fmt),           # consumer of the quotient
-                           E.div(C.SQRT, 24, 0, 8, fmt=fmt),         # sqrt of the FMA result
-                           E.store(0, out, sew=sew),                 # chained store
-                           E.div(C.RDIV, 16, 0, 24, fmt=fmt,
-                                 scalar=rand_elems(fmt, 1, rng)[0]),  # independent of v0
-                           E.load(0, base + 0x800, sew=sew),         # WAR behind the store
-                           E.fma(C.ADD, 16, 8, 8, fmt=fmt),          # WAW on the RDIV's dest
-                           E.store(16, out + 0x400, sew=sew),
-                           E.store(24, out + 0x800, sew=sew)]
+            vlmax = lmul * g.vlen // sew
+            base = 0x4000 + 0x1800 * idx  # three source groups of up to 512 bytes
+            for k in range(3):
+                self.set_memory(base + k * 0x800,
+                                pack(rand_elems(fmt, vlmax, rng, p_special=0.05), sew))
+            out = 0x20000 + 0x1000 * idx  # three stored groups
+            vl = vlmax if lmul != 2 else rng.randint(1, vlmax)
+            frames += [E.setvl(vlmax, sew, lmul),
+                       E.load(8, base, sew=sew), E.load(16, base + 0x800, sew=sew),
+                       E.load(24, base + 0x1000, sew=sew),
+                       E.setvl(vl, sew, lmul),
+                       E.fma(C.MUL, 0, 8, 16, fmt=fmt),          # producer
+                       E.div(C.DIV, 0, 24, 0, fmt=fmt),          # v0 = v0 / v24 in place
+                       E.fma(C.ADD, 8, 0, 0, fmt=fmt),           # consumer of the quotient
+                       E.div(C.SQRT, 24, 0, 8, fmt=fmt),         # sqrt of the FMA result
+                       E.store(0, out, sew=sew),                 # chained store
+                       E.div(C.RDIV, 16, 0, 24, fmt=fmt,
+                             scalar=rand_elems(fmt, 1, rng)[0]),  # independent of v0
+                       E.load(0, base + 0x800, sew=sew),         # WAR behind the store
+                       E.fma(C.ADD, 16, 8, 8, fmt=fmt),          # WAW on the RDIV's dest
+                       E.store(16, out + 0x400, sew=sew),
+                       E.store(24, out + 0x800, sew=sew)]
         # a long division with independent younger work behind it
         vlmax = 8 * g.vlen // 64
         self.set_memory(0x3000, pack(rand_elems(C.FP64, vlmax, rng, p_special=0.0), 64))

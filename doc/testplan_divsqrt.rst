@@ -24,7 +24,7 @@ Running it
    no logic), with ``--assert``, ``--x-assign unique`` and ``--x-initial
    unique``, at most two compile jobs; the lane has no configuration
    parameter, so there is one build;
-3. runs the six cocotb tests with random initial state;
+3. runs the seven cocotb tests with random initial state;
 4. prints, per format and operation, the elements checked, the mismatches
    and the latency (minimum, maximum, mean), and exits non-zero on any
    failure, a build or simulation that does not finish, or a test that does
@@ -96,6 +96,11 @@ div_residue          an injection on each half before an iterating
                      in cycle L, and consumes the injection; a flush in the
                      remain stage (cycle L - 2) gives no pulse and leaves
                      the injection armed for the next operation
+div_reset            ``rst_ni`` low for 1 to 3 cycles with an operation in
+                     its recurrence, round stage or held result, sometimes
+                     with injections armed: idle after reset, no
+                     ``out_valid_o`` or ``res_err_o`` for what was dropped,
+                     the next operations correct
 ==================== ========================================================
 
 Measured with ``python dv/tests/divsqrt/run.py``: every format and

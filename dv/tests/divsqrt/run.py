@@ -41,7 +41,7 @@ BENCH = {
     "here": HERE,
     "toplevel": "ogv_div_lane_tb",
     "tests": ["test_div_directed", "test_div_random", "test_div_backpressure",
-              "test_div_flush", "test_div_latency", "test_div_residue"],
+              "test_div_flush", "test_div_latency", "test_div_residue", "test_div_reset"],
     "pkg": ["ogv_pkg.sv"],
     "lists": DESIGN_LISTS,
     "pythonpath": [HERE, DV],

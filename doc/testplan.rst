@@ -326,8 +326,9 @@ test_perf_div_latency    per format and operation: one single-beat
                          instruction, s_cmd beat to response (printed), and a
                          chain of 16 dependent single-beat instructions,
                          cycles per link, against the divide unit's latency
-                         (L + 9 one pass, 2 L + 11 two passes) and not below
-                         the lane latency times the passes per beat
+                         (at most L + 10 cycles a link with one pass,
+                         2 L + 12 with two) and not below the lane latency
+                         times the passes per beat
 test_misc_ops            every short MISC operation in every format,
                          vector-vector and vector-scalar, operands from a
                          pool of NaN payloads and signs, signed zeros,

@@ -14,11 +14,12 @@ for division / square root) and the unit's: a beat takes L + 7 cycles with
 one pass (FP64, FP32) and 2 L + 9 with two (FP16, BF16), and an instruction
 of n beats 1 + n (L + 7) + 1 cycles from the cycle its uop is at the head of
 an idle unit to its completion report. In a dependent chain of single-beat
-instructions the next uop is at the head the cycle after the completion, so
-a link takes L + 9 cycles (one pass) or 2 L + 11 (two passes): the test
-checks the link figure against that (both configurations), and that no link
-is shorter than the lane latency of its passes, which would mean a result
-that did not come out of the recurrence."""
+instructions the next uop reaches the head of the queue at the latest the
+cycle after the completion report (the report pops the entry), so a link
+takes at most 1 + (L + 7) + 1 + 1 = L + 10 cycles with one pass and
+2 L + 12 with two: the test checks the link figure against that (both
+configurations), and that no link is shorter than the lane latency of its
+passes, which would mean a result that did not come out of the recurrence."""
 
 import pyuvm
 
@@ -80,7 +81,7 @@ class TestPerfDivLatency(OgvBaseTest):
                 name = f"{C.FMT_NAMES[fmt]}_{'div' if funct == C.DIV else 'sqrt'}"
                 lane = LANE_L[(fmt, funct)]
                 floor = lane * PASSES[fmt]
-                link = lane + 9 if PASSES[fmt] == 1 else 2 * lane + 11
+                link = lane + 10 if PASSES[fmt] == 1 else 2 * lane + 12
                 if single is not None:
                     self.perf.append((f"{name}_single_cycles", single, "none", True))
                     self.check(single >= floor, f"{name} single {single} below the lane "

@@ -226,12 +226,9 @@ Features of the specification that this build does not contain:
   (`top::TestWdogFault`).
 - Misc and convert pipe: its commands complete as TRAP with the
   illegal-command cause.
-- Divide and square root: no unit bench of the lane core and no top-level
-  test of the DIV class in this build (both are written from the divide and
-  square root chapter by the verification side); the top-level suite sends
-  DIV commands only in the illegal-command cases (`top::TestIllegal`).
-  The unit latency per beat in the chapter is derived from the sequencer's
-  states, not measured.
+- Divide and square root: the unit latency per beat in the chapter is
+  derived from the sequencer's states; `top::TestPerfDivLatency` measures
+  the dependent-chain figure per format and operation.
 - Indexed loads and stores: illegal at decode.
 - Residue generation and checkers in the FMA base blocks, and the
   lane-compare diagnostic: the safety manager's ports for them report

@@ -147,7 +147,9 @@ Only what was run is listed; each figure names the command that measured it.
 | FMA lane against SoftFloat / ml-dtypes | - | 624,923 element triples (FP64, FP32, FP16, BF16, widening FP16/BF16 with FP32 addends), 0 mismatches | `make test` (suite fma_lane) |
 | divide lane (`ogv_div_lane`) against SoftFloat / the exact BF16 path | - | CI mode (3,000 random elements per format and operation): 46,580 elements (FP64, FP32, FP16, BF16 division and square root, directed and random, every rounding mode), 0 mismatches; latencies FP64 32 / 29, FP32 18 / 14, FP16 11 / 8, BF16 10 / 6 (division / square root), 4 for special operands, as the chapter's table | `make test` (suite divsqrt) |
 | divide lane, full volume | >= 100,000 random pairs per format and operation | 822,582 elements (100,300 to 105,905 per format and operation), 0 mismatches, same latencies (692 s; run before the reset test was added) | `python dv/tests/divsqrt/run.py --full` (`make test-long`) |
-| converter (`ogv_misc_cvt`) against SoftFloat / the exact BF16 path | - | CI mode (2,000 random conversions per pair): 113,169 conversions over 48 pairs (every FP and integer type pair except integer to integer), 0 mismatches, every output 3 cycles after its input | `make test` (suite misc_cvt) |
+| converter (`ogv_misc_cvt`) against SoftFloat / the exact BF16 path | - | CI mode (2,000 random conversions per pair): 113,090 conversions over 48 pairs (every FP and integer type pair except integer to integer), 0 mismatches, every output 3 cycles after its input | `make test` (suite misc_cvt) |
+| converter, full volume | >= 100,000 conversions per pair | 4,817,090 conversions over 48 pairs (100,088 to 100,522 per pair), 0 mismatches (629 s; run before slot 1's act_i bit was driven at random for the 64-bit pairs) | `python dv/tests/misc_cvt/run.py --full` (`make test-long`) |
+| DIV class at the top level, dependent chain of single-beat instructions (both configurations) | divide chapter: a link of at most L + 10 (one pass) or 2 L + 12 (two passes) cycles | cycles per link FP64 41 / 38, FP32 27 / 23, FP16 33 / 27, BF16 31 / 23 (division / square root; = L + 9 and 2 L + 11); single instruction, s_cmd beat to response: FP64 45 / 42, FP32 31 / 27, FP16 37 / 31, BF16 35 / 27 | `make test` (top::TestPerfDivLatency) |
 | FMA lane alone, synthesis (slow corner, post-synthesis) | 400 MHz | 42,679 cells, setup WS +351.3 ps, hold WS +47.9 ps | `bash syn/run_synth.sh edge ogv_fma_lane` |
 | FP32 FMA kernel, 8 accumulators, 1,000 instructions, CONFIG 0 | >= 15 FMAs/cycle | 15.76 FMAs/cycle (1,015 cycles) | `make test` (top::TestPerfFmaKernel) |
 | dependent FMA issue distance, CONFIG 0 | FP32/FP16/BF16 <= 6, FP64 <= 7 | 6.00 / 6.00 / 6.00 / 7.00 cycles | `make test` (top::TestPerfFmaLatency) |
@@ -186,8 +188,11 @@ Failing tests:
   the specification restores them, so later FMAs read other operands (flags
   and lowest trapping element differ from the model) and later stores and
   the final register dump differ. Seed 12 in the safety-monitor
-  configuration takes 9 traps; seed 11 in the main configuration takes none
-  and passes. Nothing else was found: the same generator with every trap
+  configuration takes 9 traps. Seed 11 in the main configuration took none
+  and passed until the mix drew DIV commands (the build's units name the
+  divide unit): its stream now takes FP traps (the first an FMA trap, sequence number
+  204; the first mismatch follows at 219) and it fails the same way. Nothing else
+  was found: the same generator with every trap
   enable zero (`top::TestRandomMixNoTrap`) passes, and on seed 12 a probe
   model that keeps the trapping instruction's results leaves only the
   writes of FLUSHED instructions (a write trace shows an FMA behind a
@@ -195,21 +200,16 @@ Failing tests:
 - `top::TestTrapYoungerWrite`: the shortest sequence of that failure: an FMA
   behind a trapping FMA writes part of its destination before the flush
   (no history buffer).
-- `top::TestDivFp`, `top::TestDivVlLmul`, `top::TestDivTrap`,
-  `top::TestDivChain`, `top::TestDivFlush`, `top::TestPerfDivLatency`,
-  `top::TestDivResidueFault`: the
-  top level does not contain the divide unit yet; DIV commands complete as
-  TRAP with the illegal-command cause, where these tests expect them to
-  execute (they add the DIV unit to the model's build).
 - `top::TestMiscOps`, `top::TestMiscCvtFp`, `top::TestMiscCvtInt`,
   `top::TestMiscCvtLmul`, `top::TestMiscTrap`, `top::TestPerfMiscLatency`:
   the same for the misc and convert pipe (MISC commands complete as TRAP
   with the illegal-command cause).
 - `top::TestRandomMixDivMisc`: the random mix with DIV and MISC commands;
-  fails for both reasons above.
-- `top::TestDivMiscRollback`: needs the divide unit, the misc pipe and the
-  history-buffer restore (trap rollback of DIV and CVT destinations and of
-  the younger writers behind them).
+  fails for the reason above (its MISC commands).
+- `top::TestDivMiscRollback`: needs the misc pipe and the history-buffer
+  restore (trap rollback of DIV and CVT destinations and of the younger
+  writers behind them); today the trapping division's destination keeps
+  the values it wrote (both configurations).
 - `lsu::test_throughput_unaligned`: an unaligned load stream keeps 79.1% of
   R beats busy in the LSU bench (85% figure): an unaligned 16-beat load takes
   three bursts, so 16 bursts in flight hold about 91 beats against the

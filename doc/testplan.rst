@@ -36,7 +36,7 @@ programming model chapter of the specification and not from the RTL.
   cause FP, the instruction's flags); FLUSHED until CLRTRAP; accrued flags of
   committed OK commands only.
 - Units present: the model takes the set of units of the build under test
-  (``OGV_UNITS``, default ``FMA,LOAD,STORE``) and the load/store functions of
+  (``OGV_UNITS``, default ``FMA,DIV,LOAD,STORE``) and the load/store functions of
   the build (``OGV_LS_FUNCTS``, default unit stride only). Commands of an
   absent unit are predicted ILLEGAL, as the specification's legality rules
   require.
@@ -450,14 +450,14 @@ Not yet covered
 
 - Indexed accesses against the RTL: the model predicts them, the RTL does
   not contain them yet (their commands are checked as ILLEGAL).
-- DIV and MISC commands: the ``test_div_*``, ``test_misc_*``,
-  ``test_perf_div_latency``, ``test_perf_misc_latency`` and
-  ``test_random_mix_div_misc`` tests add the DIV or MISC unit to the model's
-  build in their ``configure()``, so they expect the commands to execute;
-  until the top level contains the units they fail (README known issues).
-  The other tests and the random mixes take the build's units from
-  ``OGV_UNITS``; the mix generator adds DIV and MISC commands when the set
-  names them.
+- MISC commands: the ``test_misc_*``, ``test_perf_misc_latency``,
+  ``test_div_misc_rollback`` and ``test_random_mix_div_misc`` tests add the
+  MISC unit to the model's build in their ``configure()``, so they expect
+  the commands to execute; until the top level contains the misc pipe they
+  fail (README known issues). The DIV tests run against the integrated
+  divide unit. The other tests and the random mixes take the build's units
+  from ``OGV_UNITS``; the mix generator adds DIV and MISC commands when the
+  set names them.
 - A residue check in the same cycle as a flush is provoked in the divide
   lane bench only (``div_residue``: reported exactly once); the top-level
   test checks an injection armed across a flushed division.

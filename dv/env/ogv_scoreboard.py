@@ -81,15 +81,12 @@ class OgvScoreboard(uvm_component):
             self.matched += 1
 
     # --------------------------------------------------------------- control
-    def machine_check(self, seq, cause, keep_flags=False):
+    def machine_check(self, seq, cause):
         """A machine check whose timing the instruction-level model cannot know
         (watchdog, AXI timeout) hits the youngest command sent, sequence number
         seq: its expected response becomes MCHECK with that cause (flags and
         element 0) and the model traps. The command's destination is then
-        unspecified: the test rewrites it before comparing. keep_flags: the
-        instruction completed its elements and reports their flags with the
-        machine check (a residue mismatch: commit chapter, the MCHECK
-        response carries cause, element and flags)."""
+        unspecified: the test rewrites it before comparing."""
         if (self.model.seq - 1) & 0xFFFF != seq:
             raise ValueError(f"machine_check: seq {seq} is not the youngest command")
         old = None
@@ -100,8 +97,7 @@ class OgvScoreboard(uvm_component):
         htag = old.htag if old is not None else None
         if htag is None:
             raise ValueError("machine_check needs the command's expected response")
-        flags = old.flags if keep_flags and old is not None else 0
-        exp = Rsp(status=C.ST_MCHECK, flags=flags, cause=cause, htag=htag, seq=seq)
+        exp = Rsp(status=C.ST_MCHECK, cause=cause, htag=htag, seq=seq)
         self.expected.append((exp, f"machine check {note}"))
         self.pending_seq.add(seq)
         self.model.trapped = True

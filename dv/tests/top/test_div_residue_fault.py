@@ -3,16 +3,16 @@ chapter, residue check and faults and injection; registers chapter,
 SAF_INJECT): a residue injection armed through SAF_INJECT (target residue,
 pipe 3, block 6 divide, a lane and sub-datapath) makes the next division
 whose elements iterate in that lane and half complete MCHECK with cause
-RESIDUE, its elements' flags and element 0 (the chapters give no element
-index for a residue mismatch; the model reports 0 where the index is not
-known, as for ECC_UE); the safety manager records it exactly once (SAF_SYND bit 0,
-SAF_LEVEL and fault_level_o 2, SAF_FIRST with source, pipe, lane, block and
-sub as injected, SAF_CNT(0) = 1, IRQ_STATUS.FAULT, irq_fault_o); clearing
-the source drops the level, and the next division completes OK. An
-injection armed before a division is flushed (an older FMA traps) is kept
-for the next check of that half, so the division after CLRTRAP takes the
-machine check instead. The destination of a machine-checked instruction is
-unspecified: the test overwrites it before the register dump."""
+RESIDUE, zero flags and element 0 (the programming model's MCHECK
+response, divide and square root chapter); the safety manager records it
+exactly once (SAF_SYND bit 0, SAF_LEVEL and fault_level_o 2, SAF_FIRST
+with source, pipe, lane, block and sub as injected, SAF_CNT(0) = 1,
+IRQ_STATUS.FAULT, irq_fault_o with IRQ_EN.FAULT set); clearing the source
+drops the level, and the next division completes OK. An injection armed
+before a division is flushed (an older FMA traps) is kept for the next
+check of that half, so the division after CLRTRAP takes the machine check
+instead. The destination of a machine-checked instruction is unspecified:
+the test overwrites it before the register dump."""
 
 import pyuvm
 
@@ -44,7 +44,7 @@ class TestDivResidueFault(OgvBaseTest):
         """Send frames_before and one division into v4; its expected response
         becomes MCHECK RESIDUE; afterwards v4 is overwritten."""
         await self.send(list(frames_before) + [E.div(C.DIV, 4, 2, 1, htag=0x77)])
-        self.sb.machine_check((self.sb.model.seq - 1) & 0xFFFF, C.C_RESIDUE, keep_flags=True)
+        self.sb.machine_check((self.sb.model.seq - 1) & 0xFFFF, C.C_RESIDUE)
         await self.drain()
         await self.send([E.clrtrap(), E.setvl(self.vl, 32, 1), E.load(4, 0x1000)])
         await self.drain()

@@ -23,6 +23,9 @@ ld_wr        ogv_vrf_wr_if.wb      load data writes
 div_wr       ogv_vrf_wr_if.wb      divide and square-root unit writes
 bank_wr      ogv_vrf_bank_if.wb    ``[nbank]`` bank writes to ``ogv_vrf``
 wr_evt       ogv_wr_evt_if.src     ``[nbank]`` write events (slot, par, tag)
+hb           ogv_hb_if.wb          history buffer: ``save`` bit per queue
+                                   index (in), saves pushed to commit (out),
+                                   restore writes from commit (in)
 init_busy_o  out                   VRF clear after reset in progress
 fma_hold_o   out                   a variable-latency writer waits past
                                    ``WB_HOLD_WAIT``: FMA launches stop
@@ -53,10 +56,14 @@ nfma+1    divide unit             the same
 
 The list is a set of localparams (``WR_FMA0``, ``WR_LD``, ``WR_DIV``,
 ``WR_VAR0`` the first variable-latency writer, ``NVAR`` their number,
-``NWR``) so that history restore (ahead of every other writer while it
-runs) and misc take their places in it; ``ogv_vrf_pkg::WB_NVAR`` names the
-number of variable-latency writers the wait bound counts, and the unit
-checks it against ``NVAR`` at elaboration. The two FMA pipes write
+``NWR``) so that misc takes its place in it; ``ogv_vrf_pkg::WB_NVAR`` names
+the number of variable-latency writers the wait bound counts, and the unit
+checks it against ``NVAR`` at elaboration. The history restore writer of a
+bank (``hb.rst_valid[b]``) is ahead of the whole list: while it writes, no
+listed writer of that bank is granted (none requests: the flush has stopped
+every writer before a restore starts, which the checker asserts); a restore
+runs only in the trap sequence, when no writer waits, so it is outside the
+bounded wait. The two FMA pipes write
 opposite banks by construction (equal latency, opposite bank phases); the
 checker asserts that no two FMA writers meet on a bank and that an FMA
 writer is never refused.
@@ -105,6 +112,24 @@ cycle returns the old data. The path is writer register, grant, one-hot
 payload select, SECDED encode (an XOR tree of at most 27 inputs per check
 bit), the VRF's injection XOR and the RAM write data: well within the
 400 MHz cycle.
+
+History saves and restores
+--------------------------
+
+*Save.* Each listed writer's ``hb.save`` bit is looked up by the index of its
+tag before arbitration; when bank ``b`` grants a writer whose bit is set, the
+network raises ``bank_wr[b].save``: the VRF reads the word at the write
+address on the bank's history read port in that cycle and returns the raw
+stored word (check bits included, before the write) on
+``bank_wr[b].old_word`` in the next cycle. The network registers slot and tag
+of the write and, in that next cycle, pushes slot, tag and raw word to commit
+(``hb.push_valid[b]``): at most one push per bank per cycle, one cycle after
+the grant. The clear after reset and restore writes save nothing.
+
+*Restore.* ``hb.rst_valid[b]`` with ``hb.rst_slot[b]`` and ``hb.rst_word[b]``
+(per lane 72 raw bits) writes that word to the bank unchanged: all lanes
+enabled, the encoder bypassed, no write event (the scoreboard was reset by
+the flush), no save.
 
 Write events
 ------------
@@ -159,4 +184,4 @@ Limitations
   ``fma_hold_o``; the wait bound is asserted only at the top level, and no
   top-level test yet makes a variable writer wait long enough to raise the
   hold (see the README's known-issues list).
-- History restore and misc writers are not present yet.
+- The misc writer is not present yet.

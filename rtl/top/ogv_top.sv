@@ -243,6 +243,8 @@ module ogv_top #(
   ogv_fault_if ecc_ce ();  // VRF corrected error
   ogv_fault_if ecc_ue ();  // VRF uncorrectable error
   ogv_fault_if tmo_fault ();  // AXI timeout
+  ogv_hb_if #(.CFG(CFG)) hb ();  // history buffer: commit <-> writeback
+  ogv_fault_if hb_ue ();  // uncorrectable word found by a history restore
 
   logic            vrf_init_busy;  // VRF clear after reset
   logic            wb_fma_hold;  // writeback: a variable-latency writer waits past its bound
@@ -303,6 +305,9 @@ module ogv_top #(
       .buserr    (buserr),
       .ctl       (ctl),
       .m_rsp     (m_rsp),
+      .hb        (hb),
+      .hb_ue     (hb_ue),
+      .wdog_i    (wdog_fault.valid),
       .done_evt_o(done_evt),
       .idle_o    (commit_idle),
       .trapped_o (commit_trapped),
@@ -347,6 +352,7 @@ module ogv_top #(
       .bank_wr      (bank_wr),
       .ecc_ce       (ecc_ce),
       .ecc_ue       (ecc_ue),
+      .hb_ue        (hb_ue),
       .inj_i        (vrf_inj),
       .inj_applied_o(vrf_inj_applied)
   );
@@ -361,6 +367,7 @@ module ogv_top #(
       .div_wr     (div_wr),
       .bank_wr    (bank_wr),
       .wr_evt     (wr_evt),
+      .hb         (hb),
       .init_busy_o(vrf_init_busy),
       .fma_hold_o (wb_fma_hold)
   );

@@ -57,8 +57,16 @@ clock. The specification is in `doc/` (reStructuredText, start at
   FP64 product and two 32-bit-format products; single rounding with
   denormalization before rounding; per-element flags; enabled FP exceptions
   trap at commit with the lowest faulting element index, younger work
-  FLUSHED (the history-buffer restore of destinations is not built: see the
-  known-issues list).
+  FLUSHED.
+- Precise traps: a history buffer per VRF bank saves the old word (with its
+  check bits) of every destination beat written while its writer or an older
+  instruction may still trap; on a trap the destinations of the trapping and
+  younger instructions are restored youngest-first before the TRAP response.
+  A register-resident kernel with traps disabled uses no entries.
+- Machine checks (MCHECK, no rollback, unit trapped until CLRTRAP):
+  uncorrectable VRF error on an operand or a restored word, AXI read
+  timeout, watchdog expiry (also of a command not yet issued), residue
+  mismatch reported by an FMA pipe.
 - Scoreboard per register beat (RAW, WAW, WAR), in-order issue at one
   instruction per cycle, beat-level chaining and forwarding.
 - Divide and square root (DIV, RDIV, SQRT; vector-vector and vector-scalar
@@ -105,7 +113,8 @@ Both configurations are parameter sets of one top level, `ogv_top`
 | command / completion queue | 16 / 16 | 4 / 4 |
 | outstanding AXI reads / writes | 16 / 8 | 4 / 2 |
 | MPU regions | 8 | 2 |
-| memories | flop arrays up to 4,096 bits (VRF banks); larger arrays (landing and store buffers) in ASAP7 macros | VRF banks, landing and store buffers forced into ASAP7 macros |
+| history buffer entries (beats) | 256 (128 per bank) | 32 (16 per bank) |
+| memories | flop arrays up to 4,096 bits (VRF banks); larger arrays (landing and store buffers, history buffer banks of 36,864 bits) in ASAP7 macros | VRF banks, landing, store and history buffers forced into ASAP7 macros |
 
 ## Repository
 
@@ -152,6 +161,7 @@ Only what was run is listed; each figure names the command that measured it.
 | DIV class at the top level, dependent chain of single-beat instructions (both configurations) | divide chapter: a link of at most L + 10 (one pass) or 2 L + 12 (two passes) cycles | cycles per link FP64 41 / 38, FP32 27 / 23, FP16 33 / 27, BF16 31 / 23 (division / square root; = L + 9 and 2 L + 11); single instruction, s_cmd beat to response: FP64 45 / 42, FP32 31 / 27, FP16 37 / 31, BF16 35 / 27 | `make test` (top::TestPerfDivLatency) |
 | FMA lane alone, synthesis (slow corner, post-synthesis) | 400 MHz | 42,679 cells, setup WS +351.3 ps, hold WS +47.9 ps | `bash syn/run_synth.sh edge ogv_fma_lane` |
 | FP32 FMA kernel, 8 accumulators, 1,000 instructions, CONFIG 0 | >= 15 FMAs/cycle | 15.76 FMAs/cycle (1,015 cycles) | `make test` (top::TestPerfFmaKernel) |
+| the same kernel with the DZ trap enabled (every destination beat saved in the history buffer), CONFIG 0 | no target (printed) | 15.76 FMAs/cycle (1,015 cycles) | `make test` (top::TestPerfFmaKernel) |
 | dependent FMA issue distance, CONFIG 0 | FP32/FP16/BF16 <= 6, FP64 <= 7 | 6.00 / 6.00 / 6.00 / 7.00 cycles | `make test` (top::TestPerfFmaLatency) |
 | FP32 axpy, 100-cycle read latency, CONFIG 0 | >= 85% R beats busy | 49.1% (not met; see known issues) | `make test` (top::TestPerfAxpy) |
 | ECC error to fault level / fault interrupt | within 8 cycles | 2 / 4 cycles from the checker (both configurations) | `make test` (top::TestEccFault) |
@@ -168,12 +178,6 @@ the entry is resolved; `make test` accepts them and fails on any other
 failure.
 
 Failing tests:
-- `top::TestTrapFp`: destinations not restored on a trap (no history buffer).
-- `top::TestLoadBuserr`: the same, for loads that fault on SLVERR/DECERR.
-- `top::TestMpuFault`: the same, for loads that fault on a permission check
-  (responses, causes, element indices and the bus check all match).
-- `top::TestWdogFault`: the stalled instruction completes OK instead of MCHECK
-  with the watchdog cause.
 - `top::TestPerfAxpy`: FP32 axpy keeps 49.1% of R beats busy against the
   85% target (CONFIG 0). Two attempts: 22.3%, then 49.1% after letting a load
   writer pass the scoreboard checks before its data lands. The limit is the
@@ -181,50 +185,32 @@ Failing tests:
   into the same group waits for the previous load's data. A prototype with
   four generations per beat reached 88.8% on the same test but was not
   landed (it changes the scoreboard, the sequencers and three unit benches).
-- `top::TestRandomMix`: fails on every seed whose mix takes a trap (the mix
-  enables OF, NV or DZ traps at random), for the history-buffer reason below:
-  the destinations of the trapping instruction and of younger FLUSHED
-  instructions that wrote before the flush keep the values written, where
-  the specification restores them, so later FMAs read other operands (flags
-  and lowest trapping element differ from the model) and later stores and
-  the final register dump differ. Seed 12 in the safety-monitor
-  configuration takes 9 traps. Seed 11 in the main configuration took none
-  and passed until the mix drew DIV commands (the build's units name the
-  divide unit): its stream now takes FP traps (the first an FMA trap, sequence number
-  204; the first mismatch follows at 219) and it fails the same way. Nothing else
-  was found: the same generator with every trap
-  enable zero (`top::TestRandomMixNoTrap`) passes, and on seed 12 a probe
-  model that keeps the trapping instruction's results leaves only the
-  writes of FLUSHED instructions (a write trace shows an FMA behind a
-  trapping one writing two beats of its destination before the flush).
-- `top::TestTrapYoungerWrite`: the shortest sequence of that failure: an FMA
-  behind a trapping FMA writes part of its destination before the flush
-  (no history buffer).
+- `top::TestRandomMix`: passes on the `make test` seeds (11 in CONFIG 0,
+  12 in CONFIG 1, which takes 9 traps, destinations restored) and on 20
+  seeds (12 to 202) in CONFIG 1, but stops on a bound-checker assertion on 5
+  of 20 CONFIG 0 seeds (`make test-long` seeds; 51, 101, 121, 151, 191 with
+  400 commands): `ogv_wb_chk.a_ld_hold` (now `a_var_hold`: a refused load write dropped) or
+  `ogv_fma_pipe_chk.a_half_then_whole` (second pass of a two-pass 16-bit beat
+  without the whole operand beat). The same assertions stop seeds 51 and 101
+  on the RTL without the history buffer, where they were hidden behind the
+  register mismatches; the cause is not found yet.
 - `top::TestMiscOps`, `top::TestMiscCvtFp`, `top::TestMiscCvtInt`,
   `top::TestMiscCvtLmul`, `top::TestMiscTrap`, `top::TestPerfMiscLatency`:
-  the same for the misc and convert pipe (MISC commands complete as TRAP
-  with the illegal-command cause).
+  the top level does not contain the misc and convert pipe yet: MISC
+  commands complete as TRAP with the illegal-command cause, where these
+  tests expect them to execute (they add the MISC unit to the model's
+  build).
 - `top::TestRandomMixDivMisc`: the random mix with DIV and MISC commands;
   fails for the reason above (its MISC commands).
-- `top::TestDivMiscRollback`: needs the misc pipe and the history-buffer
-  restore (trap rollback of DIV and CVT destinations and of the younger
-  writers behind them); today the trapping division's destination keeps
-  the values it wrote (both configurations).
+- `top::TestDivMiscRollback`: trap rollback of DIV and CVT destinations and
+  of the younger writers behind them; needs the misc pipe (its convert and
+  move commands).
 - `lsu::test_throughput_unaligned`: an unaligned load stream keeps 79.1% of
   R beats busy in the LSU bench (85% figure): an unaligned 16-beat load takes
   three bursts, so 16 bursts in flight hold about 91 beats against the
   100-cycle latency.
 
 Features of the specification that this build does not contain:
-- History buffer and rollback: on a TRAP the destinations of the trapping
-  and younger instructions keep the values already written (the response,
-  flags, element index and FLUSHED younger work are as specified).
-  `top::TestTrapFp`, `top::TestLoadBuserr`, `top::TestMpuFault`,
-  `top::TestTrapYoungerWrite` and the trap-taking seeds of
-  `top::TestRandomMix` fail on the register contents.
-- Watchdog expiry reports the fault (level 3, syndrome, status, interrupt)
-  but does not complete the stalled instruction as MCHECK
-  (`top::TestWdogFault`).
 - Misc and convert pipe: its commands complete as TRAP with the
   illegal-command cause.
 - Divide and square root: the unit latency per beat in the chapter is
@@ -250,9 +236,9 @@ Weaknesses found by tests, probes and review:
   a bank busy with FMA writes for 16 cycles while a load or divide write
   waits, so the 28-cycle bound is asserted but not exercised.
 - Loads are written to the register file in program order and take the
-  writeback slots the FMA pipes leave free (fixed priority, no starvation
-  guard); the second writer after a pending load of a beat waits at issue
-  for the load's data.
+  writeback slots the FMA pipes leave free (their wait bounded by the FMA
+  launch hold, writeback chapter); the second writer after a pending load of
+  a beat waits at issue for the load's data.
 - The main-configuration timing figure is post-synthesis (no placement or
   wires) and from an earlier revision of the RTL; the deep one-cycle paths
   of the issue unit (per-beat checks feeding the scoreboard counters and the

@@ -354,10 +354,11 @@ test_misc_trap           enabled NV traps of FLT, FLE (quiet NaN), FEQ, MIN
                          FEQ on a quiet NaN, CLASS, SGNJN and MVVV of NaNs do
                          not trap with every trap enabled
 test_perf_misc_latency   chains of 32 dependent single-beat MVVV, SGNJX and
-                         CVT instructions: cycles per link against the misc
-                         and convert pipe chapter (4 for short operations, 7
-                         for converts; main configuration), single-instruction
-                         latency printed
+                         CVT instructions alternating two registers: cycles
+                         per link against the misc and convert pipe chapter
+                         (4 for short operations, 7 for converts; main
+                         configuration); in-place chains and the
+                         single-instruction latency printed
 test_random_mix_div_misc the random mix with the DIV and MISC units in the
                          model's build (divisions, short operations, converts
                          of every legal group among loads, stores and FMAs),

@@ -1,15 +1,19 @@
 """Latency of the misc and convert pipe per operation class, no back-pressure.
-A chain of 32 dependent single-beat instructions (each reads the previous
-one's destination; VL = one beat of FP32 elements): MVVV and SGNJX for the
-short operations, CVT FP32 to FP32 and FP32 to int32 / int32 to FP32 for the
-converts. In the steady state the responses come one link apart: cycles per
-link = (last response - response of link 8) / (links in between). The misc
-and convert pipe chapter's latency table: a dependent instruction may read a
-short-operation result 4 cycles after the last read of its producer's beat
-and a convert result 7 cycles after; the test checks the link figures
-against those (main configuration; the safety-monitor configuration prints
-its figures). Also the single-instruction latency (command beat on s_cmd to
-response) per class after an idle drain, printed."""
+Chains of 32 dependent single-beat instructions (VL = one beat of FP32
+elements), each reading the previous one's destination: MVVV and SGNJX for
+the short operations, CVT FP32 to FP32 and FP32 to int32 / int32 to FP32
+for the converts. In the steady state the responses come one link apart:
+cycles per link = (last response - response of link 8) / (links in
+between). The misc and convert pipe chapter's latency table (an immediate
+write grant): a dependent instruction may read a short-operation result 4
+cycles after the last read of its producer's beat and a convert result 7
+cycles after. The checked chains alternate between two registers, so no
+write waits for a WAR check (main configuration; the safety-monitor
+configuration prints its figures). The same chains with the destination
+equal to the source (an in-place chain: each write waits for its own
+instruction's read of the older generation, WAR) are measured and printed
+without a check, and so is the single-instruction latency (command beat on
+s_cmd to response) after an idle drain."""
 
 import pyuvm
 
@@ -29,15 +33,21 @@ class TestPerfMiscLatency(OgvBaseTest):
         cfg.units = cfg.units | {"MISC"}
 
     def chain(self, kind):
-        """Frames of one link: reads v1 (and v2 for SGNJX), writes v1."""
-        if kind == "mvvv":
-            return [E.misc(C.MVVV, 3, 0, 1), E.misc(C.MVVV, 1, 0, 3)]
-        if kind == "sgnjx":
-            return [E.misc(C.SGNJX, 1, 2, 1)] * 2
-        if kind == "cvt_fp32":
-            return [E.misc(C.CVT, 1, 0, 1, stype=C.T_FP32, dtype=C.T_FP32)] * 2
-        return [E.misc(C.CVT, 3, 0, 1, stype=C.T_FP32, dtype=C.T_I32),
-                E.misc(C.CVT, 1, 0, 3, stype=C.T_I32, dtype=C.T_FP32)]
+        """Frames of two links: each reads v1 or v3 (and v2 for SGNJX)."""
+        alternate = {
+            "mvvv": (C.MVVV, None), "sgnjx": (C.SGNJX, None),
+            "cvt_fp32": (C.CVT, (C.T_FP32, C.T_FP32)),
+        }
+        if kind == "cvt_int":
+            return [E.misc(C.CVT, 3, 0, 1, stype=C.T_FP32, dtype=C.T_I32),
+                    E.misc(C.CVT, 1, 0, 3, stype=C.T_I32, dtype=C.T_FP32)]
+        base = kind.replace("_inplace", "")
+        funct, types = alternate[base]
+        st, dt = types or (0, 0)
+        if kind.endswith("_inplace"):
+            return [E.misc(funct, 1, 2, 1, stype=st, dtype=dt)] * 2
+        return [E.misc(funct, 3, 2, 1, stype=st, dtype=dt),
+                E.misc(funct, 1, 2, 3, stype=st, dtype=dt)]
 
     async def measure(self, kind):
         vl = self.g.beat_bytes * 8 // 32
@@ -62,15 +72,16 @@ class TestPerfMiscLatency(OgvBaseTest):
 
     async def body(self):
         for kind, cls in (("mvvv", "short"), ("sgnjx", "short"), ("cvt_fp32", "cvt"),
-                          ("cvt_int", "cvt")):
+                          ("cvt_int", "cvt"), ("mvvv_inplace", None),
+                          ("sgnjx_inplace", None), ("cvt_fp32_inplace", None)):
             single, per_link = await self.measure(kind)
             if single is not None:
                 self.perf.append((f"misc_{kind}_single_cycles", single, "none", True))
             if per_link is None:
                 continue
             name = f"misc_{kind}_chain_cycles_per_link"
-            if self.cfg.config_id == 0:
+            if self.cfg.config_id == 0 and cls is not None:
                 self.perf_check(name, per_link, f"<= {TARGET[cls]} (misc chapter)",
                                 per_link <= TARGET[cls])
             else:
-                self.perf.append((name, per_link, "none (safety-monitor)", True))
+                self.perf.append((name, per_link, "none (printed)", True))

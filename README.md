@@ -196,10 +196,12 @@ Failing tests:
   register mismatches; the cause is not found yet.
 - `top::TestMiscOps`, `top::TestMiscCvtFp`, `top::TestMiscCvtInt`,
   `top::TestMiscCvtLmul`, `top::TestMiscTrap`, `top::TestPerfMiscLatency`:
-  the top level does not contain the misc and convert pipe yet: MISC
-  commands complete as TRAP with the illegal-command cause, where these
+  the top level of this build does not contain the misc and convert pipe:
+  MISC commands complete as TRAP with the illegal-command cause, where these
   tests expect them to execute (they add the MISC unit to the model's
-  build).
+  build). Run against the RTL of the misc pipe's own integration (without
+  the divide unit, which it does not merge with yet), all six and the
+  random mixes pass in both configurations.
 - `top::TestRandomMixDivMisc`: the random mix with DIV and MISC commands;
   fails for the reason above (its MISC commands).
 - `top::TestDivMiscRollback`: trap rollback of DIV and CVT destinations and
@@ -226,6 +228,13 @@ Features of the specification that this build does not contain:
 - `make pnr`: the gate-level netlist test in Icarus is not built.
 
 Weaknesses found by tests, probes and review:
+- Misc pipe, measured on the RTL of its own integration (without the
+  divide unit): a chain of dependent single-beat MISC instructions whose
+  destination is also their source (in place, so each write waits for the
+  WAR check of its own read) takes 5 cycles per link for MVVV, 6 for SGNJX
+  and 8 for CVT FP32 to FP32, against 4, 4 and 7 when the chain alternates
+  two registers (the misc chapter's figures, which assume an immediate
+  write grant); printed by `top::TestPerfMiscLatency`.
 - The divide unit runs one destination beat at a time: the source reads of
   beat j + 1 wait for the write of beat j, so a beat costs the lane latency
   plus 7 cycles (divide and square root chapter, Latency). No throughput is

@@ -215,9 +215,6 @@ Failing tests:
 Features of the specification that this build does not contain:
 - Misc and convert pipe: its commands complete as TRAP with the
   illegal-command cause.
-- Divide and square root: the unit latency per beat in the chapter is
-  derived from the sequencer's states; `top::TestPerfDivLatency` measures
-  the dependent-chain figure per format and operation.
 - Indexed loads and stores: illegal at decode.
 - Residue generation and checkers in the FMA base blocks, and the
   lane-compare diagnostic: the safety manager's ports for them report

@@ -193,7 +193,12 @@ Failing tests:
   `ogv_fma_pipe_chk.a_half_then_whole` (second pass of a two-pass 16-bit beat
   without the whole operand beat). The same assertions stop seeds 51 and 101
   on the RTL without the history buffer, where they were hidden behind the
-  register mismatches; the cause is not found yet.
+  register mismatches; the cause is not found yet. With DIV commands in the
+  mix (the mix draws them when the build's units name the divide unit), the
+  `make test` seed 11 in CONFIG 0 also stops, at 3,747 ns, on
+  `ogv_wb_chk.a_var_hold` for writer 2 (the load path: a refused write
+  request dropped or changed); seed 12 in CONFIG 1 passes, and the same
+  generator without trap enables (`top::TestRandomMixNoTrap`) passes in both.
 - `top::TestMiscOps`, `top::TestMiscCvtFp`, `top::TestMiscCvtInt`,
   `top::TestMiscCvtLmul`, `top::TestMiscTrap`, `top::TestPerfMiscLatency`:
   the top level of this build does not contain the misc and convert pipe:

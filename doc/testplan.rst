@@ -460,7 +460,10 @@ Not yet covered
   ``test_div_misc_rollback`` and ``test_random_mix_div_misc`` tests add the
   MISC unit to the model's build in their ``configure()``, so they expect
   the commands to execute; until the top level contains the misc pipe they
-  fail (README known issues). The DIV tests run against the integrated
+  fail (README known issues). Run against the misc pipe's integrated RTL
+  before its merge with the divide unit (that RTL with these tests, both
+  configurations, seeds 11 and 12), the MISC tests and the random mixes
+  passed. The DIV tests run against the integrated
   divide unit. The other tests and the random mixes take the build's units
   from ``OGV_UNITS``; the mix generator adds DIV and MISC commands when the
   set names them.

@@ -16,7 +16,8 @@
 //            restore write (hb.rst_valid, ahead of every writer) is written raw.
 // Latency  : combinational: gnt, bank_wr and wr_evt are all in the writer's
 //            request cycle; a read requested in the next cycle sees the data.
-// Handshake: req/gnt; a refused writer holds req and payload until gnt.
+// Handshake: req/gnt; a refused writer holds req and payload until gnt or a
+//            flush (flush_i) withdraws it; nothing is granted at a flush.
 module ogv_wb #(
     parameter ogv_pkg::cfg_t CFG = ogv_pkg::CFG_EDGE
 ) (
@@ -33,6 +34,8 @@ module ogv_wb #(
            ogv_wr_evt_if.src  wr_evt     [CFG.nbank],
     // history buffer: save bits, saved words to commit, restore writes
            ogv_hb_if.wb       hb,
+    // commit broadcast: flush (every writer withdraws its request)
+    input  logic              flush_i,
     // VRF clear after reset in progress
     output logic              init_busy_o,
     // a variable-latency writer waits past its bound: FMA launches stop
@@ -178,7 +181,7 @@ module ogv_wb #(
     assign rst_now = hb.rst_valid[b] && !init_busy;
 
     for (genvar i = 0; i < NWR; i++) begin : g_req
-      assign breq[i] = wr_req[i] && (wr_bank[i] == 1'(b)) && !init_busy && !rst_now;
+      assign breq[i] = wr_req[i] && (wr_bank[i] == 1'(b)) && !init_busy && !rst_now && !flush_i;
     end
 
     // FMA writers first (at most one per bank, never refused), then the

@@ -3,9 +3,11 @@
 //            to a requester, never two FMA writers on one bank, FMA writers
 //            never refused (and never present during the VRF clear), nothing
 //            granted during the clear, a refused variable-latency writer (load,
-//            divide) holds req and payload, slots in range; a variable writer
-//            refused for WB_HOLD_WAIT cycles raises fma_hold in the next cycle
-//            and fma_hold is only high after such a wait.
+//            divide) holds req and payload (unless a flush withdraws it), slots
+//            in range, no writer request in a flush cycle, none for a bank while
+//            a history restore writes it; a variable writer refused for
+//            WB_HOLD_WAIT cycles raises fma_hold in the next cycle and fma_hold
+//            is only high after such a wait.
 // Latency  : none (checker only).
 // Handshake: observes the writer req/gnt handshakes.
 module ogv_wb_chk #(
@@ -34,6 +36,8 @@ module ogv_wb_chk #(
     input logic           [NBANK-1:0][NWR-1:0] bank_gnt,
     // clear after reset
     input logic                                init_busy,
+    input logic                                flush,
+    input logic           [NBANK-1:0]          rst_valid,
     // FMA launch hold
     input logic                                fma_hold
 );
@@ -86,11 +90,26 @@ module ogv_wb_chk #(
   assert property (@(posedge clk) disable iff (chk_off) init_busy |-> (wr_gnt == '0))
   else $error("ogv_wb: writer granted during the VRF clear");
 
+  a_no_req_in_flush :
+  assert property (@(posedge clk) disable iff (chk_off) flush |-> (wr_req == '0))
+  else $error("ogv_wb: writer request in a flush cycle");
+
+  for (genvar b = 0; b < NBANK; b++) begin : g_rst
+    logic [NWR-1:0] in_bank;
+    for (genvar i = 0; i < NWR; i++) begin : g_w
+      assign in_bank[i] = wr_req[i] && (wr_bank[i] == 1'(b));
+    end
+
+    a_no_req_in_restore :
+    assert property (@(posedge clk) disable iff (chk_off) rst_valid[b] |-> (in_bank == '0))
+    else $error("ogv_wb: writer request on bank %0d during a history restore write", b);
+  end
+
   for (genvar v = 0; v < NVAR; v++) begin : g_var
     localparam int unsigned I = WR_VAR0 + v;
     a_var_hold :
     assert property (@(posedge clk) disable iff (chk_off)
-        wr_req[I] && !wr_gnt[I] |=> wr_req[I] && $stable(
+        wr_req[I] && !wr_gnt[I] ##1 !flush |-> wr_req[I] && $stable(
         wr_slot[I]
     ) && $stable(
         wr_par[I]

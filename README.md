@@ -154,7 +154,7 @@ Only what was run is listed; each figure names the command that measured it.
 | figure | requirement | measured | command |
 |---|---|---|---|
 | FMA lane against SoftFloat / ml-dtypes | - | 624,923 element triples (FP64, FP32, FP16, BF16, widening FP16/BF16 with FP32 addends), 0 mismatches | `make test` (suite fma_lane) |
-| divide lane (`ogv_div_lane`) against SoftFloat / the exact BF16 path | - | CI mode (3,000 random elements per format and operation): 46,580 elements (FP64, FP32, FP16, BF16 division and square root, directed and random, every rounding mode), 0 mismatches; latencies FP64 32 / 29, FP32 18 / 14, FP16 11 / 8, BF16 10 / 6 (division / square root), 4 for special operands, as the chapter's table | `make test` (suite divsqrt) |
+| divide lane (`ogv_div_lane`) against SoftFloat / the exact BF16 path | - | CI mode (3,000 random elements per format and operation): 46,880 elements (FP64, FP32, FP16, BF16 division and square root, directed and random, every rounding mode), 0 mismatches; latencies FP64 32 / 29, FP32 18 / 14, FP16 11 / 8, BF16 10 / 6 (division / square root), 4 for special operands, as the chapter's table | `make test` (suite divsqrt) |
 | divide lane, full volume | >= 100,000 random pairs per format and operation | 822,582 elements (100,300 to 105,905 per format and operation), 0 mismatches, same latencies (692 s; run before the reset test was added) | `python dv/tests/divsqrt/run.py --full` (`make test-long`) |
 | converter (`ogv_misc_cvt`) against SoftFloat / the exact BF16 path | - | CI mode (2,000 random conversions per pair): 113,090 conversions over 48 pairs (every FP and integer type pair except integer to integer), 0 mismatches, every output 3 cycles after its input | `make test` (suite misc_cvt) |
 | converter, full volume | >= 100,000 conversions per pair | 4,817,090 conversions over 48 pairs (100,088 to 100,522 per pair), 0 mismatches (629 s; run before slot 1's act_i bit was driven at random for the 64-bit pairs) | `python dv/tests/misc_cvt/run.py --full` (`make test-long`) |

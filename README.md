@@ -167,7 +167,7 @@ Only what was run is listed; each figure names the command that measured it.
 | history-buffer bank alone, CONFIG 0 (128 entries, synthesis, slow corner, post-synthesis) | 400 MHz | 11,558 cells (5 `fakeregfile_128x64` macros), 2,966.9 um2, setup WS +1130.9 ps, hold WS +10.5 ps | `bash syn/run_synth.sh edge ogv_commit_hb_bank` |
 | ECC error to fault level / fault interrupt | within 8 cycles | 2 / 4 cycles from the checker (both configurations) | `make test` (top::TestEccFault) |
 | load stream alone (LSU bench), CONFIG 0 | - | 91.0% aligned, 79.1% unaligned R beats busy | `make test` (lsu::test_throughput, lsu::test_throughput_unaligned) |
-| safety-monitor configuration, synthesis | 400 MHz / 100 MHz | 111,247 cells, 15,674 um2, setup WS +808.8 ps, hold WS +1.4 ps (post-synthesis, slow corner) | `make pnr` (synthesis step, `syn/run_synth.sh safety`) |
+| safety-monitor configuration, synthesis (RTL of commit 88318fe: with the divide unit, before the history buffer) | 400 MHz / 100 MHz | 140,495 cells, 19,173 um2, setup WS +405.8 ps (divide lane round stage, residue check), TNS 0, hold WS +1.8 ps (post-synthesis, slow corner) | `bash syn/run_synth.sh safety` |
 | safety-monitor configuration, layout unit by unit | routed, 0 DRC, no negative slack WC/BC | units ogv_perf, ogv_safety, ogv_wb, ogv_regs, ogv_cmd: routed, 0 DRC, positive setup and hold slack at WC and BC; ogv_vrf, ogv_commit, ogv_lsu, ogv_fma_pipe, ogv_issue not finished when the run was last read (that run used an earlier revision of the RTL) | `make pnr` |
 | divide lane core alone, synthesis (slow corner, post-synthesis) | 400 MHz | 13,747 cells, 1,568 um2, setup WS +402.7 ps, TNS 0, hold WS +48.7 ps | `bash syn/run_synth.sh edge ogv_div_lane` |
 | main configuration, synthesis (RTL of commit 3db04d1, before the later issue, load-store and lane changes) | 400 MHz | 772,007 cells, 96,101 um2, setup WS +509.5 ps, TNS 0, hold WS +7.8 ps (post-synthesis, slow corner) | `make synth` |
@@ -229,6 +229,14 @@ Weaknesses found by tests, probes and review:
   plus 7 cycles (divide and square root chapter, Latency). No throughput is
   specified for the class; overlapping the reads with the recurrence would
   save about a fifth of an FP32 beat.
+- A machine check restores nothing, so an instruction younger than the
+  machine-checked one that wrote its destination before the flush keeps
+  that write although it completes FLUSHED. Seen in a probe (not in the
+  suite): a DIV whose residue check was injected (MCHECK, cause RESIDUE, one
+  residue fault at level 2, as specified) with an independent FMA behind
+  it; the FMA's destination held its result where the reference model keeps
+  the old value. A DIV runs long enough for younger independent work to
+  write, so this is the common case for a DIV machine check.
 - The writeback network's FMA launch hold (bounded wait of the load and
   divide writers) has not been raised by any test: no top-level test keeps
   a bank busy with FMA writes for 16 cycles while a load or divide write

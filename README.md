@@ -204,6 +204,12 @@ Failing tests:
   three bursts, so 16 bursts in flight hold about 91 beats against the
   100-cycle latency.
 
+- `make lint` fails in this build: Verilator -Wall reports the parameters
+  `CVT_WR_LAT` and `RQ_DEPTH` of `rtl/misc/ogv_misc_pkg.sv` as unused in
+  both configurations. The package comes with the converter core; its users
+  are in the misc pipe unit `ogv_misc`, which this build does not contain
+  yet (see below). `make elab` passes.
+
 Features of the specification that this build does not contain:
 - Misc and convert pipe: its commands complete as TRAP with the
   illegal-command cause.

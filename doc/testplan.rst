@@ -314,10 +314,12 @@ test_div_chain           FMA to DIV to FMA, DIV and chained store (RAW in and
 test_div_flush           a trap of an older FMA while an FP64 LMUL 8 DIV,
                          SQRT or RDIV runs: FLUSHED, no write; the same
                          instruction after CLRTRAP correct
-test_div_misc_rollback   trap rollback of DIV and CVT destinations, of a
-                         younger FMA that writes before a long division traps,
-                         of a younger MVVV behind a trapping division (needs
-                         the history buffer)
+test_div_rollback        trap rollback (history buffer) of a DIV destination
+                         and of a younger FMA that writes before a long FP64
+                         LMUL 8 division traps on its last element
+test_misc_rollback       trap rollback of a CVT destination (FP64 to FP16
+                         overflow) and of a younger MVVV behind a trapping
+                         division
 test_div_residue_fault   SAF_INJECT residue injection into the divide unit
                          (pipe 3, block 6, a lane and sub-datapath): the next
                          division completes MCHECK RESIDUE, one report
@@ -457,7 +459,7 @@ Not yet covered
 - Indexed accesses against the RTL: the model predicts them, the RTL does
   not contain them yet (their commands are checked as ILLEGAL).
 - MISC commands: the ``test_misc_*``, ``test_perf_misc_latency``,
-  ``test_div_misc_rollback`` and ``test_random_mix_div_misc`` tests add the
+  ``test_misc_rollback`` and ``test_random_mix_div_misc`` tests add the
   MISC unit to the model's build in their ``configure()``, so they expect
   the commands to execute; until the top level contains the misc pipe they
   fail (README known issues). Run against the misc pipe's integrated RTL

@@ -1,10 +1,9 @@
-"""Trap rollback of the divide unit's and the misc pipe's destinations (the
-programming model's trap rules): a division that traps on an enabled DZ and
-a convert that traps on an enabled OF (FP64 to FP16 overflow) leave their
-destinations with the values held before them; a younger independent FMA
-that issues behind a long trapping division and writes its destination
-before the trap is taken leaves no trace either; a younger MISC move behind
-a trapping division the same. Needs the history-buffer restore."""
+"""Trap rollback of the divide unit's destinations (the programming model's
+trap rules, history-buffer restore): a division that traps on an enabled DZ
+leaves its destination with the values held before it; a younger
+independent FMA that issues behind a long trapping division (FP64, LMUL 8,
+the trapping element last) and writes its destination before the trap is
+taken leaves no trace either."""
 
 import pyuvm
 
@@ -13,13 +12,13 @@ from env.ogv_stim import pack, rand_elems
 from model import consts as C
 from model import encode as E
 
-ONE32, ONE64, BIG64 = 0x3F800000, 0x3FF0000000000000, 0x7FEFFFFFFFFFFFFF
+ONE32, ONE64 = 0x3F800000, 0x3FF0000000000000
 
 
 @pyuvm.test()
-class TestDivMiscRollback(OgvBaseTest):
+class TestDivRollback(OgvBaseTest):
     def configure(self, cfg):
-        cfg.units = cfg.units | {"DIV", "MISC"}
+        cfg.units = cfg.units | {"DIV"}
 
     async def body(self):
         rng = self.cfg.rng("rollback")
@@ -33,9 +32,6 @@ class TestDivMiscRollback(OgvBaseTest):
         d64 = [ONE64] * vl64
         d64[-1] = 0  # the last element of the group divides by zero
         self.set_memory(0x5000, pack(d64, 64))
-        c64 = [ONE64] * (g.vlen // 64)
-        c64[0] = BIG64
-        self.set_memory(0x7000, pack(c64, 64))
         frames = [
             # a trapping division into a destination with other old values
             E.setvl(vl32, 32, 1), E.load(8, 0x4000), E.load(9, 0x4100), E.load(10, 0x4200),
@@ -48,15 +44,5 @@ class TestDivMiscRollback(OgvBaseTest):
             E.clrtrap(), E.settrap(0),
             E.setvl(vl32, 32, 1), E.store(11, 0x20100),
             E.setvl(vl64, 64, 8), E.store(0, 0x21000, sew=64),
-            # a trapping narrowing convert (FP64 to FP16 overflow)
-            E.setvl(g.vlen // 64, 64, 1), E.load(12, 0x7000, sew=64),
-            E.load(13, 0x7100, sew=64),
-            E.settrap(C.OF), E.misc(C.CVT, 13, 0, 12, stype=C.T_FP64, dtype=C.T_FP16,
-                                    htag=0x13),
-            E.clrtrap(), E.settrap(0), E.store(13, 0x22000, sew=64),
-            # a younger move behind a trapping division
-            E.setvl(vl32, 32, 1), E.settrap(C.DZ | C.NV),
-            E.div(C.DIV, 14, 8, 9, htag=0x14), E.misc(C.MVVV, 15, 0, 9, htag=0x15),
-            E.clrtrap(), E.settrap(0), E.store(14, 0x23000), E.store(15, 0x23100),
         ]
         await self.send(frames)

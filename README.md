@@ -196,9 +196,8 @@ Failing tests:
   random mixes pass in both configurations.
 - `top::TestRandomMixDivMisc`: the random mix with DIV and MISC commands;
   fails for the reason above (its MISC commands).
-- `top::TestDivMiscRollback`: trap rollback of DIV and CVT destinations and
-  of the younger writers behind them; needs the misc pipe (its convert and
-  move commands).
+- `top::TestMiscRollback`: trap rollback of a CVT destination and of a
+  younger MVVV behind a trapping division; needs the misc pipe.
 - `lsu::test_throughput_unaligned`: an unaligned load stream keeps 79.1% of
   R beats busy in the LSU bench (85% figure): an unaligned 16-beat load takes
   three bursts, so 16 bursts in flight hold about 91 beats against the

@@ -9,7 +9,7 @@ complete FLUSHED until CLRTRAP; the trapping instruction's flags are not
 accrued. An enabled flag that no element raises does not trap. The trapping
 instruction rewrites the values its destination already holds (the same
 division run first with the trap disabled), so this test does not depend on
-the history-buffer restore (test_div_misc_rollback checks that)."""
+the history-buffer restore (test_div_rollback checks that)."""
 
 import pyuvm
 

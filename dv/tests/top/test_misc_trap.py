@@ -9,7 +9,7 @@ not trap with every trap enabled. Younger commands complete FLUSHED until
 CLRTRAP, and the trapping instruction's flags are not accrued. The trapping
 instruction rewrites the values its destination already holds (the same
 operation run first with the trap disabled), so this test does not depend
-on the history-buffer restore (test_div_misc_rollback checks that)."""
+on the history-buffer restore (test_misc_rollback checks that)."""
 
 import pyuvm
 

@@ -220,9 +220,12 @@ earlier is not checked.
 
 The check covers the carry-save additions of the recurrence, the divisor
 multiple and root-term formation, the on-the-fly conversion registers and
-the final residual addition. It does not cover the digit selection (a wrong
-digit keeps the relation; only a residual out of bounds would show it), the
-quotient correction and the rounder.
+the final residual addition. The residue check of each half's rounder
+(``ogv_fp_round``'s own check, rounder chapter) reports in the same
+``res_err_o[h]`` bit for iterated elements; ``res_inj_i`` injects into the
+recurrence check only (the rounders' injection inputs are tied off). Not
+covered: the digit selection (a wrong digit keeps the relation; only a
+residual out of bounds would show it) and the quotient correction.
 
 Timing
 ~~~~~~

@@ -390,6 +390,10 @@ module ogv_div_lane (
   flags_t        rnd_flags0;
   flags_t        rnd_flags1;
 
+  // The rounders' own residue checks (rounder chapter) report in the same
+  // per-half error bit as the recurrence check; injection targets the latter.
+  logic   [ 1:0] rnd_err;
+
   ogv_fp_round #(
       .PREC(53)
   ) u_round0 (
@@ -403,7 +407,9 @@ module ogv_div_lane (
       .spec_sign_i (spec_sign_q[0]),
       .spec_flags_i(spec_flags_q[0]),
       .res_o       (rnd_res0),
-      .flags_o     (rnd_flags0)
+      .flags_o     (rnd_flags0),
+      .res_inj_i   (1'b0),
+      .res_err_o   (rnd_err[0])
   );
 
   ogv_fp_round #(
@@ -419,7 +425,9 @@ module ogv_div_lane (
       .spec_sign_i (spec_sign_q[1]),
       .spec_flags_i(spec_flags_q[1]),
       .res_o       (rnd_res1),
-      .flags_o     (rnd_flags1)
+      .flags_o     (rnd_flags1),
+      .res_inj_i   (1'b0),
+      .res_err_o   (rnd_err[1])
   );
 
   // Result registers: an inactive element gives zero result and flags.
@@ -444,8 +452,9 @@ module ogv_div_lane (
   assign res_o   = res_q;
   assign flags_o = flags_q;
 
-  // Residue check of every iterated element in the round stage; an armed
-  // injection is consumed by the next check of its half.
+  // Residue check of every iterated element in the round stage (recurrence
+  // and rounder); an armed injection is consumed by the next check of its
+  // half.
   logic [1:0] chk_err;
   logic [1:0] inj_armed_q;
   logic [1:0] inj_now;
@@ -473,7 +482,7 @@ module ogv_div_lane (
       res_err_q   <= '0;
     end else begin
       inj_armed_q <= inj_now & ~checked;
-      res_err_q   <= chk_err & checked;
+      res_err_q   <= (chk_err | rnd_err) & checked;
     end
   end
 

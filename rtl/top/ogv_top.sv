@@ -314,6 +314,16 @@ module ogv_top #(
       .perf_cmd_o(perf_cmd)
   );
 
+  // Residue checker ports of the safety manager: every checker of every FMA
+  // lane, then the divide unit's (the convert unit adds its own after these).
+  localparam int unsigned NCHK_PIPE = CFG.nlanes * ogv_pkg::FMA_NCHK_LANE;
+  localparam int unsigned RES_DIV = NFMA * NCHK_PIPE;  // divide and square root
+  localparam int unsigned NRES = RES_DIV + 1;
+
+  ogv_fault_if residue_fault[NRES] ();  // residue checkers
+  ogv_safety_pkg::inject_t inject;  // one-shot error injection
+  ogv_pkg::fault_level_e   fault_level;
+
   // ---------------------------------------------------------------------------
   // FMA pipes
   // ---------------------------------------------------------------------------
@@ -333,6 +343,8 @@ module ogv_top #(
         .fwd_in_final(fwd_final),
         .cpl         (cpl_rpt[p]),
         .ctl         (ctl),
+        .res_fault   (residue_fault[p*NCHK_PIPE+:NCHK_PIPE]),
+        .inject_i    (inject),
         .perf_beat_o (perf_fma_beat[p])
     );
   end
@@ -401,13 +413,6 @@ module ogv_top #(
   // ---------------------------------------------------------------------------
   // Divide and square-root unit
   // ---------------------------------------------------------------------------
-  localparam int unsigned NRES = 2;  // residue checker ports of the safety manager
-  localparam int unsigned RES_FMA = 0;  // FMA base blocks (not built)
-  localparam int unsigned RES_DIV = 1;  // divide and square-root recurrence
-
-  ogv_fault_if residue_fault[NRES] ();  // residue checkers
-  ogv_safety_pkg::inject_t inject;
-
   ogv_divsqrt #(
       .CFG(CFG)
   ) u_divsqrt (
@@ -429,12 +434,8 @@ module ogv_top #(
   ogv_safety_regs_if saf_regs ();  // register block <-> safety manager
   ogv_fault_if lc_fault ();  // lane-compare diagnostic
 
-  ogv_pkg::fault_level_e fault_level;
-
-  // This build has no FMA residue checkers and no lane-compare diagnostic:
-  // their fault ports of the safety manager report nothing.
-  assign residue_fault[RES_FMA].valid = 1'b0;
-  assign residue_fault[RES_FMA].info = '0;
+  // This build has no lane-compare diagnostic: its fault port reports
+  // nothing.
   assign lc_fault.valid = 1'b0;
   assign lc_fault.info = '0;
 

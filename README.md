@@ -67,6 +67,13 @@ clock. The specification is in `doc/` (reStructuredText, start at
   uncorrectable VRF error on an operand or a restored word, AXI read
   timeout, watchdog expiry (also of a command not yet issued), residue
   mismatch reported by an FMA pipe.
+- Residue-checked FMA lanes: mod-15 residue generation and a checker on
+  every base block of both sub-datapaths of every lane (formatter, both
+  aligner stages with the shifted-out bits, multiplier per product half,
+  adder, leading-zero anticipator, normalizer with the dropped bits, rounder
+  with the increment and the dropped bits); a mismatch is a machine check of
+  the instruction (MCHECK, cause RESIDUE) and a report to the safety manager
+  naming pipe, lane, block and sub-datapath.
 - Scoreboard per register beat (RAW, WAW, WAR), in-order issue at one
   instruction per cycle, beat-level chaining and forwarding.
 - Divide and square root (DIV, RDIV, SQRT; vector-vector and vector-scalar
@@ -92,8 +99,9 @@ clock. The specification is in `doc/` (reStructuredText, start at
   SLVERR/DECERR reported as load faults with the lowest element index, AXI
   timeout.
 - Safety manager: fault sources, syndrome and first-error registers,
-  saturating per-source counters, error injection, fault level output and
-  fault interrupt. Register block on `pclk` with shadowed configuration
+  saturating per-source counters and per-block residue counters, error
+  injection (residue at pipe, lane, block and sub-datapath; VRF ECC), fault
+  level output and fault interrupt. Register block on `pclk` with shadowed configuration
   applied at a safe point in the core domain.
 
 Features of the specification that are not built yet are in the known-issues
@@ -153,19 +161,21 @@ Only what was run is listed; each figure names the command that measured it.
 
 | figure | requirement | measured | command |
 |---|---|---|---|
-| FMA lane against SoftFloat / ml-dtypes | - | 624,923 element triples (FP64, FP32, FP16, BF16, widening FP16/BF16 with FP32 addends), 0 mismatches | `make test` (suite fma_lane) |
+| FMA lane against SoftFloat / ml-dtypes | - | 624,923 element triples (FP64, FP32, FP16, BF16, widening FP16/BF16 with FP32 addends), 0 mismatches, 0 residue checker errors (every checker of both paths on every beat) | `make test` (suite fma_lane) |
 | divide lane (`ogv_div_lane`) against SoftFloat / the exact BF16 path | - | CI mode (3,000 random elements per format and operation): 46,880 elements (FP64, FP32, FP16, BF16 division and square root, directed and random, every rounding mode), 0 mismatches; latencies FP64 32 / 29, FP32 18 / 14, FP16 11 / 8, BF16 10 / 6 (division / square root), 4 for special operands, as the chapter's table | `make test` (suite divsqrt) |
 | divide lane, full volume | >= 100,000 random pairs per format and operation | 822,582 elements (100,300 to 105,905 per format and operation), 0 mismatches, same latencies (692 s; run before the reset test was added) | `python dv/tests/divsqrt/run.py --full` (`make test-long`) |
 | converter (`ogv_misc_cvt`) against SoftFloat / the exact BF16 path | - | CI mode (2,000 random conversions per pair): 113,090 conversions over 48 pairs (every FP and integer type pair except integer to integer), 0 mismatches, every output 3 cycles after its input | `make test` (suite misc_cvt) |
 | converter, full volume | >= 100,000 conversions per pair | 4,817,090 conversions over 48 pairs (100,088 to 100,522 per pair), 0 mismatches (629 s; run before slot 1's act_i bit was driven at random for the 64-bit pairs) | `python dv/tests/misc_cvt/run.py --full` (`make test-long`) |
 | DIV class at the top level, dependent chain of single-beat instructions (both configurations) | divide chapter: a link of at most L + 10 (one pass) or 2 L + 12 (two passes) cycles | cycles per link FP64 41 / 38, FP32 27 / 23, FP16 33 / 27, BF16 31 / 23 (division / square root; = L + 9 and 2 L + 11); single instruction, s_cmd beat to response: FP64 45 / 42, FP32 31 / 27, FP16 37 / 31, BF16 35 / 27 | `make test` (top::TestPerfDivLatency) |
-| FMA lane alone, synthesis (slow corner, post-synthesis) | 400 MHz | 42,679 cells, setup WS +351.3 ps, hold WS +47.9 ps | `bash syn/run_synth.sh edge ogv_fma_lane` |
+| FMA lane alone with the residue checkers, synthesis (slow corner, post-synthesis) | 400 MHz | 62,931 cells, 7,310 um2, setup WS +169.2 ps (normalizer residue checker; worst datapath register +200.0 ps, S1), TNS 0, hold WS +48.7 ps | `bash syn/run_synth.sh edge ogv_fma_lane` |
 | FP32 FMA kernel, 8 accumulators, 1,000 instructions, CONFIG 0 | >= 15 FMAs/cycle | 15.76 FMAs/cycle (1,015 cycles) | `make test` (top::TestPerfFmaKernel) |
 | the same kernel with the DZ trap enabled (every destination beat saved in the history buffer), CONFIG 0 | no target (printed) | 15.76 FMAs/cycle (1,015 cycles) | `make test` (top::TestPerfFmaKernel) |
 | dependent FMA issue distance, CONFIG 0 | FP32/FP16/BF16 <= 6, FP64 <= 7 | 6.00 / 6.00 / 6.00 / 7.00 cycles | `make test` (top::TestPerfFmaLatency) |
 | FP32 axpy, 100-cycle read latency, CONFIG 0 | >= 85% R beats busy | 49.1% (not met; see known issues) | `make test` (top::TestPerfAxpy) |
 | history-buffer bank alone, CONFIG 0 (128 entries, synthesis, slow corner, post-synthesis) | 400 MHz | 11,558 cells (5 `fakeregfile_128x64` macros), 2,966.9 um2, setup WS +1130.9 ps, hold WS +10.5 ps | `bash syn/run_synth.sh edge ogv_commit_hb_bank` |
 | ECC error to fault level / fault interrupt | within 8 cycles | 2 / 4 cycles from the checker (both configurations) | `make test` (top::TestEccFault) |
+| FMA residue checks against planted faults (each in a copy of the repository) | - | 5 of 6 faults flagged by the checkers (adder, normalizer, multiplier, aligner, rounder; the sixth, a split-mode carry kill one bit lower, changed no result and no residue in the run: by reasoning that carry is always 0); FMA lane chapter, Residue checking | `python dv/tests/fma_lane/run.py --quick` on each copy |
+| residue error to fault level / fault interrupt | within 8 cycles | 2 / 4 cycles from the checker (both configurations) | `make test` (top::TestResidueFault) |
 | load stream alone (LSU bench), CONFIG 0 | - | 91.0% aligned, 79.1% unaligned R beats busy | `make test` (lsu::test_throughput, lsu::test_throughput_unaligned) |
 | safety-monitor configuration, synthesis (RTL of commit 88318fe: with the divide unit, before the history buffer) | 400 MHz / 100 MHz | 140,495 cells, 19,173 um2, setup WS +405.8 ps (divide lane round stage, residue check), TNS 0, hold WS +1.8 ps (post-synthesis, slow corner) | `bash syn/run_synth.sh safety` |
 | safety-monitor configuration, layout unit by unit | routed, 0 DRC, no negative slack WC/BC | units ogv_perf, ogv_safety, ogv_wb, ogv_regs, ogv_cmd: routed, 0 DRC, positive setup and hold slack at WC and BC; ogv_vrf, ogv_commit, ogv_lsu, ogv_fma_pipe, ogv_issue not finished when the run was last read (that run used an earlier revision of the RTL) | `make pnr` |
@@ -213,9 +223,12 @@ Features of the specification that this build does not contain:
 - Misc and convert pipe: its commands complete as TRAP with the
   illegal-command cause.
 - Indexed loads and stores: illegal at decode.
-- Residue generation and checkers in the FMA base blocks, and the
-  lane-compare diagnostic: the safety manager's ports for them report
-  nothing; the residue error-injection fields have no effect.
+- Lane-compare diagnostic: LC_CTRL.ARM is accepted and has no effect,
+  LC_STATUS reads 0 and the safety manager's lane-compare port reports
+  nothing (no two-pass execution, no data injection target).
+- Residue checks of the divide and convert units: not built with those
+  units; `ogv_fp_round` carries its own check, which their instances must
+  gate, register and report (rounder chapter).
 - Clock gating of idle pipes: `test_en_i` has no consumer.
 - Coverage, mutant and formal-in-CI targets of the sign-off section
   (`make formal` exists and runs outside CI).
@@ -246,6 +259,15 @@ Weaknesses found by tests, probes and review:
   divide writers) has not been raised by any test: no top-level test keeps
   a bank busy with FMA writes for 16 cycles while a load or divide write
   waits, so the 28-cycle bound is asserted but not exercised.
+- The FMA residue checks do not cover the exponent, sign and special-result
+  logic, a far addend's alignment (sticky bit only), the adder, LZA and
+  normalizer on beats with a special result, the rounder's exponent rounding
+  and packing, the result multiplexers after the rounders or the pipe's
+  operand and hold registers (FMA lane chapter, Residue checking). The LZA
+  check is a leading-one position check, not a residue.
+- The residue logic takes the lane from 42,679 to 62,931 cells and its worst
+  setup slack from +351.3 ps to +169.2 ps (a residue checker; the worst
+  datapath register is at +200.0 ps) in the stand-alone lane synthesis.
 - Loads are written to the register file in program order and take the
   writeback slots the FMA pipes leave free (their wait bounded by the FMA
   launch hold, writeback chapter); the second writer after a pending load of

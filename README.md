@@ -171,7 +171,8 @@ A suite alone: `python dv/tests/<suite>/run.py [--jobs N]`; top-level
 tests: `python dv/tests/top/run.py --config 0|1 --tests test_a,test_b`.
 
 What each mode runs (`make test` is the CI mode, `make test-long` the full
-one). No suite's count is lowered for CI: every test runs in both modes.
+one). Every test runs in both modes; only the random volumes of the
+divide lane and converter benches are lower in CI mode.
 
 | suite | `make test` | `make test-long` |
 |---|---|---|
@@ -180,6 +181,8 @@ one). No suite's count is lowered for CI: every test runs in both modes.
 | common | every cell variant in one build, CI iteration counts | every variant in its own build, full iteration counts |
 | lsu | every test in both configurations, 120 random instructions (`LSU_NRAND`), seed 1 | the same |
 | issue, vrf, regs, cmd, commit | every test, both configurations, fixed seeds | the same |
+| divsqrt | the DIV/MISC model self-test; directed tables and 3,000 random operand pairs per format and operation (FP64, FP32, FP16, BF16 times division and square root), flush, latency, residue and reset tests; one build (the lane has no configuration parameter) | 100,000 random operand pairs per format and operation |
+| misc_cvt | the same self-test; directed tables and 2,000 random conversions per type pair (48 pairs), pipelining and reset; one build | 100,000 random conversions per pair |
 
 The testbench AXI memory (top level and LSU bench) returns read bursts of
 different IDs out of order, interleaves their R beats and returns write
@@ -211,12 +214,6 @@ timed on an idle machine.
 Other targets: `make test-long` (longer random runs), `make formal`
 (SymbiYosys proofs), `make synth` (ASAP7 synthesis and timing of the main
 configuration), `make pnr` (layout of the safety-monitor configuration).
-
-Random volumes of the unit benches of the divide lane and the converter:
-`make test` runs 3,000 random operand pairs per format and operation
-(FP64, FP32, FP16, BF16 times division and square root) and 2,000 random
-conversions per conversion pair (48 pairs); `make test-long` runs 100,000 of
-each (`doc/testplan_divsqrt.rst`, `doc/testplan_misc_cvt.rst`).
 
 ## Measured results
 

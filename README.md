@@ -274,10 +274,12 @@ Failing tests:
   100-cycle latency.
 
 - `make lint` fails in this build: Verilator -Wall reports the parameters
-  `CVT_WR_LAT` and `RQ_DEPTH` of `rtl/misc/ogv_misc_pkg.sv` as unused in
-  both configurations. The package comes with the converter core; its users
-  are in the misc pipe unit `ogv_misc`, which this build does not contain
-  yet (see below). `make elab` passes.
+  `CVT_WR_LAT` and `RQ_DEPTH` of `rtl/misc/ogv_misc_pkg.sv` as unused, and
+  the rounder instance of `rtl/misc/ogv_misc_cvt_slot.sv` (line 225) without
+  the rounder's residue pins `res_inj_i` and `res_err_o`, in both
+  configurations. This build has the converter core of the misc pipe but not
+  its unit `ogv_misc` (the parameters' users) nor its later revisions (see
+  below). `make elab` passes.
 
 Features of the specification that this build does not contain:
 - Misc and convert pipe: its commands complete as TRAP with the

@@ -13,7 +13,6 @@ or a test that records no result.
     python dv/tests/misc_cvt/run.py --full    100,000 random conversions per pair
 """
 
-import argparse
 import json
 import os
 import pathlib
@@ -80,7 +79,7 @@ def summary(summary_dir):
 
 
 def main():
-    ap = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    ap = unit_runner.arg_parser(__doc__.splitlines()[0])
     ap.add_argument("--full", action="store_true", help="long random run")
     ap.add_argument("--per-pair", type=int, help="random conversions per pair")
     ap.add_argument("--build", default=str(REPO / "build" / "misc_cvt"))
@@ -95,6 +94,7 @@ def main():
     print("== model self-test (DIV and MISC parts)")
     if not model_selftest(build):
         fails.append("model self-test failed")
+        unit_runner.problem("model self-test failed (pytest, results in <build>/model)")
     summary_dir = build / "summary"
     for f in summary_dir.glob("*.json"):
         f.unlink()
@@ -103,17 +103,19 @@ def main():
     os.environ["CVT_CASES_DIR"] = str(DV / "tests" / "cases" / "misc_cvt")
     os.environ["CVT_SUMMARY_DIR"] = str(summary_dir)
     print(f"== converter bench ({n} random conversions per pair)")
+    unit_runner.add_path(*BENCH["pythonpath"])
     try:
-        fails += unit_runner.run(BENCH, 0, build)
+        if unit_runner.run_builds([unit_runner.bench_build(BENCH, 0, build)], args.jobs,
+                                  BENCH["build"], final=False):
+            fails.append("bench failures (listed above)")
     except Exception as exc:  # a build that does not complete is a failure
-        fails.append(f"build or run did not complete: {type(exc).__name__}: {exc}")
+        unit_runner.problem(f"build or run did not complete: {type(exc).__name__}: {exc}")
+        fails.append("build or run did not complete")
     summary(summary_dir)
     print(f"time: {time.monotonic() - t0:.0f} s")
     if fails:
         print("FAIL: " + "; ".join(fails))
-        return 1
-    print("PASS")
-    return 0
+    return unit_runner.verdict()
 
 
 if __name__ == "__main__":

@@ -183,7 +183,8 @@ A suite alone: `python dv/tests/<suite>/run.py [--jobs N]`; top-level
 tests: `python dv/tests/top/run.py --config 0|1 --tests test_a,test_b`.
 
 What each mode runs (`make test` is the CI mode, `make test-long` the full
-one). No suite's count is lowered for CI: every test runs in both modes.
+one). Every test runs in both modes; only the random volumes of the
+divide lane and converter benches are lower in CI mode.
 
 | suite | `make test` | `make test-long` |
 |---|---|---|
@@ -192,6 +193,8 @@ one). No suite's count is lowered for CI: every test runs in both modes.
 | common | every cell variant in one build, CI iteration counts | every variant in its own build, full iteration counts |
 | lsu | every test in both configurations, 120 random instructions (`LSU_NRAND`), seed 1 | the same |
 | issue, vrf, regs, cmd, commit | every test, both configurations, fixed seeds | the same |
+| divsqrt | the DIV/MISC model self-test; directed tables and 3,000 random operand pairs per format and operation (FP64, FP32, FP16, BF16 times division and square root), flush, latency, residue and reset tests; one build (the lane has no configuration parameter) | 100,000 random operand pairs per format and operation |
+| misc_cvt | the same self-test; directed tables and 2,000 random conversions per type pair (48 pairs), pipelining and reset; one build | 100,000 random conversions per pair |
 
 The testbench AXI memory (top level and LSU bench) returns read bursts of
 different IDs out of order, interleaves their R beats and returns write
@@ -231,6 +234,11 @@ Only what was run is listed; each figure names the command that measured it.
 | figure | requirement | measured | command |
 |---|---|---|---|
 | FMA lane against SoftFloat / ml-dtypes | - | 624,923 element triples (FP64, FP32, FP16, BF16, widening FP16/BF16 with FP32 addends), 0 mismatches, 0 residue checker errors (every checker of both paths on every beat) | `make test` (suite fma_lane) |
+| divide lane (`ogv_div_lane`) against SoftFloat / the exact BF16 path | - | CI mode (3,000 random elements per format and operation): 46,880 elements (FP64, FP32, FP16, BF16 division and square root, directed and random, every rounding mode), 0 mismatches; latencies FP64 32 / 29, FP32 18 / 14, FP16 11 / 8, BF16 10 / 6 (division / square root), 4 for special operands, as the chapter's table | `make test` (suite divsqrt) |
+| divide lane, full volume | >= 100,000 random pairs per format and operation | 822,582 elements (100,300 to 105,905 per format and operation), 0 mismatches, same latencies (692 s; run before the reset test was added) | `python dv/tests/divsqrt/run.py --full` (`make test-long`) |
+| converter (`ogv_misc_cvt`) against SoftFloat / the exact BF16 path | - | CI mode (2,000 random conversions per pair): 113,090 conversions over 48 pairs (every FP and integer type pair except integer to integer), 0 mismatches, every output 3 cycles after its input | `make test` (suite misc_cvt) |
+| converter, full volume | >= 100,000 conversions per pair | 4,817,090 conversions over 48 pairs (100,088 to 100,522 per pair), 0 mismatches (629 s; run before slot 1's act_i bit was driven at random for the 64-bit pairs) | `python dv/tests/misc_cvt/run.py --full` (`make test-long`) |
+| DIV class at the top level, dependent chain of single-beat instructions (both configurations) | divide chapter: a link of at most L + 10 (one pass) or 2 L + 12 (two passes) cycles | cycles per link FP64 41 / 38, FP32 27 / 23, FP16 33 / 27, BF16 31 / 23 (division / square root; = L + 9 and 2 L + 11); single instruction, s_cmd beat to response: FP64 45 / 42, FP32 31 / 27, FP16 37 / 31, BF16 35 / 27 | `make test` (top::TestPerfDivLatency) |
 | FMA lane alone with the residue checkers, synthesis (slow corner, post-synthesis) | 400 MHz | 62,931 cells, 7,310 um2, setup WS +169.2 ps (normalizer residue checker; worst datapath register +200.0 ps, S1), TNS 0, hold WS +48.7 ps | `bash syn/run_synth.sh edge ogv_fma_lane` |
 | misc and convert pipe alone (`ogv_misc`, CONFIG 0 parameters, 4 lanes), synthesis (slow corner, post-synthesis; flat-port wrapper `syn/wrap/ogv_misc_syn.sv`) | 400 MHz | 69,135 cells, 8,279 um2, setup WS +490.9 ps, TNS 0, hold WS +48.7 ps (worst path: sequencer state to the shared-port read request) | `bash syn/run_synth.sh edge ogv_misc_syn` |
 | FP32 FMA kernel, 8 accumulators, 1,000 instructions, CONFIG 0 | >= 15 FMAs/cycle | 15.76 FMAs/cycle (1,015 cycles) | `make test` (top::TestPerfFmaKernel) |
@@ -261,18 +269,32 @@ Failing tests:
   into the same group waits for the previous load's data. A prototype with
   four generations per beat reached 88.8% on the same test but was not
   landed (it changes the scoreboard, the sequencers and three unit benches).
+- `top::TestMiscOps`, `top::TestMiscCvtFp`, `top::TestMiscCvtInt`,
+  `top::TestMiscCvtLmul`, `top::TestMiscTrap`, `top::TestPerfMiscLatency`:
+  the top level of this build does not contain the misc and convert pipe:
+  MISC commands complete as TRAP with the illegal-command cause, where these
+  tests expect them to execute (they add the MISC unit to the model's
+  build). Run against the RTL of the misc pipe's own integration (without
+  the divide unit, which it does not merge with yet), all six and the
+  random mixes pass in both configurations.
+- `top::TestRandomMixDivMisc`: the random mix with DIV and MISC commands;
+  fails for the reason above (its MISC commands).
+- `top::TestMiscRollback`: trap rollback of a CVT destination and of a
+  younger MVVV behind a trapping division; needs the misc pipe.
 - `lsu::test_throughput_unaligned`: an unaligned load stream keeps 79.1% of
   R beats busy in the LSU bench (85% figure): an unaligned 16-beat load takes
   three bursts, so 16 bursts in flight hold about 91 beats against the
   100-cycle latency.
 
+- `make lint` fails in this build: Verilator -Wall reports the parameters
+  `CVT_WR_LAT` and `RQ_DEPTH` of `rtl/misc/ogv_misc_pkg.sv` as unused, and
+  the rounder instance of `rtl/misc/ogv_misc_cvt_slot.sv` (line 225) without
+  the rounder's residue pins `res_inj_i` and `res_err_o`, in both
+  configurations. This build has the converter core of the misc pipe but not
+  its unit `ogv_misc` (the parameters' users) nor its later revisions (see
+  below). `make elab` passes.
+
 Features of the specification that this build does not contain:
-- Divide and square root: no unit bench of the lane core and no top-level
-  test of the DIV class in this build (both are written from the divide and
-  square root chapter by the verification side); the top-level suite sends
-  DIV commands only in the illegal-command cases (`top::TestIllegal`).
-  The unit latency per beat in the chapter is derived from the sequencer's
-  states, not measured.
 - Misc and convert pipe: no forwarding into the store data path (store data
   of a MISC result is read from the VRF after the write); no residue
   check is taken: the converters' rounders carry their check, but taking it
@@ -293,22 +315,12 @@ Features of the specification that this build does not contain:
 - `make pnr`: the gate-level netlist test in Icarus is not built.
 
 Weaknesses found by tests, probes and review:
-- Misc and convert pipe: the converter bench and the top-level MISC tests
-  (every operation, format pair and rounding mode against softfloatpy and
-  ml-dtypes) are written separately and are not in this build's test list
-  yet. What ran on this RTL: the existing suites (`top::TestIllegal` sends
-  MIN, CVT and MVVF, checked against the reference model); outside the
-  repository, a probe of every short operation, converts to and from every
-  type, MISC results feeding FMAs and enabled NV/NX/OF traps on MISC
-  commands (both configurations, responses and final register file matched
-  against the reference model); and the separately written tests run on a
-  copy of this RTL: the converter bench (48 type pairs, 4,817,090
-  conversions in its full mode, 0 mismatches) and the top-level tests
-  TestMiscOps, TestMiscCvtFp, TestMiscCvtInt, TestMiscCvtLmul, TestMiscTrap
-  and TestPerfMiscLatency (all pass in both configurations; dependent chains
-  alternating two registers take 4 cycles per link for MVVV and SGNJX and 7
-  for CVT, the chapter's figures; in place 5, 6 and 8). These figures come
-  from those tests, which this branch does not contain.
+- Misc pipe: a chain of dependent single-beat MISC instructions whose
+  destination is also their source (in place, so each write waits for the
+  WAR check of its own read) takes 5 cycles per link for MVVV, 6 for SGNJX
+  and 8 for CVT FP32 to FP32, against 4, 4 and 7 when the chain alternates
+  two registers (the misc chapter's figures, which assume an immediate
+  write grant); printed by `top::TestPerfMiscLatency`.
 - Misc and convert pipe: the scoreboard does not reserve its writes at a
   fixed latency as it does for the FMA pipes; the pipe checks WAW and WAR at
   write time (like the load path), so its latency is fixed only while its

@@ -131,12 +131,17 @@ SAF_RCNT(b)   [7:0]        RO, WC residue reports of block code b (any pipe,
                                   lane, sub-datapath), saturating at 255;
                                   any write clears it
 LC_CTRL       [0]          W1S    ARM: run the lane-compare diagnostic on
-                                  the next FMA-pipe instruction (reads 0)
+                                  the next FMA-pipe instruction (reads 0;
+                                  ignored while BUSY)
 LC_STATUS     [0]          RO     BUSY: armed or running
-LC_STATUS     [1]          RO     DONE: the last diagnostic finished
+LC_STATUS     [1]          RO     DONE: the last diagnostic finished (its
+                                  instruction completed, or was taken and
+                                  not diagnosed); 0 after a flush of the
+                                  diagnosed instruction before it completed
 LC_STATUS     [2]          RO     MISMATCH: the last diagnostic mismatched
-LC_STATUS     [3]          RO     NOT_DIAG: the last instruction could not be
-                                  diagnosed (FP64 with one lane)
+LC_STATUS     [3]          RO     NOT_DIAG: the last instruction taken could
+                                  not be diagnosed (FP64 with one lane; FP16,
+                                  BF16 and widening formats in this build)
 ============= ============ ====== =========================================
 
 All other bits are reserved: they read 0 and ignore writes.
@@ -180,8 +185,7 @@ Error injection
 A write of ``SAF_INJECT`` with ARM set stores the fields and sends one
 one-cycle injection request (``ogv_safety_pkg::inject_t``) to the units; the
 unit selected by TARGET, PIPE and LANE acts on it once, at its next
-operation. A write without ARM only updates the fields. TARGET 3 sends
-nothing.
+operation. A write without ARM only updates the fields.
 
 TARGET 0 (residue) with an FMA pipe (PIPE below NFMA), a LANE below NLANES,
 an FMA block code (0 to 5, 8, 9) and SUB arms a flip of one bit of that
@@ -193,6 +197,14 @@ SAF_RCNT(BLOCK) + 1, and the instruction of that beat completes MCHECK with
 cause RESIDUE (unless it is flushed). A new arming write replaces a flip not
 yet applied. Other PIPE, LANE or BLOCK values (divide, convert: not built)
 inject nothing.
+
+TARGET 3 (lane data) with an FMA pipe, a LANE below NLANES and SUB arms a
+flip of result bit ``32 x SUB`` of that lane at the pipe's writeback stage,
+applied once, at the next pass of a lane-compare diagnosed instruction in
+that pipe (BLOCK is ignored). The pair's copies then differ: one lane-compare
+report (SAF_SYND bit 5, SAF_CNT(5) + 1) and the instruction completes MCHECK
+with cause LANE_CMP. Any new arming write to that pipe replaces a flip not
+yet applied (a write with another TARGET disarms it).
 
 Interrupts
 ----------

@@ -184,6 +184,8 @@ Per instruction, over the steps that close a beat, in launch order:
   (``rd[k].ue``) in a lane word of a beat with an active element (widening:
   any lane of such a beat); cause ``CAUSE_ECC_UE``, ``trap`` cleared, element
   not known (0);
+- ``mcheck`` with cause ``CAUSE_LANE_CMP`` when a diagnosed instruction's
+  pair copies differed on a pass (see Lane-compare diagnostic below);
 - ``mcheck`` when a residue checker of any lane mismatched on a beat of the
   instruction (the lane's ``res_err_o`` with the beat's result; for a 16-bit
   beat, either pass), whatever its elements' activity; cause
@@ -209,6 +211,65 @@ checks.
 clears every stage valid bit, the holds' users and the completion state: no
 write, no early or final bus and no completion after it, and none in the
 flush cycle itself.
+
+Lane-compare diagnostic
+-----------------------
+
+Issue marks the FMA instruction it pushes into a pipe queue while the safety
+manager is armed (``fma_uop_t.lc``, ``ogv_fma_beat_if.lc``) when it is
+diagnosable: FP32 (not widening) in every configuration, FP64 with at least
+two lanes. Any other FMA instruction taken while armed (FP64 with one lane,
+FP16, BF16, widening) runs as usual and the status reports NOT_DIAG.
+
+Scheme: the sequencer runs every step of a diagnosed instruction as two
+passes with the 16-bit two-pass mechanism: the first pass reads the
+operands (the scoreboard sees one launch with its counted reads) and keeps
+record and operands in the hold; the second pass, exactly two cycles later,
+takes them from the hold and writes the beat once, 10 cycles after the
+first pass (write slot reserved as for a 16-bit beat: the same bank phase).
+The operand stage swizzles the lane inputs after the function mapping:
+
+============= ============================== ==============================
+lanes         first pass                     second pass
+============= ============================== ==============================
+pair 2k, 2k+1 both lanes take lane 2k's      both lanes take lane 2k+1's
+              inputs                         inputs
+one lane      both 32-bit halves take the    both halves take the high
+(FP32)        low half's inputs (element 0)  half's inputs (element 1)
+============= ============================== ==============================
+
+At the writeback stage (C8) of each pass the pair's two 64-bit results and
+both flag sets are compared (one lane: the two 32-bit halves and the flags
+of the two sub-datapaths), whatever the elements' activity (both copies
+have the same inputs). The written beat takes lane 2k's word from the first
+pass's lane 2k and lane 2k+1's word from the second pass's lane 2k+1 (one
+lane: the low half from the first pass's wide path, the high half from the
+second pass's narrow path), so every word written comes from its own lane;
+the flags and the lowest trapping element come from the same copies. The
+early bus of the second pass (C7) carries the same merge (the first pass's
+copy from the hold). A diagnosed instruction is not on the half buses.
+
+A mismatch in a pass gives one registered report on ``lc_fault``
+(``ogv_fault_if``, source LANE_CMP; pipe, the even lane of the lowest
+mismatching pair, BLOCK the destination beat index mod 16, SUB the pass)
+one cycle after C8, also for a beat flushed in that cycle, and the
+instruction completes MCHECK with cause ``CAUSE_LANE_CMP`` (after
+``CAUSE_ECC_UE`` and ``CAUSE_RESIDUE``), zero flags and element 0. The
+completion of a diagnosed instruction pulses ``lc_end_o`` with ``cpl``
+(also in a flush cycle, when ``cpl`` itself is withdrawn).
+
+Data injection: ``inject_i`` with TARGET 3 (lane data), this pipe, lane L
+and SUB arms a flip of bit ``32 x SUB`` of lane L's result at C8; it is
+applied once, at the next pass of a diagnosed instruction reaching C8 (it
+changes the compared and the written value; the residue checkers, inside
+the lane, do not see it). Any later injection request to this pipe replaces
+an armed flip.
+
+Cost: a diagnosed instruction takes two lane cycles per beat and its
+dependent distances are those of a 16-bit beat (8 for FP32 from the early
+bus of the second pass, 9 for FP64 from its final bus); unarmed instructions
+keep the figures below. The lane-input swizzle adds a 2:1 multiplexer at the
+end of C1 (not timed in this build).
 
 Latencies
 ---------

@@ -185,6 +185,15 @@ A step is one lane pass of one destination beat:
   starts nothing else in that cycle). Beats ``j`` and ``j + 1`` interleave:
   first passes in cycles ``t`` and ``t + 1``, second passes in ``t + 2`` and
   ``t + 3``, so the lane is busy every cycle.
+- An instruction marked for the lane-compare diagnostic (``lc``, FP32 or
+  FP64): every beat is two lane passes in the same way (the pair computes
+  the even lane's elements, then the odd lane's; FMA pipe chapter); the
+  write distance and order checks use the 16-bit write latency, and its
+  first pass never takes a half result. Issue sets ``lc`` on the FMA
+  instruction it pushes into a queue while the safety manager's
+  ``lc_armed`` is high and the instruction is diagnosable, pulses
+  ``lc_take_o`` (with ``lc_diag_o``) for the first FMA instruction pushed
+  while armed, not in a flush cycle, and counts its lane cycles twice.
 - Widening FP16/BF16 to FP32: steps go by source beat ``i``; the first
   step writes the destination beat in the source's bank (``2i`` for even
   ``i``, ``2i + 1`` for odd ``i``) and reads the source beat, the second

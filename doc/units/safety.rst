@@ -57,13 +57,13 @@ Behaviour
   software clears the sources.
 - Interrupt request: a one-cycle pulse in the cycle after any report; the
   register block sets IRQ_STATUS.FAULT from it.
-- Injection: a SAF_INJECT write with ARM and a target other than 3 gives one
+- Injection: a SAF_INJECT write with ARM gives one
   ``inject_o`` with valid high for one cycle and the target, pipe, lane,
   block and sub fields as written (residue targets: the FMA pipe and lane
   named arm the flip, see the FMA pipe chapter); the fields stay on
   ``inject_o`` (valid low) until the next arming write. The targeted unit flips one residue (or
-  one or two bits of its next VRF write) once, so the checker reports it
-  exactly once.
+  one or two bits of its next VRF write, or one result bit of a lane-compare
+  pass for target 3) once, so the checker reports it exactly once.
 
 Latency
 -------
@@ -82,10 +82,39 @@ own stage against the limit of 8.
 Lane-compare diagnostic
 -----------------------
 
-The diagnostic is not built yet. LC_CTRL is decoded by the register block and
-its ARM pulse reaches the safety manager on ``regs.lc_arm``, which ignores it;
-LC_STATUS reads 0 and the ``lane_cmp`` fault port is wired by the top level
-to the future diagnostic (tie it off until then).
+The safety manager keeps the diagnostic's state; issue, the FMA sequencer
+and the FMA pipe run it (FMA pipe chapter, Lane-compare diagnostic).
+
+Ports: ``lc_armed_o`` (level, to issue: the next FMA instruction takes the
+diagnostic), ``lc_take_i`` (pulse from issue: an FMA instruction entered a
+pipe queue while armed), ``lc_diag_i`` (with ``lc_take_i``: that instruction
+is diagnosed), ``lc_end_i`` (pulse from the pipes: the diagnosed instruction
+completed, in the cycle of its completion), ``lc_flush_i`` (the commit
+flush) and the ``lane_cmp`` fault port (the pipes' mismatch reports).
+
+============ ===================================================================
+state        meaning, LC_STATUS bits
+============ ===================================================================
+IDLE         BUSY 0; DONE, MISMATCH and NOT_DIAG describe the last diagnostic
+ARMED        BUSY 1, DONE, MISMATCH and NOT_DIAG 0: waiting for an FMA
+             instruction
+RUN          BUSY 1: the diagnosed instruction is in a queue or a pipe
+============ ===================================================================
+
+- ``regs.lc_arm`` (an LC_CTRL write with ARM) in IDLE: ARMED, DONE, MISMATCH
+  and NOT_DIAG cleared. In ARMED or RUN it is ignored.
+- ``lc_take_i`` in ARMED: with ``lc_diag_i`` RUN; without, IDLE with DONE and
+  NOT_DIAG set (the instruction runs as usual). A flush leaves ARMED as it
+  is (issue takes no instruction in a flush cycle).
+- In RUN: a ``lane_cmp`` report sets a sticky mismatch; ``lc_end_i``: IDLE,
+  DONE set, MISMATCH = the sticky bit or a report in that cycle;
+  ``lc_flush_i`` without ``lc_end_i``: IDLE with DONE 0 (the instruction was
+  flushed before it completed: no result).
+- The mismatch report itself is a fault source like the others (source 5,
+  level 2): syndrome, first error, counter, level and interrupt as above.
+  SAF_FIRST for it: PIPE the pipe, LANE the even lane of the mismatching
+  pair (0 with one lane), BLOCK the destination beat index (mod 16), SUB
+  the pass (0 first, 1 second).
 
 Verification
 ------------
@@ -103,6 +132,8 @@ arming injection write gives exactly one one-cycle ``inject_o`` with the
 written fields and a write without ARM gives none. At the top level,
 ``test_residue_fault`` (both configurations) injects into every FMA checker
 and checks the syndrome, first error, counters, level, interrupt, the
-machine-check response and the fault latency (see the FMA pipe chapter). Not tested: more than two
+machine-check response and the fault latency (see the FMA pipe chapter);
+``test_lane_compare`` (both configurations) runs armed instructions against
+the model and injects a lane-compare mismatch (FMA pipe chapter). Not tested: more than two
 residue ports reporting together (the lowest-port rule is covered with one
 port at a time on port 1).

@@ -25,6 +25,7 @@ interface ogv_fma_beat_if #(
   logic                                                phase;  // free-running bank phase
   logic                                                pass_a;  // 16-bit first pass
   logic                                                pass_b;  // 16-bit second pass
+  logic                                                lc;  // lane-compare diagnosed instruction
   logic             [                 NRD-1:0]         rd_en;  // VRF read: vs1, vs2, vd
   ogv_pkg::slot_t   [                 NRD-1:0]         rd_slot;
   logic             [                 NRD-1:0]         rd_par;  // generation read
@@ -58,6 +59,7 @@ interface ogv_fma_beat_if #(
       output phase,
       output pass_a,
       output pass_b,
+      output lc,
       output rd_en,
       output rd_slot,
       output rd_par,
@@ -90,6 +92,7 @@ interface ogv_fma_beat_if #(
       input phase,
       input pass_a,
       input pass_b,
+      input lc,
       input rd_en,
       input rd_slot,
       input rd_par,

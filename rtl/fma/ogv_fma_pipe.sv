@@ -1,25 +1,22 @@
 // ogv_fma_pipe: FMA pipe shell: operand stage, NLANES lanes, writeback.
-// Function : C0 drives the three VRF reads of a step; C1 (operand stage)
-//            takes VRF data or a forwarding bus, the scalar, the 16-bit pass,
-//            the widening spread (a 16-bit addend converted to FP32), maps
-//            the function onto the lane (a*b+c with signs) and registers the
-//            lane inputs; C2..C7 lanes;
-//            C7 early result on fwd_early (32/16-bit); C8 the tail-merged beat
-//            on wr and fwd_final. A 16-bit first pass keeps operands and result
-//            in a hold indexed by the launch phase for its second pass, and
-//            puts its half result (elements 0, 1) on this pipe's own half buses
-//            at C7 and C8 for a dependent first pass. Flags, lowest trapping
-//            element and ECC machine checks are collected per instruction and
-//            reported on cpl the cycle after its last beat; so are the lanes'
-//            residue errors (machine check, CAUSE_RESIDUE), while each residue
-//            checker reports to the safety manager on res_fault itself, also
-//            for a beat that is flushed. inject_i arms a residue flip in the
-//            lane it names.
-// Latency  : launch to write 8 cycles (16-bit beats: 10 from the first pass);
-//            early bus 7; completion 9 after the last step.
-// Handshake: beat valid only (never stalls); VRF FMA reads and the write are
-//            always granted; ctl.flush clears every stage (no write, no
-//            completion after it).
+// Function : C0 drives the VRF reads of a step; C1 takes VRF data or a
+//            forwarding bus, the scalar, the 16-bit pass, the widening spread,
+//            maps the function onto the lanes (a*b+c with signs), swizzles the
+//            lane inputs of a lane-compare pass and registers them; C2..C7
+//            lanes; C7 early result (32/16-bit); C8 the tail-merged beat on wr
+//            and fwd_final. A second pass (16-bit, lane compare) takes operands
+//            and the first result from a hold indexed by the launch phase; a
+//            16-bit first pass drives this pipe's half buses at C7 and C8.
+//            Flags, lowest trapping element, ECC, residue and lane-compare
+//            machine checks go on cpl after the last beat; each residue checker
+//            reports on res_fault, a lane-compare mismatch on lc_fault (also
+//            for a flushed beat). inject_i arms a residue flip or a lane-data
+//            flip at C8.
+// Latency  : launch to write 8 cycles (16-bit and lane-compare beats: 10
+//            from the first pass); early bus 7; completion 9 after the last
+//            step.
+// Handshake: beat valid only (never stalls); reads and write always granted;
+//            ctl.flush clears every stage (no write, no completion after it).
 module ogv_fma_pipe #(
     parameter  ogv_pkg::cfg_t CFG  = ogv_pkg::CFG_EDGE,
     parameter  int unsigned   PIPE = 0,
@@ -49,6 +46,9 @@ module ogv_fma_pipe #(
     // and the safety manager's injection request
            ogv_fault_if.src         res_fault   [NCHK],
     input  ogv_safety_pkg::inject_t inject_i,
+    // lane-compare diagnostic: mismatch report, completion of the instruction
+           ogv_fault_if.src         lc_fault,
+    output logic                    lc_end_o,
     // performance event
     output logic                    perf_beat_o          // a beat started
 );
@@ -69,6 +69,7 @@ module ogv_fma_pipe #(
   typedef struct packed {
     logic                   pass_a;
     logic                   pass_b;
+    logic                   lc;         // lane-compare diagnosed instruction
     logic [NRD-1:0]         rd_en;
     slot_t [NRD-1:0]        rd_slot;
     logic [NRD-1:0]         rd_par;
@@ -108,6 +109,7 @@ module ogv_fma_pipe #(
   always_comb begin
     rec_c0.pass_a    = beat.pass_a;
     rec_c0.pass_b    = beat.pass_b;
+    rec_c0.lc        = beat.lc;
     rec_c0.rd_en     = beat.rd_en;
     rec_c0.rd_slot   = beat.rd_slot;
     rec_c0.rd_par    = beat.rd_par;
@@ -223,7 +225,7 @@ module ogv_fma_pipe #(
       half_hit  = 1'b0;
       whole_hit = 1'b0;
       opnd[k]   = c1_q.pass_b ? hold_opnd_q[c1_q.hidx][k] : vrf_data[k];
-      if (c1_q.pass_a) begin
+      if (c1_q.pass_a && !c1_q.lc) begin
         for (int h = 0; h < 2; h++) begin
           if (half_valid[h] && half_slot[h] == c1.rd_slot[k] && half_par[h] == c1.rd_par[k]) begin
             half_hit = 1'b1;
@@ -249,7 +251,8 @@ module ogv_fma_pipe #(
       opnd_half[k]  = c1_q.rd_en[k] && half_hit && !whole_hit;
       opnd_whole[k] = whole_hit;
       opnd_ue[k]    = c1_q.rd_en[k] && !half_hit && !whole_hit && (|vrf_ue[k]);
-      if (c1_q.src_hold && k != RD_VD) begin
+      // (a second pass's operands are its first pass's, from the hold)
+      if (c1_q.src_hold && !c1_q.pass_b && k != RD_VD) begin
         opnd[k]    = src_hold_q[k];
         opnd_ue[k] = 1'b0;
       end
@@ -394,6 +397,32 @@ module ogv_fma_pipe #(
     end
   end
 
+  // Lane-compare diagnostic: the first pass gives each lane pair (2k, 2k+1)
+  // lane 2k's inputs, the second pass lane 2k+1's; with one lane the two
+  // 32-bit halves take the low half's, then the high half's inputs.
+  logic [NL-1:0][63:0] la_sw;
+  logic [NL-1:0][63:0] lb_sw;
+  logic [NL-1:0][63:0] lc_sw;
+
+  always_comb begin
+    la_sw = la_c1;
+    lb_sw = lb_c1;
+    lc_sw = lc_c1;
+    if (c1.lc && NL == 1) begin
+      for (int h = 0; h < 2; h++) begin
+        la_sw[0][32*h+:32] = la_c1[0][32*int'(c1_q.pass_b)+:32];
+        lb_sw[0][32*h+:32] = lb_c1[0][32*int'(c1_q.pass_b)+:32];
+        lc_sw[0][32*h+:32] = lc_c1[0][32*int'(c1_q.pass_b)+:32];
+      end
+    end else if (c1.lc) begin
+      for (int l = 0; l < NL; l++) begin
+        la_sw[l] = la_c1[(l&~1)+int'(c1_q.pass_b)];
+        lb_sw[l] = lb_c1[(l&~1)+int'(c1_q.pass_b)];
+        lc_sw[l] = lc_c1[(l&~1)+int'(c1_q.pass_b)];
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_ni || ctl.flush) lane_vld_q <= 1'b0;
     else lane_vld_q <= c1_valid_q;
@@ -402,9 +431,9 @@ module ogv_fma_pipe #(
   always_ff @(posedge clk) begin
     if (c1_valid_q) begin
       op_q <= op_c1;
-      la_q <= la_c1;
-      lb_q <= lb_c1;
-      lc_q <= lc_c1;
+      la_q <= la_sw;
+      lb_q <= lb_sw;
+      lc_q <= lc_sw;
     end
   end
 
@@ -431,7 +460,7 @@ module ogv_fma_pipe #(
       hold_rec_q[c1_q.hidx]  <= rec_c1;
       hold_opnd_q[c1_q.hidx] <= opnd;
     end
-    if (c1_valid_q && c1_q.widen && !c1_q.src_hold) begin
+    if (c1_valid_q && c1_q.widen && !c1_q.src_hold && !c1_q.pass_b) begin
       src_hold_q[0] <= opnd[RD_VS1];
       src_hold_q[1] <= opnd[RD_VS2];
     end
@@ -477,7 +506,7 @@ module ogv_fma_pipe #(
       beat.flt_par[c-1]   = flt_rec[c].wr_par;
       beat.flt_dist[c-1]  = DIST_W'((flt_rec[c].pass_a ? FMA_WLAT16 : FMA_WLAT) - c);
       beat.flt_early[c-1] = (flt_rec[c].fmt != FMT_FP64);
-      beat.flt_half[c-1]  = flt_rec[c].pass_a;
+      beat.flt_half[c-1]  = flt_rec[c].pass_a && !flt_rec[c].lc;
     end
   end
 
@@ -536,6 +565,43 @@ module ogv_fma_pipe #(
   // ---------------------------------------------------------------------------
   // C7/C8: 16-bit pass merge, tail merge, buses and write
   // ---------------------------------------------------------------------------
+  // ---------------------------------------------------------------------------
+  // C8: lane-compare data injection (one result bit of one lane, once)
+  // ---------------------------------------------------------------------------
+  logic                lcinj_q;  // a lane-data flip is armed
+  logic [   2:0]       lcinj_lane_q;
+  logic                lcinj_sub_q;
+  logic                lc_pass8;  // a pass of a diagnosed instruction at C8
+  logic [NL-1:0][63:0] ln_res_x;  // lane results after the injection
+
+  assign lc_pass8 = st_valid_q[8] && st_q[8].lc;
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) begin
+      lcinj_q <= 1'b0;
+    end else if (inject_i.valid && (inject_i.pipe == 2'(PIPE))) begin
+      lcinj_q <= (inject_i.target == ogv_safety_pkg::INJ_LANE_DATA) && (inject_i.lane < 3'(NL));
+    end else if (lc_pass8) begin
+      lcinj_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (inject_i.valid && (inject_i.pipe == 2'(PIPE))) begin
+      lcinj_lane_q <= inject_i.lane;
+      lcinj_sub_q  <= inject_i.sub;
+    end
+  end
+
+  always_comb begin
+    for (int l = 0; l < NL; l++) begin
+      ln_res_x[l] = ln_res[l];
+      if (lcinj_q && lc_pass8 && (lcinj_lane_q == 3'(l))) begin
+        ln_res_x[l][32*int'(lcinj_sub_q)] = !ln_res[l][32*int'(lcinj_sub_q)];
+      end
+    end
+  end
+
   logic   [   1:0][BW-1:0]      res_a_q;  // 16-bit first-pass results per hold index
   flags_t [   1:0][NL-1:0][1:0] flags_a_q;
   logic   [   1:0]              res_err_a_q;  // 16-bit first pass: residue error
@@ -562,8 +628,8 @@ module ogv_fma_pipe #(
       // 16-bit: first-pass elements 0, 1 and second-pass elements 2, 3 come
       // from bits [15:0] and [47:32] of each pass result.
       e[64*l+:64] = ln_early_res[l];
-      f[64*l+:64] = ln_res[l];
-      if (r7.pass_b) begin
+      f[64*l+:64] = ln_res_x[l];
+      if (r7.pass_b && !r7.lc) begin
         e[64*l+:64] = {
           ln_early_res[l][47:32],
           ln_early_res[l][15:0],
@@ -571,13 +637,23 @@ module ogv_fma_pipe #(
           res_a_q[r7.hidx][64*l+:16]
         };
       end
-      if (r8.pass_b) begin
+      if (r8.pass_b && !r8.lc) begin
         f[64*l+:64] = {
-          ln_res[l][47:32],
-          ln_res[l][15:0],
+          ln_res_x[l][47:32],
+          ln_res_x[l][15:0],
           res_a_q[r8.hidx][64*l+32+:16],
           res_a_q[r8.hidx][64*l+:16]
         };
+      end
+      // Lane compare: lane 2k's word from the first pass (lane 2k), lane
+      // 2k+1's from the second (one lane: low half first, high half second).
+      if (r7.pass_b && r7.lc) begin
+        if (NL == 1) e[63:0] = {ln_early_res[0][63:32], res_a_q[r7.hidx][31:0]};
+        else if (l % 2 == 0) e[64*l+:64] = res_a_q[r7.hidx][64*l+:64];
+      end
+      if (r8.pass_b && r8.lc) begin
+        if (NL == 1) f[63:0] = {ln_res_x[0][63:32], res_a_q[r8.hidx][31:0]};
+        else if (l % 2 == 0) f[64*l+:64] = res_a_q[r8.hidx][64*l+:64];
       end
       lane_we[l] = |r8.act16[4*l+:4];
     end
@@ -593,10 +669,10 @@ module ogv_fma_pipe #(
     logic [BW-1:0] hf;
     for (int l = 0; l < NL; l++) begin
       he[64*l+:64] = {old_q[7][64*l+32+:32], ln_early_res[l][47:32], ln_early_res[l][15:0]};
-      hf[64*l+:64] = {old_q[8][64*l+32+:32], ln_res[l][47:32], ln_res[l][15:0]};
+      hf[64*l+:64] = {old_q[8][64*l+32+:32], ln_res_x[l][47:32], ln_res_x[l][15:0]};
     end
-    half_valid[0] = st_valid_q[7] && r7.wr && r7.pass_a && !ctl.flush;
-    half_valid[1] = st_valid_q[8] && r8.wr && r8.pass_a && !ctl.flush;
+    half_valid[0] = st_valid_q[7] && r7.wr && r7.pass_a && !r7.lc && !ctl.flush;
+    half_valid[1] = st_valid_q[8] && r8.wr && r8.pass_a && !r8.lc && !ctl.flush;
     half_slot[0]  = r7.wr_slot;
     half_slot[1]  = r8.wr_slot;
     half_par[0]   = r7.wr_par;
@@ -608,7 +684,7 @@ module ogv_fma_pipe #(
   always_ff @(posedge clk) begin
     if (st_valid_q[8] && r8.pass_a) begin
       for (int l = 0; l < NL; l++) begin
-        res_a_q[r8.hidx][64*l+:64] <= ln_res[l];
+        res_a_q[r8.hidx][64*l+:64] <= ln_res_x[l];
         flags_a_q[r8.hidx][l]      <= ln_flags[l];
       end
       res_err_a_q[r8.hidx] <= |ln_res_err;
@@ -644,20 +720,34 @@ module ogv_fma_pipe #(
   // ---------------------------------------------------------------------------
   // C8: flags, lowest trapping element, completion
   // ---------------------------------------------------------------------------
-  flags_t [        NU-1:0] uflags;  // flags of the element starting at each unit
-  logic   [        NU-1:0] ustart;  // unit starts an active element
-  logic   [           1:0] ushift;  // log2(element width / 16)
-  flags_t                  beat_flags;
-  logic                    beat_trap;
-  logic   [ELEM_IDX_W-1:0] beat_elem;
-  logic                    acc_valid_q;
-  flags_t                  acc_flags_q;
-  logic                    acc_trap_q;
-  logic                    acc_mcheck_q;
-  logic                    acc_res_q;
-  logic   [ELEM_IDX_W-1:0] acc_elem_q;
-  logic                    cpl_valid_q;
-  cpl_t                    cpl_q;
+  flags_t [        NU-1:0]      uflags;  // flags of the element starting at each unit
+  logic   [        NU-1:0]      ustart;  // unit starts an active element
+  logic   [           1:0]      ushift;  // log2(element width / 16)
+  flags_t                       beat_flags;
+  logic                         beat_trap;
+  logic   [ELEM_IDX_W-1:0]      beat_elem;
+  logic                         acc_valid_q;
+  flags_t                       acc_flags_q;
+  logic                         acc_trap_q;
+  logic                         acc_mcheck_q;
+  logic                         acc_res_q;
+  logic   [ELEM_IDX_W-1:0]      acc_elem_q;
+  logic                         cpl_valid_q;
+  cpl_t                         cpl_q;
+
+  // Flags of the written copy: a lane-compare second pass takes lane 2k's
+  // (one lane: the low half's) from its first pass.
+  flags_t [        NL-1:0][1:0] ln_flags_w;
+
+  always_comb begin
+    ln_flags_w = ln_flags;
+    if (r8.pass_b && r8.lc) begin
+      for (int l = 0; l < NL; l++) begin
+        if (NL == 1) ln_flags_w[l][0] = flags_a_q[r8.hidx][l][0];
+        else if (l % 2 == 0) ln_flags_w[l] = flags_a_q[r8.hidx][l];
+      end
+    end
+  end
 
   always_comb begin
     if (r8.fmt == FMT_FP64) ushift = 2'd2;
@@ -669,8 +759,8 @@ module ogv_fma_pipe #(
       l  = n >> 2;
       u4 = n & 3;
       case (ushift)
-        2'd2:    uflags[n] = ln_flags[l][0];
-        2'd1:    uflags[n] = ln_flags[l][u4/2];
+        2'd2:    uflags[n] = ln_flags_w[l][0];
+        2'd1:    uflags[n] = ln_flags_w[l][u4/2];
         default: uflags[n] = (u4 < 2) ? flags_a_q[r8.hidx][l][u4] : ln_flags[l][u4-2];
       endcase
       ustart[n] = r8.act16[n] && ((n & ((1 << ushift) - 1)) == 0);
@@ -695,6 +785,59 @@ module ogv_fma_pipe #(
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // C8: lane compare of the pair copies, mismatch report
+  // ---------------------------------------------------------------------------
+  localparam int unsigned NPAIR = (NL == 1) ? 1 : NL / 2;
+  localparam int unsigned LOG_NL = $clog2(NL);
+
+  logic        [NPAIR-1:0] pair_mis;  // the pair's copies differ (result or flags)
+  logic                    lc_mis;  // a diagnosed pass at C8 mismatches
+  logic        [      1:0] lc_mis_a_q;  // first pass mismatched, per hold index
+  logic                    lc_rep_q;
+  fault_info_t             lc_info_q;
+  fault_info_t             lc_info;
+
+  always_comb begin
+    for (int k = 0; k < NPAIR; k++) begin
+      if (NL == 1) begin
+        pair_mis[k] = (ln_res_x[0][31:0] != ln_res_x[0][63:32]) ||
+            (ln_flags[0][0] != ln_flags[0][1]);
+      end else begin
+        pair_mis[k] = (ln_res_x[2*k] != ln_res_x[2*k+1]) || (ln_flags[2*k] != ln_flags[2*k+1]);
+      end
+    end
+  end
+
+  assign lc_mis = lc_pass8 && (|pair_mis);
+
+  always_comb begin
+    logic [3:0] bidx;  // destination beat index, mod 16
+    bidx         = 4'(r8.elem_base >> (LOG_NL + ((r8.fmt == FMT_FP64) ? 0 : 1)));
+    lc_info.src  = FSRC_LANE_CMP;
+    lc_info.pipe = 2'(PIPE);
+    lc_info.lane = '0;
+    for (int k = NPAIR - 1; k >= 0; k--) begin
+      if (pair_mis[k]) lc_info.lane = 3'(2 * k);
+    end
+    lc_info.block = res_block_e'(bidx);
+    lc_info.sub   = r8.pass_b;
+  end
+
+  // The report does not depend on the beat's fate (a flush in this cycle).
+  always_ff @(posedge clk) begin
+    if (!rst_ni) lc_rep_q <= 1'b0;
+    else lc_rep_q <= lc_mis;
+  end
+
+  always_ff @(posedge clk) begin
+    if (lc_mis) lc_info_q <= lc_info;
+    if (st_valid_q[8] && r8.pass_a) lc_mis_a_q[r8.hidx] <= lc_mis;
+  end
+
+  assign lc_fault.valid = lc_rep_q;
+  assign lc_fault.info  = lc_info_q;
+
   logic                    done_step;  // a step that closes a beat reaches C8
   flags_t                  sum_flags;
   logic                    sum_trap;
@@ -702,9 +845,14 @@ module ogv_fma_pipe #(
   logic                    sum_res;
   logic   [ELEM_IDX_W-1:0] sum_elem;
   logic                    beat_res;  // residue error on this beat (either pass)
+  logic                    beat_lc;  // lane-compare mismatch on this beat (either pass)
+  logic                    sum_lc;
+  logic                    acc_lc_q;
+  logic                    cpl_lc_q;  // the completion is a diagnosed instruction's
 
   assign done_step = st_valid_q[8] && !r8.pass_a;
   assign beat_res  = (|ln_res_err) || (r8.pass_b && res_err_a_q[r8.hidx]);
+  assign beat_lc   = lc_mis || (r8.pass_b && r8.lc && lc_mis_a_q[r8.hidx]);
 
   // Beats of one instruction reach C8 in launch order, instructions too, but
   // a widening instruction's beats are not in element order: keep the minimum.
@@ -713,6 +861,7 @@ module ogv_fma_pipe #(
     prev       = acc_valid_q;
     sum_flags  = (prev ? acc_flags_q : '0) | beat_flags;
     sum_res    = (prev && acc_res_q) || beat_res;
+    sum_lc     = (prev && acc_lc_q) || beat_lc;
     sum_mcheck = (prev && acc_mcheck_q) || r8.ue;
     sum_trap   = (prev && acc_trap_q) || beat_trap;
     sum_elem   = beat_elem;
@@ -735,23 +884,28 @@ module ogv_fma_pipe #(
       acc_trap_q   <= sum_trap;
       acc_mcheck_q <= sum_mcheck;
       acc_res_q    <= sum_res;
+      acc_lc_q     <= sum_lc;
       acc_elem_q   <= sum_elem;
     end
     if (done_step && r8.last) begin
       cpl_q.tag <= r8.tag;
+      cpl_lc_q <= r8.lc;
       // A machine check reports no flags: the computation is not trusted.
-      cpl_q.flags <= (sum_mcheck || sum_res) ? '0 : sum_flags;
-      cpl_q.trap <= sum_trap && !sum_mcheck && !sum_res;
-      cpl_q.mcheck <= sum_mcheck || sum_res;
-      // An uncorrectable operand error precedes a residue error.
-      cpl_q.cause  <= sum_mcheck ? CAUSE_ECC_UE :
-          (sum_res ? CAUSE_RESIDUE : (sum_trap ? CAUSE_FP : CAUSE_NONE));
-      cpl_q.elem <= (sum_trap && !sum_mcheck && !sum_res) ? sum_elem : '0;
+      cpl_q.flags <= (sum_mcheck || sum_res || sum_lc) ? '0 : sum_flags;
+      cpl_q.trap <= sum_trap && !sum_mcheck && !sum_res && !sum_lc;
+      cpl_q.mcheck <= sum_mcheck || sum_res || sum_lc;
+      // An uncorrectable operand error precedes a residue error, which
+      // precedes a lane-compare mismatch.
+      cpl_q.cause  <= sum_mcheck ? CAUSE_ECC_UE : (sum_res ? CAUSE_RESIDUE :
+          (sum_lc ? CAUSE_LANE_CMP : (sum_trap ? CAUSE_FP : CAUSE_NONE)));
+      cpl_q.elem <= (sum_trap && !sum_mcheck && !sum_res && !sum_lc) ? sum_elem : '0;
       cpl_q.result <= '0;
     end
   end
 
   assign cpl.valid = cpl_valid_q && !ctl.flush;
+  // Completion of a diagnosed instruction, also when the flush withdraws cpl.
+  assign lc_end_o  = cpl_valid_q && cpl_lc_q;
   assign cpl.cpl   = cpl_q;
 
 endmodule

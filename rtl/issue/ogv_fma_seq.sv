@@ -11,7 +11,9 @@
 //            beat i, first the destination beat in the source's bank (2i for
 //            even i, 2i+1 for odd i, reading the source), then the other one
 //            (sources from the hold); a missing last beat is a step without
-//            write. VL = 0 is one step without reads or write. Reports the
+//            write. VL = 0 is one step without reads or write. A lane-compare
+//            instruction (u.lc) runs every beat as two passes like a 16-bit
+//            beat (no half results). Reports the
 //            counted reads of every launch to the scoreboard.
 // Latency  : a queued instruction can launch the cycle after it is pushed.
 // Handshake: pop_o removes the head when its last step launches; flush_i
@@ -98,7 +100,9 @@ module ogv_fma_seq #(
   logic                      launch;
 
   assign u        = head_i;
-  assign two_pass = is_two_pass(u.fmt, u.widen);
+  // 16-bit beats and the beats of a lane-compare diagnosed instruction run
+  // two passes; only a 16-bit first pass takes half results.
+  assign two_pass = is_two_pass(u.fmt, u.widen) || u.lc;
 
   // ---------------------------------------------------------------------------
   // Step geometry
@@ -213,7 +217,7 @@ module ogv_fma_seq #(
     for (int k = 0; k < NRD; k++) begin
       logic present;
       present = written_i[slot[k]][par[k]] || fwd_hit(slot[k], par[k]) ||
-          (two_pass && half_hit(slot[k], par[k]));
+          (is_two_pass(u.fmt, u.widen) && half_hit(slot[k], par[k]));
       if (rd_en[k] && !present) raw_good = 1'b0;
     end
   end
@@ -283,6 +287,7 @@ module ogv_fma_seq #(
     beat.phase     = phase_i;
     beat.pass_a    = launch && two_pass;
     beat.pass_b    = passb_due_q[0];
+    beat.lc        = u.lc;
     beat.rd_en     = launch ? rd_en : '0;
     beat.rd_slot   = slot;
     beat.rd_par    = par;

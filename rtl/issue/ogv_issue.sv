@@ -41,7 +41,11 @@ module ogv_issue #(
            ogv_wr_evt_if.dst   wr_evt         [NBANK],
     // status
     input  logic               vrf_init_busy_i,         // VRF clear after reset: issue nothing
-    output logic               perf_stall_o             // a valid uop could not issue this cycle
+    output logic               perf_stall_o,            // a valid uop could not issue this cycle
+    // lane-compare diagnostic (safety manager)
+    input  logic               lc_armed_i,              // the next FMA uop takes the diagnostic
+    output logic               lc_take_o,               // an FMA uop entered a queue while armed
+    output logic               lc_diag_o                // ... and is diagnosed
 );
 
   import ogv_pkg::*;
@@ -232,10 +236,21 @@ module ogv_issue #(
   logic                              fma_room;
   logic     [LOAD_W-1:0]             cost;
 
-  // Lane cycles the uop occupies its pipe: one per step, two per 16-bit beat.
+  // Lane-compare diagnostic: the first FMA uop pushed while armed takes it;
+  // it is marked (two passes per beat) when diagnosable.
+  logic                              lc_mark;
+  logic                              fma_uop_push;
+
+  assign lc_mark      = lc_armed_i && lc_diagnosable(u.fmt, u.widen, CFG.nlanes);
+  assign fma_uop_push = issue && is_fma && !ctl.flush;
+  assign lc_take_o    = fma_uop_push && lc_armed_i;
+  assign lc_diag_o    = lc_mark;
+
+  // Lane cycles the uop occupies its pipe: one per step, two per 16-bit beat
+  // or per beat of a lane-compare diagnosed uop.
   always_comb begin
     if (u.widen) cost = LOAD_W'({u.src_beats, 1'b0});
-    else if (is_two_pass(u.fmt, u.widen)) cost = LOAD_W'({u.dst_beats, 1'b0});
+    else if (is_two_pass(u.fmt, u.widen) || lc_mark) cost = LOAD_W'({u.dst_beats, 1'b0});
     else cost = LOAD_W'(u.dst_beats);
     if (cost == '0) cost = LOAD_W'(1);
   end
@@ -270,12 +285,19 @@ module ogv_issue #(
   // ---------------------------------------------------------------------------
   // Per pipe: queue, sequencer, load counter
   // ---------------------------------------------------------------------------
-  logic  [NFMA-1:0][NST-1:0]             flt_wr;
-  slot_t [NFMA-1:0][NST-1:0]             flt_slot;
-  logic  [NFMA-1:0][NST-1:0]             flt_par;
-  logic  [NFMA-1:0][NST-1:0][DIST_W-1:0] flt_dist;
-  logic  [NFMA-1:0][NST-1:0]             flt_early;
-  logic  [NFMA-1:0][NST-1:0]             flt_half;
+  logic     [NFMA-1:0][NST-1:0]             flt_wr;
+  slot_t    [NFMA-1:0][NST-1:0]             flt_slot;
+  logic     [NFMA-1:0][NST-1:0]             flt_par;
+  logic     [NFMA-1:0][NST-1:0][DIST_W-1:0] flt_dist;
+  logic     [NFMA-1:0][NST-1:0]             flt_early;
+  logic     [NFMA-1:0][NST-1:0]             flt_half;
+
+  fma_uop_t                                 q_wdata;
+
+  always_comb begin
+    q_wdata    = fma_uop_of(u_iss);
+    q_wdata.lc = lc_mark;
+  end
 
   for (genvar p = 0; p < NFMA; p++) begin : g_pipe
     logic [QW-1:0] q_rdata;
@@ -298,7 +320,7 @@ module ogv_issue #(
         .rst_ni (rst_ni),
         .flush_i(ctl.flush),
         .push_i (q_push[p]),
-        .wdata_i(QW'(fma_uop_of(u_iss))),
+        .wdata_i(QW'(q_wdata)),
         .full_o (q_full[p]),
         .pop_i  (q_pop[p]),
         .rdata_o(q_rdata),

@@ -45,6 +45,7 @@ package ogv_issue_pkg;
     ogv_pkg::grp_par_t               par_vd;
     ogv_pkg::grp_par_t               par_vs1;
     ogv_pkg::grp_par_t               par_vs2;
+    logic                            lc;         // lane-compare diagnostic: two passes per beat
   } fma_uop_t;
 
   function automatic fma_uop_t fma_uop_of(ogv_pkg::uop_t u);
@@ -69,7 +70,14 @@ package ogv_issue_pkg;
     f.par_vd    = u.par_vd;
     f.par_vs1   = u.par_vs1;
     f.par_vs2   = u.par_vs2;
+    f.lc        = 1'b0;
     return f;
+  endfunction
+
+  // Lane-compare diagnostic: FP32 (not widening) in any configuration, FP64
+  // with at least two lanes (FMA pipe chapter).
+  function automatic logic lc_diagnosable(ogv_pkg::fp_fmt_e fmt, logic widen, int unsigned nl);
+    return !widen && (fmt == ogv_pkg::FMT_FP32 || (fmt == ogv_pkg::FMT_FP64 && nl > 1));
   endfunction
 
   // 16-bit non-widening: every beat runs two lane passes.

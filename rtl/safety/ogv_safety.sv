@@ -3,10 +3,12 @@
 //            corrected/uncorrectable, command watchdog, AXI timeout, lane
 //            compare), keeps a sticky syndrome bit and an 8-bit saturating
 //            counter per source, the first error since the syndrome was last
-//            all clear, a residue counter per block code, and the fault level (the highest level of the sources
-//            whose syndrome bit is set: held until software clears them).
+//            all clear, a residue counter per block code, and the fault level
+//            (the highest level of the sources whose syndrome bit is set: held
+//            until software clears them).
 //            Requests the fault interrupt on every reporting cycle and turns
-//            an injection write into a one-shot inject_o.
+//            an injection write into a one-shot inject_o. Keeps the
+//            lane-compare diagnostic's state (armed, running, result).
 // Latency  : a report in cycle t sets syndrome, counter, first error and
 //            fault_level_o in t+1 and pulses the interrupt request in t+1.
 // Handshake: fault ports are valid-only (always accepted); register-block
@@ -27,6 +29,12 @@ module ogv_safety #(
            ogv_fault_if.dst          lane_cmp,
     // register block
            ogv_safety_regs_if.safety regs,
+    // lane-compare diagnostic: armed to issue; taken, diagnosed, ended, flush
+    output logic                     lc_armed_o,
+    input  logic                     lc_take_i,
+    input  logic                     lc_diag_i,
+    input  logic                     lc_end_i,
+    input  logic                     lc_flush_i,
     // to the units: one-shot error injection
     output ogv_safety_pkg::inject_t  inject_o,
     // to the SoC safety controller (registered)
@@ -212,7 +220,7 @@ module ogv_safety #(
       cnt_q       <= cnt_d;
       rcnt_q      <= rcnt_d;
       level_q     <= level_d;
-      inj_valid_q <= regs.inj_wr && (regs.inj.target != ogv_safety_pkg::INJ_RSVD);
+      inj_valid_q <= regs.inj_wr;
       irq_req_q   <= |rep;
     end
   end
@@ -228,18 +236,84 @@ module ogv_safety #(
     inject_o       = inj_fields_q;
     inject_o.valid = inj_valid_q;
   end
-  assign regs.irq_req   = irq_req_q;
-  assign fault_level_o  = level_q;
-  assign regs.synd      = synd_q;
-  assign regs.first     = first_q;
-  assign regs.level     = level_q;
-  assign regs.cnt       = cnt_q;
-  assign regs.rcnt      = rcnt_q;
-  // This build has no lane-compare diagnostic: it is never busy and has no
-  // result; lc_arm is accepted and has no effect.
-  assign regs.lc_status = '0;
+  assign regs.irq_req  = irq_req_q;
+  assign fault_level_o = level_q;
+  assign regs.synd     = synd_q;
+  assign regs.first    = first_q;
+  assign regs.level    = level_q;
+  assign regs.cnt      = cnt_q;
+  assign regs.rcnt     = rcnt_q;
 
-  logic unused_lc_arm;
-  assign unused_lc_arm = regs.lc_arm;
+  // ---------------------------------------------------------------------------
+  // Lane-compare diagnostic state and status
+  // ---------------------------------------------------------------------------
+  ogv_safety_pkg::lc_state_e lc_state_q;
+  ogv_safety_pkg::lc_state_e lc_state_d;
+  logic                      lc_done_q;
+  logic                      lc_done_d;
+  logic                      lc_mis_q;  // last diagnostic mismatched (RUN: so far)
+  logic                      lc_mis_d;
+  logic                      lc_nd_q;  // last instruction taken not diagnosed
+  logic                      lc_nd_d;
+
+  always_comb begin
+    lc_state_d = lc_state_q;
+    lc_done_d  = lc_done_q;
+    lc_mis_d   = lc_mis_q;
+    lc_nd_d    = lc_nd_q;
+    case (lc_state_q)
+      ogv_safety_pkg::LC_IDLE: begin
+        if (regs.lc_arm) begin
+          lc_state_d = ogv_safety_pkg::LC_ARMED;
+          lc_done_d  = 1'b0;
+          lc_mis_d   = 1'b0;
+          lc_nd_d    = 1'b0;
+        end
+      end
+      ogv_safety_pkg::LC_ARMED: begin
+        if (lc_take_i && lc_diag_i) begin
+          lc_state_d = ogv_safety_pkg::LC_RUN;
+        end else if (lc_take_i) begin
+          lc_state_d = ogv_safety_pkg::LC_IDLE;
+          lc_done_d  = 1'b1;
+          lc_nd_d    = 1'b1;
+        end
+      end
+      ogv_safety_pkg::LC_RUN: begin
+        if (lane_cmp.valid) lc_mis_d = 1'b1;
+        if (lc_end_i) begin
+          lc_state_d = ogv_safety_pkg::LC_IDLE;
+          lc_done_d  = 1'b1;
+        end else if (lc_flush_i) begin
+          lc_state_d = ogv_safety_pkg::LC_IDLE;
+        end
+      end
+      default: lc_state_d = ogv_safety_pkg::LC_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) begin
+      lc_state_q <= ogv_safety_pkg::LC_IDLE;
+      lc_done_q  <= 1'b0;
+      lc_mis_q   <= 1'b0;
+      lc_nd_q    <= 1'b0;
+    end else begin
+      lc_state_q <= lc_state_d;
+      lc_done_q  <= lc_done_d;
+      lc_mis_q   <= lc_mis_d;
+      lc_nd_q    <= lc_nd_d;
+    end
+  end
+
+  assign lc_armed_o = (lc_state_q == ogv_safety_pkg::LC_ARMED);
+
+  always_comb begin
+    regs.lc_status                              = '0;
+    regs.lc_status[ogv_safety_pkg::LC_BUSY]     = (lc_state_q != ogv_safety_pkg::LC_IDLE);
+    regs.lc_status[ogv_safety_pkg::LC_DONE]     = lc_done_q;
+    regs.lc_status[ogv_safety_pkg::LC_MISMATCH] = lc_mis_q;
+    regs.lc_status[ogv_safety_pkg::LC_NOT_DIAG] = lc_nd_q;
+  end
 
 endmodule

@@ -11,7 +11,7 @@ package ogv_safety_pkg;
     INJ_RESIDUE    = 2'd0,  // flip a residue at pipe/lane/block/sub once
     INJ_ECC_SINGLE = 2'd1,  // flip one data bit of the next VRF write of lane
     INJ_ECC_DOUBLE = 2'd2,  // flip two data bits of the next VRF write of lane
-    INJ_RSVD       = 2'd3   // reserved: no injection
+    INJ_LANE_DATA  = 2'd3   // flip one result bit of pipe/lane/sub in a lane-compare pass
   } inj_target_e;
 
   // One-shot injection request: valid for one clk cycle per arming write.
@@ -47,6 +47,13 @@ package ogv_safety_pkg;
   localparam int unsigned LC_MISMATCH = 2;  // STATUS: last diagnostic mismatched
   localparam int unsigned LC_NOT_DIAG = 3;  // STATUS: last instruction not diagnosable
   localparam int unsigned LC_STATUS_W = 4;
+
+  // Lane-compare diagnostic state (safety manager chapter).
+  typedef enum logic [1:0] {
+    LC_IDLE  = 2'd0,
+    LC_ARMED = 2'd1,  // waiting for the next FMA instruction
+    LC_RUN   = 2'd2   // the diagnosed instruction is queued or in a pipe
+  } lc_state_e;
 
   localparam int unsigned CNT_W = 8;  // per-source saturating counter
 

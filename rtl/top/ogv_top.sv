@@ -261,6 +261,11 @@ module ogv_top #(
       .wdog_expired_o(wdog_expired)
   );
 
+  logic lc_armed;  // lane-compare diagnostic armed (safety manager)
+  logic lc_take;  // issue: an FMA instruction took it
+  logic lc_diag;  // ... and is diagnosed
+  logic lc_end;  // a pipe completed the diagnosed instruction
+
   ogv_issue #(
       .CFG(CFG)
   ) u_issue (
@@ -276,7 +281,10 @@ module ogv_top #(
       .sb_st          (sb_st),
       .wr_evt         (wr_evt),
       .vrf_init_busy_i(vrf_init_busy),
-      .perf_stall_o   (perf_stall)
+      .perf_stall_o   (perf_stall),
+      .lc_armed_i     (lc_armed),
+      .lc_take_o      (lc_take),
+      .lc_diag_o      (lc_diag)
   );
 
   ogv_commit #(
@@ -304,8 +312,10 @@ module ogv_top #(
   localparam int unsigned NRES = NFMA * NCHK_PIPE;
 
   ogv_fault_if residue_fault[NRES] ();  // residue checkers
-  ogv_safety_pkg::inject_t inject;  // one-shot error injection
-  ogv_pkg::fault_level_e   fault_level;
+  ogv_fault_if pipe_lc_fault[NFMA] ();  // lane-compare mismatch per pipe
+  logic                    [NFMA-1:0] pipe_lc_end;
+  ogv_safety_pkg::inject_t            inject;  // one-shot error injection
+  ogv_pkg::fault_level_e              fault_level;
 
   // ---------------------------------------------------------------------------
   // FMA pipes
@@ -328,6 +338,8 @@ module ogv_top #(
         .ctl         (ctl),
         .res_fault   (residue_fault[p*NCHK_PIPE+:NCHK_PIPE]),
         .inject_i    (inject),
+        .lc_fault    (pipe_lc_fault[p]),
+        .lc_end_o    (pipe_lc_end[p]),
         .perf_beat_o (perf_fma_beat[p])
     );
   end
@@ -397,10 +409,25 @@ module ogv_top #(
   ogv_safety_regs_if saf_regs ();  // register block <-> safety manager
   ogv_fault_if lc_fault ();  // lane-compare diagnostic
 
-  // This build has no lane-compare diagnostic: its fault port reports
-  // nothing.
-  assign lc_fault.valid = 1'b0;
-  assign lc_fault.info = '0;
+  // Lane-compare reports of the pipes: one diagnosed instruction runs at a
+  // time, so at most one pipe reports (the lowest wins otherwise).
+  logic                 [NFMA-1:0] lc_rep_valid;
+  ogv_pkg::fault_info_t [NFMA-1:0] lc_rep_info;
+
+  for (genvar p = 0; p < NFMA; p++) begin : g_lc_rep
+    assign lc_rep_valid[p] = pipe_lc_fault[p].valid;
+    assign lc_rep_info[p]  = pipe_lc_fault[p].info;
+  end
+
+  always_comb begin
+    lc_fault.valid = |lc_rep_valid;
+    lc_fault.info  = lc_rep_info[0];
+    for (int p = NFMA - 1; p >= 0; p--) begin
+      if (lc_rep_valid[p]) lc_fault.info = lc_rep_info[p];
+    end
+  end
+
+  assign lc_end = |pipe_lc_end;
 
   // ECC error injection: the safety manager's one-shot request flips one or
   // two bits of the next word written in the chosen lane.
@@ -424,6 +451,11 @@ module ogv_top #(
       .axi_tmo      (tmo_fault),
       .lane_cmp     (lc_fault),
       .regs         (saf_regs),
+      .lc_armed_o   (lc_armed),
+      .lc_take_i    (lc_take),
+      .lc_diag_i    (lc_diag),
+      .lc_end_i     (lc_end),
+      .lc_flush_i   (ctl.flush),
       .inject_o     (inject),
       .fault_level_o(fault_level)
   );

@@ -161,7 +161,10 @@ module ogv_issue_tb #(
       .sb_st          (sb_st),
       .wr_evt         (wr_evt),
       .vrf_init_busy_i(init_busy_i),
-      .perf_stall_o   (stall_o)
+      .perf_stall_o   (stall_o),
+      .lc_armed_i     (1'b0),
+      .lc_take_o      (),
+      .lc_diag_o      ()
   );
 
   logic  [NFMA-1:0]         w_req;
@@ -174,6 +177,8 @@ module ogv_issue_tb #(
   for (genvar p = 0; p < NFMA; p++) begin : g_fma
     // Residue checker reports: not observed by this bench (no injection).
     ogv_fault_if res_fault[NL*ogv_pkg::FMA_NCHK_LANE] ();
+    // Lane-compare diagnostic: not armed in this bench (top-level tests).
+    ogv_fault_if lc_fault ();
 
     ogv_fma_pipe #(
         .CFG (CFG),
@@ -192,6 +197,8 @@ module ogv_issue_tb #(
         .ctl         (ctl),
         .res_fault   (res_fault),
         .inject_i    ('0),
+        .lc_fault    (lc_fault),
+        .lc_end_o    (),
         .perf_beat_o (beat_o[p])
     );
     assign beat_slot_o[p]  = fma_beat[p].wr_slot;

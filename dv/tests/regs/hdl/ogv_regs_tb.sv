@@ -186,6 +186,11 @@ module ogv_regs_tb #(
       .axi_tmo      (axi_tmo),
       .lane_cmp     (lane_cmp),
       .regs         (saf),
+      .lc_armed_o   (),
+      .lc_take_i    (1'b0),
+      .lc_diag_i    (1'b0),
+      .lc_end_i     (1'b0),
+      .lc_flush_i   (1'b0),
       .inject_o     (inject),
       .fault_level_o(level)
   );

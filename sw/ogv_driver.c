@@ -113,6 +113,48 @@ uint32_t ogv_residue_count(const ogv_dev_t *dev, uint32_t block, int clear) {
   return n;
 }
 
+int ogv_inject_lane_data(const ogv_dev_t *dev, uint32_t pipe, uint32_t lane, uint32_t sub) {
+  if (pipe > 3u || lane > 7u || sub > 1u) {
+    return OGV_EARG;
+  }
+  ogv_write(dev, OGV_REG_SAF_INJECT,
+            OGV_INJ_ARM | OGV_INJ_TARGET(OGV_INJ_T_LANE_DATA) | OGV_INJ_PIPE(pipe) |
+                OGV_INJ_LANE(lane) | (sub ? OGV_INJ_SUB : 0u));
+  return OGV_OK;
+}
+
+int ogv_lane_compare_arm(const ogv_dev_t *dev) {
+  if ((ogv_read(dev, OGV_REG_LC_STATUS) & OGV_LC_STATUS_BUSY) != 0u) {
+    return OGV_EBUSY;
+  }
+  ogv_write(dev, OGV_REG_LC_CTRL, OGV_LC_CTRL_ARM);
+  return OGV_OK;
+}
+
+int ogv_lane_compare_result(const ogv_dev_t *dev, uint32_t max_polls, uint32_t *status) {
+  uint32_t n;
+  uint32_t st = OGV_LC_STATUS_BUSY;
+  for (n = 0; n < max_polls; n++) {
+    st = ogv_read(dev, OGV_REG_LC_STATUS);
+    if ((st & OGV_LC_STATUS_BUSY) == 0u) {
+      break;
+    }
+  }
+  if (status != NULL) {
+    *status = st;
+  }
+  if ((st & OGV_LC_STATUS_BUSY) != 0u) {
+    return OGV_ETIMEOUT;
+  }
+  if ((st & OGV_LC_STATUS_DONE) == 0u) {
+    return OGV_LC_ABORTED;
+  }
+  if ((st & OGV_LC_STATUS_NOT_DIAG) != 0u) {
+    return OGV_LC_NOT_DIAG;
+  }
+  return ((st & OGV_LC_STATUS_MISMATCH) != 0u) ? OGV_LC_MISMATCH : OGV_OK;
+}
+
 int ogv_push_command(const ogv_dev_t *dev, uint64_t cmd, const uint64_t *scalars,
                      size_t n_scalars) {
   size_t i;

@@ -18,6 +18,7 @@
 #define OGV_ETIMEOUT  (-2) /* a poll bound was reached */
 #define OGV_EARG      (-3) /* invalid argument */
 #define OGV_ESTREAM   (-4) /* the stream function reported an error */
+#define OGV_EBUSY     (-5) /* the lane-compare diagnostic is armed or running */
 
 /* Pushes one command-stream beat; returns 0 on success. */
 typedef int (*ogv_stream_push_fn)(void *ctx, uint64_t beat, int last);
@@ -75,6 +76,29 @@ int ogv_inject_residue(const ogv_dev_t *dev, uint32_t pipe, uint32_t lane, uint3
 /* Residue reports of block b (SAF_RCNT(b)); with clear set, clears the
  * counter after reading it. Returns 0 for b out of range. */
 uint32_t ogv_residue_count(const ogv_dev_t *dev, uint32_t block, int clear);
+
+/* Arms a lane-data injection (SAF_INJECT TARGET 3): result bit 32 * sub of
+ * lane `lane` of FMA pipe `pipe` flips once, at the next pass of a
+ * lane-compare diagnosed instruction in that pipe, so that the diagnostic
+ * reports a mismatch. Returns OGV_EARG for a field out of range. */
+int ogv_inject_lane_data(const ogv_dev_t *dev, uint32_t pipe, uint32_t lane, uint32_t sub);
+
+/* Arms the lane-compare diagnostic (LC_CTRL.ARM) for the next FMA-pipe
+ * command pushed after this call. Returns OGV_EBUSY, and arms nothing, when
+ * a diagnostic is still armed or running. */
+int ogv_lane_compare_arm(const ogv_dev_t *dev);
+
+/* Waits (at most max_polls reads of LC_STATUS) until the diagnostic is no
+ * longer busy and stores LC_STATUS in *status (OGV_LC_STATUS_*). Returns
+ * OGV_OK when it finished and the pair copies matched; OGV_LC_MISMATCH when
+ * they differed (the command completed MCHECK, cause LANE_CMP);
+ * OGV_LC_NOT_DIAG when the command could not be diagnosed (FP64 with one
+ * lane; FP16, BF16 and widening in this release); OGV_LC_ABORTED when the
+ * command was flushed before it completed; OGV_ETIMEOUT when still busy. */
+#define OGV_LC_MISMATCH  1
+#define OGV_LC_NOT_DIAG  2
+#define OGV_LC_ABORTED   3
+int ogv_lane_compare_result(const ogv_dev_t *dev, uint32_t max_polls, uint32_t *status);
 
 /* Pushes one command: the command word and n_scalars scalar beats (0 to 2),
  * TLAST on the last beat. */

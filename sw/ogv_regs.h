@@ -110,6 +110,7 @@
 #define OGV_INJ_T_RESIDUE     0u
 #define OGV_INJ_T_ECC_SINGLE  1u
 #define OGV_INJ_T_ECC_DOUBLE  2u
+#define OGV_INJ_T_LANE_DATA   3u /* one lane result bit in a lane-compare pass */
 
 /* Residue blocks (SAF_FIRST.BLOCK, SAF_INJECT.BLOCK) */
 #define OGV_BLK_FORMAT        0u

@@ -121,6 +121,7 @@ class OgvModel:
         self.irq_events = 0
         self.ue_words = set()  # (reg, beat, lane) words holding an uncorrectable error
         self.residue_next = set()  # k: the k-th next FMA instruction has a residue error
+        self.lc_next = set()  # k: the k-th next FMA instruction has a lane-compare mismatch
 
     def vlmax(self, sew=None, lmul=None):
         return (lmul or self.lmul) * self.g.vlen // (sew or self.sew)
@@ -155,6 +156,22 @@ class OgvModel:
         it before comparing registers) and the unit traps. Which instruction a
         hardware injection reaches is the caller's knowledge (pipe and lane)."""
         self.residue_next.add(nth)
+
+    def inject_lane_cmp(self, nth=0):
+        """The lane-compare diagnostic will see the pair copies differ on a beat
+        of the nth next FMA instruction that executes (0: the next one): it
+        completes as MCHECK with cause LANE_CMP (after ECC_UE and RESIDUE), no
+        flags, element 0; its destination is unspecified (the caller rewrites
+        it before comparing registers) and the unit traps."""
+        self.lc_next.add(nth)
+
+    def _take_lc(self):
+        """An FMA instruction executes: True when it is the mismatching one."""
+        if not self.lc_next:
+            return False
+        hit = 0 in self.lc_next
+        self.lc_next = {k - 1 for k in self.lc_next if k > 0}
+        return hit
 
     def _take_residue(self):
         """An FMA instruction executes: True when it is the one with the error."""
@@ -354,11 +371,16 @@ class OgvModel:
         if self._reads_ue(groups):
             if unit == "FMA":
                 self._take_residue()
+                self._take_lc()
             out.kind = f"{unit}.{funct} ECC_UE"
             return C.ST_MCHECK, 0, C.C_ECC_UE, 0, 0
         if unit == "FMA" and self._take_residue():
+            self._take_lc()
             out.kind = f"{unit}.{funct} RESIDUE"
             return C.ST_MCHECK, 0, C.C_RESIDUE, 0, 0
+        if unit == "FMA" and self._take_lc():
+            out.kind = f"{unit}.{funct} LANE_CMP"
+            return C.ST_MCHECK, 0, C.C_LANE_CMP, 0, 0
         sval = scalar & ((1 << sw) - 1)
         new_vrf = bytearray(self.vrf)
         flags_or = 0

@@ -1,0 +1,285 @@
+"""Lane-compare diagnostic at the top level (LC_CTRL, LC_STATUS, SAF_INJECT
+TARGET 3).
+
+Armed instructions without injection: FP32 (MACC, MUL, ADD, vector-scalar
+MSAC, a partial last beat), FP64 (MACC, MUL) and FP16 (MACC), each armed by
+LC_CTRL.ARM right before it, followed at once by an unarmed FMA that reads
+its result (forwarding from the diagnosed instruction's second pass). After
+arming LC_STATUS reads BUSY; after the instruction DONE, with NOT_DIAG for
+an instruction this configuration does not diagnose (FP16 and BF16 in this
+build; FP64 with one lane) and never MISMATCH; no lane-compare report
+reaches the safety manager (SAF_SYND, SAF_CNT(5)), and every response and
+the final register file match the model (the diagnosed instruction's
+results are the model's).
+
+Injected mismatch (FP32 in every sub-datapath, FP64 with two or more
+lanes): TARGET 3 arms a flip of one result bit of one lane of every pipe
+(the pipe an instruction takes is issue's choice), LC_CTRL.ARM arms the
+diagnostic, and the FMA completes MCHECK with cause LANE_CMP, no flags,
+element 0 (model); the younger load is FLUSHED until CLRTRAP. LC_STATUS
+reads DONE and MISMATCH; exactly one report cycle at the safety manager:
+SAF_SYND bit 5, SAF_CNT(5) = 1, SAF_FIRST (VALID, SRC 5, a pipe of the
+configuration, LANE the even lane of the injected lane's pair, BLOCK 0:
+beat 0, SUB 0: the first pass), fault level 2 on ``fault_level_o`` and
+SAF_LEVEL, IRQ_STATUS.FAULT and ``irq_fault_o``. Fault latency: cycles
+from the pipes' registered report (``lc_fault`` valid in ogv_top) to
+``fault_level_o`` and to ``irq_fault_o``; the compare is the checker's own
+stage, so each figure plus one must be at most 8.
+
+An FP64 instruction with one lane, armed with a flip armed too: not
+diagnosed (NOT_DIAG), no report, OK against the model."""
+
+import cocotb
+import pyuvm
+from cocotb.triggers import RisingEdge
+
+from env.ogv_base_test import OgvBaseTest
+from env.ogv_stim import pack
+from model import consts as C
+from model import encode as E
+
+LIMIT = 8  # cycles, checker seeing the error to the fault outputs
+
+
+def _val(sig):
+    v = sig.value
+    return int(v) if v.is_resolvable else -1
+
+
+@pyuvm.test()
+class TestLaneCompare(OgvBaseTest):
+    # ------------------------------------------------------------ monitors
+    async def monitor(self):
+        d = self.dut
+        rep = d.lc_fault.valid
+        end = d.pipe_lc_end
+        while True:
+            await RisingEdge(d.clk)
+            c = self.probe.cycle
+            if _val(rep) == 1:
+                self.reports.append(c)
+            e = _val(end)
+            if e > 0:
+                self.ends += 1
+                self.end_pipes |= {p for p in range(self.g.nfma) if e >> p & 1}
+            if self.reports and self.t_lvl is None and _val(d.fault_level_o) >= 2:
+                self.t_lvl = c
+            if self.reports and self.t_irq is None and _val(d.irq_fault_o) == 1:
+                self.t_irq = c
+
+    def reset_marks(self):
+        self.reports = []
+        self.t_lvl = self.t_irq = None
+
+    # ------------------------------------------------------------ data
+    def rand_vals(self, rng, width, n):
+        out = []
+        for _ in range(n):
+            s = rng.getrandbits(1)
+            if width == 64:
+                out.append((s << 63) | (rng.randrange(1000, 1050) << 52) | rng.getrandbits(52))
+            elif width == 32:
+                out.append((s << 31) | (rng.randrange(110, 145) << 23) | rng.getrandbits(23))
+            else:
+                out.append((s << 15) | (rng.randrange(10, 20) << 10) | rng.getrandbits(10))
+        return out
+
+    def fill(self, rng, base, width):
+        """Three LMUL-1 registers of random normal values at base, +0x100, +0x200."""
+        n = self.g.vlen // width
+        for k in range(3):
+            self.set_memory(base + 0x100 * k, pack(self.rand_vals(rng, width, n), width))
+
+    # ------------------------------------------------------------ registers
+    async def lc_arm(self, label):
+        await self.reg_write(C.REG_LC_CTRL, C.LC_ARM)
+        st = await self.reg_read(C.REG_LC_STATUS)
+        self.check(st == C.LC_BUSY, f"{label}: LC_STATUS 0x{st:x} after arming, expected BUSY")
+
+    async def lc_status(self, label, want):
+        st = await self.reg_read(C.REG_LC_STATUS)
+        self.check(st == want, f"{label}: LC_STATUS 0x{st:x}, expected 0x{want:x}")
+
+    async def inject(self, pipe, lane, sub, target=C.INJ_LANE_DATA, block=0):
+        await self.reg_write(C.REG_SAF_INJECT,
+                             (sub << C.SAF_SUB_LSB) | (block << C.SAF_BLOCK_LSB)
+                             | (lane << C.SAF_LANE_LSB) | (pipe << C.SAF_PIPE_LSB)
+                             | (target << 1) | C.INJ_ARM)
+
+    async def disarm(self):
+        """A new request to a pipe replaces its armed flip (block 6: no FMA checker)."""
+        for p in range(self.g.nfma):
+            await self.inject(p, 0, 0, target=C.INJ_RESIDUE, block=C.BLK_DIV)
+
+    async def check_quiet(self, label):
+        synd = await self.reg_read(C.REG_SAF_SYND)
+        n = await self.reg_read(C.REG_SAF_CNT0 + 4 * C.FS_LANE_CMP)
+        self.check(synd == 0 and n == 0 and not self.reports,
+                   f"{label}: fault reports without injection (SAF_SYND 0x{synd:x}, "
+                   f"SAF_CNT(5) {n}, lane-compare report cycles {self.reports[:4]})")
+
+    async def check_mismatch(self, label, lane):
+        g = self.g
+        await self.lc_status(label, C.LC_DONE | C.LC_MISMATCH)
+        synd = await self.reg_read(C.REG_SAF_SYND)
+        self.check(synd == 1 << C.FS_LANE_CMP, f"{label}: SAF_SYND 0x{synd:x}, expected 0x20")
+        lvl = await self.reg_read(C.REG_SAF_LEVEL)
+        self.check(lvl == 2 and _val(self.dut.fault_level_o) == 2,
+                   f"{label}: SAF_LEVEL {lvl} / fault_level_o {_val(self.dut.fault_level_o)}")
+        first = await self.reg_read(C.REG_SAF_FIRST)
+        got = {"valid": first >> 31, "src": first & 7, "lane": (first >> C.SAF_LANE_LSB) & 7,
+               "block": (first >> C.SAF_BLOCK_LSB) & 15, "sub": (first >> C.SAF_SUB_LSB) & 1}
+        exp = {"valid": 1, "src": C.FS_LANE_CMP, "lane": lane & ~1, "block": 0, "sub": 0}
+        bad = {k: (got[k], v) for k, v in exp.items() if got[k] != v}
+        self.check(not bad, f"{label}: SAF_FIRST 0x{first:08x}: (got, expected) {bad}")
+        pipe = (first >> C.SAF_PIPE_LSB) & 3
+        self.check(pipe < g.nfma, f"{label}: SAF_FIRST.PIPE {pipe} past the pipes")
+        n = await self.reg_read(C.REG_SAF_CNT0 + 4 * C.FS_LANE_CMP)
+        self.check(n == 1, f"{label}: SAF_CNT(5) {n}, expected 1")
+        irq = await self.reg_read(C.REG_IRQ_STATUS)
+        self.check(irq & C.IRQ_FAULT, f"{label}: IRQ_STATUS 0x{irq:x} lacks FAULT")
+        self.check(_val(self.dut.irq_fault_o) == 1, f"{label}: irq_fault_o low")
+        self.check(len(self.reports) == 1,
+                   f"{label}: {len(self.reports)} lane-compare report cycles "
+                   f"({self.reports[:4]}), expected 1")
+        return pipe
+
+    def check_latency(self, label):
+        if not self.reports or self.t_lvl is None or self.t_irq is None:
+            self.fail(f"{label}: report / level / interrupt not seen "
+                      f"({self.reports[:1]}, {self.t_lvl}, {self.t_irq})")
+            return
+        rep = self.reports[0]
+        lvl, irq = self.t_lvl - rep, self.t_irq - rep
+        self.logger.info(f"FAULT LATENCY {label}: report at cycle {rep}, fault_level_o +{lvl}, "
+                         f"irq_fault_o +{irq} cycles after the report (limit {LIMIT} from the "
+                         f"compare, one cycle before the report)")
+        self.perf_check(f"{label} report to fault_level_o (+1 compare stage)", lvl + 1,
+                        f"<= {LIMIT}", lvl + 1 <= LIMIT)
+        self.perf_check(f"{label} report to irq_fault_o (+1 compare stage)", irq + 1,
+                        f"<= {LIMIT}", irq + 1 <= LIMIT)
+
+    async def clear(self):
+        await self.reg_write(C.REG_SAF_SYND, 1 << C.FS_LANE_CMP)
+        await self.reg_write(C.REG_IRQ_STATUS, C.IRQ_FAULT)
+        await self.reg_write(C.REG_SAF_CNT0 + 4 * C.FS_LANE_CMP, 0)
+        await self.cycles(4)
+        lvl = await self.reg_read(C.REG_SAF_LEVEL)
+        self.check(lvl == 0 and _val(self.dut.fault_level_o) == 0,
+                   f"after clearing: level {lvl}")
+        self.reset_marks()
+
+    # ------------------------------------------------------------ parts
+    def diagnosed(self, fmt):
+        return fmt == C.FP32 or (fmt == C.FP64 and self.g.nlanes > 1)
+
+    async def armed_clean(self, rng):
+        g = self.g
+        cases = [(C.FP32, C.MACC, None, 0), (C.FP32, C.MUL, None, 0), (C.FP32, C.ADD, None, 0),
+                 (C.FP32, C.MSAC, 0x3FC00000, 0), (C.FP32, C.MACC, None, 3),
+                 (C.FP64, C.MACC, None, 0), (C.FP64, C.MUL, None, 0),
+                 (C.FP16, C.MACC, None, 0)]
+        for k, (fmt, funct, scalar, short) in enumerate(cases):
+            width = C.FMT_WIDTH[fmt]
+            label = f"armed {C.FMT_NAMES[fmt]} funct {funct}" + (" scalar" if scalar else "") + \
+                (f" VL-{short}" if short else "")
+            base = 0x4000 + 0x400 * k
+            self.fill(rng, base, width)
+            vl = g.vlen // width - short
+            await self.send([E.setvl(vl, width, 1), E.load(1, base, sew=width),
+                             E.load(2, base + 0x100, sew=width),
+                             E.load(3, base + 0x200, sew=width), E.fence()])
+            await self.drain()
+            self.reset_marks()
+            await self.lc_arm(label)
+            await self.cycles(k % 2)  # moves the issue cycle's bank phase (pipe choice)
+            ends = self.ends
+            rm = rng.randrange(5)
+            await self.send([E.fma(funct, 3, 1, 2, fmt=fmt, rm=rm, scalar=scalar,
+                                   htag=0x600 + k),
+                             E.fma(C.MACC, 4, 3, 2, fmt=fmt, rm=rm, htag=0x640 + k),
+                             E.fence()])
+            await self.drain()
+            want = C.LC_DONE | (0 if self.diagnosed(fmt) else C.LC_NOT_DIAG)
+            await self.lc_status(label, want)
+            n = 1 if self.diagnosed(fmt) else 0
+            self.check(self.ends - ends == n, f"{label}: {self.ends - ends} diagnosed "
+                       f"completions in the pipes, expected {n}")
+            await self.check_quiet(label)
+
+    async def injected(self, rng):
+        g = self.g
+        cases = [(C.FP32, sub) for sub in (0, 1)] * 2
+        if g.nlanes > 1:
+            cases += [(C.FP64, 0), (C.FP64, 0)]
+        first = True
+        pipes = set()
+        for k, (fmt, sub) in enumerate(cases):
+            width = C.FMT_WIDTH[fmt]
+            lane = rng.randrange(g.nlanes)
+            label = f"injected {C.FMT_NAMES[fmt]} lane {lane} sub {sub}"
+            base = 0x8000 + 0x400 * k
+            self.fill(rng, base, width)
+            await self.send([E.setvl(g.vlen // width, width, 1), E.load(5, base, sew=width),
+                             E.load(6, base + 0x100, sew=width),
+                             E.load(7, base + 0x200, sew=width), E.fence()])
+            await self.drain()
+            self.reset_marks()
+            for p in range(g.nfma):
+                await self.inject(p, lane, sub)
+            await self.lc_arm(label)
+            await self.cycles(k % 2)
+            self.sb.model.inject_lane_cmp()
+            await self.send([E.fma(C.MACC, 7, 5, 6, fmt=fmt, htag=0x700 + k),
+                             E.load(9, base, sew=width, htag=0x780 + k),  # FLUSHED
+                             E.clrtrap(), E.load(7, base + 0x200, sew=width), E.fence()])
+            await self.drain()
+            await self.cycles(10)
+            await self.disarm()
+            pipes.add(await self.check_mismatch(label, lane))
+            if first:
+                self.check_latency("LANE_CMP")
+                first = False
+            await self.clear()
+        self.logger.info(f"lane-compare injections reported by pipes {sorted(pipes)}")
+        self.check(pipes == set(range(g.nfma)),
+                   f"lane-compare injections reached pipes {sorted(pipes)} only, "
+                   f"not all {g.nfma}")
+
+    async def fp64_one_lane(self, rng):
+        """One lane: FP64 is not diagnosed, an armed flip finds no pass."""
+        g = self.g
+        label = "FP64 with one lane"
+        self.fill(rng, 0xC000, 64)
+        await self.send([E.setvl(g.vlen // 64, 64, 1), E.load(10, 0xC000, sew=64),
+                         E.load(11, 0xC100, sew=64), E.load(12, 0xC200, sew=64), E.fence()])
+        await self.drain()
+        self.reset_marks()
+        await self.inject(0, 0, 0)
+        await self.lc_arm(label)
+        await self.send([E.fma(C.MACC, 12, 10, 11, fmt=C.FP64, htag=0x7F0), E.fence()])
+        await self.drain()
+        await self.lc_status(label, C.LC_DONE | C.LC_NOT_DIAG)
+        await self.check_quiet(label)
+        await self.disarm()
+
+    async def body(self):
+        rng = self.cfg.rng("lane_compare")
+        self.reset_marks()
+        self.ends = 0
+        self.end_pipes = set()
+        try:
+            self.dut.lc_fault.valid
+            self.dut.pipe_lc_end
+        except AttributeError:
+            self.fail("cannot run: lc_fault of ogv_top is not visible")
+            return
+        cocotb.start_soon(self.monitor())
+        await self.reg_write(C.REG_IRQ_EN, C.IRQ_FAULT)
+        st = await self.reg_read(C.REG_LC_STATUS)
+        self.check(st == 0, f"LC_STATUS 0x{st:x} after reset, expected 0")
+        await self.armed_clean(rng)
+        await self.injected(rng)
+        if self.g.nlanes == 1:
+            await self.fp64_one_lane(rng)
+        self.logger.info(f"diagnosed completions {self.ends}, pipes {sorted(self.end_pipes)}")

@@ -66,7 +66,7 @@ clock. The specification is in `doc/` (reStructuredText, start at
 - Machine checks (MCHECK, no rollback, unit trapped until CLRTRAP):
   uncorrectable VRF error on an operand or a restored word, AXI read
   timeout, watchdog expiry (also of a command not yet issued), residue
-  mismatch reported by an FMA pipe.
+  mismatch reported by an FMA pipe, lane-compare mismatch.
 - Residue-checked FMA lanes: mod-15 residue generation and a checker on
   every base block of both sub-datapaths of every lane (formatter, both
   aligner stages with the shifted-out bits, multiplier per product half,
@@ -74,6 +74,17 @@ clock. The specification is in `doc/` (reStructuredText, start at
   with the increment and the dropped bits); a mismatch is a machine check of
   the instruction (MCHECK, cause RESIDUE) and a report to the safety manager
   naming pipe, lane, block and sub-datapath.
+- Lane-compare diagnostic: LC_CTRL.ARM runs the next FMA-pipe command in
+  two passes per beat, each lane pair (2k, 2k+1) computing lane 2k's
+  elements in both lanes, then lane 2k+1's (one lane: the two 32-bit
+  sub-datapaths); the copies' results and flags are compared at writeback
+  on every pass and one copy of each word is written. A mismatch is a
+  lane-compare fault (level 2, syndrome, first error naming pipe, pair,
+  beat and pass, counter, interrupt) and the command completes MCHECK
+  (cause LANE_CMP). Diagnosed: FP32, and FP64 with two or more lanes;
+  LC_STATUS reports BUSY, DONE, MISMATCH and NOT_DIAG. SAF_INJECT TARGET 3
+  flips one result bit of a lane in a diagnosed pass; `sw/` has the
+  arm, result and injection functions.
 - Scoreboard per register beat (RAW, WAW, WAR), in-order issue at one
   instruction per cycle, beat-level chaining and forwarding.
 - Register file: 32 registers, banked per lane, SECDED per 64-bit word;
@@ -87,7 +98,8 @@ clock. The specification is in `doc/` (reStructuredText, start at
   timeout.
 - Safety manager: fault sources, syndrome and first-error registers,
   saturating per-source counters and per-block residue counters, error
-  injection (residue at pipe, lane, block and sub-datapath; VRF ECC), fault
+  injection (residue at pipe, lane, block and sub-datapath; VRF ECC; lane
+  data for the lane-compare diagnostic), lane-compare state, fault
   level output and fault interrupt. Register block on `pclk` with shadowed configuration
   applied at a safe point in the core domain.
 
@@ -180,9 +192,10 @@ Features of the specification that this build does not contain:
 - Divide and square root, misc and convert pipe: their commands complete as
   TRAP with the illegal-command cause.
 - Indexed loads and stores: illegal at decode.
-- Lane-compare diagnostic: LC_CTRL.ARM is accepted and has no effect,
-  LC_STATUS reads 0 and the safety manager's lane-compare port reports
-  nothing (no two-pass execution, no data injection target).
+- Lane-compare diagnostic of FP16, BF16 and widening commands: they run
+  as usual and LC_STATUS reports NOT_DIAG (a 16-bit beat already takes two
+  lane passes; diagnosing it would take four). There is no pass counter
+  or last-result register beyond LC_STATUS.
 - Residue checks of the divide and convert units: not built with those
   units; `ogv_fp_round` carries its own check, which their instances must
   gate, register and report (rounder chapter).
@@ -234,6 +247,14 @@ Weaknesses found by tests, probes and review:
   when its uop is held in the front end's output stage; a command whose
   frame is still incomplete (scalar beats missing) gets the fault report
   and no response until its frame completes.
+- Lane-compare diagnostic: the lane-input swizzle adds a 2:1 multiplexer
+  at the end of the FMA operand stage and the pair compare sits at the
+  writeback stage; neither has been timed. The compare covers the pair's
+  lane results and flags at the writeback stage, not the operand stage,
+  the hold registers or the tail merge after it (a fault there is common to
+  both copies). The compare also runs on lanes wholly past VL (both copies
+  have the same inputs). The data injection acts on the result at the
+  writeback stage, so it does not exercise a fault inside a lane.
 - The FMA-kernel figure with a trap enabled does not count history-buffer
   pushes; that every destination beat saves follows from the save rule
   (the commit and top-level trap tests check saves and restores).

@@ -140,8 +140,8 @@ LC_STATUS     [1]          RO     DONE: the last diagnostic finished (its
                                   diagnosed instruction before it completed
 LC_STATUS     [2]          RO     MISMATCH: the last diagnostic mismatched
 LC_STATUS     [3]          RO     NOT_DIAG: the last instruction taken could
-                                  not be diagnosed (FP64 with one lane; FP16,
-                                  BF16 and widening formats in this build)
+                                  not be diagnosed (FP64 with one lane; FP16
+                                  and BF16 in this build)
 ============= ============ ====== =========================================
 
 All other bits are reserved: they read 0 and ignore writes.

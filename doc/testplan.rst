@@ -267,6 +267,24 @@ test_residue_fault       SAF_INJECT residue at every FMA checker (8 blocks, both
                          trapping FMA (check 4 cycles before to 3 after the
                          ``ctl.flush`` cycle, the flush cycle itself
                          required): one report each, TRAP then FLUSHED
+test_lane_compare        LC_CTRL.ARM before each of: FP32 MACC, MUL, ADD,
+                         vector-scalar MSAC, a partial last beat; FP64 MACC,
+                         MUL; FP16 MACC; widening FP16/BF16 MACC, ADD, MUL;
+                         each followed by a dependent unarmed FMA: results
+                         against the model, LC_STATUS BUSY after arming, DONE
+                         (NOT_DIAG for FP16, and FP64 with one lane) after,
+                         one diagnosed completion per diagnosed instruction,
+                         no lane-compare report; SAF_INJECT TARGET 3 (both
+                         sub-datapaths, FP32 and, with two or more lanes,
+                         FP64; random lane; armed in every pipe): MCHECK
+                         LANE_CMP (model), younger load FLUSHED, LC_STATUS
+                         DONE and MISMATCH, one report: SAF_SYND bit 5,
+                         SAF_FIRST (source 5, even lane of the pair, beat 0,
+                         first pass, pipe in range), SAF_CNT(5) = 1,
+                         level 2, IRQ_STATUS.FAULT, ``irq_fault_o``; every
+                         pipe reports; fault latency as for ECC; a
+                         diagnosed FMA flushed by an older load's SLVERR
+                         trap: LC_STATUS 0
 test_wdog_fault          WDOG_LIMIT 400 through the shadow set; no report under
                          ordinary traffic; a load with 3,000-cycle read
                          latency: one watchdog report 400 +- 16 cycles after
@@ -404,7 +422,9 @@ Not yet covered
 - Indexed accesses, DIV and MISC commands against the RTL: the model
   predicts them, the RTL does not contain them yet (their commands are
   checked as ILLEGAL).
-- The lane-compare diagnostic (not built); residue checks of the divide
+- The lane-compare diagnostic: arming while busy, a flush of an armed
+  (not yet taken) diagnostic, a mismatch on a later beat or in the second
+  pass, vector-scalar and widening injections; residue checks of the divide
   and convert units (not built); ECC injection on a partial-beat load merge; a watchdog expiry while
   trapped; simultaneous read and write timeouts.
 - ``irq_done_o`` and the register block beyond REG_ID and REG_VERSION.

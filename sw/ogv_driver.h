@@ -93,7 +93,7 @@ int ogv_lane_compare_arm(const ogv_dev_t *dev);
  * OGV_OK when it finished and the pair copies matched; OGV_LC_MISMATCH when
  * they differed (the command completed MCHECK, cause LANE_CMP);
  * OGV_LC_NOT_DIAG when the command could not be diagnosed (FP64 with one
- * lane; FP16, BF16 and widening in this release); OGV_LC_ABORTED when the
+ * lane; FP16 and BF16 (not widening) in this release); OGV_LC_ABORTED when the
  * command was flushed before it completed; OGV_ETIMEOUT when still busy. */
 #define OGV_LC_MISMATCH  1
 #define OGV_LC_NOT_DIAG  2

@@ -217,9 +217,12 @@ Lane-compare diagnostic
 
 Issue marks the FMA instruction it pushes into a pipe queue while the safety
 manager is armed (``fma_uop_t.lc``, ``ogv_fma_beat_if.lc``) when it is
-diagnosable: FP32 (not widening) in every configuration, FP64 with at least
-two lanes. Any other FMA instruction taken while armed (FP64 with one lane,
-FP16, BF16, widening) runs as usual and the status reports NOT_DIAG.
+diagnosable: FP32 and widening FP16/BF16 to FP32 (32-bit results) in every
+configuration, FP64 with at least two lanes. Any other FMA instruction
+taken while armed (FP64 with one lane, FP16, BF16) runs as usual and the
+status reports NOT_DIAG. A widening instruction's steps (source-reading and
+held-source steps) each run two passes; a second pass takes its operands
+from the hold, never from the widening source hold.
 
 Scheme: the sequencer runs every step of a diagnosed instruction as two
 passes with the 16-bit two-pass mechanism: the first pass reads the
@@ -235,7 +238,8 @@ lanes         first pass                     second pass
 pair 2k, 2k+1 both lanes take lane 2k's      both lanes take lane 2k+1's
               inputs                         inputs
 one lane      both 32-bit halves take the    both halves take the high
-(FP32)        low half's inputs (element 0)  half's inputs (element 1)
+(FP32,        low half's inputs (element 0)  half's inputs (element 1)
+widening)
 ============= ============================== ==============================
 
 At the writeback stage (C8) of each pass the pair's two 64-bit results and
@@ -299,7 +303,9 @@ on a whole-beat bus every operand its first pass took from a half bus (not
 in a flush cycle: the flush withdraws the buses and the beat is cleared),
 FMA reads and writes
 granted, no write in a flush cycle, lane valid outputs present for every
-C7/C8 record. Its checks, like those of ``ogv_issue_chk`` and
+C7/C8 record; a lane-compare second pass at C8 two cycles after its first
+pass, a lane-compare beat written only by its second pass, a lane-compare
+report only the cycle after a lane-compare pass at C8. Its checks, like those of ``ogv_issue_chk`` and
 ``ogv_issue_sb_chk``, start with the first reset: before it the stage
 valid bits and the checker inputs hold random initial values in simulation.
 

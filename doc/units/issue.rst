@@ -185,8 +185,9 @@ A step is one lane pass of one destination beat:
   starts nothing else in that cycle). Beats ``j`` and ``j + 1`` interleave:
   first passes in cycles ``t`` and ``t + 1``, second passes in ``t + 2`` and
   ``t + 3``, so the lane is busy every cycle.
-- An instruction marked for the lane-compare diagnostic (``lc``, FP32 or
-  FP64): every beat is two lane passes in the same way (the pair computes
+- An instruction marked for the lane-compare diagnostic (``lc``: FP32,
+  widening, FP64 with two or more lanes): every step is two lane passes in
+  the same way (the pair computes
   the even lane's elements, then the odd lane's; FMA pipe chapter); the
   write distance and order checks use the 16-bit write latency, and its
   first pass never takes a half result. Issue sets ``lc`` on the FMA

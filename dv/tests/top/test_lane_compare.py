@@ -2,12 +2,14 @@
 TARGET 3).
 
 Armed instructions without injection: FP32 (MACC, MUL, ADD, vector-scalar
-MSAC, a partial last beat), FP64 (MACC, MUL) and FP16 (MACC), each armed by
+MSAC, a partial last beat), FP64 (MACC, MUL), FP16 (MACC) and widening
+FP16/BF16 to FP32 (MACC, ADD, MUL), each armed by
 LC_CTRL.ARM right before it, followed at once by an unarmed FMA that reads
 its result (forwarding from the diagnosed instruction's second pass). After
 arming LC_STATUS reads BUSY; after the instruction DONE, with NOT_DIAG for
 an instruction this configuration does not diagnose (FP16 and BF16 in this
-build; FP64 with one lane) and never MISMATCH; no lane-compare report
+build; FP64 with one lane) and never MISMATCH; one diagnosed completion in
+the pipes (``pipe_lc_end``) per diagnosed instruction; no lane-compare report
 reaches the safety manager (SAF_SYND, SAF_CNT(5)), and every response and
 the final register file match the model (the diagnosed instruction's
 results are the model's).
@@ -27,7 +29,9 @@ from the pipes' registered report (``lc_fault`` valid in ogv_top) to
 stage, so each figure plus one must be at most 8.
 
 An FP64 instruction with one lane, armed with a flip armed too: not
-diagnosed (NOT_DIAG), no report, OK against the model."""
+diagnosed (NOT_DIAG), no report, OK against the model. A diagnosed FMA
+waiting for a load that traps (SLVERR) is flushed before it completes:
+LC_STATUS reads 0 (no result), the FMA is FLUSHED (model)."""
 
 import cocotb
 import pyuvm
@@ -207,6 +211,52 @@ class TestLaneCompare(OgvBaseTest):
                        f"completions in the pipes, expected {n}")
             await self.check_quiet(label)
 
+    async def armed_widen(self, rng):
+        """Widening FP16 and BF16 (FP32 results, two destination registers)."""
+        g = self.g
+        n16, n32 = g.vlen // 16, 2 * g.vlen // 32
+        for k, (fmt, funct) in enumerate(((C.FP16, C.MACC), (C.BF16, C.ADD), (C.FP16, C.MUL))):
+            label = f"armed widening {C.FMT_NAMES[fmt]} funct {funct}"
+            base = 0x6000 + 0x400 * k
+            self.set_memory(base, pack(self.rand_vals(rng, 16, n16), 16))
+            self.set_memory(base + 0x100, pack(self.rand_vals(rng, 16, n16), 16))
+            self.set_memory(base + 0x200, pack(self.rand_vals(rng, 32, n32), 32))
+            await self.send([E.setvl(n32, 32, 2), E.load(16, base + 0x200, sew=32),
+                             E.setvl(n16, 16, 1), E.load(13, base, sew=16),
+                             E.load(14, base + 0x100, sew=16), E.fence()])
+            await self.drain()
+            self.reset_marks()
+            await self.lc_arm(label)
+            await self.cycles(k % 2)
+            ends = self.ends
+            await self.send([E.fma(funct, 16, 13, 14, fmt=fmt, widen=1, htag=0x680 + k),
+                             E.fma(C.MACC, 16, 13, 14, fmt=fmt, widen=1, htag=0x690 + k),
+                             E.fence()])
+            await self.drain()
+            await self.lc_status(label, C.LC_DONE)
+            self.check(self.ends - ends == 1, f"{label}: {self.ends - ends} diagnosed "
+                       f"completions in the pipes, expected 1")
+            await self.check_quiet(label)
+
+    async def flushed(self):
+        """The diagnosed FMA waits for a load that traps (SLVERR): the flush ends
+        the diagnostic with no result (BUSY and DONE 0); the FMA is FLUSHED."""
+        g = self.g
+        label = "diagnosed FMA flushed before completion"
+        self.set_memory(0xD000, pack(self.rand_vals(self.cfg.rng("lc_flush"), 32,
+                                                    g.vlen // 32), 32))
+        self.set_read_error(0xD000, C.RESP_SLVERR)
+        await self.send([E.setvl(g.vlen // 32, 32, 1), E.fence()])
+        await self.drain()
+        self.reset_marks()
+        await self.lc_arm(label)
+        await self.send([E.load(20, 0xD000, htag=0x7F8),  # TRAP LOAD_SLVERR
+                         E.fma(C.MACC, 21, 20, 20, htag=0x7F9),  # FLUSHED
+                         E.clrtrap(), E.fence()])
+        await self.drain()
+        await self.lc_status(label, 0)
+        await self.check_quiet(label)
+
     async def injected(self, rng):
         g = self.g
         cases = [(C.FP32, sub) for sub in (0, 1)] * 2
@@ -279,7 +329,9 @@ class TestLaneCompare(OgvBaseTest):
         st = await self.reg_read(C.REG_LC_STATUS)
         self.check(st == 0, f"LC_STATUS 0x{st:x} after reset, expected 0")
         await self.armed_clean(rng)
+        await self.armed_widen(rng)
         await self.injected(rng)
         if self.g.nlanes == 1:
             await self.fp64_one_lane(rng)
+        await self.flushed()
         self.logger.info(f"diagnosed completions {self.ends}, pipes {sorted(self.end_pipes)}")

@@ -81,7 +81,8 @@ clock. The specification is in `doc/` (reStructuredText, start at
   on every pass and one copy of each word is written. A mismatch is a
   lane-compare fault (level 2, syndrome, first error naming pipe, pair,
   beat and pass, counter, interrupt) and the command completes MCHECK
-  (cause LANE_CMP). Diagnosed: FP32, and FP64 with two or more lanes;
+  (cause LANE_CMP). Diagnosed: FP32, widening FP16/BF16 to FP32, and FP64
+  with two or more lanes;
   LC_STATUS reports BUSY, DONE, MISMATCH and NOT_DIAG. SAF_INJECT TARGET 3
   flips one result bit of a lane in a diagnosed pass; `sw/` has the
   arm, result and injection functions.
@@ -192,7 +193,7 @@ Features of the specification that this build does not contain:
 - Divide and square root, misc and convert pipe: their commands complete as
   TRAP with the illegal-command cause.
 - Indexed loads and stores: illegal at decode.
-- Lane-compare diagnostic of FP16, BF16 and widening commands: they run
+- Lane-compare diagnostic of FP16 and BF16 (non-widening) commands: they run
   as usual and LC_STATUS reports NOT_DIAG (a 16-bit beat already takes two
   lane passes; diagnosing it would take four). There is no pass counter
   or last-result register beyond LC_STATUS.

@@ -5,7 +5,10 @@
 //            finds on a whole-beat bus every operand its first pass took from
 //            a half bus (not in a flush cycle, which withdraws the buses and
 //            clears the beat); FMA reads and the write are granted in their cycle;
-//            the lane valid outputs agree with the pipe's stage records.
+//            the lane valid outputs agree with the pipe's stage records; a
+//            lane-compare second pass follows its first at C8 by two cycles,
+//            is the only one of the two that writes, and a mismatch report
+//            follows a lane-compare pass at C8.
 // Latency  : none (checker only).
 // Handshake: observes the beat launch and the VRF handshakes.
 module ogv_fma_pipe_chk #(
@@ -40,7 +43,13 @@ module ogv_fma_pipe_chk #(
     input logic                     c7_early,
     input logic                     c8_valid,
     input logic           [ NL-1:0] ln_early_valid,
-    input logic           [ NL-1:0] ln_out_valid
+    input logic           [ NL-1:0] ln_out_valid,
+    // lane-compare diagnostic: first and second pass at C8, the written
+    // record's mark, the mismatch report
+    input logic                     c8_lc_a,
+    input logic                     c8_lc_b,
+    input logic                     wr_lc,
+    input logic                     lc_rep
 );
 
   import ogv_issue_pkg::*;
@@ -106,5 +115,17 @@ module ogv_fma_pipe_chk #(
   assert property (@(posedge clk) disable iff (chk_off)
       (c7_valid && c7_early) |-> (&ln_early_valid))
   else $error("ogv_fma_pipe %0d: early record without lane early result", PIPE);
+
+  a_lc_second :
+  assert property (@(posedge clk) disable iff (chk_off) c8_lc_b |-> $past(c8_lc_a, 2))
+  else $error("ogv_fma_pipe %0d: lane-compare second pass without its first pass", PIPE);
+
+  a_lc_one_write :
+  assert property (@(posedge clk) disable iff (chk_off) (wr_req && wr_lc) |-> c8_lc_b)
+  else $error("ogv_fma_pipe %0d: lane-compare beat written outside its second pass", PIPE);
+
+  a_lc_report :
+  assert property (@(posedge clk) disable iff (chk_off) lc_rep |-> $past(c8_lc_a || c8_lc_b))
+  else $error("ogv_fma_pipe %0d: lane-compare report without a lane-compare pass", PIPE);
 
 endmodule

@@ -62,7 +62,11 @@ bind ogv_fma_pipe ogv_fma_pipe_chk #(
     .c7_early      (st_q[7].fmt != ogv_pkg::FMT_FP64),
     .c8_valid      (st_valid_q[8]),
     .ln_early_valid(ln_early_valid),
-    .ln_out_valid  (ln_out_valid)
+    .ln_out_valid  (ln_out_valid),
+    .c8_lc_a       (st_valid_q[8] && st_q[8].lc && st_q[8].pass_a),
+    .c8_lc_b       (st_valid_q[8] && st_q[8].lc && st_q[8].pass_b),
+    .wr_lc         (st_q[8].lc),
+    .lc_rep        (lc_fault.valid)
 );
 
 bind ogv_fma_lane ogv_fma_lane_chk u_lane_chk (

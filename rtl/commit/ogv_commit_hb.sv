@@ -14,7 +14,7 @@
 // Handshake: none (valid-only inputs from the commit unit).
 module ogv_commit_hb #(
     parameter  ogv_pkg::cfg_t CFG  = ogv_pkg::CFG_EDGE,
-    parameter  int unsigned   NCPL = CFG.nfma + 2,
+    parameter  int unsigned   NCPL = CFG.nfma + 3,
     localparam int unsigned   HBD  = CFG.hb_depth / CFG.nbank,
     localparam int unsigned   CW   = $clog2(HBD + 1)
 ) (

@@ -88,6 +88,19 @@ clock. The specification is in `doc/` (reStructuredText, start at
   arm, result and injection functions.
 - Scoreboard per register beat (RAW, WAW, WAR), in-order issue at one
   instruction per cycle, beat-level chaining and forwarding.
+- Divide and square root (DIV, RDIV, SQRT; vector-vector and vector-scalar
+  for DIV and RDIV) in FP64, paired FP32, FP16 and BF16, both
+  configurations: one radix-4 digit-recurrence lane core per 64-bit lane
+  (carry-save residual, constant digit-selection table, on-the-fly
+  quotient conversion, one FP64 or two 32-bit-format elements per pass),
+  subnormals normalized in hardware, single rounding through the shared
+  rounder, early exit on special operands, abort on flush, mod-15 residue
+  check of every iterated element (mismatch as a machine check and a
+  safety-manager fault, error injection). Its own unit queue; the
+  scoreboard treats it as a variable-latency pipe (younger independent work
+  keeps issuing, results chain beat by beat); operands through the shared
+  VRF read port and results through the writeback network, each with a
+  bounded wait.
 - Register file: 32 registers, banked per lane, SECDED per 64-bit word;
   corrected and uncorrectable errors reported to the safety manager.
 - Load-store unit: unit-stride and strided loads and stores (unit-stride
@@ -141,9 +154,72 @@ Tools: Verilator 5, slang, Yosys with read_slang, Verible, SymbiYosys,
 OpenROAD-flow-scripts with ASAP7 (`FLOW_HOME`), Python 3.11 with the packages
 in `dv/requirements.txt`.
 
-Test command (what CI runs, through `.ci/run`):
+Test command (what CI runs, through `.ci/run`, in a clean clone with an
+empty `HOME`; it first installs the pinned packages of
+`dv/requirements.txt` into `build/venv`):
 
-    make lint test elab
+    make -j3 lint test elab
+
+The three targets run side by side (`make lint test elab` runs them one
+after the other, with the same checks); each target's output is printed in
+one piece when it ends, and any failing target fails the command. `lint`
+runs its four tool runs side by side, `elab` its two Yosys runs.
+
+`make test` (`dv/run_tests.py`) starts the nine suites at once. They share
+one pool of job slots, as many as the cores the process may use
+(`TEST_JOBS=N` sets it): every Verilator build (two compile jobs) and every
+simulation holds one slot while it runs, so the top-level simulations take
+the slots the short suites leave free. Every suite builds each of its
+Verilator models once per configuration, in its own build folder, runs its
+simulations in processes of their own (one per test where tests are
+independent, each with its own result and log file) and writes its output
+to `build/logs/<suite>.log`, whose last line is the suite's verdict
+(`RESULT: PASS`, `RESULT: TEST-FAILURES N` or `RESULT: BROKEN N`). The
+summary gives each suite's tests, failures and wall time and ends with the
+line `N passed, N failed`. A failing test listed below as `suite::test` is
+accepted when only test cases failed; any other failed test, a failed
+build, a crashed or stopped simulator, a missing result file, a suite that
+records no test and a suite past its time-out (3,600 s) fail `make test`.
+A suite alone: `python dv/tests/<suite>/run.py [--jobs N]`; top-level
+tests: `python dv/tests/top/run.py --config 0|1 --tests test_a,test_b`.
+
+What each mode runs (`make test` is the CI mode, `make test-long` the full
+one). No suite's count is lowered for CI: every test runs in both modes.
+
+| suite | `make test` | `make test-long` |
+|---|---|---|
+| top | every test once per configuration, seed 11 (CONFIG 0) and 12 (CONFIG 1); the random mixes 400 commands | also the random tests (`RANDOM_TESTS` in `dv/tests/top/run.py`) on 19 more seeds per configuration (21 to 201 and 22 to 202); the random mixes 2,000 commands |
+| fma_lane | 100,000 random element triples per format, 4,000 reference cross-checks | the same |
+| common | every cell variant in one build, CI iteration counts | every variant in its own build, full iteration counts |
+| lsu | every test in both configurations, 120 random instructions (`LSU_NRAND`), seed 1 | the same |
+| issue, vrf, regs, cmd, commit | every test, both configurations, fixed seeds | the same |
+
+The testbench AXI memory (top level and LSU bench) returns read bursts of
+different IDs out of order, interleaves their R beats and returns write
+responses of different IDs out of order, under random latency and
+back-pressure; the axpy throughput tests (`top::TestPerfAxpy`,
+`lsu::test_throughput`, `lsu::test_throughput_unaligned`) use its in-order,
+fixed-latency mode, the memory the specification's figure is defined with
+(test plan, Memory order; load-store unit chapter, Throughput).
+
+Measured time: `.ci/run` in a clean clone of this branch with an empty
+`HOME`, `TEST_JOBS=2` and the process held to two cores (`taskset -c 6,7`),
+on the 8-core development machine while other jobs loaded it (load average
+about 15), took 14 min 19 s, package installation included (Python 3.13 from
+the system); `make test` took 845 s of it (the last suites to finish: top
+845 s, lsu 799 s, issue 745 s), with lint and elab passing beside it; 174
+tests passed and the two listed failures (`top::TestPerfAxpy`,
+`lsu::test_throughput_unaligned`) failed. One suite at a time with two job
+slots, top on the RTL of that run and the others on the RTL before the
+history buffer landed (`python dv/run_tests.py --suite NAME --jobs 2`) on
+the same loaded machine: top 469 s (builds of 149 s and 127 s, 56
+simulations, 508 s of simulation in all), issue 111 s, fma_lane 57 to 103 s,
+lsu 35 to 76 s, vrf 57 s, regs 40 s, commit 33 s, cmd 21 s, common 21 s;
+elab 45 s (`bash lint/run_elab.sh`); the Verilator and slang lint of one
+configuration 13 s. From these, CI on the idle 8-core machine is expected to
+take about 5 minutes (the longest chain is a top-level build, then its
+simulations spread over the slots); the whole of `.ci/run` has not been
+timed on an idle machine.
 
 Other targets: `make test-long` (longer random runs), `make formal`
 (SymbiYosys proofs), `make synth` (ASAP7 synthesis and timing of the main
@@ -166,8 +242,9 @@ Only what was run is listed; each figure names the command that measured it.
 | FMA residue checks against planted faults (each in a copy of the repository) | - | 5 of 6 faults flagged by the checkers (adder, normalizer, multiplier, aligner, rounder; the sixth, a split-mode carry kill one bit lower, changed no result and no residue in the run: by reasoning that carry is always 0); FMA lane chapter, Residue checking | `python dv/tests/fma_lane/run.py --quick` on each copy |
 | residue error to fault level / fault interrupt | within 8 cycles | 2 / 4 cycles from the checker (both configurations) | `make test` (top::TestResidueFault) |
 | load stream alone (LSU bench), CONFIG 0 | - | 91.0% aligned, 79.1% unaligned R beats busy | `make test` (lsu::test_throughput, lsu::test_throughput_unaligned) |
-| safety-monitor configuration, synthesis | 400 MHz / 100 MHz | 111,247 cells, 15,674 um2, setup WS +808.8 ps, hold WS +1.4 ps (post-synthesis, slow corner) | `make pnr` (synthesis step, `syn/run_synth.sh safety`) |
+| safety-monitor configuration, synthesis (RTL of commit 88318fe: with the divide unit, before the history buffer) | 400 MHz / 100 MHz | 140,495 cells, 19,173 um2, setup WS +405.8 ps (divide lane round stage, residue check), TNS 0, hold WS +1.8 ps (post-synthesis, slow corner) | `bash syn/run_synth.sh safety` |
 | safety-monitor configuration, layout unit by unit | routed, 0 DRC, no negative slack WC/BC | units ogv_perf, ogv_safety, ogv_wb, ogv_regs, ogv_cmd: routed, 0 DRC, positive setup and hold slack at WC and BC; ogv_vrf, ogv_commit, ogv_lsu, ogv_fma_pipe, ogv_issue not finished when the run was last read (that run used an earlier revision of the RTL) | `make pnr` |
+| divide lane core alone, synthesis (slow corner, post-synthesis) | 400 MHz | 13,747 cells, 1,568 um2, setup WS +402.7 ps, TNS 0, hold WS +48.7 ps | `bash syn/run_synth.sh edge ogv_div_lane` |
 | main configuration, synthesis (RTL of commit 3db04d1, before the later issue, load-store and lane changes) | 400 MHz | 772,007 cells, 96,101 um2, setup WS +509.5 ps, TNS 0, hold WS +7.8 ps (post-synthesis, slow corner) | `make synth` |
 
 ## Known issues
@@ -190,22 +267,48 @@ Failing tests:
   100-cycle latency.
 
 Features of the specification that this build does not contain:
-- Divide and square root, misc and convert pipe: their commands complete as
-  TRAP with the illegal-command cause.
+- Misc and convert pipe: its commands complete as TRAP with the
+  illegal-command cause.
+- Divide and square root: no unit bench of the lane core and no top-level
+  test of the DIV class in this build (both are written from the divide and
+  square root chapter by the verification side); the top-level suite sends
+  DIV commands only in the illegal-command cases (`top::TestIllegal`).
+  The unit latency per beat in the chapter is derived from the sequencer's
+  states, not measured.
 - Indexed loads and stores: illegal at decode.
 - Lane-compare diagnostic of FP16 and BF16 (non-widening) commands: they run
   as usual and LC_STATUS reports NOT_DIAG (a 16-bit beat already takes two
   lane passes; diagnosing it would take four). There is no pass counter
-  or last-result register beyond LC_STATUS.
-- Residue checks of the divide and convert units: not built with those
-  units; `ogv_fp_round` carries its own check, which their instances must
-  gate, register and report (rounder chapter).
+  or last-result register beyond LC_STATUS. Divide and square root commands
+  are not FMA-pipe commands: they never take the diagnostic.
+- Residue checks of the convert unit: not built with that unit;
+  `ogv_fp_round` carries its own check, which its instances must gate,
+  register and report (rounder chapter). The divide lane reports its
+  rounders' checks with its recurrence check, but the rounders' injection
+  inputs are tied off, so only the recurrence check can be injected.
 - Clock gating of idle pipes: `test_en_i` has no consumer.
 - Coverage, mutant and formal-in-CI targets of the sign-off section
   (`make formal` exists and runs outside CI).
 - `make pnr`: the gate-level netlist test in Icarus is not built.
 
 Weaknesses found by tests, probes and review:
+- The divide unit runs one destination beat at a time: the source reads of
+  beat j + 1 wait for the write of beat j, so a beat costs the lane latency
+  plus 7 cycles (divide and square root chapter, Latency). No throughput is
+  specified for the class; overlapping the reads with the recurrence would
+  save about a fifth of an FP32 beat.
+- A machine check restores nothing, so an instruction younger than the
+  machine-checked one that wrote its destination before the flush keeps
+  that write although it completes FLUSHED. Seen in a probe (not in the
+  suite): a DIV whose residue check was injected (MCHECK, cause RESIDUE, one
+  residue fault at level 2, as specified) with an independent FMA behind
+  it; the FMA's destination held its result where the reference model keeps
+  the old value. A DIV runs long enough for younger independent work to
+  write, so this is the common case for a DIV machine check.
+- The writeback network's FMA launch hold (bounded wait of the load and
+  divide writers) has not been raised by any test: no top-level test keeps
+  a bank busy with FMA writes for 16 cycles while a load or divide write
+  waits, so the 28-cycle bound is asserted but not exercised.
 - The FMA residue checks do not cover the exponent, sign and special-result
   logic, a far addend's alignment (sticky bit only), the adder, LZA and
   normalizer on beats with a special result, the rounder's exponent rounding
@@ -216,9 +319,9 @@ Weaknesses found by tests, probes and review:
   setup slack from +351.3 ps to +169.2 ps (a residue checker; the worst
   datapath register is at +200.0 ps) in the stand-alone lane synthesis.
 - Loads are written to the register file in program order and take the
-  writeback slots the FMA pipes leave free (fixed priority, no starvation
-  guard); the second writer after a pending load of a beat waits at issue
-  for the load's data.
+  writeback slots the FMA pipes leave free (their wait bounded by the FMA
+  launch hold, writeback chapter); the second writer after a pending load of
+  a beat waits at issue for the load's data.
 - The main-configuration timing figure is post-synthesis (no placement or
   wires) and from an earlier revision of the RTL; the deep one-cycle paths
   of the issue unit (per-beat checks feeding the scoreboard counters and the
@@ -259,3 +362,25 @@ Weaknesses found by tests, probes and review:
 - The FMA-kernel figure with a trap enabled does not count history-buffer
   pushes; that every destination beat saves follows from the save rule
   (the commit and top-level trap tests check saves and restores).
+- The load-store unit issues every write burst with one AWID, so the
+  testbench memory's out-of-order write responses are never exercised at
+  the top level or in the LSU bench; read reordering is (each test logs the
+  counts, `top::TestLdstUnit` and `lsu::test_random` check them). The LSU
+  bench's directed tests that use the latency subordinate without its
+  end-of-test check (for example `lsu::test_load_errors`,
+  `lsu::test_fault_race`) do not log how much their memory reordered.
+- `make test` shares its job slots through a pipe: a suite stopped at its
+  time-out loses the slots it held, so the suites still running go on with
+  fewer (the run fails anyway on the time-out). A Verilator build holds one
+  slot and compiles with two jobs, so during builds up to twice as many
+  compile processes as slots can run.
+- The reordering memory was probed beyond the CI seeds (these runs are not
+  part of `make test` or `make test-long`): the LSU bench's random, strided,
+  MPU, flush and outstanding-write tests on seeds 2 to 12 and its read-error
+  and fault-race tests on seeds 3 and 8 to 12, with `LSU_NRAND=400`, and the
+  top-level `TestLdstUnit`, `TestRandomMixNoTrap`, `TestLdstFmaChain`,
+  `TestLdstStrided`, `TestStoreBuserr` and `TestResetTraffic` on seeds 21
+  to 61 in both configurations (before the history buffer landed). They found no LSU fault; they found three testbench
+  errors of the LSU bench (fixed: a checker sampling random state at time
+  zero, an access longer than VLMAX, a strided access larger than the test
+  area).

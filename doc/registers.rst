@@ -221,4 +221,4 @@ Software view
 ``sw/ogv_regs.h`` gives these addresses and fields as C macros;
 ``sw/ogv_driver.h`` and ``sw/ogv_driver.c`` are a small driver (init, shadow
 apply, status, fault clear, residue injection and the per-block residue
-counters, command push).
+counters, lane-data injection, lane-compare arm and result, command push).

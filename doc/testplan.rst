@@ -314,7 +314,9 @@ test_lane_compare        LC_CTRL.ARM before each of: FP32 MACC, MUL, ADD,
                          level 2, IRQ_STATUS.FAULT, ``irq_fault_o``; every
                          pipe reports; fault latency as for ECC; a
                          diagnosed FMA flushed by an older load's SLVERR
-                         trap: LC_STATUS 0
+                         trap: LC_STATUS 0; a second ARM while armed
+                         ignored; a flush while armed keeps it armed for
+                         the next FMA
 test_wdog_fault          WDOG_LIMIT 400 through the shadow set; no report under
                          ordinary traffic; a load with 3,000-cycle read
                          latency: one watchdog report 400 +- 16 cycles after
@@ -468,9 +470,10 @@ Not yet covered
 - Indexed accesses, DIV and MISC commands against the RTL: the model
   predicts them, the RTL does not contain them yet (their commands are
   checked as ILLEGAL).
-- The lane-compare diagnostic: arming while busy, a flush of an armed
-  (not yet taken) diagnostic, a mismatch on a later beat or in the second
-  pass, vector-scalar and widening injections; residue checks of the divide
+- The lane-compare diagnostic: arming while running, a mismatch on a
+  later beat or in the second pass, vector-scalar and widening
+  injections, a diagnosed instruction with a trapping element; residue
+  checks of the divide
   and convert units (not built); ECC injection on a partial-beat load merge; a watchdog expiry while
   trapped; simultaneous read and write timeouts.
 - ``irq_done_o`` and the register block beyond REG_ID and REG_VERSION.

@@ -271,8 +271,9 @@ an armed flip.
 
 Cost: a diagnosed instruction takes two lane cycles per beat and its
 dependent distances are those of a 16-bit beat (8 for FP32 from the early
-bus of the second pass, 9 for FP64 from its final bus); unarmed instructions
-keep the figures below. The lane-input swizzle adds a 2:1 multiplexer at the
+bus of the second pass, 9 for FP64 from its final bus; derived from the
+pass timing, not measured); unarmed instructions keep the figures below
+(``test_perf_fma_latency`` and ``test_perf_fma_kernel`` run unarmed). The lane-input swizzle adds a 2:1 multiplexer at the
 end of C1 (not timed in this build).
 
 Latencies

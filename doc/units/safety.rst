@@ -20,6 +20,11 @@ ecc_ue         ``ogv_fault_if.dst``              VRF uncorrectable error
 wdog           ``ogv_fault_if.dst``              command watchdog expiry
 axi_tmo        ``ogv_fault_if.dst``              LSU AXI timeout
 lane_cmp       ``ogv_fault_if.dst``              lane-compare mismatch
+lc_armed_o     logic                             diagnostic armed (to issue)
+lc_take_i      logic                             issue: an FMA instruction took it
+lc_diag_i      logic                             ... and is diagnosed
+lc_end_i       logic                             pipes: diagnosed instruction done
+lc_flush_i     logic                             commit flush
 regs           ``ogv_safety_regs_if.safety``     register block (controls, state)
 inject_o       ``ogv_safety_pkg::inject_t``      one-shot injection request
 fault_level_o  ``ogv_pkg::fault_level_e``        registered fault level

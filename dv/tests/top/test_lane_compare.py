@@ -28,6 +28,10 @@ from the pipes' registered report (``lc_fault`` valid in ogv_top) to
 ``fault_level_o`` and to ``irq_fault_o``; the compare is the checker's own
 stage, so each figure plus one must be at most 8.
 
+Arming rules: a second LC_CTRL.ARM while armed is ignored (of two FMAs
+only the first is diagnosed); a flush while armed (an older load's SLVERR
+trap, no FMA taken) keeps BUSY, and the next FMA takes the diagnostic.
+
 An FP64 instruction with one lane, armed with a flip armed too: not
 diagnosed (NOT_DIAG), no report, OK against the model. A diagnosed FMA
 waiting for a load that traps (SLVERR) is flushed before it completes:
@@ -257,6 +261,43 @@ class TestLaneCompare(OgvBaseTest):
         await self.lc_status(label, 0)
         await self.check_quiet(label)
 
+    async def arm_rules(self, rng):
+        """A second arming write while armed is ignored (one diagnosed FMA of
+        two); a flush while armed (an older load traps, no FMA in between)
+        keeps the diagnostic armed for the next FMA."""
+        g = self.g
+        n = g.vlen // 32
+        label = "armed twice"
+        self.fill(rng, 0xA000, 32)
+        await self.send([E.setvl(n, 32, 1), E.load(1, 0xA000), E.load(2, 0xA100),
+                         E.load(3, 0xA200), E.fence()])
+        await self.drain()
+        self.reset_marks()
+        await self.lc_arm(label)
+        await self.reg_write(C.REG_LC_CTRL, C.LC_ARM)
+        ends = self.ends
+        await self.send([E.fma(C.MACC, 3, 1, 2, htag=0x6C0), E.fma(C.MACC, 3, 1, 2, htag=0x6C1),
+                         E.fence()])
+        await self.drain()
+        await self.lc_status(label, C.LC_DONE)
+        self.check(self.ends - ends == 1, f"{label}: {self.ends - ends} diagnosed "
+                   f"completions, expected 1")
+        await self.check_quiet(label)
+        label = "flush while armed"
+        self.set_memory(0xD400, pack(self.rand_vals(rng, 32, n), 32))
+        self.set_read_error(0xD400, C.RESP_SLVERR)
+        await self.lc_arm(label)
+        await self.send([E.load(20, 0xD400, htag=0x6C2), E.clrtrap(), E.fence()])  # TRAP
+        await self.drain()
+        await self.lc_status(label, C.LC_BUSY)
+        ends = self.ends
+        await self.send([E.fma(C.MUL, 4, 1, 2, htag=0x6C3), E.fence()])
+        await self.drain()
+        await self.lc_status(label, C.LC_DONE)
+        self.check(self.ends - ends == 1, f"{label}: {self.ends - ends} diagnosed "
+                   f"completions, expected 1")
+        await self.check_quiet(label)
+
     async def injected(self, rng):
         g = self.g
         cases = [(C.FP32, sub) for sub in (0, 1)] * 2
@@ -330,6 +371,7 @@ class TestLaneCompare(OgvBaseTest):
         self.check(st == 0, f"LC_STATUS 0x{st:x} after reset, expected 0")
         await self.armed_clean(rng)
         await self.armed_widen(rng)
+        await self.arm_rules(rng)
         await self.injected(rng)
         if self.g.nlanes == 1:
             await self.fp64_one_lane(rng)

@@ -17,6 +17,10 @@ channel's pause generator (the memory agent's back-pressure). `reordered`
 counts bursts whose first beat went out while an older burst of another ID
 was unfinished, `interleaved` beats that switched ID inside an unfinished
 burst.
+
+A burst whose AR address is in ``lost`` is never answered (a lost response,
+for the AXI-timeout recovery test); ``lost_seen`` counts such bursts. A reset
+drops every pending burst.
 """
 
 from collections import deque
@@ -53,6 +57,8 @@ class OgvAxiRamRead(AxiRamRead):
         self.stay = stay
         self.rng = rng
         self.err_map = {}
+        self.lost = set()
+        self.lost_seen = 0
         self.protocol_errors = []
         self.bursts = 0
         self.reordered = 0
@@ -94,6 +100,9 @@ class OgvAxiRamRead(AxiRamRead):
                 self.protocol_errors.append(f"AR burst type {int(ar.arburst)} is not INCR")
             if (addr & 0xFFF) + beats * nbytes - (addr % nbytes) > 0x1000:
                 self.protocol_errors.append(f"AR burst at 0x{addr:x} x{beats} crosses 4 KB")
+            if addr in self.lost:
+                self.lost_seen += 1
+                continue
             extra = self.rng.randint(0, self.jitter) if self.jitter else 0
             burst = _Burst(self._seq, self._cycle + self.latency + extra, arid, addr, nbytes,
                            beats)

@@ -341,6 +341,19 @@ Weaknesses found by tests, probes and review:
   cycle is assumed to return the old word (safety-monitor configuration).
 - Layout is checked unit by unit, each against its own I/O budget of 20% of
   the period; the paths between units are not laid out together.
+- The history-buffer bench (`dv/tests/commit/run_hb.py`) checks the
+  commit chapter's rules (reservation per bank, restore order and words,
+  flush-cycle push, MCHECK without restore, save bits where the rule is
+  unambiguous); it does not model the exact cycle of each `alloc.ready`
+  change. Two faults planted in a copy of the history buffer (entries never
+  freed; reservation check off) were each caught by it.
+- An uncorrectable word found by a restore is tested at the top level only
+  for the trapping FMA's own destination (an FMA reports after its last
+  write, so the damaged word is always saved); a damaged word overwritten by
+  a younger FLUSHED writer depends on timing and is not arranged.
+- A machine check on a store cannot be applied after the fact by the
+  scoreboard (its memory writes are not undone); the tests arrange every
+  machine check of a store in advance.
 - Verilator is two-state: the `$isunknown` checks of the protocol checkers
   cannot fire in these runs.
 - History buffer: only one buffer bank has been synthesized and timed

@@ -220,12 +220,14 @@ earlier is not checked.
 
 The check covers the carry-save additions of the recurrence, the divisor
 multiple and root-term formation, the on-the-fly conversion registers and
-the final residual addition. The residue check of each half's rounder
-(``ogv_fp_round``'s own check, rounder chapter) reports in the same
-``res_err_o[h]`` bit for iterated elements; ``res_inj_i`` injects into the
-recurrence check only (the rounders' injection inputs are tied off). Not
-covered: the digit selection (a wrong digit keeps the relation; only a
-residual out of bounds would show it) and the quotient correction.
+the final residual addition. It does not cover the digit selection (a wrong
+digit keeps the relation; only a residual out of bounds would show it), the
+quotient correction and the rounder: ``ogv_fp_round`` has its own residue
+check (rounder chapter), but OR-ed into ``res_err_o`` in the round stage it
+made the stand-alone lane miss 400 MHz (setup WS -291.2 ps at the slow
+corner, ``bash syn/run_synth.sh edge ogv_div_lane``), so the lane leaves
+its output unconnected; registering it a stage later would delay the error
+bit past ``out_valid_o`` and is not built.
 
 Timing
 ~~~~~~

@@ -390,9 +390,9 @@ module ogv_div_lane (
   flags_t        rnd_flags0;
   flags_t        rnd_flags1;
 
-  // The rounders' own residue checks (rounder chapter) report in the same
-  // per-half error bit as the recurrence check; injection targets the latter.
-  logic   [ 1:0] rnd_err;
+  // The rounders' own residue checks (rounder chapter) are left unconnected:
+  // after the rounder in the round stage they miss the 400 MHz cycle (divide
+  // and square root chapter, Residue check).
 
   ogv_fp_round #(
       .PREC(53)
@@ -409,7 +409,7 @@ module ogv_div_lane (
       .res_o       (rnd_res0),
       .flags_o     (rnd_flags0),
       .res_inj_i   (1'b0),
-      .res_err_o   (rnd_err[0])
+      .res_err_o   ()
   );
 
   ogv_fp_round #(
@@ -427,7 +427,7 @@ module ogv_div_lane (
       .res_o       (rnd_res1),
       .flags_o     (rnd_flags1),
       .res_inj_i   (1'b0),
-      .res_err_o   (rnd_err[1])
+      .res_err_o   ()
   );
 
   // Result registers: an inactive element gives zero result and flags.
@@ -452,9 +452,8 @@ module ogv_div_lane (
   assign res_o   = res_q;
   assign flags_o = flags_q;
 
-  // Residue check of every iterated element in the round stage (recurrence
-  // and rounder); an armed injection is consumed by the next check of its
-  // half.
+  // Residue check of every iterated element in the round stage; an armed
+  // injection is consumed by the next check of its half.
   logic [1:0] chk_err;
   logic [1:0] inj_armed_q;
   logic [1:0] inj_now;
@@ -482,7 +481,7 @@ module ogv_div_lane (
       res_err_q   <= '0;
     end else begin
       inj_armed_q <= inj_now & ~checked;
-      res_err_q   <= (chk_err | rnd_err) & checked;
+      res_err_q   <= chk_err & checked;
     end
   end
 

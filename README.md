@@ -205,9 +205,10 @@ Features of the specification that this build does not contain:
   nothing (no two-pass execution, no data injection target).
 - Residue checks of the convert unit: not built with that unit;
   `ogv_fp_round` carries its own check, which its instances must gate,
-  register and report (rounder chapter). The divide lane reports its
-  rounders' checks with its recurrence check, but the rounders' injection
-  inputs are tied off, so only the recurrence check can be injected.
+  register and report (rounder chapter). The divide lane leaves its
+  rounders' checks unconnected: in its round stage they made the lane miss
+  400 MHz (setup WS -291.2 ps, `bash syn/run_synth.sh edge ogv_div_lane`);
+  the lane's residue check covers the recurrence only.
 - Clock gating of idle pipes: `test_en_i` has no consumer.
 - Coverage, mutant and formal-in-CI targets of the sign-off section
   (`make formal` exists and runs outside CI).

@@ -122,7 +122,11 @@ OgvMemAgent        testbench memory on ``m_axi``: OgvAxiRamRead and
                    extended) over one memory image, random back-pressure on
                    AR, R, AW, W and B, pipelined read latency (fixed plus a
                    random jitter per burst, bursts overlapping), SLVERR or
-                   DECERR on chosen read beats and write bursts
+                   DECERR on chosen read beats and write bursts; by default
+                   (``mem_order`` reorder) read bursts of different IDs
+                   return out of order and their R beats interleave, and B
+                   responses of different IDs return out of order (see
+                   Memory order)
 OgvRegAgent        AxiLiteMaster on ``s_axil`` in the ``pclk`` domain
 OgvProbe           samples the handshakes every core cycle: cycle stamps for
                    the performance checks, s_cmd stall cycles, last cycle of
@@ -150,6 +154,32 @@ test. The hang watchdog fails a test when no handshake (``s_cmd``, ``m_rsp``,
 AR, R or W) has happened for 20,000 core cycles, or after 2,000,000 cycles;
 a test that waits for an AXI4-Lite response that never comes fails the same
 way.
+
+Memory order
+~~~~~~~~~~~~
+
+AXI4 lets a subordinate return the bursts of different IDs in any order and
+interleave their R beats; bursts of one ID, and the beats of one burst, stay
+in order. The testbench memory does both by default, so that the load-store
+unit's per-load IDs, landing pointers and out-of-order completion are
+exercised: each read burst is due its latency plus a random jitter after its
+AR handshake, and each cycle the R beat comes from a due burst, the one of
+the previous beat again with probability 0.5, otherwise the head burst of a
+random ID that has one due; R valid gaps come from the back-pressure
+generator. Write responses are held a random 0 to 8 cycles and released one
+per cycle from a random ID that has one due. The load-store unit uses one
+AWID, so its write responses stay in order. The read side counts the bursts
+that overtook an older burst of another ID and the interleaved beats.
+
+The performance test ``test_perf_axpy`` uses the in-order mode
+(``mem_order`` in_order): the specification's figure is defined with a
+100-cycle read latency, that is one fixed latency for every burst, and a
+memory whose bursts all take the same latency returns them in AR order;
+returning them out of order needs unequal latencies, a different memory
+than the figure's. The same holds for the LSU bench's ``test_throughput``
+and ``test_throughput_unaligned``. The other performance tests
+(``test_perf_fma_kernel``, ``test_perf_fma_latency``) load their operands
+before the measured part and run with the default.
 
 Protocol checkers
 -----------------
@@ -299,8 +329,10 @@ test_reset_traffic       reset asserted with loads, FMAs and stores in flight;
                          reset state and a checked sequence afterwards
 test_random_mix          random mix of every command of the build, random
                          back-pressure (``OGV_ITER`` commands); SETTRAP
-                         enables OF, NV or DZ at random, so some seeds take
-                         traps
+                         enables OF, NV, DZ or all three at random, so most
+                         seeds take traps; after every trap (behind the
+                         CLRTRAP that ends the trapped stretch) the register
+                         file is dumped and compared with the model
 test_random_mix_notrap   the same mix generator with every trap enable zero
                          (loads, stores, FMAs and chaining checked apart from
                          the trap rollback)
@@ -309,6 +341,45 @@ test_trap_younger_write  an FMA that traps on one element with an independent
                          before the flush: that destination keeps its old
                          value (the trapping FMA rewrites the values its
                          destination already holds)
+test_trap_chained_store  an enabled OF trap on one element in the last beats
+                         of an LMUL 4 or 8 FMA whose chained store has read
+                         its first beats (checked on the store-data read
+                         port): no AW or W for the store, TRAP with the lowest
+                         trapping element, the destination restored
+test_trap_load_chain     load traps (SLVERR, DECERR, MPU hole, misaligned
+                         strided element) with a chained FMA and store
+                         behind: FLUSHED, the store never on AXI, both
+                         destinations restored (the load wrote beats before
+                         its TRAP: checked on the VRF write ports)
+test_trap_older_stores   a trap while older committed stores wait for B (B
+                         held; one store answers SLVERR): the TRAP response
+                         does not wait, the older stores land, their
+                         BUS_ERROR follows, the younger store never on AXI
+test_trap_restore_load   a trap whose restore overlaps a younger load's R
+                         beats (read latency swept): the load FLUSHED, its
+                         beats drained, both destinations restored
+test_trap_reset_restore  rst_ni asserted 1 to 9 cycles after ``ctl.flush``,
+                         before the TRAP response: reset state, then a trap
+                         with its rollback runs normally
+test_trap_restore_ecc    a double-bit error in the old word an OF-trapping FMA
+                         overwrites: the restore finds it, MCHECK ECC_UE with
+                         the trap's flags and element, one SAF_CNT count
+test_trap_back_to_back   traps (FP, load SLVERR, illegal) separated only by
+                         CLRTRAP, FLUSHED writers between: responses and the
+                         register file against the model
+test_mcheck_wdog         watchdog MCHECK on a stalled load with a chained FMA
+                         and store behind (FLUSHED, store never on AXI), one
+                         report; registers except the unspecified
+                         destinations against the model
+test_mcheck_ecc_operand  uncorrectable VRF word on an FMA operand: MCHECK
+                         ECC_UE, younger FLUSHED, store never on AXI, one
+                         SAF_CNT count, registers except the unspecified
+                         destinations; a reader of the word flushed by an
+                         older trap counts at most once
+test_axi_tmo_recovery    AXI read timeout and the programming model's
+                         recovery: late data (CLRTRAP, then more loads than
+                         read slots) and a lost burst (reset of the block,
+                         then the reset state and more loads than slots)
 test_regs_id             REG_ID and REG_VERSION through AXI4-Lite
 test_perf_fma_kernel     FP32 FMA kernel, eight accumulators, 1,000
                          instructions: FMAs per cycle, target >= 15; then
@@ -320,9 +391,10 @@ test_perf_fma_latency    a chain of 64 dependent single-beat MACCs (the
                          cycles per link = steady-state response spacing
                          from link 16 to link 63; targets <= 6 (FP32, FP16,
                          BF16) and <= 7 (FP64)
-test_perf_axpy           unit-stride FP32 axpy, LMUL 8 strips, 100-cycle read
-                         latency: R beats / cycles from the first AR to the
-                         last R beat, target >= 85%
+test_perf_axpy           unit-stride FP32 axpy, LMUL 8 strips, fixed 100-cycle
+                         read latency (in-order memory, no back-pressure):
+                         R beats / cycles from the first AR to the last R
+                         beat, target >= 85%
 ======================== =====================================================
 
 The performance targets are the specification's figures, set at the main
@@ -331,7 +403,16 @@ and not checked. A missed target fails the test. The figures are printed in
 cycles (``PERF name: value (target ...)`` in each test's ``sim.log``).
 
 Every test also ends with the VRF dump, so every register is compared with the
-model through memory.
+model through memory. The trap tests (``env/ogv_trap_base.py``) also dump and
+compare the register file right after each trap, watch AW, W, B, R, the
+responses, ``ctl.flush``, the store-data read port and the VRF bank write
+ports (``env/ogv_bus_watch.py``), and fail when a scenario's timing
+precondition did not hold. After a machine check the model holds the
+destinations of the machine-checked instruction and of the writers flushed
+behind it unspecified (no rollback): those bytes are not compared, and a test
+that reads them is reported as defective. A machine check whose timing only
+the test knows (watchdog, AXI timeout) is arranged in the model before the
+command is sent.
 
 Fault figures measured with ``python dv/tests/top/run.py --tests
 test_ecc_fault,test_wdog_fault,test_axi_timeout`` (both configurations, seeds
@@ -370,6 +451,12 @@ To be measured once the coverage target runs (not measured yet):
 Seeds and runs
 --------------
 
+``make test`` (the CI mode) runs the top-level suite with ``--quick`` and
+every unit bench in its CI mode; ``make test-long`` runs ``--long`` and the
+unit benches' full modes. No test is left out of the CI mode: only the seeds
+and iteration counts differ (the table in the README's How to run gives
+each suite's counts per mode).
+
 Seeds are fixed and named in ``run.py``: ``--quick`` (the default, used in
 CI) runs every test once per configuration, seed 11 in the main and 12 in the
 safety-monitor configuration; ``--long`` (``make test-long``) runs the random
@@ -379,6 +466,13 @@ mixes to 2,000 commands. Each agent draws from a generator of its own, derived
 from the seed, the test name and the agent, so a change in one agent does not
 change another's stimulus. The simulator starts from random initial state
 (``+verilator+rand+reset+2``, ``+verilator+seed+N``).
+
+Random mix with the history buffer, measured with ``python
+dv/tests/top/run.py --long --tests test_random_mix`` (2,000 commands per
+seed): 20 of 20 seeds pass in each configuration; the mixes took 2,401 traps
+in the main configuration (68 to 155 per seed) and 2,181 in the
+safety-monitor one (76 to 134 per seed), each followed by a register-file
+comparison with the model.
 
 ::
 
@@ -393,10 +487,19 @@ non-zero when the self-test, a build or a test fails, or a test does not
 report a result; it prints each test's wall time and the simulation wall time
 per configuration.
 
-``python dv/tests/top/run.py --quick --jobs 2`` (two simulations at a time,
-on a machine shared with other jobs) measured 133 s of simulation wall time
-in the main configuration and 102 s in the safety-monitor configuration,
-after Verilator builds of 355 s and 137 s.
+``run.py`` builds ``ogv_top`` once per configuration (both side by side
+when ``--jobs`` allows two builds of two compile jobs each) and runs every
+test, on every seed, in a simulator process of its own on that build
+(folder ``build/dv/cfgN/s<seed>/<test>``, with its own ``results.xml`` and
+``sim.log``), ``--jobs`` of them at once (default 2). Under ``make test``
+every suite starts at once and each build and each simulation takes one of
+the job slots shared by all suites (as many as the machine's cores), so the
+top-level simulations take the slots that the shorter suites leave free. A
+test's simulations start as soon as its configuration is built. The
+runner's last line is its verdict (``RESULT: PASS``, ``RESULT:
+TEST-FAILURES N`` when only test cases failed, ``RESULT: BROKEN N`` when a
+build, a simulator or the model self-test failed); ``make test`` accepts the
+known-issues list's failures only under ``TEST-FAILURES``.
 
 Not yet covered
 ---------------

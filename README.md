@@ -231,7 +231,7 @@ Only what was run is listed; each figure names the command that measured it.
 | load stream alone (LSU bench), CONFIG 0 | - | 91.0% aligned, 79.1% unaligned R beats busy | `make test` (lsu::test_throughput, lsu::test_throughput_unaligned) |
 | safety-monitor configuration, synthesis (RTL of commit 88318fe: with the divide unit, before the history buffer) | 400 MHz / 100 MHz | 140,495 cells, 19,173 um2, setup WS +405.8 ps (divide lane round stage, residue check), TNS 0, hold WS +1.8 ps (post-synthesis, slow corner) | `bash syn/run_synth.sh safety` |
 | safety-monitor configuration, layout unit by unit | routed, 0 DRC, no negative slack WC/BC | units ogv_perf, ogv_safety, ogv_wb, ogv_regs, ogv_cmd: routed, 0 DRC, positive setup and hold slack at WC and BC; ogv_vrf, ogv_commit, ogv_lsu, ogv_fma_pipe, ogv_issue not finished when the run was last read (that run used an earlier revision of the RTL) | `make pnr` |
-| divide lane core alone, synthesis (slow corner, post-synthesis) | 400 MHz | 13,747 cells, 1,568 um2, setup WS +402.7 ps, TNS 0, hold WS +48.7 ps | `bash syn/run_synth.sh edge ogv_div_lane` |
+| divide lane core alone, synthesis (slow corner, post-synthesis) | 400 MHz | 13,893 cells, 1,586 um2, setup WS +357.4 ps, TNS 0, hold WS +48.7 ps (rounders with their residue logic, checks unconnected; +402.7 ps with the rounder before its residue check) | `bash syn/run_synth.sh edge ogv_div_lane` |
 | main configuration, synthesis (RTL of commit 3db04d1, before the later issue, load-store and lane changes) | 400 MHz | 772,007 cells, 96,101 um2, setup WS +509.5 ps, TNS 0, hold WS +7.8 ps (post-synthesis, slow corner) | `make synth` |
 
 ## Known issues

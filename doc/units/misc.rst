@@ -419,10 +419,13 @@ What was run
 ------------
 
 The unit-level bench of the converter core (``dv/tests/misc_cvt``) and the
-top-level MISC tests are written separately from this chapter and from the
-RTL; their status is in the README's known-issues list and results table.
-The per-class latencies above are the design's figures; no test in this
-build measures them yet.
+top-level MISC tests (``test_misc_*``, ``test_perf_misc_latency``,
+``test_misc_rollback``, ``test_random_mix_div_misc``) are written separately
+from this chapter and from the RTL; they run in ``make test`` (suites
+misc_cvt and top). ``top::TestPerfMiscLatency`` (main configuration)
+measures dependent chains alternating two registers at 4 cycles per link
+for MVVV and SGNJX and 7 for CVT FP32 to FP32 and to an integer, the
+figures above; in place 5, 6 and 8 (README weaknesses).
 
 Synthesis of the unit alone with the main configuration's parameters (4
 lanes), through the flat-port wrapper ``syn/wrap/ogv_misc_syn.sv``

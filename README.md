@@ -290,7 +290,9 @@ Failing tests:
   (`a_sh_hold`, client 2 = `SH_DIV`): the divide unit withdraws a waiting
   shared-port read in a flush cycle (its request includes `!ctl.flush`),
   which its own checker allows and the register file checker does not. Read
-  from the code and the failing log, not fixed in this build.
+  from the code and the failing log, not fixed in this build. The assertion
+  stops the simulator, so the top runner reports BROKEN and `make test`
+  fails on it although it is listed here.
 - `lsu::test_throughput_unaligned`: an unaligned load stream keeps 79.1% of
   R beats busy in the LSU bench (85% figure): an unaligned 16-beat load takes
   three bursts, so 16 bursts in flight hold about 91 beats against the

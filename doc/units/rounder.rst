@@ -14,10 +14,12 @@ combined with rounding). It is purely combinational.
 Parameters and ports
 --------------------
 
-``ogv_fp_round #(PREC = 53)``; ``SW = PREC + 2`` is the significand input
-width. PREC is the widest precision the instance supports: 53 handles FP64,
-FP32, FP16 and BF16; 24 handles FP32, FP16 and BF16 (FP64 packs a zero
-fraction and must not be selected).
+``ogv_fp_round #(PREC = 53, DENORM = 1)``; ``SW = PREC + 2`` is the
+significand input width. PREC is the widest precision the instance supports:
+53 handles FP64, FP32, FP16 and BF16; 24 handles FP32, FP16 and BF16 (FP64
+packs a zero fraction and must not be selected). ``DENORM = 0`` is for a
+caller that denormalizes itself (``exp_i`` is then never below emin): the
+right shift of step 1 then only applies the one-place correction.
 
 ================ ===== ==========================================================
 port             dir   meaning

@@ -1,26 +1,15 @@
 // ogv_fma_lane: one 64-bit lane of an FMA pipe (fused multiply-add datapath).
 // Function : res = round((neg_prod ? -1 : 1) * a * b + (neg_add ? -1 : 1) * c)
 //            with one rounding (the addend absent with no_add), per element:
-//            one FP64 element, or two independent 32-bit-format elements in
-//            the halves (FP32; FP16/BF16 in bits [15:0] of each half; widening
-//            16-bit sources give FP32 per half). One split-mode Booth array
-//            serves both elements; the wide path (FP64 or the low element)
-//            and the narrow path (the high element) have their own
-//            formatter, aligner, adder, normalizer and rounder. Stage map:
-//            S1 formatter and Booth recoding, S2-S3 multiplier and aligner,
-//            S4 adder with leading-zero anticipation and the normalization
-//            shift amount, S5 normalizer (32-bit formats: normalizer and
-//            rounder, early result), S6 FP64 rounder. Every base block of
-//            both paths has a mod-15 residue checker (ogv_fma_res_path,
-//            ogv_fp_round) with its own registered error; inj_i arms a
-//            one-shot residue flip at one checker.
+//            one FP64 element or two 32-bit-format elements in the halves.
+//            One split-mode Booth array; a wide and a narrow path, each with
+//            mod-15 residue checkers on every base block; inj_i arms a
+//            one-shot residue flip. Stage map: FMA lane chapter.
 // Latency  : out_valid_o 6 cycles after in_valid_i for every format;
-//            early_valid_o 5 cycles after in_valid_i for the 32-bit and 16-bit
-//            formats (never for FP64), and early_res_o equals the next
-//            cycle's res_o; res_err_o with res_o: a checker mismatched on that
-//            beat. chk_err_o pulses once per mismatch, one cycle after the
-//            checker's stage. Valid bits are reset; data registers load with
-//            their stage's valid bit.
+//            early_valid_o (early_res_o equals the next cycle's res_o) 5
+//            cycles after it for the 32-bit and 16-bit formats, never FP64;
+//            res_err_o with res_o; chk_err_o one cycle after the checker's
+//            stage. Valid bits are reset; data registers load with valid.
 // Handshake: none: one beat per cycle, never stalls.
 module ogv_fma_lane (
     input logic clk,

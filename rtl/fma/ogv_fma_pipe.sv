@@ -1,20 +1,13 @@
 // ogv_fma_pipe: FMA pipe shell: operand stage, NLANES lanes, writeback.
 // Function : C0 drives the three VRF reads of a step; C1 (operand stage)
-//            takes VRF data or a forwarding bus, the scalar, the 16-bit pass,
-//            the widening spread (a 16-bit addend converted to FP32), maps
-//            the function onto the lane (a*b+c with signs) and registers the
-//            lane inputs; C2..C7 lanes;
-//            C7 early result on fwd_early (32/16-bit); C8 the tail-merged beat
-//            on wr and fwd_final. A 16-bit first pass keeps operands and result
-//            in a hold indexed by the launch phase for its second pass, and
-//            puts its half result (elements 0, 1) on this pipe's own half buses
-//            at C7 and C8 for a dependent first pass. Flags, lowest trapping
-//            element and ECC machine checks are collected per instruction and
-//            reported on cpl the cycle after its last beat; so are the lanes'
-//            residue errors (machine check, CAUSE_RESIDUE), while each residue
-//            checker reports to the safety manager on res_fault itself, also
-//            for a beat that is flushed. inject_i arms a residue flip in the
-//            lane it names.
+//            selects VRF data, a forwarding bus or the scalar, maps the
+//            function onto the lane and registers the lane inputs; C2..C7
+//            lanes; C7 early result on fwd_early (32/16-bit); C8 the
+//            tail-merged beat on wr and fwd_final. 16-bit two-pass beats,
+//            half buses and the widening spread: FMA pipe chapter. Flags, the
+//            lowest trapping element, ECC and residue machine checks go on cpl
+//            the cycle after the last beat; residue checkers also report on
+//            res_fault; inject_i arms a residue flip in the lane it names.
 // Latency  : launch to write 8 cycles (16-bit beats: 10 from the first pass);
 //            early bus 7; completion 9 after the last step.
 // Handshake: beat valid only (never stalls); VRF FMA reads and the write are

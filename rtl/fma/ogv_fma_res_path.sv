@@ -1,19 +1,12 @@
 // ogv_fma_res_path: mod-15 residue generators and checkers of one FMA path.
 // Function : per base block of the wide (PREC 53) or narrow (PREC 24) path,
 //            a residue predicted from the block's inputs against one generated
-//            from its outputs (identities in the FMA lane chapter): formatter
-//            (S1 raw significands to the S2 multiplier operands and addend;
-//            subnormal shifts as rotations), aligner first stage (S3) and
-//            second stage with the bits shifted below the field (S4),
-//            multiplier (product of the operand residues, S4), adder with the
-//            end-around +1 and the sticky borrow (S5), normalizer with the
-//            bits below its output (S5), leading-zero anticipator (leading
-//            one in the top two bits unless the shift was limited, S5); the
-//            last three only for beats without a special result (numeric_i):
-//            the datapath value of an infinity or NaN operand is discarded and
-//            need not meet the adder's input contract.
-//            en_i[k] is stage k's valid bit and the path's activity; inj_i
-//            flips one residue bit of checker i once (inj_taken_o).
+//            from its outputs: formatter, aligner first and second stage,
+//            multiplier, adder, normalizer, leading-zero anticipator (the last
+//            three only for beats without a special result, numeric_i).
+//            Identities and shifted-out bits: FMA lane chapter, Residue
+//            checking. en_i[k] is stage k's valid bit and the path's activity;
+//            inj_i flips one residue bit of checker i once (inj_taken_o).
 // Latency  : err_o[i] registered: formatter at S3, aligner first stage at
 //            S4, multiplier and aligner second stage at S5, adder, LZA and
 //            normalizer at S6 (checker order of ogv_pkg::fma_chk_block;

@@ -1,24 +1,12 @@
 // ogv_fp_round: single-rounding rounder for every floating-point format.
 // Function : rounds (-1)^sign_i * (sig_i + sticky) * 2^(exp_i - (SW - 1)) once to
 //            the run-time format fmt_i in mode rm_i and packs it into the low
-//            bits of res_o (zeros above). sig_i has its leading one at the top
-//            bit, or one place lower when the normalizer's leading-zero
-//            anticipation fell one short (the top bit is the correction
-//            indication: the rounding position moves one place down instead of
-//            a second shift), or anywhere when the value is below 2^emin.
-//            Values below 2^emin are denormalized before rounding by one right
-//            shift that also applies the correction; shifted-out bits collapse
-//            into the sticky bit. Tininess is detected after rounding; UF is
-//            tiny and inexact; overflow gives infinity or the largest finite
-//            number per mode with OF and NX. spec_i overrides the result with a
-//            signed zero, signed infinity or the canonical quiet NaN, with
-//            spec_flags_i as the flags. PREC (53 or 24) is the widest format;
-//            DENORM = 0 when the caller denormalizes (exp_i >= emin always):
-//            the shift then only applies the one-place correction.
-//            Residue check (mod 15): the residue of the rounded significand
-//            and of every bit dropped by the denormalizing shift and the
-//            rounding, against the input significand's residue and the
-//            increment; res_err_o flags a mismatch, res_inj_i flips one bit.
+//            bits of res_o (zeros above). The top bit of sig_i is the
+//            leading-zero correction indication; values below 2^emin are
+//            denormalized before rounding (DENORM = 0: by the caller); tininess
+//            after rounding; spec_i overrides the result and the flags. A
+//            mod-15 residue check covers the rounding (res_err_o, res_inj_i).
+//            Input contract, flags and the check: rounder chapter.
 // Latency  : combinational (shift, increment, pack; the caller registers
 //            res_err_o with its stage's valid bit).
 // Handshake: none.

@@ -137,7 +137,8 @@ def main():
     out.append(f"  localparam int unsigned QDS_EST_W = {EST_W};  // estimate width")
     out.append(f"  localparam int unsigned SQRT_J0 = {J0};  // digits given by the start table")
     out.append(f"  localparam int unsigned SQRT_IDX_FRAC = {B};  // radicand fraction bits")
-    out.append(f"  localparam int unsigned SQRT_S0_W = {n_w};  // start root, {2 * J0} fraction bits")
+    out.append(f"  localparam int unsigned SQRT_S0_W = {n_w};"
+               f"  // start root, {2 * J0} fraction bits")
     out.append(f"  localparam int unsigned SQRT_SQ_W = {sq_w};  // -2^(2 J0 - 1) S0^2 mod 16")
     out.append("")
     out.append("  typedef logic signed [QDS_EST_W-1:0] qds_est_t;")
@@ -155,7 +156,8 @@ def main():
     out.append("  endfunction")
     out.append("")
     out.append("  // Start root S0 (units 2^-2J0) and -2^(2 J0 - 1) * S0^2 mod 16 (units")
-    out.append("  // 2^-(2 J0 + 1)) for the radicand bin idx = floor(x * 2^SQRT_IDX_FRAC), x in [1, 4).")
+    out.append("  // 2^-(2 J0 + 1)) for the radicand bin idx = floor(x * 2^SQRT_IDX_FRAC),"
+               " x in [1, 4).")
     out.append("  function automatic logic [SQRT_S0_W+SQRT_SQ_W-1:0] sqrt_start("
                "logic [SQRT_IDX_FRAC+1:0] idx);")
     out.append("    unique case (idx)")

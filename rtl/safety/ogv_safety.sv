@@ -3,8 +3,9 @@
 //            corrected/uncorrectable, command watchdog, AXI timeout, lane
 //            compare), keeps a sticky syndrome bit and an 8-bit saturating
 //            counter per source, the first error since the syndrome was last
-//            all clear, a residue counter per block code, and the fault level (the highest level of the sources
-//            whose syndrome bit is set: held until software clears them).
+//            all clear, a residue counter per block code, and the fault level
+//            (the highest level of the sources whose syndrome bit is set: held
+//            until software clears them).
 //            Requests the fault interrupt on every reporting cycle and turns
 //            an injection write into a one-shot inject_o.
 // Latency  : a report in cycle t sets syndrome, counter, first error and

@@ -7,9 +7,9 @@ phase after driving: it plays issue (queued allocations, held until
 accepted), the units (reports scheduled at a cycle), the writeback network
 (history pushes scheduled at a cycle, at most one per bank per cycle, and
 optionally one push in the ctl.flush cycle), the watchdog (pulses at a
-cycle) and an always-ready response sink. Issue follows the front end's flush rules (a held uop and every later
-one become FLUSHED shortcuts until a CLRTRAP; a CLRTRAP waits for an empty
-queue). It records every allocation with
+cycle) and an always-ready response sink. Issue follows the front end's
+flush rules (a held uop and every later one become FLUSHED shortcuts until a
+CLRTRAP; a CLRTRAP waits for an empty queue). It records every allocation with
 its tag and save bit (``hb.save`` of its index in the cycle after the
 allocation), every restore write (cycle, bank, slot, word), every
 response, the flush cycles and the alloc.ready trace."""

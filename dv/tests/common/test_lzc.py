@@ -41,4 +41,5 @@ async def check_instance(data_i, cnt_o, zero_o, width):
         await Timer(1, unit="ns")
         assert int(zero_o.value) == (v == 0), f"width {width}: zero_o for {v:#x}"
         got = int(cnt_o.value)
-        assert got == lzc(v, width), f"width {width}: lzc of {v:#x}: got {got}, expected {lzc(v, width)}"
+        exp = lzc(v, width)
+        assert got == exp, f"width {width}: lzc of {v:#x}: got {got}, expected {exp}"

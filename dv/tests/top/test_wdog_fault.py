@@ -9,7 +9,8 @@ SAF_FIRST SRC 3, SAF_CNT(3) = 1, STATUS.WATCHDOG, IRQ_STATUS.FAULT and
 check: the stalled load completes MCHECK with cause WATCHDOG and the unit
 traps until CLRTRAP (expected response from the scoreboard's machine-check
 hook). Recovery: after the late read data has returned, CLRTRAP and a load
-of the same register complete OK. Disabling the watchdog and clearing SAF_SYND bit 3 clears the level."""
+of the same register complete OK. Disabling the watchdog and clearing
+SAF_SYND bit 3 clears the level."""
 
 import pyuvm
 

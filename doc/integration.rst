@@ -33,8 +33,17 @@ its clock with the clock running. After ``rst_ni`` deasserts the block clears
 its register file (``NSLOT / 2`` cycles, 32 in both configurations) before it
 issues the first command; commands are accepted and queued meanwhile.
 
-``test_en_i`` forces the clock-gate cells open in scan test; tie it low in
-functional mode.
+``test_en_i`` is reserved until clock gating is built: this build has no
+clock-gate cells and nothing uses the input. Tie it low in functional mode.
+
+The register block crosses between the domains through two
+``ogv_sync_handshake`` cells (request to ``clk``, reply to ``pclk``; register
+block chapter), each with a separate source and destination reset. The cell
+is a two-phase (toggle) handshake: resetting one domain alone while a
+register access is in the crossing can replay the access (a write performed
+twice, or a stale request taken again) or drop it (its AXI4-Lite response
+never returns). Assert ``rst_ni`` and ``prst_ni`` together, or reset one
+domain only while no register access is outstanding.
 
 Timing constraints
 ------------------

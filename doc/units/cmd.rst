@@ -10,8 +10,9 @@ Files: ``rtl/cmd/cmd.f`` lists ``ogv_cmd_pkg.sv`` (frame record, frame length
 rule, reset configuration), ``ogv_cmd_frame.sv`` (frame assembly),
 ``ogv_cmd_dec.sv`` (decode and legality), ``ogv_cmd_wdog.sv`` (watchdog) and
 ``ogv_cmd.sv`` (the unit). It needs ``rtl/pkg`` and ``ogv_fifo`` from
-``rtl/common/common.f``. ``rtl/cmd/cmd_chk.f`` lists the bound checker
-``ogv_cmd_chk.sv`` (with its ``bind`` statement; simulation only).
+``rtl/common/common.f``. ``rtl/cmd/cmd_chk.f`` lists the bound checkers
+``ogv_cmd_chk.sv`` and ``ogv_cmd_wdog_chk.sv`` (each with its ``bind``
+statement; simulation only).
 
 Ports
 -----
@@ -203,6 +204,14 @@ an accepted beat; the uop and its valid are held until issue takes it, except
 at a flush (the payload also at a front-end watchdog machine check); no uop is offered in the flush cycle; a UNIT_NONE uop accesses no
 register; a uop for a unit has ``pre_status`` ST_OK; a watchdog report lasts
 one cycle. The common FIFO checker binds to the command queue.
+
+``ogv_cmd_wdog_chk`` (bound into ``ogv_cmd_wdog``) keeps its own count of
+consecutive stall cycles from the watchdog's ports (the stall rule above)
+and checks: a cycle that is not a stall, or a limit of 0, clears the count;
+in a stall the count steps by one or holds, never wraps and stays below the
+limit; a report comes exactly in the cycle after the limit-th stall cycle of
+a stall and at no other time (one report per stall); ``wdog_expired_o`` is
+set with the first report and held until reset.
 
 Verification
 ------------

@@ -317,6 +317,14 @@ between head and tail and moving down by one per step, the restore writes
 in strictly decreasing push order (youngest first), and no restore write
 outside TS_RESTORE.
 
+``ogv_commit_hb_ctl_chk`` (bound into ``ogv_commit_hb``) checks each queue
+index's unused reservation per bank (``left_q``) against the reservation
+rule: set at allocation to zero or to ``ceil(dst_beats / 2)`` entries in bank
+0 and ``floor(dst_beats / 2)`` in bank 1, never above ``MAX_LMUL x BPR / 2``
+(no overflow), one less per push with the index's tag, never a push with no
+entry left (no underflow), zero after the index retires or the buffer is
+cleared, unchanged otherwise.
+
 Verification
 ------------
 

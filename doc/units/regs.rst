@@ -37,7 +37,10 @@ Structure
 Resets: ``prst_ni`` and ``rst_ni`` are the outputs of ``ogv_rst_sync`` in
 their own domains (the top level instantiates them); every flop resets
 synchronously. A reset of one domain alone is not supported while an access
-is in flight.
+is in flight: each ``ogv_sync_handshake`` has a source and a destination
+reset, and resetting one side of its two-phase handshake during an access
+can replay or drop the access (the integration guide states the rule for
+the SoC).
 
 Latency: about 4 ``clk`` plus 4 ``pclk`` cycles per access (request crossing
 about 3 ``clk``, reply crossing about 3 ``pclk``, one cycle each in the front
@@ -77,6 +80,18 @@ STATUS.WATCHDOG reads the safety manager's watchdog syndrome bit, so it is
 held until software clears that source in SAF_SYND (as the fault level is);
 the front end's own expiry indication, held until reset, does not reach the
 register.
+
+Assertions
+----------
+
+``ogv_regs_file_chk`` (``rtl/regs/regs_chk.f``, bound into every
+``ogv_regs_file``; run in the top-level build): one access at a time (no
+request while the reply of the previous one is pending), a request lasts one
+cycle, a reply follows every request in the next cycle and only a request,
+the reply and its data are held until the crossing takes it, and the applied
+set (``core.cfg``, ``core.mpu``) changes only in the cycle after one with an
+apply pending and ``core.status.idle`` high. The common synchronizer checkers
+bind to both crossings.
 
 Verification
 ------------

@@ -87,6 +87,20 @@ its ARM pulse reaches the safety manager on ``regs.lc_arm``, which ignores it;
 LC_STATUS reads 0 and the ``lane_cmp`` fault port is wired by the top level
 to the future diagnostic (tie it off until then).
 
+Assertions
+----------
+
+``ogv_safety_chk`` (``rtl/safety/safety_chk.f``, bound into ``ogv_safety``;
+run in the top-level build): a syndrome bit is set only in the cycle after a
+report of its source and always then, and cleared only by a software clear
+of that bit; the first error is taken only from a report while none is held
+(or in the cycle of a clear that leaves no syndrome bit set), stays unchanged
+until such a clear, and is held exactly while a syndrome bit is set; every
+source counter and residue block counter steps by one per reporting cycle,
+saturates at 255 (never wraps), changes otherwise only by a software clear of
+that counter, and reads at most 1 after one (1 when the source also reported
+in the clear cycle).
+
 Verification
 ------------
 

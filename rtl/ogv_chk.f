@@ -7,3 +7,5 @@
 -f rtl/cmd/cmd_chk.f
 -f rtl/commit/commit_chk.f
 -f rtl/divsqrt/divsqrt_chk.f
+-f rtl/regs/regs_chk.f
+-f rtl/safety/safety_chk.f

@@ -11,8 +11,9 @@ Files: ``rtl/commit/commit.f`` lists ``ogv_commit_pkg.sv`` (entry fields,
 entry kinds, response packing), ``ogv_commit_cq.sv`` (queue storage), ``ogv_commit_hb_bank.sv`` (one bank of
 the history buffer), ``ogv_commit_hb.sv`` (history-buffer control) and
 ``ogv_commit.sv`` (the unit). It needs ``rtl/pkg`` and ``ogv_fifo`` from
-``rtl/common/common.f``. ``rtl/commit/commit_chk.f`` lists the bound checker
-``ogv_commit_chk.sv`` (with its ``bind`` statement; simulation only).
+``rtl/common/common.f``. ``rtl/commit/commit_chk.f`` lists the bound checkers
+``ogv_commit_chk.sv``, ``ogv_commit_hb_chk.sv`` and ``ogv_commit_hb_ctl_chk.sv``
+(each with its ``bind`` statement; simulation only).
 
 Ports
 -----

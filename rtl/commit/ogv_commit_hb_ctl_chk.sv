@@ -1,0 +1,108 @@
+// ogv_commit_hb_ctl_chk: assertions of the history-buffer control, bound into
+// ogv_commit_hb.
+// Function : checks the per-instruction reservation counters (left_q) against
+//            the commit chapter's reservation rule: set at allocation to zero
+//            or to ceil(dst_beats / 2) entries in bank 0 and floor(dst_beats /
+//            2) in bank 1, never above one largest group's share (no
+//            overflow), one entry less per push of the instruction's own tag,
+//            never a push with no entry left (no underflow), zero after the
+//            instruction retires or the buffer is cleared, unchanged otherwise.
+// Latency  : none (checker only).
+// Handshake: none.
+module ogv_commit_hb_ctl_chk #(
+    parameter  ogv_pkg::cfg_t CFG      = ogv_pkg::CFG_EDGE,
+    localparam int unsigned   NB       = CFG.nbank,
+    localparam int unsigned   DEPTH    = CFG.cq_depth,
+    localparam int unsigned   IDX_W    = $clog2(DEPTH),
+    localparam int unsigned   HBD      = CFG.hb_depth / CFG.nbank,
+    localparam int unsigned   CW       = $clog2(HBD + 1),
+    localparam int unsigned   MAX_NEED = (ogv_pkg::MAX_LMUL * ogv_pkg::bpr(CFG) + NB - 1) / NB
+) (
+    input logic                                                    clk,
+    input logic                                                    rst_ni,
+    input logic                                                    alloc_i,
+    input logic          [              IDX_W-1:0]                 alloc_idx,
+    input logic          [ogv_pkg::GRP_BEAT_W-1:0]                 alloc_dst_beats,
+    input logic                                                    retire_i,
+    input logic          [              IDX_W-1:0]                 ret_idx,
+    input logic                                                    clear_i,
+    input logic          [                 NB-1:0]                 push_valid,
+    input ogv_pkg::tag_t [                 NB-1:0]                 push_tag,
+    input logic          [              DEPTH-1:0][NB-1:0][CW-1:0] left_q
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_ni);
+
+  localparam int unsigned BW = ogv_pkg::GRP_BEAT_W;
+
+  logic [BW:0] half_up;  // ceil(dst_beats / 2): bank 0's share
+  logic [BW:0] half_dn;  // floor(dst_beats / 2): bank 1's share
+
+  if (NB != 2) begin : g_chk
+    $fatal(1, "ogv_commit_hb_ctl_chk: two banks expected");
+  end
+
+  assign half_up = ({1'b0, alloc_dst_beats} + 1'b1) >> 1;
+  assign half_dn = {1'b0, alloc_dst_beats} >> 1;
+
+  for (genvar i = 0; i < DEPTH; i++) begin : g_idx
+    logic here_alloc;
+    logic here_retire;
+
+    assign here_alloc  = alloc_i && (alloc_idx == IDX_W'(i));
+    assign here_retire = retire_i && (ret_idx == IDX_W'(i));
+
+    a_alloc_resv :
+    assert property (here_alloc && !clear_i |=> (left_q[i] == '0) || (32'(left_q[i][0]) == $past(
+        32'(half_up)
+    ) && 32'(left_q[i][1]) == $past(
+        32'(half_dn)
+    )))
+    else $error("ogv_commit_hb: reservation of index %0d is not its destination beats", i);
+
+    a_retire_zero :
+    assert property (!here_alloc && (here_retire || clear_i) |=> left_q[i] == '0)
+    else $error("ogv_commit_hb: reservation of index %0d kept after retirement", i);
+
+    for (genvar b = 0; b < NB; b++) begin : g_bank
+      logic push_here;
+
+      assign push_here = push_valid[b] && (push_tag[b].idx[IDX_W-1:0] == IDX_W'(i));
+
+      a_no_overflow :
+      assert property (32'(left_q[i][b]) <= MAX_NEED)
+      else $error("ogv_commit_hb: reservation of index %0d bank %0d above a group", i, b);
+
+      a_no_underflow :
+      assert property (push_here && !clear_i && !here_alloc |-> left_q[i][b] != '0)
+      else $error("ogv_commit_hb: push of index %0d bank %0d with no entry left", i, b);
+
+      a_step :
+      assert property (!here_alloc && !here_retire && !clear_i |=> 32'(left_q[i][b]) == $past(
+          32'(left_q[i][b])
+      ) - $past(
+          32'(push_here)
+      ))
+      else $error("ogv_commit_hb: reservation of index %0d bank %0d changed without a push", i, b);
+    end
+  end
+
+endmodule
+
+bind ogv_commit_hb ogv_commit_hb_ctl_chk #(
+    .CFG(CFG)
+) u_hb_ctl_chk (
+    .clk            (clk),
+    .rst_ni         (rst_ni),
+    .alloc_i        (alloc_i),
+    .alloc_idx      (alloc_idx),
+    .alloc_dst_beats(alloc_uop_i.dst_beats),
+    .retire_i       (retire_i),
+    .ret_idx        (ret_idx),
+    .clear_i        (clear_i),
+    .push_valid     (hb.push_valid),
+    .push_tag       (hb.push_tag),
+    .left_q         (left_q)
+);

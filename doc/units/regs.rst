@@ -85,7 +85,7 @@ Assertions
 ----------
 
 ``ogv_regs_file_chk`` (``rtl/regs/regs_chk.f``, bound into every
-``ogv_regs_file``; run in the top-level build): one access at a time (no
+``ogv_regs_file``; run in the top-level build and the register-block bench): one access at a time (no
 request while the reply of the previous one is pending), a request lasts one
 cycle, a reply follows every request in the next cycle and only a request,
 the reply and its data are held until the crossing takes it, and the applied

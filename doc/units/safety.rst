@@ -91,7 +91,7 @@ Assertions
 ----------
 
 ``ogv_safety_chk`` (``rtl/safety/safety_chk.f``, bound into ``ogv_safety``;
-run in the top-level build): a syndrome bit is set only in the cycle after a
+run in the top-level build and the register-block bench): a syndrome bit is set only in the cycle after a
 report of its source and always then, and cleared only by a software clear
 of that bit; the first error is taken only from a report while none is held
 (or in the cycle of a clear that leaves no syndrome bit set), stays unchanged

@@ -34,7 +34,8 @@ def main():
         return 1
     tests = [t for t in TESTS if not a.tests or t in a.tests]
     srcs, _ = ur.sources_of(PKG, ["rtl/common/common.f", "rtl/common/chk/chk.f",
-                                  "rtl/regs/regs.f"])
+                                  "rtl/regs/regs.f", "rtl/regs/regs_chk.f",
+                                  "rtl/safety/safety_chk.f"])
     srcs += [HERE / "hdl" / "ogv_regs_tb.sv"]
     builds = []
     for config in (0, 1):

@@ -43,16 +43,30 @@ module ogv_cmd_wdog_chk (
     end
   end
 
+  logic        clr_q;  // the previous cycle was not a stall (or the limit 0)
+  logic        stp_q;  // the previous cycle was a stall
+  logic [31:0] cnt_prev_q;
+  logic        exp_prev_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) begin
+      clr_q      <= 1'b0;
+      stp_q      <= 1'b0;
+      exp_prev_q <= 1'b0;
+    end else begin
+      clr_q      <= !stall || (limit_i == '0);
+      stp_q      <= stall && (limit_i != '0);
+      exp_prev_q <= expired_o;
+    end
+    cnt_prev_q <= cnt_q;
+  end
+
   a_clear :
-  assert property (!stall || limit_i == '0 |=> cnt_q == '0)
+  assert property (clr_q |-> cnt_q == '0)
   else $error("ogv_cmd_wdog: count not cleared by a cycle of progress");
 
   a_step :
-  assert property (stall && limit_i != '0 |=> 33'(cnt_q) == 33'($past(
-      cnt_q
-  )) + 1'b1 || cnt_q == $past(
-      cnt_q
-  ))
+  assert property (stp_q |-> (33'(cnt_q) == 33'(cnt_prev_q) + 1'b1) || (cnt_q == cnt_prev_q))
   else $error("ogv_cmd_wdog: count neither stepped by one nor held in a stall");
 
   a_below_limit :
@@ -68,7 +82,7 @@ module ogv_cmd_wdog_chk (
   else $error("ogv_cmd_wdog: report without expired_o");
 
   a_expired_held :
-  assert property (expired_o |=> expired_o)
+  assert property (exp_prev_q |-> expired_o)
   else $error("ogv_cmd_wdog: expired_o dropped before reset");
 
 endmodule

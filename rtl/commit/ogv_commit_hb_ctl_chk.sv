@@ -37,39 +37,63 @@ module ogv_commit_hb_ctl_chk #(
 
   localparam int unsigned BW = ogv_pkg::GRP_BEAT_W;
 
-  logic [BW:0] half_up;  // ceil(dst_beats / 2): bank 0's share
-  logic [BW:0] half_dn;  // floor(dst_beats / 2): bank 1's share
+  logic [BW-1:0] half_up;  // ceil(dst_beats / 2): bank 0's share
+  logic [BW-1:0] half_dn;  // floor(dst_beats / 2): bank 1's share
 
   if (NB != 2) begin : g_chk
     $fatal(1, "ogv_commit_hb_ctl_chk: two banks expected");
   end
 
-  assign half_up = ({1'b0, alloc_dst_beats} + 1'b1) >> 1;
-  assign half_dn = {1'b0, alloc_dst_beats} >> 1;
+  assign half_up = BW'(({1'b0, alloc_dst_beats} + 1'b1) >> 1);
+  assign half_dn = alloc_dst_beats >> 1;
 
+  // The expected next values are registered here (the same clock edge as the
+  // counters) and compared with the counters in the next cycle.
   for (genvar i = 0; i < DEPTH; i++) begin : g_idx
-    logic here_alloc;
-    logic here_retire;
+    logic          here_alloc;
+    logic          here_retire;
+    logic          alloc_q;  // allocated in the previous cycle
+    logic          zero_q;  // retired or cleared in the previous cycle
+    logic [BW-1:0] up_q;
+    logic [BW-1:0] dn_q;
 
     assign here_alloc  = alloc_i && (alloc_idx == IDX_W'(i));
     assign here_retire = retire_i && (ret_idx == IDX_W'(i));
 
+    always_ff @(posedge clk) begin
+      if (!rst_ni) begin
+        alloc_q <= 1'b0;
+        zero_q  <= 1'b0;
+      end else begin
+        alloc_q <= here_alloc && !clear_i;
+        zero_q  <= !here_alloc && (here_retire || clear_i);
+      end
+      up_q <= half_up;
+      dn_q <= half_dn;
+    end
+
     a_alloc_resv :
-    assert property (here_alloc && !clear_i |=> (left_q[i] == '0) || (32'(left_q[i][0]) == $past(
-        32'(half_up)
-    ) && 32'(left_q[i][1]) == $past(
-        32'(half_dn)
-    )))
+    assert property (alloc_q |->
+                     (left_q[i] == '0) ||
+                     (32'(left_q[i][0]) == 32'(up_q) && 32'(left_q[i][1]) == 32'(dn_q)))
     else $error("ogv_commit_hb: reservation of index %0d is not its destination beats", i);
 
     a_retire_zero :
-    assert property (!here_alloc && (here_retire || clear_i) |=> left_q[i] == '0)
+    assert property (zero_q |-> left_q[i] == '0)
     else $error("ogv_commit_hb: reservation of index %0d kept after retirement", i);
 
     for (genvar b = 0; b < NB; b++) begin : g_bank
-      logic push_here;
+      logic        push_here;
+      logic        step_q;  // neither allocated, retired nor cleared
+      logic [31:0] exp_q;  // expected count after a step
 
       assign push_here = push_valid[b] && (push_tag[b].idx[IDX_W-1:0] == IDX_W'(i));
+
+      always_ff @(posedge clk) begin
+        if (!rst_ni) step_q <= 1'b0;
+        else step_q <= !here_alloc && !here_retire && !clear_i;
+        exp_q <= 32'(left_q[i][b]) - 32'(push_here);
+      end
 
       a_no_overflow :
       assert property (32'(left_q[i][b]) <= MAX_NEED)
@@ -80,11 +104,7 @@ module ogv_commit_hb_ctl_chk #(
       else $error("ogv_commit_hb: push of index %0d bank %0d with no entry left", i, b);
 
       a_step :
-      assert property (!here_alloc && !here_retire && !clear_i |=> 32'(left_q[i][b]) == $past(
-          32'(left_q[i][b])
-      ) - $past(
-          32'(push_here)
-      ))
+      assert property (step_q |-> 32'(left_q[i][b]) == exp_q)
       else $error("ogv_commit_hb: reservation of index %0d bank %0d changed without a push", i, b);
     end
   end

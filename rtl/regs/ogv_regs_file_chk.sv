@@ -28,34 +28,58 @@ module ogv_regs_file_chk #(
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_ni); a_one_access :
+  default disable iff (!rst_ni);
+
+  logic                            req_q;  // request in the previous cycle
+  logic                            hold_q;  // reply offered and not taken
+  logic                            idle_q;  // no reply and no request
+  logic                            apply_q;  // apply pending and core idle
+  logic                            seen_q;  // one cycle since reset seen
+  logic                 [  DW-1:0] data_q;
+  ogv_pkg::core_cfg_t              cfg_q;
+  ogv_pkg::mpu_region_t [NMPU-1:0] mpu_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) begin
+      req_q   <= 1'b0;
+      hold_q  <= 1'b0;
+      idle_q  <= 1'b0;
+      apply_q <= 1'b0;
+      seen_q  <= 1'b0;
+    end else begin
+      req_q   <= req_valid_i;
+      hold_q  <= rsp_valid_o && !rsp_ready_i;
+      idle_q  <= !rsp_valid_o && !req_valid_i;
+      apply_q <= apply_pend_q && core_idle;
+      seen_q  <= 1'b1;
+    end
+    data_q <= rsp_rdata_o;
+    cfg_q  <= applied_cfg_q;
+    mpu_q  <= applied_mpu_q;
+  end
+
+  a_one_access :
   assert property (req_valid_i |-> !rsp_pend_q)
   else $error("ogv_regs_file: request while a reply is pending");
 
   a_req_pulse :
-  assert property (req_valid_i |=> !req_valid_i)
+  assert property (req_q |-> !req_valid_i)
   else $error("ogv_regs_file: request longer than one cycle");
 
   a_rsp_follows_req :
-  assert property (req_valid_i |=> rsp_valid_o)
+  assert property (req_q |-> rsp_valid_o)
   else $error("ogv_regs_file: no reply the cycle after a request");
 
   a_rsp_held :
-  assert property (rsp_valid_o && !rsp_ready_i |=> rsp_valid_o && $stable(rsp_rdata_o))
+  assert property (hold_q |-> rsp_valid_o && (rsp_rdata_o == data_q))
   else $error("ogv_regs_file: reply withdrawn or changed before the crossing took it");
 
   a_rsp_only_after_req :
-  assert property (!rsp_valid_o && !req_valid_i |=> !rsp_valid_o)
+  assert property (idle_q |-> !rsp_valid_o)
   else $error("ogv_regs_file: reply without a request");
 
   a_apply_safe :
-  assert property (!$stable(
-      applied_cfg_q
-  ) || !$stable(
-      applied_mpu_q
-  ) |-> $past(
-      apply_pend_q && core_idle
-  ))
+  assert property (seen_q && ((applied_cfg_q != cfg_q) || (applied_mpu_q != mpu_q)) |-> apply_q)
   else $error("ogv_regs_file: applied configuration changed outside an idle apply");
 
 endmodule

@@ -43,60 +43,110 @@ module ogv_safety_chk #(
 
   assign rearm = synd_clr && ((synd_q & ~synd_clr_mask) == '0);
 
+  // Each rule registers its condition and expected value at the clock edge
+  // that updates the state and compares them with the state one cycle later.
   for (genvar s = 0; s < NS; s++) begin : g_src
+    logic          keep0_q;  // bit clear and no report
+    logic          set_q;  // source reported
+    logic          keep1_q;  // bit set and no software clear of it
+    logic          cstep_q;  // no software clear of the counter
+    logic          cclr_q;  // software clear of the counter
+    logic [CW-1:0] cexp_q;  // counter after one step
+
+    always_ff @(posedge clk) begin
+      if (!rst_ni) begin
+        keep0_q <= 1'b0;
+        set_q   <= 1'b0;
+        keep1_q <= 1'b0;
+        cstep_q <= 1'b0;
+        cclr_q  <= 1'b0;
+      end else begin
+        keep0_q <= !synd_q[s] && !rep[s];
+        set_q   <= rep[s];
+        keep1_q <= synd_q[s] && !(synd_clr && synd_clr_mask[s]);
+        cstep_q <= !(cnt_clr && (cnt_clr_idx == 3'(s)));
+        cclr_q  <= cnt_clr && (cnt_clr_idx == 3'(s));
+      end
+      cexp_q <= cnt_q[s] + CW'(rep[s] && (cnt_q[s] != CNT_MAX));
+    end
+
     a_synd_set_by_report :
-    assert property (!synd_q[s] && !rep[s] |=> !synd_q[s])
+    assert property (keep0_q |-> !synd_q[s])
     else $error("ogv_safety: syndrome bit %0d set without a report", s);
 
     a_synd_report_sets :
-    assert property (rep[s] |=> synd_q[s])
+    assert property (set_q |-> synd_q[s])
     else $error("ogv_safety: report of source %0d did not set its syndrome bit", s);
 
     a_synd_clr_by_sw :
-    assert property (synd_q[s] && !(synd_clr && synd_clr_mask[s]) |=> synd_q[s])
+    assert property (keep1_q |-> synd_q[s])
     else $error("ogv_safety: syndrome bit %0d cleared without a software clear", s);
 
     a_cnt_step :
-    assert property (!(cnt_clr && (cnt_clr_idx == 3'(s))) |=> cnt_q[s] == $past(
-        cnt_q[s]
-    ) + CW'($past(
-        rep[s]
-    ) && ($past(
-        cnt_q[s]
-    ) != CNT_MAX)))
+    assert property (cstep_q |-> cnt_q[s] == cexp_q)
     else $error("ogv_safety: counter %0d did not count, saturate or hold", s);
 
     a_cnt_clr :
-    assert property (cnt_clr && (cnt_clr_idx == 3'(s)) |=> cnt_q[s] <= CW'($past(rep[s])))
+    assert property (cclr_q |-> cnt_q[s] <= CW'(set_q))
     else $error("ogv_safety: counter %0d not cleared by software", s);
   end
 
   for (genvar b = 0; b < NB; b++) begin : g_blk
+    logic          rstep_q;
+    logic          rclr_q;
+    logic          rrep_q;
+    logic [CW-1:0] rexp_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_ni) begin
+        rstep_q <= 1'b0;
+        rclr_q  <= 1'b0;
+        rrep_q  <= 1'b0;
+      end else begin
+        rstep_q <= !(rcnt_clr && (rcnt_clr_idx == 4'(b)));
+        rclr_q  <= rcnt_clr && (rcnt_clr_idx == 4'(b));
+        rrep_q  <= rblk[b];
+      end
+      rexp_q <= rcnt_q[b] + CW'(rblk[b] && (rcnt_q[b] != CNT_MAX));
+    end
+
     a_rcnt_step :
-    assert property (!(rcnt_clr && (rcnt_clr_idx == 4'(b))) |=> rcnt_q[b] == $past(
-        rcnt_q[b]
-    ) + CW'($past(
-        rblk[b]
-    ) && ($past(
-        rcnt_q[b]
-    ) != CNT_MAX)))
+    assert property (rstep_q |-> rcnt_q[b] == rexp_q)
     else $error("ogv_safety: residue counter %0d did not count, saturate or hold", b);
 
     a_rcnt_clr :
-    assert property (rcnt_clr && (rcnt_clr_idx == 4'(b)) |=> rcnt_q[b] <= CW'($past(rblk[b])))
+    assert property (rclr_q |-> rcnt_q[b] <= CW'(rrep_q))
     else $error("ogv_safety: residue counter %0d not cleared by software", b);
   end
 
+  logic                       fkeep_q;  // first error held, no re-arming clear
+  logic                       fnone_q;  // none held and no report
+  logic                       ftake_q;  // none held (or re-armed) and a report
+  ogv_safety_pkg::first_err_t fprev_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) begin
+      fkeep_q <= 1'b0;
+      fnone_q <= 1'b0;
+      ftake_q <= 1'b0;
+    end else begin
+      fkeep_q <= first_q.valid && !rearm;
+      fnone_q <= !first_q.valid && (rep == '0);
+      ftake_q <= (!first_q.valid || rearm) && (rep != '0);
+    end
+    fprev_q <= first_q;
+  end
+
   a_first_written_once :
-  assert property (first_q.valid && !rearm |=> $stable(first_q))
+  assert property (fkeep_q |-> first_q == fprev_q)
   else $error("ogv_safety: first error overwritten before the syndrome was cleared");
 
   a_first_from_report :
-  assert property (!first_q.valid && (rep == '0) |=> !first_q.valid)
+  assert property (fnone_q |-> !first_q.valid)
   else $error("ogv_safety: first error set without a report");
 
   a_first_taken :
-  assert property ((!first_q.valid || rearm) && (rep != '0) |=> first_q.valid)
+  assert property (ftake_q |-> first_q.valid)
   else $error("ogv_safety: report while no first error is held was not recorded");
 
   a_first_with_synd :

@@ -403,3 +403,18 @@ Weaknesses found by tests, probes and review:
   errors of the LSU bench (fixed: a checker sampling random state at time
   zero, an access longer than VLMAX, a strided access larger than the test
   area).
+- The bound checkers of the safety manager, the register file, the
+  history-buffer control and the command watchdog register the expected next
+  state in the checker and compare it one cycle later. Written first as
+  `|=>` properties with `$past`, the history-buffer ones failed in Verilator
+  at cycles where the design's registers behaved as specified (a reservation
+  set by an allocation in the previous cycle was reported as changed without
+  a push); the cause was not found. Other checkers of the design use `|=>`
+  with `$stable` on handshakes and have not been reviewed for this.
+- The safety-manager checker reads the manager's per-source report vector
+  (each bit is its port's valid; the residue bit the OR of the residue
+  ports) rather than the ports themselves; the lane-compare state is not
+  checked by it.
+- The 100-column check of `bash lint/run_lint.sh` covers the files under
+  `rtl/` only; `doc/` has lines past 100 columns (tables and literal
+  blocks).

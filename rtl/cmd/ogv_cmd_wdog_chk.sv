@@ -22,9 +22,19 @@ module ogv_cmd_wdog_chk (
     input logic [31:0] cnt_q
 );
 
+  // Checks start with the first reset: before it, state and inputs are unknown
+  // (random initial values in simulation). Checker-only state.
+  logic rst_seen_q;
+  logic chk_off;
+  initial rst_seen_q = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_ni) rst_seen_q <= 1'b1;
+  end
+  assign chk_off = !rst_ni || !rst_seen_q;
+
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_ni);
+  default disable iff (chk_off);
 
   logic        stall;  // stall cycle of the oldest command (command chapter)
   logic [32:0] run_q;  // consecutive stall cycles, saturating at the limit

@@ -31,9 +31,19 @@ module ogv_commit_hb_ctl_chk #(
     input logic          [              DEPTH-1:0][NB-1:0][CW-1:0] left_q
 );
 
+  // Checks start with the first reset: before it, state and inputs are unknown
+  // (random initial values in simulation). Checker-only state.
+  logic rst_seen_q;
+  logic chk_off;
+  initial rst_seen_q = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_ni) rst_seen_q <= 1'b1;
+  end
+  assign chk_off = !rst_ni || !rst_seen_q;
+
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_ni);
+  default disable iff (chk_off);
 
   localparam int unsigned BW = ogv_pkg::GRP_BEAT_W;
 

@@ -26,9 +26,19 @@ module ogv_regs_file_chk #(
     input ogv_pkg::mpu_region_t [NMPU-1:0] applied_mpu_q
 );
 
+  // Checks start with the first reset: before it, state and inputs are unknown
+  // (random initial values in simulation). Checker-only state.
+  logic rst_seen_q;
+  logic chk_off;
+  initial rst_seen_q = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_ni) rst_seen_q <= 1'b1;
+  end
+  assign chk_off = !rst_ni || !rst_seen_q;
+
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_ni);
+  default disable iff (chk_off);
 
   logic                            req_q;  // request in the previous cycle
   logic                            hold_q;  // reply offered and not taken

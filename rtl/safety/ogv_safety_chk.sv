@@ -35,9 +35,19 @@ module ogv_safety_chk #(
 
   localparam logic [CW-1:0] CNT_MAX = '1;
 
+  // Checks start with the first reset: before it, state and inputs are unknown
+  // (random initial values in simulation). Checker-only state.
+  logic rst_seen_q;
+  logic chk_off;
+  initial rst_seen_q = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_ni) rst_seen_q <= 1'b1;
+  end
+  assign chk_off = !rst_ni || !rst_seen_q;
+
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_ni);
+  default disable iff (chk_off);
 
   logic rearm;  // a clear that leaves no syndrome bit set
 

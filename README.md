@@ -418,3 +418,12 @@ Weaknesses found by tests, probes and review:
 - The 100-column check of `bash lint/run_lint.sh` covers the files under
   `rtl/` only; `doc/` has lines past 100 columns (tables and literal
   blocks).
+- Faults planted in a copy of the repository against the new checkers: a
+  watchdog reporting every cycle of a stall (cmd bench, CONFIG 1) fired
+  `ogv_cmd_wdog_chk.a_report`; a source counter that wraps past 255 (regs
+  bench `test_safety`, both configurations) fired
+  `ogv_safety_chk.a_cnt_step`; a bank-1 reservation of `ceil(dst_beats / 2)`
+  instead of the floor (history-buffer bench, CONFIG 1) was caught by
+  neither the bench nor `ogv_commit_hb_ctl_chk`, so no odd-beat allocation
+  with a save reached the check there. The first-error, reply-hold and
+  apply checks have not been tried against a planted fault.

@@ -8,8 +8,8 @@ iterative radix-4 digit-recurrence datapath for division and square root that
 computes one FP64 element or two independent 32-bit-format elements at a
 time. Special operands exit early without iterating, a flush aborts the
 recurrence within one cycle, every result is rounded once by the shared
-rounder ``ogv_fp_round``, and every iterated element is checked by a mod-15
-residue check of the recurrence.
+rounder (``ogv_fp_round_reg``, rounder chapter), and every iterated element
+is checked by mod-15 residue checks of the recurrence and of the rounder.
 
 Lane core
 ---------
@@ -37,7 +37,7 @@ Ports
       input  logic                  out_ready_i,
       output logic           [63:0] res_o,
       output ogv_pkg::flags_t [1:0] flags_o,      // per half (FP64: half 0)
-      // residue check of the recurrence
+      // residue checks of the recurrence and the rounder
       output logic            [1:0] res_err_o,    // mismatch per half, one-cycle pulse, registered
       input  logic            [1:0] res_inj_i     // flip one residue bit of the next check of that half
   );
@@ -147,8 +147,13 @@ cycle       stage    work
 2 .. N+1    iterate  one radix-4 digit per cycle per element
 N+2         remain   carry-propagate addition of the final residual (per half)
 N+3         round    residual sign and zero test, quotient correction, sticky
-                     bit, ``ogv_fp_round`` (PREC 53 for FP64 and half 0,
-                     PREC 24 for half 1), residue check; result registered
+                     bit, ``ogv_fp_round_reg`` (PREC 53 for FP64 and half 0,
+                     PREC 24 for half 1); result registered, the rounders'
+                     check operands registered
+N+4         check    ``out_valid_o`` high (result presented); residue checks
+                     of the recurrence and of both rounders on held
+                     registers, error bits registered (``res_err_o`` in
+                     cycle N+5)
 =========== ======== ==========================================================
 
 Recurrence
@@ -203,31 +208,46 @@ count and shift).
 Residue check
 ~~~~~~~~~~~~~
 
-After each iterated element the round stage checks, modulo 15 (common cell
+After each iterated element the check cycle (the cycle after the round
+stage, the first cycle of ``out_valid_o``) checks, modulo 15 (common cell
 ``ogv_residue15``), the relation the recurrence maintains between the
 registers: ``x = Q d + r`` for division and ``x = S S + r`` for the square
 root, with ``x`` the unpacked significand of the dividend or radicand,
 ``d`` the divisor, ``Q`` / ``S`` the uncorrected quotient or root register and
 ``r`` the final residual (the powers of two that scale each term are
-rotations of the 4-bit residue, since ``16 = 1 mod 15``). A mismatch sets
+rotations of the 4-bit residue, since ``16 = 1 mod 15``). These registers are
+unchanged in the check cycle whatever the lane does in it (a new operation
+loads them from the cycle after its accept at the earliest). In the same
+cycle each element's rounder is checked: ``ogv_fp_round_reg`` registered its
+check's operands at the end of the round stage (rounder chapter, Registered
+check) and compares them in the check cycle. A mismatch of either check sets
 ``res_err_o[h]`` of the element's half (FP64: bit 0) for one cycle, the cycle
-``out_valid_o`` rises (registered). A pulse on ``res_inj_i[h]`` arms an
-injection that flips bit 0 of the residual's residue in the next check of
-that half, once; it stays armed across operations and flushes until a check
-of that half consumes it. The check of an operation in its round cycle is
-reported even when ``flush_i`` is high in that cycle; an operation flushed
-earlier is not checked.
+after ``out_valid_o`` rises (registered; one pulse when both checks of a half
+mismatch). A pulse on ``res_inj_i[h]`` arms an injection that flips bit 0 of
+the residual's residue and bit 0 of that half's rounder residue in the next
+check of that half, once (one pulse); it stays armed across operations and
+flushes until a check of that half consumes it. The checks of an operation
+whose round cycle has passed are reported even when ``flush_i`` is high in
+the check cycle (or in the round cycle); an operation flushed earlier is not
+checked.
 
-The check covers the carry-save additions of the recurrence, the divisor
-multiple and root-term formation, the on-the-fly conversion registers and
-the final residual addition. It does not cover the digit selection (a wrong
-digit keeps the relation; only a residual out of bounds would show it), the
-quotient correction and the rounder: ``ogv_fp_round`` has its own residue
-check (rounder chapter), but OR-ed into ``res_err_o`` in the round stage it
-made the stand-alone lane miss 400 MHz (setup WS -291.2 ps at the slow
-corner, ``bash syn/run_synth.sh edge ogv_div_lane``), so the lane leaves
-its output unconnected; registering it a stage later would delay the error
-bit past ``out_valid_o`` and is not built.
+The recurrence check covers the carry-save additions of the recurrence, the
+divisor multiple and root-term formation, the on-the-fly conversion
+registers and the final residual addition. It does not cover the digit
+selection (a wrong digit keeps the relation; only a residual out of bounds
+would show it). The rounder's check covers its denormalizing shift, the
+dropped bits and the increment (rounder chapter, Residue check); neither
+check covers the quotient correction multiplexer, the sticky bit and the
+rounder's exponent, packing and special-result multiplexers. In the round
+stage the rounder check made the stand-alone lane miss 400 MHz (setup WS
+-291.2 ps at the slow corner, ``bash syn/run_synth.sh edge ogv_div_lane``),
+hence the registered check: the round stage holds no check logic except the
+residue of the rounder's input significand and the operand registers' load.
+The result is presented in the check cycle and the error bit comes one cycle
+later; the divide unit takes it before the instruction completes (Divide
+unit, Faults and injection). The injection flips both checks of the half at
+once, so an injection test shows that the half reports, not which of the
+two checks did.
 
 Timing
 ~~~~~~
@@ -237,7 +257,9 @@ table thresholds, the multiple selection (5:1) and one 3:2 carry-save row,
 in parallel the on-the-fly conversion multiplexers. The unpack stage holds
 the unpacker (leading-zero count and shift) and the start-table lookup; the
 remain stage one 60-bit carry-propagate addition; the round stage the zero
-test, the correction multiplexer and the rounder.
+test, the correction multiplexer and the rounder (with the load of the
+rounder check's operand registers); the check cycle the residue trees and
+comparisons of both checks.
 
 Divide unit
 -----------
@@ -372,8 +394,14 @@ Every residue mismatch of a lane check (``res_err_o``, one pulse per
 mismatching element) is reported to the safety manager on ``res_fault`` one
 cycle later (registered): source FSRC_RESIDUE, pipe 3, block BLK_DIV, the
 lowest lane and half that mismatched in that cycle. The report is made also
-when a flush arrives in the cycle of the check (the lane reports the check
-of its round cycle regardless of the flush), so it is made exactly once. An
+when a flush arrives in the cycle of the check (the lane reports the checks
+of its check cycle regardless of the flush), so it is made exactly once.
+The lane's error pulse comes one cycle after its ``out_valid_o`` rises; the
+unit is then in S_SUM at the earliest and completes (S_CPL) no earlier than
+three cycles later (S_WCHK, S_WR), and ``res_mc_q`` is cleared only when the
+next instruction starts, so the machine check is that instruction's. A
+second pass of a two-pass beat launches after S_SUM, so its pulse also
+arrives before the completion. An
 injection from the register block (``inj_i``: target INJ_RESIDUE, pipe 3,
 block BLK_DIV, lane, sub-datapath) arms the chosen lane and half
 (``res_inj_i``); the next check there mismatches.

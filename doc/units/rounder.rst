@@ -2,7 +2,8 @@ Single-rounding rounder
 =======================
 
 ``ogv_fp_round`` (``rtl/fpu_common/``) is the one rounder of the unit. The FMA
-lanes use it now; the misc/convert pipe and the divide unit are to use it
+lanes use it; the divide unit uses its variant with a registered residue
+check, ``ogv_fp_round_reg`` (below); the misc/convert pipe is to use it
 through the same interface. It rounds an unrounded value once to a format
 chosen at run time, denormalizing before rounding, and packs the result with
 its flags. Its construction follows "Formal Verification of the VAMP Floating
@@ -11,11 +12,20 @@ rounding, post-normalization, exponent rounding) and "SIMD Multi Format
 Floating-Point Unit on the IBM z15", section II.F (leading-zero correction
 combined with rounding). It is purely combinational.
 
+Files (all in ``rtl/fpu_common/``, listed in ``rtl/fma/lane.f``):
+``ogv_fp_round_core`` is the rounding datapath and gives the residue check's
+operands; ``ogv_fp_round_rchk`` generates their residues and compares them;
+``ogv_fp_round`` is the core with the check in the same cycle;
+``ogv_fp_round_reg`` the core with the check's operands registered and the
+comparison one cycle later. All four have the same rounding logic, so
+``res_o`` and ``flags_o`` are the same function and have the same paths in
+both variants.
+
 Parameters and ports
 --------------------
 
-``ogv_fp_round #(PREC = 53)``; ``SW = PREC + 2`` is the significand input
-width. PREC is the widest precision the instance supports: 53 handles FP64,
+``ogv_fp_round #(PREC = 53, DENORM = 1)``; ``SW = PREC + 2`` is the
+significand input width. PREC is the widest precision the instance supports: 53 handles FP64,
 FP32, FP16 and BF16; 24 handles FP32, FP16 and BF16 (FP64 packs a zero
 fraction and must not be selected).
 
@@ -130,6 +140,28 @@ safety manager under its own block code (rounder 5 in the FMA lanes). A
 caller without a residue report yet ties ``res_inj_i`` low and leaves
 ``res_err_o`` unread, which the specification lists as a missing check of that
 unit.
+
+Registered check (``ogv_fp_round_reg``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In the same cycle the check puts three residue trees (of ``rounded``, of the
+bits dropped by the rounding and of ``low``) and the comparison after the
+incrementer and the shifter. Where that stage has no room (the divide
+lane's round stage, divide and square root chapter, Timing), the variant
+``ogv_fp_round_reg`` adds two ports, ``clk`` and ``chk_en_i``. In a cycle with
+``chk_en_i`` high (the caller's round stage valid) it registers the check's
+operands: ``rounded`` (XW bits), the bits dropped by the rounding (SW), the
+bits dropped by the shift (XW), the residue of ``sig_i`` (4 bits, formed in
+the stage: ``sig_i`` is an early input), the increment and the shift and LSB
+positions mod 4 (5 bits), 3 SW + 11 bits in all. In the next cycle the
+residue trees and the comparison work on those registers: ``res_err_o`` is
+then the mismatch of the captured rounding (combinational from the operand
+registers), and ``res_inj_i`` in that cycle flips its residue bit. The caller
+gates ``res_err_o`` with a registered copy of its round-stage valid bit and
+registers it, so its error bit comes one cycle later than with
+``ogv_fp_round``. The operand registers are datapath registers (loaded with
+``chk_en_i``, not reset); the caller's valid bit is reset. The identity and
+its coverage are the same as above.
 
 Use by other units
 ------------------

@@ -30,7 +30,10 @@ checkers it has (a single port tied to zero is legal): NFMA * NLANES * 16
 ports of the FMA lanes, in the order pipe, lane, sub-datapath, checker (the
 FMA pipe chapter gives the index), each report naming its pipe, lane, block
 code and sub-datapath. The divide and convert units add their ports after
-these. Fault reports are
+these. The divide unit's port (block BLK_DIV, sub-datapath = the lane's
+half) carries both checks of each lane half, the recurrence's and the
+rounder's (divide and square root chapter, Residue check); its injection
+(pipe 3, block BLK_DIV) flips both at once. Fault reports are
 valid-only: each checker registers its report and raises valid for one cycle
 per fault, so every report is counted exactly once; the safety manager always
 accepts.

@@ -83,8 +83,10 @@ clock. The specification is in `doc/` (reStructuredText, start at
   quotient conversion, one FP64 or two 32-bit-format elements per pass),
   subnormals normalized in hardware, single rounding through the shared
   rounder, early exit on special operands, abort on flush, mod-15 residue
-  check of every iterated element (mismatch as a machine check and a
-  safety-manager fault, error injection). Its own unit queue; the
+  checks of the recurrence and of the rounder for every iterated element
+  (the rounder's operands registered and compared one cycle after the round
+  stage; mismatch as a machine check and a safety-manager fault, error
+  injection). Its own unit queue; the
   scoreboard treats it as a variable-latency pipe (younger independent work
   keeps issuing, results chain beat by beat); operands through the shared
   VRF read port and results through the writeback network, each with a
@@ -268,10 +270,7 @@ Features of the specification that this build does not contain:
   nothing (no two-pass execution, no data injection target).
 - Residue checks of the convert unit: not built with that unit;
   `ogv_fp_round` carries its own check, which its instances must gate,
-  register and report (rounder chapter). The divide lane leaves its
-  rounders' checks unconnected: in its round stage they made the lane miss
-  400 MHz (setup WS -291.2 ps, `bash syn/run_synth.sh edge ogv_div_lane`);
-  the lane's residue check covers the recurrence only.
+  register and report (rounder chapter).
 - Clock gating of idle pipes: `test_en_i` has no consumer.
 - Coverage, mutant and formal-in-CI targets of the sign-off section
   (`make formal` exists and runs outside CI).

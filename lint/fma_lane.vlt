@@ -13,8 +13,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/fma/ogv_fma_format.sv" -match "*'cls_*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/fma/ogv_fma_add.sv" -match "*'sum0'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/fma/ogv_fma_lza.sv" -match "*'tr'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/fpu_common/ogv_fp_add_pp.sv" -match "*'grp_p_top'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/fpu_common/ogv_fp_round.sv" -match "*'shifted'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/fpu_common/ogv_fp_round.sv" -match "*'exp_biased'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fpu_common/ogv_fp_round_core.sv" -match "*'shifted'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fpu_common/ogv_fp_round_core.sv" -match "*'exp_biased'*"
 // The lane's product bits above the high 32-bit product, the upper halves of
 // the 32-bit rounders' results (always zero) and the control fields a later
 // stage no longer needs are left unread; synthesis removes their registers.

@@ -6,12 +6,13 @@
 //            selection and on-the-fly quotient conversion, shared by division
 //            and square root, split into two halves like the FMA multiplier.
 //            Special operands exit early; the single-rounding rounder
-//            denormalizes and rounds; a mod-15 residue check of the recurrence
-//            per element.
+//            denormalizes and rounds; mod-15 residue checks of the recurrence
+//            and of the rounder per element, one cycle after the round stage.
 // Latency  : out_valid_o rises 4 + N cycles after the accepting cycle, N the
 //            iterations of the format and operation (division 28/14/7/6,
 //            square root 25/10/4/2 for FP64/FP32/FP16/BF16), N = 0 when no
-//            active element iterates. res_err_o pulses with out_valid_o rising.
+//            active element iterates. res_err_o pulses one cycle after
+//            out_valid_o rises (also when the operation was flushed).
 // Handshake: in_valid_i/in_ready_o (ready when idle: one operation at a time);
 //            out_valid_o/out_ready_i, result held until accepted. flush_i
 //            drops the operation (also one accepted or presented in the same
@@ -34,7 +35,7 @@ module ogv_div_lane (
     input logic out_ready_i,
     output logic [63:0] res_o,
     output ogv_pkg::flags_t [1:0] flags_o,  // per half (FP64: half 0)
-    // residue check of the recurrence
+    // residue checks of the recurrence and the rounder
     output logic [1:0] res_err_o,  // mismatch per half, one-cycle pulse, registered
     input logic [1:0] res_inj_i  // flip one residue bit of the next check of that half
 );
@@ -390,13 +391,17 @@ module ogv_div_lane (
   flags_t        rnd_flags0;
   flags_t        rnd_flags1;
 
-  // The rounders' own residue checks (rounder chapter) are left unconnected:
-  // after the rounder in the round stage they miss the 400 MHz cycle (divide
-  // and square root chapter, Residue check).
+  // The rounders' residue checks are registered: their operands are captured
+  // at the end of the round stage and compared in the next cycle (check
+  // cycle), with the recurrence check.
+  logic   [ 1:0] rnd_err;
+  logic   [ 1:0] inj_now;
 
-  ogv_fp_round #(
+  ogv_fp_round_reg #(
       .PREC(53)
   ) u_round0 (
+      .clk         (clk),
+      .chk_en_i    (state_q == ST_RND),
       .fmt_i       (fmt_q),
       .rm_i        (rm_q),
       .sign_i      (sign_q[0]),
@@ -408,13 +413,15 @@ module ogv_div_lane (
       .spec_flags_i(spec_flags_q[0]),
       .res_o       (rnd_res0),
       .flags_o     (rnd_flags0),
-      .res_inj_i   (1'b0),
-      .res_err_o   ()
+      .res_inj_i   (inj_now[0]),
+      .res_err_o   (rnd_err[0])
   );
 
-  ogv_fp_round #(
+  ogv_fp_round_reg #(
       .PREC(24)
   ) u_round1 (
+      .clk         (clk),
+      .chk_en_i    (state_q == ST_RND),
       .fmt_i       (split ? fmt_q : FMT_FP32),
       .rm_i        (rm_q),
       .sign_i      (sign_q[1]),
@@ -426,8 +433,8 @@ module ogv_div_lane (
       .spec_flags_i(spec_flags_q[1]),
       .res_o       (rnd_res1),
       .flags_o     (rnd_flags1),
-      .res_inj_i   (1'b0),
-      .res_err_o   ()
+      .res_inj_i   (inj_now[1]),
+      .res_err_o   (rnd_err[1])
   );
 
   // Result registers: an inactive element gives zero result and flags.
@@ -452,16 +459,17 @@ module ogv_div_lane (
   assign res_o   = res_q;
   assign flags_o = flags_q;
 
-  // Residue check of every iterated element in the round stage; an armed
-  // injection is consumed by the next check of its half.
+  // Residue checks of every iterated element in the check cycle, the cycle
+  // after the round stage: the recurrence check (its operands are held
+  // registers, unchanged in that cycle) and the rounder's registered check.
+  // An armed injection is consumed by the next check of its half and flips
+  // one residue bit of both checks of that half (one error pulse).
   logic [1:0] chk_err;
   logic [1:0] inj_armed_q;
-  logic [1:0] inj_now;
-  logic [1:0] checked;
+  logic [1:0] checked_q;
   logic [1:0] res_err_q;
 
   assign inj_now = inj_armed_q | res_inj_i;
-  assign checked = (state_q == ST_RND) ? iter_q : 2'b00;
 
   ogv_div_res_chk u_res_chk (
       .fmt_i (fmt_q),
@@ -477,11 +485,13 @@ module ogv_div_lane (
 
   always_ff @(posedge clk) begin
     if (!rst_ni) begin
+      checked_q   <= '0;
       inj_armed_q <= '0;
       res_err_q   <= '0;
     end else begin
-      inj_armed_q <= inj_now & ~checked;
-      res_err_q   <= chk_err & checked;
+      checked_q   <= (state_q == ST_RND) ? iter_q : 2'b00;
+      inj_armed_q <= inj_now & ~checked_q;
+      res_err_q   <= (chk_err | rnd_err) & checked_q;
     end
   end
 

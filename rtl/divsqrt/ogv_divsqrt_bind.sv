@@ -20,5 +20,6 @@ bind ogv_divsqrt ogv_divsqrt_chk #(
     .waiting     (st_q == S_WAIT),
     .ln_in_valid (ln_in_valid),
     .ln_in_ready (ln_in_ready),
-    .ln_out_valid(ln_out_valid)
+    .ln_out_valid(ln_out_valid),
+    .ln_res_err  (ln_res_err)
 );

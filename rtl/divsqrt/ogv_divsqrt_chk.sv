@@ -6,7 +6,9 @@
 //            completion report per instruction (never two cycles in a row);
 //            a lane result is only presented while the unit waits for it; a
 //            shared-port read is granted within RD_BOUND cycles and a write
-//            within WR_BOUND cycles of its first request cycle.
+//            within WR_BOUND cycles of its first request cycle; a lane's
+//            residue error never comes in a completion cycle (it must reach
+//            the machine-check bit before the completion report).
 // Latency  : none (checker).
 // Handshake: none.
 module ogv_divsqrt_chk #(
@@ -16,21 +18,22 @@ module ogv_divsqrt_chk #(
     parameter int unsigned RD_BOUND = 3,   // shared-port wait bound (cycles)
     parameter int unsigned WR_BOUND = 28   // writeback wait bound (cycles)
 ) (
-    input logic          clk,
-    input logic          rst_ni,
-    input logic          flush,
-    input logic          rd_req,
-    input logic          rd_gnt,
-    input logic [SW-1:0] rd_slot,
-    input logic          wr_req,
-    input logic          wr_gnt,
-    input logic [WW-1:0] wr_payload,
-    input logic          evt_valid,
-    input logic          cpl_valid,
-    input logic          waiting,      // the unit collects lane results
-    input logic [NL-1:0] ln_in_valid,
-    input logic [NL-1:0] ln_in_ready,
-    input logic [NL-1:0] ln_out_valid
+    input logic            clk,
+    input logic            rst_ni,
+    input logic            flush,
+    input logic            rd_req,
+    input logic            rd_gnt,
+    input logic [  SW-1:0] rd_slot,
+    input logic            wr_req,
+    input logic            wr_gnt,
+    input logic [  WW-1:0] wr_payload,
+    input logic            evt_valid,
+    input logic            cpl_valid,
+    input logic            waiting,       // the unit collects lane results
+    input logic [  NL-1:0] ln_in_valid,
+    input logic [  NL-1:0] ln_in_ready,
+    input logic [  NL-1:0] ln_out_valid,
+    input logic [2*NL-1:0] ln_res_err
 );
 
   // Consecutive refused cycles of the read and write requests (checker-only
@@ -82,5 +85,9 @@ module ogv_divsqrt_chk #(
   a_lane_out :
   assert property (@(posedge clk) disable iff (!rst_ni) (ln_out_valid != '0) |-> waiting)
   else $error("divide unit: lane result presented outside a pass");
+
+  a_res_err_before_cpl :
+  assert property (@(posedge clk) disable iff (!rst_ni) (ln_res_err != '0) |-> !cpl_valid)
+  else $error("divide unit: lane residue error in the completion cycle");
 
 endmodule

@@ -1,24 +1,14 @@
 // ogv_fp_round: single-rounding rounder for every floating-point format.
-// Function : rounds (-1)^sign_i * (sig_i + sticky) * 2^(exp_i - (SW - 1)) once to
-//            the run-time format fmt_i in mode rm_i and packs it into the low
-//            bits of res_o (zeros above). sig_i has its leading one at the top
-//            bit, or one place lower when the normalizer's leading-zero
-//            anticipation fell one short (the top bit is the correction
-//            indication: the rounding position moves one place down instead of
-//            a second shift), or anywhere when the value is below 2^emin.
-//            Values below 2^emin are denormalized before rounding by one right
-//            shift that also applies the correction; shifted-out bits collapse
-//            into the sticky bit. Tininess is detected after rounding; UF is
-//            tiny and inexact; overflow gives infinity or the largest finite
-//            number per mode with OF and NX. spec_i overrides the result with a
-//            signed zero, signed infinity or the canonical quiet NaN, with
-//            spec_flags_i as the flags. PREC (53 or 24) is the widest format;
-//            DENORM = 0 when the caller denormalizes (exp_i >= emin always):
-//            the shift then only applies the one-place correction.
-//            Residue check (mod 15): the residue of the rounded significand
-//            and of every bit dropped by the denormalizing shift and the
-//            rounding, against the input significand's residue and the
-//            increment; res_err_o flags a mismatch, res_inj_i flips one bit.
+// Function : the rounding datapath ogv_fp_round_core (rounds sig_i, sticky_i,
+//            exp_i once to fmt_i in mode rm_i, denormalizes, packs, applies
+//            the special override; PREC 53 or 24, DENORM as there) with its
+//            mod-15 residue check in the same cycle (ogv_fp_round_rchk): the
+//            residue of the rounded significand and of every bit dropped by
+//            the denormalizing shift and the rounding, against the input
+//            significand's residue and the increment; res_err_o flags a
+//            mismatch, res_inj_i flips one bit. ogv_fp_round_reg is the
+//            variant whose check operands are registered and compared one
+//            cycle later.
 // Latency  : combinational (shift, increment, pack; the caller registers
 //            res_err_o with its stage's valid bit).
 // Handshake: none.
@@ -47,173 +37,42 @@ module ogv_fp_round #(
     output logic                        res_err_o
 );
 
-  import ogv_pkg::*;
   import ogv_fpu_pkg::*;
 
   localparam int unsigned XW = SW + 1;  // significand with one bit below
-  localparam int unsigned RS_W = $clog2(XW + 1);
 
-  if (PREC != 53 && PREC != 24) begin : g_chk
-    $fatal(1, "ogv_fp_round: PREC must be 53 or 24");
-  end
+  logic [XW-1:0] chk_rounded;
+  logic [SW-1:0] chk_dropped;
+  logic [XW-1:0] chk_low;
+  logic          chk_inc;
+  logic [   1:0] chk_rshift_lo;
+  logic [   1:0] chk_pos_lo;
+  res_t          r_sig;
 
-  function automatic logic round_up(rm_e rm, logic sign, logic lsb, logic guard, logic sticky);
-    unique case (rm)
-      RM_RNE:  return guard & (sticky | lsb);
-      RM_RDN:  return sign & (guard | sticky);
-      RM_RUP:  return !sign & (guard | sticky);
-      RM_RMM:  return guard;
-      default: return 1'b0;  // RM_RTZ
-    endcase
-  endfunction
-
-  // Position of the result LSB in the SW-bit aligned significand.
-  function automatic int unsigned lsb_pos(fp_fmt_e f);
-    return SW - fmt_prec(f);
-  endfunction
-
-  exp_t            emin;
-  exp_t            emax;
-  exp_t            bias;
-  logic            corr;  // leading one one place below the top
-  exp_t            dist0;  // emin - exp_i (no correction)
-  exp_t            dist1;  // emin - (exp_i - 1) (correction)
-  exp_t            efin0;  // exponent of the aligned top bit, no correction
-  exp_t            efin1;  // same with the correction
-  logic [2*XW-1:0] shifted;
-  logic [     1:0] rshift_lo;  // right shift of the denormalization, mod 4
-  logic [  SW-1:0] aligned;  // top bit weighs 2^exp_fin
-  logic            sticky_shift;
-  exp_t            exp_fin;
-
-  assign emin = fmt_emin(fmt_i);
-  assign emax = fmt_emax(fmt_i);
-  assign bias = fmt_bias(fmt_i);
-
-  // Denormalize before rounding, merged with the one-place correction: the
-  // significand is extended by one bit and shifted right once by
-  // (1 - corr) + max(0, emin - (exp_i - corr)), limited to XW (all bits
-  // out). Both values of corr are prepared from exp_i alone, so the late top
-  // bit of sig_i only drives multiplexers.
-  always_comb begin
-    dist0 = emin - exp_i;
-    dist1 = dist0 + exp_t'(1);
-    efin0 = (dist0 > 0) ? emin : exp_i;
-    efin1 = (dist1 > 0) ? emin : exp_i - exp_t'(1);
-  end
-
-  assign corr    = !sig_i[SW-1];
-  assign exp_fin = corr ? efin1 : efin0;
-
-  if (DENORM) begin : g_denorm
-    logic [RS_W-1:0] rs0;
-    logic [RS_W-1:0] rs1;
-    logic [RS_W-1:0] rshift;
-    always_comb begin
-      if (dist0 <= 0) begin
-        rs0 = RS_W'(1);
-      end else if (dist0 >= exp_t'(XW - 1)) begin
-        rs0 = RS_W'(XW);
-      end else begin
-        rs0 = RS_W'(dist0) + RS_W'(1);
-      end
-      if (dist1 <= 0) begin
-        rs1 = '0;
-      end else if (dist1 >= exp_t'(XW)) begin
-        rs1 = RS_W'(XW);
-      end else begin
-        rs1 = RS_W'(dist1);
-      end
-    end
-    assign rshift    = corr ? rs1 : rs0;
-    assign shifted   = {sig_i, 1'b0, {XW{1'b0}}} >> rshift;
-    assign rshift_lo = rshift[1:0];
-  end else begin : g_corr_only
-    // The caller has denormalized (exp_i >= emin): the shift is 0 or 1.
-    logic shift_one;
-    assign shift_one = !corr || (exp_i == emin);
-    assign shifted = shift_one ? {1'b0, sig_i, 1'b0, {(XW - 1) {1'b0}}} : {sig_i, 1'b0, {XW{1'b0}}};
-    assign rshift_lo = {1'b0, shift_one};
-  end
-  assign aligned      = shifted[XW+SW-1:XW];
-  assign sticky_shift = |shifted[XW-1:0];
-
-  // Rounding position per format.
-  logic [SW-1:0] keep_mask;
-  logic          lsb;
-  logic          guard;
-  logic          round_bit;
-  logic          sticky_low;
-  logic          sticky_all;
-  logic          inc;
-
-  always_comb begin
-    int unsigned pos;
-    pos        = lsb_pos(fmt_i);
-    keep_mask  = {SW{1'b1}} << pos;
-    lsb        = aligned[pos];
-    guard      = aligned[pos-1];
-    round_bit  = aligned[pos-2];
-    sticky_low = |(aligned & ~({SW{1'b1}} << (pos - 2)));
-  end
-
-  assign sticky_all = sticky_low | sticky_shift | sticky_i;
-  assign inc        = round_up(rm_i, sign_i, lsb, guard, round_bit | sticky_all);
-
-  // Increment at the format LSB: the bits below it are filled with ones so
-  // that +1 carries into the LSB.
-  logic [XW-1:0] inc_sum;
-  logic [XW-1:0] inc_sum_unused;
-  logic          inc_cout_unused;
-  logic [XW-1:0] rounded;
-
-  ogv_fp_add_pp #(
-      .WIDTH(XW)
-  ) u_inc (
-      .a_i      ({1'b0, aligned | ~keep_mask}),
-      .b_i      ('0),
-      .kill_i   ('0),
-      .sum_o    (inc_sum_unused),
-      .sum_inc_o(inc_sum),
-      .cout_o   (inc_cout_unused)
+  ogv_fp_round_core #(
+      .PREC  (PREC),
+      .DENORM(DENORM)
+  ) u_core (
+      .fmt_i          (fmt_i),
+      .rm_i           (rm_i),
+      .sign_i         (sign_i),
+      .exp_i          (exp_i),
+      .sig_i          (sig_i),
+      .sticky_i       (sticky_i),
+      .spec_i         (spec_i),
+      .spec_sign_i    (spec_sign_i),
+      .spec_flags_i   (spec_flags_i),
+      .res_o          (res_o),
+      .flags_o        (flags_o),
+      .chk_rounded_o  (chk_rounded),
+      .chk_dropped_o  (chk_dropped),
+      .chk_low_o      (chk_low),
+      .chk_inc_o      (chk_inc),
+      .chk_rshift_lo_o(chk_rshift_lo),
+      .chk_pos_lo_o   (chk_pos_lo)
   );
 
-  assign rounded = inc ? inc_sum : {1'b0, aligned & keep_mask};
-
-  // Residue check. With T = {sig_i, 0} * 2^XW, the shift gives
-  // aligned * 2^XW + shifted[XW-1:0] = T / 2^rshift exactly, and the rounding
-  // gives rounded = (aligned & keep_mask) + inc * 2^pos, so
-  //   (res(rounded) + res(aligned & ~keep_mask)) * 2^XW + res(shifted[XW-1:0])
-  //     = res(sig_i) * 2^(1 + XW - rshift) + inc * 2^(pos + XW)   (mod 15).
-  ogv_fpu_pkg::res_t       r_rounded;
-  ogv_fpu_pkg::res_t       r_dropped;
-  ogv_fpu_pkg::res_t       r_low;
-  ogv_fpu_pkg::res_t       r_sig;
-  ogv_fpu_pkg::res_t       r_out;
-  ogv_fpu_pkg::res_t       r_in;
-  logic              [1:0] pos_lo;
-
-  ogv_residue15 #(
-      .WIDTH(XW)
-  ) u_res_rounded (
-      .data_i(rounded),
-      .res_o (r_rounded)
-  );
-
-  ogv_residue15 #(
-      .WIDTH(SW)
-  ) u_res_dropped (
-      .data_i(aligned & ~keep_mask),
-      .res_o (r_dropped)
-  );
-
-  ogv_residue15 #(
-      .WIDTH(XW)
-  ) u_res_low (
-      .data_i(shifted[XW-1:0]),
-      .res_o (r_low)
-  );
-
+  // Residue check in the same cycle.
   ogv_residue15 #(
       .WIDTH(SW)
   ) u_res_sig (
@@ -221,146 +80,19 @@ module ogv_fp_round #(
       .res_o (r_sig)
   );
 
-  always_comb begin
-    int unsigned pos;
-    pos    = lsb_pos(fmt_i);
-    pos_lo = 2'(pos + XW);
-    r_out  = res_add(res_rot(res_add(r_rounded, r_dropped), 2'(XW)), r_low);
-    r_out  = r_out ^ {3'b000, res_inj_i};
-    r_in   = res_rot(r_sig, 2'(1 + XW) - rshift_lo);
-    if (inc) r_in = res_add(r_in, res_rot(4'h1, pos_lo));
-  end
-
-  assign res_err_o = !res_eq(r_out, r_in);
-
-  // Exponent candidates ahead of the rounding carry.
-  exp_t exp_fin_p1;
-  exp_t exp_bias;
-  exp_t exp_bias_p1;
-  logic ovf_p0;
-  logic ovf_p1;
-
-  always_comb begin
-    exp_fin_p1  = exp_fin + exp_t'(1);
-    exp_bias    = exp_fin + bias;
-    exp_bias_p1 = exp_fin_p1 + bias;
-    ovf_p0      = (exp_fin > emax);
-    ovf_p1      = (exp_fin >= emax);
-  end
-
-  // Post-normalization, exponent, tininess after rounding, overflow.
-  logic carry;
-  logic is_normal;
-  exp_t exp_biased;
-  logic inexact;
-  logic overflow;
-  logic tiny;
-  logic ovf_to_inf;
-
-  always_comb begin
-    carry = rounded[SW];
-    is_normal = carry | rounded[SW-1];
-    exp_biased = !is_normal ? '0 : (carry ? exp_bias_p1 : exp_bias);
-    inexact = guard | round_bit | sticky_all;
-    overflow = is_normal && (carry ? ovf_p1 : ovf_p0);
-    // Below 2^emin before rounding, and not lifted to 2^emin by a rounding
-    // at full precision with unbounded exponent (one place lower).
-    tiny = !aligned[SW-1] &&
-        !(rounded[SW-1] && guard && round_up(rm_i, sign_i, 1'b1, round_bit, sticky_all));
-    ovf_to_inf = (rm_i == RM_RNE) || (rm_i == RM_RMM) ||
-        ((rm_i == RM_RUP) && !sign_i) || ((rm_i == RM_RDN) && sign_i);
-  end
-
-  // Packing.
-  logic [63:0] res_num;
-  logic [63:0] res_spec;
-  logic [51:0] frac64;
-
-  if (PREC == 53) begin : g_frac64
-    assign frac64 = rounded[SW-2-:52];
-  end else begin : g_no_fp64
-    assign frac64 = '0;  // FP64 is not supported by a 32-bit rounder
-  end
-
-  always_comb begin
-    res_num = '0;
-    unique case (fmt_i)
-      FMT_FP64: begin
-        res_num[63]    = sign_i;
-        res_num[62:52] = exp_biased[10:0];
-        res_num[51:0]  = frac64;
-        if (overflow) begin
-          res_num[62:52] = ovf_to_inf ? 11'h7FF : 11'h7FE;
-          res_num[51:0]  = ovf_to_inf ? '0 : '1;
-        end
-      end
-      FMT_FP32: begin
-        res_num[31]    = sign_i;
-        res_num[30:23] = exp_biased[7:0];
-        res_num[22:0]  = rounded[SW-2-:23];
-        if (overflow) begin
-          res_num[30:23] = ovf_to_inf ? 8'hFF : 8'hFE;
-          res_num[22:0]  = ovf_to_inf ? '0 : '1;
-        end
-      end
-      FMT_FP16: begin
-        res_num[15]    = sign_i;
-        res_num[14:10] = exp_biased[4:0];
-        res_num[9:0]   = rounded[SW-2-:10];
-        if (overflow) begin
-          res_num[14:10] = ovf_to_inf ? 5'h1F : 5'h1E;
-          res_num[9:0]   = ovf_to_inf ? '0 : '1;
-        end
-      end
-      default: begin  // FMT_BF16
-        res_num[15]   = sign_i;
-        res_num[14:7] = exp_biased[7:0];
-        res_num[6:0]  = rounded[SW-2-:7];
-        if (overflow) begin
-          res_num[14:7] = ovf_to_inf ? 8'hFF : 8'hFE;
-          res_num[6:0]  = ovf_to_inf ? '0 : '1;
-        end
-      end
-    endcase
-  end
-
-  always_comb begin
-    res_spec = '0;
-    unique case (fmt_i)
-      FMT_FP64: begin
-        res_spec[63]    = spec_sign_i;
-        res_spec[62:52] = (spec_i == SPEC_INF) ? 11'h7FF : 11'h000;
-        if (spec_i == SPEC_QNAN) res_spec = QNAN_FP64;
-      end
-      FMT_FP32: begin
-        res_spec[31]    = spec_sign_i;
-        res_spec[30:23] = (spec_i == SPEC_INF) ? 8'hFF : 8'h00;
-        if (spec_i == SPEC_QNAN) res_spec = {32'b0, QNAN_FP32};
-      end
-      FMT_FP16: begin
-        res_spec[15]    = spec_sign_i;
-        res_spec[14:10] = (spec_i == SPEC_INF) ? 5'h1F : 5'h00;
-        if (spec_i == SPEC_QNAN) res_spec = {48'b0, QNAN_FP16};
-      end
-      default: begin  // FMT_BF16
-        res_spec[15]   = spec_sign_i;
-        res_spec[14:7] = (spec_i == SPEC_INF) ? 8'hFF : 8'h00;
-        if (spec_i == SPEC_QNAN) res_spec = {48'b0, QNAN_BF16};
-      end
-    endcase
-  end
-
-  always_comb begin
-    if (spec_i != SPEC_NONE) begin
-      res_o   = res_spec;
-      flags_o = spec_flags_i;
-    end else begin
-      res_o            = res_num;
-      flags_o          = '0;
-      flags_o[FLAG_NX] = inexact | overflow;
-      flags_o[FLAG_OF] = overflow;
-      flags_o[FLAG_UF] = tiny & inexact;
-    end
-  end
+  ogv_fp_round_rchk #(
+      .SW(SW),
+      .XW(XW)
+  ) u_rchk (
+      .rounded_i  (chk_rounded),
+      .dropped_i  (chk_dropped),
+      .low_i      (chk_low),
+      .sig_res_i  (r_sig),
+      .inc_i      (chk_inc),
+      .rshift_lo_i(chk_rshift_lo),
+      .pos_lo_i   (chk_pos_lo),
+      .inj_i      (res_inj_i),
+      .err_o      (res_err_o)
+  );
 
 endmodule

@@ -233,7 +233,7 @@ Only what was run is listed; each figure names the command that measured it.
 | load stream alone (LSU bench), CONFIG 0 | - | 91.0% aligned, 79.1% unaligned R beats busy | `make test` (lsu::test_throughput, lsu::test_throughput_unaligned) |
 | safety-monitor configuration, synthesis (RTL of commit 88318fe: with the divide unit, before the history buffer) | 400 MHz / 100 MHz | 140,495 cells, 19,173 um2, setup WS +405.8 ps (divide lane round stage, residue check), TNS 0, hold WS +1.8 ps (post-synthesis, slow corner) | `bash syn/run_synth.sh safety` |
 | safety-monitor configuration, layout unit by unit | routed, 0 DRC, no negative slack WC/BC | units ogv_perf, ogv_safety, ogv_wb, ogv_regs, ogv_cmd: routed, 0 DRC, positive setup and hold slack at WC and BC; ogv_vrf, ogv_commit, ogv_lsu, ogv_fma_pipe, ogv_issue not finished when the run was last read (that run used an earlier revision of the RTL) | `make pnr` |
-| divide lane core alone, synthesis (slow corner, post-synthesis) | 400 MHz | 13,893 cells, 1,586 um2, setup WS +357.4 ps, TNS 0, hold WS +48.7 ps (rounders with their residue logic, checks unconnected; +402.7 ps with the rounder before its residue check) | `bash syn/run_synth.sh edge ogv_div_lane` |
+| divide lane core alone, synthesis (slow corner, post-synthesis) | 400 MHz | 17,199 cells, 2,028 um2, setup WS +397.3 ps (unpack stage, operand residue register), TNS 0, hold WS +48.3 ps; the check cycle's residue error bit +425.3 ps (rounders' registered residue checks connected; 13,893 cells and +357.4 ps with them unconnected, -291.2 ps with them in the round stage) | `bash syn/run_synth.sh edge ogv_div_lane` |
 | main configuration, synthesis (RTL of commit 3db04d1, before the later issue, load-store and lane changes) | 400 MHz | 772,007 cells, 96,101 um2, setup WS +509.5 ps, TNS 0, hold WS +7.8 ps (post-synthesis, slow corner) | `make synth` |
 
 ## Known issues
@@ -271,6 +271,15 @@ Features of the specification that this build does not contain:
 - Residue checks of the convert unit: not built with that unit;
   `ogv_fp_round` carries its own check, which its instances must gate,
   register and report (rounder chapter).
+- Divide lane: the injection of a half (SAF_INJECT pipe 3, block BLK_DIV)
+  flips the recurrence check and the rounder check of that half at once and
+  the fault report names BLK_DIV for both, so an injection test cannot show
+  which of the two checks fired; the rounder check's own firing was seen
+  only in a probe (a copy with the recurrence check's injection removed),
+  not in a test of the suite. The lane's `res_err_o` now pulses one cycle
+  after `out_valid_o` rises (divide and square root chapter, Residue check);
+  a lane bench written to the earlier contract (pulse with `out_valid_o`)
+  must move its expected cycle by one.
 - Clock gating of idle pipes: `test_en_i` has no consumer.
 - Coverage, mutant and formal-in-CI targets of the sign-off section
   (`make formal` exists and runs outside CI).

@@ -292,8 +292,11 @@ Features of the specification that this build does not contain:
   flips the recurrence check and the rounder check of that half at once and
   the fault report names BLK_DIV for both, so an injection test cannot show
   which of the two checks fired; the rounder check's own firing was seen
-  only in a probe (a copy with the recurrence check's injection removed),
-  not in a test of the suite. The lane's `res_err_o` now pulses one cycle
+  only in a probe, not in a test of the suite: in a copy with the
+  recurrence check's injection removed, the lane bench's residue test
+  (expected cycle moved by one, below) saw each of its 98 injections as
+  one pulse on the injected half; with the rounders' injection removed too,
+  it saw none and failed. The lane's `res_err_o` now pulses one cycle
   after `out_valid_o` rises (divide and square root chapter, Residue check);
   a lane bench written to the earlier contract (pulse with `out_valid_o`)
   must move its expected cycle by one.

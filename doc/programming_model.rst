@@ -208,6 +208,16 @@ SEW/8``, any byte-aligned base), 1 strided (``base + i x stride``), 2 indexed
 (``base + VS2[i]``, VS2 elements unsigned of width ``SEW``). Strided and
 indexed element addresses must be aligned to ``SEW/8`` bytes.
 
+An indexed load (gather) issues one AXI read request per element
+(``ARSIZE = log2(SEW/8)``, single beat): elements that fall into one bus
+beat are not merged, and duplicate indexes are read once per element. Each
+element's alignment and MPU permission are checked before its request is
+issued, in element order, so no request of an element at or above a faulting
+element is issued. Elements are requested back to back while read credits
+are free; the sustained rate of a gather with random indexes is given in the
+load-store unit chapter (Throughput). Indexed stores (scatters) are not
+built in this release: they are illegal (see the known-issues list).
+
 Legality
 --------
 

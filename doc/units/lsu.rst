@@ -5,9 +5,10 @@ The load-store unit moves register groups between the vector register file
 (VRF) and memory through the AXI4 manager port. This release implements
 unit-stride accesses of any length (``VL x SEW/8`` bytes) at any byte base
 address, strided accesses (element-aligned addresses, any signed stride,
-addresses wrapping at 32 bits) and the memory protection unit (MPU). Indexed
-accesses are not built: they complete as a precise trap with cause ILLEGAL
-and touch neither memory nor registers (see the known-issues list).
+addresses wrapping at 32 bits), indexed loads (gathers: element ``i`` at
+``base + VS2[i]``, see Indexed loads) and the memory protection unit (MPU).
+Indexed stores (scatters) are not built: they are illegal at decode (see the
+known-issues list).
 
 Files: ``rtl/lsu/lsu.f`` (design), ``rtl/lsu/lsu_chk.f`` (bound checkers,
 simulation only), ``lint/lsu.vlt`` (waivers), ``dv/tests/lsu/`` (unit test).
@@ -73,6 +74,77 @@ The generator issues one burst per cycle into the AR (or AW) output
 register; the register is loaded when empty or accepted and is never
 dropped once valid. Bus-beat addresses wrap at 32 bits.
 
+Indexed loads (gathers)
+-----------------------
+
+An indexed load reads element ``i`` from ``base + VS2[i]``: the index
+register group ``VS2`` has the load's element width ``SEW``, its elements are
+unsigned byte offsets (an FP64 index is taken modulo ``2^32``), and the sum
+wraps at 32 bits. Each element address must be a multiple of ``SEW/8``.
+
+Index reader
+   ``ogv_lsu_idx`` takes the indexed loads in slot-allocation (program)
+   order. For register beat ``j`` of ``VS2`` (slot ``vs2 x BPR + j``) it waits
+   until ``written[s][par_vs2[j]]`` holds (the index chains from its
+   producer, FMA or load, at beat granularity) and its two-beat index buffer
+   has room for the beat, then requests the beat through ``ld_rd``, the
+   load's shared VRF read port (round-robin among the shared clients of the
+   bank, so a held request is granted within ``NSH`` cycles). Every granted
+   index read pulses ``sb_ld.evt_*`` with its slot and generation, and the
+   issue stage counts the index reads of an indexed load (``vs2``, source
+   beats), so a younger writer of ``VS2`` waits for them (WAR). The beat
+   arrives the next cycle; the reader then emits one element address per
+   cycle, ``base + VS2[i]``, registered, in element order. The tail merge of
+   the write stage shares ``ld_rd``: a request that has been presented keeps
+   the port until granted; otherwise the merge read goes first. An
+   uncorrectable error (``ue``) in a lane word of an index beat makes the
+   load complete as MCHECK with cause ECC_UE; its elements are still
+   checked and requested (their addresses are not used for a result).
+
+Requests (no merging)
+   An indexed load is one step per element, like a strided load: the scan
+   checks element ``i`` for alignment and MPU permission, and only then is
+   its request formed. Each element is its own single-beat read burst:
+   ``ARADDR`` the element address, ``ARSIZE = log2(SEW/8)``, ``ARLEN = 0``,
+   the load slot's ID. Consecutive elements in one bus beat are not merged
+   into one request: every element costs one read credit and one landing
+   entry. The element's byte offset in its bus beat is kept per landing entry
+   (written when the AR register is loaded), and the read stage places the
+   element at group byte ``i x SEW/8`` as for a strided load.
+
+Element addresses in order
+   The scan consumes the reader's element addresses in order (the scan
+   of an indexed load waits for the next address), and pushes the address of
+   each element it found permitted into the element-address queue (16
+   entries in the edge-inference configuration, 4 in the safety-monitor one)
+   that the AR generator pops, one per burst. The scan checks only when that
+   queue has room for the results still in its pipeline. After a fault the
+   scan still consumes the load's remaining addresses without checking them
+   (and pushes none), so the reader's stream stays aligned with the loads. A
+   slot is not reallocated while the scan holds it.
+
+Several requests in flight
+   Elements are requested back to back, one per cycle, while the scan is
+   ahead, a read credit is free and the landing buffer has room; there is no
+   wait for a response. The bound is the read credits (``nrd_out``): at most
+   16 element reads (4 in the safety-monitor configuration) are outstanding.
+   The sustained rate is therefore at most one element per cycle and at
+   most ``nrd_out / L`` elements per cycle for a read latency of ``L``
+   cycles; see Throughput for the measured figure.
+
+Ordering
+   An indexed load waits for every older store until its last B response,
+   as a strided load does (its element addresses are not known when its
+   slot is taken).
+
+Faults
+   A misaligned or not-permitted element ``f`` is found by the scan before
+   its request is formed, so no request of element ``f`` or of a later
+   element is issued. The requests of elements below ``f`` are issued, and a
+   SLVERR or DECERR on one of them is reported when its element is below
+   ``f`` (the read error of the lowest element wins); see Errors. The
+   trapping load's destination is restored at commit by the history buffer.
+
 Access faults and the MPU
 -------------------------
 
@@ -86,8 +158,8 @@ order, one step per cycle, ahead of the bursts:
   byte: a byte is permitted when some enabled granting region holds it, so
   an element may span two adjacent regions, as the programming model's MPU
   rule says. With no region enabled every access is permitted.
-- A strided step is one element: misaligned (its address not a multiple of
-  ``SEW/8``) or with a byte that no granting region holds.
+- A strided or indexed step is one element: misaligned (its address not a
+  multiple of ``SEW/8``) or with a byte that no granting region holds.
 
 Per load slot and store-table entry the scanner keeps the number of leading
 bus beats (strided: elements) found permitted and the first fault: its
@@ -116,15 +188,14 @@ Load queue and slots
    bursts, so the data of one load returns in order. Three order queues of
    slot indices keep program order: one for the scan, one for address
    generation, one for the read stage. A load of length zero completes at the
-   queue head without a slot (OK); an indexed load completes there as
-   ILLEGAL.
+   queue head without a slot (OK).
 
 Memory ordering
    When a load takes its slot, it is compared with every store held in the
    store table (from ``st_uop`` acceptance to its last B response) that is
    older: committed, or with an older tag. A unit-stride load waits for the
-   stores whose byte ranges overlap ``[base, base + len)``; a strided load,
-   and a load that wraps at the top of the address space, wait for every
+   stores whose byte ranges overlap ``[base, base + len)``; a strided or
+   indexed load, and a load that wraps at the top of the address space, wait for every
    older store; a strided store, and a unit-stride store that wraps, count as
    covering all of memory. The result is a mask of stores the load waits
    for; a store's bit clears when it has all its B responses. No burst of
@@ -387,7 +458,12 @@ test_buserr_backpressure    reports held back: none lost, AW held
 test_timeout                read never answered: one report, MCHECK, the
                             younger load waits for the flush
 test_axi_timeouts           AR never accepted, B never returned
-test_unsupported_and_empty  indexed (ILLEGAL) and zero-length accesses
+test_unsupported_and_empty  indexed store (ILLEGAL) and zero-length accesses
+test_gather                 random gathers (duplicate, descending, 4 KB
+                            spanning indexes), index chaining, back-pressure
+test_gather_faults          misaligned and MPU faults against read errors
+                            at several element distances
+test_gather_throughput      sustained elements per cycle of a random gather
 test_flush_and_reset        flush drains reads and drops an uncommitted store
                             that read its data; reset under traffic
 test_random_flush           random traffic with flushes: exactly the
@@ -417,7 +493,10 @@ level).
 Known weaknesses
 ----------------
 
-- Indexed accesses are not built (ILLEGAL).
+- Indexed stores (scatters) are not built (ILLEGAL at decode).
+- Gathers do not merge elements that fall into one bus beat: each element
+  is one read burst, so the sustained rate is bounded by the read credits
+  (``nrd_out / L`` elements per cycle at a read latency of ``L``).
 - A unit-stride FP32 axpy on arrays that are not bus-beat aligned stays
   below the specification's 0.85 (0.791 measured): 17 bus beats per LMUL-8
   load need 3 bursts, and 16 bursts in flight do not cover the 100-cycle

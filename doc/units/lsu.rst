@@ -86,8 +86,9 @@ Index reader
    ``ogv_lsu_idx`` takes the indexed loads in slot-allocation (program)
    order. For register beat ``j`` of ``VS2`` (slot ``vs2 x BPR + j``) it waits
    until ``written[s][par_vs2[j]]`` holds (the index chains from its
-   producer, FMA or load, at beat granularity) and its two-beat index buffer
-   has room for the beat, then requests the beat through ``ld_rd``, the
+   producer, FMA or load, at beat granularity) and its index buffer has room
+   for the beat (three beats: those buffered and the one in
+   flight), then requests the beat through ``ld_rd``, the
    load's shared VRF read port (round-robin among the shared clients of the
    bank, so a held request is granted within ``NSH`` cycles). Every granted
    index read pulses ``sb_ld.evt_*`` with its slot and generation, and the
@@ -98,8 +99,9 @@ Index reader
    the write stage shares ``ld_rd``: a request that has been presented keeps
    the port until granted; otherwise the merge read goes first. An
    uncorrectable error (``ue``) in a lane word of an index beat makes the
-   load complete as MCHECK with cause ECC_UE; its elements are still
-   checked and requested (their addresses are not used for a result).
+   load complete as MCHECK with cause ECC_UE (before an access fault or a
+   read error); its elements are still checked and requested. An index
+   beat that is not yet read when a faulting load completes is not checked.
 
 Requests (no merging)
    An indexed load is one step per element, like a strided load: the scan
@@ -401,6 +403,27 @@ holds every later command behind it. At most about two strips of loads are
 then requested ahead of the data, where a 100-cycle latency needs about
 three. The load-store unit's landing buffer, credits and slots are not the
 limit (they hold four strips).
+
+Gathers. ``test_gather_throughput`` runs four FP32 LMUL-8 gathers back to
+back (random element-aligned indexes over 48 KB, one element per read burst)
+against the fixed-latency subordinate and measures elements per cycle from
+the first AR handshake to the last R beat, measured with ``python
+dv/tests/lsu/run.py --tests test_gather_throughput``:
+
+================ ============ ==================== ==================
+configuration    read latency elements per cycle   reads in flight,
+                                                   most
+================ ============ ==================== ==================
+edge-inference   100          0.155                16
+edge-inference   10           0.968                11
+safety-monitor   100          0.039                4
+safety-monitor   10           0.306                4
+================ ============ ==================== ==================
+
+At a 100-cycle latency the read credits bound the rate (``nrd_out / L`` =
+0.16 and 0.04); at a 10-cycle latency the edge-inference configuration
+requests close to one element per cycle. The specification sets no gather
+target.
 
 Bound checkers
 --------------

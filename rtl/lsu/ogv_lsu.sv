@@ -1,8 +1,9 @@
-// ogv_lsu: load-store unit (unit-stride and strided accesses, AXI4 manager).
+// ogv_lsu: load-store unit (unit-stride, strided and indexed-load accesses).
 // Function : load path (ogv_lsu_ld_ctl: queue, slots with one ARID each,
 //            memory ordering, access-fault scan with the MPU, burst split,
-//            credits, landing-buffer reservation; ogv_lsu_ld_data: landing
-//            buffer, realigner, VRF write with tail merge) and store path
+//            credits, landing-buffer reservation; ogv_lsu_idx: index reader
+//            of indexed loads; ogv_lsu_ld_data: landing buffer, realigner,
+//            VRF write with tail merge) and store path
 //            (ogv_lsu_st_ctl: store table, access-fault scan, data reader with
 //            chaining, store buffer, commit release; ogv_lsu_st_axi: AW/W with
 //            exact WSTRB, B, bus-error reports), AXI attributes from the
@@ -62,35 +63,50 @@ module ogv_lsu #(
   // ---------------------------------------------------------------------------
   // Load path
   // ---------------------------------------------------------------------------
-  logic                   [NST-1:0]                           st_live_v;
-  logic                   [NST-1:0]                           st_cmt;
-  ogv_pkg::tag_t          [NST-1:0]                           st_tag;
-  logic                   [NST-1:0][ogv_lsu_pkg::XADDR_W-1:0] st_lo;
-  logic                   [NST-1:0][ogv_lsu_pkg::XADDR_W-1:0] st_hi;
-  logic                                                       lb_we;
-  logic                   [LAW-1:0]                           lb_waddr;
-  logic                   [LBW-1:0]                           lb_wdata;
-  ogv_lsu_pkg::acc_desc_t [NLS-1:0]                           slot_desc;
-  logic                   [NLS-1:0][ ogv_lsu_pkg::BCNT_W-1:0] slot_recv;
-  logic                   [NLS-1:0]                           slot_cpl_done;
-  logic                   [NLS-1:0]                           slot_flt;
-  logic                   [NLS-1:0][ ogv_lsu_pkg::BCNT_W-1:0] slot_fpos;
-  ogv_pkg::cause_e        [NLS-1:0]                           slot_fcause;
-  logic                   [NLS-1:0][ ogv_pkg::ELEM_IDX_W-1:0] slot_felem;
-  logic                                                       wrq_valid;
-  logic                   [SIW-1:0]                           wrq_slot;
-  logic                                                       wrq_pop;
-  logic                                                       lb_rd;
-  logic                   [LAW-1:0]                           lb_raddr;
-  logic                                                       slot_done;
-  logic                   [SIW-1:0]                           slot_done_slot;
-  logic                                                       aux_valid;
-  ogv_pkg::cpl_t                                              aux_cpl;
-  logic                                                       aux_ack;
-  logic                                                       rd_tmo_req;
-  logic                                                       rd_tmo_ack;
-  logic                                                       wr_tmo_req;
-  logic                                                       wr_tmo_ack;
+  logic [NST-1:0] st_live_v;
+  logic [NST-1:0] st_cmt;
+  ogv_pkg::tag_t [NST-1:0] st_tag;
+  logic [NST-1:0][ogv_lsu_pkg::XADDR_W-1:0] st_lo;
+  logic [NST-1:0][ogv_lsu_pkg::XADDR_W-1:0] st_hi;
+  logic lb_we;
+  logic [LAW-1:0] lb_waddr;
+  logic [LBW-1:0] lb_wdata;
+  ogv_lsu_pkg::acc_desc_t [NLS-1:0] slot_desc;
+  logic [NLS-1:0][ogv_lsu_pkg::BCNT_W-1:0] slot_recv;
+  logic [NLS-1:0] slot_cpl_done;
+  logic [NLS-1:0] slot_flt;
+  logic [NLS-1:0][ogv_lsu_pkg::BCNT_W-1:0] slot_fpos;
+  ogv_pkg::cause_e [NLS-1:0] slot_fcause;
+  logic [NLS-1:0][ogv_pkg::ELEM_IDX_W-1:0] slot_felem;
+  logic wrq_valid;
+  logic [SIW-1:0] wrq_slot;
+  logic wrq_pop;
+  logic lb_rd;
+  logic [LAW-1:0] lb_raddr;
+  logic slot_done;
+  logic [SIW-1:0] slot_done_slot;
+  logic aux_valid;
+  ogv_pkg::cpl_t aux_cpl;
+  logic aux_ack;
+  logic rd_tmo_req;
+  logic rd_tmo_ack;
+  logic wr_tmo_req;
+  logic wr_tmo_ack;
+  logic ix_push;
+  logic [SIW-1:0] ix_idx;
+  logic [SIW-1:0] ix_cur;
+  ogv_lsu_pkg::acc_desc_t ix_desc;
+  logic ix_valid;
+  logic [ogv_pkg::AXI_ADDR_W-1:0] ix_ea;
+  logic ix_pop;
+  logic [NLS-1:0] ix_ue;
+  logic [$clog2(ogv_pkg::axi_strb_w(CFG))-1:0] lb_eoff;
+  logic ix_rd_req;
+  ogv_pkg::slot_t ix_rd_slot;
+  logic ix_rd_gnt;
+  logic mg_rd_req;
+  ogv_pkg::slot_t mg_rd_slot;
+  logic mg_rd_gnt;
 
   ogv_lsu_ld_ctl #(
       .CFG(CFG)
@@ -113,11 +129,19 @@ module ogv_lsu #(
       .arid_o          (axi.arid),
       .araddr_o        (axi.araddr),
       .arlen_o         (axi.arlen),
+      .arsize_o        (axi.arsize),
       .rvalid_i        (axi.rvalid),
       .rid_i           (axi.rid),
       .rdata_i         (axi.rdata),
       .rresp_i         (axi.rresp),
       .rlast_i         (axi.rlast),
+      .ix_push_o       (ix_push),
+      .ix_idx_o        (ix_idx),
+      .ix_cur_i        (ix_cur),
+      .ix_desc_o       (ix_desc),
+      .ix_valid_i      (ix_valid),
+      .ix_ea_i         (ix_ea),
+      .ix_pop_o        (ix_pop),
       .lb_we_o         (lb_we),
       .lb_waddr_o      (lb_waddr),
       .lb_wdata_o      (lb_wdata),
@@ -133,6 +157,7 @@ module ogv_lsu #(
       .wrq_pop_i       (wrq_pop),
       .lb_rd_i         (lb_rd),
       .lb_raddr_o      (lb_raddr),
+      .lb_eoff_o       (lb_eoff),
       .slot_done_i     (slot_done),
       .slot_done_slot_i(slot_done_slot),
       .aux_valid_o     (aux_valid),
@@ -163,14 +188,16 @@ module ogv_lsu #(
       .wrq_pop_o       (wrq_pop),
       .lb_rd_o         (lb_rd),
       .lb_raddr_i      (lb_raddr),
+      .lb_eoff_i       (lb_eoff),
+      .slot_ixue_i     (ix_ue),
       .slot_done_o     (slot_done),
       .slot_done_slot_o(slot_done_slot),
       .sb_written_i    (sb_ld.written),
       .sb_rd_idle_i    (sb_ld.rd_idle),
       .sb_wr_ok_i      (sb_ld.wr_ok),
-      .rd_req_o        (ld_rd.req),
-      .rd_slot_o       (ld_rd.slot),
-      .rd_gnt_i        (ld_rd.gnt),
+      .rd_req_o        (mg_rd_req),
+      .rd_slot_o       (mg_rd_slot),
+      .rd_gnt_i        (mg_rd_gnt),
       .rd_rdata_i      (ld_rd.rdata),
       .rd_ue_i         (ld_rd.ue),
       .wr_req_o        (ld_wr.req),
@@ -187,11 +214,58 @@ module ogv_lsu #(
       .cpl_o           (ld_cpl.cpl)
   );
 
-  // Loads do not read through the scoreboard: the old-value read is part of
-  // the write.
-  assign sb_ld.evt_valid = 1'b0;
-  assign sb_ld.evt_slot  = '0;
-  assign sb_ld.evt_par   = 1'b0;
+  // Index reader of indexed loads. Its reads are counted by the scoreboard
+  // (sb_ld events); the old-value read of the write stage is part of the
+  // write and is not reported.
+  ogv_lsu_idx #(
+      .CFG (CFG),
+      .NENT(NLS)
+  ) u_idx (
+      .clk         (clk),
+      .rst_ni      (rst_ni),
+      .flush_i     (ctl.flush),
+      .in_push_i   (ix_push),
+      .in_idx_i    (ix_idx),
+      .cur_idx_o   (ix_cur),
+      .cur_desc_i  (ix_desc),
+      .sb_written_i(sb_ld.written),
+      .evt_valid_o (sb_ld.evt_valid),
+      .evt_slot_o  (sb_ld.evt_slot),
+      .evt_par_o   (sb_ld.evt_par),
+      .rd_req_o    (ix_rd_req),
+      .rd_slot_o   (ix_rd_slot),
+      .rd_gnt_i    (ix_rd_gnt),
+      .rd_rdata_i  (ld_rd.rdata),
+      .rd_ue_i     (ld_rd.ue),
+      .ea_valid_o  (ix_valid),
+      .ea_o        (ix_ea),
+      .ea_pop_i    (ix_pop),
+      .ue_o        (ix_ue)
+  );
+
+  // The load's shared VRF read port serves the index reader and the write
+  // stage's old-value read. A request presented and not yet granted keeps
+  // the port (its payload stays stable); otherwise the old-value read goes
+  // first. Read data return the cycle after the grant to the granted client.
+  logic ix_hold_q;
+  logic mg_hold_q;
+  logic sel_ix;
+
+  assign sel_ix     = ix_hold_q || (!mg_hold_q && ix_rd_req && !mg_rd_req);
+  assign ld_rd.req  = sel_ix ? ix_rd_req : mg_rd_req;
+  assign ld_rd.slot = sel_ix ? ix_rd_slot : mg_rd_slot;
+  assign ix_rd_gnt  = sel_ix && ld_rd.gnt;
+  assign mg_rd_gnt  = !sel_ix && ld_rd.gnt;
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni || ctl.flush) begin
+      ix_hold_q <= 1'b0;
+      mg_hold_q <= 1'b0;
+    end else begin
+      ix_hold_q <= sel_ix && ix_rd_req && !ld_rd.gnt;
+      mg_hold_q <= !sel_ix && mg_rd_req && !ld_rd.gnt;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Store path
@@ -285,7 +359,6 @@ module ogv_lsu #(
   // ---------------------------------------------------------------------------
   // AXI attributes and fixed fields
   // ---------------------------------------------------------------------------
-  assign axi.arsize  = AXSIZE;
   assign axi.arburst = ogv_lsu_pkg::BURST_INCR;
   assign axi.arlock  = 1'b0;
   assign axi.arcache = regs.cfg.arcache;

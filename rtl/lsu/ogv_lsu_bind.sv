@@ -1,6 +1,7 @@
 // ogv_lsu_bind: binds the load-store unit checkers (simulation only).
 // Function : attaches ogv_lsu_ld_chk, ogv_lsu_st_chk, ogv_lsu_buf_chk and
-//            ogv_lsu_port_chk to the LSU sub-units.
+//            ogv_lsu_port_chk to the LSU sub-units (the index reader's
+//            read port included).
 // Latency  : none.
 // Handshake: none.
 bind ogv_lsu_ld_ctl ogv_lsu_ld_chk #(
@@ -13,6 +14,7 @@ bind ogv_lsu_ld_ctl ogv_lsu_ld_chk #(
     .arid_o   (arid_o),
     .araddr_o (araddr_o),
     .arlen_o  (arlen_o),
+    .arsize_o (arsize_o),
     .rvalid_i (rvalid_i),
     .rlast_i  (rlast_i),
     .rid_i    (rid_i),
@@ -59,6 +61,17 @@ bind ogv_lsu_st_ctl ogv_lsu_buf_chk #(
 bind ogv_lsu_st_ctl ogv_lsu_port_chk #(
     .PW($bits(ogv_pkg::slot_t))
 ) u_st_rd_chk (
+    .clk    (clk),
+    .rst_ni (rst_ni),
+    .flush_i(flush_i),
+    .req    (rd_req_o),
+    .gnt    (rd_gnt_i),
+    .payload(rd_slot_o)
+);
+
+bind ogv_lsu_idx ogv_lsu_port_chk #(
+    .PW($bits(ogv_pkg::slot_t))
+) u_ix_rd_chk (
     .clk    (clk),
     .rst_ni (rst_ni),
     .flush_i(flush_i),

@@ -1,7 +1,8 @@
 // ogv_lsu_ld_chk: bound checker of ogv_lsu_ld_ctl (AR/R side of the LSU).
 // Function : concurrent assertions: AR valid held until ready with a stable
-//            payload, bursts of at most 8 beats aligned to the bus width and
-//            not crossing 4 KB, at most nrd_out read bursts outstanding (AR
+//            payload, bursts of at most 8 beats aligned to their size (a
+//            narrow burst, of an indexed element, is one beat) and not
+//            crossing 4 KB, at most nrd_out read bursts outstanding (AR
 //            accepted, RLAST not seen), R only for an ID in use, landing-buffer
 //            reservation within its size, allocation only of a free slot.
 // Latency  : none (checker).
@@ -19,6 +20,7 @@ module ogv_lsu_ld_chk #(
     input logic [  ogv_pkg::AXI_ID_W-1:0] arid_o,
     input logic [ogv_pkg::AXI_ADDR_W-1:0] araddr_o,
     input logic [                    7:0] arlen_o,
+    input logic [                    2:0] arsize_o,
     input logic                           rvalid_i,
     input logic                           rlast_i,
     input logic [  ogv_pkg::AXI_ID_W-1:0] rid_i,
@@ -51,7 +53,7 @@ module ogv_lsu_ld_chk #(
 
   a_ar_stable :
   assert property (@(posedge clk) disable iff (!rst_ni) arvalid_o && !arready_i |=> $stable(
-      {arid_o, araddr_o, arlen_o}
+      {arid_o, araddr_o, arlen_o, arsize_o}
   ))
   else $error("AR payload changed while stalled");
 
@@ -61,12 +63,18 @@ module ogv_lsu_ld_chk #(
   else $error("AR burst longer than 8 beats");
 
   a_ar_align :
-  assert property (@(posedge clk) disable iff (!rst_ni) arvalid_o |-> araddr_o[OFF_W-1:0] == '0)
-  else $error("AR address not aligned to the bus width");
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      arvalid_o |-> (araddr_o[OFF_W-1:0] & OFF_W'((32'd1 << arsize_o) - 32'd1)) == '0)
+  else $error("AR address not aligned to the burst size");
+
+  a_ar_size :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      arvalid_o |-> arsize_o <= 3'(OFF_W) && (arsize_o == 3'(OFF_W) || arlen_o == '0))
+  else $error("AR size above the bus width, or a narrow burst of several beats");
 
   a_ar_4k :
   assert property (@(posedge clk) disable iff (!rst_ni)
-      arvalid_o |-> (13'(araddr_o[11:0]) + ((13'(arlen_o) + 13'd1) << OFF_W)) <= 13'd4096)
+      arvalid_o |-> (13'(araddr_o[11:0]) + ((13'(arlen_o) + 13'd1) << arsize_o)) <= 13'd4096)
   else $error("AR burst crosses 4 KB");
 
   a_rd_outstanding :

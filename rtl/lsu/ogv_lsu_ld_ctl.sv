@@ -47,12 +47,21 @@ module ogv_lsu_ld_ctl #(
     output logic [ogv_pkg::AXI_ID_W-1:0] arid_o,
     output logic [ogv_pkg::AXI_ADDR_W-1:0] araddr_o,
     output logic [7:0] arlen_o,
+    output logic [2:0] arsize_o,
     // AXI read data channel (always accepted)
     input logic rvalid_i,
     input logic [ogv_pkg::AXI_ID_W-1:0] rid_i,
     input logic [BW-1:0] rdata_i,
     input logic [1:0] rresp_i,
     input logic rlast_i,
+    // index reader (indexed loads): accesses in order, element addresses
+    output logic ix_push_o,
+    output logic [SIW-1:0] ix_idx_o,
+    input logic [SIW-1:0] ix_cur_i,
+    output ogv_lsu_pkg::acc_desc_t ix_desc_o,
+    input logic ix_valid_i,
+    input logic [ogv_pkg::AXI_ADDR_W-1:0] ix_ea_i,
+    output logic ix_pop_o,
     // landing-buffer write port
     output logic lb_we_o,
     output logic [LAW-1:0] lb_waddr_o,
@@ -70,6 +79,7 @@ module ogv_lsu_ld_ctl #(
     input logic wrq_pop_i,
     input logic lb_rd_i,
     output logic [LAW-1:0] lb_raddr_o,
+    output logic [$clog2(ogv_pkg::axi_strb_w(CFG))-1:0] lb_eoff_o,  // element offset, indexed
     input logic slot_done_i,
     input logic [SIW-1:0] slot_done_slot_i,
     // auxiliary completions (zero-length, unsupported, timeout)
@@ -89,6 +99,10 @@ module ogv_lsu_ld_ctl #(
   localparam int unsigned OUT_W = $clog2(CFG.nrd_out + 1);  // bursts outstanding per slot
   localparam int unsigned BLK_W = $clog2(ogv_pkg::AXI_MAX_BURST);
   localparam logic [LAW:0] LB_CNT = (LAW + 1)'(CFG.ldb_depth);
+  localparam logic [2:0] AXSIZE = 3'(OFF_W);
+  // element-address queue between the scan and the AR generator
+  localparam int unsigned EAQ_DEPTH = CFG.nrd_out;
+  localparam int unsigned EAQ_CNT_W = $clog2(EAQ_DEPTH + 1);
 
   if ((NLS & (NLS - 1)) != 0 || (CFG.ldb_depth & (CFG.ldb_depth - 1)) != 0 ||
       CFG.ldb_depth < ogv_pkg::AXI_MAX_BURST || SIW > ogv_pkg::AXI_ID_W ||
@@ -160,19 +174,23 @@ module ogv_lsu_ld_ctl #(
   logic alloc;
 
   always_comb begin
-    head_desc          = '0;
-    head_desc.tag      = lq_head.tag;
+    head_desc = '0;
+    head_desc.tag = lq_head.tag;
     head_desc.host_tag = lq_head.host_tag;
-    head_desc.seq      = lq_head.seq;
-    head_desc.vd       = lq_head.vd;
-    head_desc.addr     = lq_head.addr[ogv_pkg::AXI_ADDR_W-1:0];
-    head_desc.len      = acc_len(lq_head.vl, lq_head.sew);
-    head_desc.sew      = lq_head.sew;
-    head_desc.beats    = BCNT_W'(lq_head.dst_beats);
-    head_desc.par      = lq_head.par_vd;
-    head_desc.strided  = (lq_head.funct == ogv_pkg::CMD_FUNCT_W'(ogv_pkg::LS_STRIDED));
-    head_desc.stride   = lq_head.stride[ogv_pkg::AXI_ADDR_W-1:0];
-    head_off           = lq_head.addr[OFF_W-1:0];
+    head_desc.seq = lq_head.seq;
+    head_desc.vd = lq_head.vd;
+    head_desc.addr = lq_head.addr[ogv_pkg::AXI_ADDR_W-1:0];
+    head_desc.len = acc_len(lq_head.vl, lq_head.sew);
+    head_desc.sew = lq_head.sew;
+    head_desc.beats = BCNT_W'(lq_head.dst_beats);
+    head_desc.par = lq_head.par_vd;
+    head_desc.indexed = (lq_head.funct == ogv_pkg::CMD_FUNCT_W'(ogv_pkg::LS_INDEXED));
+    head_desc.strided  = (lq_head.funct == ogv_pkg::CMD_FUNCT_W'(ogv_pkg::LS_STRIDED)) ||
+                         head_desc.indexed;
+    head_desc.vs2 = lq_head.vs2;
+    head_desc.par_vs2 = lq_head.par_vs2;
+    head_desc.stride = lq_head.stride[ogv_pkg::AXI_ADDR_W-1:0];
+    head_off = lq_head.addr[OFF_W-1:0];
     if (head_desc.strided) begin
       head_desc.nbus = BCNT_W'(lq_head.vl);
     end else if (head_desc.len == '0) begin
@@ -183,16 +201,17 @@ module ogv_lsu_ld_ctl #(
     end
   end
 
-  // Indexed accesses are not built: they complete as illegal. Misaligned
-  // elements and permission faults are found by the scan, element by element.
-  assign head_unsup = (lq_head.funct != ogv_pkg::CMD_FUNCT_W'(ogv_pkg::LS_UNIT)) &&
-                      !head_desc.strided;
-  assign head_imm = head_unsup || (head_desc.len == '0);
+  // Functions above indexed complete as illegal (the decoder refuses them).
+  // Misaligned elements and permission faults are found by the scan, element
+  // by element.
+  assign head_unsup = (lq_head.funct > ogv_pkg::CMD_FUNCT_W'(ogv_pkg::LS_INDEXED));
+  assign head_imm   = head_unsup || (head_desc.len == '0);
 
   // Older stores the load waits for: a unit-stride load waits for those whose
   // byte range overlaps [base, base + len); a strided load, whose elements
   // are not in that range, and a load that wraps at the top of the address
-  // space wait for every older store (a strided or wrapping store reports
+  // space wait for every older store (an indexed load is strided here; a
+  // strided or wrapping store reports
   // the whole address space as its range). Committed stores are always
   // older; uncommitted ones are compared by tag. Stores entering the table
   // later are younger (issue is in order), so the mask is final here.
@@ -212,11 +231,16 @@ module ogv_lsu_ld_ctl #(
     end
   end
 
+  // A slot is free when its load has completed and the scan no longer holds
+  // it (a faulted indexed load may complete while the scan still consumes
+  // its remaining element addresses).
+  logic [NLS-1:0] sc_hold_q;
+
   always_comb begin
     free_idx = '0;
     any_free = 1'b0;
     for (int s = NLS - 1; s >= 0; s--) begin
-      slot_free[s] = (state_q[s] == SL_FREE);
+      slot_free[s] = (state_q[s] == SL_FREE) && !sc_hold_q[s];
       if (slot_free[s]) begin
         free_idx = SIW'(s);
         any_free = 1'b1;
@@ -275,16 +299,22 @@ module ogv_lsu_ld_ctl #(
   // ---------------------------------------------------------------------------
   // Access-fault scan, in allocation (program) order, ahead of the bursts
   // ---------------------------------------------------------------------------
-  logic                                                         scq_empty;
-  logic                                                         scq_pop;
-  logic            [          SIW-1:0]                          scq_slot;
-  logic                                                         unused_scq_full;
-  logic            [$clog2(NLS+1)-1:0]                          unused_scq_cnt;
-  logic            [          NLS-1:0]                          unused_sc_done;
-  logic            [          NLS-1:0][             BCNT_W-1:0] sc_ok;
-  logic            [          NLS-1:0]                          sc_flt;
-  ogv_pkg::cause_e [          NLS-1:0]                          sc_cause;
-  logic            [          NLS-1:0][ogv_pkg::ELEM_IDX_W-1:0] sc_elem;
+  logic                                                               scq_empty;
+  logic                                                               scq_pop;
+  logic            [                SIW-1:0]                          scq_slot;
+  logic                                                               unused_scq_full;
+  logic            [      $clog2(NLS+1)-1:0]                          unused_scq_cnt;
+  logic            [                NLS-1:0]                          unused_sc_done;
+  logic            [                NLS-1:0][             BCNT_W-1:0] sc_ok;
+  logic            [                NLS-1:0]                          sc_flt;
+  ogv_pkg::cause_e [                NLS-1:0]                          sc_cause;
+  logic            [                NLS-1:0][ogv_pkg::ELEM_IDX_W-1:0] sc_elem;
+
+  // scan results of indexed loads for the element-address queue
+  logic                                                               eaq_push;
+  logic            [ogv_pkg::AXI_ADDR_W-1:0]                          eaq_wdata;
+  logic                                                               eaq_pend;
+  logic                                                               eaq_room;
 
   ogv_fifo #(
       .WIDTH(SIW),
@@ -316,6 +346,13 @@ module ogv_lsu_ld_ctl #(
       .in_desc_i (desc_q[scq_slot]),
       .in_skip_i (1'b0),
       .in_pop_o  (scq_pop),
+      .ix_valid_i(ix_valid_i),
+      .ix_ea_i   (ix_ea_i),
+      .ix_room_i (eaq_room),
+      .ix_pop_o  (ix_pop_o),
+      .ea_push_o (eaq_push),
+      .ea_o      (eaq_wdata),
+      .ea_pend_o (eaq_pend),
       .clr_i     (alloc),
       .clr_idx_i (free_idx),
       .ok_o      (sc_ok),
@@ -324,6 +361,60 @@ module ogv_lsu_ld_ctl #(
       .elem_o    (sc_elem),
       .done_o    (unused_sc_done)
   );
+
+  // scan hold of a slot: from allocation to the cycle after its scan pop (its
+  // last step's result stage)
+  logic           scq_pop_q;
+  logic [SIW-1:0] scq_popped_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni || flush_i) begin
+      scq_pop_q <= 1'b0;
+      sc_hold_q <= '0;
+    end else begin
+      scq_pop_q <= scq_pop;
+      for (int s = 0; s < NLS; s++) begin
+        if (alloc && free_idx == SIW'(s)) sc_hold_q[s] <= 1'b1;
+        else if (scq_pop_q && scq_popped_q == SIW'(s)) sc_hold_q[s] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (scq_pop) scq_popped_q <= scq_slot;
+  end
+
+  // Index reader feed: indexed loads in allocation order.
+  assign ix_push_o = alloc && head_desc.indexed;
+  assign ix_idx_o  = free_idx;
+  assign ix_desc_o = desc_q[ix_cur_i];
+
+  // Element-address queue: addresses of the permitted elements of indexed
+  // loads, from the scan's result stage to the AR generator (one per burst).
+  logic                           eaq_pop;
+  logic [ogv_pkg::AXI_ADDR_W-1:0] eaq_head;
+  logic                           unused_eaq_empty;
+  logic                           unused_eaq_full;
+  logic [          EAQ_CNT_W-1:0] eaq_cnt;
+
+  ogv_fifo #(
+      .WIDTH(ogv_pkg::AXI_ADDR_W),
+      .DEPTH(EAQ_DEPTH)
+  ) u_eaq (
+      .clk    (clk),
+      .rst_ni (rst_ni),
+      .flush_i(flush_i),
+      .push_i (eaq_push && !flush_i),
+      .wdata_i(eaq_wdata),
+      .full_o (unused_eaq_full),
+      .pop_i  (eaq_pop),
+      .rdata_o(eaq_head),
+      .empty_o(unused_eaq_empty),
+      .count_o(eaq_cnt)
+  );
+
+  assign eaq_room = ((EAQ_CNT_W + 1)'(eaq_cnt) + (EAQ_CNT_W + 1)'(eaq_pend)) <
+                    (EAQ_CNT_W + 1)'(EAQ_DEPTH);
 
   // ---------------------------------------------------------------------------
   // Address generation and burst split
@@ -334,6 +425,8 @@ module ogv_lsu_ld_ctl #(
   logic [                 BA_W-1:0] cur_nba;
   logic [  ogv_pkg::AXI_ADDR_W-1:0] cur_ea;
   logic                             ar_strided;
+  logic                             ar_indexed;
+  logic [                      2:0] arsize_q;
   logic [               BCNT_W-1:0] cur_rem;
   logic [                  BLK_W:0] blk_room;
   logic [               BCNT_W-1:0] blen_full;
@@ -356,8 +449,11 @@ module ogv_lsu_ld_ctl #(
   logic [                  SIW-1:0] rslot;
 
   // Unit stride: the next burst starts at the next bus beat. Strided: one
-  // single-beat burst per element, at the element's bus beat.
-  assign cur_ea = ar_first_q ? desc_q[arq_slot].addr : ar_ea_q;
+  // single-beat burst per element, at the element's bus beat. Indexed: one
+  // single-beat burst of the element's size at each checked element address
+  // (the scan pushed one per permitted element, ahead of sc_ok).
+  assign ar_indexed = desc_q[arq_slot].indexed;
+  assign cur_ea = ar_indexed ? eaq_head : ar_first_q ? desc_q[arq_slot].addr : ar_ea_q;
   assign cur_nba = cur_ea[ogv_pkg::AXI_ADDR_W-1:OFF_W];
   assign ar_strided = desc_q[arq_slot].strided;
   assign cur_rem = ar_first_q ? desc_q[arq_slot].nbus : ar_rem_q;
@@ -383,6 +479,7 @@ module ogv_lsu_ld_ctl #(
                       ((LAW + 1)'(blen) <= lb_room);
   assign ar_load = ar_slot_ok && perm_ok && cred_avail && (!arvalid_q || arready_i) && !flush_i;
   assign arq_pop = (ar_load && (cur_rem == blen)) || ar_stop;
+  assign eaq_pop = ar_load && ar_indexed;
 
   ogv_credit #(
       .MAX (CFG.nrd_out),
@@ -429,15 +526,27 @@ module ogv_lsu_ld_ctl #(
   always_ff @(posedge clk) begin
     if (ar_load) begin
       arid_q   <= ogv_pkg::AXI_ID_W'(arq_slot);
-      araddr_q <= {cur_nba, OFF_W'(0)};
+      araddr_q <= ar_indexed ? cur_ea : {cur_nba, OFF_W'(0)};
       arlen_q  <= 8'(blen - 1'b1);
+      arsize_q <= ar_indexed ? 3'(esz_log2(desc_q[arq_slot].sew)) : AXSIZE;
     end
   end
 
-  assign arvalid_o   = arvalid_q;
-  assign arid_o      = arid_q;
-  assign araddr_o    = araddr_q;
-  assign arlen_o     = arlen_q;
+  assign arvalid_o = arvalid_q;
+  assign arid_o    = arid_q;
+  assign araddr_o  = araddr_q;
+  assign arlen_o   = arlen_q;
+  assign arsize_o  = arsize_q;
+
+  // Element offset in its bus beat per landing entry (indexed loads: the
+  // read stage places the element; the offset is not in the R beat).
+  logic [OFF_W-1:0] lb_eoff_q[CFG.ldb_depth];
+
+  always_ff @(posedge clk) begin
+    if (ar_load) lb_eoff_q[lres_q[LAW-1:0]] <= cur_ea[OFF_W-1:0];
+  end
+
+  assign lb_eoff_o   = lb_eoff_q[lrd_q[LAW-1:0]];
 
   // ---------------------------------------------------------------------------
   // R acceptance into the landing buffer

@@ -24,53 +24,55 @@ module ogv_lsu_ld_data #(
     localparam int unsigned   NL  = CFG.nlanes
 ) (
     // clock and reset
-    input  logic                                                      clk,
-    input  logic                                                      rst_ni,
-    input  logic                                                      flush_i,
+    input logic clk,
+    input logic rst_ni,
+    input logic flush_i,
     // landing-buffer write port (R channel)
-    input  logic                                                      lb_we_i,
-    input  logic                   [LAW-1:0]                          lb_waddr_i,
-    input  logic                   [LBW-1:0]                          lb_wdata_i,
+    input logic lb_we_i,
+    input logic [LAW-1:0] lb_waddr_i,
+    input logic [LBW-1:0] lb_wdata_i,
     // slot table (ogv_lsu_ld_ctl)
-    input  ogv_lsu_pkg::acc_desc_t [NLS-1:0]                          slot_desc_i,
-    input  logic                   [NLS-1:0][ogv_lsu_pkg::BCNT_W-1:0] slot_recv_i,
-    input  logic                   [NLS-1:0]                          slot_cpl_done_i,
-    input  logic                   [NLS-1:0]                          slot_flt_i,
-    input  logic                   [NLS-1:0][ogv_lsu_pkg::BCNT_W-1:0] slot_fpos_i,
-    input  ogv_pkg::cause_e        [NLS-1:0]                          slot_fcause_i,
-    input  logic                   [NLS-1:0][ogv_pkg::ELEM_IDX_W-1:0] slot_felem_i,
-    input  logic                                                      wrq_valid_i,
-    input  logic                   [SIW-1:0]                          wrq_slot_i,
-    output logic                                                      wrq_pop_o,
-    output logic                                                      lb_rd_o,
-    input  logic                   [LAW-1:0]                          lb_raddr_i,
-    output logic                                                      slot_done_o,
-    output logic                   [SIW-1:0]                          slot_done_slot_o,
+    input ogv_lsu_pkg::acc_desc_t [NLS-1:0] slot_desc_i,
+    input logic [NLS-1:0][ogv_lsu_pkg::BCNT_W-1:0] slot_recv_i,
+    input logic [NLS-1:0] slot_cpl_done_i,
+    input logic [NLS-1:0] slot_flt_i,
+    input logic [NLS-1:0][ogv_lsu_pkg::BCNT_W-1:0] slot_fpos_i,
+    input ogv_pkg::cause_e [NLS-1:0] slot_fcause_i,
+    input logic [NLS-1:0][ogv_pkg::ELEM_IDX_W-1:0] slot_felem_i,
+    input logic wrq_valid_i,
+    input logic [SIW-1:0] wrq_slot_i,
+    output logic wrq_pop_o,
+    output logic lb_rd_o,
+    input logic [LAW-1:0] lb_raddr_i,
+    input logic [$clog2(ogv_pkg::axi_strb_w(CFG))-1:0] lb_eoff_i,
+    input logic [NLS-1:0] slot_ixue_i,
+    output logic slot_done_o,
+    output logic [SIW-1:0] slot_done_slot_o,
     // scoreboard view
-    input  logic                   [ NS-1:0][                    1:0] sb_written_i,
-    input  logic                   [ NS-1:0][                    1:0] sb_rd_idle_i,
-    input  logic                   [ NS-1:0][                    1:0] sb_wr_ok_i,
+    input logic [NS-1:0][1:0] sb_written_i,
+    input logic [NS-1:0][1:0] sb_rd_idle_i,
+    input logic [NS-1:0][1:0] sb_wr_ok_i,
     // old-value read port (shared VRF port)
-    output logic                                                      rd_req_o,
-    output ogv_pkg::slot_t                                            rd_slot_o,
-    input  logic                                                      rd_gnt_i,
-    input  logic                   [ BW-1:0]                          rd_rdata_i,
-    input  logic                   [ NL-1:0]                          rd_ue_i,
+    output logic rd_req_o,
+    output ogv_pkg::slot_t rd_slot_o,
+    input logic rd_gnt_i,
+    input logic [BW-1:0] rd_rdata_i,
+    input logic [NL-1:0] rd_ue_i,
     // VRF write
-    output logic                                                      wr_req_o,
-    output ogv_pkg::slot_t                                            wr_slot_o,
-    output logic                                                      wr_par_o,
-    output ogv_pkg::tag_t                                             wr_tag_o,
-    output logic                   [ BW-1:0]                          wr_wdata_o,
-    output logic                   [ NL-1:0]                          wr_lane_we_o,
-    input  logic                                                      wr_gnt_i,
+    output logic wr_req_o,
+    output ogv_pkg::slot_t wr_slot_o,
+    output logic wr_par_o,
+    output ogv_pkg::tag_t wr_tag_o,
+    output logic [BW-1:0] wr_wdata_o,
+    output logic [NL-1:0] wr_lane_we_o,
+    input logic wr_gnt_i,
     // auxiliary completions (ogv_lsu_ld_ctl)
-    input  logic                                                      aux_valid_i,
-    input  ogv_pkg::cpl_t                                             aux_cpl_i,
-    output logic                                                      aux_ack_o,
+    input logic aux_valid_i,
+    input ogv_pkg::cpl_t aux_cpl_i,
+    output logic aux_ack_o,
     // completion report
-    output logic                                                      cpl_valid_o,
-    output ogv_pkg::cpl_t                                             cpl_o
+    output logic cpl_valid_o,
+    output ogv_pkg::cpl_t cpl_o
 );
 
   import ogv_lsu_pkg::*;
@@ -142,7 +144,9 @@ module ogv_lsu_ld_data #(
 
   assign rd_desc = slot_desc_i[wrq_slot_i];
   // Strided: offset of element k in its bus beat (running sum of the stride).
-  assign rd_eoff = (rs_k_q == '0) ? rd_desc.addr[OFF_W-1:0] : rs_eoff_q;
+  // Indexed: the offset recorded with the element's landing entry.
+  assign rd_eoff = rd_desc.indexed ? lb_eoff_i :
+                   (rs_k_q == '0) ? rd_desc.addr[OFF_W-1:0] : rs_eoff_q;
   assign rd_off = rd_desc.strided ? rd_eoff : rd_desc.addr[OFF_W-1:0];
   assign rd_nsteps = rd_desc.strided ? rd_desc.nbus : rd_desc.beats + BCNT_W'(rd_off != '0);
   // A load whose scan found a fault at step f had only steps below f
@@ -482,7 +486,11 @@ module ogv_lsu_ld_data #(
   always_comb begin
     wr_cpl     = '0;
     wr_cpl.tag = wd.tag;
-    if (tok.fault) begin
+    if (slot_ixue_i[tok.slot]) begin
+      // an index beat was uncorrectable: its element addresses are unknown
+      wr_cpl.mcheck = 1'b1;
+      wr_cpl.cause  = ogv_pkg::CAUSE_ECC_UE;
+    end else if (tok.fault) begin
       wr_cpl.trap  = 1'b1;
       wr_cpl.cause = tok.cause;
       wr_cpl.elem  = tok.elem;

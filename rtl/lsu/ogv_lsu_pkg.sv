@@ -85,6 +85,9 @@ package ogv_lsu_pkg;
     logic [BCNT_W-1:0]              beats;     // register beats of the group touched
     logic [BCNT_W-1:0]              nbus;      // bus beats touched (strided: elements)
     logic                           strided;   // one element per single-beat burst
+    logic                           indexed;   // element addresses base + VS2[i] (strided set)
+    logic [ogv_pkg::VREG_W-1:0]     vs2;       // index register group
+    ogv_pkg::grp_par_t              par_vs2;   // par_vs2 of the uop
     logic [ogv_pkg::AXI_ADDR_W-1:0] stride;    // byte stride (low address bits)
     ogv_pkg::grp_par_t              par;       // par_vd of the uop
   } acc_desc_t;

@@ -4,11 +4,14 @@
 //            access in the current 8-beat block (the burst the AR or AW side
 //            forms) when one granting region holds it, else one bus beat
 //            checked byte by byte; a strided step is one element, checked for
-//            misalignment and byte by byte. Per entry (load slot or
+//            misalignment and byte by byte; an indexed step is one element
+//            at the next address of the index reader, whose checked address
+//            goes to the element-address queue. Per entry (load slot or
 //            store-table entry) it keeps the number of leading bus beats or
 //            elements found permitted and the first fault: its position,
 //            cause (MISALIGNED before LOAD_PERM or STORE_PERM) and lowest
-//            faulting element. A faulted access is not scanned further.
+//            faulting element. A faulted access is not scanned further (an
+//            indexed one still consumes its remaining addresses unchecked).
 // Latency  : two cycles from a step's start to its entry update (check
 //            stage, result stage); one step per cycle.
 // Handshake: in_valid_i/in_pop_o on the oldest unscanned entry (the parent
@@ -32,6 +35,14 @@ module ogv_lsu_scan #(
     input ogv_lsu_pkg::acc_desc_t in_desc_i,
     input logic in_skip_i,  // nothing to scan
     output logic in_pop_o,
+    // element addresses of indexed accesses (index reader), checked addresses
+    input logic ix_valid_i,
+    input logic [ogv_pkg::AXI_ADDR_W-1:0] ix_ea_i,
+    input logic ix_room_i,  // the element-address queue takes the results in flight
+    output logic ix_pop_o,
+    output logic ea_push_o,
+    output logic [ogv_pkg::AXI_ADDR_W-1:0] ea_o,
+    output logic ea_pend_o,  // a checked address may be pushed next cycle
     // entry allocation
     input logic clr_i,
     input logic [IW-1:0] clr_idx_i,
@@ -89,8 +100,10 @@ module ogv_lsu_scan #(
   logic [ogv_pkg::AXI_ADDR_W-1:0] rng_hi;
   logic rng_ok;
   logic [BCNT_W-1:0] step_n;  // steps passed in this cycle
+  logic ix_stall;  // indexed: next address not yet there, or no room for it
 
-  assign cur_ea    = (k_q == '0) ? in_desc_i.addr : ea_q;
+  assign ix_stall  = in_desc_i.indexed && !(ix_valid_i && ix_room_i);
+  assign cur_ea    = in_desc_i.indexed ? ix_ea_i : (k_q == '0) ? in_desc_i.addr : ea_q;
   assign base_off  = in_desc_i.addr[OFF_W-1:0];
   assign end_off   = OFF_W'(in_desc_i.addr[OFF_W-1:0] + OFF_W'(in_desc_i.len) - 1'b1);
   assign esz_m     = 3'((4'd1 << esz_log2(in_desc_i.sew)) - 4'd1);
@@ -107,10 +120,13 @@ module ogv_lsu_scan #(
   // bus beat (its bytes checked one by one); strided: one element
   assign step_n    = (!in_desc_i.strided && rng_ok) ? blk_n : BCNT_W'(1);
   assign last_step = (step_n == rem);
-  // An access with nothing to check, or one already faulted, leaves at once.
-  assign skip_all  = in_skip_i || (in_desc_i.nbus == '0) || flt_q[in_idx_i];
-  assign go        = in_valid_i && !flush_i && !skip_all;
-  assign in_pop_o  = in_valid_i && !flush_i && (skip_all || last_step);
+  // An access with nothing to check, or one already faulted, leaves at once;
+  // a faulted indexed access consumes its remaining addresses first (its
+  // steps change no status), so the index reader's stream stays aligned.
+  assign skip_all  = in_skip_i || (in_desc_i.nbus == '0) || (flt_q[in_idx_i] && !in_desc_i.indexed);
+  assign go        = in_valid_i && !flush_i && !skip_all && !ix_stall;
+  assign in_pop_o  = in_valid_i && !flush_i && (skip_all || (last_step && !ix_stall));
+  assign ix_pop_o  = go && in_desc_i.indexed;
 
   always_comb begin
     if (in_desc_i.strided) begin
@@ -168,6 +184,8 @@ module ogv_lsu_scan #(
   logic          [             BCNT_W-1:0] s2_n_q;
   logic                                    s2_str_q;
   logic          [              OFF_W-1:0] s2_off_q;
+  logic                                    s2_ix_q;
+  logic          [ogv_pkg::AXI_ADDR_W-1:0] s2_ea_q;
   ogv_pkg::sew_e                           s2_sew_q;
   logic          [              OFF_W-1:0] s2_pos;
   logic                                    s2_flt;
@@ -189,6 +207,8 @@ module ogv_lsu_scan #(
       s2_str_q  <= in_desc_i.strided;
       s2_off_q  <= base_off;
       s2_sew_q  <= in_desc_i.sew;
+      s2_ix_q   <= in_desc_i.indexed;
+      s2_ea_q   <= cur_ea;
     end
   end
 
@@ -201,6 +221,10 @@ module ogv_lsu_scan #(
   end
 
   assign s2_flt = s2_mis_q || (s2_bad_q != '0);
+  // a permitted element of an indexed access, before any fault of the access
+  assign ea_push_o = s2_v_q && s2_ix_q && !s2_flt && !flt_q[s2_idx_q];
+  assign ea_o = s2_ea_q;
+  assign ea_pend_o = s2_v_q && s2_ix_q;
   // strided: the step is the element; unit stride: the element holding
   // group byte k x BB + pos - off (pos >= off in the first beat)
   assign s2_elem = s2_str_q ? ogv_pkg::ELEM_IDX_W'(s2_k_q) : elem_of(

@@ -209,6 +209,13 @@ module ogv_lsu_st_ctl #(
 
   assign sc_e = sc_q[NTW-1:0];
 
+  // Stores have no index path (indexed stores are refused at decode and
+  // complete as illegal here), so the scan's index ports are idle.
+  logic                           unused_ix_pop;
+  logic                           unused_ea_push;
+  logic [ogv_pkg::AXI_ADDR_W-1:0] unused_ea;
+  logic                           unused_ea_pend;
+
   ogv_lsu_scan #(
       .CFG  (CFG),
       .NENT (NST),
@@ -223,6 +230,13 @@ module ogv_lsu_st_ctl #(
       .in_desc_i (desc_q[sc_e]),
       .in_skip_i (unsup_q[sc_e]),
       .in_pop_o  (sc_pop),
+      .ix_valid_i(1'b0),
+      .ix_ea_i   ('0),
+      .ix_room_i (1'b0),
+      .ix_pop_o  (unused_ix_pop),
+      .ea_push_o (unused_ea_push),
+      .ea_o      (unused_ea),
+      .ea_pend_o (unused_ea_pend),
       .clr_i     (alloc),
       .clr_idx_i (tail_e),
       .ok_o      (unused_sc_ok),

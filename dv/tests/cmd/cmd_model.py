@@ -9,7 +9,7 @@ updates the configuration and trapped state as the specification says.
 from cmd_consts import (
     BF16, CAUSE_ILLEGAL, CAUSE_NONE, CLRTRAP, CLS_CFG, CLS_DIV, CLS_FMA, CLS_LOAD,
     CLS_MISC, CLS_STORE, DIV_SQRT, FMA_NMSAC, FMA_NMSUB, FMT_WIDTH, FP16, LMUL_CODE,
-    LMUL_OF_CODE, LS_STRIDED, MISC_FLE, MISC_MVVF, RM_DYN, SETRM, SETTRAP,
+    LMUL_OF_CODE, LS_INDEXED, LS_STRIDED, MISC_FLE, MISC_MVVF, RM_DYN, SETRM, SETTRAP,
     SETVL, SEW_CODE, SEW_OF_CODE, ST_FLUSHED, ST_OK, ST_TRAP, UNIT_FMA, UNIT_LOAD,
     UNIT_NONE, UNIT_STORE, field,
 )
@@ -101,11 +101,12 @@ class FrontEndModel:
                     return False
             return True
         if cls in (CLS_LOAD, CLS_STORE):
-            # indexed accesses (LS_INDEXED) need a unit this build does not
-            # contain: illegal at decode
-            if fn > LS_STRIDED or vscal or widen:
+            # indexed loads read VS2, aligned to the group; indexed stores
+            # need a scatter path this build does not contain: illegal
+            fn_max = LS_INDEXED if cls == CLS_LOAD else LS_STRIDED
+            if fn > fn_max or vscal or widen:
                 return False
-            if vd % grp:
+            if vd % grp or (fn == LS_INDEXED and vs2 % grp):
                 return False
             return (scalars[0] >> 32) == 0
         return False  # DIV, MISC: not in this build; other classes unknown
@@ -166,7 +167,7 @@ class FrontEndModel:
                 exp["scalar"] = scalars[0] & ((1 << self.sew) - 1)
         else:
             exp.update(unit=UNIT_LOAD if cls == CLS_LOAD else UNIT_STORE,
-                       rd_vs2=0,
+                       rd_vs2=1 if (cls == CLS_LOAD and fn == LS_INDEXED) else 0,
                        wr_vd=1 if cls == CLS_LOAD else 0,
                        rd_vd=1 if cls == CLS_STORE else 0, addr=scalars[0] & M64,
                        stride=scalars[1] if fn == LS_STRIDED else 0)

@@ -1,7 +1,7 @@
 """Every legality rule of the programming model, one directed command each,
 next to a legal neighbour: reserved fields, rounding modes, FMT against SEW,
 group alignment of the registers read, VSCALAR and WIDEN rules, the base
-address, unknown classes and functions, DIV, MISC and indexed LOAD/STORE
+address, unknown classes and functions, DIV, MISC and indexed STORE
 (not in this build),
 configuration reserved bits and values, early and late TLAST."""
 
@@ -56,7 +56,7 @@ CASES = [
     ([vec(CLS_LOAD, 0, vd=2), A | (1 << 32)], False, "base address bit 32"),
     ([vec(CLS_LOAD, 0, vd=2), A | (1 << 63)], False, "base address bit 63"),
     ([vec(CLS_LOAD, 0, vd=2, fmt=FP64), A], False, "load FMT against SEW"),
-    ([vec(CLS_LOAD, 2, vd=2, vs2=4), A], False, "indexed load (not in this build)"),
+    ([vec(CLS_LOAD, 2, vd=2, vs2=4), A], True, "indexed load"),
     ([vec(CLS_LOAD, 2, vd=2, vs2=5), A], False, "indexed VS2 not aligned"),
     ([vec(CLS_LOAD, 1, vd=2), A, (1 << 64) - 8], True, "strided load"),
     ([vec(CLS_LOAD, 1, vd=2), A], False, "strided load without its stride beat"),

@@ -63,7 +63,9 @@ class LatSub:
                 self.wbeat = 0
                 self.wresp = 0
             if int(d.m_axi_arvalid.value) and int(d.m_axi_arready.value):
-                a = int(d.m_axi_araddr.value)
+                # a narrow (element-sized) read is answered with its whole
+                # bus beat: the element is on its byte lanes
+                a = int(d.m_axi_araddr.value) // bb * bb
                 n = int(d.m_axi_arlen.value) + 1
                 if a not in self.hang:
                     self.arq.append([self.cycle + self.latency, int(d.m_axi_arid.value), a, n, 0])

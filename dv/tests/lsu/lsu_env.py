@@ -43,7 +43,7 @@ class Geometry:
 
 
 class Instr:
-    def __init__(self, kind, vd, sew, lmul, vl, addr, funct=FUNCT_UNIT, stride=0):
+    def __init__(self, kind, vd, sew, lmul, vl, addr, funct=FUNCT_UNIT, stride=0, vs2=0, idx=None):
         self.kind = kind  # "ld" or "st"
         self.vd = vd
         self.sew = sew
@@ -52,6 +52,8 @@ class Instr:
         self.addr = addr
         self.funct = funct
         self.stride = stride  # bytes, signed (strided accesses)
+        self.vs2 = vs2  # index group (indexed accesses)
+        self.idx = idx  # index values VS2[i] (indexed accesses)
         self.tag = None
         self.seq = None
         self.cpl = None  # (trap, mcheck, cause, elem)
@@ -68,6 +70,8 @@ class Instr:
         esz = self.sew // 8
         if self.funct == FUNCT_STRIDED:
             return [(self.addr + i * self.stride) & 0xFFFFFFFF for i in range(self.vl)]
+        if self.funct == FUNCT_INDEXED:
+            return [(self.addr + self.idx[i]) & 0xFFFFFFFF for i in range(self.vl)]
         return [(self.addr + i * esz) & 0xFFFFFFFF for i in range(self.vl)]
 
 
@@ -84,9 +88,18 @@ class Model:
     def group_off(self, vd):
         return vd * self.geo.bpr * self.geo.bb
 
+    def index_values(self, vs2, sew, vl):
+        """VS2[i], unsigned of width SEW, from the register file."""
+        g = self.group_off(vs2)
+        esz = sew // 8
+        return [int.from_bytes(self.vrf[g + i * esz:g + (i + 1) * esz], "little")
+                for i in range(vl)]
+
     def load(self, ins):
         g = self.group_off(ins.vd)
         esz = ins.sew // 8
+        if ins.funct == FUNCT_INDEXED:
+            ins.idx = self.index_values(ins.vs2, ins.sew, ins.vl)
         for i, a in enumerate(ins.elem_addrs()):
             m = a % len(self.mem)
             self.vrf[g + i * esz:g + (i + 1) * esz] = self.mem[m:m + esz]
@@ -123,7 +136,7 @@ def access_fault(ins, regions, bb, rd_err=None):
     esz = ins.sew // 8
     store = ins.kind == "st"
     for i, a in enumerate(ins.elem_addrs()):
-        if ins.funct == FUNCT_STRIDED and a % esz:
+        if ins.funct in (FUNCT_STRIDED, FUNCT_INDEXED) and a % esz:
             return CAUSE_MISALIGNED, i
         for k in range(esz):
             b = (a + k) & 0xFFFFFFFF
@@ -175,6 +188,8 @@ class LsuEnv:
         for p in ("ld", "st"):
             for f in ("tag", "vd", "sew", "vl", "addr", "beats", "par", "funct", "stride"):
                 getattr(d, f"{p}_{f}").value = 0
+        d.ld_vs2.value = 0
+        d.ld_par_vs2.value = 0
         d.st_htag.value = 0
         d.st_seq.value = 0
         d.commit_tag.value = 0
@@ -247,6 +262,9 @@ class LsuEnv:
         getattr(d, f"{p}_par").value = getattr(ins, "par", 0)
         getattr(d, f"{p}_funct").value = ins.funct
         getattr(d, f"{p}_stride").value = ins.stride & 0xFFFFFFFF
+        if p == "ld":
+            d.ld_vs2.value = ins.vs2
+            d.ld_par_vs2.value = getattr(ins, "par_vs2", 0)
         if p == "st":
             d.st_htag.value = 0x1000 + ins.seq
             d.st_seq.value = ins.seq
@@ -346,9 +364,15 @@ class LsuEnv:
         if int(d.m_axi_arvalid.value) and int(d.m_axi_arready.value):
             a = int(d.m_axi_araddr.value)
             n = int(d.m_axi_arlen.value) + 1
+            size = int(d.m_axi_arsize.value)
             self.ar_log.append((a, n, int(d.m_axi_arid.value)))
             self.ar_times.append((self.cycle, a))
-            self._check_burst("AR", a, n)
+            if (1 << size) < bb:
+                # narrow read of one indexed element
+                if a % (1 << size) or n != 1:
+                    self.errors.append(f"AR narrow burst {a:#x} size {size} len {n}")
+            else:
+                self._check_burst("AR", a, n)
         if int(d.m_axi_awvalid.value) and int(d.m_axi_awready.value):
             a = int(d.m_axi_awaddr.value)
             n = int(d.m_axi_awlen.value) + 1
@@ -417,3 +441,32 @@ def random_strided(rng, geo, kind, mem_size, vd_base, max_lmul=8):
     base = lo if stride >= 0 else lo + (vl - 1) * abs(stride)
     vd = vd_base + lmul * rng.randrange(16 // lmul)
     return Instr(kind, vd, sew, lmul, vl, base, funct=FUNCT_STRIDED, stride=stride)
+
+
+def random_gather(rng, geo, mem_size, vd_base, vs2_base, max_lmul=8, max_vl=64):
+    """An indexed load with random element-aligned indexes in [0, mem_size):
+    duplicates, descending runs and 4 KB-spanning neighbours. Returns the
+    instruction and its index values (to be written into VS2 first)."""
+    sew = rng.choice([16, 32, 64])
+    esz = sew // 8
+    lmul = rng.choice([l for l in (1, 2, 4, 8) if l <= max_lmul])
+    vlmax = lmul * geo.vlen // sew
+    vl = rng.randint(1, min(vlmax, max_vl))
+    lim = min(mem_size, 1 << sew) // esz
+    idx = []
+    for i in range(vl):
+        r = rng.random()
+        if idx and r < 0.15:
+            idx.append(rng.choice(idx))  # duplicate
+        elif idx and r < 0.35:
+            idx.append(max(0, idx[-1] - esz * rng.randint(1, 4)))  # descending
+        elif r < 0.5:
+            page = rng.randrange(1, max(2, mem_size // 4096))
+            idx.append(min(lim - 1, page * 4096 // esz + rng.randint(-2, 1)) * esz)
+        else:
+            idx.append(rng.randrange(0, lim) * esz)
+    idx = [min(x, mem_size - esz) // esz * esz for x in idx]
+    vd = vd_base + lmul * rng.randrange(8 // lmul) if lmul <= 8 else vd_base
+    vs2 = vs2_base + lmul * rng.randrange(8 // lmul)
+    ins = Instr("ld", vd, sew, lmul, vl, 0, funct=FUNCT_INDEXED, vs2=vs2, idx=idx)
+    return ins

@@ -35,6 +35,8 @@ module ogv_lsu_harness #(
     input  logic [                   31:0] ld_par,
     input  logic [                    5:0] ld_funct,
     input  logic [                   31:0] ld_stride,
+    input  logic [                    4:0] ld_vs2,
+    input  logic [                   31:0] ld_par_vs2,
     // store uop
     input  logic                           st_valid,
     output logic                           st_ready,
@@ -196,6 +198,9 @@ module ogv_lsu_harness #(
     ld_uop.uop.dst_beats = ld_beats;
     ld_uop.uop.par_vd    = ld_par;
     ld_uop.uop.stride    = 64'(signed'(ld_stride));
+    ld_uop.uop.vs2       = ld_vs2;
+    ld_uop.uop.rd_vs2    = (ld_funct == 6'(ogv_pkg::LS_INDEXED));
+    ld_uop.uop.par_vs2   = ld_par_vs2;
     st_uop.uop           = '0;
     st_uop.valid         = st_valid;
     st_uop.uop.tag       = st_tag;

@@ -1,0 +1,226 @@
+// ogv_lsu_idx: index reader of the load-store unit (indexed loads).
+// Function : takes indexed accesses in program order, reads the index group
+//            VS2 beat by beat through a shared VRF read port when the beat's
+//            generation is written (chaining), reports each granted read to
+//            the scoreboard, keeps up to IXB_DEPTH index beats and emits the
+//            element addresses base + VS2[i] in element order. An
+//            uncorrectable error in an index beat is flagged per entry.
+// Latency  : read request in the cycle the beat is written and the buffer has
+//            room; beat one cycle after the grant; first element address one
+//            cycle later (registered); one element address per cycle.
+// Handshake: in_push_i with the entry index (descriptor read back through
+//            cur_desc_i); rd_req_o held with a stable payload until rd_gnt_i
+//            (a flush withdraws it); ea_valid_o/ea_pop_i.
+module ogv_lsu_idx #(
+    parameter  ogv_pkg::cfg_t CFG  = ogv_pkg::CFG_EDGE,
+    parameter  int unsigned   NENT = 8,
+    localparam int unsigned   IW   = (NENT > 1) ? $clog2(NENT) : 1,
+    localparam int unsigned   NS   = ogv_pkg::nslot(CFG),
+    localparam int unsigned   BW   = ogv_pkg::beat_w(CFG),
+    localparam int unsigned   NL   = CFG.nlanes
+) (
+    // clock and reset
+    input  logic                                                  clk,
+    input  logic                                                  rst_ni,
+    input  logic                                                  flush_i,
+    // indexed accesses in program order
+    input  logic                                                  in_push_i,
+    input  logic                   [                 IW-1:0]      in_idx_i,
+    output logic                   [                 IW-1:0]      cur_idx_o,
+    input  ogv_lsu_pkg::acc_desc_t                                cur_desc_i,
+    // scoreboard: generation written, read events
+    input  logic                   [                 NS-1:0][1:0] sb_written_i,
+    output logic                                                  evt_valid_o,
+    output ogv_pkg::slot_t                                        evt_slot_o,
+    output logic                                                  evt_par_o,
+    // shared VRF read port
+    output logic                                                  rd_req_o,
+    output ogv_pkg::slot_t                                        rd_slot_o,
+    input  logic                                                  rd_gnt_i,
+    input  logic                   [                 BW-1:0]      rd_rdata_i,
+    input  logic                   [                 NL-1:0]      rd_ue_i,
+    // element addresses
+    output logic                                                  ea_valid_o,
+    output logic                   [ogv_pkg::AXI_ADDR_W-1:0]      ea_o,
+    input  logic                                                  ea_pop_i,
+    // uncorrectable index beat seen, per entry (cleared at in_push_i)
+    output logic                   [               NENT-1:0]      ue_o
+);
+
+  import ogv_lsu_pkg::*;
+
+  localparam int unsigned BB = BW / 8;
+  localparam int unsigned OFF_W = $clog2(BB);
+  localparam int unsigned BPR = ogv_pkg::bpr(CFG);
+  localparam int unsigned IXB_DEPTH = 3;
+  localparam int unsigned IXB_CNT_W = $clog2(IXB_DEPTH + 1);
+
+  if (BB != ogv_pkg::axi_strb_w(CFG) || NENT < 1) begin : g_chk
+    $fatal(1, "ogv_lsu_idx: register beat must equal the bus beat");
+  end
+
+  // ---------------------------------------------------------------------------
+  // Access queue (entry indices); the head is the access being read
+  // ---------------------------------------------------------------------------
+  logic                           q_empty;
+  logic                           q_pop;
+  logic                           unused_q_full;
+  logic      [$clog2(NENT+1)-1:0] unused_q_cnt;
+  acc_desc_t                      cd;
+
+  ogv_fifo #(
+      .WIDTH(IW),
+      .DEPTH(NENT)
+  ) u_q (
+      .clk    (clk),
+      .rst_ni (rst_ni),
+      .flush_i(flush_i),
+      .push_i (in_push_i),
+      .wdata_i(in_idx_i),
+      .full_o (unused_q_full),
+      .pop_i  (q_pop),
+      .rdata_o(cur_idx_o),
+      .empty_o(q_empty),
+      .count_o(unused_q_cnt)
+  );
+
+  assign cd = cur_desc_i;
+
+  // ---------------------------------------------------------------------------
+  // Beat reads: in order, each when its generation is written and the
+  // buffer has room for it (beats already buffered plus the one arriving)
+  // ---------------------------------------------------------------------------
+  logic           [   BCNT_W-1:0] rj_q;  // next index beat to read
+  logic                           pend_q;  // read granted last cycle
+  logic           [IXB_CNT_W-1:0] b_cnt;
+  ogv_pkg::slot_t                 r_slot;
+  logic                           r_par;
+  logic                           r_room;
+
+  assign r_slot = ogv_pkg::slot_t'(cd.vs2) * ogv_pkg::slot_t'(BPR) + ogv_pkg::slot_t'(rj_q);
+  assign r_par = cd.par_vs2[rj_q[GBEAT_W-1:0]];
+  assign r_room = ((IXB_CNT_W + 1)'(b_cnt) + (IXB_CNT_W + 1)'(pend_q)) <
+                  (IXB_CNT_W + 1)'(IXB_DEPTH);
+  assign rd_req_o = !q_empty && (rj_q < cd.beats) && sb_written_i[r_slot][r_par] && r_room &&
+                    !flush_i;
+  assign rd_slot_o = r_slot;
+  assign evt_valid_o = rd_req_o && rd_gnt_i;
+  assign evt_slot_o = r_slot;
+  assign evt_par_o = r_par;
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni || flush_i) begin
+      pend_q <= 1'b0;
+    end else begin
+      pend_q <= rd_req_o && rd_gnt_i;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Index-beat buffer
+  // ---------------------------------------------------------------------------
+  logic          b_empty;
+  logic          b_pop;
+  logic          unused_b_full;
+  logic [BW-1:0] b_head;
+
+  ogv_fifo #(
+      .WIDTH(BW),
+      .DEPTH(IXB_DEPTH)
+  ) u_beats (
+      .clk    (clk),
+      .rst_ni (rst_ni),
+      .flush_i(flush_i),
+      .push_i (pend_q),
+      .wdata_i(rd_rdata_i),
+      .full_o (unused_b_full),
+      .pop_i  (b_pop),
+      .rdata_o(b_head),
+      .empty_o(b_empty),
+      .count_o(b_cnt)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Element addresses: element ei_q from the head beat
+  // ---------------------------------------------------------------------------
+  logic [             BCNT_W-1:0] ei_q;  // next element of the access
+  logic [              OFF_W-1:0] e_pos;
+  logic [                   63:0] e_raw;
+  logic [                   63:0] e_val;
+  logic                           e_last;  // last element of the access
+  logic                           e_beat_end;  // last element in the beat
+  logic                           e_go;
+  logic                           ea_v_q;
+  logic [ogv_pkg::AXI_ADDR_W-1:0] ea_q;
+
+  // byte pos of a beat moved to byte 0
+  function automatic logic [BW-1:0] rd_shift(logic [BW-1:0] d, logic [OFF_W-1:0] pos);
+    return d >> {pos, 3'b000};
+  endfunction
+
+  // byte position of element ei_q in its beat (ei_q x SEW/8 modulo the beat)
+  assign e_pos = OFF_W'(LEN_W'(ei_q) << esz_log2(cd.sew));
+  assign e_raw = 64'(rd_shift(b_head, e_pos));
+  assign e_last = (ei_q == cd.nbus - 1'b1);
+  assign e_beat_end = ((OFF_W + 1)'(e_pos) + ((OFF_W + 1)'(1) << esz_log2(
+      cd.sew
+  ))) == (OFF_W + 1)'(BB);
+  assign e_go = !q_empty && !b_empty && (!ea_v_q || ea_pop_i) && !flush_i;
+  assign b_pop = e_go && (e_beat_end || e_last);
+  assign q_pop = e_go && e_last;
+
+  // unsigned offset of width SEW; an FP64 index is taken modulo 2^32
+  always_comb begin
+    case (cd.sew)
+      ogv_pkg::SEW_16: e_val = 64'(e_raw[15:0]);
+      ogv_pkg::SEW_32: e_val = 64'(e_raw[31:0]);
+      ogv_pkg::SEW_64: e_val = 64'(e_raw[63:0]);
+      default:         e_val = 64'(e_raw[7:0]);
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni || flush_i) begin
+      rj_q   <= '0;
+      ei_q   <= '0;
+      ea_v_q <= 1'b0;
+    end else begin
+      if (q_pop) rj_q <= '0;
+      else if (rd_req_o && rd_gnt_i) rj_q <= rj_q + 1'b1;
+      if (e_go) ei_q <= e_last ? '0 : ei_q + 1'b1;
+      if (e_go) ea_v_q <= 1'b1;
+      else if (ea_pop_i) ea_v_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (e_go) ea_q <= cd.addr + e_val[ogv_pkg::AXI_ADDR_W-1:0];
+  end
+
+  assign ea_valid_o = ea_v_q;
+  assign ea_o       = ea_q;
+
+  // ---------------------------------------------------------------------------
+  // Uncorrectable index beats (the beat belongs to the head access: the head
+  // leaves only after its last element, which follows its last beat)
+  // ---------------------------------------------------------------------------
+  logic [NENT-1:0] ue_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) begin
+      ue_q <= '0;
+    end else begin
+      for (int e = 0; e < NENT; e++) begin
+        if (in_push_i && in_idx_i == IW'(e)) ue_q[e] <= 1'b0;
+        else if (pend_q && !flush_i && rd_ue_i != '0 && cur_idx_o == IW'(e)) ue_q[e] <= 1'b1;
+      end
+    end
+  end
+
+  assign ue_o = ue_q;
+
+  // descriptor fields of other uses (tag, destination, length, stride)
+  logic unused_e;
+  assign unused_e = ^{e_val[63:ogv_pkg::AXI_ADDR_W], cd};
+
+endmodule

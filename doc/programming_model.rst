@@ -215,8 +215,10 @@ element's alignment and MPU permission are checked before its request is
 issued, in element order, so no request of an element at or above a faulting
 element is issued. Elements are requested back to back while read credits
 are free; the sustained rate of a gather with random indexes is given in the
-load-store unit chapter (Throughput). Indexed stores (scatters) are not
-built in this release: they are illegal (see the known-issues list).
+load-store unit chapter (Throughput). An indexed store (scatter) likewise
+writes one single-beat request per element (``AWSIZE = log2(SEW/8)``,
+``WSTRB`` the element's bytes), in element order, so of two elements with
+the same address the higher-indexed one is the value left in memory.
 
 Legality
 --------

@@ -105,8 +105,7 @@ legality section fails:
 - FMA: WIDEN outside functions 0 to 7 with FMT FP16 or BF16 and LMUL at most
   4, or a widening destination group that overlaps a source group read;
 - LOAD and STORE: VSCALAR or WIDEN set, or the base address has bits 63:32
-  set; an indexed load (function 2) whose VS2 is not aligned to LMUL; an
-  indexed store (function 2);
+  set; an indexed access (function 2) whose VS2 is not aligned to LMUL;
 - configuration class: a bit outside CLASS, FUNCT, SUPPRESS, IRQ, HTAG and
   the function's own fields is set (the masks are built from the package's
   named field positions and the widths of their types); SETVL with SEW 0;
@@ -115,9 +114,8 @@ legality section fails:
 FMT is checked against SEW for every vector class, loads and stores included,
 as the legality rule is written. A command that needs a unit this build does
 not contain is illegal at decode: DIV and MISC commands (this build has no
-divide and square-root unit and no misc and convert pipe) and indexed stores
-(this build's load-store unit has no scatter path). An indexed load reads
-VS2 (``rd_vs2``) and has one scalar beat, the base address. DTYPE and STYPE
+divide and square-root unit and no misc and convert pipe). An indexed load or
+store reads VS2 (``rd_vs2``) and has one scalar beat, the base address. DTYPE and STYPE
 are passed through but not checked.
 
 Configuration commands

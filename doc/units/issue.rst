@@ -53,8 +53,8 @@ Counted reads are those whose unit reports a read event per beat: FMA
 ``vs1`` (not when the scalar replaces it), ``vs2`` and ``vd`` of the
 accumulate forms, each over the source beats (``vd``: destination beats);
 store data (``vd`` of a store, source beats), reported by the LSU through
-``sb_st``; the index vector of an indexed load (``vs2``, source beats),
-reported by the LSU through ``sb_ld``. Load old-value merge reads are not
+``sb_st``; the index vector of an indexed load or store (``vs2``, source
+beats), reported by the LSU through ``sb_ld`` or ``sb_st``. Load old-value merge reads are not
 counted, because the LSU reports no event for them.
 
 ``sb_ld`` and ``sb_st`` both carry ``written`` and ``rd_idle = (rdcnt == 0)``

@@ -5,10 +5,9 @@ The load-store unit moves register groups between the vector register file
 (VRF) and memory through the AXI4 manager port. This release implements
 unit-stride accesses of any length (``VL x SEW/8`` bytes) at any byte base
 address, strided accesses (element-aligned addresses, any signed stride,
-addresses wrapping at 32 bits), indexed loads (gathers: element ``i`` at
-``base + VS2[i]``, see Indexed loads) and the memory protection unit (MPU).
-Indexed stores (scatters) are not built: they are illegal at decode (see the
-known-issues list).
+addresses wrapping at 32 bits), indexed loads and stores (gathers and
+scatters: element ``i`` at ``base + VS2[i]``, see Indexed loads and Indexed
+stores) and the memory protection unit (MPU).
 
 Files: ``rtl/lsu/lsu.f`` (design), ``rtl/lsu/lsu_chk.f`` (bound checkers,
 simulation only), ``lint/lsu.vlt`` (waivers), ``dv/tests/lsu/`` (unit test).
@@ -24,8 +23,12 @@ Module               Function
                      burst split, landing-buffer space, AR, R
 ``ogv_lsu_ld_data``  landing buffer, load realigner, VRF write with tail
                      merge, completion
+``ogv_lsu_idx``      index reader: index register group through a shared
+                     VRF read port, element addresses (one instance for
+                     loads and one for stores)
 ``ogv_lsu_st_ctl``   store table, access-fault scan, commit release,
-                     store-data reader, store buffer, completion
+                     store-data reader, store buffer, element-address
+                     buffer, completion
 ``ogv_lsu_st_axi``   store burst split, AW, W realigner and WSTRB, B, errors
 ``ogv_lsu_scan``     access-fault scanner (misaligned element, MPU), one
                      instance for loads and one for stores
@@ -146,6 +149,55 @@ Faults
    SLVERR or DECERR on one of them is reported when its element is below
    ``f`` (the read error of the lowest element wins); see Errors. The
    trapping load's destination is restored at commit by the history buffer.
+
+Indexed stores (scatters)
+-------------------------
+
+An indexed store writes element ``i`` of ``VD`` to ``base + VS2[i]``, with
+the index rules of the indexed loads (width ``SEW``, unsigned, sum wrapping
+at 32 bits, element addresses multiples of ``SEW/8``).
+
+Index reader
+   A second ``ogv_lsu_idx`` reads the index groups of indexed stores in
+   store-table order through ``st_rd``, the store's shared VRF read port,
+   which it shares with the store-data reader: when both request, they
+   alternate (a request presented and not granted keeps the port). Its
+   granted reads pulse ``sb_st.evt_*`` like the data reads, and the issue
+   stage counts the index reads of an indexed store (``vs2``, source beats).
+
+Element-address buffer
+   The store scan consumes the element addresses in order, checks each for
+   alignment and write permission, and writes the address of each permitted
+   element into the element-address buffer: an ``ogv_ram_1wnr`` of ``8 x BB``
+   32-bit words (256 in the edge-inference configuration, 64 in the
+   safety-monitor one: one LMUL-8 scatter of 16-bit elements), written in
+   program order, with two read ports, one for AW and one for W. The scan
+   checks an element only when the buffer has room for it and the results in
+   its pipeline; entries are freed as both AW and W pass them. A flush
+   returns the write pointer to the end of the committed stores' addresses
+   (a committed scatter has all its elements in the buffer).
+
+Completion and release
+   An indexed store completes when its data is in the store buffer and its
+   scan has consumed every element address: OK, TRAP (MISALIGNED or
+   STORE_PERM at the lowest faulting element) or MCHECK (ECC_UE on a data or
+   index beat, which comes first). Only a committed scatter reaches AXI, as
+   every store; a faulted one never commits and writes nothing.
+
+Requests (no merging)
+   The AW generator issues one single-beat burst per element, in element
+   order: ``AWADDR`` the element address, ``AWSIZE = log2(SEW/8)``,
+   ``AWLEN = 0``; the W stage places the element at its offset in the bus
+   beat with ``WSTRB`` the element's bytes. Consecutive elements are not
+   merged. One AWID is used and the bursts leave in element order, so a
+   later element to the same address is written after an earlier one and
+   its value is the one left in memory (AXI keeps the order of writes with
+   one ID). A SLVERR or DECERR B response of a committed scatter is a
+   bus-error report (BUS_ERROR response), once per store.
+
+Ordering
+   Loads wait for an older indexed store as for a strided one (it counts as
+   covering all of memory), until its last B response.
 
 Access faults and the MPU
 -------------------------
@@ -279,7 +331,8 @@ Completion
    Stores complete in program order, when all their data is in the buffer
    and their scan is done: OK, TRAP with the scan's cause and element, or
    MCHECK (ECC_UE, which comes before an access fault). A store of length
-   zero completes without data; an indexed store completes as ILLEGAL.
+   zero completes without data; a function above indexed completes as
+   ILLEGAL.
 
 Release at commit
    Stores commit in program order, so only the oldest uncommitted entry can
@@ -481,7 +534,11 @@ test_buserr_backpressure    reports held back: none lost, AW held
 test_timeout                read never answered: one report, MCHECK, the
                             younger load waits for the flush
 test_axi_timeouts           AR never accepted, B never returned
-test_unsupported_and_empty  indexed store (ILLEGAL) and zero-length accesses
+test_unsupported_and_empty  zero-length accesses, a function above indexed
+                            (ILLEGAL)
+test_scatter                random scatters (duplicate indexes: the later
+                            element wins), loads after them, back-pressure
+test_scatter_faults         misaligned and permission faults, B errors
 test_gather                 random gathers (duplicate, descending, 4 KB
                             spanning indexes), index chaining, back-pressure
 test_gather_faults          misaligned and MPU faults against read errors
@@ -516,8 +573,7 @@ level).
 Known weaknesses
 ----------------
 
-- Indexed stores (scatters) are not built (ILLEGAL at decode).
-- Gathers do not merge elements that fall into one bus beat: each element
+- Gathers and scatters do not merge elements that fall into one bus beat: each element
   is one read burst, so the sustained rate is bounded by the read credits
   (``nrd_out / L`` elements per cycle at a read latency of ``L``).
 - A unit-stride FP32 axpy on arrays that are not bus-beat aligned stays

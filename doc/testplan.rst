@@ -225,6 +225,22 @@ test_ldst_strided        strided loads and stores (``OGV_LS_FUNCTS`` 0,1 in the
                          reads of stored ranges; back-pressure, read latency;
                          misaligned base or stride: MISALIGNED at the lowest
                          misaligned element, younger store FLUSHED, CLRTRAP
+test_gather              indexed loads: index group loaded just before (chains
+                         from the load), gathered group into an FMA and a
+                         store; random indexes (duplicates, descending,
+                         4 KB-spanning), SEW 16/32/64, LMUL 1..8, an older
+                         store into the gathered range; SLVERR/DECERR on
+                         element a against an MPU fault on a later element b
+                         (read error at a) and the reverse (LOAD_PERM at a,
+                         no AR of an element at or above it), five
+                         distances; misaligned index; younger store FLUSHED
+test_scatter             indexed stores: index group from a load, data from an
+                         FMA (chaining); random indexes including many
+                         elements to a few addresses (the higher element
+                         wins); gathers and loads after scatters; STORE_PERM
+                         and MISALIGNED at elements 0, 1, 3, 7 with a later
+                         fault, nothing written, younger store FLUSHED; a B
+                         error after commit: BUS_ERROR response
 test_mpu_fault           MPU regions over AXI4-Lite: shadow writes read back
                          and not applied without SHADOW_APPLY; an apply
                          requested with loads in flight stays pending
@@ -298,12 +314,17 @@ test_queue_full          ``m_rsp`` TREADY held low, then a load with a
 test_reset_traffic       reset asserted with loads, FMAs and stores in flight;
                          reset state and a checked sequence afterwards
 test_random_mix          random mix of every command of the build, random
-                         back-pressure (``OGV_ITER`` commands); SETTRAP
-                         enables OF, NV or DZ at random, so some seeds take
-                         traps
+                         back-pressure (``OGV_ITER`` commands), gathers and
+                         scatters with index groups loaded from index
+                         tables; SETTRAP enables OF, NV or DZ at random, and
+                         the index tables hold misaligned offsets and offsets
+                         into beats that answer SLVERR or DECERR, so some
+                         seeds take traps (read error against a later
+                         misaligned element of one gather)
 test_random_mix_notrap   the same mix generator with every trap enable zero
-                         (loads, stores, FMAs and chaining checked apart from
-                         the trap rollback)
+                         and aligned, error-free indexes (loads, stores,
+                         gathers, scatters, FMAs and chaining checked apart
+                         from the trap rollback)
 test_trap_younger_write  an FMA that traps on one element with an independent
                          FMA behind it that writes part of its destination
                          before the flush: that destination keeps its old
@@ -401,9 +422,10 @@ after Verilator builds of 355 s and 137 s.
 Not yet covered
 ---------------
 
-- Indexed accesses, DIV and MISC commands against the RTL: the model
-  predicts them, the RTL does not contain them yet (their commands are
-  checked as ILLEGAL).
+- DIV and MISC commands against the RTL: the model predicts them, the RTL
+  does not contain them yet (their commands are checked as ILLEGAL).
+- An MPU fault racing a read error in the random mix (the mix programs no
+  MPU region; the race is directed in ``test_gather`` and the LSU bench).
 - The lane-compare diagnostic (not built); residue checks of the divide
   and convert units (not built); ECC injection on a partial-beat load merge; a watchdog expiry while
   trapped; simultaneous read and write timeouts.

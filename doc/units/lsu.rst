@@ -539,6 +539,8 @@ test_unsupported_and_empty  zero-length accesses, a function above indexed
 test_scatter                random scatters (duplicate indexes: the later
                             element wins), loads after them, back-pressure
 test_scatter_faults         misaligned and permission faults, B errors
+test_index_ue               uncorrectable index beat: gather and scatter
+                            MCHECK ECC_UE, the scatter never reaches AW
 test_gather                 random gathers (duplicate, descending, 4 KB
                             spanning indexes), index chaining, back-pressure
 test_gather_faults          misaligned and MPU faults against read errors
@@ -561,9 +563,9 @@ test_throughput             FP32 axpy stream, aligned arrays (target checked
 test_throughput_unaligned   the same, unaligned arrays
 =========================== ==================================================
 
-Result (``python dv/tests/lsu/run.py``, seed 1): 23 of 24 tests pass in the
+Result (``python dv/tests/lsu/run.py``, seed 1): 29 of 30 tests pass in the
 edge-inference configuration (``test_throughput_unaligned`` misses the
-figure) and 24 of 24 in the safety-monitor configuration.
+figure) and 30 of 30 in the safety-monitor configuration.
 
 Not covered by the unit test: simultaneous read and write timeouts, and
 register-hazard chaining against a real scoreboard (the harness reports

@@ -2,10 +2,15 @@
 (random SEW, LMUL, AVL), SETRM, SETTRAP (trap enables drawn from
 TRAP_ENABLES), FMA-class operations of the current SEW (random function,
 form, rounding mode, operands from memory with special values), unit-stride
-loads and stores at random unaligned addresses, FENCE, GETFLAGS, CLRFLAGS,
-CLRTRAP, suppressed responses; random back-pressure everywhere. OGV_ITER sets
-the number of commands (run.py --long raises it). A test class sets
-TRAP_ENABLES and may override after_frame() to add frames behind a command."""
+loads and stores at random unaligned addresses, gathers and scatters (the
+index group loaded from an index table just before: duplicate, descending
+and 4 KB-spanning offsets), FENCE, GETFLAGS, CLRFLAGS, CLRTRAP, suppressed
+responses; random back-pressure everywhere. OGV_ITER sets the number of
+commands (run.py --long raises it). A test class sets TRAP_ENABLES, may set
+IDX_FAULTS (index tables with misaligned offsets and offsets into bus beats
+that answer SLVERR or DECERR, so gathers race read errors against later
+misaligned elements) and may override after_frame() to add frames behind a
+command."""
 
 import os
 
@@ -20,6 +25,45 @@ FMT_OF = {16: (C.FP16, C.BF16), 32: (C.FP32,), 64: (C.FP64,)}
 
 class OgvMixBase(OgvBaseTest):
     TRAP_ENABLES = (0, 0, 0, C.OF, C.NV, C.DZ)  # one is drawn per SETTRAP
+    IDX_FAULTS = False
+    IDX_TABLES = 0xA000  # two index tables per element width, 0x800 bytes apart
+    GATHER_BASE, GATHER_SPAN = 0x2000, 0x7000  # gathers read the operand pool
+    SCATTER_BASE, SCATTER_SPAN = 0x10000, 0x20000  # scatters write the store area
+
+    def configure(self, cfg):
+        cfg.ls_functs = frozenset({C.LS_UNIT, C.LS_INDEXED})
+
+    def index_tables(self, rng):
+        """Index tables per element width: aligned offsets (duplicates,
+        descending runs, 4 KB-spanning neighbours) below the gather and
+        scatter spans; with IDX_FAULTS some misaligned offsets, and a read
+        error on the bus beat of one early entry of each table."""
+        bb = self.g.beat_bytes
+        for si, sew in enumerate((16, 32, 64)):
+            nb = sew // 8
+            n = 8 * self.g.vlen // sew
+            for t in range(2):
+                vals = []
+                for i in range(n):
+                    r = rng.random()
+                    if vals and r < 0.15:
+                        v = rng.choice(vals)
+                    elif vals and r < 0.35:
+                        v = max(0, vals[-1] - nb * rng.randint(1, 4))
+                    elif r < 0.5:
+                        v = 4096 * rng.randrange(1, self.GATHER_SPAN // 4096) - nb
+                    else:
+                        v = rng.randrange(self.GATHER_SPAN // nb) * nb
+                    if self.IDX_FAULTS and rng.random() < 0.03:
+                        v += nb // 2  # misaligned element
+                    vals.append(v)
+                if self.IDX_FAULTS:
+                    # the beat of one early entry answers with an error, so
+                    # gathers through this table meet it before later faults
+                    a = self.GATHER_BASE + vals[rng.randrange(min(8, n))]
+                    self.set_read_error(a - a % bb, C.RESP_SLVERR if t else C.RESP_DECERR)
+                self.set_memory(self.IDX_TABLES + 0x1000 * si + 0x800 * t,
+                                pack(vals, sew))
 
     def after_frame(self, n, frame):
         """Frames to send right behind command n (override); none by default."""
@@ -34,6 +78,7 @@ class OgvMixBase(OgvBaseTest):
             fmts = FMT_OF[sew]
             vals = [rand_fp(rng.choice(fmts), rng) for _ in range(0x2000 * 8 // sew)]
             self.set_memory(0x2000 * (sew // 16), pack(vals, sew))
+        self.index_tables(rng)
         sew, lmul = 32, 1
         frames = [E.setvl(8, 32, 1)]
         for n in range(n_cmd):
@@ -58,15 +103,29 @@ class OgvMixBase(OgvBaseTest):
             elif r < 0.70:
                 reg = rng.randrange(0, 32, lmul)
                 f = E.load(reg, rng.randrange(0x2000, 0x9000), sew=sew, htag=n, supp=supp)
-            elif r < 0.85:
+            elif r < 0.80:
                 reg = rng.randrange(0, 32, lmul)
                 f = E.store(reg, rng.randrange(0x10000, 0x30000), sew=sew, htag=n,
                             supp=supp)
             elif r < 0.87:
-                f = E.fence(htag=n)
+                # gather from the operand pool or scatter into the store area,
+                # its index group loaded from a table just before
+                regs = list(range(0, 32, lmul))
+                ix, reg = rng.sample(regs, 2) if len(regs) > 1 else (0, 0)
+                si = (16, 32, 64).index(sew)
+                table = self.IDX_TABLES + 0x1000 * si + 0x800 * rng.randrange(2)
+                frames.append(E.load(ix, table, sew=sew, htag=n, supp=1))
+                if ix == reg or rng.random() < 0.5:
+                    f = E.load(reg, self.GATHER_BASE, sew=sew, funct=C.LS_INDEXED, vs2=ix,
+                               htag=n, supp=supp)
+                else:
+                    f = E.store(reg, self.SCATTER_BASE + rng.randrange(0, 0x8000, 0x1000),
+                                sew=sew, funct=C.LS_INDEXED, vs2=ix, htag=n, supp=supp)
             elif r < 0.89:
-                f = E.getflags(htag=n)
+                f = E.fence(htag=n)
             elif r < 0.90:
+                f = E.getflags(htag=n)
+            elif r < 0.91:
                 f = E.clrflags(htag=n, supp=supp)
             else:
                 f = E.clrtrap(htag=n)

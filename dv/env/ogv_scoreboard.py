@@ -25,7 +25,7 @@ class OgvScoreboard(uvm_component):
         g = self.cfg.geom
         self.mem = MemImage(self.cfg.mem_size, g.beat_bytes)
         self.model = OgvModel(g, self.mem, units=self.cfg.units,
-                              ls_functs=self.cfg.ls_functs, st_functs=self.cfg.st_functs)
+                              ls_functs=self.cfg.ls_functs)
         self.cmd_export = uvm_subscriber.uvm_AnalysisImp("cmd_export", self, self.write_cmd)
         self.rsp_export = uvm_subscriber.uvm_AnalysisImp("rsp_export", self, self.write_rsp)
         self.expected = deque()      # (Rsp, note) in program order

@@ -33,7 +33,6 @@ class TbCfg:
     max_cycles: int = 2_000_000    # absolute cycle limit of one test
     units: frozenset = field(default_factory=lambda: frozenset({"FMA", "LOAD", "STORE"}))
     ls_functs: frozenset = field(default_factory=lambda: frozenset({0}))
-    st_functs: frozenset = None  # store functions, when they differ from ls_functs
     test_name: str = ""
     clk_ps: int = 2500
     pclk_ps: int = 10000

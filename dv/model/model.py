@@ -97,14 +97,12 @@ def scalar_beats(w):
 
 
 class OgvModel:
-    def __init__(self, geom, mem: MemImage, units=ALL_UNITS, ls_functs=ALL_LS, st_functs=None,
+    def __init__(self, geom, mem: MemImage, units=ALL_UNITS, ls_functs=ALL_LS,
                  ls_check_fmt=True):
         self.g = geom
         self.mem = mem
         self.units = frozenset(units)
         self.ls_functs = frozenset(ls_functs)
-        # store functions of the build (default: the same as the loads')
-        self.st_functs = self.ls_functs if st_functs is None else frozenset(st_functs)
         self.ls_check_fmt = ls_check_fmt
         self.mpu = []  # list of MpuRegion (enabled regions only)
         self.reset()
@@ -442,7 +440,7 @@ class OgvModel:
         funct = (w >> 4) & 0x3F
         vd, vs2 = _bits(w, 10, 14), _bits(w, 20, 24)
         fmt, vscal, widen = _bits(w, 28, 29), _bits(w, 30, 30), _bits(w, 31, 31)
-        if funct not in self.ls_functs or (unit == "STORE" and funct not in self.st_functs):
+        if funct not in self.ls_functs:
             raise Illegal(f"{unit} function {funct} not in this build")
         if vscal or widen:
             raise Illegal("VSCALAR/WIDEN on a memory access")

@@ -34,11 +34,8 @@ module ogv_cmd_dec #(
   localparam int unsigned ETYPE_W = $bits(elem_type_e);
   localparam logic [RM_W-1:0] RM_RSVD5 = RM_W'(5);
   localparam logic [RM_W-1:0] RM_RSVD6 = RM_W'(6);
-  // Highest LOAD/STORE function this build decodes: indexed loads are built;
-  // indexed stores need a scatter path that this build's load-store unit
-  // does not contain.
-  localparam logic [CMD_FUNCT_W-1:0] LD_FUNCT_MAX = CMD_FUNCT_W'(LS_INDEXED);
-  localparam logic [CMD_FUNCT_W-1:0] ST_FUNCT_MAX = CMD_FUNCT_W'(LS_STRIDED);
+  // Highest LOAD/STORE function this build decodes (indexed accesses).
+  localparam logic [CMD_FUNCT_W-1:0] LS_FUNCT_MAX = CMD_FUNCT_W'(LS_INDEXED);
 
   // Command-word bits of a field.
   function automatic logic [CMD_W-1:0] fld(int unsigned lsb, int unsigned width);
@@ -213,15 +210,14 @@ module ogv_cmd_dec #(
   end
 
   always_comb begin
-    ls_legal = common_legal && (fn <= ((cls == CLS_LOAD) ? LD_FUNCT_MAX : ST_FUNCT_MAX));
+    ls_legal = common_legal && (fn <= LS_FUNCT_MAX);
     if (fn == CMD_FUNCT_W'(LS_INDEXED) && !aligned(vs2, grp_k)) ls_legal = 1'b0;
     if (vscal || widen) ls_legal = 1'b0;
     if (!aligned(vd, grp_k)) ls_legal = 1'b0;
     if (frame_i.scalar[0][CMD_W-1:AXI_ADDR_W] != '0) ls_legal = 1'b0;
   end
 
-  // DIV and MISC commands need units this build does not contain (as do
-  // indexed stores, above).
+  // DIV and MISC commands need units this build does not contain.
   always_comb begin
     case (cls)
       CLS_FMA:             vec_legal = fma_legal;
@@ -315,9 +311,10 @@ module ogv_cmd_dec #(
           if (fn == LS_STRIDED) uop_o.stride = frame_i.scalar[1];
         end
         default: begin  // CLS_STORE (the only other legal vector class)
-          uop_o.unit  = UNIT_STORE;
-          uop_o.rd_vd = 1'b1;
-          uop_o.addr  = frame_i.scalar[0];
+          uop_o.unit   = UNIT_STORE;
+          uop_o.rd_vd  = 1'b1;
+          uop_o.rd_vs2 = (fn == CMD_FUNCT_W'(LS_INDEXED));
+          uop_o.addr   = frame_i.scalar[0];
           if (fn == LS_STRIDED) uop_o.stride = frame_i.scalar[1];
         end
       endcase

@@ -168,10 +168,10 @@ module ogv_issue #(
   assign is_none  = (u.unit == UNIT_NONE);
 
   // Counted reads: the ones whose unit reports a read event per beat (FMA
-  // sources, store data, the index vector of an indexed load). Load merge
-  // reads are not counted.
+  // sources, store data, the index vector of an indexed load or store).
+  // Load merge reads are not counted.
   assign cnt_vs1  = is_fma && u.rd_vs1 && !u.vscalar;
-  assign cnt_vs2  = (is_fma || is_load) && u.rd_vs2;
+  assign cnt_vs2  = (is_fma || is_load || is_store) && u.rd_vs2;
   assign cnt_vd   = (is_fma || is_store) && u.rd_vd;
   assign wr_any   = (is_fma || is_load) && u.wr_vd;
   assign vd_beats = u.wr_vd ? u.dst_beats : u.src_beats;

@@ -54,7 +54,7 @@ module ogv_lsu #(
   localparam int unsigned LBW = BW + 2;
   localparam int unsigned LAW = $clog2(CFG.ldb_depth);
   localparam int unsigned SBW = $clog2(CFG.stb_depth);
-  localparam logic [2:0] AXSIZE = 3'($clog2(ogv_pkg::axi_strb_w(CFG)));
+  localparam int unsigned EAW = $clog2(ogv_lsu_pkg::ea_depth(CFG));
 
   if (!ogv_pkg::cfg_legal(CFG)) begin : g_chk
     $fatal(1, "ogv_lsu: illegal configuration");
@@ -270,16 +270,20 @@ module ogv_lsu #(
   // ---------------------------------------------------------------------------
   // Store path
   // ---------------------------------------------------------------------------
-  ogv_lsu_pkg::acc_desc_t [NST-1:0] st_desc;
-  logic                   [  NTW:0] cm_ptr;
-  logic                   [  NTW:0] aw_ptr;
-  logic                   [  NTW:0] w_ptr;
-  logic                             bdone;
-  logic                   [NTW-1:0] bdone_idx;
-  logic                             sb_re;
-  logic                   [SBW-1:0] sb_raddr;
-  logic                   [ BW-1:0] sb_rdata;
-  logic                   [  SBW:0] sb_rptr;
+  ogv_lsu_pkg::acc_desc_t [NST-1:0]                          st_desc;
+  logic                   [  NTW:0]                          cm_ptr;
+  logic                   [  NTW:0]                          aw_ptr;
+  logic                   [  NTW:0]                          w_ptr;
+  logic                                                      bdone;
+  logic                   [NTW-1:0]                          bdone_idx;
+  logic                                                      sb_re;
+  logic                   [SBW-1:0]                          sb_raddr;
+  logic                   [ BW-1:0]                          sb_rdata;
+  logic                   [  SBW:0]                          sb_rptr;
+  logic                   [    1:0]                          ea_re;
+  logic                   [    1:0][                EAW-1:0] ea_raddr;
+  logic                   [    1:0][ogv_pkg::AXI_ADDR_W-1:0] ea_rdata;
+  logic                   [    1:0][                  EAW:0] ea_rptr;
 
   ogv_lsu_st_ctl #(
       .CFG(CFG)
@@ -319,7 +323,11 @@ module ogv_lsu #(
       .sb_re_i       (sb_re),
       .sb_raddr_i    (sb_raddr),
       .sb_rdata_o    (sb_rdata),
-      .sb_rptr_i     (sb_rptr)
+      .sb_rptr_i     (sb_rptr),
+      .ea_re_i       (ea_re),
+      .ea_raddr_i    (ea_raddr),
+      .ea_rdata_o    (ea_rdata),
+      .ea_rptr_i     (ea_rptr)
   );
 
   ogv_lsu_st_axi #(
@@ -337,10 +345,15 @@ module ogv_lsu #(
       .sb_raddr_o   (sb_raddr),
       .sb_rdata_i   (sb_rdata),
       .sb_rptr_o    (sb_rptr),
+      .ea_re_o      (ea_re),
+      .ea_raddr_o   (ea_raddr),
+      .ea_rdata_i   (ea_rdata),
+      .ea_rptr_o    (ea_rptr),
       .awvalid_o    (axi.awvalid),
       .awready_i    (axi.awready),
       .awaddr_o     (axi.awaddr),
       .awlen_o      (axi.awlen),
+      .awsize_o     (axi.awsize),
       .wvalid_o     (axi.wvalid),
       .wready_i     (axi.wready),
       .wdata_o      (axi.wdata),
@@ -365,7 +378,6 @@ module ogv_lsu #(
   assign axi.arprot  = regs.cfg.arprot;
   assign axi.rready  = 1'b1;
   assign axi.awid    = '0;
-  assign axi.awsize  = AXSIZE;
   assign axi.awburst = ogv_lsu_pkg::BURST_INCR;
   assign axi.awlock  = 1'b0;
   assign axi.awcache = regs.cfg.awcache;

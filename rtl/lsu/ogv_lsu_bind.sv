@@ -36,6 +36,7 @@ bind ogv_lsu_st_axi ogv_lsu_st_chk #(
     .awready_i   (awready_i),
     .awaddr_o    (awaddr_o),
     .awlen_o     (awlen_o),
+    .awsize_o    (awsize_o),
     .wvalid_o    (wvalid_o),
     .wready_i    (wready_i),
     .wdata_o     (wdata_o),

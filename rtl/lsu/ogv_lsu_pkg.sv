@@ -73,6 +73,12 @@ package ogv_lsu_pkg;
     return ogv_pkg::ELEM_IDX_W'(e);
   endfunction
 
+  // Element-address buffer of indexed stores: one LMUL-8 scatter of 16-bit
+  // elements (MAX_GRP_BEATS beats of bus-beat bytes / 2 elements).
+  function automatic int unsigned ea_depth(ogv_pkg::cfg_t c);
+    return ogv_pkg::MAX_GRP_BEATS * ogv_pkg::axi_strb_w(c) / 2;
+  endfunction
+
   // Access descriptor of a load slot or store-table entry.
   typedef struct packed {
     ogv_pkg::tag_t                  tag;

@@ -17,45 +17,52 @@ module ogv_lsu_st_axi #(
     localparam int unsigned   NTW = $clog2(NST),
     localparam int unsigned   BW  = ogv_pkg::axi_data_w(CFG),
     localparam int unsigned   SW  = ogv_pkg::axi_strb_w(CFG),
-    localparam int unsigned   SBW = $clog2(CFG.stb_depth)
+    localparam int unsigned   SBW = $clog2(CFG.stb_depth),
+    localparam int unsigned   EAW = $clog2(ogv_lsu_pkg::ea_depth(CFG))
 ) (
     // clock and reset
-    input  logic                                             clk,
-    input  logic                                             rst_ni,
+    input  logic                                                                      clk,
+    input  logic                                                                      rst_ni,
     // store table (ogv_lsu_st_ctl)
-    input  ogv_lsu_pkg::acc_desc_t [                NST-1:0] desc_i,
-    input  logic                   [                  NTW:0] cm_ptr_i,
-    output logic                   [                  NTW:0] aw_ptr_o,
-    output logic                   [                  NTW:0] w_ptr_o,
-    output logic                                             bdone_o,
-    output logic                   [                NTW-1:0] bdone_idx_o,
+    input  ogv_lsu_pkg::acc_desc_t [                NST-1:0]                          desc_i,
+    input  logic                   [                  NTW:0]                          cm_ptr_i,
+    output logic                   [                  NTW:0]                          aw_ptr_o,
+    output logic                   [                  NTW:0]                          w_ptr_o,
+    output logic                                                                      bdone_o,
+    output logic                   [                NTW-1:0]                          bdone_idx_o,
     // store buffer read port
-    output logic                                             sb_re_o,
-    output logic                   [                SBW-1:0] sb_raddr_o,
-    input  logic                   [                 BW-1:0] sb_rdata_i,
-    output logic                   [                  SBW:0] sb_rptr_o,
+    output logic                                                                      sb_re_o,
+    output logic                   [                SBW-1:0]                          sb_raddr_o,
+    input  logic                   [                 BW-1:0]                          sb_rdata_i,
+    output logic                   [                  SBW:0]                          sb_rptr_o,
+    // element-address buffer of indexed stores (port 0: AW, port 1: W)
+    output logic                   [                    1:0]                          ea_re_o,
+    output logic                   [                    1:0][                EAW-1:0] ea_raddr_o,
+    input  logic                   [                    1:0][ogv_pkg::AXI_ADDR_W-1:0] ea_rdata_i,
+    output logic                   [                    1:0][                  EAW:0] ea_rptr_o,
     // AXI write address channel
-    output logic                                             awvalid_o,
-    input  logic                                             awready_i,
-    output logic                   [ogv_pkg::AXI_ADDR_W-1:0] awaddr_o,
-    output logic                   [                    7:0] awlen_o,
+    output logic                                                                      awvalid_o,
+    input  logic                                                                      awready_i,
+    output logic                   [ogv_pkg::AXI_ADDR_W-1:0]                          awaddr_o,
+    output logic                   [                    7:0]                          awlen_o,
+    output logic                   [                    2:0]                          awsize_o,
     // AXI write data channel
-    output logic                                             wvalid_o,
-    input  logic                                             wready_i,
-    output logic                   [                 BW-1:0] wdata_o,
-    output logic                   [                 SW-1:0] wstrb_o,
-    output logic                                             wlast_o,
+    output logic                                                                      wvalid_o,
+    input  logic                                                                      wready_i,
+    output logic                   [                 BW-1:0]                          wdata_o,
+    output logic                   [                 SW-1:0]                          wstrb_o,
+    output logic                                                                      wlast_o,
     // AXI write response channel (always accepted)
-    input  logic                                             bvalid_i,
-    input  logic                   [                    1:0] bresp_i,
+    input  logic                                                                      bvalid_i,
+    input  logic                   [                    1:0]                          bresp_i,
     // bus-error report (commit)
-    output logic                                             berr_valid_o,
-    input  logic                                             berr_ready_i,
-    output ogv_pkg::buserr_t                                 berr_o,
+    output logic                                                                      berr_valid_o,
+    input  logic                                                                      berr_ready_i,
+    output ogv_pkg::buserr_t                                                          berr_o,
     // write timeout
-    input  logic                   [                   31:0] axi_timeout_i,
-    output logic                                             tmo_req_o,
-    input  logic                                             tmo_ack_i
+    input  logic                   [                   31:0]                          axi_timeout_i,
+    output logic                                                                      tmo_req_o,
+    input  logic                                                                      tmo_ack_i
 );
 
   import ogv_lsu_pkg::*;
@@ -101,12 +108,21 @@ module ogv_lsu_st_axi #(
   logic      [      $clog2(NWR+1)-1:0] unused_bq_cnt;
   logic      [                NST-1:0] berr_seen_q;
 
-  assign aw_e = aw_ptr_q[NTW-1:0];
-  assign ad = desc_i[aw_e];
+  assign aw_e   = aw_ptr_q[NTW-1:0];
+  assign ad     = desc_i[aw_e];
   assign aw_has = (aw_ptr_q != cm_ptr_i);
   // Unit stride: the next burst starts at the next bus beat. Strided: one
-  // single-beat burst per element, at the element's bus beat.
-  assign cur_ea = aw_first_q ? ad.addr : aw_ea_q;
+  // single-beat burst per element, at the element's bus beat. Indexed: one
+  // single-beat burst of the element's size at each element address, read
+  // from the element-address buffer (port 0 is read every cycle at the
+  // pointer's next value, so its data is the entry at the pointer).
+  logic [EAW:0] ea_awp_q;
+  logic [EAW:0] ea_awp_d;
+  logic         aw_ix;
+  logic [  2:0] awsize_q;
+
+  assign aw_ix = ad.indexed;
+  assign cur_ea = aw_ix ? ea_rdata_i[0] : aw_first_q ? ad.addr : aw_ea_q;
   assign cur_nba = cur_ea[ogv_pkg::AXI_ADDR_W-1:OFF_W];
   assign aw_str = ad.strided;
   assign cur_rem = aw_first_q ? ad.nbus : aw_rem_q;
@@ -118,6 +134,12 @@ module ogv_lsu_st_axi #(
   assign aw_load  = aw_has && (ad.nbus != '0) && cred_avail && berr_empty &&
                     (!awvalid_q || awready_i);
   assign aw_done = aw_skip || (aw_load && (cur_rem == blen));
+  assign ea_awp_d = (aw_load && aw_ix) ? ea_awp_q + 1'b1 : ea_awp_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) ea_awp_q <= '0;
+    else ea_awp_q <= ea_awp_d;
+  end
 
   ogv_credit #(
       .MAX (NWR),
@@ -161,14 +183,16 @@ module ogv_lsu_st_axi #(
 
   always_ff @(posedge clk) begin
     if (aw_load) begin
-      awaddr_q <= {cur_nba, OFF_W'(0)};
+      awaddr_q <= aw_ix ? cur_ea : {cur_nba, OFF_W'(0)};
       awlen_q  <= 8'(blen - 1'b1);
+      awsize_q <= aw_ix ? 3'(esz_log2(ad.sew)) : 3'(OFF_W);
     end
   end
 
   assign awvalid_o = awvalid_q;
   assign awaddr_o  = awaddr_q;
   assign awlen_o   = awlen_q;
+  assign awsize_o  = awsize_q;
   assign aw_ptr_o  = aw_ptr_q;
 
   // Outstanding bursts in AW order (B returns in order: one AWID).
@@ -231,12 +255,30 @@ module ogv_lsu_st_axi #(
   logic                         wf_full;
   logic                         wf_pop;
 
-  assign w_e = w_ptr_q[NTW-1:0];
-  assign wd = desc_i[w_e];
+  assign w_e   = w_ptr_q[NTW-1:0];
+  assign wd    = desc_i[w_e];
   assign w_has = (w_ptr_q != cm_ptr_i);
   // Strided: element k is at group byte k * esz; its register beat is read
-  // when the element is the first of that beat.
-  assign w_eoff = (wk_q == '0) ? wd.addr[OFF_W-1:0] : w_eoff_q;
+  // when the element is the first of that beat. Indexed: the element's offset
+  // in its bus beat comes from the element-address buffer (port 1, read at
+  // the pointer's next value every cycle).
+  logic [EAW:0] ea_wp_q;
+  logic [EAW:0] ea_wp_d;
+
+  assign w_eoff = wd.indexed ? ea_rdata_i[1][OFF_W-1:0] :
+                  (wk_q == '0) ? wd.addr[OFF_W-1:0] : w_eoff_q;
+  assign ea_wp_d = (w_step && wd.indexed) ? ea_wp_q + 1'b1 : ea_wp_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) ea_wp_q <= '0;
+    else ea_wp_q <= ea_wp_d;
+  end
+
+  assign ea_re_o = 2'b11;
+  assign ea_raddr_o[0] = ea_awp_d[EAW-1:0];
+  assign ea_raddr_o[1] = ea_wp_d[EAW-1:0];
+  assign ea_rptr_o[0] = ea_awp_q;
+  assign ea_rptr_o[1] = ea_wp_q;
   assign w_spos = OFF_W'(LEN_W'(wk_q) << esz_log2(wd.sew));
   assign w_need = wd.strided ? (w_spos == '0) : (wk_q < wd.beats);
   assign w_space = ((WF_CNT_W + 1)'(wf_cnt) + (WF_CNT_W + 1)'(wd_valid_q)) <

@@ -1,7 +1,8 @@
 // ogv_lsu_st_chk: bound checker of ogv_lsu_st_axi (AW/W/B side of the LSU).
 // Function : concurrent assertions: AW and W valid held until ready with a
-//            stable payload, AW bursts of at most 8 beats aligned to the bus
-//            width and not crossing 4 KB, WLAST exactly on the last beat of
+//            stable payload, AW bursts of at most 8 beats aligned to their
+//            size (a narrow burst, of an indexed element, is one beat with
+//            strobes only within the element) and not crossing 4 KB, WLAST exactly on the last beat of
 //            each burst (lengths kept in AW order), at most nwr_out write
 //            bursts outstanding, B only when a burst is outstanding, bus-error
 //            report held until ready with a stable payload.
@@ -18,6 +19,7 @@ module ogv_lsu_st_chk #(
     input logic                                       awready_i,
     input logic             [ogv_pkg::AXI_ADDR_W-1:0] awaddr_o,
     input logic             [                    7:0] awlen_o,
+    input logic             [                    2:0] awsize_o,
     input logic                                       wvalid_o,
     input logic                                       wready_i,
     input logic             [                 BW-1:0] wdata_o,
@@ -71,7 +73,7 @@ module ogv_lsu_st_chk #(
 
   a_aw_stable :
   assert property (@(posedge clk) disable iff (!rst_ni) awvalid_o && !awready_i |=> $stable(
-      {awaddr_o, awlen_o}
+      {awaddr_o, awlen_o, awsize_o}
   ))
   else $error("AW payload changed while stalled");
 
@@ -81,12 +83,18 @@ module ogv_lsu_st_chk #(
   else $error("AW burst longer than 8 beats");
 
   a_aw_align :
-  assert property (@(posedge clk) disable iff (!rst_ni) awvalid_o |-> awaddr_o[OFF_W-1:0] == '0)
-  else $error("AW address not aligned to the bus width");
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      awvalid_o |-> (awaddr_o[OFF_W-1:0] & OFF_W'((32'd1 << awsize_o) - 32'd1)) == '0)
+  else $error("AW address not aligned to the burst size");
+
+  a_aw_size :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      awvalid_o |-> awsize_o <= 3'(OFF_W) && (awsize_o == 3'(OFF_W) || awlen_o == '0))
+  else $error("AW size above the bus width, or a narrow burst of several beats");
 
   a_aw_4k :
   assert property (@(posedge clk) disable iff (!rst_ni)
-      awvalid_o |-> (13'(awaddr_o[11:0]) + ((13'(awlen_o) + 13'd1) << OFF_W)) <= 13'd4096)
+      awvalid_o |-> (13'(awaddr_o[11:0]) + ((13'(awlen_o) + 13'd1) << awsize_o)) <= 13'd4096)
   else $error("AW burst crosses 4 KB");
 
   a_w_hold :

@@ -22,7 +22,8 @@ module ogv_lsu_st_ctl #(
     localparam int unsigned   BW  = ogv_pkg::axi_data_w(CFG),
     localparam int unsigned   NS  = ogv_pkg::nslot(CFG),
     localparam int unsigned   NL  = CFG.nlanes,
-    localparam int unsigned   SBW = $clog2(CFG.stb_depth)
+    localparam int unsigned   SBW = $clog2(CFG.stb_depth),
+    localparam int unsigned   EAW = $clog2(ogv_lsu_pkg::ea_depth(CFG))
 ) (
     // clock and reset
     input  logic                                                            clk,
@@ -68,7 +69,13 @@ module ogv_lsu_st_ctl #(
     input  logic                                                            sb_re_i,
     input  logic                   [     SBW-1:0]                           sb_raddr_i,
     output logic                   [      BW-1:0]                           sb_rdata_o,
-    input  logic                   [       SBW:0]                           sb_rptr_i
+    input  logic                   [       SBW:0]                           sb_rptr_i,
+    // element-address buffer of indexed stores: read ports (AW, W) and their
+    // pointers (AXI side)
+    input  logic                   [         1:0]                           ea_re_i,
+    input  logic                   [         1:0][                 EAW-1:0] ea_raddr_i,
+    output logic                   [         1:0][ ogv_pkg::AXI_ADDR_W-1:0] ea_rdata_o,
+    input  logic                   [         1:0][                   EAW:0] ea_rptr_i
 );
 
   import ogv_lsu_pkg::*;
@@ -93,6 +100,7 @@ module ogv_lsu_st_ctl #(
   logic      [  NST-1:0] ue_q;  // uncorrectable error on its data
   logic      [  NST-1:0] dd_q;  // all its data read (or none to read)
   logic      [  NST-1:0] sc_flt;  // the scan found an access fault
+  logic      [  NST-1:0] ix_ue;  // uncorrectable error on an index beat
   logic      [    NTW:0] head_q;
   logic      [    NTW:0] tail_q;
   logic      [    NTW:0] cm_q;  // oldest uncommitted entry
@@ -116,19 +124,23 @@ module ogv_lsu_st_ctl #(
   assign uop_ready_o = !full;
 
   always_comb begin
-    new_desc          = '0;
-    new_desc.tag      = uop_i.tag;
+    new_desc = '0;
+    new_desc.tag = uop_i.tag;
     new_desc.host_tag = uop_i.host_tag;
-    new_desc.seq      = uop_i.seq;
-    new_desc.vd       = uop_i.vd;
-    new_desc.addr     = uop_i.addr[ogv_pkg::AXI_ADDR_W-1:0];
-    new_desc.len      = acc_len(uop_i.vl, uop_i.sew);
-    new_desc.sew      = uop_i.sew;
-    new_desc.beats    = BCNT_W'(uop_i.src_beats);
-    new_desc.par      = uop_i.par_vd;
-    new_desc.strided  = (uop_i.funct == ogv_pkg::CMD_FUNCT_W'(ogv_pkg::LS_STRIDED));
-    new_desc.stride   = uop_i.stride[ogv_pkg::AXI_ADDR_W-1:0];
-    new_off           = uop_i.addr[OFF_W-1:0];
+    new_desc.seq = uop_i.seq;
+    new_desc.vd = uop_i.vd;
+    new_desc.addr = uop_i.addr[ogv_pkg::AXI_ADDR_W-1:0];
+    new_desc.len = acc_len(uop_i.vl, uop_i.sew);
+    new_desc.sew = uop_i.sew;
+    new_desc.beats = BCNT_W'(uop_i.src_beats);
+    new_desc.par = uop_i.par_vd;
+    new_desc.indexed = (uop_i.funct == ogv_pkg::CMD_FUNCT_W'(ogv_pkg::LS_INDEXED));
+    new_desc.strided  = (uop_i.funct == ogv_pkg::CMD_FUNCT_W'(ogv_pkg::LS_STRIDED)) ||
+                        new_desc.indexed;
+    new_desc.vs2 = uop_i.vs2;
+    new_desc.par_vs2 = uop_i.par_vs2;
+    new_desc.stride = uop_i.stride[ogv_pkg::AXI_ADDR_W-1:0];
+    new_off = uop_i.addr[OFF_W-1:0];
     if (new_desc.strided) begin
       new_desc.nbus = BCNT_W'(uop_i.vl);
     end else if (new_desc.len == '0) begin
@@ -142,7 +154,7 @@ module ogv_lsu_st_ctl #(
   // A store commits in program order: only the oldest uncommitted entry can
   // match. A faulted store never commits (its trap flushes it).
   assign commit_hit = commit_valid_i && (cm_q != tail_q) && (desc_q[cm_e].tag == commit_tag_i) &&
-                      !ue_q[cm_e] && !unsup_q[cm_e] && !sc_flt[cm_e];
+                      !ue_q[cm_e] && !ix_ue[cm_e] && !unsup_q[cm_e] && !sc_flt[cm_e];
   assign cm_d = commit_hit ? cm_q + 1'b1 : cm_q;
   // The head leaves when all its B responses are in and both AXI-side
   // pointers have passed it.
@@ -172,10 +184,9 @@ module ogv_lsu_st_ctl #(
       for (int e = 0; e < NST; e++) begin
         if (alloc && tail_e == NTW'(e)) begin
           valid_q[e] <= 1'b1;
-          cmt_q[e] <= 1'b0;
+          cmt_q[e]   <= 1'b0;
           bdone_q[e] <= 1'b0;
-          unsup_q[e] <= (uop_i.funct != ogv_pkg::CMD_FUNCT_W'(ogv_pkg::LS_UNIT)) &&
-                        !new_desc.strided;
+          unsup_q[e] <= (uop_i.funct > ogv_pkg::CMD_FUNCT_W'(ogv_pkg::LS_INDEXED));
         end else begin
           if (commit_hit && cm_e == NTW'(e)) begin
             cmt_q[e] <= 1'b1;
@@ -209,12 +220,93 @@ module ogv_lsu_st_ctl #(
 
   assign sc_e = sc_q[NTW-1:0];
 
-  // Stores have no index path (indexed stores are refused at decode and
-  // complete as illegal here), so the scan's index ports are idle.
-  logic                           unused_ix_pop;
-  logic                           unused_ea_push;
-  logic [ogv_pkg::AXI_ADDR_W-1:0] unused_ea;
-  logic                           unused_ea_pend;
+  // ---------------------------------------------------------------------------
+  // Index reader of indexed stores (store-table order) and element-address
+  // buffer: the scan writes the permitted element addresses in program
+  // order; AW and W read them after commit.
+  // ---------------------------------------------------------------------------
+  localparam int unsigned EA_DEPTH = ogv_lsu_pkg::ea_depth(CFG);
+  localparam int unsigned EAW2 = EAW + 2;
+
+  logic                                     ix_valid;
+  logic           [ogv_pkg::AXI_ADDR_W-1:0] ix_ea;
+  logic                                     ix_pop;
+  logic           [                NTW-1:0] ix_cur;
+  logic                                     ix_req;
+  ogv_pkg::slot_t                           ix_slot;
+  logic                                     ix_gnt;
+  logic                                     ix_evt;
+  ogv_pkg::slot_t                           ix_evt_slot;
+  logic                                     ix_evt_par;
+  logic                                     ea_push;
+  logic           [ogv_pkg::AXI_ADDR_W-1:0] ea_wdata;
+  logic                                     ea_pend;
+  logic                                     ea_room;
+  logic           [                  EAW:0] ea_wp_q;  // next entry written
+  logic           [                  EAW:0] ea_cwp_q;  // end of the committed stores' addresses
+  logic           [                  EAW:0] ea_cwp_d;
+
+  ogv_lsu_idx #(
+      .CFG (CFG),
+      .NENT(NST)
+  ) u_idx (
+      .clk         (clk),
+      .rst_ni      (rst_ni),
+      .flush_i     (flush_i),
+      .in_push_i   (alloc && new_desc.indexed),
+      .in_idx_i    (tail_e),
+      .cur_idx_o   (ix_cur),
+      .cur_desc_i  (desc_q[ix_cur]),
+      .sb_written_i(sb_written_i),
+      .evt_valid_o (ix_evt),
+      .evt_slot_o  (ix_evt_slot),
+      .evt_par_o   (ix_evt_par),
+      .rd_req_o    (ix_req),
+      .rd_slot_o   (ix_slot),
+      .rd_gnt_i    (ix_gnt),
+      .rd_rdata_i  (rd_rdata_i),
+      .rd_ue_i     (rd_ue_i),
+      .ea_valid_o  (ix_valid),
+      .ea_o        (ix_ea),
+      .ea_pop_i    (ix_pop),
+      .ue_o        (ix_ue)
+  );
+
+  // Room for the checked addresses: both AXI-side readers must have passed
+  // an entry before it is written again.
+  assign ea_room = (EAW2'(ea_wp_q - ea_rptr_i[0]) + EAW2'(ea_pend)) <
+                   EAW2'(EA_DEPTH) &&
+                   (EAW2'(ea_wp_q - ea_rptr_i[1]) + EAW2'(ea_pend)) <
+                   EAW2'(EA_DEPTH);
+  // a committed indexed store has every element address in the buffer
+  assign ea_cwp_d = (commit_hit && desc_q[cm_e].indexed) ?
+                    ea_cwp_q + (EAW + 1)'(desc_q[cm_e].nbus) : ea_cwp_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) begin
+      ea_wp_q  <= '0;
+      ea_cwp_q <= '0;
+    end else begin
+      ea_cwp_q <= ea_cwp_d;
+      if (flush_i) ea_wp_q <= ea_cwp_d;
+      else if (ea_push) ea_wp_q <= ea_wp_q + 1'b1;
+    end
+  end
+
+  ogv_ram_1wnr #(
+      .WIDTH      (ogv_pkg::AXI_ADDR_W),
+      .DEPTH      (EA_DEPTH),
+      .NREAD      (2),
+      .FORCE_MACRO(CFG.force_macro != 0)
+  ) u_eabuf (
+      .clk    (clk),
+      .we_i   (ea_push && !flush_i),
+      .waddr_i(ea_wp_q[EAW-1:0]),
+      .wdata_i(ea_wdata),
+      .re_i   (ea_re_i),
+      .raddr_i(ea_raddr_i),
+      .rdata_o(ea_rdata_o)
+  );
 
   ogv_lsu_scan #(
       .CFG  (CFG),
@@ -230,13 +322,13 @@ module ogv_lsu_st_ctl #(
       .in_desc_i (desc_q[sc_e]),
       .in_skip_i (unsup_q[sc_e]),
       .in_pop_o  (sc_pop),
-      .ix_valid_i(1'b0),
-      .ix_ea_i   ('0),
-      .ix_room_i (1'b0),
-      .ix_pop_o  (unused_ix_pop),
-      .ea_push_o (unused_ea_push),
-      .ea_o      (unused_ea),
-      .ea_pend_o (unused_ea_pend),
+      .ix_valid_i(ix_valid),
+      .ix_ea_i   (ix_ea),
+      .ix_room_i (ea_room),
+      .ix_pop_o  (ix_pop),
+      .ea_push_o (ea_push),
+      .ea_o      (ea_wdata),
+      .ea_pend_o (ea_pend),
       .clr_i     (alloc),
       .clr_idx_i (tail_e),
       .ok_o      (unused_sc_ok),
@@ -256,44 +348,75 @@ module ogv_lsu_st_ctl #(
   // ---------------------------------------------------------------------------
   // Store-data reader
   // ---------------------------------------------------------------------------
-  logic      [   NTW-1:0] rd_e;
-  acc_desc_t              rdsc;
-  logic                   rd_active;
-  logic                   rd_imm;
-  logic      [BCNT_W-1:0] rj_q;
-  logic                   rd_par;
-  logic                   rd_last;
-  logic      [     SBW:0] res_q;  // store-buffer entries reserved (granted reads)
-  logic      [     SBW:0] wptr_q;  // next store-buffer entry written
-  logic      [     SBW:0] cwptr_q;  // end of the data of committed stores
-  logic      [     SBW:0] cwptr_d;
-  logic                   space;
-  logic                   rd_take;
-  logic                   imm_cpl;
-  logic                   dv_q;  // store data arrives this cycle
-  logic      [   NTW-1:0] dv_e_q;
-  logic                   dv_last_q;
-  logic                   d_cpl;
-  logic                   ue_now;
+  logic           [   NTW-1:0] rd_e;
+  acc_desc_t                   rdsc;
+  logic                        rd_active;
+  logic                        rd_imm;
+  logic           [BCNT_W-1:0] rj_q;
+  logic                        rd_par;
+  logic                        rd_last;
+  logic           [     SBW:0] res_q;  // store-buffer entries reserved (granted reads)
+  logic           [     SBW:0] wptr_q;  // next store-buffer entry written
+  logic           [     SBW:0] cwptr_q;  // end of the data of committed stores
+  logic           [     SBW:0] cwptr_d;
+  logic                        space;
+  logic                        rd_take;
+  logic                        imm_cpl;
+  logic                        dv_q;  // store data arrives this cycle
+  logic           [   NTW-1:0] dv_e_q;
+  logic                        dv_last_q;
+  logic                        d_cpl;
+  logic                        ue_now;
+  logic                        dt_req;
+  ogv_pkg::slot_t              dt_slot;
+  logic                        dt_gnt;
 
   assign rd_e        = rd_q[NTW-1:0];
   assign rdsc        = desc_q[rd_e];
   assign rd_active   = (rd_q != tail_q) && !flush_i;
   assign rd_imm      = unsup_q[rd_e] || (rdsc.beats == '0);
-  assign rd_slot_o   = ogv_pkg::slot_t'(rdsc.vd) * ogv_pkg::slot_t'(BPR) + ogv_pkg::slot_t'(rj_q);
+  assign dt_slot     = ogv_pkg::slot_t'(rdsc.vd) * ogv_pkg::slot_t'(BPR) + ogv_pkg::slot_t'(rj_q);
   assign rd_par      = rdsc.par[rj_q[GBEAT_W-1:0]];
   assign rd_last     = (rj_q == rdsc.beats - 1'b1);
   assign space       = (res_q - sb_rptr_i) < STB_CNT;
-  assign rd_req_o    = rd_active && !rd_imm && sb_written_i[rd_slot_o][rd_par] && space;
-  assign rd_take     = rd_req_o && rd_gnt_i;
+  assign dt_req      = rd_active && !rd_imm && sb_written_i[dt_slot][rd_par] && space;
+  assign rd_take     = dt_req && dt_gnt;
   assign d_cpl       = dv_q && dv_last_q;
   assign imm_cpl     = rd_active && rd_imm;
 
-  assign evt_valid_o = rd_take;
-  assign evt_slot_o  = rd_slot_o;
-  assign evt_par_o   = rd_par;
+  // Read events: one grant per cycle on the shared port, data or index.
+  assign evt_valid_o = rd_take || ix_evt;
+  assign evt_slot_o  = ix_evt ? ix_evt_slot : dt_slot;
+  assign evt_par_o   = ix_evt ? ix_evt_par : rd_par;
 
-  assign cwptr_d     = commit_hit ? cwptr_q + (SBW + 1)'(desc_q[cm_e].beats) : cwptr_q;
+  // The shared port: the data reader and the index reader alternate when
+  // both request; a request presented and not granted keeps the port (its
+  // payload stays stable). Read data return the cycle after the grant to the
+  // granted client.
+  logic ix_hold_q;
+  logic dt_hold_q;
+  logic ix_pri_q;  // the index reader goes first when both request
+  logic sel_ix;
+
+  assign sel_ix    = ix_hold_q || (!dt_hold_q && ix_req && (!dt_req || ix_pri_q));
+  assign rd_req_o  = sel_ix ? ix_req : dt_req;
+  assign rd_slot_o = sel_ix ? ix_slot : dt_slot;
+  assign ix_gnt    = sel_ix && rd_gnt_i;
+  assign dt_gnt    = !sel_ix && rd_gnt_i;
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni || flush_i) begin
+      ix_hold_q <= 1'b0;
+      dt_hold_q <= 1'b0;
+      ix_pri_q  <= 1'b0;
+    end else begin
+      ix_hold_q <= sel_ix && ix_req && !rd_gnt_i;
+      dt_hold_q <= !sel_ix && dt_req && !rd_gnt_i;
+      if (rd_gnt_i) ix_pri_q <= !sel_ix;
+    end
+  end
+
+  assign cwptr_d = commit_hit ? cwptr_q + (SBW + 1)'(desc_q[cm_e].beats) : cwptr_q;
 
   always_ff @(posedge clk) begin
     if (!rst_ni) begin
@@ -396,7 +519,7 @@ module ogv_lsu_st_ctl #(
     if (unsup_q[cp_e]) begin
       cpl_d.trap  = 1'b1;
       cpl_d.cause = ogv_pkg::CAUSE_ILLEGAL;
-    end else if (ue_q[cp_e]) begin
+    end else if (ue_q[cp_e] || ix_ue[cp_e]) begin
       cpl_d.mcheck = 1'b1;
       cpl_d.cause  = ogv_pkg::CAUSE_ECC_UE;
     end else if (sc_flt[cp_e]) begin

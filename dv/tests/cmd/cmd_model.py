@@ -101,10 +101,8 @@ class FrontEndModel:
                     return False
             return True
         if cls in (CLS_LOAD, CLS_STORE):
-            # indexed loads read VS2, aligned to the group; indexed stores
-            # need a scatter path this build does not contain: illegal
-            fn_max = LS_INDEXED if cls == CLS_LOAD else LS_STRIDED
-            if fn > fn_max or vscal or widen:
+            # indexed accesses read VS2, aligned to the group
+            if fn > LS_INDEXED or vscal or widen:
                 return False
             if vd % grp or (fn == LS_INDEXED and vs2 % grp):
                 return False
@@ -167,7 +165,7 @@ class FrontEndModel:
                 exp["scalar"] = scalars[0] & ((1 << self.sew) - 1)
         else:
             exp.update(unit=UNIT_LOAD if cls == CLS_LOAD else UNIT_STORE,
-                       rd_vs2=1 if (cls == CLS_LOAD and fn == LS_INDEXED) else 0,
+                       rd_vs2=1 if fn == LS_INDEXED else 0,
                        wr_vd=1 if cls == CLS_LOAD else 0,
                        rd_vd=1 if cls == CLS_STORE else 0, addr=scalars[0] & M64,
                        stride=scalars[1] if fn == LS_STRIDED else 0)

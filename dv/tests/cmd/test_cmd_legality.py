@@ -1,8 +1,7 @@
 """Every legality rule of the programming model, one directed command each,
 next to a legal neighbour: reserved fields, rounding modes, FMT against SEW,
 group alignment of the registers read, VSCALAR and WIDEN rules, the base
-address, unknown classes and functions, DIV, MISC and indexed STORE
-(not in this build),
+address, unknown classes and functions, DIV and MISC (not in this build),
 configuration reserved bits and values, early and late TLAST."""
 
 import cocotb
@@ -65,7 +64,7 @@ CASES = [
     ([vec(CLS_LOAD, 3, vd=2), A], False, "load function 3"),
     ([vec(CLS_STORE, 0, vd=6), A], True, "unit-stride store"),
     ([vec(CLS_STORE, 0, vd=7), A], False, "store data group not aligned"),
-    ([vec(CLS_STORE, 2, vd=6, vs2=4), A], False, "indexed store (not in this build)"),
+    ([vec(CLS_STORE, 2, vd=6, vs2=4), A], True, "indexed store"),
     ([vec(CLS_STORE, 2, vd=6, vs2=3), A], False, "indexed store VS2 not aligned"),
     ([vec(CLS_STORE, 1, vd=6), A, 64], True, "strided store"),
     ([vec(CLS_DIV, 0, vd=4, vs1=2, vs2=6)], False, "DIV (not in this build)"),

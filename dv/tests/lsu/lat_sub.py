@@ -70,7 +70,9 @@ class LatSub:
                 if a not in self.hang:
                     self.arq.append([self.cycle + self.latency, int(d.m_axi_arid.value), a, n, 0])
             if int(d.m_axi_awvalid.value) and int(d.m_axi_awready.value):
-                self.awq.append([int(d.m_axi_awaddr.value), int(d.m_axi_awlen.value) + 1])
+                # a narrow write's strobes are lanes of its whole bus beat
+                self.awq.append([int(d.m_axi_awaddr.value) // bb * bb,
+                                 int(d.m_axi_awlen.value) + 1])
             if int(d.m_axi_wvalid.value) and int(d.m_axi_wready.value):
                 a0, n = self.awq[0]
                 a = a0 + self.wbeat * bb

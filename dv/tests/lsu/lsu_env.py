@@ -107,6 +107,8 @@ class Model:
     def store(self, ins):
         g = self.group_off(ins.vd)
         esz = ins.sew // 8
+        if ins.funct == FUNCT_INDEXED:
+            ins.idx = self.index_values(ins.vs2, ins.sew, ins.vl)
         for i, a in enumerate(ins.elem_addrs()):
             m = a % len(self.mem)
             self.mem[m:m + esz] = self.vrf[g + i * esz:g + (i + 1) * esz]
@@ -188,8 +190,9 @@ class LsuEnv:
         for p in ("ld", "st"):
             for f in ("tag", "vd", "sew", "vl", "addr", "beats", "par", "funct", "stride"):
                 getattr(d, f"{p}_{f}").value = 0
-        d.ld_vs2.value = 0
-        d.ld_par_vs2.value = 0
+        for p in ("ld", "st"):
+            getattr(d, f"{p}_vs2").value = 0
+            getattr(d, f"{p}_par_vs2").value = 0
         d.st_htag.value = 0
         d.st_seq.value = 0
         d.commit_tag.value = 0
@@ -262,9 +265,8 @@ class LsuEnv:
         getattr(d, f"{p}_par").value = getattr(ins, "par", 0)
         getattr(d, f"{p}_funct").value = ins.funct
         getattr(d, f"{p}_stride").value = ins.stride & 0xFFFFFFFF
-        if p == "ld":
-            d.ld_vs2.value = ins.vs2
-            d.ld_par_vs2.value = getattr(ins, "par_vs2", 0)
+        getattr(d, f"{p}_vs2").value = ins.vs2
+        getattr(d, f"{p}_par_vs2").value = getattr(ins, "par_vs2", 0)
         if p == "st":
             d.st_htag.value = 0x1000 + ins.seq
             d.st_seq.value = ins.seq
@@ -376,9 +378,15 @@ class LsuEnv:
         if int(d.m_axi_awvalid.value) and int(d.m_axi_awready.value):
             a = int(d.m_axi_awaddr.value)
             n = int(d.m_axi_awlen.value) + 1
+            size = int(d.m_axi_awsize.value)
             self.aw_log.append((a, n))
             self.aw_times.append((self.cycle, a))
-            self._check_burst("AW", a, n)
+            if (1 << size) < bb:
+                # narrow write of one indexed element
+                if a % (1 << size) or n != 1:
+                    self.errors.append(f"AW narrow burst {a:#x} size {size} len {n}")
+            else:
+                self._check_burst("AW", a, n)
 
     def _check_burst(self, ch, a, n):
         bb = self.geo.bb
@@ -443,11 +451,11 @@ def random_strided(rng, geo, kind, mem_size, vd_base, max_lmul=8):
     return Instr(kind, vd, sew, lmul, vl, base, funct=FUNCT_STRIDED, stride=stride)
 
 
-def random_gather(rng, geo, mem_size, vd_base, vs2_base, max_lmul=8, max_vl=64):
+def random_gather(rng, geo, mem_size, vd_base, vs2_base, max_lmul=8, max_vl=64, sew=None):
     """An indexed load with random element-aligned indexes in [0, mem_size):
     duplicates, descending runs and 4 KB-spanning neighbours. Returns the
     instruction and its index values (to be written into VS2 first)."""
-    sew = rng.choice([16, 32, 64])
+    sew = sew or rng.choice([16, 32, 64])
     esz = sew // 8
     lmul = rng.choice([l for l in (1, 2, 4, 8) if l <= max_lmul])
     vlmax = lmul * geo.vlen // sew

@@ -50,6 +50,8 @@ module ogv_lsu_harness #(
     input  logic [                    5:0] st_funct,
     input  logic [                   31:0] st_stride,
     input  logic [                   15:0] st_htag,
+    input  logic [                    4:0] st_vs2,
+    input  logic [                   31:0] st_par_vs2,
     input  logic [                   15:0] st_seq,
     // commit
     input  logic                           commit_valid,
@@ -216,6 +218,9 @@ module ogv_lsu_harness #(
     st_uop.uop.par_vd    = st_par;
     st_uop.uop.stride    = 64'(signed'(st_stride));
     st_uop.uop.host_tag  = st_htag;
+    st_uop.uop.vs2       = st_vs2;
+    st_uop.uop.rd_vs2    = (st_funct == 6'(ogv_pkg::LS_INDEXED));
+    st_uop.uop.par_vs2   = st_par_vs2;
     st_uop.uop.seq       = st_seq;
   end
   assign ld_ready         = ld_uop.ready;

@@ -39,10 +39,13 @@ async def test_gather(dut):
     for _ in range(n // 4):
         prog = []
         gathers = []
+        # one element width per batch: gathers of a batch may share index
+        # registers, and the last index written must stay aligned for all
+        sew = rng.choice([16, 32, 64])
         for _ in range(4):
             r = rng.random()
             if r < 0.5:
-                g = random_gather(rng, geo, MEM_SIZE, 0, 16)
+                g = random_gather(rng, geo, MEM_SIZE, 0, 16, sew=sew)
                 gathers.append(g)
                 prog.append(g)
             elif r < 0.8:

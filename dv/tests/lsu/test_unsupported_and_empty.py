@@ -1,4 +1,4 @@
-"""Load-store unit: indexed stores complete illegal (not built); VL = 0 completes at once."""
+"""Load-store unit: a function above indexed completes illegal; VL = 0 completes at once."""
 
 import random
 
@@ -11,7 +11,7 @@ from lsu_tb import CONFIG, SEED, setup, check_state, TEST_TIMEOUT_US
 
 @cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
 async def test_unsupported_and_empty(dut):
-    """Indexed stores complete illegal (not built); VL = 0 completes at once."""
+    """A function above indexed completes illegal; VL = 0 completes at once."""
     geo = Geometry(CONFIG)
     rng = random.Random(SEED + 500)
     env, model, sub = await setup(dut, geo, rng)
@@ -21,7 +21,7 @@ async def test_unsupported_and_empty(dut):
     await env.issue(b)
     assert await env.wait_all()
     assert a.cpl == (0, 0, 0, 0) and b.cpl == (0, 0, 0, 0), (a.cpl, b.cpl)
-    c = Instr("st", 16, 32, 1, 4, 0x100, funct=FUNCT_INDEXED)
+    c = Instr("st", 16, 32, 1, 4, 0x100, funct=FUNCT_INDEXED + 1)
     await env.issue(c)
     for _ in range(50):
         await RisingEdge(dut.clk)

@@ -8,8 +8,9 @@ it). Fault order: a SLVERR or DECERR on element a's beat with an MPU fault on
 a later element b traps with the read error at a; the reverse (MPU fault on
 the lower element) traps with LOAD_PERM at that element and no read of an
 element at or above it reaches AR; several distances. A misaligned index
-traps MISALIGNED. Younger commands are FLUSHED until CLRTRAP. An indexed
-store is illegal. Expected responses, memory and VRF come from the model."""
+traps MISALIGNED, and so does a scatter with the same indexes. Younger
+commands are FLUSHED until CLRTRAP. Expected responses, memory and VRF come
+from the model."""
 
 import pyuvm
 from cocotb.triggers import RisingEdge
@@ -36,7 +37,6 @@ class TestGather(OgvBaseTest):
         cfg.rd_latency = 6
         cfg.rd_jitter = 16
         cfg.ls_functs = frozenset({C.LS_UNIT, C.LS_STRIDED, C.LS_INDEXED})
-        cfg.st_functs = frozenset({C.LS_UNIT, C.LS_STRIDED})
 
     def indexes(self, rng, vl, nb):
         top = min(DATA_HI - DATA_LO, 1 << (8 * nb))  # an index is SEW bits wide
@@ -137,7 +137,7 @@ class TestGather(OgvBaseTest):
         await self.send([E.setvl(vl, 32, 1), E.load(8, IDX + 0x3000, sew=32),
                          E.load(16, DATA_LO, sew=32, funct=C.LS_INDEXED, vs2=8),
                          E.clrtrap(),
-                         # an indexed store is illegal in this build
+                         # the scatter with the same indexes
                          E.store(16, DATA_LO, sew=32, funct=C.LS_INDEXED, vs2=8),
                          E.clrtrap()])
         await self.drain()

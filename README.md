@@ -78,9 +78,12 @@ clock. The specification is in `doc/` (reStructuredText, start at
   instruction per cycle, beat-level chaining and forwarding.
 - Register file: 32 registers, banked per lane, SECDED per 64-bit word;
   corrected and uncorrectable errors reported to the safety manager.
-- Load-store unit: unit-stride and strided loads and stores (unit-stride
-  with any byte base), memory protection regions checked per element before
-  a burst is issued (precise permission faults), INCR bursts of up to 8
+- Load-store unit: unit-stride, strided and indexed loads and stores
+  (unit-stride with any byte base; gathers and scatters with the index group
+  read through a shared VRF read port, chained at beat granularity, one
+  element-sized AXI request per element, no merging), memory protection
+  regions checked per element before a burst is issued (precise permission
+  faults), INCR bursts of up to 8
   beats never crossing 4 KB, per-load AXI IDs, outstanding-transaction
   credits, stores released to AXI only at commit,
   SLVERR/DECERR reported as load faults with the lowest element index, AXI
@@ -153,6 +156,7 @@ Only what was run is listed; each figure names the command that measured it.
 | FMA residue checks against planted faults (each in a copy of the repository) | - | 5 of 6 faults flagged by the checkers (adder, normalizer, multiplier, aligner, rounder; the sixth, a split-mode carry kill one bit lower, changed no result and no residue in the run: by reasoning that carry is always 0); FMA lane chapter, Residue checking | `python dv/tests/fma_lane/run.py --quick` on each copy |
 | residue error to fault level / fault interrupt | within 8 cycles | 2 / 4 cycles from the checker (both configurations) | `make test` (top::TestResidueFault) |
 | load stream alone (LSU bench), CONFIG 0 | - | 91.0% aligned, 79.1% unaligned R beats busy | `make test` (lsu::test_throughput, lsu::test_throughput_unaligned) |
+| random FP32 LMUL-8 gather alone (LSU bench), read latency 100 / 10 cycles | no target (printed) | CONFIG 0: 0.155 / 0.968 elements per cycle (16 / 11 reads in flight); CONFIG 1: 0.039 / 0.306 (4 / 4) | `python dv/tests/lsu/run.py --tests test_gather_throughput` |
 | safety-monitor configuration, synthesis | 400 MHz / 100 MHz | 111,247 cells, 15,674 um2, setup WS +808.8 ps, hold WS +1.4 ps (post-synthesis, slow corner) | `make pnr` (synthesis step, `syn/run_synth.sh safety`) |
 | safety-monitor configuration, layout unit by unit | routed, 0 DRC, no negative slack WC/BC | units ogv_perf, ogv_safety, ogv_wb, ogv_regs, ogv_cmd: routed, 0 DRC, positive setup and hold slack at WC and BC; ogv_vrf, ogv_commit, ogv_lsu, ogv_fma_pipe, ogv_issue not finished when the run was last read (that run used an earlier revision of the RTL) | `make pnr` |
 | main configuration, synthesis (RTL of commit 3db04d1, before the later issue, load-store and lane changes) | 400 MHz | 772,007 cells, 96,101 um2, setup WS +509.5 ps, TNS 0, hold WS +7.8 ps (post-synthesis, slow corner) | `make synth` |
@@ -179,7 +183,6 @@ Failing tests:
 Features of the specification that this build does not contain:
 - Divide and square root, misc and convert pipe: their commands complete as
   TRAP with the illegal-command cause.
-- Indexed loads and stores: illegal at decode.
 - Lane-compare diagnostic: LC_CTRL.ARM is accepted and has no effect,
   LC_STATUS reads 0 and the safety manager's lane-compare port reports
   nothing (no two-pass execution, no data injection target).
@@ -217,6 +220,20 @@ Weaknesses found by tests, probes and review:
 - A bus beat holding a byte the MPU forbids is never read, so a read error in
   that beat on a lower, permitted element is reported as the permission
   fault.
+- Gathers and scatters issue one AXI request per element and never merge
+  elements of one bus beat: a gather's rate is bounded by the read credits
+  (about `nrd_out / latency` elements per cycle: 0.155 at a 100-cycle
+  latency in CONFIG 0).
+- The random mix programs no MPU region, so an MPU fault racing a read error
+  inside one gather is covered by directed tests only (`top::TestGather`, the
+  LSU bench's `test_gather_faults`); the mix races read errors against
+  misaligned elements.
+- An uncorrectable error in an index beat is reported (MCHECK ECC_UE) only
+  when the beat is read before the instruction completes; a gather or scatter
+  that faults earlier completes with its access fault.
+- The index readers and the element-address queue and buffer have not been
+  synthesized or timed; the scan's check stage now also selects the indexed
+  element address.
 - A corrected VRF error is reported on every read of the word; corrected
   data is not written back.
 - The VRF macros' behaviour on a read and a write of the same address in one

@@ -26,6 +26,7 @@ Module               Function
 ``ogv_lsu_idx``      index reader: index register group through a shared
                      VRF read port, element addresses (one instance for
                      loads and one for stores)
+``ogv_lsu_rd_share`` two clients on one shared VRF read port
 ``ogv_lsu_st_ctl``   store table, access-fault scan, commit release,
                      store-data reader, store buffer, element-address
                      buffer, completion
@@ -99,8 +100,8 @@ Index reader
    beats), so a younger writer of ``VS2`` waits for them (WAR). The beat
    arrives the next cycle; the reader then emits one element address per
    cycle, ``base + VS2[i]``, registered, in element order. The tail merge of
-   the write stage shares ``ld_rd``: a request that has been presented keeps
-   the port until granted; otherwise the merge read goes first. An
+   the write stage shares ``ld_rd`` (``ogv_lsu_rd_share``, see Shared read
+   ports). An
    uncorrectable error (``ue``) in a lane word of an index beat makes the
    load complete as MCHECK with cause ECC_UE (before an access fault or a
    read error); its elements are still checked and requested. An index
@@ -160,8 +161,7 @@ at 32 bits, element addresses multiples of ``SEW/8``).
 Index reader
    A second ``ogv_lsu_idx`` reads the index groups of indexed stores in
    store-table order through ``st_rd``, the store's shared VRF read port,
-   which it shares with the store-data reader: when both request, they
-   alternate (a request presented and not granted keeps the port). Its
+   which it shares with the store-data reader (``ogv_lsu_rd_share``). Its
    granted reads pulse ``sb_st.evt_*`` like the data reads, and the issue
    stage counts the index reads of an indexed store (``vs2``, source beats).
 
@@ -198,6 +198,16 @@ Requests (no merging)
 Ordering
    Loads wait for an older indexed store as for a strided one (it counts as
    covering all of memory), until its last B response.
+
+Shared read ports
+   ``ogv_lsu_rd_share`` puts two clients on one shared VRF read port: the
+   tail-merge read and the index reader on ``ld_rd``, the store-data reader
+   and the index reader on ``st_rd``. When both request they alternate; a
+   client selected and not granted keeps the port. A request presented on
+   the port and not granted stays presented, with its slot, until the VRF
+   grants it, also when a flush withdraws the client's request (the VRF's
+   port rule); that grant reaches no client, and no client is granted
+   before it.
 
 Access faults and the MPU
 -------------------------

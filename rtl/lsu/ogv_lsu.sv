@@ -1,11 +1,12 @@
-// ogv_lsu: load-store unit (unit-stride, strided and indexed-load accesses).
+// ogv_lsu: load-store unit (unit-stride, strided and indexed accesses).
 // Function : load path (ogv_lsu_ld_ctl: queue, slots with one ARID each,
 //            memory ordering, access-fault scan with the MPU, burst split,
 //            credits, landing-buffer reservation; ogv_lsu_idx: index reader
 //            of indexed loads; ogv_lsu_ld_data: landing buffer, realigner,
 //            VRF write with tail merge) and store path
-//            (ogv_lsu_st_ctl: store table, access-fault scan, data reader with
-//            chaining, store buffer, commit release; ogv_lsu_st_axi: AW/W with
+//            (ogv_lsu_st_ctl: store table, access-fault scan, data and index
+//            readers with chaining, store and element-address buffers, commit
+//            release; ogv_lsu_st_axi: AW/W with
 //            exact WSTRB, B, bus-error reports), AXI attributes from the
 //            register block, AXI timeout reports.
 // Latency  : see the sub-units; R and B are always accepted (rready and
@@ -243,29 +244,22 @@ module ogv_lsu #(
       .ue_o        (ix_ue)
   );
 
-  // The load's shared VRF read port serves the index reader and the write
-  // stage's old-value read. A request presented and not yet granted keeps
-  // the port (its payload stays stable); otherwise the old-value read goes
-  // first. Read data return the cycle after the grant to the granted client.
-  logic ix_hold_q;
-  logic mg_hold_q;
-  logic sel_ix;
-
-  assign sel_ix     = ix_hold_q || (!mg_hold_q && ix_rd_req && !mg_rd_req);
-  assign ld_rd.req  = sel_ix ? ix_rd_req : mg_rd_req;
-  assign ld_rd.slot = sel_ix ? ix_rd_slot : mg_rd_slot;
-  assign ix_rd_gnt  = sel_ix && ld_rd.gnt;
-  assign mg_rd_gnt  = !sel_ix && ld_rd.gnt;
-
-  always_ff @(posedge clk) begin
-    if (!rst_ni || ctl.flush) begin
-      ix_hold_q <= 1'b0;
-      mg_hold_q <= 1'b0;
-    end else begin
-      ix_hold_q <= sel_ix && ix_rd_req && !ld_rd.gnt;
-      mg_hold_q <= !sel_ix && mg_rd_req && !ld_rd.gnt;
-    end
-  end
+  // The load's shared VRF read port serves the write stage's old-value read
+  // and the index reader; they alternate when both request.
+  ogv_lsu_rd_share u_ld_rd_share (
+      .clk      (clk),
+      .rst_ni   (rst_ni),
+      .flush_i  (ctl.flush),
+      .c0_req_i (mg_rd_req),
+      .c0_slot_i(mg_rd_slot),
+      .c0_gnt_o (mg_rd_gnt),
+      .c1_req_i (ix_rd_req),
+      .c1_slot_i(ix_rd_slot),
+      .c1_gnt_o (ix_rd_gnt),
+      .rd_req_o (ld_rd.req),
+      .rd_slot_o(ld_rd.slot),
+      .rd_gnt_i (ld_rd.gnt)
+  );
 
   // ---------------------------------------------------------------------------
   // Store path

@@ -74,9 +74,10 @@ package ogv_lsu_pkg;
   endfunction
 
   // Element-address buffer of indexed stores: one LMUL-8 scatter of 16-bit
-  // elements (MAX_GRP_BEATS beats of bus-beat bytes / 2 elements).
+  // elements (MAX_LMUL registers of bpr beats of bus-beat bytes, two bytes
+  // per element).
   function automatic int unsigned ea_depth(ogv_pkg::cfg_t c);
-    return ogv_pkg::MAX_GRP_BEATS * ogv_pkg::axi_strb_w(c) / 2;
+    return ogv_pkg::MAX_LMUL * ogv_pkg::bpr(c) * ogv_pkg::axi_strb_w(c) / 2;
   endfunction
 
   // Access descriptor of a load slot or store-table entry.

@@ -1,7 +1,9 @@
 // ogv_lsu_st_axi: store AXI side of the load-store unit.
 // Function : for committed stores in program order: burst split (INCR, full
 //            bus width, at most 8 beats, never crossing an 8-beat-aligned
-//            block and so never 4 KB), write-burst credits (nwr_out), AW
+//            block and so never 4 KB; indexed: one element-sized burst per
+//            element at its address from the element-address buffer),
+//            write-burst credits (nwr_out), AW
 //            output register, W stream realigned from the store buffer (bus
 //            beat k from register beats k-1 and k) with exact WSTRB and WLAST,
 //            B acceptance (bready = 1) in order (one AWID), one bus-error

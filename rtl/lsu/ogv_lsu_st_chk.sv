@@ -1,10 +1,10 @@
 // ogv_lsu_st_chk: bound checker of ogv_lsu_st_axi (AW/W/B side of the LSU).
 // Function : concurrent assertions: AW and W valid held until ready with a
 //            stable payload, AW bursts of at most 8 beats aligned to their
-//            size (a narrow burst, of an indexed element, is one beat with
-//            strobes only within the element) and not crossing 4 KB, WLAST exactly on the last beat of
-//            each burst (lengths kept in AW order), at most nwr_out write
-//            bursts outstanding, B only when a burst is outstanding, bus-error
+//            size (a narrow burst, of an indexed element, is one beat) and
+//            not crossing 4 KB, WLAST exactly on the last beat of each burst
+//            (lengths kept in AW order), at most nwr_out write bursts
+//            outstanding, B only when a burst is outstanding, bus-error
 //            report held until ready with a stable payload.
 // Latency  : none (checker).
 // Handshake: none.

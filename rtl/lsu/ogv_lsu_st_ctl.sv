@@ -5,11 +5,12 @@
 //            uncommitted stores, access-fault scan (ogv_lsu_scan: misaligned
 //            element, MPU write permission per element), store-data reader
 //            (one register beat per cycle as soon as the scoreboard says it is
-//            written, a read event per beat), store buffer (stb_depth beats,
-//            ogv_ram_1wnr, circular), completion report in program order (data
-//            all in and scan done: OK, TRAP for an access fault, MCHECK on an
-//            uncorrectable store-data word), byte ranges of held stores for
-//            load ordering.
+//            written, a read event per beat), index reader of indexed stores
+//            (ogv_lsu_idx, sharing the read port), store buffer (stb_depth
+//            beats) and element-address buffer (ogv_ram_1wnr, circular),
+//            completion in program order (data in and scan done: OK, TRAP,
+//            MCHECK on an uncorrectable data or index word), byte ranges of
+//            held stores for load ordering.
 // Latency  : store data enters the buffer the cycle after the VRF read grant;
 //            the completion is reported two cycles after the last beat enters
 //            or the scan ends, whichever is later.
@@ -274,10 +275,15 @@ module ogv_lsu_st_ctl #(
 
   // Room for the checked addresses: both AXI-side readers must have passed
   // an entry before it is written again.
-  assign ea_room = (EAW2'(ea_wp_q - ea_rptr_i[0]) + EAW2'(ea_pend)) <
-                   EAW2'(EA_DEPTH) &&
-                   (EAW2'(ea_wp_q - ea_rptr_i[1]) + EAW2'(ea_pend)) <
-                   EAW2'(EA_DEPTH);
+  // entries in use as seen by each reader (the pointer difference modulo
+  // twice the depth, taken at the pointers' width before it is widened)
+  logic [EAW:0] ea_used_aw;
+  logic [EAW:0] ea_used_w;
+
+  assign ea_used_aw = ea_wp_q - ea_rptr_i[0];
+  assign ea_used_w = ea_wp_q - ea_rptr_i[1];
+  assign ea_room = (EAW2'(ea_used_aw) + EAW2'(ea_pend)) < EAW2'(EA_DEPTH) &&
+                   (EAW2'(ea_used_w) + EAW2'(ea_pend)) < EAW2'(EA_DEPTH);
   // a committed indexed store has every element address in the buffer
   assign ea_cwp_d = (commit_hit && desc_q[cm_e].indexed) ?
                     ea_cwp_q + (EAW + 1)'(desc_q[cm_e].nbus) : ea_cwp_q;
@@ -390,31 +396,21 @@ module ogv_lsu_st_ctl #(
   assign evt_par_o   = ix_evt ? ix_evt_par : rd_par;
 
   // The shared port: the data reader and the index reader alternate when
-  // both request; a request presented and not granted keeps the port (its
-  // payload stays stable). Read data return the cycle after the grant to the
-  // granted client.
-  logic ix_hold_q;
-  logic dt_hold_q;
-  logic ix_pri_q;  // the index reader goes first when both request
-  logic sel_ix;
-
-  assign sel_ix    = ix_hold_q || (!dt_hold_q && ix_req && (!dt_req || ix_pri_q));
-  assign rd_req_o  = sel_ix ? ix_req : dt_req;
-  assign rd_slot_o = sel_ix ? ix_slot : dt_slot;
-  assign ix_gnt    = sel_ix && rd_gnt_i;
-  assign dt_gnt    = !sel_ix && rd_gnt_i;
-
-  always_ff @(posedge clk) begin
-    if (!rst_ni || flush_i) begin
-      ix_hold_q <= 1'b0;
-      dt_hold_q <= 1'b0;
-      ix_pri_q  <= 1'b0;
-    end else begin
-      ix_hold_q <= sel_ix && ix_req && !rd_gnt_i;
-      dt_hold_q <= !sel_ix && dt_req && !rd_gnt_i;
-      if (rd_gnt_i) ix_pri_q <= !sel_ix;
-    end
-  end
+  // both request (ogv_lsu_rd_share).
+  ogv_lsu_rd_share u_rd_share (
+      .clk      (clk),
+      .rst_ni   (rst_ni),
+      .flush_i  (flush_i),
+      .c0_req_i (dt_req),
+      .c0_slot_i(dt_slot),
+      .c0_gnt_o (dt_gnt),
+      .c1_req_i (ix_req),
+      .c1_slot_i(ix_slot),
+      .c1_gnt_o (ix_gnt),
+      .rd_req_o (rd_req_o),
+      .rd_slot_o(rd_slot_o),
+      .rd_gnt_i (rd_gnt_i)
+  );
 
   assign cwptr_d = commit_hit ? cwptr_q + (SBW + 1)'(desc_q[cm_e].beats) : cwptr_q;
 

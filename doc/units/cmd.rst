@@ -113,9 +113,11 @@ legality section fails:
 
 FMT is checked against SEW for every vector class, loads and stores included,
 as the legality rule is written. A command that needs a unit this build does
-not contain is illegal at decode: DIV and MISC commands (this build has no
-divide and square-root unit and no misc and convert pipe). An indexed load or
-store reads VS2 (``rd_vs2``) and has one scalar beat, the base address. DTYPE and STYPE
+not contain is illegal at decode: MISC commands (this build has no misc and
+convert pipe). An indexed load or store reads VS2 (``rd_vs2``) and has one
+scalar beat, the base address. DIV commands (DIV, RDIV, SQRT) go to
+``UNIT_DIV`` with the rules of the divide and square root chapter (Front
+end). DTYPE and STYPE
 are passed through but not checked.
 
 Configuration commands

@@ -1,8 +1,9 @@
 // ogv_top: Ogive-VFU top level.
 // Function : instantiates the units and connects them through interfaces:
-//            command front end, issue and scoreboard, FMA pipes, register file
-//            and writeback network, load-store unit, commit, register block
-//            and safety manager. Flat ports, grouped by interface.
+//            command front end, issue and scoreboard, FMA pipes, divide and
+//            square-root unit, register file and writeback network,
+//            load-store unit, commit, register block and safety manager.
+//            Flat ports, grouped by interface.
 // Latency  : see the unit chapters of the specification.
 // Handshake: s_cmd AXI4-Stream subordinate (64-bit, TLAST ends a command),
 //            m_rsp AXI4-Stream manager (128-bit, one beat per response),
@@ -103,10 +104,18 @@ module ogv_top #(
 
   localparam int unsigned NFMA = CFG.nfma;
   localparam int unsigned NBANK = CFG.nbank;
-  localparam int unsigned NCPL = NFMA + 2;  // FMA pipes, load, store
+  localparam int unsigned NCPL = NFMA + 3;  // FMA pipes, load, store, divide
+  localparam int unsigned CPL_DIV = NFMA + 2;  // divide unit's completion port
 
   if (!(CONFIG inside {ogv_pkg::CONFIG_EDGE, ogv_pkg::CONFIG_SAFETY})) begin : g_config_check
     $fatal(1, "ogv_top: CONFIG %0d names no shipped configuration", CONFIG);
+  end
+
+  // The writeback network's wait bound counts on every FMA beat in flight
+  // writing within WB_FMA_DRAIN cycles of its launch.
+  if (ogv_issue_pkg::FMA_WLAT16 > ogv_vrf_pkg::WB_FMA_DRAIN ||
+      ogv_issue_pkg::FMA_WLAT > ogv_issue_pkg::FMA_WLAT16) begin : g_drain_check
+    $fatal(1, "ogv_top: FMA write latency exceeds the writeback drain bound");
   end
 
   if (!ogv_pkg::cfg_legal(CFG)) begin : g_cfg_check
@@ -213,15 +222,18 @@ module ogv_top #(
   ogv_ctl_if ctl ();  // commit -> all
   ogv_uop_if ld_uop ();  // issue -> LSU load queue
   ogv_uop_if st_uop ();  // issue -> LSU store queue
+  ogv_uop_if div_uop ();  // issue -> divide unit queue
   ogv_fma_beat_if #(.CFG(CFG)) fma_beat[NFMA] ();  // sequencers -> FMA pipes
   ogv_sb_if #(.CFG(CFG)) sb_ld ();  // scoreboard <-> LSU load path
   ogv_sb_if #(.CFG(CFG)) sb_st ();  // scoreboard <-> LSU store path
+  ogv_sb_if #(.CFG(CFG)) sb_div ();  // scoreboard <-> divide unit
   ogv_wr_evt_if wr_evt[NBANK] ();  // writeback -> scoreboard
   ogv_vrf_rd_if #(.CFG(CFG)) fma_rd[NFMA*3] ();  // FMA operand reads
-  ogv_vrf_rd_if #(.CFG(CFG)) sh_rd[2] ();  // shared reads: 0 store, 1 load merge
+  ogv_vrf_rd_if #(.CFG(CFG)) sh_rd[ogv_vrf_pkg::NSH] ();  // shared reads (ogv_vrf_pkg::SH_*)
   ogv_vrf_bank_if #(.CFG(CFG)) bank_wr[NBANK] ();  // writeback -> VRF banks
   ogv_vrf_wr_if #(.CFG(CFG)) fma_wr[NFMA] ();  // FMA writeback
   ogv_vrf_wr_if #(.CFG(CFG)) ld_wr ();  // load writeback
+  ogv_vrf_wr_if #(.CFG(CFG)) div_wr ();  // divide writeback
   ogv_fwd_if #(.CFG(CFG)) fwd_early[NFMA] ();  // 32/16-bit results, a cycle early
   ogv_fwd_if #(.CFG(CFG)) fwd_final[NFMA] ();  // writeback beats
   ogv_cpl_if cpl_rpt[NCPL] ();  // completion reports
@@ -235,6 +247,7 @@ module ogv_top #(
   ogv_fault_if hb_ue ();  // uncorrectable word found by a history restore
 
   logic            vrf_init_busy;  // VRF clear after reset
+  logic            wb_fma_hold;  // writeback: a variable-latency writer waits past its bound
   logic            vrf_inj_applied;  // VRF injection acknowledgement (unused here)
   logic            wdog_expired;
   logic            commit_idle;
@@ -271,11 +284,14 @@ module ogv_top #(
       .ctl            (ctl),
       .ld_uop         (ld_uop),
       .st_uop         (st_uop),
+      .div_uop        (div_uop),
       .fma_beat       (fma_beat),
       .sb_ld          (sb_ld),
       .sb_st          (sb_st),
+      .sb_div         (sb_div),
       .wr_evt         (wr_evt),
       .vrf_init_busy_i(vrf_init_busy),
+      .wb_hold_i      (wb_fma_hold),
       .perf_stall_o   (perf_stall)
   );
 
@@ -299,9 +315,10 @@ module ogv_top #(
   );
 
   // Residue checker ports of the safety manager: every checker of every FMA
-  // lane (the divide and convert units add theirs after these).
+  // lane, then the divide unit's (the convert unit adds its own after these).
   localparam int unsigned NCHK_PIPE = CFG.nlanes * ogv_pkg::FMA_NCHK_LANE;
-  localparam int unsigned NRES = NFMA * NCHK_PIPE;
+  localparam int unsigned RES_DIV = NFMA * NCHK_PIPE;  // divide and square root
+  localparam int unsigned NRES = RES_DIV + 1;
 
   ogv_fault_if residue_fault[NRES] ();  // residue checkers
   ogv_safety_pkg::inject_t inject;  // one-shot error injection
@@ -359,11 +376,13 @@ module ogv_top #(
       .rst_ni     (rst_n),
       .fma_wr     (fma_wr),
       .ld_wr      (ld_wr),
+      .div_wr     (div_wr),
       .bank_wr    (bank_wr),
       .wr_evt     (wr_evt),
       .hb         (hb),
       .flush_i    (ctl.flush),
-      .init_busy_o(vrf_init_busy)
+      .init_busy_o(vrf_init_busy),
+      .fma_hold_o (wb_fma_hold)
   );
 
   // ---------------------------------------------------------------------------
@@ -378,8 +397,8 @@ module ogv_top #(
       .st_uop      (st_uop),
       .sb_ld       (sb_ld),
       .sb_st       (sb_st),
-      .st_rd       (sh_rd[0]),
-      .ld_rd       (sh_rd[1]),
+      .st_rd       (sh_rd[ogv_vrf_pkg::SH_STORE]),
+      .ld_rd       (sh_rd[ogv_vrf_pkg::SH_LOAD]),
       .ld_wr       (ld_wr),
       .ld_cpl      (cpl_rpt[NFMA]),
       .st_cpl      (cpl_rpt[NFMA+1]),
@@ -389,6 +408,24 @@ module ogv_top #(
       .tmo_fault   (tmo_fault),
       .axi         (m_axi),
       .perf_rbeat_o(perf_rbeat)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Divide and square-root unit
+  // ---------------------------------------------------------------------------
+  ogv_divsqrt #(
+      .CFG(CFG)
+  ) u_divsqrt (
+      .clk      (clk),
+      .rst_ni   (rst_n),
+      .uop_i    (div_uop),
+      .sb       (sb_div),
+      .rd       (sh_rd[ogv_vrf_pkg::SH_DIV]),
+      .wr       (div_wr),
+      .cpl      (cpl_rpt[CPL_DIV]),
+      .ctl      (ctl),
+      .res_fault(residue_fault[RES_DIV]),
+      .inj_i    (inject)
   );
 
   // ---------------------------------------------------------------------------

@@ -247,6 +247,11 @@ module ogv_lsu_st_ctl #(
   logic           [                  EAW:0] ea_cwp_q;  // end of the committed stores' addresses
   logic           [                  EAW:0] ea_cwp_d;
 
+  // An indexed store of length zero has no element: it is not queued (the
+  // reader would wait for a beat that is never read).
+  logic                                     ix_push;
+  assign ix_push = alloc && new_desc.indexed && (new_desc.nbus != '0);
+
   ogv_lsu_idx #(
       .CFG (CFG),
       .NENT(NST)
@@ -254,7 +259,7 @@ module ogv_lsu_st_ctl #(
       .clk         (clk),
       .rst_ni      (rst_ni),
       .flush_i     (flush_i),
-      .in_push_i   (alloc && new_desc.indexed),
+      .in_push_i   (ix_push),
       .in_idx_i    (tail_e),
       .cur_idx_o   (ix_cur),
       .cur_desc_i  (desc_q[ix_cur]),

@@ -24,7 +24,7 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent.parent / "cmd"))
 
 from commit_entry import Entry
 from commit_model import (CFG_KINDS, CLRTRAP, ST_BUS_ERROR, ST_FLUSHED, ST_OK, ST_TRAP,
-                          CommitModel)
+                          CommitModel, predict_tag)
 from ogv_records import (BUSERR_FIELDS, CPL_FIELDS, UOP_FIELDS, VCFG_FIELDS, check_width,
                          pack, unpack, unpack_rsp, width)
 
@@ -73,6 +73,8 @@ class CommitEnv:
         self.done_evts = 0
         self.perf_cmds = 0
         self.rsp_count = 0
+        self.n_alloc = 0  # allocations accepted since reset
+        self.tag_errors = 0
 
     async def start(self):
         d = self.dut
@@ -156,7 +158,7 @@ class CommitEnv:
             # issue: a new allocation (held until accepted)
             if alloc_cur is None and idx < self.n_cmds and rng.random() < self.alloc_prob:
                 u, kind = self._new_uop(idx)
-                tag = int(d.alloc_tag.value)
+                tag = self._predict_tag()
                 u["tag"] = tag
                 alloc_cur = Entry(idx, tag, u, None, kind)
                 idx += 1
@@ -206,6 +208,8 @@ class CommitEnv:
             d.m_rsp_tready.value = int(rng.random() < self.ready_prob)
             await ReadOnly()
             taken = offered and int(d.alloc_ready.value)
+            if taken:
+                self._check_tag(alloc_cur)
             self._sample(alloc_cur if taken else None)
             if taken:
                 alloc_cur = None
@@ -218,6 +222,19 @@ class CommitEnv:
                     and not self.writes and self.buserr_cur is None and not self.buserr_q \
                     and int(d.idle.value) and not int(d.m_rsp_tvalid.value):
                 break
+
+    def _predict_tag(self):
+        """Tail tag after n_alloc allocations since reset."""
+        return predict_tag(self.n_alloc, CQ_DEPTH[self.config])
+
+    def _check_tag(self, e):
+        """The offered alloc.tag must be the predicted tail tag."""
+        got = int(self.dut.alloc_tag.value)
+        if got != e.tag:
+            self.tag_errors += 1
+            self.errors.append(f"cycle {self.cycle}: allocation {self.n_alloc} (entry {e.idx}): "
+                               f"alloc.tag 0x{got:02x}, expected 0x{e.tag:02x}")
+        self.n_alloc += 1
 
     @staticmethod
     def _is_clrtrap(e):

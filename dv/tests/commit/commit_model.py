@@ -10,6 +10,16 @@ order and returns the expected response (None for a suppressed OK).
 ST_OK, ST_TRAP, ST_MCHECK, ST_FLUSHED, ST_BUS_ERROR = range(5)
 SETVL, SETRM, SETTRAP, CLRTRAP, FENCE, GETFLAGS, CLRFLAGS = range(7)
 CFG_KINDS = (SETVL, SETRM, SETTRAP, CLRTRAP, FENCE, GETFLAGS, CLRFLAGS)
+TAG_IDX_W = 4  # index field of a tag: log2 of the largest queue depth (16)
+
+
+def predict_tag(n, depth):
+    """Tag of the n-th allocation since reset (commit chapter, Completion
+    queue): index n mod depth, and a wrap bit, above the index field, that
+    toggles each time the tail passes the last index. Entries are never
+    de-allocated out of order (a trap flushes but keeps them), so the tail
+    advances by one per accepted allocation."""
+    return (((n // depth) & 1) << TAG_IDX_W) | (n % depth)
 
 
 class CommitModel:

@@ -27,6 +27,7 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent.parent / "cmd"))
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent.parent / "common"))
 
+from commit_model import predict_tag  # noqa: E402
 from ogv_records import CPL_FIELDS, UOP_FIELDS, check_width, pack, unpack_rsp, width  # noqa
 from secded_ref import encode as secded  # noqa: E402
 
@@ -70,6 +71,7 @@ class HbEnv:
         self.seq = 0
         self._save_next = []
         self.flushing = False
+        self.n_taken = 0        # allocations accepted since reset
 
     def error(self, msg):
         self.errors.append(msg)
@@ -208,7 +210,9 @@ class HbEnv:
                     elif self.flushing:
                         self._to_flushed(self.alloc_cur)
             if self.alloc_cur is not None and not flush_now:
-                self.alloc_cur["uop"]["tag"] = int(d.alloc_tag.value)
+                # the tag is the bench's own prediction of the tail (commit
+                # chapter, Completion queue), compared with alloc.tag below
+                self.alloc_cur["uop"]["tag"] = predict_tag(self.n_taken, self.cq)
                 d.alloc_uop.value = pack(UOP_FIELDS, self.alloc_cur["uop"])
                 d.alloc_valid.value = 1
             else:
@@ -220,6 +224,7 @@ class HbEnv:
                     self.error(f"cycle {c}: report for an entry not allocated yet")
                     continue
                 cpl = dict(cpl, tag=rec["tag"])
+                rec.setdefault("report_cycle", c)  # the cycle commit sees the report
                 cv |= 1 << port
                 cd |= pack(CPL_FIELDS, cpl) << (port * cw)
             d.cpl_valid.value = cv
@@ -267,6 +272,11 @@ class HbEnv:
             if val and rdy:
                 rec = self.alloc_cur
                 rec["tag"] = rec["uop"]["tag"]
+                got = int(d.alloc_tag.value)
+                self.check(got == rec["tag"], f"cycle {c}: allocation {self.n_taken} (uop "
+                                              f"{rec['n']}): alloc.tag 0x{got:02x}, expected "
+                                              f"0x{rec['tag']:02x}")
+                self.n_taken += 1
                 self._save_next.append(rec)
                 rec["cycle"] = c
                 self.allocs.append(rec)

@@ -1,12 +1,18 @@
 """Entries freed at commit (commit chapter, History buffer: save decision,
 reservation, freeing). A long stream of FMAs (trap enable or not, LMUL 1 to
 8) and loads, each pushing one entry per destination beat when its save bit
-is set and reporting OK after a random delay: the buffer never stalls issue
-for good (every instruction allocates and commits OK), nothing is restored,
-and the save bit follows the rule where it is unambiguous (1 for an
-instruction that may trap; 0 for a non-trapping FMA allocated into an empty
-queue). At the end an instruction traps: only its own entries are restored,
-none of the committed instructions'."""
+is predicted and reporting OK after a random delay: the buffer never stalls
+issue for good (every instruction allocates and commits OK), nothing is
+restored, and the save bit of every allocation is the bench's prediction:
+the instruction may trap (a load, or an FMA with a trap enable), or an older
+instruction still in the queue may trap (a load or a trap-enabled FMA whose
+report has not been seen before the allocation cycle: its may-trap state
+ends with the cycle its report is seen, so a report in the allocation cycle
+still counts). The pushes follow the predicted bit, not the design's. At the
+end an instruction traps: only its own entries are restored, none of the
+committed instructions'. Before some non-trapping FMAs the bench waits for
+the older may-trap instructions' reports (or for every older response) so
+that both save values occur; the test fails when one of them never does."""
 
 import cocotb
 
@@ -20,23 +26,34 @@ async def commit_hb_free(dut):
     await env.cycles(5)
     rng = env.rng
     recs = []
+    n_save = [0, 0]  # allocations predicted save 0 / save 1
     for k in range(300):
         kind = rng.choice(("fma", "fma", "load"))
         lm = rng.randrange(4)
         en = rng.choice((0, 0, 4)) if kind == "fma" else 0
-        empty = all(env.rsp_of(r)[1] is not None for r in recs)
+        if kind == "fma" and not en and rng.random() < 0.3:
+            # let the older may-trap instructions report first (and, half the
+            # time, the whole queue drain) so that save 0 is exercised too
+            drain = rng.random() < 0.5
+            await env.wait_for(lambda: all(
+                env.rsp_of(o)[1] is not None if drain else
+                (not o["may"] or "report_cycle" in o) for o in recs), 500,
+                "the older instructions' reports")
         r = env.alloc(env.uop(kind, vd=8 * rng.randrange(4), lmul=lm, trap_en=en))
+        r["may"] = kind == "load" or bool(en)
         if not await env.wait_allocated(r, limit=500):
             break
+        older = [o["n"] for o in recs if o["may"] and o.get("report_cycle", r["cycle"])
+                 >= r["cycle"]]
+        r["exp_save"] = int(r["may"] or bool(older))
         recs.append(r)
-        may = kind == "load" or en
-        if may:
-            env.check(r["save"] == 1, f"uop {k} ({kind}, trap enable {en}) has save 0")
-        elif empty and r["save"] != 0:
-            env.error(f"uop {k} (FMA, no trap enable) allocated into an empty queue has "
-                      f"save 1")
+        env.check(r["save"] == r["exp_save"],
+                  f"uop {k} ({kind}, trap enable {en}, allocated in cycle {r['cycle']}): "
+                  f"save {r['save']}, expected {r['exp_save']} (older may-trap uops "
+                  f"{older[:4]})")
+        n_save[r["exp_save"]] += 1
         t = env.cycle + rng.randint(1, 6)
-        if r["save"]:
+        if r["exp_save"]:
             for s in env.slots(r):
                 env.push(t + rng.randint(0, 3), r, s)
             t += len(env.slots(r))
@@ -47,6 +64,9 @@ async def commit_hb_free(dut):
         env.check_rsp(r, ST_OK, label="stream")
     env.check(not env.restores, f"{len(env.restores)} restore writes without a trap")
     env.check(len(recs) == 300, f"only {len(recs)} of 300 instructions allocated")
+    dut._log.info("commit_hb_free: save predicted 0 for %d and 1 for %d allocations",
+                  n_save[0], n_save[1])
+    env.check(min(n_save) > 0, f"the stream lacks one save value ({n_save})")
     n0 = len(env.pushed)
     x = env.alloc(env.uop("load", vd=16, lmul=1))
     await env.wait_allocated(x)

@@ -274,11 +274,14 @@ test_ecc_fault           SAF_INJECT single bit (corrected, level 1) and double
                          ``vrf_inj_applied`` seen on the load, SAF_SYND,
                          SAF_LEVEL, SAF_FIRST (source, lane), SAF_CNT,
                          STATUS.ECC_CE / ECC_UE, IRQ_STATUS.FAULT,
-                         ``irq_fault_o``; fault latency from the VRF's
-                         registered report (``ecc_ce`` / ``ecc_ue`` valid) to
-                         ``fault_level_o`` and ``irq_fault_o``, plus one cycle
-                         for the checker stage, target <= 8; clearing SAF_SYND
-                         clears level, first error and interrupt
+                         ``irq_fault_o``; fault latency, for each of the
+                         three injections, from the decoder seeing the
+                         corrupted word (the first granted VRF read of the
+                         loaded register's beat 0 after ``vrf_inj_applied``,
+                         plus one cycle: C0 to C1 of the VRF timing) to
+                         ``fault_level_o`` and ``irq_fault_o``, target <= 8
+                         (the VRF's own report is not the start); clearing
+                         SAF_SYND clears level, first error and interrupt
 test_residue_fault       SAF_INJECT residue at every FMA checker (8 blocks, both
                          sub-datapaths, twice each, FP32; FP64 adder and PREC
                          53 rounder; random lane; armed in every pipe, the
@@ -288,8 +291,12 @@ test_residue_fault       SAF_INJECT residue at every FMA checker (8 blocks, both
                          SAF_FIRST (source, lane, block, sub, pipe in
                          range), SAF_CNT(0) = 1, SAF_RCNT(block) = 1 and no
                          other, IRQ_STATUS.FAULT, ``irq_fault_o``; every
-                         pipe reports at least once; fault latency as for
-                         ECC; paired FP32 with one half NaN (quiet and
+                         pipe reports at least once; fault latency in every
+                         per-block case from the cycle the FMA's first beat
+                         is at its checker's stage (its launch, the first
+                         FMA-pipe VRF read after arming, plus 1 + k for lane
+                         stage Sk of the block) to ``fault_level_o`` and
+                         ``irq_fault_o``, target <= 8; paired FP32 with one half NaN (quiet and
                          signalling) or subnormal: no report, results
                          against the model, then an adder and a rounder
                          injection into the other half report only that
@@ -417,14 +424,21 @@ command is sent.
 Fault figures measured with ``python dv/tests/top/run.py --tests
 test_ecc_fault,test_wdog_fault,test_axi_timeout`` (both configurations, seeds
 11 and 12): ``fault_level_o`` follows an ECC_CE or ECC_UE report by 1 cycle and
-``irq_fault_o`` by 3 (2 and 4 cycles from the checker; limit 8); the watchdog
+``irq_fault_o`` by 3 (2 and 4 cycles from the checker; limit 8). With
+``python dv/tests/top/run.py --tests test_ecc_fault`` (both configurations,
+seeds 11 and 12), counted from the decoder seeing the corrupted word (its
+read plus one cycle), ``fault_level_o`` follows by 2 cycles and
+``irq_fault_o`` by 4 in each of the three injections; the watchdog
 reports 396 cycles after the stalled load's AR with a limit of 400 (the stall
 count starts before the AR); the AXI timeout reports 301 to 302 cycles after
 the AR or AWVALID with a limit of 300. Each of the five tests above takes 4 to
 17 s of wall time per configuration. ``python dv/tests/top/run.py --tests
-test_residue_fault`` (CONFIG 0 seed 11, CONFIG 1 seed 12): ``fault_level_o``
-follows the residue report by 1 cycle and ``irq_fault_o`` by 3 (2 and 4 from
-the checker; limit 8); 86 s and 35 s of wall time.
+test_residue_fault`` (CONFIG 0 seed 11, CONFIG 1 seed 12), counted from the
+cycle the injected beat is at its checker's stage (launch plus the stage
+depth): ``fault_level_o`` after 2 cycles and ``irq_fault_o`` after 4 in all 34
+per-block cases of each configuration (limit 8); 86 s and 35 s of wall time
+on an idle machine (233 s and 38 s with two simulations at once on a loaded
+one).
 
 Cover points
 ------------

@@ -13,13 +13,17 @@ ECC_UE (model), younger commands are FLUSHED, the store never reaches AXI;
 level 2, SAF_SYND bit 2, SAF_FIRST SRC 2 with the lane, SAF_CNT(2),
 STATUS.ECC_UE.
 
-Fault latency: cycles from the VRF's registered ECC report (``ecc_ce`` /
-``ecc_ue`` valid in ogv_top; ``vrf_inj_applied`` confirms that the load
-consumed the injection) to ``fault_level_o`` and to ``irq_fault_o``;
-the specification's limit is 8 cycles from the checker seeing the error,
-one cycle before its registered report, so each figure plus one must be at
-most 8. Clearing the SAF_SYND bit (and the IRQ_STATUS bit) clears the level,
-SAF_FIRST.VALID and the interrupt."""
+Fault latency, for each of the three injections: from the cycle the
+decoder sees the corrupted word to ``fault_level_o`` (at the case's level)
+and to ``irq_fault_o``, at most 8 cycles (the requirement). The start is the
+testbench's own: the corrupted word is beat 0 of the loaded register in the
+injected lane (the first word the load writes there, as the model's injection
+says), so the first granted VRF read of that slot after ``vrf_inj_applied``
+(on any FMA operand port or shared port: a read request, C0 of the VRF
+chapter's timing) is the read, and the decoder sees the word one cycle later
+(C1). The VRF's own ECC report is not used, so a late decoder-to-report path
+counts against the limit. Clearing the SAF_SYND bit (and the IRQ_STATUS bit)
+clears the level, SAF_FIRST.VALID and the interrupt."""
 
 import cocotb
 import pyuvm
@@ -30,6 +34,7 @@ from model import consts as C
 from model import encode as E
 
 LIMIT = 8  # cycles, checker seeing the error to the fault outputs
+NSH = 3  # shared VRF read ports (VRF chapter: store data, load merge, divide)
 ONE32 = 0x3F800000
 
 
@@ -40,29 +45,40 @@ def _val(sig):
 
 @pyuvm.test()
 class TestEccFault(OgvBaseTest):
-    async def fault_monitor(self, rep_ce, rep_ue):
-        """Cycle of the first ECC report of each kind and of the outputs after it."""
+    async def fault_monitor(self, ports):
+        """Cycle of the first granted read of the watched slot after the
+        injection was applied, and of the fault outputs at or after it."""
         d = self.dut
         while True:
             await RisingEdge(d.clk)
             c = self.probe.cycle
-            for name, sig in (("ce", rep_ce), ("ue", rep_ue)):
-                if _val(sig) == 1 and self.t_rep.get(name) is None:
-                    self.t_rep[name] = c
-            for name in ("ce", "ue"):
-                if self.t_rep.get(name) is None:
-                    continue
-                want = 1 if name == "ce" else 2
-                if self.t_lvl.get(name) is None and _val(d.fault_level_o) >= want:
-                    self.t_lvl[name] = c
-                if self.t_irq.get(name) is None and _val(d.irq_fault_o) == 1:
-                    self.t_irq[name] = c
+            w = self.watch
+            if w is None or not self.applied:
+                continue
+            if w["read"] is None:
+                for rd, always in ports:
+                    if _val(rd.req) == 1 and (always or _val(rd.gnt) == 1) \
+                            and _val(rd.slot) == w["slot"]:
+                        w["read"] = c
+                        break
+            if w["read"] is None:
+                continue
+            if w["lvl"] is None and _val(d.fault_level_o) >= w["level"]:
+                w["lvl"] = c
+            if w["irq"] is None and _val(d.irq_fault_o) == 1:
+                w["irq"] = c
+
+    def watch_slot(self, reg, level):
+        """Start watching for the first read of beat 0 of reg (the corrupted
+        word) once the armed injection has been applied."""
+        bpr = self.g.vlen // (64 * self.g.nlanes)
+        self.watch = dict(slot=reg * bpr, level=level, read=None, lvl=None, irq=None)
 
     def check_applied(self, label):
-        """The armed injection was consumed by the load just completed."""
+        """The armed injection was consumed by the load just completed (the
+        list is kept: the read watch starts after it)."""
         self.check(self.applied, f"{label}: the injection was not applied by the load "
                                  f"(vrf_inj_applied did not pulse before the load completed)")
-        self.applied = []
 
     async def applied_monitor(self, sig):
         while True:
@@ -70,13 +86,8 @@ class TestEccFault(OgvBaseTest):
             if _val(sig) == 1:
                 self.applied.append(self.probe.cycle)
 
-    def report_probe(self, name):
-        try:
-            return getattr(getattr(self.dut, name), "valid")
-        except AttributeError:
-            return None
-
     async def inject(self, target, lane):
+        self.applied = []
         await self.reg_write(C.REG_SAF_INJECT, (lane << 8) | (target << 1) | C.INJ_ARM)
 
     async def check_safety(self, src, lane, cnt, label):
@@ -116,35 +127,38 @@ class TestEccFault(OgvBaseTest):
         self.check(not st & (C.STAT_ECC_CE | C.STAT_ECC_UE), f"{label}: STATUS 0x{st:x}")
         self.check(_val(self.dut.irq_fault_o) == 0, f"{label}: irq_fault_o still high")
 
-    def check_latency(self, name, label):
-        rep, lvl, irq = self.t_rep.get(name), self.t_lvl.get(name), self.t_irq.get(name)
-        if rep is None or lvl is None or irq is None:
-            self.fail(f"{label}: report / level / interrupt not seen ({rep}, {lvl}, {irq})")
+    def check_latency(self, label):
+        w = self.watch
+        self.watch = None
+        if w is None or w["read"] is None or w["lvl"] is None or w["irq"] is None:
+            self.fail(f"{label}: read of the corrupted word / level / interrupt not seen ({w})")
             return
-        self.logger.info(f"FAULT LATENCY {label}: report at cycle {rep}, fault_level_o "
-                         f"+{lvl - rep}, irq_fault_o +{irq - rep} cycles after the report "
-                         f"(limit {LIMIT} from the checker, one cycle before the report)")
-        self.perf_check(f"{label} report to fault_level_o (+1 checker stage)", lvl - rep + 1,
-                        f"<= {LIMIT}", lvl - rep + 1 <= LIMIT)
-        self.perf_check(f"{label} report to irq_fault_o (+1 checker stage)", irq - rep + 1,
-                        f"<= {LIMIT}", irq - rep + 1 <= LIMIT)
+        chk = w["read"] + 1  # C1: the decoder sees the word read in C0
+        lvl, irq = w["lvl"] - chk, w["irq"] - chk
+        self.logger.info(f"FAULT LATENCY {label}: corrupted slot {w['slot']} read at cycle "
+                         f"{w['read']}, decoded at {chk}; fault_level_o +{lvl}, "
+                         f"irq_fault_o +{irq} cycles (limit {LIMIT})")
+        self.perf_check(f"{label} decoder to fault_level_o", lvl, f"<= {LIMIT}", lvl <= LIMIT)
+        self.perf_check(f"{label} decoder to irq_fault_o", irq, f"<= {LIMIT}", irq <= LIMIT)
 
     async def body(self):
         rng = self.cfg.rng("ecc")
         g = self.g
-        self.t_rep, self.t_lvl, self.t_irq = {}, {}, {}
-        rep_ce, rep_ue = self.report_probe("ecc_ce"), self.report_probe("ecc_ue")
-        if rep_ce is None or rep_ue is None:
-            self.fail("cannot run: the ECC report probes ecc_ce.valid / ecc_ue.valid of "
-                      "ogv_top are not visible")
-            return
-        cocotb.start_soon(self.fault_monitor(rep_ce, rep_ue))
+        self.watch = None
         self.applied = []
         try:
-            cocotb.start_soon(self.applied_monitor(self.dut.vrf_inj_applied))
-        except AttributeError:
-            self.fail("cannot run: vrf_inj_applied of ogv_top is not visible")
+            d = self.dut
+            ports = [(d.fma_rd[i], True) for i in range(3 * g.nfma)]  # always granted
+            ports += [(d.sh_rd[k], False) for k in range(NSH)]
+            for rd, _ in ports:
+                rd.req, rd.gnt, rd.slot  # noqa: B018 (visibility)
+            self.applied_sig = d.vrf_inj_applied
+        except (AttributeError, IndexError) as exc:
+            self.fail(f"cannot run: the VRF read ports fma_rd / sh_rd or vrf_inj_applied of "
+                      f"ogv_top are not visible ({exc})")
             return
+        cocotb.start_soon(self.applied_monitor(self.applied_sig))
+        cocotb.start_soon(self.fault_monitor(ports))
         n32 = g.vlen // 32
         self.set_memory(0x5000, b"".join(ONE32.to_bytes(4, "little") for _ in range(4 * n32)))
         await self.reg_write(C.REG_IRQ_EN, C.IRQ_FAULT)
@@ -158,11 +172,12 @@ class TestEccFault(OgvBaseTest):
         await self.send([E.load(5, 0x5000 + 4 * n32, sew=32), E.fence()])
         await self.drain()
         self.check_applied("single bit")
+        self.watch_slot(5, 1)
         await self.send([E.store(5, 0x6000, sew=32), E.fence()])
         await self.drain()
         await self.cycles(10)
         await self.check_safety(C.FS_ECC_CE, lane, 1, "ECC single bit")
-        self.check_latency("ce", "ECC_CE")
+        self.check_latency("ECC_CE (store data read)")
         await self.clear_and_check(C.FS_ECC_CE, "ECC single bit")
         # ---- double bit on an FMA operand: MCHECK of the reading FMA, level 2
         lane = rng.randrange(g.nlanes)
@@ -171,6 +186,7 @@ class TestEccFault(OgvBaseTest):
         await self.send([E.load(6, 0x5000, sew=32), E.fence()])
         await self.drain()
         self.check_applied("double bit, FMA operand")
+        self.watch_slot(6, 2)
         self.sb.model.inject_ecc_ue(6, 0, lane)  # first word the load wrote in that lane
         await self.send([E.fma(C.ADD, 7, 6, 6, htag=0xEC1),
                          E.store(12, 0x6100, sew=32), E.clrtrap(),
@@ -178,7 +194,7 @@ class TestEccFault(OgvBaseTest):
         await self.drain()
         await self.cycles(10)
         await self.check_safety(C.FS_ECC_UE, lane, 1, "ECC double bit, FMA operand")
-        self.check_latency("ue", "ECC_UE")
+        self.check_latency("ECC_UE (FMA operand read)")
         await self.clear_and_check(C.FS_ECC_UE, "ECC double bit, FMA operand")
         # ---- double bit in store data: MCHECK, nothing reaches memory
         lane = rng.randrange(g.nlanes)
@@ -186,6 +202,7 @@ class TestEccFault(OgvBaseTest):
         await self.send([E.load(10, 0x5000 + 8 * n32, sew=32), E.fence()])
         await self.drain()
         self.check_applied("double bit, store data")
+        self.watch_slot(10, 2)
         self.sb.model.inject_ecc_ue(10, 0, lane)
         await self.send([E.store(10, 0x6200, sew=32, htag=0xEC2),
                          E.store(11, 0x6300, sew=32), E.clrtrap(),
@@ -193,4 +210,5 @@ class TestEccFault(OgvBaseTest):
         await self.drain()
         await self.cycles(10)
         await self.check_safety(C.FS_ECC_UE, lane, 1, "ECC double bit, store data")
+        self.check_latency("ECC_UE (store data read)")
         await self.clear_and_check(C.FS_ECC_UE, "ECC double bit, store data")

@@ -14,11 +14,17 @@ SAF_FIRST (VALID, SRC 0, a pipe of the configuration, LANE, BLOCK, SUB as
 injected), SAF_CNT(0) = 1, SAF_RCNT(block) = 1 and no other block counter,
 IRQ_STATUS.FAULT and ``irq_fault_o``.
 
-Fault latency: cycles from the checkers' registered report (any residue port
-of the safety manager, ``u_safety.res_any``) to ``fault_level_o`` and to
-``irq_fault_o``; the specification's limit is 8 cycles from the checker
-seeing the error, one cycle before its registered report, so each figure plus
-one must be at most 8.
+Fault latency, for every per-block case: from the cycle the injected beat
+is at its checker's stage to ``fault_level_o`` and to ``irq_fault_o``, at most
+8 cycles (the requirement). The start is the testbench's own: the flip is
+applied to the first beat of the one FMA sent after arming, that beat is
+launched in the first cycle after arming in which an FMA pipe drives a VRF
+read (C0 of the FMA pipe chapter's stage map), lane stage Sk is pipe cycle
+C(k+1), and the block's stage is the FMA lane chapter's (formatter S2,
+aligner first stage S3, aligner second stage and multiplier S4, adder, LZA,
+normalizer and 32-bit rounder S5, FP64 rounder S6). The checkers' residue
+reports are not used for the start, so a late checker-to-report path counts
+against the limit.
 
 Paired FP32 with one half NaN or subnormal and the other half normal: no
 residue report without injection (results against the model); an injection
@@ -45,6 +51,20 @@ from model import consts as C
 from model import encode as E
 
 LIMIT = 8  # cycles, checker seeing the error to the fault outputs
+
+
+def check_stage(block, fmt):
+    """Lane stage (FMA lane chapter, residue checking) whose registers the
+    block's checker compares."""
+    if block == C.BLK_FORMAT:
+        return 2
+    if block == C.BLK_ALIGN:
+        return 3
+    if block in (C.BLK_ALIGN2, C.BLK_MUL):
+        return 4
+    if block == C.BLK_ROUND and fmt == C.FP64:
+        return 6
+    return 5  # adder, LZA, normalizer, 32-bit rounders
 ONE32, INF32, ZERO32, QNAN32 = 0x3F800000, 0x7F800000, 0, 0x7FC00000
 
 
@@ -57,10 +77,12 @@ def _val(sig):
 class TestResidueFault(OgvBaseTest):
     # ------------------------------------------------------------ monitors
     async def monitor(self):
-        """Cycles of residue reports, flushes and the fault outputs."""
+        """Cycles of residue reports, flushes, FMA launches (a VRF read
+        driven by an FMA pipe) and the fault outputs after the first launch."""
         d = self.dut
         rep = d.u_safety.res_any
         flush = d.ctl.flush
+        reads = [d.fma_rd[i].req for i in range(3 * self.g.nfma)]
         while True:
             await RisingEdge(d.clk)
             c = self.probe.cycle
@@ -68,13 +90,16 @@ class TestResidueFault(OgvBaseTest):
                 self.reports.append(c)
             if _val(flush) == 1:
                 self.flushes.append(c)
-            if self.reports and self.t_lvl is None and _val(d.fault_level_o) >= 2:
+            if self.launch_watch and any(_val(r) == 1 for r in reads):
+                self.launches.append(c)
+            if self.launches and self.t_lvl is None and _val(d.fault_level_o) >= 2:
                 self.t_lvl = c
-            if self.reports and self.t_irq is None and _val(d.irq_fault_o) == 1:
+            if self.launches and self.t_irq is None and _val(d.irq_fault_o) == 1:
                 self.t_irq = c
 
     def reset_marks(self):
-        self.reports, self.flushes = [], []
+        self.reports, self.flushes, self.launches = [], [], []
+        self.launch_watch = False
         self.t_lvl = self.t_irq = None
 
     # ------------------------------------------------------------ registers
@@ -135,20 +160,19 @@ class TestResidueFault(OgvBaseTest):
                    f"{nb}, irq_fault_o {_val(self.dut.irq_fault_o)}")
         self.reset_marks()
 
-    def check_latency(self, label):
-        if not self.reports or self.t_lvl is None or self.t_irq is None:
-            self.fail(f"{label}: report / level / interrupt not seen "
-                      f"({self.reports[:1]}, {self.t_lvl}, {self.t_irq})")
+    def check_latency(self, label, block, fmt):
+        if not self.launches or self.t_lvl is None or self.t_irq is None:
+            self.fail(f"{label}: FMA launch / level / interrupt not seen "
+                      f"({self.launches[:1]}, {self.t_lvl}, {self.t_irq})")
             return
-        rep = self.reports[0]
-        lvl, irq = self.t_lvl - rep, self.t_irq - rep
-        self.logger.info(f"FAULT LATENCY {label}: report at cycle {rep}, fault_level_o +{lvl}, "
-                         f"irq_fault_o +{irq} cycles after the report (limit {LIMIT} from the "
-                         f"checker, one cycle before the report)")
-        self.perf_check(f"{label} report to fault_level_o (+1 checker stage)", lvl + 1,
-                        f"<= {LIMIT}", lvl + 1 <= LIMIT)
-        self.perf_check(f"{label} report to irq_fault_o (+1 checker stage)", irq + 1,
-                        f"<= {LIMIT}", irq + 1 <= LIMIT)
+        launch = self.launches[0]
+        chk = launch + 1 + check_stage(block, fmt)  # lane stage Sk is pipe cycle C(k+1)
+        lvl, irq = self.t_lvl - chk, self.t_irq - chk
+        self.logger.info(f"FAULT LATENCY {label}: first beat launched at cycle {launch}, at "
+                         f"the checker's stage S{check_stage(block, fmt)} in {chk}; "
+                         f"fault_level_o +{lvl}, irq_fault_o +{irq} cycles (limit {LIMIT})")
+        self.perf_check(f"{label} checker to fault_level_o", lvl, f"<= {LIMIT}", lvl <= LIMIT)
+        self.perf_check(f"{label} checker to irq_fault_o", irq, f"<= {LIMIT}", irq <= LIMIT)
 
     # ------------------------------------------------------------ parts
     async def arm(self, lane, block, sub):
@@ -170,7 +194,6 @@ class TestResidueFault(OgvBaseTest):
         cases += [(blk, sub, C.FP32) for blk in C.BLK_FMA for sub in (0, 1)]
         cases.append((C.BLK_ROUND, 0, C.FP64))  # the PREC 53 rounder in S6
         cases.append((C.BLK_ADD, 0, C.FP64))
-        first = True
         pipes = set()
         for blk, sub, fmt in cases:
             lane = rng.randrange(g.nlanes)
@@ -182,6 +205,7 @@ class TestResidueFault(OgvBaseTest):
             await self.drain()
             self.reset_marks()
             await self.arm(lane, blk, sub)
+            self.launch_watch = True  # the next FMA pipe read is the FMA's first beat
             self.sb.model.inject_residue()
             await self.send([E.fma(C.MACC, 7, 6, 6, fmt=fmt, htag=0x700 + blk),
                              E.load(9, src, sew=sew, htag=0x780 + blk),  # FLUSHED
@@ -194,9 +218,7 @@ class TestResidueFault(OgvBaseTest):
             self.check(pipe < g.nfma, f"{label}: SAF_FIRST.PIPE {pipe} past the pipes")
             pipes.add(pipe)
             await self.check_safety(f"{label} pipe {pipe}", None, lane, blk, sub)
-            if first:
-                self.check_latency("RESIDUE")
-                first = False
+            self.check_latency(f"RESIDUE {label}", blk, fmt)
             await self.clear(blk)
         self.logger.info(f"per-block injections reported by pipes {sorted(pipes)}")
         self.check(pipes == set(range(g.nfma)),

@@ -436,9 +436,8 @@ the AR or AWVALID with a limit of 300. Each of the five tests above takes 4 to
 test_residue_fault`` (CONFIG 0 seed 11, CONFIG 1 seed 12), counted from the
 cycle the injected beat is at its checker's stage (launch plus the stage
 depth): ``fault_level_o`` after 2 cycles and ``irq_fault_o`` after 4 in all 34
-per-block cases of each configuration (limit 8); 86 s and 35 s of wall time
-on an idle machine (233 s and 38 s with two simulations at once on a loaded
-one).
+per-block cases of each configuration (limit 8); 233 s and 38 s of wall time
+with two simulations at once on a shared machine.
 
 Cover points
 ------------

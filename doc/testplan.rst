@@ -424,15 +424,15 @@ command is sent.
 Fault figures measured with ``python dv/tests/top/run.py --tests
 test_ecc_fault,test_wdog_fault,test_axi_timeout`` (both configurations, seeds
 11 and 12): ``fault_level_o`` follows an ECC_CE or ECC_UE report by 1 cycle and
-``irq_fault_o`` by 3 (2 and 4 cycles from the checker; limit 8). With
-``python dv/tests/top/run.py --tests test_ecc_fault`` (both configurations,
-seeds 11 and 12), counted from the decoder seeing the corrupted word (its
-read plus one cycle), ``fault_level_o`` follows by 2 cycles and
-``irq_fault_o`` by 4 in each of the three injections; the watchdog
+``irq_fault_o`` by 3 (2 and 4 cycles from the checker; limit 8); the watchdog
 reports 396 cycles after the stalled load's AR with a limit of 400 (the stall
 count starts before the AR); the AXI timeout reports 301 to 302 cycles after
 the AR or AWVALID with a limit of 300. Each of the five tests above takes 4 to
 17 s of wall time per configuration. ``python dv/tests/top/run.py --tests
+test_ecc_fault`` (both configurations, seeds 11 and 12) now counts from the
+decoder seeing the corrupted word (its read plus one cycle):
+``fault_level_o`` follows by 2 cycles and ``irq_fault_o`` by 4 in each of the
+three injections (limit 8); 20 s and 7 s of wall time. ``python dv/tests/top/run.py --tests
 test_residue_fault`` (CONFIG 0 seed 11, CONFIG 1 seed 12), counted from the
 cycle the injected beat is at its checker's stage (launch plus the stage
 depth): ``fault_level_o`` after 2 cycles and ``irq_fault_o`` after 4 in all 34

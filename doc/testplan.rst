@@ -429,7 +429,7 @@ reports 396 cycles after the stalled load's AR with a limit of 400 (the stall
 count starts before the AR); the AXI timeout reports 301 to 302 cycles after
 the AR or AWVALID with a limit of 300. Each of the five tests above takes 4 to
 17 s of wall time per configuration. ``python dv/tests/top/run.py --tests
-test_ecc_fault`` (both configurations, seeds 11 and 12) now counts from the
+test_ecc_fault`` (both configurations, seeds 11 and 12) counts from the
 decoder seeing the corrupted word (its read plus one cycle):
 ``fault_level_o`` follows by 2 cycles and ``irq_fault_o`` by 4 in each of the
 three injections (limit 8); 20 s and 7 s of wall time. ``python dv/tests/top/run.py --tests

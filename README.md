@@ -328,9 +328,11 @@ Weaknesses found by tests, probes and review:
   the period; the paths between units are not laid out together.
 - The history-buffer bench (`dv/tests/commit/run_hb.py`) checks the
   commit chapter's rules (reservation per bank, restore order and words,
-  flush-cycle push, MCHECK without restore, save bits where the rule is
-  unambiguous); it does not model the exact cycle of each `alloc.ready`
-  change. Two faults planted in a copy of the history buffer (entries never
+  flush-cycle push, MCHECK without restore; `commit_hb_free` predicts the
+  save bit of every allocation from the may-trap rule, reading a report in
+  the allocation cycle as still may-trap, which the chapter leaves open; the
+  other tests check save bits where the rule is unambiguous); it does not
+  model the exact cycle of each `alloc.ready` change. Two faults planted in a copy of the history buffer (entries never
   freed; reservation check off) were each caught by it.
 - An uncorrectable word found by a restore is tested at the top level only
   for the trapping FMA's own destination (an FMA reports after its last
@@ -339,6 +341,16 @@ Weaknesses found by tests, probes and review:
 - A machine check on a store cannot be applied after the fact by the
   scoreboard (its memory writes are not undone); the tests arrange every
   machine check of a store in advance.
+- The top-level fault-latency figures (`top::TestEccFault`,
+  `top::TestResidueFault`) start at the stimulus as the testbench places it:
+  the first granted VRF read of the corrupted slot after the injection was
+  applied, plus the VRF's read-to-decode cycle, and the first FMA-pipe VRF
+  read after arming plus the block's stage depth. Both starts are read from
+  the design's read ports (upstream of the checkers); the residue start
+  assumes the flip lands on the FMA's first beat (a later beat would add to
+  the figure, not hide a delay). The flush-cycle sweep of
+  `top::TestResidueFault` still places the check cycle one cycle before the
+  safety manager's residue report.
 - Verilator is two-state: the `$isunknown` checks of the protocol checkers
   cannot fire in these runs.
 - History buffer: only one buffer bank has been synthesized and timed

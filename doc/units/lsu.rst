@@ -5,9 +5,9 @@ The load-store unit moves register groups between the vector register file
 (VRF) and memory through the AXI4 manager port. This release implements
 unit-stride accesses of any length (``VL x SEW/8`` bytes) at any byte base
 address, strided accesses (element-aligned addresses, any signed stride,
-addresses wrapping at 32 bits) and the memory protection unit (MPU). Indexed
-accesses are not built: they complete as a precise trap with cause ILLEGAL
-and touch neither memory nor registers (see the known-issues list).
+addresses wrapping at 32 bits), indexed loads and stores (gathers and
+scatters: element ``i`` at ``base + VS2[i]``, see Indexed loads and Indexed
+stores) and the memory protection unit (MPU).
 
 Files: ``rtl/lsu/lsu.f`` (design), ``rtl/lsu/lsu_chk.f`` (bound checkers,
 simulation only), ``lint/lsu.vlt`` (waivers), ``dv/tests/lsu/`` (unit test).
@@ -23,8 +23,13 @@ Module               Function
                      burst split, landing-buffer space, AR, R
 ``ogv_lsu_ld_data``  landing buffer, load realigner, VRF write with tail
                      merge, completion
+``ogv_lsu_idx``      index reader: index register group through a shared
+                     VRF read port, element addresses (one instance for
+                     loads and one for stores)
+``ogv_lsu_rd_share`` two clients on one shared VRF read port
 ``ogv_lsu_st_ctl``   store table, access-fault scan, commit release,
-                     store-data reader, store buffer, completion
+                     store-data reader, store buffer, element-address
+                     buffer, completion
 ``ogv_lsu_st_axi``   store burst split, AW, W realigner and WSTRB, B, errors
 ``ogv_lsu_scan``     access-fault scanner (misaligned element, MPU), one
                      instance for loads and one for stores
@@ -73,6 +78,137 @@ The generator issues one burst per cycle into the AR (or AW) output
 register; the register is loaded when empty or accepted and is never
 dropped once valid. Bus-beat addresses wrap at 32 bits.
 
+Indexed loads (gathers)
+-----------------------
+
+An indexed load reads element ``i`` from ``base + VS2[i]``: the index
+register group ``VS2`` has the load's element width ``SEW``, its elements are
+unsigned byte offsets (an FP64 index is taken modulo ``2^32``), and the sum
+wraps at 32 bits. Each element address must be a multiple of ``SEW/8``.
+
+Index reader
+   ``ogv_lsu_idx`` takes the indexed loads in slot-allocation (program)
+   order. For register beat ``j`` of ``VS2`` (slot ``vs2 x BPR + j``) it waits
+   until ``written[s][par_vs2[j]]`` holds (the index chains from its
+   producer, FMA or load, at beat granularity) and its index buffer has room
+   for the beat (three beats: those buffered and the one in
+   flight), then requests the beat through ``ld_rd``, the
+   load's shared VRF read port (round-robin among the shared clients of the
+   bank, so a held request is granted within ``NSH`` cycles). Every granted
+   index read pulses ``sb_ld.evt_*`` with its slot and generation, and the
+   issue stage counts the index reads of an indexed load (``vs2``, source
+   beats), so a younger writer of ``VS2`` waits for them (WAR). The beat
+   arrives the next cycle; the reader then emits one element address per
+   cycle, ``base + VS2[i]``, registered, in element order. The tail merge of
+   the write stage shares ``ld_rd`` (``ogv_lsu_rd_share``, see Shared read
+   ports). An
+   uncorrectable error (``ue``) in a lane word of an index beat makes the
+   load complete as MCHECK with cause ECC_UE (before an access fault or a
+   read error); its elements are still checked and requested. An index
+   beat that is not yet read when a faulting load completes is not checked.
+
+Requests (no merging)
+   An indexed load is one step per element, like a strided load: the scan
+   checks element ``i`` for alignment and MPU permission, and only then is
+   its request formed. Each element is its own single-beat read burst:
+   ``ARADDR`` the element address, ``ARSIZE = log2(SEW/8)``, ``ARLEN = 0``,
+   the load slot's ID. Consecutive elements in one bus beat are not merged
+   into one request: every element costs one read credit and one landing
+   entry. The element's byte offset in its bus beat is kept per landing entry
+   (written when the AR register is loaded), and the read stage places the
+   element at group byte ``i x SEW/8`` as for a strided load.
+
+Element addresses in order
+   The scan consumes the reader's element addresses in order (the scan
+   of an indexed load waits for the next address), and pushes the address of
+   each element it found permitted into the element-address queue (16
+   entries in the edge-inference configuration, 4 in the safety-monitor one)
+   that the AR generator pops, one per burst. The scan checks only when that
+   queue has room for the results still in its pipeline. After a fault the
+   scan still consumes the load's remaining addresses without checking them
+   (and pushes none), so the reader's stream stays aligned with the loads. A
+   slot is not reallocated while the scan holds it.
+
+Several requests in flight
+   Elements are requested back to back, one per cycle, while the scan is
+   ahead, a read credit is free and the landing buffer has room; there is no
+   wait for a response. The bound is the read credits (``nrd_out``): at most
+   16 element reads (4 in the safety-monitor configuration) are outstanding.
+   The sustained rate is therefore at most one element per cycle and at
+   most ``nrd_out / L`` elements per cycle for a read latency of ``L``
+   cycles; see Throughput for the measured figure.
+
+Ordering
+   An indexed load waits for every older store until its last B response,
+   as a strided load does (its element addresses are not known when its
+   slot is taken).
+
+Faults
+   A misaligned or not-permitted element ``f`` is found by the scan before
+   its request is formed, so no request of element ``f`` or of a later
+   element is issued. The requests of elements below ``f`` are issued, and a
+   SLVERR or DECERR on one of them is reported when its element is below
+   ``f`` (the read error of the lowest element wins); see Errors. The
+   trapping load's destination is restored at commit by the history buffer.
+
+Indexed stores (scatters)
+-------------------------
+
+An indexed store writes element ``i`` of ``VD`` to ``base + VS2[i]``, with
+the index rules of the indexed loads (width ``SEW``, unsigned, sum wrapping
+at 32 bits, element addresses multiples of ``SEW/8``).
+
+Index reader
+   A second ``ogv_lsu_idx`` reads the index groups of indexed stores in
+   store-table order through ``st_rd``, the store's shared VRF read port,
+   which it shares with the store-data reader (``ogv_lsu_rd_share``). Its
+   granted reads pulse ``sb_st.evt_*`` like the data reads, and the issue
+   stage counts the index reads of an indexed store (``vs2``, source beats).
+
+Element-address buffer
+   The store scan consumes the element addresses in order, checks each for
+   alignment and write permission, and writes the address of each permitted
+   element into the element-address buffer: an ``ogv_ram_1wnr`` of ``8 x BB``
+   32-bit words (256 in the edge-inference configuration, 64 in the
+   safety-monitor one: one LMUL-8 scatter of 16-bit elements), written in
+   program order, with two read ports, one for AW and one for W. The scan
+   checks an element only when the buffer has room for it and the results in
+   its pipeline; entries are freed as both AW and W pass them. A flush
+   returns the write pointer to the end of the committed stores' addresses
+   (a committed scatter has all its elements in the buffer).
+
+Completion and release
+   An indexed store completes when its data is in the store buffer and its
+   scan has consumed every element address: OK, TRAP (MISALIGNED or
+   STORE_PERM at the lowest faulting element) or MCHECK (ECC_UE on a data or
+   index beat, which comes first). Only a committed scatter reaches AXI, as
+   every store; a faulted one never commits and writes nothing.
+
+Requests (no merging)
+   The AW generator issues one single-beat burst per element, in element
+   order: ``AWADDR`` the element address, ``AWSIZE = log2(SEW/8)``,
+   ``AWLEN = 0``; the W stage places the element at its offset in the bus
+   beat with ``WSTRB`` the element's bytes. Consecutive elements are not
+   merged. One AWID is used and the bursts leave in element order, so a
+   later element to the same address is written after an earlier one and
+   its value is the one left in memory (AXI keeps the order of writes with
+   one ID). A SLVERR or DECERR B response of a committed scatter is a
+   bus-error report (BUS_ERROR response), once per store.
+
+Ordering
+   Loads wait for an older indexed store as for a strided one (it counts as
+   covering all of memory), until its last B response.
+
+Shared read ports
+   ``ogv_lsu_rd_share`` puts two clients on one shared VRF read port: the
+   tail-merge read and the index reader on ``ld_rd``, the store-data reader
+   and the index reader on ``st_rd``. When both request they alternate; a
+   client selected and not granted keeps the port. A request presented on
+   the port and not granted stays presented, with its slot, until the VRF
+   grants it, also when a flush withdraws the client's request (the VRF's
+   port rule); that grant reaches no client, and no client is granted
+   before it.
+
 Access faults and the MPU
 -------------------------
 
@@ -86,8 +222,8 @@ order, one step per cycle, ahead of the bursts:
   byte: a byte is permitted when some enabled granting region holds it, so
   an element may span two adjacent regions, as the programming model's MPU
   rule says. With no region enabled every access is permitted.
-- A strided step is one element: misaligned (its address not a multiple of
-  ``SEW/8``) or with a byte that no granting region holds.
+- A strided or indexed step is one element: misaligned (its address not a
+  multiple of ``SEW/8``) or with a byte that no granting region holds.
 
 Per load slot and store-table entry the scanner keeps the number of leading
 bus beats (strided: elements) found permitted and the first fault: its
@@ -116,15 +252,14 @@ Load queue and slots
    bursts, so the data of one load returns in order. Three order queues of
    slot indices keep program order: one for the scan, one for address
    generation, one for the read stage. A load of length zero completes at the
-   queue head without a slot (OK); an indexed load completes there as
-   ILLEGAL.
+   queue head without a slot (OK).
 
 Memory ordering
    When a load takes its slot, it is compared with every store held in the
    store table (from ``st_uop`` acceptance to its last B response) that is
    older: committed, or with an older tag. A unit-stride load waits for the
-   stores whose byte ranges overlap ``[base, base + len)``; a strided load,
-   and a load that wraps at the top of the address space, wait for every
+   stores whose byte ranges overlap ``[base, base + len)``; a strided or
+   indexed load, and a load that wraps at the top of the address space, wait for every
    older store; a strided store, and a unit-stride store that wraps, count as
    covering all of memory. The result is a mask of stores the load waits
    for; a store's bit clears when it has all its B responses. No burst of
@@ -206,7 +341,8 @@ Completion
    Stores complete in program order, when all their data is in the buffer
    and their scan is done: OK, TRAP with the scan's cause and element, or
    MCHECK (ECC_UE, which comes before an access fault). A store of length
-   zero completes without data; an indexed store completes as ILLEGAL.
+   zero completes without data; a function above indexed completes as
+   ILLEGAL.
 
 Release at commit
    Stores commit in program order, so only the oldest uncommitted entry can
@@ -337,6 +473,27 @@ then requested ahead of the data, where a 100-cycle latency needs about
 three. The load-store unit's landing buffer, credits and slots are not the
 limit (they hold four strips).
 
+Gathers. ``test_gather_throughput`` runs four FP32 LMUL-8 gathers back to
+back (random element-aligned indexes over 48 KB, one element per read burst)
+against the fixed-latency subordinate and measures elements per cycle from
+the first AR handshake to the last R beat, measured with ``python
+dv/tests/lsu/run.py --tests test_gather_throughput``:
+
+================ ============ ==================== ==================
+configuration    read latency elements per cycle   reads in flight,
+                                                   most
+================ ============ ==================== ==================
+edge-inference   100          0.155                16
+edge-inference   10           0.968                11
+safety-monitor   100          0.039                4
+safety-monitor   10           0.306                4
+================ ============ ==================== ==================
+
+At a 100-cycle latency the read credits bound the rate (``nrd_out / L`` =
+0.16 and 0.04); at a 10-cycle latency the edge-inference configuration
+requests close to one element per cycle. The specification sets no gather
+target.
+
 Bound checkers
 --------------
 
@@ -414,7 +571,18 @@ test_buserr_backpressure    reports held back: none lost, AW held
 test_timeout                read never answered: one report, MCHECK, the
                             younger load waits for the flush
 test_axi_timeouts           AR never accepted, B never returned
-test_unsupported_and_empty  indexed (ILLEGAL) and zero-length accesses
+test_unsupported_and_empty  zero-length accesses, a function above indexed
+                            (ILLEGAL)
+test_scatter                random scatters (duplicate indexes: the later
+                            element wins), loads after them, back-pressure
+test_scatter_faults         misaligned and permission faults, B errors
+test_index_ue               uncorrectable index beat: gather and scatter
+                            MCHECK ECC_UE, the scatter never reaches AW
+test_gather                 random gathers (duplicate, descending, 4 KB
+                            spanning indexes), index chaining, back-pressure
+test_gather_faults          misaligned and MPU faults against read errors
+                            at several element distances
+test_gather_throughput      sustained elements per cycle of a random gather
 test_flush_and_reset        flush drains reads and drops an uncommitted store
                             that read its data; reset under traffic
 test_random_flush           random traffic with flushes: exactly the
@@ -432,9 +600,9 @@ test_throughput             FP32 axpy stream, aligned arrays (target checked
 test_throughput_unaligned   the same, unaligned arrays
 =========================== ==================================================
 
-Result (``python dv/tests/lsu/run.py``, seed 1): 23 of 24 tests pass in the
+Result (``python dv/tests/lsu/run.py``, seed 1): 29 of 30 tests pass in the
 edge-inference configuration (``test_throughput_unaligned`` misses the
-figure) and 24 of 24 in the safety-monitor configuration.
+figure) and 30 of 30 in the safety-monitor configuration.
 
 Not covered by the unit test: simultaneous read and write timeouts, and
 register-hazard chaining against a real scoreboard (the harness reports
@@ -444,7 +612,9 @@ level).
 Known weaknesses
 ----------------
 
-- Indexed accesses are not built (ILLEGAL).
+- Gathers and scatters do not merge elements that fall into one bus beat: each element
+  is one read burst, so the sustained rate is bounded by the read credits
+  (``nrd_out / L`` elements per cycle at a read latency of ``L``).
 - A unit-stride FP32 axpy on arrays that are not bus-beat aligned stays
   below the specification's 0.85 (0.791 measured): 17 bus beats per LMUL-8
   load need 3 bursts, and 16 bursts in flight do not cover the 100-cycle

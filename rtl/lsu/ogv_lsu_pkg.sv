@@ -73,6 +73,13 @@ package ogv_lsu_pkg;
     return ogv_pkg::ELEM_IDX_W'(e);
   endfunction
 
+  // Element-address buffer of indexed stores: one LMUL-8 scatter of 16-bit
+  // elements (MAX_LMUL registers of bpr beats of bus-beat bytes, two bytes
+  // per element).
+  function automatic int unsigned ea_depth(ogv_pkg::cfg_t c);
+    return ogv_pkg::MAX_LMUL * ogv_pkg::bpr(c) * ogv_pkg::axi_strb_w(c) / 2;
+  endfunction
+
   // Access descriptor of a load slot or store-table entry.
   typedef struct packed {
     ogv_pkg::tag_t                  tag;
@@ -85,6 +92,9 @@ package ogv_lsu_pkg;
     logic [BCNT_W-1:0]              beats;     // register beats of the group touched
     logic [BCNT_W-1:0]              nbus;      // bus beats touched (strided: elements)
     logic                           strided;   // one element per single-beat burst
+    logic                           indexed;   // element addresses base + VS2[i] (strided set)
+    logic [ogv_pkg::VREG_W-1:0]     vs2;       // index register group
+    ogv_pkg::grp_par_t              par_vs2;   // par_vs2 of the uop
     logic [ogv_pkg::AXI_ADDR_W-1:0] stride;    // byte stride (low address bits)
     ogv_pkg::grp_par_t              par;       // par_vd of the uop
   } acc_desc_t;

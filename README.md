@@ -103,9 +103,12 @@ clock. The specification is in `doc/` (reStructuredText, start at
   bounded wait.
 - Register file: 32 registers, banked per lane, SECDED per 64-bit word;
   corrected and uncorrectable errors reported to the safety manager.
-- Load-store unit: unit-stride and strided loads and stores (unit-stride
-  with any byte base), memory protection regions checked per element before
-  a burst is issued (precise permission faults), INCR bursts of up to 8
+- Load-store unit: unit-stride, strided and indexed loads and stores
+  (unit-stride with any byte base; gathers and scatters with the index group
+  read through a shared VRF read port, chained at beat granularity, one
+  element-sized AXI request per element, no merging), memory protection
+  regions checked per element before a burst is issued (precise permission
+  faults), INCR bursts of up to 8
   beats never crossing 4 KB, per-load AXI IDs, outstanding-transaction
   credits, stores released to AXI only at commit,
   SLVERR/DECERR reported as load faults with the lowest element index, AXI
@@ -244,6 +247,7 @@ Only what was run is listed; each figure names the command that measured it.
 | lane-compare mismatch (injected) to fault level / fault interrupt | within 8 cycles | 2 / 4 cycles from the compare at writeback (both configurations) | `make test` (top::TestLaneCompare) |
 | lane-compare test against planted faults (each in a copy of the repository, CONFIG 1) | - | 2 of 2 flagged: the written high half taken from the first pass's copy (register file against the model), the compare blind to results (MCHECK response, LC_STATUS and syndrome checks); a compare blind to flags was not planted (no test makes only the flags differ) | `python dv/tests/top/run.py --config 1 --tests test_lane_compare` on each copy |
 | load stream alone (LSU bench), CONFIG 0 | - | 91.0% aligned, 79.1% unaligned R beats busy | `make test` (lsu::test_throughput, lsu::test_throughput_unaligned) |
+| random FP32 LMUL-8 gather alone (LSU bench), read latency 100 / 10 cycles | no target (printed) | CONFIG 0: 0.155 / 0.968 elements per cycle (16 / 11 reads in flight); CONFIG 1: 0.039 / 0.306 (4 / 4) | `python dv/tests/lsu/run.py --tests test_gather_throughput` |
 | safety-monitor configuration, synthesis (RTL of commit 88318fe: with the divide unit, before the history buffer) | 400 MHz / 100 MHz | 140,495 cells, 19,173 um2, setup WS +405.8 ps (divide lane round stage, residue check), TNS 0, hold WS +1.8 ps (post-synthesis, slow corner) | `bash syn/run_synth.sh safety` |
 | safety-monitor configuration, layout unit by unit | routed, 0 DRC, no negative slack WC/BC | units ogv_perf, ogv_safety, ogv_wb, ogv_regs, ogv_cmd: routed, 0 DRC, positive setup and hold slack at WC and BC; ogv_vrf, ogv_commit, ogv_lsu, ogv_fma_pipe, ogv_issue not finished when the run was last read (that run used an earlier revision of the RTL) | `make pnr` |
 | divide lane core alone, synthesis (slow corner, post-synthesis) | 400 MHz | 13,893 cells, 1,586 um2, setup WS +357.4 ps, TNS 0, hold WS +48.7 ps (rounders with their residue logic, checks unconnected; +402.7 ps with the rounder before its residue check) | `bash syn/run_synth.sh edge ogv_div_lane` |
@@ -277,7 +281,6 @@ Features of the specification that this build does not contain:
   DIV commands only in the illegal-command cases (`top::TestIllegal`).
   The unit latency per beat in the chapter is derived from the sequencer's
   states, not measured.
-- Indexed loads and stores: illegal at decode.
 - Lane-compare diagnostic of FP16 and BF16 (non-widening) commands: they run
   as usual and LC_STATUS reports NOT_DIAG (a 16-bit beat already takes two
   lane passes; diagnosing it would take four). There is no pass counter
@@ -337,6 +340,25 @@ Weaknesses found by tests, probes and review:
 - A bus beat holding a byte the MPU forbids is never read, so a read error in
   that beat on a lower, permitted element is reported as the permission
   fault.
+- Gathers and scatters issue one AXI request per element and never merge
+  elements of one bus beat: a gather's rate is bounded by the read credits
+  (about `nrd_out / latency` elements per cycle: 0.155 at a 100-cycle
+  latency in CONFIG 0).
+- The random mix programs no MPU region, so an MPU fault racing a read error
+  inside one gather is covered by directed tests only (`top::TestGather`, the
+  LSU bench's `test_gather_faults`); the mix races read errors against
+  misaligned elements.
+- An uncorrectable error in an index beat is reported (MCHECK ECC_UE) only
+  when the beat is read before the instruction completes; a gather or scatter
+  that faults earlier completes with its access fault.
+- The index readers and the element-address queue and buffer have not been
+  synthesized or timed; the scan's check stage now also selects the indexed
+  element address.
+- The random mix with gathers and scatters has been run on the quick seeds
+  and on one long-run seed per configuration (`run.py --long` seeds 41 and
+  42, 2,000 commands); the other long-run seeds have not been run with it.
+- `ogv_lsu_ld_ctl` has grown past 700 lines with the indexed path (queue of
+  element addresses, offsets per landing entry) and is due to be split.
 - A corrected VRF error is reported on every read of the word; corrected
   data is not written back.
 - The VRF macros' behaviour on a read and a write of the same address in one

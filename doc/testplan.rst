@@ -255,6 +255,22 @@ test_ldst_strided        strided loads and stores (``OGV_LS_FUNCTS`` 0,1 in the
                          reads of stored ranges; back-pressure, read latency;
                          misaligned base or stride: MISALIGNED at the lowest
                          misaligned element, younger store FLUSHED, CLRTRAP
+test_gather              indexed loads: index group loaded just before (chains
+                         from the load), gathered group into an FMA and a
+                         store; random indexes (duplicates, descending,
+                         4 KB-spanning), SEW 16/32/64, LMUL 1..8, an older
+                         store into the gathered range; SLVERR/DECERR on
+                         element a against an MPU fault on a later element b
+                         (read error at a) and the reverse (LOAD_PERM at a,
+                         no AR of an element at or above it), five
+                         distances; misaligned index; younger store FLUSHED
+test_scatter             indexed stores: index group from a load, data from an
+                         FMA (chaining); random indexes including many
+                         elements to a few addresses (the higher element
+                         wins); gathers and loads after scatters; STORE_PERM
+                         and MISALIGNED at elements 0, 1, 3, 7 with a later
+                         fault, nothing written, younger store FLUSHED; a B
+                         error after commit: BUS_ERROR response
 test_mpu_fault           MPU regions over AXI4-Lite: shadow writes read back
                          and not applied without SHADOW_APPLY; an apply
                          requested with loads in flight stays pending
@@ -274,11 +290,14 @@ test_ecc_fault           SAF_INJECT single bit (corrected, level 1) and double
                          ``vrf_inj_applied`` seen on the load, SAF_SYND,
                          SAF_LEVEL, SAF_FIRST (source, lane), SAF_CNT,
                          STATUS.ECC_CE / ECC_UE, IRQ_STATUS.FAULT,
-                         ``irq_fault_o``; fault latency from the VRF's
-                         registered report (``ecc_ce`` / ``ecc_ue`` valid) to
-                         ``fault_level_o`` and ``irq_fault_o``, plus one cycle
-                         for the checker stage, target <= 8; clearing SAF_SYND
-                         clears level, first error and interrupt
+                         ``irq_fault_o``; fault latency, for each of the
+                         three injections, from the decoder seeing the
+                         corrupted word (the first granted VRF read of the
+                         loaded register's beat 0 after ``vrf_inj_applied``,
+                         plus one cycle: C0 to C1 of the VRF timing) to
+                         ``fault_level_o`` and ``irq_fault_o``, target <= 8
+                         (the VRF's own report is not the start); clearing
+                         SAF_SYND clears level, first error and interrupt
 test_residue_fault       SAF_INJECT residue at every FMA checker (8 blocks, both
                          sub-datapaths, twice each, FP32; FP64 adder and PREC
                          53 rounder; random lane; armed in every pipe, the
@@ -288,8 +307,12 @@ test_residue_fault       SAF_INJECT residue at every FMA checker (8 blocks, both
                          SAF_FIRST (source, lane, block, sub, pipe in
                          range), SAF_CNT(0) = 1, SAF_RCNT(block) = 1 and no
                          other, IRQ_STATUS.FAULT, ``irq_fault_o``; every
-                         pipe reports at least once; fault latency as for
-                         ECC; paired FP32 with one half NaN (quiet and
+                         pipe reports at least once; fault latency in every
+                         per-block case from the cycle the FMA's first beat
+                         is at its checker's stage (its launch, the first
+                         FMA-pipe VRF read after arming, plus 1 + k for lane
+                         stage Sk of the block) to ``fault_level_o`` and
+                         ``irq_fault_o``, target <= 8; paired FP32 with one half NaN (quiet and
                          signalling) or subnormal: no report, results
                          against the model, then an adder and a rounder
                          injection into the other half report only that
@@ -348,14 +371,20 @@ test_queue_full          ``m_rsp`` TREADY held low, then a load with a
 test_reset_traffic       reset asserted with loads, FMAs and stores in flight;
                          reset state and a checked sequence afterwards
 test_random_mix          random mix of every command of the build, random
-                         back-pressure (``OGV_ITER`` commands); SETTRAP
-                         enables OF, NV, DZ or all three at random, so most
-                         seeds take traps; after every trap (behind the
-                         CLRTRAP that ends the trapped stretch) the register
-                         file is dumped and compared with the model
+                         back-pressure (``OGV_ITER`` commands), gathers and
+                         scatters with index groups loaded from index
+                         tables; SETTRAP enables OF, NV, DZ or all three at
+                         random, and the index tables hold misaligned
+                         offsets and offsets into beats that answer SLVERR or
+                         DECERR, so most seeds take traps (among them read
+                         errors against a later misaligned element of one
+                         gather); after every trap (behind the CLRTRAP that
+                         ends the trapped stretch) the register file is
+                         dumped and compared with the model
 test_random_mix_notrap   the same mix generator with every trap enable zero
-                         (loads, stores, FMAs and chaining checked apart from
-                         the trap rollback)
+                         and aligned, error-free indexes (loads, stores,
+                         gathers, scatters, FMAs and chaining checked apart
+                         from the trap rollback)
 test_trap_younger_write  an FMA that traps on one element with an independent
                          FMA behind it that writes part of its destination
                          before the flush: that destination keeps its old
@@ -442,9 +471,15 @@ reports 396 cycles after the stalled load's AR with a limit of 400 (the stall
 count starts before the AR); the AXI timeout reports 301 to 302 cycles after
 the AR or AWVALID with a limit of 300. Each of the five tests above takes 4 to
 17 s of wall time per configuration. ``python dv/tests/top/run.py --tests
-test_residue_fault`` (CONFIG 0 seed 11, CONFIG 1 seed 12): ``fault_level_o``
-follows the residue report by 1 cycle and ``irq_fault_o`` by 3 (2 and 4 from
-the checker; limit 8); 86 s and 35 s of wall time.
+test_ecc_fault`` (both configurations, seeds 11 and 12) counts from the
+decoder seeing the corrupted word (its read plus one cycle):
+``fault_level_o`` follows by 2 cycles and ``irq_fault_o`` by 4 in each of the
+three injections (limit 8); 20 s and 7 s of wall time. ``python dv/tests/top/run.py --tests
+test_residue_fault`` (CONFIG 0 seed 11, CONFIG 1 seed 12), counted from the
+cycle the injected beat is at its checker's stage (launch plus the stage
+depth): ``fault_level_o`` after 2 cycles and ``irq_fault_o`` after 4 in all 34
+per-block cases of each configuration (limit 8); 233 s and 38 s of wall time
+with two simulations at once on a shared machine.
 
 Cover points
 ------------
@@ -524,9 +559,10 @@ known-issues list's failures only under ``TEST-FAILURES``.
 Not yet covered
 ---------------
 
-- Indexed accesses, DIV and MISC commands against the RTL: the model
-  predicts them, the RTL does not contain them yet (their commands are
-  checked as ILLEGAL).
+- DIV and MISC commands against the RTL: the model predicts them, the RTL
+  does not contain them yet (their commands are checked as ILLEGAL).
+- An MPU fault racing a read error in the random mix (the mix programs no
+  MPU region; the race is directed in ``test_gather`` and the LSU bench).
 - The lane-compare diagnostic: arming while running, a mismatch on a
   later beat or in the second pass, vector-scalar and widening
   injections, a diagnosed instruction with a trapping element; residue

@@ -90,7 +90,9 @@ class LatSub:
                 self.wbeat = 0
                 self.wresp = 0
             if int(d.m_axi_arvalid.value) and int(d.m_axi_arready.value):
-                a = int(d.m_axi_araddr.value)
+                # a narrow (element-sized) read is answered with its whole
+                # bus beat: the element is on its byte lanes
+                a = int(d.m_axi_araddr.value) // bb * bb
                 n = int(d.m_axi_arlen.value) + 1
                 if a not in self.hang:
                     extra = self.rng.randint(0, self.jitter) if self.jitter else 0
@@ -99,8 +101,9 @@ class LatSub:
                         [self.seq, self.cycle + self.latency + extra, rid, a, n, 0])
                     self.seq += 1
             if int(d.m_axi_awvalid.value) and int(d.m_axi_awready.value):
-                self.awq.append([int(d.m_axi_awaddr.value), int(d.m_axi_awlen.value) + 1,
-                                 int(d.m_axi_awid.value)])
+                # a narrow write's strobes are lanes of its whole bus beat
+                self.awq.append([int(d.m_axi_awaddr.value) // bb * bb,
+                                 int(d.m_axi_awlen.value) + 1, int(d.m_axi_awid.value)])
             if int(d.m_axi_wvalid.value) and int(d.m_axi_wready.value):
                 a0, n, wid = self.awq[0]
                 a = a0 + self.wbeat * bb

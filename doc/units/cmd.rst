@@ -10,8 +10,9 @@ Files: ``rtl/cmd/cmd.f`` lists ``ogv_cmd_pkg.sv`` (frame record, frame length
 rule, reset configuration), ``ogv_cmd_frame.sv`` (frame assembly),
 ``ogv_cmd_dec.sv`` (decode and legality), ``ogv_cmd_wdog.sv`` (watchdog) and
 ``ogv_cmd.sv`` (the unit). It needs ``rtl/pkg`` and ``ogv_fifo`` from
-``rtl/common/common.f``. ``rtl/cmd/cmd_chk.f`` lists the bound checker
-``ogv_cmd_chk.sv`` (with its ``bind`` statement; simulation only).
+``rtl/common/common.f``. ``rtl/cmd/cmd_chk.f`` lists the bound checkers
+``ogv_cmd_chk.sv`` and ``ogv_cmd_wdog_chk.sv`` (each with its ``bind``
+statement; simulation only).
 
 Ports
 -----
@@ -104,20 +105,21 @@ legality section fails:
   aligned to LMUL;
 - FMA: WIDEN outside functions 0 to 7 with FMT FP16 or BF16 and LMUL at most
   4, or a widening destination group that overlaps a source group read;
-- LOAD and STORE: the function is indexed (2), VSCALAR or WIDEN set, or the
-  base address has bits 63:32 set;
+- LOAD and STORE: VSCALAR or WIDEN set, or the base address has bits 63:32
+  set; an indexed access (function 2) whose VS2 is not aligned to LMUL;
 - configuration class: a bit outside CLASS, FUNCT, SUPPRESS, IRQ, HTAG and
   the function's own fields is set (the masks are built from the package's
   named field positions and the widths of their types); SETVL with SEW 0;
   SETRM with a mode above 4.
 
 FMT is checked against SEW for every vector class, loads and stores included,
-as the legality rule is written. A command that needs a unit this build does
-not contain is illegal at decode: MISC commands (this build has no misc and
-convert pipe) and indexed loads and stores (this build's load-store unit has
-no index path). DIV commands (DIV, RDIV, SQRT) go to ``UNIT_DIV`` with the
-rules of the divide and square root chapter (Front end). DTYPE and STYPE
-are passed through but not checked.
+as the legality rule is written, except for a MISC convert, whose STYPE sets
+SEW instead (FMT not used). An indexed load or store reads VS2 (``rd_vs2``)
+and has one scalar beat, the base address. DIV commands (DIV, RDIV, SQRT) go
+to ``UNIT_DIV`` with the rules of the divide and square root chapter (Front
+end). MISC commands go to ``UNIT_MISC`` with the rules of the misc and
+convert pipe chapter (Destination group and legality): STYPE and DTYPE are
+checked for a convert and passed through for every MISC command.
 
 Configuration commands
 ----------------------
@@ -203,6 +205,14 @@ an accepted beat; the uop and its valid are held until issue takes it, except
 at a flush (the payload also at a front-end watchdog machine check); no uop is offered in the flush cycle; a UNIT_NONE uop accesses no
 register; a uop for a unit has ``pre_status`` ST_OK; a watchdog report lasts
 one cycle. The common FIFO checker binds to the command queue.
+
+``ogv_cmd_wdog_chk`` (bound into ``ogv_cmd_wdog``) keeps its own count of
+consecutive stall cycles from the watchdog's ports (the stall rule above)
+and checks: a cycle that is not a stall, or a limit of 0, clears the count;
+in a stall the count steps by one or holds, never wraps and stays below the
+limit; a report comes exactly in the cycle after the limit-th stall cycle of
+a stall and at no other time (one report per stall); ``wdog_expired_o`` is
+set with the first report and held until reset.
 
 Verification
 ------------

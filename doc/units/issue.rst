@@ -63,9 +63,10 @@ store data (``vd`` of a store, source beats), reported by the LSU through
 ``sb_st``; divide ``vs1`` (DIV and RDIV without the scalar) and ``vs2``,
 over the source beats, reported by the divide unit through ``sb_div``;
 misc ``vs1`` and ``vs2`` reads, reported by the misc and convert pipe through
-``sb_misc`` (its tail merge reads of the old destination are not counted).
-Load old-value merge reads and index vectors (``vs2`` of indexed accesses)
-are not counted, because the LSU reports no event for them.
+``sb_misc`` (its tail merge reads of the old destination are not counted);
+the index vector of an indexed load or store (``vs2``, source beats),
+reported by the LSU through ``sb_ld`` or ``sb_st``. Load old-value merge
+reads are not counted, because the LSU reports no event for them.
 
 ``sb_ld``, ``sb_st`` and ``sb_div`` carry ``written`` and
 ``rd_idle = (rdcnt == 0)`` of every slot and generation, and ``wr_ok[s][p]``

@@ -35,7 +35,10 @@ checkers it has (a single port tied to zero is legal): NFMA * NLANES * 16
 ports of the FMA lanes, in the order pipe, lane, sub-datapath, checker (the
 FMA pipe chapter gives the index), each report naming its pipe, lane, block
 code and sub-datapath. The divide and convert units add their ports after
-these. Fault reports are
+these. The divide unit's port (block BLK_DIV, sub-datapath = the lane's
+half) carries both checks of each lane half, the recurrence's and the
+rounder's (divide and square root chapter, Residue check); its injection
+(pipe 3, block BLK_DIV) flips both at once. Fault reports are
 valid-only: each checker registers its report and raises valid for one cycle
 per fault, so every report is counted exactly once; the safety manager always
 accepts.
@@ -120,6 +123,20 @@ RUN          BUSY 1: the diagnosed instruction is in a queue or a pipe
   SAF_FIRST for it: PIPE the pipe, LANE the even lane of the mismatching
   pair (0 with one lane), BLOCK the destination beat index (mod 16), SUB
   the pass (0 first, 1 second).
+
+Assertions
+----------
+
+``ogv_safety_chk`` (``rtl/safety/safety_chk.f``, bound into ``ogv_safety``;
+run in the top-level build and the register-block bench): a syndrome bit is set only in the cycle after a
+report of its source and always then, and cleared only by a software clear
+of that bit; the first error is taken only from a report while none is held
+(or in the cycle of a clear that leaves no syndrome bit set), stays unchanged
+until such a clear, and is held exactly while a syndrome bit is set; every
+source counter and residue block counter steps by one per reporting cycle,
+saturates at 255 (never wraps), changes otherwise only by a software clear of
+that counter, and reads at most 1 after one (1 when the source also reported
+in the clear cycle).
 
 Verification
 ------------

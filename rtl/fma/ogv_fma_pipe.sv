@@ -1,22 +1,21 @@
 // ogv_fma_pipe: FMA pipe shell: operand stage, NLANES lanes, writeback.
-// Function : C0 drives the VRF reads of a step; C1 takes VRF data or a
-//            forwarding bus, the scalar, the 16-bit pass, the widening spread,
-//            maps the function onto the lanes (a*b+c with signs), swizzles the
-//            lane inputs of a lane-compare pass and registers them; C2..C7
-//            lanes; C7 early result (32/16-bit); C8 the tail-merged beat on wr
-//            and fwd_final. A second pass (16-bit, lane compare) takes operands
-//            and the first result from a hold indexed by the launch phase; a
-//            16-bit first pass drives this pipe's half buses at C7 and C8.
-//            Flags, lowest trapping element, ECC, residue and lane-compare
-//            machine checks go on cpl after the last beat; each residue checker
-//            reports on res_fault, a lane-compare mismatch on lc_fault (also
-//            for a flushed beat). inject_i arms a residue flip or a lane-data
-//            flip at C8.
+// Function : C0 drives the VRF reads of a step; C1 (operand stage) selects
+//            VRF data, a forwarding bus or the scalar, maps the function onto
+//            the lanes, swizzles the lane inputs of a lane-compare pass and
+//            registers them; C2..C7 lanes; C7 early result on fwd_early
+//            (32/16-bit); C8 the tail-merged beat on wr and fwd_final. Second
+//            passes (16-bit, lane compare), half buses and the widening
+//            spread: FMA pipe chapter. Flags, the lowest trapping element,
+//            ECC, residue and lane-compare machine checks go on cpl after the
+//            last beat; residue checkers report on res_fault, a lane-compare
+//            mismatch on lc_fault (also for a flushed beat); inject_i arms a
+//            residue flip or a lane-data flip at C8.
 // Latency  : launch to write 8 cycles (16-bit and lane-compare beats: 10
 //            from the first pass); early bus 7; completion 9 after the last
 //            step.
-// Handshake: beat valid only (never stalls); reads and write always granted;
-//            ctl.flush clears every stage (no write, no completion after it).
+// Handshake: beat valid only (never stalls); VRF FMA reads and the write are
+//            always granted; ctl.flush clears every stage (no write, no
+//            completion after it).
 module ogv_fma_pipe #(
     parameter  ogv_pkg::cfg_t CFG  = ogv_pkg::CFG_EDGE,
     parameter  int unsigned   PIPE = 0,

@@ -209,10 +209,10 @@ module ogv_issue #(
   assign is_misc  = (u.unit == UNIT_MISC);
 
   // Counted reads: the ones whose unit reports a read event per beat (FMA
-  // divide and misc sources, store data). Load, divide and misc merge reads
-  // and index vectors are not counted.
+  // divide and misc sources, store data, the index vector of an indexed
+  // load or store). Load, divide and misc merge reads are not counted.
   assign cnt_vs1  = (is_fma || is_div || is_misc) && u.rd_vs1 && !u.vscalar;
-  assign cnt_vs2  = (is_fma || is_div || is_misc) && u.rd_vs2;
+  assign cnt_vs2  = (is_fma || is_div || is_misc || is_load || is_store) && u.rd_vs2;
   assign cnt_vd   = (is_fma || is_store) && u.rd_vd;
   assign wr_any   = (is_fma || is_load || is_div || is_misc) && u.wr_vd;
   assign vd_beats = u.wr_vd ? u.dst_beats : u.src_beats;
@@ -468,7 +468,7 @@ module ogv_issue #(
     assign f_par[RD_VS2]  = u_iss.par_vs2[0];
     assign f_par[RD_VD]   = u_iss.par_vd[0];
     assign f_rd[RD_VS1]   = cnt_vs1 && (u.src_beats != '0);
-    assign f_rd[RD_VS2]   = cnt_vs2 && (u.src_beats != '0);
+    assign f_rd[RD_VS2]   = is_fma && cnt_vs2 && (u.src_beats != '0);
     assign f_rd[RD_VD]    = is_fma && u.rd_vd && (u.dst_beats != '0);
 
     always_comb begin

@@ -13,8 +13,9 @@
 //            write's grant.
 // Handshake: uop_i valid/ready (ready = queue not full); rd req/gnt (held);
 //            wr req/gnt (held; a variable-latency writer of the writeback
-//            network, granted within WB_WAIT_BOUND cycles); cpl valid only; ctl.flush drops every instruction: no write or
-//            completion in or after its cycle.
+//            network, granted within WB_WAIT_BOUND cycles); cpl valid only;
+//            ctl.flush drops every instruction: no write or completion in or
+//            after its cycle.
 module ogv_misc #(
     parameter ogv_pkg::cfg_t CFG = ogv_pkg::CFG_EDGE
 ) (

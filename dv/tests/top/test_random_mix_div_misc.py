@@ -14,4 +14,5 @@ class TestRandomMixDivMisc(OgvMixBase):
     TRAP_ENABLES = (0,)
 
     def configure(self, cfg):
+        super().configure(cfg)
         cfg.units = cfg.units | {"DIV", "MISC"}

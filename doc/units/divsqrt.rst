@@ -383,9 +383,15 @@ Flush
 ~~~~~
 
 In a cycle with ``ctl.flush`` the unit empties its queue, returns to
-S_IDLE, drops its read and write requests and its completion report (all
-gated by the flush in that cycle) and the lanes abort (``flush_i``): no write
-and no completion follow for any instruction issued before the flush.
+S_IDLE, drops its write request and its completion report (both gated by
+the flush in that cycle) and the lanes abort (``flush_i``): no write and no
+completion follow for any instruction issued before the flush. A shared-port
+read request that is waiting (presented and not granted) is not withdrawn:
+the register file's port rule (register file chapter, Checker) holds it, with
+its slot, until the VRF grants it. Such a request is orphaned by the flush:
+its grant, in the flush cycle or later, takes no data, reports no read event
+and advances no state, and the unit presents no new read request before that
+grant. A request that is not yet waiting is not presented in a flush cycle.
 
 Faults and injection
 ~~~~~~~~~~~~~~~~~~~~
@@ -409,7 +415,8 @@ block BLK_DIV, lane, sub-datapath) arms the chosen lane and half
 Checker
 ~~~~~~~
 
-``ogv_divsqrt_chk`` (bound into every ``ogv_divsqrt``): a refused read or
+``ogv_divsqrt_chk`` (bound into every ``ogv_divsqrt``): a refused read
+request is held with its slot until granted, also across a flush; a refused
 write request is held with its payload unless a flush withdraws it; the
 read and write waits stay within their bounds; a read event only with a
 granted source read; a lane starts only when ready; no two completion

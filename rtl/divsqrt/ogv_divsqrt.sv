@@ -14,8 +14,9 @@
 // Latency  : variable: per beat two or three shared-port reads, the lane
 //            latency per pass (see ogv_div_lane), the write.
 // Handshake: uop_i valid/ready (ready = queue not full); rd and wr req held
-//            until gnt; cpl valid only; ctl.flush drops the queue, the
-//            instruction in flight and the lanes' operations in the same cycle.
+//            until gnt (rd also across a flush, its grant then discarded);
+//            cpl valid only; ctl.flush drops the queue, the instruction in
+//            flight and the lanes' operations in the same cycle.
 module ogv_divsqrt #(
     parameter ogv_pkg::cfg_t CFG = ogv_pkg::CFG_EDGE
 ) (
@@ -194,31 +195,56 @@ module ogv_divsqrt #(
   logic             rd_take;
   logic             ue_q;  // an operand or old value was uncorrectable
 
+  logic             rd_want;  // the sequencer's request of this cycle
+  slot_t            rd_slot;
+  logic             rd_hold_q;  // a request was presented and not granted
+  slot_t            rd_hold_slot_q;
+  logic             rd_orphan_q;  // the held request was withdrawn by a flush
+
   always_comb begin
-    rd.req  = 1'b0;
-    rd.slot = slot_b;
+    rd_want = 1'b0;
+    rd_slot = slot_b;
     rd_tgt  = TGT_NONE;
     unique case (st_q)
       S_RDA: begin
-        rd.req  = hd.rd_vs1 && sb.written[slot_a[$clog2(NS)-1:0]][par_a] && !ctl.flush;
-        rd.slot = slot_a;
+        rd_want = hd.rd_vs1 && sb.written[slot_a[$clog2(NS)-1:0]][par_a];
+        rd_slot = slot_a;
         rd_tgt  = TGT_A;
       end
       S_RDB: begin
-        rd.req  = sb.written[slot_b[$clog2(NS)-1:0]][par_b] && !ctl.flush;
-        rd.slot = slot_b;
+        rd_want = sb.written[slot_b[$clog2(NS)-1:0]][par_b];
+        rd_slot = slot_b;
         rd_tgt  = TGT_B;
       end
       S_RDO: begin
-        rd.req  = !ctl.flush;
-        rd.slot = slot_d;
+        rd_want = 1'b1;
+        rd_slot = slot_d;
         rd_tgt  = TGT_OLD;
       end
       default: ;
     endcase
   end
 
-  assign rd_take      = rd.req && rd.gnt;
+  // VRF port rule: a waiting request stays presented, with its slot, until
+  // granted, also across a flush; the grant of an orphaned request (waiting
+  // at a flush) is discarded, and no new request is made before it.
+  assign rd.req  = rd_hold_q || (rd_want && !ctl.flush && !rd_orphan_q);
+  assign rd.slot = rd_hold_q ? rd_hold_slot_q : rd_slot;
+  assign rd_take = rd.req && rd.gnt && !rd_orphan_q && !ctl.flush;
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) begin
+      rd_hold_q   <= 1'b0;
+      rd_orphan_q <= 1'b0;
+    end else begin
+      rd_hold_q   <= rd.req && !rd.gnt;
+      rd_orphan_q <= rd.req && !rd.gnt && (rd_orphan_q || ctl.flush);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rd.req) rd_hold_slot_q <= rd.slot;
+  end
 
   // Counted reads (sources a and b) report a read event when granted.
   assign sb.evt_valid = rd_take && (rd_tgt != TGT_OLD);

@@ -1,7 +1,8 @@
 // ogv_divsqrt_chk: bound checker of the divide and square-root unit.
 // Function : concurrent assertions on the unit's handshakes: a shared-port
-//            read or a writeback request not yet granted is held with the same
-//            payload unless a flush withdraws it; a scoreboard read event only
+//            read not yet granted is held with the same slot (also across a
+//            flush), a writeback request with the same payload unless a flush
+//            withdraws it; a scoreboard read event only
 //            with a granted source read; a lane starts only when ready; one
 //            completion report per instruction (never two cycles in a row);
 //            a lane result is only presented while the unit waits for it; a
@@ -57,8 +58,7 @@ module ogv_divsqrt_chk #(
   else $error("divide unit: writeback request waited %0d cycles", wr_wait_q);
 
   a_rd_hold :
-  assert property (@(posedge clk) disable iff (!rst_ni) rd_req && !rd_gnt ##1 !flush |->
-      rd_req && $stable(
+  assert property (@(posedge clk) disable iff (!rst_ni) rd_req && !rd_gnt |=> rd_req && $stable(
       rd_slot
   ))
   else $error("divide unit: shared read request dropped or changed before grant");

@@ -290,15 +290,6 @@ Failing tests:
   into the same group waits for the previous load's data. A prototype with
   four generations per beat reached 88.8% on the same test but was not
   landed (it changes the scoreboard, the sequencers and three unit benches).
-- `top::TestRandomMix` (CONFIG 0, seed 11): the random mix, whose
-  generator now adds DIV and MISC commands (the default units name both),
-  stops on the register file checker's shared-port hold property
-  (`a_sh_hold`, client 2 = `SH_DIV`): the divide unit withdraws a waiting
-  shared-port read in a flush cycle (its request includes `!ctl.flush`),
-  which its own checker allows and the register file checker does not. Read
-  from the code and the failing log, not fixed in this build. The assertion
-  stops the simulator, so the top runner reports BROKEN and `make test`
-  fails on it although it is listed here.
 - `lsu::test_throughput_unaligned`: an unaligned load stream keeps 79.1% of
   R beats busy in the LSU bench (85% figure): an unaligned 16-beat load takes
   three bursts, so 16 bursts in flight hold about 91 beats against the

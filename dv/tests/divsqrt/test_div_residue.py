@@ -4,7 +4,7 @@ every iterated element is checked in its round cycle. Here each injection,
 made in an idle cycle, is followed by an operation whose active elements all
 iterate (FP64: half 0; 32-bit formats: both halves active), and exactly one
 res_err_o pulse must appear on half h and none on the other half, in the
-cycle out_valid_o rises; the result stays correct. An injection armed before
+cycle after out_valid_o rises (the check cycle); the result stays correct. An injection armed before
 a flush survives the flush and is consumed by the next check; a check in
 the cycle of a flush is reported exactly once (flush_cycle_checks). The
 other tests check that res_err_o never pulses without an injection."""
@@ -41,7 +41,7 @@ async def div_residue(dut):
                     if [hh for _, hh in got] != [half]:
                         errors.append(f"round {rnd} {op.text()}: injection on half {half}: "
                                       f"pulses (cycle, half) {got}")
-                    elif got[0][0] != h.valid_cycle.get(id(op)):
+                    elif got[0][0] != h.valid_cycle.get(id(op), -2) + 1:
                         errors.append(f"round {rnd} {op.text()}: pulse in cycle {got[0][0]}, "
                                       f"out_valid_o rose in cycle {h.valid_cycle.get(id(op))}")
     errors += await flush_cycle_checks(h, gen, rng)
@@ -52,13 +52,16 @@ async def div_residue(dut):
 async def flush_cycle_checks(h, gen, rng):
     """A residue check and a flush in the same cycle (the requirements' corner
     case: reported exactly once). Chapter: the round stage is cycle L - 1
-    (out_valid_o would rise in cycle L); the check of an operation in its
-    round cycle is reported even when flush_i is high in that cycle, and an
-    operation flushed earlier is not checked. So, with an injection armed on
-    half h and an operation accepted in cycle 0:
+    (out_valid_o would rise in cycle L), the check cycle is L + 1; the check
+    of an operation past its round cycle is reported even when flush_i is
+    high in the round or the check cycle, and an operation flushed earlier is
+    not checked. So, with an injection armed on half h and an operation
+    accepted in cycle 0:
 
-    - flush in cycle L - 1 (the round cycle): one pulse on half h, in cycle L;
-    - flush in cycle L (the result just valid): one pulse, in that cycle;
+    - flush in cycle L - 1 (the round cycle): one pulse on half h, in cycle
+      L + 1 (flush + 2);
+    - flush in cycle L (the result just valid): one pulse, in cycle L + 1
+      (flush + 1);
     - flush in cycle L - 2 (the remain stage): no pulse; the injection stays
       armed and the next operation's check consumes it.
 
@@ -79,19 +82,19 @@ async def flush_cycle_checks(h, gen, rng):
                     nxt = gen.normal_op(fmt, sqrt, act=3)
                     await h.run([nxt, Gap(4)])
                     got = h.stats.res_err_pulses
-                    first = [p for p in got if p[0] <= t_flush + 1 and p[0] >= t_flush - lat]
+                    first = [p for p in got if p[0] <= t_flush + 2 and p[0] >= t_flush - lat]
                     after = got[before:]
                     where = f"{op.text()}: flush in cycle {at} after acceptance"
                     if want == "later":
-                        if [p for p in first if p[0] <= t_flush + 1]:
+                        if [p for p in first if p[0] <= t_flush + 2]:
                             errors.append(f"{where}: pulse {first} for an operation flushed "
                                           f"before its round cycle")
                         if [hh for _, hh in after] != [half]:
                             errors.append(f"{where}: next operation's pulses {after}, the "
                                           f"armed injection on half {half} expected")
                         continue
-                    cyc = t_flush + 1 if want == "next" else t_flush
-                    mine = [p for p in first if p[0] in (t_flush, t_flush + 1)]
+                    cyc = t_flush + 2 if want == "next" else t_flush + 1
+                    mine = [p for p in first if p[0] in (t_flush + 1, t_flush + 2)]
                     if mine != [(cyc, half)]:
                         errors.append(f"{where}: pulses {mine}, expected one on half {half} "
                                       f"in cycle {cyc}")

@@ -314,12 +314,11 @@ Features of the specification that this build does not contain:
   which of the two checks fired; the rounder check's own firing was seen
   only in a probe, not in a test of the suite: in a copy with the
   recurrence check's injection removed, the lane bench's residue test
-  (expected cycle moved by one, below) saw each of its 98 injections as
+  (expected cycle moved by one) saw each of its 98 injections as
   one pulse on the injected half; with the rounders' injection removed too,
-  it saw none and failed. The lane's `res_err_o` now pulses one cycle
-  after `out_valid_o` rises (divide and square root chapter, Residue check);
-  a lane bench written to the earlier contract (pulse with `out_valid_o`)
-  must move its expected cycle by one.
+  it saw none and failed. The lane's `res_err_o` pulses one cycle after
+  `out_valid_o` rises (divide and square root chapter, Residue check); the
+  lane bench's residue test expects it there.
 - Clock gating of idle pipes: `test_en_i` has no consumer.
 - Coverage, mutant and formal-in-CI targets of the sign-off section
   (`make formal` exists and runs outside CI).

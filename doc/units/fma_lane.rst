@@ -8,6 +8,12 @@ lane of the beat, registers the operands in its operand stage and maps the
 command function onto the lane operation. The lane and the floating-point
 helpers it uses are listed in ``rtl/fma/lane.f`` (after ``rtl/pkg/ogv_pkg.sv``
 and the common cells, of which the lane uses ``ogv_lzc``).
+The S5-S6 stage group of both paths (normalizers, result sign, the 32-bit
+rounders, the S5/S6 register, the FP64 rounder and the result register) is
+the submodule ``ogv_fma_lane_rnd`` (``rtl/fma/ogv_fma_lane_rnd.sv``, flat
+ports connected by name); ``ogv_fma_lane`` keeps S1-S4, the stage
+registers up to S4/S5 and the residue checks. The split adds no register
+and no stage.
 
 Function
 --------

@@ -10,6 +10,23 @@ interface is ``ogv_fma_beat_if`` (``rtl/fma/ogv_fma_beat_if.sv``, modports
 ``seq`` and ``pipe``). File list: ``rtl/fma/pipe.f``, after
 ``rtl/issue/issue.f`` and with ``rtl/fma/lane.f``.
 
+The pipe is split by function into submodules, each in its own file under
+``rtl/fma/`` (flat ports, connected by name); the split adds no register
+and no stage:
+
+- ``ogv_fma_pipe``: C0 reads and step record, C1 operand collection
+  (forwarding, pass and widening holds), the C2-C8 step records, the
+  in-flight view, the lanes, the C7/C8 16-bit and tail merge, buses and
+  write, residue reports and injection routing;
+- ``ogv_fma_opnd``: C1 function mapping, widening spread and addend
+  conversion (``ogv_fma_widen_cvt``), lane-compare swizzle and the lane
+  input register at the end of C1;
+- ``ogv_fma_lcmp``: C8 lane-data injection, compare of the pair copies,
+  first-pass mismatch hold and the registered mismatch report;
+- ``ogv_fma_cpl``: C8 first-pass flag and residue holds, beat flags and
+  lowest trapping element, accumulation over the beats of an instruction
+  and the completion register.
+
 Stage map
 ---------
 

@@ -19,7 +19,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/fpu_common/ogv_fp_round.sv" -match "*'ex
 // the 32-bit rounders' results (always zero) and the control fields a later
 // stage no longer needs are left unread; synthesis removes their registers.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/fma/ogv_fma_lane.sv" -match "*'prod_s3'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/fma/ogv_fma_lane.sv" -match "*'res_lo_s5'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/fma/ogv_fma_lane.sv" -match "*'res_hi_s5'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fma/ogv_fma_lane_rnd.sv" -match "*'res_lo_s5'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fma/ogv_fma_lane_rnd.sv" -match "*'res_hi_s5'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/fma/ogv_fma_lane.sv" -match "*'ctl_n_s5'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/fma/ogv_fma_lane.sv" -match "*'ctl_w_s6'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fma/ogv_fma_lane.sv" -match "*'ctl_w_s5'*"

@@ -19,4 +19,5 @@ rtl/fma/ogv_fma_norm.sv
 rtl/fma/ogv_fma_res_mulop.sv
 rtl/fma/ogv_fma_res_path.sv
 rtl/fma/ogv_fma_res_ctl.sv
+rtl/fma/ogv_fma_lane_rnd.sv
 rtl/fma/ogv_fma_lane.sv

@@ -476,160 +476,63 @@ module ogv_fma_lane (
   end
 
   // ---------------------------------------------------------------------------
-  // S5: normalizers; 32-bit formats also round here (early result)
+  // S5-S6: normalizers, rounders, early result and result register
   // ---------------------------------------------------------------------------
   logic [SW_W-1:0] nsig_w;
   logic [SW_N-1:0] nsig_n;
-  logic            nsticky_w;
-  logic            nsticky_n;
-  logic            nzero_w;
-  logic            nzero_n;
   logic [  WF_W:0] ndrop_w;
   logic [  WF_N:0] ndrop_n;
-  logic            sign_w_s5;
-  logic            sign_n_s5;
+  logic            is_fp64_s6;
 
-  ogv_fma_norm #(
-      .WF (WF_W),
-      .SWO(SW_W)
-  ) u_norm_w (
-      .mag_i   (mag_w_s5),
-      .sticky_i(sticky_w_s5),
-      .shift_i (nsh_w_s5),
-      .sig_o   (nsig_w),
-      .sticky_o(nsticky_w),
-      .zero_o  (nzero_w),
-      .drop_o  (ndrop_w)
+  ogv_fma_lane_rnd u_rnd (
+      .clk           (clk),
+      .en_s5_i       (vld[4]),
+      .en_s6_i       (vld[5]),
+      .is_fp64_i     (is_fp64_s5),
+      .mag_w_i       (mag_w_s5),
+      .mag_n_i       (mag_n_s5),
+      .neg_w_i       (neg_w_s5),
+      .neg_n_i       (neg_n_s5),
+      .nsh_w_i       (nsh_w_s5),
+      .nsh_n_i       (nsh_n_s5),
+      .nexp_w_i      (nexp_w),
+      .nexp_n_i      (nexp_n),
+      .sticky_w_i    (sticky_w_s5),
+      .sticky_n_i    (sticky_n_s5),
+      .res_fmt_w_i   (ctl_w_s5.res_fmt),
+      .rm_w_i        (ctl_w_s5.rm),
+      .sign_prod_w_i (ctl_w_s5.sign_prod),
+      .sign_add_w_i  (ctl_w_s5.sign_add),
+      .prod_zero_w_i (ctl_w_s5.prod_zero),
+      .spec_w_i      (ctl_w_s5.spec),
+      .spec_sign_w_i (ctl_w_s5.spec_sign),
+      .spec_flags_w_i(ctl_w_s5.spec_flags),
+      .res_fmt_n_i   (ctl_n_s5.res_fmt),
+      .rm_n_i        (ctl_n_s5.rm),
+      .sign_prod_n_i (ctl_n_s5.sign_prod),
+      .sign_add_n_i  (ctl_n_s5.sign_add),
+      .prod_zero_n_i (ctl_n_s5.prod_zero),
+      .spec_n_i      (ctl_n_s5.spec),
+      .spec_sign_n_i (ctl_n_s5.spec_sign),
+      .spec_flags_n_i(ctl_n_s5.spec_flags),
+      .nsig_w_o      (nsig_w),
+      .nsig_n_o      (nsig_n),
+      .ndrop_w_o     (ndrop_w),
+      .ndrop_n_o     (ndrop_n),
+      .rnd_lo_inj_i  (rnd_lo_inj),
+      .rnd_hi_inj_i  (rnd_hi_inj),
+      .rnd_w_inj_i   (rnd_w_inj),
+      .rnd_lo_mis_o  (rnd_lo_mis),
+      .rnd_hi_mis_o  (rnd_hi_mis),
+      .rnd_w_mis_o   (rnd_w_mis),
+      .is_fp64_s6_o  (is_fp64_s6),
+      .early_res_o   (early_res_o),
+      .res_o         (res_o),
+      .flags_o       (flags_o)
   );
-
-  ogv_fma_norm #(
-      .WF (WF_N),
-      .SWO(SW_N)
-  ) u_norm_n (
-      .mag_i   (mag_n_s5),
-      .sticky_i(sticky_n_s5),
-      .shift_i (nsh_n_s5),
-      .sig_o   (nsig_n),
-      .sticky_o(nsticky_n),
-      .zero_o  (nzero_n),
-      .drop_o  (ndrop_n)
-  );
-
-  // Result sign: the addend's when it was the larger or the product is zero;
-  // an exact zero from cancellation is +0, or -0 when rounding down.
-  always_comb begin
-    sign_w_s5 = (neg_w_s5 || ctl_w_s5.prod_zero) ? ctl_w_s5.sign_add : ctl_w_s5.sign_prod;
-    sign_n_s5 = (neg_n_s5 || ctl_n_s5.prod_zero) ? ctl_n_s5.sign_add : ctl_n_s5.sign_prod;
-    if (nzero_w) sign_w_s5 = (ctl_w_s5.rm == RM_RDN);
-    if (nzero_n) sign_n_s5 = (ctl_n_s5.rm == RM_RDN);
-  end
-
-  // Low element: the top SW_N bits of the wide normalizer, the rest as sticky.
-  logic   [63:0] res_lo_s5;
-  logic   [63:0] res_hi_s5;
-  flags_t        flags_lo_s5;
-  flags_t        flags_hi_s5;
-  logic          sticky_lo_s5;
-
-  assign sticky_lo_s5 = nsticky_w | (|nsig_w[SW_W-SW_N-1:0]);
-
-  ogv_fp_round #(
-      .PREC  (PN_PREC),
-      .DENORM(1'b0)
-  ) u_round_lo (
-      .fmt_i       (ctl_w_s5.res_fmt),
-      .rm_i        (ctl_w_s5.rm),
-      .sign_i      (sign_w_s5),
-      .exp_i       (nexp_w),
-      .sig_i       (nsig_w[SW_W-1-:SW_N]),
-      .sticky_i    (sticky_lo_s5),
-      .spec_i      (ctl_w_s5.spec),
-      .spec_sign_i (ctl_w_s5.spec_sign),
-      .spec_flags_i(ctl_w_s5.spec_flags),
-      .res_o       (res_lo_s5),
-      .flags_o     (flags_lo_s5),
-      .res_inj_i   (rnd_lo_inj),
-      .res_err_o   (rnd_lo_mis)
-  );
-
-  ogv_fp_round #(
-      .PREC  (PN_PREC),
-      .DENORM(1'b0)
-  ) u_round_hi (
-      .fmt_i       (ctl_n_s5.res_fmt),
-      .rm_i        (ctl_n_s5.rm),
-      .sign_i      (sign_n_s5),
-      .exp_i       (nexp_n),
-      .sig_i       (nsig_n),
-      .sticky_i    (nsticky_n),
-      .spec_i      (ctl_n_s5.spec),
-      .spec_sign_i (ctl_n_s5.spec_sign),
-      .spec_flags_i(ctl_n_s5.spec_flags),
-      .res_o       (res_hi_s5),
-      .flags_o     (flags_hi_s5),
-      .res_inj_i   (rnd_hi_inj),
-      .res_err_o   (rnd_hi_mis)
-  );
-
-  // S5/S6 register: early result and the FP64 rounder inputs.
-  logic                 is_fp64_s6;
-  logic      [    63:0] early_res_q;
-  flags_t    [     1:0] early_flags_q;
-  path_ctl_t            ctl_w_s6;
-  logic      [SW_W-1:0] nsig_w_s6;
-  logic                 nsticky_w_s6;
-  exp_t                 nexp_w_s6;
-  logic                 sign_w_s6;
-
-  always_ff @(posedge clk) begin
-    if (vld[4]) begin
-      is_fp64_s6    <= is_fp64_s5;
-      early_res_q   <= {res_hi_s5[31:0], res_lo_s5[31:0]};
-      early_flags_q <= {flags_hi_s5, flags_lo_s5};
-      ctl_w_s6      <= ctl_w_s5;
-      nsig_w_s6     <= nsig_w;
-      nsticky_w_s6  <= nsticky_w;
-      nexp_w_s6     <= nexp_w;
-      sign_w_s6     <= sign_w_s5;
-    end
-  end
 
   assign early_valid_o = vld[5] && !is_fp64_s6;
-  assign early_res_o   = early_res_q;
-
-  // ---------------------------------------------------------------------------
-  // S6: FP64 rounder; 32-bit formats pass the early result
-  // ---------------------------------------------------------------------------
-  logic   [63:0] res_w_s6;
-  flags_t        flags_w_s6;
-
-  ogv_fp_round #(
-      .PREC  (PW_PREC),
-      .DENORM(1'b0)
-  ) u_round_w (
-      .fmt_i       (ctl_w_s6.res_fmt),
-      .rm_i        (ctl_w_s6.rm),
-      .sign_i      (sign_w_s6),
-      .exp_i       (nexp_w_s6),
-      .sig_i       (nsig_w_s6),
-      .sticky_i    (nsticky_w_s6),
-      .spec_i      (ctl_w_s6.spec),
-      .spec_sign_i (ctl_w_s6.spec_sign),
-      .spec_flags_i(ctl_w_s6.spec_flags),
-      .res_o       (res_w_s6),
-      .flags_o     (flags_w_s6),
-      .res_inj_i   (rnd_w_inj),
-      .res_err_o   (rnd_w_mis)
-  );
-
-  always_ff @(posedge clk) begin
-    if (vld[5]) begin
-      res_o   <= is_fp64_s6 ? res_w_s6 : early_res_q;
-      flags_o <= is_fp64_s6 ? {flags_t'('0), flags_w_s6} : early_flags_q;
-    end
-  end
-
-  assign out_valid_o = vld[6];
+  assign out_valid_o   = vld[6];
 
   // ---------------------------------------------------------------------------
   // Residue checks: multiplier operand residues (S2), one checker set per

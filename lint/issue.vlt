@@ -11,3 +11,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/fma/ogv_fma_pipe.sv" -match "*'ln_*valid
 // needed at every stage.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/fma/ogv_fma_pipe.sv" -match "*'r7'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/fma/ogv_fma_pipe.sv" -match "*'r8'*"
+// A lane-data injection names pipe, lane and sub-datapath only: the residue
+// block field of the request is for residue injections.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fma/ogv_fma_lcmp.sv" -match "*'inject_i'*"

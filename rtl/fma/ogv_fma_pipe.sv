@@ -267,11 +267,8 @@ module ogv_fma_pipe #(
 
   // ---------------------------------------------------------------------------
   // C1: operand formatting and function mapping (per lane), lane inputs
+  // (ogv_fma_opnd)
   // ---------------------------------------------------------------------------
-  fma_op_t                op_c1;
-  logic    [NL-1:0][63:0] la_c1;
-  logic    [NL-1:0][63:0] lb_c1;
-  logic    [NL-1:0][63:0] lc_c1;
   logic                   ue_c1;
   logic                   lane_vld_q;
   fma_op_t                op_q;
@@ -282,160 +279,29 @@ module ogv_fma_pipe #(
   assign ue_c1 = c1_q.pass_b ? hold_rec_q[c1_q.hidx].ue :
       ((|(opnd_ue[0] | opnd_ue[1] | opnd_ue[2])) && (|lane_act));
 
-  always_comb begin
-    op_c1.fmt      = c1.fmt;
-    op_c1.widen    = c1.widen;
-    op_c1.rm       = c1.rm;
-    op_c1.neg_prod = 1'b0;
-    op_c1.neg_add  = 1'b0;
-    op_c1.no_add   = 1'b0;
-    case (fma_funct_e'(c1.funct))
-      FMA_SUB:              op_c1.neg_add = 1'b1;
-      FMA_RSUB:             op_c1.neg_prod = 1'b1;
-      FMA_MUL:              op_c1.no_add = 1'b1;
-      FMA_NMACC, FMA_NMADD: begin
-        op_c1.neg_prod = 1'b1;
-        op_c1.neg_add  = 1'b1;
-      end
-      FMA_MSAC, FMA_MSUB:   op_c1.neg_add = 1'b1;
-      FMA_NMSAC, FMA_NMSUB: op_c1.neg_prod = 1'b1;
-      default:              ;
-    endcase
-  end
-
-  // Widening add forms: the addend is the 16-bit source element of vs1 (or
-  // the scalar), converted exactly to FP32 at the position of the FP32 result
-  // (lane half h); the accumulate forms take the old FP32 destination word.
-  // The conversion runs in parallel with the function mapping below.
-  logic [NL-1:0][1:0][15:0] wsrc_c1;  // widening: vs1 source element per half
-  logic [NL-1:0][1:0][31:0] wadd_c1;  // widening: that element in FP32
-
-  always_comb begin
-    for (int l = 0; l < NL; l++) begin
-      for (int h = 0; h < 2; h++) begin
-        int e;
-        e             = int'(c1.half) * 2 * NL + 2 * l + h;
-        wsrc_c1[l][h] = c1.vscalar ? c1.scalar[15:0] : opnd[RD_VS1][16*e+:16];
-      end
-    end
-  end
-
-  for (genvar l = 0; l < NL; l++) begin : g_wcvt
-    for (genvar h = 0; h < 2; h++) begin : g_half
-      ogv_fma_widen_cvt u_cvt (
-          .fmt_i (c1.fmt),
-          .elem_i(wsrc_c1[l][h]),
-          .res_o (wadd_c1[l][h])
-      );
-    end
-  end
-
-  always_comb begin
-    logic [63:0] w1;
-    logic [63:0] w2;
-    logic [63:0] wd;
-    logic [63:0] x1;
-    logic [63:0] x2;
-    logic [63:0] xd;
-    logic [63:0] xc;  // addend of the add forms
-    logic [15:0] e1;
-    logic [15:0] e2;
-    int          e;
-    la_c1 = '0;
-    lb_c1 = '0;
-    lc_c1 = '0;
-    for (int l = 0; l < NL; l++) begin
-      e1 = '0;
-      e2 = '0;
-      e  = 0;
-      w1 = c1.vscalar ? bcast(c1.fmt, c1.scalar) : opnd[RD_VS1][64*l+:64];
-      w2 = opnd[RD_VS2][64*l+:64];
-      wd = opnd[RD_VD][64*l+:64];
-      x1 = w1;
-      x2 = w2;
-      xd = wd;
-      xc = w1;
-      if (c1.widen) begin
-        // Spread: destination lane l, half h takes source element
-        // half * 2 * NL + 2 * l + h of the source beat.
-        for (int h = 0; h < 2; h++) begin
-          e            = int'(c1.half) * 2 * NL + 2 * l + h;
-          e1           = c1.vscalar ? c1.scalar[15:0] : opnd[RD_VS1][16*e+:16];
-          e2           = opnd[RD_VS2][16*e+:16];
-          x1[32*h+:32] = {16'h0, e1};
-          x2[32*h+:32] = {16'h0, e2};
-          xc[32*h+:32] = wadd_c1[l][h];
-        end
-      end else if (is_two_pass(c1.fmt, c1.widen)) begin
-        x1 = pass16(w1, c1_q.pass_b);
-        x2 = pass16(w2, c1_q.pass_b);
-        xd = pass16(wd, c1_q.pass_b);
-        xc = x1;
-      end
-      case (fma_funct_e'(c1.funct))
-        FMA_ADD, FMA_SUB, FMA_RSUB: begin
-          la_c1[l] = x2;
-          lb_c1[l] = one_of(c1.fmt);
-          lc_c1[l] = xc;
-        end
-        FMA_MUL: begin
-          la_c1[l] = x1;
-          lb_c1[l] = x2;
-          lc_c1[l] = '0;
-        end
-        FMA_MADD, FMA_NMADD, FMA_MSUB, FMA_NMSUB: begin
-          la_c1[l] = x1;
-          lb_c1[l] = xd;
-          lc_c1[l] = x2;
-        end
-        default: begin  // MACC family
-          la_c1[l] = x1;
-          lb_c1[l] = x2;
-          lc_c1[l] = xd;
-        end
-      endcase
-    end
-  end
-
-  // Lane-compare diagnostic: the first pass gives each lane pair (2k, 2k+1)
-  // lane 2k's inputs, the second pass lane 2k+1's; with one lane the two
-  // 32-bit halves take the low half's, then the high half's inputs.
-  logic [NL-1:0][63:0] la_sw;
-  logic [NL-1:0][63:0] lb_sw;
-  logic [NL-1:0][63:0] lc_sw;
-
-  always_comb begin
-    la_sw = la_c1;
-    lb_sw = lb_c1;
-    lc_sw = lc_c1;
-    if (c1.lc && NL == 1) begin
-      for (int h = 0; h < 2; h++) begin
-        la_sw[0][32*h+:32] = la_c1[0][32*int'(c1_q.pass_b)+:32];
-        lb_sw[0][32*h+:32] = lb_c1[0][32*int'(c1_q.pass_b)+:32];
-        lc_sw[0][32*h+:32] = lc_c1[0][32*int'(c1_q.pass_b)+:32];
-      end
-    end else if (c1.lc) begin
-      for (int l = 0; l < NL; l++) begin
-        la_sw[l] = la_c1[(l&~1)+int'(c1_q.pass_b)];
-        lb_sw[l] = lb_c1[(l&~1)+int'(c1_q.pass_b)];
-        lc_sw[l] = lc_c1[(l&~1)+int'(c1_q.pass_b)];
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_ni || ctl.flush) lane_vld_q <= 1'b0;
-    else lane_vld_q <= c1_valid_q;
-  end
-
-  always_ff @(posedge clk) begin
-    if (c1_valid_q) begin
-      op_q <= op_c1;
-      la_q <= la_sw;
-      lb_q <= lb_sw;
-      lc_q <= lc_sw;
-    end
-  end
+  ogv_fma_opnd #(
+      .CFG(CFG)
+  ) u_opnd (
+      .clk       (clk),
+      .rst_ni    (rst_ni),
+      .flush_i   (ctl.flush),
+      .valid_i   (c1_valid_q),
+      .pass_b_i  (c1_q.pass_b),
+      .lc_i      (c1.lc),
+      .funct_i   (c1.funct),
+      .fmt_i     (c1.fmt),
+      .widen_i   (c1.widen),
+      .rm_i      (c1.rm),
+      .half_i    (c1.half),
+      .vscalar_i (c1.vscalar),
+      .scalar_i  (c1.scalar),
+      .opnd_i    (opnd),
+      .lane_vld_o(lane_vld_q),
+      .op_o      (op_q),
+      .la_o      (la_q),
+      .lb_o      (lb_q),
+      .lc_o      (lc_q)
+  );
 
   // ---------------------------------------------------------------------------
   // C2..C8: step records and old destination values beside the lanes
@@ -566,50 +432,39 @@ module ogv_fma_pipe #(
   // C7/C8: 16-bit pass merge, tail merge, buses and write
   // ---------------------------------------------------------------------------
   // ---------------------------------------------------------------------------
-  // C8: lane-compare data injection (one result bit of one lane, once)
+  // C8: lane-data injection, lane compare and mismatch report (ogv_fma_lcmp)
   // ---------------------------------------------------------------------------
-  logic                lcinj_q;  // a lane-data flip is armed
-  logic [   2:0]       lcinj_lane_q;
-  logic                lcinj_sub_q;
-  logic                lc_pass8;  // a pass of a diagnosed instruction at C8
   logic [NL-1:0][63:0] ln_res_x;  // lane results after the injection
+  logic                beat_lc;  // lane-compare mismatch on this beat (either pass)
 
-  assign lc_pass8 = st_valid_q[8] && st_q[8].lc;
+  ogv_fma_lcmp #(
+      .CFG (CFG),
+      .PIPE(PIPE)
+  ) u_lcmp (
+      .clk           (clk),
+      .rst_ni        (rst_ni),
+      .inject_i      (inject_i),
+      .c8_valid_i    (st_valid_q[8]),
+      .c8_lc_i       (st_q[8].lc),
+      .c8_pass_a_i   (st_q[8].pass_a),
+      .c8_pass_b_i   (st_q[8].pass_b),
+      .c8_hidx_i     (st_q[8].hidx),
+      .c8_fmt_i      (st_q[8].fmt),
+      .c8_elem_base_i(st_q[8].elem_base),
+      .ln_res_i      (ln_res),
+      .ln_flags_i    (ln_flags),
+      .ln_res_o      (ln_res_x),
+      .beat_lc_o     (beat_lc),
+      .lc_valid_o    (lc_fault.valid),
+      .lc_info_o     (lc_fault.info)
+  );
 
-  always_ff @(posedge clk) begin
-    if (!rst_ni) begin
-      lcinj_q <= 1'b0;
-    end else if (inject_i.valid && (inject_i.pipe == 2'(PIPE))) begin
-      lcinj_q <= (inject_i.target == ogv_safety_pkg::INJ_LANE_DATA) && (inject_i.lane < 3'(NL));
-    end else if (lc_pass8) begin
-      lcinj_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (inject_i.valid && (inject_i.pipe == 2'(PIPE))) begin
-      lcinj_lane_q <= inject_i.lane;
-      lcinj_sub_q  <= inject_i.sub;
-    end
-  end
-
-  always_comb begin
-    for (int l = 0; l < NL; l++) begin
-      ln_res_x[l] = ln_res[l];
-      if (lcinj_q && lc_pass8 && (lcinj_lane_q == 3'(l))) begin
-        ln_res_x[l][32*int'(lcinj_sub_q)] = !ln_res[l][32*int'(lcinj_sub_q)];
-      end
-    end
-  end
-
-  logic   [   1:0][BW-1:0]      res_a_q;  // 16-bit first-pass results per hold index
-  flags_t [   1:0][NL-1:0][1:0] flags_a_q;
-  logic   [   1:0]              res_err_a_q;  // 16-bit first pass: residue error
-  rec_t                         r7;
-  rec_t                         r8;
-  logic   [BW-1:0]              early_beat;
-  logic   [BW-1:0]              final_beat;
-  logic   [NL-1:0]              lane_we;
+  logic [   1:0][BW-1:0] res_a_q;  // 16-bit first-pass results per hold index
+  rec_t                  r7;
+  rec_t                  r8;
+  logic [BW-1:0]         early_beat;
+  logic [BW-1:0]         final_beat;
+  logic [NL-1:0]         lane_we;
 
   assign r7 = st_q[7];
   assign r8 = st_q[8];
@@ -685,9 +540,7 @@ module ogv_fma_pipe #(
     if (st_valid_q[8] && r8.pass_a) begin
       for (int l = 0; l < NL; l++) begin
         res_a_q[r8.hidx][64*l+:64] <= ln_res_x[l];
-        flags_a_q[r8.hidx][l]      <= ln_flags[l];
       end
-      res_err_a_q[r8.hidx] <= |ln_res_err;
     end
   end
 
@@ -718,194 +571,34 @@ module ogv_fma_pipe #(
   end
 
   // ---------------------------------------------------------------------------
-  // C8: flags, lowest trapping element, completion
+  // C8: flags, lowest trapping element, completion (ogv_fma_cpl)
   // ---------------------------------------------------------------------------
-  flags_t [        NU-1:0]      uflags;  // flags of the element starting at each unit
-  logic   [        NU-1:0]      ustart;  // unit starts an active element
-  logic   [           1:0]      ushift;  // log2(element width / 16)
-  flags_t                       beat_flags;
-  logic                         beat_trap;
-  logic   [ELEM_IDX_W-1:0]      beat_elem;
-  logic                         acc_valid_q;
-  flags_t                       acc_flags_q;
-  logic                         acc_trap_q;
-  logic                         acc_mcheck_q;
-  logic                         acc_res_q;
-  logic   [ELEM_IDX_W-1:0]      acc_elem_q;
-  logic                         cpl_valid_q;
-  cpl_t                         cpl_q;
+  ogv_fma_cpl #(
+      .CFG(CFG)
+  ) u_cpl (
+      .clk           (clk),
+      .rst_ni        (rst_ni),
+      .flush_i       (ctl.flush),
+      .c8_valid_i    (st_valid_q[8]),
+      .c8_pass_a_i   (r8.pass_a),
+      .c8_pass_b_i   (r8.pass_b),
+      .c8_lc_i       (r8.lc),
+      .c8_hidx_i     (r8.hidx),
+      .c8_last_i     (r8.last),
+      .c8_tag_i      (r8.tag),
+      .c8_fmt_i      (r8.fmt),
+      .c8_widen_i    (r8.widen),
+      .c8_act16_i    (r8.act16),
+      .c8_trap_en_i  (r8.trap_en),
+      .c8_elem_base_i(r8.elem_base),
+      .c8_ue_i       (r8.ue),
+      .ln_flags_i    (ln_flags),
+      .ln_res_err_i  (ln_res_err),
+      .beat_lc_i     (beat_lc),
+      .cpl_valid_o   (cpl.valid),
+      .cpl_o         (cpl.cpl),
+      .lc_end_o      (lc_end_o)
+  );
 
-  // Flags of the written copy: a lane-compare second pass takes lane 2k's
-  // (one lane: the low half's) from its first pass.
-  flags_t [        NL-1:0][1:0] ln_flags_w;
-
-  always_comb begin
-    ln_flags_w = ln_flags;
-    if (r8.pass_b && r8.lc) begin
-      for (int l = 0; l < NL; l++) begin
-        if (NL == 1) ln_flags_w[l][0] = flags_a_q[r8.hidx][l][0];
-        else if (l % 2 == 0) ln_flags_w[l] = flags_a_q[r8.hidx][l];
-      end
-    end
-  end
-
-  always_comb begin
-    if (r8.fmt == FMT_FP64) ushift = 2'd2;
-    else if (r8.fmt == FMT_FP32 || r8.widen) ushift = 2'd1;
-    else ushift = 2'd0;
-    for (int n = 0; n < NU; n++) begin
-      int l;
-      int u4;
-      l  = n >> 2;
-      u4 = n & 3;
-      case (ushift)
-        2'd2:    uflags[n] = ln_flags_w[l][0];
-        2'd1:    uflags[n] = ln_flags_w[l][u4/2];
-        default: uflags[n] = (u4 < 2) ? flags_a_q[r8.hidx][l][u4] : ln_flags[l][u4-2];
-      endcase
-      ustart[n] = r8.act16[n] && ((n & ((1 << ushift) - 1)) == 0);
-    end
-  end
-
-  always_comb begin
-    logic found;
-    beat_flags = '0;
-    beat_trap  = 1'b0;
-    beat_elem  = '0;
-    found      = 1'b0;
-    for (int n = 0; n < NU; n++) begin
-      if (ustart[n]) begin
-        beat_flags = beat_flags | uflags[n];
-        if (!found && ((uflags[n] & r8.trap_en) != '0)) begin
-          found     = 1'b1;
-          beat_trap = 1'b1;
-          beat_elem = r8.elem_base + ELEM_IDX_W'(n >> ushift);
-        end
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // C8: lane compare of the pair copies, mismatch report
-  // ---------------------------------------------------------------------------
-  localparam int unsigned NPAIR = (NL == 1) ? 1 : NL / 2;
-  localparam int unsigned LOG_NL = $clog2(NL);
-
-  logic        [NPAIR-1:0] pair_mis;  // the pair's copies differ (result or flags)
-  logic                    lc_mis;  // a diagnosed pass at C8 mismatches
-  logic        [      1:0] lc_mis_a_q;  // first pass mismatched, per hold index
-  logic                    lc_rep_q;
-  fault_info_t             lc_info_q;
-  fault_info_t             lc_info;
-
-  always_comb begin
-    for (int k = 0; k < NPAIR; k++) begin
-      if (NL == 1) begin
-        pair_mis[k] = (ln_res_x[0][31:0] != ln_res_x[0][63:32]) ||
-            (ln_flags[0][0] != ln_flags[0][1]);
-      end else begin
-        pair_mis[k] = (ln_res_x[2*k] != ln_res_x[2*k+1]) || (ln_flags[2*k] != ln_flags[2*k+1]);
-      end
-    end
-  end
-
-  assign lc_mis = lc_pass8 && (|pair_mis);
-
-  always_comb begin
-    logic [3:0] bidx;  // destination beat index, mod 16
-    bidx         = 4'(r8.elem_base >> (LOG_NL + ((r8.fmt == FMT_FP64) ? 0 : 1)));
-    lc_info.src  = FSRC_LANE_CMP;
-    lc_info.pipe = 2'(PIPE);
-    lc_info.lane = '0;
-    for (int k = NPAIR - 1; k >= 0; k--) begin
-      if (pair_mis[k]) lc_info.lane = 3'(2 * k);
-    end
-    lc_info.block = res_block_e'(bidx);
-    lc_info.sub   = r8.pass_b;
-  end
-
-  // The report does not depend on the beat's fate (a flush in this cycle).
-  always_ff @(posedge clk) begin
-    if (!rst_ni) lc_rep_q <= 1'b0;
-    else lc_rep_q <= lc_mis;
-  end
-
-  always_ff @(posedge clk) begin
-    if (lc_mis) lc_info_q <= lc_info;
-    if (st_valid_q[8] && r8.pass_a) lc_mis_a_q[r8.hidx] <= lc_mis;
-  end
-
-  assign lc_fault.valid = lc_rep_q;
-  assign lc_fault.info  = lc_info_q;
-
-  logic                    done_step;  // a step that closes a beat reaches C8
-  flags_t                  sum_flags;
-  logic                    sum_trap;
-  logic                    sum_mcheck;
-  logic                    sum_res;
-  logic   [ELEM_IDX_W-1:0] sum_elem;
-  logic                    beat_res;  // residue error on this beat (either pass)
-  logic                    beat_lc;  // lane-compare mismatch on this beat (either pass)
-  logic                    sum_lc;
-  logic                    acc_lc_q;
-  logic                    cpl_lc_q;  // the completion is a diagnosed instruction's
-
-  assign done_step = st_valid_q[8] && !r8.pass_a;
-  assign beat_res  = (|ln_res_err) || (r8.pass_b && res_err_a_q[r8.hidx]);
-  assign beat_lc   = lc_mis || (r8.pass_b && r8.lc && lc_mis_a_q[r8.hidx]);
-
-  // Beats of one instruction reach C8 in launch order, instructions too, but
-  // a widening instruction's beats are not in element order: keep the minimum.
-  always_comb begin
-    logic prev;
-    prev       = acc_valid_q;
-    sum_flags  = (prev ? acc_flags_q : '0) | beat_flags;
-    sum_res    = (prev && acc_res_q) || beat_res;
-    sum_lc     = (prev && acc_lc_q) || beat_lc;
-    sum_mcheck = (prev && acc_mcheck_q) || r8.ue;
-    sum_trap   = (prev && acc_trap_q) || beat_trap;
-    sum_elem   = beat_elem;
-    if (prev && acc_trap_q && (!beat_trap || acc_elem_q < beat_elem)) sum_elem = acc_elem_q;
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_ni || ctl.flush) begin
-      acc_valid_q <= 1'b0;
-      cpl_valid_q <= 1'b0;
-    end else begin
-      cpl_valid_q <= done_step && r8.last;
-      if (done_step) acc_valid_q <= !r8.last;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (done_step) begin
-      acc_flags_q  <= sum_flags;
-      acc_trap_q   <= sum_trap;
-      acc_mcheck_q <= sum_mcheck;
-      acc_res_q    <= sum_res;
-      acc_lc_q     <= sum_lc;
-      acc_elem_q   <= sum_elem;
-    end
-    if (done_step && r8.last) begin
-      cpl_q.tag <= r8.tag;
-      cpl_lc_q <= r8.lc;
-      // A machine check reports no flags: the computation is not trusted.
-      cpl_q.flags <= (sum_mcheck || sum_res || sum_lc) ? '0 : sum_flags;
-      cpl_q.trap <= sum_trap && !sum_mcheck && !sum_res && !sum_lc;
-      cpl_q.mcheck <= sum_mcheck || sum_res || sum_lc;
-      // An uncorrectable operand error precedes a residue error, which
-      // precedes a lane-compare mismatch.
-      cpl_q.cause  <= sum_mcheck ? CAUSE_ECC_UE : (sum_res ? CAUSE_RESIDUE :
-          (sum_lc ? CAUSE_LANE_CMP : (sum_trap ? CAUSE_FP : CAUSE_NONE)));
-      cpl_q.elem <= (sum_trap && !sum_mcheck && !sum_res && !sum_lc) ? sum_elem : '0;
-      cpl_q.result <= '0;
-    end
-  end
-
-  assign cpl.valid = cpl_valid_q && !ctl.flush;
-  // Completion of a diagnosed instruction, also when the flush withdraws cpl.
-  assign lc_end_o  = cpl_valid_q && cpl_lc_q;
-  assign cpl.cpl   = cpl_q;
 
 endmodule

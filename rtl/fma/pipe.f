@@ -4,4 +4,7 @@
 // same compilation.
 rtl/fma/ogv_fma_beat_if.sv
 rtl/fma/ogv_fma_widen_cvt.sv
+rtl/fma/ogv_fma_opnd.sv
+rtl/fma/ogv_fma_lcmp.sv
+rtl/fma/ogv_fma_cpl.sv
 rtl/fma/ogv_fma_pipe.sv

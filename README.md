@@ -367,9 +367,6 @@ Weaknesses found by tests, probes and review:
   when its uop is held in the front end's output stage; a command whose
   frame is still incomplete (scalar beats missing) gets the fault report
   and no response until its frame completes.
-- `ogv_fma_pipe` is about 810 lines of logic (911 with comments), past the
-  coding standard's split point of about 600; the lane-compare swizzle,
-  compare and injection are candidates for a module of their own.
 - Lane-compare diagnostic: the lane-input swizzle adds a 2:1 multiplexer
   at the end of the FMA operand stage and the pair compare sits at the
   writeback stage; neither has been timed. The compare covers the pair's

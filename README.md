@@ -95,17 +95,22 @@ clock. The specification is in `doc/` (reStructuredText, start at
   quotient conversion, one FP64 or two 32-bit-format elements per pass),
   subnormals normalized in hardware, single rounding through the shared
   rounder, early exit on special operands, abort on flush, mod-15 residue
-  check of every iterated element (mismatch as a machine check and a
-  safety-manager fault, error injection). Its own unit queue; the
+  checks of the recurrence and of the rounder for every iterated element
+  (the rounder's operands registered and compared one cycle after the round
+  stage; mismatch as a machine check and a safety-manager fault, error
+  injection). Its own unit queue; the
   scoreboard treats it as a variable-latency pipe (younger independent work
   keeps issuing, results chain beat by beat); operands through the shared
   VRF read port and results through the writeback network, each with a
   bounded wait.
 - Register file: 32 registers, banked per lane, SECDED per 64-bit word;
   corrected and uncorrectable errors reported to the safety manager.
-- Load-store unit: unit-stride and strided loads and stores (unit-stride
-  with any byte base), memory protection regions checked per element before
-  a burst is issued (precise permission faults), INCR bursts of up to 8
+- Load-store unit: unit-stride, strided and indexed loads and stores
+  (unit-stride with any byte base; gathers and scatters with the index group
+  read through a shared VRF read port, chained at beat granularity, one
+  element-sized AXI request per element, no merging), memory protection
+  regions checked per element before a burst is issued (precise permission
+  faults), INCR bursts of up to 8
   beats never crossing 4 KB, per-load AXI IDs, outstanding-transaction
   credits, stores released to AXI only at commit,
   SLVERR/DECERR reported as load faults with the lowest element index, AXI
@@ -244,9 +249,10 @@ Only what was run is listed; each figure names the command that measured it.
 | lane-compare mismatch (injected) to fault level / fault interrupt | within 8 cycles | 2 / 4 cycles from the compare at writeback (both configurations) | `make test` (top::TestLaneCompare) |
 | lane-compare test against planted faults (each in a copy of the repository, CONFIG 1) | - | 2 of 2 flagged: the written high half taken from the first pass's copy (register file against the model), the compare blind to results (MCHECK response, LC_STATUS and syndrome checks); a compare blind to flags was not planted (no test makes only the flags differ) | `python dv/tests/top/run.py --config 1 --tests test_lane_compare` on each copy |
 | load stream alone (LSU bench), CONFIG 0 | - | 91.0% aligned, 79.1% unaligned R beats busy | `make test` (lsu::test_throughput, lsu::test_throughput_unaligned) |
+| random FP32 LMUL-8 gather alone (LSU bench), read latency 100 / 10 cycles | no target (printed) | CONFIG 0: 0.155 / 0.968 elements per cycle (16 / 11 reads in flight); CONFIG 1: 0.039 / 0.306 (4 / 4) | `python dv/tests/lsu/run.py --tests test_gather_throughput` |
 | safety-monitor configuration, synthesis (RTL of commit 88318fe: with the divide unit, before the history buffer) | 400 MHz / 100 MHz | 140,495 cells, 19,173 um2, setup WS +405.8 ps (divide lane round stage, residue check), TNS 0, hold WS +1.8 ps (post-synthesis, slow corner) | `bash syn/run_synth.sh safety` |
 | safety-monitor configuration, layout unit by unit | routed, 0 DRC, no negative slack WC/BC | units ogv_perf, ogv_safety, ogv_wb, ogv_regs, ogv_cmd: routed, 0 DRC, positive setup and hold slack at WC and BC; ogv_vrf, ogv_commit, ogv_lsu, ogv_fma_pipe, ogv_issue not finished when the run was last read (that run used an earlier revision of the RTL) | `make pnr` |
-| divide lane core alone, synthesis (slow corner, post-synthesis) | 400 MHz | 13,893 cells, 1,586 um2, setup WS +357.4 ps, TNS 0, hold WS +48.7 ps (rounders with their residue logic, checks unconnected; +402.7 ps with the rounder before its residue check) | `bash syn/run_synth.sh edge ogv_div_lane` |
+| divide lane core alone, synthesis (slow corner, post-synthesis) | 400 MHz | 17,199 cells, 2,028 um2, setup WS +397.3 ps (unpack stage, operand residue register), TNS 0, hold WS +48.3 ps; the check cycle's residue error bit +425.3 ps (rounders' registered residue checks connected; 13,893 cells and +357.4 ps with them unconnected, -291.2 ps with them in the round stage) | `bash syn/run_synth.sh edge ogv_div_lane` |
 | main configuration, synthesis (RTL of commit 3db04d1, before the later issue, load-store and lane changes) | 400 MHz | 772,007 cells, 96,101 um2, setup WS +509.5 ps, TNS 0, hold WS +7.8 ps (post-synthesis, slow corner) | `make synth` |
 
 ## Known issues
@@ -277,7 +283,6 @@ Features of the specification that this build does not contain:
   DIV commands only in the illegal-command cases (`top::TestIllegal`).
   The unit latency per beat in the chapter is derived from the sequencer's
   states, not measured.
-- Indexed loads and stores: illegal at decode.
 - Lane-compare diagnostic of FP16 and BF16 (non-widening) commands: they run
   as usual and LC_STATUS reports NOT_DIAG (a 16-bit beat already takes two
   lane passes; diagnosing it would take four). There is no pass counter
@@ -285,10 +290,19 @@ Features of the specification that this build does not contain:
   are not FMA-pipe commands: they never take the diagnostic.
 - Residue checks of the convert unit: not built with that unit;
   `ogv_fp_round` carries its own check, which its instances must gate,
-  register and report (rounder chapter). The divide lane leaves its
-  rounders' checks unconnected: in its round stage they made the lane miss
-  400 MHz (setup WS -291.2 ps, `bash syn/run_synth.sh edge ogv_div_lane`);
-  the lane's residue check covers the recurrence only.
+  register and report (rounder chapter).
+- Divide lane: the injection of a half (SAF_INJECT pipe 3, block BLK_DIV)
+  flips the recurrence check and the rounder check of that half at once and
+  the fault report names BLK_DIV for both, so an injection test cannot show
+  which of the two checks fired; the rounder check's own firing was seen
+  only in a probe, not in a test of the suite: in a copy with the
+  recurrence check's injection removed, the lane bench's residue test
+  (expected cycle moved by one, below) saw each of its 98 injections as
+  one pulse on the injected half; with the rounders' injection removed too,
+  it saw none and failed. The lane's `res_err_o` now pulses one cycle
+  after `out_valid_o` rises (divide and square root chapter, Residue check);
+  a lane bench written to the earlier contract (pulse with `out_valid_o`)
+  must move its expected cycle by one.
 - Clock gating of idle pipes: `test_en_i` has no consumer.
 - Coverage, mutant and formal-in-CI targets of the sign-off section
   (`make formal` exists and runs outside CI).
@@ -337,6 +351,25 @@ Weaknesses found by tests, probes and review:
 - A bus beat holding a byte the MPU forbids is never read, so a read error in
   that beat on a lower, permitted element is reported as the permission
   fault.
+- Gathers and scatters issue one AXI request per element and never merge
+  elements of one bus beat: a gather's rate is bounded by the read credits
+  (about `nrd_out / latency` elements per cycle: 0.155 at a 100-cycle
+  latency in CONFIG 0).
+- The random mix programs no MPU region, so an MPU fault racing a read error
+  inside one gather is covered by directed tests only (`top::TestGather`, the
+  LSU bench's `test_gather_faults`); the mix races read errors against
+  misaligned elements.
+- An uncorrectable error in an index beat is reported (MCHECK ECC_UE) only
+  when the beat is read before the instruction completes; a gather or scatter
+  that faults earlier completes with its access fault.
+- The index readers and the element-address queue and buffer have not been
+  synthesized or timed; the scan's check stage now also selects the indexed
+  element address.
+- The random mix with gathers and scatters has been run on the quick seeds
+  and on one long-run seed per configuration (`run.py --long` seeds 41 and
+  42, 2,000 commands); the other long-run seeds have not been run with it.
+- `ogv_lsu_ld_ctl` has grown past 700 lines with the indexed path (queue of
+  element addresses, offsets per landing entry) and is due to be split.
 - A corrected VRF error is reported on every read of the word; corrected
   data is not written back.
 - The VRF macros' behaviour on a read and a write of the same address in one
@@ -345,9 +378,11 @@ Weaknesses found by tests, probes and review:
   the period; the paths between units are not laid out together.
 - The history-buffer bench (`dv/tests/commit/run_hb.py`) checks the
   commit chapter's rules (reservation per bank, restore order and words,
-  flush-cycle push, MCHECK without restore, save bits where the rule is
-  unambiguous); it does not model the exact cycle of each `alloc.ready`
-  change. Two faults planted in a copy of the history buffer (entries never
+  flush-cycle push, MCHECK without restore; `commit_hb_free` predicts the
+  save bit of every allocation from the may-trap rule, reading a report in
+  the allocation cycle as still may-trap, which the chapter leaves open; the
+  other tests check save bits where the rule is unambiguous); it does not
+  model the exact cycle of each `alloc.ready` change. Two faults planted in a copy of the history buffer (entries never
   freed; reservation check off) were each caught by it.
 - An uncorrectable word found by a restore is tested at the top level only
   for the trapping FMA's own destination (an FMA reports after its last
@@ -356,6 +391,16 @@ Weaknesses found by tests, probes and review:
 - A machine check on a store cannot be applied after the fact by the
   scoreboard (its memory writes are not undone); the tests arrange every
   machine check of a store in advance.
+- The top-level fault-latency figures (`top::TestEccFault`,
+  `top::TestResidueFault`) start at the stimulus as the testbench places it:
+  the first granted VRF read of the corrupted slot after the injection was
+  applied, plus the VRF's read-to-decode cycle, and the first FMA-pipe VRF
+  read after arming plus the block's stage depth. Both starts are read from
+  the design's read ports (upstream of the checkers); the residue start
+  assumes the flip lands on the FMA's first beat (a later beat would add to
+  the figure, not hide a delay). The flush-cycle sweep of
+  `top::TestResidueFault` still places the check cycle one cycle before the
+  safety manager's residue report.
 - Verilator is two-state: the `$isunknown` checks of the protocol checkers
   cannot fire in these runs.
 - History buffer: only one buffer bank has been synthesized and timed

@@ -274,7 +274,7 @@ Only what was run is listed; each figure names the command that measured it.
 | safety-monitor configuration, synthesis (RTL of commit 88318fe: with the divide unit, before the history buffer) | 400 MHz / 100 MHz | 140,495 cells, 19,173 um2, setup WS +405.8 ps (divide lane round stage, residue check), TNS 0, hold WS +1.8 ps (post-synthesis, slow corner) | `bash syn/run_synth.sh safety` |
 | safety-monitor configuration, layout unit by unit | routed, 0 DRC, no negative slack WC/BC | units ogv_perf, ogv_safety, ogv_wb, ogv_regs, ogv_cmd: routed, 0 DRC, positive setup and hold slack at WC and BC; ogv_vrf, ogv_commit, ogv_lsu, ogv_fma_pipe, ogv_issue not finished when the run was last read (that run used an earlier revision of the RTL) | `make pnr` |
 | divide lane core alone, synthesis (slow corner, post-synthesis) | 400 MHz | 17,199 cells, 2,028 um2, setup WS +397.3 ps (unpack stage, operand residue register), TNS 0, hold WS +48.3 ps; the check cycle's residue error bit +425.3 ps (rounders' registered residue checks connected; 13,893 cells and +357.4 ps with them unconnected, -291.2 ps with them in the round stage) | `bash syn/run_synth.sh edge ogv_div_lane` |
-| main configuration, synthesis (RTL of commit 3db04d1, before the later issue, load-store and lane changes) | 400 MHz | 772,007 cells, 96,101 um2, setup WS +509.5 ps, TNS 0, hold WS +7.8 ps (post-synthesis, slow corner) | `make synth` |
+| main configuration, synthesis (RTL of commit c5606a2: history buffer in, before the divide, misc, residue, lane-compare and indexed-access changes) | 400 MHz | 848,752 cells, 107,322 um2, setup WS -438.2 ps, TNS -270,106.5 ps, hold WS -1.9 ps (post-synthesis, slow corner; not met: see known issues) | `make synth` |
 
 ## Known issues
 
@@ -287,9 +287,13 @@ Failing tests:
   85% target (CONFIG 0). Two attempts: 22.3%, then 49.1% after letting a load
   writer pass the scoreboard checks before its data lands. The limit is the
   scoreboard's two generations per register beat: the load of the next strip
-  into the same group waits for the previous load's data. A prototype with
-  four generations per beat reached 88.8% on the same test but was not
-  landed (it changes the scoreboard, the sequencers and three unit benches).
+  into the same group waits for the previous load's data. A scoreboard with
+  four generations per beat (with a per-bank write hold bounding the wait
+  of every arbitrated writer) reached 88.9% on the same test, with the FMA
+  kernel at 15.76 FMAs/cycle and the dependent-issue distances at 6/6/6/7
+  cycles, in a development version that also carries the divide unit and
+  indexed accesses; it is not in this build because the misc pipe's
+  scoreboard use and writer have not been moved to it yet.
 - `lsu::test_throughput_unaligned`: an unaligned load stream keeps 79.1% of
   R beats busy in the LSU bench (85% figure): an unaligned 16-beat load takes
   three bursts, so 16 bursts in flight hold about 91 beats against the
@@ -369,10 +373,20 @@ Weaknesses found by tests, probes and review:
   writeback slots the FMA pipes leave free (their wait bounded by the FMA
   launch hold, writeback chapter); the second writer after a pending load of
   a beat waits at issue for the load's data.
-- The main-configuration timing figure is post-synthesis (no placement or
-  wires) and from an earlier revision of the RTL; the deep one-cycle paths
-  of the issue unit (per-beat checks feeding the scoreboard counters and the
-  front end's ready) have not been timed after placement.
+- Main configuration misses 400 MHz after synthesis (`make synth`, RTL of
+  commit c5606a2): setup WS -438.2 ps, TNS -270,106.5 ps. The worst paths
+  are the issue decision (from the front end's registered uop through the
+  per-beat hazard checks and the pipe choice into the load queue,
+  `u_issue.load_q`, -438.2 ps) and the history buffer's head pointer
+  (`u_commit.u_hb` bank head after the freeing find-first, -417.7 ps; the
+  bank synthesized alone meets timing, so the path runs from the commit
+  unit's retirement into it). Neither is fixed in the RTL yet. The figure is
+  post-synthesis (no placement or wires) and predates the divide, misc,
+  residue, lane-compare and indexed-access changes; the RTL of this build
+  has not been synthesized whole. The post-synthesis hold figure has no
+  clock tree. A version of the issue unit with the FMA queue push
+  registered one cycle after the decision was built but not measured and is
+  not in this build.
 - Widening FMA: the addend format select lowers the lane's worst S1 slack
   from +475.9 ps to +351.3 ps (still met); the pipe operand stage with the
   16-to-32-bit addend converter has not been timed.

@@ -231,7 +231,7 @@ the system); `make test` took 845 s of it (the last suites to finish: top
 tests passed and the two listed failures (`top::TestPerfAxpy`,
 `lsu::test_throughput_unaligned`) failed. One suite at a time with two job
 slots, top on the RTL of that run and the others on the RTL before the
-history buffer landed (`python dv/run_tests.py --suite NAME --jobs 2`) on
+history buffer was built in (`python dv/run_tests.py --suite NAME --jobs 2`) on
 the same loaded machine: top 469 s (builds of 149 s and 127 s, 56
 simulations, 508 s of simulation in all), issue 111 s, fma_lane 57 to 103 s,
 lsu 35 to 76 s, vrf 57 s, regs 40 s, commit 33 s, cmd 21 s, common 21 s;
@@ -485,7 +485,8 @@ Weaknesses found by tests, probes and review:
   and fault-race tests on seeds 3 and 8 to 12, with `LSU_NRAND=400`, and the
   top-level `TestLdstUnit`, `TestRandomMixNoTrap`, `TestLdstFmaChain`,
   `TestLdstStrided`, `TestStoreBuserr` and `TestResetTraffic` on seeds 21
-  to 61 in both configurations (before the history buffer landed). They found no LSU fault; they found three testbench
+  to 61 in both configurations (before the history buffer was built in). They found no LSU fault; they
+  found three testbench
   errors of the LSU bench (fixed: a checker sampling random state at time
   zero, an access longer than VLMAX, a strided access larger than the test
   area).

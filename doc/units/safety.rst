@@ -83,9 +83,12 @@ by ``test_safety`` for every source: level after 1 cycle, interrupt after 3
 (the specification's limit is 8 from the checker seeing the fault; the checker
 adds its own register stage). At the top level ``test_residue_fault``
 (``dv/tests/top/run.py --tests test_residue_fault``) measures, for an injected
-residue error, the cycles from the checker's registered report to
-``fault_level_o`` and to ``irq_fault_o`` and checks each plus the checker's
-own stage against the limit of 8.
+residue error, the cycles from the stimulus (the first FMA-pipe register-file
+read after arming plus the checked block's stage depth, FMA lane chapter) to
+``fault_level_o`` and to ``irq_fault_o`` and checks each against the limit
+of 8; ``test_ecc_fault`` counts from the first granted read of the corrupted
+word plus the read-to-decode cycle. ``test_lane_compare`` still counts from
+the compare's registered report plus one cycle.
 
 Lane-compare diagnostic
 -----------------------

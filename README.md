@@ -445,6 +445,10 @@ Weaknesses found by tests, probes and review:
   the figure, not hide a delay). The flush-cycle sweep of
   `top::TestResidueFault` still places the check cycle one cycle before the
   safety manager's residue report.
+- `top::TestLaneCompare` measures its fault latency from the compare's
+  registered report plus one cycle (a design signal), not from the stimulus
+  as `top::TestEccFault` and `top::TestResidueFault` now do; a late compare
+  report would not be seen by that figure.
 - Verilator is two-state: the `$isunknown` checks of the protocol checkers
   cannot fire in these runs.
 - History buffer: only one buffer bank has been synthesized and timed

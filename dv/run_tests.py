@@ -81,7 +81,12 @@ def known_failures():
     m = re.search(r"^## Known issues\n(.*?)(^## |\Z)", text, re.S | re.M)
     if not m:
         raise SystemExit("run_tests: README.md has no '## Known issues' section")
-    return set(re.findall(r"`([\w.-]+::[\w.\[\]-]+)`", m.group(1)))
+    # only the "Failing tests:" list counts; names mentioned in the other
+    # lists of the section (missing features, weaknesses) are not accepted
+    f = re.search(r"^Failing tests:\n(.*?)(^\S[^\n]*:\n|\Z)", m.group(1), re.S | re.M)
+    if not f:
+        raise SystemExit("run_tests: README.md known issues have no 'Failing tests:' list")
+    return set(re.findall(r"`([\w.-]+::[\w.\[\]-]+)`", f.group(1)))
 
 
 def results_since(start, patterns):

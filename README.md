@@ -278,9 +278,10 @@ Only what was run is listed; each figure names the command that measured it.
 
 ## Known issues
 
-Tests listed here as `suite::test` fail today and are expected to fail until
-the entry is resolved; `make test` accepts them and fails on any other
-failure.
+Tests named as `suite::test` in the list "Failing tests" below fail today
+and are expected to fail until the entry is resolved; `make test` accepts
+them and fails on any other failure. Tests named in the other lists of this
+section pass and are not accepted as failures.
 
 Failing tests:
 - `top::TestPerfAxpy`: FP32 axpy keeps 49.1% of R beats busy against the

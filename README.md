@@ -222,7 +222,11 @@ back-pressure; the axpy throughput tests (`top::TestPerfAxpy`,
 fixed-latency mode, the memory the specification's figure is defined with
 (test plan, Memory order; load-store unit chapter, Throughput).
 
-Measured time: `.ci/run` in a clean clone of this branch with an empty
+Measured time: `.ci/run` in a clean clone of main (commit 1495c0a) with an
+empty `HOME` on the 8-core development machine, otherwise idle: 8 min 33 s,
+package installation included (`make test` 501 s with 8 job slots, the
+longest suite top at 501 s); 376 tests passed and the two listed failures
+failed. An earlier revision, measured in a clean clone with an empty
 `HOME`, `TEST_JOBS=2` and the process held to two cores (`taskset -c 6,7`),
 on the 8-core development machine while other jobs loaded it (load average
 about 15), took 14 min 19 s, package installation included (Python 3.13 from

@@ -1,6 +1,6 @@
 """Stimulus helpers: FP operand generators (special values, subnormals, values
-near each other for cancellation), element packing, and frames that fill a
-register group from memory."""
+near each other for cancellation), element packing, frames that fill a
+register group from memory, and index offsets for indexed accesses."""
 
 from model import consts as C
 from model import encode as E
@@ -60,3 +60,28 @@ def fill_group_frames(reg, addr, sew, lmul, vlen):
 def rm_field(rm):
     """RM field value and the SETRM frames needed: a static mode or dynamic (-1..)."""
     return rm
+
+
+def random_indexes(rng, vl, nb, top, crowd=False):
+    """vl byte offsets of nb-byte elements, aligned to nb and below top - nb:
+    duplicates, descending runs, neighbours of a 4 KB boundary and random
+    offsets. With crowd, a quarter of the calls put every element on one of
+    three offsets (a later element to the same address must win)."""
+    out = []
+    if crowd:
+        few = [rng.randrange(0, top // nb - 1) * nb for _ in range(3)]
+        crowd = rng.random() < 0.25
+    for _ in range(vl):
+        r = rng.random()
+        if crowd:
+            out.append(rng.choice(few))
+        elif out and r < 0.15:
+            out.append(rng.choice(out))
+        elif out and r < 0.35:
+            out.append(max(0, out[-1] - nb * rng.randint(1, 4)))
+        elif r < 0.5:
+            page = rng.randrange(1, top // 4096)
+            out.append(page * 4096 - nb * rng.randint(-1, 2))
+        else:
+            out.append(rng.randrange(0, top // nb - 1) * nb)
+    return [min(x, top - 2 * nb) // nb * nb for x in out]

@@ -14,6 +14,7 @@ responses, memory and VRF come from the model."""
 import pyuvm
 
 from env.ogv_base_test import OgvBaseTest
+from env.ogv_stim import random_indexes
 from model import consts as C
 from model import encode as E
 
@@ -32,23 +33,7 @@ class TestScatter(OgvBaseTest):
 
     def indexes(self, rng, vl, nb):
         top = min(DATA_HI - DATA_LO, 1 << (8 * nb))  # an index is SEW bits wide
-        out = []
-        few = [rng.randrange(0, top // nb - 1) * nb for _ in range(3)]
-        crowd = rng.random() < 0.25
-        for _ in range(vl):
-            r = rng.random()
-            if crowd:
-                out.append(rng.choice(few))
-            elif out and r < 0.15:
-                out.append(rng.choice(out))
-            elif out and r < 0.35:
-                out.append(max(0, out[-1] - nb * rng.randint(1, 4)))
-            elif r < 0.5:
-                page = rng.randrange(1, top // 4096)
-                out.append(page * 4096 - nb * rng.randint(-1, 2))
-            else:
-                out.append(rng.randrange(0, top // nb - 1) * nb)
-        return [min(x, top - 2 * nb) // nb * nb for x in out]
+        return random_indexes(rng, vl, nb, top, crowd=True)
 
     def put_index(self, addr, vals, nb):
         self.set_memory(addr, b"".join(v.to_bytes(nb, "little") for v in vals))

@@ -11,8 +11,8 @@ suites leave free. Each suite writes its output to its own log file
 (build/logs/<suite>.log) and has its own build folders; the summary at the
 end gives per-suite counts and times.
 
-A failing test is accepted only when the known-issues list of the README
-names it (`suite::test`) and the suite's runner ends with the verdict line
+A failing test is accepted only when the "Failing tests" list of the
+README's known issues names it (`suite::test`) and the suite's runner ends with the verdict line
 `RESULT: TEST-FAILURES N` (only test cases failed; tests/unit_runner.py).
 Any other failure fails the run: a failed test not listed, a runner whose
 last line is not its verdict or says BROKEN (a failed build, a crashed or

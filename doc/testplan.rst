@@ -336,7 +336,9 @@ test_lane_compare        LC_CTRL.ARM before each of: FP32 MACC, MUL, ADD,
                          SAF_FIRST (source 5, even lane of the pair, beat 0,
                          first pass, pipe in range), SAF_CNT(5) = 1,
                          level 2, IRQ_STATUS.FAULT, ``irq_fault_o``; every
-                         pipe reports; fault latency as for ECC; a
+                         pipe reports; fault latency from the stimulus
+                         (launch of the first pass plus 8, the compare
+                         stage), every injected case; a
                          diagnosed FMA flushed by an older load's SLVERR
                          trap: LC_STATUS 0; a second ARM while armed
                          ignored; a flush while armed keeps it armed for

@@ -87,8 +87,9 @@ residue error, the cycles from the stimulus (the first FMA-pipe register-file
 read after arming plus the checked block's stage depth, FMA lane chapter) to
 ``fault_level_o`` and to ``irq_fault_o`` and checks each against the limit
 of 8; ``test_ecc_fault`` counts from the first granted read of the corrupted
-word plus the read-to-decode cycle. ``test_lane_compare`` still counts from
-the compare's registered report plus one cycle.
+word plus the read-to-decode cycle; ``test_lane_compare`` from the first
+FMA-pipe register-file read after arming plus the eight cycles to the
+writeback stage, where the pair compare runs (FMA pipe chapter, stage map).
 
 Lane-compare diagnostic
 -----------------------

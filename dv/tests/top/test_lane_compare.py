@@ -23,10 +23,19 @@ reads DONE and MISMATCH; exactly one report cycle at the safety manager:
 SAF_SYND bit 5, SAF_CNT(5) = 1, SAF_FIRST (VALID, SRC 5, a pipe of the
 configuration, LANE the even lane of the injected lane's pair, BLOCK 0:
 beat 0, SUB 0: the first pass), fault level 2 on ``fault_level_o`` and
-SAF_LEVEL, IRQ_STATUS.FAULT and ``irq_fault_o``. Fault latency: cycles
-from the pipes' registered report (``lc_fault`` valid in ogv_top) to
-``fault_level_o`` and to ``irq_fault_o``; the compare is the checker's own
-stage, so each figure plus one must be at most 8.
+SAF_LEVEL, IRQ_STATUS.FAULT and ``irq_fault_o``.
+
+Fault latency, for every injected case: from the cycle the compare sees
+the flipped result to ``fault_level_o`` and to ``irq_fault_o``, at most 8
+cycles (the requirement). The start is the testbench's own: the flip is
+applied at the first pass of the diagnosed instruction reaching C8 (FMA
+pipe chapter, Lane-compare diagnostic), which is the first pass of beat 0
+of the one FMA sent after arming; that pass is launched in the first cycle
+after arming in which an FMA pipe drives a VRF read (C0 of the FMA pipe
+chapter's stage map), and the compare runs in its C8, eight cycles later.
+The pipes' lane-compare report (``lc_fault``) is not used for the start, so
+a late compare-to-report path counts against the limit; the report cycle
+is printed beside the figure.
 
 Arming rules: a second LC_CTRL.ARM while armed is ignored (of two FMAs
 only the first is diagnosed); a flush while armed (an older load's SLVERR
@@ -47,6 +56,7 @@ from model import consts as C
 from model import encode as E
 
 LIMIT = 8  # cycles, checker seeing the error to the fault outputs
+CMP_STAGE = 8  # FMA pipe stage map: launch in C0, writeback and compare in C8
 
 
 def _val(sig):
@@ -58,9 +68,13 @@ def _val(sig):
 class TestLaneCompare(OgvBaseTest):
     # ------------------------------------------------------------ monitors
     async def monitor(self):
+        """Cycles of lane-compare reports, diagnosed completions, FMA launches
+        (a VRF read driven by an FMA pipe, while watched) and the fault
+        outputs after the first watched launch."""
         d = self.dut
         rep = d.lc_fault.valid
         end = d.pipe_lc_end
+        reads = [d.fma_rd[i].req for i in range(3 * self.g.nfma)]
         while True:
             await RisingEdge(d.clk)
             c = self.probe.cycle
@@ -70,13 +84,16 @@ class TestLaneCompare(OgvBaseTest):
             if e > 0:
                 self.ends += 1
                 self.end_pipes |= {p for p in range(self.g.nfma) if e >> p & 1}
-            if self.reports and self.t_lvl is None and _val(d.fault_level_o) >= 2:
+            if self.launch_watch and any(_val(r) == 1 for r in reads):
+                self.launches.append(c)
+            if self.launches and self.t_lvl is None and _val(d.fault_level_o) >= 2:
                 self.t_lvl = c
-            if self.reports and self.t_irq is None and _val(d.irq_fault_o) == 1:
+            if self.launches and self.t_irq is None and _val(d.irq_fault_o) == 1:
                 self.t_irq = c
 
     def reset_marks(self):
-        self.reports = []
+        self.reports, self.launches = [], []
+        self.launch_watch = False
         self.t_lvl = self.t_irq = None
 
     # ------------------------------------------------------------ data
@@ -153,19 +170,19 @@ class TestLaneCompare(OgvBaseTest):
         return pipe
 
     def check_latency(self, label):
-        if not self.reports or self.t_lvl is None or self.t_irq is None:
-            self.fail(f"{label}: report / level / interrupt not seen "
-                      f"({self.reports[:1]}, {self.t_lvl}, {self.t_irq})")
+        if not self.launches or self.t_lvl is None or self.t_irq is None:
+            self.fail(f"{label}: FMA launch / level / interrupt not seen "
+                      f"({self.launches[:1]}, {self.t_lvl}, {self.t_irq})")
             return
-        rep = self.reports[0]
-        lvl, irq = self.t_lvl - rep, self.t_irq - rep
-        self.logger.info(f"FAULT LATENCY {label}: report at cycle {rep}, fault_level_o +{lvl}, "
-                         f"irq_fault_o +{irq} cycles after the report (limit {LIMIT} from the "
-                         f"compare, one cycle before the report)")
-        self.perf_check(f"{label} report to fault_level_o (+1 compare stage)", lvl + 1,
-                        f"<= {LIMIT}", lvl + 1 <= LIMIT)
-        self.perf_check(f"{label} report to irq_fault_o (+1 compare stage)", irq + 1,
-                        f"<= {LIMIT}", irq + 1 <= LIMIT)
+        launch = self.launches[0]
+        chk = launch + CMP_STAGE  # C8 of the first pass of beat 0
+        lvl, irq = self.t_lvl - chk, self.t_irq - chk
+        rep = "none" if not self.reports else f"{self.reports[0] - chk:+d}"
+        self.logger.info(f"FAULT LATENCY {label}: first pass of beat 0 launched at cycle "
+                         f"{launch}, compared (C8) in {chk}; lane-compare report {rep}, "
+                         f"fault_level_o +{lvl}, irq_fault_o +{irq} cycles (limit {LIMIT})")
+        self.perf_check(f"{label} compare to fault_level_o", lvl, f"<= {LIMIT}", lvl <= LIMIT)
+        self.perf_check(f"{label} compare to irq_fault_o", irq, f"<= {LIMIT}", irq <= LIMIT)
 
     async def clear(self):
         await self.reg_write(C.REG_SAF_SYND, 1 << C.FS_LANE_CMP)
@@ -303,7 +320,6 @@ class TestLaneCompare(OgvBaseTest):
         cases = [(C.FP32, sub) for sub in (0, 1)] * 2
         if g.nlanes > 1:
             cases += [(C.FP64, 0), (C.FP64, 0)]
-        first = True
         pipes = set()
         for k, (fmt, sub) in enumerate(cases):
             width = C.FMT_WIDTH[fmt]
@@ -320,6 +336,7 @@ class TestLaneCompare(OgvBaseTest):
                 await self.inject(p, lane, sub)
             await self.lc_arm(label)
             await self.cycles(k % 2)
+            self.launch_watch = True  # the next FMA pipe read is the FMA's first pass
             self.sb.model.inject_lane_cmp()
             await self.send([E.fma(C.MACC, 7, 5, 6, fmt=fmt, htag=0x700 + k),
                              E.load(9, base, sew=width, htag=0x780 + k),  # FLUSHED
@@ -328,9 +345,7 @@ class TestLaneCompare(OgvBaseTest):
             await self.cycles(10)
             await self.disarm()
             pipes.add(await self.check_mismatch(label, lane))
-            if first:
-                self.check_latency("LANE_CMP")
-                first = False
+            self.check_latency(f"LANE_CMP {label}")
             await self.clear()
         self.logger.info(f"lane-compare injections reported by pipes {sorted(pipes)}")
         self.check(pipes == set(range(g.nfma)),
@@ -362,8 +377,11 @@ class TestLaneCompare(OgvBaseTest):
         try:
             self.dut.lc_fault.valid
             self.dut.pipe_lc_end
-        except AttributeError:
-            self.fail("cannot run: lc_fault of ogv_top is not visible")
+            for i in range(3 * self.g.nfma):
+                self.dut.fma_rd[i].req  # noqa: B018 (visibility)
+        except (AttributeError, IndexError) as exc:
+            self.fail(f"cannot run: lc_fault, pipe_lc_end or the FMA read ports fma_rd of "
+                      f"ogv_top are not visible ({exc})")
             return
         cocotb.start_soon(self.monitor())
         await self.reg_write(C.REG_IRQ_EN, C.IRQ_FAULT)

@@ -271,7 +271,7 @@ Only what was run is listed; each figure names the command that measured it.
 | ECC error to fault level / fault interrupt | within 8 cycles | 2 / 4 cycles from the checker (both configurations) | `make test` (top::TestEccFault) |
 | FMA residue checks against planted faults (each in a copy of the repository) | - | 5 of 6 faults flagged by the checkers (adder, normalizer, multiplier, aligner, rounder; the sixth, a split-mode carry kill one bit lower, changed no result and no residue in the run: by reasoning that carry is always 0); FMA lane chapter, Residue checking | `python dv/tests/fma_lane/run.py --quick` on each copy |
 | residue error to fault level / fault interrupt | within 8 cycles | 2 / 4 cycles from the checker (both configurations) | `make test` (top::TestResidueFault) |
-| lane-compare mismatch (injected) to fault level / fault interrupt | within 8 cycles | 2 / 4 cycles from the compare at writeback (both configurations) | `make test` (top::TestLaneCompare) |
+| lane-compare mismatch (injected) to fault level / fault interrupt | within 8 cycles | 2 / 4 cycles from the stimulus (the compare cycle C8 of the first pass of beat 0, eight cycles after its launch), every injected case, both configurations | `make test` (top::TestLaneCompare) |
 | lane-compare test against planted faults (each in a copy of the repository, CONFIG 1) | - | 2 of 2 flagged: the written high half taken from the first pass's copy (register file against the model), the compare blind to results (MCHECK response, LC_STATUS and syndrome checks); a compare blind to flags was not planted (no test makes only the flags differ) | `python dv/tests/top/run.py --config 1 --tests test_lane_compare` on each copy |
 | load stream alone (LSU bench), CONFIG 0 | - | 91.0% aligned, 79.1% unaligned R beats busy | `make test` (lsu::test_throughput, lsu::test_throughput_unaligned) |
 | random FP32 LMUL-8 gather alone (LSU bench), read latency 100 / 10 cycles | no target (printed) | CONFIG 0: 0.155 / 0.968 elements per cycle (16 / 11 reads in flight); CONFIG 1: 0.039 / 0.306 (4 / 4) | `python dv/tests/lsu/run.py --tests test_gather_throughput` |
@@ -449,11 +449,10 @@ Weaknesses found by tests, probes and review:
   assumes the flip lands on the FMA's first beat (a later beat would add to
   the figure, not hide a delay). The flush-cycle sweep of
   `top::TestResidueFault` still places the check cycle one cycle before the
-  safety manager's residue report.
-- `top::TestLaneCompare` measures its fault latency from the compare's
-  registered report plus one cycle (a design signal), not from the stimulus
-  as `top::TestEccFault` and `top::TestResidueFault` now do; a late compare
-  report would not be seen by that figure.
+  safety manager's residue report. `top::TestLaneCompare` starts at the
+  first FMA-pipe VRF read after arming plus the eight cycles to the
+  writeback stage, where the compare runs; it assumes the flip lands on the
+  first pass of beat 0 (which SAF_FIRST confirms: BLOCK 0, SUB 0).
 - Verilator is two-state: the `$isunknown` checks of the protocol checkers
   cannot fire in these runs.
 - History buffer: only one buffer bank has been synthesized and timed

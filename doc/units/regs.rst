@@ -119,6 +119,15 @@ with an unrelated phase:
   not cleared by clearing other SAF_SYND bits, cleared with its SAF_SYND bit
   although the front end's expiry indication stays high, set again by a new
   report.
+- ``test_regs_sw_map``: the software header against the registers chapter:
+  every register of the chapter's map has an ``OGV_REG_`` macro with its
+  offset and stride and the header has no other; every named field of the
+  field table found as a macro has the chapter's bits, and every named
+  field of the SAF_* and LC_* registers has one; the driver compiles
+  without a warning (gcc, C99, ``-Wall -Wextra -pedantic -Werror``); ID,
+  VERSION, AXI_ATTR, LC_STATUS, SAF_SYND and SAF_FIRST read their reset
+  values through the header's offsets and CFG0 and CFG1, decoded with the
+  header's field macros, give the configuration.
 
 Not verified here: AXI4-Lite protocol checkers are not bound on the bench
 (the project's protocol checkers live with the top-level environment); reset

@@ -491,6 +491,20 @@ test_misc_cvt_int        CVT between every FP format and int32, uint32, int64,
 test_misc_cvt_lmul       widening, narrowing and equal-width CVT at every
                          legal LMUL with random VL (tails at the destination
                          width, spread and gather of beats)
+test_misc_cvt_residue    converter residue checks: one CVT of every checked kind
+                         on random sources reports nothing; SAF_INJECT
+                         (residue, pipe 3) at the rounder (block 7), the
+                         integer-to-FP normalizer (10) and the FP-to-integer
+                         path (11), both slots, random lane: MCHECK RESIDUE
+                         (model), one report (SAF_SYND, SAF_LEVEL, SAF_FIRST
+                         fields, SAF_CNT(0) 1, SAF_RCNT(block) 1 and no other,
+                         interrupt); fault latency from the first SH_MISC
+                         read grant plus the chapter's cycles to the check;
+                         the injected conversion swept around the flush of an
+                         older trapping FMA (the flush cycle itself
+                         required): one report when it reached the
+                         converter, else the flip taken by the next
+                         FP-to-integer CVT
 test_misc_trap           enabled NV traps of FLT, FLE (quiet NaN), FEQ, MIN
                          (signaling NaN), OF, UF, NX and NV traps of CVT;
                          FEQ on a quiet NaN, CLASS, SGNJN and MVVV of NaNs do

@@ -299,6 +299,11 @@ Failing tests:
   cycles, in a development version that also carries the divide unit and
   indexed accesses; it is not in this build because the misc pipe's
   scoreboard use and writer have not been moved to it yet.
+- `top::TestMiscCvtResidue`: the converters' residue checks, their
+  injection through SAF_INJECT PIPE 3 (blocks 7, 10 and 11) and their
+  reports to the safety manager are specified (misc and convert pipe
+  chapter, Residue checking) but not in this build: no injected CVT
+  completes MCHECK and no report is seen (both configurations).
 - `lsu::test_throughput_unaligned`: an unaligned load stream keeps 79.1% of
   R beats busy in the LSU bench (85% figure): an unaligned 16-beat load takes
   three bursts, so 16 bursts in flight hold about 91 beats against the

@@ -343,6 +343,19 @@ test_lane_compare        LC_CTRL.ARM before each of: FP32 MACC, MUL, ADD,
                          trap: LC_STATUS 0; a second ARM while armed
                          ignored; a flush while armed keeps it armed for
                          the next FMA
+test_lane_compare_16     LC_CTRL.ARM before FP16 and BF16 MACC, MUL, ADD,
+                         vector-scalar MSAC and a partial last beat, an FP32
+                         and a widening MACC, each followed by a dependent
+                         FMA: results against the model, LC_STATUS DONE,
+                         LC_PASSCNT + 1, LC_RESULT (VALID, PASSES = passes
+                         per beat x steps, PPB 4 or 2, no mismatch fields);
+                         TARGET 3 injections into FP16 and BF16 (both SUB,
+                         random lane, every pipe reached): MCHECK LANE_CMP,
+                         LC_STATUS MISMATCH, LC_PASSCNT unchanged, LC_RESULT
+                         (beat 0, pair, pass 0, RES 1, FLAGS 0), SAF fields,
+                         fault latency from the stimulus; flushed diagnosed
+                         FP16 and (one lane) FP64: LC_RESULT 0, LC_PASSCNT
+                         unchanged; a write clears LC_PASSCNT
 test_wdog_fault          WDOG_LIMIT 400 through the shadow set; no report under
                          ordinary traffic; a load with 3,000-cycle read
                          latency: one watchdog report 400 +- 16 cycles after

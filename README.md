@@ -304,6 +304,11 @@ Failing tests:
   reports to the safety manager are specified (misc and convert pipe
   chapter, Residue checking) but not in this build: no injected CVT
   completes MCHECK and no report is seen (both configurations).
+- `top::TestLaneCompare16`: the lane-compare diagnostic of FP16 and BF16
+  commands in four passes and the LC_PASSCNT and LC_RESULT registers are
+  specified (FMA pipe chapter, Lane-compare diagnostic; registers chapter)
+  but not in this build: FP16 and BF16 commands report NOT_DIAG and both
+  registers read 0 (both configurations).
 - `lsu::test_throughput_unaligned`: an unaligned load stream keeps 79.1% of
   R beats busy in the LSU bench (85% figure): an unaligned 16-beat load takes
   three bursts, so 16 bursts in flight hold about 91 beats against the

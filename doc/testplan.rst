@@ -356,6 +356,15 @@ test_lane_compare_16     LC_CTRL.ARM before FP16 and BF16 MACC, MUL, ADD,
                          fault latency from the stimulus; flushed diagnosed
                          FP16 and (one lane) FP64: LC_RESULT 0, LC_PASSCNT
                          unchanged; a write clears LC_PASSCNT
+test_store_fwd           a one-beat store right behind its producer: FMA FP32,
+                         FP64, FP16, BF16, widening MACC; MVVV, CVT FP64 to
+                         FP32 and a CVT whose write waits behind a division
+                         (WAW): memory against the model, no store-data VRF
+                         read of the beat, store completion W + 2 (FP64 W +
+                         3) after the FMA write and L + 4 after the misc
+                         result reaches its queue head (load-store unit
+                         chapter, Store-data forwarding); figures and the
+                         first W beat printed
 test_wdog_fault          WDOG_LIMIT 400 through the shadow set; no report under
                          ordinary traffic; a load with 3,000-cycle read
                          latency: one watchdog report 400 +- 16 cycles after

@@ -19,11 +19,15 @@ store on ``m_axi``. Checked against the chapter's cycle relation:
 - a CVT whose write waits for an older division of the same register (WAW):
   completion in L + 4 as well, before the CVT's write is granted;
 
-and in every case no granted store-data read of the beat (it was taken from
-a bus; through the VRF it would complete in W + 4 for the FMA cases). The
-figures and the W beat (released by the store's commit, so not a figure of
-the forwarding path) are printed; the memory compare and the responses are
-checked against the model."""
+and the beat taken from the VRF only where the chapter's rule says (the
+reader takes a beat from the VRF when it is written in the take cycle, else
+from a bus): for the FMA cases never (through the VRF the store would
+complete in W + 4), for a misc result whose write is granted in L in L + 1
+(then written; buffer in L + 2 either way), for one whose write waits never
+(and the store completes before that write is granted). The figures and the
+W beat (released by the store's commit, so not a figure of the forwarding
+path) are printed; the memory compare and the responses are checked against
+the model."""
 
 import cocotb
 import pyuvm
@@ -118,7 +122,10 @@ class TestStoreFwd(OgvBaseTest):
                         + [E.fence()])
         await self.drain()
 
-    def report(self, label, start_name, start, kind):
+    def report(self, label, start_name, start, kind, vrf_reads=()):
+        """vrf_reads: the cycles (from start) of the store-data VRF reads of
+        the beat the chapter's rule gives (the VRF when the beat is written in
+        the take cycle, else the bus)."""
         w = self.w
         self.w = None
         if start is None or not w["st_cpl"]:
@@ -134,8 +141,10 @@ class TestStoreFwd(OgvBaseTest):
                          f"reads of the beat {[c - start for c in w['st_rd']]}")
         self.perf_check(f"{label} {start_name} to store completion", got, f"== {want}",
                         got == want)
-        self.check(not w["st_rd"], f"{label}: the store read the beat from the VRF "
-                   f"(cycles {w['st_rd']}) instead of a result bus")
+        reads = [c - start for c in w["st_rd"]]
+        self.check(reads == list(vrf_reads),
+                   f"{label}: store-data VRF reads of the beat at {reads} from the start, "
+                   f"expected {list(vrf_reads)} (a beat not yet written is taken from a bus)")
         return cpl
 
     async def fma_cases(self, rng):
@@ -204,14 +213,26 @@ class TestStoreFwd(OgvBaseTest):
         await self.drain()
         w = self.w
         cpl = self.misc_report("MISC CVT behind a division (WAW)")
-        if cpl is not None and w["misc_wr"]:
+        if cpl is not None:
+            grant = w["misc_wr"][0] if w["misc_wr"] else None
             self.logger.info(f"STORE FWD MISC CVT behind a division: CVT write granted at "
-                             f"{w['misc_wr'][-1] - cpl:+d} from the store's completion")
+                             f"{'none' if grant is None else f'{grant - cpl:+d}'} from the "
+                             f"store's completion")
+            self.check(grant is not None and grant > cpl,
+                       f"MISC CVT behind a division: its write (cycle {grant}) not after the "
+                       f"store's completion ({cpl}): the write did not wait, or the store "
+                       f"waited for it")
 
     def misc_report(self, label):
+        """The beat is on fwd in L + 1; when the write is granted in L it is
+        also written in L + 1, the first cycle the store can take it, so the
+        store reads it from the VRF then (data in the buffer in L + 2 either
+        way); when the write is granted later, it is taken from the bus."""
         w = self.w
         start = w["misc_fwd"][0] - 1 if w["misc_fwd"] else None  # L: on fwd in L + 1
-        return self.report(label, "misc result at the queue head (L)", start, "misc")
+        grant = w["misc_wr"][0] if w["misc_wr"] else None
+        reads = [1] if start is not None and grant == start else []
+        return self.report(label, "misc result at the queue head (L)", start, "misc", reads)
 
     async def body(self):
         rng = self.cfg.rng("store_fwd")

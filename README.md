@@ -313,10 +313,9 @@ Failing tests:
   buses is specified (load-store unit chapter, Store-data forwarding) but
   not in this build: the store reads the beat from the VRF after the
   producer's write and completes 4 cycles after it (FMA FP32, FP16, BF16,
-  widening and FP64; the chapter: 2, and 3 for FP64) and 4 cycles after a
-  misc result reaches the head of its queue (the chapter: 4, but through a
-  VRF read of the beat; 23 when the misc write waits for an older
-  division), both configurations.
+  widening and FP64; the chapter: 2, and 3 for FP64), and 23 cycles after a
+  misc result reaches the head of its queue when the misc write waits for
+  an older division (the chapter: 4), both configurations.
 - `lsu::test_throughput_unaligned`: an unaligned load stream keeps 79.1% of
   R beats busy in the LSU bench (85% figure): an unaligned 16-beat load takes
   three bursts, so 16 bursts in flight hold about 91 beats against the

@@ -317,7 +317,9 @@ test_residue_fault       SAF_INJECT residue at every FMA checker (8 blocks, both
                          signalling) or subnormal: no report, results
                          against the model, then an adder and a rounder
                          injection into the other half report only that
-                         half; injection swept around the flush of a
+                         half (safety registers, and exactly one report on
+                         the FMA checker ports, of that lane and half);
+                         injection swept around the flush of a
                          trapping FMA (check 4 cycles before to 3 after the
                          ``ctl.flush`` cycle, the flush cycle itself
                          required): one report each, TRAP then FLUSHED

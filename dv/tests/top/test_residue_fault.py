@@ -28,7 +28,12 @@ against the limit.
 
 Paired FP32 with one half NaN or subnormal and the other half normal: no
 residue report without injection (results against the model); an injection
-into the normal half's adder (or rounder) reports that half's block only.
+into the normal half's adder (or rounder) reports that half's block only:
+besides the safety manager's registers, the FMA checkers' report ports of
+ogv_top (``residue_fault``, FMA pipe chapter: index (pipe x NLANES + lane)
+x 16 + sub x 8 + checker) are watched while the injected FMA runs, and
+exactly one report, on a port of the injected lane and sub-datapath, is
+seen.
 
 Injection in the flush cycle: a trapping FMA (inf * 0 with the NV trap
 enabled) is followed by younger FMAs whose leading beats are infinite (the
@@ -96,8 +101,11 @@ class TestResidueFault(OgvBaseTest):
                 self.t_lvl = c
             if self.launches and self.t_irq is None and _val(d.irq_fault_o) == 1:
                 self.t_irq = c
+            if self.port_watch:
+                self.ports += [i for i, v in enumerate(self.res_ports) if _val(v) == 1]
 
     def reset_marks(self):
+        self.ports, self.port_watch = [], False
         self.reports, self.flushes, self.launches = [], [], []
         self.launch_watch = False
         self.t_lvl = self.t_irq = None
@@ -275,12 +283,19 @@ class TestResidueFault(OgvBaseTest):
                     self.reset_marks()
                     await self.arm(lane, blk, sub)
                     self.sb.model.inject_residue()
+                    self.port_watch = True
                     await self.send([E.fma(C.MACC, 22, 20, 21, rm=rm, htag=0x7A0 + blk),
                                      E.clrtrap(), E.load(22, addr + 0x200), E.fence()])
                     await self.drain()
                     await self.cycles(10)
+                    self.port_watch = False
                     await self.disarm(lane)
                     await self.check_safety(label, None, lane, blk, sub)
+                    # port index: (pipe x NLANES + lane) x 16 + sub x 8 + checker
+                    where = [((i // 16) % g.nlanes, (i % 16) // 8) for i in self.ports]
+                    self.check(len(self.ports) == 1 and where[0] == (lane, sub),
+                               f"{label}: FMA checker reports on ports {self.ports} "
+                               f"((lane, sub) {where}), expected one of lane {lane} sub {sub}")
                     await self.clear(blk)
                 addr += 0x400
 
@@ -339,8 +354,11 @@ class TestResidueFault(OgvBaseTest):
         try:
             self.dut.u_safety.res_any
             self.dut.ctl.flush
-        except AttributeError:
-            self.fail("cannot run: u_safety.res_any or ctl.flush of ogv_top is not visible")
+            self.res_ports = [self.dut.residue_fault[i].valid
+                              for i in range(16 * g.nlanes * g.nfma)]
+        except (AttributeError, IndexError) as exc:
+            self.fail(f"cannot run: u_safety.res_any, ctl.flush or residue_fault of ogv_top "
+                      f"are not visible ({exc})")
             return
         cocotb.start_soon(self.monitor())
         n32 = g.vlen // 32

@@ -175,7 +175,8 @@ TS_RESTORE   a TRAP head: every bank of the history buffer restores its
              restore (no rollback). Left when both banks are done
 TS_RSP       the head retires when the response FIFO has room and no
              BUS_ERROR report waits: TRAP or MCHECK response, trapped state
-             set, the history buffer cleared
+             set; the history buffer is cleared in the next cycle (see
+             Freeing)
 ============ =================================================================
 
 The flush therefore comes before the response: a TRAP response is sent only
@@ -234,8 +235,8 @@ merges before its single write). Per bank, ``resv`` counts reserved entries
 not yet used and ``occ`` the entries between head and tail. ``alloc.ready``
 is low while, in some bank, ``occ + resv + need > HBD`` (issue then stalls):
 the buffer never overflows. A push uses one reserved entry. When an
-instruction retires OK its unused reservation is released at once; its
-entries are freed (below) and leave ``occ`` when the head passes them.
+instruction retires OK its unused reservation is released one cycle later;
+its entries are freed (below) and leave ``occ`` when the head passes them.
 Legal configurations have ``HBD`` at least one largest instruction
 (``MAX_LMUL x BPR / 2`` entries), so an instruction alone in the queue always
 fits.
@@ -255,11 +256,43 @@ seen, before or with its retirement. A push after the writer's retirement
 would find no reservation; the checker flags it (no push without a
 reservation).
 
-*Freeing.* In the cycle an instruction retires OK, every entry whose writer
-tag equals the retiring tag loses its live bit (comparators on the flop tags),
-including an entry pushed in that cycle. The head pointer then moves to the
-first live entry at or after it in push order, or to the tail when there is
-none (a find-first over the live bits).
+*Freeing.* The retirement reaches the banks through a register:
+``ogv_commit_hb`` registers, in the cycle an instruction retires OK, its tag
+and per bank its unused reservation (less a push of it in that cycle), and
+in the cycle a trap retires, the clear request. The banks' live bits, head
+pointers and reservation counts therefore never depend on the retirement
+decision of the same cycle (the completion-queue head, the response FIFO,
+the bus-error and FENCE inputs). For an OK retirement in cycle t:
+
+- cycle t+1: every entry whose writer tag equals the registered tag loses
+  its live bit (comparators on the flop tags). Every push of the instruction
+  has reached the buffer by cycle t (see Ordering of saves and reports), so
+  an entry pushed in the retirement cycle is freed as well; no push of the
+  tag can follow (the checker flags one: no reservation is left). The
+  unused reservation leaves ``resv`` at the same edge.
+- cycle t+2: the head pointer moves to the first live entry at or after it
+  in push order, or to the tail when there is none (a find-first over the
+  registered live bits), and the freed entries leave ``occ`` at that edge.
+
+Back-pressure: an allocation in cycle t+1 still counts the released
+reservation, one in cycle t+2 still counts the freed entries; each is
+reusable one cycle later than if the retirement acted in its own cycle. The
+rule ``occ + resv + need <= HBD`` only sees larger counts for that cycle, so
+the buffer still never overflows. A trap retirement in cycle t clears the
+buffer (live bits, pointers, reservations, the per-index save, may-trap and
+reservation state) in cycle t+1; an allocation in cycle t+1 is kept (its
+reservation is the count after the clear). Allocations in those cycles are
+FLUSHED shortcuts or CLRTRAP (the front end marks every command FLUSHED
+until CLRTRAP, and CLRTRAP waits for an empty queue), which reserve nothing;
+one allocated in cycle t+1 may see the may-trap bits of the flushed younger
+entries and get ``hb_save`` (conservative).
+
+The trap sequence is unchanged: an OK retirement in cycle t makes the next
+entry the head in cycle t+1, so a trap head's TS_IDLE cycle is t+1 at the
+earliest. The free request of the last OK retirement acts in that cycle at
+the latest, and the restore, which starts in TS_DRAIN, never writes back an
+entry of a committed instruction. A machine check still clears without a
+restore.
 
 *Restore.* Per bank, a read pointer starts at the tail and walks down to the
 head, one entry per cycle: a live entry is read from the RAM and, the cycle
@@ -325,7 +358,7 @@ rule: set at allocation to zero or to ``ceil(dst_beats / 2)`` entries in bank
 0 and ``floor(dst_beats / 2)`` in bank 1, never above ``MAX_LMUL x BPR / 2``
 (no overflow), one less per push with the index's tag, never a push with no
 entry left (no underflow), zero after the index retires or the buffer is
-cleared, unchanged otherwise.
+cleared (the registered clear), unchanged otherwise.
 
 Verification
 ------------
@@ -358,9 +391,10 @@ commit_traps         2,000 commands, allocation every cycle, frequent traps,
                      machine checks and illegal commands
 ==================== ==========================================================
 
-``dv/tests/commit/run_hb.py`` (suite ``commit_hb``) builds the harness
-``ogv_commit_hb_tb``, which also brings out the history-buffer port, the
-restore ECC report and the watchdog input, for both configurations. Its
+``dv/tests/commit/run_hb.py`` (suite ``commit_hb``) builds the same harness
+``ogv_commit_tb`` (which brings out the history-buffer port, the restore ECC
+report and the watchdog input) in a build folder of its own, for both
+configurations. Its
 environment (``hb_env.py``) plays issue, the units, the writeback network's
 history pushes (raw words: random data with their SECDED check bits, one
 push per bank per cycle and one in the ``ctl.flush`` cycle) and the watchdog,
@@ -389,6 +423,13 @@ commit_hb_flush      a push in the flush cycle is restored first; allocations
 commit_hb_free       300 instructions push, commit OK and free their entries
                      with no restore and no lasting stall; a final trap
                      restores only its own entries
+commit_hb_odd        odd ``dst_beats`` with a save: bank 1 is filled behind a
+                     younger live entry, then each trap-enabled FMA with odd
+                     beats is accepted or waits as ``ceil`` / ``floor`` per
+                     bank predicts (bank 1 filled exactly, the next one
+                     waits on bank 1 alone); all beats pushed; a three-beat
+                     load's trap restores its two bank-0 and one bank-1
+                     entries youngest-first
 ==================== ==========================================================
 
 When the harness does not build (a design without the history-buffer port),

@@ -1,6 +1,6 @@
 """Environment of the commit unit's history-buffer tests (harness
-ogv_commit_hb_tb), written from the commit chapter (History buffer, Trap
-sequence, Machine checks).
+ogv_commit_tb, shared with the commit suite), written from the commit
+chapter (History buffer, Trap sequence, Machine checks).
 
 One clocked loop, driven at the falling edge and sampled in the read-only
 phase after driving: it plays issue (queued allocations, held until
@@ -91,7 +91,7 @@ class HbEnv:
         cocotb.start_soon(Clock(d.clk, 10, unit="ns").start())
         for s in ("alloc_valid", "alloc_uop", "cpl_valid", "cpl_data", "buserr_valid",
                   "buserr_err", "hb_push_valid", "hb_push_slot", "hb_push_tag",
-                  "hb_push_word", "wdog_i"):
+                  "hb_push_word", "wdog"):
             getattr(d, s).value = 0
         d.m_rsp_tready.value = 1
         d.lsu_wr_idle.value = 1
@@ -259,7 +259,7 @@ class HbEnv:
             d.hb_push_slot.value = ps
             d.hb_push_tag.value = pt
             d.hb_push_word.value = pw
-            d.wdog_i.value = int(c in self.wdog)
+            d.wdog.value = int(c in self.wdog)
             await ReadOnly()
             # sample
             rdy = int(d.alloc_ready.value)

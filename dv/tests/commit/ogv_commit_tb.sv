@@ -1,9 +1,11 @@
-// ogv_commit_tb: test harness of the commit unit with flat ports.
+// ogv_commit_tb: test harness of the commit unit with flat ports (the commit
+//            and commit_hb suites).
 // Function : instantiates ogv_commit on the configuration CONFIG and exposes
-//            its interfaces as plain ports for the cocotb test; uop, cpl_t,
-//            buserr_t and vcfg_t travel as packed ogv_pkg records, the
-//            completion ports concatenated (port p at bits p x CPL_W), the
-//            history-buffer ports per bank concatenated (bank b at b x width).
+//            every interface, the watchdog input and the status outputs as
+//            plain ports; uop, cpl_t, buserr_t, vcfg_t and fault_info_t
+//            travel as packed ogv_pkg records, the completion ports
+//            concatenated (port p at bits p x CPL_W), the history-buffer
+//            ports per bank concatenated (bank b at b x width).
 // Latency  : none (wires).
 // Handshake: those of ogv_commit.
 module ogv_commit_tb #(

@@ -1,9 +1,11 @@
 #!/usr/bin/env python3
 """Runner of the commit unit's history-buffer tests.
 
-Builds the harness ogv_commit_hb_tb with Verilator (assertions on, random
-initial state) for each shipped configuration, runs the history-buffer test
-modules and ends with the shared runner's verdict line (non-zero exit on any
+Builds the commit unit's harness ogv_commit_tb (the one the commit suite
+uses; it brings out the history-buffer port, the restore ECC report and the
+watchdog input) with Verilator (assertions on, random initial state) for each
+shipped configuration, in a build folder of its own, runs the history-buffer
+test modules and ends with the shared runner's verdict line (non-zero exit on any
 failure, including a build or simulation that does not run).
 
     python dv/tests/commit/run_hb.py [--config 0|1] [--build DIR] [--jobs N]
@@ -19,9 +21,9 @@ import unit_runner  # noqa: E402
 
 BENCH = {
     "here": HERE,
-    "toplevel": "ogv_commit_hb_tb",
+    "toplevel": "ogv_commit_tb",
     "tests": ["test_commit_hb_full", "test_commit_hb_restore", "test_commit_hb_flush",
-              "test_commit_hb_free"],
+              "test_commit_hb_free", "test_commit_hb_odd"],
     "pkg": ["ogv_pkg.sv", "ogv_axis_if.sv", "ogv_alloc_if.sv", "ogv_cpl_if.sv",
             "ogv_buserr_if.sv", "ogv_ctl_if.sv", "ogv_hb_if.sv", "ogv_fault_if.sv"],
     # the history buffer's common cells (as the commit bench: first-entry

@@ -5,12 +5,15 @@
 //            allocation an instruction with hb_save that writes its
 //            destination reserves one entry per destination beat and bank;
 //            fits_o is low while that does not fit. Holds one
-//            ogv_commit_hb_bank per VRF bank; a retirement frees its entries
-//            and releases its unused reservation. A restore runs every bank in
-//            parallel; the first uncorrectable restored word of a restore is
-//            reported once (hb_ue) and kept in ue_o.
-// Latency  : fits_o is combinational on the allocation's uop; push, free and
-//            reservation updates act at the clock edge; restore: see the bank.
+//            ogv_commit_hb_bank per VRF bank; an OK retirement's tag and
+//            unused reservation, and a trap retirement's clear, are
+//            registered and reach the banks in the next cycle. A restore runs
+//            every bank in parallel; the first uncorrectable restored word of
+//            a restore is reported once (hb_ue) and kept in ue_o.
+// Latency  : fits_o is combinational on the allocation's uop; pushes and
+//            reservations act at the clock edge; a retirement in cycle t
+//            frees and releases in t+1 and a clear empties in t+1; restore:
+//            see the bank.
 // Handshake: none (valid-only inputs from the commit unit).
 module ogv_commit_hb #(
     parameter  ogv_pkg::cfg_t CFG  = ogv_pkg::CFG_EDGE,
@@ -32,7 +35,7 @@ module ogv_commit_hb #(
     input  logic             retire_ok_i,         // ... and commits OK
     input  ogv_pkg::tag_t    retire_tag_i,
     // trap sequence
-    input  logic             clear_i,             // empty the buffer (trap retires)
+    input  logic             clear_i,             // empty the buffer (trap retires; next cycle)
     input  logic             restore_i,           // start the restore of every bank
     output logic             busy_o,              // restore running
     output logic             ue_o,                // a restored word was uncorrectable
@@ -110,6 +113,30 @@ module ogv_commit_hb #(
 
   assign ret_idx = retire_tag_i.idx[IDX_W-1:0];
 
+  // The retirement reaches the banks through a register (commit chapter,
+  // History buffer: freeing): the OK retirement's tag and unused reservation
+  // per bank, and the clear of a trap retirement, act one cycle later.
+  logic                  free_q;
+  tag_t                  free_tag_q;
+  logic [NB-1:0][CW-1:0] rel_q;
+  logic                  clear_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) begin
+      free_q  <= 1'b0;
+      clear_q <= 1'b0;
+      rel_q   <= '0;
+    end else begin
+      free_q  <= retire_ok_i;
+      clear_q <= clear_i;
+      rel_q   <= rel;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (retire_ok_i) free_tag_q <= retire_tag_i;
+  end
+
   for (genvar b = 0; b < NB; b++) begin : g_bank
     logic [CW-1:0] occ_b;
 
@@ -130,16 +157,16 @@ module ogv_commit_hb #(
         .clk        (clk),
         .rst_ni     (rst_ni),
         .resv_add_i (add[b]),
-        .resv_rel_i (rel[b]),
-        .clear_i    (clear_i),
+        .resv_rel_i (rel_q[b]),
+        .clear_i    (clear_q),
         .occ_o      (occ_b),
         .resv_o     (resv[b]),
         .push_i     (hb.push_valid[b]),
         .push_slot_i(hb.push_slot[b]),
         .push_tag_i (hb.push_tag[b]),
         .push_word_i(hb.push_word[b]),
-        .free_i     (retire_ok_i),
-        .free_tag_i (retire_tag_i),
+        .free_i     (free_q),
+        .free_tag_i (free_tag_q),
         .start_i    (restore_i),
         .busy_o     (bbusy[b]),
         .wr_valid_o (hb.rst_valid[b]),
@@ -194,7 +221,7 @@ module ogv_commit_hb #(
         mt_q[i]   <= self_mt;
         save_q[i] <= save_new;
         left_q[i] <= need;
-      end else if (here_retire || clear_i) begin
+      end else if (here_retire || clear_q) begin
         mt_q[i]   <= 1'b0;
         save_q[i] <= 1'b0;
         left_q[i] <= '0;
@@ -240,7 +267,7 @@ module ogv_commit_hb #(
   );
 
   always_ff @(posedge clk) begin
-    if (!rst_ni || clear_i || restore_i) begin
+    if (!rst_ni || clear_q || restore_i) begin
       ue_q  <= 1'b0;
       rep_q <= 1'b0;
     end else begin

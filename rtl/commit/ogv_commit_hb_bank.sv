@@ -2,14 +2,16 @@
 // Function : a circular buffer of HBD saved beats in push order: the raw old
 //            word (NLANES x 72 bits, check bits as stored) in an ogv_ram_1wnr,
 //            slot, writer tag and live bit (saved, not freed) in flops. Keeps
-//            the count of reserved, unused entries. A retiring tag frees its
-//            entries; the head moves to the first live entry (find-first) or
-//            to the tail. A restore walks from the tail down to the head, one
-//            entry per cycle, and writes every live entry back (youngest
-//            first), decoding it on the way (uncorrectable lanes reported).
-// Latency  : a push is stored at the clock edge; a restore write follows the
-//            read of its entry by one cycle; a restore of n entries takes
-//            n + 2 cycles after start_i.
+//            the count of reserved, unused entries. A free request (the
+//            parent's registered OK retirement) frees the tag's entries; the
+//            head moves to the first live entry (find-first) or to the tail.
+//            A restore walks from the tail down to the head, one entry per
+//            cycle, and writes every live entry back (youngest first),
+//            decoding it on the way (uncorrectable lanes reported).
+// Latency  : a push, free or clear acts at the clock edge (the head follows a
+//            free one cycle later); a restore write follows the read of its
+//            entry by one cycle; a restore of n entries takes n + 2 cycles
+//            after start_i.
 // Handshake: none (valid-only inputs): the parent admits an allocation only
 //            when occ_o + resv_o + its need fits HBD; start_i only while no
 //            push, free or allocation can happen.
@@ -33,7 +35,7 @@ module ogv_commit_hb_bank #(
     input ogv_pkg::slot_t push_slot_i,
     input ogv_pkg::tag_t push_tag_i,
     input logic [CFG.nlanes-1:0][ogv_pkg::LANE_ECC_W-1:0] push_word_i,
-    // freeing: the instruction with free_tag_i retires OK
+    // freeing: the instruction with free_tag_i retired OK (registered request)
     input logic free_i,
     input ogv_pkg::tag_t free_tag_i,
     // restore
@@ -145,8 +147,8 @@ module ogv_commit_hb_bank #(
     end
   end
 
-  // Live bits: set by a push (unless its writer retires in the same cycle),
-  // cleared by the retirement of the writer.
+  // Live bits: set by a push, cleared by the free request of the writer (every
+  // push of a writer comes before its free request).
   for (genvar i = 0; i < HBD; i++) begin : g_ent
     logic here_push;
     logic here_free;
@@ -156,7 +158,7 @@ module ogv_commit_hb_bank #(
 
     always_ff @(posedge clk) begin
       if (!rst_ni || clear_i) live_q[i] <= 1'b0;
-      else if (here_push) live_q[i] <= !(free_i && (push_tag_i == free_tag_i));
+      else if (here_push) live_q[i] <= 1'b1;
       else if (here_free) live_q[i] <= 1'b0;
     end
 

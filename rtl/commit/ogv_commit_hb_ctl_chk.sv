@@ -131,7 +131,7 @@ bind ogv_commit_hb ogv_commit_hb_ctl_chk #(
     .alloc_dst_beats(alloc_uop_i.dst_beats),
     .retire_i       (retire_i),
     .ret_idx        (ret_idx),
-    .clear_i        (clear_i),
+    .clear_i        (clear_q),
     .push_valid     (hb.push_valid),
     .push_tag       (hb.push_tag),
     .left_q         (left_q)

@@ -90,8 +90,9 @@ async def commit_hb_odd(dut):
     env.check(held is not None, "the sequence ended without a waiting allocation")
     env.check(len(recs) == len(odds) - 1,
               f"{len(recs)} of the {len(odds) - 1} odd allocations that fit were accepted")
-    env.check(tot[1] == env.hbd, f"bench error: bank 1 at {tot[1]} of {env.hbd} before the "
-                                 f"last allocation")
+    if len(recs) == len(odds) - 1:
+        env.check(tot[1] == env.hbd, f"bench error: bank 1 at {tot[1]} of {env.hbd} before "
+                                     f"the last allocation")
     # Y writes its bank-0 beat and commits: the head passes the freed entries
     env.push(env.cycle + 2, y, env.slots(y)[0])
     env.report(env.cycle + 4, y)

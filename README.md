@@ -268,6 +268,8 @@ Only what was run is listed; each figure names the command that measured it.
 | dependent FMA issue distance, CONFIG 0 | FP32/FP16/BF16 <= 6, FP64 <= 7 | 6.00 / 6.00 / 6.00 / 7.00 cycles | `make test` (top::TestPerfFmaLatency) |
 | FP32 axpy, 100-cycle read latency, CONFIG 0 | >= 85% R beats busy | 49.1% (not met; see known issues) | `make test` (top::TestPerfAxpy) |
 | history-buffer bank alone, CONFIG 0 (128 entries, synthesis, slow corner, post-synthesis) | 400 MHz | 11,558 cells (5 `fakeregfile_128x64` macros), 2,966.9 um2, setup WS +1130.9 ps, hold WS +10.5 ps | `bash syn/run_synth.sh edge ogv_commit_hb_bank` |
+| commit unit alone (`ogv_commit` with the completion queue and history buffer, CONFIG 0), synthesis (slow corner, post-synthesis; flat-port wrapper `syn/wrap/ogv_commit_syn.sv`), RTL of commit 9f6c2fc (retirement straight into the buffer banks) | 400 MHz | 55,964 cells (10 `fakeregfile_128x64` macros), 9,846.4 um2, setup WS +739.8 ps, TNS 0, hold WS +10.5 ps; worst path: the allocation's trap enables through the reservation fit check to `alloc.ready`. Into the banks: head pointer +1287.4 ps (live bits, find-first), live bits +1482.3 ps (from `lsu_wr_idle` through the retirement and the tag compare), reservation counts +904.1 ps; paths from the retirement's inputs (`lsu_wr_idle`, bus-error valid) and from the completion-queue head into the banks exist (worst +1275.9 and +1406.9 ps) | `bash syn/run_synth.sh edge ogv_commit_syn` |
+| the same, RTL of commit cb8571d: the retirement's free request, release and clear registered before the banks | 400 MHz | 59,095 cells (10 `fakeregfile_128x64` macros), 9,977.7 um2, setup WS +742.8 ps, TNS 0, hold WS +10.5 ps; worst path: the same allocation path to `alloc.ready`. Into the banks: head pointer +1101.8 ps (live bits, find-first), live bits +1661.8 ps (from a history push), reservation counts +798.9 ps (from the allocation's uop); no timing path from the retirement's inputs or from the completion-queue head into any bank flop (OpenSTA `report_checks -from ... -to` on the netlist: "No paths found") | `bash syn/run_synth.sh edge ogv_commit_syn` |
 | ECC error to fault level / fault interrupt | within 8 cycles | 2 / 4 cycles from the checker (both configurations) | `make test` (top::TestEccFault) |
 | FMA residue checks against planted faults (each in a copy of the repository) | - | 5 of 6 faults flagged by the checkers (adder, normalizer, multiplier, aligner, rounder; the sixth, a split-mode carry kill one bit lower, changed no result and no residue in the run: by reasoning that carry is always 0); FMA lane chapter, Residue checking | `python dv/tests/fma_lane/run.py --quick` on each copy |
 | residue error to fault level / fault interrupt | within 8 cycles | 2 / 4 cycles from the checker (both configurations) | `make test` (top::TestResidueFault) |
@@ -383,9 +385,19 @@ Weaknesses found by tests, probes and review:
   are the issue decision (from the front end's registered uop through the
   per-beat hazard checks and the pipe choice into the load queue,
   `u_issue.load_q`, -438.2 ps) and the history buffer's head pointer
-  (`u_commit.u_hb` bank head after the freeing find-first, -417.7 ps; the
-  bank synthesized alone meets timing, so the path runs from the commit
-  unit's retirement into it). Neither is fixed in the RTL yet. The figure is
+  (`u_commit.u_hb` bank head after the freeing find-first, -417.7 ps). The
+  issue path is not fixed in the RTL yet. The commit unit synthesized alone
+  (`syn/run_synth.sh edge ogv_commit_syn`, 20% I/O budgets) met timing
+  before any change (+739.8 ps; head pointer +1287.4 ps), so the top-level
+  figure depends on arrival times from other units that the unit run does
+  not model; which signal arrived late was not recorded with that build.
+  The retirement's free request, reservation release and clear now reach
+  the banks through a register (commit chapter, History buffer: freeing),
+  so no path runs from the retirement or the completion-queue head into the
+  banks (unit alone: +742.8 ps). The allocation (`alloc.valid` and the uop)
+  still reaches the bank reservation counts and `alloc.ready` in the same
+  cycle. Whether the head-pointer path meets in the whole top is not known
+  until the top is synthesized again. The figure is
   post-synthesis (no placement or wires) and predates the divide, misc,
   residue, lane-compare and indexed-access changes; the RTL of this build
   has not been synthesized whole. The post-synthesis hold figure has no
@@ -432,7 +444,10 @@ Weaknesses found by tests, probes and review:
   the allocation cycle as still may-trap, which the chapter leaves open; the
   other tests check save bits where the rule is unambiguous); it does not
   model the exact cycle of each `alloc.ready` change. Two faults planted in a copy of the history buffer (entries never
-  freed; reservation check off) were each caught by it.
+  freed; reservation check off) were each caught by it. `commit_hb_odd`
+  offers allocations only in settled states (it waits up to 40 cycles for
+  each), so the one-cycle delay of freeing and release is not checked to
+  the cycle.
 - An uncorrectable word found by a restore is tested at the top level only
   for the trapping FMA's own destination (an FMA reports after its last
   write, so the damaged word is always saved); a damaged word overwritten by
@@ -519,7 +534,12 @@ Weaknesses found by tests, probes and review:
   `ogv_cmd_wdog_chk.a_report`; a source counter that wraps past 255 (regs
   bench `test_safety`, both configurations) fired
   `ogv_safety_chk.a_cnt_step`; a bank-1 reservation of `ceil(dst_beats / 2)`
-  instead of the floor (history-buffer bench, CONFIG 1) was caught by
-  neither the bench nor `ogv_commit_hb_ctl_chk`, so no odd-beat allocation
-  with a save reached the check there. The first-error, reply-hold and
+  instead of the floor was caught by neither the bench nor
+  `ogv_commit_hb_ctl_chk` before `commit_hb_odd` existed (no odd-beat
+  allocation with a save reached the check). With `commit_hb_odd` it fails
+  in both configurations: `ogv_commit_hb_ctl_chk.a_alloc_resv` fires, and in
+  a second copy with that assertion removed the bench's own rule check
+  fails (an allocation that fits by the rule waits: CONFIG 0 the 12th at
+  89 / 110 of 128 entries per bank, CONFIG 1 the 2nd at 8 / 31 of 32).
+  Both copies: `python dv/tests/commit/run_hb.py`. The first-error, reply-hold and
   apply checks have not been tried against a planted fault.

@@ -306,6 +306,20 @@ safety manager once per restore (``hb_ue``, merged into the VRF's
 ``ecc_ue`` report). The restore takes at most ``HBD + 2`` cycles per bank,
 both banks in parallel.
 
+Timing
+------
+
+The unit is synthesized alone through the flat-port wrapper
+``syn/wrap/ogv_commit_syn.sv`` (``bash syn/run_synth.sh edge
+ogv_commit_syn``, main configuration, 20% of the period as I/O budget on
+every port): 59,095 cells, setup worst slack +742.8 ps post-synthesis at the
+slow corner. The worst path is the allocation's uop (trap enables, may
+trap, reservation need) through the fit check to ``alloc.ready``, which the
+chapter defines as combinational. Since the retirement reaches the buffer
+banks through a register (History buffer: freeing), no timing path runs
+from the completion-queue head or the retirement's inputs into a bank; the
+bank's head pointer (live bits, find-first) has +1101.8 ps.
+
 Machine checks
 --------------
 

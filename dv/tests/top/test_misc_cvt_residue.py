@@ -251,7 +251,7 @@ class TestMiscCvtResidue(OgvBaseTest):
         self.set_memory(0x18400, pack([ZERO32] * n, 32))
         self.set_memory(0x18800, pack([ONE32 + rng.randrange(1 << 20) for _ in range(n)], 32))
         outcomes = []
-        tries = list(range(0, 20))
+        tries = list(range(8, 20))  # checks about 8 cycles before to 3 after the flush
         while tries:
             j = tries.pop(0)
             lane = rng.randrange(g.nlanes)

@@ -16,7 +16,7 @@ run.py --full`` (``make test-long``). The runner runs the self-test of the
 reference model's DIV and MISC parts, builds the core with Verilator from
 ``rtl/misc/misc.f`` and its prerequisites inside the wrapper
 ``ogv_misc_cvt_tb`` (one stimulus and one response word, no logic), with
-assertions on and random initial state, runs the three cocotb tests, prints
+assertions on and random initial state, runs the four cocotb tests, prints
 per conversion pair the conversions checked and the mismatches, and exits
 non-zero on any failure, a build or simulation that does not finish, or a
 test that does not report.
@@ -70,6 +70,18 @@ cvt_pipeline         a valid input every cycle for 2,000 cycles, then gap
                      patterns: every output exactly ``CVT_LAT`` cycles after
                      its input; reset in flight drops the inputs in the
                      pipeline
+cvt_residue          the residue checks (misc and convert pipe chapter,
+                     Residue checking): the case tables and the random
+                     volume again with ``res_err_o`` and ``chk_err_o``
+                     watched every cycle (zero without an injection, the
+                     conversions per checker counted); per checker
+                     (rounder, normalizer, FP to integer) and slot, 12
+                     injections through ``inj_i`` with unchecked
+                     conversions and bubbles before the first checked one:
+                     one ``res_err_o`` pulse of the slot with its output and
+                     one ``chk_err_o`` pulse of the checker a cycle later,
+                     nothing else; a second request replaces one not taken;
+                     reset clears it; slot 1 stays armed over 64-bit pairs
 ==================== ========================================================
 
 Not covered

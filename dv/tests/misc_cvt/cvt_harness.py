@@ -8,6 +8,20 @@ res_o and flags_o at falling edge k + CVT_LAT (the package latency, read
 from the wrapper) and at no other edge: the scoreboard is keyed by the cycle
 an output is due, so an early, late, missing or spurious out_valid_o is an
 error, and a valid input every cycle must give a valid output every cycle.
+
+Residue checks (misc and convert pipe chapter, Residue checking), with
+CvtHarness(dut, residue=True): in every cycle ``res_err_o`` and
+``chk_err_o`` must be zero unless an armed injection was taken; a core
+without these ports (``inj_i``, ``res_err_o``, ``chk_err_o``) fails the
+test that asks for the checks. An injection (``inj_i``, driven with step(inj=(checker, slot)))
+arms the harness's copy of the core's armed flip; the next input that the
+checker checks in that slot (slot active and used by the pair; rounder: an
+FP destination, normalizer: an integer source, FP-to-integer path: an
+integer destination) takes it, so ``res_err_o[slot]`` must be high with its
+output (cycle k + CVT_LAT) and ``chk_err_o[3 slot + checker]`` in the cycle
+after, each for that one cycle, and no other bit. A new injection replaces
+one not yet taken; reset() clears it. The conversions each checker checked
+are counted per checker.
 """
 
 import collections
@@ -18,8 +32,30 @@ from cocotb.triggers import ClockCycles, FallingEdge
 import cvt_ref as ref
 
 MAX_REPORTS = 25
-STIM_STYPE, STIM_DTYPE, STIM_RM, STIM_ACT, STIM_SRC = 1, 4, 7, 10, 12
-RESP_RES, RESP_FLAGS = 1, 65
+STIM_STYPE, STIM_DTYPE, STIM_RM, STIM_ACT, STIM_SRC, STIM_INJ = 1, 4, 7, 10, 12, 76
+RESP_RES, RESP_FLAGS, RESP_RES_ERR, RESP_CHK_ERR = 1, 65, 75, 77
+# converter checkers (misc and convert pipe chapter, Residue checking) and
+# their residue block codes (registers chapter)
+CHK_RND, CHK_NORM, CHK_INT = 0, 1, 2
+CHK_NAMES = ["rounder", "normalizer", "FP to integer"]
+CHK_BLOCK = {CHK_RND: 7, CHK_NORM: 10, CHK_INT: 11}
+NCHK_SLOT = 3
+
+
+def checks(chk, slot, stype, dtype, act):
+    """True when checker chk of slot checks this conversion."""
+    if slot not in ref.slots(stype, dtype) or not (act >> slot) & 1:
+        return False
+    if chk == CHK_RND:
+        return ref.V.is_fp(dtype)
+    if chk == CHK_NORM:
+        return not ref.V.is_fp(stype)
+    return not ref.V.is_fp(dtype)
+
+
+def inj_word(chk, slot):
+    """ogv_pkg::res_inj_t {valid, block[3:0], sub}."""
+    return 1 << 5 | CHK_BLOCK[chk] << 1 | slot
 
 
 class CvtItem:
@@ -48,6 +84,8 @@ class CvtStats:
     def __init__(self):
         self.conv = collections.Counter()
         self.mismatches = collections.Counter()
+        self.checked = collections.Counter()  # conversions per checker
+        self.residue_errors = 0  # error bits not caused by an injection
         self.errors = []
         self.protocol_errors = 0
 
@@ -59,7 +97,9 @@ class CvtStats:
 
     def as_dict(self):
         return {"conv": dict(self.conv), "mismatches": dict(self.mismatches),
-                "protocol_errors": self.protocol_errors, "errors": len(self.errors)}
+                "protocol_errors": self.protocol_errors, "errors": len(self.errors),
+                "checked": {CHK_NAMES[k]: v for k, v in sorted(self.checked.items())},
+                "residue_errors": self.residue_errors}
 
     def table(self):
         lines = [f"{'pair':12} {'conversions':>11} {'mismatches':>10}"]
@@ -68,16 +108,26 @@ class CvtStats:
             if self.conv[lb]:
                 lines.append(f"{lb:12} {self.conv[lb]:11d} {self.mismatches[lb]:10d}")
         lines.append(f"protocol errors: {self.protocol_errors}")
+        if sum(self.checked.values()) or self.residue_errors:
+            lines.append("conversions checked per residue checker: "
+                         + ", ".join(f"{CHK_NAMES[k]} {self.checked[k]}"
+                                     for k in range(NCHK_SLOT))
+                         + f"; residue errors without an injection: {self.residue_errors}")
         return "\n".join(lines)
 
 
 class CvtHarness:
-    def __init__(self, dut):
+    def __init__(self, dut, residue=False):
         self.dut = dut
+        self.residue = residue
         self.stats = CvtStats()
         self.cycle = 0
         self.due = {}
         self.lat = None
+        self.armed = None  # (checker, slot) of an injection not yet taken
+        self.err_due = {}  # cycle: expected res_err_o bits
+        self.chk_due = {}  # cycle: expected chk_err_o bits
+        self.taken = []  # (input cycle, checker, slot, item) of the injections taken
 
     async def start(self):
         d = self.dut
@@ -90,11 +140,33 @@ class CvtHarness:
         self.lat = int(d.cvt_lat_o.value)
         if self.lat < 1:
             self.stats.error(f"CVT_LAT is {self.lat}: the converter is not pipelined")
+        if self.residue:
+            try:
+                for port in ("inj_i", "res_err_o", "chk_err_o"):
+                    getattr(d.u_cvt, port)
+            except AttributeError as exc:
+                self.stats.error(f"cannot run the residue checks: the converter core has "
+                                 f"no residue ports ({exc})")
+                self.residue = None  # not observed; the test fails on the error
         d._log.info("ogv_misc_cvt_pkg CVT_LAT = %d cycles", self.lat)
+
+    def _observe_residue(self, word):
+        st = self.stats
+        err = (word >> RESP_RES_ERR) & 3
+        chk = (word >> RESP_CHK_ERR) & ((1 << 2 * NCHK_SLOT) - 1)
+        want_err = self.err_due.pop(self.cycle, 0)
+        want_chk = self.chk_due.pop(self.cycle, 0)
+        if err != want_err or chk != want_chk:
+            if not want_err and not want_chk:
+                st.residue_errors += 1
+            st.error(f"cycle {self.cycle}: res_err_o {err:02b} chk_err_o {chk:06b}, expected "
+                     f"{want_err:02b} {want_chk:06b}")
 
     def _observe(self):
         st = self.stats
         word = int(self.dut.resp_o.value)
+        if self.residue:
+            self._observe_residue(word)
         valid = word & 1
         item = self.due.pop(self.cycle, None)
         if item is None:
@@ -127,19 +199,55 @@ class CvtHarness:
                      f"{flags[0]:02x}/{flags[1]:02x}, expected 0x{item.res:016x} "
                      f"{item.flags[0]:02x}/{item.flags[1]:02x} (slots {bad})")
 
-    async def step(self, item):
-        """One cycle: check the output due now, drive item (None: a bubble)."""
+    async def step(self, item, inj=None):
+        """One cycle: check the output due now, drive item (None: a bubble)
+        and, with inj = (checker, slot), a residue injection request."""
         await FallingEdge(self.dut.clk)
         self.cycle += 1
         self._observe()
-        if item is None:
-            self.dut.stim_i.value = 0
-        else:
-            self.dut.stim_i.value = item.stim
+        stim = 0 if item is None else item.stim
+        if inj is not None and self.residue:
+            stim |= inj_word(*inj) << STIM_INJ
+        self.dut.stim_i.value = stim
+        if item is not None:
             self.due[self.cycle + self.lat] = item
+        if item is not None and self.residue:
+            for k in range(NCHK_SLOT):
+                for s in (0, 1):
+                    if checks(k, s, item.stype, item.dtype, item.act):
+                        self.stats.checked[k] += 1
+            if self.armed is not None and checks(*self.armed, item.stype, item.dtype,
+                                                 item.act):
+                k, s = self.armed
+                due = self.cycle + self.lat
+                self.err_due[due] = self.err_due.get(due, 0) | 1 << s
+                self.chk_due[due + 1] = self.chk_due.get(due + 1, 0) | 1 << (NCHK_SLOT * s + k)
+                self.taken.append((self.cycle, k, s, item))
+                self.armed = None
+        if inj is not None and self.residue:
+            self.armed = inj  # applies to inputs after the request's cycle
+
+    async def reset(self, cycles=3):
+        """Reset with the pipeline and the armed injection cleared: nothing
+        driven before it may appear after it."""
+        d = self.dut
+        await FallingEdge(d.clk)
+        self.cycle += 1
+        self._observe()
+        d.rst_ni.value = 0
+        d.stim_i.value = 0
+        for _ in range(cycles):
+            await FallingEdge(d.clk)
+            self.cycle += 1
+        d.rst_ni.value = 1
+        self.due.clear()
+        self.err_due.clear()
+        self.chk_due.clear()
+        self.armed = None
 
     async def drain(self):
         for _ in range(self.lat + 5):
             await self.step(None)
-        if self.due:
-            self.stats.error(f"{len(self.due)} outputs never checked")
+        if self.due or self.err_due or self.chk_due:
+            self.stats.error(f"{len(self.due)} outputs, {len(self.err_due) + len(self.chk_due)} "
+                             f"residue error cycles never checked")

@@ -39,7 +39,7 @@ DESIGN_LISTS = ["rtl/common/common.f", "rtl/fma/lane.f", "rtl/misc/misc.f"]
 BENCH = {
     "here": HERE,
     "toplevel": "ogv_misc_cvt_tb",
-    "tests": ["test_cvt_directed", "test_cvt_random", "test_cvt_pipeline"],
+    "tests": ["test_cvt_directed", "test_cvt_random", "test_cvt_pipeline", "test_cvt_residue"],
     "pkg": ["ogv_pkg.sv"],
     "lists": DESIGN_LISTS,
     "pythonpath": [HERE, DV],
@@ -60,11 +60,15 @@ def model_selftest(build):
 
 def summary(summary_dir):
     conv, mism, proto = {}, {}, 0
+    checked, res_err = {}, 0
     found = []
     for f in sorted(summary_dir.glob("*.json")):
         d = json.loads(f.read_text())
         found.append(f.stem)
         proto += d["protocol_errors"]
+        res_err += d.get("residue_errors", 0)
+        for k, v in d.get("checked", {}).items():
+            checked[k] = checked.get(k, 0) + v
         for k, v in d["conv"].items():
             conv[k] = conv.get(k, 0) + v
         for k, v in d["mismatches"].items():
@@ -75,6 +79,9 @@ def summary(summary_dir):
         print(f"{k:12} {conv[k]:11d} {mism.get(k, 0):10d}")
     print(f"pairs: {len(conv)}, conversions: {sum(conv.values())}, mismatches: "
           f"{sum(mism.values())}, protocol errors (latency, spurious, missing): {proto}")
+    print("conversions checked per residue checker: "
+          + (", ".join(f"{k} {v}" for k, v in checked.items()) or "none")
+          + f"; residue errors without an injection: {res_err}")
     print(f"tests reporting counts: {', '.join(found) or 'none'}")
 
 

@@ -318,6 +318,10 @@ Failing tests:
   widening and FP64; the chapter: 2, and 3 for FP64), and 23 cycles after a
   misc result reaches the head of its queue when the misc write waits for
   an older division (the chapter: 4), both configurations.
+- `misc_cvt::cvt_residue`: the converter core's residue checks and their
+  injection (``inj_i``, ``res_err_o``, ``chk_err_o``; misc and convert pipe
+  chapter, Residue checking) are specified but not in this build: the
+  test cannot run and fails on the missing ports.
 - `lsu::test_throughput_unaligned`: an unaligned load stream keeps 79.1% of
   R beats busy in the LSU bench (85% figure): an unaligned 16-beat load takes
   three bursts, so 16 bursts in flight hold about 91 beats against the

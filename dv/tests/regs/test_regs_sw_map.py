@@ -8,8 +8,9 @@ sw/ogv_regs.h are compared with the chapter's register map and field table
   chapter's map.
 - Fields: every row of the chapter's field table whose meaning starts with a
   field name (``NAME:``, ``NAME (...)``, ``NAME enable`` or ``NAME`` alone)
-  is looked up as ``OGV_<REG>_<NAME>`` (SAF_INJECT as ``OGV_INJ_<NAME>``,
-  IRQ_EN and IRQ_STATUS as ``OGV_IRQ_<NAME>``); a macro
+  is looked up as ``OGV_<REG>_<NAME>`` or under the header's shorter prefix
+  (SAF_INJECT ``OGV_INJ_``, IRQ_EN and IRQ_STATUS ``OGV_IRQ_``, LC_RESULT
+  ``OGV_LC_RES_``); a macro
   found must give the chapter's bit position and width (a one-bit mask
   ``(1u << n)``, an extractor ``(((v) >> s) & m)`` or an inserter
   ``(((unsigned)(x) & m) << s)``). The named fields of the safety-manager
@@ -36,8 +37,10 @@ REPO = Path(__file__).resolve().parents[3]
 CHAPTER = REPO / "doc" / "registers.rst"
 HEADER = REPO / "sw" / "ogv_regs.h"
 DRIVER = REPO / "sw" / "ogv_driver.c"
-# the header's prefix of a register's field macros, where it is not the name
-FIELD_PREFIX = {"SAF_INJECT": "INJ", "IRQ_EN": "IRQ", "IRQ_STATUS": "IRQ"}
+# the header's prefixes of a register's field macros besides the register's
+# name (shorter names the header uses)
+FIELD_PREFIX = {"SAF_INJECT": ["INJ"], "IRQ_EN": ["IRQ"], "IRQ_STATUS": ["IRQ"],
+                "LC_RESULT": ["LC_RES"]}
 REQUIRED = ("SAF_", "LC_")  # named fields of these registers must have a macro
 
 
@@ -90,17 +93,19 @@ def header_offset(body):
 
 
 def header_field(body):
-    """(lsb, width) of a field macro body, or None when not understood."""
-    m = re.fullmatch(r"\(1u << (\d+)\)", body)
+    """(lsb, width) of a field macro body (casts to unsigned and blanks
+    ignored), or None when not understood."""
+    b = body.replace("(unsigned)", "").replace(" ", "")
+    m = re.fullmatch(r"\(1u<<(\d+)\)", b)
     if m:
         return int(m.group(1)), 1
-    m = re.fullmatch(r"\(\(\(v\) >> (\d+)\) & 0x([0-9A-Fa-f]+)u\)", body)
+    m = re.fullmatch(r"\(\(\(\w\)>>(\d+)\)&0x([0-9A-Fa-f]+)u\)", b)
     if m:
         return int(m.group(1)), int(m.group(2), 16).bit_length()
-    m = re.fullmatch(r"\(\(v\) & 0x([0-9A-Fa-f]+)u\)", body)
+    m = re.fullmatch(r"\(\(\w\)&0x([0-9A-Fa-f]+)u\)", b)
     if m:
         return 0, int(m.group(1), 16).bit_length()
-    m = re.fullmatch(r"\(\(\(unsigned\)\(\w\) & 0x([0-9A-Fa-f]+)u\) << (\d+)\)", body)
+    m = re.fullmatch(r"\(\(\(\w\)&0x([0-9A-Fa-f]+)u\)<<(\d+)\)", b)
     if m:
         return int(m.group(2)), int(m.group(1), 16).bit_length()
     return None
@@ -135,7 +140,8 @@ def static_checks(log):
         errors.append("no named fields parsed from the registers chapter")
     matched, unnamed = 0, []
     for reg, lsb, width, fname in fields:
-        macro = f"OGV_{FIELD_PREFIX.get(reg, reg)}_{fname}"
+        names = [f"OGV_{p}_{fname}" for p in [reg] + FIELD_PREFIX.get(reg, [])]
+        macro = next((n for n in names if n in defs), names[0])
         if macro not in defs:
             if reg.startswith(REQUIRED):
                 errors.append(f"{reg}.{fname} [{lsb + width - 1}:{lsb}]: no {macro}")

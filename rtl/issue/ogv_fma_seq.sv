@@ -20,6 +20,7 @@ module ogv_fma_seq #(
     parameter  ogv_pkg::cfg_t CFG   = ogv_pkg::CFG_EDGE,
     parameter  int unsigned   PIPE  = 0,
     localparam int unsigned   NS    = ogv_pkg::nslot(CFG),
+    localparam int unsigned   NG    = ogv_pkg::NGEN,
     localparam int unsigned   NFMA  = CFG.nfma,
     localparam int unsigned   NST   = ogv_issue_pkg::FMA_NST,
     localparam int unsigned   NRD   = ogv_issue_pkg::NRD,
@@ -37,8 +38,8 @@ module ogv_fma_seq #(
     input  ogv_issue_pkg::fma_uop_t                                head_i,
     output logic                                                   pop_o,
     // scoreboard state
-    input  logic                    [  NS-1:0][    1:0]            written_i,
-    input  logic                    [  NS-1:0][    1:0][CNT_W-1:0] rdcnt_i,
+    input  logic                    [  NS-1:0][ NG-1:0]            written_i,
+    input  logic                    [  NS-1:0][ NG-1:0][CNT_W-1:0] rdcnt_i,
     // in-flight stage records of every pipe
     input  logic                    [NFMA-1:0][NST-1:0]            flt_wr_i,
     input  ogv_pkg::slot_t          [NFMA-1:0][NST-1:0]            flt_slot_i,
@@ -51,10 +52,11 @@ module ogv_fma_seq #(
     // counted reads of this cycle's launch (to the scoreboard)
     output logic                    [ NRD-1:0]                     dec_valid_o,
     output ogv_pkg::slot_t          [ NRD-1:0]                     dec_slot_o,
-    output logic                    [ NRD-1:0]                     dec_par_o,
+    output ogv_pkg::gen_t           [ NRD-1:0]                     dec_par_o,
     // a writing step passed its checks (the scoreboard's pending writer)
     output logic                                                   wl_valid_o,
-    output ogv_pkg::slot_t                                         wl_slot_o
+    output ogv_pkg::slot_t                                         wl_slot_o,
+    output ogv_pkg::gen_t                                          wl_gen_o
 );
 
   import ogv_pkg::*;
@@ -82,10 +84,10 @@ module ogv_fma_seq #(
   logic                      has_dst;
   logic                      last;
   slot_t    [       NRD-1:0] slot;
-  logic     [       NRD-1:0] par;
+  gen_t     [       NRD-1:0] par;
   logic     [       NRD-1:0] rd_en;
   logic     [       NRD-1:0] cnt_en;  // counted reads (the scoreboard's pending readers)
-  logic                      par_old;  // generation of vd before this instruction
+  gen_t                      par_old;  // generation of vd before this instruction
   logic     [        NU-1:0] act16;
   logic     [ELEM_IDX_W-1:0] elem_base;
   logic     [           1:0] dst_shift;  // log2(destination width / 16)
@@ -178,7 +180,11 @@ module ogv_fma_seq #(
 
   // Read after write: written, or the producer's beat is on a bus in this
   // step's operand cycle (final bus: 1 cycle, early bus: 2 cycles, delayed
-  // copy of the final bus: writing now).
+  // copy of the final bus: writing now). Buses carry the generation's parity
+  // only; a bus copy is taken for generation p only when generation p - 1 is
+  // written, so no writer of p - 2 (same parity) is still in flight, and a
+  // writer of p + 2 cannot launch before this read (it waits for the writer of
+  // p + 1, which waits for this read).
   function automatic logic fwd_hit(slot_t s, logic p);
     logic hit;
     hit = 1'b0;
@@ -212,26 +218,30 @@ module ogv_fma_seq #(
     raw_good = 1'b1;
     for (int k = 0; k < NRD; k++) begin
       logic present;
-      present = written_i[slot[k]][par[k]] || fwd_hit(slot[k], par[k]) ||
-          (two_pass && half_hit(slot[k], par[k]));
+      logic on_bus;
+      on_bus  = fwd_hit(slot[k], par[k][0]) || (two_pass && half_hit(slot[k], par[k][0]));
+      present = written_i[slot[k]][par[k]] || (written_i[slot[k]][par[k]-1'b1] && on_bus);
       if (rd_en[k] && !present) raw_good = 1'b0;
     end
   end
 
   // Write after write: the old generation is written, or its FMA writer is in
-  // flight and writes before this step would.
+  // flight and writes before this step would; the generation before it must
+  // then be written (the in-flight record is then the old generation's, and
+  // at most two writers of a slot, of different parity, are ever in flight).
   always_comb begin
     logic older_in_flight;
     older_in_flight = 1'b0;
     for (int q = 0; q < NFMA; q++) begin
       for (int c = 0; c < NST; c++) begin
         if (flt_wr_i[q][c] && (flt_slot_i[q][c] == slot[RD_VD]) &&
-            (flt_par_i[q][c] == par_old) && (flt_dist_i[q][c] < wlat)) begin
+            (flt_par_i[q][c] == par_old[0]) && (flt_dist_i[q][c] < wlat)) begin
           older_in_flight = 1'b1;
         end
       end
     end
-    waw_good = !has_dst || written_i[slot[RD_VD]][par_old] || older_in_flight;
+    waw_good = !has_dst || written_i[slot[RD_VD]][par_old] ||
+        (written_i[slot[RD_VD]][par_old-1'b1] && older_in_flight);
   end
 
   // Write after read: the only pending readers of the old generation are this
@@ -274,23 +284,24 @@ module ogv_fma_seq #(
   assign pop_o      = launch && last;
   assign wl_valid_o = launch && has_dst;
   assign wl_slot_o  = slot[RD_VD];
+  assign wl_gen_o   = par_old + 1'b1;
 
   // ---------------------------------------------------------------------------
   // Step payload (a second pass takes everything but its kind from the hold)
   // ---------------------------------------------------------------------------
   always_comb begin
-    beat.valid     = launch || (passb_due_q[0] && !flush_i);
-    beat.phase     = phase_i;
-    beat.pass_a    = launch && two_pass;
-    beat.pass_b    = passb_due_q[0];
-    beat.rd_en     = launch ? rd_en : '0;
-    beat.rd_slot   = slot;
-    beat.rd_par    = par;
+    beat.valid   = launch || (passb_due_q[0] && !flush_i);
+    beat.phase   = phase_i;
+    beat.pass_a  = launch && two_pass;
+    beat.pass_b  = passb_due_q[0];
+    beat.rd_en   = launch ? rd_en : '0;
+    beat.rd_slot = slot;
+    for (int k = 0; k < NRD; k++) beat.rd_par[k] = par[k][0];
     beat.src_hold  = u.widen && !src_read;
     beat.half      = dst_j[0];
     beat.wr        = has_dst;
     beat.wr_slot   = slot[RD_VD];
-    beat.wr_par    = !par_old;
+    beat.wr_par    = !par_old[0];
     beat.tag       = u.tag;
     beat.last      = last;
     beat.funct     = u.funct;

@@ -48,6 +48,7 @@ module ogv_issue #(
   import ogv_issue_pkg::*;
 
   localparam int unsigned NS = ogv_pkg::nslot(CFG);
+  localparam int unsigned NG = ogv_pkg::NGEN;
   localparam int unsigned BPR = ogv_pkg::bpr(CFG);
   localparam int unsigned NST = FMA_NST;
   localparam int unsigned NEVT = NFMA * NRD + 2;
@@ -75,22 +76,23 @@ module ogv_issue #(
   // ---------------------------------------------------------------------------
   // Scoreboard
   // ---------------------------------------------------------------------------
-  logic  [   NS-1:0]                 sb_gen;
-  logic  [   NS-1:0]                 sb_wpend;
-  logic  [ NFMA-1:0]                 wl_valid;
-  slot_t [ NFMA-1:0]                 wl_slot;
-  logic  [   NS-1:0][1:0]            sb_written;
-  logic  [   NS-1:0][1:0]            sb_wr_now;
-  logic  [   NS-1:0][1:0][CNT_W-1:0] sb_rdcnt;
-  logic  [   NS-1:0][1:0]            iss_inc;
-  logic  [   NS-1:0]                 iss_wr;
-  logic  [ NEVT-1:0]                 rd_valid;
-  slot_t [ NEVT-1:0]                 rd_slot;
-  logic  [ NEVT-1:0]                 rd_par;
-  logic  [NBANK-1:0]                 wr_valid;
-  slot_t [NBANK-1:0]                 wr_slot;
-  logic  [NBANK-1:0]                 wr_par;
-  logic                              issue;
+  gen_t  [   NS-1:0]                    sb_gen;
+  logic  [   NS-1:0][NG-1:0]            sb_wpend;
+  logic  [ NFMA-1:0]                    wl_valid;
+  slot_t [ NFMA-1:0]                    wl_slot;
+  gen_t  [ NFMA-1:0]                    wl_gen;
+  logic  [   NS-1:0][NG-1:0]            sb_written;
+  logic  [   NS-1:0][NG-1:0]            sb_wr_now;
+  logic  [   NS-1:0][NG-1:0][CNT_W-1:0] sb_rdcnt;
+  logic  [   NS-1:0][   1:0]            iss_inc;
+  logic  [   NS-1:0]                    iss_wr;
+  logic  [ NEVT-1:0]                    rd_valid;
+  slot_t [ NEVT-1:0]                    rd_slot;
+  gen_t  [ NEVT-1:0]                    rd_par;
+  logic  [NBANK-1:0]                    wr_valid;
+  slot_t [NBANK-1:0]                    wr_slot;
+  logic  [NBANK-1:0]                    wr_par;
+  logic                                 issue;
 
   for (genvar b = 0; b < NBANK; b++) begin : g_wr_evt
     assign wr_valid[b] = wr_evt[b].valid;
@@ -121,6 +123,7 @@ module ogv_issue #(
       .rd_par_i   (rd_par),
       .wl_valid_i (wl_valid),
       .wl_slot_i  (wl_slot),
+      .wl_gen_i   (wl_gen),
       .wr_valid_i (wr_valid),
       .wr_slot_i  (wr_slot),
       .wr_par_i   (wr_par),
@@ -133,14 +136,14 @@ module ogv_issue #(
 
   always_comb begin
     for (int s = 0; s < NS; s++) begin
-      for (int p = 0; p < 2; p++) begin
+      for (int p = 0; p < NG; p++) begin
         sb_ld.written[s][p] = sb_written[s][p];
         sb_ld.rd_idle[s][p] = (sb_rdcnt[s][p] == '0);
         sb_st.written[s][p] = sb_written[s][p];
         sb_st.rd_idle[s][p] = (sb_rdcnt[s][p] == '0);
-        // The writer of generation p has passed its checks: a younger writer
-        // has issued (which needs that), or the slot's writer is not pending.
-        sb_ld.wr_ok[s][p]   = (sb_gen[s] != 1'(p)) || !sb_wpend[s];
+        // The writer of generation p has passed its checks (its pending bit
+        // stays clear until generation p is reused, which needs p written).
+        sb_ld.wr_ok[s][p]   = !sb_wpend[s][p];
         sb_st.wr_ok[s][p]   = sb_ld.wr_ok[s][p];
       end
     end
@@ -189,17 +192,18 @@ module ogv_issue #(
     end
   end
 
-  // A write reuses the parity of the generation before last. That generation
-  // must have no pending reader and must be written, at the latest in this
-  // cycle (a later write would mark the new generation written with old data,
-  // and its bus copies could be taken for the new generation), and the current
-  // generation's writer must have passed its own checks of it (FMA: launched;
-  // load: written), else it would see the new generation's flags and readers.
+  // A write creates generation n = gen + 1, reusing the number of generation
+  // n - NG. That generation must have no pending reader and must be written,
+  // at the latest in this cycle (a later write would complete the new
+  // generation with old data), and the writer of the generation after it
+  // (n - NG + 1) must have passed its own checks of it (FMA: launched; load:
+  // checks held), else it would see the new generation's flags and readers.
   always_comb begin
     reuse_busy = 1'b0;
     for (int s = 0; s < NS; s++) begin
-      if (iss_wr[s] && ((sb_rdcnt[s][!sb_gen[s]] != '0) || !sb_wr_now[s][!sb_gen[s]] ||
-                        sb_wpend[s])) begin
+      gen_t n;
+      n = sb_gen[s] + 1'b1;
+      if (iss_wr[s] && ((sb_rdcnt[s][n] != '0) || !sb_wr_now[s][n] || sb_wpend[s][n+1'b1])) begin
         reuse_busy = 1'b1;
       end
     end
@@ -330,7 +334,8 @@ module ogv_issue #(
         .dec_slot_o  (rd_slot[p*NRD+:NRD]),
         .dec_par_o   (rd_par[p*NRD+:NRD]),
         .wl_valid_o  (wl_valid[p]),
-        .wl_slot_o   (wl_slot[p])
+        .wl_slot_o   (wl_slot[p]),
+        .wl_gen_o    (wl_gen[p])
     );
 
     // Queued lane cycles: added at push, one removed per step launched.
@@ -364,7 +369,7 @@ module ogv_issue #(
     localparam logic [DIST_W-1:0] Q_OTHER16 = DIST_W'(9);  // ... 16-bit two-pass
 
     slot_t [ NRD-1:0]            f_slot;
-    logic  [ NRD-1:0]            f_par;
+    gen_t  [ NRD-1:0]            f_par;
     logic  [ NRD-1:0]            f_rd;
     logic  [ NRD-1:0]            f_queued;  // producer is an FMA uop not yet launched
     logic  [ NRD-1:0]            f_qpipe;  // ... in this pipe
@@ -426,7 +431,7 @@ module ogv_issue #(
       hit = 1'b0;
       for (int q = 0; q < NFMA; q++) begin
         for (int c = 0; c < NST; c++) begin
-          if (flt_wr[q][c] && (flt_slot[q][c] == f_slot[i]) && (flt_par[q][c] == f_par[i])) begin
+          if (flt_wr[q][c] && (flt_slot[q][c] == f_slot[i]) && (flt_par[q][c] == f_par[i][0])) begin
             hit = 1'b1;
             w   = flt_dist[q][c] - (flt_early[q][c] ? DIST_W'(2) : DIST_W'(1));
             if (flt_dist[q][c] < (flt_early[q][c] ? DIST_W'(2) : DIST_W'(1))) w = '0;

@@ -31,8 +31,12 @@ bind ogv_issue_sb ogv_issue_sb_chk #(
     .rd_valid_i (rd_valid_i),
     .rd_slot_i  (rd_slot_i),
     .rd_par_i   (rd_par_i),
+    .wr_valid_i (wr_valid_i),
+    .wr_slot_i  (wr_slot_i),
+    .wr_par_i   (wr_par_i),
     .gen_o      (gen_o),
     .wpend_o    (wpend_o),
+    .written_o  (written_o),
     .wr_now_o   (wr_now_o),
     .rdcnt_o    (rdcnt_o)
 );

@@ -191,7 +191,7 @@ module ogv_lsu #(
   // the write.
   assign sb_ld.evt_valid = 1'b0;
   assign sb_ld.evt_slot  = '0;
-  assign sb_ld.evt_par   = 1'b0;
+  assign sb_ld.evt_par   = '0;
 
   // ---------------------------------------------------------------------------
   // Store path

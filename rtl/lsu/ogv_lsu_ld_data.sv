@@ -47,9 +47,9 @@ module ogv_lsu_ld_data #(
     output logic                                                      slot_done_o,
     output logic                   [SIW-1:0]                          slot_done_slot_o,
     // scoreboard view
-    input  logic                   [ NS-1:0][                    1:0] sb_written_i,
-    input  logic                   [ NS-1:0][                    1:0] sb_rd_idle_i,
-    input  logic                   [ NS-1:0][                    1:0] sb_wr_ok_i,
+    input  logic                   [ NS-1:0][      ogv_pkg::NGEN-1:0] sb_written_i,
+    input  logic                   [ NS-1:0][      ogv_pkg::NGEN-1:0] sb_rd_idle_i,
+    input  logic                   [ NS-1:0][      ogv_pkg::NGEN-1:0] sb_wr_ok_i,
     // old-value read port (shared VRF port)
     output logic                                                      rd_req_o,
     output ogv_pkg::slot_t                                            rd_slot_o,
@@ -358,7 +358,7 @@ module ogv_lsu_ld_data #(
   // ---------------------------------------------------------------------------
   acc_desc_t                  wd;
   ogv_pkg::slot_t             w_slot;
-  logic                       w_par;  // generation before this load
+  ogv_pkg::gen_t              w_par;  // generation before this load
   logic                       sb_ok;
   logic           [LEN_W-1:0] w_jb;  // group byte of the beat's first byte
   logic           [   NL-1:0] lane_we;
@@ -377,11 +377,11 @@ module ogv_lsu_ld_data #(
   assign w_jb = LEN_W'(tok.j) << OFF_W;
 
   // WAW and WAR: the old generation is written and has no pending reader,
-  // or the scoreboard reports that this load has passed those checks (a
-  // younger writer of the slot may have issued since, reusing the old
-  // generation's flags).
+  // or the scoreboard reports that this load has passed those checks (younger
+  // writers of the slot may have issued since, and the old generation's
+  // number may have been reused).
   assign sb_ok = (sb_written_i[w_slot][w_par] && sb_rd_idle_i[w_slot][w_par]) ||
-      sb_wr_ok_i[w_slot][!w_par];
+      sb_wr_ok_i[w_slot][w_par+1'b1];
 
   always_comb begin
     for (int l = 0; l < NL; l++) begin
@@ -461,7 +461,7 @@ module ogv_lsu_ld_data #(
   assign tok_pop          = fin;
   assign rd_slot_o        = w_slot;
   assign wr_slot_o        = w_slot;
-  assign wr_par_o         = !w_par;
+  assign wr_par_o         = !w_par[0];
   assign wr_tag_o         = wd.tag;
   assign wr_wdata_o       = (ws_q == WS_MWR) ? merged_q : tok.data;
   assign wr_lane_we_o     = lane_we;

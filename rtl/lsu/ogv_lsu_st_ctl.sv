@@ -39,10 +39,10 @@ module ogv_lsu_st_ctl #(
     output logic                                                            uop_ready_o,
     input  ogv_pkg::uop_t                                                   uop_i,
     // scoreboard view and read events
-    input  logic                   [      NS-1:0][                     1:0] sb_written_i,
+    input  logic                   [      NS-1:0][       ogv_pkg::NGEN-1:0] sb_written_i,
     output logic                                                            evt_valid_o,
     output ogv_pkg::slot_t                                                  evt_slot_o,
-    output logic                                                            evt_par_o,
+    output ogv_pkg::gen_t                                                   evt_par_o,
     // store-data read port (shared VRF port)
     output logic                                                            rd_req_o,
     output ogv_pkg::slot_t                                                  rd_slot_o,
@@ -242,25 +242,25 @@ module ogv_lsu_st_ctl #(
   // ---------------------------------------------------------------------------
   // Store-data reader
   // ---------------------------------------------------------------------------
-  logic      [   NTW-1:0] rd_e;
-  acc_desc_t              rdsc;
-  logic                   rd_active;
-  logic                   rd_imm;
-  logic      [BCNT_W-1:0] rj_q;
-  logic                   rd_par;
-  logic                   rd_last;
-  logic      [     SBW:0] res_q;  // store-buffer entries reserved (granted reads)
-  logic      [     SBW:0] wptr_q;  // next store-buffer entry written
-  logic      [     SBW:0] cwptr_q;  // end of the data of committed stores
-  logic      [     SBW:0] cwptr_d;
-  logic                   space;
-  logic                   rd_take;
-  logic                   imm_cpl;
-  logic                   dv_q;  // store data arrives this cycle
-  logic      [   NTW-1:0] dv_e_q;
-  logic                   dv_last_q;
-  logic                   d_cpl;
-  logic                   ue_now;
+  logic          [   NTW-1:0] rd_e;
+  acc_desc_t                  rdsc;
+  logic                       rd_active;
+  logic                       rd_imm;
+  logic          [BCNT_W-1:0] rj_q;
+  ogv_pkg::gen_t              rd_par;
+  logic                       rd_last;
+  logic          [     SBW:0] res_q;  // store-buffer entries reserved (granted reads)
+  logic          [     SBW:0] wptr_q;  // next store-buffer entry written
+  logic          [     SBW:0] cwptr_q;  // end of the data of committed stores
+  logic          [     SBW:0] cwptr_d;
+  logic                       space;
+  logic                       rd_take;
+  logic                       imm_cpl;
+  logic                       dv_q;  // store data arrives this cycle
+  logic          [   NTW-1:0] dv_e_q;
+  logic                       dv_last_q;
+  logic                       d_cpl;
+  logic                       ue_now;
 
   assign rd_e        = rd_q[NTW-1:0];
   assign rdsc        = desc_q[rd_e];

@@ -12,7 +12,7 @@ UOP_FIELDS = [
     ("vd", 5), ("vs1", 5), ("vs2", 5), ("rd_vd", 1), ("rd_vs1", 1), ("rd_vs2", 1),
     ("wr_vd", 1), ("scalar", 64), ("addr", 64), ("stride", 64),
     ("sew", 2), ("lmul", 2), ("vl", 12), ("src_beats", 6), ("dst_beats", 6),
-    ("par_vd", 32), ("par_vs1", 32), ("par_vs2", 32),
+    ("par_vd", 64), ("par_vs1", 64), ("par_vs2", 64),
     ("pre_status", 3), ("pre_cause", 4), ("pre_result", 64),
 ]
 

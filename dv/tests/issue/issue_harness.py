@@ -252,14 +252,16 @@ class IssueHarness:
             gen = int(sb.gen_q.value)
             wr = int(sb.written_q.value)
             cnt = sb.rdcnt_q.value
-            cw = len(cnt) // (2 * len(self.rf.slots))
+            ng = 4  # generations per slot (ogv_pkg::NGEN)
+            gw = 2
+            cw = len(cnt) // (ng * len(self.rf.slots))
             cnt = int(cnt)
             for s in range(len(self.rf.slots)):
-                c0 = (cnt >> (cw * 2 * s)) & ((1 << cw) - 1)
-                c1 = (cnt >> (cw * (2 * s + 1))) & ((1 << cw) - 1)
-                w = (wr >> (2 * s)) & 3
-                if c0 or c1 or w != 3:
-                    log.info(f"slot {s}: gen={(gen >> s) & 1} written={w:02b} rdcnt={c0},{c1}")
+                cs = [(cnt >> (cw * (ng * s + p))) & ((1 << cw) - 1) for p in range(ng)]
+                w = (wr >> (ng * s)) & ((1 << ng) - 1)
+                if any(cs) or w != (1 << ng) - 1:
+                    log.info(f"slot {s}: gen={(gen >> (gw * s)) & 3} written={w:04b} "
+                             f"rdcnt={cs}")
         except AttributeError as exc:
             log.info(f"no scoreboard view: {exc}")
 

@@ -141,10 +141,10 @@ module ogv_issue_tb #(
   assign st_uop.ready    = 1'b1;
   assign sb_ld.evt_valid = 1'b0;
   assign sb_ld.evt_slot  = '0;
-  assign sb_ld.evt_par   = 1'b0;
+  assign sb_ld.evt_par   = '0;
   assign sb_st.evt_valid = 1'b0;
   assign sb_st.evt_slot  = '0;
-  assign sb_st.evt_par   = 1'b0;
+  assign sb_st.evt_par   = '0;
 
   ogv_issue #(
       .CFG(CFG)

@@ -21,126 +21,126 @@ module ogv_lsu_harness #(
     localparam int unsigned   NSL    = ogv_pkg::nslot(CFG)
 ) (
     // clock and reset
-    input  logic                           clk,
-    input  logic                           rst_ni,
+    input  logic                                    clk,
+    input  logic                                    rst_ni,
     // load uop
-    input  logic                           ld_valid,
-    output logic                           ld_ready,
-    input  logic [                    4:0] ld_tag,
-    input  logic [                    4:0] ld_vd,
-    input  logic [                    1:0] ld_sew,
-    input  logic [                   11:0] ld_vl,
-    input  logic [                   31:0] ld_addr,
-    input  logic [                    5:0] ld_beats,
-    input  logic [                   31:0] ld_par,
-    input  logic [                    5:0] ld_funct,
-    input  logic [                   31:0] ld_stride,
+    input  logic                                    ld_valid,
+    output logic                                    ld_ready,
+    input  logic          [                    4:0] ld_tag,
+    input  logic          [                    4:0] ld_vd,
+    input  logic          [                    1:0] ld_sew,
+    input  logic          [                   11:0] ld_vl,
+    input  logic          [                   31:0] ld_addr,
+    input  logic          [                    5:0] ld_beats,
+    input  logic          [                   63:0] ld_par,          // generation per beat
+    input  logic          [                    5:0] ld_funct,
+    input  logic          [                   31:0] ld_stride,
     // store uop
-    input  logic                           st_valid,
-    output logic                           st_ready,
-    input  logic [                    4:0] st_tag,
-    input  logic [                    4:0] st_vd,
-    input  logic [                    1:0] st_sew,
-    input  logic [                   11:0] st_vl,
-    input  logic [                   31:0] st_addr,
-    input  logic [                    5:0] st_beats,
-    input  logic [                   31:0] st_par,
-    input  logic [                    5:0] st_funct,
-    input  logic [                   31:0] st_stride,
-    input  logic [                   15:0] st_htag,
-    input  logic [                   15:0] st_seq,
+    input  logic                                    st_valid,
+    output logic                                    st_ready,
+    input  logic          [                    4:0] st_tag,
+    input  logic          [                    4:0] st_vd,
+    input  logic          [                    1:0] st_sew,
+    input  logic          [                   11:0] st_vl,
+    input  logic          [                   31:0] st_addr,
+    input  logic          [                    5:0] st_beats,
+    input  logic          [                   63:0] st_par,          // generation per beat
+    input  logic          [                    5:0] st_funct,
+    input  logic          [                   31:0] st_stride,
+    input  logic          [                   15:0] st_htag,
+    input  logic          [                   15:0] st_seq,
     // commit
-    input  logic                           commit_valid,
-    input  logic [                    4:0] commit_tag,
-    input  logic                           flush,
-    output logic                           lsu_wr_idle,
+    input  logic                                    commit_valid,
+    input  logic          [                    4:0] commit_tag,
+    input  logic                                    flush,
+    output logic                                    lsu_wr_idle,
     // completions
-    output logic                           ld_cpl_valid,
-    output logic [                    4:0] ld_cpl_tag,
-    output logic                           ld_cpl_trap,
-    output logic                           ld_cpl_mcheck,
-    output logic [                    3:0] ld_cpl_cause,
-    output logic [                   15:0] ld_cpl_elem,
-    output logic                           st_cpl_valid,
-    output logic [                    4:0] st_cpl_tag,
-    output logic                           st_cpl_trap,
-    output logic                           st_cpl_mcheck,
-    output logic [                    3:0] st_cpl_cause,
-    output logic [                   15:0] st_cpl_elem,
+    output logic                                    ld_cpl_valid,
+    output logic          [                    4:0] ld_cpl_tag,
+    output logic                                    ld_cpl_trap,
+    output logic                                    ld_cpl_mcheck,
+    output logic          [                    3:0] ld_cpl_cause,
+    output logic          [                   15:0] ld_cpl_elem,
+    output logic                                    st_cpl_valid,
+    output logic          [                    4:0] st_cpl_tag,
+    output logic                                    st_cpl_trap,
+    output logic                                    st_cpl_mcheck,
+    output logic          [                    3:0] st_cpl_cause,
+    output logic          [                   15:0] st_cpl_elem,
     // bus errors and timeouts
-    output logic                           berr_valid,
-    input  logic                           berr_ready,
-    output logic [                   15:0] berr_htag,
-    output logic [                   15:0] berr_seq,
-    output logic [                    3:0] berr_cause,
-    output logic                           tmo_valid,
-    input  logic [                   31:0] axi_timeout,
+    output logic                                    berr_valid,
+    input  logic                                    berr_ready,
+    output logic          [                   15:0] berr_htag,
+    output logic          [                   15:0] berr_seq,
+    output logic          [                    3:0] berr_cause,
+    output logic                                    tmo_valid,
+    input  logic          [                   31:0] axi_timeout,
     // behavioural VRF
-    input  logic                           rd_gnt_en,
-    input  logic                           wr_gnt_en,
-    input  logic                           dbg_we,
-    input  logic [    ogv_pkg::SLOT_W-1:0] dbg_slot,
-    input  logic [                 BW-1:0] dbg_wdata,
-    output logic [                 BW-1:0] dbg_rdata,
-    output logic                           st_evt_valid,
+    input  logic                                    rd_gnt_en,
+    input  logic                                    wr_gnt_en,
+    input  logic                                    dbg_we,
+    input  logic          [    ogv_pkg::SLOT_W-1:0] dbg_slot,
+    input  logic          [                 BW-1:0] dbg_wdata,
+    output logic          [                 BW-1:0] dbg_rdata,
+    output logic                                    st_evt_valid,
     // scoreboard hold: generation sb_hold_gen of slot sb_hold_slot reads as
     // not written and with a pending reader while sb_hold
-    input  logic                           sb_hold,
-    input  logic [    ogv_pkg::SLOT_W-1:0] sb_hold_slot,
-    input  logic                           sb_hold_gen,
+    input  logic                                    sb_hold,
+    input  logic          [    ogv_pkg::SLOT_W-1:0] sb_hold_slot,
+    input  ogv_pkg::gen_t                           sb_hold_gen,
     // ... and the writer of the next generation has passed its checks
-    input  logic                           sb_hold_passed,
+    input  logic                                    sb_hold_passed,
     // uncorrectable read data: lanes ue_lanes of slot ue_slot while ue_en
-    input  logic                           ue_en,
-    input  logic [    ogv_pkg::SLOT_W-1:0] ue_slot,
-    input  logic [                 NL-1:0] ue_lanes,
+    input  logic                                    ue_en,
+    input  logic          [    ogv_pkg::SLOT_W-1:0] ue_slot,
+    input  logic          [                 NL-1:0] ue_lanes,
     // MPU region write (applied at once)
-    input  logic                           mpu_we,
-    input  logic [                    3:0] mpu_idx,
-    input  logic [                   31:0] mpu_base,
-    input  logic [                   31:0] mpu_limit,
-    input  logic [                    2:0] mpu_attr,        // {wr, rd, en}
-    output logic                           ld_wr_fire,
-    output logic [    ogv_pkg::SLOT_W-1:0] ld_wr_slot,
-    output logic                           ld_wr_par,
+    input  logic                                    mpu_we,
+    input  logic          [                    3:0] mpu_idx,
+    input  logic          [                   31:0] mpu_base,
+    input  logic          [                   31:0] mpu_limit,
+    input  logic          [                    2:0] mpu_attr,        // {wr, rd, en}
+    output logic                                    ld_wr_fire,
+    output logic          [    ogv_pkg::SLOT_W-1:0] ld_wr_slot,
+    output logic                                    ld_wr_par,
     // AXI4 manager
-    output logic [  ogv_pkg::AXI_ID_W-1:0] m_axi_awid,
-    output logic [ogv_pkg::AXI_ADDR_W-1:0] m_axi_awaddr,
-    output logic [                    7:0] m_axi_awlen,
-    output logic [                    2:0] m_axi_awsize,
-    output logic [                    1:0] m_axi_awburst,
-    output logic                           m_axi_awlock,
-    output logic [                    3:0] m_axi_awcache,
-    output logic [                    2:0] m_axi_awprot,
-    output logic                           m_axi_awvalid,
-    input  logic                           m_axi_awready,
-    output logic [                 BW-1:0] m_axi_wdata,
-    output logic [                 SW-1:0] m_axi_wstrb,
-    output logic                           m_axi_wlast,
-    output logic                           m_axi_wvalid,
-    input  logic                           m_axi_wready,
-    input  logic [  ogv_pkg::AXI_ID_W-1:0] m_axi_bid,
-    input  logic [                    1:0] m_axi_bresp,
-    input  logic                           m_axi_bvalid,
-    output logic                           m_axi_bready,
-    output logic [  ogv_pkg::AXI_ID_W-1:0] m_axi_arid,
-    output logic [ogv_pkg::AXI_ADDR_W-1:0] m_axi_araddr,
-    output logic [                    7:0] m_axi_arlen,
-    output logic [                    2:0] m_axi_arsize,
-    output logic [                    1:0] m_axi_arburst,
-    output logic                           m_axi_arlock,
-    output logic [                    3:0] m_axi_arcache,
-    output logic [                    2:0] m_axi_arprot,
-    output logic                           m_axi_arvalid,
-    input  logic                           m_axi_arready,
-    input  logic [  ogv_pkg::AXI_ID_W-1:0] m_axi_rid,
-    input  logic [                 BW-1:0] m_axi_rdata,
-    input  logic [                    1:0] m_axi_rresp,
-    input  logic                           m_axi_rlast,
-    input  logic                           m_axi_rvalid,
-    output logic                           m_axi_rready,
+    output logic          [  ogv_pkg::AXI_ID_W-1:0] m_axi_awid,
+    output logic          [ogv_pkg::AXI_ADDR_W-1:0] m_axi_awaddr,
+    output logic          [                    7:0] m_axi_awlen,
+    output logic          [                    2:0] m_axi_awsize,
+    output logic          [                    1:0] m_axi_awburst,
+    output logic                                    m_axi_awlock,
+    output logic          [                    3:0] m_axi_awcache,
+    output logic          [                    2:0] m_axi_awprot,
+    output logic                                    m_axi_awvalid,
+    input  logic                                    m_axi_awready,
+    output logic          [                 BW-1:0] m_axi_wdata,
+    output logic          [                 SW-1:0] m_axi_wstrb,
+    output logic                                    m_axi_wlast,
+    output logic                                    m_axi_wvalid,
+    input  logic                                    m_axi_wready,
+    input  logic          [  ogv_pkg::AXI_ID_W-1:0] m_axi_bid,
+    input  logic          [                    1:0] m_axi_bresp,
+    input  logic                                    m_axi_bvalid,
+    output logic                                    m_axi_bready,
+    output logic          [  ogv_pkg::AXI_ID_W-1:0] m_axi_arid,
+    output logic          [ogv_pkg::AXI_ADDR_W-1:0] m_axi_araddr,
+    output logic          [                    7:0] m_axi_arlen,
+    output logic          [                    2:0] m_axi_arsize,
+    output logic          [                    1:0] m_axi_arburst,
+    output logic                                    m_axi_arlock,
+    output logic          [                    3:0] m_axi_arcache,
+    output logic          [                    2:0] m_axi_arprot,
+    output logic                                    m_axi_arvalid,
+    input  logic                                    m_axi_arready,
+    input  logic          [  ogv_pkg::AXI_ID_W-1:0] m_axi_rid,
+    input  logic          [                 BW-1:0] m_axi_rdata,
+    input  logic          [                    1:0] m_axi_rresp,
+    input  logic                                    m_axi_rlast,
+    input  logic                                    m_axi_rvalid,
+    output logic                                    m_axi_rready,
     // performance
-    output logic                           perf_rbeat
+    output logic                                    perf_rbeat
 );
 
   ogv_uop_if ld_uop ();
@@ -194,7 +194,7 @@ module ogv_lsu_harness #(
     ld_uop.uop.vl        = ld_vl;
     ld_uop.uop.addr      = 64'(ld_addr);
     ld_uop.uop.dst_beats = ld_beats;
-    ld_uop.uop.par_vd    = ld_par;
+    ld_uop.uop.par_vd    = ogv_pkg::grp_par_t'(ld_par);
     ld_uop.uop.stride    = 64'(signed'(ld_stride));
     st_uop.uop           = '0;
     st_uop.valid         = st_valid;
@@ -208,7 +208,7 @@ module ogv_lsu_harness #(
     st_uop.uop.vl        = st_vl;
     st_uop.uop.addr      = 64'(st_addr);
     st_uop.uop.src_beats = st_beats;
-    st_uop.uop.par_vd    = st_par;
+    st_uop.uop.par_vd    = ogv_pkg::grp_par_t'(st_par);
     st_uop.uop.stride    = 64'(signed'(st_stride));
     st_uop.uop.host_tag  = st_htag;
     st_uop.uop.seq       = st_seq;
@@ -258,9 +258,9 @@ module ogv_lsu_harness #(
     sb_ld.rd_idle = '1;
     sb_ld.wr_ok   = '0;
     if (sb_hold) begin
-      sb_ld.written[sb_hold_slot[$clog2(NSL)-1:0]][sb_hold_gen] = 1'b0;
-      sb_ld.rd_idle[sb_hold_slot[$clog2(NSL)-1:0]][sb_hold_gen] = 1'b0;
-      sb_ld.wr_ok[sb_hold_slot[$clog2(NSL)-1:0]][!sb_hold_gen]  = sb_hold_passed;
+      sb_ld.written[sb_hold_slot[$clog2(NSL)-1:0]][sb_hold_gen]    = 1'b0;
+      sb_ld.rd_idle[sb_hold_slot[$clog2(NSL)-1:0]][sb_hold_gen]    = 1'b0;
+      sb_ld.wr_ok[sb_hold_slot[$clog2(NSL)-1:0]][sb_hold_gen+1'b1] = sb_hold_passed;
     end
   end
   assign sb_st.written = sb_ld.written;

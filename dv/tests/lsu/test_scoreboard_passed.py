@@ -21,11 +21,12 @@ async def test_scoreboard_passed(dut):
     env, model, sub = await setup(dut, geo, rng, use_ram=False, latency=10)
     bpr = geo.bpr
     ld = Instr("ld", 8, 32, 2, 2 * geo.vlen // 32, 0x1400)
-    ld.par = 0b1010  # generation before the load, per beat
+    ld_gen = [1, 0, 3, 2]  # generation before the load, per beat (modulo 4)
+    ld.par = sum(g << (2 * j) for j, g in enumerate(ld_gen))
     held = 8 * bpr + 2
     dut.sb_hold.value = 1
     dut.sb_hold_slot.value = held
-    dut.sb_hold_gen.value = 0
+    dut.sb_hold_gen.value = ld_gen[2]
     dut.sb_hold_passed.value = 0
     await env.issue(ld)
     await ClockCycles(dut.clk, 60)
@@ -38,7 +39,7 @@ async def test_scoreboard_passed(dut):
     dut.sb_hold_passed.value = 1
     await ClockCycles(dut.clk, 20)
     assert ld.cpl == (0, 0, 0, 0), ld.cpl
-    exp = [(8 * bpr + j, 1 - ((ld.par >> j) & 1)) for j in range(4)]
+    exp = [(8 * bpr + j, ((ld_gen[j] + 1) % 4) & 1) for j in range(4)]
     got = [(s, p) for _, s, p in env.ld_wrs]
     assert got == exp, f"load writes {got} expected {exp}"
     await RisingEdge(dut.clk)

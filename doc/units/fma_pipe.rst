@@ -96,9 +96,11 @@ same pipe, so the C8 half bus is used only with one pipe.
 
 Every pipe watches the early and final buses of every pipe and keeps the
 delayed copy of each final bus. The operand stage compares slot and
-generation: a generation is written once, and the pending read keeps the
-next writer of that generation from issuing, so any match carries the right
-value. Bus data are whole merged beats (lanes wholly past VL carry the old
+generation parity: the sequencer launches a step on a bus operand only when
+every generation older than the one it reads is written (the scoreboard's
+``prev_wr``), so no older writer of the same parity is in flight, and the
+pending read keeps every younger writer of that parity from launching
+before the read, so any match carries the right value. Bus data are whole merged beats (lanes wholly past VL carry the old
 value), so a consumer never needs ``lane_we``. A forwarded operand carries
 no ECC status; a VRF operand does.
 

@@ -15,16 +15,31 @@ Scoreboard state
 ----------------
 
 A slot is one beat of one register (``slot = reg x BPR + beat``, NSLOT =
-32 x BPR). Per slot ``s``:
+32 x BPR). Every slot has ``NGEN = 4`` generations (``ogv_pkg::NGEN``,
+``GEN_W = 2`` bits), numbered modulo 4: the generation numbers ``gen - 3``
+to ``gen`` are live, so up to three writers of a beat may be issued and not
+yet written while their readers are still pending. Per slot ``s``:
 
 =================== ======================================================
-``gen[s]``          current generation parity (the generation the latest
-                    issued writer of ``s`` produces)
+``gen[s]``          current generation (the generation the latest issued
+                    writer of ``s`` produces)
 ``written[s][p]``   generation ``p`` of ``s`` is in the VRF
 ``rdcnt[s][p]``     issued, not yet performed, counted reads of
                     generation ``p`` (width ``clog2(3 x cq_depth + 1)``:
                     an instruction reads a slot at most three times)
+``wpend[s][p]``     the writer of generation ``p`` has not yet passed its
+                    own WAW and WAR checks
 =================== ======================================================
+
+Writes of one slot happen in generation order (the WAW rule below), so the
+unwritten generations of a slot are always its newest ones. Stage records,
+forwarding buses, VRF write ports and write events carry only a
+generation's parity (its low bit): a write event completes the slot's oldest
+unwritten generation, whose parity the bound checker compares with the
+event's. ``prev_wr[s][p]`` (``ogv_issue_sb``) is high when ``p`` is the
+oldest unwritten generation of ``s``, that is, every generation older than
+``p`` is written; the written flag of ``p - 1`` cannot tell this once its
+number has been reused by a younger writer.
 
 Reset and ``ctl.flush``: every generation written, every count zero, every
 ``gen`` 0 (a flush kills every uncommitted instruction, so no read or write
@@ -36,18 +51,19 @@ Updates, all in one cycle and summed per slot (``ogv_issue_sb``):
 - Issue of an instruction: for every slot it reads, ``rdcnt[s][gen[s]]``
   grows by the number of its counted reads of ``s`` (0 to 3); the
   instruction records ``p = gen[s]`` of every beat it reads in
-  ``par_vs1/par_vs2/par_vd``. For every slot it writes it records the old
-  ``p = gen[s]`` in ``par_vd``, sets ``gen[s] = !p`` and clears
-  ``written[s][!p]``; its write completes generation ``!p``.
+  ``par_vs1/par_vs2/par_vd`` (two bits per beat). For every slot it writes
+  it records the old ``p = gen[s]`` in ``par_vd``, sets
+  ``gen[s] = p + 1``, clears ``written[s][p + 1]`` and sets
+  ``wpend[s][p + 1]``; its write completes generation ``p + 1``.
 - Read events subtract from ``rdcnt[s][p]``: three ports per FMA pipe (at
   the launch of a step), the LSU's ``sb_ld`` and ``sb_st`` events.
-- Write events (``wr_evt[bank]`` from the writeback network) set
-  ``written[s][par]``.
-- ``wpend[s]``: the current generation's writer has not yet passed its own
-  WAW and WAR checks. Set by the issue of a writer of ``s``; cleared when an
-  FMA step writing ``s`` launches or when the write of the current
-  generation (``par = gen[s]``) happens. The write of the previous
-  generation, by an older writer still in flight, does not clear it.
+- Write events (``wr_evt[bank]`` from the writeback network) set the
+  written flag of the slot's oldest unwritten generation.
+- ``wpend[s][p]`` clears when an FMA step writing ``s`` with generation
+  ``p`` launches (``wl_gen``), when generation ``p`` is written, or, for a
+  load writer, as soon as generation ``p - 1`` is written and has no
+  pending reader (the load's checks then hold until ``p - 1`` is reused,
+  and the reuse waits for this bit).
 
 Counted reads are those whose unit reports a read event per beat: FMA
 ``vs1`` (not when the scalar replaces it), ``vs2`` and ``vd`` of the
@@ -56,8 +72,8 @@ store data (``vd`` of a store, source beats), reported by the LSU through
 ``sb_st``. Load old-value merge reads and index vectors (``vs2`` of indexed
 accesses) are not counted, because the LSU reports no event for them.
 
-``sb_ld`` and ``sb_st`` both carry ``written`` and ``rd_idle = (rdcnt == 0)``
-of every slot and generation.
+``sb_ld`` and ``sb_st`` both carry ``written``, ``rd_idle = (rdcnt == 0)``
+and ``wr_ok = !wpend`` of every slot and generation.
 
 Hazard rules
 ------------
@@ -66,14 +82,19 @@ RAW
    A reader of generation ``p`` of slot ``s`` may read when
    ``written[s][p]``; an FMA step may also launch when the producing FMA
    beat will be on a forwarding bus in the step's operand cycle (see the FMA
-   pipe chapter).
+   pipe chapter) and ``prev_wr[s][p]``: a bus record of ``p``'s parity is
+   then ``p``'s writer (the writer of ``p - 2`` is done, and the writer of
+   ``p + 2`` cannot launch before ``p`` is written, by its WAW check).
 WAW
-   A writer of generation ``!p`` may write when ``written[s][p]``. An FMA
+   A writer of generation ``p + 1`` may write when ``written[s][p]``. An FMA
    step checks this at launch and also accepts an older FMA writer of
    ``(s, p)`` still in flight in any pipe whose write comes before this
    step's (all pipes have the same write distance, and the distance check
-   covers the longer 16-bit one). Loads check it at write time through
-   ``sb_ld``.
+   covers the longer 16-bit one), when ``prev_wr[s][p]``: at most two
+   writers of a slot, of different parity, are then in flight. Loads check
+   it at write time through ``sb_ld`` (``written[s][p]`` and
+   ``rd_idle[s][p]``, or ``wr_ok[s][p + 1]`` once the scoreboard has
+   marked the load checked).
 WAR
    A writer may write when ``rdcnt[s][p] == 0`` apart from its own reads of
    ``s`` in the same step (an accumulate reads the slot it writes). FMA
@@ -81,21 +102,18 @@ WAR
    launch: the VRF read happens in that cycle and a forwarded operand does
    not depend on the VRF); loads check ``rd_idle`` at write time.
 Generation reuse
-   Issue stalls when a slot the instruction writes has
-   ``rdcnt[s][!gen[s]] != 0`` (readers of the generation before last still
-   pending), ``wpend[s]`` (the current writer has not checked the previous
-   generation yet: the reuse would change what it checks), or generation
-   ``!gen[s]`` neither written nor written in this cycle (a later write
-   would mark the new generation written with old data, and its bus copies
-   could be taken for the new generation). A write event in the issue cycle
-   counts (``wr_now`` of ``ogv_issue_sb``): the issue clears the written flag
-   after the write sets it, and the earliest reader of the new generation
-   starts its operand cycle two cycles after the old write's last bus copy.
-   In a chain of accumulations into one register the dependent instruction
-   issues right after its producer's last step launched; the reuse check
-   then waits for the write of the instruction before the producer, which
-   comes in time for the 6-cycle distance of 16-bit beats (10-cycle write
-   latency) only because the write cycle itself counts.
+   A writer creates generation ``n = gen[s] + 1``, reusing the number of
+   generation ``n - 4``. Issue stalls when a slot the instruction writes has
+   ``rdcnt[s][n] != 0`` (readers of ``n - 4`` still pending), generation
+   ``n - 4`` neither written nor written in this cycle (a later write would
+   complete the new generation with old data), or ``wpend[s][n + 1]`` (the
+   writer of ``n - 3`` has not checked ``n - 4`` yet: the reuse would change
+   what it checks). A write event in the issue cycle counts (``wr_now`` of
+   ``ogv_issue_sb``). With four generations a load of a register group can
+   issue, and have its bursts on AXI, while the group's two previous
+   writers (the previous strip's load and its MACC) and their readers are
+   still in flight; this is what the FP32 axpy needs (see the load-store
+   unit chapter, Throughput).
 
 Issue
 -----
@@ -103,7 +121,9 @@ Issue
 The presented uop issues when it is valid, the VRF clear after reset is not
 running (``vrf_init_busy_i``), there is no flush, no generation-reuse stall,
 the completion queue can allocate (``alloc.ready``) and the target queue has
-room (FMA: either pipe queue; the pipe choice never picks a full one). In
+room (FMA: every pipe queue has room, so that a full queue never forces a
+dependent instruction into the other pipe; issue runs ahead of a dependent
+chain, whose queue fills first). In
 that cycle issue writes the uop with its tag (``alloc.tag``) and captured
 parities into the completion queue, updates the scoreboard and pushes the
 uop into its queue:
@@ -143,15 +163,22 @@ the next one, in which the uop's first step could launch there:
     cycles for a record on the early bus, ``d - 1`` otherwise, ``d`` being
     the record's write distance; for a 16-bit first pass and a 16-bit
     first-pass record of the same pipe ``d - 4`` (the half result, see the
-    FMA pipe chapter);
-  - generation not written and no record in flight, its writer an FMA uop
-    (still queued, or launching in this cycle) of pipe ``q``: issue keeps,
-    per slot, whether its latest writer is an FMA uop and its pipe. The
-    producer's first step can launch at the earliest in ``t0`` (1 or 2: the
-    first cycle in which ``q`` may start a bank-0 step); assuming the
-    producer has the consumer's format, the estimate is ``t0 + 6`` in ``q``
-    (FP64: ``t0 + 8``) and ``t0 + 7`` in the other pipe (16-bit two-pass:
-    ``t0 + 9``). The absolute value is a lower bound; its parity is exact,
+    FMA pipe chapter). The uop reads the slot's latest generation, so the producer is the
+    slot's latest writer; once launched it is the record of the slot with
+    the largest write distance (an older writer of the same parity writes
+    earlier), and that record is taken;
+  - latest writer an FMA uop of pipe ``q`` whose step of the slot has not
+    launched: issue keeps, per slot, whether its latest writer is such a
+    queued FMA uop (set at issue, cleared when a step of that slot with the
+    latest generation launches, ``wl_gen``) and its pipe. The producer's
+    first step can launch at the earliest in ``t0``: the first cycle in
+    which ``q`` may start a bank-0 step (1 or 2), or, when later, the
+    queued lane cycles of ``q`` minus the uop's own cost plus one, rounded
+    to that parity (the producer is assumed to have the consumer's format
+    and cost and to be last in ``q``'s queue: issue runs ahead of a
+    dependent chain, so its producers may be several deep in a queue).
+    The estimate is ``t0 + 6`` in ``q`` (FP64: ``t0 + 8``) and ``t0 + 7`` in
+    the other pipe (16-bit two-pass: ``t0 + 9``). Its parity is exact,
     which is what places the dependent step on the right phase;
 
 - rounded up to a cycle in which the bank phase lets ``p`` start a step of
@@ -208,7 +235,11 @@ A step launches when:
    bus in its operand cycle (a 16-bit first pass: also the half result of a
    16-bit first pass of its own pipe at that pipe's C7 or C8, write distance
    4 or 3 at launch);
-5. its write obeys WAW and WAR as above.
+5. its write obeys WAW and WAR as above;
+6. the writeback network does not hold the bank of its destination beat
+   (``wr_evt[bank].hold``; a 16-bit first pass counts, since its second
+   pass writes; a forced second pass still runs). This is the issue side of
+   the bounded wait of the arbitrated VRF writers (writeback chapter).
 
 At launch the sequencer reports its counted reads (``vs1``, ``vs2``,
 accumulated ``vd``) to the scoreboard and pops the instruction with its last
@@ -232,7 +263,7 @@ Timing
   and the pipe choice (3 x NFMA x 8 stage comparators, a minimum and a
   maximum of 4-bit distances, an 11-bit compare) into the queue push; all
   are compare-and-reduce trees. The uop's ready does not depend on the pipe
-  choice (it needs one queue with room).
+  choice (it needs every queue with room).
 
 Measured with ``python dv/tests/issue/run.py`` (both configurations, unit
 bench ``ogv_issue_tb``):

@@ -159,15 +159,18 @@ Realigner
 
 VRF write
    Realigned beats pass through a 4-entry queue to the write stage. Beat
-   ``j`` goes to slot ``vd x BPR + j``; with ``p = par_vd[j]`` it waits until
-   ``written[s][p]`` and ``rd_idle[s][p]`` (the old generation is written and
-   has no pending reader) or ``wr_ok[s][!p]`` (the scoreboard reports the
-   load's own generation as checked), then writes with ``par = !p``. The
-   scoreboard marks a load writer checked as soon as the old generation is
-   written and idle, without waiting for the load's data, so that a younger
-   writer of the beat can issue while the load's bursts are in flight; that
-   issue reuses the old generation's flags, and from then on ``wr_ok`` is the
-   load's permission (see the issue chapter, Hazard rules). Lanes with no byte
+   ``j`` goes to slot ``vd x BPR + j``; with ``p = par_vd[j]`` (the
+   two-bit generation before the load, of the scoreboard's four) it waits
+   until ``written[s][p]`` and ``rd_idle[s][p]`` (the old generation is
+   written and has no pending reader) or ``wr_ok[s][p + 1]`` (the scoreboard
+   reports the load's own generation as checked), then writes with the
+   parity of ``p + 1``. The scoreboard marks a load writer checked as soon as
+   the old generation is written and idle, without waiting for the load's
+   data, so that younger writers of the beat can issue while the load's
+   bursts are in flight; once the old generation's number is reused,
+   ``wr_ok`` is the load's permission (see the issue chapter, Hazard rules).
+   The write request then waits only for the VRF write port, within the
+   writeback network's bound (writeback chapter, Bounded wait). Lanes with no byte
    below ``len`` are not enabled. The lane word that holds the access's last
    byte, when only partly below ``len`` (the tail), is merged with its old
    value first: the stage reads the slot through ``ld_rd`` (after the
@@ -316,20 +319,23 @@ always granting and the scoreboard always ready.
 The end-to-end figure is the top-level ``test_perf_axpy`` (per LMUL-8 strip:
 load x, load y, vector-scalar MACC into y, store y; the strips alternate
 between the register groups v0/v8 and v16/v24), measured with
-``OGV_DV_BUILD=$PWD/build/axpy python dv/tests/top/run.py --config 0 --tests
-test_perf_axpy``: 0.491 (1,024 R beats in 2,087 cycles). The checked mark
-of a load writer (VRF write above) is what lets the MACC of a strip issue
-before its load of y has landed: the MACC reuses the generation parity of
-the beat before that load, and without the mark it would wait at issue for
-the load's last beat, with every later command behind it.
+``python dv/tests/top/run.py --config 0 --tests test_perf_axpy``: 0.888
+(1,024 R beats in 1,153 cycles, first AR to last R), against the
+specification's 0.85. Two rules of the scoreboard make it (issue chapter):
+the checked mark of a load writer (VRF write above) lets younger writers of
+a beat issue before the load's data has landed, and the four generations
+per beat let the load of y of a later strip issue, and put its bursts on
+AXI, while the group's previous load and MACC and their readers (the store
+of the previous strip) are still in flight. The strips alternate between
+two pairs of groups and write their y group twice (load, MACC), so a
+generation number of a y beat is reused four strips later, by which time
+its readers have run. The LSU's landing buffer,
+credits and slots hold four strips, so 16 bursts of 8 beats stay in flight.
 
-What bounds it is the scoreboard's two generations per beat, not the LSU: the load of y two strips later writes the group the MACC writes, and
-its issue reuses the parity of the earlier load's generation, so it waits
-until that load's data are written and the MACC has launched; in-order issue
-holds every later command behind it. At most about two strips of loads are
-then requested ahead of the data, where a 100-cycle latency needs about
-three. The load-store unit's landing buffer, credits and slots are not the
-limit (they hold four strips).
+With two generations per beat the same test measured 0.491: the load of y
+two strips later reused the parity of the earlier load's generation and
+waited at issue until that load's data were written and the MACC had
+launched, with every later command behind it.
 
 Bound checkers
 --------------
@@ -422,15 +428,15 @@ Known weaknesses
   below the specification's 0.85 (0.791 measured): 17 bus beats per LMUL-8
   load need 3 bursts, and 16 bursts in flight do not cover the 100-cycle
   latency.
-- The FP32 axpy through the whole unit (``test_perf_axpy``) reaches 0.491,
-  below the specification's 0.85: the scoreboard's two generations per beat
-  hold the loads of later strips at issue (see Throughput).
 - A bus beat that holds a byte the MPU does not permit is never read, so a
   read error in that beat on a lower, permitted element is not seen; the
   permission fault is reported (the programming model would report the read
   error).
 - Loads are written to the VRF strictly in program order: a load whose data
-  is late (or timed out) holds younger loads.
+  is late (or timed out) holds younger loads. The wait of a load write for
+  the VRF write port is bounded (writeback chapter, Bounded wait); its wait
+  for the scoreboard (older readers and writers of the beat) is not part of
+  that bound.
 - A timed-out read slot stays draining until its data arrives; a write
   response that never arrives holds its store-table entry (and
   ``lsu_wr_idle`` low) until reset.

@@ -22,6 +22,7 @@ fma_wr       ogv_vrf_wr_if.wb      ``[nfma]`` FMA pipe writebacks
 ld_wr        ogv_vrf_wr_if.wb      load data writes
 bank_wr      ogv_vrf_bank_if.wb    ``[nbank]`` bank writes to ``ogv_vrf``
 wr_evt       ogv_wr_evt_if.src     ``[nbank]`` write events (slot, par, tag)
+                                   and the bank hold (``hold``)
 init_busy_o  out                   VRF clear after reset in progress
 ============ ===================== ============================================
 
@@ -29,23 +30,61 @@ Writers and arbitration
 -----------------------
 
 A writer's bank is the low bit of its slot, the bank word address the slot
-bits above it. Per bank, an ``ogv_arb_fixed`` grants one writer among those
-requesting that bank, by the writer list, highest priority first:
+bits above it. The writer list has two classes:
 
 ========= ======================= ==========================================
 index     writer                  rule
 ========= ======================= ==========================================
 0..nfma-1 FMA pipes               fixed latency, slot reserved at beat launch;
                                   granted in the cycle they present the beat
-nfma      load data               granted when its bank has no FMA write that
-                                  cycle; holds ``req`` and payload until gnt
+nfma      load data               arbitrated: granted when its bank has no
+                                  fixed-latency write that cycle; holds
+                                  ``req`` and payload until gnt
 ========= ======================= ==========================================
 
-The list is a set of localparams (``WR_FMA0``, ``WR_LD``, ``NWR``) so that
-history restore (ahead of every other writer while it runs), misc and divide
-take their places in it. The two FMA pipes write opposite banks by
-construction (equal latency, opposite bank phases); the checker asserts that
-no two FMA writers meet on a bank and that an FMA writer is never refused.
+Per bank, an ``ogv_arb_fixed`` grants the fixed-latency writer (at most one
+per bank: the two FMA pipes write opposite banks by construction, equal
+latency and opposite bank phases; the checker asserts that no two meet on a
+bank and that one is never refused). When no fixed-latency writer writes the
+bank, an ``ogv_arb_rr`` grants the arbitrated writers of that bank round
+robin (its pointer moves past each grant). The list is a set of localparams
+(``WR_FMA0``, ``NFIX``, ``WR_ARB0``, ``WR_LD``, ``NWR``, ``NARB``): a unit
+whose writes have a fixed launch-to-write distance and are reserved at
+launch (misc pipe) joins the fixed-latency writers and obeys the hold below;
+a unit whose writes are not reserved (divide, history restore, load data)
+joins the arbitrated writers and gets the bounded wait.
+
+Bounded wait
+------------
+
+Every arbitrated writer that requests a bank write port is granted within a
+bound, whatever the fixed-latency writers do:
+
+- Per bank a counter (``wait_q``) counts the consecutive cycles in which an
+  arbitrated writer requests the bank and none is granted. When it reaches
+  ``WB_WAIT_LIMIT`` (``ogv_pkg``, 4), the registered ``wr_evt[bank].hold``
+  rises in the next cycle and stays high until an arbitrated writer of the
+  bank is granted (it falls in the cycle after that grant).
+- While ``hold`` of a bank is high, issue launches no fixed-latency beat
+  that writes the bank (FMA sequencer, launch condition 6 of the issue
+  chapter; a forced 16-bit second pass still runs). Every fixed-latency
+  writer writes at most ``WB_HOLD_DRAIN`` (``ogv_pkg``, 10: the 16-bit FMA
+  first pass to its write) cycles after its launch, so the bank has no
+  fixed-latency write from ``WB_HOLD_DRAIN`` cycles after ``hold`` rose.
+- The arbitrated writers of the bank then share it round robin; the FMA
+  beats that launch again once ``hold`` falls write at least
+  ``FMA_WLAT`` (8) cycles later, so every waiting arbitrated writer gets its
+  turn first.
+
+Bound: an arbitrated writer that requests from cycle ``r`` is granted at the
+latest in cycle ``r + WB_WAIT_LIMIT + WB_HOLD_DRAIN + NARB - 1`` (refused at
+most 14 cycles in a row with the load as the only arbitrated writer). A
+writer added to the list keeps the bound only if it follows the same rule:
+fixed-latency writers launch nothing into a held bank and write within
+``WB_HOLD_DRAIN`` of their launch (``ogv_issue`` checks its FMA distances
+against it at elaboration); arbitrated writers hold ``req`` and payload
+until granted. The cost falls on the FMA pipes only when they keep a bank
+busy for ``WB_WAIT_LIMIT`` cycles while a load waits for it.
 
 A writer's lane words are whole 64-bit words: a writer that owns only part of
 a lane word (tail elements past VL) has merged it with the old value before
@@ -68,8 +107,10 @@ Write events
 
 ``wr_evt[b]`` is **combinational, in the write cycle**: valid with the slot,
 generation parity and tag of the write that bank ``b`` performs in this
-cycle. The scoreboard sets ``written[slot][par]`` from it at the clock edge,
-so a consumer that sees the flag from the next cycle on reads the new data.
+cycle. The scoreboard completes the slot's oldest unwritten generation from
+it at the clock edge (its parity is the event's), so a consumer that sees
+the flag from the next cycle on reads the new data. ``wr_evt[b].hold`` is
+registered (see Bounded wait).
 The clear after reset produces no write events.
 
 Clear after reset
@@ -94,6 +135,13 @@ writers always granted, no grant during the clear, a refused load writer
 holds ``req`` and its whole payload, slots below NSLOT. Checks start after
 the first reset.
 
+``ogv_wb_wait_chk`` (``rtl/wb/wb_wait_chk.f``, bound by
+``ogv_wb_wait_bind`` and listed in ``rtl/ogv_chk.f`` only): every arbitrated
+writer is refused at most ``WB_WAIT_LIMIT + WB_HOLD_DRAIN + NARB - 1``
+cycles in a row. The bound needs the issue logic to obey the hold, so it is
+checked in the whole unit (top-level tests) and not in the register-file
+bench, which drives the FMA write ports directly.
+
 Verification
 ------------
 
@@ -101,19 +149,26 @@ Tested together with the register file by ``dv/tests/vrf/run.py`` (see the
 register file chapter): every grant, bank write, write event and the clear
 are checked against the rules above in both configurations.
 
-At the top level every test writes through it. In the FP32 axpy
-(``test_perf_axpy``, 0.491 of R beats busy; command and analysis in the
-load-store unit chapter, Throughput) the load writes wait only in the cycles
-in which an FMA pipe writes the same bank; the figure is bounded by issue
-(scoreboard generations), not by this arbitration.
+At the top level every test writes through it, with ``ogv_wb_wait_chk``
+bound. ``test_wb_wait`` (top level) runs the eight-accumulator FP32 kernel,
+which keeps both FMA pipes writing both banks every cycle in the main
+configuration, with six LMUL-1 loads landing in the middle of it, and checks
+that every load beat is written within the bound (14 refused cycles), that
+the hold was exercised (a load refused at least ``WB_WAIT_LIMIT`` cycles in
+a row, main configuration) and, through the end-of-test register dump, the
+loaded values. Result: see the README's results table
+(``python dv/tests/top/run.py --tests test_wb_wait``).
+
+The register-file bench does not drive the hold into its FMA writers; its
+load-against-FMA test covers the fixed-priority part (the load waits while
+the FMA writes its bank and is granted in the first free cycle) with FMA
+bursts of up to 12 cycles.
 
 Limitations
 -----------
 
-- A load write waits as long as FMA writes occupy its bank. With both FMA
-  pipes writing every cycle (the FP32 kernel at full rate), each bank has an
-  FMA write every cycle and the load waits until the pipes leave a gap; the
-  writeback network has no starvation guard because FMA writes cannot be
-  refused. Any guarantee has to come from the issue logic (a write slot left
-  free at beat launch).
-- History restore, misc and divide writers are not present yet.
+- History restore, misc and divide writers are not present yet; the list
+  and the bound are written for them (see Bounded wait).
+- With several arbitrated writers, the bound counts cycles of one bank; a
+  writer that needs both banks in turn (a multi-beat restore) gets the bound
+  per beat.

@@ -3,6 +3,7 @@
 -f rtl/issue/issue_chk.f
 -f rtl/vrf/vrf_chk.f
 -f rtl/wb/wb_chk.f
+-f rtl/wb/wb_wait_chk.f
 -f rtl/lsu/lsu_chk.f
 -f rtl/cmd/cmd_chk.f
 -f rtl/commit/commit_chk.f

@@ -4,7 +4,9 @@
 //            operands will be present (written, or on a forwarding bus in its
 //            operand cycle; for a 16-bit first pass also the half result of a
 //            16-bit first pass of this pipe), its write keeps write-after-write and
-//            write-after-read order and the pipe's writes stay in order.
+//            write-after-read order, the pipe's writes stay in order and the
+//            writeback network does not hold the bank it writes (bounded wait
+//            of the arbitrated writers).
 //            32/64-bit: step j is beat j. 16-bit: each beat runs a first pass
 //            (operands read) and, exactly two cycles later, a second pass from
 //            the pipe's hold that writes the beat. Widening: steps go by source
@@ -33,6 +35,7 @@ module ogv_fma_seq #(
     // control
     input  logic                                                   flush_i,
     input  logic                                                   phase_i,
+    input  logic                    [     1:0]                     wr_hold_i,     // per bank
     // head of the pipe's instruction queue
     input  logic                                                   head_valid_i,
     input  ogv_issue_pkg::fma_uop_t                                head_i,
@@ -40,6 +43,7 @@ module ogv_fma_seq #(
     // scoreboard state
     input  logic                    [  NS-1:0][ NG-1:0]            written_i,
     input  logic                    [  NS-1:0][ NG-1:0][CNT_W-1:0] rdcnt_i,
+    input  logic                    [  NS-1:0][ NG-1:0]            prev_wr_i,
     // in-flight stage records of every pipe
     input  logic                    [NFMA-1:0][NST-1:0]            flt_wr_i,
     input  ogv_pkg::slot_t          [NFMA-1:0][NST-1:0]            flt_slot_i,
@@ -97,6 +101,7 @@ module ogv_fma_seq #(
   logic                      raw_good;
   logic                      waw_good;
   logic                      war_good;
+  logic                      hold_good;
   logic                      launch;
 
   assign u        = head_i;
@@ -181,8 +186,9 @@ module ogv_fma_seq #(
   // Read after write: written, or the producer's beat is on a bus in this
   // step's operand cycle (final bus: 1 cycle, early bus: 2 cycles, delayed
   // copy of the final bus: writing now). Buses carry the generation's parity
-  // only; a bus copy is taken for generation p only when generation p - 1 is
-  // written, so no writer of p - 2 (same parity) is still in flight, and a
+  // only; a bus copy is taken for generation p only when every generation
+  // older than p is written (prev_wr), so no writer of p - 2 (same parity) is
+  // still in flight, and a
   // writer of p + 2 cannot launch before this read (it waits for the writer of
   // p + 1, which waits for this read).
   function automatic logic fwd_hit(slot_t s, logic p);
@@ -220,15 +226,16 @@ module ogv_fma_seq #(
       logic present;
       logic on_bus;
       on_bus  = fwd_hit(slot[k], par[k][0]) || (two_pass && half_hit(slot[k], par[k][0]));
-      present = written_i[slot[k]][par[k]] || (written_i[slot[k]][par[k]-1'b1] && on_bus);
+      present = written_i[slot[k]][par[k]] || (prev_wr_i[slot[k]][par[k]] && on_bus);
       if (rd_en[k] && !present) raw_good = 1'b0;
     end
   end
 
   // Write after write: the old generation is written, or its FMA writer is in
-  // flight and writes before this step would; the generation before it must
-  // then be written (the in-flight record is then the old generation's, and
-  // at most two writers of a slot, of different parity, are ever in flight).
+  // flight and writes before this step would; every generation older than
+  // the old one must then be written (prev_wr: the in-flight record is then
+  // the old generation's, and at most two writers of a slot, of different
+  // parity, are ever in flight).
   always_comb begin
     logic older_in_flight;
     older_in_flight = 1'b0;
@@ -241,7 +248,7 @@ module ogv_fma_seq #(
       end
     end
     waw_good = !has_dst || written_i[slot[RD_VD]][par_old] ||
-        (written_i[slot[RD_VD]][par_old-1'b1] && older_in_flight);
+        (prev_wr_i[slot[RD_VD]][par_old] && older_in_flight);
   end
 
   // Write after read: the only pending readers of the old generation are this
@@ -257,8 +264,13 @@ module ogv_fma_seq #(
     war_good = !has_dst || (rdcnt_i[slot[RD_VD]][par_old] == own);
   end
 
+  // Bounded wait of the arbitrated writers: no writing step (a 16-bit first
+  // pass included, its second pass writes) starts into a bank the writeback
+  // network holds. A forced second pass still runs.
+  assign hold_good = !has_dst || !wr_hold_i[slot[RD_VD][0]];
+
   assign launch = head_valid_i && !flush_i && !passb_due_q[0] && phase_good && order_good &&
-      raw_good && waw_good && war_good;
+      raw_good && waw_good && war_good && hold_good;
 
   always_comb begin
     for (int k = 0; k < NRD; k++) begin

@@ -62,6 +62,9 @@ module ogv_issue #(
   if (NS > (1 << SLOT_W) || (NS & (NS - 1)) != 0 || CFG.uq_depth < 1) begin : g_chk_geom
     $fatal(1, "ogv_issue: slot or queue geometry out of range");
   end
+  if (FMA_WLAT16 > WB_HOLD_DRAIN || FMA_WLAT > WB_HOLD_DRAIN || NBANK != 2) begin : g_chk_drain
+    $fatal(1, "ogv_issue: FMA write distance beyond the writeback hold drain");
+  end
 
   // ---------------------------------------------------------------------------
   // Free-running bank phase (see ogv_issue_pkg::phase_ok)
@@ -83,6 +86,7 @@ module ogv_issue #(
   gen_t  [ NFMA-1:0]                    wl_gen;
   logic  [   NS-1:0][NG-1:0]            sb_written;
   logic  [   NS-1:0][NG-1:0]            sb_wr_now;
+  logic  [   NS-1:0][NG-1:0]            sb_prev_wr;
   logic  [   NS-1:0][NG-1:0][CNT_W-1:0] sb_rdcnt;
   logic  [   NS-1:0][   1:0]            iss_inc;
   logic  [   NS-1:0]                    iss_wr;
@@ -92,12 +96,14 @@ module ogv_issue #(
   logic  [NBANK-1:0]                    wr_valid;
   slot_t [NBANK-1:0]                    wr_slot;
   logic  [NBANK-1:0]                    wr_par;
+  logic  [NBANK-1:0]                    wr_hold;
   logic                                 issue;
 
   for (genvar b = 0; b < NBANK; b++) begin : g_wr_evt
     assign wr_valid[b] = wr_evt[b].valid;
     assign wr_slot[b]  = wr_evt[b].slot;
     assign wr_par[b]   = wr_evt[b].par;
+    assign wr_hold[b]  = wr_evt[b].hold;
   end
 
   // LSU read events come last in the event list.
@@ -131,6 +137,7 @@ module ogv_issue #(
       .wpend_o    (sb_wpend),
       .written_o  (sb_written),
       .wr_now_o   (sb_wr_now),
+      .prev_wr_o  (sb_prev_wr),
       .rdcnt_o    (sb_rdcnt)
   );
 
@@ -244,7 +251,10 @@ module ogv_issue #(
     if (cost == '0) cost = LOAD_W'(1);
   end
 
-  assign fma_room = !(&q_full);
+  // An FMA uop issues only when every pipe queue has room, so the pipe choice
+  // is never forced to the other pipe by a full queue (issue runs ahead of a
+  // dependent chain, whose queue fills first).
+  assign fma_room = !(|q_full);
 
   // ---------------------------------------------------------------------------
   // Issue decision
@@ -318,11 +328,13 @@ module ogv_issue #(
         .rst_ni      (rst_ni),
         .flush_i     (ctl.flush),
         .phase_i     (phase_q),
+        .wr_hold_i   (wr_hold),
         .head_valid_i(!q_empty[p]),
         .head_i      (q_head[p]),
         .pop_o       (q_pop[p]),
         .written_i   (sb_written),
         .rdcnt_i     (sb_rdcnt),
+        .prev_wr_i   (sb_prev_wr),
         .flt_wr_i    (flt_wr),
         .flt_slot_i  (flt_slot),
         .flt_par_i   (flt_par),
@@ -373,13 +385,15 @@ module ogv_issue #(
     logic  [ NRD-1:0]            f_rd;
     logic  [ NRD-1:0]            f_queued;  // producer is an FMA uop not yet launched
     logic  [ NRD-1:0]            f_qpipe;  // ... in this pipe
-    logic  [  NS-1:0]            wfma_q;  // the latest writer of the slot is an FMA uop
+    logic  [  NS-1:0]            wfma_q;  // the latest writer of the slot is a queued FMA uop
     logic  [  NS-1:0]            wpipe_q;  // ... of this pipe
     logic  [NFMA-1:0][EST_W-1:0] start;
     logic                        two_pass_u;
     logic                        pref;
 
-    // Pipe of the latest FMA writer of every slot, for producers still queued.
+    // Pipe of the latest FMA writer of every slot, while that writer's step
+    // of the slot has not launched (the step reports the generation it
+    // writes; a launch of an older writer's step leaves the bit set).
     always_ff @(posedge clk) begin
       if (!rst_ni || ctl.flush) begin
         wfma_q  <= '0;
@@ -389,6 +403,12 @@ module ogv_issue #(
           if (issue && iss_wr[s]) begin
             wfma_q[s]  <= is_fma;
             wpipe_q[s] <= tgt;
+          end else begin
+            for (int q = 0; q < NFMA; q++) begin
+              if (wl_valid[q] && (32'(wl_slot[q]) == s) && (wl_gen[q] == sb_gen[s])) begin
+                wfma_q[s] <= 1'b0;
+              end
+            end
           end
         end
       end
@@ -409,25 +429,48 @@ module ogv_issue #(
       for (int i = 0; i < NRD; i++) begin
         logic [$clog2(NS)-1:0] si;
         si          = f_slot[i][$clog2(NS)-1:0];  // a register beat of this VRF
-        f_queued[i] = !sb_written[si][f_par[i]] && wfma_q[si];
+        f_queued[i] = wfma_q[si];
         f_qpipe[i]  = wpipe_q[si];
       end
     end
 
-    // Earliest launch offset of a read of (slot, par) in pipe p. In-flight
-    // producer with write distance d: d - 2 for a record on the early bus,
-    // d - 1 otherwise; a 16-bit first pass of the same pipe may take its half
-    // result from d - 4 on. Producer still queued (or launching now) in pipe
-    // q, assumed of the consumer's format: its first bank-0 cycle t0 (1 or
-    // 2) plus the distance of the chosen pipe; the parity of t0 is exact, so
-    // the dependent step lands on the right phase (same pipe for 32/16-bit,
-    // the other pipe for FP64).
-    function automatic logic [DIST_W-1:0] ready_off(int unsigned i, int unsigned p);
-      logic [DIST_W-1:0] off;
+    // Earliest launch of a producer still queued (or launching now) in pipe
+    // q, assumed of the consumer's format and cost and last in q's queue: no
+    // earlier than q's first bank-0 cycle t0 (1 or 2) nor than the lane
+    // cycles queued ahead of it, rounded to t0's parity (issue runs ahead of
+    // a dependent chain, so its producers may be several deep in a queue).
+    logic [NRD-1:0][EST_W-1:0] prod_t;
+
+    always_comb begin
+      for (int i = 0; i < NRD; i++) begin
+        logic [EST_W-1:0] t0;
+        logic [EST_W-1:0] tq;
+        t0 = (phase_q ^ f_qpipe[i]) ? EST_W'(1) : EST_W'(2);
+        tq = EST_W'(load_q[f_qpipe[i]]) + EST_W'(1);
+        tq = (tq > EST_W'(cost)) ? tq - EST_W'(cost) : '0;
+        if (tq > t0) begin
+          t0 = tq;
+          if (tq[0] != ((phase_q ^ f_qpipe[i]) ? 1'b1 : 1'b0)) t0 = tq + EST_W'(1);
+        end
+        prod_t[i] = t0;
+      end
+    end
+
+    // Earliest launch offset of a read of (slot, par) in pipe p. The uop reads
+    // the slot's latest generation, so its producer is the slot's latest
+    // writer: when launched, the in-flight record of the slot with the largest
+    // write distance (an older writer of the same parity writes earlier).
+    // In-flight producer with write distance d: d - 2 for a record on the
+    // early bus, d - 1 otherwise; a 16-bit first pass of the same pipe may
+    // take its half result from d - 4 on. Producer still queued in pipe q: its
+    // earliest launch (prod_t) plus the distance of the chosen pipe; the
+    // parity of prod_t is exact, so the dependent step lands on the right
+    // phase (same pipe for 32/16-bit, the other pipe for FP64).
+    function automatic logic [EST_W-1:0] ready_off(int unsigned i, int unsigned p);
+      logic [ EST_W-1:0] off;
       logic [DIST_W-1:0] w;
-      logic [DIST_W-1:0] t0;
       logic              hit;
-      off = '1;
+      off = '0;
       hit = 1'b0;
       for (int q = 0; q < NFMA; q++) begin
         for (int c = 0; c < NST; c++) begin
@@ -438,27 +481,29 @@ module ogv_issue #(
             if (two_pass_u && (q == p) && flt_half[q][c]) begin
               w = (flt_dist[q][c] > DIST_W'(4)) ? flt_dist[q][c] - DIST_W'(4) : '0;
             end
-            if (w < off) off = w;
+            if (EST_W'(w) > off) off = EST_W'(w);
           end
         end
       end
-      t0 = (phase_q ^ f_qpipe[i]) ? DIST_W'(1) : DIST_W'(2);
-      if (!hit && f_queued[i]) begin
+      if (f_queued[i]) begin
         hit = 1'b1;
-        if (f_qpipe[i] == 1'(p)) off = t0 + ((u.fmt == FMT_FP64) ? Q_SAME64 : Q_SAME);
-        else off = t0 + (two_pass_u ? Q_OTHER16 : Q_OTHER);
+        if (f_qpipe[i] == 1'(p)) begin
+          off = prod_t[i] + EST_W'((u.fmt == FMT_FP64) ? Q_SAME64 : Q_SAME);
+        end else begin
+          off = prod_t[i] + EST_W'(two_pass_u ? Q_OTHER16 : Q_OTHER);
+        end
       end
       return hit ? off : '0;
     endfunction
 
     for (genvar p = 0; p < NFMA; p++) begin : g_est
       always_comb begin
-        logic [ EST_W-1:0] k;
-        logic [DIST_W-1:0] r;
+        logic [EST_W-1:0] k;
+        logic [EST_W-1:0] r;
         k = EST_W'(load_q[p]) + EST_W'(1);
         for (int i = 0; i < NRD; i++) begin
           r = ready_off(i, p);
-          if (f_rd[i] && (EST_W'(r) > k)) k = EST_W'(r);
+          if (f_rd[i] && (r > k)) k = r;
         end
         if (k[0] != (phase_q ^ 1'(p))) k = k + EST_W'(1);
         start[p] = k;

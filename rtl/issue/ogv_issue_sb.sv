@@ -52,6 +52,7 @@ module ogv_issue_sb #(
     output logic           [  NS-1:0][NG-1:0]            wpend_o,
     output logic           [  NS-1:0][NG-1:0]            written_o,
     output logic           [  NS-1:0][NG-1:0]            wr_now_o,
+    output logic           [  NS-1:0][NG-1:0]            prev_wr_o,
     output logic           [  NS-1:0][NG-1:0][CNT_W-1:0] rdcnt_o
 );
 
@@ -104,6 +105,13 @@ module ogv_issue_sb #(
           oldest = gen_q[s] + GW'(NG - d);
         end
       end
+    end
+
+    // Every generation older than p is written: p is the oldest unwritten
+    // one (meaningful for an unwritten p). The written flag of p - 1 cannot
+    // tell this once its number has been reused by a younger writer.
+    for (genvar p = 0; p < NG; p++) begin : g_prev
+      assign prev_wr_o[s][p] = (GW'(p) == oldest);
     end
 
     always_comb begin

@@ -449,6 +449,13 @@ package ogv_pkg;
   typedef logic [GEN_W-1:0] gen_t;
   typedef gen_t [MAX_GRP_BEATS-1:0] grp_par_t;  // per-beat generation of a group
 
+  // Bounded wait of the arbitrated VRF writers (see the writeback chapter): a
+  // bank whose arbitrated writer has been refused WB_WAIT_LIMIT consecutive
+  // cycles holds back the launch of fixed-latency beats into it; every
+  // fixed-latency writer writes at most WB_HOLD_DRAIN cycles after its launch.
+  localparam int unsigned WB_WAIT_LIMIT = 4;
+  localparam int unsigned WB_HOLD_DRAIN = 10;
+
   // ---------------------------------------------------------------------------
   // Micro-instruction (decoded by the front end, completed by issue)
   // ---------------------------------------------------------------------------

@@ -1,16 +1,17 @@
 // ogv_wb: writeback network: VRF write arbitration, ECC encode, VRF clear.
-// Function : per bank, the writers whose slot is in that bank (bank = slot % 2)
-//            are granted by fixed priority in writer-list order: the FMA pipes
-//            (fixed latency, slot reserved at beat launch, never refused), then
-//            the load path. The granted beat is SECDED-encoded per lane word
-//            and written with its lane enables (bank_wr); a write event names
-//            its slot, generation and tag (wr_evt). After reset a sequencer
-//            clears every slot (zero data, valid check bits), both banks in
-//            parallel, in NSLOT/2 cycles, with init_busy_o high and no writer
-//            granted and no write event.
+// Function : per bank (bank = slot % 2) a fixed-latency writer (FMA pipe, slot
+//            reserved at launch) is always granted; otherwise the arbitrated
+//            writers (load data) share the bank round robin. A bank whose
+//            arbitrated writer was refused WB_WAIT_LIMIT cycles in a row raises
+//            wr_evt.hold until one is granted; issue then launches no
+//            fixed-latency beat into it, so the bank drains. The granted beat
+//            is SECDED-encoded per lane word and written (bank_wr) with a
+//            write event (slot, generation, tag). After reset every slot is
+//            cleared, both banks in parallel, in NSLOT/2 cycles (init_busy_o).
 // Latency  : combinational: gnt, bank_wr and wr_evt are all in the writer's
 //            request cycle; a read requested in the next cycle sees the data.
-// Handshake: req/gnt; a refused (load) writer holds req and payload until gnt.
+//            hold is registered.
+// Handshake: req/gnt; a refused writer holds req and payload until gnt.
 module ogv_wb #(
     parameter ogv_pkg::cfg_t CFG = ogv_pkg::CFG_EDGE
 ) (
@@ -36,16 +37,24 @@ module ogv_wb #(
   localparam int unsigned DW = ogv_pkg::LANE_W;
   localparam int unsigned CW = ogv_pkg::ECC_W;
 
-  // Writer list, highest priority first. History restore (ahead of all),
-  // misc and divide take indices here when they exist.
+  // Writer list: the fixed-latency writers first (granted whenever they
+  // request), then the arbitrated writers (round robin among themselves, with
+  // the bounded wait). Divide, misc and history restore take indices here.
   localparam int unsigned WR_FMA0 = 0;  // FMA pipe p at WR_FMA0 + p
-  localparam int unsigned WR_LD = WR_FMA0 + NFMA;  // load data
+  localparam int unsigned NFIX = NFMA;  // fixed-latency writers
+  localparam int unsigned WR_ARB0 = WR_FMA0 + NFIX;  // first arbitrated writer
+  localparam int unsigned WR_LD = WR_ARB0;  // load data
   localparam int unsigned NWR = WR_LD + 1;
+  localparam int unsigned NARB = NWR - WR_ARB0;  // arbitrated writers
+  localparam int unsigned WAIT_W = $clog2(ogv_pkg::WB_WAIT_LIMIT + 1);
 
   localparam logic [AW-1:0] LAST_ADDR = AW'(DEPTH - 1);
 
   if (!ogv_pkg::cfg_legal(CFG) || NBANK != 2 || DEPTH < 2) begin : g_chk
     $fatal(1, "ogv_wb: illegal configuration (two banks required)");
+  end
+  if (ogv_pkg::WB_WAIT_LIMIT < 1 || NARB < 1) begin : g_chk_wait
+    $fatal(1, "ogv_wb: the wait limit and the arbitrated writer count must be at least 1");
   end
 
   typedef enum logic {
@@ -127,30 +136,80 @@ module ogv_wb #(
   logic [NBANK-1:0][NWR-1:0] bank_gnt;
 
   for (genvar b = 0; b < NBANK; b++) begin : g_bank
-    logic           [NWR-1:0]         breq;
-    logic           [NWR-1:0]         bgnt;
-    logic                             bvalid;
-    logic           [ AW-1:0]         sel_addr;
-    ogv_pkg::slot_t                   sel_slot;
-    logic                             sel_par;
-    ogv_pkg::tag_t                    sel_tag;
-    logic           [ NL-1:0][DW-1:0] sel_data;
-    logic           [ NL-1:0]         sel_we;
-    logic           [ NL-1:0][DW-1:0] enc_data;
+    logic           [   NWR-1:0]         breq;
+    logic           [   NWR-1:0]         bgnt;
+    logic                                bvalid;
+    logic           [  NFIX-1:0]         fix_gnt;
+    logic                                fix_valid;
+    logic           [  NARB-1:0]         arb_gnt;
+    logic                                arb_valid;
+    logic                                arb_refused;
+    logic           [WAIT_W-1:0]         wait_q;
+    logic           [WAIT_W-1:0]         wait_d;
+    logic                                hold_q;
+    logic           [    AW-1:0]         sel_addr;
+    ogv_pkg::slot_t                      sel_slot;
+    logic                                sel_par;
+    ogv_pkg::tag_t                       sel_tag;
+    logic           [    NL-1:0][DW-1:0] sel_data;
+    logic           [    NL-1:0]         sel_we;
+    logic           [    NL-1:0][DW-1:0] enc_data;
 
     // No writer is granted while the clear runs (nothing issues then).
     for (genvar i = 0; i < NWR; i++) begin : g_req
       assign breq[i] = wr_req[i] && (wr_bank[i] == 1'(b)) && !init_busy;
     end
 
+    // Fixed-latency writers first (at most one per bank by the bank phases).
     ogv_arb_fixed #(
-        .N(NWR)
-    ) u_arb (
-        .req_i      (breq),
-        .gnt_o      (bgnt),
+        .N(NFIX)
+    ) u_arb_fix (
+        .req_i      (breq[WR_FMA0+:NFIX]),
+        .gnt_o      (fix_gnt),
         .gnt_idx_o  (),
-        .gnt_valid_o(bvalid)
+        .gnt_valid_o(fix_valid)
     );
+
+    // Arbitrated writers round robin; the pointer moves only when one is
+    // granted, so with the bank drained each waits at most NARB - 1 grants.
+    ogv_arb_rr #(
+        .N(NARB)
+    ) u_arb_rr (
+        .clk        (clk),
+        .rst_ni     (rst_ni),
+        .req_i      (breq[WR_ARB0+:NARB] & {NARB{!fix_valid}}),
+        .adv_i      (1'b1),
+        .gnt_o      (arb_gnt),
+        .gnt_idx_o  (),
+        .gnt_valid_o(arb_valid)
+    );
+
+    assign bgnt        = {arb_gnt, fix_gnt};
+    assign bvalid      = fix_valid || arb_valid;
+
+    // Bounded wait: consecutive cycles in which an arbitrated writer of this
+    // bank is refused (the bank taken by a fixed-latency writer). At the
+    // limit the registered hold keeps issue from launching fixed-latency
+    // beats into the bank; those in flight write within WB_HOLD_DRAIN
+    // cycles, then the bank is free for the arbitrated writers.
+    assign arb_refused = (|breq[WR_ARB0+:NARB]) && !arb_valid;
+
+    always_comb begin
+      wait_d = '0;
+      if (arb_refused) begin
+        wait_d = (wait_q == WAIT_W'(ogv_pkg::WB_WAIT_LIMIT)) ? wait_q : wait_q + 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_ni) begin
+        wait_q <= '0;
+        hold_q <= 1'b0;
+      end else begin
+        wait_q <= wait_d;
+        hold_q <= (wait_d == WAIT_W'(ogv_pkg::WB_WAIT_LIMIT));
+      end
+    end
 
     // One-hot AND-OR select of the granted writer's payload.
     always_comb begin
@@ -192,6 +251,7 @@ module ogv_wb #(
     assign wr_evt[b].slot     = sel_slot;
     assign wr_evt[b].par      = sel_par;
     assign wr_evt[b].tag      = sel_tag;
+    assign wr_evt[b].hold     = hold_q;
 
     assign bank_gnt[b]        = bgnt;
   end

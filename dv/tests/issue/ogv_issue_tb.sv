@@ -242,6 +242,7 @@ module ogv_issue_tb #(
       wr_evt[b].slot  = '0;
       wr_evt[b].par   = 1'b0;
       wr_evt[b].tag   = '0;
+      wr_evt[b].hold  = 1'b0;
       for (int p = 0; p < NFMA; p++) begin
         if (w_req[p] && (w_slot[p][0] == 1'(b))) begin
           wr_evt[b].valid = 1'b1;

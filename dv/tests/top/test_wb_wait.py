@@ -1,0 +1,73 @@
+"""Bounded wait of the load writer: the eight-accumulator FP32 kernel keeps
+both FMA pipes writing both VRF banks every cycle (main configuration) while
+loads of other registers land. Every load write must be granted within the
+writeback chapter's bound, WB_WAIT_LIMIT + WB_HOLD_DRAIN + (arbitrated
+writers - 1) = 4 + 10 + 0 = 14 refused cycles; the loaded values are checked
+by the end-of-test register dump against the model. The test also checks
+that a load was refused at least WB_WAIT_LIMIT cycles in a row (the bank hold
+was exercised); in the safety-monitor configuration (one pipe, banks written
+on alternate cycles) that is not expected and only the bound is checked.
+Observes the flat writer request and grant vectors inside ogv_wb."""
+
+import cocotb
+import pyuvm
+from cocotb.triggers import ReadOnly, RisingEdge
+
+from env.ogv_base_test import OgvBaseTest
+from model import consts as C
+from model import encode as E
+
+WAIT_LIMIT = 4  # WB_WAIT_LIMIT of the writeback chapter
+HOLD_DRAIN = 10  # WB_HOLD_DRAIN: longest FMA launch-to-write distance (16-bit)
+BOUND = WAIT_LIMIT + HOLD_DRAIN + 1 - 1  # one arbitrated writer (load data)
+N_INSTR = 600
+
+
+@pyuvm.test()
+class TestWbWait(OgvBaseTest):
+    def configure(self, cfg):
+        cfg.quiet()
+
+    async def watch(self, stats):
+        wb = self.dut.u_wb
+        ld = self.g.nfma  # the load writer follows the FMA pipes in the writer list
+        run = 0
+        while True:
+            await RisingEdge(self.dut.clk)
+            await ReadOnly()
+            req = (int(wb.wr_req.value) >> ld) & 1
+            gnt = (int(wb.wr_gnt.value) >> ld) & 1
+            if req and not gnt:
+                run += 1
+                stats["max"] = max(stats["max"], run)
+            else:
+                run = 0
+            if req and gnt:
+                stats["writes"] += 1
+
+    async def body(self):
+        vl = self.g.vlen // 32
+        await self.send([E.setvl(vl, 32, 1), E.load(8, 0x1000), E.load(9, 0x2000)])
+        await self.drain()
+        stats = {"max": 0, "writes": 0}
+        watcher = cocotb.start_soon(self.watch(stats))
+        frames = []
+        loads = 0
+        for k in range(N_INSTR):
+            frames.append(E.fma(C.MACC, k % 8, 8, 9))
+            if k % 100 == 50:
+                frames.append(E.load(16 + loads, 0x4000 + 0x100 * loads))
+                loads += 1
+        await self.send(frames)
+        await self.drain()
+        watcher.kill()
+        self.logger.info(f"load writes under saturated FMA pipes: {stats['writes']} beats, "
+                         f"longest wait {stats['max']} cycles (bound {BOUND})")
+        beats = loads * (self.g.vreg_bytes // self.g.beat_bytes)
+        self.check(stats["writes"] >= beats,
+                   f"{stats['writes']} load beats written, {beats} expected")
+        self.check(stats["max"] <= BOUND,
+                   f"load write refused {stats['max']} cycles in a row, bound {BOUND}")
+        if self.cfg.config_id == 0:
+            self.check(stats["max"] >= WAIT_LIMIT,
+                       f"longest load wait {stats['max']} cycles: the bank hold was not exercised")

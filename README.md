@@ -59,8 +59,12 @@ clock. The specification is in `doc/` (reStructuredText, start at
   trap at commit with the lowest faulting element index, younger work
   FLUSHED (the history-buffer restore of destinations is not built: see the
   known-issues list).
-- Scoreboard per register beat (RAW, WAW, WAR), in-order issue at one
-  instruction per cycle, beat-level chaining and forwarding.
+- Scoreboard per register beat (RAW, WAW, WAR) with four generations per
+  beat, in-order issue at one instruction per cycle, beat-level chaining and
+  forwarding.
+- Writeback arbitration with a bounded wait for every arbitrated writer
+  (load data): fixed-latency FMA writes are held back from a bank whose
+  load has waited four cycles.
 - Register file: 32 registers, banked per lane, SECDED per 64-bit word;
   corrected and uncorrectable errors reported to the safety manager.
 - Load-store unit: unit-stride and strided loads and stores (unit-stride
@@ -129,7 +133,8 @@ Only what was run is listed; each figure names the command that measured it.
 | FMA lane alone, synthesis (slow corner, post-synthesis) | 400 MHz | 42,679 cells, setup WS +351.3 ps, hold WS +47.9 ps | `bash syn/run_synth.sh edge ogv_fma_lane` |
 | FP32 FMA kernel, 8 accumulators, 1,000 instructions, CONFIG 0 | >= 15 FMAs/cycle | 15.76 FMAs/cycle (1,015 cycles) | `make test` (top::TestPerfFmaKernel) |
 | dependent FMA issue distance, CONFIG 0 | FP32/FP16/BF16 <= 6, FP64 <= 7 | 6.00 / 6.00 / 6.00 / 7.00 cycles | `make test` (top::TestPerfFmaLatency) |
-| FP32 axpy, 100-cycle read latency, CONFIG 0 | >= 85% R beats busy | 49.1% (not met; see known issues) | `make test` (top::TestPerfAxpy) |
+| FP32 axpy, 100-cycle read latency, CONFIG 0 | >= 85% R beats busy | 88.8% (1,024 R beats in 1,153 cycles, first AR to last R) | `python dv/tests/top/run.py --config 0 --tests test_perf_axpy` (top::TestPerfAxpy, also in `make test`) |
+| load write wait for a VRF write port, both FMA pipes saturated, CONFIG 0 | - (writeback chapter bound: at most 14 refused cycles) | longest 12 refused cycles over 12 load beats | `python dv/tests/top/run.py --config 0 --tests test_wb_wait` (top::TestWbWait, also in `make test`) |
 | ECC error to fault level / fault interrupt | within 8 cycles | 2 / 4 cycles from the checker (both configurations) | `make test` (top::TestEccFault) |
 | load stream alone (LSU bench), CONFIG 0 | - | 91.0% aligned, 79.1% unaligned R beats busy | `make test` (lsu::test_throughput, lsu::test_throughput_unaligned) |
 | safety-monitor configuration, synthesis | 400 MHz / 100 MHz | 111,247 cells, 15,674 um2, setup WS +808.8 ps, hold WS +1.4 ps (post-synthesis, slow corner) | `make pnr` (synthesis step, `syn/run_synth.sh safety`) |
@@ -149,13 +154,6 @@ Failing tests:
   (responses, causes, element indices and the bus check all match).
 - `top::TestWdogFault`: the stalled instruction completes OK instead of MCHECK
   with the watchdog cause.
-- `top::TestPerfAxpy`: FP32 axpy keeps 49.1% of R beats busy against the
-  85% target (CONFIG 0). Two attempts: 22.3%, then 49.1% after letting a load
-  writer pass the scoreboard checks before its data lands. The limit is the
-  scoreboard's two generations per register beat: the load of the next strip
-  into the same group waits for the previous load's data. A prototype with
-  four generations per beat reached 88.8% on the same test but was not
-  landed (it changes the scoreboard, the sequencers and three unit benches).
 - `top::TestRandomMix`: fails in the safety-monitor configuration (CONFIG 1,
   seed 12; passes in CONFIG 0): 11 FMA responses of a random mix of loads,
   stores and FMAs differ from the model in flags or lowest faulting element,
@@ -191,10 +189,13 @@ Features of the specification that this build does not contain:
 - `make pnr`: the gate-level netlist test in Icarus is not built.
 
 Weaknesses found by tests, probes and review:
-- Loads are written to the register file in program order and take the
-  writeback slots the FMA pipes leave free (fixed priority, no starvation
-  guard); the second writer after a pending load of a beat waits at issue
-  for the load's data.
+- Loads are written to the register file in program order; their wait for a
+  VRF write port is bounded (14 cycles), their wait for the scoreboard
+  (older readers and writers of the beat) is not part of that bound. The
+  bound is checked by assertion only in the whole unit (top-level tests):
+  the register-file bench drives the FMA write ports without the bank hold.
+- An FMA uop issues only when every FMA pipe queue has room, so one full
+  queue stalls issue even when the other pipe could take the uop.
 - The main-configuration timing figure is post-synthesis (no placement or
   wires) and from an earlier revision of the RTL; the deep one-cycle paths
   of the issue unit (per-beat checks feeding the scoreboard counters and the

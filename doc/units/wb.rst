@@ -23,6 +23,9 @@ ld_wr        ogv_vrf_wr_if.wb      load data writes
 bank_wr      ogv_vrf_bank_if.wb    ``[nbank]`` bank writes to ``ogv_vrf``
 wr_evt       ogv_wr_evt_if.src     ``[nbank]`` write events (slot, par, tag)
                                    and the bank hold (``hold``)
+hb           ogv_hb_if.wb          history buffer: ``save`` bit per queue
+                                   index (in), saves pushed to commit (out),
+                                   restore writes from commit (in)
 init_busy_o  out                   VRF clear after reset in progress
 ============ ===================== ============================================
 
@@ -51,8 +54,14 @@ robin (its pointer moves past each grant). The list is a set of localparams
 (``WR_FMA0``, ``NFIX``, ``WR_ARB0``, ``WR_LD``, ``NWR``, ``NARB``): a unit
 whose writes have a fixed launch-to-write distance and are reserved at
 launch (misc pipe) joins the fixed-latency writers and obeys the hold below;
-a unit whose writes are not reserved (divide, history restore, load data)
-joins the arbitrated writers and gets the bounded wait.
+a unit whose writes are not reserved (divide) joins the arbitrated writers
+and gets the bounded wait.
+
+The history restore writer of a bank (``hb.rst_valid[b]``) is ahead of the
+whole list: while it writes, no listed writer of that bank is granted (none
+requests: the flush has stopped every writer before a restore starts, which
+the checker asserts). A restore runs only in the trap sequence, when no
+writer waits, so it is outside the bounded wait.
 
 Bounded wait
 ------------
@@ -101,6 +110,24 @@ cycle returns the old data. The path is writer register, grant, one-hot
 payload select, SECDED encode (an XOR tree of at most 27 inputs per check
 bit), the VRF's injection XOR and the RAM write data: well within the
 400 MHz cycle.
+
+History saves and restores
+--------------------------
+
+*Save.* Each listed writer's ``hb.save`` bit is looked up by the index of its
+tag before arbitration; when bank ``b`` grants a writer whose bit is set, the
+network raises ``bank_wr[b].save``: the VRF reads the word at the write
+address on the bank's history read port in that cycle and returns the raw
+stored word (check bits included, before the write) on
+``bank_wr[b].old_word`` in the next cycle. The network registers slot and tag
+of the write and, in that next cycle, pushes slot, tag and raw word to commit
+(``hb.push_valid[b]``): at most one push per bank per cycle, one cycle after
+the grant. The clear after reset and restore writes save nothing.
+
+*Restore.* ``hb.rst_valid[b]`` with ``hb.rst_slot[b]`` and ``hb.rst_word[b]``
+(per lane 72 raw bits) writes that word to the bank unchanged: all lanes
+enabled, the encoder bypassed, no write event (the scoreboard was reset by
+the flush), no save.
 
 Write events
 ------------
@@ -167,8 +194,6 @@ bursts of up to 12 cycles.
 Limitations
 -----------
 
-- History restore, misc and divide writers are not present yet; the list
-  and the bound are written for them (see Bounded wait).
-- With several arbitrated writers, the bound counts cycles of one bank; a
-  writer that needs both banks in turn (a multi-beat restore) gets the bound
-  per beat.
+- Misc and divide writers are not present yet; the list and the bound are
+  written for them (see Bounded wait).
+- With several arbitrated writers, the bound counts cycles of one bank.

@@ -305,12 +305,12 @@ test_perf_fma_latency    a chain of 64 dependent single-beat MACCs (the
 test_perf_axpy           unit-stride FP32 axpy, LMUL 8 strips, 100-cycle read
                          latency: R beats / cycles from the first AR to the
                          last R beat, target >= 85%
-test_wb_wait             eight-accumulator FP32 kernel (both FMA pipes
-                         writing both banks every cycle) with six loads
-                         landing in it: every load write granted within the
-                         writeback bound (14 refused cycles), the bank hold
-                         exercised (main configuration), loaded values in
-                         the register dump
+test_wb_wait             LMUL-8 loads, each followed by 24 LMUL-8 MACCs
+                         that keep both FMA pipes writing both banks every
+                         cycle while the load lands: every load write
+                         granted within the writeback bound (14 refused
+                         cycles), the bank hold exercised (main
+                         configuration), values in the register dump
 ======================== =====================================================
 
 The performance targets are the specification's figures, set at the main

@@ -177,14 +177,19 @@ register file chapter): every grant, bank write, write event and the clear
 are checked against the rules above in both configurations.
 
 At the top level every test writes through it, with ``ogv_wb_wait_chk``
-bound. ``test_wb_wait`` (top level) runs the eight-accumulator FP32 kernel,
-which keeps both FMA pipes writing both banks every cycle in the main
-configuration, with six LMUL-1 loads landing in the middle of it, and checks
-that every load beat is written within the bound (14 refused cycles), that
-the hold was exercised (a load refused at least ``WB_WAIT_LIMIT`` cycles in
-a row, main configuration) and, through the end-of-test register dump, the
-loaded values. Result: see the README's results table
-(``python dv/tests/top/run.py --tests test_wb_wait``).
+bound. ``test_wb_wait`` (top level) issues four rounds of one LMUL-8 load
+followed by 24 LMUL-8 vector-scalar MACCs alternating between two other
+groups, which keep both FMA pipes writing both banks every cycle in the
+main configuration while the load's data lands (the load is the oldest
+instruction, so a completion queue of MACCs behind it keeps the pipes
+busy). It checks that every load beat is written within the bound (14
+refused cycles), that the hold was exercised (a load refused at least
+``WB_WAIT_LIMIT`` cycles in a row, main configuration) and, through the
+end-of-test register dump, the loaded and accumulated values. Measured with
+``python dv/tests/top/run.py --config 0 --tests test_wb_wait``: 64 load
+beats, longest wait 12 refused cycles; CONFIG 1: 0 (one pipe leaves every
+other cycle of a bank free). On a copy of the RTL with the hold tied low the
+same test measured a 153-cycle wait and failed.
 
 The register-file bench does not drive the hold into its FMA writers; its
 load-against-FMA test covers the fixed-priority part (the load waits while

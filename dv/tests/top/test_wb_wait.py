@@ -1,13 +1,17 @@
-"""Bounded wait of the load writer: the eight-accumulator FP32 kernel keeps
-both FMA pipes writing both VRF banks every cycle (main configuration) while
-loads of other registers land. Every load write must be granted within the
-writeback chapter's bound, WB_WAIT_LIMIT + WB_HOLD_DRAIN + (arbitrated
-writers - 1) = 4 + 10 + 0 = 14 refused cycles; the loaded values are checked
-by the end-of-test register dump against the model. The test also checks
-that a load was refused at least WB_WAIT_LIMIT cycles in a row (the bank hold
-was exercised); in the safety-monitor configuration (one pipe, banks written
-on alternate cycles) that is not expected and only the bound is checked.
-Observes the flat writer request and grant vectors inside ogv_wb."""
+"""Bounded wait of the load writer: LMUL-8 vector-scalar MACCs alternating
+between two accumulator groups keep both FMA pipes writing both VRF banks
+every cycle (main configuration) while a load of another group lands. The
+load is the oldest instruction, so up to a completion queue of MACCs behind
+it (16 beats each) keeps the pipes busy; without the writeback network's
+bank hold its write would wait until they drain. Every load write must be
+granted within the writeback chapter's bound, WB_WAIT_LIMIT + WB_HOLD_DRAIN
++ (arbitrated writers - 1) = 4 + 10 + 0 = 14 refused cycles; the loaded and
+accumulated values are checked by the end-of-test register dump against the
+model. The test also checks that a load was refused at least WB_WAIT_LIMIT
+cycles in a row (the bank hold was exercised); in the safety-monitor
+configuration (one pipe, banks written on alternate cycles) that is not
+expected and only the bound is checked. Observes the flat writer request and
+grant vectors inside ogv_wb."""
 
 import cocotb
 import pyuvm
@@ -20,7 +24,8 @@ from model import encode as E
 WAIT_LIMIT = 4  # WB_WAIT_LIMIT of the writeback chapter
 HOLD_DRAIN = 10  # WB_HOLD_DRAIN: longest FMA launch-to-write distance (16-bit)
 BOUND = WAIT_LIMIT + HOLD_DRAIN + 1 - 1  # one arbitrated writer (load data)
-N_INSTR = 600
+N_ROUNDS = 4  # one load, then N_MACC MACCs
+N_MACC = 24
 
 
 @pyuvm.test()
@@ -46,24 +51,24 @@ class TestWbWait(OgvBaseTest):
                 stats["writes"] += 1
 
     async def body(self):
-        vl = self.g.vlen // 32
-        await self.send([E.setvl(vl, 32, 1), E.load(8, 0x1000), E.load(9, 0x2000)])
+        vl = 8 * self.g.vlen // 32
+        a = 0x3F000000  # 0.5
+        await self.send([E.setvl(vl, 32, 8), E.load(16, 0x1000)])
         await self.drain()
         stats = {"max": 0, "writes": 0}
         watcher = cocotb.start_soon(self.watch(stats))
         frames = []
         loads = 0
-        for k in range(N_INSTR):
-            frames.append(E.fma(C.MACC, k % 8, 8, 9))
-            if k % 100 == 50:
-                frames.append(E.load(16 + loads, 0x4000 + 0x100 * loads))
-                loads += 1
+        for k in range(N_ROUNDS):
+            frames.append(E.load(24, 0x8000 + 0x800 * k))
+            loads += 1
+            frames += [E.fma(C.MACC, 8 * (i % 2), 0, 16, scalar=a) for i in range(N_MACC)]
         await self.send(frames)
         await self.drain()
         watcher.kill()
         self.logger.info(f"load writes under saturated FMA pipes: {stats['writes']} beats, "
                          f"longest wait {stats['max']} cycles (bound {BOUND})")
-        beats = loads * (self.g.vreg_bytes // self.g.beat_bytes)
+        beats = loads * 8 * (self.g.vreg_bytes // self.g.beat_bytes)
         self.check(stats["writes"] >= beats,
                    f"{stats['writes']} load beats written, {beats} expected")
         self.check(stats["max"] <= BOUND,

@@ -196,7 +196,7 @@ writes in reverse order; each bank takes at most one save per cycle (the
 bank has one write port).
 
 Depth per bank ``HBD = CFG.hb_depth / nbank``: 128 in the edge-inference
-configuration, 16 in the safety-monitor one (the configuration table of the
+configuration, 32 in the safety-monitor one (the configuration table of the
 architecture chapter gives the reason). Storage per bank: an ``ogv_ram_1wnr``
 of HBD words of ``NLANES x 72`` bits (the saved word with its stored check
 bits, never re-encoded; ``FORCE_MACRO = CFG.force_macro``, else the
@@ -243,6 +243,15 @@ fits.
 port in that cycle (the old word: a read in the write cycle does not see the
 write) and the network pushes slot, tag and the raw word into bank ``b``'s
 buffer the next cycle, at the tail.
+
+*Ordering of saves and reports.* A unit reports an instruction complete no
+earlier than the cycle after the grant of its last destination write (the
+FMA pipe reports after its last beat, the LSU's load report is registered
+from the grant of the load's last register write), so every push of an
+instruction reaches the buffer at the latest in the cycle its report is
+seen, before or with its retirement. A push after the writer's retirement
+would find no reservation; the checker flags it (no push without a
+reservation).
 
 *Freeing.* In the cycle an instruction retires OK, every entry whose writer
 tag equals the retiring tag loses its live bit (comparators on the flop tags),
@@ -313,8 +322,12 @@ Verification
 
 ``dv/tests/commit/run.py`` builds the harness ``ogv_commit_tb`` for both
 configurations with assertions on and random initial state. One clocked loop
-plays issue (allocations, FLUSHED after a flush until a CLRTRAP), the units
-(reports after random delays, none after a flush), the LSU (write completion
+plays issue as the front end feeds it (allocations; a uop held at the flush
+and every later one FLUSHED until a CLRTRAP; a CLRTRAP offered only while the
+queue is empty), the units
+(reports after random delays, none after a flush; no history-buffer push
+and no watchdog: the history-buffer ports are driven idle, the buffer is
+exercised by the top-level trap tests), the LSU (write completion
 one to three cycles after the commit pulse and later, ``lsu_wr_idle``,
 BUS_ERROR reports on 30% to 60% of the stores) and the response sink (random
 TREADY). ``commit_model.py``, written from the programming model for the

@@ -67,6 +67,13 @@ clock. The specification is in `doc/` (reStructuredText, start at
   uncorrectable VRF error on an operand or a restored word, AXI read
   timeout, watchdog expiry (also of a command not yet issued), residue
   mismatch reported by an FMA pipe.
+- Residue-checked FMA lanes: mod-15 residue generation and a checker on
+  every base block of both sub-datapaths of every lane (formatter, both
+  aligner stages with the shifted-out bits, multiplier per product half,
+  adder, leading-zero anticipator, normalizer with the dropped bits, rounder
+  with the increment and the dropped bits); a mismatch is a machine check of
+  the instruction (MCHECK, cause RESIDUE) and a report to the safety manager
+  naming pipe, lane, block and sub-datapath.
 - Scoreboard per register beat (RAW, WAW, WAR) with four generations per
   beat, in-order issue at one instruction per cycle, beat-level chaining and
   forwarding.
@@ -83,8 +90,9 @@ clock. The specification is in `doc/` (reStructuredText, start at
   SLVERR/DECERR reported as load faults with the lowest element index, AXI
   timeout.
 - Safety manager: fault sources, syndrome and first-error registers,
-  saturating per-source counters, error injection, fault level output and
-  fault interrupt. Register block on `pclk` with shadowed configuration
+  saturating per-source counters and per-block residue counters, error
+  injection (residue at pipe, lane, block and sub-datapath; VRF ECC), fault
+  level output and fault interrupt. Register block on `pclk` with shadowed configuration
   applied at a safe point in the core domain.
 
 Features of the specification that are not built yet are in the known-issues
@@ -104,7 +112,7 @@ Both configurations are parameter sets of one top level, `ogv_top`
 | command / completion queue | 16 / 16 | 4 / 4 |
 | outstanding AXI reads / writes | 16 / 8 | 4 / 2 |
 | MPU regions | 8 | 2 |
-| history buffer entries (beats) | 256 (128 per bank) | 32 (16 per bank) |
+| history buffer entries (beats) | 256 (128 per bank) | 64 (32 per bank) |
 | memories | flop arrays up to 4,096 bits (VRF banks); larger arrays (landing and store buffers, history buffer banks of 36,864 bits) in ASAP7 macros | VRF banks, landing, store and history buffers forced into ASAP7 macros |
 
 ## Repository
@@ -138,14 +146,17 @@ Only what was run is listed; each figure names the command that measured it.
 
 | figure | requirement | measured | command |
 |---|---|---|---|
-| FMA lane against SoftFloat / ml-dtypes | - | 624,923 element triples (FP64, FP32, FP16, BF16, widening FP16/BF16 with FP32 addends), 0 mismatches | `make test` (suite fma_lane) |
-| FMA lane alone, synthesis (slow corner, post-synthesis) | 400 MHz | 42,679 cells, setup WS +351.3 ps, hold WS +47.9 ps | `bash syn/run_synth.sh edge ogv_fma_lane` |
+| FMA lane against SoftFloat / ml-dtypes | - | 624,923 element triples (FP64, FP32, FP16, BF16, widening FP16/BF16 with FP32 addends), 0 mismatches, 0 residue checker errors (every checker of both paths on every beat) | `make test` (suite fma_lane) |
+| FMA lane alone with the residue checkers, synthesis (slow corner, post-synthesis) | 400 MHz | 62,931 cells, 7,310 um2, setup WS +169.2 ps (normalizer residue checker; worst datapath register +200.0 ps, S1), TNS 0, hold WS +48.7 ps | `bash syn/run_synth.sh edge ogv_fma_lane` |
 | FP32 FMA kernel, 8 accumulators, 1,000 instructions, CONFIG 0 | >= 15 FMAs/cycle | 15.76 FMAs/cycle (1,015 cycles) | `make test` (top::TestPerfFmaKernel) |
 | the same kernel with the DZ trap enabled (every destination beat saved in the history buffer), CONFIG 0 | no target (printed) | 15.76 FMAs/cycle (1,015 cycles) | `make test` (top::TestPerfFmaKernel) |
 | dependent FMA issue distance, CONFIG 0 | FP32/FP16/BF16 <= 6, FP64 <= 7 | 6.00 / 6.00 / 6.00 / 7.00 cycles | `make test` (top::TestPerfFmaLatency) |
 | FP32 axpy, 100-cycle read latency, CONFIG 0 | >= 85% R beats busy | 88.8% (1,024 R beats in 1,153 cycles, first AR to last R) | `python dv/tests/top/run.py --config 0 --tests test_perf_axpy` (top::TestPerfAxpy, also in `make test`) |
 | load write wait for a VRF write port, both FMA pipes saturated, CONFIG 0 | - (writeback chapter bound: at most 14 refused cycles) | longest 12 refused cycles over 64 load beats (153 with the hold tied low on a copy of the RTL) | `python dv/tests/top/run.py --config 0 --tests test_wb_wait` (top::TestWbWait, also in `make test`) |
+| history-buffer bank alone, CONFIG 0 (128 entries, synthesis, slow corner, post-synthesis) | 400 MHz | 11,558 cells (5 `fakeregfile_128x64` macros), 2,966.9 um2, setup WS +1130.9 ps, hold WS +10.5 ps | `bash syn/run_synth.sh edge ogv_commit_hb_bank` |
 | ECC error to fault level / fault interrupt | within 8 cycles | 2 / 4 cycles from the checker (both configurations) | `make test` (top::TestEccFault) |
+| FMA residue checks against planted faults (each in a copy of the repository) | - | 5 of 6 faults flagged by the checkers (adder, normalizer, multiplier, aligner, rounder; the sixth, a split-mode carry kill one bit lower, changed no result and no residue in the run: by reasoning that carry is always 0); FMA lane chapter, Residue checking | `python dv/tests/fma_lane/run.py --quick` on each copy |
+| residue error to fault level / fault interrupt | within 8 cycles | 2 / 4 cycles from the checker (both configurations) | `make test` (top::TestResidueFault) |
 | load stream alone (LSU bench), CONFIG 0 | - | 91.0% aligned, 79.1% unaligned R beats busy | `make test` (lsu::test_throughput, lsu::test_throughput_unaligned) |
 | safety-monitor configuration, synthesis | 400 MHz / 100 MHz | 111,247 cells, 15,674 um2, setup WS +808.8 ps, hold WS +1.4 ps (post-synthesis, slow corner) | `make pnr` (synthesis step, `syn/run_synth.sh safety`) |
 | safety-monitor configuration, layout unit by unit | routed, 0 DRC, no negative slack WC/BC | units ogv_perf, ogv_safety, ogv_wb, ogv_regs, ogv_cmd: routed, 0 DRC, positive setup and hold slack at WC and BC; ogv_vrf, ogv_commit, ogv_lsu, ogv_fma_pipe, ogv_issue not finished when the run was last read (that run used an earlier revision of the RTL) | `make pnr` |
@@ -158,15 +169,6 @@ the entry is resolved; `make test` accepts them and fails on any other
 failure.
 
 Failing tests:
-- `top::TestRandomMix`: passes on the `make test` seeds (11 in CONFIG 0,
-  12 in CONFIG 1, which takes 9 traps, destinations restored) and on 20
-  seeds (12 to 202) in CONFIG 1, but stops on a bound-checker assertion on 5
-  of 20 CONFIG 0 seeds (`make test-long` seeds; 51, 101, 121, 151, 191 with
-  400 commands): `ogv_wb_chk.a_ld_hold` (a refused load write dropped) or
-  `ogv_fma_pipe_chk.a_half_then_whole` (second pass of a two-pass 16-bit beat
-  without the whole operand beat). The same assertions stop seeds 51 and 101
-  on the RTL without the history buffer, where they were hidden behind the
-  register mismatches; the cause is not found yet.
 - `lsu::test_throughput_unaligned`: an unaligned load stream keeps 79.1% of
   R beats busy in the LSU bench (85% figure): an unaligned 16-beat load takes
   three bursts, so 16 bursts in flight hold about 91 beats against the
@@ -176,9 +178,12 @@ Features of the specification that this build does not contain:
 - Divide and square root, misc and convert pipe: their commands complete as
   TRAP with the illegal-command cause.
 - Indexed loads and stores: illegal at decode.
-- Residue generation and checkers in the FMA base blocks, and the
-  lane-compare diagnostic: the safety manager's ports for them report
-  nothing; the residue error-injection fields have no effect.
+- Lane-compare diagnostic: LC_CTRL.ARM is accepted and has no effect,
+  LC_STATUS reads 0 and the safety manager's lane-compare port reports
+  nothing (no two-pass execution, no data injection target).
+- Residue checks of the divide and convert units: not built with those
+  units; `ogv_fp_round` carries its own check, which their instances must
+  gate, register and report (rounder chapter).
 - Clock gating of idle pipes: `test_en_i` has no consumer.
 - Coverage, mutant and formal-in-CI targets of the sign-off section
   (`make formal` exists and runs outside CI).
@@ -192,6 +197,15 @@ Weaknesses found by tests, probes and review:
   the register-file bench drives the FMA write ports without the bank hold.
 - An FMA uop issues only when every FMA pipe queue has room, so one full
   queue stalls issue even when the other pipe could take the uop.
+- The FMA residue checks do not cover the exponent, sign and special-result
+  logic, a far addend's alignment (sticky bit only), the adder, LZA and
+  normalizer on beats with a special result, the rounder's exponent rounding
+  and packing, the result multiplexers after the rounders or the pipe's
+  operand and hold registers (FMA lane chapter, Residue checking). The LZA
+  check is a leading-one position check, not a residue.
+- The residue logic takes the lane from 42,679 to 62,931 cells and its worst
+  setup slack from +351.3 ps to +169.2 ps (a residue checker; the worst
+  datapath register is at +200.0 ps) in the stand-alone lane synthesis.
 - The main-configuration timing figure is post-synthesis (no placement or
   wires) and from an earlier revision of the RTL; the deep one-cycle paths
   of the issue unit (per-beat checks feeding the scoreboard counters and the
@@ -212,3 +226,15 @@ Weaknesses found by tests, probes and review:
   the period; the paths between units are not laid out together.
 - Verilator is two-state: the `$isunknown` checks of the protocol checkers
   cannot fire in these runs.
+- History buffer: only one buffer bank has been synthesized and timed
+  alone (post-synthesis, measured results); the allocation-time fit check
+  on the issue-to-commit ready path, the commit unit with both banks and the
+  VRF's fifth read port have not been timed. The history read in the safety-monitor
+  configuration relies on the same old-word assumption as the VRF macros.
+- A watchdog expiry of a front-end stall completes the command MCHECK only
+  when its uop is held in the front end's output stage; a command whose
+  frame is still incomplete (scalar beats missing) gets the fault report
+  and no response until its frame completes.
+- The FMA-kernel figure with a trap enabled does not count history-buffer
+  pushes; that every destination beat saves follows from the save rule
+  (the commit and top-level trap tests check saves and restores).

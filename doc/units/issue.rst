@@ -265,6 +265,17 @@ Timing
   are compare-and-reduce trees. The uop's ready does not depend on the pipe
   choice (it needs every queue with room).
 
+Synthesis of the unit alone (main configuration, ASAP7 slow corner) takes
+the unit as the whole design elaborates it, as ``make pnr`` does for a
+layout unit by unit: the flow's canonical RTLIL of ``ogv_top`` (``CONFIG
+0``), split by ``syn/split_units.tcl`` into ``ogv_issue.v``, then
+``OGV_FILES=<folder>/ogv_issue.v bash syn/run_synth.sh edge ogv_issue``
+(the SDC gives every port 20% of the period, so a path from ``uop_i`` to
+``uop_i.ready`` has 1.5 ns). That run was started on the RTL of this
+revision and had not finished its technology mapping when this chapter was
+last written, so the issue decision is not timed and not registered (see
+the README's known-issues list).
+
 Measured with ``python dv/tests/issue/run.py`` (both configurations, unit
 bench ``ogv_issue_tb``):
 

@@ -210,6 +210,13 @@ Weaknesses found by tests, probes and review:
   wires) and from an earlier revision of the RTL; the deep one-cycle paths
   of the issue unit (per-beat checks feeding the scoreboard counters and the
   front end's ready) have not been timed after placement.
+- Issue-decision timing not measured: the synthesis of the issue unit alone
+  (main configuration, slow corner; procedure in the scoreboard and issue
+  chapter, Timing) with the four-generation scoreboard and the bank hold had
+  not finished its technology mapping after more than an hour on a shared
+  machine, so whether the decision (uop to scoreboard, queues and the front
+  end's ready, in one cycle) meets 400 MHz is unknown and it is not
+  registered. A check that did not run is not a pass.
 - Widening FMA: the addend format select lowers the lane's worst S1 slack
   from +475.9 ps to +351.3 ps (still met); the pipe operand stage with the
   16-to-32-bit addend converter has not been timed.

@@ -20,6 +20,7 @@ port         type                  meaning
 clk, rst_ni  in                    clock, synchronous active-low reset
 fma_wr       ogv_vrf_wr_if.wb      ``[nfma]`` FMA pipe writebacks
 ld_wr        ogv_vrf_wr_if.wb      load data writes
+div_wr       ogv_vrf_wr_if.wb      divide and square-root unit writes
 bank_wr      ogv_vrf_bank_if.wb    ``[nbank]`` bank writes to ``ogv_vrf``
 wr_evt       ogv_wr_evt_if.src     ``[nbank]`` write events (slot, par, tag)
                                    and the bank hold (``hold``)
@@ -43,8 +44,10 @@ index     writer                  rule
 0..nfma-1 FMA pipes               fixed latency, slot reserved at beat launch;
                                   granted in the cycle they present the beat
 nfma      load data               arbitrated: granted when its bank has no
-                                  fixed-latency write that cycle; holds
-                                  ``req`` and payload until gnt
+                                  fixed-latency write that cycle and the
+                                  round robin reaches it; holds ``req`` and
+                                  payload until gnt
+nfma+1    divide unit             the same
 ========= ======================= ==========================================
 
 Per bank, an ``ogv_arb_fixed`` grants the fixed-latency writer (at most one
@@ -53,11 +56,13 @@ latency and opposite bank phases; the checker asserts that no two meet on a
 bank and that one is never refused). When no fixed-latency writer writes the
 bank, an ``ogv_arb_rr`` grants the arbitrated writers of that bank round
 robin (its pointer moves past each grant). The list is a set of localparams
-(``WR_FMA0``, ``NFIX``, ``WR_ARB0``, ``WR_LD``, ``NWR``, ``NARB``): a unit
-whose writes have a fixed launch-to-write distance and are reserved at
+(``WR_FMA0``, ``NFIX``, ``WR_ARB0``, ``WR_LD``, ``WR_DIV``, ``NWR``,
+``NARB``); ``ogv_pkg::WB_NARB`` names the number of arbitrated writers the
+wait bound counts, and the unit checks it against ``NARB`` at elaboration. A
+unit whose writes have a fixed launch-to-write distance and are reserved at
 launch (misc pipe) joins the fixed-latency writers and obeys the hold below;
-a unit whose writes are not reserved (divide) joins the arbitrated writers
-and gets the bounded wait.
+a unit whose writes are not reserved (load data, divide) joins the
+arbitrated writers and gets the bounded wait.
 
 The history restore writer of a bank (``hb.rst_valid[b]``) is ahead of the
 whole list: while it writes, no listed writer of that bank is granted (none
@@ -88,8 +93,9 @@ bound, whatever the fixed-latency writers do:
   turn first.
 
 Bound: an arbitrated writer that requests from cycle ``r`` is granted at the
-latest in cycle ``r + WB_WAIT_LIMIT + WB_HOLD_DRAIN + NARB - 1`` (refused at
-most 14 cycles in a row with the load as the only arbitrated writer). A
+latest in cycle ``r + WB_WAIT_BOUND`` with ``ogv_pkg::WB_WAIT_BOUND =
+WB_WAIT_LIMIT + WB_HOLD_DRAIN + WB_NARB - 1`` = 15 (load data and divide
+unit: refused at most 15 cycles in a row). A
 writer added to the list keeps the bound only if it follows the same rule:
 fixed-latency writers launch nothing into a held bank and write within
 ``WB_HOLD_DRAIN`` of their launch (``ogv_issue`` checks its FMA distances
@@ -160,16 +166,17 @@ Checker
 
 ``ogv_wb_chk`` (bound into every ``ogv_wb``): per bank at most one grant
 (one-hot), grants only to requesters, no two FMA writers on one bank, FMA
-writers always granted, no grant during the clear, a refused load writer
-holds ``req`` and its whole payload unless the next cycle is a flush cycle
-(the flush withdraws it), no writer request in a flush cycle, none for a
-bank while a history restore writes it, slots below NSLOT. Checks start
-after the first reset.
+writers always granted, no grant during the clear, a refused
+arbitrated writer (load data, divide) holds ``req`` and its whole payload unless the next
+cycle is a flush cycle (the flush withdraws it), no writer request in a flush
+cycle, none for a bank while a history restore writes it, slots below NSLOT.
+Checks start after the first reset.
 
 ``ogv_wb_wait_chk`` (``rtl/wb/wb_wait_chk.f``, bound by
 ``ogv_wb_wait_bind`` and listed in ``rtl/ogv_chk.f`` only): every arbitrated
 writer is refused at most ``WB_WAIT_LIMIT + WB_HOLD_DRAIN + NARB - 1``
-cycles in a row. The bound needs the issue logic to obey the hold, so it is
+cycles in a row. The divide unit's bound checker asserts the same bound
+(``ogv_pkg::WB_WAIT_BOUND``) for the divide writer. The bound needs the issue logic to obey the hold, so it is
 checked in the whole unit (top-level tests) and not in the register-file
 bench, which drives the FMA write ports directly.
 
@@ -203,6 +210,8 @@ bursts of up to 12 cycles.
 Limitations
 -----------
 
-- Misc and divide writers are not present yet; the list and the bound are
-  written for them (see Bounded wait).
+- The misc writer is not present yet; the list and the bound are written
+  for it (see Bounded wait).
 - With several arbitrated writers, the bound counts cycles of one bank.
+- top::TestWbWait makes the load wait with both FMA pipes saturated; no test
+  yet makes the divide writer wait long enough to raise the hold.

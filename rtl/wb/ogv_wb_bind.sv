@@ -3,7 +3,8 @@ bind ogv_wb ogv_wb_chk #(
     .CFG    (CFG),
     .NWR    (NWR),
     .WR_FMA0(WR_FMA0),
-    .WR_LD  (WR_LD)
+    .WR_VAR0(WR_ARB0),
+    .NVAR   (NARB)
 ) u_wb_chk (
     .clk       (clk),
     .rst_ni    (rst_ni),

@@ -104,8 +104,8 @@ legality section fails:
   aligned to LMUL;
 - FMA: WIDEN outside functions 0 to 7 with FMT FP16 or BF16 and LMUL at most
   4, or a widening destination group that overlaps a source group read;
-- LOAD and STORE: the function is indexed (2), VSCALAR or WIDEN set, or the
-  base address has bits 63:32 set;
+- LOAD and STORE: VSCALAR or WIDEN set, or the base address has bits 63:32
+  set; an indexed access (function 2) whose VS2 is not aligned to LMUL;
 - configuration class: a bit outside CLASS, FUNCT, SUPPRESS, IRQ, HTAG and
   the function's own fields is set (the masks are built from the package's
   named field positions and the widths of their types); SETVL with SEW 0;
@@ -114,9 +114,10 @@ legality section fails:
 FMT is checked against SEW for every vector class, loads and stores included,
 as the legality rule is written. A command that needs a unit this build does
 not contain is illegal at decode: MISC commands (this build has no misc and
-convert pipe) and indexed loads and stores (this build's load-store unit has
-no index path). DIV commands (DIV, RDIV, SQRT) go to ``UNIT_DIV`` with the
-rules of the divide and square root chapter (Front end). DTYPE and STYPE
+convert pipe). An indexed load or store reads VS2 (``rd_vs2``) and has one
+scalar beat, the base address. DIV commands (DIV, RDIV, SQRT) go to
+``UNIT_DIV`` with the rules of the divide and square root chapter (Front
+end). DTYPE and STYPE
 are passed through but not checked.
 
 Configuration commands

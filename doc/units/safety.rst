@@ -124,6 +124,20 @@ RUN          BUSY 1: the diagnosed instruction is in a queue or a pipe
   pair (0 with one lane), BLOCK the destination beat index (mod 16), SUB
   the pass (0 first, 1 second).
 
+Assertions
+----------
+
+``ogv_safety_chk`` (``rtl/safety/safety_chk.f``, bound into ``ogv_safety``;
+run in the top-level build and the register-block bench): a syndrome bit is set only in the cycle after a
+report of its source and always then, and cleared only by a software clear
+of that bit; the first error is taken only from a report while none is held
+(or in the cycle of a clear that leaves no syndrome bit set), stays unchanged
+until such a clear, and is held exactly while a syndrome bit is set; every
+source counter and residue block counter steps by one per reporting cycle,
+saturates at 255 (never wraps), changes otherwise only by a software clear of
+that counter, and reads at most 1 after one (1 when the source also reported
+in the clear cycle).
+
 Verification
 ------------
 

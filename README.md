@@ -431,9 +431,6 @@ Weaknesses found by tests, probes and review:
   when its uop is held in the front end's output stage; a command whose
   frame is still incomplete (scalar beats missing) gets the fault report
   and no response until its frame completes.
-- `ogv_fma_pipe` is about 810 lines of logic (911 with comments), past the
-  coding standard's split point of about 600; the lane-compare swizzle,
-  compare and injection are candidates for a module of their own.
 - Lane-compare diagnostic: the lane-input swizzle adds a 2:1 multiplexer
   at the end of the FMA operand stage and the pair compare sits at the
   writeback stage; neither has been timed. The compare covers the pair's
@@ -467,3 +464,27 @@ Weaknesses found by tests, probes and review:
   errors of the LSU bench (fixed: a checker sampling random state at time
   zero, an access longer than VLMAX, a strided access larger than the test
   area).
+- The bound checkers of the safety manager, the register file, the
+  history-buffer control and the command watchdog register the expected next
+  state in the checker and compare it one cycle later. Written first as
+  `|=>` properties with `$past`, the history-buffer ones failed in Verilator
+  at cycles where the design's registers behaved as specified (a reservation
+  set by an allocation in the previous cycle was reported as changed without
+  a push); the cause was not found. Other checkers of the design use `|=>`
+  with `$stable` on handshakes and have not been reviewed for this.
+- The safety-manager checker reads the manager's per-source report vector
+  (each bit is its port's valid; the residue bit the OR of the residue
+  ports) rather than the ports themselves; the lane-compare state is not
+  checked by it.
+- The 100-column check of `bash lint/run_lint.sh` covers the files under
+  `rtl/` only; `doc/` has lines past 100 columns (tables and literal
+  blocks).
+- Faults planted in a copy of the repository against the new checkers: a
+  watchdog reporting every cycle of a stall (cmd bench, CONFIG 1) fired
+  `ogv_cmd_wdog_chk.a_report`; a source counter that wraps past 255 (regs
+  bench `test_safety`, both configurations) fired
+  `ogv_safety_chk.a_cnt_step`; a bank-1 reservation of `ceil(dst_beats / 2)`
+  instead of the floor (history-buffer bench, CONFIG 1) was caught by
+  neither the bench nor `ogv_commit_hb_ctl_chk`, so no odd-beat allocation
+  with a save reached the check there. The first-error, reply-hold and
+  apply checks have not been tried against a planted fault.

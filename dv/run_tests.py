@@ -11,8 +11,8 @@ suites leave free. Each suite writes its output to its own log file
 (build/logs/<suite>.log) and has its own build folders; the summary at the
 end gives per-suite counts and times.
 
-A failing test is accepted only when the known-issues list of the README
-names it (`suite::test`) and the suite's runner ends with the verdict line
+A failing test is accepted only when the "Failing tests" list of the
+README's known issues names it (`suite::test`) and the suite's runner ends with the verdict line
 `RESULT: TEST-FAILURES N` (only test cases failed; tests/unit_runner.py).
 Any other failure fails the run: a failed test not listed, a runner whose
 last line is not its verdict or says BROKEN (a failed build, a crashed or
@@ -53,7 +53,11 @@ SUITES = [
     ("fma_lane", ["dv/tests/fma_lane/run.py"], [], [], ["build/lanetb/run"]),
     ("lsu", ["dv/tests/lsu/run.py"], [], [], ["build/lsu/cfg[01]"]),
     ("issue", ["dv/tests/issue/run.py"], [], [], ["build/issue/cfg[01]"]),
+    ("divsqrt", ["dv/tests/divsqrt/run.py"], [], ["--full"],
+     ["build/divsqrt/cfg0", "build/divsqrt/model"]),
     ("vrf", ["dv/tests/vrf/run.py"], [], [], ["build/vrf/cfg[01]"]),
+    ("misc_cvt", ["dv/tests/misc_cvt/run.py"], [], ["--full"],
+     ["build/misc_cvt/cfg0", "build/misc_cvt/model"]),
     ("common", ["dv/tests/common/run.py"], [], ["--full"], ["build/common/tests"]),
     ("regs", ["dv/tests/regs/run.py"], [], [], ["build/common/regs/cfg[01]"]),
     ("cmd", ["dv/tests/cmd/run.py"], [], [], ["build/cmd_tests/cfg[01]"]),
@@ -77,7 +81,12 @@ def known_failures():
     m = re.search(r"^## Known issues\n(.*?)(^## |\Z)", text, re.S | re.M)
     if not m:
         raise SystemExit("run_tests: README.md has no '## Known issues' section")
-    return set(re.findall(r"`([\w.-]+::[\w.\[\]-]+)`", m.group(1)))
+    # only the "Failing tests:" list counts; names mentioned in the other
+    # lists of the section (missing features, weaknesses) are not accepted
+    f = re.search(r"^Failing tests:\n(.*?)(^\S[^\n]*:\n|\Z)", m.group(1), re.S | re.M)
+    if not f:
+        raise SystemExit("run_tests: README.md known issues have no 'Failing tests:' list")
+    return set(re.findall(r"`([\w.-]+::[\w.\[\]-]+)`", f.group(1)))
 
 
 def results_since(start, patterns):

@@ -113,13 +113,13 @@ legality section fails:
   SETRM with a mode above 4.
 
 FMT is checked against SEW for every vector class, loads and stores included,
-as the legality rule is written. A command that needs a unit this build does
-not contain is illegal at decode: MISC commands (this build has no misc and
-convert pipe). An indexed load or store reads VS2 (``rd_vs2``) and has one
-scalar beat, the base address. DIV commands (DIV, RDIV, SQRT) go to
-``UNIT_DIV`` with the rules of the divide and square root chapter (Front
-end). DTYPE and STYPE
-are passed through but not checked.
+as the legality rule is written, except for a MISC convert, whose STYPE sets
+SEW instead (FMT not used). An indexed load or store reads VS2 (``rd_vs2``)
+and has one scalar beat, the base address. DIV commands (DIV, RDIV, SQRT) go
+to ``UNIT_DIV`` with the rules of the divide and square root chapter (Front
+end). MISC commands go to ``UNIT_MISC`` with the rules of the misc and
+convert pipe chapter (Destination group and legality): STYPE and DTYPE are
+checked for a convert and passed through for every MISC command.
 
 Configuration commands
 ----------------------

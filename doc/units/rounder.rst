@@ -2,9 +2,9 @@ Single-rounding rounder
 =======================
 
 ``ogv_fp_round`` (``rtl/fpu_common/``) is the one rounder of the unit. The FMA
-lanes use it; the divide unit uses its variant with a registered residue
-check, ``ogv_fp_round_reg`` (below); the misc/convert pipe is to use it
-through the same interface. It rounds an unrounded value once to a format
+lanes and the misc and convert pipe's converters use it; the divide unit uses
+its variant with a registered residue check, ``ogv_fp_round_reg`` (below).
+It rounds an unrounded value once to a format
 chosen at run time, denormalizing before rounding, and packs the result with
 its flags. Its construction follows "Formal Verification of the VAMP Floating
 Point Unit", section 3.2 (eta-computation, sticky collapse, significand
@@ -135,8 +135,10 @@ Every bit that the shift or the rounding drops is in the left side, the
 increment on the right, so a correct rounding never mismatches; the
 overflow, packing and special-result multiplexers after the significand are
 not covered (no residue relation). Every instance has the check, since it is
-part of the module: the FMA lanes use it (checker 7 of each path), and the
-divide and convert units get it with the module; each caller gates
+part of the module: the FMA lanes use it (checker 7 of each path), the
+converters of the misc and convert pipe do not take it yet (timing, misc
+and convert pipe chapter), and the divide unit gets it with the module; each
+caller gates
 ``res_err_o`` with its stage's valid bit, registers it and reports it to the
 safety manager under its own block code (rounder 5 in the FMA lanes). A
 caller without a residue report yet ties ``res_inj_i`` low and leaves

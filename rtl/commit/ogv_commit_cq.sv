@@ -14,7 +14,7 @@
 //            cycle flushed.
 module ogv_commit_cq #(
     parameter ogv_pkg::cfg_t CFG  = ogv_pkg::CFG_EDGE,
-    parameter int unsigned   NCPL = CFG.nfma + 3
+    parameter int unsigned   NCPL = CFG.nfma + 4
 ) (
     // clock and reset
     input  logic                    clk,

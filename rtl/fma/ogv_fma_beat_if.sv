@@ -28,7 +28,7 @@ interface ogv_fma_beat_if #(
   logic                                                lc;  // lane-compare diagnosed instruction
   logic             [                 NRD-1:0]         rd_en;  // VRF read: vs1, vs2, vd
   ogv_pkg::slot_t   [                 NRD-1:0]         rd_slot;
-  logic             [                 NRD-1:0]         rd_par;  // generation read
+  ogv_pkg::gen_t    [                 NRD-1:0]         rd_par;  // generation read (two bits)
   logic                                                src_hold;  // widening: sources held
   logic                                                half;  // widening: source half
   logic                                                wr;  // the beat is written

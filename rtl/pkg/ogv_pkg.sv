@@ -489,10 +489,11 @@ package ogv_pkg;
   // fixed-latency writer writes at most WB_HOLD_DRAIN cycles after its launch.
   localparam int unsigned WB_WAIT_LIMIT = 4;
   localparam int unsigned WB_HOLD_DRAIN = 10;
-  // Arbitrated writers (load data, divide unit). Each is granted after at most
-  // WB_WAIT_BOUND refused cycles: the wait limit, the drain of the beats
-  // launched before the hold, one grant of every other arbitrated writer.
-  localparam int unsigned WB_NARB = 2;
+  // Arbitrated writers (load data, divide unit, misc and convert pipe). Each
+  // is granted after at most WB_WAIT_BOUND refused cycles: the wait limit, the
+  // drain of the beats launched before the hold, one grant of every other
+  // arbitrated writer.
+  localparam int unsigned WB_NARB = 3;
   localparam int unsigned WB_WAIT_BOUND = WB_WAIT_LIMIT + WB_HOLD_DRAIN + WB_NARB - 1;
 
   // ---------------------------------------------------------------------------

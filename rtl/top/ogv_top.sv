@@ -1,9 +1,9 @@
 // ogv_top: Ogive-VFU top level.
 // Function : instantiates the units and connects them through interfaces:
 //            command front end, issue and scoreboard, FMA pipes, divide and
-//            square-root unit, register file and writeback network,
-//            load-store unit, commit, register block and safety manager.
-//            Flat ports, grouped by interface.
+//            square-root unit, misc and convert pipe, register file and
+//            writeback network, load-store unit, commit, register block and
+//            safety manager. Flat ports, grouped by interface.
 // Latency  : see the unit chapters of the specification.
 // Handshake: s_cmd AXI4-Stream subordinate (64-bit, TLAST ends a command),
 //            m_rsp AXI4-Stream manager (128-bit, one beat per response),
@@ -104,8 +104,12 @@ module ogv_top #(
 
   localparam int unsigned NFMA = CFG.nfma;
   localparam int unsigned NBANK = CFG.nbank;
-  localparam int unsigned NCPL = NFMA + 3;  // FMA pipes, load, store, divide
-  localparam int unsigned CPL_DIV = NFMA + 2;  // divide unit's completion port
+  // Completion ports of commit: FMA pipes, load, store, divide, misc.
+  localparam int unsigned CPL_LD = NFMA;  // load path
+  localparam int unsigned CPL_ST = NFMA + 1;  // store path
+  localparam int unsigned CPL_DIV = NFMA + 2;  // divide unit
+  localparam int unsigned CPL_MISC = NFMA + 3;  // misc and convert pipe
+  localparam int unsigned NCPL = NFMA + 4;
 
   if (!(CONFIG inside {ogv_pkg::CONFIG_EDGE, ogv_pkg::CONFIG_SAFETY})) begin : g_config_check
     $fatal(1, "ogv_top: CONFIG %0d names no shipped configuration", CONFIG);
@@ -216,10 +220,12 @@ module ogv_top #(
   ogv_uop_if ld_uop ();  // issue -> LSU load queue
   ogv_uop_if st_uop ();  // issue -> LSU store queue
   ogv_uop_if div_uop ();  // issue -> divide unit queue
+  ogv_uop_if misc_uop ();  // issue -> misc pipe queue
   ogv_fma_beat_if #(.CFG(CFG)) fma_beat[NFMA] ();  // sequencers -> FMA pipes
   ogv_sb_if #(.CFG(CFG)) sb_ld ();  // scoreboard <-> LSU load path
   ogv_sb_if #(.CFG(CFG)) sb_st ();  // scoreboard <-> LSU store path
   ogv_sb_if #(.CFG(CFG)) sb_div ();  // scoreboard <-> divide unit
+  ogv_sb_if #(.CFG(CFG)) sb_misc ();  // scoreboard <-> misc pipe
   ogv_wr_evt_if wr_evt[NBANK] ();  // writeback -> scoreboard
   ogv_vrf_rd_if #(.CFG(CFG)) fma_rd[NFMA*3] ();  // FMA operand reads
   ogv_vrf_rd_if #(.CFG(CFG)) sh_rd[ogv_vrf_pkg::NSH] ();  // shared reads (ogv_vrf_pkg::SH_*)
@@ -227,6 +233,15 @@ module ogv_top #(
   ogv_vrf_wr_if #(.CFG(CFG)) fma_wr[NFMA] ();  // FMA writeback
   ogv_vrf_wr_if #(.CFG(CFG)) ld_wr ();  // load writeback
   ogv_vrf_wr_if #(.CFG(CFG)) div_wr ();  // divide writeback
+  ogv_vrf_wr_if #(.CFG(CFG)) misc_wr ();  // misc pipe writeback
+  ogv_fwd_if #(
+      .CFG  (CFG),
+      .PAR_W(ogv_pkg::GEN_W)
+  ) misc_fwd ();  // misc result beats, a cycle after pending
+  logic           misc_pend;  // misc result beat pending (slot, generation)
+  ogv_pkg::slot_t misc_pend_slot;
+  ogv_pkg::gen_t  misc_pend_par;
+
   ogv_fwd_if #(.CFG(CFG)) fwd_early[NFMA] ();  // 32/16-bit results, a cycle early
   ogv_fwd_if #(.CFG(CFG)) fwd_final[NFMA] ();  // writeback beats
   ogv_cpl_if cpl_rpt[NCPL] ();  // completion reports
@@ -274,24 +289,29 @@ module ogv_top #(
   ogv_issue #(
       .CFG(CFG)
   ) u_issue (
-      .clk            (clk),
-      .rst_ni         (rst_n),
-      .uop_i          (uop_dec),
-      .alloc          (alloc),
-      .ctl            (ctl),
-      .ld_uop         (ld_uop),
-      .st_uop         (st_uop),
-      .div_uop        (div_uop),
-      .fma_beat       (fma_beat),
-      .sb_ld          (sb_ld),
-      .sb_st          (sb_st),
-      .sb_div         (sb_div),
-      .wr_evt         (wr_evt),
-      .vrf_init_busy_i(vrf_init_busy),
-      .perf_stall_o   (perf_stall),
-      .lc_armed_i     (lc_armed),
-      .lc_take_o      (lc_take),
-      .lc_diag_o      (lc_diag)
+      .clk             (clk),
+      .rst_ni          (rst_n),
+      .uop_i           (uop_dec),
+      .alloc           (alloc),
+      .ctl             (ctl),
+      .ld_uop          (ld_uop),
+      .st_uop          (st_uop),
+      .div_uop         (div_uop),
+      .misc_uop        (misc_uop),
+      .fma_beat        (fma_beat),
+      .sb_ld           (sb_ld),
+      .sb_st           (sb_st),
+      .sb_div          (sb_div),
+      .sb_misc         (sb_misc),
+      .wr_evt          (wr_evt),
+      .vrf_init_busy_i (vrf_init_busy),
+      .misc_pend_i     (misc_pend),
+      .misc_pend_slot_i(misc_pend_slot),
+      .misc_pend_par_i (misc_pend_par),
+      .perf_stall_o    (perf_stall),
+      .lc_armed_i      (lc_armed),
+      .lc_take_o       (lc_take),
+      .lc_diag_o       (lc_diag)
   );
 
   ogv_commit #(
@@ -342,6 +362,7 @@ module ogv_top #(
         .fwd_final   (fwd_final[p]),
         .fwd_in_early(fwd_early),
         .fwd_in_final(fwd_final),
+        .fwd_in_misc (misc_fwd),
         .cpl         (cpl_rpt[p]),
         .ctl         (ctl),
         .res_fault   (residue_fault[p*NCHK_PIPE+:NCHK_PIPE]),
@@ -351,6 +372,26 @@ module ogv_top #(
         .perf_beat_o (perf_fma_beat[p])
     );
   end
+
+  // ---------------------------------------------------------------------------
+  // Misc and convert pipe
+  // ---------------------------------------------------------------------------
+  ogv_misc #(
+      .CFG(CFG)
+  ) u_misc (
+      .clk            (clk),
+      .rst_ni         (rst_n),
+      .uop_i          (misc_uop),
+      .sb             (sb_misc),
+      .rd             (sh_rd[ogv_vrf_pkg::SH_MISC]),
+      .wr             (misc_wr),
+      .fwd_pend_o     (misc_pend),
+      .fwd_pend_slot_o(misc_pend_slot),
+      .fwd_pend_par_o (misc_pend_par),
+      .fwd            (misc_fwd),
+      .cpl            (cpl_rpt[CPL_MISC]),
+      .ctl            (ctl)
+  );
 
   // ---------------------------------------------------------------------------
   // Register file and writeback network
@@ -380,6 +421,7 @@ module ogv_top #(
       .fma_wr     (fma_wr),
       .ld_wr      (ld_wr),
       .div_wr     (div_wr),
+      .misc_wr    (misc_wr),
       .bank_wr    (bank_wr),
       .wr_evt     (wr_evt),
       .hb         (hb),
@@ -402,8 +444,8 @@ module ogv_top #(
       .st_rd       (sh_rd[ogv_vrf_pkg::SH_STORE]),
       .ld_rd       (sh_rd[ogv_vrf_pkg::SH_LOAD]),
       .ld_wr       (ld_wr),
-      .ld_cpl      (cpl_rpt[NFMA]),
-      .st_cpl      (cpl_rpt[NFMA+1]),
+      .ld_cpl      (cpl_rpt[CPL_LD]),
+      .st_cpl      (cpl_rpt[CPL_ST]),
       .buserr      (buserr),
       .ctl         (ctl),
       .regs        (regs),

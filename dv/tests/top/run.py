@@ -31,7 +31,8 @@ QUICK_SEEDS = {0: [11], 1: [12]}
 LONG_SEEDS = {0: list(range(11, 211, 10)), 1: list(range(12, 212, 10))}
 # tests repeated on every seed in --long; the others run once
 RANDOM_TESTS = {"test_random_mix", "test_random_mix_notrap", "test_fma_fp32", "test_fma_fp64",
-                "test_ldst_unit"}
+                "test_ldst_unit", "test_random_mix_div_misc", "test_div_fp", "test_misc_cvt_fp",
+                "test_misc_cvt_int"}
 # OGV_DV_BUILD moves the build folders (several people can build at once)
 BUILD_ROOT = Path(os.environ.get("OGV_DV_BUILD", str(ROOT / "build" / "dv"))).resolve()
 CHECKERS = ["dv/assert/ogv_assert_ctl.sv", "dv/assert/ogv_axis_chk.sv",
@@ -80,7 +81,7 @@ def main():
     ap.add_argument("--config", type=int, choices=[0, 1], action="append")
     ap.add_argument("--tests", default="")
     ap.add_argument("--seed", type=int)
-    ap.add_argument("--units", default=os.environ.get("OGV_UNITS", "FMA,DIV,LOAD,STORE"))
+    ap.add_argument("--units", default=os.environ.get("OGV_UNITS", "FMA,DIV,MISC,LOAD,STORE"))
     ap.add_argument("--ls-functs", default=os.environ.get("OGV_LS_FUNCTS", "0"))
     ap.add_argument("--reuse-build", action="store_true",
                     help="keep an existing build when its sources did not change")

@@ -5,8 +5,9 @@ load is the oldest instruction, so up to a completion queue of MACCs behind
 it (16 beats each) keeps the pipes busy; without the writeback network's
 bank hold its write would wait until they drain. Every load write must be
 granted within the writeback chapter's bound, WB_WAIT_LIMIT + WB_HOLD_DRAIN
-+ (arbitrated writers - 1) = 4 + 10 + 1 = 15 refused cycles (load data and
-the divide unit are the arbitrated writers; no divide runs here); the loaded and
++ (arbitrated writers - 1) = 4 + 10 + 2 = 16 refused cycles (load data, the
+divide unit and the misc pipe are the arbitrated writers; no divide or MISC
+command runs here); the loaded and
 accumulated values are checked by the end-of-test register dump against the
 model. The test also checks that a load was refused at least WB_WAIT_LIMIT
 cycles in a row (the bank hold was exercised); in the safety-monitor
@@ -24,7 +25,7 @@ from model import encode as E
 
 WAIT_LIMIT = 4  # WB_WAIT_LIMIT of the writeback chapter
 HOLD_DRAIN = 10  # WB_HOLD_DRAIN: longest FMA launch-to-write distance (16-bit)
-N_ARB = 2  # arbitrated writers: load data, divide unit (WB_NARB)
+N_ARB = 3  # arbitrated writers: load data, divide unit, misc pipe (WB_NARB)
 BOUND = WAIT_LIMIT + HOLD_DRAIN + N_ARB - 1
 N_ROUNDS = 4  # one load, then N_MACC MACCs
 N_MACC = 24

@@ -74,6 +74,18 @@ clock. The specification is in `doc/` (reStructuredText, start at
   with the increment and the dropped bits); a mismatch is a machine check of
   the instruction (MCHECK, cause RESIDUE) and a report to the safety manager
   naming pipe, lane, block and sub-datapath.
+- Misc and convert pipe: compare (FEQ, FLT, FLE), minimumNumber and
+  maximumNumber, classify, sign injection, scalar broadcast, register move,
+  element-to-response move, and conversions among FP64, FP32, FP16 and
+  BF16 and to and from int32, uint32, int64 and uint64 (every rounded
+  result through the shared single-rounding rounder, FP-to-integer
+  saturation), widening and narrowing through a fixed spread and gather
+  network; its own instruction queue, one client of the VRF shared read
+  port, fixed latency per class (short operations write 3 cycles after
+  their last read, converts 6), results forwarded to the FMA operand
+  stages from the head of its result queue, writes through the writeback
+  network as a variable-latency writer with its bounded wait, completion
+  with flags and the lowest trapping element.
 - Lane-compare diagnostic: LC_CTRL.ARM runs the next FMA-pipe command in
   two passes per beat, each lane pair (2k, 2k+1) computing lane 2k's
   elements in both lanes, then lane 2k+1's (one lane: the two 32-bit
@@ -193,7 +205,8 @@ A suite alone: `python dv/tests/<suite>/run.py [--jobs N]`; top-level
 tests: `python dv/tests/top/run.py --config 0|1 --tests test_a,test_b`.
 
 What each mode runs (`make test` is the CI mode, `make test-long` the full
-one). No suite's count is lowered for CI: every test runs in both modes.
+one). Every test runs in both modes; only the random volumes of the
+divide lane and converter benches are lower in CI mode.
 
 | suite | `make test` | `make test-long` |
 |---|---|---|
@@ -202,6 +215,8 @@ one). No suite's count is lowered for CI: every test runs in both modes.
 | common | every cell variant in one build, CI iteration counts | every variant in its own build, full iteration counts |
 | lsu | every test in both configurations, 120 random instructions (`LSU_NRAND`), seed 1 | the same |
 | issue, vrf, regs, cmd, commit | every test, both configurations, fixed seeds | the same |
+| divsqrt | the DIV/MISC model self-test; directed tables and 3,000 random operand pairs per format and operation (FP64, FP32, FP16, BF16 times division and square root), flush, latency, residue and reset tests; one build (the lane has no configuration parameter) | 100,000 random operand pairs per format and operation |
+| misc_cvt | the same self-test; directed tables and 2,000 random conversions per type pair (48 pairs), pipelining and reset; one build | 100,000 random conversions per pair |
 
 The testbench AXI memory (top level and LSU bench) returns read bursts of
 different IDs out of order, interleaves their R beats and returns write
@@ -211,7 +226,11 @@ back-pressure; the axpy throughput tests (`top::TestPerfAxpy`,
 fixed-latency mode, the memory the specification's figure is defined with
 (test plan, Memory order; load-store unit chapter, Throughput).
 
-Measured time: `.ci/run` in a clean clone of this branch with an empty
+Measured time: `.ci/run` in a clean clone of main (commit 1495c0a) with an
+empty `HOME` on the 8-core development machine, otherwise idle: 8 min 33 s,
+package installation included (`make test` 501 s with 8 job slots, the
+longest suite top at 501 s); 376 tests passed and the two listed failures
+failed. An earlier revision, measured in a clean clone with an empty
 `HOME`, `TEST_JOBS=2` and the process held to two cores (`taskset -c 6,7`),
 on the 8-core development machine while other jobs loaded it (load average
 about 15), took 14 min 19 s, package installation included (Python 3.13 from
@@ -220,7 +239,7 @@ the system); `make test` took 845 s of it (the last suites to finish: top
 tests passed and the two listed failures (`top::TestPerfAxpy`,
 `lsu::test_throughput_unaligned`) failed. One suite at a time with two job
 slots, top on the RTL of that run and the others on the RTL before the
-history buffer landed (`python dv/run_tests.py --suite NAME --jobs 2`) on
+history buffer was built in (`python dv/run_tests.py --suite NAME --jobs 2`) on
 the same loaded machine: top 469 s (builds of 149 s and 127 s, 56
 simulations, 508 s of simulation in all), issue 111 s, fma_lane 57 to 103 s,
 lsu 35 to 76 s, vrf 57 s, regs 40 s, commit 33 s, cmd 21 s, common 21 s;
@@ -241,13 +260,19 @@ Only what was run is listed; each figure names the command that measured it.
 | figure | requirement | measured | command |
 |---|---|---|---|
 | FMA lane against SoftFloat / ml-dtypes | - | 624,923 element triples (FP64, FP32, FP16, BF16, widening FP16/BF16 with FP32 addends), 0 mismatches, 0 residue checker errors (every checker of both paths on every beat) | `make test` (suite fma_lane) |
+| divide lane (`ogv_div_lane`) against SoftFloat / the exact BF16 path | - | CI mode (3,000 random elements per format and operation): 46,880 elements (FP64, FP32, FP16, BF16 division and square root, directed and random, every rounding mode), 0 mismatches; latencies FP64 32 / 29, FP32 18 / 14, FP16 11 / 8, BF16 10 / 6 (division / square root), 4 for special operands, as the chapter's table | `make test` (suite divsqrt) |
+| divide lane, full volume | >= 100,000 random pairs per format and operation | 822,582 elements (100,300 to 105,905 per format and operation), 0 mismatches, same latencies (692 s; run before the reset test was added) | `python dv/tests/divsqrt/run.py --full` (`make test-long`) |
+| converter (`ogv_misc_cvt`) against SoftFloat / the exact BF16 path | - | CI mode (2,000 random conversions per pair): 113,090 conversions over 48 pairs (every FP and integer type pair except integer to integer), 0 mismatches, every output 3 cycles after its input | `make test` (suite misc_cvt) |
+| converter, full volume | >= 100,000 conversions per pair | 4,817,090 conversions over 48 pairs (100,088 to 100,522 per pair), 0 mismatches (629 s; run before slot 1's act_i bit was driven at random for the 64-bit pairs) | `python dv/tests/misc_cvt/run.py --full` (`make test-long`) |
+| DIV class at the top level, dependent chain of single-beat instructions (both configurations) | divide chapter: a link of at most L + 10 (one pass) or 2 L + 12 (two passes) cycles | cycles per link FP64 41 / 38, FP32 27 / 23, FP16 33 / 27, BF16 31 / 23 (division / square root; = L + 9 and 2 L + 11); single instruction, s_cmd beat to response: FP64 45 / 42, FP32 31 / 27, FP16 37 / 31, BF16 35 / 27 | `make test` (top::TestPerfDivLatency) |
 | FMA lane alone with the residue checkers, synthesis (slow corner, post-synthesis) | 400 MHz | 62,931 cells, 7,310 um2, setup WS +169.2 ps (normalizer residue checker; worst datapath register +200.0 ps, S1), TNS 0, hold WS +48.7 ps | `bash syn/run_synth.sh edge ogv_fma_lane` |
+| misc and convert pipe alone (`ogv_misc`, CONFIG 0 parameters, 4 lanes), synthesis (slow corner, post-synthesis; flat-port wrapper `syn/wrap/ogv_misc_syn.sv`) | 400 MHz | 69,135 cells, 8,279 um2, setup WS +490.9 ps, TNS 0, hold WS +48.7 ps (worst path: sequencer state to the shared-port read request) | `bash syn/run_synth.sh edge ogv_misc_syn` |
 | FP32 FMA kernel, 8 accumulators, 1,000 instructions, CONFIG 0 | >= 15 FMAs/cycle | 15.76 FMAs/cycle (1,015 cycles) | `make test` (top::TestPerfFmaKernel) |
 | the same kernel with the DZ trap enabled (every destination beat saved in the history buffer), CONFIG 0 | no target (printed) | 15.76 FMAs/cycle (1,015 cycles) | `make test` (top::TestPerfFmaKernel) |
 | dependent FMA issue distance, CONFIG 0 | FP32/FP16/BF16 <= 6, FP64 <= 7 | 6.00 / 6.00 / 6.00 / 7.00 cycles | `make test` (top::TestPerfFmaLatency) |
 | issue unit alone, synthesis (slow corner, post-synthesis; unit file from `syn/split_units.tcl`, see the scoreboard and issue chapter, Timing) | 400 MHz | 75,645 cells, 8,697 um2, setup WS -2,144.5 ps (not met; see known issues), TNS -6,039,561 ps, hold WS +46.3 ps | `OGV_FILES=<units>/ogv_issue.v bash syn/run_synth.sh edge ogv_issue` |
 | FP32 axpy, 100-cycle read latency, CONFIG 0 | >= 85% R beats busy | 88.9% (1,024 R beats in 1,152 cycles, first AR to last R) | `python dv/tests/top/run.py --config 0 --tests test_perf_axpy` (top::TestPerfAxpy, also in `make test`) |
-| load write wait for a VRF write port, both FMA pipes saturated, CONFIG 0 | - (writeback chapter bound: at most 15 refused cycles) | longest 12 refused cycles over 64 load beats (153 with the hold tied low on a copy of the RTL) | `python dv/tests/top/run.py --config 0 --tests test_wb_wait` (top::TestWbWait, also in `make test`) |
+| load write wait for a VRF write port, both FMA pipes saturated, CONFIG 0 | - (writeback chapter bound: at most 16 refused cycles) | longest 12 refused cycles over 64 load beats (153 with the hold tied low on a copy of the RTL) | `python dv/tests/top/run.py --config 0 --tests test_wb_wait` (top::TestWbWait, also in `make test`) |
 | history-buffer bank alone, CONFIG 0 (128 entries, synthesis, slow corner, post-synthesis) | 400 MHz | 11,558 cells (5 `fakeregfile_128x64` macros), 2,966.9 um2, setup WS +1130.9 ps, hold WS +10.5 ps | `bash syn/run_synth.sh edge ogv_commit_hb_bank` |
 | ECC error to fault level / fault interrupt | within 8 cycles | 2 / 4 cycles from the checker (both configurations) | `make test` (top::TestEccFault) |
 | FMA residue checks against planted faults (each in a copy of the repository) | - | 5 of 6 faults flagged by the checkers (adder, normalizer, multiplier, aligner, rounder; the sixth, a split-mode carry kill one bit lower, changed no result and no residue in the run: by reasoning that carry is always 0); FMA lane chapter, Residue checking | `python dv/tests/fma_lane/run.py --quick` on each copy |
@@ -259,13 +284,14 @@ Only what was run is listed; each figure names the command that measured it.
 | safety-monitor configuration, synthesis (RTL of commit 88318fe: with the divide unit, before the history buffer) | 400 MHz / 100 MHz | 140,495 cells, 19,173 um2, setup WS +405.8 ps (divide lane round stage, residue check), TNS 0, hold WS +1.8 ps (post-synthesis, slow corner) | `bash syn/run_synth.sh safety` |
 | safety-monitor configuration, layout unit by unit | routed, 0 DRC, no negative slack WC/BC | units ogv_perf, ogv_safety, ogv_wb, ogv_regs, ogv_cmd: routed, 0 DRC, positive setup and hold slack at WC and BC; ogv_vrf, ogv_commit, ogv_lsu, ogv_fma_pipe, ogv_issue not finished when the run was last read (that run used an earlier revision of the RTL) | `make pnr` |
 | divide lane core alone, synthesis (slow corner, post-synthesis) | 400 MHz | 17,199 cells, 2,028 um2, setup WS +397.3 ps (unpack stage, operand residue register), TNS 0, hold WS +48.3 ps; the check cycle's residue error bit +425.3 ps (rounders' registered residue checks connected; 13,893 cells and +357.4 ps with them unconnected, -291.2 ps with them in the round stage) | `bash syn/run_synth.sh edge ogv_div_lane` |
-| main configuration, synthesis (RTL of commit 3db04d1, before the later issue, load-store and lane changes) | 400 MHz | 772,007 cells, 96,101 um2, setup WS +509.5 ps, TNS 0, hold WS +7.8 ps (post-synthesis, slow corner) | `make synth` |
+| main configuration, synthesis (RTL of commit c5606a2: history buffer in, before the divide, misc, residue, lane-compare and indexed-access changes) | 400 MHz | 848,752 cells, 107,322 um2, setup WS -438.2 ps, TNS -270,106.5 ps, hold WS -1.9 ps (post-synthesis, slow corner; not met: see known issues) | `make synth` |
 
 ## Known issues
 
-Tests listed here as `suite::test` fail today and are expected to fail until
-the entry is resolved; `make test` accepts them and fails on any other
-failure.
+Tests named as `suite::test` in the list "Failing tests" below fail today
+and are expected to fail until the entry is resolved; `make test` accepts
+them and fails on any other failure. Tests named in the other lists of this
+section pass and are not accepted as failures.
 
 Failing tests:
 - `lsu::test_throughput_unaligned`: an unaligned load stream keeps 79.1% of
@@ -274,37 +300,29 @@ Failing tests:
   100-cycle latency.
 
 Features of the specification that this build does not contain:
-- Misc and convert pipe: its commands complete as TRAP with the
-  illegal-command cause.
-- Divide and square root: no unit bench of the lane core in this build; the
-  top-level suite runs the DIV class only in `top::TestDivGen` (DIV, SQRT and
-  RDIV, FP32 and FP64, with their register groups reused by loads, MACCs and
-  a second divide while the divide runs: the scoreboard hazards of a
-  variable-latency writer) and in the illegal-command cases
-  (`top::TestIllegal`); no random test of the class, no FP16/BF16 divide and
-  no divide residue or flush case at the top level.
-  The unit latency per beat in the chapter is derived from the sequencer's
-  states, not measured.
+- Misc and convert pipe: no forwarding into the store data path (store data
+  of a MISC result is read from the VRF after the write); no residue
+  check is taken: the converters' rounders carry their check, but taking it
+  in the slot's last stage misses 400 MHz (setup WS -444.6 ps, measured with `bash
+  syn/run_synth.sh edge ogv_misc_syn` on the revision that connected it), so the
+  hook (machine check RESIDUE of the completion) is driven low; the
+  integer-to-FP normalization and the FP-to-integer path have no check.
 - Lane-compare diagnostic of FP16 and BF16 (non-widening) commands: they run
   as usual and LC_STATUS reports NOT_DIAG (a 16-bit beat already takes two
   lane passes; diagnosing it would take four). There is no pass counter
   or last-result register beyond LC_STATUS. Divide and square root commands
   are not FMA-pipe commands: they never take the diagnostic.
-- Residue checks of the convert unit: not built with that unit;
-  `ogv_fp_round` carries its own check, which its instances must gate,
-  register and report (rounder chapter).
 - Divide lane: the injection of a half (SAF_INJECT pipe 3, block BLK_DIV)
   flips the recurrence check and the rounder check of that half at once and
   the fault report names BLK_DIV for both, so an injection test cannot show
   which of the two checks fired; the rounder check's own firing was seen
   only in a probe, not in a test of the suite: in a copy with the
   recurrence check's injection removed, the lane bench's residue test
-  (expected cycle moved by one, below) saw each of its 98 injections as
+  (expected cycle moved by one) saw each of its 98 injections as
   one pulse on the injected half; with the rounders' injection removed too,
-  it saw none and failed. The lane's `res_err_o` now pulses one cycle
-  after `out_valid_o` rises (divide and square root chapter, Residue check);
-  a lane bench written to the earlier contract (pulse with `out_valid_o`)
-  must move its expected cycle by one.
+  it saw none and failed. The lane's `res_err_o` pulses one cycle after
+  `out_valid_o` rises (divide and square root chapter, Residue check); the
+  lane bench's residue test expects it there.
 - Clock gating of idle pipes: `test_en_i` has no consumer.
 - Coverage, mutant and formal-in-CI targets of the sign-off section
   (`make formal` exists and runs outside CI).
@@ -312,13 +330,23 @@ Features of the specification that this build does not contain:
 
 Weaknesses found by tests, probes and review:
 - Loads are written to the register file in program order; their wait for a
-  VRF write port is bounded (15 cycles, shared with the divide writer), their
-  wait for the scoreboard (older readers and writers of the beat) is not part
-  of that bound. The bound is checked by assertion only in the whole unit
-  (top-level tests): the register-file bench drives the FMA write ports
-  without the bank hold.
+  VRF write port is bounded (16 refused cycles, shared with the divide and
+  misc writers), their wait for the scoreboard (older readers and writers of
+  the beat) is not part of that bound. The bound is checked by assertion only
+  in the whole unit (top-level tests): the register-file bench drives the FMA
+  write ports without the bank hold.
 - An FMA uop issues only when every FMA pipe queue has room, so one full
   queue stalls issue even when the other pipe could take the uop.
+- Misc pipe: a chain of dependent single-beat MISC instructions whose
+  destination is also their source (in place, so each write waits for the
+  WAR check of its own read) takes 5 cycles per link for MVVV, 6 for SGNJX
+  and 8 for CVT FP32 to FP32, against 4, 4 and 7 when the chain alternates
+  two registers (the misc chapter's figures, which assume an immediate
+  write grant); printed by `top::TestPerfMiscLatency`.
+- Misc and convert pipe: the scoreboard does not reserve its writes at a
+  fixed latency as it does for the FMA pipes; the pipe checks WAW and WAR at
+  write time (like the load path), so its latency is fixed only while its
+  write is not held back.
 - The divide unit runs one destination beat at a time: the source reads of
   beat j + 1 wait for the write of beat j, so a beat costs the lane latency
   plus 7 cycles (divide and square root chapter, Latency). No throughput is
@@ -332,17 +360,10 @@ Weaknesses found by tests, probes and review:
   it; the FMA's destination held its result where the reference model keeps
   the old value. A DIV runs long enough for younger independent work to
   write, so this is the common case for a DIV machine check.
-- Misc and convert pipe: not on this branch (it had not landed on main when
-  the divide unit was moved to the four-generation scoreboard); when it
-  lands, its scoreboard client (two-bit read generations, write check on p /
-  p + 1), its writer (an arbitrated writer of the writeback list under the
-  bank hold, instead of its own hold input) and its forwarding input of the
-  FMA sequencers (generation, with the previous-written condition) must
-  follow the same rules.
 - The writeback bank hold has been raised for the load writer only
   (top::TestWbWait): no test keeps a bank busy with FMA writes while a
-  divide write waits, so the divide writer's bound is asserted but not
-  exercised.
+  divide or misc write waits, so the divide and misc writers' bound is
+  asserted but not exercised.
 - The FMA residue checks do not cover the exponent, sign and special-result
   logic, a far addend's alignment (sticky bit only), the adder, LZA and
   normalizer on beats with a special result, the rounder's exponent rounding
@@ -352,16 +373,6 @@ Weaknesses found by tests, probes and review:
 - The residue logic takes the lane from 42,679 to 62,931 cells and its worst
   setup slack from +351.3 ps to +169.2 ps (a residue checker; the worst
   datapath register is at +200.0 ps) in the stand-alone lane synthesis.
-- The main-configuration timing figure is post-synthesis (no placement or
-  wires) and from an earlier revision of the RTL; the deep one-cycle paths
-  of the issue unit (per-beat checks feeding the scoreboard counters and the
-  front end's ready) have not been timed after placement.
-- Issue decision misses 400 MHz: the issue unit alone (main configuration,
-  slow corner, post-synthesis) has a worst setup slack of -2,144.5 ps (TNS
-  -6,039,561 ps); the worst paths go from the uop's fields through the
-  issue decision and the pipe choice to the queue push (queued-lane-cycle
-  counters, queue entries). The decision is not registered yet (no attempt
-  made; figures and procedure in the scoreboard and issue chapter, Timing).
 - Widening FMA: the addend format select lowers the lane's worst S1 slack
   from +475.9 ps to +351.3 ps (still met); the pipe operand stage with the
   16-to-32-bit addend converter has not been timed.
@@ -420,6 +431,10 @@ Weaknesses found by tests, probes and review:
   the figure, not hide a delay). The flush-cycle sweep of
   `top::TestResidueFault` still places the check cycle one cycle before the
   safety manager's residue report.
+- `top::TestLaneCompare` measures its fault latency from the compare's
+  registered report plus one cycle (a design signal), not from the stimulus
+  as `top::TestEccFault` and `top::TestResidueFault` now do; a late compare
+  report would not be seen by that figure.
 - Verilator is two-state: the `$isunknown` checks of the protocol checkers
   cannot fire in these runs.
 - History buffer: only one buffer bank has been synthesized and timed
@@ -460,7 +475,8 @@ Weaknesses found by tests, probes and review:
   and fault-race tests on seeds 3 and 8 to 12, with `LSU_NRAND=400`, and the
   top-level `TestLdstUnit`, `TestRandomMixNoTrap`, `TestLdstFmaChain`,
   `TestLdstStrided`, `TestStoreBuserr` and `TestResetTraffic` on seeds 21
-  to 61 in both configurations (before the history buffer landed). They found no LSU fault; they found three testbench
+  to 61 in both configurations (before the history buffer was built in). They found no LSU fault; they
+  found three testbench
   errors of the LSU bench (fixed: a checker sampling random state at time
   zero, an access longer than VLMAX, a strided access larger than the test
   area).

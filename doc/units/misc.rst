@@ -442,7 +442,9 @@ from this chapter and from the RTL; they run in ``make test`` (suites
 misc_cvt and top). ``top::TestPerfMiscLatency`` (main configuration)
 measures dependent chains alternating two registers at 4 cycles per link
 for MVVV and SGNJX and 7 for CVT FP32 to FP32 and to an integer, the
-figures above; in place 5, 6 and 8 (README weaknesses).
+figures above; in place (destination = source) also 4, 4 and 7 on the
+four-generation scoreboard (``python dv/tests/top/run.py --config 0 --tests
+test_perf_misc_latency``).
 
 Synthesis of the unit alone with the main configuration's parameters (4
 lanes), through the flat-port wrapper ``syn/wrap/ogv_misc_syn.sv``

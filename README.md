@@ -270,6 +270,7 @@ Only what was run is listed; each figure names the command that measured it.
 | FP32 FMA kernel, 8 accumulators, 1,000 instructions, CONFIG 0 | >= 15 FMAs/cycle | 15.76 FMAs/cycle (1,015 cycles) | `make test` (top::TestPerfFmaKernel) |
 | the same kernel with the DZ trap enabled (every destination beat saved in the history buffer), CONFIG 0 | no target (printed) | 15.76 FMAs/cycle (1,015 cycles) | `make test` (top::TestPerfFmaKernel) |
 | dependent FMA issue distance, CONFIG 0 | FP32/FP16/BF16 <= 6, FP64 <= 7 | 6.00 / 6.00 / 6.00 / 7.00 cycles | `make test` (top::TestPerfFmaLatency) |
+| dependent MISC chain, cycles per link, CONFIG 0 | misc chapter: MVVV and SGNJX <= 4, CVT <= 7 | MVVV 4, SGNJX 4, CVT FP32 to FP32 7, CVT to an integer 7 (chains alternating two registers); in place 4, 4 and 7 | `python dv/tests/top/run.py --config 0 --tests test_perf_misc_latency` (top::TestPerfMiscLatency, also in `make test`) |
 | issue unit alone, synthesis (slow corner, post-synthesis; unit file from `syn/split_units.tcl`, see the scoreboard and issue chapter, Timing) | 400 MHz | 75,645 cells, 8,697 um2, setup WS -2,144.5 ps (not met; see known issues), TNS -6,039,561 ps, hold WS +46.3 ps | `OGV_FILES=<units>/ogv_issue.v bash syn/run_synth.sh edge ogv_issue` |
 | FP32 axpy, 100-cycle read latency, CONFIG 0 | >= 85% R beats busy | 88.9% (1,024 R beats in 1,152 cycles, first AR to last R) | `python dv/tests/top/run.py --config 0 --tests test_perf_axpy` (top::TestPerfAxpy, also in `make test`) |
 | load write wait for a VRF write port, both FMA pipes saturated, CONFIG 0 | - (writeback chapter bound: at most 16 refused cycles) | longest 12 refused cycles over 64 load beats (153 with the hold tied low on a copy of the RTL) | `python dv/tests/top/run.py --config 0 --tests test_wb_wait` (top::TestWbWait, also in `make test`) |
@@ -337,12 +338,6 @@ Weaknesses found by tests, probes and review:
   write ports without the bank hold.
 - An FMA uop issues only when every FMA pipe queue has room, so one full
   queue stalls issue even when the other pipe could take the uop.
-- Misc pipe: a chain of dependent single-beat MISC instructions whose
-  destination is also their source (in place, so each write waits for the
-  WAR check of its own read) takes 5 cycles per link for MVVV, 6 for SGNJX
-  and 8 for CVT FP32 to FP32, against 4, 4 and 7 when the chain alternates
-  two registers (the misc chapter's figures, which assume an immediate
-  write grant); printed by `top::TestPerfMiscLatency`.
 - Misc and convert pipe: the scoreboard does not reserve its writes at a
   fixed latency as it does for the FMA pipes; the pipe checks WAW and WAR at
   write time (like the load path), so its latency is fixed only while its

@@ -531,6 +531,12 @@ test_wb_wait             LMUL-8 loads, each followed by 24 LMUL-8 MACCs
                          granted within the writeback bound (16 refused
                          cycles), the bank hold exercised (main
                          configuration), values in the register dump
+test_wb_wait_div_misc    the same for the divide and misc writers: an LMUL-8
+                         DIV, then an LMUL-8 MVVV behind 4 MACCs, each with
+                         LMUL-8 MACCs that keep both pipes writing both
+                         banks: every divide and misc write granted within
+                         16 refused cycles, the bank hold exercised for each
+                         (main configuration), values in the register dump
 ======================== =====================================================
 
 The performance targets are the specification's figures, set at the main

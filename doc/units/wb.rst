@@ -206,6 +206,21 @@ beats, longest wait 12 refused cycles; CONFIG 1: 0 (one pipe leaves every
 other cycle of a bank free). On a copy of the RTL with the hold tied low the
 same test measured a 153-cycle wait and failed.
 
+``test_wb_wait_div_misc`` (top level) does the same for the divide and misc
+writers: each of two rounds is an LMUL-8 FP32 DIV into group 24 followed by
+24 LMUL-8 MACCs (the DIV is the oldest instruction, so the MACCs behind it
+keep both pipes writing both banks while its first beats are written), then
+4 MACCs, an LMUL-8 MVVV into group 24 and 20 MACCs (the MACCs ahead of it
+already write both banks when its first beats are ready). It checks that
+every divide and misc write is granted within the bound (16 refused
+cycles), that each of the two writers was refused at least
+``WB_WAIT_LIMIT`` cycles in a row in the main configuration, and the values
+through the responses and the register dump. Measured with ``python
+dv/tests/top/run.py --config 0 --tests test_wb_wait_div_misc``: 32 divide
+beats and 32 misc beats, longest wait 12 refused cycles for each; CONFIG 1:
+0 for both. No run with the hold tied low was made for this
+test.
+
 The register-file bench does not drive the hold into its FMA writers; its
 load-against-FMA test covers the fixed-priority part (the load waits while
 the FMA writes its bank and is granted in the first free cycle) with FMA

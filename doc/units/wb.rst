@@ -218,8 +218,10 @@ cycles), that each of the two writers was refused at least
 through the responses and the register dump. Measured with ``python
 dv/tests/top/run.py --config 0 --tests test_wb_wait_div_misc``: 32 divide
 beats and 32 misc beats, longest wait 12 refused cycles for each; CONFIG 1:
-0 for both. No run with the hold tied low was made for this
-test.
+0 for both. On a copy of the RTL with the FMA sequencers' hold check tied
+off (``hold_good`` always true) the same run stopped on
+``ogv_wb_wait_chk`` (the divide writer refused more than 16 cycles in a
+row).
 
 The register-file bench does not drive the hold into its FMA writers; its
 load-against-FMA test covers the fixed-priority part (the load waits while

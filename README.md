@@ -274,7 +274,7 @@ Only what was run is listed; each figure names the command that measured it.
 | issue unit alone, synthesis (slow corner, post-synthesis; unit file from `syn/split_units.tcl`, see the scoreboard and issue chapter, Timing) | 400 MHz | 75,645 cells, 8,697 um2, setup WS -2,144.5 ps (not met; see known issues), TNS -6,039,561 ps, hold WS +46.3 ps | `OGV_FILES=<units>/ogv_issue.v bash syn/run_synth.sh edge ogv_issue` |
 | FP32 axpy, 100-cycle read latency, CONFIG 0 | >= 85% R beats busy | 88.9% (1,024 R beats in 1,152 cycles, first AR to last R) | `python dv/tests/top/run.py --config 0 --tests test_perf_axpy` (top::TestPerfAxpy, also in `make test`) |
 | load write wait for a VRF write port, both FMA pipes saturated, CONFIG 0 | - (writeback chapter bound: at most 16 refused cycles) | longest 12 refused cycles over 64 load beats (153 with the hold tied low on a copy of the RTL) | `python dv/tests/top/run.py --config 0 --tests test_wb_wait` (top::TestWbWait, also in `make test`) |
-| divide and misc write wait for a VRF write port, both FMA pipes saturated, CONFIG 0 | - (writeback chapter bound: at most 16 refused cycles) | longest 12 refused cycles over 32 divide beats, 12 over 32 misc beats (no run with the hold tied low) | `python dv/tests/top/run.py --config 0 --tests test_wb_wait_div_misc` (top::TestWbWaitDivMisc, also in `make test`) |
+| divide and misc write wait for a VRF write port, both FMA pipes saturated, CONFIG 0 | - (writeback chapter bound: at most 16 refused cycles) | longest 12 refused cycles over 32 divide beats, 12 over 32 misc beats (with the FMA sequencers' hold check tied off on a copy of the RTL the run stopped on the bound checker: divide writer refused more than 16 cycles) | `python dv/tests/top/run.py --config 0 --tests test_wb_wait_div_misc` (top::TestWbWaitDivMisc, also in `make test`) |
 | history-buffer bank alone, CONFIG 0 (128 entries, synthesis, slow corner, post-synthesis) | 400 MHz | 11,558 cells (5 `fakeregfile_128x64` macros), 2,966.9 um2, setup WS +1130.9 ps, hold WS +10.5 ps | `bash syn/run_synth.sh edge ogv_commit_hb_bank` |
 | commit unit alone (`ogv_commit` with the completion queue and history buffer, CONFIG 0), synthesis (slow corner, post-synthesis; flat-port wrapper `syn/wrap/ogv_commit_syn.sv`), RTL of commit 9f6c2fc (retirement straight into the buffer banks) | 400 MHz | 55,964 cells (10 `fakeregfile_128x64` macros), 9,846.4 um2, setup WS +739.8 ps, TNS 0, hold WS +10.5 ps; worst path: the allocation's trap enables through the reservation fit check to `alloc.ready`. Into the banks: head pointer +1287.4 ps (live bits, find-first), live bits +1482.3 ps (from `lsu_wr_idle` through the retirement and the tag compare), reservation counts +904.1 ps; paths from the retirement's inputs (`lsu_wr_idle`, bus-error valid) and from the completion-queue head into the banks exist (worst +1275.9 and +1406.9 ps) | `bash syn/run_synth.sh edge ogv_commit_syn` |
 | the same, RTL of commit cb8571d: the retirement's free request, release and clear registered before the banks | 400 MHz | 59,095 cells (10 `fakeregfile_128x64` macros), 9,977.7 um2, setup WS +742.8 ps, TNS 0, hold WS +10.5 ps; worst path: the same allocation path to `alloc.ready`. Into the banks: head pointer +1101.8 ps (live bits, find-first), live bits +1661.8 ps (from a history push), reservation counts +798.9 ps (from the allocation's uop); no timing path from the retirement's inputs or from the completion-queue head into any bank flop (OpenSTA `report_checks -from ... -to` on the netlist: "No paths found") | `bash syn/run_synth.sh edge ogv_commit_syn` |

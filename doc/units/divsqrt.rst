@@ -315,12 +315,17 @@ S_WAIT      collect the lanes' results (each lane's ``out_valid_o``; the
 S_SUM       accumulate the pass's flags and the lowest trapping element; a
             second 16-bit pass returns to S_LAUNCH
 S_WCHK      WAW/WAR check of destination beat ``j`` at write time, as the load
-            path: ``written[slot][par_vd[j]] && rd_idle[slot][par_vd[j]]``, or
-            ``wr_ok[slot][!par_vd[j]]`` (this writer has passed them already)
+            path: ``written[slot][p] && rd_idle[slot][p]`` with
+            ``p = par_vd[j]`` (the two-bit generation before this
+            instruction), or ``wr_ok[slot][p + 1]`` (this writer of
+            generation ``p + 1`` has passed them already; generation ``p``
+            may have been reused by a younger writer since)
 S_RDO       a partial beat (a lane word holding elements at and past ``VL``)
             reads the old destination word on the shared port
 S_ROW       the old word arrives
-S_WR        request the writeback network with generation ``!par_vd[j]``,
+S_WR        request the writeback network with the parity of generation
+            ``p + 1`` (its low bit: the write completes the slot's oldest
+            unwritten generation, scoreboard and issue chapter),
             request and payload held until ``gnt``; the last beat goes to
             S_CPL, the others to S_RDA of beat ``j + 1``
 S_CPL       completion report; the queue entry is popped
@@ -330,7 +335,8 @@ Operands: DIV takes ``x = b, y = a``, RDIV ``x = a, y = b``, SQRT ``x = b``.
 The scalar of a ``VSCALAR`` command replaces ``a`` in every element
 (replicated per element width). Source reads are counted reads (issue adds
 them to the reader counts; the unit reports a read event ``sb.evt_*`` in the
-grant cycle of each); the old-value read of a partial beat is not counted
+grant cycle of each, with the two-bit generation ``par_vs1[j]`` or
+``par_vs2[j]`` it read); the old-value read of a partial beat is not counted
 (the S_WCHK checks come first, and a younger writer of the slot waits for
 this unit's write). Lane words wholly at or past ``VL`` are not written
 (``lane_we`` low); elements at or past ``VL`` in a written lane word keep
@@ -357,9 +363,10 @@ Bounded waits
 - Shared read port: the VRF grants the clients of a bank round-robin
   (register file chapter): a held request is granted within ``NSH`` (4)
   cycles.
-- Writeback: the unit is a variable-latency writer of the writeback network;
-  its wait is bounded by the network's rule (writeback chapter, Bounded
-  wait): at most ``WB_WAIT_BOUND`` (29) cycles from its first request cycle.
+- Writeback: the unit is an arbitrated writer of the writeback network
+  (round robin with the load data writer and the misc and convert pipe); its
+  wait is bounded by the network's bank hold (writeback chapter, Bounded
+  wait): at most ``ogv_pkg::WB_WAIT_BOUND`` (16) refused cycles in a row.
 - The bound checker asserts both bounds at the top level.
 
 Completion, traps and machine checks

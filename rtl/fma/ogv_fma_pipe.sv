@@ -72,7 +72,7 @@ module ogv_fma_pipe #(
     logic                   lc;         // lane-compare diagnosed instruction
     logic [NRD-1:0]         rd_en;
     slot_t [NRD-1:0]        rd_slot;
-    logic [NRD-1:0]         rd_par;
+    gen_t [NRD-1:0]         rd_par;     // two-bit generations (FMA buses: parity)
     logic                   src_hold;
     logic                   half;
     logic                   hidx;       // hold index: phase of the launch cycle
@@ -227,7 +227,8 @@ module ogv_fma_pipe #(
       opnd[k]   = c1_q.pass_b ? hold_opnd_q[c1_q.hidx][k] : vrf_data[k];
       if (c1_q.pass_a && !c1_q.lc) begin
         for (int h = 0; h < 2; h++) begin
-          if (half_valid[h] && half_slot[h] == c1.rd_slot[k] && half_par[h] == c1.rd_par[k]) begin
+          if (half_valid[h] && half_slot[h] == c1.rd_slot[k] &&
+              half_par[h] == c1.rd_par[k][0]) begin
             half_hit = 1'b1;
             opnd[k]  = half_data[h];
           end
@@ -240,15 +241,15 @@ module ogv_fma_pipe #(
       end
       for (int q = 0; q < NFMA; q++) begin
         if (fin_d_valid_q[q] && fin_d_slot_q[q] == c1.rd_slot[k] &&
-            fin_d_par_q[q] == c1.rd_par[k]) begin
+            fin_d_par_q[q] == c1.rd_par[k][0]) begin
           whole_hit = 1'b1;
           opnd[k]   = fin_d_data_q[q];
         end
-        if (fin_valid[q] && fin_slot[q] == c1.rd_slot[k] && fin_par[q] == c1.rd_par[k]) begin
+        if (fin_valid[q] && fin_slot[q] == c1.rd_slot[k] && fin_par[q] == c1.rd_par[k][0]) begin
           whole_hit = 1'b1;
           opnd[k]   = fin_data[q];
         end
-        if (ein_valid[q] && ein_slot[q] == c1.rd_slot[k] && ein_par[q] == c1.rd_par[k]) begin
+        if (ein_valid[q] && ein_slot[q] == c1.rd_slot[k] && ein_par[q] == c1.rd_par[k][0]) begin
           whole_hit = 1'b1;
           opnd[k]   = ein_data[q];
         end

@@ -110,7 +110,7 @@ package ogv_misc_pkg;
     logic                               need_old;    // tail merge with old value
     logic                               mvfs;        // result to the completion
     ogv_pkg::slot_t                     slot;        // destination beat
-    logic                               par;         // generation written
+    ogv_pkg::gen_t                      par;         // generation written (p + 1)
     logic [ogv_pkg::MAX_LANES*4-1:0]    keep;        // new 16-bit chunks
     logic [ogv_pkg::ELEM_IDX_W-1:0]     base;        // element index of lane 0
     logic [2:0]                         stride_log;  // index step per lane

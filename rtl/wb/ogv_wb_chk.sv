@@ -5,9 +5,7 @@
 //            granted during the clear, a refused variable-latency writer (load,
 //            divide) holds req and payload (unless a flush withdraws it), slots
 //            in range, no writer request in a flush cycle, none for a bank while
-//            a history restore writes it; a variable writer refused for
-//            WB_HOLD_WAIT cycles raises fma_hold in the next cycle and fma_hold
-//            is only high after such a wait.
+//            a history restore writes it.
 // Latency  : none (checker only).
 // Handshake: observes the writer req/gnt handshakes.
 module ogv_wb_chk #(
@@ -37,9 +35,7 @@ module ogv_wb_chk #(
     // clear after reset
     input logic                                init_busy,
     input logic                                flush,
-    input logic           [NBANK-1:0]          rst_valid,
-    // FMA launch hold
-    input logic                                fma_hold
+    input logic           [NBANK-1:0]          rst_valid
 );
 
   localparam int unsigned NFMA = CFG.nfma;
@@ -122,30 +118,5 @@ module ogv_wb_chk #(
     ))
     else $error("ogv_wb: variable writer %0d dropped or changed a waiting request", I);
   end
-
-  // Consecutive refused cycles per variable writer (checker-only state).
-  int unsigned refused_q   [NVAR];
-  logic        any_starved;
-
-  always_ff @(posedge clk) begin
-    for (int v = 0; v < NVAR; v++) begin
-      if (chk_off || !wr_req[WR_VAR0+v] || wr_gnt[WR_VAR0+v] || init_busy) refused_q[v] <= 0;
-      else refused_q[v] <= refused_q[v] + 1;
-    end
-  end
-
-  always_comb begin
-    any_starved = 1'b0;
-    for (int v = 0; v < NVAR; v++) begin
-      if (refused_q[v] + 1 >= ogv_vrf_pkg::WB_HOLD_WAIT && wr_req[WR_VAR0+v] &&
-          !wr_gnt[WR_VAR0+v] && !init_busy) begin
-        any_starved = 1'b1;
-      end
-    end
-  end
-
-  a_hold_rule :
-  assert property (@(posedge clk) disable iff (chk_off) ##1 (fma_hold == $past(any_starved)))
-  else $error("ogv_wb: fma_hold does not follow the variable writers' waits");
 
 endmodule

@@ -4,7 +4,9 @@
 //            operands will be present (written, or on a forwarding bus in its
 //            operand cycle; for a 16-bit first pass also the half result of a
 //            16-bit first pass of this pipe), its write keeps write-after-write and
-//            write-after-read order and the pipe's writes stay in order.
+//            write-after-read order, the pipe's writes stay in order and the
+//            writeback network does not hold the bank it writes (bounded wait
+//            of the arbitrated writers).
 //            32/64-bit: step j is beat j. 16-bit: each beat runs a first pass
 //            (operands read) and, exactly two cycles later, a second pass from
 //            the pipe's hold that writes the beat. Widening: steps go by source
@@ -17,12 +19,14 @@
 //            counted reads of every launch to the scoreboard.
 // Latency  : a queued instruction can launch the cycle after it is pushed.
 // Handshake: pop_o removes the head when its last step launches; flush_i
-//            drops the instruction in progress at once; hold_i (writeback
-//            starvation guard) stops new launches, not a due second pass.
+//            drops the instruction in progress at once; wr_hold_i (bank hold of
+//            the writeback network) stops new writing steps into that bank, not
+//            a due second pass.
 module ogv_fma_seq #(
     parameter  ogv_pkg::cfg_t CFG   = ogv_pkg::CFG_EDGE,
     parameter  int unsigned   PIPE  = 0,
     localparam int unsigned   NS    = ogv_pkg::nslot(CFG),
+    localparam int unsigned   NG    = ogv_pkg::NGEN,
     localparam int unsigned   NFMA  = CFG.nfma,
     localparam int unsigned   NST   = ogv_issue_pkg::FMA_NST,
     localparam int unsigned   NRD   = ogv_issue_pkg::NRD,
@@ -35,14 +39,15 @@ module ogv_fma_seq #(
     // control
     input logic flush_i,
     input logic phase_i,
-    input logic hold_i,  // writeback: no launch
+    input logic [1:0] wr_hold_i,  // per bank
     // head of the pipe's instruction queue
     input logic head_valid_i,
     input ogv_issue_pkg::fma_uop_t head_i,
     output logic pop_o,
     // scoreboard state
-    input logic [NS-1:0][1:0] written_i,
-    input logic [NS-1:0][1:0][CNT_W-1:0] rdcnt_i,
+    input logic [NS-1:0][NG-1:0] written_i,
+    input logic [NS-1:0][NG-1:0][CNT_W-1:0] rdcnt_i,
+    input logic [NS-1:0][NG-1:0] prev_wr_i,
     // in-flight stage records of every pipe
     input logic [NFMA-1:0][NST-1:0] flt_wr_i,
     input ogv_pkg::slot_t [NFMA-1:0][NST-1:0] flt_slot_i,
@@ -53,16 +58,17 @@ module ogv_fma_seq #(
     // misc pipe: result beat pending now, on its bus in the next cycle
     input logic xp_valid_i,
     input ogv_pkg::slot_t xp_slot_i,
-    input logic xp_par_i,
+    input ogv_pkg::gen_t xp_par_i,  // two-bit generation
     // step launch to the pipe
     ogv_fma_beat_if.seq beat,
     // counted reads of this cycle's launch (to the scoreboard)
     output logic [NRD-1:0] dec_valid_o,
     output ogv_pkg::slot_t [NRD-1:0] dec_slot_o,
-    output logic [NRD-1:0] dec_par_o,
+    output ogv_pkg::gen_t [NRD-1:0] dec_par_o,
     // a writing step passed its checks (the scoreboard's pending writer)
     output logic wl_valid_o,
-    output ogv_pkg::slot_t wl_slot_o
+    output ogv_pkg::slot_t wl_slot_o,
+    output ogv_pkg::gen_t wl_gen_o
 );
 
   import ogv_pkg::*;
@@ -90,10 +96,10 @@ module ogv_fma_seq #(
   logic                      has_dst;
   logic                      last;
   slot_t    [       NRD-1:0] slot;
-  logic     [       NRD-1:0] par;
+  gen_t     [       NRD-1:0] par;
   logic     [       NRD-1:0] rd_en;
   logic     [       NRD-1:0] cnt_en;  // counted reads (the scoreboard's pending readers)
-  logic                      par_old;  // generation of vd before this instruction
+  gen_t                      par_old;  // generation of vd before this instruction
   logic     [        NU-1:0] act16;
   logic     [ELEM_IDX_W-1:0] elem_base;
   logic     [           1:0] dst_shift;  // log2(destination width / 16)
@@ -103,6 +109,7 @@ module ogv_fma_seq #(
   logic                      raw_good;
   logic                      waw_good;
   logic                      war_good;
+  logic                      hold_good;
   logic                      launch;
 
   assign u        = head_i;
@@ -188,10 +195,19 @@ module ogv_fma_seq #(
 
   // Read after write: written, or the producer's beat is on a bus in this
   // step's operand cycle (final bus: 1 cycle, early bus: 2 cycles, delayed
-  // copy of the final bus: writing now; misc pipe bus: pending now).
+  // copy of the final bus: writing now; misc pipe bus: pending now). FMA
+  // buses carry the generation's parity only; a bus copy is taken for
+  // generation p only when every generation older than p is written
+  // (prev_wr), so no writer of p - 2 (same parity) is still in flight, and a
+  // writer of p + 2 cannot launch before this read (it waits for the writer of
+  // p + 1, which waits for this read). The misc pipe shows its head beat with
+  // the whole two-bit generation, since it computes a beat before its write
+  // checks (its pending beat may be p + 2 while a reader of p waits); its copy
+  // is taken under the same prev_wr rule, so no FMA bus carries p - 2 in the
+  // operand cycle.
   function automatic logic fwd_hit(slot_t s, logic p);
     logic hit;
-    hit = xp_valid_i && (xp_slot_i == s) && (xp_par_i == p);
+    hit = 1'b0;
     for (int q = 0; q < NFMA; q++) begin
       for (int c = 0; c < NST; c++) begin
         if (flt_wr_i[q][c] && (flt_slot_i[q][c] == s) && (flt_par_i[q][c] == p)) begin
@@ -222,26 +238,33 @@ module ogv_fma_seq #(
     raw_good = 1'b1;
     for (int k = 0; k < NRD; k++) begin
       logic present;
-      present = written_i[slot[k]][par[k]] || fwd_hit(slot[k], par[k]) ||
-          (is_two_pass(u.fmt, u.widen) && half_hit(slot[k], par[k]));
+      logic on_bus;
+      on_bus = fwd_hit(slot[k], par[k][0]) ||
+          (is_two_pass(u.fmt, u.widen) && half_hit(slot[k], par[k][0])) ||
+          (xp_valid_i && (xp_slot_i == slot[k]) && (xp_par_i == par[k]));
+      present = written_i[slot[k]][par[k]] || (prev_wr_i[slot[k]][par[k]] && on_bus);
       if (rd_en[k] && !present) raw_good = 1'b0;
     end
   end
 
   // Write after write: the old generation is written, or its FMA writer is in
-  // flight and writes before this step would.
+  // flight and writes before this step would; every generation older than
+  // the old one must then be written (prev_wr: the in-flight record is then
+  // the old generation's, and at most two writers of a slot, of different
+  // parity, are ever in flight).
   always_comb begin
     logic older_in_flight;
     older_in_flight = 1'b0;
     for (int q = 0; q < NFMA; q++) begin
       for (int c = 0; c < NST; c++) begin
         if (flt_wr_i[q][c] && (flt_slot_i[q][c] == slot[RD_VD]) &&
-            (flt_par_i[q][c] == par_old) && (flt_dist_i[q][c] < wlat)) begin
+            (flt_par_i[q][c] == par_old[0]) && (flt_dist_i[q][c] < wlat)) begin
           older_in_flight = 1'b1;
         end
       end
     end
-    waw_good = !has_dst || written_i[slot[RD_VD]][par_old] || older_in_flight;
+    waw_good = !has_dst || written_i[slot[RD_VD]][par_old] ||
+        (prev_wr_i[slot[RD_VD]][par_old] && older_in_flight);
   end
 
   // Write after read: the only pending readers of the old generation are this
@@ -257,10 +280,13 @@ module ogv_fma_seq #(
     war_good = !has_dst || (rdcnt_i[slot[RD_VD]][par_old] == own);
   end
 
-  // hold_i: a variable-latency writer has waited its bound in the writeback
-  // network; no new step launches until the pipes have left it a free cycle.
-  assign launch = head_valid_i && !flush_i && !hold_i && !passb_due_q[0] && phase_good &&
-      order_good && raw_good && waw_good && war_good;
+  // Bounded wait of the arbitrated writers: no writing step (a 16-bit first
+  // pass included, its second pass writes) starts into a bank the writeback
+  // network holds. A forced second pass still runs.
+  assign hold_good = !has_dst || !wr_hold_i[slot[RD_VD][0]];
+
+  assign launch = head_valid_i && !flush_i && !passb_due_q[0] && phase_good && order_good &&
+      raw_good && waw_good && war_good && hold_good;
 
   always_comb begin
     for (int k = 0; k < NRD; k++) begin
@@ -286,6 +312,7 @@ module ogv_fma_seq #(
   assign pop_o      = launch && last;
   assign wl_valid_o = launch && has_dst;
   assign wl_slot_o  = slot[RD_VD];
+  assign wl_gen_o   = par_old + 1'b1;
 
   // ---------------------------------------------------------------------------
   // Step payload (a second pass takes everything but its kind from the hold)
@@ -303,7 +330,7 @@ module ogv_fma_seq #(
     beat.half      = dst_j[0];
     beat.wr        = has_dst;
     beat.wr_slot   = slot[RD_VD];
-    beat.wr_par    = !par_old;
+    beat.wr_par    = !par_old[0];
     beat.tag       = u.tag;
     beat.last      = last;
     beat.funct     = u.funct;

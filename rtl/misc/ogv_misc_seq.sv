@@ -20,34 +20,34 @@ module ogv_misc_seq #(
     localparam int unsigned   NS  = ogv_pkg::nslot(CFG)
 ) (
     // clock and reset
-    input  logic                              clk,
-    input  logic                              rst_ni,
-    input  logic                              flush_i,
+    input logic clk,
+    input logic rst_ni,
+    input logic flush_i,
     // head of the instruction queue
-    input  logic                              head_valid_i,
-    input  ogv_pkg::uop_t                     head_i,
-    output logic                              pop_o,
+    input logic head_valid_i,
+    input ogv_pkg::uop_t head_i,
+    output logic pop_o,
     // scoreboard written flags
-    input  logic                [NS-1:0][1:0] written_i,
+    input logic [NS-1:0][ogv_pkg::NGEN-1:0] written_i,
     // launch conditions from the pipe
-    input  logic                              credit_ok_i,   // result-queue room for a beat
-    input  logic                              cvt_idle_i,    // no convert pass in flight
-    input  logic                              old_free_i,    // merge register free
+    input logic credit_ok_i,  // result-queue room for a beat
+    input logic cvt_idle_i,  // no convert pass in flight
+    input logic old_free_i,  // merge register free
     // shared read port
-    output logic                              rd_req_o,
-    output ogv_pkg::slot_t                    rd_slot_o,
-    input  logic                              rd_gnt_i,
+    output logic rd_req_o,
+    output ogv_pkg::slot_t rd_slot_o,
+    input logic rd_gnt_i,
     // scoreboard read event
-    output logic                              evt_valid_o,
-    output ogv_pkg::slot_t                    evt_slot_o,
-    output logic                              evt_par_o,
+    output logic evt_valid_o,
+    output ogv_pkg::slot_t evt_slot_o,
+    output ogv_pkg::gen_t evt_par_o,
     // step taken
-    output logic                              fire_o,
-    output ogv_misc_pkg::step_e               kind_o,
-    output logic                              launch_o,      // the step launches a pass
-    output ogv_misc_pkg::pass_t               pass_o,
-    output logic                              use_scalar_o,  // operand a is the scalar
-    output logic                [  63:0]      scalar_o       // replicated per element
+    output logic fire_o,
+    output ogv_misc_pkg::step_e kind_o,
+    output logic launch_o,  // the step launches a pass
+    output ogv_misc_pkg::pass_t pass_o,
+    output logic use_scalar_o,  // operand a is the scalar
+    output logic [63:0] scalar_o  // replicated per element
 );
 
   import ogv_pkg::*;
@@ -155,7 +155,7 @@ module ogv_misc_seq #(
   logic           reads;
   logic           counted;
   slot_t          slot;
-  logic           par;
+  gen_t           par;
   logic           beat_done;
   logic           instr_done;
   logic           cond;
@@ -177,7 +177,7 @@ module ogv_misc_seq #(
     reads   = 1'b0;
     counted = 1'b0;
     slot    = '0;
-    par     = 1'b0;
+    par     = '0;
     case (ph)
       STEP_OLD: begin
         reads = 1'b1;
@@ -329,7 +329,7 @@ module ogv_misc_seq #(
     pass_o.need_old   = !nowrite && (j == last_j) && tail_part;
     pass_o.mvfs       = mvfs;
     pass_o.slot       = slot_t'(h.vd) * slot_t'(BPR) + slot_t'(j);
-    pass_o.par        = !h.par_vd[j[JI-1:0]];
+    pass_o.par        = h.par_vd[j[JI-1:0]] + 1'b1;
     pass_o.base       = base;
     pass_o.stride_log = stride_log;
     for (int c = 0; c < NCH; c++) begin

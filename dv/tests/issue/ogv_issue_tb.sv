@@ -89,7 +89,10 @@ module ogv_issue_tb #(
   ogv_vrf_wr_if #(.CFG(CFG)) fma_wr[NFMA] ();
   ogv_fwd_if #(.CFG(CFG)) fwd_early[NFMA] ();
   ogv_fwd_if #(.CFG(CFG)) fwd_final[NFMA] ();
-  ogv_fwd_if #(.CFG(CFG)) fwd_misc ();
+  ogv_fwd_if #(
+      .CFG  (CFG),
+      .PAR_W(GEN_W)
+  ) fwd_misc ();
   ogv_cpl_if cpl_b[NFMA] ();
 
   // uop assembly
@@ -146,26 +149,26 @@ module ogv_issue_tb #(
   assign st_uop.ready      = 1'b1;
   assign sb_ld.evt_valid   = 1'b0;
   assign sb_ld.evt_slot    = '0;
-  assign sb_ld.evt_par     = 1'b0;
+  assign sb_ld.evt_par     = '0;
   assign sb_st.evt_valid   = 1'b0;
   assign sb_st.evt_slot    = '0;
-  assign sb_st.evt_par     = 1'b0;
+  assign sb_st.evt_par     = '0;
 
   // Divide unit: queue always ready, no read events (the bench drives no DIV
   // uops).
   assign div_uop.ready     = 1'b1;
   assign sb_div.evt_valid  = 1'b0;
   assign sb_div.evt_slot   = '0;
-  assign sb_div.evt_par    = 1'b0;
+  assign sb_div.evt_par    = '0;
 
   // The misc pipe is not part of this bench (the stimulus has no MISC uops).
   assign misc_uop.ready    = 1'b1;
   assign sb_misc.evt_valid = 1'b0;
   assign sb_misc.evt_slot  = '0;
-  assign sb_misc.evt_par   = 1'b0;
+  assign sb_misc.evt_par   = '0;
   assign fwd_misc.valid    = 1'b0;
   assign fwd_misc.slot     = '0;
-  assign fwd_misc.par      = 1'b0;
+  assign fwd_misc.par      = '0;
   assign fwd_misc.data     = '0;
   assign fwd_misc.lane_we  = '0;
 
@@ -188,10 +191,9 @@ module ogv_issue_tb #(
       .sb_misc         (sb_misc),
       .wr_evt          (wr_evt),
       .vrf_init_busy_i (init_busy_i),
-      .wb_hold_i       (1'b0),
       .misc_pend_i     (1'b0),
       .misc_pend_slot_i('0),
-      .misc_pend_par_i (1'b0),
+      .misc_pend_par_i ('0),
       .perf_stall_o    (stall_o),
       .lc_armed_i      (1'b0),
       .lc_take_o       (),
@@ -286,6 +288,7 @@ module ogv_issue_tb #(
       wr_evt[b].slot  = '0;
       wr_evt[b].par   = 1'b0;
       wr_evt[b].tag   = '0;
+      wr_evt[b].hold  = 1'b0;
       for (int p = 0; p < NFMA; p++) begin
         if (w_req[p] && (w_slot[p][0] == 1'(b))) begin
           wr_evt[b].valid = 1'b1;

@@ -312,7 +312,7 @@ Failing tests:
   buses is specified (load-store unit chapter, Store-data forwarding) but
   not in this build: the store reads the beat from the VRF after the
   producer's write and completes 4 cycles after it (FMA FP32, FP16, BF16,
-  widening and FP64; the chapter: 2, and 3 for FP64), and 23 cycles after a
+  widening and FP64; the chapter: 2, and 3 for FP64), and 21 cycles after a
   misc result reaches the head of its queue when the misc write waits for
   an older division (the chapter: 4), both configurations.
 - `misc_cvt::cvt_residue`: the converter core's residue checks and their

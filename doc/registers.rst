@@ -53,6 +53,8 @@ offset    name              access shadowed reset
 0x2C0+4b  SAF_RCNT(b)       RO, WC no       0
 0x280     LC_CTRL           W1S    no       0
 0x284     LC_STATUS         RO     no       0
+0x288     LC_PASSCNT        RO, WC no       0
+0x28C     LC_RESULT         RO     no       0
 ========= ================= ====== ======== ======================================
 
 Region index i runs from 0 to NMPU-1 (8 in the edge-inference
@@ -140,8 +142,27 @@ LC_STATUS     [1]          RO     DONE: the last diagnostic finished (its
                                   diagnosed instruction before it completed
 LC_STATUS     [2]          RO     MISMATCH: the last diagnostic mismatched
 LC_STATUS     [3]          RO     NOT_DIAG: the last instruction taken could
-                                  not be diagnosed (FP64 with one lane; FP16
-                                  and BF16 in this build)
+                                  not be diagnosed (FP64 with one lane)
+LC_PASSCNT    [15:0]       RO, WC diagnosed instructions that completed
+                                  with no mismatch, saturating at 65,535;
+                                  any write clears it
+LC_RESULT     [7:0]        RO     PASSES: passes the last diagnostic
+                                  compared (all passes of all beats of its
+                                  instruction)
+LC_RESULT     [11:8]       RO     BEAT: destination beat index (mod 16) of
+                                  the first mismatching pass
+LC_RESULT     [14:12]      RO     PAIR: even lane of the lowest mismatching
+                                  pair in that pass (0 with one lane)
+LC_RESULT     [17:16]      RO     PASS: that pass's number within its beat
+                                  (0 to 3)
+LC_RESULT     [18]         RO     RES: the pair's results differed in that
+                                  pass
+LC_RESULT     [19]         RO     FLAGS: the pair's flags differed in that
+                                  pass
+LC_RESULT     [22:20]      RO     PPB: passes per beat of the diagnosed
+                                  instruction (2, or 4 for FP16 and BF16)
+LC_RESULT     [31]         RO     VALID: the fields describe the last
+                                  diagnostic, which completed
 ============= ============ ====== =========================================
 
 All other bits are reserved: they read 0 and ignore writes.
@@ -206,6 +227,40 @@ report (SAF_SYND bit 5, SAF_CNT(5) + 1) and the instruction completes MCHECK
 with cause LANE_CMP. Any new arming write to that pipe replaces a flip not
 yet applied (a write with another TARGET disarms it).
 
+Lane-compare diagnostic
+-----------------------
+
+A write of LC_CTRL with ARM while LC_STATUS.BUSY is 0 arms the diagnostic
+for the next FMA-pipe instruction and clears LC_STATUS (apart from BUSY,
+which it sets) and LC_RESULT; LC_PASSCNT keeps counting across diagnostics.
+What the registers read once BUSY is 0 again:
+
+=============== ======================= ============ ===============================
+outcome         LC_STATUS               LC_PASSCNT   LC_RESULT
+=============== ======================= ============ ===============================
+equal           DONE                    +1           VALID, PASSES, PPB; BEAT, PAIR,
+                                        (saturating) PASS, RES and FLAGS 0
+mismatch        DONE, MISMATCH          unchanged    VALID, PASSES, PPB, and BEAT,
+                                                     PAIR, PASS, RES, FLAGS of the
+                                                     first mismatching pass
+flushed         0                       unchanged    0
+not diagnosed   DONE, NOT_DIAG          unchanged    0
+=============== ======================= ============ ===============================
+
+Outcomes: *equal*, the diagnosed instruction completed and the copies
+matched on every pass; *mismatch*, it completed and at least one pass
+mismatched; *flushed*, it was flushed before it completed; *not diagnosed*,
+the instruction taken is FP64 with one lane.
+
+PASSES counts every pass of every beat step of the instruction, whatever the
+elements' activity: ``npass x steps``, with steps the destination beats (a
+widening instruction: twice its source beats, as the sequencer steps it) and
+``npass`` 2, or 4 for FP16 and BF16 (a VL of 0 is one step). The instruction
+of a mismatch completes MCHECK (cause LANE_CMP); a mismatch is also a fault
+report (SAF_SYND bit 5, SAF_FIRST, SAF_CNT(5)), SAF_FIRST.SUB holding bit 0
+of the pass (LC_RESULT.PASS has both bits). A write of LC_PASSCNT in the
+cycle a diagnostic completes with no mismatch leaves it at 1.
+
 Interrupts
 ----------
 
@@ -221,4 +276,6 @@ Software view
 ``sw/ogv_regs.h`` gives these addresses and fields as C macros;
 ``sw/ogv_driver.h`` and ``sw/ogv_driver.c`` are a small driver (init, shadow
 apply, status, fault clear, residue injection and the per-block residue
-counters, lane-data injection, lane-compare arm and result, command push).
+counters, lane-data injection, lane-compare arm and result, a lane-compare
+run that arms, waits and returns LC_STATUS, LC_RESULT and LC_PASSCNT,
+command push).

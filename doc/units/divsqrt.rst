@@ -359,7 +359,7 @@ Bounded waits
   cycles.
 - Writeback: the unit is a variable-latency writer of the writeback network;
   its wait is bounded by the network's rule (writeback chapter, Bounded
-  wait): at most ``WB_WAIT_BOUND`` (29) cycles from its first request cycle.
+  wait): at most ``WB_WAIT_BOUND`` (33) cycles from its first request cycle.
 - The bound checker asserts both bounds at the top level.
 
 Completion, traps and machine checks

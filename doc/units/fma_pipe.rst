@@ -22,8 +22,10 @@ and no stage:
   conversion (``ogv_fma_widen_cvt``), lane-compare swizzle and the lane
   input register at the end of C1;
 - ``ogv_fma_lcmp``: C8 lane-data injection, compare of the pair copies,
-  first-pass mismatch hold and the registered mismatch report;
-- ``ogv_fma_cpl``: C8 first-pass flag and residue holds, beat flags and
+  the mismatch hold over the passes of a beat, the registered mismatch
+  report and the result summary of a diagnosed instruction;
+- ``ogv_fma_cpl``: C8 flag and residue holds over the passes of a beat,
+  beat flags and
   lowest trapping element, accumulation over the beats of an instruction
   and the completion register.
 
@@ -56,14 +58,19 @@ C9    The instruction's completion on ``cpl`` after its last beat.
 
 A 16-bit beat has its first pass in C1..C8 of step ``t`` and its second
 pass in C1..C8 of step ``t + 2``; its write, early bus and completion are
-those of the second pass (10 cycles after the first pass's launch).
+those of the second pass (10 cycles after the first pass's launch). A beat
+of a lane-compare diagnosed instruction runs two or four passes the same
+way, two cycles apart (see Lane-compare diagnostic); its write, early bus
+and completion are those of its last pass.
 
 Every step record travels with the lane (C2..C8, with the old destination
 beat for the tail merge) and is shown to every sequencer through
 ``ogv_fma_beat_if.flt_*``: stage record ``c`` (C1..C8) writes slot
-``flt_slot``, generation ``flt_par``, in ``flt_dist = 8 - c`` cycles
-(``10 - c`` for a 16-bit first pass) and appears on the early bus one cycle
-before when ``flt_early``.
+``flt_slot``, generation ``flt_par``, in ``flt_dist = 8 + 2 r - c``
+cycles, ``r`` being the passes of its beat still to start after it (0 for a
+single pass and a last pass; 1 for a 16-bit first pass: ``10 - c``; up to 3
+for the first pass of a diagnosed FP16/BF16 beat: ``14 - c``), and appears
+on the early bus one cycle before when ``flt_early``.
 
 Forwarding
 ----------
@@ -207,8 +214,8 @@ Per instruction, over the steps that close a beat, in launch order:
 - ``mcheck`` with cause ``CAUSE_LANE_CMP`` when a diagnosed instruction's
   pair copies differed on a pass (see Lane-compare diagnostic below);
 - ``mcheck`` when a residue checker of any lane mismatched on a beat of the
-  instruction (the lane's ``res_err_o`` with the beat's result; for a 16-bit
-  beat, either pass), whatever its elements' activity; cause
+  instruction (the lane's ``res_err_o`` with the beat's result; for a beat of
+  several passes, any pass), whatever its elements' activity; cause
   ``CAUSE_RESIDUE`` (``CAUSE_ECC_UE`` when both), ``trap`` cleared, element 0.
   Commit completes the instruction MCHECK with no rollback and flushes the
   younger work (commit chapter). A machine-check completion (either cause)
@@ -237,70 +244,139 @@ Lane-compare diagnostic
 
 Issue marks the FMA instruction it pushes into a pipe queue while the safety
 manager is armed (``fma_uop_t.lc``, ``ogv_fma_beat_if.lc``) when it is
-diagnosable: FP32 and widening FP16/BF16 to FP32 (32-bit results) in every
-configuration, FP64 with at least two lanes. Any other FMA instruction
-taken while armed (FP64 with one lane, FP16, BF16) runs as usual and the
-status reports NOT_DIAG. A widening instruction's steps (source-reading and
-held-source steps) each run two passes; a second pass takes its operands
-from the hold, never from the widening source hold.
+diagnosable: FP32, widening FP16/BF16 to FP32, FP16 and BF16 in every
+configuration, FP64 with at least two lanes. The only FMA instruction taken
+while armed that is not diagnosable is FP64 with one lane: it runs as usual
+and the status reports NOT_DIAG. A widening instruction's steps
+(source-reading and held-source steps) each run two passes; a later pass
+takes its operands from the hold, never from the widening source hold.
 
-Scheme: the sequencer runs every step of a diagnosed instruction as two
-passes with the 16-bit two-pass mechanism: the first pass reads the
+Scheme: the sequencer runs every step of a diagnosed instruction as several
+passes with the 16-bit multi-pass mechanism: the first pass reads the
 operands (the scoreboard sees one launch with its counted reads) and keeps
-record and operands in the hold; the second pass, exactly two cycles later,
-takes them from the hold and writes the beat once, 10 cycles after the
-first pass (write slot reserved as for a 16-bit beat: the same bank phase).
-The operand stage swizzles the lane inputs after the function mapping:
+record and operands in the hold of its hold index; every later pass starts
+exactly two cycles after the one before, takes record and operands from
+that hold, and the last pass writes the beat once. Passes per beat
+(``ogv_issue_pkg::npass``):
 
-============= ============================== ==============================
-lanes         first pass                     second pass
-============= ============================== ==============================
-pair 2k, 2k+1 both lanes take lane 2k's      both lanes take lane 2k+1's
-              inputs                         inputs
-one lane      both 32-bit halves take the    both halves take the high
-(FP32,        low half's inputs (element 0)  half's inputs (element 1)
-widening)
-============= ============================== ==============================
+================================ ====== ===================================
+instruction                      passes write after the first pass
+================================ ====== ===================================
+not diagnosed, FP64 and FP32     1      8 cycles (``FMA_WLAT``)
+not diagnosed, FP16 and BF16     2      10 cycles (``FMA_WLAT16``)
+diagnosed FP64, FP32, widening   2      10 cycles
+diagnosed FP16 and BF16          4      14 cycles (``FMA_WLAT_LC16``)
+================================ ====== ===================================
+
+A pass ``n`` of a beat starts ``2n`` cycles after its first pass, so two
+beats interleave (first passes in ``t`` and ``t + 1``) and the lane is busy
+every cycle: a diagnosed FP16/BF16 instruction takes four lane cycles per
+destination beat, a diagnosed 32- or 64-bit instruction two. The write slot
+is reserved as for a 16-bit beat (the same bank phase: the distances are
+even). The operand stage swizzles the lane inputs after the function mapping
+(pass ``n``: bit 0 the copy, bit 1 the 16-bit half):
+
+============= ================================ ==============================
+lanes         pass 0, 1 (FP32, widening,       FP16, BF16: pass n = 0..3
+              FP64: the two passes)
+============= ================================ ==============================
+pair 2k, 2k+1 pass 0: both lanes take lane     both lanes take lane
+              2k's inputs; pass 1: lane        ``2k + n[0]``'s inputs of the
+              2k+1's                           16-bit half ``n[1]`` (elements
+                                               ``2 n[1]`` and ``2 n[1] + 1``
+                                               of the lane word, in bits
+                                               [15:0] and [47:32])
+one lane      pass 0: both 32-bit halves take  both halves take element ``n``
+              the low half's inputs (element   of the lane word (the half
+              0); pass 1: the high half's      ``n[0]``'s input of the 16-bit
+              (element 1)                      half ``n[1]``)
+============= ================================ ==============================
+
+So with two or more lanes the four passes of an FP16/BF16 beat compute, in
+both lanes of each pair: elements 0 and 1 of lane 2k's word, elements 0 and
+1 of lane 2k+1's word, elements 2 and 3 of lane 2k's word, elements 2 and 3
+of lane 2k+1's word; with one lane the two sub-datapaths compute elements 0,
+1, 2 and 3 of the word in turn.
 
 At the writeback stage (C8) of each pass the pair's two 64-bit results and
-both flag sets are compared (one lane: the two 32-bit halves and the flags
-of the two sub-datapaths), whatever the elements' activity (both copies
-have the same inputs). The written beat takes lane 2k's word from the first
-pass's lane 2k and lane 2k+1's word from the second pass's lane 2k+1 (one
-lane: the low half from the first pass's wide path, the high half from the
-second pass's narrow path), so every word written comes from its own lane;
-the flags and the lowest trapping element come from the same copies. The
-early bus of the second pass (C7) carries the same merge (the first pass's
-copy from the hold). A diagnosed instruction is not on the half buses.
+both flag sets are compared (one lane: the two 32-bit halves for FP32 and
+widening, the two 16-bit results in bits [15:0] and [47:32] for FP16 and
+BF16, and the flags of the two sub-datapaths), whatever the elements'
+activity (both copies have the same inputs). Every 16-bit unit of the
+written beat comes from the copy of its own lane (one lane: its own
+sub-datapath) in the pass that computed it:
+
+============================ =============================================
+instruction                  unit ``e`` (0..3) of lane ``l``'s word from
+============================ =============================================
+FP16/BF16, not diagnosed     pass ``e[1]`` (lane ``l``, bits
+                             ``[32 e[0] +: 16]``)
+FP32, widening, FP64         pass ``l[0]`` (lane ``l``, the unit's own
+diagnosed, two or more lanes bits)
+FP32, widening diagnosed,    pass ``e[1]`` (the unit's own bits: the low
+one lane                     half from the wide path, the high half from
+                             the narrow path)
+FP16/BF16 diagnosed, two or  pass ``{e[1], l[0]}`` (lane ``l``, bits
+more lanes                   ``[32 e[0] +: 16]``)
+FP16/BF16 diagnosed, one     pass ``e`` (bits ``[32 e[0] +: 16]``: the
+lane                         sub-datapath ``e[0]``)
+============================ =============================================
+
+The pipe keeps per hold index the merged units and their flags: every pass
+but the last stores at C8 the units it computed; the last pass takes its own
+units live and the others from that hold (C8 write and final bus; the C7
+early bus of the last pass takes the same merge, the pass before having
+stored its units at C8 one cycle earlier). The flags and the lowest
+trapping element come from the same copies. A diagnosed instruction is not
+on the half buses, and its first pass never takes a half result.
 
 A mismatch in a pass gives one registered report on ``lc_fault``
-(``ogv_fault_if``, source LANE_CMP; pipe, the even lane of the lowest
-mismatching pair, BLOCK the destination beat index mod 16, SUB the pass)
-one cycle after C8, also for a beat flushed in that cycle, and the
-instruction completes MCHECK with cause ``CAUSE_LANE_CMP`` (after
-``CAUSE_ECC_UE`` and ``CAUSE_RESIDUE``), zero flags and element 0. The
-completion of a diagnosed instruction pulses ``lc_end_o`` with ``cpl``
-(also in a flush cycle, when ``cpl`` itself is withdrawn).
+(``ogv_fault_if``, source LANE_CMP; pipe, LANE the even lane of the lowest
+mismatching pair (0 with one lane), BLOCK the destination beat index mod 16,
+SUB bit 0 of the pass: 0 for the passes that compute lane 2k's (one lane:
+the low half's or the even element's) elements, 1 for lane 2k+1's) one
+cycle after C8, also for a beat flushed in that cycle, and the instruction
+completes MCHECK with cause ``CAUSE_LANE_CMP`` (after ``CAUSE_ECC_UE`` and
+``CAUSE_RESIDUE``), zero flags and element 0. The completion of a diagnosed
+instruction pulses ``lc_end_o`` with ``cpl`` (also in a flush cycle, when
+``cpl`` itself is withdrawn).
+
+Result summary: ``ogv_fma_lcmp`` counts the passes of the diagnosed
+instruction compared at C8 and keeps the first mismatching pass (the first
+in time; in it the lowest mismatching pair): its destination beat (mod 16),
+pair (even lane), pass number within the beat (0 to 3), whether the results
+differed and whether the flags differed. It drives them on ``lc_res_o``
+(``ogv_safety_pkg::lc_res_t``, with the passes per beat, 2 or 4), valid with
+``lc_end_o``, and clears them after ``lc_end_o`` and on ``ctl.flush``
+(the passes at C8 in the flush cycle are compared and reported, and the
+summary is dropped: a flushed diagnostic has no result). The safety manager
+takes it into LC_RESULT (registers chapter).
 
 Data injection: ``inject_i`` with TARGET 3 (lane data), this pipe, lane L
 and SUB arms a flip of bit ``32 x SUB`` of lane L's result at C8; it is
 applied once, at the next pass of a diagnosed instruction reaching C8 (it
 changes the compared and the written value; the residue checkers, inside
-the lane, do not see it). Any later injection request to this pipe replaces
-an armed flip.
+the lane, do not see it). Bits 0 and 32 are in the compared fields of every
+format (FP16 and BF16: the two 16-bit results). Any later injection request
+to this pipe replaces an armed flip.
 
-Cost: a diagnosed instruction takes two lane cycles per beat and its
-dependent distances are those of a 16-bit beat (8 for FP32 from the early
-bus of the second pass, 9 for FP64 from its final bus; derived from the
-pass timing, not measured); unarmed instructions keep the figures below
-(``test_perf_fma_latency`` and ``test_perf_fma_kernel`` run unarmed). The lane-input swizzle adds a 2:1 multiplexer at the
-end of C1 (not timed in this build).
+Cost: a diagnosed instruction takes two lane cycles per beat (FP16/BF16:
+four) and its dependent distances follow from the pass timing (derived, not
+measured): 8 for FP32 from the early bus of the last pass, 9 for FP64 from
+its final bus, 12 for FP16/BF16 from the early bus of the fourth pass.
+Unarmed instructions keep the figures below (``test_perf_fma_latency`` and
+``test_perf_fma_kernel`` run unarmed). A diagnosed FP16/BF16 beat writes 14
+cycles after its first pass: the writeback network's drain bound counts it
+(writeback chapter, Bounded wait). The lane-input swizzle adds a 2:1
+multiplexer at the end of C1 and the merge a 2:1 multiplexer per 16-bit unit
+at C7 and C8 (not timed in this build).
 
 Latencies
 ---------
 
 =============================== ===========================================
-launch to write                 8 cycles (16-bit beats: 10 from the first pass)
+launch to write                 8 cycles (16-bit beats: 10 from the first pass;
+                                diagnosed FP16/BF16 beats: 14)
 launch to early bus             7 cycles (32-bit and 16-bit formats)
 16-bit first pass to half buses 7 and 8 cycles (this pipe only)
 dependent FMA distance          FP32/FP16/BF16 6, FP64 7
@@ -319,14 +395,15 @@ Checks
 
 ``ogv_fma_pipe_chk`` (bound by ``rtl/issue/ogv_issue_bind.sv``): the bank
 phase rule on every VRF read and every reserved write, no launch in a flush
-cycle, the second pass two cycles after its first, a second pass finding
-on a whole-beat bus every operand its first pass took from a half bus (not
-in a flush cycle: the flush withdraws the buses and the beat is cleared),
-FMA reads and writes
-granted, no write in a flush cycle, lane valid outputs present for every
-C7/C8 record; a lane-compare second pass at C8 two cycles after its first
-pass, a lane-compare beat written only by its second pass, a lane-compare
-report only the cycle after a lane-compare pass at C8. Its checks, like those of ``ogv_issue_chk`` and
+cycle, every later pass two cycles after a pass of its beat, a second pass
+finding on a whole-beat bus every operand its first pass took from a half
+bus (not in a flush cycle: the flush withdraws the buses and the beat is
+cleared), FMA reads and writes granted, no write in a flush cycle, lane
+valid outputs present for every C7/C8 record; a later lane-compare pass at
+C8 two cycles after a lane-compare pass, a lane-compare beat written only
+by its last pass, a lane-compare report only the cycle after a lane-compare
+pass at C8. Its checks, like those of
+``ogv_issue_chk`` and
 ``ogv_issue_sb_chk``, start with the first reset: before it the stage
 valid bits and the checker inputs hold random initial values in simulation.
 

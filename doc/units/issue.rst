@@ -142,8 +142,9 @@ UNIT_MISC    ``misc_uop`` (the misc and convert pipe's queue; its RAW, WAW
 ============ ===============================================================
 
 A pipe's queued lane cycles grow at push by the instruction's step count
-(16-bit non-widening: twice its beats; widening: twice its source beats) and
-drop by one per step the pipe starts. ``ld_uop.valid`` and ``st_uop.valid``
+(16-bit non-widening: twice its beats; widening: twice its source beats; a
+lane-compare diagnosed instruction: its passes, twice its steps, four times
+its beats for FP16 and BF16) and drop by one per pass the pipe starts. ``ld_uop.valid`` and ``st_uop.valid``
 include the allocation and scoreboard checks, so they may drop while a uop
 waits; ``alloc.valid`` includes the target queue's ready; ``div_uop.valid``
 and ``misc_uop.valid`` likewise. The scoreboard treats the divide unit as a
@@ -210,16 +211,24 @@ A step is one lane pass of one destination beat:
   starts nothing else in that cycle). Beats ``j`` and ``j + 1`` interleave:
   first passes in cycles ``t`` and ``t + 1``, second passes in ``t + 2`` and
   ``t + 3``, so the lane is busy every cycle.
-- An instruction marked for the lane-compare diagnostic (``lc``: FP32,
-  widening, FP64 with two or more lanes): every step is two lane passes in
-  the same way (the pair computes
-  the even lane's elements, then the odd lane's; FMA pipe chapter); the
-  write distance and order checks use the 16-bit write latency, and its
-  first pass never takes a half result. Issue sets ``lc`` on the FMA
+- An instruction marked for the lane-compare diagnostic (``lc``: every FMA
+  instruction but FP64 with one lane): every step runs several lane passes
+  in the same way, each starting two cycles after the one before and the
+  last one writing the beat: two for FP32, widening and FP64 (the pair
+  computes the even lane's elements, then the odd lane's), four for FP16
+  and BF16 (the even lane's elements 0 and 1, the odd lane's 0 and 1, the
+  even lane's 2 and 3, the odd lane's 2 and 3; FMA pipe chapter). The
+  sequencer forces every later pass (starting nothing else in its cycle),
+  so the two interleaved beats ``j`` and ``j + 1`` of a four-pass
+  instruction run their passes in ``t, t + 2, t + 4, t + 6`` and ``t + 1,
+  t + 3, t + 5, t + 7``. The write distance and order checks use the write
+  latency of the pass count (``FMA_WLAT + 2 (npass - 1)``: 10 or 14), and
+  its first pass never takes a half result. Issue sets ``lc`` on the FMA
   instruction it pushes into a queue while the safety manager's
   ``lc_armed`` is high and the instruction is diagnosable, pulses
   ``lc_take_o`` (with ``lc_diag_o``) for the first FMA instruction pushed
-  while armed, not in a flush cycle, and counts its lane cycles twice.
+  while armed, not in a flush cycle, and counts its lane cycles once per
+  pass (twice per step, four times per beat for FP16 and BF16).
 - Widening FP16/BF16 to FP32: steps go by source beat ``i``; the first
   step writes the destination beat in the source's bank (``2i`` for even
   ``i``, ``2i + 1`` for odd ``i``) and reads the source beat, the second
@@ -240,12 +249,13 @@ A step launches when:
    ``ogv_issue``; the step's bank is its destination beat's, which is also
    the bank of every slot it reads from the VRF;
 3. the pipe's writes stay in order: no step in flight in this pipe writes
-   later than this one would (only after a 16-bit instruction);
+   later than this one would (only after a 16-bit or a diagnosed
+   instruction);
 4. every operand it reads (``vs1``, ``vs2``, ``vd`` when accumulated or for
    the tail merge of a partial beat) is written or will be on a forwarding
-   bus in its operand cycle (a 16-bit first pass: also the half result of a
-   16-bit first pass of its own pipe at that pipe's C7 or C8, write distance
-   4 or 3 at launch);
+   bus in its operand cycle (a 16-bit first pass not diagnosed: also the
+   half result of a 16-bit first pass of its own pipe at that pipe's C7 or
+   C8, write distance 4 or 3 at launch);
 5. its write obeys WAW and WAR as above.
 
 At launch the sequencer reports its counted reads (``vs1``, ``vs2``,

@@ -305,7 +305,7 @@ bounded by the network's rule (writeback chapter, Bounded wait): after
 ``WB_HOLD_WAIT`` (16) refused cycles the network raises ``fma_hold_o``, issue
 launches no FMA step (``ogv_fma_seq`` ``hold_i``; a due second pass of a
 16-bit beat still runs), and the write is granted within ``WB_WAIT_BOUND``
-(29) cycles of its first request cycle; the bound checker asserts it. The
+(33) cycles of its first request cycle; the bound checker asserts it. The
 hold costs nothing when the pipe's writes are granted in time (an FMA stream
 without MISC work never sees it).
 

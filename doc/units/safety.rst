@@ -24,6 +24,7 @@ lc_armed_o     logic                             diagnostic armed (to issue)
 lc_take_i      logic                             issue: an FMA instruction took it
 lc_diag_i      logic                             ... and is diagnosed
 lc_end_i       logic                             pipes: diagnosed instruction done
+lc_res_i       ``ogv_safety_pkg::lc_res_t``      its result summary (with lc_end_i)
 lc_flush_i     logic                             commit flush
 regs           ``ogv_safety_regs_if.safety``     register block (controls, state)
 inject_o       ``ogv_safety_pkg::inject_t``      one-shot injection request
@@ -100,7 +101,8 @@ Ports: ``lc_armed_o`` (level, to issue: the next FMA instruction takes the
 diagnostic), ``lc_take_i`` (pulse from issue: an FMA instruction entered a
 pipe queue while armed), ``lc_diag_i`` (with ``lc_take_i``: that instruction
 is diagnosed), ``lc_end_i`` (pulse from the pipes: the diagnosed instruction
-completed, in the cycle of its completion), ``lc_flush_i`` (the commit
+completed, in the cycle of its completion), ``lc_res_i`` (with ``lc_end_i``:
+the pipe's result summary, FMA pipe chapter), ``lc_flush_i`` (the commit
 flush) and the ``lane_cmp`` fault port (the pipes' mismatch reports).
 
 ============ ===================================================================
@@ -113,7 +115,8 @@ RUN          BUSY 1: the diagnosed instruction is in a queue or a pipe
 ============ ===================================================================
 
 - ``regs.lc_arm`` (an LC_CTRL write with ARM) in IDLE: ARMED, DONE, MISMATCH
-  and NOT_DIAG cleared. In ARMED or RUN it is ignored.
+  and NOT_DIAG cleared, the last result (LC_RESULT) cleared. In ARMED or RUN
+  it is ignored.
 - ``lc_take_i`` in ARMED: with ``lc_diag_i`` RUN; without, IDLE with DONE and
   NOT_DIAG set (the instruction runs as usual). A flush leaves ARMED as it
   is (issue takes no instruction in a flush cycle).
@@ -121,11 +124,19 @@ RUN          BUSY 1: the diagnosed instruction is in a queue or a pipe
   DONE set, MISMATCH = the sticky bit or a report in that cycle;
   ``lc_flush_i`` without ``lc_end_i``: IDLE with DONE 0 (the instruction was
   flushed before it completed: no result).
+- Last result: ``lc_end_i`` in RUN stores ``lc_res_i`` with VALID set
+  (LC_RESULT); nothing else changes it but the clear at arming, so it reads
+  0 after a flushed or a not diagnosed instruction.
+- Pass counter (16 bits, LC_PASSCNT): +1 at ``lc_end_i`` in RUN when the
+  diagnostic did not mismatch (no sticky mismatch and no report in that
+  cycle), saturating at 65,535, cleared by a write of LC_PASSCNT
+  (``regs.lc_cnt_clr``); a clear in the cycle of an increment leaves 1.
 - The mismatch report itself is a fault source like the others (source 5,
   level 2): syndrome, first error, counter, level and interrupt as above.
   SAF_FIRST for it: PIPE the pipe, LANE the even lane of the mismatching
   pair (0 with one lane), BLOCK the destination beat index (mod 16), SUB
-  the pass (0 first, 1 second).
+  bit 0 of the pass (0 for the even lane's elements, 1 for the odd
+  lane's; the whole pass number is in LC_RESULT).
 
 Assertions
 ----------

@@ -88,15 +88,19 @@ bank every cycle. The network bounds the wait with the FMA launches:
   cycle; it stays high as long as some writer has waited that long and is
   still refused.
 - While ``fma_hold_o`` is high no FMA sequencer launches a new step (issue
-  chapter); the beats already launched write within ``WB_FMA_DRAIN`` (10)
-  cycles of their launch (the 16-bit first pass to its beat's write, the
-  longest distance; the top level checks ``ogv_issue_pkg`` against it at
-  elaboration), after which the bank has no FMA write and the round-robin
+  chapter); the beats already launched write within ``WB_FMA_DRAIN`` (14)
+  cycles of their launch (the first pass of a lane-compare diagnosed
+  FP16/BF16 beat to its beat's write, the longest distance, FMA pipe
+  chapter; a 16-bit first pass writes after 10; the top level checks
+  ``ogv_issue_pkg`` against it at elaboration), after which the bank has no
+  FMA write and the round-robin
   grants the writer after at most ``WB_NVAR - 1`` other variable writers.
 
 A variable-latency writer is therefore granted within
-``WB_WAIT_BOUND = WB_HOLD_WAIT + WB_FMA_DRAIN + WB_NVAR`` = 29 cycles of its
-first request cycle. The rule costs FMA throughput only when a variable
+``WB_WAIT_BOUND = WB_HOLD_WAIT + WB_FMA_DRAIN + WB_NVAR`` = 33 cycles of its
+first request cycle (29 before diagnosed FP16/BF16 beats were built: the
+bound follows the longest FMA write distance, which the four-pass
+diagnostic raised from 10 to 14 cycles). The rule costs FMA throughput only when a variable
 writer has already waited 16 cycles; an FMA kernel alone never raises it.
 The bound checkers of the divide unit and of the misc and convert pipe
 assert the bound for their writers at the top level; this unit's checker

@@ -155,6 +155,31 @@ int ogv_lane_compare_result(const ogv_dev_t *dev, uint32_t max_polls, uint32_t *
   return ((st & OGV_LC_STATUS_MISMATCH) != 0u) ? OGV_LC_MISMATCH : OGV_OK;
 }
 
+int ogv_lane_compare_run(const ogv_dev_t *dev, uint64_t cmd, const uint64_t *scalars,
+                         size_t n_scalars, uint32_t max_polls, ogv_lc_run_t *run) {
+  int rc;
+  uint32_t st = 0u;
+  rc = ogv_lane_compare_arm(dev);
+  if (rc != OGV_OK) {
+    return rc;
+  }
+  rc = ogv_push_command(dev, cmd, scalars, n_scalars);
+  if (rc != OGV_OK) {
+    return rc;
+  }
+  rc = ogv_lane_compare_result(dev, max_polls, &st);
+  if (run != NULL) {
+    run->status = st;
+    run->result = ogv_read(dev, OGV_REG_LC_RESULT);
+    run->passcnt = ogv_read(dev, OGV_REG_LC_PASSCNT);
+  }
+  return rc;
+}
+
+void ogv_lane_compare_clear_count(const ogv_dev_t *dev) {
+  ogv_write(dev, OGV_REG_LC_PASSCNT, 0u);
+}
+
 int ogv_push_command(const ogv_dev_t *dev, uint64_t cmd, const uint64_t *scalars,
                      size_t n_scalars) {
   size_t i;

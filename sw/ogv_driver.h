@@ -93,12 +93,32 @@ int ogv_lane_compare_arm(const ogv_dev_t *dev);
  * OGV_OK when it finished and the pair copies matched; OGV_LC_MISMATCH when
  * they differed (the command completed MCHECK, cause LANE_CMP);
  * OGV_LC_NOT_DIAG when the command could not be diagnosed (FP64 with one
- * lane; FP16 and BF16 (not widening) in this release); OGV_LC_ABORTED when the
- * command was flushed before it completed; OGV_ETIMEOUT when still busy. */
+ * lane); OGV_LC_ABORTED when the command was flushed before it completed;
+ * OGV_ETIMEOUT when still busy. */
 #define OGV_LC_MISMATCH  1
 #define OGV_LC_NOT_DIAG  2
 #define OGV_LC_ABORTED   3
 int ogv_lane_compare_result(const ogv_dev_t *dev, uint32_t max_polls, uint32_t *status);
+
+/* Result of one diagnostic run: the registers as read after it. */
+typedef struct {
+  uint32_t status;   /* LC_STATUS (OGV_LC_STATUS_*) */
+  uint32_t result;   /* LC_RESULT (OGV_LC_RES_*): passes, first mismatch */
+  uint32_t passcnt;  /* LC_PASSCNT: clean diagnostics so far */
+} ogv_lc_run_t;
+
+/* Runs the lane-compare diagnostic on one FMA-pipe command: arms it, pushes
+ * the command (cmd and n_scalars scalar beats, as ogv_push_command), waits
+ * at most max_polls reads of LC_STATUS for the end, and stores LC_STATUS,
+ * LC_RESULT and LC_PASSCNT in *run (when run is not NULL). Returns the codes
+ * of ogv_lane_compare_result, OGV_EBUSY when a diagnostic was already armed
+ * or running (nothing is pushed), or the error of ogv_push_command (the
+ * diagnostic then stays armed for the next FMA-pipe command). */
+int ogv_lane_compare_run(const ogv_dev_t *dev, uint64_t cmd, const uint64_t *scalars,
+                         size_t n_scalars, uint32_t max_polls, ogv_lc_run_t *run);
+
+/* Clears the lane-compare pass counter (LC_PASSCNT). */
+void ogv_lane_compare_clear_count(const ogv_dev_t *dev);
 
 /* Pushes one command: the command word and n_scalars scalar beats (0 to 2),
  * TLAST on the last beat. */

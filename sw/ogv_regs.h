@@ -34,6 +34,8 @@
 #define OGV_REG_SAF_RCNT(b)   (0x2C0u + 4u * (unsigned)(b)) /* RO, any write clears */
 #define OGV_REG_LC_CTRL       0x280u /* W1S */
 #define OGV_REG_LC_STATUS     0x284u /* RO */
+#define OGV_REG_LC_PASSCNT    0x288u /* RO, any write clears */
+#define OGV_REG_LC_RESULT     0x28Cu /* RO */
 
 #define OGV_ID_VALUE          0x4F475646u /* "OGVF" */
 #define OGV_VERSION_VALUE     0x00010000u /* 1.0.0 */
@@ -131,5 +133,18 @@
 #define OGV_LC_STATUS_DONE    (1u << 1)
 #define OGV_LC_STATUS_MISMATCH (1u << 2)
 #define OGV_LC_STATUS_NOT_DIAG (1u << 3)
+
+/* LC_PASSCNT: diagnosed commands that completed with no mismatch */
+#define OGV_LC_PASSCNT_MAX    0xFFFFu /* saturates */
+
+/* LC_RESULT: the last diagnostic (VALID once it completed) */
+#define OGV_LC_RES_PASSES(r)  ((unsigned)(r) & 0xFFu)         /* passes compared */
+#define OGV_LC_RES_BEAT(r)    (((unsigned)(r) >> 8) & 0xFu)   /* first mismatch: beat */
+#define OGV_LC_RES_PAIR(r)    (((unsigned)(r) >> 12) & 0x7u)  /* ... even lane of the pair */
+#define OGV_LC_RES_PASS(r)    (((unsigned)(r) >> 16) & 0x3u)  /* ... pass in the beat */
+#define OGV_LC_RES_RES        (1u << 18) /* ... results differed */
+#define OGV_LC_RES_FLAGS      (1u << 19) /* ... flags differed */
+#define OGV_LC_RES_PPB(r)     (((unsigned)(r) >> 20) & 0x7u)  /* passes per beat: 2 or 4 */
+#define OGV_LC_RES_VALID      (1u << 31)
 
 #endif /* OGV_REGS_H */

@@ -119,6 +119,16 @@ with an unrelated phase:
   not cleared by clearing other SAF_SYND bits, cleared with its SAF_SYND bit
   although the front end's expiry indication stays high, set again by a new
   report.
+- ``test_lc_regs``: the lane-compare registers with the bench driving the
+  issue and pipe pulses (take, diagnosed, end with a result summary,
+  flush) and the lane-compare fault port: LC_STATUS, LC_PASSCNT and
+  LC_RESULT after reset, arming, a clean end (two- and four-pass
+  summaries), a mismatch reported while running and one in the end cycle,
+  a flush before the end, a not diagnosed instruction and a flush while
+  armed (registers chapter, Lane-compare diagnostic); an arming write while
+  busy is ignored; a write clears LC_PASSCNT; LC_RESULT ignores writes. Not
+  run: the counter's saturation and a clear in the cycle of an increment
+  (asserted by the safety manager's checker).
 
 Not verified here: AXI4-Lite protocol checkers are not bound on the bench
 (the project's protocol checkers live with the top-level environment); reset

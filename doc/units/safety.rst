@@ -150,7 +150,9 @@ until such a clear, and is held exactly while a syndrome bit is set; every
 source counter and residue block counter steps by one per reporting cycle,
 saturates at 255 (never wraps), changes otherwise only by a software clear of
 that counter, and reads at most 1 after one (1 when the source also reported
-in the clear cycle).
+in the clear cycle); the lane-compare pass counter holds unless a diagnostic
+completes with no mismatch, then steps by one up to 65,535, and reads 1
+after a clear in the cycle of such a completion (0 otherwise).
 
 Verification
 ------------

@@ -1,13 +1,14 @@
 // ogv_fma_cpl: completion of an FMA pipe at C8.
-// Function : keeps a first pass's flags and residue error per hold index;
-//            collects the flags of the active elements of a beat (a 16-bit
+// Function : keeps the flags and residue errors of the earlier passes of a
+//            beat per hold index; collects the flags of the active elements
+//            of a beat (each unit from the pass that computed it: a 16-bit
 //            beat from both passes, a lane-compare beat from the written
 //            copy) and its lowest trapping element; accumulates flags, the
 //            lowest trapping element, ECC, residue and lane-compare machine
 //            checks over the beats of an instruction and registers the
 //            completion after its last beat (a machine check reports no
 //            flags; cause order ECC, residue, lane compare, FP trap).
-// Latency  : cpl_valid_o one cycle after the last beat's step at C8.
+// Latency  : cpl_valid_o one cycle after the last beat's last pass at C8.
 // Handshake: cpl valid only (never stalls); flush_i clears the accumulation
 //            and withdraws the completion; lc_end_o stays with a flush.
 module ogv_fma_cpl #(
@@ -21,8 +22,9 @@ module ogv_fma_cpl #(
     input  logic                                            flush_i,
     // C8 step record
     input  logic                                            c8_valid_i,
-    input  logic                                            c8_pass_a_i,
     input  logic                                            c8_pass_b_i,
+    input  logic             [                    1:0]      c8_pnum_i,
+    input  logic             [                    1:0]      c8_prem_i,
     input  logic                                            c8_lc_i,
     input  logic                                            c8_hidx_i,
     input  logic                                            c8_last_i,
@@ -52,45 +54,30 @@ module ogv_fma_cpl #(
   // ---------------------------------------------------------------------------
   // C8: flags, lowest trapping element, completion
   // ---------------------------------------------------------------------------
-  flags_t [        NU-1:0]              uflags;  // flags of the element starting at each unit
-  logic   [        NU-1:0]              ustart;  // unit starts an active element
-  logic   [           1:0]              ushift;  // log2(element width / 16)
-  flags_t                               beat_flags;
-  logic                                 beat_trap;
-  logic   [ELEM_IDX_W-1:0]              beat_elem;
-  logic                                 acc_valid_q;
-  flags_t                               acc_flags_q;
-  logic                                 acc_trap_q;
-  logic                                 acc_mcheck_q;
-  logic                                 acc_res_q;
-  logic   [ELEM_IDX_W-1:0]              acc_elem_q;
-  logic                                 cpl_valid_q;
-  cpl_t                                 cpl_q;
+  flags_t [        NU-1:0]         uflags;  // flags of the element starting at each unit
+  logic   [        NU-1:0]         ustart;  // unit starts an active element
+  logic   [           1:0]         ushift;  // log2(element width / 16)
+  flags_t                          beat_flags;
+  logic                            beat_trap;
+  logic   [ELEM_IDX_W-1:0]         beat_elem;
+  logic                            acc_valid_q;
+  flags_t                          acc_flags_q;
+  logic                            acc_trap_q;
+  logic                            acc_mcheck_q;
+  logic                            acc_res_q;
+  logic   [ELEM_IDX_W-1:0]         acc_elem_q;
+  logic                            cpl_valid_q;
+  cpl_t                            cpl_q;
 
-  // First-pass flags and residue error of a two-pass beat, per hold index.
-  flags_t [           1:0][NL-1:0][1:0] flags_a_q;
-  logic   [           1:0]              res_err_a_q;
+  // Flags of the units computed by the earlier passes of a multi-pass beat
+  // and their residue errors, per hold index (ogv_issue_pkg::unit_pass).
+  flags_t [           1:0][NU-1:0] uflags_h_q;
+  logic   [           1:0]         res_err_h_q;
+  flags_t [        NU-1:0]         uflags_live;  // flags of this pass per unit
+  logic   [        NU-1:0]         own;  // unit computed by this pass
+  logic                            two16;
 
-  always_ff @(posedge clk) begin
-    if (c8_valid_i && c8_pass_a_i) begin
-      for (int l = 0; l < NL; l++) flags_a_q[c8_hidx_i][l] <= ln_flags_i[l];
-      res_err_a_q[c8_hidx_i] <= |ln_res_err_i;
-    end
-  end
-
-  // Flags of the written copy: a lane-compare second pass takes lane 2k's
-  // (one lane: the low half's) from its first pass.
-  flags_t [NL-1:0][1:0] ln_flags_w;
-
-  always_comb begin
-    ln_flags_w = ln_flags_i;
-    if (c8_pass_b_i && c8_lc_i) begin
-      for (int l = 0; l < NL; l++) begin
-        if (NL == 1) ln_flags_w[l][0] = flags_a_q[c8_hidx_i][l][0];
-        else if (l % 2 == 0) ln_flags_w[l] = flags_a_q[c8_hidx_i][l];
-      end
-    end
-  end
+  assign two16 = (c8_fmt_i == FMT_FP16 || c8_fmt_i == FMT_BF16) && !c8_widen_i;
 
   always_comb begin
     if (c8_fmt_i == FMT_FP64) ushift = 2'd2;
@@ -102,11 +89,23 @@ module ogv_fma_cpl #(
       l  = n >> 2;
       u4 = n & 3;
       case (ushift)
-        2'd2:    uflags[n] = ln_flags_w[l][0];
-        2'd1:    uflags[n] = ln_flags_w[l][u4/2];
-        default: uflags[n] = (u4 < 2) ? flags_a_q[c8_hidx_i][l][u4] : ln_flags_i[l][u4-2];
+        2'd2:    uflags_live[n] = ln_flags_i[l][0];
+        2'd1:    uflags_live[n] = ln_flags_i[l][u4/2];
+        default: uflags_live[n] = ln_flags_i[l][u4%2];
       endcase
+      own[n]    = ogv_issue_pkg::unit_pass(two16, c8_lc_i, NL == 1, 1'(l % 2), 2'(u4)) == c8_pnum_i;
+      // A later pass takes the units of the earlier passes from the hold.
+      uflags[n] = (c8_pass_b_i && !own[n]) ? uflags_h_q[c8_hidx_i][n] : uflags_live[n];
       ustart[n] = c8_act16_i[n] && ((n & ((1 << ushift) - 1)) == 0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (c8_valid_i && (c8_prem_i != '0)) begin
+      for (int n = 0; n < NU; n++) begin
+        if (own[n]) uflags_h_q[c8_hidx_i][n] <= uflags_live[n];
+      end
+      res_err_h_q[c8_hidx_i] <= (|ln_res_err_i) || (c8_pass_b_i && res_err_h_q[c8_hidx_i]);
     end
   end
 
@@ -134,13 +133,13 @@ module ogv_fma_cpl #(
   logic                    sum_mcheck;
   logic                    sum_res;
   logic   [ELEM_IDX_W-1:0] sum_elem;
-  logic                    beat_res;  // residue error on this beat (either pass)
+  logic                    beat_res;  // residue error on this beat (any pass)
   logic                    sum_lc;
   logic                    acc_lc_q;
   logic                    cpl_lc_q;  // the completion is a diagnosed instruction's
 
-  assign done_step = c8_valid_i && !c8_pass_a_i;
-  assign beat_res  = (|ln_res_err_i) || (c8_pass_b_i && res_err_a_q[c8_hidx_i]);
+  assign done_step = c8_valid_i && (c8_prem_i == '0);
+  assign beat_res  = (|ln_res_err_i) || (c8_pass_b_i && res_err_h_q[c8_hidx_i]);
 
   // Beats of one instruction reach C8 in launch order, instructions too, but
   // a widening instruction's beats are not in element order: keep the minimum.

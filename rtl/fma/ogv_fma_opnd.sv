@@ -4,8 +4,9 @@
 //            pass selection or the widening spread (16-bit source elements,
 //            the add forms' addend converted to FP32); assigns a*b+c per
 //            function; swizzles the lane inputs of a lane-compare pass (pair
-//            2k, 2k+1 gets lane 2k's inputs, then lane 2k+1's; one lane: the
-//            low half's, then the high half's) and registers them.
+//            2k, 2k+1 gets lane 2k's or lane 2k+1's inputs; one lane: the
+//            low half's or the high half's; 16-bit: of one 16-bit half) and
+//            registers them.
 // Latency  : lane inputs registered at the end of C1 (valid_i), lane_vld_o
 //            one cycle after valid_i.
 // Handshake: none: one step per cycle; flush_i clears lane_vld_o.
@@ -19,9 +20,11 @@ module ogv_fma_opnd #(
     input  logic                                                clk,
     input  logic                                                rst_ni,
     input  logic                                                flush_i,
-    // C1 step: valid, pass, lane-compare mark, function and format
+    // C1 step: valid, 16-bit half and lane-compare copy of the pass,
+    // lane-compare mark, function and format
     input  logic                                                valid_i,
-    input  logic                                                pass_b_i,
+    input  logic                                                half16_i,
+    input  logic                                                copy_i,
     input  logic                                                lc_i,
     input  logic             [ogv_pkg::CMD_FUNCT_W-1:0]         funct_i,
     input  ogv_pkg::fp_fmt_e                                    fmt_i,
@@ -138,9 +141,9 @@ module ogv_fma_opnd #(
           xc[32*h+:32] = wadd_c1[l][h];
         end
       end else if (is_two_pass(fmt_i, widen_i)) begin
-        x1 = pass16(w1, pass_b_i);
-        x2 = pass16(w2, pass_b_i);
-        xd = pass16(wd, pass_b_i);
+        x1 = pass16(w1, half16_i);
+        x2 = pass16(w2, half16_i);
+        xd = pass16(wd, half16_i);
         xc = x1;
       end
       case (fma_funct_e'(funct_i))
@@ -168,9 +171,10 @@ module ogv_fma_opnd #(
     end
   end
 
-  // Lane-compare diagnostic: the first pass gives each lane pair (2k, 2k+1)
-  // lane 2k's inputs, the second pass lane 2k+1's; with one lane the two
-  // 32-bit halves take the low half's, then the high half's inputs.
+  // Lane-compare diagnostic: a pass of copy 0 gives each lane pair (2k, 2k+1)
+  // lane 2k's inputs, copy 1 lane 2k+1's; with one lane the two 32-bit
+  // halves take the low half's, then the high half's inputs (16-bit: of the
+  // pass's 16-bit half, so the halves compute element 2 x half + copy).
   logic [NL-1:0][63:0] la_sw;
   logic [NL-1:0][63:0] lb_sw;
   logic [NL-1:0][63:0] lc_sw;
@@ -181,15 +185,15 @@ module ogv_fma_opnd #(
     lc_sw = lc_c1;
     if (lc_i && NL == 1) begin
       for (int h = 0; h < 2; h++) begin
-        la_sw[0][32*h+:32] = la_c1[0][32*int'(pass_b_i)+:32];
-        lb_sw[0][32*h+:32] = lb_c1[0][32*int'(pass_b_i)+:32];
-        lc_sw[0][32*h+:32] = lc_c1[0][32*int'(pass_b_i)+:32];
+        la_sw[0][32*h+:32] = la_c1[0][32*int'(copy_i)+:32];
+        lb_sw[0][32*h+:32] = lb_c1[0][32*int'(copy_i)+:32];
+        lc_sw[0][32*h+:32] = lc_c1[0][32*int'(copy_i)+:32];
       end
     end else if (lc_i) begin
       for (int l = 0; l < NL; l++) begin
-        la_sw[l] = la_c1[(l&~1)+int'(pass_b_i)];
-        lb_sw[l] = lb_c1[(l&~1)+int'(pass_b_i)];
-        lc_sw[l] = lc_c1[(l&~1)+int'(pass_b_i)];
+        la_sw[l] = la_c1[(l&~1)+int'(copy_i)];
+        lb_sw[l] = lb_c1[(l&~1)+int'(copy_i)];
+        lc_sw[l] = lc_c1[(l&~1)+int'(copy_i)];
       end
     end
   end

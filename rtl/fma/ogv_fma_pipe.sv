@@ -3,7 +3,7 @@
 //            VRF data, a forwarding bus or the scalar, maps the function onto
 //            the lanes, swizzles the lane inputs of a lane-compare pass and
 //            registers them; C2..C7 lanes; C7 early result on fwd_early
-//            (32/16-bit); C8 the tail-merged beat on wr and fwd_final. Second
+//            (32/16-bit); C8 the tail-merged beat on wr and fwd_final. Later
 //            passes (16-bit, lane compare), half buses and the widening
 //            spread: FMA pipe chapter. Flags, the lowest trapping element,
 //            ECC, residue and lane-compare machine checks go on cpl after the
@@ -11,8 +11,8 @@
 //            mismatch on lc_fault (also for a flushed beat); inject_i arms a
 //            residue flip or a lane-data flip at C8.
 // Latency  : launch to write 8 cycles (16-bit and lane-compare beats: 10
-//            from the first pass); early bus 7; completion 9 after the last
-//            step.
+//            from the first pass, diagnosed 16-bit beats 14); early bus one
+//            cycle before the write; completion 9 after the last pass.
 // Handshake: beat valid only (never stalls); VRF FMA reads and the write are
 //            always granted; ctl.flush clears every stage (no write, no
 //            completion after it).
@@ -47,8 +47,10 @@ module ogv_fma_pipe #(
            ogv_fault_if.src         res_fault   [NCHK],
     input  ogv_safety_pkg::inject_t inject_i,
     // lane-compare diagnostic: mismatch report, completion of the instruction
+    // and its result summary (valid with lc_end_o)
            ogv_fault_if.src         lc_fault,
     output logic                    lc_end_o,
+    output ogv_safety_pkg::lc_res_t lc_res_o,
     // performance event
     output logic                    perf_beat_o          // a beat started
 );
@@ -67,8 +69,10 @@ module ogv_fma_pipe #(
 
   // Step record carried from C1 to C8.
   typedef struct packed {
-    logic                   pass_a;
-    logic                   pass_b;
+    logic                   pass_a;     // first pass of a beat of several passes
+    logic                   pass_b;     // a later pass (record and operands from the hold)
+    logic [1:0]             pnum;       // pass number within the beat
+    logic [1:0]             prem;       // passes of the beat still to start after this one
     logic                   lc;         // lane-compare diagnosed instruction
     logic [NRD-1:0]         rd_en;
     slot_t [NRD-1:0]        rd_slot;
@@ -109,6 +113,8 @@ module ogv_fma_pipe #(
   always_comb begin
     rec_c0.pass_a    = beat.pass_a;
     rec_c0.pass_b    = beat.pass_b;
+    rec_c0.pnum      = '0;
+    rec_c0.prem      = '0;  // set in C1
     rec_c0.lc        = beat.lc;
     rec_c0.rd_en     = beat.rd_en;
     rec_c0.rd_slot   = beat.rd_slot;
@@ -193,7 +199,11 @@ module ogv_fma_pipe #(
     assign vrf_ue[k]   = rd[k].ue;
   end
 
-  rec_t hold_rec_q[2];  // 16-bit first pass: record
+  rec_t hold_rec_q[2];  // first pass of a multi-pass beat: record
+  logic [1:0][1:0] hold_pn_q;  // number of the last pass started, per hold index
+  logic [1:0] pnum_c1;  // pass number of the C1 step
+  logic [1:0] prem_c1;  // passes of its beat still to start after it
+  logic two16_c1;  // 16-bit non-widening step
   logic [NRD-1:0][BW-1:0] hold_opnd_q[2];  // 16-bit first pass: operands
   logic [1:0][BW-1:0] src_hold_q;  // widening: vs1, vs2 of the source beat
   rec_t c1;  // effective record in C1
@@ -207,8 +217,11 @@ module ogv_fma_pipe #(
   logic [1:0] half_par;
   logic [1:0][BW-1:0] half_data;  // elements 0 and 1 of every lane word valid
 
-  // A second pass takes the first pass's record and operands.
-  assign c1 = c1_q.pass_b ? hold_rec_q[c1_q.hidx] : c1_q;
+  // A later pass takes the first pass's record and operands.
+  assign c1       = c1_q.pass_b ? hold_rec_q[c1_q.hidx] : c1_q;
+  assign pnum_c1  = c1_q.pass_b ? hold_pn_q[c1_q.hidx] + 2'd1 : 2'd0;
+  assign prem_c1  = 2'(npass(c1.fmt, c1.widen, c1.lc) - 3'd1 - 3'(pnum_c1));
+  assign two16_c1 = is_two_pass(c1.fmt, c1.widen);
 
   // Any bus carrying the generation read holds its value: a generation is
   // written once, and its readers keep the next-but-one writer from issuing.
@@ -291,7 +304,8 @@ module ogv_fma_pipe #(
       .rst_ni    (rst_ni),
       .flush_i   (ctl.flush),
       .valid_i   (c1_valid_q),
-      .pass_b_i  (c1_q.pass_b),
+      .half16_i  ((two16_c1 && c1.lc) ? pnum_c1[1] : pnum_c1[0]),
+      .copy_i    (pnum_c1[0]),
       .lc_i      (c1.lc),
       .funct_i   (c1.funct),
       .fmt_i     (c1.fmt),
@@ -320,6 +334,8 @@ module ogv_fma_pipe #(
     rec_c1         = c1;
     rec_c1.ue      = ue_c1;
     rec_c1.half_rd = c1_q.pass_a ? opnd_half : '0;
+    rec_c1.pnum    = pnum_c1;
+    rec_c1.prem    = prem_c1;
     if (c1_q.pass_b) begin
       rec_c1.pass_a = 1'b0;
       rec_c1.pass_b = 1'b1;
@@ -331,6 +347,7 @@ module ogv_fma_pipe #(
       hold_rec_q[c1_q.hidx]  <= rec_c1;
       hold_opnd_q[c1_q.hidx] <= opnd;
     end
+    if (c1_valid_q && (c1_q.pass_a || c1_q.pass_b)) hold_pn_q[c1_q.hidx] <= pnum_c1;
     if (c1_valid_q && c1_q.widen && !c1_q.src_hold && !c1_q.pass_b) begin
       src_hold_q[0] <= opnd[RD_VS1];
       src_hold_q[1] <= opnd[RD_VS2];
@@ -375,7 +392,7 @@ module ogv_fma_pipe #(
       beat.flt_wr[c-1]    = flt_v[c] && flt_rec[c].wr;
       beat.flt_slot[c-1]  = flt_rec[c].wr_slot;
       beat.flt_par[c-1]   = flt_rec[c].wr_par;
-      beat.flt_dist[c-1]  = DIST_W'((flt_rec[c].pass_a ? FMA_WLAT16 : FMA_WLAT) - c);
+      beat.flt_dist[c-1]  = DIST_W'(FMA_WLAT + PASS_GAP * int'(flt_rec[c].prem) - c);
       beat.flt_early[c-1] = (flt_rec[c].fmt != FMT_FP64);
       beat.flt_half[c-1]  = flt_rec[c].pass_a && !flt_rec[c].lc;
     end
@@ -434,13 +451,11 @@ module ogv_fma_pipe #(
   end
 
   // ---------------------------------------------------------------------------
-  // C7/C8: 16-bit pass merge, tail merge, buses and write
-  // ---------------------------------------------------------------------------
-  // ---------------------------------------------------------------------------
-  // C8: lane-data injection, lane compare and mismatch report (ogv_fma_lcmp)
+  // C8: lane-data injection, lane compare, mismatch report and result summary
+  // (ogv_fma_lcmp)
   // ---------------------------------------------------------------------------
   logic [NL-1:0][63:0] ln_res_x;  // lane results after the injection
-  logic                beat_lc;  // lane-compare mismatch on this beat (either pass)
+  logic                beat_lc;  // lane-compare mismatch on this beat (any pass)
 
   ogv_fma_lcmp #(
       .CFG (CFG),
@@ -448,27 +463,44 @@ module ogv_fma_pipe #(
   ) u_lcmp (
       .clk           (clk),
       .rst_ni        (rst_ni),
+      .flush_i       (ctl.flush),
       .inject_i      (inject_i),
       .c8_valid_i    (st_valid_q[8]),
       .c8_lc_i       (st_q[8].lc),
-      .c8_pass_a_i   (st_q[8].pass_a),
       .c8_pass_b_i   (st_q[8].pass_b),
+      .c8_pnum_i     (st_q[8].pnum),
+      .c8_prem_i     (st_q[8].prem),
       .c8_hidx_i     (st_q[8].hidx),
       .c8_fmt_i      (st_q[8].fmt),
+      .c8_widen_i    (st_q[8].widen),
       .c8_elem_base_i(st_q[8].elem_base),
       .ln_res_i      (ln_res),
       .ln_flags_i    (ln_flags),
+      .end_i         (lc_end_o),
       .ln_res_o      (ln_res_x),
       .beat_lc_o     (beat_lc),
       .lc_valid_o    (lc_fault.valid),
-      .lc_info_o     (lc_fault.info)
+      .lc_info_o     (lc_fault.info),
+      .lc_res_o      (lc_res_o)
   );
 
-  logic [   1:0][BW-1:0] res_a_q;  // 16-bit first-pass results per hold index
+  // ---------------------------------------------------------------------------
+  // C7/C8: merge of the passes of a beat, tail merge, buses and write
+  // ---------------------------------------------------------------------------
+  // Every pass of a multi-pass beat but the last stores at C8 the 16-bit units
+  // it computed (ogv_issue_pkg::unit_pass) into the merge hold of its hold
+  // index; the last pass takes its own units live (C7 early result, C8
+  // result) and the others from that hold. A 16-bit result is in bits
+  // [32 e[0] +: 16] of its lane word, any other unit in its own bits.
+  logic [   1:0][BW-1:0] mrg_q;  // merged units of a beat, per hold index
   rec_t                  r7;
   rec_t                  r8;
   logic [BW-1:0]         early_beat;
   logic [BW-1:0]         final_beat;
+  logic [BW-1:0]         res8_units;  // C8 lane results in unit order
+  logic [BW-1:0]         early7_units;  // C7 early results in unit order
+  logic [NU-1:0]         own7;  // unit computed by the C7 pass
+  logic [NU-1:0]         own8;  // unit computed by the C8 pass
   logic [NL-1:0]         lane_we;
 
   assign r7 = st_q[7];
@@ -481,42 +513,47 @@ module ogv_fma_pipe #(
     return m;
   endfunction
 
+  // Lane results in unit order (16-bit formats: bits [15:0] and [47:32] of a
+  // pass hold the two units the pass computes in each word).
+  function automatic logic [BW-1:0] units_of(logic [NL-1:0][63:0] res, logic two16);
+    logic [BW-1:0] u;
+    for (int l = 0; l < NL; l++) begin
+      for (int e = 0; e < 4; e++) begin
+        u[64*l+16*e+:16] = two16 ? res[l][32*(e%2)+:16] : res[l][16*e+:16];
+      end
+    end
+    return u;
+  endfunction
+
+  function automatic logic [NU-1:0] owned(logic two16, logic lc, logic [1:0] pnum);
+    logic [NU-1:0] o;
+    for (int n = 0; n < NU; n++) begin
+      o[n] = unit_pass(two16, lc, NL == 1, 1'((n / 4) % 2), 2'(n % 4)) == pnum;
+    end
+    return o;
+  endfunction
+
+  assign res8_units   = units_of(ln_res_x, is_two_pass(r8.fmt, r8.widen));
+  assign early7_units = units_of(ln_early_res, is_two_pass(r7.fmt, r7.widen));
+  assign own7         = owned(is_two_pass(r7.fmt, r7.widen), r7.lc, r7.pnum);
+  assign own8         = owned(is_two_pass(r8.fmt, r8.widen), r8.lc, r8.pnum);
+
   always_comb begin
     logic [BW-1:0] e;
     logic [BW-1:0] f;
-    for (int l = 0; l < NL; l++) begin
-      // 16-bit: first-pass elements 0, 1 and second-pass elements 2, 3 come
-      // from bits [15:0] and [47:32] of each pass result.
-      e[64*l+:64] = ln_early_res[l];
-      f[64*l+:64] = ln_res_x[l];
-      if (r7.pass_b && !r7.lc) begin
-        e[64*l+:64] = {
-          ln_early_res[l][47:32],
-          ln_early_res[l][15:0],
-          res_a_q[r7.hidx][64*l+32+:16],
-          res_a_q[r7.hidx][64*l+:16]
-        };
+    e = ln_early_res;
+    f = ln_res_x;
+    if (r7.pass_b) begin
+      for (int n = 0; n < NU; n++) begin
+        e[16*n+:16] = own7[n] ? early7_units[16*n+:16] : mrg_q[r7.hidx][16*n+:16];
       end
-      if (r8.pass_b && !r8.lc) begin
-        f[64*l+:64] = {
-          ln_res_x[l][47:32],
-          ln_res_x[l][15:0],
-          res_a_q[r8.hidx][64*l+32+:16],
-          res_a_q[r8.hidx][64*l+:16]
-        };
-      end
-      // Lane compare: lane 2k's word from the first pass (lane 2k), lane
-      // 2k+1's from the second (one lane: low half first, high half second).
-      if (r7.pass_b && r7.lc) begin
-        if (NL == 1) e[63:0] = {ln_early_res[0][63:32], res_a_q[r7.hidx][31:0]};
-        else if (l % 2 == 0) e[64*l+:64] = res_a_q[r7.hidx][64*l+:64];
-      end
-      if (r8.pass_b && r8.lc) begin
-        if (NL == 1) f[63:0] = {ln_res_x[0][63:32], res_a_q[r8.hidx][31:0]};
-        else if (l % 2 == 0) f[64*l+:64] = res_a_q[r8.hidx][64*l+:64];
-      end
-      lane_we[l] = |r8.act16[4*l+:4];
     end
+    if (r8.pass_b) begin
+      for (int n = 0; n < NU; n++) begin
+        f[16*n+:16] = own8[n] ? res8_units[16*n+:16] : mrg_q[r8.hidx][16*n+:16];
+      end
+    end
+    for (int l = 0; l < NL; l++) lane_we[l] = |r8.act16[4*l+:4];
     early_beat = tail_merge(e, old_q[7], r7.act16);
     final_beat = tail_merge(f, old_q[8], r8.act16);
   end
@@ -542,16 +579,16 @@ module ogv_fma_pipe #(
   end
 
   always_ff @(posedge clk) begin
-    if (st_valid_q[8] && r8.pass_a) begin
-      for (int l = 0; l < NL; l++) begin
-        res_a_q[r8.hidx][64*l+:64] <= ln_res_x[l];
+    if (st_valid_q[8] && (r8.prem != '0)) begin
+      for (int n = 0; n < NU; n++) begin
+        if (own8[n]) mrg_q[r8.hidx][16*n+:16] <= res8_units[16*n+:16];
       end
     end
   end
 
   logic wr_step;
 
-  assign wr_step = st_valid_q[8] && r8.wr && !r8.pass_a;
+  assign wr_step = st_valid_q[8] && r8.wr && (r8.prem == '0);
 
   assign wr.req = wr_step && !ctl.flush;
   assign wr.slot = r8.wr_slot;
@@ -566,7 +603,7 @@ module ogv_fma_pipe #(
   assign fwd_final.data = final_beat;
   assign fwd_final.lane_we = lane_we;
 
-  assign fwd_early.valid = st_valid_q[7] && r7.wr && !r7.pass_a && (r7.fmt != FMT_FP64) &&
+  assign fwd_early.valid = st_valid_q[7] && r7.wr && (r7.prem == '0) && (r7.fmt != FMT_FP64) &&
       !ctl.flush;
   assign fwd_early.slot = r7.wr_slot;
   assign fwd_early.par = r7.wr_par;
@@ -585,8 +622,9 @@ module ogv_fma_pipe #(
       .rst_ni        (rst_ni),
       .flush_i       (ctl.flush),
       .c8_valid_i    (st_valid_q[8]),
-      .c8_pass_a_i   (r8.pass_a),
       .c8_pass_b_i   (r8.pass_b),
+      .c8_pnum_i     (r8.pnum),
+      .c8_prem_i     (r8.prem),
       .c8_lc_i       (r8.lc),
       .c8_hidx_i     (r8.hidx),
       .c8_last_i     (r8.last),

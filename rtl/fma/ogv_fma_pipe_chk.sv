@@ -1,14 +1,14 @@
 // ogv_fma_pipe_chk: bound assertion checker of ogv_fma_pipe.
 // Function : the bank phase rule on every step that uses the VRF (reads and
 //            the write reserved at launch); no step starts in a flush cycle;
-//            a 16-bit second pass follows its first pass by two cycles and
-//            finds on a whole-beat bus every operand its first pass took from
-//            a half bus (not in a flush cycle, which withdraws the buses and
+//            a later pass follows a pass of its beat by two cycles, a 16-bit
+//            second pass finds on a whole-beat bus every operand its first
+//            pass took from a half bus (not in a flush cycle, which withdraws the buses and
 //            clears the beat); FMA reads and the write are granted in their cycle;
 //            the lane valid outputs agree with the pipe's stage records; a
-//            lane-compare second pass follows its first at C8 by two cycles,
-//            is the only one of the two that writes, and a mismatch report
-//            follows a lane-compare pass at C8.
+//            later lane-compare pass follows a lane-compare pass at C8 by two
+//            cycles, only a later pass writes, and a mismatch report follows
+//            a lane-compare pass at C8.
 // Latency  : none (checker only).
 // Handshake: observes the beat launch and the VRF handshakes.
 module ogv_fma_pipe_chk #(
@@ -90,9 +90,9 @@ module ogv_fma_pipe_chk #(
 
   a_pass_b_gap :
   assert property (@(posedge clk) disable iff (chk_off) (valid && pass_b) |-> $past(
-      valid && pass_a, 2
+      valid && (pass_a || pass_b), 2
   ))
-  else $error("ogv_fma_pipe %0d: second pass without a first pass two cycles before", PIPE);
+  else $error("ogv_fma_pipe %0d: later pass without a pass two cycles before", PIPE);
 
   a_half_then_whole :
   assert property (@(posedge clk) disable iff (chk_off)
@@ -117,12 +117,12 @@ module ogv_fma_pipe_chk #(
   else $error("ogv_fma_pipe %0d: early record without lane early result", PIPE);
 
   a_lc_second :
-  assert property (@(posedge clk) disable iff (chk_off) c8_lc_b |-> $past(c8_lc_a, 2))
-  else $error("ogv_fma_pipe %0d: lane-compare second pass without its first pass", PIPE);
+  assert property (@(posedge clk) disable iff (chk_off) c8_lc_b |-> $past(c8_lc_a || c8_lc_b, 2))
+  else $error("ogv_fma_pipe %0d: lane-compare later pass without a pass before it", PIPE);
 
   a_lc_one_write :
   assert property (@(posedge clk) disable iff (chk_off) (wr_req && wr_lc) |-> c8_lc_b)
-  else $error("ogv_fma_pipe %0d: lane-compare beat written outside its second pass", PIPE);
+  else $error("ogv_fma_pipe %0d: lane-compare beat written outside a later pass", PIPE);
 
   a_lc_report :
   assert property (@(posedge clk) disable iff (chk_off) lc_rep |-> $past(c8_lc_a || c8_lc_b))

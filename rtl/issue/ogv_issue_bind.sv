@@ -60,7 +60,7 @@ bind ogv_fma_pipe ogv_fma_pipe_chk #(
     .c1_pass_b     (c1_valid_q && c1_q.pass_b),
     .c1_half_rd    (c1.half_rd),
     .c1_whole      (opnd_whole),
-    .c7_valid      (st_valid_q[7] && st_q[7].wr && !st_q[7].pass_a),
+    .c7_valid      (st_valid_q[7] && st_q[7].wr && (st_q[7].prem == '0)),
     .c7_early      (st_q[7].fmt != ogv_pkg::FMT_FP64),
     .c8_valid      (st_valid_q[8]),
     .ln_early_valid(ln_early_valid),

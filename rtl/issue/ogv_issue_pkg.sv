@@ -14,6 +14,8 @@ package ogv_issue_pkg;
   localparam int unsigned FMA_NST = 8;  // stage records C1..C8 visible to the sequencers
   localparam int unsigned FMA_WLAT = 8;  // launch to writeback (C8)
   localparam int unsigned FMA_WLAT16 = 10;  // 16-bit first pass to writeback of its beat
+  localparam int unsigned FMA_WLAT_LC16 = 14;  // diagnosed FP16/BF16 first pass to writeback
+  localparam int unsigned PASS_GAP = 2;  // cycles between the passes of a beat
   localparam int unsigned DIST_W = 4;  // width of a write distance
   localparam int unsigned STEP_W = 6;  // sequencer step counter (up to 2 x 16 steps)
   localparam int unsigned RD_VS1 = 0;  // read port indices of a pipe
@@ -80,9 +82,36 @@ package ogv_issue_pkg;
     return widen || fmt == ogv_pkg::FMT_FP32 || (fmt == ogv_pkg::FMT_FP64 && nl > 1);
   endfunction
 
-  // 16-bit non-widening: every beat runs two lane passes.
+  // 16-bit non-widening: every beat runs at least two lane passes (one per
+  // 16-bit half of the lane words).
   function automatic logic is_two_pass(ogv_pkg::fp_fmt_e fmt, logic widen);
     return (fmt == ogv_pkg::FMT_FP16 || fmt == ogv_pkg::FMT_BF16) && !widen;
+  endfunction
+
+  // Lane passes per step: 1; 2 for a 16-bit beat and for a diagnosed step;
+  // 4 for a diagnosed 16-bit beat. Passes start PASS_GAP cycles apart and the
+  // last one writes, FMA_WLAT cycles after it starts.
+  function automatic logic [2:0] npass(ogv_pkg::fp_fmt_e fmt, logic widen, logic lc);
+    if (is_two_pass(fmt, widen) && lc) return 3'd4;
+    if (is_two_pass(fmt, widen) || lc) return 3'd2;
+    return 3'd1;
+  endfunction
+
+  // Launch-to-write distance of a step of npass passes.
+  function automatic int unsigned step_wlat(logic [2:0] np);
+    return FMA_WLAT + PASS_GAP * (int'(np) - 1);
+  endfunction
+
+  // Pass of a multi-pass step that computes 16-bit unit e (0..3) of lane
+  // word l (bit 0 of l given): a 16-bit beat takes elements 2h and 2h + 1 of
+  // every word in pass h; a diagnosed step computes the copy of lane 2k + s
+  // (one lane: of sub-datapath s) in both lanes of the pair (FMA pipe
+  // chapter, Lane-compare diagnostic).
+  function automatic logic [1:0] unit_pass(logic two16, logic lc, logic one_lane, logic l_odd,
+                                           logic [1:0] e);
+    if (!lc) return {1'b0, e[1]};
+    if (two16) return one_lane ? e : {e[1], l_odd};
+    return one_lane ? {1'b0, e[1]} : {1'b0, l_odd};
   endfunction
 
   // ---------------------------------------------------------------------------

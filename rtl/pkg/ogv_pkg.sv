@@ -593,6 +593,8 @@ package ogv_pkg;
   localparam logic [AXIL_ADDR_W-1:0] REG_SAF_RCNT0 = 12'h2C0;  // residue block b at +4*b
   localparam logic [AXIL_ADDR_W-1:0] REG_LC_CTRL = 12'h280;  // RW
   localparam logic [AXIL_ADDR_W-1:0] REG_LC_STATUS = 12'h284;  // RO
+  localparam logic [AXIL_ADDR_W-1:0] REG_LC_PASSCNT = 12'h288;  // RO, any write clears
+  localparam logic [AXIL_ADDR_W-1:0] REG_LC_RESULT = 12'h28C;  // RO
 
   localparam logic [31:0] OGV_ID = 32'h4F47_5646;  // "OGVF"
   localparam logic [31:0] OGV_VERSION = 32'h0001_0000;  // 1.0.0

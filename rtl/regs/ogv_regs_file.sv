@@ -273,6 +273,7 @@ module ogv_regs_file #(
   assign saf.rcnt_clr      = wr && rcnt_hit;
   assign saf.rcnt_clr_idx  = rcnt_idx;
   assign saf.lc_arm        = wr && baddr == REG_LC_CTRL && wbits0[ogv_safety_pkg::LC_ARM];
+  assign saf.lc_cnt_clr    = wr && baddr == REG_LC_PASSCNT;
 
   // ---------------------------------------------------------------------------
   // Read multiplexer
@@ -280,6 +281,7 @@ module ogv_regs_file #(
   logic [DW-1:0] rdata;
   logic [DW-1:0] status_word;
   logic [DW-1:0] first_word;
+  logic [DW-1:0] lc_result_word;
 
   always_comb begin
     status_word                   = '0;
@@ -302,6 +304,18 @@ module ogv_regs_file #(
     first_word[ogv_safety_pkg::FIRST_BLOCK_LSB+:4] = saf.first.info.block;
     first_word[ogv_safety_pkg::FIRST_SUB]          = saf.first.info.sub;
     first_word[ogv_safety_pkg::FIRST_VALID]        = saf.first.valid;
+  end
+
+  always_comb begin
+    lc_result_word                                    = '0;
+    lc_result_word[ogv_safety_pkg::LCR_PASSES_LSB+:8] = saf.lc_last.res.passes;
+    lc_result_word[ogv_safety_pkg::LCR_BEAT_LSB+:4]   = saf.lc_last.res.beat;
+    lc_result_word[ogv_safety_pkg::LCR_PAIR_LSB+:3]   = saf.lc_last.res.pair;
+    lc_result_word[ogv_safety_pkg::LCR_PASS_LSB+:2]   = saf.lc_last.res.pass;
+    lc_result_word[ogv_safety_pkg::LCR_RES]           = saf.lc_last.res.res_mis;
+    lc_result_word[ogv_safety_pkg::LCR_FLAGS]         = saf.lc_last.res.flg_mis;
+    lc_result_word[ogv_safety_pkg::LCR_PPB_LSB+:3]    = saf.lc_last.res.ppb;
+    lc_result_word[ogv_safety_pkg::LCR_VALID]         = saf.lc_last.valid;
   end
 
   always_comb begin
@@ -345,6 +359,8 @@ module ogv_regs_file #(
         REG_SAF_INJECT:  rdata = inject_word;
         REG_LC_CTRL:     rdata = '0;
         REG_LC_STATUS:   rdata = 32'(saf.lc_status);
+        REG_LC_PASSCNT:  rdata = 32'(saf.lc_passcnt);
+        REG_LC_RESULT:   rdata = lc_result_word;
         default:         rdata = '0;
       endcase
     end

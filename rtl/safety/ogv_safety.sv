@@ -8,7 +8,8 @@
 //            until software clears them).
 //            Requests the fault interrupt on every reporting cycle and turns
 //            an injection write into a one-shot inject_o. Keeps the
-//            lane-compare diagnostic's state (armed, running, result).
+//            lane-compare diagnostic's state (armed, running, result), its
+//            last result and its pass counter.
 // Latency  : a report in cycle t sets syndrome, counter, first error and
 //            fault_level_o in t+1 and pulses the interrupt request in t+1.
 // Handshake: fault ports are valid-only (always accepted); register-block
@@ -34,6 +35,7 @@ module ogv_safety #(
     input  logic                     lc_take_i,
     input  logic                     lc_diag_i,
     input  logic                     lc_end_i,
+    input  ogv_safety_pkg::lc_res_t  lc_res_i,
     input  logic                     lc_flush_i,
     // to the units: one-shot error injection
     output ogv_safety_pkg::inject_t  inject_o,
@@ -307,6 +309,40 @@ module ogv_safety #(
   end
 
   assign lc_armed_o = (lc_state_q == ogv_safety_pkg::LC_ARMED);
+
+  // Last result: taken at the end of a diagnostic, cleared when arming.
+  logic lc_fin;  // a diagnosed instruction completes
+  logic lc_clean;  // ... and no pass mismatched
+  ogv_safety_pkg::lc_last_t lc_last_q;
+  logic [ogv_safety_pkg::LC_PCNT_W-1:0] lc_pcnt_q;
+
+  assign lc_fin   = (lc_state_q == ogv_safety_pkg::LC_RUN) && lc_end_i;
+  assign lc_clean = lc_fin && !lc_mis_q && !lane_cmp.valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) begin
+      lc_last_q <= '0;
+    end else if (lc_fin) begin
+      lc_last_q.valid <= 1'b1;
+      lc_last_q.res   <= lc_res_i;
+    end else if (regs.lc_arm && (lc_state_q == ogv_safety_pkg::LC_IDLE)) begin
+      lc_last_q <= '0;
+    end
+  end
+
+  // Pass counter: a clear in the cycle of an increment leaves 1.
+  always_ff @(posedge clk) begin
+    if (!rst_ni) begin
+      lc_pcnt_q <= '0;
+    end else if (regs.lc_cnt_clr) begin
+      lc_pcnt_q <= ogv_safety_pkg::LC_PCNT_W'(lc_clean);
+    end else if (lc_clean && !(&lc_pcnt_q)) begin
+      lc_pcnt_q <= lc_pcnt_q + 1'b1;
+    end
+  end
+
+  assign regs.lc_last    = lc_last_q;
+  assign regs.lc_passcnt = lc_pcnt_q;
 
   always_comb begin
     regs.lc_status                              = '0;

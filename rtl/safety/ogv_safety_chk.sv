@@ -6,13 +6,15 @@
 //            leaves no syndrome bit set, and it is held exactly while a
 //            syndrome bit is set; every source and residue block counter
 //            steps by one per reporting cycle, saturates at its maximum
-//            (never wraps) and changes otherwise only by a software clear.
+//            (never wraps) and changes otherwise only by a software clear;
+//            the lane-compare pass counter likewise, per clean diagnostic.
 // Latency  : none (checker only).
 // Handshake: none.
 module ogv_safety_chk #(
     localparam int unsigned NS = ogv_pkg::NFSRC,
     localparam int unsigned NB = ogv_pkg::NRBLK,
-    localparam int unsigned CW = ogv_safety_pkg::CNT_W
+    localparam int unsigned CW = ogv_safety_pkg::CNT_W,
+    localparam int unsigned PW = ogv_safety_pkg::LC_PCNT_W
 ) (
     input logic                                        clk,
     input logic                                        rst_ni,
@@ -30,7 +32,11 @@ module ogv_safety_chk #(
     input logic                       [NS-1:0]         synd_q,
     input ogv_safety_pkg::first_err_t                  first_q,
     input logic                       [NS-1:0][CW-1:0] cnt_q,
-    input logic                       [NB-1:0][CW-1:0] rcnt_q
+    input logic                       [NB-1:0][CW-1:0] rcnt_q,
+    // lane-compare pass counter: increment (a clean diagnostic), clear, state
+    input logic                                        lc_clean,
+    input logic                                        lc_cnt_clr,
+    input logic                       [PW-1:0]         lc_pcnt_q
 );
 
   localparam logic [CW-1:0] CNT_MAX = '1;
@@ -163,6 +169,35 @@ module ogv_safety_chk #(
   assert property (first_q.valid == (synd_q != '0))
   else $error("ogv_safety: first error held while the syndrome is all clear, or not held");
 
+  // Lane-compare pass counter.
+  logic          pinc_q;  // a diagnostic completed with no mismatch
+  logic          pclr_q;  // software clear
+  logic [PW-1:0] pprev_q;
+  logic          pvalid_q;  // a cycle out of reset was sampled
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) begin
+      pvalid_q <= 1'b0;
+    end else begin
+      pvalid_q <= 1'b1;
+    end
+    pinc_q  <= lc_clean;
+    pclr_q  <= lc_cnt_clr;
+    pprev_q <= lc_pcnt_q;
+  end
+
+  a_pcnt_hold :
+  assert property ((pvalid_q && !pclr_q && !pinc_q) |-> lc_pcnt_q == pprev_q)
+  else $error("ogv_safety: lane-compare pass counter changed without a clean diagnostic");
+
+  a_pcnt_step :
+  assert property ((pvalid_q && !pclr_q && pinc_q) |-> lc_pcnt_q == pprev_q + PW'(pprev_q != '1))
+  else $error("ogv_safety: lane-compare pass counter did not count or saturate");
+
+  a_pcnt_clr :
+  assert property ((pvalid_q && pclr_q) |-> lc_pcnt_q == PW'(pinc_q))
+  else $error("ogv_safety: lane-compare pass counter not cleared by software");
+
 endmodule
 
 bind ogv_safety ogv_safety_chk u_safety_chk (
@@ -179,5 +214,8 @@ bind ogv_safety ogv_safety_chk u_safety_chk (
     .synd_q       (synd_q),
     .first_q      (first_q),
     .cnt_q        (cnt_q),
-    .rcnt_q       (rcnt_q)
+    .rcnt_q       (rcnt_q),
+    .lc_clean     (lc_clean),
+    .lc_cnt_clr   (regs.lc_cnt_clr),
+    .lc_pcnt_q    (lc_pcnt_q)
 );

@@ -48,6 +48,36 @@ package ogv_safety_pkg;
   localparam int unsigned LC_NOT_DIAG = 3;  // STATUS: last instruction not diagnosable
   localparam int unsigned LC_STATUS_W = 4;
 
+  // Result summary of a diagnosed instruction (FMA pipe -> safety manager,
+  // valid with lc_end) and the REG_LC_RESULT fields.
+  localparam int unsigned LC_PASSES_W = 8;
+  typedef struct packed {
+    logic [LC_PASSES_W-1:0] passes;   // passes compared (saturating)
+    logic [2:0]             ppb;      // passes per beat: 2 or 4
+    logic [3:0]             beat;     // first mismatching pass: destination beat mod 16
+    logic [2:0]             pair;     // ... even lane of its lowest mismatching pair
+    logic [1:0]             pass;     // ... its pass number within the beat
+    logic                   res_mis;  // ... the pair's results differed
+    logic                   flg_mis;  // ... the pair's flags differed
+  } lc_res_t;
+
+  localparam int unsigned LCR_PASSES_LSB = 0;  // [7:0]
+  localparam int unsigned LCR_BEAT_LSB = 8;  // [11:8]
+  localparam int unsigned LCR_PAIR_LSB = 12;  // [14:12]
+  localparam int unsigned LCR_PASS_LSB = 16;  // [17:16]
+  localparam int unsigned LCR_RES = 18;
+  localparam int unsigned LCR_FLAGS = 19;
+  localparam int unsigned LCR_PPB_LSB = 20;  // [22:20]
+  localparam int unsigned LCR_VALID = 31;
+
+  // Last result held by the safety manager (REG_LC_RESULT).
+  typedef struct packed {
+    logic    valid;  // a diagnosed instruction completed since the last arming
+    lc_res_t res;
+  } lc_last_t;
+
+  localparam int unsigned LC_PCNT_W = 16;  // REG_LC_PASSCNT, saturating
+
   // Lane-compare diagnostic state (safety manager chapter).
   typedef enum logic [1:0] {
     LC_IDLE  = 2'd0,

@@ -1,8 +1,9 @@
 // ogv_safety_regs_if: register block <-> safety manager (both in clk domain).
 // Function : software controls (syndrome clear, counter clear, injection,
-//            lane-compare arm) into the safety manager; syndrome, first
-//            error, level, counters, lane-compare status and the fault
-//            interrupt request back.
+//            lane-compare arm and pass counter clear) into the safety
+//            manager; syndrome, first error, level, counters, lane-compare
+//            status, pass counter and last result and the fault interrupt
+//            request back.
 // Latency  : controls are one-cycle pulses acted on in the next cycle; state
 //            reflects reports of earlier cycles.
 // Handshake: none (pulses and levels).
@@ -20,6 +21,7 @@ interface ogv_safety_regs_if;
   logic inj_wr;  // pulse: inject once with inj
   ogv_safety_pkg::inject_t inj;  // inj.valid unused
   logic lc_arm;  // pulse: arm the lane compare
+  logic lc_cnt_clr;  // pulse: clear the lane-compare pass counter
   // safety manager -> register block
   logic [NS-1:0] synd;  // sticky bit per source
   ogv_safety_pkg::first_err_t first;
@@ -28,6 +30,8 @@ interface ogv_safety_regs_if;
   logic [ogv_pkg::NRBLK-1:0][CW-1:0] rcnt;  // residue reports per block code
   logic irq_req;  // pulse: a fault was reported
   logic [ogv_safety_pkg::LC_STATUS_W-1:0] lc_status;
+  logic [ogv_safety_pkg::LC_PCNT_W-1:0] lc_passcnt;  // diagnostics without mismatch
+  ogv_safety_pkg::lc_last_t lc_last;  // last diagnostic's result
 
   modport regs(
       output synd_clr,
@@ -39,13 +43,16 @@ interface ogv_safety_regs_if;
       output inj_wr,
       output inj,
       output lc_arm,
+      output lc_cnt_clr,
       input synd,
       input first,
       input level,
       input cnt,
       input rcnt,
       input irq_req,
-      input lc_status
+      input lc_status,
+      input lc_passcnt,
+      input lc_last
   );
   modport safety(
       input synd_clr,
@@ -57,12 +64,15 @@ interface ogv_safety_regs_if;
       input inj_wr,
       input inj,
       input lc_arm,
+      input lc_cnt_clr,
       output synd,
       output first,
       output level,
       output cnt,
       output rcnt,
       output irq_req,
-      output lc_status
+      output lc_status,
+      output lc_passcnt,
+      output lc_last
   );
 endinterface

@@ -348,6 +348,7 @@ module ogv_top #(
   ogv_fault_if residue_fault[NRES] ();  // residue checkers
   ogv_fault_if pipe_lc_fault[NFMA] ();  // lane-compare mismatch per pipe
   logic                    [NFMA-1:0] pipe_lc_end;
+  ogv_safety_pkg::lc_res_t [NFMA-1:0] pipe_lc_res;  // result summary, with pipe_lc_end
   ogv_safety_pkg::inject_t            inject;  // one-shot error injection
   ogv_pkg::fault_level_e              fault_level;
 
@@ -375,6 +376,7 @@ module ogv_top #(
         .inject_i    (inject),
         .lc_fault    (pipe_lc_fault[p]),
         .lc_end_o    (pipe_lc_end[p]),
+        .lc_res_o    (pipe_lc_res[p]),
         .perf_beat_o (perf_fma_beat[p])
     );
   end
@@ -484,11 +486,12 @@ module ogv_top #(
   // ---------------------------------------------------------------------------
   ogv_safety_regs_if saf_regs ();  // register block <-> safety manager
   ogv_fault_if lc_fault ();  // lane-compare diagnostic
+  ogv_safety_pkg::lc_res_t            lc_res;  // result summary of the diagnosed instruction
 
   // Lane-compare reports of the pipes: one diagnosed instruction runs at a
   // time, so at most one pipe reports (the lowest wins otherwise).
-  logic                 [NFMA-1:0] lc_rep_valid;
-  ogv_pkg::fault_info_t [NFMA-1:0] lc_rep_info;
+  logic                    [NFMA-1:0] lc_rep_valid;
+  ogv_pkg::fault_info_t    [NFMA-1:0] lc_rep_info;
 
   for (genvar p = 0; p < NFMA; p++) begin : g_lc_rep
     assign lc_rep_valid[p] = pipe_lc_fault[p].valid;
@@ -504,6 +507,14 @@ module ogv_top #(
   end
 
   assign lc_end = |pipe_lc_end;
+
+  // The summary of the pipe that completed the diagnosed instruction.
+  always_comb begin
+    lc_res = '0;
+    for (int p = 0; p < NFMA; p++) begin
+      if (pipe_lc_end[p]) lc_res = pipe_lc_res[p];
+    end
+  end
 
   // ECC error injection: the safety manager's one-shot request flips one or
   // two bits of the next word written in the chosen lane.
@@ -531,6 +542,7 @@ module ogv_top #(
       .lc_take_i    (lc_take),
       .lc_diag_i    (lc_diag),
       .lc_end_i     (lc_end),
+      .lc_res_i     (lc_res),
       .lc_flush_i   (ctl.flush),
       .inject_o     (inject),
       .fault_level_o(fault_level)

@@ -231,6 +231,7 @@ module ogv_issue_tb #(
         .inject_i    ('0),
         .lc_fault    (lc_fault),
         .lc_end_o    (),
+        .lc_res_o    (),
         .perf_beat_o (beat_o[p])
     );
     assign beat_slot_o[p]  = fma_beat[p].wr_slot;

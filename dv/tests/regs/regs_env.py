@@ -34,7 +34,8 @@ class RegsEnv:
                      "st_ecc_ce_i", "st_ecc_ue_i", "st_perf_cycles_i", "st_perf_cmds_i",
                      "st_perf_fma_i", "st_perf_rbeats_i", "st_perf_stall_i", "done_evt_i",
                      "res_valid_i", "res_info_i", "ecc_ce_valid_i", "ecc_ue_valid_i",
-                     "wdog_valid_i", "axi_tmo_valid_i", "lane_cmp_valid_i", "other_info_i"):
+                     "wdog_valid_i", "axi_tmo_valid_i", "lane_cmp_valid_i", "other_info_i",
+                     "lc_take_i", "lc_diag_i", "lc_end_i", "lc_res_i", "lc_flush_i"):
             getattr(dut, name).value = 0
         dut.st_idle_i.value = 1
         dut.prst_ni.value = 0

@@ -26,6 +26,8 @@ SAF_RCNT0 = 0x2C0  # residue block b at +4b
 NRBLK = 10  # residue block codes
 LC_CTRL = 0x280
 LC_STATUS = 0x284
+LC_PASSCNT = 0x288
+LC_RESULT = 0x28C
 
 ID_VALUE = 0x4F47_5646  # "OGVF"
 VERSION_VALUE = 0x0001_0000

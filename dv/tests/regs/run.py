@@ -19,7 +19,7 @@ PKG = ["rtl/pkg/" + f for f in ("ogv_pkg.sv", "ogv_axil_if.sv", "ogv_regs_if.sv"
                                 "ogv_fault_if.sv")]
 TESTS = [
     "test_regs_id", "test_regs_rw", "test_regs_traffic", "test_regs_shadow", "test_regs_irq",
-    "test_safety", "test_regs_status",
+    "test_safety", "test_regs_status", "test_lc_regs",
 ]
 ur.add_path(HERE)
 

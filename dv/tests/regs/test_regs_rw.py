@@ -23,7 +23,8 @@ async def test_regs_rw(dut):
     # reset values
     resets = {R.CTRL: 0, R.IRQ_EN: 0, R.IRQ_STATUS: 0, R.WDOG_LIMIT: 0, R.AXI_TIMEOUT: 0,
               R.AXI_ATTR: 0x33, R.SAF_SYND: 0, R.SAF_FIRST: 0, R.SAF_LEVEL: 0,
-              R.SAF_INJECT: 0, R.LC_CTRL: 0, R.LC_STATUS: 0}
+              R.SAF_INJECT: 0, R.LC_CTRL: 0, R.LC_STATUS: 0, R.LC_PASSCNT: 0,
+              R.LC_RESULT: 0}
     for i in range(nmpu):
         for ofs in (0, 4, 8):
             resets[R.MPU_BASE0 + 16 * i + ofs] = 0
@@ -60,7 +61,8 @@ async def test_regs_rw(dut):
             assert got == model[addr], f"strobe byte {b} of {addr:#x}: {got:#x}"
 
     # unmapped addresses read 0 and respond OKAY; writes to them do nothing
-    unmapped = [0x02C, 0x03C, 0x054, 0x0FC, 0x210, 0x23C, 0x258, 0x288, 0xFFC]
+    unmapped = [0x02C, 0x03C, 0x054, 0x0FC, 0x210, 0x23C, 0x258, 0x290, 0x2BC,
+                0xFFC]
     unmapped.append(R.MPU_BASE0 + 16 * nmpu)  # first region past the configuration
     unmapped.append(R.MPU_BASE0 + 12)  # fourth word of a region
     for addr in unmapped:
@@ -71,7 +73,8 @@ async def test_regs_rw(dut):
     # read-only registers ignore writes
     dut.st_perf_cycles_i.value = 0x1234_5678
     dut.st_perf_stall_i.value = 0x0BAD_F00D
-    for addr in (R.STATUS, R.PERF_CYCLES, R.PERF_STALL, R.SAF_FIRST, R.SAF_LEVEL, R.LC_STATUS):
+    for addr in (R.STATUS, R.PERF_CYCLES, R.PERF_STALL, R.SAF_FIRST, R.SAF_LEVEL, R.LC_STATUS,
+                 R.LC_RESULT):
         before = await env.read(addr)
         await env.write(addr, ~before & 0xFFFF_FFFF)
         assert await env.read(addr) == before, f"read-only {addr:#x} changed"

@@ -64,6 +64,13 @@ module ogv_regs_tb #(
     input  logic                   axi_tmo_valid_i,
     input  logic                   lane_cmp_valid_i,
     input  logic [           12:0] other_info_i,       // info of the non-residue ports
+    // lane-compare diagnostic controls (issue and pipes at the top level)
+    input  logic                   lc_take_i,
+    input  logic                   lc_diag_i,
+    input  logic                   lc_end_i,
+    input  logic [           21:0] lc_res_i,           // ogv_safety_pkg::lc_res_t
+    input  logic                   lc_flush_i,
+    output logic                   lc_armed_o,
     // outputs
     output logic [           12:0] inject_o,           // ogv_safety_pkg::inject_t
     output logic [            1:0] fault_level_o,
@@ -186,11 +193,12 @@ module ogv_regs_tb #(
       .axi_tmo      (axi_tmo),
       .lane_cmp     (lane_cmp),
       .regs         (saf),
-      .lc_armed_o   (),
-      .lc_take_i    (1'b0),
-      .lc_diag_i    (1'b0),
-      .lc_end_i     (1'b0),
-      .lc_flush_i   (1'b0),
+      .lc_armed_o   (lc_armed_o),
+      .lc_take_i    (lc_take_i),
+      .lc_diag_i    (lc_diag_i),
+      .lc_end_i     (lc_end_i),
+      .lc_res_i     (ogv_safety_pkg::lc_res_t'(lc_res_i)),
+      .lc_flush_i   (lc_flush_i),
       .inject_o     (inject),
       .fault_level_o(level)
   );

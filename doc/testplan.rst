@@ -323,14 +323,19 @@ test_residue_fault       SAF_INJECT residue at every FMA checker (8 blocks, both
                          required): one report each, TRAP then FLUSHED
 test_lane_compare        LC_CTRL.ARM before each of: FP32 MACC, MUL, ADD,
                          vector-scalar MSAC, a partial last beat; FP64 MACC,
-                         MUL; FP16 MACC; widening FP16/BF16 MACC, ADD, MUL;
-                         each followed by a dependent unarmed FMA: results
-                         against the model, LC_STATUS BUSY after arming, DONE
-                         (NOT_DIAG for FP16, and FP64 with one lane) after,
-                         one diagnosed completion per diagnosed instruction,
-                         no lane-compare report; SAF_INJECT TARGET 3 (both
-                         sub-datapaths, FP32 and, with two or more lanes,
-                         FP64; random lane; armed in every pipe): MCHECK
+                         MUL; FP16 MACC, vector-scalar MUL, a partial last
+                         beat; BF16 MACC, ADD; widening FP16/BF16 MACC, ADD,
+                         MUL; each followed by a dependent unarmed FMA:
+                         results against the model, LC_STATUS BUSY and
+                         LC_RESULT 0 after arming, DONE (NOT_DIAG for FP64
+                         with one lane) after, one diagnosed completion per
+                         diagnosed instruction, LC_PASSCNT and LC_RESULT
+                         (passes, passes per beat) as the registers chapter
+                         gives them, no lane-compare report; SAF_INJECT
+                         TARGET 3 (both sub-datapaths, FP32, FP16, BF16 and,
+                         with two or more lanes, FP64; random lane; armed in
+                         every pipe): LC_RESULT with the first mismatching
+                         pass (beat 0, pair, pass 0, results), MCHECK
                          LANE_CMP (model), younger load FLUSHED, LC_STATUS
                          DONE and MISMATCH, one report: SAF_SYND bit 5,
                          SAF_FIRST (source 5, even lane of the pair, beat 0,
@@ -338,7 +343,8 @@ test_lane_compare        LC_CTRL.ARM before each of: FP32 MACC, MUL, ADD,
                          level 2, IRQ_STATUS.FAULT, ``irq_fault_o``; every
                          pipe reports; fault latency as for ECC; a
                          diagnosed FMA flushed by an older load's SLVERR
-                         trap: LC_STATUS 0; a second ARM while armed
+                         trap: LC_STATUS and LC_RESULT 0; a second ARM
+                         while armed
                          ignored; a flush while armed keeps it armed for
                          the next FMA
 test_wdog_fault          WDOG_LIMIT 400 through the shadow set; no report under

@@ -12,9 +12,10 @@
 //            even i, 2i+1 for odd i, reading the source), then the other one
 //            (sources from the hold); a missing last beat is a step without
 //            write. VL = 0 is one step without reads or write. A lane-compare
-//            instruction (u.lc) runs every beat as two passes like a 16-bit
-//            beat (no half results). Reports the
-//            counted reads of every launch to the scoreboard.
+//            instruction (u.lc) runs every step as two passes like a 16-bit
+//            beat, four for FP16/BF16, each two cycles after the one before
+//            (no half results). Reports the counted reads of every launch to
+//            the scoreboard.
 // Latency  : a queued instruction can launch the cycle after it is pushed.
 // Handshake: pop_o removes the head when its last step launches; flush_i
 //            drops the instruction in progress at once; hold_i (writeback
@@ -80,7 +81,8 @@ module ogv_fma_seq #(
 
   fma_uop_t                  u;
   logic     [    STEP_W-1:0] step_q;
-  logic     [           1:0] passb_due_q;  // [0]: a second pass is due this cycle
+  logic     [           5:0] passb_due_q;  // [i]: a later pass is due in i cycles
+  logic     [           2:0] np;  // passes per step
   logic                      two_pass;
   logic     [    STEP_W-1:0] nsteps;
   logic     [    STEP_W-1:0] src_i;  // source beat of the step
@@ -106,9 +108,11 @@ module ogv_fma_seq #(
   logic                      launch;
 
   assign u        = head_i;
-  // 16-bit beats and the beats of a lane-compare diagnosed instruction run
-  // two passes; only a 16-bit first pass takes half results.
-  assign two_pass = is_two_pass(u.fmt, u.widen) || u.lc;
+  // 16-bit beats and the steps of a lane-compare diagnosed instruction run
+  // two passes (a diagnosed 16-bit beat four); only a 16-bit first pass not
+  // diagnosed takes half results.
+  assign np       = npass(u.fmt, u.widen, u.lc);
+  assign two_pass = (np != 3'd1);
 
   // ---------------------------------------------------------------------------
   // Step geometry
@@ -174,7 +178,7 @@ module ogv_fma_seq #(
   // ---------------------------------------------------------------------------
   // Launch checks
   // ---------------------------------------------------------------------------
-  assign wlat       = two_pass ? DW'(FMA_WLAT16) : DW'(FMA_WLAT);
+  assign wlat       = DW'(step_wlat(np));
   assign phase_good = phase_ok(slot[RD_VD][0], phase_i, PIPE[0], NFMA > 1);
 
   // Writes of this pipe stay in launch order: nothing in flight writes later
@@ -223,7 +227,7 @@ module ogv_fma_seq #(
     for (int k = 0; k < NRD; k++) begin
       logic present;
       present = written_i[slot[k]][par[k]] || fwd_hit(slot[k], par[k]) ||
-          (is_two_pass(u.fmt, u.widen) && half_hit(slot[k], par[k]));
+          (is_two_pass(u.fmt, u.widen) && !u.lc && half_hit(slot[k], par[k]));
       if (rd_en[k] && !present) raw_good = 1'b0;
     end
   end
@@ -278,7 +282,9 @@ module ogv_fma_seq #(
       step_q      <= '0;
       passb_due_q <= '0;
     end else begin
-      passb_due_q <= {launch && two_pass, passb_due_q[1]};
+      // Later passes due PASS_GAP, 2 PASS_GAP, ... cycles after the launch.
+      passb_due_q <= {1'b0, passb_due_q[5:1]} |
+          {launch && (np == 3'd4), 1'b0, launch && (np == 3'd4), 1'b0, launch && two_pass, 1'b0};
       if (launch) step_q <= last ? '0 : step_q + 1'b1;
     end
   end

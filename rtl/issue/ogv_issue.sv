@@ -284,13 +284,21 @@ module ogv_issue #(
   assign lc_take_o    = fma_uop_push && lc_armed_i;
   assign lc_diag_o    = lc_mark;
 
-  // Lane cycles the uop occupies its pipe: one per step, two per 16-bit beat
-  // or per beat of a lane-compare diagnosed uop.
+  // Lane cycles the uop occupies its pipe: one per pass of each step (two
+  // per 16-bit beat or per step of a lane-compare diagnosed uop, four per
+  // beat of a diagnosed 16-bit uop).
   always_comb begin
-    if (u.widen) cost = LOAD_W'({u.src_beats, 1'b0});
-    else if (is_two_pass(u.fmt, u.widen) || lc_mark) cost = LOAD_W'({u.dst_beats, 1'b0});
-    else cost = LOAD_W'(u.dst_beats);
-    if (cost == '0) cost = LOAD_W'(1);
+    logic [LOAD_W-1:0] steps;
+    if (u.widen) steps = LOAD_W'({u.src_beats, 1'b0});
+    else steps = LOAD_W'(u.dst_beats);
+    if (steps == '0) steps = LOAD_W'(1);
+    case (npass(
+        u.fmt, u.widen, lc_mark
+    ))
+      3'd4:    cost = steps << 2;
+      3'd2:    cost = steps << 1;
+      default: cost = steps;
+    endcase
   end
 
   assign fma_room = !(&q_full);

@@ -76,10 +76,10 @@ package ogv_issue_pkg;
     return f;
   endfunction
 
-  // Lane-compare diagnostic: FP32 and widening (FP32 results) in any
-  // configuration, FP64 with at least two lanes (FMA pipe chapter).
+  // Lane-compare diagnostic: every FMA instruction but FP64 with one lane
+  // (FMA pipe chapter).
   function automatic logic lc_diagnosable(ogv_pkg::fp_fmt_e fmt, logic widen, int unsigned nl);
-    return widen || fmt == ogv_pkg::FMT_FP32 || (fmt == ogv_pkg::FMT_FP64 && nl > 1);
+    return widen || fmt != ogv_pkg::FMT_FP64 || nl > 1;
   endfunction
 
   // 16-bit non-widening: every beat runs at least two lane passes (one per

@@ -117,7 +117,8 @@ module ogv_top #(
 
   // The writeback network's wait bound counts on every FMA beat in flight
   // writing within WB_FMA_DRAIN cycles of its launch.
-  if (ogv_issue_pkg::FMA_WLAT16 > ogv_vrf_pkg::WB_FMA_DRAIN ||
+  if (ogv_issue_pkg::FMA_WLAT_LC16 > ogv_vrf_pkg::WB_FMA_DRAIN ||
+      ogv_issue_pkg::FMA_WLAT16 > ogv_issue_pkg::FMA_WLAT_LC16 ||
       ogv_issue_pkg::FMA_WLAT > ogv_issue_pkg::FMA_WLAT16) begin : g_drain_check
     $fatal(1, "ogv_top: FMA write latency exceeds the writeback drain bound");
   end

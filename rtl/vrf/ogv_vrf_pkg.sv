@@ -44,9 +44,10 @@ package ogv_vrf_pkg;
   // Writeback: cycles a variable-latency writer (load, divide, misc) may be refused
   // before the FMA launches stop for it (ogv_wb fma_hold_o).
   localparam int unsigned WB_HOLD_WAIT = 16;
-  // Longest FMA launch-to-write distance (16-bit first pass; ogv_issue checks
-  // it against ogv_issue_pkg at elaboration).
-  localparam int unsigned WB_FMA_DRAIN = 10;
+  // Longest FMA launch-to-write distance (first pass of a lane-compare
+  // diagnosed FP16/BF16 beat; ogv_top checks it against ogv_issue_pkg at
+  // elaboration).
+  localparam int unsigned WB_FMA_DRAIN = 14;
   // Variable-latency writers: the load path, the divide unit, the misc pipe.
   localparam int unsigned WB_NVAR = 3;
   // A variable writer whose FMA launches stop honour fma_hold_o is granted

@@ -2,20 +2,23 @@
 TARGET 3).
 
 Armed instructions without injection: FP32 (MACC, MUL, ADD, vector-scalar
-MSAC, a partial last beat), FP64 (MACC, MUL), FP16 (MACC) and widening
-FP16/BF16 to FP32 (MACC, ADD, MUL), each armed by
-LC_CTRL.ARM right before it, followed at once by an unarmed FMA that reads
-its result (forwarding from the diagnosed instruction's second pass). After
-arming LC_STATUS reads BUSY; after the instruction DONE, with NOT_DIAG for
-an instruction this configuration does not diagnose (FP16 and BF16 in this
-build; FP64 with one lane) and never MISMATCH; one diagnosed completion in
-the pipes (``pipe_lc_end``) per diagnosed instruction; no lane-compare report
-reaches the safety manager (SAF_SYND, SAF_CNT(5)), and every response and
-the final register file match the model (the diagnosed instruction's
-results are the model's).
+MSAC, a partial last beat), FP64 (MACC, MUL), FP16 (MACC, vector-scalar
+MUL, a partial last beat), BF16 (MACC, ADD) and widening FP16/BF16 to FP32
+(MACC, ADD, MUL), each armed by LC_CTRL.ARM right before it, followed at
+once by an unarmed FMA that reads its result (forwarding from the diagnosed
+instruction's last pass). After arming LC_STATUS reads BUSY and LC_RESULT 0;
+after the instruction DONE, with NOT_DIAG for FP64 with one lane (the only
+instruction not diagnosed) and never MISMATCH; one diagnosed completion in
+the pipes (``pipe_lc_end``) per diagnosed instruction; LC_PASSCNT one more
+per diagnosed instruction; LC_RESULT VALID with PASSES = passes per beat
+times steps (registers chapter) and PPB 2 (4 for FP16 and BF16), 0 when not
+diagnosed; no lane-compare report reaches the safety manager (SAF_SYND,
+SAF_CNT(5)), and every response and the final register file match the
+model (the diagnosed instruction's results are the model's).
 
-Injected mismatch (FP32 in every sub-datapath, FP64 with two or more
-lanes): TARGET 3 arms a flip of one result bit of one lane of every pipe
+Injected mismatch (FP32 and FP16 in every sub-datapath, BF16, FP64 with two
+or more lanes): TARGET 3 arms a flip of one result bit of one lane of every
+pipe
 (the pipe an instruction takes is issue's choice), LC_CTRL.ARM arms the
 diagnostic, and the FMA completes MCHECK with cause LANE_CMP, no flags,
 element 0 (model); the younger load is FLUSHED until CLRTRAP. LC_STATUS
@@ -23,7 +26,9 @@ reads DONE and MISMATCH; exactly one report cycle at the safety manager:
 SAF_SYND bit 5, SAF_CNT(5) = 1, SAF_FIRST (VALID, SRC 5, a pipe of the
 configuration, LANE the even lane of the injected lane's pair, BLOCK 0:
 beat 0, SUB 0: the first pass), fault level 2 on ``fault_level_o`` and
-SAF_LEVEL, IRQ_STATUS.FAULT and ``irq_fault_o``. Fault latency: cycles
+SAF_LEVEL, IRQ_STATUS.FAULT and ``irq_fault_o``; LC_RESULT VALID, all passes
+of the instruction, BEAT 0, PAIR the even lane of the injected lane's pair,
+PASS 0, RES 1, FLAGS 0; LC_PASSCNT unchanged. Fault latency: cycles
 from the pipes' registered report (``lc_fault`` valid in ogv_top) to
 ``fault_level_o`` and to ``irq_fault_o``; the compare is the checker's own
 stage, so each figure plus one must be at most 8.
@@ -35,7 +40,8 @@ trap, no FMA taken) keeps BUSY, and the next FMA takes the diagnostic.
 An FP64 instruction with one lane, armed with a flip armed too: not
 diagnosed (NOT_DIAG), no report, OK against the model. A diagnosed FMA
 waiting for a load that traps (SLVERR) is flushed before it completes:
-LC_STATUS reads 0 (no result), the FMA is FLUSHED (model)."""
+LC_STATUS and LC_RESULT read 0 (no result), LC_PASSCNT is unchanged, the
+FMA is FLUSHED (model)."""
 
 import cocotb
 import pyuvm
@@ -103,10 +109,25 @@ class TestLaneCompare(OgvBaseTest):
         await self.reg_write(C.REG_LC_CTRL, C.LC_ARM)
         st = await self.reg_read(C.REG_LC_STATUS)
         self.check(st == C.LC_BUSY, f"{label}: LC_STATUS 0x{st:x} after arming, expected BUSY")
+        res = await self.reg_read(C.REG_LC_RESULT)
+        self.check(res == 0, f"{label}: LC_RESULT 0x{res:08x} after arming, expected 0")
 
     async def lc_status(self, label, want):
         st = await self.reg_read(C.REG_LC_STATUS)
         self.check(st == want, f"{label}: LC_STATUS 0x{st:x}, expected 0x{want:x}")
+
+    async def lc_result(self, label, want, passcnt):
+        """LC_RESULT and LC_PASSCNT against the registers chapter's values."""
+        got = await self.reg_read(C.REG_LC_RESULT)
+        self.check(got == want, f"{label}: LC_RESULT 0x{got:08x}, expected 0x{want:08x}")
+        n = await self.reg_read(C.REG_LC_PASSCNT)
+        self.check(n == passcnt, f"{label}: LC_PASSCNT {n}, expected {passcnt}")
+
+    def result_word(self, fmt, widen, steps, beat=0, pair=0, npass=0, res=0, flags=0):
+        ppb = 4 if fmt in (C.FP16, C.BF16) and not widen else 2
+        return (C.LCR_VALID | (ppb << C.LCR_PPB_LSB) | (flags << C.LCR_FLAGS)
+                | (res << C.LCR_RES) | (npass << C.LCR_PASS_LSB) | (pair << C.LCR_PAIR_LSB)
+                | (beat << C.LCR_BEAT_LSB) | (ppb * steps))
 
     async def inject(self, pipe, lane, sub, target=C.INJ_LANE_DATA, block=0):
         await self.reg_write(C.REG_SAF_INJECT,
@@ -179,14 +200,15 @@ class TestLaneCompare(OgvBaseTest):
 
     # ------------------------------------------------------------ parts
     def diagnosed(self, fmt):
-        return fmt == C.FP32 or (fmt == C.FP64 and self.g.nlanes > 1)
+        return fmt != C.FP64 or self.g.nlanes > 1
 
     async def armed_clean(self, rng):
         g = self.g
         cases = [(C.FP32, C.MACC, None, 0), (C.FP32, C.MUL, None, 0), (C.FP32, C.ADD, None, 0),
                  (C.FP32, C.MSAC, 0x3FC00000, 0), (C.FP32, C.MACC, None, 3),
                  (C.FP64, C.MACC, None, 0), (C.FP64, C.MUL, None, 0),
-                 (C.FP16, C.MACC, None, 0)]
+                 (C.FP16, C.MACC, None, 0), (C.FP16, C.MUL, 0x3E00, 0), (C.FP16, C.MACC, None, 5),
+                 (C.BF16, C.MACC, None, 0), (C.BF16, C.ADD, None, 0)]
         for k, (fmt, funct, scalar, short) in enumerate(cases):
             width = C.FMT_WIDTH[fmt]
             label = f"armed {C.FMT_NAMES[fmt]} funct {funct}" + (" scalar" if scalar else "") + \
@@ -213,6 +235,10 @@ class TestLaneCompare(OgvBaseTest):
             n = 1 if self.diagnosed(fmt) else 0
             self.check(self.ends - ends == n, f"{label}: {self.ends - ends} diagnosed "
                        f"completions in the pipes, expected {n}")
+            self.passcnt += n
+            steps = -(-vl * width // (64 * g.nlanes))  # destination beats up to VL
+            await self.lc_result(label, self.result_word(fmt, 0, steps) if n else 0,
+                                 self.passcnt)
             await self.check_quiet(label)
 
     async def armed_widen(self, rng):
@@ -240,6 +266,9 @@ class TestLaneCompare(OgvBaseTest):
             await self.lc_status(label, C.LC_DONE)
             self.check(self.ends - ends == 1, f"{label}: {self.ends - ends} diagnosed "
                        f"completions in the pipes, expected 1")
+            self.passcnt += 1
+            # steps of a widening instruction: two per source beat
+            await self.lc_result(label, self.result_word(fmt, 1, 2 * self.bpr), self.passcnt)
             await self.check_quiet(label)
 
     async def flushed(self):
@@ -259,6 +288,7 @@ class TestLaneCompare(OgvBaseTest):
                          E.clrtrap(), E.fence()])
         await self.drain()
         await self.lc_status(label, 0)
+        await self.lc_result(label, 0, self.passcnt)
         await self.check_quiet(label)
 
     async def arm_rules(self, rng):
@@ -282,6 +312,8 @@ class TestLaneCompare(OgvBaseTest):
         await self.lc_status(label, C.LC_DONE)
         self.check(self.ends - ends == 1, f"{label}: {self.ends - ends} diagnosed "
                    f"completions, expected 1")
+        self.passcnt += 1
+        await self.lc_result(label, self.result_word(C.FP32, 0, self.bpr), self.passcnt)
         await self.check_quiet(label)
         label = "flush while armed"
         self.set_memory(0xD400, pack(self.rand_vals(rng, 32, n), 32))
@@ -296,11 +328,14 @@ class TestLaneCompare(OgvBaseTest):
         await self.lc_status(label, C.LC_DONE)
         self.check(self.ends - ends == 1, f"{label}: {self.ends - ends} diagnosed "
                    f"completions, expected 1")
+        self.passcnt += 1
+        await self.lc_result(label, self.result_word(C.FP32, 0, self.bpr), self.passcnt)
         await self.check_quiet(label)
 
     async def injected(self, rng):
         g = self.g
         cases = [(C.FP32, sub) for sub in (0, 1)] * 2
+        cases += [(C.FP16, 0), (C.FP16, 1), (C.BF16, rng.randrange(2))]
         if g.nlanes > 1:
             cases += [(C.FP64, 0), (C.FP64, 0)]
         first = True
@@ -328,6 +363,8 @@ class TestLaneCompare(OgvBaseTest):
             await self.cycles(10)
             await self.disarm()
             pipes.add(await self.check_mismatch(label, lane))
+            await self.lc_result(label, self.result_word(fmt, 0, self.bpr, pair=lane & ~1, res=1),
+                                 self.passcnt)
             if first:
                 self.check_latency("LANE_CMP")
                 first = False
@@ -351,6 +388,7 @@ class TestLaneCompare(OgvBaseTest):
         await self.send([E.fma(C.MACC, 12, 10, 11, fmt=C.FP64, htag=0x7F0), E.fence()])
         await self.drain()
         await self.lc_status(label, C.LC_DONE | C.LC_NOT_DIAG)
+        await self.lc_result(label, 0, self.passcnt)
         await self.check_quiet(label)
         await self.disarm()
 
@@ -358,6 +396,8 @@ class TestLaneCompare(OgvBaseTest):
         rng = self.cfg.rng("lane_compare")
         self.reset_marks()
         self.ends = 0
+        self.passcnt = 0  # clean diagnostics (LC_PASSCNT)
+        self.bpr = self.g.vlen // (64 * self.g.nlanes)  # beats per register
         self.end_pipes = set()
         try:
             self.dut.lc_fault.valid

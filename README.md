@@ -89,15 +89,20 @@ clock. The specification is in `doc/` (reStructuredText, start at
 - Lane-compare diagnostic: LC_CTRL.ARM runs the next FMA-pipe command in
   two passes per beat, each lane pair (2k, 2k+1) computing lane 2k's
   elements in both lanes, then lane 2k+1's (one lane: the two 32-bit
-  sub-datapaths); the copies' results and flags are compared at writeback
-  on every pass and one copy of each word is written. A mismatch is a
-  lane-compare fault (level 2, syndrome, first error naming pipe, pair,
-  beat and pass, counter, interrupt) and the command completes MCHECK
-  (cause LANE_CMP). Diagnosed: FP32, widening FP16/BF16 to FP32, and FP64
-  with two or more lanes;
-  LC_STATUS reports BUSY, DONE, MISMATCH and NOT_DIAG. SAF_INJECT TARGET 3
-  flips one result bit of a lane in a diagnosed pass; `sw/` has the
-  arm, result and injection functions.
+  sub-datapaths); FP16 and BF16 in four passes per beat (each pass one
+  16-bit half of one lane of the pair, in both lanes; one lane: one
+  element in both sub-datapaths); the copies' results and flags are
+  compared at writeback on every pass and every written unit comes from
+  its own lane's copy. A mismatch is a lane-compare fault (level 2,
+  syndrome, first error naming pipe, pair, beat and pass, counter,
+  interrupt) and the command completes MCHECK (cause LANE_CMP). Diagnosed:
+  every FMA-pipe command but FP64 with one lane (NOT_DIAG). LC_STATUS
+  reports BUSY, DONE, MISMATCH and NOT_DIAG, LC_PASSCNT counts clean
+  diagnostics, LC_RESULT gives the passes compared and the first
+  mismatching beat, pair and pass with the results and flags compare.
+  SAF_INJECT TARGET 3 flips one result bit of a lane in a diagnosed pass;
+  `sw/` has the arm, result, run (arm, push, wait, read the result) and
+  injection functions.
 - Scoreboard per register beat (RAW, WAW, WAR), in-order issue at one
   instruction per cycle, beat-level chaining and forwarding.
 - Divide and square root (DIV, RDIV, SQRT; vector-vector and vector-scalar
@@ -312,11 +317,8 @@ Features of the specification that this build does not contain:
   syn/run_synth.sh edge ogv_misc_syn` on the revision that connected it), so the
   hook (machine check RESIDUE of the completion) is driven low; the
   integer-to-FP normalization and the FP-to-integer path have no check.
-- Lane-compare diagnostic of FP16 and BF16 (non-widening) commands: they run
-  as usual and LC_STATUS reports NOT_DIAG (a 16-bit beat already takes two
-  lane passes; diagnosing it would take four). There is no pass counter
-  or last-result register beyond LC_STATUS. Divide and square root commands
-  are not FMA-pipe commands: they never take the diagnostic.
+- Divide and square root commands are not FMA-pipe commands: they never
+  take the lane-compare diagnostic.
 - Divide lane: the injection of a half (SAF_INJECT pipe 3, block BLK_DIV)
   flips the recurrence check and the rounder check of that half at once and
   the fault report names BLK_DIV for both, so an injection test cannot show
@@ -364,7 +366,9 @@ Weaknesses found by tests, probes and review:
 - The writeback network's FMA launch hold (bounded wait of the load, divide
   and misc writers) has not been raised by any test: no top-level test keeps
   a bank busy with FMA writes for 16 cycles while a load, divide or misc
-  write waits, so the 29-cycle bound is asserted but not exercised.
+  write waits, so the 33-cycle bound is asserted but not exercised (29
+  before the four-pass lane-compare diagnostic of FP16/BF16, whose beats
+  write 14 cycles after their first pass instead of 10).
 - The FMA residue checks do not cover the exponent, sign and special-result
   logic, a far addend's alignment (sticky bit only), the adder, LZA and
   normalizer on beats with a special result, the rounder's exponent rounding
@@ -466,11 +470,12 @@ Weaknesses found by tests, probes and review:
   frame is still incomplete (scalar beats missing) gets the fault report
   and no response until its frame completes.
 - Lane-compare diagnostic: the lane-input swizzle adds a 2:1 multiplexer
-  at the end of the FMA operand stage and the pair compare sits at the
-  writeback stage; neither has been timed. The compare covers the pair's
-  lane results and flags at the writeback stage, not the operand stage,
-  the hold registers or the tail merge after it (a fault there is common to
-  both copies). The compare also runs on lanes wholly past VL (both copies
+  at the end of the FMA operand stage, the merge of the passes a 2:1
+  multiplexer per 16-bit unit at C7 and C8, and the pair compare sits at
+  the writeback stage; none of them has been timed. The compare covers the
+  pair's lane results and flags at the writeback stage, not the operand
+  stage, the hold registers, the merge hold of the earlier passes or the
+  tail merge after it (a fault there is common to both copies). The compare also runs on lanes wholly past VL (both copies
   have the same inputs). The data injection acts on the result at the
   writeback stage, so it does not exercise a fault inside a lane.
 - The FMA-kernel figure with a trap enabled does not count history-buffer

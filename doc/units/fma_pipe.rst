@@ -165,8 +165,9 @@ A lane word holds four 16-bit elements ``e0..e3`` (``e0`` in bits 15:0).
 The lane takes one 16-bit element per 32-bit half, in bits [15:0] and
 [47:32]. Pass 0 feeds ``e0`` and ``e1``, pass 1 ``e2`` and ``e3``, for
 every operand (and the scalar, broadcast to all four). The first pass's
-result and flags are held per hold index (the launch phase, so two beats
-can interleave); the written word is ``{p1[47:32], p1[15:0], p0[47:32],
+result units and flags are held per hold index (the launch phase, so two
+beats can interleave; the merge hold of the Lane-compare diagnostic
+section); the written word is ``{p1[47:32], p1[15:0], p0[47:32],
 p0[15:0]}``.
 
 Widening spread

@@ -2,14 +2,15 @@
 //            pipe's in-flight view back to every sequencer.
 // Function : a step is one lane pass of one destination beat. The sequencer
 //            drives the read slots and generations, the destination, the
-//            operation and the active 16-bit units of the beat; a 16-bit first
-//            pass (pass_a) only holds its result, the matching second pass
-//            (pass_b, operands from the pipe's hold) writes the beat. Back:
+//            operation and the active 16-bit units of the beat; the first
+//            pass (pass_a) of a multi-pass beat (16-bit, lane compare) only
+//            holds its result, later passes (pass_b, operands from the pipe's
+//            hold) follow two cycles apart and the last one writes. Back:
 //            per stage record C1..C8 whether it writes, its destination slot
 //            and generation, the cycles until that write, whether its result
 //            is on the early forwarding bus the cycle before, and whether it is
-//            a 16-bit first pass (elements 0 and 1 of every lane word on the
-//            pipe's own half-result buses at C7 and C8).
+//            a 16-bit first pass not diagnosed (elements 0 and 1 of every lane
+//            word on the pipe's own half-result buses at C7 and C8).
 // Latency  : the step enters the operand stage (C1) the cycle after valid.
 // Handshake: valid only; the pipe never stalls.
 interface ogv_fma_beat_if #(
@@ -23,8 +24,8 @@ interface ogv_fma_beat_if #(
   // sequencer -> pipe
   logic                                                valid;  // a step starts (C0)
   logic                                                phase;  // free-running bank phase
-  logic                                                pass_a;  // 16-bit first pass
-  logic                                                pass_b;  // 16-bit second pass
+  logic                                                pass_a;  // first of several passes
+  logic                                                pass_b;  // a later pass
   logic                                                lc;  // lane-compare diagnosed instruction
   logic             [                 NRD-1:0]         rd_en;  // VRF read: vs1, vs2, vd
   ogv_pkg::slot_t   [                 NRD-1:0]         rd_slot;

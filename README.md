@@ -478,6 +478,16 @@ Weaknesses found by tests, probes and review:
   tail merge after it (a fault there is common to both copies). The compare also runs on lanes wholly past VL (both copies
   have the same inputs). The data injection acts on the result at the
   writeback stage, so it does not exercise a fault inside a lane.
+- Lane-compare diagnostic: only `top::TestLaneCompare` arms it, one
+  instruction at a time after the unit drained, each followed by one
+  dependent FMA; no random mix arms it, so a diagnosed four-pass FP16/BF16
+  instruction among other traffic in both pipes (write order, WAW behind
+  its 14-cycle write, writeback holds) rests on the sequencer's and pipe's
+  checkers and on reasoning, not on a test. The dependent distances of a
+  diagnosed instruction (8 FP32, 9 FP64, 12 FP16/BF16) are derived from
+  the pass timing, not measured. LC_PASSCNT's saturation at 65,535 and a
+  clear in the cycle of an increment are asserted by the safety checker
+  but not run.
 - The FMA-kernel figure with a trap enabled does not count history-buffer
   pushes; that every destination beat saves follows from the save rule
   (the commit and top-level trap tests check saves and restores).

@@ -13,8 +13,9 @@ the pipes (``pipe_lc_end``) per diagnosed instruction; LC_PASSCNT one more
 per diagnosed instruction; LC_RESULT VALID with PASSES = passes per beat
 times steps (registers chapter) and PPB 2 (4 for FP16 and BF16), 0 when not
 diagnosed; no lane-compare report reaches the safety manager (SAF_SYND,
-SAF_CNT(5)), and every response and the final register file match the
-model (the diagnosed instruction's results are the model's).
+SAF_CNT(5)), and every response matches the model; the register file is
+compared with the model after every armed case (the diagnosed
+instruction's results and its dependent's are the model's) and at the end.
 
 Injected mismatch (FP32 and FP16 in every sub-datapath, BF16, FP64 with two
 or more lanes): TARGET 3 arms a flip of one result bit of one lane of every
@@ -240,6 +241,9 @@ class TestLaneCompare(OgvBaseTest):
             await self.lc_result(label, self.result_word(fmt, 0, steps) if n else 0,
                                  self.passcnt)
             await self.check_quiet(label)
+            # the diagnosed result and its dependent, before the next case
+            # overwrites them
+            await self.check_vrf_now(label)
 
     async def armed_widen(self, rng):
         """Widening FP16 and BF16 (FP32 results, two destination registers)."""
@@ -270,6 +274,7 @@ class TestLaneCompare(OgvBaseTest):
             # steps of a widening instruction: two per source beat
             await self.lc_result(label, self.result_word(fmt, 1, 2 * self.bpr), self.passcnt)
             await self.check_quiet(label)
+            await self.check_vrf_now(label)
 
     async def flushed(self):
         """The diagnosed FMA waits for a load that traps (SLVERR): the flush ends

@@ -215,7 +215,10 @@ of a beat, in order:
 1. Old destination (tail merge): when the beat is the last one and
    ``VL x dw`` is not a multiple of the beat width, beat j of VD, generation
    ``par_vd[j]``. This read is not counted (the scoreboard has no reader for
-   it); it waits until that generation is written. One merge value is held
+   it); it waits until that generation is written. The generation cannot be
+   reused before the pipe's own write of ``par_vd[j] + 1``: the scoreboard
+   keeps this writer pending until its write (issue chapter, Updates), and
+   the reuse of ``par_vd[j]`` waits for it. One merge value is held
    at a time: the read waits while the merge value of an earlier beat has
    not left the gather stage.
 2. Short operations: ``a`` = beat j of VS1 (when VS1 is read), then ``b`` =
@@ -234,8 +237,13 @@ of a beat, in order:
                                         src_beats``
    ========================== ========= =======================================
 
-A read of ``(slot, par)`` is requested only when ``written[slot][par]``
-holds (RAW through the VRF written flags), and is held until ``gnt``; the
+Generations are two bits wide (four per register beat, issue chapter,
+Scoreboard state): ``par_vs1``, ``par_vs2`` and ``par_vd`` give two bits per
+beat, and read events carry two-bit generations. A read of ``(slot, par)``
+is requested only when ``written[slot][par]`` holds (RAW through the VRF
+written flags; the generation cannot be reused while the read is pending,
+since a counted read keeps its reader count and the tail merge read is
+covered as above), and is held until ``gnt``; the
 shared port's round robin grants a held request within ``NSH = 4`` cycles
 (VRF chapter), so the wait of a read whose beat is written is bounded. A
 counted read (VS1, VS2) reports one read event ``(slot, par)`` in its grant
@@ -292,22 +300,23 @@ Result queue, write and completion
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Completed beats enter the result queue (``RQ_DEPTH = 4`` entries, in
-order). The head beat j of VD writes generation ``!par_vd[j]``: it requests
-the write when the previous generation is written and has no pending reader
-(``written[slot][par_vd[j]] && rd_idle[slot][par_vd[j]]``), or when the
+order). With ``p = par_vd[j]``, the head beat j of VD writes generation
+``p + 1`` (modulo 4; the VRF write port and the write event carry its
+parity): it requests the write when generation ``p`` is written and has no
+pending reader (``written[slot][p] && rd_idle[slot][p]``), or when the
 scoreboard reports that this writer has passed those checks
-(``wr_ok[slot][!par_vd[j]]``), like the load path; it then holds ``req`` and
-the payload until ``gnt``. The writer is one of the writeback network's
-variable-latency writers (``WR_MISC``, after the load path and the divide
-unit): granted in a cycle without an FMA write on its bank when the
-round-robin among the variable-latency writers reaches it. Its wait is
-bounded by the network's rule (writeback chapter, Bounded wait): after
-``WB_HOLD_WAIT`` (16) refused cycles the network raises ``fma_hold_o``, issue
-launches no FMA step (``ogv_fma_seq`` ``hold_i``; a due second pass of a
-16-bit beat still runs), and the write is granted within ``WB_WAIT_BOUND``
-(33) cycles of its first request cycle; the bound checker asserts it. The
-hold costs nothing when the pipe's writes are granted in time (an FMA stream
-without MISC work never sees it).
+(``wr_ok[slot][p + 1]``), like the load path and the divide unit; it then
+holds ``req`` and the payload until ``gnt``. The writer is one of the
+writeback network's arbitrated writers (``WR_MISC``, after the load path and
+the divide unit): granted in a cycle without an FMA write on its bank when
+the round robin among the arbitrated writers reaches it. Its wait is
+bounded by the network's bank hold (writeback chapter, Bounded wait): after
+``WB_WAIT_LIMIT`` (4) refused cycles the network raises ``wr_evt[bank].hold``
+for the bank, the FMA sequencers launch no writing step into that bank (a
+due later pass of a 16-bit or diagnosed beat still runs), and the write is granted
+after at most ``ogv_pkg::WB_WAIT_BOUND`` (20) refused cycles; the bound
+checker asserts it. The hold costs nothing when the pipe's writes are
+granted in time, and FMA beats into the other bank keep launching.
 
 The entry that completes the instruction is popped in its grant cycle (an
 entry without a write: in the cycle it is at the head), and the completion
@@ -354,19 +363,27 @@ Forwarding
 The beat at the head of the result queue is the final value of its
 destination generation (whole lane words, tail merged), whether or not it
 has passed its WAW and WAR checks or been granted. In every cycle ``L`` the
-unit shows it as pending (``fwd_pend_o`` with its slot and generation) and
-registers it; in ``L + 1`` the registered copy is on ``fwd`` (valid, slot,
-generation, data). A flush clears both.
+unit shows it as pending (``fwd_pend_o`` with its slot and two-bit
+generation ``fwd_pend_par_o``) and registers it; in ``L + 1`` the registered
+copy is on ``fwd`` (valid, slot, two-bit generation, data; the interface's
+``PAR_W`` is ``GEN_W``). A flush clears both.
 
-- FMA sequencers (issue chapter, RAW): a read of ``(slot, par)`` is present
-  also when the misc pipe shows that beat pending in the launch cycle ``L``.
+- FMA sequencers (issue chapter, RAW): a read of ``(slot, p)`` is present
+  also when the misc pipe shows that beat pending in the launch cycle ``L``
+  with generation ``p`` (all two bits) and every generation older than ``p``
+  is written (``prev_wr``, so no FMA bus carries an older beat of the same
+  parity in the operand cycle).
 - FMA operand stage (C1, cycle ``L + 1``): ``fwd`` is one more whole-beat
-  bus; a match of slot and generation takes its data (no ECC status), like
-  the FMA buses. Every match carries the same value: a generation is written
-  once, and the generation reuse rule of issue keeps a reader of a reused
-  generation from launching before the old beat's bus copy has gone (its
-  writer issues no earlier than the old beat's write, its readers launch two
-  cycles later at the earliest).
+  bus; a match of slot and two-bit generation takes its data (no ECC
+  status). The two-bit compare is needed because the pipe computes a beat
+  before its write checks: with four generations per beat it may show
+  generation ``p + 2`` of a slot while a reader of ``p`` (same parity) is
+  still waiting, and that reader may launch from the VRF or an FMA bus in
+  that cycle. Every match of the whole generation carries the same value: a
+  generation is written once, and the generation reuse rule of issue keeps
+  a reader of a reused number from launching before the old beat's bus copy
+  has gone (its writer issues no earlier than the old beat's write, its
+  readers launch two cycles later at the earliest).
 - Only the head entry is shown: a beat behind it in the queue waits for the
   entries before it to be written.
 
@@ -400,7 +417,7 @@ request holds its slot until granted unless a flush intervenes; no read,
 read event, write request or completion in a flush cycle or the cycle after
 it; a read event only with a granted counted read; at most one completion
 per instruction; the instruction queue is never pushed while full; a write
-is granted within ``WB_WAIT_BOUND`` cycles of its first request cycle.
+is granted after at most ``ogv_pkg::WB_WAIT_BOUND`` refused cycles.
 
 Limitations
 -----------
@@ -425,7 +442,9 @@ from this chapter and from the RTL; they run in ``make test`` (suites
 misc_cvt and top). ``top::TestPerfMiscLatency`` (main configuration)
 measures dependent chains alternating two registers at 4 cycles per link
 for MVVV and SGNJX and 7 for CVT FP32 to FP32 and to an integer, the
-figures above; in place 5, 6 and 8 (README weaknesses).
+figures above; in place (destination = source) also 4, 4 and 7 on the
+four-generation scoreboard (``python dv/tests/top/run.py --config 0 --tests
+test_perf_misc_latency``).
 
 Synthesis of the unit alone with the main configuration's parameters (4
 lanes), through the flat-port wrapper ``syn/wrap/ogv_misc_syn.sv``

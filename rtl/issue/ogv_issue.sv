@@ -48,12 +48,11 @@ module ogv_issue #(
            ogv_wr_evt_if.dst   wr_evt          [NBANK],
     // status
     input  logic               vrf_init_busy_i,          // VRF clear after reset: issue nothing
-    input  logic               wb_hold_i,                // writeback: launch no FMA beat
     output logic               perf_stall_o,             // a valid uop could not issue this cycle
     // misc pipe: result beat pending now (slot, generation)
     input  logic               misc_pend_i,
     input  ogv_pkg::slot_t     misc_pend_slot_i,
-    input  logic               misc_pend_par_i,
+    input  ogv_pkg::gen_t      misc_pend_par_i,
     // lane-compare diagnostic (safety manager)
     input  logic               lc_armed_i,               // the next FMA uop takes the diagnostic
     output logic               lc_take_o,                // an FMA uop entered a queue while armed
@@ -64,6 +63,7 @@ module ogv_issue #(
   import ogv_issue_pkg::*;
 
   localparam int unsigned NS = ogv_pkg::nslot(CFG);
+  localparam int unsigned NG = ogv_pkg::NGEN;
   localparam int unsigned BPR = ogv_pkg::bpr(CFG);
   localparam int unsigned NST = FMA_NST;
   localparam int unsigned NEVT = NFMA * NRD + 4;  // FMA ports, misc, load, store, divide
@@ -76,6 +76,10 @@ module ogv_issue #(
   end
   if (NS > (1 << SLOT_W) || (NS & (NS - 1)) != 0 || CFG.uq_depth < 1) begin : g_chk_geom
     $fatal(1, "ogv_issue: slot or queue geometry out of range");
+  end
+  if (FMA_WLAT_LC16 > WB_HOLD_DRAIN || FMA_WLAT16 > WB_HOLD_DRAIN || FMA_WLAT > WB_HOLD_DRAIN ||
+      NBANK != 2) begin : g_chk_drain
+    $fatal(1, "ogv_issue: FMA write distance beyond the writeback hold drain");
   end
 
   // ---------------------------------------------------------------------------
@@ -91,27 +95,31 @@ module ogv_issue #(
   // ---------------------------------------------------------------------------
   // Scoreboard
   // ---------------------------------------------------------------------------
-  logic  [   NS-1:0]                 sb_gen;
-  logic  [   NS-1:0]                 sb_wpend;
-  logic  [ NFMA-1:0]                 wl_valid;
-  slot_t [ NFMA-1:0]                 wl_slot;
-  logic  [   NS-1:0][1:0]            sb_written;
-  logic  [   NS-1:0][1:0]            sb_wr_now;
-  logic  [   NS-1:0][1:0][CNT_W-1:0] sb_rdcnt;
-  logic  [   NS-1:0][1:0]            iss_inc;
-  logic  [   NS-1:0]                 iss_wr;
-  logic  [ NEVT-1:0]                 rd_valid;
-  slot_t [ NEVT-1:0]                 rd_slot;
-  logic  [ NEVT-1:0]                 rd_par;
-  logic  [NBANK-1:0]                 wr_valid;
-  slot_t [NBANK-1:0]                 wr_slot;
-  logic  [NBANK-1:0]                 wr_par;
-  logic                              issue;
+  gen_t  [   NS-1:0]                    sb_gen;
+  logic  [   NS-1:0][NG-1:0]            sb_wpend;
+  logic  [ NFMA-1:0]                    wl_valid;
+  slot_t [ NFMA-1:0]                    wl_slot;
+  gen_t  [ NFMA-1:0]                    wl_gen;
+  logic  [   NS-1:0][NG-1:0]            sb_written;
+  logic  [   NS-1:0][NG-1:0]            sb_wr_now;
+  logic  [   NS-1:0][NG-1:0]            sb_prev_wr;
+  logic  [   NS-1:0][NG-1:0][CNT_W-1:0] sb_rdcnt;
+  logic  [   NS-1:0][   1:0]            iss_inc;
+  logic  [   NS-1:0]                    iss_wr;
+  logic  [ NEVT-1:0]                    rd_valid;
+  slot_t [ NEVT-1:0]                    rd_slot;
+  gen_t  [ NEVT-1:0]                    rd_par;
+  logic  [NBANK-1:0]                    wr_valid;
+  slot_t [NBANK-1:0]                    wr_slot;
+  logic  [NBANK-1:0]                    wr_par;
+  logic  [NBANK-1:0]                    wr_hold;
+  logic                                 issue;
 
   for (genvar b = 0; b < NBANK; b++) begin : g_wr_evt
     assign wr_valid[b] = wr_evt[b].valid;
     assign wr_slot[b]  = wr_evt[b].slot;
     assign wr_par[b]   = wr_evt[b].par;
+    assign wr_hold[b]  = wr_evt[b].hold;
   end
 
   // The misc pipe's read events follow the FMA ports; the LSU and
@@ -144,6 +152,7 @@ module ogv_issue #(
       .rd_par_i   (rd_par),
       .wl_valid_i (wl_valid),
       .wl_slot_i  (wl_slot),
+      .wl_gen_i   (wl_gen),
       .wr_valid_i (wr_valid),
       .wr_slot_i  (wr_slot),
       .wr_par_i   (wr_par),
@@ -151,19 +160,20 @@ module ogv_issue #(
       .wpend_o    (sb_wpend),
       .written_o  (sb_written),
       .wr_now_o   (sb_wr_now),
+      .prev_wr_o  (sb_prev_wr),
       .rdcnt_o    (sb_rdcnt)
   );
 
   always_comb begin
     for (int s = 0; s < NS; s++) begin
-      for (int p = 0; p < 2; p++) begin
+      for (int p = 0; p < NG; p++) begin
         sb_ld.written[s][p]   = sb_written[s][p];
         sb_ld.rd_idle[s][p]   = (sb_rdcnt[s][p] == '0);
         sb_st.written[s][p]   = sb_written[s][p];
         sb_st.rd_idle[s][p]   = (sb_rdcnt[s][p] == '0);
-        // The writer of generation p has passed its checks: a younger writer
-        // has issued (which needs that), or the slot's writer is not pending.
-        sb_ld.wr_ok[s][p]     = (sb_gen[s] != 1'(p)) || !sb_wpend[s];
+        // The writer of generation p has passed its checks (its pending bit
+        // stays clear until generation p is reused, which needs p written).
+        sb_ld.wr_ok[s][p]     = !sb_wpend[s][p];
         sb_st.wr_ok[s][p]     = sb_ld.wr_ok[s][p];
         sb_misc.written[s][p] = sb_written[s][p];
         sb_misc.rd_idle[s][p] = sb_ld.rd_idle[s][p];
@@ -175,7 +185,7 @@ module ogv_issue #(
   // The divide unit's view is the load path's (its writes check at write time).
   always_comb begin
     for (int s = 0; s < NS; s++) begin
-      for (int p = 0; p < 2; p++) begin
+      for (int p = 0; p < NG; p++) begin
         sb_div.written[s][p] = sb_written[s][p];
         sb_div.rd_idle[s][p] = (sb_rdcnt[s][p] == '0);
         sb_div.wr_ok[s][p]   = sb_ld.wr_ok[s][p];
@@ -231,17 +241,18 @@ module ogv_issue #(
     end
   end
 
-  // A write reuses the parity of the generation before last. That generation
-  // must have no pending reader and must be written, at the latest in this
-  // cycle (a later write would mark the new generation written with old data,
-  // and its bus copies could be taken for the new generation), and the current
-  // generation's writer must have passed its own checks of it (FMA: launched;
-  // load: written), else it would see the new generation's flags and readers.
+  // A write creates generation n = gen + 1, reusing the number of generation
+  // n - NG. That generation must have no pending reader and must be written,
+  // at the latest in this cycle (a later write would complete the new
+  // generation with old data), and the writer of the generation after it
+  // (n - NG + 1) must have passed its own checks of it (FMA: launched; load:
+  // checks held), else it would see the new generation's flags and readers.
   always_comb begin
     reuse_busy = 1'b0;
     for (int s = 0; s < NS; s++) begin
-      if (iss_wr[s] && ((sb_rdcnt[s][!sb_gen[s]] != '0) || !sb_wr_now[s][!sb_gen[s]] ||
-                        sb_wpend[s])) begin
+      gen_t n;
+      n = sb_gen[s] + 1'b1;
+      if (iss_wr[s] && ((sb_rdcnt[s][n] != '0) || !sb_wr_now[s][n] || sb_wpend[s][n+1'b1])) begin
         reuse_busy = 1'b1;
       end
     end
@@ -301,7 +312,10 @@ module ogv_issue #(
     endcase
   end
 
-  assign fma_room = !(&q_full);
+  // An FMA uop issues only when every pipe queue has room, so the pipe choice
+  // is never forced to the other pipe by a full queue (issue runs ahead of a
+  // dependent chain, whose queue fills first).
+  assign fma_room = !(|q_full);
 
   // ---------------------------------------------------------------------------
   // Issue decision
@@ -389,12 +403,13 @@ module ogv_issue #(
         .rst_ni      (rst_ni),
         .flush_i     (ctl.flush),
         .phase_i     (phase_q),
-        .hold_i      (wb_hold_i),
+        .wr_hold_i   (wr_hold),
         .head_valid_i(!q_empty[p]),
         .head_i      (q_head[p]),
         .pop_o       (q_pop[p]),
         .written_i   (sb_written),
         .rdcnt_i     (sb_rdcnt),
+        .prev_wr_i   (sb_prev_wr),
         .flt_wr_i    (flt_wr),
         .flt_slot_i  (flt_slot),
         .flt_par_i   (flt_par),
@@ -409,7 +424,8 @@ module ogv_issue #(
         .dec_slot_o  (rd_slot[p*NRD+:NRD]),
         .dec_par_o   (rd_par[p*NRD+:NRD]),
         .wl_valid_o  (wl_valid[p]),
-        .wl_slot_o   (wl_slot[p])
+        .wl_slot_o   (wl_slot[p]),
+        .wl_gen_o    (wl_gen[p])
     );
 
     // Queued lane cycles: added at push, one removed per step launched.
@@ -443,17 +459,19 @@ module ogv_issue #(
     localparam logic [DIST_W-1:0] Q_OTHER16 = DIST_W'(9);  // ... 16-bit two-pass
 
     slot_t [ NRD-1:0]            f_slot;
-    logic  [ NRD-1:0]            f_par;
+    gen_t  [ NRD-1:0]            f_par;
     logic  [ NRD-1:0]            f_rd;
     logic  [ NRD-1:0]            f_queued;  // producer is an FMA uop not yet launched
     logic  [ NRD-1:0]            f_qpipe;  // ... in this pipe
-    logic  [  NS-1:0]            wfma_q;  // the latest writer of the slot is an FMA uop
+    logic  [  NS-1:0]            wfma_q;  // the latest writer of the slot is a queued FMA uop
     logic  [  NS-1:0]            wpipe_q;  // ... of this pipe
     logic  [NFMA-1:0][EST_W-1:0] start;
     logic                        two_pass_u;
     logic                        pref;
 
-    // Pipe of the latest FMA writer of every slot, for producers still queued.
+    // Pipe of the latest FMA writer of every slot, while that writer's step
+    // of the slot has not launched (the step reports the generation it
+    // writes; a launch of an older writer's step leaves the bit set).
     always_ff @(posedge clk) begin
       if (!rst_ni || ctl.flush) begin
         wfma_q  <= '0;
@@ -463,6 +481,12 @@ module ogv_issue #(
           if (issue && iss_wr[s]) begin
             wfma_q[s]  <= is_fma;
             wpipe_q[s] <= tgt;
+          end else begin
+            for (int q = 0; q < NFMA; q++) begin
+              if (wl_valid[q] && (32'(wl_slot[q]) == s) && (wl_gen[q] == sb_gen[s])) begin
+                wfma_q[s] <= 1'b0;
+              end
+            end
           end
         end
       end
@@ -483,56 +507,81 @@ module ogv_issue #(
       for (int i = 0; i < NRD; i++) begin
         logic [$clog2(NS)-1:0] si;
         si          = f_slot[i][$clog2(NS)-1:0];  // a register beat of this VRF
-        f_queued[i] = !sb_written[si][f_par[i]] && wfma_q[si];
+        f_queued[i] = wfma_q[si];
         f_qpipe[i]  = wpipe_q[si];
       end
     end
 
-    // Earliest launch offset of a read of (slot, par) in pipe p. In-flight
-    // producer with write distance d: d - 2 for a record on the early bus,
-    // d - 1 otherwise; a 16-bit first pass of the same pipe may take its half
-    // result from d - 4 on. Producer still queued (or launching now) in pipe
-    // q, assumed of the consumer's format: its first bank-0 cycle t0 (1 or
-    // 2) plus the distance of the chosen pipe; the parity of t0 is exact, so
-    // the dependent step lands on the right phase (same pipe for 32/16-bit,
-    // the other pipe for FP64).
-    function automatic logic [DIST_W-1:0] ready_off(int unsigned i, int unsigned p);
-      logic [DIST_W-1:0] off;
+    // Earliest launch of a producer still queued (or launching now) in pipe
+    // q, assumed of the consumer's format and cost and last in q's queue: no
+    // earlier than q's first bank-0 cycle t0 (1 or 2) nor than the lane
+    // cycles queued ahead of it, rounded to t0's parity (issue runs ahead of
+    // a dependent chain, so its producers may be several deep in a queue).
+    logic [NRD-1:0][EST_W-1:0] prod_t;
+
+    always_comb begin
+      for (int i = 0; i < NRD; i++) begin
+        logic [EST_W-1:0] t0;
+        logic [EST_W-1:0] tq;
+        t0 = (phase_q ^ f_qpipe[i]) ? EST_W'(1) : EST_W'(2);
+        tq = EST_W'(load_q[f_qpipe[i]]) + EST_W'(1);
+        tq = (tq > EST_W'(cost)) ? tq - EST_W'(cost) : '0;
+        if (tq > t0) begin
+          t0 = tq;
+          if (tq[0] != ((phase_q ^ f_qpipe[i]) ? 1'b1 : 1'b0)) t0 = tq + EST_W'(1);
+        end
+        prod_t[i] = t0;
+      end
+    end
+
+    // Earliest launch offset of a read of (slot, par) in pipe p. The uop reads
+    // the slot's latest generation, so its producer is the slot's latest
+    // writer: when launched, the in-flight record of the slot with the largest
+    // write distance (an older writer of the same parity writes earlier).
+    // In-flight producer with write distance d: d - 2 for a record on the
+    // early bus, d - 1 otherwise; a 16-bit first pass of the same pipe may
+    // take its half result from d - 4 on. Producer still queued in pipe q: its
+    // earliest launch (prod_t) plus the distance of the chosen pipe; the
+    // parity of prod_t is exact, so the dependent step lands on the right
+    // phase (same pipe for 32/16-bit, the other pipe for FP64).
+    function automatic logic [EST_W-1:0] ready_off(int unsigned i, int unsigned p);
+      logic [ EST_W-1:0] off;
       logic [DIST_W-1:0] w;
-      logic [DIST_W-1:0] t0;
       logic              hit;
-      off = '1;
+      off = '0;
       hit = 1'b0;
       for (int q = 0; q < NFMA; q++) begin
         for (int c = 0; c < NST; c++) begin
-          if (flt_wr[q][c] && (flt_slot[q][c] == f_slot[i]) && (flt_par[q][c] == f_par[i])) begin
+          if (flt_wr[q][c] && (flt_slot[q][c] == f_slot[i]) && (flt_par[q][c] == f_par[i][0])) begin
             hit = 1'b1;
             w   = flt_dist[q][c] - (flt_early[q][c] ? DIST_W'(2) : DIST_W'(1));
             if (flt_dist[q][c] < (flt_early[q][c] ? DIST_W'(2) : DIST_W'(1))) w = '0;
             if (two_pass_u && (q == p) && flt_half[q][c]) begin
               w = (flt_dist[q][c] > DIST_W'(4)) ? flt_dist[q][c] - DIST_W'(4) : '0;
             end
-            if (w < off) off = w;
+            if (EST_W'(w) > off) off = EST_W'(w);
           end
         end
       end
-      t0 = (phase_q ^ f_qpipe[i]) ? DIST_W'(1) : DIST_W'(2);
-      if (!hit && f_queued[i]) begin
+      if (f_queued[i]) begin
         hit = 1'b1;
-        if (f_qpipe[i] == 1'(p)) off = t0 + ((u.fmt == FMT_FP64) ? Q_SAME64 : Q_SAME);
-        else off = t0 + (two_pass_u ? Q_OTHER16 : Q_OTHER);
+        if (f_qpipe[i] == 1'(p)) begin
+          off = prod_t[i] + EST_W'((u.fmt == FMT_FP64) ? Q_SAME64 : Q_SAME);
+        end else begin
+          off = prod_t[i] + EST_W'(two_pass_u ? Q_OTHER16 : Q_OTHER);
+        end
       end
       return hit ? off : '0;
     endfunction
 
     for (genvar p = 0; p < NFMA; p++) begin : g_est
       always_comb begin
-        logic [ EST_W-1:0] k;
-        logic [DIST_W-1:0] r;
+        logic [EST_W-1:0] k;
+        logic [EST_W-1:0] r;
         k = EST_W'(load_q[p]) + EST_W'(1);
         for (int i = 0; i < NRD; i++) begin
           r = ready_off(i, p);
-          if (f_rd[i] && (EST_W'(r) > k)) k = EST_W'(r);
+          if (f_rd[i] && (r > k)) k = r;
         end
         if (k[0] != (phase_q ^ 1'(p))) k = k + EST_W'(1);
         start[p] = k;

@@ -115,14 +115,6 @@ module ogv_top #(
     $fatal(1, "ogv_top: CONFIG %0d names no shipped configuration", CONFIG);
   end
 
-  // The writeback network's wait bound counts on every FMA beat in flight
-  // writing within WB_FMA_DRAIN cycles of its launch.
-  if (ogv_issue_pkg::FMA_WLAT_LC16 > ogv_vrf_pkg::WB_FMA_DRAIN ||
-      ogv_issue_pkg::FMA_WLAT16 > ogv_issue_pkg::FMA_WLAT_LC16 ||
-      ogv_issue_pkg::FMA_WLAT > ogv_issue_pkg::FMA_WLAT16) begin : g_drain_check
-    $fatal(1, "ogv_top: FMA write latency exceeds the writeback drain bound");
-  end
-
   if (!ogv_pkg::cfg_legal(CFG)) begin : g_cfg_check
     $fatal(1, "ogv_top: configuration %0d is not legal", CONFIG);
   end
@@ -242,10 +234,13 @@ module ogv_top #(
   ogv_vrf_wr_if #(.CFG(CFG)) ld_wr ();  // load writeback
   ogv_vrf_wr_if #(.CFG(CFG)) div_wr ();  // divide writeback
   ogv_vrf_wr_if #(.CFG(CFG)) misc_wr ();  // misc pipe writeback
-  ogv_fwd_if #(.CFG(CFG)) misc_fwd ();  // misc result beats, a cycle after pending
+  ogv_fwd_if #(
+      .CFG  (CFG),
+      .PAR_W(ogv_pkg::GEN_W)
+  ) misc_fwd ();  // misc result beats, a cycle after pending
   logic           misc_pend;  // misc result beat pending (slot, generation)
   ogv_pkg::slot_t misc_pend_slot;
-  logic           misc_pend_par;
+  ogv_pkg::gen_t  misc_pend_par;
 
   ogv_fwd_if #(.CFG(CFG)) fwd_early[NFMA] ();  // 32/16-bit results, a cycle early
   ogv_fwd_if #(.CFG(CFG)) fwd_final[NFMA] ();  // writeback beats
@@ -260,7 +255,6 @@ module ogv_top #(
   ogv_fault_if hb_ue ();  // uncorrectable word found by a history restore
 
   logic            vrf_init_busy;  // VRF clear after reset
-  logic            wb_fma_hold;  // writeback: a variable-latency writer waits past its bound
   logic            vrf_inj_applied;  // VRF injection acknowledgement (unused here)
   logic            wdog_expired;
   logic            commit_idle;
@@ -311,7 +305,6 @@ module ogv_top #(
       .sb_misc         (sb_misc),
       .wr_evt          (wr_evt),
       .vrf_init_busy_i (vrf_init_busy),
-      .wb_hold_i       (wb_fma_hold),
       .misc_pend_i     (misc_pend),
       .misc_pend_slot_i(misc_pend_slot),
       .misc_pend_par_i (misc_pend_par),
@@ -435,8 +428,7 @@ module ogv_top #(
       .wr_evt     (wr_evt),
       .hb         (hb),
       .flush_i    (ctl.flush),
-      .init_busy_o(vrf_init_busy),
-      .fma_hold_o (wb_fma_hold)
+      .init_busy_o(vrf_init_busy)
   );
 
   // ---------------------------------------------------------------------------

@@ -41,21 +41,6 @@ package ogv_vrf_pkg;
   localparam int unsigned SH_MISC = 3;  // misc and convert pipe operands, tail merge
   localparam int unsigned NSH = 4;  // shared-port clients
 
-  // Writeback: cycles a variable-latency writer (load, divide, misc) may be refused
-  // before the FMA launches stop for it (ogv_wb fma_hold_o).
-  localparam int unsigned WB_HOLD_WAIT = 16;
-  // Longest FMA launch-to-write distance (first pass of a lane-compare
-  // diagnosed FP16/BF16 beat; ogv_top checks it against ogv_issue_pkg at
-  // elaboration).
-  localparam int unsigned WB_FMA_DRAIN = 14;
-  // Variable-latency writers: the load path, the divide unit, the misc pipe.
-  localparam int unsigned WB_NVAR = 3;
-  // A variable writer whose FMA launches stop honour fma_hold_o is granted
-  // within this many cycles of its first request cycle: the hold wait, the
-  // drain of the beats launched before the hold, one grant of every other
-  // variable writer.
-  localparam int unsigned WB_WAIT_BOUND = WB_HOLD_WAIT + WB_FMA_DRAIN + WB_NVAR;
-
   // FMA read-port operands of a pipe (port index 3p+k).
   localparam int unsigned OPND_A = 0;  // vs1
   localparam int unsigned OPND_B = 1;  // vs2

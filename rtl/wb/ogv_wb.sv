@@ -1,21 +1,23 @@
 // ogv_wb: writeback network: VRF write arbitration, ECC encode, VRF clear.
 // Function : per bank, the writers whose slot is in that bank (bank = slot % 2):
-//            the FMA pipes first (fixed latency, slot reserved at beat launch,
-//            never refused), then the variable-latency writers (load path,
-//            divide unit, misc and convert pipe) round-robin. A variable writer
-//            refused for WB_HOLD_WAIT cycles raises fma_hold_o (registered) until
-//            it is granted: the FMA sequencers launch no beat meanwhile, so the
-//            pipes drain and its wait is bounded. The granted beat is SECDED-
-//            encoded per lane word and written with its lane enables (bank_wr);
-//            a write event names its slot, generation and tag (wr_evt). After
-//            reset a sequencer clears every slot (zero data, valid check bits),
-//            both banks in parallel, in NSLOT/2 cycles, with init_busy_o high and
-//            no writer granted. A granted write whose tag has the history save
-//            bit (hb.save) reads the old word (bank_wr.save) and pushes it to the
-//            history buffer the next cycle; a history restore write (hb.rst_valid,
+//            the fixed-latency writers (FMA pipes, slot reserved at beat
+//            launch) are always granted; otherwise the arbitrated writers (load
+//            data, divide unit, misc and convert pipe) share the bank round
+//            robin. A bank whose arbitrated writer was refused WB_WAIT_LIMIT
+//            cycles in a row raises wr_evt.hold until one is granted; issue then
+//            launches no fixed-latency beat into it, so the bank drains. The
+//            granted beat is SECDED-encoded per lane word and written with its
+//            lane enables (bank_wr); a write event names its slot, generation
+//            parity and tag (wr_evt). After reset a sequencer clears every slot
+//            (zero data, valid check bits), both banks in parallel, in NSLOT/2
+//            cycles, with init_busy_o high and no writer granted and no write
+//            event. A granted write whose tag has the history save bit
+//            (hb.save) reads the old word (bank_wr.save) and pushes it to the
+//            history buffer the next cycle; a history restore (hb.rst_valid,
 //            ahead of every writer) is written raw.
 // Latency  : combinational: gnt, bank_wr and wr_evt are all in the writer's
 //            request cycle; a read requested in the next cycle sees the data.
+//            hold is registered.
 // Handshake: req/gnt; a refused writer holds req and payload until gnt or a
 //            flush (flush_i) withdraws it; nothing is granted at a flush.
 module ogv_wb #(
@@ -38,9 +40,7 @@ module ogv_wb #(
     // commit broadcast: flush (every writer withdraws its request)
     input  logic              flush_i,
     // VRF clear after reset in progress
-    output logic              init_busy_o,
-    // a variable-latency writer waits past its bound: FMA launches stop
-    output logic              fma_hold_o
+    output logic              init_busy_o
 );
 
   localparam int unsigned NL = CFG.nlanes;
@@ -51,24 +51,26 @@ module ogv_wb #(
   localparam int unsigned DW = ogv_pkg::LANE_W;
   localparam int unsigned CW = ogv_pkg::ECC_W;
 
-  // Writer list, highest priority first (history restore is ahead of all).
+  // Writer list: the fixed-latency writers first (granted whenever they
+  // request), then the arbitrated writers (round robin among themselves, with
+  // the bounded wait). History restore is ahead of every writer.
   localparam int unsigned WR_FMA0 = 0;  // FMA pipe p at WR_FMA0 + p
-  localparam int unsigned WR_LD = WR_FMA0 + NFMA;  // load data
+  localparam int unsigned NFIX = NFMA;  // fixed-latency writers
+  localparam int unsigned WR_ARB0 = WR_FMA0 + NFIX;  // first arbitrated writer
+  localparam int unsigned WR_LD = WR_ARB0;  // load data
   localparam int unsigned WR_DIV = WR_LD + 1;  // divide unit
   localparam int unsigned WR_MISC = WR_DIV + 1;  // misc and convert pipe
   localparam int unsigned NWR = WR_MISC + 1;
-  localparam int unsigned WR_VAR0 = WR_LD;  // first variable-latency writer
-  localparam int unsigned NVAR = NWR - WR_VAR0;  // variable-latency writers
-  // Cycles a variable writer may be refused before the FMA launches stop.
-  localparam int unsigned WB_HOLD_WAIT = ogv_vrf_pkg::WB_HOLD_WAIT;
-  localparam int unsigned WAIT_W = $clog2(WB_HOLD_WAIT + 1);
+  localparam int unsigned NARB = NWR - WR_ARB0;  // arbitrated writers
+  localparam int unsigned WAIT_W = $clog2(ogv_pkg::WB_WAIT_LIMIT + 1);
 
   localparam logic [AW-1:0] LAST_ADDR = AW'(DEPTH - 1);
 
-  if (!ogv_pkg::cfg_legal(
-          CFG
-      ) || NBANK != 2 || DEPTH < 2 || NVAR != ogv_vrf_pkg::WB_NVAR) begin : g_chk
+  if (!ogv_pkg::cfg_legal(CFG) || NBANK != 2 || DEPTH < 2 || NARB != ogv_pkg::WB_NARB) begin : g_chk
     $fatal(1, "ogv_wb: illegal configuration (two banks required)");
+  end
+  if (ogv_pkg::WB_WAIT_LIMIT < 1 || NARB < 1) begin : g_chk_wait
+    $fatal(1, "ogv_wb: the wait limit and the arbitrated writer count must be at least 1");
   end
 
   typedef enum logic {
@@ -168,22 +170,30 @@ module ogv_wb #(
   logic [NBANK-1:0][NWR-1:0] bank_gnt;
 
   for (genvar b = 0; b < NBANK; b++) begin : g_bank
-    logic               [NWR-1:0]         breq;
-    logic               [NWR-1:0]         bgnt;
-    logic                                 bvalid;
-    logic               [ AW-1:0]         sel_addr;
-    ogv_pkg::slot_t                       sel_slot;
-    logic                                 sel_par;
-    ogv_pkg::tag_t                        sel_tag;
-    logic               [ NL-1:0][DW-1:0] sel_data;
-    logic               [ NL-1:0]         sel_we;
-    logic               [ NL-1:0][DW-1:0] enc_data;
-    logic                                 sel_save;
-    logic                                 rst_now;
-    logic                                 save_q;
-    ogv_pkg::slot_t                       save_slot_q;
-    ogv_pkg::tag_t                        save_tag_q;
-    ogv_vrf_pkg::word_t [ NL-1:0]         enc_word;
+    logic               [   NWR-1:0]         breq;
+    logic               [   NWR-1:0]         bgnt;
+    logic                                    bvalid;
+    logic               [  NFIX-1:0]         fix_gnt;
+    logic                                    fix_valid;
+    logic               [  NARB-1:0]         arb_gnt;
+    logic                                    arb_valid;
+    logic                                    arb_refused;
+    logic               [WAIT_W-1:0]         wait_q;
+    logic               [WAIT_W-1:0]         wait_d;
+    logic                                    hold_q;
+    logic               [    AW-1:0]         sel_addr;
+    ogv_pkg::slot_t                          sel_slot;
+    logic                                    sel_par;
+    ogv_pkg::tag_t                           sel_tag;
+    logic               [    NL-1:0][DW-1:0] sel_data;
+    logic               [    NL-1:0]         sel_we;
+    logic               [    NL-1:0][DW-1:0] enc_data;
+    logic                                    sel_save;
+    logic                                    rst_now;
+    logic                                    save_q;
+    ogv_pkg::slot_t                          save_slot_q;
+    ogv_pkg::tag_t                           save_tag_q;
+    ogv_vrf_pkg::word_t [    NL-1:0]         enc_word;
 
     // No writer is granted while the clear runs (nothing issues then) or
     // while a history restore writes this bank (every writer is flushed).
@@ -193,39 +203,56 @@ module ogv_wb #(
       assign breq[i] = wr_req[i] && (wr_bank[i] == 1'(b)) && !init_busy && !rst_now && !flush_i;
     end
 
-    // FMA writers first (at most one per bank, never refused), then the
-    // variable-latency writers round-robin in the cycles without an FMA write.
-    logic [NFMA-1:0] fma_gnt;
-    logic            fma_any;
-    logic [NVAR-1:0] var_req;
-    logic [NVAR-1:0] var_gnt;
-    logic            var_valid;
-
+    // Fixed-latency writers first (at most one per bank by the bank phases).
     ogv_arb_fixed #(
-        .N(NFMA)
-    ) u_arb_fma (
-        .req_i      (breq[WR_FMA0+:NFMA]),
-        .gnt_o      (fma_gnt),
+        .N(NFIX)
+    ) u_arb_fix (
+        .req_i      (breq[WR_FMA0+:NFIX]),
+        .gnt_o      (fix_gnt),
         .gnt_idx_o  (),
-        .gnt_valid_o(fma_any)
+        .gnt_valid_o(fix_valid)
     );
 
-    assign var_req = fma_any ? '0 : breq[WR_VAR0+:NVAR];
-
+    // Arbitrated writers round robin; the pointer moves only when one is
+    // granted, so with the bank drained each waits at most NARB - 1 grants.
     ogv_arb_rr #(
-        .N(NVAR)
-    ) u_arb_var (
+        .N(NARB)
+    ) u_arb_rr (
         .clk        (clk),
         .rst_ni     (rst_ni),
-        .req_i      (var_req),
+        .req_i      (breq[WR_ARB0+:NARB] & {NARB{!fix_valid}}),
         .adv_i      (1'b1),
-        .gnt_o      (var_gnt),
+        .gnt_o      (arb_gnt),
         .gnt_idx_o  (),
-        .gnt_valid_o(var_valid)
+        .gnt_valid_o(arb_valid)
     );
 
-    assign bgnt   = {var_gnt, fma_gnt};
-    assign bvalid = fma_any || var_valid;
+    assign bgnt        = {arb_gnt, fix_gnt};
+    assign bvalid      = fix_valid || arb_valid;
+
+    // Bounded wait: consecutive cycles in which an arbitrated writer of this
+    // bank is refused (the bank taken by a fixed-latency writer). At the
+    // limit the registered hold keeps issue from launching fixed-latency
+    // beats into the bank; those in flight write within WB_HOLD_DRAIN
+    // cycles, then the bank is free for the arbitrated writers.
+    assign arb_refused = (|breq[WR_ARB0+:NARB]) && !arb_valid;
+
+    always_comb begin
+      wait_d = '0;
+      if (arb_refused) begin
+        wait_d = (wait_q == WAIT_W'(ogv_pkg::WB_WAIT_LIMIT)) ? wait_q : wait_q + 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_ni) begin
+        wait_q <= '0;
+        hold_q <= 1'b0;
+      end else begin
+        wait_q <= wait_d;
+        hold_q <= (wait_d == WAIT_W'(ogv_pkg::WB_WAIT_LIMIT));
+      end
+    end
 
     // One-hot AND-OR select of the granted writer's payload.
     always_comb begin
@@ -290,6 +317,7 @@ module ogv_wb #(
     assign wr_evt[b].slot   = sel_slot;
     assign wr_evt[b].par    = sel_par;
     assign wr_evt[b].tag    = sel_tag;
+    assign wr_evt[b].hold   = hold_q;
 
     assign bank_gnt[b]      = bgnt;
   end
@@ -298,37 +326,5 @@ module ogv_wb #(
     wr_gnt = '0;
     for (int unsigned b = 0; b < NBANK; b++) wr_gnt = wr_gnt | bank_gnt[b];
   end
-
-  // ---------------------------------------------------------------------------
-  // Bounded wait of the variable-latency writers
-  // ---------------------------------------------------------------------------
-  // A refused writer counts its waiting cycles; from WB_HOLD_WAIT on, the FMA
-  // launches stop until it is granted. Beats already launched still write (at
-  // most the pipe latency), then its bank is free and the round-robin grants
-  // it after at most NVAR - 1 other variable writers.
-  logic [NVAR-1:0][WAIT_W-1:0] wait_q;
-  logic [NVAR-1:0]             starved;
-  logic                        fma_hold_q;
-
-  for (genvar v = 0; v < NVAR; v++) begin : g_wait
-    logic refused;
-    assign refused    = wr_req[WR_VAR0+v] && !wr_gnt[WR_VAR0+v] && !init_busy;
-    assign starved[v] = refused && (wait_q[v] >= WAIT_W'(WB_HOLD_WAIT - 1));
-
-    always_ff @(posedge clk) begin
-      if (!rst_ni || !refused) begin
-        wait_q[v] <= '0;
-      end else if (wait_q[v] != WAIT_W'(WB_HOLD_WAIT)) begin
-        wait_q[v] <= wait_q[v] + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_ni) fma_hold_q <= 1'b0;
-    else fma_hold_q <= |starved;
-  end
-
-  assign fma_hold_o = fma_hold_q;
 
 endmodule

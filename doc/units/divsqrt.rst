@@ -366,7 +366,7 @@ Bounded waits
 - Writeback: the unit is an arbitrated writer of the writeback network
   (round robin with the load data writer and the misc and convert pipe); its
   wait is bounded by the network's bank hold (writeback chapter, Bounded
-  wait): at most ``ogv_pkg::WB_WAIT_BOUND`` (16) refused cycles in a row.
+  wait): at most ``ogv_pkg::WB_WAIT_BOUND`` (20) refused cycles in a row.
 - The bound checker asserts both bounds at the top level.
 
 Completion, traps and machine checks

@@ -313,8 +313,8 @@ the round robin among the arbitrated writers reaches it. Its wait is
 bounded by the network's bank hold (writeback chapter, Bounded wait): after
 ``WB_WAIT_LIMIT`` (4) refused cycles the network raises ``wr_evt[bank].hold``
 for the bank, the FMA sequencers launch no writing step into that bank (a
-due second pass of a 16-bit beat still runs), and the write is granted
-after at most ``ogv_pkg::WB_WAIT_BOUND`` (16) refused cycles; the bound
+due later pass of a 16-bit or diagnosed beat still runs), and the write is granted
+after at most ``ogv_pkg::WB_WAIT_BOUND`` (20) refused cycles; the bound
 checker asserts it. The hold costs nothing when the pipe's writes are
 granted in time, and FMA beats into the other bank keep launching.
 

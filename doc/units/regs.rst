@@ -128,6 +128,16 @@ with an unrelated phase:
   VERSION, AXI_ATTR, LC_STATUS, SAF_SYND and SAF_FIRST read their reset
   values through the header's offsets and CFG0 and CFG1, decoded with the
   header's field macros, give the configuration.
+- ``test_lc_regs``: the lane-compare registers with the bench driving the
+  issue and pipe pulses (take, diagnosed, end with a result summary,
+  flush) and the lane-compare fault port: LC_STATUS, LC_PASSCNT and
+  LC_RESULT after reset, arming, a clean end (two- and four-pass
+  summaries), a mismatch reported while running and one in the end cycle,
+  a flush before the end, a not diagnosed instruction and a flush while
+  armed (registers chapter, Lane-compare diagnostic); an arming write while
+  busy is ignored; a write clears LC_PASSCNT; LC_RESULT ignores writes. Not
+  run: the counter's saturation and a clear in the cycle of an increment
+  (asserted by the safety manager's checker).
 
 Not verified here: AXI4-Lite protocol checkers are not bound on the bench
 (the project's protocol checkers live with the top-level environment); reset

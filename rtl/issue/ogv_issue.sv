@@ -77,7 +77,8 @@ module ogv_issue #(
   if (NS > (1 << SLOT_W) || (NS & (NS - 1)) != 0 || CFG.uq_depth < 1) begin : g_chk_geom
     $fatal(1, "ogv_issue: slot or queue geometry out of range");
   end
-  if (FMA_WLAT16 > WB_HOLD_DRAIN || FMA_WLAT > WB_HOLD_DRAIN || NBANK != 2) begin : g_chk_drain
+  if (FMA_WLAT_LC16 > WB_HOLD_DRAIN || FMA_WLAT16 > WB_HOLD_DRAIN || FMA_WLAT > WB_HOLD_DRAIN ||
+      NBANK != 2) begin : g_chk_drain
     $fatal(1, "ogv_issue: FMA write distance beyond the writeback hold drain");
   end
 
@@ -294,13 +295,21 @@ module ogv_issue #(
   assign lc_take_o    = fma_uop_push && lc_armed_i;
   assign lc_diag_o    = lc_mark;
 
-  // Lane cycles the uop occupies its pipe: one per step, two per 16-bit beat
-  // or per beat of a lane-compare diagnosed uop.
+  // Lane cycles the uop occupies its pipe: one per pass of each step (two
+  // per 16-bit beat or per step of a lane-compare diagnosed uop, four per
+  // beat of a diagnosed 16-bit uop).
   always_comb begin
-    if (u.widen) cost = LOAD_W'({u.src_beats, 1'b0});
-    else if (is_two_pass(u.fmt, u.widen) || lc_mark) cost = LOAD_W'({u.dst_beats, 1'b0});
-    else cost = LOAD_W'(u.dst_beats);
-    if (cost == '0) cost = LOAD_W'(1);
+    logic [LOAD_W-1:0] steps;
+    if (u.widen) steps = LOAD_W'({u.src_beats, 1'b0});
+    else steps = LOAD_W'(u.dst_beats);
+    if (steps == '0) steps = LOAD_W'(1);
+    case (npass(
+        u.fmt, u.widen, lc_mark
+    ))
+      3'd4:    cost = steps << 2;
+      3'd2:    cost = steps << 1;
+      default: cost = steps;
+    endcase
   end
 
   // An FMA uop issues only when every pipe queue has room, so the pipe choice

@@ -89,15 +89,20 @@ clock. The specification is in `doc/` (reStructuredText, start at
 - Lane-compare diagnostic: LC_CTRL.ARM runs the next FMA-pipe command in
   two passes per beat, each lane pair (2k, 2k+1) computing lane 2k's
   elements in both lanes, then lane 2k+1's (one lane: the two 32-bit
-  sub-datapaths); the copies' results and flags are compared at writeback
-  on every pass and one copy of each word is written. A mismatch is a
-  lane-compare fault (level 2, syndrome, first error naming pipe, pair,
-  beat and pass, counter, interrupt) and the command completes MCHECK
-  (cause LANE_CMP). Diagnosed: FP32, widening FP16/BF16 to FP32, and FP64
-  with two or more lanes;
-  LC_STATUS reports BUSY, DONE, MISMATCH and NOT_DIAG. SAF_INJECT TARGET 3
-  flips one result bit of a lane in a diagnosed pass; `sw/` has the
-  arm, result and injection functions.
+  sub-datapaths); FP16 and BF16 in four passes per beat (each pass one
+  16-bit half of one lane of the pair, in both lanes; one lane: one
+  element in both sub-datapaths); the copies' results and flags are
+  compared at writeback on every pass and every written unit comes from
+  its own lane's copy. A mismatch is a lane-compare fault (level 2,
+  syndrome, first error naming pipe, pair, beat and pass, counter,
+  interrupt) and the command completes MCHECK (cause LANE_CMP). Diagnosed:
+  every FMA-pipe command but FP64 with one lane (NOT_DIAG). LC_STATUS
+  reports BUSY, DONE, MISMATCH and NOT_DIAG, LC_PASSCNT counts clean
+  diagnostics, LC_RESULT gives the passes compared and the first
+  mismatching beat, pair and pass with the results and flags compare.
+  SAF_INJECT TARGET 3 flips one result bit of a lane in a diagnosed pass;
+  `sw/` has the arm, result, run (arm, push, wait, read the result) and
+  injection functions.
 - Scoreboard per register beat (RAW, WAW, WAR) with four generations per
   beat, in-order issue at one instruction per cycle, beat-level chaining and
   forwarding.
@@ -273,8 +278,8 @@ Only what was run is listed; each figure names the command that measured it.
 | dependent MISC chain, cycles per link, CONFIG 0 | misc chapter: MVVV and SGNJX <= 4, CVT <= 7 | MVVV 4, SGNJX 4, CVT FP32 to FP32 7, CVT to an integer 7 (chains alternating two registers); in place 4, 4 and 7 | `python dv/tests/top/run.py --config 0 --tests test_perf_misc_latency` (top::TestPerfMiscLatency, also in `make test`) |
 | issue unit alone, synthesis (slow corner, post-synthesis; unit file from `syn/split_units.tcl`, see the scoreboard and issue chapter, Timing) | 400 MHz | 75,645 cells, 8,697 um2, setup WS -2,144.5 ps (not met; see known issues), TNS -6,039,561 ps, hold WS +46.3 ps | `OGV_FILES=<units>/ogv_issue.v bash syn/run_synth.sh edge ogv_issue` |
 | FP32 axpy, 100-cycle read latency, CONFIG 0 | >= 85% R beats busy | 88.9% (1,024 R beats in 1,152 cycles, first AR to last R) | `python dv/tests/top/run.py --config 0 --tests test_perf_axpy` (top::TestPerfAxpy, also in `make test`) |
-| load write wait for a VRF write port, both FMA pipes saturated, CONFIG 0 | - (writeback chapter bound: at most 16 refused cycles) | longest 12 refused cycles over 64 load beats (153 with the hold tied low on a copy of the RTL) | `python dv/tests/top/run.py --config 0 --tests test_wb_wait` (top::TestWbWait, also in `make test`) |
-| divide and misc write wait for a VRF write port, both FMA pipes saturated, CONFIG 0 | - (writeback chapter bound: at most 16 refused cycles) | longest 12 refused cycles over 32 divide beats, 12 over 32 misc beats (with the FMA sequencers' hold check tied off on a copy of the RTL the run stopped on the bound checker: divide writer refused more than 16 cycles) | `python dv/tests/top/run.py --config 0 --tests test_wb_wait_div_misc` (top::TestWbWaitDivMisc, also in `make test`) |
+| load write wait for a VRF write port, both FMA pipes saturated, CONFIG 0 | - (writeback chapter bound: at most 20 refused cycles; 16 when measured) | longest 12 refused cycles over 64 load beats (153 with the hold tied low on a copy of the RTL) | `python dv/tests/top/run.py --config 0 --tests test_wb_wait` (top::TestWbWait, also in `make test`) |
+| divide and misc write wait for a VRF write port, both FMA pipes saturated, CONFIG 0 | - (writeback chapter bound: at most 20 refused cycles; 16 when measured) | longest 12 refused cycles over 32 divide beats, 12 over 32 misc beats (with the FMA sequencers' hold check tied off on a copy of the RTL the run stopped on the bound checker: divide writer refused more than 16 cycles, the bound then) | `python dv/tests/top/run.py --config 0 --tests test_wb_wait_div_misc` (top::TestWbWaitDivMisc, also in `make test`) |
 | history-buffer bank alone, CONFIG 0 (128 entries, synthesis, slow corner, post-synthesis) | 400 MHz | 11,558 cells (5 `fakeregfile_128x64` macros), 2,966.9 um2, setup WS +1130.9 ps, hold WS +10.5 ps | `bash syn/run_synth.sh edge ogv_commit_hb_bank` |
 | commit unit alone (`ogv_commit` with the completion queue and history buffer, CONFIG 0), synthesis (slow corner, post-synthesis; flat-port wrapper `syn/wrap/ogv_commit_syn.sv`), RTL of commit 9f6c2fc (retirement straight into the buffer banks) | 400 MHz | 55,964 cells (10 `fakeregfile_128x64` macros), 9,846.4 um2, setup WS +739.8 ps, TNS 0, hold WS +10.5 ps; worst path: the allocation's trap enables through the reservation fit check to `alloc.ready`. Into the banks: head pointer +1287.4 ps (live bits, find-first), live bits +1482.3 ps (from `lsu_wr_idle` through the retirement and the tag compare), reservation counts +904.1 ps; paths from the retirement's inputs (`lsu_wr_idle`, bus-error valid) and from the completion-queue head into the banks exist (worst +1275.9 and +1406.9 ps) | `bash syn/run_synth.sh edge ogv_commit_syn` |
 | the same, RTL of commit cb8571d: the retirement's free request, release and clear registered before the banks | 400 MHz | 59,095 cells (10 `fakeregfile_128x64` macros), 9,977.7 um2, setup WS +742.8 ps, TNS 0, hold WS +10.5 ps; worst path: the same allocation path to `alloc.ready`. Into the banks: head pointer +1101.8 ps (live bits, find-first), live bits +1661.8 ps (from a history push), reservation counts +798.9 ps (from the allocation's uop); no timing path from the retirement's inputs or from the completion-queue head into any bank flop (OpenSTA `report_checks -from ... -to` on the netlist: "No paths found") | `bash syn/run_synth.sh edge ogv_commit_syn` |
@@ -282,7 +287,7 @@ Only what was run is listed; each figure names the command that measured it.
 | FMA residue checks against planted faults (each in a copy of the repository) | - | 5 of 6 faults flagged by the checkers (adder, normalizer, multiplier, aligner, rounder; the sixth, a split-mode carry kill one bit lower, changed no result and no residue in the run: by reasoning that carry is always 0); FMA lane chapter, Residue checking | `python dv/tests/fma_lane/run.py --quick` on each copy |
 | residue error to fault level / fault interrupt | within 8 cycles | 2 / 4 cycles from the checker (both configurations) | `make test` (top::TestResidueFault) |
 | lane-compare mismatch (injected) to fault level / fault interrupt | within 8 cycles | 2 / 4 cycles from the stimulus (the compare cycle C8 of the first pass of beat 0, eight cycles after its launch), every injected case, both configurations | `make test` (top::TestLaneCompare) |
-| lane-compare test against planted faults (each in a copy of the repository, CONFIG 1) | - | 2 of 2 flagged: the written high half taken from the first pass's copy (register file against the model), the compare blind to results (MCHECK response, LC_STATUS and syndrome checks); a compare blind to flags was not planted (no test makes only the flags differ) | `python dv/tests/top/run.py --config 1 --tests test_lane_compare` on each copy |
+| lane-compare test against planted faults (each in a copy of the repository, CONFIG 1) | - | 2 of 2 flagged: the written high half taken from the first pass's copy (register file against the model), the compare blind to results (MCHECK response, LC_STATUS and syndrome checks); a compare blind to flags was not planted (no test makes only the flags differ). Four-pass FP16/BF16: 3 of 3 flagged: the one-lane 16-bit compare blind to results (MCHECK response, LC_STATUS, syndrome); the 16-bit half of a pass taken from the copy bit (register file against the model); each unit written from the neighbouring element's pass with one lane (not flagged by the test as it then was, whose only register-file compare came at the end after later cases had overwritten the results; flagged once the test compared the register file after every armed case) | `python dv/tests/top/run.py --config 1 --tests test_lane_compare` on each copy |
 | load stream alone (LSU bench), CONFIG 0 | - | 91.0% aligned, 79.1% unaligned R beats busy | `make test` (lsu::test_throughput, lsu::test_throughput_unaligned) |
 | random FP32 LMUL-8 gather alone (LSU bench), read latency 100 / 10 cycles | no target (printed) | CONFIG 0: 0.155 / 0.968 elements per cycle (16 / 11 reads in flight); CONFIG 1: 0.039 / 0.306 (4 / 4) | `python dv/tests/lsu/run.py --tests test_gather_throughput` |
 | safety-monitor configuration, synthesis (RTL of commit 88318fe: with the divide unit, before the history buffer) | 400 MHz / 100 MHz | 140,495 cells, 19,173 um2, setup WS +405.8 ps (divide lane round stage, residue check), TNS 0, hold WS +1.8 ps (post-synthesis, slow corner) | `bash syn/run_synth.sh safety` |
@@ -303,11 +308,6 @@ Failing tests:
   reports to the safety manager are specified (misc and convert pipe
   chapter, Residue checking) but not in this build: no injected CVT
   completes MCHECK and no report is seen (both configurations).
-- `top::TestLaneCompare16`: the lane-compare diagnostic of FP16 and BF16
-  commands in four passes and the LC_PASSCNT and LC_RESULT registers are
-  specified (FMA pipe chapter, Lane-compare diagnostic; registers chapter)
-  but not in this build: FP16 and BF16 commands report NOT_DIAG and both
-  registers read 0 (both configurations).
 - `top::TestStoreFwd`: store-data forwarding from the FMA and misc result
   buses is specified (load-store unit chapter, Store-data forwarding) but
   not in this build: the store reads the beat from the VRF after the
@@ -332,11 +332,8 @@ Features of the specification that this build does not contain:
   syn/run_synth.sh edge ogv_misc_syn` on the revision that connected it), so the
   hook (machine check RESIDUE of the completion) is driven low; the
   integer-to-FP normalization and the FP-to-integer path have no check.
-- Lane-compare diagnostic of FP16 and BF16 (non-widening) commands: they run
-  as usual and LC_STATUS reports NOT_DIAG (a 16-bit beat already takes two
-  lane passes; diagnosing it would take four). There is no pass counter
-  or last-result register beyond LC_STATUS. Divide and square root commands
-  are not FMA-pipe commands: they never take the diagnostic.
+- Divide and square root commands are not FMA-pipe commands: they never
+  take the lane-compare diagnostic.
 - Divide lane: the injection of a half (SAF_INJECT pipe 3, block BLK_DIV)
   flips the recurrence check and the rounder check of that half at once and
   the fault report names BLK_DIV for both, so an injection test cannot show
@@ -355,8 +352,12 @@ Features of the specification that this build does not contain:
 
 Weaknesses found by tests, probes and review:
 - Loads are written to the register file in program order; their wait for a
-  VRF write port is bounded (16 refused cycles, shared with the divide and
-  misc writers), their wait for the scoreboard (older readers and writers of
+  VRF write port is bounded (20 refused cycles, shared with the divide and
+  misc writers; 16 before the four-pass lane-compare diagnostic of
+  FP16/BF16, whose beats write 14 cycles after their first pass, raised the
+  FMA drain from 10 to 14 cycles: a diagnosed 16-bit first pass could be
+  held back instead while the bank's arbitrated writers are refused, which
+  would keep 16, but that is not built), their wait for the scoreboard (older readers and writers of
   the beat) is not part of that bound. The bound is checked by assertion only
   in the whole unit (top-level tests): the register-file bench drives the FMA
   write ports without the bank hold.
@@ -494,13 +495,24 @@ Weaknesses found by tests, probes and review:
   frame is still incomplete (scalar beats missing) gets the fault report
   and no response until its frame completes.
 - Lane-compare diagnostic: the lane-input swizzle adds a 2:1 multiplexer
-  at the end of the FMA operand stage and the pair compare sits at the
-  writeback stage; neither has been timed. The compare covers the pair's
-  lane results and flags at the writeback stage, not the operand stage,
-  the hold registers or the tail merge after it (a fault there is common to
-  both copies). The compare also runs on lanes wholly past VL (both copies
+  at the end of the FMA operand stage, the merge of the passes a 2:1
+  multiplexer per 16-bit unit at C7 and C8, and the pair compare sits at
+  the writeback stage; none of them has been timed. The compare covers the
+  pair's lane results and flags at the writeback stage, not the operand
+  stage, the hold registers, the merge hold of the earlier passes or the
+  tail merge after it (a fault there is common to both copies). The compare also runs on lanes wholly past VL (both copies
   have the same inputs). The data injection acts on the result at the
   writeback stage, so it does not exercise a fault inside a lane.
+- Lane-compare diagnostic: only `top::TestLaneCompare` arms it, one
+  instruction at a time after the unit drained, each followed by one
+  dependent FMA; no random mix arms it, so a diagnosed four-pass FP16/BF16
+  instruction among other traffic in both pipes (write order, WAW behind
+  its 14-cycle write, writeback holds) rests on the sequencer's and pipe's
+  checkers and on reasoning, not on a test. The dependent distances of a
+  diagnosed instruction (8 FP32, 9 FP64, 12 FP16/BF16) are derived from
+  the pass timing, not measured. LC_PASSCNT's saturation at 65,535 and a
+  clear in the cycle of an increment are asserted by the safety checker
+  but not run.
 - The FMA-kernel figure with a trap enabled does not count history-buffer
   pushes; that every destination beat saves follows from the save rule
   (the commit and top-level trap tests check saves and restores).

@@ -577,6 +577,59 @@ To be measured once the coverage target runs (not measured yet):
   (``c_stall``);
 - reset asserted with reads, writes and responses outstanding.
 
+Gate-level netlist test
+-----------------------
+
+The requirements' sign-off asks that the synthesized netlist of the smallest
+shipped configuration (the safety monitor, ``CONFIG = 1``) pass one
+top-level test and, started from X in Icarus, leave reset with every control
+output known. ``syn/run_gls.sh`` (``make gls``; ``syn/run_pnr.sh`` calls it
+after its synthesis) runs it on the netlist the flow wrote
+(``results/.../1_2_yosys.v`` in ``build/syn/<config>-ogv_top/``, made by
+``bash syn/run_synth.sh safety`` or ``make pnr``). The script compiles it
+with Icarus (``iverilog -g2012``) together with the ASAP7 standard-cell
+Verilog models of the flow's platform folder (``$FLOW_HOME/platforms/asap7/
+verilog/stdcell``, the RVT files, read where they are) and the project's
+macro simulation models (``rtl/common/macro_models.f``), and runs
+``dv/tests/gls/test_gls.py`` on it with cocotb (``dv/tests/gls/run.py``).
+The simulation has no delays: the cells' specify blocks are not used, and
+Icarus ignores the edge-sensitive ``ifnone`` paths of the cells with
+asynchronous set and reset (a warning, not read as an error). A missing
+netlist, model folder or macro model, a compile error, a test that fails or
+reports no result fails the target.
+
+``test_reset_x`` (X check). No initial value is set: every flip-flop (the
+cells' UDPs) and every macro word starts at X. The testbench drives every
+input to a known value from time 0, holds ``rst_ni`` low for three ``clk``
+cycles and ``prst_ni`` for three ``pclk`` cycles (the integration chapter's
+reset length), asserted together, and releases each. From the release of
+each domain's reset on, for 64 ``clk`` cycles (past the register-file clear
+of 32 cycles) and at each falling edge of ``clk``, every control output must
+be 0 or 1:
+
+- core domain: ``s_cmd_tready``, ``m_rsp_tvalid``, ``m_axi_awvalid``,
+  ``m_axi_wvalid``, ``m_axi_bready``, ``m_axi_arvalid``, ``m_axi_rready``,
+  ``irq_fault_o``, ``irq_done_o``, ``fault_level_o``;
+- register domain: ``s_axil_awready``, ``s_axil_wready``, ``s_axil_bvalid``,
+  ``s_axil_arready``, ``s_axil_rvalid``.
+
+The payload and qualifier outputs (``m_rsp_tdata``, ``m_rsp_tlast``, the AXI
+address, length, size, burst, data, strobe and last outputs, ``s_axil_bresp``
+and ``s_axil_rdata``/``rresp``) are not control outputs: the X check does
+not require them known while their valid is low; the command test below
+requires them known whenever their valid is high.
+
+``test_cmd_sequence`` (one top-level test). After a second reset of the same
+length and the register-file clear: SETVL (VL 4, SEW 32, LMUL 1), three
+unit-stride FP32 loads, a multiply-accumulate (MACC), a vector-scalar
+multiply, two stores, GETFLAGS and FENCE, sent one frame after another on
+``s_cmd``; the memory is a cocotbext-axi AXI RAM with random FP32 operands.
+Expected responses and the final memory come from the reference model
+(``dv/model``) executing the same frames; the test checks every response
+(status, flags, cause, tag, sequence number, result), the bytes the stores
+wrote, that no response beat is missing or unexpected, and that every
+payload output is known whenever its valid is high.
+
 Seeds and runs
 --------------
 

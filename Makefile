@@ -10,13 +10,16 @@
 #   make test-long   the same tests with their full iteration counts and seeds
 #   make synth   ASAP7 synthesis and timing of the main configuration
 #   make pnr     ASAP7 place and route of the safety-monitor configuration
-#                (unit by unit past 40,000 cells; outside CI)
+#                (unit by unit past 40,000 cells; outside CI), with the
+#                gate-level netlist test after the synthesis
+#   make gls     gate-level netlist test of the safety-monitor configuration in
+#                Icarus, on the netlist of syn/run_synth.sh safety or make pnr
 PYTHON ?= python3
 TEST_JOBS ?=
 # with -j, the output of each target stays together
 MAKEFLAGS += --output-sync=target
 
-.PHONY: all ci lint test test-long elab formal synth pnr clean
+.PHONY: all ci lint test test-long elab formal synth pnr gls clean
 all: ci
 ci: lint test elab
 
@@ -40,6 +43,9 @@ synth:
 
 pnr:
 	bash syn/run_pnr.sh safety
+
+gls:
+	PYTHON=$(PYTHON) bash syn/run_gls.sh safety
 
 clean:
 	rm -rf build

@@ -7,7 +7,8 @@
 # whole design is laid out there; past that, syn/split_units.tcl writes each
 # unit of ogv_top (a repeated unit once) as elaborated in the configuration,
 # and each unit, or only the one named, is laid out in
-# build/pnr/<config>/<unit>/, smallest first. After each layout
+# build/pnr/<config>/<unit>/, smallest first. Before the layout the
+# synthesized netlist runs the gate-level test (syn/run_gls.sh). After each layout
 # syn/pnr_check.tcl prints its figures: routing, DRC violations, clock
 # periods, ports without an I/O delay, and worst setup and hold slack and
 # total negative slack at the slow (WC) and fast (BC) corners (ps). Fails
@@ -97,6 +98,13 @@ fi
 cells="$(synth_cells "$top_work")"
 [ -n "$cells" ] || { echo "pnr: FAIL: no cell count after synthesis"; exit 1; }
 echo "pnr: $cfg ogv_top: $cells cells after synthesis"
+# gate-level netlist test of the synthesized netlist (syn/run_gls.sh): a
+# failure fails make pnr; the layout runs anyway
+if [ "$cfg" = safety ]; then
+  bash "$root/syn/run_gls.sh" "$cfg" || { echo "pnr: gate-level test failed"; status=1; }
+else
+  echo "pnr: gate-level test not run: it is written for the safety-monitor configuration"
+fi
 
 if [ "$cells" -le "$max_cells" ]; then
   layout "$top_work" ogv_top || status=1

@@ -1,0 +1,113 @@
+#!/usr/bin/env python3
+"""Gate-level test of a synthesized ogv_top netlist in Icarus (test plan,
+Gate-level netlist test): compiles the netlist with the standard-cell models
+and the macro simulation models (iverilog -g2012) and runs test_gls.py on it
+with cocotb (test_reset_x, then test_cmd_sequence, in one simulation).
+
+  run.py --netlist FILE --cells FILE[,FILE...] [--build DIR]
+
+Exits non-zero when a file is missing, the compile fails, a test fails or
+the result file does not list both tests."""
+
+import argparse
+import sys
+import time
+from pathlib import Path
+
+HERE = Path(__file__).resolve().parent
+DV = HERE.parent.parent
+ROOT = DV.parent
+sys.path.insert(0, str(HERE.parent))
+import unit_runner as ur  # noqa: E402
+
+ur.add_path(DV, HERE)
+
+TESTS = ["test_reset_x", "test_cmd_sequence"]
+MACRO_LIST = ROOT / "rtl" / "common" / "macro_models.f"
+
+
+def fail(msg):
+    print(f"gls: FAIL: {msg}", flush=True)
+    return 1
+
+
+def main():
+    ap = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    ap.add_argument("--netlist", required=True)
+    ap.add_argument("--cells", required=True, help="standard-cell model files, comma-separated")
+    ap.add_argument("--build", default=str(ROOT / "build" / "gls"))
+    a = ap.parse_args()
+    netlist = Path(a.netlist)
+    if not netlist.is_file():
+        return fail(f"no netlist {netlist}")
+    cells = [Path(c) for c in a.cells.split(",") if c]
+    if not cells:
+        return fail("no standard-cell model file given")
+    for c in cells:
+        if not c.is_file():
+            return fail(f"no standard-cell model file {c}")
+    if not MACRO_LIST.is_file():
+        return fail(f"no macro model list {MACRO_LIST.relative_to(ROOT)}")
+    try:
+        macros = ur.read_file_list(MACRO_LIST)[0]
+    except SystemExit as exc:  # a listed file that does not exist
+        return fail(str(exc))
+    if not macros:
+        return fail(f"no macro model listed in {MACRO_LIST.relative_to(ROOT)}")
+    for m in macros:
+        if not Path(m).is_file():
+            return fail(f"no macro model {m}")
+    build = Path(a.build)
+    build.mkdir(parents=True, exist_ok=True)
+    from cocotb_tools import runner as cocotb_runner
+
+    r = cocotb_runner.get_runner("icarus")
+    sources = [str(netlist)] + [str(m) for m in macros] + [str(c) for c in cells]
+    t0 = time.monotonic()
+    try:
+        r.build(sources=sources, hdl_toplevel="ogv_top", build_dir=str(build),
+                build_args=["-g2012"], timescale=("1ns", "1ps"), always=True,
+                log_file=str(build / "build.log"))
+    except BaseException as exc:  # noqa: BLE001  a failed compile fails the target
+        if isinstance(exc, KeyboardInterrupt):
+            raise
+        return fail(f"Icarus compile failed ({type(exc).__name__}); see {build / 'build.log'}")
+    t_build = time.monotonic() - t0
+    print(f"gls: compiled in {t_build:.0f} s ({len(cells)} cell model files, "
+          f"{len(macros)} macro models)", flush=True)
+    xml = build / "results.xml"
+    log = build / "sim.log"
+    for f in (xml, log):
+        if f.exists():
+            f.unlink()
+    t1 = time.monotonic()
+    try:
+        r.test(hdl_toplevel="ogv_top", test_module="test_gls", build_dir=str(build),
+               test_dir=str(build), results_xml=str(xml), log_file=str(log))
+    except BaseException as exc:  # noqa: BLE001  a simulator that stops is a failure
+        if isinstance(exc, KeyboardInterrupt):
+            raise
+        print(f"gls: simulator stopped ({type(exc).__name__})")
+    t_sim = time.monotonic() - t1
+    for line in log.read_text(errors="replace").splitlines() if log.exists() else []:
+        if any(k in line for k in ("X check", "command sequence", "unknown", "response",
+                                   "memory at", "errors", "control outputs")):
+            print("gls: " + line.strip())
+    cases = ur.parse_results(xml)
+    if cases is None:
+        return fail(f"no result file; see {log}")
+    names = {n: ok for n, ok in cases}
+    bad = [t for t in TESTS if t not in names]
+    if bad:
+        return fail(f"tests without a result: {', '.join(bad)}; see {log}")
+    for t in TESTS:
+        print(f"gls: {t}: {'PASS' if names[t] else 'FAIL'}")
+    print(f"gls: simulation wall time {t_sim:.0f} s (compile {t_build:.0f} s)")
+    if not all(names[t] for t in TESTS):
+        return fail(f"see {log}")
+    print("gls: PASS", flush=True)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,231 @@
+"""Gate-level tests of the synthesized ogv_top netlist (safety-monitor
+configuration) in Icarus: the X check after reset from an all-X start, then
+one command sequence checked against the reference model (test plan,
+Gate-level netlist test)."""
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.simtime import get_sim_time
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
+from cocotbext.axi import AxiBus, AxiRam, AxiStreamBus, AxiStreamFrame, AxiStreamSink
+from cocotbext.axi import AxiStreamSource
+
+from env.ogv_stim import pack, rand_fp
+from model import consts as C
+from model import encode as E
+from model.memory import MemImage
+from model.model import Geometry, OgvModel
+
+CLK_NS = 2.5    # 400 MHz core clock
+PCLK_NS = 10.0  # 100 MHz register clock
+RESET_CYCLES = 3   # integration chapter: each reset held at least three cycles of its clock
+CLEAR_CYCLES = 32  # register-file clear after rst_ni deasserts (NSLOT / 2)
+X_CHECK_CYCLES = 64
+CONFIG = 1
+MEM_SIZE = 1 << 16
+SEED = 12
+
+# control outputs that must be 0 or 1 from the release of their domain's reset
+CORE_CTRL = ["s_cmd_tready", "m_rsp_tvalid", "m_axi_awvalid", "m_axi_wvalid",
+             "m_axi_bready", "m_axi_arvalid", "m_axi_rready", "irq_fault_o",
+             "irq_done_o", "fault_level_o"]
+REG_CTRL = ["s_axil_awready", "s_axil_wready", "s_axil_bvalid", "s_axil_arready",
+            "s_axil_rvalid"]
+# payload outputs that must be known whenever their valid is high
+PAYLOAD = {
+    "m_rsp_tvalid": ["m_rsp_tdata", "m_rsp_tlast"],
+    "m_axi_awvalid": ["m_axi_awid", "m_axi_awaddr", "m_axi_awlen", "m_axi_awsize",
+                      "m_axi_awburst", "m_axi_awlock", "m_axi_awcache", "m_axi_awprot"],
+    "m_axi_wvalid": ["m_axi_wdata", "m_axi_wstrb", "m_axi_wlast"],
+    "m_axi_arvalid": ["m_axi_arid", "m_axi_araddr", "m_axi_arlen", "m_axi_arsize",
+                      "m_axi_arburst", "m_axi_arlock", "m_axi_arcache", "m_axi_arprot"],
+}
+# inputs driven to a known value from time 0 (the bus models take theirs over)
+INPUTS_ZERO = ["test_en_i", "s_cmd_tvalid", "s_cmd_tdata", "s_cmd_tlast", "m_rsp_tready",
+               "m_axi_awready", "m_axi_wready", "m_axi_bid", "m_axi_bresp", "m_axi_bvalid",
+               "m_axi_arready", "m_axi_rid", "m_axi_rdata", "m_axi_rresp", "m_axi_rlast",
+               "m_axi_rvalid", "s_axil_awaddr", "s_axil_awprot", "s_axil_awvalid",
+               "s_axil_wdata", "s_axil_wstrb", "s_axil_wvalid", "s_axil_bready",
+               "s_axil_araddr", "s_axil_arprot", "s_axil_arvalid", "s_axil_rready"]
+
+
+def known(sig):
+    return sig.value.is_resolvable
+
+
+class Clocks:
+    started = False
+
+
+def start_clocks(dut):
+    if not Clocks.started:
+        Clock(dut.clk, CLK_NS, unit="ns").start()
+        Clock(dut.pclk, PCLK_NS, unit="ns").start()
+        Clocks.started = True
+
+
+async def apply_reset(dut):
+    """Both resets asserted together; rst_ni released after RESET_CYCLES clk
+    cycles, prst_ni after RESET_CYCLES pclk cycles. Returns when both are high."""
+    dut.rst_ni.value = 0
+    dut.prst_ni.value = 0
+
+    async def release(clk, rst):
+        await ClockCycles(clk, RESET_CYCLES)
+        await FallingEdge(clk)
+        rst.value = 1
+
+    core = cocotb.start_soon(release(dut.clk, dut.rst_ni))
+    reg = cocotb.start_soon(release(dut.pclk, dut.prst_ni))
+    await core
+    await reg
+
+
+@cocotb.test()
+async def test_reset_x(dut):
+    """From an all-X start, every control output is 0/1 from the release of
+    its domain's reset for X_CHECK_CYCLES clk cycles."""
+    for name in INPUTS_ZERO:
+        getattr(dut, name).value = 0
+    dut.rst_ni.value = 0
+    dut.prst_ni.value = 0
+    await Timer(1, unit="ns")
+    unknown_at_start = [n for n in CORE_CTRL + REG_CTRL if not known(getattr(dut, n))]
+    dut._log.info("control outputs unknown before the first clock edge: %d of %d (%s)",
+                  len(unknown_at_start), len(CORE_CTRL + REG_CTRL),
+                  " ".join(unknown_at_start) or "none")
+    start_clocks(dut)
+    errors = []
+    checks = 0
+    core_rel = cocotb.start_soon(apply_reset(dut))
+    cycle = 0
+    while cycle < X_CHECK_CYCLES:
+        await FallingEdge(dut.clk)
+        names = []
+        if int(dut.rst_ni.value) == 1:
+            names += CORE_CTRL
+        if int(dut.prst_ni.value) == 1:
+            names += REG_CTRL
+        if int(dut.rst_ni.value) == 1 and int(dut.prst_ni.value) == 1:
+            cycle += 1
+        for n in names:
+            checks += 1
+            v = getattr(dut, n).value
+            if not v.is_resolvable:
+                errors.append(f"{n} = {v} at {get_sim_time('ns')} ns")
+    await core_rel
+    dut._log.info("X check: %d output samples over %d cycles after both resets "
+                  "released, outputs checked: %s", checks, X_CHECK_CYCLES,
+                  " ".join(CORE_CTRL + REG_CTRL))
+    for e in errors[:40]:
+        dut._log.error("unknown control output: %s", e)
+    assert not errors, f"{len(errors)} unknown control output samples after reset"
+
+
+async def watch_payload(dut, errors):
+    """Every payload output is known whenever its valid is high."""
+    while True:
+        await FallingEdge(dut.clk)
+        for valid, payload in PAYLOAD.items():
+            if not known(getattr(dut, valid)):
+                errors.append(f"{valid} unknown at {get_sim_time('ns')} ns")
+                continue
+            if int(getattr(dut, valid).value):
+                for n in payload:
+                    if not known(getattr(dut, n)):
+                        errors.append(f"{n} unknown with {valid} high at "
+                                      f"{get_sim_time('ns')} ns")
+        for n in CORE_CTRL + REG_CTRL:
+            if not known(getattr(dut, n)):
+                errors.append(f"{n} unknown at {get_sim_time('ns')} ns")
+
+
+def frames_of(rng, geom):
+    vl = geom.vlen // 32  # LMUL 1, SEW 32: one register
+    a, b, c, y = 0x1000, 0x1100, 0x1200, 0x2000
+    scalar = 0x3FC00000  # 1.5
+    data = {addr: pack([rand_fp(C.FP32, rng, p_special=0, p_sub=0) for _ in range(vl)], 32)
+            for addr in (a, b, c)}
+    frames = [E.setvl(vl, 32, 1, htag=0x101),
+              E.load(1, a, sew=32, htag=0x102),
+              E.load(2, b, sew=32, htag=0x103),
+              E.load(3, c, sew=32, htag=0x104),
+              E.fma(C.MACC, 3, 1, 2, fmt=C.FP32, htag=0x105),
+              E.fma(C.MUL, 4, 0, 3, fmt=C.FP32, scalar=scalar, htag=0x106),
+              E.store(3, y, sew=32, htag=0x107),
+              E.store(4, y + 0x100, sew=32, htag=0x108),
+              E.getflags(htag=0x109),
+              E.fence(htag=0x10A)]
+    return frames, data, [(y, vl * 4), (y + 0x100, vl * 4)]
+
+
+@cocotb.test()
+async def test_cmd_sequence(dut):
+    """SETVL, loads, MACC, vector-scalar MUL, stores, GETFLAGS, FENCE; responses
+    and stored bytes against the reference model."""
+    start_clocks(dut)
+    geom = Geometry.of_config(CONFIG)
+    rng = random.Random(SEED)
+    frames, data, stored = frames_of(rng, geom)
+    ram = AxiRam(AxiBus.from_prefix(dut, "m_axi"), dut.clk, dut.rst_ni,
+                 reset_active_level=False, size=MEM_SIZE)
+    mem = MemImage(MEM_SIZE, geom.beat_bytes)
+    for addr, payload in data.items():
+        ram.write(addr, payload)
+        mem.write(addr, payload)
+    model = OgvModel(geom, mem)
+    expected = []
+    for f in frames:
+        out = model.execute(f)
+        if out.rsp is not None:
+            expected.append(out.rsp)
+    src = AxiStreamSource(AxiStreamBus.from_prefix(dut, "s_cmd"), dut.clk, dut.rst_ni,
+                          reset_active_level=False, byte_lanes=1)
+    sink = AxiStreamSink(AxiStreamBus.from_prefix(dut, "m_rsp"), dut.clk, dut.rst_ni,
+                         reset_active_level=False, byte_lanes=1)
+    await FallingEdge(dut.clk)
+    await apply_reset(dut)
+    await ClockCycles(dut.clk, CLEAR_CYCLES + 4)
+    errors = []
+    watch = cocotb.start_soon(watch_payload(dut, errors))
+    t0 = get_sim_time("ns")
+    for f in frames:
+        await src.send(AxiStreamFrame(tdata=list(f)))
+    got = []
+    timeout = 3000
+    for _ in range(timeout):
+        await RisingEdge(dut.clk)
+        while not sink.empty():
+            frame = sink.recv_nowait()
+            if len(frame.tdata) != 1:
+                errors.append(f"response frame of {len(frame.tdata)} beats")
+            got += [E.decode_rsp(int(w)) for w in frame.tdata]
+        if len(got) >= len(expected):
+            break
+    await ClockCycles(dut.clk, 20)
+    while not sink.empty():
+        got += [E.decode_rsp(int(w)) for w in sink.recv_nowait().tdata]
+    cycles = (get_sim_time("ns") - t0) / CLK_NS
+    watch.cancel()
+    for i, exp in enumerate(expected):
+        if i >= len(got):
+            errors.append(f"response {i} missing: expected {exp}")
+        elif got[i] != exp:
+            errors.append(f"response {i}: got {got[i]}, expected {exp}")
+        else:
+            dut._log.info("response %d: %s", i, got[i])
+    for extra in got[len(expected):]:
+        errors.append(f"unexpected response {extra}")
+    for addr, n in stored:
+        want = mem.read(addr, n)
+        have = ram.read(addr, n)
+        if want != have:
+            errors.append(f"memory at 0x{addr:x}: got {have.hex()}, expected {want.hex()}")
+    dut._log.info("command sequence: %d frames, %d responses checked, %d stored bytes "
+                  "checked, %.0f cycles from the first command", len(frames), len(expected),
+                  sum(n for _, n in stored), cycles)
+    for e in errors[:40]:
+        dut._log.error("%s", e)
+    assert not errors, f"{len(errors)} errors"

@@ -55,15 +55,10 @@ def known(sig):
     return sig.value.is_resolvable
 
 
-class Clocks:
-    started = False
-
-
 def start_clocks(dut):
-    if not Clocks.started:
-        Clock(dut.clk, CLK_NS, unit="ns").start()
-        Clock(dut.pclk, PCLK_NS, unit="ns").start()
-        Clocks.started = True
+    """Both clocks; a test's tasks end with the test, so each test starts them."""
+    Clock(dut.clk, CLK_NS, unit="ns").start()
+    Clock(dut.pclk, PCLK_NS, unit="ns").start()
 
 
 async def apply_reset(dut):

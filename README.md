@@ -247,7 +247,11 @@ timed on an idle machine.
 
 Other targets: `make test-long` (longer random runs), `make formal`
 (SymbiYosys proofs), `make synth` (ASAP7 synthesis and timing of the main
-configuration), `make pnr` (layout of the safety-monitor configuration).
+configuration), `make pnr` (layout of the safety-monitor configuration,
+with the gate-level netlist test after its synthesis), `make gls` (the
+gate-level netlist test alone, in Icarus, on the netlist that
+`bash syn/run_synth.sh safety` or `make pnr` left in
+`build/syn/safety-ogv_top/`; test plan, Gate-level netlist test).
 
 ## Measured results
 

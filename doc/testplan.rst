@@ -518,6 +518,25 @@ test_perf_axpy           unit-stride FP32 axpy, LMUL 8 strips, fixed 100-cycle
                          read latency (in-order memory, no back-pressure):
                          R beats / cycles from the first AR to the last R
                          beat, target >= 85%
+test_div_gen             DIV, SQRT and RDIV (FP32 LMUL 8, FP64 LMUL 2) with
+                         their groups reused while the divide runs: a load
+                         into the divisor group behind the DIV (WAR), a MACC
+                         on the quotient (RAW), a load into the quotient
+                         group (WAW over two pending writers), a second
+                         divide into a group with a divide pending; values,
+                         flags and register dump against the model
+test_wb_wait             LMUL-8 loads, each followed by 24 LMUL-8 MACCs
+                         that keep both FMA pipes writing both banks every
+                         cycle while the load lands: every load write
+                         granted within the writeback bound (16 refused
+                         cycles), the bank hold exercised (main
+                         configuration), values in the register dump
+test_wb_wait_div_misc    the same for the divide and misc writers: an LMUL-8
+                         DIV, then an LMUL-8 MVVV behind 4 MACCs, each with
+                         LMUL-8 MACCs that keep both pipes writing both
+                         banks: every divide and misc write granted within
+                         16 refused cycles, the bank hold exercised for each
+                         (main configuration), values in the register dump
 ======================== =====================================================
 
 The performance targets are the specification's figures, set at the main

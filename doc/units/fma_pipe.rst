@@ -115,10 +115,16 @@ Every pipe watches the early and final buses of every pipe and keeps the
 delayed copy of each final bus. It also watches the misc and convert pipe's
 bus (``fwd_in_misc``): a step launched in ``L`` while that pipe showed the
 beat pending takes it from the bus in ``L + 1`` (misc and convert pipe
-chapter, Forwarding). The operand stage compares slot and
-generation: a generation is written once, and the pending read keeps the
-next writer of that generation from issuing, so any match carries the right
-value. Bus data are whole merged beats (lanes wholly past VL carry the old
+chapter, Forwarding). The operand stage compares slot and generation parity
+on the FMA buses and slot and the whole two-bit generation on the misc
+pipe's bus (the step record carries two-bit generations): the sequencer
+launches a step on a bus operand only when every generation older than the
+one it reads is written (the scoreboard's ``prev_wr``), so no older writer
+of the same parity is in flight, and the pending read keeps every younger
+FMA writer of that parity from launching before the read; the misc pipe may
+show a younger beat of the same parity (it computes a beat before its write
+checks), which the two-bit compare tells apart. Any match therefore carries
+the right value. Bus data are whole merged beats (lanes wholly past VL carry the old
 value), so a consumer never needs ``lane_we``. A forwarded operand carries
 no ECC status; a VRF operand does.
 

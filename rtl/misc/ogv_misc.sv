@@ -5,15 +5,17 @@
 //            conversions in NLANES ogv_misc_cvt behind a fixed spread network;
 //            gather of a destination beat's passes with the tail merge; flags
 //            and the lowest trapping element; result queue; VRF write of
-//            generation !par_vd[j] after WAW/WAR (like the load path), held
-//            until granted; completion report (MVFS result in it).
+//            generation par_vd[j] + 1 after WAW/WAR at write time (like the
+//            load path), held until granted; completion report (MVFS result).
+//            The head beat is shown pending with its two-bit generation and
+//            forwarded a cycle later.
 // Latency  : from the grant of a pass's last read: short operations write in
 //            cycle SHORT_LAT = 3, converts in CVT_WR_LAT = 6 (empty result
 //            queue, immediate grant); completion the cycle after the last
 //            write's grant.
 // Handshake: uop_i valid/ready (ready = queue not full); rd req/gnt (held);
-//            wr req/gnt (held; a variable-latency writer of the writeback
-//            network, granted within WB_WAIT_BOUND cycles); cpl valid only;
+//            wr req/gnt (held; an arbitrated writer of the writeback network,
+//            granted after at most WB_WAIT_BOUND refused cycles); cpl valid;
 //            ctl.flush drops every instruction: no write or completion in or
 //            after its cycle.
 module ogv_misc #(
@@ -33,7 +35,7 @@ module ogv_misc #(
     // forwarding: result-queue head now (FMA RAW rule), its beat a cycle later
     output logic                fwd_pend_o,
     output ogv_pkg::slot_t      fwd_pend_slot_o,
-    output logic                fwd_pend_par_o,
+    output ogv_pkg::gen_t       fwd_pend_par_o,
            ogv_fwd_if.src       fwd,
     // completion report
            ogv_cpl_if.unit      cpl,
@@ -61,7 +63,7 @@ module ogv_misc #(
     logic                  write;
     logic                  cpl;     // completes the uop
     slot_t                 slot;
-    logic                  par;
+    gen_t                  par;     // generation written (p + 1)
     tag_t                  tag;
     flags_t                flags;
     logic                  trap;
@@ -487,15 +489,23 @@ module ogv_misc #(
   // ---------------------------------------------------------------------------
   // Write (WAW and WAR at write time, like the load path) and completion
   // ---------------------------------------------------------------------------
+  // The beat completes generation p + 1 (rq_head.par): generation p before
+  // this instruction is written and has no pending reader, or this writer has
+  // passed those checks. The scoreboard keeps this writer pending until its
+  // write (it is not a write-time writer of iss_ld_i), so generation p is not
+  // reused before it: the tail merge read of p, which comes before this
+  // check, always finds p.
   logic                  sb_ok;
   logic [$clog2(NS)-1:0] wslot;
+  gen_t                  gen_old;
 
   assign wslot = rq_head.slot[$clog2(NS)-1:0];
-  assign sb_ok  = (sb.written[wslot][!rq_head.par] && sb.rd_idle[wslot][!rq_head.par]) ||
+  assign gen_old = rq_head.par - 1'b1;
+  assign sb_ok   = (sb.written[wslot][gen_old] && sb.rd_idle[wslot][gen_old]) ||
       sb.wr_ok[wslot][rq_head.par];
   assign wr.req = !rq_empty && rq_head.write && sb_ok && !flush;
   assign wr.slot = rq_head.slot;
-  assign wr.par = rq_head.par;
+  assign wr.par = rq_head.par[0];
   assign wr.tag = rq_head.tag;
   assign wr.wdata = rq_head.data;
   assign wr.lane_we = '1;
@@ -504,9 +514,11 @@ module ogv_misc #(
   // Forwarding: the head beat of the result queue is the final value of its
   // generation (whole merged lane words), whether or not it is written yet.
   // A reader that sees it pending in cycle L takes it from the bus in L + 1.
+  // The two-bit generation is shown: the beat may be computed ahead of its
+  // WAW/WAR checks, while readers of the generation two before it wait.
   logic           fwd_v_q;
   slot_t          fwd_slot_q;
-  logic           fwd_par_q;
+  gen_t           fwd_par_q;
   logic  [BW-1:0] fwd_data_q;
 
   assign fwd_pend_o      = !rq_empty && rq_head.write && !flush;

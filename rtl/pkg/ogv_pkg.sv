@@ -474,7 +474,27 @@ package ogv_pkg;
   endfunction
 
   typedef logic [SLOT_W-1:0] slot_t;
-  typedef logic [MAX_GRP_BEATS-1:0] grp_par_t;  // per-beat generation parity of a group
+  // Scoreboard generation of a register beat: NGEN generations per beat,
+  // numbered modulo NGEN. Buses and write ports carry only the generation's
+  // low bit (its parity); the scoreboard rules keep that unambiguous (see the
+  // scoreboard and issue chapter).
+  localparam int unsigned GEN_W = 2;
+  localparam int unsigned NGEN = 1 << GEN_W;
+  typedef logic [GEN_W-1:0] gen_t;
+  typedef gen_t [MAX_GRP_BEATS-1:0] grp_par_t;  // per-beat generation of a group
+
+  // Bounded wait of the arbitrated VRF writers (see the writeback chapter): a
+  // bank whose arbitrated writer has been refused WB_WAIT_LIMIT consecutive
+  // cycles holds back the launch of fixed-latency beats into it; every
+  // fixed-latency writer writes at most WB_HOLD_DRAIN cycles after its launch.
+  localparam int unsigned WB_WAIT_LIMIT = 4;
+  localparam int unsigned WB_HOLD_DRAIN = 10;
+  // Arbitrated writers (load data, divide unit, misc and convert pipe). Each
+  // is granted after at most WB_WAIT_BOUND refused cycles: the wait limit, the
+  // drain of the beats launched before the hold, one grant of every other
+  // arbitrated writer.
+  localparam int unsigned WB_NARB = 3;
+  localparam int unsigned WB_WAIT_BOUND = WB_WAIT_LIMIT + WB_HOLD_DRAIN + WB_NARB - 1;
 
   // ---------------------------------------------------------------------------
   // Micro-instruction (decoded by the front end, completed by issue)
@@ -515,7 +535,7 @@ package ogv_pkg;
     // derived at decode
     logic [GRP_BEAT_W-1:0]  src_beats;   // beats of a source group touched (ceil(VL*SEW/BEAT))
     logic [GRP_BEAT_W-1:0]  dst_beats;   // beats of the destination group touched
-    // scoreboard generation parity per beat (captured at issue)
+    // scoreboard generation per beat (captured at issue)
     grp_par_t               par_vd;      // generation of vd before this instruction
     grp_par_t               par_vs1;
     grp_par_t               par_vs2;

@@ -334,9 +334,25 @@ Features of the specification that this build does not contain:
 - Clock gating of idle pipes: `test_en_i` has no consumer.
 - Coverage, mutant and formal-in-CI targets of the sign-off section
   (`make formal` exists and runs outside CI).
-- `make pnr`: the gate-level netlist test in Icarus is not built.
+- `make pnr`: the gate-level netlist test (`make gls`, test plan,
+  Gate-level netlist test) is built but has not yet been run to its end on
+  the safety-monitor netlist: the synthesis started for it (`bash
+  syn/run_synth.sh safety`, RTL of commit 085f92c) had not written its
+  netlist when this was recorded. Its test file passed on the RTL in
+  Verilator (a probe, not part of any suite: both tests, 10 responses and 32
+  stored bytes against the model), which checks the testbench, not the
+  netlist.
 
 Weaknesses found by tests, probes and review:
+- The gate-level netlist test (`make gls`) runs without delays (the cells'
+  specify blocks unused) on the netlist before placement (no clock tree,
+  no layout buffering): it checks function and reset, not timing, and the
+  laid-out netlist is not simulated. With zero delays it relies on Icarus
+  applying the cells' UDP outputs after the processes woken by the same
+  clock edge (the macro models' `always_ff` blocks), as a probe of one
+  flip-flop feeding a macro's write enable showed. It runs one command
+  sequence (SETVL, loads, FMA, stores, GETFLAGS, FENCE): no trap, DIV,
+  MISC, register access or error path on the netlist.
 - Loads are written to the register file in program order; their wait for a
   VRF write port is bounded (16 refused cycles, shared with the divide and
   misc writers), their wait for the scoreboard (older readers and writers of

@@ -85,10 +85,12 @@ bound, whatever the fixed-latency writers do:
   bank is granted (it falls in the cycle after that grant).
 - While ``hold`` of a bank is high, issue launches no fixed-latency beat
   that writes the bank (FMA sequencer, launch condition 6 of the issue
-  chapter; a forced 16-bit second pass still runs). Every fixed-latency
-  writer writes at most ``WB_HOLD_DRAIN`` (``ogv_pkg``, 10: the 16-bit FMA
-  first pass to its write) cycles after its launch, so the bank has no
-  fixed-latency write from ``WB_HOLD_DRAIN`` cycles after ``hold`` rose.
+  chapter; a forced later pass still runs). Every fixed-latency writer
+  writes at most ``WB_HOLD_DRAIN`` (``ogv_pkg``, 14: the first pass of a
+  lane-compare diagnosed FP16/BF16 beat to its write, FMA pipe chapter; a
+  16-bit first pass writes after 10) cycles after its launch, so the bank
+  has no fixed-latency write from ``WB_HOLD_DRAIN`` cycles after ``hold``
+  rose.
 - The arbitrated writers of the bank then share it round robin; the FMA
   beats that launch again once ``hold`` falls write at least
   ``FMA_WLAT`` (8) cycles later, so every waiting arbitrated writer gets its
@@ -96,8 +98,10 @@ bound, whatever the fixed-latency writers do:
 
 Bound: an arbitrated writer that requests from cycle ``r`` is granted at the
 latest in cycle ``r + WB_WAIT_BOUND`` with ``ogv_pkg::WB_WAIT_BOUND =
-WB_WAIT_LIMIT + WB_HOLD_DRAIN + WB_NARB - 1`` = 16 (load data, divide unit,
-misc and convert pipe: each refused at most 16 cycles in a row). A
+WB_WAIT_LIMIT + WB_HOLD_DRAIN + WB_NARB - 1`` = 20 (load data, divide unit,
+misc and convert pipe: each refused at most 20 cycles in a row; 16 before
+diagnosed FP16/BF16 beats were built: the bound follows the longest FMA
+write distance, which the four-pass diagnostic raised from 10 to 14). A
 writer added to the list keeps the bound only if it follows the same rule:
 fixed-latency writers launch nothing into a held bank and write within
 ``WB_HOLD_DRAIN`` of their launch (``ogv_issue`` checks its FMA distances
@@ -212,8 +216,8 @@ writers: each of two rounds is an LMUL-8 FP32 DIV into group 24 followed by
 keep both pipes writing both banks while its first beats are written), then
 4 MACCs, an LMUL-8 MVVV into group 24 and 20 MACCs (the MACCs ahead of it
 already write both banks when its first beats are ready). It checks that
-every divide and misc write is granted within the bound (16 refused
-cycles), that each of the two writers was refused at least
+every divide and misc write is granted within the bound (20 refused
+cycles; 16 when these figures were measured), that each of the two writers was refused at least
 ``WB_WAIT_LIMIT`` cycles in a row in the main configuration, and the values
 through the responses and the register dump. Measured with ``python
 dv/tests/top/run.py --config 0 --tests test_wb_wait_div_misc``: 32 divide
@@ -221,7 +225,7 @@ beats and 32 misc beats, longest wait 12 refused cycles for each; CONFIG 1:
 0 for both. On a copy of the RTL with the FMA sequencers' hold check tied
 off (``hold_good`` always true) the same run stopped on
 ``ogv_wb_wait_chk`` (the divide writer refused more than 16 cycles in a
-row).
+row, the bound at that time).
 
 The register-file bench does not drive the hold into its FMA writers; its
 load-against-FMA test covers the fixed-priority part (the load waits while

@@ -347,7 +347,10 @@ Weaknesses found by tests, probes and review:
   clock edge (the macro models' `always_ff` blocks), as a probe of one
   flip-flop feeding a macro's write enable showed. It runs one command
   sequence (SETVL, loads, FMA, stores, GETFLAGS, FENCE): no trap, DIV,
-  MISC, register access or error path on the netlist.
+  MISC, register access or error path on the netlist. It has been run on
+  the netlist of the RTL of commit 085f92c only (before the four-generation
+  scoreboard and the 16-bit lane-compare diagnostic); the call from
+  `make pnr` has not been run.
 - Loads are written to the register file in program order; their wait for a
   VRF write port is bounded (20 refused cycles, shared with the divide and
   misc writers; 16 before the four-pass lane-compare diagnostic of

@@ -112,7 +112,9 @@ phase keeps a dependent step of the same bank at an even distance in the
 same pipe, so the C8 half bus is used only with one pipe.
 
 Every pipe watches the early and final buses of every pipe and keeps the
-delayed copy of each final bus. It also watches the misc and convert pipe's
+delayed copy of each final bus (the LSU's store-data reader watches the
+same buses, without a delayed copy: load-store unit chapter, Store-data
+forwarding). It also watches the misc and convert pipe's
 bus (``fwd_in_misc``): a step launched in ``L`` while that pipe showed the
 beat pending takes it from the bus in ``L + 1`` (misc and convert pipe
 chapter, Forwarding). The operand stage compares slot and

@@ -83,7 +83,11 @@ RAW
    pipe chapter), or when the misc and convert pipe shows the beat pending
    at the head of its result queue in the launch cycle (``misc_pend_i``;
    the beat is on that pipe's bus in the operand cycle, misc and convert
-   pipe chapter, Forwarding).
+   pipe chapter, Forwarding). A store-data read of ``(s, p)`` by the LSU is
+   present when the beat is written or is on a forwarding bus (an FMA
+   pipe's ``fwd_early`` or ``fwd_final``, the misc pipe's ``fwd``) in the
+   reader's read cycle; either way the LSU reports the read on ``sb_st`` in
+   that cycle (load-store unit chapter, Store-data forwarding).
 WAW
    A writer of generation ``!p`` may write when ``written[s][p]``. An FMA
    step checks this at launch and also accepts an older FMA writer of

@@ -30,6 +30,8 @@ Module               Function
 ``ogv_lsu_st_ctl``   store table, access-fault scan, commit release,
                      store-data reader, store buffer, element-address
                      buffer, completion
+``ogv_lsu_st_fwd``   store-data forwarding: match of the result buses
+                     with the beat the reader waits for, data register
 ``ogv_lsu_st_axi``   store burst split, AW, W realigner and WSTRB, B, errors
 ``ogv_lsu_scan``     access-fault scanner (misaligned element, MPU), one
                      instance for loads and one for stores
@@ -329,13 +331,106 @@ Store table
    all stores that may still reach memory are visible to loads.
 
 Data reader (chaining)
-   The oldest store whose data is not yet all read requests its beats in
-   order through ``st_rd``, each as soon as ``written[s][par_vd[j]]`` holds
-   and a store-buffer entry is free (reserved at grant). Each granted read
-   pulses ``sb_st.evt_*`` with the slot and generation; the data arrives the
-   next cycle and is written to the store buffer. An uncorrectable error
-   (``ue``) in any lane word of the beat marks the store MCHECK with cause
-   ECC_UE.
+   The oldest store whose data is not yet all read takes its beats in
+   order, at most one per cycle, each once a store-buffer entry is free
+   (reserved when the beat is taken). Beat ``j`` is slot ``s = vd x BPR +
+   j`` of generation ``p = par_vd[j]`` (``ogv_pkg::gen_t``). In cycle ``t``
+   the beat is taken
+
+   - from the VRF when ``written[s][p]`` holds: the reader requests it
+     through ``st_rd`` and holds the request with its slot until the grant
+     (cycle ``t``); the data arrive in ``t + 1``;
+   - from a result bus when the beat is not written and a bus carries it in
+     ``t`` (see Store-data forwarding), unless the index reader is granted
+     ``st_rd`` in ``t``; the bus data are registered and arrive in
+     ``t + 1``.
+
+   Each taken beat, from either source, pulses ``sb_st.evt_*`` with its slot
+   and generation in ``t``, so the pending-reader count of the generation
+   drops as for a VRF read and the WAR check of a younger writer of the beat
+   stays right. The data are written to the store buffer in ``t + 1``. An
+   uncorrectable error (``ue``) in any lane word of a beat read from the VRF
+   marks the store MCHECK with cause ECC_UE; a forwarded beat has no ECC
+   status (it never passed through the VRF).
+
+Store-data forwarding
+   The reader watches the result buses of every FMA pipe, ``fwd_early``
+   and ``fwd_final`` (FMA pipe chapter, Forwarding), and the misc and
+   convert pipe's ``fwd`` (misc and convert pipe chapter, Forwarding):
+   ``2 x NFMA + 1`` buses (5 in the edge-inference configuration, 3 in the
+   safety-monitor one), the inputs ``fwd_in_early[NFMA]``,
+   ``fwd_in_final[NFMA]`` and ``fwd_in_misc`` of ``ogv_lsu``
+   (``ogv_fwd_if.dst``), in that order in the flat bus vector of
+   ``ogv_lsu_st_fwd``. That module compares every bus's valid, slot and
+   generation parity with the beat the reader waits for, selects the
+   matching bus's data (AND-OR select; at most one bus matches, which the
+   bound checker asserts) and registers it at the end of the cycle. Bus
+   data are whole beats with the tail already merged (lanes wholly past VL
+   carry the old value), the form the FMA operand stage takes; ``lane_we``
+   is not used, and the store's W strobes cover only bytes below its
+   length, so no merged byte reaches memory.
+
+   Match rule: a bus carries only a generation's parity (``ogv_fwd_if``
+   ``par``), which the reader compares with the low bit of ``p``. A match is
+   the wanted beat. A generation is written once; the next writer of ``p``'s
+   number cannot issue before the store's read event (its read of ``p`` is
+   counted at issue); and an older writer of the same number has left every
+   bus before the reader looks: the writer of ``p`` issues no earlier than
+   the write cycle of the generation before last (issue chapter, Generation
+   reuse), the store issues at least one cycle after its producer, and the
+   reader looks at a beat at the earliest in the cycle after the store's
+   issue, while the last bus copy of a write is on ``fwd_final`` in its
+   write cycle or on the misc pipe's ``fwd`` in the cycle after the write's
+   grant. With more than two generations per beat (``ogv_pkg::NGEN > 2``)
+   the reader also requires the generation before ``p`` to be written
+   (``written[s][p - 1]``), so that no older writer of ``p``'s parity can
+   still be in flight; when that flag's number has been reused by a younger
+   writer the beat waits for the VRF, a missed forward and never a wrong
+   one. The buses are valid only for a beat's final value (the 16-bit first
+   passes and the first passes of a lane-compare step drive neither bus),
+   and every pipe withdraws its buses in a flush cycle.
+
+   One read event per cycle: a bus take is not a grant of ``st_rd``, so it
+   waits while the index reader of indexed stores is granted the port in
+   the same cycle (the index reader's event takes ``sb_st`` then); the beat
+   is taken from a later bus copy or, once written, from the VRF.
+
+   Cycle relation. The producer writes the beat in cycle ``W`` (its grant
+   on the writeback network); the store's reader waits for that beat with a
+   free store-buffer entry and the shared port otherwise idle:
+
+   ============================= ================ ============ ============
+   producer                      bus (cycle)      in the store through the
+                                                  buffer       VRF
+   ============================= ================ ============ ============
+   FMA FP32, FP16, BF16,         ``fwd_early``    ``W``        ``W + 2``
+   widening                      (``W - 1``)
+   FMA FP64                      ``fwd_final``    ``W + 1``    ``W + 2``
+                                 (``W``)
+   misc and convert pipe, beat   ``fwd``          ``L + 2``    ``G + 2``
+   at the head of its result     (``L + 1``)
+   queue from ``L``, write
+   granted in ``G >= L``
+   ============================= ================ ============ ============
+
+   Through the VRF the written flag is visible from ``W + 1``, the read is
+   granted in ``W + 1`` at the earliest and its data arrive in ``W + 2``
+   (later when the shared read port is busy). A misc result reaches the
+   store's buffer in the same cycle either way when its write is granted in
+   ``L``; forwarding removes the write's wait (its WAW and WAR checks and
+   the arbitration) from the store's path. The store's completion is
+   reported two cycles after its last beat enters the buffer (Completion),
+   so a one-beat store of an FP32 FMA beat written in ``W`` completes in
+   ``W + 2`` (FP64: ``W + 3``) against ``W + 4`` through the VRF, and is
+   released to AW and W by its commit as before.
+
+   Traps and flushes: a forwarded beat is in the store buffer like a read
+   one, and store data leave the buffer only after the store commits, so a
+   trap or machine check of the producer (older than the store) or of any
+   instruction before the store flushes it and drops its entries (Flush);
+   nothing reaches AXI. A flush cycle takes no beat; a beat taken in the
+   cycle before a flush is discarded in the flush cycle, as a VRF read in
+   flight.
 
 Completion
    Stores complete in program order, when all their data is in the buffer
@@ -507,8 +602,13 @@ burst, at most ``nwr_out`` outstanding, B only with a burst outstanding,
 bus-error report held until ready); ``ogv_lsu_buf_chk`` (store-buffer
 reservation within ``stb_depth``); ``ogv_lsu_port_chk`` on ``st_rd``,
 ``ld_rd`` and ``ld_wr`` (request held with a stable payload until granted
-unless a flush withdraws it). The common FIFOs and credit counters carry
-their own checkers. The unit test also instantiates the project's AXI4
+unless a flush withdraws it); ``ogv_lsu_fwd_chk`` on the store-data
+reader (at most one result bus matches the beat in a cycle the reader
+takes it from a bus; a bus take only of a beat not written, with
+store-buffer room, outside a flush cycle and never in a cycle the shared
+port grants either client; every taken beat, from the VRF or a bus, pulses
+one read event with its slot and generation, and no event without a take).
+The common FIFOs and credit counters carry their own checkers. The unit test also instantiates the project's AXI4
 protocol checker (``dv/assert/ogv_axi4_chk.sv``) on the harness's manager
 port, and ``ogv_assert_ctl``, which holds every assertion off until the
 first clock edge with reset low: the simulation starts from random state,

@@ -198,7 +198,8 @@ fwd_pend_o   out (+ ``fwd_pend_slot_o``,  result beat pending at the head of
              ``fwd_pend_par_o``)          the result queue (to the FMA
                                           sequencers)
 fwd          ``ogv_fwd_if.src``           that beat one cycle later (to the
-                                          FMA operand stages)
+                                          FMA operand stages and the LSU's
+                                          store-data reader)
 cpl          ``ogv_cpl_if.unit``          completion report
 ctl          ``ogv_ctl_if.unit``          flush
 ============ ============================ ========================================
@@ -367,6 +368,13 @@ generation, data). A flush clears both.
   generation from launching before the old beat's bus copy has gone (its
   writer issues no earlier than the old beat's write, its readers launch two
   cycles later at the earliest).
+- LSU store-data reader (load-store unit chapter, Store-data
+  forwarding): a store waiting for the beat takes it from ``fwd`` in any
+  cycle it is there and not yet written (from ``L + 1``), and reports the
+  read on ``sb_st`` in that cycle; the beat is in the store buffer one cycle
+  later, whether or not the write has been granted. From the cycle after
+  the write's grant the beat is written, and the store reads it from the
+  VRF.
 - Only the head entry is shown: a beat behind it in the queue waits for the
   entries before it to be written.
 
@@ -405,9 +413,9 @@ is granted within ``WB_WAIT_BOUND`` cycles of its first request cycle.
 Limitations
 -----------
 
-- Forwarding reaches the FMA pipes only: store data and this pipe's own
-  reads of a result take it from the VRF, from the cycle after its write
-  (the store path has no forwarding input from any pipe).
+- Forwarding reaches the FMA pipes and the store data path only: this
+  pipe's own reads of a result, and the divide unit's, take it from the
+  VRF, from the cycle after its write.
 - Residue checks of the converters: hook only, the rounders' checks are
   not taken (timing; see Residue checking).
 - History buffer: the pipe's writes are saved like every writer's (the

@@ -4,7 +4,10 @@ Writeback network
 ``ogv_wb`` (``rtl/wb/``) arbitrates the VRF write port of each bank among the
 writers, SECDED-encodes every lane word on its way to the bank, reports every
 performed write to the scoreboard, and clears the VRF after reset. The
-forwarding buses of the pipes run from pipe to pipe (``ogv_fwd_if``) and do
+forwarding buses of the pipes (``ogv_fwd_if``: ``fwd_early`` and
+``fwd_final`` of every FMA pipe, ``fwd`` of the misc and convert pipe) run
+from the pipes to the operand stages of every FMA pipe and to the LSU's
+store-data reader (load-store unit chapter, Store-data forwarding) and do
 not pass through this unit.
 
 Files: ``rtl/wb/wb.f`` lists ``ogv_wb.sv`` (it needs ``rtl/vrf/vrf.f`` for

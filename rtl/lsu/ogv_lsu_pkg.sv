@@ -1,7 +1,8 @@
 // ogv_lsu_pkg: definitions local to the load-store unit.
 // Function : access descriptors kept per load slot and per store-table entry,
-//            sizing of the load slots and the store table, and helpers for the
-//            byte length and element index of a unit-stride access.
+//            sizing of the load slots, the store table and the store-data
+//            forwarding buses, and helpers for the byte length and element
+//            index of a unit-stride access.
 // Latency  : none (definitions only).
 // Handshake: none.
 package ogv_lsu_pkg;
@@ -36,6 +37,13 @@ package ogv_lsu_pkg;
   // Store-table entries: queued stores plus committed stores awaiting B.
   function automatic int unsigned nst_entries(ogv_pkg::cfg_t c);
     return 2 * c.uq_depth;
+  endfunction
+
+  // Result buses the store-data reader watches, in this order in its flat bus
+  // vector: fwd_early of every FMA pipe, fwd_final of every FMA pipe, then
+  // the misc and convert pipe's fwd.
+  function automatic int unsigned nfwd_bus(ogv_pkg::cfg_t c);
+    return 2 * c.nfma + 1;
   endfunction
 
   // Byte length of a unit-stride access of vl elements of width sew.

@@ -474,7 +474,14 @@ package ogv_pkg;
   endfunction
 
   typedef logic [SLOT_W-1:0] slot_t;
-  typedef logic [MAX_GRP_BEATS-1:0] grp_par_t;  // per-beat generation parity of a group
+  // Scoreboard generation of a register beat: NGEN generations per beat,
+  // numbered modulo NGEN. Buses and write ports carry only the generation's
+  // low bit (its parity); the scoreboard rules keep that unambiguous (see the
+  // scoreboard and issue chapter).
+  localparam int unsigned GEN_W = 1;
+  localparam int unsigned NGEN = 1 << GEN_W;
+  typedef logic [GEN_W-1:0] gen_t;
+  typedef gen_t [MAX_GRP_BEATS-1:0] grp_par_t;  // per-beat generation of a group
 
   // ---------------------------------------------------------------------------
   // Micro-instruction (decoded by the front end, completed by issue)

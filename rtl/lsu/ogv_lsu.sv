@@ -5,8 +5,8 @@
 //            of indexed loads; ogv_lsu_ld_data: landing buffer, realigner,
 //            VRF write with tail merge) and store path
 //            (ogv_lsu_st_ctl: store table, access-fault scan, data and index
-//            readers with chaining, store and element-address buffers, commit
-//            release; ogv_lsu_st_axi: AW/W with
+//            readers with chaining and forwarding from the result buses, store
+//            and element-address buffers, commit release; ogv_lsu_st_axi: AW/W with
 //            exact WSTRB, B, bus-error reports), AXI attributes from the
 //            register block, AXI timeout reports.
 // Latency  : see the sub-units; R and B are always accepted (rready and
@@ -30,6 +30,10 @@ module ogv_lsu #(
            ogv_vrf_rd_if.client ld_rd,
     // VRF write (load data)
            ogv_vrf_wr_if.client ld_wr,
+    // result buses into the store-data reader: FMA early and final, misc
+           ogv_fwd_if.dst       fwd_in_early[CFG.nfma],
+           ogv_fwd_if.dst       fwd_in_final[CFG.nfma],
+           ogv_fwd_if.dst       fwd_in_misc,
     // completion reports
            ogv_cpl_if.unit      ld_cpl,
            ogv_cpl_if.unit      st_cpl,
@@ -56,6 +60,7 @@ module ogv_lsu #(
   localparam int unsigned LAW = $clog2(CFG.ldb_depth);
   localparam int unsigned SBW = $clog2(CFG.stb_depth);
   localparam int unsigned EAW = $clog2(ogv_lsu_pkg::ea_depth(CFG));
+  localparam int unsigned NFB = ogv_lsu_pkg::nfwd_bus(CFG);
 
   if (!ogv_pkg::cfg_legal(CFG)) begin : g_chk
     $fatal(1, "ogv_lsu: illegal configuration");
@@ -278,6 +283,26 @@ module ogv_lsu #(
   logic                   [    1:0][                EAW-1:0] ea_raddr;
   logic                   [    1:0][ogv_pkg::AXI_ADDR_W-1:0] ea_rdata;
   logic                   [    1:0][                  EAW:0] ea_rptr;
+  logic                   [NFB-1:0]                          fwd_valid;
+  ogv_pkg::slot_t         [NFB-1:0]                          fwd_slot;
+  logic                   [NFB-1:0]                          fwd_par;
+  logic                   [NFB-1:0][                 BW-1:0] fwd_data;
+
+  // Flat bus vector in ogv_lsu_pkg::nfwd_bus order: early, final, misc.
+  for (genvar q = 0; q < CFG.nfma; q++) begin : g_fwd
+    assign fwd_valid[q]          = fwd_in_early[q].valid;
+    assign fwd_slot[q]           = fwd_in_early[q].slot;
+    assign fwd_par[q]            = fwd_in_early[q].par;
+    assign fwd_data[q]           = fwd_in_early[q].data;
+    assign fwd_valid[CFG.nfma+q] = fwd_in_final[q].valid;
+    assign fwd_slot[CFG.nfma+q]  = fwd_in_final[q].slot;
+    assign fwd_par[CFG.nfma+q]   = fwd_in_final[q].par;
+    assign fwd_data[CFG.nfma+q]  = fwd_in_final[q].data;
+  end
+  assign fwd_valid[NFB-1] = fwd_in_misc.valid;
+  assign fwd_slot[NFB-1]  = fwd_in_misc.slot;
+  assign fwd_par[NFB-1]   = fwd_in_misc.par;
+  assign fwd_data[NFB-1]  = fwd_in_misc.data;
 
   ogv_lsu_st_ctl #(
       .CFG(CFG)
@@ -301,6 +326,10 @@ module ogv_lsu #(
       .rd_gnt_i      (st_rd.gnt),
       .rd_rdata_i    (st_rd.rdata),
       .rd_ue_i       (st_rd.ue),
+      .fwd_valid_i   (fwd_valid),
+      .fwd_slot_i    (fwd_slot),
+      .fwd_par_i     (fwd_par),
+      .fwd_data_i    (fwd_data),
       .cpl_valid_o   (st_cpl.valid),
       .cpl_o         (st_cpl.cpl),
       .st_live_o     (st_live_v),

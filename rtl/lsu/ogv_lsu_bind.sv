@@ -1,7 +1,7 @@
 // ogv_lsu_bind: binds the load-store unit checkers (simulation only).
-// Function : attaches ogv_lsu_ld_chk, ogv_lsu_st_chk, ogv_lsu_buf_chk and
-//            ogv_lsu_port_chk to the LSU sub-units (the index reader's
-//            read port included).
+// Function : attaches ogv_lsu_ld_chk, ogv_lsu_st_chk, ogv_lsu_buf_chk,
+//            ogv_lsu_fwd_chk and ogv_lsu_port_chk to the LSU sub-units (the
+//            index reader's read port included).
 // Latency  : none.
 // Handshake: none.
 bind ogv_lsu_ld_ctl ogv_lsu_ld_chk #(
@@ -57,6 +57,31 @@ bind ogv_lsu_st_ctl ogv_lsu_buf_chk #(
     .res_q    (res_q),
     .wptr_q   (wptr_q),
     .sb_rptr_i(sb_rptr_i)
+);
+
+bind ogv_lsu_st_ctl ogv_lsu_fwd_chk #(
+    .CFG(CFG)
+) u_fwd_chk (
+    .clk        (clk),
+    .rst_ni     (rst_ni),
+    .flush_i    (flush_i),
+    .fwd_valid_i(fwd_valid_i),
+    .fwd_slot_i (fwd_slot_i),
+    .fwd_par_i  (fwd_par_i),
+    .fwd_data_i (fwd_data_i),
+    .dt_slot    (dt_slot),
+    .rd_par     (rd_par),
+    .rd_wr      (rd_wr),
+    .space      (space),
+    .fw_take    (fw_take),
+    .vrf_take   (vrf_take),
+    .ix_evt     (ix_evt),
+    .dv_q       (dv_q),
+    .dv_fwd_q   (dv_fwd_q),
+    .sb_wdata   (sb_wdata),
+    .evt_valid_o(evt_valid_o),
+    .evt_slot_o (evt_slot_o),
+    .evt_par_o  (evt_par_o)
 );
 
 bind ogv_lsu_st_ctl ogv_lsu_port_chk #(

@@ -4,14 +4,16 @@
 //            tracking (a store whose tag commits is released to AXI), flush of
 //            uncommitted stores, access-fault scan (ogv_lsu_scan: misaligned
 //            element, MPU write permission per element), store-data reader
-//            (one register beat per cycle as soon as the scoreboard says it is
-//            written, a read event per beat), index reader of indexed stores
+//            (one register beat per cycle, from the VRF once the scoreboard
+//            says it is written, or from a result bus that carries it before,
+//            ogv_lsu_st_fwd; a read event per beat), index reader of indexed stores
 //            (ogv_lsu_idx, sharing the read port), store buffer (stb_depth
 //            beats) and element-address buffer (ogv_ram_1wnr, circular),
 //            completion in program order (data in and scan done: OK, TRAP,
 //            MCHECK on an uncorrectable data or index word), byte ranges of
 //            held stores for load ordering.
-// Latency  : store data enters the buffer the cycle after the VRF read grant;
+// Latency  : store data enter the buffer the cycle after the VRF grant or the
+//            bus take;
 //            the completion is reported two cycles after the last beat enters
 //            or the scan ends, whichever is later.
 // Handshake: uop valid/ready; st_rd req held with its slot until gnt (a flush
@@ -24,7 +26,8 @@ module ogv_lsu_st_ctl #(
     localparam int unsigned   NS  = ogv_pkg::nslot(CFG),
     localparam int unsigned   NL  = CFG.nlanes,
     localparam int unsigned   SBW = $clog2(CFG.stb_depth),
-    localparam int unsigned   EAW = $clog2(ogv_lsu_pkg::ea_depth(CFG))
+    localparam int unsigned   EAW = $clog2(ogv_lsu_pkg::ea_depth(CFG)),
+    localparam int unsigned   NFB = ogv_lsu_pkg::nfwd_bus(CFG)
 ) (
     // clock and reset
     input  logic                                                            clk,
@@ -41,16 +44,21 @@ module ogv_lsu_st_ctl #(
     output logic                                                            uop_ready_o,
     input  ogv_pkg::uop_t                                                   uop_i,
     // scoreboard view and read events
-    input  logic                   [      NS-1:0][                     1:0] sb_written_i,
+    input  logic                   [      NS-1:0][       ogv_pkg::NGEN-1:0] sb_written_i,
     output logic                                                            evt_valid_o,
     output ogv_pkg::slot_t                                                  evt_slot_o,
-    output logic                                                            evt_par_o,
+    output ogv_pkg::gen_t                                                   evt_par_o,
     // store-data read port (shared VRF port)
     output logic                                                            rd_req_o,
     output ogv_pkg::slot_t                                                  rd_slot_o,
     input  logic                                                            rd_gnt_i,
     input  logic                   [      BW-1:0]                           rd_rdata_i,
     input  logic                   [      NL-1:0]                           rd_ue_i,
+    // result buses (store-data forwarding, in ogv_lsu_pkg::nfwd_bus order)
+    input  logic                   [     NFB-1:0]                           fwd_valid_i,
+    input  ogv_pkg::slot_t         [     NFB-1:0]                           fwd_slot_i,
+    input  logic                   [     NFB-1:0]                           fwd_par_i,
+    input  logic                   [     NFB-1:0][                  BW-1:0] fwd_data_i,
     // completion report
     output logic                                                            cpl_valid_o,
     output ogv_pkg::cpl_t                                                   cpl_o,
@@ -238,7 +246,7 @@ module ogv_lsu_st_ctl #(
   logic                                     ix_gnt;
   logic                                     ix_evt;
   ogv_pkg::slot_t                           ix_evt_slot;
-  logic                                     ix_evt_par;
+  ogv_pkg::gen_t                            ix_evt_par;
   logic                                     ea_push;
   logic           [ogv_pkg::AXI_ADDR_W-1:0] ea_wdata;
   logic                                     ea_pend;
@@ -364,7 +372,7 @@ module ogv_lsu_st_ctl #(
   logic                        rd_active;
   logic                        rd_imm;
   logic           [BCNT_W-1:0] rj_q;
-  logic                        rd_par;
+  ogv_pkg::gen_t               rd_par;
   logic                        rd_last;
   logic           [     SBW:0] res_q;  // store-buffer entries reserved (granted reads)
   logic           [     SBW:0] wptr_q;  // next store-buffer entry written
@@ -381,21 +389,62 @@ module ogv_lsu_st_ctl #(
   logic                        dt_req;
   ogv_pkg::slot_t              dt_slot;
   logic                        dt_gnt;
+  logic                        rd_want;  // a beat to take and store-buffer room
+  logic                        rd_wr;  // the beat is written
+  logic                        vrf_take;
+  logic                        fw_take;
+  logic                        fw_hit;
+  logic                        prev_ok;
+  logic           [    BW-1:0] fw_data;
+  logic                        dv_fwd_q;  // the beat arriving came from a bus
+  logic           [    BW-1:0] sb_wdata;
 
-  assign rd_e        = rd_q[NTW-1:0];
-  assign rdsc        = desc_q[rd_e];
-  assign rd_active   = (rd_q != tail_q) && !flush_i;
-  assign rd_imm      = unsup_q[rd_e] || (rdsc.beats == '0);
-  assign dt_slot     = ogv_pkg::slot_t'(rdsc.vd) * ogv_pkg::slot_t'(BPR) + ogv_pkg::slot_t'(rj_q);
-  assign rd_par      = rdsc.par[rj_q[GBEAT_W-1:0]];
-  assign rd_last     = (rj_q == rdsc.beats - 1'b1);
-  assign space       = (res_q - sb_rptr_i) < STB_CNT;
-  assign dt_req      = rd_active && !rd_imm && sb_written_i[dt_slot][rd_par] && space;
-  assign rd_take     = dt_req && dt_gnt;
-  assign d_cpl       = dv_q && dv_last_q;
-  assign imm_cpl     = rd_active && rd_imm;
+  assign rd_e      = rd_q[NTW-1:0];
+  assign rdsc      = desc_q[rd_e];
+  assign rd_active = (rd_q != tail_q) && !flush_i;
+  assign rd_imm    = unsup_q[rd_e] || (rdsc.beats == '0);
+  assign dt_slot   = ogv_pkg::slot_t'(rdsc.vd) * ogv_pkg::slot_t'(BPR) + ogv_pkg::slot_t'(rj_q);
+  assign rd_par    = rdsc.par[rj_q[GBEAT_W-1:0]];
+  assign rd_last   = (rj_q == rdsc.beats - 1'b1);
+  assign space     = (res_q - sb_rptr_i) < STB_CNT;
+  assign rd_want   = rd_active && !rd_imm && space;
+  assign rd_wr     = sb_written_i[dt_slot][rd_par];
+  assign dt_req    = rd_want && rd_wr;
+  assign vrf_take  = dt_req && dt_gnt;
+  // A beat not yet written is taken from a result bus that carries it. Once
+  // written it is read from the VRF, so a request on st_rd is never
+  // withdrawn. The take is not a port grant: it waits while the index reader
+  // is granted, so sb_st carries one read event per cycle.
+  assign fw_take   = rd_want && !rd_wr && prev_ok && fw_hit && !ix_gnt;
+  assign rd_take   = vrf_take || fw_take;
+  assign d_cpl     = dv_q && dv_last_q;
+  assign imm_cpl   = rd_active && rd_imm;
 
-  // Read events: one grant per cycle on the shared port, data or index.
+  // With more than two generations per beat, a bus copy of the beat's parity
+  // is its generation's only once the generation before it is written (an
+  // older writer of that parity is then done).
+  if (ogv_pkg::NGEN > 2) begin : g_prev_gen
+    assign prev_ok = sb_written_i[dt_slot][ogv_pkg::gen_t'(rd_par-1'b1)];
+  end else begin : g_two_gen
+    assign prev_ok = 1'b1;
+  end
+
+  ogv_lsu_st_fwd #(
+      .CFG(CFG)
+  ) u_fwd (
+      .clk        (clk),
+      .bus_valid_i(fwd_valid_i),
+      .bus_slot_i (fwd_slot_i),
+      .bus_par_i  (fwd_par_i),
+      .bus_data_i (fwd_data_i),
+      .slot_i     (dt_slot),
+      .par_i      (rd_par[0]),
+      .hit_o      (fw_hit),
+      .data_o     (fw_data)
+  );
+
+  // Read events: one per cycle, a data beat (VRF grant or bus) or an index
+  // beat.
   assign evt_valid_o = rd_take || ix_evt;
   assign evt_slot_o  = ix_evt ? ix_evt_slot : dt_slot;
   assign evt_par_o   = ix_evt ? ix_evt_par : rd_par;
@@ -453,11 +502,14 @@ module ogv_lsu_st_ctl #(
     if (rd_take) begin
       dv_e_q    <= rd_e;
       dv_last_q <= rd_last;
+      dv_fwd_q  <= fw_take;
     end
   end
 
-  // Any uncorrectable lane word of the store data makes the store MCHECK.
-  assign ue_now = dv_q && (rd_ue_i != '0);
+  // Any uncorrectable lane word of store data read from the VRF makes the
+  // store MCHECK; a forwarded beat has no ECC status.
+  assign ue_now   = dv_q && !dv_fwd_q && (rd_ue_i != '0);
+  assign sb_wdata = dv_fwd_q ? fw_data : rd_rdata_i;
 
   always_ff @(posedge clk) begin
     if (!rst_ni) begin
@@ -487,7 +539,7 @@ module ogv_lsu_st_ctl #(
       .clk    (clk),
       .we_i   (dv_q && !flush_i),
       .waddr_i(wptr_q[SBW-1:0]),
-      .wdata_i(rd_rdata_i),
+      .wdata_i(sb_wdata),
       .re_i   (sb_re_i),
       .raddr_i(sb_raddr_i),
       .rdata_o(sb_rdata_o)

@@ -242,6 +242,7 @@ module ogv_top #(
   ogv_vrf_wr_if #(.CFG(CFG)) div_wr ();  // divide writeback
   ogv_vrf_wr_if #(.CFG(CFG)) misc_wr ();  // misc pipe writeback
   ogv_fwd_if #(.CFG(CFG)) misc_fwd ();  // misc result beats, a cycle after pending
+  // (the FMA operand stages and the LSU's store-data reader take the buses)
   logic           misc_pend;  // misc result beat pending (slot, generation)
   ogv_pkg::slot_t misc_pend_slot;
   logic           misc_pend_par;
@@ -451,6 +452,9 @@ module ogv_top #(
       .st_rd       (sh_rd[ogv_vrf_pkg::SH_STORE]),
       .ld_rd       (sh_rd[ogv_vrf_pkg::SH_LOAD]),
       .ld_wr       (ld_wr),
+      .fwd_in_early(fwd_early),
+      .fwd_in_final(fwd_final),
+      .fwd_in_misc (misc_fwd),
       .ld_cpl      (cpl_rpt[CPL_LD]),
       .st_cpl      (cpl_rpt[CPL_ST]),
       .buserr      (buserr),

@@ -214,6 +214,11 @@ class LsuEnv:
         d.mpu_base.value = 0
         d.mpu_limit.value = 0
         d.mpu_attr.value = 0
+        d.fwd_valid.value = 0
+        d.fwd_bus.value = 0
+        d.fwd_slot.value = 0
+        d.fwd_par.value = 0
+        d.fwd_data.value = 0
 
     async def vrf_write(self, slot, data):
         d = self.dut

@@ -10,6 +10,8 @@
 //            scoreboard view reports every slot written and free of readers,
 //            except one generation the testbench holds, and no writer as
 //            checked, except optionally the next generation of the held one.
+//            One result bus (FMA early or final of a pipe, or misc) carries a
+//            beat the testbench drives; the others are idle.
 // Latency  : VRF reads return data the cycle after the grant.
 // Handshake: as ogv_lsu.
 module ogv_lsu_harness #(
@@ -104,6 +106,13 @@ module ogv_lsu_harness #(
     input  logic [                   31:0] mpu_base,
     input  logic [                   31:0] mpu_limit,
     input  logic [                    2:0] mpu_attr,        // {wr, rd, en}
+    // result bus driven by the testbench: bus fwd_bus (ogv_lsu_pkg::nfwd_bus
+    // order: FMA early, FMA final, misc) carries the beat while fwd_valid
+    input  logic                           fwd_valid,
+    input  logic [                    2:0] fwd_bus,
+    input  logic [    ogv_pkg::SLOT_W-1:0] fwd_slot,
+    input  logic                           fwd_par,
+    input  logic [                 BW-1:0] fwd_data,
     output logic                           ld_wr_fire,
     output logic [    ogv_pkg::SLOT_W-1:0] ld_wr_slot,
     output logic                           ld_wr_par,
@@ -160,6 +169,27 @@ module ogv_lsu_harness #(
   ogv_ctl_if ctl ();
   ogv_regs_if #(.CFG(CFG)) regs ();
   ogv_fault_if tmo_fault ();
+  ogv_fwd_if #(.CFG(CFG)) fwd_early[CFG.nfma] ();
+  ogv_fwd_if #(.CFG(CFG)) fwd_final[CFG.nfma] ();
+  ogv_fwd_if #(.CFG(CFG)) fwd_misc ();
+
+  for (genvar q = 0; q < CFG.nfma; q++) begin : g_fwd
+    assign fwd_early[q].valid   = fwd_valid && 32'(fwd_bus) == q;
+    assign fwd_early[q].slot    = fwd_slot;
+    assign fwd_early[q].par     = fwd_par;
+    assign fwd_early[q].data    = fwd_data;
+    assign fwd_early[q].lane_we = '1;
+    assign fwd_final[q].valid   = fwd_valid && 32'(fwd_bus) == CFG.nfma + q;
+    assign fwd_final[q].slot    = fwd_slot;
+    assign fwd_final[q].par     = fwd_par;
+    assign fwd_final[q].data    = fwd_data;
+    assign fwd_final[q].lane_we = '1;
+  end
+  assign fwd_misc.valid   = fwd_valid && 32'(fwd_bus) == 2 * CFG.nfma;
+  assign fwd_misc.slot    = fwd_slot;
+  assign fwd_misc.par     = fwd_par;
+  assign fwd_misc.data    = fwd_data;
+  assign fwd_misc.lane_we = '1;
   ogv_axi_if #(.CFG(CFG)) axi ();
 
   ogv_lsu #(
@@ -174,6 +204,9 @@ module ogv_lsu_harness #(
       .st_rd       (st_rd),
       .ld_rd       (ld_rd),
       .ld_wr       (ld_wr),
+      .fwd_in_early(fwd_early),
+      .fwd_in_final(fwd_final),
+      .fwd_in_misc (fwd_misc),
       .ld_cpl      (ld_cpl),
       .st_cpl      (st_cpl),
       .buserr      (buserr),

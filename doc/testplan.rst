@@ -393,8 +393,10 @@ test_trap_younger_write  an FMA that traps on one element with an independent
                          destination already holds)
 test_trap_chained_store  an enabled OF trap on one element in the last beats
                          of an LMUL 4 or 8 FMA whose chained store has read
-                         its first beats (checked on the store-data read
-                         port): no AW or W for the store, TRAP with the lowest
+                         its first beats (checked on the store path's read
+                         events, ``sb_st``, which count a beat taken from the
+                         VRF or a result bus): no AW or W for the store, TRAP
+                         with the lowest
                          trapping element, the destination restored
 test_trap_load_chain     load traps (SLVERR, DECERR, MPU hole, misaligned
                          strided element) with a chained FMA and store
@@ -528,8 +530,8 @@ cycles (``PERF name: value (target ...)`` in each test's ``sim.log``).
 Every test also ends with the VRF dump, so every register is compared with the
 model through memory. The trap tests (``env/ogv_trap_base.py``) also dump and
 compare the register file right after each trap, watch AW, W, B, R, the
-responses, ``ctl.flush``, the store-data read port and the VRF bank write
-ports (``env/ogv_bus_watch.py``), and fail when a scenario's timing
+responses, ``ctl.flush``, the store path's read events (``sb_st``) and the
+VRF bank write ports (``env/ogv_bus_watch.py``), and fail when a scenario's timing
 precondition did not hold. After a machine check the model holds the
 destinations of the machine-checked instruction and of the writers flushed
 behind it unspecified (no rollback): those bytes are not compared, and a test

@@ -692,6 +692,16 @@ test_scoreboard_passed      a load writes on the scoreboard's checked report
                             while the old generation reads as busy, and waits
                             without it
 test_store_ecc_ue           uncorrectable store data: MCHECK, nothing on AW
+test_store_fwd              store beats not written taken from each result
+                            bus (FMA early and final of every pipe, misc;
+                            the harness drives one bus): data, read event in
+                            the bus cycle, completion three cycles after it;
+                            copies of the other parity or another slot not
+                            taken; a misc copy held for three cycles taken
+                            once; an uncorrectable VRF word under a
+                            forwarded beat gives no MCHECK; a store that
+                            took a forwarded beat and is flushed writes
+                            nothing
 test_merge_ue               uncorrectable old value in the tail merge
 test_wr_outstanding         write bursts reach ``nwr_out``; RREADY and BREADY
                             always high
@@ -700,14 +710,19 @@ test_throughput             FP32 axpy stream, aligned arrays (target checked
 test_throughput_unaligned   the same, unaligned arrays
 =========================== ==================================================
 
-Result (``python dv/tests/lsu/run.py``, seed 1): 29 of 30 tests pass in the
-edge-inference configuration (``test_throughput_unaligned`` misses the
-figure) and 30 of 30 in the safety-monitor configuration.
+Result (``python dv/tests/lsu/run.py --jobs 2``, seed 1): 30 of 31 tests
+pass in the edge-inference configuration (``test_throughput_unaligned``
+misses the figure) and 31 of 31 in the safety-monitor configuration. A fault
+planted in a copy of the repository (the bus match ignoring the generation
+parity) stopped ``test_store_fwd`` (CONFIG 1) on ``ogv_lsu_fwd_chk``
+``a_fwd_one_bus`` at the copy of the other parity.
 
-Not covered by the unit test: simultaneous read and write timeouts, and
+Not covered by the unit test: simultaneous read and write timeouts,
 register-hazard chaining against a real scoreboard (the harness reports
 every beat ready except a held generation; chaining is tested at the top
-level).
+level), a bus copy arriving in a cycle the index reader is granted the
+store's read port, and the timing of bus copies produced by real pipes
+(the harness drives them; the top-level tests run the real buses).
 
 Known weaknesses
 ----------------

@@ -1,9 +1,11 @@
 """Bus watch for the trap tests: samples, every core clock cycle, the AXI
 write and read address channels, the strobed bytes of every W beat, the R
 beats, the B responses, the responses on m_rsp, and three internal points
-named in the architecture chapter (the store-data read port ``sh_rd[0]``, the
-commit broadcast's ``ctl.flush`` and the VRF bank write ports ``bank_wr[b]``,
-slot = word address x banks + b), with the cycle of each event. The tests use it to
+named in the specification (the store path's scoreboard read events
+``sb_st.evt_*``, one per store-data beat taken from the VRF or from a result
+bus and per index beat of an indexed store; the commit broadcast's
+``ctl.flush``; the VRF bank write ports ``bank_wr[b]``, slot = word address x
+banks + b), with the cycle of each event. The tests use it to
 check that a FLUSHED store never reaches AW or W, and to place or confirm the
 timing their scenarios need (a store that read data before a trap, R beats
 in flight across a flush). Counts restart with clear()."""
@@ -31,7 +33,7 @@ class OgvBusWatch(uvm_component):
         self.w_bytes = []     # (cycle, byte address) of every strobed W byte
         self.ar = []          # (cycle, addr, beats)
         self.r = []           # (cycle, rid, rresp)
-        self.st_reads = []    # (cycle, slot) of granted store-data reads
+        self.st_reads = []    # (cycle, slot) of store-path read events
         self.flushes = []     # cycles with ctl.flush high
         self.rsp = []         # (cycle, 128-bit word) of m_rsp beats
         self.b = []           # (cycle, bresp)
@@ -42,7 +44,7 @@ class OgvBusWatch(uvm_component):
     async def run_phase(self):
         d = self.dut
         bb = self.cfg.geom.beat_bytes
-        st_rd = d.sh_rd[0]
+        sb_st = d.sb_st
         ctl = d.ctl
         nbank = 2
         banks = [d.bank_wr[b] for b in range(nbank)]
@@ -78,8 +80,8 @@ class OgvBusWatch(uvm_component):
                 self.ar.append((c, int(d.m_axi_araddr.value), int(d.m_axi_arlen.value) + 1))
             if _hi(d.m_axi_rvalid) and _hi(d.m_axi_rready):
                 self.r.append((c, int(d.m_axi_rid.value), int(d.m_axi_rresp.value)))
-            if _hi(st_rd.req) and _hi(st_rd.gnt):
-                self.st_reads.append((c, int(st_rd.slot.value)))
+            if _hi(sb_st.evt_valid):
+                self.st_reads.append((c, int(sb_st.evt_slot.value)))
             if _hi(ctl.flush):
                 self.flushes.append(c)
             if _hi(d.m_axi_bvalid) and _hi(d.m_axi_bready):

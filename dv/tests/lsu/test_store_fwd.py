@@ -67,6 +67,8 @@ async def test_store_fwd(dut):
     nfma = 2 if CONFIG == 0 else 1
     nbus = 2 * nfma + 1
     bpr = geo.bpr
+    # generation width of the harness's scoreboard view (bits per beat)
+    gen_w = len(dut.sb_hold_gen)
     # one case per bus, then a case with the held word marked uncorrectable
     # and a case whose store is flushed after it took the forwarded beat
     cases = [dict(bus=b) for b in range(nbus)]
@@ -76,10 +78,12 @@ async def test_store_fwd(dut):
         bus = case["bus"]
         vd = 2 + 2 * k
         st = Instr("st", vd, 32, 1, geo.vlen // 32, 0x3000 + 0x100 * k)
-        st.par = rng.getrandbits(bpr)
+        gens = [rng.getrandbits(gen_w) for _ in range(bpr)]
+        st.par = sum(g << (gen_w * b) for b, g in enumerate(gens))
         j = k % bpr  # the held beat
         slot = vd * bpr + j
-        gen = (st.par >> j) & 1
+        gen = gens[j]
+        par = gen & 1  # a bus carries the generation's parity
         dut.sb_hold_slot.value = slot
         dut.sb_hold_gen.value = gen
         dut.sb_hold.value = 1
@@ -97,14 +101,14 @@ async def test_store_fwd(dut):
         assert st.cpl is None, "store completed with its held beat unread"
         # copies of the other generation parity and of another slot
         junk = rng.randbytes(geo.bb)
-        await drive_bus(dut, bus, slot, 1 - gen, junk)
-        await drive_bus(dut, bus, slot ^ 1, gen, junk)
+        await drive_bus(dut, bus, slot, 1 - par, junk)
+        await drive_bus(dut, bus, slot ^ 1, par, junk)
         await ClockCycles(dut.clk, 5)
         assert len(smp.evts) - n0 == j, f"bus {bus}: a copy of another beat was taken"
         # the beat itself (the misc bus holds it for three cycles, as its pipe
         # does while its write waits)
         data = rng.randbytes(geo.bb)
-        c0 = await drive_bus(dut, bus, slot, gen, data, 3 if bus == nbus - 1 else 1)
+        c0 = await drive_bus(dut, bus, slot, par, data, 3 if bus == nbus - 1 else 1)
         for _ in range(60):
             await RisingEdge(dut.clk)
             if st.cpl is not None:

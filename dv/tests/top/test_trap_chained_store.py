@@ -10,8 +10,9 @@ the lowest trapping element and the instruction's flags; the store and the
 commands behind it complete FLUSHED until CLRTRAP; the FMA destination holds
 its old value afterwards (a second store of it, a register dump right after
 each round and the end-of-test dump compare the register file with the
-model). Precondition, checked on the store-data read
-port: the store read a beat of the destination before the TRAP response."""
+model). Precondition, checked on the store path's read events (sb_st: a
+beat taken from the VRF or from a result bus): the store read a beat of the
+destination before the TRAP response."""
 
 import pyuvm
 

@@ -370,9 +370,11 @@ Store-data forwarding
    is not used, and the store's W strobes cover only bytes below its
    length, so no merged byte reaches memory.
 
-   Match rule: a bus carries only a generation's parity (``ogv_fwd_if``
-   ``par``), which the reader compares with the low bit of ``p``. A match is
-   the wanted beat. A generation is written once; the next writer of ``p``'s
+   Match rule: an FMA bus carries only a generation's parity
+   (``ogv_fwd_if`` ``par``), which the reader compares with the low bit of
+   ``p``; of the misc bus it compares the low ``MISC_GW`` bits of ``p``
+   (parameter of ``ogv_lsu``, 1 in this build: the misc bus carries the
+   parity too). A match is the wanted beat. A generation is written once; the next writer of ``p``'s
    number cannot issue before the store's read event (its read of ``p`` is
    counted at issue); and an older writer of the same number has left every
    bus before the reader looks: the writer of ``p`` issues no earlier than

@@ -14,7 +14,10 @@
 // Handshake: uop channels valid/ready; VRF ports req/gnt; completions and
 //            fault reports valid-only; buserr valid/ready; AXI4 per channel.
 module ogv_lsu #(
-    parameter ogv_pkg::cfg_t CFG = ogv_pkg::CFG_EDGE
+    parameter ogv_pkg::cfg_t CFG     = ogv_pkg::CFG_EDGE,
+    // low generation bits of the misc bus the store-data reader compares (at
+    // most the bits the bus carries; the parity alone is enough)
+    parameter int unsigned   MISC_GW = 1
 ) (
     // clock and reset
     input  logic                clk,
@@ -64,6 +67,10 @@ module ogv_lsu #(
 
   if (!ogv_pkg::cfg_legal(CFG)) begin : g_chk
     $fatal(1, "ogv_lsu: illegal configuration");
+  end
+
+  if (MISC_GW < 1 || MISC_GW > ogv_pkg::GEN_W) begin : g_gen_chk
+    $fatal(1, "ogv_lsu: MISC_GW outside 1 to GEN_W");
   end
 
   // ---------------------------------------------------------------------------
@@ -285,27 +292,30 @@ module ogv_lsu #(
   logic                   [    1:0][                  EAW:0] ea_rptr;
   logic                   [NFB-1:0]                          fwd_valid;
   ogv_pkg::slot_t         [NFB-1:0]                          fwd_slot;
-  logic                   [NFB-1:0]                          fwd_par;
+  ogv_pkg::gen_t          [NFB-1:0]                          fwd_gen;
   logic                   [NFB-1:0][                 BW-1:0] fwd_data;
 
-  // Flat bus vector in ogv_lsu_pkg::nfwd_bus order: early, final, misc.
+  // Flat bus vector in ogv_lsu_pkg::nfwd_bus order: early, final, misc. The
+  // FMA buses carry a generation's parity; of the misc bus the reader
+  // compares MISC_GW bits.
   for (genvar q = 0; q < CFG.nfma; q++) begin : g_fwd
     assign fwd_valid[q]          = fwd_in_early[q].valid;
     assign fwd_slot[q]           = fwd_in_early[q].slot;
-    assign fwd_par[q]            = fwd_in_early[q].par;
+    assign fwd_gen[q]            = ogv_pkg::gen_t'(fwd_in_early[q].par);
     assign fwd_data[q]           = fwd_in_early[q].data;
     assign fwd_valid[CFG.nfma+q] = fwd_in_final[q].valid;
     assign fwd_slot[CFG.nfma+q]  = fwd_in_final[q].slot;
-    assign fwd_par[CFG.nfma+q]   = fwd_in_final[q].par;
+    assign fwd_gen[CFG.nfma+q]   = ogv_pkg::gen_t'(fwd_in_final[q].par);
     assign fwd_data[CFG.nfma+q]  = fwd_in_final[q].data;
   end
   assign fwd_valid[NFB-1] = fwd_in_misc.valid;
   assign fwd_slot[NFB-1]  = fwd_in_misc.slot;
-  assign fwd_par[NFB-1]   = fwd_in_misc.par;
+  assign fwd_gen[NFB-1]   = ogv_pkg::gen_t'(fwd_in_misc.par);
   assign fwd_data[NFB-1]  = fwd_in_misc.data;
 
   ogv_lsu_st_ctl #(
-      .CFG(CFG)
+      .CFG    (CFG),
+      .MISC_GW(MISC_GW)
   ) u_st_ctl (
       .clk           (clk),
       .rst_ni        (rst_ni),
@@ -328,7 +338,7 @@ module ogv_lsu #(
       .rd_ue_i       (st_rd.ue),
       .fwd_valid_i   (fwd_valid),
       .fwd_slot_i    (fwd_slot),
-      .fwd_par_i     (fwd_par),
+      .fwd_gen_i     (fwd_gen),
       .fwd_data_i    (fwd_data),
       .cpl_valid_o   (st_cpl.valid),
       .cpl_o         (st_cpl.cpl),

@@ -60,14 +60,15 @@ bind ogv_lsu_st_ctl ogv_lsu_buf_chk #(
 );
 
 bind ogv_lsu_st_ctl ogv_lsu_fwd_chk #(
-    .CFG(CFG)
+    .CFG    (CFG),
+    .MISC_GW(MISC_GW)
 ) u_fwd_chk (
     .clk        (clk),
     .rst_ni     (rst_ni),
     .flush_i    (flush_i),
     .fwd_valid_i(fwd_valid_i),
     .fwd_slot_i (fwd_slot_i),
-    .fwd_par_i  (fwd_par_i),
+    .fwd_gen_i  (fwd_gen_i),
     .fwd_data_i (fwd_data_i),
     .dt_slot    (dt_slot),
     .rd_par     (rd_par),

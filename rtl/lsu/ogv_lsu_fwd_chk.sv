@@ -10,9 +10,10 @@
 // Latency  : none (checker).
 // Handshake: none.
 module ogv_lsu_fwd_chk #(
-    parameter  ogv_pkg::cfg_t CFG = ogv_pkg::CFG_EDGE,
-    localparam int unsigned   NFB = ogv_lsu_pkg::nfwd_bus(CFG),
-    localparam int unsigned   BW  = ogv_pkg::beat_w(CFG)
+    parameter  ogv_pkg::cfg_t CFG     = ogv_pkg::CFG_EDGE,
+    parameter  int unsigned   MISC_GW = 1,
+    localparam int unsigned   NFB     = ogv_lsu_pkg::nfwd_bus(CFG),
+    localparam int unsigned   BW      = ogv_pkg::beat_w(CFG)
 ) (
     input logic                             clk,
     input logic                             rst_ni,
@@ -20,7 +21,7 @@ module ogv_lsu_fwd_chk #(
     // result buses (inputs of the store control)
     input logic           [NFB-1:0]         fwd_valid_i,
     input ogv_pkg::slot_t [NFB-1:0]         fwd_slot_i,
-    input logic           [NFB-1:0]         fwd_par_i,
+    input ogv_pkg::gen_t  [NFB-1:0]         fwd_gen_i,
     input logic           [NFB-1:0][BW-1:0] fwd_data_i,
     // store-data reader
     input ogv_pkg::slot_t                   dt_slot,
@@ -39,6 +40,8 @@ module ogv_lsu_fwd_chk #(
     input ogv_pkg::gen_t                    evt_par_o
 );
 
+  localparam ogv_pkg::gen_t MISC_MASK = ogv_pkg::gen_t'((1 << MISC_GW) - 1);
+
   logic [NFB-1:0] hit;
   logic [ BW-1:0] bus_beat;
   logic [ BW-1:0] bus_beat_q;
@@ -46,7 +49,10 @@ module ogv_lsu_fwd_chk #(
   always_comb begin
     bus_beat = '0;
     for (int b = 0; b < NFB; b++) begin
-      hit[b] = fwd_valid_i[b] && fwd_slot_i[b] == dt_slot && fwd_par_i[b] == rd_par[0];
+      // an FMA bus carries the parity, the misc bus MISC_GW generation bits
+      hit[b] = fwd_valid_i[b] && fwd_slot_i[b] == dt_slot &&
+               (b == NFB - 1 ? ((fwd_gen_i[b] ^ rd_par) & MISC_MASK) == '0 :
+                               fwd_gen_i[b][0] == rd_par[0]);
       if (hit[b]) bus_beat = fwd_data_i[b];
     end
   end

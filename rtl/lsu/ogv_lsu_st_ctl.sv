@@ -19,15 +19,17 @@
 // Handshake: uop valid/ready; st_rd req held with its slot until gnt (a flush
 //            withdraws it); read events and completions valid-only.
 module ogv_lsu_st_ctl #(
-    parameter  ogv_pkg::cfg_t CFG = ogv_pkg::CFG_EDGE,
-    localparam int unsigned   NST = ogv_lsu_pkg::nst_entries(CFG),
-    localparam int unsigned   NTW = $clog2(NST),
-    localparam int unsigned   BW  = ogv_pkg::axi_data_w(CFG),
-    localparam int unsigned   NS  = ogv_pkg::nslot(CFG),
-    localparam int unsigned   NL  = CFG.nlanes,
-    localparam int unsigned   SBW = $clog2(CFG.stb_depth),
-    localparam int unsigned   EAW = $clog2(ogv_lsu_pkg::ea_depth(CFG)),
-    localparam int unsigned   NFB = ogv_lsu_pkg::nfwd_bus(CFG)
+    parameter  ogv_pkg::cfg_t CFG     = ogv_pkg::CFG_EDGE,
+    // generation bits on the misc pipe's bus (the FMA buses carry the parity)
+    parameter  int unsigned   MISC_GW = 1,
+    localparam int unsigned   NST     = ogv_lsu_pkg::nst_entries(CFG),
+    localparam int unsigned   NTW     = $clog2(NST),
+    localparam int unsigned   BW      = ogv_pkg::axi_data_w(CFG),
+    localparam int unsigned   NS      = ogv_pkg::nslot(CFG),
+    localparam int unsigned   NL      = CFG.nlanes,
+    localparam int unsigned   SBW     = $clog2(CFG.stb_depth),
+    localparam int unsigned   EAW     = $clog2(ogv_lsu_pkg::ea_depth(CFG)),
+    localparam int unsigned   NFB     = ogv_lsu_pkg::nfwd_bus(CFG)
 ) (
     // clock and reset
     input  logic                                                            clk,
@@ -57,7 +59,7 @@ module ogv_lsu_st_ctl #(
     // result buses (store-data forwarding, in ogv_lsu_pkg::nfwd_bus order)
     input  logic                   [     NFB-1:0]                           fwd_valid_i,
     input  ogv_pkg::slot_t         [     NFB-1:0]                           fwd_slot_i,
-    input  logic                   [     NFB-1:0]                           fwd_par_i,
+    input  ogv_pkg::gen_t          [     NFB-1:0]                           fwd_gen_i,
     input  logic                   [     NFB-1:0][                  BW-1:0] fwd_data_i,
     // completion report
     output logic                                                            cpl_valid_o,
@@ -430,15 +432,16 @@ module ogv_lsu_st_ctl #(
   end
 
   ogv_lsu_st_fwd #(
-      .CFG(CFG)
+      .CFG    (CFG),
+      .MISC_GW(MISC_GW)
   ) u_fwd (
       .clk        (clk),
       .bus_valid_i(fwd_valid_i),
       .bus_slot_i (fwd_slot_i),
-      .bus_par_i  (fwd_par_i),
+      .bus_gen_i  (fwd_gen_i),
       .bus_data_i (fwd_data_i),
       .slot_i     (dt_slot),
-      .par_i      (rd_par[0]),
+      .gen_i      (rd_par),
       .hit_o      (fw_hit),
       .data_o     (fw_data)
   );

@@ -1,27 +1,29 @@
 // ogv_lsu_st_fwd: store-data forwarding of the load-store unit.
 // Function : compares every result bus (FMA fwd_early, FMA fwd_final, misc
 //            fwd; ogv_lsu_pkg::nfwd_bus) with the beat the store-data reader
-//            waits for (slot and the parity of its generation), selects the
+//            waits for (slot, and the generation bits the bus carries: the
+//            parity on an FMA bus, MISC_GW bits on the misc bus), selects the
 //            matching bus's whole, tail-merged beat (AND-OR select: at most
 //            one bus matches) and registers it.
 // Latency  : hit_o combinational in the bus cycle; data_o the cycle after a
 //            hit (the register loads on every hit).
 // Handshake: none (buses are valid-only broadcasts).
 module ogv_lsu_st_fwd #(
-    parameter  ogv_pkg::cfg_t CFG = ogv_pkg::CFG_EDGE,
-    localparam int unsigned   NFB = ogv_lsu_pkg::nfwd_bus(CFG),
-    localparam int unsigned   BW  = ogv_pkg::beat_w(CFG)
+    parameter  ogv_pkg::cfg_t CFG     = ogv_pkg::CFG_EDGE,
+    parameter  int unsigned   MISC_GW = 1,
+    localparam int unsigned   NFB     = ogv_lsu_pkg::nfwd_bus(CFG),
+    localparam int unsigned   BW      = ogv_pkg::beat_w(CFG)
 ) (
     // clock
     input  logic                             clk,
     // result buses
     input  logic           [NFB-1:0]         bus_valid_i,
     input  ogv_pkg::slot_t [NFB-1:0]         bus_slot_i,
-    input  logic           [NFB-1:0]         bus_par_i,
+    input  ogv_pkg::gen_t  [NFB-1:0]         bus_gen_i,
     input  logic           [NFB-1:0][BW-1:0] bus_data_i,
     // beat the reader waits for
     input  ogv_pkg::slot_t                   slot_i,
-    input  logic                             par_i,        // parity of its generation
+    input  ogv_pkg::gen_t                    gen_i,
     // some bus carries it
     output logic                             hit_o,
     // the matching beat, registered
@@ -32,12 +34,18 @@ module ogv_lsu_st_fwd #(
   logic [ BW-1:0] sel_data;
   logic [ BW-1:0] data_q;
 
-  // A bus carries only the generation's parity: the scoreboard rules make a
-  // match of slot and parity the wanted generation (load-store unit chapter,
-  // Store-data forwarding).
+  // A bus carries some bits of the generation (an FMA bus its parity): the
+  // scoreboard rules make a match of slot and those bits the wanted
+  // generation (load-store unit chapter, Store-data forwarding).
+  localparam ogv_pkg::gen_t FMA_MASK = ogv_pkg::gen_t'(1);
+  localparam ogv_pkg::gen_t MISC_MASK = ogv_pkg::gen_t'((1 << MISC_GW) - 1);
+
   always_comb begin
     for (int b = 0; b < NFB; b++) begin
-      hit_vec[b] = bus_valid_i[b] && (bus_slot_i[b] == slot_i) && (bus_par_i[b] == par_i);
+      ogv_pkg::gen_t mask;
+      mask = (b == NFB - 1) ? MISC_MASK : FMA_MASK;
+      hit_vec[b] = bus_valid_i[b] && (bus_slot_i[b] == slot_i) &&
+                   (((bus_gen_i[b] ^ gen_i) & mask) == '0);
     end
   end
 

@@ -372,25 +372,31 @@ Store-data forwarding
 
    Match rule: an FMA bus carries only a generation's parity
    (``ogv_fwd_if`` ``par``), which the reader compares with the low bit of
-   ``p``; of the misc bus it compares the low ``MISC_GW`` bits of ``p``
-   (parameter of ``ogv_lsu``, 1 in this build: the misc bus carries the
-   parity too). A match is the wanted beat. A generation is written once; the next writer of ``p``'s
-   number cannot issue before the store's read event (its read of ``p`` is
-   counted at issue); and an older writer of the same number has left every
-   bus before the reader looks: the writer of ``p`` issues no earlier than
-   the write cycle of the generation before last (issue chapter, Generation
-   reuse), the store issues at least one cycle after its producer, and the
-   reader looks at a beat at the earliest in the cycle after the store's
-   issue, while the last bus copy of a write is on ``fwd_final`` in its
-   write cycle or on the misc pipe's ``fwd`` in the cycle after the write's
-   grant. With more than two generations per beat (``ogv_pkg::NGEN > 2``)
-   the reader also requires the generation before ``p`` to be written
-   (``written[s][p - 1]``), so that no older writer of ``p``'s parity can
-   still be in flight; when that flag's number has been reused by a younger
-   writer the beat waits for the VRF, a missed forward and never a wrong
-   one. The buses are valid only for a beat's final value (the 16-bit first
-   passes and the first passes of a lane-compare step drive neither bus),
-   and every pipe withdraws its buses in a flush cycle.
+   ``p``; the misc bus carries the whole generation (``GEN_W`` bits), which
+   the reader compares whole. A match is the wanted beat. A generation is
+   written once; the next writer of ``p``'s number cannot issue before the
+   store's read event (its read of ``p`` is counted at issue); and an older
+   writer of the same number has left every bus before the reader looks:
+   the writer of ``p`` issues no earlier than the write cycle of the
+   generation before last (issue chapter, Generation reuse), the store
+   issues at least one cycle after its producer, and the reader looks at a
+   beat at the earliest in the cycle after the store's issue, while the
+   last bus copy of a write is on ``fwd_final`` in its write cycle or on the
+   misc pipe's ``fwd`` in the cycle after the write's grant. With two
+   generations per beat no younger writer of ``p``'s parity can exist while
+   the store's read is pending, so the parity identifies the generation.
+   With more than two (``ogv_pkg::NGEN > 2``) the reader also requires the
+   generation before ``p`` to be written (``written[s][p - 1]``), so that
+   no older writer of ``p``'s parity can still be in flight (an FMA writer
+   of ``p + 2`` cannot launch before ``p`` is written, by its WAW check);
+   when that flag's number has been reused by a younger writer the beat
+   waits for the VRF, a missed forward and never a wrong one. The misc pipe
+   computes a beat before its write checks and may then show ``p + 2``
+   while the store waits for ``p``: the whole-generation compare of its bus
+   keeps that copy from matching. The buses are valid only for a beat's
+   final value (the 16-bit first passes and the first passes of a
+   lane-compare step drive neither bus), and every pipe withdraws its buses
+   in a flush cycle.
 
    One read event per cycle: a bus take is not a grant of ``st_rd``, so it
    waits while the index reader of indexed stores is granted the port in

@@ -14,10 +14,7 @@
 // Handshake: uop channels valid/ready; VRF ports req/gnt; completions and
 //            fault reports valid-only; buserr valid/ready; AXI4 per channel.
 module ogv_lsu #(
-    parameter ogv_pkg::cfg_t CFG     = ogv_pkg::CFG_EDGE,
-    // low generation bits of the misc bus the store-data reader compares (at
-    // most the bits the bus carries; the parity alone is enough)
-    parameter int unsigned   MISC_GW = 1
+    parameter ogv_pkg::cfg_t CFG = ogv_pkg::CFG_EDGE
 ) (
     // clock and reset
     input  logic                clk,
@@ -67,10 +64,6 @@ module ogv_lsu #(
 
   if (!ogv_pkg::cfg_legal(CFG)) begin : g_chk
     $fatal(1, "ogv_lsu: illegal configuration");
-  end
-
-  if (MISC_GW < 1 || MISC_GW > ogv_pkg::GEN_W) begin : g_gen_chk
-    $fatal(1, "ogv_lsu: MISC_GW outside 1 to GEN_W");
   end
 
   // ---------------------------------------------------------------------------
@@ -296,8 +289,8 @@ module ogv_lsu #(
   logic                   [NFB-1:0][                 BW-1:0] fwd_data;
 
   // Flat bus vector in ogv_lsu_pkg::nfwd_bus order: early, final, misc. The
-  // FMA buses carry a generation's parity; of the misc bus the reader
-  // compares MISC_GW bits.
+  // FMA buses carry a generation's parity (zero-extended here), the misc bus
+  // the whole generation (its width must be GEN_W: no cast).
   for (genvar q = 0; q < CFG.nfma; q++) begin : g_fwd
     assign fwd_valid[q]          = fwd_in_early[q].valid;
     assign fwd_slot[q]           = fwd_in_early[q].slot;
@@ -310,12 +303,11 @@ module ogv_lsu #(
   end
   assign fwd_valid[NFB-1] = fwd_in_misc.valid;
   assign fwd_slot[NFB-1]  = fwd_in_misc.slot;
-  assign fwd_gen[NFB-1]   = ogv_pkg::gen_t'(fwd_in_misc.par);
+  assign fwd_gen[NFB-1]   = fwd_in_misc.par;
   assign fwd_data[NFB-1]  = fwd_in_misc.data;
 
   ogv_lsu_st_ctl #(
-      .CFG    (CFG),
-      .MISC_GW(MISC_GW)
+      .CFG(CFG)
   ) u_st_ctl (
       .clk           (clk),
       .rst_ni        (rst_ni),

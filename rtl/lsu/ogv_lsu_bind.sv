@@ -60,8 +60,7 @@ bind ogv_lsu_st_ctl ogv_lsu_buf_chk #(
 );
 
 bind ogv_lsu_st_ctl ogv_lsu_fwd_chk #(
-    .CFG    (CFG),
-    .MISC_GW(MISC_GW)
+    .CFG(CFG)
 ) u_fwd_chk (
     .clk        (clk),
     .rst_ni     (rst_ni),

@@ -10,10 +10,9 @@
 // Latency  : none (checker).
 // Handshake: none.
 module ogv_lsu_fwd_chk #(
-    parameter  ogv_pkg::cfg_t CFG     = ogv_pkg::CFG_EDGE,
-    parameter  int unsigned   MISC_GW = 1,
-    localparam int unsigned   NFB     = ogv_lsu_pkg::nfwd_bus(CFG),
-    localparam int unsigned   BW      = ogv_pkg::beat_w(CFG)
+    parameter  ogv_pkg::cfg_t CFG = ogv_pkg::CFG_EDGE,
+    localparam int unsigned   NFB = ogv_lsu_pkg::nfwd_bus(CFG),
+    localparam int unsigned   BW  = ogv_pkg::beat_w(CFG)
 ) (
     input logic                             clk,
     input logic                             rst_ni,
@@ -40,8 +39,6 @@ module ogv_lsu_fwd_chk #(
     input ogv_pkg::gen_t                    evt_par_o
 );
 
-  localparam ogv_pkg::gen_t MISC_MASK = ogv_pkg::gen_t'((1 << MISC_GW) - 1);
-
   logic [NFB-1:0] hit;
   logic [ BW-1:0] bus_beat;
   logic [ BW-1:0] bus_beat_q;
@@ -49,10 +46,9 @@ module ogv_lsu_fwd_chk #(
   always_comb begin
     bus_beat = '0;
     for (int b = 0; b < NFB; b++) begin
-      // an FMA bus carries the parity, the misc bus MISC_GW generation bits
+      // an FMA bus carries the parity, the misc bus the whole generation
       hit[b] = fwd_valid_i[b] && fwd_slot_i[b] == dt_slot &&
-               (b == NFB - 1 ? ((fwd_gen_i[b] ^ rd_par) & MISC_MASK) == '0 :
-                               fwd_gen_i[b][0] == rd_par[0]);
+               (b == NFB - 1 ? fwd_gen_i[b] == rd_par : fwd_gen_i[b][0] == rd_par[0]);
       if (hit[b]) bus_beat = fwd_data_i[b];
     end
   end

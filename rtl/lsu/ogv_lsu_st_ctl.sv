@@ -19,17 +19,15 @@
 // Handshake: uop valid/ready; st_rd req held with its slot until gnt (a flush
 //            withdraws it); read events and completions valid-only.
 module ogv_lsu_st_ctl #(
-    parameter  ogv_pkg::cfg_t CFG     = ogv_pkg::CFG_EDGE,
-    // generation bits on the misc pipe's bus (the FMA buses carry the parity)
-    parameter  int unsigned   MISC_GW = 1,
-    localparam int unsigned   NST     = ogv_lsu_pkg::nst_entries(CFG),
-    localparam int unsigned   NTW     = $clog2(NST),
-    localparam int unsigned   BW      = ogv_pkg::axi_data_w(CFG),
-    localparam int unsigned   NS      = ogv_pkg::nslot(CFG),
-    localparam int unsigned   NL      = CFG.nlanes,
-    localparam int unsigned   SBW     = $clog2(CFG.stb_depth),
-    localparam int unsigned   EAW     = $clog2(ogv_lsu_pkg::ea_depth(CFG)),
-    localparam int unsigned   NFB     = ogv_lsu_pkg::nfwd_bus(CFG)
+    parameter  ogv_pkg::cfg_t CFG = ogv_pkg::CFG_EDGE,
+    localparam int unsigned   NST = ogv_lsu_pkg::nst_entries(CFG),
+    localparam int unsigned   NTW = $clog2(NST),
+    localparam int unsigned   BW  = ogv_pkg::axi_data_w(CFG),
+    localparam int unsigned   NS  = ogv_pkg::nslot(CFG),
+    localparam int unsigned   NL  = CFG.nlanes,
+    localparam int unsigned   SBW = $clog2(CFG.stb_depth),
+    localparam int unsigned   EAW = $clog2(ogv_lsu_pkg::ea_depth(CFG)),
+    localparam int unsigned   NFB = ogv_lsu_pkg::nfwd_bus(CFG)
 ) (
     // clock and reset
     input  logic                                                            clk,
@@ -432,8 +430,7 @@ module ogv_lsu_st_ctl #(
   end
 
   ogv_lsu_st_fwd #(
-      .CFG    (CFG),
-      .MISC_GW(MISC_GW)
+      .CFG(CFG)
   ) u_fwd (
       .clk        (clk),
       .bus_valid_i(fwd_valid_i),

@@ -2,17 +2,16 @@
 // Function : compares every result bus (FMA fwd_early, FMA fwd_final, misc
 //            fwd; ogv_lsu_pkg::nfwd_bus) with the beat the store-data reader
 //            waits for (slot, and the generation bits the bus carries: the
-//            parity on an FMA bus, MISC_GW bits on the misc bus), selects the
-//            matching bus's whole, tail-merged beat (AND-OR select: at most
-//            one bus matches) and registers it.
+//            parity on an FMA bus, the whole generation on the misc bus),
+//            selects the matching bus's whole, tail-merged beat (AND-OR
+//            select: at most one bus matches) and registers it.
 // Latency  : hit_o combinational in the bus cycle; data_o the cycle after a
 //            hit (the register loads on every hit).
 // Handshake: none (buses are valid-only broadcasts).
 module ogv_lsu_st_fwd #(
-    parameter  ogv_pkg::cfg_t CFG     = ogv_pkg::CFG_EDGE,
-    parameter  int unsigned   MISC_GW = 1,
-    localparam int unsigned   NFB     = ogv_lsu_pkg::nfwd_bus(CFG),
-    localparam int unsigned   BW      = ogv_pkg::beat_w(CFG)
+    parameter  ogv_pkg::cfg_t CFG = ogv_pkg::CFG_EDGE,
+    localparam int unsigned   NFB = ogv_lsu_pkg::nfwd_bus(CFG),
+    localparam int unsigned   BW  = ogv_pkg::beat_w(CFG)
 ) (
     // clock
     input  logic                             clk,
@@ -34,11 +33,13 @@ module ogv_lsu_st_fwd #(
   logic [ BW-1:0] sel_data;
   logic [ BW-1:0] data_q;
 
-  // A bus carries some bits of the generation (an FMA bus its parity): the
-  // scoreboard rules make a match of slot and those bits the wanted
-  // generation (load-store unit chapter, Store-data forwarding).
+  // An FMA bus carries the generation's parity, the misc bus the whole
+  // generation (that pipe may show a younger generation of the same parity
+  // before its write checks): the scoreboard rules make a match of slot and
+  // those bits the wanted generation (load-store unit chapter, Store-data
+  // forwarding).
   localparam ogv_pkg::gen_t FMA_MASK = ogv_pkg::gen_t'(1);
-  localparam ogv_pkg::gen_t MISC_MASK = ogv_pkg::gen_t'((1 << MISC_GW) - 1);
+  localparam ogv_pkg::gen_t MISC_MASK = '1;
 
   always_comb begin
     for (int b = 0; b < NFB; b++) begin

@@ -217,7 +217,7 @@ class LsuEnv:
         d.fwd_valid.value = 0
         d.fwd_bus.value = 0
         d.fwd_slot.value = 0
-        d.fwd_par.value = 0
+        d.fwd_gen.value = 0
         d.fwd_data.value = 0
 
     async def vrf_write(self, slot, data):

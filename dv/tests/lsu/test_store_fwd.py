@@ -1,8 +1,10 @@
 """Load-store unit: store-data forwarding. A store beat that is not written is
-taken from a result bus that carries its slot and generation parity (FMA
-early, FMA final, misc), with one read event in the bus cycle; copies of the
-other parity or of another slot are not taken; a forwarded beat has no ECC
-status; a store that took a forwarded beat and is flushed writes nothing."""
+taken from a result bus that carries its slot and generation (FMA early and
+final: the parity; misc: the whole generation), with one read event in the
+bus cycle; copies of the other parity, of another slot or (misc, with more
+than two generations) of another generation of the same parity are not
+taken; a forwarded beat has no ECC status; a store that took a forwarded
+beat and is flushed writes nothing."""
 
 import random
 
@@ -40,14 +42,14 @@ class Sampler:
                 self.cpls.append(c)
 
 
-async def drive_bus(dut, bus, slot, par, data, cycles=1):
+async def drive_bus(dut, bus, slot, gen, data, cycles=1):
     """Drives one result bus for `cycles` cycles from the next cycle on;
     returns the first bus cycle."""
     await RisingEdge(dut.clk)
     c0 = cycle_now()
     dut.fwd_bus.value = bus
     dut.fwd_slot.value = slot
-    dut.fwd_par.value = par
+    dut.fwd_gen.value = gen
     dut.fwd_data.value = int.from_bytes(data, "little")
     dut.fwd_valid.value = 1
     await ClockCycles(dut.clk, cycles)
@@ -83,7 +85,6 @@ async def test_store_fwd(dut):
         j = k % bpr  # the held beat
         slot = vd * bpr + j
         gen = gens[j]
-        par = gen & 1  # a bus carries the generation's parity
         dut.sb_hold_slot.value = slot
         dut.sb_hold_gen.value = gen
         dut.sb_hold.value = 1
@@ -101,14 +102,17 @@ async def test_store_fwd(dut):
         assert st.cpl is None, "store completed with its held beat unread"
         # copies of the other generation parity and of another slot
         junk = rng.randbytes(geo.bb)
-        await drive_bus(dut, bus, slot, 1 - par, junk)
-        await drive_bus(dut, bus, slot ^ 1, par, junk)
+        await drive_bus(dut, bus, slot, gen ^ 1, junk)
+        await drive_bus(dut, bus, slot ^ 1, gen, junk)
+        if bus == nbus - 1 and gen_w > 1:
+            # the misc pipe may show a younger generation of the same parity
+            await drive_bus(dut, bus, slot, gen ^ 2, junk)
         await ClockCycles(dut.clk, 5)
         assert len(smp.evts) - n0 == j, f"bus {bus}: a copy of another beat was taken"
         # the beat itself (the misc bus holds it for three cycles, as its pipe
         # does while its write waits)
         data = rng.randbytes(geo.bb)
-        c0 = await drive_bus(dut, bus, slot, par, data, 3 if bus == nbus - 1 else 1)
+        c0 = await drive_bus(dut, bus, slot, gen, data, 3 if bus == nbus - 1 else 1)
         for _ in range(60):
             await RisingEdge(dut.clk)
             if st.cpl is not None:

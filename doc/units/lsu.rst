@@ -705,7 +705,9 @@ test_store_fwd              store beats not written taken from each result
                             the harness drives one bus): data, read event in
                             the bus cycle, completion three cycles after it;
                             copies of the other parity or another slot not
-                            taken; a misc copy held for three cycles taken
+                            taken (with more than two generations, also a
+                            misc copy of another generation of the same
+                            parity); a misc copy held for three cycles taken
                             once; an uncorrectable VRF word under a
                             forwarded beat gives no MCHECK; a store that
                             took a forwarded beat and is flushed writes

@@ -16,12 +16,12 @@ module ogv_misc_syn #(
     input  logic                         uop_valid_i,
     input  ogv_pkg::uop_t                uop_i,
     output logic                         uop_ready_o,
-    input  logic           [NS-1:0][1:0] sb_written_i,
-    input  logic           [NS-1:0][1:0] sb_rd_idle_i,
-    input  logic           [NS-1:0][1:0] sb_wr_ok_i,
+    input  logic           [NS-1:0][3:0] sb_written_i,
+    input  logic           [NS-1:0][3:0] sb_rd_idle_i,
+    input  logic           [NS-1:0][3:0] sb_wr_ok_i,
     output logic                         sb_evt_valid_o,
     output ogv_pkg::slot_t               sb_evt_slot_o,
-    output logic                         sb_evt_par_o,
+    output ogv_pkg::gen_t                sb_evt_par_o,
     output logic                         rd_req_o,
     output ogv_pkg::slot_t               rd_slot_o,
     input  logic                         rd_gnt_i,
@@ -41,10 +41,10 @@ module ogv_misc_syn #(
     output logic                         wb_hold_o,
     output logic                         fwd_pend_o,
     output ogv_pkg::slot_t               fwd_pend_slot_o,
-    output logic                         fwd_pend_par_o,
+    output ogv_pkg::gen_t                fwd_pend_par_o,
     output logic                         fwd_valid_o,
     output ogv_pkg::slot_t               fwd_slot_o,
-    output logic                         fwd_par_o,
+    output ogv_pkg::gen_t                fwd_par_o,
     output logic           [BW-1:0]      fwd_data_o
 );
 
@@ -54,7 +54,10 @@ module ogv_misc_syn #(
   ogv_vrf_wr_if #(.CFG(CFG)) wr ();
   ogv_cpl_if cpl ();
   ogv_ctl_if ctl ();
-  ogv_fwd_if #(.CFG(CFG)) fwd ();
+  ogv_fwd_if #(
+      .CFG  (CFG),
+      .PAR_W(ogv_pkg::GEN_W)
+  ) fwd ();
 
   assign fwd_valid_o      = fwd.valid;
   assign fwd_slot_o       = fwd.slot;

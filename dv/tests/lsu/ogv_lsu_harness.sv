@@ -34,11 +34,11 @@ module ogv_lsu_harness #(
     input  logic          [                   11:0] ld_vl,
     input  logic          [                   31:0] ld_addr,
     input  logic          [                    5:0] ld_beats,
-    input  logic          [                   31:0] ld_par,
+    input  logic          [                   63:0] ld_par,          // generation per beat
     input  logic          [                    5:0] ld_funct,
     input  logic          [                   31:0] ld_stride,
     input  logic          [                    4:0] ld_vs2,
-    input  logic          [                   31:0] ld_par_vs2,
+    input  logic          [                   63:0] ld_par_vs2,
     // store uop
     input  logic                                    st_valid,
     output logic                                    st_ready,
@@ -48,12 +48,12 @@ module ogv_lsu_harness #(
     input  logic          [                   11:0] st_vl,
     input  logic          [                   31:0] st_addr,
     input  logic          [                    5:0] st_beats,
-    input  logic          [                   31:0] st_par,
+    input  logic          [                   63:0] st_par,          // generation per beat
     input  logic          [                    5:0] st_funct,
     input  logic          [                   31:0] st_stride,
     input  logic          [                   15:0] st_htag,
     input  logic          [                    4:0] st_vs2,
-    input  logic          [                   31:0] st_par_vs2,
+    input  logic          [                   63:0] st_par_vs2,
     input  logic          [                   15:0] st_seq,
     // commit
     input  logic                                    commit_valid,
@@ -93,7 +93,7 @@ module ogv_lsu_harness #(
     // not written and with a pending reader while sb_hold
     input  logic                                    sb_hold,
     input  logic          [    ogv_pkg::SLOT_W-1:0] sb_hold_slot,
-    input  logic                                    sb_hold_gen,
+    input  ogv_pkg::gen_t                           sb_hold_gen,
     // ... and the writer of the next generation has passed its checks
     input  logic                                    sb_hold_passed,
     // uncorrectable read data: lanes ue_lanes of slot ue_slot while ue_en
@@ -172,7 +172,10 @@ module ogv_lsu_harness #(
   ogv_fault_if tmo_fault ();
   ogv_fwd_if #(.CFG(CFG)) fwd_early[CFG.nfma] ();
   ogv_fwd_if #(.CFG(CFG)) fwd_final[CFG.nfma] ();
-  ogv_fwd_if #(.CFG(CFG)) fwd_misc ();
+  ogv_fwd_if #(
+      .CFG  (CFG),
+      .PAR_W(ogv_pkg::GEN_W)
+  ) fwd_misc ();
 
   for (genvar q = 0; q < CFG.nfma; q++) begin : g_fwd
     assign fwd_early[q].valid   = fwd_valid && 32'(fwd_bus) == q;
@@ -232,11 +235,11 @@ module ogv_lsu_harness #(
     ld_uop.uop.vl        = ld_vl;
     ld_uop.uop.addr      = 64'(ld_addr);
     ld_uop.uop.dst_beats = ld_beats;
-    ld_uop.uop.par_vd    = ld_par;
+    ld_uop.uop.par_vd    = ogv_pkg::grp_par_t'(ld_par);
     ld_uop.uop.stride    = 64'(signed'(ld_stride));
     ld_uop.uop.vs2       = ld_vs2;
     ld_uop.uop.rd_vs2    = (ld_funct == 6'(ogv_pkg::LS_INDEXED));
-    ld_uop.uop.par_vs2   = ld_par_vs2;
+    ld_uop.uop.par_vs2   = ogv_pkg::grp_par_t'(ld_par_vs2);
     st_uop.uop           = '0;
     st_uop.valid         = st_valid;
     st_uop.uop.tag       = st_tag;
@@ -249,12 +252,12 @@ module ogv_lsu_harness #(
     st_uop.uop.vl        = st_vl;
     st_uop.uop.addr      = 64'(st_addr);
     st_uop.uop.src_beats = st_beats;
-    st_uop.uop.par_vd    = st_par;
+    st_uop.uop.par_vd    = ogv_pkg::grp_par_t'(st_par);
     st_uop.uop.stride    = 64'(signed'(st_stride));
     st_uop.uop.host_tag  = st_htag;
     st_uop.uop.vs2       = st_vs2;
     st_uop.uop.rd_vs2    = (st_funct == 6'(ogv_pkg::LS_INDEXED));
-    st_uop.uop.par_vs2   = st_par_vs2;
+    st_uop.uop.par_vs2   = ogv_pkg::grp_par_t'(st_par_vs2);
     st_uop.uop.seq       = st_seq;
   end
   assign ld_ready         = ld_uop.ready;
@@ -302,9 +305,9 @@ module ogv_lsu_harness #(
     sb_ld.rd_idle = '1;
     sb_ld.wr_ok   = '0;
     if (sb_hold) begin
-      sb_ld.written[sb_hold_slot[$clog2(NSL)-1:0]][sb_hold_gen] = 1'b0;
-      sb_ld.rd_idle[sb_hold_slot[$clog2(NSL)-1:0]][sb_hold_gen] = 1'b0;
-      sb_ld.wr_ok[sb_hold_slot[$clog2(NSL)-1:0]][!sb_hold_gen]  = sb_hold_passed;
+      sb_ld.written[sb_hold_slot[$clog2(NSL)-1:0]][sb_hold_gen]    = 1'b0;
+      sb_ld.rd_idle[sb_hold_slot[$clog2(NSL)-1:0]][sb_hold_gen]    = 1'b0;
+      sb_ld.wr_ok[sb_hold_slot[$clog2(NSL)-1:0]][sb_hold_gen+1'b1] = sb_hold_passed;
     end
   end
   assign sb_st.written = sb_ld.written;

@@ -176,8 +176,7 @@ module ogv_vrf_tb_top #(
       .wr_evt     (wr_evt),
       .hb         (hb),
       .flush_i    (1'b0),
-      .init_busy_o(init_busy),
-      .fma_hold_o ()
+      .init_busy_o(init_busy)
   );
 
   ogv_vrf #(

@@ -99,8 +99,12 @@ clock. The specification is in `doc/` (reStructuredText, start at
   LC_STATUS reports BUSY, DONE, MISMATCH and NOT_DIAG. SAF_INJECT TARGET 3
   flips one result bit of a lane in a diagnosed pass; `sw/` has the
   arm, result and injection functions.
-- Scoreboard per register beat (RAW, WAW, WAR), in-order issue at one
-  instruction per cycle, beat-level chaining and forwarding.
+- Scoreboard per register beat (RAW, WAW, WAR) with four generations per
+  beat, in-order issue at one instruction per cycle, beat-level chaining and
+  forwarding.
+- Writeback arbitration with a bounded wait for every arbitrated writer
+  (load data, divide unit, misc and convert pipe): fixed-latency FMA writes
+  are held back from a bank whose arbitrated writer has waited four cycles.
 - Divide and square root (DIV, RDIV, SQRT; vector-vector and vector-scalar
   for DIV and RDIV) in FP64, paired FP32, FP16 and BF16, both
   configurations: one radix-4 digit-recurrence lane core per 64-bit lane
@@ -269,7 +273,11 @@ Only what was run is listed; each figure names the command that measured it.
 | FP32 FMA kernel, 8 accumulators, 1,000 instructions, CONFIG 0 | >= 15 FMAs/cycle | 15.76 FMAs/cycle (1,015 cycles) | `make test` (top::TestPerfFmaKernel) |
 | the same kernel with the DZ trap enabled (every destination beat saved in the history buffer), CONFIG 0 | no target (printed) | 15.76 FMAs/cycle (1,015 cycles) | `make test` (top::TestPerfFmaKernel) |
 | dependent FMA issue distance, CONFIG 0 | FP32/FP16/BF16 <= 6, FP64 <= 7 | 6.00 / 6.00 / 6.00 / 7.00 cycles | `make test` (top::TestPerfFmaLatency) |
-| FP32 axpy, 100-cycle read latency, CONFIG 0 | >= 85% R beats busy | 49.1% (not met; see known issues) | `make test` (top::TestPerfAxpy) |
+| dependent MISC chain, cycles per link, CONFIG 0 | misc chapter: MVVV and SGNJX <= 4, CVT <= 7 | MVVV 4, SGNJX 4, CVT FP32 to FP32 7, CVT to an integer 7 (chains alternating two registers); in place 4, 4 and 7 | `python dv/tests/top/run.py --config 0 --tests test_perf_misc_latency` (top::TestPerfMiscLatency, also in `make test`) |
+| issue unit alone, synthesis (slow corner, post-synthesis; unit file from `syn/split_units.tcl`, see the scoreboard and issue chapter, Timing) | 400 MHz | 75,645 cells, 8,697 um2, setup WS -2,144.5 ps (not met; see known issues), TNS -6,039,561 ps, hold WS +46.3 ps | `OGV_FILES=<units>/ogv_issue.v bash syn/run_synth.sh edge ogv_issue` |
+| FP32 axpy, 100-cycle read latency, CONFIG 0 | >= 85% R beats busy | 88.9% (1,024 R beats in 1,152 cycles, first AR to last R) | `python dv/tests/top/run.py --config 0 --tests test_perf_axpy` (top::TestPerfAxpy, also in `make test`) |
+| load write wait for a VRF write port, both FMA pipes saturated, CONFIG 0 | - (writeback chapter bound: at most 16 refused cycles) | longest 12 refused cycles over 64 load beats (153 with the hold tied low on a copy of the RTL) | `python dv/tests/top/run.py --config 0 --tests test_wb_wait` (top::TestWbWait, also in `make test`) |
+| divide and misc write wait for a VRF write port, both FMA pipes saturated, CONFIG 0 | - (writeback chapter bound: at most 16 refused cycles) | longest 12 refused cycles over 32 divide beats, 12 over 32 misc beats (with the FMA sequencers' hold check tied off on a copy of the RTL the run stopped on the bound checker: divide writer refused more than 16 cycles) | `python dv/tests/top/run.py --config 0 --tests test_wb_wait_div_misc` (top::TestWbWaitDivMisc, also in `make test`) |
 | history-buffer bank alone, CONFIG 0 (128 entries, synthesis, slow corner, post-synthesis) | 400 MHz | 11,558 cells (5 `fakeregfile_128x64` macros), 2,966.9 um2, setup WS +1130.9 ps, hold WS +10.5 ps | `bash syn/run_synth.sh edge ogv_commit_hb_bank` |
 | commit unit alone (`ogv_commit` with the completion queue and history buffer, CONFIG 0), synthesis (slow corner, post-synthesis; flat-port wrapper `syn/wrap/ogv_commit_syn.sv`), RTL of commit 9f6c2fc (retirement straight into the buffer banks) | 400 MHz | 55,964 cells (10 `fakeregfile_128x64` macros), 9,846.4 um2, setup WS +739.8 ps, TNS 0, hold WS +10.5 ps; worst path: the allocation's trap enables through the reservation fit check to `alloc.ready`. Into the banks: head pointer +1287.4 ps (live bits, find-first), live bits +1482.3 ps (from `lsu_wr_idle` through the retirement and the tag compare), reservation counts +904.1 ps; paths from the retirement's inputs (`lsu_wr_idle`, bus-error valid) and from the completion-queue head into the banks exist (worst +1275.9 and +1406.9 ps) | `bash syn/run_synth.sh edge ogv_commit_syn` |
 | the same, RTL of commit cb8571d: the retirement's free request, release and clear registered before the banks | 400 MHz | 59,095 cells (10 `fakeregfile_128x64` macros), 9,977.7 um2, setup WS +742.8 ps, TNS 0, hold WS +10.5 ps; worst path: the same allocation path to `alloc.ready`. Into the banks: head pointer +1101.8 ps (live bits, find-first), live bits +1661.8 ps (from a history push), reservation counts +798.9 ps (from the allocation's uop); no timing path from the retirement's inputs or from the completion-queue head into any bank flop (OpenSTA `report_checks -from ... -to` on the netlist: "No paths found") | `bash syn/run_synth.sh edge ogv_commit_syn` |
@@ -294,17 +302,6 @@ them and fails on any other failure. Tests named in the other lists of this
 section pass and are not accepted as failures.
 
 Failing tests:
-- `top::TestPerfAxpy`: FP32 axpy keeps 49.1% of R beats busy against the
-  85% target (CONFIG 0). Two attempts: 22.3%, then 49.1% after letting a load
-  writer pass the scoreboard checks before its data lands. The limit is the
-  scoreboard's two generations per register beat: the load of the next strip
-  into the same group waits for the previous load's data. A scoreboard with
-  four generations per beat (with a per-bank write hold bounding the wait
-  of every arbitrated writer) reached 88.9% on the same test, with the FMA
-  kernel at 15.76 FMAs/cycle and the dependent-issue distances at 6/6/6/7
-  cycles, in a development version that also carries the divide unit and
-  indexed accesses; it is not in this build because the misc pipe's
-  scoreboard use and writer have not been moved to it yet.
 - `lsu::test_throughput_unaligned`: an unaligned load stream keeps 79.1% of
   R beats busy in the LSU bench (85% figure): an unaligned 16-beat load takes
   three bursts, so 16 bursts in flight hold about 91 beats against the
@@ -346,20 +343,18 @@ Weaknesses found by tests, probes and review:
   store's read port is not taken (one read event per cycle); the beat then
   comes from a later copy or the VRF. That case is arranged by no test
   (load-store unit chapter, Verification).
-- Misc pipe: a chain of dependent single-beat MISC instructions whose
-  destination is also their source (in place, so each write waits for the
-  WAR check of its own read) takes 5 cycles per link for MVVV, 6 for SGNJX
-  and 8 for CVT FP32 to FP32, against 4, 4 and 7 when the chain alternates
-  two registers (the misc chapter's figures, which assume an immediate
-  write grant); printed by `top::TestPerfMiscLatency`.
+- Loads are written to the register file in program order; their wait for a
+  VRF write port is bounded (16 refused cycles, shared with the divide and
+  misc writers), their wait for the scoreboard (older readers and writers of
+  the beat) is not part of that bound. The bound is checked by assertion only
+  in the whole unit (top-level tests): the register-file bench drives the FMA
+  write ports without the bank hold.
+- An FMA uop issues only when every FMA pipe queue has room, so one full
+  queue stalls issue even when the other pipe could take the uop.
 - Misc and convert pipe: the scoreboard does not reserve its writes at a
   fixed latency as it does for the FMA pipes; the pipe checks WAW and WAR at
   write time (like the load path), so its latency is fixed only while its
   write is not held back.
-- Misc and convert pipe: a MISC write waits for FMA writes of its bank and
-  takes its turn among the load and divide writes; the writeback network's
-  hold stops every FMA launch (not only those of its bank) until it is
-  granted.
 - The divide unit runs one destination beat at a time: the source reads of
   beat j + 1 wait for the write of beat j, so a beat costs the lane latency
   plus 7 cycles (divide and square root chapter, Latency). No throughput is
@@ -373,10 +368,6 @@ Weaknesses found by tests, probes and review:
   it; the FMA's destination held its result where the reference model keeps
   the old value. A DIV runs long enough for younger independent work to
   write, so this is the common case for a DIV machine check.
-- The writeback network's FMA launch hold (bounded wait of the load, divide
-  and misc writers) has not been raised by any test: no top-level test keeps
-  a bank busy with FMA writes for 16 cycles while a load, divide or misc
-  write waits, so the 29-cycle bound is asserted but not exercised.
 - The FMA residue checks do not cover the exponent, sign and special-result
   logic, a far addend's alignment (sticky bit only), the adder, LZA and
   normalizer on beats with a special result, the rounder's exponent rounding
@@ -386,10 +377,12 @@ Weaknesses found by tests, probes and review:
 - The residue logic takes the lane from 42,679 to 62,931 cells and its worst
   setup slack from +351.3 ps to +169.2 ps (a residue checker; the worst
   datapath register is at +200.0 ps) in the stand-alone lane synthesis.
-- Loads are written to the register file in program order and take the
-  writeback slots the FMA pipes leave free (their wait bounded by the FMA
-  launch hold, writeback chapter); the second writer after a pending load of
-  a beat waits at issue for the load's data.
+- Issue decision misses 400 MHz: the issue unit alone (main configuration,
+  slow corner, post-synthesis) has a worst setup slack of -2,144.5 ps (TNS
+  -6,039,561 ps); the worst paths go from the uop's fields through the
+  issue decision and the pipe choice to the queue push (queued-lane-cycle
+  counters, queue entries). The decision is not registered yet (no attempt
+  made; figures and procedure in the scoreboard and issue chapter, Timing).
 - Main configuration misses 400 MHz after synthesis (`make synth`, RTL of
   commit c5606a2): setup WS -438.2 ps, TNS -270,106.5 ps. The worst paths
   are the issue decision (from the front end's registered uop through the

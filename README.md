@@ -83,7 +83,8 @@ clock. The specification is in `doc/` (reStructuredText, start at
   network; its own instruction queue, one client of the VRF shared read
   port, fixed latency per class (short operations write 3 cycles after
   their last read, converts 6), results forwarded to the FMA operand
-  stages from the head of its result queue, writes through the writeback
+  stages and the store data path from the head of its result queue,
+  writes through the writeback
   network as a variable-latency writer with its bounded wait, completion
   with flags and the lowest trapping element.
 - Lane-compare diagnostic: LC_CTRL.ARM runs the next FMA-pipe command in
@@ -133,7 +134,9 @@ clock. The specification is in `doc/` (reStructuredText, start at
   regions checked per element before a burst is issued (precise permission
   faults), INCR bursts of up to 8
   beats never crossing 4 KB, per-load AXI IDs, outstanding-transaction
-  credits, stores released to AXI only at commit,
+  credits, store data chained beat by beat from the VRF or, before the
+  producer's write, from the FMA pipes' and the misc pipe's result buses,
+  stores released to AXI only at commit,
   SLVERR/DECERR reported as load faults with the lowest element index, AXI
   timeout.
 - Safety manager: fault sources, syndrome and first-error registers,
@@ -293,6 +296,7 @@ Only what was run is listed; each figure names the command that measured it.
 | lane-compare mismatch (injected) to fault level / fault interrupt | within 8 cycles | 2 / 4 cycles from the compare at writeback (both configurations) | `make test` (top::TestLaneCompare) |
 | lane-compare test against planted faults (each in a copy of the repository, CONFIG 1) | - | 2 of 2 flagged: the written high half taken from the first pass's copy (register file against the model), the compare blind to results (MCHECK response, LC_STATUS and syndrome checks); a compare blind to flags was not planted (no test makes only the flags differ). Four-pass FP16/BF16: 3 of 3 flagged: the one-lane 16-bit compare blind to results (MCHECK response, LC_STATUS, syndrome); the 16-bit half of a pass taken from the copy bit (register file against the model); each unit written from the neighbouring element's pass with one lane (not flagged by the test as it then was, whose only register-file compare came at the end after later cases had overwritten the results; flagged once the test compared the register file after every armed case) | `python dv/tests/top/run.py --config 1 --tests test_lane_compare` on each copy |
 | load stream alone (LSU bench), CONFIG 0 | - | 91.0% aligned, 79.1% unaligned R beats busy | `make test` (lsu::test_throughput, lsu::test_throughput_unaligned) |
+| store-data forwarding alone (LSU bench; the harness drives each result bus) | load-store unit chapter: data in the store buffer the cycle after the bus copy | read event in the bus cycle on each of the 5 buses (CONFIG 0) and 3 buses (CONFIG 1); completion 3 cycles after the bus copy of a store's last beat | `python dv/tests/lsu/run.py --tests test_store_fwd` |
 | random FP32 LMUL-8 gather alone (LSU bench), read latency 100 / 10 cycles | no target (printed) | CONFIG 0: 0.155 / 0.968 elements per cycle (16 / 11 reads in flight); CONFIG 1: 0.039 / 0.306 (4 / 4) | `python dv/tests/lsu/run.py --tests test_gather_throughput` |
 | safety-monitor configuration, synthesis (RTL of commit 88318fe: with the divide unit, before the history buffer) | 400 MHz / 100 MHz | 140,495 cells, 19,173 um2, setup WS +405.8 ps (divide lane round stage, residue check), TNS 0, hold WS +1.8 ps (post-synthesis, slow corner) | `bash syn/run_synth.sh safety` |
 | safety-monitor configuration, gate-level netlist test in Icarus (netlist of the RTL of commit 085f92c, 204,875 standard-cell instances, ASAP7 RVT cell models and the macro models, no delays) | netlist passes one top-level test; from X, every control output known after reset | both tests pass. X check: 13 of the 15 control outputs X before the first clock edge; from the release of each reset (3 cycles of its clock) 1,030 samples of the 15 control outputs over 64 `clk` cycles, none X or Z. Command sequence (SETVL, 3 loads, MACC, vector-scalar MUL, 2 stores, GETFLAGS, FENCE): 10 responses and 32 stored bytes equal to the reference model, no payload output unknown while its valid is high; 72 cycles from the first command to the end of the check. Icarus compile 13 s, simulation 48 s wall (2 tests, 487 ns simulated) | `make gls` (after `bash syn/run_synth.sh safety`) |
@@ -314,9 +318,7 @@ Failing tests:
   100-cycle latency.
 
 Features of the specification that this build does not contain:
-- Misc and convert pipe: no forwarding into the store data path (store data
-  of a MISC result is read from the VRF after the write); no residue
-  check is taken: the converters' rounders carry their check, but taking it
+- Misc and convert pipe: no residue check is taken: the converters' rounders carry their check, but taking it
   in the slot's last stage misses 400 MHz (setup WS -444.6 ps, measured with `bash
   syn/run_synth.sh edge ogv_misc_syn` on the revision that connected it), so the
   hook (machine check RESIDUE of the completion) is driven low; the
@@ -351,6 +353,14 @@ Weaknesses found by tests, probes and review:
   the netlist of the RTL of commit 085f92c only (before the four-generation
   scoreboard and the 16-bit lane-compare diagnostic); the call from
   `make pnr` has not been run.
+- Store-data forwarding: the match of the result buses (five in the
+  edge-inference configuration, 256-bit AND-OR select into the data
+  register) and the take, which depends on the shared read port's grant of
+  the index reader, have not been synthesized or timed. A bus copy that
+  arrives in a cycle the index reader of an indexed store is granted the
+  store's read port is not taken (one read event per cycle); the beat then
+  comes from a later copy or the VRF. That case is arranged by no test
+  (load-store unit chapter, Verification).
 - Loads are written to the register file in program order; their wait for a
   VRF write port is bounded (20 refused cycles, shared with the divide and
   misc writers; 16 before the four-pass lane-compare diagnostic of

@@ -107,6 +107,11 @@ RAW
    computes a beat before its write checks, so it may show generation
    ``p + 2`` while a reader of ``p`` waits: its pending beat and bus carry
    two-bit generations, and the operand stage compares them whole.
+   A store-data read of ``(s, p)`` by the LSU is present when the beat is
+   written or is on a forwarding bus (an FMA pipe's ``fwd_early`` or
+   ``fwd_final``, the misc pipe's ``fwd``) in the reader's read cycle;
+   either way the LSU reports the read on ``sb_st`` in that cycle
+   (load-store unit chapter, Store-data forwarding).
 WAW
    A writer of generation ``p + 1`` may write when ``written[s][p]``. An FMA
    step checks this at launch and also accepts an older FMA writer of

@@ -17,14 +17,17 @@ store on ``m_axi``. Checked against the chapter's cycle relation:
 - misc and convert pipe, MVVV and CVT FP64 to FP32 (``fwd`` in L + 1, in the
   buffer in L + 2): completion in L + 4;
 - a CVT whose write waits for an older division of the same register (WAW):
-  completion in L + 4 as well, before the CVT's write is granted;
+  with more than two generations per beat the reader takes a bus copy only
+  once the generation before the stored one (the division's, written in D)
+  is written, so the take is in max(L + 1, D + 1) and the completion three
+  cycles later;
 
 and the beat taken from the VRF only where the chapter's rule says (the
 reader takes a beat from the VRF when it is written in the take cycle, else
 from a bus): for the FMA cases never (through the VRF the store would
 complete in W + 4), for a misc result whose write is granted in L in L + 1
-(then written; buffer in L + 2 either way), for one whose write waits never
-(and the store completes before that write is granted). The figures and the
+(then written; buffer in L + 2 either way), for one whose write waits never.
+The figures and the
 W beat (released by the store's commit, so not a figure of the forwarding
 path) are printed; the memory compare and the responses are checked against
 the model."""
@@ -42,7 +45,7 @@ SH_STORE = 0  # shared VRF read port client of the store data (VRF chapter)
 # store completion after the beat enters the store buffer (Completion) and
 # the buffer cycle after the producer's write or bus (Store-data forwarding)
 CPL_AFTER_BUF = 2
-BUF_AFTER = {"early": 0, "final": 1, "misc": 2}  # from W, W and L
+BUF_AFTER = {"early": 0, "final": 1, "misc": 2, "take": 1}  # from W, W, L, the take
 THREE32, ONE5_32 = 0x40400000, 0x3FC00000
 
 
@@ -60,7 +63,7 @@ class TestStoreFwd(OgvBaseTest):
         d = self.dut
         g = self.g
         fma_wr = [d.fma_wr[p] for p in range(g.nfma)]
-        misc_wr, misc_fwd = d.misc_wr, d.misc_fwd
+        misc_wr, misc_fwd, div_wr = d.misc_wr, d.misc_fwd, d.div_wr
         st_rd = d.sh_rd[SH_STORE]
         st_cpl = d.cpl_rpt[g.nfma + 1]  # CPL_ST (top level: after the FMA pipes and loads)
         while True:
@@ -75,6 +78,8 @@ class TestStoreFwd(OgvBaseTest):
                     w["fma_wr"].append(c)
             if _val(misc_wr.req) == 1 and _val(misc_wr.gnt) == 1 and _val(misc_wr.slot) == slot:
                 w["misc_wr"].append(c)
+            if _val(div_wr.req) == 1 and _val(div_wr.gnt) == 1 and _val(div_wr.slot) == slot:
+                w["div_wr"].append(c)
             if _val(misc_fwd.valid) == 1 and _val(misc_fwd.slot) == slot:
                 w["misc_fwd"].append(c)
             if _val(st_rd.req) == 1 and _val(st_rd.gnt) == 1 and _val(st_rd.slot) == slot:
@@ -86,7 +91,7 @@ class TestStoreFwd(OgvBaseTest):
 
     def watch(self, reg):
         bpr = self.g.vlen // (64 * self.g.nlanes)
-        self.w = {"slot": reg * bpr, "fma_wr": [], "misc_wr": [], "misc_fwd": [],
+        self.w = {"slot": reg * bpr, "fma_wr": [], "misc_wr": [], "misc_fwd": [], "div_wr": [],
                   "st_rd": [], "st_cpl": [], "w_beat": []}
 
     def rand32(self, rng, n):
@@ -212,16 +217,26 @@ class TestStoreFwd(OgvBaseTest):
                          E.store(7, 0x12800, htag=0x586), E.fence()])
         await self.drain()
         w = self.w
-        cpl = self.misc_report("MISC CVT behind a division (WAW)")
+        # more than two generations per beat: the reader takes a bus copy only
+        # once the generation before the stored one (the division's) is
+        # written, visible from the cycle after its write D, so the take is
+        # in max(L + 1, D + 1) and the completion three cycles later
+        start = w["misc_fwd"][0] - 1 if w["misc_fwd"] else None
+        div = w["div_wr"][0] if w["div_wr"] else None
+        grant = w["misc_wr"][0] if w["misc_wr"] else None
+        if start is None or div is None:
+            self.fail(f"MISC CVT behind a division: bus {start} / division write {div} not seen")
+            self.w = None
+            return
+        take = max(start + 1, div + 1)
+        reads = [1] if grant is not None and grant + 1 <= take and grant == start else []
+        cpl = self.report("MISC CVT behind a division (WAW)", "take cycle max(L + 1, D + 1)",
+                          take, "take", [r - 1 for r in reads])
         if cpl is not None:
-            grant = w["misc_wr"][0] if w["misc_wr"] else None
-            self.logger.info(f"STORE FWD MISC CVT behind a division: CVT write granted at "
-                             f"{'none' if grant is None else f'{grant - cpl:+d}'} from the "
-                             f"store's completion")
-            self.check(grant is not None and grant > cpl,
-                       f"MISC CVT behind a division: its write (cycle {grant}) not after the "
-                       f"store's completion ({cpl}): the write did not wait, or the store "
-                       f"waited for it")
+            self.logger.info(f"STORE FWD MISC CVT behind a division: division write D at "
+                             f"{div - take:+d}, CVT write granted at "
+                             f"{'none' if grant is None else f'{grant - take:+d}'}, from the "
+                             f"take cycle")
 
     def misc_report(self, label):
         """The beat is on fwd in L + 1; when the write is granted in L it is

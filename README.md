@@ -318,13 +318,6 @@ Failing tests:
   reports to the safety manager are specified (misc and convert pipe
   chapter, Residue checking) but not in this build: no injected CVT
   completes MCHECK and no report is seen (both configurations).
-- `top::TestStoreFwd`: store-data forwarding from the FMA and misc result
-  buses is specified (load-store unit chapter, Store-data forwarding) but
-  not in this build: the store reads the beat from the VRF after the
-  producer's write and completes 4 cycles after it (FMA FP32, FP16, BF16,
-  widening and FP64; the chapter: 2, and 3 for FP64), and 21 cycles after a
-  misc result reaches the head of its queue when the misc write waits for
-  an older division (the chapter: 4), both configurations.
 - `misc_cvt::cvt_residue`: the converter core's residue checks and their
   injection (`inj_i`, `res_err_o`, `chk_err_o`; misc and convert pipe
   chapter, Residue checking) are specified but not in this build: the

@@ -370,8 +370,10 @@ test_store_fwd           a one-beat store right behind its producer: FMA FP32,
                          (WAW): memory against the model, no store-data VRF
                          read of the beat, store completion W + 2 (FP64 W +
                          3) after the FMA write and L + 4 after the misc
-                         result reaches its queue head (load-store unit
-                         chapter, Store-data forwarding); figures and the
+                         result reaches its queue head, behind the
+                         division three cycles after the take in max(L + 1,
+                         D + 1) (load-store unit chapter, Store-data
+                         forwarding); figures and the
                          first W beat printed
 test_wdog_fault          WDOG_LIMIT 400 through the shadow set; no report under
                          ordinary traffic; a load with 3,000-cycle read

@@ -121,12 +121,12 @@ Issue
 The presented uop issues when it is valid, the VRF clear after reset is not
 running (``vrf_init_busy_i``), there is no flush, no generation-reuse stall,
 the completion queue can allocate (``alloc.ready``) and the target queue has
-room (FMA: every pipe queue has room, so that a full queue never forces a
+room (FMA: every pipe queue has room for it in the push cycle, so that a full queue never forces a
 dependent instruction into the other pipe; issue runs ahead of a dependent
 chain, whose queue fills first). In
 that cycle issue writes the uop with its tag (``alloc.tag``) and captured
 parities into the completion queue, updates the scoreboard and pushes the
-uop into its queue:
+uop into its queue (an FMA uop one cycle later, see Issue stages):
 
 ============ ===============================================================
 unit         target
@@ -192,10 +192,48 @@ rule puts a dependent FP32 or 16-bit step in its producer's pipe (even
 distance 6) and a dependent FP64 step in the other pipe (odd distance 7),
 and spreads independent instructions over both pipes on opposite phases.
 
-Issue is combinational from ``uop_i`` to the queue inputs and the
-allocation; a uop pushed in cycle ``t`` can start its first FMA step in
-``t + 1``. ``ctl.flush`` empties the queues, resets the sequencers and the
-scoreboard, and blocks issue in its cycle.
+Issue stages
+------------
+
+Issue takes one instruction per cycle in two stages:
+
+Decision (cycle ``t``)
+   Combinational from ``uop_i``: the per-beat group decode (slots read and
+   written), the generation-reuse check, the unit and allocation checks,
+   ``uop_i.ready``, the allocation with the captured parities, the
+   scoreboard update (registered at the end of ``t``) and the LSU queue push
+   (``ld_uop``, ``st_uop``). The scoreboard's next-state logic takes the
+   issue as the last select: the count and generation increments are formed
+   from the uop while the checks settle. Every per-slot hazard term that
+   depends only on the scoreboard state is formed there too, so the uop's
+   path is decode, one AND per slot and an OR tree.
+FMA push (cycle ``t + 1``)
+   An issued FMA uop goes into a one-entry push register (the reduced queue
+   record, its lane-cycle cost, its 16-bit and FP64 forms and the first
+   step's counted reads), together with the mask of slots written by the
+   instruction issued in ``t`` (any unit). In ``t + 1`` the pipe choice runs
+   on that register and pushes the uop into the chosen pipe queue; the
+   queued-lane-cycle counter of that pipe grows, and the latest-writer
+   record of the slots in the mask (queued FMA uop and its pipe) is set.
+   The pipe choice therefore starts from registers; the uop's fields no
+   longer reach the queue entries or the counters in the cycle they arrive.
+
+The next instruction is decided in ``t + 1`` on the scoreboard state that
+includes the update of ``t`` (the scoreboard is the one registered copy, so
+a dependent instruction decided right behind its producer sees the
+producer's generation, counts and pending bits without a separate bypass).
+The latest-writer record and the queued lane cycles that the pipe choice of
+the instruction in ``t + 2`` reads include the push of ``t + 1``: both are
+one cycle behind the decision, in step with each other.
+
+Room: an FMA uop is decided only when every pipe queue can take it one
+cycle later. With the push register empty, a queue has room when it is not
+full; with it holding an FMA uop (whose pipe is chosen only in that cycle),
+every queue must have two free entries. A uop pushed in ``t + 1`` can start
+its first FMA step in ``t + 2``; the sequencer's checks see its reads
+counted from ``t + 1``. ``ctl.flush`` empties the push register with the
+queues, resets the sequencers and the scoreboard, and blocks issue in its
+cycle.
 
 FMA sequencer
 -------------
@@ -259,11 +297,12 @@ Timing
   later launch uses the delayed copy of the final bus (distance 8) or the
   VRF.
 - The paths of concern are the sequencer's ready checks (NFMA x 8 stage
-  comparators per operand), issue's per-slot group decode and reuse check,
-  and the pipe choice (3 x NFMA x 8 stage comparators, a minimum and a
-  maximum of 4-bit distances, an 11-bit compare) into the queue push; all
-  are compare-and-reduce trees. The uop's ready does not depend on the pipe
-  choice (it needs every queue with room).
+  comparators per operand), issue's per-slot group decode and reuse check
+  into the scoreboard update and ``uop_i.ready`` (decision stage), and the
+  pipe choice (3 x NFMA x 8 stage comparators, a minimum and a maximum of
+  4-bit distances, an 11-bit compare) from the push register into the
+  queue push (push stage); all are compare-and-reduce trees. The uop's
+  ready does not depend on the pipe choice.
 
 Synthesis of the unit alone (main configuration, ASAP7 slow corner) takes
 the unit as the whole design elaborates it, as ``make pnr`` does for a

@@ -1,16 +1,15 @@
 // ogv_issue: in-order issue, per-beat scoreboard and the FMA sequencers.
 // Function : takes one decoded uop per cycle, allocates its completion-queue
 //            entry (tag), captures the scoreboard generation of every beat it
-//            reads or writes, updates the scoreboard and pushes the uop to its
-//            unit queue, all in the same cycle. FMA uops go to the pipe that
-//            can start their first beat first (queued lane cycles, in-flight
-//            producers, bank phase), loads and stores to the LSU queues;
-//            UNIT_NONE uops only allocate. Stalls: allocation not ready, unit
-//            queue full, a written beat's previous-but-one generation still
-//            pending (reader, or write not done by this cycle) or its current
-//            writer not yet past its checks, VRF clear in progress.
-// Latency  : issue is combinational from uop_i to the queues (registered
-//            there); a pushed FMA uop can launch its first beat one cycle later.
+//            reads or writes, updates the scoreboard and pushes loads and
+//            stores to the LSU queues in that cycle; an FMA uop goes to a push
+//            register and, in the next cycle, to the pipe that can start its
+//            first beat first (queued lane cycles, in-flight producers, bank
+//            phase). UNIT_NONE uops only allocate. Stalls: allocation not
+//            ready, unit queue without room, a written beat's generation to be
+//            reused still pending, VRF clear in progress.
+// Latency  : the decision is combinational from uop_i; an FMA uop is pushed
+//            into its pipe queue one cycle later and can launch one after that.
 // Handshake: uop_i valid/ready; alloc valid/ready; ld_uop/st_uop valid/ready
 //            (each pushes only when allocation and the other checks pass, so
 //            their valid may drop while the uop waits); ctl.flush clears the
@@ -55,6 +54,7 @@ module ogv_issue #(
   localparam int unsigned CNT_W = $clog2(3 * CFG.cq_depth + 1);
   localparam int unsigned QW = $bits(fma_uop_t);
   localparam int unsigned LOAD_W = 10;  // queued lane cycles of a pipe
+  localparam int unsigned QCNT_W = $clog2(CFG.uq_depth + 1);
 
   if (!ogv_pkg::cfg_legal(CFG)) begin : g_chk_cfg
     $fatal(1, "ogv_issue: illegal configuration");
@@ -205,16 +205,19 @@ module ogv_issue #(
   // generation with old data), and the writer of the generation after it
   // (n - NG + 1) must have passed its own checks of it (FMA: launched; load:
   // checks held), else it would see the new generation's flags and readers.
+  // The per-slot term depends on the scoreboard state and write events only;
+  // the uop's decode meets it in one AND per slot and an OR tree.
+  logic [NS-1:0] reuse_blk;
+
   always_comb begin
-    reuse_busy = 1'b0;
     for (int s = 0; s < NS; s++) begin
       gen_t n;
-      n = sb_gen[s] + 1'b1;
-      if (iss_wr[s] && ((sb_rdcnt[s][n] != '0) || !sb_wr_now[s][n] || sb_wpend[s][n+1'b1])) begin
-        reuse_busy = 1'b1;
-      end
+      n            = sb_gen[s] + 1'b1;
+      reuse_blk[s] = (sb_rdcnt[s][n] != '0) || !sb_wr_now[s][n] || sb_wpend[s][n+1'b1];
     end
   end
+
+  assign reuse_busy = |(iss_wr & reuse_blk);
 
   // Generation parities captured for the uop (per beat of each group).
   uop_t u_iss;
@@ -242,6 +245,8 @@ module ogv_issue #(
   logic                              tgt;
   logic                              fma_room;
   logic     [LOAD_W-1:0]             cost;
+  logic     [  NFMA-1:0]             q_room;
+  logic     [  NFMA-1:0][QCNT_W-1:0] q_count;
 
   // Lane cycles the uop occupies its pipe: one per step, two per 16-bit beat.
   always_comb begin
@@ -251,10 +256,37 @@ module ogv_issue #(
     if (cost == '0) cost = LOAD_W'(1);
   end
 
-  // An FMA uop issues only when every pipe queue has room, so the pipe choice
-  // is never forced to the other pipe by a full queue (issue runs ahead of a
-  // dependent chain, whose queue fills first).
-  assign fma_room = !(|q_full);
+  // ---------------------------------------------------------------------------
+  // Push register: the FMA uop issued in the previous cycle
+  // ---------------------------------------------------------------------------
+  logic                  pv_q;  // an FMA uop waits for its pipe choice and push
+  fma_uop_t              pu_q;
+  logic     [LOAD_W-1:0] pcost_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni || ctl.flush) begin
+      pv_q <= 1'b0;
+    end else begin
+      pv_q <= issue && is_fma;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue && is_fma) begin
+      pu_q    <= fma_uop_of(u_iss);
+      pcost_q <= cost;
+    end
+  end
+
+  // An FMA uop issues only when every pipe queue has room for it in its push
+  // cycle, so the pipe choice is never forced to the other pipe by a full
+  // queue (issue runs ahead of a dependent chain, whose queue fills first).
+  // An FMA uop in the push register goes to a queue chosen only in that
+  // cycle: every queue then needs two free entries.
+  for (genvar p = 0; p < NFMA; p++) begin : g_room
+    assign q_room[p] = (32'(q_count[p]) + 32'(pv_q)) < CFG.uq_depth;
+  end
+  assign fma_room = &q_room;
 
   // ---------------------------------------------------------------------------
   // Issue decision
@@ -301,7 +333,7 @@ module ogv_issue #(
     assign flt_early[p] = fma_beat[p].flt_early;
     assign flt_half[p]  = fma_beat[p].flt_half;
     assign step[p]      = fma_beat[p].valid;
-    assign q_push[p]    = issue && is_fma && (tgt == 1'(p));
+    assign q_push[p]    = pv_q && !ctl.flush && (tgt == 1'(p));
     assign q_head[p]    = fma_uop_t'(q_rdata);
 
     ogv_fifo #(
@@ -312,12 +344,12 @@ module ogv_issue #(
         .rst_ni (rst_ni),
         .flush_i(ctl.flush),
         .push_i (q_push[p]),
-        .wdata_i(QW'(fma_uop_of(u_iss))),
+        .wdata_i(QW'(pu_q)),
         .full_o (q_full[p]),
         .pop_i  (q_pop[p]),
         .rdata_o(q_rdata),
         .empty_o(q_empty[p]),
-        .count_o()
+        .count_o(q_count[p])
     );
 
     ogv_fma_seq #(
@@ -355,7 +387,7 @@ module ogv_issue #(
       if (!rst_ni || ctl.flush) begin
         load_q[p] <= '0;
       end else begin
-        load_q[p] <= load_q[p] + (q_push[p] ? cost : '0) - LOAD_W'(step[p]);
+        load_q[p] <= load_q[p] + (q_push[p] ? pcost_q : '0) - LOAD_W'(step[p]);
       end
     end
   end
@@ -391,17 +423,25 @@ module ogv_issue #(
     logic                        two_pass_u;
     logic                        pref;
 
+    logic  [  NS-1:0]            pwr_q;  // slots written by the instruction issued last cycle
+
+    always_ff @(posedge clk) begin
+      if (!rst_ni || ctl.flush) pwr_q <= '0;
+      else pwr_q <= issue ? iss_wr : '0;
+    end
+
     // Pipe of the latest FMA writer of every slot, while that writer's step
     // of the slot has not launched (the step reports the generation it
-    // writes; a launch of an older writer's step leaves the bit set).
+    // writes; a launch of an older writer's step leaves the bit set). Set in
+    // the push cycle, for the instruction of the push register (any unit).
     always_ff @(posedge clk) begin
       if (!rst_ni || ctl.flush) begin
         wfma_q  <= '0;
         wpipe_q <= '0;
       end else begin
         for (int s = 0; s < NS; s++) begin
-          if (issue && iss_wr[s]) begin
-            wfma_q[s]  <= is_fma;
+          if (pwr_q[s]) begin
+            wfma_q[s]  <= pv_q;
             wpipe_q[s] <= tgt;
           end else begin
             for (int q = 0; q < NFMA; q++) begin
@@ -414,16 +454,18 @@ module ogv_issue #(
       end
     end
 
-    assign two_pass_u     = is_two_pass(u.fmt, u.widen);
-    assign f_slot[RD_VS1] = slot_t'(int'(u.vs1) * BPR);
-    assign f_slot[RD_VS2] = slot_t'(int'(u.vs2) * BPR);
-    assign f_slot[RD_VD]  = slot_t'(int'(u.vd) * BPR);
-    assign f_par[RD_VS1]  = u_iss.par_vs1[0];
-    assign f_par[RD_VS2]  = u_iss.par_vs2[0];
-    assign f_par[RD_VD]   = u_iss.par_vd[0];
-    assign f_rd[RD_VS1]   = cnt_vs1 && (u.src_beats != '0);
-    assign f_rd[RD_VS2]   = cnt_vs2 && (u.src_beats != '0);
-    assign f_rd[RD_VD]    = is_fma && u.rd_vd && (u.dst_beats != '0);
+    // Everything below reads the push register (pu_q.rd_vs1 is already
+    // cleared for a scalar operand).
+    assign two_pass_u     = is_two_pass(pu_q.fmt, pu_q.widen);
+    assign f_slot[RD_VS1] = slot_t'(int'(pu_q.vs1) * BPR);
+    assign f_slot[RD_VS2] = slot_t'(int'(pu_q.vs2) * BPR);
+    assign f_slot[RD_VD]  = slot_t'(int'(pu_q.vd) * BPR);
+    assign f_par[RD_VS1]  = pu_q.par_vs1[0];
+    assign f_par[RD_VS2]  = pu_q.par_vs2[0];
+    assign f_par[RD_VD]   = pu_q.par_vd[0];
+    assign f_rd[RD_VS1]   = pu_q.rd_vs1 && (pu_q.src_beats != '0);
+    assign f_rd[RD_VS2]   = pu_q.rd_vs2 && (pu_q.src_beats != '0);
+    assign f_rd[RD_VD]    = pu_q.rd_vd && (pu_q.dst_beats != '0);
 
     always_comb begin
       for (int i = 0; i < NRD; i++) begin
@@ -447,7 +489,7 @@ module ogv_issue #(
         logic [EST_W-1:0] tq;
         t0 = (phase_q ^ f_qpipe[i]) ? EST_W'(1) : EST_W'(2);
         tq = EST_W'(load_q[f_qpipe[i]]) + EST_W'(1);
-        tq = (tq > EST_W'(cost)) ? tq - EST_W'(cost) : '0;
+        tq = (tq > EST_W'(pcost_q)) ? tq - EST_W'(pcost_q) : '0;
         if (tq > t0) begin
           t0 = tq;
           if (tq[0] != ((phase_q ^ f_qpipe[i]) ? 1'b1 : 1'b0)) t0 = tq + EST_W'(1);
@@ -488,7 +530,7 @@ module ogv_issue #(
       if (f_queued[i]) begin
         hit = 1'b1;
         if (f_qpipe[i] == 1'(p)) begin
-          off = prod_t[i] + EST_W'((u.fmt == FMT_FP64) ? Q_SAME64 : Q_SAME);
+          off = prod_t[i] + EST_W'((pu_q.fmt == FMT_FP64) ? Q_SAME64 : Q_SAME);
         end else begin
           off = prod_t[i] + EST_W'(two_pass_u ? Q_OTHER16 : Q_OTHER);
         end

@@ -13,6 +13,8 @@ bind ogv_issue ogv_issue_chk #(
     .issue      (issue),
     .alloc_valid(alloc.valid),
     .alloc_ready(alloc.ready),
+    .fma_iss    (issue && (uop_i.uop.unit == ogv_pkg::UNIT_FMA)),
+    .push_pend  (pv_q),
     .q_push     (q_push),
     .q_full     (q_full),
     .ld_push    (ld_uop.valid && ld_uop.ready),

@@ -1,8 +1,9 @@
 // ogv_issue_chk: bound assertion checker of ogv_issue (bound by ogv_issue_bind).
 // Function : at most one instruction issues per cycle and into at most one
 //            queue; nothing issues in a flush cycle or while the VRF is being
-//            cleared; no push into a full pipe queue; only the units of this
-//            build are presented; uop_i is held until accepted.
+//            cleared; an issued FMA uop reaches one pipe queue in the next
+//            cycle (push register); no push into a full pipe queue; only the
+//            units of this build are presented; uop_i is held until accepted.
 // Latency  : none (checker only).
 // Handshake: observes the uop, allocation and queue handshakes.
 module ogv_issue_chk #(
@@ -23,6 +24,8 @@ module ogv_issue_chk #(
     input logic                      alloc_valid,
     input logic                      alloc_ready,
     // unit queues
+    input logic                      fma_iss,      // an FMA uop issues (push next cycle)
+    input logic                      push_pend,    // the push register holds an FMA uop
     input logic           [NFMA-1:0] q_push,
     input logic           [NFMA-1:0] q_full,
     input logic                      ld_push,
@@ -46,12 +49,24 @@ module ogv_issue_chk #(
   else $error("ogv_issue: issue without allocation or allocation without issue");
 
   a_one_queue :
-  assert property (@(posedge clk) disable iff (chk_off) $onehot0({q_push, ld_push, st_push}))
+  assert property (@(posedge clk) disable iff (chk_off) $onehot0({fma_iss, ld_push, st_push}))
   else $error("ogv_issue: more than one unit queue pushed in a cycle");
 
   a_push_is_issue :
-  assert property (@(posedge clk) disable iff (chk_off) (|{q_push, ld_push, st_push}) |-> issue)
+  assert property (@(posedge clk) disable iff (chk_off) (|{fma_iss, ld_push, st_push}) |-> issue)
   else $error("ogv_issue: queue push without issue");
+
+  a_one_pipe :
+  assert property (@(posedge clk) disable iff (chk_off) $onehot0(q_push))
+  else $error("ogv_issue: more than one pipe queue pushed in a cycle");
+
+  a_pipe_push :
+  assert property (@(posedge clk) disable iff (chk_off) (|q_push) == (push_pend && !flush))
+  else $error("ogv_issue: pipe queue push without its push register, or the push lost");
+
+  a_push_next :
+  assert property (@(posedge clk) disable iff (chk_off) fma_iss |=> push_pend || flush)
+  else $error("ogv_issue: an issued FMA uop did not reach the push register");
 
   a_no_issue_flush :
   assert property (@(posedge clk) disable iff (chk_off) issue |-> !flush)

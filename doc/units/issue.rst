@@ -310,15 +310,17 @@ layout unit by unit: the flow's canonical RTLIL of ``ogv_top`` (``CONFIG
 0``), split by ``syn/split_units.tcl`` into ``ogv_issue.v``, then
 ``OGV_FILES=<folder>/ogv_issue.v bash syn/run_synth.sh edge ogv_issue``
 (the SDC gives every port 20% of the period, so a path from ``uop_i`` to
-``uop_i.ready`` has 1.5 ns). Result on the RTL of this revision
-(post-synthesis, no wires): 75,645 cells, 8,697 um2, setup WS -2,144.5 ps,
-TNS -6,039,561 ps, hold WS +46.3 ps: the 400 MHz target is missed by far.
-The worst paths run from the uop's fields (input at 500 ps) through the
-issue decision and the pipe choice to the queue push: the queued-lane-cycle
-counters ``load_q`` (4,625.5 ps arrival against 2,481 ps required) and the
-pipe queues' entry registers. The decision has not been registered yet
-(no attempt made in this revision); the known-issues list of the README
-carries the miss.
+``uop_i.ready`` has 1.5 ns). With the decision and the FMA push in one
+cycle (the revision before the issue stages above), the result was
+(post-synthesis, no wires) 75,645 cells, 8,697 um2, setup WS -2,144.5 ps,
+TNS -6,039,561 ps, hold WS +46.3 ps: the worst paths ran from the uop's
+fields (input at 500 ps) through the issue decision and the pipe choice to
+the queue push: the queued-lane-cycle counters ``load_q`` (4,625.5 ps
+arrival against 2,481 ps required) and the pipe queues' entry registers.
+With the issue stages the same procedure has not finished when this
+revision was written (a stand-alone run of the unit takes over an hour of
+synthesis on a shared machine); the README's known-issues list carries the
+open figure.
 
 Measured with ``python dv/tests/issue/run.py`` (both configurations, unit
 bench ``ogv_issue_tb``):

@@ -151,7 +151,7 @@ Only what was run is listed; each figure names the command that measured it.
 | FP32 FMA kernel, 8 accumulators, 1,000 instructions, CONFIG 0 | >= 15 FMAs/cycle | 15.76 FMAs/cycle (1,015 cycles) | `make test` (top::TestPerfFmaKernel) |
 | the same kernel with the DZ trap enabled (every destination beat saved in the history buffer), CONFIG 0 | no target (printed) | 15.76 FMAs/cycle (1,015 cycles) | `make test` (top::TestPerfFmaKernel) |
 | dependent FMA issue distance, CONFIG 0 | FP32/FP16/BF16 <= 6, FP64 <= 7 | 6.00 / 6.00 / 6.00 / 7.00 cycles | `make test` (top::TestPerfFmaLatency) |
-| issue unit alone, synthesis (slow corner, post-synthesis; unit file from `syn/split_units.tcl`, see the scoreboard and issue chapter, Timing) | 400 MHz | 75,645 cells, 8,697 um2, setup WS -2,144.5 ps (not met; see known issues), TNS -6,039,561 ps, hold WS +46.3 ps | `OGV_FILES=<units>/ogv_issue.v bash syn/run_synth.sh edge ogv_issue` |
+| issue unit alone, synthesis (slow corner, post-synthesis; unit file from `syn/split_units.tcl`, see the scoreboard and issue chapter, Timing) | 400 MHz | with the two issue stages (FMA pipe choice and push from a push register): not finished when last read (not met until measured; see known issues). Revision before the stages: 75,645 cells, 8,697 um2, setup WS -2,144.5 ps, TNS -6,039,561 ps, hold WS +46.3 ps | `OGV_FILES=<units>/ogv_issue.v bash syn/run_synth.sh edge ogv_issue` |
 | FP32 axpy, 100-cycle read latency, CONFIG 0 | >= 85% R beats busy | 88.8% (1,024 R beats in 1,153 cycles, first AR to last R) | `python dv/tests/top/run.py --config 0 --tests test_perf_axpy` (top::TestPerfAxpy, also in `make test`) |
 | load write wait for a VRF write port, both FMA pipes saturated, CONFIG 0 | - (writeback chapter bound: at most 14 refused cycles) | longest 12 refused cycles over 64 load beats (153 with the hold tied low on a copy of the RTL) | `python dv/tests/top/run.py --config 0 --tests test_wb_wait` (top::TestWbWait, also in `make test`) |
 | history-buffer bank alone, CONFIG 0 (128 entries, synthesis, slow corner, post-synthesis) | 400 MHz | 11,558 cells (5 `fakeregfile_128x64` macros), 2,966.9 um2, setup WS +1130.9 ps, hold WS +10.5 ps | `bash syn/run_synth.sh edge ogv_commit_hb_bank` |
@@ -197,7 +197,9 @@ Weaknesses found by tests, probes and review:
   bound is checked by assertion only in the whole unit (top-level tests):
   the register-file bench drives the FMA write ports without the bank hold.
 - An FMA uop issues only when every FMA pipe queue has room, so one full
-  queue stalls issue even when the other pipe could take the uop.
+  queue stalls issue even when the other pipe could take the uop; while the
+  push register holds an FMA uop, every queue needs two free entries (its
+  pipe is chosen only in the push cycle).
 - The FMA residue checks do not cover the exponent, sign and special-result
   logic, a far addend's alignment (sticky bit only), the adder, LZA and
   normalizer on beats with a special result, the rounder's exponent rounding
@@ -211,12 +213,16 @@ Weaknesses found by tests, probes and review:
   wires) and from an earlier revision of the RTL; the deep one-cycle paths
   of the issue unit (per-beat checks feeding the scoreboard counters and the
   front end's ready) have not been timed after placement.
-- Issue decision misses 400 MHz: the issue unit alone (main configuration,
-  slow corner, post-synthesis) has a worst setup slack of -2,144.5 ps (TNS
-  -6,039,561 ps); the worst paths go from the uop's fields through the
-  issue decision and the pipe choice to the queue push (queued-lane-cycle
-  counters, queue entries). The decision is not registered yet (no attempt
-  made; figures and procedure in the scoreboard and issue chapter, Timing).
+- Issue unit timing at 400 MHz not shown: the FMA pipe choice and queue
+  push now run one cycle after the decision, from a push register (scoreboard
+  and issue chapter, Issue stages), but the stand-alone synthesis of the unit
+  on this RTL had not finished when last read. The best figure is the one
+  before the stages: setup WS -2,144.5 ps, TNS -6,039,561 ps, worst path from
+  the uop's fields through the decision and pipe choice to the queue push.
+  The paths left in one cycle are the decision (group decode, reuse check)
+  into the scoreboard update and the front end's ready, and the pipe choice
+  (stage-record compares, distance maxima) into the queue push; neither is
+  timed yet.
 - Widening FMA: the addend format select lowers the lane's worst S1 slack
   from +475.9 ps to +351.3 ps (still met); the pipe operand stage with the
   16-to-32-bit addend converter has not been timed.

@@ -339,7 +339,7 @@ launch)                                                    of one lane)
 ============================================ ============= ===============
 
 Through the whole unit, ``python dv/tests/top/run.py --config 0 --tests
-test_perf_fma_kernel,test_perf_fma_latency`` measured 15.76 FP32 FMAs per
+test_perf_fma_kernel,test_perf_fma_latency`` measured 15.75 FP32 FMAs per
 cycle for the kernel (1,000 instructions, first command beat to last
 response) and 6.00 (FP32, FP16, BF16) and 7.00 (FP64) cycles per link of a
 dependent accumulation chain.

@@ -56,24 +56,29 @@ Updates, all in one cycle and summed per slot (``ogv_issue_sb``):
   ``gen[s] = p + 1``, clears ``written[s][p + 1]`` and sets
   ``wpend[s][p + 1]``; its write completes generation ``p + 1``.
 - Read events subtract from ``rdcnt[s][p]``: three ports per FMA pipe (at
-  the launch of a step), the LSU's ``sb_ld`` and ``sb_st`` events.
+  the launch of a step), the LSU's ``sb_ld`` and ``sb_st`` events and the
+  divide unit's ``sb_div`` events.
 - Write events (``wr_evt[bank]`` from the writeback network) set the
   written flag of the slot's oldest unwritten generation.
 - ``wpend[s][p]`` clears when an FMA step writing ``s`` with generation
   ``p`` launches (``wl_gen``), when generation ``p`` is written, or, for a
-  load writer, as soon as generation ``p - 1`` is written and has no
-  pending reader (the load's checks then hold until ``p - 1`` is reused,
-  and the reuse waits for this bit).
+  load or divide writer (``iss_ld_i``: both check WAW and WAR at write
+  time), as soon as generation ``p - 1`` is written and has no pending
+  reader (the unit's checks then hold until ``p - 1`` is reused, and the
+  reuse waits for this bit). The unit then writes on ``wr_ok`` (below),
+  which stays set.
 
 Counted reads are those whose unit reports a read event per beat: FMA
 ``vs1`` (not when the scalar replaces it), ``vs2`` and ``vd`` of the
 accumulate forms, each over the source beats (``vd``: destination beats);
 store data (``vd`` of a store, source beats), reported by the LSU through
-``sb_st``. Load old-value merge reads and index vectors (``vs2`` of indexed
+``sb_st``; divide ``vs1`` (DIV and RDIV without the scalar) and ``vs2``,
+over the source beats, reported by the divide unit through ``sb_div``. Load old-value merge reads and index vectors (``vs2`` of indexed
 accesses) are not counted, because the LSU reports no event for them.
 
-``sb_ld`` and ``sb_st`` both carry ``written``, ``rd_idle = (rdcnt == 0)``
-and ``wr_ok = !wpend`` of every slot and generation.
+``sb_ld``, ``sb_st`` and ``sb_div`` carry ``written``,
+``rd_idle = (rdcnt == 0)`` and ``wr_ok = !wpend`` of every slot and
+generation.
 
 Hazard rules
 ------------
@@ -91,16 +96,18 @@ WAW
    ``(s, p)`` still in flight in any pipe whose write comes before this
    step's (all pipes have the same write distance, and the distance check
    covers the longer 16-bit one), when ``prev_wr[s][p]``: at most two
-   writers of a slot, of different parity, are then in flight. Loads check
-   it at write time through ``sb_ld`` (``written[s][p]`` and
-   ``rd_idle[s][p]``, or ``wr_ok[s][p + 1]`` once the scoreboard has
-   marked the load checked).
+   writers of a slot, of different parity, are then in flight. Loads and
+   the divide unit check it at write time through ``sb_ld`` and ``sb_div``
+   (``written[s][p]`` and ``rd_idle[s][p]``, or ``wr_ok[s][p + 1]`` once the
+   scoreboard has marked the writer checked); they write with the parity of
+   ``p + 1``.
 WAR
    A writer may write when ``rdcnt[s][p] == 0`` apart from its own reads of
    ``s`` in the same step (an accumulate reads the slot it writes). FMA
    steps check this at launch (their reads are counted as performed at
    launch: the VRF read happens in that cycle and a forwarded operand does
-   not depend on the VRF); loads check ``rd_idle`` at write time.
+   not depend on the VRF); loads and the divide unit check ``rd_idle`` at
+   write time.
 Generation reuse
    A writer creates generation ``n = gen[s] + 1``, reusing the number of
    generation ``n - 4``. Issue stalls when a slot the instruction writes has
@@ -137,15 +144,21 @@ UNIT_FMA     the queue of the pipe that can start the first step first (see
              holding only the fields the FMA path needs
 UNIT_LOAD    ``ld_uop`` (the LSU's load queue)
 UNIT_STORE   ``st_uop``
+UNIT_DIV     ``div_uop`` (the divide unit's queue, divide and square root
+             chapter)
 ============ ===============================================================
 
 A pipe's queued lane cycles grow at push by the instruction's step count
 (16-bit non-widening: twice its beats; widening: twice its source beats) and
 drop by one per step the pipe starts. ``ld_uop.valid`` and ``st_uop.valid``
 include the allocation and scoreboard checks, so they may drop while a uop
-waits; ``alloc.valid`` includes the target queue's ready. DIV and MISC uops
-are never presented in this build (the front end makes them illegal); the
-checker flags one. ``perf_stall_o`` is high in each cycle a valid uop does
+waits; ``alloc.valid`` includes the target queue's ready; ``div_uop.valid``
+likewise. The scoreboard treats the divide unit as a pipe of variable
+latency: its writes are checked at write time like the loads', so younger
+independent FMA, load and store instructions keep issuing while it runs, and
+its destination beats chain into dependents beat by beat through
+``written``. MISC uops are never presented in this build (the front end
+makes them illegal); the checker flags one. ``perf_stall_o`` is high in each cycle a valid uop does
 not issue.
 
 Pipe choice

@@ -1,15 +1,20 @@
 // ogv_wb: writeback network: VRF write arbitration, ECC encode, VRF clear.
-// Function : per bank (bank = slot % 2) a fixed-latency writer (FMA pipe, slot
-//            reserved at launch) is always granted; otherwise the arbitrated
-//            writers (load data) share the bank round robin. A bank whose
+// Function : per bank, the writers whose slot is in that bank (bank = slot % 2):
+//            the fixed-latency writers (FMA pipes, slot reserved at beat
+//            launch) are always granted; otherwise the arbitrated writers (load
+//            data, divide unit) share the bank round robin. A bank whose
 //            arbitrated writer was refused WB_WAIT_LIMIT cycles in a row raises
 //            wr_evt.hold until one is granted; issue then launches no
 //            fixed-latency beat into it, so the bank drains. The granted beat
-//            is SECDED-encoded (bank_wr) with a write event (slot, generation,
-//            tag). A write whose tag has the history save bit (hb.save) reads
-//            the old word and pushes it to the history buffer the next cycle;
-//            a history restore (hb.rst_valid, ahead of every writer) is written
-//            raw. After reset every slot is cleared in NSLOT/2 cycles.
+//            is SECDED-encoded per lane word and written with its lane enables
+//            (bank_wr); a write event names its slot, generation parity and tag
+//            (wr_evt). After reset a sequencer clears every slot (zero data,
+//            valid check bits), both banks in parallel, in NSLOT/2 cycles, with
+//            init_busy_o high and no writer granted and no write event. A
+//            granted write whose tag has the history save bit (hb.save) reads
+//            the old word (bank_wr.save) and pushes it to the history buffer the
+//            next cycle; a history restore (hb.rst_valid, ahead of every
+//            writer) is written raw.
 // Latency  : combinational: gnt, bank_wr and wr_evt are all in the writer's
 //            request cycle; a read requested in the next cycle sees the data.
 //            hold is registered.
@@ -24,6 +29,7 @@ module ogv_wb #(
     // writers
            ogv_vrf_wr_if.wb   fma_wr     [ CFG.nfma],
            ogv_vrf_wr_if.wb   ld_wr,
+           ogv_vrf_wr_if.wb   div_wr,
     // bank write ports to the VRF
            ogv_vrf_bank_if.wb bank_wr    [CFG.nbank],
     // write events to the scoreboard (same cycle as the bank write)
@@ -46,18 +52,19 @@ module ogv_wb #(
 
   // Writer list: the fixed-latency writers first (granted whenever they
   // request), then the arbitrated writers (round robin among themselves, with
-  // the bounded wait). Divide, misc and history restore take indices here.
+  // the bounded wait). Misc and history restore take indices here.
   localparam int unsigned WR_FMA0 = 0;  // FMA pipe p at WR_FMA0 + p
   localparam int unsigned NFIX = NFMA;  // fixed-latency writers
   localparam int unsigned WR_ARB0 = WR_FMA0 + NFIX;  // first arbitrated writer
   localparam int unsigned WR_LD = WR_ARB0;  // load data
-  localparam int unsigned NWR = WR_LD + 1;
+  localparam int unsigned WR_DIV = WR_LD + 1;  // divide unit
+  localparam int unsigned NWR = WR_DIV + 1;
   localparam int unsigned NARB = NWR - WR_ARB0;  // arbitrated writers
   localparam int unsigned WAIT_W = $clog2(ogv_pkg::WB_WAIT_LIMIT + 1);
 
   localparam logic [AW-1:0] LAST_ADDR = AW'(DEPTH - 1);
 
-  if (!ogv_pkg::cfg_legal(CFG) || NBANK != 2 || DEPTH < 2) begin : g_chk
+  if (!ogv_pkg::cfg_legal(CFG) || NBANK != 2 || DEPTH < 2 || NARB != ogv_pkg::WB_NARB) begin : g_chk
     $fatal(1, "ogv_wb: illegal configuration (two banks required)");
   end
   if (ogv_pkg::WB_WAIT_LIMIT < 1 || NARB < 1) begin : g_chk_wait
@@ -93,13 +100,21 @@ module ogv_wb #(
     assign fma_wr[p].gnt         = wr_gnt[WR_FMA0+p];
   end
 
-  assign wr_req[WR_LD]     = ld_wr.req;
-  assign wr_slot[WR_LD]    = ld_wr.slot;
-  assign wr_par[WR_LD]     = ld_wr.par;
-  assign wr_tag[WR_LD]     = ld_wr.tag;
-  assign wr_data[WR_LD]    = ld_wr.wdata;
-  assign wr_lane_we[WR_LD] = ld_wr.lane_we;
-  assign ld_wr.gnt         = wr_gnt[WR_LD];
+  assign wr_req[WR_LD]      = ld_wr.req;
+  assign wr_slot[WR_LD]     = ld_wr.slot;
+  assign wr_par[WR_LD]      = ld_wr.par;
+  assign wr_tag[WR_LD]      = ld_wr.tag;
+  assign wr_data[WR_LD]     = ld_wr.wdata;
+  assign wr_lane_we[WR_LD]  = ld_wr.lane_we;
+  assign ld_wr.gnt          = wr_gnt[WR_LD];
+
+  assign wr_req[WR_DIV]     = div_wr.req;
+  assign wr_slot[WR_DIV]    = div_wr.slot;
+  assign wr_par[WR_DIV]     = div_wr.par;
+  assign wr_tag[WR_DIV]     = div_wr.tag;
+  assign wr_data[WR_DIV]    = div_wr.wdata;
+  assign wr_lane_we[WR_DIV] = div_wr.lane_we;
+  assign div_wr.gnt         = wr_gnt[WR_DIV];
 
   for (genvar i = 0; i < NWR; i++) begin : g_slot
     assign wr_bank[i] = wr_slot[i][ogv_vrf_pkg::BANK_BIT];

@@ -2,17 +2,18 @@
 // Function : per bank at most one writer granted (one-hot grant), grant only
 //            to a requester, never two FMA writers on one bank, FMA writers
 //            never refused (and never present during the VRF clear), nothing
-//            granted during the clear, a refused load holds req and payload
-//            (unless a flush withdraws it), slots in range, no writer request
-//            in a flush cycle, none for a bank while a history restore writes
-//            it.
+//            granted during the clear, a refused variable-latency writer (load,
+//            divide) holds req and payload (unless a flush withdraws it), slots
+//            in range, no writer request in a flush cycle, none for a bank while
+//            a history restore writes it.
 // Latency  : none (checker only).
 // Handshake: observes the writer req/gnt handshakes.
 module ogv_wb_chk #(
     parameter  ogv_pkg::cfg_t CFG     = ogv_pkg::CFG_EDGE,
     parameter  int unsigned   NWR     = 3,
     parameter  int unsigned   WR_FMA0 = 0,
-    parameter  int unsigned   WR_LD   = 2,
+    parameter  int unsigned   WR_VAR0 = 2,
+    parameter  int unsigned   NVAR    = 1,
     localparam int unsigned   NBANK   = CFG.nbank,
     localparam int unsigned   NL      = CFG.nlanes,
     localparam int unsigned   BW      = ogv_pkg::beat_w(CFG)
@@ -100,19 +101,22 @@ module ogv_wb_chk #(
     else $error("ogv_wb: writer request on bank %0d during a history restore write", b);
   end
 
-  a_ld_hold :
-  assert property (@(posedge clk) disable iff (chk_off)
-      wr_req[WR_LD] && !wr_gnt[WR_LD] ##1 !flush |-> wr_req[WR_LD] && $stable(
-      wr_slot[WR_LD]
-  ) && $stable(
-      wr_par[WR_LD]
-  ) && $stable(
-      wr_tag[WR_LD]
-  ) && $stable(
-      wr_data[WR_LD]
-  ) && $stable(
-      wr_lane_we[WR_LD]
-  ))
-  else $error("ogv_wb: load writer dropped or changed a waiting request");
+  for (genvar v = 0; v < NVAR; v++) begin : g_var
+    localparam int unsigned I = WR_VAR0 + v;
+    a_var_hold :
+    assert property (@(posedge clk) disable iff (chk_off)
+        wr_req[I] && !wr_gnt[I] ##1 !flush |-> wr_req[I] && $stable(
+        wr_slot[I]
+    ) && $stable(
+        wr_par[I]
+    ) && $stable(
+        wr_tag[I]
+    ) && $stable(
+        wr_data[I]
+    ) && $stable(
+        wr_lane_we[I]
+    ))
+    else $error("ogv_wb: variable writer %0d dropped or changed a waiting request", I);
+  end
 
 endmodule

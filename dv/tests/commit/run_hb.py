@@ -1,0 +1,37 @@
+#!/usr/bin/env python3
+"""Runner of the commit unit's history-buffer tests.
+
+Builds the harness ogv_commit_hb_tb with Verilator (assertions on, random
+initial state) for each shipped configuration, runs the history-buffer test
+modules and ends with the shared runner's verdict line (non-zero exit on any
+failure, including a build or simulation that does not run).
+
+    python dv/tests/commit/run_hb.py [--config 0|1] [--build DIR] [--jobs N]
+"""
+
+import pathlib
+import sys
+
+HERE = pathlib.Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE.parent))
+
+import unit_runner  # noqa: E402
+
+BENCH = {
+    "here": HERE,
+    "toplevel": "ogv_commit_hb_tb",
+    "tests": ["test_commit_hb_full", "test_commit_hb_restore", "test_commit_hb_flush",
+              "test_commit_hb_free"],
+    "pkg": ["ogv_pkg.sv", "ogv_axis_if.sv", "ogv_alloc_if.sv", "ogv_cpl_if.sv",
+            "ogv_buserr_if.sv", "ogv_ctl_if.sv", "ogv_hb_if.sv", "ogv_fault_if.sv"],
+    # the history buffer's common cells (as the commit bench: first-entry
+    # finders, RAM wrapper with the macro models, SECDED decoder)
+    "lists": ["dv/tests/commit/cells.f", "rtl/common/macro_models.f", "rtl/commit/commit.f",
+              "rtl/commit/commit_chk.f"],
+    # record layouts of the front-end bench, SECDED reference of the common cells
+    "pythonpath": [HERE, HERE.parent / "cmd", HERE.parent / "common"],
+    "build": "commit_hb",
+}
+
+if __name__ == "__main__":
+    sys.exit(unit_runner.main(BENCH, __doc__.splitlines()[0]))

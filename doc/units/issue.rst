@@ -214,8 +214,8 @@ Decision (cycle ``t``)
    Combinational from ``uop_i``: the per-beat group decode (slots read and
    written), the generation-reuse check, the unit and allocation checks,
    ``uop_i.ready``, the allocation with the captured parities, the
-   scoreboard update (registered at the end of ``t``) and the LSU queue push
-   (``ld_uop``, ``st_uop``). The scoreboard's next-state logic takes the
+   scoreboard update (registered at the end of ``t``) and the LSU and
+   divide queue pushes (``ld_uop``, ``st_uop``, ``div_uop``). The scoreboard's next-state logic takes the
    issue as the last select: the count and generation increments are formed
    from the uop while the checks settle. Every per-slot hazard term that
    depends only on the scoreboard state is formed there too, so the uop's

@@ -128,10 +128,9 @@ Issue
 The presented uop issues when it is valid, the VRF clear after reset is not
 running (``vrf_init_busy_i``), there is no flush, no generation-reuse stall,
 the completion queue can allocate (``alloc.ready``) and the target queue has
-room (FMA: every pipe queue has room for it in the push cycle, so that a full queue never forces a
-dependent instruction into the other pipe; issue runs ahead of a dependent
-chain, whose queue fills first). In
-that cycle issue writes the uop with its tag (``alloc.tag``) and captured
+room (FMA: every pipe queue has room for it in the push cycle, so that a
+full queue never forces a dependent instruction into the other pipe; issue
+runs ahead of a dependent chain, whose queue fills first). In that cycle issue writes the uop with its tag (``alloc.tag``) and captured
 parities into the completion queue, updates the scoreboard and pushes the
 uop into its queue (an FMA uop one cycle later, see Issue stages):
 

@@ -329,10 +329,10 @@ TNS -6,039,561 ps, hold WS +46.3 ps: the worst paths ran from the uop's
 fields (input at 500 ps) through the issue decision and the pipe choice to
 the queue push: the queued-lane-cycle counters ``load_q`` (4,625.5 ps
 arrival against 2,481 ps required) and the pipe queues' entry registers.
-With the issue stages the same procedure has not finished when this
-revision was written (a stand-alone run of the unit takes over an hour of
-synthesis on a shared machine); the README's known-issues list carries the
-open figure.
+With the issue stages the same procedure was started and stopped during
+technology mapping, before timing (the run of the previous revision took
+95 minutes on a shared machine): there is no figure for this revision, and
+the README's known-issues list carries the open figure.
 
 Measured with ``python dv/tests/issue/run.py`` (both configurations, unit
 bench ``ogv_issue_tb``):

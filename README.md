@@ -227,7 +227,7 @@ Only what was run is listed; each figure names the command that measured it.
 | FP32 FMA kernel, 8 accumulators, 1,000 instructions, CONFIG 0 | >= 15 FMAs/cycle | 15.75 FMAs/cycle (1,016 cycles) | `python dv/tests/top/run.py --config 0 --tests test_perf_fma_kernel` (top::TestPerfFmaKernel, also in `make test`) |
 | the same kernel with the DZ trap enabled (every destination beat saved in the history buffer), CONFIG 0 | no target (printed) | 15.75 FMAs/cycle (1,016 cycles) | `python dv/tests/top/run.py --config 0 --tests test_perf_fma_kernel` (top::TestPerfFmaKernel, also in `make test`) |
 | dependent FMA issue distance, CONFIG 0 | FP32/FP16/BF16 <= 6, FP64 <= 7 | 6.00 / 6.00 / 6.00 / 7.00 cycles | `python dv/tests/top/run.py --config 0 --tests test_perf_fma_latency` (top::TestPerfFmaLatency, also in `make test`) |
-| issue unit alone, synthesis (slow corner, post-synthesis; unit file from `syn/split_units.tcl`, see the scoreboard and issue chapter, Timing) | 400 MHz | with the two issue stages (FMA pipe choice and push from a push register): not finished when last read (not met until measured; see known issues). Revision before the stages: 75,645 cells, 8,697 um2, setup WS -2,144.5 ps, TNS -6,039,561 ps, hold WS +46.3 ps | `OGV_FILES=<units>/ogv_issue.v bash syn/run_synth.sh edge ogv_issue` |
+| issue unit alone, synthesis (slow corner, post-synthesis; unit file from `syn/split_units.tcl`, see the scoreboard and issue chapter, Timing) | 400 MHz | with the two issue stages (FMA pipe choice and push from a push register): no figure, the run was stopped during technology mapping, before timing (not met until measured; see known issues). Revision before the stages: 75,645 cells, 8,697 um2, setup WS -2,144.5 ps, TNS -6,039,561 ps, hold WS +46.3 ps | `OGV_FILES=<units>/ogv_issue.v bash syn/run_synth.sh edge ogv_issue` |
 | FP32 axpy, 100-cycle read latency, CONFIG 0 | >= 85% R beats busy | 88.7% (1,024 R beats in 1,154 cycles, first AR to last R) | `python dv/tests/top/run.py --config 0 --tests test_perf_axpy` (top::TestPerfAxpy, also in `make test`) |
 | load write wait for a VRF write port, both FMA pipes saturated, CONFIG 0 | - (writeback chapter bound: at most 15 refused cycles) | longest 12 refused cycles over 64 load beats (153 with the hold tied low on a copy of the RTL) | `python dv/tests/top/run.py --config 0 --tests test_wb_wait` (top::TestWbWait, also in `make test`) |
 | history-buffer bank alone, CONFIG 0 (128 entries, synthesis, slow corner, post-synthesis) | 400 MHz | 11,558 cells (5 `fakeregfile_128x64` macros), 2,966.9 um2, setup WS +1130.9 ps, hold WS +10.5 ps | `bash syn/run_synth.sh edge ogv_commit_hb_bank` |
@@ -323,7 +323,9 @@ Weaknesses found by tests, probes and review:
 - Issue unit timing at 400 MHz not shown: the FMA pipe choice and queue
   push now run one cycle after the decision, from a push register (scoreboard
   and issue chapter, Issue stages), but the stand-alone synthesis of the unit
-  on this RTL had not finished when last read. The best figure is the one
+  on this RTL was stopped during technology mapping (the run of the
+  previous revision took 95 minutes, 86 of them in ABC, on a shared
+  machine), so it has no figure. The best figure is the one
   before the stages: setup WS -2,144.5 ps, TNS -6,039,561 ps, worst path from
   the uop's fields through the decision and pipe choice to the queue push.
   The paths left in one cycle are the decision (group decode, reuse check)

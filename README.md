@@ -290,6 +290,13 @@ Weaknesses found by tests, probes and review:
   queue stalls issue even when the other pipe could take the uop; while the
   push register holds an FMA uop, every queue needs two free entries (its
   pipe is chosen only in the push cycle).
+- The push register's room rule costs the safety-monitor configuration
+  (one pipe, 2-entry queues) FMA throughput: top::TestPerfFmaKernel in
+  CONFIG 1 takes 3,509 cycles (1.14 FMAs/cycle) against 3,259 cycles
+  (1.23) with the one-cycle decision (`python dv/tests/top/run.py --config 1
+  --tests test_perf_fma_kernel`; no target in that configuration). With one
+  pipe the target queue is known at decision time, so the push could stay
+  in the decision cycle there; not done.
 - The divide unit runs one destination beat at a time: the source reads of
   beat j + 1 wait for the write of beat j, so a beat costs the lane latency
   plus 7 cycles (divide and square root chapter, Latency). No throughput is

@@ -66,7 +66,7 @@ clock. The specification is in `doc/` (reStructuredText, start at
 - Machine checks (MCHECK, no rollback, unit trapped until CLRTRAP):
   uncorrectable VRF error on an operand or a restored word, AXI read
   timeout, watchdog expiry (also of a command not yet issued), residue
-  mismatch reported by an FMA pipe.
+  mismatch reported by an FMA pipe, lane-compare mismatch.
 - Residue-checked FMA lanes: mod-15 residue generation and a checker on
   every base block of both sub-datapaths of every lane (formatter, both
   aligner stages with the shifted-out bits, multiplier per product half,
@@ -74,6 +74,18 @@ clock. The specification is in `doc/` (reStructuredText, start at
   with the increment and the dropped bits); a mismatch is a machine check of
   the instruction (MCHECK, cause RESIDUE) and a report to the safety manager
   naming pipe, lane, block and sub-datapath.
+- Lane-compare diagnostic: LC_CTRL.ARM runs the next FMA-pipe command in
+  two passes per beat, each lane pair (2k, 2k+1) computing lane 2k's
+  elements in both lanes, then lane 2k+1's (one lane: the two 32-bit
+  sub-datapaths); the copies' results and flags are compared at writeback
+  on every pass and one copy of each word is written. A mismatch is a
+  lane-compare fault (level 2, syndrome, first error naming pipe, pair,
+  beat and pass, counter, interrupt) and the command completes MCHECK
+  (cause LANE_CMP). Diagnosed: FP32, widening FP16/BF16 to FP32, and FP64
+  with two or more lanes;
+  LC_STATUS reports BUSY, DONE, MISMATCH and NOT_DIAG. SAF_INJECT TARGET 3
+  flips one result bit of a lane in a diagnosed pass; `sw/` has the
+  arm, result and injection functions.
 - Scoreboard per register beat (RAW, WAW, WAR) with four generations per
   beat, in-order issue at one instruction per cycle, beat-level chaining and
   forwarding.
@@ -104,7 +116,8 @@ clock. The specification is in `doc/` (reStructuredText, start at
   timeout.
 - Safety manager: fault sources, syndrome and first-error registers,
   saturating per-source counters and per-block residue counters, error
-  injection (residue at pipe, lane, block and sub-datapath; VRF ECC), fault
+  injection (residue at pipe, lane, block and sub-datapath; VRF ECC; lane
+  data for the lane-compare diagnostic), lane-compare state, fault
   level output and fault interrupt. Register block on `pclk` with shadowed configuration
   applied at a safe point in the core domain.
 
@@ -234,6 +247,8 @@ Only what was run is listed; each figure names the command that measured it.
 | ECC error to fault level / fault interrupt | within 8 cycles | 2 / 4 cycles from the checker (both configurations) | `make test` (top::TestEccFault) |
 | FMA residue checks against planted faults (each in a copy of the repository) | - | 5 of 6 faults flagged by the checkers (adder, normalizer, multiplier, aligner, rounder; the sixth, a split-mode carry kill one bit lower, changed no result and no residue in the run: by reasoning that carry is always 0); FMA lane chapter, Residue checking | `python dv/tests/fma_lane/run.py --quick` on each copy |
 | residue error to fault level / fault interrupt | within 8 cycles | 2 / 4 cycles from the checker (both configurations) | `make test` (top::TestResidueFault) |
+| lane-compare mismatch (injected) to fault level / fault interrupt | within 8 cycles | 2 / 4 cycles from the compare at writeback (both configurations) | `make test` (top::TestLaneCompare) |
+| lane-compare test against planted faults (each in a copy of the repository, CONFIG 1) | - | 2 of 2 flagged: the written high half taken from the first pass's copy (register file against the model), the compare blind to results (MCHECK response, LC_STATUS and syndrome checks); a compare blind to flags was not planted (no test makes only the flags differ) | `python dv/tests/top/run.py --config 1 --tests test_lane_compare` on each copy |
 | load stream alone (LSU bench), CONFIG 0 | - | 91.0% aligned, 79.1% unaligned R beats busy | `make test` (lsu::test_throughput, lsu::test_throughput_unaligned) |
 | safety-monitor configuration, synthesis (RTL of commit 88318fe: with the divide unit, before the history buffer) | 400 MHz / 100 MHz | 140,495 cells, 19,173 um2, setup WS +405.8 ps (divide lane round stage, residue check), TNS 0, hold WS +1.8 ps (post-synthesis, slow corner) | `bash syn/run_synth.sh safety` |
 | safety-monitor configuration, layout unit by unit | routed, 0 DRC, no negative slack WC/BC | units ogv_perf, ogv_safety, ogv_wb, ogv_regs, ogv_cmd: routed, 0 DRC, positive setup and hold slack at WC and BC; ogv_vrf, ogv_commit, ogv_lsu, ogv_fma_pipe, ogv_issue not finished when the run was last read (that run used an earlier revision of the RTL) | `make pnr` |
@@ -265,9 +280,11 @@ Features of the specification that this build does not contain:
   The unit latency per beat in the chapter is derived from the sequencer's
   states, not measured.
 - Indexed loads and stores: illegal at decode.
-- Lane-compare diagnostic: LC_CTRL.ARM is accepted and has no effect,
-  LC_STATUS reads 0 and the safety manager's lane-compare port reports
-  nothing (no two-pass execution, no data injection target).
+- Lane-compare diagnostic of FP16 and BF16 (non-widening) commands: they run
+  as usual and LC_STATUS reports NOT_DIAG (a 16-bit beat already takes two
+  lane passes; diagnosing it would take four). There is no pass counter
+  or last-result register beyond LC_STATUS. Divide and square root commands
+  are not FMA-pipe commands: they never take the diagnostic.
 - Residue checks of the convert unit: not built with that unit;
   `ogv_fp_round` carries its own check, which its instances must gate,
   register and report (rounder chapter). The divide lane leaves its
@@ -310,6 +327,13 @@ Weaknesses found by tests, probes and review:
   it; the FMA's destination held its result where the reference model keeps
   the old value. A DIV runs long enough for younger independent work to
   write, so this is the common case for a DIV machine check.
+- Misc and convert pipe: not on this branch (it had not landed on main when
+  the divide unit was moved to the four-generation scoreboard); when it
+  lands, its scoreboard client (two-bit read generations, write check on p /
+  p + 1), its writer (an arbitrated writer of the writeback list under the
+  bank hold, instead of its own hold input) and its forwarding input of the
+  FMA sequencers (generation, with the previous-written condition) must
+  follow the same rules.
 - The writeback bank hold has been raised for the load writer only
   (top::TestWbWait): no test keeps a bank busy with FMA writes while a
   divide write waits, so the divide writer's bound is asserted but not
@@ -377,6 +401,17 @@ Weaknesses found by tests, probes and review:
   when its uop is held in the front end's output stage; a command whose
   frame is still incomplete (scalar beats missing) gets the fault report
   and no response until its frame completes.
+- `ogv_fma_pipe` is about 810 lines of logic (911 with comments), past the
+  coding standard's split point of about 600; the lane-compare swizzle,
+  compare and injection are candidates for a module of their own.
+- Lane-compare diagnostic: the lane-input swizzle adds a 2:1 multiplexer
+  at the end of the FMA operand stage and the pair compare sits at the
+  writeback stage; neither has been timed. The compare covers the pair's
+  lane results and flags at the writeback stage, not the operand stage,
+  the hold registers or the tail merge after it (a fault there is common to
+  both copies). The compare also runs on lanes wholly past VL (both copies
+  have the same inputs). The data injection acts on the result at the
+  writeback stage, so it does not exercise a fault inside a lane.
 - The FMA-kernel figure with a trap enabled does not count history-buffer
   pushes; that every destination beat saves follows from the save rule
   (the commit and top-level trap tests check saves and restores).

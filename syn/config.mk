@@ -7,7 +7,8 @@ export PLATFORM        = asap7
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
-export VERILOG_FILES      = $(if $(OGV_FILES),$(OGV_FILES),$(shell bash $(OGV_ROOT)/syn/filelist.sh $(OGV_ROOT) syn))
+OGV_SYN_FILES            = $(shell bash $(OGV_ROOT)/syn/filelist.sh $(OGV_ROOT) syn)
+export VERILOG_FILES      = $(if $(OGV_FILES),$(OGV_FILES),$(OGV_SYN_FILES))
 export VERILOG_DEFINES    = -D OGV_ASAP7
 export SDC_FILE           = $(OGV_ROOT)/syn/constraints.sdc
 

@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Synthesis and post-synthesis timing on ASAP7 (OpenROAD-flow-scripts).
 # Usage: run_synth.sh edge|safety [top_module]
+#   top_module may be a wrapper in syn/wrap/ (e.g. ogv_misc_syn).
 # Runs the flow's synth and synth-report steps in build/syn/<config>-<top>/
 # and prints the worst negative slack and total negative slack of the slow
 # corner. Fails when a step fails or the report has no timing figures.
@@ -11,6 +12,12 @@ root="$(cd "$(dirname "$0")/.." && pwd)"
 : "${FLOW_HOME:?FLOW_HOME must point to OpenROAD-flow-scripts/flow}"
 work="$root/build/syn/$cfg-$top"
 mkdir -p "$work"
+# A unit with interface ports is synthesized through its flat-port wrapper in
+# syn/wrap/ (named as the top), read after the design files.
+if [ -f "$root/syn/wrap/$top.sv" ]; then
+  OGV_FILES="$(bash "$root/syn/filelist.sh" "$root" syn | tr '\n' ' ') $root/syn/wrap/$top.sv"
+  export OGV_FILES
+fi
 make -C "$work" -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
   OGV_ROOT="$root" OGV_CONFIG="$cfg" OGV_TOP="$top" \
   WORK_HOME="$work" NUM_CORES="${NUM_CORES:-2}" synth-report > "$work/flow.log" 2>&1

@@ -5,7 +5,8 @@ Scoreboard and issue
 one per cycle, keeps the per-beat scoreboard and contains one FMA sequencer
 (``ogv_fma_seq``) per FMA pipe. Files: ``ogv_issue_pkg.sv`` (queue record,
 bank phase rule, pipe timing constants, operand helpers), ``ogv_issue_sb.sv``
-(scoreboard), ``ogv_fma_seq.sv`` (sequencer), ``ogv_issue.sv`` (issue stage,
+(scoreboard), ``ogv_issue_dec.sv`` (issue register and per-beat group
+decode), ``ogv_fma_seq.sv`` (sequencer), ``ogv_issue.sv`` (decision,
 queues, pipe choice); checkers ``ogv_issue_chk.sv``, ``ogv_issue_sb_chk.sv``
 and ``rtl/fma/ogv_fma_pipe_chk.sv``, bound by ``ogv_issue_bind.sv``. File
 lists: ``rtl/issue/issue.f`` (before ``rtl/fma/pipe.f``) and
@@ -125,14 +126,16 @@ Generation reuse
 Issue
 -----
 
-The presented uop issues when it is valid, the VRF clear after reset is not
+The uop of the issue register (see Issue stages) issues when it is valid,
+the VRF clear after reset is not
 running (``vrf_init_busy_i``), there is no flush, no generation-reuse stall,
 the completion queue can allocate (``alloc.ready``) and the target queue has
 room (FMA: every pipe queue has room for it in the push cycle, so that a
 full queue never forces a dependent instruction into the other pipe; issue
 runs ahead of a dependent chain, whose queue fills first). In that cycle issue writes the uop with its tag (``alloc.tag``) and captured
 parities into the completion queue, updates the scoreboard and pushes the
-uop into its queue (an FMA uop one cycle later, see Issue stages):
+uop into its queue (with two pipes an FMA uop one cycle later, see Issue
+stages):
 
 ============ ===============================================================
 unit         target
@@ -157,8 +160,8 @@ latency: its writes are checked at write time like the loads', so younger
 independent FMA, load and store instructions keep issuing while it runs, and
 its destination beats chain into dependents beat by beat through
 ``written``. MISC uops are never presented in this build (the front end
-makes them illegal); the checker flags one. ``perf_stall_o`` is high in each cycle a valid uop does
-not issue.
+makes them illegal); the checker flags one. ``perf_stall_o`` is high in each
+cycle the issue register holds a uop that does not issue.
 
 Pipe choice
 -----------
@@ -207,45 +210,79 @@ and spreads independent instructions over both pipes on opposite phases.
 Issue stages
 ------------
 
-Issue takes one instruction per cycle in two stages:
+Issue takes one instruction per cycle in three stages (two with one pipe):
 
+Issue register (cycle ``t - 1``)
+   ``ogv_issue_dec`` takes the front end's uop into a one-entry register
+   together with its per-slot group decode, formed from the uop's fields
+   alone: the mask of slots it writes (``iss_wr``) and its counted reads of
+   every slot (``iss_inc``, 0 to 3). ``uop_i.ready`` is high when the
+   register is empty or its uop issues in this cycle, so the register
+   passes one uop per cycle; the front end's uop reaches nothing but this
+   register (and the CLRTRAP test below).
 Decision (cycle ``t``)
-   Combinational from ``uop_i``: the per-beat group decode (slots read and
-   written), the generation-reuse check, the unit and allocation checks,
-   ``uop_i.ready``, the allocation with the captured parities, the
-   scoreboard update (registered at the end of ``t``) and the LSU and
-   divide queue pushes (``ld_uop``, ``st_uop``, ``div_uop``). The scoreboard's next-state logic takes the
-   issue as the last select: the count and generation increments are formed
-   from the uop while the checks settle. Every per-slot hazard term that
-   depends only on the scoreboard state is formed there too, so the uop's
-   path is decode, one AND per slot and an OR tree.
-FMA push (cycle ``t + 1``)
+   From registers only (the issue register, the scoreboard, the queue
+   counts, the push register) and the units' ready and write-event inputs:
+   the generation-reuse check (the registered write mask, one AND per slot
+   with the scoreboard's per-slot reuse term, an OR tree), the unit and
+   allocation checks, the allocation with the captured parities (a
+   multiplexer per beat from the registered generations), the scoreboard
+   update (registered at the end of ``t``), the LSU and divide queue pushes
+   (``ld_uop``, ``st_uop``, ``div_uop``) and, with one pipe, the FMA queue
+   push. The scoreboard's next-state logic takes the issue as the last
+   select: the count and generation increments come from the registered
+   decode while the checks settle.
+FMA push (cycle ``t + 1``, two pipes)
    An issued FMA uop goes into a one-entry push register (the reduced queue
-   record, its lane-cycle cost, its 16-bit and FP64 forms and the first
-   step's counted reads), together with the mask of slots written by the
-   instruction issued in ``t`` (any unit). In ``t + 1`` the pipe choice runs
-   on that register and pushes the uop into the chosen pipe queue; the
-   queued-lane-cycle counter of that pipe grows, and the latest-writer
-   record of the slots in the mask (queued FMA uop and its pipe) is set.
-   The pipe choice therefore starts from registers; the uop's fields no
-   longer reach the queue entries or the counters in the cycle they arrive.
+   record and its lane-cycle cost), together with the mask of slots written
+   by the instruction issued in ``t`` (any unit). In ``t + 1`` the pipe
+   choice runs on that register and pushes the uop into the chosen pipe
+   queue; the queued-lane-cycle counter of that pipe grows, and the
+   latest-writer record of the slots in the mask (queued FMA uop and its
+   pipe) is set. With one pipe the target is known at the decision, so the
+   uop is pushed there and the push register is not used.
 
-The next instruction is decided in ``t + 1`` on the scoreboard state that
-includes the update of ``t`` (the scoreboard is the one registered copy, so
-a dependent instruction decided right behind its producer sees the
-producer's generation, counts and pending bits without a separate bypass).
-The latest-writer record and the queued lane cycles that the pipe choice of
-the instruction in ``t + 2`` reads include the push of ``t + 1``: both are
-one cycle behind the decision, in step with each other.
+The hazard terms that depend on the scoreboard are formed in the decision
+cycle from the registered scoreboard, which already holds the update of the
+instruction decided in ``t - 1``: the issue register precomputes only terms
+of the uop itself, so no bypass of the previous instruction's scoreboard
+effect is needed, and a dependent instruction decided right behind its
+producer sees the producer's generation, counts and pending bits. The
+latest-writer record and the queued lane cycles that the pipe choice of the
+instruction in ``t + 2`` reads include the push of ``t + 1``: both are one
+cycle behind the decision, in step with each other.
 
-Room: an FMA uop is decided only when every pipe queue can take it one
-cycle later. With the push register empty, a queue has room when it is not
-full; with it holding an FMA uop (whose pipe is chosen only in that cycle),
-every queue must have two free entries. A uop pushed in ``t + 1`` can start
-its first FMA step in ``t + 2``; the sequencer's checks see its reads
-counted from ``t + 1``. ``ctl.flush`` empties the push register with the
-queues, resets the sequencers and the scoreboard, and blocks issue in its
-cycle.
+Room: an FMA uop is decided only when every pipe queue can take it in its
+push cycle. With the push register empty (always so with one pipe), a queue
+has room when it is not full; with it holding an FMA uop (whose pipe is
+chosen only in that cycle), every queue must have two free entries. With two
+pipes a uop pushed in ``t + 1`` can start its first FMA step in ``t + 2``,
+and the sequencer's checks see its reads counted from ``t + 1``; with one
+pipe a uop pushed in ``t`` can start in ``t + 1``.
+
+Flush: ``ctl.flush`` empties the push register with the queues, resets the
+sequencers and the scoreboard, and blocks issue in its cycle. A uop held in
+the issue register at the flush was taken before it, so it is younger than
+the trap; it must still allocate (every command owes a response), so it is
+rewritten, as the front end rewrites the uop of its output stage, to a
+UNIT_NONE uop with ``pre_status`` ST_FLUSHED and no reads or writes (its
+decode masks cleared), and completes FLUSHED.
+
+CLRTRAP: the front end offers a CLRTRAP only while the completion queue is
+empty (command front end chapter), so that no older command can still
+trap. An older uop held in the issue register is not yet in the completion
+queue, so a CLRTRAP enters the issue register only when it is empty
+(``uop_i.ready`` is low for a CLRTRAP while the register holds a uop: a
+compare of the uop's class and function, the only path from the front
+end's uop to its ready). The front end has then seen every older command
+allocated; a flush can therefore never find a CLRTRAP in the issue register
+(the checker asserts both).
+
+Watchdog: the issue register is not visible to the front end's watchdog. A
+uop waits there with the completion queue empty only while the VRF clear
+after reset runs (every other stall needs an older instruction in the
+queue), and the watchdog then counts the front end's waiting command as
+stalled, as it would count a uop refused by issue.
 
 FMA sequencer
 -------------
@@ -319,30 +356,35 @@ Timing
   later launch uses the delayed copy of the final bus (distance 8) or the
   VRF.
 - The paths of concern are the sequencer's ready checks (NFMA x 8 stage
-  comparators per operand), issue's per-slot group decode and reuse check
-  into the scoreboard update and ``uop_i.ready`` (decision stage), and the
-  pipe choice (3 x NFMA x 8 stage comparators, a minimum and a maximum of
-  4-bit distances, an 11-bit compare) from the push register into the
-  queue push (push stage); all are compare-and-reduce trees. The uop's
+  comparators per operand), the decision (per-slot reuse check against the
+  registered write mask into the scoreboard update, the unit queue pushes
+  and ``uop_i.ready``), and the pipe choice (3 x NFMA x 8 stage
+  comparators, a minimum and a maximum of 4-bit distances, an 11-bit
+  compare) from the push register into the queue push (push stage); all
+  are compare-and-reduce trees starting from registers. The group decode
+  runs from the front end's uop into the issue register only. The uop's
   ready does not depend on the pipe choice.
 
-Synthesis of the unit alone (main configuration, ASAP7 slow corner) takes
-the unit as the whole design elaborates it, as ``make pnr`` does for a
-layout unit by unit: the flow's canonical RTLIL of ``ogv_top`` (``CONFIG
-0``), split by ``syn/split_units.tcl`` into ``ogv_issue.v``, then
-``OGV_FILES=<folder>/ogv_issue.v bash syn/run_synth.sh edge ogv_issue``
-(the SDC gives every port 20% of the period, so a path from ``uop_i`` to
-``uop_i.ready`` has 1.5 ns). With the decision and the FMA push in one
-cycle (the revision before the issue stages above), the result was
-(post-synthesis, no wires) 75,645 cells, 8,697 um2, setup WS -2,144.5 ps,
-TNS -6,039,561 ps, hold WS +46.3 ps: the worst paths ran from the uop's
-fields (input at 500 ps) through the issue decision and the pipe choice to
-the queue push: the queued-lane-cycle counters ``load_q`` (4,625.5 ps
-arrival against 2,481 ps required) and the pipe queues' entry registers.
-With the issue stages the same procedure was started and stopped during
-technology mapping, before timing (the run of the previous revision took
-95 minutes on a shared machine): there is no figure for this revision, and
-the README's known-issues list carries the open figure.
+Synthesis of the unit alone (main configuration, ASAP7 slow corner):
+``bash syn/run_synth.sh edge ogv_issue_syn``, through the flat-port
+wrapper ``syn/wrap/ogv_issue_syn.sv`` (interfaces instantiated inside,
+wires only; the unused fields of the ``ctl`` broadcast tied to zero). The
+SDC gives every port 20% of the period, so a path from an input to an
+output has 1.5 ns and a path from an input to a register or from a
+register to an output 2.0 ns. Figures (post-synthesis, no wires):
+
+====================================== ========= ============ ==============
+revision                               cells     setup WS     setup TNS
+====================================== ========= ============ ==============
+decision and FMA push in one cycle     75,645    -2,144.5 ps  -6,039,561 ps
+(unit file split from the whole
+design by ``syn/split_units.tcl``)
+====================================== ========= ============ ==============
+
+In the one-cycle revision the worst paths ran from the uop's fields (input
+at 500 ps) through the issue decision and the pipe choice to the queue
+push: the queued-lane-cycle counters ``load_q`` (4,625.5 ps arrival
+against 2,481 ps required) and the pipe queues' entry registers.
 
 Measured with ``python dv/tests/issue/run.py`` (both configurations, unit
 bench ``ogv_issue_tb``):

@@ -3,5 +3,6 @@
 // and rtl/fma/pipe.f (ogv_fma_beat_if) in the same compilation.
 rtl/issue/ogv_issue_pkg.sv
 rtl/issue/ogv_issue_sb.sv
+rtl/issue/ogv_issue_dec.sv
 rtl/issue/ogv_fma_seq.sv
 rtl/issue/ogv_issue.sv

@@ -1,20 +1,23 @@
 // ogv_issue: in-order issue, per-beat scoreboard and the FMA sequencers.
-// Function : takes one decoded uop per cycle, allocates its completion-queue
-//            entry (tag), captures the scoreboard generation of every beat it
-//            reads or writes, updates the scoreboard and pushes loads and
-//            stores to the LSU queues and DIV uops to the divide unit's queue
-//            in that cycle; an FMA uop goes to a push register and, in the
-//            next cycle, to the pipe that can start its first beat first
-//            (queued lane cycles, in-flight producers, bank phase). UNIT_NONE
-//            uops only allocate. Stalls: allocation not ready, unit queue
-//            without room, a written beat's generation to be reused still
-//            pending, VRF clear in progress.
-// Latency  : the decision is combinational from uop_i; an FMA uop is pushed
-//            into its pipe queue one cycle later and can launch one after that.
-// Handshake: uop_i valid/ready; alloc valid/ready; ld_uop/st_uop valid/ready
-//            (each pushes only when allocation and the other checks pass, so
-//            their valid may drop while the uop waits); ctl.flush clears the
-//            queues, the sequencers and the scoreboard in the same cycle.
+// Function : takes one decoded uop per cycle into the issue register
+//            (ogv_issue_dec, with its per-slot decode); in the next cycle the
+//            decision allocates its completion-queue entry (tag), captures the
+//            scoreboard generation of every beat it reads or writes, updates
+//            the scoreboard and pushes loads and stores to the LSU queues and
+//            DIV uops to the divide unit's queue; an FMA uop goes, with two
+//            pipes, to a push register and, one cycle later, to the pipe that
+//            can start its first beat first (queued lane cycles, in-flight
+//            producers, bank phase); with one pipe into its queue at the
+//            decision. UNIT_NONE uops only allocate. Stalls: allocation not
+//            ready, unit queue without room, a written beat's generation to be
+//            reused still pending, VRF clear in progress.
+// Latency  : uop_i to the decision one cycle (issue register); the decision
+//            reads registers only. Two pipes: an FMA uop is pushed into its
+//            pipe queue one cycle after the decision and can launch one after.
+// Handshake: uop_i valid/ready (ready: issue register empty or issuing);
+//            alloc valid/ready; ld_uop/st_uop/div_uop valid/ready (each pushes
+//            only when allocation and the other checks pass); ctl.flush clears
+//            the queues, the sequencers and the scoreboard in the same cycle.
 module ogv_issue #(
     parameter  ogv_pkg::cfg_t CFG   = ogv_pkg::CFG_EDGE,
     localparam int unsigned   NFMA  = CFG.nfma,
@@ -105,6 +108,7 @@ module ogv_issue #(
   logic  [NBANK-1:0]                    wr_par;
   logic  [NBANK-1:0]                    wr_hold;
   logic                                 issue;
+  uop_t                                 u;  // the uop of the issue register
 
   for (genvar b = 0; b < NBANK; b++) begin : g_wr_evt
     assign wr_valid[b] = wr_evt[b].valid;
@@ -133,7 +137,7 @@ module ogv_issue #(
       .iss_valid_i(issue),
       .iss_inc_i  (iss_inc),
       .iss_wr_i   (iss_wr),
-      .iss_ld_i   (uop_i.uop.unit inside {UNIT_LOAD, UNIT_DIV}),
+      .iss_ld_i   (u.unit inside {UNIT_LOAD, UNIT_DIV}),
       .rd_valid_i (rd_valid),
       .rd_slot_i  (rd_slot),
       .rd_par_i   (rd_par),
@@ -178,50 +182,39 @@ module ogv_issue #(
   end
 
   // ---------------------------------------------------------------------------
-  // Beats the presented uop reads and writes
+  // Issue register: the uop and the beats it reads and writes
   // ---------------------------------------------------------------------------
-  uop_t                  u;
-  logic                  is_fma;
-  logic                  is_load;
-  logic                  is_store;
-  logic                  is_div;
-  logic                  is_none;
-  logic                  cnt_vs1;
-  logic                  cnt_vs2;
-  logic                  cnt_vd;
-  logic                  wr_any;
-  logic [GRP_BEAT_W-1:0] vd_beats;
-  logic                  reuse_busy;
+  logic dec_valid;  // the issue register holds a uop
+  logic dec_clrtrap;
+  logic is_fma;
+  logic is_load;
+  logic is_store;
+  logic is_div;
+  logic is_none;
+  logic reuse_busy;
 
-  assign u        = uop_i.uop;
+  ogv_issue_dec #(
+      .CFG(CFG)
+  ) u_dec (
+      .clk       (clk),
+      .rst_ni    (rst_ni),
+      .flush_i   (ctl.flush),
+      .in_valid_i(uop_i.valid),
+      .in_uop_i  (uop_i.uop),
+      .in_ready_o(uop_i.ready),
+      .valid_o   (dec_valid),
+      .uop_o     (u),
+      .iss_wr_o  (iss_wr),
+      .iss_inc_o (iss_inc),
+      .clrtrap_o (dec_clrtrap),
+      .take_i    (issue)
+  );
+
   assign is_fma   = (u.unit == UNIT_FMA);
   assign is_load  = (u.unit == UNIT_LOAD);
   assign is_store = (u.unit == UNIT_STORE);
   assign is_div   = (u.unit == UNIT_DIV);
   assign is_none  = (u.unit == UNIT_NONE);
-
-  // Counted reads: the ones whose unit reports a read event per beat (FMA
-  // and divide sources, store data). Load and divide merge reads and index
-  // vectors are not counted.
-  assign cnt_vs1  = (is_fma || is_div) && u.rd_vs1 && !u.vscalar;
-  assign cnt_vs2  = (is_fma || is_div) && u.rd_vs2;
-  assign cnt_vd   = (is_fma || is_store) && u.rd_vd;
-  assign wr_any   = (is_fma || is_load || is_div) && u.wr_vd;
-  assign vd_beats = u.wr_vd ? u.dst_beats : u.src_beats;
-
-  function automatic logic in_grp(int unsigned s, logic [VREG_W-1:0] r, logic [GRP_BEAT_W-1:0] n);
-    int unsigned base;
-    base = int'(r) * BPR;
-    return (s >= base) && (s < base + int'(n));
-  endfunction
-
-  always_comb begin
-    for (int s = 0; s < NS; s++) begin
-      iss_inc[s] = 2'(cnt_vs1 && in_grp(s, u.vs1, u.src_beats)) +
-          2'(cnt_vs2 && in_grp(s, u.vs2, u.src_beats)) + 2'(cnt_vd && in_grp(s, u.vd, vd_beats));
-      iss_wr[s] = wr_any && in_grp(s, u.vd, u.dst_beats);
-    end
-  end
 
   // A write creates generation n = gen + 1, reusing the number of generation
   // n - NG. That generation must have no pending reader and must be written,
@@ -230,7 +223,7 @@ module ogv_issue #(
   // (n - NG + 1) must have passed its own checks of it (FMA: launched; load:
   // checks held), else it would see the new generation's flags and readers.
   // The per-slot term depends on the scoreboard state and write events only;
-  // the uop's decode meets it in one AND per slot and an OR tree.
+  // the registered decode meets it in one AND per slot and an OR tree.
   logic [NS-1:0] reuse_blk;
 
   always_comb begin
@@ -292,27 +285,44 @@ module ogv_issue #(
   end
 
   // ---------------------------------------------------------------------------
-  // Push register: the FMA uop issued in the previous cycle
+  // Push register (two pipes): the FMA uop issued in the previous cycle
   // ---------------------------------------------------------------------------
+  // With two pipes the pipe choice runs one cycle after the decision, on this
+  // register. With one pipe the target is known at the decision, so the uop
+  // goes into its queue in the decision cycle and the register stays empty.
+  localparam bit STAGED = (NFMA > 1);
+
   logic                  pv_q;  // an FMA uop waits for its pipe choice and push
   fma_uop_t              pu_q;
   logic     [LOAD_W-1:0] pcost_q;
+  fma_uop_t              dec_rec;  // queue record of the uop being decided
+  logic                  push_pend;  // an FMA uop is pushed into a pipe queue now
+  fma_uop_t              push_rec;
+  logic     [LOAD_W-1:0] push_cost;
+
+  always_comb begin
+    dec_rec    = fma_uop_of(u_iss);
+    dec_rec.lc = lc_mark;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_ni || ctl.flush) begin
       pv_q <= 1'b0;
     end else begin
-      pv_q <= issue && is_fma;
+      pv_q <= STAGED && issue && is_fma;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (issue && is_fma) begin
-      pu_q    <= fma_uop_of(u_iss);
-      pu_q.lc <= lc_mark;
+    if (STAGED && issue && is_fma) begin
+      pu_q    <= dec_rec;
       pcost_q <= cost;
     end
   end
+
+  assign push_pend = STAGED ? pv_q : (issue && is_fma);
+  assign push_rec  = STAGED ? pu_q : dec_rec;
+  assign push_cost = STAGED ? pcost_q : cost;
 
   // An FMA uop issues only when every pipe queue has room for it in its push
   // cycle, so the pipe choice is never forced to the other pipe by a full
@@ -340,17 +350,16 @@ module ogv_issue #(
     if (is_div) unit_ok = div_uop.ready;
   end
 
-  assign issue         = uop_i.valid && base_ok && unit_ok && alloc.ready;
-  assign uop_i.ready   = base_ok && unit_ok && alloc.ready;
-  assign alloc.valid   = uop_i.valid && base_ok && unit_ok;
+  assign issue         = dec_valid && base_ok && unit_ok && alloc.ready;
+  assign alloc.valid   = dec_valid && base_ok && unit_ok;
   assign alloc.uop     = u_iss;
-  assign ld_uop.valid  = uop_i.valid && is_load && base_ok && alloc.ready;
+  assign ld_uop.valid  = dec_valid && is_load && base_ok && alloc.ready;
   assign ld_uop.uop    = u_iss;
-  assign st_uop.valid  = uop_i.valid && is_store && base_ok && alloc.ready;
+  assign st_uop.valid  = dec_valid && is_store && base_ok && alloc.ready;
   assign st_uop.uop    = u_iss;
-  assign perf_stall_o  = uop_i.valid && !uop_i.ready;
+  assign perf_stall_o  = dec_valid && !issue;
 
-  assign div_uop.valid = uop_i.valid && is_div && base_ok && alloc.ready;
+  assign div_uop.valid = dec_valid && is_div && base_ok && alloc.ready;
   assign div_uop.uop   = u_iss;
 
   // ---------------------------------------------------------------------------
@@ -374,7 +383,7 @@ module ogv_issue #(
     assign flt_early[p] = fma_beat[p].flt_early;
     assign flt_half[p]  = fma_beat[p].flt_half;
     assign step[p]      = fma_beat[p].valid;
-    assign q_push[p]    = pv_q && !ctl.flush && (tgt == 1'(p));
+    assign q_push[p]    = push_pend && !ctl.flush && (tgt == 1'(p));
     assign q_head[p]    = fma_uop_t'(q_rdata);
 
     ogv_fifo #(
@@ -385,7 +394,7 @@ module ogv_issue #(
         .rst_ni (rst_ni),
         .flush_i(ctl.flush),
         .push_i (q_push[p]),
-        .wdata_i(QW'(pu_q)),
+        .wdata_i(QW'(push_rec)),
         .full_o (q_full[p]),
         .pop_i  (q_pop[p]),
         .rdata_o(q_rdata),
@@ -428,7 +437,7 @@ module ogv_issue #(
       if (!rst_ni || ctl.flush) begin
         load_q[p] <= '0;
       end else begin
-        load_q[p] <= load_q[p] + (q_push[p] ? pcost_q : '0) - LOAD_W'(step[p]);
+        load_q[p] <= load_q[p] + (q_push[p] ? push_cost : '0) - LOAD_W'(step[p]);
       end
     end
   end

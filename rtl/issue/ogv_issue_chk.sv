@@ -2,8 +2,10 @@
 // Function : at most one instruction issues per cycle and into at most one
 //            queue; nothing issues in a flush cycle or while the VRF is being
 //            cleared; an issued FMA uop reaches one pipe queue in the next
-//            cycle (push register); no push into a full pipe queue; only the
-//            units of this build are presented; uop_i is held until accepted.
+//            cycle with two pipes (push register), in its decision cycle with
+//            one; no push into a full pipe queue; only the units of this
+//            build are presented; uop_i is held until accepted; a CLRTRAP
+//            enters only an empty issue register and is never held at a flush.
 // Latency  : none (checker only).
 // Handshake: observes the uop, allocation and queue handshakes.
 module ogv_issue_chk #(
@@ -24,8 +26,10 @@ module ogv_issue_chk #(
     input logic                      alloc_valid,
     input logic                      alloc_ready,
     // unit queues
-    input logic                      fma_iss,      // an FMA uop issues (push next cycle)
-    input logic                      push_pend,    // the push register holds an FMA uop
+    input logic                      fma_iss,      // an FMA uop issues
+    input logic                      push_pend,    // an FMA uop is pushed into a pipe queue
+    input logic                      reg_valid,    // the issue register holds a uop
+    input logic                      reg_clrtrap,  // ... a CLRTRAP
     input logic           [NFMA-1:0] q_push,
     input logic           [NFMA-1:0] q_full,
     input logic                      ld_push,
@@ -68,9 +72,18 @@ module ogv_issue_chk #(
   assert property (@(posedge clk) disable iff (chk_off) (|q_push) == (push_pend && !flush))
   else $error("ogv_issue: pipe queue push without its push register, or the push lost");
 
-  a_push_next :
-  assert property (@(posedge clk) disable iff (chk_off) fma_iss |=> push_pend || flush)
-  else $error("ogv_issue: an issued FMA uop did not reach the push register");
+  if (NFMA > 1) begin : g_staged
+    a_push_next :
+    assert property (@(posedge clk) disable iff (chk_off) fma_iss |=> push_pend || flush)
+    else $error("ogv_issue: an issued FMA uop did not reach the push register");
+  end
+  a_clrtrap_alone :
+  assert property (@(posedge clk) disable iff (chk_off)
+      (uop_valid && uop_ready && reg_valid) |=> !reg_clrtrap)
+  else $error("ogv_issue: a CLRTRAP entered the issue register behind another uop");
+  a_clrtrap_flush :
+  assert property (@(posedge clk) disable iff (chk_off) flush |-> !(reg_valid && reg_clrtrap))
+  else $error("ogv_issue: a CLRTRAP held in the issue register at a flush");
 
   a_no_issue_flush :
   assert property (@(posedge clk) disable iff (chk_off) issue |-> !flush)

@@ -242,6 +242,18 @@ FMA push (cycle ``t + 1``, two pipes)
    pipe) is set. With one pipe the target is known at the decision, so the
    uop is pushed there and the push register is not used.
 
+   The pipe choice starts from registers. Its one arithmetic chain, the
+   queued producer's lane cycles ``max(0, queued lane cycles + 1 - cost)``
+   of each pipe, is prepared in the decision cycle for the push cycle
+   (``tq_q``, loaded with the push register) from the four next-state
+   values of the pipe's counter (push of the uop then in the push register
+   or not, a step launched or not), selected by that cycle's push and step.
+   In the push cycle the parity rounding and the distance are one add; the
+   stage-record offsets of each read are reduced by a balanced tree of
+   4-bit maxima, the start estimate by a two-level tree; both queues'
+   counters form their sums with and without the push ahead of the push
+   select.
+
 The hazard terms that depend on the scoreboard are formed in the decision
 cycle from the registered scoreboard, which already holds the update of the
 instruction decided in ``t - 1``: the issue register precomputes only terms

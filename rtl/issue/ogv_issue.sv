@@ -432,12 +432,19 @@ module ogv_issue #(
         .wl_gen_o    (wl_gen[p])
     );
 
-    // Queued lane cycles: added at push, one removed per step launched.
+    // Queued lane cycles: added at push, one removed per step launched. Both
+    // sums are formed ahead of the push select (the push ends the pipe choice).
+    logic [LOAD_W-1:0] lq_kept;
+    logic [LOAD_W-1:0] lq_pushed;
+
+    assign lq_kept   = load_q[p] - LOAD_W'(step[p]);
+    assign lq_pushed = lq_kept + push_cost;
+
     always_ff @(posedge clk) begin
       if (!rst_ni || ctl.flush) begin
         load_q[p] <= '0;
       end else begin
-        load_q[p] <= load_q[p] + (q_push[p] ? push_cost : '0) - LOAD_W'(step[p]);
+        load_q[p] <= q_push[p] ? lq_pushed : lq_kept;
       end
     end
   end
@@ -531,75 +538,131 @@ module ogv_issue #(
     // earlier than q's first bank-0 cycle t0 (1 or 2) nor than the lane
     // cycles queued ahead of it, rounded to t0's parity (issue runs ahead of
     // a dependent chain, so its producers may be several deep in a queue).
-    logic [NRD-1:0][EST_W-1:0] prod_t;
+    // The queued part, tq = max(0, queued lane cycles + 1 - the uop's cost),
+    // is prepared in the decision cycle for the push cycle (tq_q, loaded with
+    // the push register) from the counter's next-state variants (push of the
+    // uop now in the push register, step launched), so that the pipe choice
+    // starts from a register.
+    localparam int unsigned TQ_W = EST_W + 2;  // two's complement, one carry bit
 
-    always_comb begin
-      for (int i = 0; i < NRD; i++) begin
-        logic [EST_W-1:0] t0;
-        logic [EST_W-1:0] tq;
-        t0 = (phase_q ^ f_qpipe[i]) ? EST_W'(1) : EST_W'(2);
-        tq = EST_W'(load_q[f_qpipe[i]]) + EST_W'(1);
-        tq = (tq > EST_W'(pcost_q)) ? tq - EST_W'(pcost_q) : '0;
-        if (tq > t0) begin
-          t0 = tq;
-          if (tq[0] != ((phase_q ^ f_qpipe[i]) ? 1'b1 : 1'b0)) t0 = tq + EST_W'(1);
-        end
-        prod_t[i] = t0;
+    logic [NFMA-1:0][EST_W-1:0] tq_q;
+    logic [NFMA-1:0][EST_W-1:0] prod_t;
+
+    for (genvar q = 0; q < NFMA; q++) begin : g_tq
+      logic [ TQ_W-1:0] kept1;  // no push, no step
+      logic [ TQ_W-1:0] kept0;  // no push, a step
+      logic [ TQ_W-1:0] push1;  // push, no step
+      logic [ TQ_W-1:0] push0;  // push and a step
+      logic [ TQ_W-1:0] tq_n;
+      logic [EST_W-1:0] tq_d;
+      logic             odd;
+      logic             fix;
+
+      assign kept1 = TQ_W'(load_q[q]) + TQ_W'(1) - TQ_W'(cost);
+      assign kept0 = TQ_W'(load_q[q]) - TQ_W'(cost);
+      assign push1 = kept1 + TQ_W'(push_cost);
+      assign push0 = kept0 + TQ_W'(push_cost);
+      assign tq_n  = q_push[q] ? (step[q] ? push0 : push1) : (step[q] ? kept0 : kept1);
+      assign tq_d  = tq_n[TQ_W-1] ? '0 : EST_W'(tq_n);
+
+      always_ff @(posedge clk) begin
+        if (issue && is_fma) tq_q[q] <= tq_d;
       end
+
+      assign odd = phase_q ^ 1'(q);
+      assign fix = tq_q[q][0] != odd;
+      assign prod_t[q] = (tq_q[q] > (odd ? EST_W'(1) : EST_W'(2))) ? tq_q[q] + EST_W'(fix) :
+          (odd ? EST_W'(1) : EST_W'(2));
     end
 
-    // Earliest launch offset of a read of (slot, par) in pipe p. The uop reads
-    // the slot's latest generation, so its producer is the slot's latest
-    // writer: when launched, the in-flight record of the slot with the largest
-    // write distance (an older writer of the same parity writes earlier).
-    // In-flight producer with write distance d: d - 2 for a record on the
-    // early bus, d - 1 otherwise; a 16-bit first pass of the same pipe may
-    // take its half result from d - 4 on. Producer still queued in pipe q: its
-    // earliest launch (prod_t) plus the distance of the chosen pipe; the
-    // parity of prod_t is exact, so the dependent step lands on the right
-    // phase (same pipe for 32/16-bit, the other pipe for FP64).
-    function automatic logic [EST_W-1:0] ready_off(int unsigned i, int unsigned p);
-      logic [ EST_W-1:0] off;
-      logic [DIST_W-1:0] w;
-      logic              hit;
-      off = '0;
-      hit = 1'b0;
+    // Earliest launch offset in pipe p of a read whose producer is queued in
+    // pipe q: prod_t plus the distance of the chosen pipe; the parity of
+    // prod_t is exact, so the dependent step lands on the right phase (same
+    // pipe for 32/16-bit, the other pipe for FP64).
+    logic [NFMA-1:0][NFMA-1:0][EST_W-1:0] q_off;  // [producer pipe q][pipe p]
+
+    always_comb begin
       for (int q = 0; q < NFMA; q++) begin
-        for (int c = 0; c < NST; c++) begin
-          if (flt_wr[q][c] && (flt_slot[q][c] == f_slot[i]) && (flt_par[q][c] == f_par[i][0])) begin
-            hit = 1'b1;
-            w   = flt_dist[q][c] - (flt_early[q][c] ? DIST_W'(2) : DIST_W'(1));
-            if (flt_dist[q][c] < (flt_early[q][c] ? DIST_W'(2) : DIST_W'(1))) w = '0;
-            if (two_pass_u && (q == p) && flt_half[q][c]) begin
-              w = (flt_dist[q][c] > DIST_W'(4)) ? flt_dist[q][c] - DIST_W'(4) : '0;
-            end
-            if (EST_W'(w) > off) off = EST_W'(w);
+        for (int p = 0; p < NFMA; p++) begin
+          if (q == p) begin
+            q_off[q][p] = prod_t[q] + EST_W'((pu_q.fmt == FMT_FP64) ? Q_SAME64 : Q_SAME);
+          end else begin
+            q_off[q][p] = prod_t[q] + EST_W'(two_pass_u ? Q_OTHER16 : Q_OTHER);
           end
         end
       end
-      if (f_queued[i]) begin
-        hit = 1'b1;
-        if (f_qpipe[i] == 1'(p)) begin
-          off = prod_t[i] + EST_W'((pu_q.fmt == FMT_FP64) ? Q_SAME64 : Q_SAME);
-        end else begin
-          off = prod_t[i] + EST_W'(two_pass_u ? Q_OTHER16 : Q_OTHER);
+    end
+
+    // Earliest launch offset of a read of (slot, par) in pipe p from the
+    // stage records. The uop reads the slot's latest generation, so its
+    // producer is the slot's latest writer: when launched, the in-flight
+    // record of the slot with the largest write distance (an older writer of
+    // the same parity writes earlier). In-flight producer with write distance
+    // d: d - 2 for a record on the early bus, d - 1 otherwise; a 16-bit first
+    // pass of the same pipe may take its half result from d - 4 on. Every
+    // record gives its offset (0 when it does not match) and a balanced tree
+    // of 4-bit maxima takes the largest.
+    localparam int unsigned NREC = NFMA * NST;
+    localparam int unsigned NREC_LOG = $clog2(NREC);
+
+    if ((1 << NREC_LOG) != NREC) begin : g_chk_rec
+      $fatal(1, "ogv_issue: stage records per pick not a power of two");
+    end
+
+    function automatic logic [DIST_W-1:0] flt_off(int unsigned i, int unsigned p);
+      logic [NREC-1:0][DIST_W-1:0] v;
+      for (int q = 0; q < NFMA; q++) begin
+        for (int c = 0; c < NST; c++) begin
+          logic [DIST_W-1:0] w;
+          w = '0;
+          if (flt_wr[q][c] && (flt_slot[q][c] == f_slot[i]) && (flt_par[q][c] == f_par[i][0])) begin
+            if (two_pass_u && (q == p) && flt_half[q][c]) begin
+              w = (flt_dist[q][c] > DIST_W'(4)) ? flt_dist[q][c] - DIST_W'(4) : '0;
+            end else if (flt_early[q][c]) begin
+              w = (flt_dist[q][c] > DIST_W'(2)) ? flt_dist[q][c] - DIST_W'(2) : '0;
+            end else begin
+              w = (flt_dist[q][c] > DIST_W'(1)) ? flt_dist[q][c] - DIST_W'(1) : '0;
+            end
+          end
+          v[q*NST+c] = w;
         end
       end
-      return hit ? off : '0;
+      for (int l = 0; l < NREC_LOG; l++) begin
+        for (int j = 0; j < (NREC >> (l + 1)); j++) begin
+          v[j] = (v[2*j] > v[2*j+1]) ? v[2*j] : v[2*j+1];
+        end
+      end
+      return v[0];
     endfunction
 
-    for (genvar p = 0; p < NFMA; p++) begin : g_est
-      always_comb begin
-        logic [EST_W-1:0] k;
-        logic [EST_W-1:0] r;
-        k = EST_W'(load_q[p]) + EST_W'(1);
-        for (int i = 0; i < NRD; i++) begin
-          r = ready_off(i, p);
-          if (f_rd[i] && (r > k)) k = r;
+    // Offset of read i in pipe p: the queued producer's estimate when the
+    // slot's latest writer is still queued, else the stage records' (0 when
+    // the operand is in the VRF).
+    logic [NRD-1:0][NFMA-1:0][EST_W-1:0] rd_off;
+
+    always_comb begin
+      for (int i = 0; i < NRD; i++) begin
+        for (int p = 0; p < NFMA; p++) begin
+          if (!f_rd[i]) rd_off[i][p] = '0;
+          else if (f_queued[i]) rd_off[i][p] = q_off[f_qpipe[i]][p];
+          else rd_off[i][p] = EST_W'(flt_off(i, p));
         end
-        if (k[0] != (phase_q ^ 1'(p))) k = k + EST_W'(1);
-        start[p] = k;
       end
+    end
+
+    // Start estimate of pipe p: the largest of 1 + its queued lane cycles and
+    // the read offsets (a two-level tree), rounded up to p's bank-0 parity.
+    for (genvar p = 0; p < NFMA; p++) begin : g_est
+      logic [EST_W-1:0] k0;
+      logic [EST_W-1:0] m01;
+      logic [EST_W-1:0] m2;
+      logic [EST_W-1:0] k;
+
+      assign k0 = EST_W'(load_q[p]) + EST_W'(1);
+      assign m01 = (rd_off[RD_VS1][p] > k0) ? rd_off[RD_VS1][p] : k0;
+      assign m2 = (rd_off[RD_VS2][p] > rd_off[RD_VD][p]) ? rd_off[RD_VS2][p] : rd_off[RD_VD][p];
+      assign k = (m2 > m01) ? m2 : m01;
+      assign start[p] = (k[0] != (phase_q ^ 1'(p))) ? k + EST_W'(1) : k;
     end
 
     assign pref = (start[1] < start[0]) || ((start[1] == start[0]) && (load_q[1] < load_q[0]));

@@ -18,8 +18,11 @@ Ogive-VFU specification
    units/rounder
    units/divsqrt
    units/lsu
+   units/misc
    units/commit
    units/regs
    units/safety
    testplan
    testplan_fma_lane
+   testplan_divsqrt
+   testplan_misc_cvt

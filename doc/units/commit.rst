@@ -11,8 +11,9 @@ Files: ``rtl/commit/commit.f`` lists ``ogv_commit_pkg.sv`` (entry fields,
 entry kinds, response packing), ``ogv_commit_cq.sv`` (queue storage), ``ogv_commit_hb_bank.sv`` (one bank of
 the history buffer), ``ogv_commit_hb.sv`` (history-buffer control) and
 ``ogv_commit.sv`` (the unit). It needs ``rtl/pkg`` and ``ogv_fifo`` from
-``rtl/common/common.f``. ``rtl/commit/commit_chk.f`` lists the bound checker
-``ogv_commit_chk.sv`` (with its ``bind`` statement; simulation only).
+``rtl/common/common.f``. ``rtl/commit/commit_chk.f`` lists the bound checkers
+``ogv_commit_chk.sv``, ``ogv_commit_hb_chk.sv`` and ``ogv_commit_hb_ctl_chk.sv``
+(each with its ``bind`` statement; simulation only).
 
 Ports
 -----
@@ -22,8 +23,9 @@ port         type                   meaning
 ============ ====================== ===========================================
 clk, rst_ni  in                     clock, synchronous active-low reset
 alloc        ogv_alloc_if.commit    allocation from issue
-cpl          ogv_cpl_if.commit      ``[nfma+3]`` reports: 0..nfma-1 FMA pipes,
-                                    nfma load, nfma+1 store, nfma+2 divide
+cpl          ogv_cpl_if.commit      ``[nfma+4]`` reports: 0..nfma-1 FMA pipes,
+                                    nfma load, nfma+1 store, nfma+2 divide,
+                                    nfma+3 misc
 buserr       ogv_buserr_if.dst      write-response errors of committed stores
 ctl          ogv_ctl_if.commit      commit broadcast; ``lsu_wr_idle`` in
 m_rsp        ogv_axis_if.src        128-bit responses, TLAST on every beat
@@ -316,6 +318,14 @@ while full, no push and no freeing during a restore, the restore pointer
 between head and tail and moving down by one per step, the restore writes
 in strictly decreasing push order (youngest first), and no restore write
 outside TS_RESTORE.
+
+``ogv_commit_hb_ctl_chk`` (bound into ``ogv_commit_hb``) checks each queue
+index's unused reservation per bank (``left_q``) against the reservation
+rule: set at allocation to zero or to ``ceil(dst_beats / 2)`` entries in bank
+0 and ``floor(dst_beats / 2)`` in bank 1, never above ``MAX_LMUL x BPR / 2``
+(no overflow), one less per push with the index's tag, never a push with no
+entry left (no underflow), zero after the index retires or the buffer is
+cleared, unchanged otherwise.
 
 Verification
 ------------

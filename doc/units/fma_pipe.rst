@@ -10,6 +10,23 @@ interface is ``ogv_fma_beat_if`` (``rtl/fma/ogv_fma_beat_if.sv``, modports
 ``seq`` and ``pipe``). File list: ``rtl/fma/pipe.f``, after
 ``rtl/issue/issue.f`` and with ``rtl/fma/lane.f``.
 
+The pipe is split by function into submodules, each in its own file under
+``rtl/fma/`` (flat ports, connected by name); the split adds no register
+and no stage:
+
+- ``ogv_fma_pipe``: C0 reads and step record, C1 operand collection
+  (forwarding, pass and widening holds), the C2-C8 step records, the
+  in-flight view, the lanes, the C7/C8 16-bit and tail merge, buses and
+  write, residue reports and injection routing;
+- ``ogv_fma_opnd``: C1 function mapping, widening spread and addend
+  conversion (``ogv_fma_widen_cvt``), lane-compare swizzle and the lane
+  input register at the end of C1;
+- ``ogv_fma_lcmp``: C8 lane-data injection, compare of the pair copies,
+  first-pass mismatch hold and the registered mismatch report;
+- ``ogv_fma_cpl``: C8 first-pass flag and residue holds, beat flags and
+  lowest trapping element, accumulation over the beats of an instruction
+  and the completion register.
+
 Stage map
 ---------
 
@@ -95,12 +112,19 @@ phase keeps a dependent step of the same bank at an even distance in the
 same pipe, so the C8 half bus is used only with one pipe.
 
 Every pipe watches the early and final buses of every pipe and keeps the
-delayed copy of each final bus. The operand stage compares slot and
-generation parity: the sequencer launches a step on a bus operand only when
-every generation older than the one it reads is written (the scoreboard's
-``prev_wr``), so no older writer of the same parity is in flight, and the
-pending read keeps every younger writer of that parity from launching
-before the read, so any match carries the right value. Bus data are whole merged beats (lanes wholly past VL carry the old
+delayed copy of each final bus. It also watches the misc and convert pipe's
+bus (``fwd_in_misc``): a step launched in ``L`` while that pipe showed the
+beat pending takes it from the bus in ``L + 1`` (misc and convert pipe
+chapter, Forwarding). The operand stage compares slot and generation parity
+on the FMA buses and slot and the whole two-bit generation on the misc
+pipe's bus (the step record carries two-bit generations): the sequencer
+launches a step on a bus operand only when every generation older than the
+one it reads is written (the scoreboard's ``prev_wr``), so no older writer
+of the same parity is in flight, and the pending read keeps every younger
+FMA writer of that parity from launching before the read; the misc pipe may
+show a younger beat of the same parity (it computes a beat before its write
+checks), which the two-bit compare tells apart. Any match therefore carries
+the right value. Bus data are whole merged beats (lanes wholly past VL carry the old
 value), so a consumer never needs ``lane_we``. A forwarded operand carries
 no ECC status; a VRF operand does.
 

@@ -57,8 +57,10 @@ Updates, all in one cycle and summed per slot (``ogv_issue_sb``):
   ``gen[s] = p + 1``, clears ``written[s][p + 1]`` and sets
   ``wpend[s][p + 1]``; its write completes generation ``p + 1``.
 - Read events subtract from ``rdcnt[s][p]``: three ports per FMA pipe (at
-  the launch of a step), the LSU's ``sb_ld`` and ``sb_st`` events and the
-  divide unit's ``sb_div`` events.
+  the launch of a step), the misc and convert pipe's ``sb_misc`` events
+  (in the grant cycle of its counted reads), the LSU's ``sb_ld`` and
+  ``sb_st`` events and the divide unit's ``sb_div`` events (all with
+  two-bit generations).
 - Write events (``wr_evt[bank]`` from the writeback network) set the
   written flag of the slot's oldest unwritten generation.
 - ``wpend[s][p]`` clears when an FMA step writing ``s`` with generation
@@ -67,17 +69,24 @@ Updates, all in one cycle and summed per slot (``ogv_issue_sb``):
   time), as soon as generation ``p - 1`` is written and has no pending
   reader (the unit's checks then hold until ``p - 1`` is reused, and the
   reuse waits for this bit). The unit then writes on ``wr_ok`` (below),
-  which stays set.
+  which stays set. The misc and convert pipe also checks at write time but
+  is not in ``iss_ld_i``: its pending bit clears only with its write, so
+  ``p - 1`` is not reused before it; its tail merge read of ``p - 1`` (not
+  counted) comes before its write check and must find that generation.
 
 Counted reads are those whose unit reports a read event per beat: FMA
 ``vs1`` (not when the scalar replaces it), ``vs2`` and ``vd`` of the
 accumulate forms, each over the source beats (``vd``: destination beats);
 store data (``vd`` of a store, source beats), reported by the LSU through
 ``sb_st``; divide ``vs1`` (DIV and RDIV without the scalar) and ``vs2``,
-over the source beats, reported by the divide unit through ``sb_div``. Load old-value merge reads and index vectors (``vs2`` of indexed
-accesses) are not counted, because the LSU reports no event for them.
+over the source beats, reported by the divide unit through ``sb_div``;
+misc ``vs1`` and ``vs2`` reads, reported by the misc and convert pipe through
+``sb_misc`` (its tail merge reads of the old destination are not counted);
+the index vector of an indexed load or store (``vs2``, source beats),
+reported by the LSU through ``sb_ld`` or ``sb_st``. Load old-value merge
+reads are not counted, because the LSU reports no event for them.
 
-``sb_ld``, ``sb_st`` and ``sb_div`` carry ``written``,
+``sb_ld``, ``sb_st``, ``sb_div`` and ``sb_misc`` carry ``written``,
 ``rd_idle = (rdcnt == 0)`` and ``wr_ok = !wpend`` of every slot and
 generation.
 
@@ -90,15 +99,24 @@ RAW
    beat will be on a forwarding bus in the step's operand cycle (see the FMA
    pipe chapter) and ``prev_wr[s][p]``: a bus record of ``p``'s parity is
    then ``p``'s writer (the writer of ``p - 2`` is done, and the writer of
-   ``p + 2`` cannot launch before ``p`` is written, by its WAW check).
+   ``p + 2`` cannot launch before ``p`` is written, by its WAW check). An FMA
+   step may also launch when the misc and convert pipe shows the beat
+   pending at the head of its result queue in the launch cycle
+   (``misc_pend_i`` with the whole two-bit generation, which must equal
+   ``p``) and ``prev_wr[s][p]``; the beat is on that pipe's bus in the
+   operand cycle (misc and convert pipe chapter, Forwarding). The misc pipe
+   computes a beat before its write checks, so it may show generation
+   ``p + 2`` while a reader of ``p`` waits: its pending beat and bus carry
+   two-bit generations, and the operand stage compares them whole.
 WAW
    A writer of generation ``p + 1`` may write when ``written[s][p]``. An FMA
    step checks this at launch and also accepts an older FMA writer of
    ``(s, p)`` still in flight in any pipe whose write comes before this
    step's (all pipes have the same write distance, and the distance check
    covers the longer 16-bit one), when ``prev_wr[s][p]``: at most two
-   writers of a slot, of different parity, are then in flight. Loads and
-   the divide unit check it at write time through ``sb_ld`` and ``sb_div``
+   writers of a slot, of different parity, are then in flight. Loads, the
+   divide unit and the misc and convert pipe check it at write time through
+   ``sb_ld``, ``sb_div`` and ``sb_misc``
    (``written[s][p]`` and ``rd_idle[s][p]``, or ``wr_ok[s][p + 1]`` once the
    scoreboard has marked the writer checked); they write with the parity of
    ``p + 1``.
@@ -107,8 +125,8 @@ WAR
    ``s`` in the same step (an accumulate reads the slot it writes). FMA
    steps check this at launch (their reads are counted as performed at
    launch: the VRF read happens in that cycle and a forwarded operand does
-   not depend on the VRF); loads and the divide unit check ``rd_idle`` at
-   write time.
+   not depend on the VRF); loads, the divide unit and the misc and convert
+   pipe check ``rd_idle`` at write time.
 Generation reuse
    A writer creates generation ``n = gen[s] + 1``, reusing the number of
    generation ``n - 4``. Issue stalls when a slot the instruction writes has
@@ -148,6 +166,8 @@ UNIT_LOAD    ``ld_uop`` (the LSU's load queue)
 UNIT_STORE   ``st_uop``
 UNIT_DIV     ``div_uop`` (the divide unit's queue, divide and square root
              chapter)
+UNIT_MISC    ``misc_uop`` (the misc and convert pipe's queue; its RAW, WAW
+             and WAR checks are the pipe's own, through ``sb_misc``)
 ============ ===============================================================
 
 A pipe's queued lane cycles grow at push by the instruction's step count
@@ -155,13 +175,12 @@ A pipe's queued lane cycles grow at push by the instruction's step count
 drop by one per step the pipe starts. ``ld_uop.valid`` and ``st_uop.valid``
 include the allocation and scoreboard checks, so they may drop while a uop
 waits; ``alloc.valid`` includes the target queue's ready; ``div_uop.valid``
-likewise. The scoreboard treats the divide unit as a pipe of variable
-latency: its writes are checked at write time like the loads', so younger
-independent FMA, load and store instructions keep issuing while it runs, and
-its destination beats chain into dependents beat by beat through
-``written``. MISC uops are never presented in this build (the front end
-makes them illegal); the checker flags one. ``perf_stall_o`` is high in each
-cycle the issue register holds a uop that does not issue.
+and ``misc_uop.valid`` likewise. The scoreboard treats the divide unit as a
+pipe of variable latency: its writes are checked at write time like the
+loads', so younger independent FMA, load and store instructions keep issuing
+while it runs, and its destination beats chain into dependents beat by beat
+through ``written``. ``perf_stall_o`` is high in each cycle the issue
+register holds a uop that does not issue.
 
 Pipe choice
 -----------

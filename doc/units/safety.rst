@@ -35,7 +35,10 @@ checkers it has (a single port tied to zero is legal): NFMA * NLANES * 16
 ports of the FMA lanes, in the order pipe, lane, sub-datapath, checker (the
 FMA pipe chapter gives the index), each report naming its pipe, lane, block
 code and sub-datapath. The divide and convert units add their ports after
-these. Fault reports are
+these. The divide unit's port (block BLK_DIV, sub-datapath = the lane's
+half) carries both checks of each lane half, the recurrence's and the
+rounder's (divide and square root chapter, Residue check); its injection
+(pipe 3, block BLK_DIV) flips both at once. Fault reports are
 valid-only: each checker registers its report and raises valid for one cycle
 per fault, so every report is counted exactly once; the safety manager always
 accepts.
@@ -80,9 +83,12 @@ by ``test_safety`` for every source: level after 1 cycle, interrupt after 3
 (the specification's limit is 8 from the checker seeing the fault; the checker
 adds its own register stage). At the top level ``test_residue_fault``
 (``dv/tests/top/run.py --tests test_residue_fault``) measures, for an injected
-residue error, the cycles from the checker's registered report to
-``fault_level_o`` and to ``irq_fault_o`` and checks each plus the checker's
-own stage against the limit of 8.
+residue error, the cycles from the stimulus (the first FMA-pipe register-file
+read after arming plus the checked block's stage depth, FMA lane chapter) to
+``fault_level_o`` and to ``irq_fault_o`` and checks each against the limit
+of 8; ``test_ecc_fault`` counts from the first granted read of the corrupted
+word plus the read-to-decode cycle. ``test_lane_compare`` still counts from
+the compare's registered report plus one cycle.
 
 Lane-compare diagnostic
 -----------------------
@@ -120,6 +126,20 @@ RUN          BUSY 1: the diagnosed instruction is in a queue or a pipe
   SAF_FIRST for it: PIPE the pipe, LANE the even lane of the mismatching
   pair (0 with one lane), BLOCK the destination beat index (mod 16), SUB
   the pass (0 first, 1 second).
+
+Assertions
+----------
+
+``ogv_safety_chk`` (``rtl/safety/safety_chk.f``, bound into ``ogv_safety``;
+run in the top-level build and the register-block bench): a syndrome bit is set only in the cycle after a
+report of its source and always then, and cleared only by a software clear
+of that bit; the first error is taken only from a report while none is held
+(or in the cycle of a clear that leaves no syndrome bit set), stays unchanged
+until such a clear, and is held exactly while a syndrome bit is set; every
+source counter and residue block counter steps by one per reporting cycle,
+saturates at 255 (never wraps), changes otherwise only by a software clear of
+that counter, and reads at most 1 after one (1 when the source also reported
+in the clear cycle).
 
 Verification
 ------------

@@ -66,7 +66,8 @@ port          type                   meaning
 clk, rst_ni   in                     clock, synchronous active-low reset
 fma_rd        ogv_vrf_rd_if.vrf      ``[nfma x 3]``; pipe p operand k at 3p+k
                                      (k: 0 vs1, 1 vs2, 2 vd old value)
-sh_rd         ogv_vrf_rd_if.vrf      ``[NSH = 3]``: 0 store data, 1 load merge, 2 divide
+sh_rd         ogv_vrf_rd_if.vrf      ``[NSH = 4]``: 0 store data, 1 load merge,
+                                     2 divide, 3 misc
 bank_wr       ogv_vrf_bank_if.vrf    ``[nbank]`` bank writes from ``ogv_wb``
 ecc_ce        ogv_fault_if.src       corrected error seen on a granted read
 ecc_ue        ogv_fault_if.src       uncorrectable error seen on a granted read,
@@ -97,10 +98,11 @@ and one shared port.
   is in that bank; the grant is in the request cycle and the pointer moves
   past every granted client, so a client that holds its request is granted
   within ``NSH`` cycles. Clients on different banks are granted in the same
-  cycle. The client count ``ogv_vrf_pkg::NSH`` (3) and the client indices
+  cycle. The client count ``ogv_vrf_pkg::NSH`` (4) and the client indices
   (``SH_STORE`` store data, ``SH_LOAD`` load merge, ``SH_DIV`` divide
-  operands and old values) are in the package so that misc, index-vector
-  and scrubber clients can be added by extending the list.
+  operands and old values, ``SH_MISC`` misc and convert pipe operands and
+  tail merge) are in the package so that index-vector and scrubber clients
+  can be added by extending the list.
 
 Timing
 ------

@@ -36,7 +36,8 @@ class TbCfg:
     check_base: int = 0x3E000  # VRF dump area of the checks during a test (4 KB)
     watchdog_cycles: int = 20000   # cycles without progress before a hang is declared
     max_cycles: int = 2_000_000    # absolute cycle limit of one test
-    units: frozenset = field(default_factory=lambda: frozenset({"FMA", "DIV", "LOAD", "STORE"}))
+    units: frozenset = field(
+        default_factory=lambda: frozenset({"FMA", "DIV", "MISC", "LOAD", "STORE"}))
     ls_functs: frozenset = field(default_factory=lambda: frozenset({0}))
     test_name: str = ""
     clk_ps: int = 2500

@@ -19,7 +19,9 @@
 //            counted reads of every launch to the scoreboard.
 // Latency  : a queued instruction can launch the cycle after it is pushed.
 // Handshake: pop_o removes the head when its last step launches; flush_i
-//            drops the instruction in progress at once.
+//            drops the instruction in progress at once; wr_hold_i (bank hold of
+//            the writeback network) stops new writing steps into that bank, not
+//            a due second pass.
 module ogv_fma_seq #(
     parameter  ogv_pkg::cfg_t CFG   = ogv_pkg::CFG_EDGE,
     parameter  int unsigned   PIPE  = 0,
@@ -32,37 +34,41 @@ module ogv_fma_seq #(
     localparam int unsigned   CNT_W = $clog2(3 * CFG.cq_depth + 1)
 ) (
     // clock and reset
-    input  logic                                                   clk,
-    input  logic                                                   rst_ni,
+    input logic clk,
+    input logic rst_ni,
     // control
-    input  logic                                                   flush_i,
-    input  logic                                                   phase_i,
-    input  logic                    [     1:0]                     wr_hold_i,     // per bank
+    input logic flush_i,
+    input logic phase_i,
+    input logic [1:0] wr_hold_i,  // per bank
     // head of the pipe's instruction queue
-    input  logic                                                   head_valid_i,
-    input  ogv_issue_pkg::fma_uop_t                                head_i,
-    output logic                                                   pop_o,
+    input logic head_valid_i,
+    input ogv_issue_pkg::fma_uop_t head_i,
+    output logic pop_o,
     // scoreboard state
-    input  logic                    [  NS-1:0][ NG-1:0]            written_i,
-    input  logic                    [  NS-1:0][ NG-1:0][CNT_W-1:0] rdcnt_i,
-    input  logic                    [  NS-1:0][ NG-1:0]            prev_wr_i,
+    input logic [NS-1:0][NG-1:0] written_i,
+    input logic [NS-1:0][NG-1:0][CNT_W-1:0] rdcnt_i,
+    input logic [NS-1:0][NG-1:0] prev_wr_i,
     // in-flight stage records of every pipe
-    input  logic                    [NFMA-1:0][NST-1:0]            flt_wr_i,
-    input  ogv_pkg::slot_t          [NFMA-1:0][NST-1:0]            flt_slot_i,
-    input  logic                    [NFMA-1:0][NST-1:0]            flt_par_i,
-    input  logic                    [NFMA-1:0][NST-1:0][   DW-1:0] flt_dist_i,
-    input  logic                    [NFMA-1:0][NST-1:0]            flt_early_i,
-    input  logic                    [ NST-1:0]                     flt_half_i,    // own pipe
+    input logic [NFMA-1:0][NST-1:0] flt_wr_i,
+    input ogv_pkg::slot_t [NFMA-1:0][NST-1:0] flt_slot_i,
+    input logic [NFMA-1:0][NST-1:0] flt_par_i,
+    input logic [NFMA-1:0][NST-1:0][DW-1:0] flt_dist_i,
+    input logic [NFMA-1:0][NST-1:0] flt_early_i,
+    input logic [NST-1:0] flt_half_i,  // own pipe
+    // misc pipe: result beat pending now, on its bus in the next cycle
+    input logic xp_valid_i,
+    input ogv_pkg::slot_t xp_slot_i,
+    input ogv_pkg::gen_t xp_par_i,  // two-bit generation
     // step launch to the pipe
-           ogv_fma_beat_if.seq                                     beat,
+    ogv_fma_beat_if.seq beat,
     // counted reads of this cycle's launch (to the scoreboard)
-    output logic                    [ NRD-1:0]                     dec_valid_o,
-    output ogv_pkg::slot_t          [ NRD-1:0]                     dec_slot_o,
-    output ogv_pkg::gen_t           [ NRD-1:0]                     dec_par_o,
+    output logic [NRD-1:0] dec_valid_o,
+    output ogv_pkg::slot_t [NRD-1:0] dec_slot_o,
+    output ogv_pkg::gen_t [NRD-1:0] dec_par_o,
     // a writing step passed its checks (the scoreboard's pending writer)
-    output logic                                                   wl_valid_o,
-    output ogv_pkg::slot_t                                         wl_slot_o,
-    output ogv_pkg::gen_t                                          wl_gen_o
+    output logic wl_valid_o,
+    output ogv_pkg::slot_t wl_slot_o,
+    output ogv_pkg::gen_t wl_gen_o
 );
 
   import ogv_pkg::*;
@@ -189,12 +195,16 @@ module ogv_fma_seq #(
 
   // Read after write: written, or the producer's beat is on a bus in this
   // step's operand cycle (final bus: 1 cycle, early bus: 2 cycles, delayed
-  // copy of the final bus: writing now). Buses carry the generation's parity
-  // only; a bus copy is taken for generation p only when every generation
-  // older than p is written (prev_wr), so no writer of p - 2 (same parity) is
-  // still in flight, and a
+  // copy of the final bus: writing now; misc pipe bus: pending now). FMA
+  // buses carry the generation's parity only; a bus copy is taken for
+  // generation p only when every generation older than p is written
+  // (prev_wr), so no writer of p - 2 (same parity) is still in flight, and a
   // writer of p + 2 cannot launch before this read (it waits for the writer of
-  // p + 1, which waits for this read).
+  // p + 1, which waits for this read). The misc pipe shows its head beat with
+  // the whole two-bit generation, since it computes a beat before its write
+  // checks (its pending beat may be p + 2 while a reader of p waits); its copy
+  // is taken under the same prev_wr rule, so no FMA bus carries p - 2 in the
+  // operand cycle.
   function automatic logic fwd_hit(slot_t s, logic p);
     logic hit;
     hit = 1'b0;
@@ -230,7 +240,8 @@ module ogv_fma_seq #(
       logic present;
       logic on_bus;
       on_bus = fwd_hit(slot[k], par[k][0]) ||
-          (is_two_pass(u.fmt, u.widen) && half_hit(slot[k], par[k][0]));
+          (is_two_pass(u.fmt, u.widen) && half_hit(slot[k], par[k][0])) ||
+          (xp_valid_i && (xp_slot_i == slot[k]) && (xp_par_i == par[k]));
       present = written_i[slot[k]][par[k]] || (prev_wr_i[slot[k]][par[k]] && on_bus);
       if (rd_en[k] && !present) raw_good = 1'b0;
     end
@@ -307,14 +318,14 @@ module ogv_fma_seq #(
   // Step payload (a second pass takes everything but its kind from the hold)
   // ---------------------------------------------------------------------------
   always_comb begin
-    beat.valid   = launch || (passb_due_q[0] && !flush_i);
-    beat.phase   = phase_i;
-    beat.pass_a  = launch && two_pass;
-    beat.pass_b  = passb_due_q[0];
-    beat.lc      = u.lc;
-    beat.rd_en   = launch ? rd_en : '0;
-    beat.rd_slot = slot;
-    for (int k = 0; k < NRD; k++) beat.rd_par[k] = par[k][0];
+    beat.valid     = launch || (passb_due_q[0] && !flush_i);
+    beat.phase     = phase_i;
+    beat.pass_a    = launch && two_pass;
+    beat.pass_b    = passb_due_q[0];
+    beat.lc        = u.lc;
+    beat.rd_en     = launch ? rd_en : '0;
+    beat.rd_slot   = slot;
+    beat.rd_par    = par;
     beat.src_hold  = u.widen && !src_read;
     beat.half      = dst_j[0];
     beat.wr        = has_dst;

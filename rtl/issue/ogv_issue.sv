@@ -4,7 +4,8 @@
 //            decision allocates its completion-queue entry (tag), captures the
 //            scoreboard generation of every beat it reads or writes, updates
 //            the scoreboard and pushes loads and stores to the LSU queues and
-//            DIV uops to the divide unit's queue; an FMA uop goes, with two
+//            DIV uops to the divide unit's queue and MISC uops to the misc
+//            pipe's queue; an FMA uop goes, with two
 //            pipes, to a push register and, one cycle later, to the pipe that
 //            can start its first beat first (queued lane cycles, in-flight
 //            producers, bank phase); with one pipe into its queue at the
@@ -15,7 +16,7 @@
 //            reads registers only. Two pipes: an FMA uop is pushed into its
 //            pipe queue one cycle after the decision and can launch one after.
 // Handshake: uop_i valid/ready (ready: issue register empty or issuing);
-//            alloc valid/ready; ld_uop/st_uop/div_uop valid/ready (each pushes
+//            alloc valid/ready; ld/st/div/misc_uop valid/ready (each pushes
 //            only when allocation and the other checks pass); ctl.flush clears
 //            the queues, the sequencers and the scoreboard in the same cycle.
 module ogv_issue #(
@@ -36,21 +37,29 @@ module ogv_issue #(
            ogv_uop_if.src      ld_uop,
            ogv_uop_if.src      st_uop,
            ogv_uop_if.src      div_uop,
+    // misc and convert pipe instruction queue
+           ogv_uop_if.src      misc_uop,
     // FMA pipes
-           ogv_fma_beat_if.seq fma_beat       [ NFMA],
+           ogv_fma_beat_if.seq fma_beat        [ NFMA],
     // scoreboard views and read events of the LSU
            ogv_sb_if.sb        sb_ld,
            ogv_sb_if.sb        sb_st,
            ogv_sb_if.sb        sb_div,
+    // scoreboard view and read events of the misc pipe
+           ogv_sb_if.sb        sb_misc,
     // VRF write events (writeback network)
-           ogv_wr_evt_if.dst   wr_evt         [NBANK],
+           ogv_wr_evt_if.dst   wr_evt          [NBANK],
     // status
-    input  logic               vrf_init_busy_i,         // VRF clear after reset: issue nothing
-    output logic               perf_stall_o,            // a valid uop could not issue this cycle
+    input  logic               vrf_init_busy_i,          // VRF clear after reset: issue nothing
+    output logic               perf_stall_o,             // a valid uop could not issue this cycle
+    // misc pipe: result beat pending now (slot, generation)
+    input  logic               misc_pend_i,
+    input  ogv_pkg::slot_t     misc_pend_slot_i,
+    input  ogv_pkg::gen_t      misc_pend_par_i,
     // lane-compare diagnostic (safety manager)
-    input  logic               lc_armed_i,              // the next FMA uop takes the diagnostic
-    output logic               lc_take_o,               // an FMA uop entered a queue while armed
-    output logic               lc_diag_o                // ... and is diagnosed
+    input  logic               lc_armed_i,               // the next FMA uop takes the diagnostic
+    output logic               lc_take_o,                // an FMA uop entered a queue while armed
+    output logic               lc_diag_o                 // ... and is diagnosed
 );
 
   import ogv_pkg::*;
@@ -60,7 +69,7 @@ module ogv_issue #(
   localparam int unsigned NG = ogv_pkg::NGEN;
   localparam int unsigned BPR = ogv_pkg::bpr(CFG);
   localparam int unsigned NST = FMA_NST;
-  localparam int unsigned NEVT = NFMA * NRD + 3;
+  localparam int unsigned NEVT = NFMA * NRD + 4;  // FMA ports, misc, load, store, divide
   localparam int unsigned CNT_W = $clog2(3 * CFG.cq_depth + 1);
   localparam int unsigned QW = $bits(fma_uop_t);
   localparam int unsigned LOAD_W = 10;  // queued lane cycles of a pipe
@@ -117,16 +126,20 @@ module ogv_issue #(
     assign wr_hold[b]  = wr_evt[b].hold;
   end
 
-  // LSU and divide-unit read events come last in the event list.
-  assign rd_valid[NEVT-3] = sb_ld.evt_valid;
-  assign rd_slot[NEVT-3]  = sb_ld.evt_slot;
-  assign rd_par[NEVT-3]   = sb_ld.evt_par;
-  assign rd_valid[NEVT-2] = sb_st.evt_valid;
-  assign rd_slot[NEVT-2]  = sb_st.evt_slot;
-  assign rd_par[NEVT-2]   = sb_st.evt_par;
-  assign rd_valid[NEVT-1] = sb_div.evt_valid;
-  assign rd_slot[NEVT-1]  = sb_div.evt_slot;
-  assign rd_par[NEVT-1]   = sb_div.evt_par;
+  // The misc pipe's read events follow the FMA ports; the LSU and
+  // divide-unit events come last.
+  assign rd_valid[NFMA*NRD] = sb_misc.evt_valid;
+  assign rd_slot[NFMA*NRD]  = sb_misc.evt_slot;
+  assign rd_par[NFMA*NRD]   = sb_misc.evt_par;
+  assign rd_valid[NEVT-3]   = sb_ld.evt_valid;
+  assign rd_slot[NEVT-3]    = sb_ld.evt_slot;
+  assign rd_par[NEVT-3]     = sb_ld.evt_par;
+  assign rd_valid[NEVT-2]   = sb_st.evt_valid;
+  assign rd_slot[NEVT-2]    = sb_st.evt_slot;
+  assign rd_par[NEVT-2]     = sb_st.evt_par;
+  assign rd_valid[NEVT-1]   = sb_div.evt_valid;
+  assign rd_slot[NEVT-1]    = sb_div.evt_slot;
+  assign rd_par[NEVT-1]     = sb_div.evt_par;
 
   ogv_issue_sb #(
       .CFG(CFG)
@@ -158,14 +171,17 @@ module ogv_issue #(
   always_comb begin
     for (int s = 0; s < NS; s++) begin
       for (int p = 0; p < NG; p++) begin
-        sb_ld.written[s][p] = sb_written[s][p];
-        sb_ld.rd_idle[s][p] = (sb_rdcnt[s][p] == '0);
-        sb_st.written[s][p] = sb_written[s][p];
-        sb_st.rd_idle[s][p] = (sb_rdcnt[s][p] == '0);
+        sb_ld.written[s][p]   = sb_written[s][p];
+        sb_ld.rd_idle[s][p]   = (sb_rdcnt[s][p] == '0);
+        sb_st.written[s][p]   = sb_written[s][p];
+        sb_st.rd_idle[s][p]   = (sb_rdcnt[s][p] == '0);
         // The writer of generation p has passed its checks (its pending bit
         // stays clear until generation p is reused, which needs p written).
-        sb_ld.wr_ok[s][p]   = !sb_wpend[s][p];
-        sb_st.wr_ok[s][p]   = sb_ld.wr_ok[s][p];
+        sb_ld.wr_ok[s][p]     = !sb_wpend[s][p];
+        sb_st.wr_ok[s][p]     = sb_ld.wr_ok[s][p];
+        sb_misc.written[s][p] = sb_written[s][p];
+        sb_misc.rd_idle[s][p] = sb_ld.rd_idle[s][p];
+        sb_misc.wr_ok[s][p]   = sb_ld.wr_ok[s][p];
       end
     end
   end
@@ -191,6 +207,7 @@ module ogv_issue #(
   logic is_store;
   logic is_div;
   logic is_none;
+  logic is_misc;
   logic reuse_busy;
 
   ogv_issue_dec #(
@@ -215,6 +232,7 @@ module ogv_issue #(
   assign is_store = (u.unit == UNIT_STORE);
   assign is_div   = (u.unit == UNIT_DIV);
   assign is_none  = (u.unit == UNIT_NONE);
+  assign is_misc  = (u.unit == UNIT_MISC);
 
   // A write creates generation n = gen + 1, reusing the number of generation
   // n - NG. That generation must have no pending reader and must be written,
@@ -348,19 +366,22 @@ module ogv_issue #(
     if (is_load) unit_ok = ld_uop.ready;
     if (is_store) unit_ok = st_uop.ready;
     if (is_div) unit_ok = div_uop.ready;
+    if (is_misc) unit_ok = misc_uop.ready;
   end
 
-  assign issue         = dec_valid && base_ok && unit_ok && alloc.ready;
-  assign alloc.valid   = dec_valid && base_ok && unit_ok;
-  assign alloc.uop     = u_iss;
-  assign ld_uop.valid  = dec_valid && is_load && base_ok && alloc.ready;
-  assign ld_uop.uop    = u_iss;
-  assign st_uop.valid  = dec_valid && is_store && base_ok && alloc.ready;
-  assign st_uop.uop    = u_iss;
-  assign perf_stall_o  = dec_valid && !issue;
+  assign issue          = dec_valid && base_ok && unit_ok && alloc.ready;
+  assign alloc.valid    = dec_valid && base_ok && unit_ok;
+  assign alloc.uop      = u_iss;
+  assign ld_uop.valid   = dec_valid && is_load && base_ok && alloc.ready;
+  assign ld_uop.uop     = u_iss;
+  assign st_uop.valid   = dec_valid && is_store && base_ok && alloc.ready;
+  assign st_uop.uop     = u_iss;
+  assign misc_uop.valid = dec_valid && is_misc && base_ok && alloc.ready;
+  assign misc_uop.uop   = u_iss;
+  assign perf_stall_o   = dec_valid && !issue;
 
-  assign div_uop.valid = dec_valid && is_div && base_ok && alloc.ready;
-  assign div_uop.uop   = u_iss;
+  assign div_uop.valid  = dec_valid && is_div && base_ok && alloc.ready;
+  assign div_uop.uop    = u_iss;
 
   // ---------------------------------------------------------------------------
   // Per pipe: queue, sequencer, load counter
@@ -423,6 +444,9 @@ module ogv_issue #(
         .flt_dist_i  (flt_dist),
         .flt_early_i (flt_early),
         .flt_half_i  (flt_half[p]),
+        .xp_valid_i  (misc_pend_i),
+        .xp_slot_i   (misc_pend_slot_i),
+        .xp_par_i    (misc_pend_par_i),
         .beat        (fma_beat[p]),
         .dec_valid_o (rd_valid[p*NRD+:NRD]),
         .dec_slot_o  (rd_slot[p*NRD+:NRD]),

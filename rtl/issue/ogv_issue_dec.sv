@@ -49,6 +49,8 @@ module ogv_issue_dec #(
   logic                       is_fma;
   logic                       is_store;
   logic                       is_div;
+  logic                       is_load;
+  logic                       is_misc;
   logic                       cnt_vs1;
   logic                       cnt_vs2;
   logic                       cnt_vd;
@@ -62,15 +64,17 @@ module ogv_issue_dec #(
   assign is_fma     = (u.unit == UNIT_FMA);
   assign is_store   = (u.unit == UNIT_STORE);
   assign is_div     = (u.unit == UNIT_DIV);
+  assign is_load    = (u.unit == UNIT_LOAD);
+  assign is_misc    = (u.unit == UNIT_MISC);
   assign in_clrtrap = (u.cls == CLS_CFG) && (u.funct == CMD_FUNCT_W'(CFG_CLRTRAP));
 
   // Counted reads: the ones whose unit reports a read event per beat (FMA
-  // and divide sources, store data). Load and divide merge reads and index
-  // vectors are not counted.
-  assign cnt_vs1    = (is_fma || is_div) && u.rd_vs1 && !u.vscalar;
-  assign cnt_vs2    = (is_fma || is_div) && u.rd_vs2;
+  // divide and misc sources, store data, the index vector of an indexed
+  // load or store). Load, divide and misc merge reads are not counted.
+  assign cnt_vs1    = (is_fma || is_div || is_misc) && u.rd_vs1 && !u.vscalar;
+  assign cnt_vs2    = (is_fma || is_div || is_misc || is_load || is_store) && u.rd_vs2;
   assign cnt_vd     = (is_fma || is_store) && u.rd_vd;
-  assign wr_any     = (is_fma || (u.unit == UNIT_LOAD) || is_div) && u.wr_vd;
+  assign wr_any     = (is_fma || is_load || is_div || is_misc) && u.wr_vd;
   assign vd_beats   = u.wr_vd ? u.dst_beats : u.src_beats;
 
   function automatic logic in_grp(int unsigned s, logic [VREG_W-1:0] r, logic [GRP_BEAT_W-1:0] n);

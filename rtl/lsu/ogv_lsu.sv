@@ -1,10 +1,12 @@
-// ogv_lsu: load-store unit (unit-stride and strided accesses, AXI4 manager).
+// ogv_lsu: load-store unit (unit-stride, strided and indexed accesses).
 // Function : load path (ogv_lsu_ld_ctl: queue, slots with one ARID each,
 //            memory ordering, access-fault scan with the MPU, burst split,
-//            credits, landing-buffer reservation; ogv_lsu_ld_data: landing
-//            buffer, realigner, VRF write with tail merge) and store path
-//            (ogv_lsu_st_ctl: store table, access-fault scan, data reader with
-//            chaining, store buffer, commit release; ogv_lsu_st_axi: AW/W with
+//            credits, landing-buffer reservation; ogv_lsu_idx: index reader
+//            of indexed loads; ogv_lsu_ld_data: landing buffer, realigner,
+//            VRF write with tail merge) and store path
+//            (ogv_lsu_st_ctl: store table, access-fault scan, data and index
+//            readers with chaining, store and element-address buffers, commit
+//            release; ogv_lsu_st_axi: AW/W with
 //            exact WSTRB, B, bus-error reports), AXI attributes from the
 //            register block, AXI timeout reports.
 // Latency  : see the sub-units; R and B are always accepted (rready and
@@ -53,7 +55,7 @@ module ogv_lsu #(
   localparam int unsigned LBW = BW + 2;
   localparam int unsigned LAW = $clog2(CFG.ldb_depth);
   localparam int unsigned SBW = $clog2(CFG.stb_depth);
-  localparam logic [2:0] AXSIZE = 3'($clog2(ogv_pkg::axi_strb_w(CFG)));
+  localparam int unsigned EAW = $clog2(ogv_lsu_pkg::ea_depth(CFG));
 
   if (!ogv_pkg::cfg_legal(CFG)) begin : g_chk
     $fatal(1, "ogv_lsu: illegal configuration");
@@ -62,35 +64,50 @@ module ogv_lsu #(
   // ---------------------------------------------------------------------------
   // Load path
   // ---------------------------------------------------------------------------
-  logic                   [NST-1:0]                           st_live_v;
-  logic                   [NST-1:0]                           st_cmt;
-  ogv_pkg::tag_t          [NST-1:0]                           st_tag;
-  logic                   [NST-1:0][ogv_lsu_pkg::XADDR_W-1:0] st_lo;
-  logic                   [NST-1:0][ogv_lsu_pkg::XADDR_W-1:0] st_hi;
-  logic                                                       lb_we;
-  logic                   [LAW-1:0]                           lb_waddr;
-  logic                   [LBW-1:0]                           lb_wdata;
-  ogv_lsu_pkg::acc_desc_t [NLS-1:0]                           slot_desc;
-  logic                   [NLS-1:0][ ogv_lsu_pkg::BCNT_W-1:0] slot_recv;
-  logic                   [NLS-1:0]                           slot_cpl_done;
-  logic                   [NLS-1:0]                           slot_flt;
-  logic                   [NLS-1:0][ ogv_lsu_pkg::BCNT_W-1:0] slot_fpos;
-  ogv_pkg::cause_e        [NLS-1:0]                           slot_fcause;
-  logic                   [NLS-1:0][ ogv_pkg::ELEM_IDX_W-1:0] slot_felem;
-  logic                                                       wrq_valid;
-  logic                   [SIW-1:0]                           wrq_slot;
-  logic                                                       wrq_pop;
-  logic                                                       lb_rd;
-  logic                   [LAW-1:0]                           lb_raddr;
-  logic                                                       slot_done;
-  logic                   [SIW-1:0]                           slot_done_slot;
-  logic                                                       aux_valid;
-  ogv_pkg::cpl_t                                              aux_cpl;
-  logic                                                       aux_ack;
-  logic                                                       rd_tmo_req;
-  logic                                                       rd_tmo_ack;
-  logic                                                       wr_tmo_req;
-  logic                                                       wr_tmo_ack;
+  logic [NST-1:0] st_live_v;
+  logic [NST-1:0] st_cmt;
+  ogv_pkg::tag_t [NST-1:0] st_tag;
+  logic [NST-1:0][ogv_lsu_pkg::XADDR_W-1:0] st_lo;
+  logic [NST-1:0][ogv_lsu_pkg::XADDR_W-1:0] st_hi;
+  logic lb_we;
+  logic [LAW-1:0] lb_waddr;
+  logic [LBW-1:0] lb_wdata;
+  ogv_lsu_pkg::acc_desc_t [NLS-1:0] slot_desc;
+  logic [NLS-1:0][ogv_lsu_pkg::BCNT_W-1:0] slot_recv;
+  logic [NLS-1:0] slot_cpl_done;
+  logic [NLS-1:0] slot_flt;
+  logic [NLS-1:0][ogv_lsu_pkg::BCNT_W-1:0] slot_fpos;
+  ogv_pkg::cause_e [NLS-1:0] slot_fcause;
+  logic [NLS-1:0][ogv_pkg::ELEM_IDX_W-1:0] slot_felem;
+  logic wrq_valid;
+  logic [SIW-1:0] wrq_slot;
+  logic wrq_pop;
+  logic lb_rd;
+  logic [LAW-1:0] lb_raddr;
+  logic slot_done;
+  logic [SIW-1:0] slot_done_slot;
+  logic aux_valid;
+  ogv_pkg::cpl_t aux_cpl;
+  logic aux_ack;
+  logic rd_tmo_req;
+  logic rd_tmo_ack;
+  logic wr_tmo_req;
+  logic wr_tmo_ack;
+  logic ix_push;
+  logic [SIW-1:0] ix_idx;
+  logic [SIW-1:0] ix_cur;
+  ogv_lsu_pkg::acc_desc_t ix_desc;
+  logic ix_valid;
+  logic [ogv_pkg::AXI_ADDR_W-1:0] ix_ea;
+  logic ix_pop;
+  logic [NLS-1:0] ix_ue;
+  logic [$clog2(ogv_pkg::axi_strb_w(CFG))-1:0] lb_eoff;
+  logic ix_rd_req;
+  ogv_pkg::slot_t ix_rd_slot;
+  logic ix_rd_gnt;
+  logic mg_rd_req;
+  ogv_pkg::slot_t mg_rd_slot;
+  logic mg_rd_gnt;
 
   ogv_lsu_ld_ctl #(
       .CFG(CFG)
@@ -113,11 +130,19 @@ module ogv_lsu #(
       .arid_o          (axi.arid),
       .araddr_o        (axi.araddr),
       .arlen_o         (axi.arlen),
+      .arsize_o        (axi.arsize),
       .rvalid_i        (axi.rvalid),
       .rid_i           (axi.rid),
       .rdata_i         (axi.rdata),
       .rresp_i         (axi.rresp),
       .rlast_i         (axi.rlast),
+      .ix_push_o       (ix_push),
+      .ix_idx_o        (ix_idx),
+      .ix_cur_i        (ix_cur),
+      .ix_desc_o       (ix_desc),
+      .ix_valid_i      (ix_valid),
+      .ix_ea_i         (ix_ea),
+      .ix_pop_o        (ix_pop),
       .lb_we_o         (lb_we),
       .lb_waddr_o      (lb_waddr),
       .lb_wdata_o      (lb_wdata),
@@ -133,6 +158,7 @@ module ogv_lsu #(
       .wrq_pop_i       (wrq_pop),
       .lb_rd_i         (lb_rd),
       .lb_raddr_o      (lb_raddr),
+      .lb_eoff_o       (lb_eoff),
       .slot_done_i     (slot_done),
       .slot_done_slot_i(slot_done_slot),
       .aux_valid_o     (aux_valid),
@@ -163,14 +189,16 @@ module ogv_lsu #(
       .wrq_pop_o       (wrq_pop),
       .lb_rd_o         (lb_rd),
       .lb_raddr_i      (lb_raddr),
+      .lb_eoff_i       (lb_eoff),
+      .slot_ixue_i     (ix_ue),
       .slot_done_o     (slot_done),
       .slot_done_slot_o(slot_done_slot),
       .sb_written_i    (sb_ld.written),
       .sb_rd_idle_i    (sb_ld.rd_idle),
       .sb_wr_ok_i      (sb_ld.wr_ok),
-      .rd_req_o        (ld_rd.req),
-      .rd_slot_o       (ld_rd.slot),
-      .rd_gnt_i        (ld_rd.gnt),
+      .rd_req_o        (mg_rd_req),
+      .rd_slot_o       (mg_rd_slot),
+      .rd_gnt_i        (mg_rd_gnt),
       .rd_rdata_i      (ld_rd.rdata),
       .rd_ue_i         (ld_rd.ue),
       .wr_req_o        (ld_wr.req),
@@ -187,25 +215,69 @@ module ogv_lsu #(
       .cpl_o           (ld_cpl.cpl)
   );
 
-  // Loads do not read through the scoreboard: the old-value read is part of
-  // the write.
-  assign sb_ld.evt_valid = 1'b0;
-  assign sb_ld.evt_slot  = '0;
-  assign sb_ld.evt_par   = '0;
+  // Index reader of indexed loads. Its reads are counted by the scoreboard
+  // (sb_ld events); the old-value read of the write stage is part of the
+  // write and is not reported.
+  ogv_lsu_idx #(
+      .CFG (CFG),
+      .NENT(NLS)
+  ) u_idx (
+      .clk         (clk),
+      .rst_ni      (rst_ni),
+      .flush_i     (ctl.flush),
+      .in_push_i   (ix_push),
+      .in_idx_i    (ix_idx),
+      .cur_idx_o   (ix_cur),
+      .cur_desc_i  (ix_desc),
+      .sb_written_i(sb_ld.written),
+      .evt_valid_o (sb_ld.evt_valid),
+      .evt_slot_o  (sb_ld.evt_slot),
+      .evt_par_o   (sb_ld.evt_par),
+      .rd_req_o    (ix_rd_req),
+      .rd_slot_o   (ix_rd_slot),
+      .rd_gnt_i    (ix_rd_gnt),
+      .rd_rdata_i  (ld_rd.rdata),
+      .rd_ue_i     (ld_rd.ue),
+      .ea_valid_o  (ix_valid),
+      .ea_o        (ix_ea),
+      .ea_pop_i    (ix_pop),
+      .ue_o        (ix_ue)
+  );
+
+  // The load's shared VRF read port serves the write stage's old-value read
+  // and the index reader; they alternate when both request.
+  ogv_lsu_rd_share u_ld_rd_share (
+      .clk      (clk),
+      .rst_ni   (rst_ni),
+      .flush_i  (ctl.flush),
+      .c0_req_i (mg_rd_req),
+      .c0_slot_i(mg_rd_slot),
+      .c0_gnt_o (mg_rd_gnt),
+      .c1_req_i (ix_rd_req),
+      .c1_slot_i(ix_rd_slot),
+      .c1_gnt_o (ix_rd_gnt),
+      .rd_req_o (ld_rd.req),
+      .rd_slot_o(ld_rd.slot),
+      .rd_gnt_i (ld_rd.gnt)
+  );
 
   // ---------------------------------------------------------------------------
   // Store path
   // ---------------------------------------------------------------------------
-  ogv_lsu_pkg::acc_desc_t [NST-1:0] st_desc;
-  logic                   [  NTW:0] cm_ptr;
-  logic                   [  NTW:0] aw_ptr;
-  logic                   [  NTW:0] w_ptr;
-  logic                             bdone;
-  logic                   [NTW-1:0] bdone_idx;
-  logic                             sb_re;
-  logic                   [SBW-1:0] sb_raddr;
-  logic                   [ BW-1:0] sb_rdata;
-  logic                   [  SBW:0] sb_rptr;
+  ogv_lsu_pkg::acc_desc_t [NST-1:0]                          st_desc;
+  logic                   [  NTW:0]                          cm_ptr;
+  logic                   [  NTW:0]                          aw_ptr;
+  logic                   [  NTW:0]                          w_ptr;
+  logic                                                      bdone;
+  logic                   [NTW-1:0]                          bdone_idx;
+  logic                                                      sb_re;
+  logic                   [SBW-1:0]                          sb_raddr;
+  logic                   [ BW-1:0]                          sb_rdata;
+  logic                   [  SBW:0]                          sb_rptr;
+  logic                   [    1:0]                          ea_re;
+  logic                   [    1:0][                EAW-1:0] ea_raddr;
+  logic                   [    1:0][ogv_pkg::AXI_ADDR_W-1:0] ea_rdata;
+  logic                   [    1:0][                  EAW:0] ea_rptr;
 
   ogv_lsu_st_ctl #(
       .CFG(CFG)
@@ -245,7 +317,11 @@ module ogv_lsu #(
       .sb_re_i       (sb_re),
       .sb_raddr_i    (sb_raddr),
       .sb_rdata_o    (sb_rdata),
-      .sb_rptr_i     (sb_rptr)
+      .sb_rptr_i     (sb_rptr),
+      .ea_re_i       (ea_re),
+      .ea_raddr_i    (ea_raddr),
+      .ea_rdata_o    (ea_rdata),
+      .ea_rptr_i     (ea_rptr)
   );
 
   ogv_lsu_st_axi #(
@@ -263,10 +339,15 @@ module ogv_lsu #(
       .sb_raddr_o   (sb_raddr),
       .sb_rdata_i   (sb_rdata),
       .sb_rptr_o    (sb_rptr),
+      .ea_re_o      (ea_re),
+      .ea_raddr_o   (ea_raddr),
+      .ea_rdata_i   (ea_rdata),
+      .ea_rptr_o    (ea_rptr),
       .awvalid_o    (axi.awvalid),
       .awready_i    (axi.awready),
       .awaddr_o     (axi.awaddr),
       .awlen_o      (axi.awlen),
+      .awsize_o     (axi.awsize),
       .wvalid_o     (axi.wvalid),
       .wready_i     (axi.wready),
       .wdata_o      (axi.wdata),
@@ -285,14 +366,12 @@ module ogv_lsu #(
   // ---------------------------------------------------------------------------
   // AXI attributes and fixed fields
   // ---------------------------------------------------------------------------
-  assign axi.arsize  = AXSIZE;
   assign axi.arburst = ogv_lsu_pkg::BURST_INCR;
   assign axi.arlock  = 1'b0;
   assign axi.arcache = regs.cfg.arcache;
   assign axi.arprot  = regs.cfg.arprot;
   assign axi.rready  = 1'b1;
   assign axi.awid    = '0;
-  assign axi.awsize  = AXSIZE;
   assign axi.awburst = ogv_lsu_pkg::BURST_INCR;
   assign axi.awlock  = 1'b0;
   assign axi.awcache = regs.cfg.awcache;

@@ -40,6 +40,10 @@ module ogv_issue_syn #(
     output logic                                                           div_valid_o,
     output ogv_pkg::uop_t                                                  div_uop_o,
     input  logic                                                           div_ready_i,
+    // misc and convert pipe instruction queue
+    output logic                                                           misc_valid_o,
+    output ogv_pkg::uop_t                                                  misc_uop_o,
+    input  logic                                                           misc_ready_i,
     // FMA pipes (one entry per pipe)
     output logic             [ NFMA-1:0]                                   fma_valid_o,
     output logic             [ NFMA-1:0]                                   fma_phase_o,
@@ -85,6 +89,9 @@ module ogv_issue_syn #(
     input  logic                                                           sb_div_evt_valid_i,
     input  ogv_pkg::slot_t                                                 sb_div_evt_slot_i,
     input  ogv_pkg::gen_t                                                  sb_div_evt_par_i,
+    input  logic                                                           sb_misc_evt_valid_i,
+    input  ogv_pkg::slot_t                                                 sb_misc_evt_slot_i,
+    input  ogv_pkg::gen_t                                                  sb_misc_evt_par_i,
     // VRF write events (one entry per bank)
     input  logic             [NBANK-1:0]                                   wr_evt_valid_i,
     input  ogv_pkg::slot_t   [NBANK-1:0]                                   wr_evt_slot_i,
@@ -94,6 +101,9 @@ module ogv_issue_syn #(
     // status and lane-compare diagnostic
     input  logic                                                           vrf_init_busy_i,
     output logic                                                           perf_stall_o,
+    input  logic                                                           misc_pend_i,
+    input  ogv_pkg::slot_t                                                 misc_pend_slot_i,
+    input  ogv_pkg::gen_t                                                  misc_pend_par_i,
     input  logic                                                           lc_armed_i,
     output logic                                                           lc_take_o,
     output logic                                                           lc_diag_o
@@ -105,50 +115,58 @@ module ogv_issue_syn #(
   ogv_uop_if ld_uop ();
   ogv_uop_if st_uop ();
   ogv_uop_if div_uop ();
+  ogv_uop_if misc_uop ();
   ogv_fma_beat_if #(.CFG(CFG)) fma_beat[NFMA] ();
   ogv_sb_if #(.CFG(CFG)) sb_ld ();
   ogv_sb_if #(.CFG(CFG)) sb_st ();
   ogv_sb_if #(.CFG(CFG)) sb_div ();
+  ogv_sb_if #(.CFG(CFG)) sb_misc ();
   ogv_wr_evt_if wr_evt[NBANK] ();
 
-  assign uop.valid        = uop_valid_i;
-  assign uop.uop          = uop_i;
-  assign uop_ready_o      = uop.ready;
-  assign alloc_valid_o    = alloc.valid;
-  assign alloc_uop_o      = alloc.uop;
-  assign alloc.ready      = alloc_ready_i;
-  assign alloc.tag        = alloc_tag_i;
-  assign ctl.flush        = flush_i;
-  assign ctl.commit_valid = 1'b0;
-  assign ctl.commit_tag   = '0;
-  assign ctl.trapped      = 1'b0;
-  assign ctl.vcfg_valid   = 1'b0;
-  assign ctl.vcfg         = '0;
-  assign ctl.cq_busy      = 1'b0;
-  assign ctl.lsu_wr_idle  = 1'b0;
-  assign ld_valid_o       = ld_uop.valid;
-  assign ld_uop_o         = ld_uop.uop;
-  assign ld_uop.ready     = ld_ready_i;
-  assign st_valid_o       = st_uop.valid;
-  assign st_uop_o         = st_uop.uop;
-  assign st_uop.ready     = st_ready_i;
-  assign div_valid_o      = div_uop.valid;
-  assign div_uop_o        = div_uop.uop;
-  assign div_uop.ready    = div_ready_i;
+  assign uop.valid         = uop_valid_i;
+  assign uop.uop           = uop_i;
+  assign uop_ready_o       = uop.ready;
+  assign alloc_valid_o     = alloc.valid;
+  assign alloc_uop_o       = alloc.uop;
+  assign alloc.ready       = alloc_ready_i;
+  assign alloc.tag         = alloc_tag_i;
+  assign ctl.flush         = flush_i;
+  assign ctl.commit_valid  = 1'b0;
+  assign ctl.commit_tag    = '0;
+  assign ctl.trapped       = 1'b0;
+  assign ctl.vcfg_valid    = 1'b0;
+  assign ctl.vcfg          = '0;
+  assign ctl.cq_busy       = 1'b0;
+  assign ctl.lsu_wr_idle   = 1'b0;
+  assign ld_valid_o        = ld_uop.valid;
+  assign ld_uop_o          = ld_uop.uop;
+  assign ld_uop.ready      = ld_ready_i;
+  assign st_valid_o        = st_uop.valid;
+  assign st_uop_o          = st_uop.uop;
+  assign st_uop.ready      = st_ready_i;
+  assign div_valid_o       = div_uop.valid;
+  assign div_uop_o         = div_uop.uop;
+  assign div_uop.ready     = div_ready_i;
+  assign misc_valid_o      = misc_uop.valid;
+  assign misc_uop_o        = misc_uop.uop;
+  assign misc_uop.ready    = misc_ready_i;
 
-  // The three views carry the same scoreboard state; the ld view is brought out.
-  assign sb_written_o     = sb_ld.written;
-  assign sb_rd_idle_o     = sb_ld.rd_idle;
-  assign sb_wr_ok_o       = sb_ld.wr_ok;
-  assign sb_ld.evt_valid  = sb_ld_evt_valid_i;
-  assign sb_ld.evt_slot   = sb_ld_evt_slot_i;
-  assign sb_ld.evt_par    = sb_ld_evt_par_i;
-  assign sb_st.evt_valid  = sb_st_evt_valid_i;
-  assign sb_st.evt_slot   = sb_st_evt_slot_i;
-  assign sb_st.evt_par    = sb_st_evt_par_i;
-  assign sb_div.evt_valid = sb_div_evt_valid_i;
-  assign sb_div.evt_slot  = sb_div_evt_slot_i;
-  assign sb_div.evt_par   = sb_div_evt_par_i;
+  // The four views carry the same scoreboard state; the ld view is brought out.
+  assign sb_written_o      = sb_ld.written;
+  assign sb_rd_idle_o      = sb_ld.rd_idle;
+  assign sb_wr_ok_o        = sb_ld.wr_ok;
+  assign sb_ld.evt_valid   = sb_ld_evt_valid_i;
+  assign sb_ld.evt_slot    = sb_ld_evt_slot_i;
+  assign sb_ld.evt_par     = sb_ld_evt_par_i;
+  assign sb_st.evt_valid   = sb_st_evt_valid_i;
+  assign sb_st.evt_slot    = sb_st_evt_slot_i;
+  assign sb_st.evt_par     = sb_st_evt_par_i;
+  assign sb_div.evt_valid  = sb_div_evt_valid_i;
+  assign sb_div.evt_slot   = sb_div_evt_slot_i;
+  assign sb_div.evt_par    = sb_div_evt_par_i;
+  assign sb_misc.evt_valid = sb_misc_evt_valid_i;
+  assign sb_misc.evt_slot  = sb_misc_evt_slot_i;
+  assign sb_misc.evt_par   = sb_misc_evt_par_i;
 
   for (genvar b = 0; b < NBANK; b++) begin : g_wr_evt
     assign wr_evt[b].valid = wr_evt_valid_i[b];
@@ -195,24 +213,29 @@ module ogv_issue_syn #(
   ogv_issue #(
       .CFG(CFG)
   ) u_issue (
-      .clk            (clk),
-      .rst_ni         (rst_ni),
-      .uop_i          (uop),
-      .alloc          (alloc),
-      .ctl            (ctl),
-      .ld_uop         (ld_uop),
-      .st_uop         (st_uop),
-      .div_uop        (div_uop),
-      .fma_beat       (fma_beat),
-      .sb_ld          (sb_ld),
-      .sb_st          (sb_st),
-      .sb_div         (sb_div),
-      .wr_evt         (wr_evt),
-      .vrf_init_busy_i(vrf_init_busy_i),
-      .perf_stall_o   (perf_stall_o),
-      .lc_armed_i     (lc_armed_i),
-      .lc_take_o      (lc_take_o),
-      .lc_diag_o      (lc_diag_o)
+      .clk             (clk),
+      .rst_ni          (rst_ni),
+      .uop_i           (uop),
+      .alloc           (alloc),
+      .ctl             (ctl),
+      .ld_uop          (ld_uop),
+      .st_uop          (st_uop),
+      .div_uop         (div_uop),
+      .misc_uop        (misc_uop),
+      .fma_beat        (fma_beat),
+      .sb_ld           (sb_ld),
+      .sb_st           (sb_st),
+      .sb_div          (sb_div),
+      .sb_misc         (sb_misc),
+      .wr_evt          (wr_evt),
+      .vrf_init_busy_i (vrf_init_busy_i),
+      .perf_stall_o    (perf_stall_o),
+      .misc_pend_i     (misc_pend_i),
+      .misc_pend_slot_i(misc_pend_slot_i),
+      .misc_pend_par_i (misc_pend_par_i),
+      .lc_armed_i      (lc_armed_i),
+      .lc_take_o       (lc_take_o),
+      .lc_diag_o       (lc_diag_o)
   );
 
 endmodule

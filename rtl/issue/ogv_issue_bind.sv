@@ -10,6 +10,7 @@ bind ogv_issue ogv_issue_chk #(
     .uop_valid  (uop_i.valid),
     .uop_ready  (uop_i.ready),
     .uop_unit   (uop_i.uop.unit),
+    .uop_clrtrap(u_dec.in_clrtrap),
     .issue      (issue),
     .alloc_valid(alloc.valid),
     .alloc_ready(alloc.ready),

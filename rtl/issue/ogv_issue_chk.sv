@@ -22,6 +22,7 @@ module ogv_issue_chk #(
     input logic                      uop_valid,
     input logic                      uop_ready,
     input ogv_pkg::unit_e            uop_unit,
+    input logic                      uop_clrtrap,  // the presented uop is a CLRTRAP
     input logic                      issue,
     input logic                      alloc_valid,
     input logic                      alloc_ready,
@@ -106,9 +107,13 @@ module ogv_issue_chk #(
       UNIT_MISC}))
   else $error("ogv_issue: uop for a unit this build does not have");
 
+  // A CLRTRAP is exempt: the front end offers it only while the completion
+  // queue is empty (command front end chapter), so a CLRTRAP refused because
+  // the issue register holds an older uop is withdrawn when that uop
+  // allocates, and offered again once the queue has drained.
   a_uop_held :
   assert property (@(posedge clk) disable iff (chk_off)
-      (uop_valid && !uop_ready && !flush) |=> (uop_valid || flush))
+      (uop_valid && !uop_ready && !flush && !uop_clrtrap) |=> (uop_valid || flush))
   else $error("ogv_issue: uop_i withdrawn before it was accepted");
 
 endmodule

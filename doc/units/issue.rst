@@ -299,15 +299,19 @@ rewritten, as the front end rewrites the uop of its output stage, to a
 UNIT_NONE uop with ``pre_status`` ST_FLUSHED and no reads or writes (its
 decode masks cleared), and completes FLUSHED.
 
-CLRTRAP: the front end offers a CLRTRAP only while the completion queue is
-empty (command front end chapter), so that no older command can still
-trap. An older uop held in the issue register is not yet in the completion
-queue, so a CLRTRAP enters the issue register only when it is empty
-(``uop_i.ready`` is low for a CLRTRAP while the register holds a uop: a
-compare of the uop's class and function, the only path from the front
+CLRTRAP: the front end offers a legal CLRTRAP only while the completion
+queue is empty (command front end chapter), so that no older command can
+still trap. An older uop held in the issue register is not yet in the
+completion queue, so a legal CLRTRAP (class CFG, function CLRTRAP,
+``pre_status`` ST_OK) enters the issue register only when it is empty
+(``uop_i.ready`` is low for it while the register holds a uop: a compare
+of the uop's class, function and status, the only path from the front
 end's uop to its ready). The front end has then seen every older command
-allocated; a flush can therefore never find a CLRTRAP in the issue register
-(the checker asserts both).
+allocated; a flush can therefore never find a legal CLRTRAP in the issue
+register (the checker asserts both). A legal CLRTRAP refused this way is
+withdrawn by the front end once the older uop has allocated and offered
+again when the queue has drained. An illegal or FLUSHED CLRTRAP is an
+ordinary uop (it may be held at a flush and is rewritten to FLUSHED).
 
 Watchdog: the issue register is not visible to the front end's watchdog. A
 uop waits there with the completion queue empty only while the VRF clear
@@ -404,18 +408,28 @@ SDC gives every port 20% of the period, so a path from an input to an
 output has 1.5 ns and a path from an input to a register or from a
 register to an output 2.0 ns. Figures (post-synthesis, no wires):
 
-====================================== ========= ============ ==============
+====================================== ========= ============ ================
 revision                               cells     setup WS     setup TNS
-====================================== ========= ============ ==============
+====================================== ========= ============ ================
 decision and FMA push in one cycle     75,645    -2,144.5 ps  -6,039,561 ps
 (unit file split from the whole
 design by ``syn/split_units.tcl``)
-====================================== ========= ============ ==============
+FMA push register, decision from       80,021    -2,185.4 ps  -6,450,452.5 ps
+``uop_i`` (RTL of commit b015cd9,
+wrapper of commit 4c26ce6)
+====================================== ========= ============ ================
 
 In the one-cycle revision the worst paths ran from the uop's fields (input
 at 500 ps) through the issue decision and the pipe choice to the queue
 push: the queued-lane-cycle counters ``load_q`` (4,625.5 ps arrival
-against 2,481 ps required) and the pipe queues' entry registers.
+against 2,481 ps required) and the pipe queues' entry registers. With the
+push register alone the worst paths ran from the stage records' write
+distances (``fma_flt_dist_i``, input at 500 ps) through the pipe choice's
+record maxima (a chain of 16 compare-and-select steps per read) and the
+start estimates to ``load_q`` (4,677.0 ps arrival against 2,491.6 ps
+required) and the pipe queues' entry registers (-2,180.4 ps): the push
+register had moved the decision off that path but left the pipe choice
+itself longer than a cycle. Its hold WS was +46.3 ps.
 
 Measured with ``python dv/tests/issue/run.py`` (both configurations, unit
 bench ``ogv_issue_tb``):

@@ -8,9 +8,9 @@
 //            UNIT_NONE uop (it still allocates and completes FLUSHED).
 // Latency  : one cycle from in_uop_i to uop_o.
 // Handshake: in_valid_i/in_ready_o; in_ready_o is high when the register is
-//            empty or take_i empties it this cycle, except for a CLRTRAP,
-//            which is taken only into an empty register (so the front end's
-//            completion-queue-empty test covers every older command).
+//            empty or take_i empties it this cycle, except for a legal
+//            CLRTRAP, which is taken only into an empty register (so the front
+//            end's completion-queue-empty test covers every older command).
 //            take_i (the decision issues the held uop) needs valid_o.
 module ogv_issue_dec #(
     parameter  ogv_pkg::cfg_t CFG = ogv_pkg::CFG_EDGE,
@@ -60,22 +60,25 @@ module ogv_issue_dec #(
   logic [        NS-1:0]      wr_d;
   logic [        NS-1:0][1:0] inc_d;
 
-  assign u          = in_uop_i;
-  assign is_fma     = (u.unit == UNIT_FMA);
-  assign is_store   = (u.unit == UNIT_STORE);
-  assign is_div     = (u.unit == UNIT_DIV);
-  assign is_load    = (u.unit == UNIT_LOAD);
-  assign is_misc    = (u.unit == UNIT_MISC);
-  assign in_clrtrap = (u.cls == CLS_CFG) && (u.funct == CMD_FUNCT_W'(CFG_CLRTRAP));
+  assign u = in_uop_i;
+  assign is_fma = (u.unit == UNIT_FMA);
+  assign is_store = (u.unit == UNIT_STORE);
+  assign is_div = (u.unit == UNIT_DIV);
+  assign is_load = (u.unit == UNIT_LOAD);
+  assign is_misc = (u.unit == UNIT_MISC);
+  // A legal CLRTRAP (the one the front end holds back while the completion
+  // queue is busy); an illegal or FLUSHED one completes like any other uop.
+  assign in_clrtrap = (u.cls == CLS_CFG) && (u.funct == CMD_FUNCT_W'(CFG_CLRTRAP)) &&
+      (u.pre_status == ST_OK);
 
   // Counted reads: the ones whose unit reports a read event per beat (FMA
   // divide and misc sources, store data, the index vector of an indexed
   // load or store). Load, divide and misc merge reads are not counted.
-  assign cnt_vs1    = (is_fma || is_div || is_misc) && u.rd_vs1 && !u.vscalar;
-  assign cnt_vs2    = (is_fma || is_div || is_misc || is_load || is_store) && u.rd_vs2;
-  assign cnt_vd     = (is_fma || is_store) && u.rd_vd;
-  assign wr_any     = (is_fma || is_load || is_div || is_misc) && u.wr_vd;
-  assign vd_beats   = u.wr_vd ? u.dst_beats : u.src_beats;
+  assign cnt_vs1 = (is_fma || is_div || is_misc) && u.rd_vs1 && !u.vscalar;
+  assign cnt_vs2 = (is_fma || is_div || is_misc || is_load || is_store) && u.rd_vs2;
+  assign cnt_vd = (is_fma || is_store) && u.rd_vd;
+  assign wr_any = (is_fma || is_load || is_div || is_misc) && u.wr_vd;
+  assign vd_beats = u.wr_vd ? u.dst_beats : u.src_beats;
 
   function automatic logic in_grp(int unsigned s, logic [VREG_W-1:0] r, logic [GRP_BEAT_W-1:0] n);
     int unsigned base;

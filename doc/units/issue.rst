@@ -417,6 +417,10 @@ design by ``syn/split_units.tcl``)
 FMA push register, decision from       80,021    -2,185.4 ps  -6,450,452.5 ps
 ``uop_i`` (RTL of commit b015cd9,
 wrapper of commit 4c26ce6)
+issue register, decision and pipe      -         -            -
+choice from registers (RTL of commit
+a90c0c7): run still in technology
+mapping after 110 minutes, no figure
 ====================================== ========= ============ ================
 
 In the one-cycle revision the worst paths ran from the uop's fields (input

@@ -417,10 +417,9 @@ design by ``syn/split_units.tcl``)
 FMA push register, decision from       80,021    -2,185.4 ps  -6,450,452.5 ps
 ``uop_i`` (RTL of commit b015cd9,
 wrapper of commit 4c26ce6)
-issue register, decision and pipe      -         -            -
+issue register, decision and pipe      93,275    -175.6 ps    -279,188.0 ps
 choice from registers (RTL of commit
-a90c0c7): run still in technology
-mapping after 110 minutes, no figure
+a90c0c7)
 ====================================== ========= ============ ================
 
 In the one-cycle revision the worst paths ran from the uop's fields (input
@@ -433,7 +432,11 @@ record maxima (a chain of 16 compare-and-select steps per read) and the
 start estimates to ``load_q`` (4,677.0 ps arrival against 2,491.6 ps
 required) and the pipe queues' entry registers (-2,180.4 ps): the push
 register had moved the decision off that path but left the pipe choice
-itself longer than a cycle. Its hold WS was +46.3 ps.
+itself longer than a cycle. Its hold WS was +46.3 ps. With the issue
+stages of this chapter the worst path runs from the stage records' slots
+(input at 500 ps) through the pipe choice to the enables of the pipe-0
+queue entries (2,656.2 ps arrival against 2,480.6 ps required); hold WS
++46.3 ps.
 
 Measured with ``python dv/tests/issue/run.py`` (both configurations, unit
 bench ``ogv_issue_tb``):

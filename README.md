@@ -270,7 +270,7 @@ Only what was run is listed; each figure names the command that measured it.
 | FP32 FMA kernel, 8 accumulators, 1,000 instructions, CONFIG 0 | >= 15 FMAs/cycle | 15.73 FMAs/cycle (1,017 cycles) | `python dv/tests/top/run.py --config 0 --tests test_perf_fma_kernel` (top::TestPerfFmaKernel, also in `make test`) |
 | the same kernel with the DZ trap enabled (every destination beat saved in the history buffer), CONFIG 0 | no target (printed) | 15.73 FMAs/cycle (1,017 cycles) | `python dv/tests/top/run.py --config 0 --tests test_perf_fma_kernel` (top::TestPerfFmaKernel, also in `make test`) |
 | dependent FMA issue distance, CONFIG 0 | FP32/FP16/BF16 <= 6, FP64 <= 7 | 6.00 / 6.00 / 6.00 / 7.00 cycles | `python dv/tests/top/run.py --config 0 --tests test_perf_fma_latency` (top::TestPerfFmaLatency, also in `make test`) |
-| issue unit alone, synthesis (slow corner, post-synthesis, main configuration; scoreboard and issue chapter, Timing) | 400 MHz | not met. Issue register, decision from registers, pipe choice from registers (RTL of commit a90c0c7): no figure, the run was still in technology mapping (ABC) after 110 minutes when this build was committed. FMA push register with the decision from `uop_i` (RTL of commit b015cd9): 80,021 cells, 9,217 um2, setup WS -2,185.4 ps, TNS -6,450,452.5 ps, hold WS +46.3 ps. Decision and FMA push in one cycle (unit file from `syn/split_units.tcl`): 75,645 cells, 8,697 um2, setup WS -2,144.5 ps, TNS -6,039,561 ps, hold WS +46.3 ps | `bash syn/run_synth.sh edge ogv_issue_syn` (one-cycle figure: `OGV_FILES=<units>/ogv_issue.v bash syn/run_synth.sh edge ogv_issue`) |
+| issue unit alone, synthesis (slow corner, post-synthesis, main configuration; scoreboard and issue chapter, Timing) | 400 MHz | not met. Issue register, decision from registers, pipe choice from registers (RTL of commit a90c0c7): 93,275 cells, 10,834 um2, setup WS -175.6 ps, TNS -279,188.0 ps, hold WS +46.3 ps (worst path: stage-record slot input through the pipe choice into the pipe-0 queue entries). FMA push register with the decision from `uop_i` (RTL of commit b015cd9): 80,021 cells, 9,217 um2, setup WS -2,185.4 ps, TNS -6,450,452.5 ps, hold WS +46.3 ps. Decision and FMA push in one cycle (unit file from `syn/split_units.tcl`): 75,645 cells, 8,697 um2, setup WS -2,144.5 ps, TNS -6,039,561 ps, hold WS +46.3 ps | `bash syn/run_synth.sh edge ogv_issue_syn` (one-cycle figure: `OGV_FILES=<units>/ogv_issue.v bash syn/run_synth.sh edge ogv_issue`) |
 | FP32 axpy, 100-cycle read latency, CONFIG 0 | >= 85% R beats busy | 88.7% (1,024 R beats in 1,154 cycles, first AR to last R) | `python dv/tests/top/run.py --config 0 --tests test_perf_axpy` (top::TestPerfAxpy, also in `make test`) |
 | load write wait for a VRF write port, both FMA pipes saturated, CONFIG 0 | - (writeback chapter bound: at most 16 refused cycles) | longest 12 refused cycles over 64 load beats (153 with the hold tied low on a copy of the RTL) | `python dv/tests/top/run.py --config 0 --tests test_wb_wait` (top::TestWbWait, also in `make test`) |
 | history-buffer bank alone, CONFIG 0 (128 entries, synthesis, slow corner, post-synthesis) | 400 MHz | 11,558 cells (5 `fakeregfile_128x64` macros), 2,966.9 um2, setup WS +1130.9 ps, hold WS +10.5 ps | `bash syn/run_synth.sh edge ogv_commit_hb_bank` |
@@ -389,27 +389,20 @@ Weaknesses found by tests, probes and review:
   build has not been synthesized whole. The post-synthesis hold figure has
   no clock tree.
 - Issue unit misses 400 MHz alone (`bash syn/run_synth.sh edge
-  ogv_issue_syn`, scoreboard and issue chapter, Timing). No figure yet for the issue stages
-  of this build (issue register ahead of the decision, decision from
-  registers only, pipe choice from registers; RTL of commit a90c0c7): the
-  run was still in technology mapping after 110 minutes when this build
-  was committed. Best measured figure of the issue stages: the push
-  register with the decision from `uop_i` (RTL of commit b015cd9), 80,021
-  cells, setup WS -2,185.4 ps, TNS -6,450,452.5 ps; its worst path runs
-  from the stage records' write distances (`fma_flt_dist_i`) through the
-  pipe choice's record maxima (a chain of 16 compare-and-select steps) and
-  start estimates to the queued-lane-cycle counter `load_q` (4,677.0 ps
-  arrival against 2,491.6 ps required), which this build restructures
-  (balanced maxima, queued-producer term prepared a cycle ahead). On that
-  netlist (OpenSTA `report_checks -to` per endpoint group) the decision's
-  outputs met (`uop_i.ready` +746.5 ps, `ld_uop.valid` +683.5 ps) and the
-  scoreboard's read counts missed by 733.9 ps: from the bank-phase register
-  through the FMA sequencer's launch checks and the per-slot sum of read
-  events (written as a chain of conditional increments) into `rdcnt`; this
-  build does not change that path, so it is expected to remain (a balanced
-  count of the read events per slot and generation would shorten it). The
-  wrapper gives every port 20% of the period; inside the whole design the
-  stage records and the uop come from registers.
+  ogv_issue_syn`, scoreboard and issue chapter, Timing). Best figure, the issue stages of
+  this build (issue register ahead of the decision, decision and pipe
+  choice from registers; RTL of commit a90c0c7): 93,275 cells, setup WS
+  -175.6 ps, TNS -279,188.0 ps (push-register revision, RTL of commit
+  b015cd9: -2,185.4 ps, -6,450,452.5 ps). Remaining worst path: from the
+  stage records' slots (`fma_flt_slot_i`, input at 500 ps) through the pipe
+  choice's record compares, maxima and start estimates to the enables of
+  the pipe-0 queue entries (2,656.2 ps arrival against 2,480.6 ps
+  required). Not yet examined on that netlist: the scoreboard's read
+  counts, which missed by 733.9 ps on the push-register netlist (bank-phase
+  register through the FMA sequencer's launch checks and the per-slot sum
+  of read events, a chain of conditional increments, into `rdcnt`;
+  unchanged by this build). The wrapper gives every port 20% of the
+  period; inside the whole design the stage records come from registers.
 - Safety-monitor configuration FMA kernel: with the push register in the
   decision's next cycle top::TestPerfFmaKernel in CONFIG 1 took 3,509 cycles
   (1.14 FMAs/cycle) against 3,259 cycles (1.23) with the one-cycle decision.

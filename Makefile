@@ -4,9 +4,9 @@
 #                suites side by side on the machine's cores (TEST_JOBS=N sets
 #                the number of job slots)
 #   make elab    Yosys elaboration check per configuration
-#   make -j3 lint test elab   the three CI targets side by side (what CI runs);
-#                each target's output is printed in one piece when it ends
 #   make formal  SymbiYosys proofs of the small control blocks
+#   make -j4 lint test elab formal   the CI targets side by side (what CI
+#                runs); each target's output is printed in one piece when it ends
 #   make test-long   the same tests with their full iteration counts and seeds
 #   make synth   ASAP7 synthesis and timing of the main configuration
 #   make pnr     ASAP7 place and route of the safety-monitor configuration
@@ -18,7 +18,7 @@ MAKEFLAGS += --output-sync=target
 
 .PHONY: all ci lint test test-long elab formal synth pnr clean
 all: ci
-ci: lint test elab
+ci: lint test elab formal
 
 lint:
 	bash lint/run_lint.sh

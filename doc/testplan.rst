@@ -555,6 +555,49 @@ depth): ``fault_level_o`` after 2 cycles and ``irq_fault_o`` after 4 in all 34
 per-block cases of each configuration (limit 8); 233 s and 38 s of wall time
 with two simulations at once on a shared machine.
 
+Formal proofs
+-------------
+
+``make formal`` (``dv/formal/run_formal.sh``, part of the CI command) proves
+the common cells' control properties with SymbiYosys (mode prove, smtbmc
+with yices), each in a wrapper of immediate assertions under
+``dv/formal/<cell>/``. The requirements ask for each proved property to be
+written also as concurrent SVA and run in Verilator; the bound checkers of
+``rtl/common/chk`` (bound into every instance by ``common_bind.sv``, built
+into every bench and the top level with assertions on) hold them as
+follows.
+
+============== ======================== =====================================
+cell           proved property          concurrent assertion in Verilator
+============== ======================== =====================================
+ogv_fifo       a_count_range            ogv_fifo_chk.a_count_range
+ogv_fifo       a_empty_consistent       ogv_fifo_chk.a_empty_consistent
+ogv_fifo       a_full_consistent        ogv_fifo_chk.a_full_consistent
+ogv_fifo       a_count_step             ogv_fifo_chk.a_count_step
+ogv_fifo       a_head_stable            ogv_fifo_chk.a_head_stable
+ogv_fifo       a_data (order of a       none (not in the checker)
+               tracked entry)
+ogv_fifo       pointer and tracking     none (proof invariants on internal
+               invariants               state)
+ogv_arb_rr     a_onehot, a_to_requester ogv_arb_chk.g_rr: the same names
+               a_valid,
+               a_grant_when_valid,
+               a_index, a_fair
+ogv_arb_rr     a_ptr_range, a_fair_inv  none (proof invariants)
+ogv_arb_fixed  a_onehot, a_to_requester ogv_arb_chk.g_fixed: the same names
+               a_valid, a_lowest,       as deferred immediate assertions
+               a_index                  (``assert #0``; the cell has no
+                                        clock), not concurrent
+ogv_credit     a_range, a_avail, a_step ogv_credit_chk: the same names
+ogv_credit     a_init (INIT after       none (not in the checker)
+               reset)
+============== ======================== =====================================
+
+The checkers also assert the cells' usage rules (no push while full, no pop
+while empty, no take at zero, no give past MAX), which the proofs do not
+assume: the wrappers drive illegal requests too. The rows marked "none" are
+listed in the README's known issues.
+
 Cover points
 ------------
 

@@ -175,12 +175,22 @@ Test command (what CI runs, through `.ci/run`, in a clean clone with an
 empty `HOME`; it first installs the pinned packages of
 `dv/requirements.txt` into `build/venv`):
 
-    make -j3 lint test elab
+    make -j4 lint test elab formal
 
-The three targets run side by side (`make lint test elab` runs them one
-after the other, with the same checks); each target's output is printed in
-one piece when it ends, and any failing target fails the command. `lint`
+The four targets run side by side (`make lint test elab formal` runs them
+one after the other, with the same checks); each target's output is printed
+in one piece when it ends, and any failing target fails the command. `lint`
 runs its four tool runs side by side, `elab` its two Yosys runs.
+
+`make formal` (`dv/formal/run_formal.sh`) runs the SymbiYosys proofs of the
+common cells (`ogv_fifo`, `ogv_arb_rr`, `ogv_arb_fixed`, `ogv_credit`; 13
+tasks, k-induction with yices) and ends with `formal: N proved, N not
+proved`. A missing tool (`sby`, `yosys`, `yosys-smtbmc`, `yices-smt2`), a
+`.sby` file without tasks, no proof found, or a task that fails, stays
+undecided, errors or passes its time-out of 600 s fails the target. Which
+proved property has its concurrent assertion in the bound checkers (run in
+Verilator in every test that instantiates the cell) is listed in the test
+plan, Formal proofs; the gaps are in the known issues.
 
 `make test` (`dv/run_tests.py`) starts the nine suites at once. They share
 one pool of job slots, as many as the cores the process may use
@@ -245,8 +255,7 @@ take about 5 minutes (the longest chain is a top-level build, then its
 simulations spread over the slots); the whole of `.ci/run` has not been
 timed on an idle machine.
 
-Other targets: `make test-long` (longer random runs), `make formal`
-(SymbiYosys proofs), `make synth` (ASAP7 synthesis and timing of the main
+Other targets: `make test-long` (longer random runs), `make synth` (ASAP7 synthesis and timing of the main
 configuration), `make pnr` (layout of the safety-monitor configuration).
 
 ## Measured results
@@ -255,6 +264,7 @@ Only what was run is listed; each figure names the command that measured it.
 
 | figure | requirement | measured | command |
 |---|---|---|---|
+| SymbiYosys proofs of the common cells (FIFO DEPTH 1/3/4, round-robin arbiter N 3/4/5, fixed-priority arbiter N 1/5/8, credit counter MAX 1/5/8 and INIT 2) | every proof decided and passing | 13 of 13 tasks proved, 12 s wall time (8-core machine, load average about 14) | `make formal` |
 | FMA lane against SoftFloat / ml-dtypes | - | 624,923 element triples (FP64, FP32, FP16, BF16, widening FP16/BF16 with FP32 addends), 0 mismatches, 0 residue checker errors (every checker of both paths on every beat) | `make test` (suite fma_lane) |
 | divide lane (`ogv_div_lane`) against SoftFloat / the exact BF16 path | - | CI mode (3,000 random elements per format and operation): 46,880 elements (FP64, FP32, FP16, BF16 division and square root, directed and random, every rounding mode), 0 mismatches; latencies FP64 32 / 29, FP32 18 / 14, FP16 11 / 8, BF16 10 / 6 (division / square root), 4 for special operands, as the chapter's table | `make test` (suite divsqrt) |
 | divide lane, full volume | >= 100,000 random pairs per format and operation | 822,582 elements (100,300 to 105,905 per format and operation), 0 mismatches, same latencies (692 s; run before the reset test was added) | `python dv/tests/divsqrt/run.py --full` (`make test-long`) |
@@ -331,11 +341,18 @@ Features of the specification that this build does not contain:
   `out_valid_o` rises (divide and square root chapter, Residue check); the
   lane bench's residue test expects it there.
 - Clock gating of idle pipes: `test_en_i` has no consumer.
-- Coverage, mutant and formal-in-CI targets of the sign-off section
-  (`make formal` exists and runs outside CI).
+- Coverage and mutant targets of the sign-off section.
 - `make pnr`: the gate-level netlist test in Icarus is not built.
 
 Weaknesses found by tests, probes and review:
+- Formal proofs without a concurrent twin run in Verilator (test plan,
+  Formal proofs): the fixed-priority arbiter's five properties are
+  deferred immediate assertions in `ogv_arb_chk` (the cell has no clock);
+  the FIFO's data-order property (`a_data`) and the credit counter's value
+  after reset (`a_init`) are proved but have no assertion in the bound
+  checkers; the proofs' induction invariants on internal pointers
+  (`a_rptr_range`, `a_wptr_range`, `a_ptr_count`, `a_trk_*`, `a_ptr_range`,
+  `a_fair_inv`) are proof aids with no checker twin.
 - Misc pipe: a chain of dependent single-beat MISC instructions whose
   destination is also their source (in place, so each write waits for the
   WAR check of its own read) takes 5 cycles per link for MVVV, 6 for SGNJX

@@ -5,6 +5,9 @@
 #                the number of job slots)
 #   make elab    Yosys elaboration check per configuration
 #   make formal  SymbiYosys proofs of the small control blocks
+#   make coverage   line and branch coverage of rtl/ and the test plan's cover
+#                points from the top-level CI-mode tests on coverage builds
+#                (dv/coverage/report.py; figures in build/coverage/)
 #   make -j4 lint test elab formal   the CI targets side by side (what CI
 #                runs); each target's output is printed in one piece when it ends
 #   make test-long   the same tests with their full iteration counts and seeds
@@ -16,7 +19,7 @@ TEST_JOBS ?=
 # with -j, the output of each target stays together
 MAKEFLAGS += --output-sync=target
 
-.PHONY: all ci lint test test-long elab formal synth pnr clean
+.PHONY: all ci lint test test-long elab formal coverage synth pnr clean
 all: ci
 ci: lint test elab formal
 
@@ -34,6 +37,12 @@ elab:
 
 formal:
 	bash dv/formal/run_formal.sh
+
+# the report runs also after failed tests (its figures are still written);
+# either failure fails the target
+coverage:
+	$(PYTHON) dv/run_tests.py --coverage $(if $(TEST_JOBS),--jobs $(TEST_JOBS)); \
+	  tests=$$?; $(PYTHON) dv/coverage/report.py && exit $$tests
 
 synth:
 	bash syn/run_synth.sh edge

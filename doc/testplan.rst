@@ -601,24 +601,53 @@ listed in the README's known issues.
 Cover points
 ------------
 
-To be measured once the coverage target runs (not measured yet):
+``make coverage`` measures the cover points below on the top-level CI-mode
+tests (``python dv/run_tests.py --coverage``: every test of the top suite,
+seed 11 in the main and 12 in the safety-monitor configuration, on
+Verilator builds with ``--coverage-line --coverage-user``), together with
+the line and branch coverage of ``rtl/``. ``dv/coverage/report.py`` adds up
+every simulation of both configurations and fails on any bin never hit.
 
-- every FMA function x format x rounding mode x form (vector-vector,
-  vector-scalar), and widening x function x format;
-- result classes per format: zero, subnormal, normal, infinity, NaN; each flag
-  raised; tininess cases (tiny and exact, tiny and inexact, rounding up to the
-  smallest normal);
-- LMUL x SEW x VL class (0, one element, partial beat, full);
-- unit-stride base offset within a bus beat x access length class; 4 KB
-  crossing; access within one beat;
-- trap causes (FP per flag, LOAD_SLVERR, LOAD_DECERR, ILLEGAL per rule) and
-  the trapping element's position (first, middle, last);
-- BUS_ERROR with SLVERR and DECERR; FENCE with write responses outstanding;
-- outstanding AXI reads at the configuration's limit; outstanding writes at
-  the limit (checker cover properties ``c_rd_full``, ``c_wr_full``);
-- s_cmd stalled by a full command queue; m_rsp stalled with responses queued
-  (``c_stall``);
-- reset asserted with reads, writes and responses outstanding.
+Counted by the scoreboard (``dv/coverage/ogv_cover_points.py``, enabled by
+the coverage mode only; a command counts when it executes, not when the
+unit is trapped or it is ILLEGAL, except for the ILLEGAL bin):
+
+- ``fma_op``: every FMA function (12) x format (FP64, FP32, FP16, BF16) x
+  effective rounding mode (RNE, RTZ, RDN, RUP, RMM; a dynamic RM counts as
+  the mode it selects) x form (vector-vector, vector-scalar), 480 bins;
+- ``fma_widen``: widening x function (ADD to NMSAC) x format (FP16, BF16),
+  16 bins;
+- ``result_class``: every element result of an OK FMA command, per
+  destination format: zero, subnormal, normal, infinity, NaN (20 bins);
+- ``flag_raised``: each of NV, DZ, OF, UF, NX raised by an FMA, DIV or MISC
+  command (the response's flags, or the accrued flags' change when the OK
+  response is suppressed);
+- ``vl_shape``: LMUL (1, 2, 4, 8) x SEW (16, 32, 64) x VL class (0; one
+  element; a partial last beat; VLMAX) of every vector command, 48 bins;
+- ``unit_stride_access``: load or store x base offset within a bus beat
+  (beat-aligned, element-aligned, byte offset) x length (within one bus
+  beat, one burst of up to 8 beats, several bursts), 18 bins; and
+  ``unit_stride_4k_crossing`` (load, store);
+- ``trap_cause``: FP per flag (NV, DZ, OF, UF, NX), LOAD_SLVERR,
+  LOAD_DECERR, ILLEGAL; ``trap_element``: the reported element of a trap
+  with an element index is the first, a middle or the last element under VL;
+- ``bus_error``: asynchronous BUS_ERROR with STORE_SLVERR and STORE_DECERR;
+- ``reset_responses_outstanding``: reset while the scoreboard waits for
+  responses.
+
+SystemVerilog cover properties of the protocol checkers (``dv/assert``,
+bound on the top-level ports), reported per instance: outstanding AXI reads
+at the configuration's limit and outstanding writes at the limit
+(``c_rd_full``, ``c_wr_full``); reset asserted with AXI reads or writes
+outstanding (``c_rst_rd_out``, ``c_rst_wr_out``); ``s_cmd`` stalled and then
+accepted, and ``m_rsp`` stalled with a response waiting and then accepted
+(``c_stall`` of each AXI4-Stream checker).
+
+Listed and not measured (the report fails them): the tininess cases (tiny
+and exact, tiny and inexact, rounding up to the smallest normal; the
+response carries the instruction's flags, not an element's), ILLEGAL per
+legality rule (one ILLEGAL bin counts every rule) and FENCE with write
+responses outstanding (the scoreboard does not see the AXI channels).
 
 Seeds and runs
 --------------
@@ -698,4 +727,4 @@ Not yet covered
   merge; a watchdog expiry while trapped; simultaneous read and write
   timeouts.
 - ``irq_done_o`` and the register block beyond REG_ID and REG_VERSION.
-- The cover points above are listed, not measured.
+- The cover points listed as not measured above (Cover points).

@@ -24,12 +24,21 @@ count. The last line is `N passed, N failed`.
 
   run_tests.py [--suite NAME ...] [--jobs N]   CI mode (make test)
   run_tests.py --full                          full runs (make test-long)
+  run_tests.py --coverage [--jobs N]           the top suite's CI-mode tests on
+                                               the coverage builds (make coverage)
+
+The coverage mode runs only the top-level suite, with its CI-mode arguments
+and --coverage (build/dv/cov0 and cov1; each simulation keeps its
+coverage.dat and cover_points.json in its test folder); the same rules
+decide its verdict. dv/coverage/report.py then merges and checks the
+figures.
 """
 import argparse
 import glob
 import os
 import pathlib
 import re
+import shutil
 import signal
 import subprocess
 import sys
@@ -119,7 +128,8 @@ class Run:
     def __init__(self, suite, args, slots, fds):
         self.name, cmd, ci_args, full_args, self.paths = suite
         self.slots = slots
-        self.log = LOGS / f"{self.name}.log"
+        # the coverage mode's log does not replace the CI mode's
+        self.log = LOGS / f"{self.name}{'_coverage' if args.coverage else ''}.log"
         self.start = time.time() - 1
         self.t0 = time.monotonic()
         self.timed_out = False
@@ -172,6 +182,8 @@ def main():
     ap.add_argument("--suite", action="append", help="run only these suites")
     ap.add_argument("--full", action="store_true",
                     help="full runs: the suites' long arguments instead of the CI mode")
+    ap.add_argument("--coverage", action="store_true",
+                    help="the top suite's CI-mode tests on the coverage builds")
     ap.add_argument("--jobs", type=int, default=cores(),
                     help="job slots of the pool (default: the machine's cores)")
     ap.add_argument("--timeout", type=float, default=3600,
@@ -182,6 +194,17 @@ def main():
     if unknown:
         print(f"run_tests: unknown suite(s) {' '.join(unknown)}; suites: {' '.join(names)}")
         return 1
+    suites = SUITES
+    if args.coverage:
+        if args.full or args.suite:
+            print("run_tests: --coverage runs the top suite's CI mode: no --full or --suite")
+            return 1
+        suites = [(n, cmd, ci + ["--coverage"], full, [TOP_BUILD + "/cov[01]"])
+                  for n, cmd, ci, full, _ in SUITES if n == "top"]
+        # coverage files of an earlier run would be merged with this one's
+        for cfg in ("cov0", "cov1"):
+            shutil.rmtree(ROOT / TOP_BUILD / cfg, ignore_errors=True)
+    mode = "coverage" if args.coverage else "full" if args.full else "CI"
     known = known_failures()
     slots = max(1, args.jobs)
     LOGS.mkdir(parents=True, exist_ok=True)
@@ -189,14 +212,14 @@ def main():
     bad = []
     times = []
     t_all = time.time()
-    todo = [s for s in SUITES if not args.suite or s[0] in args.suite]
+    todo = [s for s in suites if not args.suite or s[0] in args.suite]
     for name, cmd, *_ in todo:
         if not (ROOT / cmd[0]).exists():
             print(f"run_tests: {name}: runner {cmd[0]} missing")
             bad.append(f"{name}: runner missing")
     todo = [s for s in todo if (ROOT / s[1][0]).exists()]
     print(f"run_tests: {len(todo)} suites, {slots} job slots "
-          f"({'full' if args.full else 'CI'} mode), logs in {LOGS.relative_to(ROOT)}/",
+          f"({mode} mode), logs in {LOGS.relative_to(ROOT)}/",
           flush=True)
     # the job slots: one byte per free slot
     fds = os.pipe()
@@ -247,7 +270,7 @@ def main():
     finally:
         for r in running:
             r.kill()
-    print(f"==== suites ({'full' if args.full else 'CI'} mode, {slots} job slots)")
+    print(f"==== suites ({mode} mode, {slots} job slots)")
     for name, n, nf, rc, dt in times:
         print(f"{name:10} {n:4d} tests {nf:3d} failed  rc={rc:<3d} {dt:6.0f} s")
     print(f"total {time.time() - t_all:.0f} s")

@@ -249,5 +249,10 @@ module ogv_axi4_chk #(
   cover property (@(posedge clk) disable iff (!rst_ni) rd_out == CNT_W'(CFG.nrd_out));
   c_wr_full :
   cover property (@(posedge clk) disable iff (!rst_ni) wr_out == CNT_W'(CFG.nwr_out));
+  // reset asserted while bursts are outstanding (no disable: the reset is the event)
+  c_rst_rd_out :
+  cover property (@(posedge clk) rst_ni && rd_out != '0 ##1 !rst_ni);
+  c_rst_wr_out :
+  cover property (@(posedge clk) rst_ni && wr_out != '0 ##1 !rst_ni);
 
 endmodule

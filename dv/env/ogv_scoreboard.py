@@ -4,7 +4,10 @@ are asynchronous and are matched apart (each must follow its store's own
 response). After the test the memory image is compared with the model's,
 except bytes the specification leaves unspecified."""
 
+import os
+import sys
 from collections import deque
+from pathlib import Path
 
 from pyuvm import uvm_component, uvm_subscriber
 
@@ -37,6 +40,12 @@ class OgvScoreboard(uvm_component):
         self.matched_async = 0
         self.fma_elems = 0
         self.log_all = False
+        # test plan cover points, counted only in the coverage mode of the top suite
+        self.cover = None
+        if os.environ.get("OGV_COVER_FILE"):
+            sys.path.insert(0, str(Path(__file__).resolve().parent.parent / "coverage"))
+            from ogv_cover_points import CoverPoints
+            self.cover = CoverPoints(g, os.environ["OGV_COVER_FILE"])
 
     # --------------------------------------------------------------- errors
     def error(self, msg, kind="response"):
@@ -48,7 +57,10 @@ class OgvScoreboard(uvm_component):
 
     # --------------------------------------------------------------- inputs
     def write_cmd(self, item):
+        pre = self.cover.before(self.model) if self.cover else None
         out = self.model.execute(item.frame)
+        if self.cover:
+            self.cover.command(self.model, pre, item.frame, out)
         self.fma_elems += out.fma_elems
         note = f"{out.kind} {item}"
         if out.rsp is not None:
@@ -61,6 +73,8 @@ class OgvScoreboard(uvm_component):
 
     def write_rsp(self, rsp):
         if rsp.status == C.ST_BUS_ERROR:
+            if self.cover:
+                self.cover.bus_error(rsp)
             if rsp in self.expected_async:
                 if rsp.seq in self.pending_seq:
                     self.error(f"BUS_ERROR {rsp} arrived before its store's own response")
@@ -101,6 +115,8 @@ class OgvScoreboard(uvm_component):
 
     def flush(self):
         """Reset of the DUT: forget every expectation and reset the model state."""
+        if self.cover:
+            self.cover.reset(self.outstanding())
         self.expected.clear()
         self.expected_async.clear()
         self.pending_seq.clear()
@@ -151,6 +167,8 @@ class OgvScoreboard(uvm_component):
         return len(diffs)
 
     def check_phase(self):
+        if self.cover:
+            self.cover.write()
         for seq, what in self.model.unspec_reads[:MAX_REPORTED]:
             self.error(f"test defect: seq {seq} ({what}) reads register bytes the model "
                        f"holds unspecified (after a machine check); its results cannot be "

@@ -4,11 +4,18 @@ rtl/ogv_chk.f and the AXI protocol checkers of dv/assert) once per shipped
 configuration and run the top-level tests on it, each test in a simulator
 process of its own (a hang or crash stays local), several at once.
 
-  run.py [--quick | --long] [--config 0|1] [--tests a,b] [--seed N] [--jobs N]
+  run.py [--quick | --long] [--coverage] [--config 0|1] [--tests a,b] [--seed N] [--jobs N]
 
 --quick (default) runs the whole suite once per configuration on fixed seeds;
 --long repeats the random tests on more seeds with longer runs. Exits non-zero
-when any test fails or cannot run."""
+when any test fails or cannot run.
+
+--coverage builds each configuration with Verilator's line and branch
+coverage and the checkers' cover properties (--coverage-line --coverage-user,
+no toggle coverage) into build/dv/covN and runs the same tests there; each
+simulation writes its coverage.dat and its counted cover points
+(cover_points.json) into its own test folder, where dv/coverage/report.py
+collects them (make coverage)."""
 
 import os
 import subprocess
@@ -38,13 +45,14 @@ BUILD_ROOT = Path(os.environ.get("OGV_DV_BUILD", str(ROOT / "build" / "dv"))).re
 CHECKERS = ["dv/assert/ogv_assert_ctl.sv", "dv/assert/ogv_axis_chk.sv",
             "dv/assert/ogv_axi4_chk.sv", "dv/assert/ogv_axil_chk.sv", "dv/assert/top_bind.sv"]
 ARGS = ["--timescale", "1ns/1ps", "-Wno-lint", "-Wno-style"]
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
 
 
 def all_tests():
     return sorted(p.stem for p in HERE.glob("test_*.py"))
 
 
-def design(config, standin=None, filelist=None):
+def design(config, standin=None, filelist=None, coverage=False):
     """(sources, includes, build folder, extra arguments) of one configuration."""
     if standin:
         srcs, incs = ur.sources_of(["rtl/pkg/ogv_pkg.sv", standin])
@@ -57,6 +65,8 @@ def design(config, standin=None, filelist=None):
     lists = [flist] if filelist else [flist, ROOT / "rtl" / "ogv_chk.f"]
     srcs, incs = ur.sources_of((), lists)
     srcs += ur.sources_of(CHECKERS)[0]
+    if coverage:
+        return srcs, incs, BUILD_ROOT / f"cov{config}", ARGS + COVERAGE_ARGS
     bdir = BUILD_ROOT / (f"alt{config}" if filelist else f"cfg{config}")
     return srcs, incs, bdir, ARGS
 
@@ -87,7 +97,13 @@ def main():
                     help="keep an existing build when its sources did not change")
     ap.add_argument("--filelist", help="another file list than rtl/ogv_top.f")
     ap.add_argument("--standin", help="behavioural stand-in top (environment bring-up)")
+    ap.add_argument("--coverage", action="store_true",
+                    help="coverage build (build/dv/covN); each test writes coverage.dat "
+                         "and cover_points.json")
     a = ap.parse_args()
+    if a.coverage and (a.standin or a.filelist):
+        print("--coverage measures the design of rtl/ogv_top.f: no --standin or --filelist")
+        return 1
     os.environ.setdefault("HOME", "/tmp")
     tests = [t for t in a.tests.split(",") if t] or all_tests()
     unknown = [t for t in tests if t not in all_tests()]
@@ -96,7 +112,7 @@ def main():
         return 1
     builds = []
     for cfg in a.config or [0, 1]:
-        srcs, incs, bdir, args = design(cfg, a.standin, a.filelist)
+        srcs, incs, bdir, args = design(cfg, a.standin, a.filelist, a.coverage)
         seeds = [a.seed] if a.seed is not None else (LONG_SEEDS if a.long else QUICK_SEEDS)[cfg]
         sims = []
         for k, seed in enumerate(seeds):
@@ -105,6 +121,8 @@ def main():
                        "OGV_LS_FUNCTS": a.ls_functs}
                 if a.long:
                     env["OGV_ITER"] = "2000"
+                if a.coverage:
+                    env["OGV_COVER_FILE"] = "cover_points.json"
                 sims.append(ur.Sim(f"seed={seed} {t}", [t], bdir / f"s{seed}" / t, seed=seed,
                                    env=env))
         builds.append(ur.Build(f"CONFIG={cfg}", "ogv_top", srcs, bdir, sims, incs,

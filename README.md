@@ -192,6 +192,29 @@ proved property has its concurrent assertion in the bound checkers (run in
 Verilator in every test that instantiates the cell) is listed in the test
 plan, Formal proofs; the gaps are in the known issues.
 
+`make coverage` is a separate target, not part of the CI command: it fails
+today (cover points below), and it took 30 min on its own with two job
+slots (`TEST_JOBS=2 make coverage` on the 8-core development machine with
+a load average of about 18: Verilator coverage builds of 614 s for CONFIG
+0 and 363 s for CONFIG 1, one after the other, and 1,790 s in all for the
+top suite). It runs the top suite's CI-mode tests (`python
+dv/run_tests.py --coverage`: the same 116 simulations, the same accepted
+failures) on builds with `--coverage-line --coverage-user` (no toggle
+coverage) in `build/dv/cov0` and `cov1`; every simulation keeps its
+`coverage.dat` and its counted cover points (`cover_points.json`) in its
+test folder. `dv/coverage/report.py` merges the `.dat` files with
+`verilator_coverage` and writes `build/coverage/summary.txt` (line and
+branch figures of `rtl/` per unit folder and in all, every cover point) and
+`uncovered.txt` (every line and branch arm never reached). It fails when
+the line or branch figure of `rtl/` is under the requirements' 90%, when a
+cover point has a bin never hit, for a point the scoreboard cannot observe,
+and when a coverage file, `verilator_coverage` or an exclusion's reason is
+missing. The only exclusions are in `dv/coverage/exclusions.txt`, each with
+its reason (today: the bound checkers of `rtl/ogv_chk.f`). A line counts
+once however many instances and parameter sets share it; a branch arm
+(`if`, `else`, `case` item) likewise. The cover points are those of the test
+plan (Cover points).
+
 `make test` (`dv/run_tests.py`) starts the nine suites at once. They share
 one pool of job slots, as many as the cores the process may use
 (`TEST_JOBS=N` sets it): every Verilator build (two compile jobs) and every
@@ -265,6 +288,8 @@ Only what was run is listed; each figure names the command that measured it.
 | figure | requirement | measured | command |
 |---|---|---|---|
 | SymbiYosys proofs of the common cells (FIFO DEPTH 1/3/4, round-robin arbiter N 3/4/5, fixed-priority arbiter N 1/5/8, credit counter MAX 1/5/8 and INIT 2) | every proof decided and passing | 13 of 13 tasks proved, 12 s wall time (8-core machine, load average about 14) | `make formal` |
+| line and branch coverage of `rtl/` (top-level CI-mode tests, both configurations merged; bound checkers excluded) | 90% of lines and branches | lines 92.0% (4,072 of 4,427), branch arms 95.3% (1,674 of 1,756); per unit, lines / branches: cmd 92.6 / 95.8, commit 96.7 / 97.5, common 64.5 / 86.1, divsqrt 79.4 / 98.5, fma 98.5 / 99.3, fpu_common 95.8 / 100, issue 97.8 / 98.0, lsu 97.3 / 98.8, misc 96.0 / 96.7, pkg 12.3 / 0.0, regs 91.9 / 89.7, safety 95.0 / 100, top, vrf 100 / 100, wb 100 / 96.4. The package files (`*_pkg.sv`) hold 424 of the lines (144 reached) and 52 of the branch arms (3 reached); without them 98.1% / 98.1% (not an exclusion, see known issues) | `make coverage` |
+| test plan cover points (same runs) | every bin hit | SystemVerilog cover properties 6 of 6 hit; scoreboard points: 10 of 11 with every bin hit (`fma_op` 480 of 480, `fma_widen` 16 of 16, `vl_shape` 45 of 48); 3 points not measured | `make coverage` |
 | FMA lane against SoftFloat / ml-dtypes | - | 624,923 element triples (FP64, FP32, FP16, BF16, widening FP16/BF16 with FP32 addends), 0 mismatches, 0 residue checker errors (every checker of both paths on every beat) | `make test` (suite fma_lane) |
 | divide lane (`ogv_div_lane`) against SoftFloat / the exact BF16 path | - | CI mode (3,000 random elements per format and operation): 46,880 elements (FP64, FP32, FP16, BF16 division and square root, directed and random, every rounding mode), 0 mismatches; latencies FP64 32 / 29, FP32 18 / 14, FP16 11 / 8, BF16 10 / 6 (division / square root), 4 for special operands, as the chapter's table | `make test` (suite divsqrt) |
 | divide lane, full volume | >= 100,000 random pairs per format and operation | 822,582 elements (100,300 to 105,905 per format and operation), 0 mismatches, same latencies (692 s; run before the reset test was added) | `python dv/tests/divsqrt/run.py --full` (`make test-long`) |
@@ -341,10 +366,28 @@ Features of the specification that this build does not contain:
   `out_valid_o` rises (divide and square root chapter, Residue check); the
   lane bench's residue test expects it there.
 - Clock gating of idle pipes: `test_en_i` has no consumer.
-- Coverage and mutant targets of the sign-off section.
+- `make coverage` fails (it is not in the CI command for that reason, and
+  for its time): the test plan's tininess cases, ILLEGAL per legality rule
+  and FENCE with write responses outstanding are not measured (the
+  scoreboard sees per-instruction flags and no AXI channel), and three
+  `vl_shape` bins are never hit (VL 0 with LMUL 2 and SEW 32, LMUL 4 and
+  SEW 16, LMUL 8 and SEW 64). The line and branch figures of `rtl/` meet
+  the 90%.
+- Mutant target of the sign-off section.
 - `make pnr`: the gate-level netlist test in Icarus is not built.
 
 Weaknesses found by tests, probes and review:
+- Units under 90% line or branch coverage (`make coverage`): common
+  64.5% of lines, divsqrt 79.4% of lines, pkg 12.3% of lines and 0.0% of
+  branch arms, regs 89.7% of branch arms (`ogv_regs_file`, `ogv_regs_axil`:
+  lines in `build/coverage/uncovered.txt`). In common, divsqrt and pkg the
+  lines never reached are almost all in package functions
+  (`ogv_common_pkg`, `ogv_div_tab_pkg`, `ogv_pkg` and the units' packages),
+  most of them constant functions that Verilator evaluates at
+  elaboration, so no simulation can count them; which of them are used
+  only at elaboration has not been checked function by function, so they
+  are not excluded. Without the package files: common 95.2 / 100, divsqrt
+  98.5 / 98.5, regs 91.9 / 89.7 (lines / branch arms).
 - Formal proofs without a concurrent twin run in Verilator (test plan,
   Formal proofs): the fixed-priority arbiter's five properties are
   deferred immediate assertions in `ogv_arb_chk` (the cell has no clock);

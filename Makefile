@@ -8,6 +8,8 @@
 #   make coverage   line and branch coverage of rtl/ and the test plan's cover
 #                points from the top-level CI-mode tests on coverage builds
 #                (dv/coverage/report.py; figures in build/coverage/)
+#   make mutants the one-line RTL faults of dv/mutants/mutants.tsv, each in a
+#                copy under build/mutants/ against its test
 #   make -j4 lint test elab formal   the CI targets side by side (what CI
 #                runs); each target's output is printed in one piece when it ends
 #   make test-long   the same tests with their full iteration counts and seeds
@@ -19,7 +21,7 @@ TEST_JOBS ?=
 # with -j, the output of each target stays together
 MAKEFLAGS += --output-sync=target
 
-.PHONY: all ci lint test test-long elab formal coverage synth pnr clean
+.PHONY: all ci lint test test-long elab formal coverage mutants synth pnr clean
 all: ci
 ci: lint test elab formal
 
@@ -43,6 +45,9 @@ formal:
 coverage:
 	$(PYTHON) dv/run_tests.py --coverage $(if $(TEST_JOBS),--jobs $(TEST_JOBS)); \
 	  tests=$$?; $(PYTHON) dv/coverage/report.py && exit $$tests
+
+mutants:
+	$(PYTHON) dv/mutants/run_mutants.py
 
 synth:
 	bash syn/run_synth.sh edge

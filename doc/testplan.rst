@@ -649,6 +649,26 @@ response carries the instruction's flags, not an element's), ILLEGAL per
 legality rule (one ILLEGAL bin counts every rule) and FENCE with write
 responses outstanding (the scoreboard does not see the AXI channels).
 
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` is the one table of the sign-off section's
+mutants: 30 one-line faults on lines drawn once with ``shuf`` (seed and
+command in the table's header; ``dv/mutants/draw.sh`` lists the candidate
+statements of the design files, 15 drawn from the datapath files and 15
+from the control files). Each row gives the file, the line at the draw, the
+old and the new text, whether the line is control or datapath logic, the
+suite and the runner arguments that run it (the smallest configuration that
+has the line), and the result of the last run. ``make mutants``
+(``dv/mutants/run_mutants.py``) applies each fault to a copy of the
+repository under ``build/mutants/<id>/`` (the line whose text equals the old
+text, nearest the recorded line) and runs the suite there: a failed test,
+an assertion of a bound checker or a simulator error kills the mutant; a
+passing run is a survivor; a fault that does not apply or does not build is
+an error. ``--ids`` runs a subset, ``--record`` writes the results into the
+table. A survivor needs a new test or a proof of equivalence (eqy or mcy);
+at most two may be waived, each with a reason in the README's known issues.
+
 Seeds and runs
 --------------
 

@@ -24,83 +24,87 @@ div_wr       ogv_vrf_wr_if.wb      divide and square-root unit writes
 misc_wr      ogv_vrf_wr_if.wb      misc and convert pipe writes
 bank_wr      ogv_vrf_bank_if.wb    ``[nbank]`` bank writes to ``ogv_vrf``
 wr_evt       ogv_wr_evt_if.src     ``[nbank]`` write events (slot, par, tag)
+                                   and the bank hold (``hold``)
 hb           ogv_hb_if.wb          history buffer: ``save`` bit per queue
                                    index (in), saves pushed to commit (out),
                                    restore writes from commit (in)
 flush_i      in                    ``ctl.flush``: every writer withdraws its
                                    request; nothing is granted
 init_busy_o  out                   VRF clear after reset in progress
-fma_hold_o   out                   a variable-latency writer waits past
-                                   ``WB_HOLD_WAIT``: FMA launches stop
-                                   (registered, to issue)
 ============ ===================== ============================================
 
 Writers and arbitration
 -----------------------
 
 A writer's bank is the low bit of its slot, the bank word address the slot
-bits above it. Per bank, one writer among those requesting that bank is
-granted: the FMA pipes first (an ``ogv_arb_fixed`` over them; at most one
-requests a bank), then, in a cycle without an FMA write on the bank, the
-variable-latency writers round-robin (an ``ogv_arb_rr`` whose pointer moves
-past every granted writer):
+bits above it. The writer list has two classes:
 
 ========= ======================= ==========================================
 index     writer                  rule
 ========= ======================= ==========================================
 0..nfma-1 FMA pipes               fixed latency, slot reserved at beat launch;
                                   granted in the cycle they present the beat
-nfma      load data               variable latency: granted when its bank has
-                                  no FMA write that cycle and the
-                                  round-robin reaches it; holds ``req`` and
+nfma      load data               arbitrated: granted when its bank has no
+                                  fixed-latency write that cycle and the
+                                  round robin reaches it; holds ``req`` and
                                   payload until gnt
 nfma+1    divide unit             the same
 nfma+2    misc and convert pipe   the same
 ========= ======================= ==========================================
 
-The list is a set of localparams (``WR_FMA0``, ``WR_LD``, ``WR_DIV``,
-``WR_MISC``, ``WR_VAR0`` the first variable-latency writer, ``NVAR`` their
-number, ``NWR``) so that further writers take their place in it;
-``ogv_vrf_pkg::WB_NVAR`` (3) names the number of variable-latency writers
-the wait bound counts, and the unit checks it against ``NVAR`` at
-elaboration. The history restore writer of a
-bank (``hb.rst_valid[b]``) is ahead of the whole list: while it writes, no
-listed writer of that bank is granted (none requests: the flush has stopped
-every writer before a restore starts, which the checker asserts); a restore
-runs only in the trap sequence, when no writer waits, so it is outside the
-bounded wait. The two FMA pipes write
-opposite banks by construction (equal latency, opposite bank phases); the
-checker asserts that no two FMA writers meet on a bank and that an FMA
-writer is never refused.
+Per bank, an ``ogv_arb_fixed`` grants the fixed-latency writer (at most one
+per bank: the two FMA pipes write opposite banks by construction, equal
+latency and opposite bank phases; the checker asserts that no two meet on a
+bank and that one is never refused). When no fixed-latency writer writes the
+bank, an ``ogv_arb_rr`` grants the arbitrated writers of that bank round
+robin (its pointer moves past each grant). The list is a set of localparams
+(``WR_FMA0``, ``NFIX``, ``WR_ARB0``, ``WR_LD``, ``WR_DIV``, ``WR_MISC``,
+``NWR``, ``NARB``); ``ogv_pkg::WB_NARB`` (3) names the number of arbitrated
+writers the wait bound counts, and the unit checks it against ``NARB`` at
+elaboration. A unit whose writes are not reserved at launch (load data,
+divide unit, misc and convert pipe) is an arbitrated writer and gets the
+bounded wait; a unit with a fixed launch-to-write distance reserved at
+launch would join the fixed-latency writers and obey the hold below.
+
+The history restore writer of a bank (``hb.rst_valid[b]``) is ahead of the
+whole list: while it writes, no listed writer of that bank is granted (none
+requests: the flush has stopped every writer before a restore starts, which
+the checker asserts). A restore runs only in the trap sequence, when no
+writer waits, so it is outside the bounded wait.
 
 Bounded wait
 ------------
 
-FMA writes cannot be refused (their slot was reserved at beat launch), so a
-variable-latency writer could otherwise wait as long as the pipes write its
-bank every cycle. The network bounds the wait with the FMA launches:
+Every arbitrated writer that requests a bank write port is granted within a
+bound, whatever the fixed-latency writers do:
 
-- Per variable-latency writer a counter holds the number of consecutive
-  cycles it has been refused (reset by a grant or when it stops requesting;
-  the clear after reset does not count).
-- In a cycle in which a writer is refused for the ``WB_HOLD_WAIT``-th time
-  (``ogv_vrf_pkg::WB_HOLD_WAIT`` = 16) ``fma_hold_o`` is set for the next
-  cycle; it stays high as long as some writer has waited that long and is
-  still refused.
-- While ``fma_hold_o`` is high no FMA sequencer launches a new step (issue
-  chapter); the beats already launched write within ``WB_FMA_DRAIN`` (10)
-  cycles of their launch (the 16-bit first pass to its beat's write, the
-  longest distance; the top level checks ``ogv_issue_pkg`` against it at
-  elaboration), after which the bank has no FMA write and the round-robin
-  grants the writer after at most ``WB_NVAR - 1`` other variable writers.
+- Per bank a counter (``wait_q``) counts the consecutive cycles in which an
+  arbitrated writer requests the bank and none is granted. When it reaches
+  ``WB_WAIT_LIMIT`` (``ogv_pkg``, 4), the registered ``wr_evt[bank].hold``
+  rises in the next cycle and stays high until an arbitrated writer of the
+  bank is granted (it falls in the cycle after that grant).
+- While ``hold`` of a bank is high, issue launches no fixed-latency beat
+  that writes the bank (FMA sequencer, launch condition 6 of the issue
+  chapter; a forced 16-bit second pass still runs). Every fixed-latency
+  writer writes at most ``WB_HOLD_DRAIN`` (``ogv_pkg``, 10: the 16-bit FMA
+  first pass to its write) cycles after its launch, so the bank has no
+  fixed-latency write from ``WB_HOLD_DRAIN`` cycles after ``hold`` rose.
+- The arbitrated writers of the bank then share it round robin; the FMA
+  beats that launch again once ``hold`` falls write at least
+  ``FMA_WLAT`` (8) cycles later, so every waiting arbitrated writer gets its
+  turn first.
 
-A variable-latency writer is therefore granted within
-``WB_WAIT_BOUND = WB_HOLD_WAIT + WB_FMA_DRAIN + WB_NVAR`` = 29 cycles of its
-first request cycle. The rule costs FMA throughput only when a variable
-writer has already waited 16 cycles; an FMA kernel alone never raises it.
-The bound checkers of the divide unit and of the misc and convert pipe
-assert the bound for their writers at the top level; this unit's checker
-asserts that ``fma_hold_o`` follows the waits exactly.
+Bound: an arbitrated writer that requests from cycle ``r`` is granted at the
+latest in cycle ``r + WB_WAIT_BOUND`` with ``ogv_pkg::WB_WAIT_BOUND =
+WB_WAIT_LIMIT + WB_HOLD_DRAIN + WB_NARB - 1`` = 16 (load data, divide unit,
+misc and convert pipe: each refused at most 16 cycles in a row). A
+writer added to the list keeps the bound only if it follows the same rule:
+fixed-latency writers launch nothing into a held bank and write within
+``WB_HOLD_DRAIN`` of their launch (``ogv_issue`` checks its FMA distances
+against it at elaboration); arbitrated writers hold ``req`` and payload
+until granted. The cost falls on the FMA pipes only when they keep a bank
+busy for ``WB_WAIT_LIMIT`` cycles while an arbitrated writer waits for it.
+The hold is per bank: FMA beats into the other bank keep launching.
 
 A writer's lane words are whole 64-bit words: a writer that owns only part of
 a lane word (tail elements past VL) has merged it with the old value before
@@ -141,8 +145,10 @@ Write events
 
 ``wr_evt[b]`` is **combinational, in the write cycle**: valid with the slot,
 generation parity and tag of the write that bank ``b`` performs in this
-cycle. The scoreboard sets ``written[slot][par]`` from it at the clock edge,
-so a consumer that sees the flag from the next cycle on reads the new data.
+cycle. The scoreboard completes the slot's oldest unwritten generation from
+it at the clock edge (its parity is the event's), so a consumer that sees
+the flag from the next cycle on reads the new data. ``wr_evt[b].hold`` is
+registered (see Bounded wait).
 The clear after reset produces no write events.
 
 Clear after reset
@@ -164,12 +170,19 @@ Checker
 ``ogv_wb_chk`` (bound into every ``ogv_wb``): per bank at most one grant
 (one-hot), grants only to requesters, no two FMA writers on one bank, FMA
 writers always granted, no grant during the clear, a refused
-variable-latency writer holds ``req`` and its whole payload unless the next
+arbitrated writer (load data, divide, misc) holds ``req`` and its whole payload unless the next
 cycle is a flush cycle (the flush withdraws it), no writer request in a flush
-cycle, none for a bank while a history restore writes it, slots below NSLOT,
-``fma_hold_o`` high exactly in the cycle after a cycle in which a variable
-writer was refused for at least the ``WB_HOLD_WAIT``-th consecutive time.
+cycle, none for a bank while a history restore writes it, slots below NSLOT.
 Checks start after the first reset.
+
+``ogv_wb_wait_chk`` (``rtl/wb/wb_wait_chk.f``, bound by
+``ogv_wb_wait_bind`` and listed in ``rtl/ogv_chk.f`` only): every arbitrated
+writer is refused at most ``WB_WAIT_LIMIT + WB_HOLD_DRAIN + NARB - 1``
+cycles in a row. The bound checkers of the divide unit and of the misc and
+convert pipe assert the same bound (``ogv_pkg::WB_WAIT_BOUND``) for their
+writers. The bound needs the issue logic to obey the hold, so it is
+checked in the whole unit (top-level tests) and not in the register-file
+bench, which drives the FMA write ports directly.
 
 Verification
 ------------
@@ -178,16 +191,46 @@ Tested together with the register file by ``dv/tests/vrf/run.py`` (see the
 register file chapter): every grant, bank write, write event and the clear
 are checked against the rules above in both configurations.
 
-At the top level every test writes through it. In the FP32 axpy
-(``test_perf_axpy``, 0.491 of R beats busy; command and analysis in the
-load-store unit chapter, Throughput) the load writes wait only in the cycles
-in which an FMA pipe writes the same bank; the figure is bounded by issue
-(scoreboard generations), not by this arbitration.
+At the top level every test writes through it, with ``ogv_wb_wait_chk``
+bound. ``test_wb_wait`` (top level) issues four rounds of one LMUL-8 load
+followed by 24 LMUL-8 vector-scalar MACCs alternating between two other
+groups, which keep both FMA pipes writing both banks every cycle in the
+main configuration while the load's data lands (the load is the oldest
+instruction, so a completion queue of MACCs behind it keeps the pipes
+busy). It checks that every load beat is written within the bound (14
+refused cycles), that the hold was exercised (a load refused at least
+``WB_WAIT_LIMIT`` cycles in a row, main configuration) and, through the
+end-of-test register dump, the loaded and accumulated values. Measured with
+``python dv/tests/top/run.py --config 0 --tests test_wb_wait``: 64 load
+beats, longest wait 12 refused cycles; CONFIG 1: 0 (one pipe leaves every
+other cycle of a bank free). On a copy of the RTL with the hold tied low the
+same test measured a 153-cycle wait and failed.
+
+``test_wb_wait_div_misc`` (top level) does the same for the divide and misc
+writers: each of two rounds is an LMUL-8 FP32 DIV into group 24 followed by
+24 LMUL-8 MACCs (the DIV is the oldest instruction, so the MACCs behind it
+keep both pipes writing both banks while its first beats are written), then
+4 MACCs, an LMUL-8 MVVV into group 24 and 20 MACCs (the MACCs ahead of it
+already write both banks when its first beats are ready). It checks that
+every divide and misc write is granted within the bound (16 refused
+cycles), that each of the two writers was refused at least
+``WB_WAIT_LIMIT`` cycles in a row in the main configuration, and the values
+through the responses and the register dump. Measured with ``python
+dv/tests/top/run.py --config 0 --tests test_wb_wait_div_misc``: 32 divide
+beats and 32 misc beats, longest wait 12 refused cycles for each; CONFIG 1:
+0 for both. On a copy of the RTL with the FMA sequencers' hold check tied
+off (``hold_good`` always true) the same run stopped on
+``ogv_wb_wait_chk`` (the divide writer refused more than 16 cycles in a
+row).
+
+The register-file bench does not drive the hold into its FMA writers; its
+load-against-FMA test covers the fixed-priority part (the load waits while
+the FMA writes its bank and is granted in the first free cycle) with FMA
+bursts of up to 12 cycles.
 
 Limitations
 -----------
 
+- With several arbitrated writers, the bound counts cycles of one bank.
 - The register file bench drives the FMA writers itself and does not follow
-  ``fma_hold_o``; the wait bound is asserted only at the top level, and no
-  top-level test yet makes a variable writer wait long enough to raise the
-  hold (see the README's known-issues list).
+  the hold; the wait bound is asserted only at the top level.

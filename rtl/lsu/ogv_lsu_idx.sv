@@ -20,31 +20,31 @@ module ogv_lsu_idx #(
     localparam int unsigned   NL   = CFG.nlanes
 ) (
     // clock and reset
-    input  logic                                                  clk,
-    input  logic                                                  rst_ni,
-    input  logic                                                  flush_i,
+    input  logic                                                                clk,
+    input  logic                                                                rst_ni,
+    input  logic                                                                flush_i,
     // indexed accesses in program order
-    input  logic                                                  in_push_i,
-    input  logic                   [                 IW-1:0]      in_idx_i,
-    output logic                   [                 IW-1:0]      cur_idx_o,
-    input  ogv_lsu_pkg::acc_desc_t                                cur_desc_i,
+    input  logic                                                                in_push_i,
+    input  logic                   [                 IW-1:0]                    in_idx_i,
+    output logic                   [                 IW-1:0]                    cur_idx_o,
+    input  ogv_lsu_pkg::acc_desc_t                                              cur_desc_i,
     // scoreboard: generation written, read events
-    input  logic                   [                 NS-1:0][1:0] sb_written_i,
-    output logic                                                  evt_valid_o,
-    output ogv_pkg::slot_t                                        evt_slot_o,
-    output logic                                                  evt_par_o,
+    input  logic                   [                 NS-1:0][ogv_pkg::NGEN-1:0] sb_written_i,
+    output logic                                                                evt_valid_o,
+    output ogv_pkg::slot_t                                                      evt_slot_o,
+    output ogv_pkg::gen_t                                                       evt_par_o,
     // shared VRF read port
-    output logic                                                  rd_req_o,
-    output ogv_pkg::slot_t                                        rd_slot_o,
-    input  logic                                                  rd_gnt_i,
-    input  logic                   [                 BW-1:0]      rd_rdata_i,
-    input  logic                   [                 NL-1:0]      rd_ue_i,
+    output logic                                                                rd_req_o,
+    output ogv_pkg::slot_t                                                      rd_slot_o,
+    input  logic                                                                rd_gnt_i,
+    input  logic                   [                 BW-1:0]                    rd_rdata_i,
+    input  logic                   [                 NL-1:0]                    rd_ue_i,
     // element addresses
-    output logic                                                  ea_valid_o,
-    output logic                   [ogv_pkg::AXI_ADDR_W-1:0]      ea_o,
-    input  logic                                                  ea_pop_i,
+    output logic                                                                ea_valid_o,
+    output logic                   [ogv_pkg::AXI_ADDR_W-1:0]                    ea_o,
+    input  logic                                                                ea_pop_i,
     // uncorrectable index beat seen, per entry (cleared at in_push_i)
-    output logic                   [               NENT-1:0]      ue_o
+    output logic                   [               NENT-1:0]                    ue_o
 );
 
   import ogv_lsu_pkg::*;
@@ -94,7 +94,7 @@ module ogv_lsu_idx #(
   logic                           pend_q;  // read granted last cycle
   logic           [IXB_CNT_W-1:0] b_cnt;
   ogv_pkg::slot_t                 r_slot;
-  logic                           r_par;
+  ogv_pkg::gen_t                  r_par;
   logic                           r_room;
 
   assign r_slot = ogv_pkg::slot_t'(cd.vs2) * ogv_pkg::slot_t'(BPR) + ogv_pkg::slot_t'(rj_q);

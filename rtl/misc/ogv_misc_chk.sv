@@ -6,9 +6,9 @@
 //            cycle; one completion per accepted uop; the result queue is
 //            never pushed while full; short and convert passes never reach
 //            the gather stage together; a convert pass leaves the converter
-//            cores with their valid bits; a write is granted within
-//            WB_WAIT_BOUND cycles of its first request cycle (the writeback
-//            network's bound of a variable-latency writer).
+//            cores with their valid bits; a write is granted after at most
+//            WB_WAIT_BOUND refused cycles (the writeback network's bound of an
+//            arbitrated writer).
 // Latency  : none (checker only).
 // Handshake: observes the unit's handshakes.
 module ogv_misc_chk #(
@@ -101,10 +101,10 @@ module ogv_misc_chk #(
   assert property (@(posedge clk) disable iff (chk_off) rq_push |-> !rq_full)
   else $error("ogv_misc: result queue pushed while full");
 
-  // Bounded write wait: the writeback network stops the FMA launches after
-  // WB_HOLD_WAIT refused cycles of a variable-latency writer; the write is
-  // granted within WB_WAIT_BOUND cycles of its first request cycle.
-  localparam int unsigned WR_BOUND = ogv_vrf_pkg::WB_WAIT_BOUND;
+  // Bounded write wait: after WB_WAIT_LIMIT refused cycles of an arbitrated
+  // writer the writeback network holds the bank (no FMA beat launches into
+  // it); the write is granted after at most WB_WAIT_BOUND refused cycles.
+  localparam int unsigned WR_BOUND = ogv_pkg::WB_WAIT_BOUND + 1;
   int unsigned refused_q;
   always_ff @(posedge clk) begin
     if (!rst_ni || flush || !wr_req || wr_gnt) refused_q <= 0;

@@ -196,6 +196,15 @@ proved property has its concurrent assertion in the bound checkers (run in
 Verilator in every test that instantiates the cell) is listed in the test
 plan, Formal proofs; the gaps are in the known issues.
 
+`make mutants` (`dv/mutants/run_mutants.py`; `--ids m01,m02` runs some)
+applies each one-line fault of `dv/mutants/mutants.tsv` to a copy of the
+repository under `build/mutants/` and runs the suite the table names, in
+the smallest configuration that has the line; it fails on a survivor or an
+error. It is not in the CI command: every mutant builds its bench or the
+top level again (20 of the 30 took 43 min one after the other with two job
+slots, each top-level one about 4 min), and it fails today (survivors
+below). The test plan (Mutants) describes the table.
+
 `make coverage` is a separate target, not part of the CI command: it fails
 today (cover points below), and it took 30 min on its own with two job
 slots (`TEST_JOBS=2 make coverage` on the 8-core development machine with
@@ -294,6 +303,7 @@ Only what was run is listed; each figure names the command that measured it.
 | SymbiYosys proofs of the common cells (FIFO DEPTH 1/3/4, round-robin arbiter N 3/4/5, fixed-priority arbiter N 1/5/8, credit counter MAX 1/5/8 and INIT 2) | every proof decided and passing | 13 of 13 tasks proved, 12 s wall time (8-core machine, load average about 14) | `make formal` |
 | line and branch coverage of `rtl/` (top-level CI-mode tests, both configurations merged; bound checkers excluded) | 90% of lines and branches | lines 92.0% (4,072 of 4,427), branch arms 95.3% (1,674 of 1,756); per unit, lines / branches: cmd 92.6 / 95.8, commit 96.7 / 97.5, common 64.5 / 86.1, divsqrt 79.4 / 98.5, fma 98.5 / 99.3, fpu_common 95.8 / 100, issue 97.8 / 98.0, lsu 97.3 / 98.8, misc 96.0 / 96.7, pkg 12.3 / 0.0, regs 91.9 / 89.7, safety 95.0 / 100, top, vrf 100 / 100, wb 100 / 96.4. The package files (`*_pkg.sv`) hold 424 of the lines (144 reached) and 52 of the branch arms (3 reached); without them 98.1% / 98.1% (not an exclusion, see known issues) | `make coverage` |
 | test plan cover points (same runs) | every bin hit | SystemVerilog cover properties 6 of 6 hit; scoreboard points: 10 of 11 with every bin hit (`fma_op` 480 of 480, `fma_widen` 16 of 16, `vl_shape` 45 of 48); 3 points not measured | `make coverage` |
+| mutants (`dv/mutants/mutants.tsv`: 30 one-line faults, 18 control and 12 datapath) | every mutant killed or proved equivalent, at most two waived | 20 of 30 run: 16 killed, 4 survived (m01 FMA aligner, m17 and m25 watchdog machine-check fields, m28 performance stall counter); 10 not run (m02, m04, m07, m15 divide lane; m09 converter; m03, m05, m19, m20, m23 misc and divide units at the top level) | `make mutants` (`--ids` per group, two job slots) |
 | FMA lane against SoftFloat / ml-dtypes | - | 624,923 element triples (FP64, FP32, FP16, BF16, widening FP16/BF16 with FP32 addends), 0 mismatches, 0 residue checker errors (every checker of both paths on every beat) | `make test` (suite fma_lane) |
 | divide lane (`ogv_div_lane`) against SoftFloat / the exact BF16 path | - | CI mode (3,000 random elements per format and operation): 46,880 elements (FP64, FP32, FP16, BF16 division and square root, directed and random, every rounding mode), 0 mismatches; latencies FP64 32 / 29, FP32 18 / 14, FP16 11 / 8, BF16 10 / 6 (division / square root), 4 for special operands, as the chapter's table | `make test` (suite divsqrt) |
 | divide lane, full volume | >= 100,000 random pairs per format and operation | 822,582 elements (100,300 to 105,905 per format and operation), 0 mismatches, same latencies (692 s; run before the reset test was added) | `python dv/tests/divsqrt/run.py --full` (`make test-long`) |
@@ -370,7 +380,20 @@ Features of the specification that this build does not contain:
   `vl_shape` bins are never hit (VL 0 with LMUL 2 and SEW 32, LMUL 4 and
   SEW 16, LMUL 8 and SEW 64). The line and branch figures of `rtl/` meet
   the 90%.
-- Mutant target of the sign-off section.
+- Mutants (`make mutants`, not in CI): 10 of the 30 faults have not been
+  run (m02, m03, m04, m05, m07, m09, m15, m19, m20, m23), and 4 survived
+  with no new test and no eqy or mcy proof yet: m01 (`ogv_fma_align`:
+  the aligned addend's least significant bit cleared; `fma_lane --quick`
+  passed, the CI-mode volume was not run on it), m17 (`ogv_commit`: a
+  watchdog machine check reports the stalled instruction's element
+  instead of 0), m25 (`ogv_cmd`: a front-end watchdog MCHECK uop keeps
+  the previous result field), m28 (`ogv_perf`: the stall counter never
+  reaches its status register; no test reads it). m25 may be equivalent
+  at the ports (an MCHECK response carries no result), which is not
+  proved. `lsu`, `cmd`, `commit`, `common`, `regs` and `fma_lane` faults
+  were killed by their benches (table); m30 made `regs::test_regs_traffic`
+  hang, which the bench does not bound (its two simulations were stopped
+  by hand).
 - `make pnr`: the gate-level netlist test in Icarus is not built.
 
 Weaknesses found by tests, probes and review:

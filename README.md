@@ -268,7 +268,18 @@ back-pressure; the axpy throughput tests (`top::TestPerfAxpy`,
 fixed-latency mode, the memory the specification's figure is defined with
 (test plan, Memory order; load-store unit chapter, Throughput).
 
-Measured time: `.ci/run` in a clean clone of main (commit 1495c0a) with an
+Measured time with `formal` in the command: `.ci/run` in a clean clone of
+the branch that added it (commit 6f38ef4, main merged) with an empty
+`HOME`, on the 8-core development machine while other jobs loaded it (load
+average 20 at the start, 13 to 39 during the run): 25 min 0 s, package
+installation included, exit 0; `make test` took 1,474 s (top-level
+builds of 874 s for CONFIG 1 and 1,309 s for CONFIG 0), `formal` 141 s;
+385 tests passed and the one listed failure that failed
+(`lsu::test_throughput_unaligned`) was accepted. On that load the whole
+command is not well under 30 minutes, so `coverage` (30 min alone with
+two job slots) was not added to it.
+
+Earlier measured time: `.ci/run` in a clean clone of main (commit 1495c0a) with an
 empty `HOME` on the 8-core development machine, otherwise idle: 8 min 33 s,
 package installation included (`make test` 501 s with 8 job slots, the
 longest suite top at 501 s); 376 tests passed and the two listed failures

@@ -8,7 +8,7 @@ written), then 4 MACCs, an LMUL-8 MVVV of group 16 into group 24 and 20
 MACCs (the MACCs ahead of it already write both banks every cycle when its
 first beats are ready, those behind it keep them busy). Every divide and
 misc write must be granted within the writeback chapter's bound,
-WB_WAIT_LIMIT + WB_HOLD_DRAIN + (arbitrated writers - 1) = 4 + 10 + 2 = 16
+WB_WAIT_LIMIT + WB_HOLD_DRAIN + (arbitrated writers - 1) = 4 + 14 + 2 = 20
 refused cycles in a row; the quotients, the moved values and the
 accumulators are checked by the responses and the end-of-test register dump
 against the model. In the main configuration the test also checks that each
@@ -27,7 +27,7 @@ from model import consts as C
 from model import encode as E
 
 WAIT_LIMIT = 4  # WB_WAIT_LIMIT of the writeback chapter
-HOLD_DRAIN = 10  # WB_HOLD_DRAIN: longest FMA launch-to-write distance (16-bit)
+HOLD_DRAIN = 14  # WB_HOLD_DRAIN: longest FMA launch-to-write distance (diagnosed 16-bit)
 N_ARB = 3  # arbitrated writers: load data, divide unit, misc pipe (WB_NARB)
 BOUND = WAIT_LIMIT + HOLD_DRAIN + N_ARB - 1
 N_ROUNDS = 2  # one DIV, one MVVV, then N_MACC MACCs

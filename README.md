@@ -83,21 +83,27 @@ clock. The specification is in `doc/` (reStructuredText, start at
   network; its own instruction queue, one client of the VRF shared read
   port, fixed latency per class (short operations write 3 cycles after
   their last read, converts 6), results forwarded to the FMA operand
-  stages from the head of its result queue, writes through the writeback
+  stages and the store data path from the head of its result queue,
+  writes through the writeback
   network as a variable-latency writer with its bounded wait, completion
   with flags and the lowest trapping element.
 - Lane-compare diagnostic: LC_CTRL.ARM runs the next FMA-pipe command in
   two passes per beat, each lane pair (2k, 2k+1) computing lane 2k's
   elements in both lanes, then lane 2k+1's (one lane: the two 32-bit
-  sub-datapaths); the copies' results and flags are compared at writeback
-  on every pass and one copy of each word is written. A mismatch is a
-  lane-compare fault (level 2, syndrome, first error naming pipe, pair,
-  beat and pass, counter, interrupt) and the command completes MCHECK
-  (cause LANE_CMP). Diagnosed: FP32, widening FP16/BF16 to FP32, and FP64
-  with two or more lanes;
-  LC_STATUS reports BUSY, DONE, MISMATCH and NOT_DIAG. SAF_INJECT TARGET 3
-  flips one result bit of a lane in a diagnosed pass; `sw/` has the
-  arm, result and injection functions.
+  sub-datapaths); FP16 and BF16 in four passes per beat (each pass one
+  16-bit half of one lane of the pair, in both lanes; one lane: one
+  element in both sub-datapaths); the copies' results and flags are
+  compared at writeback on every pass and every written unit comes from
+  its own lane's copy. A mismatch is a lane-compare fault (level 2,
+  syndrome, first error naming pipe, pair, beat and pass, counter,
+  interrupt) and the command completes MCHECK (cause LANE_CMP). Diagnosed:
+  every FMA-pipe command but FP64 with one lane (NOT_DIAG). LC_STATUS
+  reports BUSY, DONE, MISMATCH and NOT_DIAG, LC_PASSCNT counts clean
+  diagnostics, LC_RESULT gives the passes compared and the first
+  mismatching beat, pair and pass with the results and flags compare.
+  SAF_INJECT TARGET 3 flips one result bit of a lane in a diagnosed pass;
+  `sw/` has the arm, result, run (arm, push, wait, read the result) and
+  injection functions.
 - Scoreboard per register beat (RAW, WAW, WAR) with four generations per
   beat, in-order issue at one instruction per cycle, beat-level chaining and
   forwarding.
@@ -128,7 +134,9 @@ clock. The specification is in `doc/` (reStructuredText, start at
   regions checked per element before a burst is issued (precise permission
   faults), INCR bursts of up to 8
   beats never crossing 4 KB, per-load AXI IDs, outstanding-transaction
-  credits, stores released to AXI only at commit,
+  credits, store data chained beat by beat from the VRF or, before the
+  producer's write, from the FMA pipes' and the misc pipe's result buses,
+  stores released to AXI only at commit,
   SLVERR/DECERR reported as load faults with the lowest element index, AXI
   timeout.
 - Safety manager: fault sources, syndrome and first-error registers,
@@ -303,7 +311,11 @@ simulations spread over the slots); the whole of `.ci/run` has not been
 timed on an idle machine.
 
 Other targets: `make test-long` (longer random runs), `make synth` (ASAP7 synthesis and timing of the main
-configuration), `make pnr` (layout of the safety-monitor configuration).
+configuration), `make pnr` (layout of the safety-monitor configuration,
+with the gate-level netlist test after its synthesis), `make gls` (the
+gate-level netlist test alone, in Icarus, on the netlist that
+`bash syn/run_synth.sh safety` or `make pnr` left in
+`build/syn/safety-ogv_top/`; test plan, Gate-level netlist test).
 
 ## Measured results
 
@@ -329,8 +341,8 @@ Only what was run is listed; each figure names the command that measured it.
 | dependent MISC chain, cycles per link, CONFIG 0 | misc chapter: MVVV and SGNJX <= 4, CVT <= 7 | MVVV 4, SGNJX 4, CVT FP32 to FP32 7, CVT to an integer 7 (chains alternating two registers); in place 4, 4 and 7 | `python dv/tests/top/run.py --config 0 --tests test_perf_misc_latency` (top::TestPerfMiscLatency, also in `make test`) |
 | issue unit alone, synthesis (slow corner, post-synthesis; unit file from `syn/split_units.tcl`, see the scoreboard and issue chapter, Timing) | 400 MHz | 75,645 cells, 8,697 um2, setup WS -2,144.5 ps (not met; see known issues), TNS -6,039,561 ps, hold WS +46.3 ps | `OGV_FILES=<units>/ogv_issue.v bash syn/run_synth.sh edge ogv_issue` |
 | FP32 axpy, 100-cycle read latency, CONFIG 0 | >= 85% R beats busy | 88.9% (1,024 R beats in 1,152 cycles, first AR to last R) | `python dv/tests/top/run.py --config 0 --tests test_perf_axpy` (top::TestPerfAxpy, also in `make test`) |
-| load write wait for a VRF write port, both FMA pipes saturated, CONFIG 0 | - (writeback chapter bound: at most 16 refused cycles) | longest 12 refused cycles over 64 load beats (153 with the hold tied low on a copy of the RTL) | `python dv/tests/top/run.py --config 0 --tests test_wb_wait` (top::TestWbWait, also in `make test`) |
-| divide and misc write wait for a VRF write port, both FMA pipes saturated, CONFIG 0 | - (writeback chapter bound: at most 16 refused cycles) | longest 12 refused cycles over 32 divide beats, 12 over 32 misc beats (with the FMA sequencers' hold check tied off on a copy of the RTL the run stopped on the bound checker: divide writer refused more than 16 cycles) | `python dv/tests/top/run.py --config 0 --tests test_wb_wait_div_misc` (top::TestWbWaitDivMisc, also in `make test`) |
+| load write wait for a VRF write port, both FMA pipes saturated, CONFIG 0 | - (writeback chapter bound: at most 20 refused cycles; 16 when measured) | longest 12 refused cycles over 64 load beats (153 with the hold tied low on a copy of the RTL) | `python dv/tests/top/run.py --config 0 --tests test_wb_wait` (top::TestWbWait, also in `make test`) |
+| divide and misc write wait for a VRF write port, both FMA pipes saturated, CONFIG 0 | - (writeback chapter bound: at most 20 refused cycles; 16 when measured) | longest 12 refused cycles over 32 divide beats, 12 over 32 misc beats (with the FMA sequencers' hold check tied off on a copy of the RTL the run stopped on the bound checker: divide writer refused more than 16 cycles, the bound then) | `python dv/tests/top/run.py --config 0 --tests test_wb_wait_div_misc` (top::TestWbWaitDivMisc, also in `make test`) |
 | history-buffer bank alone, CONFIG 0 (128 entries, synthesis, slow corner, post-synthesis) | 400 MHz | 11,558 cells (5 `fakeregfile_128x64` macros), 2,966.9 um2, setup WS +1130.9 ps, hold WS +10.5 ps | `bash syn/run_synth.sh edge ogv_commit_hb_bank` |
 | commit unit alone (`ogv_commit` with the completion queue and history buffer, CONFIG 0), synthesis (slow corner, post-synthesis; flat-port wrapper `syn/wrap/ogv_commit_syn.sv`), RTL of commit 9f6c2fc (retirement straight into the buffer banks) | 400 MHz | 55,964 cells (10 `fakeregfile_128x64` macros), 9,846.4 um2, setup WS +739.8 ps, TNS 0, hold WS +10.5 ps; worst path: the allocation's trap enables through the reservation fit check to `alloc.ready`. Into the banks: head pointer +1287.4 ps (live bits, find-first), live bits +1482.3 ps (from `lsu_wr_idle` through the retirement and the tag compare), reservation counts +904.1 ps; paths from the retirement's inputs (`lsu_wr_idle`, bus-error valid) and from the completion-queue head into the banks exist (worst +1275.9 and +1406.9 ps) | `bash syn/run_synth.sh edge ogv_commit_syn` |
 | the same, RTL of commit cb8571d: the retirement's free request, release and clear registered before the banks | 400 MHz | 59,095 cells (10 `fakeregfile_128x64` macros), 9,977.7 um2, setup WS +742.8 ps, TNS 0, hold WS +10.5 ps; worst path: the same allocation path to `alloc.ready`. Into the banks: head pointer +1101.8 ps (live bits, find-first), live bits +1661.8 ps (from a history push), reservation counts +798.9 ps (from the allocation's uop); no timing path from the retirement's inputs or from the completion-queue head into any bank flop (OpenSTA `report_checks -from ... -to` on the netlist: "No paths found") | `bash syn/run_synth.sh edge ogv_commit_syn` |
@@ -338,10 +350,13 @@ Only what was run is listed; each figure names the command that measured it.
 | FMA residue checks against planted faults (each in a copy of the repository) | - | 5 of 6 faults flagged by the checkers (adder, normalizer, multiplier, aligner, rounder; the sixth, a split-mode carry kill one bit lower, changed no result and no residue in the run: by reasoning that carry is always 0); FMA lane chapter, Residue checking | `python dv/tests/fma_lane/run.py --quick` on each copy |
 | residue error to fault level / fault interrupt | within 8 cycles | 2 / 4 cycles from the checker (both configurations) | `make test` (top::TestResidueFault) |
 | lane-compare mismatch (injected) to fault level / fault interrupt | within 8 cycles | 2 / 4 cycles from the compare at writeback (both configurations) | `make test` (top::TestLaneCompare) |
-| lane-compare test against planted faults (each in a copy of the repository, CONFIG 1) | - | 2 of 2 flagged: the written high half taken from the first pass's copy (register file against the model), the compare blind to results (MCHECK response, LC_STATUS and syndrome checks); a compare blind to flags was not planted (no test makes only the flags differ) | `python dv/tests/top/run.py --config 1 --tests test_lane_compare` on each copy |
+| lane-compare test against planted faults (each in a copy of the repository, CONFIG 1) | - | 2 of 2 flagged: the written high half taken from the first pass's copy (register file against the model), the compare blind to results (MCHECK response, LC_STATUS and syndrome checks); a compare blind to flags was not planted (no test makes only the flags differ). Four-pass FP16/BF16: 3 of 3 flagged: the one-lane 16-bit compare blind to results (MCHECK response, LC_STATUS, syndrome); the 16-bit half of a pass taken from the copy bit (register file against the model); each unit written from the neighbouring element's pass with one lane (not flagged by the test as it then was, whose only register-file compare came at the end after later cases had overwritten the results; flagged once the test compared the register file after every armed case) | `python dv/tests/top/run.py --config 1 --tests test_lane_compare` on each copy |
 | load stream alone (LSU bench), CONFIG 0 | - | 91.0% aligned, 79.1% unaligned R beats busy | `make test` (lsu::test_throughput, lsu::test_throughput_unaligned) |
+| store-data forwarding alone (LSU bench; the harness drives each result bus) | load-store unit chapter: data in the store buffer the cycle after the bus copy | read event in the bus cycle on each of the 5 buses (CONFIG 0) and 3 buses (CONFIG 1); completion 3 cycles after the bus copy of a store's last beat | `python dv/tests/lsu/run.py --tests test_store_fwd` |
 | random FP32 LMUL-8 gather alone (LSU bench), read latency 100 / 10 cycles | no target (printed) | CONFIG 0: 0.155 / 0.968 elements per cycle (16 / 11 reads in flight); CONFIG 1: 0.039 / 0.306 (4 / 4) | `python dv/tests/lsu/run.py --tests test_gather_throughput` |
 | safety-monitor configuration, synthesis (RTL of commit 88318fe: with the divide unit, before the history buffer) | 400 MHz / 100 MHz | 140,495 cells, 19,173 um2, setup WS +405.8 ps (divide lane round stage, residue check), TNS 0, hold WS +1.8 ps (post-synthesis, slow corner) | `bash syn/run_synth.sh safety` |
+| safety-monitor configuration, synthesis (RTL of commit 085f92c: the netlist of the gate-level test) | 400 MHz / 100 MHz | 204,907 cells, 28,022 um2, setup WS +67.4 ps, TNS 0, hold WS +1.4 ps (post-synthesis, slow corner); 55 min wall on the loaded 8-core machine | `bash syn/run_synth.sh safety` |
+| safety-monitor configuration, gate-level netlist test in Icarus (netlist of the RTL of commit 085f92c, 204,875 standard-cell instances, ASAP7 RVT cell models and the macro models, no delays) | netlist passes one top-level test; from X, every control output known after reset | both tests pass. X check: 13 of the 15 control outputs X before the first clock edge; from the release of each reset (3 cycles of its clock) 1,030 samples of the 15 control outputs over 64 `clk` cycles, none X or Z. Command sequence (SETVL, 3 loads, MACC, vector-scalar MUL, 2 stores, GETFLAGS, FENCE): 10 responses and 32 stored bytes equal to the reference model, no payload output unknown while its valid is high; 72 cycles from the first command to the end of the check. Icarus compile 13 s, simulation 48 s wall (2 tests, 487 ns simulated) | `make gls` (after `bash syn/run_synth.sh safety`) |
 | safety-monitor configuration, layout unit by unit | routed, 0 DRC, no negative slack WC/BC | units ogv_perf, ogv_safety, ogv_wb, ogv_regs, ogv_cmd: routed, 0 DRC, positive setup and hold slack at WC and BC; ogv_vrf, ogv_commit, ogv_lsu, ogv_fma_pipe, ogv_issue not finished when the run was last read (that run used an earlier revision of the RTL) | `make pnr` |
 | divide lane core alone, synthesis (slow corner, post-synthesis) | 400 MHz | 17,199 cells, 2,028 um2, setup WS +397.3 ps (unpack stage, operand residue register), TNS 0, hold WS +48.3 ps; the check cycle's residue error bit +425.3 ps (rounders' registered residue checks connected; 13,893 cells and +357.4 ps with them unconnected, -291.2 ps with them in the round stage) | `bash syn/run_synth.sh edge ogv_div_lane` |
 | main configuration, synthesis (RTL of commit c5606a2: history buffer in, before the divide, misc, residue, lane-compare and indexed-access changes) | 400 MHz | 848,752 cells, 107,322 um2, setup WS -438.2 ps, TNS -270,106.5 ps, hold WS -1.9 ps (post-synthesis, slow corner; not met: see known issues) | `make synth` |
@@ -360,18 +375,13 @@ Failing tests:
   100-cycle latency.
 
 Features of the specification that this build does not contain:
-- Misc and convert pipe: no forwarding into the store data path (store data
-  of a MISC result is read from the VRF after the write); no residue
-  check is taken: the converters' rounders carry their check, but taking it
+- Misc and convert pipe: no residue check is taken: the converters' rounders carry their check, but taking it
   in the slot's last stage misses 400 MHz (setup WS -444.6 ps, measured with `bash
   syn/run_synth.sh edge ogv_misc_syn` on the revision that connected it), so the
   hook (machine check RESIDUE of the completion) is driven low; the
   integer-to-FP normalization and the FP-to-integer path have no check.
-- Lane-compare diagnostic of FP16 and BF16 (non-widening) commands: they run
-  as usual and LC_STATUS reports NOT_DIAG (a 16-bit beat already takes two
-  lane passes; diagnosing it would take four). There is no pass counter
-  or last-result register beyond LC_STATUS. Divide and square root commands
-  are not FMA-pipe commands: they never take the diagnostic.
+- Divide and square root commands are not FMA-pipe commands: they never
+  take the lane-compare diagnostic.
 - Divide lane: the injection of a half (SAF_INJECT pipe 3, block BLK_DIV)
   flips the recurrence check and the rounder check of that half at once and
   the fault report names BLK_DIV for both, so an injection test cannot show
@@ -405,7 +415,6 @@ Features of the specification that this build does not contain:
   were killed by their benches (table); m30 made `regs::test_regs_traffic`
   hang, which the bench does not bound (its two simulations were stopped
   by hand).
-- `make pnr`: the gate-level netlist test in Icarus is not built.
 
 Weaknesses found by tests, probes and review:
 - Units under 90% line or branch coverage (`make coverage`): common
@@ -427,9 +436,33 @@ Weaknesses found by tests, probes and review:
   checkers; the proofs' induction invariants on internal pointers
   (`a_rptr_range`, `a_wptr_range`, `a_ptr_count`, `a_trk_*`, `a_ptr_range`,
   `a_fair_inv`) are proof aids with no checker twin.
+- The gate-level netlist test (`make gls`) runs without delays (the cells'
+  specify blocks unused) on the netlist before placement (no clock tree,
+  no layout buffering): it checks function and reset, not timing, and the
+  laid-out netlist is not simulated. With zero delays it relies on Icarus
+  applying the cells' UDP outputs after the processes woken by the same
+  clock edge (the macro models' `always_ff` blocks), as a probe of one
+  flip-flop feeding a macro's write enable showed. It runs one command
+  sequence (SETVL, loads, FMA, stores, GETFLAGS, FENCE): no trap, DIV,
+  MISC, register access or error path on the netlist. It has been run on
+  the netlist of the RTL of commit 085f92c only (before the four-generation
+  scoreboard and the 16-bit lane-compare diagnostic); the call from
+  `make pnr` has not been run.
+- Store-data forwarding: the match of the result buses (five in the
+  edge-inference configuration, 256-bit AND-OR select into the data
+  register) and the take, which depends on the shared read port's grant of
+  the index reader, have not been synthesized or timed. A bus copy that
+  arrives in a cycle the index reader of an indexed store is granted the
+  store's read port is not taken (one read event per cycle); the beat then
+  comes from a later copy or the VRF. That case is arranged by no test
+  (load-store unit chapter, Verification).
 - Loads are written to the register file in program order; their wait for a
-  VRF write port is bounded (16 refused cycles, shared with the divide and
-  misc writers), their wait for the scoreboard (older readers and writers of
+  VRF write port is bounded (20 refused cycles, shared with the divide and
+  misc writers; 16 before the four-pass lane-compare diagnostic of
+  FP16/BF16, whose beats write 14 cycles after their first pass, raised the
+  FMA drain from 10 to 14 cycles: a diagnosed 16-bit first pass could be
+  held back instead while the bank's arbitrated writers are refused, which
+  would keep 16, but that is not built), their wait for the scoreboard (older readers and writers of
   the beat) is not part of that bound. The bound is checked by assertion only
   in the whole unit (top-level tests): the register-file bench drives the FMA
   write ports without the bank hold.
@@ -568,13 +601,24 @@ Weaknesses found by tests, probes and review:
   frame is still incomplete (scalar beats missing) gets the fault report
   and no response until its frame completes.
 - Lane-compare diagnostic: the lane-input swizzle adds a 2:1 multiplexer
-  at the end of the FMA operand stage and the pair compare sits at the
-  writeback stage; neither has been timed. The compare covers the pair's
-  lane results and flags at the writeback stage, not the operand stage,
-  the hold registers or the tail merge after it (a fault there is common to
-  both copies). The compare also runs on lanes wholly past VL (both copies
+  at the end of the FMA operand stage, the merge of the passes a 2:1
+  multiplexer per 16-bit unit at C7 and C8, and the pair compare sits at
+  the writeback stage; none of them has been timed. The compare covers the
+  pair's lane results and flags at the writeback stage, not the operand
+  stage, the hold registers, the merge hold of the earlier passes or the
+  tail merge after it (a fault there is common to both copies). The compare also runs on lanes wholly past VL (both copies
   have the same inputs). The data injection acts on the result at the
   writeback stage, so it does not exercise a fault inside a lane.
+- Lane-compare diagnostic: only `top::TestLaneCompare` arms it, one
+  instruction at a time after the unit drained, each followed by one
+  dependent FMA; no random mix arms it, so a diagnosed four-pass FP16/BF16
+  instruction among other traffic in both pipes (write order, WAW behind
+  its 14-cycle write, writeback holds) rests on the sequencer's and pipe's
+  checkers and on reasoning, not on a test. The dependent distances of a
+  diagnosed instruction (8 FP32, 9 FP64, 12 FP16/BF16) are derived from
+  the pass timing, not measured. LC_PASSCNT's saturation at 65,535 and a
+  clear in the cycle of an increment are asserted by the safety checker
+  but not run.
 - The FMA-kernel figure with a trap enabled does not count history-buffer
   pushes; that every destination beat saves follows from the save rule
   (the commit and top-level trap tests check saves and restores).

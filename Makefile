@@ -4,9 +4,14 @@
 #                suites side by side on the machine's cores (TEST_JOBS=N sets
 #                the number of job slots)
 #   make elab    Yosys elaboration check per configuration
-#   make -j3 lint test elab   the three CI targets side by side (what CI runs);
-#                each target's output is printed in one piece when it ends
 #   make formal  SymbiYosys proofs of the small control blocks
+#   make coverage   line and branch coverage of rtl/ and the test plan's cover
+#                points from the top-level CI-mode tests on coverage builds
+#                (dv/coverage/report.py; figures in build/coverage/)
+#   make mutants the one-line RTL faults of dv/mutants/mutants.tsv, each in a
+#                copy under build/mutants/ against its test
+#   make -j4 lint test elab formal   the CI targets side by side (what CI
+#                runs); each target's output is printed in one piece when it ends
 #   make test-long   the same tests with their full iteration counts and seeds
 #   make synth   ASAP7 synthesis and timing of the main configuration
 #   make pnr     ASAP7 place and route of the safety-monitor configuration
@@ -19,9 +24,9 @@ TEST_JOBS ?=
 # with -j, the output of each target stays together
 MAKEFLAGS += --output-sync=target
 
-.PHONY: all ci lint test test-long elab formal synth pnr gls clean
+.PHONY: all ci lint test test-long elab formal coverage mutants synth pnr gls clean
 all: ci
-ci: lint test elab
+ci: lint test elab formal
 
 lint:
 	bash lint/run_lint.sh
@@ -37,6 +42,15 @@ elab:
 
 formal:
 	bash dv/formal/run_formal.sh
+
+# the report runs also after failed tests (its figures are still written);
+# either failure fails the target
+coverage:
+	$(PYTHON) dv/run_tests.py --coverage $(if $(TEST_JOBS),--jobs $(TEST_JOBS)); \
+	  tests=$$?; $(PYTHON) dv/coverage/report.py && exit $$tests
+
+mutants:
+	$(PYTHON) dv/mutants/run_mutants.py
 
 synth:
 	bash syn/run_synth.sh edge

@@ -323,14 +323,19 @@ test_residue_fault       SAF_INJECT residue at every FMA checker (8 blocks, both
                          required): one report each, TRAP then FLUSHED
 test_lane_compare        LC_CTRL.ARM before each of: FP32 MACC, MUL, ADD,
                          vector-scalar MSAC, a partial last beat; FP64 MACC,
-                         MUL; FP16 MACC; widening FP16/BF16 MACC, ADD, MUL;
-                         each followed by a dependent unarmed FMA: results
-                         against the model, LC_STATUS BUSY after arming, DONE
-                         (NOT_DIAG for FP16, and FP64 with one lane) after,
-                         one diagnosed completion per diagnosed instruction,
-                         no lane-compare report; SAF_INJECT TARGET 3 (both
-                         sub-datapaths, FP32 and, with two or more lanes,
-                         FP64; random lane; armed in every pipe): MCHECK
+                         MUL; FP16 MACC, vector-scalar MUL, a partial last
+                         beat; BF16 MACC, ADD; widening FP16/BF16 MACC, ADD,
+                         MUL; each followed by a dependent unarmed FMA:
+                         results against the model, LC_STATUS BUSY and
+                         LC_RESULT 0 after arming, DONE (NOT_DIAG for FP64
+                         with one lane) after, one diagnosed completion per
+                         diagnosed instruction, LC_PASSCNT and LC_RESULT
+                         (passes, passes per beat) as the registers chapter
+                         gives them, no lane-compare report; SAF_INJECT
+                         TARGET 3 (both sub-datapaths, FP32, FP16, BF16 and,
+                         with two or more lanes, FP64; random lane; armed in
+                         every pipe): LC_RESULT with the first mismatching
+                         pass (beat 0, pair, pass 0, results), MCHECK
                          LANE_CMP (model), younger load FLUSHED, LC_STATUS
                          DONE and MISMATCH, one report: SAF_SYND bit 5,
                          SAF_FIRST (source 5, even lane of the pair, beat 0,
@@ -338,7 +343,8 @@ test_lane_compare        LC_CTRL.ARM before each of: FP32 MACC, MUL, ADD,
                          level 2, IRQ_STATUS.FAULT, ``irq_fault_o``; every
                          pipe reports; fault latency as for ECC; a
                          diagnosed FMA flushed by an older load's SLVERR
-                         trap: LC_STATUS 0; a second ARM while armed
+                         trap: LC_STATUS and LC_RESULT 0; a second ARM
+                         while armed
                          ignored; a flush while armed keeps it armed for
                          the next FMA
 test_wdog_fault          WDOG_LIMIT 400 through the shadow set; no report under
@@ -393,8 +399,10 @@ test_trap_younger_write  an FMA that traps on one element with an independent
                          destination already holds)
 test_trap_chained_store  an enabled OF trap on one element in the last beats
                          of an LMUL 4 or 8 FMA whose chained store has read
-                         its first beats (checked on the store-data read
-                         port): no AW or W for the store, TRAP with the lowest
+                         its first beats (checked on the store path's read
+                         events, ``sb_st``, which count a beat taken from the
+                         VRF or a result bus): no AW or W for the store, TRAP
+                         with the lowest
                          trapping element, the destination restored
 test_trap_load_chain     load traps (SLVERR, DECERR, MPU hole, misaligned
                          strided element) with a chained FMA and store
@@ -528,9 +536,15 @@ test_div_gen             DIV, SQRT and RDIV (FP32 LMUL 8, FP64 LMUL 2) with
 test_wb_wait             LMUL-8 loads, each followed by 24 LMUL-8 MACCs
                          that keep both FMA pipes writing both banks every
                          cycle while the load lands: every load write
-                         granted within the writeback bound (16 refused
+                         granted within the writeback bound (20 refused
                          cycles), the bank hold exercised (main
                          configuration), values in the register dump
+test_wb_wait_div_misc    the same for the divide and misc writers: an LMUL-8
+                         DIV, then an LMUL-8 MVVV behind 4 MACCs, each with
+                         LMUL-8 MACCs that keep both pipes writing both
+                         banks: every divide and misc write granted within
+                         20 refused cycles, the bank hold exercised for each
+                         (main configuration), values in the register dump
 ======================== =====================================================
 
 The performance targets are the specification's figures, set at the main
@@ -541,8 +555,8 @@ cycles (``PERF name: value (target ...)`` in each test's ``sim.log``).
 Every test also ends with the VRF dump, so every register is compared with the
 model through memory. The trap tests (``env/ogv_trap_base.py``) also dump and
 compare the register file right after each trap, watch AW, W, B, R, the
-responses, ``ctl.flush``, the store-data read port and the VRF bank write
-ports (``env/ogv_bus_watch.py``), and fail when a scenario's timing
+responses, ``ctl.flush``, the store path's read events (``sb_st``) and the
+VRF bank write ports (``env/ogv_bus_watch.py``), and fail when a scenario's timing
 precondition did not hold. After a machine check the model holds the
 destinations of the machine-checked instruction and of the writers flushed
 behind it unspecified (no rollback): those bytes are not compared, and a test
@@ -568,27 +582,172 @@ depth): ``fault_level_o`` after 2 cycles and ``irq_fault_o`` after 4 in all 34
 per-block cases of each configuration (limit 8); 233 s and 38 s of wall time
 with two simulations at once on a shared machine.
 
+Formal proofs
+-------------
+
+``make formal`` (``dv/formal/run_formal.sh``, part of the CI command) proves
+the common cells' control properties with SymbiYosys (mode prove, smtbmc
+with yices), each in a wrapper of immediate assertions under
+``dv/formal/<cell>/``. The requirements ask for each proved property to be
+written also as concurrent SVA and run in Verilator; the bound checkers of
+``rtl/common/chk`` (bound into every instance by ``common_bind.sv``, built
+into every bench and the top level with assertions on) hold them as
+follows.
+
+============== ======================== =====================================
+cell           proved property          concurrent assertion in Verilator
+============== ======================== =====================================
+ogv_fifo       a_count_range            ogv_fifo_chk.a_count_range
+ogv_fifo       a_empty_consistent       ogv_fifo_chk.a_empty_consistent
+ogv_fifo       a_full_consistent        ogv_fifo_chk.a_full_consistent
+ogv_fifo       a_count_step             ogv_fifo_chk.a_count_step
+ogv_fifo       a_head_stable            ogv_fifo_chk.a_head_stable
+ogv_fifo       a_data (order of a       none (not in the checker)
+               tracked entry)
+ogv_fifo       pointer and tracking     none (proof invariants on internal
+               invariants               state)
+ogv_arb_rr     a_onehot, a_to_requester ogv_arb_chk.g_rr: the same names
+               a_valid,
+               a_grant_when_valid,
+               a_index, a_fair
+ogv_arb_rr     a_ptr_range, a_fair_inv  none (proof invariants)
+ogv_arb_fixed  a_onehot, a_to_requester ogv_arb_chk.g_fixed: the same names
+               a_valid, a_lowest,       as deferred immediate assertions
+               a_index                  (``assert #0``; the cell has no
+                                        clock), not concurrent
+ogv_credit     a_range, a_avail, a_step ogv_credit_chk: the same names
+ogv_credit     a_init (INIT after       none (not in the checker)
+               reset)
+============== ======================== =====================================
+
+The checkers also assert the cells' usage rules (no push while full, no pop
+while empty, no take at zero, no give past MAX), which the proofs do not
+assume: the wrappers drive illegal requests too. The rows marked "none" are
+listed in the README's known issues.
+
 Cover points
 ------------
 
-To be measured once the coverage target runs (not measured yet):
+``make coverage`` measures the cover points below on the top-level CI-mode
+tests (``python dv/run_tests.py --coverage``: every test of the top suite,
+seed 11 in the main and 12 in the safety-monitor configuration, on
+Verilator builds with ``--coverage-line --coverage-user``), together with
+the line and branch coverage of ``rtl/``. ``dv/coverage/report.py`` adds up
+every simulation of both configurations and fails on any bin never hit.
 
-- every FMA function x format x rounding mode x form (vector-vector,
-  vector-scalar), and widening x function x format;
-- result classes per format: zero, subnormal, normal, infinity, NaN; each flag
-  raised; tininess cases (tiny and exact, tiny and inexact, rounding up to the
-  smallest normal);
-- LMUL x SEW x VL class (0, one element, partial beat, full);
-- unit-stride base offset within a bus beat x access length class; 4 KB
-  crossing; access within one beat;
-- trap causes (FP per flag, LOAD_SLVERR, LOAD_DECERR, ILLEGAL per rule) and
-  the trapping element's position (first, middle, last);
-- BUS_ERROR with SLVERR and DECERR; FENCE with write responses outstanding;
-- outstanding AXI reads at the configuration's limit; outstanding writes at
-  the limit (checker cover properties ``c_rd_full``, ``c_wr_full``);
-- s_cmd stalled by a full command queue; m_rsp stalled with responses queued
-  (``c_stall``);
-- reset asserted with reads, writes and responses outstanding.
+Counted by the scoreboard (``dv/coverage/ogv_cover_points.py``, enabled by
+the coverage mode only; a command counts when it executes, not when the
+unit is trapped or it is ILLEGAL, except for the ILLEGAL bin):
+
+- ``fma_op``: every FMA function (12) x format (FP64, FP32, FP16, BF16) x
+  effective rounding mode (RNE, RTZ, RDN, RUP, RMM; a dynamic RM counts as
+  the mode it selects) x form (vector-vector, vector-scalar), 480 bins;
+- ``fma_widen``: widening x function (ADD to NMSAC) x format (FP16, BF16),
+  16 bins;
+- ``result_class``: every element result of an OK FMA command, per
+  destination format: zero, subnormal, normal, infinity, NaN (20 bins);
+- ``flag_raised``: each of NV, DZ, OF, UF, NX raised by an FMA, DIV or MISC
+  command (the response's flags, or the accrued flags' change when the OK
+  response is suppressed);
+- ``vl_shape``: LMUL (1, 2, 4, 8) x SEW (16, 32, 64) x VL class (0; one
+  element; a partial last beat; VLMAX) of every vector command, 48 bins;
+- ``unit_stride_access``: load or store x base offset within a bus beat
+  (beat-aligned, element-aligned, byte offset) x length (within one bus
+  beat, one burst of up to 8 beats, several bursts), 18 bins; and
+  ``unit_stride_4k_crossing`` (load, store);
+- ``trap_cause``: FP per flag (NV, DZ, OF, UF, NX), LOAD_SLVERR,
+  LOAD_DECERR, ILLEGAL; ``trap_element``: the reported element of a trap
+  with an element index is the first, a middle or the last element under VL;
+- ``bus_error``: asynchronous BUS_ERROR with STORE_SLVERR and STORE_DECERR;
+- ``reset_responses_outstanding``: reset while the scoreboard waits for
+  responses.
+
+SystemVerilog cover properties of the protocol checkers (``dv/assert``,
+bound on the top-level ports), reported per instance: outstanding AXI reads
+at the configuration's limit and outstanding writes at the limit
+(``c_rd_full``, ``c_wr_full``); reset asserted with AXI reads or writes
+outstanding (``c_rst_rd_out``, ``c_rst_wr_out``); ``s_cmd`` stalled and then
+accepted, and ``m_rsp`` stalled with a response waiting and then accepted
+(``c_stall`` of each AXI4-Stream checker).
+
+Listed and not measured (the report fails them): the tininess cases (tiny
+and exact, tiny and inexact, rounding up to the smallest normal; the
+response carries the instruction's flags, not an element's), ILLEGAL per
+legality rule (one ILLEGAL bin counts every rule) and FENCE with write
+responses outstanding (the scoreboard does not see the AXI channels).
+
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` is the one table of the sign-off section's
+mutants: 30 one-line faults on lines drawn once with ``shuf`` (seed and
+command in the table's header; ``dv/mutants/draw.sh`` lists the candidate
+statements of the design files, 15 drawn from the datapath files and 15
+from the control files). Each row gives the file, the line at the draw, the
+old and the new text, whether the line is control or datapath logic, the
+suite and the runner arguments that run it (the smallest configuration that
+has the line), and the result of the last run. ``make mutants``
+(``dv/mutants/run_mutants.py``) applies each fault to a copy of the
+repository under ``build/mutants/<id>/`` (the line whose text equals the old
+text, nearest the recorded line) and runs the suite there: a failed test,
+an assertion of a bound checker or a simulator error kills the mutant; a
+passing run is a survivor; a fault that does not apply or does not build is
+an error. ``--ids`` runs a subset, ``--record`` writes the results into the
+table. A survivor needs a new test or a proof of equivalence (eqy or mcy);
+at most two may be waived, each with a reason in the README's known issues.
+
+Gate-level netlist test
+-----------------------
+
+The requirements' sign-off asks that the synthesized netlist of the smallest
+shipped configuration (the safety monitor, ``CONFIG = 1``) pass one
+top-level test and, started from X in Icarus, leave reset with every control
+output known. ``syn/run_gls.sh`` (``make gls``; ``syn/run_pnr.sh`` calls it
+after its synthesis) runs it on the netlist the flow wrote
+(``results/.../1_2_yosys.v`` in ``build/syn/<config>-ogv_top/``, made by
+``bash syn/run_synth.sh safety`` or ``make pnr``). The script compiles it
+with Icarus (``iverilog -g2012``) together with the ASAP7 standard-cell
+Verilog models of the flow's platform folder (``$FLOW_HOME/platforms/asap7/
+verilog/stdcell``, the RVT files, read where they are) and the project's
+macro simulation models (``rtl/common/macro_models.f``), and runs
+``dv/tests/gls/test_gls.py`` on it with cocotb (``dv/tests/gls/run.py``).
+The simulation has no delays: the cells' specify blocks are not used, and
+Icarus ignores the edge-sensitive ``ifnone`` paths of the cells with
+asynchronous set and reset (a warning, not read as an error). A missing
+netlist, model folder or macro model, a compile error, a test that fails or
+reports no result fails the target.
+
+``test_reset_x`` (X check). No initial value is set: every flip-flop (the
+cells' UDPs) and every macro word starts at X. The testbench drives every
+input to a known value from time 0, holds ``rst_ni`` low for three ``clk``
+cycles and ``prst_ni`` for three ``pclk`` cycles (the integration chapter's
+reset length), asserted together, and releases each. From the release of
+each domain's reset on, for 64 ``clk`` cycles (past the register-file clear
+of 32 cycles) and at each falling edge of ``clk``, every control output must
+be 0 or 1:
+
+- core domain: ``s_cmd_tready``, ``m_rsp_tvalid``, ``m_axi_awvalid``,
+  ``m_axi_wvalid``, ``m_axi_bready``, ``m_axi_arvalid``, ``m_axi_rready``,
+  ``irq_fault_o``, ``irq_done_o``, ``fault_level_o``;
+- register domain: ``s_axil_awready``, ``s_axil_wready``, ``s_axil_bvalid``,
+  ``s_axil_arready``, ``s_axil_rvalid``.
+
+The payload and qualifier outputs (``m_rsp_tdata``, ``m_rsp_tlast``, the AXI
+address, length, size, burst, data, strobe and last outputs, ``s_axil_bresp``
+and ``s_axil_rdata``/``rresp``) are not control outputs: the X check does
+not require them known while their valid is low; the command test below
+requires them known whenever their valid is high.
+
+``test_cmd_sequence`` (one top-level test). After a second reset of the same
+length and the register-file clear: SETVL (VL 4, SEW 32, LMUL 1), three
+unit-stride FP32 loads, a multiply-accumulate (MACC), a vector-scalar
+multiply, two stores, GETFLAGS and FENCE, sent one frame after another on
+``s_cmd``; the memory is a cocotbext-axi AXI RAM with random FP32 operands.
+Expected responses and the final memory come from the reference model
+(``dv/model``) executing the same frames; the test checks every response
+(status, flags, cause, tag, sequence number, result), the bytes the stores
+wrote, that no response beat is missing or unexpected, and that every
+payload output is known whenever its valid is high.
 
 Seeds and runs
 --------------
@@ -668,4 +827,4 @@ Not yet covered
   merge; a watchdog expiry while trapped; simultaneous read and write
   timeouts.
 - ``irq_done_o`` and the register block beyond REG_ID and REG_VERSION.
-- The cover points above are listed, not measured.
+- The cover points listed as not measured above (Cover points).

@@ -198,7 +198,8 @@ fwd_pend_o   out (+ ``fwd_pend_slot_o``,  result beat pending at the head of
              ``fwd_pend_par_o``)          the result queue (to the FMA
                                           sequencers)
 fwd          ``ogv_fwd_if.src``           that beat one cycle later (to the
-                                          FMA operand stages)
+                                          FMA operand stages and the LSU's
+                                          store-data reader)
 cpl          ``ogv_cpl_if.unit``          completion report
 ctl          ``ogv_ctl_if.unit``          flush
 ============ ============================ ========================================
@@ -313,8 +314,8 @@ the round robin among the arbitrated writers reaches it. Its wait is
 bounded by the network's bank hold (writeback chapter, Bounded wait): after
 ``WB_WAIT_LIMIT`` (4) refused cycles the network raises ``wr_evt[bank].hold``
 for the bank, the FMA sequencers launch no writing step into that bank (a
-due second pass of a 16-bit beat still runs), and the write is granted
-after at most ``ogv_pkg::WB_WAIT_BOUND`` (16) refused cycles; the bound
+due later pass of a 16-bit or diagnosed beat still runs), and the write is granted
+after at most ``ogv_pkg::WB_WAIT_BOUND`` (20) refused cycles; the bound
 checker asserts it. The hold costs nothing when the pipe's writes are
 granted in time, and FMA beats into the other bank keep launching.
 
@@ -384,6 +385,13 @@ copy is on ``fwd`` (valid, slot, two-bit generation, data; the interface's
   a reader of a reused number from launching before the old beat's bus copy
   has gone (its writer issues no earlier than the old beat's write, its
   readers launch two cycles later at the earliest).
+- LSU store-data reader (load-store unit chapter, Store-data
+  forwarding): a store waiting for the beat takes it from ``fwd`` in any
+  cycle it is there and not yet written (from ``L + 1``), and reports the
+  read on ``sb_st`` in that cycle; the beat is in the store buffer one cycle
+  later, whether or not the write has been granted. From the cycle after
+  the write's grant the beat is written, and the store reads it from the
+  VRF.
 - Only the head entry is shown: a beat behind it in the queue waits for the
   entries before it to be written.
 
@@ -422,9 +430,9 @@ is granted after at most ``ogv_pkg::WB_WAIT_BOUND`` refused cycles.
 Limitations
 -----------
 
-- Forwarding reaches the FMA pipes only: store data and this pipe's own
-  reads of a result take it from the VRF, from the cycle after its write
-  (the store path has no forwarding input from any pipe).
+- Forwarding reaches the FMA pipes and the store data path only: this
+  pipe's own reads of a result, and the divide unit's, take it from the
+  VRF, from the cycle after its write.
 - Residue checks of the converters: hook only, the rounders' checks are
   not taken (timing; see Residue checking).
 - History buffer: the pipe's writes are saved like every writer's (the
@@ -442,7 +450,9 @@ from this chapter and from the RTL; they run in ``make test`` (suites
 misc_cvt and top). ``top::TestPerfMiscLatency`` (main configuration)
 measures dependent chains alternating two registers at 4 cycles per link
 for MVVV and SGNJX and 7 for CVT FP32 to FP32 and to an integer, the
-figures above; in place 5, 6 and 8 (README weaknesses).
+figures above; in place (destination = source) also 4, 4 and 7 on the
+four-generation scoreboard (``python dv/tests/top/run.py --config 0 --tests
+test_perf_misc_latency``).
 
 Synthesis of the unit alone with the main configuration's parameters (4
 lanes), through the flat-port wrapper ``syn/wrap/ogv_misc_syn.sv``

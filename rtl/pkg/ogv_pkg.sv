@@ -486,9 +486,10 @@ package ogv_pkg;
   // Bounded wait of the arbitrated VRF writers (see the writeback chapter): a
   // bank whose arbitrated writer has been refused WB_WAIT_LIMIT consecutive
   // cycles holds back the launch of fixed-latency beats into it; every
-  // fixed-latency writer writes at most WB_HOLD_DRAIN cycles after its launch.
+  // fixed-latency writer writes at most WB_HOLD_DRAIN cycles after its launch
+  // (the first pass of a lane-compare diagnosed FP16/BF16 beat, the longest).
   localparam int unsigned WB_WAIT_LIMIT = 4;
-  localparam int unsigned WB_HOLD_DRAIN = 10;
+  localparam int unsigned WB_HOLD_DRAIN = 14;
   // Arbitrated writers (load data, divide unit, misc and convert pipe). Each
   // is granted after at most WB_WAIT_BOUND refused cycles: the wait limit, the
   // drain of the beats launched before the hold, one grant of every other
@@ -613,6 +614,8 @@ package ogv_pkg;
   localparam logic [AXIL_ADDR_W-1:0] REG_SAF_RCNT0 = 12'h2C0;  // residue block b at +4*b
   localparam logic [AXIL_ADDR_W-1:0] REG_LC_CTRL = 12'h280;  // RW
   localparam logic [AXIL_ADDR_W-1:0] REG_LC_STATUS = 12'h284;  // RO
+  localparam logic [AXIL_ADDR_W-1:0] REG_LC_PASSCNT = 12'h288;  // RO, any write clears
+  localparam logic [AXIL_ADDR_W-1:0] REG_LC_RESULT = 12'h28C;  // RO
 
   localparam logic [31:0] OGV_ID = 32'h4F47_5646;  // "OGVF"
   localparam logic [31:0] OGV_VERSION = 32'h0001_0000;  // 1.0.0

@@ -83,27 +83,33 @@ clock. The specification is in `doc/` (reStructuredText, start at
   network; its own instruction queue, one client of the VRF shared read
   port, fixed latency per class (short operations write 3 cycles after
   their last read, converts 6), results forwarded to the FMA operand
-  stages from the head of its result queue, writes through the writeback
+  stages and the store data path from the head of its result queue,
+  writes through the writeback
   network as a variable-latency writer with its bounded wait, completion
   with flags and the lowest trapping element.
 - Lane-compare diagnostic: LC_CTRL.ARM runs the next FMA-pipe command in
   two passes per beat, each lane pair (2k, 2k+1) computing lane 2k's
   elements in both lanes, then lane 2k+1's (one lane: the two 32-bit
-  sub-datapaths); the copies' results and flags are compared at writeback
-  on every pass and one copy of each word is written. A mismatch is a
-  lane-compare fault (level 2, syndrome, first error naming pipe, pair,
-  beat and pass, counter, interrupt) and the command completes MCHECK
-  (cause LANE_CMP). Diagnosed: FP32, widening FP16/BF16 to FP32, and FP64
-  with two or more lanes;
-  LC_STATUS reports BUSY, DONE, MISMATCH and NOT_DIAG. SAF_INJECT TARGET 3
-  flips one result bit of a lane in a diagnosed pass; `sw/` has the
-  arm, result and injection functions.
+  sub-datapaths); FP16 and BF16 in four passes per beat (each pass one
+  16-bit half of one lane of the pair, in both lanes; one lane: one
+  element in both sub-datapaths); the copies' results and flags are
+  compared at writeback on every pass and every written unit comes from
+  its own lane's copy. A mismatch is a lane-compare fault (level 2,
+  syndrome, first error naming pipe, pair, beat and pass, counter,
+  interrupt) and the command completes MCHECK (cause LANE_CMP). Diagnosed:
+  every FMA-pipe command but FP64 with one lane (NOT_DIAG). LC_STATUS
+  reports BUSY, DONE, MISMATCH and NOT_DIAG, LC_PASSCNT counts clean
+  diagnostics, LC_RESULT gives the passes compared and the first
+  mismatching beat, pair and pass with the results and flags compare.
+  SAF_INJECT TARGET 3 flips one result bit of a lane in a diagnosed pass;
+  `sw/` has the arm, result, run (arm, push, wait, read the result) and
+  injection functions.
 - Scoreboard per register beat (RAW, WAW, WAR) with four generations per
   beat, in-order issue at one instruction per cycle, beat-level chaining and
   forwarding.
 - Writeback arbitration with a bounded wait for every arbitrated writer
-  (load data, divide unit): fixed-latency FMA writes are held back from a
-  bank whose arbitrated writer has waited four cycles.
+  (load data, divide unit, misc and convert pipe): fixed-latency FMA writes
+  are held back from a bank whose arbitrated writer has waited four cycles.
 - Divide and square root (DIV, RDIV, SQRT; vector-vector and vector-scalar
   for DIV and RDIV) in FP64, paired FP32, FP16 and BF16, both
   configurations: one radix-4 digit-recurrence lane core per 64-bit lane
@@ -128,7 +134,9 @@ clock. The specification is in `doc/` (reStructuredText, start at
   regions checked per element before a burst is issued (precise permission
   faults), INCR bursts of up to 8
   beats never crossing 4 KB, per-load AXI IDs, outstanding-transaction
-  credits, stores released to AXI only at commit,
+  credits, store data chained beat by beat from the VRF or, before the
+  producer's write, from the FMA pipes' and the misc pipe's result buses,
+  stores released to AXI only at commit,
   SLVERR/DECERR reported as load faults with the lowest element index, AXI
   timeout.
 - Safety manager: fault sources, syndrome and first-error registers,
@@ -179,12 +187,54 @@ Test command (what CI runs, through `.ci/run`, in a clean clone with an
 empty `HOME`; it first installs the pinned packages of
 `dv/requirements.txt` into `build/venv`):
 
-    make -j3 lint test elab
+    make -j4 lint test elab formal
 
-The three targets run side by side (`make lint test elab` runs them one
-after the other, with the same checks); each target's output is printed in
-one piece when it ends, and any failing target fails the command. `lint`
+The four targets run side by side (`make lint test elab formal` runs them
+one after the other, with the same checks); each target's output is printed
+in one piece when it ends, and any failing target fails the command. `lint`
 runs its four tool runs side by side, `elab` its two Yosys runs.
+
+`make formal` (`dv/formal/run_formal.sh`) runs the SymbiYosys proofs of the
+common cells (`ogv_fifo`, `ogv_arb_rr`, `ogv_arb_fixed`, `ogv_credit`; 13
+tasks, k-induction with yices) and ends with `formal: N proved, N not
+proved`. A missing tool (`sby`, `yosys`, `yosys-smtbmc`, `yices-smt2`), a
+`.sby` file without tasks, no proof found, or a task that fails, stays
+undecided, errors or passes its time-out of 600 s fails the target. Which
+proved property has its concurrent assertion in the bound checkers (run in
+Verilator in every test that instantiates the cell) is listed in the test
+plan, Formal proofs; the gaps are in the known issues.
+
+`make mutants` (`dv/mutants/run_mutants.py`; `--ids m01,m02` runs some)
+applies each one-line fault of `dv/mutants/mutants.tsv` to a copy of the
+repository under `build/mutants/` and runs the suite the table names, in
+the smallest configuration that has the line; it fails on a survivor or an
+error. It is not in the CI command: every mutant builds its bench or the
+top level again (20 of the 30 took 43 min one after the other with two job
+slots, each top-level one about 4 min), and it fails today (survivors
+below). The test plan (Mutants) describes the table.
+
+`make coverage` is a separate target, not part of the CI command: it fails
+today (cover points below), and it took 30 min on its own with two job
+slots (`TEST_JOBS=2 make coverage` on the 8-core development machine with
+a load average of about 18: Verilator coverage builds of 614 s for CONFIG
+0 and 363 s for CONFIG 1, one after the other, and 1,790 s in all for the
+top suite). It runs the top suite's CI-mode tests (`python
+dv/run_tests.py --coverage`: the same 116 simulations, the same accepted
+failures) on builds with `--coverage-line --coverage-user` (no toggle
+coverage) in `build/dv/cov0` and `cov1`; every simulation keeps its
+`coverage.dat` and its counted cover points (`cover_points.json`) in its
+test folder. `dv/coverage/report.py` merges the `.dat` files with
+`verilator_coverage` and writes `build/coverage/summary.txt` (line and
+branch figures of `rtl/` per unit folder and in all, every cover point) and
+`uncovered.txt` (every line and branch arm never reached). It fails when
+the line or branch figure of `rtl/` is under the requirements' 90%, when a
+cover point has a bin never hit, for a point the scoreboard cannot observe,
+and when a coverage file, `verilator_coverage` or an exclusion's reason is
+missing. The only exclusions are in `dv/coverage/exclusions.txt`, each with
+its reason (today: the bound checkers of `rtl/ogv_chk.f`). A line counts
+once however many instances and parameter sets share it; a branch arm
+(`if`, `else`, `case` item) likewise. The cover points are those of the test
+plan (Cover points).
 
 `make test` (`dv/run_tests.py`) starts the nine suites at once. They share
 one pool of job slots, as many as the cores the process may use
@@ -226,7 +276,18 @@ back-pressure; the axpy throughput tests (`top::TestPerfAxpy`,
 fixed-latency mode, the memory the specification's figure is defined with
 (test plan, Memory order; load-store unit chapter, Throughput).
 
-Measured time: `.ci/run` in a clean clone of main (commit 1495c0a) with an
+Measured time with `formal` in the command: `.ci/run` in a clean clone of
+the branch that added it (commit 6f38ef4, main merged) with an empty
+`HOME`, on the 8-core development machine while other jobs loaded it (load
+average 20 at the start, 13 to 39 during the run): 25 min 0 s, package
+installation included, exit 0; `make test` took 1,474 s (top-level
+builds of 874 s for CONFIG 1 and 1,309 s for CONFIG 0), `formal` 141 s;
+385 tests passed and the one listed failure that failed
+(`lsu::test_throughput_unaligned`) was accepted. On that load the whole
+command is not well under 30 minutes, so `coverage` (30 min alone with
+two job slots) was not added to it.
+
+Earlier measured time: `.ci/run` in a clean clone of main (commit 1495c0a) with an
 empty `HOME` on the 8-core development machine, otherwise idle: 8 min 33 s,
 package installation included (`make test` 501 s with 8 job slots, the
 longest suite top at 501 s); 376 tests passed and the two listed failures
@@ -249,9 +310,12 @@ take about 5 minutes (the longest chain is a top-level build, then its
 simulations spread over the slots); the whole of `.ci/run` has not been
 timed on an idle machine.
 
-Other targets: `make test-long` (longer random runs), `make formal`
-(SymbiYosys proofs), `make synth` (ASAP7 synthesis and timing of the main
-configuration), `make pnr` (layout of the safety-monitor configuration).
+Other targets: `make test-long` (longer random runs), `make synth` (ASAP7 synthesis and timing of the main
+configuration), `make pnr` (layout of the safety-monitor configuration,
+with the gate-level netlist test after its synthesis), `make gls` (the
+gate-level netlist test alone, in Icarus, on the netlist that
+`bash syn/run_synth.sh safety` or `make pnr` left in
+`build/syn/safety-ogv_top/`; test plan, Gate-level netlist test).
 
 ## Measured results
 
@@ -259,6 +323,10 @@ Only what was run is listed; each figure names the command that measured it.
 
 | figure | requirement | measured | command |
 |---|---|---|---|
+| SymbiYosys proofs of the common cells (FIFO DEPTH 1/3/4, round-robin arbiter N 3/4/5, fixed-priority arbiter N 1/5/8, credit counter MAX 1/5/8 and INIT 2) | every proof decided and passing | 13 of 13 tasks proved, 12 s wall time (8-core machine, load average about 14) | `make formal` |
+| line and branch coverage of `rtl/` (top-level CI-mode tests, both configurations merged; bound checkers excluded; RTL of main at 085f92c, before the four-generation scoreboard, store-data forwarding and 16-bit lane-compare merges) | 90% of lines and branches | lines 92.0% (4,072 of 4,427), branch arms 95.3% (1,674 of 1,756); per unit, lines / branches: cmd 92.6 / 95.8, commit 96.7 / 97.5, common 64.5 / 86.1, divsqrt 79.4 / 98.5, fma 98.5 / 99.3, fpu_common 95.8 / 100, issue 97.8 / 98.0, lsu 97.3 / 98.8, misc 96.0 / 96.7, pkg 12.3 / 0.0, regs 91.9 / 89.7, safety 95.0 / 100, top, vrf 100 / 100, wb 100 / 96.4. The package files (`*_pkg.sv`) hold 424 of the lines (144 reached) and 52 of the branch arms (3 reached); without them 98.1% / 98.1% (not an exclusion, see known issues) | `make coverage` |
+| test plan cover points (same runs, same RTL) | every bin hit | SystemVerilog cover properties 6 of 6 hit; scoreboard points: 10 of 11 with every bin hit (`fma_op` 480 of 480, `fma_widen` 16 of 16, `vl_shape` 45 of 48); 3 points not measured | `make coverage` |
+| mutants (`dv/mutants/mutants.tsv`: 30 one-line faults, 18 control and 12 datapath) | every mutant killed or proved equivalent, at most two waived | 20 of 30 run: 16 killed, 4 survived (m01 FMA aligner, m17 and m25 watchdog machine-check fields, m28 performance stall counter); 10 not run (m02, m04, m07, m15 divide lane; m09 converter; m03, m05, m19, m20, m23 misc and divide units at the top level) | `make mutants` (`--ids` per group, two job slots) |
 | FMA lane against SoftFloat / ml-dtypes | - | 624,923 element triples (FP64, FP32, FP16, BF16, widening FP16/BF16 with FP32 addends), 0 mismatches, 0 residue checker errors (every checker of both paths on every beat) | `make test` (suite fma_lane) |
 | divide lane (`ogv_div_lane`) against SoftFloat / the exact BF16 path | - | CI mode (3,000 random elements per format and operation): 46,880 elements (FP64, FP32, FP16, BF16 division and square root, directed and random, every rounding mode), 0 mismatches; latencies FP64 32 / 29, FP32 18 / 14, FP16 11 / 8, BF16 10 / 6 (division / square root), 4 for special operands, as the chapter's table | `make test` (suite divsqrt) |
 | divide lane, full volume | >= 100,000 random pairs per format and operation | 822,582 elements (100,300 to 105,905 per format and operation), 0 mismatches, same latencies (692 s; run before the reset test was added) | `python dv/tests/divsqrt/run.py --full` (`make test-long`) |
@@ -270,18 +338,25 @@ Only what was run is listed; each figure names the command that measured it.
 | FP32 FMA kernel, 8 accumulators, 1,000 instructions, CONFIG 0 | >= 15 FMAs/cycle | 15.73 FMAs/cycle (1,017 cycles) | `python dv/tests/top/run.py --config 0 --tests test_perf_fma_kernel` (top::TestPerfFmaKernel, also in `make test`) |
 | the same kernel with the DZ trap enabled (every destination beat saved in the history buffer), CONFIG 0 | no target (printed) | 15.73 FMAs/cycle (1,017 cycles) | `python dv/tests/top/run.py --config 0 --tests test_perf_fma_kernel` (top::TestPerfFmaKernel, also in `make test`) |
 | dependent FMA issue distance, CONFIG 0 | FP32/FP16/BF16 <= 6, FP64 <= 7 | 6.00 / 6.00 / 6.00 / 7.00 cycles | `python dv/tests/top/run.py --config 0 --tests test_perf_fma_latency` (top::TestPerfFmaLatency, also in `make test`) |
+| dependent MISC chain, cycles per link, CONFIG 0 | misc chapter: MVVV and SGNJX <= 4, CVT <= 7 | MVVV 4, SGNJX 4, CVT FP32 to FP32 7, CVT to an integer 7 (chains alternating two registers); in place 4, 4 and 7 | `python dv/tests/top/run.py --config 0 --tests test_perf_misc_latency` (top::TestPerfMiscLatency, also in `make test`) |
 | issue unit alone, synthesis (slow corner, post-synthesis, main configuration; scoreboard and issue chapter, Timing) | 400 MHz | not met. Issue register, decision from registers, pipe choice from registers (RTL of commit a90c0c7): 93,275 cells, 10,834 um2, setup WS -175.6 ps, TNS -279,188.0 ps, hold WS +46.3 ps (worst path: stage-record slot input through the pipe choice into the pipe-0 queue entries). FMA push register with the decision from `uop_i` (RTL of commit b015cd9): 80,021 cells, 9,217 um2, setup WS -2,185.4 ps, TNS -6,450,452.5 ps, hold WS +46.3 ps. Decision and FMA push in one cycle (unit file from `syn/split_units.tcl`): 75,645 cells, 8,697 um2, setup WS -2,144.5 ps, TNS -6,039,561 ps, hold WS +46.3 ps | `bash syn/run_synth.sh edge ogv_issue_syn` (one-cycle figure: `OGV_FILES=<units>/ogv_issue.v bash syn/run_synth.sh edge ogv_issue`) |
 | FP32 axpy, 100-cycle read latency, CONFIG 0 | >= 85% R beats busy | 88.7% (1,024 R beats in 1,154 cycles, first AR to last R) | `python dv/tests/top/run.py --config 0 --tests test_perf_axpy` (top::TestPerfAxpy, also in `make test`) |
-| load write wait for a VRF write port, both FMA pipes saturated, CONFIG 0 | - (writeback chapter bound: at most 16 refused cycles) | longest 12 refused cycles over 64 load beats (153 with the hold tied low on a copy of the RTL) | `python dv/tests/top/run.py --config 0 --tests test_wb_wait` (top::TestWbWait, also in `make test`) |
+| load write wait for a VRF write port, both FMA pipes saturated, CONFIG 0 | - (writeback chapter bound: at most 20 refused cycles; 16 when measured) | longest 12 refused cycles over 64 load beats (153 with the hold tied low on a copy of the RTL) | `python dv/tests/top/run.py --config 0 --tests test_wb_wait` (top::TestWbWait, also in `make test`) |
+| divide and misc write wait for a VRF write port, both FMA pipes saturated, CONFIG 0 | - (writeback chapter bound: at most 20 refused cycles; 16 when measured) | longest 12 refused cycles over 32 divide beats, 12 over 32 misc beats (with the FMA sequencers' hold check tied off on a copy of the RTL the run stopped on the bound checker: divide writer refused more than 16 cycles, the bound then) | `python dv/tests/top/run.py --config 0 --tests test_wb_wait_div_misc` (top::TestWbWaitDivMisc, also in `make test`) |
 | history-buffer bank alone, CONFIG 0 (128 entries, synthesis, slow corner, post-synthesis) | 400 MHz | 11,558 cells (5 `fakeregfile_128x64` macros), 2,966.9 um2, setup WS +1130.9 ps, hold WS +10.5 ps | `bash syn/run_synth.sh edge ogv_commit_hb_bank` |
+| commit unit alone (`ogv_commit` with the completion queue and history buffer, CONFIG 0), synthesis (slow corner, post-synthesis; flat-port wrapper `syn/wrap/ogv_commit_syn.sv`), RTL of commit 9f6c2fc (retirement straight into the buffer banks) | 400 MHz | 55,964 cells (10 `fakeregfile_128x64` macros), 9,846.4 um2, setup WS +739.8 ps, TNS 0, hold WS +10.5 ps; worst path: the allocation's trap enables through the reservation fit check to `alloc.ready`. Into the banks: head pointer +1287.4 ps (live bits, find-first), live bits +1482.3 ps (from `lsu_wr_idle` through the retirement and the tag compare), reservation counts +904.1 ps; paths from the retirement's inputs (`lsu_wr_idle`, bus-error valid) and from the completion-queue head into the banks exist (worst +1275.9 and +1406.9 ps) | `bash syn/run_synth.sh edge ogv_commit_syn` |
+| the same, RTL of commit cb8571d: the retirement's free request, release and clear registered before the banks | 400 MHz | 59,095 cells (10 `fakeregfile_128x64` macros), 9,977.7 um2, setup WS +742.8 ps, TNS 0, hold WS +10.5 ps; worst path: the same allocation path to `alloc.ready`. Into the banks: head pointer +1101.8 ps (live bits, find-first), live bits +1661.8 ps (from a history push), reservation counts +798.9 ps (from the allocation's uop); no timing path from the retirement's inputs or from the completion-queue head into any bank flop (OpenSTA `report_checks -from ... -to` on the netlist: "No paths found") | `bash syn/run_synth.sh edge ogv_commit_syn` |
 | ECC error to fault level / fault interrupt | within 8 cycles | 2 / 4 cycles from the checker (both configurations) | `make test` (top::TestEccFault) |
 | FMA residue checks against planted faults (each in a copy of the repository) | - | 5 of 6 faults flagged by the checkers (adder, normalizer, multiplier, aligner, rounder; the sixth, a split-mode carry kill one bit lower, changed no result and no residue in the run: by reasoning that carry is always 0); FMA lane chapter, Residue checking | `python dv/tests/fma_lane/run.py --quick` on each copy |
 | residue error to fault level / fault interrupt | within 8 cycles | 2 / 4 cycles from the checker (both configurations) | `make test` (top::TestResidueFault) |
 | lane-compare mismatch (injected) to fault level / fault interrupt | within 8 cycles | 2 / 4 cycles from the compare at writeback (both configurations) | `make test` (top::TestLaneCompare) |
-| lane-compare test against planted faults (each in a copy of the repository, CONFIG 1) | - | 2 of 2 flagged: the written high half taken from the first pass's copy (register file against the model), the compare blind to results (MCHECK response, LC_STATUS and syndrome checks); a compare blind to flags was not planted (no test makes only the flags differ) | `python dv/tests/top/run.py --config 1 --tests test_lane_compare` on each copy |
+| lane-compare test against planted faults (each in a copy of the repository, CONFIG 1) | - | 2 of 2 flagged: the written high half taken from the first pass's copy (register file against the model), the compare blind to results (MCHECK response, LC_STATUS and syndrome checks); a compare blind to flags was not planted (no test makes only the flags differ). Four-pass FP16/BF16: 3 of 3 flagged: the one-lane 16-bit compare blind to results (MCHECK response, LC_STATUS, syndrome); the 16-bit half of a pass taken from the copy bit (register file against the model); each unit written from the neighbouring element's pass with one lane (not flagged by the test as it then was, whose only register-file compare came at the end after later cases had overwritten the results; flagged once the test compared the register file after every armed case) | `python dv/tests/top/run.py --config 1 --tests test_lane_compare` on each copy |
 | load stream alone (LSU bench), CONFIG 0 | - | 91.0% aligned, 79.1% unaligned R beats busy | `make test` (lsu::test_throughput, lsu::test_throughput_unaligned) |
+| store-data forwarding alone (LSU bench; the harness drives each result bus) | load-store unit chapter: data in the store buffer the cycle after the bus copy | read event in the bus cycle on each of the 5 buses (CONFIG 0) and 3 buses (CONFIG 1); completion 3 cycles after the bus copy of a store's last beat | `python dv/tests/lsu/run.py --tests test_store_fwd` |
 | random FP32 LMUL-8 gather alone (LSU bench), read latency 100 / 10 cycles | no target (printed) | CONFIG 0: 0.155 / 0.968 elements per cycle (16 / 11 reads in flight); CONFIG 1: 0.039 / 0.306 (4 / 4) | `python dv/tests/lsu/run.py --tests test_gather_throughput` |
 | safety-monitor configuration, synthesis (RTL of commit 88318fe: with the divide unit, before the history buffer) | 400 MHz / 100 MHz | 140,495 cells, 19,173 um2, setup WS +405.8 ps (divide lane round stage, residue check), TNS 0, hold WS +1.8 ps (post-synthesis, slow corner) | `bash syn/run_synth.sh safety` |
+| safety-monitor configuration, synthesis (RTL of commit 085f92c: the netlist of the gate-level test) | 400 MHz / 100 MHz | 204,907 cells, 28,022 um2, setup WS +67.4 ps, TNS 0, hold WS +1.4 ps (post-synthesis, slow corner); 55 min wall on the loaded 8-core machine | `bash syn/run_synth.sh safety` |
+| safety-monitor configuration, gate-level netlist test in Icarus (netlist of the RTL of commit 085f92c, 204,875 standard-cell instances, ASAP7 RVT cell models and the macro models, no delays) | netlist passes one top-level test; from X, every control output known after reset | both tests pass. X check: 13 of the 15 control outputs X before the first clock edge; from the release of each reset (3 cycles of its clock) 1,030 samples of the 15 control outputs over 64 `clk` cycles, none X or Z. Command sequence (SETVL, 3 loads, MACC, vector-scalar MUL, 2 stores, GETFLAGS, FENCE): 10 responses and 32 stored bytes equal to the reference model, no payload output unknown while its valid is high; 72 cycles from the first command to the end of the check. Icarus compile 13 s, simulation 48 s wall (2 tests, 487 ns simulated) | `make gls` (after `bash syn/run_synth.sh safety`) |
 | safety-monitor configuration, layout unit by unit | routed, 0 DRC, no negative slack WC/BC | units ogv_perf, ogv_safety, ogv_wb, ogv_regs, ogv_cmd: routed, 0 DRC, positive setup and hold slack at WC and BC; ogv_vrf, ogv_commit, ogv_lsu, ogv_fma_pipe, ogv_issue not finished when the run was last read (that run used an earlier revision of the RTL) | `make pnr` |
 | divide lane core alone, synthesis (slow corner, post-synthesis) | 400 MHz | 17,199 cells, 2,028 um2, setup WS +397.3 ps (unpack stage, operand residue register), TNS 0, hold WS +48.3 ps; the check cycle's residue error bit +425.3 ps (rounders' registered residue checks connected; 13,893 cells and +357.4 ps with them unconnected, -291.2 ps with them in the round stage) | `bash syn/run_synth.sh edge ogv_div_lane` |
 | main configuration, synthesis (RTL of commit c5606a2: history buffer in, before the divide, misc, residue, lane-compare and indexed-access changes) | 400 MHz | 848,752 cells, 107,322 um2, setup WS -438.2 ps, TNS -270,106.5 ps, hold WS -1.9 ps (post-synthesis, slow corner; not met: see known issues) | `make synth` |
@@ -300,18 +375,13 @@ Failing tests:
   100-cycle latency.
 
 Features of the specification that this build does not contain:
-- Misc and convert pipe: no forwarding into the store data path (store data
-  of a MISC result is read from the VRF after the write); no residue
-  check is taken: the converters' rounders carry their check, but taking it
+- Misc and convert pipe: no residue check is taken: the converters' rounders carry their check, but taking it
   in the slot's last stage misses 400 MHz (setup WS -444.6 ps, measured with `bash
   syn/run_synth.sh edge ogv_misc_syn` on the revision that connected it), so the
   hook (machine check RESIDUE of the completion) is driven low; the
   integer-to-FP normalization and the FP-to-integer path have no check.
-- Lane-compare diagnostic of FP16 and BF16 (non-widening) commands: they run
-  as usual and LC_STATUS reports NOT_DIAG (a 16-bit beat already takes two
-  lane passes; diagnosing it would take four). There is no pass counter
-  or last-result register beyond LC_STATUS. Divide and square root commands
-  are not FMA-pipe commands: they never take the diagnostic.
+- Divide and square root commands are not FMA-pipe commands: they never
+  take the lane-compare diagnostic.
 - Divide lane: the injection of a half (SAF_INJECT pipe 3, block BLK_DIV)
   flips the recurrence check and the rounder check of that half at once and
   the fault report names BLK_DIV for both, so an injection test cannot show
@@ -324,14 +394,75 @@ Features of the specification that this build does not contain:
   `out_valid_o` rises (divide and square root chapter, Residue check); the
   lane bench's residue test expects it there.
 - Clock gating of idle pipes: `test_en_i` has no consumer.
-- Coverage, mutant and formal-in-CI targets of the sign-off section
-  (`make formal` exists and runs outside CI).
-- `make pnr`: the gate-level netlist test in Icarus is not built.
+- `make coverage` fails (it is not in the CI command for that reason, and
+  for its time): the test plan's tininess cases, ILLEGAL per legality rule
+  and FENCE with write responses outstanding are not measured (the
+  scoreboard sees per-instruction flags and no AXI channel), and three
+  `vl_shape` bins are never hit (VL 0 with LMUL 2 and SEW 32, LMUL 4 and
+  SEW 16, LMUL 8 and SEW 64). The line and branch figures of `rtl/` meet
+  the 90%.
+- Mutants (`make mutants`, not in CI): 10 of the 30 faults have not been
+  run (m02, m03, m04, m05, m07, m09, m15, m19, m20, m23), and 4 survived
+  with no new test and no eqy or mcy proof yet: m01 (`ogv_fma_align`:
+  the aligned addend's least significant bit cleared; `fma_lane --quick`
+  passed, the CI-mode volume was not run on it), m17 (`ogv_commit`: a
+  watchdog machine check reports the stalled instruction's element
+  instead of 0), m25 (`ogv_cmd`: a front-end watchdog MCHECK uop keeps
+  the previous result field), m28 (`ogv_perf`: the stall counter never
+  reaches its status register; no test reads it). m25 may be equivalent
+  at the ports (an MCHECK response carries no result), which is not
+  proved. `lsu`, `cmd`, `commit`, `common`, `regs` and `fma_lane` faults
+  were killed by their benches (table); m30 made `regs::test_regs_traffic`
+  hang, which the bench does not bound (its two simulations were stopped
+  by hand).
 
 Weaknesses found by tests, probes and review:
+- Units under 90% line or branch coverage (`make coverage`): common
+  64.5% of lines, divsqrt 79.4% of lines, pkg 12.3% of lines and 0.0% of
+  branch arms, regs 89.7% of branch arms (`ogv_regs_file`, `ogv_regs_axil`:
+  lines in `build/coverage/uncovered.txt`). In common, divsqrt and pkg the
+  lines never reached are almost all in package functions
+  (`ogv_common_pkg`, `ogv_div_tab_pkg`, `ogv_pkg` and the units' packages),
+  most of them constant functions that Verilator evaluates at
+  elaboration, so no simulation can count them; which of them are used
+  only at elaboration has not been checked function by function, so they
+  are not excluded. Without the package files: common 95.2 / 100, divsqrt
+  98.5 / 98.5, regs 91.9 / 89.7 (lines / branch arms).
+- Formal proofs without a concurrent twin run in Verilator (test plan,
+  Formal proofs): the fixed-priority arbiter's five properties are
+  deferred immediate assertions in `ogv_arb_chk` (the cell has no clock);
+  the FIFO's data-order property (`a_data`) and the credit counter's value
+  after reset (`a_init`) are proved but have no assertion in the bound
+  checkers; the proofs' induction invariants on internal pointers
+  (`a_rptr_range`, `a_wptr_range`, `a_ptr_count`, `a_trk_*`, `a_ptr_range`,
+  `a_fair_inv`) are proof aids with no checker twin.
+- The gate-level netlist test (`make gls`) runs without delays (the cells'
+  specify blocks unused) on the netlist before placement (no clock tree,
+  no layout buffering): it checks function and reset, not timing, and the
+  laid-out netlist is not simulated. With zero delays it relies on Icarus
+  applying the cells' UDP outputs after the processes woken by the same
+  clock edge (the macro models' `always_ff` blocks), as a probe of one
+  flip-flop feeding a macro's write enable showed. It runs one command
+  sequence (SETVL, loads, FMA, stores, GETFLAGS, FENCE): no trap, DIV,
+  MISC, register access or error path on the netlist. It has been run on
+  the netlist of the RTL of commit 085f92c only (before the four-generation
+  scoreboard and the 16-bit lane-compare diagnostic); the call from
+  `make pnr` has not been run.
+- Store-data forwarding: the match of the result buses (five in the
+  edge-inference configuration, 256-bit AND-OR select into the data
+  register) and the take, which depends on the shared read port's grant of
+  the index reader, have not been synthesized or timed. A bus copy that
+  arrives in a cycle the index reader of an indexed store is granted the
+  store's read port is not taken (one read event per cycle); the beat then
+  comes from a later copy or the VRF. That case is arranged by no test
+  (load-store unit chapter, Verification).
 - Loads are written to the register file in program order; their wait for a
-  VRF write port is bounded (16 refused cycles, shared with the divide and
-  misc writers), their wait for the scoreboard (older readers and writers of
+  VRF write port is bounded (20 refused cycles, shared with the divide and
+  misc writers; 16 before the four-pass lane-compare diagnostic of
+  FP16/BF16, whose beats write 14 cycles after their first pass, raised the
+  FMA drain from 10 to 14 cycles: a diagnosed 16-bit first pass could be
+  held back instead while the bank's arbitrated writers are refused, which
+  would keep 16, but that is not built), their wait for the scoreboard (older readers and writers of
   the beat) is not part of that bound. The bound is checked by assertion only
   in the whole unit (top-level tests): the register-file bench drives the FMA
   write ports without the bank hold.
@@ -339,12 +470,6 @@ Weaknesses found by tests, probes and review:
   queue stalls issue even when the other pipe could take the uop; with two
   pipes, while the push register holds an FMA uop, every queue needs two
   free entries (its pipe is chosen only in the push cycle).
-- Misc pipe: a chain of dependent single-beat MISC instructions whose
-  destination is also their source (in place, so each write waits for the
-  WAR check of its own read) takes 5 cycles per link for MVVV, 6 for SGNJX
-  and 8 for CVT FP32 to FP32, against 4, 4 and 7 when the chain alternates
-  two registers (the misc chapter's figures, which assume an immediate
-  write grant); printed by `top::TestPerfMiscLatency`.
 - Misc and convert pipe: the scoreboard does not reserve its writes at a
   fixed latency as it does for the FMA pipes; the pipe checks WAW and WAR at
   write time (like the load path), so its latency is fixed only while its
@@ -362,10 +487,6 @@ Weaknesses found by tests, probes and review:
   it; the FMA's destination held its result where the reference model keeps
   the old value. A DIV runs long enough for younger independent work to
   write, so this is the common case for a DIV machine check.
-- The writeback bank hold has been raised for the load writer only
-  (top::TestWbWait): no test keeps a bank busy with FMA writes while a
-  divide or misc write waits, so the divide and misc writers' bound is
-  asserted but not exercised.
 - The FMA residue checks do not cover the exponent, sign and special-result
   logic, a far addend's alignment (sticky bit only), the adder, LZA and
   normalizer on beats with a special result, the rounder's exponent rounding
@@ -380,14 +501,23 @@ Weaknesses found by tests, probes and review:
   are the issue decision (from the front end's registered uop through the
   per-beat hazard checks and the pipe choice into the load queue,
   `u_issue.load_q`, -438.2 ps) and the history buffer's head pointer
-  (`u_commit.u_hb` bank head after the freeing find-first, -417.7 ps; the
-  bank synthesized alone meets timing, so the path runs from the commit
-  unit's retirement into it). The figure is post-synthesis (no placement or
-  wires) and predates the divide, misc, residue, lane-compare and
-  indexed-access changes and the issue stages of this build (issue
-  register, decision from registers, FMA push register); the RTL of this
-  build has not been synthesized whole. The post-synthesis hold figure has
-  no clock tree.
+  (`u_commit.u_hb` bank head after the freeing find-first, -417.7 ps). The
+  issue path is not fixed in the RTL yet. The commit unit synthesized alone
+  (`syn/run_synth.sh edge ogv_commit_syn`, 20% I/O budgets) met timing
+  before any change (+739.8 ps; head pointer +1287.4 ps), so the top-level
+  figure depends on arrival times from other units that the unit run does
+  not model; which signal arrived late was not recorded with that build.
+  The retirement's free request, reservation release and clear now reach
+  the banks through a register (commit chapter, History buffer: freeing),
+  so no path runs from the retirement or the completion-queue head into the
+  banks (unit alone: +742.8 ps). The allocation (`alloc.valid` and the uop)
+  still reaches the bank reservation counts and `alloc.ready` in the same
+  cycle. Whether the head-pointer path meets in the whole top is not known
+  until the top is synthesized again. The figure is
+  post-synthesis (no placement or wires) and predates the divide, misc,
+  residue, lane-compare and indexed-access changes; the RTL of this build
+  has not been synthesized whole. The post-synthesis hold figure has no
+  clock tree.
 - Issue unit misses 400 MHz alone (`bash syn/run_synth.sh edge
   ogv_issue_syn`, scoreboard and issue chapter, Timing). Best figure, the issue stages of
   this build (issue register ahead of the decision, decision and pipe
@@ -450,7 +580,10 @@ Weaknesses found by tests, probes and review:
   the allocation cycle as still may-trap, which the chapter leaves open; the
   other tests check save bits where the rule is unambiguous); it does not
   model the exact cycle of each `alloc.ready` change. Two faults planted in a copy of the history buffer (entries never
-  freed; reservation check off) were each caught by it.
+  freed; reservation check off) were each caught by it. `commit_hb_odd`
+  offers allocations only in settled states (it waits up to 40 cycles for
+  each), so the one-cycle delay of freeing and release is not checked to
+  the cycle.
 - An uncorrectable word found by a restore is tested at the top level only
   for the trapping FMA's own destination (an FMA reports after its last
   write, so the damaged word is always saved); a damaged word overwritten by
@@ -484,13 +617,24 @@ Weaknesses found by tests, probes and review:
   frame is still incomplete (scalar beats missing) gets the fault report
   and no response until its frame completes.
 - Lane-compare diagnostic: the lane-input swizzle adds a 2:1 multiplexer
-  at the end of the FMA operand stage and the pair compare sits at the
-  writeback stage; neither has been timed. The compare covers the pair's
-  lane results and flags at the writeback stage, not the operand stage,
-  the hold registers or the tail merge after it (a fault there is common to
-  both copies). The compare also runs on lanes wholly past VL (both copies
+  at the end of the FMA operand stage, the merge of the passes a 2:1
+  multiplexer per 16-bit unit at C7 and C8, and the pair compare sits at
+  the writeback stage; none of them has been timed. The compare covers the
+  pair's lane results and flags at the writeback stage, not the operand
+  stage, the hold registers, the merge hold of the earlier passes or the
+  tail merge after it (a fault there is common to both copies). The compare also runs on lanes wholly past VL (both copies
   have the same inputs). The data injection acts on the result at the
   writeback stage, so it does not exercise a fault inside a lane.
+- Lane-compare diagnostic: only `top::TestLaneCompare` arms it, one
+  instruction at a time after the unit drained, each followed by one
+  dependent FMA; no random mix arms it, so a diagnosed four-pass FP16/BF16
+  instruction among other traffic in both pipes (write order, WAW behind
+  its 14-cycle write, writeback holds) rests on the sequencer's and pipe's
+  checkers and on reasoning, not on a test. The dependent distances of a
+  diagnosed instruction (8 FP32, 9 FP64, 12 FP16/BF16) are derived from
+  the pass timing, not measured. LC_PASSCNT's saturation at 65,535 and a
+  clear in the cycle of an increment are asserted by the safety checker
+  but not run.
 - The FMA-kernel figure with a trap enabled does not count history-buffer
   pushes; that every destination beat saves follows from the save rule
   (the commit and top-level trap tests check saves and restores).
@@ -537,7 +681,12 @@ Weaknesses found by tests, probes and review:
   `ogv_cmd_wdog_chk.a_report`; a source counter that wraps past 255 (regs
   bench `test_safety`, both configurations) fired
   `ogv_safety_chk.a_cnt_step`; a bank-1 reservation of `ceil(dst_beats / 2)`
-  instead of the floor (history-buffer bench, CONFIG 1) was caught by
-  neither the bench nor `ogv_commit_hb_ctl_chk`, so no odd-beat allocation
-  with a save reached the check there. The first-error, reply-hold and
+  instead of the floor was caught by neither the bench nor
+  `ogv_commit_hb_ctl_chk` before `commit_hb_odd` existed (no odd-beat
+  allocation with a save reached the check). With `commit_hb_odd` it fails
+  in both configurations: `ogv_commit_hb_ctl_chk.a_alloc_resv` fires, and in
+  a second copy with that assertion removed the bench's own rule check
+  fails (an allocation that fits by the rule waits: CONFIG 0 the 12th at
+  89 / 110 of 128 entries per bank, CONFIG 1 the 2nd at 8 / 31 of 32).
+  Both copies: `python dv/tests/commit/run_hb.py`. The first-error, reply-hold and
   apply checks have not been tried against a planted fault.

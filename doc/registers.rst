@@ -58,7 +58,7 @@ offset    name              access shadowed reset
 Region index i runs from 0 to NMPU-1 (8 in the edge-inference
 configuration, 2 in the safety-monitor configuration); regions past NMPU and
 the fourth word of each region are unmapped. Source index s runs from 0 to 5
-(table of fault sources below); residue block index b from 0 to 9 (residue
+(table of fault sources below); residue block index b from 0 to 11 (residue
 block codes below).
 
 Fields
@@ -171,10 +171,15 @@ cycle counts once per source, also when several residue ports report in that
 cycle.
 
 Residue block codes (BLOCK): 0 formatter, 1 aligner (first stage), 2
-multiplier, 3 adder, 4 normalizer, 5 rounder, 6 divide, 7 convert, 8 aligner
-(second stage, with the bits shifted below the field), 9 leading-zero
-anticipator. SUB names the 32-bit sub-datapath of an FMA lane: 0 the wide path
-(FP64, or the low 32-bit element), 1 the narrow path (the high element). Each
+multiplier, 3 adder, 4 normalizer, 5 rounder, 6 divide, 7 convert rounder, 8
+aligner (second stage, with the bits shifted below the field), 9 leading-zero
+anticipator, 10 convert integer-to-FP normalizer, 11 convert FP-to-integer
+path (alignment shift, increment and sign). Codes 0 to 5, 8 and 9 are FMA
+lane blocks (PIPE an FMA pipe), 6, 7, 10 and 11 report with PIPE 3. SUB names
+the 32-bit sub-datapath of an FMA lane: 0 the wide path (FP64, or the low
+32-bit element), 1 the narrow path (the high element); for the divide unit the
+lane's half, for the convert blocks the converter slot (0: the 64-bit slot,
+also the low element of a 16- or 32-bit pair; 1: the high element). Each
 cycle in which at least one residue checker of block b reports counts once in
 SAF_RCNT(b) (and once in SAF_CNT(0)); several blocks reporting in one cycle
 each count.
@@ -195,8 +200,22 @@ the next valid beat it checks (for a narrow-path checker: the next beat of a
 SAF_FIRST with PIPE, LANE, BLOCK and SUB as written, SAF_CNT(0) and
 SAF_RCNT(BLOCK) + 1, and the instruction of that beat completes MCHECK with
 cause RESIDUE (unless it is flushed). A new arming write replaces a flip not
-yet applied. Other PIPE, LANE or BLOCK values (divide, convert: not built)
-inject nothing.
+yet applied.
+
+TARGET 0 with PIPE 3, a LANE below NLANES and BLOCK 6 (divide) arms both
+residue checks of that divide lane's half SUB (divide and square root
+chapter, Faults and injection). With BLOCK 7, 10 or 11 (convert) it arms a
+flip of one bit of that checker's observed residue in the converter of that
+lane, slot SUB: the checker applies it once, at the next conversion it
+checks (7: an FP destination, 10: an integer source, 11: an integer
+destination, in that slot; slot 1 only for pairs of 16- and 32-bit types),
+and reports one residue error: SAF_SYND bit 0, SAF_FIRST with PIPE 3, LANE,
+BLOCK and SUB as written, SAF_CNT(0) and SAF_RCNT(BLOCK) + 1, and the
+instruction of that conversion completes MCHECK with cause RESIDUE (unless
+it is flushed, or an uncorrectable VRF error of the instruction makes it
+MCHECK with cause ECC_UE). A new arming write for that lane with a convert
+block replaces a flip not yet applied (misc and convert pipe chapter,
+Residue checking). Other PIPE, LANE or BLOCK values inject nothing.
 
 TARGET 3 (lane data) with an FMA pipe, a LANE below NLANES and SUB arms a
 flip of result bit ``32 x SUB`` of that lane at the pipe's writeback stage,

@@ -120,10 +120,12 @@
 #define OGV_BLK_NORM          4u
 #define OGV_BLK_ROUND         5u
 #define OGV_BLK_DIV           6u
-#define OGV_BLK_CVT           7u
+#define OGV_BLK_CVT           7u /* converter rounder */
 #define OGV_BLK_ALIGN2        8u /* aligner second stage */
 #define OGV_BLK_LZA           9u /* leading-zero anticipator */
-#define OGV_NRBLK             10u /* SAF_RCNT(b), b < OGV_NRBLK */
+#define OGV_BLK_CVT_NORM      10u /* converter integer-to-FP normalizer */
+#define OGV_BLK_CVT_INT       11u /* converter FP-to-integer path */
+#define OGV_NRBLK             12u /* SAF_RCNT(b), b < OGV_NRBLK */
 
 /* LC_CTRL / LC_STATUS */
 #define OGV_LC_CTRL_ARM       (1u << 0)

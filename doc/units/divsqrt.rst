@@ -8,8 +8,8 @@ iterative radix-4 digit-recurrence datapath for division and square root that
 computes one FP64 element or two independent 32-bit-format elements at a
 time. Special operands exit early without iterating, a flush aborts the
 recurrence within one cycle, every result is rounded once by the shared
-rounder (``ogv_fp_round_reg``, rounder chapter), and every iterated element
-is checked by mod-15 residue checks of the recurrence and of the rounder.
+rounder (``ogv_fp_round`` with ``REG_CHK = 1``, rounder chapter), and every
+iterated element is checked by mod-15 residue checks of the recurrence and of the rounder.
 
 Lane core
 ---------
@@ -147,9 +147,9 @@ cycle       stage    work
 2 .. N+1    iterate  one radix-4 digit per cycle per element
 N+2         remain   carry-propagate addition of the final residual (per half)
 N+3         round    residual sign and zero test, quotient correction, sticky
-                     bit, ``ogv_fp_round_reg`` (PREC 53 for FP64 and half 0,
-                     PREC 24 for half 1); result registered, the rounders'
-                     check operands registered
+                     bit, ``ogv_fp_round`` (``REG_CHK = 1``; PREC 53 for
+                     FP64 and half 0, PREC 24 for half 1); result registered,
+                     the rounders' check operands registered
 N+4         check    ``out_valid_o`` high (result presented); residue checks
                      of the recurrence and of both rounders on held
                      registers, error bits registered (``res_err_o`` in
@@ -218,8 +218,8 @@ root, with ``x`` the unpacked significand of the dividend or radicand,
 rotations of the 4-bit residue, since ``16 = 1 mod 15``). These registers are
 unchanged in the check cycle whatever the lane does in it (a new operation
 loads them from the cycle after its accept at the earliest). In the same
-cycle each element's rounder is checked: ``ogv_fp_round_reg`` registered its
-check's operands at the end of the round stage (rounder chapter, Registered
+cycle each element's rounder is checked: ``ogv_fp_round`` (``REG_CHK = 1``)
+registered its check's operands at the end of the round stage (rounder chapter, Registered
 check) and compares them in the check cycle. A mismatch of either check sets
 ``res_err_o[h]`` of the element's half (FP64: bit 0) for one cycle, the cycle
 after ``out_valid_o`` rises (registered; one pulse when both checks of a half

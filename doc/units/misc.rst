@@ -132,6 +132,13 @@ out_valid_o      out   ``in_valid_i`` delayed by ``ogv_misc_pkg::CVT_LAT``
                        cycles
 res_o            out   [64] result slots
 flags_o          out   ``ogv_pkg::flags_t [1:0]``: flags per slot
+inj_i            in    ``ogv_pkg::res_inj_t``: residue injection request of this
+                       lane (valid one cycle; block BLK_CVT, BLK_CVT_NORM or
+                       BLK_CVT_INT, sub = slot; see Residue checking)
+res_err_o        out   [2] per slot: a residue check of the conversion on
+                       ``res_o`` mismatched (only with ``out_valid_o``)
+chk_err_o        out   [6] registered error of checker k of slot s at index
+                       3 s + k, the cycle after ``out_valid_o`` (the report)
 ================ ===== ========================================================
 
 ``CVT_LAT = 3``: the inputs of cycle t give ``out_valid_o``, ``res_o`` and
@@ -140,7 +147,8 @@ normalization shift of an integer source, or the integer alignment shift of
 an FP-to-integer conversion; stage 3: ``ogv_fp_round`` or the integer
 increment and saturation; every stage ends in a register). The stage
 registers are datapath registers with enables and no reset; only the valid
-bits are reset. ``stype_i``, ``dtype_i``, ``rm_i`` and ``act_i`` travel with
+bits, the armed residue injection and the checkers' error registers are
+reset. ``stype_i``, ``dtype_i``, ``rm_i`` and ``act_i`` travel with
 their conversion, so consecutive cycles may carry different types.
 
 Packing: slot 0 holds a 64-bit type (FP64, int64, uint64) in the whole word,
@@ -201,6 +209,10 @@ fwd          ``ogv_fwd_if.src``           that beat one cycle later (to the
                                           FMA operand stages)
 cpl          ``ogv_cpl_if.unit``          completion report
 ctl          ``ogv_ctl_if.unit``          flush
+res_fault    ``ogv_fault_if.src``         residue reports, NLANES x 6 ports
+             ``[NLANES * 6]``             (port ``l x 6 + 3 s + k``: lane l,
+                                          slot s, checker k; Residue checking)
+inject_i     ``inject_t`` (in)            error injection from the register block
 ============ ============================ ========================================
 
 Read sequencer
@@ -373,23 +385,145 @@ generation, data). A flush clears both.
 Residue checking
 ----------------
 
-Each converter slot's rounder (``ogv_fp_round``) carries its own mod-15
-residue check (rounder chapter), but the slot does not take it: the check
-follows the rounding in the slot's last stage, and with it that stage misses
-the cycle (``bash syn/run_synth.sh edge ogv_misc_syn`` on the revision that
-registered the check into the slot's result: setup worst slack -444.6 ps at
-400 MHz,
-from the stage-2 exponent register through the rounder's shift amount and
-the residue compare). Taking it needs the check split over a further stage
-(the rounder's residue terms registered, the compare a cycle later). The
-hook is in place: each slot has a ``res_err_o`` output registered with its
-stage-3 result (low in this build), the core ``ogv_misc_cvt`` gives
-``res_err_o[1:0]`` with ``out_valid_o``, and the unit ORs the lanes' bits of
-a convert pass into the instruction's completion: a mismatch makes it a
-machine check with cause RESIDUE (an uncorrectable VRF error, cause ECC_UE,
-takes precedence). Not built either: a residue check of the integer-to-FP
-normalization and of the FP-to-integer path, injection, and a report to the
-safety manager under a block code of this unit.
+Every conversion slot has three mod-15 residue checkers (common cell
+``ogv_residue15``; a shift by k multiplies a residue by 2^(k mod 4), a left
+rotation of its four bits, since 2^4 = 1 mod 15; FMA lane chapter, Residue
+checking). Each is gated by the slot's active bit and its stage's valid bit,
+compares a residue predicted from the block's inputs with one generated from
+its outputs, and registers its mismatch:
+
+= ================ ======== ====================================================
+k checker          block    checks
+= ================ ======== ====================================================
+0 rounder          7        the slot's ``ogv_fp_round`` with the registered
+                            check (``REG_CHK = 1``, rounder chapter): FP to FP
+                            and integer to FP (an FP destination)
+1 normalizer       10       the integer-to-FP normalization shift (an integer
+                            source)
+2 FP to integer    11       the alignment shift, the increment and the sign of
+                            an FP-to-integer conversion (an integer destination)
+= ================ ======== ====================================================
+
+Block codes are ``ogv_pkg::res_block_e`` (``BLK_CVT``, ``BLK_CVT_NORM``,
+``BLK_CVT_INT``); the registers chapter lists them for SAF_FIRST.BLOCK,
+SAF_INJECT.BLOCK and SAF_RCNT. A checker checks every active conversion of
+its kind (slot 1: only the pairs of 16- and 32-bit types that use it),
+including those with a NaN, infinite or zero source.
+
+Identities, with res(x) the residue of x read as an unsigned integer, IW the
+slot's integer width (64 or 32), SW = PREC + 2 the rounder's significand
+width (55 or 26) and PREC the slot's precision (53 or 24):
+
+- Rounder (k = 0): the rounder chapter's identity (the denormalizing shift
+  and the rounding, with every dropped bit and the increment). Its check
+  operands are registered with the stage-3 result (``chk_en_i`` = stage 3
+  valid, slot active, FP destination) and compared in the next cycle, the
+  cycle of ``out_valid_o``. It does not cover the rounder's exponent,
+  overflow, packing and special-result multiplexers.
+- Normalizer (k = 1): stage 2 shifts the integer magnitude ``mag`` left by the
+  leading-zero count ``lz`` inside IW bits: ``norm = mag << lz``, whose top SW
+  bits are the rounder's significand and whose ``IW - SW`` low bits (9 or 6)
+  form its sticky bit. No bit of a correct shift leaves the top, so
+  ``res(norm) = res(mag) * 2^(lz mod 4)``. res(mag) (formed in stage 2 from
+  the stage-1 register, beside the leading-zero counter), ``lz mod 4`` and
+  the low bits are registered at the end of stage 2; stage 3 forms
+  res({significand, low bits}) and compares. A count too large shifts a one
+  out of the top and is detected unless the lost bits are a multiple of 15;
+  a count too small (the leading one below the top), the exponent
+  ``IW - 1 - lz``, the sticky OR and the two's complement negation of a
+  negative source (stage 1) are not covered.
+- FP to integer (k = 2), two identities reported as one checker:
+
+  a. Alignment shift (stage 2, compared in stage 3): the significand ``sig``
+     is placed at the top of ``fx = {sig, 0}`` (IW bits, the low ``IW - PREC``
+     bits zero) and ``{fx, 0} >> sh`` (2 IW bits) gives the integer part
+     ``int`` and the IW bits ``low`` below the binary point (guard: the top
+     bit of ``low``; sticky: the OR of the rest). ``sh`` is limited to
+     IW + 1 and at least 8 low bits of ``fx`` are zero, so no one bit leaves
+     the field and ``res(int) + res(low) = res(sig) * 2^((-PREC - sh) mod 4)``
+     (2^IW = 1 mod 15). res(sig) (formed in stage 2 beside the shifter),
+     ``sh mod 4`` and ``low`` are registered at the end of stage 2; stage 3
+     forms res(int) and res(low) and compares.
+  b. Increment and sign (stage 3, compared in the cycle of ``out_valid_o``):
+     with ``m = int + inc``, a result that does not saturate is ``m`` or
+     ``-m`` modulo 2^W (W = 32 or 64 the destination width, zeros above it),
+     so ``res(res_o) = res(int) + inc`` for a positive source, and for a
+     negative source ``1 - (res(int) + inc)`` when ``m != 0`` (``2^W - m``,
+     2^W = 1 mod 15) and 0 when ``m = 0``. The prediction and a flag "not
+     saturated" are registered with the stage-3 result; the next cycle forms
+     res(res_o) from the result register and compares.
+
+  Saturation excludes: a result replaced by the type's limit (NaN source,
+  infinity, positive or negative overflow; NV) has no residue relation with
+  the source, so (b) is off for it; (a) still checks its shift. Not covered:
+  the guard and sticky OR trees and the rounding decision ``inc``, the range
+  comparison (its own magnitude adder) and the saturation multiplexer.
+
+Cycles, for a conversion presented to the core in cycle t (``in_valid_i``):
+the normalizer and the alignment-shift comparisons are made in stage 3
+(cycle t + 2) and registered; the rounder's and the increment's comparisons
+are made in cycle t + 3 from registers loaded at the end of t + 2. Every
+error bit of the conversion is therefore known in cycle t + 3, the cycle of
+its ``out_valid_o``, ``res_o`` and ``flags_o``:
+
+- ``res_err_o[s]`` (core output) is high in cycle t + 3, with
+  ``out_valid_o``, when any check of slot s mismatched on that conversion
+  (combinational from the check registers).
+- ``chk_err_o[3 s + k]`` (core output) is the registered error of checker k
+  of slot s: high in cycle t + 4, the cycle after ``out_valid_o``, for one
+  cycle per mismatching conversion.
+
+The unit takes ``res_err_o`` in the gather stage, which is the cycle of
+``out_valid_o`` (the convert pass's gather cycle): the pass's beat enters the
+result queue with the residue bit already in the instruction's
+accumulation, so the completion of that instruction is a machine check with
+cause RESIDUE (an uncorrectable VRF error, cause ECC_UE, takes precedence).
+The machine check is precise: it is the instruction of the mismatching pass,
+and no completion needs to wait. ``chk_err_o`` goes to the safety manager
+unchanged (it is the checker's report register): port ``l x 6 + 3 s + k`` of
+the unit's ``res_fault`` array, source RESIDUE, PIPE 3, LANE l, BLOCK of
+checker k, SUB s; the safety manager sees the report in cycle t + 4, sets
+``fault_level_o`` in t + 5 and ``irq_fault_o`` in t + 7 (safety manager
+chapter, Latency): within 8 cycles of every comparison.
+
+Exactly once: the core's stage valid bits are not flushed (a conversion the
+core accepted always reaches its checks), so every conversion the core takes
+is checked once and each mismatching checker reports once, whatever a flush
+does to the instruction. An instruction flushed before its completion reports
+FLUSHED; its mismatch is still reported to the safety manager. Two lanes or
+slots mismatching in one cycle report on their own ports (the safety manager
+counts the cycle once, per block code once).
+
+Injection
+~~~~~~~~~
+
+``inject_i`` (``ogv_safety_pkg::inject_t``): a request with TARGET 0
+(residue), PIPE 3, LANE l below NLANES and BLOCK 7, 10 or 11 arms the
+converter core of lane l (``inj_i``, ``ogv_pkg::res_inj_t``) with that block
+and SUB (the slot). The core holds one armed flip; a new arming request for
+that lane replaces one not yet applied (requests for other lanes, other
+pipes or other blocks leave it). The armed checker applies it once, at the
+next conversion it checks (rounder: the next active FP destination in that
+slot; normalizer: the next active integer source; FP to integer: the next
+active integer destination), by flipping bit 0 of its observed residue in
+its comparison (the FP-to-integer checker: in the alignment-shift
+comparison), which always makes it mismatch: one ``res_err_o`` pulse of that
+slot with that conversion's ``out_valid_o``, one ``chk_err_o`` pulse of that
+checker one cycle later, and no other. Hence SAF_SYND bit 0, SAF_FIRST with
+PIPE 3, LANE, BLOCK and SUB as written, SAF_CNT(0) and SAF_RCNT(BLOCK) + 1,
+and the instruction of that pass completes MCHECK with cause RESIDUE (unless
+it is flushed first, or has an uncorrectable VRF error). The armed state is
+control state (reset); it stays armed across instructions and flushes until
+it is applied. SUB 1 with a 64-bit type never applies (slot 1 is unused for
+those pairs) and stays armed until a 16- or 32-bit conversion in slot 1.
+
+Timing: no residue tree follows the rounder or the integer adder in stage 3.
+Stage 2 gains the residue trees of ``mag`` and ``sig`` beside the
+leading-zero counter and the alignment shifter (both read stage-1
+registers); stage 3 gains residue trees of stage-2 registers beside the
+rounder; the cycle of ``out_valid_o`` gains the rounder's and the
+increment's residue trees and comparisons (from registers) before the
+gather stage's machine-check bit.
 
 Bound checker
 -------------
@@ -408,8 +542,10 @@ Limitations
 - Forwarding reaches the FMA pipes only: store data and this pipe's own
   reads of a result take it from the VRF, from the cycle after its write
   (the store path has no forwarding input from any pipe).
-- Residue checks of the converters: hook only, the rounders' checks are
-  not taken (timing; see Residue checking).
+- Residue checks of the converters: the gaps of each identity are listed in
+  Residue checking (normalizer: a leading-zero count too small, the exponent
+  and the negation; FP to integer: the rounding decision, the range
+  comparison and the saturation multiplexer; rounder: exponent and packing).
 - History buffer: the pipe's writes are saved like every writer's (the
   writeback network looks up the save bit of the write's tag); this unit
   has no part of its own in the trap sequence beyond dropping its work at

@@ -1,39 +1,47 @@
 Single-rounding rounder
 =======================
 
-``ogv_fp_round`` (``rtl/fpu_common/``) is the one rounder of the unit. The FMA
-lanes and the misc and convert pipe's converters use it; the divide unit uses
-its variant with a registered residue check, ``ogv_fp_round_reg`` (below).
-It rounds an unrounded value once to a format
+``ogv_fp_round`` (``rtl/fpu_common/``) is the one rounder of the unit: the
+FMA lanes, the misc and convert pipe's converters and the divide unit use
+it. It rounds an unrounded value once to a format
 chosen at run time, denormalizing before rounding, and packs the result with
 its flags. Its construction follows "Formal Verification of the VAMP Floating
 Point Unit", section 3.2 (eta-computation, sticky collapse, significand
 rounding, post-normalization, exponent rounding) and "SIMD Multi Format
 Floating-Point Unit on the IBM z15", section II.F (leading-zero correction
-combined with rounding). It is purely combinational.
+combined with rounding). The rounding is purely combinational; the parameter
+``REG_CHK`` chooses where its residue check is compared (below).
 
 Files (all in ``rtl/fpu_common/``, listed in ``rtl/fma/lane.f``):
 ``ogv_fp_round_core`` is the rounding datapath and gives the residue check's
 operands; ``ogv_fp_round_rchk`` generates their residues and compares them;
-``ogv_fp_round`` is the core with the check in the same cycle;
-``ogv_fp_round_reg`` the core with the check's operands registered and the
-comparison one cycle later. All four have the same rounding logic, so
-``res_o`` and ``flags_o`` are the same function and have the same paths in
-both variants.
+``ogv_fp_round`` is the module every caller instantiates: the core, the
+residue of the input significand and the comparison, with the check's
+operand registers between them when ``REG_CHK = 1``. ``res_o`` and
+``flags_o`` are the same function with the same paths for both values of
+``REG_CHK``.
 
 Parameters and ports
 --------------------
 
-``ogv_fp_round #(PREC = 53, DENORM = 1)``; ``SW = PREC + 2`` is the
+``ogv_fp_round #(PREC = 53, DENORM = 1, REG_CHK = 0)``; ``SW = PREC + 2`` is the
 significand input width. PREC is the widest precision the instance supports:
 53 handles FP64, FP32, FP16 and BF16; 24 handles FP32, FP16 and BF16 (FP64
 packs a zero fraction and must not be selected). ``DENORM = 0`` is for a
 caller that denormalizes itself (``exp_i`` is then never below emin): the
 right shift of step 1 then only applies the one-place correction.
+``REG_CHK = 0`` compares the residue check in the rounding cycle;
+``REG_CHK = 1`` registers its operands and compares one cycle later
+(Registered check, below).
 
 ================ ===== ==========================================================
 port             dir   meaning
 ================ ===== ==========================================================
+clk              in    clock of the check operand registers (``REG_CHK = 1``);
+                       unused with ``REG_CHK = 0``
+chk_en_i         in    load the check operand registers (``REG_CHK = 1``: the
+                       caller's round-stage valid bit); unused with
+                       ``REG_CHK = 0``
 fmt_i            in    ``ogv_pkg::fp_fmt_e``: result format (the descriptor:
                        precision, bias, emin and emax come from
                        ``ogv_fpu_pkg::fmt_prec/fmt_bias/fmt_emin/fmt_emax``)
@@ -52,11 +60,12 @@ res_o            out   [64] packed result in the low bits of the format,
                        zeros above (FP32 in [31:0], FP16/BF16 in [15:0])
 flags_o          out   ``flags_t``: NX, UF, OF (DZ and NV only through
                        spec_flags_i)
-res_inj_i        in    flip bit 0 of the output-side residue (injection: the
-                       check then mismatches)
-res_err_o        out   residue mismatch of this rounding (combinational: the
-                       caller gates it with its stage's valid bit and
-                       registers it)
+res_inj_i        in    flip bit 0 of the output-side residue in the comparison
+                       cycle (injection: the check then mismatches)
+res_err_o        out   residue mismatch (combinational: of this rounding with
+                       ``REG_CHK = 0``, of the rounding captured in the
+                       previous cycle with ``REG_CHK = 1``; the caller gates it
+                       with the valid bit of that cycle and registers it)
 ================ ===== ==========================================================
 
 Input contract
@@ -135,37 +144,39 @@ Every bit that the shift or the rounding drops is in the left side, the
 increment on the right, so a correct rounding never mismatches; the
 overflow, packing and special-result multiplexers after the significand are
 not covered (no residue relation). Every instance has the check, since it is
-part of the module: the FMA lanes use it (checker 7 of each path), the
-converters of the misc and convert pipe do not take it yet (timing, misc
-and convert pipe chapter), and the divide unit gets it with the module; each
-caller gates
-``res_err_o`` with its stage's valid bit, registers it and reports it to the
-safety manager under its own block code (rounder 5 in the FMA lanes). A
-caller without a residue report yet ties ``res_inj_i`` low and leaves
-``res_err_o`` unread, which the specification lists as a missing check of that
-unit.
+part of the module: the FMA lanes compare it in the rounding stage
+(``REG_CHK = 0``, checker 7 of each path), the divide lane and the
+converters of the misc and convert pipe one cycle later (``REG_CHK = 1``);
+each caller gates ``res_err_o`` with its valid bit, registers it and reports
+it to the safety manager under its own block code (rounder 5 in the FMA
+lanes, divide 6, convert rounder 7).
 
-Registered check (``ogv_fp_round_reg``)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Registered check (``REG_CHK = 1``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 In the same cycle the check puts three residue trees (of ``rounded``, of the
 bits dropped by the rounding and of ``low``) and the comparison after the
 incrementer and the shifter. Where that stage has no room (the divide
-lane's round stage, divide and square root chapter, Timing), the variant
-``ogv_fp_round_reg`` adds two ports, ``clk`` and ``chk_en_i``. In a cycle with
-``chk_en_i`` high (the caller's round stage valid) it registers the check's
-operands: ``rounded`` (XW bits), the bits dropped by the rounding (SW), the
-bits dropped by the shift (XW), the residue of ``sig_i`` (4 bits, formed in
-the stage: ``sig_i`` is an early input), the increment and the shift and LSB
-positions mod 4 (5 bits), 3 SW + 11 bits in all. In the next cycle the
-residue trees and the comparison work on those registers: ``res_err_o`` is
-then the mismatch of the captured rounding (combinational from the operand
-registers), and ``res_inj_i`` in that cycle flips its residue bit. The caller
-gates ``res_err_o`` with a registered copy of its round-stage valid bit and
-registers it, so its error bit comes one cycle later than with
-``ogv_fp_round``. The operand registers are datapath registers (loaded with
-``chk_en_i``, not reset); the caller's valid bit is reset. The identity and
-its coverage are the same as above.
+lane's round stage, divide and square root chapter, Timing; the converter
+slot's stage 3, misc and convert pipe chapter, Residue checking), the caller
+sets ``REG_CHK = 1``. In a cycle with ``chk_en_i`` high (the caller's round
+stage valid) the module registers the check's operands: ``rounded`` (XW
+bits), the bits dropped by the rounding (SW), the bits dropped by the shift
+(XW), the residue of ``sig_i`` (4 bits, formed in the stage: ``sig_i`` is an
+early input), the increment and the shift and LSB positions mod 4 (5 bits),
+3 SW + 11 bits in all. In the next cycle the residue trees and the
+comparison work on those registers: ``res_err_o`` is then the mismatch of the
+captured rounding (combinational from the operand registers), and
+``res_inj_i`` in that cycle flips its residue bit. The caller gates
+``res_err_o`` with a registered copy of its round-stage valid bit, so its
+error is known one cycle later than with ``REG_CHK = 0``. The operand
+registers are datapath registers (loaded with ``chk_en_i``, not reset); the
+caller's valid bit is reset. The identity and its coverage are the same as
+above.
+
+With ``REG_CHK = 0`` the module has no register: ``clk`` and ``chk_en_i``
+are unused (the FMA lanes connect their clock and tie ``chk_en_i`` low), so
+one module serves every caller and the two variants cannot drift apart.
 
 Use by other units
 ------------------

@@ -35,10 +35,15 @@ checkers it has (a single port tied to zero is legal): NFMA * NLANES * 16
 ports of the FMA lanes, in the order pipe, lane, sub-datapath, checker (the
 FMA pipe chapter gives the index), each report naming its pipe, lane, block
 code and sub-datapath. The divide and convert units add their ports after
-these. The divide unit's port (block BLK_DIV, sub-datapath = the lane's
-half) carries both checks of each lane half, the recurrence's and the
+these: first one port of the divide unit, then NLANES * 6 ports of the misc
+and convert pipe. The divide unit's port (block BLK_DIV, sub-datapath = the
+lane's half) carries both checks of each lane half, the recurrence's and the
 rounder's (divide and square root chapter, Residue check); its injection
-(pipe 3, block BLK_DIV) flips both at once. Fault reports are
+(pipe 3, block BLK_DIV) flips both at once. The misc and convert pipe's port
+``l * 6 + 3 * s + k`` is checker k (0 rounder BLK_CVT, 1 integer-to-FP
+normalizer BLK_CVT_NORM, 2 FP-to-integer path BLK_CVT_INT) of slot s of lane
+l's converter, reporting pipe 3, lane l, that block and sub-datapath s (misc
+and convert pipe chapter, Residue checking). Fault reports are
 valid-only: each checker registers its report and raises valid for one cycle
 per fault, so every report is counted exactly once; the safety manager always
 accepts.
@@ -57,7 +62,7 @@ Behaviour
 - Counters: 8 bits per source, +1 per cycle in which the source reports
   (several residue ports in one cycle count once), saturating at 255, cleared
   by a write of the source's counter register (SAF_CNT). Residue errors are
-  also counted per block code (SAF_RCNT, 10 counters): +1 per cycle in which
+  also counted per block code (SAF_RCNT, 12 counters): +1 per cycle in which
   a residue port of that block reports, saturating, cleared by a write.
 - Fault level: the highest level among the set syndrome bits (1 corrected
   ECC; 2 residue, uncorrectable ECC, lane compare; 3 watchdog, AXI timeout),

@@ -16,6 +16,24 @@ package ogv_misc_pkg;
   // Result queue entries (completed destination beats waiting for a write).
   localparam int unsigned RQ_DEPTH = 4;
 
+  // Residue checkers of a converter slot (k = 0 rounder, 1 integer-to-FP
+  // normalizer, 2 FP-to-integer path) and of a converter core (two slots):
+  // checker k of slot s is index s * CVT_NCHK_SLOT + k.
+  localparam int unsigned CVT_NCHK_SLOT = 3;
+  localparam int unsigned CVT_NCHK = 2 * CVT_NCHK_SLOT;
+  localparam int unsigned CHK_RND = 0;
+  localparam int unsigned CHK_NORM = 1;
+  localparam int unsigned CHK_INT = 2;
+
+  // Block code of converter checker k (0 to CVT_NCHK_SLOT - 1).
+  function automatic ogv_pkg::res_block_e cvt_chk_block(int unsigned k);
+    case (k)
+      CHK_RND:  return ogv_pkg::BLK_CVT;
+      CHK_NORM: return ogv_pkg::BLK_CVT_NORM;
+      default:  return ogv_pkg::BLK_CVT_INT;
+    endcase
+  endfunction
+
   // Element width in bits of a conversion type.
   function automatic int unsigned type_width(ogv_pkg::elem_type_e t);
     case (t)

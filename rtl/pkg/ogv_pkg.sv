@@ -408,18 +408,20 @@ package ogv_pkg;
 
   // Residue-checked base blocks (position in a fault report's block field).
   typedef enum logic [3:0] {
-    BLK_FORMAT = 4'd0,
-    BLK_ALIGN  = 4'd1,
-    BLK_MUL    = 4'd2,
-    BLK_ADD    = 4'd3,
-    BLK_NORM   = 4'd4,
-    BLK_ROUND  = 4'd5,
-    BLK_DIV    = 4'd6,
-    BLK_CVT    = 4'd7,
-    BLK_ALIGN2 = 4'd8,  // aligner, second (fine) stage; BLK_ALIGN is the first
-    BLK_LZA    = 4'd9   // leading-zero anticipator (leading-one position check)
+    BLK_FORMAT   = 4'd0,
+    BLK_ALIGN    = 4'd1,
+    BLK_MUL      = 4'd2,
+    BLK_ADD      = 4'd3,
+    BLK_NORM     = 4'd4,
+    BLK_ROUND    = 4'd5,
+    BLK_DIV      = 4'd6,
+    BLK_CVT      = 4'd7,   // converter rounder
+    BLK_ALIGN2   = 4'd8,   // aligner, second (fine) stage; BLK_ALIGN is the first
+    BLK_LZA      = 4'd9,   // leading-zero anticipator (leading-one position check)
+    BLK_CVT_NORM = 4'd10,  // converter: integer-to-FP normalization shift
+    BLK_CVT_INT  = 4'd11   // converter: FP-to-integer shift, increment and sign
   } res_block_e;
-  localparam int unsigned NRBLK = 10;  // residue block codes (per-block counters)
+  localparam int unsigned NRBLK = 12;  // residue block codes (per-block counters)
   localparam int unsigned RESIDUE_MOD = 15;
   localparam int unsigned RESIDUE_W = 4;
 

@@ -23,7 +23,7 @@ SAF_LEVEL = 0x208
 SAF_INJECT = 0x20C
 SAF_CNT0 = 0x240  # source i at +4i
 SAF_RCNT0 = 0x2C0  # residue block b at +4b
-NRBLK = 10  # residue block codes
+NRBLK = 12  # residue block codes
 LC_CTRL = 0x280
 LC_STATUS = 0x284
 

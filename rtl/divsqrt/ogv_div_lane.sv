@@ -397,8 +397,9 @@ module ogv_div_lane (
   logic   [ 1:0] rnd_err;
   logic   [ 1:0] inj_now;
 
-  ogv_fp_round_reg #(
-      .PREC(53)
+  ogv_fp_round #(
+      .PREC   (53),
+      .REG_CHK(1'b1)
   ) u_round0 (
       .clk         (clk),
       .chk_en_i    (state_q == ST_RND),
@@ -417,8 +418,9 @@ module ogv_div_lane (
       .res_err_o   (rnd_err[0])
   );
 
-  ogv_fp_round_reg #(
-      .PREC(24)
+  ogv_fp_round #(
+      .PREC   (24),
+      .REG_CHK(1'b1)
   ) u_round1 (
       .clk         (clk),
       .chk_en_i    (state_q == ST_RND),

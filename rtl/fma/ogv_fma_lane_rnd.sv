@@ -4,7 +4,9 @@
 //            S5/S6 register; S6 FP64 rounder and the result register (FP64
 //            rounded result, or the early result for the 32-bit formats).
 //            The normalizer outputs go back to the lane's residue checkers;
-//            each rounder's residue mismatch is returned unregistered.
+//            each rounder's residue mismatch is returned unregistered (the
+//            rounders compare in their own stage, REG_CHK 0: clock connected
+//            but unused, chk_en_i tied low).
 // Latency  : early_res_o and is_fp64_s6_o registered at the end of S5
 //            (en_s5_i), res_o and flags_o at the end of S6 (en_s6_i).
 // Handshake: none: stage enables from the lane's valid pipeline.
@@ -134,9 +136,12 @@ module ogv_fma_lane_rnd #(
   assign sticky_lo_s5 = nsticky_w | (|nsig_w[SW_W-SW_N-1:0]);
 
   ogv_fp_round #(
-      .PREC  (PN_PREC),
-      .DENORM(1'b0)
+      .PREC   (PN_PREC),
+      .DENORM (1'b0),
+      .REG_CHK(1'b0)
   ) u_round_lo (
+      .clk         (clk),
+      .chk_en_i    (1'b0),
       .fmt_i       (res_fmt_w_i),
       .rm_i        (rm_w_i),
       .sign_i      (sign_w_s5),
@@ -153,9 +158,12 @@ module ogv_fma_lane_rnd #(
   );
 
   ogv_fp_round #(
-      .PREC  (PN_PREC),
-      .DENORM(1'b0)
+      .PREC   (PN_PREC),
+      .DENORM (1'b0),
+      .REG_CHK(1'b0)
   ) u_round_hi (
+      .clk         (clk),
+      .chk_en_i    (1'b0),
       .fmt_i       (res_fmt_n_i),
       .rm_i        (rm_n_i),
       .sign_i      (sign_n_s5),
@@ -214,9 +222,12 @@ module ogv_fma_lane_rnd #(
   flags_t        flags_w_s6;
 
   ogv_fp_round #(
-      .PREC  (PW_PREC),
-      .DENORM(1'b0)
+      .PREC   (PW_PREC),
+      .DENORM (1'b0),
+      .REG_CHK(1'b0)
   ) u_round_w (
+      .clk         (clk),
+      .chk_en_i    (1'b0),
       .fmt_i       (res_fmt_w_s6),
       .rm_i        (rm_w_s6),
       .sign_i      (sign_w_s6),

@@ -15,7 +15,3 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/misc/ogv_misc.sv" -match "*'g_pass'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/misc/ogv_misc_elem.sv" -match "*'ca'*"
 // Latency figures of the specification, read by the benches.
 lint_off -rule UNUSEDPARAM -file "*rtl/misc/ogv_misc_pkg.sv" -match "*CVT_WR_LAT*"
-// The rounder's residue check of a converter slot is not taken: after the
-// rounding it misses the 400 MHz cycle in the slot's last stage (misc and
-// convert pipe chapter, Residue checking).
-lint_off -rule UNUSEDSIGNAL -file "*rtl/misc/ogv_misc_cvt_slot.sv" -match "*'rnd_res_chk'*"

@@ -6,7 +6,8 @@
 //            gather of a destination beat's passes with the tail merge; flags
 //            and the lowest trapping element; result queue; VRF write of
 //            generation !par_vd[j] after WAW/WAR (like the load path), held
-//            until granted; completion report (MVFS result in it).
+//            until granted; completion report (MVFS result in it); the
+//            converters' residue reports to the safety manager, injection.
 // Latency  : from the grant of a pass's last read: short operations write in
 //            cycle SHORT_LAT = 3, converts in CVT_WR_LAT = 6 (empty result
 //            queue, immediate grant); completion the cycle after the last
@@ -17,28 +18,33 @@
 //            ctl.flush drops every instruction: no write or completion in or
 //            after its cycle.
 module ogv_misc #(
-    parameter ogv_pkg::cfg_t CFG = ogv_pkg::CFG_EDGE
+    parameter  ogv_pkg::cfg_t CFG  = ogv_pkg::CFG_EDGE,
+    localparam int unsigned   NCHK = CFG.nlanes * ogv_misc_pkg::CVT_NCHK
 ) (
     // clock and reset
-    input  logic                clk,
-    input  logic                rst_ni,
+    input  logic                    clk,
+    input  logic                    rst_ni,
     // MISC uops from issue
-           ogv_uop_if.dst       uop_i,
+           ogv_uop_if.dst           uop_i,
     // scoreboard view and read events
-           ogv_sb_if.client     sb,
+           ogv_sb_if.client         sb,
     // VRF shared read port client
-           ogv_vrf_rd_if.client rd,
+           ogv_vrf_rd_if.client     rd,
     // writeback network writer (variable latency)
-           ogv_vrf_wr_if.client wr,
+           ogv_vrf_wr_if.client     wr,
     // forwarding: result-queue head now (FMA RAW rule), its beat a cycle later
-    output logic                fwd_pend_o,
-    output ogv_pkg::slot_t      fwd_pend_slot_o,
-    output logic                fwd_pend_par_o,
-           ogv_fwd_if.src       fwd,
+    output logic                    fwd_pend_o,
+    output ogv_pkg::slot_t          fwd_pend_slot_o,
+    output logic                    fwd_pend_par_o,
+           ogv_fwd_if.src           fwd,
     // completion report
-           ogv_cpl_if.unit      cpl,
+           ogv_cpl_if.unit          cpl,
     // commit broadcast (flush)
-           ogv_ctl_if.unit      ctl
+           ogv_ctl_if.unit          ctl,
+    // converter residue checkers (index lane * CVT_NCHK + slot * CVT_NCHK_SLOT
+    // + k) and the safety manager's injection request
+           ogv_fault_if.src         res_fault      [NCHK],
+    input  ogv_safety_pkg::inject_t inject_i
 );
 
   import ogv_pkg::*;
@@ -51,6 +57,7 @@ module ogv_misc #(
   localparam int unsigned UW = $bits(uop_t);
   localparam int unsigned RQ_CNT_W = $clog2(RQ_DEPTH + 1);
   localparam int unsigned FL_W = $clog2(RQ_DEPTH + CVT_LAT + 4);
+  localparam logic [1:0] MISC_PIPE = 2'd3;  // fault-report pipe index of divide/convert
 
   if (!ogv_pkg::cfg_legal(CFG) || NL > MAX_LANES || CFG.uq_depth < 1) begin : g_chk
     $fatal(1, "ogv_misc: illegal configuration");
@@ -262,7 +269,29 @@ module ogv_misc #(
     end
   end
 
+  // Converter residue checks: a residue injection for pipe 3, this lane and
+  // a convert block arms the lane's core; every checker reports by itself
+  // (registered in the core), whatever a flush does to the instruction.
+  logic [NL-1:0][CVT_NCHK-1:0] cchk_err;
+
   for (genvar l = 0; l < NL; l++) begin : g_cvt_lane
+    res_inj_t inj;
+
+    assign inj.valid = inject_i.valid && (inject_i.target == ogv_safety_pkg::INJ_RESIDUE) &&
+        (inject_i.pipe == MISC_PIPE) && (inject_i.lane == 3'(l)) &&
+        (inject_i.block inside {BLK_CVT, BLK_CVT_NORM, BLK_CVT_INT});
+    assign inj.block = inject_i.block;
+    assign inj.sub = inject_i.sub;
+
+    for (genvar c = 0; c < CVT_NCHK; c++) begin : g_rep
+      assign res_fault[l*CVT_NCHK+c].valid      = cchk_err[l][c];
+      assign res_fault[l*CVT_NCHK+c].info.src   = FSRC_RESIDUE;
+      assign res_fault[l*CVT_NCHK+c].info.pipe  = MISC_PIPE;
+      assign res_fault[l*CVT_NCHK+c].info.lane  = 3'(l);
+      assign res_fault[l*CVT_NCHK+c].info.block = cvt_chk_block(c % CVT_NCHK_SLOT);
+      assign res_fault[l*CVT_NCHK+c].info.sub   = (c >= CVT_NCHK_SLOT);
+    end
+
     ogv_misc_cvt u_cvt (
         .clk        (clk),
         .rst_ni     (rst_ni),
@@ -275,7 +304,9 @@ module ogv_misc #(
         .out_valid_o(cvt_ovalid[l]),
         .res_o      (cres[l]),
         .flags_o    (cflags[l]),
-        .res_err_o  (cres_err[l])
+        .inj_i      (inj),
+        .res_err_o  (cres_err[l]),
+        .chk_err_o  (cchk_err[l])
     );
   end
 
@@ -386,7 +417,8 @@ module ogv_misc #(
     end
   end
 
-  // Residue mismatch of a converter pass (hook of the converters' checks).
+  // Residue mismatch of a converter pass: the cores give it with their
+  // outputs, so it joins the pass's beat and its instruction's completion.
   logic pass_res;
   assign pass_res = g_cvt && (cres_err != '0);
 

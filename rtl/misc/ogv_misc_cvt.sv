@@ -8,10 +8,12 @@
 //            bits; slot 1 is bits [63:32] ([47:32] for 16-bit types), used
 //            only when both types are 16- or 32-bit. Inactive or unused slots
 //            give zero result and flags; bits above an element are zero.
+//            Three residue checkers per slot (rounder, integer-to-FP
+//            normalizer, FP-to-integer path); inj_i arms one flip, held until
+//            the chosen checker applies it.
 // Latency  : ogv_misc_pkg::CVT_LAT = 3 cycles, fully pipelined (stage 1
 //            unpack or integer magnitude, stage 2 shift, stage 3 rounding).
-//            res_err_o: residue hook per slot, low in this build (the
-//            rounders' checks are not taken; misc chapter, Residue checking).
+//            res_err_o with out_valid_o; chk_err_o one cycle later.
 // Handshake: in_valid_i only; out_valid_o is in_valid_i delayed by CVT_LAT.
 module ogv_misc_cvt (
     input logic clk,
@@ -25,7 +27,13 @@ module ogv_misc_cvt (
     output logic out_valid_o,  // in_valid_i delayed by ogv_misc_pkg::CVT_LAT cycles
     output logic [63:0] res_o,
     output ogv_pkg::flags_t [1:0] flags_o,
-    output logic [1:0] res_err_o  // residue hook per slot, with out_valid_o (low)
+    // residue checks: injection request of this lane (block BLK_CVT,
+    // BLK_CVT_NORM or BLK_CVT_INT, sub = slot)
+    input ogv_pkg::res_inj_t inj_i,
+    // per slot: a check of the conversion on res_o mismatched (with out_valid_o)
+    output logic [1:0] res_err_o,
+    // checker errors (index slot * CVT_NCHK_SLOT + k), the cycle after out_valid_o
+    output logic [ogv_misc_pkg::CVT_NCHK-1:0] chk_err_o
 );
 
   import ogv_pkg::*;
@@ -50,7 +58,9 @@ module ogv_misc_cvt (
   logic [ 1:0] act;
   logic [63:0] res0;
   logic [31:0] res1;
-  logic [ 1:0] res_err;
+  logic [ 2:0] slot_inj  [2];
+  logic [ 2:0] slot_taken[2];
+  logic [ 2:0] slot_err  [2];
 
   assign pair = (type_width(stype_i) != 64) && (type_width(dtype_i) != 64);
   assign act  = {act_i[1] && pair, act_i[0]};
@@ -59,36 +69,100 @@ module ogv_misc_cvt (
       .PREC(53),
       .IW  (64)
   ) u_slot0 (
-      .clk      (clk),
-      .en_i     ({vld_q[1:0], in_valid_i}),
-      .stype_i  (stype_i),
-      .dtype_i  (dtype_i),
-      .rm_i     (rm_i),
-      .act_i    (act[0]),
-      .src_i    (src_i),
-      .res_o    (res0),
-      .flags_o  (flags_o[0]),
-      .res_err_o(res_err[0])
+      .clk        (clk),
+      .rst_ni     (rst_ni),
+      .en_i       ({vld_q, in_valid_i}),
+      .stype_i    (stype_i),
+      .dtype_i    (dtype_i),
+      .rm_i       (rm_i),
+      .act_i      (act[0]),
+      .src_i      (src_i),
+      .res_o      (res0),
+      .flags_o    (flags_o[0]),
+      .inj_i      (slot_inj[0]),
+      .inj_taken_o(slot_taken[0]),
+      .err_o      (slot_err[0])
   );
 
   ogv_misc_cvt_slot #(
       .PREC(24),
       .IW  (32)
   ) u_slot1 (
-      .clk      (clk),
-      .en_i     ({vld_q[1:0], in_valid_i}),
-      .stype_i  (stype_i),
-      .dtype_i  (dtype_i),
-      .rm_i     (rm_i),
-      .act_i    (act[1]),
-      .src_i    (src_i[63:32]),
-      .res_o    (res1),
-      .flags_o  (flags_o[1]),
-      .res_err_o(res_err[1])
+      .clk        (clk),
+      .rst_ni     (rst_ni),
+      .en_i       ({vld_q, in_valid_i}),
+      .stype_i    (stype_i),
+      .dtype_i    (dtype_i),
+      .rm_i       (rm_i),
+      .act_i      (act[1]),
+      .src_i      (src_i[63:32]),
+      .res_o      (res1),
+      .flags_o    (flags_o[1]),
+      .inj_i      (slot_inj[1]),
+      .inj_taken_o(slot_taken[1]),
+      .err_o      (slot_err[1])
   );
 
   // Slot 0 results narrower than 64 bits have zeros above their element.
-  assign res_o     = res0 | {res1, 32'b0};
-  assign res_err_o = res_err & {2{out_valid_o}};
+  assign res_o = res0 | {res1, 32'b0};
+
+  // ---------------------------------------------------------------------------
+  // Residue injection: one armed flip (block, slot) until its checker applies
+  // it; a new request replaces it. Control state, reset.
+  // ---------------------------------------------------------------------------
+  logic       armed_q;
+  res_block_e arm_block_q;
+  logic       arm_sub_q;
+  logic       taken;
+
+  assign taken = (slot_taken[0] != '0) || (slot_taken[1] != '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) armed_q <= 1'b0;
+    else if (inj_i.valid) armed_q <= 1'b1;
+    else if (taken) armed_q <= 1'b0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) begin
+      arm_block_q <= BLK_CVT;
+      arm_sub_q   <= 1'b0;
+    end else if (inj_i.valid) begin
+      arm_block_q <= inj_i.block;
+      arm_sub_q   <= inj_i.sub;
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      for (int k = 0; k < CVT_NCHK_SLOT; k++) begin
+        slot_inj[s][k] = armed_q && (arm_sub_q == 1'(s)) && (arm_block_q == cvt_chk_block(k));
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Errors: per slot with out_valid_o (to the unit's gather stage), and per
+  // checker registered (the report to the safety manager)
+  // ---------------------------------------------------------------------------
+  logic [CVT_NCHK-1:0] chk_err;
+  logic [CVT_NCHK-1:0] chk_err_q;
+
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      for (int k = 0; k < CVT_NCHK_SLOT; k++) begin
+        chk_err[s*CVT_NCHK_SLOT+k] = out_valid_o && slot_err[s][k];
+      end
+    end
+  end
+
+  assign res_err_o = {chk_err[CVT_NCHK-1-:CVT_NCHK_SLOT] != '0, chk_err[CVT_NCHK_SLOT-1:0] != '0};
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) chk_err_q <= '0;
+    else chk_err_q <= chk_err;
+  end
+
+  assign chk_err_o = chk_err_q;
 
 endmodule

@@ -6,17 +6,23 @@
 //            alignment shift (guard and sticky bits). Stage 3: ogv_fp_round
 //            for FP results, or the integer increment, range check and
 //            saturation. Result in the low bits of res_o, zeros above.
-//            res_err_o: residue hook of an active FP result (stage 3
-//            register), low: the rounder's check is not taken (timing).
-// Latency  : 3 cycles; en_i[k] is the valid bit of stage k + 1's input.
+//            Residue checkers (misc chapter, Residue checking): k 0 rounder
+//            (registered check), 1 integer-to-FP normalization, 2 FP-to-
+//            integer shift, increment and sign; inj_i[k] flips checker k's
+//            observed residue at its next check (inj_taken_o[k]).
+// Latency  : 3 cycles; en_i[k] is the valid bit of stage k + 1's input,
+//            en_i[3] that of the result registers. err_o[k] is the error of
+//            the conversion on res_o, valid with en_i[3] (registered, or
+//            combinational from check registers).
 // Handshake: none (the core carries the valid bits).
 module ogv_misc_cvt_slot #(
     parameter int unsigned PREC = 53,
     parameter int unsigned IW   = 64
 ) (
-    // clock and stage enables
+    // clock, reset (checker errors) and stage enables
     input  logic                         clk,
-    input  logic                [   2:0] en_i,
+    input  logic                         rst_ni,
+    input  logic                [   3:0] en_i,
     // conversion
     input  ogv_pkg::elem_type_e          stype_i,
     input  ogv_pkg::elem_type_e          dtype_i,
@@ -26,8 +32,10 @@ module ogv_misc_cvt_slot #(
     // result (stage 3 registers)
     output logic                [IW-1:0] res_o,
     output ogv_pkg::flags_t              flags_o,
-    // residue mismatch of this conversion (stage 3 register; hook, see below)
-    output logic                         res_err_o
+    // residue checkers: injection (armed level, applied), errors with en_i[3]
+    input  logic                [   2:0] inj_i,
+    output logic                [   2:0] inj_taken_o,
+    output logic                [   2:0] err_o
 );
 
   import ogv_pkg::*;
@@ -37,6 +45,10 @@ module ogv_misc_cvt_slot #(
   localparam int unsigned SW = PREC + 2;  // rounder significand width
   localparam int unsigned LZ_W = $clog2(IW + 1);
   localparam int unsigned SH_W = $clog2(IW + 2);
+
+  // FP to integer: the shifted field {sig, 0} * 2^IW / 2^sh has the residue
+  // res(sig) * 2^(2 IW - PREC - sh), a rotation by (-PREC - sh) mod 4.
+  localparam logic [1:0] F2I_ROT = 2'((4 - PREC % 4) % 4);
 
   if (!((PREC == 53 && IW == 64) || (PREC == 24 && IW == 32))) begin : g_chk
     $fatal(1, "ogv_misc_cvt_slot: PREC 53 with IW 64, or PREC 24 with IW 32");
@@ -170,20 +182,52 @@ module ogv_misc_cvt_slot #(
   assign s2_guard   = wide[IW-1];
   assign s2_isticky = |wide[IW-2:0];
 
-  op_t                op2_q;
-  logic               sign2_q;
-  fp_class_t          cls2_q;
-  logic               izero2_q;
-  exp_t               exp2_q;
-  logic      [SW-1:0] sig2_q;
-  logic               sticky2_q;
-  logic      [IW-1:0] int2_q;
-  logic               guard2_q;
-  logic               isticky2_q;
-  logic               ovf2_q;
+  // Residue check operands of stage 2: the residues of the stage-1 registers
+  // (beside the leading-zero counter and the shifter), the shift amounts mod
+  // 4 and the bits below the rounder's significand or the integer part.
+  res_t r_mag;
+  res_t r_fsig;
+
+  ogv_residue15 #(
+      .WIDTH(IW)
+  ) u_res_mag (
+      .data_i(mag1_q),
+      .res_o (r_mag)
+  );
+
+  ogv_residue15 #(
+      .WIDTH(PREC)
+  ) u_res_fsig (
+      .data_i(sig1_q),
+      .res_o (r_fsig)
+  );
+
+  op_t                   op2_q;
+  logic                  sign2_q;
+  fp_class_t             cls2_q;
+  logic                  izero2_q;
+  exp_t                  exp2_q;
+  logic      [   SW-1:0] sig2_q;
+  logic                  sticky2_q;
+  logic      [   IW-1:0] int2_q;
+  logic                  guard2_q;
+  logic                  isticky2_q;
+  logic                  ovf2_q;
+  res_t                  nres2_q;  // res(mag)
+  logic      [      1:0] nsh2_q;  // lz mod 4
+  logic      [IW-SW-1:0] nlow2_q;  // normalized bits below the significand
+  res_t                  fres2_q;  // res(sig)
+  logic      [      1:0] fsh2_q;  // sh mod 4
+  logic      [   IW-1:0] flow2_q;  // bits below the binary point
 
   always_ff @(posedge clk) begin
     if (en_i[1]) begin
+      nres2_q    <= r_mag;
+      nsh2_q     <= lz[1:0];
+      nlow2_q    <= norm[IW-SW-1:0];
+      fres2_q    <= r_fsig;
+      fsh2_q     <= sh[1:0];
+      flow2_q    <= wide[IW-1:0];
       op2_q      <= op1_q;
       sign2_q    <= sign1_q;
       cls2_q     <= cls1_q;
@@ -224,12 +268,20 @@ module ogv_misc_cvt_slot #(
     end
   end
 
-  logic rnd_res_chk;  // the rounder's residue mismatch (combinational, not used)
-  logic rnd_res_err;  // residue mismatch taken into the result (see below)
+  logic int_dst2;
+  logic rnd_chk;  // this conversion has an FP result: the rounder is checked
+  logic rnd_chk3_q;
+  logic rnd_mis;
+
+  assign int_dst2 = type_is_int(op2_q.dtype);
+  assign rnd_chk  = op2_q.act && !int_dst2;
 
   ogv_fp_round #(
-      .PREC(PREC)
+      .PREC   (PREC),
+      .REG_CHK(1'b1)
   ) u_round (
+      .clk         (clk),
+      .chk_en_i    (en_i[2] && rnd_chk),
       .fmt_i       (type_fmt(op2_q.dtype)),
       .rm_i        (op2_q.rm),
       .sign_i      (sign2_q),
@@ -241,8 +293,8 @@ module ogv_misc_cvt_slot #(
       .spec_flags_i(spec_flags),
       .res_o       (rnd_res),
       .flags_o     (rnd_flags),
-      .res_inj_i   (1'b0),
-      .res_err_o   (rnd_res_chk)
+      .res_inj_i   (inj_taken_o[CHK_RND]),
+      .res_err_o   (rnd_mis)
   );
 
   // Integer result: the rounded magnitude for the range check, and the
@@ -316,19 +368,113 @@ module ogv_misc_cvt_slot #(
     end
   end
 
-  // Residue hook of an active FP result. The rounder's own check
-  // (rnd_res_chk) is not taken: in this stage, after the rounding, it misses
-  // the 400 MHz cycle (misc and convert pipe chapter, Residue checking). The
-  // integer-to-FP normalization has no residue check either.
-  logic s3_res_err;
-  assign rnd_res_err = 1'b0;
-  assign s3_res_err  = op2_q.act && !type_is_int(op2_q.dtype) && rnd_res_err;
+  // ---------------------------------------------------------------------------
+  // Residue checkers
+  // ---------------------------------------------------------------------------
+  // Normalizer (k = 1): norm = mag << lz inside IW bits, no bit leaves it:
+  // res({significand, low bits}) = res(mag) * 2^(lz mod 4). Compared in
+  // stage 3, registered.
+  res_t r_norm;
+  logic norm_err_q;
+
+  ogv_residue15 #(
+      .WIDTH(IW)
+  ) u_res_norm (
+      .data_i({sig2_q, nlow2_q}),
+      .res_o (r_norm)
+  );
+
+  ogv_fp_res_chk u_chk_norm (
+      .clk        (clk),
+      .rst_ni     (rst_ni),
+      .en_i       (en_i[2] && op2_q.act && int_src2),
+      .inj_i      (inj_i[CHK_NORM]),
+      .pred_i     (res_rot(nres2_q, nsh2_q)),
+      .obs_i      (r_norm),
+      .inj_taken_o(inj_taken_o[CHK_NORM]),
+      .err_o      (norm_err_q)
+  );
+
+  // FP to integer, alignment shift (k = 2, first identity): res(int) +
+  // res(low) = res(sig) * 2^((-PREC - sh) mod 4). Compared in stage 3,
+  // registered; the injection flips this comparison.
+  res_t r_int;
+  res_t r_flow;
+  logic shift_err_q;
+
+  ogv_residue15 #(
+      .WIDTH(IW)
+  ) u_res_int (
+      .data_i(int2_q),
+      .res_o (r_int)
+  );
+
+  ogv_residue15 #(
+      .WIDTH(IW)
+  ) u_res_flow (
+      .data_i(flow2_q),
+      .res_o (r_flow)
+  );
+
+  ogv_fp_res_chk u_chk_shift (
+      .clk        (clk),
+      .rst_ni     (rst_ni),
+      .en_i       (en_i[2] && op2_q.act && int_dst2),
+      .inj_i      (inj_i[CHK_INT]),
+      .pred_i     (res_rot(fres2_q, F2I_ROT - fsh2_q)),
+      .obs_i      (res_add(r_int, r_flow)),
+      .inj_taken_o(inj_taken_o[CHK_INT]),
+      .err_o      (shift_err_q)
+  );
+
+  // FP to integer, increment and sign (k = 2, second identity): with
+  // m = int + inc, a result that does not saturate is m, or 2^W - m (W the
+  // destination width, 2^W = 1 mod 15) for a negative source, 0 for m = 0.
+  // The prediction is registered with the result and compared with the
+  // result register's residue in the next cycle.
+  res_t r_m;
+  logic m_nz;
+  res_t ipred;
+  logic inc_chk;
+  res_t ipred3_q;
+  logic inc_chk3_q;
+  res_t r_out;
+  logic inc_mis;
+
+  assign r_m     = res_add(r_int, {3'b000, inc});
+  assign m_nz    = (int2_q != '0) || inc;
+  assign ipred   = !sign2_q ? r_m : (m_nz ? res_sub(4'h1, r_m) : 4'h0);
+  assign inc_chk = op2_q.act && int_dst2 && !int_flags[FLAG_NV];
 
   always_ff @(posedge clk) begin
     if (en_i[2]) begin
-      res_o     <= s3_res;
-      flags_o   <= s3_flags;
-      res_err_o <= s3_res_err;
+      ipred3_q   <= ipred;
+      inc_chk3_q <= inc_chk;
+      rnd_chk3_q <= rnd_chk;
+    end
+  end
+
+  ogv_residue15 #(
+      .WIDTH(IW)
+  ) u_res_out (
+      .data_i(res_o),
+      .res_o (r_out)
+  );
+
+  assign inc_mis              = !res_eq(ipred3_q, r_out);
+
+  // Rounder (k = 0): operands captured with the stage-3 result, compared in
+  // the cycle of the result (en_i[3]).
+  assign inj_taken_o[CHK_RND] = inj_i[CHK_RND] && en_i[3] && rnd_chk3_q;
+
+  assign err_o[CHK_RND]       = en_i[3] && rnd_chk3_q && rnd_mis;
+  assign err_o[CHK_NORM]      = norm_err_q;
+  assign err_o[CHK_INT]       = shift_err_q || (en_i[3] && inc_chk3_q && inc_mis);
+
+  always_ff @(posedge clk) begin
+    if (en_i[2]) begin
+      res_o   <= s3_res;
+      flags_o <= s3_flags;
     end
   end
 

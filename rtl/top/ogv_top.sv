@@ -340,10 +340,13 @@ module ogv_top #(
   );
 
   // Residue checker ports of the safety manager: every checker of every FMA
-  // lane, then the divide unit's (the convert unit adds its own after these).
+  // lane, then the divide unit's, then every converter checker of the misc
+  // and convert pipe.
   localparam int unsigned NCHK_PIPE = CFG.nlanes * ogv_pkg::FMA_NCHK_LANE;
   localparam int unsigned RES_DIV = NFMA * NCHK_PIPE;  // divide and square root
-  localparam int unsigned NRES = RES_DIV + 1;
+  localparam int unsigned RES_MISC = RES_DIV + 1;  // converters
+  localparam int unsigned NCHK_MISC = CFG.nlanes * ogv_misc_pkg::CVT_NCHK;
+  localparam int unsigned NRES = RES_MISC + NCHK_MISC;
 
   ogv_fault_if residue_fault[NRES] ();  // residue checkers
   ogv_fault_if pipe_lc_fault[NFMA] ();  // lane-compare mismatch per pipe
@@ -396,7 +399,9 @@ module ogv_top #(
       .fwd_pend_par_o (misc_pend_par),
       .fwd            (misc_fwd),
       .cpl            (cpl_rpt[CPL_MISC]),
-      .ctl            (ctl)
+      .ctl            (ctl),
+      .res_fault      (residue_fault[RES_MISC+:NCHK_MISC]),
+      .inject_i       (inject)
   );
 
   // ---------------------------------------------------------------------------

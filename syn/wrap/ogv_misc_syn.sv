@@ -9,43 +9,46 @@ module ogv_misc_syn #(
     parameter  ogv_pkg::cfg_t CFG = ogv_pkg::CFG_EDGE,
     localparam int unsigned   NS  = ogv_pkg::nslot(CFG),
     localparam int unsigned   BW  = ogv_pkg::beat_w(CFG),
-    localparam int unsigned   NL  = CFG.nlanes
+    localparam int unsigned   NL  = CFG.nlanes,
+    localparam int unsigned   NC  = NL * ogv_misc_pkg::CVT_NCHK
 ) (
-    input  logic                         clk,
-    input  logic                         rst_ni,
-    input  logic                         uop_valid_i,
-    input  ogv_pkg::uop_t                uop_i,
-    output logic                         uop_ready_o,
-    input  logic           [NS-1:0][1:0] sb_written_i,
-    input  logic           [NS-1:0][1:0] sb_rd_idle_i,
-    input  logic           [NS-1:0][1:0] sb_wr_ok_i,
-    output logic                         sb_evt_valid_o,
-    output ogv_pkg::slot_t               sb_evt_slot_o,
-    output logic                         sb_evt_par_o,
-    output logic                         rd_req_o,
-    output ogv_pkg::slot_t               rd_slot_o,
-    input  logic                         rd_gnt_i,
-    input  logic           [BW-1:0]      rd_rdata_i,
-    input  logic           [NL-1:0]      rd_ce_i,
-    input  logic           [NL-1:0]      rd_ue_i,
-    output logic                         wr_req_o,
-    output ogv_pkg::slot_t               wr_slot_o,
-    output logic                         wr_par_o,
-    output ogv_pkg::tag_t                wr_tag_o,
-    output logic           [BW-1:0]      wr_wdata_o,
-    output logic           [NL-1:0]      wr_lane_we_o,
-    input  logic                         wr_gnt_i,
-    output logic                         cpl_valid_o,
-    output ogv_pkg::cpl_t                cpl_o,
-    input  logic                         flush_i,
-    output logic                         wb_hold_o,
-    output logic                         fwd_pend_o,
-    output ogv_pkg::slot_t               fwd_pend_slot_o,
-    output logic                         fwd_pend_par_o,
-    output logic                         fwd_valid_o,
-    output ogv_pkg::slot_t               fwd_slot_o,
-    output logic                         fwd_par_o,
-    output logic           [BW-1:0]      fwd_data_o
+    input  logic                                  clk,
+    input  logic                                  rst_ni,
+    input  logic                                  uop_valid_i,
+    input  ogv_pkg::uop_t                         uop_i,
+    output logic                                  uop_ready_o,
+    input  logic                    [NS-1:0][1:0] sb_written_i,
+    input  logic                    [NS-1:0][1:0] sb_rd_idle_i,
+    input  logic                    [NS-1:0][1:0] sb_wr_ok_i,
+    output logic                                  sb_evt_valid_o,
+    output ogv_pkg::slot_t                        sb_evt_slot_o,
+    output logic                                  sb_evt_par_o,
+    output logic                                  rd_req_o,
+    output ogv_pkg::slot_t                        rd_slot_o,
+    input  logic                                  rd_gnt_i,
+    input  logic                    [BW-1:0]      rd_rdata_i,
+    input  logic                    [NL-1:0]      rd_ce_i,
+    input  logic                    [NL-1:0]      rd_ue_i,
+    output logic                                  wr_req_o,
+    output ogv_pkg::slot_t                        wr_slot_o,
+    output logic                                  wr_par_o,
+    output ogv_pkg::tag_t                         wr_tag_o,
+    output logic                    [BW-1:0]      wr_wdata_o,
+    output logic                    [NL-1:0]      wr_lane_we_o,
+    input  logic                                  wr_gnt_i,
+    output logic                                  cpl_valid_o,
+    output ogv_pkg::cpl_t                         cpl_o,
+    input  logic                                  flush_i,
+    output logic                                  fwd_pend_o,
+    output ogv_pkg::slot_t                        fwd_pend_slot_o,
+    output logic                                  fwd_pend_par_o,
+    output logic                                  fwd_valid_o,
+    output ogv_pkg::slot_t                        fwd_slot_o,
+    output logic                                  fwd_par_o,
+    output logic                    [BW-1:0]      fwd_data_o,
+    output logic                    [NC-1:0]      res_valid_o,
+    output ogv_pkg::fault_info_t    [NC-1:0]      res_info_o,
+    input  ogv_safety_pkg::inject_t               inject_i
 );
 
   ogv_uop_if uop ();
@@ -55,6 +58,12 @@ module ogv_misc_syn #(
   ogv_cpl_if cpl ();
   ogv_ctl_if ctl ();
   ogv_fwd_if #(.CFG(CFG)) fwd ();
+  ogv_fault_if res_fault[NC] ();
+
+  for (genvar c = 0; c < NC; c++) begin : g_res
+    assign res_valid_o[c] = res_fault[c].valid;
+    assign res_info_o[c]  = res_fault[c].info;
+  end
 
   assign fwd_valid_o      = fwd.valid;
   assign fwd_slot_o       = fwd.slot;
@@ -103,13 +112,14 @@ module ogv_misc_syn #(
       .sb             (sb),
       .rd             (rd),
       .wr             (wr),
-      .wb_hold_o      (wb_hold_o),
       .fwd_pend_o     (fwd_pend_o),
       .fwd_pend_slot_o(fwd_pend_slot_o),
       .fwd_pend_par_o (fwd_pend_par_o),
       .fwd            (fwd),
       .cpl            (cpl),
-      .ctl            (ctl)
+      .ctl            (ctl),
+      .res_fault      (res_fault),
+      .inject_i       (inject_i)
   );
 
 endmodule

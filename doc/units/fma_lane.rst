@@ -281,7 +281,9 @@ Rounder (S5 and S6)
 One module, ``ogv_fp_round`` (see the rounder chapter), in three instances:
 PREC 24 in S5 for the low element (top 26 bits of the wide normalizer, the
 rest as sticky) and for the high element, PREC 53 in S6 for FP64. No value
-is rounded twice.
+is rounded twice. The three compare their residue checks in their own stage
+(``REG_CHK = 0``: the lane's clock is connected to the unused ``clk`` port and
+``chk_en_i`` is tied low).
 
 Timing
 ------

@@ -298,7 +298,10 @@ OR of its active elements' flags. When an active element raises a flag whose
 trap is enabled, the completion reports a trap with cause FP and the lowest
 such element index. An uncorrectable VRF error on a counted source read
 makes the completion a machine check with cause ECC_UE (it takes precedence
-over an FP trap).
+over an FP trap); a residue mismatch of a convert pass makes it a machine
+check with cause RESIDUE (Residue checking). A machine-check completion
+(either cause) carries zero flags and element 0, like the FMA pipes' and the
+divide unit's: the computation is not trusted.
 
 Result queue, write and completion
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -558,13 +561,23 @@ The unit-level bench of the converter core (``dv/tests/misc_cvt``) and the
 top-level MISC tests (``test_misc_*``, ``test_perf_misc_latency``,
 ``test_misc_rollback``, ``test_random_mix_div_misc``) are written separately
 from this chapter and from the RTL; they run in ``make test`` (suites
-misc_cvt and top). ``top::TestPerfMiscLatency`` (main configuration)
+misc_cvt and top). They were run with the residue checks in (both
+configurations for the top-level tests) and pass; none of them reads the
+converter's ``res_err_o`` or ``chk_err_o`` or injects into a convert block:
+a residue error of a correct conversion would show at the top level as an
+unexpected MCHECK response. The suite has no test of the convert checks or
+their injection yet (README known issues). ``top::TestPerfMiscLatency`` (main configuration)
 measures dependent chains alternating two registers at 4 cycles per link
 for MVVV and SGNJX and 7 for CVT FP32 to FP32 and to an integer, the
 figures above; in place 5, 6 and 8 (README weaknesses).
 
 Synthesis of the unit alone with the main configuration's parameters (4
 lanes), through the flat-port wrapper ``syn/wrap/ogv_misc_syn.sv``
-(``bash syn/run_synth.sh edge ogv_misc_syn``): 69,135 cells, setup worst
-slack +490.9 ps at 400 MHz, slow corner, post-synthesis (no placement), with
-20% of the period of I/O delay on every port.
+(``nice -n 10 env NUM_CORES=2 bash syn/run_synth.sh edge ogv_misc_syn``),
+with the residue checks of Residue checking: 105,713 cells, setup worst
+slack +411.9 ps at 400 MHz (the sequencer's shared-port read request to its
+output port), TNS 0, hold worst slack +48.1 ps, slow corner,
+post-synthesis (no placement), with 20% of the period of I/O delay on every
+port; the worst register-to-register paths end in the result queue's
+entries (+640.4 ps). Without the checks (the revision before them) the unit
+had 69,135 cells and +490.9 ps.

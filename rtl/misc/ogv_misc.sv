@@ -489,11 +489,12 @@ module ogv_misc #(
     rq_in.slot   = g_pass.slot;
     rq_in.par    = g_pass.par;
     rq_in.tag    = g_pass.tag;
-    rq_in.flags  = acc_flags_d;
     rq_in.mcheck = acc_ue_d || acc_res_d;
     rq_in.res    = acc_res_d && !acc_ue_d;
     rq_in.trap   = acc_trap_d && !rq_in.mcheck;
-    rq_in.elem   = acc_trap_d ? acc_idx_d : '0;
+    // A machine check carries zero flags and element 0.
+    rq_in.flags  = rq_in.mcheck ? '0 : acc_flags_d;
+    rq_in.elem   = rq_in.trap ? acc_idx_d : '0;
     rq_in.data   = beat;
     if (!g_pass.beat_done) rq_in.data = g_pass.mvfs ? BW'(mvfs_res) : '0;
   end

@@ -8,41 +8,48 @@
 //            the gather stage together; a convert pass leaves the converter
 //            cores with their valid bits; a write is granted within
 //            WB_WAIT_BOUND cycles of its first request cycle (the writeback
-//            network's bound of a variable-latency writer).
+//            network's bound of a variable-latency writer); a converter's
+//            residue error comes only with its output valid, and its residue
+//            report exactly in the next cycle.
 // Latency  : none (checker only).
 // Handshake: observes the unit's handshakes.
 module ogv_misc_chk #(
     parameter  ogv_pkg::cfg_t CFG = ogv_pkg::CFG_EDGE,
     localparam int unsigned   BW  = ogv_pkg::beat_w(CFG),
-    localparam int unsigned   NL  = CFG.nlanes
+    localparam int unsigned   NL  = CFG.nlanes,
+    localparam int unsigned   NC  = ogv_misc_pkg::CVT_NCHK
 ) (
     // clock, reset, flush
-    input logic                                    clk,
-    input logic                                    rst_ni,
-    input logic                                    flush,
+    input logic                                            clk,
+    input logic                                            rst_ni,
+    input logic                                            flush,
     // uop queue
-    input logic                                    uop_push,
-    input logic           [ogv_pkg::TAG_IDX_W-1:0] uop_tag,
+    input logic                                            uop_push,
+    input logic           [ogv_pkg::TAG_IDX_W-1:0]         uop_tag,
     // shared read port and read event
-    input logic                                    rd_req,
-    input logic                                    rd_gnt,
-    input ogv_pkg::slot_t                          rd_slot,
-    input logic                                    evt_valid,
+    input logic                                            rd_req,
+    input logic                                            rd_gnt,
+    input ogv_pkg::slot_t                                  rd_slot,
+    input logic                                            evt_valid,
     // writer
-    input logic                                    wr_req,
-    input logic                                    wr_gnt,
-    input ogv_pkg::slot_t                          wr_slot,
-    input logic                                    wr_par,
-    input logic           [                BW-1:0] wr_wdata,
+    input logic                                            wr_req,
+    input logic                                            wr_gnt,
+    input ogv_pkg::slot_t                                  wr_slot,
+    input logic                                            wr_par,
+    input logic           [                BW-1:0]         wr_wdata,
     // completion
-    input logic                                    cpl_valid,
-    input logic           [ogv_pkg::TAG_IDX_W-1:0] cpl_tag,
+    input logic                                            cpl_valid,
+    input logic           [ogv_pkg::TAG_IDX_W-1:0]         cpl_tag,
     // internal
-    input logic                                    rq_push,
-    input logic                                    rq_full,
-    input logic                                    g_short,
-    input logic                                    g_cvt,
-    input logic           [                NL-1:0] cvt_ovalid
+    input logic                                            rq_push,
+    input logic                                            rq_full,
+    input logic                                            g_short,
+    input logic                                            g_cvt,
+    input logic           [                NL-1:0]         cvt_ovalid,
+    // converter residue errors per lane and slot (with the output) and
+    // reports per lane and checker (a cycle later)
+    input logic           [                NL-1:0][   1:0] cvt_res_err,
+    input logic           [                NL-1:0][NC-1:0] cvt_res_rep
 );
 
   localparam int unsigned NTAG = 1 << ogv_pkg::TAG_IDX_W;
@@ -122,5 +129,22 @@ module ogv_misc_chk #(
   a_cvt_valid :
   assert property (@(posedge clk) disable iff (chk_off) g_cvt |-> (&cvt_ovalid))
   else $error("ogv_misc: convert pass without the converter cores' valid bits");
+
+  for (genvar l = 0; l < NL; l++) begin : g_res
+    a_res_err_valid :
+    assert property (@(posedge clk) disable iff (chk_off) (cvt_res_err[l] != '0) |-> cvt_ovalid[l])
+    else $error("ogv_misc: converter residue error without its output valid (lane %0d)", l);
+
+    a_res_rep :
+    assert property (@(posedge clk) disable iff (chk_off)
+        (cvt_res_err[l] != '0) |=> (cvt_res_rep[l] != '0))
+    else $error("ogv_misc: converter residue error not reported (lane %0d)", l);
+
+    a_res_rep_cause :
+    assert property (@(posedge clk) disable iff (chk_off) (cvt_res_rep[l] != '0) |-> $past(
+        cvt_res_err[l] != '0
+    ))
+    else $error("ogv_misc: converter residue report without an error (lane %0d)", l);
+  end
 
 endmodule

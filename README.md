@@ -80,7 +80,12 @@ clock. The specification is in `doc/` (reStructuredText, start at
   BF16 and to and from int32, uint32, int64 and uint64 (every rounded
   result through the shared single-rounding rounder, FP-to-integer
   saturation), widening and narrowing through a fixed spread and gather
-  network; its own instruction queue, one client of the VRF shared read
+  network; mod-15 residue checks in every converter slot (the rounder,
+  its check registered and compared one cycle later; the integer-to-FP
+  normalization shift; the FP-to-integer alignment shift, increment and
+  sign), a mismatch as a machine check of the instruction (MCHECK, cause
+  RESIDUE) and a report to the safety manager (pipe 3, lane, block, slot),
+  error injection per checker; its own instruction queue, one client of the VRF shared read
   port, fixed latency per class (short operations write 3 cycles after
   their last read, converts 6), results forwarded to the FMA operand
   stages from the head of its result queue, writes through the writeback
@@ -262,7 +267,7 @@ Only what was run is listed; each figure names the command that measured it.
 | converter, full volume | >= 100,000 conversions per pair | 4,817,090 conversions over 48 pairs (100,088 to 100,522 per pair), 0 mismatches (629 s; run before slot 1's act_i bit was driven at random for the 64-bit pairs) | `python dv/tests/misc_cvt/run.py --full` (`make test-long`) |
 | DIV class at the top level, dependent chain of single-beat instructions (both configurations) | divide chapter: a link of at most L + 10 (one pass) or 2 L + 12 (two passes) cycles | cycles per link FP64 41 / 38, FP32 27 / 23, FP16 33 / 27, BF16 31 / 23 (division / square root; = L + 9 and 2 L + 11); single instruction, s_cmd beat to response: FP64 45 / 42, FP32 31 / 27, FP16 37 / 31, BF16 35 / 27 | `make test` (top::TestPerfDivLatency) |
 | FMA lane alone with the residue checkers, synthesis (slow corner, post-synthesis) | 400 MHz | 62,931 cells, 7,310 um2, setup WS +169.2 ps (normalizer residue checker; worst datapath register +200.0 ps, S1), TNS 0, hold WS +48.7 ps | `bash syn/run_synth.sh edge ogv_fma_lane` |
-| misc and convert pipe alone (`ogv_misc`, CONFIG 0 parameters, 4 lanes), synthesis (slow corner, post-synthesis; flat-port wrapper `syn/wrap/ogv_misc_syn.sv`) | 400 MHz | 69,135 cells, 8,279 um2, setup WS +490.9 ps, TNS 0, hold WS +48.7 ps (worst path: sequencer state to the shared-port read request) | `bash syn/run_synth.sh edge ogv_misc_syn` |
+| misc and convert pipe alone (`ogv_misc`, CONFIG 0 parameters, 4 lanes, with the converters' residue checks), synthesis (slow corner, post-synthesis; flat-port wrapper `syn/wrap/ogv_misc_syn.sv`) | 400 MHz | 105,713 cells, 12,759 um2, setup WS +411.9 ps, TNS 0, hold WS +48.1 ps (worst path: sequencer state to the shared-port read request output; worst register endpoint a result-queue entry, +640.4 ps); first attempt with the checks, 69,135 cells and +490.9 ps without them | `nice -n 10 env NUM_CORES=2 bash syn/run_synth.sh edge ogv_misc_syn` |
 | FP32 FMA kernel, 8 accumulators, 1,000 instructions, CONFIG 0 | >= 15 FMAs/cycle | 15.76 FMAs/cycle (1,015 cycles) | `make test` (top::TestPerfFmaKernel) |
 | the same kernel with the DZ trap enabled (every destination beat saved in the history buffer), CONFIG 0 | no target (printed) | 15.76 FMAs/cycle (1,015 cycles) | `make test` (top::TestPerfFmaKernel) |
 | dependent FMA issue distance, CONFIG 0 | FP32/FP16/BF16 <= 6, FP64 <= 7 | 6.00 / 6.00 / 6.00 / 7.00 cycles | `make test` (top::TestPerfFmaLatency) |
@@ -277,7 +282,7 @@ Only what was run is listed; each figure names the command that measured it.
 | random FP32 LMUL-8 gather alone (LSU bench), read latency 100 / 10 cycles | no target (printed) | CONFIG 0: 0.155 / 0.968 elements per cycle (16 / 11 reads in flight); CONFIG 1: 0.039 / 0.306 (4 / 4) | `python dv/tests/lsu/run.py --tests test_gather_throughput` |
 | safety-monitor configuration, synthesis (RTL of commit 88318fe: with the divide unit, before the history buffer) | 400 MHz / 100 MHz | 140,495 cells, 19,173 um2, setup WS +405.8 ps (divide lane round stage, residue check), TNS 0, hold WS +1.8 ps (post-synthesis, slow corner) | `bash syn/run_synth.sh safety` |
 | safety-monitor configuration, layout unit by unit | routed, 0 DRC, no negative slack WC/BC | units ogv_perf, ogv_safety, ogv_wb, ogv_regs, ogv_cmd: routed, 0 DRC, positive setup and hold slack at WC and BC; ogv_vrf, ogv_commit, ogv_lsu, ogv_fma_pipe, ogv_issue not finished when the run was last read (that run used an earlier revision of the RTL) | `make pnr` |
-| divide lane core alone, synthesis (slow corner, post-synthesis) | 400 MHz | 17,199 cells, 2,028 um2, setup WS +397.3 ps (unpack stage, operand residue register), TNS 0, hold WS +48.3 ps; the check cycle's residue error bit +425.3 ps (rounders' registered residue checks connected; 13,893 cells and +357.4 ps with them unconnected, -291.2 ps with them in the round stage) | `bash syn/run_synth.sh edge ogv_div_lane` |
+| divide lane core alone, synthesis (slow corner, post-synthesis) | 400 MHz | 16,645 cells, 1,956 um2, setup WS +367.9 ps (check cycle: the residue error bit of half 0, from the quotient register), TNS 0, hold WS +48.0 ps (rounders through the one `ogv_fp_round` module with `REG_CHK = 1`); an earlier revision, with `ogv_fp_round_reg` (not re-run on the revision just before this change): 17,199 cells, +397.3 ps (unpack stage), the check cycle's residue error bit +425.3 ps (13,893 cells and +357.4 ps with the rounders' checks unconnected, -291.2 ps with them in the round stage) | `nice -n 10 env NUM_CORES=2 bash syn/run_synth.sh edge ogv_div_lane` |
 | main configuration, synthesis (RTL of commit c5606a2: history buffer in, before the divide, misc, residue, lane-compare and indexed-access changes) | 400 MHz | 848,752 cells, 107,322 um2, setup WS -438.2 ps, TNS -270,106.5 ps, hold WS -1.9 ps (post-synthesis, slow corner; not met: see known issues) | `make synth` |
 
 ## Known issues
@@ -306,12 +311,7 @@ Failing tests:
 
 Features of the specification that this build does not contain:
 - Misc and convert pipe: no forwarding into the store data path (store data
-  of a MISC result is read from the VRF after the write); no residue
-  check is taken: the converters' rounders carry their check, but taking it
-  in the slot's last stage misses 400 MHz (setup WS -444.6 ps, measured with `bash
-  syn/run_synth.sh edge ogv_misc_syn` on the revision that connected it), so the
-  hook (machine check RESIDUE of the completion) is driven low; the
-  integer-to-FP normalization and the FP-to-integer path have no check.
+  of a MISC result is read from the VRF after the write).
 - Lane-compare diagnostic of FP16 and BF16 (non-widening) commands: they run
   as usual and LC_STATUS reports NOT_DIAG (a 16-bit beat already takes two
   lane passes; diagnosing it would take four). There is no pass counter
@@ -371,6 +371,19 @@ Weaknesses found by tests, probes and review:
   and packing, the result multiplexers after the rounders or the pipe's
   operand and hold registers (FMA lane chapter, Residue checking). The LZA
   check is a leading-one position check, not a residue.
+- The converter residue checks do not cover: in the integer-to-FP path the
+  two's complement negation of a negative source, a leading-zero count too
+  small (the leading one left below the top), the exponent and the sticky
+  OR; in the FP-to-integer path the guard and sticky OR trees, the rounding
+  decision, the range comparison (its own magnitude adder) and the
+  saturation multiplexer (a saturated result is not checked for its
+  increment); the rounder's exponent, overflow, packing and special-result
+  multiplexers; the short operations of the misc pipe have no residue check
+  (misc and convert pipe chapter, Residue checking). The converter
+  injection was exercised only in a probe (a stand-alone SystemVerilog
+  bench of `ogv_misc_cvt`, not in the suite: one arming per block and slot
+  gave one `res_err_o` pulse with `out_valid_o` and one `chk_err_o` pulse of
+  that checker a cycle later); the suite has no test of it yet.
 - The residue logic takes the lane from 42,679 to 62,931 cells and its worst
   setup slack from +351.3 ps to +169.2 ps (a residue checker; the worst
   datapath register is at +200.0 ps) in the stand-alone lane synthesis.

@@ -380,10 +380,16 @@ Weaknesses found by tests, probes and review:
   increment); the rounder's exponent, overflow, packing and special-result
   multiplexers; the short operations of the misc pipe have no residue check
   (misc and convert pipe chapter, Residue checking). The converter
-  injection was exercised only in a probe (a stand-alone SystemVerilog
-  bench of `ogv_misc_cvt`, not in the suite: one arming per block and slot
-  gave one `res_err_o` pulse with `out_valid_o` and one `chk_err_o` pulse of
-  that checker a cycle later); the suite has no test of it yet.
+  injection was exercised only in probes, not in the suite: a stand-alone
+  SystemVerilog bench of `ogv_misc_cvt` (one arming per block and slot gave
+  one `res_err_o` pulse with `out_valid_o` and one `chk_err_o` pulse of that
+  checker a cycle later), and a top-level probe in both configurations
+  (SAF_INJECT into blocks 7, 10 and 11 at lane 0 slot 0 and at the last lane
+  slot 1 before a CVT FP32 to FP32, int32 to FP32 or FP32 to int32: MCHECK
+  RESIDUE with zero flags, SAF_SYND bit 0, SAF_FIRST as written, SAF_CNT(0)
+  and SAF_RCNT(block) 1, fault level 2). The suite has no test of the
+  convert checks yet, and no test of an injected convert check in the
+  cycle of a flush.
 - The residue logic takes the lane from 42,679 to 62,931 cells and its worst
   setup slack from +351.3 ps to +169.2 ps (a residue checker; the worst
   datapath register is at +200.0 ps) in the stand-alone lane synthesis.

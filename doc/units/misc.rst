@@ -574,10 +574,10 @@ figures above; in place 5, 6 and 8 (README weaknesses).
 Synthesis of the unit alone with the main configuration's parameters (4
 lanes), through the flat-port wrapper ``syn/wrap/ogv_misc_syn.sv``
 (``nice -n 10 env NUM_CORES=2 bash syn/run_synth.sh edge ogv_misc_syn``),
-with the residue checks of Residue checking: 105,713 cells, setup worst
-slack +411.9 ps at 400 MHz (the sequencer's shared-port read request to its
-output port), TNS 0, hold worst slack +48.1 ps, slow corner,
+with the residue checks of Residue checking: 104,700 cells, setup worst
+slack +380.0 ps at 400 MHz (the sequencer's shared-port read request to its
+output port), TNS 0, hold worst slack +46.9 ps, slow corner,
 post-synthesis (no placement), with 20% of the period of I/O delay on every
 port; the worst register-to-register paths end in the result queue's
-entries (+640.4 ps). Without the checks (the revision before them) the unit
+entries (+525.4 ps). Without the checks (the revision before them) the unit
 had 69,135 cells and +490.9 ps.

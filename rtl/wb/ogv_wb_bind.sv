@@ -3,8 +3,8 @@ bind ogv_wb ogv_wb_chk #(
     .CFG    (CFG),
     .NWR    (NWR),
     .WR_FMA0(WR_FMA0),
-    .WR_VAR0(WR_VAR0),
-    .NVAR   (NVAR)
+    .WR_VAR0(WR_ARB0),
+    .NVAR   (NARB)
 ) u_wb_chk (
     .clk       (clk),
     .rst_ni    (rst_ni),
@@ -19,6 +19,5 @@ bind ogv_wb ogv_wb_chk #(
     .bank_gnt  (bank_gnt),
     .init_busy (init_busy),
     .flush     (flush_i),
-    .rst_valid (hb.rst_valid),
-    .fma_hold  (fma_hold_q)
+    .rst_valid (hb.rst_valid)
 );

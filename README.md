@@ -85,10 +85,11 @@ clock. The specification is in `doc/` (reStructuredText, start at
   normalization shift; the FP-to-integer alignment shift, increment and
   sign), a mismatch as a machine check of the instruction (MCHECK, cause
   RESIDUE) and a report to the safety manager (pipe 3, lane, block, slot),
-  error injection per checker; its own instruction queue, one client of the VRF shared read
-  port, fixed latency per class (short operations write 3 cycles after
+  error injection per checker; its own instruction queue, one client of the
+  VRF shared read port, fixed latency per class (short operations write 3 cycles after
   their last read, converts 6), results forwarded to the FMA operand
-  stages from the head of its result queue, writes through the writeback
+  stages and the store data path from the head of its result queue,
+  writes through the writeback
   network as a variable-latency writer with its bounded wait, completion
   with flags and the lowest trapping element.
 - Lane-compare diagnostic: LC_CTRL.ARM runs the next FMA-pipe command in
@@ -138,7 +139,9 @@ clock. The specification is in `doc/` (reStructuredText, start at
   regions checked per element before a burst is issued (precise permission
   faults), INCR bursts of up to 8
   beats never crossing 4 KB, per-load AXI IDs, outstanding-transaction
-  credits, stores released to AXI only at commit,
+  credits, store data chained beat by beat from the VRF or, before the
+  producer's write, from the FMA pipes' and the misc pipe's result buses,
+  stores released to AXI only at commit,
   SLVERR/DECERR reported as load faults with the lowest element index, AXI
   timeout.
 - Safety manager: fault sources, syndrome and first-error registers,
@@ -261,7 +264,11 @@ timed on an idle machine.
 
 Other targets: `make test-long` (longer random runs), `make formal`
 (SymbiYosys proofs), `make synth` (ASAP7 synthesis and timing of the main
-configuration), `make pnr` (layout of the safety-monitor configuration).
+configuration), `make pnr` (layout of the safety-monitor configuration,
+with the gate-level netlist test after its synthesis), `make gls` (the
+gate-level netlist test alone, in Icarus, on the netlist that
+`bash syn/run_synth.sh safety` or `make pnr` left in
+`build/syn/safety-ogv_top/`; test plan, Gate-level netlist test).
 
 ## Measured results
 
@@ -294,8 +301,11 @@ Only what was run is listed; each figure names the command that measured it.
 | lane-compare mismatch (injected) to fault level / fault interrupt | within 8 cycles | 2 / 4 cycles from the compare at writeback (both configurations) | `make test` (top::TestLaneCompare) |
 | lane-compare test against planted faults (each in a copy of the repository, CONFIG 1) | - | 2 of 2 flagged: the written high half taken from the first pass's copy (register file against the model), the compare blind to results (MCHECK response, LC_STATUS and syndrome checks); a compare blind to flags was not planted (no test makes only the flags differ). Four-pass FP16/BF16: 3 of 3 flagged: the one-lane 16-bit compare blind to results (MCHECK response, LC_STATUS, syndrome); the 16-bit half of a pass taken from the copy bit (register file against the model); each unit written from the neighbouring element's pass with one lane (not flagged by the test as it then was, whose only register-file compare came at the end after later cases had overwritten the results; flagged once the test compared the register file after every armed case) | `python dv/tests/top/run.py --config 1 --tests test_lane_compare` on each copy |
 | load stream alone (LSU bench), CONFIG 0 | - | 91.0% aligned, 79.1% unaligned R beats busy | `make test` (lsu::test_throughput, lsu::test_throughput_unaligned) |
+| store-data forwarding alone (LSU bench; the harness drives each result bus) | load-store unit chapter: data in the store buffer the cycle after the bus copy | read event in the bus cycle on each of the 5 buses (CONFIG 0) and 3 buses (CONFIG 1); completion 3 cycles after the bus copy of a store's last beat | `python dv/tests/lsu/run.py --tests test_store_fwd` |
 | random FP32 LMUL-8 gather alone (LSU bench), read latency 100 / 10 cycles | no target (printed) | CONFIG 0: 0.155 / 0.968 elements per cycle (16 / 11 reads in flight); CONFIG 1: 0.039 / 0.306 (4 / 4) | `python dv/tests/lsu/run.py --tests test_gather_throughput` |
 | safety-monitor configuration, synthesis (RTL of commit 88318fe: with the divide unit, before the history buffer) | 400 MHz / 100 MHz | 140,495 cells, 19,173 um2, setup WS +405.8 ps (divide lane round stage, residue check), TNS 0, hold WS +1.8 ps (post-synthesis, slow corner) | `bash syn/run_synth.sh safety` |
+| safety-monitor configuration, synthesis (RTL of commit 085f92c: the netlist of the gate-level test) | 400 MHz / 100 MHz | 204,907 cells, 28,022 um2, setup WS +67.4 ps, TNS 0, hold WS +1.4 ps (post-synthesis, slow corner); 55 min wall on the loaded 8-core machine | `bash syn/run_synth.sh safety` |
+| safety-monitor configuration, gate-level netlist test in Icarus (netlist of the RTL of commit 085f92c, 204,875 standard-cell instances, ASAP7 RVT cell models and the macro models, no delays) | netlist passes one top-level test; from X, every control output known after reset | both tests pass. X check: 13 of the 15 control outputs X before the first clock edge; from the release of each reset (3 cycles of its clock) 1,030 samples of the 15 control outputs over 64 `clk` cycles, none X or Z. Command sequence (SETVL, 3 loads, MACC, vector-scalar MUL, 2 stores, GETFLAGS, FENCE): 10 responses and 32 stored bytes equal to the reference model, no payload output unknown while its valid is high; 72 cycles from the first command to the end of the check. Icarus compile 13 s, simulation 48 s wall (2 tests, 487 ns simulated) | `make gls` (after `bash syn/run_synth.sh safety`) |
 | safety-monitor configuration, layout unit by unit | routed, 0 DRC, no negative slack WC/BC | units ogv_perf, ogv_safety, ogv_wb, ogv_regs, ogv_cmd: routed, 0 DRC, positive setup and hold slack at WC and BC; ogv_vrf, ogv_commit, ogv_lsu, ogv_fma_pipe, ogv_issue not finished when the run was last read (that run used an earlier revision of the RTL) | `make pnr` |
 | divide lane core alone, synthesis (slow corner, post-synthesis) | 400 MHz | 16,645 cells, 1,956 um2, setup WS +367.9 ps (check cycle: the residue error bit of half 0, from the quotient register), TNS 0, hold WS +48.0 ps (rounders through the one `ogv_fp_round` module with `REG_CHK = 1`); an earlier revision, with `ogv_fp_round_reg` (not re-run on the revision just before this change): 17,199 cells, +397.3 ps (unpack stage), the check cycle's residue error bit +425.3 ps (13,893 cells and +357.4 ps with the rounders' checks unconnected, -291.2 ps with them in the round stage) | `nice -n 10 env NUM_CORES=2 bash syn/run_synth.sh edge ogv_div_lane` |
 | main configuration, synthesis (RTL of commit c5606a2: history buffer in, before the divide, misc, residue, lane-compare and indexed-access changes) | 400 MHz | 848,752 cells, 107,322 um2, setup WS -438.2 ps, TNS -270,106.5 ps, hold WS -1.9 ps (post-synthesis, slow corner; not met: see known issues) | `make synth` |
@@ -314,8 +324,6 @@ Failing tests:
   100-cycle latency.
 
 Features of the specification that this build does not contain:
-- Misc and convert pipe: no forwarding into the store data path (store data
-  of a MISC result is read from the VRF after the write).
 - Divide and square root commands are not FMA-pipe commands: they never
   take the lane-compare diagnostic.
 - Divide lane: the injection of a half (SAF_INJECT pipe 3, block BLK_DIV)
@@ -332,9 +340,28 @@ Features of the specification that this build does not contain:
 - Clock gating of idle pipes: `test_en_i` has no consumer.
 - Coverage, mutant and formal-in-CI targets of the sign-off section
   (`make formal` exists and runs outside CI).
-- `make pnr`: the gate-level netlist test in Icarus is not built.
 
 Weaknesses found by tests, probes and review:
+- The gate-level netlist test (`make gls`) runs without delays (the cells'
+  specify blocks unused) on the netlist before placement (no clock tree,
+  no layout buffering): it checks function and reset, not timing, and the
+  laid-out netlist is not simulated. With zero delays it relies on Icarus
+  applying the cells' UDP outputs after the processes woken by the same
+  clock edge (the macro models' `always_ff` blocks), as a probe of one
+  flip-flop feeding a macro's write enable showed. It runs one command
+  sequence (SETVL, loads, FMA, stores, GETFLAGS, FENCE): no trap, DIV,
+  MISC, register access or error path on the netlist. It has been run on
+  the netlist of the RTL of commit 085f92c only (before the four-generation
+  scoreboard and the 16-bit lane-compare diagnostic); the call from
+  `make pnr` has not been run.
+- Store-data forwarding: the match of the result buses (five in the
+  edge-inference configuration, 256-bit AND-OR select into the data
+  register) and the take, which depends on the shared read port's grant of
+  the index reader, have not been synthesized or timed. A bus copy that
+  arrives in a cycle the index reader of an indexed store is granted the
+  store's read port is not taken (one read event per cycle); the beat then
+  comes from a later copy or the VRF. That case is arranged by no test
+  (load-store unit chapter, Verification).
 - Loads are written to the register file in program order; their wait for a
   VRF write port is bounded (20 refused cycles, shared with the divide and
   misc writers; 16 before the four-pass lane-compare diagnostic of

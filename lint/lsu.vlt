@@ -9,5 +9,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/lsu/ogv_lsu_ld_data.sv" -match "*'wd'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lsu/ogv_lsu_st_axi.sv" -match "*'ad'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lsu/ogv_lsu_st_axi.sv" -match "*'wd'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lsu/ogv_lsu_scan.sv" -match "*'in_desc_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lsu/ogv_lsu_ld_ar.sv" -match "*'desc_i'*"
 // The sizing functions read one or two fields of the configuration record.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lsu/ogv_lsu_pkg.sv" -match "*function variable*"

@@ -19,8 +19,15 @@ Structure
 Module               Function
 ==================== ========================================================
 ``ogv_lsu``          top: interfaces, AXI attributes, timeout report
-``ogv_lsu_ld_ctl``   load queue, load slots, ordering, access-fault scan,
-                     burst split, landing-buffer space, AR, R
+``ogv_lsu_ld_ctl``   load queue, slot allocation, order queues, memory
+                     ordering, index-reader feed, auxiliary completions
+``ogv_lsu_ld_eaq``   load access-fault scan (scan order queue, scan hold)
+                     and the element-address queue of indexed loads
+``ogv_lsu_ld_ar``    burst generator: burst split, scan check point, read
+                     credits, landing-buffer space, AR
+``ogv_lsu_ld_slots`` load-slot table: slot state, descriptors, landed
+                     beats, older-store masks, landing write pointers, R
+                     acceptance, read timeout
 ``ogv_lsu_ld_data``  landing buffer, load realigner, VRF write with tail
                      merge, completion
 ``ogv_lsu_idx``      index reader: index register group through a shared
@@ -633,6 +640,6 @@ Known weaknesses
   ``lsu_wr_idle`` low) until reset.
 - Two paths are long and not yet timed at 400 MHz (the unit is not
   synthesized on its own): the AR request compares the scan's permitted
-  count with the burst (``perm_ok`` in ``ogv_lsu_ld_ctl``) in the cycle the
+  count with the burst (``perm_ok`` in ``ogv_lsu_ld_ar``) in the cycle the
   AR register is loaded, and the scan's check stage selects the descriptor,
   forms the block step and runs the region compares in one cycle.

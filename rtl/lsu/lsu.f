@@ -4,6 +4,9 @@ rtl/lsu/ogv_lsu_pkg.sv
 rtl/lsu/ogv_lsu_rot.sv
 rtl/lsu/ogv_lsu_mpu.sv
 rtl/lsu/ogv_lsu_scan.sv
+rtl/lsu/ogv_lsu_ld_eaq.sv
+rtl/lsu/ogv_lsu_ld_ar.sv
+rtl/lsu/ogv_lsu_ld_slots.sv
 rtl/lsu/ogv_lsu_ld_ctl.sv
 rtl/lsu/ogv_lsu_ld_data.sv
 rtl/lsu/ogv_lsu_idx.sv

@@ -1,15 +1,13 @@
 // ogv_lsu_ld_ctl: load control of the load-store unit.
-// Function : load instruction queue (uq_depth), load slots (one AXI read ID
-//            each, in program order through three order queues), memory-order
-//            check against older stores, access-fault scan (ogv_lsu_scan:
-//            misaligned element, MPU permission per element before its burst
-//            is requested), address generation and burst split
-//            (INCR, full bus width, at most 8 beats, never crossing an
-//            8-beat-aligned block and so never 4 KB), read-burst credits,
-//            landing-buffer space reserved per burst before AR (one circular
-//            buffer shared by all slots, reserved and read in program order),
-//            R acceptance (rready = 1) into the landing buffer, drain of
-//            flushed loads and the per-slot read timeout.
+// Function : load instruction queue (uq_depth), load-slot allocation (one AXI
+//            read ID each, in program order through three order queues: scan,
+//            AR generation, read stage), memory-order check against older
+//            stores and the index-reader feed; around them the access-fault
+//            scan and element-address queue (ogv_lsu_ld_eaq), the burst
+//            generator with read credits and landing-buffer space
+//            (ogv_lsu_ld_ar) and the slot table with R acceptance and the
+//            read timeout (ogv_lsu_ld_slots); auxiliary completions (zero
+//            length, unsupported, timeout).
 // Latency  : a load at the queue head takes a slot in one cycle; its first AR
 //            is valid the cycle after, one burst per cycle while allowed.
 // Handshake: uop valid/ready; AR valid held with a stable payload until ready;
@@ -93,28 +91,13 @@ module ogv_lsu_ld_ctl #(
 
   import ogv_lsu_pkg::*;
 
-  localparam int unsigned BB = ogv_pkg::axi_strb_w(CFG);
-  localparam int unsigned OFF_W = $clog2(BB);
-  localparam int unsigned BA_W = ogv_pkg::AXI_ADDR_W - OFF_W;
-  localparam int unsigned OUT_W = $clog2(CFG.nrd_out + 1);  // bursts outstanding per slot
-  localparam int unsigned BLK_W = $clog2(ogv_pkg::AXI_MAX_BURST);
-  localparam logic [LAW:0] LB_CNT = (LAW + 1)'(CFG.ldb_depth);
-  localparam logic [2:0] AXSIZE = 3'(OFF_W);
-  // element-address queue between the scan and the AR generator
-  localparam int unsigned EAQ_DEPTH = CFG.nrd_out;
-  localparam int unsigned EAQ_CNT_W = $clog2(EAQ_DEPTH + 1);
+  localparam int unsigned OFF_W = $clog2(ogv_pkg::axi_strb_w(CFG));
 
   if ((NLS & (NLS - 1)) != 0 || (CFG.ldb_depth & (CFG.ldb_depth - 1)) != 0 ||
       CFG.ldb_depth < ogv_pkg::AXI_MAX_BURST || SIW > ogv_pkg::AXI_ID_W ||
       (CFG.uq_depth & (CFG.uq_depth - 1)) != 0) begin : g_chk
     $fatal(1, "ogv_lsu_ld_ctl: load slots and landing buffer must be powers of two");
   end
-
-  typedef enum logic [1:0] {
-    SL_FREE,    // unused
-    SL_ACTIVE,  // holds a load in flight
-    SL_DRAIN    // load flushed; waits for its outstanding bursts
-  } slot_state_e;
 
   // ---------------------------------------------------------------------------
   // Load instruction queue
@@ -144,34 +127,19 @@ module ogv_lsu_ld_ctl #(
   assign uop_ready_o = !lq_full;
 
   // ---------------------------------------------------------------------------
-  // Slot table state
-  // ---------------------------------------------------------------------------
-  slot_state_e state_q[NLS];
-  acc_desc_t [NLS-1:0] desc_q;
-  logic [NLS-1:0][BCNT_W-1:0] recv_q;  // beats landed
-  logic [LAW-1:0] lwp_q[NLS];  // landing entry of the slot's next R beat
-  logic [LAW:0] lres_q;  // landing entries reserved (circular, program order)
-  logic [LAW:0] lrd_q;  // landing entries read by the read stage
-  logic [OUT_W-1:0] outst_q[NLS];  // bursts with AR loaded and no RLAST yet
-  logic [NST-1:0] dep_q[NLS];  // older overlapping stores
-  logic [31:0] tmr_q[NLS];  // cycles without progress
-  logic [NLS-1:0] tmo_fired_q;  // timeout seen for this slot's bursts
-  logic [NLS-1:0] tmo_rep_q;  // timeout report pending
-  logic [NLS-1:0] tmo_cpl_q;  // timeout completion pending
-  logic [NLS-1:0] cpl_done_q;  // completion already sent (timeout)
-
-  // ---------------------------------------------------------------------------
   // Descriptor of the queue head and the slot allocation
   // ---------------------------------------------------------------------------
-  acc_desc_t head_desc;
-  logic [OFF_W-1:0] head_off;
-  logic head_imm;  // completes without memory access
-  logic head_unsup;
-  logic [NST-1:0] head_dep;
-  logic [NLS-1:0] slot_free;
-  logic [SIW-1:0] free_idx;
-  logic any_free;
-  logic alloc;
+  acc_desc_t             head_desc;
+  logic      [OFF_W-1:0] head_off;
+  logic                  head_imm;  // completes without memory access
+  logic                  head_unsup;
+  logic      [  NST-1:0] head_dep;
+  logic      [  NLS-1:0] slot_busy;
+  logic      [  NLS-1:0] sc_hold;
+  logic      [  NLS-1:0] slot_free;
+  logic      [  SIW-1:0] free_idx;
+  logic                  any_free;
+  logic                  alloc;
 
   always_comb begin
     head_desc = '0;
@@ -234,13 +202,11 @@ module ogv_lsu_ld_ctl #(
   // A slot is free when its load has completed and the scan no longer holds
   // it (a faulted indexed load may complete while the scan still consumes
   // its remaining element addresses).
-  logic [NLS-1:0] sc_hold_q;
-
   always_comb begin
     free_idx = '0;
     any_free = 1'b0;
     for (int s = NLS - 1; s >= 0; s--) begin
-      slot_free[s] = (state_q[s] == SL_FREE) && !sc_hold_q[s];
+      slot_free[s] = !slot_busy[s] && !sc_hold[s];
       if (slot_free[s]) begin
         free_idx = SIW'(s);
         any_free = 1'b1;
@@ -297,409 +263,137 @@ module ogv_lsu_ld_ctl #(
   assign wrq_valid_o = !wrq_empty && !flush_i;
 
   // ---------------------------------------------------------------------------
-  // Access-fault scan, in allocation (program) order, ahead of the bursts
+  // Access-fault scan (scan order queue) and element-address queue
   // ---------------------------------------------------------------------------
-  logic                                                               scq_empty;
-  logic                                                               scq_pop;
-  logic            [                SIW-1:0]                          scq_slot;
-  logic                                                               unused_scq_full;
-  logic            [      $clog2(NLS+1)-1:0]                          unused_scq_cnt;
-  logic            [                NLS-1:0]                          unused_sc_done;
+  acc_desc_t       [                NLS-1:0]                          desc;
   logic            [                NLS-1:0][             BCNT_W-1:0] sc_ok;
   logic            [                NLS-1:0]                          sc_flt;
   ogv_pkg::cause_e [                NLS-1:0]                          sc_cause;
   logic            [                NLS-1:0][ogv_pkg::ELEM_IDX_W-1:0] sc_elem;
+  logic                                                               eaq_pop;
+  logic            [ogv_pkg::AXI_ADDR_W-1:0]                          eaq_head;
 
-  // scan results of indexed loads for the element-address queue
-  logic                                                               eaq_push;
-  logic            [ogv_pkg::AXI_ADDR_W-1:0]                          eaq_wdata;
-  logic                                                               eaq_pend;
-  logic                                                               eaq_room;
-
-  ogv_fifo #(
-      .WIDTH(SIW),
-      .DEPTH(NLS)
-  ) u_scq (
-      .clk    (clk),
-      .rst_ni (rst_ni),
-      .flush_i(flush_i),
-      .push_i (alloc),
-      .wdata_i(free_idx),
-      .full_o (unused_scq_full),
-      .pop_i  (scq_pop),
-      .rdata_o(scq_slot),
-      .empty_o(scq_empty),
-      .count_o(unused_scq_cnt)
+  ogv_lsu_ld_eaq #(
+      .CFG(CFG)
+  ) u_eaq (
+      .clk        (clk),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_i),
+      .mpu_i      (mpu_i),
+      .alloc_i    (alloc),
+      .alloc_idx_i(free_idx),
+      .slot_desc_i(desc),
+      .ix_valid_i (ix_valid_i),
+      .ix_ea_i    (ix_ea_i),
+      .ix_pop_o   (ix_pop_o),
+      .sc_ok_o    (sc_ok),
+      .sc_flt_o   (sc_flt),
+      .sc_cause_o (sc_cause),
+      .sc_elem_o  (sc_elem),
+      .sc_hold_o  (sc_hold),
+      .eaq_pop_i  (eaq_pop),
+      .eaq_head_o (eaq_head)
   );
-
-  ogv_lsu_scan #(
-      .CFG  (CFG),
-      .NENT (NLS),
-      .WRITE(1'b0)
-  ) u_scan (
-      .clk       (clk),
-      .rst_ni    (rst_ni),
-      .flush_i   (flush_i),
-      .mpu_i     (mpu_i),
-      .in_valid_i(!scq_empty),
-      .in_idx_i  (scq_slot),
-      .in_desc_i (desc_q[scq_slot]),
-      .in_skip_i (1'b0),
-      .in_pop_o  (scq_pop),
-      .ix_valid_i(ix_valid_i),
-      .ix_ea_i   (ix_ea_i),
-      .ix_room_i (eaq_room),
-      .ix_pop_o  (ix_pop_o),
-      .ea_push_o (eaq_push),
-      .ea_o      (eaq_wdata),
-      .ea_pend_o (eaq_pend),
-      .clr_i     (alloc),
-      .clr_idx_i (free_idx),
-      .ok_o      (sc_ok),
-      .flt_o     (sc_flt),
-      .cause_o   (sc_cause),
-      .elem_o    (sc_elem),
-      .done_o    (unused_sc_done)
-  );
-
-  // scan hold of a slot: from allocation to the cycle after its scan pop (its
-  // last step's result stage)
-  logic           scq_pop_q;
-  logic [SIW-1:0] scq_popped_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_ni || flush_i) begin
-      scq_pop_q <= 1'b0;
-      sc_hold_q <= '0;
-    end else begin
-      scq_pop_q <= scq_pop;
-      for (int s = 0; s < NLS; s++) begin
-        if (alloc && free_idx == SIW'(s)) sc_hold_q[s] <= 1'b1;
-        else if (scq_pop_q && scq_popped_q == SIW'(s)) sc_hold_q[s] <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (scq_pop) scq_popped_q <= scq_slot;
-  end
 
   // Index reader feed: indexed loads in allocation order.
   assign ix_push_o = alloc && head_desc.indexed;
   assign ix_idx_o  = free_idx;
-  assign ix_desc_o = desc_q[ix_cur_i];
+  assign ix_desc_o = desc[ix_cur_i];
 
-  // Element-address queue: addresses of the permitted elements of indexed
-  // loads, from the scan's result stage to the AR generator (one per burst).
-  logic                           eaq_pop;
-  logic [ogv_pkg::AXI_ADDR_W-1:0] eaq_head;
-  logic                           unused_eaq_empty;
-  logic                           unused_eaq_full;
-  logic [          EAQ_CNT_W-1:0] eaq_cnt;
+  // ---------------------------------------------------------------------------
+  // Burst generator: AR, read credits, landing-buffer space
+  // ---------------------------------------------------------------------------
+  logic [NLS-1:0][NST-1:0] dep;
+  logic                    ar_load;
+  logic                    ar_first;
+  logic                    r_last_beat;
+  logic [  LAW:0]          lres_q;  // registered in u_ar (the checker reads it here)
+  logic [  LAW:0]          lrd_q;  // registered in u_ar (the checker reads it here)
 
-  ogv_fifo #(
-      .WIDTH(ogv_pkg::AXI_ADDR_W),
-      .DEPTH(EAQ_DEPTH)
-  ) u_eaq (
-      .clk    (clk),
-      .rst_ni (rst_ni),
-      .flush_i(flush_i),
-      .push_i (eaq_push && !flush_i),
-      .wdata_i(eaq_wdata),
-      .full_o (unused_eaq_full),
-      .pop_i  (eaq_pop),
-      .rdata_o(eaq_head),
-      .empty_o(unused_eaq_empty),
-      .count_o(eaq_cnt)
+  ogv_lsu_ld_ar #(
+      .CFG(CFG)
+  ) u_ar (
+      .clk          (clk),
+      .rst_ni       (rst_ni),
+      .flush_i      (flush_i),
+      .arq_empty_i  (arq_empty),
+      .arq_slot_i   (arq_slot),
+      .desc_i       (desc[arq_slot]),
+      .dep_clear_i  ((dep[arq_slot] & st_live_i) == '0),
+      .eaq_head_i   (eaq_head),
+      .eaq_pop_o    (eaq_pop),
+      .sc_ok_i      (sc_ok[arq_slot]),
+      .sc_flt_i     (sc_flt[arq_slot]),
+      .arq_pop_o    (arq_pop),
+      .ar_load_o    (ar_load),
+      .ar_first_o   (ar_first),
+      .arvalid_o    (arvalid_o),
+      .arready_i    (arready_i),
+      .arid_o       (arid_o),
+      .araddr_o     (araddr_o),
+      .arlen_o      (arlen_o),
+      .arsize_o     (arsize_o),
+      .r_last_beat_i(r_last_beat),
+      .lres_o       (lres_q),
+      .lrd_o        (lrd_q),
+      .lb_rd_i      (lb_rd_i),
+      .lb_raddr_o   (lb_raddr_o),
+      .lb_eoff_o    (lb_eoff_o)
   );
 
-  assign eaq_room = ((EAQ_CNT_W + 1)'(eaq_cnt) + (EAQ_CNT_W + 1)'(eaq_pend)) <
-                    (EAQ_CNT_W + 1)'(EAQ_DEPTH);
-
   // ---------------------------------------------------------------------------
-  // Address generation and burst split
+  // Slot table: state, R acceptance, read timeout
   // ---------------------------------------------------------------------------
-  logic                             ar_first_q;  // next burst is the first of the arq head
-  logic [  ogv_pkg::AXI_ADDR_W-1:0] ar_ea_q;  // next address of the arq head
-  logic [               BCNT_W-1:0] ar_rem_q;  // bus beats still to request
-  logic [                 BA_W-1:0] cur_nba;
-  logic [  ogv_pkg::AXI_ADDR_W-1:0] cur_ea;
-  logic                             ar_strided;
-  logic                             ar_indexed;
-  logic [                      2:0] arsize_q;
-  logic [               BCNT_W-1:0] cur_rem;
-  logic [                  BLK_W:0] blk_room;
-  logic [               BCNT_W-1:0] blen_full;
-  logic [               BCNT_W-1:0] blen;
-  logic [               BCNT_W-1:0] ar_pos_q;  // steps requested of the arq head
-  logic [               BCNT_W-1:0] cur_pos;
-  logic [               BCNT_W-1:0] sc_room;
-  logic                             perm_ok;
-  logic                             ar_stop;
-  logic                             cred_avail;
-  logic                             ar_slot_ok;
-  logic [                    LAW:0] lb_room;
-  logic                             ar_load;
-  logic                             arvalid_q;
-  logic [    ogv_pkg::AXI_ID_W-1:0] arid_q;
-  logic [  ogv_pkg::AXI_ADDR_W-1:0] araddr_q;
-  logic [                      7:0] arlen_q;
-  logic                             r_last_beat;
-  logic [$clog2(CFG.nrd_out+1)-1:0] unused_rd_cred_cnt;
-  logic [                  SIW-1:0] rslot;
+  logic          tmo_cpl;
+  ogv_pkg::tag_t tmo_tag;
 
-  // Unit stride: the next burst starts at the next bus beat. Strided: one
-  // single-beat burst per element, at the element's bus beat. Indexed: one
-  // single-beat burst of the element's size at each checked element address
-  // (the scan pushed one per permitted element, ahead of sc_ok).
-  assign ar_indexed = desc_q[arq_slot].indexed;
-  assign cur_ea = ar_indexed ? eaq_head : ar_first_q ? desc_q[arq_slot].addr : ar_ea_q;
-  assign cur_nba = cur_ea[ogv_pkg::AXI_ADDR_W-1:OFF_W];
-  assign ar_strided = desc_q[arq_slot].strided;
-  assign cur_rem = ar_first_q ? desc_q[arq_slot].nbus : ar_rem_q;
-  assign blk_room = (BLK_W + 1)'(ogv_pkg::AXI_MAX_BURST) - (BLK_W + 1)'(cur_nba[BLK_W-1:0]);
-  assign blen_full = ar_strided ? BCNT_W'(1) :
-                     (BCNT_W'(blk_room) < cur_rem) ? BCNT_W'(blk_room) : cur_rem;
-
-  // Access-fault check point: a burst is requested only when the scan found
-  // every step of it permitted. When the scan found a fault, the bursts stop
-  // before the faulting step (the last one is shortened) and the load leaves
-  // the AR stage; no byte of the faulting step is ever read.
-  assign cur_pos = ar_first_q ? '0 : ar_pos_q;
-  assign sc_room = sc_ok[arq_slot] - cur_pos;
-  assign perm_ok = (sc_room >= blen_full) || (sc_flt[arq_slot] && sc_room != '0);
-  assign blen = (sc_room < blen_full) ? sc_room : blen_full;
-  assign ar_stop = !arq_empty && sc_flt[arq_slot] && (sc_room == '0) && !flush_i;
-
-  // Landing space: bursts reserve consecutive entries of the shared buffer
-  // in AR order, which is program order; the read stage frees them in the
-  // same order, so one reservation and one read pointer describe it.
-  assign lb_room = LB_CNT - (lres_q - lrd_q);
-  assign ar_slot_ok = !arq_empty && ((dep_q[arq_slot] & st_live_i) == '0) &&
-                      ((LAW + 1)'(blen) <= lb_room);
-  assign ar_load = ar_slot_ok && perm_ok && cred_avail && (!arvalid_q || arready_i) && !flush_i;
-  assign arq_pop = (ar_load && (cur_rem == blen)) || ar_stop;
-  assign eaq_pop = ar_load && ar_indexed;
-
-  ogv_credit #(
-      .MAX (CFG.nrd_out),
-      .INIT(CFG.nrd_out)
-  ) u_rd_cred (
-      .clk    (clk),
-      .rst_ni (rst_ni),
-      .take_i (ar_load),
-      .give_i (r_last_beat),
-      .avail_o(cred_avail),
-      .count_o(unused_rd_cred_cnt)
+  ogv_lsu_ld_slots #(
+      .CFG(CFG)
+  ) u_slots (
+      .clk             (clk),
+      .rst_ni          (rst_ni),
+      .flush_i         (flush_i),
+      .axi_timeout_i   (axi_timeout_i),
+      .alloc_i         (alloc),
+      .alloc_idx_i     (free_idx),
+      .alloc_desc_i    (head_desc),
+      .alloc_dep_i     (head_dep),
+      .st_live_i       (st_live_i),
+      .slot_busy_o     (slot_busy),
+      .ar_load_i       (ar_load),
+      .ar_slot_i       (arq_slot),
+      .ar_first_i      (ar_first),
+      .lres_i          (lres_q[LAW-1:0]),
+      .rvalid_i        (rvalid_i),
+      .rid_i           (rid_i),
+      .rdata_i         (rdata_i),
+      .rresp_i         (rresp_i),
+      .rlast_i         (rlast_i),
+      .r_last_beat_o   (r_last_beat),
+      .lb_we_o         (lb_we_o),
+      .lb_waddr_o      (lb_waddr_o),
+      .lb_wdata_o      (lb_wdata_o),
+      .slot_desc_o     (desc),
+      .slot_recv_o     (slot_recv_o),
+      .slot_cpl_done_o (slot_cpl_done_o),
+      .slot_dep_o      (dep),
+      .slot_done_i     (slot_done_i),
+      .slot_done_slot_i(slot_done_slot_i),
+      .tmo_req_o       (tmo_req_o),
+      .tmo_ack_i       (tmo_ack_i),
+      .tmo_cpl_o       (tmo_cpl),
+      .tmo_tag_o       (tmo_tag),
+      .aux_ack_i       (aux_ack_i)
   );
 
-  always_ff @(posedge clk) begin
-    if (!rst_ni) begin
-      ar_first_q <= 1'b1;
-      ar_rem_q   <= '0;
-      ar_ea_q    <= '0;
-    end else if (flush_i || ar_stop) begin
-      ar_first_q <= 1'b1;
-    end else if (ar_load) begin
-      ar_first_q <= arq_pop;
-      ar_ea_q <= ar_strided ? cur_ea + desc_q[arq_slot].stride : {cur_nba + BA_W'(blen), OFF_W'(0)};
-      ar_rem_q <= cur_rem - blen;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (ar_load) ar_pos_q <= cur_pos + blen;
-  end
-
-  // AR output register: loaded when empty or accepted; never dropped once
-  // valid (a flush leaves it to complete and its data is drained).
-  always_ff @(posedge clk) begin
-    if (!rst_ni) begin
-      arvalid_q <= 1'b0;
-    end else if (ar_load) begin
-      arvalid_q <= 1'b1;
-    end else if (arready_i) begin
-      arvalid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (ar_load) begin
-      arid_q   <= ogv_pkg::AXI_ID_W'(arq_slot);
-      araddr_q <= ar_indexed ? cur_ea : {cur_nba, OFF_W'(0)};
-      arlen_q  <= 8'(blen - 1'b1);
-      arsize_q <= ar_indexed ? 3'(esz_log2(desc_q[arq_slot].sew)) : AXSIZE;
-    end
-  end
-
-  assign arvalid_o = arvalid_q;
-  assign arid_o    = arid_q;
-  assign araddr_o  = araddr_q;
-  assign arlen_o   = arlen_q;
-  assign arsize_o  = arsize_q;
-
-  // Element offset in its bus beat per landing entry (indexed loads: the
-  // read stage places the element; the offset is not in the R beat).
-  logic [OFF_W-1:0] lb_eoff_q[CFG.ldb_depth];
-
-  always_ff @(posedge clk) begin
-    if (ar_load) lb_eoff_q[lres_q[LAW-1:0]] <= cur_ea[OFF_W-1:0];
-  end
-
-  assign lb_eoff_o   = lb_eoff_q[lrd_q[LAW-1:0]];
-
   // ---------------------------------------------------------------------------
-  // R acceptance into the landing buffer
+  // Auxiliary completion: a timeout completion first, else the queue head's
+  // immediate completion (zero length, unsupported)
   // ---------------------------------------------------------------------------
-  // IDs above the slot count are never issued; their bits are not decoded.
-  assign rslot       = rid_i[SIW-1:0];
-  assign r_last_beat = rvalid_i && rlast_i;
-  assign lb_we_o     = rvalid_i && (state_q[rslot] == SL_ACTIVE);
-  assign lb_waddr_o  = lwp_q[rslot];
-  assign lb_wdata_o  = {rresp_i, rdata_i};
-  assign lb_raddr_o  = lrd_q[LAW-1:0];
-
-  // Landing-buffer pointers. Every landing entry belongs to a load that has
-  // not completed, so a flush frees them all; R beats of drained slots are
-  // not written.
-  always_ff @(posedge clk) begin
-    if (!rst_ni || flush_i) begin
-      lres_q <= '0;
-      lrd_q  <= '0;
-    end else begin
-      if (ar_load) lres_q <= lres_q + (LAW + 1)'(blen);
-      if (lb_rd_i) lrd_q <= lrd_q + 1'b1;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Per-slot state
-  // ---------------------------------------------------------------------------
-  logic [  NLS-1:0] ar_for;
-  logic [  NLS-1:0] r_for;
-  logic [  NLS-1:0] rlast_for;
-  logic [  NLS-1:0] done_for;
-  logic [  NLS-1:0] alloc_for;
-  logic [OUT_W-1:0] outst_d    [NLS];
-  logic             tmo_on;
-  logic [  SIW-1:0] tmo_sel;
-  logic [  SIW-1:0] aux_sel;
-  logic             aux_is_tmo;
-
-  assign tmo_on = (axi_timeout_i != '0);
-
-  always_comb begin
-    for (int s = 0; s < NLS; s++) begin
-      ar_for[s]    = ar_load && (arq_slot == SIW'(s));
-      r_for[s]     = rvalid_i && (rslot == SIW'(s));
-      rlast_for[s] = r_last_beat && (rslot == SIW'(s));
-      done_for[s]  = slot_done_i && (slot_done_slot_i == SIW'(s));
-      alloc_for[s] = alloc && (free_idx == SIW'(s));
-      outst_d[s]   = outst_q[s] + OUT_W'(ar_for[s]) - OUT_W'(rlast_for[s]);
-    end
-  end
-
-  for (genvar s = 0; s < NLS; s++) begin : g_slot
-    // slot state
-    always_ff @(posedge clk) begin
-      if (!rst_ni) begin
-        state_q[s] <= SL_FREE;
-      end else if (flush_i) begin
-        if (state_q[s] != SL_FREE) state_q[s] <= (outst_d[s] == '0) ? SL_FREE : SL_DRAIN;
-      end else begin
-        case (state_q[s])
-          SL_FREE:   if (alloc_for[s]) state_q[s] <= SL_ACTIVE;
-          SL_ACTIVE: if (done_for[s]) state_q[s] <= SL_FREE;
-          SL_DRAIN:  if (outst_d[s] == '0) state_q[s] <= SL_FREE;
-          default:   state_q[s] <= SL_FREE;
-        endcase
-      end
-    end
-
-    // counters
-    always_ff @(posedge clk) begin
-      if (!rst_ni) begin
-        recv_q[s]  <= '0;
-        outst_q[s] <= '0;
-        dep_q[s]   <= '0;
-      end else begin
-        outst_q[s] <= outst_d[s];
-        if (alloc_for[s]) begin
-          recv_q[s] <= '0;
-          dep_q[s]  <= head_dep;
-        end else begin
-          if (r_for[s] && state_q[s] == SL_ACTIVE) recv_q[s] <= recv_q[s] + 1'b1;
-          dep_q[s] <= dep_q[s] & st_live_i;
-        end
-      end
-    end
-
-    // landing write pointer (datapath): the first burst of the load sets it
-    // to the reservation pointer, each landed beat advances it
-    always_ff @(posedge clk) begin
-      if (ar_for[s] && ar_first_q) lwp_q[s] <= lres_q[LAW-1:0];
-      else if (r_for[s] && state_q[s] == SL_ACTIVE) lwp_q[s] <= lwp_q[s] + 1'b1;
-    end
-
-    // descriptor (datapath)
-    always_ff @(posedge clk) begin
-      if (alloc_for[s]) desc_q[s] <= head_desc;
-    end
-
-    // Read timeout: cycles since the slot's oldest outstanding burst was
-    // loaded into AR or last returned a beat.
-    always_ff @(posedge clk) begin
-      if (!rst_ni) begin
-        tmr_q[s]       <= '0;
-        tmo_fired_q[s] <= 1'b0;
-        tmo_rep_q[s]   <= 1'b0;
-        tmo_cpl_q[s]   <= 1'b0;
-        cpl_done_q[s]  <= 1'b0;
-      end else begin
-        if (outst_q[s] == '0 || r_for[s]) tmr_q[s] <= '0;
-        else if (tmr_q[s] != '1) tmr_q[s] <= tmr_q[s] + 1'b1;
-        if (alloc_for[s]) tmo_fired_q[s] <= 1'b0;
-        else if (tmo_on && outst_q[s] != '0 && tmr_q[s] >= axi_timeout_i) tmo_fired_q[s] <= 1'b1;
-        // report: once per slot use, also for a flushed (draining) load
-        if (tmo_on && outst_q[s] != '0 && tmr_q[s] >= axi_timeout_i && !tmo_fired_q[s])
-          tmo_rep_q[s] <= 1'b1;
-        else if (tmo_ack_i && tmo_sel == SIW'(s)) tmo_rep_q[s] <= 1'b0;
-        // machine-check completion: only for a load still in flight
-        if (flush_i || done_for[s] || alloc_for[s]) tmo_cpl_q[s] <= 1'b0;
-        else if (tmo_on && outst_q[s] != '0 && tmr_q[s] >= axi_timeout_i && !tmo_fired_q[s] &&
-                 state_q[s] == SL_ACTIVE && !cpl_done_q[s])
-          tmo_cpl_q[s] <= 1'b1;
-        else if (aux_ack_i && aux_is_tmo && aux_sel == SIW'(s)) tmo_cpl_q[s] <= 1'b0;
-        if (alloc_for[s]) cpl_done_q[s] <= 1'b0;
-        else if (aux_ack_i && aux_is_tmo && aux_sel == SIW'(s)) cpl_done_q[s] <= 1'b1;
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Timeout report and auxiliary completion selection (lowest slot first)
-  // ---------------------------------------------------------------------------
-  always_comb begin
-    tmo_sel    = '0;
-    tmo_req_o  = 1'b0;
-    aux_sel    = '0;
-    aux_is_tmo = 1'b0;
-    for (int s = NLS - 1; s >= 0; s--) begin
-      if (tmo_rep_q[s]) begin
-        tmo_sel   = SIW'(s);
-        tmo_req_o = 1'b1;
-      end
-      if (tmo_cpl_q[s]) begin
-        aux_sel    = SIW'(s);
-        aux_is_tmo = 1'b1;
-      end
-    end
-  end
-
   always_comb begin
     aux_cpl_o = '0;
-    if (aux_is_tmo) begin
-      aux_cpl_o.tag    = desc_q[aux_sel].tag;
+    if (tmo_cpl) begin
+      aux_cpl_o.tag    = tmo_tag;
       aux_cpl_o.mcheck = 1'b1;
       aux_cpl_o.cause  = ogv_pkg::CAUSE_AXI_TIMEOUT;
     end else begin
@@ -711,18 +405,13 @@ module ogv_lsu_ld_ctl #(
     end
   end
 
-  assign aux_valid_o = !flush_i && (aux_is_tmo || (!lq_empty && head_imm));
-  assign lq_pop      = alloc || (aux_ack_i && !aux_is_tmo);
+  assign aux_valid_o   = !flush_i && (tmo_cpl || (!lq_empty && head_imm));
+  assign lq_pop        = alloc || (aux_ack_i && !tmo_cpl);
 
-  logic unused_rid;
-  assign unused_rid      = ^rid_i;
-
-  assign slot_desc_o     = desc_q;
-  assign slot_recv_o     = recv_q;
-  assign slot_cpl_done_o = cpl_done_q;
-  assign slot_flt_o      = sc_flt;
-  assign slot_fpos_o     = sc_ok;
-  assign slot_fcause_o   = sc_cause;
-  assign slot_felem_o    = sc_elem;
+  assign slot_desc_o   = desc;
+  assign slot_flt_o    = sc_flt;
+  assign slot_fpos_o   = sc_ok;
+  assign slot_fcause_o = sc_cause;
+  assign slot_felem_o  = sc_elem;
 
 endmodule

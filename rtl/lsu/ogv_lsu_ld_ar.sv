@@ -1,0 +1,209 @@
+// ogv_lsu_ld_ar: read-burst generator of the load-store unit.
+// Function : address generation and burst split of the load at the head of
+//            the AR order queue (INCR, full bus width, at most 8 beats, never
+//            crossing an 8-beat-aligned block and so never 4 KB; one
+//            single-beat burst per strided element; one element-sized burst
+//            per indexed element address), the scan check point (a burst only
+//            of steps found permitted), read-burst credits (taken at AR load,
+//            returned at RLAST), landing-buffer space reserved per burst before
+//            AR (one circular buffer, reserved and read in program order) and
+//            the element offset kept per landing entry.
+// Latency  : one burst per cycle into the AR output register while allowed.
+// Handshake: AR valid held with a stable payload until ready; arq_pop_o pops
+//            the AR order queue after the last burst of a load or when its
+//            scan fault stops it; lb_rd_i frees one landing entry.
+module ogv_lsu_ld_ar #(
+    parameter  ogv_pkg::cfg_t CFG = ogv_pkg::CFG_EDGE,
+    localparam int unsigned   NLS = ogv_lsu_pkg::nld_slots(CFG),
+    localparam int unsigned   SIW = (NLS > 1) ? $clog2(NLS) : 1,
+    localparam int unsigned   LAW = $clog2(CFG.ldb_depth),
+    localparam int unsigned   OFW = $clog2(ogv_pkg::axi_strb_w(CFG))
+) (
+    // clock and reset
+    input logic clk,
+    input logic rst_ni,
+    input logic flush_i,
+    // head of the AR order queue and its slot's state
+    input logic arq_empty_i,
+    input logic [SIW-1:0] arq_slot_i,
+    input ogv_lsu_pkg::acc_desc_t desc_i,
+    input logic dep_clear_i,  // no older overlapping store left
+    input logic [ogv_pkg::AXI_ADDR_W-1:0] eaq_head_i,  // indexed element address
+    output logic eaq_pop_o,
+    input logic [ogv_lsu_pkg::BCNT_W-1:0] sc_ok_i,  // steps found permitted
+    input logic sc_flt_i,
+    output logic arq_pop_o,
+    // burst loaded into the AR register
+    output logic ar_load_o,
+    output logic ar_first_o,  // the load's first burst
+    // AXI read address channel
+    output logic arvalid_o,
+    input logic arready_i,
+    output logic [ogv_pkg::AXI_ID_W-1:0] arid_o,
+    output logic [ogv_pkg::AXI_ADDR_W-1:0] araddr_o,
+    output logic [7:0] arlen_o,
+    output logic [2:0] arsize_o,
+    // read-burst credit return (RLAST)
+    input logic r_last_beat_i,
+    // landing buffer: reservation and read pointers, entry read by the read stage
+    output logic [LAW:0] lres_o,
+    output logic [LAW:0] lrd_o,
+    input logic lb_rd_i,
+    output logic [LAW-1:0] lb_raddr_o,
+    output logic [OFW-1:0] lb_eoff_o  // element offset, indexed
+);
+
+  import ogv_lsu_pkg::*;
+
+  localparam int unsigned BA_W = ogv_pkg::AXI_ADDR_W - OFW;
+  localparam int unsigned BLK_W = $clog2(ogv_pkg::AXI_MAX_BURST);
+  localparam logic [LAW:0] LB_CNT = (LAW + 1)'(CFG.ldb_depth);
+  localparam logic [2:0] AXSIZE = 3'(OFW);
+
+  logic                             ar_first_q;  // next burst is the first of the arq head
+  logic [  ogv_pkg::AXI_ADDR_W-1:0] ar_ea_q;  // next address of the arq head
+  logic [               BCNT_W-1:0] ar_rem_q;  // bus beats still to request
+  logic [                 BA_W-1:0] cur_nba;
+  logic [  ogv_pkg::AXI_ADDR_W-1:0] cur_ea;
+  logic                             ar_strided;
+  logic                             ar_indexed;
+  logic [                      2:0] arsize_q;
+  logic [               BCNT_W-1:0] cur_rem;
+  logic [                  BLK_W:0] blk_room;
+  logic [               BCNT_W-1:0] blen_full;
+  logic [               BCNT_W-1:0] blen;
+  logic [               BCNT_W-1:0] ar_pos_q;  // steps requested of the arq head
+  logic [               BCNT_W-1:0] cur_pos;
+  logic [               BCNT_W-1:0] sc_room;
+  logic                             perm_ok;
+  logic                             ar_stop;
+  logic                             cred_avail;
+  logic                             ar_slot_ok;
+  logic [                    LAW:0] lres_q;  // landing entries reserved
+  logic [                    LAW:0] lrd_q;  // landing entries read by the read stage
+  logic [                    LAW:0] lb_room;
+  logic                             ar_load;
+  logic                             arvalid_q;
+  logic [    ogv_pkg::AXI_ID_W-1:0] arid_q;
+  logic [  ogv_pkg::AXI_ADDR_W-1:0] araddr_q;
+  logic [                      7:0] arlen_q;
+  logic [$clog2(CFG.nrd_out+1)-1:0] unused_rd_cred_cnt;
+
+  // Unit stride: the next burst starts at the next bus beat. Strided: one
+  // single-beat burst per element, at the element's bus beat. Indexed: one
+  // single-beat burst of the element's size at each checked element address
+  // (the scan pushed one per permitted element, ahead of sc_ok).
+  assign ar_indexed = desc_i.indexed;
+  assign cur_ea = ar_indexed ? eaq_head_i : ar_first_q ? desc_i.addr : ar_ea_q;
+  assign cur_nba = cur_ea[ogv_pkg::AXI_ADDR_W-1:OFW];
+  assign ar_strided = desc_i.strided;
+  assign cur_rem = ar_first_q ? desc_i.nbus : ar_rem_q;
+  assign blk_room = (BLK_W + 1)'(ogv_pkg::AXI_MAX_BURST) - (BLK_W + 1)'(cur_nba[BLK_W-1:0]);
+  assign blen_full = ar_strided ? BCNT_W'(1) :
+                     (BCNT_W'(blk_room) < cur_rem) ? BCNT_W'(blk_room) : cur_rem;
+
+  // Access-fault check point: a burst is requested only when the scan found
+  // every step of it permitted. When the scan found a fault, the bursts stop
+  // before the faulting step (the last one is shortened) and the load leaves
+  // the AR stage; no byte of the faulting step is ever read.
+  assign cur_pos = ar_first_q ? '0 : ar_pos_q;
+  assign sc_room = sc_ok_i - cur_pos;
+  assign perm_ok = (sc_room >= blen_full) || (sc_flt_i && sc_room != '0);
+  assign blen = (sc_room < blen_full) ? sc_room : blen_full;
+  assign ar_stop = !arq_empty_i && sc_flt_i && (sc_room == '0) && !flush_i;
+
+  // Landing space: bursts reserve consecutive entries of the shared buffer
+  // in AR order, which is program order; the read stage frees them in the
+  // same order, so one reservation and one read pointer describe it.
+  assign lb_room = LB_CNT - (lres_q - lrd_q);
+  assign ar_slot_ok = !arq_empty_i && dep_clear_i && ((LAW + 1)'(blen) <= lb_room);
+  assign ar_load = ar_slot_ok && perm_ok && cred_avail && (!arvalid_q || arready_i) && !flush_i;
+  assign arq_pop_o = (ar_load && (cur_rem == blen)) || ar_stop;
+  assign eaq_pop_o = ar_load && ar_indexed;
+
+  ogv_credit #(
+      .MAX (CFG.nrd_out),
+      .INIT(CFG.nrd_out)
+  ) u_rd_cred (
+      .clk    (clk),
+      .rst_ni (rst_ni),
+      .take_i (ar_load),
+      .give_i (r_last_beat_i),
+      .avail_o(cred_avail),
+      .count_o(unused_rd_cred_cnt)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) begin
+      ar_first_q <= 1'b1;
+      ar_rem_q   <= '0;
+      ar_ea_q    <= '0;
+    end else if (flush_i || ar_stop) begin
+      ar_first_q <= 1'b1;
+    end else if (ar_load) begin
+      ar_first_q <= arq_pop_o;
+      ar_ea_q    <= ar_strided ? cur_ea + desc_i.stride : {cur_nba + BA_W'(blen), OFW'(0)};
+      ar_rem_q   <= cur_rem - blen;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ar_load) ar_pos_q <= cur_pos + blen;
+  end
+
+  // AR output register: loaded when empty or accepted; never dropped once
+  // valid (a flush leaves it to complete and its data is drained).
+  always_ff @(posedge clk) begin
+    if (!rst_ni) begin
+      arvalid_q <= 1'b0;
+    end else if (ar_load) begin
+      arvalid_q <= 1'b1;
+    end else if (arready_i) begin
+      arvalid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ar_load) begin
+      arid_q   <= ogv_pkg::AXI_ID_W'(arq_slot_i);
+      araddr_q <= ar_indexed ? cur_ea : {cur_nba, OFW'(0)};
+      arlen_q  <= 8'(blen - 1'b1);
+      arsize_q <= ar_indexed ? 3'(esz_log2(desc_i.sew)) : AXSIZE;
+    end
+  end
+
+  assign arvalid_o  = arvalid_q;
+  assign arid_o     = arid_q;
+  assign araddr_o   = araddr_q;
+  assign arlen_o    = arlen_q;
+  assign arsize_o   = arsize_q;
+  assign ar_load_o  = ar_load;
+  assign ar_first_o = ar_first_q;
+
+  // Element offset in its bus beat per landing entry (indexed loads: the
+  // read stage places the element; the offset is not in the R beat).
+  logic [OFW-1:0] lb_eoff_q[CFG.ldb_depth];
+
+  always_ff @(posedge clk) begin
+    if (ar_load) lb_eoff_q[lres_q[LAW-1:0]] <= cur_ea[OFW-1:0];
+  end
+
+  assign lb_eoff_o = lb_eoff_q[lrd_q[LAW-1:0]];
+
+  // Landing-buffer pointers. Every landing entry belongs to a load that has
+  // not completed, so a flush frees them all.
+  always_ff @(posedge clk) begin
+    if (!rst_ni || flush_i) begin
+      lres_q <= '0;
+      lrd_q  <= '0;
+    end else begin
+      if (ar_load) lres_q <= lres_q + (LAW + 1)'(blen);
+      if (lb_rd_i) lrd_q <= lrd_q + 1'b1;
+    end
+  end
+
+  assign lres_o     = lres_q;
+  assign lrd_o      = lrd_q;
+  assign lb_raddr_o = lrd_q[LAW-1:0];
+
+endmodule

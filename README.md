@@ -417,8 +417,6 @@ Weaknesses found by tests, probes and review:
 - The random mix with gathers and scatters has been run on the quick seeds
   and on one long-run seed per configuration (`run.py --long` seeds 41 and
   42, 2,000 commands); the other long-run seeds have not been run with it.
-- `ogv_lsu_ld_ctl` has grown past 700 lines with the indexed path (queue of
-  element addresses, offsets per landing entry) and is due to be split.
 - A corrected VRF error is reported on every read of the word; corrected
   data is not written back.
 - The VRF macros' behaviour on a read and a write of the same address in one

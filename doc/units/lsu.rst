@@ -276,7 +276,9 @@ Memory ordering
 
 Credits and landing buffer
    A burst is requested only when a read credit is available (``ogv_credit``
-   of ``nrd_out``, taken at AR load, returned at RLAST) and the landing
+   of ``nrd_out``, taken at AR load, returned at RLAST; a credit returned by
+   an RLAST can be taken by a burst loaded in the same cycle, so that a burst
+   waiting on the credits loses no cycle) and the landing
    buffer has room for all its beats. Bursts reserve consecutive entries of
    the circular landing buffer in AR order, which is program order, and the
    read stage frees them in the same order, so one reservation pointer and

@@ -452,9 +452,9 @@ configuration    arrays                   busy (first AR)       bursts in
                                           / from first R beat   flight, most
 ================ ======================== ===================== ============
 edge-inference   aligned                  0.910 / 1.000         16
-edge-inference   unaligned (+20, +12)     0.791 / 0.853         16
+edge-inference   unaligned (+20, +12)     0.797 / 0.861         16
 safety-monitor   aligned                  0.287 / 0.295         4
-safety-monitor   unaligned                0.210 / 0.214         4
+safety-monitor   unaligned                0.212 / 0.216         4
 ================ ======================== ===================== ============
 
 The specification's figure (at least 0.85) is met for aligned arrays. An
@@ -625,7 +625,7 @@ Known weaknesses
   is one read burst, so the sustained rate is bounded by the read credits
   (``nrd_out / L`` elements per cycle at a read latency of ``L``).
 - A unit-stride FP32 axpy on arrays that are not bus-beat aligned stays
-  below the specification's 0.85 (0.791 measured): 17 bus beats per LMUL-8
+  below the specification's 0.85 (0.797 measured): 17 bus beats per LMUL-8
   load need 3 bursts, and 16 bursts in flight do not cover the 100-cycle
   latency.
 - The FP32 axpy through the whole unit (``test_perf_axpy``) reaches 0.491,

@@ -78,6 +78,9 @@ module ogv_lsu_ld_ar #(
   logic                             perm_ok;
   logic                             ar_stop;
   logic                             cred_avail;
+  logic                             cred_ok;
+  logic                             cred_take;
+  logic                             cred_give;
   logic                             ar_slot_ok;
   logic [                    LAW:0] lres_q;  // landing entries reserved
   logic [                    LAW:0] lrd_q;  // landing entries read by the read stage
@@ -117,9 +120,17 @@ module ogv_lsu_ld_ar #(
   // same order, so one reservation and one read pointer describe it.
   assign lb_room = LB_CNT - (lres_q - lrd_q);
   assign ar_slot_ok = !arq_empty_i && dep_clear_i && ((LAW + 1)'(blen) <= lb_room);
-  assign ar_load = ar_slot_ok && perm_ok && cred_avail && (!arvalid_q || arready_i) && !flush_i;
+  assign ar_load = ar_slot_ok && perm_ok && cred_ok && (!arvalid_q || arready_i) && !flush_i;
   assign arq_pop_o = (ar_load && (cur_rem == blen)) || ar_stop;
   assign eaq_pop_o = ar_load && ar_indexed;
+
+  // Read credits: a credit returned by an RLAST can be taken by a burst
+  // loaded in the same cycle, so a burst waiting on the credits loses no
+  // cycle. That pair leaves the counter unchanged and is not passed to it
+  // (the counter takes only while it holds a credit).
+  assign cred_ok = cred_avail || r_last_beat_i;
+  assign cred_take = ar_load && cred_avail;
+  assign cred_give = r_last_beat_i && !(ar_load && !cred_avail);
 
   ogv_credit #(
       .MAX (CFG.nrd_out),
@@ -127,8 +138,8 @@ module ogv_lsu_ld_ar #(
   ) u_rd_cred (
       .clk    (clk),
       .rst_ni (rst_ni),
-      .take_i (ar_load),
-      .give_i (r_last_beat_i),
+      .take_i (cred_take),
+      .give_i (cred_give),
       .avail_o(cred_avail),
       .count_o(unused_rd_cred_cnt)
   );

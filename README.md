@@ -273,7 +273,7 @@ Only what was run is listed; each figure names the command that measured it.
 | residue error to fault level / fault interrupt | within 8 cycles | 2 / 4 cycles from the checker (both configurations) | `make test` (top::TestResidueFault) |
 | lane-compare mismatch (injected) to fault level / fault interrupt | within 8 cycles | 2 / 4 cycles from the compare at writeback (both configurations) | `make test` (top::TestLaneCompare) |
 | lane-compare test against planted faults (each in a copy of the repository, CONFIG 1) | - | 2 of 2 flagged: the written high half taken from the first pass's copy (register file against the model), the compare blind to results (MCHECK response, LC_STATUS and syndrome checks); a compare blind to flags was not planted (no test makes only the flags differ) | `python dv/tests/top/run.py --config 1 --tests test_lane_compare` on each copy |
-| load stream alone (LSU bench), CONFIG 0 | - | 91.0% aligned, 79.1% unaligned R beats busy | `make test` (lsu::test_throughput, lsu::test_throughput_unaligned) |
+| load stream alone (LSU bench), CONFIG 0 | - | 91.0% aligned, 79.7% unaligned R beats busy | `make test` (lsu::test_throughput, lsu::test_throughput_unaligned) |
 | random FP32 LMUL-8 gather alone (LSU bench), read latency 100 / 10 cycles | no target (printed) | CONFIG 0: 0.155 / 0.968 elements per cycle (16 / 11 reads in flight); CONFIG 1: 0.039 / 0.306 (4 / 4) | `python dv/tests/lsu/run.py --tests test_gather_throughput` |
 | safety-monitor configuration, synthesis (RTL of commit 88318fe: with the divide unit, before the history buffer) | 400 MHz / 100 MHz | 140,495 cells, 19,173 um2, setup WS +405.8 ps (divide lane round stage, residue check), TNS 0, hold WS +1.8 ps (post-synthesis, slow corner) | `bash syn/run_synth.sh safety` |
 | safety-monitor configuration, layout unit by unit | routed, 0 DRC, no negative slack WC/BC | units ogv_perf, ogv_safety, ogv_wb, ogv_regs, ogv_cmd: routed, 0 DRC, positive setup and hold slack at WC and BC; ogv_vrf, ogv_commit, ogv_lsu, ogv_fma_pipe, ogv_issue not finished when the run was last read (that run used an earlier revision of the RTL) | `make pnr` |
@@ -299,10 +299,11 @@ Failing tests:
   cycles, in a development version that also carries the divide unit and
   indexed accesses; it is not in this build because the misc pipe's
   scoreboard use and writer have not been moved to it yet.
-- `lsu::test_throughput_unaligned`: an unaligned load stream keeps 79.1% of
+- `lsu::test_throughput_unaligned`: an unaligned load stream keeps 79.7% of
   R beats busy in the LSU bench (85% figure): an unaligned 16-beat load takes
   three bursts, so 16 bursts in flight hold about 91 beats against the
-  100-cycle latency.
+  100-cycle latency (79.1% before a returned read credit could be taken in
+  its RLAST cycle).
 
 Features of the specification that this build does not contain:
 - Misc and convert pipe: no forwarding into the store data path (store data

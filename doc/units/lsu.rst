@@ -76,10 +76,14 @@ bus-aligned address ``base - off``; the register group has ``beats =
 ceil(len / BB)`` beats (the uop's ``dst_beats`` or ``src_beats``), and
 ``nbus`` is ``beats`` or ``beats + 1``.
 
-Bursts are INCR with ``AxSIZE`` equal to the bus width. A burst runs from the
-next bus beat to the end of the access or to the end of the 8-beat-aligned
-block that contains it, whichever is first, so it has at most 8 beats and,
-as 4 KB is a multiple of the block, never crosses a 4 KB boundary. A strided
+Bursts are INCR with ``AxSIZE`` equal to the bus width. A read burst runs
+from the next bus beat for up to 8 beats, to the end of the access or to the
+next 4 KB boundary, whichever is first, so that a load whose first beat is
+carried (Loads, Carried boundary beat) needs no more bursts than an aligned
+one. A write burst runs from the next bus beat to the end of the access or to
+the end of the 8-beat-aligned block that contains it, whichever is first, so
+it has at most 8 beats and, as 4 KB is a multiple of the block, never crosses
+a 4 KB boundary. A strided
 access has one single-beat burst per element, at the element's bus beat.
 The generator issues one burst per cycle into the AR (or AW) output
 register; the register is loaded when empty or accepted and is never
@@ -223,7 +227,9 @@ Each direction has an ``ogv_lsu_scan`` that walks its accesses in program
 order, one step per cycle, ahead of the bursts:
 
 - A unit-stride step is the rest of the access in the current 8-beat block
-  (the burst the AR or AW side forms) when one enabled region that grants
+  (the burst the AW side forms; a read burst may span two steps, and is
+  requested when the scan has found both permitted) when one enabled region
+  that grants
   the access holds all of its bytes (``ogv_lsu_mpu`` range check: two
   compares per region). Otherwise the step is one bus beat, checked byte by
   byte: a byte is permitted when some enabled granting region holds it, so
@@ -273,6 +279,38 @@ Memory ordering
    the load is requested while a bit is set. Stores that enter the table
    later are younger (issue is in order), so the mask is complete when it is
    formed.
+
+Carried boundary beat
+   Consecutive unit-stride loads of one array share a bus beat when the
+   array is not bus-beat aligned: the last bus beat of strip ``k`` is the
+   first of strip ``k + 1``. ``ogv_lsu_ld_carry`` keeps that beat (two
+   entries, for two streams) so that the later load does not read it again.
+   An entry is made when the last burst of a unit-stride load that ends
+   inside its last bus beat is loaded into AR (the source), takes the beat's
+   data and response code from R at the source's final RLAST, and serves
+   one later unit-stride load (the destination) whose first bus beat it is
+   and which starts at or after the source's end (the bytes below the end
+   are not used by the destination). Until it is claimed, the entry is
+   dropped in any cycle in which a live store-table entry overlaps the bytes
+   from the source's end to the end of the beat. A store older than the
+   destination that writes those bytes either had its last B response before
+   the source's AR was loaded (the source's read returns its data) or is
+   live in the table in some cycle from then until the claim (it entered the
+   table before the destination was issued, issue being in order) and drops
+   the entry; so a kept beat holds every older write of those bytes. At the
+   destination's
+   first step, when the scan has found its first bus beat permitted and no
+   older overlapping store is left, the AR side claims the entry instead of
+   requesting a burst: it reserves the beat's landing entry, sends no AR and
+   takes no credit, and the bursts start at the next bus beat. The entry
+   writes the beat into that landing entry in a cycle with no R beat landing
+   (the landing buffer has one write port, R has priority); until then the
+   destination's landed-beat count reads zero, as its own R beats may land
+   first. A flush drops every entry. A read error in a carried beat is
+   reported by the destination at its element 0, as if it had read the beat.
+   When both entries are in use a new one replaces them in turn, unless the
+   one in turn is claimed (no entry is made then); a claimed entry stays
+   until its copy is written.
 
 Credits and landing buffer
    A burst is requested only when a read credit is available (``ogv_credit``

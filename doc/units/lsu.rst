@@ -28,7 +28,10 @@ Module               Function
 ``ogv_lsu_ld_slots`` load-slot table: slot state, descriptors, landed
                      beats, older-store masks, landing write pointers, R
                      acceptance, read timeout
-``ogv_lsu_ld_data``  landing buffer, load realigner, VRF write with tail
+``ogv_lsu_ld_carry`` carried boundary beats of consecutive unit-stride
+                     loads (candidates, carry slots)
+``ogv_lsu_ld_data``  landing buffer (a carried beat in place of its
+                     entry), load realigner, VRF write with tail
                      merge, completion
 ``ogv_lsu_idx``      index reader: index register group through a shared
                      VRF read port, element addresses (one instance for
@@ -302,11 +305,16 @@ Carried boundary beat
    first step, when the scan has found its first bus beat permitted and no
    older overlapping store is left, the AR side claims the entry instead of
    requesting a burst: it reserves the beat's landing entry, sends no AR and
-   takes no credit, and the bursts start at the next bus beat. The entry
-   writes the beat into that landing entry in a cycle with no R beat landing
-   (the landing buffer has one write port, R has priority); until then the
-   destination's landed-beat count reads zero, as its own R beats may land
-   first. A flush drops every entry. A read error in a carried beat is
+   takes no credit, and the bursts start at the next bus beat. The claim
+   moves the candidate to one of eight carry slots, which takes the beat
+   from R at the source's final RLAST and supplies it in place of the
+   landing-buffer word when the read stage reads the destination's first
+   landing entry (that entry is reserved and never written: the landing
+   buffer's one write port is R's, which may be busy every cycle). Until the
+   beat has arrived the destination's landed-beat count reads zero, as its
+   own R beats may land first. A candidate is also dropped at its source's
+   final RLAST (a later claim could not take the beat), and a claim needs a
+   free carry slot. A flush drops every candidate and carry slot. A read error in a carried beat is
    reported by the destination at its element 0, as if it had read the beat.
    When both entries are in use a new one replaces them in turn, unless the
    one in turn is claimed (no entry is made then); a claimed entry stays
@@ -490,16 +498,20 @@ configuration    arrays                   busy (first AR)       bursts in
                                           / from first R beat   flight, most
 ================ ======================== ===================== ============
 edge-inference   aligned                  0.910 / 1.000         16
-edge-inference   unaligned (+20, +12)     0.797 / 0.861         16
+edge-inference   unaligned (+20, +12)     0.871 / 0.953         16
 safety-monitor   aligned                  0.287 / 0.295         4
-safety-monitor   unaligned                0.212 / 0.216         4
+safety-monitor   unaligned                0.227 / 0.232         4
 ================ ======================== ===================== ============
 
-The specification's figure (at least 0.85) is met for aligned arrays. An
-unaligned LMUL-8 FP32 load touches 17 bus beats in 3 bursts, so 16 bursts
-hold about 91 beats against a 100-cycle latency; that bounds the unaligned
-stream below the figure (known issue). The safety-monitor configuration has
-no target. The measurement covers the LSU alone with the register file
+The specification's figure (at least 0.85) is met for aligned and unaligned
+arrays. An unaligned LMUL-8 FP32 load touches 17 bus beats, which take at
+least 3 bursts of at most 8; 16 bursts of 17/3 beats hold about 91 beats
+against the 100-cycle latency, which bounded the unaligned stream at 0.791
+(0.797 with a credit returned by RLAST taken in the same cycle). With the
+carried boundary beat (Loads) every strip after the first reads 16 bus beats
+from its second one, in 2 bursts of 8 (read bursts are split at 8 beats and
+4 KB, not at 8-beat blocks), and 16 bursts hold 128 beats. The
+safety-monitor configuration has no target. The measurement covers the LSU alone with the register file
 always granting and the scoreboard always ready.
 
 The end-to-end figure is the top-level ``test_perf_axpy`` (per LMUL-8 strip:
@@ -645,11 +657,18 @@ test_wr_outstanding         write bursts reach ``nwr_out``; RREADY and BREADY
 test_throughput             FP32 axpy stream, aligned arrays (target checked
                             in the edge-inference configuration)
 test_throughput_unaligned   the same, unaligned arrays
+test_carry_order            carried boundary beat against a store between
+                            the loads, a store older than the first load
+                            written after its read (a memory that reads at
+                            AR), and a store after the second load; the
+                            shared beat read twice, twice and once
 =========================== ==================================================
 
-Result (``python dv/tests/lsu/run.py``, seed 1): 29 of 30 tests pass in the
-edge-inference configuration (``test_throughput_unaligned`` misses the
-figure) and 30 of 30 in the safety-monitor configuration.
+Result (``python dv/tests/lsu/run.py``, seed 1): 31 of 31 tests pass in
+both configurations. A planted fault (in a copy of the repository: the
+store-acknowledge drop of a carried beat disabled) fails
+``test_carry_order`` in both configurations (register file against the
+model, and the read counts).
 
 Not covered by the unit test: simultaneous read and write timeouts, and
 register-hazard chaining against a real scoreboard (the harness reports
@@ -662,10 +681,12 @@ Known weaknesses
 - Gathers and scatters do not merge elements that fall into one bus beat: each element
   is one read burst, so the sustained rate is bounded by the read credits
   (``nrd_out / L`` elements per cycle at a read latency of ``L``).
-- A unit-stride FP32 axpy on arrays that are not bus-beat aligned stays
-  below the specification's 0.85 (0.797 measured): 17 bus beats per LMUL-8
-  load need 3 bursts, and 16 bursts in flight do not cover the 100-cycle
-  latency.
+- The carried boundary beat serves two streams (two candidates) and eight
+  claimed beats in flight; a third interleaved unaligned stream, or a read
+  stage more than eight carried loads behind, reads the shared beat again.
+  Its lookup (bus-beat compare per candidate) is on the AR load path and its
+  store compares (per candidate and store-table entry) have not been
+  synthesized or timed.
 - The FP32 axpy through the whole unit (``test_perf_axpy``) reaches 0.491,
   below the specification's 0.85: the scoreboard's two generations per beat
   hold the loads of later strips at issue (see Throughput).

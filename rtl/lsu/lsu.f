@@ -6,6 +6,7 @@ rtl/lsu/ogv_lsu_mpu.sv
 rtl/lsu/ogv_lsu_scan.sv
 rtl/lsu/ogv_lsu_ld_eaq.sv
 rtl/lsu/ogv_lsu_ld_ar.sv
+rtl/lsu/ogv_lsu_ld_carry.sv
 rtl/lsu/ogv_lsu_ld_slots.sv
 rtl/lsu/ogv_lsu_ld_ctl.sv
 rtl/lsu/ogv_lsu_ld_data.sv

@@ -102,6 +102,8 @@ module ogv_lsu #(
   logic ix_pop;
   logic [NLS-1:0] ix_ue;
   logic [$clog2(ogv_pkg::axi_strb_w(CFG))-1:0] lb_eoff;
+  logic lb_ovr;
+  logic [ogv_pkg::axi_data_w(CFG)+1:0] lb_ovr_data;
   logic ix_rd_req;
   ogv_pkg::slot_t ix_rd_slot;
   logic ix_rd_gnt;
@@ -159,6 +161,8 @@ module ogv_lsu #(
       .lb_rd_i         (lb_rd),
       .lb_raddr_o      (lb_raddr),
       .lb_eoff_o       (lb_eoff),
+      .lb_ovr_o        (lb_ovr),
+      .lb_ovr_data_o   (lb_ovr_data),
       .slot_done_i     (slot_done),
       .slot_done_slot_i(slot_done_slot),
       .aux_valid_o     (aux_valid),
@@ -190,6 +194,8 @@ module ogv_lsu #(
       .lb_rd_o         (lb_rd),
       .lb_raddr_i      (lb_raddr),
       .lb_eoff_i       (lb_eoff),
+      .lb_ovr_i        (lb_ovr),
+      .lb_ovr_data_i   (lb_ovr_data),
       .slot_ixue_i     (ix_ue),
       .slot_done_o     (slot_done),
       .slot_done_slot_o(slot_done_slot),

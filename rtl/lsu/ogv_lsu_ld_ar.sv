@@ -1,14 +1,15 @@
 // ogv_lsu_ld_ar: read-burst generator of the load-store unit.
 // Function : address generation and burst split of the load at the head of
 //            the AR order queue (INCR, full bus width, at most 8 beats, never
-//            crossing an 8-beat-aligned block and so never 4 KB; one
-//            single-beat burst per strided element; one element-sized burst
-//            per indexed element address), the scan check point (a burst only
-//            of steps found permitted), read-burst credits (taken at AR load,
-//            returned at RLAST), landing-buffer space reserved per burst before
-//            AR (one circular buffer, reserved and read in program order) and
-//            the element offset kept per landing entry.
-// Latency  : one burst per cycle into the AR output register while allowed.
+//            crossing 4 KB; one single-beat burst per strided element; one
+//            element-sized burst per indexed element address), the carried
+//            first beat of a unit-stride load (ogv_lsu_ld_carry: a landing
+//            entry reserved without a burst), the scan check point (a burst
+//            only of steps found permitted), read-burst credits (taken at AR
+//            load, returned at RLAST), landing-buffer space reserved per burst
+//            before AR (one circular buffer, reserved and read in program
+//            order) and the element offset kept per landing entry.
+// Latency  : one burst or carried beat per cycle while allowed.
 // Handshake: AR valid held with a stable payload until ready; arq_pop_o pops
 //            the AR order queue after the last burst of a load or when its
 //            scan fault stops it; lb_rd_i frees one landing entry.
@@ -17,7 +18,8 @@ module ogv_lsu_ld_ar #(
     localparam int unsigned   NLS = ogv_lsu_pkg::nld_slots(CFG),
     localparam int unsigned   SIW = (NLS > 1) ? $clog2(NLS) : 1,
     localparam int unsigned   LAW = $clog2(CFG.ldb_depth),
-    localparam int unsigned   OFW = $clog2(ogv_pkg::axi_strb_w(CFG))
+    localparam int unsigned   OFW = $clog2(ogv_pkg::axi_strb_w(CFG)),
+    localparam int unsigned   BAW = ogv_pkg::AXI_ADDR_W - OFW
 ) (
     // clock and reset
     input logic clk,
@@ -33,9 +35,14 @@ module ogv_lsu_ld_ar #(
     input logic [ogv_lsu_pkg::BCNT_W-1:0] sc_ok_i,  // steps found permitted
     input logic sc_flt_i,
     output logic arq_pop_o,
-    // burst loaded into the AR register
+    // carried first beat (ogv_lsu_ld_carry): lookup at the first step, claim
+    input logic carry_hit_i,
+    output logic [BAW-1:0] carry_ba_o,  // bus-beat address of the next step
+    output logic ar_carry_o,  // the first beat is carried, no burst
+    // burst loaded into the AR register, last burst of a unit-stride load
     output logic ar_load_o,
-    output logic ar_first_o,  // the load's first burst
+    output logic ar_first_o,  // the load's first burst or carried beat
+    output logic ar_src_o,  // ar_load_o of the load's last burst, unit stride
     // AXI read address channel
     output logic arvalid_o,
     input logic arready_i,
@@ -55,8 +62,9 @@ module ogv_lsu_ld_ar #(
 
   import ogv_lsu_pkg::*;
 
-  localparam int unsigned BA_W = ogv_pkg::AXI_ADDR_W - OFW;
-  localparam int unsigned BLK_W = $clog2(ogv_pkg::AXI_MAX_BURST);
+  localparam int unsigned BA_W = BAW;
+  // bus beats per 4 KB page
+  localparam int unsigned PG_W = 12 - OFW;
   localparam logic [LAW:0] LB_CNT = (LAW + 1)'(CFG.ldb_depth);
   localparam logic [2:0] AXSIZE = 3'(OFW);
 
@@ -69,7 +77,7 @@ module ogv_lsu_ld_ar #(
   logic                             ar_indexed;
   logic [                      2:0] arsize_q;
   logic [               BCNT_W-1:0] cur_rem;
-  logic [                  BLK_W:0] blk_room;
+  logic [                   PG_W:0] pg_room;
   logic [               BCNT_W-1:0] blen_full;
   logic [               BCNT_W-1:0] blen;
   logic [               BCNT_W-1:0] ar_pos_q;  // steps requested of the arq head
@@ -86,6 +94,9 @@ module ogv_lsu_ld_ar #(
   logic [                    LAW:0] lrd_q;  // landing entries read by the read stage
   logic [                    LAW:0] lb_room;
   logic                             ar_load;
+  logic                             ar_carry;
+  logic                             ar_step;
+  logic [               BCNT_W-1:0] step_len;
   logic                             arvalid_q;
   logic [    ogv_pkg::AXI_ID_W-1:0] arid_q;
   logic [  ogv_pkg::AXI_ADDR_W-1:0] araddr_q;
@@ -97,13 +108,19 @@ module ogv_lsu_ld_ar #(
   // single-beat burst of the element's size at each checked element address
   // (the scan pushed one per permitted element, ahead of sc_ok).
   assign ar_indexed = desc_i.indexed;
-  assign cur_ea = ar_indexed ? eaq_head_i : ar_first_q ? desc_i.addr : ar_ea_q;
-  assign cur_nba = cur_ea[ogv_pkg::AXI_ADDR_W-1:OFW];
+  assign cur_ea     = ar_indexed ? eaq_head_i : ar_first_q ? desc_i.addr : ar_ea_q;
+  assign cur_nba    = cur_ea[ogv_pkg::AXI_ADDR_W-1:OFW];
   assign ar_strided = desc_i.strided;
-  assign cur_rem = ar_first_q ? desc_i.nbus : ar_rem_q;
-  assign blk_room = (BLK_W + 1)'(ogv_pkg::AXI_MAX_BURST) - (BLK_W + 1)'(cur_nba[BLK_W-1:0]);
-  assign blen_full = ar_strided ? BCNT_W'(1) :
-                     (BCNT_W'(blk_room) < cur_rem) ? BCNT_W'(blk_room) : cur_rem;
+  assign cur_rem    = ar_first_q ? desc_i.nbus : ar_rem_q;
+  // A unit-stride burst runs from the next bus beat for up to 8 beats, to
+  // the end of the access or to the 4 KB boundary, whichever is first.
+  assign pg_room    = (PG_W + 1)'(1 << PG_W) - (PG_W + 1)'(cur_nba[PG_W-1:0]);
+  always_comb begin
+    blen_full = cur_rem;
+    if (blen_full > BCNT_W'(ogv_pkg::AXI_MAX_BURST)) blen_full = BCNT_W'(ogv_pkg::AXI_MAX_BURST);
+    if (BCNT_W'(pg_room) < blen_full) blen_full = BCNT_W'(pg_room);
+    if (ar_strided) blen_full = BCNT_W'(1);
+  end
 
   // Access-fault check point: a burst is requested only when the scan found
   // every step of it permitted. When the scan found a fault, the bursts stop
@@ -120,8 +137,20 @@ module ogv_lsu_ld_ar #(
   // same order, so one reservation and one read pointer describe it.
   assign lb_room = LB_CNT - (lres_q - lrd_q);
   assign ar_slot_ok = !arq_empty_i && dep_clear_i && ((LAW + 1)'(blen) <= lb_room);
-  assign ar_load = ar_slot_ok && perm_ok && cred_ok && (!arvalid_q || arready_i) && !flush_i;
-  assign arq_pop_o = (ar_load && (cur_rem == blen)) || ar_stop;
+
+  // Carried first beat: the first step of a unit-stride load whose first bus
+  // beat ogv_lsu_ld_carry holds reserves that beat's landing entry and sends
+  // no burst; the beat is copied into it. The scan must have found it
+  // permitted; the bursts then start at the next bus beat.
+  assign carry_ba_o = cur_nba;
+  assign ar_carry = !arq_empty_i && ar_first_q && !ar_strided && carry_hit_i && dep_clear_i &&
+                    (sc_room != '0) && (lb_room != '0) && !flush_i;
+  assign ar_load = ar_slot_ok && perm_ok && cred_ok && (!arvalid_q || arready_i) && !flush_i &&
+                   !ar_carry;
+  assign ar_step = ar_load || ar_carry;
+  assign step_len = ar_carry ? BCNT_W'(1) : blen;
+  assign arq_pop_o = (ar_step && (cur_rem == step_len)) || ar_stop;
+  assign ar_src_o = ar_load && !ar_strided && (cur_rem == blen);
   assign eaq_pop_o = ar_load && ar_indexed;
 
   // Read credits: a credit returned by an RLAST can be taken by a burst
@@ -151,15 +180,15 @@ module ogv_lsu_ld_ar #(
       ar_ea_q    <= '0;
     end else if (flush_i || ar_stop) begin
       ar_first_q <= 1'b1;
-    end else if (ar_load) begin
+    end else if (ar_step) begin
       ar_first_q <= arq_pop_o;
-      ar_ea_q    <= ar_strided ? cur_ea + desc_i.stride : {cur_nba + BA_W'(blen), OFW'(0)};
-      ar_rem_q   <= cur_rem - blen;
+      ar_ea_q    <= ar_strided ? cur_ea + desc_i.stride : {cur_nba + BA_W'(step_len), OFW'(0)};
+      ar_rem_q   <= cur_rem - step_len;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (ar_load) ar_pos_q <= cur_pos + blen;
+    if (ar_step) ar_pos_q <= cur_pos + step_len;
   end
 
   // AR output register: loaded when empty or accepted; never dropped once
@@ -189,6 +218,7 @@ module ogv_lsu_ld_ar #(
   assign arlen_o    = arlen_q;
   assign arsize_o   = arsize_q;
   assign ar_load_o  = ar_load;
+  assign ar_carry_o = ar_carry;
   assign ar_first_o = ar_first_q;
 
   // Element offset in its bus beat per landing entry (indexed loads: the
@@ -208,7 +238,7 @@ module ogv_lsu_ld_ar #(
       lres_q <= '0;
       lrd_q  <= '0;
     end else begin
-      if (ar_load) lres_q <= lres_q + (LAW + 1)'(blen);
+      if (ar_step) lres_q <= lres_q + (LAW + 1)'(step_len);
       if (lb_rd_i) lrd_q <= lrd_q + 1'b1;
     end
   end

@@ -5,9 +5,10 @@
 //            stores and the index-reader feed; around them the access-fault
 //            scan and element-address queue (ogv_lsu_ld_eaq), the burst
 //            generator with read credits and landing-buffer space
-//            (ogv_lsu_ld_ar) and the slot table with R acceptance and the
-//            read timeout (ogv_lsu_ld_slots); auxiliary completions (zero
-//            length, unsupported, timeout).
+//            (ogv_lsu_ld_ar), the carried boundary beats of consecutive
+//            unit-stride loads (ogv_lsu_ld_carry) and the slot table with R
+//            acceptance and the read timeout (ogv_lsu_ld_slots); auxiliary
+//            completions (zero length, unsupported, timeout).
 // Latency  : a load at the queue head takes a slot in one cycle; its first AR
 //            is valid the cycle after, one burst per cycle while allowed.
 // Handshake: uop valid/ready; AR valid held with a stable payload until ready;
@@ -78,6 +79,8 @@ module ogv_lsu_ld_ctl #(
     input logic lb_rd_i,
     output logic [LAW-1:0] lb_raddr_o,
     output logic [$clog2(ogv_pkg::axi_strb_w(CFG))-1:0] lb_eoff_o,  // element offset, indexed
+    output logic lb_ovr_o,  // carried beat in place of the landing word read last cycle
+    output logic [LBW-1:0] lb_ovr_data_o,
     input logic slot_done_i,
     input logic [SIW-1:0] slot_done_slot_i,
     // auxiliary completions (zero-length, unsupported, timeout)
@@ -92,6 +95,7 @@ module ogv_lsu_ld_ctl #(
   import ogv_lsu_pkg::*;
 
   localparam int unsigned OFF_W = $clog2(ogv_pkg::axi_strb_w(CFG));
+  localparam int unsigned BA_W = ogv_pkg::AXI_ADDR_W - OFF_W;
 
   if ((NLS & (NLS - 1)) != 0 || (CFG.ldb_depth & (CFG.ldb_depth - 1)) != 0 ||
       CFG.ldb_depth < ogv_pkg::AXI_MAX_BURST || SIW > ogv_pkg::AXI_ID_W ||
@@ -303,12 +307,16 @@ module ogv_lsu_ld_ctl #(
   // ---------------------------------------------------------------------------
   // Burst generator: AR, read credits, landing-buffer space
   // ---------------------------------------------------------------------------
-  logic [NLS-1:0][NST-1:0] dep;
-  logic                    ar_load;
-  logic                    ar_first;
-  logic                    r_last_beat;
-  logic [  LAW:0]          lres_q;  // registered in u_ar (the checker reads it here)
-  logic [  LAW:0]          lrd_q;  // registered in u_ar (the checker reads it here)
+  logic [ NLS-1:0][NST-1:0] dep;
+  logic                     ar_load;
+  logic                     ar_first;
+  logic                     ar_carry;
+  logic                     ar_src;
+  logic                     carry_hit;
+  logic [BA_W-1:0]          carry_ba;
+  logic                     r_last_beat;
+  logic [   LAW:0]          lres_q;  // registered in u_ar (the checker reads it here)
+  logic [   LAW:0]          lrd_q;  // registered in u_ar (the checker reads it here)
 
   ogv_lsu_ld_ar #(
       .CFG(CFG)
@@ -325,8 +333,12 @@ module ogv_lsu_ld_ctl #(
       .sc_ok_i      (sc_ok[arq_slot]),
       .sc_flt_i     (sc_flt[arq_slot]),
       .arq_pop_o    (arq_pop),
+      .carry_hit_i  (carry_hit),
+      .carry_ba_o   (carry_ba),
+      .ar_carry_o   (ar_carry),
       .ar_load_o    (ar_load),
       .ar_first_o   (ar_first),
+      .ar_src_o     (ar_src),
       .arvalid_o    (arvalid_o),
       .arready_i    (arready_i),
       .arid_o       (arid_o),
@@ -344,8 +356,11 @@ module ogv_lsu_ld_ctl #(
   // ---------------------------------------------------------------------------
   // Slot table: state, R acceptance, read timeout
   // ---------------------------------------------------------------------------
-  logic          tmo_cpl;
-  ogv_pkg::tag_t tmo_tag;
+  logic                    tmo_cpl;
+  ogv_pkg::tag_t           tmo_tag;
+  logic                    r_final;
+  logic                    carry_land;
+  logic          [SIW-1:0] carry_land_slot;
 
   ogv_lsu_ld_slots #(
       .CFG(CFG)
@@ -363,13 +378,17 @@ module ogv_lsu_ld_ctl #(
       .ar_load_i       (ar_load),
       .ar_slot_i       (arq_slot),
       .ar_first_i      (ar_first),
+      .ar_carry_i      (ar_carry),
       .lres_i          (lres_q[LAW-1:0]),
+      .land_i          (carry_land),
+      .land_slot_i     (carry_land_slot),
       .rvalid_i        (rvalid_i),
       .rid_i           (rid_i),
       .rdata_i         (rdata_i),
       .rresp_i         (rresp_i),
       .rlast_i         (rlast_i),
       .r_last_beat_o   (r_last_beat),
+      .r_final_o       (r_final),
       .lb_we_o         (lb_we_o),
       .lb_waddr_o      (lb_waddr_o),
       .lb_wdata_o      (lb_wdata_o),
@@ -384,6 +403,46 @@ module ogv_lsu_ld_ctl #(
       .tmo_cpl_o       (tmo_cpl),
       .tmo_tag_o       (tmo_tag),
       .aux_ack_i       (aux_ack_i)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Carried boundary beats: the last bus beat of a unit-stride load that ends
+  // inside it, kept for a later load that starts in it at or after that end
+  // ---------------------------------------------------------------------------
+  logic [ogv_pkg::AXI_ADDR_W-1:0] src_end;
+  logic                           src_part;  // the load ends inside its last beat
+
+  assign src_end  = desc[arq_slot].addr + ogv_pkg::AXI_ADDR_W'(desc[arq_slot].len);
+  assign src_part = (src_end[OFF_W-1:0] != '0);
+
+  ogv_lsu_ld_carry #(
+      .CFG(CFG)
+  ) u_carry (
+      .clk          (clk),
+      .rst_ni       (rst_ni),
+      .flush_i      (flush_i),
+      .create_i     (ar_src && src_part),
+      .create_ba_i  (src_end[ogv_pkg::AXI_ADDR_W-1:OFF_W]),
+      .create_end_i (src_end),
+      .create_slot_i(arq_slot),
+      .r_final_i    (r_final),
+      .r_slot_i     (rid_i[SIW-1:0]),
+      .r_wdata_i    (lb_wdata_o),
+      .st_live_i    (st_live_i),
+      .st_lo_i      (st_lo_i),
+      .st_hi_i      (st_hi_i),
+      .look_ba_i    (carry_ba),
+      .look_addr_i  (desc[arq_slot].addr),
+      .hit_o        (carry_hit),
+      .claim_i      (ar_carry),
+      .claim_entry_i(lres_q[LAW-1:0]),
+      .claim_slot_i (arq_slot),
+      .land_o       (carry_land),
+      .land_slot_o  (carry_land_slot),
+      .lb_rd_i      (lb_rd_i),
+      .lb_raddr_i   (lrd_q[LAW-1:0]),
+      .ovr_o        (lb_ovr_o),
+      .ovr_data_o   (lb_ovr_data_o)
   );
 
   // ---------------------------------------------------------------------------

@@ -45,6 +45,8 @@ module ogv_lsu_ld_data #(
     output logic lb_rd_o,
     input logic [LAW-1:0] lb_raddr_i,
     input logic [$clog2(ogv_pkg::axi_strb_w(CFG))-1:0] lb_eoff_i,
+    input logic lb_ovr_i,  // carried beat in place of the landing word read last cycle
+    input logic [LBW-1:0] lb_ovr_data_i,
     input logic [NLS-1:0] slot_ixue_i,
     output logic slot_done_o,
     output logic [SIW-1:0] slot_done_slot_o,
@@ -108,6 +110,7 @@ module ogv_lsu_ld_data #(
   logic           lb_re;
   logic [LAW-1:0] lb_raddr;
   logic [LBW-1:0] lb_rdata;
+  logic [LBW-1:0] lb_word;
 
   ogv_ram_1wnr #(
       .WIDTH      (LBW),
@@ -245,8 +248,11 @@ module ogv_lsu_ld_data #(
     end
   end
 
-  assign cur = d_rd_q ? lb_rdata[BW-1:0] : '0;
-  assign cur_resp = d_rd_q ? lb_rdata[BW+:2] : RESP_OKAY;
+  // A carried first beat (ogv_lsu_ld_carry) comes in place of its landing
+  // entry, which is reserved and never written.
+  assign lb_word = lb_ovr_i ? lb_ovr_data_i : lb_rdata;
+  assign cur = d_rd_q ? lb_word[BW-1:0] : '0;
+  assign cur_resp = d_rd_q ? lb_word[BW+:2] : RESP_OKAY;
   assign err_now = cur_resp[1];
   assign err_base = (d_k_q == '0) ? 1'b0 : err_q;
   // Strided: element k goes to group byte k * esz; a register beat is

@@ -6,8 +6,9 @@
 //            read timeout (cycles since the oldest outstanding burst was
 //            loaded into AR or last returned a beat); R acceptance
 //            (rready = 1) into the landing buffer, R beats of draining slots
-//            discarded; timeout report and machine-check completion
-//            selection, lowest slot first.
+//            discarded; a carried first beat counted when it arrives;
+//            timeout report and machine-check completion selection, lowest
+//            slot first.
 // Latency  : state updates one cycle after the event; R beats are written to
 //            the landing buffer in the cycle they arrive.
 // Handshake: timeout report held until tmo_ack_i; timeout completion held
@@ -37,7 +38,11 @@ module ogv_lsu_ld_slots #(
     input logic ar_load_i,
     input logic [SIW-1:0] ar_slot_i,
     input logic ar_first_i,
+    input logic ar_carry_i,  // first beat carried (no burst) for ar_slot_i
     input logic [LAW-1:0] lres_i,  // landing reservation pointer
+    // carried first beat of a slot arrived
+    input logic land_i,
+    input logic [SIW-1:0] land_slot_i,
     // AXI read data channel (always accepted)
     input logic rvalid_i,
     input logic [ogv_pkg::AXI_ID_W-1:0] rid_i,
@@ -45,6 +50,7 @@ module ogv_lsu_ld_slots #(
     input logic [1:0] rresp_i,
     input logic rlast_i,
     output logic r_last_beat_o,
+    output logic r_final_o,  // RLAST of the slot's last outstanding burst
     // landing-buffer write port
     output logic lb_we_o,
     output logic [LAW-1:0] lb_waddr_o,
@@ -85,6 +91,7 @@ module ogv_lsu_ld_slots #(
   logic [NLS-1:0] tmo_rep_q;  // timeout report pending
   logic [NLS-1:0] tmo_cpl_q;  // timeout completion pending
   logic [NLS-1:0] cpl_done_q;  // completion already sent (timeout)
+  logic [NLS-1:0] carry_pend_q;  // carried first beat not yet arrived
 
   // ---------------------------------------------------------------------------
   // R acceptance into the landing buffer
@@ -93,12 +100,13 @@ module ogv_lsu_ld_slots #(
   logic [SIW-1:0] rslot;
   logic r_last_beat;
 
-  assign rslot         = rid_i[SIW-1:0];
-  assign r_last_beat   = rvalid_i && rlast_i;
+  assign rslot = rid_i[SIW-1:0];
+  assign r_last_beat = rvalid_i && rlast_i;
   assign r_last_beat_o = r_last_beat;
-  assign lb_we_o       = rvalid_i && (state_q[rslot] == SL_ACTIVE);
-  assign lb_waddr_o    = lwp_q[rslot];
-  assign lb_wdata_o    = {rresp_i, rdata_i};
+  assign lb_we_o = rvalid_i && (state_q[rslot] == SL_ACTIVE);
+  assign lb_waddr_o = lwp_q[rslot];
+  assign lb_wdata_o = {rresp_i, rdata_i};
+  assign r_final_o = r_last_beat && (state_q[rslot] == SL_ACTIVE) && (outst_q[rslot] == OUT_W'(1));
 
   logic unused_rid;
   assign unused_rid = ^rid_i;
@@ -111,6 +119,8 @@ module ogv_lsu_ld_slots #(
   logic [  NLS-1:0] rlast_for;
   logic [  NLS-1:0] done_for;
   logic [  NLS-1:0] alloc_for;
+  logic [  NLS-1:0] carry_for;
+  logic [  NLS-1:0] copy_for;
   logic [OUT_W-1:0] outst_d    [NLS];
   logic             tmo_on;
   logic [  SIW-1:0] tmo_sel;
@@ -126,6 +136,8 @@ module ogv_lsu_ld_slots #(
       rlast_for[s] = r_last_beat && (rslot == SIW'(s));
       done_for[s]  = slot_done_i && (slot_done_slot_i == SIW'(s));
       alloc_for[s] = alloc_i && (alloc_idx_i == SIW'(s));
+      carry_for[s] = ar_carry_i && (ar_slot_i == SIW'(s));
+      copy_for[s]  = land_i && (land_slot_i == SIW'(s));
       outst_d[s]   = outst_q[s] + OUT_W'(ar_for[s]) - OUT_W'(rlast_for[s]);
     end
   end
@@ -152,25 +164,35 @@ module ogv_lsu_ld_slots #(
     // counters
     always_ff @(posedge clk) begin
       if (!rst_ni) begin
-        recv_q[s]  <= '0;
-        outst_q[s] <= '0;
-        dep_q[s]   <= '0;
+        recv_q[s]       <= '0;
+        outst_q[s]      <= '0;
+        dep_q[s]        <= '0;
+        carry_pend_q[s] <= 1'b0;
       end else begin
         outst_q[s] <= outst_d[s];
         if (alloc_for[s]) begin
           recv_q[s] <= '0;
           dep_q[s]  <= alloc_dep_i;
         end else begin
-          if (r_for[s] && state_q[s] == SL_ACTIVE) recv_q[s] <= recv_q[s] + 1'b1;
+          recv_q[s] <= recv_q[s] + BCNT_W'(r_for[s] && state_q[s] == SL_ACTIVE) +
+                       BCNT_W'(copy_for[s]);
           dep_q[s] <= dep_q[s] & st_live_i;
         end
+        if (flush_i || alloc_for[s]) carry_pend_q[s] <= 1'b0;
+        else if (carry_for[s]) carry_pend_q[s] <= 1'b1;
+        else if (copy_for[s]) carry_pend_q[s] <= 1'b0;
       end
     end
+
+    // Beats landed in order from the first: none while the carried first
+    // beat has not arrived (the R beats after it may land before it).
+    assign slot_recv_o[s] = carry_pend_q[s] ? '0 : recv_q[s];
 
     // landing write pointer (datapath): the first burst of the load sets it
     // to the reservation pointer, each landed beat advances it
     always_ff @(posedge clk) begin
-      if (ar_for[s] && ar_first_i) lwp_q[s] <= lres_i;
+      if (carry_for[s]) lwp_q[s] <= lres_i + 1'b1;
+      else if (ar_for[s] && ar_first_i) lwp_q[s] <= lres_i;
       else if (r_for[s] && state_q[s] == SL_ACTIVE) lwp_q[s] <= lwp_q[s] + 1'b1;
     end
 
@@ -233,7 +255,6 @@ module ogv_lsu_ld_slots #(
   assign tmo_tag_o       = desc_q[aux_sel].tag;
 
   assign slot_desc_o     = desc_q;
-  assign slot_recv_o     = recv_q;
   assign slot_cpl_done_o = cpl_done_q;
   assign slot_dep_o      = dep_q;
 

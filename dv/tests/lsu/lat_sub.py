@@ -18,7 +18,11 @@ after WLAST, plus a random 0..`b_jitter` in reorder mode, where the B of
 different IDs may overtake each other, except bursts whose address is in
 `b_hang`, which are never answered. ARREADY, AWREADY and WREADY stay 1 (tests
 drive them). The memory image repeats across the address space (an address
-selects byte address mod its size). `reordered` and `interleaved` count
+selects byte address mod its size). With `read_at="ar"` a read burst takes
+its data from the memory at its AR handshake, so a write that lands later is
+not seen by it (AXI4 orders a read and a write of different IDs in neither
+direction); by default ("r") each beat reads the memory when it is sent.
+`reordered` and `interleaved` count
 bursts that started while an older burst of another ID was unfinished, and
 beats that switched ID inside an unfinished burst.
 """
@@ -32,9 +36,12 @@ from cocotb.triggers import ReadOnly, RisingEdge
 class LatSub:
     def __init__(self, dut, mem, bb, latency=100, rd_err=None, wr_err=None, hang=None,
                  b_latency=5, b_hang=None, order="reorder", jitter=8, r_gap=0.2, stay=0.5,
-                 b_jitter=8, seed=0):
+                 b_jitter=8, seed=0, read_at="r"):
         if order not in ("reorder", "in_order"):
             raise ValueError(f"order {order!r}")
+        if read_at not in ("r", "ar"):
+            raise ValueError(f"read_at {read_at!r}")
+        self.read_at = read_at
         self.order = order
         self.jitter = jitter
         self.r_gap = r_gap
@@ -44,7 +51,8 @@ class LatSub:
         self.reordered = 0
         self.interleaved = 0
         self.seq = 0
-        self.rd_by_id = {}  # ARID -> deque of bursts [seq, due, rid, addr, beats, sent]
+        # ARID -> deque of bursts [seq, due, rid, addr, beats, sent, data at AR or None]
+        self.rd_by_id = {}
         self.dut = dut
         self.mem = mem
         self.bb = bb
@@ -97,8 +105,11 @@ class LatSub:
                 if a not in self.hang:
                     extra = self.rng.randint(0, self.jitter) if self.jitter else 0
                     rid = int(d.m_axi_arid.value)
+                    snap = None
+                    if self.read_at == "ar":
+                        snap = bytes(self.mem[(a + k) % len(self.mem)] for k in range(n * bb))
                     self.rd_by_id.setdefault(rid, deque()).append(
-                        [self.seq, self.cycle + self.latency + extra, rid, a, n, 0])
+                        [self.seq, self.cycle + self.latency + extra, rid, a, n, 0, snap])
                     self.seq += 1
             if int(d.m_axi_awvalid.value) and int(d.m_axi_awready.value):
                 # a narrow write's strobes are lanes of its whole bus beat
@@ -161,7 +172,7 @@ class LatSub:
 
     def _send_beat(self, burst):
         d = self.dut
-        seq, _, rid, a0, n, k = burst
+        seq, _, rid, a0, n, k, snap = burst
         if k == 0 and any(q[0][0] < seq and q[0][2] != rid for q in self.rd_by_id.values()):
             self.reordered += 1
         cur = self.cur
@@ -171,7 +182,10 @@ class LatSub:
         m = a % len(self.mem)
         d.m_axi_rvalid.value = 1
         d.m_axi_rid.value = rid
-        d.m_axi_rdata.value = int.from_bytes(self.mem[m:m + self.bb], "little")
+        if snap is not None:
+            d.m_axi_rdata.value = int.from_bytes(snap[k * self.bb:(k + 1) * self.bb], "little")
+        else:
+            d.m_axi_rdata.value = int.from_bytes(self.mem[m:m + self.bb], "little")
         d.m_axi_rresp.value = self.rd_err.get(a, 0)
         d.m_axi_rlast.value = int(k == n - 1)
         burst[5] += 1

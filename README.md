@@ -123,7 +123,8 @@ clock. The specification is in `doc/` (reStructuredText, start at
   element-sized AXI request per element, no merging), memory protection
   regions checked per element before a burst is issued (precise permission
   faults), INCR bursts of up to 8
-  beats never crossing 4 KB, per-load AXI IDs, outstanding-transaction
+  beats never crossing 4 KB, per-load AXI IDs, the last bus beat of an
+  unaligned load kept for the next load that starts in it, outstanding-transaction
   credits, stores released to AXI only at commit,
   SLVERR/DECERR reported as load faults with the lowest element index, AXI
   timeout.
@@ -273,7 +274,7 @@ Only what was run is listed; each figure names the command that measured it.
 | residue error to fault level / fault interrupt | within 8 cycles | 2 / 4 cycles from the checker (both configurations) | `make test` (top::TestResidueFault) |
 | lane-compare mismatch (injected) to fault level / fault interrupt | within 8 cycles | 2 / 4 cycles from the compare at writeback (both configurations) | `make test` (top::TestLaneCompare) |
 | lane-compare test against planted faults (each in a copy of the repository, CONFIG 1) | - | 2 of 2 flagged: the written high half taken from the first pass's copy (register file against the model), the compare blind to results (MCHECK response, LC_STATUS and syndrome checks); a compare blind to flags was not planted (no test makes only the flags differ) | `python dv/tests/top/run.py --config 1 --tests test_lane_compare` on each copy |
-| load stream alone (LSU bench), CONFIG 0 | - | 91.0% aligned, 79.7% unaligned R beats busy | `make test` (lsu::test_throughput, lsu::test_throughput_unaligned) |
+| load stream alone (LSU bench), CONFIG 0 | - | 91.0% aligned, 87.1% unaligned R beats busy | `make test` (lsu::test_throughput, lsu::test_throughput_unaligned) |
 | random FP32 LMUL-8 gather alone (LSU bench), read latency 100 / 10 cycles | no target (printed) | CONFIG 0: 0.155 / 0.968 elements per cycle (16 / 11 reads in flight); CONFIG 1: 0.039 / 0.306 (4 / 4) | `python dv/tests/lsu/run.py --tests test_gather_throughput` |
 | safety-monitor configuration, synthesis (RTL of commit 88318fe: with the divide unit, before the history buffer) | 400 MHz / 100 MHz | 140,495 cells, 19,173 um2, setup WS +405.8 ps (divide lane round stage, residue check), TNS 0, hold WS +1.8 ps (post-synthesis, slow corner) | `bash syn/run_synth.sh safety` |
 | safety-monitor configuration, layout unit by unit | routed, 0 DRC, no negative slack WC/BC | units ogv_perf, ogv_safety, ogv_wb, ogv_regs, ogv_cmd: routed, 0 DRC, positive setup and hold slack at WC and BC; ogv_vrf, ogv_commit, ogv_lsu, ogv_fma_pipe, ogv_issue not finished when the run was last read (that run used an earlier revision of the RTL) | `make pnr` |
@@ -299,11 +300,6 @@ Failing tests:
   cycles, in a development version that also carries the divide unit and
   indexed accesses; it is not in this build because the misc pipe's
   scoreboard use and writer have not been moved to it yet.
-- `lsu::test_throughput_unaligned`: an unaligned load stream keeps 79.7% of
-  R beats busy in the LSU bench (85% figure): an unaligned 16-beat load takes
-  three bursts, so 16 bursts in flight hold about 91 beats against the
-  100-cycle latency (79.1% before a returned read credit could be taken in
-  its RLAST cycle).
 
 Features of the specification that this build does not contain:
 - Misc and convert pipe: no forwarding into the store data path (store data
@@ -412,6 +408,12 @@ Weaknesses found by tests, probes and review:
 - An uncorrectable error in an index beat is reported (MCHECK ECC_UE) only
   when the beat is read before the instruction completes; a gather or scatter
   that faults earlier completes with its access fault.
+- The carried boundary beat of consecutive unit-stride loads (LSU chapter,
+  Loads) serves two streams and eight claimed beats in flight; its lookup is
+  on the AR load path and its store compares have not been synthesized or
+  timed. Its store-acknowledge rule is tested by `lsu::test_carry_order`
+  only (the other memories read at R time, so a stale carried beat would
+  not show there).
 - The index readers and the element-address queue and buffer have not been
   synthesized or timed; the scan's check stage now also selects the indexed
   element address.

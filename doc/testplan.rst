@@ -168,9 +168,13 @@ AR handshake, and each cycle the R beat comes from a due burst, the one of
 the previous beat again with probability 0.5, otherwise the head burst of a
 random ID that has one due; R valid gaps come from the back-pressure
 generator. Write responses are held a random 0 to 8 cycles and released one
-per cycle from a random ID that has one due. The load-store unit uses one
-AWID, so its write responses stay in order. The read side counts the bursts
-that overtook an older burst of another ID and the interleaved beats.
+per cycle from a random ID that has one due. The load-store unit gives each
+store the AWID of its store-table entry, so the write responses of
+different stores come back out of order. The read side counts the bursts
+that overtook an older burst of another ID and the interleaved beats, the
+write side the B responses sent while an older one of another ID was held;
+``test_ldst_unit`` (top level) and the LSU bench's ``test_random`` check
+that both sides reordered.
 
 The performance test ``test_perf_axpy`` uses the in-order mode
 (``mem_order`` in_order): the specification's figure is defined with a

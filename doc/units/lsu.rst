@@ -40,7 +40,9 @@ Module               Function
 ``ogv_lsu_st_ctl``   store table, access-fault scan, commit release,
                      store-data reader, store buffer, element-address
                      buffer, completion
-``ogv_lsu_st_axi``   store burst split, AW, W realigner and WSTRB, B, errors
+``ogv_lsu_st_axi``   store burst split, AW with one AWID per store-table
+                     entry, write order across IDs, W realigner and WSTRB,
+                     B per ID, errors
 ``ogv_lsu_scan``     access-fault scanner (misaligned element, MPU), one
                      instance for loads and one for stores
 ``ogv_lsu_mpu``      MPU checks: byte check of one bus beat, range check
@@ -203,10 +205,10 @@ Requests (no merging)
    order: ``AWADDR`` the element address, ``AWSIZE = log2(SEW/8)``,
    ``AWLEN = 0``; the W stage places the element at its offset in the bus
    beat with ``WSTRB`` the element's bytes. Consecutive elements are not
-   merged. One AWID is used and the bursts leave in element order, so a
-   later element to the same address is written after an earlier one and
-   its value is the one left in memory (AXI keeps the order of writes with
-   one ID). A SLVERR or DECERR B response of a committed scatter is a
+   merged. All bursts of a scatter carry the AWID of its store-table entry
+   and leave in element order, so a later element to the same address is
+   written after an earlier one and its value is the one left in memory
+   (AXI keeps the order of writes with one ID). A SLVERR or DECERR B response of a committed scatter is a
    bus-error report (BUS_ERROR response), once per store.
 
 Ordering
@@ -380,8 +382,13 @@ Stores
 
 Store table
    ``st_uop`` writes the store table directly (``2 x uq_depth`` entries, in
-   program order); an entry stays until its last B response, so the ranges of
-   all stores that may still reach memory are visible to loads.
+   program order). A store is acknowledged at its own last B response (B
+   responses of different stores may arrive in any order, see Write IDs);
+   its bit in the loads' ordering masks clears then. Entries are freed in
+   program order: an entry stays until it and every older entry are
+   acknowledged, so the ranges of all stores that may still reach memory
+   are visible to loads, and an entry's AWID is not reused while a B
+   response of it can still arrive.
 
 Data reader (chaining)
    The oldest store whose data is not yet all read requests its beats in
@@ -414,7 +421,31 @@ Write side
    ``k x BB + b - off`` lies in ``[0, len)``; a strided element is strobed
    alone in its single-beat burst. WLAST is set on the last beat of the
    8-beat block or of the store. W beats of a burst are sent only after its
-   AW was accepted. One AWID is used, so B returns in order; ``bready`` is 1.
+   AW was accepted; W beats go in AW order (AXI4 has no WID). ``bready`` is
+   1.
+
+Write IDs
+   The AWID of every burst of a store is the index of its store-table entry
+   (IDs 0 to 7 in the edge-inference configuration, 0 to 3 in the
+   safety-monitor one). The bursts of one store keep their order and their
+   B responses return in order; those of different stores may return in
+   any order. The write side counts, per entry, the bursts loaded into the
+   AW register whose B has not arrived, and records whether the entry's
+   last burst was loaded; the B that leaves no burst outstanding after the
+   last one was loaded acknowledges the store (``bdone``). A write credit
+   (``nwr_out``) is taken per burst at the AW load and returned at every B.
+   BID bits above the entry index are not decoded (such IDs are never
+   issued).
+
+Write order across IDs
+   AXI4 orders writes only within one ID: a subordinate may complete writes
+   of different IDs in any order. So the first burst of a committed store is
+   not requested while an older store whose byte range overlaps its own has
+   a B outstanding (the ranges of the memory-ordering check: strided,
+   indexed and wrapping stores cover all of memory). Overlapping stores
+   reach memory in program order; stores to disjoint ranges, such as the
+   consecutive strips of an axpy, have their bursts in flight together. The
+   later bursts of one store do not wait (one ID).
    ``lsu_wr_idle`` is high when no committed store waits for AW, W or B.
 
 Flush
@@ -455,7 +486,9 @@ Read error and access fault in one load
 Write errors
    A SLVERR or DECERR B response of a committed store produces one bus-error
    report per store (host tag, sequence number, cause STORE_SLVERR or
-   STORE_DECERR) through ``buserr``. Reports queue in an ``nwr_out``-deep
+   STORE_DECERR) through ``buserr``, at its first failing B response (the
+   reports of different stores come in B order, not program order). Reports
+   queue in an ``nwr_out``-deep
    FIFO; while one is pending no new write burst starts, so the queue can
    always take one report per outstanding burst.
 
@@ -463,9 +496,11 @@ AXI timeout
    With ``cfg.axi_timeout`` nonzero, each load slot counts the cycles since
    its oldest outstanding burst was loaded into the AR register (so an AR
    waiting for ARREADY counts) or last returned a beat, and the write side
-   counts the cycles since the oldest outstanding write burst was loaded into
-   the AW register (an AW waiting for AWREADY and a stalled W channel count)
-   or the previous B arrived. Reaching the limit raises one ``tmo_fault``
+   counts the cycles with write bursts outstanding since the previous B
+   arrived, or since the AW load of the first one when none was outstanding
+   (an AW waiting for AWREADY and a stalled W channel count). With B
+   responses of different IDs in any order, a burst whose B never comes is
+   timed from the last B of any ID. Reaching the limit raises one ``tmo_fault``
    report (FSRC_AXI_TMO), also for a draining load, and a load still in
    flight completes as MCHECK with cause AXI_TIMEOUT. Loads are written in
    program order, so younger loads wait for the flush that the machine check
@@ -563,6 +598,7 @@ outstanding, slot allocation only of a free slot, landing-buffer reservation
 within its size); ``ogv_lsu_st_chk`` (the same for AW, W valid and payload
 stability, W only after its AW, WLAST exactly on the last beat of each
 burst, at most ``nwr_out`` outstanding, B only with a burst outstanding,
+AWID a store-table entry, B only for an ID with a burst outstanding,
 bus-error report held until ready); ``ogv_lsu_buf_chk`` (store-buffer
 reservation within ``stb_depth``); ``ogv_lsu_port_chk`` on ``st_rd``,
 ``ld_rd`` and ``ld_wr`` (request held with a stable payload until granted
@@ -612,8 +648,12 @@ test_directed               aligned, unaligned, one-beat, partial-lane, 4 KB
 test_random                 120 random unit-stride loads and stores with
                             overlapping addresses, AXI back-pressure
                             (the reordering RAM), random VRF-port grants;
-                            checks that bursts came back out of AR order
-                            and R beats interleaved
+                            checks that bursts came back out of AR order,
+                            R beats interleaved and B responses of
+                            different stores came back out of order
+test_write_order            stores overlapping an older store wait for its
+                            B (AW order against B under a memory that
+                            holds B); disjoint stores overlap
 test_strided                random strided and unit-stride mix (positive,
                             negative, zero strides)
 test_strided_order          strided loads wait for older stores; loads wait

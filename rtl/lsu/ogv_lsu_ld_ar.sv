@@ -140,8 +140,8 @@ module ogv_lsu_ld_ar #(
 
   // Carried first beat: the first step of a unit-stride load whose first bus
   // beat ogv_lsu_ld_carry holds reserves that beat's landing entry and sends
-  // no burst; the beat is copied into it. The scan must have found it
-  // permitted; the bursts then start at the next bus beat.
+  // no burst; the read stage gets the beat in place of that entry. The scan
+  // must have found it permitted; the bursts then start at the next bus beat.
   assign carry_ba_o = cur_nba;
   assign ar_carry = !arq_empty_i && ar_first_q && !ar_strided && carry_hit_i && dep_clear_i &&
                     (sc_room != '0) && (lb_room != '0) && !flush_i;

@@ -120,7 +120,7 @@ module ogv_lsu_ld_slots #(
   logic [  NLS-1:0] done_for;
   logic [  NLS-1:0] alloc_for;
   logic [  NLS-1:0] carry_for;
-  logic [  NLS-1:0] copy_for;
+  logic [  NLS-1:0] land_for;
   logic [OUT_W-1:0] outst_d    [NLS];
   logic             tmo_on;
   logic [  SIW-1:0] tmo_sel;
@@ -137,7 +137,7 @@ module ogv_lsu_ld_slots #(
       done_for[s]  = slot_done_i && (slot_done_slot_i == SIW'(s));
       alloc_for[s] = alloc_i && (alloc_idx_i == SIW'(s));
       carry_for[s] = ar_carry_i && (ar_slot_i == SIW'(s));
-      copy_for[s]  = land_i && (land_slot_i == SIW'(s));
+      land_for[s]  = land_i && (land_slot_i == SIW'(s));
       outst_d[s]   = outst_q[s] + OUT_W'(ar_for[s]) - OUT_W'(rlast_for[s]);
     end
   end
@@ -175,12 +175,12 @@ module ogv_lsu_ld_slots #(
           dep_q[s]  <= alloc_dep_i;
         end else begin
           recv_q[s] <= recv_q[s] + BCNT_W'(r_for[s] && state_q[s] == SL_ACTIVE) +
-                       BCNT_W'(copy_for[s]);
+                       BCNT_W'(land_for[s]);
           dep_q[s] <= dep_q[s] & st_live_i;
         end
         if (flush_i || alloc_for[s]) carry_pend_q[s] <= 1'b0;
         else if (carry_for[s]) carry_pend_q[s] <= 1'b1;
-        else if (copy_for[s]) carry_pend_q[s] <= 1'b0;
+        else if (land_for[s]) carry_pend_q[s] <= 1'b0;
       end
     end
 

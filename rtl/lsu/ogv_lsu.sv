@@ -6,9 +6,9 @@
 //            VRF write with tail merge) and store path
 //            (ogv_lsu_st_ctl: store table, access-fault scan, data and index
 //            readers with chaining, store and element-address buffers, commit
-//            release; ogv_lsu_st_axi: AW/W with
-//            exact WSTRB, B, bus-error reports), AXI attributes from the
-//            register block, AXI timeout reports.
+//            release; ogv_lsu_st_axi: AW with one AWID per store-table
+//            entry, W with exact WSTRB, B, bus-error reports), AXI
+//            attributes from the register block, AXI timeout reports.
 // Latency  : see the sub-units; R and B are always accepted (rready and
 //            bready high) into space reserved at request time.
 // Handshake: uop channels valid/ready; VRF ports req/gnt; completions and
@@ -336,6 +336,8 @@ module ogv_lsu #(
       .clk          (clk),
       .rst_ni       (rst_ni),
       .desc_i       (st_desc),
+      .st_lo_i      (st_lo),
+      .st_hi_i      (st_hi),
       .cm_ptr_i     (cm_ptr),
       .aw_ptr_o     (aw_ptr),
       .w_ptr_o      (w_ptr),
@@ -351,6 +353,7 @@ module ogv_lsu #(
       .ea_rptr_o    (ea_rptr),
       .awvalid_o    (axi.awvalid),
       .awready_i    (axi.awready),
+      .awid_o       (axi.awid),
       .awaddr_o     (axi.awaddr),
       .awlen_o      (axi.awlen),
       .awsize_o     (axi.awsize),
@@ -360,6 +363,7 @@ module ogv_lsu #(
       .wstrb_o      (axi.wstrb),
       .wlast_o      (axi.wlast),
       .bvalid_i     (axi.bvalid),
+      .bid_i        (axi.bid),
       .bresp_i      (axi.bresp),
       .berr_valid_o (buserr.valid),
       .berr_ready_i (buserr.ready),
@@ -377,7 +381,6 @@ module ogv_lsu #(
   assign axi.arcache = regs.cfg.arcache;
   assign axi.arprot  = regs.cfg.arprot;
   assign axi.rready  = 1'b1;
-  assign axi.awid    = '0;
   assign axi.awburst = ogv_lsu_pkg::BURST_INCR;
   assign axi.awlock  = 1'b0;
   assign axi.awcache = regs.cfg.awcache;

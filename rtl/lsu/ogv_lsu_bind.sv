@@ -34,6 +34,7 @@ bind ogv_lsu_st_axi ogv_lsu_st_chk #(
     .rst_ni      (rst_ni),
     .awvalid_o   (awvalid_o),
     .awready_i   (awready_i),
+    .awid_o      (awid_o),
     .awaddr_o    (awaddr_o),
     .awlen_o     (awlen_o),
     .awsize_o    (awsize_o),
@@ -43,6 +44,7 @@ bind ogv_lsu_st_axi ogv_lsu_st_chk #(
     .wstrb_o     (wstrb_o),
     .wlast_o     (wlast_o),
     .bvalid_i    (bvalid_i),
+    .bid_i       (bid_i),
     .berr_valid_o(berr_valid_o),
     .berr_ready_i(berr_ready_i),
     .berr_o      (berr_o)

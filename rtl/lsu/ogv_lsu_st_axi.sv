@@ -3,11 +3,14 @@
 //            bus width, at most 8 beats, never crossing an 8-beat-aligned
 //            block and so never 4 KB; indexed: one element-sized burst per
 //            element at its address from the element-address buffer),
-//            write-burst credits (nwr_out), AW
-//            output register, W stream realigned from the store buffer (bus
-//            beat k from register beats k-1 and k) with exact WSTRB and WLAST,
-//            B acceptance (bready = 1) in order (one AWID), one bus-error
-//            report per store, and the write timeout.
+//            write-burst credits (nwr_out), AW output register with the
+//            store-table entry as AWID, write order (a store's first burst
+//            waits while an overlapping older store has a B outstanding),
+//            W stream realigned from the store buffer (bus beat k from
+//            register beats k-1 and k) with exact WSTRB and WLAST, B
+//            acceptance (bready = 1) in any order across IDs with bursts
+//            outstanding counted per entry, one bus-error report per store,
+//            and the write timeout.
 // Latency  : AW is valid the cycle after the store commits; W beats follow
 //            two cycles after their store-buffer read, one per cycle; W of a
 //            burst is sent only after its AW was accepted.
@@ -23,48 +26,52 @@ module ogv_lsu_st_axi #(
     localparam int unsigned   EAW = $clog2(ogv_lsu_pkg::ea_depth(CFG))
 ) (
     // clock and reset
-    input  logic                                                                      clk,
-    input  logic                                                                      rst_ni,
+    input logic clk,
+    input logic rst_ni,
     // store table (ogv_lsu_st_ctl)
-    input  ogv_lsu_pkg::acc_desc_t [                NST-1:0]                          desc_i,
-    input  logic                   [                  NTW:0]                          cm_ptr_i,
-    output logic                   [                  NTW:0]                          aw_ptr_o,
-    output logic                   [                  NTW:0]                          w_ptr_o,
-    output logic                                                                      bdone_o,
-    output logic                   [                NTW-1:0]                          bdone_idx_o,
+    input ogv_lsu_pkg::acc_desc_t [NST-1:0] desc_i,
+    input logic [NST-1:0][ogv_lsu_pkg::XADDR_W-1:0] st_lo_i,
+    input logic [NST-1:0][ogv_lsu_pkg::XADDR_W-1:0] st_hi_i,
+    input logic [NTW:0] cm_ptr_i,
+    output logic [NTW:0] aw_ptr_o,
+    output logic [NTW:0] w_ptr_o,
+    output logic bdone_o,
+    output logic [NTW-1:0] bdone_idx_o,
     // store buffer read port
-    output logic                                                                      sb_re_o,
-    output logic                   [                SBW-1:0]                          sb_raddr_o,
-    input  logic                   [                 BW-1:0]                          sb_rdata_i,
-    output logic                   [                  SBW:0]                          sb_rptr_o,
+    output logic sb_re_o,
+    output logic [SBW-1:0] sb_raddr_o,
+    input logic [BW-1:0] sb_rdata_i,
+    output logic [SBW:0] sb_rptr_o,
     // element-address buffer of indexed stores (port 0: AW, port 1: W)
-    output logic                   [                    1:0]                          ea_re_o,
-    output logic                   [                    1:0][                EAW-1:0] ea_raddr_o,
-    input  logic                   [                    1:0][ogv_pkg::AXI_ADDR_W-1:0] ea_rdata_i,
-    output logic                   [                    1:0][                  EAW:0] ea_rptr_o,
+    output logic [1:0] ea_re_o,
+    output logic [1:0][EAW-1:0] ea_raddr_o,
+    input logic [1:0][ogv_pkg::AXI_ADDR_W-1:0] ea_rdata_i,
+    output logic [1:0][EAW:0] ea_rptr_o,
     // AXI write address channel
-    output logic                                                                      awvalid_o,
-    input  logic                                                                      awready_i,
-    output logic                   [ogv_pkg::AXI_ADDR_W-1:0]                          awaddr_o,
-    output logic                   [                    7:0]                          awlen_o,
-    output logic                   [                    2:0]                          awsize_o,
+    output logic awvalid_o,
+    input logic awready_i,
+    output logic [ogv_pkg::AXI_ID_W-1:0] awid_o,
+    output logic [ogv_pkg::AXI_ADDR_W-1:0] awaddr_o,
+    output logic [7:0] awlen_o,
+    output logic [2:0] awsize_o,
     // AXI write data channel
-    output logic                                                                      wvalid_o,
-    input  logic                                                                      wready_i,
-    output logic                   [                 BW-1:0]                          wdata_o,
-    output logic                   [                 SW-1:0]                          wstrb_o,
-    output logic                                                                      wlast_o,
+    output logic wvalid_o,
+    input logic wready_i,
+    output logic [BW-1:0] wdata_o,
+    output logic [SW-1:0] wstrb_o,
+    output logic wlast_o,
     // AXI write response channel (always accepted)
-    input  logic                                                                      bvalid_i,
-    input  logic                   [                    1:0]                          bresp_i,
+    input logic bvalid_i,
+    input logic [ogv_pkg::AXI_ID_W-1:0] bid_i,
+    input logic [1:0] bresp_i,
     // bus-error report (commit)
-    output logic                                                                      berr_valid_o,
-    input  logic                                                                      berr_ready_i,
-    output ogv_pkg::buserr_t                                                          berr_o,
+    output logic berr_valid_o,
+    input logic berr_ready_i,
+    output ogv_pkg::buserr_t berr_o,
     // write timeout
-    input  logic                   [                   31:0]                          axi_timeout_i,
-    output logic                                                                      tmo_req_o,
-    input  logic                                                                      tmo_ack_i
+    input logic [31:0] axi_timeout_i,
+    output logic tmo_req_o,
+    input logic tmo_ack_i
 );
 
   import ogv_lsu_pkg::*;
@@ -77,38 +84,44 @@ module ogv_lsu_st_axi #(
   localparam int unsigned WF_DEPTH = 4;
   localparam int unsigned WF_CNT_W = $clog2(WF_DEPTH + 1);
   localparam int unsigned AHEAD_W = $clog2(NWR + 2);
+  localparam int unsigned BCNT_W_E = $clog2(NWR + 1);  // bursts outstanding per entry
+
+  if (NTW > ogv_pkg::AXI_ID_W || NST < 2) begin : g_chk
+    $fatal(1, "ogv_lsu_st_axi: the store-table index must fit AWID");
+  end
 
   // ---------------------------------------------------------------------------
   // AW: burst split of the oldest committed store not yet requested
   // ---------------------------------------------------------------------------
-  logic      [                  NTW:0] aw_ptr_q;
-  logic      [                NTW-1:0] aw_e;
-  acc_desc_t                           ad;
-  logic                                aw_has;
-  logic                                aw_first_q;
-  logic      [ogv_pkg::AXI_ADDR_W-1:0] aw_ea_q;  // next address of the entry
-  logic      [ogv_pkg::AXI_ADDR_W-1:0] cur_ea;
-  logic                                aw_str;
-  logic      [             BCNT_W-1:0] aw_rem_q;
-  logic      [               BA_W-1:0] cur_nba;
-  logic      [             BCNT_W-1:0] cur_rem;
-  logic      [                BLK_W:0] blk_room;
-  logic      [             BCNT_W-1:0] blen;
-  logic                                aw_load;
-  logic                                aw_skip;
-  logic                                aw_done;
-  logic                                cred_avail;
-  logic      [      $clog2(NWR+1)-1:0] unused_wr_cred_cnt;
-  logic                                awvalid_q;
-  logic      [ogv_pkg::AXI_ADDR_W-1:0] awaddr_q;
-  logic      [                    7:0] awlen_q;
-  logic                                berr_empty;
-  logic                                bq_empty;
-  logic                                unused_bq_full;
-  logic                                bq_last;
-  logic      [                NTW-1:0] bq_idx;
-  logic      [      $clog2(NWR+1)-1:0] unused_bq_cnt;
-  logic      [                NST-1:0] berr_seen_q;
+  logic [NTW:0] aw_ptr_q;
+  logic [NTW-1:0] aw_e;
+  acc_desc_t ad;
+  logic aw_has;
+  logic aw_first_q;
+  logic [ogv_pkg::AXI_ADDR_W-1:0] aw_ea_q;  // next address of the entry
+  logic [ogv_pkg::AXI_ADDR_W-1:0] cur_ea;
+  logic aw_str;
+  logic [BCNT_W-1:0] aw_rem_q;
+  logic [BA_W-1:0] cur_nba;
+  logic [BCNT_W-1:0] cur_rem;
+  logic [BLK_W:0] blk_room;
+  logic [BCNT_W-1:0] blen;
+  logic aw_load;
+  logic aw_skip;
+  logic aw_done;
+  logic cred_avail;
+  logic [$clog2(NWR+1)-1:0] wr_cred_cnt;
+  logic awvalid_q;
+  logic [ogv_pkg::AXI_ID_W-1:0] awid_q;
+  logic [ogv_pkg::AXI_ADDR_W-1:0] awaddr_q;
+  logic [7:0] awlen_q;
+  logic berr_empty;
+  logic wr_none;  // no write burst outstanding
+  logic wr_order_ok;
+  logic [NTW-1:0] b_e;  // store-table entry of the B response
+  logic [BCNT_W_E-1:0] bcnt_q[NST];  // bursts loaded, B not yet seen
+  logic [NST-1:0] blast_q;  // the entry's last burst is loaded
+  logic [NST-1:0] berr_seen_q;
 
   assign aw_e   = aw_ptr_q[NTW-1:0];
   assign ad     = desc_i[aw_e];
@@ -131,10 +144,24 @@ module ogv_lsu_st_axi #(
   assign blk_room = (BLK_W + 1)'(ogv_pkg::AXI_MAX_BURST) - (BLK_W + 1)'(cur_nba[BLK_W-1:0]);
   assign blen = aw_str ? BCNT_W'(1) : (BCNT_W'(blk_room) < cur_rem) ? BCNT_W'(blk_room) : cur_rem;
   assign aw_skip = aw_has && (ad.nbus == '0);
+  // Write order across IDs: AXI orders writes only within one ID, so the
+  // first burst of a store waits while an older store whose byte range
+  // overlaps its own still has a B outstanding (the ranges of the
+  // memory-order check: strided, indexed and wrapping stores cover all of
+  // memory). Every entry with bursts outstanding is older than the AW entry.
+  always_comb begin
+    wr_order_ok = 1'b1;
+    for (int e = 0; e < NST; e++) begin
+      if (bcnt_q[e] != '0 && NTW'(e) != aw_e && (st_lo_i[aw_e] < st_hi_i[e]) &&
+          (st_lo_i[e] < st_hi_i[aw_e]))
+        wr_order_ok = 1'b0;
+    end
+  end
+
   // A pending bus-error report holds new bursts back, so that the report
   // queue (nwr_out deep) can take one report per outstanding burst.
   assign aw_load  = aw_has && (ad.nbus != '0) && cred_avail && berr_empty &&
-                    (!awvalid_q || awready_i);
+                    (!awvalid_q || awready_i) && (wr_order_ok || !aw_first_q);
   assign aw_done = aw_skip || (aw_load && (cur_rem == blen));
   assign ea_awp_d = (aw_load && aw_ix) ? ea_awp_q + 1'b1 : ea_awp_q;
 
@@ -152,8 +179,10 @@ module ogv_lsu_st_axi #(
       .take_i (aw_load),
       .give_i (bvalid_i),
       .avail_o(cred_avail),
-      .count_o(unused_wr_cred_cnt)
+      .count_o(wr_cred_cnt)
   );
+
+  assign wr_none = (wr_cred_cnt == ($clog2(NWR + 1))'(NWR));
 
   always_ff @(posedge clk) begin
     if (!rst_ni) begin
@@ -185,6 +214,7 @@ module ogv_lsu_st_axi #(
 
   always_ff @(posedge clk) begin
     if (aw_load) begin
+      awid_q   <= ogv_pkg::AXI_ID_W'(aw_e);
       awaddr_q <= aw_ix ? cur_ea : {cur_nba, OFF_W'(0)};
       awlen_q  <= 8'(blen - 1'b1);
       awsize_q <= aw_ix ? 3'(esz_log2(ad.sew)) : 3'(OFF_W);
@@ -192,27 +222,28 @@ module ogv_lsu_st_axi #(
   end
 
   assign awvalid_o = awvalid_q;
+  assign awid_o    = awid_q;
   assign awaddr_o  = awaddr_q;
   assign awlen_o   = awlen_q;
   assign awsize_o  = awsize_q;
   assign aw_ptr_o  = aw_ptr_q;
 
-  // Outstanding bursts in AW order (B returns in order: one AWID).
-  ogv_fifo #(
-      .WIDTH(NTW + 1),
-      .DEPTH(NWR)
-  ) u_bq (
-      .clk    (clk),
-      .rst_ni (rst_ni),
-      .flush_i(1'b0),
-      .push_i (aw_load),
-      .wdata_i({aw_e, cur_rem == blen}),
-      .full_o (unused_bq_full),
-      .pop_i  (bvalid_i),
-      .rdata_o({bq_idx, bq_last}),
-      .empty_o(bq_empty),
-      .count_o(unused_bq_cnt)
-  );
+  // Bursts outstanding per store-table entry (AWID): counted from the AW
+  // load to the B response; the B responses of one ID return in AW order,
+  // those of different IDs in any order. An entry's ID is reused only after
+  // the store table freed it, which needs all its B responses.
+  always_ff @(posedge clk) begin
+    if (!rst_ni) begin
+      for (int e = 0; e < NST; e++) bcnt_q[e] <= '0;
+      blast_q <= '0;
+    end else begin
+      for (int e = 0; e < NST; e++) begin
+        bcnt_q[e] <= bcnt_q[e] + BCNT_W_E'(aw_load && aw_e == NTW'(e)) -
+                     BCNT_W_E'(bvalid_i && b_e == NTW'(e));
+        if (aw_load && aw_e == NTW'(e)) blast_q[e] <= (cur_rem == blen);
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // W: read the store buffer, realign, strobe, queue
@@ -406,7 +437,7 @@ module ogv_lsu_st_axi #(
   end
 
   // ---------------------------------------------------------------------------
-  // B: in order; one bus-error report per store
+  // B: any order across IDs; one bus-error report per store
   // ---------------------------------------------------------------------------
   logic                                 berr_push;
   ogv_pkg::buserr_t                     berr_in;
@@ -414,14 +445,18 @@ module ogv_lsu_st_axi #(
   logic             [$clog2(NWR+1)-1:0] unused_berr_cnt;
   logic                                 berr_empty_q;
 
-  assign berr_push   = bvalid_i && bresp_i[1] && !berr_seen_q[bq_idx];
-  assign bdone_o     = bvalid_i && bq_last;
-  assign bdone_idx_o = bq_idx;
+  // IDs above the store-table size are never issued; their bits are not
+  // decoded. The B that leaves no burst outstanding after the entry's last
+  // burst was loaded acknowledges the store.
+  assign b_e         = bid_i[NTW-1:0];
+  assign berr_push   = bvalid_i && bresp_i[1] && !berr_seen_q[b_e];
+  assign bdone_o     = bvalid_i && blast_q[b_e] && (bcnt_q[b_e] == BCNT_W_E'(1));
+  assign bdone_idx_o = b_e;
 
   always_comb begin
     berr_in = '0;
-    berr_in.host_tag = desc_i[bq_idx].host_tag;
-    berr_in.seq = desc_i[bq_idx].seq;
+    berr_in.host_tag = desc_i[b_e].host_tag;
+    berr_in.seq = desc_i[b_e].seq;
     berr_in.cause    = (bresp_i == RESP_DECERR) ? ogv_pkg::CAUSE_STORE_DECERR :
                                                   ogv_pkg::CAUSE_STORE_SLVERR;
   end
@@ -432,7 +467,7 @@ module ogv_lsu_st_axi #(
     end else begin
       for (int e = 0; e < NST; e++) begin
         if (aw_load && aw_first_q && aw_e == NTW'(e)) berr_seen_q[e] <= 1'b0;
-        else if (berr_push && bq_idx == NTW'(e)) berr_seen_q[e] <= 1'b1;
+        else if (berr_push && b_e == NTW'(e)) berr_seen_q[e] <= 1'b1;
       end
     end
   end
@@ -457,15 +492,15 @@ module ogv_lsu_st_axi #(
   assign berr_valid_o = !berr_empty_q;
 
   // ---------------------------------------------------------------------------
-  // Write timeout: cycles since the oldest outstanding burst's AW was loaded
-  // or the previous B arrived.
+  // Write timeout: cycles with write bursts outstanding since the previous B
+  // arrived, or since the first AW load when none was outstanding.
   // ---------------------------------------------------------------------------
   logic [31:0] wtmr_q;
   logic        wtmo_fired_q;
   logic        wtmo_req_q;
   logic        wtmo_hit;
 
-  assign wtmo_hit = (axi_timeout_i != '0) && !bq_empty && (wtmr_q >= axi_timeout_i);
+  assign wtmo_hit = (axi_timeout_i != '0) && !wr_none && (wtmr_q >= axi_timeout_i);
 
   always_ff @(posedge clk) begin
     if (!rst_ni) begin
@@ -473,7 +508,7 @@ module ogv_lsu_st_axi #(
       wtmo_fired_q <= 1'b0;
       wtmo_req_q   <= 1'b0;
     end else begin
-      if (bq_empty || bvalid_i) wtmr_q <= '0;
+      if (wr_none || bvalid_i) wtmr_q <= '0;
       else if (wtmr_q != '1) wtmr_q <= wtmr_q + 1'b1;
       if (bvalid_i) wtmo_fired_q <= 1'b0;
       else if (wtmo_hit) wtmo_fired_q <= 1'b1;
@@ -486,5 +521,8 @@ module ogv_lsu_st_axi #(
 
   logic unused_wf_full;
   assign unused_wf_full = wf_full;
+
+  logic unused_bid;
+  assign unused_bid = ^bid_i;
 
 endmodule

@@ -4,19 +4,22 @@
 //            size (a narrow burst, of an indexed element, is one beat) and
 //            not crossing 4 KB, WLAST exactly on the last beat of each burst
 //            (lengths kept in AW order), at most nwr_out write bursts
-//            outstanding, B only when a burst is outstanding, bus-error
-//            report held until ready with a stable payload.
+//            outstanding, AWID a store-table entry, B only for an ID with a
+//            burst outstanding, bus-error report held until ready with a
+//            stable payload.
 // Latency  : none (checker).
 // Handshake: none.
 module ogv_lsu_st_chk #(
     parameter  ogv_pkg::cfg_t CFG = ogv_pkg::CFG_EDGE,
     localparam int unsigned   SW  = ogv_pkg::axi_strb_w(CFG),
-    localparam int unsigned   BW  = ogv_pkg::axi_data_w(CFG)
+    localparam int unsigned   BW  = ogv_pkg::axi_data_w(CFG),
+    localparam int unsigned   NST = ogv_lsu_pkg::nst_entries(CFG)
 ) (
     input logic                                       clk,
     input logic                                       rst_ni,
     input logic                                       awvalid_o,
     input logic                                       awready_i,
+    input logic             [  ogv_pkg::AXI_ID_W-1:0] awid_o,
     input logic             [ogv_pkg::AXI_ADDR_W-1:0] awaddr_o,
     input logic             [                    7:0] awlen_o,
     input logic             [                    2:0] awsize_o,
@@ -26,6 +29,7 @@ module ogv_lsu_st_chk #(
     input logic             [                 SW-1:0] wstrb_o,
     input logic                                       wlast_o,
     input logic                                       bvalid_i,
+    input logic             [  ogv_pkg::AXI_ID_W-1:0] bid_i,
     input logic                                       berr_valid_o,
     input logic                                       berr_ready_i,
     input ogv_pkg::buserr_t                           berr_o
@@ -37,13 +41,14 @@ module ogv_lsu_st_chk #(
   localparam int unsigned CNT_W = $clog2(CFG.nwr_out + 2);
 
   logic [CNT_W-1:0] outst_q;
-  logic [      7:0] len_q   [NQ];
+  logic [      7:0] len_q   [ NQ];
   logic [   QW-1:0] wr_q;
   logic [   QW-1:0] rd_q;
   logic [     QW:0] cnt_q;
   logic [      7:0] wbeat_q;
   logic             aw_hs;
   logic             w_hs;
+  logic [CNT_W-1:0] id_out_q[NST];  // bursts outstanding per AWID (handshake to B)
 
   assign aw_hs = awvalid_o && awready_i;
   assign w_hs  = wvalid_o && wready_i;
@@ -55,8 +60,13 @@ module ogv_lsu_st_chk #(
       rd_q    <= '0;
       cnt_q   <= '0;
       wbeat_q <= '0;
+      for (int i = 0; i < NST; i++) id_out_q[i] <= '0;
     end else begin
       outst_q <= outst_q + CNT_W'(aw_hs) - CNT_W'(bvalid_i);
+      for (int i = 0; i < NST; i++) begin
+        id_out_q[i] <= id_out_q[i] + CNT_W'(aw_hs && 32'(awid_o) == i) -
+                       CNT_W'(bvalid_i && 32'(bid_i) == i);
+      end
       if (aw_hs) begin
         len_q[wr_q] <= awlen_o;
         wr_q        <= (wr_q == QW'(NQ - 1)) ? '0 : wr_q + 1'b1;
@@ -123,6 +133,17 @@ module ogv_lsu_st_chk #(
   a_b_expected :
   assert property (@(posedge clk) disable iff (!rst_ni) bvalid_i |-> outst_q != '0)
   else $error("B response with no write burst outstanding");
+
+  a_aw_id :
+  assert property (@(posedge clk) disable iff (!rst_ni) awvalid_o |-> 32'(awid_o) < NST)
+  else $error("AWID outside the store table");
+
+  a_b_id :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      bvalid_i |-> 32'(bid_i) < NST && id_out_q[bid_i[$clog2(
+      NST
+  )-1:0]] != '0)
+  else $error("B response for an ID with no write burst outstanding");
 
   a_berr_hold :
   assert property (@(posedge clk) disable iff (!rst_ni)

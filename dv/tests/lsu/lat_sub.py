@@ -24,7 +24,8 @@ not seen by it (AXI4 orders a read and a write of different IDs in neither
 direction); by default ("r") each beat reads the memory when it is sent.
 `reordered` and `interleaved` count
 bursts that started while an older burst of another ID was unfinished, and
-beats that switched ID inside an unfinished burst.
+beats that switched ID inside an unfinished burst; `b_reordered` B responses
+sent while an older one of another ID was held.
 """
 
 import random
@@ -50,6 +51,7 @@ class LatSub:
         self.rng = random.Random(f"lat_sub:{seed}")
         self.reordered = 0
         self.interleaved = 0
+        self.b_reordered = 0
         self.seq = 0
         # ARID -> deque of bursts [seq, due, rid, addr, beats, sent, data at AR or None]
         self.rd_by_id = {}
@@ -146,6 +148,8 @@ class LatSub:
             k = self._pick_b()
             if k is not None:
                 _, resp, bid = self.bq[k]
+                if any(o[2] != bid for o in list(self.bq)[:k]):
+                    self.b_reordered += 1
                 del self.bq[k]
                 d.m_axi_bvalid.value = 1
                 d.m_axi_bresp.value = resp

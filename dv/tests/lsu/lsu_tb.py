@@ -77,9 +77,14 @@ def order_counts(sub):
     return rd.reordered, rd.interleaved
 
 
+def b_order_count(sub):
+    """B responses sent while an older one of another ID was held."""
+    return sub.write_if.reordered if isinstance(sub, LsuRam) else sub.b_reordered
+
+
 async def check_state(env, model, sub):
-    env.dut._log.info("memory: %d read bursts out of AR order, %d interleaved R beats",
-                      *order_counts(sub))
+    env.dut._log.info("memory: %d read bursts out of AR order, %d interleaved R beats, "
+                      "%d B responses out of order", *order_counts(sub), b_order_count(sub))
     assert not env.errors, env.errors[:5]
     got_mem = mem_image(sub)
     if got_mem != bytes(model.mem):

@@ -414,7 +414,7 @@ module ogv_lsu_harness #(
   );
 
   logic unused_ok;
-  assign unused_ok = ^{m_axi_bid, ld_wr.tag, sb_hold_slot, sb_ld.evt_valid, sb_ld.evt_slot,
+  assign unused_ok = ^{ld_wr.tag, sb_hold_slot, sb_ld.evt_valid, sb_ld.evt_slot,
                        sb_ld.evt_par, sb_st.evt_slot, sb_st.evt_par, tmo_fault.info};
 
   // Simulation control: assertions off until the first clock edge with reset

@@ -1,6 +1,7 @@
 """Load-store unit: random unit-stride mix under AXI and VRF-port back-pressure,
 against the reordering RAM (the test checks that it returned bursts out of AR
-order and interleaved R beats of different IDs)."""
+order, interleaved R beats of different IDs and returned the B responses of
+different stores out of order)."""
 
 import os
 import random
@@ -10,7 +11,7 @@ from cocotb.triggers import RisingEdge
 
 from lsu_env import Geometry, random_access
 from lsu_tb import (CONFIG, SEED, setup, run_program, check_state, backpressure, order_counts,
-                    TEST_TIMEOUT_US)
+                    b_order_count, TEST_TIMEOUT_US)
 
 
 @cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
@@ -41,3 +42,4 @@ async def test_random(dut):
     reordered, interleaved = order_counts(sub)
     assert reordered > 0 and interleaved > 0, \
         f"the RAM did not reorder: {reordered} bursts, {interleaved} beats"
+    assert b_order_count(sub) > 0, "the RAM returned every B in order"

@@ -2,7 +2,8 @@
 byte-unaligned bases, ranges crossing 4 KB boundaries, loads and stores that
 start and end in one bus beat; under random AXI back-pressure and read latency.
 Destinations are preloaded so tail-undisturbed elements are visible. The memory
-returns read bursts of different IDs out of order; the test checks that it did."""
+returns read bursts of different IDs out of order and the write responses of
+different stores out of order; the test checks that it did both."""
 
 import pyuvm
 
@@ -51,7 +52,11 @@ class TestLdstUnit(OgvBaseTest):
         await self.send(frames)
         await self.drain()
         # the loads must have met the reordering memory: bursts returned out
-        # of AR order and R beats of different IDs interleaved
+        # of AR order and R beats of different IDs interleaved; the stores
+        # (one AWID per store-table entry) B responses out of order
         rd = self.env.mem.rd
         self.check(rd.order != "reorder" or (rd.reordered > 0 and rd.interleaved > 0),
                    f"memory did not reorder: {self.env.mem.order_summary()}")
+        wr = self.env.mem.wr
+        self.check(wr.order != "reorder" or wr.reordered > 0,
+                   f"memory returned every B in order: {self.env.mem.order_summary()}")

@@ -123,7 +123,8 @@ clock. The specification is in `doc/` (reStructuredText, start at
   element-sized AXI request per element, no merging), memory protection
   regions checked per element before a burst is issued (precise permission
   faults), INCR bursts of up to 8
-  beats never crossing 4 KB, per-load AXI IDs, the last bus beat of an
+  beats never crossing 4 KB, per-load read IDs, per-store write IDs (B
+  responses of different stores in any order), the last bus beat of an
   unaligned load kept for the next load that starts in it, outstanding-transaction
   credits, stores released to AXI only at commit,
   SLVERR/DECERR reported as load faults with the lowest element index, AXI
@@ -477,13 +478,14 @@ Weaknesses found by tests, probes and review:
 - The FMA-kernel figure with a trap enabled does not count history-buffer
   pushes; that every destination beat saves follows from the save rule
   (the commit and top-level trap tests check saves and restores).
-- The load-store unit issues every write burst with one AWID, so the
-  testbench memory's out-of-order write responses are never exercised at
-  the top level or in the LSU bench; read reordering is (each test logs the
-  counts, `top::TestLdstUnit` and `lsu::test_random` check them). The LSU
-  bench's directed tests that use the latency subordinate without its
-  end-of-test check (for example `lsu::test_load_errors`,
-  `lsu::test_fault_race`) do not log how much their memory reordered.
+- The testbench memories apply writes in W order, whatever their AWIDs, so
+  a store that did not wait for an overlapping older store of another AWID
+  (LSU chapter, Write order across IDs) would still leave the right data in
+  them; `lsu::test_write_order` checks the wait itself (AW against B
+  cycles), no data test can fail on it. The LSU bench's directed tests that
+  use the latency subordinate without its end-of-test check (for example
+  `lsu::test_load_errors`, `lsu::test_fault_race`) do not log how much their
+  memory reordered.
 - `make test` shares its job slots through a pipe: a suite stopped at its
   time-out loses the slots it held, so the suites still running go on with
   fewer (the run fails anyway on the time-out). A Verilator build holds one

@@ -6,19 +6,24 @@ import os
 import random
 
 import cocotb
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import ClockCycles
 
-from gather_util import write_index
+from gather_util import grant_noise, run_index_batches, write_index
 from lsu_env import FUNCT_INDEXED, Geometry, Instr, random_access, random_gather, random_strided
 from lsu_tb import (CONFIG, MEM_SIZE, SEED, TEST_TIMEOUT_US, backpressure, check_state,
                     run_program, setup)
 
 
-async def grant_noise(dut, rng, stop):
-    while not stop[0]:
-        dut.rd_gnt_en.value = int(rng.random() < 0.7)
-        await RisingEdge(dut.clk)
-    dut.rd_gnt_en.value = 1
+def pick(geo):
+    """One instruction of a batch: a gather, a unit-stride or a strided store."""
+    def make(rng, sew):
+        r = rng.random()
+        if r < 0.5:
+            return random_gather(rng, geo, MEM_SIZE, 0, 16, sew=sew)
+        if r < 0.8:
+            return random_access(rng, geo, "st", MEM_SIZE, 8)
+        return random_strided(rng, geo, "st", 0x3000, 8)
+    return make
 
 
 @cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
@@ -36,29 +41,7 @@ async def test_gather(dut):
     stop = [False]
     cocotb.start_soon(grant_noise(dut, rng, stop))
     n = int(os.environ.get("LSU_NRAND", "120")) // 3
-    for _ in range(n // 4):
-        prog = []
-        gathers = []
-        # one element width per batch: gathers of a batch may share index
-        # registers, and the last index written must stay aligned for all
-        sew = rng.choice([16, 32, 64])
-        for _ in range(4):
-            r = rng.random()
-            if r < 0.5:
-                g = random_gather(rng, geo, MEM_SIZE, 0, 16, sew=sew)
-                gathers.append(g)
-                prog.append(g)
-            elif r < 0.8:
-                prog.append(random_access(rng, geo, "st", MEM_SIZE, 8))
-            else:
-                prog.append(random_strided(rng, geo, "st", 0x3000, 8))
-        # the index groups are written before the batch; a later gather of
-        # the batch that uses the same group sees the same values
-        for g in gathers:
-            await write_index(env, model, g)
-        for g in gathers:
-            g.idx = model.index_values(g.vs2, g.sew, g.vl)
-        await run_program(env, model, prog)
+    await run_index_batches(env, model, rng, pick(geo), n // 4)
     stop[0] = True
     await check_state(env, model, sub)
 

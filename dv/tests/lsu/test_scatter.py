@@ -11,17 +11,9 @@ import random
 import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
 
-from gather_util import write_index
+from gather_util import grant_noise, run_index_batches, write_index
 from lsu_env import FUNCT_INDEXED, Geometry, Instr, random_access, random_gather
-from lsu_tb import (CONFIG, MEM_SIZE, SEED, TEST_TIMEOUT_US, backpressure, check_state,
-                    run_program, setup)
-
-
-async def grant_noise(dut, rng, stop):
-    while not stop[0]:
-        dut.rd_gnt_en.value = int(rng.random() < 0.7)
-        await RisingEdge(dut.clk)
-    dut.rd_gnt_en.value = 1
+from lsu_tb import CONFIG, MEM_SIZE, SEED, TEST_TIMEOUT_US, backpressure, check_state, setup
 
 
 def random_scatter(rng, geo, sew):
@@ -31,6 +23,23 @@ def random_scatter(rng, geo, sew):
         few = rng.sample(g.idx, min(3, len(g.idx)))
         g.idx = [rng.choice(few) for _ in g.idx]
     return Instr("st", g.vd, g.sew, g.lmul, g.vl, 0, funct=FUNCT_INDEXED, vs2=g.vs2, idx=g.idx)
+
+
+def pick(geo):
+    """One instruction of a batch: a scatter, a gather, a unit-stride load
+    (v0..v7: scatter data is read from v8..v15) or a unit-stride store."""
+    def make(rng, sew):
+        r = rng.random()
+        if r < 0.5:
+            return random_scatter(rng, geo, sew)
+        if r < 0.7:
+            return random_gather(rng, geo, MEM_SIZE, 0, 16, sew=sew)
+        if r < 0.85:
+            ld = random_access(rng, geo, "ld", MEM_SIZE, 0, max_lmul=4)
+            ld.vd %= 8
+            return ld
+        return random_access(rng, geo, "st", MEM_SIZE, 8)
+    return make
 
 
 @cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
@@ -45,34 +54,7 @@ async def test_scatter(dut):
     stop = [False]
     cocotb.start_soon(grant_noise(dut, rng, stop))
     n = int(os.environ.get("LSU_NRAND", "120")) // 3
-    for _ in range(n // 4):
-        prog = []
-        idx_users = []
-        # one element width per batch: index users of a batch may share index
-        # registers, and the last index written must stay aligned for all
-        sew = rng.choice([16, 32, 64])
-        for _ in range(4):
-            r = rng.random()
-            if r < 0.5:
-                s = random_scatter(rng, geo, sew)
-                idx_users.append(s)
-                prog.append(s)
-            elif r < 0.7:
-                ga = random_gather(rng, geo, MEM_SIZE, 0, 16, sew=sew)
-                idx_users.append(ga)
-                prog.append(ga)
-            elif r < 0.85:
-                ld = random_access(rng, geo, "ld", MEM_SIZE, 0, max_lmul=4)
-                ld.vd %= 8  # loads write v0..v7 (scatter data is read from v8..v15)
-                prog.append(ld)
-            else:
-                prog.append(random_access(rng, geo, "st", MEM_SIZE, 8))
-        # the last index written for a group is the one every user of it sees
-        for x in idx_users:
-            await write_index(env, model, x)
-        for x in idx_users:
-            x.idx = model.index_values(x.vs2, x.sew, x.vl)
-        await run_program(env, model, prog)
+    await run_index_batches(env, model, rng, pick(geo), n // 4)
     stop[0] = True
     await check_state(env, model, sub)
 

@@ -617,7 +617,9 @@ Verification
 ``dv/tests/lsu/run.py`` builds ``ogv_lsu_harness`` in both configurations
 (Verilator, assertions on, random initial state, build folders
 ``build/lsu/cfg0`` and ``build/lsu/cfg1``) and runs every ``test_*.py``
-(one test per file; shared set-up in ``lsu_tb.py``, environment and model
+(one test per file; shared set-up in ``lsu_tb.py``, the index-group set-up
+and the batch driver of the gather and scatter tests in ``gather_util.py``,
+environment and model
 in ``lsu_env.py``, a latency subordinate in ``lat_sub.py``, the RAM of the
 tests that use one in ``lsu_ram.py``), each test in a simulation of its own
 (``build/lsu/cfgN/<test>``), ``--jobs`` at once. It exits non-zero when a
@@ -704,11 +706,12 @@ test_carry_order            carried boundary beat against a store between
                             shared beat read twice, twice and once
 =========================== ==================================================
 
-Result (``python dv/tests/lsu/run.py``, seed 1): 31 of 31 tests pass in
+Result (``python dv/tests/lsu/run.py``, seed 1): 32 of 32 tests pass in
 both configurations. A planted fault (in a copy of the repository: the
 store-acknowledge drop of a carried beat disabled) fails
 ``test_carry_order`` in both configurations (register file against the
-model, and the read counts).
+model, and the read counts); another (the write-order wait disabled) fails
+``test_write_order`` (edge-inference configuration, the one run).
 
 Not covered by the unit test: simultaneous read and write timeouts, and
 register-hazard chaining against a real scoreboard (the harness reports

@@ -49,6 +49,12 @@ class TestLdstUnit(OgvBaseTest):
             frames.append(E.setvl(1, 16, 1))
             frames.append(E.load(1, 0x2C000 + off, sew=16))
             frames.append(E.store(1, 0x2D000 + bb - 2 - (off % (bb - 1)), sew=16))
+        # one-beat stores to disjoint addresses back to back: with one AWID
+        # per store, their write responses may overtake each other also with
+        # the two writes in flight of the safety-monitor configuration
+        frames.append(E.setvl(1, 64, 1))
+        for k in range(16):
+            frames.append(E.store(2 + k % 4, 0x2E000 + 0x40 * k, sew=64))
         await self.send(frames)
         await self.drain()
         # the loads must have met the reordering memory: bursts returned out

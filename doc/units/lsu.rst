@@ -208,8 +208,9 @@ Requests (no merging)
    merged. All bursts of a scatter carry the AWID of its store-table entry
    and leave in element order, so a later element to the same address is
    written after an earlier one and its value is the one left in memory
-   (AXI keeps the order of writes with one ID). A SLVERR or DECERR B response of a committed scatter is a
-   bus-error report (BUS_ERROR response), once per store.
+   (AXI keeps the order of writes with one ID). A SLVERR or DECERR B
+   response of a committed scatter is a bus-error report (BUS_ERROR
+   response), once per store.
 
 Ordering
    Loads wait for an older indexed store as for a strided one (it counts as
@@ -288,39 +289,37 @@ Memory ordering
 Carried boundary beat
    Consecutive unit-stride loads of one array share a bus beat when the
    array is not bus-beat aligned: the last bus beat of strip ``k`` is the
-   first of strip ``k + 1``. ``ogv_lsu_ld_carry`` keeps that beat (two
-   entries, for two streams) so that the later load does not read it again.
-   An entry is made when the last burst of a unit-stride load that ends
-   inside its last bus beat is loaded into AR (the source), takes the beat's
-   data and response code from R at the source's final RLAST, and serves
-   one later unit-stride load (the destination) whose first bus beat it is
-   and which starts at or after the source's end (the bytes below the end
-   are not used by the destination). Until it is claimed, the entry is
-   dropped in any cycle in which a live store-table entry overlaps the bytes
-   from the source's end to the end of the beat. A store older than the
-   destination that writes those bytes either had its last B response before
-   the source's AR was loaded (the source's read returns its data) or is
-   live in the table in some cycle from then until the claim (it entered the
-   table before the destination was issued, issue being in order) and drops
-   the entry; so a kept beat holds every older write of those bytes. At the
-   destination's
+   first of strip ``k + 1``. ``ogv_lsu_ld_carry`` keeps that beat so that
+   the later load does not read it again. A candidate (two, for two streams;
+   a new one replaces a free one, else the two in turn) is made when the
+   last burst of a unit-stride load that ends inside its last bus beat (the
+   source) is loaded into AR. It serves one later unit-stride load (the
+   destination) whose first bus beat it is and which starts at or after the
+   source's end; the bytes of the beat below that end are not used by the
+   destination. A candidate is dropped when a store whose range overlaps the
+   bytes from the source's end to the end of the beat is acknowledged (its
+   last B response), and at the source's final RLAST (a later claim could
+   not take the beat). This keeps every older write of those bytes: a store
+   older than the destination that writes them was either acknowledged
+   before the source's AR was loaded, so the source's read returns its data;
+   or acknowledged later but before the claim, which drops the candidate (a
+   store younger than a load commits only after that load has completed, so
+   a store acknowledged before the load's first step is older than it); or
+   still live at the claim, and then it overlaps the destination's range and
+   the destination waits for it before its first step. At the destination's
    first step, when the scan has found its first bus beat permitted and no
-   older overlapping store is left, the AR side claims the entry instead of
-   requesting a burst: it reserves the beat's landing entry, sends no AR and
-   takes no credit, and the bursts start at the next bus beat. The claim
-   moves the candidate to one of eight carry slots, which takes the beat
-   from R at the source's final RLAST and supplies it in place of the
-   landing-buffer word when the read stage reads the destination's first
-   landing entry (that entry is reserved and never written: the landing
-   buffer's one write port is R's, which may be busy every cycle). Until the
-   beat has arrived the destination's landed-beat count reads zero, as its
-   own R beats may land first. A candidate is also dropped at its source's
-   final RLAST (a later claim could not take the beat), and a claim needs a
-   free carry slot. A flush drops every candidate and carry slot. A read error in a carried beat is
-   reported by the destination at its element 0, as if it had read the beat.
-   When both entries are in use a new one replaces them in turn, unless the
-   one in turn is claimed (no entry is made then); a claimed entry stays
-   until its copy is written.
+   older overlapping store is left, the AR side claims the candidate instead
+   of requesting a burst: it reserves the beat's landing entry, sends no AR
+   and takes no credit, and the bursts start at the next bus beat. The claim
+   needs a free one of eight carry slots and moves the candidate there; the
+   slot takes the beat and its response code from R at the source's final
+   RLAST and supplies them in place of the landing-buffer word when the read
+   stage reads the destination's first landing entry. That entry is reserved
+   and never written (the landing buffer's one write port is R's, which may
+   be busy every cycle). Until the beat has arrived the destination's
+   landed-beat count reads zero, as its own R beats may land first. A read
+   error in a carried beat is reported by the destination at its element 0,
+   as if it had read the beat. A flush drops every candidate and carry slot.
 
 Credits and landing buffer
    A burst is requested only when a read credit is available (``ogv_credit``
@@ -422,7 +421,7 @@ Write side
    alone in its single-beat burst. WLAST is set on the last beat of the
    8-beat block or of the store. W beats of a burst are sent only after its
    AW was accepted; W beats go in AW order (AXI4 has no WID). ``bready`` is
-   1.
+   1. ``lsu_wr_idle`` is high when no committed store waits for AW, W or B.
 
 Write IDs
    The AWID of every burst of a store is the index of its store-table entry
@@ -446,7 +445,6 @@ Write order across IDs
    reach memory in program order; stores to disjoint ranges, such as the
    consecutive strips of an axpy, have their bursts in flight together. The
    later bursts of one store do not wait (one ID).
-   ``lsu_wr_idle`` is high when no committed store waits for AW, W or B.
 
 Flush
 -----
@@ -500,8 +498,8 @@ AXI timeout
    arrived, or since the AW load of the first one when none was outstanding
    (an AW waiting for AWREADY and a stalled W channel count). With B
    responses of different IDs in any order, a burst whose B never comes is
-   timed from the last B of any ID. Reaching the limit raises one ``tmo_fault``
-   report (FSRC_AXI_TMO), also for a draining load, and a load still in
+   timed from the last B of any ID. Reaching the limit raises one
+   ``tmo_fault`` report (FSRC_AXI_TMO), also for a draining load, and a load still in
    flight completes as MCHECK with cause AXI_TIMEOUT. Loads are written in
    program order, so younger loads wait for the flush that the machine check
    causes; the timed-out slot stays draining until its data arrives. A write
@@ -546,8 +544,9 @@ against the 100-cycle latency, which bounded the unaligned stream at 0.791
 carried boundary beat (Loads) every strip after the first reads 16 bus beats
 from its second one, in 2 bursts of 8 (read bursts are split at 8 beats and
 4 KB, not at 8-beat blocks), and 16 bursts hold 128 beats. The
-safety-monitor configuration has no target. The measurement covers the LSU alone with the register file
-always granting and the scoreboard always ready.
+safety-monitor configuration has no target. The measurement covers the LSU
+alone with the register file always granting and the scoreboard always
+ready.
 
 The end-to-end figure is the top-level ``test_perf_axpy`` (per LMUL-8 strip:
 load x, load y, vector-scalar MACC into y, store y; the strips alternate

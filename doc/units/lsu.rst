@@ -741,8 +741,17 @@ Known weaknesses
 - A timed-out read slot stays draining until its data arrives; a write
   response that never arrives holds its store-table entry (and
   ``lsu_wr_idle`` low) until reset.
-- Two paths are long and not yet timed at 400 MHz (the unit is not
-  synthesized on its own): the AR request compares the scan's permitted
-  count with the burst (``perm_ok`` in ``ogv_lsu_ld_ar``) in the cycle the
-  AR register is loaded, and the scan's check stage selects the descriptor,
-  forms the block step and runs the region compares in one cycle.
+- The unit has not been synthesized whole. The load control alone
+  (``ogv_lsu_ld_ctl`` with the scan, the burst generator, the carried beats
+  and the slot table; edge-inference configuration) meets 400 MHz after
+  synthesis: 50,922 cells, setup WS +639.8 ps (from a store-range input
+  through the AR load decision to a slot's outstanding-burst counter), hold
+  WS +48.3 ps, slow corner, the flow's I/O budget on the ports (``bash
+  syn/run_synth.sh edge ogv_lsu_ld_ctl``). The AR request compares the
+  scan's permitted count with the burst (``perm_ok`` in ``ogv_lsu_ld_ar``)
+  and the carry lookup in the cycle the AR register is loaded, and the
+  scan's check stage selects the descriptor, forms the block step and runs
+  the region compares in one cycle; both are inside that figure. The write
+  side (``ogv_lsu_st_axi``, with the write-order compares on the AW load)
+  and the read stage's carried-beat multiplexer in ``ogv_lsu_ld_data`` have
+  not been timed.

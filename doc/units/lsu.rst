@@ -598,7 +598,13 @@ within its size); ``ogv_lsu_st_chk`` (the same for AW, W valid and payload
 stability, W only after its AW, WLAST exactly on the last beat of each
 burst, at most ``nwr_out`` outstanding, B only with a burst outstanding,
 AWID a store-table entry, B only for an ID with a burst outstanding,
-bus-error report held until ready); ``ogv_lsu_buf_chk`` (store-buffer
+bus-error report held until ready); ``ogv_lsu_carry_chk`` (a carried
+beat claimed only on a hit, at most one carry slot taking a beat and one
+read per cycle, no two claimed slots for one landing entry or one load
+slot, a carried beat supplied only after a landing read; not yet tried
+against a planted fault: a copy with the landing-entry match of the read
+removed hung ``test_throughput_unaligned`` without firing it);
+``ogv_lsu_buf_chk`` (store-buffer
 reservation within ``stb_depth``); ``ogv_lsu_port_chk`` on ``st_rd``,
 ``ld_rd`` and ``ld_wr`` (request held with a stable payload until granted
 unless a flush withdraws it). The common FIFOs and credit counters carry
@@ -752,6 +758,9 @@ Known weaknesses
   and the carry lookup in the cycle the AR register is loaded, and the
   scan's check stage selects the descriptor, forms the block step and runs
   the region compares in one cycle; both are inside that figure. The write
-  side (``ogv_lsu_st_axi``, with the write-order compares on the AW load)
-  and the read stage's carried-beat multiplexer in ``ogv_lsu_ld_data`` have
-  not been timed.
+  side alone (``ogv_lsu_st_axi``, with the write-order compares on the AW
+  load) meets it too: 22,673 cells, setup WS +643.9 ps (store-range input
+  through the AW load decision to the element-address read port), hold WS
+  +50.5 ps (``bash syn/run_synth.sh edge ogv_lsu_st_axi``). The read
+  stage's carried-beat multiplexer in ``ogv_lsu_ld_data`` has not been
+  timed.

@@ -1,7 +1,7 @@
 // ogv_lsu_bind: binds the load-store unit checkers (simulation only).
-// Function : attaches ogv_lsu_ld_chk, ogv_lsu_st_chk, ogv_lsu_buf_chk and
-//            ogv_lsu_port_chk to the LSU sub-units (the index reader's
-//            read port included).
+// Function : attaches ogv_lsu_ld_chk, ogv_lsu_st_chk, ogv_lsu_buf_chk,
+//            ogv_lsu_carry_chk and ogv_lsu_port_chk to the LSU sub-units (the
+//            index reader's read port included).
 // Latency  : none.
 // Handshake: none.
 bind ogv_lsu_ld_ctl ogv_lsu_ld_chk #(
@@ -25,6 +25,24 @@ bind ogv_lsu_ld_ctl ogv_lsu_ld_chk #(
     .arq_slot (arq_slot),
     .lres_q   (lres_q),
     .lrd_q    (lrd_q)
+);
+
+bind ogv_lsu_ld_carry ogv_lsu_carry_chk #(
+    .NCP(NCP),
+    .LAW(LAW),
+    .SIW(SIW)
+) u_carry_chk (
+    .clk    (clk),
+    .rst_ni (rst_ni),
+    .claim_i(claim_i),
+    .hit_o  (hit_o),
+    .lb_rd_i(lb_rd_i),
+    .ovr_o  (ovr_o),
+    .pv_q   (pv_q),
+    .p_land (p_land),
+    .p_read (p_read),
+    .pent_q (pent_q),
+    .pdst_q (pdst_q)
 );
 
 bind ogv_lsu_st_axi ogv_lsu_st_chk #(

@@ -276,6 +276,7 @@ Only what was run is listed; each figure names the command that measured it.
 | lane-compare mismatch (injected) to fault level / fault interrupt | within 8 cycles | 2 / 4 cycles from the compare at writeback (both configurations) | `make test` (top::TestLaneCompare) |
 | lane-compare test against planted faults (each in a copy of the repository, CONFIG 1) | - | 2 of 2 flagged: the written high half taken from the first pass's copy (register file against the model), the compare blind to results (MCHECK response, LC_STATUS and syndrome checks); a compare blind to flags was not planted (no test makes only the flags differ) | `python dv/tests/top/run.py --config 1 --tests test_lane_compare` on each copy |
 | load control alone (`ogv_lsu_ld_ctl`: scan, burst generator, carried beats, slot table), CONFIG 0, synthesis (slow corner, post-synthesis) | 400 MHz | 50,922 cells, 6,819.8 um2, setup WS +639.8 ps (store-range input to a slot's outstanding-burst counter through the AR load decision), TNS 0, hold WS +48.3 ps | `bash syn/run_synth.sh edge ogv_lsu_ld_ctl` |
+| store AXI side alone (`ogv_lsu_st_axi`: AWID per store, write order across IDs, B per ID), CONFIG 0, synthesis (slow corner, post-synthesis) | 400 MHz | 22,673 cells, 2,650.9 um2, setup WS +643.9 ps (store-range input through the AW load decision to the element-address read port), TNS 0, hold WS +50.5 ps | `bash syn/run_synth.sh edge ogv_lsu_st_axi` |
 | load stream alone (LSU bench), CONFIG 0 | - | 91.0% aligned, 87.1% unaligned R beats busy | `make test` (lsu::test_throughput, lsu::test_throughput_unaligned) |
 | random FP32 LMUL-8 gather alone (LSU bench), read latency 100 / 10 cycles | no target (printed) | CONFIG 0: 0.155 / 0.968 elements per cycle (16 / 11 reads in flight); CONFIG 1: 0.039 / 0.306 (4 / 4) | `python dv/tests/lsu/run.py --tests test_gather_throughput` |
 | safety-monitor configuration, synthesis (RTL of commit 88318fe: with the divide unit, before the history buffer) | 400 MHz / 100 MHz | 140,495 cells, 19,173 um2, setup WS +405.8 ps (divide lane round stage, residue check), TNS 0, hold WS +1.8 ps (post-synthesis, slow corner) | `bash syn/run_synth.sh safety` |
@@ -414,8 +415,8 @@ Weaknesses found by tests, probes and review:
   Loads) serves two streams and eight claimed beats in flight; a third
   interleaved unaligned stream reads the shared beat again. Its lookup is on
   the AR load path (timed inside `ogv_lsu_ld_ctl` alone, see the results
-  table); the write side's write-order compares (`ogv_lsu_st_axi`) and the
-  read stage's carried-beat multiplexer have not been timed. Its
+  table, as the write-order compares inside `ogv_lsu_st_axi`); the read
+  stage's carried-beat multiplexer in `ogv_lsu_ld_data` has not been timed. Its
   store-acknowledge rule is tested by `lsu::test_carry_order` only (the
   other memories read at R time, so a stale carried beat would not show
   there).

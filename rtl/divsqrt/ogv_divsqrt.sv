@@ -5,7 +5,7 @@
 //            beat's elements in parallel over NLANES lane cores (FP16/BF16:
 //            two passes), the write of destination beat j after the WAW/WAR
 //            check at write time (merged with the old value when the beat is
-//            partial), generation !par_vd[j], through the writeback
+//            partial), generation par_vd[j] + 1, through the writeback
 //            arbitration; then one completion report (flags OR, lowest
 //            element of an enabled flag with cause FP, residue mismatch or
 //            uncorrectable operand as a machine check). Residue mismatches
@@ -117,9 +117,10 @@ module ogv_divsqrt #(
   slot_t                       slot_a;
   slot_t                       slot_b;
   slot_t                       slot_d;
-  logic                        par_a;
-  logic                        par_b;
-  logic                        par_d;
+  gen_t                        par_a;
+  gen_t                        par_b;
+  gen_t                        par_d;
+  gen_t                        gen_w;  // generation this beat's write completes
   logic                        sb_ok;
 
   assign is_sqrt = (hd.funct == CMD_FUNCT_W'(DIV_SQRT));
@@ -132,17 +133,19 @@ module ogv_divsqrt #(
   assign par_a = hd.par_vs1[j_q[$clog2(MAX_GRP_BEATS)-1:0]];
   assign par_b = hd.par_vs2[j_q[$clog2(MAX_GRP_BEATS)-1:0]];
   assign par_d = hd.par_vd[j_q[$clog2(MAX_GRP_BEATS)-1:0]];
+  assign gen_w = par_d + 1'b1;
 
-  // WAW and WAR at write time, as the load path: the previous generation is
-  // written and has no pending reader, or this writer has passed those
-  // checks already (a younger writer of the slot may have issued since).
+  // WAW and WAR at write time, as the load path: generation p before this
+  // instruction is written and has no pending reader, or this writer (of
+  // generation p + 1) has passed those checks already (younger writers of the
+  // slot may have issued since, and generation p may have been reused).
   assign sb_ok = (sb.written[slot_d[$clog2(
       NS
   )-1:0]][par_d] && sb.rd_idle[slot_d[$clog2(
       NS
   )-1:0]][par_d]) || sb.wr_ok[slot_d[$clog2(
       NS
-  )-1:0]][!par_d];
+  )-1:0]][gen_w];
 
   // ---------------------------------------------------------------------------
   // Element geometry of beat j, pass p
@@ -485,7 +488,7 @@ module ogv_divsqrt #(
 
   assign wr.req     = (st_q == S_WR) && !ctl.flush;
   assign wr.slot    = slot_d;
-  assign wr.par     = !par_d;
+  assign wr.par     = gen_w[0];
   assign wr.tag     = hd.tag;
   assign wr.wdata   = wdata;
   assign wr.lane_we = lane_we;

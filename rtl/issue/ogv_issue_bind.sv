@@ -33,8 +33,12 @@ bind ogv_issue_sb ogv_issue_sb_chk #(
     .rd_valid_i (rd_valid_i),
     .rd_slot_i  (rd_slot_i),
     .rd_par_i   (rd_par_i),
+    .wr_valid_i (wr_valid_i),
+    .wr_slot_i  (wr_slot_i),
+    .wr_par_i   (wr_par_i),
     .gen_o      (gen_o),
     .wpend_o    (wpend_o),
+    .written_o  (written_o),
     .wr_now_o   (wr_now_o),
     .rdcnt_o    (rdcnt_o)
 );
@@ -60,7 +64,7 @@ bind ogv_fma_pipe ogv_fma_pipe_chk #(
     .c1_pass_b     (c1_valid_q && c1_q.pass_b),
     .c1_half_rd    (c1.half_rd),
     .c1_whole      (opnd_whole),
-    .c7_valid      (st_valid_q[7] && st_q[7].wr && !st_q[7].pass_a),
+    .c7_valid      (st_valid_q[7] && st_q[7].wr && (st_q[7].prem == '0)),
     .c7_early      (st_q[7].fmt != ogv_pkg::FMT_FP64),
     .c8_valid      (st_valid_q[8]),
     .ln_early_valid(ln_early_valid),

@@ -41,10 +41,10 @@ module ogv_lsu_st_ctl #(
     output logic                                                            uop_ready_o,
     input  ogv_pkg::uop_t                                                   uop_i,
     // scoreboard view and read events
-    input  logic                   [      NS-1:0][                     1:0] sb_written_i,
+    input  logic                   [      NS-1:0][       ogv_pkg::NGEN-1:0] sb_written_i,
     output logic                                                            evt_valid_o,
     output ogv_pkg::slot_t                                                  evt_slot_o,
-    output logic                                                            evt_par_o,
+    output ogv_pkg::gen_t                                                   evt_par_o,
     // store-data read port (shared VRF port)
     output logic                                                            rd_req_o,
     output ogv_pkg::slot_t                                                  rd_slot_o,
@@ -238,7 +238,7 @@ module ogv_lsu_st_ctl #(
   logic                                     ix_gnt;
   logic                                     ix_evt;
   ogv_pkg::slot_t                           ix_evt_slot;
-  logic                                     ix_evt_par;
+  ogv_pkg::gen_t                            ix_evt_par;
   logic                                     ea_push;
   logic           [ogv_pkg::AXI_ADDR_W-1:0] ea_wdata;
   logic                                     ea_pend;
@@ -364,7 +364,7 @@ module ogv_lsu_st_ctl #(
   logic                        rd_active;
   logic                        rd_imm;
   logic           [BCNT_W-1:0] rj_q;
-  logic                        rd_par;
+  ogv_pkg::gen_t               rd_par;
   logic                        rd_last;
   logic           [     SBW:0] res_q;  // store-buffer entries reserved (granted reads)
   logic           [     SBW:0] wptr_q;  // next store-buffer entry written

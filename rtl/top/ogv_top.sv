@@ -115,13 +115,6 @@ module ogv_top #(
     $fatal(1, "ogv_top: CONFIG %0d names no shipped configuration", CONFIG);
   end
 
-  // The writeback network's wait bound counts on every FMA beat in flight
-  // writing within WB_FMA_DRAIN cycles of its launch.
-  if (ogv_issue_pkg::FMA_WLAT16 > ogv_vrf_pkg::WB_FMA_DRAIN ||
-      ogv_issue_pkg::FMA_WLAT > ogv_issue_pkg::FMA_WLAT16) begin : g_drain_check
-    $fatal(1, "ogv_top: FMA write latency exceeds the writeback drain bound");
-  end
-
   if (!ogv_pkg::cfg_legal(CFG)) begin : g_cfg_check
     $fatal(1, "ogv_top: configuration %0d is not legal", CONFIG);
   end
@@ -241,10 +234,13 @@ module ogv_top #(
   ogv_vrf_wr_if #(.CFG(CFG)) ld_wr ();  // load writeback
   ogv_vrf_wr_if #(.CFG(CFG)) div_wr ();  // divide writeback
   ogv_vrf_wr_if #(.CFG(CFG)) misc_wr ();  // misc pipe writeback
-  ogv_fwd_if #(.CFG(CFG)) misc_fwd ();  // misc result beats, a cycle after pending
+  ogv_fwd_if #(
+      .CFG  (CFG),
+      .PAR_W(ogv_pkg::GEN_W)
+  ) misc_fwd ();  // misc result beats, a cycle after pending
   logic           misc_pend;  // misc result beat pending (slot, generation)
   ogv_pkg::slot_t misc_pend_slot;
-  logic           misc_pend_par;
+  ogv_pkg::gen_t  misc_pend_par;
 
   ogv_fwd_if #(.CFG(CFG)) fwd_early[NFMA] ();  // 32/16-bit results, a cycle early
   ogv_fwd_if #(.CFG(CFG)) fwd_final[NFMA] ();  // writeback beats
@@ -259,7 +255,6 @@ module ogv_top #(
   ogv_fault_if hb_ue ();  // uncorrectable word found by a history restore
 
   logic            vrf_init_busy;  // VRF clear after reset
-  logic            wb_fma_hold;  // writeback: a variable-latency writer waits past its bound
   logic            vrf_inj_applied;  // VRF injection acknowledgement (unused here)
   logic            wdog_expired;
   logic            commit_idle;
@@ -310,7 +305,6 @@ module ogv_top #(
       .sb_misc         (sb_misc),
       .wr_evt          (wr_evt),
       .vrf_init_busy_i (vrf_init_busy),
-      .wb_hold_i       (wb_fma_hold),
       .misc_pend_i     (misc_pend),
       .misc_pend_slot_i(misc_pend_slot),
       .misc_pend_par_i (misc_pend_par),
@@ -348,6 +342,7 @@ module ogv_top #(
   ogv_fault_if residue_fault[NRES] ();  // residue checkers
   ogv_fault_if pipe_lc_fault[NFMA] ();  // lane-compare mismatch per pipe
   logic                    [NFMA-1:0] pipe_lc_end;
+  ogv_safety_pkg::lc_res_t [NFMA-1:0] pipe_lc_res;  // result summary, with pipe_lc_end
   ogv_safety_pkg::inject_t            inject;  // one-shot error injection
   ogv_pkg::fault_level_e              fault_level;
 
@@ -375,6 +370,7 @@ module ogv_top #(
         .inject_i    (inject),
         .lc_fault    (pipe_lc_fault[p]),
         .lc_end_o    (pipe_lc_end[p]),
+        .lc_res_o    (pipe_lc_res[p]),
         .perf_beat_o (perf_fma_beat[p])
     );
   end
@@ -432,8 +428,7 @@ module ogv_top #(
       .wr_evt     (wr_evt),
       .hb         (hb),
       .flush_i    (ctl.flush),
-      .init_busy_o(vrf_init_busy),
-      .fma_hold_o (wb_fma_hold)
+      .init_busy_o(vrf_init_busy)
   );
 
   // ---------------------------------------------------------------------------
@@ -484,11 +479,12 @@ module ogv_top #(
   // ---------------------------------------------------------------------------
   ogv_safety_regs_if saf_regs ();  // register block <-> safety manager
   ogv_fault_if lc_fault ();  // lane-compare diagnostic
+  ogv_safety_pkg::lc_res_t            lc_res;  // result summary of the diagnosed instruction
 
   // Lane-compare reports of the pipes: one diagnosed instruction runs at a
   // time, so at most one pipe reports (the lowest wins otherwise).
-  logic                 [NFMA-1:0] lc_rep_valid;
-  ogv_pkg::fault_info_t [NFMA-1:0] lc_rep_info;
+  logic                    [NFMA-1:0] lc_rep_valid;
+  ogv_pkg::fault_info_t    [NFMA-1:0] lc_rep_info;
 
   for (genvar p = 0; p < NFMA; p++) begin : g_lc_rep
     assign lc_rep_valid[p] = pipe_lc_fault[p].valid;
@@ -504,6 +500,14 @@ module ogv_top #(
   end
 
   assign lc_end = |pipe_lc_end;
+
+  // The summary of the pipe that completed the diagnosed instruction.
+  always_comb begin
+    lc_res = '0;
+    for (int p = 0; p < NFMA; p++) begin
+      if (pipe_lc_end[p]) lc_res = pipe_lc_res[p];
+    end
+  end
 
   // ECC error injection: the safety manager's one-shot request flips one or
   // two bits of the next word written in the chosen lane.
@@ -531,6 +535,7 @@ module ogv_top #(
       .lc_take_i    (lc_take),
       .lc_diag_i    (lc_diag),
       .lc_end_i     (lc_end),
+      .lc_res_i     (lc_res),
       .lc_flush_i   (ctl.flush),
       .inject_o     (inject),
       .fault_level_o(fault_level)

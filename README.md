@@ -83,7 +83,8 @@ clock. The specification is in `doc/` (reStructuredText, start at
   network; its own instruction queue, one client of the VRF shared read
   port, fixed latency per class (short operations write 3 cycles after
   their last read, converts 6), results forwarded to the FMA operand
-  stages from the head of its result queue, writes through the writeback
+  stages and the store data path from the head of its result queue,
+  writes through the writeback
   network as a variable-latency writer with its bounded wait, completion
   with flags and the lowest trapping element.
 - Lane-compare diagnostic: LC_CTRL.ARM runs the next FMA-pipe command in
@@ -135,7 +136,9 @@ clock. The specification is in `doc/` (reStructuredText, start at
   beats never crossing 4 KB, per-load read IDs, per-store write IDs (B
   responses of different stores in any order), the last bus beat of an
   unaligned load kept for the next load that starts in it, outstanding-transaction
-  credits, stores released to AXI only at commit,
+  credits, store data chained beat by beat from the VRF or, before the
+  producer's write, from the FMA pipes' and the misc pipe's result buses,
+  stores released to AXI only at commit,
   SLVERR/DECERR reported as load faults with the lowest element index, AXI
   timeout.
 - Safety manager: fault sources, syndrome and first-error registers,
@@ -258,7 +261,11 @@ timed on an idle machine.
 
 Other targets: `make test-long` (longer random runs), `make formal`
 (SymbiYosys proofs), `make synth` (ASAP7 synthesis and timing of the main
-configuration), `make pnr` (layout of the safety-monitor configuration).
+configuration), `make pnr` (layout of the safety-monitor configuration,
+with the gate-level netlist test after its synthesis), `make gls` (the
+gate-level netlist test alone, in Icarus, on the netlist that
+`bash syn/run_synth.sh safety` or `make pnr` left in
+`build/syn/safety-ogv_top/`; test plan, Gate-level netlist test).
 
 ## Measured results
 
@@ -293,8 +300,11 @@ Only what was run is listed; each figure names the command that measured it.
 | load control alone (`ogv_lsu_ld_ctl`: scan, burst generator, carried beats, slot table), CONFIG 0, synthesis (slow corner, post-synthesis) | 400 MHz | 50,922 cells, 6,819.8 um2, setup WS +639.8 ps (store-range input to a slot's outstanding-burst counter through the AR load decision), TNS 0, hold WS +48.3 ps | `bash syn/run_synth.sh edge ogv_lsu_ld_ctl` |
 | store AXI side alone (`ogv_lsu_st_axi`: AWID per store, write order across IDs, B per ID), CONFIG 0, synthesis (slow corner, post-synthesis) | 400 MHz | 22,673 cells, 2,650.9 um2, setup WS +643.9 ps (store-range input through the AW load decision to the element-address read port), TNS 0, hold WS +50.5 ps | `bash syn/run_synth.sh edge ogv_lsu_st_axi` |
 | load stream alone (LSU bench), CONFIG 0 | - | 91.0% aligned, 87.1% unaligned R beats busy | `make test` (lsu::test_throughput, lsu::test_throughput_unaligned) |
+| store-data forwarding alone (LSU bench; the harness drives each result bus) | load-store unit chapter: data in the store buffer the cycle after the bus copy | read event in the bus cycle on each of the 5 buses (CONFIG 0) and 3 buses (CONFIG 1); completion 3 cycles after the bus copy of a store's last beat | `python dv/tests/lsu/run.py --tests test_store_fwd` |
 | random FP32 LMUL-8 gather alone (LSU bench), read latency 100 / 10 cycles | no target (printed) | CONFIG 0: 0.155 / 0.968 elements per cycle (16 / 11 reads in flight); CONFIG 1: 0.039 / 0.306 (4 / 4) | `python dv/tests/lsu/run.py --tests test_gather_throughput` |
 | safety-monitor configuration, synthesis (RTL of commit 88318fe: with the divide unit, before the history buffer) | 400 MHz / 100 MHz | 140,495 cells, 19,173 um2, setup WS +405.8 ps (divide lane round stage, residue check), TNS 0, hold WS +1.8 ps (post-synthesis, slow corner) | `bash syn/run_synth.sh safety` |
+| safety-monitor configuration, synthesis (RTL of commit 085f92c: the netlist of the gate-level test) | 400 MHz / 100 MHz | 204,907 cells, 28,022 um2, setup WS +67.4 ps, TNS 0, hold WS +1.4 ps (post-synthesis, slow corner); 55 min wall on the loaded 8-core machine | `bash syn/run_synth.sh safety` |
+| safety-monitor configuration, gate-level netlist test in Icarus (netlist of the RTL of commit 085f92c, 204,875 standard-cell instances, ASAP7 RVT cell models and the macro models, no delays) | netlist passes one top-level test; from X, every control output known after reset | both tests pass. X check: 13 of the 15 control outputs X before the first clock edge; from the release of each reset (3 cycles of its clock) 1,030 samples of the 15 control outputs over 64 `clk` cycles, none X or Z. Command sequence (SETVL, 3 loads, MACC, vector-scalar MUL, 2 stores, GETFLAGS, FENCE): 10 responses and 32 stored bytes equal to the reference model, no payload output unknown while its valid is high; 72 cycles from the first command to the end of the check. Icarus compile 13 s, simulation 48 s wall (2 tests, 487 ns simulated) | `make gls` (after `bash syn/run_synth.sh safety`) |
 | safety-monitor configuration, layout unit by unit | routed, 0 DRC, no negative slack WC/BC | units ogv_perf, ogv_safety, ogv_wb, ogv_regs, ogv_cmd: routed, 0 DRC, positive setup and hold slack at WC and BC; ogv_vrf, ogv_commit, ogv_lsu, ogv_fma_pipe, ogv_issue not finished when the run was last read (that run used an earlier revision of the RTL) | `make pnr` |
 | divide lane core alone, synthesis (slow corner, post-synthesis) | 400 MHz | 17,199 cells, 2,028 um2, setup WS +397.3 ps (unpack stage, operand residue register), TNS 0, hold WS +48.3 ps; the check cycle's residue error bit +425.3 ps (rounders' registered residue checks connected; 13,893 cells and +357.4 ps with them unconnected, -291.2 ps with them in the round stage) | `bash syn/run_synth.sh edge ogv_div_lane` |
 | main configuration, synthesis (RTL of commit c5606a2: history buffer in, before the divide, misc, residue, lane-compare and indexed-access changes) | 400 MHz | 848,752 cells, 107,322 um2, setup WS -438.2 ps, TNS -270,106.5 ps, hold WS -1.9 ps (post-synthesis, slow corner; not met: see known issues) | `make synth` |
@@ -310,9 +320,7 @@ Failing tests:
 - None: every test of `make test` passes.
 
 Features of the specification that this build does not contain:
-- Misc and convert pipe: no forwarding into the store data path (store data
-  of a MISC result is read from the VRF after the write); no residue
-  check is taken: the converters' rounders carry their check, but taking it
+- Misc and convert pipe: no residue check is taken: the converters' rounders carry their check, but taking it
   in the slot's last stage misses 400 MHz (setup WS -444.6 ps, measured with `bash
   syn/run_synth.sh edge ogv_misc_syn` on the revision that connected it), so the
   hook (machine check RESIDUE of the completion) is driven low; the
@@ -333,9 +341,28 @@ Features of the specification that this build does not contain:
 - Clock gating of idle pipes: `test_en_i` has no consumer.
 - Coverage, mutant and formal-in-CI targets of the sign-off section
   (`make formal` exists and runs outside CI).
-- `make pnr`: the gate-level netlist test in Icarus is not built.
 
 Weaknesses found by tests, probes and review:
+- The gate-level netlist test (`make gls`) runs without delays (the cells'
+  specify blocks unused) on the netlist before placement (no clock tree,
+  no layout buffering): it checks function and reset, not timing, and the
+  laid-out netlist is not simulated. With zero delays it relies on Icarus
+  applying the cells' UDP outputs after the processes woken by the same
+  clock edge (the macro models' `always_ff` blocks), as a probe of one
+  flip-flop feeding a macro's write enable showed. It runs one command
+  sequence (SETVL, loads, FMA, stores, GETFLAGS, FENCE): no trap, DIV,
+  MISC, register access or error path on the netlist. It has been run on
+  the netlist of the RTL of commit 085f92c only (before the four-generation
+  scoreboard and the 16-bit lane-compare diagnostic); the call from
+  `make pnr` has not been run.
+- Store-data forwarding: the match of the result buses (five in the
+  edge-inference configuration, 256-bit AND-OR select into the data
+  register) and the take, which depends on the shared read port's grant of
+  the index reader, have not been synthesized or timed. A bus copy that
+  arrives in a cycle the index reader of an indexed store is granted the
+  store's read port is not taken (one read event per cycle); the beat then
+  comes from a later copy or the VRF. That case is arranged by no test
+  (load-store unit chapter, Verification).
 - Loads are written to the register file in program order; their wait for a
   VRF write port is bounded (20 refused cycles, shared with the divide and
   misc writers; 16 before the four-pass lane-compare diagnostic of

@@ -838,9 +838,8 @@ test_carry_order            carried boundary beat against a store between
                             shared beat read twice, twice and once
 =========================== ==================================================
 
-Result (``python dv/tests/lsu/run.py``, seed 1) before the merge of
-store-data forwarding: 32 of 32 tests pass in both configurations; the
-merged bench (with ``test_store_fwd``) has not been run. A planted fault (in
+Result (``python dv/run_tests.py --suite lsu --jobs 2``, seed 1): 33 of 33
+tests pass in both configurations. A planted fault (in
 a copy of the repository: the store-acknowledge drop of a carried beat
 disabled) fails ``test_carry_order`` in both configurations (register file
 against the model, and the read counts); another (the write-order wait

@@ -189,12 +189,54 @@ Test command (what CI runs, through `.ci/run`, in a clean clone with an
 empty `HOME`; it first installs the pinned packages of
 `dv/requirements.txt` into `build/venv`):
 
-    make -j3 lint test elab
+    make -j4 lint test elab formal
 
-The three targets run side by side (`make lint test elab` runs them one
-after the other, with the same checks); each target's output is printed in
-one piece when it ends, and any failing target fails the command. `lint`
+The four targets run side by side (`make lint test elab formal` runs them
+one after the other, with the same checks); each target's output is printed
+in one piece when it ends, and any failing target fails the command. `lint`
 runs its four tool runs side by side, `elab` its two Yosys runs.
+
+`make formal` (`dv/formal/run_formal.sh`) runs the SymbiYosys proofs of the
+common cells (`ogv_fifo`, `ogv_arb_rr`, `ogv_arb_fixed`, `ogv_credit`; 13
+tasks, k-induction with yices) and ends with `formal: N proved, N not
+proved`. A missing tool (`sby`, `yosys`, `yosys-smtbmc`, `yices-smt2`), a
+`.sby` file without tasks, no proof found, or a task that fails, stays
+undecided, errors or passes its time-out of 600 s fails the target. Which
+proved property has its concurrent assertion in the bound checkers (run in
+Verilator in every test that instantiates the cell) is listed in the test
+plan, Formal proofs; the gaps are in the known issues.
+
+`make mutants` (`dv/mutants/run_mutants.py`; `--ids m01,m02` runs some)
+applies each one-line fault of `dv/mutants/mutants.tsv` to a copy of the
+repository under `build/mutants/` and runs the suite the table names, in
+the smallest configuration that has the line; it fails on a survivor or an
+error. It is not in the CI command: every mutant builds its bench or the
+top level again (20 of the 30 took 43 min one after the other with two job
+slots, each top-level one about 4 min), and it fails today (survivors
+below). The test plan (Mutants) describes the table.
+
+`make coverage` is a separate target, not part of the CI command: it fails
+today (cover points below), and it took 30 min on its own with two job
+slots (`TEST_JOBS=2 make coverage` on the 8-core development machine with
+a load average of about 18: Verilator coverage builds of 614 s for CONFIG
+0 and 363 s for CONFIG 1, one after the other, and 1,790 s in all for the
+top suite). It runs the top suite's CI-mode tests (`python
+dv/run_tests.py --coverage`: the same 116 simulations, the same accepted
+failures) on builds with `--coverage-line --coverage-user` (no toggle
+coverage) in `build/dv/cov0` and `cov1`; every simulation keeps its
+`coverage.dat` and its counted cover points (`cover_points.json`) in its
+test folder. `dv/coverage/report.py` merges the `.dat` files with
+`verilator_coverage` and writes `build/coverage/summary.txt` (line and
+branch figures of `rtl/` per unit folder and in all, every cover point) and
+`uncovered.txt` (every line and branch arm never reached). It fails when
+the line or branch figure of `rtl/` is under the requirements' 90%, when a
+cover point has a bin never hit, for a point the scoreboard cannot observe,
+and when a coverage file, `verilator_coverage` or an exclusion's reason is
+missing. The only exclusions are in `dv/coverage/exclusions.txt`, each with
+its reason (today: the bound checkers of `rtl/ogv_chk.f`). A line counts
+once however many instances and parameter sets share it; a branch arm
+(`if`, `else`, `case` item) likewise. The cover points are those of the test
+plan (Cover points).
 
 `make test` (`dv/run_tests.py`) starts the nine suites at once. They share
 one pool of job slots, as many as the cores the process may use
@@ -236,7 +278,18 @@ back-pressure; the axpy throughput tests (`top::TestPerfAxpy`,
 fixed-latency mode, the memory the specification's figure is defined with
 (test plan, Memory order; load-store unit chapter, Throughput).
 
-Measured time: `.ci/run` in a clean clone of main (commit 1495c0a) with an
+Measured time with `formal` in the command: `.ci/run` in a clean clone of
+the branch that added it (commit 6f38ef4, main merged) with an empty
+`HOME`, on the 8-core development machine while other jobs loaded it (load
+average 20 at the start, 13 to 39 during the run): 25 min 0 s, package
+installation included, exit 0; `make test` took 1,474 s (top-level
+builds of 874 s for CONFIG 1 and 1,309 s for CONFIG 0), `formal` 141 s;
+385 tests passed and the one listed failure that failed
+(`lsu::test_throughput_unaligned`) was accepted. On that load the whole
+command is not well under 30 minutes, so `coverage` (30 min alone with
+two job slots) was not added to it.
+
+Earlier measured time: `.ci/run` in a clean clone of main (commit 1495c0a) with an
 empty `HOME` on the 8-core development machine, otherwise idle: 8 min 33 s,
 package installation included (`make test` 501 s with 8 job slots, the
 longest suite top at 501 s); 376 tests passed and the two listed failures
@@ -259,8 +312,7 @@ take about 5 minutes (the longest chain is a top-level build, then its
 simulations spread over the slots); the whole of `.ci/run` has not been
 timed on an idle machine.
 
-Other targets: `make test-long` (longer random runs), `make formal`
-(SymbiYosys proofs), `make synth` (ASAP7 synthesis and timing of the main
+Other targets: `make test-long` (longer random runs), `make synth` (ASAP7 synthesis and timing of the main
 configuration), `make pnr` (layout of the safety-monitor configuration,
 with the gate-level netlist test after its synthesis), `make gls` (the
 gate-level netlist test alone, in Icarus, on the netlist that
@@ -273,6 +325,10 @@ Only what was run is listed; each figure names the command that measured it.
 
 | figure | requirement | measured | command |
 |---|---|---|---|
+| SymbiYosys proofs of the common cells (FIFO DEPTH 1/3/4, round-robin arbiter N 3/4/5, fixed-priority arbiter N 1/5/8, credit counter MAX 1/5/8 and INIT 2) | every proof decided and passing | 13 of 13 tasks proved, 12 s wall time (8-core machine, load average about 14) | `make formal` |
+| line and branch coverage of `rtl/` (top-level CI-mode tests, both configurations merged; bound checkers excluded; RTL of main at 085f92c, before the four-generation scoreboard, store-data forwarding and 16-bit lane-compare merges) | 90% of lines and branches | lines 92.0% (4,072 of 4,427), branch arms 95.3% (1,674 of 1,756); per unit, lines / branches: cmd 92.6 / 95.8, commit 96.7 / 97.5, common 64.5 / 86.1, divsqrt 79.4 / 98.5, fma 98.5 / 99.3, fpu_common 95.8 / 100, issue 97.8 / 98.0, lsu 97.3 / 98.8, misc 96.0 / 96.7, pkg 12.3 / 0.0, regs 91.9 / 89.7, safety 95.0 / 100, top, vrf 100 / 100, wb 100 / 96.4. The package files (`*_pkg.sv`) hold 424 of the lines (144 reached) and 52 of the branch arms (3 reached); without them 98.1% / 98.1% (not an exclusion, see known issues) | `make coverage` |
+| test plan cover points (same runs, same RTL) | every bin hit | SystemVerilog cover properties 6 of 6 hit; scoreboard points: 10 of 11 with every bin hit (`fma_op` 480 of 480, `fma_widen` 16 of 16, `vl_shape` 45 of 48); 3 points not measured | `make coverage` |
+| mutants (`dv/mutants/mutants.tsv`: 30 one-line faults, 18 control and 12 datapath) | every mutant killed or proved equivalent, at most two waived | 20 of 30 run: 16 killed, 4 survived (m01 FMA aligner, m17 and m25 watchdog machine-check fields, m28 performance stall counter); 10 not run (m02, m04, m07, m15 divide lane; m09 converter; m03, m05, m19, m20, m23 misc and divide units at the top level) | `make mutants` (`--ids` per group, two job slots) |
 | FMA lane against SoftFloat / ml-dtypes | - | 624,923 element triples (FP64, FP32, FP16, BF16, widening FP16/BF16 with FP32 addends), 0 mismatches, 0 residue checker errors (every checker of both paths on every beat) | `make test` (suite fma_lane) |
 | divide lane (`ogv_div_lane`) against SoftFloat / the exact BF16 path | - | CI mode (3,000 random elements per format and operation): 46,880 elements (FP64, FP32, FP16, BF16 division and square root, directed and random, every rounding mode), 0 mismatches; latencies FP64 32 / 29, FP32 18 / 14, FP16 11 / 8, BF16 10 / 6 (division / square root), 4 for special operands, as the chapter's table | `make test` (suite divsqrt) |
 | divide lane, full volume | >= 100,000 random pairs per format and operation | 822,582 elements (100,300 to 105,905 per format and operation), 0 mismatches, same latencies (692 s; run before the reset test was added) | `python dv/tests/divsqrt/run.py --full` (`make test-long`) |
@@ -339,10 +395,48 @@ Features of the specification that this build does not contain:
   `out_valid_o` rises (divide and square root chapter, Residue check); the
   lane bench's residue test expects it there.
 - Clock gating of idle pipes: `test_en_i` has no consumer.
-- Coverage, mutant and formal-in-CI targets of the sign-off section
-  (`make formal` exists and runs outside CI).
+- `make coverage` fails (it is not in the CI command for that reason, and
+  for its time): the test plan's tininess cases, ILLEGAL per legality rule
+  and FENCE with write responses outstanding are not measured (the
+  scoreboard sees per-instruction flags and no AXI channel), and three
+  `vl_shape` bins are never hit (VL 0 with LMUL 2 and SEW 32, LMUL 4 and
+  SEW 16, LMUL 8 and SEW 64). The line and branch figures of `rtl/` meet
+  the 90%.
+- Mutants (`make mutants`, not in CI): 10 of the 30 faults have not been
+  run (m02, m03, m04, m05, m07, m09, m15, m19, m20, m23), and 4 survived
+  with no new test and no eqy or mcy proof yet: m01 (`ogv_fma_align`:
+  the aligned addend's least significant bit cleared; `fma_lane --quick`
+  passed, the CI-mode volume was not run on it), m17 (`ogv_commit`: a
+  watchdog machine check reports the stalled instruction's element
+  instead of 0), m25 (`ogv_cmd`: a front-end watchdog MCHECK uop keeps
+  the previous result field), m28 (`ogv_perf`: the stall counter never
+  reaches its status register; no test reads it). m25 may be equivalent
+  at the ports (an MCHECK response carries no result), which is not
+  proved. `lsu`, `cmd`, `commit`, `common`, `regs` and `fma_lane` faults
+  were killed by their benches (table); m30 made `regs::test_regs_traffic`
+  hang, which the bench does not bound (its two simulations were stopped
+  by hand).
 
 Weaknesses found by tests, probes and review:
+- Units under 90% line or branch coverage (`make coverage`): common
+  64.5% of lines, divsqrt 79.4% of lines, pkg 12.3% of lines and 0.0% of
+  branch arms, regs 89.7% of branch arms (`ogv_regs_file`, `ogv_regs_axil`:
+  lines in `build/coverage/uncovered.txt`). In common, divsqrt and pkg the
+  lines never reached are almost all in package functions
+  (`ogv_common_pkg`, `ogv_div_tab_pkg`, `ogv_pkg` and the units' packages),
+  most of them constant functions that Verilator evaluates at
+  elaboration, so no simulation can count them; which of them are used
+  only at elaboration has not been checked function by function, so they
+  are not excluded. Without the package files: common 95.2 / 100, divsqrt
+  98.5 / 98.5, regs 91.9 / 89.7 (lines / branch arms).
+- Formal proofs without a concurrent twin run in Verilator (test plan,
+  Formal proofs): the fixed-priority arbiter's five properties are
+  deferred immediate assertions in `ogv_arb_chk` (the cell has no clock);
+  the FIFO's data-order property (`a_data`) and the credit counter's value
+  after reset (`a_init`) are proved but have no assertion in the bound
+  checkers; the proofs' induction invariants on internal pointers
+  (`a_rptr_range`, `a_wptr_range`, `a_ptr_count`, `a_trk_*`, `a_ptr_range`,
+  `a_fair_inv`) are proof aids with no checker twin.
 - The gate-level netlist test (`make gls`) runs without delays (the cells'
   specify blocks unused) on the netlist before placement (no clock tree,
   no layout buffering): it checks function and reset, not timing, and the

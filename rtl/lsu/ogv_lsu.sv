@@ -6,9 +6,10 @@
 //            VRF write with tail merge) and store path
 //            (ogv_lsu_st_ctl: store table, access-fault scan, data and index
 //            readers with chaining and forwarding from the result buses, store
-//            and element-address buffers, commit release; ogv_lsu_st_axi: AW/W with
-//            exact WSTRB, B, bus-error reports), AXI attributes from the
-//            register block, AXI timeout reports.
+//            and element-address buffers, commit release; ogv_lsu_st_axi: AW
+//            with one AWID per store-table entry, W with exact WSTRB, B,
+//            bus-error reports), AXI attributes from the register block, AXI
+//            timeout reports.
 // Latency  : see the sub-units; R and B are always accepted (rready and
 //            bready high) into space reserved at request time.
 // Handshake: uop channels valid/ready; VRF ports req/gnt; completions and
@@ -107,6 +108,8 @@ module ogv_lsu #(
   logic ix_pop;
   logic [NLS-1:0] ix_ue;
   logic [$clog2(ogv_pkg::axi_strb_w(CFG))-1:0] lb_eoff;
+  logic lb_ovr;
+  logic [ogv_pkg::axi_data_w(CFG)+1:0] lb_ovr_data;
   logic ix_rd_req;
   ogv_pkg::slot_t ix_rd_slot;
   logic ix_rd_gnt;
@@ -164,6 +167,8 @@ module ogv_lsu #(
       .lb_rd_i         (lb_rd),
       .lb_raddr_o      (lb_raddr),
       .lb_eoff_o       (lb_eoff),
+      .lb_ovr_o        (lb_ovr),
+      .lb_ovr_data_o   (lb_ovr_data),
       .slot_done_i     (slot_done),
       .slot_done_slot_i(slot_done_slot),
       .aux_valid_o     (aux_valid),
@@ -195,6 +200,8 @@ module ogv_lsu #(
       .lb_rd_o         (lb_rd),
       .lb_raddr_i      (lb_raddr),
       .lb_eoff_i       (lb_eoff),
+      .lb_ovr_i        (lb_ovr),
+      .lb_ovr_data_i   (lb_ovr_data),
       .slot_ixue_i     (ix_ue),
       .slot_done_o     (slot_done),
       .slot_done_slot_o(slot_done_slot),
@@ -361,6 +368,8 @@ module ogv_lsu #(
       .clk          (clk),
       .rst_ni       (rst_ni),
       .desc_i       (st_desc),
+      .st_lo_i      (st_lo),
+      .st_hi_i      (st_hi),
       .cm_ptr_i     (cm_ptr),
       .aw_ptr_o     (aw_ptr),
       .w_ptr_o      (w_ptr),
@@ -376,6 +385,7 @@ module ogv_lsu #(
       .ea_rptr_o    (ea_rptr),
       .awvalid_o    (axi.awvalid),
       .awready_i    (axi.awready),
+      .awid_o       (axi.awid),
       .awaddr_o     (axi.awaddr),
       .awlen_o      (axi.awlen),
       .awsize_o     (axi.awsize),
@@ -385,6 +395,7 @@ module ogv_lsu #(
       .wstrb_o      (axi.wstrb),
       .wlast_o      (axi.wlast),
       .bvalid_i     (axi.bvalid),
+      .bid_i        (axi.bid),
       .bresp_i      (axi.bresp),
       .berr_valid_o (buserr.valid),
       .berr_ready_i (buserr.ready),
@@ -402,7 +413,6 @@ module ogv_lsu #(
   assign axi.arcache = regs.cfg.arcache;
   assign axi.arprot  = regs.cfg.arprot;
   assign axi.rready  = 1'b1;
-  assign axi.awid    = '0;
   assign axi.awburst = ogv_lsu_pkg::BURST_INCR;
   assign axi.awlock  = 1'b0;
   assign axi.awcache = regs.cfg.awcache;

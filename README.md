@@ -138,7 +138,9 @@ clock. The specification is in `doc/` (reStructuredText, start at
   element-sized AXI request per element, no merging), memory protection
   regions checked per element before a burst is issued (precise permission
   faults), INCR bursts of up to 8
-  beats never crossing 4 KB, per-load AXI IDs, outstanding-transaction
+  beats never crossing 4 KB, per-load read IDs, per-store write IDs (B
+  responses of different stores in any order), the last bus beat of an
+  unaligned load kept for the next load that starts in it, outstanding-transaction
   credits, store data chained beat by beat from the VRF or, before the
   producer's write, from the FMA pipes' and the misc pipe's result buses,
   stores released to AXI only at commit,
@@ -356,7 +358,9 @@ Only what was run is listed; each figure names the command that measured it.
 | residue error to fault level / fault interrupt | within 8 cycles | 2 / 4 cycles from the checker (both configurations) | `make test` (top::TestResidueFault) |
 | lane-compare mismatch (injected) to fault level / fault interrupt | within 8 cycles | 2 / 4 cycles from the compare at writeback (both configurations) | `make test` (top::TestLaneCompare) |
 | lane-compare test against planted faults (each in a copy of the repository, CONFIG 1) | - | 2 of 2 flagged: the written high half taken from the first pass's copy (register file against the model), the compare blind to results (MCHECK response, LC_STATUS and syndrome checks); a compare blind to flags was not planted (no test makes only the flags differ). Four-pass FP16/BF16: 3 of 3 flagged: the one-lane 16-bit compare blind to results (MCHECK response, LC_STATUS, syndrome); the 16-bit half of a pass taken from the copy bit (register file against the model); each unit written from the neighbouring element's pass with one lane (not flagged by the test as it then was, whose only register-file compare came at the end after later cases had overwritten the results; flagged once the test compared the register file after every armed case) | `python dv/tests/top/run.py --config 1 --tests test_lane_compare` on each copy |
-| load stream alone (LSU bench), CONFIG 0 | - | 91.0% aligned, 79.1% unaligned R beats busy | `make test` (lsu::test_throughput, lsu::test_throughput_unaligned) |
+| load control alone (`ogv_lsu_ld_ctl`: scan, burst generator, carried beats, slot table), CONFIG 0, synthesis (slow corner, post-synthesis) | 400 MHz | 50,922 cells, 6,819.8 um2, setup WS +639.8 ps (store-range input to a slot's outstanding-burst counter through the AR load decision), TNS 0, hold WS +48.3 ps | `bash syn/run_synth.sh edge ogv_lsu_ld_ctl` |
+| store AXI side alone (`ogv_lsu_st_axi`: AWID per store, write order across IDs, B per ID), CONFIG 0, synthesis (slow corner, post-synthesis) | 400 MHz | 22,673 cells, 2,650.9 um2, setup WS +643.9 ps (store-range input through the AW load decision to the element-address read port), TNS 0, hold WS +50.5 ps | `bash syn/run_synth.sh edge ogv_lsu_st_axi` |
+| load stream alone (LSU bench), CONFIG 0 | - | 91.0% aligned, 87.1% unaligned R beats busy | `make test` (lsu::test_throughput, lsu::test_throughput_unaligned) |
 | store-data forwarding alone (LSU bench; the harness drives each result bus) | load-store unit chapter: data in the store buffer the cycle after the bus copy | read event in the bus cycle on each of the 5 buses (CONFIG 0) and 3 buses (CONFIG 1); completion 3 cycles after the bus copy of a store's last beat | `python dv/tests/lsu/run.py --tests test_store_fwd` |
 | random FP32 LMUL-8 gather alone (LSU bench), read latency 100 / 10 cycles | no target (printed) | CONFIG 0: 0.155 / 0.968 elements per cycle (16 / 11 reads in flight); CONFIG 1: 0.039 / 0.306 (4 / 4) | `python dv/tests/lsu/run.py --tests test_gather_throughput` |
 | safety-monitor configuration, synthesis (RTL of commit 88318fe: with the divide unit, before the history buffer) | 400 MHz / 100 MHz | 140,495 cells, 19,173 um2, setup WS +405.8 ps (divide lane round stage, residue check), TNS 0, hold WS +1.8 ps (post-synthesis, slow corner) | `bash syn/run_synth.sh safety` |
@@ -374,10 +378,7 @@ them and fails on any other failure. Tests named in the other lists of this
 section pass and are not accepted as failures.
 
 Failing tests:
-- `lsu::test_throughput_unaligned`: an unaligned load stream keeps 79.1% of
-  R beats busy in the LSU bench (85% figure): an unaligned 16-beat load takes
-  three bursts, so 16 bursts in flight hold about 91 beats against the
-  100-cycle latency.
+- None: every test of `make test` passes.
 
 Features of the specification that this build does not contain:
 - Divide and square root commands are not FMA-pipe commands: they never
@@ -562,14 +563,21 @@ Weaknesses found by tests, probes and review:
 - An uncorrectable error in an index beat is reported (MCHECK ECC_UE) only
   when the beat is read before the instruction completes; a gather or scatter
   that faults earlier completes with its access fault.
+- The carried boundary beat of consecutive unit-stride loads (LSU chapter,
+  Loads) serves two streams and eight claimed beats in flight; a third
+  interleaved unaligned stream reads the shared beat again. Its lookup is on
+  the AR load path (timed inside `ogv_lsu_ld_ctl` alone, see the results
+  table, as the write-order compares inside `ogv_lsu_st_axi`); the read
+  stage's carried-beat multiplexer in `ogv_lsu_ld_data` has not been timed. Its
+  store-acknowledge rule is tested by `lsu::test_carry_order` only (the
+  other memories read at R time, so a stale carried beat would not show
+  there).
 - The index readers and the element-address queue and buffer have not been
   synthesized or timed; the scan's check stage now also selects the indexed
   element address.
 - The random mix with gathers and scatters has been run on the quick seeds
   and on one long-run seed per configuration (`run.py --long` seeds 41 and
   42, 2,000 commands); the other long-run seeds have not been run with it.
-- `ogv_lsu_ld_ctl` has grown past 700 lines with the indexed path (queue of
-  element addresses, offsets per landing entry) and is due to be split.
 - A corrected VRF error is reported on every read of the word; corrected
   data is not written back.
 - The VRF macros' behaviour on a read and a write of the same address in one
@@ -641,13 +649,14 @@ Weaknesses found by tests, probes and review:
 - The FMA-kernel figure with a trap enabled does not count history-buffer
   pushes; that every destination beat saves follows from the save rule
   (the commit and top-level trap tests check saves and restores).
-- The load-store unit issues every write burst with one AWID, so the
-  testbench memory's out-of-order write responses are never exercised at
-  the top level or in the LSU bench; read reordering is (each test logs the
-  counts, `top::TestLdstUnit` and `lsu::test_random` check them). The LSU
-  bench's directed tests that use the latency subordinate without its
-  end-of-test check (for example `lsu::test_load_errors`,
-  `lsu::test_fault_race`) do not log how much their memory reordered.
+- The testbench memories apply writes in W order, whatever their AWIDs, so
+  a store that did not wait for an overlapping older store of another AWID
+  (LSU chapter, Write order across IDs) would still leave the right data in
+  them; `lsu::test_write_order` checks the wait itself (AW against B
+  cycles), no data test can fail on it. The LSU bench's directed tests that
+  use the latency subordinate without its end-of-test check (for example
+  `lsu::test_load_errors`, `lsu::test_fault_race`) do not log how much their
+  memory reordered.
 - `make test` shares its job slots through a pipe: a suite stopped at its
   time-out loses the slots it held, so the suites still running go on with
   fewer (the run fails anyway on the time-out). A Verilator build holds one

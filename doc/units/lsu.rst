@@ -19,9 +19,19 @@ Structure
 Module               Function
 ==================== ========================================================
 ``ogv_lsu``          top: interfaces, AXI attributes, timeout report
-``ogv_lsu_ld_ctl``   load queue, load slots, ordering, access-fault scan,
-                     burst split, landing-buffer space, AR, R
-``ogv_lsu_ld_data``  landing buffer, load realigner, VRF write with tail
+``ogv_lsu_ld_ctl``   load queue, slot allocation, order queues, memory
+                     ordering, index-reader feed, auxiliary completions
+``ogv_lsu_ld_eaq``   load access-fault scan (scan order queue, scan hold)
+                     and the element-address queue of indexed loads
+``ogv_lsu_ld_ar``    burst generator: burst split, scan check point, read
+                     credits, landing-buffer space, AR
+``ogv_lsu_ld_slots`` load-slot table: slot state, descriptors, landed
+                     beats, older-store masks, landing write pointers, R
+                     acceptance, read timeout
+``ogv_lsu_ld_carry`` carried boundary beats of consecutive unit-stride
+                     loads (candidates, carry slots)
+``ogv_lsu_ld_data``  landing buffer (a carried beat in place of its
+                     entry), load realigner, VRF write with tail
                      merge, completion
 ``ogv_lsu_idx``      index reader: index register group through a shared
                      VRF read port, element addresses (one instance for
@@ -32,7 +42,9 @@ Module               Function
                      buffer, completion
 ``ogv_lsu_st_fwd``   store-data forwarding: match of the result buses
                      with the beat the reader waits for, data register
-``ogv_lsu_st_axi``   store burst split, AW, W realigner and WSTRB, B, errors
+``ogv_lsu_st_axi``   store burst split, AW with one AWID per store-table
+                     entry, write order across IDs, W realigner and WSTRB,
+                     B per ID, errors
 ``ogv_lsu_scan``     access-fault scanner (misaligned element, MPU), one
                      instance for loads and one for stores
 ``ogv_lsu_mpu``      MPU checks: byte check of one bus beat, range check
@@ -71,10 +83,14 @@ bus-aligned address ``base - off``; the register group has ``beats =
 ceil(len / BB)`` beats (the uop's ``dst_beats`` or ``src_beats``), and
 ``nbus`` is ``beats`` or ``beats + 1``.
 
-Bursts are INCR with ``AxSIZE`` equal to the bus width. A burst runs from the
-next bus beat to the end of the access or to the end of the 8-beat-aligned
-block that contains it, whichever is first, so it has at most 8 beats and,
-as 4 KB is a multiple of the block, never crosses a 4 KB boundary. A strided
+Bursts are INCR with ``AxSIZE`` equal to the bus width. A read burst runs
+from the next bus beat for up to 8 beats, to the end of the access or to the
+next 4 KB boundary, whichever is first, so that a load whose first beat is
+carried (Loads, Carried boundary beat) needs no more bursts than an aligned
+one. A write burst runs from the next bus beat to the end of the access or to
+the end of the 8-beat-aligned block that contains it, whichever is first, so
+it has at most 8 beats and, as 4 KB is a multiple of the block, never crosses
+a 4 KB boundary. A strided
 access has one single-beat burst per element, at the element's bus beat.
 The generator issues one burst per cycle into the AR (or AW) output
 register; the register is loaded when empty or accepted and is never
@@ -192,11 +208,12 @@ Requests (no merging)
    order: ``AWADDR`` the element address, ``AWSIZE = log2(SEW/8)``,
    ``AWLEN = 0``; the W stage places the element at its offset in the bus
    beat with ``WSTRB`` the element's bytes. Consecutive elements are not
-   merged. One AWID is used and the bursts leave in element order, so a
-   later element to the same address is written after an earlier one and
-   its value is the one left in memory (AXI keeps the order of writes with
-   one ID). A SLVERR or DECERR B response of a committed scatter is a
-   bus-error report (BUS_ERROR response), once per store.
+   merged. All bursts of a scatter carry the AWID of its store-table entry
+   and leave in element order, so a later element to the same address is
+   written after an earlier one and its value is the one left in memory
+   (AXI keeps the order of writes with one ID). A SLVERR or DECERR B
+   response of a committed scatter is a bus-error report (BUS_ERROR
+   response), once per store.
 
 Ordering
    Loads wait for an older indexed store as for a strided one (it counts as
@@ -219,7 +236,9 @@ Each direction has an ``ogv_lsu_scan`` that walks its accesses in program
 order, one step per cycle, ahead of the bursts:
 
 - A unit-stride step is the rest of the access in the current 8-beat block
-  (the burst the AR or AW side forms) when one enabled region that grants
+  (the burst the AW side forms; a read burst may span two steps, and is
+  requested when the scan has found both permitted) when one enabled region
+  that grants
   the access holds all of its bytes (``ogv_lsu_mpu`` range check: two
   compares per region). Otherwise the step is one bus beat, checked byte by
   byte: a byte is permitted when some enabled granting region holds it, so
@@ -270,9 +289,46 @@ Memory ordering
    later are younger (issue is in order), so the mask is complete when it is
    formed.
 
+Carried boundary beat
+   Consecutive unit-stride loads of one array share a bus beat when the
+   array is not bus-beat aligned: the last bus beat of strip ``k`` is the
+   first of strip ``k + 1``. ``ogv_lsu_ld_carry`` keeps that beat so that
+   the later load does not read it again. A candidate (two, for two streams;
+   a new one replaces a free one, else the two in turn) is made when the
+   last burst of a unit-stride load that ends inside its last bus beat (the
+   source) is loaded into AR. It serves one later unit-stride load (the
+   destination) whose first bus beat it is and which starts at or after the
+   source's end; the bytes of the beat below that end are not used by the
+   destination. A candidate is dropped when a store whose range overlaps the
+   bytes from the source's end to the end of the beat is acknowledged (its
+   last B response), and at the source's final RLAST (a later claim could
+   not take the beat). This keeps every older write of those bytes: a store
+   older than the destination that writes them was either acknowledged
+   before the source's AR was loaded, so the source's read returns its data;
+   or acknowledged later but before the claim, which drops the candidate (a
+   store younger than a load commits only after that load has completed, so
+   a store acknowledged before the load's first step is older than it); or
+   still live at the claim, and then it overlaps the destination's range and
+   the destination waits for it before its first step. At the destination's
+   first step, when the scan has found its first bus beat permitted and no
+   older overlapping store is left, the AR side claims the candidate instead
+   of requesting a burst: it reserves the beat's landing entry, sends no AR
+   and takes no credit, and the bursts start at the next bus beat. The claim
+   needs a free one of eight carry slots and moves the candidate there; the
+   slot takes the beat and its response code from R at the source's final
+   RLAST and supplies them in place of the landing-buffer word when the read
+   stage reads the destination's first landing entry. That entry is reserved
+   and never written (the landing buffer's one write port is R's, which may
+   be busy every cycle). Until the beat has arrived the destination's
+   landed-beat count reads zero, as its own R beats may land first. A read
+   error in a carried beat is reported by the destination at its element 0,
+   as if it had read the beat. A flush drops every candidate and carry slot.
+
 Credits and landing buffer
    A burst is requested only when a read credit is available (``ogv_credit``
-   of ``nrd_out``, taken at AR load, returned at RLAST) and the landing
+   of ``nrd_out``, taken at AR load, returned at RLAST; a credit returned by
+   an RLAST can be taken by a burst loaded in the same cycle, so that a burst
+   waiting on the credits loses no cycle) and the landing
    buffer has room for all its beats. Bursts reserve consecutive entries of
    the circular landing buffer in AR order, which is program order, and the
    read stage frees them in the same order, so one reservation pointer and
@@ -331,8 +387,13 @@ Stores
 
 Store table
    ``st_uop`` writes the store table directly (``2 x uq_depth`` entries, in
-   program order); an entry stays until its last B response, so the ranges of
-   all stores that may still reach memory are visible to loads.
+   program order). A store is acknowledged at its own last B response (B
+   responses of different stores may arrive in any order, see Write IDs);
+   its bit in the loads' ordering masks clears then. Entries are freed in
+   program order: an entry stays until it and every older entry are
+   acknowledged, so the ranges of all stores that may still reach memory
+   are visible to loads, and an entry's AWID is not reused while a B
+   response of it can still arrive.
 
 Data reader (chaining)
    The oldest store whose data is not yet all read takes its beats in
@@ -466,8 +527,31 @@ Write side
    ``k x BB + b - off`` lies in ``[0, len)``; a strided element is strobed
    alone in its single-beat burst. WLAST is set on the last beat of the
    8-beat block or of the store. W beats of a burst are sent only after its
-   AW was accepted. One AWID is used, so B returns in order; ``bready`` is 1.
-   ``lsu_wr_idle`` is high when no committed store waits for AW, W or B.
+   AW was accepted; W beats go in AW order (AXI4 has no WID). ``bready`` is
+   1. ``lsu_wr_idle`` is high when no committed store waits for AW, W or B.
+
+Write IDs
+   The AWID of every burst of a store is the index of its store-table entry
+   (IDs 0 to 7 in the edge-inference configuration, 0 to 3 in the
+   safety-monitor one). The bursts of one store keep their order and their
+   B responses return in order; those of different stores may return in
+   any order. The write side counts, per entry, the bursts loaded into the
+   AW register whose B has not arrived, and records whether the entry's
+   last burst was loaded; the B that leaves no burst outstanding after the
+   last one was loaded acknowledges the store (``bdone``). A write credit
+   (``nwr_out``) is taken per burst at the AW load and returned at every B.
+   BID bits above the entry index are not decoded (such IDs are never
+   issued).
+
+Write order across IDs
+   AXI4 orders writes only within one ID: a subordinate may complete writes
+   of different IDs in any order. So the first burst of a committed store is
+   not requested while an older store whose byte range overlaps its own has
+   a B outstanding (the ranges of the memory-ordering check: strided,
+   indexed and wrapping stores cover all of memory). Overlapping stores
+   reach memory in program order; stores to disjoint ranges, such as the
+   consecutive strips of an axpy, have their bursts in flight together. The
+   later bursts of one store do not wait (one ID).
 
 Flush
 -----
@@ -507,7 +591,9 @@ Read error and access fault in one load
 Write errors
    A SLVERR or DECERR B response of a committed store produces one bus-error
    report per store (host tag, sequence number, cause STORE_SLVERR or
-   STORE_DECERR) through ``buserr``. Reports queue in an ``nwr_out``-deep
+   STORE_DECERR) through ``buserr``, at its first failing B response (the
+   reports of different stores come in B order, not program order). Reports
+   queue in an ``nwr_out``-deep
    FIFO; while one is pending no new write burst starts, so the queue can
    always take one report per outstanding burst.
 
@@ -515,10 +601,12 @@ AXI timeout
    With ``cfg.axi_timeout`` nonzero, each load slot counts the cycles since
    its oldest outstanding burst was loaded into the AR register (so an AR
    waiting for ARREADY counts) or last returned a beat, and the write side
-   counts the cycles since the oldest outstanding write burst was loaded into
-   the AW register (an AW waiting for AWREADY and a stalled W channel count)
-   or the previous B arrived. Reaching the limit raises one ``tmo_fault``
-   report (FSRC_AXI_TMO), also for a draining load, and a load still in
+   counts the cycles with write bursts outstanding since the previous B
+   arrived, or since the AW load of the first one when none was outstanding
+   (an AW waiting for AWREADY and a stalled W channel count). With B
+   responses of different IDs in any order, a burst whose B never comes is
+   timed from the last B of any ID. Reaching the limit raises one
+   ``tmo_fault`` report (FSRC_AXI_TMO), also for a draining load, and a load still in
    flight completes as MCHECK with cause AXI_TIMEOUT. Loads are written in
    program order, so younger loads wait for the flush that the machine check
    causes; the timed-out slot stays draining until its data arrives. A write
@@ -550,17 +638,22 @@ configuration    arrays                   busy (first AR)       bursts in
                                           / from first R beat   flight, most
 ================ ======================== ===================== ============
 edge-inference   aligned                  0.910 / 1.000         16
-edge-inference   unaligned (+20, +12)     0.791 / 0.853         16
+edge-inference   unaligned (+20, +12)     0.871 / 0.953         16
 safety-monitor   aligned                  0.287 / 0.295         4
-safety-monitor   unaligned                0.210 / 0.214         4
+safety-monitor   unaligned                0.227 / 0.232         4
 ================ ======================== ===================== ============
 
-The specification's figure (at least 0.85) is met for aligned arrays. An
-unaligned LMUL-8 FP32 load touches 17 bus beats in 3 bursts, so 16 bursts
-hold about 91 beats against a 100-cycle latency; that bounds the unaligned
-stream below the figure (known issue). The safety-monitor configuration has
-no target. The measurement covers the LSU alone with the register file
-always granting and the scoreboard always ready.
+The specification's figure (at least 0.85) is met for aligned and unaligned
+arrays. An unaligned LMUL-8 FP32 load touches 17 bus beats, which take at
+least 3 bursts of at most 8; 16 bursts of 17/3 beats hold about 91 beats
+against the 100-cycle latency, which bounded the unaligned stream at 0.791
+(0.797 with a credit returned by RLAST taken in the same cycle). With the
+carried boundary beat (Loads) every strip after the first reads 16 bus beats
+from its second one, in 2 bursts of 8 (read bursts are split at 8 beats and
+4 KB, not at 8-beat blocks), and 16 bursts hold 128 beats. The
+safety-monitor configuration has no target. The measurement covers the LSU
+alone with the register file always granting and the scoreboard always
+ready.
 
 The end-to-end figure is the top-level ``test_perf_axpy`` (per LMUL-8 strip:
 load x, load y, vector-scalar MACC into y, store y; the strips alternate
@@ -614,7 +707,14 @@ outstanding, slot allocation only of a free slot, landing-buffer reservation
 within its size); ``ogv_lsu_st_chk`` (the same for AW, W valid and payload
 stability, W only after its AW, WLAST exactly on the last beat of each
 burst, at most ``nwr_out`` outstanding, B only with a burst outstanding,
-bus-error report held until ready); ``ogv_lsu_buf_chk`` (store-buffer
+AWID a store-table entry, B only for an ID with a burst outstanding,
+bus-error report held until ready); ``ogv_lsu_carry_chk`` (a carried
+beat claimed only on a hit, at most one carry slot taking a beat and one
+read per cycle, no two claimed slots for one landing entry or one load
+slot, a carried beat supplied only after a landing read; not yet tried
+against a planted fault: a copy with the landing-entry match of the read
+removed hung ``test_throughput_unaligned`` without firing it);
+``ogv_lsu_buf_chk`` (store-buffer
 reservation within ``stb_depth``); ``ogv_lsu_port_chk`` on ``st_rd``,
 ``ld_rd`` and ``ld_wr`` (request held with a stable payload until granted
 unless a flush withdraws it); ``ogv_lsu_fwd_chk`` on the store-data
@@ -637,7 +737,9 @@ Verification
 ``dv/tests/lsu/run.py`` builds ``ogv_lsu_harness`` in both configurations
 (Verilator, assertions on, random initial state, build folders
 ``build/lsu/cfg0`` and ``build/lsu/cfg1``) and runs every ``test_*.py``
-(one test per file; shared set-up in ``lsu_tb.py``, environment and model
+(one test per file; shared set-up in ``lsu_tb.py``, the index-group set-up
+and the batch driver of the gather and scatter tests in ``gather_util.py``,
+environment and model
 in ``lsu_env.py``, a latency subordinate in ``lat_sub.py``, the RAM of the
 tests that use one in ``lsu_ram.py``), each test in a simulation of its own
 (``build/lsu/cfgN/<test>``), ``--jobs`` at once. It exits non-zero when a
@@ -668,8 +770,12 @@ test_directed               aligned, unaligned, one-beat, partial-lane, 4 KB
 test_random                 120 random unit-stride loads and stores with
                             overlapping addresses, AXI back-pressure
                             (the reordering RAM), random VRF-port grants;
-                            checks that bursts came back out of AR order
-                            and R beats interleaved
+                            checks that bursts came back out of AR order,
+                            R beats interleaved and B responses of
+                            different stores came back out of order
+test_write_order            stores overlapping an older store wait for its
+                            B (AW order against B under a memory that
+                            holds B); disjoint stores overlap
 test_strided                random strided and unit-stride mix (positive,
                             negative, zero strides)
 test_strided_order          strided loads wait for older stores; loads wait
@@ -725,14 +831,22 @@ test_wr_outstanding         write bursts reach ``nwr_out``; RREADY and BREADY
 test_throughput             FP32 axpy stream, aligned arrays (target checked
                             in the edge-inference configuration)
 test_throughput_unaligned   the same, unaligned arrays
+test_carry_order            carried boundary beat against a store between
+                            the loads, a store older than the first load
+                            written after its read (a memory that reads at
+                            AR), and a store after the second load; the
+                            shared beat read twice, twice and once
 =========================== ==================================================
 
-Result (``python dv/tests/lsu/run.py --jobs 2``, seed 1): 30 of 31 tests
-pass in the edge-inference configuration (``test_throughput_unaligned``
-misses the figure) and 31 of 31 in the safety-monitor configuration. A fault
-planted in a copy of the repository (the bus match ignoring the generation
-parity) stopped ``test_store_fwd`` (CONFIG 1) on ``ogv_lsu_fwd_chk``
-``a_fwd_one_bus`` at the copy of the other parity.
+Result (``python dv/run_tests.py --suite lsu --jobs 2``, seed 1): 33 of 33
+tests pass in both configurations. A planted fault (in
+a copy of the repository: the store-acknowledge drop of a carried beat
+disabled) fails ``test_carry_order`` in both configurations (register file
+against the model, and the read counts); another (the write-order wait
+disabled) fails ``test_write_order`` (edge-inference configuration, the one
+run). A fault planted in a copy of the repository (the bus match ignoring
+the generation parity) stopped ``test_store_fwd`` (CONFIG 1) on
+``ogv_lsu_fwd_chk`` ``a_fwd_one_bus`` at the copy of the other parity.
 
 Not covered by the unit test: simultaneous read and write timeouts,
 register-hazard chaining against a real scoreboard (the harness reports
@@ -747,10 +861,9 @@ Known weaknesses
 - Gathers and scatters do not merge elements that fall into one bus beat: each element
   is one read burst, so the sustained rate is bounded by the read credits
   (``nrd_out / L`` elements per cycle at a read latency of ``L``).
-- A unit-stride FP32 axpy on arrays that are not bus-beat aligned stays
-  below the specification's 0.85 (0.791 measured): 17 bus beats per LMUL-8
-  load need 3 bursts, and 16 bursts in flight do not cover the 100-cycle
-  latency.
+- The carried boundary beat serves two streams (two candidates) and eight
+  claimed beats in flight; a third interleaved unaligned stream, or a read
+  stage more than eight carried loads behind, reads the shared beat again.
 - A bus beat that holds a byte the MPU does not permit is never read, so a
   read error in that beat on a lower, permitted element is not seen; the
   permission fault is reported (the programming model would report the read
@@ -763,8 +876,20 @@ Known weaknesses
 - A timed-out read slot stays draining until its data arrives; a write
   response that never arrives holds its store-table entry (and
   ``lsu_wr_idle`` low) until reset.
-- Two paths are long and not yet timed at 400 MHz (the unit is not
-  synthesized on its own): the AR request compares the scan's permitted
-  count with the burst (``perm_ok`` in ``ogv_lsu_ld_ctl``) in the cycle the
-  AR register is loaded, and the scan's check stage selects the descriptor,
-  forms the block step and runs the region compares in one cycle.
+- The unit has not been synthesized whole. The load control alone
+  (``ogv_lsu_ld_ctl`` with the scan, the burst generator, the carried beats
+  and the slot table; edge-inference configuration) meets 400 MHz after
+  synthesis: 50,922 cells, setup WS +639.8 ps (from a store-range input
+  through the AR load decision to a slot's outstanding-burst counter), hold
+  WS +48.3 ps, slow corner, the flow's I/O budget on the ports (``bash
+  syn/run_synth.sh edge ogv_lsu_ld_ctl``). The AR request compares the
+  scan's permitted count with the burst (``perm_ok`` in ``ogv_lsu_ld_ar``)
+  and the carry lookup in the cycle the AR register is loaded, and the
+  scan's check stage selects the descriptor, forms the block step and runs
+  the region compares in one cycle; both are inside that figure. The write
+  side alone (``ogv_lsu_st_axi``, with the write-order compares on the AW
+  load) meets it too: 22,673 cells, setup WS +643.9 ps (store-range input
+  through the AW load decision to the element-address read port), hold WS
+  +50.5 ps (``bash syn/run_synth.sh edge ogv_lsu_st_axi``). The read
+  stage's carried-beat multiplexer in ``ogv_lsu_ld_data`` has not been
+  timed.

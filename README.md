@@ -342,12 +342,12 @@ Only what was run is listed; each figure names the command that measured it.
 | DIV class at the top level, dependent chain of single-beat instructions (both configurations) | divide chapter: a link of at most L + 10 (one pass) or 2 L + 12 (two passes) cycles | cycles per link FP64 41 / 38, FP32 27 / 23, FP16 33 / 27, BF16 31 / 23 (division / square root; = L + 9 and 2 L + 11); single instruction, s_cmd beat to response: FP64 45 / 42, FP32 31 / 27, FP16 37 / 31, BF16 35 / 27 | `make test` (top::TestPerfDivLatency) |
 | FMA lane alone with the residue checkers, synthesis (slow corner, post-synthesis) | 400 MHz | 62,931 cells, 7,310 um2, setup WS +169.2 ps (normalizer residue checker; worst datapath register +200.0 ps, S1), TNS 0, hold WS +48.7 ps | `bash syn/run_synth.sh edge ogv_fma_lane` |
 | misc and convert pipe alone (`ogv_misc`, CONFIG 0 parameters, 4 lanes, with the converters' residue checks; RTL of commit 7d6d804, before the four-generation scoreboard), synthesis (slow corner, post-synthesis; flat-port wrapper `syn/wrap/ogv_misc_syn.sv`) | 400 MHz | 104,700 cells, 12,661 um2, setup WS +380.0 ps, TNS 0, hold WS +46.9 ps (worst path: sequencer state to the shared-port read request output; worst register endpoints result-queue entries, +525.4 ps); the first revision with the checks (before a machine check's flags were zeroed): 105,713 cells, +411.9 ps, result queue +640.4 ps; 69,135 cells and +490.9 ps without the checks | `nice -n 10 env NUM_CORES=2 bash syn/run_synth.sh edge ogv_misc_syn` |
-| FP32 FMA kernel, 8 accumulators, 1,000 instructions, CONFIG 0 | >= 15 FMAs/cycle | 15.76 FMAs/cycle (1,015 cycles) | `make test` (top::TestPerfFmaKernel) |
-| the same kernel with the DZ trap enabled (every destination beat saved in the history buffer), CONFIG 0 | no target (printed) | 15.76 FMAs/cycle (1,015 cycles) | `make test` (top::TestPerfFmaKernel) |
-| dependent FMA issue distance, CONFIG 0 | FP32/FP16/BF16 <= 6, FP64 <= 7 | 6.00 / 6.00 / 6.00 / 7.00 cycles | `make test` (top::TestPerfFmaLatency) |
+| FP32 FMA kernel, 8 accumulators, 1,000 instructions, CONFIG 0 | >= 15 FMAs/cycle | 15.73 FMAs/cycle (1,017 cycles) | `python dv/tests/top/run.py --config 0 --tests test_perf_fma_kernel` (top::TestPerfFmaKernel, also in `make test`) |
+| the same kernel with the DZ trap enabled (every destination beat saved in the history buffer), CONFIG 0 | no target (printed) | 15.73 FMAs/cycle (1,017 cycles) | `python dv/tests/top/run.py --config 0 --tests test_perf_fma_kernel` (top::TestPerfFmaKernel, also in `make test`) |
+| dependent FMA issue distance, CONFIG 0 | FP32/FP16/BF16 <= 6, FP64 <= 7 | 6.00 / 6.00 / 6.00 / 7.00 cycles | `python dv/tests/top/run.py --config 0 --tests test_perf_fma_latency` (top::TestPerfFmaLatency, also in `make test`) |
 | dependent MISC chain, cycles per link, CONFIG 0 | misc chapter: MVVV and SGNJX <= 4, CVT <= 7 | MVVV 4, SGNJX 4, CVT FP32 to FP32 7, CVT to an integer 7 (chains alternating two registers); in place 4, 4 and 7 | `python dv/tests/top/run.py --config 0 --tests test_perf_misc_latency` (top::TestPerfMiscLatency, also in `make test`) |
-| issue unit alone, synthesis (slow corner, post-synthesis; unit file from `syn/split_units.tcl`, see the scoreboard and issue chapter, Timing) | 400 MHz | 75,645 cells, 8,697 um2, setup WS -2,144.5 ps (not met; see known issues), TNS -6,039,561 ps, hold WS +46.3 ps | `OGV_FILES=<units>/ogv_issue.v bash syn/run_synth.sh edge ogv_issue` |
-| FP32 axpy, 100-cycle read latency, CONFIG 0 | >= 85% R beats busy | 88.9% (1,024 R beats in 1,152 cycles, first AR to last R) | `python dv/tests/top/run.py --config 0 --tests test_perf_axpy` (top::TestPerfAxpy, also in `make test`) |
+| issue unit alone, synthesis (slow corner, post-synthesis, main configuration; scoreboard and issue chapter, Timing) | 400 MHz | not met. Issue register, decision from registers, pipe choice from registers (RTL of commit a90c0c7): 93,275 cells, 10,834 um2, setup WS -175.6 ps, TNS -279,188.0 ps, hold WS +46.3 ps (worst path: stage-record slot input through the pipe choice into the pipe-0 queue entries). FMA push register with the decision from `uop_i` (RTL of commit b015cd9): 80,021 cells, 9,217 um2, setup WS -2,185.4 ps, TNS -6,450,452.5 ps, hold WS +46.3 ps. Decision and FMA push in one cycle (unit file from `syn/split_units.tcl`): 75,645 cells, 8,697 um2, setup WS -2,144.5 ps, TNS -6,039,561 ps, hold WS +46.3 ps | `bash syn/run_synth.sh edge ogv_issue_syn` (one-cycle figure: `OGV_FILES=<units>/ogv_issue.v bash syn/run_synth.sh edge ogv_issue`) |
+| FP32 axpy, 100-cycle read latency, CONFIG 0 | >= 85% R beats busy | 88.7% (1,024 R beats in 1,154 cycles, first AR to last R) | `python dv/tests/top/run.py --config 0 --tests test_perf_axpy` (top::TestPerfAxpy, also in `make test`) |
 | load write wait for a VRF write port, both FMA pipes saturated, CONFIG 0 | - (writeback chapter bound: at most 20 refused cycles; 16 when measured) | longest 12 refused cycles over 64 load beats (153 with the hold tied low on a copy of the RTL) | `python dv/tests/top/run.py --config 0 --tests test_wb_wait` (top::TestWbWait, also in `make test`) |
 | divide and misc write wait for a VRF write port, both FMA pipes saturated, CONFIG 0 | - (writeback chapter bound: at most 20 refused cycles; 16 when measured) | longest 12 refused cycles over 32 divide beats, 12 over 32 misc beats (with the FMA sequencers' hold check tied off on a copy of the RTL the run stopped on the bound checker: divide writer refused more than 16 cycles, the bound then) | `python dv/tests/top/run.py --config 0 --tests test_wb_wait_div_misc` (top::TestWbWaitDivMisc, also in `make test`) |
 | history-buffer bank alone, CONFIG 0 (128 entries, synthesis, slow corner, post-synthesis) | 400 MHz | 11,558 cells (5 `fakeregfile_128x64` macros), 2,966.9 um2, setup WS +1130.9 ps, hold WS +10.5 ps | `bash syn/run_synth.sh edge ogv_commit_hb_bank` |
@@ -468,7 +468,9 @@ Weaknesses found by tests, probes and review:
   in the whole unit (top-level tests): the register-file bench drives the FMA
   write ports without the bank hold.
 - An FMA uop issues only when every FMA pipe queue has room, so one full
-  queue stalls issue even when the other pipe could take the uop.
+  queue stalls issue even when the other pipe could take the uop; with two
+  pipes, while the push register holds an FMA uop, every queue needs two
+  free entries (its pipe is chosen only in the push cycle).
 - Misc and convert pipe: the scoreboard does not reserve its writes at a
   fixed latency as it does for the FMA pipes; the pipe checks WAW and WAR at
   write time (like the load path), so its latency is fixed only while its
@@ -514,12 +516,6 @@ Weaknesses found by tests, probes and review:
 - The residue logic takes the lane from 42,679 to 62,931 cells and its worst
   setup slack from +351.3 ps to +169.2 ps (a residue checker; the worst
   datapath register is at +200.0 ps) in the stand-alone lane synthesis.
-- Issue decision misses 400 MHz: the issue unit alone (main configuration,
-  slow corner, post-synthesis) has a worst setup slack of -2,144.5 ps (TNS
-  -6,039,561 ps); the worst paths go from the uop's fields through the
-  issue decision and the pipe choice to the queue push (queued-lane-cycle
-  counters, queue entries). The decision is not registered yet (no attempt
-  made; figures and procedure in the scoreboard and issue chapter, Timing).
 - Main configuration misses 400 MHz after synthesis (`make synth`, RTL of
   commit c5606a2): setup WS -438.2 ps, TNS -270,106.5 ps. The worst paths
   are the issue decision (from the front end's registered uop through the
@@ -541,9 +537,29 @@ Weaknesses found by tests, probes and review:
   post-synthesis (no placement or wires) and predates the divide, misc,
   residue, lane-compare and indexed-access changes; the RTL of this build
   has not been synthesized whole. The post-synthesis hold figure has no
-  clock tree. A version of the issue unit with the FMA queue push
-  registered one cycle after the decision was built but not measured and is
-  not in this build.
+  clock tree.
+- Issue unit misses 400 MHz alone (`bash syn/run_synth.sh edge
+  ogv_issue_syn`, scoreboard and issue chapter, Timing). Best figure, the issue stages of
+  this build (issue register ahead of the decision, decision and pipe
+  choice from registers; RTL of commit a90c0c7): 93,275 cells, setup WS
+  -175.6 ps, TNS -279,188.0 ps (push-register revision, RTL of commit
+  b015cd9: -2,185.4 ps, -6,450,452.5 ps). Remaining worst path: from the
+  stage records' slots (`fma_flt_slot_i`, input at 500 ps) through the pipe
+  choice's record compares, maxima and start estimates to the enables of
+  the pipe-0 queue entries (2,656.2 ps arrival against 2,480.6 ps
+  required). Not yet examined on that netlist: the scoreboard's read
+  counts, which missed by 733.9 ps on the push-register netlist (bank-phase
+  register through the FMA sequencer's launch checks and the per-slot sum
+  of read events, a chain of conditional increments, into `rdcnt`;
+  unchanged by this build). The wrapper gives every port 20% of the
+  period; inside the whole design the stage records come from registers.
+- Safety-monitor configuration FMA kernel: with the push register in the
+  decision's next cycle top::TestPerfFmaKernel in CONFIG 1 took 3,509 cycles
+  (1.14 FMAs/cycle) against 3,259 cycles (1.23) with the one-cycle decision.
+  In this build the single pipe's FMA push is back in the decision cycle
+  (behind the issue register); the figure has not been measured again
+  (`python dv/tests/top/run.py --config 1 --tests test_perf_fma_kernel`; no
+  target in that configuration).
 - Widening FMA: the addend format select lowers the lane's worst S1 slack
   from +475.9 ps to +351.3 ps (still met); the pipe operand stage with the
   16-to-32-bit addend converter has not been timed.

@@ -168,9 +168,13 @@ AR handshake, and each cycle the R beat comes from a due burst, the one of
 the previous beat again with probability 0.5, otherwise the head burst of a
 random ID that has one due; R valid gaps come from the back-pressure
 generator. Write responses are held a random 0 to 8 cycles and released one
-per cycle from a random ID that has one due. The load-store unit uses one
-AWID, so its write responses stay in order. The read side counts the bursts
-that overtook an older burst of another ID and the interleaved beats.
+per cycle from a random ID that has one due. The load-store unit gives each
+store the AWID of its store-table entry, so the write responses of
+different stores come back out of order. The read side counts the bursts
+that overtook an older burst of another ID and the interleaved beats, the
+write side the B responses sent while an older one of another ID was held;
+``test_ldst_unit`` (top level) and the LSU bench's ``test_random`` check
+that both sides reordered.
 
 The performance test ``test_perf_axpy`` uses the in-order mode
 (``mem_order`` in_order): the specification's figure is defined with a
@@ -624,27 +628,119 @@ depth): ``fault_level_o`` after 2 cycles and ``irq_fault_o`` after 4 in all 34
 per-block cases of each configuration (limit 8); 233 s and 38 s of wall time
 with two simulations at once on a shared machine.
 
+Formal proofs
+-------------
+
+``make formal`` (``dv/formal/run_formal.sh``, part of the CI command) proves
+the common cells' control properties with SymbiYosys (mode prove, smtbmc
+with yices), each in a wrapper of immediate assertions under
+``dv/formal/<cell>/``. The requirements ask for each proved property to be
+written also as concurrent SVA and run in Verilator; the bound checkers of
+``rtl/common/chk`` (bound into every instance by ``common_bind.sv``, built
+into every bench and the top level with assertions on) hold them as
+follows.
+
+============== ======================== =====================================
+cell           proved property          concurrent assertion in Verilator
+============== ======================== =====================================
+ogv_fifo       a_count_range            ogv_fifo_chk.a_count_range
+ogv_fifo       a_empty_consistent       ogv_fifo_chk.a_empty_consistent
+ogv_fifo       a_full_consistent        ogv_fifo_chk.a_full_consistent
+ogv_fifo       a_count_step             ogv_fifo_chk.a_count_step
+ogv_fifo       a_head_stable            ogv_fifo_chk.a_head_stable
+ogv_fifo       a_data (order of a       none (not in the checker)
+               tracked entry)
+ogv_fifo       pointer and tracking     none (proof invariants on internal
+               invariants               state)
+ogv_arb_rr     a_onehot, a_to_requester ogv_arb_chk.g_rr: the same names
+               a_valid,
+               a_grant_when_valid,
+               a_index, a_fair
+ogv_arb_rr     a_ptr_range, a_fair_inv  none (proof invariants)
+ogv_arb_fixed  a_onehot, a_to_requester ogv_arb_chk.g_fixed: the same names
+               a_valid, a_lowest,       as deferred immediate assertions
+               a_index                  (``assert #0``; the cell has no
+                                        clock), not concurrent
+ogv_credit     a_range, a_avail, a_step ogv_credit_chk: the same names
+ogv_credit     a_init (INIT after       none (not in the checker)
+               reset)
+============== ======================== =====================================
+
+The checkers also assert the cells' usage rules (no push while full, no pop
+while empty, no take at zero, no give past MAX), which the proofs do not
+assume: the wrappers drive illegal requests too. The rows marked "none" are
+listed in the README's known issues.
+
 Cover points
 ------------
 
-To be measured once the coverage target runs (not measured yet):
+``make coverage`` measures the cover points below on the top-level CI-mode
+tests (``python dv/run_tests.py --coverage``: every test of the top suite,
+seed 11 in the main and 12 in the safety-monitor configuration, on
+Verilator builds with ``--coverage-line --coverage-user``), together with
+the line and branch coverage of ``rtl/``. ``dv/coverage/report.py`` adds up
+every simulation of both configurations and fails on any bin never hit.
 
-- every FMA function x format x rounding mode x form (vector-vector,
-  vector-scalar), and widening x function x format;
-- result classes per format: zero, subnormal, normal, infinity, NaN; each flag
-  raised; tininess cases (tiny and exact, tiny and inexact, rounding up to the
-  smallest normal);
-- LMUL x SEW x VL class (0, one element, partial beat, full);
-- unit-stride base offset within a bus beat x access length class; 4 KB
-  crossing; access within one beat;
-- trap causes (FP per flag, LOAD_SLVERR, LOAD_DECERR, ILLEGAL per rule) and
-  the trapping element's position (first, middle, last);
-- BUS_ERROR with SLVERR and DECERR; FENCE with write responses outstanding;
-- outstanding AXI reads at the configuration's limit; outstanding writes at
-  the limit (checker cover properties ``c_rd_full``, ``c_wr_full``);
-- s_cmd stalled by a full command queue; m_rsp stalled with responses queued
-  (``c_stall``);
-- reset asserted with reads, writes and responses outstanding.
+Counted by the scoreboard (``dv/coverage/ogv_cover_points.py``, enabled by
+the coverage mode only; a command counts when it executes, not when the
+unit is trapped or it is ILLEGAL, except for the ILLEGAL bin):
+
+- ``fma_op``: every FMA function (12) x format (FP64, FP32, FP16, BF16) x
+  effective rounding mode (RNE, RTZ, RDN, RUP, RMM; a dynamic RM counts as
+  the mode it selects) x form (vector-vector, vector-scalar), 480 bins;
+- ``fma_widen``: widening x function (ADD to NMSAC) x format (FP16, BF16),
+  16 bins;
+- ``result_class``: every element result of an OK FMA command, per
+  destination format: zero, subnormal, normal, infinity, NaN (20 bins);
+- ``flag_raised``: each of NV, DZ, OF, UF, NX raised by an FMA, DIV or MISC
+  command (the response's flags, or the accrued flags' change when the OK
+  response is suppressed);
+- ``vl_shape``: LMUL (1, 2, 4, 8) x SEW (16, 32, 64) x VL class (0; one
+  element; a partial last beat; VLMAX) of every vector command, 48 bins;
+- ``unit_stride_access``: load or store x base offset within a bus beat
+  (beat-aligned, element-aligned, byte offset) x length (within one bus
+  beat, one burst of up to 8 beats, several bursts), 18 bins; and
+  ``unit_stride_4k_crossing`` (load, store);
+- ``trap_cause``: FP per flag (NV, DZ, OF, UF, NX), LOAD_SLVERR,
+  LOAD_DECERR, ILLEGAL; ``trap_element``: the reported element of a trap
+  with an element index is the first, a middle or the last element under VL;
+- ``bus_error``: asynchronous BUS_ERROR with STORE_SLVERR and STORE_DECERR;
+- ``reset_responses_outstanding``: reset while the scoreboard waits for
+  responses.
+
+SystemVerilog cover properties of the protocol checkers (``dv/assert``,
+bound on the top-level ports), reported per instance: outstanding AXI reads
+at the configuration's limit and outstanding writes at the limit
+(``c_rd_full``, ``c_wr_full``); reset asserted with AXI reads or writes
+outstanding (``c_rst_rd_out``, ``c_rst_wr_out``); ``s_cmd`` stalled and then
+accepted, and ``m_rsp`` stalled with a response waiting and then accepted
+(``c_stall`` of each AXI4-Stream checker).
+
+Listed and not measured (the report fails them): the tininess cases (tiny
+and exact, tiny and inexact, rounding up to the smallest normal; the
+response carries the instruction's flags, not an element's), ILLEGAL per
+legality rule (one ILLEGAL bin counts every rule) and FENCE with write
+responses outstanding (the scoreboard does not see the AXI channels).
+
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` is the one table of the sign-off section's
+mutants: 30 one-line faults on lines drawn once with ``shuf`` (seed and
+command in the table's header; ``dv/mutants/draw.sh`` lists the candidate
+statements of the design files, 15 drawn from the datapath files and 15
+from the control files). Each row gives the file, the line at the draw, the
+old and the new text, whether the line is control or datapath logic, the
+suite and the runner arguments that run it (the smallest configuration that
+has the line), and the result of the last run. ``make mutants``
+(``dv/mutants/run_mutants.py``) applies each fault to a copy of the
+repository under ``build/mutants/<id>/`` (the line whose text equals the old
+text, nearest the recorded line) and runs the suite there: a failed test,
+an assertion of a bound checker or a simulator error kills the mutant; a
+passing run is a survivor; a fault that does not apply or does not build is
+an error. ``--ids`` runs a subset, ``--record`` writes the results into the
+table. A survivor needs a new test or a proof of equivalence (eqy or mcy);
+at most two may be waived, each with a reason in the README's known issues.
 
 Gate-level netlist test
 -----------------------
@@ -777,4 +873,4 @@ Not yet covered
   merge; a watchdog expiry while trapped; simultaneous read and write
   timeouts.
 - ``irq_done_o`` and the register block beyond REG_ID and REG_VERSION.
-- The cover points above are listed, not measured.
+- The cover points listed as not measured above (Cover points).

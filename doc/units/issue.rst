@@ -5,7 +5,8 @@ Scoreboard and issue
 one per cycle, keeps the per-beat scoreboard and contains one FMA sequencer
 (``ogv_fma_seq``) per FMA pipe. Files: ``ogv_issue_pkg.sv`` (queue record,
 bank phase rule, pipe timing constants, operand helpers), ``ogv_issue_sb.sv``
-(scoreboard), ``ogv_fma_seq.sv`` (sequencer), ``ogv_issue.sv`` (issue stage,
+(scoreboard), ``ogv_issue_dec.sv`` (issue register and per-beat group
+decode), ``ogv_fma_seq.sv`` (sequencer), ``ogv_issue.sv`` (decision,
 queues, pipe choice); checkers ``ogv_issue_chk.sv``, ``ogv_issue_sb_chk.sv``
 and ``rtl/fma/ogv_fma_pipe_chk.sv``, bound by ``ogv_issue_bind.sv``. File
 lists: ``rtl/issue/issue.f`` (before ``rtl/fma/pipe.f``) and
@@ -148,15 +149,16 @@ Generation reuse
 Issue
 -----
 
-The presented uop issues when it is valid, the VRF clear after reset is not
+The uop of the issue register (see Issue stages) issues when it is valid,
+the VRF clear after reset is not
 running (``vrf_init_busy_i``), there is no flush, no generation-reuse stall,
 the completion queue can allocate (``alloc.ready``) and the target queue has
-room (FMA: every pipe queue has room, so that a full queue never forces a
-dependent instruction into the other pipe; issue runs ahead of a dependent
-chain, whose queue fills first). In
-that cycle issue writes the uop with its tag (``alloc.tag``) and captured
+room (FMA: every pipe queue has room for it in the push cycle, so that a
+full queue never forces a dependent instruction into the other pipe; issue
+runs ahead of a dependent chain, whose queue fills first). In that cycle issue writes the uop with its tag (``alloc.tag``) and captured
 parities into the completion queue, updates the scoreboard and pushes the
-uop into its queue:
+uop into its queue (with two pipes an FMA uop one cycle later, see Issue
+stages):
 
 ============ ===============================================================
 unit         target
@@ -183,8 +185,8 @@ and ``misc_uop.valid`` likewise. The scoreboard treats the divide unit as a
 pipe of variable latency: its writes are checked at write time like the
 loads', so younger independent FMA, load and store instructions keep issuing
 while it runs, and its destination beats chain into dependents beat by beat
-through ``written``. ``perf_stall_o`` is high in each cycle a valid uop does
-not issue.
+through ``written``. ``perf_stall_o`` is high in each cycle the issue
+register holds a uop that does not issue.
 
 Pipe choice
 -----------
@@ -230,10 +232,98 @@ rule puts a dependent FP32 or 16-bit step in its producer's pipe (even
 distance 6) and a dependent FP64 step in the other pipe (odd distance 7),
 and spreads independent instructions over both pipes on opposite phases.
 
-Issue is combinational from ``uop_i`` to the queue inputs and the
-allocation; a uop pushed in cycle ``t`` can start its first FMA step in
-``t + 1``. ``ctl.flush`` empties the queues, resets the sequencers and the
-scoreboard, and blocks issue in its cycle.
+Issue stages
+------------
+
+Issue takes one instruction per cycle in three stages (two with one pipe):
+
+Issue register (cycle ``t - 1``)
+   ``ogv_issue_dec`` takes the front end's uop into a one-entry register
+   together with its per-slot group decode, formed from the uop's fields
+   alone: the mask of slots it writes (``iss_wr``) and its counted reads of
+   every slot (``iss_inc``, 0 to 3). ``uop_i.ready`` is high when the
+   register is empty or its uop issues in this cycle, so the register
+   passes one uop per cycle; the front end's uop reaches nothing but this
+   register (and the CLRTRAP test below).
+Decision (cycle ``t``)
+   From registers only (the issue register, the scoreboard, the queue
+   counts, the push register) and the units' ready and write-event inputs:
+   the generation-reuse check (the registered write mask, one AND per slot
+   with the scoreboard's per-slot reuse term, an OR tree), the unit and
+   allocation checks, the allocation with the captured parities (a
+   multiplexer per beat from the registered generations), the scoreboard
+   update (registered at the end of ``t``), the LSU and divide queue pushes
+   (``ld_uop``, ``st_uop``, ``div_uop``) and, with one pipe, the FMA queue
+   push. The scoreboard's next-state logic takes the issue as the last
+   select: the count and generation increments come from the registered
+   decode while the checks settle.
+FMA push (cycle ``t + 1``, two pipes)
+   An issued FMA uop goes into a one-entry push register (the reduced queue
+   record and its lane-cycle cost), together with the mask of slots written
+   by the instruction issued in ``t`` (any unit). In ``t + 1`` the pipe
+   choice runs on that register and pushes the uop into the chosen pipe
+   queue; the queued-lane-cycle counter of that pipe grows, and the
+   latest-writer record of the slots in the mask (queued FMA uop and its
+   pipe) is set. With one pipe the target is known at the decision, so the
+   uop is pushed there and the push register is not used.
+
+   The pipe choice starts from registers. Its one arithmetic chain, the
+   queued producer's lane cycles ``max(0, queued lane cycles + 1 - cost)``
+   of each pipe, is prepared in the decision cycle for the push cycle
+   (``tq_q``, loaded with the push register) from the four next-state
+   values of the pipe's counter (push of the uop then in the push register
+   or not, a step launched or not), selected by that cycle's push and step.
+   In the push cycle the parity rounding and the distance are one add; the
+   stage-record offsets of each read are reduced by a balanced tree of
+   4-bit maxima, the start estimate by a two-level tree; both queues'
+   counters form their sums with and without the push ahead of the push
+   select.
+
+The hazard terms that depend on the scoreboard are formed in the decision
+cycle from the registered scoreboard, which already holds the update of the
+instruction decided in ``t - 1``: the issue register precomputes only terms
+of the uop itself, so no bypass of the previous instruction's scoreboard
+effect is needed, and a dependent instruction decided right behind its
+producer sees the producer's generation, counts and pending bits. The
+latest-writer record and the queued lane cycles that the pipe choice of the
+instruction in ``t + 2`` reads include the push of ``t + 1``: both are one
+cycle behind the decision, in step with each other.
+
+Room: an FMA uop is decided only when every pipe queue can take it in its
+push cycle. With the push register empty (always so with one pipe), a queue
+has room when it is not full; with it holding an FMA uop (whose pipe is
+chosen only in that cycle), every queue must have two free entries. With two
+pipes a uop pushed in ``t + 1`` can start its first FMA step in ``t + 2``,
+and the sequencer's checks see its reads counted from ``t + 1``; with one
+pipe a uop pushed in ``t`` can start in ``t + 1``.
+
+Flush: ``ctl.flush`` empties the push register with the queues, resets the
+sequencers and the scoreboard, and blocks issue in its cycle. A uop held in
+the issue register at the flush was taken before it, so it is younger than
+the trap; it must still allocate (every command owes a response), so it is
+rewritten, as the front end rewrites the uop of its output stage, to a
+UNIT_NONE uop with ``pre_status`` ST_FLUSHED and no reads or writes (its
+decode masks cleared), and completes FLUSHED.
+
+CLRTRAP: the front end offers a legal CLRTRAP only while the completion
+queue is empty (command front end chapter), so that no older command can
+still trap. An older uop held in the issue register is not yet in the
+completion queue, so a legal CLRTRAP (class CFG, function CLRTRAP,
+``pre_status`` ST_OK) enters the issue register only when it is empty
+(``uop_i.ready`` is low for it while the register holds a uop: a compare
+of the uop's class, function and status, the only path from the front
+end's uop to its ready). The front end has then seen every older command
+allocated; a flush can therefore never find a legal CLRTRAP in the issue
+register (the checker asserts both). A legal CLRTRAP refused this way is
+withdrawn by the front end once the older uop has allocated and offered
+again when the queue has drained. An illegal or FLUSHED CLRTRAP is an
+ordinary uop (it may be held at a flush and is rewritten to FLUSHED).
+
+Watchdog: the issue register is not visible to the front end's watchdog. A
+uop waits there with the completion queue empty only while the VRF clear
+after reset runs (every other stall needs an older instruction in the
+queue), and the watchdog then counts the front end's waiting command as
+stalled, as it would count a uop refused by issue.
 
 FMA sequencer
 -------------
@@ -316,27 +406,52 @@ Timing
   later launch uses the delayed copy of the final bus (distance 8) or the
   VRF.
 - The paths of concern are the sequencer's ready checks (NFMA x 8 stage
-  comparators per operand), issue's per-slot group decode and reuse check,
-  and the pipe choice (3 x NFMA x 8 stage comparators, a minimum and a
-  maximum of 4-bit distances, an 11-bit compare) into the queue push; all
-  are compare-and-reduce trees. The uop's ready does not depend on the pipe
-  choice (it needs every queue with room).
+  comparators per operand), the decision (per-slot reuse check against the
+  registered write mask into the scoreboard update, the unit queue pushes
+  and ``uop_i.ready``), and the pipe choice (3 x NFMA x 8 stage
+  comparators, a minimum and a maximum of 4-bit distances, an 11-bit
+  compare) from the push register into the queue push (push stage); all
+  are compare-and-reduce trees starting from registers. The group decode
+  runs from the front end's uop into the issue register only. The uop's
+  ready does not depend on the pipe choice.
 
-Synthesis of the unit alone (main configuration, ASAP7 slow corner) takes
-the unit as the whole design elaborates it, as ``make pnr`` does for a
-layout unit by unit: the flow's canonical RTLIL of ``ogv_top`` (``CONFIG
-0``), split by ``syn/split_units.tcl`` into ``ogv_issue.v``, then
-``OGV_FILES=<folder>/ogv_issue.v bash syn/run_synth.sh edge ogv_issue``
-(the SDC gives every port 20% of the period, so a path from ``uop_i`` to
-``uop_i.ready`` has 1.5 ns). Result on the RTL of this revision
-(post-synthesis, no wires): 75,645 cells, 8,697 um2, setup WS -2,144.5 ps,
-TNS -6,039,561 ps, hold WS +46.3 ps: the 400 MHz target is missed by far.
-The worst paths run from the uop's fields (input at 500 ps) through the
-issue decision and the pipe choice to the queue push: the queued-lane-cycle
-counters ``load_q`` (4,625.5 ps arrival against 2,481 ps required) and the
-pipe queues' entry registers. The decision has not been registered yet
-(no attempt made in this revision); the known-issues list of the README
-carries the miss.
+Synthesis of the unit alone (main configuration, ASAP7 slow corner):
+``bash syn/run_synth.sh edge ogv_issue_syn``, through the flat-port
+wrapper ``syn/wrap/ogv_issue_syn.sv`` (interfaces instantiated inside,
+wires only; the unused fields of the ``ctl`` broadcast tied to zero). The
+SDC gives every port 20% of the period, so a path from an input to an
+output has 1.5 ns and a path from an input to a register or from a
+register to an output 2.0 ns. Figures (post-synthesis, no wires):
+
+====================================== ========= ============ ================
+revision                               cells     setup WS     setup TNS
+====================================== ========= ============ ================
+decision and FMA push in one cycle     75,645    -2,144.5 ps  -6,039,561 ps
+(unit file split from the whole
+design by ``syn/split_units.tcl``)
+FMA push register, decision from       80,021    -2,185.4 ps  -6,450,452.5 ps
+``uop_i`` (RTL of commit b015cd9,
+wrapper of commit 4c26ce6)
+issue register, decision and pipe      93,275    -175.6 ps    -279,188.0 ps
+choice from registers (RTL of commit
+a90c0c7)
+====================================== ========= ============ ================
+
+In the one-cycle revision the worst paths ran from the uop's fields (input
+at 500 ps) through the issue decision and the pipe choice to the queue
+push: the queued-lane-cycle counters ``load_q`` (4,625.5 ps arrival
+against 2,481 ps required) and the pipe queues' entry registers. With the
+push register alone the worst paths ran from the stage records' write
+distances (``fma_flt_dist_i``, input at 500 ps) through the pipe choice's
+record maxima (a chain of 16 compare-and-select steps per read) and the
+start estimates to ``load_q`` (4,677.0 ps arrival against 2,491.6 ps
+required) and the pipe queues' entry registers (-2,180.4 ps): the push
+register had moved the decision off that path but left the pipe choice
+itself longer than a cycle. Its hold WS was +46.3 ps. With the issue
+stages of this chapter the worst path runs from the stage records' slots
+(input at 500 ps) through the pipe choice to the enables of the pipe-0
+queue entries (2,656.2 ps arrival against 2,480.6 ps required); hold WS
++46.3 ps.
 
 Measured with ``python dv/tests/issue/run.py`` (both configurations, unit
 bench ``ogv_issue_tb``):
@@ -355,7 +470,7 @@ launch)                                                    of one lane)
 ============================================ ============= ===============
 
 Through the whole unit, ``python dv/tests/top/run.py --config 0 --tests
-test_perf_fma_kernel,test_perf_fma_latency`` measured 15.76 FP32 FMAs per
+test_perf_fma_kernel,test_perf_fma_latency`` measured 15.75 FP32 FMAs per
 cycle for the kernel (1,000 instructions, first command beat to last
 response) and 6.00 (FP32, FP16, BF16) and 7.00 (FP64) cycles per link of a
 dependent accumulation chain.

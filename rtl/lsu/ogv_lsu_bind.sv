@@ -1,7 +1,7 @@
 // ogv_lsu_bind: binds the load-store unit checkers (simulation only).
 // Function : attaches ogv_lsu_ld_chk, ogv_lsu_st_chk, ogv_lsu_buf_chk,
-//            ogv_lsu_fwd_chk and ogv_lsu_port_chk to the LSU sub-units (the
-//            index reader's read port included).
+//            ogv_lsu_carry_chk, ogv_lsu_fwd_chk and ogv_lsu_port_chk to the LSU
+//            sub-units (the index reader's read port included).
 // Latency  : none.
 // Handshake: none.
 bind ogv_lsu_ld_ctl ogv_lsu_ld_chk #(
@@ -27,6 +27,24 @@ bind ogv_lsu_ld_ctl ogv_lsu_ld_chk #(
     .lrd_q    (lrd_q)
 );
 
+bind ogv_lsu_ld_carry ogv_lsu_carry_chk #(
+    .NCP(NCP),
+    .LAW(LAW),
+    .SIW(SIW)
+) u_carry_chk (
+    .clk    (clk),
+    .rst_ni (rst_ni),
+    .claim_i(claim_i),
+    .hit_o  (hit_o),
+    .lb_rd_i(lb_rd_i),
+    .ovr_o  (ovr_o),
+    .pv_q   (pv_q),
+    .p_land (p_land),
+    .p_read (p_read),
+    .pent_q (pent_q),
+    .pdst_q (pdst_q)
+);
+
 bind ogv_lsu_st_axi ogv_lsu_st_chk #(
     .CFG(CFG)
 ) u_st_chk (
@@ -34,6 +52,7 @@ bind ogv_lsu_st_axi ogv_lsu_st_chk #(
     .rst_ni      (rst_ni),
     .awvalid_o   (awvalid_o),
     .awready_i   (awready_i),
+    .awid_o      (awid_o),
     .awaddr_o    (awaddr_o),
     .awlen_o     (awlen_o),
     .awsize_o    (awsize_o),
@@ -43,6 +62,7 @@ bind ogv_lsu_st_axi ogv_lsu_st_chk #(
     .wstrb_o     (wstrb_o),
     .wlast_o     (wlast_o),
     .bvalid_i    (bvalid_i),
+    .bid_i       (bid_i),
     .berr_valid_o(berr_valid_o),
     .berr_ready_i(berr_ready_i),
     .berr_o      (berr_o)

@@ -80,8 +80,13 @@ clock. The specification is in `doc/` (reStructuredText, start at
   BF16 and to and from int32, uint32, int64 and uint64 (every rounded
   result through the shared single-rounding rounder, FP-to-integer
   saturation), widening and narrowing through a fixed spread and gather
-  network; its own instruction queue, one client of the VRF shared read
-  port, fixed latency per class (short operations write 3 cycles after
+  network; mod-15 residue checks in every converter slot (the rounder,
+  its check registered and compared one cycle later; the integer-to-FP
+  normalization shift; the FP-to-integer alignment shift, increment and
+  sign), a mismatch as a machine check of the instruction (MCHECK, cause
+  RESIDUE) and a report to the safety manager (pipe 3, lane, block, slot),
+  error injection per checker; its own instruction queue, one client of the
+  VRF shared read port, fixed latency per class (short operations write 3 cycles after
   their last read, converts 6), results forwarded to the FMA operand
   stages and the store data path from the head of its result queue,
   writes through the writeback
@@ -133,7 +138,9 @@ clock. The specification is in `doc/` (reStructuredText, start at
   element-sized AXI request per element, no merging), memory protection
   regions checked per element before a burst is issued (precise permission
   faults), INCR bursts of up to 8
-  beats never crossing 4 KB, per-load AXI IDs, outstanding-transaction
+  beats never crossing 4 KB, per-load read IDs, per-store write IDs (B
+  responses of different stores in any order), the last bus beat of an
+  unaligned load kept for the next load that starts in it, outstanding-transaction
   credits, store data chained beat by beat from the VRF or, before the
   producer's write, from the FMA pipes' and the misc pipe's result buses,
   stores released to AXI only at commit,
@@ -187,12 +194,54 @@ Test command (what CI runs, through `.ci/run`, in a clean clone with an
 empty `HOME`; it first installs the pinned packages of
 `dv/requirements.txt` into `build/venv`):
 
-    make -j3 lint test elab
+    make -j4 lint test elab formal
 
-The three targets run side by side (`make lint test elab` runs them one
-after the other, with the same checks); each target's output is printed in
-one piece when it ends, and any failing target fails the command. `lint`
+The four targets run side by side (`make lint test elab formal` runs them
+one after the other, with the same checks); each target's output is printed
+in one piece when it ends, and any failing target fails the command. `lint`
 runs its four tool runs side by side, `elab` its two Yosys runs.
+
+`make formal` (`dv/formal/run_formal.sh`) runs the SymbiYosys proofs of the
+common cells (`ogv_fifo`, `ogv_arb_rr`, `ogv_arb_fixed`, `ogv_credit`; 13
+tasks, k-induction with yices) and ends with `formal: N proved, N not
+proved`. A missing tool (`sby`, `yosys`, `yosys-smtbmc`, `yices-smt2`), a
+`.sby` file without tasks, no proof found, or a task that fails, stays
+undecided, errors or passes its time-out of 600 s fails the target. Which
+proved property has its concurrent assertion in the bound checkers (run in
+Verilator in every test that instantiates the cell) is listed in the test
+plan, Formal proofs; the gaps are in the known issues.
+
+`make mutants` (`dv/mutants/run_mutants.py`; `--ids m01,m02` runs some)
+applies each one-line fault of `dv/mutants/mutants.tsv` to a copy of the
+repository under `build/mutants/` and runs the suite the table names, in
+the smallest configuration that has the line; it fails on a survivor or an
+error. It is not in the CI command: every mutant builds its bench or the
+top level again (20 of the 30 took 43 min one after the other with two job
+slots, each top-level one about 4 min), and it fails today (survivors
+below). The test plan (Mutants) describes the table.
+
+`make coverage` is a separate target, not part of the CI command: it fails
+today (cover points below), and it took 30 min on its own with two job
+slots (`TEST_JOBS=2 make coverage` on the 8-core development machine with
+a load average of about 18: Verilator coverage builds of 614 s for CONFIG
+0 and 363 s for CONFIG 1, one after the other, and 1,790 s in all for the
+top suite). It runs the top suite's CI-mode tests (`python
+dv/run_tests.py --coverage`: the same 116 simulations, the same accepted
+failures) on builds with `--coverage-line --coverage-user` (no toggle
+coverage) in `build/dv/cov0` and `cov1`; every simulation keeps its
+`coverage.dat` and its counted cover points (`cover_points.json`) in its
+test folder. `dv/coverage/report.py` merges the `.dat` files with
+`verilator_coverage` and writes `build/coverage/summary.txt` (line and
+branch figures of `rtl/` per unit folder and in all, every cover point) and
+`uncovered.txt` (every line and branch arm never reached). It fails when
+the line or branch figure of `rtl/` is under the requirements' 90%, when a
+cover point has a bin never hit, for a point the scoreboard cannot observe,
+and when a coverage file, `verilator_coverage` or an exclusion's reason is
+missing. The only exclusions are in `dv/coverage/exclusions.txt`, each with
+its reason (today: the bound checkers of `rtl/ogv_chk.f`). A line counts
+once however many instances and parameter sets share it; a branch arm
+(`if`, `else`, `case` item) likewise. The cover points are those of the test
+plan (Cover points).
 
 `make test` (`dv/run_tests.py`) starts the nine suites at once. They share
 one pool of job slots, as many as the cores the process may use
@@ -234,7 +283,18 @@ back-pressure; the axpy throughput tests (`top::TestPerfAxpy`,
 fixed-latency mode, the memory the specification's figure is defined with
 (test plan, Memory order; load-store unit chapter, Throughput).
 
-Measured time: `.ci/run` in a clean clone of main (commit 1495c0a) with an
+Measured time with `formal` in the command: `.ci/run` in a clean clone of
+the branch that added it (commit 6f38ef4, main merged) with an empty
+`HOME`, on the 8-core development machine while other jobs loaded it (load
+average 20 at the start, 13 to 39 during the run): 25 min 0 s, package
+installation included, exit 0; `make test` took 1,474 s (top-level
+builds of 874 s for CONFIG 1 and 1,309 s for CONFIG 0), `formal` 141 s;
+385 tests passed and the one listed failure that failed
+(`lsu::test_throughput_unaligned`) was accepted. On that load the whole
+command is not well under 30 minutes, so `coverage` (30 min alone with
+two job slots) was not added to it.
+
+Earlier measured time: `.ci/run` in a clean clone of main (commit 1495c0a) with an
 empty `HOME` on the 8-core development machine, otherwise idle: 8 min 33 s,
 package installation included (`make test` 501 s with 8 job slots, the
 longest suite top at 501 s); 376 tests passed and the two listed failures
@@ -257,8 +317,7 @@ take about 5 minutes (the longest chain is a top-level build, then its
 simulations spread over the slots); the whole of `.ci/run` has not been
 timed on an idle machine.
 
-Other targets: `make test-long` (longer random runs), `make formal`
-(SymbiYosys proofs), `make synth` (ASAP7 synthesis and timing of the main
+Other targets: `make test-long` (longer random runs), `make synth` (ASAP7 synthesis and timing of the main
 configuration), `make pnr` (layout of the safety-monitor configuration,
 with the gate-level netlist test after its synthesis), `make gls` (the
 gate-level netlist test alone, in Icarus, on the netlist that
@@ -271,6 +330,10 @@ Only what was run is listed; each figure names the command that measured it.
 
 | figure | requirement | measured | command |
 |---|---|---|---|
+| SymbiYosys proofs of the common cells (FIFO DEPTH 1/3/4, round-robin arbiter N 3/4/5, fixed-priority arbiter N 1/5/8, credit counter MAX 1/5/8 and INIT 2) | every proof decided and passing | 13 of 13 tasks proved, 12 s wall time (8-core machine, load average about 14) | `make formal` |
+| line and branch coverage of `rtl/` (top-level CI-mode tests, both configurations merged; bound checkers excluded; RTL of main at 085f92c, before the four-generation scoreboard, store-data forwarding and 16-bit lane-compare merges) | 90% of lines and branches | lines 92.0% (4,072 of 4,427), branch arms 95.3% (1,674 of 1,756); per unit, lines / branches: cmd 92.6 / 95.8, commit 96.7 / 97.5, common 64.5 / 86.1, divsqrt 79.4 / 98.5, fma 98.5 / 99.3, fpu_common 95.8 / 100, issue 97.8 / 98.0, lsu 97.3 / 98.8, misc 96.0 / 96.7, pkg 12.3 / 0.0, regs 91.9 / 89.7, safety 95.0 / 100, top, vrf 100 / 100, wb 100 / 96.4. The package files (`*_pkg.sv`) hold 424 of the lines (144 reached) and 52 of the branch arms (3 reached); without them 98.1% / 98.1% (not an exclusion, see known issues) | `make coverage` |
+| test plan cover points (same runs, same RTL) | every bin hit | SystemVerilog cover properties 6 of 6 hit; scoreboard points: 10 of 11 with every bin hit (`fma_op` 480 of 480, `fma_widen` 16 of 16, `vl_shape` 45 of 48); 3 points not measured | `make coverage` |
+| mutants (`dv/mutants/mutants.tsv`: 30 one-line faults, 18 control and 12 datapath) | every mutant killed or proved equivalent, at most two waived | 20 of 30 run: 16 killed, 4 survived (m01 FMA aligner, m17 and m25 watchdog machine-check fields, m28 performance stall counter); 10 not run (m02, m04, m07, m15 divide lane; m09 converter; m03, m05, m19, m20, m23 misc and divide units at the top level) | `make mutants` (`--ids` per group, two job slots) |
 | FMA lane against SoftFloat / ml-dtypes | - | 624,923 element triples (FP64, FP32, FP16, BF16, widening FP16/BF16 with FP32 addends), 0 mismatches, 0 residue checker errors (every checker of both paths on every beat) | `make test` (suite fma_lane) |
 | divide lane (`ogv_div_lane`) against SoftFloat / the exact BF16 path | - | CI mode (3,000 random elements per format and operation): 46,880 elements (FP64, FP32, FP16, BF16 division and square root, directed and random, every rounding mode), 0 mismatches; latencies FP64 32 / 29, FP32 18 / 14, FP16 11 / 8, BF16 10 / 6 (division / square root), 4 for special operands, as the chapter's table | `make test` (suite divsqrt) |
 | divide lane, full volume | >= 100,000 random pairs per format and operation | 822,582 elements (100,300 to 105,905 per format and operation), 0 mismatches, same latencies (692 s; run before the reset test was added) | `python dv/tests/divsqrt/run.py --full` (`make test-long`) |
@@ -278,13 +341,13 @@ Only what was run is listed; each figure names the command that measured it.
 | converter, full volume | >= 100,000 conversions per pair | 4,817,090 conversions over 48 pairs (100,088 to 100,522 per pair), 0 mismatches (629 s; run before slot 1's act_i bit was driven at random for the 64-bit pairs) | `python dv/tests/misc_cvt/run.py --full` (`make test-long`) |
 | DIV class at the top level, dependent chain of single-beat instructions (both configurations) | divide chapter: a link of at most L + 10 (one pass) or 2 L + 12 (two passes) cycles | cycles per link FP64 41 / 38, FP32 27 / 23, FP16 33 / 27, BF16 31 / 23 (division / square root; = L + 9 and 2 L + 11); single instruction, s_cmd beat to response: FP64 45 / 42, FP32 31 / 27, FP16 37 / 31, BF16 35 / 27 | `make test` (top::TestPerfDivLatency) |
 | FMA lane alone with the residue checkers, synthesis (slow corner, post-synthesis) | 400 MHz | 62,931 cells, 7,310 um2, setup WS +169.2 ps (normalizer residue checker; worst datapath register +200.0 ps, S1), TNS 0, hold WS +48.7 ps | `bash syn/run_synth.sh edge ogv_fma_lane` |
-| misc and convert pipe alone (`ogv_misc`, CONFIG 0 parameters, 4 lanes), synthesis (slow corner, post-synthesis; flat-port wrapper `syn/wrap/ogv_misc_syn.sv`) | 400 MHz | 69,135 cells, 8,279 um2, setup WS +490.9 ps, TNS 0, hold WS +48.7 ps (worst path: sequencer state to the shared-port read request) | `bash syn/run_synth.sh edge ogv_misc_syn` |
-| FP32 FMA kernel, 8 accumulators, 1,000 instructions, CONFIG 0 | >= 15 FMAs/cycle | 15.76 FMAs/cycle (1,015 cycles) | `make test` (top::TestPerfFmaKernel) |
-| the same kernel with the DZ trap enabled (every destination beat saved in the history buffer), CONFIG 0 | no target (printed) | 15.76 FMAs/cycle (1,015 cycles) | `make test` (top::TestPerfFmaKernel) |
-| dependent FMA issue distance, CONFIG 0 | FP32/FP16/BF16 <= 6, FP64 <= 7 | 6.00 / 6.00 / 6.00 / 7.00 cycles | `make test` (top::TestPerfFmaLatency) |
+| misc and convert pipe alone (`ogv_misc`, CONFIG 0 parameters, 4 lanes, with the converters' residue checks; RTL of commit 7d6d804, before the four-generation scoreboard), synthesis (slow corner, post-synthesis; flat-port wrapper `syn/wrap/ogv_misc_syn.sv`) | 400 MHz | 104,700 cells, 12,661 um2, setup WS +380.0 ps, TNS 0, hold WS +46.9 ps (worst path: sequencer state to the shared-port read request output; worst register endpoints result-queue entries, +525.4 ps); the first revision with the checks (before a machine check's flags were zeroed): 105,713 cells, +411.9 ps, result queue +640.4 ps; 69,135 cells and +490.9 ps without the checks | `nice -n 10 env NUM_CORES=2 bash syn/run_synth.sh edge ogv_misc_syn` |
+| FP32 FMA kernel, 8 accumulators, 1,000 instructions, CONFIG 0 | >= 15 FMAs/cycle | 15.73 FMAs/cycle (1,017 cycles) | `python dv/tests/top/run.py --config 0 --tests test_perf_fma_kernel` (top::TestPerfFmaKernel, also in `make test`) |
+| the same kernel with the DZ trap enabled (every destination beat saved in the history buffer), CONFIG 0 | no target (printed) | 15.73 FMAs/cycle (1,017 cycles) | `python dv/tests/top/run.py --config 0 --tests test_perf_fma_kernel` (top::TestPerfFmaKernel, also in `make test`) |
+| dependent FMA issue distance, CONFIG 0 | FP32/FP16/BF16 <= 6, FP64 <= 7 | 6.00 / 6.00 / 6.00 / 7.00 cycles | `python dv/tests/top/run.py --config 0 --tests test_perf_fma_latency` (top::TestPerfFmaLatency, also in `make test`) |
 | dependent MISC chain, cycles per link, CONFIG 0 | misc chapter: MVVV and SGNJX <= 4, CVT <= 7 | MVVV 4, SGNJX 4, CVT FP32 to FP32 7, CVT to an integer 7 (chains alternating two registers); in place 4, 4 and 7 | `python dv/tests/top/run.py --config 0 --tests test_perf_misc_latency` (top::TestPerfMiscLatency, also in `make test`) |
-| issue unit alone, synthesis (slow corner, post-synthesis; unit file from `syn/split_units.tcl`, see the scoreboard and issue chapter, Timing) | 400 MHz | 75,645 cells, 8,697 um2, setup WS -2,144.5 ps (not met; see known issues), TNS -6,039,561 ps, hold WS +46.3 ps | `OGV_FILES=<units>/ogv_issue.v bash syn/run_synth.sh edge ogv_issue` |
-| FP32 axpy, 100-cycle read latency, CONFIG 0 | >= 85% R beats busy | 88.9% (1,024 R beats in 1,152 cycles, first AR to last R) | `python dv/tests/top/run.py --config 0 --tests test_perf_axpy` (top::TestPerfAxpy, also in `make test`) |
+| issue unit alone, synthesis (slow corner, post-synthesis, main configuration; scoreboard and issue chapter, Timing) | 400 MHz | not met. Issue register, decision from registers, pipe choice from registers (RTL of commit a90c0c7): 93,275 cells, 10,834 um2, setup WS -175.6 ps, TNS -279,188.0 ps, hold WS +46.3 ps (worst path: stage-record slot input through the pipe choice into the pipe-0 queue entries). FMA push register with the decision from `uop_i` (RTL of commit b015cd9): 80,021 cells, 9,217 um2, setup WS -2,185.4 ps, TNS -6,450,452.5 ps, hold WS +46.3 ps. Decision and FMA push in one cycle (unit file from `syn/split_units.tcl`): 75,645 cells, 8,697 um2, setup WS -2,144.5 ps, TNS -6,039,561 ps, hold WS +46.3 ps | `bash syn/run_synth.sh edge ogv_issue_syn` (one-cycle figure: `OGV_FILES=<units>/ogv_issue.v bash syn/run_synth.sh edge ogv_issue`) |
+| FP32 axpy, 100-cycle read latency, CONFIG 0 | >= 85% R beats busy | 88.7% (1,024 R beats in 1,154 cycles, first AR to last R) | `python dv/tests/top/run.py --config 0 --tests test_perf_axpy` (top::TestPerfAxpy, also in `make test`) |
 | load write wait for a VRF write port, both FMA pipes saturated, CONFIG 0 | - (writeback chapter bound: at most 20 refused cycles; 16 when measured) | longest 12 refused cycles over 64 load beats (153 with the hold tied low on a copy of the RTL) | `python dv/tests/top/run.py --config 0 --tests test_wb_wait` (top::TestWbWait, also in `make test`) |
 | divide and misc write wait for a VRF write port, both FMA pipes saturated, CONFIG 0 | - (writeback chapter bound: at most 20 refused cycles; 16 when measured) | longest 12 refused cycles over 32 divide beats, 12 over 32 misc beats (with the FMA sequencers' hold check tied off on a copy of the RTL the run stopped on the bound checker: divide writer refused more than 16 cycles, the bound then) | `python dv/tests/top/run.py --config 0 --tests test_wb_wait_div_misc` (top::TestWbWaitDivMisc, also in `make test`) |
 | history-buffer bank alone, CONFIG 0 (128 entries, synthesis, slow corner, post-synthesis) | 400 MHz | 11,558 cells (5 `fakeregfile_128x64` macros), 2,966.9 um2, setup WS +1130.9 ps, hold WS +10.5 ps | `bash syn/run_synth.sh edge ogv_commit_hb_bank` |
@@ -295,14 +358,16 @@ Only what was run is listed; each figure names the command that measured it.
 | residue error to fault level / fault interrupt | within 8 cycles | 2 / 4 cycles from the checker (both configurations) | `make test` (top::TestResidueFault) |
 | lane-compare mismatch (injected) to fault level / fault interrupt | within 8 cycles | 2 / 4 cycles from the stimulus (the compare cycle C8 of the first pass of beat 0, eight cycles after its launch), every injected case, both configurations | `make test` (top::TestLaneCompare) |
 | lane-compare test against planted faults (each in a copy of the repository, CONFIG 1) | - | 2 of 2 flagged: the written high half taken from the first pass's copy (register file against the model), the compare blind to results (MCHECK response, LC_STATUS and syndrome checks); a compare blind to flags was not planted (no test makes only the flags differ). Four-pass FP16/BF16: 3 of 3 flagged: the one-lane 16-bit compare blind to results (MCHECK response, LC_STATUS, syndrome); the 16-bit half of a pass taken from the copy bit (register file against the model); each unit written from the neighbouring element's pass with one lane (not flagged by the test as it then was, whose only register-file compare came at the end after later cases had overwritten the results; flagged once the test compared the register file after every armed case) | `python dv/tests/top/run.py --config 1 --tests test_lane_compare` on each copy |
-| load stream alone (LSU bench), CONFIG 0 | - | 91.0% aligned, 79.1% unaligned R beats busy | `make test` (lsu::test_throughput, lsu::test_throughput_unaligned) |
+| load control alone (`ogv_lsu_ld_ctl`: scan, burst generator, carried beats, slot table), CONFIG 0, synthesis (slow corner, post-synthesis) | 400 MHz | 50,922 cells, 6,819.8 um2, setup WS +639.8 ps (store-range input to a slot's outstanding-burst counter through the AR load decision), TNS 0, hold WS +48.3 ps | `bash syn/run_synth.sh edge ogv_lsu_ld_ctl` |
+| store AXI side alone (`ogv_lsu_st_axi`: AWID per store, write order across IDs, B per ID), CONFIG 0, synthesis (slow corner, post-synthesis) | 400 MHz | 22,673 cells, 2,650.9 um2, setup WS +643.9 ps (store-range input through the AW load decision to the element-address read port), TNS 0, hold WS +50.5 ps | `bash syn/run_synth.sh edge ogv_lsu_st_axi` |
+| load stream alone (LSU bench), CONFIG 0 | - | 91.0% aligned, 87.1% unaligned R beats busy | `make test` (lsu::test_throughput, lsu::test_throughput_unaligned) |
 | store-data forwarding alone (LSU bench; the harness drives each result bus) | load-store unit chapter: data in the store buffer the cycle after the bus copy | read event in the bus cycle on each of the 5 buses (CONFIG 0) and 3 buses (CONFIG 1); completion 3 cycles after the bus copy of a store's last beat | `python dv/tests/lsu/run.py --tests test_store_fwd` |
 | random FP32 LMUL-8 gather alone (LSU bench), read latency 100 / 10 cycles | no target (printed) | CONFIG 0: 0.155 / 0.968 elements per cycle (16 / 11 reads in flight); CONFIG 1: 0.039 / 0.306 (4 / 4) | `python dv/tests/lsu/run.py --tests test_gather_throughput` |
 | safety-monitor configuration, synthesis (RTL of commit 88318fe: with the divide unit, before the history buffer) | 400 MHz / 100 MHz | 140,495 cells, 19,173 um2, setup WS +405.8 ps (divide lane round stage, residue check), TNS 0, hold WS +1.8 ps (post-synthesis, slow corner) | `bash syn/run_synth.sh safety` |
 | safety-monitor configuration, synthesis (RTL of commit 085f92c: the netlist of the gate-level test) | 400 MHz / 100 MHz | 204,907 cells, 28,022 um2, setup WS +67.4 ps, TNS 0, hold WS +1.4 ps (post-synthesis, slow corner); 55 min wall on the loaded 8-core machine | `bash syn/run_synth.sh safety` |
 | safety-monitor configuration, gate-level netlist test in Icarus (netlist of the RTL of commit 085f92c, 204,875 standard-cell instances, ASAP7 RVT cell models and the macro models, no delays) | netlist passes one top-level test; from X, every control output known after reset | both tests pass. X check: 13 of the 15 control outputs X before the first clock edge; from the release of each reset (3 cycles of its clock) 1,030 samples of the 15 control outputs over 64 `clk` cycles, none X or Z. Command sequence (SETVL, 3 loads, MACC, vector-scalar MUL, 2 stores, GETFLAGS, FENCE): 10 responses and 32 stored bytes equal to the reference model, no payload output unknown while its valid is high; 72 cycles from the first command to the end of the check. Icarus compile 13 s, simulation 48 s wall (2 tests, 487 ns simulated) | `make gls` (after `bash syn/run_synth.sh safety`) |
 | safety-monitor configuration, layout unit by unit | routed, 0 DRC, no negative slack WC/BC | units ogv_perf, ogv_safety, ogv_wb, ogv_regs, ogv_cmd: routed, 0 DRC, positive setup and hold slack at WC and BC; ogv_vrf, ogv_commit, ogv_lsu, ogv_fma_pipe, ogv_issue not finished when the run was last read (that run used an earlier revision of the RTL) | `make pnr` |
-| divide lane core alone, synthesis (slow corner, post-synthesis) | 400 MHz | 17,199 cells, 2,028 um2, setup WS +397.3 ps (unpack stage, operand residue register), TNS 0, hold WS +48.3 ps; the check cycle's residue error bit +425.3 ps (rounders' registered residue checks connected; 13,893 cells and +357.4 ps with them unconnected, -291.2 ps with them in the round stage) | `bash syn/run_synth.sh edge ogv_div_lane` |
+| divide lane core alone, synthesis (slow corner, post-synthesis) | 400 MHz | 16,645 cells, 1,956 um2, setup WS +367.9 ps (check cycle: the residue error bit of half 0, from the quotient register), TNS 0, hold WS +48.0 ps (rounders through the one `ogv_fp_round` module with `REG_CHK = 1`); an earlier revision, with `ogv_fp_round_reg` (not re-run on the revision just before this change): 17,199 cells, +397.3 ps (unpack stage), the check cycle's residue error bit +425.3 ps (13,893 cells and +357.4 ps with the rounders' checks unconnected, -291.2 ps with them in the round stage) | `nice -n 10 env NUM_CORES=2 bash syn/run_synth.sh edge ogv_div_lane` |
 | main configuration, synthesis (RTL of commit c5606a2: history buffer in, before the divide, misc, residue, lane-compare and indexed-access changes) | 400 MHz | 848,752 cells, 107,322 um2, setup WS -438.2 ps, TNS -270,106.5 ps, hold WS -1.9 ps (post-synthesis, slow corner; not met: see known issues) | `make synth` |
 
 ## Known issues
@@ -313,26 +378,9 @@ them and fails on any other failure. Tests named in the other lists of this
 section pass and are not accepted as failures.
 
 Failing tests:
-- `top::TestMiscCvtResidue`: the converters' residue checks, their
-  injection through SAF_INJECT PIPE 3 (blocks 7, 10 and 11) and their
-  reports to the safety manager are specified (misc and convert pipe
-  chapter, Residue checking) but not in this build: no injected CVT
-  completes MCHECK and no report is seen (both configurations).
-- `misc_cvt::cvt_residue`: the converter core's residue checks and their
-  injection (`inj_i`, `res_err_o`, `chk_err_o`; misc and convert pipe
-  chapter, Residue checking) are specified but not in this build: the
-  test cannot run and fails on the missing ports.
-- `lsu::test_throughput_unaligned`: an unaligned load stream keeps 79.1% of
-  R beats busy in the LSU bench (85% figure): an unaligned 16-beat load takes
-  three bursts, so 16 bursts in flight hold about 91 beats against the
-  100-cycle latency.
+- None: every test of `make test` passes.
 
 Features of the specification that this build does not contain:
-- Misc and convert pipe: no residue check is taken: the converters' rounders carry their check, but taking it
-  in the slot's last stage misses 400 MHz (setup WS -444.6 ps, measured with `bash
-  syn/run_synth.sh edge ogv_misc_syn` on the revision that connected it), so the
-  hook (machine check RESIDUE of the completion) is driven low; the
-  integer-to-FP normalization and the FP-to-integer path have no check.
 - Divide and square root commands are not FMA-pipe commands: they never
   take the lane-compare diagnostic.
 - Divide lane: the injection of a half (SAF_INJECT pipe 3, block BLK_DIV)
@@ -347,10 +395,48 @@ Features of the specification that this build does not contain:
   `out_valid_o` rises (divide and square root chapter, Residue check); the
   lane bench's residue test expects it there.
 - Clock gating of idle pipes: `test_en_i` has no consumer.
-- Coverage, mutant and formal-in-CI targets of the sign-off section
-  (`make formal` exists and runs outside CI).
+- `make coverage` fails (it is not in the CI command for that reason, and
+  for its time): the test plan's tininess cases, ILLEGAL per legality rule
+  and FENCE with write responses outstanding are not measured (the
+  scoreboard sees per-instruction flags and no AXI channel), and three
+  `vl_shape` bins are never hit (VL 0 with LMUL 2 and SEW 32, LMUL 4 and
+  SEW 16, LMUL 8 and SEW 64). The line and branch figures of `rtl/` meet
+  the 90%.
+- Mutants (`make mutants`, not in CI): 10 of the 30 faults have not been
+  run (m02, m03, m04, m05, m07, m09, m15, m19, m20, m23), and 4 survived
+  with no new test and no eqy or mcy proof yet: m01 (`ogv_fma_align`:
+  the aligned addend's least significant bit cleared; `fma_lane --quick`
+  passed, the CI-mode volume was not run on it), m17 (`ogv_commit`: a
+  watchdog machine check reports the stalled instruction's element
+  instead of 0), m25 (`ogv_cmd`: a front-end watchdog MCHECK uop keeps
+  the previous result field), m28 (`ogv_perf`: the stall counter never
+  reaches its status register; no test reads it). m25 may be equivalent
+  at the ports (an MCHECK response carries no result), which is not
+  proved. `lsu`, `cmd`, `commit`, `common`, `regs` and `fma_lane` faults
+  were killed by their benches (table); m30 made `regs::test_regs_traffic`
+  hang, which the bench does not bound (its two simulations were stopped
+  by hand).
 
 Weaknesses found by tests, probes and review:
+- Units under 90% line or branch coverage (`make coverage`): common
+  64.5% of lines, divsqrt 79.4% of lines, pkg 12.3% of lines and 0.0% of
+  branch arms, regs 89.7% of branch arms (`ogv_regs_file`, `ogv_regs_axil`:
+  lines in `build/coverage/uncovered.txt`). In common, divsqrt and pkg the
+  lines never reached are almost all in package functions
+  (`ogv_common_pkg`, `ogv_div_tab_pkg`, `ogv_pkg` and the units' packages),
+  most of them constant functions that Verilator evaluates at
+  elaboration, so no simulation can count them; which of them are used
+  only at elaboration has not been checked function by function, so they
+  are not excluded. Without the package files: common 95.2 / 100, divsqrt
+  98.5 / 98.5, regs 91.9 / 89.7 (lines / branch arms).
+- Formal proofs without a concurrent twin run in Verilator (test plan,
+  Formal proofs): the fixed-priority arbiter's five properties are
+  deferred immediate assertions in `ogv_arb_chk` (the cell has no clock);
+  the FIFO's data-order property (`a_data`) and the credit counter's value
+  after reset (`a_init`) are proved but have no assertion in the bound
+  checkers; the proofs' induction invariants on internal pointers
+  (`a_rptr_range`, `a_wptr_range`, `a_ptr_count`, `a_trk_*`, `a_ptr_range`,
+  `a_fair_inv`) are proof aids with no checker twin.
 - The gate-level netlist test (`make gls`) runs without delays (the cells'
   specify blocks unused) on the netlist before placement (no clock tree,
   no layout buffering): it checks function and reset, not timing, and the
@@ -382,7 +468,9 @@ Weaknesses found by tests, probes and review:
   in the whole unit (top-level tests): the register-file bench drives the FMA
   write ports without the bank hold.
 - An FMA uop issues only when every FMA pipe queue has room, so one full
-  queue stalls issue even when the other pipe could take the uop.
+  queue stalls issue even when the other pipe could take the uop; with two
+  pipes, while the push register holds an FMA uop, every queue needs two
+  free entries (its pipe is chosen only in the push cycle).
 - Misc and convert pipe: the scoreboard does not reserve its writes at a
   fixed latency as it does for the FMA pipes; the pipe checks WAW and WAR at
   write time (like the load path), so its latency is fixed only while its
@@ -406,15 +494,28 @@ Weaknesses found by tests, probes and review:
   and packing, the result multiplexers after the rounders or the pipe's
   operand and hold registers (FMA lane chapter, Residue checking). The LZA
   check is a leading-one position check, not a residue.
+- The converter residue checks do not cover: in the integer-to-FP path the
+  two's complement negation of a negative source, a leading-zero count too
+  small (the leading one left below the top), the exponent and the sticky
+  OR; in the FP-to-integer path the guard and sticky OR trees, the rounding
+  decision, the range comparison (its own magnitude adder) and the
+  saturation multiplexer (a saturated result is not checked for its
+  increment); the rounder's exponent, overflow, packing and special-result
+  multiplexers; the short operations of the misc pipe have no residue check
+  (misc and convert pipe chapter, Residue checking). The converter
+  injection was exercised only in probes, not in the suite: a stand-alone
+  SystemVerilog bench of `ogv_misc_cvt` (one arming per block and slot gave
+  one `res_err_o` pulse with `out_valid_o` and one `chk_err_o` pulse of that
+  checker a cycle later), and a top-level probe in both configurations
+  (SAF_INJECT into blocks 7, 10 and 11 at lane 0 slot 0 and at the last lane
+  slot 1 before a CVT FP32 to FP32, int32 to FP32 or FP32 to int32: MCHECK
+  RESIDUE with zero flags, SAF_SYND bit 0, SAF_FIRST as written, SAF_CNT(0)
+  and SAF_RCNT(block) 1, fault level 2). The suite has no test of the
+  convert checks yet, and no test of an injected convert check in the
+  cycle of a flush.
 - The residue logic takes the lane from 42,679 to 62,931 cells and its worst
   setup slack from +351.3 ps to +169.2 ps (a residue checker; the worst
   datapath register is at +200.0 ps) in the stand-alone lane synthesis.
-- Issue decision misses 400 MHz: the issue unit alone (main configuration,
-  slow corner, post-synthesis) has a worst setup slack of -2,144.5 ps (TNS
-  -6,039,561 ps); the worst paths go from the uop's fields through the
-  issue decision and the pipe choice to the queue push (queued-lane-cycle
-  counters, queue entries). The decision is not registered yet (no attempt
-  made; figures and procedure in the scoreboard and issue chapter, Timing).
 - Main configuration misses 400 MHz after synthesis (`make synth`, RTL of
   commit c5606a2): setup WS -438.2 ps, TNS -270,106.5 ps. The worst paths
   are the issue decision (from the front end's registered uop through the
@@ -436,9 +537,29 @@ Weaknesses found by tests, probes and review:
   post-synthesis (no placement or wires) and predates the divide, misc,
   residue, lane-compare and indexed-access changes; the RTL of this build
   has not been synthesized whole. The post-synthesis hold figure has no
-  clock tree. A version of the issue unit with the FMA queue push
-  registered one cycle after the decision was built but not measured and is
-  not in this build.
+  clock tree.
+- Issue unit misses 400 MHz alone (`bash syn/run_synth.sh edge
+  ogv_issue_syn`, scoreboard and issue chapter, Timing). Best figure, the issue stages of
+  this build (issue register ahead of the decision, decision and pipe
+  choice from registers; RTL of commit a90c0c7): 93,275 cells, setup WS
+  -175.6 ps, TNS -279,188.0 ps (push-register revision, RTL of commit
+  b015cd9: -2,185.4 ps, -6,450,452.5 ps). Remaining worst path: from the
+  stage records' slots (`fma_flt_slot_i`, input at 500 ps) through the pipe
+  choice's record compares, maxima and start estimates to the enables of
+  the pipe-0 queue entries (2,656.2 ps arrival against 2,480.6 ps
+  required). Not yet examined on that netlist: the scoreboard's read
+  counts, which missed by 733.9 ps on the push-register netlist (bank-phase
+  register through the FMA sequencer's launch checks and the per-slot sum
+  of read events, a chain of conditional increments, into `rdcnt`;
+  unchanged by this build). The wrapper gives every port 20% of the
+  period; inside the whole design the stage records come from registers.
+- Safety-monitor configuration FMA kernel: with the push register in the
+  decision's next cycle top::TestPerfFmaKernel in CONFIG 1 took 3,509 cycles
+  (1.14 FMAs/cycle) against 3,259 cycles (1.23) with the one-cycle decision.
+  In this build the single pipe's FMA push is back in the decision cycle
+  (behind the issue register); the figure has not been measured again
+  (`python dv/tests/top/run.py --config 1 --tests test_perf_fma_kernel`; no
+  target in that configuration).
 - Widening FMA: the addend format select lowers the lane's worst S1 slack
   from +475.9 ps to +351.3 ps (still met); the pipe operand stage with the
   16-to-32-bit addend converter has not been timed.
@@ -458,14 +579,21 @@ Weaknesses found by tests, probes and review:
 - An uncorrectable error in an index beat is reported (MCHECK ECC_UE) only
   when the beat is read before the instruction completes; a gather or scatter
   that faults earlier completes with its access fault.
+- The carried boundary beat of consecutive unit-stride loads (LSU chapter,
+  Loads) serves two streams and eight claimed beats in flight; a third
+  interleaved unaligned stream reads the shared beat again. Its lookup is on
+  the AR load path (timed inside `ogv_lsu_ld_ctl` alone, see the results
+  table, as the write-order compares inside `ogv_lsu_st_axi`); the read
+  stage's carried-beat multiplexer in `ogv_lsu_ld_data` has not been timed. Its
+  store-acknowledge rule is tested by `lsu::test_carry_order` only (the
+  other memories read at R time, so a stale carried beat would not show
+  there).
 - The index readers and the element-address queue and buffer have not been
   synthesized or timed; the scan's check stage now also selects the indexed
   element address.
 - The random mix with gathers and scatters has been run on the quick seeds
   and on one long-run seed per configuration (`run.py --long` seeds 41 and
   42, 2,000 commands); the other long-run seeds have not been run with it.
-- `ogv_lsu_ld_ctl` has grown past 700 lines with the indexed path (queue of
-  element addresses, offsets per landing entry) and is due to be split.
 - A corrected VRF error is reported on every read of the word; corrected
   data is not written back.
 - The VRF macros' behaviour on a read and a write of the same address in one
@@ -536,13 +664,14 @@ Weaknesses found by tests, probes and review:
 - The FMA-kernel figure with a trap enabled does not count history-buffer
   pushes; that every destination beat saves follows from the save rule
   (the commit and top-level trap tests check saves and restores).
-- The load-store unit issues every write burst with one AWID, so the
-  testbench memory's out-of-order write responses are never exercised at
-  the top level or in the LSU bench; read reordering is (each test logs the
-  counts, `top::TestLdstUnit` and `lsu::test_random` check them). The LSU
-  bench's directed tests that use the latency subordinate without its
-  end-of-test check (for example `lsu::test_load_errors`,
-  `lsu::test_fault_race`) do not log how much their memory reordered.
+- The testbench memories apply writes in W order, whatever their AWIDs, so
+  a store that did not wait for an overlapping older store of another AWID
+  (LSU chapter, Write order across IDs) would still leave the right data in
+  them; `lsu::test_write_order` checks the wait itself (AW against B
+  cycles), no data test can fail on it. The LSU bench's directed tests that
+  use the latency subordinate without its end-of-test check (for example
+  `lsu::test_load_errors`, `lsu::test_fault_race`) do not log how much their
+  memory reordered.
 - `make test` shares its job slots through a pipe: a suite stopped at its
   time-out loses the slots it held, so the suites still running go on with
   fewer (the run fails anyway on the time-out). A Verilator build holds one

@@ -356,7 +356,7 @@ Only what was run is listed; each figure names the command that measured it.
 | ECC error to fault level / fault interrupt | within 8 cycles | 2 / 4 cycles from the checker (both configurations) | `make test` (top::TestEccFault) |
 | FMA residue checks against planted faults (each in a copy of the repository) | - | 5 of 6 faults flagged by the checkers (adder, normalizer, multiplier, aligner, rounder; the sixth, a split-mode carry kill one bit lower, changed no result and no residue in the run: by reasoning that carry is always 0); FMA lane chapter, Residue checking | `python dv/tests/fma_lane/run.py --quick` on each copy |
 | residue error to fault level / fault interrupt | within 8 cycles | 2 / 4 cycles from the checker (both configurations) | `make test` (top::TestResidueFault) |
-| lane-compare mismatch (injected) to fault level / fault interrupt | within 8 cycles | 2 / 4 cycles from the compare at writeback (both configurations) | `make test` (top::TestLaneCompare) |
+| lane-compare mismatch (injected) to fault level / fault interrupt | within 8 cycles | 2 / 4 cycles from the stimulus (the compare cycle C8 of the first pass of beat 0, eight cycles after its launch), every injected case, both configurations | `make test` (top::TestLaneCompare) |
 | lane-compare test against planted faults (each in a copy of the repository, CONFIG 1) | - | 2 of 2 flagged: the written high half taken from the first pass's copy (register file against the model), the compare blind to results (MCHECK response, LC_STATUS and syndrome checks); a compare blind to flags was not planted (no test makes only the flags differ). Four-pass FP16/BF16: 3 of 3 flagged: the one-lane 16-bit compare blind to results (MCHECK response, LC_STATUS, syndrome); the 16-bit half of a pass taken from the copy bit (register file against the model); each unit written from the neighbouring element's pass with one lane (not flagged by the test as it then was, whose only register-file compare came at the end after later cases had overwritten the results; flagged once the test compared the register file after every armed case) | `python dv/tests/top/run.py --config 1 --tests test_lane_compare` on each copy |
 | load control alone (`ogv_lsu_ld_ctl`: scan, burst generator, carried beats, slot table), CONFIG 0, synthesis (slow corner, post-synthesis) | 400 MHz | 50,922 cells, 6,819.8 um2, setup WS +639.8 ps (store-range input to a slot's outstanding-burst counter through the AR load decision), TNS 0, hold WS +48.3 ps | `bash syn/run_synth.sh edge ogv_lsu_ld_ctl` |
 | store AXI side alone (`ogv_lsu_st_axi`: AWID per store, write order across IDs, B per ID), CONFIG 0, synthesis (slow corner, post-synthesis) | 400 MHz | 22,673 cells, 2,650.9 um2, setup WS +643.9 ps (store-range input through the AW load decision to the element-address read port), TNS 0, hold WS +50.5 ps | `bash syn/run_synth.sh edge ogv_lsu_st_axi` |
@@ -627,11 +627,10 @@ Weaknesses found by tests, probes and review:
   assumes the flip lands on the FMA's first beat (a later beat would add to
   the figure, not hide a delay). The flush-cycle sweep of
   `top::TestResidueFault` still places the check cycle one cycle before the
-  safety manager's residue report.
-- `top::TestLaneCompare` measures its fault latency from the compare's
-  registered report plus one cycle (a design signal), not from the stimulus
-  as `top::TestEccFault` and `top::TestResidueFault` now do; a late compare
-  report would not be seen by that figure.
+  safety manager's residue report. `top::TestLaneCompare` starts at the
+  first FMA-pipe VRF read after arming plus the eight cycles to the
+  writeback stage, where the compare runs; it assumes the flip lands on the
+  first pass of beat 0 (which SAF_FIRST confirms: BLOCK 0, SUB 0).
 - Verilator is two-state: the `$isunknown` checks of the protocol checkers
   cannot fire in these runs.
 - History buffer: only one buffer bank has been synthesized and timed

@@ -869,8 +869,7 @@ Not yet covered
   later beat or in the second pass, vector-scalar and widening
   injections, a diagnosed instruction with a trapping element; residue
   checks of the divide lane's rounders apart from the recurrence check (one
-  injection flips both) and of the converters (not taken, hook only); ECC injection on a partial-beat load
-  merge; a watchdog expiry while trapped; simultaneous read and write
+  injection flips both); ECC injection on a partial-beat load merge; a watchdog expiry while trapped; simultaneous read and write
   timeouts.
 - ``irq_done_o`` and the register block beyond REG_ID and REG_VERSION.
 - The cover points listed as not measured above (Cover points).

@@ -378,7 +378,25 @@ them and fails on any other failure. Tests named in the other lists of this
 section pass and are not accepted as failures.
 
 Failing tests:
-- None: every test of `make test` passes.
+- `top::TestStoreFwd`: fails in CONFIG 1 on its CI seed (12), MVVV case
+  only: store completion 5 cycles after L against the chapter's 4, and the
+  beat read from the VRF in L + 2, not L + 1. The cause is the stimulus, not
+  the RTL: the test keeps the command stream's random gaps (probability 0.2
+  per cycle on `s_cmd`), and on this seed three gap cycles fall between the
+  MVVV's frame and the store's two-beat frame. The store is then decided in
+  L + 1 (its reader looks from L + 2), so the chapter's precondition (the
+  store's reader already waits for the beat) does not hold. Front end and
+  issue register take 3 cycles from each frame's last beat to its decision,
+  for both instructions; the margin (at most two gap cycles between the
+  frames) is the same as before the issue register. The gaps are drawn one
+  per clock cycle whatever the traffic, so the issue register's cycle, which
+  moves every later case in time, moved them against the instructions
+  (reasoned from the trace; the run before the issue register was not
+  traced). With `cmd_gap = 0` (on a copy of the test) all eight cases meet
+  the chapter on seed 12; seeds 22, 32, 42 and 52 pass with the gaps. The
+  test has to keep the command stream free of gaps between a producer and
+  its store (or measure from the store's decision) before it can check the
+  relation on every seed.
 
 Features of the specification that this build does not contain:
 - Divide and square root commands are not FMA-pipe commands: they never

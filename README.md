@@ -390,13 +390,14 @@ Failing tests:
   for both instructions; the margin (at most two gap cycles between the
   frames) is the same as before the issue register. The gaps are drawn one
   per clock cycle whatever the traffic, so the issue register's cycle, which
-  moves every later case in time, moved them against the instructions
-  (reasoned from the trace; the run before the issue register was not
-  traced). With `cmd_gap = 0` (on a copy of the test) all eight cases meet
-  the chapter on seed 12; seeds 22, 32, 42 and 52 pass with the gaps. The
-  test has to keep the command stream free of gaps between a producer and
-  its store (or measure from the store's decision) before it can check the
-  relation on every seed.
+  moves every later case in time, moved them against the instructions:
+  traced on the same seed with the RTL before the issue register, frame to
+  decision takes 2 cycles for both instructions, one gap cycle falls between
+  the frames and the case meets the chapter. With `cmd_gap = 0` (on a copy
+  of the test) all eight cases meet the chapter on seed 12; seeds 22, 32, 42
+  and 52 pass with the gaps. The test has to keep the command stream free of
+  gaps between a producer and its store (or measure from the store's
+  decision) before it can check the relation on every seed.
 
 Features of the specification that this build does not contain:
 - Divide and square root commands are not FMA-pipe commands: they never

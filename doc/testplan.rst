@@ -225,6 +225,12 @@ test_smoke               configuration commands, SUPP, IRQ flag, host tags,
 test_setvl               SETVL with AVL 0, 1, VLMAX - 1, VLMAX, VLMAX + 1,
                          65535 for every SEW and LMUL; granted VL used by the
                          next access
+test_cover_points        cover-point cases no other test reaches: a vector
+                         command at VL 0 with LMUL 2 / SEW 32, LMUL 4 / SEW
+                         16, LMUL 8 / SEW 64; FP32 FMA and DIV tininess
+                         cases (tiny and exact, tiny and inexact, FMA
+                         rounding up to the smallest normal in RNE, RUP and
+                         RMM); FENCE sent once an older store's AW is taken
 test_fma_fp64            FP64: 12 functions x 5 static modes and the dynamic
                          mode x vector-vector and vector-scalar, special values
                          and subnormals
@@ -670,11 +676,33 @@ outstanding (``c_rst_rd_out``, ``c_rst_wr_out``); ``s_cmd`` stalled and then
 accepted, and ``m_rsp`` stalled with a response waiting and then accepted
 (``c_stall`` of each AXI4-Stream checker).
 
-Listed and not measured (the report fails them): the tininess cases (tiny
-and exact, tiny and inexact, rounding up to the smallest normal; the
-response carries the instruction's flags, not an element's), ILLEGAL per
-legality rule (one ILLEGAL bin counts every rule) and FENCE with write
-responses outstanding (the scoreboard does not see the AXI channels).
+- ``tininess``: per element of an OK FMA or DIV command whose result is
+  zero, subnormal or of the smallest normal magnitude, recomputed with the
+  reference model's element functions on the operands before the command:
+  tiny and exact (a subnormal result without NX), tiny and inexact (UF: the
+  programming model detects tininess after rounding), and rounding up to the
+  smallest normal (the smallest normal with NX and no UF while the result in
+  RTZ is under it: tiny before rounding, not after), for FMA and DIV (5
+  bins; DIV has no rounding-up bin: a quotient of two p-bit significands
+  under the smallest normal is at most the p-bit value one unit in the last
+  place below it, so it is tiny after rounding in every mode);
+- ``illegal_rule``: every ILLEGAL command counted by the legality rule of
+  the front-end chapter (Legality) that the reference model names
+  (malformed frame, class or function, vector reserved bits 47:40, RM 5 or
+  6, FMT against SEW, VD, VS1 and VS2 alignment, WIDEN form, widening
+  overlap, VSCALAR or WIDEN on a memory access, base address above 32 bits,
+  configuration reserved bits, SETVL SEW 8, SETRM above 4; 15 bins); the
+  divide and misc chapters' own rules count only in ``trap_cause``;
+- ``fence_writes_outstanding``: a FENCE command word taken on ``s_cmd``
+  while AXI write bursts are open (AW taken, B not returned; they are older
+  stores', released at their commit). Counted by a port monitor of the
+  coverage mode (``dv/coverage/ogv_cover_mon.py``), as the scoreboard does
+  not see the AXI channels.
+
+``test_cover_points`` reaches the bins no other test reaches: VL 0 at LMUL 2
+and SEW 32, LMUL 4 and SEW 16, LMUL 8 and SEW 64; the FP32 FMA and DIV
+tininess cases; a FENCE sent once the first AW of an older store of a whole
+LMUL 8 group has been taken.
 
 Mutants
 -------
@@ -827,4 +855,3 @@ Not yet covered
   merge; a watchdog expiry while trapped; simultaneous read and write
   timeouts.
 - ``irq_done_o`` and the register block beyond REG_ID and REG_VERSION.
-- The cover points listed as not measured above (Cover points).

@@ -30,3 +30,9 @@ class OgvEnv(uvm_env):
         self.driver.seq_item_port.connect(self.seqr.seq_item_export)
         self.driver.ap.connect(self.sb.cmd_export)
         self.rsp_mon.ap.connect(self.sb.rsp_export)
+
+    async def run_phase(self):
+        # coverage mode only: the FENCE cover point needs the AXI write channel
+        if self.sb.cover:
+            from ogv_cover_mon import watch_fence
+            await watch_fence(self.dut, self.sb.cover)

@@ -24,6 +24,7 @@ import fnmatch
 import json
 import os
 import pathlib
+import re
 import shutil
 import subprocess
 import sys
@@ -55,6 +56,13 @@ def read_exclusions():
             srcs, _ = ur.read_file_list(ROOT / arg.strip())
             for s in srcs:
                 out.append((str(pathlib.Path(s).resolve().relative_to(ROOT)), None, None, n))
+        elif kind == "function":
+            path, _, name = arg.strip().partition(":")
+            rng = function_lines(ROOT / path, name.strip())
+            if rng is None:
+                bad.append(f"exclusions.txt:{n}: no function {name.strip()!r} in {path}")
+                continue
+            out.append((path, rng[0], rng[1], n))
         elif kind == "file":
             path, _, rng = arg.strip().partition(":")
             lo = hi = None
@@ -65,6 +73,23 @@ def read_exclusions():
         else:
             bad.append(f"exclusions.txt:{n}: unknown kind {kind!r}")
     return out, bad
+
+
+def function_lines(path, name):
+    """(first, last) line of the one SystemVerilog function called name in the
+    file (its `function` line to its `endfunction` line), or None when the file
+    has no such function or more than one."""
+    if not path.is_file():
+        return None
+    lines = path.read_text().splitlines()
+    head = re.compile(r"^\s*function\b.*\b" + re.escape(name) + r"\s*\(")
+    found = [k for k, t in enumerate(lines, 1) if head.search(t)]
+    if len(found) != 1:
+        return None
+    for k in range(found[0], len(lines) + 1):
+        if re.match(r"^\s*endfunction\b", lines[k - 1]):
+            return found[0], k
+    return None
 
 
 def excluded(excl, rel, line, used):

@@ -231,10 +231,15 @@ the line or branch figure of `rtl/` is under the requirements' 90%, when a
 cover point has a bin never hit, for a point the scoreboard cannot observe,
 and when a coverage file, `verilator_coverage` or an exclusion's reason is
 missing. The only exclusions are in `dv/coverage/exclusions.txt`, each with
-its reason (today: the bound checkers of `rtl/ogv_chk.f`). A line counts
+its reason (today: the bound checkers of `rtl/ogv_chk.f`, and 22 package
+and module functions named one by one, each called only with constant
+arguments, so evaluated at elaboration, or called nowhere; a function
+called with a signal is never excluded). A line counts
 once however many instances and parameter sets share it; a branch arm
 (`if`, `else`, `case` item) likewise. The cover points are those of the test
-plan (Cover points).
+plan (Cover points); the FENCE point is counted by a port monitor of the
+coverage mode (`dv/coverage/ogv_cover_mon.py`), the others by the
+scoreboard.
 
 `make test` (`dv/run_tests.py`) starts the nine suites at once. They share
 one pool of job slots, as many as the cores the process may use

@@ -213,12 +213,13 @@ top level again (20 of the 30 took 43 min one after the other with two job
 slots, each top-level one about 4 min), and it fails today (survivors
 below). The test plan (Mutants) describes the table.
 
-`make coverage` is a separate target, not part of the CI command: it fails
-today (cover points below), and it took 30 min on its own with two job
-slots (`TEST_JOBS=2 make coverage` on the 8-core development machine with
-a load average of about 18: Verilator coverage builds of 614 s for CONFIG
-0 and 363 s for CONFIG 1, one after the other, and 1,790 s in all for the
-top suite). It runs the top suite's CI-mode tests (`python
+`make coverage` is a separate target, not part of the CI command. It
+passes on the RTL of commit 28aa4d8 (figures in the results table) and took
+21 min 21 s with two job slots (`time TEST_JOBS=2 make coverage` on the
+8-core development machine, load average about 11 falling to 4; the top
+suite 1,277 s of it, the two Verilator coverage builds one after the
+other). Earlier, at a load average of about 18, it took 30 min (builds of
+614 s for CONFIG 0 and 363 s for CONFIG 1, 1,790 s for the top suite). It runs the top suite's CI-mode tests (`python
 dv/run_tests.py --coverage`: the same 116 simulations, the same accepted
 failures) on builds with `--coverage-line --coverage-user` (no toggle
 coverage) in `build/dv/cov0` and `cov1`; every simulation keeps its
@@ -329,8 +330,8 @@ Only what was run is listed; each figure names the command that measured it.
 | figure | requirement | measured | command |
 |---|---|---|---|
 | SymbiYosys proofs of the common cells (FIFO DEPTH 1/3/4, round-robin arbiter N 3/4/5, fixed-priority arbiter N 1/5/8, credit counter MAX 1/5/8 and INIT 2) | every proof decided and passing | 13 of 13 tasks proved, 12 s wall time (8-core machine, load average about 14) | `make formal` |
-| line and branch coverage of `rtl/` (top-level CI-mode tests, both configurations merged; bound checkers excluded; RTL of main at 085f92c, before the four-generation scoreboard, store-data forwarding and 16-bit lane-compare merges) | 90% of lines and branches | lines 92.0% (4,072 of 4,427), branch arms 95.3% (1,674 of 1,756); per unit, lines / branches: cmd 92.6 / 95.8, commit 96.7 / 97.5, common 64.5 / 86.1, divsqrt 79.4 / 98.5, fma 98.5 / 99.3, fpu_common 95.8 / 100, issue 97.8 / 98.0, lsu 97.3 / 98.8, misc 96.0 / 96.7, pkg 12.3 / 0.0, regs 91.9 / 89.7, safety 95.0 / 100, top, vrf 100 / 100, wb 100 / 96.4. The package files (`*_pkg.sv`) hold 424 of the lines (144 reached) and 52 of the branch arms (3 reached); without them 98.1% / 98.1% (not an exclusion, see known issues) | `make coverage` |
-| test plan cover points (same runs, same RTL) | every bin hit | SystemVerilog cover properties 6 of 6 hit; scoreboard points: 10 of 11 with every bin hit (`fma_op` 480 of 480, `fma_widen` 16 of 16, `vl_shape` 45 of 48); 3 points not measured | `make coverage` |
+| line and branch coverage of `rtl/` (top-level CI-mode tests, 124 simulations, both configurations merged; exclusions of `dv/coverage/exclusions.txt`: bound checkers and 22 functions called only with constant arguments or nowhere; RTL of commit 28aa4d8) | 90% of lines and branches | lines 94.7% (4,177 of 4,411), branch arms 97.7% (1,718 of 1,758); per unit, lines / branches: cmd 92.6 / 95.8, commit 96.7 / 97.5, common 100 / 100, divsqrt 79.4 / 98.5, fma 98.5 / 98.9, fpu_common 95.8 / 100, issue 98.1 / 95.9, lsu 98.5 / 98.8, misc 96.9 / 96.2, pkg 42.9 (6 of 14) / no branch arm, regs 92.4 / 89.7, safety 97.7 / 100, top 100 / 100, vrf 100 / 100, wb 100 / 100; units under 90%: divsqrt, pkg (lines), regs (branches), see known issues | `make coverage` |
+| test plan cover points (same runs, same RTL) | every bin hit | SystemVerilog cover properties 6 of 6 hit; scoreboard and port-monitor points 14 of 14 with every bin hit (`fma_op` 480 of 480, `fma_widen` 16 of 16, `vl_shape` 48 of 48, `tininess` 5 of 5, `illegal_rule` 15 of 15, `fence_writes_outstanding` 1 of 1); `coverage: PASS` | `make coverage` |
 | mutants (`dv/mutants/mutants.tsv`: 30 one-line faults, 18 control and 12 datapath) | every mutant killed or proved equivalent, at most two waived | 20 of 30 run: 16 killed, 4 survived (m01 FMA aligner, m17 and m25 watchdog machine-check fields, m28 performance stall counter); 10 not run (m02, m04, m07, m15 divide lane; m09 converter; m03, m05, m19, m20, m23 misc and divide units at the top level) | `make mutants` (`--ids` per group, two job slots) |
 | FMA lane against SoftFloat / ml-dtypes | - | 624,923 element triples (FP64, FP32, FP16, BF16, widening FP16/BF16 with FP32 addends), 0 mismatches, 0 residue checker errors (every checker of both paths on every beat) | `make test` (suite fma_lane) |
 | divide lane (`ogv_div_lane`) against SoftFloat / the exact BF16 path | - | CI mode (3,000 random elements per format and operation): 46,880 elements (FP64, FP32, FP16, BF16 division and square root, directed and random, every rounding mode), 0 mismatches; latencies FP64 32 / 29, FP32 18 / 14, FP16 11 / 8, BF16 10 / 6 (division / square root), 4 for special operands, as the chapter's table | `make test` (suite divsqrt) |
@@ -399,13 +400,6 @@ Features of the specification that this build does not contain:
   `out_valid_o` rises (divide and square root chapter, Residue check); the
   lane bench's residue test expects it there.
 - Clock gating of idle pipes: `test_en_i` has no consumer.
-- `make coverage` fails (it is not in the CI command for that reason, and
-  for its time): the test plan's tininess cases, ILLEGAL per legality rule
-  and FENCE with write responses outstanding are not measured (the
-  scoreboard sees per-instruction flags and no AXI channel), and three
-  `vl_shape` bins are never hit (VL 0 with LMUL 2 and SEW 32, LMUL 4 and
-  SEW 16, LMUL 8 and SEW 64). The line and branch figures of `rtl/` meet
-  the 90%.
 - Mutants (`make mutants`, not in CI): 10 of the 30 faults have not been
   run (m02, m03, m04, m05, m07, m09, m15, m19, m20, m23), and 4 survived
   with no new test and no eqy or mcy proof yet: m01 (`ogv_fma_align`:
@@ -422,17 +416,29 @@ Features of the specification that this build does not contain:
   by hand).
 
 Weaknesses found by tests, probes and review:
-- Units under 90% line or branch coverage (`make coverage`): common
-  64.5% of lines, divsqrt 79.4% of lines, pkg 12.3% of lines and 0.0% of
-  branch arms, regs 89.7% of branch arms (`ogv_regs_file`, `ogv_regs_axil`:
-  lines in `build/coverage/uncovered.txt`). In common, divsqrt and pkg the
-  lines never reached are almost all in package functions
-  (`ogv_common_pkg`, `ogv_div_tab_pkg`, `ogv_pkg` and the units' packages),
-  most of them constant functions that Verilator evaluates at
-  elaboration, so no simulation can count them; which of them are used
-  only at elaboration has not been checked function by function, so they
-  are not excluded. Without the package files: common 95.2 / 100, divsqrt
-  98.5 / 98.5, regs 91.9 / 89.7 (lines / branch arms).
+- Units under 90% line or branch coverage (`make coverage`, RTL of commit
+  28aa4d8; the whole of `rtl/` meets the 90%): divsqrt 79.4% of lines, pkg
+  42.9% of lines (6 of 14), regs 89.7% of branch arms. In divsqrt and pkg
+  the lines never counted are `case` items whose statement is a `return`
+  in functions called at run time with signals (`ogv_div_tab_pkg`
+  `qds_thr` and `sqrt_start`, `ogv_div_pkg` `div_digits` and
+  `sqrt_digits`, `ogv_div_res_chk` `rot15`, `ogv_pkg` `fmt_exp_w` and
+  `fmt_man_w`; the same in `ogv_cmd_pkg` `frame_scalars`, `ogv_fpu_pkg`,
+  `ogv_issue_pkg`, `ogv_lsu_pkg` `acc_len` and `esz_log2`, `ogv_misc_pkg`),
+  so they are not excluded. The top suite runs these items (for example
+  every format is divided and square-rooted, and every FMA frame passes
+  `frame_scalars`' FMA item), yet Verilator 5.052 counts none of them,
+  while `case` items that assign (`ogv_lsu_pkg` `elem_of`, on the same
+  SEW input as `esz_log2`) are counted: by this observation Verilator does
+  not count a `case` item's `return` line. Not checked on a reduced
+  example. Without these items divsqrt has 460 of 463 lines. In regs the
+  arms never taken are the AXI_ATTR register's byte-strobe writes and an
+  MPU register's `default` offset (`ogv_regs_file` lines 135 to 158) and
+  the `else` arms of the AXI4-Lite response states (`ogv_regs_axil` lines
+  100 and 112: no test holds BREADY or RREADY low); the lines never
+  reached also hold reads of the shadowed AXI timeout, AXI_ATTR and
+  performance registers (`ogv_regs_file` lines 332 to 355); no top-level
+  test writes AXI_ATTR or reads those registers.
 - Formal proofs without a concurrent twin run in Verilator (test plan,
   Formal proofs): the fixed-priority arbiter's five properties are
   deferred immediate assertions in `ogv_arb_chk` (the cell has no clock);

@@ -226,8 +226,9 @@ passes on the RTL of commit 28aa4d8 (figures in the results table) and took
 8-core development machine, load average about 11 falling to 4; the top
 suite 1,277 s of it, the two Verilator coverage builds one after the
 other). Earlier, at a load average of about 18, it took 30 min (builds of
-614 s for CONFIG 0 and 363 s for CONFIG 1, 1,790 s for the top suite). It runs the top suite's CI-mode tests (`python
-dv/run_tests.py --coverage`: the same 116 simulations, the same accepted
+614 s for CONFIG 0 and 363 s for CONFIG 1, 1,790 s for the top suite).
+It runs the top suite's CI-mode tests (`python dv/run_tests.py
+--coverage`: the same simulations, 124 at commit 28aa4d8, the same accepted
 failures) on builds with `--coverage-line --coverage-user` (no toggle
 coverage) in `build/dv/cov0` and `cov1`; every simulation keeps its
 `coverage.dat` and its counted cover points (`cover_points.json`) in its
@@ -297,7 +298,7 @@ installation included, exit 0; `make test` took 1,474 s (top-level
 builds of 874 s for CONFIG 1 and 1,309 s for CONFIG 0), `formal` 141 s;
 385 tests passed and the one listed failure that failed
 (`lsu::test_throughput_unaligned`) was accepted. On that load the whole
-command is not well under 30 minutes, so `coverage` (30 min alone with
+command is not well under 30 minutes, so `coverage` (21 to 30 min alone with
 two job slots) was not added to it.
 
 Earlier measured time: `.ci/run` in a clean clone of main (commit 1495c0a) with an

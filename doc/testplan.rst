@@ -689,7 +689,8 @@ every simulation of both configurations and fails on any bin never hit.
 
 Counted by the scoreboard (``dv/coverage/ogv_cover_points.py``, enabled by
 the coverage mode only; a command counts when it executes, not when the
-unit is trapped or it is ILLEGAL, except for the ILLEGAL bin):
+unit is trapped or it is ILLEGAL, except for the ILLEGAL bin and
+``illegal_rule``):
 
 - ``fma_op``: every FMA function (12) x format (FP64, FP32, FP16, BF16) x
   effective rounding mode (RNE, RTZ, RDN, RUP, RMM; a dynamic RM counts as

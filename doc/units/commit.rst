@@ -444,6 +444,10 @@ commit_hb_odd        odd ``dst_beats`` with a save: bank 1 is filled behind a
                      waits on bank 1 alone); all beats pushed; a three-beat
                      load's trap restores its two bank-0 and one bank-1
                      entries youngest-first
+commit_wdog_report   a watchdog expiry at the head, then one or two cycles
+                     later (before the trap sequence ends) a trap report of
+                     the load with cause LOAD_SLVERR, element 5 and flags:
+                     MCHECK WATCHDOG with zero element and flags
 ==================== ==========================================================
 
 When the harness does not build (a design without the history-buffer port),

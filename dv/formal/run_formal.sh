@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# Runs every SymbiYosys proof of the common cells (all tasks of each .sby).
+# Runs every SymbiYosys proof under dv/formal (the common cells and the FMA
+# addend-path invariant; all tasks of each .sby).
 # Work folders go under build/common/formal/. Exits non-zero when a tool is
 # missing, when no task is found, or when any task does not prove (FAIL,
 # UNKNOWN, ERROR or time-out all count as failures). The last line is the

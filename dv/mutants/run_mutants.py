@@ -13,7 +13,12 @@ TEST-FAILURES or BROKEN without a failed build); it survives when the runner
 passes. A copy whose old text is not found, a mutant that does not build, a
 runner without a verdict line and a time-out are errors. Results go to
 build/mutants/results.tsv and the summary; the exit status is 1 when a
-mutant survives or an error occurs.
+mutant survives or an error occurs. A survivor whose table result starts
+with "waived:" (the reason follows) counts as waived, not as a failure; the
+table may hold at most MAX_WAIVED such rows (the sign-off section's limit).
+A survivor whose result starts with "equivalent:" names the proof that the
+mutant is equivalent (a SymbiYosys proof run by make formal) and counts as
+equivalent.
 """
 
 import argparse
@@ -28,11 +33,13 @@ from concurrent.futures import ThreadPoolExecutor
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 OUT = ROOT / "build" / "mutants"
+MAX_WAIVED = 2
 COLS = ["id", "kind", "file", "line", "old", "new", "suite", "args", "result"]
 RUNNERS = {"top": "dv/tests/top/run.py", "fma_lane": "dv/tests/fma_lane/run.py",
            "divsqrt": "dv/tests/divsqrt/run.py", "misc_cvt": "dv/tests/misc_cvt/run.py",
            "common": "dv/tests/common/run.py", "cmd": "dv/tests/cmd/run.py",
-           "commit": "dv/tests/commit/run.py", "lsu": "dv/tests/lsu/run.py",
+           "commit": "dv/tests/commit/run.py", "commit_hb": "dv/tests/commit/run_hb.py",
+           "lsu": "dv/tests/lsu/run.py",
            "regs": "dv/tests/regs/run.py", "vrf": "dv/tests/vrf/run.py",
            "issue": "dv/tests/issue/run.py"}
 
@@ -80,6 +87,17 @@ def apply(m, dst):
     return i + 1, None
 
 
+def marked(m, tag):
+    """The text after tag ("waived:" or "equivalent:") of a row's result, up
+    to the first ';' ('' when the result does not start with tag)."""
+    r = m["result"]
+    return r.split(";")[0][len(tag):].strip() if r.startswith(tag) else ""
+
+
+def waiver(m):
+    return marked(m, "waived:")
+
+
 def run_one(m, timeout, jobs):
     dst = OUT / m["id"]
     copy_repo(dst)
@@ -105,6 +123,11 @@ def run_one(m, timeout, jobs):
     if "build failed" in text:
         return m["id"], "error", "the mutant does not build"
     if last == "RESULT: PASS" and r.returncode == 0:
+        if waiver(m):
+            return m["id"], "waived", f"{waiver(m)}; last run: line {line}: {m['suite']} passed"
+        if marked(m, "equivalent:"):
+            return (m["id"], "equivalent",
+                    f"{marked(m, 'equivalent:')}; last run: line {line}: {m['suite']} passed")
         return m["id"], "survived", f"line {line}: {m['suite']} {m['args']} passed"
     if last.startswith(("RESULT: TEST-FAILURES", "RESULT: BROKEN")) or r.returncode != 0:
         # the failing tests and checker messages, without timings and log paths
@@ -124,7 +147,10 @@ def record():
     out = []
     for raw in TABLE.read_text().splitlines():
         f = raw.split("\t")
-        if not raw.startswith("#") and len(f) == len(COLS) and f[0] in res:
+        # a survivor of a waived or proved row keeps the row's reason
+        keep = (f[-1].startswith(("waived:", "equivalent:"))
+                and res.get(f[0], "").startswith("survived"))
+        if not raw.startswith("#") and len(f) == len(COLS) and f[0] in res and not keep:
             f[-1] = res[f[0]].replace("\t", " ")
             raw = "\t".join(f)
         out.append(raw)
@@ -146,6 +172,10 @@ def main():
     if a.record:
         return record()
     rows = read_table()
+    nwaived = sum(1 for m in rows if waiver(m))
+    if nwaived > MAX_WAIVED:
+        print(f"run_mutants: {nwaived} waived mutants in the table, at most {MAX_WAIVED}")
+        return 1
     want = [x for x in a.ids.split(",") if x]
     unknown = [x for x in want if x not in {m["id"] for m in rows}]
     if unknown:
@@ -168,9 +198,10 @@ def main():
     with open(OUT / "results.tsv", "w") as f:
         for mid in sorted(old):
             f.write("\t".join(old[mid]) + "\n")
-    n = {v: sum(1 for _, x, _ in res if x == v) for v in ("killed", "survived", "error")}
-    print(f"mutants: {n['killed']} killed, {n['survived']} survived, {n['error']} errors "
-          f"of {len(res)} run")
+    n = {v: sum(1 for _, x, _ in res if x == v)
+         for v in ("killed", "survived", "equivalent", "waived", "error")}
+    print(f"mutants: {n['killed']} killed, {n['survived']} survived, {n['equivalent']} "
+          f"equivalent, {n['waived']} waived, {n['error']} errors of {len(res)} run")
     return 0 if n["survived"] == 0 and n["error"] == 0 else 1
 
 

@@ -1,7 +1,8 @@
 """Bench setup shared by the register-block tests (ogv_regs_tb).
 
 pclk runs at 100 MHz and clk at 400 MHz with unrelated phases; the AXI4-Lite
-master of cocotbext-axi drives s_axil on pclk.
+master of cocotbext-axi drives s_axil on pclk. Every test runs under a cycle
+watchdog (WATCHDOG_PCLK cycles of pclk): a hang fails the test.
 """
 
 import cocotb
@@ -9,10 +10,13 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Timer
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster, AxiResp
 
+import cycle_watchdog
 import regs_map as R
 
 PCLK_NS = 10.0
 CLK_NS = 2.5
+# Cycle limit of one test: the longest test takes about 2,300 pclk cycles.
+WATCHDOG_PCLK = 20_000
 
 
 def info_bits(src=0, pipe=0, lane=0, block=0, sub=0):
@@ -43,6 +47,7 @@ class RegsEnv:
         cocotb.start_soon(Clock(dut.clk, CLK_NS, unit="ns").start())
         await Timer(3.7, unit="ns")
         cocotb.start_soon(Clock(dut.pclk, PCLK_NS, unit="ns").start())
+        cycle_watchdog.start(dut.pclk, WATCHDOG_PCLK, "regs")
         self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), dut.pclk,
                                   dut.prst_no, reset_active_level=False)
         await ClockCycles(dut.pclk, 4)

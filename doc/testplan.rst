@@ -522,6 +522,11 @@ test_perf_fma_latency    a chain of 64 dependent single-beat MACCs (the
                          cycles per link = steady-state response spacing
                          from link 16 to link 63; targets <= 6 (FP32, FP16,
                          BF16) and <= 7 (FP64)
+test_perf_stall          PERF_STALL against the stall cycles the test counts
+                         on the front end's uop handshake into issue (valid
+                         and not ready) over 3 loads, 16 dependent FP64
+                         MACCs and a store: equal, at least one per
+                         dependent link, below the PERF_CYCLES difference
 test_perf_axpy           unit-stride FP32 axpy, LMUL 8 strips, fixed 100-cycle
                          read latency (in-order memory, no back-pressure):
                          R beats / cycles from the first AR to the last R
@@ -588,7 +593,8 @@ Formal proofs
 ``make formal`` (``dv/formal/run_formal.sh``, part of the CI command) proves
 the common cells' control properties with SymbiYosys (mode prove, smtbmc
 with yices), each in a wrapper of immediate assertions under
-``dv/formal/<cell>/``. The requirements ask for each proved property to be
+``dv/formal/<cell>/``, and the invariant of the FMA addend path that makes
+the mutant m01 equivalent (``dv/formal/fma_align/``, see Mutants). The requirements ask for each proved property to be
 written also as concurrent SVA and run in Verilator; the bound checkers of
 ``rtl/common/chk`` (bound into every instance by ``common_bind.sv``, built
 into every bench and the top level with assertions on) hold them as
@@ -602,8 +608,12 @@ ogv_fifo       a_empty_consistent       ogv_fifo_chk.a_empty_consistent
 ogv_fifo       a_full_consistent        ogv_fifo_chk.a_full_consistent
 ogv_fifo       a_count_step             ogv_fifo_chk.a_count_step
 ogv_fifo       a_head_stable            ogv_fifo_chk.a_head_stable
-ogv_fifo       a_data (order of a       none (not in the checker)
-               tracked entry)
+ogv_fifo       a_data (order of a       ogv_fifo_chk.a_data: every accepted
+               tracked entry)           pop reads the oldest entry of the
+                                        checker's shadow copy of the
+                                        accepted pushes (a ring of DEPTH
+                                        entries; also bound into
+                                        ogv_fifo_ram)
 ogv_fifo       pointer and tracking     none (proof invariants on internal
                invariants               state)
 ogv_arb_rr     a_onehot, a_to_requester ogv_arb_chk.g_rr: the same names
@@ -611,19 +621,29 @@ ogv_arb_rr     a_onehot, a_to_requester ogv_arb_chk.g_rr: the same names
                a_grant_when_valid,
                a_index, a_fair
 ogv_arb_rr     a_ptr_range, a_fair_inv  none (proof invariants)
-ogv_arb_fixed  a_onehot, a_to_requester ogv_arb_chk.g_fixed: the same names
-               a_valid, a_lowest,       as deferred immediate assertions
-               a_index                  (``assert #0``; the cell has no
-                                        clock), not concurrent
+ogv_arb_fixed  a_onehot, a_to_requester ogv_arb_chk.g_fixed.g_conc: the same
+               a_valid, a_lowest,       names, concurrent, sampled at every
+               a_index                  ``clk`` edge outside reset; the cell
+                                        has no clock, so the clocked checker
+                                        (``CLOCKED = 1``) is instanced beside
+                                        it in the common suite's arbiter
+                                        harness (``ogv_arb_tb``); the bind
+                                        into every instance keeps them as
+                                        deferred immediate assertions
 ogv_credit     a_range, a_avail, a_step ogv_credit_chk: the same names
-ogv_credit     a_init (INIT after       none (not in the checker)
-               reset)
+ogv_credit     a_init (INIT after       ogv_credit_chk.a_init: the first
+               reset)                   cycle out of reset holds INIT
+ogv_fma_align  a_ext_lsb (with the       none: a proof of the equivalence of
+               formatter's a_fmt_limit  the mutant m01 (Mutants), not a
+               and stage invariants)    checker property
 ============== ======================== =====================================
 
 The checkers also assert the cells' usage rules (no push while full, no pop
 while empty, no take at zero, no give past MAX), which the proofs do not
 assume: the wrappers drive illegal requests too. The rows marked "none" are
-listed in the README's known issues.
+listed in the README's known issues. ``python dv/tests/common/run.py`` runs
+every twin above in Verilator (the FIFO, RAM-FIFO, arbiter and credit
+harnesses of the common suite).
 
 Cover points
 ------------
@@ -695,6 +715,16 @@ passing run is a survivor; a fault that does not apply or does not build is
 an error. ``--ids`` runs a subset, ``--record`` writes the results into the
 table. A survivor needs a new test or a proof of equivalence (eqy or mcy);
 at most two may be waived, each with a reason in the README's known issues.
+A row whose result starts with ``waived:`` (its reason follows) or
+``equivalent:`` (the proof that shows it) counts as such when it survives;
+the runner refuses a table with more than two waived rows. Survivors and
+what answers them: m01 (sticky extension bit of the FMA aligner) by the
+SymbiYosys proof ``dv/formal/fma_align`` (in ``make formal``); m17
+(element of a watchdog MCHECK) by ``commit_hb::test_commit_wdog_report``;
+m20 (old-destination read slot of the divide unit) by
+``top::test_div_vl_lmul`` (partial last beats; ``test_div_fp`` has none);
+m28 (PERF_STALL) by ``top::test_perf_stall``; m23 and m25 are the two
+waived rows.
 
 Gate-level netlist test
 -----------------------

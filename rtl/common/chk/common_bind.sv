@@ -13,6 +13,7 @@ bind ogv_fifo ogv_fifo_chk #(
     .rst_ni (rst_ni),
     .flush_i(flush_i),
     .push_i (push_i),
+    .wdata_i(wdata_i),
     .full_o (full_o),
     .pop_i  (pop_i),
     .rdata_o(rdata_o),
@@ -28,6 +29,7 @@ bind ogv_fifo_ram ogv_fifo_chk #(
     .rst_ni (rst_ni),
     .flush_i(flush_i),
     .push_i (push_i),
+    .wdata_i(wdata_i),
     .full_o (full_o),
     .pop_i  (pop_i),
     .rdata_o(rdata_o),
@@ -50,7 +52,8 @@ bind ogv_arb_rr ogv_arb_chk #(
 
 bind ogv_arb_fixed ogv_arb_chk #(
     .N          (N),
-    .ROUND_ROBIN(1'b0)
+    .ROUND_ROBIN(1'b0),
+    .CLOCKED    (1'b0)
 ) u_arb_chk (
     .clk        (1'b0),
     .rst_ni     (1'b1),
@@ -62,7 +65,8 @@ bind ogv_arb_fixed ogv_arb_chk #(
 );
 
 bind ogv_credit ogv_credit_chk #(
-    .MAX(MAX)
+    .MAX (MAX),
+    .INIT(INIT)
 ) u_credit_chk (
     .clk    (clk),
     .rst_ni (rst_ni),

@@ -2,13 +2,17 @@
 // Function : grant one-hot (or none), only to a requester, valid exactly when
 //            a request is present, index matching the grant. With ROUND_ROBIN
 //            (clocked) also fairness: a requester that stays asserted sees at
-//            most N-1 advanced grants to others before its own. ogv_arb_fixed
-//            has no clock, so its checks are deferred immediate assertions.
-// Latency  : checks every clk edge outside reset (combinational for fixed).
+//            most N-1 advanced grants to others before its own; without it
+//            (ogv_arb_fixed) also grant to the lowest requester. The fixed
+//            cell has no clock: bound into it, the checks are deferred
+//            immediate assertions; with CLOCKED (instanced next to it with a
+//            clock) they are also concurrent, sampled at every clk edge.
+// Latency  : checks every clk edge outside reset (and combinationally).
 // Handshake: none (observer only).
 module ogv_arb_chk #(
     parameter  int unsigned N           = 4,
     parameter  bit          ROUND_ROBIN = 1'b1,
+    parameter  bit          CLOCKED     = 1'b1,
     localparam int unsigned IDX_W       = (N > 1) ? $clog2(N) : 1
 ) (
     input logic             clk,
@@ -60,7 +64,33 @@ module ogv_arb_chk #(
   end else begin : g_fixed
     // The fixed-priority arbiter has no clock, reset or advance.
     logic unused_fixed;
-    assign unused_fixed = clk ^ rst_ni ^ adv_i;
+    assign unused_fixed = adv_i;
+    if (CLOCKED) begin : g_conc
+      // Concurrent twins of the proof's properties, same names.
+      a_onehot :
+      assert property (@(posedge clk) disable iff (!rst_ni) $onehot0(gnt_o))
+      else $error("ogv_arb_fixed: grant not one-hot");
+
+      a_to_requester :
+      assert property (@(posedge clk) disable iff (!rst_ni) (gnt_o & ~req_i) == '0)
+      else $error("ogv_arb_fixed: grant to a non-requester");
+
+      a_valid :
+      assert property (@(posedge clk) disable iff (!rst_ni) gnt_valid_o == (|req_i))
+      else $error("ogv_arb_fixed: gnt_valid_o disagrees with the requests");
+
+      a_lowest :
+      assert property (@(posedge clk) disable iff (!rst_ni)
+          gnt_o == '0 || ((gnt_o - 1'b1) & req_i) == '0)
+      else $error("ogv_arb_fixed: grant not to the lowest requester");
+
+      a_index :
+      assert property (@(posedge clk) disable iff (!rst_ni) gnt_valid_o |-> gnt_o[gnt_idx_o])
+      else $error("ogv_arb_fixed: index does not match the grant");
+    end else begin : g_no_clk
+      logic unused_clk;
+      assign unused_clk = clk ^ rst_ni;
+    end
     always_comb begin
       a_onehot : assert #0 ($onehot0(gnt_o));
       a_to_requester : assert #0 ((gnt_o & ~req_i) == '0);

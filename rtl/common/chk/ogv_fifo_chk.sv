@@ -2,7 +2,9 @@
 // Function : concurrent assertions: no push while full, no pop while empty,
 //            count within 0..DEPTH, full/empty consistent with the count,
 //            count changes by push minus pop (zero after flush), head data
-//            stable while not popped. Bound by common_bind.sv.
+//            stable while not popped, and data order: a shadow copy of the
+//            accepted pushes says what each accepted pop must read. Bound by
+//            common_bind.sv.
 // Latency  : checks every clk edge outside reset.
 // Handshake: none (observer only).
 module ogv_fifo_chk #(
@@ -14,6 +16,7 @@ module ogv_fifo_chk #(
     input logic             rst_ni,
     input logic             flush_i,
     input logic             push_i,
+    input logic [WIDTH-1:0] wdata_i,
     input logic             full_o,
     input logic             pop_i,
     input logic [WIDTH-1:0] rdata_o,
@@ -22,6 +25,8 @@ module ogv_fifo_chk #(
 );
 
   localparam logic [CNT_W-1:0] FULL_CNT = CNT_W'(DEPTH);
+  localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam logic [PTR_W-1:0] LAST_PTR = PTR_W'(DEPTH - 1);
 
   // Checks start with the first reset: before it, state and inputs are unknown
   // (random initial values in simulation). Checker-only state.
@@ -77,5 +82,37 @@ module ogv_fifo_chk #(
   a_head_stable :
   assert property (@(posedge clk) disable iff (chk_off) head_hold_q |-> rdata_o == head_q)
   else $error("ogv_fifo: head changed without a pop");
+
+  // Data order (twin of the proof's a_data): the checker keeps its own copy
+  // of the accepted pushes in a ring of DEPTH entries; every accepted pop
+  // must read the oldest entry of the copy. Acceptance follows the cell's
+  // rules (flush empties and overrides push and pop).
+  logic             push_ok;
+  logic             pop_ok;
+  logic [WIDTH-1:0] shadow_q  [DEPTH];
+  logic [PTR_W-1:0] sh_wptr_q;
+  logic [PTR_W-1:0] sh_rptr_q;
+  logic [CNT_W-1:0] sh_cnt_q;
+
+  assign push_ok = push_i && !full_o && !flush_i;
+  assign pop_ok  = pop_i && !empty_o && !flush_i;
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni || flush_i) begin
+      sh_wptr_q <= '0;
+      sh_rptr_q <= '0;
+      sh_cnt_q  <= '0;
+    end else begin
+      if (push_ok) sh_wptr_q <= (sh_wptr_q == LAST_PTR) ? '0 : sh_wptr_q + 1'b1;
+      if (pop_ok) sh_rptr_q <= (sh_rptr_q == LAST_PTR) ? '0 : sh_rptr_q + 1'b1;
+      sh_cnt_q <= sh_cnt_q + CNT_W'(push_ok) - CNT_W'(pop_ok && (sh_cnt_q != '0));
+    end
+    if (rst_ni && push_ok) shadow_q[sh_wptr_q] <= wdata_i;
+  end
+
+  a_data :
+  assert property (@(posedge clk) disable iff (chk_off)
+      pop_ok |-> (sh_cnt_q != '0) && (rdata_o == shadow_q[sh_rptr_q]))
+  else $error("ogv_fifo: popped data differs from the oldest pushed entry");
 
 endmodule

@@ -1,7 +1,9 @@
 // ogv_arb_tb: test harness of the arbiters.
 // Function : one ogv_arb_rr and one ogv_arb_fixed on the same requests,
 //            for N = 5 (req_i), plus round-robin arbiters with N = 4 and N = 1
-//            on the low request bits, so one build covers three sizes.
+//            on the low request bits, so one build covers three sizes. The
+//            fixed arbiter also gets the clocked checker (concurrent twins
+//            of its proof; the cell itself has no clock).
 // Latency  : as the cells.
 // Handshake: as the cells.
 module ogv_arb_tb #(
@@ -48,6 +50,20 @@ module ogv_arb_tb #(
       .N(N)
   ) u_fixed (
       .req_i      (req_i),
+      .gnt_o      (fix_gnt_o),
+      .gnt_idx_o  (fix_gnt_idx_o),
+      .gnt_valid_o(fix_gnt_valid_o)
+  );
+
+  ogv_arb_chk #(
+      .N          (N),
+      .ROUND_ROBIN(1'b0),
+      .CLOCKED    (1'b1)
+  ) u_fixed_chk (
+      .clk        (clk),
+      .rst_ni     (rst_ni),
+      .req_i      (req_i),
+      .adv_i      (1'b0),
       .gnt_o      (fix_gnt_o),
       .gnt_idx_o  (fix_gnt_idx_o),
       .gnt_valid_o(fix_gnt_valid_o)

@@ -195,8 +195,9 @@ in one piece when it ends, and any failing target fails the command. `lint`
 runs its four tool runs side by side, `elab` its two Yosys runs.
 
 `make formal` (`dv/formal/run_formal.sh`) runs the SymbiYosys proofs of the
-common cells (`ogv_fifo`, `ogv_arb_rr`, `ogv_arb_fixed`, `ogv_credit`; 13
-tasks, k-induction with yices) and ends with `formal: N proved, N not
+common cells (`ogv_fifo`, `ogv_arb_rr`, `ogv_arb_fixed`, `ogv_credit`) and
+the FMA addend-path invariant that makes the mutant m01 equivalent
+(`ogv_fma_format` and `ogv_fma_align`; 15 tasks, k-induction with yices) and ends with `formal: N proved, N not
 proved`. A missing tool (`sby`, `yosys`, `yosys-smtbmc`, `yices-smt2`), a
 `.sby` file without tasks, no proof found, or a task that fails, stays
 undecided, errors or passes its time-out of 600 s fails the target. Which
@@ -210,8 +211,9 @@ repository under `build/mutants/` and runs the suite the table names, in
 the smallest configuration that has the line; it fails on a survivor or an
 error. It is not in the CI command: every mutant builds its bench or the
 top level again (20 of the 30 took 43 min one after the other with two job
-slots, each top-level one about 4 min), and it fails today (survivors
-below). The test plan (Mutants) describes the table.
+slots, each top-level one about 4 min). A survivor fails it unless its
+row is marked waived (at most two) or proved equivalent (table, result
+column). The test plan (Mutants) describes the table.
 
 `make coverage` is a separate target, not part of the CI command: it fails
 today (cover points below), and it took 30 min on its own with two job
@@ -323,10 +325,10 @@ Only what was run is listed; each figure names the command that measured it.
 
 | figure | requirement | measured | command |
 |---|---|---|---|
-| SymbiYosys proofs of the common cells (FIFO DEPTH 1/3/4, round-robin arbiter N 3/4/5, fixed-priority arbiter N 1/5/8, credit counter MAX 1/5/8 and INIT 2) | every proof decided and passing | 13 of 13 tasks proved, 12 s wall time (8-core machine, load average about 14) | `make formal` |
+| SymbiYosys proofs of the common cells (FIFO DEPTH 1/3/4, round-robin arbiter N 3/4/5, fixed-priority arbiter N 1/5/8, credit counter MAX 1/5/8 and INIT 2) and of the FMA addend path (PREC 53 and 24, for the mutant m01) | every proof decided and passing | 15 of 15 tasks proved, 8 s wall time (8-core machine, load average about 12) | `make formal` |
 | line and branch coverage of `rtl/` (top-level CI-mode tests, both configurations merged; bound checkers excluded; RTL of main at 085f92c, before the four-generation scoreboard, store-data forwarding and 16-bit lane-compare merges) | 90% of lines and branches | lines 92.0% (4,072 of 4,427), branch arms 95.3% (1,674 of 1,756); per unit, lines / branches: cmd 92.6 / 95.8, commit 96.7 / 97.5, common 64.5 / 86.1, divsqrt 79.4 / 98.5, fma 98.5 / 99.3, fpu_common 95.8 / 100, issue 97.8 / 98.0, lsu 97.3 / 98.8, misc 96.0 / 96.7, pkg 12.3 / 0.0, regs 91.9 / 89.7, safety 95.0 / 100, top, vrf 100 / 100, wb 100 / 96.4. The package files (`*_pkg.sv`) hold 424 of the lines (144 reached) and 52 of the branch arms (3 reached); without them 98.1% / 98.1% (not an exclusion, see known issues) | `make coverage` |
 | test plan cover points (same runs, same RTL) | every bin hit | SystemVerilog cover properties 6 of 6 hit; scoreboard points: 10 of 11 with every bin hit (`fma_op` 480 of 480, `fma_widen` 16 of 16, `vl_shape` 45 of 48); 3 points not measured | `make coverage` |
-| mutants (`dv/mutants/mutants.tsv`: 30 one-line faults, 18 control and 12 datapath) | every mutant killed or proved equivalent, at most two waived | 20 of 30 run: 16 killed, 4 survived (m01 FMA aligner, m17 and m25 watchdog machine-check fields, m28 performance stall counter); 10 not run (m02, m04, m07, m15 divide lane; m09 converter; m03, m05, m19, m20, m23 misc and divide units at the top level) | `make mutants` (`--ids` per group, two job slots) |
+| mutants (`dv/mutants/mutants.tsv`: 30 one-line faults, 18 control and 12 datapath; RTL of main at 28aa4d8) | every mutant killed or proved equivalent, at most two waived | 30 of 30 run: 27 killed, 1 proved equivalent (m01, SymbiYosys proof of the FMA addend path, not eqy or mcy), 2 waived (m23, m25; reasons in the table, not proved); m17, m20, m28 killed by new or added tests, m30 by the register bench's cycle watchdog (no stop by hand). The 14 faults run in this change took about 17 min one after the other with two job slots | `make mutants` (`--ids` per group, two job slots) |
 | FMA lane against SoftFloat / ml-dtypes | - | 624,923 element triples (FP64, FP32, FP16, BF16, widening FP16/BF16 with FP32 addends), 0 mismatches, 0 residue checker errors (every checker of both paths on every beat) | `make test` (suite fma_lane) |
 | divide lane (`ogv_div_lane`) against SoftFloat / the exact BF16 path | - | CI mode (3,000 random elements per format and operation): 46,880 elements (FP64, FP32, FP16, BF16 division and square root, directed and random, every rounding mode), 0 mismatches; latencies FP64 32 / 29, FP32 18 / 14, FP16 11 / 8, BF16 10 / 6 (division / square root), 4 for special operands, as the chapter's table | `make test` (suite divsqrt) |
 | divide lane, full volume | >= 100,000 random pairs per format and operation | 822,582 elements (100,300 to 105,905 per format and operation), 0 mismatches, same latencies (692 s; run before the reset test was added) | `python dv/tests/divsqrt/run.py --full` (`make test-long`) |
@@ -401,20 +403,19 @@ Features of the specification that this build does not contain:
   `vl_shape` bins are never hit (VL 0 with LMUL 2 and SEW 32, LMUL 4 and
   SEW 16, LMUL 8 and SEW 64). The line and branch figures of `rtl/` meet
   the 90%.
-- Mutants (`make mutants`, not in CI): 10 of the 30 faults have not been
-  run (m02, m03, m04, m05, m07, m09, m15, m19, m20, m23), and 4 survived
-  with no new test and no eqy or mcy proof yet: m01 (`ogv_fma_align`:
-  the aligned addend's least significant bit cleared; `fma_lane --quick`
-  passed, the CI-mode volume was not run on it), m17 (`ogv_commit`: a
-  watchdog machine check reports the stalled instruction's element
-  instead of 0), m25 (`ogv_cmd`: a front-end watchdog MCHECK uop keeps
-  the previous result field), m28 (`ogv_perf`: the stall counter never
-  reaches its status register; no test reads it). m25 may be equivalent
-  at the ports (an MCHECK response carries no result), which is not
-  proved. `lsu`, `cmd`, `commit`, `common`, `regs` and `fma_lane` faults
-  were killed by their benches (table); m30 made `regs::test_regs_traffic`
-  hang, which the bench does not bound (its two simulations were stopped
-  by hand).
+- Mutants (`make mutants`, not in CI): two survivors are waived, the
+  most the sign-off section allows, each argued from the code and not
+  proved by eqy or mcy: m23 (`ogv_divsqrt`: the beat counter and pass bit
+  cleared one cycle late, differing only in the idle state where every
+  use is gated) and m25 (`ogv_cmd`: a front-end watchdog MCHECK uop keeps
+  the previous result field, which commit never reads for an MCHECK
+  entry). m01 (`ogv_fma_align`: the sticky extension's bit 0 cleared)
+  survives the CI-mode FMA lane bench and is proved equivalent by a
+  SymbiYosys proof of the addend path (`dv/formal/fma_align`), not by
+  eqy or mcy; that the aligner's second-stage residue check ignores the
+  extension of a far addend is read from the code, not proved. The
+  mutant results are those of the RTL of main at 28aa4d8; later changes
+  to the mutated files were not run again.
 
 Weaknesses found by tests, probes and review:
 - Units under 90% line or branch coverage (`make coverage`): common
@@ -429,13 +430,20 @@ Weaknesses found by tests, probes and review:
   are not excluded. Without the package files: common 95.2 / 100, divsqrt
   98.5 / 98.5, regs 91.9 / 89.7 (lines / branch arms).
 - Formal proofs without a concurrent twin run in Verilator (test plan,
-  Formal proofs): the fixed-priority arbiter's five properties are
-  deferred immediate assertions in `ogv_arb_chk` (the cell has no clock);
-  the FIFO's data-order property (`a_data`) and the credit counter's value
-  after reset (`a_init`) are proved but have no assertion in the bound
-  checkers; the proofs' induction invariants on internal pointers
+  Formal proofs): the proofs' induction invariants on internal pointers
   (`a_rptr_range`, `a_wptr_range`, `a_ptr_count`, `a_trk_*`, `a_ptr_range`,
-  `a_fair_inv`) are proof aids with no checker twin.
+  `a_fair_inv`) are proof aids with no checker twin. The fixed-priority
+  arbiter's concurrent twins run only in the common suite's arbiter
+  harness, where a clock is at hand; in the design's instances (issue,
+  history buffer, safety manager, inside the round-robin arbiter) the bound
+  checker keeps them as deferred immediate assertions, as the cell has no
+  clock.
+- A cycle watchdog (`dv/tests/cycle_watchdog.py`: a test still running
+  after a bound number of clock cycles fails) is in the register bench
+  (20,000 `pclk` cycles per test); the top-level bench (`max_cycles`) and
+  the commit bench have their own bounds. The cmd, vrf, issue, lsu,
+  common, divsqrt, misc_cvt and fma_lane benches were not checked for one
+  in this change: a hang there may still need a stop from outside.
 - The gate-level netlist test (`make gls`) runs without delays (the cells'
   specify blocks unused) on the netlist before placement (no clock tree,
   no layout buffering): it checks function and reset, not timing, and the

@@ -168,9 +168,13 @@ AR handshake, and each cycle the R beat comes from a due burst, the one of
 the previous beat again with probability 0.5, otherwise the head burst of a
 random ID that has one due; R valid gaps come from the back-pressure
 generator. Write responses are held a random 0 to 8 cycles and released one
-per cycle from a random ID that has one due. The load-store unit uses one
-AWID, so its write responses stay in order. The read side counts the bursts
-that overtook an older burst of another ID and the interleaved beats.
+per cycle from a random ID that has one due. The load-store unit gives each
+store the AWID of its store-table entry, so the write responses of
+different stores come back out of order. The read side counts the bursts
+that overtook an older burst of another ID and the interleaved beats, the
+write side the B responses sent while an older one of another ID was held;
+``test_ldst_unit`` (top level) and the LSU bench's ``test_random`` check
+that both sides reordered.
 
 The performance test ``test_perf_axpy`` uses the in-order mode
 (``mem_order`` in_order): the specification's figure is defined with a
@@ -317,7 +321,9 @@ test_residue_fault       SAF_INJECT residue at every FMA checker (8 blocks, both
                          signalling) or subnormal: no report, results
                          against the model, then an adder and a rounder
                          injection into the other half report only that
-                         half; injection swept around the flush of a
+                         half (safety registers, and exactly one report on
+                         the FMA checker ports, of that lane and half);
+                         injection swept around the flush of a
                          trapping FMA (check 4 cycles before to 3 after the
                          ``ctl.flush`` cycle, the flush cycle itself
                          required): one report each, TRAP then FLUSHED
@@ -341,12 +347,38 @@ test_lane_compare        LC_CTRL.ARM before each of: FP32 MACC, MUL, ADD,
                          SAF_FIRST (source 5, even lane of the pair, beat 0,
                          first pass, pipe in range), SAF_CNT(5) = 1,
                          level 2, IRQ_STATUS.FAULT, ``irq_fault_o``; every
-                         pipe reports; fault latency as for ECC; a
+                         pipe reports; fault latency from the stimulus
+                         (launch of the first pass plus 8, the compare
+                         stage), every injected case; a
                          diagnosed FMA flushed by an older load's SLVERR
                          trap: LC_STATUS and LC_RESULT 0; a second ARM
                          while armed
                          ignored; a flush while armed keeps it armed for
                          the next FMA
+test_lane_compare_16     LC_CTRL.ARM before FP16 and BF16 MACC, MUL, ADD,
+                         vector-scalar MSAC and a partial last beat, an FP32
+                         and a widening MACC, each followed by a dependent
+                         FMA: results against the model, LC_STATUS DONE,
+                         LC_PASSCNT + 1, LC_RESULT (VALID, PASSES = passes
+                         per beat x steps, PPB 4 or 2, no mismatch fields);
+                         TARGET 3 injections into FP16 and BF16 (both SUB,
+                         random lane, every pipe reached): MCHECK LANE_CMP,
+                         LC_STATUS MISMATCH, LC_PASSCNT unchanged, LC_RESULT
+                         (beat 0, pair, pass 0, RES 1, FLAGS 0), SAF fields,
+                         fault latency from the stimulus; flushed diagnosed
+                         FP16 and (one lane) FP64: LC_RESULT 0, LC_PASSCNT
+                         unchanged; a write clears LC_PASSCNT
+test_store_fwd           a one-beat store right behind its producer: FMA FP32,
+                         FP64, FP16, BF16, widening MACC; MVVV, CVT FP64 to
+                         FP32 and a CVT whose write waits behind a division
+                         (WAW): memory against the model, no store-data VRF
+                         read of the beat, store completion W + 2 (FP64 W +
+                         3) after the FMA write and L + 4 after the misc
+                         result reaches its queue head, behind the
+                         division three cycles after the take in max(L + 1,
+                         D + 1) (load-store unit chapter, Store-data
+                         forwarding); figures and the
+                         first W beat printed
 test_wdog_fault          WDOG_LIMIT 400 through the shadow set; no report under
                          ordinary traffic; a load with 3,000-cycle read
                          latency: one watchdog report 400 +- 16 cycles after
@@ -497,6 +529,20 @@ test_misc_cvt_int        CVT between every FP format and int32, uint32, int64,
 test_misc_cvt_lmul       widening, narrowing and equal-width CVT at every
                          legal LMUL with random VL (tails at the destination
                          width, spread and gather of beats)
+test_misc_cvt_residue    converter residue checks: one CVT of every checked kind
+                         on random sources reports nothing; SAF_INJECT
+                         (residue, pipe 3) at the rounder (block 7), the
+                         integer-to-FP normalizer (10) and the FP-to-integer
+                         path (11), both slots, random lane: MCHECK RESIDUE
+                         (model), one report (SAF_SYND, SAF_LEVEL, SAF_FIRST
+                         fields, SAF_CNT(0) 1, SAF_RCNT(block) 1 and no other,
+                         interrupt); fault latency from the first SH_MISC
+                         read grant plus the chapter's cycles to the check;
+                         the injected conversion swept around the flush of an
+                         older trapping FMA (the flush cycle itself
+                         required): one report when it reached the
+                         converter, else the flip taken by the next
+                         FP-to-integer CVT
 test_misc_trap           enabled NV traps of FLT, FLE (quiet NaN), FEQ, MIN
                          (signaling NaN), OF, UF, NX and NV traps of CVT;
                          FEQ on a quiet NaN, CLASS, SGNJN and MVVV of NaNs do
@@ -853,8 +899,7 @@ Not yet covered
   later beat or in the second pass, vector-scalar and widening
   injections, a diagnosed instruction with a trapping element; residue
   checks of the divide lane's rounders apart from the recurrence check (one
-  injection flips both) and of the converters (not taken, hook only); ECC injection on a partial-beat load
-  merge; a watchdog expiry while trapped; simultaneous read and write
+  injection flips both); ECC injection on a partial-beat load merge; a watchdog expiry while trapped; simultaneous read and write
   timeouts.
 - ``irq_done_o`` and the register block beyond REG_ID and REG_VERSION.
 - The cover points listed as not measured above (Cover points).

@@ -1,21 +1,24 @@
 // ogv_issue: in-order issue, per-beat scoreboard and the FMA sequencers.
-// Function : takes one decoded uop per cycle, allocates its completion-queue
-//            entry (tag), captures the scoreboard generation of every beat it
-//            reads or writes, updates the scoreboard and pushes the uop to its
-//            unit queue, all in the same cycle. FMA uops go to the pipe that
-//            can start their first beat first (queued lane cycles, in-flight
-//            producers, bank phase), loads and stores to the LSU queues, DIV
-//            uops to the divide unit's queue, MISC uops to the misc pipe's queue;
-//            UNIT_NONE uops only allocate. Stalls: allocation not ready, unit
-//            queue full, a written beat's previous-but-one generation still
-//            pending (reader, or write not done by this cycle) or its current
-//            writer not yet past its checks, VRF clear in progress.
-// Latency  : issue is combinational from uop_i to the queues (registered
-//            there); a pushed FMA uop can launch its first beat one cycle later.
-// Handshake: uop_i valid/ready; alloc valid/ready; ld/st/div/misc_uop valid/ready
-//            (each pushes only when allocation and the other checks pass, so
-//            their valid may drop while the uop waits); ctl.flush clears the
-//            queues, the sequencers and the scoreboard in the same cycle.
+// Function : takes one decoded uop per cycle into the issue register
+//            (ogv_issue_dec, with its per-slot decode); in the next cycle the
+//            decision allocates its completion-queue entry (tag), captures the
+//            scoreboard generation of every beat it reads or writes, updates
+//            the scoreboard and pushes loads and stores to the LSU queues and
+//            DIV uops to the divide unit's queue and MISC uops to the misc
+//            pipe's queue; an FMA uop goes, with two
+//            pipes, to a push register and, one cycle later, to the pipe that
+//            can start its first beat first (queued lane cycles, in-flight
+//            producers, bank phase); with one pipe into its queue at the
+//            decision. UNIT_NONE uops only allocate. Stalls: allocation not
+//            ready, unit queue without room, a written beat's generation to be
+//            reused still pending, VRF clear in progress.
+// Latency  : uop_i to the decision one cycle (issue register); the decision
+//            reads registers only. Two pipes: an FMA uop is pushed into its
+//            pipe queue one cycle after the decision and can launch one after.
+// Handshake: uop_i valid/ready (ready: issue register empty or issuing);
+//            alloc valid/ready; ld/st/div/misc_uop valid/ready (each pushes
+//            only when allocation and the other checks pass); ctl.flush clears
+//            the queues, the sequencers and the scoreboard in the same cycle.
 module ogv_issue #(
     parameter  ogv_pkg::cfg_t CFG   = ogv_pkg::CFG_EDGE,
     localparam int unsigned   NFMA  = CFG.nfma,
@@ -70,6 +73,7 @@ module ogv_issue #(
   localparam int unsigned CNT_W = $clog2(3 * CFG.cq_depth + 1);
   localparam int unsigned QW = $bits(fma_uop_t);
   localparam int unsigned LOAD_W = 10;  // queued lane cycles of a pipe
+  localparam int unsigned QCNT_W = $clog2(CFG.uq_depth + 1);
 
   if (!ogv_pkg::cfg_legal(CFG)) begin : g_chk_cfg
     $fatal(1, "ogv_issue: illegal configuration");
@@ -114,6 +118,7 @@ module ogv_issue #(
   logic  [NBANK-1:0]                    wr_par;
   logic  [NBANK-1:0]                    wr_hold;
   logic                                 issue;
+  uop_t                                 u;  // the uop of the issue register
 
   for (genvar b = 0; b < NBANK; b++) begin : g_wr_evt
     assign wr_valid[b] = wr_evt[b].valid;
@@ -146,7 +151,7 @@ module ogv_issue #(
       .iss_valid_i(issue),
       .iss_inc_i  (iss_inc),
       .iss_wr_i   (iss_wr),
-      .iss_ld_i   (uop_i.uop.unit inside {UNIT_LOAD, UNIT_DIV}),
+      .iss_ld_i   (u.unit inside {UNIT_LOAD, UNIT_DIV}),
       .rd_valid_i (rd_valid),
       .rd_slot_i  (rd_slot),
       .rd_par_i   (rd_par),
@@ -194,23 +199,35 @@ module ogv_issue #(
   end
 
   // ---------------------------------------------------------------------------
-  // Beats the presented uop reads and writes
+  // Issue register: the uop and the beats it reads and writes
   // ---------------------------------------------------------------------------
-  uop_t                  u;
-  logic                  is_fma;
-  logic                  is_load;
-  logic                  is_store;
-  logic                  is_div;
-  logic                  is_none;
-  logic                  is_misc;
-  logic                  cnt_vs1;
-  logic                  cnt_vs2;
-  logic                  cnt_vd;
-  logic                  wr_any;
-  logic [GRP_BEAT_W-1:0] vd_beats;
-  logic                  reuse_busy;
+  logic dec_valid;  // the issue register holds a uop
+  logic dec_clrtrap;
+  logic is_fma;
+  logic is_load;
+  logic is_store;
+  logic is_div;
+  logic is_none;
+  logic is_misc;
+  logic reuse_busy;
 
-  assign u        = uop_i.uop;
+  ogv_issue_dec #(
+      .CFG(CFG)
+  ) u_dec (
+      .clk       (clk),
+      .rst_ni    (rst_ni),
+      .flush_i   (ctl.flush),
+      .in_valid_i(uop_i.valid),
+      .in_uop_i  (uop_i.uop),
+      .in_ready_o(uop_i.ready),
+      .valid_o   (dec_valid),
+      .uop_o     (u),
+      .iss_wr_o  (iss_wr),
+      .iss_inc_o (iss_inc),
+      .clrtrap_o (dec_clrtrap),
+      .take_i    (issue)
+  );
+
   assign is_fma   = (u.unit == UNIT_FMA);
   assign is_load  = (u.unit == UNIT_LOAD);
   assign is_store = (u.unit == UNIT_STORE);
@@ -218,45 +235,25 @@ module ogv_issue #(
   assign is_none  = (u.unit == UNIT_NONE);
   assign is_misc  = (u.unit == UNIT_MISC);
 
-  // Counted reads: the ones whose unit reports a read event per beat (FMA
-  // divide and misc sources, store data, the index vector of an indexed
-  // load or store). Load, divide and misc merge reads are not counted.
-  assign cnt_vs1  = (is_fma || is_div || is_misc) && u.rd_vs1 && !u.vscalar;
-  assign cnt_vs2  = (is_fma || is_div || is_misc || is_load || is_store) && u.rd_vs2;
-  assign cnt_vd   = (is_fma || is_store) && u.rd_vd;
-  assign wr_any   = (is_fma || is_load || is_div || is_misc) && u.wr_vd;
-  assign vd_beats = u.wr_vd ? u.dst_beats : u.src_beats;
-
-  function automatic logic in_grp(int unsigned s, logic [VREG_W-1:0] r, logic [GRP_BEAT_W-1:0] n);
-    int unsigned base;
-    base = int'(r) * BPR;
-    return (s >= base) && (s < base + int'(n));
-  endfunction
-
-  always_comb begin
-    for (int s = 0; s < NS; s++) begin
-      iss_inc[s] = 2'(cnt_vs1 && in_grp(s, u.vs1, u.src_beats)) +
-          2'(cnt_vs2 && in_grp(s, u.vs2, u.src_beats)) + 2'(cnt_vd && in_grp(s, u.vd, vd_beats));
-      iss_wr[s] = wr_any && in_grp(s, u.vd, u.dst_beats);
-    end
-  end
-
   // A write creates generation n = gen + 1, reusing the number of generation
   // n - NG. That generation must have no pending reader and must be written,
   // at the latest in this cycle (a later write would complete the new
   // generation with old data), and the writer of the generation after it
   // (n - NG + 1) must have passed its own checks of it (FMA: launched; load:
   // checks held), else it would see the new generation's flags and readers.
+  // The per-slot term depends on the scoreboard state and write events only;
+  // the registered decode meets it in one AND per slot and an OR tree.
+  logic [NS-1:0] reuse_blk;
+
   always_comb begin
-    reuse_busy = 1'b0;
     for (int s = 0; s < NS; s++) begin
       gen_t n;
-      n = sb_gen[s] + 1'b1;
-      if (iss_wr[s] && ((sb_rdcnt[s][n] != '0) || !sb_wr_now[s][n] || sb_wpend[s][n+1'b1])) begin
-        reuse_busy = 1'b1;
-      end
+      n            = sb_gen[s] + 1'b1;
+      reuse_blk[s] = (sb_rdcnt[s][n] != '0) || !sb_wr_now[s][n] || sb_wpend[s][n+1'b1];
     end
   end
+
+  assign reuse_busy = |(iss_wr & reuse_blk);
 
   // Generation parities captured for the uop (per beat of each group).
   uop_t u_iss;
@@ -284,6 +281,8 @@ module ogv_issue #(
   logic                              tgt;
   logic                              fma_room;
   logic     [LOAD_W-1:0]             cost;
+  logic     [  NFMA-1:0]             q_room;
+  logic     [  NFMA-1:0][QCNT_W-1:0] q_count;
 
   // Lane-compare diagnostic: the first FMA uop pushed while armed takes it;
   // it is marked (two passes per beat) when diagnosable.
@@ -312,10 +311,55 @@ module ogv_issue #(
     endcase
   end
 
-  // An FMA uop issues only when every pipe queue has room, so the pipe choice
-  // is never forced to the other pipe by a full queue (issue runs ahead of a
-  // dependent chain, whose queue fills first).
-  assign fma_room = !(|q_full);
+  // ---------------------------------------------------------------------------
+  // Push register (two pipes): the FMA uop issued in the previous cycle
+  // ---------------------------------------------------------------------------
+  // With two pipes the pipe choice runs one cycle after the decision, on this
+  // register. With one pipe the target is known at the decision, so the uop
+  // goes into its queue in the decision cycle and the register stays empty.
+  localparam bit STAGED = (NFMA > 1);
+
+  logic                  pv_q;  // an FMA uop waits for its pipe choice and push
+  fma_uop_t              pu_q;
+  logic     [LOAD_W-1:0] pcost_q;
+  fma_uop_t              dec_rec;  // queue record of the uop being decided
+  logic                  push_pend;  // an FMA uop is pushed into a pipe queue now
+  fma_uop_t              push_rec;
+  logic     [LOAD_W-1:0] push_cost;
+
+  always_comb begin
+    dec_rec    = fma_uop_of(u_iss);
+    dec_rec.lc = lc_mark;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni || ctl.flush) begin
+      pv_q <= 1'b0;
+    end else begin
+      pv_q <= STAGED && issue && is_fma;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (STAGED && issue && is_fma) begin
+      pu_q    <= dec_rec;
+      pcost_q <= cost;
+    end
+  end
+
+  assign push_pend = STAGED ? pv_q : (issue && is_fma);
+  assign push_rec  = STAGED ? pu_q : dec_rec;
+  assign push_cost = STAGED ? pcost_q : cost;
+
+  // An FMA uop issues only when every pipe queue has room for it in its push
+  // cycle, so the pipe choice is never forced to the other pipe by a full
+  // queue (issue runs ahead of a dependent chain, whose queue fills first).
+  // An FMA uop in the push register goes to a queue chosen only in that
+  // cycle: every queue then needs two free entries.
+  for (genvar p = 0; p < NFMA; p++) begin : g_room
+    assign q_room[p] = (32'(q_count[p]) + 32'(pv_q)) < CFG.uq_depth;
+  end
+  assign fma_room = &q_room;
 
   // ---------------------------------------------------------------------------
   // Issue decision
@@ -334,37 +378,30 @@ module ogv_issue #(
     if (is_misc) unit_ok = misc_uop.ready;
   end
 
-  assign issue          = uop_i.valid && base_ok && unit_ok && alloc.ready;
-  assign uop_i.ready    = base_ok && unit_ok && alloc.ready;
-  assign alloc.valid    = uop_i.valid && base_ok && unit_ok;
+  assign issue          = dec_valid && base_ok && unit_ok && alloc.ready;
+  assign alloc.valid    = dec_valid && base_ok && unit_ok;
   assign alloc.uop      = u_iss;
-  assign ld_uop.valid   = uop_i.valid && is_load && base_ok && alloc.ready;
+  assign ld_uop.valid   = dec_valid && is_load && base_ok && alloc.ready;
   assign ld_uop.uop     = u_iss;
-  assign st_uop.valid   = uop_i.valid && is_store && base_ok && alloc.ready;
+  assign st_uop.valid   = dec_valid && is_store && base_ok && alloc.ready;
   assign st_uop.uop     = u_iss;
-  assign misc_uop.valid = uop_i.valid && is_misc && base_ok && alloc.ready;
+  assign misc_uop.valid = dec_valid && is_misc && base_ok && alloc.ready;
   assign misc_uop.uop   = u_iss;
-  assign perf_stall_o   = uop_i.valid && !uop_i.ready;
+  assign perf_stall_o   = dec_valid && !issue;
 
-  assign div_uop.valid  = uop_i.valid && is_div && base_ok && alloc.ready;
+  assign div_uop.valid  = dec_valid && is_div && base_ok && alloc.ready;
   assign div_uop.uop    = u_iss;
 
   // ---------------------------------------------------------------------------
   // Per pipe: queue, sequencer, load counter
   // ---------------------------------------------------------------------------
-  logic     [NFMA-1:0][NST-1:0]             flt_wr;
-  slot_t    [NFMA-1:0][NST-1:0]             flt_slot;
-  logic     [NFMA-1:0][NST-1:0]             flt_par;
-  logic     [NFMA-1:0][NST-1:0][DIST_W-1:0] flt_dist;
-  logic     [NFMA-1:0][NST-1:0]             flt_early;
-  logic     [NFMA-1:0][NST-1:0]             flt_half;
+  logic  [NFMA-1:0][NST-1:0]             flt_wr;
+  slot_t [NFMA-1:0][NST-1:0]             flt_slot;
+  logic  [NFMA-1:0][NST-1:0]             flt_par;
+  logic  [NFMA-1:0][NST-1:0][DIST_W-1:0] flt_dist;
+  logic  [NFMA-1:0][NST-1:0]             flt_early;
+  logic  [NFMA-1:0][NST-1:0]             flt_half;
 
-  fma_uop_t                                 q_wdata;
-
-  always_comb begin
-    q_wdata    = fma_uop_of(u_iss);
-    q_wdata.lc = lc_mark;
-  end
 
   for (genvar p = 0; p < NFMA; p++) begin : g_pipe
     logic [QW-1:0] q_rdata;
@@ -376,7 +413,7 @@ module ogv_issue #(
     assign flt_early[p] = fma_beat[p].flt_early;
     assign flt_half[p]  = fma_beat[p].flt_half;
     assign step[p]      = fma_beat[p].valid;
-    assign q_push[p]    = issue && is_fma && (tgt == 1'(p));
+    assign q_push[p]    = push_pend && !ctl.flush && (tgt == 1'(p));
     assign q_head[p]    = fma_uop_t'(q_rdata);
 
     ogv_fifo #(
@@ -387,12 +424,12 @@ module ogv_issue #(
         .rst_ni (rst_ni),
         .flush_i(ctl.flush),
         .push_i (q_push[p]),
-        .wdata_i(QW'(q_wdata)),
+        .wdata_i(QW'(push_rec)),
         .full_o (q_full[p]),
         .pop_i  (q_pop[p]),
         .rdata_o(q_rdata),
         .empty_o(q_empty[p]),
-        .count_o()
+        .count_o(q_count[p])
     );
 
     ogv_fma_seq #(
@@ -428,12 +465,19 @@ module ogv_issue #(
         .wl_gen_o    (wl_gen[p])
     );
 
-    // Queued lane cycles: added at push, one removed per step launched.
+    // Queued lane cycles: added at push, one removed per step launched. Both
+    // sums are formed ahead of the push select (the push ends the pipe choice).
+    logic [LOAD_W-1:0] lq_kept;
+    logic [LOAD_W-1:0] lq_pushed;
+
+    assign lq_kept   = load_q[p] - LOAD_W'(step[p]);
+    assign lq_pushed = lq_kept + push_cost;
+
     always_ff @(posedge clk) begin
       if (!rst_ni || ctl.flush) begin
         load_q[p] <= '0;
       end else begin
-        load_q[p] <= load_q[p] + (q_push[p] ? cost : '0) - LOAD_W'(step[p]);
+        load_q[p] <= q_push[p] ? lq_pushed : lq_kept;
       end
     end
   end
@@ -469,17 +513,25 @@ module ogv_issue #(
     logic                        two_pass_u;
     logic                        pref;
 
+    logic  [  NS-1:0]            pwr_q;  // slots written by the instruction issued last cycle
+
+    always_ff @(posedge clk) begin
+      if (!rst_ni || ctl.flush) pwr_q <= '0;
+      else pwr_q <= issue ? iss_wr : '0;
+    end
+
     // Pipe of the latest FMA writer of every slot, while that writer's step
     // of the slot has not launched (the step reports the generation it
-    // writes; a launch of an older writer's step leaves the bit set).
+    // writes; a launch of an older writer's step leaves the bit set). Set in
+    // the push cycle, for the instruction of the push register (any unit).
     always_ff @(posedge clk) begin
       if (!rst_ni || ctl.flush) begin
         wfma_q  <= '0;
         wpipe_q <= '0;
       end else begin
         for (int s = 0; s < NS; s++) begin
-          if (issue && iss_wr[s]) begin
-            wfma_q[s]  <= is_fma;
+          if (pwr_q[s]) begin
+            wfma_q[s]  <= pv_q;
             wpipe_q[s] <= tgt;
           end else begin
             for (int q = 0; q < NFMA; q++) begin
@@ -492,16 +544,18 @@ module ogv_issue #(
       end
     end
 
-    assign two_pass_u     = is_two_pass(u.fmt, u.widen);
-    assign f_slot[RD_VS1] = slot_t'(int'(u.vs1) * BPR);
-    assign f_slot[RD_VS2] = slot_t'(int'(u.vs2) * BPR);
-    assign f_slot[RD_VD]  = slot_t'(int'(u.vd) * BPR);
-    assign f_par[RD_VS1]  = u_iss.par_vs1[0];
-    assign f_par[RD_VS2]  = u_iss.par_vs2[0];
-    assign f_par[RD_VD]   = u_iss.par_vd[0];
-    assign f_rd[RD_VS1]   = cnt_vs1 && (u.src_beats != '0);
-    assign f_rd[RD_VS2]   = is_fma && cnt_vs2 && (u.src_beats != '0);
-    assign f_rd[RD_VD]    = is_fma && u.rd_vd && (u.dst_beats != '0);
+    // Everything below reads the push register (pu_q.rd_vs1 is already
+    // cleared for a scalar operand).
+    assign two_pass_u     = is_two_pass(pu_q.fmt, pu_q.widen);
+    assign f_slot[RD_VS1] = slot_t'(int'(pu_q.vs1) * BPR);
+    assign f_slot[RD_VS2] = slot_t'(int'(pu_q.vs2) * BPR);
+    assign f_slot[RD_VD]  = slot_t'(int'(pu_q.vd) * BPR);
+    assign f_par[RD_VS1]  = pu_q.par_vs1[0];
+    assign f_par[RD_VS2]  = pu_q.par_vs2[0];
+    assign f_par[RD_VD]   = pu_q.par_vd[0];
+    assign f_rd[RD_VS1]   = pu_q.rd_vs1 && (pu_q.src_beats != '0);
+    assign f_rd[RD_VS2]   = pu_q.rd_vs2 && (pu_q.src_beats != '0);
+    assign f_rd[RD_VD]    = pu_q.rd_vd && (pu_q.dst_beats != '0);
 
     always_comb begin
       for (int i = 0; i < NRD; i++) begin
@@ -517,75 +571,131 @@ module ogv_issue #(
     // earlier than q's first bank-0 cycle t0 (1 or 2) nor than the lane
     // cycles queued ahead of it, rounded to t0's parity (issue runs ahead of
     // a dependent chain, so its producers may be several deep in a queue).
-    logic [NRD-1:0][EST_W-1:0] prod_t;
+    // The queued part, tq = max(0, queued lane cycles + 1 - the uop's cost),
+    // is prepared in the decision cycle for the push cycle (tq_q, loaded with
+    // the push register) from the counter's next-state variants (push of the
+    // uop now in the push register, step launched), so that the pipe choice
+    // starts from a register.
+    localparam int unsigned TQ_W = EST_W + 2;  // two's complement, one carry bit
 
-    always_comb begin
-      for (int i = 0; i < NRD; i++) begin
-        logic [EST_W-1:0] t0;
-        logic [EST_W-1:0] tq;
-        t0 = (phase_q ^ f_qpipe[i]) ? EST_W'(1) : EST_W'(2);
-        tq = EST_W'(load_q[f_qpipe[i]]) + EST_W'(1);
-        tq = (tq > EST_W'(cost)) ? tq - EST_W'(cost) : '0;
-        if (tq > t0) begin
-          t0 = tq;
-          if (tq[0] != ((phase_q ^ f_qpipe[i]) ? 1'b1 : 1'b0)) t0 = tq + EST_W'(1);
-        end
-        prod_t[i] = t0;
+    logic [NFMA-1:0][EST_W-1:0] tq_q;
+    logic [NFMA-1:0][EST_W-1:0] prod_t;
+
+    for (genvar q = 0; q < NFMA; q++) begin : g_tq
+      logic [ TQ_W-1:0] kept1;  // no push, no step
+      logic [ TQ_W-1:0] kept0;  // no push, a step
+      logic [ TQ_W-1:0] push1;  // push, no step
+      logic [ TQ_W-1:0] push0;  // push and a step
+      logic [ TQ_W-1:0] tq_n;
+      logic [EST_W-1:0] tq_d;
+      logic             odd;
+      logic             fix;
+
+      assign kept1 = TQ_W'(load_q[q]) + TQ_W'(1) - TQ_W'(cost);
+      assign kept0 = TQ_W'(load_q[q]) - TQ_W'(cost);
+      assign push1 = kept1 + TQ_W'(push_cost);
+      assign push0 = kept0 + TQ_W'(push_cost);
+      assign tq_n  = q_push[q] ? (step[q] ? push0 : push1) : (step[q] ? kept0 : kept1);
+      assign tq_d  = tq_n[TQ_W-1] ? '0 : EST_W'(tq_n);
+
+      always_ff @(posedge clk) begin
+        if (issue && is_fma) tq_q[q] <= tq_d;
       end
+
+      assign odd = phase_q ^ 1'(q);
+      assign fix = tq_q[q][0] != odd;
+      assign prod_t[q] = (tq_q[q] > (odd ? EST_W'(1) : EST_W'(2))) ? tq_q[q] + EST_W'(fix) :
+          (odd ? EST_W'(1) : EST_W'(2));
     end
 
-    // Earliest launch offset of a read of (slot, par) in pipe p. The uop reads
-    // the slot's latest generation, so its producer is the slot's latest
-    // writer: when launched, the in-flight record of the slot with the largest
-    // write distance (an older writer of the same parity writes earlier).
-    // In-flight producer with write distance d: d - 2 for a record on the
-    // early bus, d - 1 otherwise; a 16-bit first pass of the same pipe may
-    // take its half result from d - 4 on. Producer still queued in pipe q: its
-    // earliest launch (prod_t) plus the distance of the chosen pipe; the
-    // parity of prod_t is exact, so the dependent step lands on the right
-    // phase (same pipe for 32/16-bit, the other pipe for FP64).
-    function automatic logic [EST_W-1:0] ready_off(int unsigned i, int unsigned p);
-      logic [ EST_W-1:0] off;
-      logic [DIST_W-1:0] w;
-      logic              hit;
-      off = '0;
-      hit = 1'b0;
+    // Earliest launch offset in pipe p of a read whose producer is queued in
+    // pipe q: prod_t plus the distance of the chosen pipe; the parity of
+    // prod_t is exact, so the dependent step lands on the right phase (same
+    // pipe for 32/16-bit, the other pipe for FP64).
+    logic [NFMA-1:0][NFMA-1:0][EST_W-1:0] q_off;  // [producer pipe q][pipe p]
+
+    always_comb begin
       for (int q = 0; q < NFMA; q++) begin
-        for (int c = 0; c < NST; c++) begin
-          if (flt_wr[q][c] && (flt_slot[q][c] == f_slot[i]) && (flt_par[q][c] == f_par[i][0])) begin
-            hit = 1'b1;
-            w   = flt_dist[q][c] - (flt_early[q][c] ? DIST_W'(2) : DIST_W'(1));
-            if (flt_dist[q][c] < (flt_early[q][c] ? DIST_W'(2) : DIST_W'(1))) w = '0;
-            if (two_pass_u && (q == p) && flt_half[q][c]) begin
-              w = (flt_dist[q][c] > DIST_W'(4)) ? flt_dist[q][c] - DIST_W'(4) : '0;
-            end
-            if (EST_W'(w) > off) off = EST_W'(w);
+        for (int p = 0; p < NFMA; p++) begin
+          if (q == p) begin
+            q_off[q][p] = prod_t[q] + EST_W'((pu_q.fmt == FMT_FP64) ? Q_SAME64 : Q_SAME);
+          end else begin
+            q_off[q][p] = prod_t[q] + EST_W'(two_pass_u ? Q_OTHER16 : Q_OTHER);
           end
         end
       end
-      if (f_queued[i]) begin
-        hit = 1'b1;
-        if (f_qpipe[i] == 1'(p)) begin
-          off = prod_t[i] + EST_W'((u.fmt == FMT_FP64) ? Q_SAME64 : Q_SAME);
-        end else begin
-          off = prod_t[i] + EST_W'(two_pass_u ? Q_OTHER16 : Q_OTHER);
+    end
+
+    // Earliest launch offset of a read of (slot, par) in pipe p from the
+    // stage records. The uop reads the slot's latest generation, so its
+    // producer is the slot's latest writer: when launched, the in-flight
+    // record of the slot with the largest write distance (an older writer of
+    // the same parity writes earlier). In-flight producer with write distance
+    // d: d - 2 for a record on the early bus, d - 1 otherwise; a 16-bit first
+    // pass of the same pipe may take its half result from d - 4 on. Every
+    // record gives its offset (0 when it does not match) and a balanced tree
+    // of 4-bit maxima takes the largest.
+    localparam int unsigned NREC = NFMA * NST;
+    localparam int unsigned NREC_LOG = $clog2(NREC);
+
+    if ((1 << NREC_LOG) != NREC) begin : g_chk_rec
+      $fatal(1, "ogv_issue: stage records per pick not a power of two");
+    end
+
+    function automatic logic [DIST_W-1:0] flt_off(int unsigned i, int unsigned p);
+      logic [NREC-1:0][DIST_W-1:0] v;
+      for (int q = 0; q < NFMA; q++) begin
+        for (int c = 0; c < NST; c++) begin
+          logic [DIST_W-1:0] w;
+          w = '0;
+          if (flt_wr[q][c] && (flt_slot[q][c] == f_slot[i]) && (flt_par[q][c] == f_par[i][0])) begin
+            if (two_pass_u && (q == p) && flt_half[q][c]) begin
+              w = (flt_dist[q][c] > DIST_W'(4)) ? flt_dist[q][c] - DIST_W'(4) : '0;
+            end else if (flt_early[q][c]) begin
+              w = (flt_dist[q][c] > DIST_W'(2)) ? flt_dist[q][c] - DIST_W'(2) : '0;
+            end else begin
+              w = (flt_dist[q][c] > DIST_W'(1)) ? flt_dist[q][c] - DIST_W'(1) : '0;
+            end
+          end
+          v[q*NST+c] = w;
         end
       end
-      return hit ? off : '0;
+      for (int l = 0; l < NREC_LOG; l++) begin
+        for (int j = 0; j < (NREC >> (l + 1)); j++) begin
+          v[j] = (v[2*j] > v[2*j+1]) ? v[2*j] : v[2*j+1];
+        end
+      end
+      return v[0];
     endfunction
 
-    for (genvar p = 0; p < NFMA; p++) begin : g_est
-      always_comb begin
-        logic [EST_W-1:0] k;
-        logic [EST_W-1:0] r;
-        k = EST_W'(load_q[p]) + EST_W'(1);
-        for (int i = 0; i < NRD; i++) begin
-          r = ready_off(i, p);
-          if (f_rd[i] && (r > k)) k = r;
+    // Offset of read i in pipe p: the queued producer's estimate when the
+    // slot's latest writer is still queued, else the stage records' (0 when
+    // the operand is in the VRF).
+    logic [NRD-1:0][NFMA-1:0][EST_W-1:0] rd_off;
+
+    always_comb begin
+      for (int i = 0; i < NRD; i++) begin
+        for (int p = 0; p < NFMA; p++) begin
+          if (!f_rd[i]) rd_off[i][p] = '0;
+          else if (f_queued[i]) rd_off[i][p] = q_off[f_qpipe[i]][p];
+          else rd_off[i][p] = EST_W'(flt_off(i, p));
         end
-        if (k[0] != (phase_q ^ 1'(p))) k = k + EST_W'(1);
-        start[p] = k;
       end
+    end
+
+    // Start estimate of pipe p: the largest of 1 + its queued lane cycles and
+    // the read offsets (a two-level tree), rounded up to p's bank-0 parity.
+    for (genvar p = 0; p < NFMA; p++) begin : g_est
+      logic [EST_W-1:0] k0;
+      logic [EST_W-1:0] m01;
+      logic [EST_W-1:0] m2;
+      logic [EST_W-1:0] k;
+
+      assign k0 = EST_W'(load_q[p]) + EST_W'(1);
+      assign m01 = (rd_off[RD_VS1][p] > k0) ? rd_off[RD_VS1][p] : k0;
+      assign m2 = (rd_off[RD_VS2][p] > rd_off[RD_VD][p]) ? rd_off[RD_VS2][p] : rd_off[RD_VD][p];
+      assign k = (m2 > m01) ? m2 : m01;
+      assign start[p] = (k[0] != (phase_q ^ 1'(p))) ? k + EST_W'(1) : k;
     end
 
     assign pref = (start[1] < start[0]) || ((start[1] == start[0]) && (load_q[1] < load_q[0]));

@@ -1,8 +1,11 @@
 // ogv_issue_chk: bound assertion checker of ogv_issue (bound by ogv_issue_bind).
 // Function : at most one instruction issues per cycle and into at most one
 //            queue; nothing issues in a flush cycle or while the VRF is being
-//            cleared; no push into a full pipe queue; only the units of this
-//            build are presented; uop_i is held until accepted.
+//            cleared; an issued FMA uop reaches one pipe queue in the next
+//            cycle with two pipes (push register), in its decision cycle with
+//            one; no push into a full pipe queue; only the units of this
+//            build are presented; uop_i is held until accepted; a CLRTRAP
+//            enters only an empty issue register and is never held at a flush.
 // Latency  : none (checker only).
 // Handshake: observes the uop, allocation and queue handshakes.
 module ogv_issue_chk #(
@@ -19,10 +22,15 @@ module ogv_issue_chk #(
     input logic                      uop_valid,
     input logic                      uop_ready,
     input ogv_pkg::unit_e            uop_unit,
+    input logic                      uop_clrtrap,  // the presented uop is a CLRTRAP
     input logic                      issue,
     input logic                      alloc_valid,
     input logic                      alloc_ready,
     // unit queues
+    input logic                      fma_iss,      // an FMA uop issues
+    input logic                      push_pend,    // an FMA uop is pushed into a pipe queue
+    input logic                      reg_valid,    // the issue register holds a uop
+    input logic                      reg_clrtrap,  // ... a CLRTRAP
     input logic           [NFMA-1:0] q_push,
     input logic           [NFMA-1:0] q_full,
     input logic                      ld_push,
@@ -47,8 +55,8 @@ module ogv_issue_chk #(
   assert property (@(posedge clk) disable iff (chk_off) issue == (alloc_valid && alloc_ready))
   else $error("ogv_issue: issue without allocation or allocation without issue");
 
-  logic [NFMA+3:0] pushes;  // every unit queue's push
-  assign pushes = {q_push, ld_push, st_push, div_push, misc_push};
+  logic [4:0] pushes;  // every unit's issue (FMA: decided, pushed later with two pipes)
+  assign pushes = {fma_iss, ld_push, st_push, div_push, misc_push};
 
   a_one_queue :
   assert property (@(posedge clk) disable iff (chk_off) $onehot0(pushes))
@@ -57,6 +65,27 @@ module ogv_issue_chk #(
   a_push_is_issue :
   assert property (@(posedge clk) disable iff (chk_off) (|pushes) |-> issue)
   else $error("ogv_issue: queue push without issue");
+
+  a_one_pipe :
+  assert property (@(posedge clk) disable iff (chk_off) $onehot0(q_push))
+  else $error("ogv_issue: more than one pipe queue pushed in a cycle");
+
+  a_pipe_push :
+  assert property (@(posedge clk) disable iff (chk_off) (|q_push) == (push_pend && !flush))
+  else $error("ogv_issue: pipe queue push without its push register, or the push lost");
+
+  if (NFMA > 1) begin : g_staged
+    a_push_next :
+    assert property (@(posedge clk) disable iff (chk_off) fma_iss |=> push_pend || flush)
+    else $error("ogv_issue: an issued FMA uop did not reach the push register");
+  end
+  a_clrtrap_alone :
+  assert property (@(posedge clk) disable iff (chk_off)
+      (uop_valid && uop_ready && reg_valid) |=> !reg_clrtrap)
+  else $error("ogv_issue: a CLRTRAP entered the issue register behind another uop");
+  a_clrtrap_flush :
+  assert property (@(posedge clk) disable iff (chk_off) flush |-> !(reg_valid && reg_clrtrap))
+  else $error("ogv_issue: a CLRTRAP held in the issue register at a flush");
 
   a_no_issue_flush :
   assert property (@(posedge clk) disable iff (chk_off) issue |-> !flush)
@@ -78,9 +107,13 @@ module ogv_issue_chk #(
       UNIT_MISC}))
   else $error("ogv_issue: uop for a unit this build does not have");
 
+  // A CLRTRAP is exempt: the front end offers it only while the completion
+  // queue is empty (command front end chapter), so a CLRTRAP refused because
+  // the issue register holds an older uop is withdrawn when that uop
+  // allocates, and offered again once the queue has drained.
   a_uop_held :
   assert property (@(posedge clk) disable iff (chk_off)
-      (uop_valid && !uop_ready && !flush) |=> (uop_valid || flush))
+      (uop_valid && !uop_ready && !flush && !uop_clrtrap) |=> (uop_valid || flush))
   else $error("ogv_issue: uop_i withdrawn before it was accepted");
 
 endmodule

@@ -1,8 +1,12 @@
 """PERF_STALL counts issue stall cycles (register map, PERF_STALL; scoreboard
-and issue chapter: a stall cycle is a cycle in which a valid uop does not
-issue). The test counts those cycles itself on the front end's uop handshake
-into issue (``uop_dec``: valid high, ready low at a rising edge of clk)
-while a workload with certain stalls runs: a chain of dependent FP64 MACCs
+and issue chapter: a stall cycle is a cycle in which the issue register
+holds a uop that does not issue). The test counts those cycles itself from
+the two handshakes around the issue register: a uop enters it on the front
+end's handshake into issue (``uop_dec``) and leaves it when it issues,
+which is its allocation in the completion queue (``alloc``); the register
+holds a uop while more have entered than left, and a cycle with a held uop
+and no allocation is a stall. No flush happens in the workload, which runs
+while the count is taken and has certain stalls: a chain of dependent FP64 MACCs
 (each reads the previous result as its accumulator, so each waits for its
 predecessor's result), behind loads of its operands. Expected: the
 difference of two PERF_STALL reads, taken with the unit idle before and
@@ -28,24 +32,32 @@ def _hi(sig):
 
 @pyuvm.test()
 class TestPerfStall(OgvBaseTest):
-    async def count_stalls(self, uop):
+    async def count_stalls(self, uop, alloc):
+        held = 0  # uops in the issue register
         while True:
             await RisingEdge(self.dut.clk)
-            if self.counting and _hi(uop.valid) and not _hi(uop.ready):
+            enter = _hi(uop.valid) and _hi(uop.ready)
+            leave = _hi(alloc.valid) and _hi(alloc.ready)
+            if self.counting and held > 0 and not leave:
                 self.stalls += 1
+            held += int(enter) - int(leave)
+            if held < 0:
+                self.fail("an allocation with no uop in the issue register")
+                held = 0
 
     async def body(self):
         try:
             uop = self.dut.uop_dec
-            uop.valid.value, uop.ready.value  # noqa: B018 (the handshake must be visible)
+            alloc = self.dut.alloc
+            uop.valid.value, uop.ready.value, alloc.valid.value, alloc.ready.value  # noqa: B018
         except AttributeError:
-            self.fail("cannot run: the uop handshake uop_dec of ogv_top is not visible")
+            self.fail("cannot run: the handshakes uop_dec and alloc of ogv_top are not visible")
             return
         g = self.g
         vl = g.beat_bytes * 8 // 64
         self.stalls = 0
         self.counting = False
-        cocotb.start_soon(self.count_stalls(uop))
+        cocotb.start_soon(self.count_stalls(uop, alloc))
         await self.send([E.setvl(vl, 64, 1), E.fence()])
         await self.drain()
         await self.cycles(20)
@@ -66,9 +78,9 @@ class TestPerfStall(OgvBaseTest):
         self.logger.info(f"PERF_STALL {stall0} -> {stall1} (+{delta}), counted stall cycles "
                          f"{self.stalls}, PERF_CYCLES +{cycles}")
         self.check(self.stalls >= LINKS - 1,
-                   f"{self.stalls} stall cycles counted on uop_dec for {LINKS} dependent FMAs, "
+                   f"{self.stalls} stall cycles counted for {LINKS} dependent FMAs, "
                    f"expected at least {LINKS - 1}")
         self.check(delta == self.stalls,
                    f"PERF_STALL advanced by {delta}, expected the {self.stalls} stall cycles "
-                   f"counted on uop_dec")
+                   f"counted at the issue register")
         self.check(delta < cycles, f"PERF_STALL advanced by {delta} in {cycles} cycles")

@@ -569,10 +569,12 @@ test_perf_fma_latency    a chain of 64 dependent single-beat MACCs (the
                          from link 16 to link 63; targets <= 6 (FP32, FP16,
                          BF16) and <= 7 (FP64)
 test_perf_stall          PERF_STALL against the stall cycles the test counts
-                         on the front end's uop handshake into issue (valid
-                         and not ready) over 3 loads, 16 dependent FP64
-                         MACCs and a store: equal, at least one per
-                         dependent link, below the PERF_CYCLES difference
+                         at the issue register (a uop held, entered on
+                         ``uop_dec`` and not yet allocated on ``alloc``, and
+                         no allocation in the cycle) over 3 loads, 16
+                         dependent FP64 MACCs and a store: equal, at least
+                         one per dependent link, below the PERF_CYCLES
+                         difference
 test_perf_axpy           unit-stride FP32 axpy, LMUL 8 strips, fixed 100-cycle
                          read latency (in-order memory, no back-pressure):
                          R beats / cycles from the first AR to the last R

@@ -199,12 +199,16 @@ Checkers and formal proofs
 into every instance of ``ogv_fifo`` and ``ogv_fifo_ram`` (``ogv_fifo_chk``:
 no push while full, no pop while empty, count within range, full and empty
 consistent with the count, count step equal to accepted push minus pop, head
-stable while not popped), ``ogv_arb_rr`` (``ogv_arb_chk``: grant one-hot, only
-to a requester, valid exactly with a request, index matching, fairness within
-N-1 advanced grants), ``ogv_arb_fixed`` (the same checker; the arbiter has no
-clock, so these are deferred immediate assertions, plus lowest-index-wins) and
-``ogv_credit`` (``ogv_credit_chk``: no take at zero, no give past MAX, range,
-``avail_o`` consistent, count step), ``ogv_sync_pulse``
+stable while not popped, and data order: every accepted pop reads the oldest
+entry of a shadow copy of the accepted pushes kept in the checker),
+``ogv_arb_rr`` (``ogv_arb_chk``: grant one-hot, only to a requester, valid
+exactly with a request, index matching, fairness within N-1 advanced grants),
+``ogv_arb_fixed`` (the same checker; the arbiter has no clock, so bound into
+it these are deferred immediate assertions, plus lowest-index-wins; with
+``CLOCKED`` set and a clock connected, as in the common suite's arbiter
+harness, they are also concurrent assertions) and ``ogv_credit``
+(``ogv_credit_chk``: no take at zero, no give past MAX, range, ``avail_o``
+consistent, count step, INIT in the first cycle after reset), ``ogv_sync_pulse``
 (``ogv_sync_pulse_chk``: a new ``pulse_i`` only once the previous toggle has
 reached the destination edge-detector register, so that no two pulses merge;
 ``pulse_o`` lasts one cycle) and ``ogv_sync_handshake``

@@ -583,6 +583,12 @@ Weaknesses found by tests, probes and review:
 - Widening FMA: the addend format select lowers the lane's worst S1 slack
   from +475.9 ps to +351.3 ps (still met); the pipe operand stage with the
   16-to-32-bit addend converter has not been timed.
+- `top::TestPerfStall` compares PERF_STALL with a stall count the test
+  takes from two internal handshakes of the design (the front end's uop
+  into the issue register, the allocation out of it), following the issue
+  chapter's definition of a stall cycle; only its bounds (at least 15
+  stalls for 16 dependent FP64 MACCs, fewer than PERF_CYCLES) come from the
+  specification alone, so a wrong handshake would move both counts.
 - A lost AXI read or write response holds its load slot or store entry until
   reset (the AXI timeout reports it).
 - A bus beat holding a byte the MPU forbids is never read, so a read error in

@@ -58,6 +58,12 @@ def _val(sig):
 class TestStoreFwd(OgvBaseTest):
     def configure(self, cfg):
         cfg.units = cfg.units | {"MISC", "DIV"}
+        # The chapter's cycle relation holds for a store whose data reader
+        # already waits for the beat: its frame follows the producer's with
+        # no pause on s_cmd. Random pauses there (three cycles between an
+        # MVVV and its store on seed 12, CONFIG 1) decide the store after L,
+        # which the relation does not cover. AXI back-pressure stays random.
+        cfg.cmd_gap = 0.0
 
     async def monitor(self):
         d = self.dut

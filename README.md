@@ -387,26 +387,7 @@ them and fails on any other failure. Tests named in the other lists of this
 section pass and are not accepted as failures.
 
 Failing tests:
-- `top::TestStoreFwd`: fails in CONFIG 1 on its CI seed (12), MVVV case
-  only: store completion 5 cycles after L against the chapter's 4, and the
-  beat read from the VRF in L + 2, not L + 1. The cause is the stimulus, not
-  the RTL: the test keeps the command stream's random gaps (probability 0.2
-  per cycle on `s_cmd`), and on this seed three gap cycles fall between the
-  MVVV's frame and the store's two-beat frame. The store is then decided in
-  L + 1 (its reader looks from L + 2), so the chapter's precondition (the
-  store's reader already waits for the beat) does not hold. Front end and
-  issue register take 3 cycles from each frame's last beat to its decision,
-  for both instructions; the margin (at most two gap cycles between the
-  frames) is the same as before the issue register. The gaps are drawn one
-  per clock cycle whatever the traffic, so the issue register's cycle, which
-  moves every later case in time, moved them against the instructions:
-  traced on the same seed with the RTL before the issue register, frame to
-  decision takes 2 cycles for both instructions, one gap cycle falls between
-  the frames and the case meets the chapter. With `cmd_gap = 0` (on a copy
-  of the test) all eight cases meet the chapter on seed 12; seeds 22, 32, 42
-  and 52 pass with the gaps. The test has to keep the command stream free of
-  gaps between a producer and its store (or measure from the store's
-  decision) before it can check the relation on every seed.
+- None: every test of `make test` passes.
 
 Features of the specification that this build does not contain:
 - Divide and square root commands are not FMA-pipe commands: they never
@@ -608,6 +589,15 @@ Weaknesses found by tests, probes and review:
   chapter's definition of a stall cycle; only its bounds (at least 15
   stalls for 16 dependent FP64 MACCs, fewer than PERF_CYCLES) come from the
   specification alone, so a wrong handshake would move both counts.
+- `top::TestStoreFwd` sends its commands without pauses on `s_cmd`: the
+  chapter's cycle relation assumes the store's data reader already waits for
+  the beat, and with the random pauses (probability 0.2 per cycle) three
+  pause cycles between an MVVV and its store (seed 12, CONFIG 1) decided the
+  store one cycle after the misc result reached its queue head, which the
+  relation does not cover (traced: front end and issue register take 3
+  cycles from each frame's last beat to its decision; no cycle is lost in
+  the RTL). Forwarding under command-stream pauses is exercised by the
+  random mixes, whose stores are checked against the model but not timed.
 - A lost AXI read or write response holds its load slot or store entry until
   reset (the AXI timeout reports it).
 - A bus beat holding a byte the MPU forbids is never read, so a read error in

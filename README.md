@@ -542,7 +542,8 @@ Weaknesses found by tests, probes and review:
   per-beat hazard checks and the pipe choice into the load queue,
   `u_issue.load_q`, -438.2 ps) and the history buffer's head pointer
   (`u_commit.u_hb` bank head after the freeing find-first, -417.7 ps). The
-  issue path is not fixed in the RTL yet. The commit unit synthesized alone
+  issue path was then restructured (issue register ahead of the decision,
+  next entry). The commit unit synthesized alone
   (`syn/run_synth.sh edge ogv_commit_syn`, 20% I/O budgets) met timing
   before any change (+739.8 ps; head pointer +1287.4 ps), so the top-level
   figure depends on arrival times from other units that the unit run does
@@ -573,13 +574,6 @@ Weaknesses found by tests, probes and review:
   of read events, a chain of conditional increments, into `rdcnt`;
   unchanged by this build). The wrapper gives every port 20% of the
   period; inside the whole design the stage records come from registers.
-- Safety-monitor configuration FMA kernel: with the push register in the
-  decision's next cycle top::TestPerfFmaKernel in CONFIG 1 took 3,509 cycles
-  (1.14 FMAs/cycle) against 3,259 cycles (1.23) with the one-cycle decision.
-  In this build the single pipe's FMA push is back in the decision cycle
-  (behind the issue register); the figure has not been measured again
-  (`python dv/tests/top/run.py --config 1 --tests test_perf_fma_kernel`; no
-  target in that configuration).
 - Widening FMA: the addend format select lowers the lane's worst S1 slack
   from +475.9 ps to +351.3 ps (still met); the pipe operand stage with the
   16-to-32-bit addend converter has not been timed.

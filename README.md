@@ -542,7 +542,8 @@ Weaknesses found by tests, probes and review:
   per-beat hazard checks and the pipe choice into the load queue,
   `u_issue.load_q`, -438.2 ps) and the history buffer's head pointer
   (`u_commit.u_hb` bank head after the freeing find-first, -417.7 ps). The
-  issue path is not fixed in the RTL yet. The commit unit synthesized alone
+  issue path was then restructured (issue register ahead of the decision,
+  next entry). The commit unit synthesized alone
   (`syn/run_synth.sh edge ogv_commit_syn`, 20% I/O budgets) met timing
   before any change (+739.8 ps; head pointer +1287.4 ps), so the top-level
   figure depends on arrival times from other units that the unit run does
@@ -573,13 +574,6 @@ Weaknesses found by tests, probes and review:
   of read events, a chain of conditional increments, into `rdcnt`;
   unchanged by this build). The wrapper gives every port 20% of the
   period; inside the whole design the stage records come from registers.
-- Safety-monitor configuration FMA kernel: with the push register in the
-  decision's next cycle top::TestPerfFmaKernel in CONFIG 1 took 3,509 cycles
-  (1.14 FMAs/cycle) against 3,259 cycles (1.23) with the one-cycle decision.
-  In this build the single pipe's FMA push is back in the decision cycle
-  (behind the issue register); the figure has not been measured again
-  (`python dv/tests/top/run.py --config 1 --tests test_perf_fma_kernel`; no
-  target in that configuration).
 - Widening FMA: the addend format select lowers the lane's worst S1 slack
   from +475.9 ps to +351.3 ps (still met); the pipe operand stage with the
   16-to-32-bit addend converter has not been timed.
@@ -589,6 +583,15 @@ Weaknesses found by tests, probes and review:
   chapter's definition of a stall cycle; only its bounds (at least 15
   stalls for 16 dependent FP64 MACCs, fewer than PERF_CYCLES) come from the
   specification alone, so a wrong handshake would move both counts.
+- `top::TestStoreFwd` sends its commands without pauses on `s_cmd`: the
+  chapter's cycle relation assumes the store's data reader already waits for
+  the beat, and with the random pauses (probability 0.2 per cycle) three
+  pause cycles between an MVVV and its store (seed 12, CONFIG 1) decided the
+  store one cycle after the misc result reached its queue head, which the
+  relation does not cover (traced: front end and issue register take 3
+  cycles from each frame's last beat to its decision; no cycle is lost in
+  the RTL). Forwarding under command-stream pauses is exercised by the
+  random mixes, whose stores are checked against the model but not timed.
 - A lost AXI read or write response holds its load slot or store entry until
   reset (the AXI timeout reports it).
 - A bus beat holding a byte the MPU forbids is never read, so a read error in

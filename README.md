@@ -565,7 +565,9 @@ Weaknesses found by tests, probes and review:
   until the top is synthesized again. The figure is
   post-synthesis (no placement or wires) and predates the divide, misc,
   residue, lane-compare and indexed-access changes; the RTL of this build
-  has not been synthesized whole. The post-synthesis hold figure has no
+  has not been synthesized whole (a `make synth` of commit 7f01b8f, with
+  every RTL change of this build, was stopped unfinished after 75 minutes,
+  still in the flow's Yosys step, on the loaded machine). The post-synthesis hold figure has no
   clock tree.
 - Issue unit misses 400 MHz alone (`bash syn/run_synth.sh edge
   ogv_issue_syn`, scoreboard and issue chapter, Timing). Best figure, the issue stages of

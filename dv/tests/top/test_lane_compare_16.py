@@ -34,27 +34,17 @@ traps with SLVERR): LC_STATUS 0, LC_RESULT 0, LC_PASSCNT unchanged. With one
 lane an FP64 FMA taken while armed: LC_STATUS DONE and NOT_DIAG, LC_RESULT
 0, LC_PASSCNT unchanged. A write of LC_PASSCNT clears it."""
 
-import cocotb
 import pyuvm
-from cocotb.triggers import RisingEdge
 
-from env.ogv_base_test import OgvBaseTest
+from env.ogv_lc_base import OgvLaneCompareTest
 from env.ogv_stim import pack
 from model import consts as C
 from model import encode as E
 
-LIMIT = 8  # cycles, checker seeing the error to the fault outputs
-CMP_STAGE = 8  # FMA pipe stage map: launch in C0, writeback and compare in C8
-# registers chapter: LC_PASSCNT and LC_RESULT and the LC_RESULT fields
-REG_LC_PASSCNT, REG_LC_RESULT = 0x288, 0x28C
+# registers chapter: the LC_RESULT fields
 RESULT_FIELDS = {"passes": (0, 8), "beat": (8, 4), "pair": (12, 3), "pass": (16, 2),
                  "res": (18, 1), "flags": (19, 1), "ppb": (20, 3), "valid": (31, 1)}
 BF16_ONE = 0x3F80
-
-
-def _val(sig):
-    v = sig.value
-    return int(v) if v.is_resolvable else -1
 
 
 def result_fields(word):
@@ -62,32 +52,8 @@ def result_fields(word):
 
 
 @pyuvm.test()
-class TestLaneCompare16(OgvBaseTest):
+class TestLaneCompare16(OgvLaneCompareTest):
     # ------------------------------------------------------------ monitors
-    async def monitor(self):
-        d = self.dut
-        rep = d.lc_fault.valid
-        end = d.pipe_lc_end
-        reads = [d.fma_rd[i].req for i in range(3 * self.g.nfma)]
-        while True:
-            await RisingEdge(d.clk)
-            c = self.probe.cycle
-            if _val(rep) == 1:
-                self.reports.append(c)
-            if _val(end) > 0:
-                self.ends += 1
-            if self.launch_watch and any(_val(r) == 1 for r in reads):
-                self.launches.append(c)
-            if self.launches and self.t_lvl is None and _val(d.fault_level_o) >= 2:
-                self.t_lvl = c
-            if self.launches and self.t_irq is None and _val(d.irq_fault_o) == 1:
-                self.t_irq = c
-
-    def reset_marks(self):
-        self.reports, self.launches = [], []
-        self.launch_watch = False
-        self.t_lvl = self.t_irq = None
-
     # ------------------------------------------------------------ data
     def rand_vals(self, rng, fmt, n):
         out = []
@@ -109,31 +75,13 @@ class TestLaneCompare16(OgvBaseTest):
         return 2 * src_beats if widen else src_beats
 
     # ------------------------------------------------------------ registers
-    async def lc_arm(self, label):
-        await self.reg_write(C.REG_LC_CTRL, C.LC_ARM)
-        st = await self.reg_read(C.REG_LC_STATUS)
-        self.check(st == C.LC_BUSY, f"{label}: LC_STATUS 0x{st:x} after arming, expected BUSY")
-        res = await self.reg_read(REG_LC_RESULT)
-        self.check(res == 0, f"{label}: LC_RESULT 0x{res:08x} after arming, expected 0")
-
-    async def inject(self, pipe, lane, sub, target=C.INJ_LANE_DATA, block=0):
-        await self.reg_write(C.REG_SAF_INJECT,
-                             (sub << C.SAF_SUB_LSB) | (block << C.SAF_BLOCK_LSB)
-                             | (lane << C.SAF_LANE_LSB) | (pipe << C.SAF_PIPE_LSB)
-                             | (target << 1) | C.INJ_ARM)
-
-    async def disarm(self):
-        """A new request to a pipe replaces its armed flip (block 6: no FMA checker)."""
-        for p in range(self.g.nfma):
-            await self.inject(p, 0, 0, target=C.INJ_RESIDUE, block=C.BLK_DIV)
-
     async def check_regs(self, label, status, passcnt, result):
         """LC_STATUS, LC_PASSCNT and LC_RESULT (a dict of fields, or 0)."""
         st = await self.reg_read(C.REG_LC_STATUS)
         self.check(st == status, f"{label}: LC_STATUS 0x{st:x}, expected 0x{status:x}")
-        n = await self.reg_read(REG_LC_PASSCNT)
+        n = await self.reg_read(C.REG_LC_PASSCNT)
         self.check(n == passcnt, f"{label}: LC_PASSCNT {n}, expected {passcnt}")
-        word = await self.reg_read(REG_LC_RESULT)
+        word = await self.reg_read(C.REG_LC_RESULT)
         if result == 0:
             self.check(word == 0, f"{label}: LC_RESULT 0x{word:08x}, expected 0")
             return
@@ -142,60 +90,6 @@ class TestLaneCompare16(OgvBaseTest):
         self.check(not bad, f"{label}: LC_RESULT 0x{word:08x}: (got, expected) {bad}")
         rest = word & ~sum(((1 << w) - 1) << lsb for lsb, w in RESULT_FIELDS.values())
         self.check(rest == 0, f"{label}: LC_RESULT 0x{word:08x} has reserved bits set")
-
-    async def check_quiet(self, label):
-        synd = await self.reg_read(C.REG_SAF_SYND)
-        n = await self.reg_read(C.REG_SAF_CNT0 + 4 * C.FS_LANE_CMP)
-        self.check(synd == 0 and n == 0 and not self.reports,
-                   f"{label}: fault reports without injection (SAF_SYND 0x{synd:x}, "
-                   f"SAF_CNT(5) {n}, lane-compare report cycles {self.reports[:4]})")
-
-    async def check_mismatch(self, label, lane):
-        g = self.g
-        synd = await self.reg_read(C.REG_SAF_SYND)
-        self.check(synd == 1 << C.FS_LANE_CMP, f"{label}: SAF_SYND 0x{synd:x}, expected 0x20")
-        lvl = await self.reg_read(C.REG_SAF_LEVEL)
-        self.check(lvl == 2 and _val(self.dut.fault_level_o) == 2,
-                   f"{label}: SAF_LEVEL {lvl} / fault_level_o {_val(self.dut.fault_level_o)}")
-        first = await self.reg_read(C.REG_SAF_FIRST)
-        got = {"valid": first >> 31, "src": first & 7, "lane": (first >> C.SAF_LANE_LSB) & 7,
-               "block": (first >> C.SAF_BLOCK_LSB) & 15, "sub": (first >> C.SAF_SUB_LSB) & 1}
-        exp = {"valid": 1, "src": C.FS_LANE_CMP, "lane": lane & ~1, "block": 0, "sub": 0}
-        bad = {k: (got[k], v) for k, v in exp.items() if got[k] != v}
-        self.check(not bad, f"{label}: SAF_FIRST 0x{first:08x}: (got, expected) {bad}")
-        pipe = (first >> C.SAF_PIPE_LSB) & 3
-        self.check(pipe < g.nfma, f"{label}: SAF_FIRST.PIPE {pipe} past the pipes")
-        n = await self.reg_read(C.REG_SAF_CNT0 + 4 * C.FS_LANE_CMP)
-        self.check(n == 1, f"{label}: SAF_CNT(5) {n}, expected 1")
-        irq = await self.reg_read(C.REG_IRQ_STATUS)
-        self.check(irq & C.IRQ_FAULT, f"{label}: IRQ_STATUS 0x{irq:x} lacks FAULT")
-        self.check(_val(self.dut.irq_fault_o) == 1, f"{label}: irq_fault_o low")
-        self.check(len(self.reports) == 1,
-                   f"{label}: {len(self.reports)} lane-compare report cycles "
-                   f"({self.reports[:4]}), expected 1")
-
-    def check_latency(self, label):
-        if not self.launches or self.t_lvl is None or self.t_irq is None:
-            self.fail(f"{label}: FMA launch / level / interrupt not seen "
-                      f"({self.launches[:1]}, {self.t_lvl}, {self.t_irq})")
-            return
-        chk = self.launches[0] + CMP_STAGE
-        lvl, irq = self.t_lvl - chk, self.t_irq - chk
-        self.logger.info(f"FAULT LATENCY {label}: first pass launched at cycle "
-                         f"{self.launches[0]}, compared (C8) in {chk}; fault_level_o +{lvl}, "
-                         f"irq_fault_o +{irq} cycles (limit {LIMIT})")
-        self.perf_check(f"{label} compare to fault_level_o", lvl, f"<= {LIMIT}", lvl <= LIMIT)
-        self.perf_check(f"{label} compare to irq_fault_o", irq, f"<= {LIMIT}", irq <= LIMIT)
-
-    async def clear(self):
-        await self.reg_write(C.REG_SAF_SYND, 1 << C.FS_LANE_CMP)
-        await self.reg_write(C.REG_IRQ_STATUS, C.IRQ_FAULT)
-        await self.reg_write(C.REG_SAF_CNT0 + 4 * C.FS_LANE_CMP, 0)
-        await self.cycles(4)
-        lvl = await self.reg_read(C.REG_SAF_LEVEL)
-        self.check(lvl == 0 and _val(self.dut.fault_level_o) == 0,
-                   f"after clearing: level {lvl}")
-        self.reset_marks()
 
     # ------------------------------------------------------------ parts
     async def load3(self, rng, base, fmt, widen=False):
@@ -223,7 +117,7 @@ class TestLaneCompare16(OgvBaseTest):
                  (C.FP16, C.MSAC, 0x3E00, 0, False), (C.BF16, C.MSAC, BF16_ONE, 0, False),
                  (C.FP16, C.MACC, None, 3, False), (C.BF16, C.MACC, None, 5, False),
                  (C.FP32, C.MACC, None, 0, False), (C.FP16, C.MACC, None, 0, True)]
-        passcnt = await self.reg_read(REG_LC_PASSCNT)
+        passcnt = await self.reg_read(C.REG_LC_PASSCNT)
         for k, (fmt, funct, scalar, short, widen) in enumerate(cases):
             label = (f"armed {C.FMT_NAMES[fmt]} funct {funct}" + (" scalar" if scalar else "")
                      + (f" VL-{short}" if short else "") + (" widening" if widen else ""))
@@ -263,7 +157,7 @@ class TestLaneCompare16(OgvBaseTest):
             label = f"injected {C.FMT_NAMES[fmt]} lane {lane} sub {sub}"
             base = 0x8000 + 0x400 * k
             n = await self.load3(rng, base, fmt)
-            passcnt = await self.reg_read(REG_LC_PASSCNT)
+            passcnt = await self.reg_read(C.REG_LC_PASSCNT)
             self.reset_marks()
             for p in range(g.nfma):
                 await self.inject(p, lane, sub)
@@ -298,7 +192,7 @@ class TestLaneCompare16(OgvBaseTest):
         self.set_read_error(0xD000, C.RESP_SLVERR)
         await self.send([E.setvl(n, 16, 1), E.fence()])
         await self.drain()
-        passcnt = await self.reg_read(REG_LC_PASSCNT)
+        passcnt = await self.reg_read(C.REG_LC_PASSCNT)
         self.reset_marks()
         await self.lc_arm(label)
         await self.send([E.load(20, 0xD000, sew=16, htag=0x7F8),  # TRAP LOAD_SLVERR
@@ -317,7 +211,7 @@ class TestLaneCompare16(OgvBaseTest):
         await self.send([E.setvl(n, 64, 1), E.load(10, 0xC000, sew=64),
                          E.load(11, 0xC100, sew=64), E.load(12, 0xC200, sew=64), E.fence()])
         await self.drain()
-        passcnt = await self.reg_read(REG_LC_PASSCNT)
+        passcnt = await self.reg_read(C.REG_LC_PASSCNT)
         self.reset_marks()
         await self.lc_arm(label)
         await self.send([E.fma(C.MACC, 12, 10, 11, fmt=C.FP64, htag=0x7F0), E.fence()])
@@ -327,25 +221,15 @@ class TestLaneCompare16(OgvBaseTest):
 
     async def body(self):
         rng = self.cfg.rng("lane_compare_16")
-        self.reset_marks()
-        self.ends = 0
-        try:
-            self.dut.lc_fault.valid  # noqa: B018 (visibility)
-            self.dut.pipe_lc_end  # noqa: B018
-            for i in range(3 * self.g.nfma):
-                self.dut.fma_rd[i].req  # noqa: B018
-        except (AttributeError, IndexError) as exc:
-            self.fail(f"cannot run: lc_fault, pipe_lc_end or fma_rd of ogv_top are not "
-                      f"visible ({exc})")
+        if not self.start_monitor():
             return
-        cocotb.start_soon(self.monitor())
         await self.reg_write(C.REG_IRQ_EN, C.IRQ_FAULT)
-        n = await self.reg_read(REG_LC_PASSCNT)
-        res = await self.reg_read(REG_LC_RESULT)
+        n = await self.reg_read(C.REG_LC_PASSCNT)
+        res = await self.reg_read(C.REG_LC_RESULT)
         self.check(n == 0 and res == 0, f"after reset: LC_PASSCNT {n}, LC_RESULT 0x{res:x}")
         await self.armed_clean(rng)
-        await self.reg_write(REG_LC_PASSCNT, 0)
-        n = await self.reg_read(REG_LC_PASSCNT)
+        await self.reg_write(C.REG_LC_PASSCNT, 0)
+        n = await self.reg_read(C.REG_LC_PASSCNT)
         self.check(n == 0, f"LC_PASSCNT {n} after a write, expected 0")
         await self.injected(rng)
         if self.g.nlanes == 1:

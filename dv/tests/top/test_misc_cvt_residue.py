@@ -44,7 +44,8 @@ import pyuvm
 from cocotb.triggers import RisingEdge
 
 from env import ogv_cvt_values as CV
-from env.ogv_base_test import OgvBaseTest
+from env.ogv_fault_mon import sig_val as _val
+from env.ogv_residue_base import OgvResidueTest
 from env.ogv_stim import pack
 from model import consts as C
 from model import encode as E
@@ -53,7 +54,6 @@ LIMIT = 8  # cycles, checker seeing the error to the fault outputs
 PIPE_CVT = 3  # SAF_INJECT.PIPE of the divide and convert units
 # residue block codes of the converter checkers (registers chapter)
 BLK_CVT, BLK_CVT_NORM, BLK_CVT_INT = 7, 10, 11
-NRBLK = 12  # residue block counters SAF_RCNT(0..11)
 SH_MISC = 3  # shared VRF read port client of the misc and convert pipe (VRF chapter)
 CVT_IN = 2  # cycle of the converter input after the read grant (misc chapter, Latency)
 # cycle of each checker's comparison after the converter input (Residue checking)
@@ -64,13 +64,9 @@ TYPE_NAMES = ["FP64", "FP32", "FP16", "BF16", "int32", "uint32", "int64", "uint6
 REWRITE = 0x20000  # data that overwrite a machine-checked destination
 
 
-def _val(sig):
-    v = sig.value
-    return int(v) if v.is_resolvable else -1
-
 
 @pyuvm.test()
-class TestMiscCvtResidue(OgvBaseTest):
+class TestMiscCvtResidue(OgvResidueTest):
     def configure(self, cfg):
         cfg.units = cfg.units | {"MISC"}
 
@@ -102,61 +98,6 @@ class TestMiscCvtResidue(OgvBaseTest):
         self.t_lvl = self.t_irq = None
 
     # ------------------------------------------------------------ registers
-    async def inject(self, lane, block, sub):
-        await self.reg_write(C.REG_SAF_INJECT,
-                             (sub << C.SAF_SUB_LSB) | (block << C.SAF_BLOCK_LSB)
-                             | (lane << C.SAF_LANE_LSB) | (PIPE_CVT << C.SAF_PIPE_LSB)
-                             | (C.INJ_RESIDUE << 1) | C.INJ_ARM)
-
-    async def check_safety(self, label, lane, block, sub):
-        synd = await self.reg_read(C.REG_SAF_SYND)
-        self.check(synd == 1 << C.FS_RESIDUE, f"{label}: SAF_SYND 0x{synd:x}, expected 0x1")
-        lvl = await self.reg_read(C.REG_SAF_LEVEL)
-        self.check(lvl == 2 and _val(self.dut.fault_level_o) == 2,
-                   f"{label}: SAF_LEVEL {lvl} / fault_level_o {_val(self.dut.fault_level_o)}, "
-                   f"expected 2")
-        first = await self.reg_read(C.REG_SAF_FIRST)
-        got = {"valid": first >> 31, "src": first & 7, "pipe": (first >> C.SAF_PIPE_LSB) & 3,
-               "lane": (first >> C.SAF_LANE_LSB) & 7, "block": (first >> C.SAF_BLOCK_LSB) & 15,
-               "sub": (first >> C.SAF_SUB_LSB) & 1}
-        exp = {"valid": 1, "src": C.FS_RESIDUE, "pipe": PIPE_CVT, "lane": lane, "block": block,
-               "sub": sub}
-        bad = {k: (got[k], v) for k, v in exp.items() if got[k] != v}
-        self.check(not bad, f"{label}: SAF_FIRST 0x{first:08x}: (got, expected) {bad}")
-        n = await self.reg_read(C.REG_SAF_CNT0 + 4 * C.FS_RESIDUE)
-        self.check(n == 1, f"{label}: SAF_CNT(0) {n}, expected 1")
-        for b in range(NRBLK):
-            nb = await self.reg_read(C.REG_SAF_RCNT0 + 4 * b)
-            want = 1 if b == block else 0
-            self.check(nb == want, f"{label}: SAF_RCNT({b}) {nb}, expected {want}")
-        irq = await self.reg_read(C.REG_IRQ_STATUS)
-        self.check(irq & C.IRQ_FAULT, f"{label}: IRQ_STATUS 0x{irq:x} lacks FAULT")
-        self.check(_val(self.dut.irq_fault_o) == 1, f"{label}: irq_fault_o low")
-        self.check(len(self.reports) == 1,
-                   f"{label}: {len(self.reports)} reporting cycles at the safety manager "
-                   f"({self.reports[:4]}), expected 1")
-
-    async def check_quiet(self, label):
-        synd = await self.reg_read(C.REG_SAF_SYND)
-        n = await self.reg_read(C.REG_SAF_CNT0 + 4 * C.FS_RESIDUE)
-        self.check(synd == 0 and n == 0 and not self.reports,
-                   f"{label}: residue reports without injection (SAF_SYND 0x{synd:x}, "
-                   f"SAF_CNT(0) {n}, report cycles {self.reports[:4]})")
-
-    async def clear(self, block):
-        await self.reg_write(C.REG_SAF_SYND, 1 << C.FS_RESIDUE)
-        await self.reg_write(C.REG_IRQ_STATUS, C.IRQ_FAULT)
-        await self.reg_write(C.REG_SAF_CNT0 + 4 * C.FS_RESIDUE, 0)
-        await self.reg_write(C.REG_SAF_RCNT0 + 4 * block, 0)
-        await self.cycles(4)
-        lvl = await self.reg_read(C.REG_SAF_LEVEL)
-        first = await self.reg_read(C.REG_SAF_FIRST)
-        self.check(lvl == 0 and _val(self.dut.fault_level_o) == 0
-                   and not first & C.SAF_FIRST_VALID and _val(self.dut.irq_fault_o) == 0,
-                   f"after clearing: level {lvl}, SAF_FIRST 0x{first:x}, irq_fault_o "
-                   f"{_val(self.dut.irq_fault_o)}")
-        self.reset_marks()
-
     def check_latency(self, label, block):
         if not self.grants or self.t_lvl is None or self.t_irq is None:
             self.fail(f"{label}: SH_MISC grant / level / interrupt not seen "
@@ -228,7 +169,7 @@ class TestMiscCvtResidue(OgvBaseTest):
             await self.send(self.load_source(rng, st, src) + [E.fence()])
             await self.drain()
             self.reset_marks()
-            await self.inject(lane, blk, sub)
+            await self.inject(PIPE_CVT, lane, blk, sub)
             self.watch = True  # the next SH_MISC grant is the CVT's first pass
             await self.send([self.cvt(st, dt, htag=0x900 + k)])
             self.sb.machine_check((self.sb.model.seq - 1) & 0xFFFF, C.C_RESIDUE)
@@ -236,7 +177,7 @@ class TestMiscCvtResidue(OgvBaseTest):
                              E.clrtrap()] + self.rewrite_dst(dt, st, REWRITE) + [E.fence()])
             await self.drain()
             await self.cycles(10)
-            await self.check_safety(label, lane, blk, sub)
+            await self.check_safety(label, PIPE_CVT, lane, blk, sub)
             self.check_latency(f"RESIDUE {label}", blk)
             await self.clear(blk)
 
@@ -261,7 +202,7 @@ class TestMiscCvtResidue(OgvBaseTest):
                              E.fence()])
             await self.drain()
             self.reset_marks()
-            await self.inject(lane, BLK_CVT_INT, 0)
+            await self.inject(PIPE_CVT, lane, BLK_CVT_INT, 0)
             self.watch = True  # the CVT's reads
             await self.send([E.fma(C.MUL, 8, 0, 4, htag=0x9C0 + j)])  # NV trap, element 0
             await self.cycles(j)
@@ -279,8 +220,8 @@ class TestMiscCvtResidue(OgvBaseTest):
                      "before" if rel < 0 else "same" if rel == 0 else "after")
             outcomes.append((j, where + ("" if self.reports else ", no report"), rel))
             if self.reports:
-                await self.check_safety(f"{label} ({where} the flush cycle)", lane,
-                                        BLK_CVT_INT, 0)
+                await self.check_safety(f"{label} ({where} the flush cycle)", PIPE_CVT,
+                                        lane, BLK_CVT_INT, 0)
                 await self.clear(BLK_CVT_INT)
             else:
                 # taken by the converter (cycle chk - 2) before the flush cycle:
@@ -297,8 +238,8 @@ class TestMiscCvtResidue(OgvBaseTest):
                 await self.send([E.clrtrap(), E.load(vd_int, REWRITE), E.fence()])
                 await self.drain()
                 await self.cycles(10)
-                await self.check_safety(f"{label}: flip kept over the flush", lane,
-                                        BLK_CVT_INT, 0)
+                await self.check_safety(f"{label}: flip kept over the flush", PIPE_CVT,
+                                        lane, BLK_CVT_INT, 0)
                 await self.clear(BLK_CVT_INT)
             if not tries and len(outcomes) < 28 and not any(d == 0 for _, _, d in outcomes):
                 # the command stream's timing moved the check past the flush cycle:

@@ -50,7 +50,8 @@ import cocotb
 import pyuvm
 from cocotb.triggers import RisingEdge
 
-from env.ogv_base_test import OgvBaseTest
+from env.ogv_fault_mon import sig_val as _val
+from env.ogv_residue_base import OgvResidueTest
 from env.ogv_stim import pack
 from model import consts as C
 from model import encode as E
@@ -73,13 +74,9 @@ def check_stage(block, fmt):
 ONE32, INF32, ZERO32, QNAN32 = 0x3F800000, 0x7F800000, 0, 0x7FC00000
 
 
-def _val(sig):
-    v = sig.value
-    return int(v) if v.is_resolvable else -1
-
 
 @pyuvm.test()
-class TestResidueFault(OgvBaseTest):
+class TestResidueFault(OgvResidueTest):
     # ------------------------------------------------------------ monitors
     async def monitor(self):
         """Cycles of residue reports, flushes, FMA launches (a VRF read
@@ -111,63 +108,6 @@ class TestResidueFault(OgvBaseTest):
         self.t_lvl = self.t_irq = None
 
     # ------------------------------------------------------------ registers
-    async def inject(self, pipe, lane, block, sub):
-        await self.reg_write(C.REG_SAF_INJECT,
-                             (sub << C.SAF_SUB_LSB) | (block << C.SAF_BLOCK_LSB)
-                             | (lane << C.SAF_LANE_LSB) | (pipe << C.SAF_PIPE_LSB)
-                             | (C.INJ_RESIDUE << 1) | C.INJ_ARM)
-
-    async def check_safety(self, label, pipe, lane, block, sub):
-        """Exactly one residue report with these fields; None fields are not checked."""
-        synd = await self.reg_read(C.REG_SAF_SYND)
-        self.check(synd == 1 << C.FS_RESIDUE, f"{label}: SAF_SYND 0x{synd:x}, expected 0x1")
-        lvl = await self.reg_read(C.REG_SAF_LEVEL)
-        self.check(lvl == 2 and _val(self.dut.fault_level_o) == 2,
-                   f"{label}: SAF_LEVEL {lvl} / fault_level_o {_val(self.dut.fault_level_o)}, "
-                   f"expected 2")
-        first = await self.reg_read(C.REG_SAF_FIRST)
-        got = {"valid": first >> 31, "src": first & 7, "pipe": (first >> C.SAF_PIPE_LSB) & 3,
-               "lane": (first >> C.SAF_LANE_LSB) & 7, "block": (first >> C.SAF_BLOCK_LSB) & 15,
-               "sub": (first >> C.SAF_SUB_LSB) & 1}
-        exp = {"valid": 1, "src": C.FS_RESIDUE, "pipe": pipe, "lane": lane, "block": block,
-               "sub": sub}
-        bad = {k: (got[k], v) for k, v in exp.items() if v is not None and got[k] != v}
-        self.check(not bad, f"{label}: SAF_FIRST 0x{first:08x}: (got, expected) {bad}")
-        n = await self.reg_read(C.REG_SAF_CNT0 + 4 * C.FS_RESIDUE)
-        self.check(n == 1, f"{label}: SAF_CNT(0) {n}, expected 1")
-        for b in range(C.NRBLK):
-            nb = await self.reg_read(C.REG_SAF_RCNT0 + 4 * b)
-            want = 1 if b == block else 0
-            self.check(nb == want, f"{label}: SAF_RCNT({b}) {nb}, expected {want}")
-        irq = await self.reg_read(C.REG_IRQ_STATUS)
-        self.check(irq & C.IRQ_FAULT, f"{label}: IRQ_STATUS 0x{irq:x} lacks FAULT")
-        self.check(_val(self.dut.irq_fault_o) == 1, f"{label}: irq_fault_o low")
-        self.check(len(self.reports) == 1,
-                   f"{label}: {len(self.reports)} reporting cycles at the safety manager "
-                   f"({self.reports[:4]}), expected 1")
-
-    async def check_quiet(self, label):
-        synd = await self.reg_read(C.REG_SAF_SYND)
-        n = await self.reg_read(C.REG_SAF_CNT0 + 4 * C.FS_RESIDUE)
-        self.check(synd == 0 and n == 0 and not self.reports,
-                   f"{label}: residue reports without injection (SAF_SYND 0x{synd:x}, "
-                   f"SAF_CNT(0) {n}, report cycles {self.reports[:4]})")
-
-    async def clear(self, block):
-        await self.reg_write(C.REG_SAF_SYND, 1 << C.FS_RESIDUE)
-        await self.reg_write(C.REG_IRQ_STATUS, C.IRQ_FAULT)
-        await self.reg_write(C.REG_SAF_CNT0 + 4 * C.FS_RESIDUE, 0)
-        await self.reg_write(C.REG_SAF_RCNT0 + 4 * block, 0)
-        await self.cycles(4)
-        lvl = await self.reg_read(C.REG_SAF_LEVEL)
-        first = await self.reg_read(C.REG_SAF_FIRST)
-        nb = await self.reg_read(C.REG_SAF_RCNT0 + 4 * block)
-        self.check(lvl == 0 and _val(self.dut.fault_level_o) == 0 and nb == 0
-                   and not first & C.SAF_FIRST_VALID and _val(self.dut.irq_fault_o) == 0,
-                   f"after clearing: level {lvl}, SAF_FIRST 0x{first:x}, SAF_RCNT({block}) "
-                   f"{nb}, irq_fault_o {_val(self.dut.irq_fault_o)}")
-        self.reset_marks()
-
     def check_latency(self, label, block, fmt):
         if not self.launches or self.t_lvl is None or self.t_irq is None:
             self.fail(f"{label}: FMA launch / level / interrupt not seen "

@@ -36,6 +36,7 @@ import cocotb
 import pyuvm
 from cocotb.triggers import RisingEdge
 
+from env.ogv_fault_mon import sig_val as _val
 from env.ogv_base_test import OgvBaseTest
 from env.ogv_stim import pack
 from model import consts as C
@@ -48,10 +49,6 @@ CPL_AFTER_BUF = 2
 BUF_AFTER = {"early": 0, "final": 1, "misc": 2, "take": 1}  # from W, W, L, the take
 THREE32, ONE5_32 = 0x40400000, 0x3FC00000
 
-
-def _val(sig):
-    v = sig.value
-    return int(v) if v.is_resolvable else -1
 
 
 @pyuvm.test()

@@ -293,12 +293,16 @@ fixed-latency mode, the memory the specification's figure is defined with
 (test plan, Memory order; load-store unit chapter, Throughput).
 
 Measured time of the command as it stands: `.ci/run` in a clean clone of
-main (commit d9636a8) with an empty `HOME`, on the 8-core development
-machine while two synthesis runs loaded it (load average about 10 to 12):
+main (commit e3ec516) with an empty `HOME` on the 8-core development
+machine, otherwise idle (load average about 1.5 at the start): 7 min 44 s,
+package installation included, exit 0; `make test` 457 s; 409 tests passed,
+none failed.
+
+The same command on commit d9636a8 with an empty `HOME`, on the 8-core
+development machine while two synthesis runs loaded it (load average about 10 to 12):
 15 min 55 s, package installation included, exit 0; `make test` 940 s
 (the longest suite top at 940 s, the others 240 to 387 s), `formal` 98 s
-(15 proved), lint and elab passing; 409 tests passed, none failed. The
-command has not been timed on an idle machine at this revision.
+(15 proved), lint and elab passing; 409 tests passed, none failed.
 
 Earlier measured time with `formal` in the command: `.ci/run` in a clean clone of
 the branch that added it (commit 6f38ef4, main merged) with an empty

@@ -10,7 +10,8 @@ scatters: element ``i`` at ``base + VS2[i]``, see Indexed loads and Indexed
 stores) and the memory protection unit (MPU).
 
 Files: ``rtl/lsu/lsu.f`` (design), ``rtl/lsu/lsu_chk.f`` (bound checkers,
-simulation only), ``lint/lsu.vlt`` (waivers), ``dv/tests/lsu/`` (unit test).
+simulation only), ``lint/lsu.vlt`` (waivers), ``dv/tests/lsu/`` (unit test),
+``syn/wrap/ogv_lsu_syn.sv`` (flat-port synthesis wrapper, see Timing).
 
 Structure
 ---------
@@ -697,6 +698,94 @@ At a 100-cycle latency the read credits bound the rate (``nrd_out / L`` =
 requests close to one element per cycle. The specification sets no gather
 target.
 
+Timing
+------
+
+The whole unit (load control and data path with the landing buffer, both
+index readers, the store control with the store-data forwarding, the store
+AXI side, the MPU checks) is synthesized and timed alone in the
+edge-inference configuration through the flat-port wrapper
+``syn/wrap/ogv_lsu_syn.sv`` (not in the design file list): ``bash
+syn/run_synth.sh edge ogv_lsu_syn``, ASAP7, slow corner, post-synthesis (no
+placement, no wires, ideal clock), the flow's I/O budget of 20% of the
+period on every port (inputs arrive at 500 ps, outputs are required by
+2,000 ps). On the RTL of commit 8c37353:
+
+- 134,569 cells, 21,183.5 um2; the landing buffer in 24
+  ``fakeregfile_32x46`` macros, the store buffer in 4
+  ``fakeregfile_64x64``, the element-address buffer in 16
+  ``fakeregfile_32x46`` (two read ports: two copies);
+- setup worst slack +567.3 ps, TNS 0 (400 MHz met), hold worst slack
+  +7.7 ps (the store buffer's write address into its macro, against the
+  macro's 50 ps hold time; no clock tree).
+
+The worst path runs from the read pointer of the store index reader's
+access queue (``ogv_fifo`` in ``u_st_ctl.u_idx``; the netlist flop has
+lost its name and was identified through its D input) through the head
+access's descriptor select, the index beat's slot sum (``vs2 x BPR + j``)
+and the written-flag select to the index read request, the port selection
+of ``ogv_lsu_rd_share`` and the read-event OR, to the output
+``sb_st.evt_valid`` (1,432.7 ps against 2,000 ps required). The next
+endpoints are the other ``sb_st.evt_*`` bits and ``st_rd.req`` and its
+slot (1,344.4 to 1,363.1 ps); the worst register endpoint is the AW side's
+element-address pointer in ``ogv_lsu_st_axi`` (+650.6 ps, from the store
+table's descriptors).
+
+Worst setup slack per part, read with OpenSTA (``find_timing_paths`` to
+the part's register and macro pins, or from the named input ports) on the
+netlist of that run, loaded as ``syn/sta.tcl`` loads it:
+
+- store-data forwarding, the data register of ``ogv_lsu_st_fwd`` (256
+  bits): +1,341.9 ps (from the reader's entry pointer through the
+  descriptor select, the slot sum and the bus compares into its enable);
+  from the bus data inputs (AND-OR select of the 5 buses) +1,862.1 ps, from
+  the bus slot inputs +1,583.0 ps;
+- store-data take, the reader's state (``rd_q``, ``rj_q``, ``res_q``,
+  ``dv_q``, ``dv_fwd_q``): +875.7 ps (``res_q``); from ``st_rd.gnt`` (the
+  index reader's grant) to ``rd_q`` +1,688.2 ps, from the bus slot inputs
+  to ``rd_q`` +1,461.3 ps;
+- read events ``sb_st.evt_*``: from the bus slot inputs +1,057.8 ps, from
+  ``st_rd.gnt`` +1,282.6 ps (the worst path above is from a register);
+- index readers: store (``u_st_ctl.u_idx``) +801.9 ps, load (``u_idx``)
+  +788.5 ps; shared-port sharing (``ogv_lsu_rd_share``): store
+  +1,038.4 ps, load +1,081.8 ps;
+- load data path (``ogv_lsu_ld_data``): +984.0 ps (read-stage step count);
+  into the realigned-beat queue from the landing-buffer macros
+  +1,494.4 ps, from the carried-beat register through the carried-beat
+  multiplexer +1,542.3 ps; the landing-buffer write from ``rid``
+  +769.7 ps;
+- load control (``ogv_lsu_ld_ctl``): +674.0 ps (from the AXI timeout
+  input to the slots' timeout completions); its element-address queue and
+  load scan +750.5 ps, carried beats +822.0 ps;
+- store control (``ogv_lsu_st_ctl``): +772.3 ps (the store scan's element
+  address); element-address buffer read address +808.3 ps, its read data
+  into the AW side +899.7 ps;
+- store AXI side (``ogv_lsu_st_axi``): +650.6 ps.
+
+OpenSTA's ``check_setup -unconstrained_endpoints`` reported no endpoint.
+
+Two parts were synthesized alone before, on earlier RTL (``bash
+syn/run_synth.sh edge ogv_lsu_ld_ctl`` and ``... ogv_lsu_st_axi``): the
+load control +639.8 ps (50,922 cells) and the store AXI side +643.9 ps
+(22,673 cells), each with the same I/O budget on its own ports.
+
+Paths this run does not time:
+
+- The shared VRF read ports grant in the request cycle (register file
+  chapter). ``st_rd.req`` leaves the unit at 1,344.4 ps in this run; from
+  ``st_rd.gnt`` the take reaches the read-event outputs in about 220 ps and
+  the reader's registers in about 290 ps. The round trip through the register
+  file's arbiter, on to the scoreboard's read counts, is in no unit run.
+- The read events ``sb_ld.evt_*`` and ``sb_st.evt_*`` leave at up to
+  1,432.7 ps; the issue unit's run takes them as inputs at 500 ps (its
+  read counts, scoreboard and issue chapter, Timing). The two have not
+  been timed together.
+- The result buses are taken at 500 ps. The FMA pipes drive them from
+  the lanes' result registers through the lane-compare injection (final
+  bus), the merge of the passes and the tail merge; the misc pipe from its
+  registers. That arrival has not been timed.
+- The safety-monitor configuration of the unit and any placed netlist.
+
 Bound checkers
 --------------
 
@@ -876,20 +965,10 @@ Known weaknesses
 - A timed-out read slot stays draining until its data arrives; a write
   response that never arrives holds its store-table entry (and
   ``lsu_wr_idle`` low) until reset.
-- The unit has not been synthesized whole. The load control alone
-  (``ogv_lsu_ld_ctl`` with the scan, the burst generator, the carried beats
-  and the slot table; edge-inference configuration) meets 400 MHz after
-  synthesis: 50,922 cells, setup WS +639.8 ps (from a store-range input
-  through the AR load decision to a slot's outstanding-burst counter), hold
-  WS +48.3 ps, slow corner, the flow's I/O budget on the ports (``bash
-  syn/run_synth.sh edge ogv_lsu_ld_ctl``). The AR request compares the
-  scan's permitted count with the burst (``perm_ok`` in ``ogv_lsu_ld_ar``)
-  and the carry lookup in the cycle the AR register is loaded, and the
-  scan's check stage selects the descriptor, forms the block step and runs
-  the region compares in one cycle; both are inside that figure. The write
-  side alone (``ogv_lsu_st_axi``, with the write-order compares on the AW
-  load) meets it too: 22,673 cells, setup WS +643.9 ps (store-range input
-  through the AW load decision to the element-address read port), hold WS
-  +50.5 ps (``bash syn/run_synth.sh edge ogv_lsu_st_axi``). The read
-  stage's carried-beat multiplexer in ``ogv_lsu_ld_data`` has not been
-  timed.
+- The unit meets 400 MHz alone after synthesis (Timing: setup worst slack
+  +567.3 ps, ``bash syn/run_synth.sh edge ogv_lsu_syn``, RTL of commit
+  8c37353), with 20% of the period as I/O budget on every port. Its
+  combinational outputs (read events, shared-port requests) arrive late in
+  the cycle, and the grant of a shared read port returns in the same
+  cycle; the paths between the unit, the register file and the scoreboard
+  are timed in no unit run (Timing, paths this run does not time).

@@ -381,6 +381,7 @@ Only what was run is listed; each figure names the command that measured it.
 | lane-compare test against planted faults (each in a copy of the repository, CONFIG 1) | - | 2 of 2 flagged: the written high half taken from the first pass's copy (register file against the model), the compare blind to results (MCHECK response, LC_STATUS and syndrome checks); a compare blind to flags was not planted (no test makes only the flags differ). Four-pass FP16/BF16: 3 of 3 flagged: the one-lane 16-bit compare blind to results (MCHECK response, LC_STATUS, syndrome); the 16-bit half of a pass taken from the copy bit (register file against the model); each unit written from the neighbouring element's pass with one lane (not flagged by the test as it then was, whose only register-file compare came at the end after later cases had overwritten the results; flagged once the test compared the register file after every armed case) | `python dv/tests/top/run.py --config 1 --tests test_lane_compare` on each copy |
 | load control alone (`ogv_lsu_ld_ctl`: scan, burst generator, carried beats, slot table), CONFIG 0, synthesis (slow corner, post-synthesis) | 400 MHz | 50,922 cells, 6,819.8 um2, setup WS +639.8 ps (store-range input to a slot's outstanding-burst counter through the AR load decision), TNS 0, hold WS +48.3 ps | `bash syn/run_synth.sh edge ogv_lsu_ld_ctl` |
 | store AXI side alone (`ogv_lsu_st_axi`: AWID per store, write order across IDs, B per ID), CONFIG 0, synthesis (slow corner, post-synthesis) | 400 MHz | 22,673 cells, 2,650.9 um2, setup WS +643.9 ps (store-range input through the AW load decision to the element-address read port), TNS 0, hold WS +50.5 ps | `bash syn/run_synth.sh edge ogv_lsu_st_axi` |
+| load-store unit alone (`ogv_lsu`: load control and data path with the landing buffer, both index readers, store control with the store-data forwarding, store AXI side, MPU checks; CONFIG 0; flat-port wrapper `syn/wrap/ogv_lsu_syn.sv`; RTL of commit 8c37353), synthesis (slow corner, post-synthesis) | 400 MHz | 134,569 cells (44 macros: landing buffer 24 `fakeregfile_32x46`, store buffer 4 `fakeregfile_64x64`, element-address buffer 16 `fakeregfile_32x46`), 21,183.5 um2, setup WS +567.3 ps, TNS 0, hold WS +7.7 ps (worst path: the store index reader's queue head through the descriptor select, the index slot's written-flag select, the read request and the shared-port selection to the output `sb_st.evt_valid`, 1,432.7 ps against 2,000 ps); store-data forwarding data register +1,341.9 ps (+1,862.1 ps from the bus data inputs), its take (reader state) +875.7 ps, index readers +801.9 / +788.5 ps, worst register endpoint +650.6 ps (`ogv_lsu_st_axi`); per part in the load-store unit chapter, Timing | `bash syn/run_synth.sh edge ogv_lsu_syn` |
 | load stream alone (LSU bench), CONFIG 0 | - | 91.0% aligned, 87.1% unaligned R beats busy | `make test` (lsu::test_throughput, lsu::test_throughput_unaligned) |
 | store-data forwarding alone (LSU bench; the harness drives each result bus) | load-store unit chapter: data in the store buffer the cycle after the bus copy | read event in the bus cycle on each of the 5 buses (CONFIG 0) and 3 buses (CONFIG 1); completion 3 cycles after the bus copy of a store's last beat | `python dv/tests/lsu/run.py --tests test_store_fwd` |
 | random FP32 LMUL-8 gather alone (LSU bench), read latency 100 / 10 cycles | no target (printed) | CONFIG 0: 0.155 / 0.968 elements per cycle (16 / 11 reads in flight); CONFIG 1: 0.039 / 0.306 (4 / 4) | `python dv/tests/lsu/run.py --tests test_gather_throughput` |
@@ -481,14 +482,22 @@ Weaknesses found by tests, probes and review:
   the netlist of the RTL of commit 085f92c only (before the four-generation
   scoreboard and the 16-bit lane-compare diagnostic); the call from
   `make pnr` has not been run.
-- Store-data forwarding: the match of the result buses (five in the
-  edge-inference configuration, 256-bit AND-OR select into the data
-  register) and the take, which depends on the shared read port's grant of
-  the index reader, have not been synthesized or timed. A bus copy that
-  arrives in a cycle the index reader of an indexed store is granted the
-  store's read port is not taken (one read event per cycle); the beat then
-  comes from a later copy or the VRF. That case is arranged by no test
-  (load-store unit chapter, Verification).
+- Store-data forwarding: a bus copy that arrives in a cycle the index
+  reader of an indexed store is granted the store's read port is not taken
+  (one read event per cycle); the beat then comes from a later copy or the
+  VRF. That case is arranged by no test (load-store unit chapter,
+  Verification).
+- The load-store unit is timed alone (`bash syn/run_synth.sh edge
+  ogv_lsu_syn`, load-store unit chapter, Timing) against the flow's I/O
+  budget of 20% of the period on every port, not with its neighbours. Its
+  read events (`sb_ld.evt_*`, `sb_st.evt_*`) leave at up to 1,432.7 ps and
+  `st_rd.req` at 1,344.4 ps, while the issue unit's run takes the read
+  events as inputs at 500 ps; the register file grants a shared read port
+  in the request cycle, and the grant feeds the LSU's take and read events
+  in the same cycle (about 220 ps to the event outputs). The chain from the
+  LSU's shared-port request through the register file's arbiter and the
+  LSU's take to the scoreboard's read counts has not been timed: only a
+  synthesis of the whole top would time it.
 - Loads are written to the register file in program order; their wait for a
   VRF write port is bounded (20 refused cycles, shared with the divide and
   misc writers; 16 before the four-pass lane-compare diagnostic of
@@ -624,16 +633,14 @@ Weaknesses found by tests, probes and review:
   that faults earlier completes with its access fault.
 - The carried boundary beat of consecutive unit-stride loads (LSU chapter,
   Loads) serves two streams and eight claimed beats in flight; a third
-  interleaved unaligned stream reads the shared beat again. Its lookup is on
-  the AR load path (timed inside `ogv_lsu_ld_ctl` alone, see the results
-  table, as the write-order compares inside `ogv_lsu_st_axi`); the read
-  stage's carried-beat multiplexer in `ogv_lsu_ld_data` has not been timed. Its
+  interleaved unaligned stream reads the shared beat again. Its lookup on
+  the AR load path and the read stage's carried-beat multiplexer in
+  `ogv_lsu_ld_data` are timed in the whole unit (`bash syn/run_synth.sh
+  edge ogv_lsu_syn`: +822.0 ps in the carried beats, +1,542.3 ps through
+  the multiplexer; load-store unit chapter, Timing). Its
   store-acknowledge rule is tested by `lsu::test_carry_order` only (the
   other memories read at R time, so a stale carried beat would not show
   there).
-- The index readers and the element-address queue and buffer have not been
-  synthesized or timed; the scan's check stage now also selects the indexed
-  element address.
 - The random mix with gathers and scatters has been run on the quick seeds
   and on one long-run seed per configuration (`run.py --long` seeds 41 and
   42, 2,000 commands); the other long-run seeds have not been run with it.

@@ -726,8 +726,8 @@ access's descriptor select, the index beat's slot sum (``vs2 x BPR + j``)
 and the written-flag select to the index read request, the port selection
 of ``ogv_lsu_rd_share`` and the read-event OR, to the output
 ``sb_st.evt_valid`` (1,432.7 ps against 2,000 ps required). The next
-endpoints are the other ``sb_st.evt_*`` bits and ``st_rd.req`` and its
-slot (1,344.4 to 1,363.1 ps); the worst register endpoint is the AW side's
+endpoints are the other ``sb_st.evt_*`` bits (1,396.8 to 1,428.2 ps) and
+``st_rd.req`` with its slot (1,342.0 to 1,363.1 ps); the worst register endpoint is the AW side's
 element-address pointer in ``ogv_lsu_st_axi`` (+650.6 ps, from the store
 table's descriptors).
 

@@ -439,9 +439,45 @@ illegal for SQRT; WIDEN is illegal. The decoder sends them to ``UNIT_DIV``
 with ``rd_vs1`` for DIV and RDIV without VSCALAR, ``rd_vs2`` and ``wr_vd``.
 Both configurations contain the unit.
 
-Synthesis
-~~~~~~~~~
+Timing
+~~~~~~
 
-The lane core is synthesized alone at the slow corner in the main
-configuration with ``bash syn/run_synth.sh edge ogv_div_lane``; the figures
-are in the README's measured results.
+Both the lane core and the whole unit are synthesized alone at the slow
+corner (post-synthesis, no placement or wires) in the main configuration,
+at 400 MHz with the project's SDC (20% of the period of I/O delay on every
+port), on the RTL of commit 8c37353:
+
+- Lane core: ``TMPDIR=/tmp nice -n 10 env NUM_CORES=1 bash syn/run_synth.sh
+  edge ogv_div_lane``: 16,645 cells, 1,956.4 um2, setup WS +367.9 ps, TNS 0,
+  hold WS +48.0 ps. Worst path: the check cycle, from the quotient register
+  ``q_q`` through the recurrence residue check to the registered error bit
+  of half 0 (``res_err_o[0]``), 2,122.0 ps arrival. The same figures as the
+  run of the lane before the four-generation scoreboard (the lane's RTL has
+  not changed since).
+- Whole unit (unit queue, sequencer, four lane cores, completion and fault
+  report; flat-port wrapper ``syn/wrap/ogv_divsqrt_syn.sv``, added in commit
+  a04028e): ``TMPDIR=/tmp nice -n 10 env NUM_CORES=1 bash syn/run_synth.sh
+  edge ogv_divsqrt_syn``: 81,921 cells, 9,871.7 um2, setup WS +239.4 ps, TNS
+  0, hold WS +46.2 ps. The unit met 400 MHz on its first run; no RTL was
+  changed for timing. The four worst endpoints are the lanes' residue error
+  bits of half 0 (+239.4 to +278.1 ps: the same check-cycle path as in the
+  lane alone, from ``q_q``, 2,251.5 ps arrival; the larger netlist maps the
+  same residue trees into a longer chain), then registers that the round
+  stage loads from the exponent register ``exp_q`` (unnamed in the
+  netlist) and the lanes' result registers (+278.9 ps and up). The
+  sequencer's paths have more slack: the worst path from an input port is
+  ``sb_written_i`` through the RAW check of a source read to
+  ``sb_evt_valid_o`` (+886.2 ps), the worst path to an output port a
+  register through the tail merge to ``wr_wdata_o`` (+774.9 ps); the read
+  request ``rd_req_o`` arrives at 998.9 ps at worst (from the
+  ``sb_written_i`` input) and the write request ``wr_req_o`` at 695.4 ps;
+  the unit's registers outside the lanes are at +1,099.9 ps at worst
+  (``pass_q``, from the scoreboard inputs; from the read grant
+  ``rd_gnt_i`` +1,610.9 ps).
+
+Paths left: none fails. The tightest is the check cycle's residue trees
+and comparisons (about 10% of the period before placement and wiring). The
+figures assume the I/O budgets of the SDC: in the whole design the
+scoreboard flags, the shared read port's grant and the writeback grant
+come from other units; the unit has not been timed inside the whole design
+on this RTL.

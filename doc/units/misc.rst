@@ -598,13 +598,48 @@ figures above; in place (destination = source) also 4, 4 and 7 on the
 four-generation scoreboard (``python dv/tests/top/run.py --config 0 --tests
 test_perf_misc_latency``).
 
-Synthesis of the unit alone with the main configuration's parameters (4
-lanes), through the flat-port wrapper ``syn/wrap/ogv_misc_syn.sv``
-(``nice -n 10 env NUM_CORES=2 bash syn/run_synth.sh edge ogv_misc_syn``),
-with the residue checks of Residue checking: 104,700 cells, setup worst
-slack +380.0 ps at 400 MHz (the sequencer's shared-port read request to its
-output port), TNS 0, hold worst slack +46.9 ps, slow corner,
-post-synthesis (no placement), with 20% of the period of I/O delay on every
-port; the worst register-to-register paths end in the result queue's
-entries (+525.4 ps). Without the checks (the revision before them) the unit
-had 69,135 cells and +490.9 ps.
+The unit's synthesis figures are in Timing.
+
+Timing
+------
+
+The unit is synthesized alone with the main configuration's parameters (4
+lanes), through the flat-port wrapper ``syn/wrap/ogv_misc_syn.sv``, at the
+slow corner, post-synthesis (no placement or wires), at 400 MHz with the
+project's SDC (20% of the period of I/O delay on every port).
+
+- RTL of commit 8c37353 (the four-generation scoreboard, the converters'
+  residue checks): ``TMPDIR=/tmp nice -n 10 env NUM_CORES=1 bash
+  syn/run_synth.sh edge ogv_misc_syn``: 109,077 cells, 13,150.0 um2, setup
+  WS +339.6 ps, TNS 0, hold WS +46.8 ps. The unit met 400 MHz on its first
+  run; no RTL was changed for timing. Worst path: a register of the head
+  instruction's path (unnamed in the netlist) through the sequencer's step
+  decode (slot and generation of the step, the written-flag select of the
+  RAW check, the launch conditions) to the shared-port read request
+  ``rd_req_o`` (1,660.4 ps arrival against 2,000.0 ps required). Worst
+  register endpoints: the accumulated trap element ``acc_idx_q``
+  (+618.9 ps) and the result queue's entries (+619.4 ps and up). Worst path
+  from an input port: ``sb_wr_ok_i`` through the write check to
+  ``wr_req_o`` (+974.5 ps); into a register: the sequencer's orphan bit
+  (+1,485.3 ps); from the read grant ``rd_gnt_i``: the instruction queue's
+  count (+1,666.8 ps).
+- RTL of commit 7d6d804 (before the four-generation scoreboard, with the
+  converters' residue checks): ``nice -n 10 env NUM_CORES=2 bash
+  syn/run_synth.sh edge ogv_misc_syn``: 104,700 cells, setup WS +380.0 ps
+  (the same path to ``rd_req_o``), TNS 0, hold WS +46.9 ps; worst
+  register-to-register paths into the result queue's entries (+525.4 ps).
+  Without the checks (the revision before them) the unit had 69,135 cells
+  and +490.9 ps.
+
+Paths left: none fails. The tightest is the read request, which leaves the
+unit at 1,660.4 ps, two thirds of the period. The register file's shared
+port grants in the request cycle (register file chapter), and the unit uses
+the grant in the same cycle: up to 325.5 ps from ``rd_gnt_i`` to its
+registers (the instruction queue's count) and 63.6 ps to the read event
+``sb_evt_valid_o``, which the scoreboard counts in that cycle. In the
+whole design the request, the bank's arbitration and the grant's use form
+one path across units that the unit run splits at the SDC's 20% budgets:
+by these figures about 500 ps are left for the register file's slot decode
+and arbitration before placement, and less for the scoreboard's use of the
+read event. The unit has not been timed inside the whole design on this
+RTL.

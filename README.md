@@ -362,7 +362,7 @@ Only what was run is listed; each figure names the command that measured it.
 | converter, full volume | >= 100,000 conversions per pair | 4,817,090 conversions over 48 pairs (100,088 to 100,522 per pair), 0 mismatches (629 s; run before slot 1's act_i bit was driven at random for the 64-bit pairs) | `python dv/tests/misc_cvt/run.py --full` (`make test-long`) |
 | DIV class at the top level, dependent chain of single-beat instructions (both configurations) | divide chapter: a link of at most L + 10 (one pass) or 2 L + 12 (two passes) cycles | cycles per link FP64 41 / 38, FP32 27 / 23, FP16 33 / 27, BF16 31 / 23 (division / square root; = L + 9 and 2 L + 11); single instruction, s_cmd beat to response: FP64 45 / 42, FP32 31 / 27, FP16 37 / 31, BF16 35 / 27 | `make test` (top::TestPerfDivLatency) |
 | FMA lane alone with the residue checkers, synthesis (slow corner, post-synthesis) | 400 MHz | 62,931 cells, 7,310 um2, setup WS +169.2 ps (normalizer residue checker; worst datapath register +200.0 ps, S1), TNS 0, hold WS +48.7 ps | `bash syn/run_synth.sh edge ogv_fma_lane` |
-| misc and convert pipe alone (`ogv_misc`, CONFIG 0 parameters, 4 lanes, with the converters' residue checks; RTL of commit 7d6d804, before the four-generation scoreboard), synthesis (slow corner, post-synthesis; flat-port wrapper `syn/wrap/ogv_misc_syn.sv`) | 400 MHz | 104,700 cells, 12,661 um2, setup WS +380.0 ps, TNS 0, hold WS +46.9 ps (worst path: sequencer state to the shared-port read request output; worst register endpoints result-queue entries, +525.4 ps); the first revision with the checks (before a machine check's flags were zeroed): 105,713 cells, +411.9 ps, result queue +640.4 ps; 69,135 cells and +490.9 ps without the checks | `nice -n 10 env NUM_CORES=2 bash syn/run_synth.sh edge ogv_misc_syn` |
+| misc and convert pipe alone (`ogv_misc`, CONFIG 0 parameters, 4 lanes, with the converters' residue checks), synthesis (slow corner, post-synthesis; flat-port wrapper `syn/wrap/ogv_misc_syn.sv`; misc chapter, Timing) | 400 MHz | RTL of commit 8c37353 (four-generation scoreboard): 109,077 cells, 13,150.0 um2, setup WS +339.6 ps, TNS 0, hold WS +46.8 ps (worst path: a head-path register through the sequencer's step decode to the shared-port read request output `rd_req_o`, 1,660.4 ps arrival; worst register endpoints `acc_idx_q` +618.9 ps and the result-queue entries +619.4 ps). History, RTL of commit 7d6d804 (before the four-generation scoreboard): 104,700 cells, 12,661 um2, setup WS +380.0 ps, TNS 0, hold WS +46.9 ps (worst path: sequencer state to the shared-port read request output; worst register endpoints result-queue entries, +525.4 ps); the first revision with the checks (before a machine check's flags were zeroed): 105,713 cells, +411.9 ps, result queue +640.4 ps; 69,135 cells and +490.9 ps without the checks | `TMPDIR=/tmp nice -n 10 env NUM_CORES=1 bash syn/run_synth.sh edge ogv_misc_syn` (7d6d804: `NUM_CORES=2`) |
 | FP32 FMA kernel, 8 accumulators, 1,000 instructions, CONFIG 0 | >= 15 FMAs/cycle | 15.73 FMAs/cycle (1,017 cycles) | `python dv/tests/top/run.py --config 0 --tests test_perf_fma_kernel` (top::TestPerfFmaKernel, also in `make test`) |
 | the same kernel with the DZ trap enabled (every destination beat saved in the history buffer), CONFIG 0 | no target (printed) | 15.73 FMAs/cycle (1,017 cycles) | `python dv/tests/top/run.py --config 0 --tests test_perf_fma_kernel` (top::TestPerfFmaKernel, also in `make test`) |
 | dependent FMA issue distance, CONFIG 0 | FP32/FP16/BF16 <= 6, FP64 <= 7 | 6.00 / 6.00 / 6.00 / 7.00 cycles | `python dv/tests/top/run.py --config 0 --tests test_perf_fma_latency` (top::TestPerfFmaLatency, also in `make test`) |
@@ -388,7 +388,8 @@ Only what was run is listed; each figure names the command that measured it.
 | safety-monitor configuration, synthesis (RTL of commit 085f92c: the netlist of the gate-level test) | 400 MHz / 100 MHz | 204,907 cells, 28,022 um2, setup WS +67.4 ps, TNS 0, hold WS +1.4 ps (post-synthesis, slow corner); 55 min wall on the loaded 8-core machine | `bash syn/run_synth.sh safety` |
 | safety-monitor configuration, gate-level netlist test in Icarus (netlist of the RTL of commit 085f92c, 204,875 standard-cell instances, ASAP7 RVT cell models and the macro models, no delays) | netlist passes one top-level test; from X, every control output known after reset | both tests pass. X check: 13 of the 15 control outputs X before the first clock edge; from the release of each reset (3 cycles of its clock) 1,030 samples of the 15 control outputs over 64 `clk` cycles, none X or Z. Command sequence (SETVL, 3 loads, MACC, vector-scalar MUL, 2 stores, GETFLAGS, FENCE): 10 responses and 32 stored bytes equal to the reference model, no payload output unknown while its valid is high; 72 cycles from the first command to the end of the check. Icarus compile 13 s, simulation 48 s wall (2 tests, 487 ns simulated) | `make gls` (after `bash syn/run_synth.sh safety`) |
 | safety-monitor configuration, layout unit by unit | routed, 0 DRC, no negative slack WC/BC | units ogv_perf, ogv_safety, ogv_wb, ogv_regs, ogv_cmd: routed, 0 DRC, positive setup and hold slack at WC and BC; ogv_vrf, ogv_commit, ogv_lsu, ogv_fma_pipe, ogv_issue not finished when the run was last read (that run used an earlier revision of the RTL) | `make pnr` |
-| divide lane core alone, synthesis (slow corner, post-synthesis) | 400 MHz | 16,645 cells, 1,956 um2, setup WS +367.9 ps (check cycle: the residue error bit of half 0, from the quotient register), TNS 0, hold WS +48.0 ps (rounders through the one `ogv_fp_round` module with `REG_CHK = 1`); an earlier revision, with `ogv_fp_round_reg` (not re-run on the revision just before this change): 17,199 cells, +397.3 ps (unpack stage), the check cycle's residue error bit +425.3 ps (13,893 cells and +357.4 ps with the rounders' checks unconnected, -291.2 ps with them in the round stage) | `nice -n 10 env NUM_CORES=2 bash syn/run_synth.sh edge ogv_div_lane` |
+| divide lane core alone, synthesis (slow corner, post-synthesis) | 400 MHz | 16,645 cells, 1,956 um2, setup WS +367.9 ps (check cycle: the residue error bit of half 0, from the quotient register), TNS 0, hold WS +48.0 ps (rounders through the one `ogv_fp_round` module with `REG_CHK = 1`); the same figures again on the RTL of commit 8c37353 (`TMPDIR=/tmp nice -n 10 env NUM_CORES=1`); an earlier revision, with `ogv_fp_round_reg` (not re-run on the revision just before this change): 17,199 cells, +397.3 ps (unpack stage), the check cycle's residue error bit +425.3 ps (13,893 cells and +357.4 ps with the rounders' checks unconnected, -291.2 ps with them in the round stage) | `nice -n 10 env NUM_CORES=2 bash syn/run_synth.sh edge ogv_div_lane` |
+| divide and square-root unit alone (`ogv_divsqrt`: unit queue, sequencer, 4 lane cores, completion and fault report; CONFIG 0; flat-port wrapper `syn/wrap/ogv_divsqrt_syn.sv`; RTL of commit 8c37353), synthesis (slow corner, post-synthesis; divide and square root chapter, Timing) | 400 MHz | 81,921 cells, 9,871.7 um2, setup WS +239.4 ps, TNS 0, hold WS +46.2 ps (worst paths: the four lanes' check cycles, from the quotient register through the recurrence residue check to the error bit of half 0, +239.4 to +278.1 ps; sequencer: input to output +886.2 ps, register to `wr_wdata_o` +774.9 ps) | `TMPDIR=/tmp nice -n 10 env NUM_CORES=1 bash syn/run_synth.sh edge ogv_divsqrt_syn` |
 | main configuration, synthesis (RTL of commit c5606a2: history buffer in, before the divide, misc, residue, lane-compare and indexed-access changes) | 400 MHz | 848,752 cells, 107,322 um2, setup WS -438.2 ps, TNS -270,106.5 ps, hold WS -1.9 ps (post-synthesis, slow corner; not met: see known issues) | `make synth` |
 
 ## Known issues
@@ -548,6 +549,26 @@ Weaknesses found by tests, probes and review:
 - The residue logic takes the lane from 42,679 to 62,931 cells and its worst
   setup slack from +351.3 ps to +169.2 ps (a residue checker; the worst
   datapath register is at +200.0 ps) in the stand-alone lane synthesis.
+- Divide unit and misc and convert pipe are timed alone only
+  (`bash syn/run_synth.sh edge ogv_divsqrt_syn`, `... edge ogv_misc_syn`,
+  RTL of commit 8c37353): both meet 400 MHz (setup WS +239.4 ps and
+  +339.6 ps) with the SDC's 20% I/O budgets on every port; neither has been
+  timed inside the whole design on this RTL. The misc pipe's shared-port
+  read request `rd_req_o` leaves the unit at 1,660.4 ps; the register file
+  grants in the request cycle, and the pipe uses the grant in that cycle
+  (up to 325.5 ps into its registers, 63.6 ps to its read event, which the
+  scoreboard counts in the same cycle), so request, arbitration and grant
+  form one path across units that the unit runs split at the budgets: by
+  these figures about 500 ps remain for the register file's slot decode and
+  arbitration before placement, and less for the scoreboard's count of the
+  read event (misc chapter, Timing). The divide unit's request arrives at
+  998.9 ps at worst (from the scoreboard input at its 500 ps budget).
+- The divide unit's tightest path is the lanes' check cycle (recurrence
+  residue check into the error bit): +239.4 ps inside the unit against
+  +367.9 ps in the lane synthesized alone on the same RTL (the larger
+  netlist maps the same residue trees into a longer chain), about 10% of
+  the period before placement and wiring (divide and square root chapter,
+  Timing).
 - Main configuration misses 400 MHz after synthesis (`make synth`, RTL of
   commit c5606a2): setup WS -438.2 ps, TNS -270,106.5 ps. The worst paths
   are the issue decision (from the front end's registered uop through the

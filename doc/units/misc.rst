@@ -612,11 +612,12 @@ project's SDC (20% of the period of I/O delay on every port).
   residue checks): ``TMPDIR=/tmp nice -n 10 env NUM_CORES=1 bash
   syn/run_synth.sh edge ogv_misc_syn``: 109,077 cells, 13,150.0 um2, setup
   WS +339.6 ps, TNS 0, hold WS +46.8 ps. The unit met 400 MHz on its first
-  run; no RTL was changed for timing. Worst path: a register of the head
-  instruction's path (unnamed in the netlist) through the sequencer's step
-  decode (slot and generation of the step, the written-flag select of the
-  RAW check, the launch conditions) to the shared-port read request
-  ``rd_req_o`` (1,660.4 ps arrival against 2,000.0 ps required). Worst
+  run; no RTL was changed for timing. Worst path: from a register that is
+  unnamed in the netlist (38 cells) to the shared-port read request
+  ``rd_req_o`` (1,660.4 ps arrival against 2,000.0 ps required); by the
+  RTL, the request depends on the head instruction's step decode (slot and
+  generation of the step, the written-flag select of the RAW check, the
+  launch conditions), which the netlist's names do not show. Worst
   register endpoints: the accumulated trap element ``acc_idx_q``
   (+618.9 ps) and the result queue's entries (+619.4 ps and up). Worst path
   from an input port: ``sb_wr_ok_i`` through the write check to

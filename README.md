@@ -362,7 +362,7 @@ Only what was run is listed; each figure names the command that measured it.
 | converter, full volume | >= 100,000 conversions per pair | 4,817,090 conversions over 48 pairs (100,088 to 100,522 per pair), 0 mismatches (629 s; run before slot 1's act_i bit was driven at random for the 64-bit pairs) | `python dv/tests/misc_cvt/run.py --full` (`make test-long`) |
 | DIV class at the top level, dependent chain of single-beat instructions (both configurations) | divide chapter: a link of at most L + 10 (one pass) or 2 L + 12 (two passes) cycles | cycles per link FP64 41 / 38, FP32 27 / 23, FP16 33 / 27, BF16 31 / 23 (division / square root; = L + 9 and 2 L + 11); single instruction, s_cmd beat to response: FP64 45 / 42, FP32 31 / 27, FP16 37 / 31, BF16 35 / 27 | `make test` (top::TestPerfDivLatency) |
 | FMA lane alone with the residue checkers, synthesis (slow corner, post-synthesis) | 400 MHz | 62,931 cells, 7,310 um2, setup WS +169.2 ps (normalizer residue checker; worst datapath register +200.0 ps, S1), TNS 0, hold WS +48.7 ps | `bash syn/run_synth.sh edge ogv_fma_lane` |
-| misc and convert pipe alone (`ogv_misc`, CONFIG 0 parameters, 4 lanes, with the converters' residue checks), synthesis (slow corner, post-synthesis; flat-port wrapper `syn/wrap/ogv_misc_syn.sv`; misc chapter, Timing) | 400 MHz | RTL of commit 8c37353 (four-generation scoreboard): 109,077 cells, 13,150.0 um2, setup WS +339.6 ps, TNS 0, hold WS +46.8 ps (worst path: a head-path register through the sequencer's step decode to the shared-port read request output `rd_req_o`, 1,660.4 ps arrival; worst register endpoints `acc_idx_q` +618.9 ps and the result-queue entries +619.4 ps). History, RTL of commit 7d6d804 (before the four-generation scoreboard): 104,700 cells, 12,661 um2, setup WS +380.0 ps, TNS 0, hold WS +46.9 ps (worst path: sequencer state to the shared-port read request output; worst register endpoints result-queue entries, +525.4 ps); the first revision with the checks (before a machine check's flags were zeroed): 105,713 cells, +411.9 ps, result queue +640.4 ps; 69,135 cells and +490.9 ps without the checks | `TMPDIR=/tmp nice -n 10 env NUM_CORES=1 bash syn/run_synth.sh edge ogv_misc_syn` (7d6d804: `NUM_CORES=2`) |
+| misc and convert pipe alone (`ogv_misc`, CONFIG 0 parameters, 4 lanes, with the converters' residue checks), synthesis (slow corner, post-synthesis; flat-port wrapper `syn/wrap/ogv_misc_syn.sv`; misc chapter, Timing) | 400 MHz | RTL of commit 8c37353 (four-generation scoreboard): 109,077 cells, 13,150.0 um2, setup WS +339.6 ps, TNS 0, hold WS +46.8 ps (worst path: from a register unnamed in the netlist to the shared-port read request output `rd_req_o`, 1,660.4 ps arrival; by the RTL, through the sequencer's step decode of the head instruction; worst register endpoints `acc_idx_q` +618.9 ps and the result-queue entries +619.4 ps). History, RTL of commit 7d6d804 (before the four-generation scoreboard): 104,700 cells, 12,661 um2, setup WS +380.0 ps, TNS 0, hold WS +46.9 ps (worst path: sequencer state to the shared-port read request output; worst register endpoints result-queue entries, +525.4 ps); the first revision with the checks (before a machine check's flags were zeroed): 105,713 cells, +411.9 ps, result queue +640.4 ps; 69,135 cells and +490.9 ps without the checks | `TMPDIR=/tmp nice -n 10 env NUM_CORES=1 bash syn/run_synth.sh edge ogv_misc_syn` (7d6d804: `NUM_CORES=2`) |
 | FP32 FMA kernel, 8 accumulators, 1,000 instructions, CONFIG 0 | >= 15 FMAs/cycle | 15.73 FMAs/cycle (1,017 cycles) | `python dv/tests/top/run.py --config 0 --tests test_perf_fma_kernel` (top::TestPerfFmaKernel, also in `make test`) |
 | the same kernel with the DZ trap enabled (every destination beat saved in the history buffer), CONFIG 0 | no target (printed) | 15.73 FMAs/cycle (1,017 cycles) | `python dv/tests/top/run.py --config 0 --tests test_perf_fma_kernel` (top::TestPerfFmaKernel, also in `make test`) |
 | dependent FMA issue distance, CONFIG 0 | FP32/FP16/BF16 <= 6, FP64 <= 7 | 6.00 / 6.00 / 6.00 / 7.00 cycles | `python dv/tests/top/run.py --config 0 --tests test_perf_fma_latency` (top::TestPerfFmaLatency, also in `make test`) |

@@ -17,6 +17,13 @@ ifeq ($(OGV_CONFIG),safety)
 export VERILOG_TOP_PARAMS = CONFIG 1
 else
 export VERILOG_TOP_PARAMS = CONFIG 0
+# The main configuration (about 850,000 cells) is synthesized hierarchically:
+# flat, Yosys's SAT-based resource sharing pass on the whole design had not
+# ended after 75 minutes. Modules above the platform's SYNTH_MINIMUM_KEEP_SIZE
+# stay blocks, so a repeated unit (FMA lanes, pipes) is synthesized once;
+# nothing is optimized across a kept boundary (as a rule a figure no better
+# than a flat run would give).
+export SYNTH_HIERARCHICAL ?= 1
 endif
 endif
 

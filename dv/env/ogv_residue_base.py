@@ -2,7 +2,11 @@
 injection request, the check of one residue report in the safety registers
 and outputs, the check of a run without reports and the clear of the
 residue source. A test keeps ``self.reports`` (cycles of residue reports at
-the safety manager) and ``reset_marks()``."""
+the safety manager) and ``reset_marks()``, with a monitor of its own or the
+one here (``start_report_monitor``)."""
+
+import cocotb
+from cocotb.triggers import RisingEdge
 
 from env.ogv_base_test import OgvBaseTest
 from env.ogv_fault_mon import sig_val
@@ -10,6 +14,29 @@ from model import consts as C
 
 
 class OgvResidueTest(OgvBaseTest):
+    def reset_marks(self):
+        """Forget the report cycles (a test with more marks overrides it)."""
+        self.reports = []
+
+    def start_report_monitor(self):
+        """Keep in ``self.reports`` the cycles in which the safety manager sees
+        a residue report (``u_safety.res_any``: any residue port); False (and a
+        failure) when that signal is not visible."""
+        self.reset_marks()
+        try:
+            sig = self.dut.u_safety.res_any
+        except AttributeError as exc:
+            self.fail(f"cannot run: u_safety.res_any of ogv_top is not visible ({exc})")
+            return False
+        cocotb.start_soon(self._report_monitor(sig))
+        return True
+
+    async def _report_monitor(self, sig):
+        while True:
+            await RisingEdge(self.dut.clk)
+            if sig_val(sig) == 1:
+                self.reports.append(self.probe.cycle)
+
     async def inject(self, pipe, lane, block, sub):
         await self.reg_write(C.REG_SAF_INJECT,
                              (sub << C.SAF_SUB_LSB) | (block << C.SAF_BLOCK_LSB)

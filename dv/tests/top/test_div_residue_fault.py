@@ -7,8 +7,11 @@ RESIDUE, zero flags and element 0 (the programming model's MCHECK
 response, divide and square root chapter); the safety manager records it
 exactly once (SAF_SYND bit 0, SAF_LEVEL and fault_level_o 2, SAF_FIRST
 with source, pipe, lane, block and sub as injected, SAF_CNT(0) = 1,
-IRQ_STATUS.FAULT, irq_fault_o with IRQ_EN.FAULT set); clearing the source
-drops the level, and the next division completes OK. An injection armed
+IRQ_STATUS.FAULT, irq_fault_o with IRQ_EN.FAULT set; SAF_RCNT(6) = 1 and
+no other block counter; one reporting cycle at the safety manager; SAF_FIRST
+read whole, reserved bits 0); clearing the source (SAF_SYND, IRQ_STATUS,
+SAF_CNT(0), SAF_RCNT(6)) drops the level, SAF_FIRST.VALID and the
+interrupt, and the next division completes OK with no report. An injection armed
 before a division is flushed (an older FMA traps) is kept for the next
 check of that half, so the division after CLRTRAP takes the machine check
 instead. The destination of a machine-checked instruction is unspecified:
@@ -16,7 +19,7 @@ the test overwrites it before the register dump."""
 
 import pyuvm
 
-from env.ogv_base_test import OgvBaseTest
+from env.ogv_residue_base import OgvResidueTest
 from env.ogv_stim import pack
 from model import consts as C
 from model import encode as E
@@ -25,20 +28,10 @@ PIPE_DIV, BLK_DIV = 3, 6
 THREE32, ONE5_32, BIG32, ONE32 = 0x40400000, 0x3FC00000, 0x7F7FFFFF, 0x3F800000
 
 
-def _val(sig):
-    v = sig.value
-    return int(v) if v.is_resolvable else -1
-
-
 @pyuvm.test()
-class TestDivResidueFault(OgvBaseTest):
+class TestDivResidueFault(OgvResidueTest):
     def configure(self, cfg):
         cfg.units = cfg.units | {"DIV"}
-
-    async def inject(self, lane, sub):
-        await self.reg_write(C.REG_SAF_INJECT,
-                             C.INJ_ARM | (C.INJ_RESIDUE << 1) | (PIPE_DIV << 4) | (lane << 8)
-                             | (BLK_DIV << 12) | (sub << 16))
 
     async def div_mcheck(self, frames_before=()):
         """Send frames_before and one division into v4; its expected response
@@ -50,32 +43,20 @@ class TestDivResidueFault(OgvBaseTest):
         await self.drain()
 
     async def check_fault(self, lane, sub, label):
-        src = C.FS_RESIDUE
-        synd = await self.reg_read(C.REG_SAF_SYND)
-        self.check(synd == 1 << src, f"{label}: SAF_SYND 0x{synd:x}, expected 0x1")
-        lvl = await self.reg_read(C.REG_SAF_LEVEL)
-        self.check(lvl == 2 and _val(self.dut.fault_level_o) == 2,
-                   f"{label}: SAF_LEVEL {lvl}, fault_level_o {_val(self.dut.fault_level_o)}, "
-                   f"expected 2")
+        """One divide residue report with these fields (the base's checks and
+        SAF_FIRST as a whole word), then the source cleared."""
+        await self.check_safety(label, PIPE_DIV, lane, BLK_DIV, sub)
         first = await self.reg_read(C.REG_SAF_FIRST)
-        exp = (C.SAF_FIRST_VALID | src | (PIPE_DIV << 4) | (lane << 8) | (BLK_DIV << 12)
-               | (sub << 16))
+        exp = (C.SAF_FIRST_VALID | C.FS_RESIDUE | (PIPE_DIV << C.SAF_PIPE_LSB)
+               | (lane << C.SAF_LANE_LSB) | (BLK_DIV << C.SAF_BLOCK_LSB)
+               | (sub << C.SAF_SUB_LSB))
         self.check(first == exp, f"{label}: SAF_FIRST 0x{first:08x}, expected 0x{exp:08x}")
-        n = await self.reg_read(C.REG_SAF_CNT0 + 4 * src)
-        self.check(n == 1, f"{label}: SAF_CNT(0) {n}, expected 1 (reported exactly once)")
-        irq = await self.reg_read(C.REG_IRQ_STATUS)
-        self.check(irq & C.IRQ_FAULT, f"{label}: IRQ_STATUS 0x{irq:x} lacks FAULT")
-        self.check(_val(self.dut.irq_fault_o) == 1, f"{label}: irq_fault_o low")
-        await self.reg_write(C.REG_SAF_SYND, 1 << src)
-        await self.reg_write(C.REG_IRQ_STATUS, C.IRQ_FAULT)
-        await self.reg_write(C.REG_SAF_CNT0 + 4 * src, 0)
-        await self.cycles(4)
-        lvl = await self.reg_read(C.REG_SAF_LEVEL)
-        self.check(lvl == 0 and _val(self.dut.fault_level_o) == 0,
-                   f"{label}: level {lvl} after clearing the source, expected 0")
+        await self.clear(BLK_DIV)
 
     async def body(self):
         g = self.g
+        if not self.start_report_monitor():
+            return
         await self.reg_write(C.REG_IRQ_EN, C.IRQ_FAULT)
         self.vl = g.vlen // 32
         rng = self.cfg.rng("div_residue")
@@ -89,13 +70,14 @@ class TestDivResidueFault(OgvBaseTest):
         await self.drain()
         for lane, sub in [(0, 0), (0, 1), (g.nlanes - 1, 1), (g.nlanes // 2, 0)]:
             label = f"lane {lane} sub {sub}"
-            await self.inject(lane, sub)
+            await self.inject(PIPE_DIV, lane, BLK_DIV, sub)
             await self.div_mcheck()
             await self.check_fault(lane, sub, label)
             await self.send([E.div(C.DIV, 6, 2, 1), E.store(6, 0x20000 + 0x100 * lane)])
             await self.drain()
+            await self.check_quiet(f"{label}: the next division")
         # an injection armed before a flushed division is consumed by the next one
-        await self.inject(0, 0)
+        await self.inject(PIPE_DIV, 0, BLK_DIV, 0)
         await self.send([E.settrap(C.OF), E.fma(C.MUL, 5, 3, 3),  # TRAP FP (rewrites v5)
                          E.div(C.DIV, 7, 2, 1),                   # FLUSHED
                          E.clrtrap(), E.settrap(0)])

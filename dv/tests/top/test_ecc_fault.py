@@ -30,17 +30,13 @@ import pyuvm
 from cocotb.triggers import RisingEdge
 
 from env.ogv_base_test import OgvBaseTest
+from env.ogv_fault_mon import sig_val
 from model import consts as C
 from model import encode as E
 
 LIMIT = 8  # cycles, checker seeing the error to the fault outputs
 NSH = 3  # shared VRF read ports (VRF chapter: store data, load merge, divide)
 ONE32 = 0x3F800000
-
-
-def _val(sig):
-    v = sig.value
-    return int(v) if v.is_resolvable else -1
 
 
 @pyuvm.test()
@@ -57,15 +53,15 @@ class TestEccFault(OgvBaseTest):
                 continue
             if w["read"] is None:
                 for rd, always in ports:
-                    if _val(rd.req) == 1 and (always or _val(rd.gnt) == 1) \
-                            and _val(rd.slot) == w["slot"]:
+                    if sig_val(rd.req) == 1 and (always or sig_val(rd.gnt) == 1) \
+                            and sig_val(rd.slot) == w["slot"]:
                         w["read"] = c
                         break
             if w["read"] is None:
                 continue
-            if w["lvl"] is None and _val(d.fault_level_o) >= w["level"]:
+            if w["lvl"] is None and sig_val(d.fault_level_o) >= w["level"]:
                 w["lvl"] = c
-            if w["irq"] is None and _val(d.irq_fault_o) == 1:
+            if w["irq"] is None and sig_val(d.irq_fault_o) == 1:
                 w["irq"] = c
 
     def watch_slot(self, reg, level):
@@ -83,7 +79,7 @@ class TestEccFault(OgvBaseTest):
     async def applied_monitor(self, sig):
         while True:
             await RisingEdge(self.dut.clk)
-            if _val(sig) == 1:
+            if sig_val(sig) == 1:
                 self.applied.append(self.probe.cycle)
 
     async def inject(self, target, lane):
@@ -96,8 +92,8 @@ class TestEccFault(OgvBaseTest):
         self.check(synd == 1 << src, f"{label}: SAF_SYND 0x{synd:x}, expected 0x{1 << src:x}")
         lvl = await self.reg_read(C.REG_SAF_LEVEL)
         self.check(lvl == level, f"{label}: SAF_LEVEL {lvl}, expected {level}")
-        self.check(_val(self.dut.fault_level_o) == level,
-                   f"{label}: fault_level_o {_val(self.dut.fault_level_o)}, expected {level}")
+        self.check(sig_val(self.dut.fault_level_o) == level,
+                   f"{label}: fault_level_o {sig_val(self.dut.fault_level_o)}, expected {level}")
         first = await self.reg_read(C.REG_SAF_FIRST)
         exp = C.SAF_FIRST_VALID | src | (lane << 8)
         self.check(first == exp, f"{label}: SAF_FIRST 0x{first:08x}, expected 0x{exp:08x}")
@@ -108,7 +104,7 @@ class TestEccFault(OgvBaseTest):
         self.check(st & bit, f"{label}: STATUS 0x{st:x} lacks 0x{bit:x}")
         irq = await self.reg_read(C.REG_IRQ_STATUS)
         self.check(irq & C.IRQ_FAULT, f"{label}: IRQ_STATUS 0x{irq:x} lacks FAULT")
-        self.check(_val(self.dut.irq_fault_o) == 1, f"{label}: irq_fault_o low")
+        self.check(sig_val(self.dut.irq_fault_o) == 1, f"{label}: irq_fault_o low")
 
     async def clear_and_check(self, src, label):
         await self.reg_write(C.REG_SAF_SYND, 1 << src)
@@ -119,13 +115,13 @@ class TestEccFault(OgvBaseTest):
         first = await self.reg_read(C.REG_SAF_FIRST)
         n = await self.reg_read(C.REG_SAF_CNT0 + 4 * src)
         st = await self.reg_read(C.REG_STATUS)
-        self.check(lvl == 0 and _val(self.dut.fault_level_o) == 0,
-                   f"{label}: level {lvl} / fault_level_o {_val(self.dut.fault_level_o)} "
+        self.check(lvl == 0 and sig_val(self.dut.fault_level_o) == 0,
+                   f"{label}: level {lvl} / fault_level_o {sig_val(self.dut.fault_level_o)} "
                    f"after clearing the source, expected 0")
         self.check(not first & C.SAF_FIRST_VALID, f"{label}: SAF_FIRST 0x{first:x} still valid")
         self.check(n == 0, f"{label}: SAF_CNT({src}) {n} after a clear")
         self.check(not st & (C.STAT_ECC_CE | C.STAT_ECC_UE), f"{label}: STATUS 0x{st:x}")
-        self.check(_val(self.dut.irq_fault_o) == 0, f"{label}: irq_fault_o still high")
+        self.check(sig_val(self.dut.irq_fault_o) == 0, f"{label}: irq_fault_o still high")
 
     def check_latency(self, label):
         w = self.watch
@@ -163,7 +159,7 @@ class TestEccFault(OgvBaseTest):
         self.set_memory(0x5000, b"".join(ONE32.to_bytes(4, "little") for _ in range(4 * n32)))
         await self.reg_write(C.REG_IRQ_EN, C.IRQ_FAULT)
         lvl = await self.reg_read(C.REG_SAF_LEVEL)
-        self.check(lvl == 0 and _val(self.dut.fault_level_o) == 0, f"level {lvl} at start")
+        self.check(lvl == 0 and sig_val(self.dut.fault_level_o) == 0, f"level {lvl} at start")
         await self.send([E.setvl(n32, 32, 1), E.fence()])
         await self.drain()
         # ---- single bit: corrected, level 1

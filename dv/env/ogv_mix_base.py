@@ -95,6 +95,15 @@ class OgvMixBase(OgvBaseTest):
             return "MISC"
         return "FMA"
 
+    def fma_frame(self, rng, fmt, sew, lmul, n, supp):
+        """An FMA-class command of the current SEW (a test may override it to
+        add forms; these draws keep the other mixes' command streams)."""
+        regs = list(range(0, 32, lmul))
+        scalar = rand_fp(fmt, rng) if rng.random() < 0.3 else None
+        return E.fma(rng.randrange(12), rng.choice(regs), rng.choice(regs), rng.choice(regs),
+                     fmt=fmt, rm=rng.choice((0, 1, 2, 3, 4, 7)), scalar=scalar, htag=n,
+                     supp=supp)
+
     @staticmethod
     def div_frame(rng, fmt, regs, n, supp):
         funct = rng.choice((C.DIV, C.RDIV, C.SQRT))
@@ -193,10 +202,7 @@ class OgvMixBase(OgvBaseTest):
                 elif unit == "MISC":
                     f = self.misc_frame(rng, fmt, sew, lmul, n, supp)
                 else:
-                    scalar = rand_fp(fmt, rng) if rng.random() < 0.3 else None
-                    f = E.fma(rng.randrange(12), rng.choice(regs), rng.choice(regs),
-                              rng.choice(regs), fmt=fmt, rm=rng.choice((0, 1, 2, 3, 4, 7)),
-                              scalar=scalar, htag=n, supp=supp)
+                    f = self.fma_frame(rng, fmt, sew, lmul, n, supp)
             elif r < 0.70:
                 reg = rng.randrange(0, 32, lmul)
                 f = E.load(reg, rng.randrange(0x2000, 0x9000), sew=sew, htag=n, supp=supp)

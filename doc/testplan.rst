@@ -507,8 +507,10 @@ test_misc_rollback       trap rollback of a CVT destination (FP64 to FP16
 test_div_residue_fault   SAF_INJECT residue injection into the divide unit
                          (pipe 3, block 6, a lane and sub-datapath): the next
                          division completes MCHECK RESIDUE, one report
-                         (SAF_SYND, SAF_LEVEL, SAF_FIRST fields, SAF_CNT 1,
-                         interrupt), cleared level, next division OK; an
+                         (SAF_SYND, SAF_LEVEL, SAF_FIRST word, SAF_CNT(0) 1,
+                         SAF_RCNT(6) 1 and no other, one reporting cycle,
+                         interrupt), cleared level, first error, counter
+                         and interrupt, next division OK with no report; an
                          injection survives a flushed division
 test_perf_div_latency    per format and operation: one single-beat
                          instruction, s_cmd beat to response (printed), and a
@@ -563,6 +565,33 @@ test_random_mix_div_misc the random mix with the DIV and MISC units in the
                          model's build (divisions, short operations, converts
                          of every legal group among loads, stores and FMAs),
                          no trap enables
+test_random_mix_lcmp     the same mix (DIV and MISC in the model's build, no
+                         trap enables) with widening FP16/BF16 FMAs added and
+                         the lane-compare diagnostic armed through LC_CTRL at
+                         a random point before one FMA command in five (the
+                         commands between the arming and its FMA run while
+                         armed; the test first waits until the FMA command
+                         before the arming point has been allocated at issue,
+                         so that the target is the next FMA-pipe instruction,
+                         while older commands may still run): after
+                         arming LC_STATUS BUSY and LC_RESULT 0; after the
+                         target LC_STATUS DONE (NOT_DIAG for FP64 with one
+                         lane), LC_PASSCNT + 1 per clean diagnostic (cleared
+                         by a write at random), LC_RESULT (VALID, PPB, PASSES
+                         = PPB x steps, VL 0 one step; 0 when not diagnosed),
+                         one diagnosed completion (``pipe_lc_end``), no
+                         lane-compare report; the target's whole destination
+                         group stored right behind it (end-of-test memory
+                         against the model); about one target in four with a
+                         TARGET 3 flip (random lane and SUB, every pipe):
+                         MCHECK LANE_CMP (model), a FLUSHED load, CLRTRAP and
+                         a reload of the group, LC_STATUS MISMATCH,
+                         LC_PASSCNT unchanged, LC_RESULT (beat 0, pair, pass
+                         0, RES 1, FLAGS 0), exactly one report (SAF_SYND,
+                         SAF_FIRST, SAF_CNT(5) = 1, level 2, interrupt); a
+                         flip before an FP64 target with one lane: NOT_DIAG,
+                         no report; every other response, the register dump
+                         and memory against the model
 test_regs_id             REG_ID and REG_VERSION through AXI4-Lite
 test_perf_fma_kernel     FP32 FMA kernel, eight accumulators, 1,000
                          instructions: FMAs per cycle, target >= 15; then
@@ -870,7 +899,8 @@ CI) runs every test once per configuration, seed 11 in the main and 12 in the
 safety-monitor configuration; ``--long`` (``make test-long``) runs the random
 tests (``RANDOM_TESTS`` in ``run.py``; with the DIV and MISC tests
 ``test_div_fp``, ``test_misc_cvt_fp``, ``test_misc_cvt_int`` and
-``test_random_mix_div_misc``) on 20 seeds per configuration, 11, 21,
+``test_random_mix_div_misc``, and ``test_random_mix_lcmp``) on 20 seeds
+per configuration, 11, 21,
 ... 201 (main) and 12, 22, ... 202 (safety-monitor), and raises the random
 mixes to 2,000 commands. Each agent draws from a generator of its own, derived
 from the seed, the test name and the agent, so a change in one agent does not
@@ -927,8 +957,11 @@ Not yet covered
 - An MPU fault racing a read error in the random mix (the mix programs no
   MPU region; the race is directed in ``test_gather`` and the LSU bench).
 - The lane-compare diagnostic: arming while running, a mismatch on a
-  later beat or in the second pass, vector-scalar and widening
-  injections, a diagnosed instruction with a trapping element; residue
+  later beat or in the second pass, a diagnosed instruction with a
+  trapping element (vector-scalar and widening injections, and diagnosed
+  instructions among other traffic, come from ``test_random_mix_lcmp``
+  only; its armings wait for the allocation of the FMA command before
+  them and for the last diagnostic's check); residue
   checks of the divide lane's rounders apart from the recurrence check (one
   injection flips both); ECC injection on a partial-beat load merge; a watchdog expiry while trapped; simultaneous read and write
   timeouts.

@@ -379,6 +379,7 @@ Only what was run is listed; each figure names the command that measured it.
 | residue error to fault level / fault interrupt | within 8 cycles | 2 / 4 cycles from the checker (both configurations) | `make test` (top::TestResidueFault) |
 | lane-compare mismatch (injected) to fault level / fault interrupt | within 8 cycles | 2 / 4 cycles from the stimulus (the compare cycle C8 of the first pass of beat 0, eight cycles after its launch), every injected case, both configurations | `make test` (top::TestLaneCompare) |
 | lane-compare test against planted faults (each in a copy of the repository, CONFIG 1) | - | 2 of 2 flagged: the written high half taken from the first pass's copy (register file against the model), the compare blind to results (MCHECK response, LC_STATUS and syndrome checks); a compare blind to flags was not planted (no test makes only the flags differ). Four-pass FP16/BF16: 3 of 3 flagged: the one-lane 16-bit compare blind to results (MCHECK response, LC_STATUS, syndrome); the 16-bit half of a pass taken from the copy bit (register file against the model); each unit written from the neighbouring element's pass with one lane (not flagged by the test as it then was, whose only register-file compare came at the end after later cases had overwritten the results; flagged once the test compared the register file after every armed case) | `python dv/tests/top/run.py --config 1 --tests test_lane_compare` on each copy |
+| lane-compare random mix against a planted fault (a copy of the repository, CONFIG 1, RTL of commit 8c37353) | - | 1 of 1 flagged: LC_RESULT.PASSES saturating at 15 (`ogv_fma_lcmp`, the counter's saturation test on bits 3:0 only): `top::TestRandomMixLcmp` (seed 12) fails on LC_RESULT of LMUL 2 to 8 targets (for example 0x8040000f against 0x8040002c), while `top::TestLaneCompare` and `top::TestLaneCompare16` (LMUL 1 targets, at most 8 passes) pass on the copy | `python dv/tests/top/run.py --config 1 --tests test_lane_compare,test_lane_compare_16,test_random_mix_lcmp` on the copy |
 | load control alone (`ogv_lsu_ld_ctl`: scan, burst generator, carried beats, slot table), CONFIG 0, synthesis (slow corner, post-synthesis) | 400 MHz | 50,922 cells, 6,819.8 um2, setup WS +639.8 ps (store-range input to a slot's outstanding-burst counter through the AR load decision), TNS 0, hold WS +48.3 ps | `bash syn/run_synth.sh edge ogv_lsu_ld_ctl` |
 | store AXI side alone (`ogv_lsu_st_axi`: AWID per store, write order across IDs, B per ID), CONFIG 0, synthesis (slow corner, post-synthesis) | 400 MHz | 22,673 cells, 2,650.9 um2, setup WS +643.9 ps (store-range input through the AW load decision to the element-address read port), TNS 0, hold WS +50.5 ps | `bash syn/run_synth.sh edge ogv_lsu_st_axi` |
 | load stream alone (LSU bench), CONFIG 0 | - | 91.0% aligned, 87.1% unaligned R beats busy | `make test` (lsu::test_throughput, lsu::test_throughput_unaligned) |
@@ -694,16 +695,37 @@ Weaknesses found by tests, probes and review:
   tail merge after it (a fault there is common to both copies). The compare also runs on lanes wholly past VL (both copies
   have the same inputs). The data injection acts on the result at the
   writeback stage, so it does not exercise a fault inside a lane.
-- Lane-compare diagnostic: only `top::TestLaneCompare` arms it, one
-  instruction at a time after the unit drained, each followed by one
-  dependent FMA; no random mix arms it, so a diagnosed four-pass FP16/BF16
-  instruction among other traffic in both pipes (write order, WAW behind
-  its 14-cycle write, writeback holds) rests on the sequencer's and pipe's
-  checkers and on reasoning, not on a test. The dependent distances of a
-  diagnosed instruction (8 FP32, 9 FP64, 12 FP16/BF16) are derived from
-  the pass timing, not measured. LC_PASSCNT's saturation at 65,535 and a
-  clear in the cycle of an increment are asserted by the safety checker
-  but not run.
+- Lane-compare diagnostic in traffic: `top::TestRandomMixLcmp` arms it at
+  random points of the random mix (FMAs of every format, widening FP16/BF16,
+  loads, stores, gathers, scatters, DIV, MISC), with a TARGET 3 flip on
+  about one target in four. Before each arming it waits until the FMA
+  command before the arming point has been allocated at issue (it counts
+  the `alloc` handshake of `ogv_top`, an internal signal; a count that
+  does not match the commands sent fails the test) and until the last
+  diagnostic's registers have been read, so diagnostics never overlap and
+  arming while one runs (ignored, registers chapter) is tested by no test.
+  Older commands are in flight at only some of the armings, and widening
+  targets are few: on seeds 11, 21, 31, 41, 51 (CONFIG 0) and 12 to 52
+  (CONFIG 1), `python dv/tests/top/run.py --config N --seed S --tests
+  test_random_mix_lcmp` on the RTL of commit 8c37353, older FMA responses
+  were outstanding at 27 of 84 armings in CONFIG 0 and 3 of 96 in CONFIG 1,
+  with 3 and 9 widening targets and 21 and 17 injected mismatches. The mix
+  has no trap enables and no read errors: a diagnosed instruction with a
+  trapping element is tested by no test, one flushed by an older trap only
+  by `top::TestLaneCompare`. Every flip lands on the first pass of beat 0
+  (a mismatch on a later beat or pass is not arranged); the fault latency
+  is measured by the directed lane-compare tests only. The dependent
+  distances of a diagnosed instruction (8 FP32, 9 FP64, 12 FP16/BF16) are
+  derived from the pass timing, not measured. LC_PASSCNT's saturation at
+  65,535 and a clear in the cycle of an increment are asserted by the
+  safety checker but not run.
+- `top::TestRandomMixLcmp` has been run on the quick command count only
+  (400 mix commands; 76 to 182 s per simulation in CONFIG 0 and 49 to 89 s
+  in CONFIG 1 on the loaded 8-core machine; `top::TestRandomMixDivMisc`
+  took 84 and 35 s there in another run: the register accesses and the
+  waits before each arming cost the difference); `run.py --long`
+  (2,000 commands, 19 more seeds per configuration) has not been run with
+  it.
 - The FMA-kernel figure with a trap enabled does not count history-buffer
   pushes; that every destination beat saves follows from the save rule
   (the commit and top-level trap tests check saves and restores).

@@ -1,6 +1,6 @@
 """Random command mix with the lane-compare diagnostic armed at random points
 (dv/env/ogv_mix_base.py for the mix, dv/env/ogv_lc_base.py for the monitor,
-the register helpers and the safety checks; registers chapter, LC_CTRL,
+the register accesses and the safety checks; registers chapter, LC_CTRL,
 LC_STATUS, LC_PASSCNT, LC_RESULT, Error injection and Lane-compare
 diagnostic; FMA pipe chapter, Lane-compare diagnostic).
 

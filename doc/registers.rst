@@ -121,8 +121,8 @@ SAF_LEVEL     [1:0]        RO     current fault level (= ``fault_level_o``)
 SAF_INJECT    [0]          W1S    ARM: inject once with the fields below
                                   (reads 0)
 SAF_INJECT    [2:1]        RW     TARGET: 0 residue, 1 VRF ECC single bit, 2
-                                  VRF ECC double bit, 3 reserved (no
-                                  injection)
+                                  VRF ECC double bit, 3 lane data (a result
+                                  bit of a lane-compare diagnosed pass)
 SAF_INJECT    [5:4]        RW     PIPE: FMA pipe, 3 for divide/convert
 SAF_INJECT    [10:8]       RW     LANE
 SAF_INJECT    [15:12]      RW     BLOCK (residue target, block codes below)

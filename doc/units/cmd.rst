@@ -51,6 +51,23 @@ issue taking a uop every cycle, one-beat commands flow at one per cycle end to
 end; a frame of n beats takes n cycles on ``s_cmd``. TREADY is low only while
 the command queue is full (the output stage holds one more command).
 
+Timing
+------
+
+Synthesis of the unit alone (main configuration, ASAP7 slow corner,
+post-synthesis, no wires): ``bash syn/run_synth.sh edge ogv_cmd_syn``,
+through the flat-port wrapper ``syn/wrap/ogv_cmd_syn.sv`` (interfaces
+instantiated inside, wires only; the register-interface members the front
+end does not read tied to zero). The SDC gives every port 20% of the period,
+so a path from an input to a register has 2.0 ns. On the RTL of commit
+8c37353: 20,607 cells, 2,833.9 um2, setup WS +1,395.9 ps, TNS 0, hold WS
++48.2 ps. The worst path runs from ``ctl.flush`` (input at 500 ps) through
+the decode advance into the sequence-number increment (``seq_q``, 1,085.2 ps
+arrival against 2,481.1 ps required). The worst path between registers
+ends in the output-stage uop register (907.4 ps arrival, slack
++1,584.9 ps; OpenSTA ``report_checks -from [all_registers -clock_pins] -to
+[all_registers -data_pins]`` on the same netlist). No path fails.
+
 Frames
 ------
 

@@ -81,6 +81,25 @@ held until software clears that source in SAF_SYND (as the fault level is);
 the front end's own expiry indication, held until reset, does not reach the
 register.
 
+Timing
+------
+
+Synthesis of the unit alone (main configuration, ASAP7 slow corner,
+post-synthesis, no wires): ``bash syn/run_synth.sh edge ogv_regs_syn``,
+through the flat-port wrapper ``syn/wrap/ogv_regs_syn.sv`` (interfaces
+instantiated inside, wires only; the AXI4-Lite ports keep the ``s_axil_``
+prefix, by which the SDC puts them and ``prst_ni`` on ``pclk`` at 100 MHz;
+every other port is on ``clk`` at 400 MHz). The SDC gives every port 20% of
+its clock's period and declares the two clocks asynchronous, so the
+crossings inside the ``ogv_sync_handshake`` cells are not timed (their data
+is held stable while the request crosses). On the RTL of commit 8c37353:
+8,582 cells, 1,190.5 um2, setup WS +1,643.0 ps (``clk``) and +7,792.9 ps
+(``pclk``), TNS 0, hold WS +47.4 ps. The worst ``clk`` path runs from the
+core status input (at 500 ps) through the read multiplexer into the reply
+data register (``rsp_rdata_o``, 849.5 ps arrival against 2,492.5 ps
+required); the worst ``pclk`` path is the W channel's full flag to
+``s_axil_wready``. No path fails.
+
 Assertions
 ----------
 

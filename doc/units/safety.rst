@@ -97,6 +97,24 @@ word plus the read-to-decode cycle; ``test_lane_compare`` from the first
 FMA-pipe register-file read after arming plus the eight cycles to the
 writeback stage, where the pair compare runs (FMA pipe chapter, stage map).
 
+Timing
+------
+
+Synthesis of the unit alone (main configuration, ASAP7 slow corner,
+post-synthesis, no wires): ``bash syn/run_synth.sh edge ogv_safety_syn``,
+through the flat-port wrapper ``syn/wrap/ogv_safety_syn.sv`` (interfaces
+instantiated inside, wires only, with the residue port count of the top
+level: 153 in the main configuration, every FMA lane checker, the divide
+unit and every converter checker). The SDC gives every port 20% of the
+period, so a path from an input to a register has 2.0 ns. On the RTL of
+commit 8c37353: 8,010 cells, 822.1 um2, setup WS +1,011.1 ps, TNS 0, hold WS
++52.5 ps. The worst path runs from a residue report's valid (input at
+500 ps) through the lowest-index pick of the 153 residue ports, the report
+select and the first-error update into the first-error register (1,467.5 ps
+arrival against 2,478.6 ps required). No path fails. Every report reaches a
+register of this unit in its arrival cycle, so the fault latency (Latency
+above) does not depend on these figures.
+
 Lane-compare diagnostic
 -----------------------
 

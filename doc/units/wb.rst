@@ -126,8 +126,22 @@ and the write event. The RAM is written at the end of that cycle, so a read
 requested in the next cycle returns the new data, and a read in the same
 cycle returns the old data. The path is writer register, grant, one-hot
 payload select, SECDED encode (an XOR tree of at most 27 inputs per check
-bit), the VRF's injection XOR and the RAM write data: well within the
-400 MHz cycle.
+bit), the VRF's injection XOR and the RAM write data.
+
+Synthesis of the unit alone (main configuration, ASAP7 slow corner,
+post-synthesis, no wires): ``bash syn/run_synth.sh edge ogv_wb_syn``, through
+the flat-port wrapper ``syn/wrap/ogv_wb_syn.sv`` (interfaces instantiated
+inside, wires only; the writers flattened in the unit's order: FMA pipes,
+load data, divide unit, misc and convert pipe). The SDC gives every port 20%
+of the period, so a path from an input to an output has 1.5 ns. On the RTL
+of commit 8c37353: 5,093 cells, 616.0 um2, setup WS +781.5 ps, TNS 0, hold WS
++49.9 ps. The worst path runs from an FMA pipe's write request (input at
+500 ps) through the bank grant, the one-hot payload select and the SECDED
+encoder to the bank write data (``bank_wdata_o``, 1,218.5 ps arrival against
+2,000 ps required). No path fails. The unit alone does not time the VRF's
+injection XOR and the RAM write behind the output (the register file's own
+run times them from its input), nor the writers' registers in front of the
+request.
 
 History saves and restores
 --------------------------

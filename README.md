@@ -368,6 +368,10 @@ Only what was run is listed; each figure names the command that measured it.
 | dependent FMA issue distance, CONFIG 0 | FP32/FP16/BF16 <= 6, FP64 <= 7 | 6.00 / 6.00 / 6.00 / 7.00 cycles | `python dv/tests/top/run.py --config 0 --tests test_perf_fma_latency` (top::TestPerfFmaLatency, also in `make test`) |
 | dependent MISC chain, cycles per link, CONFIG 0 | misc chapter: MVVV and SGNJX <= 4, CVT <= 7 | MVVV 4, SGNJX 4, CVT FP32 to FP32 7, CVT to an integer 7 (chains alternating two registers); in place 4, 4 and 7 | `python dv/tests/top/run.py --config 0 --tests test_perf_misc_latency` (top::TestPerfMiscLatency, also in `make test`) |
 | issue unit alone, synthesis (slow corner, post-synthesis, main configuration; scoreboard and issue chapter, Timing) | 400 MHz | not met. Issue register, decision from registers, pipe choice from registers (RTL of commit a90c0c7): 93,275 cells, 10,834 um2, setup WS -175.6 ps, TNS -279,188.0 ps, hold WS +46.3 ps (worst path: stage-record slot input through the pipe choice into the pipe-0 queue entries). FMA push register with the decision from `uop_i` (RTL of commit b015cd9): 80,021 cells, 9,217 um2, setup WS -2,185.4 ps, TNS -6,450,452.5 ps, hold WS +46.3 ps. Decision and FMA push in one cycle (unit file from `syn/split_units.tcl`): 75,645 cells, 8,697 um2, setup WS -2,144.5 ps, TNS -6,039,561 ps, hold WS +46.3 ps | `bash syn/run_synth.sh edge ogv_issue_syn` (one-cycle figure: `OGV_FILES=<units>/ogv_issue.v bash syn/run_synth.sh edge ogv_issue`) |
+| writeback network alone (`ogv_wb`, CONFIG 0: 2 FMA pipes, load, divide and misc writers, 2 banks of 4 lanes; flat-port wrapper `syn/wrap/ogv_wb_syn.sv`), synthesis (slow corner, post-synthesis), RTL of commit 8c37353 | 400 MHz | 5,093 cells, 616.0 um2, setup WS +781.5 ps, TNS 0, hold WS +49.9 ps (worst path: an FMA write request input through the bank grant, payload select and SECDED encoder to the bank write data output; writeback chapter, Timing) | `bash syn/run_synth.sh edge ogv_wb_syn` |
+| safety manager alone (`ogv_safety`, CONFIG 0, 153 residue ports; flat-port wrapper `syn/wrap/ogv_safety_syn.sv`), synthesis (slow corner, post-synthesis), RTL of commit 8c37353 | 400 MHz | 8,010 cells, 822.1 um2, setup WS +1,011.1 ps, TNS 0, hold WS +52.5 ps (worst path: a residue report input through the lowest-index pick of the residue ports into the first-error register; safety manager chapter, Timing) | `bash syn/run_synth.sh edge ogv_safety_syn` |
+| command front end alone (`ogv_cmd`, CONFIG 0, 16-entry command queue; flat-port wrapper `syn/wrap/ogv_cmd_syn.sv`), synthesis (slow corner, post-synthesis), RTL of commit 8c37353 | 400 MHz | 20,607 cells, 2,833.9 um2, setup WS +1,395.9 ps, TNS 0, hold WS +48.2 ps (worst path: the flush input through the decode advance into the sequence number; worst between registers: queue head through the decode into the output-stage uop, +1,584.9 ps; command front end chapter, Timing) | `bash syn/run_synth.sh edge ogv_cmd_syn` |
+| register block alone (`ogv_regs`, CONFIG 0, `clk` 400 MHz and `pclk` 100 MHz; flat-port wrapper `syn/wrap/ogv_regs_syn.sv`), synthesis (slow corner, post-synthesis), RTL of commit 8c37353 | 400 MHz / 100 MHz | 8,582 cells, 1,190.5 um2, setup WS +1,643.0 ps (`clk`: core status input through the read multiplexer into the reply data register) and +7,792.9 ps (`pclk`), TNS 0, hold WS +47.4 ps; the crossings are not timed (asynchronous clock groups of the SDC; register block chapter, Timing) | `bash syn/run_synth.sh edge ogv_regs_syn` |
 | FP32 axpy, 100-cycle read latency, CONFIG 0 | >= 85% R beats busy | 88.7% (1,024 R beats in 1,154 cycles, first AR to last R) | `python dv/tests/top/run.py --config 0 --tests test_perf_axpy` (top::TestPerfAxpy, also in `make test`) |
 | load write wait for a VRF write port, both FMA pipes saturated, CONFIG 0 | - (writeback chapter bound: at most 20 refused cycles; 16 when measured) | longest 12 refused cycles over 64 load beats (153 with the hold tied low on a copy of the RTL) | `python dv/tests/top/run.py --config 0 --tests test_wb_wait` (top::TestWbWait, also in `make test`) |
 | divide and misc write wait for a VRF write port, both FMA pipes saturated, CONFIG 0 | - (writeback chapter bound: at most 20 refused cycles; 16 when measured) | longest 12 refused cycles over 32 divide beats, 12 over 32 misc beats (with the FMA sequencers' hold check tied off on a copy of the RTL the run stopped on the bound checker: divide writer refused more than 16 cycles, the bound then) | `python dv/tests/top/run.py --config 0 --tests test_wb_wait_div_misc` (top::TestWbWaitDivMisc, also in `make test`) |

@@ -124,6 +124,37 @@ are zero the cycle after a cycle without a read. Decode is combinational on
 the RAM output (one 2:1 bank select in front): the decoder's XOR tree and the
 correction fit the C1 cycle together with the client's operand register.
 
+Synthesis of the unit alone (main configuration, ASAP7 slow corner,
+post-synthesis, no wires): ``bash syn/run_synth.sh edge ogv_vrf_syn``,
+through the flat-port wrapper ``syn/wrap/ogv_vrf_syn.sv`` (interfaces
+instantiated inside, wires only). The banks are flop arrays in this
+configuration (32 words of 72 bits per lane and bank, 2,304 bits), each
+with five read multiplexers (three FMA ports, the shared port, the history
+port). The SDC gives every port 20% of the period, so a path from a
+register to an output or from an input to a register has 2.0 ns. On the RTL
+of commit 8c37353: 262,917 cells, 30,061.6 um2, setup WS +1,068.3 ps, TNS 0,
+hold WS +48.5 ps (43 min wall on the loaded machine). Worst paths, read
+with OpenSTA on the same netlist:
+
+- register to output: a read port's data register through the SECDED
+  decoder and the bank select to a shared port's ``ce`` (931.7 ps arrival
+  against 2,000 ps required); the corrected read data (``rdata``) arrive at
+  763.8 ps;
+- input to register: the bank write address (``bank_wr.addr``, input at
+  500 ps) to the history port's read register (1,004.9 ps arrival, slack
+  +1,471.7 ps); the write data and enables into the arrays are below that;
+- input to output: a shared client's request through the bank's
+  round-robin arbiter to its ``gnt`` (817.3 ps arrival, slack +1,182.7 ps);
+- register to register: the read ports' ``ce`` through the lowest-lane pick
+  into the fault report's lane register (1,029.0 ps arrival, slack
+  +1,463.9 ps).
+
+No path fails. The unit alone does not time the paths it shares with its
+neighbours: the writeback network's grant and encoder in front of the bank
+write (that unit alone: 1,218.5 ps arrival from an input at 500 ps) and the
+FMA operand stage behind the read data. The macro-backed banks of the
+safety-monitor configuration are not part of this run.
+
 ECC
 ---
 

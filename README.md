@@ -368,6 +368,7 @@ Only what was run is listed; each figure names the command that measured it.
 | dependent FMA issue distance, CONFIG 0 | FP32/FP16/BF16 <= 6, FP64 <= 7 | 6.00 / 6.00 / 6.00 / 7.00 cycles | `python dv/tests/top/run.py --config 0 --tests test_perf_fma_latency` (top::TestPerfFmaLatency, also in `make test`) |
 | dependent MISC chain, cycles per link, CONFIG 0 | misc chapter: MVVV and SGNJX <= 4, CVT <= 7 | MVVV 4, SGNJX 4, CVT FP32 to FP32 7, CVT to an integer 7 (chains alternating two registers); in place 4, 4 and 7 | `python dv/tests/top/run.py --config 0 --tests test_perf_misc_latency` (top::TestPerfMiscLatency, also in `make test`) |
 | issue unit alone, synthesis (slow corner, post-synthesis, main configuration; scoreboard and issue chapter, Timing) | 400 MHz | not met. Issue register, decision from registers, pipe choice from registers (RTL of commit a90c0c7): 93,275 cells, 10,834 um2, setup WS -175.6 ps, TNS -279,188.0 ps, hold WS +46.3 ps (worst path: stage-record slot input through the pipe choice into the pipe-0 queue entries). FMA push register with the decision from `uop_i` (RTL of commit b015cd9): 80,021 cells, 9,217 um2, setup WS -2,185.4 ps, TNS -6,450,452.5 ps, hold WS +46.3 ps. Decision and FMA push in one cycle (unit file from `syn/split_units.tcl`): 75,645 cells, 8,697 um2, setup WS -2,144.5 ps, TNS -6,039,561 ps, hold WS +46.3 ps | `bash syn/run_synth.sh edge ogv_issue_syn` (one-cycle figure: `OGV_FILES=<units>/ogv_issue.v bash syn/run_synth.sh edge ogv_issue`) |
+| register file alone (`ogv_vrf`, CONFIG 0: 2 banks of 4 lanes, flop arrays; per bank 3 FMA, 1 shared and 1 history read port; 32 SECDED decoders; flat-port wrapper `syn/wrap/ogv_vrf_syn.sv`), synthesis (slow corner, post-synthesis), RTL of commit 8c37353 | 400 MHz | 262,917 cells, 30,061.6 um2, setup WS +1,068.3 ps, TNS 0, hold WS +48.5 ps (worst path: a read port's data register through the SECDED decoder to a shared port's `ce` output; corrected read data at 763.8 ps; register file chapter, Timing) | `bash syn/run_synth.sh edge ogv_vrf_syn` |
 | writeback network alone (`ogv_wb`, CONFIG 0: 2 FMA pipes, load, divide and misc writers, 2 banks of 4 lanes; flat-port wrapper `syn/wrap/ogv_wb_syn.sv`), synthesis (slow corner, post-synthesis), RTL of commit 8c37353 | 400 MHz | 5,093 cells, 616.0 um2, setup WS +781.5 ps, TNS 0, hold WS +49.9 ps (worst path: an FMA write request input through the bank grant, payload select and SECDED encoder to the bank write data output; writeback chapter, Timing) | `bash syn/run_synth.sh edge ogv_wb_syn` |
 | safety manager alone (`ogv_safety`, CONFIG 0, 153 residue ports; flat-port wrapper `syn/wrap/ogv_safety_syn.sv`), synthesis (slow corner, post-synthesis), RTL of commit 8c37353 | 400 MHz | 8,010 cells, 822.1 um2, setup WS +1,011.1 ps, TNS 0, hold WS +52.5 ps (worst path: a residue report input through the lowest-index pick of the residue ports into the first-error register; safety manager chapter, Timing) | `bash syn/run_synth.sh edge ogv_safety_syn` |
 | command front end alone (`ogv_cmd`, CONFIG 0, 16-entry command queue; flat-port wrapper `syn/wrap/ogv_cmd_syn.sv`), synthesis (slow corner, post-synthesis), RTL of commit 8c37353 | 400 MHz | 20,607 cells, 2,833.9 um2, setup WS +1,395.9 ps, TNS 0, hold WS +48.2 ps (worst path: the flush input through the decode advance into the sequence number; worst between registers: queue head through the decode into the output-stage uop, +1,584.9 ps; command front end chapter, Timing) | `bash syn/run_synth.sh edge ogv_cmd_syn` |
@@ -645,6 +646,19 @@ Weaknesses found by tests, probes and review:
   data is not written back.
 - The VRF macros' behaviour on a read and a write of the same address in one
   cycle is assumed to return the old word (safety-monitor configuration).
+- The register file, writeback network, command front end, safety
+  manager and register block each meet 400 MHz alone after synthesis
+  (results table, RTL of commit 8c37353), against the SDC's budget of 20%
+  of the period on every port; the paths they share with their neighbours
+  are not timed together. The bank write runs in one cycle from a writer's
+  register through the writeback network's grant, payload select and
+  encoder (718.5 ps inside that unit) into the register file (at most
+  504.9 ps from its write inputs to a register): by that sum about 1.3 ns
+  of the cycle are left for the writer's register and the wires, an
+  estimate from two runs, not a timed path. The VRF read data (763.8 ps
+  after the clock) feed the FMA operand stage, whose logic behind them is
+  timed only in the whole design. The figures are post-synthesis, without
+  placement or wires.
 - Layout is checked unit by unit, each against its own I/O budget of 20% of
   the period; the paths between units are not laid out together.
 - The history-buffer bench (`dv/tests/commit/run_hb.py`) checks the
@@ -682,8 +696,11 @@ Weaknesses found by tests, probes and review:
   cannot fire in these runs.
 - History buffer: only one buffer bank has been synthesized and timed
   alone (post-synthesis, measured results); the allocation-time fit check
-  on the issue-to-commit ready path, the commit unit with both banks and the
-  VRF's fifth read port have not been timed. The history read in the safety-monitor
+  on the issue-to-commit ready path and the commit unit with both banks
+  have not been timed; the VRF's fifth (history) read port has been timed
+  only in the register file alone (main configuration, flop arrays: write
+  address to its read register, slack +1,471.7 ps), not with the macros of
+  the safety-monitor configuration. The history read in the safety-monitor
   configuration relies on the same old-word assumption as the VRF macros.
 - A watchdog expiry of a front-end stall completes the command MCHECK only
   when its uop is held in the front end's output stage; a command whose

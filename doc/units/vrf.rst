@@ -149,10 +149,11 @@ with OpenSTA on the same netlist:
   into the fault report's lane register (1,029.0 ps arrival, slack
   +1,463.9 ps).
 
-No path fails. The unit alone does not time the paths it shares with its
-neighbours: the writeback network's grant and encoder in front of the bank
-write (that unit alone: 1,218.5 ps arrival from an input at 500 ps) and the
-FMA operand stage behind the read data. The macro-backed banks of the
+No path fails. The bank write from the writeback network's inputs into
+the arrays is timed with both units together (``bash syn/run_synth.sh edge
+ogv_vrf_wb_syn``; writeback network chapter, Timing: slack +1,146.0 ps into
+a bank word). The FMA operand stage behind the read data is timed in no
+unit run with the register file. The macro-backed banks of the
 safety-monitor configuration are not part of this run.
 
 ECC

@@ -138,10 +138,22 @@ of commit 8c37353: 5,093 cells, 616.0 um2, setup WS +781.5 ps, TNS 0, hold WS
 +49.9 ps. The worst path runs from an FMA pipe's write request (input at
 500 ps) through the bank grant, the one-hot payload select and the SECDED
 encoder to the bank write data (``bank_wdata_o``, 1,218.5 ps arrival against
-2,000 ps required). No path fails. The unit alone does not time the VRF's
-injection XOR and the RAM write behind the output (the register file's own
-run times them from its input), nor the writers' registers in front of the
-request.
+2,000 ps required). No path fails.
+
+The bank write together with the register file: ``bash syn/run_synth.sh
+edge ogv_vrf_wb_syn``, through ``syn/wrap/ogv_vrf_wb_syn.sv`` (``ogv_wb``
+and ``ogv_vrf`` connected by their bank write ports as in ``ogv_top``, every
+other port flat, 20% of the period on each). On the RTL of commit 8c37353:
+270,480 cells, 30,773.7 um2, setup WS +1,010.4 ps, TNS 0, hold WS +49.9 ps
+(54 min wall on the loaded machine). The worst path runs from ``flush_i``
+(input at 500 ps) through the grant to the write event (``wr_evt.slot``,
+989.7 ps arrival against 2,000 ps required). Into the register arrays
+(OpenSTA ``report_checks -from`` the writer, history and flush inputs
+``-to [all_registers -data_pins]`` on the same netlist): from ``flush_i``
+through the grant, the payload select, the encoder and the injection XOR to
+a bank word (1,345.5 ps arrival, slack +1,146.0 ps); from the write data
+1,072.6 ps (slack +1,408.0 ps). The writers' registers in front of the
+request are outside this run (the 500 ps input budget stands for them).
 
 History saves and restores
 --------------------------

@@ -370,6 +370,7 @@ Only what was run is listed; each figure names the command that measured it.
 | issue unit alone, synthesis (slow corner, post-synthesis, main configuration; scoreboard and issue chapter, Timing) | 400 MHz | not met. Issue register, decision from registers, pipe choice from registers (RTL of commit a90c0c7): 93,275 cells, 10,834 um2, setup WS -175.6 ps, TNS -279,188.0 ps, hold WS +46.3 ps (worst path: stage-record slot input through the pipe choice into the pipe-0 queue entries). FMA push register with the decision from `uop_i` (RTL of commit b015cd9): 80,021 cells, 9,217 um2, setup WS -2,185.4 ps, TNS -6,450,452.5 ps, hold WS +46.3 ps. Decision and FMA push in one cycle (unit file from `syn/split_units.tcl`): 75,645 cells, 8,697 um2, setup WS -2,144.5 ps, TNS -6,039,561 ps, hold WS +46.3 ps | `bash syn/run_synth.sh edge ogv_issue_syn` (one-cycle figure: `OGV_FILES=<units>/ogv_issue.v bash syn/run_synth.sh edge ogv_issue`) |
 | register file alone (`ogv_vrf`, CONFIG 0: 2 banks of 4 lanes, flop arrays; per bank 3 FMA, 1 shared and 1 history read port; 32 SECDED decoders; flat-port wrapper `syn/wrap/ogv_vrf_syn.sv`), synthesis (slow corner, post-synthesis), RTL of commit 8c37353 | 400 MHz | 262,917 cells, 30,061.6 um2, setup WS +1,068.3 ps, TNS 0, hold WS +48.5 ps (worst path: a read port's data register through the SECDED decoder to a shared port's `ce` output; corrected read data at 763.8 ps; register file chapter, Timing) | `bash syn/run_synth.sh edge ogv_vrf_syn` |
 | writeback network alone (`ogv_wb`, CONFIG 0: 2 FMA pipes, load, divide and misc writers, 2 banks of 4 lanes; flat-port wrapper `syn/wrap/ogv_wb_syn.sv`), synthesis (slow corner, post-synthesis), RTL of commit 8c37353 | 400 MHz | 5,093 cells, 616.0 um2, setup WS +781.5 ps, TNS 0, hold WS +49.9 ps (worst path: an FMA write request input through the bank grant, payload select and SECDED encoder to the bank write data output; writeback chapter, Timing) | `bash syn/run_synth.sh edge ogv_wb_syn` |
+| writeback network and register file together (`ogv_wb` and `ogv_vrf` joined by the bank write ports, CONFIG 0; flat-port wrapper `syn/wrap/ogv_vrf_wb_syn.sv`), synthesis (slow corner, post-synthesis), RTL of commit 8c37353 | 400 MHz | 270,480 cells, 30,773.7 um2, setup WS +1,010.4 ps, TNS 0, hold WS +49.9 ps (worst path: the flush input through the grant to the write event output); the bank write into the arrays from the flush input through grant, payload select, encoder and injection XOR: slack +1,146.0 ps (writeback chapter, Timing) | `bash syn/run_synth.sh edge ogv_vrf_wb_syn` |
 | safety manager alone (`ogv_safety`, CONFIG 0, 153 residue ports; flat-port wrapper `syn/wrap/ogv_safety_syn.sv`), synthesis (slow corner, post-synthesis), RTL of commit 8c37353 | 400 MHz | 8,010 cells, 822.1 um2, setup WS +1,011.1 ps, TNS 0, hold WS +52.5 ps (worst path: a residue report input through the lowest-index pick of the residue ports into the first-error register; safety manager chapter, Timing) | `bash syn/run_synth.sh edge ogv_safety_syn` |
 | command front end alone (`ogv_cmd`, CONFIG 0, 16-entry command queue; flat-port wrapper `syn/wrap/ogv_cmd_syn.sv`), synthesis (slow corner, post-synthesis), RTL of commit 8c37353 | 400 MHz | 20,607 cells, 2,833.9 um2, setup WS +1,395.9 ps, TNS 0, hold WS +48.2 ps (worst path: the flush input through the decode advance into the sequence number; worst between registers: queue head through the decode into the output-stage uop, +1,584.9 ps; command front end chapter, Timing) | `bash syn/run_synth.sh edge ogv_cmd_syn` |
 | register block alone (`ogv_regs`, CONFIG 0, `clk` 400 MHz and `pclk` 100 MHz; flat-port wrapper `syn/wrap/ogv_regs_syn.sv`), synthesis (slow corner, post-synthesis), RTL of commit 8c37353 | 400 MHz / 100 MHz | 8,582 cells, 1,190.5 um2, setup WS +1,643.0 ps (`clk`: core status input through the read multiplexer into the reply data register) and +7,792.9 ps (`pclk`), TNS 0, hold WS +47.4 ps; the crossings are not timed (asynchronous clock groups of the SDC; register block chapter, Timing) | `bash syn/run_synth.sh edge ogv_regs_syn` |
@@ -650,15 +651,14 @@ Weaknesses found by tests, probes and review:
   manager and register block each meet 400 MHz alone after synthesis
   (results table, RTL of commit 8c37353), against the SDC's budget of 20%
   of the period on every port; the paths they share with their neighbours
-  are not timed together. The bank write runs in one cycle from a writer's
-  register through the writeback network's grant, payload select and
-  encoder (718.5 ps inside that unit) into the register file (at most
-  504.9 ps from its write inputs to a register): by that sum about 1.3 ns
-  of the cycle are left for the writer's register and the wires, an
-  estimate from two runs, not a timed path. The VRF read data (763.8 ps
-  after the clock) feed the FMA operand stage, whose logic behind them is
-  timed only in the whole design. The figures are post-synthesis, without
-  placement or wires.
+  are timed together only for the bank write (`ogv_vrf_wb_syn`: writeback
+  network and register file, from the writers' inputs at 500 ps into the
+  arrays, slack +1,146.0 ps). The writers' registers in front of the write
+  request, the round trip of a shared read port's request and grant
+  between a client and the register file's arbiter, and the FMA operand
+  stage behind the VRF read data (763.8 ps after the clock) are timed in
+  no unit run; only a synthesis of the whole design covers them. The
+  figures are post-synthesis, without placement or wires.
 - Layout is checked unit by unit, each against its own I/O budget of 20% of
   the period; the paths between units are not laid out together.
 - The history-buffer bench (`dv/tests/commit/run_hb.py`) checks the

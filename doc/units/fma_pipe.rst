@@ -378,7 +378,7 @@ Unarmed instructions keep the figures below (``test_perf_fma_latency`` and
 cycles after its first pass: the writeback network's drain bound counts it
 (writeback chapter, Bounded wait). The lane-input swizzle adds a 2:1
 multiplexer at the end of C1 and the merge a 2:1 multiplexer per 16-bit unit
-at C7 and C8 (not timed in this build).
+at C7 and C8 (timed with the whole pipe: see Timing).
 
 Latencies
 ---------
@@ -415,6 +415,73 @@ pass at C8. Its checks, like those of
 ``ogv_issue_chk`` and
 ``ogv_issue_sb_chk``, start with the first reset: before it the stage
 valid bits and the checker inputs hold random initial values in simulation.
+
+Timing
+------
+
+The pipe alone is synthesized and timed through the flat-port wrapper
+``syn/wrap/ogv_fma_pipe_syn.sv`` (``bash syn/run_synth.sh edge
+ogv_fma_pipe_syn``: the flow's synthesis and OpenSTA at the slow corner WC,
+post-synthesis, no placement or wires, 2,500 ps clock, every port with the
+constraints' I/O budget of 20% of the period). The wrapper instantiates
+pipe 0 of the main configuration (``CFG_EDGE``: four lanes, two pipes) and
+drives the pipe's own early and final buses back into its forwarding inputs,
+as ``ogv_top`` does; the other pipe's buses, the misc pipe's bus, the VRF read
+data and ``ctl.flush`` are input ports (arrival 500 ps), the VRF grants are
+tied high. The wrapper is not in the design file list, so ``make lint`` only
+format-checks it (as the other wrappers).
+
+Result on the RTL of commit 8c37353 (wrapper of commit dec4d09), run with
+``NUM_CORES=1`` on the shared 8-core machine (the synthesis took about 1 h
+30 min at a load average of 16 to 26): 289,442 cells, 34,061 square
+micrometres; worst setup slack +8.9 ps, total negative slack 0, worst hold slack +46.5 ps.
+No path fails. Worst setup slack per group of endpoints, from OpenSTA on the
+same netlist and constraints (``report_checks`` to the named registers or
+ports):
+
+- lane registers (C2..C7), +8.9 ps: inside lane 2, the registered wide
+  normalization shift (S5) through the normalizer, the PREC 24 rounder and
+  its residue check into ``rnd_lo_err_q`` (FMA lane chapter, S5); lane 0
+  +19.9 ps, lane 1 +27.8 ps, lane 3 +32.4 ps;
+- completion register (``ogv_fma_cpl``), +242.3 ps: a step record register
+  (``st_q``) through the unit flags, the trap-enable match over the 16 units,
+  the element index add and the minimum compare into the element field;
+- operand stage, lane input registers (``ogv_fma_opnd``), +426.3 ps:
+  ``flush_i`` (input, 500 ps) through the valid of this pipe's own buses, the
+  forwarding select chain, the widening spread and the addend converter
+  (``ogv_fma_widen_cvt``: leading-zero count, shift) into the lane addend
+  register ``lc_o``. The same endpoints from the VRF read data ports
+  (``rd_rdata_i``, 500 ps): +645.3 ps; from the other pipe's bus ports:
+  +645.2 ps; from the misc pipe's bus (two-bit generation compare): +512.3
+  ps; from registers (a step record register, ``st_q``, through the
+  forwarding select): +569.2 ps;
+- outputs, +567.6 ps: ``flt_dist_o`` (the in-flight view of C1: hold record
+  select, pass count);
+- pipe registers (holds, step records), +751.6 ps: ``flush_i`` to the 16-bit
+  pass hold ``hold_opnd_q``;
+- lane compare (``ogv_fma_lcmp``), +1,141.3 ps: the C8 pair compare into the
+  mismatch hold.
+
+A one-lane exploration run (a local copy of the wrapper with one lane and
+two pipes, not committed) gave 78,170 cells and +129.0 ps (the same lane
+residue checks); its operand stage was at +360.5 ps. The lane alone gives
++169.2 ps at the wide normalizer's residue check (FMA lane chapter), the same
+S5 logic: in the four-lane pipe's netlist these checker paths come out up to
+160 ps slower (a different mapping of the same RTL; the cause was not
+examined).
+
+Paths left and assumptions (not measured here):
+
+- The S5 residue checks of the lanes have +8.9 to +37.2 ps after synthesis
+  only, a margin that placement and wires may well use up; no layout of the
+  pipe was run.
+- The VRF side of C1 (RAM read, SECDED decode in ``ogv_vrf_bank``, bank
+  select) is outside the pipe: the wrapper gives it the 500 ps input budget,
+  and the operand stage's +645.3 ps from the VRF data means the whole C1
+  meets only if that side arrives within about 1,145 ps in the whole unit.
+- ``ctl.flush`` (from commit) and the other pipe's buses arrive at 500 ps by
+  the budget; in ``ogv_top`` their arrival depends on the commit unit and the
+  other pipe.
 
 Unit test results
 -----------------

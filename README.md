@@ -362,6 +362,7 @@ Only what was run is listed; each figure names the command that measured it.
 | converter, full volume | >= 100,000 conversions per pair | 4,817,090 conversions over 48 pairs (100,088 to 100,522 per pair), 0 mismatches (629 s; run before slot 1's act_i bit was driven at random for the 64-bit pairs) | `python dv/tests/misc_cvt/run.py --full` (`make test-long`) |
 | DIV class at the top level, dependent chain of single-beat instructions (both configurations) | divide chapter: a link of at most L + 10 (one pass) or 2 L + 12 (two passes) cycles | cycles per link FP64 41 / 38, FP32 27 / 23, FP16 33 / 27, BF16 31 / 23 (division / square root; = L + 9 and 2 L + 11); single instruction, s_cmd beat to response: FP64 45 / 42, FP32 31 / 27, FP16 37 / 31, BF16 35 / 27 | `make test` (top::TestPerfDivLatency) |
 | FMA lane alone with the residue checkers, synthesis (slow corner, post-synthesis) | 400 MHz | 62,931 cells, 7,310 um2, setup WS +169.2 ps (normalizer residue checker; worst datapath register +200.0 ps, S1), TNS 0, hold WS +48.7 ps | `bash syn/run_synth.sh edge ogv_fma_lane` |
+| FMA pipe alone (`ogv_fma_pipe`, pipe 0 of CONFIG 0: four lanes, operand stage with the forwarding select, widening spread and addend converter, lane compare, completion; own result buses looped back into its forwarding inputs; RTL of commit 8c37353), synthesis (slow corner, post-synthesis; flat-port wrapper `syn/wrap/ogv_fma_pipe_syn.sv`) | 400 MHz | 289,442 cells, 34,061 um2, setup WS +8.9 ps (S5 rounder residue check inside lane 2), TNS 0, hold WS +46.5 ps; operand-stage lane inputs +426.3 ps (flush input through the own buses' valid, the forwarding select and the widening addend converter), completion register +242.3 ps, outputs +567.6 ps (FMA pipe chapter, Timing) | `TMPDIR=/tmp nice -n 10 env NUM_CORES=1 bash syn/run_synth.sh edge ogv_fma_pipe_syn` |
 | misc and convert pipe alone (`ogv_misc`, CONFIG 0 parameters, 4 lanes, with the converters' residue checks; RTL of commit 7d6d804, before the four-generation scoreboard), synthesis (slow corner, post-synthesis; flat-port wrapper `syn/wrap/ogv_misc_syn.sv`) | 400 MHz | 104,700 cells, 12,661 um2, setup WS +380.0 ps, TNS 0, hold WS +46.9 ps (worst path: sequencer state to the shared-port read request output; worst register endpoints result-queue entries, +525.4 ps); the first revision with the checks (before a machine check's flags were zeroed): 105,713 cells, +411.9 ps, result queue +640.4 ps; 69,135 cells and +490.9 ps without the checks | `nice -n 10 env NUM_CORES=2 bash syn/run_synth.sh edge ogv_misc_syn` |
 | FP32 FMA kernel, 8 accumulators, 1,000 instructions, CONFIG 0 | >= 15 FMAs/cycle | 15.73 FMAs/cycle (1,017 cycles) | `python dv/tests/top/run.py --config 0 --tests test_perf_fma_kernel` (top::TestPerfFmaKernel, also in `make test`) |
 | the same kernel with the DZ trap enabled (every destination beat saved in the history buffer), CONFIG 0 | no target (printed) | 15.73 FMAs/cycle (1,017 cycles) | `python dv/tests/top/run.py --config 0 --tests test_perf_fma_kernel` (top::TestPerfFmaKernel, also in `make test`) |
@@ -590,7 +591,21 @@ Weaknesses found by tests, probes and review:
   period; inside the whole design the stage records come from registers.
 - Widening FMA: the addend format select lowers the lane's worst S1 slack
   from +475.9 ps to +351.3 ps (still met); the pipe operand stage with the
-  16-to-32-bit addend converter has not been timed.
+  16-to-32-bit addend converter meets in the pipe alone (+426.3 ps,
+  post-synthesis, `bash syn/run_synth.sh edge ogv_fma_pipe_syn`, RTL of
+  commit 8c37353).
+- FMA pipe alone (`bash syn/run_synth.sh edge ogv_fma_pipe_syn`, RTL of
+  commit 8c37353) meets 400 MHz after synthesis only, with +8.9 ps at its
+  worst path, the S5 rounder and normalizer residue checks inside the lanes
+  (+8.9 to +37.2 ps in the four lanes; the lane alone has +169.2 ps on the
+  same logic): placement and wires may use up that margin, and no layout of
+  the pipe was run. The VRF side of the operand stage (RAM read, SECDED
+  decode, bank select, in `ogv_vrf`), `ctl.flush` and the other pipe's
+  buses are input ports with the 20% budget (500 ps); the operand stage
+  meets in the whole unit only if the VRF read data arrive within about
+  1,145 ps (+645.3 ps from the VRF data ports), which the whole top has not
+  been synthesized to show (FMA pipe chapter, Timing). The wrapper is only
+  format-checked by `make lint`, as the other synthesis wrappers.
 - `top::TestPerfStall` compares PERF_STALL with a stall count the test
   takes from two internal handshakes of the design (the front end's uop
   into the issue register, the allocation out of it), following the issue
@@ -688,7 +703,9 @@ Weaknesses found by tests, probes and review:
 - Lane-compare diagnostic: the lane-input swizzle adds a 2:1 multiplexer
   at the end of the FMA operand stage, the merge of the passes a 2:1
   multiplexer per 16-bit unit at C7 and C8, and the pair compare sits at
-  the writeback stage; none of them has been timed. The compare covers the
+  the writeback stage; they have been timed only in the FMA pipe alone
+  (post-synthesis: operand stage +426.3 ps, pair compare +1,141.3 ps; FMA
+  pipe chapter, Timing). The compare covers the
   pair's lane results and flags at the writeback stage, not the operand
   stage, the hold registers, the merge hold of the earlier passes or the
   tail merge after it (a fault there is common to both copies). The compare also runs on lanes wholly past VL (both copies

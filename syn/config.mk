@@ -22,7 +22,8 @@ endif
 
 # Macros the RAM wrappers may instantiate (the safety-monitor configuration
 # forces the VRF, history, landing and store buffers into them): every shape
-# that has a simulation model in rtl/common/macro_models.f.
+# that has a simulation model in rtl/common/macro_models.f (its fake* entries;
+# the ogv_*_model entries are the models of the macro bodies, not macros).
 OGV_MACROS ?= $(shell sed -n 's/.*macro_models\/\(fake[a-z0-9_]*\)\.s\{0,1\}v.*/\1/p' \
                 $(OGV_ROOT)/rtl/common/macro_models.f)
 ifeq ($(strip $(OGV_MACROS)),)

@@ -145,7 +145,12 @@ is 4 copies x 2 columns of fakeregfile_32x46; a 128-deep 256-bit buffer as
 
 The behavioural models in ``rtl/common/macro_models/`` (module name = macro
 name) are for simulation and elaboration only; synthesis reads the macros'
-LEF and Liberty files. The platform also ships ``fakeram_*`` LEF files without
+LEF and Liberty files. Each named model keeps the macro's module name and
+pins and instantiates one of two models of the macro body, parameterized by
+words and bits: ``ogv_fakeram7_model`` (1RW) and ``ogv_fakeregfile_model``
+(1R1W). Synthesis takes the macro names from the ``fake*`` entries of
+``rtl/common/macro_models.f`` (``syn/config.mk``) and leaves the whole list
+out of the design it reads (``syn/filelist.sh``). The platform also ships ``fakeram_*`` LEF files without
 Liberty views; they are not used.
 
 Clock gate

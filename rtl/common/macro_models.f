@@ -1,4 +1,8 @@
-// Simulation models of the ASAP7 memory macros (paths from the repository root).
+// Simulation models of the ASAP7 memory macros (paths from the repository root):
+// the two models of the macro bodies, then one module per macro with its name
+// and pins.
+rtl/common/macro_models/ogv_fakeram7_model.sv
+rtl/common/macro_models/ogv_fakeregfile_model.sv
 rtl/common/macro_models/fakeram7_128x64.sv
 rtl/common/macro_models/fakeram7_2048x39.sv
 rtl/common/macro_models/fakeram7_256x256.sv

@@ -1,6 +1,8 @@
 // fakeram7_64x21: behavioural simulation model of the ASAP7 1RW macro of the
-// same name (64 words of 21 bits). Simulation and elaboration only; synthesis
-// uses the macro's LEF and Liberty views.
+// same name (64 words of 21 bits): the macro's module and pin names around
+// ogv_fakeram7_model of this size (ports connected by name, .*).
+// Simulation and elaboration only; synthesis uses the macro's LEF and Liberty
+// views.
 // Function : ce_in & we_in writes wd_in at addr_in; ce_in & !we_in reads.
 // Latency  : rd_out is the word read, the cycle after the read; it holds its
 //            value until the next read (unspecified after a write cycle).
@@ -16,14 +18,11 @@ module fakeram7_64x21 (
     output logic [20:0] rd_out
 );
 
-  logic [20:0] mem_q[64];
-
-  always_ff @(posedge clk) begin
-    if (ce_in && we_in) mem_q[addr_in] <= wd_in;
-  end
-
-  always_ff @(posedge clk) begin
-    if (ce_in && !we_in) rd_out <= mem_q[addr_in];
-  end
+  ogv_fakeram7_model #(
+      .WORDS(64),
+      .BITS (21)
+  ) u_model (
+      .*
+  );
 
 endmodule

@@ -1,6 +1,8 @@
 // fakeregfile_32x46: behavioural simulation model of the ASAP7 1R1W macro of the
-// same name (32 words of 46 bits). Simulation and elaboration only; synthesis
-// uses the macro's LEF and Liberty views.
+// same name (32 words of 46 bits): the macro's module and pin names around
+// ogv_fakeregfile_model of this size (ports connected by name, .*).
+// Simulation and elaboration only; synthesis uses the macro's LEF and Liberty
+// views.
 // Function : wen_in writes the bits of wdata_in selected by wmask_in at
 //            waddr_in (wclk); ren_in reads raddr_in (rclk).
 // Latency  : rdata_out is the word read, the cycle after the read, held until
@@ -21,14 +23,11 @@ module fakeregfile_32x46 (
     output logic [45:0] rdata_out
 );
 
-  logic [45:0] mem_q[32];
-
-  always_ff @(posedge wclk) begin
-    if (wen_in) mem_q[waddr_in] <= (mem_q[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
-  end
-
-  always_ff @(posedge rclk) begin
-    if (ren_in) rdata_out <= mem_q[raddr_in];
-  end
+  ogv_fakeregfile_model #(
+      .WORDS(32),
+      .BITS (46)
+  ) u_model (
+      .*
+  );
 
 endmodule

@@ -133,45 +133,18 @@ module ogv_lsu_ld_ctl #(
   // ---------------------------------------------------------------------------
   // Descriptor of the queue head and the slot allocation
   // ---------------------------------------------------------------------------
-  acc_desc_t             head_desc;
-  logic      [OFF_W-1:0] head_off;
-  logic                  head_imm;  // completes without memory access
-  logic                  head_unsup;
-  logic      [  NST-1:0] head_dep;
-  logic      [  NLS-1:0] slot_busy;
-  logic      [  NLS-1:0] sc_hold;
-  logic      [  NLS-1:0] slot_free;
-  logic      [  SIW-1:0] free_idx;
-  logic                  any_free;
-  logic                  alloc;
+  acc_desc_t           head_desc;
+  logic                head_imm;  // completes without memory access
+  logic                head_unsup;
+  logic      [NST-1:0] head_dep;
+  logic      [NLS-1:0] slot_busy;
+  logic      [NLS-1:0] sc_hold;
+  logic      [NLS-1:0] slot_free;
+  logic      [SIW-1:0] free_idx;
+  logic                any_free;
+  logic                alloc;
 
-  always_comb begin
-    head_desc = '0;
-    head_desc.tag = lq_head.tag;
-    head_desc.host_tag = lq_head.host_tag;
-    head_desc.seq = lq_head.seq;
-    head_desc.vd = lq_head.vd;
-    head_desc.addr = lq_head.addr[ogv_pkg::AXI_ADDR_W-1:0];
-    head_desc.len = acc_len(lq_head.vl, lq_head.sew);
-    head_desc.sew = lq_head.sew;
-    head_desc.beats = BCNT_W'(lq_head.dst_beats);
-    head_desc.par = lq_head.par_vd;
-    head_desc.indexed = (lq_head.funct == ogv_pkg::CMD_FUNCT_W'(ogv_pkg::LS_INDEXED));
-    head_desc.strided  = (lq_head.funct == ogv_pkg::CMD_FUNCT_W'(ogv_pkg::LS_STRIDED)) ||
-                         head_desc.indexed;
-    head_desc.vs2 = lq_head.vs2;
-    head_desc.par_vs2 = lq_head.par_vs2;
-    head_desc.stride = lq_head.stride[ogv_pkg::AXI_ADDR_W-1:0];
-    head_off = lq_head.addr[OFF_W-1:0];
-    if (head_desc.strided) begin
-      head_desc.nbus = BCNT_W'(lq_head.vl);
-    end else if (head_desc.len == '0) begin
-      head_desc.nbus = '0;
-    end else begin
-      head_desc.nbus = BCNT_W'(((LEN_W + 1)'(head_off) + (LEN_W + 1)'(head_desc.len) - 1'b1)
-                               >> OFF_W) + 1'b1;
-    end
-  end
+  assign head_desc  = acc_desc(lq_head, BCNT_W'(lq_head.dst_beats), OFF_W);
 
   // Functions above indexed complete as illegal (the decoder refuses them).
   // Misaligned elements and permission faults are found by the scan, element

@@ -107,4 +107,39 @@ package ogv_lsu_pkg;
     ogv_pkg::grp_par_t              par;       // par_vd of the uop
   } acc_desc_t;
 
+  // Descriptor of a load or store uop u, as a load slot and a store-table entry
+  // hold it. beats: the register beats of the group touched (a load's
+  // dst_beats, a store's src_beats); off_w: log2 of the bus-beat bytes (a
+  // constant), for the bus beats a unit-stride access touches from its
+  // address offset in the first beat.
+  function automatic acc_desc_t acc_desc(ogv_pkg::uop_t u, logic [BCNT_W-1:0] beats,
+                                         int unsigned off_w);
+    acc_desc_t           d;
+    logic      [LEN_W:0] off;
+    d          = '0;
+    d.tag      = u.tag;
+    d.host_tag = u.host_tag;
+    d.seq      = u.seq;
+    d.vd       = u.vd;
+    d.addr     = u.addr[ogv_pkg::AXI_ADDR_W-1:0];
+    d.len      = acc_len(u.vl, u.sew);
+    d.sew      = u.sew;
+    d.beats    = beats;
+    d.par      = u.par_vd;
+    d.indexed  = (u.funct == ogv_pkg::CMD_FUNCT_W'(ogv_pkg::LS_INDEXED));
+    d.strided  = (u.funct == ogv_pkg::CMD_FUNCT_W'(ogv_pkg::LS_STRIDED)) || d.indexed;
+    d.vs2      = u.vs2;
+    d.par_vs2  = u.par_vs2;
+    d.stride   = u.stride[ogv_pkg::AXI_ADDR_W-1:0];
+    off        = (LEN_W + 1)'(u.addr) & (((LEN_W + 1)'(1) << off_w) - 1'b1);
+    if (d.strided) begin
+      d.nbus = BCNT_W'(u.vl);
+    end else if (d.len == '0) begin
+      d.nbus = '0;
+    end else begin
+      d.nbus = BCNT_W'((off + (LEN_W + 1)'(d.len) - 1'b1) >> off_w) + 1'b1;
+    end
+    return d;
+  endfunction
+
 endpackage

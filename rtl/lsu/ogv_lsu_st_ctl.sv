@@ -101,64 +101,37 @@ module ogv_lsu_st_ctl #(
   // ---------------------------------------------------------------------------
   // Store table
   // ---------------------------------------------------------------------------
-  acc_desc_t [  NST-1:0] desc_q;
-  logic      [  NST-1:0] valid_q;
-  logic      [  NST-1:0] cmt_q;
-  logic      [  NST-1:0] bdone_q;  // every B received (or nothing to write)
-  logic      [  NST-1:0] unsup_q;  // access type not built: completes illegal
-  logic      [  NST-1:0] ue_q;  // uncorrectable error on its data
-  logic      [  NST-1:0] dd_q;  // all its data read (or none to read)
-  logic      [  NST-1:0] sc_flt;  // the scan found an access fault
-  logic      [  NST-1:0] ix_ue;  // uncorrectable error on an index beat
-  logic      [    NTW:0] head_q;
-  logic      [    NTW:0] tail_q;
-  logic      [    NTW:0] cm_q;  // oldest uncommitted entry
-  logic      [    NTW:0] rd_q;  // entry whose data is being read
-  logic      [    NTW:0] cm_d;
-  logic                  full;
-  logic                  alloc;
-  logic                  commit_hit;
-  logic                  head_free;
-  logic      [  NTW-1:0] head_e;
-  logic      [  NTW-1:0] tail_e;
-  logic      [  NTW-1:0] cm_e;
-  acc_desc_t             new_desc;
-  logic      [OFF_W-1:0] new_off;
+  acc_desc_t [NST-1:0] desc_q;
+  logic      [NST-1:0] valid_q;
+  logic      [NST-1:0] cmt_q;
+  logic      [NST-1:0] bdone_q;  // every B received (or nothing to write)
+  logic      [NST-1:0] unsup_q;  // access type not built: completes illegal
+  logic      [NST-1:0] ue_q;  // uncorrectable error on its data
+  logic      [NST-1:0] dd_q;  // all its data read (or none to read)
+  logic      [NST-1:0] sc_flt;  // the scan found an access fault
+  logic      [NST-1:0] ix_ue;  // uncorrectable error on an index beat
+  logic      [  NTW:0] head_q;
+  logic      [  NTW:0] tail_q;
+  logic      [  NTW:0] cm_q;  // oldest uncommitted entry
+  logic      [  NTW:0] rd_q;  // entry whose data is being read
+  logic      [  NTW:0] cm_d;
+  logic                full;
+  logic                alloc;
+  logic                commit_hit;
+  logic                head_free;
+  logic      [NTW-1:0] head_e;
+  logic      [NTW-1:0] tail_e;
+  logic      [NTW-1:0] cm_e;
+  acc_desc_t           new_desc;
 
-  assign head_e      = head_q[NTW-1:0];
-  assign tail_e      = tail_q[NTW-1:0];
-  assign cm_e        = cm_q[NTW-1:0];
-  assign full        = (tail_q[NTW] != head_q[NTW]) && (tail_e == head_e);
-  assign alloc       = uop_valid_i && !full && !flush_i;
+  assign head_e = head_q[NTW-1:0];
+  assign tail_e = tail_q[NTW-1:0];
+  assign cm_e = cm_q[NTW-1:0];
+  assign full = (tail_q[NTW] != head_q[NTW]) && (tail_e == head_e);
+  assign alloc = uop_valid_i && !full && !flush_i;
   assign uop_ready_o = !full;
 
-  always_comb begin
-    new_desc = '0;
-    new_desc.tag = uop_i.tag;
-    new_desc.host_tag = uop_i.host_tag;
-    new_desc.seq = uop_i.seq;
-    new_desc.vd = uop_i.vd;
-    new_desc.addr = uop_i.addr[ogv_pkg::AXI_ADDR_W-1:0];
-    new_desc.len = acc_len(uop_i.vl, uop_i.sew);
-    new_desc.sew = uop_i.sew;
-    new_desc.beats = BCNT_W'(uop_i.src_beats);
-    new_desc.par = uop_i.par_vd;
-    new_desc.indexed = (uop_i.funct == ogv_pkg::CMD_FUNCT_W'(ogv_pkg::LS_INDEXED));
-    new_desc.strided  = (uop_i.funct == ogv_pkg::CMD_FUNCT_W'(ogv_pkg::LS_STRIDED)) ||
-                        new_desc.indexed;
-    new_desc.vs2 = uop_i.vs2;
-    new_desc.par_vs2 = uop_i.par_vs2;
-    new_desc.stride = uop_i.stride[ogv_pkg::AXI_ADDR_W-1:0];
-    new_off = uop_i.addr[OFF_W-1:0];
-    if (new_desc.strided) begin
-      new_desc.nbus = BCNT_W'(uop_i.vl);
-    end else if (new_desc.len == '0) begin
-      new_desc.nbus = '0;
-    end else begin
-      new_desc.nbus = BCNT_W'(((LEN_W + 1)'(new_off) + (LEN_W + 1)'(new_desc.len) - 1'b1)
-                              >> OFF_W) + 1'b1;
-    end
-  end
+  assign new_desc = acc_desc(uop_i, BCNT_W'(uop_i.src_beats), OFF_W);
 
   // A store commits in program order: only the oldest uncommitted entry can
   // match. A faulted store never commits (its trap flushes it).

@@ -1,4 +1,7 @@
-// ogv_axi4_chk: AXI4 manager protocol checker (bound on m_axi of ogv_top).
+// ogv_axi4_chk: AXI4 manager protocol checker (bound on m_axi of ogv_top,
+// instantiated on the load-store unit bench's manager port). Its channel ports
+// carry the manager port's names (m_axi_*), so that both connect them with .*
+// and name only the clock and the reset.
 // Function : per channel, VALID held until READY and payload stable while
 //            stalled; AR/AW bursts INCR, at most AXI_MAX_BURST beats, no
 //            4 KB crossing, size within the bus; WLAST on the last W beat of
@@ -20,45 +23,45 @@ module ogv_axi4_chk #(
     input logic          clk,
     input logic          rst_ni,
     // write address
-    input logic [   3:0] awid,
-    input logic [  31:0] awaddr,
-    input logic [   7:0] awlen,
-    input logic [   2:0] awsize,
-    input logic [   1:0] awburst,
-    input logic          awlock,
-    input logic [   3:0] awcache,
-    input logic [   2:0] awprot,
-    input logic          awvalid,
-    input logic          awready,
+    input logic [   3:0] m_axi_awid,
+    input logic [  31:0] m_axi_awaddr,
+    input logic [   7:0] m_axi_awlen,
+    input logic [   2:0] m_axi_awsize,
+    input logic [   1:0] m_axi_awburst,
+    input logic          m_axi_awlock,
+    input logic [   3:0] m_axi_awcache,
+    input logic [   2:0] m_axi_awprot,
+    input logic          m_axi_awvalid,
+    input logic          m_axi_awready,
     // write data
-    input logic [DW-1:0] wdata,
-    input logic [SW-1:0] wstrb,
-    input logic          wlast,
-    input logic          wvalid,
-    input logic          wready,
+    input logic [DW-1:0] m_axi_wdata,
+    input logic [SW-1:0] m_axi_wstrb,
+    input logic          m_axi_wlast,
+    input logic          m_axi_wvalid,
+    input logic          m_axi_wready,
     // write response
-    input logic [   3:0] bid,
-    input logic [   1:0] bresp,
-    input logic          bvalid,
-    input logic          bready,
+    input logic [   3:0] m_axi_bid,
+    input logic [   1:0] m_axi_bresp,
+    input logic          m_axi_bvalid,
+    input logic          m_axi_bready,
     // read address
-    input logic [   3:0] arid,
-    input logic [  31:0] araddr,
-    input logic [   7:0] arlen,
-    input logic [   2:0] arsize,
-    input logic [   1:0] arburst,
-    input logic          arlock,
-    input logic [   3:0] arcache,
-    input logic [   2:0] arprot,
-    input logic          arvalid,
-    input logic          arready,
+    input logic [   3:0] m_axi_arid,
+    input logic [  31:0] m_axi_araddr,
+    input logic [   7:0] m_axi_arlen,
+    input logic [   2:0] m_axi_arsize,
+    input logic [   1:0] m_axi_arburst,
+    input logic          m_axi_arlock,
+    input logic [   3:0] m_axi_arcache,
+    input logic [   2:0] m_axi_arprot,
+    input logic          m_axi_arvalid,
+    input logic          m_axi_arready,
     // read data
-    input logic [   3:0] rid,
-    input logic [DW-1:0] rdata,
-    input logic [   1:0] rresp,
-    input logic          rlast,
-    input logic          rvalid,
-    input logic          rready
+    input logic [   3:0] m_axi_rid,
+    input logic [DW-1:0] m_axi_rdata,
+    input logic [   1:0] m_axi_rresp,
+    input logic          m_axi_rlast,
+    input logic          m_axi_rvalid,
+    input logic          m_axi_rready
 );
   localparam int unsigned MAX_SIZE = $clog2(SW);
   localparam int unsigned NID = 16;
@@ -66,6 +69,13 @@ module ogv_axi4_chk #(
   localparam int unsigned AWQ_DEPTH = 32;
   localparam int unsigned AWQ_W = $clog2(AWQ_DEPTH);
   localparam logic [1:0] BURST_INCR = 2'b01;
+  // payload widths: AW/AR ID 4, address 32, len 8, size 3, burst 2, lock 1,
+  // cache 4, prot 3; W data, strobes, last; R ID, data, response, last; B ID,
+  // response
+  localparam int unsigned AX_PAY_W = 4 + 32 + 8 + 3 + 2 + 1 + 4 + 3;
+  localparam int unsigned W_PAY_W = DW + SW + 1;
+  localparam int unsigned R_PAY_W = 4 + DW + 2 + 1;
+  localparam int unsigned B_PAY_W = 4 + 2;
 
   // last byte offset of a burst within its 4 KB page, 13 bits wide
   function automatic logic [12:0] burst_end(logic [11:0] page_offset, logic [7:0] len,
@@ -82,11 +92,11 @@ module ogv_axi4_chk #(
   logic b_hs;
   logic ar_hs;
   logic r_hs;
-  assign aw_hs = awvalid && awready;
-  assign w_hs  = wvalid && wready;
-  assign b_hs  = bvalid && bready;
-  assign ar_hs = arvalid && arready;
-  assign r_hs  = rvalid && rready;
+  assign aw_hs = m_axi_awvalid && m_axi_awready;
+  assign w_hs  = m_axi_wvalid && m_axi_wready;
+  assign b_hs  = m_axi_bvalid && m_axi_bready;
+  assign ar_hs = m_axi_arvalid && m_axi_arready;
+  assign r_hs  = m_axi_rvalid && m_axi_rready;
 
   // ---------------------------------------------------------------- counters
   logic [CNT_W-1:0] rd_out;
@@ -110,20 +120,20 @@ module ogv_axi4_chk #(
         wr_id_out[i] <= '0;
       end
     end else begin
-      rd_out <= rd_out + CNT_W'(ar_hs) - CNT_W'(r_hs && rlast);
+      rd_out <= rd_out + CNT_W'(ar_hs) - CNT_W'(r_hs && m_axi_rlast);
       wr_out <= wr_out + CNT_W'(aw_hs) - CNT_W'(b_hs);
       for (int i = 0; i < NID; i++) begin
-        rd_id_out[i] <= rd_id_out[i] + CNT_W'(ar_hs && arid == 4'(i))
-            - CNT_W'(r_hs && rlast && rid == 4'(i));
-        wr_id_out[i] <= wr_id_out[i] + CNT_W'(aw_hs && awid == 4'(i))
-            - CNT_W'(b_hs && bid == 4'(i));
+        rd_id_out[i] <= rd_id_out[i] + CNT_W'(ar_hs && m_axi_arid == 4'(i))
+            - CNT_W'(r_hs && m_axi_rlast && m_axi_rid == 4'(i));
+        wr_id_out[i] <= wr_id_out[i] + CNT_W'(aw_hs && m_axi_awid == 4'(i))
+            - CNT_W'(b_hs && m_axi_bid == 4'(i));
       end
       if (aw_hs) begin
         awq_wr <= awq_wr + 1'b1;
       end
       if (w_hs) begin
-        w_beat <= wlast ? 9'd0 : w_beat + 9'd1;
-        if (wlast) begin
+        w_beat <= m_axi_wlast ? 9'd0 : w_beat + 9'd1;
+        if (m_axi_wlast) begin
           awq_rd <= awq_rd + 1'b1;
         end
       end
@@ -132,7 +142,7 @@ module ogv_axi4_chk #(
 
   always_ff @(posedge clk) begin
     if (aw_hs) begin
-      awq_len[awq_wr[AWQ_W-1:0]] <= awlen;
+      awq_len[awq_wr[AWQ_W-1:0]] <= m_axi_awlen;
     end
   end
 
@@ -140,87 +150,121 @@ module ogv_axi4_chk #(
   logic       w_aw_known;
   logic [7:0] w_aw_len;
   assign w_aw_known = (awq_wr != awq_rd) || aw_hs;
-  assign w_aw_len   = (awq_wr != awq_rd) ? awq_len[awq_rd[AWQ_W-1:0]] : awlen;
+  assign w_aw_len   = (awq_wr != awq_rd) ? awq_len[awq_rd[AWQ_W-1:0]] : m_axi_awlen;
+
+  // ------------------------------------------- stalled channels and payloads
+  logic                aw_stall;
+  logic                w_stall;
+  logic                ar_stall;
+  logic                r_stall;
+  logic                b_stall;
+  logic [AX_PAY_W-1:0] aw_pay;
+  logic [ W_PAY_W-1:0] w_pay;
+  logic [AX_PAY_W-1:0] ar_pay;
+  logic [ R_PAY_W-1:0] r_pay;
+  logic [ B_PAY_W-1:0] b_pay;
+  assign aw_stall = m_axi_awvalid && !m_axi_awready;
+  assign aw_pay = {
+    m_axi_awid,
+    m_axi_awaddr,
+    m_axi_awlen,
+    m_axi_awsize,
+    m_axi_awburst,
+    m_axi_awlock,
+    m_axi_awcache,
+    m_axi_awprot
+  };
+  assign w_stall = m_axi_wvalid && !m_axi_wready;
+  assign w_pay = {m_axi_wdata, m_axi_wstrb, m_axi_wlast};
+  assign ar_stall = m_axi_arvalid && !m_axi_arready;
+  assign ar_pay = {
+    m_axi_arid,
+    m_axi_araddr,
+    m_axi_arlen,
+    m_axi_arsize,
+    m_axi_arburst,
+    m_axi_arlock,
+    m_axi_arcache,
+    m_axi_arprot
+  };
+  assign r_stall = m_axi_rvalid && !m_axi_rready;
+  assign r_pay = {m_axi_rid, m_axi_rdata, m_axi_rresp, m_axi_rlast};
+  assign b_stall = m_axi_bvalid && !m_axi_bready;
+  assign b_pay = {m_axi_bid, m_axi_bresp};
 
   // ---------------------------------------------------------------- handshakes
   a_known :
   assert property (@(posedge clk) disable iff (!rst_ni) !$isunknown(
-      {awvalid, wvalid, bready, arvalid, rready}
+      {m_axi_awvalid, m_axi_wvalid, m_axi_bready, m_axi_arvalid, m_axi_rready}
   ))
   else $error("AXI4: manager handshake output unknown");
 
   a_aw_held :
-  assert property (@(posedge clk) disable iff (!rst_ni) awvalid && !awready |=> awvalid && $stable(
-      {awid, awaddr, awlen, awsize, awburst, awlock, awcache, awprot}
+  assert property (@(posedge clk) disable iff (!rst_ni) aw_stall |=> m_axi_awvalid && $stable(
+      aw_pay
   ))
   else $error("AXI4: AW dropped or changed while stalled");
 
   a_w_held :
-  assert property (@(posedge clk) disable iff (!rst_ni) wvalid && !wready |=> wvalid && $stable(
-      {wdata, wstrb, wlast}
-  ))
+  assert property (@(posedge clk) disable iff (!rst_ni) w_stall |=> m_axi_wvalid && $stable(w_pay))
   else $error("AXI4: W dropped or changed while stalled");
 
   a_ar_held :
-  assert property (@(posedge clk) disable iff (!rst_ni) arvalid && !arready |=> arvalid && $stable(
-      {arid, araddr, arlen, arsize, arburst, arlock, arcache, arprot}
+  assert property (@(posedge clk) disable iff (!rst_ni) ar_stall |=> m_axi_arvalid && $stable(
+      ar_pay
   ))
   else $error("AXI4: AR dropped or changed while stalled");
 
   a_r_held :
-  assert property (@(posedge clk) disable iff (!rst_ni) rvalid && !rready |=> rvalid && $stable(
-      {rid, rdata, rresp, rlast}
-  ))
+  assert property (@(posedge clk) disable iff (!rst_ni) r_stall |=> m_axi_rvalid && $stable(r_pay))
   else $error("AXI4: R dropped or changed while stalled");
 
   a_b_held :
-  assert property (@(posedge clk) disable iff (!rst_ni) bvalid && !bready |=> bvalid && $stable(
-      {bid, bresp}
-  ))
+  assert property (@(posedge clk) disable iff (!rst_ni) b_stall |=> m_axi_bvalid && $stable(b_pay))
   else $error("AXI4: B dropped or changed while stalled");
 
   a_r_b_accepted :
-  assert property (@(posedge clk) disable iff (!rst_ni) rready && bready)
+  assert property (@(posedge clk) disable iff (!rst_ni) m_axi_rready && m_axi_bready)
   else $error("AXI4: R or B not always accepted");
 
   a_payload_known :
-  assert property (@(posedge clk) disable iff (!rst_ni) (arvalid |-> !$isunknown(
-      {arid, araddr, arlen, arsize, arburst}
-  )) and(awvalid |-> !$isunknown(
-      {awid, awaddr, awlen, awsize, awburst}
-  )) and(wvalid |-> !$isunknown(
-      {wstrb, wlast}
+  assert property (@(posedge clk) disable iff (!rst_ni) (m_axi_arvalid |-> !$isunknown(
+      {m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst}
+  )) and(m_axi_awvalid |-> !$isunknown(
+      {m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst}
+  )) and(m_axi_wvalid |-> !$isunknown(
+      {m_axi_wstrb, m_axi_wlast}
   )))
   else $error("AXI4: request payload unknown while VALID");
 
   // ---------------------------------------------------------------- bursts
   a_ar_burst :
   assert property (@(posedge clk) disable iff (!rst_ni)
-      arvalid |-> arburst == BURST_INCR && arlen < 8'(ogv_pkg::AXI_MAX_BURST)
-      && arsize <= 3'(MAX_SIZE))
+      m_axi_arvalid |-> m_axi_arburst == BURST_INCR && m_axi_arlen < 8'(ogv_pkg::AXI_MAX_BURST)
+      && m_axi_arsize <= 3'(MAX_SIZE))
   else $error("AXI4: AR burst not INCR, too long or too wide");
 
   a_aw_burst :
   assert property (@(posedge clk) disable iff (!rst_ni)
-      awvalid |-> awburst == BURST_INCR && awlen < 8'(ogv_pkg::AXI_MAX_BURST)
-      && awsize <= 3'(MAX_SIZE))
+      m_axi_awvalid |-> m_axi_awburst == BURST_INCR && m_axi_awlen < 8'(ogv_pkg::AXI_MAX_BURST)
+      && m_axi_awsize <= 3'(MAX_SIZE))
   else $error("AXI4: AW burst not INCR, too long or too wide");
 
   a_ar_4k :
-  assert property (@(posedge clk) disable iff (!rst_ni) arvalid |-> burst_end(
-      araddr[11:0], arlen, arsize
+  assert property (@(posedge clk) disable iff (!rst_ni) m_axi_arvalid |-> burst_end(
+      m_axi_araddr[11:0], m_axi_arlen, m_axi_arsize
   ) <= 13'h1000)
   else $error("AXI4: AR burst crosses a 4 KB boundary");
 
   a_aw_4k :
-  assert property (@(posedge clk) disable iff (!rst_ni) awvalid |-> burst_end(
-      awaddr[11:0], awlen, awsize
+  assert property (@(posedge clk) disable iff (!rst_ni) m_axi_awvalid |-> burst_end(
+      m_axi_awaddr[11:0], m_axi_awlen, m_axi_awsize
   ) <= 13'h1000)
   else $error("AXI4: AW burst crosses a 4 KB boundary");
 
   a_wlast :
   assert property (@(posedge clk) disable iff (!rst_ni)
-      w_hs && w_aw_known |-> wlast == (w_beat == {1'b0, w_aw_len}))
+      w_hs && w_aw_known |-> m_axi_wlast == (w_beat == {1'b0, w_aw_len}))
   else $error("AXI4: WLAST not on the last beat of its burst");
 
   a_w_len :
@@ -238,11 +282,11 @@ module ogv_axi4_chk #(
   else $error("AXI4: more write bursts outstanding than the configuration allows");
 
   a_rid_known :
-  assert property (@(posedge clk) disable iff (!rst_ni) r_hs |-> rd_id_out[rid] != '0)
+  assert property (@(posedge clk) disable iff (!rst_ni) r_hs |-> rd_id_out[m_axi_rid] != '0)
   else $error("AXI4: R beat with an ID that has no read outstanding");
 
   a_bid_known :
-  assert property (@(posedge clk) disable iff (!rst_ni) b_hs |-> wr_id_out[bid] != '0)
+  assert property (@(posedge clk) disable iff (!rst_ni) b_hs |-> wr_id_out[m_axi_bid] != '0)
   else $error("AXI4: B with an ID that has no write outstanding");
 
   c_rd_full :

@@ -36,46 +36,13 @@ bind ogv_top ogv_axis_chk #(
     .tlast (m_rsp_tlast)
 );
 
+// The checker's channel ports have the names of ogv_top's m_axi_* ports.
 bind ogv_top ogv_axi4_chk #(
     .CONFIG(CONFIG)
 ) u_chk_m_axi (
-    .clk    (clk),
-    .rst_ni (rst_n),
-    .awid   (m_axi_awid),
-    .awaddr (m_axi_awaddr),
-    .awlen  (m_axi_awlen),
-    .awsize (m_axi_awsize),
-    .awburst(m_axi_awburst),
-    .awlock (m_axi_awlock),
-    .awcache(m_axi_awcache),
-    .awprot (m_axi_awprot),
-    .awvalid(m_axi_awvalid),
-    .awready(m_axi_awready),
-    .wdata  (m_axi_wdata),
-    .wstrb  (m_axi_wstrb),
-    .wlast  (m_axi_wlast),
-    .wvalid (m_axi_wvalid),
-    .wready (m_axi_wready),
-    .bid    (m_axi_bid),
-    .bresp  (m_axi_bresp),
-    .bvalid (m_axi_bvalid),
-    .bready (m_axi_bready),
-    .arid   (m_axi_arid),
-    .araddr (m_axi_araddr),
-    .arlen  (m_axi_arlen),
-    .arsize (m_axi_arsize),
-    .arburst(m_axi_arburst),
-    .arlock (m_axi_arlock),
-    .arcache(m_axi_arcache),
-    .arprot (m_axi_arprot),
-    .arvalid(m_axi_arvalid),
-    .arready(m_axi_arready),
-    .rid    (m_axi_rid),
-    .rdata  (m_axi_rdata),
-    .rresp  (m_axi_rresp),
-    .rlast  (m_axi_rlast),
-    .rvalid (m_axi_rvalid),
-    .rready (m_axi_rready)
+    .clk   (clk),
+    .rst_ni(rst_n),
+    .*
 );
 
 bind ogv_top ogv_axil_chk u_chk_s_axil (

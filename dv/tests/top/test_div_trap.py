@@ -14,7 +14,7 @@ the history-buffer restore (test_div_rollback checks that)."""
 import pyuvm
 
 from env.ogv_base_test import OgvBaseTest
-from env.ogv_stim import pack
+from env.ogv_trap_case import place_operands, trap_frames
 from model import consts as C
 from model import encode as E
 
@@ -49,31 +49,19 @@ class TestDivTrap(OgvBaseTest):
         for n, (en, funct, fmt, ea, eb, vs, pos) in enumerate(cases):
             sew = C.FMT_WIDTH[fmt]
             vlmax = g.vlen // sew
-            k = {"first": 0, "last": vlmax - 1}.get(pos, rng.randrange(vlmax))
-            a = [ONE[fmt]] * vlmax
-            b = [ONE[fmt]] * vlmax
-            a[k], b[k] = ea, eb
-            if n % 2 and k + 3 < vlmax:  # a second trapping element above k
-                a[k + 3], b[k + 3] = ea, eb
-            self.set_memory(addr, pack(a, sew))
-            self.set_memory(addr + 0x100, pack(b, sew))
+            place_operands(self, rng, n, addr, vlmax, sew, ONE[fmt], ea, eb, pos)
             scalar = 0 if vs else None
             rm = rng.randrange(5)  # one mode for both runs: the same results
 
             def op(htag=0, funct=funct, fmt=fmt, scalar=scalar, rm=rm):
                 return E.div(funct, 10, 8, 9, fmt=fmt, rm=rm, scalar=scalar, htag=htag)
             frames += [E.setvl(vlmax, sew, 1), E.load(8, addr, sew=sew),
-                       E.load(9, addr + 0x100, sew=sew), E.clrflags(), E.settrap(0),
-                       op(),                                     # same flags, trap disabled
-                       E.settrap(en),
-                       op(htag=0x100 + n),                       # traps at element k
-                       E.store(10, addr + 0x200, sew=sew),       # chained store: FLUSHED
-                       E.fma(C.ADD, 11, 8, 8, fmt=fmt),
-                       E.load(12, addr, sew=sew),
-                       E.getflags(),
-                       E.clrtrap(htag=0x200 + n),
-                       E.getflags(htag=0x300 + n),               # committed work only
-                       E.settrap(0),
-                       E.store(10, addr + 0x300, sew=sew)]       # first run's results
+                       E.load(9, addr + 0x100, sew=sew)]
+            frames += trap_frames(
+                op, en, n,
+                younger=[E.store(10, addr + 0x200, sew=sew),   # chained store: FLUSHED
+                         E.fma(C.ADD, 11, 8, 8, fmt=fmt),
+                         E.load(12, addr, sew=sew)],
+                tail=[E.store(10, addr + 0x300, sew=sew)])     # first run's results
             addr += 0x400
         await self.send(frames)

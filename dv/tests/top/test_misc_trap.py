@@ -14,7 +14,7 @@ on the history-buffer restore (test_misc_rollback checks that)."""
 import pyuvm
 
 from env.ogv_base_test import OgvBaseTest
-from env.ogv_stim import pack
+from env.ogv_trap_case import place_operands, trap_frames
 from model import consts as C
 from model import encode as E
 
@@ -58,14 +58,7 @@ class TestMiscTrap(OgvBaseTest):
             sw = C.TYPE_WIDTH[stype]
             dw = C.TYPE_WIDTH[dtype]
             vlmax = g.vlen // sw
-            k = {"first": 0, "last": vlmax - 1}.get(pos, rng.randrange(vlmax))
-            a = [ONE_OF[stype]] * vlmax
-            b = [ONE_OF[stype]] * vlmax
-            a[k], b[k] = ea, eb
-            if n % 2 and k + 3 < vlmax:  # a second trapping element above k
-                a[k + 3], b[k + 3] = ea, eb
-            self.set_memory(addr, pack(a, sw))
-            self.set_memory(addr + 0x100, pack(b, sw))
+            place_operands(self, rng, n, addr, vlmax, sw, ONE_OF[stype], ea, eb, pos)
             rm = rng.randrange(5)
             fields = (stype, dtype) if types else (0, 0)  # STYPE, DTYPE: CVT only
 
@@ -73,17 +66,12 @@ class TestMiscTrap(OgvBaseTest):
                 return E.misc(funct, 12, 8, 9, fmt=C.FP32, rm=rm, stype=fields[0],
                               dtype=fields[1], htag=htag)
             frames += [E.setvl(vlmax, sw, 1), E.load(8, addr, sew=sw),
-                       E.load(9, addr + 0x100, sew=sw), E.clrflags(), E.settrap(0),
-                       op(),                                     # same flags, trap disabled
-                       E.settrap(en),
-                       op(htag=0x100 + n),                       # traps at element k
-                       E.store(12, addr + 0x200, sew=sw),        # chained store: FLUSHED
-                       E.load(13, addr, sew=sw),
-                       E.getflags(),
-                       E.clrtrap(htag=0x200 + n),
-                       E.getflags(htag=0x300 + n),               # committed work only
-                       E.settrap(0),
-                       E.setvl(max(1, dw // sw) * g.vlen // dw, dw, max(1, dw // sw)),
-                       E.store(12, addr + 0x300, sew=dw)]        # first run's results
+                       E.load(9, addr + 0x100, sew=sw)]
+            frames += trap_frames(
+                op, en, n,
+                younger=[E.store(12, addr + 0x200, sew=sw),    # chained store: FLUSHED
+                         E.load(13, addr, sew=sw)],
+                tail=[E.setvl(max(1, dw // sw) * g.vlen // dw, dw, max(1, dw // sw)),
+                      E.store(12, addr + 0x300, sew=dw)])      # first run's results
             addr += 0x400
         await self.send(frames)

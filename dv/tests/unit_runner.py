@@ -10,6 +10,9 @@ which seed and environment) and calls the functions here:
   taken from the repository root, else from the list's folder.
 - build() verilates and compiles one harness with assertions on and random
   initial state, into a build folder of its own.
+- core_arg_parser() and run_core_bench() are the command line and the run
+  of a configuration-free core bench (model self-test, one build, the
+  bench's summary).
 - run_sims() runs simulations of one build, up to `jobs` at a time, each in a
   test folder of its own with a result file of its own and its output in its
   own log file; a simulation that crashes, exits non-zero, writes no result
@@ -34,6 +37,7 @@ import argparse
 import copy
 import os
 import pathlib
+import subprocess
 import sys
 import time
 import xml.etree.ElementTree as ET
@@ -405,6 +409,74 @@ def main(bench, description):
     root = pathlib.Path(args.build).resolve()
     builds = [bench_build(bench, c, root) for c in args.config or [0, 1]]
     return run_builds(builds, args.jobs, bench["build"])
+
+
+# ---------------------------------------------------------------------------
+# Benches of one configuration-free core (divsqrt, misc_cvt)
+# ---------------------------------------------------------------------------
+
+def model_selftest(build, test_file):
+    """Runs one test file of the reference model with pytest (JUnit results
+    and log in <build>/model, from the repository that holds the file);
+    prints pytest's last line and returns True when it passed."""
+    out = build / "model"
+    out.mkdir(parents=True, exist_ok=True)
+    cmd = [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider",
+           f"--junitxml={out / 'results.xml'}", str(test_file)]
+    r = subprocess.run(cmd, cwd=test_file.parents[2], capture_output=True, text=True)
+    (out / "pytest.log").write_text(r.stdout + r.stderr)
+    print(r.stdout.strip().splitlines()[-1] if r.stdout.strip() else "pytest: no output")
+    return r.returncode == 0
+
+
+def core_arg_parser(description, build_name, count_opt, count_help):
+    """Command line of a core bench: --full (long random run), the bench's
+    random-count option, --build DIR, --root DIR (the tree that holds rtl/),
+    --jobs N."""
+    ap = arg_parser(description)
+    ap.add_argument("--full", action="store_true", help="long random run")
+    ap.add_argument(count_opt, type=int, help=count_help)
+    ap.add_argument("--build", default=str(REPO / "build" / build_name))
+    ap.add_argument("--root", default=str(REPO),
+                    help="tree that holds rtl/ (default: this repository)")
+    return ap
+
+
+def run_core_bench(bench, args, env, summary_var, banner, summary):
+    """A core bench's run: the self-test of the model's DIV and MISC parts,
+    then one build of the core's wrapper (bench_build, CONFIG 0) with every
+    test module in one simulation, then summary(<build>/summary), the folder
+    where the tests write their counts (cleared first, named to the tests by
+    the environment variable summary_var; env: the bench's other settings).
+    Prints the verdict line and returns the exit status."""
+    global REPO
+    REPO = pathlib.Path(args.root).resolve()
+    t0 = time.monotonic()
+    build = pathlib.Path(args.build).resolve()
+    fails = []
+    print("== model self-test (DIV and MISC parts)")
+    dv = pathlib.Path(__file__).resolve().parents[1]
+    if not model_selftest(build, dv / "model" / "test_div_misc.py"):
+        fails.append("model self-test failed")
+        problem("model self-test failed (pytest, results in <build>/model)")
+    summary_dir = build / "summary"
+    for f in summary_dir.glob("*.json"):
+        f.unlink()
+    os.environ.update(env)
+    os.environ[summary_var] = str(summary_dir)
+    print(banner)
+    add_path(*bench["pythonpath"])
+    try:
+        if run_builds([bench_build(bench, 0, build)], args.jobs, bench["build"], final=False):
+            fails.append("bench failures (listed above)")
+    except Exception as exc:  # a build that does not complete is a failure
+        problem(f"build or run did not complete: {type(exc).__name__}: {exc}")
+        fails.append("build or run did not complete")
+    summary(summary_dir)
+    print(f"time: {time.monotonic() - t0:.0f} s")
+    if fails:
+        print("FAIL: " + "; ".join(fails))
+    return verdict()
 
 
 if __name__ == "__main__":

@@ -14,11 +14,8 @@ run or a test that records no result.
 """
 
 import json
-import os
 import pathlib
-import subprocess
 import sys
-import time
 
 HERE = pathlib.Path(__file__).resolve().parent
 DV = HERE.parents[1]
@@ -48,17 +45,6 @@ BENCH = {
 }
 
 
-def model_selftest(build):
-    out = build / "model"
-    out.mkdir(parents=True, exist_ok=True)
-    cmd = [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider",
-           f"--junitxml={out / 'results.xml'}", str(DV / "model" / "test_div_misc.py")]
-    r = subprocess.run(cmd, cwd=REPO, capture_output=True, text=True)
-    (out / "pytest.log").write_text(r.stdout + r.stderr)
-    print(r.stdout.strip().splitlines()[-1] if r.stdout.strip() else "pytest: no output")
-    return r.returncode == 0
-
-
 def summary(summary_dir):
     elems, mism, lat = {}, {}, {}
     found = []
@@ -83,43 +69,13 @@ def summary(summary_dir):
 
 
 def main():
-    ap = unit_runner.arg_parser(__doc__.splitlines()[0])
-    ap.add_argument("--full", action="store_true", help="long random run")
-    ap.add_argument("--elems", type=int, help="random elements per format and operation")
-    ap.add_argument("--build", default=str(REPO / "build" / "divsqrt"))
-    ap.add_argument("--root", default=str(REPO),
-                    help="tree that holds rtl/ (default: this repository)")
-    args = ap.parse_args()
-    root = pathlib.Path(args.root).resolve()
-    unit_runner.REPO = root
-    t0 = time.monotonic()
-    build = pathlib.Path(args.build).resolve()
-    fails = []
-    print("== model self-test (DIV and MISC parts)")
-    if not model_selftest(build):
-        fails.append("model self-test failed")
-        unit_runner.problem("model self-test failed (pytest, results in <build>/model)")
-    summary_dir = build / "summary"
-    for f in summary_dir.glob("*.json"):
-        f.unlink()
-    os.environ["DIV_RANDOM_ELEMS"] = str(args.elems or (FULL_ELEMS if args.full else CI_ELEMS))
-    os.environ["DIV_CASES_DIR"] = str(DV / "tests" / "cases" / "divsqrt")
-    os.environ["DIV_SUMMARY_DIR"] = str(summary_dir)
-    print(f"== lane bench ({os.environ['DIV_RANDOM_ELEMS']} random elements per format "
-          f"and operation)")
-    unit_runner.add_path(*BENCH["pythonpath"])
-    try:
-        if unit_runner.run_builds([unit_runner.bench_build(BENCH, 0, build)], args.jobs,
-                                  BENCH["build"], final=False):
-            fails.append("bench failures (listed above)")
-    except Exception as exc:  # a build that does not complete is a failure
-        unit_runner.problem(f"build or run did not complete: {type(exc).__name__}: {exc}")
-        fails.append("build or run did not complete")
-    summary(summary_dir)
-    print(f"time: {time.monotonic() - t0:.0f} s")
-    if fails:
-        print("FAIL: " + "; ".join(fails))
-    return unit_runner.verdict()
+    args = unit_runner.core_arg_parser(__doc__.splitlines()[0], BENCH["build"], "--elems",
+                                       "random elements per format and operation").parse_args()
+    n = args.elems or (FULL_ELEMS if args.full else CI_ELEMS)
+    env = {"DIV_RANDOM_ELEMS": str(n), "DIV_CASES_DIR": str(DV / "tests" / "cases" / "divsqrt")}
+    return unit_runner.run_core_bench(
+        BENCH, args, env, "DIV_SUMMARY_DIR",
+        f"== lane bench ({n} random elements per format and operation)", summary)
 
 
 if __name__ == "__main__":

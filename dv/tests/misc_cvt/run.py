@@ -14,11 +14,8 @@ or a test that records no result.
 """
 
 import json
-import os
 import pathlib
-import subprocess
 import sys
-import time
 
 HERE = pathlib.Path(__file__).resolve().parent
 DV = HERE.parents[1]
@@ -45,17 +42,6 @@ BENCH = {
     "pythonpath": [HERE, DV],
     "build": "misc_cvt",
 }
-
-
-def model_selftest(build):
-    out = build / "model"
-    out.mkdir(parents=True, exist_ok=True)
-    cmd = [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider",
-           f"--junitxml={out / 'results.xml'}", str(DV / "model" / "test_div_misc.py")]
-    r = subprocess.run(cmd, cwd=REPO, capture_output=True, text=True)
-    (out / "pytest.log").write_text(r.stdout + r.stderr)
-    print(r.stdout.strip().splitlines()[-1] if r.stdout.strip() else "pytest: no output")
-    return r.returncode == 0
 
 
 def summary(summary_dir):
@@ -86,43 +72,13 @@ def summary(summary_dir):
 
 
 def main():
-    ap = unit_runner.arg_parser(__doc__.splitlines()[0])
-    ap.add_argument("--full", action="store_true", help="long random run")
-    ap.add_argument("--per-pair", type=int, help="random conversions per pair")
-    ap.add_argument("--build", default=str(REPO / "build" / "misc_cvt"))
-    ap.add_argument("--root", default=str(REPO),
-                    help="tree that holds rtl/ (default: this repository)")
-    args = ap.parse_args()
-    root = pathlib.Path(args.root).resolve()
-    unit_runner.REPO = root
-    t0 = time.monotonic()
-    build = pathlib.Path(args.build).resolve()
-    fails = []
-    print("== model self-test (DIV and MISC parts)")
-    if not model_selftest(build):
-        fails.append("model self-test failed")
-        unit_runner.problem("model self-test failed (pytest, results in <build>/model)")
-    summary_dir = build / "summary"
-    for f in summary_dir.glob("*.json"):
-        f.unlink()
+    args = unit_runner.core_arg_parser(__doc__.splitlines()[0], BENCH["build"], "--per-pair",
+                                       "random conversions per pair").parse_args()
     n = args.per_pair or (FULL_PER_PAIR if args.full else CI_PER_PAIR)
-    os.environ["CVT_RANDOM_PER_PAIR"] = str(n)
-    os.environ["CVT_CASES_DIR"] = str(DV / "tests" / "cases" / "misc_cvt")
-    os.environ["CVT_SUMMARY_DIR"] = str(summary_dir)
-    print(f"== converter bench ({n} random conversions per pair)")
-    unit_runner.add_path(*BENCH["pythonpath"])
-    try:
-        if unit_runner.run_builds([unit_runner.bench_build(BENCH, 0, build)], args.jobs,
-                                  BENCH["build"], final=False):
-            fails.append("bench failures (listed above)")
-    except Exception as exc:  # a build that does not complete is a failure
-        unit_runner.problem(f"build or run did not complete: {type(exc).__name__}: {exc}")
-        fails.append("build or run did not complete")
-    summary(summary_dir)
-    print(f"time: {time.monotonic() - t0:.0f} s")
-    if fails:
-        print("FAIL: " + "; ".join(fails))
-    return unit_runner.verdict()
+    env = {"CVT_RANDOM_PER_PAIR": str(n), "CVT_CASES_DIR": str(DV / "tests" / "cases" / "misc_cvt")}
+    return unit_runner.run_core_bench(
+        BENCH, args, env, "CVT_SUMMARY_DIR",
+        f"== converter bench ({n} random conversions per pair)", summary)
 
 
 if __name__ == "__main__":

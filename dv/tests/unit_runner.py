@@ -10,9 +10,11 @@ which seed and environment) and calls the functions here:
   taken from the repository root, else from the list's folder.
 - build() verilates and compiles one harness with assertions on and random
   initial state, into a build folder of its own.
-- core_arg_parser() and run_core_bench() are the command line and the run
-  of a configuration-free core bench (model self-test, one build, the
-  bench's summary).
+- pkg_sources() names the shared package and its interfaces; seeded_main()
+  is the command line of a bench with one simulation per test in both
+  configurations; core_arg_parser() and run_core_bench() are the command line
+  and the run of a configuration-free core bench (model self-test, one
+  build, the bench's summary).
 - run_sims() runs simulations of one build, up to `jobs` at a time, each in a
   test folder of its own with a result file of its own and its output in its
   own log file; a simulation that crashes, exits non-zero, writes no result
@@ -105,6 +107,13 @@ def sources_of(files=(), lists=()):
         srcs += s
         incs += i
     return _unique(srcs), _unique(incs)
+
+
+def pkg_sources():
+    """The shared package and every interface of rtl/pkg (ogv_*_if.sv, in
+    name order), as repository paths."""
+    return ["rtl/pkg/ogv_pkg.sv"] + sorted(
+        str(p.relative_to(REPO)) for p in (REPO / "rtl/pkg").glob("ogv_*_if.sv"))
 
 
 def _unique(items):
@@ -409,6 +418,33 @@ def main(bench, description):
     root = pathlib.Path(args.build).resolve()
     builds = [bench_build(bench, c, root) for c in args.config or [0, 1]]
     return run_builds(builds, args.jobs, bench["build"])
+
+
+# ---------------------------------------------------------------------------
+# Benches with one simulation per test in both configurations (issue, vrf)
+# ---------------------------------------------------------------------------
+
+def seeded_main(description, name, top, seeds, sources, args=()):
+    """Command line of such a bench: test names and/or configuration numbers
+    (none: every test in both configurations), --jobs N. Each configuration
+    is built once (build/<name>/cfgN, parameter CONFIG, extra Verilator
+    arguments args); test t runs alone on seed seeds[t] + 100 x CONFIG, for
+    Verilator and cocotb, with OGV_CONFIG set. sources() gives the harness's
+    sources."""
+    ap = arg_parser(description)
+    ap.add_argument("args", nargs="*", help="test names and/or configuration numbers")
+    a = ap.parse_args()
+    only = [x for x in a.args if not x.isdigit()]
+    configs = [int(x) for x in a.args if x.isdigit()] or [0, 1]
+    builds = []
+    for config in configs:
+        bdir = REPO / "build" / name / f"cfg{config}"
+        sims = [Sim(test, [test], bdir / test, seed=seed0 + 100 * config,
+                    cocotb_seed=seed0 + 100 * config, env={"OGV_CONFIG": str(config)})
+                for test, seed0 in seeds.items() if not only or test in only]
+        builds.append(Build(f"CONFIG={config}", top, sources(), bdir, sims,
+                            parameters={"CONFIG": config}, args=list(args)))
+    return run_builds(builds, a.jobs, name)
 
 
 # ---------------------------------------------------------------------------

@@ -22,9 +22,8 @@ ur.add_path(ROOT / "dv", TEST_DIR)
 
 
 def sources():
-    pkg = ["rtl/pkg/ogv_pkg.sv"] + sorted(
-        str(p.relative_to(ROOT)) for p in (ROOT / "rtl/pkg").glob("ogv_*_if.sv"))
-    pkg += ["rtl/safety/ogv_safety_pkg.sv"]  # the pipe's injection request type
+    # the pipe's injection request type comes from the safety package
+    pkg = ur.pkg_sources() + ["rtl/safety/ogv_safety_pkg.sv"]
     srcs, _ = ur.sources_of(pkg, ["rtl/common/common.f", "rtl/fma/lane.f",
                                   "rtl/issue/issue.f", "rtl/fma/pipe.f",
                                   "rtl/common/chk/chk.f", "rtl/issue/issue_chk.f"])
@@ -32,20 +31,8 @@ def sources():
 
 
 def main():
-    ap = ur.arg_parser(__doc__.splitlines()[0])
-    ap.add_argument("args", nargs="*", help="test names and/or configuration numbers")
-    a = ap.parse_args()
-    only = [x for x in a.args if not x.isdigit()]
-    configs = [int(x) for x in a.args if x.isdigit()] or [0, 1]
-    builds = []
-    for config in configs:
-        bdir = ROOT / "build" / "issue" / f"cfg{config}"
-        sims = [ur.Sim(test, [test], bdir / test, seed=seed0 + 100 * config,
-                       cocotb_seed=seed0 + 100 * config, env={"OGV_CONFIG": str(config)})
-                for test, seed0 in TESTS.items() if not only or test in only]
-        builds.append(ur.Build(f"CONFIG={config}", TOP, sources(), bdir, sims,
-                               parameters={"CONFIG": config}, args=["-CFLAGS", "-O0"]))
-    return ur.run_builds(builds, a.jobs, "issue")
+    return ur.seeded_main(__doc__.splitlines()[0], "issue", TOP, TESTS, sources,
+                          args=["-CFLAGS", "-O0"])
 
 
 if __name__ == "__main__":

@@ -21,10 +21,9 @@ ur.add_path(HERE, ROOT / "dv")
 
 
 def sources():
-    pkg = ["rtl/pkg/ogv_pkg.sv"] + sorted(
-        str(p.relative_to(ROOT)) for p in (ROOT / "rtl/pkg").glob("ogv_*_if.sv"))
-    srcs, _ = ur.sources_of(pkg, ["rtl/common/common.f", "rtl/common/macro_models.f",
-                                  "rtl/lsu/lsu.f", "rtl/lsu/lsu_chk.f"])
+    srcs, _ = ur.sources_of(ur.pkg_sources(),
+                            ["rtl/common/common.f", "rtl/common/macro_models.f", "rtl/lsu/lsu.f",
+                             "rtl/lsu/lsu_chk.f"])
     return srcs + [ROOT / "dv" / "assert" / "ogv_axi4_chk.sv",
                    ROOT / "dv" / "assert" / "ogv_assert_ctl.sv", HERE / "ogv_lsu_harness.sv"]
 

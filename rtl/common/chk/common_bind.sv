@@ -5,37 +5,16 @@
 //            file (after the cells and checkers) is enough.
 // Latency  : none.
 // Handshake: none.
+// The FIFO checker's ports have the names of the FIFOs' ports.
 bind ogv_fifo ogv_fifo_chk #(
     .WIDTH(WIDTH),
     .DEPTH(DEPTH)
-) u_fifo_chk (
-    .clk    (clk),
-    .rst_ni (rst_ni),
-    .flush_i(flush_i),
-    .push_i (push_i),
-    .wdata_i(wdata_i),
-    .full_o (full_o),
-    .pop_i  (pop_i),
-    .rdata_o(rdata_o),
-    .empty_o(empty_o),
-    .count_o(count_o)
-);
+) u_fifo_chk (.*);
 
 bind ogv_fifo_ram ogv_fifo_chk #(
     .WIDTH(WIDTH),
     .DEPTH(DEPTH)
-) u_fifo_chk (
-    .clk    (clk),
-    .rst_ni (rst_ni),
-    .flush_i(flush_i),
-    .push_i (push_i),
-    .wdata_i(wdata_i),
-    .full_o (full_o),
-    .pop_i  (pop_i),
-    .rdata_o(rdata_o),
-    .empty_o(empty_o),
-    .count_o(count_o)
-);
+) u_fifo_chk (.*);
 
 bind ogv_arb_rr ogv_arb_chk #(
     .N          (N),

@@ -19,7 +19,6 @@ import sys
 
 HERE = pathlib.Path(__file__).resolve().parent
 DV = HERE.parents[1]
-REPO = DV.parent
 sys.path.insert(0, str(HERE.parent))
 sys.path.insert(0, str(DV))
 sys.path.insert(0, str(HERE))

@@ -50,7 +50,9 @@ Module               Function
                      instance for loads and one for stores
 ``ogv_lsu_mpu``      MPU checks: byte check of one bus beat, range check
 ``ogv_lsu_rot``      byte realigner (select a beat from two beats)
-``ogv_lsu_pkg``      descriptors, sizing functions
+``ogv_lsu_pkg``      descriptors (``acc_desc``: the one descriptor of a
+                     load-queue head and a new store entry), sizing
+                     functions
 ==================== ========================================================
 
 Sizes per configuration (derived in ``ogv_lsu_pkg``):

@@ -95,23 +95,26 @@ class Model:
         return [int.from_bytes(self.vrf[g + i * esz:g + (i + 1) * esz], "little")
                 for i in range(vl)]
 
-    def load(self, ins):
+    def elements(self, ins):
+        """Yields (register-file slice, memory slice) of every element of ins,
+        in element order, each when the previous one has been moved; an
+        indexed access takes its index values from the register file before
+        the first."""
         g = self.group_off(ins.vd)
         esz = ins.sew // 8
         if ins.funct == FUNCT_INDEXED:
             ins.idx = self.index_values(ins.vs2, ins.sew, ins.vl)
         for i, a in enumerate(ins.elem_addrs()):
             m = a % len(self.mem)
-            self.vrf[g + i * esz:g + (i + 1) * esz] = self.mem[m:m + esz]
+            yield slice(g + i * esz, g + (i + 1) * esz), slice(m, m + esz)
+
+    def load(self, ins):
+        for r, m in self.elements(ins):
+            self.vrf[r] = self.mem[m]
 
     def store(self, ins):
-        g = self.group_off(ins.vd)
-        esz = ins.sew // 8
-        if ins.funct == FUNCT_INDEXED:
-            ins.idx = self.index_values(ins.vs2, ins.sew, ins.vl)
-        for i, a in enumerate(ins.elem_addrs()):
-            m = a % len(self.mem)
-            self.mem[m:m + esz] = self.vrf[g + i * esz:g + (i + 1) * esz]
+        for r, m in self.elements(ins):
+            self.mem[m] = self.vrf[r]
 
 
 class Region:

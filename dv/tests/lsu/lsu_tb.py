@@ -71,6 +71,22 @@ async def run_program(env, model, prog):
             model.store(ins)
 
 
+async def store_then_load(dut, env, model, pairs, hold=40):
+    """For each (store, load) pair: issues the store and then the load with
+    the VRF read grant withheld for hold cycles (the store cannot read its
+    data, so a load that did not wait for it would read memory first), waits
+    for both and applies them to the model."""
+    for st, ld in pairs:
+        dut.rd_gnt_en.value = 0
+        await env.issue(st)
+        await env.issue(ld)
+        await ClockCycles(dut.clk, hold)
+        dut.rd_gnt_en.value = 1
+        assert await env.wait_all()
+        model.store(st)
+        model.load(ld)
+
+
 def order_counts(sub):
     """Bursts that overtook an older one of another ID, and interleaved beats."""
     rd = sub.read_if if isinstance(sub, LsuRam) else sub

@@ -5,10 +5,9 @@ wrapped bytes."""
 import random
 
 import cocotb
-from cocotb.triggers import ClockCycles
 
 from lsu_env import Geometry, Instr
-from lsu_tb import CONFIG, SEED, TEST_TIMEOUT_US, check_state, setup
+from lsu_tb import CONFIG, SEED, TEST_TIMEOUT_US, check_state, setup, store_then_load
 
 
 @cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
@@ -23,15 +22,7 @@ async def test_addr_wrap(dut):
     ld1 = Instr("ld", 0, 32, 1, 4, 0x0)
     st2 = Instr("st", 24, 64, 1, 2, 0x8)
     ld2 = Instr("ld", 8, 16, 1, geo.vlen // 16, 0xFFFFFFF8)
-    for st, ld in ((st1, ld1), (st2, ld2)):
-        dut.rd_gnt_en.value = 0
-        await env.issue(st)
-        await env.issue(ld)
-        await ClockCycles(dut.clk, 40)
-        dut.rd_gnt_en.value = 1
-        assert await env.wait_all()
-        model.store(st)
-        model.load(ld)
+    await store_then_load(dut, env, model, ((st1, ld1), (st2, ld2)))
     wrapped = [a for _, a in env.ar_times] + [a for _, a in env.aw_times]
     assert 0 in [a & ~(geo.bb - 1) for a in wrapped], "no burst wrapped to address 0"
     await check_state(env, model, sub)

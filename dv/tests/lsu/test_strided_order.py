@@ -4,10 +4,9 @@ older strided stores."""
 import random
 
 import cocotb
-from cocotb.triggers import ClockCycles
 
 from lsu_env import FUNCT_STRIDED, Geometry, Instr
-from lsu_tb import CONFIG, SEED, setup, check_state, TEST_TIMEOUT_US
+from lsu_tb import CONFIG, SEED, setup, check_state, store_then_load, TEST_TIMEOUT_US
 
 
 @cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
@@ -25,14 +24,6 @@ async def test_strided_order(dut):
     ld2 = Instr("ld", 8, 64, 1, 1, 0x2200)
     # the stores cannot read their data (no VRF read grant) for a while: a
     # load that did not wait would read memory first
-    for st, ld in ((st1, ld1), (st2, ld2)):
-        dut.rd_gnt_en.value = 0
-        await env.issue(st)
-        await env.issue(ld)
-        await ClockCycles(dut.clk, 40)
-        dut.rd_gnt_en.value = 1
-        assert await env.wait_all()
-        model.store(st)
-        model.load(ld)
+    await store_then_load(dut, env, model, ((st1, ld1), (st2, ld2)))
     dut._log.info(f"AR {env.ar_times} AW {env.aw_times}")
     await check_state(env, model, sub)

@@ -482,6 +482,21 @@ Weaknesses found by tests, probes and review:
   the netlist of the RTL of commit 085f92c only (before the four-generation
   scoreboard and the 16-bit lane-compare diagnostic); the call from
   `make pnr` has not been run.
+- The macro simulation models keep each macro's module name and pins
+  around one model of the macro body (`ogv_fakeram7_model`,
+  `ogv_fakeregfile_model`), one hierarchy level more than the flat models
+  had. The gate-level test, whose zero-delay run relies on Icarus applying
+  the cells' outputs after the macro models' clocked blocks, has not been
+  run with them; a probe in Icarus (ASAP7 `DFFHQNx1` cells driving the
+  enables, 16 addresses and 3 or 4 data bits of `fakeregfile_32x46` and of
+  `fakeram7_64x21` with random values, 4,000 cycles each) gave the same
+  read data and memory contents with the flat and the new models.
+- The LSU bench's model (`dv/tests/lsu/lsu_env.py`, `Model`) moves each
+  element as a byte slice of its memory image at the address modulo the
+  image size: an element that straddles the end of the image (an
+  unaligned unit-stride element at the wrap) would grow the image instead
+  of wrapping. Found by reading; whether any test creates such an element
+  was not checked.
 - Store-data forwarding: a bus copy that arrives in a cycle the index
   reader of an indexed store is granted the store's read port is not taken
   (one read event per cycle); the beat then comes from a later copy or the

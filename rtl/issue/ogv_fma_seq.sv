@@ -62,8 +62,9 @@ module ogv_fma_seq #(
     input ogv_pkg::gen_t xp_par_i,  // two-bit generation
     // step launch to the pipe
     ogv_fma_beat_if.seq beat,
-    // counted reads of this cycle's launch (to the scoreboard)
-    output logic [NRD-1:0] dec_valid_o,
+    // counted reads of the offered step and its launch (to the scoreboard)
+    output logic [NRD-1:0] dec_en_o,
+    output logic launch_o,
     output ogv_pkg::slot_t [NRD-1:0] dec_slot_o,
     output ogv_pkg::gen_t [NRD-1:0] dec_par_o,
     // a writing step passed its checks (the scoreboard's pending writer)
@@ -297,7 +298,7 @@ module ogv_fma_seq #(
       dec_slot_o[k] = slot[k];
       dec_par_o[k]  = par[k];
     end
-    dec_valid_o = launch ? cnt_en : '0;
+    dec_en_o = cnt_en;
   end
 
   // ---------------------------------------------------------------------------
@@ -316,6 +317,7 @@ module ogv_fma_seq #(
   end
 
   assign pop_o      = launch && last;
+  assign launch_o   = launch;
   assign wl_valid_o = launch && has_dst;
   assign wl_slot_o  = slot[RD_VD];
   assign wl_gen_o   = par_old + 1'b1;

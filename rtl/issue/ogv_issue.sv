@@ -72,7 +72,6 @@ module ogv_issue #(
   localparam int unsigned NEVT = NFMA * NRD + 4;  // FMA ports, misc, load, store, divide
   localparam int unsigned CNT_W = $clog2(3 * CFG.cq_depth + 1);
   localparam int unsigned QW = $bits(fma_uop_t);
-  localparam int unsigned LOAD_W = 10;  // queued lane cycles of a pipe
   localparam int unsigned QCNT_W = $clog2(CFG.uq_depth + 1);
 
   if (!ogv_pkg::cfg_legal(CFG)) begin : g_chk_cfg
@@ -110,7 +109,8 @@ module ogv_issue #(
   logic  [   NS-1:0][NG-1:0][CNT_W-1:0] sb_rdcnt;
   logic  [   NS-1:0][   1:0]            iss_inc;
   logic  [   NS-1:0]                    iss_wr;
-  logic  [ NEVT-1:0]                    rd_valid;
+  logic  [ NEVT-1:0]                    rd_en;  // read events (FMA ports: offered reads)
+  logic  [ NFMA-1:0]                    rd_go;  // the FMA step launches
   slot_t [ NEVT-1:0]                    rd_slot;
   gen_t  [ NEVT-1:0]                    rd_par;
   logic  [NBANK-1:0]                    wr_valid;
@@ -129,18 +129,18 @@ module ogv_issue #(
 
   // The misc pipe's read events follow the FMA ports; the LSU and
   // divide-unit events come last.
-  assign rd_valid[NFMA*NRD] = sb_misc.evt_valid;
-  assign rd_slot[NFMA*NRD]  = sb_misc.evt_slot;
-  assign rd_par[NFMA*NRD]   = sb_misc.evt_par;
-  assign rd_valid[NEVT-3]   = sb_ld.evt_valid;
-  assign rd_slot[NEVT-3]    = sb_ld.evt_slot;
-  assign rd_par[NEVT-3]     = sb_ld.evt_par;
-  assign rd_valid[NEVT-2]   = sb_st.evt_valid;
-  assign rd_slot[NEVT-2]    = sb_st.evt_slot;
-  assign rd_par[NEVT-2]     = sb_st.evt_par;
-  assign rd_valid[NEVT-1]   = sb_div.evt_valid;
-  assign rd_slot[NEVT-1]    = sb_div.evt_slot;
-  assign rd_par[NEVT-1]     = sb_div.evt_par;
+  assign rd_en[NFMA*NRD]   = sb_misc.evt_valid;
+  assign rd_slot[NFMA*NRD] = sb_misc.evt_slot;
+  assign rd_par[NFMA*NRD]  = sb_misc.evt_par;
+  assign rd_en[NEVT-3]     = sb_ld.evt_valid;
+  assign rd_slot[NEVT-3]   = sb_ld.evt_slot;
+  assign rd_par[NEVT-3]    = sb_ld.evt_par;
+  assign rd_en[NEVT-2]     = sb_st.evt_valid;
+  assign rd_slot[NEVT-2]   = sb_st.evt_slot;
+  assign rd_par[NEVT-2]    = sb_st.evt_par;
+  assign rd_en[NEVT-1]     = sb_div.evt_valid;
+  assign rd_slot[NEVT-1]   = sb_div.evt_slot;
+  assign rd_par[NEVT-1]    = sb_div.evt_par;
 
   ogv_issue_sb #(
       .CFG(CFG)
@@ -152,7 +152,8 @@ module ogv_issue #(
       .iss_inc_i  (iss_inc),
       .iss_wr_i   (iss_wr),
       .iss_ld_i   (u.unit inside {UNIT_LOAD, UNIT_DIV}),
-      .rd_valid_i (rd_valid),
+      .rd_en_i    (rd_en),
+      .rd_go_i    (rd_go),
       .rd_slot_i  (rd_slot),
       .rd_par_i   (rd_par),
       .wl_valid_i (wl_valid),
@@ -457,7 +458,8 @@ module ogv_issue #(
         .xp_slot_i   (misc_pend_slot_i),
         .xp_par_i    (misc_pend_par_i),
         .beat        (fma_beat[p]),
-        .dec_valid_o (rd_valid[p*NRD+:NRD]),
+        .dec_en_o    (rd_en[p*NRD+:NRD]),
+        .launch_o    (rd_go[p]),
         .dec_slot_o  (rd_slot[p*NRD+:NRD]),
         .dec_par_o   (rd_par[p*NRD+:NRD]),
         .wl_valid_o  (wl_valid[p]),
@@ -487,33 +489,14 @@ module ogv_issue #(
   // ---------------------------------------------------------------------------
   // The first step writes destination beat 0, which is in bank 0 (a register
   // is a whole number of bank rows), and reads beat 0 of vs1, vs2 and the
-  // accumulated vd. Its earliest launch in pipe p, in cycles after this one:
-  // at least 1 + the pipe's queued lane cycles, no earlier than its operands
-  // can be forwarded in its operand cycle, rounded up to a cycle in which the
-  // bank phase lets pipe p start a bank-0 step. Ties go to the pipe with
-  // fewer queued lane cycles, then to pipe 0; a full queue is never chosen.
-  // The estimate only picks the queue; the sequencer makes the exact checks.
+  // accumulated vd (ogv_issue_pick). The estimate only picks the queue; the
+  // sequencer makes the exact checks.
   if (NFMA == 1) begin : g_one_pipe
     assign tgt = 1'b0;
   end else begin : g_two_pipes
-    localparam int unsigned EST_W = LOAD_W + 1;
-    localparam logic [DIST_W-1:0] Q_SAME = DIST_W'(6);  // queued producer, same pipe
-    localparam logic [DIST_W-1:0] Q_SAME64 = DIST_W'(8);  // ... FP64
-    localparam logic [DIST_W-1:0] Q_OTHER = DIST_W'(7);  // queued producer, other pipe
-    localparam logic [DIST_W-1:0] Q_OTHER16 = DIST_W'(9);  // ... 16-bit two-pass
-
-    slot_t [ NRD-1:0]            f_slot;
-    gen_t  [ NRD-1:0]            f_par;
-    logic  [ NRD-1:0]            f_rd;
-    logic  [ NRD-1:0]            f_queued;  // producer is an FMA uop not yet launched
-    logic  [ NRD-1:0]            f_qpipe;  // ... in this pipe
-    logic  [  NS-1:0]            wfma_q;  // the latest writer of the slot is a queued FMA uop
-    logic  [  NS-1:0]            wpipe_q;  // ... of this pipe
-    logic  [NFMA-1:0][EST_W-1:0] start;
-    logic                        two_pass_u;
-    logic                        pref;
-
-    logic  [  NS-1:0]            pwr_q;  // slots written by the instruction issued last cycle
+    logic [NS-1:0] wfma_q;  // the latest writer of the slot is a queued FMA uop
+    logic [NS-1:0] wpipe_q;  // ... of pipe 1
+    logic [NS-1:0] pwr_q;  // slots written by the instruction issued last cycle
 
     always_ff @(posedge clk) begin
       if (!rst_ni || ctl.flush) pwr_q <= '0;
@@ -544,42 +527,17 @@ module ogv_issue #(
       end
     end
 
-    // Everything below reads the push register (pu_q.rd_vs1 is already
-    // cleared for a scalar operand).
-    assign two_pass_u     = is_two_pass(pu_q.fmt, pu_q.widen);
-    assign f_slot[RD_VS1] = slot_t'(int'(pu_q.vs1) * BPR);
-    assign f_slot[RD_VS2] = slot_t'(int'(pu_q.vs2) * BPR);
-    assign f_slot[RD_VD]  = slot_t'(int'(pu_q.vd) * BPR);
-    assign f_par[RD_VS1]  = pu_q.par_vs1[0];
-    assign f_par[RD_VS2]  = pu_q.par_vs2[0];
-    assign f_par[RD_VD]   = pu_q.par_vd[0];
-    assign f_rd[RD_VS1]   = pu_q.rd_vs1 && (pu_q.src_beats != '0);
-    assign f_rd[RD_VS2]   = pu_q.rd_vs2 && (pu_q.src_beats != '0);
-    assign f_rd[RD_VD]    = pu_q.rd_vd && (pu_q.dst_beats != '0);
-
-    always_comb begin
-      for (int i = 0; i < NRD; i++) begin
-        logic [$clog2(NS)-1:0] si;
-        si          = f_slot[i][$clog2(NS)-1:0];  // a register beat of this VRF
-        f_queued[i] = wfma_q[si];
-        f_qpipe[i]  = wpipe_q[si];
-      end
-    end
-
-    // Earliest launch of a producer still queued (or launching now) in pipe
-    // q, assumed of the consumer's format and cost and last in q's queue: no
-    // earlier than q's first bank-0 cycle t0 (1 or 2) nor than the lane
-    // cycles queued ahead of it, rounded to t0's parity (issue runs ahead of
-    // a dependent chain, so its producers may be several deep in a queue).
-    // The queued part, tq = max(0, queued lane cycles + 1 - the uop's cost),
-    // is prepared in the decision cycle for the push cycle (tq_q, loaded with
-    // the push register) from the counter's next-state variants (push of the
-    // uop now in the push register, step launched), so that the pipe choice
-    // starts from a register.
+    // Lane cycles queued ahead of a producer still queued (or launching now)
+    // in pipe q, assumed of the consumer's format and cost and last in q's
+    // queue: tq = max(0, queued lane cycles + 1 - the uop's cost) (issue runs
+    // ahead of a dependent chain, so its producers may be several deep in a
+    // queue). It is prepared in the decision cycle for the push cycle (tq_q,
+    // loaded with the push register) from the counter's next-state variants
+    // (push of the uop now in the push register, step launched), so that the
+    // pipe choice starts from a register.
     localparam int unsigned TQ_W = EST_W + 2;  // two's complement, one carry bit
 
     logic [NFMA-1:0][EST_W-1:0] tq_q;
-    logic [NFMA-1:0][EST_W-1:0] prod_t;
 
     for (genvar q = 0; q < NFMA; q++) begin : g_tq
       logic [ TQ_W-1:0] kept1;  // no push, no step
@@ -588,8 +546,6 @@ module ogv_issue #(
       logic [ TQ_W-1:0] push0;  // push and a step
       logic [ TQ_W-1:0] tq_n;
       logic [EST_W-1:0] tq_d;
-      logic             odd;
-      logic             fix;
 
       assign kept1 = TQ_W'(load_q[q]) + TQ_W'(1) - TQ_W'(cost);
       assign kept0 = TQ_W'(load_q[q]) - TQ_W'(cost);
@@ -601,105 +557,46 @@ module ogv_issue #(
       always_ff @(posedge clk) begin
         if (issue && is_fma) tq_q[q] <= tq_d;
       end
-
-      assign odd = phase_q ^ 1'(q);
-      assign fix = tq_q[q][0] != odd;
-      assign prod_t[q] = (tq_q[q] > (odd ? EST_W'(1) : EST_W'(2))) ? tq_q[q] + EST_W'(fix) :
-          (odd ? EST_W'(1) : EST_W'(2));
     end
 
-    // Earliest launch offset in pipe p of a read whose producer is queued in
-    // pipe q: prod_t plus the distance of the chosen pipe; the parity of
-    // prod_t is exact, so the dependent step lands on the right phase (same
-    // pipe for 32/16-bit, the other pipe for FP64).
-    logic [NFMA-1:0][NFMA-1:0][EST_W-1:0] q_off;  // [producer pipe q][pipe p]
+    // Reads of the first step: beat 0 of vs1, vs2 and the accumulated vd
+    // (pu_q.rd_vs1 is already cleared for a scalar operand).
+    logic [NRD-1:0][VREG_W-1:0] f_reg;
+    logic [NRD-1:0]             f_par;
+    logic [NRD-1:0]             f_rd;
 
-    always_comb begin
-      for (int q = 0; q < NFMA; q++) begin
-        for (int p = 0; p < NFMA; p++) begin
-          if (q == p) begin
-            q_off[q][p] = prod_t[q] + EST_W'((pu_q.fmt == FMT_FP64) ? Q_SAME64 : Q_SAME);
-          end else begin
-            q_off[q][p] = prod_t[q] + EST_W'(two_pass_u ? Q_OTHER16 : Q_OTHER);
-          end
-        end
-      end
-    end
+    assign f_reg[RD_VS1] = pu_q.vs1;
+    assign f_reg[RD_VS2] = pu_q.vs2;
+    assign f_reg[RD_VD]  = pu_q.vd;
+    assign f_par[RD_VS1] = pu_q.par_vs1[0][0];
+    assign f_par[RD_VS2] = pu_q.par_vs2[0][0];
+    assign f_par[RD_VD]  = pu_q.par_vd[0][0];
+    assign f_rd[RD_VS1]  = pu_q.rd_vs1 && (pu_q.src_beats != '0);
+    assign f_rd[RD_VS2]  = pu_q.rd_vs2 && (pu_q.src_beats != '0);
+    assign f_rd[RD_VD]   = pu_q.rd_vd && (pu_q.dst_beats != '0);
 
-    // Earliest launch offset of a read of (slot, par) in pipe p from the
-    // stage records. The uop reads the slot's latest generation, so its
-    // producer is the slot's latest writer: when launched, the in-flight
-    // record of the slot with the largest write distance (an older writer of
-    // the same parity writes earlier). In-flight producer with write distance
-    // d: d - 2 for a record on the early bus, d - 1 otherwise; a 16-bit first
-    // pass of the same pipe may take its half result from d - 4 on. Every
-    // record gives its offset (0 when it does not match) and a balanced tree
-    // of 4-bit maxima takes the largest.
-    localparam int unsigned NREC = NFMA * NST;
-    localparam int unsigned NREC_LOG = $clog2(NREC);
-
-    if ((1 << NREC_LOG) != NREC) begin : g_chk_rec
-      $fatal(1, "ogv_issue: stage records per pick not a power of two");
-    end
-
-    function automatic logic [DIST_W-1:0] flt_off(int unsigned i, int unsigned p);
-      logic [NREC-1:0][DIST_W-1:0] v;
-      for (int q = 0; q < NFMA; q++) begin
-        for (int c = 0; c < NST; c++) begin
-          logic [DIST_W-1:0] w;
-          w = '0;
-          if (flt_wr[q][c] && (flt_slot[q][c] == f_slot[i]) && (flt_par[q][c] == f_par[i][0])) begin
-            if (two_pass_u && (q == p) && flt_half[q][c]) begin
-              w = (flt_dist[q][c] > DIST_W'(4)) ? flt_dist[q][c] - DIST_W'(4) : '0;
-            end else if (flt_early[q][c]) begin
-              w = (flt_dist[q][c] > DIST_W'(2)) ? flt_dist[q][c] - DIST_W'(2) : '0;
-            end else begin
-              w = (flt_dist[q][c] > DIST_W'(1)) ? flt_dist[q][c] - DIST_W'(1) : '0;
-            end
-          end
-          v[q*NST+c] = w;
-        end
-      end
-      for (int l = 0; l < NREC_LOG; l++) begin
-        for (int j = 0; j < (NREC >> (l + 1)); j++) begin
-          v[j] = (v[2*j] > v[2*j+1]) ? v[2*j] : v[2*j+1];
-        end
-      end
-      return v[0];
-    endfunction
-
-    // Offset of read i in pipe p: the queued producer's estimate when the
-    // slot's latest writer is still queued, else the stage records' (0 when
-    // the operand is in the VRF).
-    logic [NRD-1:0][NFMA-1:0][EST_W-1:0] rd_off;
-
-    always_comb begin
-      for (int i = 0; i < NRD; i++) begin
-        for (int p = 0; p < NFMA; p++) begin
-          if (!f_rd[i]) rd_off[i][p] = '0;
-          else if (f_queued[i]) rd_off[i][p] = q_off[f_qpipe[i]][p];
-          else rd_off[i][p] = EST_W'(flt_off(i, p));
-        end
-      end
-    end
-
-    // Start estimate of pipe p: the largest of 1 + its queued lane cycles and
-    // the read offsets (a two-level tree), rounded up to p's bank-0 parity.
-    for (genvar p = 0; p < NFMA; p++) begin : g_est
-      logic [EST_W-1:0] k0;
-      logic [EST_W-1:0] m01;
-      logic [EST_W-1:0] m2;
-      logic [EST_W-1:0] k;
-
-      assign k0 = EST_W'(load_q[p]) + EST_W'(1);
-      assign m01 = (rd_off[RD_VS1][p] > k0) ? rd_off[RD_VS1][p] : k0;
-      assign m2 = (rd_off[RD_VS2][p] > rd_off[RD_VD][p]) ? rd_off[RD_VS2][p] : rd_off[RD_VD][p];
-      assign k = (m2 > m01) ? m2 : m01;
-      assign start[p] = (k[0] != (phase_q ^ 1'(p))) ? k + EST_W'(1) : k;
-    end
-
-    assign pref = (start[1] < start[0]) || ((start[1] == start[0]) && (load_q[1] < load_q[0]));
-    assign tgt  = q_full[pref] ? !pref : pref;
+    ogv_issue_pick #(
+        .CFG(CFG)
+    ) u_pick (
+        .phase_i    (phase_q),
+        .fmt_i      (pu_q.fmt),
+        .widen_i    (pu_q.widen),
+        .rd_reg_i   (f_reg),
+        .rd_par_i   (f_par),
+        .rd_i       (f_rd),
+        .load_i     (load_q),
+        .tq_i       (tq_q),
+        .full_i     (q_full),
+        .wfma_i     (wfma_q),
+        .wpipe_i    (wpipe_q),
+        .flt_wr_i   (flt_wr),
+        .flt_slot_i (flt_slot),
+        .flt_par_i  (flt_par),
+        .flt_dist_i (flt_dist),
+        .flt_early_i(flt_early),
+        .flt_half_i (flt_half),
+        .tgt_o      (tgt)
+    );
   end
 
 endmodule

@@ -18,6 +18,8 @@ package ogv_issue_pkg;
   localparam int unsigned PASS_GAP = 2;  // cycles between the passes of a beat
   localparam int unsigned DIST_W = 4;  // width of a write distance
   localparam int unsigned STEP_W = 6;  // sequencer step counter (up to 2 x 16 steps)
+  localparam int unsigned LOAD_W = 10;  // queued lane cycles of a pipe
+  localparam int unsigned EST_W = LOAD_W + 1;  // launch estimate of the pipe choice
   localparam int unsigned RD_VS1 = 0;  // read port indices of a pipe
   localparam int unsigned RD_VS2 = 1;
   localparam int unsigned RD_VD = 2;

@@ -12,10 +12,10 @@
 //            previous generation is written and has no pending reader.
 // Latency  : state is registered; outputs reflect events of earlier cycles,
 //            except wr_now_o: written, or written by a write event this cycle.
-// Handshake: events are valid-only pulses; the issue logic only issues when
-//            the generation to be reused has no reader, is written (or is
-//            being written in the issue cycle) and its successor's writer has
-//            passed its checks.
+// Handshake: events are valid-only pulses (an FMA port's: read offered and the
+//            step launched); the issue logic only issues when the generation
+//            to be reused has no reader, is written (or is being written in
+//            the issue cycle) and its successor's writer has passed its checks.
 module ogv_issue_sb #(
     parameter  ogv_pkg::cfg_t CFG   = ogv_pkg::CFG_EDGE,
     localparam int unsigned   NS    = ogv_pkg::nslot(CFG),
@@ -35,8 +35,11 @@ module ogv_issue_sb #(
     input  logic           [  NS-1:0][   1:0]            iss_inc_i,
     input  logic           [  NS-1:0]                    iss_wr_i,
     input  logic                                         iss_ld_i,     // a load or divide
-    // read events (pipe ports, then the misc, LSU load and store, divide clients)
-    input  logic           [NEVT-1:0]                    rd_valid_i,
+    // read events (pipe ports, then the misc, LSU load and store, divide
+    // clients): an FMA pipe's port counts when it offers the read (rd_en_i)
+    // and its step launches (rd_go_i); the other clients' events are rd_en_i
+    input  logic           [NEVT-1:0]                    rd_en_i,
+    input  logic           [NFMA-1:0]                    rd_go_i,
     input  ogv_pkg::slot_t [NEVT-1:0]                    rd_slot_i,
     input  ogv_pkg::gen_t  [NEVT-1:0]                    rd_par_i,
     // FMA steps that passed their write checks (one per pipe)
@@ -56,11 +59,15 @@ module ogv_issue_sb #(
     output logic           [  NS-1:0][NG-1:0][CNT_W-1:0] rdcnt_o
 );
 
-  localparam int unsigned DEC_W = $clog2(NEVT + 1);
+  localparam int unsigned NRD = ogv_issue_pkg::NRD;
+  localparam int unsigned OTH_W = 3;  // reads of the four other clients
+  localparam int unsigned FMA_W = $clog2(NRD + 1);  // reads of one FMA step
+  // signed change of a count by the issue (up to +3) and the FMA launches
+  localparam int unsigned DEL_W = $clog2(NFMA * NRD + 1) + 1;
   localparam int unsigned GW = ogv_pkg::GEN_W;
 
-  if (CFG.nbank != 2 || NG < 2) begin : g_chk
-    $fatal(1, "ogv_issue_sb: two VRF banks and at least two generations expected");
+  if (CFG.nbank != 2 || NG < 2 || CNT_W < DEL_W) begin : g_chk
+    $fatal(1, "ogv_issue_sb: two VRF banks, two generations and wide counts expected");
   end
 
   ogv_pkg::gen_t [NS-1:0]                    gen_q;
@@ -70,7 +77,6 @@ module ogv_issue_sb #(
   logic          [NS-1:0][NG-1:0][CNT_W-1:0] rdcnt_q;
 
   for (genvar s = 0; s < NS; s++) begin : g_slot
-    logic          [NG-1:0][DEC_W-1:0] dec;
     logic                              wr_hit;
     ogv_pkg::gen_t                     oldest;  // oldest unwritten generation
     logic          [NG-1:0]            set_wr;
@@ -83,13 +89,26 @@ module ogv_issue_sb #(
     assign iss_here = iss_valid_i && iss_wr_i[s];
     assign gen_new  = gen_q[s] + 1'b1;
 
-    // Read events of this slot, summed per generation (several pipe ports and
-    // the LSU may read the same beat in one cycle).
+    // Read events of this slot, counted per generation (several pipe ports and
+    // the LSU may read the same beat in one cycle): a hit bit per event, the
+    // other clients' hits summed by a tree, each FMA pipe's offered reads
+    // summed apart, since its launch decides last whether they count.
+    logic [NG-1:0][ NEVT-1:0]            hit;
+    logic [NG-1:0][OTH_W-1:0]            n_oth;
+    logic [NG-1:0][ NFMA-1:0][FMA_W-1:0] n_fma;
+
     always_comb begin
-      dec = '0;
-      for (int e = 0; e < NEVT; e++) begin
-        if (rd_valid_i[e] && (32'(rd_slot_i[e]) == s)) begin
-          dec[rd_par_i[e]] = dec[rd_par_i[e]] + 1'b1;
+      for (int p = 0; p < NG; p++) begin
+        for (int e = 0; e < NEVT; e++) begin
+          hit[p][e] = rd_en_i[e] && (32'(rd_slot_i[e]) == s) && (rd_par_i[e] == GW'(p));
+        end
+        n_oth[p] = OTH_W'(hit[p][NEVT-1]) + OTH_W'(hit[p][NEVT-2]) +
+            (OTH_W'(hit[p][NEVT-3]) + OTH_W'(hit[p][NEVT-4]));
+        for (int q = 0; q < NFMA; q++) begin
+          n_fma[p][q] = '0;
+          for (int k = 0; k < NRD; k++) begin
+            n_fma[p][q] = n_fma[p][q] + FMA_W'(hit[p][q*NRD+k]);
+          end
         end
       end
     end
@@ -146,13 +165,20 @@ module ogv_issue_sb #(
       end
     end
 
-    // Counts: the issue increment goes to the current generation.
+    // Counts: the issue increment goes to the current generation. The issue
+    // and the launches arrive last: they select the terms of a small signed
+    // change, added once to the count less the other clients' reads.
     always_comb begin
       for (int p = 0; p < NG; p++) begin
-        rdcnt_d[p] = rdcnt_q[s][p] - CNT_W'(dec[p]);
-        if (iss_valid_i && (gen_q[s] == GW'(p))) begin
-          rdcnt_d[p] = rdcnt_d[p] + CNT_W'(iss_inc_i[s]);
+        logic [CNT_W-1:0] base;
+        logic [DEL_W-1:0] delta;
+        base  = rdcnt_q[s][p] - CNT_W'(n_oth[p]);
+        delta = '0;
+        if (iss_valid_i && (gen_q[s] == GW'(p))) delta = DEL_W'(iss_inc_i[s]);
+        for (int q = 0; q < NFMA; q++) begin
+          if (rd_go_i[q]) delta = delta - DEL_W'(n_fma[p][q]);
         end
+        rdcnt_d[p] = base + CNT_W'(signed'(delta));
       end
     end
 

@@ -16,30 +16,44 @@ module ogv_issue_sb_chk #(
     localparam int unsigned   CNT_W = $clog2(3 * CFG.cq_depth + 1)
 ) (
     // clock and reset
-    input logic                                         clk,
-    input logic                                         rst_ni,
-    input logic                                         flush_i,
+    input logic                                             clk,
+    input logic                                             rst_ni,
+    input logic                                             flush_i,
     // issue event
-    input logic                                         iss_valid_i,
-    input logic           [  NS-1:0][   1:0]            iss_inc_i,
-    input logic           [  NS-1:0]                    iss_wr_i,
+    input logic                                             iss_valid_i,
+    input logic           [      NS-1:0][   1:0]            iss_inc_i,
+    input logic           [      NS-1:0]                    iss_wr_i,
     // read events
-    input logic           [NEVT-1:0]                    rd_valid_i,
-    input ogv_pkg::slot_t [NEVT-1:0]                    rd_slot_i,
-    input ogv_pkg::gen_t  [NEVT-1:0]                    rd_par_i,
+    input logic           [    NEVT-1:0]                    rd_en_i,
+    input logic           [CFG.nfma-1:0]                    rd_go_i,
+    input ogv_pkg::slot_t [    NEVT-1:0]                    rd_slot_i,
+    input ogv_pkg::gen_t  [    NEVT-1:0]                    rd_par_i,
     // write events
-    input logic           [ NWR-1:0]                    wr_valid_i,
-    input ogv_pkg::slot_t [ NWR-1:0]                    wr_slot_i,
-    input logic           [ NWR-1:0]                    wr_par_i,
+    input logic           [     NWR-1:0]                    wr_valid_i,
+    input ogv_pkg::slot_t [     NWR-1:0]                    wr_slot_i,
+    input logic           [     NWR-1:0]                    wr_par_i,
     // state
-    input ogv_pkg::gen_t  [  NS-1:0]                    gen_o,
-    input logic           [  NS-1:0][NG-1:0]            wpend_o,
-    input logic           [  NS-1:0][NG-1:0]            written_o,
-    input logic           [  NS-1:0][NG-1:0]            wr_now_o,
-    input logic           [  NS-1:0][NG-1:0][CNT_W-1:0] rdcnt_o
+    input ogv_pkg::gen_t  [      NS-1:0]                    gen_o,
+    input logic           [      NS-1:0][NG-1:0]            wpend_o,
+    input logic           [      NS-1:0][NG-1:0]            written_o,
+    input logic           [      NS-1:0][NG-1:0]            wr_now_o,
+    input logic           [      NS-1:0][NG-1:0][CNT_W-1:0] rdcnt_o
 );
 
   localparam int unsigned MAXC = (1 << CNT_W) - 1;
+  localparam int unsigned NRD = ogv_issue_pkg::NRD;
+
+  // Read events: an FMA port's read counts when its step launches.
+  logic [NEVT-1:0] rd_valid;
+
+  always_comb begin
+    rd_valid = rd_en_i;
+    for (int q = 0; q < CFG.nfma; q++) begin
+      for (int k = 0; k < NRD; k++) begin
+        rd_valid[q*NRD+k] = rd_en_i[q*NRD+k] && rd_go_i[q];
+      end
+    end
+  end
   localparam int unsigned GW = ogv_pkg::GEN_W;
 
   // Checks start with the first reset: before it, state and inputs are unknown
@@ -67,7 +81,7 @@ module ogv_issue_sb_chk #(
       always_comb begin
         dec = 0;
         for (int e = 0; e < NEVT; e++) begin
-          if (rd_valid_i[e] && 32'(rd_slot_i[e]) == s && rd_par_i[e] == GW'(p)) dec++;
+          if (rd_valid[e] && 32'(rd_slot_i[e]) == s && rd_par_i[e] == GW'(p)) dec++;
         end
         inc = (iss_valid_i && gen_o[s] == GW'(p)) ? int'(iss_inc_i[s]) : 0;
       end

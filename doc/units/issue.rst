@@ -6,8 +6,8 @@ one per cycle, keeps the per-beat scoreboard and contains one FMA sequencer
 (``ogv_fma_seq``) per FMA pipe. Files: ``ogv_issue_pkg.sv`` (queue record,
 bank phase rule, pipe timing constants, operand helpers), ``ogv_issue_sb.sv``
 (scoreboard), ``ogv_issue_dec.sv`` (issue register and per-beat group
-decode), ``ogv_fma_seq.sv`` (sequencer), ``ogv_issue.sv`` (decision,
-queues, pipe choice); checkers ``ogv_issue_chk.sv``, ``ogv_issue_sb_chk.sv``
+decode), ``ogv_fma_seq.sv`` (sequencer), ``ogv_issue_pick.sv`` (pipe
+choice), ``ogv_issue.sv`` (decision, queues); checkers ``ogv_issue_chk.sv``, ``ogv_issue_sb_chk.sv``
 and ``rtl/fma/ogv_fma_pipe_chk.sv``, bound by ``ogv_issue_bind.sv``. File
 lists: ``rtl/issue/issue.f`` (before ``rtl/fma/pipe.f``) and
 ``rtl/issue/issue_chk.f``.
@@ -60,7 +60,14 @@ Updates, all in one cycle and summed per slot (``ogv_issue_sb``):
   the launch of a step), the misc and convert pipe's ``sb_misc`` events
   (in the grant cycle of its counted reads), the LSU's ``sb_ld`` and
   ``sb_st`` events and the divide unit's ``sb_div`` events (all with
-  two-bit generations).
+  two-bit generations). Each event gives one hit bit per slot and
+  generation; the hits of the four other clients are summed by a tree and
+  those of each FMA pipe's three ports apart. A sequencer offers its step's
+  counted reads (``dec_en_o``) before its launch checks settle, and its
+  launch (``launch_o``) only selects whether they count: the issue
+  increment and the launches select the terms of a small signed change
+  that is added once to the count less the other clients' reads, so the
+  launch checks and the issue decision meet the count in one add.
 - Write events (``wr_evt[bank]`` from the writeback network) set the
   written flag of the slot's oldest unwritten generation.
 - ``wpend[s][p]`` clears when an FMA step writing ``s`` with generation
@@ -273,11 +280,20 @@ FMA push (cycle ``t + 1``, two pipes)
    (``tq_q``, loaded with the push register) from the four next-state
    values of the pipe's counter (push of the uop then in the push register
    or not, a step launched or not), selected by that cycle's push and step.
-   In the push cycle the parity rounding and the distance are one add; the
-   stage-record offsets of each read are reduced by a balanced tree of
-   4-bit maxima, the start estimate by a two-level tree; both queues'
-   counters form their sums with and without the push ahead of the push
-   select.
+   In the push cycle (``ogv_issue_pick``) the estimate is split in two.
+   The register part, the maximum of 1 + queued lane cycles and the
+   offsets of reads whose producer is queued, is formed from registers
+   and rounded to the pipe's parity. The stage records arrive last: each
+   record's offset (at most 15) is formed as a thermometer code (bit
+   ``j``: offset greater than ``j``) from its distance and flags alone,
+   in parallel with the slot compares, so the maximum over the matching
+   records and reads is an OR, the parity rounding moves every other bit
+   by one place, and the compare of the two pipes' estimates is an AND-OR
+   tree (an estimate whose register part is beyond the code's range is
+   that part alone). Rounding up to a parity is monotone, so rounding the
+   two parts apart and taking their maximum gives the estimate of the
+   rule above. Both queues' counters form their sums with and without the
+   push ahead of the push select.
 
 The hazard terms that depend on the scoreboard are formed in the decision
 cycle from the registered scoreboard, which already holds the update of the
@@ -408,10 +424,11 @@ Timing
 - The paths of concern are the sequencer's ready checks (NFMA x 8 stage
   comparators per operand), the decision (per-slot reuse check against the
   registered write mask into the scoreboard update, the unit queue pushes
-  and ``uop_i.ready``), and the pipe choice (3 x NFMA x 8 stage
-  comparators, a minimum and a maximum of 4-bit distances, an 11-bit
-  compare) from the push register into the queue push (push stage); all
-  are compare-and-reduce trees starting from registers. The group decode
+  and ``uop_i.ready``), the scoreboard's read counts (the sequencers'
+  launches into the count update), and the pipe choice (3 x NFMA x 8
+  stage comparators and an OR of thermometer codes, an AND-OR compare)
+  from the push register into the queue push (push stage); all are
+  compare-and-reduce trees starting from registers. The group decode
   runs from the front end's uop into the issue register only. The uop's
   ready does not depend on the pipe choice.
 
@@ -435,6 +452,10 @@ wrapper of commit 4c26ce6)
 issue register, decision and pipe      93,275    -175.6 ps    -279,188.0 ps
 choice from registers (RTL of commit
 a90c0c7)
+pipe choice on thermometer codes,      79,767    +159.6 ps    0 ps
+read counts with the launches and
+the issue last (RTL of commit
+5612914)
 ====================================== ========= ============ ================
 
 In the one-cycle revision the worst paths ran from the uop's fields (input
@@ -453,6 +474,23 @@ stages of this chapter the worst path runs from the stage records' slots
 queue entries (2,656.2 ps arrival against 2,480.6 ps required); hold WS
 +46.3 ps.
 
+With the pipe choice on thermometer codes and the read counts taking the
+launches and the issue last (RTL of commit 5612914; 79,767 cells, 9,569
+um2) the unit meets 400 MHz alone: setup WS +159.6 ps, TNS 0, hold WS
++46.3 ps. The worst path runs from a write event's slot (input at 500 ps)
+through the generation-reuse check and the issue decision, then a chain of
+buffers of the issue signal's fan-out, to ``perf_stall_o`` (1,840.4 ps
+arrival against 2,000 ps required); next ``lc_take_o`` (+196.6 ps) and
+``uop_i.ready`` (+279.7 ps), then the read counts ``rdcnt`` (+346.3 ps,
+the worst register endpoints). Read with OpenSTA ``report_checks -to`` on
+that netlist: the pipe-0 and pipe-1 queue entries +583.8 ps (-175.6 ps on
+the RTL of commit a90c0c7), the queued-lane-cycle counters and ``tq_q``
++591.9 ps, the sequencers' step and pass registers +837.8 ps, the FMA
+launch outputs (``rd_en``) +397.6 ps. The figures are post-synthesis, with
+no placement or wires, and the ports' 20% budgets stand for the
+neighbouring units; inside the whole design the stage records, write
+events and the issue's consumers are registers of other units.
+
 Measured with ``python dv/tests/issue/run.py`` (both configurations, unit
 bench ``ogv_issue_tb``):
 
@@ -470,10 +508,16 @@ launch)                                                    of one lane)
 ============================================ ============= ===============
 
 Through the whole unit, ``python dv/tests/top/run.py --config 0 --tests
-test_perf_fma_kernel,test_perf_fma_latency`` measured 15.75 FP32 FMAs per
-cycle for the kernel (1,000 instructions, first command beat to last
-response) and 6.00 (FP32, FP16, BF16) and 7.00 (FP64) cycles per link of a
-dependent accumulation chain.
+test_perf_fma_kernel,test_perf_fma_latency,test_perf_axpy`` measured, on
+the RTL of commit 5612914 as on that of commit 8c37353 before it, 15.73
+FP32 FMAs per cycle for the kernel (1,000 instructions, first command beat
+to last response), 6.00 (FP32, FP16, BF16) and 7.00 (FP64) cycles per link
+of a dependent accumulation chain, and 88.7% busy R beats for the FP32
+axpy (1,024 R beats in 1,154 cycles). The pipe choice of commit 5612914
+is the same function of its inputs as before: a Yosys miter of the two
+versions of the estimate and compare, proved by ``sat -prove`` (no
+counterexample), with the module's ports of that proof (the uop record as
+one port; the ports were then narrowed to the fields used, wires only).
 
 Verification
 ------------

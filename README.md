@@ -367,7 +367,7 @@ Only what was run is listed; each figure names the command that measured it.
 | the same kernel with the DZ trap enabled (every destination beat saved in the history buffer), CONFIG 0 | no target (printed) | 15.73 FMAs/cycle (1,017 cycles) | `python dv/tests/top/run.py --config 0 --tests test_perf_fma_kernel` (top::TestPerfFmaKernel, also in `make test`) |
 | dependent FMA issue distance, CONFIG 0 | FP32/FP16/BF16 <= 6, FP64 <= 7 | 6.00 / 6.00 / 6.00 / 7.00 cycles | `python dv/tests/top/run.py --config 0 --tests test_perf_fma_latency` (top::TestPerfFmaLatency, also in `make test`) |
 | dependent MISC chain, cycles per link, CONFIG 0 | misc chapter: MVVV and SGNJX <= 4, CVT <= 7 | MVVV 4, SGNJX 4, CVT FP32 to FP32 7, CVT to an integer 7 (chains alternating two registers); in place 4, 4 and 7 | `python dv/tests/top/run.py --config 0 --tests test_perf_misc_latency` (top::TestPerfMiscLatency, also in `make test`) |
-| issue unit alone, synthesis (slow corner, post-synthesis, main configuration; scoreboard and issue chapter, Timing) | 400 MHz | not met. Issue register, decision from registers, pipe choice from registers (RTL of commit a90c0c7): 93,275 cells, 10,834 um2, setup WS -175.6 ps, TNS -279,188.0 ps, hold WS +46.3 ps (worst path: stage-record slot input through the pipe choice into the pipe-0 queue entries). FMA push register with the decision from `uop_i` (RTL of commit b015cd9): 80,021 cells, 9,217 um2, setup WS -2,185.4 ps, TNS -6,450,452.5 ps, hold WS +46.3 ps. Decision and FMA push in one cycle (unit file from `syn/split_units.tcl`): 75,645 cells, 8,697 um2, setup WS -2,144.5 ps, TNS -6,039,561 ps, hold WS +46.3 ps | `bash syn/run_synth.sh edge ogv_issue_syn` (one-cycle figure: `OGV_FILES=<units>/ogv_issue.v bash syn/run_synth.sh edge ogv_issue`) |
+| issue unit alone, synthesis (slow corner, post-synthesis, main configuration; scoreboard and issue chapter, Timing) | 400 MHz | met. Pipe choice on thermometer codes, read counts with the FMA launches and the issue last (RTL of commit 5612914): 79,767 cells, 9,569 um2, setup WS +159.6 ps, TNS 0, hold WS +46.3 ps (worst path: write-event slot input through the generation-reuse check and the issue decision to `perf_stall_o`; worst register endpoints the read counts, +346.3 ps). Before, not met: issue register, decision from registers, pipe choice from registers (RTL of commit a90c0c7): 93,275 cells, 10,834 um2, setup WS -175.6 ps, TNS -279,188.0 ps, hold WS +46.3 ps (worst path: stage-record slot input through the pipe choice into the pipe-0 queue entries). FMA push register with the decision from `uop_i` (RTL of commit b015cd9): 80,021 cells, 9,217 um2, setup WS -2,185.4 ps, TNS -6,450,452.5 ps, hold WS +46.3 ps. Decision and FMA push in one cycle (unit file from `syn/split_units.tcl`): 75,645 cells, 8,697 um2, setup WS -2,144.5 ps, TNS -6,039,561 ps, hold WS +46.3 ps | `bash syn/run_synth.sh edge ogv_issue_syn` (one-cycle figure: `OGV_FILES=<units>/ogv_issue.v bash syn/run_synth.sh edge ogv_issue`) |
 | FP32 axpy, 100-cycle read latency, CONFIG 0 | >= 85% R beats busy | 88.7% (1,024 R beats in 1,154 cycles, first AR to last R) | `python dv/tests/top/run.py --config 0 --tests test_perf_axpy` (top::TestPerfAxpy, also in `make test`) |
 | load write wait for a VRF write port, both FMA pipes saturated, CONFIG 0 | - (writeback chapter bound: at most 20 refused cycles; 16 when measured) | longest 12 refused cycles over 64 load beats (153 with the hold tied low on a copy of the RTL) | `python dv/tests/top/run.py --config 0 --tests test_wb_wait` (top::TestWbWait, also in `make test`) |
 | divide and misc write wait for a VRF write port, both FMA pipes saturated, CONFIG 0 | - (writeback chapter bound: at most 20 refused cycles; 16 when measured) | longest 12 refused cycles over 32 divide beats, 12 over 32 misc beats (with the FMA sequencers' hold check tied off on a copy of the RTL the run stopped on the bound checker: divide writer refused more than 16 cycles, the bound then) | `python dv/tests/top/run.py --config 0 --tests test_wb_wait_div_misc` (top::TestWbWaitDivMisc, also in `make test`) |
@@ -573,21 +573,17 @@ Weaknesses found by tests, probes and review:
   every RTL change of this build, was stopped unfinished after 75 minutes,
   still in the flow's Yosys step, on the loaded machine). The post-synthesis hold figure has no
   clock tree.
-- Issue unit misses 400 MHz alone (`bash syn/run_synth.sh edge
-  ogv_issue_syn`, scoreboard and issue chapter, Timing). Best figure, the issue stages of
-  this build (issue register ahead of the decision, decision and pipe
-  choice from registers; RTL of commit a90c0c7): 93,275 cells, setup WS
-  -175.6 ps, TNS -279,188.0 ps (push-register revision, RTL of commit
-  b015cd9: -2,185.4 ps, -6,450,452.5 ps). Remaining worst path: from the
-  stage records' slots (`fma_flt_slot_i`, input at 500 ps) through the pipe
-  choice's record compares, maxima and start estimates to the enables of
-  the pipe-0 queue entries (2,656.2 ps arrival against 2,480.6 ps
-  required). Not yet examined on that netlist: the scoreboard's read
-  counts, which missed by 733.9 ps on the push-register netlist (bank-phase
-  register through the FMA sequencer's launch checks and the per-slot sum
-  of read events, a chain of conditional increments, into `rdcnt`;
-  unchanged by this build). The wrapper gives every port 20% of the
-  period; inside the whole design the stage records come from registers.
+- Issue unit alone (`bash syn/run_synth.sh edge ogv_issue_syn`, scoreboard
+  and issue chapter, Timing) meets 400 MHz after synthesis (RTL of commit
+  5612914: setup WS +159.6 ps, TNS 0; RTL of commit a90c0c7: -175.6 ps),
+  but only post-synthesis, with no placement or wires, and with the
+  wrapper's 20% port budgets standing for the neighbouring units. Its worst
+  paths end at the outputs `perf_stall_o` (+159.6 ps), `lc_take_o` and
+  `uop_i.ready` after a buffer chain of the issue signal's fan-out, so
+  placement may change them. The synthesis of the RTL just before the change
+  (commit 8c37353) was stopped unfinished (69 minutes, in ABC, on the loaded
+  machine): that RTL's figure was not measured. The unit has not been laid
+  out, and the whole design with this RTL has not been synthesized.
 - Widening FMA: the addend format select lowers the lane's worst S1 slack
   from +475.9 ps to +351.3 ps (still met); the pipe operand stage with the
   16-to-32-bit addend converter has not been timed.

@@ -514,10 +514,11 @@ FP32 FMAs per cycle for the kernel (1,000 instructions, first command beat
 to last response), 6.00 (FP32, FP16, BF16) and 7.00 (FP64) cycles per link
 of a dependent accumulation chain, and 88.7% busy R beats for the FP32
 axpy (1,024 R beats in 1,154 cycles). The pipe choice of commit 5612914
-is the same function of its inputs as before: a Yosys miter of the two
-versions of the estimate and compare, proved by ``sat -prove`` (no
-counterexample), with the module's ports of that proof (the uop record as
-one port; the ports were then narrowed to the fields used, wires only).
+(``ogv_issue_pick``) is the same function of its inputs as the estimate
+and compare it replaces: a Yosys miter (``miter -equiv``) of the module and
+a copy of the earlier logic behind the same ports, kept outside the
+project, was proved by ``sat -prove`` for every input value (no
+counterexample).
 
 Verification
 ------------

@@ -584,6 +584,11 @@ Weaknesses found by tests, probes and review:
   (commit 8c37353) was stopped unfinished (69 minutes, in ABC, on the loaded
   machine): that RTL's figure was not measured. The unit has not been laid
   out, and the whole design with this RTL has not been synthesized.
+- Pipe choice: the two pipes' start estimates are rounded to opposite
+  parities (bank phase), so they never tie, and the chapter's tie rules
+  (fewer queued lane cycles, then pipe 0) never apply; found by reasoning
+  while proving the thermometer-code pipe choice equivalent to the logic it
+  replaced, not by a test.
 - Widening FMA: the addend format select lowers the lane's worst S1 slack
   from +475.9 ps to +351.3 ps (still met); the pipe operand stage with the
   16-to-32-bit addend converter has not been timed.

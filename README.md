@@ -276,7 +276,7 @@ divide lane and converter benches are lower in CI mode.
 
 | suite | `make test` | `make test-long` |
 |---|---|---|
-| top | every test once per configuration, seed 11 (CONFIG 0) and 12 (CONFIG 1); the random mixes 400 commands | also the random tests (`RANDOM_TESTS` in `dv/tests/top/run.py`) on 19 more seeds per configuration (21 to 201 and 22 to 202); the random mixes 2,000 commands |
+| top | every test once per configuration, seed 11 (CONFIG 0) and 12 (CONFIG 1); the random mixes 400 commands | also the random tests (`RANDOM_TESTS` in `dv/tests/top/run.py`) on 19 more seeds per configuration (21 to 201 and 22 to 202); the random mixes 2,000 commands. Last run on the RTL of commit 6bbf880 (the same RTL to d057a97), stopped unfinished: 41 of the 400 random-test simulations, 40 passed, 1 failed (`top::TestLdstUnit`, CONFIG 1 seed 32; known issues) |
 | fma_lane | 100,000 random element triples per format, 4,000 reference cross-checks | the same |
 | common | every cell variant in one build, CI iteration counts | every variant in its own build, full iteration counts |
 | lsu | every test in both configurations, 120 random instructions (`LSU_NRAND`), seed 1 | the same |
@@ -402,7 +402,15 @@ them and fails on any other failure. Tests named in the other lists of this
 section pass and are not accepted as failures.
 
 Failing tests:
-- None: every test of `make test` passes.
+- None of `make test`: every test of `make test` passes.
+- `top::TestLdstUnit` in `make test-long` only (CONFIG 1, seed 32;
+  `python dv/tests/top/run.py --long --config 1 --seed 32 --tests
+  test_ldst_unit`, RTL of commit 6bbf880): the test's own check that the
+  memory returned write responses out of order fails (0 B responses out
+  of order), while all 279 responses and the memory image matched the
+  model. A stimulus weakness of the test, not a design fault: with the
+  two outstanding writes of CONFIG 1 a reordered B is left to the
+  memory's random latency.
 
 Features of the specification that this build does not contain:
 - Divide and square root commands are not FMA-pipe commands: they never
@@ -663,9 +671,26 @@ Weaknesses found by tests, probes and review:
   store-acknowledge rule is tested by `lsu::test_carry_order` only (the
   other memories read at R time, so a stale carried beat would not show
   there).
-- The random mix with gathers and scatters has been run on the quick seeds
-  and on one long-run seed per configuration (`run.py --long` seeds 41 and
-  42, 2,000 commands); the other long-run seeds have not been run with it.
+- The long seeds of the top suite have been run in part only. On the RTL
+  of commit 6bbf880 (no RTL change to d057a97), `python
+  dv/tests/top/run.py --long --config N --reuse-build --jobs 1 --tests
+  test_random_mix,test_random_mix_div_misc,test_random_mix_notrap,
+  test_random_mix_lcmp,test_ldst_unit,test_fma_fp32,test_fma_fp64,
+  test_div_fp,test_misc_cvt_fp,test_misc_cvt_int` for CONFIG 0 and 1 side
+  by side, stopped after 40 min (the CONFIG 0 build, 1,903 s, before it;
+  8-core machine at a load average of 10 to 17) ran 41 of the 400
+  random-test simulations of `run.py --long`: CONFIG 0 seed 11 (all ten
+  tests) and seed 21 (`test_random_mix`, `test_random_mix_div_misc`),
+  CONFIG 1 seeds 12 and 22 (all ten) and 32 (all but
+  `test_misc_cvt_int`). 40 passed; `top::TestLdstUnit` failed on
+  CONFIG 1 seed 32 (Failing tests). The 2,000-command mixes took 160 to
+  587 s in CONFIG 0 and 57 to 253 s in CONFIG 1; `test_random_mix` took
+  118 and 131 traps (CONFIG 0) and 120 to 128 (CONFIG 1), each followed by
+  a register-file comparison. Not run: seeds 31 to 201 and 42 to 202,
+  the rest of seed 21 and `test_misc_cvt_int` on seed 32, and the
+  non-random tests that `--long` runs once (they run as in `make test`).
+  Earlier the random mix with gathers and scatters had been run on seeds
+  41 and 42 (2,000 commands).
 - A corrected VRF error is reported on every read of the word; corrected
   data is not written back.
 - The VRF macros' behaviour on a read and a write of the same address in one
@@ -751,9 +776,11 @@ Weaknesses found by tests, probes and review:
   (400 mix commands; 76 to 182 s per simulation in CONFIG 0 and 49 to 89 s
   in CONFIG 1 on the loaded 8-core machine; `top::TestRandomMixDivMisc`
   took 84 and 35 s there in another run: the register accesses and the
-  waits before each arming cost the difference); `run.py --long`
-  (2,000 commands, 19 more seeds per configuration) has not been run with
-  it.
+  waits before each arming cost the difference). At 2,000 commands
+  (`run.py --long`, RTL of commit 6bbf880) it has been run on CONFIG 0
+  seed 11 (71 diagnostics, 16 injected mismatches, 531 s) and CONFIG 1
+  seeds 12, 22 and 32 (85, 82 and 84 diagnostics; 89 to 253 s), all
+  passing; its other long seeds have not been run.
 - The FMA-kernel figure with a trap enabled does not count history-buffer
   pushes; that every destination beat saves follows from the save rule
   (the commit and top-level trap tests check saves and restores).

@@ -394,7 +394,9 @@ Only what was run is listed; each figure names the command that measured it.
 | store-data forwarding alone (LSU bench; the harness drives each result bus) | load-store unit chapter: data in the store buffer the cycle after the bus copy | read event in the bus cycle on each of the 5 buses (CONFIG 0) and 3 buses (CONFIG 1); completion 3 cycles after the bus copy of a store's last beat | `python dv/tests/lsu/run.py --tests test_store_fwd` |
 | random FP32 LMUL-8 gather alone (LSU bench), read latency 100 / 10 cycles | no target (printed) | CONFIG 0: 0.155 / 0.968 elements per cycle (16 / 11 reads in flight); CONFIG 1: 0.039 / 0.306 (4 / 4) | `python dv/tests/lsu/run.py --tests test_gather_throughput` |
 | safety-monitor configuration, synthesis (RTL of commit 88318fe: with the divide unit, before the history buffer) | 400 MHz / 100 MHz | 140,495 cells, 19,173 um2, setup WS +405.8 ps (divide lane round stage, residue check), TNS 0, hold WS +1.8 ps (post-synthesis, slow corner) | `bash syn/run_synth.sh safety` |
-| safety-monitor configuration, synthesis (RTL of commit 085f92c: the netlist of the gate-level test) | 400 MHz / 100 MHz | 204,907 cells, 28,022 um2, setup WS +67.4 ps, TNS 0, hold WS +1.4 ps (post-synthesis, slow corner); 55 min wall on the loaded 8-core machine | `bash syn/run_synth.sh safety` |
+| safety-monitor configuration, synthesis (RTL of commit 8c37353: four-generation scoreboard, 16-bit lane compare, converter residue checks; the netlist of the gate-level test) | 400 MHz / 100 MHz | 260,865 cells, 34,800 um2, setup WS +193.0 ps (worst path: a register into the issue scoreboard's read counts `u_issue.u_sb.rdcnt`, the path the issue unit's later read-count change shortens; not re-run on that RTL), TNS 0, hold WS +1.4 ps (post-synthesis, slow corner); 2 h 24 min wall, most of it on the loaded 8-core machine | `bash syn/run_synth.sh safety` |
+| safety-monitor configuration, synthesis (RTL of commit 085f92c) | 400 MHz / 100 MHz | 204,907 cells, 28,022 um2, setup WS +67.4 ps, TNS 0, hold WS +1.4 ps (post-synthesis, slow corner); 55 min wall on the loaded 8-core machine | `bash syn/run_synth.sh safety` |
+| safety-monitor configuration, gate-level netlist test in Icarus (netlist of the RTL of commit 8c37353, 260,833 standard-cell instances, ASAP7 RVT cell models and the macro models of that commit, no delays) | netlist passes one top-level test; from X, every control output known after reset | both tests pass. X check: 13 of the 15 control outputs X before the first clock edge; 1,030 samples of the 15 control outputs over 64 `clk` cycles after both resets released, none X or Z. Command sequence: 10 responses and 32 stored bytes equal to the reference model; 73 cycles from the first command. Icarus compile 34 s, simulation 140 s wall (2 tests) | `make gls` (after `bash syn/run_synth.sh safety`) |
 | safety-monitor configuration, gate-level netlist test in Icarus (netlist of the RTL of commit 085f92c, 204,875 standard-cell instances, ASAP7 RVT cell models and the macro models, no delays) | netlist passes one top-level test; from X, every control output known after reset | both tests pass. X check: 13 of the 15 control outputs X before the first clock edge; from the release of each reset (3 cycles of its clock) 1,030 samples of the 15 control outputs over 64 `clk` cycles, none X or Z. Command sequence (SETVL, 3 loads, MACC, vector-scalar MUL, 2 stores, GETFLAGS, FENCE): 10 responses and 32 stored bytes equal to the reference model, no payload output unknown while its valid is high; 72 cycles from the first command to the end of the check. Icarus compile 13 s, simulation 48 s wall (2 tests, 487 ns simulated) | `make gls` (after `bash syn/run_synth.sh safety`) |
 | safety-monitor configuration, layout unit by unit | routed, 0 DRC, no negative slack WC/BC | units ogv_perf, ogv_safety, ogv_wb, ogv_regs, ogv_cmd: routed, 0 DRC, positive setup and hold slack at WC and BC; ogv_vrf, ogv_commit, ogv_lsu, ogv_fma_pipe, ogv_issue not finished when the run was last read (that run used an earlier revision of the RTL) | `make pnr` |
 | divide lane core alone, synthesis (slow corner, post-synthesis) | 400 MHz | 16,645 cells, 1,956 um2, setup WS +367.9 ps (check cycle: the residue error bit of half 0, from the quotient register), TNS 0, hold WS +48.0 ps (rounders through the one `ogv_fp_round` module with `REG_CHK = 1`); the same figures again on the RTL of commit 8c37353 (`TMPDIR=/tmp nice -n 10 env NUM_CORES=1`); an earlier revision, with `ogv_fp_round_reg` (not re-run on the revision just before this change): 17,199 cells, +397.3 ps (unpack stage), the check cycle's residue error bit +425.3 ps (13,893 cells and +357.4 ps with the rounders' checks unconnected, -291.2 ps with them in the round stage) | `nice -n 10 env NUM_CORES=2 bash syn/run_synth.sh edge ogv_div_lane` |
@@ -498,9 +500,11 @@ Weaknesses found by tests, probes and review:
   flip-flop feeding a macro's write enable showed. It runs one command
   sequence (SETVL, loads, FMA, stores, GETFLAGS, FENCE): no trap, DIV,
   MISC, register access or error path on the netlist. It has been run on
-  the netlist of the RTL of commit 085f92c only (before the four-generation
-  scoreboard and the 16-bit lane-compare diagnostic); the call from
-  `make pnr` has not been run.
+  the netlists of the RTL of commits 085f92c and 8c37353 (the second with
+  the four-generation scoreboard and the 16-bit lane-compare diagnostic),
+  not on a netlist of the later RTL (issue-unit timing change, machine-check
+  restore, shared macro-model bodies); the call from `make pnr` has not been
+  run.
 - The macro simulation models keep each macro's module name and pins
   around one model of the macro body (`ogv_fakeram7_model`,
   `ogv_fakeregfile_model`), one hierarchy level more than the flat models

@@ -170,17 +170,17 @@ TS_IDLE      the head is complete with a trap: ``flush_now`` this cycle
 TS_DRAIN     the ``ctl.flush`` cycle: every unit kills its uncommitted work
              and no writer is granted from this cycle on; the save of a write
              granted in the cycle before is pushed in this cycle
-TS_RESTORE   a TRAP head: every bank of the history buffer restores its
-             live entries youngest-first (below); a MCHECK head skips the
-             restore (no rollback). Left when both banks are done
+TS_RESTORE   a TRAP or MCHECK head: every bank of the history buffer
+             restores its live entries youngest-first (below). Left when
+             both banks are done
 TS_RSP       the head retires when the response FIFO has room and no
              BUS_ERROR report waits: TRAP or MCHECK response, trapped state
              set; the history buffer is cleared in the next cycle (see
              Freeing)
 ============ =================================================================
 
-The flush therefore comes before the response: a TRAP response is sent only
-after the destinations are restored, and ``ctl.flush`` precedes the
+The flush therefore comes before the response: a TRAP or MCHECK response is
+sent only after the destinations are restored, and ``ctl.flush`` precedes the
 retirement by at least three cycles. Reports that arrive for younger entries
 after TS_IDLE are ignored (the entries are flushed). A reset in any state
 returns to TS_IDLE with an empty history buffer; the VRF clear after reset
@@ -191,8 +191,8 @@ History buffer
 --------------
 
 ``ogv_commit_hb`` keeps, for every completion-queue index, whether the
-instruction's writes save the old value (``hb_save``), whether it may still
-trap, and per bank the number of reserved entries it has not used. It holds
+instruction's writes save the old value (``hb_save``) and per bank the number
+of reserved entries it has not used. It holds
 one ``ogv_commit_hb_bank`` per VRF bank. A slot lives in one bank (bank =
 slot bit 0), so a last-in-first-out restore per bank restores every slot's
 writes in reverse order; each bank takes at most one save per cycle (the
@@ -207,26 +207,31 @@ bits, never re-encoded; ``FORCE_MACRO = CFG.force_macro``, else the
 so macros in both). Per-entry control in flops: slot, writer tag and a live
 bit (written, not freed).
 
-*May trap.* An instruction may trap from its allocation until it completes
-without a trap. At allocation it may trap when
+*May trap.* Decided from the allocated uop alone. An instruction may trap
+when
 
 - it is an FMA, DIV or MISC instruction (``UNIT_FMA``, ``UNIT_DIV``,
   ``UNIT_MISC``) whose ``trap_en`` is not zero;
 - it is a LOAD or a STORE (an access can fault);
 - it is allocated with ``pre_status`` ST_TRAP (an illegal command).
 
-A report with the trap bit keeps it may-trap; a report without the trap bit
-(also one with only the mcheck bit: machine checks do not roll back) clears
-it. Retirement clears it.
-
 *Save decision.* ``hb_save(tag)`` is fixed at allocation: the instruction
-may trap, or an entry already in the queue (all of them are older) may trap.
-A register-resident FMA kernel with traps disabled and no load or store in
-flight therefore uses no entry. The writeback network looks ``hb_save`` up by
-the write's tag (``ogv_hb_if.save``, one bit per queue index).
+may trap, or the completion queue already holds an entry (the count before
+the allocation is not zero). Every entry in the queue is older than the
+allocated instruction, and any instruction may take a machine check
+(residue, uncorrectable ECC, AXI timeout, watchdog, lane compare), after
+which every younger instruction is restored (Machine checks). Only an
+instruction allocated into an empty queue that cannot trap skips the save:
+nothing older can flush it, and its own destination is unspecified if it
+takes a machine check. An entry that retires in the allocation cycle still
+counts (the count is the registered one), which only saves more. A
+register-resident FMA kernel with traps disabled therefore saves every
+destination beat but those of an FMA allocated into an empty queue. The
+writeback network looks ``hb_save`` up by the write's tag
+(``ogv_hb_if.save``, one bit per queue index).
 
 *Reservation.* An instruction with ``hb_save`` that writes its destination
-(``wr_vd``, unit FMA or LOAD) reserves at allocation one entry per
+(``wr_vd``, unit FMA, DIV, MISC or LOAD) reserves at allocation one entry per
 destination beat in each bank it writes: the group starts on an even slot
 (beats per register is even), so bank 0 gets ``ceil(dst_beats / 2)`` and bank
 1 ``floor(dst_beats / 2)`` entries. Every writer writes each destination beat
@@ -284,15 +289,15 @@ reservation state) in cycle t+1; an allocation in cycle t+1 is kept (its
 reservation is the count after the clear). Allocations in those cycles are
 FLUSHED shortcuts or CLRTRAP (the front end marks every command FLUSHED
 until CLRTRAP, and CLRTRAP waits for an empty queue), which reserve nothing;
-one allocated in cycle t+1 may see the may-trap bits of the flushed younger
-entries and get ``hb_save`` (conservative).
+one allocated behind the flushed younger entries gets ``hb_save`` (the
+queue is not empty) and writes nothing.
 
 The trap sequence is unchanged: an OK retirement in cycle t makes the next
 entry the head in cycle t+1, so a trap head's TS_IDLE cycle is t+1 at the
 earliest. The free request of the last OK retirement acts in that cycle at
 the latest, and the restore, which starts in TS_DRAIN, never writes back an
-entry of a committed instruction. A machine check still clears without a
-restore.
+entry of a committed instruction. This holds for a TRAP and an MCHECK head
+alike.
 
 *Restore.* Per bank, a read pointer starts at the tail and walks down to the
 head, one entry per cycle: a live entry is read from the RAM and, the cycle
@@ -300,11 +305,12 @@ after, written back to its slot through the writeback network's restore
 writer, raw (the stored check bits are written unchanged), ahead of every
 other writer; dead entries are skipped in one cycle. No write event goes to
 the scoreboard: the flush has already reset it. Each restored lane word is
-decoded on the way; an uncorrectable word turns the TRAP into MCHECK with
-cause ECC_UE (flags and element of the trap are kept) and is reported to the
-safety manager once per restore (``hb_ue``, merged into the VRF's
-``ecc_ue`` report). The restore takes at most ``HBD + 2`` cycles per bank,
-both banks in parallel.
+decoded on the way; an uncorrectable word is reported to the safety manager
+once per restore (``hb_ue``, merged into the VRF's ``ecc_ue`` report). It
+turns a TRAP into MCHECK with cause ECC_UE (flags and element of the trap
+are kept); an MCHECK head keeps its response (MCHECK with its own cause,
+flags and element; WATCHDOG with zero flags and element). The restore takes
+at most ``HBD + 2`` cycles per bank, both banks in parallel.
 
 Timing
 ------
@@ -323,13 +329,22 @@ bank's head pointer (live bits, find-first) has +1101.8 ps.
 Machine checks
 --------------
 
-Every machine check completes its instruction MCHECK with its cause, with no
-rollback (the history buffer is cleared without a restore), younger work
-flushed and the unit trapped until CLRTRAP. The sources:
+Every machine check completes its instruction MCHECK with its cause, younger
+work flushed and the unit trapped until CLRTRAP. The trap sequence restores
+as for a TRAP (TS_RESTORE): every live entry of every bank is written back
+youngest-first, so every destination beat that a younger instruction wrote
+before the flush gets its old value back and a FLUSHED instruction leaves
+no trace in the registers (every younger instruction has ``hb_save``: it was
+allocated behind the machine-checked one). The machine-checked
+instruction's own destination is unspecified: its beats are restored when
+its writes were saved (it may trap, or it was allocated behind an older
+entry) and keep whatever it wrote otherwise. The sources:
 
 - uncorrectable VRF error on an FMA operand (the pipe's report: mcheck,
   ECC_UE), on a load merge read or on store data (the LSU's report);
-- residue mismatch (the FMA pipe's report: mcheck, RESIDUE);
+- residue mismatch (the report of an FMA pipe, the divide unit or the misc
+  pipe: mcheck, RESIDUE);
+- lane-compare mismatch (the FMA pipe's report: mcheck, LANE_CMP);
 - AXI read timeout (the LSU's report: mcheck, AXI_TIMEOUT);
 - watchdog (``wdog_i``, the watchdog's fault report): when the completion
   queue holds an instruction, the expiry forces the head complete with

@@ -4,8 +4,8 @@
 //            committed stores have finished) and the response FIFO has room.
 //            Keeps the accrued flags and the trapped state, runs the trap
 //            sequence for a trap or machine check at the head (flush, drain,
-//            history-buffer restore of a TRAP, response, younger entries
-//            answered FLUSHED), forces the head MCHECK on a watchdog expiry,
+//            history-buffer restore, response, younger entries answered
+//            FLUSHED), forces the head MCHECK on a watchdog expiry,
 //            and merges asynchronous BUS_ERROR reports into the responses.
 // Latency  : an entry complete in cycle t retires in t+1 at the earliest; its
 //            response is on m_rsp in t+2. A trap head: flush pulse in t+2,
@@ -131,13 +131,13 @@ module ogv_commit #(
   typedef enum logic [1:0] {
     TS_IDLE    = 2'd0,  // no trap at the head
     TS_DRAIN   = 2'd1,  // ctl.flush cycle: saves of the last grants are pushed
-    TS_RESTORE = 2'd2,  // history-buffer restore (TRAP only)
+    TS_RESTORE = 2'd2,  // history-buffer restore (TRAP and MCHECK)
     TS_RSP     = 2'd3   // the head retires with its response
   } ts_state_e;
 
   ts_state_e ts_q;
   ts_state_e ts_d;
-  logic      head_mck;  // the head's trap is a machine check (no rollback)
+  logic      head_mck;  // the head's trap is a machine check (keeps its cause)
   logic      hb_busy;
   logic      hb_ue_seen;
   logic      hb_restore;
@@ -151,7 +151,9 @@ module ogv_commit #(
   assign bus_go = buserr.valid && !rsp_full;
   assign ts_busy = (ts_q != TS_IDLE);
   assign flush_now = (ts_q == TS_IDLE) && head_valid && head_trap;
-  assign hb_restore = (ts_q == TS_DRAIN) && !head_mck;
+  // A machine check restores as a trap does: every younger instruction saved
+  // its writes (commit chapter, Machine checks).
+  assign hb_restore = (ts_q == TS_DRAIN);
 
   always_comb begin
     ts_d = ts_q;
@@ -183,15 +185,14 @@ module ogv_commit #(
   assign ok_commit   = retire && !head_flushed && !head_trap;
 
   ogv_commit_hb #(
-      .CFG (CFG),
-      .NCPL(NCPL)
+      .CFG(CFG)
   ) u_hb (
       .clk         (clk),
       .rst_ni      (rst_ni),
       .alloc_i     (alloc.valid && alloc.ready),
       .alloc_uop_i (alloc.uop),
       .fits_o      (hb_fits),
-      .cpl         (cpl),
+      .cq_busy_i   (!cq_empty),
       .retire_i    (retire),
       .retire_ok_i (ok_commit),
       .retire_tag_i(head_tag),

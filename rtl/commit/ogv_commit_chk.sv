@@ -5,7 +5,8 @@
 //            full and m_rsp holds a beat under back-pressure (no response is
 //            lost), bus-error reports are held until accepted, and a
 //            committed store lowers lsu_wr_idle no later than the first cycle
-//            the FENCE guard has run out (the guard's premise).
+//            the FENCE guard has run out (the guard's premise), and every trap
+//            or machine check retires after a whole history-buffer restore.
 // Latency  : none (checker only).
 // Handshake: none.
 module ogv_commit_chk #(
@@ -33,8 +34,11 @@ module ogv_commit_chk #(
     input logic                                          head_valid,
     input ogv_pkg::tag_t                                 head_tag,
     input logic                                          ok_commit,
-    input logic                                          flush_now,
+    input logic                                          trap_retire,
     input logic                                          head_flushed,
+    // trap sequence: restore start, restore running
+    input logic                                          hb_restore,
+    input logic                                          hb_busy,
     // responses
     input logic                                          rsp_push,
     input logic                                          rsp_full,
@@ -90,7 +94,7 @@ module ogv_commit_chk #(
   else $error("ogv_commit: retirement from an empty completion queue");
 
   a_one_retire :
-  assert property ($onehot0({ok_commit, flush_now, retire && head_flushed}))
+  assert property ($onehot0({ok_commit, trap_retire, retire && head_flushed}))
   else $error("ogv_commit: more than one retirement kind in a cycle");
 
   a_retire_order :
@@ -135,6 +139,20 @@ module ogv_commit_chk #(
   assert property (store_commit |-> ##[1:FENCE_GUARD+1] !lsu_wr_idle)
   else $error("ogv_commit: committed store left lsu_wr_idle high past the FENCE guard");
 
+  // A TRAP or MCHECK head retires only after the restore of its trap sequence
+  // has run and ended (commit chapter, Trap sequence and Machine checks): the
+  // flag is set by the restore start and cleared by the trap retirement.
+  logic restored_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni || trap_retire) restored_q <= 1'b0;
+    else if (hb_restore) restored_q <= 1'b1;
+  end
+
+  a_trap_restored :
+  assert property (trap_retire |-> restored_q && !hb_busy)
+  else $error("ogv_commit: trap or machine check retired without a whole restore");
+
   a_bus_held :
   assert property (bus_valid && !bus_ready |=> bus_valid && $stable(bus_err))
   else $error("ogv_commit: bus-error report withdrawn before it was accepted");
@@ -163,8 +181,10 @@ bind ogv_commit ogv_commit_chk #(
     .head_valid      (head_valid),
     .head_tag        (head_tag),
     .ok_commit       (ok_commit),
-    .flush_now       (trap_retire),
+    .trap_retire     (trap_retire),
     .head_flushed    (head_flushed),
+    .hb_restore      (hb_restore),
+    .hb_busy         (hb_busy),
     .rsp_push        (rsp_push),
     .rsp_full        (rsp_full),
     .m_tvalid        (m_rsp.tvalid),

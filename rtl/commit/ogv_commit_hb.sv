@@ -1,7 +1,8 @@
 // ogv_commit_hb: history-buffer control of the commit unit.
-// Function : per completion-queue index: may-trap, the save decision
-//            (hb_save: the instruction may trap, or an older one in the queue
-//            may) and per bank the reserved entries it has not used yet. At
+// Function : per completion-queue index: the save decision (hb_save: the
+//            instruction may trap, or the completion queue already holds an
+//            older entry, which may take a machine check) and per bank the
+//            reserved entries it has not used yet. At
 //            allocation an instruction with hb_save that writes its
 //            destination reserves one entry per destination beat and bank;
 //            fits_o is low while that does not fit. Holds one
@@ -16,33 +17,31 @@
 //            see the bank.
 // Handshake: none (valid-only inputs from the commit unit).
 module ogv_commit_hb #(
-    parameter  ogv_pkg::cfg_t CFG  = ogv_pkg::CFG_EDGE,
-    parameter  int unsigned   NCPL = CFG.nfma + 4,
-    localparam int unsigned   HBD  = CFG.hb_depth / CFG.nbank,
-    localparam int unsigned   CW   = $clog2(HBD + 1)
+    parameter  ogv_pkg::cfg_t CFG = ogv_pkg::CFG_EDGE,
+    localparam int unsigned   HBD = CFG.hb_depth / CFG.nbank,
+    localparam int unsigned   CW  = $clog2(HBD + 1)
 ) (
     // clock and reset
-    input  logic             clk,
-    input  logic             rst_ni,
+    input  logic            clk,
+    input  logic            rst_ni,
     // allocation (the uop on the allocation interface)
-    input  logic             alloc_i,             // an allocation is made
-    input  ogv_pkg::uop_t    alloc_uop_i,
-    output logic             fits_o,              // its reservation fits
-    // completion reports
-           ogv_cpl_if.commit cpl         [NCPL],
+    input  logic            alloc_i,       // an allocation is made
+    input  ogv_pkg::uop_t   alloc_uop_i,
+    output logic            fits_o,        // its reservation fits
+    input  logic            cq_busy_i,     // the completion queue holds an entry
     // retirement of the head
-    input  logic             retire_i,            // the head retires (any outcome)
-    input  logic             retire_ok_i,         // ... and commits OK
-    input  ogv_pkg::tag_t    retire_tag_i,
+    input  logic            retire_i,      // the head retires (any outcome)
+    input  logic            retire_ok_i,   // ... and commits OK
+    input  ogv_pkg::tag_t   retire_tag_i,
     // trap sequence
-    input  logic             clear_i,             // empty the buffer (trap retires; next cycle)
-    input  logic             restore_i,           // start the restore of every bank
-    output logic             busy_o,              // restore running
-    output logic             ue_o,                // a restored word was uncorrectable
+    input  logic            clear_i,       // empty the buffer (trap retires; next cycle)
+    input  logic            restore_i,     // start the restore of every bank
+    output logic            busy_o,        // restore running
+    output logic            ue_o,          // a restored word was uncorrectable
     // saves from and restore writes to the writeback network
-           ogv_hb_if.commit  hb,
+           ogv_hb_if.commit hb,
     // uncorrectable restored word (to the VRF's ECC report)
-           ogv_fault_if.src  hb_ue
+           ogv_fault_if.src hb_ue
 );
 
   import ogv_pkg::*;
@@ -61,7 +60,6 @@ module ogv_commit_hb #(
   // ---------------------------------------------------------------------------
   // Allocation: may trap, save decision, reservation per bank
   // ---------------------------------------------------------------------------
-  logic [DEPTH-1:0]                 mt_q;  // may still trap
   logic [DEPTH-1:0]                 save_q;  // hb_save
   logic [DEPTH-1:0][NB-1:0][CW-1:0] left_q;  // reserved, unused entries
   logic                             self_mt;
@@ -82,7 +80,11 @@ module ogv_commit_hb #(
 
   assign writes = alloc_uop_i.wr_vd &&
       (alloc_uop_i.unit inside {UNIT_FMA, UNIT_DIV, UNIT_MISC, UNIT_LOAD});
-  assign save_new = self_mt || (mt_q != '0);
+  // Every entry already in the queue is older and may take a machine check,
+  // whose restore must undo this instruction's writes (commit chapter, History
+  // buffer: save decision); cq_busy_i is the registered count, so an entry
+  // retiring in this cycle still counts (a save more, never one less).
+  assign save_new = self_mt || cq_busy_i;
 
   // The group starts on an even slot: bank 0 holds beats 0, 2, ...
   logic [GRP_BEAT_W:0] dst_inc;  // dst_beats + 1; bits above bit 0 are the bank-0 count
@@ -186,47 +188,28 @@ module ogv_commit_hb #(
   // ---------------------------------------------------------------------------
   // Per-index state
   // ---------------------------------------------------------------------------
-  logic [ NCPL-1:0]            rep_ok;  // report without a trap: may-trap ends
-  logic [ NCPL-1:0][IDX_W-1:0] rep_idx;
-  logic [IDX_W-1:0]            alloc_idx;
+  logic [IDX_W-1:0] alloc_idx;
 
   assign alloc_idx = alloc_uop_i.tag.idx[IDX_W-1:0];
-
-  for (genvar p = 0; p < NCPL; p++) begin : g_rep
-    assign rep_ok[p]  = cpl[p].valid && !cpl[p].cpl.trap;
-    assign rep_idx[p] = cpl[p].cpl.tag.idx[IDX_W-1:0];
-  end
 
   for (genvar i = 0; i < DEPTH; i++) begin : g_idx
     logic here_alloc;
     logic here_retire;
-    logic here_ok;
 
     assign here_alloc  = alloc_i && (alloc_idx == IDX_W'(i));
     assign here_retire = retire_i && (ret_idx == IDX_W'(i));
 
-    always_comb begin
-      here_ok = 1'b0;
-      for (int unsigned p = 0; p < NCPL; p++) begin
-        if (rep_ok[p] && (rep_idx[p] == IDX_W'(i))) here_ok = 1'b1;
-      end
-    end
-
     always_ff @(posedge clk) begin
       if (!rst_ni) begin
-        mt_q[i]   <= 1'b0;
         save_q[i] <= 1'b0;
         left_q[i] <= '0;
       end else if (here_alloc) begin
-        mt_q[i]   <= self_mt;
         save_q[i] <= save_new;
         left_q[i] <= need;
       end else if (here_retire || clear_q) begin
-        mt_q[i]   <= 1'b0;
         save_q[i] <= 1'b0;
         left_q[i] <= '0;
       end else begin
-        if (here_ok) mt_q[i] <= 1'b0;
         for (int unsigned b = 0; b < NB; b++) begin
           if (hb.push_valid[b] && (hb.push_tag[b].idx[IDX_W-1:0] == IDX_W'(i)) &&
               (left_q[i][b] != '0)) begin

@@ -1,12 +1,16 @@
 // ogv_commit_hb_ctl_chk: assertions of the history-buffer control, bound into
 // ogv_commit_hb.
-// Function : checks the per-instruction reservation counters (left_q) against
-//            the commit chapter's reservation rule: set at allocation to zero
-//            or to ceil(dst_beats / 2) entries in bank 0 and floor(dst_beats /
-//            2) in bank 1, never above one largest group's share (no
-//            overflow), one entry less per push of the instruction's own tag,
-//            never a push with no entry left (no underflow), zero after the
-//            instruction retires or the buffer is cleared, unchanged otherwise.
+// Function : checks the per-instruction save bits (save_q) against the commit
+//            chapter's save decision (set at allocation when the instruction
+//            may trap or the completion queue holds an entry, clear after
+//            retirement or a clear) and the reservation counters (left_q)
+//            against its reservation rule: set at allocation to ceil(dst_beats
+//            / 2) entries in bank 0 and floor(dst_beats / 2) in bank 1 for a
+//            saving destination writer, else zero, never above one largest
+//            group's share (no overflow), one entry less per push of the
+//            instruction's own tag, never a push with no entry left (no
+//            underflow), zero after the instruction retires or the buffer is
+//            cleared, unchanged otherwise.
 // Latency  : none (checker only).
 // Handshake: none.
 module ogv_commit_hb_ctl_chk #(
@@ -18,18 +22,27 @@ module ogv_commit_hb_ctl_chk #(
     localparam int unsigned   CW       = $clog2(HBD + 1),
     localparam int unsigned   MAX_NEED = (ogv_pkg::MAX_LMUL * ogv_pkg::bpr(CFG) + NB - 1) / NB
 ) (
-    input logic                                                    clk,
-    input logic                                                    rst_ni,
-    input logic                                                    alloc_i,
-    input logic          [              IDX_W-1:0]                 alloc_idx,
-    input logic          [ogv_pkg::GRP_BEAT_W-1:0]                 alloc_dst_beats,
-    input logic                                                    retire_i,
-    input logic          [              IDX_W-1:0]                 ret_idx,
-    input logic                                                    clear_i,
-    input logic          [                 NB-1:0]                 push_valid,
-    input ogv_pkg::tag_t [                 NB-1:0]                 push_tag,
-    input logic          [              DEPTH-1:0][NB-1:0][CW-1:0] left_q
+    input logic                                                           clk,
+    input logic                                                           rst_ni,
+    input logic                                                           alloc_i,
+    input logic                 [              IDX_W-1:0]                 alloc_idx,
+    // the allocated uop's fields that the save decision and reservation use
+    input ogv_pkg::unit_e                                                 alloc_unit,
+    input ogv_pkg::flags_t                                                alloc_trap_en,
+    input ogv_pkg::rsp_status_e                                           alloc_pre_status,
+    input logic                                                           alloc_wr_vd,
+    input logic                 [ogv_pkg::GRP_BEAT_W-1:0]                 alloc_dst_beats,
+    input logic                                                           cq_busy,
+    input logic                                                           retire_i,
+    input logic                 [              IDX_W-1:0]                 ret_idx,
+    input logic                                                           clear_i,
+    input logic                 [                 NB-1:0]                 push_valid,
+    input ogv_pkg::tag_t        [                 NB-1:0]                 push_tag,
+    input logic                 [              DEPTH-1:0][NB-1:0][CW-1:0] left_q,
+    input logic                 [              DEPTH-1:0]                 save_q
 );
+
+  import ogv_pkg::*;
 
   // Checks start with the first reset: before it, state and inputs are unknown
   // (random initial values in simulation). Checker-only state.
@@ -57,6 +70,27 @@ module ogv_commit_hb_ctl_chk #(
   assign half_up = BW'(({1'b0, alloc_dst_beats} + 1'b1) >> 1);
   assign half_dn = alloc_dst_beats >> 1;
 
+  // The save decision, written from the chapter's rule: the instruction may
+  // trap (enabled FP traps of an FMA, DIV or MISC instruction; any load or
+  // store; an illegal command), or an older entry is in the queue.
+  logic may_trap;
+  logic exp_save;
+  logic exp_resv;  // the allocation reserves its destination beats
+
+  always_comb begin
+    may_trap = 1'b0;
+    case (alloc_unit)
+      UNIT_FMA, UNIT_DIV, UNIT_MISC: may_trap = (alloc_trap_en != '0);
+      UNIT_LOAD, UNIT_STORE:         may_trap = 1'b1;
+      default:                       may_trap = 1'b0;
+    endcase
+    if (alloc_pre_status == ST_TRAP) may_trap = 1'b1;
+  end
+
+  assign exp_save = may_trap || cq_busy;
+  assign exp_resv = exp_save && alloc_wr_vd &&
+      (alloc_unit inside {UNIT_FMA, UNIT_DIV, UNIT_MISC, UNIT_LOAD});
+
   // The expected next values are registered here (the same clock edge as the
   // counters) and compared with the counters in the next cycle.
   for (genvar i = 0; i < DEPTH; i++) begin : g_idx
@@ -66,6 +100,8 @@ module ogv_commit_hb_ctl_chk #(
     logic          zero_q;  // retired or cleared in the previous cycle
     logic [BW-1:0] up_q;
     logic [BW-1:0] dn_q;
+    logic          save_exp_q;  // expected save bit of the allocation
+    logic          resv_exp_q;  // the allocation reserves
 
     assign here_alloc  = alloc_i && (alloc_idx == IDX_W'(i));
     assign here_retire = retire_i && (ret_idx == IDX_W'(i));
@@ -78,19 +114,26 @@ module ogv_commit_hb_ctl_chk #(
         alloc_q <= here_alloc && !clear_i;
         zero_q  <= !here_alloc && (here_retire || clear_i);
       end
-      up_q <= half_up;
-      dn_q <= half_dn;
+      up_q       <= half_up;
+      dn_q       <= half_dn;
+      save_exp_q <= exp_save;
+      resv_exp_q <= exp_resv;
     end
+
+    a_alloc_save :
+    assert property (alloc_q |-> save_q[i] == save_exp_q)
+    else $error("ogv_commit_hb: save bit of index %0d is not the save decision", i);
 
     a_alloc_resv :
     assert property (alloc_q |->
-                     (left_q[i] == '0) ||
-                     (32'(left_q[i][0]) == 32'(up_q) && 32'(left_q[i][1]) == 32'(dn_q)))
+                     (resv_exp_q ?
+                      (32'(left_q[i][0]) == 32'(up_q) && 32'(left_q[i][1]) == 32'(dn_q)) :
+                      (left_q[i] == '0)))
     else $error("ogv_commit_hb: reservation of index %0d is not its destination beats", i);
 
     a_retire_zero :
-    assert property (zero_q |-> left_q[i] == '0)
-    else $error("ogv_commit_hb: reservation of index %0d kept after retirement", i);
+    assert property (zero_q |-> left_q[i] == '0 && !save_q[i])
+    else $error("ogv_commit_hb: reservation or save of index %0d kept after retirement", i);
 
     for (genvar b = 0; b < NB; b++) begin : g_bank
       logic        push_here;
@@ -124,15 +167,21 @@ endmodule
 bind ogv_commit_hb ogv_commit_hb_ctl_chk #(
     .CFG(CFG)
 ) u_hb_ctl_chk (
-    .clk            (clk),
-    .rst_ni         (rst_ni),
-    .alloc_i        (alloc_i),
-    .alloc_idx      (alloc_idx),
-    .alloc_dst_beats(alloc_uop_i.dst_beats),
-    .retire_i       (retire_i),
-    .ret_idx        (ret_idx),
-    .clear_i        (clear_q),
-    .push_valid     (hb.push_valid),
-    .push_tag       (hb.push_tag),
-    .left_q         (left_q)
+    .clk             (clk),
+    .rst_ni          (rst_ni),
+    .alloc_i         (alloc_i),
+    .alloc_idx       (alloc_idx),
+    .alloc_unit      (alloc_uop_i.unit),
+    .alloc_trap_en   (alloc_uop_i.trap_en),
+    .alloc_pre_status(alloc_uop_i.pre_status),
+    .alloc_wr_vd     (alloc_uop_i.wr_vd),
+    .alloc_dst_beats (alloc_uop_i.dst_beats),
+    .cq_busy         (cq_busy_i),
+    .retire_i        (retire_i),
+    .ret_idx         (ret_idx),
+    .clear_i         (clear_q),
+    .push_valid      (hb.push_valid),
+    .push_tag        (hb.push_tag),
+    .left_q          (left_q),
+    .save_q          (save_q)
 );

@@ -318,13 +318,21 @@ Timing
 The unit is synthesized alone through the flat-port wrapper
 ``syn/wrap/ogv_commit_syn.sv`` (``bash syn/run_synth.sh edge
 ogv_commit_syn``, main configuration, 20% of the period as I/O budget on
-every port): 59,095 cells, setup worst slack +742.8 ps post-synthesis at the
-slow corner. The worst path is the allocation's uop (trap enables, may
-trap, reservation need) through the fit check to ``alloc.ready``, which the
-chapter defines as combinational. Since the retirement reaches the buffer
-banks through a register (History buffer: freeing), no timing path runs
-from the completion-queue head or the retirement's inputs into a bank; the
-bank's head pointer (live bits, find-first) has +1101.8 ps.
+every port). RTL of commit 0215b6a (save decision from the queue
+occupancy, restore on a machine check): 58,978 cells, setup worst slack
++852.2 ps, TNS 0, hold worst slack +10.5 ps post-synthesis at the slow
+corner. The worst path is the allocation's uop (unit, trap enables,
+destination beats) through the save decision and the reservation need into
+the per-index reservation counts (``left_q``); ``alloc.ready``, which the
+chapter defines as combinational, has +853.4 ps. The save decision reads
+the registered queue count, not per-index state. With per-index may-trap
+bits in the save decision (the RTL before commit 0215b6a): 59,095 cells,
++742.8 ps, the worst path the same
+uop through the fit check to ``alloc.ready``. Since the retirement reaches
+the buffer banks through a register (History buffer: freeing), no timing
+path runs from the completion-queue head or the retirement's inputs into a
+bank; the bank's head pointer (live bits, find-first) had +1101.8 ps in the
+earlier run (not read from this one).
 
 Machine checks
 --------------
@@ -370,8 +378,10 @@ written when full, an ``m_rsp`` beat is held under back-pressure, a bus-error
 report is held until accepted, and the premise of the FENCE guard: after an
 OK store retirement in cycle t, ``ctl.lsu_wr_idle`` is low in at least one of
 the cycles t+1 to t+4 (t+4 is the first cycle in which commit trusts it
-again; the guard length is passed to the checker from ``ogv_commit``). The
-common FIFO checker binds to the response FIFO.
+again; the guard length is passed to the checker from ``ogv_commit``), and a
+TRAP or MCHECK head retires only after its trap sequence started the
+history-buffer restore and the restore ended. The common FIFO checker binds
+to the response FIFO.
 
 ``ogv_commit_hb_chk`` (bound into every ``ogv_commit_hb_bank``): head and
 tail at most HBD apart, ``occ + resv`` never above HBD, no push without a
@@ -382,9 +392,14 @@ in strictly decreasing push order (youngest first), and no restore write
 outside TS_RESTORE.
 
 ``ogv_commit_hb_ctl_chk`` (bound into ``ogv_commit_hb``) checks each queue
-index's unused reservation per bank (``left_q``) against the reservation
-rule: set at allocation to zero or to ``ceil(dst_beats / 2)`` entries in bank
-0 and ``floor(dst_beats / 2)`` in bank 1, never above ``MAX_LMUL x BPR / 2``
+index's save bit against the save decision, recomputed from the allocated
+uop's unit, trap enables, ``pre_status`` and the queue's occupancy (set when
+the instruction may trap or the queue holds an entry; clear after the index
+retires or the buffer is cleared), and its unused reservation per bank
+(``left_q``) against the reservation rule: set at allocation to
+``ceil(dst_beats / 2)`` entries in bank 0 and ``floor(dst_beats / 2)`` in
+bank 1 for a destination writer with ``hb_save``, else zero, never above
+``MAX_LMUL x BPR / 2``
 (no overflow), one less per push with the index's tag, never a push with no
 entry left (no underflow), zero after the index retires or the buffer is
 cleared (the registered clear), unchanged otherwise.

@@ -59,11 +59,16 @@ clock. The specification is in `doc/` (reStructuredText, start at
   trap at commit with the lowest faulting element index, younger work
   FLUSHED.
 - Precise traps: a history buffer per VRF bank saves the old word (with its
-  check bits) of every destination beat written while its writer or an older
-  instruction may still trap; on a trap the destinations of the trapping and
-  younger instructions are restored youngest-first before the TRAP response.
-  A register-resident kernel with traps disabled uses no entries.
-- Machine checks (MCHECK, no rollback, unit trapped until CLRTRAP):
+  check bits) of every destination beat written by an instruction that may
+  trap or that was allocated behind an older uncommitted instruction (any
+  instruction may take a machine check); on a trap or a machine check the
+  saved destinations are restored youngest-first before the TRAP or MCHECK
+  response. Only an instruction allocated into an empty completion queue that
+  cannot trap uses no entries, so a register-resident kernel with traps
+  disabled saves nearly every destination beat.
+- Machine checks (MCHECK, the instruction's own destination unspecified,
+  every younger instruction's destination restored, unit trapped until
+  CLRTRAP):
   uncorrectable VRF error on an operand or a restored word, AXI read
   timeout, watchdog expiry (also of a command not yet issued), residue
   mismatch reported by an FMA pipe, lane-compare mismatch.
@@ -363,12 +368,12 @@ Only what was run is listed; each figure names the command that measured it.
 | DIV class at the top level, dependent chain of single-beat instructions (both configurations) | divide chapter: a link of at most L + 10 (one pass) or 2 L + 12 (two passes) cycles | cycles per link FP64 41 / 38, FP32 27 / 23, FP16 33 / 27, BF16 31 / 23 (division / square root; = L + 9 and 2 L + 11); single instruction, s_cmd beat to response: FP64 45 / 42, FP32 31 / 27, FP16 37 / 31, BF16 35 / 27 | `make test` (top::TestPerfDivLatency) |
 | FMA lane alone with the residue checkers, synthesis (slow corner, post-synthesis) | 400 MHz | 62,931 cells, 7,310 um2, setup WS +169.2 ps (normalizer residue checker; worst datapath register +200.0 ps, S1), TNS 0, hold WS +48.7 ps | `bash syn/run_synth.sh edge ogv_fma_lane` |
 | misc and convert pipe alone (`ogv_misc`, CONFIG 0 parameters, 4 lanes, with the converters' residue checks; RTL of commit 7d6d804, before the four-generation scoreboard), synthesis (slow corner, post-synthesis; flat-port wrapper `syn/wrap/ogv_misc_syn.sv`) | 400 MHz | 104,700 cells, 12,661 um2, setup WS +380.0 ps, TNS 0, hold WS +46.9 ps (worst path: sequencer state to the shared-port read request output; worst register endpoints result-queue entries, +525.4 ps); the first revision with the checks (before a machine check's flags were zeroed): 105,713 cells, +411.9 ps, result queue +640.4 ps; 69,135 cells and +490.9 ps without the checks | `nice -n 10 env NUM_CORES=2 bash syn/run_synth.sh edge ogv_misc_syn` |
-| FP32 FMA kernel, 8 accumulators, 1,000 instructions, CONFIG 0 | >= 15 FMAs/cycle | 15.73 FMAs/cycle (1,017 cycles) | `python dv/tests/top/run.py --config 0 --tests test_perf_fma_kernel` (top::TestPerfFmaKernel, also in `make test`) |
-| the same kernel with the DZ trap enabled (every destination beat saved in the history buffer), CONFIG 0 | no target (printed) | 15.73 FMAs/cycle (1,017 cycles) | `python dv/tests/top/run.py --config 0 --tests test_perf_fma_kernel` (top::TestPerfFmaKernel, also in `make test`) |
+| FP32 FMA kernel, 8 accumulators, 1,000 instructions, CONFIG 0 (traps disabled: every FMA allocated behind an older entry saves its destination beats) | >= 15 FMAs/cycle | 15.73 FMAs/cycle (1,017 cycles; RTL of commit 0215b6a, with the save decision of the commit chapter) | `python dv/tests/top/run.py --config 0 --tests test_perf_fma_kernel` (top::TestPerfFmaKernel, also in `make test`) |
+| the same kernel with the DZ trap enabled (every destination beat saved in the history buffer), CONFIG 0 | no target (printed) | 15.73 FMAs/cycle (1,017 cycles; also on the RTL of commit 0215b6a) | `python dv/tests/top/run.py --config 0 --tests test_perf_fma_kernel` (top::TestPerfFmaKernel, also in `make test`) |
 | dependent FMA issue distance, CONFIG 0 | FP32/FP16/BF16 <= 6, FP64 <= 7 | 6.00 / 6.00 / 6.00 / 7.00 cycles | `python dv/tests/top/run.py --config 0 --tests test_perf_fma_latency` (top::TestPerfFmaLatency, also in `make test`) |
 | dependent MISC chain, cycles per link, CONFIG 0 | misc chapter: MVVV and SGNJX <= 4, CVT <= 7 | MVVV 4, SGNJX 4, CVT FP32 to FP32 7, CVT to an integer 7 (chains alternating two registers); in place 4, 4 and 7 | `python dv/tests/top/run.py --config 0 --tests test_perf_misc_latency` (top::TestPerfMiscLatency, also in `make test`) |
 | issue unit alone, synthesis (slow corner, post-synthesis, main configuration; scoreboard and issue chapter, Timing) | 400 MHz | not met. Issue register, decision from registers, pipe choice from registers (RTL of commit a90c0c7): 93,275 cells, 10,834 um2, setup WS -175.6 ps, TNS -279,188.0 ps, hold WS +46.3 ps (worst path: stage-record slot input through the pipe choice into the pipe-0 queue entries). FMA push register with the decision from `uop_i` (RTL of commit b015cd9): 80,021 cells, 9,217 um2, setup WS -2,185.4 ps, TNS -6,450,452.5 ps, hold WS +46.3 ps. Decision and FMA push in one cycle (unit file from `syn/split_units.tcl`): 75,645 cells, 8,697 um2, setup WS -2,144.5 ps, TNS -6,039,561 ps, hold WS +46.3 ps | `bash syn/run_synth.sh edge ogv_issue_syn` (one-cycle figure: `OGV_FILES=<units>/ogv_issue.v bash syn/run_synth.sh edge ogv_issue`) |
-| FP32 axpy, 100-cycle read latency, CONFIG 0 | >= 85% R beats busy | 88.7% (1,024 R beats in 1,154 cycles, first AR to last R) | `python dv/tests/top/run.py --config 0 --tests test_perf_axpy` (top::TestPerfAxpy, also in `make test`) |
+| FP32 axpy, 100-cycle read latency, CONFIG 0 | >= 85% R beats busy | 88.7% (1,024 R beats in 1,154 cycles, first AR to last R; also on the RTL of commit 0215b6a) | `python dv/tests/top/run.py --config 0 --tests test_perf_axpy` (top::TestPerfAxpy, also in `make test`) |
 | load write wait for a VRF write port, both FMA pipes saturated, CONFIG 0 | - (writeback chapter bound: at most 20 refused cycles; 16 when measured) | longest 12 refused cycles over 64 load beats (153 with the hold tied low on a copy of the RTL) | `python dv/tests/top/run.py --config 0 --tests test_wb_wait` (top::TestWbWait, also in `make test`) |
 | divide and misc write wait for a VRF write port, both FMA pipes saturated, CONFIG 0 | - (writeback chapter bound: at most 20 refused cycles; 16 when measured) | longest 12 refused cycles over 32 divide beats, 12 over 32 misc beats (with the FMA sequencers' hold check tied off on a copy of the RTL the run stopped on the bound checker: divide writer refused more than 16 cycles, the bound then) | `python dv/tests/top/run.py --config 0 --tests test_wb_wait_div_misc` (top::TestWbWaitDivMisc, also in `make test`) |
 | history-buffer bank alone, CONFIG 0 (128 entries, synthesis, slow corner, post-synthesis) | 400 MHz | 11,558 cells (5 `fakeregfile_128x64` macros), 2,966.9 um2, setup WS +1130.9 ps, hold WS +10.5 ps | `bash syn/run_synth.sh edge ogv_commit_hb_bank` |
@@ -399,7 +404,15 @@ them and fails on any other failure. Tests named in the other lists of this
 section pass and are not accepted as failures.
 
 Failing tests:
-- None: every test of `make test` passes.
+- `commit_hb::commit_hb_full`, `commit_hb::commit_hb_flush`,
+  `commit_hb::commit_hb_free` (both configurations): the bench predicts the
+  save decision and the machine check of the commit chapter before its
+  machine-check restore (an FMA without trap enables behind entries that
+  cannot trap expected to get save 0; an MCHECK report and a watchdog
+  expiry expected to give no restore write), while the RTL saves behind
+  every older entry and restores on a machine check (commit chapter,
+  History buffer: save decision; Machine checks). No assertion of the
+  bound checkers fired in these runs.
 
 Features of the specification that this build does not contain:
 - Divide and square root commands are not FMA-pipe commands: they never
@@ -512,14 +525,16 @@ Weaknesses found by tests, probes and review:
   plus 7 cycles (divide and square root chapter, Latency). No throughput is
   specified for the class; overlapping the reads with the recurrence would
   save about a fifth of an FP32 beat.
-- A machine check restores nothing, so an instruction younger than the
-  machine-checked one that wrote its destination before the flush keeps
-  that write although it completes FLUSHED. Seen in a probe (not in the
-  suite): a DIV whose residue check was injected (MCHECK, cause RESIDUE, one
-  residue fault at level 2, as specified) with an independent FMA behind
-  it; the FMA's destination held its result where the reference model keeps
-  the old value. A DIV runs long enough for younger independent work to
-  write, so this is the common case for a DIV machine check.
+- A machine check now restores the history buffer as a trap does, and
+  every instruction allocated behind an older entry saves its writes
+  (commit chapter, Machine checks), but no test of this suite shows that a
+  younger instruction's write before the flush is undone: the reference
+  model holds the destinations of the instructions FLUSHED behind a machine
+  check unspecified (`mcheck_shadow` in `dv/model/model.py`), so the
+  register dumps skip those bytes, and the programming model chapter
+  (machine checks) still calls them unspecified. The case was first seen
+  in a probe: a DIV whose residue check was injected, with an independent
+  FMA behind it that kept its result although it completed FLUSHED.
 - The FMA residue checks do not cover the exponent, sign and special-result
   logic, a far addend's alignment (sticky bit only), the adder, LZA and
   normalizer on beats with a special result, the rounder's exponent rounding
@@ -563,7 +578,8 @@ Weaknesses found by tests, probes and review:
   The retirement's free request, reservation release and clear now reach
   the banks through a register (commit chapter, History buffer: freeing),
   so no path runs from the retirement or the completion-queue head into the
-  banks (unit alone: +742.8 ps). The allocation (`alloc.valid` and the uop)
+  banks (unit alone: +742.8 ps; +852.2 ps on the RTL of commit 0215b6a,
+  `TMPDIR=/tmp NUM_CORES=1 bash syn/run_synth.sh edge ogv_commit_syn`). The allocation (`alloc.valid` and the uop)
   still reaches the bank reservation counts and `alloc.ready` in the same
   cycle. Whether the head-pointer path meets in the whole top is not known
   until the top is synthesized again. The figure is
@@ -704,9 +720,10 @@ Weaknesses found by tests, probes and review:
   the pass timing, not measured. LC_PASSCNT's saturation at 65,535 and a
   clear in the cycle of an increment are asserted by the safety checker
   but not run.
-- The FMA-kernel figure with a trap enabled does not count history-buffer
-  pushes; that every destination beat saves follows from the save rule
-  (the commit and top-level trap tests check saves and restores).
+- The FMA-kernel figures (traps disabled and a trap enabled) do not count
+  history-buffer pushes; which destination beats save follows from the save
+  decision (the commit and top-level trap tests check saves and restores,
+  `ogv_commit_hb_ctl_chk.a_alloc_save` the save bit of every allocation).
 - The testbench memories apply writes in W order, whatever their AWIDs, so
   a store that did not wait for an overlapping older store of another AWID
   (LSU chapter, Write order across IDs) would still leave the right data in

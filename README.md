@@ -405,14 +405,15 @@ section pass and are not accepted as failures.
 
 Failing tests:
 - `commit_hb::commit_hb_full`, `commit_hb::commit_hb_flush`,
-  `commit_hb::commit_hb_free` (both configurations): the bench predicts the
-  save decision and the machine check of the commit chapter before its
-  machine-check restore (an FMA without trap enables behind entries that
-  cannot trap expected to get save 0; an MCHECK report and a watchdog
-  expiry expected to give no restore write), while the RTL saves behind
-  every older entry and restores on a machine check (commit chapter,
-  History buffer: save decision; Machine checks). No assertion of the
-  bound checkers fired in these runs.
+  `commit_hb::commit_hb_free` (both configurations): the bench still
+  predicts a save only behind an entry that may trap (an FMA without trap
+  enables behind entries that cannot trap is expected to get save 0) and no
+  restore on a machine check (an MCHECK report and a watchdog expiry are
+  expected to give no restore write), while the commit chapter's save
+  decision saves behind every older entry and its machine check restores
+  (History buffer: save decision; Machine checks); the RTL follows the
+  chapter. No assertion of the bound checkers fired in these runs
+  (`python dv/tests/commit/run_hb.py`, RTL of commit 0215b6a).
 
 Features of the specification that this build does not contain:
 - Divide and square root commands are not FMA-pipe commands: they never
@@ -775,5 +776,10 @@ Weaknesses found by tests, probes and review:
   a second copy with that assertion removed the bench's own rule check
   fails (an allocation that fits by the rule waits: CONFIG 0 the 12th at
   89 / 110 of 128 entries per bank, CONFIG 1 the 2nd at 8 / 31 of 32).
-  Both copies: `python dv/tests/commit/run_hb.py`. The first-error, reply-hold and
+  Both copies: `python dv/tests/commit/run_hb.py`. Two faults planted in
+  copies of the commit unit (RTL of commit 0215b6a) against its checkers,
+  each run with `python dv/tests/commit/run_hb.py --config 0`: the save
+  decision without the queue occupancy (`save_new = self_mt`) fired
+  `ogv_commit_hb_ctl_chk.a_alloc_save`; the restore skipped for an MCHECK
+  head fired `ogv_commit_chk.a_trap_restored`. The first-error, reply-hold and
   apply checks have not been tried against a planted fault.

@@ -535,7 +535,17 @@ Weaknesses found by tests, probes and review:
   register dumps skip those bytes, and the programming model chapter
   (machine checks) still calls them unspecified. The case was first seen
   in a probe: a DIV whose residue check was injected, with an independent
-  FMA behind it that kept its result although it completed FLUSHED.
+  FMA behind it that kept its result although it completed FLUSHED. Run on
+  the RTL of commit 0215b6a, both configurations, all passing:
+  `python dv/tests/top/run.py --tests` with `test_div_residue_fault`,
+  `test_residue_fault`, `test_ecc_fault`, `test_mcheck_ecc_operand`,
+  `test_mcheck_wdog`, `test_wdog_fault`, `test_axi_timeout`,
+  `test_axi_tmo_recovery`, `test_trap_younger_write`,
+  `test_trap_restore_ecc`, `test_trap_reset_restore`,
+  `test_misc_cvt_residue`, `test_random_mix`, `test_random_mix_div_misc`,
+  `test_perf_fma_kernel`, `test_perf_axpy` (32 simulations), and the commit
+  suite (`python dv/tests/commit/run.py`, 6 tests); the rest of the top
+  suite was not run on it.
 - The FMA residue checks do not cover the exponent, sign and special-result
   logic, a far addend's alignment (sticky bit only), the adder, LZA and
   normalizer on beats with a special result, the rounder's exponent rounding

@@ -367,12 +367,18 @@ Only what was run is listed; each figure names the command that measured it.
 | converter, full volume | >= 100,000 conversions per pair | 4,817,090 conversions over 48 pairs (100,088 to 100,522 per pair), 0 mismatches (629 s; run before slot 1's act_i bit was driven at random for the 64-bit pairs) | `python dv/tests/misc_cvt/run.py --full` (`make test-long`) |
 | DIV class at the top level, dependent chain of single-beat instructions (both configurations) | divide chapter: a link of at most L + 10 (one pass) or 2 L + 12 (two passes) cycles | cycles per link FP64 41 / 38, FP32 27 / 23, FP16 33 / 27, BF16 31 / 23 (division / square root; = L + 9 and 2 L + 11); single instruction, s_cmd beat to response: FP64 45 / 42, FP32 31 / 27, FP16 37 / 31, BF16 35 / 27 | `make test` (top::TestPerfDivLatency) |
 | FMA lane alone with the residue checkers, synthesis (slow corner, post-synthesis) | 400 MHz | 62,931 cells, 7,310 um2, setup WS +169.2 ps (normalizer residue checker; worst datapath register +200.0 ps, S1), TNS 0, hold WS +48.7 ps | `bash syn/run_synth.sh edge ogv_fma_lane` |
-| misc and convert pipe alone (`ogv_misc`, CONFIG 0 parameters, 4 lanes, with the converters' residue checks; RTL of commit 7d6d804, before the four-generation scoreboard), synthesis (slow corner, post-synthesis; flat-port wrapper `syn/wrap/ogv_misc_syn.sv`) | 400 MHz | 104,700 cells, 12,661 um2, setup WS +380.0 ps, TNS 0, hold WS +46.9 ps (worst path: sequencer state to the shared-port read request output; worst register endpoints result-queue entries, +525.4 ps); the first revision with the checks (before a machine check's flags were zeroed): 105,713 cells, +411.9 ps, result queue +640.4 ps; 69,135 cells and +490.9 ps without the checks | `nice -n 10 env NUM_CORES=2 bash syn/run_synth.sh edge ogv_misc_syn` |
+| misc and convert pipe alone (`ogv_misc`, CONFIG 0 parameters, 4 lanes, with the converters' residue checks), synthesis (slow corner, post-synthesis; flat-port wrapper `syn/wrap/ogv_misc_syn.sv`; misc chapter, Timing) | 400 MHz | RTL of commit 8c37353 (four-generation scoreboard): 109,077 cells, 13,150.0 um2, setup WS +339.6 ps, TNS 0, hold WS +46.8 ps (worst path: from a register unnamed in the netlist to the shared-port read request output `rd_req_o`, 1,660.4 ps arrival; by the RTL, through the sequencer's step decode of the head instruction; worst register endpoints `acc_idx_q` +618.9 ps and the result-queue entries +619.4 ps). History, RTL of commit 7d6d804 (before the four-generation scoreboard): 104,700 cells, 12,661 um2, setup WS +380.0 ps, TNS 0, hold WS +46.9 ps (worst path: sequencer state to the shared-port read request output; worst register endpoints result-queue entries, +525.4 ps); the first revision with the checks (before a machine check's flags were zeroed): 105,713 cells, +411.9 ps, result queue +640.4 ps; 69,135 cells and +490.9 ps without the checks | `TMPDIR=/tmp nice -n 10 env NUM_CORES=1 bash syn/run_synth.sh edge ogv_misc_syn` (7d6d804: `NUM_CORES=2`) |
 | FP32 FMA kernel, 8 accumulators, 1,000 instructions, CONFIG 0 (traps disabled: every FMA allocated behind an older entry saves its destination beats) | >= 15 FMAs/cycle | 15.73 FMAs/cycle (1,017 cycles; RTL of commit 0215b6a, with the save decision of the commit chapter) | `python dv/tests/top/run.py --config 0 --tests test_perf_fma_kernel` (top::TestPerfFmaKernel, also in `make test`) |
 | the same kernel with the DZ trap enabled (every destination beat saved in the history buffer), CONFIG 0 | no target (printed) | 15.73 FMAs/cycle (1,017 cycles; also on the RTL of commit 0215b6a) | `python dv/tests/top/run.py --config 0 --tests test_perf_fma_kernel` (top::TestPerfFmaKernel, also in `make test`) |
 | dependent FMA issue distance, CONFIG 0 | FP32/FP16/BF16 <= 6, FP64 <= 7 | 6.00 / 6.00 / 6.00 / 7.00 cycles | `python dv/tests/top/run.py --config 0 --tests test_perf_fma_latency` (top::TestPerfFmaLatency, also in `make test`) |
 | dependent MISC chain, cycles per link, CONFIG 0 | misc chapter: MVVV and SGNJX <= 4, CVT <= 7 | MVVV 4, SGNJX 4, CVT FP32 to FP32 7, CVT to an integer 7 (chains alternating two registers); in place 4, 4 and 7 | `python dv/tests/top/run.py --config 0 --tests test_perf_misc_latency` (top::TestPerfMiscLatency, also in `make test`) |
 | issue unit alone, synthesis (slow corner, post-synthesis, main configuration; scoreboard and issue chapter, Timing) | 400 MHz | not met. Issue register, decision from registers, pipe choice from registers (RTL of commit a90c0c7): 93,275 cells, 10,834 um2, setup WS -175.6 ps, TNS -279,188.0 ps, hold WS +46.3 ps (worst path: stage-record slot input through the pipe choice into the pipe-0 queue entries). FMA push register with the decision from `uop_i` (RTL of commit b015cd9): 80,021 cells, 9,217 um2, setup WS -2,185.4 ps, TNS -6,450,452.5 ps, hold WS +46.3 ps. Decision and FMA push in one cycle (unit file from `syn/split_units.tcl`): 75,645 cells, 8,697 um2, setup WS -2,144.5 ps, TNS -6,039,561 ps, hold WS +46.3 ps | `bash syn/run_synth.sh edge ogv_issue_syn` (one-cycle figure: `OGV_FILES=<units>/ogv_issue.v bash syn/run_synth.sh edge ogv_issue`) |
+| register file alone (`ogv_vrf`, CONFIG 0: 2 banks of 4 lanes, flop arrays; per bank 3 FMA, 1 shared and 1 history read port; 32 SECDED decoders; flat-port wrapper `syn/wrap/ogv_vrf_syn.sv`), synthesis (slow corner, post-synthesis), RTL of commit 8c37353 | 400 MHz | 262,917 cells, 30,061.6 um2, setup WS +1,068.3 ps, TNS 0, hold WS +48.5 ps (worst path: a read port's data register through the SECDED decoder to a shared port's `ce` output; corrected read data at 763.8 ps; register file chapter, Timing) | `bash syn/run_synth.sh edge ogv_vrf_syn` |
+| writeback network alone (`ogv_wb`, CONFIG 0: 2 FMA pipes, load, divide and misc writers, 2 banks of 4 lanes; flat-port wrapper `syn/wrap/ogv_wb_syn.sv`), synthesis (slow corner, post-synthesis), RTL of commit 8c37353 | 400 MHz | 5,093 cells, 616.0 um2, setup WS +781.5 ps, TNS 0, hold WS +49.9 ps (worst path: an FMA write request input through the bank grant, payload select and SECDED encoder to the bank write data output; writeback chapter, Timing) | `bash syn/run_synth.sh edge ogv_wb_syn` |
+| writeback network and register file together (`ogv_wb` and `ogv_vrf` joined by the bank write ports, CONFIG 0; flat-port wrapper `syn/wrap/ogv_vrf_wb_syn.sv`), synthesis (slow corner, post-synthesis), RTL of commit 8c37353 | 400 MHz | 270,480 cells, 30,773.7 um2, setup WS +1,010.4 ps, TNS 0, hold WS +49.9 ps (worst path: the flush input through the grant to the write event output); the bank write into the arrays from the flush input through grant, payload select, encoder and injection XOR: slack +1,146.0 ps (writeback chapter, Timing) | `bash syn/run_synth.sh edge ogv_vrf_wb_syn` |
+| safety manager alone (`ogv_safety`, CONFIG 0, 153 residue ports; flat-port wrapper `syn/wrap/ogv_safety_syn.sv`), synthesis (slow corner, post-synthesis), RTL of commit 8c37353 | 400 MHz | 8,010 cells, 822.1 um2, setup WS +1,011.1 ps, TNS 0, hold WS +52.5 ps (worst path: a residue report input through the lowest-index pick of the residue ports into the first-error register; safety manager chapter, Timing) | `bash syn/run_synth.sh edge ogv_safety_syn` |
+| command front end alone (`ogv_cmd`, CONFIG 0, 16-entry command queue; flat-port wrapper `syn/wrap/ogv_cmd_syn.sv`), synthesis (slow corner, post-synthesis), RTL of commit 8c37353 | 400 MHz | 20,607 cells, 2,833.9 um2, setup WS +1,395.9 ps, TNS 0, hold WS +48.2 ps (worst path: the flush input through the decode advance into the sequence number; worst between registers: queue head through the decode into the output-stage uop, +1,584.9 ps; command front end chapter, Timing) | `bash syn/run_synth.sh edge ogv_cmd_syn` |
+| register block alone (`ogv_regs`, CONFIG 0, `clk` 400 MHz and `pclk` 100 MHz; flat-port wrapper `syn/wrap/ogv_regs_syn.sv`), synthesis (slow corner, post-synthesis), RTL of commit 8c37353 | 400 MHz / 100 MHz | 8,582 cells, 1,190.5 um2, setup WS +1,643.0 ps (`clk`: core status input through the read multiplexer into the reply data register) and +7,792.9 ps (`pclk`), TNS 0, hold WS +47.4 ps; the crossings are not timed (asynchronous clock groups of the SDC; register block chapter, Timing) | `bash syn/run_synth.sh edge ogv_regs_syn` |
 | FP32 axpy, 100-cycle read latency, CONFIG 0 | >= 85% R beats busy | 88.7% (1,024 R beats in 1,154 cycles, first AR to last R; also on the RTL of commit 0215b6a) | `python dv/tests/top/run.py --config 0 --tests test_perf_axpy` (top::TestPerfAxpy, also in `make test`) |
 | load write wait for a VRF write port, both FMA pipes saturated, CONFIG 0 | - (writeback chapter bound: at most 20 refused cycles; 16 when measured) | longest 12 refused cycles over 64 load beats (153 with the hold tied low on a copy of the RTL) | `python dv/tests/top/run.py --config 0 --tests test_wb_wait` (top::TestWbWait, also in `make test`) |
 | divide and misc write wait for a VRF write port, both FMA pipes saturated, CONFIG 0 | - (writeback chapter bound: at most 20 refused cycles; 16 when measured) | longest 12 refused cycles over 32 divide beats, 12 over 32 misc beats (with the FMA sequencers' hold check tied off on a copy of the RTL the run stopped on the bound checker: divide writer refused more than 16 cycles, the bound then) | `python dv/tests/top/run.py --config 0 --tests test_wb_wait_div_misc` (top::TestWbWaitDivMisc, also in `make test`) |
@@ -384,8 +390,10 @@ Only what was run is listed; each figure names the command that measured it.
 | residue error to fault level / fault interrupt | within 8 cycles | 2 / 4 cycles from the checker (both configurations) | `make test` (top::TestResidueFault) |
 | lane-compare mismatch (injected) to fault level / fault interrupt | within 8 cycles | 2 / 4 cycles from the stimulus (the compare cycle C8 of the first pass of beat 0, eight cycles after its launch), every injected case, both configurations | `make test` (top::TestLaneCompare) |
 | lane-compare test against planted faults (each in a copy of the repository, CONFIG 1) | - | 2 of 2 flagged: the written high half taken from the first pass's copy (register file against the model), the compare blind to results (MCHECK response, LC_STATUS and syndrome checks); a compare blind to flags was not planted (no test makes only the flags differ). Four-pass FP16/BF16: 3 of 3 flagged: the one-lane 16-bit compare blind to results (MCHECK response, LC_STATUS, syndrome); the 16-bit half of a pass taken from the copy bit (register file against the model); each unit written from the neighbouring element's pass with one lane (not flagged by the test as it then was, whose only register-file compare came at the end after later cases had overwritten the results; flagged once the test compared the register file after every armed case) | `python dv/tests/top/run.py --config 1 --tests test_lane_compare` on each copy |
+| lane-compare random mix against a planted fault (a copy of the repository, CONFIG 1, RTL of commit 8c37353) | - | 1 of 1 flagged: LC_RESULT.PASSES saturating at 15 (`ogv_fma_lcmp`, the counter's saturation test on bits 3:0 only): `top::TestRandomMixLcmp` (seed 12) fails on LC_RESULT of LMUL 2 to 8 targets (for example 0x8040000f against 0x8040002c), while `top::TestLaneCompare` and `top::TestLaneCompare16` (LMUL 1 targets, at most 8 passes) pass on the copy | `python dv/tests/top/run.py --config 1 --tests test_lane_compare,test_lane_compare_16,test_random_mix_lcmp` on the copy |
 | load control alone (`ogv_lsu_ld_ctl`: scan, burst generator, carried beats, slot table), CONFIG 0, synthesis (slow corner, post-synthesis) | 400 MHz | 50,922 cells, 6,819.8 um2, setup WS +639.8 ps (store-range input to a slot's outstanding-burst counter through the AR load decision), TNS 0, hold WS +48.3 ps | `bash syn/run_synth.sh edge ogv_lsu_ld_ctl` |
 | store AXI side alone (`ogv_lsu_st_axi`: AWID per store, write order across IDs, B per ID), CONFIG 0, synthesis (slow corner, post-synthesis) | 400 MHz | 22,673 cells, 2,650.9 um2, setup WS +643.9 ps (store-range input through the AW load decision to the element-address read port), TNS 0, hold WS +50.5 ps | `bash syn/run_synth.sh edge ogv_lsu_st_axi` |
+| load-store unit alone (`ogv_lsu`: load control and data path with the landing buffer, both index readers, store control with the store-data forwarding, store AXI side, MPU checks; CONFIG 0; flat-port wrapper `syn/wrap/ogv_lsu_syn.sv`; RTL of commit 8c37353), synthesis (slow corner, post-synthesis) | 400 MHz | 134,569 cells (44 macros: landing buffer 24 `fakeregfile_32x46`, store buffer 4 `fakeregfile_64x64`, element-address buffer 16 `fakeregfile_32x46`), 21,183.5 um2, setup WS +567.3 ps, TNS 0, hold WS +7.7 ps (worst path: the store index reader's queue head through the descriptor select, the index slot's written-flag select, the read request and the shared-port selection to the output `sb_st.evt_valid`, 1,432.7 ps against 2,000 ps); store-data forwarding data register +1,341.9 ps (+1,862.1 ps from the bus data inputs), its take (reader state) +875.7 ps, index readers +801.9 / +788.5 ps, worst register endpoint +650.6 ps (`ogv_lsu_st_axi`); per part in the load-store unit chapter, Timing | `bash syn/run_synth.sh edge ogv_lsu_syn` |
 | load stream alone (LSU bench), CONFIG 0 | - | 91.0% aligned, 87.1% unaligned R beats busy | `make test` (lsu::test_throughput, lsu::test_throughput_unaligned) |
 | store-data forwarding alone (LSU bench; the harness drives each result bus) | load-store unit chapter: data in the store buffer the cycle after the bus copy | read event in the bus cycle on each of the 5 buses (CONFIG 0) and 3 buses (CONFIG 1); completion 3 cycles after the bus copy of a store's last beat | `python dv/tests/lsu/run.py --tests test_store_fwd` |
 | random FP32 LMUL-8 gather alone (LSU bench), read latency 100 / 10 cycles | no target (printed) | CONFIG 0: 0.155 / 0.968 elements per cycle (16 / 11 reads in flight); CONFIG 1: 0.039 / 0.306 (4 / 4) | `python dv/tests/lsu/run.py --tests test_gather_throughput` |
@@ -393,7 +401,8 @@ Only what was run is listed; each figure names the command that measured it.
 | safety-monitor configuration, synthesis (RTL of commit 085f92c: the netlist of the gate-level test) | 400 MHz / 100 MHz | 204,907 cells, 28,022 um2, setup WS +67.4 ps, TNS 0, hold WS +1.4 ps (post-synthesis, slow corner); 55 min wall on the loaded 8-core machine | `bash syn/run_synth.sh safety` |
 | safety-monitor configuration, gate-level netlist test in Icarus (netlist of the RTL of commit 085f92c, 204,875 standard-cell instances, ASAP7 RVT cell models and the macro models, no delays) | netlist passes one top-level test; from X, every control output known after reset | both tests pass. X check: 13 of the 15 control outputs X before the first clock edge; from the release of each reset (3 cycles of its clock) 1,030 samples of the 15 control outputs over 64 `clk` cycles, none X or Z. Command sequence (SETVL, 3 loads, MACC, vector-scalar MUL, 2 stores, GETFLAGS, FENCE): 10 responses and 32 stored bytes equal to the reference model, no payload output unknown while its valid is high; 72 cycles from the first command to the end of the check. Icarus compile 13 s, simulation 48 s wall (2 tests, 487 ns simulated) | `make gls` (after `bash syn/run_synth.sh safety`) |
 | safety-monitor configuration, layout unit by unit | routed, 0 DRC, no negative slack WC/BC | units ogv_perf, ogv_safety, ogv_wb, ogv_regs, ogv_cmd: routed, 0 DRC, positive setup and hold slack at WC and BC; ogv_vrf, ogv_commit, ogv_lsu, ogv_fma_pipe, ogv_issue not finished when the run was last read (that run used an earlier revision of the RTL) | `make pnr` |
-| divide lane core alone, synthesis (slow corner, post-synthesis) | 400 MHz | 16,645 cells, 1,956 um2, setup WS +367.9 ps (check cycle: the residue error bit of half 0, from the quotient register), TNS 0, hold WS +48.0 ps (rounders through the one `ogv_fp_round` module with `REG_CHK = 1`); an earlier revision, with `ogv_fp_round_reg` (not re-run on the revision just before this change): 17,199 cells, +397.3 ps (unpack stage), the check cycle's residue error bit +425.3 ps (13,893 cells and +357.4 ps with the rounders' checks unconnected, -291.2 ps with them in the round stage) | `nice -n 10 env NUM_CORES=2 bash syn/run_synth.sh edge ogv_div_lane` |
+| divide lane core alone, synthesis (slow corner, post-synthesis) | 400 MHz | 16,645 cells, 1,956 um2, setup WS +367.9 ps (check cycle: the residue error bit of half 0, from the quotient register), TNS 0, hold WS +48.0 ps (rounders through the one `ogv_fp_round` module with `REG_CHK = 1`); the same figures again on the RTL of commit 8c37353 (`TMPDIR=/tmp nice -n 10 env NUM_CORES=1`); an earlier revision, with `ogv_fp_round_reg` (not re-run on the revision just before this change): 17,199 cells, +397.3 ps (unpack stage), the check cycle's residue error bit +425.3 ps (13,893 cells and +357.4 ps with the rounders' checks unconnected, -291.2 ps with them in the round stage) | `nice -n 10 env NUM_CORES=2 bash syn/run_synth.sh edge ogv_div_lane` |
+| divide and square-root unit alone (`ogv_divsqrt`: unit queue, sequencer, 4 lane cores, completion and fault report; CONFIG 0; flat-port wrapper `syn/wrap/ogv_divsqrt_syn.sv`; RTL of commit 8c37353), synthesis (slow corner, post-synthesis; divide and square root chapter, Timing) | 400 MHz | 81,921 cells, 9,871.7 um2, setup WS +239.4 ps, TNS 0, hold WS +46.2 ps (worst paths: the four lanes' check cycles, from the quotient register through the recurrence residue check to the error bit of half 0, +239.4 to +278.1 ps; sequencer: input to output +886.2 ps, register to `wr_wdata_o` +774.9 ps) | `TMPDIR=/tmp nice -n 10 env NUM_CORES=1 bash syn/run_synth.sh edge ogv_divsqrt_syn` |
 | main configuration, synthesis (RTL of commit c5606a2: history buffer in, before the divide, misc, residue, lane-compare and indexed-access changes) | 400 MHz | 848,752 cells, 107,322 um2, setup WS -438.2 ps, TNS -270,106.5 ps, hold WS -1.9 ps (post-synthesis, slow corner; not met: see known issues) | `make synth` |
 
 ## Known issues
@@ -495,14 +504,22 @@ Weaknesses found by tests, probes and review:
   the netlist of the RTL of commit 085f92c only (before the four-generation
   scoreboard and the 16-bit lane-compare diagnostic); the call from
   `make pnr` has not been run.
-- Store-data forwarding: the match of the result buses (five in the
-  edge-inference configuration, 256-bit AND-OR select into the data
-  register) and the take, which depends on the shared read port's grant of
-  the index reader, have not been synthesized or timed. A bus copy that
-  arrives in a cycle the index reader of an indexed store is granted the
-  store's read port is not taken (one read event per cycle); the beat then
-  comes from a later copy or the VRF. That case is arranged by no test
-  (load-store unit chapter, Verification).
+- Store-data forwarding: a bus copy that arrives in a cycle the index
+  reader of an indexed store is granted the store's read port is not taken
+  (one read event per cycle); the beat then comes from a later copy or the
+  VRF. That case is arranged by no test (load-store unit chapter,
+  Verification).
+- The load-store unit is timed alone (`bash syn/run_synth.sh edge
+  ogv_lsu_syn`, load-store unit chapter, Timing) against the flow's I/O
+  budget of 20% of the period on every port, not with its neighbours. Its
+  read events (`sb_ld.evt_*`, `sb_st.evt_*`) leave at up to 1,432.7 ps and
+  `st_rd.req` at 1,344.4 ps, while the issue unit's run takes the read
+  events as inputs at 500 ps; the register file grants a shared read port
+  in the request cycle, and the grant feeds the LSU's take and read events
+  in the same cycle (about 220 ps to the event outputs). The chain from the
+  LSU's shared-port request through the register file's arbiter and the
+  LSU's take to the scoreboard's read counts has not been timed: only a
+  synthesis of the whole top would time it.
 - Loads are written to the register file in program order; their wait for a
   VRF write port is bounded (20 refused cycles, shared with the divide and
   misc writers; 16 before the four-pass lane-compare diagnostic of
@@ -574,6 +591,26 @@ Weaknesses found by tests, probes and review:
 - The residue logic takes the lane from 42,679 to 62,931 cells and its worst
   setup slack from +351.3 ps to +169.2 ps (a residue checker; the worst
   datapath register is at +200.0 ps) in the stand-alone lane synthesis.
+- Divide unit and misc and convert pipe are timed alone only
+  (`bash syn/run_synth.sh edge ogv_divsqrt_syn`, `... edge ogv_misc_syn`,
+  RTL of commit 8c37353): both meet 400 MHz (setup WS +239.4 ps and
+  +339.6 ps) with the SDC's 20% I/O budgets on every port; neither has been
+  timed inside the whole design on this RTL. The misc pipe's shared-port
+  read request `rd_req_o` leaves the unit at 1,660.4 ps; the register file
+  grants in the request cycle, and the pipe uses the grant in that cycle
+  (up to 325.5 ps into its registers, 63.6 ps to its read event, which the
+  scoreboard counts in the same cycle), so request, arbitration and grant
+  form one path across units that the unit runs split at the budgets: by
+  these figures about 500 ps remain for the register file's slot decode and
+  arbitration before placement, and less for the scoreboard's count of the
+  read event (misc chapter, Timing). The divide unit's request arrives at
+  998.9 ps at worst (from the scoreboard input at its 500 ps budget).
+- The divide unit's tightest path is the lanes' check cycle (recurrence
+  residue check into the error bit): +239.4 ps inside the unit against
+  +367.9 ps in the lane synthesized alone on the same RTL (the larger
+  netlist maps the same residue trees into a longer chain), about 10% of
+  the period before placement and wiring (divide and square root chapter,
+  Timing).
 - Main configuration misses 400 MHz after synthesis (`make synth`, RTL of
   commit c5606a2): setup WS -438.2 ps, TNS -270,106.5 ps. The worst paths
   are the issue decision (from the front end's registered uop through the
@@ -651,16 +688,14 @@ Weaknesses found by tests, probes and review:
   that faults earlier completes with its access fault.
 - The carried boundary beat of consecutive unit-stride loads (LSU chapter,
   Loads) serves two streams and eight claimed beats in flight; a third
-  interleaved unaligned stream reads the shared beat again. Its lookup is on
-  the AR load path (timed inside `ogv_lsu_ld_ctl` alone, see the results
-  table, as the write-order compares inside `ogv_lsu_st_axi`); the read
-  stage's carried-beat multiplexer in `ogv_lsu_ld_data` has not been timed. Its
+  interleaved unaligned stream reads the shared beat again. Its lookup on
+  the AR load path and the read stage's carried-beat multiplexer in
+  `ogv_lsu_ld_data` are timed in the whole unit (`bash syn/run_synth.sh
+  edge ogv_lsu_syn`: +822.0 ps in the carried beats, +1,542.3 ps through
+  the multiplexer; load-store unit chapter, Timing). Its
   store-acknowledge rule is tested by `lsu::test_carry_order` only (the
   other memories read at R time, so a stale carried beat would not show
   there).
-- The index readers and the element-address queue and buffer have not been
-  synthesized or timed; the scan's check stage now also selects the indexed
-  element address.
 - The random mix with gathers and scatters has been run on the quick seeds
   and on one long-run seed per configuration (`run.py --long` seeds 41 and
   42, 2,000 commands); the other long-run seeds have not been run with it.
@@ -668,6 +703,18 @@ Weaknesses found by tests, probes and review:
   data is not written back.
 - The VRF macros' behaviour on a read and a write of the same address in one
   cycle is assumed to return the old word (safety-monitor configuration).
+- The register file, writeback network, command front end, safety
+  manager and register block each meet 400 MHz alone after synthesis
+  (results table, RTL of commit 8c37353), against the SDC's budget of 20%
+  of the period on every port; the paths they share with their neighbours
+  are timed together only for the bank write (`ogv_vrf_wb_syn`: writeback
+  network and register file, from the writers' inputs at 500 ps into the
+  arrays, slack +1,146.0 ps). The writers' registers in front of the write
+  request, the round trip of a shared read port's request and grant
+  between a client and the register file's arbiter, and the FMA operand
+  stage behind the VRF read data (763.8 ps after the clock) are timed in
+  no unit run; only a synthesis of the whole design covers them. The
+  figures are post-synthesis, without placement or wires.
 - Layout is checked unit by unit, each against its own I/O budget of 20% of
   the period; the paths between units are not laid out together.
 - The history-buffer bench (`dv/tests/commit/run_hb.py`) checks the
@@ -705,8 +752,11 @@ Weaknesses found by tests, probes and review:
   cannot fire in these runs.
 - History buffer: only one buffer bank has been synthesized and timed
   alone (post-synthesis, measured results); the allocation-time fit check
-  on the issue-to-commit ready path, the commit unit with both banks and the
-  VRF's fifth read port have not been timed. The history read in the safety-monitor
+  on the issue-to-commit ready path and the commit unit with both banks
+  have not been timed; the VRF's fifth (history) read port has been timed
+  only in the register file alone (main configuration, flop arrays: write
+  address to its read register, slack +1,471.7 ps), not with the macros of
+  the safety-monitor configuration. The history read in the safety-monitor
   configuration relies on the same old-word assumption as the VRF macros.
 - A watchdog expiry of a front-end stall completes the command MCHECK only
   when its uop is held in the front end's output stage; a command whose
@@ -721,16 +771,37 @@ Weaknesses found by tests, probes and review:
   tail merge after it (a fault there is common to both copies). The compare also runs on lanes wholly past VL (both copies
   have the same inputs). The data injection acts on the result at the
   writeback stage, so it does not exercise a fault inside a lane.
-- Lane-compare diagnostic: only `top::TestLaneCompare` arms it, one
-  instruction at a time after the unit drained, each followed by one
-  dependent FMA; no random mix arms it, so a diagnosed four-pass FP16/BF16
-  instruction among other traffic in both pipes (write order, WAW behind
-  its 14-cycle write, writeback holds) rests on the sequencer's and pipe's
-  checkers and on reasoning, not on a test. The dependent distances of a
-  diagnosed instruction (8 FP32, 9 FP64, 12 FP16/BF16) are derived from
-  the pass timing, not measured. LC_PASSCNT's saturation at 65,535 and a
-  clear in the cycle of an increment are asserted by the safety checker
-  but not run.
+- Lane-compare diagnostic in traffic: `top::TestRandomMixLcmp` arms it at
+  random points of the random mix (FMAs of every format, widening FP16/BF16,
+  loads, stores, gathers, scatters, DIV, MISC), with a TARGET 3 flip on
+  about one target in four. Before each arming it waits until the FMA
+  command before the arming point has been allocated at issue (it counts
+  the `alloc` handshake of `ogv_top`, an internal signal; a count that
+  does not match the commands sent fails the test) and until the last
+  diagnostic's registers have been read, so diagnostics never overlap and
+  arming while one runs (ignored, registers chapter) is tested by no test.
+  Older commands are in flight at only some of the armings, and widening
+  targets are few: on seeds 11, 21, 31, 41, 51 (CONFIG 0) and 12 to 52
+  (CONFIG 1), `python dv/tests/top/run.py --config N --seed S --tests
+  test_random_mix_lcmp` on the RTL of commit 8c37353, older FMA responses
+  were outstanding at 27 of 84 armings in CONFIG 0 and 3 of 96 in CONFIG 1,
+  with 3 and 9 widening targets and 21 and 17 injected mismatches. The mix
+  has no trap enables and no read errors: a diagnosed instruction with a
+  trapping element is tested by no test, one flushed by an older trap only
+  by `top::TestLaneCompare`. Every flip lands on the first pass of beat 0
+  (a mismatch on a later beat or pass is not arranged); the fault latency
+  is measured by the directed lane-compare tests only. The dependent
+  distances of a diagnosed instruction (8 FP32, 9 FP64, 12 FP16/BF16) are
+  derived from the pass timing, not measured. LC_PASSCNT's saturation at
+  65,535 and a clear in the cycle of an increment are asserted by the
+  safety checker but not run.
+- `top::TestRandomMixLcmp` has been run on the quick command count only
+  (400 mix commands; 76 to 182 s per simulation in CONFIG 0 and 49 to 89 s
+  in CONFIG 1 on the loaded 8-core machine; `top::TestRandomMixDivMisc`
+  took 84 and 35 s there in another run: the register accesses and the
+  waits before each arming cost the difference); `run.py --long`
+  (2,000 commands, 19 more seeds per configuration) has not been run with
+  it.
 - The FMA-kernel figures (traps disabled and a trap enabled) do not count
   history-buffer pushes; which destination beats save follows from the save
   decision (the commit and top-level trap tests check saves and restores,

@@ -472,6 +472,22 @@ test_mcheck_ecc_operand  uncorrectable VRF word on an FMA operand: MCHECK
                          SAF_CNT count, registers except the unspecified
                          destinations; a reader of the word flushed by an
                          older trap counts at most once
+test_mcheck_restore_div  a division with an injected residue error (MCHECK
+                         RESIDUE) and an independent FMA and load behind it
+                         that write before ``ctl.flush`` (VRF write ports):
+                         both FLUSHED, both destinations back at their old
+                         values (the model's) after CLRTRAP; traps disabled
+                         and OF enabled; the residue counted once
+test_mcheck_restore_ecc  an LMUL-8 FMA reading an uncorrectable word (MCHECK
+                         ECC_UE) with two independent LMUL-1 FMAs behind it
+                         that write before ``ctl.flush``: FLUSHED, their
+                         destinations back at the old values; traps
+                         disabled and OF enabled; one ECC_UE count
+test_mcheck_restore_wdog a load stalled past WDOG_LIMIT (MCHECK WATCHDOG)
+                         with two independent FMAs behind it that write
+                         long before the expiry: FLUSHED, destinations back
+                         at the old values after the late data drained; one
+                         watchdog count
 test_axi_tmo_recovery    AXI read timeout and the programming model's
                          recovery: late data (CLRTRAP, then more loads than
                          read slots) and a lost burst (reset of the block,
@@ -618,10 +634,16 @@ responses, ``ctl.flush``, the store path's read events (``sb_st``) and the
 VRF bank write ports (``env/ogv_bus_watch.py``), and fail when a scenario's timing
 precondition did not hold. After a machine check the model holds the
 destinations of the machine-checked instruction and of the writers flushed
-behind it unspecified (no rollback): those bytes are not compared, and a test
-that reads them is reported as defective. A machine check whose timing only
-the test knows (watchdog, AXI timeout) is arranged in the model before the
-command is sent.
+behind it unspecified: those bytes are not compared by the register dump,
+and a test that reads them is reported as defective. The commit chapter
+restores the younger writers on a machine check (Machine checks), so only
+the machine-checked instruction's own destination is unspecified there; the
+machine-check rollback tests (``test_mcheck_restore_*``,
+``env/ogv_mcheck_base.py``) compare the flushed writers' destinations with
+the old values the model keeps in its register contents, and check on the
+VRF write ports that every younger writer wrote a beat before
+``ctl.flush``. A machine check whose timing only the test knows (watchdog,
+AXI timeout) is arranged in the model before the command is sent.
 
 Fault figures measured with ``python dv/tests/top/run.py --tests
 test_ecc_fault,test_wdog_fault,test_axi_timeout`` (both configurations, seeds

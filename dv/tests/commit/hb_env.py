@@ -11,8 +11,13 @@ cycle) and an always-ready response sink. Issue follows the front end's
 flush rules (a held uop and every later one become FLUSHED shortcuts until a
 CLRTRAP; a CLRTRAP waits for an empty queue). It records every allocation with
 its tag and save bit (``hb.save`` of its index in the cycle after the
-allocation), every restore write (cycle, bank, slot, word), every
-response, the flush cycles and the alloc.ready trace."""
+allocation), the retirement cycle of every OK retirement (the cycle before
+its ``ctl.commit_valid`` pulse, which the chapter registers), every restore
+write (cycle, bank, slot, word), every response, the flush cycles and the
+alloc.ready trace. ``exp_save()`` predicts an allocation's save bit from the
+chapter's save decision alone: the instruction may trap, or the completion
+queue holds an entry in the allocation cycle (one that retires in that cycle
+counts)."""
 
 import collections
 import os
@@ -31,11 +36,11 @@ from commit_model import predict_tag  # noqa: E402
 from ogv_records import CPL_FIELDS, UOP_FIELDS, check_width, pack, unpack_rsp, width  # noqa
 from secded_ref import encode as secded  # noqa: E402
 
-UNIT_NONE, UNIT_FMA, UNIT_LOAD, UNIT_STORE = 0, 1, 4, 5
+UNIT_NONE, UNIT_FMA, UNIT_DIV, UNIT_MISC, UNIT_LOAD, UNIT_STORE = 0, 1, 2, 3, 4, 5
 CLS_CFG, CLS_FMA, CLS_LOAD, CLS_STORE = 0, 1, 4, 5
 ST_OK, ST_TRAP, ST_MCHECK, ST_FLUSHED = 0, 1, 2, 3
 CLRTRAP = 3
-C_FP, C_LOAD_SLVERR, C_ECC_UE, C_WATCHDOG = 2, 6, 10, 12
+C_FP, C_LOAD_SLVERR, C_ECC_UE, C_RESIDUE, C_WATCHDOG = 2, 6, 10, 11, 12
 GEOM = {0: dict(nfma=2, cq=16, hbd=128, nl=4, bpr=2),   # architecture chapter,
         1: dict(nfma=1, cq=4, hbd=32, nl=1, bpr=2)}     # configuration table
 NB = 2
@@ -281,6 +286,13 @@ class HbEnv:
                 rec["cycle"] = c
                 self.allocs.append(rec)
                 self.alloc_cur = None
+            if int(d.ctl_commit_valid.value):
+                # registered broadcast: the retirement was in the cycle before
+                ctag = int(d.ctl_commit_tag.value)
+                mine = [r for r in self.allocs if r["tag"] == ctag and "retire" not in r]
+                if self.check(mine, f"cycle {c}: commit_valid for tag 0x{ctag:02x}, "
+                                    f"no such entry allocated"):
+                    mine[0]["retire"] = c - 1
             if int(d.ctl_flush.value):
                 self.flushes.append(c)
             rv = int(d.hb_rst_valid.value)
@@ -293,6 +305,64 @@ class HbEnv:
                 self.rsps.append((c, unpack_rsp(int(d.m_rsp_tdata.value))))
             if int(d.hb_ue_valid.value):
                 self.hb_ue.append(c)
+
+    # ------------------------------------------------------ save decision
+    @staticmethod
+    def may_trap(u):
+        """The chapter's may-trap rule, from the allocated uop alone: an FMA,
+        DIV or MISC instruction with a trap enable, a load or a store, or an
+        illegal command (pre_status ST_TRAP)."""
+        if u.get("pre_status") == ST_TRAP:
+            return True
+        if u["unit"] in (UNIT_LOAD, UNIT_STORE):
+            return True
+        return u["unit"] in (UNIT_FMA, UNIT_DIV, UNIT_MISC) and u.get("trap_en", 0) != 0
+
+    def held(self, o, c):
+        """True when entry o is in the completion queue in cycle c (allocated
+        before c and retiring in c or later), False when it is not, None when
+        the bench cannot tell (a retirement without commit_valid whose
+        response came after c)."""
+        if o["cycle"] is None or o["cycle"] >= c:
+            return False
+        if "retire" in o:
+            return o["retire"] >= c
+        rc, _ = self.rsp_of(o)
+        if rc is None:
+            return True
+        return None if rc > c else False
+
+    def exp_save(self, rec):
+        """The chapter's save decision for an allocated rec: 1 when it may trap
+        or the queue holds an entry in its allocation cycle (an entry retiring
+        in that cycle counts), 0 when neither, None when the bench cannot tell.
+        Call it once the entries allocated before rec have retired or the
+        cycle after rec's allocation has been sampled."""
+        if self.may_trap(rec["uop"]):
+            return 1
+        seen = [self.held(o, rec["cycle"]) for o in self.allocs if o is not rec]
+        if any(h is True for h in seen):
+            return 1
+        return None if any(h is None for h in seen) else 0
+
+    def check_save(self, rec, label):
+        """Check rec's save bit against exp_save(); returns the bit the bench
+        acts on: 1 only when the prediction and the design both say 1 (the
+        writeback network pushes on the design's bit; a push the design did not
+        reserve for would stop the simulation on the checker instead of
+        failing this check)."""
+        exp = self.exp_save(rec)
+        rec["exp_save"] = exp
+        if exp is None:
+            return rec["save"]
+        self.check(rec["save"] == exp,
+                   f"{label}: uop {rec['n']} allocated in cycle {rec['cycle']}: save "
+                   f"{rec['save']}, expected {exp} (may trap {int(self.may_trap(rec['uop']))}, "
+                   f"entries held {self.held_count(rec)})")
+        return int(exp == 1 and rec["save"] == 1)
+
+    def held_count(self, rec):
+        return sum(1 for o in self.allocs if o is not rec and self.held(o, rec["cycle"]))
 
     # ------------------------------------------------------------ helpers
     async def cycles(self, n):
@@ -343,6 +413,33 @@ class HbEnv:
                            f"{len(exp)} (youngest first); first difference at write {first}: "
                            f"got slot {got[first][0] if first < len(got) else None}, expected "
                            f"slot {exp[first][0] if first < len(exp) else None}")
+
+    def check_restore_mcheck(self, own, younger, t0, t1, label):
+        """The restore writes in cycles [t0, t1] after a machine check: per bank
+        in reverse push order (youngest first), every push of the younger
+        instructions (younger) and any of the machine-checked instruction's own
+        pushes (own: its destination is unspecified, whichever the buffer
+        holds), nothing else. Pushes are (cycle, bank, slot, tag, word)."""
+        allp = sorted(own + younger, key=lambda p: p[0])
+        ykeys = {(p[2], p[4]) for p in younger}
+        for b in range(NB):
+            order = [(s, w) for _, bank, s, _, w in allp if bank == b][::-1]
+            got = [(s, w) for c, bank, s, w in self.restores if bank == b and t0 <= c <= t1]
+            k = 0
+            for i, x in enumerate(got):
+                while k < len(order) and order[k] != x:
+                    k += 1
+                if k == len(order):
+                    self.error(f"{label}: bank {b}: restore write {i} (slot {x[0]}) is not the "
+                               f"next entry of the machine-checked or a younger instruction "
+                               f"in youngest-first order")
+                    break
+                k += 1
+            lost = [s for s, w in order if (s, w) in ykeys and (s, w) not in got]
+            self.check(not lost, f"{label}: bank {b}: {len(lost)} of "
+                                 f"{sum(1 for x in order if x in ykeys)} entries of younger "
+                                 f"instructions not restored (first slot "
+                                 f"{lost[0] if lost else None})")
 
     def finish(self, name):
         assert not self.errors, f"{name}: {len(self.errors)} errors; first: {self.errors[0]}"

@@ -4,10 +4,14 @@ chapter, Trap sequence and Machine checks). A traps with a large restore
 (the save of a write granted the cycle before the flush) and must be
 restored first; during the restore issue keeps allocating (ordinary uops
 and FLUSHED shortcuts: all must complete FLUSHED) and the units send
-reports for the younger entries (ignored). Then an instruction reports a
-machine check (ECC_UE) after pushing entries: MCHECK response, no restore
-write at all. Then the watchdog pulses while an instruction with pushed
-entries is at the head: MCHECK with cause WATCHDOG (the load never reports), and no restore."""
+reports for the younger entries (ignored). Then an instruction alone in
+the queue reports a machine check (ECC_UE) after pushing entries: MCHECK
+response; the restore writes, if any, are its own entries youngest-first
+(its destination is unspecified; nothing younger to restore). Then the
+watchdog pulses while an instruction with pushed entries is alone at the
+head: MCHECK with cause WATCHDOG (the load never reports), and likewise
+only its own entries, if any, restored. The younger instructions of a
+machine check are restored in commit_hb_mcheck."""
 
 import cocotb
 
@@ -57,25 +61,31 @@ async def commit_hb_flush(dut):
     env.restores.clear()
     m = env.alloc(env.uop("fma", vd=8, lmul=1, trap_en=4))
     await env.wait_allocated(m)
+    n1 = len(env.pushed)
     t = env.cycle + 2
     for k, s in enumerate(env.slots(m)):
         env.push(t + k // 2, m, s)
     env.report(t + 6, m, mcheck=1, cause=C_ECC_UE)
     await env.wait_for(lambda: env.rsp_of(m)[1] is not None, 300, "the MCHECK response")
-    env.check_rsp(m, ST_MCHECK, C_ECC_UE, label="machine check")
-    env.check(not env.restores, f"machine check: {len(env.restores)} restore writes, expected 0")
+    t_m = env.check_rsp(m, ST_MCHECK, C_ECC_UE, label="machine check")
+    env.check_restore_mcheck(env.pushed[n1:], [], 0, t_m or 0, "machine check")
+    env.check(all(x[0] < (t_m or 0) for x in env.restores),
+              "machine check: a restore write at or after the MCHECK response")
     clr = env.alloc(env.uop("clrtrap"))
     await env.wait_for(lambda: env.rsp_of(clr)[1] is not None, 300, "CLRTRAP")
     # watchdog: the head completes MCHECK WATCHDOG whatever it reports later
     env.restores.clear()
     w = env.alloc(env.uop("load", vd=4, lmul=1))
     await env.wait_allocated(w)
+    n2 = len(env.pushed)
     t = env.cycle + 2
     for k, s in enumerate(env.slots(w)):
         env.push(t + k // 2, w, s)
     env.wdog.add(t + 8)  # the load never reports (its data does not come)
     await env.wait_for(lambda: env.rsp_of(w)[1] is not None, 300, "the watchdog MCHECK")
     await env.cycles(40)
-    env.check_rsp(w, ST_MCHECK, C_WATCHDOG, label="watchdog")
-    env.check(not env.restores, f"watchdog: {len(env.restores)} restore writes, expected 0")
+    t_w = env.check_rsp(w, ST_MCHECK, C_WATCHDOG, label="watchdog")
+    env.check_restore_mcheck(env.pushed[n2:], [], 0, t_w or 0, "watchdog")
+    env.check(all(x[0] < (t_w or 0) for x in env.restores),
+              "watchdog: a restore write at or after the MCHECK response")
     env.finish("commit_hb_flush")

@@ -3,16 +3,18 @@ reservation, freeing). A long stream of FMAs (trap enable or not, LMUL 1 to
 8) and loads, each pushing one entry per destination beat when its save bit
 is predicted and reporting OK after a random delay: the buffer never stalls
 issue for good (every instruction allocates and commits OK), nothing is
-restored, and the save bit of every allocation is the bench's prediction:
-the instruction may trap (a load, or an FMA with a trap enable), or an older
-instruction still in the queue may trap (a load or a trap-enabled FMA whose
-report has not been seen before the allocation cycle: its may-trap state
-ends with the cycle its report is seen, so a report in the allocation cycle
-still counts). The pushes follow the predicted bit, not the design's. At the
-end an instruction traps: only its own entries are restored, none of the
-committed instructions'. Before some non-trapping FMAs the bench waits for
-the older may-trap instructions' reports (or for every older response) so
-that both save values occur; the test fails when one of them never does."""
+restored, and the save bit of every allocation is the bench's prediction
+(exp_save): the instruction may trap (a load, or an FMA with a trap
+enable), or the completion queue holds an entry in the allocation cycle
+(any older instruction may take a machine check; an entry retiring in that
+cycle counts). The pushes follow the predicted bit where the design's
+agrees (the writeback network pushes on the design's bit; a disagreement is
+already an error). At the end an instruction traps: only its own entries
+are restored, none of the committed instructions'. Before some
+non-trapping FMAs the bench waits for the older may-trap instructions'
+reports (the queue still holds entries: save 1) or, half the time, for
+every older response (the queue is empty: save 0), so that both save
+values occur; the test fails when one of them never does."""
 
 import cocotb
 
@@ -43,17 +45,12 @@ async def commit_hb_free(dut):
         r["may"] = kind == "load" or bool(en)
         if not await env.wait_allocated(r, limit=500):
             break
-        older = [o["n"] for o in recs if o["may"] and o.get("report_cycle", r["cycle"])
-                 >= r["cycle"]]
-        r["exp_save"] = int(r["may"] or bool(older))
         recs.append(r)
-        env.check(r["save"] == r["exp_save"],
-                  f"uop {k} ({kind}, trap enable {en}, allocated in cycle {r['cycle']}): "
-                  f"save {r['save']}, expected {r['exp_save']} (older may-trap uops "
-                  f"{older[:4]})")
-        n_save[r["exp_save"]] += 1
+        saves = env.check_save(r, f"uop {k} ({kind}, trap enable {en})")
+        if r["exp_save"] is not None:
+            n_save[r["exp_save"]] += 1
         t = env.cycle + rng.randint(1, 6)
-        if r["exp_save"]:
+        if saves:
             for s in env.slots(r):
                 env.push(t + rng.randint(0, 3), r, s)
             t += len(env.slots(r))

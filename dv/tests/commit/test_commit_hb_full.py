@@ -5,8 +5,12 @@ while nothing commits. Then the buffer is held full although the queue has
 room: the second instruction pushes its entries before the first, the first
 commits (its entries are freed but stay behind the second's live ones), and
 a new allocation must wait until the second commits too (the head passes
-every freed entry). With traps disabled and nothing that may trap in the
-queue, FMAs get save bit 0 and stream through without reserving."""
+every freed entry). Last, a stream of FMAs without trap enables (nothing in
+it may trap, none pushes): the first, allocated into the empty queue, gets
+save bit 0; every one allocated while the queue holds an entry gets save 1
+(any older instruction may take a machine check), one allocated into an
+empty queue again gets 0 (the bench's rule, exp_save); all stream through
+and commit OK (a queue of LMUL-8 reservations fits the buffer)."""
 
 import cocotb
 
@@ -51,13 +55,25 @@ async def commit_hb_full(dut):
     for r in recs + [extra]:
         env.check_rsp(r, 0, label="full")
     env.check(not env.restores, f"{len(env.restores)} restore writes without a trap")
-    # traps disabled, nothing that may trap: save 0, no reservation
+    # traps disabled, nothing that may trap: save 1 behind an older entry,
+    # save 0 only into an empty queue
+    await env.cycles(10)
     quiet = [env.alloc(env.uop("fma", vd=8 * (k % 4), lmul=3)) for k in range(3 * env.cq)]
     for k, r in enumerate(quiet):
-        await env.wait_allocated(r)
+        await env.wait_allocated(r, limit=400)
         env.report(env.cycle + 3, r)
     await env.wait_for(lambda: env.rsp_of(quiet[-1])[1] is not None, 400, "quiet stream")
-    env.check(all(r["save"] == 0 for r in quiet),
-              f"{sum(r['save'] for r in quiet)} FMAs without trap enables got save 1 with "
-              f"nothing in the queue that may trap")
+    await env.cycles(10)
+    alone = env.alloc(env.uop("fma", vd=0, lmul=3))
+    await env.wait_allocated(alone)
+    env.report(env.cycle + 3, alone)
+    await env.wait_for(lambda: env.rsp_of(alone)[1] is not None, 100, "the last FMA")
+    exp = []
+    for r in quiet + [alone]:
+        env.check_save(r, "quiet stream")
+        exp.append(r["exp_save"])
+        env.check_rsp(r, 0, label="quiet stream")
+    dut._log.info("commit_hb_full: quiet stream save bits predicted %s", exp)
+    env.check(exp[0] == 0 and exp[-1] == 0 and exp.count(1) > env.cq,
+              f"bench error: the quiet stream lacks the intended save values ({exp})")
     env.finish("commit_hb_full")

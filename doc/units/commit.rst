@@ -422,8 +422,9 @@ test                 what
 commit_hb_full       HBD / (LMUL x BPR / 2) LMUL-8 reservations fit and the
                      next allocation waits; freed entries behind a younger
                      instruction's live ones keep issue waiting until that
-                     instruction commits; FMAs without trap enables and
-                     nothing that may trap get save 0 and never wait
+                     instruction commits; FMAs without trap enables get
+                     save 0 only when allocated into an empty queue, save
+                     1 behind an older entry, and stream through
 commit_hb_restore    a trap restores, per bank, exactly the live entries of
                      the trapping and younger instructions in reverse push
                      order (slots and raw words), none of a committed one's,
@@ -432,11 +433,23 @@ commit_hb_restore    a trap restores, per bank, exactly the live entries of
                      with the trap's element, reported once on ``hb_ue``
 commit_hb_flush      a push in the flush cycle is restored first; allocations
                      and reports during the restore end FLUSHED and are
-                     ignored; an MCHECK report and a watchdog expiry give
-                     MCHECK with no restore write
+                     ignored; an MCHECK report and a watchdog expiry of an
+                     instruction alone in the queue give MCHECK, restoring
+                     at most its own entries, youngest-first
+commit_hb_mcheck     an MCHECK head (report with the mcheck bit, RESIDUE or
+                     ECC_UE, or a watchdog expiry) with three younger
+                     instructions behind it: the younger ones have save 1,
+                     every younger entry is restored youngest-first (also a
+                     push in the flush cycle) before the MCHECK response,
+                     the head's own entries in their place or left out,
+                     none of an older committed one's; an uncorrectable
+                     restored word is reported once on ``hb_ue`` and the
+                     response keeps the head's cause
 commit_hb_free       300 instructions push, commit OK and free their entries
-                     with no restore and no lasting stall; a final trap
-                     restores only its own entries
+                     with no restore and no lasting stall; every save bit
+                     as the save decision predicts (the bench reads the
+                     retirement cycle from ``ctl.commit_valid``); a final
+                     trap restores only its own entries
 commit_hb_odd        odd ``dst_beats`` with a save: bank 1 is filled behind a
                      younger live entry, then each trap-enabled FMA with odd
                      beats is accepted or waits as ``ceil`` / ``floor`` per

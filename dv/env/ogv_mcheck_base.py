@@ -58,15 +58,17 @@ class OgvMcheckRollback(OgvResidueTest, OgvTrapBase):
         """Memory that a younger load reads: patterns of [16, 32)."""
         self.set_memory(addr, pack(self.patterns(nbytes // 4, NEW_EXP, salt), 32))
 
-    def check_wrote_before_flush(self, label, writers):
-        """writers: {name: (register, registers)}. Each wrote a beat of its
-        destination before the first ctl.flush since the last watch.clear()."""
+    def check_wrote_before_flush(self, label, writers, required=None):
+        """writers: {name: (register, registers)}. Each writer named in
+        required (default: all) wrote a beat of its destination before the
+        first ctl.flush since the last watch.clear()."""
         fl = self.watch.flushes
         if not self.check_precondition(len(fl) == 1, f"{label}: {len(fl)} ctl.flush pulses, "
                                                      f"expected 1"):
             return
         late = [name for name, (reg, n) in writers.items()
-                if not self.watch.writes_to(set(self.group_slots(reg, n)), hi=fl[0])]
+                if (required is None or name in required)
+                and not self.watch.writes_to(set(self.group_slots(reg, n)), hi=fl[0])]
         counts = {name: len(self.watch.writes_to(set(self.group_slots(r, n)), hi=fl[0]))
                   for name, (r, n) in writers.items()}
         self.logger.info(f"{label}: flush in cycle {fl[0]}; beats written before it {counts}")
@@ -98,16 +100,17 @@ class OgvMcheckRollback(OgvResidueTest, OgvTrapBase):
         await self.reg_write(C.REG_SAF_CNT0 + 4 * src, 0)
         await self.reg_write(C.REG_IRQ_STATUS, C.IRQ_FAULT)
 
-    async def rollback_case(self, label, head, younger, writers):
+    async def rollback_case(self, label, head, younger, writers, required=None):
         """Send head (ending with the machine-checked command) and younger
-        right behind it, wait for the responses, check the precondition, run
-        after_mcheck(), then compare the registers and the rollback."""
+        right behind it, wait for the responses, check the precondition (the
+        writers in required, default all), run after_mcheck(), then compare
+        the registers and the rollback of every writer."""
         self.watch.clear()
         await self.send(head)
         self.head_sent()
         await self.send(younger)
         await self.drain()
-        self.check_wrote_before_flush(label, writers)
+        self.check_wrote_before_flush(label, writers, required)
         await self.after_mcheck(label)
         await self.check_vrf_now(label)
         self.check_rollback(label, writers)

@@ -4,9 +4,12 @@ programming model's machine checks). A double-bit error is injected
 through SAF_INJECT into the first word of v16 (one lane) that a load
 writes; an FMA of the group v16-v23 (FP32, LMUL 8: sixteen beats) reads it
 and completes MCHECK with cause ECC_UE (model). Right behind it, at LMUL 1,
-two independent FMAs (1 + 1 into v8, 1 x 1 into v9) issue and write their
-destinations before ctl.flush (checked on the VRF write ports); both
-complete FLUSHED. After CLRTRAP and a rewrite of the damaged word, v8 and
+two independent FMAs (1 + 1 into v8, 1 x 1 into v9) issue; both complete
+FLUSHED. With two FMA pipes both write their destinations before ctl.flush
+(the second pipe runs them beside the long FMA); with one pipe they follow
+its last beat, and only the first is required to write before ctl.flush
+(checked on the VRF write ports; in the safety-monitor configuration on
+seed 12 v8 writes both beats, v9 none). After CLRTRAP and a rewrite of the damaged word, v8 and
 v9 hold their old values (the model's); the machine-checked FMA's
 destination v24-v31 is unspecified. The uncorrectable error is counted
 once. Two rounds: traps disabled and OF enabled."""
@@ -49,5 +52,6 @@ class TestMcheckRestoreEcc(OgvMcheckRollback):
                                              E.fma(C.ADD, 24, 16, 16, htag=0xEC8 + rnd)],
                                      [E.setvl(g.vlen // 32, 32, 1),
                                       E.fma(C.ADD, 8, 12, 12, htag=0xECA + rnd),
-                                      E.fma(C.MUL, 9, 12, 12, htag=0xECC + rnd)], writers)
+                                      E.fma(C.MUL, 9, 12, 12, htag=0xECC + rnd)], writers,
+                                     None if g.nfma > 1 else {"FMA v8"})
             await self.source_once(label, C.FS_ECC_UE)

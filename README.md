@@ -399,7 +399,18 @@ them and fails on any other failure. Tests named in the other lists of this
 section pass and are not accepted as failures.
 
 Failing tests:
-- None: every test of `make test` passes.
+- `top::TestMcheckRestoreDiv`, `top::TestMcheckRestoreEcc`,
+  `top::TestMcheckRestoreWdog`: this build's commit unit restores nothing
+  on a machine check (commit chapter, Machine checks: the trap sequence
+  restores as for a TRAP), so the younger FMA and load destinations written
+  before the flush keep their new values although the instructions
+  complete FLUSHED (both configurations; responses, fault counts and the
+  writes before the flush as expected).
+- `commit_hb::commit_hb_mcheck`, `commit_hb::commit_hb_full`,
+  `commit_hb::commit_hb_free`: this build's history buffer decides
+  `hb_save` by the may-trap rule (an instruction allocated behind entries
+  that cannot trap gets save 0, where the commit chapter's save decision
+  gives 1) and skips the restore on an MCHECK head (both configurations).
 
 Features of the specification that this build does not contain:
 - Divide and square root commands are not FMA-pipe commands: they never
@@ -645,11 +656,19 @@ Weaknesses found by tests, probes and review:
   the period; the paths between units are not laid out together.
 - The history-buffer bench (`dv/tests/commit/run_hb.py`) checks the
   commit chapter's rules (reservation per bank, restore order and words,
-  flush-cycle push, MCHECK without restore; `commit_hb_free` predicts the
-  save bit of every allocation from the may-trap rule, reading a report in
-  the allocation cycle as still may-trap, which the chapter leaves open; the
-  other tests check save bits where the rule is unambiguous); it does not
-  model the exact cycle of each `alloc.ready` change. Two faults planted in a copy of the history buffer (entries never
+  flush-cycle push, the restore of the younger entries on an MCHECK;
+  `commit_hb_free`, `commit_hb_full` and `commit_hb_mcheck` predict save
+  bits from the save decision: the instruction may trap, or the completion
+  queue holds an entry in the allocation cycle, an entry retiring in that
+  cycle counting; the bench takes the retirement cycle from the registered
+  `ctl.commit_valid` pulse, so a retirement without one (TRAP, MCHECK,
+  FLUSHED) whose response comes after the allocation leaves the bit
+  unpredicted and unchecked); it does not model the exact cycle of each
+  `alloc.ready` change. Its uops are FMAs, loads, stores, CLRTRAP and
+  FLUSHED shortcuts: the reservations of DIV and MISC writers are not
+  exercised by it. On an MCHECK it accepts any of the machine-checked
+  instruction's own entries restored or left out (its destination is
+  unspecified), in their youngest-first place. Two faults planted in a copy of the history buffer (entries never
   freed; reservation check off) were each caught by it. `commit_hb_odd`
   offers allocations only in settled states (it waits up to 40 cycles for
   each), so the one-cycle delay of freeing and release is not checked to
@@ -657,7 +676,18 @@ Weaknesses found by tests, probes and review:
 - An uncorrectable word found by a restore is tested at the top level only
   for the trapping FMA's own destination (an FMA reports after its last
   write, so the damaged word is always saved); a damaged word overwritten by
-  a younger FLUSHED writer depends on timing and is not arranged.
+  a younger FLUSHED writer depends on timing and is not arranged. After a
+  machine check, such a word in a younger writer's saved old value is
+  tested in the history-buffer bench only (`commit_hb_mcheck`: one `hb_ue`
+  report, the MCHECK keeps its cause).
+- After a machine check the reference model holds the destinations of the
+  writers flushed behind it unspecified (its rule from before the commit
+  chapter restored them; `dv/model/model.py`, `mcheck_shadow`), so the
+  register dumps of every top-level test skip those bytes. Only
+  `top::TestMcheckRestoreDiv`, `top::TestMcheckRestoreEcc` and
+  `top::TestMcheckRestoreWdog` compare them, with the model's register
+  contents (the old values it keeps for a FLUSHED instruction); no random
+  mix takes a machine check.
 - A machine check on a store cannot be applied after the fact by the
   scoreboard (its memory writes are not undone); the tests arrange every
   machine check of a store in advance.

@@ -61,8 +61,9 @@ async def commit_hb_free(dut):
         env.check_rsp(r, ST_OK, label="stream")
     env.check(not env.restores, f"{len(env.restores)} restore writes without a trap")
     env.check(len(recs) == 300, f"only {len(recs)} of 300 instructions allocated")
-    dut._log.info("commit_hb_free: save predicted 0 for %d and 1 for %d allocations",
-                  n_save[0], n_save[1])
+    dut._log.info("commit_hb_free: save predicted 0 for %d and 1 for %d allocations, "
+                  "unpredicted %d", n_save[0], n_save[1], sum(1 for r in recs
+                                                               if r["exp_save"] is None))
     env.check(min(n_save) > 0, f"the stream lacks one save value ({n_save})")
     n0 = len(env.pushed)
     x = env.alloc(env.uop("load", vd=16, lmul=1))

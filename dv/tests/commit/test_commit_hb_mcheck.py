@@ -34,8 +34,8 @@ async def commit_hb_mcheck(dut):
     env = HbEnv(dut, seed=67)
     await env.start()
     await env.cycles(5)
-    rng = env.rng
     for rnd in range(ROUNDS):
+        rng = env.rng
         how = HOW[rnd % len(HOW)]
         label = f"round {rnd} ({how})"
         o = env.alloc(env.uop("fma", vd=4, lmul=rng.randrange(2), trap_en=1))
@@ -114,6 +114,9 @@ async def commit_hb_mcheck(dut):
             younger = [p for p in mine if p[3] != m["tag"]]
             env.check(younger, f"{label}: bench error: no younger entry pushed")
             env.check_restore_mcheck(own, younger, fl[0], t_rsp, label)
+            keys = {(c, b, s) for c, b, s, _ in env.restores}
+            dut._log.info("%s: %d younger and %d own entries pushed, %d restore writes", label,
+                          len(younger), len(own), len(keys))
             stray = [x for x in env.restores if x[0] < fl[0] or x[0] >= t_rsp]
             env.check(not stray, f"{label}: {len(stray)} restore writes before the flush or "
                                  f"at or after the MCHECK response")

@@ -686,8 +686,8 @@ Weaknesses found by tests, probes and review:
   register dumps of every top-level test skip those bytes. Only
   `top::TestMcheckRestoreDiv`, `top::TestMcheckRestoreEcc` and
   `top::TestMcheckRestoreWdog` compare them, with the model's register
-  contents (the old values it keeps for a FLUSHED instruction); no random
-  mix takes a machine check.
+  contents (the old values it keeps for a FLUSHED instruction); the other
+  tests' machine checks leave the flushed writers' destinations unchecked.
 - A machine check on a store cannot be applied after the fact by the
   scoreboard (its memory writes are not undone); the tests arrange every
   machine check of a store in advance.

@@ -416,16 +416,7 @@ them and fails on any other failure. Tests named in the other lists of this
 section pass and are not accepted as failures.
 
 Failing tests:
-- `commit_hb::commit_hb_full`, `commit_hb::commit_hb_flush`,
-  `commit_hb::commit_hb_free` (both configurations): the bench still
-  predicts a save only behind an entry that may trap (an FMA without trap
-  enables behind entries that cannot trap is expected to get save 0) and no
-  restore on a machine check (an MCHECK report and a watchdog expiry are
-  expected to give no restore write), while the commit chapter's save
-  decision saves behind every older entry and its machine check restores
-  (History buffer: save decision; Machine checks); the RTL follows the
-  chapter. No assertion of the bound checkers fired in these runs
-  (`python dv/tests/commit/run_hb.py`, RTL of commit 0215b6a).
+- None: every test of `make test` passes.
 
 Features of the specification that this build does not contain:
 - Divide and square root commands are not FMA-pipe commands: they never
@@ -573,26 +564,14 @@ Weaknesses found by tests, probes and review:
   plus 7 cycles (divide and square root chapter, Latency). No throughput is
   specified for the class; overlapping the reads with the recurrence would
   save about a fifth of an FP32 beat.
-- A machine check now restores the history buffer as a trap does, and
-  every instruction allocated behind an older entry saves its writes
-  (commit chapter, Machine checks), but no test of this suite shows that a
-  younger instruction's write before the flush is undone: the reference
-  model holds the destinations of the instructions FLUSHED behind a machine
-  check unspecified (`mcheck_shadow` in `dv/model/model.py`), so the
-  register dumps skip those bytes, and the programming model chapter
-  (machine checks) still calls them unspecified. The case was first seen
-  in a probe: a DIV whose residue check was injected, with an independent
-  FMA behind it that kept its result although it completed FLUSHED. Run on
-  the RTL of commit 0215b6a, both configurations, all passing:
-  `python dv/tests/top/run.py --tests` with `test_div_residue_fault`,
-  `test_residue_fault`, `test_ecc_fault`, `test_mcheck_ecc_operand`,
-  `test_mcheck_wdog`, `test_wdog_fault`, `test_axi_timeout`,
-  `test_axi_tmo_recovery`, `test_trap_younger_write`,
-  `test_trap_restore_ecc`, `test_trap_reset_restore`,
-  `test_misc_cvt_residue`, `test_random_mix`, `test_random_mix_div_misc`,
-  `test_perf_fma_kernel`, `test_perf_axpy` (32 simulations), and the commit
-  suite (`python dv/tests/commit/run.py`, 6 tests); the rest of the top
-  suite was not run on it.
+- Machine-check restore (commit chapter, Machine checks): with traps
+  disabled, FMA kernels now reserve history-buffer entries (every
+  instruction allocated behind an older entry saves its writes); the FP32
+  kernel keeps 15.73 FMAs/cycle, but LMUL-8 streams can stall issue on the
+  buffer's fit check (back-pressure, never overflow), which no test
+  measures. An uncorrectable word found by the restore after a machine check
+  can be reported a second time when the machine-checked instruction had
+  saved that same damaged word; no test arranges that case.
 - The FMA residue checks do not cover the exponent, sign and special-result
   logic, a far addend's alignment (sticky bit only), the adder, LZA and
   normalizer on beats with a special result, the rounder's exponent rounding
@@ -786,11 +765,19 @@ Weaknesses found by tests, probes and review:
   the period; the paths between units are not laid out together.
 - The history-buffer bench (`dv/tests/commit/run_hb.py`) checks the
   commit chapter's rules (reservation per bank, restore order and words,
-  flush-cycle push, MCHECK without restore; `commit_hb_free` predicts the
-  save bit of every allocation from the may-trap rule, reading a report in
-  the allocation cycle as still may-trap, which the chapter leaves open; the
-  other tests check save bits where the rule is unambiguous); it does not
-  model the exact cycle of each `alloc.ready` change. Two faults planted in a copy of the history buffer (entries never
+  flush-cycle push, the restore of the younger entries on an MCHECK;
+  `commit_hb_free`, `commit_hb_full` and `commit_hb_mcheck` predict save
+  bits from the save decision: the instruction may trap, or the completion
+  queue holds an entry in the allocation cycle, an entry retiring in that
+  cycle counting; the bench takes the retirement cycle from the registered
+  `ctl.commit_valid` pulse, so a retirement without one (TRAP, MCHECK,
+  FLUSHED) whose response comes after the allocation leaves the bit
+  unpredicted and unchecked); it does not model the exact cycle of each
+  `alloc.ready` change. Its uops are FMAs, loads, stores, CLRTRAP and
+  FLUSHED shortcuts: the reservations of DIV and MISC writers are not
+  exercised by it. On an MCHECK it accepts any of the machine-checked
+  instruction's own entries restored or left out (its destination is
+  unspecified), in their youngest-first place. Two faults planted in a copy of the history buffer (entries never
   freed; reservation check off) were each caught by it. `commit_hb_odd`
   offers allocations only in settled states (it waits up to 40 cycles for
   each), so the one-cycle delay of freeing and release is not checked to
@@ -798,7 +785,10 @@ Weaknesses found by tests, probes and review:
 - An uncorrectable word found by a restore is tested at the top level only
   for the trapping FMA's own destination (an FMA reports after its last
   write, so the damaged word is always saved); a damaged word overwritten by
-  a younger FLUSHED writer depends on timing and is not arranged.
+  a younger FLUSHED writer depends on timing and is not arranged. After a
+  machine check, such a word in a younger writer's saved old value is
+  tested in the history-buffer bench only (`commit_hb_mcheck`: one `hb_ue`
+  report, the MCHECK keeps its cause).
 - A machine check on a store cannot be applied after the fact by the
   scoreboard (its memory writes are not undone); the tests arrange every
   machine check of a store in advance.

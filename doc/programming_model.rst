@@ -289,8 +289,9 @@ destinations are unspecified.
 Machine checks (uncorrectable VRF error on an operand, on store data or on a
 load's merge read, residue mismatch, watchdog, AXI read timeout, lane-compare
 mismatch) complete the affected instruction as MCHECK with its cause; its
-destination, and the destinations of younger instructions, are unspecified
-(no rollback), younger work is flushed and the unit is trapped as above. Every
+destination is unspecified, the destinations of younger instructions are
+restored (they complete FLUSHED and leave no trace), younger work is flushed
+and the unit is trapped as above. Every
 machine check is also reported to the safety manager, exactly once, also when
 the instruction is flushed in the same cycle.
 

@@ -662,12 +662,11 @@ compare the register file right after each trap, watch AW, W, B, R, the
 responses, ``ctl.flush``, the store path's read events (``sb_st``) and the
 VRF bank write ports (``env/ogv_bus_watch.py``), and fail when a scenario's timing
 precondition did not hold. After a machine check the model holds the
-destinations of the machine-checked instruction and of the writers flushed
-behind it unspecified: those bytes are not compared by the register dump,
-and a test that reads them is reported as defective. The commit chapter
-restores the younger writers on a machine check (Machine checks), so only
-the machine-checked instruction's own destination is unspecified there; the
-machine-check rollback tests (``test_mcheck_restore_*``,
+destination of the machine-checked instruction unspecified: those bytes are
+not compared by the register dump, and a test that reads them is reported as
+defective. The writers flushed behind it keep their old values in the model
+(the commit chapter restores them, Machine checks), so every register dump
+after a machine check compares them; the machine-check rollback tests (``test_mcheck_restore_*``,
 ``env/ogv_mcheck_base.py``) compare the flushed writers' destinations with
 the old values the model keeps in its register contents, and check on the
 VRF write ports that every younger writer wrote a beat before

@@ -383,8 +383,9 @@ flags and element 0 (the programming model's MCHECK response; the
 destination is unspecified). Commit
 then handles the trap or machine check like any unit's (commit chapter):
 the instruction's writes are history-buffer saves like any writer's (the
-network looks the save bit up by the write's tag), a trap restores them,
-a machine check does not.
+network looks the save bit up by the write's tag), and a trap or a machine
+check of an older instruction restores them (commit chapter, Machine
+checks).
 
 Flush
 ~~~~~

@@ -226,8 +226,9 @@ Per instruction, over the steps that close a beat, in launch order:
   instruction (the lane's ``res_err_o`` with the beat's result; for a beat of
   several passes, any pass), whatever its elements' activity; cause
   ``CAUSE_RESIDUE`` (``CAUSE_ECC_UE`` when both), ``trap`` cleared, element 0.
-  Commit completes the instruction MCHECK with no rollback and flushes the
-  younger work (commit chapter). A machine-check completion (either cause)
+  Commit completes the instruction MCHECK (its own destination unspecified),
+  restores the younger writers' destinations and flushes the younger work
+  (commit chapter, Machine checks). A machine-check completion (either cause)
   carries zero flags and element 0: the computation is not trusted.
 
 Residue reports: each residue checker of each lane reports on its own

@@ -15,9 +15,10 @@ Traps and machine checks (programming model, traps and machine checks):
 - A trapping FMA whose destination beats hold an uncorrectable word (the old
   word it overwrote, saved with its check bits) completes MCHECK with cause
   ECC_UE and the trap's flags and element: the restore finds the word.
-- MCHECK: the machine-checked instruction's destination and the destinations
-  of the younger instructions flushed behind it (until CLRTRAP) are
-  unspecified (no rollback). The model keeps the set of unspecified VRF bytes
+- MCHECK: the machine-checked instruction's destination is unspecified; the
+  younger instructions flushed behind it (until CLRTRAP) leave no trace, as
+  behind a trap (commit chapter, Machine checks: the history buffer restores
+  their writes). The model keeps the set of unspecified VRF bytes
   (``vrf_unspec``): a store of such bytes marks the memory bytes unspecified
   (the scoreboard's memory comparison skips them), a load or an instruction
   that writes an element makes its bytes specified again, and an instruction
@@ -142,7 +143,6 @@ class OgvModel:
         self.irq_events = 0
         self.ue_words = set()  # (reg, beat, lane) words holding an uncorrectable error
         self.vrf_unspec = set()  # VRF byte offsets whose contents are unspecified
-        self.mcheck_shadow = False  # trapped by a machine check: flushed writers unspecify
         self.unspec_reads = []  # (seq, note) of commands that read unspecified bytes
         self._last = None  # state before the youngest command (machine_check_last)
         self.forced_mcheck = None  # cause the next executed command completes MCHECK with
@@ -241,7 +241,7 @@ class OgvModel:
         w = frame[0]
         seq = self.seq
         self._last = (seq, frame, bytearray(self.vrf), self.accrued, set(self.vrf_unspec),
-                      set(self.ue_words), self.trapped, self.mcheck_shadow)
+                      set(self.ue_words), self.trapped)
         self.seq = (self.seq + 1) & 0xFFFF
         htag = _bits(w, 48, 63)
         supp = _bits(w, 32, 32)
@@ -256,20 +256,16 @@ class OgvModel:
         if self.trapped:
             if self._is_legal_clrtrap(frame):
                 self.trapped = False
-                self.mcheck_shadow = False
                 out.kind = "CLRTRAP"
                 out.rsp = None if supp else rsp(C.ST_OK)
             else:
                 out.kind = "FLUSHED"
-                out.rsp = rsp(C.ST_FLUSHED)
-                if self.mcheck_shadow:  # may have written before the flush: no rollback
-                    self._unspecify_dest(frame)
+                out.rsp = rsp(C.ST_FLUSHED)  # no register or memory write (restored)
             return out
         if self.forced_mcheck is not None:
             cause, self.forced_mcheck = self.forced_mcheck, None
             out.kind = f"MCHECK({cause}, arranged by the test)"
             self.trapped = True
-            self.mcheck_shadow = True
             self._unspecify_dest(frame)
             out.rsp = rsp(C.ST_MCHECK, cause=cause)
             return out
@@ -286,7 +282,6 @@ class OgvModel:
             self.trapped = True
             out.rsp = rsp(status, flags, cause, elem)
             if status == C.ST_MCHECK:
-                self.mcheck_shadow = True
                 self._unspecify_dest(frame)
         return out
 
@@ -331,7 +326,7 @@ class OgvModel:
         store: its memory writes; a configuration command)."""
         if self._last is None:
             raise ValueError("machine_check_last: no command executed")
-        seq, frame, vrf, accrued, unspec, ue, trapped, mshadow = self._last
+        seq, frame, vrf, accrued, unspec, ue, trapped = self._last
         w = frame[0]
         if trapped:
             raise ValueError("machine_check_last: the command was already FLUSHED")
@@ -343,7 +338,6 @@ class OgvModel:
         self.vrf_unspec = unspec
         self.ue_words = ue
         self.trapped = True
-        self.mcheck_shadow = True
         self._unspecify_dest(frame)
         return Rsp(status=C.ST_MCHECK, cause=cause, htag=_bits(w, 48, 63), seq=seq)
 

@@ -163,9 +163,10 @@ def test_trap_rollback_leaves_no_trace():
 
 
 def test_mcheck_destinations_unspecified():
-    """A machine check leaves its destination and those of the writers flushed
-    behind it unspecified (no rollback); a store of them leaves memory
-    unspecified; a rewrite makes them specified again; a reader is counted."""
+    """A machine check leaves its own destination unspecified, while a writer
+    flushed behind it keeps its old value (restored); a store of unspecified
+    bytes leaves memory unspecified; a rewrite makes them specified again; a
+    reader of them is counted."""
     m = _model()
     m.execute(E.setvl(16, 32, 1))
     rb = m.g.vreg_bytes
@@ -174,24 +175,28 @@ def test_mcheck_destinations_unspecified():
     assert (r.status, r.cause) == (C.ST_MCHECK, C.C_ECC_UE)
     assert m.execute(E.fma(C.ADD, 9, 3, 3)).rsp.status == C.ST_FLUSHED   # writer
     assert m.execute(E.store(3, 0x100, sew=32)).rsp.status == C.ST_FLUSHED
-    assert m.vrf_unspec == set(range(8 * rb, 10 * rb))
+    assert m.vrf_unspec == set(range(8 * rb, 9 * rb))
     assert m.execute(E.clrtrap()).rsp.status == C.ST_OK
     m.execute(E.fma(C.ADD, 10, 3, 3))  # after CLRTRAP: ordinary, specified
-    assert m.vrf_unspec == set(range(8 * rb, 10 * rb))
+    assert m.vrf_unspec == set(range(8 * rb, 9 * rb))
+    m.execute(E.fma(C.ADD, 11, 9, 9))  # the flushed writer's old value: specified
+    assert not m.unspec_reads
+    m.execute(E.fma(C.ADD, 12, 8, 8))  # the machine-checked destination
+    assert len(m.unspec_reads) == 1
     m.execute(E.store(8, 0x200, sew=32))
     assert set(range(0x200, 0x200 + rb)) <= m.mem.unspecified
     m.execute(E.load(8, 0x400, sew=32))
     m.execute(E.store(8, 0x200, sew=32))
     assert not set(range(0x200, 0x200 + rb)) & m.mem.unspecified
-    assert not m.unspec_reads
-    m.execute(E.fma(C.ADD, 11, 9, 9))
+    m.execute(E.fma(C.ADD, 13, 8, 8))  # rewritten by the load: specified
     assert len(m.unspec_reads) == 1
 
 
 def test_machine_check_last_undoes_a_load():
     """A watchdog or AXI-timeout machine check on the youngest command (a load):
     its VRF write is undone, it completes MCHECK and its destination is
-    unspecified; younger commands are FLUSHED."""
+    unspecified; younger commands are FLUSHED and leave their destinations
+    as they were."""
     m = _model()
     m.execute(E.setvl(16, 32, 1))
     m.mem.write(0x100, bytes(range(64)))
@@ -203,7 +208,8 @@ def test_machine_check_last_undoes_a_load():
     rb = m.g.vreg_bytes
     assert m.vrf_unspec == set(range(3 * rb, 4 * rb))
     assert m.execute(E.fma(C.ADD, 4, 1, 1)).rsp.status == C.ST_FLUSHED
-    assert m.vrf_unspec == set(range(3 * rb, 5 * rb))
+    assert m.vrf_unspec == set(range(3 * rb, 4 * rb))
+    assert bytes(m.vrf) == before
     with pytest.raises(ValueError):
         m.execute(E.clrtrap())
         m.execute(E.store(1, 0x300, sew=32))

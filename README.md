@@ -444,8 +444,12 @@ Features of the specification that this build does not contain:
   SymbiYosys proof of the addend path (`dv/formal/fma_align`), not by
   eqy or mcy; that the aligner's second-stage residue check ignores the
   extension of a far addend is read from the code, not proved. The
-  mutant results are those of the RTL of main at 28aa4d8; later changes
-  to the mutated files were not run again.
+  mutant results are those of the RTL of main at 28aa4d8, except the ten
+  mutants whose files changed after it (commit unit m17, m24, m26, m29;
+  divide lane m02, m04, m07; converter slot m09; misc pipe m19; load AR
+  path m21), run again on the RTL of commit c2e1e82 (`python
+  dv/mutants/run_mutants.py --ids ...`: 10 of 10 killed). The issue-unit,
+  LSU control and common-cell files that changed hold no mutant.
 
 Weaknesses found by tests, probes and review:
 - `top::TestLdstUnit` fails in `make test-long` on CONFIG 1, seed 32

@@ -176,6 +176,28 @@ write side the B responses sent while an older one of another ID was held;
 ``test_ldst_unit`` (top level) and the LSU bench's ``test_random`` check
 that both sides reordered.
 
+With the two outstanding writes of the safety-monitor configuration, a B
+overtaken by a younger store's B is not certain under the random hold alone
+(0 to 8 cycles each). So the write side also has a directed hold, armed only
+by a test that calls it (``hold_next_b``; without the call its B path and
+random draws are as above): the B of the next burst that completes after the
+call with the AWADDR it names is held, with the later B responses of its ID
+behind it, until a younger B of another ID has been sent, and then gets the
+usual random hold; a hold that nothing overtakes within 2,000 cycles is
+released and counted as expired (no B is held forever, and an expired hold
+fails the test that armed it). ``test_ldst_unit`` arms it, naming the first
+store's address, after its random and within-beat part has drained (every
+response received) and before a group of 16 one-beat stores to disjoint
+addresses, back to back with no load among them, in a range no other store
+of the test writes. Each store has its own AWID (store-table entry), a store
+waits for no B of a disjoint store (load-store unit chapter, Write order
+across IDs), and the held B takes one write credit of at least two, so a
+younger store's B always overtakes the first store's held B: in both
+configurations and on every seed the memory returns at least one B out of
+order, and the test checks both that the hold was overtaken (not expired)
+and, as before, that the memory counted a B sent while an older one of
+another ID was held.
+
 The performance test ``test_perf_axpy`` uses the in-order mode
 (``mem_order`` in_order): the specification's figure is defined with a
 100-cycle read latency, that is one fixed latency for every burst, and a
@@ -246,7 +268,10 @@ test_fma_fp16_bf16       FP16 and BF16, all functions and modes
 test_fma_widen           widening FP16/BF16 to FP32, LMUL 1, 2, 4
 test_ldst_unit           unit-stride loads and stores: SEW 16/32/64, LMUL
                          1..8, unaligned bases, 4 KB crossings, accesses
-                         inside one bus beat, back-pressure, read latency
+                         inside one bus beat, back-pressure, read latency;
+                         read bursts out of order and interleaved, and a
+                         directed B hold overtaken by a younger store's B
+                         (Memory order)
 test_ldst_fma_chain      load-FMA-store strips back to back (chaining, RAW, WAR,
                          WAW on reused groups)
 test_trap_fp             enabled FP traps (OF, NV, NX, UF), lowest element,

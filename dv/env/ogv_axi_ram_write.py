@@ -13,6 +13,17 @@ randomly chosen ID whose B is due, so B responses of different IDs overtake
 each other and those of one ID stay in order; "in_order" sends B in the order
 the bursts completed, at once. `reordered` counts B responses sent while an
 older one of another ID was still held.
+
+`hold_next_b()` (reorder mode, off unless a test calls it) arms one directed
+hold: the B of the next burst that completes after the call (the next one
+with a given AWADDR, if the call names one) is held, with every later B of
+its ID behind it, until a younger B of another ID has been sent; then it gets
+the usual random 0..`b_jitter` cycles. So one B is overtaken for certain
+whenever a younger burst of another ID completes while it is held. A hold
+that nothing overtakes within `limit` cycles is released anyway (no B is held
+forever) and counted in `holds_expired`; `holds_overtaken` counts the holds
+that were overtaken.
+Without the call the B path and its random draws are unchanged.
 """
 
 from collections import deque
@@ -41,6 +52,11 @@ class OgvAxiRamWrite(AxiRamWrite):
         self._seq = 0
         self._cycle = 0
         self._b_task = None
+        self._hold_armed = None   # cycle limit of the next directed hold
+        self._hold_addr = None    # its burst address (None: any burst)
+        self._hold = None         # [held entry, its BID, release cycle limit]
+        self.holds_overtaken = 0
+        self.holds_expired = 0
         super().__init__(bus, clock, reset, reset_active_level=False, size=size, mem=mem)
         recv = self.aw_channel.recv
         self._send_b = self.b_channel.send
@@ -58,8 +74,16 @@ class OgvAxiRamWrite(AxiRamWrite):
             if self.order == "in_order" or self.rng is None:
                 await self._send_b(b)
                 return
-            due = self._cycle + (self.rng.randint(0, self.b_jitter) if self.b_jitter else 0)
-            self._held.setdefault(int(b.bid), deque()).append([self._seq, due, b])
+            if self._hold_armed is not None and self._hold is None \
+                    and self._hold_addr in (None, int(aw.awaddr)):
+                # directed hold: not due until a younger B of another ID is sent
+                entry = [self._seq, None, b]
+                self._hold = [entry, int(b.bid), self._cycle + self._hold_armed]
+                self._hold_armed = None
+            else:
+                due = self._cycle + (self.rng.randint(0, self.b_jitter) if self.b_jitter else 0)
+                entry = [self._seq, due, b]
+            self._held.setdefault(int(b.bid), deque()).append(entry)
             self._seq += 1
 
         self.aw_channel.recv = aw_recv
@@ -86,14 +110,36 @@ class OgvAxiRamWrite(AxiRamWrite):
             cur += nbytes
         return AxiResp.OKAY
 
+    def hold_next_b(self, addr=None, limit=2000):
+        """Hold the B of the next burst that completes (with AWADDR addr, when
+        given) until a younger B of another ID was sent, at most limit cycles
+        (see the module comment). Reorder mode only."""
+        if self.order != "reorder" or self.rng is None:
+            raise ValueError("a directed B hold needs the reorder mode")
+        self._hold_armed = limit
+        self._hold_addr = addr
+
+    @property
+    def hold_pending(self):
+        """True while a directed hold is armed or holds its B."""
+        return self._hold_armed is not None or self._hold is not None
+
+    def _due_again(self, entry):
+        entry[1] = self._cycle + (self.rng.randint(0, self.b_jitter) if self.b_jitter else 0)
+
     async def _release(self):
         # one held B per cycle into the channel (whose pause generator adds
         # the B valid gaps), at most one waiting there
         while True:
             await RisingEdge(self.clock)
+            if self._hold is not None and self._cycle >= self._hold[2]:
+                self.holds_expired += 1
+                self._due_again(self._hold[0])
+                self._hold = None
             if self.b_channel.count() >= 1:
                 continue
-            due = [q for q in self._held.values() if q[0][1] <= self._cycle]
+            due = [q for q in self._held.values()
+                   if q[0][1] is not None and q[0][1] <= self._cycle]
             if not due:
                 continue
             q = self.rng.choice(due)
@@ -103,12 +149,20 @@ class OgvAxiRamWrite(AxiRamWrite):
             if not q:
                 del self._held[int(b.bid)]
             self.b_channel.send_nowait(b)
+            # overtaken: a younger B of another ID went out first
+            if self._hold is not None and int(b.bid) != self._hold[1] \
+                    and seq > self._hold[0][0]:
+                self.holds_overtaken += 1
+                self._due_again(self._hold[0])
+                self._hold = None
 
     def _handle_reset(self, state):
         super()._handle_reset(state)
         if state:
             self._aw_log.clear()
             self._held.clear()
+            self._hold_armed = None
+            self._hold = None
             if self._b_task is not None:
                 self._b_task.cancel()
                 self._b_task = None

@@ -58,9 +58,13 @@ class OgvMemAgent(uvm_component):
 
     def order_summary(self):
         """One line: the memory's order mode and how much it reordered."""
-        return (f"memory {self.rd.order}: {self.rd.bursts} read bursts, {self.rd.reordered} "
+        line = (f"memory {self.rd.order}: {self.rd.bursts} read bursts, {self.rd.reordered} "
                 f"returned before an older burst of another ID, {self.rd.interleaved} R beats "
                 f"interleaved, {self.wr.reordered} B responses out of order")
+        if self.wr.holds_overtaken or self.wr.holds_expired:
+            line += (f"; directed B holds: {self.wr.holds_overtaken} overtaken, "
+                     f"{self.wr.holds_expired} expired")
+        return line
 
     @property
     def protocol_errors(self):

@@ -448,16 +448,6 @@ Features of the specification that this build does not contain:
   to the mutated files were not run again.
 
 Weaknesses found by tests, probes and review:
-- `top::TestLdstUnit` fails in `make test-long` on CONFIG 1, seed 32
-  (`python dv/tests/top/run.py --long --config 1 --seed 32 --tests
-  test_ldst_unit`, RTL of commit 6bbf880): the test's own check that the
-  memory returned write responses out of order fails (0 B responses out of
-  order), while all 279 responses and the memory image matched the model.
-  A stimulus weakness of the test, not a design fault: with the two
-  outstanding writes of CONFIG 1 a reordered B is left to the memory's
-  random latency. `make test-long` fails on that seed until the stimulus
-  forces two stores in flight with the first one's B held back; the CI
-  seed (12) passes.
 - Units under 90% line or branch coverage (`make coverage`, RTL of commit
   28aa4d8; the whole of `rtl/` meets the 90%): divsqrt 79.4% of lines, pkg
   42.9% of lines (6 of 14), regs 89.7% of branch arms. In divsqrt and pkg

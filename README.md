@@ -281,7 +281,7 @@ divide lane and converter benches are lower in CI mode.
 
 | suite | `make test` | `make test-long` |
 |---|---|---|
-| top | every test once per configuration, seed 11 (CONFIG 0) and 12 (CONFIG 1); the random mixes 400 commands | also the random tests (`RANDOM_TESTS` in `dv/tests/top/run.py`) on 19 more seeds per configuration (21 to 201 and 22 to 202); the random mixes 2,000 commands. Last run on the RTL of commit 6bbf880 (the same RTL to d057a97), stopped unfinished: 41 of the 400 random-test simulations, 40 passed, 1 failed (`top::TestLdstUnit`, CONFIG 1 seed 32; known issues) |
+| top | every test once per configuration, seed 11 (CONFIG 0) and 12 (CONFIG 1); the random mixes 400 commands | also the random tests (`RANDOM_TESTS` in `dv/tests/top/run.py`) on 19 more seeds per configuration (21 to 201 and 22 to 202); the random mixes 2,000 commands. Last run on the RTL of commit 6bbf880 (the same RTL to d057a97), stopped unfinished: 41 of the 400 random-test simulations, 40 passed, 1 failed (`top::TestLdstUnit`, CONFIG 1 seed 32, a stimulus weakness of the test since mended; known issues) |
 | fma_lane | 100,000 random element triples per format, 4,000 reference cross-checks | the same |
 | common | every cell variant in one build, CI iteration counts | every variant in its own build, full iteration counts |
 | lsu | every test in both configurations, 120 random instructions (`LSU_NRAND`), seed 1 | the same |
@@ -452,6 +452,14 @@ Features of the specification that this build does not contain:
   LSU control and common-cell files that changed hold no mutant.
 
 Weaknesses found by tests, probes and review:
+- `lsu::test_random` checks that the memory returned a write response out
+  of order but leaves it to the random 0 to 8 cycle hold, as
+  `top::TestLdstUnit` did before: with the two outstanding writes of
+  CONFIG 1 a seed could see none (by reasoning, not observed; the memory's
+  `hold_next_b` could make it certain). `top::TestLdstUnit` guarantees one
+  overtaken write response per run, on its last group of disjoint one-beat
+  stores only; overlapping or multi-burst stores are reordered only by the
+  random hold.
 - Units under 90% line or branch coverage (`make coverage`, RTL of commit
   28aa4d8; the whole of `rtl/` meets the 90%): divsqrt 79.4% of lines, pkg
   42.9% of lines (6 of 14), regs 89.7% of branch arms. In divsqrt and pkg
@@ -731,7 +739,11 @@ Weaknesses found by tests, probes and review:
   tests) and seed 21 (`test_random_mix`, `test_random_mix_div_misc`),
   CONFIG 1 seeds 12 and 22 (all ten) and 32 (all but
   `test_misc_cvt_int`). 40 passed; `top::TestLdstUnit` failed on
-  CONFIG 1 seed 32 (Failing tests). The 2,000-command mixes took 160 to
+  CONFIG 1 seed 32: its check that the memory returned a write response out
+  of order found none (a stimulus weakness; every response and the memory
+  matched the model). The test now holds one write response until a younger
+  one of another AWID has overtaken it (test plan, Memory order) and passes
+  on that seed with `--long` and on 10 more seeds per configuration. The 2,000-command mixes took 160 to
   587 s in CONFIG 0 and 57 to 253 s in CONFIG 1; `test_random_mix` took
   118 and 131 traps (CONFIG 0) and 120 to 128 (CONFIG 1), each followed by
   a register-file comparison. Not run: seeds 31 to 201 and 42 to 202,

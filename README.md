@@ -228,7 +228,10 @@ row is marked waived (at most two) or proved equivalent (table, result
 column). The test plan (Mutants) describes the table.
 
 `make coverage` is a separate target, not part of the CI command. It
-passes on the RTL of commit 28aa4d8 (figures in the results table) and took
+passes on the RTL of commit c5d1af4 (figures in the results table; 45 min
+46 s with four job slots, `time make coverage TEST_JOBS=4` in a clean
+clone, beside a synthesis run and a CI run on the 8-core machine); on the
+RTL of commit 28aa4d8 it took
 21 min 21 s with two job slots (`time TEST_JOBS=2 make coverage` on the
 8-core development machine, load average about 11 falling to 4; the top
 suite 1,277 s of it, the two Verilator coverage builds one after the
@@ -357,8 +360,8 @@ Only what was run is listed; each figure names the command that measured it.
 | figure | requirement | measured | command |
 |---|---|---|---|
 | SymbiYosys proofs of the common cells (FIFO DEPTH 1/3/4, round-robin arbiter N 3/4/5, fixed-priority arbiter N 1/5/8, credit counter MAX 1/5/8 and INIT 2) and of the FMA addend path (PREC 53 and 24, for the mutant m01) | every proof decided and passing | 15 of 15 tasks proved, 8 s wall time (8-core machine, load average about 12) | `make formal` |
-| line and branch coverage of `rtl/` (top-level CI-mode tests, 124 simulations, both configurations merged; exclusions of `dv/coverage/exclusions.txt`: bound checkers and 22 functions called only with constant arguments or nowhere; RTL of commit 28aa4d8) | 90% of lines and branches | lines 94.7% (4,177 of 4,411), branch arms 97.7% (1,718 of 1,758); per unit, lines / branches: cmd 92.6 / 95.8, commit 96.7 / 97.5, common 100 / 100, divsqrt 79.4 / 98.5, fma 98.5 / 98.9, fpu_common 95.8 / 100, issue 98.1 / 95.9, lsu 98.5 / 98.8, misc 96.9 / 96.2, pkg 42.9 (6 of 14) / no branch arm, regs 92.4 / 89.7, safety 97.7 / 100, top 100 / 100, vrf 100 / 100, wb 100 / 100; units under 90%: divsqrt, pkg (lines), regs (branches), see known issues | `make coverage` |
-| test plan cover points (same runs, same RTL) | every bin hit | SystemVerilog cover properties 6 of 6 hit; scoreboard and port-monitor points 14 of 14 with every bin hit (`fma_op` 480 of 480, `fma_widen` 16 of 16, `vl_shape` 48 of 48, `tininess` 5 of 5, `illegal_rule` 15 of 15, `fence_writes_outstanding` 1 of 1); `coverage: PASS` | `make coverage` |
+| line and branch coverage of `rtl/` (top-level CI-mode tests, 140 simulations, both configurations merged; exclusions of `dv/coverage/exclusions.txt`: bound checkers and functions called only with constant arguments or nowhere; RTL of commit c5d1af4) | 90% of lines and branches | lines 94.9% (4,347 of 4,581), branch arms 97.9% (1,782 of 1,820); per unit, lines / branches: cmd 92.6 / 95.8, commit 96.6 / 97.4, common 100 / 100, divsqrt 79.4 / 99.0, fma 98.5 / 98.9, fpu_common 95.8 / 100, issue 98.4 / 96.3, lsu 98.6 / 98.9, misc 96.6 / 96.9, pkg 42.9 (6 of 14) / no branch arm, regs 93.3 / 89.7, safety 99.2 / 100, top 100 / 100, vrf 100 / 100, wb 100 / 100; units under 90%: divsqrt, pkg (lines), regs (branches), see known issues. Earlier, RTL of commit 28aa4d8 (124 simulations): lines 94.7%, branch arms 97.7% | `make coverage` |
+| test plan cover points (same runs, RTL of commit c5d1af4) | every bin hit | SystemVerilog cover properties 6 of 6 hit; scoreboard and port-monitor points 14 of 14 with every bin hit (`fma_op` 480 of 480, `fma_widen` 16 of 16, `vl_shape` 48 of 48, `tininess` 5 of 5, `illegal_rule` 15 of 15, `fence_writes_outstanding` 1 of 1); `coverage: PASS` | `make coverage` |
 | mutants (`dv/mutants/mutants.tsv`: 30 one-line faults, 18 control and 12 datapath; RTL of main at 28aa4d8) | every mutant killed or proved equivalent, at most two waived | 30 of 30 run: 27 killed, 1 proved equivalent (m01, SymbiYosys proof of the FMA addend path, not eqy or mcy), 2 waived (m23, m25; reasons in the table, not proved); m17, m20, m28 killed by new or added tests, m30 by the register bench's cycle watchdog (no stop by hand). The 14 faults run in this change took about 17 min one after the other with two job slots | `make mutants` (`--ids` per group, two job slots) |
 | FMA lane against SoftFloat / ml-dtypes | - | 624,923 element triples (FP64, FP32, FP16, BF16, widening FP16/BF16 with FP32 addends), 0 mismatches, 0 residue checker errors (every checker of both paths on every beat) | `make test` (suite fma_lane) |
 | divide lane (`ogv_div_lane`) against SoftFloat / the exact BF16 path | - | CI mode (3,000 random elements per format and operation): 46,880 elements (FP64, FP32, FP16, BF16 division and square root, directed and random, every rounding mode), 0 mismatches; latencies FP64 32 / 29, FP32 18 / 14, FP16 11 / 8, BF16 10 / 6 (division / square root), 4 for special operands, as the chapter's table | `make test` (suite divsqrt) |
@@ -460,8 +463,9 @@ Weaknesses found by tests, probes and review:
   overtaken write response per run, on its last group of disjoint one-beat
   stores only; overlapping or multi-burst stores are reordered only by the
   random hold.
-- Units under 90% line or branch coverage (`make coverage`, RTL of commit
-  28aa4d8; the whole of `rtl/` meets the 90%): divsqrt 79.4% of lines, pkg
+- Units under 90% line or branch coverage (`make coverage`, RTL of commits
+  28aa4d8 and c5d1af4, the same units and figures; the whole of `rtl/` meets
+  the 90%): divsqrt 79.4% of lines, pkg
   42.9% of lines (6 of 14), regs 89.7% of branch arms. In divsqrt and pkg
   the lines never counted are `case` items whose statement is a `return`
   in functions called at run time with signals (`ogv_div_tab_pkg`

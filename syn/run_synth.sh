@@ -32,6 +32,15 @@ make -C "$work" -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
   > "$work/sta.log" 2>&1 || { echo "synth: timing run failed; see $work/sta.log"; exit 1; }
 stat="$(find "$work/reports" -name 'synth_stat.txt' | head -1)"
 [ -n "$stat" ] || { echo "synth: no synthesis statistics"; exit 1; }
-grep -m1 -E "cells$" "$stat"
-grep -m1 -iE "Chip area" "$stat"
+if grep -q "=== design hierarchy ===" "$stat"; then
+  # hierarchical synthesis: the top's count and area include its submodules
+  cells="$(awk -v top="$top" '/=== design hierarchy ===/ { h = 1 }
+    h && $3 == top { print $1; exit }' "$stat")"
+  [ -n "$cells" ] || { echo "synth: no cell count of $top in $stat"; exit 1; }
+  echo "   $cells cells (including submodules)"
+  grep -m1 "Chip area for top module" "$stat" || { echo "synth: no top area"; exit 1; }
+else
+  grep -m1 -E "cells$" "$stat"
+  grep -m1 -iE "Chip area" "$stat"
+fi
 grep -E "^ogv_sta" "$work/sta.log" || { echo "synth: no timing figures in $work/sta.log"; exit 1; }

@@ -300,7 +300,14 @@ back-pressure; the axpy throughput tests (`top::TestPerfAxpy`,
 fixed-latency mode, the memory the specification's figure is defined with
 (test plan, Memory order; load-store unit chapter, Throughput).
 
-Measured time of the command as it stands: `.ci/run` in a clean clone of
+Measured time of the command on the newest RTL: `.ci/run` in a clean clone
+of main (commit c5d1af4) with an empty `HOME` on the 8-core development
+machine while a synthesis run, its timing run and a coverage run loaded it:
+31 min 46 s, package installation included, exit 0; `make test` 1,878 s
+(the longest suite top); 419 tests passed, none failed; formal 15 proved.
+After it only README lines and the synthesis script changed.
+
+Measured time of the command on an idle machine: `.ci/run` in a clean clone of
 main (commit e3ec516) with an empty `HOME` on the 8-core development
 machine, otherwise idle (load average about 1.5 at the start): 7 min 44 s,
 package installation included, exit 0; `make test` 457 s; 409 tests passed,

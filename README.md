@@ -416,6 +416,7 @@ Only what was run is listed; each figure names the command that measured it.
 | safety-monitor configuration, layout unit by unit | routed, 0 DRC, no negative slack WC/BC | units ogv_perf, ogv_safety, ogv_wb, ogv_regs, ogv_cmd: routed, 0 DRC, positive setup and hold slack at WC and BC; ogv_vrf, ogv_commit, ogv_lsu, ogv_fma_pipe, ogv_issue not finished when the run was last read (that run used an earlier revision of the RTL) | `make pnr` |
 | divide lane core alone, synthesis (slow corner, post-synthesis) | 400 MHz | 16,645 cells, 1,956 um2, setup WS +367.9 ps (check cycle: the residue error bit of half 0, from the quotient register), TNS 0, hold WS +48.0 ps (rounders through the one `ogv_fp_round` module with `REG_CHK = 1`); the same figures again on the RTL of commit 8c37353 (`TMPDIR=/tmp nice -n 10 env NUM_CORES=1`); an earlier revision, with `ogv_fp_round_reg` (not re-run on the revision just before this change): 17,199 cells, +397.3 ps (unpack stage), the check cycle's residue error bit +425.3 ps (13,893 cells and +357.4 ps with the rounders' checks unconnected, -291.2 ps with them in the round stage) | `nice -n 10 env NUM_CORES=2 bash syn/run_synth.sh edge ogv_div_lane` |
 | divide and square-root unit alone (`ogv_divsqrt`: unit queue, sequencer, 4 lane cores, completion and fault report; CONFIG 0; flat-port wrapper `syn/wrap/ogv_divsqrt_syn.sv`; RTL of commit 8c37353), synthesis (slow corner, post-synthesis; divide and square root chapter, Timing) | 400 MHz | 81,921 cells, 9,871.7 um2, setup WS +239.4 ps, TNS 0, hold WS +46.2 ps (worst paths: the four lanes' check cycles, from the quotient register through the recurrence residue check to the error bit of half 0, +239.4 to +278.1 ps; sequencer: input to output +886.2 ps, register to `wr_wdata_o` +774.9 ps) | `TMPDIR=/tmp nice -n 10 env NUM_CORES=1 bash syn/run_synth.sh edge ogv_divsqrt_syn` |
+| main configuration, synthesis (RTL of commit 8c37353: four-generation scoreboard, divide, misc, residue, lane-compare and indexed-access changes; hierarchical synthesis, `SYNTH_HIERARCHICAL` of `syn/config.mk`) | 400 MHz | not met. 1,736,153 cells including submodules, 214,497.5 um2, setup WS -697.0 ps, TNS -5,171,693.5 ps, hold WS +7.7 ps (post-synthesis, slow corner). Worst path, one cycle across five units: a load-data token register (`u_lsu.u_ld_data`) through the load writer's bank grant (`u_wb`), the scoreboard's write event (`u_issue.u_sb`), the issue decision and the issue register's ready (`u_issue`, `u_issue.u_dec`) into the front end's dequeue, command-queue count and sequence number (`u_cmd`, 3,177.9 ps arrival against 2,480.9 ps required); the next four endpoints are the same chain into `u_cmd.u_cmdq.count_o` and `seq_q`. Yosys 3 h 03 min plus 35 min of reading, on the loaded 8-core machine; the timing run (`syn/sta.tcl` through the flow's `run` target on the same netlist) about 6 min | `make synth` |
 | main configuration, synthesis (RTL of commit c5606a2: history buffer in, before the divide, misc, residue, lane-compare and indexed-access changes) | 400 MHz | 848,752 cells, 107,322 um2, setup WS -438.2 ps, TNS -270,106.5 ps, hold WS -1.9 ps (post-synthesis, slow corner; not met: see known issues) | `make synth` |
 
 ## Known issues
@@ -633,32 +634,40 @@ Weaknesses found by tests, probes and review:
   netlist maps the same residue trees into a longer chain), about 10% of
   the period before placement and wiring (divide and square root chapter,
   Timing).
-- Main configuration misses 400 MHz after synthesis (`make synth`, RTL of
-  commit c5606a2): setup WS -438.2 ps, TNS -270,106.5 ps. The worst paths
-  are the issue decision (from the front end's registered uop through the
-  per-beat hazard checks and the pipe choice into the load queue,
-  `u_issue.load_q`, -438.2 ps) and the history buffer's head pointer
-  (`u_commit.u_hb` bank head after the freeing find-first, -417.7 ps). The
-  issue path was then restructured (issue register ahead of the decision,
-  next entry). The commit unit synthesized alone
-  (`syn/run_synth.sh edge ogv_commit_syn`, 20% I/O budgets) met timing
-  before any change (+739.8 ps; head pointer +1287.4 ps), so the top-level
-  figure depends on arrival times from other units that the unit run does
-  not model; which signal arrived late was not recorded with that build.
-  The retirement's free request, reservation release and clear now reach
-  the banks through a register (commit chapter, History buffer: freeing),
-  so no path runs from the retirement or the completion-queue head into the
-  banks (unit alone: +742.8 ps; +852.2 ps on the RTL of commit 0215b6a,
-  `TMPDIR=/tmp NUM_CORES=1 bash syn/run_synth.sh edge ogv_commit_syn`). The allocation (`alloc.valid` and the uop)
-  still reaches the bank reservation counts and `alloc.ready` in the same
-  cycle. Whether the head-pointer path meets in the whole top is not known
-  until the top is synthesized again. The figure is
-  post-synthesis (no placement or wires) and predates the divide, misc,
-  residue, lane-compare and indexed-access changes; the RTL of this build
-  has not been synthesized whole (a `make synth` of commit 7f01b8f, with
-  every RTL change of this build, was stopped unfinished after 75 minutes,
-  still in the flow's Yosys step, on the loaded machine). The post-synthesis hold figure has no
-  clock tree.
+- Main configuration misses 400 MHz after synthesis (`make synth`), listed
+  as a miss after two attempts at the whole design:
+  - RTL of commit 8c37353 (hierarchical synthesis): setup WS -697.0 ps, TNS
+    -5,171,693.5 ps, 1,736,153 cells. The worst path crosses five units in
+    one cycle: the load data path's token register (`u_lsu.u_ld_data`),
+    the load writer's bank grant (`u_wb`), the scoreboard's write event
+    (`u_issue.u_sb`), the issue decision and the issue register's ready
+    (`u_issue`, `u_issue.u_dec`), and the front end's dequeue into its
+    command-queue count and sequence number (`u_cmd`). The ready of the
+    front end's uop depends in the same cycle on this cycle's VRF write
+    grants; a registered write event into the scoreboard, or a skid
+    register between the front end's output stage and the issue register,
+    would cut it. Neither is built. Only the five worst endpoints were
+    reported (all on that chain); the other failing paths of this netlist
+    were not listed.
+  - RTL of commit c5606a2 (flat synthesis, before those units changed):
+    setup WS -438.2 ps, TNS -270,106.5 ps. Its worst paths were the issue
+    decision into `u_issue.load_q` and the history buffer's head pointer;
+    both were restructured afterwards (issue register ahead of the
+    decision; the retirement's free, release and clear registered).
+  - The issue-unit change after 8c37353 (pipe choice on thermometer codes,
+    read counts as one signed change; the unit alone +159.6 ps) and the
+    machine-check restore have not been synthesized in the whole design: a
+    `make synth` of commit 9b195ed was stopped in Yosys's ABC step (module
+    66 of about 665) when this build was closed. The issue unit alone still
+    has the write-event-to-ready path (its worst path ends at
+    `perf_stall_o` and `uop_i.ready`), so the cross-unit chain above is
+    expected to remain.
+  - The figures are post-synthesis (no placement or wires), and the hold
+    figure has no clock tree. Flat synthesis of the whole design was
+    replaced by hierarchical synthesis because Yosys's SAT resource sharing
+    pass had not ended after 75 minutes (`syn/config.mk`); nothing is
+    optimized across the kept module boundaries, so the cell count is about
+    twice the flat figure of c5606a2 (848,752 cells).
 - Issue unit alone (`bash syn/run_synth.sh edge ogv_issue_syn`, scoreboard
   and issue chapter, Timing) meets 400 MHz after synthesis (RTL of commit
   5612914: setup WS +159.6 ps, TNS 0; RTL of commit a90c0c7: -175.6 ps),

@@ -20,9 +20,10 @@ export VERILOG_TOP_PARAMS = CONFIG 0
 # The main configuration (about 850,000 cells) is synthesized hierarchically:
 # flat, Yosys's SAT-based resource sharing pass on the whole design had not
 # ended after 75 minutes. Modules above the platform's SYNTH_MINIMUM_KEEP_SIZE
-# stay blocks, so a repeated unit (FMA lanes, pipes) is synthesized once;
-# nothing is optimized across a kept boundary (as a rule a figure no better
-# than a flat run would give).
+# stay blocks and are mapped one by one (the slang front end gives every
+# instance a module of its own, so a repeated unit is mapped once per
+# instance); nothing is optimized across a kept boundary, so the netlist is
+# larger than a flat one and its paths are no shorter, as a rule.
 export SYNTH_HIERARCHICAL ?= 1
 endif
 endif

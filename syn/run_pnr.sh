@@ -1,12 +1,13 @@
 #!/usr/bin/env bash
 # Place and route on ASAP7 (OpenROAD-flow-scripts, stock flow, one design
 # configuration syn/config.mk and one SDC syn/constraints.sdc).
-# Usage: run_pnr.sh safety|edge [unit]
+# Usage: run_pnr.sh safety|edge [unit[,unit...]]
 # Synthesizes ogv_top in build/syn/<config>-ogv_top/ (the folder of
 # run_synth.sh, so an existing synthesis is reused). Up to 40,000 cells the
 # whole design is laid out there; past that, syn/split_units.tcl writes each
 # unit of ogv_top (a repeated unit once) as elaborated in the configuration,
-# and each unit, or only the one named, is laid out in
+# and each unit, or only those named (then only the elaboration runs first,
+# without the whole synthesis and the gate-level test), is laid out in
 # build/pnr/<config>/<unit>/, smallest first. Before the layout the
 # synthesized netlist runs the gate-level test (syn/run_gls.sh). After each layout
 # syn/pnr_check.tcl prints its figures: routing, DRC violations, clock
@@ -91,19 +92,31 @@ layout() {
 
 top_work="$root/build/syn/$cfg-ogv_top"
 mkdir -p "$top_work"
-if ! flow "$top_work" ogv_top synth > "$top_work/pnr_synth.log" 2>&1; then
-  tail -20 "$top_work/pnr_synth.log"
-  echo "pnr: FAIL: synthesis failed; see $top_work/pnr_synth.log"; exit 1
-fi
-cells="$(synth_cells "$top_work")"
-[ -n "$cells" ] || { echo "pnr: FAIL: no cell count after synthesis"; exit 1; }
-echo "pnr: $cfg ogv_top: $cells cells after synthesis"
-# gate-level netlist test of the synthesized netlist (syn/run_gls.sh): a
-# failure fails make pnr; the layout runs anyway
-if [ "$cfg" = safety ]; then
-  bash "$root/syn/run_gls.sh" "$cfg" || { echo "pnr: gate-level test failed"; status=1; }
+if [ -n "$only" ]; then
+  # named units only: the split needs the elaborated design, not the whole
+  # synthesis; no gate-level test and no whole-design layout in this mode
+  elab="$top_work/results/asap7/ogv_${cfg}_ogv_top/base/1_1_yosys_canonicalize.rtlil"
+  if ! flow "$top_work" ogv_top "$elab" > "$top_work/pnr_elab.log" 2>&1; then
+    tail -20 "$top_work/pnr_elab.log"
+    echo "pnr: FAIL: elaboration failed; see $top_work/pnr_elab.log"; exit 1
+  fi
+  echo "pnr: units named ($only): layout of those units only"
+  cells=$((max_cells + 1))
 else
-  echo "pnr: gate-level test not run: it is written for the safety-monitor configuration"
+  if ! flow "$top_work" ogv_top synth > "$top_work/pnr_synth.log" 2>&1; then
+    tail -20 "$top_work/pnr_synth.log"
+    echo "pnr: FAIL: synthesis failed; see $top_work/pnr_synth.log"; exit 1
+  fi
+  cells="$(synth_cells "$top_work")"
+  [ -n "$cells" ] || { echo "pnr: FAIL: no cell count after synthesis"; exit 1; }
+  echo "pnr: $cfg ogv_top: $cells cells after synthesis"
+  # gate-level netlist test of the synthesized netlist (syn/run_gls.sh): a
+  # failure fails make pnr; the layout runs anyway
+  if [ "$cfg" = safety ]; then
+    bash "$root/syn/run_gls.sh" "$cfg" || { echo "pnr: gate-level test failed"; status=1; }
+  else
+    echo "pnr: gate-level test not run: it is written for the safety-monitor configuration"
+  fi
 fi
 
 if [ "$cells" -le "$max_cells" ]; then
@@ -130,8 +143,10 @@ else
   units="$(awk '{print $1}' "$units_dir/units.txt" | while read -r u; do
     echo "$(stat -c %s "$units_dir/$u.v") $u"; done | sort -n | awk '{print $2}')"
   if [ -n "$only" ]; then
-    grep -qx "$only" <<< "$units" || { echo "pnr: FAIL: no unit $only"; exit 1; }
-    units="$only"
+    for u in ${only//,/ }; do
+      grep -qx "$u" <<< "$units" || { echo "pnr: FAIL: no unit $u"; exit 1; }
+    done
+    units="${only//,/ }"
   fi
   echo "pnr: units: $(echo $units)"
   for u in $units; do

@@ -159,3 +159,46 @@ trapped until a CLRTRAP command. Fault reports (ECC, watchdog, AXI timeout,
 residue, lane compare) go to the safety manager, which keeps syndrome,
 first-error and counter registers and drives ``fault_level_o`` and
 ``irq_fault_o``. The programming model chapter gives the software view.
+
+Timing between units
+--------------------
+
+Every unit meets 400 MHz alone, against the SDC's budget of 20% of the
+period on each port; the whole design meets it only when no path between
+units adds up to more than a cycle. The rule that keeps it so:
+
+- A unit output is driven from a flop of that unit, or its latest arrival is
+  written in the unit chapter's timing budget (section Timing budget).
+- A combinational path from a unit input to a unit output (a feed-through)
+  exists only where the chapter's feed-through table lists it, with its
+  budget and its reason. No flop-to-flop path passes through more than one
+  feed-through. ``syn/feedthrough.sh`` lists every input-to-output path of
+  each unit's synthesized netlist, in both configurations, and fails on one
+  that the chapter does not list.
+- A valid/ready boundary whose ready would depend on the receiver's decision
+  in the same cycle gets a registered ready instead (a two-entry skid
+  register or an equivalent).
+- Every unit alone keeps at least 10% of the period (250 ps) of setup slack
+  after synthesis at the slow corner, so that placement and wires do not use
+  it up.
+
+The cuts this takes, each charged in the chapter of the unit that pays the
+cycle:
+
+- Front end to issue: the issue register is a two-entry skid register;
+  ``uop_i.ready`` is high while it holds fewer than two uops, a flop of the
+  issue unit, never this cycle's issue decision.
+- Write events into the scoreboard: the issue unit registers every bank's
+  write event at its input; the scoreboard state, the generation-reuse
+  check and the issue decision use only the registered event (issue
+  chapter, Chaining).
+- Shared VRF read ports (misc pipe, divide unit, LSU store-data and index
+  readers): the client drives ``req`` and ``slot`` from flops; the VRF's
+  arbiter grants from them and its own state in the same cycle (a listed
+  feed-through of the register file); the client's take goes into its own
+  flops only, and its scoreboard read event comes from a flop, one cycle
+  after the take.
+- The allocation handshake and the pushes into the unit queues are arranged
+  so that no path from the issue register through the commit unit's fit
+  check comes back through the issue unit into a third unit (issue and
+  commit chapters).

@@ -1,6 +1,16 @@
 Ogive-VFU specification
 =======================
 
+This specification describes release 1.0 of Ogive-VFU (the VERSION register
+reads 0x00010000: major 1, minor 0; registers chapter). Release 1.0 has the
+whole unit: command front end, scoreboard and issue, register file, FMA
+pipes, forwarding and writeback, divide and square root, misc and convert
+pipe, load-store unit with memory protection, commit and exceptions, safety
+manager with the lane-compare diagnostic, residue checking and the register
+block. The second-release features (FP8 with the four-way dot product,
+reductions, segmented and fault-only-first accesses, the register-file ECC
+scrubber, clock gating with the quiesce handshake) are not part of it.
+
 .. toctree::
    :maxdepth: 2
 

@@ -38,7 +38,10 @@
 #define OGV_REG_LC_RESULT     0x28Cu /* RO */
 
 #define OGV_ID_VALUE          0x4F475646u /* "OGVF" */
-#define OGV_VERSION_VALUE     0x00010000u /* 1.0.0 */
+#define OGV_VERSION_VALUE     0x00010000u /* release 1.0 (1.0.0) */
+#define OGV_VERSION_MAJOR(v)  (((v) >> 16) & 0xFFFFu)
+#define OGV_VERSION_MINOR(v)  (((v) >> 8) & 0xFFu)
+#define OGV_VERSION_PATCH(v)  ((v) & 0xFFu)
 
 /* CFG0 / CFG1 */
 #define OGV_CFG0_NLANES(v)    ((v) & 0xFFu)

@@ -68,6 +68,16 @@ ends in the output-stage uop register (907.4 ps arrival, slack
 +1,584.9 ps; OpenSTA ``report_checks -from [all_registers -clock_pins] -to
 [all_registers -data_pins]`` on the same netlist). No path fails.
 
+In the synthesis of the whole main configuration (``make synth``,
+hierarchical, RTL of commit 8c37353, before the cuts of the architecture
+chapter's Timing between units) the worst path ends in this unit: from the
+load data path's token register through the load writer's bank grant, the
+scoreboard's write event, the issue decision and ``uop_i.ready`` into the
+front end's dequeue and sequence number (3,177.9 ps arrival against
+2,480.9 ps required, setup WS -697.0 ps); the next four endpoints are the
+same chain into the command queue's count (``u_cmd.u_cmdq.count_o``) and
+``seq_q``.
+
 Frames
 ------
 

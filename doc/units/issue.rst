@@ -520,6 +520,12 @@ a copy of the earlier logic behind the same ports, kept outside the
 project, was proved by ``sat -prove`` for every input value (no
 counterexample).
 
+In the synthesis of the whole safety-monitor configuration (``bash
+syn/run_synth.sh safety``, RTL of commit 8c37353, before the read-count
+change of commit 5612914) the worst path (setup WS +193.0 ps) ends in the
+scoreboard's read counts (``u_issue.u_sb.rdcnt``), the path that change
+shortens; that configuration has not been synthesized again since.
+
 Verification
 ------------
 

@@ -620,6 +620,7 @@ package ogv_pkg;
   localparam logic [AXIL_ADDR_W-1:0] REG_LC_RESULT = 12'h28C;  // RO
 
   localparam logic [31:0] OGV_ID = 32'h4F47_5646;  // "OGVF"
+  // release 1.0: VERSION [31:16] major 1, [15:8] minor 0, [7:0] patch 0
   localparam logic [31:0] OGV_VERSION = 32'h0001_0000;  // 1.0.0
 
   // REG_CTRL bits

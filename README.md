@@ -264,8 +264,8 @@ Features not built:
   (both reported as BLK_DIV); the rounder check alone fired only in a probe.
 
 Weaknesses and untested areas:
-- Paths between units are timed only in a whole-design synthesis: the shared
-  read-port round trip to the scoreboard, the LSU read events (1,432.7 ps)
+- Paths between units are timed only in a whole-design synthesis (the last,
+  on 8c37353, fails): the shared read-port round trip to the scoreboard, the LSU read events (1,432.7 ps)
   and the misc `rd_req_o` (1,660.4 ps) against 500 ps budgets, the writers'
   registers before the write request, the FMA operand stage behind the VRF
   read data, the history-buffer fit check; the VRF history port is timed

@@ -13,7 +13,13 @@
 #   make -j4 lint test elab formal   the CI targets side by side (what CI
 #                runs); each target's output is printed in one piece when it ends
 #   make test-long   the same tests with their full iteration counts and seeds
-#   make synth   ASAP7 synthesis and timing of the main configuration
+#   make synth   ASAP7 synthesis of the main configuration unit by unit, the
+#                units side by side (OGV_SYNTH_JOBS, default 3), and timing of
+#                the whole design from the units' netlists (syn/run_units.sh)
+#   make feedthrough   every unit's combinational input-to-output paths
+#                against the chapters' feed-through tables, both
+#                configurations (syn/feedthrough.sh; synthesizes the units;
+#                outside CI)
 #   make pnr     ASAP7 place and route of the safety-monitor configuration
 #                (unit by unit past 40,000 cells; outside CI), with the
 #                gate-level netlist test after the synthesis
@@ -24,7 +30,7 @@ TEST_JOBS ?=
 # with -j, the output of each target stays together
 MAKEFLAGS += --output-sync=target
 
-.PHONY: all ci lint test test-long elab formal coverage mutants synth pnr gls clean
+.PHONY: all ci lint test test-long elab formal coverage mutants synth feedthrough pnr gls clean
 all: ci
 ci: lint test elab formal
 
@@ -54,6 +60,9 @@ mutants:
 
 synth:
 	bash syn/run_synth.sh edge
+
+feedthrough:
+	bash syn/feedthrough.sh edge safety
 
 pnr:
 	bash syn/run_pnr.sh safety

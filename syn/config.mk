@@ -12,21 +12,38 @@ export VERILOG_FILES      = $(if $(OGV_FILES),$(OGV_FILES),$(OGV_SYN_FILES))
 export VERILOG_DEFINES    = -D OGV_ASAP7
 export SDC_FILE           = $(OGV_ROOT)/syn/constraints.sdc
 
+# The RTL top takes its configuration as a parameter; the glue netlist of the
+# unit-by-unit synthesis (an elaborated ogv_top, read through OGV_FILES) has
+# none.
 ifeq ($(DESIGN_NAME),ogv_top)
+ifeq ($(OGV_FILES),)
 ifeq ($(OGV_CONFIG),safety)
 export VERILOG_TOP_PARAMS = CONFIG 1
 else
 export VERILOG_TOP_PARAMS = CONFIG 0
-# The main configuration (about 850,000 cells) is synthesized hierarchically:
-# flat, Yosys's SAT-based resource sharing pass on the whole design had not
-# ended after 75 minutes. Modules above the platform's SYNTH_MINIMUM_KEEP_SIZE
-# stay blocks and are mapped one by one (the slang front end gives every
-# instance a module of its own, so a repeated unit is mapped once per
-# instance); nothing is optimized across a kept boundary, so the netlist is
-# larger than a flat one and its paths are no shorter, as a rule.
-export SYNTH_HIERARCHICAL ?= 1
 endif
 endif
+endif
+
+# Whole-design synthesis. The safety-monitor configuration (about 260,000
+# cells) is synthesized flat as one design (syn/run_synth.sh safety; its
+# netlist is the one of the gate-level test and of the layout). The main
+# configuration (make synth, syn/run_synth.sh edge) is synthesized unit by
+# unit (syn/run_units.sh): syn/split_units.tcl writes every unit module of the
+# elaborated ogv_top and the glue (ogv_top with the units as black boxes),
+# the flow synthesizes each of them flat on its own, several at a time, and
+# OpenSTA times the glue's netlist linked with every unit's netlist against
+# this SDC. Why not the others:
+# - flat: Yosys's SAT-based resource sharing pass on the whole design had not
+#   ended after 75 minutes;
+# - hierarchical (SYNTH_HIERARCHICAL): 3 h 03 min of Yosys plus 35 min of
+#   reading on the loaded machine for 1,736,153 cells, in one process; the
+#   flow's first "synth -run :fine" of that mode does not get SYNTH_ARGS.
+# Unit by unit, each unit is what its own synthesis (syn/wrap/) maps, the
+# units run side by side, and a unit whose elaborated design did not change
+# is not synthesized again. Nothing is optimized across a unit boundary (as
+# in the hierarchical mode): a unit's inputs tied to constants in ogv_top are
+# not propagated into it.
 
 # Macros the RAM wrappers may instantiate (the safety-monitor configuration
 # forces the VRF, history, landing and store buffers into them): every shape

@@ -2,14 +2,20 @@
 # Synthesis and post-synthesis timing on ASAP7 (OpenROAD-flow-scripts).
 # Usage: run_synth.sh edge|safety [top_module]
 #   top_module may be a wrapper in syn/wrap/ (e.g. ogv_misc_syn).
-# Runs the flow's synth and synth-report steps in build/syn/<config>-<top>/
-# and prints the worst negative slack and total negative slack of the slow
-# corner. Fails when a step fails or the report has no timing figures.
+# ogv_top of the main configuration (edge, make synth) is synthesized unit by
+# unit and timed whole by syn/run_units.sh (syn/config.mk says why).
+# Otherwise runs the flow's synth and synth-report steps in
+# build/syn/<config>-<top>/ and prints the worst negative slack and total
+# negative slack of the slow corner. Fails when a step fails or the report
+# has no timing figures.
 set -uo pipefail
 cfg="${1:-edge}"
 top="${2:-ogv_top}"
 root="$(cd "$(dirname "$0")/.." && pwd)"
 : "${FLOW_HOME:?FLOW_HOME must point to OpenROAD-flow-scripts/flow}"
+if [ "$cfg" = edge ] && [ "$top" = ogv_top ]; then
+  exec bash "$root/syn/run_units.sh" edge
+fi
 work="$root/build/syn/$cfg-$top"
 mkdir -p "$work"
 # A unit with interface ports is synthesized through its flat-port wrapper in

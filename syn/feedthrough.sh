@@ -1,0 +1,58 @@
+#!/usr/bin/env bash
+# Feed-through check (architecture chapter, Timing between units): every
+# combinational path from a unit input to a unit output in the unit's
+# synthesized netlist must be listed in the unit chapter's feed-through table
+# (".. feed-throughs: <module>" before an RST simple table with the columns
+# input, output, budget, reason), within its budget.
+# Usage: feedthrough.sh [edge|safety ...]   (default: both configurations)
+# For each configuration syn/run_units.sh synthesizes every unit of ogv_top
+# (the units of the split, each module of a repeated unit), then OpenSTA
+# lists each unit netlist's input-to-output paths with their delay at the
+# slow corner (syn/feedthrough.tcl; ports as named at the unit's flat-port
+# boundary, a bus as one port), and syn/feedthrough_check.py compares them
+# with the tables in doc/. Prints every unit's list (to copy into a table)
+# and fails on a path not listed, a budget exceeded, a unit without a table,
+# a malformed table or a step that did not run.
+set -uo pipefail
+root="$(cd "$(dirname "$0")/.." && pwd)"
+: "${FLOW_HOME:?FLOW_HOME must point to OpenROAD-flow-scripts/flow}"
+configs="${*:-edge safety}"
+jobs="${OGV_SYNTH_JOBS:-3}"
+out="$root/build/syn/feedthrough"
+mkdir -p "$out"
+status=0
+lists=()
+for cfg in $configs; do
+  case "$cfg" in edge | safety) ;; *) echo "feedthrough: FAIL: unknown configuration $cfg"; exit 1 ;; esac
+  work="$root/build/syn/$cfg-units"
+  echo "feedthrough: $cfg: unit synthesis (syn/run_units.sh $cfg netlists)"
+  if ! bash "$root/syn/run_units.sh" "$cfg" netlists > "$out/$cfg-units.log" 2>&1; then
+    tail -20 "$out/$cfg-units.log"
+    echo "feedthrough: FAIL: $cfg: unit synthesis failed; see $out/$cfg-units.log"
+    status=1
+    continue
+  fi
+  libs="$(make -C "$work" -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
+    OGV_ROOT="$root" OGV_CONFIG="$cfg" OGV_TOP=ogv_top WORK_HOME="$work" \
+    print-WC_LIB_FILES 2> /dev/null | sed -n 's/^WC_LIB_FILES: //p')"
+  [ -n "$libs" ] || { echo "feedthrough: FAIL: no Liberty files from the flow"; exit 1; }
+  while read -r module unit _; do
+    net="$work/$module/results/asap7/ogv_${cfg}_$module/base/1_2_yosys.v"
+    list="$out/$cfg-$module.txt"
+    lists+=("$cfg $module $unit $list")
+    while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
+    (
+      rm -f "$list"
+      [ -s "$net" ] || { echo "no netlist $net" > "$list.log"; exit 1; }
+      OGV_STA_LIBS_WC="$libs" OGV_FT_NETLIST="$net" OGV_FT_TOP="$module" \
+        "${OPENSTA_EXE:-sta}" -no_init -no_splash -exit "$root/syn/feedthrough.tcl" \
+        > "$list.log" 2>&1 && grep -E "^ogv_ft " "$list.log" > "$list"
+    ) &
+  done < "$work/split/modules.txt"
+done
+wait
+[ "${#lists[@]}" -gt 0 ] || { echo "feedthrough: FAIL: no unit checked"; exit 1; }
+printf "%s\n" "${lists[@]}" > "$out/lists.txt"
+python3 "$root/syn/feedthrough_check.py" --doc "$root/doc" --lists "$out/lists.txt" || status=1
+[ "$status" -eq 0 ] && echo "feedthrough: PASS" || echo "feedthrough: FAIL"
+exit "$status"

@@ -1,0 +1,96 @@
+# Combinational input-to-output paths of one unit's synthesized netlist
+# (OpenSTA, run by syn/feedthrough.sh), at the slow corner (WC Liberty files).
+# Every input port except the clocks gets an input delay of 0 and every
+# output an output delay of 0 on a virtual clock; the unit's clocks are not
+# defined, so no path starts at a register or a macro and the only timed
+# paths are those from an input through combinational cells to an output.
+# For each input port (a bus as one port) OpenSTA finds the worst path to
+# every output it reaches; the delay of a pair is the worst over its bits.
+# Environment: OGV_STA_LIBS_WC, OGV_FT_NETLIST, OGV_FT_TOP.
+# Prints "ogv_ft ports <inputs> <outputs>", one
+# "ogv_ft path <input> <output> <delay ps>" line per pair of ports, and
+# "ogv_ft done <pairs>" at the end.
+foreach lib $::env(OGV_STA_LIBS_WC) {
+  read_liberty $lib
+}
+read_verilog $::env(OGV_FT_NETLIST)
+link_design $::env(OGV_FT_TOP)
+
+set clock_ports {clk pclk}
+# a port's name without the bit range of a bus (an interface array's index,
+# as in fma_beat[0].valid, stays)
+proc ogv_ft_name {port} {
+  return [regsub {\[[0-9]+:[0-9]+\]$} [$port bus_name] ""]
+}
+set cell [sta::Instance_cell [sta::top_instance]]
+set inputs {}
+set outputs {}
+# port name of each output bit pin
+set out_port {}
+set iter [sta::Cell_port_iterator $cell]
+while {[$iter has_next]} {
+  set port [$iter next]
+  set name [ogv_ft_name $port]
+  set dir [sta::port_direction $port]
+  if {$dir eq "input"} {
+    if {[lsearch -exact $clock_ports $name] < 0} {
+      lappend inputs $port
+    }
+  } elseif {$dir eq "output"} {
+    lappend outputs $port
+    if {[$port is_bus]} {
+      foreach bit [sta::port_members $port] {
+        dict set out_port [sta::Port_bus_name $bit] $name
+      }
+    } else {
+      dict set out_port $name $name
+    }
+  } else {
+    error "feedthrough: port $name has direction $dir"
+  }
+}
+$iter finish
+puts "ogv_ft ports [llength $inputs] [llength $outputs]"
+if {[llength $inputs] == 0 || [llength $outputs] == 0} {
+  error "feedthrough: no input or no output port found"
+}
+
+# the ports as get_ports finds them by name (a bus by its name)
+proc ogv_ft_ports {port} {
+  set found [get_ports -quiet [list [$port bus_name]]]
+  if {[llength $found] == 0} {
+    error "feedthrough: get_ports does not find port [$port bus_name]"
+  }
+  return $found
+}
+create_clock -name ogv_ft_vclk -period 100000
+foreach port $inputs {
+  set_input_delay 0 -clock ogv_ft_vclk [ogv_ft_ports $port]
+}
+foreach port $outputs {
+  set_output_delay 0 -clock ogv_ft_vclk [ogv_ft_ports $port]
+}
+
+set pairs 0
+foreach port $inputs {
+  set in_name [ogv_ft_name $port]
+  set ends [find_timing_paths -from [ogv_ft_ports $port] -to [all_outputs] \
+    -path_delay max -group_path_count 1000000 -endpoint_path_count 1]
+  set worst {}
+  foreach path_end $ends {
+    set pin_name [get_full_name [$path_end pin]]
+    if {![dict exists $out_port $pin_name]} {
+      error "feedthrough: path end $pin_name is no output port"
+    }
+    set out_name [dict get $out_port $pin_name]
+    set delay [sta::format_time [[$path_end path] arrival] 1]
+    if {![dict exists $worst $out_name] || $delay > [dict get $worst $out_name]} {
+      dict set worst $out_name $delay
+    }
+  }
+  dict for {out_name delay} $worst {
+    puts "ogv_ft path $in_name $out_name $delay"
+    incr pairs
+  }
+}
+puts "ogv_ft done $pairs"

@@ -88,6 +88,7 @@ set boxes {}
 dict for {type base} $types {
   set name [dict get $names $type]
   yosys rename $type $name
+  yosys chtype -map $type $name ogv_top/t:$type
   lappend boxes $name
 }
 blackbox {*}$boxes

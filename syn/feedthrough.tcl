@@ -9,7 +9,8 @@
 # Environment: OGV_STA_LIBS_WC, OGV_FT_NETLIST, OGV_FT_TOP.
 # Prints "ogv_ft ports <inputs> <outputs>", one
 # "ogv_ft path <input> <output> <delay ps>" line per pair of ports, and
-# "ogv_ft done <pairs>" at the end.
+# "ogv_ft output <output> <arrival ps|none> <flop|logic|->" per output port
+# and "ogv_ft done <pairs>" at the end.
 foreach lib $::env(OGV_STA_LIBS_WC) {
   read_liberty $lib
 }
@@ -91,6 +92,62 @@ foreach port $inputs {
   dict for {out_name delay} $worst {
     puts "ogv_ft path $in_name $out_name $delay"
     incr pairs
+  }
+}
+
+# Outputs: the latest arrival after the clock edge of paths launched by the
+# unit's clocks (registers and macros), per output port; "flop" when the
+# worst path of every bit goes from the launching register through buffers
+# and inverters only (the library's flops with an inverted output get an
+# inverter).
+create_clock -name clk -period 2500 [get_ports clk]
+set unit_clocks [get_clocks clk]
+if {[llength [get_ports -quiet pclk]] > 0} {
+  create_clock -name pclk -period 10000 [get_ports pclk]
+  lappend unit_clocks {*}[get_clocks pclk]
+}
+proc ogv_ft_from_flop {path} {
+  # pins from the endpoint back: port, buffer pins, register Q, register clock
+  set pins [$path pins]
+  set cells {}
+  foreach pin $pins {
+    set inst [$pin instance]
+    if {![$pin is_top_level_port]} {
+      dict set cells [get_full_name $inst] [get_property $inst ref_name]
+    }
+  }
+  # the launching register, buffers and inverters only
+  set logic 0
+  dict for {inst ref} $cells {
+    if {![regexp {^(BUF|HB|INV)} $ref]} {
+      incr logic
+    }
+  }
+  return [expr {$logic <= 1}]
+}
+foreach port $outputs {
+  set name [ogv_ft_name $port]
+  set ends [find_timing_paths -from $unit_clocks -to [ogv_ft_ports $port] \
+    -path_delay max -group_path_count 1000000 -endpoint_path_count 1]
+  set worst ""
+  set flop 1
+  foreach path_end $ends {
+    if {[$path_end is_unconstrained] || [[$path_end path] arrival] eq ""} {
+      continue
+    }
+    set path [$path_end path]
+    set arrival [sta::format_time [$path arrival] 1]
+    if {$worst eq "" || $arrival > $worst} {
+      set worst $arrival
+    }
+    if {![ogv_ft_from_flop $path]} {
+      set flop 0
+    }
+  }
+  if {$worst eq ""} {
+    puts "ogv_ft output $name none -"
+  } else {
+    puts "ogv_ft output $name $worst [expr {$flop ? "flop" : "logic"}]"
   }
 }
 puts "ogv_ft done $pairs"

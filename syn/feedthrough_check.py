@@ -10,7 +10,8 @@ input, output, budget (ps) and reason; a row whose input cell is empty
 continues the reason of the row above; '*' in a port name matches any text.
 The single row "none none 0 ..." is the empty list.
 Prints each module's paths (as table rows to copy, with the delay measured
-at the slow corner) and fails on a path that no row lists, a delay above the
+at the slow corner) and its outputs (driven from a flop, or the latest
+arrival after the clock edge), and fails on a path that no row lists, a delay above the
 budget of the row that lists it, a unit without a table, a table listed
 twice, a malformed table or list, or a list that did not finish.
 """
@@ -124,6 +125,7 @@ def pattern(text):
 def read_list(path):
     """(inputs, outputs, [(input, output, delay)]) of one ogv_ft list."""
     paths = []
+    outputs = []
     ports = None
     done = None
     for line in pathlib.Path(path).read_text(encoding="utf-8").splitlines():
@@ -132,13 +134,15 @@ def read_list(path):
             ports = (int(f[2]), int(f[3]))
         elif f[:2] == ["ogv_ft", "path"] and len(f) == 5:
             paths.append((f[2], f[3], float(f[4])))
+        elif f[:2] == ["ogv_ft", "output"] and len(f) == 5:
+            outputs.append((f[2], f[3], f[4]))
         elif f[:2] == ["ogv_ft", "done"] and len(f) == 3:
             done = int(f[2])
         else:
             raise ValueError(f"{path}: unparsed line: {line}")
-    if ports is None or done is None or done != len(paths):
-        raise ValueError(f"{path}: incomplete list (no port count or no end)")
-    return ports, paths
+    if ports is None or done is None or done != len(paths) or len(outputs) != ports[1]:
+        raise ValueError(f"{path}: incomplete list (no port count, outputs or end)")
+    return ports, paths, outputs
 
 
 def collapse(name):
@@ -156,7 +160,7 @@ def main():
         cfg, module, unit, path = line.split()
         tag = f"{cfg} {module}"
         try:
-            (n_in, n_out), paths = read_list(path)
+            (n_in, n_out), paths, outputs = read_list(path)
         except (OSError, ValueError) as exc:
             fail.append(f"{tag}: no list: {exc} (log {path}.log)")
             continue
@@ -196,6 +200,16 @@ def main():
             print("  with indices as wildcards:")
             for (inp, outp), delay in sorted(merged.items()):
                 print(f"  {inp:<{width_in}} {outp:<{width_out}} {delay:>7.1f}")
+        print("  outputs (latest arrival after the clock edge, slow corner):")
+        width = max([len("output")] + [len(o[0]) for o in outputs])
+        for name, arrival, kind in outputs:
+            if arrival == "none":
+                text = "no path from a register (constant, or from inputs only)"
+            elif kind == "flop":
+                text = f"driven from a flop ({arrival} ps)"
+            else:
+                text = f"{arrival} ps"
+            print(f"  {name:<{width}} {text}")
     for unit, rows in sorted(tables.items()):
         for r in rows or []:
             if not r["used"]:

@@ -6,11 +6,13 @@
 # input, output, budget, reason), within its budget.
 # Usage: feedthrough.sh [edge|safety ...]   (default: both configurations)
 # For each configuration syn/run_units.sh synthesizes every unit of ogv_top
-# (the units of the split, each module of a repeated unit), then OpenSTA
-# lists each unit netlist's input-to-output paths with their delay at the
-# slow corner (syn/feedthrough.tcl; ports as named at the unit's flat-port
-# boundary, a bus as one port), and syn/feedthrough_check.py compares them
-# with the tables in doc/. Prints every unit's list (to copy into a table)
+# (the units of the split, each module of a repeated unit) and the glue,
+# then OpenSTA lists each unit netlist's input-to-output paths with their
+# delay at the slow corner (syn/feedthrough.tcl; ports as named at the unit's
+# flat-port boundary, a bus as one port), and the same for the whole ogv_top
+# (glue and units linked: the top level's port-to-port paths, table
+# "ogv_top"), and syn/feedthrough_check.py compares them with the tables in
+# doc/. Prints every unit's list (to copy into a table)
 # and fails on a path not listed, a budget exceeded, a unit without a table,
 # a malformed table or a step that did not run.
 set -uo pipefail
@@ -36,19 +38,29 @@ for cfg in $configs; do
     OGV_ROOT="$root" OGV_CONFIG="$cfg" OGV_TOP=ogv_top WORK_HOME="$work" \
     print-WC_LIB_FILES 2> /dev/null | sed -n 's/^WC_LIB_FILES: //p')"
   [ -n "$libs" ] || { echo "feedthrough: FAIL: no Liberty files from the flow"; exit 1; }
+  res() { echo "$work/$1/results/asap7/ogv_${cfg}_$1/base/1_2_yosys.v"; }
+  # every unit module on its own, then the whole ogv_top (its glue linked with
+  # every unit's netlist: the paths between the top level's ports)
+  all_nets="$(res ogv_top)"
   while read -r module unit _; do
-    net="$work/$module/results/asap7/ogv_${cfg}_$module/base/1_2_yosys.v"
+    all_nets="$all_nets $(res "$module")"
+    echo "$module $unit $(res "$module")"
+  done < "$work/split/modules.txt" > "$out/$cfg-checks.txt"
+  echo "ogv_top ogv_top $all_nets" >> "$out/$cfg-checks.txt"
+  while read -r module unit nets; do
     list="$out/$cfg-$module.txt"
     lists+=("$cfg $module $unit $list")
     while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
     (
       rm -f "$list"
-      [ -s "$net" ] || { echo "no netlist $net" > "$list.log"; exit 1; }
-      OGV_STA_LIBS_WC="$libs" OGV_FT_NETLIST="$net" OGV_FT_TOP="$module" \
+      for net in $nets; do
+        [ -s "$net" ] || { echo "no netlist $net" > "$list.log"; exit 1; }
+      done
+      OGV_STA_LIBS_WC="$libs" OGV_FT_NETLISTS="$nets" OGV_FT_TOP="$module" \
         "${OPENSTA_EXE:-sta}" -no_init -no_splash -exit "$root/syn/feedthrough.tcl" \
-        > "$list.log" 2>&1 && grep -E "^ogv_ft " "$list.log" > "$list"
+        < /dev/null > "$list.log" 2>&1 && grep -E "^ogv_ft " "$list.log" > "$list"
     ) &
-  done < "$work/split/modules.txt"
+  done < "$out/$cfg-checks.txt"
 done
 wait
 [ "${#lists[@]}" -gt 0 ] || { echo "feedthrough: FAIL: no unit checked"; exit 1; }

@@ -6,7 +6,8 @@
 # paths are those from an input through combinational cells to an output.
 # For each input port (a bus as one port) OpenSTA finds the worst path to
 # every output it reaches; the delay of a pair is the worst over its bits.
-# Environment: OGV_STA_LIBS_WC, OGV_FT_NETLIST, OGV_FT_TOP.
+# Environment: OGV_STA_LIBS_WC, OGV_FT_NETLISTS (the unit's netlist; for the
+# whole ogv_top, the glue's netlist and every unit's), OGV_FT_TOP.
 # Prints "ogv_ft ports <inputs> <outputs>", one
 # "ogv_ft path <input> <output> <delay ps>" line per pair of ports, and
 # "ogv_ft output <output> <arrival ps|none> <flop|logic|->" per output port
@@ -14,7 +15,9 @@
 foreach lib $::env(OGV_STA_LIBS_WC) {
   read_liberty $lib
 }
-read_verilog $::env(OGV_FT_NETLIST)
+foreach netlist $::env(OGV_FT_NETLISTS) {
+  read_verilog $netlist
+}
 link_design $::env(OGV_FT_TOP)
 
 set clock_ports {clk pclk}

@@ -17,7 +17,8 @@
 #    whole design with the SDC at the flow's corners (slow WC, fast BC):
 #    worst setup and hold slack, total negative slack, the worst endpoints and
 #    the units the worst paths pass through (whole_sta.log).
-# With "netlists" the run stops after step 3 (syn/feedthrough.sh uses it).
+# With "netlists" the run stops after the synthesis of step 3, without the
+# timing (syn/feedthrough.sh uses it).
 # Prints one line per unit (cells, area, wall time of its synthesis, setup
 # and hold slack alone) and the figures of the whole design. Fails when a
 # step fails or a figure is missing.
@@ -113,8 +114,7 @@ unit_job() {  # unit_job MODULE
   fi
   echo ok > "$w/status"
 }
-jobs_list="$modules"
-[ "$mode" = all ] && jobs_list="$modules ogv_top"
+jobs_list="$modules ogv_top"
 for m in $jobs_list; do
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
   echo "units: $cfg: $m: synthesis started"

@@ -53,6 +53,22 @@ crossing is inside the register block through the common synchronizer cells)
 and puts 20% of a period of input and output delay on every port of each
 domain. Adjust the I/O budgets to the SoC.
 
+The crossings are bounded, not cut: the source word registers of each
+``ogv_sync_handshake`` and the first flop of every synchronizer get a
+maximum delay of one ``clk`` period (2.5 ns) from the other domain, without
+the clocks' latencies and without a hold check (the effect of
+``set_max_delay -datapath_only``; OpenSTA spells it
+``-ignore_clock_latency``), so that a handshake's word has settled before
+its destination takes it. The SDC finds these cells by their instance names
+(``src_data_q``, ``sync_q[0]``) in a flat, per-unit or hierarchical netlist
+and skips the bounds where they are absent. The asynchronous clock groups
+carry ``-allow_paths``: OpenSTA lets an asynchronous group override every
+path-delay exception between its clocks, which would leave the bounds
+unchecked. Any other path between the domains is therefore timed at the
+clocks' edge relation; the timing of the whole design
+(``syn/run_units.sh``) counts the crossing paths without a bound and fails
+on one.
+
 Interrupts and safety outputs
 -----------------------------
 

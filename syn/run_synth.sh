@@ -50,3 +50,5 @@ else
   grep -m1 -iE "Chip area" "$stat"
 fi
 grep -E "^ogv_sta" "$work/sta.log" || { echo "synth: no timing figures in $work/sta.log"; exit 1; }
+grep -qx "ogv_sta cdc_unbounded 0" "$work/sta.log" || {
+  echo "synth: a path between the clock domains without a crossing bound (or no count)"; exit 1; }

@@ -18,7 +18,8 @@
 #    worst setup and hold slack, total negative slack, the worst endpoints and
 #    the units the worst paths pass through (whole_sta.log).
 # With "netlists" the run stops after the synthesis of step 3, without the
-# timing (syn/feedthrough.sh uses it).
+# timing (syn/feedthrough.sh uses it). OGV_UNITS="<module> ..." restricts
+# step 3 to the modules named (no glue, no step 4).
 # Prints one line per unit (cells, area, wall time of its synthesis, setup
 # and hold slack alone) and the figures of the whole design. Fails when a
 # step fails or a figure is missing.
@@ -72,6 +73,13 @@ rm -rf "$split.new"
 modules="$(awk '{print $1}' "$split/modules.txt" | while read -r m; do
   echo "$(stat -c %s "$split/$m.v") $m"; done | sort -rn | awk '{print $2}')"
 [ -n "$modules" ] || { echo "units: FAIL: no unit module"; exit 1; }
+only="${OGV_UNITS:-}"
+if [ -n "$only" ]; then  # named modules only: no glue, no whole-design timing
+  for m in $only; do
+    grep -qx "$m" <<< "$modules" || { echo "units: FAIL: no unit module $m"; exit 1; }
+  done
+  modules="$(for m in $modules; do grep -qw "$m" <<< "$only" && echo "$m"; done)"
+fi
 echo "units: $cfg: modules: $(echo $modules)"
 
 # Liberty files of the flow's corners, for OpenSTA
@@ -114,7 +122,8 @@ unit_job() {  # unit_job MODULE
   fi
   echo ok > "$w/status"
 }
-jobs_list="$modules ogv_top"
+jobs_list="$modules"
+[ -z "$only" ] && jobs_list="$modules ogv_top"
 for m in $jobs_list; do
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
   echo "units: $cfg: $m: synthesis started"
@@ -150,7 +159,7 @@ for m in $jobs_list; do
 done
 [ "$status" -eq 0 ] || exit 1
 echo "units: $cfg: $total_cells cells in all (glue and unit netlists), synthesis done after $(( $(date +%s) - t0 )) s"
-[ "$mode" = netlists ] && exit 0
+[ "$mode" = netlists ] || [ -n "$only" ] && exit 0
 
 # 4. the whole design: the glue's netlist and every unit's
 nets="$(results "$work/ogv_top" ogv_top)/1_2_yosys.v"

@@ -354,7 +354,14 @@ simulations spread over the slots); the whole of `.ci/run` has not been
 timed on an idle machine.
 
 Other targets: `make test-long` (longer random runs), `make synth` (ASAP7 synthesis and timing of the main
-configuration), `make pnr` (layout of the safety-monitor configuration,
+configuration: `syn/run_units.sh` splits the elaborated `ogv_top` into its
+unit modules and the glue, the flow synthesizes each on its own, three at a
+time (`OGV_SYNTH_JOBS`), and OpenSTA times the glue's netlist linked with
+every unit's against `syn/constraints.sdc`; results in
+`build/syn/edge-units/`), `make feedthrough` (every unit's combinational
+input-to-output paths against its chapter's feed-through table, both
+configurations, `syn/feedthrough.sh`; it synthesizes the units first and is
+not part of CI), `make pnr` (layout of the safety-monitor configuration,
 with the gate-level netlist test after its synthesis), `make gls` (the
 gate-level netlist test alone, in Icarus, on the netlist that
 `bash syn/run_synth.sh safety` or `make pnr` left in

@@ -68,6 +68,47 @@ ends in the output-stage uop register (907.4 ps arrival, slack
 +1,584.9 ps; OpenSTA ``report_checks -from [all_registers -clock_pins] -to
 [all_registers -data_pins]`` on the same netlist). No path fails.
 
+Timing budget
+~~~~~~~~~~~~~
+
+Measured on the unit's netlist from the unit-by-unit synthesis of
+``ogv_top`` (``syn/run_units.sh``; the unit as elaborated in the top level,
+ports named ``<interface>.<signal>``) by ``bash syn/feedthrough.sh edge
+safety`` (``make feedthrough``): ASAP7 slow corner, post-synthesis, no
+wires, RTL of commit 6ab273f. Outputs, latest arrival after the clock edge
+(main configuration / safety-monitor configuration):
+
+==================== ===========================================================
+output               arrival
+==================== ===========================================================
+``s_cmd.tready``     231.8 / 163.6 ps (the command queue's full flag, from
+                     its count)
+``uop_o.valid``      182.1 / 154.9 ps from the output stage's flops, plus
+                     the feed-throughs below
+``uop_o.uop``        driven from a flop
+``wdog_fault.valid`` driven from a flop
+``wdog_fault.info``  constant (source FSRC_WATCHDOG, other fields zero)
+``wdog_expired_o``   driven from a flop
+==================== ===========================================================
+
+Feed-throughs: the flush and the completion-queue state gate the output
+stage's valid in the cycle they arrive; both come from flops of the commit
+unit.
+
+.. feed-throughs: ogv_cmd
+
+=============== =============== ====== =========================================
+input           output          budget reason
+=============== =============== ====== =========================================
+ctl.flush       uop_o.valid     300    no uop is offered in the flush cycle;
+                                       the held uop is rewritten to FLUSHED
+                                       at the same edge
+ctl.cq_busy     uop_o.valid     300    a CLRTRAP is offered only while the
+                                       completion queue is empty, so that
+                                       issue never holds it behind an older
+                                       command that may still trap
+=============== =============== ====== =========================================
+
 Frames
 ------
 

@@ -100,6 +100,59 @@ data register (``rsp_rdata_o``, 849.5 ps arrival against 2,492.5 ps
 required); the worst ``pclk`` path is the W channel's full flag to
 ``s_axil_wready``. No path fails.
 
+Timing budget
+~~~~~~~~~~~~~
+
+Measured on the unit's netlist from the unit-by-unit synthesis of
+``ogv_top`` (``syn/run_units.sh``; the unit as elaborated in the top level,
+ports named ``<interface>.<signal>``) by ``bash syn/feedthrough.sh edge
+safety`` (``make feedthrough``): ASAP7 slow corner, post-synthesis, no
+wires, RTL of commit 6ab273f. Outputs, latest arrival after the edge of
+their clock (``s_axil.*`` on ``pclk``, every other output on ``clk``; main
+configuration / safety-monitor configuration):
+
+====================== =========================================================
+output                 arrival
+====================== =========================================================
+``irq_fault_o``        driven from a flop
+``irq_done_o``         driven from a flop
+``s_axil.awready``     driven from a flop
+``s_axil.wready``      driven from a flop
+``s_axil.bvalid``      driven from a flop
+``s_axil.arready``     driven from a flop
+``s_axil.rdata``       driven from a flop
+``s_axil.rvalid``      driven from a flop
+``s_axil.bresp``       constant (OKAY)
+``s_axil.rresp``       constant (OKAY)
+``core.cfg``           driven from a flop
+``core.mpu``           driven from a flop
+``saf.synd_clr``       EDGE_1 / 372.6 ps
+``saf.synd_clr_mask``  EDGE_2 / 246.8 ps
+``saf.cnt_clr``        EDGE_3 / 362.6 ps
+``saf.cnt_clr_idx``    driven from a flop
+``saf.rcnt_clr``       EDGE_4 / 275.3 ps
+``saf.rcnt_clr_idx``   driven from a flop
+``saf.inj_wr``         EDGE_5 / 428.3 ps
+``saf.inj``            EDGE_6 / 238.2 ps
+``saf.lc_arm``         EDGE_7 / 350.2 ps
+``saf.lc_cnt_clr``     EDGE_8 / 333.8 ps
+====================== =========================================================
+
+The ``saf.*`` pulses are the crossing's request register (the handshake's
+destination word and valid) decoded by address and write data in the
+register file; they leave the unit in the cycle the request arrives, and the
+safety manager registers them. No input reaches an output: the AXI4-Lite
+side answers from its own registers, and every ``core`` and ``saf`` input
+goes into a register of the reply or of the crossing.
+
+.. feed-throughs: ogv_regs
+
+=============== =============== ====== =========================================
+input           output          budget reason
+=============== =============== ====== =========================================
+none            none            0      no input reaches an output
+=============== =============== ====== =========================================
+
 Assertions
 ----------
 

@@ -115,6 +115,45 @@ arrival against 2,478.6 ps required). No path fails. Every report reaches a
 register of this unit in its arrival cycle, so the fault latency (Latency
 above) does not depend on these figures.
 
+Timing budget
+~~~~~~~~~~~~~
+
+Measured on the unit's netlist from the unit-by-unit synthesis of
+``ogv_top`` (``syn/run_units.sh``; the unit as elaborated in the top level,
+ports named ``<interface>.<signal>``) by ``bash syn/feedthrough.sh edge
+safety`` (``make feedthrough``): ASAP7 slow corner, post-synthesis, no
+wires, RTL of commit 6ab273f. Outputs, latest arrival after the clock edge
+(main configuration / safety-monitor configuration):
+
+==================== ===========================================================
+output               arrival
+==================== ===========================================================
+``fault_level_o``    driven from a flop
+``regs.synd``        driven from a flop
+``regs.first``       driven from a flop
+``regs.level``       driven from a flop
+``regs.cnt``         driven from a flop
+``regs.rcnt``        driven from a flop
+``regs.irq_req``     driven from a flop
+``regs.lc_status``   EDGE_LCS / 173.1 ps (the diagnostic's state decoded into
+                     the status bits)
+``regs.lc_passcnt``  driven from a flop
+``regs.lc_last``     driven from a flop
+``lc_armed_o``       EDGE_ARMED / 174.0 ps (decoded from the diagnostic's state)
+``inject_o``         driven from a flop
+==================== ===========================================================
+
+Every report, clear and diagnostic pulse goes into a register of the unit in
+its arrival cycle; no input reaches an output.
+
+.. feed-throughs: ogv_safety
+
+=============== =============== ====== =========================================
+input           output          budget reason
+=============== =============== ====== =========================================
+none            none            0      no input reaches an output
+=============== =============== ====== =========================================
+
 Lane-compare diagnostic
 -----------------------
 

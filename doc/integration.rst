@@ -69,6 +69,43 @@ clocks' edge relation; the timing of the whole design
 (``syn/run_units.sh``) counts the crossing paths without a bound and fails
 on one.
 
+Timing budget
+-------------
+
+The timing budget of the top level (architecture chapter, Timing between
+units): the glue in ``ogv_top`` itself and the performance counters
+``ogv_perf``, the one unit without a chapter of its own. Measured by ``bash
+syn/feedthrough.sh edge safety`` (``make feedthrough``) on the netlists of
+the unit-by-unit synthesis (``syn/run_units.sh``): ASAP7 slow corner,
+post-synthesis, no wires, RTL of commit 6ab273f.
+
+``ogv_top``'s glue is the two reset synchronizers, the error-injection
+decode into the register file's injection word (``inject`` to ``vrf_inj``),
+the merge of the pipes' lane-compare reports (the lowest-numbered reporting
+pipe's report), the lane-compare result select (``lc_res`` from the pipes'
+summaries with their end pulses) and the idle term of the core status (``commit_idle`` and
+not ``vrf_init_busy``): gates between units, no register of their own. Each
+of these paths is one unit's output into another unit's input through a few
+gates, so it adds to the budget of the unit output that feeds it.
+
+Outputs of ``ogv_perf`` (main configuration / safety-monitor
+configuration):
+
+==================== ===========================================================
+output               arrival
+==================== ===========================================================
+``status_o``         driven from a flop
+==================== ===========================================================
+
+.. feed-throughs: ogv_perf
+
+=============== =============== ====== =========================================
+input           output          budget reason
+=============== =============== ====== =========================================
+none            none            0      no input reaches an output: every event
+                                       and level is registered first
+=============== =============== ====== =========================================
+
 Interrupts and safety outputs
 -----------------------------
 

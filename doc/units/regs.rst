@@ -126,16 +126,16 @@ output                 arrival
 ``s_axil.rresp``       constant (OKAY)
 ``core.cfg``           driven from a flop
 ``core.mpu``           driven from a flop
-``saf.synd_clr``       EDGE_1 / 372.6 ps
-``saf.synd_clr_mask``  EDGE_2 / 246.8 ps
-``saf.cnt_clr``        EDGE_3 / 362.6 ps
+``saf.synd_clr``       337.3 / 372.6 ps
+``saf.synd_clr_mask``  284.6 / 246.8 ps
+``saf.cnt_clr``        351.6 / 362.6 ps
 ``saf.cnt_clr_idx``    driven from a flop
-``saf.rcnt_clr``       EDGE_4 / 275.3 ps
+``saf.rcnt_clr``       344.4 / 275.3 ps
 ``saf.rcnt_clr_idx``   driven from a flop
-``saf.inj_wr``         EDGE_5 / 428.3 ps
-``saf.inj``            EDGE_6 / 238.2 ps
-``saf.lc_arm``         EDGE_7 / 350.2 ps
-``saf.lc_cnt_clr``     EDGE_8 / 333.8 ps
+``saf.inj_wr``         342.9 / 428.3 ps
+``saf.inj``            230.4 / 238.2 ps
+``saf.lc_arm``         347.9 / 350.2 ps
+``saf.lc_cnt_clr``     333.8 / 333.8 ps
 ====================== =========================================================
 
 The ``saf.*`` pulses are the crossing's request register (the handshake's

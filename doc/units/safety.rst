@@ -135,11 +135,11 @@ output               arrival
 ``regs.cnt``         driven from a flop
 ``regs.rcnt``        driven from a flop
 ``regs.irq_req``     driven from a flop
-``regs.lc_status``   EDGE_LCS / 173.1 ps (the diagnostic's state decoded into
+``regs.lc_status``   175.2 / 173.1 ps (the diagnostic's state decoded into
                      the status bits)
 ``regs.lc_passcnt``  driven from a flop
 ``regs.lc_last``     driven from a flop
-``lc_armed_o``       EDGE_ARMED / 174.0 ps (decoded from the diagnostic's state)
+``lc_armed_o``       176.1 / 174.0 ps (decoded from the diagnostic's state)
 ``inject_o``         driven from a flop
 ==================== ===========================================================
 

@@ -7,7 +7,8 @@ file of "ogv_ft" lines that syn/feedthrough.tcl printed for its netlist.
 The tables are read from every .rst file under --doc: the line
 ".. feed-throughs: <unit>" followed by an RST simple table with the columns
 input, output, budget (ps) and reason; a row whose input cell is empty
-continues the reason of the row above; '*' in a port name matches any text.
+continues the reason of the row above; '*' in a port name matches any text;
+a port name may be written as an inline literal (``*.req``).
 The single row "none none 0 ..." is the empty list.
 Prints each module's paths (as table rows to copy, with the delay measured
 at the slow corner) and its outputs (driven from a flop, or the latest
@@ -48,6 +49,14 @@ def cells(line, spans):
     return out
 
 
+def literal(text):
+    """A port name may be written as an inline literal (``*.req``), so that a
+    leading '*' is not read as emphasis."""
+    if len(text) > 4 and text.startswith("``") and text.endswith("``"):
+        return text[2:-2]
+    return text
+
+
 def parse_table(lines, pos, where):
     """The table starting at or after lines[pos]; returns its rows."""
     while pos < len(lines) and not lines[pos].strip():
@@ -72,7 +81,7 @@ def parse_table(lines, pos, where):
             break
         if not line.strip():
             raise TableError(f"{where}: blank line inside the table (line {i + 1})")
-        inp, outp, budget, reason = cells(line, spans)
+        inp, outp, budget, reason = [literal(c) for c in cells(line, spans)]
         if not inp:
             if outp or budget or not rows:
                 raise TableError(f"{where}: continuation line {i + 1} outside the reason")

@@ -155,6 +155,103 @@ a bank word (1,345.5 ps arrival, slack +1,146.0 ps); from the write data
 1,072.6 ps (slack +1,408.0 ps). The writers' registers in front of the
 request are outside this run (the 500 ps input budget stands for them).
 
+Timing budget
+~~~~~~~~~~~~~
+
+Measured on the unit's netlist from the unit-by-unit synthesis of
+``ogv_top`` (``syn/run_units.sh``; the unit as elaborated in the top level,
+ports named ``<interface>.<signal>``) by ``bash syn/feedthrough.sh edge
+safety`` (``make feedthrough``): ASAP7 slow corner, post-synthesis, no
+wires, RTL of commit 6ab273f. Outputs, latest arrival after the clock edge
+of paths from the unit's own registers (the arbiters' state, the wait
+counters, the clear sequencer; main configuration / safety-monitor
+configuration); the grant, bank write and write event also carry the
+feed-throughs below, from the writers' registers:
+
+======================== =======================================================
+output                   arrival
+======================== =======================================================
+``wr_evt[*].valid``      561.4 / 485.6 ps
+``wr_evt[*].slot``       597.5 / 497.2 ps
+``wr_evt[*].par``        564.8 / 494.1 ps
+``wr_evt[*].tag``        597.5 / 497.2 ps
+``wr_evt[*].hold``       driven from a flop
+``bank_wr[*].valid``     599.3 / 527.5 ps
+``bank_wr[*].addr``      639.6 / 557.4 ps
+``bank_wr[*].wdata``     705.4 / 659.7 ps
+``bank_wr[*].lane_we``   577.7 / 527.6 ps
+``bank_wr[*].save``      620.0 / 585.2 ps
+``fma_wr[*].gnt``        473.0 / 435.6 ps
+``ld_wr.gnt``            540.3 / 483.3 ps
+``div_wr.gnt``           535.2 / 485.4 ps
+``misc_wr.gnt``          493.9 / 458.6 ps
+``hb.push_valid``        driven from a flop
+``hb.push_slot``         driven from a flop
+``hb.push_tag``          driven from a flop
+``hb.push_word``         no register: the feed-through from ``bank_wr[*].old_word``
+``init_busy_o``          driven from a flop
+======================== =======================================================
+
+Feed-throughs (Timing above: everything is in the writer's request cycle).
+Measured at most (main / safety-monitor configuration): request or slot to
+a grant 480.9 / 393.7 ps, to the bank write 627.0 / 553.2 ps, to a write
+event 508.0 / 401.0 ps; flush and restore valid to the bank write 615.3 /
+541.2 ps; write data to the bank write data 371.8 / 354.0 ps. A writer that
+drives ``req``, ``slot`` and its payload from flops keeps the rule's one
+feed-through per path: its grant goes into its own flops, and the write
+event into the issue unit's input register.
+
+.. feed-throughs: ogv_wb
+
+=================== ================== ====== ==================================
+input               output             budget reason
+=================== ================== ====== ==================================
+``*.req``           ``*.gnt``          600    write grant in the writer's
+                                              request cycle: FMA writers always,
+                                              the others round robin per bank
+``*.req``           bank_wr[*].*       800    the granted write reaches the bank
+                                              in its request cycle: grant,
+                                              one-hot payload select, SECDED
+                                              encode
+``*.req``           wr_evt[*].*        700    the write event names the write
+                                              the bank performs in this cycle
+``*.slot``          ``*.gnt``          600    the slot's low bit selects the
+                                              bank whose arbiter grants
+``*.slot``          bank_wr[*].*       800    bank select and word address of
+                                              the granted write
+``*.slot``          wr_evt[*].*        700    the slot of the write in its write
+                                              event
+flush_i             ``*.gnt``          600    nothing is granted in a flush
+                                              cycle
+flush_i             bank_wr[*].*       800    a flush withdraws every writer's
+                                              request in its cycle
+flush_i             wr_evt[*].*        700    no write event in a flush cycle
+hb.rst_valid        ``*.gnt``          600    a history restore writes ahead of
+                                              every writer
+hb.rst_valid        bank_wr[*].*       800    the restore word is written in its
+                                              cycle
+hb.rst_valid        wr_evt[*].*        700    a restore has no write event
+hb.rst_slot         bank_wr[*].addr    250    restore address, selected in the
+                                              restore cycle
+hb.rst_word         bank_wr[*].wdata   250    restore word, written raw (encoder
+                                              bypassed)
+hb.save             bank_wr[*].save    600    the save bit of the granted
+                                              writer's tag, looked up before
+                                              arbitration
+``*.tag``           bank_wr[*].save    600    the tag indexes the save bits
+``*.tag``           wr_evt[*].tag      250    the granted writer's tag in the
+                                              write event
+``*.par``           wr_evt[*].par      250    the granted writer's generation
+                                              parity in the write event
+``*.wdata``         bank_wr[*].wdata   500    payload select and SECDED encode
+                                              of the granted writer
+``*.lane_we``       bank_wr[*].lane_we 250    lane enables of the granted writer
+bank_wr[*].old_word hb.push_word       100    the raw old word that the VRF
+                                              returns in the cycle after a save
+                                              goes to commit in that cycle
+                                              (history push)
+=================== ================== ====== ==================================
+
 History saves and restores
 --------------------------
 

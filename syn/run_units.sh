@@ -158,7 +158,7 @@ for m in $jobs_list; do
   fi
 done
 [ "$status" -eq 0 ] || exit 1
-echo "units: $cfg: $total_cells cells in all (glue and unit netlists), synthesis done after $(( $(date +%s) - t0 )) s"
+echo "units: $cfg: $total_cells cells in the netlists above (the glue's count includes its unit instances), synthesis done after $(( $(date +%s) - t0 )) s"
 [ "$mode" = netlists ] || [ -n "$only" ] && exit 0
 
 # 4. the whole design: the glue's netlist and every unit's

@@ -50,9 +50,19 @@ puts "ogv_sta hold_ws [ogv_fmt [tcl::mathfunc::min {*}$ws_min]]"
 # the units a path passes through: the first level of each pin's hierarchical
 # name (instance path, then the pin) is the unit instance; "top" for a pin of
 # the glue or a port; in path order, repeats merged
+# the pins of a path from its start, without the ideal clock network in
+# front of the launching register (the clock port)
+proc ogv_path_pins {path} {
+  set pins [lreverse [$path pins]]
+  while {[llength $pins] > 1 && [[lindex $pins 0] is_top_level_port]
+      && [lsearch -exact {clk pclk} [get_full_name [lindex $pins 0]]] >= 0} {
+    set pins [lrange $pins 1 end]
+  }
+  return $pins
+}
 proc ogv_path_units {path} {
   set units {}
-  foreach pin [lreverse [$path pins]] {
+  foreach pin [ogv_path_pins $path] {
     set name [get_full_name $pin]
     set parts [split $name /]
     set unit [expr {[llength $parts] > 2 ? [lindex $parts 0] : "top"}]
@@ -66,7 +76,7 @@ set ends [find_timing_paths -path_delay max -group_path_count 20 -endpoint_path_
   -sort_by_slack]
 foreach path_end $ends {
   set path [$path_end path]
-  set pins [lreverse [$path pins]]
+  set pins [ogv_path_pins $path]
   puts "ogv_sta path [sta::format_time [$path slack] 1] [get_full_name [lindex $pins 0]]\
     [get_full_name [lindex $pins end]] [ogv_path_units $path]"
 }

@@ -97,6 +97,12 @@ output               arrival
 ``status_o``         driven from a flop
 ==================== ===========================================================
 
+The check also lists the port-to-port paths of the whole ``ogv_top`` (its
+glue linked with every unit's netlist) against a table ``.. feed-throughs:
+ogv_top``. That list needs every unit synthesized in the configuration; it
+has not been measured yet, so the table is not written and ``make
+feedthrough`` reports it missing.
+
 .. feed-throughs: ogv_perf
 
 =============== =============== ====== =========================================

@@ -43,7 +43,12 @@ endif
 # units run side by side, and a unit whose elaborated design did not change
 # is not synthesized again. Nothing is optimized across a unit boundary (as
 # in the hierarchical mode): a unit's inputs tied to constants in ogv_top are
-# not propagated into it.
+# not propagated into it. Measured on the RTL of commit 6ab273f, on the
+# 8-core machine at a load average of 22 to 29 (each job got about 30% of a
+# core): elaboration of ogv_top 62 min (18 min of CPU), safety-monitor FMA
+# pipe 43 min (11 min of CPU, ABC 69% of it; 78,778 cells). Skipping SAT
+# resource sharing (synth -noshare) was not measured; in the units measured
+# ABC, not sharing, takes most of the time.
 
 # Macros the RAM wrappers may instantiate (the safety-monitor configuration
 # forces the VRF, history, landing and store buffers into them): every shape

@@ -5,6 +5,8 @@
 # (".. feed-throughs: <module>" before an RST simple table with the columns
 # input, output, budget, reason), within its budget.
 # Usage: feedthrough.sh [edge|safety ...]   (default: both configurations)
+#   OGV_UNITS="<module> ..." checks only the unit modules named (not the
+#   whole ogv_top); syn/run_units.sh then synthesizes only those.
 # For each configuration syn/run_units.sh synthesizes every unit of ogv_top
 # (the units of the split, each module of a repeated unit) and the glue,
 # then OpenSTA lists each unit netlist's input-to-output paths with their
@@ -44,9 +46,11 @@ for cfg in $configs; do
   all_nets="$(res ogv_top)"
   while read -r module unit _; do
     all_nets="$all_nets $(res "$module")"
-    echo "$module $unit $(res "$module")"
+    if [ -z "${OGV_UNITS:-}" ] || grep -qw "$module" <<< "$OGV_UNITS"; then
+      echo "$module $unit $(res "$module")"
+    fi
   done < "$work/split/modules.txt" > "$out/$cfg-checks.txt"
-  echo "ogv_top ogv_top $all_nets" >> "$out/$cfg-checks.txt"
+  [ -z "${OGV_UNITS:-}" ] && echo "ogv_top ogv_top $all_nets" >> "$out/$cfg-checks.txt"
   while read -r module unit nets; do
     list="$out/$cfg-$module.txt"
     lists+=("$cfg $module $unit $list")

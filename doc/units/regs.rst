@@ -90,9 +90,16 @@ through the flat-port wrapper ``syn/wrap/ogv_regs_syn.sv`` (interfaces
 instantiated inside, wires only; the AXI4-Lite ports keep the ``s_axil_``
 prefix, by which the SDC puts them and ``prst_ni`` on ``pclk`` at 100 MHz;
 every other port is on ``clk`` at 400 MHz). The SDC gives every port 20% of
-its clock's period and declares the two clocks asynchronous, so the
-crossings inside the ``ogv_sync_handshake`` cells are not timed (their data
-is held stable while the request crosses). On the RTL of commit 8c37353:
+its clock's period and declares the two clocks asynchronous. When these
+figures were measured the crossings inside the ``ogv_sync_handshake`` cells
+were not timed; the SDC now bounds them (integration guide, Timing
+constraints): each handshake's source word and every synchronizer input
+within one ``clk`` period from the other domain. With the bounds, on the
+RTL of commit 6ab273f (``bash syn/run_synth.sh edge ogv_regs_syn``, and the
+unit from the split alone in both configurations, ``syn/run_units.sh``): 83
+crossing paths bounded, none without a bound, the worst at 132.8 ps against
+2,481.1 ps required; the other figures are unchanged (setup WS +1,643.0 ps,
+hold WS +47.4 ps for the wrapper). On the RTL of commit 8c37353:
 8,582 cells, 1,190.5 um2, setup WS +1,643.0 ps (``clk``) and +7,792.9 ps
 (``pclk``), TNS 0, hold WS +47.4 ps. The worst ``clk`` path runs from the
 core status input (at 500 ps) through the read multiplexer into the reply

@@ -63,6 +63,10 @@ for cfg in $configs; do
       OGV_STA_LIBS_WC="$libs" OGV_FT_NETLISTS="$nets" OGV_FT_TOP="$module" \
         "${OPENSTA_EXE:-sta}" -no_init -no_splash -exit "$root/syn/feedthrough.tcl" \
         < /dev/null > "$list.log" 2>&1 && grep -E "^ogv_ft " "$list.log" > "$list"
+      # a module or port the link did not find (OpenSTA makes a black box)
+      if grep -qiE "^(Warning|Error).*(not found|no port|unknown)" "$list.log"; then
+        rm -f "$list"
+      fi
     ) &
   done < "$out/$cfg-checks.txt"
 done

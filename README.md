@@ -426,7 +426,7 @@ Only what was run is listed; each figure names the command that measured it.
 | main configuration, synthesis (RTL of commit 8c37353: four-generation scoreboard, divide, misc, residue, lane-compare and indexed-access changes; hierarchical synthesis, `SYNTH_HIERARCHICAL` of `syn/config.mk`) | 400 MHz | not met. 1,736,153 cells including submodules, 214,497.5 um2, setup WS -697.0 ps, TNS -5,171,693.5 ps, hold WS +7.7 ps (post-synthesis, slow corner). Worst path, one cycle across five units: a load-data token register (`u_lsu.u_ld_data`) through the load writer's bank grant (`u_wb`), the scoreboard's write event (`u_issue.u_sb`), the issue decision and the issue register's ready (`u_issue`, `u_issue.u_dec`) into the front end's dequeue, command-queue count and sequence number (`u_cmd`, 3,177.9 ps arrival against 2,480.9 ps required); the next four endpoints are the same chain into `u_cmd.u_cmdq.count_o` and `seq_q`. Yosys 3 h 03 min plus 35 min of reading, on the loaded 8-core machine; the timing run (`syn/sta.tcl` through the flow's `run` target on the same netlist) about 6 min | `make synth` |
 | main configuration, synthesis (RTL of commit c5606a2: history buffer in, before the divide, misc, residue, lane-compare and indexed-access changes) | 400 MHz | 848,752 cells, 107,322 um2, setup WS -438.2 ps, TNS -270,106.5 ps, hold WS -1.9 ps (post-synthesis, slow corner; not met: see known issues) | `make synth` |
 | units of `ogv_top` synthesized from the split of the elaborated top (`syn/run_units.sh`, each unit as elaborated in the top level with its `<interface>.<signal>` ports, flat; timed alone with `syn/constraints.sdc`, slow corner, post-synthesis), RTL of commit 6ab273f | every unit alone >= 250 ps setup slack (architecture chapter, Timing between units) | main configuration: `ogv_cmd` 20,623 cells, setup WS +1,380.7 ps, hold WS +46.3 ps; `ogv_regs` 8,659 cells, +1,648.4 / +47.4 ps; `ogv_safety` 8,309 cells, +1,018.7 / +59.8 ps; `ogv_wb` 4,463 cells, +852.1 / +49.9 ps; `ogv_perf` 755 cells, +1,684.8 / +58.0 ps. Safety-monitor configuration: `ogv_fma_pipe` 78,778 cells, +308.2 / +47.9 ps; `ogv_cmd` 7,557 cells, +1,318.1 / +48.2 ps; `ogv_regs` 4,280 cells, +1,571.7 / +47.6 ps; `ogv_safety` 2,224 cells, +1,431.7 / +49.4 ps; `ogv_wb` 1,458 cells, +930.0 / +49.9 ps; `ogv_perf` 735 cells, +1,690.4 / +57.9 ps. The other units were not synthesized this way (known issues) | `OGV_UNITS="ogv_perf ogv_wb ogv_regs ogv_safety ogv_cmd" bash syn/run_units.sh edge` (and `safety`); the FMA pipe from `bash syn/run_units.sh safety` |
-| feed-through check (`syn/feedthrough.sh`: OpenSTA on each unit's netlist, every input-to-output path against the chapter's table), RTL of commit 6ab273f | no unlisted feed-through, no budget exceeded | `ogv_cmd`, `ogv_wb`, `ogv_safety`, `ogv_regs`, `ogv_perf` in both configurations: every path listed and within its budget (command front end 2 paths, writeback network 271 paths in the main and 238 in the safety-monitor configuration, the others none). The other units and the whole `ogv_top` not checked (known issues) | `syn/feedthrough.tcl` and `syn/feedthrough_check.py` on those netlists, as `bash syn/feedthrough.sh` runs them |
+| feed-through check (`syn/feedthrough.sh`: OpenSTA on each unit's netlist, every input-to-output path against the chapter's table), RTL of commit 6ab273f | no unlisted feed-through, no budget exceeded | `ogv_cmd`, `ogv_wb`, `ogv_safety`, `ogv_regs`, `ogv_perf` in both configurations: every path listed and within its budget (command front end 2 paths, writeback network 271 paths in the main and 238 in the safety-monitor configuration, the others none). The other units and the whole `ogv_top` not checked (known issues) | `OGV_UNITS="ogv_perf ogv_wb ogv_regs ogv_safety ogv_cmd" bash syn/feedthrough.sh edge safety` (PASS, 14 min wall on the loaded machine with the units already synthesized) |
 
 ## Known issues
 
@@ -664,7 +664,8 @@ Weaknesses found by tests, probes and review:
   file, misc, divide, load-store and FMA pipe units have no feed-through
   table yet, and the top level's port-to-port table (`ogv_top`) is not
   measured; the check ran only on the five units listed in the measured
-  results.
+  results (and, outside the script, on the safety-monitor FMA pipe, whose
+  16 paths have no table yet).
 - Main configuration misses 400 MHz after synthesis (`make synth`), listed
   as a miss after two attempts at the whole design:
   - RTL of commit 8c37353 (hierarchical synthesis): setup WS -697.0 ps, TNS

@@ -53,6 +53,65 @@ crossing is inside the register block through the common synchronizer cells)
 and puts 20% of a period of input and output delay on every port of each
 domain. Adjust the I/O budgets to the SoC.
 
+The crossings are bounded, not cut: the source word registers of each
+``ogv_sync_handshake`` and the first flop of every synchronizer get a
+maximum delay of one ``clk`` period (2.5 ns) from the other domain, without
+the clocks' latencies and without a hold check (the effect of
+``set_max_delay -datapath_only``; OpenSTA spells it
+``-ignore_clock_latency``), so that a handshake's word has settled before
+its destination takes it. The SDC finds these cells by their instance names
+(``src_data_q``, ``sync_q[0]``) in a flat, per-unit or hierarchical netlist
+and skips the bounds where they are absent. The asynchronous clock groups
+carry ``-allow_paths``: OpenSTA lets an asynchronous group override every
+path-delay exception between its clocks, which would leave the bounds
+unchecked. Any other path between the domains is therefore timed at the
+clocks' edge relation; the timing of the whole design
+(``syn/run_units.sh``) counts the crossing paths without a bound and fails
+on one.
+
+Timing budget
+-------------
+
+The timing budget of the top level (architecture chapter, Timing between
+units): the glue in ``ogv_top`` itself and the performance counters
+``ogv_perf``, the one unit without a chapter of its own. Measured by ``bash
+syn/feedthrough.sh edge safety`` (``make feedthrough``) on the netlists of
+the unit-by-unit synthesis (``syn/run_units.sh``): ASAP7 slow corner,
+post-synthesis, no wires, RTL of commit 6ab273f.
+
+``ogv_top``'s glue is the two reset synchronizers, the error-injection
+decode into the register file's injection word (``inject`` to ``vrf_inj``),
+the merge of the pipes' lane-compare reports (the lowest-numbered reporting
+pipe's report), the lane-compare result select (``lc_res`` from the pipes'
+summaries with their end pulses) and the idle term of the core status (``commit_idle`` and
+not ``vrf_init_busy``): gates between units, no register of their own. Each
+of these paths is one unit's output into another unit's input through a few
+gates, so it adds to the budget of the unit output that feeds it.
+
+Outputs of ``ogv_perf`` (main configuration / safety-monitor
+configuration):
+
+==================== ===========================================================
+output               arrival
+==================== ===========================================================
+``status_o``         driven from a flop
+==================== ===========================================================
+
+The check also lists the port-to-port paths of the whole ``ogv_top`` (its
+glue linked with every unit's netlist) against a table ``.. feed-throughs:
+ogv_top``. That list needs every unit synthesized in the configuration; it
+has not been measured yet, so the table is not written and ``make
+feedthrough`` reports it missing.
+
+.. feed-throughs: ogv_perf
+
+=============== =============== ====== =========================================
+input           output          budget reason
+=============== =============== ====== =========================================
+none            none            0      no input reaches an output: every event
+                                       and level is registered first
+=============== =============== ====== =========================================
+
 Interrupts and safety outputs
 -----------------------------
 

@@ -90,15 +90,75 @@ through the flat-port wrapper ``syn/wrap/ogv_regs_syn.sv`` (interfaces
 instantiated inside, wires only; the AXI4-Lite ports keep the ``s_axil_``
 prefix, by which the SDC puts them and ``prst_ni`` on ``pclk`` at 100 MHz;
 every other port is on ``clk`` at 400 MHz). The SDC gives every port 20% of
-its clock's period and declares the two clocks asynchronous, so the
-crossings inside the ``ogv_sync_handshake`` cells are not timed (their data
-is held stable while the request crosses). On the RTL of commit 8c37353:
+its clock's period and declares the two clocks asynchronous. When these
+figures were measured the crossings inside the ``ogv_sync_handshake`` cells
+were not timed; the SDC now bounds them (integration guide, Timing
+constraints): each handshake's source word and every synchronizer input
+within one ``clk`` period from the other domain. With the bounds, on the
+RTL of commit 6ab273f (``bash syn/run_synth.sh edge ogv_regs_syn``, and the
+unit from the split alone in both configurations, ``syn/run_units.sh``): 83
+crossing paths bounded, none without a bound, the worst at 132.8 ps against
+2,481.1 ps required; the other figures are unchanged (setup WS +1,643.0 ps,
+hold WS +47.4 ps for the wrapper). On the RTL of commit 8c37353:
 8,582 cells, 1,190.5 um2, setup WS +1,643.0 ps (``clk``) and +7,792.9 ps
 (``pclk``), TNS 0, hold WS +47.4 ps. The worst ``clk`` path runs from the
 core status input (at 500 ps) through the read multiplexer into the reply
 data register (``rsp_rdata_o``, 849.5 ps arrival against 2,492.5 ps
 required); the worst ``pclk`` path is the W channel's full flag to
 ``s_axil_wready``. No path fails.
+
+Timing budget
+~~~~~~~~~~~~~
+
+Measured on the unit's netlist from the unit-by-unit synthesis of
+``ogv_top`` (``syn/run_units.sh``; the unit as elaborated in the top level,
+ports named ``<interface>.<signal>``) by ``bash syn/feedthrough.sh edge
+safety`` (``make feedthrough``): ASAP7 slow corner, post-synthesis, no
+wires, RTL of commit 6ab273f. Outputs, latest arrival after the edge of
+their clock (``s_axil.*`` on ``pclk``, every other output on ``clk``; main
+configuration / safety-monitor configuration):
+
+====================== =========================================================
+output                 arrival
+====================== =========================================================
+``irq_fault_o``        driven from a flop
+``irq_done_o``         driven from a flop
+``s_axil.awready``     driven from a flop
+``s_axil.wready``      driven from a flop
+``s_axil.bvalid``      driven from a flop
+``s_axil.arready``     driven from a flop
+``s_axil.rdata``       driven from a flop
+``s_axil.rvalid``      driven from a flop
+``s_axil.bresp``       constant (OKAY)
+``s_axil.rresp``       constant (OKAY)
+``core.cfg``           driven from a flop
+``core.mpu``           driven from a flop
+``saf.synd_clr``       337.3 / 372.6 ps
+``saf.synd_clr_mask``  284.6 / 246.8 ps
+``saf.cnt_clr``        351.6 / 362.6 ps
+``saf.cnt_clr_idx``    driven from a flop
+``saf.rcnt_clr``       344.4 / 275.3 ps
+``saf.rcnt_clr_idx``   driven from a flop
+``saf.inj_wr``         342.9 / 428.3 ps
+``saf.inj``            230.4 / 238.2 ps
+``saf.lc_arm``         347.9 / 350.2 ps
+``saf.lc_cnt_clr``     333.8 / 333.8 ps
+====================== =========================================================
+
+The ``saf.*`` pulses are the crossing's request register (the handshake's
+destination word and valid) decoded by address and write data in the
+register file; they leave the unit in the cycle the request arrives, and the
+safety manager registers them. No input reaches an output: the AXI4-Lite
+side answers from its own registers, and every ``core`` and ``saf`` input
+goes into a register of the reply or of the crossing.
+
+.. feed-throughs: ogv_regs
+
+=============== =============== ====== =========================================
+input           output          budget reason
+=============== =============== ====== =========================================
+none            none            0      no input reaches an output
+=============== =============== ====== =========================================
 
 Assertions
 ----------

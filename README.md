@@ -140,7 +140,8 @@ piece when it ends, and any failing target fails the command.
 | `make coverage` | top-level CI-mode tests on coverage builds, then `dv/coverage/report.py` (`build/coverage/summary.txt`, `uncovered.txt`); fails under 90% or on a cover bin never hit |
 | `make mutants` | `dv/mutants/run_mutants.py` (`--ids m01,m02` runs some): each fault of `dv/mutants/mutants.tsv` in a copy under `build/mutants/` against its test |
 | `make test-long` | the same suites with the full iteration counts and the long seeds |
-| `make synth` | ASAP7 synthesis and timing of the main configuration (`syn/run_synth.sh edge`) |
+| `make synth` | ASAP7 synthesis and timing of the main configuration unit by unit (`syn/run_units.sh edge`: the elaborated `ogv_top` split into its units and glue, each synthesized alone, OpenSTA on the linked netlists; `build/syn/edge-units/`) |
+| `make feedthrough` | every unit's input-to-output paths on its netlist against its chapter's feed-through table, both configurations (`syn/feedthrough.sh`; not in CI) |
 | `make pnr` | layout of the safety-monitor configuration, unit by unit (`syn/run_pnr.sh safety`), with the gate-level test after its synthesis |
 | `make gls` | gate-level test alone, in Icarus, on the netlist of `bash syn/run_synth.sh safety` or `make pnr` |
 

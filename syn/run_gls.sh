@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # Gate-level netlist test in Icarus (test plan, Gate-level netlist test).
-# Usage: run_gls.sh [safety|edge]   (make gls: safety)
+# Usage: run_gls.sh [safety|edge] [--rtl]   (make gls: safety)
 # Takes the netlist the flow wrote for ogv_top in build/syn/<config>-ogv_top/
 # (results/.../1_2_yosys.v, from syn/run_synth.sh or syn/run_pnr.sh), the
 # ASAP7 RVT standard-cell Verilog models of $FLOW_HOME/platforms/asap7 (read
@@ -8,16 +8,54 @@
 # dv/tests/gls/run.py: the X check after reset and one command sequence
 # against the reference model. Fails when the netlist or a model file is
 # missing, the compile fails, an output is unknown or a check mismatches.
+# With --rtl the same test runs on the RTL instead of a netlist: Icarus does
+# not read the RTL's SystemVerilog (assignment patterns of the package's
+# structures), so Yosys reads rtl/ogv_top.f with the synthesis front end
+# (read_slang, CONFIG 1), elaborates processes and memories without
+# synthesis or optimization, keeps the macros as black boxes and writes one
+# Verilog model to build/gls/<config>-rtl/, which Icarus runs with the macro
+# models. A failed elaboration fails the run.
 set -uo pipefail
-cfg="${1:-safety}"
+cfg="safety"
+rtl=0
+for arg in "$@"; do
+  case "$arg" in
+    --rtl) rtl=1 ;;
+    safety|edge) cfg="$arg" ;;
+    *) echo "gls: FAIL: unknown argument $arg"; exit 1 ;;
+  esac
+done
 root="$(cd "$(dirname "$0")/.." && pwd)"
-: "${FLOW_HOME:?FLOW_HOME must point to OpenROAD-flow-scripts/flow}"
 PYTHON="${PYTHON:-python3}"
 work="$root/build/syn/$cfg-ogv_top"
 if [ "$cfg" != safety ]; then
   echo "gls: FAIL: the test is written for the safety-monitor configuration (CONFIG 1)"
   exit 1
 fi
+if [ "$rtl" -eq 1 ]; then
+  command -v yosys > /dev/null || { echo "gls: FAIL: missing tool yosys"; exit 1; }
+  out="$root/build/gls/$cfg-rtl"
+  mkdir -p "$out"
+  model="$out/ogv_top_rtl.v"
+  rm -f "$model"
+  echo "gls: elaborating the RTL of rtl/ogv_top.f (CONFIG 1) with Yosys (log $out/elab.log)"
+  (cd "$root" && TMPDIR="${TMPDIR:-/tmp}" yosys -q -l "$out/elab.log" -p "
+    read_slang -f rtl/ogv_top.f --top ogv_top -G CONFIG=1;
+    hierarchy -check -top ogv_top;
+    blackbox =fakeram7_* =fakeregfile_*;
+    hierarchy -top ogv_top;
+    proc;
+    opt_clean;
+    chformal -remove;
+    write_verilog -noattr $model") > /dev/null 2>&1
+  if [ ! -s "$model" ]; then
+    echo "gls: FAIL: Yosys wrote no RTL model; see $out/elab.log"
+    exit 1
+  fi
+  echo "gls: RTL model $model"
+  exec "$PYTHON" "$root/dv/tests/gls/run.py" --netlist "$model" --rtl --build "$out"
+fi
+: "${FLOW_HOME:?FLOW_HOME must point to OpenROAD-flow-scripts/flow}"
 netlist="$(find "$work/results" -name '1_2_yosys.v' 2> /dev/null | head -1)"
 if [ -z "$netlist" ]; then
   echo "gls: FAIL: no synthesized netlist of ogv_top in $work/results"

@@ -5,6 +5,11 @@ and the macro simulation models (iverilog -g2012) and runs test_gls.py on it
 with cocotb (test_reset_x, then test_cmd_sequence, in one simulation).
 
   run.py --netlist FILE --cells FILE[,FILE...] [--build DIR]
+  run.py --netlist FILE --rtl [--build DIR]
+
+With --rtl the file is the RTL model that syn/run_gls.sh --rtl has Yosys
+write from the RTL file list (no standard cells; the macro models as for a
+netlist).
 
 Exits non-zero when a file is missing, the compile fails, a test fails or
 the result file does not list both tests."""
@@ -34,14 +39,18 @@ def fail(msg):
 def main():
     ap = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     ap.add_argument("--netlist", required=True)
-    ap.add_argument("--cells", required=True, help="standard-cell model files, comma-separated")
+    ap.add_argument("--cells", default="", help="standard-cell model files, comma-separated")
+    ap.add_argument("--rtl", action="store_true",
+                    help="the file is the Yosys-written RTL model: no standard-cell models")
     ap.add_argument("--build", default=str(ROOT / "build" / "gls"))
     a = ap.parse_args()
     netlist = Path(a.netlist)
     if not netlist.is_file():
         return fail(f"no netlist {netlist}")
     cells = [Path(c) for c in a.cells.split(",") if c]
-    if not cells:
+    if a.rtl and cells:
+        return fail("--rtl takes no standard-cell model files")
+    if not a.rtl and not cells:
         return fail("no standard-cell model file given")
     for c in cells:
         if not c.is_file():

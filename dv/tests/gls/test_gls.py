@@ -137,12 +137,29 @@ async def watch_payload(dut, errors):
                 errors.append(f"{n} unknown at {get_sim_time('ns')} ns")
 
 
+ONE32 = 0x3F800000
+BIG32 = 0x7F7FFFFF  # largest finite FP32: its square overflows
+TRAP_HTAG = 0x111
+
+
 def frames_of(rng, geom):
+    """The command sequence, the memory it reads and the byte ranges it stores.
+
+    First part: SETVL, three loads, MACC, vector-scalar MUL, two stores,
+    GETFLAGS, FENCE. Then one DIV and one MISC (MIN) on the loaded registers,
+    with their results stored. Then a trap and its restore: v8 and v9 are
+    loaded with known words, the overflow trap is enabled, MUL v8 = v7 * v7
+    overflows at element 1 (TRAP, cause FP), the younger ADD into v9, a
+    chained store of v8 and a GETFLAGS complete FLUSHED, CLRTRAP ends the
+    trapped state, and stores of v8 and v9 read back the restored words."""
     vl = geom.vlen // 32  # LMUL 1, SEW 32: one register
     a, b, c, y = 0x1000, 0x1100, 0x1200, 0x2000
+    t, o8, o9, z = 0x1300, 0x1400, 0x1500, 0x3000
     scalar = 0x3FC00000  # 1.5
     data = {addr: pack([rand_fp(C.FP32, rng, p_special=0, p_sub=0) for _ in range(vl)], 32)
-            for addr in (a, b, c)}
+            for addr in (a, b, c, o8, o9)}
+    # element 1 (and 3, where the register has it) overflows; element 0 does not
+    data[t] = pack([ONE32 if k % 2 == 0 else BIG32 for k in range(vl)], 32)
     frames = [E.setvl(vl, 32, 1, htag=0x101),
               E.load(1, a, sew=32, htag=0x102),
               E.load(2, b, sew=32, htag=0x103),
@@ -152,18 +169,68 @@ def frames_of(rng, geom):
               E.store(3, y, sew=32, htag=0x107),
               E.store(4, y + 0x100, sew=32, htag=0x108),
               E.getflags(htag=0x109),
-              E.fence(htag=0x10A)]
-    return frames, data, [(y, vl * 4), (y + 0x100, vl * 4)]
+              E.fence(htag=0x10A),
+              # one DIV and one MISC command
+              E.div(C.DIV, 5, 1, 2, fmt=C.FP32, htag=0x10B),
+              E.misc(C.MIN, 6, 1, 2, fmt=C.FP32, htag=0x10C),
+              E.store(5, y + 0x200, sew=32, htag=0x10D),
+              E.store(6, y + 0x300, sew=32, htag=0x10E),
+              # a trap and its restore
+              E.load(7, t, sew=32, htag=0x10F),
+              E.load(8, o8, sew=32, htag=0x110),
+              E.load(9, o9, sew=32, htag=0x120),
+              E.settrap(C.OF, htag=0x121),
+              E.fma(C.MUL, 8, 7, 7, fmt=C.FP32, htag=TRAP_HTAG),  # TRAP at element 1
+              E.fma(C.ADD, 9, 1, 2, fmt=C.FP32, htag=0x112),       # FLUSHED, restored
+              E.store(8, z + 0x200, sew=32, htag=0x113),           # FLUSHED, never on AXI
+              E.getflags(htag=0x114),                              # FLUSHED
+              E.clrtrap(htag=0x115),
+              E.settrap(0, htag=0x116),
+              E.store(8, z, sew=32, htag=0x117),                   # the restored v8
+              E.store(9, z + 0x100, sew=32, htag=0x118),           # the restored v9
+              E.fence(htag=0x119)]
+    stored = [(y, vl * 4), (y + 0x100, vl * 4), (y + 0x200, vl * 4), (y + 0x300, vl * 4),
+              (z, vl * 4), (z + 0x100, vl * 4), (z + 0x200, vl * 4)]
+    restored = [("v8", o8, z, vl * 4), ("v9", o9, z + 0x100, vl * 4)]
+    return frames, data, stored, restored
+
+
+def check_trap(expected, restored, errors):
+    """The expected responses hold the trap the sequence is written for (TRAP of
+    the MUL with cause FP at element 1, four FLUSHED after it, CLRTRAP OK) and
+    the restored registers hold their loaded words, so that the sequence still
+    tests the restore if the model or the encodings change."""
+    kinds = [r.status for r in expected]
+    traps = [i for i, r in enumerate(expected) if r.status == C.ST_TRAP]
+    if len(traps) != 1:
+        errors.append(f"model: {len(traps)} TRAP responses expected, 1 intended")
+        return
+    i = traps[0]
+    trap = expected[i]
+    if (trap.htag, trap.cause, trap.elem) != (TRAP_HTAG, C.C_FP, 1) or not trap.flags & C.OF:
+        errors.append(f"model: TRAP {trap}, intended htag 0x{TRAP_HTAG:x} cause FP elem 1 OF")
+    if kinds[i + 1:i + 4] != [C.ST_FLUSHED] * 3 or kinds[i + 4] != C.ST_OK:
+        errors.append("model: responses after the TRAP are "
+                      + " ".join(C.ST_NAMES[k] for k in kinds[i + 1:i + 5])
+                      + ", intended FLUSHED FLUSHED FLUSHED OK")
+    for name, want, have in restored:
+        if want != have:
+            errors.append(f"model: {name} after the restore {have.hex()}, "
+                          f"intended the loaded {want.hex()}")
 
 
 @cocotb.test()
 async def test_cmd_sequence(dut):
-    """SETVL, loads, MACC, vector-scalar MUL, stores, GETFLAGS, FENCE; responses
-    and stored bytes against the reference model."""
+    """SETVL, loads, MACC, vector-scalar MUL, stores, GETFLAGS, FENCE, DIV, MISC,
+    and a trap with its restore (frames_of); every response (the TRAP's tag,
+    cause, element index and flags, the FLUSHED ones) and the stored bytes
+    against the reference model. A missing, extra or different response, a
+    stored byte that differs, an unknown output (watch_payload) or a time-out
+    fails the test."""
     start_clocks(dut)
     geom = Geometry.of_config(CONFIG)
     rng = random.Random(SEED)
-    frames, data, stored = frames_of(rng, geom)
+    frames, data, stored, restored = frames_of(rng, geom)
     ram = AxiRam(AxiBus.from_prefix(dut, "m_axi"), dut.clk, dut.rst_ni,
                  reset_active_level=False, size=MEM_SIZE)
     mem = MemImage(MEM_SIZE, geom.beat_bytes)
@@ -176,6 +243,9 @@ async def test_cmd_sequence(dut):
         out = model.execute(f)
         if out.rsp is not None:
             expected.append(out.rsp)
+    errors = []
+    check_trap(expected, [(name, data[src_addr], mem.read(dst, n))
+                          for name, src_addr, dst, n in restored], errors)
     src = AxiStreamSource(AxiStreamBus.from_prefix(dut, "s_cmd"), dut.clk, dut.rst_ni,
                           reset_active_level=False, byte_lanes=1)
     sink = AxiStreamSink(AxiStreamBus.from_prefix(dut, "m_rsp"), dut.clk, dut.rst_ni,
@@ -183,7 +253,6 @@ async def test_cmd_sequence(dut):
     await FallingEdge(dut.clk)
     await apply_reset(dut)
     await ClockCycles(dut.clk, CLEAR_CYCLES + 4)
-    errors = []
     watch = cocotb.start_soon(watch_payload(dut, errors))
     t0 = get_sim_time("ns")
     for f in frames:
@@ -199,6 +268,9 @@ async def test_cmd_sequence(dut):
             got += [E.decode_rsp(int(w)) for w in frame.tdata]
         if len(got) >= len(expected):
             break
+    else:
+        errors.append(f"time-out: {len(got)} of {len(expected)} responses after "
+                      f"{timeout} cycles")
     await ClockCycles(dut.clk, 20)
     while not sink.empty():
         got += [E.decode_rsp(int(w)) for w in sink.recv_nowait().tdata]
@@ -211,6 +283,10 @@ async def test_cmd_sequence(dut):
             errors.append(f"response {i}: got {got[i]}, expected {exp}")
         else:
             dut._log.info("response %d: %s", i, got[i])
+            if exp.status == C.ST_TRAP:
+                dut._log.info("TRAP response: htag 0x%x, cause %d, element %d, flags 0x%02x "
+                              "(equal to the model)", got[i].htag, got[i].cause,
+                              got[i].elem, got[i].flags)
     for extra in got[len(expected):]:
         errors.append(f"unexpected response {extra}")
     for addr, n in stored:

@@ -871,12 +871,42 @@ A row whose result starts with ``waived:`` (its reason follows) or
 ``equivalent:`` (the proof that shows it) counts as such when it survives;
 the runner refuses a table with more than two waived rows. Survivors and
 what answers them: m01 (sticky extension bit of the FMA aligner) by the
-SymbiYosys proof ``dv/formal/fma_align`` (in ``make formal``); m17
+SymbiYosys proof ``dv/formal/fma_align`` (in ``make formal``), not by eqy
+or mcy (below); m17
 (element of a watchdog MCHECK) by ``commit_hb::test_commit_wdog_report``;
 m20 (old-destination read slot of the divide unit) by
 ``top::test_div_vl_lmul`` (partial last beats; ``test_div_fp`` has none);
 m28 (PERF_STALL) by ``top::test_perf_stall``; m23 and m25 are the two
 waived rows.
+
+m01 and eqy. The requirements ask that a survivor be proved equivalent by
+eqy or mcy; m01 is not, yet. The SymbiYosys proof shows the invariant the
+equivalence rests on (in every valid S3 cycle without a far addend the
+formatter's shift is below the field width, so the extension's bit 0 is
+clear); that the aligner's second-stage residue check, the only reader of
+the extension, is disabled for a far addend is read from the code. The
+aligner alone is not equivalent to its mutant (a free shift input sets bit
+0), nor is the formatter with the aligner (a far addend sets it), so an
+equivalence check has to hold the residue check too. ``dv/formal/fma_m01/``
+holds that check: ``ogv_fma_addend_eqv`` is the lane's addend path of one
+element path (formatter, S1/S2 register, aligner, S3/S4 register, residue
+path, connected and enabled as ``ogv_fma_lane`` connects them; the inputs
+from other blocks free), ``run_eqy.sh p24|p53 WORKDIR`` writes the mutated
+aligner from the table's old and new text into the work folder and runs
+eqy (``ogv_fma_m01.eqy``: ports and the registers outside the chain
+matched, the valid bits, pipeline registers and aligner registers of the
+chain inside one partition, k-induction of depth 5 with yices). Result on
+this RTL, PREC 24 (the 8-core machine at a load average of about 30): the
+partitions of the other outputs that finished are proved; the partition of
+the second-stage residue check passes its base case (5 cycles from the
+unknown initial state, about 70 s) and fails its induction step, an
+undecided proof; its counterexample was not analysed (the xprop encoding
+hides the internal registers in the trace). PREC 53 was not run. Earlier
+forms were slower or failed sooner: the lane itself (reading and
+partitioning took more than 10 minutes), the path with every net matched
+(about 4,000 partitions), the path with only its ports matched as one
+partition (base case not finished in 10 minutes with yices, bitwuzla or
+ABC's pdr). The check is therefore not in ``make formal``.
 
 Gate-level netlist test
 -----------------------
@@ -921,15 +951,53 @@ not require them known while their valid is low; the command test below
 requires them known whenever their valid is high.
 
 ``test_cmd_sequence`` (one top-level test). After a second reset of the same
-length and the register-file clear: SETVL (VL 4, SEW 32, LMUL 1), three
-unit-stride FP32 loads, a multiply-accumulate (MACC), a vector-scalar
-multiply, two stores, GETFLAGS and FENCE, sent one frame after another on
-``s_cmd``; the memory is a cocotbext-axi AXI RAM with random FP32 operands.
+length and the register-file clear, 27 commands sent one frame after another
+on ``s_cmd`` (``frames_of`` in ``dv/tests/gls/test_gls.py``); the memory is
+a cocotbext-axi AXI RAM with random FP32 operands:
+
+- SETVL (VL 4, SEW 32, LMUL 1), three unit-stride FP32 loads, a
+  multiply-accumulate (MACC), a vector-scalar multiply, two stores, GETFLAGS
+  and FENCE;
+- one DIV (FP32 division, vector-vector) and one MISC command (MIN), each
+  result stored;
+- a trap and its restore: three loads (the operand register, whose odd
+  elements are the largest finite FP32, and two destination registers with
+  random words), SETTRAP with the overflow trap enabled, a multiply of the
+  operand by itself that overflows at element 1 (TRAP, cause FP, element 1,
+  flags OF and NX), a younger ADD into the second destination, a chained
+  store of the trapping destination and a GETFLAGS (all three FLUSHED, the
+  store never on AXI), CLRTRAP, SETTRAP 0, stores of both destinations
+  (their loaded words, restored from the history buffer) and FENCE.
+
 Expected responses and the final memory come from the reference model
 (``dv/model``) executing the same frames; the test checks every response
-(status, flags, cause, tag, sequence number, result), the bytes the stores
-wrote, that no response beat is missing or unexpected, and that every
-payload output is known whenever its valid is high.
+(status, flags, cause, tag, element index, sequence number, result), the
+bytes every store wrote and that the FLUSHED store wrote nothing, that no
+response beat is missing or unexpected, and that every payload output is
+known whenever its valid is high. The test also checks that the model's
+expected responses hold the intended trap (one TRAP of the multiply with
+cause FP at element 1, three FLUSHED and an OK after it) and that the
+restored registers' expected contents are their loaded words, so that a
+change of the model or of the encodings cannot leave the sequence without
+its trap. A response that differs, a stored byte that differs, an unknown
+payload output while its valid is high, an unknown control output, or not
+all responses within 3,000 cycles (time-out) fails the test.
+
+RTL mode. ``bash syn/run_gls.sh safety --rtl`` runs the same two tests on
+the RTL, for use before a netlist exists (the safety-monitor synthesis
+takes about two hours). Icarus does not read the RTL's SystemVerilog (it
+stops at the package's structure assignment patterns), so the script has
+Yosys read ``rtl/ogv_top.f`` with the synthesis front end (``read_slang``,
+``CONFIG = 1``), elaborate processes and memories (``proc``, no synthesis,
+no optimization beyond removing unused wires; bit-wise multiplexers as
+gates), remove the formal cells and write one flat Verilog model, the
+project's macro simulation models included, to ``build/gls/safety-rtl/``;
+Icarus compiles it (no standard-cell models) and runs ``test_gls.py``
+unchanged. A
+failed elaboration, an empty model or any failure of the tests fails the
+run. This is the RTL as Yosys elaborates it, not the netlist: it checks the
+sequence, the bench and the reference model's expectations; the netlist
+run (``make gls``) stays the sign-off check.
 
 Seeds and runs
 --------------

@@ -12,9 +12,10 @@
 # not read the RTL's SystemVerilog (assignment patterns of the package's
 # structures), so Yosys reads rtl/ogv_top.f with the synthesis front end
 # (read_slang, CONFIG 1), elaborates processes and memories without
-# synthesis or optimization, keeps the macros as black boxes and writes one
-# Verilog model to build/gls/<config>-rtl/, which Icarus runs with the macro
-# models. A failed elaboration fails the run.
+# synthesis or optimization (bit-wise multiplexers written as gates, which
+# write_verilog cannot print) and writes one flat Verilog model, the macro
+# simulation models of the file list included, to build/gls/<config>-rtl/,
+# which Icarus runs. A failed elaboration fails the run.
 set -uo pipefail
 cfg="safety"
 rtl=0
@@ -42,9 +43,8 @@ if [ "$rtl" -eq 1 ]; then
   (cd "$root" && TMPDIR="${TMPDIR:-/tmp}" yosys -q -l "$out/elab.log" -p "
     read_slang -f rtl/ogv_top.f --top ogv_top -G CONFIG=1;
     hierarchy -check -top ogv_top;
-    blackbox =fakeram7_* =fakeregfile_*;
-    hierarchy -top ogv_top;
     proc;
+    bwmuxmap;
     opt_clean;
     chformal -remove;
     write_verilog -noattr $model") > /dev/null 2>&1

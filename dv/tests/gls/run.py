@@ -8,8 +8,8 @@ with cocotb (test_reset_x, then test_cmd_sequence, in one simulation).
   run.py --netlist FILE --rtl [--build DIR]
 
 With --rtl the file is the RTL model that syn/run_gls.sh --rtl has Yosys
-write from the RTL file list (no standard cells; the macro models as for a
-netlist).
+write from the RTL file list (no standard cells; it holds the macro models
+already, and the separately compiled ones stay unused).
 
 Exits non-zero when a file is missing, the compile fails, a test fails or
 the result file does not list both tests."""
@@ -66,7 +66,7 @@ def main():
     for m in macros:
         if not Path(m).is_file():
             return fail(f"no macro model {m}")
-    build = Path(a.build)
+    build = Path(a.build).resolve()  # cocotb resolves a relative results path elsewhere
     build.mkdir(parents=True, exist_ok=True)
     from cocotb_tools import runner as cocotb_runner
 

@@ -893,20 +893,28 @@ element path (formatter, S1/S2 register, aligner, S3/S4 register, residue
 path, connected and enabled as ``ogv_fma_lane`` connects them; the inputs
 from other blocks free), ``run_eqy.sh p24|p53 WORKDIR`` writes the mutated
 aligner from the table's old and new text into the work folder and runs
-eqy (``ogv_fma_m01.eqy``: ports and the registers outside the chain
-matched, the valid bits, pipeline registers and aligner registers of the
-chain inside one partition, k-induction of depth 5 with yices). Result on
-this RTL, PREC 24 (the 8-core machine at a load average of about 30): the
-partitions of the other outputs that finished are proved; the partition of
-the second-stage residue check passes its base case (5 cycles from the
-unknown initial state, about 70 s) and fails its induction step, an
-undecided proof; its counterexample was not analysed (the xprop encoding
-hides the internal registers in the trace). PREC 53 was not run. Earlier
-forms were slower or failed sooner: the lane itself (reading and
-partitioning took more than 10 minutes), the path with every net matched
-(about 4,000 partitions), the path with only its ports matched as one
-partition (base case not finished in 10 minutes with yices, bitwuzla or
-ABC's pdr). The check is therefore not in ``make formal``.
+eqy (``ogv_fma_m01.eqy``: the ports and the registers outside the chain
+matched, each then proved on its own; the valid bits, the narrow path's
+per-stage 32-bit-format bits, the pipeline registers and the aligner
+registers of the chain inside the partition of the residue check's output;
+k-induction of depth 5 with yices). Runs on this RTL (the 8-core machine
+at a load average of about 30): with the per-stage format bits matched,
+PREC 24, the partition of the second-stage residue check passed its base
+case (5 cycles from the unknown initial state, about 70 s) and failed its
+induction step (by reading the configuration, not from the trace: the
+matched bits were cut points, so the induction could
+enable the check with a stale extension register (the narrow path's stage
+enables are ANDed with them)); the other partitions that finished (10 of
+47) were proved. With the bits inside the partition, PREC 24 and PREC 53
+were started together and had not finished after 10 minutes (PREC 24: that
+base case still running after 5 minutes; PREC 53: the S3/S4 register's
+partition after 11 minutes). Earlier forms were slower or failed sooner:
+the lane itself (reading and partitioning took more than 10 minutes), the
+path with every net matched (about 4,000 partitions), the path with only
+its ports matched as one partition (base case not finished in 10 minutes
+with yices, bitwuzla or ABC's pdr). No eqy or mcy run has proved m01, and
+the check is not decided within the time limit of ``make formal``, so it is
+not in it.
 
 Gate-level netlist test
 -----------------------

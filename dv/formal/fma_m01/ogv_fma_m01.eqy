@@ -2,7 +2,8 @@
 # lane's addend path (ogv_fma_addend_eqv) with the original ogv_fma_align,
 # gate the same path with the mutated copy. Matched: the path's ports and the
 # registers outside the chain the equivalence rests on (each is then a cut
-# point, proved equal on its own). Not matched: the valid bits, the S1/S2
+# point, proved equal on its own). Not matched: the valid bits and the
+# per-stage 32-bit-format bits (the narrow path's check enables), the S1/S2
 # shift, far and addend registers, the aligner's registers and the residue
 # path's second-stage extension and far registers, so that the partition of
 # the aligner's second-stage residue check holds the formatter, both
@@ -22,7 +23,6 @@ nodefault
 gold-match /[a-z0-9_]+_[io]/
 gold-match clk
 gold-match rst_ni
-gold-match split_stg
 gold-match add_s4
 gold-match sticky_s4
 gold-match /u_res\.(pred_[a-z_0-9]+|prod_res_s5|add_res_s5|lza_err_q)/

@@ -1007,6 +1007,19 @@ run. This is the RTL as Yosys elaborates it, not the netlist: it checks the
 sequence, the bench and the reference model's expectations; the netlist
 run (``make gls``) stays the sign-off check.
 
+Last runs. RTL mode (``bash syn/run_gls.sh safety --rtl``, RTL of commit
+28ae3e1, the 8-core machine at a load average of about 30): both tests
+pass; X check: 13 of the 15 control outputs X before the first clock edge,
+1,030 samples over 64 ``clk`` cycles after both resets, none X or Z;
+command sequence: 27 responses equal to the model (the TRAP with tag
+0x111, cause FP, element 1, flags OF and NX; three FLUSHED), 112 stored
+bytes equal to the model (the two restored registers hold their loaded
+words; the FLUSHED store wrote nothing), 174 cycles from the first
+command; 16 min 28 s wall (elaboration about 5.5 min, Icarus compile
+597 s, simulation 39 s). The extended sequence has not been run on a
+netlist: the last netlist runs (RTL of commits 085f92c and 8c37353) ran the
+first ten commands only.
+
 Seeds and runs
 --------------
 

@@ -905,10 +905,13 @@ induction step (by reading the configuration, not from the trace: the
 matched bits were cut points, so the induction could
 enable the check with a stale extension register (the narrow path's stage
 enables are ANDed with them)); the other partitions that finished (10 of
-47) were proved. With the bits inside the partition, PREC 24 and PREC 53
-were started together and had not finished after 10 minutes (PREC 24: that
-base case still running after 5 minutes; PREC 53: the S3/S4 register's
-partition after 11 minutes). Earlier forms were slower or failed sooner:
+47) were proved. With the bits inside the partition (the configuration as
+committed), PREC 24 and PREC 53 were started together: PREC 53 was stopped
+after 15 minutes (1 of 45 partitions proved, the S3/S4 register's
+partition still in its base case after 11 minutes); PREC 24 ended at its
+time-out of 1,500 s (``EQY_TIMEOUT=1500``; 4 of 45 partitions proved, the
+residue check's base case still running after 22 minutes), which the
+script reports as FAIL. Earlier forms were slower or failed sooner:
 the lane itself (reading and partitioning took more than 10 minutes), the
 path with every net matched (about 4,000 partitions), the path with only
 its ports matched as one partition (base case not finished in 10 minutes

@@ -1,24 +1,26 @@
 // ogv_issue: in-order issue, per-beat scoreboard and the FMA sequencers.
 // Function : takes one decoded uop per cycle into the issue register
-//            (ogv_issue_dec, with its per-slot decode); in the next cycle the
-//            decision allocates its completion-queue entry (tag), captures the
-//            scoreboard generation of every beat it reads or writes, updates
-//            the scoreboard and pushes loads and stores to the LSU queues and
-//            DIV uops to the divide unit's queue and MISC uops to the misc
-//            pipe's queue; an FMA uop goes, with two
-//            pipes, to a push register and, one cycle later, to the pipe that
+//            (ogv_issue_dec: two entries, each with its per-slot decode); the
+//            decision on its head allocates the completion-queue entry (tag),
+//            captures the scoreboard generation of every beat it reads or
+//            writes and updates the scoreboard. Load, store, DIV and MISC uops
+//            go into a unit push register and from it, one cycle later, into
+//            the LSU, divide or misc queue; an FMA uop goes, with two pipes,
+//            to the FMA push register and, one cycle later, to the pipe that
 //            can start its first beat first (queued lane cycles, in-flight
 //            producers, bank phase); with one pipe into its queue at the
-//            decision. UNIT_NONE uops only allocate. Stalls: allocation not
-//            ready, unit queue without room, a written beat's generation to be
-//            reused still pending, VRF clear in progress.
+//            decision. UNIT_NONE uops only allocate. Write events are
+//            registered at the input before the scoreboard sees them. Stalls:
+//            allocation not ready, push register or pipe queue without room,
+//            a written beat's generation to be reused still pending, VRF clear.
 // Latency  : uop_i to the decision one cycle (issue register); the decision
-//            reads registers only. Two pipes: an FMA uop is pushed into its
-//            pipe queue one cycle after the decision and can launch one after.
-// Handshake: uop_i valid/ready (ready: issue register empty or issuing);
-//            alloc valid/ready; ld/st/div/misc_uop valid/ready (each pushes
-//            only when allocation and the other checks pass); ctl.flush clears
-//            the queues, the sequencers and the scoreboard in the same cycle.
+//            reads registers only (and the ready inputs). Unit queues get a
+//            uop one cycle after its decision; write events reach the
+//            scoreboard one cycle after the VRF write.
+// Handshake: uop_i valid/ready (ready: fewer than two uops held, a flop);
+//            alloc valid/ready; ld/st/div/misc_uop valid/ready from the push
+//            register; ctl.flush clears the queues, the push registers, the
+//            sequencers and the scoreboard in the same cycle.
 module ogv_issue #(
     parameter  ogv_pkg::cfg_t CFG   = ogv_pkg::CFG_EDGE,
     localparam int unsigned   NFMA  = CFG.nfma,
@@ -120,11 +122,23 @@ module ogv_issue #(
   logic                                 issue;
   uop_t                                 u;  // the uop of the issue register
 
+  // Write events are registered here: the scoreboard, the generation-reuse
+  // check and the issue decision see a VRF write one cycle after it (the
+  // written data is in the VRF from that cycle on). The bank grant of the
+  // writeback network thus ends in these flops. hold is registered by the
+  // writeback network and goes to the sequencers directly.
   for (genvar b = 0; b < NBANK; b++) begin : g_wr_evt
-    assign wr_valid[b] = wr_evt[b].valid;
-    assign wr_slot[b]  = wr_evt[b].slot;
-    assign wr_par[b]   = wr_evt[b].par;
-    assign wr_hold[b]  = wr_evt[b].hold;
+    always_ff @(posedge clk) begin
+      if (!rst_ni) wr_valid[b] <= 1'b0;
+      else wr_valid[b] <= wr_evt[b].valid;
+    end
+    always_ff @(posedge clk) begin
+      if (wr_evt[b].valid) begin
+        wr_slot[b] <= wr_evt[b].slot;
+        wr_par[b]  <= wr_evt[b].par;
+      end
+    end
+    assign wr_hold[b] = wr_evt[b].hold;
   end
 
   // The misc pipe's read events follow the FMA ports; the LSU and
@@ -244,7 +258,7 @@ module ogv_issue #(
   // checks held), else it would see the new generation's flags and readers.
   // The per-slot term depends on the scoreboard state and write events only;
   // the registered decode meets it in one AND per slot and an OR tree.
-  logic [NS-1:0] reuse_blk;
+  logic [NS-1:0] reuse_blk;  // from registers only (wr_now: the registered write event)
 
   always_comb begin
     for (int s = 0; s < NS; s++) begin
@@ -285,15 +299,29 @@ module ogv_issue #(
   logic     [  NFMA-1:0]             q_room;
   logic     [  NFMA-1:0][QCNT_W-1:0] q_count;
 
-  // Lane-compare diagnostic: the first FMA uop pushed while armed takes it;
-  // it is marked (two passes per beat) when diagnosable.
+  // Lane-compare diagnostic: the first FMA uop issued while armed takes it;
+  // it is marked (two passes per beat) when diagnosable. The take is
+  // reported from a flop one cycle after the decision (lc_take_q), so the
+  // safety manager still shows armed in that cycle: the decision then marks
+  // no uop. A take reported in a flush cycle is withdrawn (its uop is
+  // killed), and the diagnostic stays armed for a later FMA uop.
   logic                              lc_mark;
   logic                              fma_uop_push;
+  logic                              lc_take_q;
+  logic                              lc_diag_q;
 
-  assign lc_mark      = lc_armed_i && lc_diagnosable(u.fmt, u.widen, CFG.nlanes);
+  assign lc_mark      = lc_armed_i && !lc_take_q && lc_diagnosable(u.fmt, u.widen, CFG.nlanes);
   assign fma_uop_push = issue && is_fma && !ctl.flush;
-  assign lc_take_o    = fma_uop_push && lc_armed_i;
-  assign lc_diag_o    = lc_mark;
+  assign lc_take_o    = lc_take_q && !ctl.flush;
+  assign lc_diag_o    = lc_diag_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) lc_take_q <= 1'b0;
+    else lc_take_q <= fma_uop_push && lc_armed_i && !lc_take_q;
+  end
+  always_ff @(posedge clk) begin
+    if (fma_uop_push) lc_diag_q <= lc_mark;
+  end
 
   // Lane cycles the uop occupies its pipe: one per pass of each step (two
   // per 16-bit beat or per step of a lane-compare diagnosed uop, four per
@@ -365,33 +393,76 @@ module ogv_issue #(
   // ---------------------------------------------------------------------------
   // Issue decision
   // ---------------------------------------------------------------------------
-  logic base_ok;  // everything but the allocation and the unit queue
-  logic unit_ok;
+  logic       base_ok;  // everything but the allocation and the unit queue
+  logic       unit_ok;
+  logic       is_xunit;  // a load, store, DIV or MISC uop (through the unit push register)
+  logic       x_room;  // the unit push register can take a uop in this cycle
+  logic       x_iss;  // a uop enters the unit push register
+
+  // Unit push register: the load, store, DIV or MISC uop issued in the
+  // previous cycle, offered to its unit's queue from this flop until taken.
+  // The allocation ready thus reaches only flops of this unit, never a
+  // third unit's queue in the same cycle. One register for the four units
+  // keeps their pushes in program order; it takes a new uop in the cycle
+  // its uop is taken.
+  logic       xv_q;
+  logic [3:0] xsel_q;  // one-hot: load, store, divide, misc
+  uop_t       xu_q;
+  logic       x_take;  // the unit takes the uop of the register
+
+  assign is_xunit = is_load || is_store || is_div || is_misc;
+  assign x_take = xv_q && !ctl.flush && ((xsel_q[0] && ld_uop.ready) ||
+      (xsel_q[1] && st_uop.ready) || (xsel_q[2] && div_uop.ready) ||
+      (xsel_q[3] && misc_uop.ready));
+  assign x_room = !xv_q || x_take;
 
   assign base_ok = !vrf_init_busy_i && !ctl.flush && !reuse_busy;
   always_comb begin
     unit_ok = 1'b0;
     if (is_none) unit_ok = 1'b1;
     if (is_fma) unit_ok = fma_room;
-    if (is_load) unit_ok = ld_uop.ready;
-    if (is_store) unit_ok = st_uop.ready;
-    if (is_div) unit_ok = div_uop.ready;
-    if (is_misc) unit_ok = misc_uop.ready;
+    if (is_xunit) unit_ok = x_room;
   end
 
-  assign issue          = dec_valid && base_ok && unit_ok && alloc.ready;
-  assign alloc.valid    = dec_valid && base_ok && unit_ok;
-  assign alloc.uop      = u_iss;
-  assign ld_uop.valid   = dec_valid && is_load && base_ok && alloc.ready;
-  assign ld_uop.uop     = u_iss;
-  assign st_uop.valid   = dec_valid && is_store && base_ok && alloc.ready;
-  assign st_uop.uop     = u_iss;
-  assign misc_uop.valid = dec_valid && is_misc && base_ok && alloc.ready;
-  assign misc_uop.uop   = u_iss;
-  assign perf_stall_o   = dec_valid && !issue;
+  assign issue       = dec_valid && base_ok && unit_ok && alloc.ready;
+  assign alloc.valid = dec_valid && base_ok && unit_ok;
+  assign alloc.uop   = u_iss;
+  assign x_iss       = issue && is_xunit;
 
-  assign div_uop.valid  = dec_valid && is_div && base_ok && alloc.ready;
-  assign div_uop.uop    = u_iss;
+  always_ff @(posedge clk) begin
+    if (!rst_ni || ctl.flush) begin
+      xv_q <= 1'b0;
+    end else if (x_iss) begin
+      xv_q <= 1'b1;
+    end else if (x_take) begin
+      xv_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (x_iss) begin
+      xu_q   <= u_iss;
+      xsel_q <= {is_misc, is_div, is_store, is_load};
+    end
+  end
+
+  assign ld_uop.valid   = xv_q && xsel_q[0] && !ctl.flush;
+  assign ld_uop.uop     = xu_q;
+  assign st_uop.valid   = xv_q && xsel_q[1] && !ctl.flush;
+  assign st_uop.uop     = xu_q;
+  assign div_uop.valid  = xv_q && xsel_q[2] && !ctl.flush;
+  assign div_uop.uop    = xu_q;
+  assign misc_uop.valid = xv_q && xsel_q[3] && !ctl.flush;
+  assign misc_uop.uop   = xu_q;
+
+  // Stall count pulse, registered (a cycle late; the same count).
+  logic perf_stall_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) perf_stall_q <= 1'b0;
+    else perf_stall_q <= dec_valid && !issue;
+  end
+  assign perf_stall_o = perf_stall_q;
 
   // ---------------------------------------------------------------------------
   // Per pipe: queue, sequencer, load counter

@@ -20,10 +20,13 @@ bind ogv_issue ogv_issue_chk #(
     .reg_clrtrap(dec_clrtrap),
     .q_push     (q_push),
     .q_full     (q_full),
+    .x_iss      (x_iss),
+    .x_valid    (xv_q),
     .ld_push    (ld_uop.valid && ld_uop.ready),
     .st_push    (st_uop.valid && st_uop.ready),
     .div_push   (div_uop.valid && div_uop.ready),
-    .misc_push  (misc_uop.valid && misc_uop.ready)
+    .misc_push  (misc_uop.valid && misc_uop.ready),
+    .full_n     (u_dec.full_n_q)
 );
 
 bind ogv_issue_sb ogv_issue_sb_chk #(

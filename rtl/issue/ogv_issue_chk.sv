@@ -3,9 +3,13 @@
 //            queue; nothing issues in a flush cycle or while the VRF is being
 //            cleared; an issued FMA uop reaches one pipe queue in the next
 //            cycle with two pipes (push register), in its decision cycle with
-//            one; no push into a full pipe queue; only the units of this
-//            build are presented; uop_i is held until accepted; a CLRTRAP
-//            enters only an empty issue register and is never held at a flush.
+//            one; an issued load, store, DIV or MISC uop enters the unit push
+//            register, which offers it until its unit takes it, is refilled
+//            only as it empties and pushes one unit queue at a time; no push
+//            into a full pipe queue; only the units of this build are
+//            presented; uop_i is held until accepted and its ready is the
+//            occupancy flop but for the CLRTRAP term; a CLRTRAP enters only an
+//            empty issue register and is never held at a flush.
 // Latency  : none (checker only).
 // Handshake: observes the uop, allocation and queue handshakes.
 module ogv_issue_chk #(
@@ -33,10 +37,13 @@ module ogv_issue_chk #(
     input logic                      reg_clrtrap,  // ... a CLRTRAP
     input logic           [NFMA-1:0] q_push,
     input logic           [NFMA-1:0] q_full,
+    input logic                      x_iss,        // a load/store/DIV/MISC uop issues
+    input logic                      x_valid,      // the unit push register holds a uop
     input logic                      ld_push,
     input logic                      st_push,
     input logic                      div_push,
-    input logic                      misc_push
+    input logic                      misc_push,
+    input logic                      full_n        // the issue register's occupancy flop
 );
 
   import ogv_pkg::*;
@@ -55,16 +62,47 @@ module ogv_issue_chk #(
   assert property (@(posedge clk) disable iff (chk_off) issue == (alloc_valid && alloc_ready))
   else $error("ogv_issue: issue without allocation or allocation without issue");
 
-  logic [4:0] pushes;  // every unit's issue (FMA: decided, pushed later with two pipes)
-  assign pushes = {fma_iss, ld_push, st_push, div_push, misc_push};
+  logic [3:0] x_pushes;  // pushes from the unit push register
+
+  assign x_pushes = {ld_push, st_push, div_push, misc_push};
 
   a_one_queue :
-  assert property (@(posedge clk) disable iff (chk_off) $onehot0(pushes))
+  assert property (@(posedge clk) disable iff (chk_off) !(fma_iss && x_iss))
+  else $error("ogv_issue: an issue into two kinds of queue");
+
+  a_one_unit_push :
+  assert property (@(posedge clk) disable iff (chk_off) $onehot0(x_pushes))
   else $error("ogv_issue: more than one unit queue pushed in a cycle");
 
   a_push_is_issue :
-  assert property (@(posedge clk) disable iff (chk_off) (|pushes) |-> issue)
+  assert property (@(posedge clk) disable iff (chk_off) (fma_iss || x_iss) |-> issue)
   else $error("ogv_issue: queue push without issue");
+
+  a_xpush_from_reg :
+  assert property (@(posedge clk) disable iff (chk_off) (|x_pushes) |-> (x_valid && !flush))
+  else $error("ogv_issue: unit queue push without the unit push register");
+
+  a_xpush_next :
+  assert property (@(posedge clk) disable iff (chk_off) x_iss |=> (x_valid || flush))
+  else $error("ogv_issue: an issued uop did not reach the unit push register");
+
+  a_xpush_room :
+  assert property (@(posedge clk) disable iff (chk_off) x_iss |-> (!x_valid || (|x_pushes)))
+  else $error("ogv_issue: unit push register overwritten before its uop was taken");
+
+  a_xpush_held :
+  assert property (@(posedge clk) disable iff (chk_off)
+      (x_valid && !(|x_pushes) && !flush) |=> x_valid)
+  else $error("ogv_issue: unit push register dropped a uop not taken");
+
+  a_ready_flop :
+  assert property (@(posedge clk) disable iff (chk_off) uop_ready |-> full_n)
+  else $error("ogv_issue: uop_i.ready high with two uops held");
+
+  a_ready_occ :
+  assert property (@(posedge clk) disable iff (chk_off)
+      (full_n && !(uop_clrtrap && reg_valid)) |-> uop_ready)
+  else $error("ogv_issue: uop_i.ready low with room in the issue register");
 
   a_one_pipe :
   assert property (@(posedge clk) disable iff (chk_off) $onehot0(q_push))
@@ -81,7 +119,7 @@ module ogv_issue_chk #(
   end
   a_clrtrap_alone :
   assert property (@(posedge clk) disable iff (chk_off)
-      (uop_valid && uop_ready && reg_valid) |=> !reg_clrtrap)
+      (uop_valid && uop_ready && uop_clrtrap) |-> !reg_valid)
   else $error("ogv_issue: a CLRTRAP entered the issue register behind another uop");
   a_clrtrap_flush :
   assert property (@(posedge clk) disable iff (chk_off) flush |-> !(reg_valid && reg_clrtrap))

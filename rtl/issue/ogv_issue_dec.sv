@@ -1,17 +1,20 @@
-// ogv_issue_dec: issue register and per-beat group decode of the issue unit.
-// Function : holds the uop taken from the front end (one entry) together with
-//            its per-slot decode: the slots it writes (iss_wr_o) and its
-//            counted reads of each slot (iss_inc_o, 0 to 3). The decision
-//            stage of ogv_issue reads only these registers, so no path runs
-//            from the front end's uop to a queue push, the scoreboard or the
-//            front end's ready. A flush rewrites a held uop to a FLUSHED
-//            UNIT_NONE uop (it still allocates and completes FLUSHED).
-// Latency  : one cycle from in_uop_i to uop_o.
-// Handshake: in_valid_i/in_ready_o; in_ready_o is high when the register is
-//            empty or take_i empties it this cycle, except for a legal
-//            CLRTRAP, which is taken only into an empty register (so the front
-//            end's completion-queue-empty test covers every older command).
-//            take_i (the decision issues the held uop) needs valid_o.
+// ogv_issue_dec: issue register (two-entry skid register) and per-beat group
+// decode of the issue unit.
+// Function : holds up to two uops taken from the front end, each with its
+//            per-slot decode: the slots it writes (iss_wr_o) and its counted
+//            reads of each slot (iss_inc_o, 0 to 3). The decision stage of
+//            ogv_issue reads only the head entry, so no path runs from the
+//            front end's uop to a queue push or the scoreboard. A flush
+//            rewrites every held uop to a FLUSHED UNIT_NONE uop (it still
+//            allocates and completes FLUSHED).
+// Latency  : one cycle from in_uop_i to uop_o (empty register); a uop taken
+//            behind a held one moves to the head when the head issues.
+// Handshake: in_valid_i/in_ready_o; in_ready_o comes from the occupancy flops
+//            (high while fewer than two uops are held), never from take_i,
+//            except that a legal CLRTRAP is taken only into an empty register
+//            (so the front end's completion-queue-empty test covers every
+//            older command). take_i (the decision issues the head) needs
+//            valid_o.
 module ogv_issue_dec #(
     parameter  ogv_pkg::cfg_t CFG = ogv_pkg::CFG_EDGE,
     localparam int unsigned   NS  = ogv_pkg::nslot(CFG)
@@ -95,21 +98,41 @@ module ogv_issue_dec #(
   end
 
   // ---------------------------------------------------------------------------
-  // Issue register
+  // Issue register: head entry (read by the decision) and skid entry
   // ---------------------------------------------------------------------------
-  logic v_q;
-  logic load;  // a uop enters the register
+  // Occupancy: v_q[0] the head is valid, v_q[1] the skid entry is valid (only
+  // behind a valid head). in_ready_o is the flop full_n_q (fewer than two
+  // uops held), so the front end's dequeue never waits for this cycle's
+  // issue decision; the one input term is the CLRTRAP test on the presented
+  // uop (a compare of its class, function and status).
+  logic [1:0] v_q;
+  logic       full_n_q;  // fewer than two uops held
+  logic       load;  // a uop enters the register
+  logic       load_head;  // ... into the head entry
+  logic       load_skid;  // ... into the skid entry
+  logic       shift;  // the skid entry moves to the head
+  logic [1:0] v_d;
 
-  assign in_ready_o = !v_q || (take_i && !in_clrtrap);
+  assign in_ready_o = full_n_q && !(in_clrtrap && v_q[0]);
   assign load       = in_valid_i && in_ready_o && !flush_i;
+  assign shift      = take_i && v_q[1];
+  assign load_head  = load && (!v_q[0] || (take_i && !v_q[1]));
+  assign load_skid  = load && !load_head;
+
+  always_comb begin
+    v_d = v_q;
+    if (take_i) v_d = {1'b0, v_q[1]};
+    if (load_head) v_d[0] = 1'b1;
+    if (load_skid) v_d[1] = 1'b1;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_ni) begin
-      v_q <= 1'b0;
-    end else if (load) begin
-      v_q <= 1'b1;
-    end else if (take_i) begin
-      v_q <= 1'b0;
+      v_q      <= 2'b00;
+      full_n_q <= 1'b1;
+    end else begin
+      v_q      <= v_d;
+      full_n_q <= !v_d[1];
     end
   end
 
@@ -117,14 +140,45 @@ module ogv_issue_dec #(
   // trap: it becomes FLUSHED (allocation only, no scoreboard effect), as the
   // front end does with the uop of its output stage. A CLRTRAP is never held
   // at a flush: it enters only an empty register, when the front end has
-  // seen the completion queue empty, so no older command can trap.
+  // seen the completion queue empty, so no older command can trap. A flush
+  // blocks both the issue and the load, so no entry moves in its cycle.
+  uop_t               skid_uop_q;
+  logic [NS-1:0]      skid_wr_q;
+  logic [NS-1:0][1:0] skid_inc_q;
+  logic               skid_clrtrap_q;
+
   always_ff @(posedge clk) begin
-    if (load) begin
+    if (load_skid) begin
+      skid_uop_q     <= u;
+      skid_wr_q      <= wr_d;
+      skid_inc_q     <= inc_d;
+      skid_clrtrap_q <= in_clrtrap;
+    end else if (flush_i && v_q[1]) begin
+      skid_uop_q.unit       <= UNIT_NONE;
+      skid_uop_q.rd_vd      <= 1'b0;
+      skid_uop_q.rd_vs1     <= 1'b0;
+      skid_uop_q.rd_vs2     <= 1'b0;
+      skid_uop_q.wr_vd      <= 1'b0;
+      skid_uop_q.pre_status <= ST_FLUSHED;
+      skid_uop_q.pre_cause  <= CAUSE_NONE;
+      skid_uop_q.pre_result <= '0;
+      skid_wr_q             <= '0;
+      skid_inc_q            <= '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load_head) begin
       uop_o     <= u;
       iss_wr_o  <= wr_d;
       iss_inc_o <= inc_d;
       clrtrap_o <= in_clrtrap;
-    end else if (flush_i && v_q) begin
+    end else if (shift) begin
+      uop_o     <= skid_uop_q;
+      iss_wr_o  <= skid_wr_q;
+      iss_inc_o <= skid_inc_q;
+      clrtrap_o <= skid_clrtrap_q;
+    end else if (flush_i && v_q[0]) begin
       uop_o.unit       <= UNIT_NONE;
       uop_o.rd_vd      <= 1'b0;
       uop_o.rd_vs1     <= 1'b0;
@@ -138,6 +192,6 @@ module ogv_issue_dec #(
     end
   end
 
-  assign valid_o = v_q;
+  assign valid_o = v_q[0];
 
 endmodule

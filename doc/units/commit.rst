@@ -48,8 +48,21 @@ Completion queue
 and a wrap bit that toggles each time the tail passes the last index, so a
 tag names one entry generation. ``alloc.ready`` is high while the queue is
 not full and the history-buffer reservation of ``alloc.uop`` fits (see
-History buffer; the uop is the front end's registered stage) and ``alloc.tag`` is the tail tag; the uop allocated
-must carry that tag.
+History buffer; the uop comes from the head of the issue unit's issue
+register, a register of that unit) and ``alloc.tag`` is the tail tag; the
+uop allocated must carry that tag.
+
+Allocation timing: ``alloc.ready`` is the one feed-through of the unit
+(``alloc.uop`` to ``alloc.ready``: the fit check of the reservation need,
+see Timing budget); the queue's fullness and the tail tag are registers.
+The issue unit uses ``alloc.ready`` only into its own registers (its
+scoreboard, issue register and push registers): the pushes into the load,
+store, divide and misc queues come from the issue unit's push register,
+one cycle after the allocation, and ``alloc.valid`` is formed without
+``alloc.ready``. So no path from the issue register through the fit check
+comes back through the issue unit into a third unit in the same cycle, and
+the fit rule (History buffer, Reservation) is the same function of the
+same uop in the same cycle as before.
 
 An entry stores only what commit needs, not the uop:
 
@@ -333,6 +346,82 @@ the buffer banks through a register (History buffer: freeing), no timing
 path runs from the completion-queue head or the retirement's inputs into a
 bank; the bank's head pointer (live bits, find-first) had +1101.8 ps in the
 earlier run (not read from this one).
+
+The same run on the RTL of commit fba7fea (the commit unit's RTL is
+unchanged since commit 0215b6a; ``TMPDIR=/tmp NUM_CORES=1 nice -n 10 bash
+syn/run_synth.sh edge ogv_commit_syn``): 58,978 cells, 9,958 um2, setup
+worst slack +852.2 ps, TNS 0, hold worst slack +10.5 ps: the margin of
+250 ps that every unit keeps alone is met. The output arrivals and the
+input-to-output paths below were read from that netlist with OpenSTA
+(``find_timing_paths`` to every output, and from every input to every
+output, slow corner, the ports' 20% budgets: an input arrives at 500 ps,
+an output is required at 2,000 ps).
+
+Timing budget
+~~~~~~~~~~~~~
+
+Outputs (latest arrival after the clock edge, post-synthesis, slow
+corner, RTL of commit fba7fea):
+
+====================== ============================================ =======
+output                 driven from                                  arrival
+====================== ============================================ =======
+``alloc.ready``        feed-through: fit check of ``alloc.uop``     1,147
+                       (input at 500 ps) with the registered
+                       counts
+``alloc.tag``          a flop (tail tag)                            105
+``ctl.commit_valid``,  flops                                        103
+``ctl.commit_tag``,
+``ctl.flush``,
+``ctl.trapped``,
+``ctl.vcfg_valid``,
+``ctl.vcfg``
+``ctl.cq_busy``        the registered count (compare)               239
+``buserr.ready``       the response FIFO's count (compare)          195
+``m_rsp.tvalid``,      the response FIFO (flops, read multiplexer)  325
+``m_rsp.tdata``
+``m_rsp.tlast``        constant 1
+``hb.save``            flops (per-index save bits)                  99
+``hb.rst_valid``,      the restore flops and the history RAM's      218
+``hb.rst_slot``,       read data
+``hb.rst_word``
+``hb_ue.valid``,       flops                                        99
+``hb_ue.info``
+``idle_o``             feed-through: ``ctl.lsu_wr_idle`` with the   567
+                       registered count and FENCE guard
+``done_evt_o``,        flops                                        124
+``trapped_o``,
+``perf_cmd_o``
+====================== ============================================ =======
+
+Feed-throughs (budget: combinational delay from input to output; the
+netlist has 646.6 ps and 66.9 ps):
+
+.. feed-throughs: ogv_commit
+
+=================== ============ ====== =========================================
+input               output       budget reason
+=================== ============ ====== =========================================
+alloc.uop[*]        alloc.ready  750    the history-buffer fit check of the
+                                        offered uop's reservation need (History
+                                        buffer, Reservation); the uop comes from
+                                        the issue unit's issue register and
+                                        the issue unit takes alloc.ready into
+                                        its own flops only (no second
+                                        feed-through behind it)
+ctl.lsu_wr_idle     idle_o       150    the idle status ANDs the LSU's
+                                        registered write idle with the queue
+                                        count and the FENCE guard; idle_o goes
+                                        to the performance counters' flops
+=================== ============ ====== =========================================
+
+Path through the allocation: issue register (flop of the issue unit) to
+``alloc.uop``, the fit check here, ``alloc.ready`` into the issue
+decision, which ends in the issue unit's flops (scoreboard, issue
+register, unit and FMA push registers, registered stall and lane-compare
+pulses): one feed-through. The load, store, divide and misc queues are
+pushed from the issue unit's unit push register one cycle later, so the
+fit check never reaches a third unit in its cycle.
 
 Machine checks
 --------------

@@ -5,8 +5,8 @@ Scoreboard and issue
 one per cycle, keeps the per-beat scoreboard and contains one FMA sequencer
 (``ogv_fma_seq``) per FMA pipe. Files: ``ogv_issue_pkg.sv`` (queue record,
 bank phase rule, pipe timing constants, operand helpers), ``ogv_issue_sb.sv``
-(scoreboard), ``ogv_issue_dec.sv`` (issue register and per-beat group
-decode), ``ogv_fma_seq.sv`` (sequencer), ``ogv_issue_pick.sv`` (pipe
+(scoreboard), ``ogv_issue_dec.sv`` (two-entry issue register and per-beat
+group decode), ``ogv_fma_seq.sv`` (sequencer), ``ogv_issue_pick.sv`` (pipe
 choice), ``ogv_issue.sv`` (decision, queues); checkers ``ogv_issue_chk.sv``, ``ogv_issue_sb_chk.sv``
 and ``rtl/fma/ogv_fma_pipe_chk.sv``, bound by ``ogv_issue_bind.sv``. File
 lists: ``rtl/issue/issue.f`` (before ``rtl/fma/pipe.f``) and
@@ -68,8 +68,12 @@ Updates, all in one cycle and summed per slot (``ogv_issue_sb``):
   increment and the launches select the terms of a small signed change
   that is added once to the count less the other clients' reads, so the
   launch checks and the issue decision meet the count in one add.
-- Write events (``wr_evt[bank]`` from the writeback network) set the
-  written flag of the slot's oldest unwritten generation.
+- Write events (``wr_evt[bank]`` from the writeback network) are
+  registered at the issue unit's input (valid, slot and parity of each
+  bank); the registered event, one cycle after the VRF write, sets the
+  written flag of the slot's oldest unwritten generation. Nothing in the
+  unit uses the event of the write cycle itself (see Chaining with
+  registered write events).
 - ``wpend[s][p]`` clears when an FMA step writing ``s`` with generation
   ``p`` launches (``wl_gen``), when generation ``p`` is written, or, for a
   load or divide writer (``iss_ld_i``: both check WAW and WAR at write
@@ -146,12 +150,69 @@ Generation reuse
    ``n - 4`` neither written nor written in this cycle (a later write would
    complete the new generation with old data), or ``wpend[s][n + 1]`` (the
    writer of ``n - 3`` has not checked ``n - 4`` yet: the reuse would change
-   what it checks). A write event in the issue cycle counts (``wr_now`` of
-   ``ogv_issue_sb``). With four generations a load of a register group can
+   what it checks). A registered write event in the issue cycle counts
+   (``wr_now`` of ``ogv_issue_sb``): that is the VRF write of the cycle
+   before, whose data is in the VRF; a write in the issue cycle itself is
+   not seen and the reuse waits one more cycle for it. With four generations a load of a register group can
    issue, and have its bursts on AXI, while the group's two previous
    writers (the previous strip's load and its MACC) and their readers are
    still in flight; this is what the FP32 axpy needs (see the load-store
    unit chapter, Throughput).
+
+Chaining with registered write events
+-------------------------------------
+
+The write events are registered at the issue unit's input, so the
+scoreboard learns of a VRF write one cycle after it. For a beat written
+(bank grant, ``wr_evt`` valid) in cycle ``W``: the VRF holds the data from
+``W + 1`` (a read in ``W + 1`` sees it); the registered event is applied in
+``W + 1`` (``wr_now``) and the written flag is set from ``W + 2``. What this
+costs, writer by writer, against a scoreboard that saw the event in its own
+cycle (flag set from ``W + 1``):
+
+- Readers through the VRF (RAW on ``written``): one cycle more. A reader of
+  a beat written in ``W`` reads it in ``W + 2`` at the earliest (was
+  ``W + 1``). This is every chain from the arbitrated writers, whose
+  results are not on an FMA bus: load data to a dependent FMA step, store
+  or misc, divide results to any reader, misc results to a reader that
+  does not take the misc pipe's bus (the LSU's store-data reader and the FMA
+  steps can take it, see RAW), and an FMA result read after its bus window.
+- FMA to FMA: the forwarding rules do not change. A dependent step launches
+  at distance 6 (early bus; 16-bit: half result), 7 (final bus) or 8
+  (delayed copy of the final bus, the producer writing in the launch
+  cycle); the next launch that can read the VRF is at distance 10 (was 9).
+  The dependent-distance targets (6 cycles FP32, FP16 and BF16, 7 cycles
+  FP64) are taken on the buses and keep their figures.
+- ``prev_wr`` follows the written flags, so a bus copy of generation ``p``
+  is taken once the write of ``p - 1`` has been registered. In an
+  accumulation chain (and in a product chain alternating between two
+  registers) the write of ``p - 1`` comes two dependent distances before
+  the step that takes ``p`` from a bus: FP32 writes at 8 and the step
+  launches at 12 (flag from 10), FP64 at 8 and 14 (flag from 10), 16-bit at
+  10 and 12 (flag from 12, in time).
+- WAW: a load, divide or misc writer checks ``written`` of the older
+  generation at write time and so writes one cycle later when it waits for
+  that write. An FMA writer accepts an older FMA writer of the slot in
+  flight (up to its write cycle) or ``written``; an FMA writer that would
+  launch in the cycle right after the older writer's write waits one cycle.
+- Pending writers: ``wpend`` of a generation clears with its write one
+  cycle later (with the registered event); a load or divide writer's early
+  clear waits for the registered flag of the previous generation.
+- Generation reuse: an issue that waits for the write of generation
+  ``n - 4`` issues in ``W + 1`` at the earliest (was ``W``), taking the
+  registered event in that cycle (``wr_now``): the scoreboard sets the
+  written flag of the old generation before the issue clears it, as
+  before. A write in the issue cycle itself is not seen.
+- Unchanged: the read events and counts (``rdcnt``, WAR), the FMA steps'
+  ``wl_gen`` clears and the writeback network's ``hold`` (registered by
+  the writeback network, used by the sequencers in its cycle). No
+  sequencer check used the event of the write cycle: the FMA sequencers
+  read ``written``, ``prev_wr`` and ``rdcnt`` (registers), the stage
+  records and ``hold``, so their checks stay correct with the later flags
+  (every flag is set later than the data is in the VRF, never earlier).
+- Flush: the event of the cycle before ``ctl.flush`` reaches the
+  scoreboard in the flush cycle, in which the scoreboard resets; nothing is
+  granted in the flush cycle, so no event of the old state follows it.
 
 Issue
 -----
@@ -162,10 +223,15 @@ running (``vrf_init_busy_i``), there is no flush, no generation-reuse stall,
 the completion queue can allocate (``alloc.ready``) and the target queue has
 room (FMA: every pipe queue has room for it in the push cycle, so that a
 full queue never forces a dependent instruction into the other pipe; issue
-runs ahead of a dependent chain, whose queue fills first). In that cycle issue writes the uop with its tag (``alloc.tag``) and captured
-parities into the completion queue, updates the scoreboard and pushes the
-uop into its queue (with two pipes an FMA uop one cycle later, see Issue
-stages):
+runs ahead of a dependent chain, whose queue fills first; load, store,
+DIV and MISC: the unit push register is empty or its uop is taken in this
+cycle). In that cycle issue writes the uop with its tag (``alloc.tag``)
+and captured parities into the completion queue, updates the scoreboard
+and moves the uop towards its queue: a load, store, DIV or MISC uop into
+the unit push register, from which it enters the unit's queue one cycle
+later at the earliest; with two pipes an FMA uop into the FMA push
+register, from which the pipe choice pushes it one cycle later; with one
+pipe an FMA uop into its queue (see Issue stages):
 
 ============ ===============================================================
 unit         target
@@ -185,15 +251,26 @@ UNIT_MISC    ``misc_uop`` (the misc and convert pipe's queue; its RAW, WAW
 A pipe's queued lane cycles grow at push by the instruction's step count
 (16-bit non-widening: twice its beats; widening: twice its source beats; a
 lane-compare diagnosed instruction: its passes, twice its steps, four times
-its beats for FP16 and BF16) and drop by one per pass the pipe starts. ``ld_uop.valid`` and ``st_uop.valid``
-include the allocation and scoreboard checks, so they may drop while a uop
-waits; ``alloc.valid`` includes the target queue's ready; ``div_uop.valid``
-and ``misc_uop.valid`` likewise. The scoreboard treats the divide unit as a
+its beats for FP16 and BF16) and drop by one per pass the pipe starts.
+``ld_uop.valid``, ``st_uop.valid``, ``div_uop.valid`` and
+``misc_uop.valid`` come from the unit push register (valid flop, one-hot
+unit select flops, the uop flops, gated only by ``ctl.flush``) and stay
+high until the unit takes the uop; ``alloc.valid`` includes the room of
+the target queue or push register. The allocation ready therefore reaches
+only flops of the issue unit (the scoreboard, the issue register, the push
+registers), never a third unit's queue in its cycle (commit chapter,
+Timing budget). The push register costs one cycle between the decision and
+the unit's queue for every load, store, DIV and MISC instruction; one
+register for the four units keeps their pushes in program order, and it
+takes a new uop in the cycle its uop is taken, so back-to-back uops of
+these units still issue one per cycle while the units take them. The
+scoreboard treats the divide unit as a
 pipe of variable latency: its writes are checked at write time like the
 loads', so younger independent FMA, load and store instructions keep issuing
 while it runs, and its destination beats chain into dependents beat by beat
 through ``written``. ``perf_stall_o`` is high in each cycle the issue
-register holds a uop that does not issue.
+register holds a uop that does not issue, registered (one cycle late; the
+count is the same).
 
 Pipe choice
 -----------
@@ -244,26 +321,38 @@ Issue stages
 
 Issue takes one instruction per cycle in three stages (two with one pipe):
 
-Issue register (cycle ``t - 1``)
-   ``ogv_issue_dec`` takes the front end's uop into a one-entry register
+Issue register (cycle ``t - 1`` or earlier)
+   ``ogv_issue_dec`` is a two-entry skid register: a head entry, which the
+   decision reads, and a skid entry behind it. Each entry holds a uop
    together with its per-slot group decode, formed from the uop's fields
-   alone: the mask of slots it writes (``iss_wr``) and its counted reads of
-   every slot (``iss_inc``, 0 to 3). ``uop_i.ready`` is high when the
-   register is empty or its uop issues in this cycle, so the register
-   passes one uop per cycle; the front end's uop reaches nothing but this
-   register (and the CLRTRAP test below).
+   alone when it enters: the mask of slots it writes (``iss_wr``) and its
+   counted reads of every slot (``iss_inc``, 0 to 3). A uop enters the head
+   when the head is empty or issues in this cycle with the skid entry
+   empty, else the skid entry; when the head issues, the skid entry moves
+   to the head. ``uop_i.ready`` is an occupancy flop, high while the
+   register holds fewer than two uops (the skid entry is empty); it never
+   depends on this cycle's issue decision, allocation, write grants or
+   write events, and the only input term is the CLRTRAP test below. With
+   one uop held and the head issuing every cycle, one uop enters every
+   cycle; when the head stalls, the skid entry takes the uop that the front
+   end had in flight, and ready falls in the next cycle. The front end's uop
+   reaches nothing but this register (and the CLRTRAP test).
 Decision (cycle ``t``)
-   From registers only (the issue register, the scoreboard, the queue
-   counts, the push register) and the units' ready and write-event inputs:
-   the generation-reuse check (the registered write mask, one AND per slot
-   with the scoreboard's per-slot reuse term, an OR tree), the unit and
-   allocation checks, the allocation with the captured parities (a
-   multiplexer per beat from the registered generations), the scoreboard
-   update (registered at the end of ``t``), the LSU and divide queue pushes
-   (``ld_uop``, ``st_uop``, ``div_uop``) and, with one pipe, the FMA queue
-   push. The scoreboard's next-state logic takes the issue as the last
-   select: the count and generation increments come from the registered
-   decode while the checks settle.
+   From registers only (the issue register's head, the scoreboard, the
+   registered write events, the queue counts, the push registers) and the
+   allocation and unit ready inputs: the generation-reuse check (the
+   registered write mask, one AND per slot with the scoreboard's per-slot
+   reuse term, an OR tree), the unit and allocation checks, the allocation
+   with the captured parities (a multiplexer per beat from the registered
+   generations), the scoreboard update (registered at the end of ``t``),
+   the load of the unit push register (a load, store, DIV or MISC uop,
+   offered to ``ld_uop``, ``st_uop``, ``div_uop`` or ``misc_uop`` from
+   ``t + 1`` on) and, with one pipe, the FMA queue push. The scoreboard's
+   next-state logic takes the issue as the last select: the count and
+   generation increments come from the registered decode while the checks
+   settle. The issue decision drives no output of the unit: the
+   allocation handshake's ``alloc.valid`` is formed without
+   ``alloc.ready``, and the stall and lane-compare pulses are registered.
 FMA push (cycle ``t + 1``, two pipes)
    An issued FMA uop goes into a one-entry push register (the reduced queue
    record and its lane-cycle cost), together with the mask of slots written
@@ -313,22 +402,29 @@ pipes a uop pushed in ``t + 1`` can start its first FMA step in ``t + 2``,
 and the sequencer's checks see its reads counted from ``t + 1``; with one
 pipe a uop pushed in ``t`` can start in ``t + 1``.
 
-Flush: ``ctl.flush`` empties the push register with the queues, resets the
-sequencers and the scoreboard, and blocks issue in its cycle. A uop held in
-the issue register at the flush was taken before it, so it is younger than
-the trap; it must still allocate (every command owes a response), so it is
-rewritten, as the front end rewrites the uop of its output stage, to a
-UNIT_NONE uop with ``pre_status`` ST_FLUSHED and no reads or writes (its
-decode masks cleared), and completes FLUSHED.
+Flush: ``ctl.flush`` empties the FMA and unit push registers with the
+queues, resets the sequencers and the scoreboard, and blocks issue and the
+issue register's load in its cycle. A uop in the unit push register at the
+flush was allocated at the latest in the cycle before the flush, which is
+the commit unit's TS_IDLE cycle, so commit has marked it flushed and it
+needs no report; the push register's outputs are low in the flush cycle.
+Every uop held in the issue register at the flush (head and skid entry)
+was taken before it, so it is younger than the trap; it must still
+allocate (every command owes a response), so it is rewritten, as the front
+end rewrites the uop of its output stage, to a UNIT_NONE uop with
+``pre_status`` ST_FLUSHED and no reads or writes (its decode masks
+cleared), and completes FLUSHED.
 
 CLRTRAP: the front end offers a legal CLRTRAP only while the completion
 queue is empty (command front end chapter), so that no older command can
 still trap. An older uop held in the issue register is not yet in the
 completion queue, so a legal CLRTRAP (class CFG, function CLRTRAP,
-``pre_status`` ST_OK) enters the issue register only when it is empty
-(``uop_i.ready`` is low for it while the register holds a uop: a compare
-of the uop's class, function and status, the only path from the front
-end's uop to its ready). The front end has then seen every older command
+``pre_status`` ST_OK) enters the issue register only when both entries
+are empty (``uop_i.ready`` is low for it while the head holds a uop: a
+compare of the uop's class, function and status ANDed with the head's
+valid flop, the only path from the front end's uop to its ready, listed
+in the Timing budget). A legal CLRTRAP therefore always enters the head,
+never the skid entry. The front end has then seen every older command
 allocated; a flush can therefore never find a legal CLRTRAP in the issue
 register (the checker asserts both). A legal CLRTRAP refused this way is
 withdrawn by the front end once the older uop has allocated and offered
@@ -369,11 +465,17 @@ A step is one lane pass of one destination beat:
   t + 3, t + 5, t + 7``. The write distance and order checks use the write
   latency of the pass count (``FMA_WLAT + 2 (npass - 1)``: 10 or 14), and
   its first pass never takes a half result. Issue sets ``lc`` on the FMA
-  instruction it pushes into a queue while the safety manager's
-  ``lc_armed`` is high and the instruction is diagnosable, pulses
-  ``lc_take_o`` (with ``lc_diag_o``) for the first FMA instruction pushed
-  while armed, not in a flush cycle, and counts its lane cycles once per
-  pass (twice per step, four times per beat for FP16 and BF16).
+  instruction it issues while the safety manager's ``lc_armed`` is high
+  and the instruction is diagnosable, and counts its lane cycles once per
+  pass (twice per step, four times per beat for FP16 and BF16). The take is
+  reported from flops: ``lc_take_o`` (with ``lc_diag_o``) pulses in the
+  cycle after the decision of the first FMA instruction issued while
+  armed. ``lc_armed`` is still high in that cycle, so the decision marks no
+  uop in it (``lc_take_q``); from the next cycle the safety manager is no
+  longer armed. A take whose pulse falls in a ``ctl.flush`` cycle is
+  withdrawn (the pulse is low: its uop is killed in the FMA push register
+  or its queue), the diagnostic stays armed, and the next FMA instruction
+  after the flush takes it.
 - Widening FP16/BF16 to FP32: steps go by source beat ``i``; the first
   step writes the destination beat in the source's bank (``2i`` for even
   ``i``, ``2i + 1`` for odd ``i``) and reads the source beat, the second
@@ -423,14 +525,22 @@ Timing
   VRF.
 - The paths of concern are the sequencer's ready checks (NFMA x 8 stage
   comparators per operand), the decision (per-slot reuse check against the
-  registered write mask into the scoreboard update, the unit queue pushes
-  and ``uop_i.ready``), the scoreboard's read counts (the sequencers'
-  launches into the count update), and the pipe choice (3 x NFMA x 8
-  stage comparators and an OR of thermometer codes, an AND-OR compare)
-  from the push register into the queue push (push stage); all are
-  compare-and-reduce trees starting from registers. The group decode
-  runs from the front end's uop into the issue register only. The uop's
-  ready does not depend on the pipe choice.
+  registered write mask and the registered write events into the
+  scoreboard update and the push registers), the scoreboard's read counts
+  (the sequencers' launches into the count update), and the pipe choice
+  (3 x NFMA x 8 stage comparators and an OR of thermometer codes, an
+  AND-OR compare) from the push register into the queue push (push stage);
+  all are compare-and-reduce trees starting from registers. The group
+  decode runs from the front end's uop into the issue register only. The
+  uop's ready is the issue register's occupancy flop (with the CLRTRAP
+  term): it depends on neither the decision nor the pipe choice, and the
+  front end's dequeue and command-queue count start from it.
+- Between units (architecture chapter, Timing between units): the bank
+  grant of the writeback network ends in this unit's write-event flops;
+  the allocation ready (the commit unit's fit check) ends in this unit's
+  flops; the load, store, divide and misc queues are pushed from the unit
+  push register. The feed-throughs that remain are listed in the Timing
+  budget below.
 
 Synthesis of the unit alone (main configuration, ASAP7 slow corner):
 ``bash syn/run_synth.sh edge ogv_issue_syn``, through the flat-port
@@ -492,7 +602,9 @@ neighbouring units; inside the whole design the stage records, write
 events and the issue's consumers are registers of other units.
 
 Measured with ``python dv/tests/issue/run.py`` (both configurations, unit
-bench ``ogv_issue_tb``):
+bench ``ogv_issue_tb``; the same figures on the RTL of commit fba7fea,
+with the two-entry issue register, the registered write events and the
+unit push register, as before them):
 
 ============================================ ============= ===============
 measure                                      CONFIG 0      CONFIG 1
@@ -519,6 +631,18 @@ and compare it replaces: a Yosys miter (``miter -equiv``) of the module and
 a copy of the earlier logic behind the same ports, kept outside the
 project, was proved by ``sat -prove`` for every input value (no
 counterexample).
+
+With the two-entry issue register, the registered write events and the
+unit push register (RTL of commit fba7fea), ``python dv/tests/top/run.py
+--config 0 --tests test_perf_fma_kernel,test_perf_fma_latency,test_perf_axpy``
+(with the other tests of the run, ``--jobs 1``) measured the same
+figures: 15.73 FP32 FMAs per cycle for the kernel (target 15), 6.00
+cycles per link for FP32, FP16 and BF16 and 7.00 for FP64 (targets 6 and
+7), and 88.7% busy R beats for the FP32 axpy (1,024 R beats in 1,154
+cycles; target 85%). The FMA chains run on the forwarding buses, which
+the registered write events do not touch; the axpy's load-to-FMA and
+FMA-to-store chains pay the extra cycle of the VRF path and the unit push
+register's cycle, which its memory-bound schedule hides.
 
 Verification
 ------------

@@ -601,6 +601,127 @@ no placement or wires, and the ports' 20% budgets stand for the
 neighbouring units; inside the whole design the stage records, write
 events and the issue's consumers are registers of other units.
 
+Timing budget
+~~~~~~~~~~~~~
+
+Outputs of ``ogv_issue`` (names of the flat-port netlist boundary; latest
+arrival after the clock edge, post-synthesis, slow corner: see the
+synthesis figures above for the run and its RTL):
+
+============================ ================================================ ========
+output                       driven from                                      arrival
+============================ ================================================ ========
+``uop_i.ready``              the occupancy flop, ANDed with the CLRTRAP test  @UOPR@
+                             of ``uop_i.uop`` (feed-through below)
+``alloc.valid``              the decision's checks from registers and the     @ALV@
+                             ready inputs of the unit push register's unit
+                             (feed-through below); not ``alloc.ready``
+``alloc.uop``                the issue register's head (flops), the captured  @ALU@
+                             parities (multiplexers of the registered
+                             generations) and ``alloc.tag`` (wires)
+``ld_uop.valid``,            the unit push register's valid and unit-select   @XV@
+``st_uop.valid``,            flops, gated by ``ctl.flush``
+``div_uop.valid``,
+``misc_uop.valid``
+``ld_uop.uop``,              a flop (the unit push register)                  @XU@
+``st_uop.uop``,
+``div_uop.uop``,
+``misc_uop.uop``
+``fma_beat[*].valid``,       the sequencer's launch: its checks of the        @FV@
+``fma_beat[*].pass_a``,      registered scoreboard and of the stage-record,
+``fma_beat[*].rd_en``        misc-pending and hold inputs (feed-through
+                             below)
+other ``fma_beat[*]``        the sequencer's step state and the pipe queue's  @FO@
+fields                       head (flops, step multiplexers)
+``sb_ld.*``, ``sb_st.*``,    the scoreboard's flops (``written``, ``wr_ok``)  @SB@
+``sb_div.*``,                and a zero compare of the registered counts
+``sb_misc.*``                (``rd_idle``)
+``perf_stall_o``             a flop                                           @PS@
+``lc_take_o``                a flop, gated by ``ctl.flush``                   @LT@
+``lc_diag_o``                a flop                                           @LD@
+============================ ================================================ ========
+
+Feed-throughs (budget: combinational delay from input to output; the
+write events' valid, slot and parity, the read events of ``sb_*`` and
+``alloc.ready`` reach no output):
+
+.. feed-throughs: ogv_issue
+
+===================== ==================== ====== ===================================
+input                 output               budget reason
+===================== ==================== ====== ===================================
+uop_i.uop[*]          uop_i.ready          250    a legal CLRTRAP enters only an empty
+                                                  issue register (compare of class,
+                                                  function and status, ANDed with
+                                                  the head's valid flop); the
+                                                  front end's uop is its output
+                                                  register
+ld_uop.ready          alloc.valid          350    room of the unit push register:
+                                                  empty, or its uop taken in this
+                                                  cycle; the units' ready are their
+                                                  queue-full flops and alloc.valid
+                                                  ends in the commit unit's flops
+st_uop.ready          alloc.valid          350    as ld_uop.ready
+div_uop.ready         alloc.valid          350    as ld_uop.ready
+misc_uop.ready        alloc.valid          350    as ld_uop.ready
+vrf_init_busy_i       alloc.valid          250    no issue while the VRF clear runs
+                                                  (a flop of the writeback network)
+ctl.flush             alloc.valid          250    no issue in the flush cycle
+                                                  (ctl.flush is a commit flop)
+ctl.flush             ld_uop.valid         150    no unit queue push in the flush
+                                                  cycle
+ctl.flush             st_uop.valid         150    as for ld_uop.valid
+ctl.flush             div_uop.valid        150    as for ld_uop.valid
+ctl.flush             misc_uop.valid       150    as for ld_uop.valid
+ctl.flush             lc_take_o            150    a take in the flush cycle is
+                                                  withdrawn (its uop is killed)
+ctl.flush             fma_beat[*].valid    400    no FMA step starts in the flush
+                                                  cycle (a due second pass neither)
+ctl.flush             fma_beat[*].pass_a   400    as for fma_beat[*].valid
+ctl.flush             fma_beat[*].rd_en[*] 400    as for fma_beat[*].valid
+alloc.tag[*]          alloc.uop[*]         150    the allocated uop carries the tag
+                                                  commit offers (tail flop); wires
+fma_beat[*].flt_*     fma_beat[*].valid    1300   the step's RAW, WAW and write-order
+                                                  checks against the stage records of
+                                                  every pipe (flops of the FMA pipes)
+                                                  decide the launch in the cycle the
+                                                  VRF read starts; the FMA pipe's
+                                                  operand stage takes the launch
+                                                  into its own flops and the VRF
+                                                  read address
+fma_beat[*].flt_*     fma_beat[*].pass_a   1300   as for fma_beat[*].valid
+fma_beat[*].flt_*     fma_beat[*].rd_en[*] 1300   as for fma_beat[*].valid
+misc_pend_i           fma_beat[*].valid    1300   the misc pipe's pending result beat
+                                                  (a flop of its result queue) is a
+                                                  RAW source of the launch
+misc_pend_slot_i[*]   fma_beat[*].valid    1300   as misc_pend_i
+misc_pend_par_i[*]    fma_beat[*].valid    1300   as misc_pend_i
+misc_pend_i           fma_beat[*].pass_a   1300   as misc_pend_i
+misc_pend_slot_i[*]   fma_beat[*].pass_a   1300   as misc_pend_i
+misc_pend_par_i[*]    fma_beat[*].pass_a   1300   as misc_pend_i
+misc_pend_i           fma_beat[*].rd_en[*] 1300   as misc_pend_i
+misc_pend_slot_i[*]   fma_beat[*].rd_en[*] 1300   as misc_pend_i
+misc_pend_par_i[*]    fma_beat[*].rd_en[*] 1300   as misc_pend_i
+wr_evt[*].hold        fma_beat[*].valid    1300   the writeback network's registered
+                                                  bank hold stops a writing launch
+                                                  (bounded wait of the arbitrated
+                                                  writers)
+wr_evt[*].hold        fma_beat[*].pass_a   1300   as for fma_beat[*].valid
+wr_evt[*].hold        fma_beat[*].rd_en[*] 1300   as for fma_beat[*].valid
+===================== ==================== ====== ===================================
+
+Whole-design paths through these: the front end's output register,
+the CLRTRAP test, ``uop_i.ready``, the front end's dequeue flops (one
+feed-through); a unit's queue-full flop, ``alloc.valid``, the commit
+unit's flops (one); commit's tail flop, ``alloc.uop``, the LSU, divide
+or misc queue (through the unit push register: none in one cycle; into
+commit's own per-index state: one); the FMA pipes' stage records, the
+launch, the FMA pipe's operand-stage flops (one here; a combinational
+path from the launch through the FMA pipe to the VRF read port would be a
+second, which the FMA pipe and register file chapters must rule out or
+list). The bank grant of the writeback network and the allocation ready
+end in flops of this unit.
+
 Measured with ``python dv/tests/issue/run.py`` (both configurations, unit
 bench ``ogv_issue_tb``; the same figures on the RTL of commit fba7fea,
 with the two-entry issue register, the registered write events and the

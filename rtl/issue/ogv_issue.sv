@@ -1,26 +1,22 @@
 // ogv_issue: in-order issue, per-beat scoreboard and the FMA sequencers.
 // Function : takes one decoded uop per cycle into the issue register
-//            (ogv_issue_dec: two entries, each with its per-slot decode); the
+//            (ogv_issue_dec: two entries with their per-slot decode); the
 //            decision on its head allocates the completion-queue entry (tag),
-//            captures the scoreboard generation of every beat it reads or
-//            writes and updates the scoreboard. Load, store, DIV and MISC uops
-//            go into a unit push register and from it, one cycle later, into
-//            the LSU, divide or misc queue; an FMA uop goes, with two pipes,
-//            to the FMA push register and, one cycle later, to the pipe that
-//            can start its first beat first (queued lane cycles, in-flight
-//            producers, bank phase); with one pipe into its queue at the
-//            decision. UNIT_NONE uops only allocate. Write events are
-//            registered at the input before the scoreboard sees them. Stalls:
-//            allocation not ready, push register or pipe queue without room,
-//            a written beat's generation to be reused still pending, VRF clear.
-// Latency  : uop_i to the decision one cycle (issue register); the decision
-//            reads registers only (and the ready inputs). Unit queues get a
-//            uop one cycle after its decision; write events reach the
-//            scoreboard one cycle after the VRF write.
+//            captures the generation of every beat it reads or writes and
+//            updates the scoreboard. Load, store, DIV and MISC uops go into a
+//            unit push register and from it to the LSU, divide or misc queue;
+//            an FMA uop goes, with two pipes, to the FMA push register and, one
+//            cycle later, to the pipe that can start its first beat first;
+//            with one pipe into its queue at the decision. UNIT_NONE uops only
+//            allocate. Write events are registered before the scoreboard.
+//            Stalls: allocation, push register or pipe queue without room,
+//            a generation to be reused still pending, VRF clear.
+// Latency  : uop_i to the decision one cycle; the decision reads registers
+//            and the ready inputs. Unit queues get a uop one cycle after its
+//            decision; the scoreboard sees a VRF write one cycle after it.
 // Handshake: uop_i valid/ready (ready: fewer than two uops held, a flop);
-//            alloc valid/ready; ld/st/div/misc_uop valid/ready from the push
-//            register; ctl.flush clears the queues, the push registers, the
-//            sequencers and the scoreboard in the same cycle.
+//            alloc valid/ready; ld/st/div/misc_uop from the push register;
+//            ctl.flush clears queues, push registers, sequencers, scoreboard.
 module ogv_issue #(
     parameter  ogv_pkg::cfg_t CFG   = ogv_pkg::CFG_EDGE,
     localparam int unsigned   NFMA  = CFG.nfma,

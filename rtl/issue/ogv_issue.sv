@@ -101,7 +101,6 @@ module ogv_issue #(
   logic  [ NFMA-1:0]                    wl_valid;
   slot_t [ NFMA-1:0]                    wl_slot;
   gen_t  [ NFMA-1:0]                    wl_gen;
-  logic  [   NS-1:0][NG-1:0]            sb_written;
   logic  [   NS-1:0][NG-1:0]            sb_wr_now;
   logic  [   NS-1:0][NG-1:0]            sb_prev_wr;
   logic  [   NS-1:0][NG-1:0][CNT_W-1:0] sb_rdcnt;
@@ -174,24 +173,26 @@ module ogv_issue #(
       .wr_par_i   (wr_par),
       .gen_o      (sb_gen),
       .wpend_o    (sb_wpend),
-      .written_o  (sb_written),
       .wr_now_o   (sb_wr_now),
       .prev_wr_o  (sb_prev_wr),
       .rdcnt_o    (sb_rdcnt)
   );
 
+  // The units and the sequencers see a generation written from the cycle
+  // after its VRF write (the data is then in the VRF): the written flags
+  // with the registered write event of this cycle (wr_now, from flops only).
   always_comb begin
     for (int s = 0; s < NS; s++) begin
       for (int p = 0; p < NG; p++) begin
-        sb_ld.written[s][p]   = sb_written[s][p];
+        sb_ld.written[s][p]   = sb_wr_now[s][p];
         sb_ld.rd_idle[s][p]   = (sb_rdcnt[s][p] == '0);
-        sb_st.written[s][p]   = sb_written[s][p];
+        sb_st.written[s][p]   = sb_wr_now[s][p];
         sb_st.rd_idle[s][p]   = (sb_rdcnt[s][p] == '0);
         // The writer of generation p has passed its checks (its pending bit
         // stays clear until generation p is reused, which needs p written).
         sb_ld.wr_ok[s][p]     = !sb_wpend[s][p];
         sb_st.wr_ok[s][p]     = sb_ld.wr_ok[s][p];
-        sb_misc.written[s][p] = sb_written[s][p];
+        sb_misc.written[s][p] = sb_wr_now[s][p];
         sb_misc.rd_idle[s][p] = sb_ld.rd_idle[s][p];
         sb_misc.wr_ok[s][p]   = sb_ld.wr_ok[s][p];
       end
@@ -202,7 +203,7 @@ module ogv_issue #(
   always_comb begin
     for (int s = 0; s < NS; s++) begin
       for (int p = 0; p < NG; p++) begin
-        sb_div.written[s][p] = sb_written[s][p];
+        sb_div.written[s][p] = sb_wr_now[s][p];
         sb_div.rd_idle[s][p] = (sb_rdcnt[s][p] == '0);
         sb_div.wr_ok[s][p]   = sb_ld.wr_ok[s][p];
       end
@@ -512,7 +513,7 @@ module ogv_issue #(
         .head_valid_i(!q_empty[p]),
         .head_i      (q_head[p]),
         .pop_o       (q_pop[p]),
-        .written_i   (sb_written),
+        .written_i   (sb_wr_now),
         .rdcnt_i     (sb_rdcnt),
         .prev_wr_i   (sb_prev_wr),
         .flt_wr_i    (flt_wr),

@@ -47,7 +47,7 @@ bind ogv_issue_sb ogv_issue_sb_chk #(
     .wr_par_i   (wr_par_i),
     .gen_o      (gen_o),
     .wpend_o    (wpend_o),
-    .written_o  (written_o),
+    .written_o  (written_q),
     .wr_now_o   (wr_now_o),
     .rdcnt_o    (rdcnt_o)
 );

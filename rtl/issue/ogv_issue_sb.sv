@@ -11,7 +11,8 @@
 //            generations 0. A load writer has passed its checks once the
 //            previous generation is written and has no pending reader.
 // Latency  : state is registered; outputs reflect events of earlier cycles,
-//            except wr_now_o: written, or written by a write event this cycle.
+//            except wr_now_o: written, or written by the (registered) write
+//            event of this cycle; the units and sequencers read wr_now_o.
 // Handshake: events are valid-only pulses (an FMA port's: read offered and the
 //            step launched); the issue logic only issues when the generation
 //            to be reused has no reader, is written (or is being written in
@@ -53,7 +54,6 @@ module ogv_issue_sb #(
     // state
     output ogv_pkg::gen_t  [  NS-1:0]                    gen_o,
     output logic           [  NS-1:0][NG-1:0]            wpend_o,
-    output logic           [  NS-1:0][NG-1:0]            written_o,
     output logic           [  NS-1:0][NG-1:0]            wr_now_o,
     output logic           [  NS-1:0][NG-1:0]            prev_wr_o,
     output logic           [  NS-1:0][NG-1:0][CNT_W-1:0] rdcnt_o
@@ -211,9 +211,8 @@ module ogv_issue_sb #(
     end
   end
 
-  assign gen_o     = gen_q;
-  assign wpend_o   = wpend_q;
-  assign written_o = written_q;
-  assign rdcnt_o   = rdcnt_q;
+  assign gen_o   = gen_q;
+  assign wpend_o = wpend_q;
+  assign rdcnt_o = rdcnt_q;
 
 endmodule

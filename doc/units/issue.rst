@@ -72,8 +72,10 @@ Updates, all in one cycle and summed per slot (``ogv_issue_sb``):
   registered at the issue unit's input (valid, slot and parity of each
   bank); the registered event, one cycle after the VRF write, sets the
   written flag of the slot's oldest unwritten generation. Nothing in the
-  unit uses the event of the write cycle itself (see Chaining with
-  registered write events).
+  unit uses the event of the write cycle itself. The units' views and the
+  sequencers read ``wr_now`` (the flags with the registered event of the
+  cycle), so they see a generation written from the cycle after its VRF
+  write (see Chaining with registered write events).
 - ``wpend[s][p]`` clears when an FMA step writing ``s`` with generation
   ``p`` launches (``wl_gen``), when generation ``p`` is written, or, for a
   load or divide writer (``iss_ld_i``: both check WAW and WAR at write
@@ -166,38 +168,39 @@ The write events are registered at the issue unit's input, so the
 scoreboard learns of a VRF write one cycle after it. For a beat written
 (bank grant, ``wr_evt`` valid) in cycle ``W``: the VRF holds the data from
 ``W + 1`` (a read in ``W + 1`` sees it); the registered event is applied in
-``W + 1`` (``wr_now``) and the written flag is set from ``W + 2``. What this
-costs, writer by writer, against a scoreboard that saw the event in its own
-cycle (flag set from ``W + 1``):
+``W + 1`` and the written flag register is set from ``W + 2``. The
+scoreboard's ``wr_now`` is the written flags with the registered event of
+its cycle (from flops only: the event register, the written flags and the
+generation numbers), so it shows the generation written from ``W + 1``.
+What each user sees, against a scoreboard that took the event in its own
+cycle (flag register set from ``W + 1``):
 
-- Readers through the VRF (RAW on ``written``): one cycle more. A reader of
-  a beat written in ``W`` reads it in ``W + 2`` at the earliest (was
-  ``W + 1``). This is every chain from the arbitrated writers, whose
-  results are not on an FMA bus: load data to a dependent FMA step, store
-  or misc, divide results to any reader, misc results to a reader that
-  does not take the misc pipe's bus (the LSU's store-data reader and the FMA
-  steps can take it, see RAW), and an FMA result read after its bus window.
-- FMA to FMA: the forwarding rules do not change. A dependent step launches
-  at distance 6 (early bus; 16-bit: half result), 7 (final bus) or 8
-  (delayed copy of the final bus, the producer writing in the launch
-  cycle); the next launch that can read the VRF is at distance 10 (was 9).
-  The dependent-distance targets (6 cycles FP32, FP16 and BF16, 7 cycles
-  FP64) are taken on the buses and keep their figures.
-- ``prev_wr`` follows the written flags, so a bus copy of generation ``p``
-  is taken once the write of ``p - 1`` has been registered. In an
-  accumulation chain (and in a product chain alternating between two
-  registers) the write of ``p - 1`` comes two dependent distances before
-  the step that takes ``p`` from a bus: FP32 writes at 8 and the step
-  launches at 12 (flag from 10), FP64 at 8 and 14 (flag from 10), 16-bit at
-  10 and 12 (flag from 12, in time).
-- WAW: a load, divide or misc writer checks ``written`` of the older
-  generation at write time and so writes one cycle later when it waits for
-  that write. An FMA writer accepts an older FMA writer of the slot in
-  flight (up to its write cycle) or ``written``; an FMA writer that would
-  launch in the cycle right after the older writer's write waits one cycle.
-- Pending writers: ``wpend`` of a generation clears with its write one
-  cycle later (with the registered event); a load or divide writer's early
-  clear waits for the registered flag of the previous generation.
+- Readers (RAW on ``written``) and the write-time WAW checks: no cost. The
+  views ``sb_ld``, ``sb_st``, ``sb_div`` and ``sb_misc`` and the FMA
+  sequencers' ``written`` are ``wr_now``: a beat written in ``W`` is seen
+  written from ``W + 1``, the first cycle its data can be read, as before.
+  Load data to a dependent FMA step, store or misc, divide results,
+  misc-to-misc chains and an FMA result read from the VRF after its bus
+  window (distance 9 and later) keep their cycles; an FMA writer that
+  launches right after the older writer's write still finds it written.
+- FMA to FMA on the buses: unchanged; a dependent step launches at
+  distance 6 (early bus; 16-bit: half result), 7 (final bus) or 8
+  (delayed copy of the final bus), then from the VRF. The dependent-distance
+  targets (6 cycles FP32, FP16 and BF16, 7 cycles FP64) keep their figures.
+- ``prev_wr`` (every older generation written) is formed from the written
+  flag registers, one cycle later than before: a bus copy of generation
+  ``p`` is taken once the write of ``p - 1`` is in the flag registers, from
+  ``W + 2``. In an accumulation chain (and in a product chain alternating
+  between two registers) the write of ``p - 1`` comes two dependent
+  distances before the step that takes ``p`` from a bus: FP32 writes at 8
+  and the step launches at 12 (flag from 10), FP64 at 8 and 14 (flag from
+  10), 16-bit at 10 and 12 (flag from 12, in time). A step that takes a bus
+  copy right after the previous generation's write waits one cycle.
+- Pending writers: ``wpend`` of a generation clears with its registered
+  write event (one cycle after the write); the early clear of a load or
+  divide writer waits for the flag register of the previous generation
+  (``W + 2``). The generation reuse that waits for this bit is one cycle
+  later.
 - Generation reuse: an issue that waits for the write of generation
   ``n - 4`` issues in ``W + 1`` at the earliest (was ``W``), taking the
   registered event in that cycle (``wr_now``): the scoreboard sets the
@@ -207,9 +210,9 @@ cycle (flag set from ``W + 1``):
   ``wl_gen`` clears and the writeback network's ``hold`` (registered by
   the writeback network, used by the sequencers in its cycle). No
   sequencer check used the event of the write cycle: the FMA sequencers
-  read ``written``, ``prev_wr`` and ``rdcnt`` (registers), the stage
-  records and ``hold``, so their checks stay correct with the later flags
-  (every flag is set later than the data is in the VRF, never earlier).
+  read ``wr_now``, ``prev_wr`` and ``rdcnt`` (registers and logic on them),
+  the stage records and ``hold``, so their checks stay correct (no flag is
+  ever set before the data is in the VRF).
 - Flush: the event of the cycle before ``ctl.flush`` reaches the
   scoreboard in the flush cycle, in which the scoreboard resets; nothing is
   granted in the flush cycle, so no event of the old state follows it.
@@ -605,40 +608,42 @@ Timing budget
 ~~~~~~~~~~~~~
 
 Outputs of ``ogv_issue`` (names of the flat-port netlist boundary; latest
-arrival after the clock edge, post-synthesis, slow corner: see the
-synthesis figures above for the run and its RTL):
+arrival after the clock edge, post-synthesis, slow corner). The arrivals
+are not measured (n. m.) for the RTL of this chapter: its synthesis had
+not finished (see below), so the column gives the source of each output
+only, from the RTL.
 
 ============================ ================================================ ========
 output                       driven from                                      arrival
 ============================ ================================================ ========
-``uop_i.ready``              the occupancy flop, ANDed with the CLRTRAP test  @UOPR@
+``uop_i.ready``              the occupancy flop, ANDed with the CLRTRAP test  n. m.
                              of ``uop_i.uop`` (feed-through below)
-``alloc.valid``              the decision's checks from registers and the     @ALV@
+``alloc.valid``              the decision's checks from registers and the     n. m.
                              ready inputs of the unit push register's unit
                              (feed-through below); not ``alloc.ready``
-``alloc.uop``                the issue register's head (flops), the captured  @ALU@
+``alloc.uop``                the issue register's head (flops), the captured  n. m.
                              parities (multiplexers of the registered
                              generations) and ``alloc.tag`` (wires)
-``ld_uop.valid``,            the unit push register's valid and unit-select   @XV@
+``ld_uop.valid``,            the unit push register's valid and unit-select   n.m.
 ``st_uop.valid``,            flops, gated by ``ctl.flush``
 ``div_uop.valid``,
 ``misc_uop.valid``
-``ld_uop.uop``,              a flop (the unit push register)                  @XU@
+``ld_uop.uop``,              a flop (the unit push register)                  n.m.
 ``st_uop.uop``,
 ``div_uop.uop``,
 ``misc_uop.uop``
-``fma_beat[*].valid``,       the sequencer's launch: its checks of the        @FV@
+``fma_beat[*].valid``,       the sequencer's launch: its checks of the        n.m.
 ``fma_beat[*].pass_a``,      registered scoreboard and of the stage-record,
 ``fma_beat[*].rd_en``        misc-pending and hold inputs (feed-through
                              below)
-other ``fma_beat[*]``        the sequencer's step state and the pipe queue's  @FO@
+other ``fma_beat[*]``        the sequencer's step state and the pipe queue's  n.m.
 fields                       head (flops, step multiplexers)
-``sb_ld.*``, ``sb_st.*``,    the scoreboard's flops (``written``, ``wr_ok``)  @SB@
+``sb_ld.*``, ``sb_st.*``,    the scoreboard's flops (``written``, ``wr_ok``)  n.m.
 ``sb_div.*``,                and a zero compare of the registered counts
 ``sb_misc.*``                (``rd_idle``)
-``perf_stall_o``             a flop                                           @PS@
-``lc_take_o``                a flop, gated by ``ctl.flush``                   @LT@
-``lc_diag_o``                a flop                                           @LD@
+``perf_stall_o``             a flop                                           n.m.
+``lc_take_o``                a flop, gated by ``ctl.flush``                   n.m.
+``lc_diag_o``                a flop                                           n.m.
 ============================ ================================================ ========
 
 Feed-throughs (budget: combinational delay from input to output; the
@@ -722,10 +727,25 @@ second, which the FMA pipe and register file chapters must rule out or
 list). The bank grant of the writeback network and the allocation ready
 end in flops of this unit.
 
+Synthesis of the two-entry issue register, the registered write events
+and the unit push register (RTL of commit fba7fea; ``TMPDIR=/tmp
+NUM_CORES=1 nice -n 10 bash syn/run_synth.sh edge ogv_issue_syn``, the
+wrapper unchanged: no port of ``ogv_issue`` changed) was started and had
+not finished when this chapter was written (technology mapping still
+running after 1 h 40 min on the loaded machine). The setup slack of this
+revision, and so the margin of 250 ps that the unit must keep alone, is
+not measured; the figure of the table above (+159.6 ps) is that of the
+RTL of commit 5612914 and is below the margin. The worst paths of that
+run (a write event's slot, an input at 500 ps, through the reuse check
+and the decision to ``perf_stall_o``, ``lc_take_o`` and ``uop_i.ready``)
+no longer exist in this revision: the write events, the stall and
+lane-compare pulses and the ready start or end at flops.
+
 Measured with ``python dv/tests/issue/run.py`` (both configurations, unit
 bench ``ogv_issue_tb``; the same figures on the RTL of commit fba7fea,
 with the two-entry issue register, the registered write events and the
-unit push register, as before them):
+unit push register, as before them; all nine tests passed in both
+configurations):
 
 ============================================ ============= ===============
 measure                                      CONFIG 0      CONFIG 1
@@ -754,16 +774,21 @@ project, was proved by ``sat -prove`` for every input value (no
 counterexample).
 
 With the two-entry issue register, the registered write events and the
-unit push register (RTL of commit fba7fea), ``python dv/tests/top/run.py
---config 0 --tests test_perf_fma_kernel,test_perf_fma_latency,test_perf_axpy``
-(with the other tests of the run, ``--jobs 1``) measured the same
-figures: 15.73 FP32 FMAs per cycle for the kernel (target 15), 6.00
-cycles per link for FP32, FP16 and BF16 and 7.00 for FP64 (targets 6 and
-7), and 88.7% busy R beats for the FP32 axpy (1,024 R beats in 1,154
-cycles; target 85%). The FMA chains run on the forwarding buses, which
-the registered write events do not touch; the axpy's load-to-FMA and
-FMA-to-store chains pay the extra cycle of the VRF path and the unit push
-register's cycle, which its memory-bound schedule hides.
+unit push register (RTL of commit 3691186, whose logic is that of commit
+fba7fea), ``python dv/tests/top/run.py --config 0 --tests
+test_perf_fma_kernel,test_perf_fma_latency,test_perf_axpy,...`` (31
+tests, ``--jobs 1``) measured the same figures: 15.73 FP32 FMAs per cycle
+for the kernel (target 15), 6.00 cycles per link for FP32, FP16 and BF16
+and 7.00 for FP64 (targets 6 and 7), and 88.7% busy R beats for the FP32
+axpy (1,024 R beats in 1,154 cycles; target 85%). In that run
+``test_store_fwd`` and ``test_perf_misc_latency`` failed: on that RTL the
+units' scoreboard views showed a generation written only from the second
+cycle after its write (misc-to-misc chains 5 and 8 cycles per link against
+the misc chapter's 4 and 7, a store-data read taken from the VRF a cycle
+late). Commit 84ad552 gives the units and the sequencers ``wr_now``
+(Chaining with registered write events), which restores the earlier
+cycles; it has passed the issue unit bench, and the top-level tests have
+not been run on it.
 
 Verification
 ------------

@@ -624,26 +624,27 @@ output                       driven from                                      ar
 ``alloc.uop``                the issue register's head (flops), the captured  n. m.
                              parities (multiplexers of the registered
                              generations) and ``alloc.tag`` (wires)
-``ld_uop.valid``,            the unit push register's valid and unit-select   n.m.
+``ld_uop.valid``,            the unit push register's valid and unit-select   n. m.
 ``st_uop.valid``,            flops, gated by ``ctl.flush``
 ``div_uop.valid``,
 ``misc_uop.valid``
-``ld_uop.uop``,              a flop (the unit push register)                  n.m.
+``ld_uop.uop``,              a flop (the unit push register)                  n. m.
 ``st_uop.uop``,
 ``div_uop.uop``,
 ``misc_uop.uop``
-``fma_beat[*].valid``,       the sequencer's launch: its checks of the        n.m.
+``fma_beat[*].valid``,       the sequencer's launch: its checks of the        n. m.
 ``fma_beat[*].pass_a``,      registered scoreboard and of the stage-record,
 ``fma_beat[*].rd_en``        misc-pending and hold inputs (feed-through
                              below)
-other ``fma_beat[*]``        the sequencer's step state and the pipe queue's  n.m.
+other ``fma_beat[*]``        the sequencer's step state and the pipe queue's  n. m.
 fields                       head (flops, step multiplexers)
-``sb_ld.*``, ``sb_st.*``,    the scoreboard's flops (``written``, ``wr_ok``)  n.m.
-``sb_div.*``,                and a zero compare of the registered counts
-``sb_misc.*``                (``rd_idle``)
-``perf_stall_o``             a flop                                           n.m.
-``lc_take_o``                a flop, gated by ``ctl.flush``                   n.m.
-``lc_diag_o``                a flop                                           n.m.
+``sb_ld.*``, ``sb_st.*``,    the scoreboard's flops: ``written`` is            n. m.
+``sb_div.*``,                ``wr_now`` (flags and the registered write
+``sb_misc.*``                event), ``wr_ok`` a flop, ``rd_idle`` a zero
+                             compare of the registered counts
+``perf_stall_o``             a flop                                           n. m.
+``lc_take_o``                a flop, gated by ``ctl.flush``                   n. m.
+``lc_diag_o``                a flop                                           n. m.
 ============================ ================================================ ========
 
 Feed-throughs (budget: combinational delay from input to output; the

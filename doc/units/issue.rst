@@ -788,8 +788,10 @@ cycle after its write (misc-to-misc chains 5 and 8 cycles per link against
 the misc chapter's 4 and 7, a store-data read taken from the VRF a cycle
 late). Commit 84ad552 gives the units and the sequencers ``wr_now``
 (Chaining with registered write events), which restores the earlier
-cycles; it has passed the issue unit bench, and the top-level tests have
-not been run on it.
+cycles; on it the issue unit bench passed ``test_issue_smoke``,
+``test_issue_latency`` (the same distances), ``test_issue_fwd``,
+``test_issue_mix`` and ``test_issue_flush`` in CONFIG 0; its other tests,
+CONFIG 1 and the top-level tests have not been run on it.
 
 Verification
 ------------

@@ -215,9 +215,20 @@ registers: ``x = Q d + r`` for division and ``x = S S + r`` for the square
 root, with ``x`` the unpacked significand of the dividend or radicand,
 ``d`` the divisor, ``Q`` / ``S`` the uncorrected quotient or root register and
 ``r`` the final residual (the powers of two that scale each term are
-rotations of the 4-bit residue, since ``16 = 1 mod 15``). These registers are
-unchanged in the check cycle whatever the lane does in it (a new operation
-loads them from the cycle after its accept at the earliest). In the same
+rotations of the 4-bit residue, since ``16 = 1 mod 15``). The check is split
+over the round stage and the check cycle (``ogv_div_res_chk``): in the
+round stage the recurrence registers hold their final values (``rem_q`` is
+loaded at the end of the remain stage, ``Q``, ``Q - ulp``, ``d`` and the
+operand residues earlier), and the residue trees of ``Q``, ``d`` and ``r``
+(30-bit halves), the element residues (FP64: the two halves combined), the
+scaled residue of ``x``, the product ``Q d`` (or ``S S``) with its scale and
+the residual's residue with its scale are formed from them and registered at
+the end of the round stage (datapath registers, loaded in the round stage);
+the check cycle forms the right-hand side from those registers (the
+injection flip, one rotation, one mod-15 addition) and compares. The
+check's result is therefore in the same cycle as with the whole check in
+the check cycle, and a new operation (loading the recurrence registers from
+the cycle after its accept) cannot disturb it. In the same
 cycle each element's rounder is checked: ``ogv_fp_round`` (``REG_CHK = 1``)
 registered its check's operands at the end of the round stage (rounder chapter, Registered
 check) and compares them in the check cycle. A mismatch of either check sets
@@ -241,8 +252,11 @@ check covers the quotient correction multiplexer, the sticky bit and the
 rounder's exponent, packing and special-result multiplexers. In the round
 stage the rounder check made the stand-alone lane miss 400 MHz (setup WS
 -291.2 ps at the slow corner, ``bash syn/run_synth.sh edge ogv_div_lane``),
-hence the registered check: the round stage holds no check logic except the
-residue of the rounder's input significand and the operand registers' load.
+hence the registered check: the round stage holds no rounder check logic
+except the residue of the rounder's input significand and the operand
+registers' load. The recurrence check's residue trees sit beside the
+rounder in the round stage, on registers that the round stage does not
+change, so they add no logic to the rounder's paths.
 The result is presented in the check cycle and the error bit comes one cycle
 later; the divide unit takes it before the instruction completes (Divide
 unit, Faults and injection). The injection flips both checks of the half at
@@ -304,11 +318,19 @@ in parallel in the ``NLANES`` lane cores. Per beat ``j`` the sequencer
 =========== ==================================================================
 state       work
 =========== ==================================================================
-S_RDA       read source ``a`` (``VS1``) of beat ``j`` on the shared read port
-            once ``written[slot][par_vs1[j]]`` (RAW); skipped (one cycle) for
-            ``VSCALAR`` and SQRT
-S_RDB       read source ``b`` (``VS2``) once ``written[slot][par_vs2[j]]``
-S_RDW       the last source word arrives (read data one cycle after the grant)
+S_IDLE      the head instruction starts; when it reads ``a``, the read of
+            source ``a`` of beat 0 is decided here once
+            ``written[slot][par_vs1[0]]`` (RAW), and the unit goes to S_RDB;
+            otherwise to S_RDA
+S_RDA       decide the read of source ``a`` (``VS1``) of beat ``j`` once
+            ``written[slot][par_vs1[j]]`` (RAW), then S_RDB; for ``VSCALAR``
+            and SQRT (no ``a``) decide the read of source ``b`` here, then
+            S_RDW
+S_RDB       decide the read of source ``b`` (``VS2``) of beat ``j`` once
+            ``written[slot][par_vs2[j]]`` and the request register is free
+            (empty, or its request of ``a`` granted in this cycle)
+S_RDW       the read of ``b`` is presented until granted
+S_RDD       the last source word arrives (read data one cycle after the grant)
 S_LAUNCH    every lane accepts the pass (all lanes are idle here)
 S_WAIT      collect the lanes' results (each lane's ``out_valid_o``; the
             lanes' latencies differ when some elements exit early)
@@ -319,24 +341,55 @@ S_WCHK      WAW/WAR check of destination beat ``j`` at write time, as the load
             ``p = par_vd[j]`` (the two-bit generation before this
             instruction), or ``wr_ok[slot][p + 1]`` (this writer of
             generation ``p + 1`` has passed them already; generation ``p``
-            may have been reused by a younger writer since)
-S_RDO       a partial beat (a lane word holding elements at and past ``VL``)
-            reads the old destination word on the shared port
+            may have been reused by a younger writer since); a partial beat
+            (a lane word holding elements at and past ``VL``) decides the
+            read of the old destination word with the passed check
+S_RDO       the read of the old destination word is presented until granted
 S_ROW       the old word arrives
 S_WR        request the writeback network with the parity of generation
             ``p + 1`` (its low bit: the write completes the slot's oldest
             unwritten generation, scoreboard and issue chapter),
             request and payload held until ``gnt``; the last beat goes to
-            S_CPL, the others to S_RDA of beat ``j + 1``
+            S_CPL, the others to beat ``j + 1``: when it reads ``a``, the
+            read of ``a`` of beat ``j + 1`` is decided in the grant cycle
+            (RAW as in S_RDA) and the unit goes to S_RDB, otherwise to S_RDA
 S_CPL       completion report; the queue entry is popped
 =========== ==================================================================
+
+Shared read port (registered request): ``rd.req`` and ``rd.slot`` come from
+the unit's request register (architecture chapter, Timing between units). A
+read is decided one cycle before it is presented: in the states above the
+sequencer checks the read's condition on the state of that cycle and, when
+the request register is empty or its request is granted in that cycle,
+loads the target (``a``, ``b`` or the old word), slot and generation into
+it; the request is presented from the next cycle and held until ``gnt``.
+The grant (the take) feeds only the unit's registers: the request register,
+the sequencer state, the data-arrival target and the read-event register.
+The decisions sit one state earlier than the requests of the sequence
+without the register (the start of an instruction, a write grant, the read
+of ``a``, the passed write check), so every grant comes in the cycle the
+unregistered sequence had its request in, and a beat takes as many cycles
+as before (Latency): source ``b`` is requested in the cycle after the grant
+of ``a`` when the port is free.
+
+Read event: the take of a counted read (``a``, ``b``) in cycle T loads a
+register that drives ``sb.evt_valid``, ``evt_slot`` and ``evt_par`` in
+T + 1, with the two-bit generation it read. The reader count of that
+generation drops, and ``rd_idle`` rises, one cycle later than with an event
+in the grant cycle: a younger writer waiting for this read (WAR) and the
+generation's reuse at issue are released one cycle later. The unit's own
+write of an in-place instruction is not delayed by it (the write check comes
+after the lane latency). An event presented in a flush cycle belongs to a
+take of the cycle before; the scoreboard's flush reset takes precedence over
+it. A grant in a flush cycle takes nothing, so no event follows a flush
+cycle.
 
 Operands: DIV takes ``x = b, y = a``, RDIV ``x = a, y = b``, SQRT ``x = b``.
 The scalar of a ``VSCALAR`` command replaces ``a`` in every element
 (replicated per element width). Source reads are counted reads (issue adds
 them to the reader counts; the unit reports a read event ``sb.evt_*`` in the
-grant cycle of each, with the two-bit generation ``par_vs1[j]`` or
-``par_vs2[j]`` it read); the old-value read of a partial beat is not counted
+cycle after the grant of each, from a register, with the two-bit generation
+``par_vs1[j]`` or ``par_vs2[j]`` it read); the old-value read of a partial beat is not counted
 (the S_WCHK checks come first, and a younger writer of the slot waits for
 this unit's write). Lane words wholly at or past ``VL`` are not written
 (``lane_we`` low); elements at or past ``VL`` in a written lane word keep
@@ -356,6 +409,21 @@ beats (LMUL 8): 1 + 16 x 39 + 1 = 626 cycles. These figures follow from the
 state sequence above; the lane latencies ``L`` are measured by the lane bench
 (``dv/tests/divsqrt``, test ``test_div_latency``); the unit's sequence has no
 measurement at the top level yet (see the README's known-issues list).
+
+The registered read request (Sequencing) leaves these figures as they were:
+every read is decided where the sequence without the register presented
+it, one state earlier, so its grant comes in the same cycle. It costs a
+cycle where a read waits for its RAW condition (``written`` of a source
+generation, for example a source still being computed by another unit):
+the read is decided in the first cycle the condition holds and granted in
+the next, one cycle later than a request in that cycle. The read events
+come one cycle after their grants (Sequencing), so a younger writer that
+waits for this unit's source read (WAR) starts one cycle later. In a
+dependent chain of DIV instructions the source is written before the next
+instruction starts (the write precedes the completion report), so a link
+keeps its length: ``top::TestPerfDivLatency`` checks it against
+``L + 10`` (one pass) and ``2 L + 12`` (two passes); the figures measured
+on this RTL are in Timing.
 
 Bounded waits
 ~~~~~~~~~~~~~
@@ -398,8 +466,10 @@ read request that is waiting (presented and not granted) is not withdrawn:
 the register file's port rule (register file chapter, Checker) holds it, with
 its slot, until the VRF grants it. Such a request is orphaned by the flush:
 its grant, in the flush cycle or later, takes no data, reports no read event
-and advances no state, and the unit presents no new read request before that
-grant. A request that is not yet waiting is not presented in a flush cycle.
+and advances no state, and the unit decides no new read before that grant
+(so the next request is presented in the cycle after it). No read is decided
+in a flush cycle, and a request register that holds no waiting request is
+cleared by the flush.
 
 Faults and injection
 ~~~~~~~~~~~~~~~~~~~~
@@ -426,8 +496,8 @@ Checker
 ``ogv_divsqrt_chk`` (bound into every ``ogv_divsqrt``): a refused read
 request is held with its slot until granted, also across a flush; a refused
 write request is held with its payload unless a flush withdraws it; the
-read and write waits stay within their bounds; a read event only with a
-granted source read; a lane starts only when ready; no two completion
+read and write waits stay within their bounds; a read event only in the
+cycle after a grant that was not in a flush cycle; a lane starts only when ready; no two completion
 reports in consecutive cycles; a lane presents a result only while the unit
 waits for one.
 

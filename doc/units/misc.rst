@@ -259,15 +259,74 @@ since a counted read keeps its reader count and the tail merge read is
 covered as above), and is held until ``gnt``; the
 shared port's round robin grants a held request within ``NSH = 4`` cycles
 (VRF chapter), so the wait of a read whose beat is written is bounded. A
-counted read (VS1, VS2) reports one read event ``(slot, par)`` in its grant
-cycle; a source beat read more than once (widening, ``dw = sw = 16``) reports
-its event on its last read only, so that its reader count holds until then.
-One step is taken per cycle at most.
+counted read (VS1, VS2) reports one read event ``(slot, par)`` in the cycle
+after its grant (below); a source beat read more than once (widening,
+``dw = sw = 16``) reports its event on its last read only, so that its
+reader count holds until then. One step is taken per cycle at most.
 
 A step that launches a pass is taken only when the result queue has room
 for the beat it completes (a count of queue entries plus beats in flight),
 and a short-operation pass only when no convert pass is in flight, so that
 results leave the pipe in order.
+
+Registered request
+~~~~~~~~~~~~~~~~~~
+
+The shared port's ``req`` and ``slot`` come from a register of the pipe
+(architecture chapter, Timing between units), the step register of
+``ogv_misc_seq``. Each step goes through two cycles:
+
+1. Decision (cycle D): the sequencer checks the step's conditions above
+   (RAW on ``written``, result-queue room, an idle converter, a free merge
+   register) on the state of cycle D and, when they hold and the step
+   register is empty or empties in D, loads the step (kind, slot,
+   generation, pass record) into the step register and advances to the next
+   step. The step reserves its result-queue credit, its converter
+   occupancy and the merge register at its decision, so that the step
+   decided in D + 1 sees the reservation. The last step of an instruction
+   pops it from the instruction queue at its decision.
+2. Request (cycle D + 1 and later): a read step presents ``req`` and
+   ``slot`` from the step register and holds them until ``gnt``; the grant
+   cycle is the take (``fire``): the step enters the operand stage (stage 1
+   registers the read data in the next cycle, as before) and the step
+   register empties, so the next step may be decided in that same cycle and
+   requested in the next. A step without a read (MVVF, a step of an
+   instruction with no destination beat and no read) is taken in D + 1.
+
+The grant feeds only the pipe's own registers: the step register, the
+sequencer state, the instruction queue's read pointer, the stage-1 valid bit
+and the read-event register. A stream of reads whose beats are written is
+therefore requested and granted every cycle while the port is free, as
+before: the decision of step n + 1 is made in the grant cycle of step n.
+The decision itself uses only the pipe's registers and the scoreboard view
+(``written``); the port sees ``req`` from a flop.
+
+Read event: the take of a counted read in cycle T loads a register, which
+drives ``sb.evt_valid``, ``evt_slot`` and ``evt_par`` in T + 1. The
+scoreboard counts it at the end of T + 1, so the reader count of the read
+generation drops, and ``rd_idle`` rises, one cycle later than with an event
+in the grant cycle: a younger writer of that beat waiting for it (WAR: an
+FMA step writing it, the load path, the divide unit, this pipe's own write
+of an in-place instruction) and the generation's reuse at issue are
+released one cycle later. The pipe's own in-place write is not delayed by
+it (its write request comes 3 cycles after the take at the earliest, and
+``rd_idle`` is visible from T + 2). An event presented in a flush cycle
+belongs to a take of the cycle before; the scoreboard's flush reset takes
+precedence, as for every count. No read event follows a flush cycle (a grant
+in a flush cycle takes nothing).
+
+Flush: the flush clears the step register, except a read request presented
+and not granted in the flush cycle: the port's hold rule (register file
+chapter, Checker) keeps it presented, with its slot, until the VRF grants
+it. Such a request is orphaned: its grant takes no data, reports no read
+event and advances no state, and the next step is decided no earlier than
+that grant (so it is requested in the cycle after it).
+
+The decision cycle is the cost of the cut: a step is granted one cycle after
+the cycle in which it could first have been requested. A dependent
+instruction's first read is decided in the first cycle its source beat is
+written and granted in the next (Latency); a stream of steps loses nothing,
+as above.
 
 Spread and gather network
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -315,8 +374,12 @@ divide unit's: the computation is not trusted.
 Result queue, write and completion
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Completed beats enter the result queue (``RQ_DEPTH = 4`` entries, in
-order). With ``p = par_vd[j]``, the head beat j of VD writes generation
+Completed beats enter the result queue (``RQ_DEPTH = 5`` entries, in
+order). A beat holds its credit from the decision of its pass-launching step
+to the write grant of its queue entry: four cycles for a short operation
+with an immediate grant (decision, grant, stage 1, gather), so five entries
+let a stream of single-read beats (MVVV) decide a step every cycle; with
+four the stream would stall one cycle in five. With ``p = par_vd[j]``, the head beat j of VD writes generation
 ``p + 1`` (modulo 4; the VRF write port and the write event carry its
 parity): it requests the write when generation ``p`` is written and has no
 pending reader (``written[slot][p] && rd_idle[slot][p]``), or when the
@@ -361,9 +424,39 @@ CVT                           6      1 read data, 2 converter input, 3 .. 5
                                      gather, 6 write request and grant
 ============================= ====== ==========================================
 
-The write is visible to reads from the cycle after the grant, so a dependent
-instruction may read a short-operation result beat 4 cycles after the last
-read of its producer's beat, and a convert result 7 cycles after. Results
+The write is visible to reads from the cycle after the grant (the written
+flag, scoreboard chapter), so a dependent instruction's read of a
+short-operation result beat is decided 4 cycles after the grant of the last
+read of its producer's beat and granted 5 cycles after, and of a convert
+result decided 7 and granted 8 cycles after (the registered request, Read
+sequencer: one cycle more than a request in the decision cycle).
+
+As seen from issue and from dependents, with the decision cycle charged:
+
+============================= ===================== ==========================
+from                          to                    cycles
+============================= ===================== ==========================
+uop pushed into an empty      grant of its first    2 (1 before the
+queue of an idle pipe         read                  registered request)
+(cycle 0)
+grant of a short operation's  grant of a dependent  5 (4 before)
+last read of a beat           misc read of the beat
+grant of a convert's last     grant of a dependent  8 (7 before)
+read of a beat                misc read of the beat
+grant of the last read        write request (and    3 short, 6 convert
+                              grant, if immediate)  (unchanged)
+grant of the last read        FMA step launch on    3 short, 6 convert
+                              the forwarded beat    (unchanged)
+read grant of a counted read  read event at the     1 (0 before): the reader
+                              scoreboard            count and ``rd_idle``
+                                                    follow one cycle later
+============================= ===================== ==========================
+
+A dependent divide instruction reads the result through the VRF with its
+own registered request (divide chapter, Sequencing). The FMA pipes and the
+LSU's store-data reader are unaffected: they take the beat from the
+forwarding bus, and an FMA read of it through the VRF uses an FMA port.
+Results
 are also forwarded to FMA dependents from the cycle they reach the head of
 the result queue (see Forwarding): an FMA step can launch in the cycle the
 beat is at the head (cycle 3 of a short operation, 6 of a convert, the
@@ -558,9 +651,10 @@ Bound checker
 
 ``ogv_misc_chk`` (bound to every ``ogv_misc``): the write request holds its
 slot, generation and data until granted unless a flush intervenes; the read
-request holds its slot until granted unless a flush intervenes; no read,
-read event, write request or completion in a flush cycle or the cycle after
-it; a read event only with a granted counted read; at most one completion
+request holds its slot until granted, also across a flush; no write request
+or completion in a flush cycle; a read event only in the cycle after a
+grant that was not in a flush cycle (hence none in the cycle after a
+flush); at most one completion
 per instruction; the instruction queue is never pushed while full; a write
 is granted after at most ``ogv_pkg::WB_WAIT_BOUND`` refused cycles.
 

@@ -97,7 +97,14 @@ and one shared port.
 - Shared port: per bank, an ``ogv_arb_rr`` over the shared clients whose slot
   is in that bank; the grant is in the request cycle and the pointer moves
   past every granted client, so a client that holds its request is granted
-  within ``NSH`` cycles. Clients on different banks are granted in the same
+  within ``NSH`` cycles. The clients drive ``req`` and ``slot`` from their
+  own registers and hold them until ``gnt`` (architecture chapter, Timing
+  between units); the arbiter grants from them and its pointer in the same
+  cycle, the one combinational path through the register file from a
+  client's request to its grant (Timing budget). A client uses the grant
+  only into its own registers (its next request, its state, its read event
+  of the next cycle), so no path goes from one client through the arbiter
+  into another unit's decision in the same cycle. Clients on different banks are granted in the same
   cycle. The client count ``ogv_vrf_pkg::NSH`` (4) and the client indices
   (``SH_STORE`` store data, ``SH_LOAD`` load merge, ``SH_DIV`` divide
   operands and old values, ``SH_MISC`` misc and convert pipe operands and

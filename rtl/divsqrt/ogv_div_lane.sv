@@ -462,8 +462,9 @@ module ogv_div_lane (
   assign flags_o = flags_q;
 
   // Residue checks of every iterated element in the check cycle, the cycle
-  // after the round stage: the recurrence check (its operands are held
-  // registers, unchanged in that cycle) and the rounder's registered check.
+  // after the round stage: the recurrence check (its residue trees read the
+  // held recurrence registers in the round stage and are registered there)
+  // and the rounder's registered check.
   // An armed injection is consumed by the next check of its half and flips
   // one residue bit of both checks of that half (one error pulse).
   logic [1:0] chk_err;
@@ -474,6 +475,8 @@ module ogv_div_lane (
   assign inj_now = inj_armed_q | res_inj_i;
 
   ogv_div_res_chk u_res_chk (
+      .clk   (clk),
+      .en_i  (state_q == ST_RND),
       .fmt_i (fmt_q),
       .sqrt_i(sqrt_q),
       .odd_i (odd_q),

@@ -10,11 +10,19 @@
 //            exponent parity. FP64 combines the two half residues (2^30 = 4
 //            mod 15). inj_i flips bit 0 of the residual's residue.
 //            err_o[h]: mismatch of the element in half h (FP64: bit 0).
-// Latency  : combinational.
+// Latency  : one register: in a cycle with en_i (the round stage, whose
+//            input registers q_i, d_i, rem_i, xres_i and the operation hold
+//            the recurrence's final values) the residue trees, the scaled
+//            dividend residue and the product residue are formed and
+//            registered; err_o is formed in the next cycle (the check cycle)
+//            from those registers and inj_i of that cycle.
 // Handshake: none.
 module ogv_div_res_chk
   import ogv_div_pkg::*;
 (
+    // clock; en_i loads the residue registers (datapath, no reset)
+    input  logic                        clk,
+    input  logic                        en_i,
     // operation
     input  ogv_pkg::fp_fmt_e            fmt_i,
     input  logic                        sqrt_i,
@@ -139,18 +147,36 @@ module ogv_div_res_chk
     end
   end
 
+  // Round stage: the dividend side, the product and the residual residue
+  // with their scales are registered; the check cycle holds only the
+  // injection, two rotations, one mod-15 addition and the comparison.
+  logic [1:0][3:0] lhs_q;
+  logic [1:0][3:0] prod_q;
+  logic [1:0][3:0] r_el_q;
+  logic [1:0][1:0] sc_r_q;
+
   for (genvar h = 0; h < 2; h++) begin : g_cmp
     logic [5:0] sc;
     logic [3:0] lhs;
     logic [3:0] prod;
     logic [3:0] r_inj;
     logic [3:0] rhs;
-    assign sc       = scales(fmt_i, sqrt_i, h, odd_i[h]);
-    assign lhs      = rot15(xres_i[h], sc[5:4]);
-    assign prod     = sqrt_i ? mul15(q_el[h], q_el[h]) : mul15(q_el[h], d_el[h]);
-    assign r_inj    = r_el[h] ^ {3'b000, inj_i[h]};
-    assign rhs      = add15(rot15(prod, sc[3:2]), rot15(r_inj, sc[1:0]));
-    assign err_o[h] = (norm15(lhs) != norm15(rhs));
+    assign sc   = scales(fmt_i, sqrt_i, h, odd_i[h]);
+    assign lhs  = rot15(xres_i[h], sc[5:4]);
+    assign prod = sqrt_i ? mul15(q_el[h], q_el[h]) : mul15(q_el[h], d_el[h]);
+
+    always_ff @(posedge clk) begin
+      if (en_i) begin
+        lhs_q[h]  <= norm15(lhs);
+        prod_q[h] <= rot15(prod, sc[3:2]);
+        r_el_q[h] <= r_el[h];
+        sc_r_q[h] <= sc[1:0];
+      end
+    end
+
+    assign r_inj    = r_el_q[h] ^ {3'b000, inj_i[h]};
+    assign rhs      = add15(prod_q[h], rot15(r_inj, sc_r_q[h]));
+    assign err_o[h] = (lhs_q[h] != norm15(rhs));
   end
 
 endmodule

@@ -13,10 +13,11 @@
 //            arm the chosen lane and half.
 // Latency  : variable: per beat two or three shared-port reads, the lane
 //            latency per pass (see ogv_div_lane), the write.
-// Handshake: uop_i valid/ready (ready = queue not full); rd and wr req held
-//            until gnt (rd also across a flush, its grant then discarded);
-//            cpl valid only; ctl.flush drops the queue, the instruction in
-//            flight and the lanes' operations in the same cycle.
+// Handshake: uop_i valid/ready (ready = queue not full); rd req and slot from
+//            the request register (decided a cycle ahead), held until gnt
+//            also across a flush (its grant then discarded), read events
+//            registered; wr req held until gnt; cpl valid only; ctl.flush
+//            drops queue, instruction in flight and lane operations at once.
 module ogv_divsqrt #(
     parameter ogv_pkg::cfg_t CFG = ogv_pkg::CFG_EDGE
 ) (
@@ -57,12 +58,13 @@ module ogv_divsqrt #(
     S_IDLE   = 4'd0,   // no instruction
     S_RDA    = 4'd1,   // read source a (vs1) of beat j
     S_RDB    = 4'd2,   // read source b (vs2) of beat j
-    S_RDW    = 4'd3,   // last source data arrives
+    S_RDW    = 4'd3,   // the last source read is presented until granted
+    S_RDD    = 4'd12,  // the last source data arrives
     S_LAUNCH = 4'd4,   // start a pass on every lane
     S_WAIT   = 4'd5,   // collect the lanes' results
     S_SUM    = 4'd6,   // accumulate the pass's flags
     S_WCHK   = 4'd7,   // WAW/WAR check of destination beat j
-    S_RDO    = 4'd8,   // read the old destination beat (partial beat)
+    S_RDO    = 4'd8,   // the old destination read is presented until granted
     S_ROW    = 4'd9,   // old value arrives
     S_WR     = 4'd10,  // write request until granted
     S_CPL    = 4'd11   // completion report
@@ -198,67 +200,132 @@ module ogv_divsqrt #(
   logic             rd_take;
   logic             ue_q;  // an operand or old value was uncorrectable
 
-  logic             rd_want;  // the sequencer's request of this cycle
+  // Request register: the shared-port request and slot come from it. A read
+  // is decided a cycle ahead (rd_load) into an empty register or one whose
+  // request is granted in this cycle, so that source b is requested in the
+  // cycle after source a's grant when the port is free.
+  logic             rd_want;  // the sequencer decides a read in this cycle
   slot_t            rd_slot;
-  logic             rd_hold_q;  // a request was presented and not granted
-  slot_t            rd_hold_slot_q;
-  logic             rd_orphan_q;  // the held request was withdrawn by a flush
+  gen_t             rd_par;
+  logic             rd_free;  // the request register can take a decision
+  logic             rd_load;
+  logic             rq_v_q;  // a request is presented
+  rd_tgt_e          rq_tgt_q;
+  slot_t            rq_slot_q;
+  gen_t             rq_par_q;
+  logic             rq_orphan_q;  // the presented request was withdrawn by a flush
+  logic             evt_v_q;
+  slot_t            evt_slot_q;
+  gen_t             evt_par_q;
 
+  // Source a of the next beat, decided in the write-grant cycle of beat j.
+  localparam int unsigned JI = $clog2(MAX_GRP_BEATS);  // beat index in the generation lists
+
+  slot_t          slot_a_nx;
+  gen_t           par_a_nx;
+  logic  [JI-1:0] j_nx;
+
+  assign j_nx      = j_q[JI-1:0] + JI'(1);
+  assign slot_a_nx = slot_a + slot_t'(1);
+  assign par_a_nx  = hd.par_vs1[j_nx];
+
+  // Reads are decided where the sequencer used to request them, a cycle
+  // earlier: source a of beat 0 with the instruction's start (S_IDLE), source
+  // a of beat j + 1 in the write-grant cycle of beat j (S_WR), source b in
+  // S_RDB (or in S_RDA when a is not read), the old value with the passed
+  // write check (S_WCHK). Each grant then comes in the cycle the earlier
+  // sequence had its request in, so a beat takes as many cycles as before.
   always_comb begin
     rd_want = 1'b0;
     rd_slot = slot_b;
-    rd_tgt  = TGT_NONE;
+    rd_par  = par_b;
+    rd_tgt  = TGT_B;
     unique case (st_q)
-      S_RDA: begin
-        rd_want = hd.rd_vs1 && sb.written[slot_a[$clog2(NS)-1:0]][par_a];
+      S_IDLE: begin
+        rd_want = !q_empty && (hd.dst_beats != '0) && hd.rd_vs1 &&
+            sb.written[slot_a[$clog2(NS)-1:0]][par_a];
         rd_slot = slot_a;
-        rd_tgt  = TGT_A;
+        rd_par = par_a;
+        rd_tgt = TGT_A;
       end
-      S_RDB: begin
-        rd_want = sb.written[slot_b[$clog2(NS)-1:0]][par_b];
-        rd_slot = slot_b;
-        rd_tgt  = TGT_B;
+      S_RDA: begin
+        if (hd.rd_vs1) begin
+          rd_want = sb.written[slot_a[$clog2(NS)-1:0]][par_a];
+          rd_slot = slot_a;
+          rd_par  = par_a;
+          rd_tgt  = TGT_A;
+        end else begin
+          rd_want = sb.written[slot_b[$clog2(NS)-1:0]][par_b];
+        end
       end
-      S_RDO: begin
-        rd_want = 1'b1;
+      S_RDB:   rd_want = sb.written[slot_b[$clog2(NS)-1:0]][par_b];
+      S_WCHK: begin
+        rd_want = sb_ok && need_merge;
         rd_slot = slot_d;
+        rd_par  = par_d;
         rd_tgt  = TGT_OLD;
+      end
+      S_WR: begin
+        rd_want = wr.gnt && !last_beat && hd.rd_vs1 &&
+            sb.written[slot_a_nx[$clog2(NS)-1:0]][par_a_nx];
+        rd_slot = slot_a_nx;
+        rd_par = par_a_nx;
+        rd_tgt = TGT_A;
       end
       default: ;
     endcase
   end
 
-  // VRF port rule: a waiting request stays presented, with its slot, until
+  // VRF port rule: a presented request stays presented, with its slot, until
   // granted, also across a flush; the grant of an orphaned request (waiting
-  // at a flush) is discarded, and no new request is made before it.
-  assign rd.req  = rd_hold_q || (rd_want && !ctl.flush && !rd_orphan_q);
-  assign rd.slot = rd_hold_q ? rd_hold_slot_q : rd_slot;
-  assign rd_take = rd.req && rd.gnt && !rd_orphan_q && !ctl.flush;
+  // at a flush) is discarded, and no new request is decided before it.
+  assign rd_free = !rq_v_q || rd.gnt;
+  assign rd_load = rd_want && rd_free && !ctl.flush;
+  assign rd.req  = rq_v_q;
+  assign rd.slot = rq_slot_q;
+  assign rd_take = rq_v_q && rd.gnt && !rq_orphan_q && !ctl.flush;
 
   always_ff @(posedge clk) begin
     if (!rst_ni) begin
-      rd_hold_q   <= 1'b0;
-      rd_orphan_q <= 1'b0;
+      rq_v_q      <= 1'b0;
+      rq_orphan_q <= 1'b0;
     end else begin
-      rd_hold_q   <= rd.req && !rd.gnt;
-      rd_orphan_q <= rd.req && !rd.gnt && (rd_orphan_q || ctl.flush);
+      rq_v_q      <= rd_load || (rq_v_q && !rd.gnt);
+      rq_orphan_q <= rq_v_q && !rd.gnt && (rq_orphan_q || ctl.flush);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (rd.req) rd_hold_slot_q <= rd.slot;
+    if (rd_load) begin
+      rq_tgt_q  <= rd_tgt;
+      rq_slot_q <= rd_slot;
+      rq_par_q  <= rd_par;
+    end
   end
 
-  // Counted reads (sources a and b) report a read event when granted.
-  assign sb.evt_valid = rd_take && (rd_tgt != TGT_OLD);
-  assign sb.evt_slot  = rd.slot;
-  assign sb.evt_par   = (rd_tgt == TGT_A) ? par_a : par_b;
+  // Counted reads (sources a and b) report a read event from a register, the
+  // cycle after their grant.
+  always_ff @(posedge clk) begin
+    if (!rst_ni) evt_v_q <= 1'b0;
+    else evt_v_q <= rd_take && (rq_tgt_q != TGT_OLD);
+  end
+
+  always_ff @(posedge clk) begin
+    if (rd_take) begin
+      evt_slot_q <= rq_slot_q;
+      evt_par_q  <= rq_par_q;
+    end
+  end
+
+  assign sb.evt_valid = evt_v_q;
+  assign sb.evt_slot  = evt_slot_q;
+  assign sb.evt_par   = evt_par_q;
 
   always_ff @(posedge clk) begin
     if (!rst_ni) begin
       rd_tgt_q <= TGT_NONE;
     end else begin
-      rd_tgt_q <= rd_take ? rd_tgt : TGT_NONE;
+      rd_tgt_q <= rd_take ? rq_tgt_q : TGT_NONE;
     end
   end
 
@@ -435,17 +502,21 @@ module ogv_divsqrt #(
   always_comb begin
     st_d = st_q;
     unique case (st_q)
-      S_IDLE:   if (!q_empty) st_d = (hd.dst_beats == '0) ? S_CPL : S_RDA;
-      S_RDA:    if (!hd.rd_vs1 || rd_take) st_d = S_RDB;
-      S_RDB:    if (rd_take) st_d = S_RDW;
-      S_RDW:    st_d = S_LAUNCH;
+      S_IDLE:   if (!q_empty) st_d = (hd.dst_beats == '0) ? S_CPL : (rd_load ? S_RDB : S_RDA);
+      S_RDA:    if (rd_load) st_d = hd.rd_vs1 ? S_RDB : S_RDW;
+      S_RDB:    if (rd_load) st_d = S_RDW;
+      S_RDW:    if (rd_take) st_d = S_RDD;
+      S_RDD:    st_d = S_LAUNCH;
       S_LAUNCH: if (&ln_in_ready) st_d = S_WAIT;
       S_WAIT:   if (&(done_q | ln_out_valid)) st_d = S_SUM;
       S_SUM:    st_d = (two_pass && !pass_q) ? S_LAUNCH : S_WCHK;
-      S_WCHK:   if (sb_ok) st_d = need_merge ? S_RDO : S_WR;
+      S_WCHK: begin
+        if (sb_ok && !need_merge) st_d = S_WR;
+        else if (rd_load) st_d = S_RDO;
+      end
       S_RDO:    if (rd_take) st_d = S_ROW;
       S_ROW:    st_d = S_WR;
-      S_WR:     if (wr.gnt) st_d = last_beat ? S_CPL : S_RDA;
+      S_WR:     if (wr.gnt) st_d = last_beat ? S_CPL : (rd_load ? S_RDB : S_RDA);
       S_CPL:    st_d = S_IDLE;
       default:  st_d = S_IDLE;
     endcase

@@ -2,8 +2,8 @@
 // Function : concurrent assertions on the unit's handshakes: a shared-port
 //            read not yet granted is held with the same slot (also across a
 //            flush), a writeback request with the same payload unless a flush
-//            withdraws it; a scoreboard read event only
-//            with a granted source read; a lane starts only when ready; one
+//            withdraws it; a scoreboard read event only the cycle
+//            after a granted read outside a flush cycle; a lane starts only when ready; one
 //            completion report per instruction (never two cycles in a row);
 //            a lane result is only presented while the unit waits for it; a
 //            shared-port read is granted within RD_BOUND cycles and a write
@@ -70,9 +70,12 @@ module ogv_divsqrt_chk #(
   ))
   else $error("divide unit: write request dropped or changed before grant");
 
+  // The read event comes from a register, the cycle after the grant.
   a_evt_granted :
-  assert property (@(posedge clk) disable iff (!rst_ni) evt_valid |-> rd_req && rd_gnt)
-  else $error("divide unit: read event without a granted read");
+  assert property (@(posedge clk) disable iff (!rst_ni) evt_valid |-> $past(
+      rd_req && rd_gnt && !flush
+  ))
+  else $error("divide unit: read event without a granted read in the cycle before");
 
   a_lane_start :
   assert property (@(posedge clk) disable iff (!rst_ni) (ln_in_valid & ~ln_in_ready) == '0)

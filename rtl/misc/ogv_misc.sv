@@ -1,24 +1,22 @@
 // ogv_misc: misc and convert pipe (MISC class of the programming model).
 // Function : own instruction queue; read sequencer (ogv_misc_seq) on the VRF
-//            shared read port with RAW on the written flags and read events;
-//            operand registers; short operations in NLANES ogv_misc_lane and
-//            conversions in NLANES ogv_misc_cvt behind a fixed spread network;
-//            gather of a destination beat's passes with the tail merge; flags
-//            and the lowest trapping element; result queue; VRF write of
-//            generation par_vd[j] + 1 after WAW/WAR at write time (like the
-//            load path), held until granted; completion report (MVFS result).
-//            The head beat is shown pending with its two-bit generation and
-//            forwarded a cycle later. Converter residue reports to the safety
-//            manager, injection.
+//            shared read port (registered request, decided a cycle ahead;
+//            read events registered) with RAW on the written flags; operand
+//            registers; short operations in NLANES ogv_misc_lane, conversions
+//            in NLANES ogv_misc_cvt behind a fixed spread network; gather with
+//            the tail merge; flags and lowest trapping element; result queue;
+//            VRF write of generation par_vd[j] + 1 after WAW/WAR at write time,
+//            held until granted; completion report (MVFS result). The head
+//            beat is shown pending and forwarded a cycle later. Converter
+//            residue reports to the safety manager, injection.
 // Latency  : from the grant of a pass's last read: short operations write in
 //            cycle SHORT_LAT = 3, converts in CVT_WR_LAT = 6 (empty result
 //            queue, immediate grant); completion the cycle after the last
-//            write's grant.
-// Handshake: uop_i valid/ready (ready = queue not full); rd req/gnt (held);
-//            wr req/gnt (held; an arbitrated writer of the writeback network,
-//            granted after at most WB_WAIT_BOUND refused cycles); cpl valid;
-//            ctl.flush drops every instruction: no write or completion in or
-//            after its cycle.
+//            write's grant. Each read is granted a cycle after its decision.
+// Handshake: uop_i valid/ready (ready = queue not full); rd req/gnt (from
+//            registers, held); wr req/gnt (held; an arbitrated writer, granted
+//            after at most WB_WAIT_BOUND refused cycles); cpl valid; ctl.flush
+//            drops every instruction: no write or completion in or after it.
 module ogv_misc #(
     parameter  ogv_pkg::cfg_t CFG  = ogv_pkg::CFG_EDGE,
     localparam int unsigned   NCHK = CFG.nlanes * ogv_misc_pkg::CVT_NCHK
@@ -116,6 +114,10 @@ module ogv_misc #(
   logic                 credit_ok;
   logic                 cvt_idle;
   logic                 old_free;
+  logic                 s_decide;
+  logic                 s_dec_rsv;
+  logic                 s_dec_cvt;
+  logic                 s_dec_old;
   logic                 s_fire;
   step_e                s_kind;
   logic                 s_launch;
@@ -146,6 +148,10 @@ module ogv_misc #(
       .evt_valid_o (sb.evt_valid),
       .evt_slot_o  (sb.evt_slot),
       .evt_par_o   (sb.evt_par),
+      .decide_o    (s_decide),
+      .dec_rsv_o   (s_dec_rsv),
+      .dec_cvt_o   (s_dec_cvt),
+      .dec_old_o   (s_dec_old),
       .fire_o      (s_fire),
       .kind_o      (s_kind),
       .launch_o    (s_launch),
@@ -602,10 +608,12 @@ module ogv_misc #(
   assign cpl.cpl   = cpl_q;
 
   // ---------------------------------------------------------------------------
-  // Result-queue credit, converter occupancy, merge register
+  // Result-queue credit, converter occupancy, merge register: a step reserves
+  // them when it is decided (a cycle before its read is granted), so that the
+  // step decided in the next cycle sees the reservation.
   // ---------------------------------------------------------------------------
-  logic rsv;  // a launched pass will push a result-queue entry
-  assign rsv = s_fire && s_launch && (s_pass.beat_done || s_pass.instr_done);
+  logic rsv;  // a decided pass will push a result-queue entry
+  assign rsv = s_decide && s_dec_rsv;
 
   always_ff @(posedge clk) begin
     if (!rst_ni || flush) begin
@@ -614,8 +622,8 @@ module ogv_misc #(
       old_busy_q <= 1'b0;
     end else begin
       inflight_q <= inflight_q + FL_W'(rsv) - FL_W'(rq_push);
-      cvt_busy_q <= cvt_busy_q + FL_W'(s_fire && s_launch && s_pass.cvt) - FL_W'(g_cvt);
-      if (s_fire && s_kind == STEP_OLD) old_busy_q <= 1'b1;
+      cvt_busy_q <= cvt_busy_q + FL_W'(s_decide && s_dec_cvt) - FL_W'(g_cvt);
+      if (s_decide && s_dec_old) old_busy_q <= 1'b1;
       else if (rq_push && g_pass.need_old && g_pass.beat_done) old_busy_q <= 1'b0;
     end
   end

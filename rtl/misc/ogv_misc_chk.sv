@@ -1,9 +1,10 @@
 // ogv_misc_chk: bound assertion checker of ogv_misc (bound by ogv_misc_bind).
 // Function : the shared-port read request holds its slot until granted
 //            (also across a flush); a refused write holds req and payload
-//            unless a flush intervenes; a read event only with a granted
-//            read; no read event, write request or completion in a flush
-//            cycle; one completion per accepted uop; the result queue is
+//            unless a flush intervenes; a read event only the cycle after a
+//            granted read outside a flush cycle (so none the cycle after a
+//            flush); no write request or completion in a flush cycle; one
+//            completion per accepted uop; the result queue is
 //            never pushed while full; short and convert passes never reach
 //            the gather stage together; a convert pass leaves the converter
 //            cores with their valid bits; a write is granted after at most
@@ -91,14 +92,18 @@ module ogv_misc_chk #(
   )))
   else $error("ogv_misc: write request dropped or changed before its grant");
 
+  // The read event comes from a register, the cycle after the grant; one in
+  // a flush cycle belongs to a read of the cycle before (the scoreboard's
+  // flush reset takes precedence over it).
   a_evt_granted :
-  assert property (@(posedge clk) disable iff (chk_off) evt_valid |-> rd_req && rd_gnt)
-  else $error("ogv_misc: read event without a granted read");
+  assert property (@(posedge clk) disable iff (chk_off) evt_valid |-> $past(
+      rd_req && rd_gnt && !flush
+  ))
+  else $error("ogv_misc: read event without a granted read in the cycle before");
 
   a_quiet_in_flush :
-  assert property (@(posedge clk) disable iff (chk_off) flush |-> !evt_valid && !wr_req &&
-      !cpl_valid)
-  else $error("ogv_misc: read event, write or completion in a flush cycle");
+  assert property (@(posedge clk) disable iff (chk_off) flush |-> !wr_req && !cpl_valid)
+  else $error("ogv_misc: write or completion in a flush cycle");
 
   a_cpl_once :
   assert property (@(posedge clk) disable iff (chk_off) cpl_valid |-> pend_q[cpl_tag])

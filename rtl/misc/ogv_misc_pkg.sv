@@ -14,7 +14,10 @@ package ogv_misc_pkg;
   localparam int unsigned SHORT_LAT = 3;
   localparam int unsigned CVT_WR_LAT = SHORT_LAT + CVT_LAT;
   // Result queue entries (completed destination beats waiting for a write).
-  localparam int unsigned RQ_DEPTH = 4;
+  // A beat holds its credit from the decision of its pass-launching step to
+  // the write grant of its entry: four cycles with immediate grants, so five
+  // entries keep a stream of single-read beats at one per cycle.
+  localparam int unsigned RQ_DEPTH = 5;
 
   // Residue checkers of a converter slot (k = 0 rounder, 1 integer-to-FP
   // normalizer, 2 FP-to-integer path) and of a converter core (two slots):

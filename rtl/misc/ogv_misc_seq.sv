@@ -1,20 +1,21 @@
 // ogv_misc_seq: read sequencer of the misc and convert pipe.
-// Function : walks the head uop destination beat by destination beat; each
-//            beat is a list of steps (old destination for the tail merge,
-//            VS1 beat, then one VS2 read per pass, or a step without a read)
-//            as the misc chapter's sequencing table gives. A read is
-//            requested when its generation is written (RAW on the VRF
-//            written flags) and held until granted; a counted read reports
-//            its read event in its grant cycle (a source beat read more than
-//            once reports on its last read). A pass-launching step waits for
-//            result-queue room and, for a short operation, an idle converter.
-//            Emits per step its kind and the pass record; pops the uop with
-//            its last step. A request waiting at a flush is kept until
-//            granted and its data dropped (the shared port's hold rule).
-// Latency  : one step per cycle at most; fire_o is the grant cycle (or the
-//            cycle a step without a read is taken).
-// Handshake: head_valid_i/pop_o; rd_req_o/rd_gnt_i (req and slot held until
-//            gnt); flush_i resets the state in the cycle it is seen.
+// Function : walks the head uop destination beat by destination beat through
+//            its steps (old destination for the tail merge, VS1 beat, one VS2
+//            read per pass, or a step without a read; misc chapter). A step
+//            is decided a cycle ahead into the step register (a read once its
+//            generation is written; a pass launch with result-queue room and,
+//            for a short operation, an idle converter), in a cycle the
+//            register is empty or empties, so reads stream one per cycle.
+//            req and slot come from the step register, held until gnt; a
+//            counted read's event comes from a register the cycle after its
+//            grant (a beat read more than once: on its last read). The uop is
+//            popped when its last step is decided. A request waiting at a
+//            flush stays until granted, its data dropped; other steps clear.
+// Latency  : one step per cycle at most; decide_o the decision cycle, fire_o
+//            the grant (or, without a read, the cycle after the decision),
+//            evt_valid_o the cycle after fire_o.
+// Handshake: head_valid_i/pop_o; rd_req_o/rd_gnt_i (from registers, held
+//            until gnt); flush_i clears the state in the cycle it is seen.
 module ogv_misc_seq #(
     parameter  ogv_pkg::cfg_t CFG = ogv_pkg::CFG_EDGE,
     localparam int unsigned   NS  = ogv_pkg::nslot(CFG)
@@ -41,7 +42,11 @@ module ogv_misc_seq #(
     output logic evt_valid_o,
     output ogv_pkg::slot_t evt_slot_o,
     output ogv_pkg::gen_t evt_par_o,
-    // step taken
+    // step decided (reserves its result-queue room and converter), step taken
+    output logic decide_o,
+    output logic dec_rsv_o,  // the decided step's pass pushes a result-queue entry
+    output logic dec_cvt_o,  // the decided step launches a convert pass
+    output logic dec_old_o,  // the decided step reads the old destination
     output logic fire_o,
     output ogv_misc_pkg::step_e kind_o,
     output logic launch_o,  // the step launches a pass
@@ -212,40 +217,90 @@ module ogv_misc_seq #(
   end
 
   // ---------------------------------------------------------------------------
-  // Shared-port request with hold; a request waiting at a flush is orphaned
+  // Step register: the shared-port request comes from it and is held until
+  // granted; a request waiting at a flush is orphaned (kept until its grant,
+  // which takes nothing), any other step is cleared by the flush.
   // ---------------------------------------------------------------------------
-  logic  hold_q;
-  slot_t hold_slot_q;
-  logic  orphan_q;
-  logic  want;
+  logic         stv_q;  // the step register holds a step
+  logic         st_reads_q;
+  logic         st_counted_q;
+  slot_t        st_slot_q;
+  gen_t         st_par_q;
+  step_e        st_kind_q;
+  logic         st_launch_q;
+  pass_t        st_pass_q;
+  logic         st_usc_q;
+  logic  [63:0] st_scalar_q;
+  logic         orphan_q;
+  logic         go;  // the step leaves the register
+  logic         free;  // the register can take a decision
+  logic         want;
+  logic         dec;
+  logic         evt_v_q;
+  slot_t        evt_slot_q;
+  gen_t         evt_par_q;
+  pass_t        step_pass;
+  logic  [63:0] scalar;
 
-  assign want      = head_valid_i && !flush_i && !orphan_q && cond && (!reads || raw_ok);
-  assign rd_req_o  = hold_q || (want && reads);
-  assign rd_slot_o = hold_q ? hold_slot_q : slot;
-  assign fire_o    = reads ? (rd_gnt_i && !orphan_q && !flush_i && head_valid_i) : want;
+  assign go        = stv_q && (!st_reads_q || rd_gnt_i);
+  assign free      = !stv_q || go;
+  assign want      = head_valid_i && !flush_i && cond && (!reads || raw_ok);
+  assign dec       = want && free;
+  assign rd_req_o  = stv_q && st_reads_q;
+  assign rd_slot_o = st_slot_q;
+  assign fire_o    = go && !orphan_q && !flush_i;
 
   always_ff @(posedge clk) begin
     if (!rst_ni) begin
-      hold_q   <= 1'b0;
+      stv_q    <= 1'b0;
       orphan_q <= 1'b0;
     end else begin
-      hold_q   <= rd_req_o && !rd_gnt_i;
+      if (flush_i) stv_q <= rd_req_o && !rd_gnt_i;
+      else stv_q <= dec || (stv_q && !go);
       orphan_q <= rd_req_o && !rd_gnt_i && (orphan_q || flush_i);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (rd_req_o) hold_slot_q <= rd_slot_o;
+    if (dec) begin
+      st_reads_q   <= reads;
+      st_counted_q <= counted;
+      st_slot_q    <= slot;
+      st_par_q     <= par;
+      st_kind_q    <= ph;
+      st_launch_q  <= (ph == STEP_B);
+      st_pass_q    <= step_pass;
+      st_usc_q     <= h.vscalar || (h.funct == CMD_FUNCT_W'(MISC_MVVF));
+      st_scalar_q  <= scalar;
+    end
   end
 
-  assign evt_valid_o = fire_o && reads && counted;
-  assign evt_slot_o  = slot;
-  assign evt_par_o   = par;
+  // Read event of a counted read, from a register, the cycle after its grant.
+  always_ff @(posedge clk) begin
+    if (!rst_ni) evt_v_q <= 1'b0;
+    else evt_v_q <= fire_o && st_reads_q && st_counted_q;
+  end
+
+  always_ff @(posedge clk) begin
+    if (fire_o) begin
+      evt_slot_q <= st_slot_q;
+      evt_par_q  <= st_par_q;
+    end
+  end
+
+  assign evt_valid_o = evt_v_q;
+  assign evt_slot_o  = evt_slot_q;
+  assign evt_par_o   = evt_par_q;
+
+  assign decide_o    = dec;
+  assign dec_rsv_o   = (ph == STEP_B) && (step_pass.beat_done || step_pass.instr_done);
+  assign dec_cvt_o   = (ph == STEP_B) && step_pass.cvt;
+  assign dec_old_o   = reads && (ph == STEP_OLD);
 
   // ---------------------------------------------------------------------------
-  // State update
+  // State update: the sequencer advances when it decides a step
   // ---------------------------------------------------------------------------
-  assign pop_o       = fire_o && instr_done;
+  assign pop_o       = dec && instr_done;
 
   always_ff @(posedge clk) begin
     if (!rst_ni || flush_i) begin
@@ -253,7 +308,7 @@ module ogv_misc_seq #(
       ph_q      <= STEP_B;
       j_q       <= '0;
       k_q       <= '0;
-    end else if (fire_o) begin
+    end else if (dec) begin
       started_q <= !instr_done;
       case (ph)
         STEP_OLD: begin
@@ -305,55 +360,58 @@ module ogv_misc_seq #(
   end
 
   always_comb begin
-    pass_o            = '0;
-    pass_o.tag        = h.tag;
-    pass_o.cvt        = pass_cvt;
-    pass_o.funct      = h.funct;
-    pass_o.fmt        = h.fmt;
-    pass_o.sew        = h.sew;
-    pass_o.stype      = h.stype;
-    pass_o.dtype      = h.dtype;
-    pass_o.rm         = h.rm;
-    pass_o.trap_en    = h.trap_en;
-    pass_o.widen      = is_cvt && widen;
-    pass_o.narrow     = is_cvt && narrow;
-    pass_o.h16        = h16;
-    pass_o.rl         = rl;
-    pass_o.k          = k;
-    pass_o.jm         = 2'(j) & rmask;
-    pass_o.has_a      = rd_a;
-    pass_o.first      = (j == '0) && (k == '0);
-    pass_o.beat_done  = beat_done;
-    pass_o.instr_done = instr_done;
-    pass_o.write      = !nowrite;
-    pass_o.need_old   = !nowrite && (j == last_j) && tail_part;
-    pass_o.mvfs       = mvfs;
-    pass_o.slot       = slot_t'(h.vd) * slot_t'(BPR) + slot_t'(j);
-    pass_o.par        = h.par_vd[j[JI-1:0]] + 1'b1;
-    pass_o.base       = base;
-    pass_o.stride_log = stride_log;
+    step_pass            = '0;
+    step_pass.tag        = h.tag;
+    step_pass.cvt        = pass_cvt;
+    step_pass.funct      = h.funct;
+    step_pass.fmt        = h.fmt;
+    step_pass.sew        = h.sew;
+    step_pass.stype      = h.stype;
+    step_pass.dtype      = h.dtype;
+    step_pass.rm         = h.rm;
+    step_pass.trap_en    = h.trap_en;
+    step_pass.widen      = is_cvt && widen;
+    step_pass.narrow     = is_cvt && narrow;
+    step_pass.h16        = h16;
+    step_pass.rl         = rl;
+    step_pass.k          = k;
+    step_pass.jm         = 2'(j) & rmask;
+    step_pass.has_a      = rd_a;
+    step_pass.first      = (j == '0) && (k == '0);
+    step_pass.beat_done  = beat_done;
+    step_pass.instr_done = instr_done;
+    step_pass.write      = !nowrite;
+    step_pass.need_old   = !nowrite && (j == last_j) && tail_part;
+    step_pass.mvfs       = mvfs;
+    step_pass.slot       = slot_t'(h.vd) * slot_t'(BPR) + slot_t'(j);
+    step_pass.par        = h.par_vd[j[JI-1:0]] + 1'b1;
+    step_pass.base       = base;
+    step_pass.stride_log = stride_log;
     for (int c = 0; c < NCH; c++) begin
-      pass_o.keep[c] = ((VL_W + 7)'(j) << (BWL - 4)) + (VL_W + 7)'(c) < (vl_bits >> 4);
+      step_pass.keep[c] = ((VL_W + 7)'(j) << (BWL - 4)) + (VL_W + 7)'(c) < (vl_bits >> 4);
     end
     for (int l = 0; l < NL; l++) begin
       for (int e = 0; e < 4; e++) begin
         logic [IW:0] idx;
-        idx              = (IW + 1)'(base) + ((IW + 1)'(l) << stride_log) + (IW + 1)'(e);
-        pass_o.act[l][e] = !nowrite && (3'(e) < epl) && (idx < (IW + 1)'(h.vl));
+        idx                 = (IW + 1)'(base) + ((IW + 1)'(l) << stride_log) + (IW + 1)'(e);
+        step_pass.act[l][e] = !nowrite && (3'(e) < epl) && (idx < (IW + 1)'(h.vl));
       end
     end
   end
 
-  assign kind_o       = reads ? ph : STEP_NONE;
-  assign launch_o     = (ph == STEP_B);
-  assign use_scalar_o = h.vscalar || (h.funct == CMD_FUNCT_W'(MISC_MVVF));
-
   always_comb begin
     case (h.sew)
-      SEW_16:  scalar_o = {4{h.scalar[15:0]}};
-      SEW_32:  scalar_o = {2{h.scalar[31:0]}};
-      default: scalar_o = h.scalar;
+      SEW_16:  scalar = {4{h.scalar[15:0]}};
+      SEW_32:  scalar = {2{h.scalar[31:0]}};
+      default: scalar = h.scalar;
     endcase
   end
+
+  // The step taken, from the step register.
+  assign kind_o       = st_reads_q ? st_kind_q : STEP_NONE;
+  assign launch_o     = st_launch_q;
+  assign pass_o       = st_pass_q;
+  assign use_scalar_o = st_usc_q;
+  assign scalar_o     = st_scalar_q;
 
 endmodule

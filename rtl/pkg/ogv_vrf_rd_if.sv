@@ -5,8 +5,10 @@
 //            (synchronous RAM). A read returns every write of earlier cycles;
 //            a write in the same cycle is not seen.
 // Handshake: req/gnt in the request cycle. FMA-pipe ports are granted always
-//            (the bank phase guarantees it); shared ports are arbitrated and
-//            the client holds req and slot until gnt.
+//            (the bank phase guarantees it); shared ports are arbitrated: the
+//            client drives req and slot from its own registers and holds them
+//            until gnt, the VRF grants from them in the same cycle, and the
+//            client uses gnt only into its own registers.
 interface ogv_vrf_rd_if #(
     parameter ogv_pkg::cfg_t CFG = ogv_pkg::CFG_EDGE
 );

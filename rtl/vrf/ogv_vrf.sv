@@ -14,7 +14,9 @@
 //            (registered; a history-restore UE from hb_ue is merged in the
 //            same register). inj_applied_o pulses the cycle after the write
 //            that carried the injected error. old_word: the cycle after save.
-// Handshake: shared clients hold req and slot until gnt. Fault reports are
+// Handshake: shared clients drive req and slot from registers and hold them
+//            until gnt; the grant is combinational from them and the arbiters'
+//            pointers (the unit's listed feed-through). Fault reports are
 //            valid-only, at most one per interface per cycle.
 module ogv_vrf #(
     parameter ogv_pkg::cfg_t CFG = ogv_pkg::CFG_EDGE
@@ -24,7 +26,7 @@ module ogv_vrf #(
     input  logic                  rst_ni,
     // FMA read ports: pipe p operand k at index 3p+k
            ogv_vrf_rd_if.vrf      fma_rd       [CFG.nfma*CFG.nread_fma],
-    // shared read ports: 0 store data, 1 load merge, 2 misc
+    // shared read ports: 0 store data, 1 load merge, 2 divide, 3 misc
            ogv_vrf_rd_if.vrf      sh_rd        [      ogv_vrf_pkg::NSH],
     // bank writes from the writeback network
            ogv_vrf_bank_if.vrf    bank_wr      [             CFG.nbank],

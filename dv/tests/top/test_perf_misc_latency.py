@@ -5,10 +5,14 @@ the short operations, CVT FP32 to FP32 and FP32 to int32 / int32 to FP32
 for the converts. In the steady state the responses come one link apart:
 cycles per link = (last response - response of link 8) / (links in
 between). The misc and convert pipe chapter's latency table (an immediate
-write grant): a dependent instruction may read a short-operation result 4
-cycles after the last read of its producer's beat and a convert result 7
-cycles after. The checked chains alternate between two registers, so no
-write waits for a WAR check (main configuration; the safety-monitor
+write grant): a dependent instruction's read of a short-operation result is
+granted 5 cycles after the grant of the last read of its producer's beat,
+and of a convert result 8 cycles after: the shared read port's request comes
+from a register of the pipe, decided a cycle before it is presented (misc
+chapter, Read sequencer), so a dependent read is decided in the first cycle
+its beat is written and granted in the next. The checked chains alternate
+between two registers, so no write waits for a WAR check (main
+configuration; the safety-monitor
 configuration prints its figures). The same chains with the destination
 equal to the source (an in-place chain: each write waits for its own
 instruction's read of the older generation, WAR) are measured and printed
@@ -23,7 +27,7 @@ from model import consts as C
 from model import encode as E
 
 LINKS = 32
-TARGET = {"short": 4, "cvt": 7}
+TARGET = {"short": 5, "cvt": 8}
 
 
 @pyuvm.test()

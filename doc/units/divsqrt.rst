@@ -516,39 +516,89 @@ Timing
 Both the lane core and the whole unit are synthesized alone at the slow
 corner (post-synthesis, no placement or wires) in the main configuration,
 at 400 MHz with the project's SDC (20% of the period of I/O delay on every
-port), on the RTL of commit 8c37353:
+port).
 
-- Lane core: ``TMPDIR=/tmp nice -n 10 env NUM_CORES=1 bash syn/run_synth.sh
-  edge ogv_div_lane``: 16,645 cells, 1,956.4 um2, setup WS +367.9 ps, TNS 0,
-  hold WS +48.0 ps. Worst path: the check cycle, from the quotient register
-  ``q_q`` through the recurrence residue check to the registered error bit
-  of half 0 (``res_err_o[0]``), 2,122.0 ps arrival. The same figures as the
-  run of the lane before the four-generation scoreboard (the lane's RTL has
-  not changed since).
-- Whole unit (unit queue, sequencer, four lane cores, completion and fault
-  report; flat-port wrapper ``syn/wrap/ogv_divsqrt_syn.sv``, added in commit
-  a04028e): ``TMPDIR=/tmp nice -n 10 env NUM_CORES=1 bash syn/run_synth.sh
-  edge ogv_divsqrt_syn``: 81,921 cells, 9,871.7 um2, setup WS +239.4 ps, TNS
-  0, hold WS +46.2 ps. The unit met 400 MHz on its first run; no RTL was
-  changed for timing. The four worst endpoints are the lanes' residue error
-  bits of half 0 (+239.4 to +278.1 ps: the same check-cycle path as in the
-  lane alone, from ``q_q``, 2,251.5 ps arrival; the larger netlist maps the
-  same residue trees into a longer chain), then registers that the round
-  stage loads from the exponent register ``exp_q`` (unnamed in the
-  netlist) and the lanes' result registers (+278.9 ps and up). The
-  sequencer's paths have more slack: the worst path from an input port is
-  ``sb_written_i`` through the RAW check of a source read to
-  ``sb_evt_valid_o`` (+886.2 ps), the worst path to an output port a
-  register through the tail merge to ``wr_wdata_o`` (+774.9 ps); the read
-  request ``rd_req_o`` arrives at 998.9 ps at worst (from the
-  ``sb_written_i`` input) and the write request ``wr_req_o`` at 695.4 ps;
-  the unit's registers outside the lanes are at +1,099.9 ps at worst
-  (``pass_q``, from the scoreboard inputs; from the read grant
-  ``rd_gnt_i`` +1,610.9 ps).
+- Whole unit, RTL of commit 9f341db (the recurrence check's residue trees
+  registered in the round stage, the registered shared-port request):
+  ``TMPDIR=/tmp nice -n 10 env NUM_CORES=1 bash syn/run_synth.sh edge
+  ogv_divsqrt_syn``: the run was started on this RTL and had not finished (still in ABC's
+  technology mapping after about 60 minutes on the loaded machine) when
+  this chapter was committed: no figure on this RTL, so the 250 ps margin
+  of the architecture chapter is not shown met for it.
+- Whole unit, RTL of commit 8c37353 (the whole recurrence check in the
+  check cycle): 81,921 cells, 9,871.7 um2, setup WS +239.4 ps, TNS 0, hold
+  WS +46.2 ps, below the 250 ps margin (architecture chapter, Timing
+  between units). The four worst endpoints were the lanes' residue error
+  bits of half 0 (+239.4 to +278.1 ps: from the quotient register ``q_q``
+  through the residue trees, the product and the comparison of the check
+  cycle, 2,251.5 ps arrival), then registers that the round stage loads
+  from the exponent register ``exp_q`` and the lanes' result registers
+  (+278.9 ps and up). The read request ``rd_req_o`` arrived at 998.9 ps at
+  worst (from the ``sb_written_i`` input: combinational in the request
+  cycle) and ``sb_evt_valid_o`` was in the grant's cycle.
+- Lane core alone, RTL of commit 8c37353 (``TMPDIR=/tmp nice -n 10 env
+  NUM_CORES=1 bash syn/run_synth.sh edge ogv_div_lane``): 16,645 cells,
+  1,956.4 um2, setup WS +367.9 ps, TNS 0, hold WS +48.0 ps, worst path the
+  same check cycle (2,122.0 ps arrival). Not run again on this RTL.
 
-Paths left: none fails. The tightest is the check cycle's residue trees
-and comparisons (about 10% of the period before placement and wiring). The
-figures assume the I/O budgets of the SDC: in the whole design the
-scoreboard flags, the shared read port's grant and the writeback grant
-come from other units; the unit has not been timed inside the whole design
-on this RTL.
+Paths left: not known on this RTL (above). By the RTL, the check cycle now
+holds the injection flip, one rotation, one mod-15 addition and the
+comparison behind registers (Residue check), so the old worst path is
+gone; the next paths of the old run (the round stage's loads from
+``exp_q`` and the lanes' result registers, +278.9 ps and up) are unchanged
+by this RTL, and the round stage gains the residue trees beside the
+rounder, on registers that it does not change.
+
+Timing budget
+^^^^^^^^^^^^^
+
+Outputs of ``ogv_divsqrt`` (ports as named at the unit's flat-port netlist
+boundary) by the RTL; their latest arrivals on this RTL are not measured (the
+run did not finish):
+
+=============================== =============================================
+output                          timing
+=============================== =============================================
+``uop_i.ready``                 the unit queue's count (a flop) compared with
+                                its depth
+``rd.req``, ``rd.slot``         driven from a flop (the request register)
+``sb.evt_valid``,               driven from a flop (the read-event register,
+``sb.evt_slot``,                loaded the cycle before)
+``sb.evt_par``
+``wr.req``                      feed-through of ``ctl.flush`` (below); else
+                                the sequencer state
+``wr.slot``, ``wr.par``,        the head instruction (the unit queue's
+``wr.tag``                      entry behind its read pointer) and the beat
+                                counter
+``wr.wdata``, ``wr.lane_we``    the result and old-value registers merged
+                                per element below VL
+``cpl.valid``                   feed-through of ``ctl.flush`` (below); else
+                                the sequencer state
+``cpl.cpl``                     the head instruction's tag and the
+                                accumulation registers
+``res_fault.valid``,            driven from a flop (the fault report
+``res_fault.info``              register; constant fields)
+=============================== =============================================
+
+Feed-throughs, by the RTL (every combinational path from an input port to
+an output port; not yet measured on a netlist of this RTL):
+
+.. feed-throughs: ogv_divsqrt
+
+============ =============== ====== =========================================
+input        output          budget reason
+============ =============== ====== =========================================
+ctl.flush    wr.req          200    no write request in a flush cycle
+ctl.flush    cpl.valid       200    no completion report in a flush cycle
+============ =============== ====== =========================================
+
+The shared read port has no feed-through in this unit: ``rd.req`` and
+``rd.slot`` leave from the request register, ``rd.gnt`` and the scoreboard
+view go into registers only, and ``sb.evt_*`` leave from the read-event
+register. The write request's flush gate goes into the writeback network's
+arbitration, whose grant comes back into this unit's state in the same
+cycle: that path passes two feed-throughs (this one and the writeback
+network's), which the rule of the architecture chapter does not allow; the
+writeback network withholds every grant in a flush cycle itself, so the
+gate could go, with the bound checker's write-hold rule adjusted. It is not
+part of this change.

@@ -702,39 +702,114 @@ lanes), through the flat-port wrapper ``syn/wrap/ogv_misc_syn.sv``, at the
 slow corner, post-synthesis (no placement or wires), at 400 MHz with the
 project's SDC (20% of the period of I/O delay on every port).
 
+- RTL of commit 9f341db (registered shared-port request and read event,
+  five result-queue entries): ``TMPDIR=/tmp nice -n 10 env NUM_CORES=1 bash
+  syn/run_synth.sh edge ogv_misc_syn``: the run was started on this RTL and had not finished (still in ABC's
+  technology mapping after about 50 minutes on the loaded machine) when
+  this chapter was committed: no figure on this RTL, so the 250 ps margin
+  of the architecture chapter is not shown met for it.
 - RTL of commit 8c37353 (the four-generation scoreboard, the converters'
-  residue checks): ``TMPDIR=/tmp nice -n 10 env NUM_CORES=1 bash
-  syn/run_synth.sh edge ogv_misc_syn``: 109,077 cells, 13,150.0 um2, setup
-  WS +339.6 ps, TNS 0, hold WS +46.8 ps. The unit met 400 MHz on its first
-  run; no RTL was changed for timing. Worst path: from a register that is
-  unnamed in the netlist (38 cells) to the shared-port read request
-  ``rd_req_o`` (1,660.4 ps arrival against 2,000.0 ps required); by the
-  RTL, the request depends on the head instruction's step decode (slot and
-  generation of the step, the written-flag select of the RAW check, the
-  launch conditions), which the netlist's names do not show. Worst
-  register endpoints: the accumulated trap element ``acc_idx_q``
-  (+618.9 ps) and the result queue's entries (+619.4 ps and up). Worst path
-  from an input port: ``sb_wr_ok_i`` through the write check to
-  ``wr_req_o`` (+974.5 ps); into a register: the sequencer's orphan bit
-  (+1,485.3 ps); from the read grant ``rd_gnt_i``: the instruction queue's
-  count (+1,666.8 ps).
-- RTL of commit 7d6d804 (before the four-generation scoreboard, with the
-  converters' residue checks): ``nice -n 10 env NUM_CORES=2 bash
-  syn/run_synth.sh edge ogv_misc_syn``: 104,700 cells, setup WS +380.0 ps
-  (the same path to ``rd_req_o``), TNS 0, hold WS +46.9 ps; worst
-  register-to-register paths into the result queue's entries (+525.4 ps).
-  Without the checks (the revision before them) the unit had 69,135 cells
+  residue checks, the request combinational from the step decode): 109,077
+  cells, 13,150.0 um2, setup WS +339.6 ps, TNS 0, hold WS +46.8 ps. Worst
+  path: to the shared-port read request ``rd_req_o`` (1,660.4 ps arrival
+  against 2,000.0 ps required), through the head instruction's step decode
+  (slot and generation of the step, the written-flag select of the RAW
+  check, the launch conditions); from the read grant ``rd_gnt_i`` 325.5 ps
+  to the instruction queue's count and 63.6 ps to the read event
+  ``sb_evt_valid_o``, which the scoreboard counted in that cycle. That
+  request, the register file's arbitration and the grant's use formed one
+  path across three units in one cycle; the registered request removes it.
+- RTL of commit 7d6d804 (before the four-generation scoreboard):
+  ``nice -n 10 env NUM_CORES=2 bash syn/run_synth.sh edge ogv_misc_syn``:
+  104,700 cells, setup WS +380.0 ps, TNS 0, hold WS +46.9 ps. Without the
+  converters' checks (the revision before them) the unit had 69,135 cells
   and +490.9 ps.
 
-Paths left: none fails. The tightest is the read request, which leaves the
-unit at 1,660.4 ps, two thirds of the period. The register file's shared
-port grants in the request cycle (register file chapter), and the unit uses
-the grant in the same cycle: up to 325.5 ps from ``rd_gnt_i`` to its
-registers (the instruction queue's count) and 63.6 ps to the read event
-``sb_evt_valid_o``, which the scoreboard counts in that cycle. In the
-whole design the request, the bank's arbitration and the grant's use form
-one path across units that the unit run splits at the SDC's 20% budgets:
-by these figures about 500 ps are left for the register file's slot decode
-and arbitration before placement, and less for the scoreboard's use of the
-read event. The unit has not been timed inside the whole design on this
-RTL.
+Paths left: not known on this RTL (above). By the RTL, the read request no
+longer depends on the step decode in its own cycle (it leaves the step
+register), and the decode, the RAW check and the launch conditions now end
+in the step register and the sequencer state, whose paths start at the
+same registers as the old request path and have the cycle to themselves
+(no output delay); the grant's use is the enable of those registers.
+
+Timing budget
+~~~~~~~~~~~~~
+
+Outputs of ``ogv_misc`` (ports as named at the unit's flat-port netlist
+boundary) by the RTL; their latest arrivals on this RTL are not measured (the
+run did not finish):
+
+=============================== =============================================
+output                          timing
+=============================== =============================================
+``uop_i.ready``                 the instruction queue's count (a flop)
+                                compared with its depth
+``rd.req``                      the step register's valid and read bits (two
+                                flops, one gate)
+``rd.slot``                     driven from a flop (the step register)
+``sb.evt_valid``,               driven from a flop (the read-event register,
+``sb.evt_slot``,                loaded the cycle before)
+``sb.evt_par``
+``wr.req``                      feed-through (below): the head beat's
+                                write-time check on the scoreboard view and
+                                the flush
+``wr.slot``, ``wr.par``,        the result queue's head entry (flops behind
+``wr.tag``, ``wr.wdata``        the read pointer's multiplexer)
+``wr.lane_we``                  constant (all lanes)
+``fwd_pend_o``                  feed-through of ``ctl.flush`` (below); else
+                                the result queue's state
+``fwd_pend_slot_o``,            the result queue's head entry
+``fwd_pend_par_o``
+``fwd.valid``                   feed-through of ``ctl.flush`` (below); else a
+                                flop
+``fwd.slot``, ``fwd.par``,      driven from a flop (``fwd.lane_we``: constant)
+``fwd.data``, ``fwd.lane_we``
+``cpl.valid``                   feed-through of ``ctl.flush`` (below); else a
+                                flop
+``cpl.cpl``                     driven from a flop
+``res_fault[*].valid``          driven from a flop (the converter checkers'
+                                report registers)
+``res_fault[*].info``           constants per port
+=============================== =============================================
+
+Feed-throughs, by the RTL (every combinational path from an input port to
+an output port; not yet measured on a netlist of this RTL):
+
+.. feed-throughs: ogv_misc
+
+============ =============== ====== =========================================
+input        output          budget reason
+============ =============== ====== =========================================
+sb.written   wr.req          800    write-time WAW/WAR check of the result
+                                    queue's head beat: generation p written
+                                    and without reader, or this writer
+                                    passed (wr_ok of p + 1), as the load path
+                                    and the divide unit
+sb.rd_idle   wr.req          800    the same check
+sb.wr_ok     wr.req          800    the same check
+ctl.flush    wr.req          200    no write request in a flush cycle
+ctl.flush    fwd_pend_o      200    no pending forwarded beat in a flush
+                                    cycle (the FMA sequencers' RAW rule)
+ctl.flush    fwd.valid       200    no forwarded beat in a flush cycle
+ctl.flush    cpl.valid       200    no completion report in a flush cycle
+============ =============== ====== =========================================
+
+The shared read port has no feed-through in this unit: ``rd.req`` and
+``rd.slot`` leave from the step register, ``rd.gnt`` and the scoreboard
+view go into registers only, and ``sb.evt_*`` leave from the read-event
+register.
+
+The write request is not cut: ``wr.req`` is the head beat's write-time
+WAW/WAR check on the scoreboard view (``sb.written``, ``sb.rd_idle``,
+``sb.wr_ok``, flops of the issue unit), and the writeback network grants it
+in the same cycle (writeback chapter: its grant is combinational from the
+requests), which the unit uses for the result queue's pop. A path from the
+issue unit's scoreboard through this unit's write check and the writeback
+network's arbitration back into this unit therefore passes two listed
+feed-throughs (this unit's and the writeback network's), which the rule of
+the architecture chapter (Timing between units) does not allow; so does the
+flush gate of ``wr.req`` (``ctl.flush`` from the commit unit) through the
+same arbitration. Cutting it needs the write check registered a cycle ahead
+of the head beat (with a look-ahead to the next head, so that a stream of
+writes is not halved); it is not part of this change (README known issues
+to be added by the integration).

@@ -163,6 +163,76 @@ a bank word). The FMA operand stage behind the read data is timed in no
 unit run with the register file. The macro-backed banks of the
 safety-monitor configuration are not part of this run.
 
+Timing budget
+~~~~~~~~~~~~~
+
+Outputs of ``ogv_vrf`` (ports as named at the unit's flat-port netlist
+boundary), with their latest arrival after the clock edge in the unit run
+above (RTL of commit 8c37353; see the note below the tables):
+
+========================= ===================================================
+output                    timing
+========================= ===================================================
+``fma_rd[*].gnt``         feed-through of ``fma_rd[*].req`` (below)
+``fma_rd[*].rdata``       at most 763.8 ps (the worst corrected data of any
+                          port): RAM read register, bank select, SECDED
+                          correction
+``fma_rd[*].ce``,         at most 931.7 ps (the worst of any port): the same
+``fma_rd[*].ue``          path into the syndrome decode, qualified by the
+                          registered grant
+``sh_rd[*].gnt``          feed-through of ``sh_rd[*].req`` and
+                          ``sh_rd[*].slot`` (below)
+``sh_rd[*].rdata``        763.8 ps, as ``fma_rd[*].rdata``
+``sh_rd[*].ce``,          931.7 ps (the worst output of the unit)
+``sh_rd[*].ue``
+``bank_wr[*].old_word``   the history port's RAM read register through its
+                          read multiplexer, without a decoder (not measured
+                          on its own; a part of the ``rdata`` path)
+``ecc_ce.valid``,         driven from a flop
+``ecc_ue.valid``
+``ecc_ce.info``,          driven from a flop (the lane; the other fields are
+``ecc_ue.info``           constants)
+``inj_applied_o``         driven from a flop
+========================= ===================================================
+
+The feed-throughs (every combinational path from an input to an output, by
+the RTL; the shared port's delay as OpenSTA reported it):
+
+.. feed-throughs: ogv_vrf
+
+============= ============= ====== ===========================================
+input         output        budget reason
+============= ============= ====== ===========================================
+fma_rd[*].req fma_rd[*].gnt 100    an FMA port is granted whenever it requests
+                                   (gnt = req, a wire); the issue bank phase
+                                   keeps pipes apart, and no pipe's logic uses
+                                   the grant
+sh_rd[*].req  sh_rd[*].gnt  600    shared-port arbiter grants in the cycle of
+                                   the client's registered request (round
+                                   robin per bank)
+sh_rd[*].slot sh_rd[*].gnt  600    the slot's bank bit selects the bank whose
+                                   arbiter sees the registered request
+============= ============= ====== ===========================================
+
+Measured on the netlist of commit 8c37353: a shared client's request to its
+grant 317.3 ps (817.3 ps arrival with the input at 500 ps); the slot's bank
+bit takes the same arbiter path; the FMA grant is a wire. A client's
+registered request (a flop of the client) goes through this feed-through and
+back into the client's own registers only (Read-port budget; the misc and
+divide chapters, and the load-store unit's chapter for its readers), so no
+flop-to-flop path holds a second feed-through on it.
+
+The register file's RTL of this change is that of commit 8c37353 except
+comments (the interface's and the unit's handshake notes on the registered
+requests; the common cells it uses are unchanged in function), so the
+figures above stand for it. A new run, ``TMPDIR=/tmp nice -n 10 env
+NUM_CORES=1 bash syn/run_synth.sh edge ogv_vrf_syn`` on the RTL of commit
+28ae3e1 (the same design), was stopped unfinished after 52 minutes in ABC's
+mapping on the loaded machine, to leave the cores to the divide unit's and
+the misc pipe's runs; it gave no figure. ``syn/feedthrough.sh`` has not been
+run on the unit's netlist here (it lands separately); the table is written
+from the RTL and the figure above.
+
 ECC
 ---
 

@@ -422,8 +422,16 @@ waits for this unit's source read (WAR) starts one cycle later. In a
 dependent chain of DIV instructions the source is written before the next
 instruction starts (the write precedes the completion report), so a link
 keeps its length: ``top::TestPerfDivLatency`` checks it against
-``L + 10`` (one pass) and ``2 L + 12`` (two passes); the figures measured
-on this RTL are in Timing.
+``L + 10`` (one pass) and ``2 L + 12`` (two passes). Measured on the RTL of
+commit 9f341db (``python dv/tests/top/run.py --config 0 --tests
+test_perf_div_latency``): cycles per link FP64 41 / 38, FP32 27 / 23, FP16
+33 / 27, BF16 31 / 23 (division / square root; ``L + 9`` and
+``2 L + 11``, as before the registered request; the same links in the
+safety-monitor configuration); a single instruction, from
+its command beat to its response, FP64 46 / 43, FP32 32 / 28, FP16 38 / 32,
+BF16 36 / 28 cycles (one cycle more than the figures recorded before this
+change; the cause of that cycle was not traced, and the specification gives
+no figure for it).
 
 Bounded waits
 ~~~~~~~~~~~~~

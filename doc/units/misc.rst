@@ -686,11 +686,21 @@ converter's ``res_err_o`` or ``chk_err_o`` or injects into a convert block:
 a residue error of a correct conversion would show at the top level as an
 unexpected MCHECK response. The suite has no test of the convert checks or
 their injection yet (README known issues). ``top::TestPerfMiscLatency`` (main configuration)
-measures dependent chains alternating two registers at 4 cycles per link
-for MVVV and SGNJX and 7 for CVT FP32 to FP32 and to an integer, the
-figures above; in place (destination = source) also 4, 4 and 7 on the
-four-generation scoreboard (``python dv/tests/top/run.py --config 0 --tests
-test_perf_misc_latency``).
+measures dependent chains alternating two registers, on the RTL of commit
+9f341db (registered request): 5 cycles per link for MVVV and SGNJX and 8 for
+CVT FP32 to FP32 and to an integer, the figures above (before the
+registered request: 4 and 7); in place (destination = source) also 5, 5 and
+8; single instructions, command beat to response: MVVV 11, SGNJX 12, CVT 14
+cycles (``python dv/tests/top/run.py --config 0 --tests
+test_perf_misc_latency``; the safety-monitor configuration prints the same
+link figures). On that RTL the top-level tests whose names mention div,
+misc, cvt or mcheck (24, with ``test_perf_div_latency``,
+``test_random_mix_div_misc`` and ``test_wb_wait_div_misc``) passed in both
+configurations (seeds 11 and 12, ``python dv/tests/top/run.py --config 0|1
+--tests ...``), and so did the divide lane bench, the converter-core bench
+(``dv/tests/misc_cvt``) and the register file bench in the main
+configuration (``python dv/tests/vrf/run.py 0``; the safety-monitor
+configuration of that bench was not run).
 
 The unit's synthesis figures are in Timing.
 

@@ -529,18 +529,15 @@ port).
 - Whole unit, RTL of commit 9f341db (the recurrence check's residue trees
   registered in the round stage, the registered shared-port request):
   ``TMPDIR=/tmp nice -n 10 env NUM_CORES=1 bash syn/run_synth.sh edge
-  ogv_divsqrt_syn``: Yosys finished (86,035 cells, 10,361.1 um2); the
-  flow's timing step (``syn/sta.tcl``) had not finished when this chapter
-  was committed. OpenSTA run by hand on the same netlist with the
-  platform's slow-corner (RVT SS) Liberty files and the flow's SDC
-  (``1_synth.sdc``), not the flow's timing step: setup WS +538.8 ps, hold
-  WS +95.7 ps. Worst endpoints: the recurrence check's registered product
-  residue in the round stage (``u_res_chk.prod_q``, from the quotient
-  register ``q_q`` through the residue trees and the mod-15 product,
-  1,952.7 ps arrival, +538.8 ps), then the operand residue registers
-  ``xres_q`` of the unpack stage (+541.4 ps and up). The check cycle's error
-  bit is no longer among the worst paths. By this cross-check the unit
-  keeps the 250 ps margin; the flow's own figure is still to be recorded.
+  ogv_divsqrt_syn``: 86,035 cells, 10,361.1 um2, setup WS +538.8 ps, TNS 0,
+  hold WS +47.4 ps (about 90 minutes wall on the loaded machine). Worst
+  endpoints (OpenSTA on the same netlist): the recurrence check's
+  registered product residue in the round stage (``u_res_chk.prod_q``,
+  from the quotient register ``q_q`` through the residue trees and the
+  mod-15 product, 1,952.7 ps arrival, +538.8 ps), then the operand residue
+  registers ``xres_q`` of the unpack stage (+541.4 ps and up). The check
+  cycle's error bit is no longer among the worst paths. The unit keeps the
+  250 ps margin.
 - Whole unit, RTL of commit 8c37353 (the whole recurrence check in the
   check cycle): 81,921 cells, 9,871.7 um2, setup WS +239.4 ps, TNS 0, hold
   WS +46.2 ps, below the 250 ps margin (architecture chapter, Timing
@@ -557,7 +554,7 @@ port).
   1,956.4 um2, setup WS +367.9 ps, TNS 0, hold WS +48.0 ps, worst path the
   same check cycle (2,122.0 ps arrival). Not run again on this RTL.
 
-Paths left: none fails in the cross-check above. The check cycle now holds
+Paths left: none fails. The check cycle now holds
 the injection flip, one rotation, one mod-15 addition and the comparison
 behind registers (Residue check); the round stage gains the residue trees
 beside the rounder, on registers that it does not change, and they are now

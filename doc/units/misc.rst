@@ -714,10 +714,11 @@ project's SDC (20% of the period of I/O delay on every port).
 
 - RTL of commit 9f341db (registered shared-port request and read event,
   five result-queue entries): ``TMPDIR=/tmp nice -n 10 env NUM_CORES=1 bash
-  syn/run_synth.sh edge ogv_misc_syn``: the run was started on this RTL and had not finished (still in ABC's
-  technology mapping after about 75 minutes on the loaded machine) when
-  this chapter was committed: no figure on this RTL, so the 250 ps margin
-  of the architecture chapter is not shown met for it.
+  syn/run_synth.sh edge ogv_misc_syn``: the run was started on this RTL
+  and stopped unfinished after 75 minutes, still in ABC's technology
+  mapping on the loaded machine, when this change was handed over: no
+  figure on this RTL, so the 250 ps margin of the architecture chapter is
+  not shown met for it.
 - RTL of commit 8c37353 (the four-generation scoreboard, the converters'
   residue checks, the request combinational from the step decode): 109,077
   cells, 13,150.0 um2, setup WS +339.6 ps, TNS 0, hold WS +46.8 ps. Worst

@@ -259,15 +259,74 @@ since a counted read keeps its reader count and the tail merge read is
 covered as above), and is held until ``gnt``; the
 shared port's round robin grants a held request within ``NSH = 4`` cycles
 (VRF chapter), so the wait of a read whose beat is written is bounded. A
-counted read (VS1, VS2) reports one read event ``(slot, par)`` in its grant
-cycle; a source beat read more than once (widening, ``dw = sw = 16``) reports
-its event on its last read only, so that its reader count holds until then.
-One step is taken per cycle at most.
+counted read (VS1, VS2) reports one read event ``(slot, par)`` in the cycle
+after its grant (below); a source beat read more than once (widening,
+``dw = sw = 16``) reports its event on its last read only, so that its
+reader count holds until then. One step is taken per cycle at most.
 
 A step that launches a pass is taken only when the result queue has room
 for the beat it completes (a count of queue entries plus beats in flight),
 and a short-operation pass only when no convert pass is in flight, so that
 results leave the pipe in order.
+
+Registered request
+~~~~~~~~~~~~~~~~~~
+
+The shared port's ``req`` and ``slot`` come from a register of the pipe
+(architecture chapter, Timing between units), the step register of
+``ogv_misc_seq``. Each step goes through two cycles:
+
+1. Decision (cycle D): the sequencer checks the step's conditions above
+   (RAW on ``written``, result-queue room, an idle converter, a free merge
+   register) on the state of cycle D and, when they hold and the step
+   register is empty or empties in D, loads the step (kind, slot,
+   generation, pass record) into the step register and advances to the next
+   step. The step reserves its result-queue credit, its converter
+   occupancy and the merge register at its decision, so that the step
+   decided in D + 1 sees the reservation. The last step of an instruction
+   pops it from the instruction queue at its decision.
+2. Request (cycle D + 1 and later): a read step presents ``req`` and
+   ``slot`` from the step register and holds them until ``gnt``; the grant
+   cycle is the take (``fire``): the step enters the operand stage (stage 1
+   registers the read data in the next cycle, as before) and the step
+   register empties, so the next step may be decided in that same cycle and
+   requested in the next. A step without a read (MVVF, a step of an
+   instruction with no destination beat and no read) is taken in D + 1.
+
+The grant feeds only the pipe's own registers: the step register, the
+sequencer state, the instruction queue's read pointer, the stage-1 valid bit
+and the read-event register. A stream of reads whose beats are written is
+therefore requested and granted every cycle while the port is free, as
+before: the decision of step n + 1 is made in the grant cycle of step n.
+The decision itself uses only the pipe's registers and the scoreboard view
+(``written``); the port sees ``req`` from a flop.
+
+Read event: the take of a counted read in cycle T loads a register, which
+drives ``sb.evt_valid``, ``evt_slot`` and ``evt_par`` in T + 1. The
+scoreboard counts it at the end of T + 1, so the reader count of the read
+generation drops, and ``rd_idle`` rises, one cycle later than with an event
+in the grant cycle: a younger writer of that beat waiting for it (WAR: an
+FMA step writing it, the load path, the divide unit, this pipe's own write
+of an in-place instruction) and the generation's reuse at issue are
+released one cycle later. The pipe's own in-place write is not delayed by
+it (its write request comes 3 cycles after the take at the earliest, and
+``rd_idle`` is visible from T + 2). An event presented in a flush cycle
+belongs to a take of the cycle before; the scoreboard's flush reset takes
+precedence, as for every count. No read event follows a flush cycle (a grant
+in a flush cycle takes nothing).
+
+Flush: the flush clears the step register, except a read request presented
+and not granted in the flush cycle: the port's hold rule (register file
+chapter, Checker) keeps it presented, with its slot, until the VRF grants
+it. Such a request is orphaned: its grant takes no data, reports no read
+event and advances no state, and the next step is decided no earlier than
+that grant (so it is requested in the cycle after it).
+
+The decision cycle is the cost of the cut: a step is granted one cycle after
+the cycle in which it could first have been requested. A dependent
+instruction's first read is decided in the first cycle its source beat is
+written and granted in the next (Latency); a stream of steps loses nothing,
+as above.
 
 Spread and gather network
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -315,8 +374,12 @@ divide unit's: the computation is not trusted.
 Result queue, write and completion
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Completed beats enter the result queue (``RQ_DEPTH = 4`` entries, in
-order). With ``p = par_vd[j]``, the head beat j of VD writes generation
+Completed beats enter the result queue (``RQ_DEPTH = 5`` entries, in
+order). A beat holds its credit from the decision of its pass-launching step
+to the write grant of its queue entry: four cycles for a short operation
+with an immediate grant (decision, grant, stage 1, gather), so five entries
+let a stream of single-read beats (MVVV) decide a step every cycle; with
+four the stream would stall one cycle in five. With ``p = par_vd[j]``, the head beat j of VD writes generation
 ``p + 1`` (modulo 4; the VRF write port and the write event carry its
 parity): it requests the write when generation ``p`` is written and has no
 pending reader (``written[slot][p] && rd_idle[slot][p]``), or when the
@@ -361,9 +424,39 @@ CVT                           6      1 read data, 2 converter input, 3 .. 5
                                      gather, 6 write request and grant
 ============================= ====== ==========================================
 
-The write is visible to reads from the cycle after the grant, so a dependent
-instruction may read a short-operation result beat 4 cycles after the last
-read of its producer's beat, and a convert result 7 cycles after. Results
+The write is visible to reads from the cycle after the grant (the written
+flag, scoreboard chapter), so a dependent instruction's read of a
+short-operation result beat is decided 4 cycles after the grant of the last
+read of its producer's beat and granted 5 cycles after, and of a convert
+result decided 7 and granted 8 cycles after (the registered request, Read
+sequencer: one cycle more than a request in the decision cycle).
+
+As seen from issue and from dependents, with the decision cycle charged:
+
+============================= ===================== ==========================
+from                          to                    cycles
+============================= ===================== ==========================
+uop pushed into an empty      grant of its first    2 (1 before the
+queue of an idle pipe         read                  registered request)
+(cycle 0)
+grant of a short operation's  grant of a dependent  5 (4 before)
+last read of a beat           misc read of the beat
+grant of a convert's last     grant of a dependent  8 (7 before)
+read of a beat                misc read of the beat
+grant of the last read        write request (and    3 short, 6 convert
+                              grant, if immediate)  (unchanged)
+grant of the last read        FMA step launch on    3 short, 6 convert
+                              the forwarded beat    (unchanged)
+read grant of a counted read  read event at the     1 (0 before): the reader
+                              scoreboard            count and ``rd_idle``
+                                                    follow one cycle later
+============================= ===================== ==========================
+
+A dependent divide instruction reads the result through the VRF with its
+own registered request (divide chapter, Sequencing). The FMA pipes and the
+LSU's store-data reader are unaffected: they take the beat from the
+forwarding bus, and an FMA read of it through the VRF uses an FMA port.
+Results
 are also forwarded to FMA dependents from the cycle they reach the head of
 the result queue (see Forwarding): an FMA step can launch in the cycle the
 beat is at the head (cycle 3 of a short operation, 6 of a convert, the
@@ -558,9 +651,10 @@ Bound checker
 
 ``ogv_misc_chk`` (bound to every ``ogv_misc``): the write request holds its
 slot, generation and data until granted unless a flush intervenes; the read
-request holds its slot until granted unless a flush intervenes; no read,
-read event, write request or completion in a flush cycle or the cycle after
-it; a read event only with a granted counted read; at most one completion
+request holds its slot until granted, also across a flush; no write request
+or completion in a flush cycle; a read event only in the cycle after a
+grant that was not in a flush cycle (hence none in the cycle after a
+flush); at most one completion
 per instruction; the instruction queue is never pushed while full; a write
 is granted after at most ``ogv_pkg::WB_WAIT_BOUND`` refused cycles.
 
@@ -592,11 +686,21 @@ converter's ``res_err_o`` or ``chk_err_o`` or injects into a convert block:
 a residue error of a correct conversion would show at the top level as an
 unexpected MCHECK response. The suite has no test of the convert checks or
 their injection yet (README known issues). ``top::TestPerfMiscLatency`` (main configuration)
-measures dependent chains alternating two registers at 4 cycles per link
-for MVVV and SGNJX and 7 for CVT FP32 to FP32 and to an integer, the
-figures above; in place (destination = source) also 4, 4 and 7 on the
-four-generation scoreboard (``python dv/tests/top/run.py --config 0 --tests
-test_perf_misc_latency``).
+measures dependent chains alternating two registers, on the RTL of commit
+9f341db (registered request): 5 cycles per link for MVVV and SGNJX and 8 for
+CVT FP32 to FP32 and to an integer, the figures above (before the
+registered request: 4 and 7); in place (destination = source) also 5, 5 and
+8; single instructions, command beat to response: MVVV 11, SGNJX 12, CVT 14
+cycles (``python dv/tests/top/run.py --config 0 --tests
+test_perf_misc_latency``; the safety-monitor configuration prints the same
+link figures). On that RTL the top-level tests whose names mention div,
+misc, cvt or mcheck (24, with ``test_perf_div_latency``,
+``test_random_mix_div_misc`` and ``test_wb_wait_div_misc``) passed in both
+configurations (seeds 11 and 12, ``python dv/tests/top/run.py --config 0|1
+--tests ...``), and so did the divide lane bench, the converter-core bench
+(``dv/tests/misc_cvt``) and the register file bench in the main
+configuration (``python dv/tests/vrf/run.py 0``; the safety-monitor
+configuration of that bench was not run).
 
 The unit's synthesis figures are in Timing.
 
@@ -608,39 +712,115 @@ lanes), through the flat-port wrapper ``syn/wrap/ogv_misc_syn.sv``, at the
 slow corner, post-synthesis (no placement or wires), at 400 MHz with the
 project's SDC (20% of the period of I/O delay on every port).
 
+- RTL of commit 9f341db (registered shared-port request and read event,
+  five result-queue entries): ``TMPDIR=/tmp nice -n 10 env NUM_CORES=1 bash
+  syn/run_synth.sh edge ogv_misc_syn``: the run was started on this RTL
+  and stopped unfinished after 75 minutes, still in ABC's technology
+  mapping on the loaded machine, when this change was handed over: no
+  figure on this RTL, so the 250 ps margin of the architecture chapter is
+  not shown met for it.
 - RTL of commit 8c37353 (the four-generation scoreboard, the converters'
-  residue checks): ``TMPDIR=/tmp nice -n 10 env NUM_CORES=1 bash
-  syn/run_synth.sh edge ogv_misc_syn``: 109,077 cells, 13,150.0 um2, setup
-  WS +339.6 ps, TNS 0, hold WS +46.8 ps. The unit met 400 MHz on its first
-  run; no RTL was changed for timing. Worst path: from a register that is
-  unnamed in the netlist (38 cells) to the shared-port read request
-  ``rd_req_o`` (1,660.4 ps arrival against 2,000.0 ps required); by the
-  RTL, the request depends on the head instruction's step decode (slot and
-  generation of the step, the written-flag select of the RAW check, the
-  launch conditions), which the netlist's names do not show. Worst
-  register endpoints: the accumulated trap element ``acc_idx_q``
-  (+618.9 ps) and the result queue's entries (+619.4 ps and up). Worst path
-  from an input port: ``sb_wr_ok_i`` through the write check to
-  ``wr_req_o`` (+974.5 ps); into a register: the sequencer's orphan bit
-  (+1,485.3 ps); from the read grant ``rd_gnt_i``: the instruction queue's
-  count (+1,666.8 ps).
-- RTL of commit 7d6d804 (before the four-generation scoreboard, with the
-  converters' residue checks): ``nice -n 10 env NUM_CORES=2 bash
-  syn/run_synth.sh edge ogv_misc_syn``: 104,700 cells, setup WS +380.0 ps
-  (the same path to ``rd_req_o``), TNS 0, hold WS +46.9 ps; worst
-  register-to-register paths into the result queue's entries (+525.4 ps).
-  Without the checks (the revision before them) the unit had 69,135 cells
+  residue checks, the request combinational from the step decode): 109,077
+  cells, 13,150.0 um2, setup WS +339.6 ps, TNS 0, hold WS +46.8 ps. Worst
+  path: to the shared-port read request ``rd_req_o`` (1,660.4 ps arrival
+  against 2,000.0 ps required), through the head instruction's step decode
+  (slot and generation of the step, the written-flag select of the RAW
+  check, the launch conditions); from the read grant ``rd_gnt_i`` 325.5 ps
+  to the instruction queue's count and 63.6 ps to the read event
+  ``sb_evt_valid_o``, which the scoreboard counted in that cycle. That
+  request, the register file's arbitration and the grant's use formed one
+  path across three units in one cycle; the registered request removes it.
+- RTL of commit 7d6d804 (before the four-generation scoreboard):
+  ``nice -n 10 env NUM_CORES=2 bash syn/run_synth.sh edge ogv_misc_syn``:
+  104,700 cells, setup WS +380.0 ps, TNS 0, hold WS +46.9 ps. Without the
+  converters' checks (the revision before them) the unit had 69,135 cells
   and +490.9 ps.
 
-Paths left: none fails. The tightest is the read request, which leaves the
-unit at 1,660.4 ps, two thirds of the period. The register file's shared
-port grants in the request cycle (register file chapter), and the unit uses
-the grant in the same cycle: up to 325.5 ps from ``rd_gnt_i`` to its
-registers (the instruction queue's count) and 63.6 ps to the read event
-``sb_evt_valid_o``, which the scoreboard counts in that cycle. In the
-whole design the request, the bank's arbitration and the grant's use form
-one path across units that the unit run splits at the SDC's 20% budgets:
-by these figures about 500 ps are left for the register file's slot decode
-and arbitration before placement, and less for the scoreboard's use of the
-read event. The unit has not been timed inside the whole design on this
-RTL.
+Paths left: not known on this RTL (above). By the RTL, the read request no
+longer depends on the step decode in its own cycle (it leaves the step
+register), and the decode, the RAW check and the launch conditions now end
+in the step register and the sequencer state, whose paths start at the
+same registers as the old request path and have the cycle to themselves
+(no output delay); the grant's use is the enable of those registers.
+
+Timing budget
+~~~~~~~~~~~~~
+
+Outputs of ``ogv_misc`` (ports as named at the unit's flat-port netlist
+boundary) by the RTL; their latest arrivals on this RTL are not measured (the
+run did not finish):
+
+=============================== =============================================
+output                          timing
+=============================== =============================================
+``uop_i.ready``                 the instruction queue's count (a flop)
+                                compared with its depth
+``rd.req``                      the step register's valid and read bits (two
+                                flops, one gate)
+``rd.slot``                     driven from a flop (the step register)
+``sb.evt_valid``,               driven from a flop (the read-event register,
+``sb.evt_slot``,                loaded the cycle before)
+``sb.evt_par``
+``wr.req``                      feed-through (below): the head beat's
+                                write-time check on the scoreboard view and
+                                the flush
+``wr.slot``, ``wr.par``,        the result queue's head entry (flops behind
+``wr.tag``, ``wr.wdata``        the read pointer's multiplexer)
+``wr.lane_we``                  constant (all lanes)
+``fwd_pend_o``                  feed-through of ``ctl.flush`` (below); else
+                                the result queue's state
+``fwd_pend_slot_o``,            the result queue's head entry
+``fwd_pend_par_o``
+``fwd.valid``                   feed-through of ``ctl.flush`` (below); else a
+                                flop
+``fwd.slot``, ``fwd.par``,      driven from a flop (``fwd.lane_we``: constant)
+``fwd.data``, ``fwd.lane_we``
+``cpl.valid``                   feed-through of ``ctl.flush`` (below); else a
+                                flop
+``cpl.cpl``                     driven from a flop
+``res_fault[*].valid``          driven from a flop (the converter checkers'
+                                report registers)
+``res_fault[*].info``           constants per port
+=============================== =============================================
+
+Feed-throughs, by the RTL (every combinational path from an input port to
+an output port; not yet measured on a netlist of this RTL):
+
+.. feed-throughs: ogv_misc
+
+============ =============== ====== =========================================
+input        output          budget reason
+============ =============== ====== =========================================
+sb.written   wr.req          800    write-time WAW/WAR check of the result
+                                    queue's head beat: generation p written
+                                    and without reader, or this writer
+                                    passed (wr_ok of p + 1), as the load path
+                                    and the divide unit
+sb.rd_idle   wr.req          800    the same check
+sb.wr_ok     wr.req          800    the same check
+ctl.flush    wr.req          200    no write request in a flush cycle
+ctl.flush    fwd_pend_o      200    no pending forwarded beat in a flush
+                                    cycle (the FMA sequencers' RAW rule)
+ctl.flush    fwd.valid       200    no forwarded beat in a flush cycle
+ctl.flush    cpl.valid       200    no completion report in a flush cycle
+============ =============== ====== =========================================
+
+The shared read port has no feed-through in this unit: ``rd.req`` and
+``rd.slot`` leave from the step register, ``rd.gnt`` and the scoreboard
+view go into registers only, and ``sb.evt_*`` leave from the read-event
+register.
+
+The write request is not cut: ``wr.req`` is the head beat's write-time
+WAW/WAR check on the scoreboard view (``sb.written``, ``sb.rd_idle``,
+``sb.wr_ok``, flops of the issue unit), and the writeback network grants it
+in the same cycle (writeback chapter: its grant is combinational from the
+requests), which the unit uses for the result queue's pop. A path from the
+issue unit's scoreboard through this unit's write check and the writeback
+network's arbitration back into this unit therefore passes two listed
+feed-throughs (this unit's and the writeback network's), which the rule of
+the architecture chapter (Timing between units) does not allow; so does the
+flush gate of ``wr.req`` (``ctl.flush`` from the commit unit) through the
+same arbitration. Cutting it needs the write check registered a cycle ahead
+of the head beat (with a look-ahead to the next head, so that a stream of
+writes is not halved); it is not part of this change (README known issues
+to be added by the integration).

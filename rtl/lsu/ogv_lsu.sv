@@ -110,11 +110,14 @@ module ogv_lsu #(
   logic [$clog2(ogv_pkg::axi_strb_w(CFG))-1:0] lb_eoff;
   logic lb_ovr;
   logic [ogv_pkg::axi_data_w(CFG)+1:0] lb_ovr_data;
-  logic ix_rd_req;
-  ogv_pkg::slot_t ix_rd_slot;
+  logic ix_rd_nreq;
+  ogv_pkg::slot_t ix_rd_nslot;
   logic ix_rd_gnt;
-  logic mg_rd_req;
-  ogv_pkg::slot_t mg_rd_slot;
+  logic ix_take;
+  ogv_pkg::slot_t ix_take_slot;
+  ogv_pkg::gen_t ix_take_par;
+  logic mg_rd_nreq;
+  ogv_pkg::slot_t mg_rd_nslot;
   logic mg_rd_gnt;
 
   ogv_lsu_ld_ctl #(
@@ -208,8 +211,8 @@ module ogv_lsu #(
       .sb_written_i    (sb_ld.written),
       .sb_rd_idle_i    (sb_ld.rd_idle),
       .sb_wr_ok_i      (sb_ld.wr_ok),
-      .rd_req_o        (mg_rd_req),
-      .rd_slot_o       (mg_rd_slot),
+      .rd_nreq_o       (mg_rd_nreq),
+      .rd_nslot_o      (mg_rd_nslot),
       .rd_gnt_i        (mg_rd_gnt),
       .rd_rdata_i      (ld_rd.rdata),
       .rd_ue_i         (ld_rd.ue),
@@ -228,8 +231,8 @@ module ogv_lsu #(
   );
 
   // Index reader of indexed loads. Its reads are counted by the scoreboard
-  // (sb_ld events); the old-value read of the write stage is part of the
-  // write and is not reported.
+  // (sb_ld events, registered below); the old-value read of the write stage
+  // is part of the write and is not reported.
   ogv_lsu_idx #(
       .CFG (CFG),
       .NENT(NLS)
@@ -242,11 +245,11 @@ module ogv_lsu #(
       .cur_idx_o   (ix_cur),
       .cur_desc_i  (ix_desc),
       .sb_written_i(sb_ld.written),
-      .evt_valid_o (sb_ld.evt_valid),
-      .evt_slot_o  (sb_ld.evt_slot),
-      .evt_par_o   (sb_ld.evt_par),
-      .rd_req_o    (ix_rd_req),
-      .rd_slot_o   (ix_rd_slot),
+      .take_o      (ix_take),
+      .take_slot_o (ix_take_slot),
+      .take_par_o  (ix_take_par),
+      .rd_nreq_o   (ix_rd_nreq),
+      .rd_nslot_o  (ix_rd_nslot),
       .rd_gnt_i    (ix_rd_gnt),
       .rd_rdata_i  (ld_rd.rdata),
       .rd_ue_i     (ld_rd.ue),
@@ -256,21 +259,44 @@ module ogv_lsu #(
       .ue_o        (ix_ue)
   );
 
+  // Read event of the index reader, registered: the cycle after the grant.
+  // A grant never comes in a flush cycle (ogv_lsu_rd_share).
+  logic           ld_evt_q;
+  ogv_pkg::slot_t ld_evt_slot_q;
+  ogv_pkg::gen_t  ld_evt_par_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) ld_evt_q <= 1'b0;
+    else ld_evt_q <= ix_take && !ctl.flush;
+  end
+
+  always_ff @(posedge clk) begin
+    if (ix_take) begin
+      ld_evt_slot_q <= ix_take_slot;
+      ld_evt_par_q  <= ix_take_par;
+    end
+  end
+
+  assign sb_ld.evt_valid = ld_evt_q;
+  assign sb_ld.evt_slot  = ld_evt_slot_q;
+  assign sb_ld.evt_par   = ld_evt_par_q;
+
   // The load's shared VRF read port serves the write stage's old-value read
-  // and the index reader; they alternate when both request.
+  // and the index reader; the port request is a register of
+  // ogv_lsu_rd_share, loaded from their offers (alternating when both offer).
   ogv_lsu_rd_share u_ld_rd_share (
-      .clk      (clk),
-      .rst_ni   (rst_ni),
-      .flush_i  (ctl.flush),
-      .c0_req_i (mg_rd_req),
-      .c0_slot_i(mg_rd_slot),
-      .c0_gnt_o (mg_rd_gnt),
-      .c1_req_i (ix_rd_req),
-      .c1_slot_i(ix_rd_slot),
-      .c1_gnt_o (ix_rd_gnt),
-      .rd_req_o (ld_rd.req),
-      .rd_slot_o(ld_rd.slot),
-      .rd_gnt_i (ld_rd.gnt)
+      .clk       (clk),
+      .rst_ni    (rst_ni),
+      .flush_i   (ctl.flush),
+      .c0_nreq_i (mg_rd_nreq),
+      .c0_nslot_i(mg_rd_nslot),
+      .c0_gnt_o  (mg_rd_gnt),
+      .c1_nreq_i (ix_rd_nreq),
+      .c1_nslot_i(ix_rd_nslot),
+      .c1_gnt_o  (ix_rd_gnt),
+      .rd_req_o  (ld_rd.req),
+      .rd_slot_o (ld_rd.slot),
+      .rd_gnt_i  (ld_rd.gnt)
   );
 
   // ---------------------------------------------------------------------------

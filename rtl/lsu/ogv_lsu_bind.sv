@@ -1,7 +1,7 @@
 // ogv_lsu_bind: binds the load-store unit checkers (simulation only).
 // Function : attaches ogv_lsu_ld_chk, ogv_lsu_st_chk, ogv_lsu_buf_chk,
 //            ogv_lsu_carry_chk, ogv_lsu_fwd_chk and ogv_lsu_port_chk to the LSU
-//            sub-units (the index reader's read port included).
+//            sub-units (the shared read ports' registers and the load write).
 // Latency  : none.
 // Handshake: none.
 bind ogv_lsu_ld_ctl ogv_lsu_ld_chk #(
@@ -93,6 +93,7 @@ bind ogv_lsu_st_ctl ogv_lsu_fwd_chk #(
     .rd_par     (rd_par),
     .rd_wr      (rd_wr),
     .space      (space),
+    .rd_want    (rd_want),
     .fw_take    (fw_take),
     .vrf_take   (vrf_take),
     .ix_evt     (ix_evt),
@@ -104,34 +105,14 @@ bind ogv_lsu_st_ctl ogv_lsu_fwd_chk #(
     .evt_par_o  (evt_par_o)
 );
 
-bind ogv_lsu_st_ctl ogv_lsu_port_chk #(
+// The shared read ports' requests are registers of ogv_lsu_rd_share: held
+// with their slot until granted, also across a flush (flush input tied low).
+bind ogv_lsu_rd_share ogv_lsu_port_chk #(
     .PW($bits(ogv_pkg::slot_t))
-) u_st_rd_chk (
+) u_rd_port_chk (
     .clk    (clk),
     .rst_ni (rst_ni),
-    .flush_i(flush_i),
-    .req    (rd_req_o),
-    .gnt    (rd_gnt_i),
-    .payload(rd_slot_o)
-);
-
-bind ogv_lsu_idx ogv_lsu_port_chk #(
-    .PW($bits(ogv_pkg::slot_t))
-) u_ix_rd_chk (
-    .clk    (clk),
-    .rst_ni (rst_ni),
-    .flush_i(flush_i),
-    .req    (rd_req_o),
-    .gnt    (rd_gnt_i),
-    .payload(rd_slot_o)
-);
-
-bind ogv_lsu_ld_data ogv_lsu_port_chk #(
-    .PW($bits(ogv_pkg::slot_t))
-) u_ld_rd_chk (
-    .clk    (clk),
-    .rst_ni (rst_ni),
-    .flush_i(flush_i),
+    .flush_i(1'b0),
     .req    (rd_req_o),
     .gnt    (rd_gnt_i),
     .payload(rd_slot_o)

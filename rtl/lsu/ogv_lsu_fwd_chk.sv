@@ -3,10 +3,12 @@
 //            when exactly one bus carries its slot and generation parity (the
 //            match recomputed here from the bus inputs), the beat is not
 //            written, the store buffer has room and the cycle is not a flush
-//            cycle; a bus take, a VRF data grant and an index grant are
-//            mutually exclusive; every taken beat pulses one read event with
-//            its slot and generation, and no event is pulsed without a take;
-//            the store buffer is written in the next cycle with the bus data.
+//            cycle; a VRF data grant (the registered request) names a written
+//            beat with room; a bus take, a VRF data grant and an index grant
+//            are mutually exclusive; every taken beat pulses one read event
+//            with its slot and generation in the next cycle (registered), and
+//            no event is pulsed without a take in the cycle before; the store
+//            buffer is written in the next cycle with the bus data.
 // Latency  : none (checker).
 // Handshake: none.
 module ogv_lsu_fwd_chk #(
@@ -27,6 +29,7 @@ module ogv_lsu_fwd_chk #(
     input ogv_pkg::gen_t                    rd_par,
     input logic                             rd_wr,
     input logic                             space,
+    input logic                             rd_want,
     input logic                             fw_take,
     input logic                             vrf_take,
     input logic                             ix_evt,
@@ -65,19 +68,28 @@ module ogv_lsu_fwd_chk #(
   assert property (@(posedge clk) disable iff (!rst_ni) fw_take |-> !rd_wr && space && !flush_i)
   else $error("store data taken from a bus for a written beat, without room or in a flush");
 
+  a_vrf_written :
+  assert property (@(posedge clk) disable iff (!rst_ni) vrf_take |-> rd_want && rd_wr)
+  else $error("store data granted from the VRF for a beat not written or without room");
+
   a_fwd_excl :
   assert property (@(posedge clk) disable iff (!rst_ni) $onehot0({fw_take, vrf_take, ix_evt}))
   else $error("bus take, VRF data grant and index grant in one cycle");
 
   a_fwd_evt :
   assert property (@(posedge clk) disable iff (!rst_ni)
-      fw_take || vrf_take |-> evt_valid_o && evt_slot_o == dt_slot && evt_par_o == rd_par)
-  else $error("taken store-data beat without its read event");
+      fw_take || vrf_take |=> evt_valid_o && evt_slot_o == $past(
+      dt_slot
+  ) && evt_par_o == $past(
+      rd_par
+  ))
+  else $error("taken store-data beat without its read event in the next cycle");
 
   a_evt_take :
-  assert property (@(posedge clk) disable iff (!rst_ni)
-      evt_valid_o |-> fw_take || vrf_take || ix_evt)
-  else $error("store read event without a taken beat");
+  assert property (@(posedge clk) disable iff (!rst_ni) evt_valid_o |-> $past(
+      fw_take || vrf_take || ix_evt
+  ))
+  else $error("store read event without a taken beat in the cycle before");
 
   a_fwd_data :
   assert property (@(posedge clk) disable iff (!rst_ni)

@@ -1,16 +1,19 @@
 // ogv_lsu_idx: index reader of the load-store unit (indexed loads).
 // Function : takes indexed accesses in program order, reads the index group
 //            VS2 beat by beat through a shared VRF read port when the beat's
-//            generation is written (chaining), reports each granted read to
-//            the scoreboard, keeps up to IXB_DEPTH index beats and emits the
-//            element addresses base + VS2[i] in element order. An
-//            uncorrectable error in an index beat is flagged per entry.
-// Latency  : read request in the cycle the beat is written and the buffer has
-//            room; beat one cycle after the grant; first element address one
+//            generation is written (chaining), reports each granted read (its
+//            take) to the user, which registers the scoreboard event, keeps up
+//            to IXB_DEPTH index beats and emits the element addresses
+//            base + VS2[i] in element order. An uncorrectable error in an
+//            index beat is flagged per entry.
+// Latency  : the read is offered (rd_nreq_o) in the cycle the beat is seen
+//            written with buffer room, for the port register of the next
+//            cycle; beat one cycle after the grant; first element address one
 //            cycle later (registered); one element address per cycle.
 // Handshake: in_push_i with the entry index (descriptor read back through
-//            cur_desc_i); rd_req_o held with a stable payload until rd_gnt_i
-//            (a flush withdraws it); ea_valid_o/ea_pop_i.
+//            cur_desc_i); rd_nreq_o/rd_nslot_o offered every cycle from the
+//            state after this cycle's grant, rd_gnt_i the grant of the loaded
+//            request (ogv_lsu_rd_share); take_o valid-only; ea_valid_o/ea_pop_i.
 module ogv_lsu_idx #(
     parameter  ogv_pkg::cfg_t CFG  = ogv_pkg::CFG_EDGE,
     parameter  int unsigned   NENT = 8,
@@ -28,14 +31,15 @@ module ogv_lsu_idx #(
     input  logic                   [                 IW-1:0]                    in_idx_i,
     output logic                   [                 IW-1:0]                    cur_idx_o,
     input  ogv_lsu_pkg::acc_desc_t                                              cur_desc_i,
-    // scoreboard: generation written, read events
+    // scoreboard: generation written; the granted read (registered by the
+    // user into its read event)
     input  logic                   [                 NS-1:0][ogv_pkg::NGEN-1:0] sb_written_i,
-    output logic                                                                evt_valid_o,
-    output ogv_pkg::slot_t                                                      evt_slot_o,
-    output ogv_pkg::gen_t                                                       evt_par_o,
-    // shared VRF read port
-    output logic                                                                rd_req_o,
-    output ogv_pkg::slot_t                                                      rd_slot_o,
+    output logic                                                                take_o,
+    output ogv_pkg::slot_t                                                      take_slot_o,
+    output ogv_pkg::gen_t                                                       take_par_o,
+    // shared VRF read port (through ogv_lsu_rd_share)
+    output logic                                                                rd_nreq_o,
+    output ogv_pkg::slot_t                                                      rd_nslot_o,
     input  logic                                                                rd_gnt_i,
     input  logic                   [                 BW-1:0]                    rd_rdata_i,
     input  logic                   [                 NL-1:0]                    rd_ue_i,
@@ -88,31 +92,52 @@ module ogv_lsu_idx #(
 
   // ---------------------------------------------------------------------------
   // Beat reads: in order, each when its generation is written and the
-  // buffer has room for it (beats already buffered plus the one arriving)
+  // buffer has room for it (beats already buffered plus the one arriving).
+  // The request for the port register of the next cycle is decided here from
+  // the reader's state after this cycle's grant: the beat after a granted
+  // one, else the same beat. A written flag seen now still holds in the next
+  // cycle (its generation's number is reused only after this read's event),
+  // and the room only grows while no read is granted.
   // ---------------------------------------------------------------------------
   logic           [   BCNT_W-1:0] rj_q;  // next index beat to read
+  logic           [   BCNT_W-1:0] rj_nb;
   logic                           pend_q;  // read granted last cycle
   logic           [IXB_CNT_W-1:0] b_cnt;
+  logic           [  IXB_CNT_W:0] b_cnt_n;  // beats buffered in the next cycle
   ogv_pkg::slot_t                 r_slot;
   ogv_pkg::gen_t                  r_par;
-  logic                           r_room;
+  ogv_pkg::slot_t                 nb_slot;
+  ogv_pkg::gen_t                  nb_par;
+  logic                           cur_ok;
+  logic                           nb_ok;
+  logic                           room_n;
+  logic                           take;
+  logic                           b_pop;
 
-  assign r_slot = ogv_pkg::slot_t'(cd.vs2) * ogv_pkg::slot_t'(BPR) + ogv_pkg::slot_t'(rj_q);
-  assign r_par = cd.par_vs2[rj_q[GBEAT_W-1:0]];
-  assign r_room = ((IXB_CNT_W + 1)'(b_cnt) + (IXB_CNT_W + 1)'(pend_q)) <
-                  (IXB_CNT_W + 1)'(IXB_DEPTH);
-  assign rd_req_o = !q_empty && (rj_q < cd.beats) && sb_written_i[r_slot][r_par] && r_room &&
-                    !flush_i;
-  assign rd_slot_o = r_slot;
-  assign evt_valid_o = rd_req_o && rd_gnt_i;
-  assign evt_slot_o = r_slot;
-  assign evt_par_o = r_par;
+  assign take        = rd_gnt_i;
+  assign rj_nb       = rj_q + 1'b1;
+  assign r_slot      = ogv_pkg::slot_t'(cd.vs2) * ogv_pkg::slot_t'(BPR) + ogv_pkg::slot_t'(rj_q);
+  assign r_par       = cd.par_vs2[rj_q[GBEAT_W-1:0]];
+  assign nb_slot     = r_slot + 1'b1;
+  assign nb_par      = cd.par_vs2[rj_nb[GBEAT_W-1:0]];
+  assign b_cnt_n     = (IXB_CNT_W + 1)'(b_cnt) + (IXB_CNT_W + 1)'(pend_q) - (IXB_CNT_W + 1)'(b_pop);
+  assign room_n      = (b_cnt_n + (IXB_CNT_W + 1)'(take)) < (IXB_CNT_W + 1)'(IXB_DEPTH);
+  assign cur_ok      = (rj_q < cd.beats) && sb_written_i[r_slot][r_par];
+  assign nb_ok       = (rj_nb < cd.beats) && sb_written_i[nb_slot][nb_par];
+  // The head access leaves (q_pop) only after its last beat was read, so a
+  // pop and a grant never meet; after a pop the next head's request is
+  // decided in the next cycle.
+  assign rd_nreq_o   = !q_empty && !q_pop && room_n && (take ? nb_ok : cur_ok) && !flush_i;
+  assign rd_nslot_o  = take ? nb_slot : r_slot;
+  assign take_o      = take;
+  assign take_slot_o = r_slot;
+  assign take_par_o  = r_par;
 
   always_ff @(posedge clk) begin
     if (!rst_ni || flush_i) begin
       pend_q <= 1'b0;
     end else begin
-      pend_q <= rd_req_o && rd_gnt_i;
+      pend_q <= take;
     end
   end
 
@@ -120,7 +145,6 @@ module ogv_lsu_idx #(
   // Index-beat buffer
   // ---------------------------------------------------------------------------
   logic          b_empty;
-  logic          b_pop;
   logic          unused_b_full;
   logic [BW-1:0] b_head;
 
@@ -186,7 +210,7 @@ module ogv_lsu_idx #(
       ea_v_q <= 1'b0;
     end else begin
       if (q_pop) rj_q <= '0;
-      else if (rd_req_o && rd_gnt_i) rj_q <= rj_q + 1'b1;
+      else if (take) rj_q <= rj_nb;
       if (e_go) ei_q <= e_last ? '0 : ei_q + 1'b1;
       if (e_go) ea_v_q <= 1'b1;
       else if (ea_pop_i) ea_v_q <= 1'b0;

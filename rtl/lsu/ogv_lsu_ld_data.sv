@@ -11,8 +11,11 @@
 //            in it makes the load MCHECK), write, completion report.
 // Latency  : a landed beat reaches the VRF write request 3 cycles after its R
 //            beat at the earliest; one register beat per cycle.
-// Handshake: ld_rd and ld_wr req held with a stable payload until gnt (a
-//            flush withdraws them); completion valid-only, registered.
+// Handshake: ld_rd: the old-value read is offered (rd_nreq_o) for the port
+//            register of ogv_lsu_rd_share in the cycle the merge is decided and
+//            while it waits, rd_gnt_i the grant of the loaded request; ld_wr
+//            req held with a stable payload until gnt (a flush withdraws it);
+//            completion valid-only, registered.
 module ogv_lsu_ld_data #(
     parameter  ogv_pkg::cfg_t CFG = ogv_pkg::CFG_EDGE,
     localparam int unsigned   NLS = ogv_lsu_pkg::nld_slots(CFG),
@@ -54,9 +57,9 @@ module ogv_lsu_ld_data #(
     input logic [NS-1:0][ogv_pkg::NGEN-1:0] sb_written_i,
     input logic [NS-1:0][ogv_pkg::NGEN-1:0] sb_rd_idle_i,
     input logic [NS-1:0][ogv_pkg::NGEN-1:0] sb_wr_ok_i,
-    // old-value read port (shared VRF port)
-    output logic rd_req_o,
-    output ogv_pkg::slot_t rd_slot_o,
+    // old-value read port (shared VRF port, through ogv_lsu_rd_share)
+    output logic rd_nreq_o,
+    output ogv_pkg::slot_t rd_nslot_o,
     input logic rd_gnt_i,
     input logic [BW-1:0] rd_rdata_i,
     input logic [NL-1:0] rd_ue_i,
@@ -99,7 +102,7 @@ module ogv_lsu_ld_data #(
 
   typedef enum logic [1:0] {
     WS_IDLE,   // write the head beat directly, or start a merge
-    WS_MRD,    // old-value read requested
+    WS_MRD,    // old-value read on the port
     WS_MDATA,  // old value arrives: merge
     WS_MWR     // merged beat written
   } wr_state_e;
@@ -409,7 +412,6 @@ module ogv_lsu_ld_data #(
 
   always_comb begin
     ws_d     = ws_q;
-    rd_req_o = 1'b0;
     wr_req_o = 1'b0;
     fin      = 1'b0;
     case (ws_q)
@@ -428,7 +430,6 @@ module ogv_lsu_ld_data #(
         end
       end
       WS_MRD: begin
-        rd_req_o = 1'b1;
         if (rd_gnt_i) ws_d = WS_MDATA;
       end
       WS_MDATA: ws_d = WS_MWR;
@@ -443,7 +444,6 @@ module ogv_lsu_ld_data #(
     endcase
     if (flush_i) begin
       ws_d     = WS_IDLE;
-      rd_req_o = 1'b0;
       wr_req_o = 1'b0;
       fin      = 1'b0;
     end
@@ -468,8 +468,13 @@ module ogv_lsu_ld_data #(
     end
   end
 
+  // The old-value read is offered for the next cycle whenever the stage will
+  // wait in WS_MRD: from the merge decision on (so the request is on the port
+  // in the first WS_MRD cycle, from the port register) until the grant. The
+  // head beat, and so the slot, stays until the beat is done.
+  assign rd_nreq_o        = (ws_d == WS_MRD);
+  assign rd_nslot_o       = w_slot;
   assign tok_pop          = fin;
-  assign rd_slot_o        = w_slot;
   assign wr_slot_o        = w_slot;
   assign wr_par_o         = !w_par[0];
   assign wr_tag_o         = wd.tag;

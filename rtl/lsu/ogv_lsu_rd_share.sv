@@ -1,25 +1,29 @@
 // ogv_lsu_rd_share: two load-store clients on one shared VRF read port.
-// Function : client 0 and client 1 alternate when both request; a client
-//            selected and not granted keeps the port. A request presented on
-//            the port and not granted stays presented with its slot until
-//            granted, also when a flush withdraws the client's request (the
-//            VRF port rule); such a grant reaches no client, and no client is
-//            granted before it.
-// Latency  : combinational request and grant; read data return to the
-//            granted client the cycle after its grant (the clients register).
-// Handshake: client req held with a stable slot until its gnt unless a flush
-//            withdraws it; port req held with a stable slot until gnt.
+// Function : the port request (req, slot) is a register of this module. Each
+//            client offers its request for the next cycle (decided from its
+//            state after this cycle's grant); when the port register is free
+//            (empty, or granted this cycle) it loads one offer, the clients
+//            alternating when both offer. A loaded request is held with its
+//            slot until granted, also when a flush withdraws the client's work
+//            (the VRF port rule); that grant reaches no client.
+// Latency  : the request is on the port the cycle after its offer; the grant
+//            of the port is passed to the owning client in the same cycle; read
+//            data return the cycle after the grant (the clients register).
+// Handshake: client offers are re-made every cycle (an offer not loaded is
+//            not remembered); c*_gnt_o pulses in the cycle the client's loaded
+//            request is granted, never in a flush cycle. Port req held with a
+//            stable slot until gnt.
 module ogv_lsu_rd_share (
     // clock and reset
     input  logic           clk,
     input  logic           rst_ni,
     input  logic           flush_i,
-    // clients
-    input  logic           c0_req_i,
-    input  ogv_pkg::slot_t c0_slot_i,
+    // clients: request offered for the next cycle, grant of the loaded one
+    input  logic           c0_nreq_i,
+    input  ogv_pkg::slot_t c0_nslot_i,
     output logic           c0_gnt_o,
-    input  logic           c1_req_i,
-    input  ogv_pkg::slot_t c1_slot_i,
+    input  logic           c1_nreq_i,
+    input  ogv_pkg::slot_t c1_nslot_i,
     output logic           c1_gnt_o,
     // shared VRF read port
     output logic           rd_req_o,
@@ -27,52 +31,50 @@ module ogv_lsu_rd_share (
     input  logic           rd_gnt_i
 );
 
-  logic           hold0_q;  // client 0 selected and not granted
-  logic           hold1_q;
-  logic           pri1_q;  // client 1 goes first when both request
+  logic           req_q;  // the port request
+  ogv_pkg::slot_t slot_q;
+  logic           own1_q;  // the request is client 1's
+  logic           orph_q;  // the request belongs to flushed work
+  logic           pri1_q;  // client 1 is loaded first when both offer
+  logic           free;  // the port register takes an offer at this edge
   logic           sel1;
-  logic           cl_req;
-  ogv_pkg::slot_t cl_slot;
-  logic           wait_q;  // the port request of the last cycle was not granted
-  ogv_pkg::slot_t wait_slot_q;
-  logic           orph_q;  // the waiting request belongs to flushed work
-  logic           orph;
+  logic           load;
+  logic           own_gnt;
 
-  assign sel1      = hold1_q || (!hold0_q && c1_req_i && (!c0_req_i || pri1_q));
-  assign cl_req    = sel1 ? c1_req_i : c0_req_i;
-  assign cl_slot   = sel1 ? c1_slot_i : c0_slot_i;
-
-  // A waiting request withdrawn by a flush stays on the port until granted.
-  assign orph      = wait_q && (orph_q || flush_i);
-  assign rd_req_o  = orph || cl_req;
-  assign rd_slot_o = orph ? wait_slot_q : cl_slot;
-  assign c0_gnt_o  = !orph && !sel1 && rd_gnt_i;
-  assign c1_gnt_o  = !orph && sel1 && rd_gnt_i;
+  assign free     = !req_q || rd_gnt_i;
+  assign sel1     = c1_nreq_i && (!c0_nreq_i || pri1_q);
+  assign load     = free && (c0_nreq_i || c1_nreq_i) && !flush_i;
+  // A grant reaches the owning client only outside a flush cycle and for a
+  // request of live work.
+  assign own_gnt  = req_q && rd_gnt_i && !orph_q && !flush_i;
+  assign c0_gnt_o = own_gnt && !own1_q;
+  assign c1_gnt_o = own_gnt && own1_q;
 
   always_ff @(posedge clk) begin
     if (!rst_ni) begin
-      wait_q <= 1'b0;
+      req_q  <= 1'b0;
+      own1_q <= 1'b0;
       orph_q <= 1'b0;
+      pri1_q <= 1'b0;
     end else begin
-      wait_q <= rd_req_o && !rd_gnt_i;
-      orph_q <= orph && !rd_gnt_i;
+      if (free) begin
+        req_q  <= load;
+        orph_q <= 1'b0;
+        if (load) own1_q <= sel1;
+      end else if (flush_i) begin
+        // a waiting request stays on the port until granted
+        orph_q <= 1'b1;
+      end
+      if (flush_i) pri1_q <= 1'b0;
+      else if (load) pri1_q <= !sel1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (rd_req_o) wait_slot_q <= rd_slot_o;
+    if (load) slot_q <= sel1 ? c1_nslot_i : c0_nslot_i;
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_ni || flush_i) begin
-      hold0_q <= 1'b0;
-      hold1_q <= 1'b0;
-      pri1_q  <= 1'b0;
-    end else begin
-      hold0_q <= !sel1 && c0_req_i && !c0_gnt_o;
-      hold1_q <= sel1 && c1_req_i && !c1_gnt_o;
-      if (c0_gnt_o || c1_gnt_o) pri1_q <= !sel1;
-    end
-  end
+  assign rd_req_o  = req_q;
+  assign rd_slot_o = slot_q;
 
 endmodule

@@ -6,18 +6,20 @@
 //            element, MPU write permission per element), store-data reader
 //            (one register beat per cycle, from the VRF once the scoreboard
 //            says it is written, or from a result bus that carries it before,
-//            ogv_lsu_st_fwd; a read event per beat), index reader of indexed stores
-//            (ogv_lsu_idx, sharing the read port), store buffer (stb_depth
+//            ogv_lsu_st_fwd), index reader of indexed stores (ogv_lsu_idx,
+//            sharing the registered port request), one registered read event
+//            per taken beat, store buffer (stb_depth
 //            beats) and element-address buffer (ogv_ram_1wnr, circular),
 //            completion in program order (data in and scan done: OK, TRAP,
 //            MCHECK on an uncorrectable data or index word), byte ranges of
 //            held stores for load ordering.
-// Latency  : store data enter the buffer the cycle after the VRF grant or the
-//            bus take;
-//            the completion is reported two cycles after the last beat enters
-//            or the scan ends, whichever is later.
-// Handshake: uop valid/ready; st_rd req held with its slot until gnt (a flush
-//            withdraws it); read events and completions valid-only.
+// Latency  : a VRF read is requested (from a register) the cycle after the
+//            beat is seen written; store data enter the buffer the cycle after
+//            the VRF grant or the bus take, and the read event (registered)
+//            comes in that cycle; the completion is reported two cycles after
+//            the last beat enters or the scan ends, whichever is later.
+// Handshake: uop valid/ready; st_rd req and slot from a register, held until
+//            gnt; read events and completions valid-only.
 module ogv_lsu_st_ctl #(
     parameter  ogv_pkg::cfg_t CFG = ogv_pkg::CFG_EDGE,
     localparam int unsigned   NST = ogv_lsu_pkg::nst_entries(CFG),
@@ -214,10 +216,10 @@ module ogv_lsu_st_ctl #(
   logic           [ogv_pkg::AXI_ADDR_W-1:0] ix_ea;
   logic                                     ix_pop;
   logic           [                NTW-1:0] ix_cur;
-  logic                                     ix_req;
-  ogv_pkg::slot_t                           ix_slot;
+  logic                                     ix_nreq;
+  ogv_pkg::slot_t                           ix_nslot;
   logic                                     ix_gnt;
-  logic                                     ix_evt;
+  logic                                     ix_evt;  // index beat taken (granted)
   ogv_pkg::slot_t                           ix_evt_slot;
   ogv_pkg::gen_t                            ix_evt_par;
   logic                                     ea_push;
@@ -245,11 +247,11 @@ module ogv_lsu_st_ctl #(
       .cur_idx_o   (ix_cur),
       .cur_desc_i  (desc_q[ix_cur]),
       .sb_written_i(sb_written_i),
-      .evt_valid_o (ix_evt),
-      .evt_slot_o  (ix_evt_slot),
-      .evt_par_o   (ix_evt_par),
-      .rd_req_o    (ix_req),
-      .rd_slot_o   (ix_slot),
+      .take_o      (ix_evt),
+      .take_slot_o (ix_evt_slot),
+      .take_par_o  (ix_evt_par),
+      .rd_nreq_o   (ix_nreq),
+      .rd_nslot_o  (ix_nslot),
       .rd_gnt_i    (ix_gnt),
       .rd_rdata_i  (rd_rdata_i),
       .rd_ue_i     (rd_ue_i),
@@ -341,10 +343,12 @@ module ogv_lsu_st_ctl #(
   // Store-data reader
   // ---------------------------------------------------------------------------
   logic           [   NTW-1:0] rd_e;
+  logic           [   NTW-1:0] ne_e;  // the entry after rd_e
   acc_desc_t                   rdsc;
   logic                        rd_active;
   logic                        rd_imm;
   logic           [BCNT_W-1:0] rj_q;
+  logic           [BCNT_W-1:0] rj_nb;
   ogv_pkg::gen_t               rd_par;
   logic                        rd_last;
   logic           [     SBW:0] res_q;  // store-buffer entries reserved (granted reads)
@@ -352,6 +356,7 @@ module ogv_lsu_st_ctl #(
   logic           [     SBW:0] cwptr_q;  // end of the data of committed stores
   logic           [     SBW:0] cwptr_d;
   logic                        space;
+  logic                        space_n;  // room for the next beat after a take
   logic                        rd_take;
   logic                        imm_cpl;
   logic                        dv_q;  // store data arrives this cycle
@@ -359,11 +364,18 @@ module ogv_lsu_st_ctl #(
   logic                        dv_last_q;
   logic                        d_cpl;
   logic                        ue_now;
-  logic                        dt_req;
   ogv_pkg::slot_t              dt_slot;
+  ogv_pkg::slot_t              nb_slot;
+  ogv_pkg::slot_t              ne_slot;
+  ogv_pkg::gen_t               nb_par;
+  ogv_pkg::gen_t               ne_par;
+  logic                        dt_nreq;
+  ogv_pkg::slot_t              dt_nslot;
   logic                        dt_gnt;
   logic                        rd_want;  // a beat to take and store-buffer room
   logic                        rd_wr;  // the beat is written
+  logic                        nb_ok;  // the next beat of the entry is written
+  logic                        ne_ok;  // the first beat of the next entry is written
   logic                        vrf_take;
   logic                        fw_take;
   logic                        fw_hit;
@@ -373,21 +385,27 @@ module ogv_lsu_st_ctl #(
   logic           [    BW-1:0] sb_wdata;
 
   assign rd_e      = rd_q[NTW-1:0];
+  assign ne_e      = rd_e + 1'b1;
   assign rdsc      = desc_q[rd_e];
   assign rd_active = (rd_q != tail_q) && !flush_i;
   assign rd_imm    = unsup_q[rd_e] || (rdsc.beats == '0);
+  assign rj_nb     = rj_q + 1'b1;
   assign dt_slot   = ogv_pkg::slot_t'(rdsc.vd) * ogv_pkg::slot_t'(BPR) + ogv_pkg::slot_t'(rj_q);
   assign rd_par    = rdsc.par[rj_q[GBEAT_W-1:0]];
   assign rd_last   = (rj_q == rdsc.beats - 1'b1);
   assign space     = (res_q - sb_rptr_i) < STB_CNT;
+  assign space_n   = (res_q + 1'b1 - sb_rptr_i) < STB_CNT;
   assign rd_want   = rd_active && !rd_imm && space;
   assign rd_wr     = sb_written_i[dt_slot][rd_par];
-  assign dt_req    = rd_want && rd_wr;
-  assign vrf_take  = dt_req && dt_gnt;
+  // The VRF read was requested in the cycle before, when the beat was seen
+  // written with room (the registered request of ogv_lsu_rd_share); the
+  // grant is the take.
+  assign vrf_take  = dt_gnt;
   // A beat not yet written is taken from a result bus that carries it. Once
-  // written it is read from the VRF, so a request on st_rd is never
-  // withdrawn. The take is not a port grant: it waits while the index reader
-  // is granted, so sb_st carries one read event per cycle.
+  // written it is read from the VRF, so a registered request on st_rd always
+  // names a written beat and no bus take meets it. The take is not a port
+  // grant: it waits while the index reader is granted, so one read event per
+  // cycle is registered.
   assign fw_take   = rd_want && !rd_wr && prev_ok && fw_hit && !ix_gnt;
   assign rd_take   = vrf_take || fw_take;
   assign d_cpl     = dv_q && dv_last_q;
@@ -416,27 +434,75 @@ module ogv_lsu_st_ctl #(
       .data_o     (fw_data)
   );
 
-  // Read events: one per cycle, a data beat (VRF grant or bus) or an index
-  // beat.
-  assign evt_valid_o = rd_take || ix_evt;
-  assign evt_slot_o  = ix_evt ? ix_evt_slot : dt_slot;
-  assign evt_par_o   = ix_evt ? ix_evt_par : rd_par;
+  // The VRF request of the next cycle, decided one cycle ahead from the
+  // reader's state after this cycle's take: the next beat of the entry, the
+  // first beat of the next entry (one allocated before this cycle), or the
+  // same beat. A written flag seen now still holds in the next cycle (its
+  // generation's number is reused only after this read's event), and the
+  // store-buffer room only grows while no beat is taken.
+  assign nb_slot = dt_slot + 1'b1;
+  assign nb_par = rdsc.par[rj_nb[GBEAT_W-1:0]];
+  assign nb_ok = sb_written_i[nb_slot][nb_par];
+  assign ne_slot = ogv_pkg::slot_t'(desc_q[ne_e].vd) * ogv_pkg::slot_t'(BPR);
+  assign ne_par = desc_q[ne_e].par[0];
+  assign ne_ok   = (rd_q + 1'b1 != tail_q) && !unsup_q[ne_e] && (desc_q[ne_e].beats != '0) &&
+                   sb_written_i[ne_slot][ne_par];
 
-  // The shared port: the data reader and the index reader alternate when
-  // both request (ogv_lsu_rd_share).
+  always_comb begin
+    dt_nreq  = 1'b0;
+    dt_nslot = dt_slot;
+    if (rd_take) begin
+      dt_nreq  = space_n && (rd_last ? ne_ok : nb_ok);
+      dt_nslot = rd_last ? ne_slot : nb_slot;
+    end else if (imm_cpl) begin
+      dt_nreq  = space && ne_ok;
+      dt_nslot = ne_slot;
+    end else begin
+      dt_nreq = rd_want && rd_wr;
+    end
+    if (flush_i) dt_nreq = 1'b0;
+  end
+
+  // Read events, registered: one per cycle, the beat taken in the cycle before
+  // (a data beat from the VRF or a bus, or an index beat). A flush cycle
+  // takes nothing; an event of the cycle before it reaches the scoreboard in
+  // the flush cycle, which clears the counts.
+  logic           evt_q;
+  ogv_pkg::slot_t evt_slot_q;
+  ogv_pkg::gen_t  evt_par_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) evt_q <= 1'b0;
+    else evt_q <= (rd_take || ix_evt) && !flush_i;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rd_take || ix_evt) begin
+      evt_slot_q <= ix_evt ? ix_evt_slot : dt_slot;
+      evt_par_q  <= ix_evt ? ix_evt_par : rd_par;
+    end
+  end
+
+  assign evt_valid_o = evt_q;
+  assign evt_slot_o  = evt_slot_q;
+  assign evt_par_o   = evt_par_q;
+
+  // The shared port: the port request is a register of ogv_lsu_rd_share,
+  // loaded from the data reader's or the index reader's offer (they alternate
+  // when both offer).
   ogv_lsu_rd_share u_rd_share (
-      .clk      (clk),
-      .rst_ni   (rst_ni),
-      .flush_i  (flush_i),
-      .c0_req_i (dt_req),
-      .c0_slot_i(dt_slot),
-      .c0_gnt_o (dt_gnt),
-      .c1_req_i (ix_req),
-      .c1_slot_i(ix_slot),
-      .c1_gnt_o (ix_gnt),
-      .rd_req_o (rd_req_o),
-      .rd_slot_o(rd_slot_o),
-      .rd_gnt_i (rd_gnt_i)
+      .clk       (clk),
+      .rst_ni    (rst_ni),
+      .flush_i   (flush_i),
+      .c0_nreq_i (dt_nreq),
+      .c0_nslot_i(dt_nslot),
+      .c0_gnt_o  (dt_gnt),
+      .c1_nreq_i (ix_nreq),
+      .c1_nslot_i(ix_nslot),
+      .c1_gnt_o  (ix_gnt),
+      .rd_req_o  (rd_req_o),
+      .rd_slot_o (rd_slot_o),
+      .rd_gnt_i  (rd_gnt_i)
   );
 
   assign cwptr_d = commit_hit ? cwptr_q + (SBW + 1)'(desc_q[cm_e].beats) : cwptr_q;
@@ -461,7 +527,7 @@ module ogv_lsu_st_ctl #(
         dv_q <= rd_take;
         if (rd_take) begin
           res_q <= res_q + 1'b1;
-          rj_q  <= rd_last ? '0 : rj_q + 1'b1;
+          rj_q  <= rd_last ? '0 : rj_nb;
           if (rd_last) rd_q <= rd_q + 1'b1;
         end else if (imm_cpl) begin
           rd_q <= rd_q + 1'b1;

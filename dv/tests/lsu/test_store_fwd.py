@@ -1,7 +1,7 @@
 """Load-store unit: store-data forwarding. A store beat that is not written is
 taken from a result bus that carries its slot and generation (FMA early and
 final: the parity; misc: the whole generation), with one read event in the
-bus cycle; copies of the other parity, of another slot or (misc, with more
+cycle after the bus cycle (the event is registered); copies of the other parity, of another slot or (misc, with more
 than two generations) of another generation of the same parity are not
 taken; a forwarded beat has no ECC status; a store that took a forwarded
 beat and is flushed writes nothing."""
@@ -120,12 +120,13 @@ async def test_store_fwd(dut):
         assert st.cpl == (0, 0, 0, 0), f"bus {bus}: store completion {st.cpl}"
         evts = smp.evts[n0:]
         assert len(evts) == bpr, f"bus {bus}: {len(evts)} read events for {bpr} beats"
-        assert evts[j] == c0, f"bus {bus}: read event in cycle {evts[j]}, bus in {c0}"
+        # the take is in the bus cycle, its read event (registered) one cycle later
+        assert evts[j] == c0 + 1, f"bus {bus}: read event in cycle {evts[j]}, bus in {c0}"
         if j == bpr - 1:
             # data in the buffer a cycle after the take, completion two later
             assert smp.cpls[-1] == c0 + 3, (
                 f"bus {bus}: completion in cycle {smp.cpls[-1]}, bus in {c0}")
-        dut._log.info("bus %d beat %d: read event in the bus cycle, completion %d cycles after",
+        dut._log.info("bus %d beat %d: read event a cycle after the bus, completion %d cycles after",
                       bus, j, smp.cpls[-1] - c0)
         # the producer's write of the beat: the VRF gets the forwarded value
         await RisingEdge(dut.clk)

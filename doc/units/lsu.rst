@@ -116,12 +116,25 @@ Index reader
    for the beat (three beats: those buffered and the one in
    flight), then requests the beat through ``ld_rd``, the
    load's shared VRF read port (round-robin among the shared clients of the
-   bank, so a held request is granted within ``NSH`` cycles). Every granted
-   index read pulses ``sb_ld.evt_*`` with its slot and two-bit generation, and the
+   bank, so a held request is granted within ``NSH`` cycles). The request is
+   decided one cycle ahead and leaves the unit from a register (see Shared
+   read ports): a beat seen written in cycle ``t`` is requested on the port
+   in ``t + 1``, and a reader whose beat is granted in ``t`` has its next
+   beat, when written, on the port in ``t + 1``, so the index beats of an
+   access stream at one per granted cycle. Every granted
+   index read pulses ``sb_ld.evt_*`` with its slot and two-bit generation
+   in the cycle after the grant (a register of ``ogv_lsu``), and the
    issue stage counts the index reads of an indexed load (``vs2``, source
    beats), so a younger writer of ``VS2`` waits for them (WAR). The beat
-   arrives the next cycle; the reader then emits one element address per
-   cycle, ``base + VS2[i]``, registered, in element order. The tail merge of
+   arrives the cycle after the grant; the reader then emits one element
+   address per cycle, ``base + VS2[i]``, registered, in element order.
+   Index chaining: an index beat written by its producer in cycle ``W``
+   (visible from ``W + 1``) is granted in ``W + 2`` at the earliest (one
+   cycle more than with a combinational request), its read event is in
+   ``W + 3`` and its first element address is valid in ``W + 5``; the
+   first index beat of an access that reaches the head of the reader's
+   queue in cycle ``t`` is requested on the port in ``t + 2`` at the
+   earliest. The tail merge of
    the write stage shares ``ld_rd`` (``ogv_lsu_rd_share``, see Shared read
    ports). An
    uncorrectable error (``ue``) in a lane word of an index beat makes the
@@ -183,8 +196,10 @@ at 32 bits, element addresses multiples of ``SEW/8``).
 Index reader
    A second ``ogv_lsu_idx`` reads the index groups of indexed stores in
    store-table order through ``st_rd``, the store's shared VRF read port,
-   which it shares with the store-data reader (``ogv_lsu_rd_share``). Its
-   granted reads pulse ``sb_st.evt_*`` like the data reads, and the issue
+   which it shares with the store-data reader (``ogv_lsu_rd_share``), with
+   the request rule and the index chaining of the load's index reader. Its
+   granted reads pulse ``sb_st.evt_*`` in the cycle after the grant, like
+   the data reads (one event register for both), and the issue
    stage counts the index reads of an indexed store (``vs2``, source beats).
 
 Element-address buffer
@@ -225,12 +240,24 @@ Ordering
 Shared read ports
    ``ogv_lsu_rd_share`` puts two clients on one shared VRF read port: the
    tail-merge read and the index reader on ``ld_rd``, the store-data reader
-   and the index reader on ``st_rd``. When both request they alternate; a
-   client selected and not granted keeps the port. A request presented on
-   the port and not granted stays presented, with its slot, until the VRF
-   grants it, also when a flush withdraws the client's request (the VRF's
-   port rule); that grant reaches no client, and no client is granted
-   before it.
+   and the index reader on ``st_rd``. The port's ``req`` and ``slot`` are a
+   register of ``ogv_lsu_rd_share``, so they leave the unit from flops and
+   the register file's arbiter grants from them in the same cycle. Every
+   client offers, each cycle, its request for the next cycle, decided from
+   its state after this cycle's grant (the beat after a granted one, else
+   the same beat) and from the scoreboard view of this cycle: a written
+   flag seen in ``t`` still holds in ``t + 1``, because its generation's
+   number is reused only after the client's read event. When the register
+   is free (empty, or granted in this cycle) it loads one offer; when both
+   clients offer they alternate, the one loaded last going second. A loaded
+   request is held, with its slot, until the VRF grants it, also when a
+   flush withdraws the client's work (the VRF's port rule); that grant
+   reaches no client, and no offer is loaded before it. A flush cycle loads
+   no offer and passes no grant to a client. The grant (the take) goes only
+   into the client's own registers (its beat pointer, the data-arrival
+   flag, the store-buffer reservation, the merge state) and into the read
+   event register, whose output is the scoreboard read event of the next
+   cycle.
 
 Access faults and the MPU
 -------------------------
@@ -371,7 +398,10 @@ VRF write
    below ``len`` are not enabled. The lane word that holds the access's last
    byte, when only partly below ``len`` (the tail), is merged with its old
    value first: the stage reads the slot through ``ld_rd`` (after the
-   scoreboard check, so the old value is final), merges bytewise and writes
+   scoreboard check, so the old value is final; the read is offered in the
+   cycle of the merge decision and is on the port, from its register, in
+   the next cycle, as before the request was registered), merges bytewise
+   and writes
    the whole word. An uncorrectable error (``ue``) in that old word makes the
    load complete as MCHECK with cause ECC_UE instead of hiding the error
    under new check bits. Requests are held with a stable payload until
@@ -405,18 +435,31 @@ Data reader (chaining)
    j`` of generation ``p = par_vd[j]`` (``ogv_pkg::gen_t``). In cycle ``t``
    the beat is taken
 
-   - from the VRF when ``written[s][p]`` holds: the reader requests it
-     through ``st_rd`` and holds the request with its slot until the grant
-     (cycle ``t``); the data arrive in ``t + 1``;
+   - from the VRF when its request, registered at the end of ``t - 1``, is
+     granted in ``t``: the reader offers the request in ``t - 1`` when it
+     sees ``written[s][p]`` with store-buffer room, or, in the cycle its
+     previous beat is taken, for the next beat (of the same store or the
+     first of the next one) when that beat is written; the request leaves
+     the unit from the port register of ``ogv_lsu_rd_share`` and is held
+     with its slot until the grant (Shared read ports); the data arrive in
+     ``t + 1``. A beat seen written in ``t - 1`` is therefore read one
+     cycle later than a combinational request would read it, and a store
+     whose beats are all written streams at one beat per cycle while the
+     port grants;
    - from a result bus when the beat is not written and a bus carries it in
      ``t`` (see Store-data forwarding), unless the index reader is granted
      ``st_rd`` in ``t``; the bus data are registered and arrive in
-     ``t + 1``.
+     ``t + 1``. A registered request always names a written beat, so no bus
+     take meets it.
 
    Each taken beat, from either source, pulses ``sb_st.evt_*`` with its slot
-   and generation in ``t``, so the pending-reader count of the generation
-   drops as for a VRF read and the WAR check of a younger writer of the beat
-   stays right. The data are written to the store buffer in ``t + 1``. An
+   and generation in ``t + 1``, from the event register loaded by the take,
+   so the pending-reader count of the generation drops as for a VRF read
+   and the WAR check of a younger writer of the beat stays right (a
+   younger writer waits one cycle longer than with an event in ``t``; the
+   written flag the read was decided on stays set until then, since the
+   generation's number is reused only after the event). The data are
+   written to the store buffer in ``t + 1``. An
    uncorrectable error (``ue``) in any lane word of a beat read from the VRF
    marks the store MCHECK with cause ECC_UE; a forwarded beat has no ECC
    status (it never passed through the VRF).
@@ -468,8 +511,8 @@ Store-data forwarding
 
    One read event per cycle: a bus take is not a grant of ``st_rd``, so it
    waits while the index reader of indexed stores is granted the port in
-   the same cycle (the index reader's event takes ``sb_st`` then); the beat
-   is taken from a later bus copy or, once written, from the VRF.
+   the same cycle (the index reader's event takes the event register then);
+   the beat is taken from a later bus copy or, once written, from the VRF.
 
    Cycle relation. The producer writes the beat in cycle ``W`` (its grant
    on the writeback network); the store's reader waits for that beat with a
@@ -479,26 +522,31 @@ Store-data forwarding
    producer                      bus (cycle)      in the store through the
                                                   buffer       VRF
    ============================= ================ ============ ============
-   FMA FP32, FP16, BF16,         ``fwd_early``    ``W``        ``W + 2``
+   FMA FP32, FP16, BF16,         ``fwd_early``    ``W``        ``W + 3``
    widening                      (``W - 1``)
-   FMA FP64                      ``fwd_final``    ``W + 1``    ``W + 2``
+   FMA FP64                      ``fwd_final``    ``W + 1``    ``W + 3``
                                  (``W``)
-   misc and convert pipe, beat   ``fwd``          ``L + 2``    ``G + 2``
-   at the head of its result     (``L + 1``)
-   queue from ``L``, write
+   misc and convert pipe, beat   ``fwd``          ``L + 2``    ``G + 3``
+   at the head of its result     (``L + 1``,      (``G > L``)
+   queue from ``L``, write       not written)
    granted in ``G >= L``
    ============================= ================ ============ ============
 
-   Through the VRF the written flag is visible from ``W + 1``, the read is
-   granted in ``W + 1`` at the earliest and its data arrive in ``W + 2``
-   (later when the shared read port is busy). A misc result reaches the
-   store's buffer in the same cycle either way when its write is granted in
-   ``L``; forwarding removes the write's wait (its WAW and WAR checks and
-   the arbitration) from the store's path. The store's completion is
-   reported two cycles after its last beat enters the buffer (Completion),
-   so a one-beat store of an FP32 FMA beat written in ``W`` completes in
-   ``W + 2`` (FP64: ``W + 3``) against ``W + 4`` through the VRF, and is
-   released to AW and W by its commit as before.
+   Through the VRF the written flag is visible from ``W + 1``; the reader
+   offers the request then, the request is on the port from its register
+   and granted in ``W + 2`` at the earliest, and its data arrive in
+   ``W + 3`` (later when the shared read port is busy): one cycle more
+   than with the combinational request, the cycle the registered request
+   costs. A misc result whose write is granted in ``L`` is written in
+   ``L + 1``, the cycle its bus copy appears, so it is read from the VRF
+   and reaches the buffer in ``L + 3``; one whose write waits past ``L``
+   is taken from the bus in ``L + 1`` and reaches the buffer in ``L + 2``.
+   Forwarding removes the write's wait (its WAW and WAR checks and the
+   arbitration) and the registered request from the store's path. The
+   store's completion is reported two cycles after its last beat enters the
+   buffer (Completion), so a one-beat store of an FP32 FMA beat written in
+   ``W`` completes in ``W + 2`` (FP64: ``W + 3``) against ``W + 5`` through
+   the VRF, and is released to AW and W by its commit as before.
 
    Traps and flushes: a forwarded beat is in the store buffer like a read
    one, and store data leave the buffer only after the store commits, so a
@@ -806,14 +854,18 @@ slot, a carried beat supplied only after a landing read; not yet tried
 against a planted fault: a copy with the landing-entry match of the read
 removed hung ``test_throughput_unaligned`` without firing it);
 ``ogv_lsu_buf_chk`` (store-buffer
-reservation within ``stb_depth``); ``ogv_lsu_port_chk`` on ``st_rd``,
-``ld_rd`` and ``ld_wr`` (request held with a stable payload until granted
-unless a flush withdraws it); ``ogv_lsu_fwd_chk`` on the store-data
+reservation within ``stb_depth``); ``ogv_lsu_port_chk`` on the port
+registers of both ``ogv_lsu_rd_share`` instances (``st_rd``, ``ld_rd``:
+request held with a stable slot until granted, across a flush too) and on
+``ld_wr`` (request held with a stable payload until granted unless a flush
+withdraws it); ``ogv_lsu_fwd_chk`` on the store-data
 reader (at most one result bus matches the beat in a cycle the reader
 takes it from a bus; a bus take only of a beat not written, with
 store-buffer room, outside a flush cycle and never in a cycle the shared
-port grants either client; every taken beat, from the VRF or a bus, pulses
-one read event with its slot and generation, and no event without a take).
+port grants either client; a VRF grant of the data reader only for a
+written beat with room; every taken beat, from the VRF or a bus, pulses
+one read event with its slot and generation in the next cycle, and no
+event without a take in the cycle before).
 The common FIFOs and credit counters carry their own checkers. The unit test also instantiates the project's AXI4
 protocol checker (``dv/assert/ogv_axi4_chk.sv``) on the harness's manager
 port, and ``ogv_assert_ctl``, which holds every assertion off until the
@@ -907,7 +959,8 @@ test_store_ecc_ue           uncorrectable store data: MCHECK, nothing on AW
 test_store_fwd              store beats not written taken from each result
                             bus (FMA early and final of every pipe, misc;
                             the harness drives one bus): data, read event in
-                            the bus cycle, completion three cycles after it;
+                            the cycle after the bus cycle (registered),
+                            completion three cycles after the bus cycle;
                             copies of the other parity or another slot not
                             taken (with more than two generations, also a
                             misc copy of another generation of the same
@@ -967,10 +1020,12 @@ Known weaknesses
 - A timed-out read slot stays draining until its data arrives; a write
   response that never arrives holds its store-table entry (and
   ``lsu_wr_idle`` low) until reset.
-- The unit meets 400 MHz alone after synthesis (Timing: setup worst slack
-  +567.3 ps, ``bash syn/run_synth.sh edge ogv_lsu_syn``, RTL of commit
-  8c37353), with 20% of the period as I/O budget on every port. Its
-  combinational outputs (read events, shared-port requests) arrive late in
-  the cycle, and the grant of a shared read port returns in the same
-  cycle; the paths between the unit, the register file and the scoreboard
-  are timed in no unit run (Timing, paths this run does not time).
+- The shared read ports' requests and the read events leave the unit from
+  registers, so store data and index beats read through the VRF arrive one
+  cycle later than with a combinational request (Data reader, Index
+  reader), and a younger writer of a read beat waits one cycle longer for
+  its read event. The load write request (``ld_wr``) is still decided in
+  the cycle from the scoreboard view (Timing budget: a listed
+  feed-through); the grant of a shared read port returns in the same
+  cycle from the register file's arbiter, whose path from the port
+  register is timed in no unit run of this unit.

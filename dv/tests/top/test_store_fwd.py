@@ -15,18 +15,23 @@ store on ``m_axi``. Checked against the chapter's cycle relation:
   ``fwd_early`` in W - 1, in the store buffer in W): completion in W + 2;
 - FMA FP64 (``fwd_final`` in W, in the buffer in W + 1): completion in W + 3;
 - misc and convert pipe, MVVV and CVT FP64 to FP32 (``fwd`` in L + 1, in the
-  buffer in L + 2): completion in L + 4;
+  buffer in L + 2): completion in L + 4 when the write waits past L; when
+  it is granted in L the beat is written in L + 1, so it is read from the
+  VRF: requested in L + 1 for the port register, granted in L + 2, in the
+  buffer in L + 3, completion in L + 5;
 - a CVT whose write waits for an older division of the same register (WAW):
   with more than two generations per beat the reader takes a bus copy only
   once the generation before the stored one (the division's, written in D)
   is written, so the take is in max(L + 1, D + 1) and the completion three
-  cycles later;
+  cycles later (a VRF read one cycle later still, when the beat is written
+  in that cycle);
 
 and the beat taken from the VRF only where the chapter's rule says (the
-reader takes a beat from the VRF when it is written in the take cycle, else
-from a bus): for the FMA cases never (through the VRF the store would
-complete in W + 4), for a misc result whose write is granted in L in L + 1
-(then written; buffer in L + 2 either way), for one whose write waits never.
+reader takes a beat from a bus when it is not written in the take cycle;
+once written it is requested from the VRF for the next cycle): for the FMA
+cases never (through the VRF the store would complete in W + 5), for a misc
+result whose write is granted in L in L + 2, for one whose write waits
+never.
 The figures and the
 W beat (released by the store's commit, so not a figure of the forwarding
 path) are printed; the memory compare and the responses are checked against
@@ -46,7 +51,9 @@ SH_STORE = 0  # shared VRF read port client of the store data (VRF chapter)
 # store completion after the beat enters the store buffer (Completion) and
 # the buffer cycle after the producer's write or bus (Store-data forwarding)
 CPL_AFTER_BUF = 2
-BUF_AFTER = {"early": 0, "final": 1, "misc": 2, "take": 1}  # from W, W, L, the take
+# from W, W, L, L (write granted in L: read from the VRF), the take, the take
+# (read from the VRF)
+BUF_AFTER = {"early": 0, "final": 1, "misc": 2, "misc_vrf": 3, "take": 1, "take_vrf": 2}
 THREE32, ONE5_32 = 0x40400000, 0x3FC00000
 
 
@@ -232,9 +239,10 @@ class TestStoreFwd(OgvBaseTest):
             self.w = None
             return
         take = max(start + 1, div + 1)
-        reads = [1] if grant is not None and grant + 1 <= take and grant == start else []
+        # written in the take cycle: requested then, read from the VRF a cycle later
+        vrf = grant is not None and grant + 1 <= take and grant == start
         cpl = self.report("MISC CVT behind a division (WAW)", "take cycle max(L + 1, D + 1)",
-                          take, "take", [r - 1 for r in reads])
+                          take, "take_vrf" if vrf else "take", [1] if vrf else [])
         if cpl is not None:
             self.logger.info(f"STORE FWD MISC CVT behind a division: division write D at "
                              f"{div - take:+d}, CVT write granted at "
@@ -244,13 +252,15 @@ class TestStoreFwd(OgvBaseTest):
     def misc_report(self, label):
         """The beat is on fwd in L + 1; when the write is granted in L it is
         also written in L + 1, the first cycle the store can take it, so the
-        store reads it from the VRF then (data in the buffer in L + 2 either
-        way); when the write is granted later, it is taken from the bus."""
+        store requests it from the VRF then, for the port register of L + 2
+        (data in the buffer in L + 3); when the write is granted later, it is
+        taken from the bus in L + 1 (buffer in L + 2)."""
         w = self.w
         start = w["misc_fwd"][0] - 1 if w["misc_fwd"] else None  # L: on fwd in L + 1
         grant = w["misc_wr"][0] if w["misc_wr"] else None
-        reads = [1] if start is not None and grant == start else []
-        return self.report(label, "misc result at the queue head (L)", start, "misc", reads)
+        vrf = start is not None and grant == start
+        return self.report(label, "misc result at the queue head (L)", start,
+                           "misc_vrf" if vrf else "misc", [2] if vrf else [])
 
     async def body(self):
         rng = self.cfg.rng("store_fwd")

@@ -682,7 +682,9 @@ never due earlier, so it returns the bursts in AR order. The throughput
 tests (here and ``test_perf_axpy`` at the top level) therefore use the
 in-order mode of the testbench memory; every other test uses its default,
 reordering mode (Verification below). Measured with
-``python dv/tests/lsu/run.py --tests test_throughput,test_throughput_unaligned``:
+``python dv/tests/lsu/run.py --tests test_throughput,test_throughput_unaligned``
+(the same figures on the RTL of commit e207822, with the registered
+shared-port requests, in ``python dv/tests/lsu/run.py --jobs 2``):
 
 ================ ======================== ===================== ============
 configuration    arrays                   busy (first AR)       bursts in
@@ -731,22 +733,28 @@ Gathers. ``test_gather_throughput`` runs four FP32 LMUL-8 gathers back to
 back (random element-aligned indexes over 48 KB, one element per read burst)
 against the fixed-latency subordinate and measures elements per cycle from
 the first AR handshake to the last R beat, measured with ``python
-dv/tests/lsu/run.py --tests test_gather_throughput``:
+dv/tests/lsu/run.py --jobs 2`` on the RTL of commit e207822 (registered
+shared-port requests, index chaining one cycle longer) and, with the same
+figures to the third decimal, with ``python dv/tests/lsu/run.py --tests
+test_gather_throughput,test_throughput,test_gather 0 1`` on the RTL of
+commit 28ae3e1 (combinational requests):
 
 ================ ============ ==================== ==================
 configuration    read latency elements per cycle   reads in flight,
                                                    most
 ================ ============ ==================== ==================
-edge-inference   100          0.155                16
-edge-inference   10           0.968                11
-safety-monitor   100          0.039                4
-safety-monitor   10           0.306                4
+edge-inference   100          0.147                16
+edge-inference   10           0.746                16
+safety-monitor   100          0.037                4
+safety-monitor   10           0.221                4
 ================ ============ ==================== ==================
 
 At a 100-cycle latency the read credits bound the rate (``nrd_out / L`` =
-0.16 and 0.04); at a 10-cycle latency the edge-inference configuration
-requests close to one element per cycle. The specification sets no gather
-target.
+0.16 and 0.04). At a 10-cycle latency the edge-inference configuration
+requests three elements in four cycles. An earlier table of this section
+(0.155, 0.968, 0.039 and 0.306, on older RTL) is not reproduced by the RTL
+of commit 28ae3e1 either; which later change lowered the 10-cycle figures
+has not been analysed. The specification sets no gather target.
 
 Timing
 ------
@@ -759,31 +767,42 @@ edge-inference configuration through the flat-port wrapper
 syn/run_synth.sh edge ogv_lsu_syn``, ASAP7, slow corner, post-synthesis (no
 placement, no wires, ideal clock), the flow's I/O budget of 20% of the
 period on every port (inputs arrive at 500 ps, outputs are required by
-2,000 ps). On the RTL of commit 8c37353:
+2,000 ps). On the RTL of commit e207822 (shared-port requests and read
+events from registers), run with ``NUM_CORES=1``:
 
-- 134,569 cells, 21,183.5 um2; the landing buffer in 24
+- 137,272 cells, 21,509.4 um2; the landing buffer in 24
   ``fakeregfile_32x46`` macros, the store buffer in 4
   ``fakeregfile_64x64``, the element-address buffer in 16
   ``fakeregfile_32x46`` (two read ports: two copies);
-- setup worst slack +567.3 ps, TNS 0 (400 MHz met), hold worst slack
-  +7.7 ps (the store buffer's write address into its macro, against the
-  macro's 50 ps hold time; no clock tree).
+- setup worst slack +717.0 ps, TNS 0 (400 MHz met, above the 250 ps
+  margin of the architecture's timing rule), hold worst slack +7.5 ps
+  (no clock tree).
 
-The worst path runs from the read pointer of the store index reader's
-access queue (``ogv_fifo`` in ``u_st_ctl.u_idx``; the netlist flop has
-lost its name and was identified through its D input) through the head
-access's descriptor select, the index beat's slot sum (``vs2 x BPR + j``)
-and the written-flag select to the index read request, the port selection
-of ``ogv_lsu_rd_share`` and the read-event OR, to the output
-``sb_st.evt_valid`` (1,432.7 ps against 2,000 ps required). The next
-endpoints are the other ``sb_st.evt_*`` bits (1,396.8 to 1,428.2 ps) and
-``st_rd.req`` with its slot (1,342.0 to 1,363.1 ps); the worst register endpoint is the AW side's
-element-address pointer in ``ogv_lsu_st_axi`` (+650.6 ps, from the store
-table's descriptors).
+The worst path runs from the store table's descriptor registers
+(``desc_o`` of ``u_st_ctl``) into the AW side's element-address pointer
+(``ea_awp_q`` in ``ogv_lsu_st_axi``; 1,761.8 ps against 2,478.9 ps
+required); the next endpoints are the other bits of that pointer (+736.6
+and +745.9 ps) and the element-address buffer's read address (+758.5 ps).
+The path of the earlier worst slack (+567.3 ps on the RTL of commit
+8c37353: the store index reader's queue head through the descriptor
+select, the written-flag select, the read request and the port selection
+to the output ``sb_st.evt_valid``) no longer exists: the request and the
+read event are registers. The unit's outputs and its feed-throughs on this
+netlist are in Timing budget below. From the inputs (at 500 ps) into
+registers, read with OpenSTA on the same netlist: ``st_rd.gnt`` (the take)
+to the store-buffer reservation ``res_q`` +1,388.2 ps, ``ld_rd.gnt`` to the
+load port register's priority +1,489.5 ps; the scoreboard view
+``sb_st.written`` through the next-cycle request decision to ``res_q``
++1,240.4 ps; the result-bus slots through the forwarding match to
+``res_q`` +1,373.2 ps (FMA) and +1,373.5 ps (misc), the bus data into the
+forwarding data register +1,862.1 ps; ``st_rd.rdata`` into the store
+buffer +1,898.2 ps.
 
-Worst setup slack per part, read with OpenSTA (``find_timing_paths`` to
-the part's register and macro pins, or from the named input ports) on the
-netlist of that run, loaded as ``syn/sta.tcl`` loads it:
+Worst setup slack per part on the RTL of commit 8c37353 (combinational
+shared-port requests and read events; not read again on the RTL of commit
+e207822), read with OpenSTA (``find_timing_paths`` to the part's register
+and macro pins, or from the named input ports) on the netlist of that run,
+loaded as ``syn/sta.tcl`` loads it:
 
 - store-data forwarding, the data register of ``ogv_lsu_st_fwd`` (256
   bits): +1,341.9 ps (from the reader's entry pointer through the
@@ -821,20 +840,115 @@ load control +639.8 ps (50,922 cells) and the store AXI side +643.9 ps
 
 Paths this run does not time:
 
-- The shared VRF read ports grant in the request cycle (register file
-  chapter). ``st_rd.req`` leaves the unit at 1,344.4 ps in this run; from
-  ``st_rd.gnt`` the take reaches the read-event outputs in about 220 ps and
-  the reader's registers in about 290 ps. The round trip through the register
-  file's arbiter, on to the scoreboard's read counts, is in no unit run.
-- The read events ``sb_ld.evt_*`` and ``sb_st.evt_*`` leave at up to
-  1,432.7 ps; the issue unit's run takes them as inputs at 500 ps (its
-  read counts, scoreboard and issue chapter, Timing). The two have not
-  been timed together.
+- The shared VRF read ports grant in the cycle of the registered request
+  (register file chapter). ``st_rd.req`` and ``ld_rd.req`` leave the
+  unit's port registers at 102.2 ps and their slots at 99.3 ps (RTL of
+  commit e207822); the grant is taken at 500 ps into the clients'
+  registers only. The round trip through the register file's arbiter is
+  in no unit run.
+- The read events ``sb_ld.evt_*`` and ``sb_st.evt_*`` leave their
+  registers at 98.0 to 99.3 ps; the issue unit's run takes them as inputs
+  at 500 ps (its read counts, scoreboard and issue chapter, Timing).
 - The result buses are taken at 500 ps. The FMA pipes drive them from
   the lanes' result registers through the lane-compare injection (final
   bus), the merge of the passes and the tail merge; the misc pipe from its
   registers. That arrival has not been timed.
 - The safety-monitor configuration of the unit and any placed netlist.
+
+Timing budget
+~~~~~~~~~~~~~
+
+The outputs of ``ogv_lsu`` (flat-port names), on the netlist of the run
+above (RTL of commit e207822; arrival after the clock edge, read with
+OpenSTA's ``find_timing_paths`` to every output port, the worst path per
+port; "driven from a flop" where the RTL assigns the port from a register,
+whatever buffers synthesis added):
+
+============================================= ================================
+output                                        timing
+============================================= ================================
+``sb_ld.evt_valid``, ``sb_ld.evt_slot``       driven from a flop (read event
+                                              register of ``ogv_lsu``)
+``sb_ld.evt_par``                             driven from a flop (as above)
+``sb_st.evt_valid``, ``sb_st.evt_slot``       driven from a flop (read event
+                                              register of ``ogv_lsu_st_ctl``)
+``sb_st.evt_par``                             driven from a flop (as above)
+``st_rd.req``, ``st_rd.slot``                 driven from a flop (port
+                                              register of ``ogv_lsu_rd_share``)
+``ld_rd.req``, ``ld_rd.slot``                 driven from a flop (port
+                                              register of ``ogv_lsu_rd_share``)
+``ld_cpl.valid``, ``ld_cpl.cpl``              driven from a flop
+``st_cpl.valid``, ``st_cpl.cpl``              driven from a flop
+``tmo_fault.valid``, ``perf_rbeat_o``         driven from a flop
+``axi.arvalid``, ``axi.arid``, ``axi.araddr`` driven from a flop (AR register)
+``axi.arlen``, ``axi.arsize``                 driven from a flop (AR register)
+``axi.awvalid``, ``axi.awid``, ``axi.awaddr`` driven from a flop (AW register)
+``axi.awlen``, ``axi.awsize``                 driven from a flop (AW register)
+``axi.arburst``, ``axi.arlock``               constant
+``axi.awburst``, ``axi.awlock``               constant
+``axi.rready``, ``axi.bready``                constant
+``tmo_fault.info``                            constant
+``axi.arcache``, ``axi.arprot``               521.4 ps (feed-through of
+                                              ``regs.cfg``)
+``axi.awcache``, ``axi.awprot``               521.4 ps (feed-through of
+                                              ``regs.cfg``)
+``axi.wvalid``                                208.1 ps (W queue state)
+``axi.wlast``                                 286.2 ps (W queue head)
+``axi.wdata``, ``axi.wstrb``                  402.0 ps (W queue head)
+``ld_uop.ready``                              188.7 ps (load queue count)
+``st_uop.ready``                              293.9 ps (store-table pointers)
+``buserr.valid``                              246.6 ps (report queue count)
+``buserr.err``                                391.8 ps (report queue head)
+``ctl.lsu_wr_idle``                           616.5 ps (store-table pointer
+                                              compare)
+``ld_wr.req``                                 1,161.5 ps (token queue head,
+                                              descriptor and scoreboard
+                                              select; from the scoreboard
+                                              inputs at 500 ps: 1,044.3 ps)
+``ld_wr.lane_we``                             1,049.8 ps
+``ld_wr.tag``                                 925.8 ps
+``ld_wr.par``                                 875.1 ps
+``ld_wr.slot``                                833.0 ps
+``ld_wr.wdata``                               690.6 ps
+============================================= ================================
+
+Every input-to-output path of that netlist (OpenSTA, from each input port
+to every output port; no other input reaches an output). The load write
+request is decided in its cycle from the scoreboard view, as it was before
+the shared read ports were registered; the measured combinational delays
+are 494.2 ps (``sb_ld.written``), 494.9 ps (``sb_ld.rd_idle``), 544.3 ps
+(``sb_ld.wr_ok``), 181.6 ps (``ctl.flush``) and 21.4 ps (``regs.cfg``).
+
+.. feed-throughs: ogv_lsu
+
+============== ============== ====== ========================================
+input          output         budget reason
+============== ============== ====== ========================================
+sb_ld.written  ld_wr.req      700    the load write stage requests the VRF
+                                      write in the cycle the old generation
+                                      is written and idle (WAW, WAR)
+sb_ld.rd_idle  ld_wr.req      700    as sb_ld.written: the old generation
+                                      has no pending reader
+sb_ld.wr_ok    ld_wr.req      700    as sb_ld.written: the load's own
+                                      checks passed (checked mark)
+ctl.flush      ld_wr.req      250    a flush withdraws the write request
+                                      in its cycle
+regs.cfg       axi.arcache    50     AXI attributes from the register
+                                      block's applied configuration (wires)
+regs.cfg       axi.arprot     50     as axi.arcache
+regs.cfg       axi.awcache    50     as axi.arcache
+regs.cfg       axi.awprot     50     as axi.arcache
+============== ============== ====== ========================================
+
+Not built: the load write request is not registered. The writeback
+network grants it in the same cycle (writeback chapter), so a path from
+the scoreboard's registers through ``sb_ld.*`` and ``ld_wr.req`` to the
+grant and back into this unit's write stage passes through this unit's
+feed-through and the writeback network's request-to-grant path; if that
+one is a listed feed-through, the path has two, which the architecture's
+timing rule does not allow. Registering the request (decided a cycle
+ahead like the read ports, which needs the second entry of the
+realigned-beat queue) would remove it; it has not been done or measured.
 
 Bound checkers
 --------------
@@ -983,7 +1097,20 @@ test_carry_order            carried boundary beat against a store between
 =========================== ==================================================
 
 Result (``python dv/run_tests.py --suite lsu --jobs 2``, seed 1): 33 of 33
-tests pass in both configurations. A planted fault (in
+tests pass in both configurations; on the RTL of commit e207822
+(registered shared-port requests and read events), ``python
+dv/tests/lsu/run.py --jobs 2``: 33 of 33 in both configurations. At the top
+level on that RTL, ``python dv/tests/top/run.py --config N --tests ...``
+(seeds 11 and 12) passed ``test_perf_axpy`` (0.887 of R beats busy in the
+edge-inference configuration, 1,024 beats in 1,154 cycles; 0.888 before),
+``test_ldst_unit``, ``test_ldst_fma_chain``, ``test_ldst_strided``,
+``test_gather``, ``test_scatter``, ``test_store_fwd``,
+``test_store_buserr``, ``test_reset_traffic``, ``test_random_mix_notrap``,
+``test_trap_chained_store``, ``test_trap_older_stores``,
+``test_random_mix``, ``test_load_buserr``, ``test_mpu_fault``,
+``test_trap_load_chain``, ``test_ecc_fault``, ``test_axi_timeout`` and
+``test_trap_restore_load`` in both configurations (the rest of the top
+suite was not run on it). A planted fault (in
 a copy of the repository: the store-acknowledge drop of a carried beat
 disabled) fails ``test_carry_order`` in both configurations (register file
 against the model, and the read counts); another (the write-order wait

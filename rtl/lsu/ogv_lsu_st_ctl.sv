@@ -1,23 +1,20 @@
 // ogv_lsu_st_ctl: store control of the load-store unit.
-// Function : store table (the store instruction queue, 2 x uq_depth entries
-//            in program order, each held until its last B response), commit
-//            tracking (a store whose tag commits is released to AXI), flush of
-//            uncommitted stores, access-fault scan (ogv_lsu_scan: misaligned
-//            element, MPU write permission per element), store-data reader
-//            (one register beat per cycle, from the VRF once the scoreboard
-//            says it is written, or from a result bus that carries it before,
-//            ogv_lsu_st_fwd), index reader of indexed stores (ogv_lsu_idx,
-//            sharing the registered port request), one registered read event
-//            per taken beat, store buffer (stb_depth
-//            beats) and element-address buffer (ogv_ram_1wnr, circular),
-//            completion in program order (data in and scan done: OK, TRAP,
-//            MCHECK on an uncorrectable data or index word), byte ranges of
-//            held stores for load ordering.
+// Function : store table (2 x uq_depth entries in program order, each held
+//            until its last B response), commit tracking (a committed store is
+//            released to AXI), flush of uncommitted stores, access-fault scan
+//            (ogv_lsu_scan: misaligned element, MPU write permission),
+//            store-data reader (one register beat per cycle, from the VRF once
+//            the scoreboard says it is written, or from a result bus that
+//            carries it before, ogv_lsu_st_fwd), index reader of indexed
+//            stores (ogv_lsu_idx) on the same registered port request, one
+//            registered read event per taken beat, store buffer (stb_depth
+//            beats), element-address buffer (ogv_ram_1wnr, circular),
+//            completion in program order (OK, TRAP, MCHECK on an uncorrectable
+//            data or index word), byte ranges of held stores for load ordering.
 // Latency  : a VRF read is requested (from a register) the cycle after the
-//            beat is seen written; store data enter the buffer the cycle after
-//            the VRF grant or the bus take, and the read event (registered)
-//            comes in that cycle; the completion is reported two cycles after
-//            the last beat enters or the scan ends, whichever is later.
+//            beat is seen written; data enter the buffer, and the read event
+//            (registered) comes, the cycle after the grant or the bus take;
+//            completion two cycles after the last beat or the scan's end.
 // Handshake: uop valid/ready; st_rd req and slot from a register, held until
 //            gnt; read events and completions valid-only.
 module ogv_lsu_st_ctl #(

@@ -110,22 +110,65 @@ module ogv_fma_cpl #(
   end
 
   always_comb begin
-    logic found;
     beat_flags = '0;
-    beat_trap  = 1'b0;
-    beat_elem  = '0;
-    found      = 1'b0;
     for (int n = 0; n < NU; n++) begin
-      if (ustart[n]) begin
-        beat_flags = beat_flags | uflags[n];
-        if (!found && ((uflags[n] & c8_trap_en_i) != '0)) begin
-          found     = 1'b1;
-          beat_trap = 1'b1;
-          beat_elem = c8_elem_base_i + ELEM_IDX_W'(n >> ushift);
+      if (ustart[n]) beat_flags = beat_flags | uflags[n];
+    end
+  end
+
+  // Lowest trapping element of the beat. The element index of every unit and
+  // its order against the accumulated lowest element are formed beside the
+  // flags (from the step record and the accumulation register); the unit
+  // flags and the trap-enable match then only select among them, through a
+  // balanced tree that prefers the lower unit, so that no adder or
+  // comparator follows the flag match.
+  localparam int unsigned TL = (NU > 1) ? $clog2(NU) : 1;  // tree levels
+  localparam int unsigned NUP = 1 << TL;
+
+  logic [NU-1:0]                 utrap;  // unit starts an active trapping element
+  logic [NU-1:0][ELEM_IDX_W-1:0] uelem;  // element index of the unit
+  logic [NU-1:0]                 ubelow;  // accumulated lowest element is below it
+  logic                          beat_below;  // acc_elem_q < beat_elem
+
+  always_comb begin
+    for (int n = 0; n < NU; n++) begin
+      utrap[n]  = ustart[n] && ((uflags[n] & c8_trap_en_i) != '0);
+      uelem[n]  = c8_elem_base_i + ELEM_IDX_W'(n >> ushift);
+      ubelow[n] = acc_elem_q < uelem[n];
+    end
+  end
+
+  for (genvar t = 0; t <= TL; t++) begin : g_trap_lvl
+    localparam int unsigned NN = NUP >> t;
+    logic [NN-1:0]                 v;
+    logic [NN-1:0][ELEM_IDX_W-1:0] e;
+    logic [NN-1:0]                 b;
+    if (t == 0) begin : g_leaf
+      for (genvar n = 0; n < NN; n++) begin : g_n
+        if (n < NU) begin : g_unit
+          assign v[n] = utrap[n];
+          assign e[n] = uelem[n];
+          assign b[n] = ubelow[n];
+        end else begin : g_pad
+          assign v[n] = 1'b0;
+          assign e[n] = '0;
+          assign b[n] = 1'b0;
         end
+      end
+    end else begin : g_node
+      for (genvar n = 0; n < NN; n++) begin : g_n
+        logic lo;
+        assign lo   = g_trap_lvl[t-1].v[2*n];
+        assign v[n] = lo || g_trap_lvl[t-1].v[2*n+1];
+        assign e[n] = lo ? g_trap_lvl[t-1].e[2*n] : g_trap_lvl[t-1].e[2*n+1];
+        assign b[n] = lo ? g_trap_lvl[t-1].b[2*n] : g_trap_lvl[t-1].b[2*n+1];
       end
     end
   end
+
+  assign beat_trap  = g_trap_lvl[TL].v[0];
+  assign beat_elem  = g_trap_lvl[TL].e[0];  // used only with beat_trap
+  assign beat_below = g_trap_lvl[TL].b[0];
 
   logic                    done_step;  // a step that closes a beat reaches C8
   flags_t                  sum_flags;
@@ -152,7 +195,7 @@ module ogv_fma_cpl #(
     sum_mcheck = (prev && acc_mcheck_q) || c8_ue_i;
     sum_trap   = (prev && acc_trap_q) || beat_trap;
     sum_elem   = beat_elem;
-    if (prev && acc_trap_q && (!beat_trap || acc_elem_q < beat_elem)) sum_elem = acc_elem_q;
+    if (prev && acc_trap_q && (!beat_trap || beat_below)) sum_elem = acc_elem_q;
   end
 
   always_ff @(posedge clk) begin

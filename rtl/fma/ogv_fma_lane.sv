@@ -9,7 +9,8 @@
 //            early_valid_o (early_res_o equals the next cycle's res_o) 5
 //            cycles after it for the 32-bit and 16-bit formats, never FP64;
 //            res_err_o with res_o; chk_err_o one cycle after the checker's
-//            stage. Valid bits are reset; data registers load with valid.
+//            compare stage (normalizer and rounders compare in S6). Valid
+//            bits are reset; data registers load with valid.
 // Handshake: none: one beat per cycle, never stalls.
 module ogv_fma_lane (
     input logic clk,
@@ -69,7 +70,7 @@ module ogv_fma_lane (
   } path_ctl_t;
 
   // Residue checks: injection per checker (index sub * NC + checker), the
-  // rounders' unregistered mismatches (checked in their own stage).
+  // rounders' unregistered mismatches (all compared in S6).
   logic [2*NC-1:0] chk_inj;
   logic [2*NC-1:0] chk_taken;
   logic            rnd_lo_inj;
@@ -641,14 +642,17 @@ module ogv_fma_lane (
       .err_o       (path_err_n)
   );
 
-  // Rounders: the 32-bit ones in S5 (not for FP64), the FP64 one in S6; the
-  // injection of the wide path's rounder goes to the one in use.
+  // Rounders: every check compares in S6, the 32-bit ones on the operands of
+  // their S5 rounding registered at the end of S5 (a 32-bit or 16-bit beat in
+  // S6), the FP64 one on its own S6 rounding (an FP64 beat in S6); exactly
+  // one of the wide path's two rounders is checked in a cycle, and its
+  // injection goes to that one.
   logic rnd_lo_en;
   logic rnd_hi_en;
   logic rnd_w_en;
 
-  assign rnd_lo_en  = vld[4] && !is_fp64_s5;
-  assign rnd_hi_en  = vld[4] && !is_fp64_s5;
+  assign rnd_lo_en  = vld[5] && !is_fp64_s6;
+  assign rnd_hi_en  = vld[5] && !is_fp64_s6;
   assign rnd_w_en   = vld[5] && is_fp64_s6;
   assign rnd_lo_inj = rnd_lo_en && chk_inj[RND];
   assign rnd_hi_inj = rnd_hi_en && chk_inj[NC+RND];
@@ -671,10 +675,9 @@ module ogv_fma_lane (
     chk_taken[RND]    = rnd_lo_inj || rnd_w_inj;
     chk_taken[NC+RND] = rnd_hi_inj;
     beat_err          = {path_err_n, path_err_w};
-    beat_err[RND]     = rnd_lo_err_q;
+    beat_err[RND]     = rnd_lo_err_q || rnd_w_err_q;
     beat_err[NC+RND]  = rnd_hi_err_q;
     chk_err_o         = beat_err;
-    chk_err_o[RND]    = rnd_lo_err_q || rnd_w_err_q;
   end
 
   ogv_fma_res_ctl u_res_ctl (
@@ -685,7 +688,6 @@ module ogv_fma_lane (
       .inj_taken_i(chk_taken),
       .inj_o      (chk_inj),
       .err_i      (beat_err),
-      .late_err_i (rnd_w_err_q),
       .res_err_o  (res_err_o)
   );
 

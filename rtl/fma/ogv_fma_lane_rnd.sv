@@ -4,9 +4,10 @@
 //            S5/S6 register; S6 FP64 rounder and the result register (FP64
 //            rounded result, or the early result for the 32-bit formats).
 //            The normalizer outputs go back to the lane's residue checkers;
-//            each rounder's residue mismatch is returned unregistered (the
-//            rounders compare in their own stage, REG_CHK 0: clock connected
-//            but unused, chk_en_i tied low).
+//            each rounder's residue mismatch is returned unregistered: the
+//            32-bit rounders register their check operands at the end of S5
+//            and compare them in S6 (REG_CHK 1), the FP64 rounder compares in
+//            S6, its own stage (REG_CHK 0: clock unused, chk_en_i tied low).
 // Latency  : early_res_o and is_fp64_s6_o registered at the end of S5
 //            (en_s5_i), res_o and flags_o at the end of S6 (en_s6_i).
 // Handshake: none: stage enables from the lane's valid pipeline.
@@ -59,7 +60,8 @@ module ogv_fma_lane_rnd #(
     output logic               [ SW_N-1:0] nsig_n_o,
     output logic               [   WF_W:0] ndrop_w_o,
     output logic               [   WF_N:0] ndrop_n_o,
-    // rounder residue checks: injection, unregistered mismatch
+    // rounder residue checks: injection, unregistered mismatch, all in S6
+    // (32-bit rounders: of the S5 rounding captured at the end of S5)
     input  logic                           rnd_lo_inj_i,
     input  logic                           rnd_hi_inj_i,
     input  logic                           rnd_w_inj_i,
@@ -138,10 +140,10 @@ module ogv_fma_lane_rnd #(
   ogv_fp_round #(
       .PREC   (PN_PREC),
       .DENORM (1'b0),
-      .REG_CHK(1'b0)
+      .REG_CHK(1'b1)
   ) u_round_lo (
       .clk         (clk),
-      .chk_en_i    (1'b0),
+      .chk_en_i    (en_s5_i),
       .fmt_i       (res_fmt_w_i),
       .rm_i        (rm_w_i),
       .sign_i      (sign_w_s5),
@@ -160,10 +162,10 @@ module ogv_fma_lane_rnd #(
   ogv_fp_round #(
       .PREC   (PN_PREC),
       .DENORM (1'b0),
-      .REG_CHK(1'b0)
+      .REG_CHK(1'b1)
   ) u_round_hi (
       .clk         (clk),
-      .chk_en_i    (1'b0),
+      .chk_en_i    (en_s5_i),
       .fmt_i       (res_fmt_n_i),
       .rm_i        (rm_n_i),
       .sign_i      (sign_n_s5),

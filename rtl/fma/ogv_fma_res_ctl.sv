@@ -4,10 +4,10 @@
 //            an active check; collects the checkers' registered errors of a
 //            beat as the beat moves down the lane, so that res_err_o tells,
 //            with the lane's result, that a checker mismatched on that beat.
-//            Errors are visible one stage after their checker's stage:
-//            formatter in S3, aligner first stage in S4, multiplier and
-//            aligner second stage in S5, adder, LZA, normalizer and the
-//            32-bit rounders in S6, the FP64 rounder (late_err_i) in S7.
+//            Errors are visible one stage after their checker's compare
+//            stage: formatter in S3, aligner first stage in S4, multiplier
+//            and aligner second stage in S5, adder and LZA in S6, normalizer
+//            and every rounder (compared in S6) in S7, with the beat.
 // Latency  : res_err_o with the lane's out_valid (S7).
 // Handshake: inj_i.valid is a one-cycle request; a new one replaces an armed
 //            one that was not applied yet.
@@ -23,9 +23,8 @@ module ogv_fma_res_ctl #(
     input  ogv_pkg::res_inj_t          inj_i,
     input  logic              [NL-1:0] inj_taken_i,
     output logic              [NL-1:0] inj_o,
-    // registered checker errors (index sub * NC + checker); FP64 rounder
+    // registered checker errors (index sub * NC + checker)
     input  logic              [NL-1:0] err_i,
-    input  logic                       late_err_i,
     // the beat at the lane output had a residue error
     output logic                       res_err_o
 );
@@ -64,7 +63,7 @@ module ogv_fma_res_ctl #(
   // ---------------------------------------------------------------------------
   // Beat error: errors visible in stage k join the beat there
   // ---------------------------------------------------------------------------
-  logic [6:3] vis;  // an error of the beat in stage k is visible this cycle
+  logic [7:3] vis;  // an error of the beat in stage k is visible this cycle
   logic       berr_s4;
   logic       berr_s5;
   logic       berr_s6;
@@ -79,7 +78,8 @@ module ogv_fma_res_ctl #(
         BLK_FORMAT:          vis[3] = vis[3] | err_i[i];
         BLK_ALIGN:           vis[4] = vis[4] | err_i[i];
         BLK_MUL, BLK_ALIGN2: vis[5] = vis[5] | err_i[i];
-        default:             vis[6] = vis[6] | err_i[i];
+        BLK_ADD, BLK_LZA:    vis[6] = vis[6] | err_i[i];
+        default:             vis[7] = vis[7] | err_i[i];
       endcase
     end
   end
@@ -92,6 +92,6 @@ module ogv_fma_res_ctl #(
     if (vld_i[5]) berr_s7 <= berr_s6 | vis[6];
   end
 
-  assign res_err_o = berr_s7 | late_err_i;
+  assign res_err_o = berr_s7 | vis[7];
 
 endmodule

@@ -7,10 +7,11 @@
 //            Identities and shifted-out bits: FMA lane chapter, Residue
 //            checking. en_i[k] is stage k's valid bit and the path's activity;
 //            inj_i flips one residue bit of checker i once (inj_taken_o).
-// Latency  : err_o[i] registered: formatter at S3, aligner first stage at
-//            S4, multiplier and aligner second stage at S5, adder, LZA and
-//            normalizer at S6 (checker order of ogv_pkg::fma_chk_block;
-//            entry 7, the rounder, is checked by the lane).
+// Latency  : err_o[i] registered, one cycle after the compare: formatter
+//            at S3, aligner first stage at S4, multiplier and aligner second
+//            stage at S5, adder and LZA at S6, normalizer (S5 output compared
+//            in S6) at S7 (checker order of ogv_pkg::fma_chk_block; entry 7,
+//            the rounder, is checked by the lane).
 // Handshake: none.
 module ogv_fma_res_path #(
     parameter  int unsigned PREC = 53,
@@ -66,7 +67,6 @@ module ogv_fma_res_path #(
 
   localparam logic [1:0] WF_R = 2'(WF);  // rotations: shifts mod 4
   localparam logic [1:0] PREC_R = 2'(PREC);
-  localparam logic [1:0] DROP_R = 2'(WF + 1);
 
   if (PREC != 53 && PREC != 24) begin : g_chk
     $fatal(1, "ogv_fma_res_path: PREC must be 53 or 24");
@@ -310,8 +310,6 @@ module ogv_fma_res_path #(
   // S5: adder, leading-zero anticipator and normalizer checks
   // ---------------------------------------------------------------------------
   res_t mag_res;
-  res_t nsig_res;
-  res_t drop_res;
   res_t pred_add;
   logic lza_bad;
   logic lza_taken;
@@ -328,20 +326,6 @@ module ogv_fma_res_path #(
   ) u_mag (
       .data_i(mag_i),
       .res_o (mag_res)
-  );
-
-  ogv_residue15 #(
-      .WIDTH(SWO)
-  ) u_nsig (
-      .data_i(nsig_i),
-      .res_o (nsig_res)
-  );
-
-  ogv_residue15 #(
-      .WIDTH(WF + 1)
-  ) u_drop (
-      .data_i(drop_i),
-      .res_o (drop_res)
   );
 
   // Addition: prod + add. Subtraction: prod - add (r + 1), add - prod when
@@ -383,14 +367,59 @@ module ogv_fma_res_path #(
 
   assign err_o[5] = lza_err_q;
 
-  // Normalizer: {nsig, drop} = mag * 2^shift (nothing leaves the top).
+  // Normalizer: {nsig, drop} = mag * 2^shift (nothing leaves the top). The
+  // check compares in S6: S5 forms the residue of every 16-bit group of the
+  // normalizer output {nsig, drop} (2^16 = 1 mod 15, so the residue of the
+  // output is the sum of the group residues) and the prediction; they are
+  // registered at the end of S5 and summed and compared in S6, so that the
+  // residue tree and the comparison are not behind the shifter in S5.
+  localparam int unsigned NXW = SWO + WF + 1;  // normalizer output bits
+  localparam int unsigned NGRP = (NXW + 15) / 16;  // 16-bit groups
+
+  logic [16*NGRP-1:0]      norm_out;
+  logic [   NGRP-1:0][3:0] norm_grp;
+  logic [   NGRP-1:0][3:0] norm_grp_s6;
+  res_t                    pred_norm_s6;
+  res_t                    norm_res_s6;
+  logic                    en_norm_s6;
+
+  assign norm_out = (16 * NGRP)'({nsig_i, drop_i});
+
+  for (genvar g = 0; g < NGRP; g++) begin : g_norm_grp
+    ogv_residue15 #(
+        .WIDTH(16)
+    ) u_grp (
+        .data_i(norm_out[16*g+:16]),
+        .res_o (norm_grp[g])
+    );
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) en_norm_s6 <= 1'b0;
+    else en_norm_s6 <= en_s5;
+  end
+
+  always_ff @(posedge clk) begin
+    if (en_s5) begin
+      norm_grp_s6  <= norm_grp;
+      pred_norm_s6 <= res_rot(mag_res, nsh_i);
+    end
+  end
+
+  ogv_residue15 #(
+      .WIDTH(4 * NGRP)
+  ) u_norm_sum (
+      .data_i(norm_grp_s6),
+      .res_o (norm_res_s6)
+  );
+
   ogv_fp_res_chk u_chk_norm (
       .clk        (clk),
       .rst_ni     (rst_ni),
-      .en_i       (en_s5),
+      .en_i       (en_norm_s6),
       .inj_i      (inj_i[6]),
-      .pred_i     (res_rot(mag_res, nsh_i)),
-      .obs_i      (res_add(res_rot(nsig_res, DROP_R), drop_res)),
+      .pred_i     (pred_norm_s6),
+      .obs_i      (norm_res_s6),
       .inj_taken_o(inj_taken_o[6]),
       .err_o      (err_o[6])
   );

@@ -197,9 +197,58 @@ module ogv_fma_format #(
   logic           add_at_top;
   exp_t           lim_raw;
 
+  // The exponent sums are formed with carry-save adders and one parallel-
+  // prefix adder each (two's complement, modulo 2^EXP_W like exp_t), so that
+  // the shift's sign, which selects the top exponent and the normalizer
+  // limit below, does not wait for two carry-propagate adders in a row:
+  // exp_prod_top = a + b + (PREC + 3); shift_raw = a + b + ~c + (PREC + 4).
+  function automatic logic [2*EXP_W-1:0] csa(exp_t x, exp_t y, exp_t z);
+    exp_t sum;
+    exp_t carry;
+    sum   = x ^ y ^ z;
+    carry = exp_t'(((x & y) | (x & z) | (y & z)) << 1);
+    return {sum, carry};
+  endfunction
+
+  logic [2*EXP_W-1:0] ptop_cs;  // exp_prod_top in carry-save form
+  logic [2*EXP_W-1:0] sh_cs1;  // shift_raw: first 3:2 level
+  logic [2*EXP_W-1:0] sh_cs2;  // shift_raw in carry-save form
+  logic [  EXP_W-1:0] ptop_sum;
+  logic [  EXP_W-1:0] sh_sum;
+  logic [  EXP_W-1:0] unused_ptop_inc;
+  logic [  EXP_W-1:0] unused_sh_inc;
+  logic               unused_ptop_cout;
+  logic               unused_sh_cout;
+
+  assign ptop_cs = csa(exp_a, exp_b, exp_t'(PREC + 3));
+  assign sh_cs1  = csa(exp_a, exp_b, ~exp_c);
+  assign sh_cs2  = csa(sh_cs1[2*EXP_W-1:EXP_W], sh_cs1[EXP_W-1:0], exp_t'(PREC + 4));
+
+  ogv_fp_add_pp #(
+      .WIDTH(EXP_W)
+  ) u_add_ptop (
+      .a_i      (ptop_cs[2*EXP_W-1:EXP_W]),
+      .b_i      (ptop_cs[EXP_W-1:0]),
+      .kill_i   ('0),
+      .sum_o    (ptop_sum),
+      .sum_inc_o(unused_ptop_inc),
+      .cout_o   (unused_ptop_cout)
+  );
+
+  ogv_fp_add_pp #(
+      .WIDTH(EXP_W)
+  ) u_add_shift (
+      .a_i      (sh_cs2[2*EXP_W-1:EXP_W]),
+      .b_i      (sh_cs2[EXP_W-1:0]),
+      .kill_i   ('0),
+      .sum_o    (sh_sum),
+      .sum_inc_o(unused_sh_inc),
+      .cout_o   (unused_sh_cout)
+  );
+
   always_comb begin
-    exp_prod_top = exp_a + exp_b + exp_t'(PREC + 3);
-    shift_raw    = exp_prod_top - exp_c;
+    exp_prod_top = exp_t'(ptop_sum);
+    shift_raw    = exp_t'(sh_sum);
     shift_lim    = (|shift_raw[EXP_W-2:SHW]) ? '1 : shift_raw[SHW-1:0];
     add_at_top   = !add_absent && (prod_zero_o || shift_raw[EXP_W-1] || (shift_raw == '0));
     if (add_absent) begin
@@ -223,12 +272,43 @@ module ogv_fma_format #(
   // shifts right (below PAD) when the field's top is already below emin.
   // Both candidates are formed beside the exponent sums (not after the
   // selection of the top exponent) to keep the subtraction off the S1 path.
-  exp_t lim_prod;
-  exp_t lim_add;
+  exp_t               lim_prod;
+  exp_t               lim_add;
+  logic [2*EXP_W-1:0] lim_cs;  // lim_prod in carry-save form
+  logic [  EXP_W-1:0] lim_prod_sum;
+  logic [  EXP_W-1:0] lim_add_sum;
+  logic [  EXP_W-1:0] unused_lp_inc;
+  logic [  EXP_W-1:0] unused_la_inc;
+  logic               unused_lp_cout;
+  logic               unused_la_cout;
+
+  assign lim_cs = csa(exp_a, exp_b, exp_t'(PREC + 3 + NORM_PAD) - fmt_emin(res_fmt_o));
+
+  ogv_fp_add_pp #(
+      .WIDTH(EXP_W)
+  ) u_add_lim_prod (
+      .a_i      (lim_cs[2*EXP_W-1:EXP_W]),
+      .b_i      (lim_cs[EXP_W-1:0]),
+      .kill_i   ('0),
+      .sum_o    (lim_prod_sum),
+      .sum_inc_o(unused_lp_inc),
+      .cout_o   (unused_lp_cout)
+  );
+
+  ogv_fp_add_pp #(
+      .WIDTH(EXP_W)
+  ) u_add_lim_add (
+      .a_i      (exp_c),
+      .b_i      (exp_t'(NORM_PAD) - fmt_emin(res_fmt_o)),
+      .kill_i   ('0),
+      .sum_o    (lim_add_sum),
+      .sum_inc_o(unused_la_inc),
+      .cout_o   (unused_la_cout)
+  );
 
   always_comb begin
-    lim_prod = exp_a + exp_b + (exp_t'(PREC + 3 + NORM_PAD) - fmt_emin(res_fmt_o));
-    lim_add  = exp_c + (exp_t'(NORM_PAD) - fmt_emin(res_fmt_o));
+    lim_prod = exp_t'(lim_prod_sum);
+    lim_add  = exp_t'(lim_add_sum);
     lim_raw  = add_at_top ? lim_add : lim_prod;
     if (lim_raw[EXP_W-1]) begin
       norm_lim_o = '0;

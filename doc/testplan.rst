@@ -347,7 +347,10 @@ test_residue_fault       SAF_INJECT residue at every FMA checker (8 blocks, both
                          per-block case from the cycle the FMA's first beat
                          is at its checker's stage (its launch, the first
                          FMA-pipe VRF read after arming, plus 1 + k for lane
-                         stage Sk of the block) to ``fault_level_o`` and
+                         stage Sk in which the block's checker compares:
+                         formatter S2, aligner S3 and S4, multiplier S4,
+                         adder and LZA S5, normalizer and every rounder S6)
+                         to ``fault_level_o`` and
                          ``irq_fault_o``, target <= 8; paired FP32 with one half NaN (quiet and
                          signalling) or subnormal: no report, results
                          against the model, then an adder and a rounder

@@ -281,9 +281,12 @@ Rounder (S5 and S6)
 One module, ``ogv_fp_round`` (see the rounder chapter), in three instances:
 PREC 24 in S5 for the low element (top 26 bits of the wide normalizer, the
 rest as sticky) and for the high element, PREC 53 in S6 for FP64. No value
-is rounded twice. The three compare their residue checks in their own stage
-(``REG_CHK = 0``: the lane's clock is connected to the unused ``clk`` port and
-``chk_en_i`` is tied low).
+is rounded twice. All three residue checks compare in S6: the two PREC 24
+instances register their check's operands at the end of S5 (``REG_CHK = 1``,
+``chk_en_i`` the S5 valid bit) and compare them in S6, since in S5 they
+follow the normalizer's shift; the PREC 53 instance compares in S6, its own
+stage (``REG_CHK = 0``: the lane's clock is connected to the unused ``clk``
+port and ``chk_en_i`` is tied low).
 
 Timing
 ------
@@ -336,6 +339,25 @@ residue rotations and the comparison); the worst datapath endpoints are S1
 control registers of the wide path (``ctl_w_s2``, +200.0 ps, against +351.3
 ps before: the residue generators load the unpacker outputs). No datapath
 register moved and the stage count is unchanged.
+
+With the normalizer and 32-bit rounder checks compared in S6 (Residue
+checking, below; RTL of commit 7d3550e) the same command (``NUM_CORES=2``, on
+the shared machine at a load of about 26) gives 61,214 cells and 7,113 square
+micrometres; worst setup slack +105.2 ps at the slow corner, total negative
+slack 0, worst hold slack +47.5 ps. The twelve worst endpoints are all S1
+control registers of the wide path (``ctl_w_s2``, +105.2 to +169.3 ps; the
+narrow path's ``ctl_n_s2`` +189.0 ps): ``op_i.fmt`` (input, 500 ps delay)
+through the unpackers' exponents, the exponent sums of the alignment shift
+(carry-propagate adders, one after the other), the top-exponent selection and
+the normalizer limit. The moved checks, from OpenSTA on the same netlist
+(``find_timing_paths -to`` the named registers): the S5 endpoints the
+normalizers and rounders feed, the normalizer's group residues +1,018.6 ps,
+the 32-bit rounders' check operand registers +713.8 ps, the early result
+register +521.6 ps; the S6 comparisons, wide and narrow normalizer
++961.2 and +1,085.3 ps, 32-bit rounders +944.1 and +932.7 ps; the FP64
+rounder's check in S6 (unchanged, ``REG_CHK = 0``) +317.5 ps; the adder check
++640.9 ps. This run does not reach the 250 ps margin of the architecture
+chapter (Timing between units) on its S1 input path.
 
 In the pipe the lane's inputs come from the operand-stage registers, so the
 500 ps input delay of the S1 figure is an assumption of the stand-alone run.
@@ -447,11 +469,16 @@ checkers of a path are numbered as ``ogv_pkg::fma_chk_block`` gives them):
                          by emin, leaves the leading one of a non-zero
                          magnitude in the top two bits of the normalizer output
                          (count exact or one less)
-6   normalizer     S5    res(sig) * 2^(WF + 1) + res(drop) = res(mag) * 2^shift:
-                         drop is every bit below the output (the sticky bits)
+6   normalizer     S5/S6 res(sig) * 2^(WF + 1) + res(drop) = res(mag) * 2^shift:
+                         drop is every bit below the output (the sticky bits);
+                         S5 forms the residue of each 16-bit group of {sig,
+                         drop} and the prediction, S6 sums the registered group
+                         residues (2^16 = 1 mod 15) and compares
 7   rounder        S5/S6 in ``ogv_fp_round``: the rounded significand, the bits
                          dropped by the denormalizing shift and by the rounding
-                         against the input significand and the increment
+                         against the input significand and the increment;
+                         compared in S6 (32-bit rounders: on their S5 operands,
+                         registered)
 === ============== ===== ========================================================
 
 The formatter's checker compares three residue pairs (a, b, c) and reports one
@@ -459,19 +486,29 @@ error. The adder, LZA and normalizer checks apply to beats without a special
 result: the datapath value of an infinity or NaN operand is a zero
 significand that does not meet the adder's input contract and is discarded.
 The narrow path's checkers are off for FP64 (the path is idle); the 32-bit
-rounders check in S5 for the 32-bit and 16-bit formats, the PREC 53 rounder
-in S6 for FP64, and both report as checker 7 of the wide path.
+rounders check the 32-bit and 16-bit formats (their S5 rounding, compared in
+S6), the PREC 53 rounder FP64 (its S6 rounding, compared in S6), and both
+report as checker 7 of the wide path: a beat in S6 is either FP64 or not, so
+exactly one of the two is compared in a cycle.
 
 Timing: the checkers read the stage registers the datapath already has and
 their own prediction registers (loaded with the stage valid bit), and each
 registers its mismatch: no datapath register moves and no residue logic sits
 on a datapath path, so the stage latencies and the dependent-issue figures do
-not change. A checker's error is visible one cycle after its stage
-(``chk_err_o``): formatter at S3, aligner first stage at S4, multiplier and
-aligner second stage at S5, adder, LZA, normalizer and 32-bit rounders at S6,
-FP64 rounder at S7. ``ogv_fma_res_ctl`` carries these errors down with the
-beat (data registers loaded with the stage valid bit) so that ``res_err_o``
-comes with the beat's ``res_o``.
+not change. The normalizer's and the 32-bit rounders' outputs exist only
+after the S5 shift; a residue tree and a comparison behind that shift in the
+same cycle left S5 without its timing margin (Timing, above), so these checks
+register their operands at the end of S5 (normalizer: the 14 or 7 residues
+of the 16-bit groups of its output and its prediction; rounders: the operands
+of the rounder chapter's Registered check) and compare in S6, gated by a
+registered copy of their S5 enable. A checker's error is visible one cycle
+after the stage it compares in (``chk_err_o``): formatter at S3, aligner
+first stage at S4, multiplier and aligner second stage at S5, adder and LZA
+at S6, normalizer and every rounder at S7, the cycle the beat's ``res_o`` is
+out. ``ogv_fma_res_ctl`` carries the earlier errors down with the beat (data
+registers loaded with the stage valid bit) so that ``res_err_o`` comes with
+the beat's ``res_o``; the S7 errors join it there directly, so the lane's
+latencies and the completion's timing are unchanged.
 
 Not covered by a residue: the exponent paths, signs, classes and special
 results; the aligner for a far addend (only its sticky bit is left); the
@@ -510,7 +547,8 @@ applied. The checker applies it at its next enabled check (it flips bit 0 of
 the observed residue, which always mismatches) and disarms it, so exactly one
 mismatch is reported. Block codes that are not FMA checkers (divide,
 convert) arm nothing in the lane. For the rounder of the wide path the flip
-goes to the rounder in use (PREC 24 in S5, PREC 53 in S6 for FP64).
+goes to the rounder in use (the PREC 24 rounder's check of a 32-bit or
+16-bit beat in S6, the PREC 53 rounder's of an FP64 beat in S6).
 
 Verification
 ------------

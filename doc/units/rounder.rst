@@ -144,9 +144,10 @@ Every bit that the shift or the rounding drops is in the left side, the
 increment on the right, so a correct rounding never mismatches; the
 overflow, packing and special-result multiplexers after the significand are
 not covered (no residue relation). Every instance has the check, since it is
-part of the module: the FMA lanes compare it in the rounding stage
-(``REG_CHK = 0``, checker 7 of each path), the divide lane and the
-converters of the misc and convert pipe one cycle later (``REG_CHK = 1``);
+part of the module: the FMA lanes' PREC 53 rounder compares it in its
+rounding stage S6 (``REG_CHK = 0``); the FMA lanes' PREC 24 rounders (S5,
+checker 7 of each path), the divide lane and the converters of the misc and
+convert pipe one cycle later (``REG_CHK = 1``);
 each caller gates ``res_err_o`` with its valid bit, registers it and reports
 it to the safety manager under its own block code (rounder 5 in the FMA
 lanes, divide 6, convert rounder 7).
@@ -158,8 +159,9 @@ In the same cycle the check puts three residue trees (of ``rounded``, of the
 bits dropped by the rounding and of ``low``) and the comparison after the
 incrementer and the shifter. Where that stage has no room (the divide
 lane's round stage, divide and square root chapter, Timing; the converter
-slot's stage 3, misc and convert pipe chapter, Residue checking), the caller
-sets ``REG_CHK = 1``. In a cycle with ``chk_en_i`` high (the caller's round
+slot's stage 3, misc and convert pipe chapter, Residue checking; the FMA
+lane's S5, where the 32-bit rounders follow the normalizer's shift, FMA lane
+chapter, Residue checking), the caller sets ``REG_CHK = 1``. In a cycle with ``chk_en_i`` high (the caller's round
 stage valid) the module registers the check's operands: ``rounded`` (XW
 bits), the bits dropped by the rounding (SW), the bits dropped by the shift
 (XW), the residue of ``sig_i`` (4 bits, formed in the stage: ``sig_i`` is an
@@ -175,15 +177,17 @@ caller's valid bit is reset. The identity and its coverage are the same as
 above.
 
 With ``REG_CHK = 0`` the module has no register: ``clk`` and ``chk_en_i``
-are unused (the FMA lanes connect their clock and tie ``chk_en_i`` low), so
-one module serves every caller and the two variants cannot drift apart.
+are unused (the FMA lane's PREC 53 instance connects the clock and ties
+``chk_en_i`` low), so one module serves every caller and the two variants
+cannot drift apart.
 
 Use by other units
 ------------------
 
 - FMA lanes: the normalizer output (top SW bits, sticky, exponent of the top
   bit) connects directly; the lane uses PREC 24 instances in S5 for the
-  32-bit and 16-bit formats and a PREC 53 instance in S6 for FP64.
+  32-bit and 16-bit formats (``REG_CHK = 1``: checked in S6) and a PREC 53
+  instance in S6 for FP64 (``REG_CHK = 0``).
 - FP-to-FP conversion (e.g. FP64 -> FP16 narrowing into the subnormal range):
   unpack the source with ``ogv_fp_unpack`` (normalized significand, unbiased
   exponent), pass its top SW bits left-aligned (the PREC 53 instance takes
@@ -216,4 +220,10 @@ syn/run_synth.sh edge ogv_fma_lane``, ASAP7 slow corner, 2,500 ps clock,
 before placement; see the FMA lane chapter, timing section): the worst path
 of S5 (normalizer shift, then a PREC 24 rounder) has +937.6 ps of setup
 slack, that of S6 (the PREC 53 rounder and the lane's result multiplexer)
-+1,045.3 ps. The rounder has not been synthesized on its own.
++1,045.3 ps. With the PREC 24 instances' checks registered
+(``REG_CHK = 1``, RTL of commit 7d3550e; FMA lane chapter, Timing) the same
+command gives, from OpenSTA on its netlist: the PREC 24 check operand
+registers at the end of S5 +713.8 ps, their comparisons in S6 +944.1 and
++932.7 ps, and the PREC 53 instance's comparison in S6 (``REG_CHK = 0``)
++317.5 ps, the lowest of the rounder checks. The rounder has not been
+synthesized on its own.

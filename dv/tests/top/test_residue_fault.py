@@ -20,9 +20,11 @@ is at its checker's stage to ``fault_level_o`` and to ``irq_fault_o``, at most
 applied to the first beat of the one FMA sent after arming, that beat is
 launched in the first cycle after arming in which an FMA pipe drives a VRF
 read (C0 of the FMA pipe chapter's stage map), lane stage Sk is pipe cycle
-C(k+1), and the block's stage is the FMA lane chapter's (formatter S2,
-aligner first stage S3, aligner second stage and multiplier S4, adder, LZA,
-normalizer and 32-bit rounder S5, FP64 rounder S6). The checkers' residue
+C(k+1), and the block's stage is the stage its checker compares in, the FMA
+lane chapter's (formatter S2, aligner first stage S3, aligner second stage
+and multiplier S4, adder and LZA S5, normalizer and every rounder S6: the
+normalizer and the 32-bit rounders are compared in S6 on their S5 operands
+registered at the end of S5). The checkers' residue
 reports are not used for the start, so a late checker-to-report path counts
 against the limit.
 
@@ -60,17 +62,17 @@ LIMIT = 8  # cycles, checker seeing the error to the fault outputs
 
 
 def check_stage(block, fmt):
-    """Lane stage (FMA lane chapter, residue checking) whose registers the
-    block's checker compares."""
+    """Lane stage (FMA lane chapter, residue checking) in which the block's
+    checker compares."""
     if block == C.BLK_FORMAT:
         return 2
     if block == C.BLK_ALIGN:
         return 3
     if block in (C.BLK_ALIGN2, C.BLK_MUL):
         return 4
-    if block == C.BLK_ROUND and fmt == C.FP64:
-        return 6
-    return 5  # adder, LZA, normalizer, 32-bit rounders
+    if block in (C.BLK_NORM, C.BLK_ROUND):
+        return 6  # S5 operands registered, compared in S6 (every format)
+    return 5  # adder, LZA
 ONE32, INF32, ZERO32, QNAN32 = 0x3F800000, 0x7F800000, 0, 0x7FC00000
 
 

@@ -226,6 +226,10 @@ Per instruction, over the steps that close a beat, in launch order:
   instruction (the lane's ``res_err_o`` with the beat's result; for a beat of
   several passes, any pass), whatever its elements' activity; cause
   ``CAUSE_RESIDUE`` (``CAUSE_ECC_UE`` when both), ``trap`` cleared, element 0.
+  Every checker's error of a beat, the normalizer's and the rounders'
+  (compared in C7) included, is on the lane's ``res_err_o`` in C8 with the
+  beat's result, so the completion takes it with the beat at C8 and does not
+  wait a cycle.
   Commit completes the instruction MCHECK (its own destination unspecified),
   restores the younger writers' destinations and flushes the younger work
   (commit chapter, Machine checks). A machine-check completion (either cause)
@@ -235,7 +239,10 @@ Residue reports: each residue checker of each lane reports on its own
 ``res_fault`` port (``ogv_fault_if``, index ``lane * FMA_NCHK_LANE + sub *
 FMA_NCHK_SUB + checker``; info: source RESIDUE, this pipe, the lane, the
 block code of ``ogv_pkg::fma_chk_block`` and the sub-datapath), one cycle
-after its stage, one pulse per mismatch. The report does not depend on what
+after the stage in which it compares (FMA lane chapter, Residue checking:
+the normalizer and the rounders compare in lane S6, pipe cycle C7, on the
+S5 operands registered at the end of S5, and report in C8), one pulse per
+mismatch. The report does not depend on what
 happens to the beat in the pipe: a beat flushed in the cycle of its check,
 or before, is still reported, exactly once, while its completion is dropped
 with the flush (the response is the one commit gives a flushed instruction).
@@ -432,7 +439,37 @@ data and ``ctl.flush`` are input ports (arrival 500 ps), the VRF grants are
 tied high. The wrapper is not in the design file list, so ``make lint`` only
 format-checks it (as the other wrappers).
 
-Result on the RTL of commit 8c37353 (wrapper of commit dec4d09), run with
+Changes for the margin (the architecture chapter's 250 ps, Timing between
+units). On the RTL of commit 8c37353 the pipe had +8.9 ps (below). The
+lanes' normalizer and 32-bit rounder residue checks now compare in lane S6
+(pipe C7) on operands registered at the end of S5 (FMA lane chapter, Residue
+checking); their errors still reach the lane's ``res_err_o`` in C8 with the
+beat's result, so the completion takes them with the beat and does not
+wait, the per-checker report on ``res_fault`` comes one cycle later (C8)
+and its latency to the fault outputs, counted from the compare, is
+unchanged. The completion's lowest trapping element is chosen by a balanced
+tree among element indices and their order against the accumulated lowest
+element, both formed beside the unit flags, so that no adder or comparator
+follows the trap-enable match (the +242.3 ps path below). The lane's S1
+exponent sums use carry-save and parallel-prefix adders (commit 9292a39).
+
+Result on this RTL: not measured. The synthesis of the pipe on the RTL of
+commit 7d3550e (``TMPDIR=/tmp nice -n 10 env NUM_CORES=2 bash
+syn/run_synth.sh edge ogv_fma_pipe_syn``) was started but had not finished
+when this was written (Yosys still in its generic optimization after more
+than 1 h 30 min, on the shared machine at a load of 26 to 34), so the
+250 ps margin of the pipe is not shown. What was measured: the lane alone
+on the same RTL (FMA lane chapter, Timing) has every moved check at +713.8
+ps or more, the FP64 rounder's check in S6 (unchanged) at +317.5 ps and its
+worst path, +105.2 ps, on the S1 input path from ``op_i`` (500 ps input
+delay; in the pipe that input is the operand stage's register). On the RTL
+of commit 8c37353 the lane checker paths came out up to 160 ps slower in the
+pipe than in the lane alone, so the FP64 rounder's check is the lane path
+to watch in the pipe; if it falls below 250 ps, the next step is
+``REG_CHK = 1`` for it too, with its error reaching the completion one cycle
+after the beat's result.
+
+Earlier result, on the RTL of commit 8c37353 (wrapper of commit dec4d09), run with
 ``NUM_CORES=1`` on the shared 8-core machine (the synthesis took about 1 h
 30 min at a load average of 16 to 26): 289,442 cells, 34,061 square
 micrometres; worst setup slack +8.9 ps, total negative slack 0, worst hold slack +46.5 ps.
@@ -471,15 +508,99 @@ S5 logic: in the four-lane pipe's netlist these checker paths come out up to
 160 ps slower (a different mapping of the same RTL; the cause was not
 examined).
 
+Timing budget
+~~~~~~~~~~~~~
+
+Outputs of ``ogv_fma_pipe`` (names of the unit's interface ports). The
+arrivals are bounded by the run on the RTL of commit 8c37353 (the logic in
+front of the outputs has not changed since): its worst output had +567.6 ps
+against the 500 ps output budget, an arrival of 1,432.4 ps at
+``beat.flt_dist``; arrivals per output were not measured, so the outputs
+that are not driven from a flop are given that bound:
+
+======================================== ============================================
+output                                   driven from a flop, or latest arrival
+======================================== ============================================
+``beat.flt_valid``                       driven from a flop (stage valid bits)
+``beat.flt_wr``, ``beat.flt_slot``,      <= 1,432.4 ps (C1: record of the step or
+``beat.flt_par``, ``beat.flt_dist``,     of its hold, pass count; C2..C8 from the
+``beat.flt_early``, ``beat.flt_half``    step record registers)
+``rd[*].req``, ``rd[*].slot``            feed-through from ``beat`` (table below)
+``wr.req``, ``fwd_final.valid``          feed-through from ``ctl.flush`` (table
+                                         below); from the C8 record registers
+                                         <= 1,432.4 ps
+``wr.slot``, ``wr.par``, ``wr.tag``,     driven from a flop (C8 step record)
+``fwd_final.slot``, ``fwd_final.par``
+``wr.wdata``, ``fwd_final.data``         <= 1,432.4 ps (C8: lane-data injection,
+                                         the merge of the passes, the tail merge)
+``wr.lane_we``, ``fwd_final.lane_we``    <= 1,432.4 ps (OR of the C8 record's unit
+                                         activity)
+``fwd_early.valid``                      feed-through from ``ctl.flush``; from the
+                                         C7 record registers <= 1,432.4 ps
+``fwd_early.slot``, ``fwd_early.par``    driven from a flop (C7 step record)
+``fwd_early.data``,                      <= 1,432.4 ps (C7: merge of the passes,
+``fwd_early.lane_we``                    tail merge)
+``cpl.valid``                            feed-through from ``ctl.flush``; from the
+                                         completion register <= 1,432.4 ps
+``cpl.cpl``                              driven from a flop (completion register)
+``res_fault[*].valid``                   driven from a flop (checker error
+                                         registers), except checker 7 of a lane's
+                                         wide path: the OR of the 32-bit and the
+                                         FP64 rounder's error registers,
+                                         <= 1,432.4 ps
+``res_fault[*].info``                    constant (source, pipe, lane, block, sub)
+``lc_fault.valid``, ``lc_fault.info``    driven from a flop
+``lc_end_o``                             <= 1,432.4 ps (AND of two
+                                         completion-register flops)
+``lc_res_o``                             driven from a flop
+``perf_beat_o``                          feed-through from ``beat`` (table below)
+======================================== ============================================
+
+Every other input ends in flops of the pipe: the VRF read data and error
+bits, every forwarding bus (also the pipe's own buses, looped back in
+``ogv_top``), the misc pipe's bus, ``inject_i`` (armed in registers) and the
+rest of ``beat`` (the step record register at the end of C0).
+
+.. feed-throughs: ogv_fma_pipe
+
+============== ================= ====== =========================================
+input          output            budget reason
+============== ================= ====== =========================================
+beat.valid     rd[*].req         100    C0: the pipe drives the VRF reads of the
+                                        step the sequencer launches this cycle
+beat.rd_en     rd[*].req         100    C0: the operands the step reads
+beat.rd_slot   rd[*].slot        100    C0: the read slots (wires)
+beat.valid     perf_beat_o       100    a beat started (performance event,
+                                        registered by the counter)
+beat.pass_b    perf_beat_o       100    a later pass is not a new beat
+beat.wr        perf_beat_o       100    only a writing step is a beat
+ctl.flush      wr.req            150    no write in the flush cycle
+ctl.flush      fwd_final.valid   150    no final bus in the flush cycle
+ctl.flush      fwd_early.valid   150    no early bus in the flush cycle
+ctl.flush      cpl.valid         150    no completion in the flush cycle
+============== ================= ====== =========================================
+
+The budgets are design values (a gate behind the input, with the fanout
+of ``ctl.flush``); the pipe synthesis that would measure these paths on
+this RTL had not finished (above).
+
+The rule of one feed-through per flop-to-flop path holds in the pipe when
+``beat`` comes from the sequencer's flops and ``ctl.flush`` from the commit
+unit's (issue and commit chapters): ``rd[*].req`` and ``rd[*].slot`` end in
+the VRF banks' read registers, ``perf_beat_o`` in the performance counters,
+``cpl.valid`` in the completion queue, ``fwd_early.valid`` and
+``fwd_final.valid`` in the operand stages and the store-data reader;
+``wr.req`` enters the writeback network, whose chapter lists whether it
+passes it on to the bank write in the same cycle. These chains are checked in
+the whole design by ``syn/feedthrough.sh``, not here.
+
 Paths left and assumptions (not measured here):
 
-- The S5 residue checks of the lanes have +8.9 to +37.2 ps after synthesis
-  only, a margin that placement and wires may well use up; no layout of the
-  pipe was run.
+- No layout of the pipe was run; the margins above are after synthesis only.
 - The VRF side of C1 (RAM read, SECDED decode in ``ogv_vrf_bank``, bank
   select) is outside the pipe: the wrapper gives it the 500 ps input budget,
-  and the operand stage's +645.3 ps from the VRF data means the whole C1
-  meets only if that side arrives within about 1,145 ps in the whole unit.
+  so the whole C1 meets only if that side arrives within the operand stage's
+  slack from the VRF data plus 500 ps in the whole unit.
 - ``ctl.flush`` (from commit) and the other pipe's buses arrive at 500 ps by
   the budget; in ``ogv_top`` their arrival depends on the commit unit and the
   other pipe.

@@ -357,7 +357,12 @@ register +521.6 ps; the S6 comparisons, wide and narrow normalizer
 +961.2 and +1,085.3 ps, 32-bit rounders +944.1 and +932.7 ps; the FP64
 rounder's check in S6 (unchanged, ``REG_CHK = 0``) +317.5 ps; the adder check
 +640.9 ps. This run does not reach the 250 ps margin of the architecture
-chapter (Timing between units) on its S1 input path.
+chapter (Timing between units) on its S1 input path. The S1 exponent sums
+were then rewritten with carry-save adders and parallel-prefix adders
+(``ogv_fp_add_pp``), so that the alignment shift's sign no longer waits for
+two carry-propagate adders in a row (RTL of commit 9292a39); the synthesis
+of that RTL was started but had not finished when this was written, so its
+margin is not shown.
 
 In the pipe the lane's inputs come from the operand-stage registers, so the
 500 ps input delay of the S1 figure is an assumption of the stand-alone run.
@@ -405,7 +410,11 @@ whole lane 7.3 MB.
 The lane testbench (``python dv/tests/fma_lane/run.py``, CI mode: 620,603
 element triples, 0 mismatches) took 125 s: build 52 s, simulation 72 s. With
 the residue checkers: 624,923 triples, 0 mismatches, 0 residue checker
-errors, 115 s (build 49 s, simulation 66 s).
+errors, 115 s (build 49 s, simulation 66 s). With the normalizer and 32-bit
+rounder checks compared in S6 (RTL of commit 7d3550e) and again with the S1
+exponent adders (commit 9292a39): 624,923 triples, 0 mismatches, 0 residue
+checker errors, 0 protocol errors (``--jobs 1``; 699 s and 1,813 s on the
+shared machine at a load of 12 to 34).
 
 Residue checking
 ----------------

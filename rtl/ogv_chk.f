@@ -11,3 +11,4 @@
 -f rtl/divsqrt/divsqrt_chk.f
 -f rtl/regs/regs_chk.f
 -f rtl/safety/safety_chk.f
+-f rtl/top/top_chk.f

@@ -1,0 +1,5 @@
+// Unit-boundary checkers of ogv_top and their bind statements (simulation
+// only). Compile after the design.
+rtl/top/ogv_top_uop_chk.sv
+rtl/top/ogv_top_shrd_chk.sv
+rtl/top/ogv_top_bnd_bind.sv

@@ -6,9 +6,11 @@
 //            a completion-queue entry) leaves it; a flush rewrites the held
 //            uops, which still allocate. Asserts: occupancy at most two; an
 //            allocation only from a held uop, oldest first (sequence
-//            number), none in a flush cycle; uop_i.ready is exactly
-//            "occupancy below two", low for a legal CLRTRAP while a uop is
-//            held (the CLRTRAP enters an empty register only).
+//            number), none in a flush cycle; no uop offered in a flush
+//            cycle (the front end's rule, which keeps a handshake an
+//            entry); uop_i.ready is exactly "occupancy below two", low for
+//            a legal CLRTRAP while a uop is held (the CLRTRAP enters an
+//            empty register only).
 // Latency  : none (checker only); expected state registered, compared in
 //            the next cycle.
 // Handshake: observes uop_i (valid/ready) and alloc (valid/ready).
@@ -102,6 +104,10 @@ module ogv_top_uop_chk (
   assert property (@(posedge clk) disable iff (chk_off) take_out && (occ_q != 2'd0) |->
       (alloc_seq == head_seq))
   else $error("ogv_top: allocation of sequence %0d, oldest held uop %0d", alloc_seq, head_seq);
+
+  a_no_offer_in_flush :
+  assert property (@(posedge clk) disable iff (chk_off) flush |-> !uop_valid)
+  else $error("ogv_top: uop offered to issue in a flush cycle");
 
   a_no_issue_in_flush :
   assert property (@(posedge clk) disable iff (chk_off) flush |-> !take_out)

@@ -10,7 +10,7 @@ the writers' write grants (``fma_wr[p]``, ``ld_wr``, ``div_wr``, ``misc_wr``:
 (``sh_rd[SH_MISC]``), the store path's scoreboard read events (``sb_st``) and
 the store completion report. Each case is one producer and one dependent
 consumer of one register beat (VL = one beat of the format), repeated TRIALS
-times after an idle drain; the figure is the largest distance seen:
+times after an idle drain:
 
 - dependent FMA chain (FP32, FP64): launch of a step to the launch of the
   dependent step (issue chapter, Timing), 16 MACCs accumulating into one
@@ -24,12 +24,15 @@ times after an idle drain; the figure is the largest distance seen:
 - FMA to store (FP32, FP64): the FMA's write grant W to the store's read
   event of the beat on ``sb_st``, and W to the store's completion report.
 
-A bound is the unit chapter's figure where the chapter gives one (BOUNDS
-names where it comes from); with two FMA pipes a dependent step of a
-variable-latency producer (load, divide) may wait one more cycle for its
-pipe's bank phase (issue chapter, step launch condition 2), which the bound
-of those cases includes. A figure over its bound fails the test; figures
-without a bound are printed."""
+Each figure is the largest distance seen (it fails above its bound); where
+the chapter's figure must be reached, the smallest distance seen must not
+exceed it. The bounds are the unit chapters' figures (BOUNDS names the
+chapter and section of each); with two FMA pipes the bound adds the cycles
+the bank phase can cost a step that waits for a load, divide or misc
+result (issue chapter, step launch condition 2), and the load and divide
+trials alternate the consumer's push cycle so that both phases occur. The
+safety-monitor configuration (one pipe, no phase) is held to the figures
+themselves."""
 
 import cocotb
 import pyuvm
@@ -45,32 +48,38 @@ SH_MISC = 3  # shared VRF read-port client of the misc and convert pipe (VRF cha
 TRIALS = 6
 LINKS = 16
 
-# Bounds in cycles, per configuration (None: printed only), from the chapters
-# as named; "phase" adds the bank-phase wait with two FMA pipes.
+# Bounds in cycles: name -> (the chapter's figure, the extra cycles the
+# bank phase may add with two FMA pipes, whether the figure itself must be
+# reached in some trial). With two pipes an FMA step of bank k starts only
+# in every other cycle (issue chapter, step launch condition 2), and the
+# pipe of a step waiting for a load, divide or misc result is chosen before
+# that result's cycle is known.
 BOUNDS = {
     # issue chapter, Timing: dependent FMA distance (launch to dependent
     # launch) FP32 6, FP64 7, measured in both configurations
-    "fma_chain_fp32": ({0: 6, 1: 6}, False),
-    "fma_chain_fp64": ({0: 7, 1: 7}, False),
-    # load and divide writes reach a dependent FMA step through the written
-    # flag; the write event registered at the issue unit's input adds one
-    # cycle to the VRF path (architecture chapter, Timing between units):
-    # launch two cycles after the write grant
-    "load_fma": ({0: 2, 1: 2}, True),
-    "div_fma": ({0: 2, 1: 2}, True),
-    # misc and convert pipe chapter, Latency: an FMA step can launch in the
-    # cycle the beat is at the head of the result queue, cycle 3 of a short
-    # operation and 6 of a convert
-    "misc_short_fma": ({0: 3, 1: 3}, True),
-    "misc_cvt_fma": ({0: 6, 1: 6}, True),
-    # load-store unit chapter, Store-data forwarding: an FP32 beat is taken
-    # from fwd_early in W - 1 and an FP64 beat from fwd_final in W; the read
-    # event comes one cycle after the take (architecture chapter, Timing
-    # between units); completion two cycles after the beat is in the buffer
-    "fma_store_evt_fp32": ({0: 0, 1: 0}, False),
-    "fma_store_evt_fp64": ({0: 1, 1: 1}, False),
-    "fma_store_cpl_fp32": ({0: 2, 1: 2}, False),
-    "fma_store_cpl_fp64": ({0: 3, 1: 3}, False),
+    "fma_chain_fp32": (6, 0, True),
+    "fma_chain_fp64": (7, 0, True),
+    # issue chapter, Chaining with registered write events: a reader
+    # through the VRF of a beat written in W reads it in W + 2 at the
+    # earliest (load data and divide results to a dependent FMA step);
+    # the phase may add one cycle (the written flag stays set); the trials
+    # alternate the consumer's push cycle so that both phases occur
+    "load_fma": (2, 1, True),
+    "div_fma": (2, 1, True),
+    # misc and convert pipe chapter, Latency: grant of the last read to the
+    # FMA step launch on the forwarded beat, 3 short, 6 convert; a launch
+    # that misses that cycle for its phase reads the written beat through
+    # the VRF: write grant in 3 (6), read in 5 (8) (issue chapter)
+    "misc_short_fma": (3, 2, False),
+    "misc_cvt_fma": (6, 2, False),
+    # load-store unit chapter, Store-data forwarding: an FP32 beat is on
+    # fwd_early in W - 1 and an FP64 beat on fwd_final in W, taken from the
+    # bus, with the read event in the cycle after the take (Data reader);
+    # the store completes in W + 2 (FP64: W + 3)
+    "fma_store_evt_fp32": (0, 0, True),
+    "fma_store_evt_fp64": (1, 0, True),
+    "fma_store_cpl_fp32": (2, 0, True),
+    "fma_store_cpl_fp64": (3, 0, True),
 }
 
 
@@ -154,9 +163,13 @@ class TestPerfChain(OgvBaseTest):
         await self.send(frames + [E.fence()])
         await self.drain()
 
-    async def run_case(self, frames):
+    async def run_case(self, frames, more=(), gap=0):
+        """Send frames, then after gap idle cycles the frames of more."""
         self.clear_mon()
         await self.send(frames)
+        if more:
+            await self.cycles(gap)
+            await self.send(list(more))
         await self.drain()
 
     def record(self, name, values):
@@ -183,15 +196,16 @@ class TestPerfChain(OgvBaseTest):
         addr = 0x8000 + 0x100 * k
         self.set_memory(addr, pack([rand_fp(C.FP32, rng, p_special=0, p_sub=0)
                                     for _ in range(vl)], 32))
-        await self.run_case([E.setvl(vl, 32, 1), E.load(4, addr), E.fma(C.MACC, 3, 2, 4)])
+        await self.run_case([E.setvl(vl, 32, 1), E.load(4, addr)], [E.fma(C.MACC, 3, 2, 4)],
+                            gap=k % 2)
         w = self.first_write("load", self.slot(4))
         launch = self.first_read(self.slot(4), w or 0)
         self.record("load_fma", [None if w is None or launch is None else launch - w])
 
-    async def div_fma(self):
+    async def div_fma(self, k):
         vl = self.g.beat_bytes // 4
-        await self.run_case([E.setvl(vl, 32, 1), E.div(C.DIV, 5, 2, 1),
-                             E.fma(C.MACC, 3, 2, 5)])
+        await self.run_case([E.setvl(vl, 32, 1), E.div(C.DIV, 5, 2, 1)],
+                            [E.fma(C.MACC, 3, 2, 5)], gap=k % 2)
         w = self.first_write("div", self.slot(5))
         launch = self.first_read(self.slot(5), w or 0)
         self.record("div_fma", [None if w is None or launch is None else launch - w])
@@ -239,14 +253,13 @@ class TestPerfChain(OgvBaseTest):
         await self.setup_regs(rng, 32)
         for k in range(TRIALS):
             await self.load_fma(rng, k)
-            await self.div_fma()
+            await self.div_fma(k)
             await self.misc_fma("short")
             await self.misc_fma("cvt")
         self.report()
 
     def report(self):
-        cfg = self.cfg.config_id
-        phase = 1 if self.g.nfma > 1 else 0
+        phase = self.g.nfma > 1
         for name, vals in sorted(self.dist.items()):
             seen = [v for v in vals if v is not None]
             missing = len(vals) - len(seen)
@@ -256,9 +269,13 @@ class TestPerfChain(OgvBaseTest):
             lo, hi = min(seen), max(seen)
             self.logger.info(f"CHAIN {name}: {lo}..{hi} cycles over {len(seen)} "
                              f"(values {sorted(set(seen))})")
-            bound, with_phase = BOUNDS.get(name, ({}, False))
-            if cfg in bound:
-                limit = bound[cfg] + (phase if with_phase else 0)
-                self.perf_check(f"chain_{name}_cycles", hi, f"<= {limit}", hi <= limit)
+            if name not in BOUNDS:
+                self.perf.append((f"chain_{name}_cycles_max", hi, "none (printed)", True))
+                continue
+            figure, extra, reach = BOUNDS[name]
+            limit = figure + (extra if phase else 0)
+            self.perf_check(f"chain_{name}_cycles_max", hi, f"<= {limit}", hi <= limit)
+            if reach:
+                self.perf_check(f"chain_{name}_cycles_min", lo, f"<= {figure}", lo <= figure)
             else:
-                self.perf.append((f"chain_{name}_cycles", hi, "none (printed)", True))
+                self.perf.append((f"chain_{name}_cycles_min", lo, "none (printed)", True))

@@ -67,11 +67,14 @@ BOUNDS = {
     "load_fma": (2, 1, True),
     "div_fma": (2, 1, True),
     # misc and convert pipe chapter, Latency: grant of the last read to the
-    # FMA step launch on the forwarded beat, 3 short, 6 convert; a launch
-    # that misses that cycle for its phase reads the written beat through
-    # the VRF: write grant in 3 (6), read in 5 (8) (issue chapter)
-    "misc_short_fma": (3, 2, False),
-    "misc_cvt_fma": (6, 2, False),
+    # FMA step launch on the forwarded beat, 3 short, 6 convert (the beat
+    # is pending at the head of the result queue in that cycle only when
+    # its write is granted at once). A step whose phase misses that cycle
+    # reads the written beat through the VRF (issue chapter, Chaining with
+    # registered write events): write grant in 3 (6), read from 5 (8),
+    # which has the same parity as 3 (6), so the step launches in 6 (9)
+    "misc_short_fma": (3, 3, False),
+    "misc_cvt_fma": (6, 3, False),
     # load-store unit chapter, Store-data forwarding: an FP32 beat is on
     # fwd_early in W - 1 and an FP64 beat on fwd_final in W, taken from the
     # bus, with the read event in the cycle after the take (Data reader);

@@ -632,6 +632,26 @@ test                   CONFIG 0                       CONFIG 1
                        reset, 108 beats
 ====================== ============================== =========================
 
+Top-level tests run after the residue checks moved to S6 (RTL of commit
+7d3550e; ``python dv/tests/top/run.py --config 1 --config 0 --tests ...
+--jobs 2``): in CONFIG 1 (seed 12) ``test_residue_fault`` (fault latency
++2 cycles to ``fault_level_o`` and +4 to ``irq_fault_o`` from the compare
+stage for every block, the normalizer and the rounders counted from S6; the
+flush sweep has one check in the flush cycle and one report in every case),
+``test_lane_compare``, ``test_lane_compare_16``, ``test_random_mix_lcmp``,
+``test_perf_fma_kernel``, ``test_perf_fma_latency``, ``test_trap_fp``,
+``test_trap_chained_store``, ``test_trap_younger_write``,
+``test_trap_back_to_back``, ``test_mcheck_ecc_operand`` and
+``test_fma_widen`` pass. In CONFIG 0 (seed 11) the same tests pass
+(``test_residue_fault``: 34 latency cases, every one +2 and +4 cycles, both
+pipes reporting, the flush sweep with one check in the flush cycle;
+``test_perf_fma_kernel`` 15.73 FMAs per cycle) except ``test_fma_widen``, which
+was still running when this was written (not counted as passed). On the RTL
+of commit 9292a39 (with the S1 exponent adders) CONFIG 1 ran
+``test_residue_fault``, ``test_lane_compare``, ``test_random_mix_lcmp``,
+``test_perf_fma_latency``, ``test_trap_fp`` and ``test_fma_widen``: all
+pass; CONFIG 0 was not run on that RTL.
+
 Known limits: the widening streams of these tests use ADD, SUB, RSUB and MUL
 only; the widening accumulate forms (FP32 addend from the old destination)
 are run at the top level (``test_fma_widen``).

@@ -645,8 +645,7 @@ flush sweep has one check in the flush cycle and one report in every case),
 ``test_fma_widen`` pass. In CONFIG 0 (seed 11) the same tests pass
 (``test_residue_fault``: 34 latency cases, every one +2 and +4 cycles, both
 pipes reporting, the flush sweep with one check in the flush cycle;
-``test_perf_fma_kernel`` 15.73 FMAs per cycle) except ``test_fma_widen``, which
-was still running when this was written (not counted as passed). On the RTL
+``test_perf_fma_kernel`` 15.73 FMAs per cycle), ``test_fma_widen`` too. On the RTL
 of commit 9292a39 (with the S1 exponent adders) CONFIG 1 ran
 ``test_residue_fault``, ``test_lane_compare``, ``test_random_mix_lcmp``,
 ``test_perf_fma_latency``, ``test_trap_fp`` and ``test_fma_widen``: all

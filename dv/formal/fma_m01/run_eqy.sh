@@ -60,7 +60,7 @@ if cmp -s "$orig" "$mutated"; then
 fi
 files=""
 for f in rtl/pkg/ogv_pkg.sv rtl/fpu_common/ogv_fpu_pkg.sv rtl/common/ogv_lzc.sv \
-  rtl/common/ogv_residue15.sv rtl/fpu_common/ogv_fp_unpack.sv \
+  rtl/common/ogv_residue15.sv rtl/fpu_common/ogv_fp_unpack.sv rtl/fpu_common/ogv_fp_add_pp.sv \
   rtl/fpu_common/ogv_fp_res_chk.sv rtl/fma/ogv_fma_format.sv rtl/fma/ogv_fma_res_path.sv; do
   [ -f "$root/$f" ] || { echo "eqy m01: FAIL: no file $f"; exit 1; }
   files="$files $root/$f"

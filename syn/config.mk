@@ -62,6 +62,11 @@ endif
 export ADDITIONAL_LEFS = $(wildcard $(foreach m,$(OGV_MACROS),$(PLATFORM_DIR)/lef/$(m).lef))
 export ADDITIONAL_LIBS = $(wildcard $(foreach m,$(OGV_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib))
 
+# The platform's fakeram and fakeregfile macros are abstracts (LEF and
+# Liberty, no layout); the final GDS merge may leave both empty (the platform
+# allows it for fakeram only).
+export GDS_ALLOW_EMPTY = fake.*
+
 export CORNER       = WC
 export CORNERS      = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)

@@ -181,14 +181,14 @@ at the ASAP7 slow corner (no placement or wires; units alone with the SDC's
 | mutants: 30 one-line faults (18 control, 12 datapath) | each killed or proved equivalent by eqy or mcy, at most two waived | 27 killed, 1 proved equivalent (m01, by a SymbiYosys proof, not eqy or mcy), 2 waived (m23, m25) | `make mutants` | 28aa4d8; the ten whose files changed since, on c2e1e82 (10 killed) |
 | main configuration, synthesis (hierarchical) | 400 MHz, no negative setup slack | not met: setup WS -697.0 ps, TNS -5,171,693.5 ps, hold WS +7.7 ps; 1,736,153 cells, 214,497.5 um2; worst path across five units (architecture chapter, Timing between units) | `make synth` | 8c37353 |
 | safety-monitor configuration, synthesis | 400 MHz / 100 MHz | 260,865 cells, 34,800 um2, setup WS +193.0 ps, TNS 0, hold WS +1.4 ps | `bash syn/run_synth.sh safety` | 8c37353 |
-| safety-monitor configuration, layout unit by unit | every net routed, 0 DRC, no negative slack at WC and BC | not passed: ogv_perf, ogv_safety, ogv_wb, ogv_regs, ogv_cmd routed, 0 DRC, positive setup and hold slack at WC and BC; ogv_vrf, ogv_commit, ogv_lsu, ogv_fma_pipe, ogv_issue not finished | `make pnr` | older than 15e8b0f (not recorded) |
+| safety-monitor configuration, layout unit by unit | every net routed, 0 DRC, no negative slack at WC and BC | not passed (known issues): PNR_UNITS_PLACEHOLDER | `bash syn/run_pnr.sh safety <units>` (`make pnr` with units named) | 4276cc4 (these units' elaborated netlists are identical on the release candidate) |
 | safety-monitor netlist in Icarus (no delays) | one top-level test passes; from X, every control output known after reset | pass: 10 responses and 32 stored bytes equal to the model; 1,030 samples of the 15 control outputs after reset, none X or Z | `make gls` (after `bash syn/run_synth.sh safety`) | 8c37353 |
 | FP32 FMA kernel, 8 accumulators, 1,000 instructions, CONFIG 0 | >= 15 FMAs/cycle | 15.73 FMAs/cycle (1,017 cycles) | `python dv/tests/top/run.py --config 0 --tests test_perf_fma_kernel` | 5612914 |
 | the same kernel with the DZ trap enabled (every destination beat saved) | no target (printed) | 15.73 FMAs/cycle | `python dv/tests/top/run.py --config 0 --tests test_perf_fma_kernel` | 0215b6a |
 | dependent FMA issue distance, CONFIG 0 | FP32/FP16/BF16 <= 6, FP64 <= 7 cycles | 6.00 / 6.00 / 6.00, 7.00 cycles | `python dv/tests/top/run.py --config 0 --tests test_perf_fma_latency` | 5612914 |
 | FP32 axpy, 100-cycle read latency, CONFIG 0 | >= 85% of R beats busy | 88.7% (1,024 R beats in 1,154 cycles) | `python dv/tests/top/run.py --config 0 --tests test_perf_axpy` | 5612914 |
 | ECC, residue and lane-compare error to fault level / fault interrupt, both configurations | within 8 cycles | 2 / 4 cycles each, from the checker (lane compare: from its compare cycle) | `python dv/tests/top/run.py --tests test_ecc_fault,test_residue_fault,test_lane_compare` | 15e8b0f, 961144d, 4b02c05 |
-| dependent MISC chain, cycles per link, CONFIG 0 | misc chapter: MVVV, SGNJX <= 4, CVT <= 7 | 4, 4, 7 (CVT to FP32 and to an integer) | `python dv/tests/top/run.py --config 0 --tests test_perf_misc_latency` | cbe4f41 |
+| dependent MISC chain, cycles per link, CONFIG 0 | misc chapter: MVVV, SGNJX <= 5, CVT <= 8 (registered read request) | 5, 5, 8 | `python dv/tests/top/run.py --config 0 --tests test_perf_misc_latency` | 9f341db |
 | dependent DIV chain, cycles per link (division / square root) | divide chapter: L + 10 (one pass), 2 L + 12 (two passes) | FP64 41 / 38, FP32 27 / 23, FP16 33 / 27, BF16 31 / 23 | `python dv/tests/top/run.py --tests test_perf_div_latency` | 545dd74 |
 | write-port wait of load, divide and misc writers, both FMA pipes saturated, CONFIG 0 | writeback chapter: at most 20 refused cycles | longest 12 refused cycles for each | `python dv/tests/top/run.py --config 0 --tests test_wb_wait,test_wb_wait_div_misc` | 268a8ae, cbe4f41 |
 | load stream alone (LSU bench), CONFIG 0 | - | 91.0% aligned, 87.1% unaligned R beats busy | `python dv/tests/lsu/run.py --tests test_throughput,test_throughput_unaligned` | 5b3a45f |
@@ -199,12 +199,12 @@ at the ASAP7 slow corner (no placement or wires; units alone with the SDC's
 | converter against SoftFloat: CI volume / full volume | 0 mismatches; full: >= 100,000 per type pair | 113,090 / 4,817,090 conversions over 48 pairs, 0 mismatches (full run before slot 1's `act_i` was driven at random) | `python dv/tests/misc_cvt/run.py` / `... --full` | 545dd74 |
 | FMA residue checks against planted faults (copies of the repository) | - | 5 of 6 flagged; the sixth changed no result and no residue | `python dv/tests/fma_lane/run.py --quick` on each copy | 782860c |
 | lane-compare tests against planted faults (copies, CONFIG 1) | - | 5 of 5 flagged (2 two-pass, 3 four-pass); 1 of 1 in the random mix (LC_RESULT.PASSES saturating at 15) | `python dv/tests/top/run.py --config 1 --tests test_lane_compare,test_lane_compare_16,test_random_mix_lcmp` on each copy | 6403be3, 9f94baf |
-| FMA lane alone, synthesis | 400 MHz | 62,931 cells, 7,310 um2, setup WS +169.2 ps, hold WS +48.7 ps | `bash syn/run_synth.sh edge ogv_fma_lane` | 961144d |
-| FMA pipe alone (pipe 0 of CONFIG 0) | 400 MHz | 289,442 cells, 34,061 um2, setup WS +8.9 ps, TNS 0, hold WS +46.5 ps | `bash syn/run_synth.sh edge ogv_fma_pipe_syn` | 8c37353 |
-| issue unit alone | 400 MHz | 79,767 cells, 9,569 um2, setup WS +159.6 ps, TNS 0, hold WS +46.3 ps | `bash syn/run_synth.sh edge ogv_issue_syn` | 5612914 |
-| divide unit alone / its lane core alone | 400 MHz | 81,921 cells, setup WS +239.4 ps, hold +46.2 ps / 16,645 cells, +367.9 ps, hold +48.0 ps | `bash syn/run_synth.sh edge ogv_divsqrt_syn` / `... edge ogv_div_lane` | 8c37353 |
+| FMA lane alone, synthesis | 400 MHz, >= 250 ps margin | not met: 61,214 cells, 7,113 um2, setup WS +105.2 ps (S1 control registers from the format input), TNS 0, hold WS +47.5 ps; the S1 rewrite of 9292a39 not synthesized | `bash syn/run_synth.sh edge ogv_fma_lane` | 7d3550e |
+| FMA pipe alone (pipe 0 of CONFIG 0) | 400 MHz, >= 250 ps margin | 289,442 cells, 34,061 um2, setup WS +8.9 ps, TNS 0, hold WS +46.5 ps; not synthesized alone since the residue checks moved to S6 | `bash syn/run_synth.sh edge ogv_fma_pipe_syn` | 8c37353 |
+| issue unit alone | 400 MHz, >= 250 ps margin | 79,767 cells, 9,569 um2, setup WS +159.6 ps, TNS 0, hold WS +46.3 ps; not synthesized alone since the two-entry issue register and the registered write events | `bash syn/run_synth.sh edge ogv_issue_syn` | 5612914 |
+| divide unit alone / its lane core alone | 400 MHz, >= 250 ps margin | 86,035 cells, 10,361.1 um2, setup WS +538.8 ps, TNS 0, hold +47.4 ps / 16,645 cells, +367.9 ps, hold +48.0 ps (lane core on 8c37353) | `bash syn/run_synth.sh edge ogv_divsqrt_syn` / `... edge ogv_div_lane` | 9f341db |
 | misc and convert pipe alone | 400 MHz | 109,077 cells, 13,150.0 um2, setup WS +339.6 ps, hold WS +46.8 ps | `bash syn/run_synth.sh edge ogv_misc_syn` | 8c37353 |
-| load-store unit alone | 400 MHz | 134,569 cells (44 macros), 21,183.5 um2, setup WS +567.3 ps, hold WS +7.7 ps | `bash syn/run_synth.sh edge ogv_lsu_syn` | 8c37353 |
+| load-store unit alone | 400 MHz, >= 250 ps margin | 137,272 cells (44 macros), 21,509.4 um2, setup WS +717.0 ps, TNS 0, hold WS +7.5 ps | `bash syn/run_synth.sh edge ogv_lsu_syn` | e207822 |
 | commit unit alone (completion queue, history buffer) | 400 MHz | 58,978 cells, setup WS +852.2 ps, TNS 0, hold WS +10.5 ps | `bash syn/run_synth.sh edge ogv_commit_syn` | 0215b6a |
 | writeback network alone / with the register file | 400 MHz | 5,093 cells, setup WS +781.5 ps / 270,480 cells, +1,010.4 ps; hold +49.9 ps | `bash syn/run_synth.sh edge ogv_wb_syn` / `... edge ogv_vrf_wb_syn` | 8c37353 |
 | register file alone | 400 MHz | 262,917 cells, 30,061.6 um2, setup WS +1,068.3 ps, hold WS +48.5 ps | `bash syn/run_synth.sh edge ogv_vrf_syn` | 8c37353 |
@@ -229,17 +229,34 @@ Targets and sign-off checks not met or not shown:
   scoreboard write event, issue decision and `uop_i.ready`, front-end
   dequeue). The architecture chapter's cuts aim at it; no whole-design
   synthesis after 8c37353 has finished (one of 9b195ed was stopped in ABC).
-- The architecture chapter's 250 ps margin per unit alone is not kept by the
-  FMA pipe (+8.9 ps, lanes' S5 residue checks), issue unit (+159.6, write
-  event through the issue decision), FMA lane (+169.2, normalizer residue
-  check; +351.3 before the residue logic) and divide unit (+239.4, the check
-  cycle's residue trees); all post-synthesis only.
-- `make pnr` not passed: five of ten units laid out on an older RTL, five not
-  finished when the run was last read, its gate-level test call not run;
-  units are laid out alone against 20% I/O budgets, so paths between units
-  are not laid out together.
+- The architecture chapter's 250 ps margin per unit alone: met by the divide
+  unit (+538.8 ps, 9f341db) and the load-store unit (+717.0 ps, e207822)
+  after their changes; the FMA lane alone is at +105.2 ps (7d3550e, S1
+  exponent sums from the format input; the carry-save rewrite of 9292a39
+  that aims at it is not synthesized); the FMA pipe, issue unit, misc pipe
+  and register file were not synthesized alone on the new RTL (runs stopped
+  in ABC on the loaded machine); figures per unit of `make synth` below.
+- The feed-through rule is broken on the VRF write path: the misc pipe's and
+  the load path's write requests come from their scoreboard-view check, and
+  every FMA pipe gates `wr.req` with `ctl.flush`, in the cycle in which the
+  writeback network grants and writes them (a second feed-through after the
+  writer's own); cutting it needs the write request decided a cycle ahead
+  (load path: a second realigned-beat entry). Listed in the misc, LSU and
+  FMA pipe chapters' Timing budget.
+- `make feedthrough` has run on the front end, writeback network, safety
+  manager, register block and performance counters only (both
+  configurations, 6ab273f); the other units' tables are written from their
+  own unit runs or the RTL, and the whole top's port-to-port table is not
+  written, so the target fails.
+- `make pnr` not passed: units whose elaborated netlist is unchanged since
+  4276cc4 were laid out on that RTL (results table); the issue unit, LSU,
+  misc pipe, divide unit and FMA pipe changed for the unit-boundary cuts and
+  were not laid out; its gate-level test call not run; units are laid out
+  alone against 20% I/O budgets, so paths between units are not laid out
+  together.
 - Mutants: m01 is proved equivalent by SymbiYosys (`dv/formal/fma_align`), not
-  eqy or mcy; m23 and m25 are waived, argued from the code, not proved; that
+  eqy or mcy (an eqy run of the addend path, `dv/formal/fma_m01/`, did not
+  finish in 25 min at PREC 24 and is not in `make formal`); m23 and m25 are waived, argued from the code, not proved; that
   the aligner's residue check ignores a far addend's extension is read from
   the code.
 - Coverage under 90% in divsqrt and pkg (lines 79.4%, 42.9%: Verilator 5.052
@@ -281,10 +298,19 @@ Weaknesses and untested areas:
   overlaps diagnostics, uses no trap enables or read errors, flips only the
   first pass of beat 0, has few widening targets and ran long on four seeds;
   diagnosed dependent distances are derived; LC_PASSCNT saturation not run.
-- Gate-level test: no delays, netlist before placement, one command sequence
-  (no trap, DIV, MISC, register or error path); relies on Icarus ordering
-  cell outputs after macro-model blocks; not run after 8c37353 nor with the
-  shared macro-model bodies (a probe matched the flat models).
+- Gate-level test: no delays, netlist before placement; the sequence with a
+  trap and its restore, a DIV and a MISC command ran on the Yosys-flattened
+  RTL in Icarus only (`bash syn/run_gls.sh safety --rtl`, 28ae3e1), not on a
+  netlist (last netlist run: 8c37353, the shorter sequence); no register or
+  error path; relies on Icarus ordering cell outputs after macro-model
+  blocks.
+- Unit-boundary checkers (`rtl/top/ogv_top_*_chk.sv`): `a_ready_occ` and
+  `a_evt_after_take` fired on planted faults; `a_req_after_flush` and the
+  other uop-checker assertions were never shown to fire on a fault.
+- The registered shared-port requests cost a cycle per dependent misc link
+  (MVVV and SGNJX 5, CVT 8 cycles, was 4 and 7) and one on a single DIV
+  instruction (cause of the single-instruction cycle not traced); store data
+  read through the VRF and index chaining one cycle later (chapters).
 - Machine-check restore: LMUL-8 stalls on the fit check are unmeasured; a
   damaged word may be reported twice, or sit under a younger FLUSHED writer
   (neither arranged); a store cannot be undone, so tests arrange its checks.

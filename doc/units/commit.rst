@@ -402,7 +402,7 @@ netlist has 646.6 ps and 66.9 ps):
 =================== ============ ====== =========================================
 input               output       budget reason
 =================== ============ ====== =========================================
-alloc.uop[*]        alloc.ready  750    the history-buffer fit check of the
+alloc.uop           alloc.ready  750    the history-buffer fit check of the
                                         offered uop's reservation need (History
                                         buffer, Reservation); the uop comes from
                                         the issue unit's issue register and

@@ -656,7 +656,7 @@ write events' valid, slot and parity, the read events of ``sb_*`` and
 ===================== ==================== ====== ===================================
 input                 output               budget reason
 ===================== ==================== ====== ===================================
-uop_i.uop[*]          uop_i.ready          250    a legal CLRTRAP enters only an empty
+uop_i.uop             uop_i.ready          250    a legal CLRTRAP enters only an empty
                                                   issue register (compare of class,
                                                   function and status, ANDed with
                                                   the head's valid flop); the
@@ -684,8 +684,8 @@ ctl.flush             lc_take_o            150    a take in the flush cycle is
 ctl.flush             fma_beat[*].valid    400    no FMA step starts in the flush
                                                   cycle (a due second pass neither)
 ctl.flush             fma_beat[*].pass_a   400    as for fma_beat[*].valid
-ctl.flush             fma_beat[*].rd_en[*] 400    as for fma_beat[*].valid
-alloc.tag[*]          alloc.uop[*]         150    the allocated uop carries the tag
+ctl.flush             fma_beat[*].rd_en    400    as for fma_beat[*].valid
+alloc.tag             alloc.uop            150    the allocated uop carries the tag
                                                   commit offers (tail flop); wires
 fma_beat[*].flt_*     fma_beat[*].valid    1300   the step's RAW, WAW and write-order
                                                   checks against the stage records of
@@ -696,24 +696,24 @@ fma_beat[*].flt_*     fma_beat[*].valid    1300   the step's RAW, WAW and write-
                                                   into its own flops and the VRF
                                                   read address
 fma_beat[*].flt_*     fma_beat[*].pass_a   1300   as for fma_beat[*].valid
-fma_beat[*].flt_*     fma_beat[*].rd_en[*] 1300   as for fma_beat[*].valid
+fma_beat[*].flt_*     fma_beat[*].rd_en    1300   as for fma_beat[*].valid
 misc_pend_i           fma_beat[*].valid    1300   the misc pipe's pending result beat
                                                   (a flop of its result queue) is a
                                                   RAW source of the launch
-misc_pend_slot_i[*]   fma_beat[*].valid    1300   as misc_pend_i
-misc_pend_par_i[*]    fma_beat[*].valid    1300   as misc_pend_i
+misc_pend_slot_i      fma_beat[*].valid    1300   as misc_pend_i
+misc_pend_par_i       fma_beat[*].valid    1300   as misc_pend_i
 misc_pend_i           fma_beat[*].pass_a   1300   as misc_pend_i
-misc_pend_slot_i[*]   fma_beat[*].pass_a   1300   as misc_pend_i
-misc_pend_par_i[*]    fma_beat[*].pass_a   1300   as misc_pend_i
-misc_pend_i           fma_beat[*].rd_en[*] 1300   as misc_pend_i
-misc_pend_slot_i[*]   fma_beat[*].rd_en[*] 1300   as misc_pend_i
-misc_pend_par_i[*]    fma_beat[*].rd_en[*] 1300   as misc_pend_i
+misc_pend_slot_i      fma_beat[*].pass_a   1300   as misc_pend_i
+misc_pend_par_i       fma_beat[*].pass_a   1300   as misc_pend_i
+misc_pend_i           fma_beat[*].rd_en    1300   as misc_pend_i
+misc_pend_slot_i      fma_beat[*].rd_en    1300   as misc_pend_i
+misc_pend_par_i       fma_beat[*].rd_en    1300   as misc_pend_i
 wr_evt[*].hold        fma_beat[*].valid    1300   the writeback network's registered
                                                   bank hold stops a writing launch
                                                   (bounded wait of the arbitrated
                                                   writers)
 wr_evt[*].hold        fma_beat[*].pass_a   1300   as for fma_beat[*].valid
-wr_evt[*].hold        fma_beat[*].rd_en[*] 1300   as for fma_beat[*].valid
+wr_evt[*].hold        fma_beat[*].rd_en    1300   as for fma_beat[*].valid
 ===================== ==================== ====== ===================================
 
 Whole-design paths through these: the front end's output register,

@@ -12,7 +12,8 @@ clock. The specification is in `doc/` (reStructuredText, start at
 This is release 1.0: the VERSION register reads `0x00010000` (major 1,
 minor 0; registers chapter).
 
-Release 1.0 sign-off commit: (to be named)
+Release 1.0 candidate: the RTL of commit 9c09c29. Its sign-off is not complete
+(known issues), so no commit is named as signed off yet.
 
 Release 1.0 contains every feature listed under Features below: front end
 with watchdog, scoreboard and issue, register file with SECDED, FMA pipes,
@@ -24,9 +25,10 @@ E5M2) with the four-way dot product FDOT4, ordered and tree reductions,
 segmented and fault-only-first accesses, the register-file ECC scrubber, and
 clock gating of idle pipes with the quiesce handshake.
 
-The figures below were measured on the RTL commits each row names, before
-the cuts of the architecture chapter's "Timing between units"; not every
-sign-off check is met (results table and known issues).
+The figures below were measured on the RTL commits each row names; the
+cuts of the architecture chapter's "Timing between units" are in the RTL
+from 9c09c29 on. Not every sign-off check is met (results table and known
+issues).
 
 ## Block diagram
 
@@ -166,27 +168,27 @@ under random latency and back-pressure (the axpy tests: in order).
 Only what was run is listed, each figure once, with its command and the
 commit whose RTL it was measured on. Synthesis figures are post-synthesis
 at the ASAP7 slow corner (no placement or wires; units alone with the SDC's
-20% I/O budget on every port). Every suite passes on the RTL of c5d1af4
+20% I/O budget on every port). Every suite passes on the RTL of 9c09c29
 (CI run); a figure that a test prints names the commit it was read on.
 
 | figure | requirement | measured | command | RTL |
 |---|---|---|---|---|
-| lint | Verilator -Wall, slang, Verible format: clean | pass | `make lint` | c5d1af4 |
-| self-checking tests, both configurations | every test passes | 419 passed, 0 failed, no accepted failure | `make test` | c5d1af4 |
-| elaboration | no latch, loop, undriven or multiply driven net | pass | `make elab` | c5d1af4 |
-| formal proofs: FIFO, round-robin and fixed-priority arbiters, credit counter, FMA addend path | every proof decided and passing | 15 of 15 tasks proved | `make formal` | c5d1af4 |
-| CI command time (clean clone, empty `HOME`, package installation included) | aim: half an hour | 31 min 46 s, exit 0 (`make test` 1,878 s), on the 8-core machine loaded by a synthesis and a coverage run | `.ci/run` | c5d1af4 |
+| lint | Verilator -Wall, slang, Verible format: clean | pass | `make lint` | 9c09c29 |
+| self-checking tests, both configurations | every test passes | 421 passed, 0 failed, no accepted failure (top suite 2,148 s) | `make test` | 9c09c29 |
+| elaboration | no latch, loop, undriven or multiply driven net | pass | `make elab` | 9c09c29 |
+| formal proofs: FIFO, round-robin and fixed-priority arbiters, credit counter, FMA addend path | every proof decided and passing | 15 of 15 tasks proved | `make formal` | 9c09c29 (proof file list of a03960b) |
+| CI command time (clean clone, empty `HOME`, package installation included) | aim: half an hour | not met: 48 min 40 s, exit 0 (`make test` 2,148 s; `make elab` about 40 min, most of it in slang reading CONFIG 0), on the 8-core machine loaded by synthesis and layout runs | `.ci/run` | a03960b |
 | line and branch coverage of `rtl/` (exclusions in `dv/coverage/exclusions.txt`, each with its reason) | 90% of lines and branches | lines 94.9% (4,347 of 4,581), branch arms 97.9% (1,782 of 1,820); units under 90%: divsqrt lines 79.4%, pkg lines 42.9%, regs branches 89.7% | `make coverage` (45 min 46 s, `TEST_JOBS=4`, loaded machine) | c5d1af4 |
 | test plan cover points | every bin hit | SystemVerilog cover properties 6 of 6; scoreboard and port-monitor points 14 of 14, every bin hit | `make coverage` | c5d1af4 |
 | mutants: 30 one-line faults (18 control, 12 datapath) | each killed or proved equivalent by eqy or mcy, at most two waived | 27 killed, 1 proved equivalent (m01, by a SymbiYosys proof, not eqy or mcy), 2 waived (m23, m25) | `make mutants` | 28aa4d8; the ten whose files changed since, on c2e1e82 (10 killed) |
 | main configuration, synthesis (hierarchical) | 400 MHz, no negative setup slack | not met: setup WS -697.0 ps, TNS -5,171,693.5 ps, hold WS +7.7 ps; 1,736,153 cells, 214,497.5 um2; worst path across five units (architecture chapter, Timing between units) | `make synth` | 8c37353 |
 | safety-monitor configuration, synthesis | 400 MHz / 100 MHz | 260,865 cells, 34,800 um2, setup WS +193.0 ps, TNS 0, hold WS +1.4 ps | `bash syn/run_synth.sh safety` | 8c37353 |
-| safety-monitor configuration, layout unit by unit | every net routed, 0 DRC, no negative slack at WC and BC | not passed (known issues): PNR_UNITS_PLACEHOLDER | `bash syn/run_pnr.sh safety <units>` (`make pnr` with units named) | 4276cc4 (these units' elaborated netlists are identical on the release candidate) |
+| safety-monitor configuration, layout unit by unit | every net routed, 0 DRC, no negative slack at WC and BC | not passed (known issues): ogv_perf (735 cells), ogv_regs (4,280), ogv_safety (2,224), ogv_wb (1,458), ogv_vrf (5,285 cells and its macros): every net routed, 0 DRC violations, setup WS at WC / BC +1,724.6 / +1,871.7, +1,375.3 / +1,703.4, +1,281.6 / +1,666.8, +546.4 / +1,073.0, +668.8 / +1,233.2 ps, hold WS +128.4 / +59.1, +87.7 / +43.1, +102.7 / +50.5, +103.2 / +51.3, +97.9 / +13.2 ps, TNS 0 (ogv_regs with the SDC of 4276cc4, before the crossing bounds); ogv_cmd, ogv_commit not finished; ogv_issue, ogv_lsu, ogv_misc, ogv_divsqrt, ogv_fma_pipe changed since and not laid out | `bash syn/run_pnr.sh safety <units>` (`make pnr` with units named) | 4276cc4 (these units' elaborated netlists are identical on the release candidate) |
 | safety-monitor netlist in Icarus (no delays) | one top-level test passes; from X, every control output known after reset | pass: 10 responses and 32 stored bytes equal to the model; 1,030 samples of the 15 control outputs after reset, none X or Z | `make gls` (after `bash syn/run_synth.sh safety`) | 8c37353 |
-| FP32 FMA kernel, 8 accumulators, 1,000 instructions, CONFIG 0 | >= 15 FMAs/cycle | 15.73 FMAs/cycle (1,017 cycles) | `python dv/tests/top/run.py --config 0 --tests test_perf_fma_kernel` | 5612914 |
-| the same kernel with the DZ trap enabled (every destination beat saved) | no target (printed) | 15.73 FMAs/cycle | `python dv/tests/top/run.py --config 0 --tests test_perf_fma_kernel` | 0215b6a |
-| dependent FMA issue distance, CONFIG 0 | FP32/FP16/BF16 <= 6, FP64 <= 7 cycles | 6.00 / 6.00 / 6.00, 7.00 cycles | `python dv/tests/top/run.py --config 0 --tests test_perf_fma_latency` | 5612914 |
-| FP32 axpy, 100-cycle read latency, CONFIG 0 | >= 85% of R beats busy | 88.7% (1,024 R beats in 1,154 cycles) | `python dv/tests/top/run.py --config 0 --tests test_perf_axpy` | 5612914 |
+| FP32 FMA kernel, 8 accumulators, 1,000 instructions, CONFIG 0 | >= 15 FMAs/cycle | 15.73 FMAs/cycle (1,017 cycles) | `python dv/tests/top/run.py --config 0 --tests test_perf_fma_kernel` | 9c09c29 |
+| the same kernel with the DZ trap enabled (every destination beat saved) | no target (printed) | 15.73 FMAs/cycle | `python dv/tests/top/run.py --config 0 --tests test_perf_fma_kernel` | 9c09c29 |
+| dependent FMA issue distance, CONFIG 0 | FP32/FP16/BF16 <= 6, FP64 <= 7 cycles | 6.00 / 6.00 / 6.00, 7.00 cycles | `python dv/tests/top/run.py --config 0 --tests test_perf_fma_latency` | 9c09c29 |
+| FP32 axpy, 100-cycle read latency, CONFIG 0 | >= 85% of R beats busy | 88.7% (1,024 R beats in 1,154 cycles) | `python dv/tests/top/run.py --config 0 --tests test_perf_axpy` | 9c09c29 |
 | ECC, residue and lane-compare error to fault level / fault interrupt, both configurations | within 8 cycles | 2 / 4 cycles each, from the checker (lane compare: from its compare cycle) | `python dv/tests/top/run.py --tests test_ecc_fault,test_residue_fault,test_lane_compare` | 15e8b0f, 961144d, 4b02c05 |
 | dependent MISC chain, cycles per link, CONFIG 0 | misc chapter: MVVV, SGNJX <= 5, CVT <= 8 (registered read request) | 5, 5, 8 | `python dv/tests/top/run.py --config 0 --tests test_perf_misc_latency` | 9f341db |
 | dependent DIV chain, cycles per link (division / square root) | divide chapter: L + 10 (one pass), 2 L + 12 (two passes) | FP64 41 / 38, FP32 27 / 23, FP16 33 / 27, BF16 31 / 23 | `python dv/tests/top/run.py --tests test_perf_div_latency` | 545dd74 |
@@ -199,6 +201,8 @@ at the ASAP7 slow corner (no placement or wires; units alone with the SDC's
 | converter against SoftFloat: CI volume / full volume | 0 mismatches; full: >= 100,000 per type pair | 113,090 / 4,817,090 conversions over 48 pairs, 0 mismatches (full run before slot 1's `act_i` was driven at random) | `python dv/tests/misc_cvt/run.py` / `... --full` | 545dd74 |
 | FMA residue checks against planted faults (copies of the repository) | - | 5 of 6 flagged; the sixth changed no result and no residue | `python dv/tests/fma_lane/run.py --quick` on each copy | 782860c |
 | lane-compare tests against planted faults (copies, CONFIG 1) | - | 5 of 5 flagged (2 two-pass, 3 four-pass); 1 of 1 in the random mix (LC_RESULT.PASSES saturating at 15) | `python dv/tests/top/run.py --config 1 --tests test_lane_compare,test_lane_compare_16,test_random_mix_lcmp` on each copy | 6403be3, 9f94baf |
+| units of `ogv_top` as elaborated in the top level, each synthesized alone (`make synth` step 3; SDC I/O budget 20% on every port), CONFIG 0 | 400 MHz, >= 250 ps margin each | UNITS_ROW | `make synth` (`bash syn/run_units.sh edge`) | 9c09c29 |
+| feed-through check on the unit netlists of `make synth`, CONFIG 0 | no unlisted path, none over its budget | FT_ROW | `OGV_UNITS="..." bash syn/feedthrough.sh edge` | 9c09c29 |
 | FMA lane alone, synthesis | 400 MHz, >= 250 ps margin | not met: 61,214 cells, 7,113 um2, setup WS +105.2 ps (S1 control registers from the format input), TNS 0, hold WS +47.5 ps; the S1 rewrite of 9292a39 not synthesized | `bash syn/run_synth.sh edge ogv_fma_lane` | 7d3550e |
 | FMA pipe alone (pipe 0 of CONFIG 0) | 400 MHz, >= 250 ps margin | 289,442 cells, 34,061 um2, setup WS +8.9 ps, TNS 0, hold WS +46.5 ps; not synthesized alone since the residue checks moved to S6 | `bash syn/run_synth.sh edge ogv_fma_pipe_syn` | 8c37353 |
 | issue unit alone | 400 MHz, >= 250 ps margin | 79,767 cells, 9,569 um2, setup WS +159.6 ps, TNS 0, hold WS +46.3 ps; not synthesized alone since the two-entry issue register and the registered write events | `bash syn/run_synth.sh edge ogv_issue_syn` | 5612914 |

@@ -183,7 +183,7 @@ at the ASAP7 slow corner (no placement or wires; units alone with the SDC's
 | mutants: 30 one-line faults (18 control, 12 datapath) | each killed or proved equivalent by eqy or mcy, at most two waived | 27 killed, 1 proved equivalent (m01, by a SymbiYosys proof, not eqy or mcy), 2 waived (m23, m25) | `make mutants` | 28aa4d8; the ten whose files changed since, on c2e1e82 (10 killed) |
 | main configuration, synthesis (hierarchical) | 400 MHz, no negative setup slack | not met: setup WS -697.0 ps, TNS -5,171,693.5 ps, hold WS +7.7 ps; 1,736,153 cells, 214,497.5 um2; worst path across five units (architecture chapter, Timing between units) | `make synth` | 8c37353 |
 | safety-monitor configuration, synthesis | 400 MHz / 100 MHz | 260,865 cells, 34,800 um2, setup WS +193.0 ps, TNS 0, hold WS +1.4 ps | `bash syn/run_synth.sh safety` | 8c37353 |
-| safety-monitor configuration, layout unit by unit | every net routed, 0 DRC, no negative slack at WC and BC | not passed (known issues): ogv_perf (735 cells), ogv_regs (4,280), ogv_safety (2,224), ogv_wb (1,458), ogv_vrf (5,285 cells and its macros): every net routed, 0 DRC violations, setup WS at WC / BC +1,724.6 / +1,871.7, +1,375.3 / +1,703.4, +1,281.6 / +1,666.8, +546.4 / +1,073.0, +668.8 / +1,233.2 ps, hold WS +128.4 / +59.1, +87.7 / +43.1, +102.7 / +50.5, +103.2 / +51.3, +97.9 / +13.2 ps, TNS 0 (ogv_regs with the SDC of 4276cc4, before the crossing bounds); ogv_cmd, ogv_commit not finished; ogv_issue, ogv_lsu, ogv_misc, ogv_divsqrt, ogv_fma_pipe changed since and not laid out | `bash syn/run_pnr.sh safety <units>` (`make pnr` with units named) | 4276cc4 (these units' elaborated netlists are identical on the release candidate) |
+| safety-monitor configuration, layout unit by unit | every net routed, 0 DRC, no negative slack at WC and BC | not passed (known issues): ogv_perf (735 cells), ogv_regs (4,280), ogv_safety (2,224), ogv_wb (1,458), ogv_vrf (5,285 cells and its macros), ogv_cmd (7,557): every net routed, 0 DRC violations, setup WS at WC / BC +1,724.6 / +1,871.7, +1,375.3 / +1,703.4, +1,281.6 / +1,666.8, +546.4 / +1,073.0, +668.8 / +1,233.2, +1,201.6 / +1,440.1 ps, hold WS +128.4 / +59.1, +87.7 / +43.1, +102.7 / +50.5, +103.2 / +51.3, +97.9 / +13.2, +99.3 / +49.4 ps, TNS 0 (ogv_regs with the SDC of 4276cc4, before the crossing bounds); ogv_commit not finished; ogv_issue, ogv_lsu, ogv_misc, ogv_divsqrt, ogv_fma_pipe changed since and not laid out | `bash syn/run_pnr.sh safety <units>` (`make pnr` with units named) | 4276cc4 (these units' elaborated netlists are identical on the release candidate) |
 | safety-monitor netlist in Icarus (no delays) | one top-level test passes; from X, every control output known after reset | pass: 10 responses and 32 stored bytes equal to the model; 1,030 samples of the 15 control outputs after reset, none X or Z | `make gls` (after `bash syn/run_synth.sh safety`) | 8c37353 |
 | FP32 FMA kernel, 8 accumulators, 1,000 instructions, CONFIG 0 | >= 15 FMAs/cycle | 15.73 FMAs/cycle (1,017 cycles) | `python dv/tests/top/run.py --config 0 --tests test_perf_fma_kernel` | 9c09c29 |
 | the same kernel with the DZ trap enabled (every destination beat saved) | no target (printed) | 15.73 FMAs/cycle | `python dv/tests/top/run.py --config 0 --tests test_perf_fma_kernel` | 9c09c29 |

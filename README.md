@@ -228,11 +228,19 @@ Failing tests:
 - None: every test of `make test` passes.
 
 Targets and sign-off checks not met or not shown:
-- Main configuration misses 400 MHz (`make synth`, 8c37353, -697.0 ps): a path
-  crosses five units in one cycle (load-data token, load writer's bank grant,
-  scoreboard write event, issue decision and `uop_i.ready`, front-end
-  dequeue). The architecture chapter's cuts aim at it; no whole-design
-  synthesis after 8c37353 has finished (one of 9b195ed was stopped in ABC).
+- Main configuration at 400 MHz: the last whole-design figure is a miss
+  (`make synth`, 8c37353, -697.0 ps: a path across five units, load-data
+  token to the front end's dequeue). The architecture chapter's cuts are in
+  the RTL from 9c09c29; WHOLE_DESIGN_LINE
+- `make elab` spends about 40 min (18 to 21 min of CPU) in slang reading
+  CONFIG 0 (13 min for CONFIG 1), so the CI command took 48 min 40 s on the
+  loaded machine (aim: half an hour); the cause in the front end was not
+  looked into.
+- Feed-through check, CONFIG 0 (`syn/feedthrough.sh`): the misc pipe's
+  `ctl.flush` to `fwd_pend_o` (205.9 ps) and to `wr.req` (230.7 ps) exceed
+  the 200 ps budget of its chapter; the check was not run on the issue
+  unit, divide unit, LSU and FMA pipes (netlists not finished), nor on any
+  unit of CONFIG 1 with the new RTL.
 - The architecture chapter's 250 ps margin per unit alone: met by the divide
   unit (+538.8 ps, 9f341db) and the load-store unit (+717.0 ps, e207822)
   after their changes; the FMA lane alone is at +105.2 ps (7d3550e, S1
@@ -273,7 +281,9 @@ Targets and sign-off checks not met or not shown:
 - Long seeds of the top suite ran in part: 41 of 400 random-test simulations
   (RTL of 6bbf880, stopped after 40 min), 40 passed; the failure
   (`top::TestLdstUnit`, CONFIG 1 seed 32) was a stimulus weakness, mended;
-  the other seeds were not run.
+  the other seeds were not run, and none on the release candidate.
+- Coverage (c5d1af4) and mutants (28aa4d8, c2e1e82) were not run again on
+  the release candidate.
 
 Features not built:
 - Second release, not in release 1.0: FP8 E4M3 and E5M2 with FDOT4, ordered

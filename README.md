@@ -246,9 +246,11 @@ Targets and sign-off checks not met or not shown:
   unit (+538.8 ps, 9f341db) and the load-store unit (+717.0 ps, e207822)
   after their changes; the FMA lane alone is at +105.2 ps (7d3550e, S1
   exponent sums from the format input; the carry-save rewrite of 9292a39
-  that aims at it is not synthesized); the FMA pipe, issue unit, misc pipe
-  and register file were not synthesized alone on the new RTL (runs stopped
-  in ABC on the loaded machine); figures per unit of `make synth` below.
+  that aims at it is not synthesized); the misc pipe (+545.1), register
+  file (+1,105.7) and the units that did not change keep it (`make synth`
+  step 3, results table); the FMA pipes and the issue unit have no figure on
+  the new RTL (their runs were in ABC when the session's runs were last
+  read).
 - The feed-through rule is broken on the VRF write path: the misc pipe's and
   the load path's write requests come from their scoreboard-view check, and
   every FMA pipe gates `wr.req` with `ctl.flush`, in the cycle in which the

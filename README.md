@@ -231,7 +231,9 @@ Targets and sign-off checks not met or not shown:
 - Main configuration at 400 MHz: the last whole-design figure is a miss
   (`make synth`, 8c37353, -697.0 ps: a path across five units, load-data
   token to the front end's dequeue). The architecture chapter's cuts are in
-  the RTL from 9c09c29; WHOLE_DESIGN_LINE
+  the RTL from 9c09c29; its `make synth` ran every unit but the issue unit
+  (still in ABC after more than 70 min when last read), so the glue and the
+  whole-design timing have not run on it.
 - `make elab` spends about 40 min (18 to 21 min of CPU) in slang reading
   CONFIG 0 (13 min for CONFIG 1), so the CI command took 48 min 40 s on the
   loaded machine (aim: half an hour); the cause in the front end was not
@@ -241,9 +243,11 @@ Targets and sign-off checks not met or not shown:
   divide unit's `ctl.flush` to `wr.req` (202.1 ps) exceed the 200 ps budget
   of their chapters, and so does the FMA pipes' `beat.valid` to
   `perf_beat_o` (117.7 ps, budget 100) and the LSU's `ctl.flush` to
-  `ld_wr.req` (387.3 ps, budget 250); the check was not run on the issue
-  unit (netlists not finished), nor on any
-  unit of CONFIG 1 with the new RTL.
+  `ld_wr.req` (387.3 ps, budget 250); every path found is listed. The check
+  was not run on the issue unit (no netlist), on the whole top (no
+  `ogv_top` table written) or on CONFIG 1 with the new RTL (CONFIG 1 ran on
+  the front end, writeback network, safety manager, register block and
+  performance counters of 6ab273f only), so `make feedthrough` fails.
 - The architecture chapter's 250 ps margin per unit alone: met by the divide
   unit (+538.8 ps, 9f341db) and the load-store unit (+717.0 ps, e207822)
   after their changes; the FMA lane alone is at +105.2 ps (7d3550e, S1
@@ -259,11 +263,6 @@ Targets and sign-off checks not met or not shown:
   writer's own); cutting it needs the write request decided a cycle ahead
   (load path: a second realigned-beat entry). Listed in the misc, LSU and
   FMA pipe chapters' Timing budget.
-- `make feedthrough` has run on the front end, writeback network, safety
-  manager, register block and performance counters only (both
-  configurations, 6ab273f); the other units' tables are written from their
-  own unit runs or the RTL, and the whole top's port-to-port table is not
-  written, so the target fails.
 - `make pnr` not passed: units whose elaborated netlist is unchanged since
   4276cc4 were laid out on that RTL (results table); the issue unit, LSU,
   misc pipe, divide unit and FMA pipe changed for the unit-boundary cuts and
@@ -272,7 +271,8 @@ Targets and sign-off checks not met or not shown:
   together.
 - Mutants: m01 is proved equivalent by SymbiYosys (`dv/formal/fma_align`), not
   eqy or mcy (an eqy run of the addend path, `dv/formal/fma_m01/`, did not
-  finish in 25 min at PREC 24 and is not in `make formal`); m23 and m25 are waived, argued from the code, not proved; that
+  finish in 25 min at PREC 24 and is not in `make formal`); m23 and m25
+  are waived, argued from the code, not proved; that
   the aligner's residue check ignores a far addend's extension is read from
   the code.
 - Coverage under 90% in divsqrt and pkg (lines 79.4%, 42.9%: Verilator 5.052

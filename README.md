@@ -181,7 +181,8 @@ at the ASAP7 slow corner (no placement or wires; units alone with the SDC's
 | line and branch coverage of `rtl/` (exclusions in `dv/coverage/exclusions.txt`, each with its reason) | 90% of lines and branches | lines 94.9% (4,347 of 4,581), branch arms 97.9% (1,782 of 1,820); units under 90%: divsqrt lines 79.4%, pkg lines 42.9%, regs branches 89.7% | `make coverage` (45 min 46 s, `TEST_JOBS=4`, loaded machine) | c5d1af4 |
 | test plan cover points | every bin hit | SystemVerilog cover properties 6 of 6; scoreboard and port-monitor points 14 of 14, every bin hit | `make coverage` | c5d1af4 |
 | mutants: 30 one-line faults (18 control, 12 datapath) | each killed or proved equivalent by eqy or mcy, at most two waived | 27 killed, 1 proved equivalent (m01, by a SymbiYosys proof, not eqy or mcy), 2 waived (m23, m25) | `make mutants` | 28aa4d8; the ten whose files changed since, on c2e1e82 (10 killed) |
-| main configuration, synthesis (hierarchical) | 400 MHz, no negative setup slack | not met: setup WS -697.0 ps, TNS -5,171,693.5 ps, hold WS +7.7 ps; 1,736,153 cells, 214,497.5 um2; worst path across five units (architecture chapter, Timing between units) | `make synth` | 8c37353 |
+| main configuration, synthesis (unit by unit, OpenSTA on the linked netlists) | 400 MHz, no negative setup slack | not met: setup WS -681.8 ps, TNS -1,689,649.4 ps, hold WS +7.5 ps (WC; BC setup +969.1); worst path FMA pipe 0 stage record, issue unit's pipe-1 launch, pipe 1 read request, register-file read register; 83 crossing paths bounded, none unbounded; 2 h 0 min from elaboration (44 min) on the loaded machine | `make synth` | 9c09c29 |
+| main configuration, synthesis (hierarchical), before the cuts | 400 MHz, no negative setup slack | not met: setup WS -697.0 ps, TNS -5,171,693.5 ps; worst path across five units (architecture chapter, Timing between units) | `make synth` (then `syn/run_synth.sh edge`) | 8c37353 |
 | safety-monitor configuration, synthesis | 400 MHz / 100 MHz | 260,865 cells, 34,800 um2, setup WS +193.0 ps, TNS 0, hold WS +1.4 ps | `bash syn/run_synth.sh safety` | 8c37353 |
 | safety-monitor configuration, layout unit by unit | every net routed, 0 DRC, no negative slack at WC and BC | not passed (known issues): ogv_perf (735 cells), ogv_regs (4,280), ogv_safety (2,224), ogv_wb (1,458), ogv_vrf (5,285 cells and its macros), ogv_cmd (7,557): every net routed, 0 DRC violations, setup WS at WC / BC +1,724.6 / +1,871.7, +1,375.3 / +1,703.4, +1,281.6 / +1,666.8, +546.4 / +1,073.0, +668.8 / +1,233.2, +1,201.6 / +1,440.1 ps, hold WS +128.4 / +59.1, +87.7 / +43.1, +102.7 / +50.5, +103.2 / +51.3, +97.9 / +13.2, +99.3 / +49.4 ps, TNS 0 (ogv_regs with the SDC of 4276cc4, before the crossing bounds); ogv_commit not finished; ogv_issue, ogv_lsu, ogv_misc, ogv_divsqrt, ogv_fma_pipe changed since and not laid out | `bash syn/run_pnr.sh safety <units>` (`make pnr` with units named) | 4276cc4 (these units' elaborated netlists are identical on the release candidate) |
 | safety-monitor netlist in Icarus (no delays) | one top-level test passes; from X, every control output known after reset | pass: 10 responses and 32 stored bytes equal to the model; 1,030 samples of the 15 control outputs after reset, none X or Z | `make gls` (after `bash syn/run_synth.sh safety`) | 8c37353 |
@@ -201,7 +202,7 @@ at the ASAP7 slow corner (no placement or wires; units alone with the SDC's
 | converter against SoftFloat: CI volume / full volume | 0 mismatches; full: >= 100,000 per type pair | 113,090 / 4,817,090 conversions over 48 pairs, 0 mismatches (full run before slot 1's `act_i` was driven at random) | `python dv/tests/misc_cvt/run.py` / `... --full` | 545dd74 |
 | FMA residue checks against planted faults (copies of the repository) | - | 5 of 6 flagged; the sixth changed no result and no residue | `python dv/tests/fma_lane/run.py --quick` on each copy | 782860c |
 | lane-compare tests against planted faults (copies, CONFIG 1) | - | 5 of 5 flagged (2 two-pass, 3 four-pass); 1 of 1 in the random mix (LC_RESULT.PASSES saturating at 15) | `python dv/tests/top/run.py --config 1 --tests test_lane_compare,test_lane_compare_16,test_random_mix_lcmp` on each copy | 6403be3, 9f94baf |
-| units of `ogv_top` as elaborated in the top level, each synthesized alone (`make synth` step 3; SDC I/O budget 20% on every port), CONFIG 0 | 400 MHz, >= 250 ps margin each | ogv_fma_pipe 295,735 cells, +252.5 ps; ogv_fma_pipe_1 295,165, +285.1; ogv_vrf 265,286, +1,105.7; ogv_lsu 137,457, +625.5; ogv_misc 111,601, +545.1; ogv_divsqrt 86,721, +468.0; ogv_commit 58,768, +770.1; ogv_cmd 20,623, +1,380.7; ogv_regs 8,659, +1,648.4; ogv_safety 8,309, +1,018.7; ogv_wb 4,463, +852.1; ogv_perf 755, +1,684.8 (setup WS; hold WS +10.5 to +59.8 ps); ogv_issue still in ABC when the run was last read (over 70 min), so the glue and the whole-design timing did not run | `make synth` (`bash syn/run_units.sh edge`) | 9c09c29 |
+| units of `ogv_top` as elaborated in the top level, each synthesized alone (`make synth` step 3; SDC I/O budget 20% on every port), CONFIG 0 | 400 MHz, >= 250 ps margin each | ogv_fma_pipe 295,735 cells, +252.5 ps; ogv_fma_pipe_1 295,165, +285.1; ogv_vrf 265,286, +1,105.7; ogv_lsu 137,457, +625.5; ogv_misc 111,601, +545.1; ogv_divsqrt 86,721, +468.0; ogv_commit 58,768, +770.1; ogv_cmd 20,623, +1,380.7; ogv_regs 8,659, +1,648.4; ogv_safety 8,309, +1,018.7; ogv_wb 4,463, +852.1; ogv_perf 755, +1,684.8 (setup WS; hold WS +10.5 to +59.8 ps); ogv_issue 85,357, +424.7 (hold +46.3), so the glue and the whole-design timing did not run | `make synth` (`bash syn/run_units.sh edge`) | 9c09c29 |
 | feed-through check on the unit netlists of `make synth`, CONFIG 0 | no unlisted path, none over its budget | pass: ogv_commit (alloc.uop to alloc.ready 729.9 ps, budget 750), ogv_vrf (22 paths), ogv_cmd, ogv_wb (271), ogv_safety, ogv_regs, ogv_perf; fail: ogv_misc (ctl.flush to wr.req 230.7 ps and to fwd_pend_o 205.9 ps, budget 200), ogv_divsqrt (ctl.flush to wr.req 202.1 ps, budget 200); ogv_fma_pipe and ogv_fma_pipe_1 (16 paths each, all listed; `beat.valid` to `perf_beat_o` 117.7 ps, budget 100); ogv_lsu (8 paths, all listed; `ctl.flush` to `ld_wr.req` 387.3 ps, budget 250); not run: ogv_issue, the whole ogv_top | `OGV_UNITS="..." bash syn/feedthrough.sh edge` | 9c09c29 |
 | FMA lane alone, synthesis | 400 MHz, >= 250 ps margin | not met: 61,214 cells, 7,113 um2, setup WS +105.2 ps (S1 control registers from the format input), TNS 0, hold WS +47.5 ps; the S1 rewrite of 9292a39 not synthesized | `bash syn/run_synth.sh edge ogv_fma_lane` | 7d3550e |
 | FMA pipe alone (pipe 0 of CONFIG 0) | 400 MHz, >= 250 ps margin | 289,442 cells, 34,061 um2, setup WS +8.9 ps, TNS 0, hold WS +46.5 ps; not synthesized alone since the residue checks moved to S6 | `bash syn/run_synth.sh edge ogv_fma_pipe_syn` | 8c37353 |
@@ -231,9 +232,15 @@ Targets and sign-off checks not met or not shown:
 - Main configuration at 400 MHz: the last whole-design figure is a miss
   (`make synth`, 8c37353, -697.0 ps: a path across five units, load-data
   token to the front end's dequeue). The architecture chapter's cuts are in
-  the RTL from 9c09c29; its `make synth` ran every unit but the issue unit
-  (still in ABC after more than 70 min when last read), so the glue and the
-  whole-design timing have not run on it.
+  the RTL from 9c09c29, and that path is gone; `make synth` on it: setup WS
+  -681.8 ps, TNS -1,689,649.4 ps, hold WS +7.5 ps (slow corner,
+  post-synthesis). The worst path now crosses three units: an FMA pipe's
+  in-flight stage record (`flt_*`) through the issue unit's other-pipe
+  sequencer launch (`fma_beat.valid`, `rd_en`) and that pipe's read request
+  into the register file's read register (two listed feed-throughs, issue
+  and FMA pipe, on one path). The run's link check also failed on Liberty
+  warnings of the fast-corner cells (Warning 1111), which the script takes
+  for a link fault; the figures were read from its report.
 - `make elab` spends about 40 min (18 to 21 min of CPU) in slang reading
   CONFIG 0 (13 min for CONFIG 1), so the CI command took 48 min 40 s on the
   loaded machine (aim: half an hour); the cause in the front end was not
@@ -255,7 +262,7 @@ Targets and sign-off checks not met or not shown:
   that aims at it is not synthesized); the FMA pipes (+252.5 and +285.1
   ps), misc pipe (+545.1), register file (+1,105.7) and the units that did
   not change keep it (`make synth` step 3, results table); the issue unit
-  has no figure on the new RTL (its run was in ABC when last read).
+  too (+424.7 ps, was +159.6).
 - The feed-through rule is broken on the VRF write path: the misc pipe's and
   the load path's write requests come from their scoreboard-view check, and
   every FMA pipe gates `wr.req` with `ctl.flush`, in the cycle in which the

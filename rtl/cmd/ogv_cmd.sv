@@ -161,14 +161,7 @@ module ogv_cmd #(
         out_uop_q.rm      <= vcfg_cmt_now.rm;
         out_uop_q.trap_en <= vcfg_cmt_now.trap_en;
       end else begin
-        out_uop_q.unit       <= UNIT_NONE;
-        out_uop_q.rd_vd      <= 1'b0;
-        out_uop_q.rd_vs1     <= 1'b0;
-        out_uop_q.rd_vs2     <= 1'b0;
-        out_uop_q.wr_vd      <= 1'b0;
-        out_uop_q.pre_status <= ST_FLUSHED;
-        out_uop_q.pre_cause  <= CAUSE_NONE;
-        out_uop_q.pre_result <= '0;
+        out_uop_q <= uop_flushed(out_uop_q);
       end
     end else if (wdog_mck) begin
       out_uop_q.unit       <= UNIT_NONE;

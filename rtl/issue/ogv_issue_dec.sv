@@ -154,16 +154,9 @@ module ogv_issue_dec #(
       skid_inc_q     <= inc_d;
       skid_clrtrap_q <= in_clrtrap;
     end else if (flush_i && v_q[1]) begin
-      skid_uop_q.unit       <= UNIT_NONE;
-      skid_uop_q.rd_vd      <= 1'b0;
-      skid_uop_q.rd_vs1     <= 1'b0;
-      skid_uop_q.rd_vs2     <= 1'b0;
-      skid_uop_q.wr_vd      <= 1'b0;
-      skid_uop_q.pre_status <= ST_FLUSHED;
-      skid_uop_q.pre_cause  <= CAUSE_NONE;
-      skid_uop_q.pre_result <= '0;
-      skid_wr_q             <= '0;
-      skid_inc_q            <= '0;
+      skid_uop_q <= uop_flushed(skid_uop_q);
+      skid_wr_q  <= '0;
+      skid_inc_q <= '0;
     end
   end
 
@@ -179,16 +172,9 @@ module ogv_issue_dec #(
       iss_inc_o <= skid_inc_q;
       clrtrap_o <= skid_clrtrap_q;
     end else if (flush_i && v_q[0]) begin
-      uop_o.unit       <= UNIT_NONE;
-      uop_o.rd_vd      <= 1'b0;
-      uop_o.rd_vs1     <= 1'b0;
-      uop_o.rd_vs2     <= 1'b0;
-      uop_o.wr_vd      <= 1'b0;
-      uop_o.pre_status <= ST_FLUSHED;
-      uop_o.pre_cause  <= CAUSE_NONE;
-      uop_o.pre_result <= '0;
-      iss_wr_o         <= '0;
-      iss_inc_o        <= '0;
+      uop_o     <= uop_flushed(uop_o);
+      iss_wr_o  <= '0;
+      iss_inc_o <= '0;
     end
   end
 

@@ -548,6 +548,23 @@ package ogv_pkg;
     logic [LANE_W-1:0]      pre_result;  // granted VL, accrued flags
   } uop_t;
 
+  // A held uop rewritten at a flush: it still allocates and completes
+  // FLUSHED, with no read, write or result (the front end's output stage and
+  // both entries of the issue register).
+  function automatic uop_t uop_flushed(uop_t u);
+    uop_t f;
+    f            = u;
+    f.unit       = UNIT_NONE;
+    f.rd_vd      = 1'b0;
+    f.rd_vs1     = 1'b0;
+    f.rd_vs2     = 1'b0;
+    f.wr_vd      = 1'b0;
+    f.pre_status = ST_FLUSHED;
+    f.pre_cause  = CAUSE_NONE;
+    f.pre_result = '0;
+    return f;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Completion report (unit -> commit)
   // ---------------------------------------------------------------------------

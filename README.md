@@ -12,7 +12,8 @@ clock. The specification is in `doc/` (reStructuredText, start at
 This is release 1.0: the VERSION register reads `0x00010000` (major 1,
 minor 0; registers chapter).
 
-Release 1.0 candidate: the RTL of commit 9c09c29. Its sign-off is not complete
+Release 1.0 candidate: the RTL of commit 9c09c29 (later, one package function
+replaces three copies of the FLUSHED rewrite, with the same logic). Its sign-off is not complete
 (known issues), so no commit is named as signed off yet.
 
 Release 1.0 contains every feature listed under Features below: front end

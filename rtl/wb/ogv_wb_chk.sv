@@ -4,8 +4,9 @@
 //            never refused (and never present during the VRF clear), nothing
 //            granted during the clear, a refused variable-latency writer (load,
 //            divide) holds req and payload (unless a flush withdraws it), slots
-//            in range, no writer request in a flush cycle, none for a bank while
-//            a history restore writes it.
+//            in range, nothing granted in a flush cycle (a writer's request
+//            may still be up: it drives req from its own flops), no request
+//            for a bank while a history restore writes it.
 // Latency  : none (checker only).
 // Handshake: observes the writer req/gnt handshakes.
 module ogv_wb_chk #(
@@ -78,7 +79,8 @@ module ogv_wb_chk #(
 
   for (genvar p = 0; p < NFMA; p++) begin : g_fma
     a_fma_granted :
-    assert property (@(posedge clk) disable iff (chk_off) wr_req[WR_FMA0+p] |-> wr_gnt[WR_FMA0+p])
+    assert property (@(posedge clk) disable iff (chk_off)
+        wr_req[WR_FMA0+p] && !flush |-> wr_gnt[WR_FMA0+p])
     else $error("ogv_wb: FMA writer %0d refused", p);
   end
 
@@ -86,9 +88,12 @@ module ogv_wb_chk #(
   assert property (@(posedge clk) disable iff (chk_off) init_busy |-> (wr_gnt == '0))
   else $error("ogv_wb: writer granted during the VRF clear");
 
-  a_no_req_in_flush :
-  assert property (@(posedge clk) disable iff (chk_off) flush |-> (wr_req == '0))
-  else $error("ogv_wb: writer request in a flush cycle");
+  // Writers drive req from flops and do not gate it with the flush; the
+  // network withholds every grant and bank write in the flush cycle.
+  a_no_gnt_in_flush :
+  assert property (@(posedge clk) disable iff (chk_off) flush |-> (wr_gnt == '0) &&
+      (bank_gnt == '0))
+  else $error("ogv_wb: writer granted in a flush cycle");
 
   for (genvar b = 0; b < NBANK; b++) begin : g_rst
     logic [NWR-1:0] in_bank;
@@ -105,7 +110,7 @@ module ogv_wb_chk #(
     localparam int unsigned I = WR_VAR0 + v;
     a_var_hold :
     assert property (@(posedge clk) disable iff (chk_off)
-        wr_req[I] && !wr_gnt[I] ##1 !flush |-> wr_req[I] && $stable(
+        wr_req[I] && !wr_gnt[I] && !flush ##1 !flush |-> wr_req[I] && $stable(
         wr_slot[I]
     ) && $stable(
         wr_par[I]

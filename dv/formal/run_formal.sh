@@ -1,6 +1,8 @@
 #!/usr/bin/env bash
-# Runs every SymbiYosys proof under dv/formal (the common cells and the FMA
-# addend-path invariant; all tasks of each .sby).
+# Runs every SymbiYosys proof under dv/formal (the common cells, the FMA
+# addend-path invariant and the residue path's far-addend check; all tasks of
+# each .sby) and the eqy equivalence check of the mutant m01 at both path
+# widths (dv/formal/fma_m01/run_eqy.sh p53 and p24).
 # Work folders go under build/common/formal/. Exits non-zero when a tool is
 # missing, when no task is found, or when any task does not prove (FAIL,
 # UNKNOWN, ERROR or time-out all count as failures). The last line is the
@@ -9,7 +11,7 @@ set -u
 here="$(cd "$(dirname "$0")" && pwd)"
 root="$(cd "$here/../.." && pwd)"
 out="$root/build/common/formal"
-for tool in sby yosys yosys-smtbmc yices-smt2; do
+for tool in sby yosys yosys-smtbmc yices-smt2 eqy yosys-abc; do
   command -v "$tool" > /dev/null || { echo "formal: FAIL missing tool $tool"; exit 1; }
 done
 mkdir -p "$out"
@@ -41,6 +43,19 @@ for sby_file in "$here"/*/*.sby; do
       status=1
     fi
   done
+done
+# eqy: the mutant m01 against the original aligner, each path width
+for task in p53 p24; do
+  work="$out/eqy_m01_${task}"
+  if EQY_TIMEOUT=300 bash "$here/fma_m01/run_eqy.sh" "$task" "$work" > "$work.log" 2>&1 \
+      && tail -n 1 "$work.log" | grep -q "^eqy m01 ${task}: PASS (equivalent)$"; then
+    echo "PASS eqy_m01 ${task}"
+    proved=$((proved + 1))
+  else
+    echo "FAIL eqy_m01 ${task} (log: ${work}.log)"
+    failed=$((failed + 1))
+    status=1
+  fi
 done
 if [ $((proved + failed)) -eq 0 ]; then
   echo "formal: FAIL no proof found under dv/formal"

@@ -725,8 +725,11 @@ Formal proofs
 ``make formal`` (``dv/formal/run_formal.sh``, part of the CI command) proves
 the common cells' control properties with SymbiYosys (mode prove, smtbmc
 with yices), each in a wrapper of immediate assertions under
-``dv/formal/<cell>/``, and the invariant of the FMA addend path that makes
-the mutant m01 equivalent (``dv/formal/fma_align/``, see Mutants). The requirements ask for each proved property to be
+``dv/formal/<cell>/``, the two properties the equivalence of the mutant m01
+rests on (the formatter's shift limit at the aligner, ``dv/formal/fma_align/``,
+and the residue path's far-addend gating, ``dv/formal/fma_res_far/``), and
+the eqy check of m01 itself (``dv/formal/fma_m01/``); see Mutants. The
+requirements ask for each proved property to be
 written also as concurrent SVA and run in Verilator; the bound checkers of
 ``rtl/common/chk`` (bound into every instance by ``common_bind.sv``, built
 into every bench and the top level with assertions on) hold them as
@@ -768,6 +771,9 @@ ogv_credit     a_init (INIT after       ogv_credit_chk.a_init: the first
 ogv_fma_align  a_ext_lsb (with the       none: a proof of the equivalence of
                formatter's a_fmt_limit  the mutant m01 (Mutants), not a
                and stage invariants)    checker property
+ogv_fma_res_   a_far_err, a_far_taken   none: a proof of the equivalence of
+path                                    the mutant m01 (Mutants), not a
+                                        checker property
 ============== ======================== =====================================
 
 The checkers also assert the cells' usage rules (no push while full, no pop
@@ -874,53 +880,81 @@ A row whose result starts with ``waived:`` (its reason follows) or
 ``equivalent:`` (the proof that shows it) counts as such when it survives;
 the runner refuses a table with more than two waived rows. Survivors and
 what answers them: m01 (sticky extension bit of the FMA aligner) by the
-SymbiYosys proof ``dv/formal/fma_align`` (in ``make formal``), not by eqy
-or mcy (below); m17
+eqy check ``dv/formal/fma_m01`` with the two SymbiYosys proofs it rests on
+(all in ``make formal``, below); m17
 (element of a watchdog MCHECK) by ``commit_hb::test_commit_wdog_report``;
 m20 (old-destination read slot of the divide unit) by
 ``top::test_div_vl_lmul`` (partial last beats; ``test_div_fp`` has none);
 m28 (PERF_STALL) by ``top::test_perf_stall``; m23 and m25 are the two
 waived rows.
 
-m01 and eqy. The requirements ask that a survivor be proved equivalent by
-eqy or mcy; m01 is not, yet. The SymbiYosys proof shows the invariant the
-equivalence rests on (in every valid S3 cycle without a far addend the
-formatter's shift is below the field width, so the extension's bit 0 is
-clear); that the aligner's second-stage residue check, the only reader of
-the extension, is disabled for a far addend is read from the code. The
-aligner alone is not equivalent to its mutant (a free shift input sets bit
-0), nor is the formatter with the aligner (a far addend sets it), so an
-equivalence check has to hold the residue check too. ``dv/formal/fma_m01/``
-holds that check: ``ogv_fma_addend_eqv`` is the lane's addend path of one
-element path (formatter, S1/S2 register, aligner, S3/S4 register, residue
-path, connected and enabled as ``ogv_fma_lane`` connects them; the inputs
-from other blocks free), ``run_eqy.sh p24|p53 WORKDIR`` writes the mutated
-aligner from the table's old and new text into the work folder and runs
-eqy (``ogv_fma_m01.eqy``: the ports and the registers outside the chain
-matched, each then proved on its own; the valid bits, the narrow path's
-per-stage 32-bit-format bits, the pipeline registers and the aligner
-registers of the chain inside the partition of the residue check's output;
-k-induction of depth 5 with yices). Runs on this RTL (the 8-core machine
-at a load average of about 30): with the per-stage format bits matched,
-PREC 24, the partition of the second-stage residue check passed its base
-case (5 cycles from the unknown initial state, about 70 s) and failed its
-induction step (by reading the configuration, not from the trace: the
-matched bits were cut points, so the induction could
-enable the check with a stale extension register (the narrow path's stage
-enables are ANDed with them)); the other partitions that finished (10 of
-47) were proved. With the bits inside the partition (the configuration as
-committed), PREC 24 and PREC 53 were started together: PREC 53 was stopped
-after 15 minutes (1 of 45 partitions proved, the S3/S4 register's
-partition still in its base case after 11 minutes); PREC 24 ended at its
-time-out of 1,500 s (``EQY_TIMEOUT=1500``; 4 of 45 partitions proved, the
-residue check's base case still running after 22 minutes), which the
-script reports as FAIL. Earlier forms were slower or failed sooner:
-the lane itself (reading and partitioning took more than 10 minutes), the
-path with every net matched (about 4,000 partitions), the path with only
-its ports matched as one partition (base case not finished in 10 minutes
-with yices, bitwuzla or ABC's pdr). No eqy or mcy run has proved m01, and
-the check is not decided within the time limit of ``make formal``, so it is
-not in it.
+m01 and eqy. The mutant clears bit 0 of the aligner's sticky extension
+(``ext_o``). ``ogv_fma_align`` is instanced twice, by ``ogv_fma_lane`` only:
+``u_align_w`` with PREC 53 and ``u_align_n`` with PREC 24; the lane has no
+parameters, so both shipped configurations have these two, and the check
+runs at both widths. The aligner alone is not equivalent to its mutant: the
+addend's bit j lands on extension bit 0 for a shift of WF + j, so a free
+shift input at or past WF sets it. The formatter with the aligner is not
+either: a far addend (``align_far_o``) may carry such a shift. The mutant is
+unobservable given two facts of the RTL, each proved on its own:
+
+- Input constraint: in every cycle that loads the aligner (``en_i``, the
+  lane's S2 valid bit), ``far_i || sh_i < WF``. ``ogv_fma_format`` gives a
+  far addend (absent or zero addend, or a limited shift at or past WF) or a
+  shift below WF, and the S1/S2 register carries it to the aligner: proved
+  by ``dv/formal/fma_align`` (``a_fmt_limit``, ``a_s2_limit``) at both widths.
+  For a shift below WF the addend's lowest bit lands at WF - shift, at least
+  1, so the extension's bit 0 is clear and the mutant's cleared bit changes
+  nothing.
+- Reader: ``ext_o`` goes only to ``ogv_fma_res_path``'s ``ext_i`` (read from
+  the lane's connections), whose outputs do not depend on it in cycles with
+  ``far_i`` high: its residue is registered with ``far_s4`` and the
+  second-stage check is enabled by ``!far_s4``. ``dv/formal/fma_res_far``
+  proves it at both widths: two copies of the residue path on the same
+  inputs, the second reading a free value instead of ``ext_i`` whenever
+  ``far_i`` is high, with the stage enables of a reset valid pipeline as the
+  lane drives them (``a_far_err``, ``a_far_taken``: equal errors and taken
+  injections; k-induction of depth 8, so that the base case follows a beat
+  from S1 to its last check). The residue path loads the extension
+  only one cycle after the aligner was loaded (the S3 valid bit follows the
+  S2 one), so the aligner's state before its first load is never read.
+
+The eqy check covers the rest: ``ogv_fma_align_eqv`` wraps the aligner with
+its inputs constrained as above (a shift at or past WF without ``far_i`` is
+replaced by 0, so the reachable inputs are exactly the constrained ones) and
+its extension as the residue path reads it (``ext_o`` while ``far_o`` is
+low, 0 while it is high); the other outputs are the aligner's.
+``dv/formal/fma_m01/run_eqy.sh p53|p24 WORKDIR`` writes the mutated aligner
+from the table's old and new text into the work folder and runs eqy on the
+wrapper around the original and around the mutant (``ogv_fma_m01.eqy``: only
+the ports matched, the output partitions merged into one so that no
+register output becomes a cut point, which would forget what the registers
+were loaded with; strategy sby with ABC's PDR, an unbounded proof; the gold
+design's registers start undefined, the gate's arbitrary). An optional third
+argument checks another aligner file in place of the mutant. ``make formal``
+runs both widths with a time-out of 300 s each and counts a failed,
+undecided or timed-out run as not proved.
+
+Runs on the RTL of fd61e68 (the aligner, formatter, residue path and lane
+last changed in 9292a39), on the 8-core machine at a load average of 20 to
+27: ``make formal`` (all 19 tasks) passed in @MF@ s, of which
+``run_eqy.sh p53`` @P53@ s and ``p24`` @P24@ s, ``dv/formal/fma_res_far``
+p53 @R53@ s and p24 @R24@ s (most of it reading the sources; the proofs
+themselves take seconds). That the checks can fail was shown on copies in
+the build folder, not committed: an aligner whose ``ext_o`` clears bit 1
+instead of bit 0 (a fault the formatter's shifts reach: a shift of WF - 1
+puts the addend's lowest bit there), given to ``run_eqy.sh`` as its third
+argument, was reported not equivalent with a counterexample (eqy DONE
+(FAIL), script verdict FAIL) at PREC 24 (10 s) and PREC 53 (29 s); the
+mutant in wrappers without the input constraint, or without the reader's
+view of the extension, was reported not equivalent at PREC 24 (9 s each);
+and a residue path whose second-stage check is enabled without
+``!far_s4`` failed ``dv/formal/fma_res_far`` p24 in its base case, at
+step 6 (175 s). Earlier forms of the check that did not finish in time:
+the lane's whole addend path (formatter, aligner, residue path) with eqy,
+not decided in 25 minutes at PREC 24; the wrapper above with smtbmc and
+yices instead of PDR, 3 minutes at PREC 24 (one merged partition, depth 2)
+and stopped unfinished after 2 to 4 minutes at PREC 53.
 
 Gate-level netlist test
 -----------------------

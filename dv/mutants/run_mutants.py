@@ -17,7 +17,7 @@ mutant survives or an error occurs. A survivor whose table result starts
 with "waived:" (the reason follows) counts as waived, not as a failure; the
 table may hold at most MAX_WAIVED such rows (the sign-off section's limit).
 A survivor whose result starts with "equivalent:" names the proof that the
-mutant is equivalent (a SymbiYosys proof run by make formal) and counts as
+mutant is equivalent (an eqy or SymbiYosys check run by make formal) and counts as
 equivalent.
 """
 

@@ -181,7 +181,7 @@ at the ASAP7 slow corner (no placement or wires; units alone with the SDC's
 | CI command time (clean clone, empty `HOME`, package installation included) | aim: half an hour | not met: 48 min 40 s, exit 0 (`make test` 2,148 s; `make elab` about 40 min, most of it in slang reading CONFIG 0), on the 8-core machine loaded by synthesis and layout runs | `.ci/run` | a03960b |
 | line and branch coverage of `rtl/` (exclusions in `dv/coverage/exclusions.txt`, each with its reason) | 90% of lines and branches | lines 94.9% (4,347 of 4,581), branch arms 97.9% (1,782 of 1,820); units under 90%: divsqrt lines 79.4%, pkg lines 42.9%, regs branches 89.7% | `make coverage` (45 min 46 s, `TEST_JOBS=4`, loaded machine) | c5d1af4 |
 | test plan cover points | every bin hit | SystemVerilog cover properties 6 of 6; scoreboard and port-monitor points 14 of 14, every bin hit | `make coverage` | c5d1af4 |
-| mutants: 30 one-line faults (18 control, 12 datapath) | each killed or proved equivalent by eqy or mcy, at most two waived | 27 killed, 1 proved equivalent (m01, by a SymbiYosys proof, not eqy or mcy), 2 waived (m23, m25) | `make mutants` | 28aa4d8; the ten whose files changed since, on c2e1e82 (10 killed) |
+| mutants: 30 one-line faults (18 control, 12 datapath) | each killed or proved equivalent by eqy or mcy, at most two waived | 27 killed, 1 proved equivalent (m01, by eqy: `dv/formal/fma_m01/run_eqy.sh p53\|p24`, in `make formal`), 2 waived (m23, m25) | `make mutants` | 28aa4d8; the ten whose files changed since, on c2e1e82 (10 killed) |
 | main configuration, synthesis (unit by unit, OpenSTA on the linked netlists) | 400 MHz, no negative setup slack | not met: setup WS -681.8 ps, TNS -1,689,649.4 ps, hold WS +7.5 ps (WC; BC setup +969.1); worst path FMA pipe 0 stage record, issue unit's pipe-1 launch, pipe 1 read request, register-file read register; 83 crossing paths bounded, none unbounded; 2 h 0 min from elaboration (44 min) on the loaded machine | `make synth` | 9c09c29 |
 | main configuration, synthesis (hierarchical), before the cuts | 400 MHz, no negative setup slack | not met: setup WS -697.0 ps, TNS -5,171,693.5 ps; worst path across five units (architecture chapter, Timing between units) | `make synth` (then `syn/run_synth.sh edge`) | 8c37353 |
 | safety-monitor configuration, synthesis | 400 MHz / 100 MHz | 260,865 cells, 34,800 um2, setup WS +193.0 ps, TNS 0, hold WS +1.4 ps | `bash syn/run_synth.sh safety` | 8c37353 |
@@ -280,12 +280,14 @@ Targets and sign-off checks not met or not shown:
   were not laid out; its gate-level test call not run; units are laid out
   alone against 20% I/O budgets, so paths between units are not laid out
   together.
-- Mutants: m01 is proved equivalent by SymbiYosys (`dv/formal/fma_align`), not
-  eqy or mcy (an eqy run of the addend path, `dv/formal/fma_m01/`, did not
-  finish in 25 min at PREC 24 and is not in `make formal`); m23 and m25
-  are waived, argued from the code, not proved; that
-  the aligner's residue check ignores a far addend's extension is read from
-  the code.
+- Mutants: m01 is proved equivalent by eqy (`dv/formal/fma_m01/`, in
+  `make formal`, both path widths) on the aligner with its inputs constrained
+  as the formatter drives them and its extension observed as the residue path
+  reads it, each fact proved by SymbiYosys (`dv/formal/fma_align`,
+  `dv/formal/fma_res_far`, no concurrent twin in Verilator: proof wrappers,
+  not checker properties); that the extension reaches only the residue path
+  is read from the lane's connections; m23 and m25 are waived, argued from
+  the code, not proved.
 - Coverage under 90% in divsqrt and pkg (lines 79.4%, 42.9%: Verilator 5.052
   appears not to count a `case` item's `return`; not checked on a reduced
   example) and regs (branches 89.7%: no test writes AXI_ATTR byte strobes,

@@ -735,46 +735,46 @@ written also as concurrent SVA and run in Verilator; the bound checkers of
 into every bench and the top level with assertions on) hold them as
 follows.
 
-============== ======================== =====================================
-cell           proved property          concurrent assertion in Verilator
-============== ======================== =====================================
-ogv_fifo       a_count_range            ogv_fifo_chk.a_count_range
-ogv_fifo       a_empty_consistent       ogv_fifo_chk.a_empty_consistent
-ogv_fifo       a_full_consistent        ogv_fifo_chk.a_full_consistent
-ogv_fifo       a_count_step             ogv_fifo_chk.a_count_step
-ogv_fifo       a_head_stable            ogv_fifo_chk.a_head_stable
-ogv_fifo       a_data (order of a       ogv_fifo_chk.a_data: every accepted
-               tracked entry)           pop reads the oldest entry of the
-                                        checker's shadow copy of the
-                                        accepted pushes (a ring of DEPTH
-                                        entries; also bound into
-                                        ogv_fifo_ram)
-ogv_fifo       pointer and tracking     none (proof invariants on internal
-               invariants               state)
-ogv_arb_rr     a_onehot, a_to_requester ogv_arb_chk.g_rr: the same names
-               a_valid,
-               a_grant_when_valid,
-               a_index, a_fair
-ogv_arb_rr     a_ptr_range, a_fair_inv  none (proof invariants)
-ogv_arb_fixed  a_onehot, a_to_requester ogv_arb_chk.g_fixed.g_conc: the same
-               a_valid, a_lowest,       names, concurrent, sampled at every
-               a_index                  ``clk`` edge outside reset; the cell
-                                        has no clock, so the clocked checker
-                                        (``CLOCKED = 1``) is instanced beside
-                                        it in the common suite's arbiter
-                                        harness (``ogv_arb_tb``); the bind
-                                        into every instance keeps them as
-                                        deferred immediate assertions
-ogv_credit     a_range, a_avail, a_step ogv_credit_chk: the same names
-ogv_credit     a_init (INIT after       ogv_credit_chk.a_init: the first
-               reset)                   cycle out of reset holds INIT
-ogv_fma_align  a_ext_lsb (with the       none: a proof of the equivalence of
-               formatter's a_fmt_limit  the mutant m01 (Mutants), not a
-               and stage invariants)    checker property
-ogv_fma_res_   a_far_err, a_far_taken   none: a proof of the equivalence of
-path                                    the mutant m01 (Mutants), not a
-                                        checker property
-============== ======================== =====================================
+================ ======================== =====================================
+cell             proved property          concurrent assertion in Verilator
+================ ======================== =====================================
+ogv_fifo         a_count_range            ogv_fifo_chk.a_count_range
+ogv_fifo         a_empty_consistent       ogv_fifo_chk.a_empty_consistent
+ogv_fifo         a_full_consistent        ogv_fifo_chk.a_full_consistent
+ogv_fifo         a_count_step             ogv_fifo_chk.a_count_step
+ogv_fifo         a_head_stable            ogv_fifo_chk.a_head_stable
+ogv_fifo         a_data (order of a       ogv_fifo_chk.a_data: every accepted
+                 tracked entry)           pop reads the oldest entry of the
+                                          checker's shadow copy of the
+                                          accepted pushes (a ring of DEPTH
+                                          entries; also bound into
+                                          ogv_fifo_ram)
+ogv_fifo         pointer and tracking     none (proof invariants on internal
+                 invariants               state)
+ogv_arb_rr       a_onehot, a_to_requester ogv_arb_chk.g_rr: the same names
+                 a_valid,
+                 a_grant_when_valid,
+                 a_index, a_fair
+ogv_arb_rr       a_ptr_range, a_fair_inv  none (proof invariants)
+ogv_arb_fixed    a_onehot, a_to_requester ogv_arb_chk.g_fixed.g_conc: the same
+                 a_valid, a_lowest,       names, concurrent, sampled at every
+                 a_index                  ``clk`` edge outside reset; the cell
+                                          has no clock, so the clocked checker
+                                          (``CLOCKED = 1``) is instanced beside
+                                          it in the common suite's arbiter
+                                          harness (``ogv_arb_tb``); the bind
+                                          into every instance keeps them as
+                                          deferred immediate assertions
+ogv_credit       a_range, a_avail, a_step ogv_credit_chk: the same names
+ogv_credit       a_init (INIT after       ogv_credit_chk.a_init: the first
+                 reset)                   cycle out of reset holds INIT
+ogv_fma_align    a_ext_lsb (with the      none: a proof of the equivalence of
+                 formatter's a_fmt_limit  the mutant m01 (Mutants), not a
+                 and stage invariants)    checker property
+ogv_fma_res_path a_far_err, a_far_taken   none: a proof of the equivalence of
+                                          the mutant m01 (Mutants), not a
+                                          checker property
+================ ======================== =====================================
 
 The checkers also assert the cells' usage rules (no push while full, no pop
 while empty, no take at zero, no give past MAX), which the proofs do not
@@ -937,9 +937,9 @@ undecided or timed-out run as not proved.
 
 Runs on the RTL of fd61e68 (the aligner, formatter, residue path and lane
 last changed in 9292a39), on the 8-core machine at a load average of 20 to
-27: ``make formal`` (all 19 tasks) passed in @MF@ s, of which
-``run_eqy.sh p53`` @P53@ s and ``p24`` @P24@ s, ``dv/formal/fma_res_far``
-p53 @R53@ s and p24 @R24@ s (most of it reading the sources; the proofs
+27: ``make formal`` (all 19 tasks) passed in 286 s, of which
+``run_eqy.sh p53`` 36 s and ``p24`` 8 s, ``dv/formal/fma_res_far``
+p53 113 s and p24 89 s (most of it reading the sources; the proofs
 themselves take seconds). That the checks can fail was shown on copies in
 the build folder, not committed: an aligner whose ``ext_o`` clears bit 1
 instead of bit 0 (a fault the formatter's shifts reach: a shift of WF - 1

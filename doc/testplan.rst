@@ -937,10 +937,10 @@ undecided or timed-out run as not proved.
 
 Runs on the RTL of fd61e68 (the aligner, formatter, residue path and lane
 last changed in 9292a39), on the 8-core machine at a load average of 20 to
-27: ``make formal`` (all 19 tasks) passed in 286 s, of which
-``run_eqy.sh p53`` 36 s and ``p24`` 8 s, ``dv/formal/fma_res_far``
-p53 113 s and p24 89 s (most of it reading the sources; the proofs
-themselves take seconds). That the checks can fail was shown on copies in
+27: ``make formal`` (all 19 tasks) passed in 343 s, of which
+``run_eqy.sh p53`` 25 s and ``p24`` 9 s, ``dv/formal/fma_res_far``
+p53 184 s and p24 88 s (nearly all of it building the proof model from
+the sources; the proofs themselves take a few seconds). That the checks can fail was shown on copies in
 the build folder, not committed: an aligner whose ``ext_o`` clears bit 1
 instead of bit 0 (a fault the formatter's shifts reach: a shift of WF - 1
 puts the addend's lowest bit there), given to ``run_eqy.sh`` as its third
@@ -950,7 +950,7 @@ mutant in wrappers without the input constraint, or without the reader's
 view of the extension, was reported not equivalent at PREC 24 (9 s each);
 and a residue path whose second-stage check is enabled without
 ``!far_s4`` failed ``dv/formal/fma_res_far`` p24 in its base case, at
-step 6 (175 s). Earlier forms of the check that did not finish in time:
+step 6 (170 s). Earlier forms of the check that did not finish in time:
 the lane's whole addend path (formatter, aligner, residue path) with eqy,
 not decided in 25 minutes at PREC 24; the wrapper above with smtbmc and
 yices instead of PDR, 3 minutes at PREC 24 (one merged partition, depth 2)

@@ -1,15 +1,16 @@
 // ogv_fma_pipe: FMA pipe shell: operand stage, NLANES lanes, writeback.
-// Function : C0 drives the VRF reads of a step; C1 (operand stage) selects
-//            VRF data, a forwarding bus or the scalar, maps the function onto
-//            the lanes, swizzles the lane inputs of a lane-compare pass and
-//            registers them; C2..C7 lanes; C7 early result on fwd_early
-//            (32/16-bit); C8 the tail-merged beat on wr and fwd_final. Later
-//            passes (16-bit, lane compare), half buses and the widening
-//            spread: FMA pipe chapter. Flags, the lowest trapping element,
-//            ECC, residue and lane-compare machine checks go on cpl after the
-//            last beat; residue checkers report on res_fault, a lane-compare
+// Function : C0 takes the launched step (the issue unit drives its VRF
+//            reads); C1 (operand stage) selects VRF data, a forwarding bus or
+//            the scalar, maps the function onto the lanes, swizzles the lane
+//            inputs of a lane-compare pass and registers them; C2..C7 lanes;
+//            C7 early result on fwd_early (32/16-bit); C8 the tail-merged beat
+//            on wr and fwd_final. Later passes, half buses, widening spread:
+//            FMA pipe chapter. Flags, the lowest trapping element, ECC,
+//            residue and lane-compare machine checks go on cpl after the last
+//            beat; residue checkers report on res_fault, a lane-compare
 //            mismatch on lc_fault (also for a flushed beat); inject_i arms a
-//            residue flip or a lane-data flip at C8.
+//            residue flip or a lane-data flip at C8. The in-flight view and
+//            perf_beat_o leave from registers.
 // Latency  : launch to write 8 cycles (16-bit and lane-compare beats: 10
 //            from the first pass, diagnosed 16-bit beats 14); early bus one
 //            cycle before the write; completion 9 after the last pass.
@@ -23,36 +24,37 @@ module ogv_fma_pipe #(
     localparam int unsigned   NCHK = CFG.nlanes * ogv_pkg::FMA_NCHK_LANE
 ) (
     // clock and reset
-    input  logic                    clk,
-    input  logic                    rst_ni,
+    input  logic                     clk,
+    input  logic                     rst_ni,
     // step launch from the sequencer, in-flight view back
-           ogv_fma_beat_if.pipe     beat,
-    // VRF reads: 0 vs1 (a), 1 vs2 (b), 2 vd (old value)
-           ogv_vrf_rd_if.client     rd          [   3],
+           ogv_fma_beat_if.pipe      beat,
+    // VRF read data: 0 vs1 (a), 1 vs2 (b), 2 vd (old value); the requests
+    // come from the issue unit
+           ogv_vrf_rd_if.client_data rd          [   3],
     // writeback (reserved at launch, always granted)
-           ogv_vrf_wr_if.client     wr,
+           ogv_vrf_wr_if.client      wr,
     // result buses of this pipe
-           ogv_fwd_if.src           fwd_early,
-           ogv_fwd_if.src           fwd_final,
+           ogv_fwd_if.src            fwd_early,
+           ogv_fwd_if.src            fwd_final,
     // result buses of every pipe
-           ogv_fwd_if.dst           fwd_in_early[NFMA],
-           ogv_fwd_if.dst           fwd_in_final[NFMA],
-           ogv_fwd_if.dst           fwd_in_misc,
+           ogv_fwd_if.dst            fwd_in_early[NFMA],
+           ogv_fwd_if.dst            fwd_in_final[NFMA],
+           ogv_fwd_if.dst            fwd_in_misc,
     // completion report
-           ogv_cpl_if.unit          cpl,
+           ogv_cpl_if.unit           cpl,
     // commit broadcast (flush)
-           ogv_ctl_if.unit          ctl,
+           ogv_ctl_if.unit           ctl,
     // residue checkers (index lane * FMA_NCHK_LANE + sub * FMA_NCHK_SUB + i)
     // and the safety manager's injection request
-           ogv_fault_if.src         res_fault   [NCHK],
-    input  ogv_safety_pkg::inject_t inject_i,
+           ogv_fault_if.src          res_fault   [NCHK],
+    input  ogv_safety_pkg::inject_t  inject_i,
     // lane-compare diagnostic: mismatch report, completion of the instruction
     // and its result summary (valid with lc_end_o)
-           ogv_fault_if.src         lc_fault,
-    output logic                    lc_end_o,
-    output ogv_safety_pkg::lc_res_t lc_res_o,
+           ogv_fault_if.src          lc_fault,
+    output logic                     lc_end_o,
+    output ogv_safety_pkg::lc_res_t  lc_res_o,
     // performance event
-    output logic                    perf_beat_o          // a beat started
+    output logic                     perf_beat_o          // a beat started
 );
 
   import ogv_pkg::*;
@@ -99,16 +101,11 @@ module ogv_fma_pipe #(
   } rec_t;
 
   // ---------------------------------------------------------------------------
-  // C0: VRF reads and the step record into C1
+  // C0: the step record into C1
   // ---------------------------------------------------------------------------
   rec_t rec_c0;
   rec_t c1_q;
   logic c1_valid_q;
-
-  for (genvar k = 0; k < NRD; k++) begin : g_rd
-    assign rd[k].req  = beat.valid && beat.rd_en[k];
-    assign rd[k].slot = beat.rd_slot[k];
-  end
 
   always_comb begin
     rec_c0.pass_a    = beat.pass_a;
@@ -140,7 +137,18 @@ module ogv_fma_pipe #(
     rec_c0.half_rd   = '0;
   end
 
-  assign perf_beat_o = beat.valid && !beat.pass_b && beat.wr;
+  // A beat started: counted from its C1 cycle (the launch's own valid and
+  // record, registered here). The sequencer launches nothing in a flush
+  // cycle, so every launch reaches C1 and the count is the launch count, one
+  // cycle later.
+  logic perf_beat_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni || ctl.flush) perf_beat_q <= 1'b0;
+    else perf_beat_q <= beat.valid && !beat.pass_b && beat.wr;
+  end
+
+  assign perf_beat_o = perf_beat_q;
 
   always_ff @(posedge clk) begin
     if (!rst_ni || ctl.flush) c1_valid_q <= 1'b0;
@@ -377,25 +385,101 @@ module ogv_fma_pipe #(
     end
   end
 
-  // In-flight view for the sequencers (index 0 is C1).
-  rec_t [NST:1] flt_rec;
-  logic [NST:1] flt_v;
+  // In-flight view for the sequencers (index 0 is C1, 1..7 are C2..C8).
+  //
+  // C1 is shown from a view register of its own, loaded at C0 from the step
+  // being launched, so that the sequencers' launch checks (a cycle-long path
+  // in ogv_fma_seq) start from flops with a small fanout, not from the
+  // datapath's C1 record and its hold select. A later pass takes its
+  // first pass's record and last pass number from the hold of its hold index
+  // (the bank phase of the launch cycle): that pass started PASS_GAP = 2
+  // cycles earlier, in the same phase, and its C1 cycle, the cycle before
+  // this launch, wrote hold_rec_q and hold_pn_q at that index (a first pass
+  // both, a later pass hold_pn_q). The C1 step of the launch cycle has the
+  // other phase, so neither hold of this index changes at the end of the
+  // launch cycle, and C1 of the later pass reads the same values (its
+  // rec_c1). ogv_fma_pipe_chk checks the view against rec_c1 every cycle.
+  // The view's valid is kept as two flops (first or single pass, later pass)
+  // so that synthesis does not merge it with c1_valid_q, which has the same
+  // input and drives the enables of the whole C1 datapath.
+  logic                 view_first_q;  // C1 holds a single or first pass
+  logic                 view_later_q;  // C1 holds a later pass
+  logic                 view_wr_q;  // ... that writes a beat
+  slot_t                view_slot_q;
+  logic                 view_par_q;
+  logic    [DIST_W-1:0] view_dist_q;
+  logic                 view_early_q;
+  logic                 view_half_q;
+  fp_fmt_e              hold_fmt;  // hold record of the launch's phase: the
+  logic                 hold_widen;  // first pass of a later pass launched now
+  logic                 hold_lc;
+  logic                 hold_wr;
+  slot_t                hold_slot;
+  logic                 hold_par;
+  logic    [       1:0] view_pnum;  // pass number of the launched step
+  logic    [       1:0] view_prem;  // passes of its beat still to start after it
+  fp_fmt_e              view_fmt;
+  logic                 view_wr;
+
+  assign hold_fmt   = hold_rec_q[beat.phase].fmt;
+  assign hold_widen = hold_rec_q[beat.phase].widen;
+  assign hold_lc    = hold_rec_q[beat.phase].lc;
+  assign hold_wr    = hold_rec_q[beat.phase].wr;
+  assign hold_slot  = hold_rec_q[beat.phase].wr_slot;
+  assign hold_par   = hold_rec_q[beat.phase].wr_par;
 
   always_comb begin
-    flt_rec[1] = rec_c1;
-    flt_v[1]   = c1_valid_q;
-    for (int c = 2; c <= NST; c++) begin
-      flt_rec[c] = st_q[c];
-      flt_v[c]   = st_valid_q[c];
+    if (beat.pass_b) begin
+      view_pnum = hold_pn_q[beat.phase] + 2'd1;
+      view_prem = 2'(npass(hold_fmt, hold_widen, hold_lc) - 3'd1 - 3'(view_pnum));
+      view_fmt  = hold_fmt;
+      view_wr   = hold_wr;
+    end else begin
+      view_pnum = 2'd0;
+      view_prem = 2'(npass(beat.fmt, beat.widen, beat.lc) - 3'd1);
+      view_fmt  = beat.fmt;
+      view_wr   = beat.wr;
     end
-    for (int c = 1; c <= NST; c++) begin
-      beat.flt_valid[c-1] = flt_v[c];
-      beat.flt_wr[c-1]    = flt_v[c] && flt_rec[c].wr;
-      beat.flt_slot[c-1]  = flt_rec[c].wr_slot;
-      beat.flt_par[c-1]   = flt_rec[c].wr_par;
-      beat.flt_dist[c-1]  = DIST_W'(FMA_WLAT + PASS_GAP * int'(flt_rec[c].prem) - c);
-      beat.flt_early[c-1] = (flt_rec[c].fmt != FMT_FP64);
-      beat.flt_half[c-1]  = flt_rec[c].pass_a && !flt_rec[c].lc;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni || ctl.flush) begin
+      view_first_q <= 1'b0;
+      view_later_q <= 1'b0;
+      view_wr_q    <= 1'b0;
+    end else begin
+      view_first_q <= beat.valid && !beat.pass_b;
+      view_later_q <= beat.valid && beat.pass_b;
+      view_wr_q    <= beat.valid && view_wr;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat.valid) begin
+      view_slot_q  <= beat.pass_b ? hold_slot : beat.wr_slot;
+      view_par_q   <= beat.pass_b ? hold_par : beat.wr_par;
+      view_dist_q  <= DIST_W'(FMA_WLAT + PASS_GAP * int'(view_prem) - 1);
+      view_early_q <= (view_fmt != FMT_FP64);
+      view_half_q  <= !beat.pass_b && beat.pass_a && !beat.lc;
+    end
+  end
+
+  always_comb begin
+    beat.flt_valid[0] = view_first_q || view_later_q;
+    beat.flt_wr[0]    = view_wr_q;
+    beat.flt_slot[0]  = view_slot_q;
+    beat.flt_par[0]   = view_par_q;
+    beat.flt_dist[0]  = view_dist_q;
+    beat.flt_early[0] = view_early_q;
+    beat.flt_half[0]  = view_half_q;
+    for (int c = 2; c <= NST; c++) begin
+      beat.flt_valid[c-1] = st_valid_q[c];
+      beat.flt_wr[c-1]    = st_valid_q[c] && st_q[c].wr;
+      beat.flt_slot[c-1]  = st_q[c].wr_slot;
+      beat.flt_par[c-1]   = st_q[c].wr_par;
+      beat.flt_dist[c-1]  = DIST_W'(FMA_WLAT + PASS_GAP * int'(st_q[c].prem) - c);
+      beat.flt_early[c-1] = (st_q[c].fmt != FMT_FP64);
+      beat.flt_half[c-1]  = st_q[c].pass_a && !st_q[c].lc;
     end
   end
 

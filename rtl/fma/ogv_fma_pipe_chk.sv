@@ -3,9 +3,11 @@
 //            the write reserved at launch); no step starts in a flush cycle;
 //            a later pass follows a pass of its beat by two cycles, a 16-bit
 //            second pass finds on a whole-beat bus every operand its first
-//            pass took from a half bus (not in a flush cycle, which withdraws the buses and
-//            clears the beat); FMA reads and the write are granted in their cycle;
-//            the lane valid outputs agree with the pipe's stage records; a
+//            pass took from a half bus (not in a flush cycle, which withdraws
+//            the buses and clears the beat); the write is granted in its
+//            cycle; the registered C1 view equals the C1 record's fields and
+//            the beat count follows C1; the lane valid outputs agree with
+//            the pipe's stage records; a
 //            later lane-compare pass follows a lane-compare pass at C8 by two
 //            cycles, only a later pass writes, and a mismatch report follows
 //            a lane-compare pass at C8.
@@ -15,7 +17,8 @@ module ogv_fma_pipe_chk #(
     parameter  ogv_pkg::cfg_t CFG  = ogv_pkg::CFG_EDGE,
     parameter  int unsigned   PIPE = 0,
     localparam int unsigned   NRD  = ogv_issue_pkg::NRD,
-    localparam int unsigned   NL   = CFG.nlanes
+    localparam int unsigned   NL   = CFG.nlanes,
+    localparam int unsigned   DW   = ogv_issue_pkg::DIST_W
 ) (
     // clock and reset
     input logic                     clk,
@@ -30,7 +33,6 @@ module ogv_fma_pipe_chk #(
     input logic                     wr_bank,
     input logic           [NRD-1:0] rd_en,
     input ogv_pkg::slot_t [NRD-1:0] rd_slot,
-    input logic           [NRD-1:0] rd_gnt,
     input logic                     wr_req,
     input logic                     wr_gnt,
     // 16-bit second pass in C1: first-pass operands from a half bus, and
@@ -38,6 +40,24 @@ module ogv_fma_pipe_chk #(
     input logic                     c1_pass_b,
     input logic           [NRD-1:0] c1_half_rd,
     input logic           [NRD-1:0] c1_whole,
+    // C1: the registered in-flight view (index 0) and the fields of the C1
+    // record it shows; the beat count and a writing first or single pass
+    input logic                     c1_valid,
+    input logic                     view_valid,
+    input logic                     view_wr,
+    input ogv_pkg::slot_t           view_slot,
+    input logic                     view_par,
+    input logic           [ DW-1:0] view_dist,
+    input logic                     view_early,
+    input logic                     view_half,
+    input logic                     rec_wr,
+    input ogv_pkg::slot_t           rec_slot,
+    input logic                     rec_par,
+    input logic           [    1:0] rec_prem,
+    input logic                     rec_early,
+    input logic                     rec_half,
+    input logic                     perf_beat,
+    input logic                     c1_beat,
     // stage records and lane outputs
     input logic                     c7_valid,
     input logic                     c7_early,
@@ -72,10 +92,6 @@ module ogv_fma_pipe_chk #(
         rd_slot[k][0], phase, PIPE[0], TWO
     ))
     else $error("ogv_fma_pipe %0d: read port %0d outside its bank phase", PIPE, k);
-
-    a_rd_gnt :
-    assert property (@(posedge clk) disable iff (chk_off) (valid && rd_en[k]) |-> rd_gnt[k])
-    else $error("ogv_fma_pipe %0d: FMA read port %0d not granted", PIPE, k);
   end
 
   a_wr_phase :
@@ -98,6 +114,23 @@ module ogv_fma_pipe_chk #(
   assert property (@(posedge clk) disable iff (chk_off)
       c1_pass_b && !flush |-> ((c1_half_rd & ~c1_whole) == '0))
   else $error("ogv_fma_pipe %0d: second pass without the whole beat of a half operand", PIPE);
+
+  // The view register is loaded at C0 (a later pass from the hold); it must
+  // show what the C1 record shows.
+  a_view_valid :
+  assert property (@(posedge clk) disable iff (chk_off) view_valid == c1_valid)
+  else $error("ogv_fma_pipe %0d: C1 view valid differs from the C1 valid", PIPE);
+
+  a_view_rec :
+  assert property (@(posedge clk) disable iff (chk_off) c1_valid |-> (
+      (view_wr == rec_wr) && (view_slot == rec_slot) && (view_par == rec_par) &&
+      (view_dist == DW'(FMA_WLAT + PASS_GAP * int'(rec_prem) - 1)) &&
+      (view_early == rec_early) && (view_half == rec_half)))
+  else $error("ogv_fma_pipe %0d: C1 view differs from the C1 record", PIPE);
+
+  a_perf_beat :
+  assert property (@(posedge clk) disable iff (chk_off) perf_beat == (c1_valid && c1_beat))
+  else $error("ogv_fma_pipe %0d: beat count differs from the writing C1 first passes", PIPE);
 
   a_wr_gnt :
   assert property (@(posedge clk) disable iff (chk_off) wr_req |-> wr_gnt)

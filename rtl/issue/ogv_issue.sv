@@ -15,6 +15,7 @@
 //            and the ready inputs. Unit queues get a uop one cycle after its
 //            decision; the scoreboard sees a VRF write one cycle after it.
 // Handshake: uop_i valid/ready (ready: fewer than two uops held, a flop);
+//            FMA VRF reads requested at launch, always granted;
 //            alloc valid/ready; ld/st/div/misc_uop from the push register;
 //            ctl.flush clears queues, push registers, sequencers, scoreboard.
 module ogv_issue #(
@@ -23,41 +24,43 @@ module ogv_issue #(
     localparam int unsigned   NBANK = CFG.nbank
 ) (
     // clock and reset
-    input  logic               clk,
-    input  logic               rst_ni,
+    input logic clk,
+    input logic rst_ni,
     // decoded uops from the front end
-           ogv_uop_if.dst      uop_i,
+    ogv_uop_if.dst uop_i,
     // completion-queue allocation
-           ogv_alloc_if.issue  alloc,
+    ogv_alloc_if.issue alloc,
     // commit broadcast (flush)
-           ogv_ctl_if.unit     ctl,
+    ogv_ctl_if.unit ctl,
     // LSU and divide-unit instruction queues
-           ogv_uop_if.src      ld_uop,
-           ogv_uop_if.src      st_uop,
-           ogv_uop_if.src      div_uop,
+    ogv_uop_if.src ld_uop,
+    ogv_uop_if.src st_uop,
+    ogv_uop_if.src div_uop,
     // misc and convert pipe instruction queue
-           ogv_uop_if.src      misc_uop,
-    // FMA pipes
-           ogv_fma_beat_if.seq fma_beat        [ NFMA],
+    ogv_uop_if.src misc_uop,
+    // FMA pipes: step launch and in-flight view; VRF read requests of the
+    // launch (pipe p operand k at index 3p+k; read data go to the pipe)
+    ogv_fma_beat_if.seq fma_beat[NFMA],
+    ogv_vrf_rd_if.client_req fma_rd[ogv_issue_pkg::NRD*NFMA],
     // scoreboard views and read events of the LSU
-           ogv_sb_if.sb        sb_ld,
-           ogv_sb_if.sb        sb_st,
-           ogv_sb_if.sb        sb_div,
+    ogv_sb_if.sb sb_ld,
+    ogv_sb_if.sb sb_st,
+    ogv_sb_if.sb sb_div,
     // scoreboard view and read events of the misc pipe
-           ogv_sb_if.sb        sb_misc,
+    ogv_sb_if.sb sb_misc,
     // VRF write events (writeback network)
-           ogv_wr_evt_if.dst   wr_evt          [NBANK],
+    ogv_wr_evt_if.dst wr_evt[NBANK],
     // status
-    input  logic               vrf_init_busy_i,          // VRF clear after reset: issue nothing
-    output logic               perf_stall_o,             // a valid uop could not issue this cycle
+    input logic vrf_init_busy_i,  // VRF clear after reset: issue nothing
+    output logic perf_stall_o,  // a valid uop could not issue this cycle
     // misc pipe: result beat pending now (slot, generation)
-    input  logic               misc_pend_i,
-    input  ogv_pkg::slot_t     misc_pend_slot_i,
-    input  ogv_pkg::gen_t      misc_pend_par_i,
+    input logic misc_pend_i,
+    input ogv_pkg::slot_t misc_pend_slot_i,
+    input ogv_pkg::gen_t misc_pend_par_i,
     // lane-compare diagnostic (safety manager)
-    input  logic               lc_armed_i,               // the next FMA uop takes the diagnostic
-    output logic               lc_take_o,                // an FMA uop entered a queue while armed
-    output logic               lc_diag_o                 // ... and is diagnosed
+    input logic lc_armed_i,  // the next FMA uop takes the diagnostic
+    output logic lc_take_o,  // an FMA uop entered a queue while armed
+    output logic lc_diag_o  // ... and is diagnosed
 );
 
   import ogv_pkg::*;
@@ -470,7 +473,8 @@ module ogv_issue #(
   logic  [NFMA-1:0][NST-1:0][DIST_W-1:0] flt_dist;
   logic  [NFMA-1:0][NST-1:0]             flt_early;
   logic  [NFMA-1:0][NST-1:0]             flt_half;
-
+  logic  [NFMA-1:0][NRD-1:0]             fma_rd_req;
+  logic  [NFMA-1:0][NRD-1:0]             fma_rd_gnt;  // always granted (ogv_issue_chk)
 
   for (genvar p = 0; p < NFMA; p++) begin : g_pipe
     logic [QW-1:0] q_rdata;
@@ -484,6 +488,18 @@ module ogv_issue #(
     assign step[p]      = fma_beat[p].valid;
     assign q_push[p]    = push_pend && !ctl.flush && (tgt == 1'(p));
     assign q_head[p]    = fma_uop_t'(q_rdata);
+
+    // The launch's VRF reads, in the launch cycle (C0): the sequencer's launch
+    // and read enables, from the scoreboard state and the pipes' registered
+    // in-flight views, end in the VRF's read registers. No flush gate of its
+    // own: the sequencer launches nothing in a flush cycle, and a read must not
+    // start then, as every read reports its ECC status to the safety manager.
+    for (genvar k = 0; k < NRD; k++) begin : g_rd
+      assign fma_rd[p*NRD+k].req  = fma_beat[p].valid && fma_beat[p].rd_en[k];
+      assign fma_rd[p*NRD+k].slot = fma_beat[p].rd_slot[k];
+      assign fma_rd_req[p][k]     = fma_rd[p*NRD+k].req;
+      assign fma_rd_gnt[p][k]     = fma_rd[p*NRD+k].gnt;
+    end
 
     ogv_fifo #(
         .WIDTH(QW),

@@ -9,7 +9,8 @@
 //            into a full pipe queue; only the units of this build are
 //            presented; uop_i is held until accepted and its ready is the
 //            occupancy flop but for the CLRTRAP term; a CLRTRAP enters only an
-//            empty issue register and is never held at a flush.
+//            empty issue register and is never held at a flush; an FMA
+//            pipe's VRF read is granted in its request cycle.
 // Latency  : none (checker only).
 // Handshake: observes the uop, allocation and queue handshakes.
 module ogv_issue_chk #(
@@ -17,33 +18,36 @@ module ogv_issue_chk #(
     localparam int unsigned   NFMA = CFG.nfma
 ) (
     // clock and reset
-    input logic                      clk,
-    input logic                      rst_ni,
+    input logic clk,
+    input logic rst_ni,
     // control
-    input logic                      flush,
-    input logic                      init_busy,
+    input logic flush,
+    input logic init_busy,
     // uop input and allocation
-    input logic                      uop_valid,
-    input logic                      uop_ready,
-    input ogv_pkg::unit_e            uop_unit,
-    input logic                      uop_clrtrap,  // the presented uop is a CLRTRAP
-    input logic                      issue,
-    input logic                      alloc_valid,
-    input logic                      alloc_ready,
+    input logic uop_valid,
+    input logic uop_ready,
+    input ogv_pkg::unit_e uop_unit,
+    input logic uop_clrtrap,  // the presented uop is a CLRTRAP
+    input logic issue,
+    input logic alloc_valid,
+    input logic alloc_ready,
     // unit queues
-    input logic                      fma_iss,      // an FMA uop issues
-    input logic                      push_pend,    // an FMA uop is pushed into a pipe queue
-    input logic                      reg_valid,    // the issue register holds a uop
-    input logic                      reg_clrtrap,  // ... a CLRTRAP
-    input logic           [NFMA-1:0] q_push,
-    input logic           [NFMA-1:0] q_full,
-    input logic                      x_iss,        // a load/store/DIV/MISC uop issues
-    input logic                      x_valid,      // the unit push register holds a uop
-    input logic                      ld_push,
-    input logic                      st_push,
-    input logic                      div_push,
-    input logic                      misc_push,
-    input logic                      full_n        // the issue register's occupancy flop
+    input logic fma_iss,  // an FMA uop issues
+    input logic push_pend,  // an FMA uop is pushed into a pipe queue
+    input logic reg_valid,  // the issue register holds a uop
+    input logic reg_clrtrap,  // ... a CLRTRAP
+    input logic [NFMA-1:0] q_push,
+    input logic [NFMA-1:0] q_full,
+    input logic x_iss,  // a load/store/DIV/MISC uop issues
+    input logic x_valid,  // the unit push register holds a uop
+    input logic ld_push,
+    input logic st_push,
+    input logic div_push,
+    input logic misc_push,
+    input logic full_n,  // the issue register's occupancy flop
+    // FMA pipes' VRF read requests and grants (always granted)
+    input logic [NFMA-1:0][ogv_issue_pkg::NRD-1:0] fma_rd_req,
+    input logic [NFMA-1:0][ogv_issue_pkg::NRD-1:0] fma_rd_gnt
 );
 
   import ogv_pkg::*;
@@ -153,5 +157,9 @@ module ogv_issue_chk #(
   assert property (@(posedge clk) disable iff (chk_off)
       (uop_valid && !uop_ready && !flush && !uop_clrtrap) |=> (uop_valid || flush))
   else $error("ogv_issue: uop_i withdrawn before it was accepted");
+
+  a_fma_rd_gnt :
+  assert property (@(posedge clk) disable iff (chk_off) (fma_rd_req & ~fma_rd_gnt) == '0)
+  else $error("ogv_issue: an FMA pipe's VRF read not granted in its request cycle");
 
 endmodule

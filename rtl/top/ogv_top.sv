@@ -227,7 +227,7 @@ module ogv_top #(
   ogv_sb_if #(.CFG(CFG)) sb_div ();  // scoreboard <-> divide unit
   ogv_sb_if #(.CFG(CFG)) sb_misc ();  // scoreboard <-> misc pipe
   ogv_wr_evt_if wr_evt[NBANK] ();  // writeback -> scoreboard
-  ogv_vrf_rd_if #(.CFG(CFG)) fma_rd[NFMA*3] ();  // FMA operand reads
+  ogv_vrf_rd_if #(.CFG(CFG)) fma_rd[NFMA*3] ();  // FMA operand reads: issue -> VRF -> pipe
   ogv_vrf_rd_if #(.CFG(CFG)) sh_rd[ogv_vrf_pkg::NSH] ();  // shared reads (ogv_vrf_pkg::SH_*)
   ogv_vrf_bank_if #(.CFG(CFG)) bank_wr[NBANK] ();  // writeback -> VRF banks
   ogv_vrf_wr_if #(.CFG(CFG)) fma_wr[NFMA] ();  // FMA writeback
@@ -300,6 +300,7 @@ module ogv_top #(
       .div_uop         (div_uop),
       .misc_uop        (misc_uop),
       .fma_beat        (fma_beat),
+      .fma_rd          (fma_rd),
       .sb_ld           (sb_ld),
       .sb_st           (sb_st),
       .sb_div          (sb_div),

@@ -8,8 +8,8 @@
 //            in ogv_top; the other pipe's buses and the misc bus are ports.
 //            Needs two FMA pipes (CFG.nfma == 2). Not in the design file list.
 // Latency  : none of its own (wires only).
-// Handshake: those of ogv_fma_pipe; VRF read and write grants tied high (the
-//            pipe's ports are always granted).
+// Handshake: those of ogv_fma_pipe; the VRF write grant tied high (the
+//            pipe's write is always granted).
 module ogv_fma_pipe_syn #(
     parameter  ogv_pkg::cfg_t CFG  = ogv_pkg::CFG_EDGE,
     parameter  int unsigned   PIPE = 0,
@@ -56,9 +56,7 @@ module ogv_fma_pipe_syn #(
     output logic                    [                 NST-1:0][DW-1:0] flt_dist_o,
     output logic                    [                 NST-1:0]         flt_early_o,
     output logic                    [                 NST-1:0]         flt_half_o,
-    // VRF reads: 0 vs1, 1 vs2, 2 vd
-    output logic                    [                 NRD-1:0]         rd_req_o,
-    output ogv_pkg::slot_t          [                 NRD-1:0]         rd_slot_o,
+    // VRF read data: 0 vs1, 1 vs2, 2 vd (requests: the issue unit)
     input  logic                    [                 NRD-1:0][BW-1:0] rd_rdata_i,
     input  logic                    [                 NRD-1:0][NL-1:0] rd_ue_i,
     // writeback
@@ -161,12 +159,9 @@ module ogv_fma_pipe_syn #(
   assign flt_half_o     = beat.flt_half;
 
   for (genvar k = 0; k < NRD; k++) begin : g_rd
-    assign rd_req_o[k]  = rd[k].req;
-    assign rd_slot_o[k] = rd[k].slot;
-    assign rd[k].gnt    = 1'b1;
-    assign rd[k].rdata  = rd_rdata_i[k];
-    assign rd[k].ce     = '0;
-    assign rd[k].ue     = rd_ue_i[k];
+    assign rd[k].rdata = rd_rdata_i[k];
+    assign rd[k].ce    = '0;
+    assign rd[k].ue    = rd_ue_i[k];
   end
 
   assign wr_req_o               = wr.req;

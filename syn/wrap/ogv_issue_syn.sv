@@ -76,6 +76,9 @@ module ogv_issue_syn #(
     input  logic             [ NFMA-1:0][                 NST-1:0][DW-1:0] fma_flt_dist_i,
     input  logic             [ NFMA-1:0][                 NST-1:0]         fma_flt_early_i,
     input  logic             [ NFMA-1:0][                 NST-1:0]         fma_flt_half_i,
+    // VRF read requests of the FMA pipes (always granted)
+    output logic             [ NFMA-1:0][                 NRD-1:0]         fma_rd_req_o,
+    output ogv_pkg::slot_t   [ NFMA-1:0][                 NRD-1:0]         fma_rd_rslot_o,
     // scoreboard views and read events of the LSU and the divide unit
     output logic             [   NS-1:0][                  NG-1:0]         sb_written_o,
     output logic             [   NS-1:0][                  NG-1:0]         sb_rd_idle_o,
@@ -117,6 +120,7 @@ module ogv_issue_syn #(
   ogv_uop_if div_uop ();
   ogv_uop_if misc_uop ();
   ogv_fma_beat_if #(.CFG(CFG)) fma_beat[NFMA] ();
+  ogv_vrf_rd_if #(.CFG(CFG)) fma_rd[NRD*NFMA] ();
   ogv_sb_if #(.CFG(CFG)) sb_ld ();
   ogv_sb_if #(.CFG(CFG)) sb_st ();
   ogv_sb_if #(.CFG(CFG)) sb_div ();
@@ -208,6 +212,11 @@ module ogv_issue_syn #(
     assign fma_beat[p].flt_dist  = fma_flt_dist_i[p];
     assign fma_beat[p].flt_early = fma_flt_early_i[p];
     assign fma_beat[p].flt_half  = fma_flt_half_i[p];
+    for (genvar k = 0; k < NRD; k++) begin : g_rd
+      assign fma_rd_req_o[p][k]   = fma_rd[p*NRD+k].req;
+      assign fma_rd_rslot_o[p][k] = fma_rd[p*NRD+k].slot;
+      assign fma_rd[p*NRD+k].gnt  = 1'b1;
+    end
   end
 
   ogv_issue #(
@@ -223,6 +232,7 @@ module ogv_issue_syn #(
       .div_uop         (div_uop),
       .misc_uop        (misc_uop),
       .fma_beat        (fma_beat),
+      .fma_rd          (fma_rd),
       .sb_ld           (sb_ld),
       .sb_st           (sb_st),
       .sb_div          (sb_div),

@@ -185,6 +185,7 @@ module ogv_issue_tb #(
       .div_uop         (div_uop),
       .misc_uop        (misc_uop),
       .fma_beat        (fma_beat),
+      .fma_rd          (fma_rd),
       .sb_ld           (sb_ld),
       .sb_st           (sb_st),
       .sb_div          (sb_div),
@@ -236,7 +237,11 @@ module ogv_issue_tb #(
         .lc_res_o    (),
         .perf_beat_o (beat_o[p])
     );
-    assign beat_slot_o[p]  = fma_beat[p].wr_slot;
+    // perf_beat_o counts a beat in its C1 cycle: the slot of the launch of
+    // the cycle before.
+    always_ff @(posedge clk) begin
+      if (fma_beat[p].valid) beat_slot_o[p] <= 7'(fma_beat[p].wr_slot);
+    end
     assign cpl_valid_o[p]  = cpl_b[p].valid;
     assign cpl_tag_o[p]    = cpl_b[p].cpl.tag;
     assign cpl_flags_o[p]  = cpl_b[p].cpl.flags;

@@ -7,14 +7,17 @@ see the FMA lane chapter) and the writeback stage. It never stalls; its
 sequencer (``ogv_fma_seq`` in ``ogv_issue``) starts a step only when the
 step's operands will be present and its write is allowed. Its launch
 interface is ``ogv_fma_beat_if`` (``rtl/fma/ogv_fma_beat_if.sv``, modports
-``seq`` and ``pipe``). File list: ``rtl/fma/pipe.f``, after
+``seq`` and ``pipe``). The VRF reads of a step are requested by the issue
+unit in the launch cycle, on the request side (modport ``client_req``) of
+the pipe's three ``ogv_vrf_rd_if`` ports; the pipe holds the data side
+(modport ``client_data``: read data, ``ce``, ``ue``) of the same ports. File list: ``rtl/fma/pipe.f``, after
 ``rtl/issue/issue.f`` and with ``rtl/fma/lane.f``.
 
 The pipe is split by function into submodules, each in its own file under
 ``rtl/fma/`` (flat ports, connected by name); the split adds no register
 and no stage:
 
-- ``ogv_fma_pipe``: C0 reads and step record, C1 operand collection
+- ``ogv_fma_pipe``: C0 step record and C1 view register, C1 operand collection
   (forwarding, pass and widening holds), the C2-C8 step records, the
   in-flight view, the lanes, the C7/C8 16-bit and tail merge, buses and
   write, residue reports and injection routing;
@@ -35,9 +38,10 @@ Stage map
 ===== ======================================================================
 Stage Work
 ===== ======================================================================
-C0    The sequencer starts a step: the pipe drives its three VRF reads
-      (``rd[0]`` vs1, ``rd[1]`` vs2, ``rd[2]`` old vd; FMA ports, always
-      granted) and registers the step record.
+C0    The sequencer starts a step; the issue unit drives its three VRF
+      reads (``rd[0]`` vs1, ``rd[1]`` vs2, ``rd[2]`` old vd; FMA ports,
+      always granted) from the launch. The pipe registers the step record
+      and the C1 in-flight view (a later pass: from the pass hold).
 C1    Operand stage: corrected VRF data arrive; forwarding mux (early,
       final and delayed final buses of every pipe; for a 16-bit first pass
       also this pipe's half buses); the pass hold and the widening source
@@ -71,6 +75,22 @@ cycles, ``r`` being the passes of its beat still to start after it (0 for a
 single pass and a last pass; 1 for a 16-bit first pass: ``10 - c``; up to 3
 for the first pass of a diagnosed FP16/BF16 beat: ``14 - c``), and appears
 on the early bus one cycle before when ``flt_early``.
+
+The view of C1 comes from a register of its own, loaded at C0 from the
+step being launched (``view_*_q`` in ``ogv_fma_pipe``), not from the C1
+record: the sequencers' launch checks start from it and it drives no
+datapath logic. A single or first pass takes its fields from ``beat``. A
+later pass takes them from the pass hold of its hold index (the bank phase
+of the launch cycle): its beat's previous pass started ``PASS_GAP = 2``
+cycles earlier in the same phase, and that pass's C1 cycle, the cycle
+before this launch, wrote the hold record (a first pass) and the last pass
+number (every pass) at that index. The C1 step of the launch cycle has the
+other phase, so neither hold of that index changes at the end of the
+launch cycle, and the later pass's C1 record reads the same values. The
+view's valid is two flops (a single or first pass, a later pass), so that
+synthesis does not merge it with the C1 valid, which drives the enables of
+the whole C1 datapath. ``ogv_fma_pipe_chk`` asserts in every cycle that
+the view equals the fields of the C1 record.
 
 Forwarding
 ----------
@@ -405,7 +425,10 @@ issue of the dependent beat; for a 16-bit beat, the launch of its first
 pass). ``test_issue_latency`` measures them as launch-to-launch distances of
 beat 0 of a chain of accumulations into one register.
 
-``perf_beat_o`` pulses once per destination beat started.
+``perf_beat_o`` pulses once per destination beat started, in the beat's
+C1 cycle (a flop loaded at the launch: a writing single or first pass).
+The sequencer launches nothing in a flush cycle, so every launch reaches
+C1 and the count equals the launch count, one cycle later.
 
 Checks
 ------
@@ -415,11 +438,16 @@ phase rule on every VRF read and every reserved write, no launch in a flush
 cycle, every later pass two cycles after a pass of its beat, a second pass
 finding on a whole-beat bus every operand its first pass took from a half
 bus (not in a flush cycle: the flush withdraws the buses and the beat is
-cleared), FMA reads and writes granted, no write in a flush cycle, lane
+cleared), the write granted, no write in a flush cycle, the C1 view
+register equal to the C1 record's write, slot, generation, distance,
+early-bus and half-result fields whenever C1 holds a step (and its valid
+to the C1 valid in every cycle), ``perf_beat_o`` high exactly when C1
+holds a writing single or first pass, lane
 valid outputs present for every C7/C8 record; a later lane-compare pass at
 C8 two cycles after a lane-compare pass, a lane-compare beat written only
 by its last pass, a lane-compare report only the cycle after a lane-compare
-pass at C8. Its checks, like those of
+pass at C8. The FMA read ports' grants are checked where the requests are
+driven, in ``ogv_issue_chk``. Its checks, like those of
 ``ogv_issue_chk`` and
 ``ogv_issue_sb_chk``, start with the first reset: before it the stage
 valid bits and the checker inputs hold random initial values in simulation.
@@ -435,8 +463,9 @@ constraints' I/O budget of 20% of the period). The wrapper instantiates
 pipe 0 of the main configuration (``CFG_EDGE``: four lanes, two pipes) and
 drives the pipe's own early and final buses back into its forwarding inputs,
 as ``ogv_top`` does; the other pipe's buses, the misc pipe's bus, the VRF read
-data and ``ctl.flush`` are input ports (arrival 500 ps), the VRF grants are
-tied high. The wrapper is not in the design file list, so ``make lint`` only
+data and ``ctl.flush`` are input ports (arrival 500 ps), the VRF write
+grant is tied high; the VRF read requests are not ports of the pipe (the
+issue unit drives them). The wrapper is not in the design file list, so ``make lint`` only
 format-checks it (as the other wrappers).
 
 Changes for the margin (the architecture chapter's 250 ps, Timing between
@@ -512,20 +541,24 @@ Timing budget
 ~~~~~~~~~~~~~
 
 Outputs of ``ogv_fma_pipe`` (names of the unit's interface ports). The
-arrivals are bounded by the run on the RTL of commit 8c37353 (the logic in
-front of the outputs has not changed since): its worst output had +567.6 ps
-against the 500 ps output budget, an arrival of 1,432.4 ps at
-``beat.flt_dist``; arrivals per output were not measured, so the outputs
-that are not driven from a flop are given that bound:
+in-flight view of C1 and ``perf_beat_o`` leave from flops of their own.
+The other outputs that are not driven from a flop are bounded by the
+worst output of the run on the RTL of commit 8c37353, whose logic in front
+of them is the same: 1,432.4 ps (+567.6 ps against the 500 ps output
+budget; on that RTL at ``beat.flt_dist`` of C1, an output that the view
+register drives here); arrivals per output were not measured:
 
 ======================================== ============================================
 output                                   driven from a flop, or latest arrival
 ======================================== ============================================
-``beat.flt_valid``                       driven from a flop (stage valid bits)
-``beat.flt_wr``, ``beat.flt_slot``,      <= 1,432.4 ps (C1: record of the step or
-``beat.flt_par``, ``beat.flt_dist``,     of its hold, pass count; C2..C8 from the
-``beat.flt_early``, ``beat.flt_half``    step record registers)
-``rd[*].req``, ``rd[*].slot``            feed-through from ``beat`` (table below)
+``beat.flt_valid``                       driven from a flop (C1: OR of the two view
+                                         valid flops; C2..C8: stage valid bits)
+``beat.flt_wr``, ``beat.flt_slot``,      C1: driven from a flop (the view register,
+``beat.flt_par``, ``beat.flt_dist``,     loaded at C0; no other load); C2..C8: the
+``beat.flt_early``, ``beat.flt_half``    step record registers through a few gates
+                                         (AND with the stage valid, the distance from
+                                         the passes to start, the format compare),
+                                         <= 1,432.4 ps
 ``wr.req``, ``fwd_final.valid``          feed-through from ``ctl.flush`` (table
                                          below); from the C8 record registers
                                          <= 1,432.4 ps
@@ -553,27 +586,24 @@ output                                   driven from a flop, or latest arrival
 ``lc_end_o``                             <= 1,432.4 ps (AND of two
                                          completion-register flops)
 ``lc_res_o``                             driven from a flop
-``perf_beat_o``                          feed-through from ``beat`` (table below)
+``perf_beat_o``                          driven from a flop (loaded at C0 from the
+                                         launch: valid, not a later pass, writing)
 ======================================== ============================================
 
-Every other input ends in flops of the pipe: the VRF read data and error
-bits, every forwarding bus (also the pipe's own buses, looped back in
-``ogv_top``), the misc pipe's bus, ``inject_i`` (armed in registers) and the
-rest of ``beat`` (the step record register at the end of C0).
+The pipe drives no VRF read request: ``rd[*].req`` and ``rd[*].slot`` are
+driven by the issue unit (issue chapter, Timing budget), and the pipe's
+modport of the read ports (``client_data``) has only the read data and
+error bits. Every input ends in flops of the pipe, except ``ctl.flush``
+(table below): the VRF read data and error bits, every forwarding bus
+(also the pipe's own buses, looped back in ``ogv_top``), the misc pipe's
+bus, ``inject_i`` (armed in registers) and the whole of ``beat`` (the step
+record, the C1 view register and the beat-count flop at the end of C0).
 
 .. feed-throughs: ogv_fma_pipe
 
 ============== ================= ====== =========================================
 input          output            budget reason
 ============== ================= ====== =========================================
-beat.valid     rd[*].req         100    C0: the pipe drives the VRF reads of the
-                                        step the sequencer launches this cycle
-beat.rd_en     rd[*].req         100    C0: the operands the step reads
-beat.rd_slot   rd[*].slot        100    C0: the read slots (wires)
-beat.valid     perf_beat_o       100    a beat started (performance event,
-                                        registered by the counter)
-beat.pass_b    perf_beat_o       100    a later pass is not a new beat
-beat.wr        perf_beat_o       100    only a writing step is a beat
 ctl.flush      wr.req            150    no write in the flush cycle
 ctl.flush      fwd_final.valid   150    no final bus in the flush cycle
 ctl.flush      fwd_early.valid   150    no early bus in the flush cycle
@@ -585,13 +615,16 @@ of ``ctl.flush``); the pipe synthesis that would measure these paths on
 this RTL had not finished (above).
 
 The rule of one feed-through per flop-to-flop path holds in the pipe when
-``beat`` comes from the sequencer's flops and ``ctl.flush`` from the commit
-unit's (issue and commit chapters): ``rd[*].req`` and ``rd[*].slot`` end in
-the VRF banks' read registers, ``perf_beat_o`` in the performance counters,
-``cpl.valid`` in the completion queue, ``fwd_early.valid`` and
+``ctl.flush`` comes from the commit unit's flops (commit chapter):
+``cpl.valid`` ends in the completion queue, ``fwd_early.valid`` and
 ``fwd_final.valid`` in the operand stages and the store-data reader;
 ``wr.req`` enters the writeback network, whose chapter lists whether it
-passes it on to the bank write in the same cycle. These chains are checked in
+passes it on to the bank write in the same cycle. The FMA read launch is a
+path of one feed-through: the C1 view register (a flop of this pipe),
+``beat.flt_*``, the sequencer's launch checks in the issue unit (its listed
+feed-through to ``fma_rd[*].req``), the VRF's read register; the launch
+also ends in this pipe's C0 flops (step record, view register, beat
+count), through no further logic of the pipe. These chains are checked in
 the whole design by ``syn/feedthrough.sh``, not here.
 
 Paths left and assumptions (not measured here):

@@ -515,7 +515,25 @@ step. The in-flight view it checks comes from every pipe through
 ``ogv_fma_beat_if``: for each stage record C1..C8 whether it writes, its slot
 and generation, the cycles until its write, whether its result also
 appears on the early bus, and whether it is a 16-bit first pass (half
-result on its pipe's half buses).
+result on its pipe's half buses). Every entry of that view is a flop of
+the pipe or a few gates behind one (C1: the pipe's view register, loaded
+at the launch; FMA pipe chapter).
+
+The launch also drives the step's VRF reads: ``fma_rd[3p+k].req`` is pipe
+``p``'s launch with its read enable ``k`` (``fma_beat[p].valid &&
+fma_beat[p].rd_en[k]``; 0 vs1, 1 vs2, 2 old vd) and ``fma_rd[3p+k].slot``
+the read slot, on the request side of the read ports (modport
+``client_req`` of ``ogv_vrf_rd_if``; the FMA pipe takes the read data on
+the data side of the same ports in its operand cycle). The VRF grants an
+FMA port in its request cycle (``ogv_issue_chk`` asserts it); the grant
+goes into no logic. The read request has no flush gate of its own: the
+sequencer launches nothing in a flush cycle, so no read starts in one.
+That gate stays, although a read of a flushed launch would change no
+state that the flush leaves (the pipe's C1 valid is cleared by the flush,
+so the data would be dropped): every FMA read also reports the ECC status
+of the words it reads to the safety manager (register file chapter, ECC),
+and a read of a step that never runs would report a fault of a word that
+no instruction uses, or report a word's fault a second time.
 
 Timing
 ------
@@ -634,8 +652,12 @@ output                       driven from                                      ar
 ``misc_uop.uop``
 ``fma_beat[*].valid``,       the sequencer's launch: its checks of the        n. m.
 ``fma_beat[*].pass_a``,      registered scoreboard and of the stage-record,
-``fma_beat[*].rd_en``        misc-pending and hold inputs (feed-through
-                             below)
+``fma_beat[*].rd_en``,       misc-pending and hold inputs (feed-through
+``fma_rd[*].req``            below); ``fma_rd[*].req`` is the launch ANDed
+                             with the read enable
+``fma_rd[*].slot``           the sequencer's step state and the pipe queue's  n. m.
+                             head (flops, the read slot's multiplexers and
+                             add), the same signal as ``fma_beat[*].rd_slot``
 other ``fma_beat[*]``        the sequencer's step state and the pipe queue's  n. m.
 fields                       head (flops, step multiplexers)
 ``sb_ld.*``, ``sb_st.*``,    the scoreboard's flops: ``written`` is            n. m.
@@ -685,6 +707,9 @@ ctl.flush             fma_beat[*].valid    400    no FMA step starts in the flus
                                                   cycle (a due second pass neither)
 ctl.flush             fma_beat[*].pass_a   400    as for fma_beat[*].valid
 ctl.flush             fma_beat[*].rd_en    400    as for fma_beat[*].valid
+ctl.flush             fma_rd[*].req        400    as for fma_beat[*].valid: no VRF
+                                                  read starts in the flush cycle (a
+                                                  read reports its words' ECC status)
 alloc.tag             alloc.uop            150    the allocated uop carries the tag
                                                   commit offers (tail flop); wires
 fma_beat[*].flt_*     fma_beat[*].valid    1300   the step's RAW, WAW and write-order
@@ -697,6 +722,13 @@ fma_beat[*].flt_*     fma_beat[*].valid    1300   the step's RAW, WAW and write-
                                                   read address
 fma_beat[*].flt_*     fma_beat[*].pass_a   1300   as for fma_beat[*].valid
 fma_beat[*].flt_*     fma_beat[*].rd_en    1300   as for fma_beat[*].valid
+fma_beat[*].flt_*     fma_rd[*].req        1300   the launch drives the step's VRF
+                                                  reads: the request ends in the
+                                                  VRF's read register (the VRF's
+                                                  request-to-grant wire goes into
+                                                  no logic); the stage records are
+                                                  flops of the FMA pipes (C1: the
+                                                  pipe's view register)
 misc_pend_i           fma_beat[*].valid    1300   the misc pipe's pending result beat
                                                   (a flop of its result queue) is a
                                                   RAW source of the launch
@@ -708,12 +740,16 @@ misc_pend_par_i       fma_beat[*].pass_a   1300   as misc_pend_i
 misc_pend_i           fma_beat[*].rd_en    1300   as misc_pend_i
 misc_pend_slot_i      fma_beat[*].rd_en    1300   as misc_pend_i
 misc_pend_par_i       fma_beat[*].rd_en    1300   as misc_pend_i
+misc_pend_i           fma_rd[*].req        1300   as misc_pend_i
+misc_pend_slot_i      fma_rd[*].req        1300   as misc_pend_i
+misc_pend_par_i       fma_rd[*].req        1300   as misc_pend_i
 wr_evt[*].hold        fma_beat[*].valid    1300   the writeback network's registered
                                                   bank hold stops a writing launch
                                                   (bounded wait of the arbitrated
                                                   writers)
 wr_evt[*].hold        fma_beat[*].pass_a   1300   as for fma_beat[*].valid
 wr_evt[*].hold        fma_beat[*].rd_en    1300   as for fma_beat[*].valid
+wr_evt[*].hold        fma_rd[*].req        1300   as for fma_beat[*].valid
 ===================== ==================== ====== ===================================
 
 Whole-design paths through these: the front end's output register,
@@ -722,10 +758,10 @@ feed-through); a unit's queue-full flop, ``alloc.valid``, the commit
 unit's flops (one); commit's tail flop, ``alloc.uop``, the LSU, divide
 or misc queue (through the unit push register: none in one cycle; into
 commit's own per-index state: one); the FMA pipes' stage records, the
-launch, the FMA pipe's operand-stage flops (one here; a combinational
-path from the launch through the FMA pipe to the VRF read port would be a
-second, which the FMA pipe and register file chapters must rule out or
-list). The bank grant of the writeback network and the allocation ready
+launch, the FMA pipe's C0 flops (one); the FMA pipes' stage records
+(C1: the view register), the launch, ``fma_rd[*].req``, the VRF's read
+register (one: the FMA pipe is not on the path, and the VRF's only FMA
+feed-through, request to grant, goes into no logic). The bank grant of the writeback network and the allocation ready
 end in flops of this unit.
 
 Synthesis of the two-entry issue register, the registered write events

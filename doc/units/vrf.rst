@@ -65,7 +65,9 @@ port          type                   meaning
 ============= ====================== ==========================================
 clk, rst_ni   in                     clock, synchronous active-low reset
 fma_rd        ogv_vrf_rd_if.vrf      ``[nfma x 3]``; pipe p operand k at 3p+k
-                                     (k: 0 vs1, 1 vs2, 2 vd old value)
+                                     (k: 0 vs1, 1 vs2, 2 vd old value);
+                                     requested by the issue unit at the
+                                     launch, read data to FMA pipe p
 sh_rd         ogv_vrf_rd_if.vrf      ``[NSH = 4]``: 0 store data, 1 load merge,
                                      2 divide, 3 misc
 bank_wr       ogv_vrf_bank_if.vrf    ``[nbank]`` bank writes from ``ogv_wb``
@@ -88,7 +90,12 @@ Per bank: three FMA ports (one per operand) for the pipe in that bank's phase
 and one shared port.
 
 - FMA port ``fma_rd[3p+k]`` goes to port ``k`` of the bank of its slot and is
-  granted whenever it requests (``gnt = req``). The issue logic guarantees
+  granted whenever it requests (``gnt = req``). Its request and slot come
+  from the issue unit in the launch cycle of pipe ``p``'s step (issue
+  chapter); the read data, ``ce`` and ``ue`` go to pipe ``p`` the cycle
+  after. The request ends in this unit's read-port registers (the RAM read
+  address and the registered request that qualifies ``ce`` and ``ue``), so
+  the FMA read launch has the issue unit as its only feed-through. The issue logic guarantees
   that a bank's port ``k`` has at most one pipe in a cycle; the checker
   asserts exactly that condition (per bank and port index), which also
   admits a single pipe whose operands sit in different banks (a widening
@@ -205,8 +212,8 @@ input         output        budget reason
 ============= ============= ====== ===========================================
 fma_rd[*].req fma_rd[*].gnt 100    an FMA port is granted whenever it requests
                                    (gnt = req, a wire); the issue bank phase
-                                   keeps pipes apart, and no pipe's logic uses
-                                   the grant
+                                   keeps pipes apart, and the requester (the
+                                   issue unit) uses the grant in no logic
 sh_rd[*].req  sh_rd[*].gnt  600    shared-port arbiter grants in the cycle of
                                    the client's registered request (round
                                    robin per bank)

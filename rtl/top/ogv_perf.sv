@@ -13,7 +13,7 @@ module ogv_perf #(
     input  logic                             rst_ni,
     // events (one-cycle pulses)
     input  logic                             cmd_evt_i,       // a command committed
-    input  logic                  [NFMA-1:0] fma_beat_evt_i,  // an FMA pipe launched a beat
+    input  logic                  [NFMA-1:0] fma_beat_evt_i,  // an FMA pipe started a beat (C1)
     input  logic                             rbeat_evt_i,     // an AXI read beat was accepted
     input  logic                             stall_evt_i,     // issue held a valid command
     // levels

@@ -646,7 +646,12 @@ initial state, seeds 20 to 28 in CONFIG 0 and 120 to 128 in CONFIG 1): all
 nine tests of ``dv/tests/issue`` pass in both configurations (listed in the
 issue chapter). Two runs on a shared 8-core machine took 334 s and 430 s,
 most of it the two Verilator builds; the simulations took 88 to 97 s
-(CONFIG 0) and 16 to 21 s (CONFIG 1).
+(CONFIG 0) and 16 to 21 s (CONFIG 1). On the RTL of commit 0d93e5c (the
+C1 view register, the reads requested by the issue unit, ``perf_beat_o``
+from a flop; the bench counts launches from ``perf_beat_o`` with the
+launch's slot registered beside it) ``python dv/tests/issue/run.py --jobs
+2`` passed all nine tests in both configurations with the figures of the
+table below (1,762 s on the loaded machine, load average about 25).
 
 ====================== ============================== =========================
 test                   CONFIG 0                       CONFIG 1

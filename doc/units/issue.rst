@@ -781,7 +781,9 @@ lane-compare pulses and the ready start or end at flops.
 Measured with ``python dv/tests/issue/run.py`` (both configurations, unit
 bench ``ogv_issue_tb``; the same figures on the RTL of commit fba7fea,
 with the two-entry issue register, the registered write events and the
-unit push register, as before them; all nine tests passed in both
+unit push register, as before them, and on the RTL of commit 0d93e5c,
+with the FMA read requests driven here and the pipes' registered C1 view:
+``python dv/tests/issue/run.py --jobs 2``; all nine tests passed in both
 configurations):
 
 ============================================ ============= ===============

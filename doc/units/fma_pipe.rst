@@ -447,7 +447,11 @@ valid outputs present for every C7/C8 record; a later lane-compare pass at
 C8 two cycles after a lane-compare pass, a lane-compare beat written only
 by its last pass, a lane-compare report only the cycle after a lane-compare
 pass at C8. The FMA read ports' grants are checked where the requests are
-driven, in ``ogv_issue_chk``. Its checks, like those of
+driven, in ``ogv_issue_chk``. A fault planted in a copy of the repository
+(the C1 view of a later pass taking the hold's last pass number without
+adding one) fails ``a_view_rec`` in ``test_issue_fp16`` (CONFIG 1, ``python
+dv/tests/issue/run.py 1 test_issue_fp16``, RTL of commit 0d93e5c). Its
+checks, like those of
 ``ogv_issue_chk`` and
 ``ogv_issue_sb_chk``, start with the first reset: before it the stage
 valid bits and the checker inputs hold random initial values in simulation.

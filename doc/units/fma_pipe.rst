@@ -502,6 +502,16 @@ to watch in the pipe; if it falls below 250 ps, the next step is
 ``REG_CHK = 1`` for it too, with its error reaching the completion one cycle
 after the beat's result.
 
+The RTL of commit 0d93e5c (the C1 view register, the VRF read requests
+moved to the issue unit, ``perf_beat_o`` from a flop) was not measured
+either: ``TMPDIR=/tmp NUM_CORES=2 nice -n 10 bash syn/run_synth.sh edge
+ogv_fma_pipe_syn`` was started and stopped after 50 minutes, still in the
+Yosys front end (slang elaboration, 6 minutes of CPU time at a load
+average of 22 to 26 on the shared machine); it gave no figure. By the RTL,
+the view's outputs leave from their own flops, whose only loads are the
+output ports, and no output is behind the C1 hold select;
+the 250 ps margin of the pipe stays to be shown by that run.
+
 Earlier result, on the RTL of commit 8c37353 (wrapper of commit dec4d09), run with
 ``NUM_CORES=1`` on the shared 8-core machine (the synthesis took about 1 h
 30 min at a load average of 16 to 26): 289,442 cells, 34,061 square

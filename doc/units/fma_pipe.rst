@@ -503,7 +503,7 @@ to watch in the pipe; if it falls below 250 ps, the next step is
 after the beat's result.
 
 The RTL of commit 0d93e5c (the C1 view register, the VRF read requests
-moved to the issue unit, ``perf_beat_o`` from a flop) was not measured
+driven by the issue unit, ``perf_beat_o`` from a flop) was not measured
 either: ``TMPDIR=/tmp NUM_CORES=2 nice -n 10 bash syn/run_synth.sh edge
 ogv_fma_pipe_syn`` was started and stopped after 50 minutes, still in the
 Yosys front end (slang elaboration, 6 minutes of CPU time at a load

@@ -16,7 +16,8 @@
 // Handshake: uop_i valid/ready (ready = queue not full); rd req and slot from
 //            the request register (decided a cycle ahead), held until gnt
 //            also across a flush (its grant then discarded), read events
-//            registered; wr req held until gnt; cpl valid only; ctl.flush
+//            registered; wr req (from the state register) held until gnt, up
+//            in a flush cycle (never granted then); cpl valid only; ctl.flush
 //            drops queue, instruction in flight and lane operations at once.
 module ogv_divsqrt #(
     parameter ogv_pkg::cfg_t CFG = ogv_pkg::CFG_EDGE
@@ -557,7 +558,10 @@ module ogv_divsqrt #(
     end
   end
 
-  assign wr.req     = (st_q == S_WR) && !ctl.flush;
+  // The request is the state flop's decode, without the flush: the writeback
+  // network grants nothing in a flush cycle, and the flush clears the state,
+  // so the request drops in the next cycle.
+  assign wr.req     = (st_q == S_WR);
   assign wr.slot    = slot_d;
   assign wr.par     = gen_w[0];
   assign wr.tag     = hd.tag;

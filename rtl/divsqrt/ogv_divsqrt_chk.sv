@@ -1,8 +1,9 @@
 // ogv_divsqrt_chk: bound checker of the divide and square-root unit.
 // Function : concurrent assertions on the unit's handshakes: a shared-port
 //            read not yet granted is held with the same slot (also across a
-//            flush), a writeback request with the same payload unless a flush
-//            withdraws it; a scoreboard read event only the cycle
+//            flush), a writeback request with the same payload (also in a
+//            flush cycle: never granted then, dropped after it); a scoreboard
+//            read event only the cycle
 //            after a granted read outside a flush cycle; a lane starts only when ready; one
 //            completion report per instruction (never two cycles in a row);
 //            a lane result is only presented while the unit waits for it; a
@@ -63,12 +64,22 @@ module ogv_divsqrt_chk #(
   ))
   else $error("divide unit: shared read request dropped or changed before grant");
 
+  // The request comes from the state register: a refused request stays up,
+  // with its payload, also in a flush cycle, and drops after it.
   a_wr_hold :
-  assert property (@(posedge clk) disable iff (!rst_ni) wr_req && !wr_gnt ##1 !flush |->
+  assert property (@(posedge clk) disable iff (!rst_ni) wr_req && !wr_gnt && !flush |=>
       wr_req && $stable(
       wr_payload
   ))
   else $error("divide unit: write request dropped or changed before grant");
+
+  a_wr_no_gnt_flush :
+  assert property (@(posedge clk) disable iff (!rst_ni) flush |-> !wr_gnt)
+  else $error("divide unit: write granted in a flush cycle");
+
+  a_wr_drop_after_flush :
+  assert property (@(posedge clk) disable iff (!rst_ni) flush |=> !wr_req)
+  else $error("divide unit: write request after a flush cycle");
 
   // The read event comes from a register, the cycle after the grant.
   a_evt_granted :

@@ -591,7 +591,9 @@ module ogv_fma_pipe #(
 
   assign wr_step = st_valid_q[8] && r8.wr && (r8.prem == '0);
 
-  assign wr.req = wr_step && !ctl.flush;
+  // From the stage record, without the flush: the writeback network grants
+  // nothing in a flush cycle, and the flush clears the stage.
+  assign wr.req = wr_step;
   assign wr.slot = r8.wr_slot;
   assign wr.par = r8.wr_par;
   assign wr.tag = r8.tag;

@@ -8,7 +8,8 @@
 //            the lane valid outputs agree with the pipe's stage records; a
 //            later lane-compare pass follows a lane-compare pass at C8 by two
 //            cycles, only a later pass writes, and a mismatch report follows
-//            a lane-compare pass at C8.
+//            a lane-compare pass at C8; a write request in a flush cycle is
+//            never granted and is gone in the next cycle.
 // Latency  : none (checker only).
 // Handshake: observes the beat launch and the VRF handshakes.
 module ogv_fma_pipe_chk #(
@@ -100,12 +101,18 @@ module ogv_fma_pipe_chk #(
   else $error("ogv_fma_pipe %0d: second pass without the whole beat of a half operand", PIPE);
 
   a_wr_gnt :
-  assert property (@(posedge clk) disable iff (chk_off) wr_req |-> wr_gnt)
+  assert property (@(posedge clk) disable iff (chk_off) wr_req && !flush |-> wr_gnt)
   else $error("ogv_fma_pipe %0d: write not granted in its reserved cycle", PIPE);
 
+  // The request leaves the stage record without the flush gate: it may be up
+  // in a flush cycle, is never granted then, and is gone after it.
   a_wr_not_in_flush :
-  assert property (@(posedge clk) disable iff (chk_off) wr_req |-> !flush)
-  else $error("ogv_fma_pipe %0d: write in a flush cycle", PIPE);
+  assert property (@(posedge clk) disable iff (chk_off) flush |-> !wr_gnt)
+  else $error("ogv_fma_pipe %0d: write granted in a flush cycle", PIPE);
+
+  a_wr_drop_after_flush :
+  assert property (@(posedge clk) disable iff (chk_off) flush |=> !wr_req)
+  else $error("ogv_fma_pipe %0d: write request after a flush cycle", PIPE);
 
   a_lane_out :
   assert property (@(posedge clk) disable iff (chk_off) c8_valid |-> (&ln_out_valid))

@@ -5,18 +5,19 @@
 //            registers; short operations in NLANES ogv_misc_lane, conversions
 //            in NLANES ogv_misc_cvt behind a fixed spread network; gather with
 //            the tail merge; flags and lowest trapping element; result queue;
-//            VRF write of generation par_vd[j] + 1 after WAW/WAR at write time,
-//            held until granted; completion report (MVFS result). The head
-//            beat is shown pending and forwarded a cycle later. Converter
-//            residue reports to the safety manager, injection.
+//            write register of generation par_vd[j] + 1, entered after WAW/WAR
+//            (checked on the entering beat), held until granted; completion
+//            report (MVFS result). The write register's beat is shown pending
+//            and forwarded a cycle later. Converter residue reports, injection.
 // Latency  : from the grant of a pass's last read: short operations write in
 //            cycle SHORT_LAT = 3, converts in CVT_WR_LAT = 6 (empty result
-//            queue, immediate grant); completion the cycle after the last
-//            write's grant. Each read is granted a cycle after its decision.
+//            queue, checks passed at the gather stage, immediate grant);
+//            completion the cycle after the last write's grant.
 // Handshake: uop_i valid/ready (ready = queue not full); rd req/gnt (from
-//            registers, held); wr req/gnt (held; an arbitrated writer, granted
-//            after at most WB_WAIT_BOUND refused cycles); cpl valid; ctl.flush
-//            drops every instruction: no write or completion in or after it.
+//            registers, held); wr req/gnt (from the write register, held; an
+//            arbitrated writer, granted after at most WB_WAIT_BOUND refused
+//            cycles); cpl valid; ctl.flush drops every instruction: a request
+//            may be up in the flush cycle (never granted), none after it.
 module ogv_misc #(
     parameter  ogv_pkg::cfg_t CFG  = ogv_pkg::CFG_EDGE,
     localparam int unsigned   NCHK = CFG.nlanes * ogv_misc_pkg::CVT_NCHK
@@ -526,54 +527,122 @@ module ogv_misc #(
   assign rq_head = rq_t'(rq_rdata);
 
   // ---------------------------------------------------------------------------
-  // Write (WAW and WAR at write time, like the load path) and completion
+  // Write register (WAW and WAR checked a cycle ahead) and completion
   // ---------------------------------------------------------------------------
-  // The beat completes generation p + 1 (rq_head.par): generation p before
-  // this instruction is written and has no pending reader, or this writer has
-  // passed those checks. The scoreboard keeps this writer pending until its
-  // write (it is not a write-time writer of iss_ld_i), so generation p is not
-  // reused before it: the tail merge read of p, which comes before this
-  // check, always finds p.
-  logic                  sb_ok;
-  logic [$clog2(NS)-1:0] wslot;
-  gen_t                  gen_old;
+  // The beat completes generation p + 1 (par): generation p before this
+  // instruction is written and has no pending reader, or this writer has
+  // passed those checks. The check is made on the beat that enters the write
+  // register, whose req, slot, generation, tag and data are flops; the
+  // writeback network grants from them, and the grant only frees the register
+  // (the next checked beat enters in that cycle) and pops the queue.
+  //
+  // A check passed in cycle E still holds at the write in E + 1 or later, for
+  // as long as the beat waits in the register. The scoreboard keeps this
+  // writer pending until its write (it is not a write-time writer of
+  // iss_ld_i), so issue does not reuse generation p (a writer creating p + 4
+  // waits for the pending bit of p + 1): written[p] stays set. Readers of p
+  // are issued only while p is the slot's current generation, before this
+  // writer issued: rdcnt[p] only drains, so rd_idle[p] stays set. wr_ok stays
+  // set once set. A flush clears the register with the scoreboard. The tail
+  // merge read of p, which comes before the check, always finds p.
+  //
+  // Candidate: the head of the result queue, or the beat of the gather stage
+  // when the queue holds nothing older (look-ahead, so that a beat checked in
+  // its gather cycle writes in the next, as a head beat did before). Such a
+  // beat is also pushed into the queue, so that the queue's write enables do
+  // not depend on the check or the grant, and is dropped from the queue in
+  // the next cycle (dup_q; the queue then holds just that entry).
+  localparam int unsigned SI_W = $clog2(NS);
 
-  assign wslot = rq_head.slot[$clog2(NS)-1:0];
-  assign gen_old = rq_head.par - 1'b1;
-  assign sb_ok   = (sb.written[wslot][gen_old] && sb.rd_idle[wslot][gen_old]) ||
-      sb.wr_ok[wslot][rq_head.par];
-  assign wr.req = !rq_empty && rq_head.write && sb_ok && !flush;
-  assign wr.slot = rq_head.slot;
-  assign wr.par = rq_head.par[0];
-  assign wr.tag = rq_head.tag;
-  assign wr.wdata = rq_head.data;
+  rq_t             wq_q;  // write register: beat, or completion carried with it
+  logic            wq_v_q;  // write request (a checked beat is in the register)
+  logic            dup_q;  // the queue's head entry is already in the write register
+  logic            from_g;  // candidate from the gather stage
+  rq_t             cand;
+  logic            cand_v;
+  logic            g_ok;
+  logic            h_ok;
+  logic            wr_free;
+  logic            wq_enter;
+  logic            nw_pop;  // a head entry without a write (completion only) leaves
+  logic            fwd_ld_q;  // the write register was loaded in the cycle before
+  logic [SI_W-1:0] g_si;
+  logic [SI_W-1:0] h_si;
+  gen_t            g_old;
+  gen_t            h_old;
+
+  // WAW/WAR check of a write of generation par of slot s (on the flops of the
+  // issue unit's scoreboard view).
+  assign g_si = g_pass.slot[SI_W-1:0];
+  assign h_si = rq_head.slot[SI_W-1:0];
+  assign g_old = g_pass.par - 1'b1;
+  assign h_old = rq_head.par - 1'b1;
+  assign g_ok = (sb.written[g_si][g_old] && sb.rd_idle[g_si][g_old]) || sb.wr_ok[g_si][g_pass.par];
+  assign h_ok = (sb.written[h_si][h_old] && sb.rd_idle[h_si][h_old]) || sb.wr_ok[h_si][rq_head.par];
+
+  assign from_g = rq_empty || dup_q;
+  assign cand = from_g ? rq_in : rq_head;
+  assign cand_v = from_g ? (rq_push && g_pass.beat_done && g_ok) :
+      (!rq_empty && rq_head.write && h_ok);
+  assign wr_free = !wq_v_q || wr.gnt;
+  assign wq_enter = wr_free && cand_v && !flush;
+  assign nw_pop = !rq_empty && !dup_q && !rq_head.write && !wq_v_q && !flush;
+  assign rq_pop = (!rq_empty && dup_q && !flush) || (wq_enter && !from_g) || nw_pop;
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni || flush) begin
+      wq_v_q <= 1'b0;
+      dup_q  <= 1'b0;
+    end else begin
+      if (wr_free) wq_v_q <= wq_enter;
+      dup_q <= wq_enter && from_g;
+    end
+  end
+
+  // Datapath: loaded whenever the register is free (its request decides).
+  always_ff @(posedge clk) begin
+    if (wr_free) wq_q <= cand;
+  end
+
+  assign wr.req     = wq_v_q;
+  assign wr.slot    = wq_q.slot;
+  assign wr.par     = wq_q.par[0];
+  assign wr.tag     = wq_q.tag;
+  assign wr.wdata   = wq_q.data;
   assign wr.lane_we = '1;
-  assign rq_pop = !rq_empty && !flush && (rq_head.write ? wr.gnt : 1'b1);
 
-  // Forwarding: the head beat of the result queue is the final value of its
-  // generation (whole merged lane words), whether or not it is written yet.
-  // A reader that sees it pending in cycle L takes it from the bus in L + 1.
-  // The two-bit generation is shown: the beat may be computed ahead of its
-  // WAW/WAR checks, while readers of the generation two before it wait.
+  // Forwarding: the beat in the write register is the final value of its
+  // generation (whole merged lane words), granted or not. A reader that sees
+  // it pending in cycle L takes it from the bus in L + 1. The two-bit
+  // generation is shown: the generation two before it may still have readers
+  // waiting. No flush gate: the FMA sequencers launch nothing in a flush cycle.
   logic           fwd_v_q;
   slot_t          fwd_slot_q;
   gen_t           fwd_par_q;
   logic  [BW-1:0] fwd_data_q;
 
-  assign fwd_pend_o      = !rq_empty && rq_head.write && !flush;
-  assign fwd_pend_slot_o = rq_head.slot;
-  assign fwd_pend_par_o  = rq_head.par;
+  assign fwd_pend_o      = wq_v_q;
+  assign fwd_pend_slot_o = wq_q.slot;
+  assign fwd_pend_par_o  = wq_q.par;
 
   always_ff @(posedge clk) begin
     if (!rst_ni || flush) fwd_v_q <= 1'b0;
-    else fwd_v_q <= fwd_pend_o;
+    else fwd_v_q <= wq_v_q;
+  end
+
+  // The bus copy follows the write register a cycle later: it loads in the
+  // cycle after the register did (the register holds otherwise), so its
+  // enable is not the request flop, which leaves the unit early.
+  always_ff @(posedge clk) begin
+    if (!rst_ni) fwd_ld_q <= 1'b1;
+    else fwd_ld_q <= wr_free;
   end
 
   always_ff @(posedge clk) begin
-    if (fwd_pend_o) begin
-      fwd_slot_q <= rq_head.slot;
-      fwd_par_q  <= rq_head.par;
-      fwd_data_q <= rq_head.data;
+    if (fwd_ld_q) begin
+      fwd_slot_q <= wq_q.slot;
+      fwd_par_q  <= wq_q.par;
+      fwd_data_q <= wq_q.data;
     end
   end
 
@@ -583,25 +652,53 @@ module ogv_misc #(
   assign fwd.data    = fwd_data_q;
   assign fwd.lane_we = '1;
 
+  // Completion: with the grant of the instruction's last write, or when an
+  // entry without a write leaves the head (the write register is then empty,
+  // so completions stay in order and one per cycle).
   logic cpl_v_q;
   cpl_t cpl_q;
+  logic cpl_ld;
+  cpl_t cpl_w;  // report of the write register's entry
+  cpl_t cpl_h;  // report of the head entry
+
+  assign cpl_ld = (wq_v_q && wr.gnt && wq_q.cpl) || (nw_pop && rq_head.cpl);
+
+  function automatic cpl_t rq_report(logic write, tag_t tag, flags_t flags, logic trap,
+                                     logic mcheck, logic res, logic [ELEM_IDX_W-1:0] elem,
+                                     logic [63:0] result);
+    cpl_t c;
+    c        = '0;
+    c.tag    = tag;
+    c.flags  = flags;
+    c.trap   = trap;
+    c.mcheck = mcheck;
+    c.cause  = res ? CAUSE_RESIDUE : (mcheck ? CAUSE_ECC_UE : (trap ? CAUSE_FP : CAUSE_NONE));
+    c.elem   = elem;
+    c.result = write ? '0 : result;  // MVFS: its element
+    return c;
+  endfunction
+
+  assign cpl_w = rq_report(
+      wq_q.write, wq_q.tag, wq_q.flags, wq_q.trap, wq_q.mcheck, wq_q.res, wq_q.elem, wq_q.data[63:0]
+  );
+  assign cpl_h = rq_report(
+      rq_head.write,
+      rq_head.tag,
+      rq_head.flags,
+      rq_head.trap,
+      rq_head.mcheck,
+      rq_head.res,
+      rq_head.elem,
+      rq_head.data[63:0]
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_ni || flush) cpl_v_q <= 1'b0;
-    else cpl_v_q <= rq_pop && rq_head.cpl;
+    else cpl_v_q <= cpl_ld;
   end
 
   always_ff @(posedge clk) begin
-    if (rq_pop && rq_head.cpl) begin
-      cpl_q.tag <= rq_head.tag;
-      cpl_q.flags <= rq_head.flags;
-      cpl_q.trap <= rq_head.trap;
-      cpl_q.mcheck <= rq_head.mcheck;
-      cpl_q.cause  <= rq_head.res ? CAUSE_RESIDUE :
-          (rq_head.mcheck ? CAUSE_ECC_UE : (rq_head.trap ? CAUSE_FP : CAUSE_NONE));
-      cpl_q.elem <= rq_head.elem;
-      cpl_q.result <= rq_head.write ? '0 : rq_head.data[63:0];  // MVFS: its element
-    end
+    if (cpl_ld) cpl_q <= wq_v_q ? cpl_w : cpl_h;
   end
 
   assign cpl.valid = cpl_v_q && !flush;

@@ -467,9 +467,13 @@ Flush
 ~~~~~
 
 In a cycle with ``ctl.flush`` the unit empties its queue, returns to
-S_IDLE, drops its write request and its completion report (both gated by
-the flush in that cycle) and the lanes abort (``flush_i``): no write and no
-completion follow for any instruction issued before the flush. A shared-port
+S_IDLE at the end of the cycle, drops its completion report (gated by the
+flush in that cycle) and the lanes abort (``flush_i``). Its write request
+is the state register's decode with no flush gate: a request up in the
+flush cycle stays up in that cycle, the writeback network grants nothing in
+a flush cycle (writeback chapter), and the request is gone in the next
+cycle with the state. No write and no completion follow for any
+instruction issued before the flush. A shared-port
 read request that is waiting (presented and not granted) is not withdrawn:
 the register file's port rule (register file chapter, Checker) holds it, with
 its slot, until the VRF grants it. Such a request is orphaned by the flush:
@@ -503,7 +507,8 @@ Checker
 
 ``ogv_divsqrt_chk`` (bound into every ``ogv_divsqrt``): a refused read
 request is held with its slot until granted, also across a flush; a refused
-write request is held with its payload unless a flush withdraws it; the
+write request is held with its payload, also in a flush cycle; no write
+grant in a flush cycle, and no write request in the cycle after one; the
 read and write waits stay within their bounds; a read event only in the
 cycle after a grant that was not in a flush cycle; a lane starts only when ready; no two completion
 reports in consecutive cycles; a lane presents a result only while the unit
@@ -576,8 +581,8 @@ output                          timing
 ``sb.evt_valid``,               driven from a flop (the read-event register,
 ``sb.evt_slot``,                loaded the cycle before)
 ``sb.evt_par``
-``wr.req``                      feed-through of ``ctl.flush`` (below); else
-                                the sequencer state
+``wr.req``                      the sequencer state register (a flop
+                                decoded, no flush gate)
 ``wr.slot``, ``wr.par``,        the head instruction (the unit queue's
 ``wr.tag``                      entry behind its read pointer) and the beat
                                 counter
@@ -599,17 +604,17 @@ an output port; not yet measured on a netlist of this RTL):
 ============ =============== ====== =========================================
 input        output          budget reason
 ============ =============== ====== =========================================
-ctl.flush    wr.req          200    no write request in a flush cycle
 ctl.flush    cpl.valid       200    no completion report in a flush cycle
+                                    (one gate behind the input)
 ============ =============== ====== =========================================
 
 The shared read port has no feed-through in this unit: ``rd.req`` and
 ``rd.slot`` leave from the request register, ``rd.gnt`` and the scoreboard
 view go into registers only, and ``sb.evt_*`` leave from the read-event
-register. The write request's flush gate goes into the writeback network's
-arbitration, whose grant comes back into this unit's state in the same
-cycle: that path passes two feed-throughs (this one and the writeback
-network's), which the rule of the architecture chapter does not allow; the
-writeback network withholds every grant in a flush cycle itself, so the
-gate could go, with the bound checker's write-hold rule adjusted. It is not
-part of this change.
+register. The write request leaves the state register with no flush gate
+(the writeback network withholds every grant in a flush cycle itself, and
+the flush clears the state, so the request drops in the next cycle); the
+network's grant comes back into this unit's flops only (the state, the beat
+counter, the request register's decision for the next beat's source a): a
+path through the network passes its feed-through alone. ``cpl.valid`` ends
+in the commit unit's completion queue.

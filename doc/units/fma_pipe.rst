@@ -526,7 +526,9 @@ output                                   driven from a flop, or latest arrival
 ``beat.flt_par``, ``beat.flt_dist``,     of its hold, pass count; C2..C8 from the
 ``beat.flt_early``, ``beat.flt_half``    step record registers)
 ``rd[*].req``, ``rd[*].slot``            feed-through from ``beat`` (table below)
-``wr.req``, ``fwd_final.valid``          feed-through from ``ctl.flush`` (table
+``wr.req``                               from the C8 record registers (no flush
+                                         gate) <= 1,432.4 ps
+``fwd_final.valid``                      feed-through from ``ctl.flush`` (table
                                          below); from the C8 record registers
                                          <= 1,432.4 ps
 ``wr.slot``, ``wr.par``, ``wr.tag``,     driven from a flop (C8 step record)
@@ -574,7 +576,6 @@ beat.valid     perf_beat_o       100    a beat started (performance event,
                                         registered by the counter)
 beat.pass_b    perf_beat_o       100    a later pass is not a new beat
 beat.wr        perf_beat_o       100    only a writing step is a beat
-ctl.flush      wr.req            150    no write in the flush cycle
 ctl.flush      fwd_final.valid   150    no final bus in the flush cycle
 ctl.flush      fwd_early.valid   150    no early bus in the flush cycle
 ctl.flush      cpl.valid         150    no completion in the flush cycle

@@ -114,13 +114,15 @@ RAW
    then ``p``'s writer (the writer of ``p - 2`` is done, and the writer of
    ``p + 2`` cannot launch before ``p`` is written, by its WAW check). An FMA
    step may also launch when the misc and convert pipe shows the beat
-   pending at the head of its result queue in the launch cycle
-   (``misc_pend_i`` with the whole two-bit generation, which must equal
+   pending in its write register in the launch cycle (``misc_pend_i``, the
+   register's flops without a flush gate: the sequencer launches nothing in
+   a flush cycle; with the whole two-bit generation, which must equal
    ``p``) and ``prev_wr[s][p]``; the beat is on that pipe's bus in the
-   operand cycle (misc and convert pipe chapter, Forwarding). The misc pipe
-   computes a beat before its write checks, so it may show generation
-   ``p + 2`` while a reader of ``p`` waits: its pending beat and bus carry
-   two-bit generations, and the operand stage compares them whole.
+   operand cycle (misc and convert pipe chapter, Forwarding). The misc
+   pipe's write check of ``p + 2`` needs ``p + 1`` written and idle, not the
+   readers of ``p`` done, so it may show generation ``p + 2`` while a
+   reader of ``p`` waits: its pending beat and bus carry two-bit
+   generations, and the operand stage compares them whole.
    A store-data read of ``(s, p)`` by the LSU is present when the beat is
    written or is on a forwarding bus (an FMA pipe's ``fwd_early`` or
    ``fwd_final``, the misc pipe's ``fwd``) in the reader's read cycle;
@@ -698,8 +700,8 @@ fma_beat[*].flt_*     fma_beat[*].valid    1300   the step's RAW, WAW and write-
 fma_beat[*].flt_*     fma_beat[*].pass_a   1300   as for fma_beat[*].valid
 fma_beat[*].flt_*     fma_beat[*].rd_en    1300   as for fma_beat[*].valid
 misc_pend_i           fma_beat[*].valid    1300   the misc pipe's pending result beat
-                                                  (a flop of its result queue) is a
-                                                  RAW source of the launch
+                                                  (a flop of its write register) is
+                                                  a RAW source of the launch
 misc_pend_slot_i      fma_beat[*].valid    1300   as misc_pend_i
 misc_pend_par_i       fma_beat[*].valid    1300   as misc_pend_i
 misc_pend_i           fma_beat[*].pass_a   1300   as misc_pend_i

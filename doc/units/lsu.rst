@@ -502,9 +502,9 @@ Store-data forwarding
    of ``p + 2`` cannot launch before ``p`` is written, by its WAW check);
    when that flag's number has been reused by a younger writer the beat
    waits for the VRF, a missed forward and never a wrong one. The misc pipe
-   computes a beat before its write checks and may then show ``p + 2``
-   while the store waits for ``p``: the whole-generation compare of its bus
-   keeps that copy from matching. The buses are valid only for a beat's
+   may show ``p + 2`` while the store waits for ``p`` (its write check
+   needs ``p + 1`` written and idle, not the readers of ``p`` done): the
+   whole-generation compare of its bus keeps that copy from matching. The buses are valid only for a beat's
    final value (the 16-bit first passes and the first passes of a
    lane-compare step drive neither bus), and every pipe withdraws its buses
    in a flush cycle.
@@ -527,9 +527,9 @@ Store-data forwarding
    FMA FP64                      ``fwd_final``    ``W + 1``    ``W + 3``
                                  (``W``)
    misc and convert pipe, beat   ``fwd``          ``L + 2``    ``G + 3``
-   at the head of its result     (``L + 1``,      (``G > L``)
-   queue from ``L``, write       not written)
-   granted in ``G >= L``
+   in its write register from    (``L + 1``,      (``G > L``)
+   ``L``, write granted in       not written)
+   ``G >= L``
    ============================= ================ ============ ============
 
    Through the VRF the written flag is visible from ``W + 1``; the reader

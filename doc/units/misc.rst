@@ -202,9 +202,8 @@ sb           ``ogv_sb_if.client``         written, rd_idle, wr_ok; read events
 rd           ``ogv_vrf_rd_if.client``     shared read port client ``SH_MISC``
 wr           ``ogv_vrf_wr_if.client``     writer ``WR_MISC`` of the writeback
                                           network (variable latency)
-fwd_pend_o   out (+ ``fwd_pend_slot_o``,  result beat pending at the head of
-             ``fwd_pend_par_o``)          the result queue (to the FMA
-                                          sequencers)
+fwd_pend_o   out (+ ``fwd_pend_slot_o``,  result beat pending in the write
+             ``fwd_pend_par_o``)          register (to the FMA sequencers)
 fwd          ``ogv_fwd_if.src``           that beat one cycle later (to the
                                           FMA operand stages and the LSU's
                                           store-data reader)
@@ -309,8 +308,8 @@ in the grant cycle: a younger writer of that beat waiting for it (WAR: an
 FMA step writing it, the load path, the divide unit, this pipe's own write
 of an in-place instruction) and the generation's reuse at issue are
 released one cycle later. The pipe's own in-place write is not delayed by
-it (its write request comes 3 cycles after the take at the earliest, and
-``rd_idle`` is visible from T + 2). An event presented in a flush cycle
+it (its write check is made in the gather cycle, 2 cycles after the take at
+the earliest, and ``rd_idle`` is visible from T + 2). An event presented in a flush cycle
 belongs to a take of the cycle before; the scoreboard's flush reset takes
 precedence, as for every count. No read event follows a flush cycle (a grant
 in a flush cycle takes nothing).
@@ -376,35 +375,87 @@ Result queue, write and completion
 
 Completed beats enter the result queue (``RQ_DEPTH = 5`` entries, in
 order). A beat holds its credit from the decision of its pass-launching step
-to the write grant of its queue entry: four cycles for a short operation
-with an immediate grant (decision, grant, stage 1, gather), so five entries
-let a stream of single-read beats (MVVV) decide a step every cycle; with
-four the stream would stall one cycle in five. With ``p = par_vd[j]``, the head beat j of VD writes generation
-``p + 1`` (modulo 4; the VRF write port and the write event carry its
-parity): it requests the write when generation ``p`` is written and has no
-pending reader (``written[slot][p] && rd_idle[slot][p]``), or when the
-scoreboard reports that this writer has passed those checks
-(``wr_ok[slot][p + 1]``), like the load path and the divide unit; it then
-holds ``req`` and the payload until ``gnt``. The writer is one of the
-writeback network's arbitrated writers (``WR_MISC``, after the load path and
-the divide unit): granted in a cycle without an FMA write on its bank when
-the round robin among the arbitrated writers reaches it. Its wait is
-bounded by the network's bank hold (writeback chapter, Bounded wait): after
-``WB_WAIT_LIMIT`` (4) refused cycles the network raises ``wr_evt[bank].hold``
-for the bank, the FMA sequencers launch no writing step into that bank (a
-due later pass of a 16-bit or diagnosed beat still runs), and the write is granted
-after at most ``ogv_pkg::WB_WAIT_BOUND`` (20) refused cycles; the bound
-checker asserts it. The hold costs nothing when the pipe's writes are
-granted in time, and FMA beats into the other bank keep launching.
+to the cycle it leaves the queue: four cycles for a short operation whose
+write check passes in its gather cycle (decision, grant, stage 1, gather; it
+leaves the queue in the next cycle), so five entries let a stream of
+single-read beats (MVVV) decide a step every cycle; with four the stream
+would stall one cycle in five. With ``p = par_vd[j]``, beat j of VD writes
+generation ``p + 1`` (modulo 4; the VRF write port and the write event carry
+its parity).
 
-The entry that completes the instruction is popped in its grant cycle (an
-entry without a write: in the cycle it is at the head), and the completion
-report follows in the next cycle: tag, flags, trap or machine check, cause,
-lowest element index, and for MVFS the result.
+Write register. The write request and its payload (``wr.req``, ``slot``,
+``par``, ``tag``, ``wdata``; ``lane_we`` is constant) leave a register of
+the pipe, so that the writeback network's same-cycle grant (writeback
+chapter, Timing) is the only feed-through on a path through it (architecture
+chapter, Timing between units). A beat enters the register when it passes
+its WAW/WAR check in that cycle: generation ``p`` is written and has no
+pending reader (``written[slot][p] && rd_idle[slot][p]``), or the scoreboard
+reports that this writer has passed those checks (``wr_ok[slot][p + 1]``),
+like the load path and the divide unit. The check is made on the beat that
+enters:
+
+- the head of the result queue, or
+- when the queue holds nothing older (empty, or only the beat that entered
+  the register in the cycle before), the beat of the gather stage, so that
+  a beat whose check passes in its gather cycle requests in the next cycle,
+  the cycle in which it used to request from the head of the queue. The
+  beat is pushed into the queue as always (so that the queue's write
+  enables depend neither on the check nor on the grant) and dropped from
+  it in the next cycle.
+
+The register holds ``req`` and the payload until ``gnt``. The grant frees
+it, and in the same cycle the next checked beat may enter, so the pipe
+writes one beat per cycle while the bank is free. The grant goes into the
+pipe's own flops only (the register's valid bit and enables, the queue's
+pointers, the completion register): a path from the scoreboard's flops
+through the check ends in the write register, and the only path through the
+writeback network is grant to register enable.
+
+A check passed in cycle ``E`` still holds at the write in ``E + 1`` or
+later, for as long as the beat waits in the register (issue chapter,
+Scoreboard state and Hazard rules; the bound checker asserts it in every
+request cycle):
+
+- ``written[slot][p]`` stays set: the scoreboard keeps this writer pending
+  (``wpend[slot][p + 1]``) until its write, since the pipe is not a
+  write-time writer of ``iss_ld_i``, and issue does not reuse generation
+  ``p`` while the writer of ``p + 1`` is pending (the reuse stall on
+  ``wpend[s][n + 1]``).
+- ``rd_idle[slot][p]`` stays set: readers of ``p`` are issued only while
+  ``p`` is the slot's current generation, that is before this writer
+  issued, and ``p`` is not reused; its reader count only drains.
+- ``wr_ok`` stays set once set; a flush clears the register together with
+  the scoreboard.
+
+A beat whose check does not pass waits at the head of the queue and enters
+the register in the cycle its check passes; it requests one cycle later
+than it did when the request was combinational at the head.
+
+The writer is one of the writeback network's arbitrated writers
+(``WR_MISC``, after the load path and the divide unit): granted in a cycle
+without an FMA write on its bank when the round robin among the arbitrated
+writers reaches it. Its wait is bounded by the network's bank hold
+(writeback chapter, Bounded wait): after ``WB_WAIT_LIMIT`` (4) refused
+cycles the network raises ``wr_evt[bank].hold`` for the bank, the FMA
+sequencers launch no writing step into that bank (a due later pass of a
+16-bit or diagnosed beat still runs), and the write is granted after at
+most ``ogv_pkg::WB_WAIT_BOUND`` (20) refused cycles; the bound checker
+asserts it. The hold costs nothing when the pipe's writes are granted in
+time, and FMA beats into the other bank keep launching.
+
+An entry that completes the instruction reports in the cycle after the
+grant of its write; an entry without a write (MVFS, no destination beat)
+leaves the head of the queue when the write register is empty, and reports
+in the next cycle: tag, flags, trap or machine check, cause, lowest element
+index, and for MVFS the result. Completions thus stay in order, one per
+cycle.
 
 A flush (``ctl.flush``) empties the instruction queue, the sequencer, the
-pipe and the result queue in the cycle it is seen: no write and no
-completion follow it for any instruction accepted before it.
+pipe, the result queue and the write register at the end of the cycle it
+is seen. A write request in the write register stays up in the flush cycle
+(the writeback network grants nothing in a flush cycle) and is gone in the
+next one; no write and no completion follow the flush for any instruction
+accepted before it.
 
 Latency
 -------
@@ -424,8 +475,11 @@ CVT                           6      1 read data, 2 converter input, 3 .. 5
                                      gather, 6 write request and grant
 ============================= ====== ==========================================
 
-The write is visible to reads from the cycle after the grant (the written
-flag, scoreboard chapter), so a dependent instruction's read of a
+The write figures hold when the beat's write check passes in its gather
+cycle (write register, above: the beat enters the register from the gather
+stage); a beat whose check passes later writes in the cycle after its
+check. The write is visible to reads from the cycle after the grant (the
+written flag, scoreboard chapter), so a dependent instruction's read of a
 short-operation result beat is decided 4 cycles after the grant of the last
 read of its producer's beat and granted 5 cycles after, and of a convert
 result decided 7 and granted 8 cycles after (the registered request, Read
@@ -457,25 +511,33 @@ own registered request (divide chapter, Sequencing). The FMA pipes and the
 LSU's store-data reader are unaffected: they take the beat from the
 forwarding bus, and an FMA read of it through the VRF uses an FMA port.
 Results
-are also forwarded to FMA dependents from the cycle they reach the head of
-the result queue (see Forwarding): an FMA step can launch in the cycle the
-beat is at the head (cycle 3 of a short operation, 6 of a convert, the
-write request cycle) and take it in its operand cycle, one cycle earlier
-than through the VRF, and without waiting for the write when the write is
-held back by its WAW and WAR checks or by the arbitration. The completion report follows the last
+are also forwarded to FMA dependents from the cycle they are in the write
+register (see Forwarding): an FMA step can launch in the cycle the beat is
+there (cycle 3 of a short operation, 6 of a convert, the write request
+cycle) and take it in its operand cycle, one cycle earlier than through the
+VRF, and without waiting for the write when the write is held back by the
+arbitration. A beat held back by its WAW and WAR checks is forwarded from the
+cycle after its check passes (before the write register, it was shown at the
+head of the result queue while it waited). The completion report follows the last
 write one cycle later. The figures are ``SHORT_LAT`` and ``CVT_WR_LAT`` in
 ``ogv_misc_pkg``.
 
 Forwarding
 ----------
 
-The beat at the head of the result queue is the final value of its
-destination generation (whole lane words, tail merged), whether or not it
-has passed its WAW and WAR checks or been granted. In every cycle ``L`` the
-unit shows it as pending (``fwd_pend_o`` with its slot and two-bit
-generation ``fwd_pend_par_o``) and registers it; in ``L + 1`` the registered
-copy is on ``fwd`` (valid, slot, two-bit generation, data; the interface's
-``PAR_W`` is ``GEN_W``). A flush clears both.
+The beat in the write register is the final value of its destination
+generation (whole lane words, tail merged), whether or not it has been
+granted. In every cycle ``L`` the unit shows it as pending (``fwd_pend_o``
+with its slot and two-bit generation ``fwd_pend_par_o``: the write
+register's valid bit, slot and generation flops, with no flush gate) and,
+in ``L + 1``, a copy of it is on ``fwd`` (valid, slot, two-bit generation,
+data; the interface's ``PAR_W`` is ``GEN_W``). A flush clears the bus
+copy's valid bit; the pending outputs of a flush cycle show the register,
+and the FMA sequencers launch nothing in a flush cycle (issue chapter, FMA
+sequencer), so no reader takes them. The bus copy is loaded in the cycle
+after the write register was loaded (the register holds its beat
+otherwise), so that its enable is not the request flop, which leaves the
+unit for the writeback network.
 
 - FMA sequencers (issue chapter, RAW): a read of ``(slot, p)`` is present
   also when the misc pipe shows that beat pending in the launch cycle ``L``
@@ -484,11 +546,11 @@ copy is on ``fwd`` (valid, slot, two-bit generation, data; the interface's
   parity in the operand cycle).
 - FMA operand stage (C1, cycle ``L + 1``): ``fwd`` is one more whole-beat
   bus; a match of slot and two-bit generation takes its data (no ECC
-  status). The two-bit compare is needed because the pipe computes a beat
-  before its write checks: with four generations per beat it may show
-  generation ``p + 2`` of a slot while a reader of ``p`` (same parity) is
-  still waiting, and that reader may launch from the VRF or an FMA bus in
-  that cycle. Every match of the whole generation carries the same value: a
+  status). The two-bit compare is needed because the pipe's check of
+  ``p + 2`` needs ``p + 1`` written and idle, not the readers of ``p``
+  done: with four generations per beat it may show generation ``p + 2`` of
+  a slot while a reader of ``p`` (same parity) is still waiting, and that
+  reader may launch from the VRF or an FMA bus in that cycle. Every match of the whole generation carries the same value: a
   generation is written once, and the generation reuse rule of issue keeps
   a reader of a reused number from launching before the old beat's bus copy
   has gone (its writer issues no earlier than the old beat's write, its
@@ -500,8 +562,9 @@ copy is on ``fwd`` (valid, slot, two-bit generation, data; the interface's
   later, whether or not the write has been granted. From the cycle after
   the write's grant the beat is written, and the store reads it from the
   VRF.
-- Only the head entry is shown: a beat behind it in the queue waits for the
-  entries before it to be written.
+- Only the write register is shown: a beat in the queue waits for the
+  entries before it to be written, and is shown once it has entered the
+  register.
 
 Residue checking
 ----------------
@@ -650,13 +713,19 @@ Bound checker
 -------------
 
 ``ogv_misc_chk`` (bound to every ``ogv_misc``): the write request holds its
-slot, generation and data until granted unless a flush intervenes; the read
-request holds its slot until granted, also across a flush; no write request
-or completion in a flush cycle; a read event only in the cycle after a
-grant that was not in a flush cycle (hence none in the cycle after a
-flush); at most one completion
-per instruction; the instruction queue is never pushed while full; a write
-is granted after at most ``ogv_pkg::WB_WAIT_BOUND`` refused cycles.
+slot, generation and data until granted, also in a flush cycle, and is gone
+in the cycle after a flush; in every cycle it is up, its WAW/WAR check
+(``written`` and ``rd_idle`` of ``p``, or ``wr_ok`` of ``p + 1``) holds on the
+scoreboard view; no write grant and no completion in a flush cycle (a
+request may be up then); the pending beat is the write register's, and in
+the next cycle (unless it is a flush cycle) it is on ``fwd`` with its slot,
+two-bit generation and the data written; a beat taken into the write
+register from the gather stage is the only entry of the result queue in the
+next cycle; the read request holds its slot until granted, also across a
+flush; a read event only in the cycle after a grant that was not in a flush
+cycle (hence none in the cycle after a flush); at most one completion per
+instruction; the result queue is never pushed while full; a write is
+granted after at most ``ogv_pkg::WB_WAIT_BOUND`` refused cycles.
 
 Limitations
 -----------
@@ -747,8 +816,8 @@ Timing budget
 ~~~~~~~~~~~~~
 
 Outputs of ``ogv_misc`` (ports as named at the unit's flat-port netlist
-boundary) by the RTL; their latest arrivals on this RTL are not measured (the
-run did not finish):
+boundary) by the RTL; their latest arrivals on this RTL are not measured
+(``syn/feedthrough.sh`` was not run on it):
 
 =============================== =============================================
 output                          timing
@@ -761,15 +830,14 @@ output                          timing
 ``sb.evt_valid``,               driven from a flop (the read-event register,
 ``sb.evt_slot``,                loaded the cycle before)
 ``sb.evt_par``
-``wr.req``                      feed-through (below): the head beat's
-                                write-time check on the scoreboard view and
-                                the flush
-``wr.slot``, ``wr.par``,        the result queue's head entry (flops behind
-``wr.tag``, ``wr.wdata``        the read pointer's multiplexer)
+``wr.req``                      driven from a flop (the write register's
+                                valid bit)
+``wr.slot``, ``wr.par``,        driven from a flop (the write register)
+``wr.tag``, ``wr.wdata``
 ``wr.lane_we``                  constant (all lanes)
-``fwd_pend_o``                  feed-through of ``ctl.flush`` (below); else
-                                the result queue's state
-``fwd_pend_slot_o``,            the result queue's head entry
+``fwd_pend_o``                  driven from a flop (the write register's
+                                valid bit; no flush gate)
+``fwd_pend_slot_o``,            driven from a flop (the write register)
 ``fwd_pend_par_o``
 ``fwd.valid``                   feed-through of ``ctl.flush`` (below); else a
                                 flop
@@ -791,18 +859,10 @@ an output port; not yet measured on a netlist of this RTL):
 ============ =============== ====== =========================================
 input        output          budget reason
 ============ =============== ====== =========================================
-sb.written   wr.req          800    write-time WAW/WAR check of the result
-                                    queue's head beat: generation p written
-                                    and without reader, or this writer
-                                    passed (wr_ok of p + 1), as the load path
-                                    and the divide unit
-sb.rd_idle   wr.req          800    the same check
-sb.wr_ok     wr.req          800    the same check
-ctl.flush    wr.req          200    no write request in a flush cycle
-ctl.flush    fwd_pend_o      200    no pending forwarded beat in a flush
-                                    cycle (the FMA sequencers' RAW rule)
-ctl.flush    fwd.valid       200    no forwarded beat in a flush cycle
+ctl.flush    fwd.valid       200    no forwarded beat in a flush cycle (one
+                                    gate behind the input)
 ctl.flush    cpl.valid       200    no completion report in a flush cycle
+                                    (one gate behind the input)
 ============ =============== ====== =========================================
 
 The shared read port has no feed-through in this unit: ``rd.req`` and
@@ -810,17 +870,18 @@ The shared read port has no feed-through in this unit: ``rd.req`` and
 view go into registers only, and ``sb.evt_*`` leave from the read-event
 register.
 
-The write request is not cut: ``wr.req`` is the head beat's write-time
-WAW/WAR check on the scoreboard view (``sb.written``, ``sb.rd_idle``,
-``sb.wr_ok``, flops of the issue unit), and the writeback network grants it
-in the same cycle (writeback chapter: its grant is combinational from the
-requests), which the unit uses for the result queue's pop. A path from the
-issue unit's scoreboard through this unit's write check and the writeback
-network's arbitration back into this unit therefore passes two listed
-feed-throughs (this unit's and the writeback network's), which the rule of
-the architecture chapter (Timing between units) does not allow; so does the
-flush gate of ``wr.req`` (``ctl.flush`` from the commit unit) through the
-same arbitration. Cutting it needs the write check registered a cycle ahead
-of the head beat (with a look-ahead to the next head, so that a stream of
-writes is not halved); it is not part of this change (README known issues
-to be added by the integration).
+The write request is cut (Result queue, write and completion): the
+write-time WAW/WAR check on the scoreboard view (``sb.written``,
+``sb.rd_idle``, ``sb.wr_ok``, flops of the issue unit) ends in the write
+register, and ``wr.req`` and its payload leave that register with no flush
+gate. The writeback network's grant, combinational from the request in its
+cycle (its listed feed-through), comes back into this unit's flops only (the
+write register's valid bit and enables, the result queue's pointers, the
+completion register). A path from the issue unit's scoreboard, or from the
+commit unit's flush, therefore passes no feed-through of this unit before
+the writeback network, and a path through the network's grant ends in this
+unit's flops: one feed-through per path. ``fwd_pend_o`` and its slot and
+generation, which go into the FMA sequencers' launch, also leave the write
+register without the flush gate (the sequencers block launches in a flush
+cycle themselves), so ``ctl.flush`` no longer reaches that launch through
+this unit.

@@ -31,8 +31,8 @@ wr_evt       ogv_wr_evt_if.src     ``[nbank]`` write events (slot, par, tag)
 hb           ogv_hb_if.wb          history buffer: ``save`` bit per queue
                                    index (in), saves pushed to commit (out),
                                    restore writes from commit (in)
-flush_i      in                    ``ctl.flush``: every writer withdraws its
-                                   request; nothing is granted
+flush_i      in                    ``ctl.flush``: nothing is granted or
+                                   written (a writer's request may be up)
 init_busy_o  out                   VRF clear after reset in progress
 ============ ===================== ============================================
 
@@ -199,7 +199,12 @@ event 508.0 / 401.0 ps; flush and restore valid to the bank write 615.3 /
 541.2 ps; write data to the bank write data 371.8 / 354.0 ps. A writer that
 drives ``req``, ``slot`` and its payload from flops keeps the rule's one
 feed-through per path: its grant goes into its own flops, and the write
-event into the issue unit's input register.
+event into the issue unit's input register. The FMA pipes (C8 stage
+record), the divide unit (its state register) and the misc and convert pipe
+(its write register, entered after the write-time WAW/WAR check) drive
+``req`` without a flush gate; this unit masks every request in a flush
+cycle (``flush_i`` rows below), and their flush clears the request at the
+end of that cycle.
 
 .. feed-throughs: ogv_wb
 
@@ -223,8 +228,8 @@ input               output             budget reason
                                               event
 flush_i             ``*.gnt``          600    nothing is granted in a flush
                                               cycle
-flush_i             bank_wr[*].*       800    a flush withdraws every writer's
-                                              request in its cycle
+flush_i             bank_wr[*].*       800    nothing is written in a flush
+                                              cycle (every request masked)
 flush_i             wr_evt[*].*        700    no write event in a flush cycle
 hb.rst_valid        ``*.gnt``          600    a history restore writes ahead of
                                               every writer
@@ -299,10 +304,12 @@ Checker
 
 ``ogv_wb_chk`` (bound into every ``ogv_wb``): per bank at most one grant
 (one-hot), grants only to requesters, no two FMA writers on one bank, FMA
-writers always granted, no grant during the clear, a refused
-arbitrated writer (load data, divide, misc) holds ``req`` and its whole payload unless the next
-cycle is a flush cycle (the flush withdraws it), no writer request in a flush
-cycle, none for a bank while a history restore writes it, slots below NSLOT.
+writers always granted outside a flush cycle, no grant during the clear, a
+refused arbitrated writer (load data, divide, misc) holds ``req`` and its
+whole payload when neither cycle is a flush cycle, no grant and no bank
+write in a flush cycle (a writer's request may be up then: writers drive it
+from their flops, without a flush gate), no request for a bank while a
+history restore writes it, slots below NSLOT.
 Checks start after the first reset.
 
 ``ogv_wb_wait_chk`` (``rtl/wb/wb_wait_chk.f``, bound by

@@ -258,7 +258,10 @@ Targets and sign-off checks not met or not shown:
   check was not run on the whole top (no
   `ogv_top` table written) or on CONFIG 1 with the new RTL (CONFIG 1 ran on
   the front end, writeback network, safety manager, register block and
-  performance counters of 6ab273f only), so `make feedthrough` fails.
+  performance counters of 6ab273f only), so `make feedthrough` fails. The
+  misc pipe's and the divide unit's `ctl.flush` paths to `wr.req` and
+  `fwd_pend_o` were removed from the RTL later (their chapters' tables no
+  longer list them); the check has not been run on that RTL.
 - The architecture chapter's 250 ps margin per unit alone: met by the divide
   unit (+538.8 ps, 9f341db) and the load-store unit (+717.0 ps, e207822)
   after their changes; the FMA lane alone is at +105.2 ps (7d3550e, S1
@@ -267,13 +270,16 @@ Targets and sign-off checks not met or not shown:
   ps), misc pipe (+545.1), register file (+1,105.7) and the units that did
   not change keep it (`make synth` step 3, results table); the issue unit
   too (+424.7 ps, was +159.6).
-- The feed-through rule is broken on the VRF write path: the misc pipe's and
-  the load path's write requests come from their scoreboard-view check, and
-  every FMA pipe gates `wr.req` with `ctl.flush`, in the cycle in which the
-  writeback network grants and writes them (a second feed-through after the
-  writer's own); cutting it needs the write request decided a cycle ahead
-  (load path: a second realigned-beat entry). Listed in the misc, LSU and
-  FMA pipe chapters' Timing budget.
+- The feed-through rule is broken on the VRF write path of the load data:
+  the load path's write request comes from its scoreboard-view check and
+  its flush gate, in the cycle in which the writeback network grants and
+  writes it (a second feed-through after the writer's own); cutting it
+  needs the write request decided a cycle ahead (a second realigned-beat
+  entry). Listed in the LSU chapter's Timing budget. The misc pipe (a write
+  register entered after its check), the divide unit and the FMA pipes
+  drive `wr.req` from flops without the flush gate, and the misc pipe's
+  `fwd_pend_o` leaves its write register without it (misc, divide and FMA
+  pipe chapters); `syn/feedthrough.sh` has not been run on that RTL.
 - `make pnr` not passed: units whose elaborated netlist is unchanged since
   4276cc4 were laid out on that RTL (results table); the issue unit, LSU,
   misc pipe, divide unit and FMA pipe changed for the unit-boundary cuts and

@@ -573,7 +573,9 @@ output                                   driven from a flop, or latest arrival
                                          (AND with the stage valid, the distance from
                                          the passes to start, the format compare),
                                          <= 1,432.4 ps
-``wr.req``, ``fwd_final.valid``          feed-through from ``ctl.flush`` (table
+``wr.req``                               from the C8 record registers (no flush
+                                         gate) <= 1,432.4 ps
+``fwd_final.valid``                      feed-through from ``ctl.flush`` (table
                                          below); from the C8 record registers
                                          <= 1,432.4 ps
 ``wr.slot``, ``wr.par``, ``wr.tag``,     driven from a flop (C8 step record)
@@ -618,7 +620,6 @@ record, the C1 view register and the beat-count flop at the end of C0).
 ============== ================= ====== =========================================
 input          output            budget reason
 ============== ================= ====== =========================================
-ctl.flush      wr.req            150    no write in the flush cycle
 ctl.flush      fwd_final.valid   150    no final bus in the flush cycle
 ctl.flush      fwd_early.valid   150    no early bus in the flush cycle
 ctl.flush      cpl.valid         150    no completion in the flush cycle

@@ -1,7 +1,8 @@
 // ogv_lsu_bind: binds the load-store unit checkers (simulation only).
 // Function : attaches ogv_lsu_ld_chk, ogv_lsu_st_chk, ogv_lsu_buf_chk,
-//            ogv_lsu_carry_chk, ogv_lsu_fwd_chk and ogv_lsu_port_chk to the LSU
-//            sub-units (the shared read ports' registers and the load write).
+//            ogv_lsu_carry_chk, ogv_lsu_fwd_chk, ogv_lsu_port_chk (the shared
+//            read ports' registers) and ogv_lsu_wr_chk (the load write
+//            register) to the LSU sub-units.
 // Latency  : none.
 // Handshake: none.
 bind ogv_lsu_ld_ctl ogv_lsu_ld_chk #(
@@ -118,13 +119,22 @@ bind ogv_lsu_rd_share ogv_lsu_port_chk #(
     .payload(rd_slot_o)
 );
 
-bind ogv_lsu_ld_data ogv_lsu_port_chk #(
-    .PW($bits(ogv_pkg::slot_t) + 1 + $bits(ogv_pkg::tag_t) + BW + NL)
+// The load write request is the write register of ogv_lsu_ld_data: held
+// with its payload until granted, emptied by a flush, and its beat's
+// scoreboard check holds in every cycle of the request.
+bind ogv_lsu_ld_data ogv_lsu_wr_chk #(
+    .PW($bits(ogv_pkg::slot_t) + 1 + $bits(ogv_pkg::tag_t) + BW + NL),
+    .NS(NS)
 ) u_ld_wr_chk (
     .clk    (clk),
     .rst_ni (rst_ni),
     .flush_i(flush_i),
     .req    (wr_req_o),
     .gnt    (wr_gnt_i),
-    .payload({wr_slot_o, wr_par_o, wr_tag_o, wr_wdata_o, wr_lane_we_o})
+    .payload({wr_slot_o, wr_par_o, wr_tag_o, wr_wdata_o, wr_lane_we_o}),
+    .slot   (wslot_q),
+    .gen    (wgen_q),
+    .written(sb_written_i),
+    .rd_idle(sb_rd_idle_i),
+    .wr_ok  (sb_wr_ok_i)
 );

@@ -5,17 +5,19 @@
 //            (rotate by base % bus bytes), read-error tracking (lowest
 //            faulting element, merged with the scan's access fault at the
 //            load's last requested step), a 4-entry queue of realigned beats,
-//            and the VRF write stage: scoreboard check (old generation written
-//            with no pending reader, or the load's checks passed), old-value
-//            merge read for a partly active lane word (an uncorrectable error
-//            in it makes the load MCHECK), write, completion report.
-// Latency  : a landed beat reaches the VRF write request 3 cycles after its R
-//            beat at the earliest; one register beat per cycle.
+//            and the VRF write stage: scoreboard check of the beat entering
+//            the write register (old generation written with no pending
+//            reader, or the load's checks passed), old-value merge read for a
+//            partly active lane word (an uncorrectable error in it makes the
+//            load MCHECK), write register, completion report.
+// Latency  : a landed beat is on the VRF write request (from the write
+//            register) 4 cycles after its R beat at the earliest; one register
+//            beat per cycle.
 // Handshake: ld_rd: the old-value read is offered (rd_nreq_o) for the port
 //            register of ogv_lsu_rd_share in the cycle the merge is decided and
-//            while it waits, rd_gnt_i the grant of the loaded request; ld_wr
-//            req held with a stable payload until gnt (a flush withdraws it);
-//            completion valid-only, registered.
+//            while it waits, rd_gnt_i the grant of the loaded request; ld_wr:
+//            req and payload from the write register, held until gnt; a flush
+//            empties the register at its edge; completion valid-only, registered.
 module ogv_lsu_ld_data #(
     parameter  ogv_pkg::cfg_t CFG = ogv_pkg::CFG_EDGE,
     localparam int unsigned   NLS = ogv_lsu_pkg::nld_slots(CFG),
@@ -367,22 +369,40 @@ module ogv_lsu_ld_data #(
   );
 
   // ---------------------------------------------------------------------------
-  // VRF write stage
+  // VRF write stage: check of the head beat, old-value merge, write register
   // ---------------------------------------------------------------------------
-  acc_desc_t                  wd;
-  ogv_pkg::slot_t             w_slot;
-  ogv_pkg::gen_t              w_par;  // generation before this load
-  logic                       sb_ok;
-  logic           [LEN_W-1:0] w_jb;  // group byte of the beat's first byte
-  logic           [   NL-1:0] lane_we;
-  logic           [   NL-1:0] lane_part;
-  logic           [   BB-1:0] byte_en;
-  logic                       need_merge;
-  wr_state_e                  ws_q;
-  wr_state_e                  ws_d;
-  logic           [   BW-1:0] merged_q;
-  logic                       merge_ue_q;  // the merged old value was uncorrectable
-  logic                       fin;  // head beat done (written or dropped)
+  acc_desc_t                                 wd;
+  ogv_pkg::slot_t                            w_slot;
+  ogv_pkg::gen_t                             w_par;  // generation before this load
+  logic                                      sb_ok;
+  logic            [              LEN_W-1:0] w_jb;  // group byte of the beat's first byte
+  logic            [                 NL-1:0] lane_we;
+  logic            [                 NL-1:0] lane_part;
+  logic            [                 BB-1:0] byte_en;
+  logic                                      need_merge;
+  wr_state_e                                 ws_q;
+  wr_state_e                                 ws_d;
+  logic            [                 BW-1:0] merged_q;
+  logic                                      merge_ue_q;  // the merged old value was uncorrectable
+  // write register: the beat on the VRF write port (or a dropped beat, which
+  // passes it so that completions keep the order of the writes)
+  logic                                      wv_q;  // holds a beat
+  logic                                      wreq_q;  // ... that is written: ld_wr.req
+  ogv_pkg::slot_t                            wslot_q;
+  logic                                      wpar_q;
+  ogv_pkg::gen_t                             wgen_q;  // generation before the load
+  ogv_pkg::tag_t                             wtag_q;
+  logic            [                 BW-1:0] wdata_q;
+  logic            [                 NL-1:0] wlane_q;
+  logic            [                SIW-1:0] wls_q;  // load slot
+  logic                                      wlast_q;
+  logic                                      wfault_q;
+  ogv_pkg::cause_e                           wcause_q;
+  logic            [ogv_pkg::ELEM_IDX_W-1:0] welem_q;
+  logic                                      wmue_q;
+  logic                                      w_fin;  // the register's beat is done
+  logic                                      w_free;  // the register can take a beat
+  logic                                      w_load;
 
   assign wd = slot_desc_i[tok.slot];
   assign w_slot = ogv_pkg::slot_t'(wd.vd) * ogv_pkg::slot_t'(BPR) + ogv_pkg::slot_t'(tok.j);
@@ -393,6 +413,18 @@ module ogv_lsu_ld_data #(
   // or the scoreboard reports that this load has passed those checks (younger
   // writers of the slot may have issued since, and the old generation's
   // number may have been reused).
+  //
+  // The check is made on the beat entering the write register, a cycle or
+  // more before its write, and still holds at the write: while this load's
+  // write of the beat is pending the check is monotonic (issue chapter,
+  // Hazard rules and Generation reuse). The load issued after every reader
+  // of the old generation p (in-order issue; later readers of the slot read
+  // p + 1), so rd_idle[p] stays set once set; written[p] and rd_idle[p] fall
+  // only when p's number is reused, and that issue waits for the load's
+  // pending bit, which clears (wr_ok[p + 1]) once p is written and idle;
+  // wr_ok[p + 1] falls only when a new writer takes p + 1's number, and that
+  // issue waits for this write. The bound checker asserts the check in every
+  // cycle of the request.
   assign sb_ok = (sb_written_i[w_slot][w_par] && sb_rd_idle_i[w_slot][w_par]) ||
       sb_wr_ok_i[w_slot][w_par+1'b1];
 
@@ -410,43 +442,30 @@ module ogv_lsu_ld_data #(
 
   assign need_merge = |lane_part;
 
+  // The register's beat is done when granted (or at once when it is not
+  // written); the register then takes the next beat in the same cycle, so
+  // the load path writes one beat per cycle while the port grants. Nothing
+  // is taken in a flush cycle (the network grants nothing then either).
+  assign w_fin = wv_q && (!wreq_q || wr_gnt_i) && !flush_i;
+  assign w_free = (!wv_q || w_fin) && !flush_i;
+  // The head beat enters when checked and whole (or when it is dropped
+  // after a read error or an access fault); a partial beat enters after its
+  // merge (WS_MWR).
+  assign w_load = w_free && ((ws_q == WS_MWR) ||
+                  (ws_q == WS_IDLE && !tok_empty && (!tok.wr || (sb_ok && !need_merge))));
+
+  // Merge of a partial beat: decided on the checked head beat, the old value
+  // read on ld_rd, merged, then the merged beat waits for the register.
   always_comb begin
-    ws_d     = ws_q;
-    wr_req_o = 1'b0;
-    fin      = 1'b0;
+    ws_d = ws_q;
     case (ws_q)
-      WS_IDLE: begin
-        if (!tok_empty) begin
-          if (!tok.wr) begin
-            fin = 1'b1;
-          end else if (sb_ok) begin
-            if (need_merge) begin
-              ws_d = WS_MRD;
-            end else begin
-              wr_req_o = 1'b1;
-              fin      = wr_gnt_i;
-            end
-          end
-        end
-      end
-      WS_MRD: begin
-        if (rd_gnt_i) ws_d = WS_MDATA;
-      end
+      WS_IDLE:  if (!tok_empty && tok.wr && sb_ok && need_merge) ws_d = WS_MRD;
+      WS_MRD:   if (rd_gnt_i) ws_d = WS_MDATA;
       WS_MDATA: ws_d = WS_MWR;
-      WS_MWR: begin
-        wr_req_o = 1'b1;
-        if (wr_gnt_i) begin
-          fin  = 1'b1;
-          ws_d = WS_IDLE;
-        end
-      end
+      WS_MWR:   if (w_free) ws_d = WS_IDLE;
       default:  ws_d = WS_IDLE;
     endcase
-    if (flush_i) begin
-      ws_d     = WS_IDLE;
-      wr_req_o = 1'b0;
-      fin      = 1'b0;
-    end
+    if (flush_i) ws_d = WS_IDLE;
   end
 
   always_ff @(posedge clk) begin
@@ -468,21 +487,53 @@ module ogv_lsu_ld_data #(
     end
   end
 
+  // Write register. ld_wr leaves the unit from these flops; the request is
+  // not gated by the flush: the flush empties the register at its edge, and
+  // the network grants nothing in the flush cycle.
+  always_ff @(posedge clk) begin
+    if (!rst_ni || flush_i) begin
+      wv_q   <= 1'b0;
+      wreq_q <= 1'b0;
+    end else if (w_free) begin
+      wv_q   <= w_load;
+      wreq_q <= w_load && tok.wr;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (w_load) begin
+      wslot_q  <= w_slot;
+      wpar_q   <= !w_par[0];
+      wgen_q   <= w_par;
+      wtag_q   <= wd.tag;
+      wdata_q  <= (ws_q == WS_MWR) ? merged_q : tok.data;
+      wlane_q  <= lane_we;
+      wls_q    <= tok.slot;
+      wlast_q  <= tok.last;
+      wfault_q <= tok.fault;
+      wcause_q <= tok.cause;
+      welem_q  <= tok.elem;
+      wmue_q   <= (ws_q == WS_MWR) && merge_ue_q;
+    end
+  end
+
   // The old-value read is offered for the next cycle whenever the stage will
   // wait in WS_MRD: from the merge decision on (so the request is on the port
   // in the first WS_MRD cycle, from the port register) until the grant. The
-  // head beat, and so the slot, stays until the beat is done.
+  // head beat, and so the slot, stays until the merged beat enters the
+  // write register.
   assign rd_nreq_o        = (ws_d == WS_MRD);
   assign rd_nslot_o       = w_slot;
-  assign tok_pop          = fin;
-  assign wr_slot_o        = w_slot;
-  assign wr_par_o         = !w_par[0];
-  assign wr_tag_o         = wd.tag;
-  assign wr_wdata_o       = (ws_q == WS_MWR) ? merged_q : tok.data;
-  assign wr_lane_we_o     = lane_we;
+  assign tok_pop          = w_load;
+  assign wr_req_o         = wreq_q;
+  assign wr_slot_o        = wslot_q;
+  assign wr_par_o         = wpar_q;
+  assign wr_tag_o         = wtag_q;
+  assign wr_wdata_o       = wdata_q;
+  assign wr_lane_we_o     = wlane_q;
 
-  assign slot_done_o      = fin && tok.last;
-  assign slot_done_slot_o = tok.slot;
+  assign slot_done_o      = w_fin && wlast_q;
+  assign slot_done_slot_o = wls_q;
 
   // ---------------------------------------------------------------------------
   // Completion report (registered); the write stage has priority
@@ -492,20 +543,21 @@ module ogv_lsu_ld_data #(
   logic          cpl_valid_q;
   ogv_pkg::cpl_t cpl_q;
 
-  assign wr_cpl_v = fin && tok.last && !slot_cpl_done_i[tok.slot];
+  // The load completes with the write (or drop) of its last beat.
+  assign wr_cpl_v = w_fin && wlast_q && !slot_cpl_done_i[wls_q];
 
   always_comb begin
     wr_cpl     = '0;
-    wr_cpl.tag = wd.tag;
-    if (slot_ixue_i[tok.slot]) begin
+    wr_cpl.tag = wtag_q;
+    if (slot_ixue_i[wls_q]) begin
       // an index beat was uncorrectable: its element addresses are unknown
       wr_cpl.mcheck = 1'b1;
       wr_cpl.cause  = ogv_pkg::CAUSE_ECC_UE;
-    end else if (tok.fault) begin
+    end else if (wfault_q) begin
       wr_cpl.trap  = 1'b1;
-      wr_cpl.cause = tok.cause;
-      wr_cpl.elem  = tok.elem;
-    end else if (ws_q == WS_MWR && merge_ue_q) begin
+      wr_cpl.cause = wcause_q;
+      wr_cpl.elem  = welem_q;
+    end else if (wmue_q) begin
       wr_cpl.mcheck = 1'b1;
       wr_cpl.cause  = ogv_pkg::CAUSE_ECC_UE;
     end

@@ -1,8 +1,8 @@
 // ogv_lsu_port_chk: bound checker of a VRF port request of the LSU.
 // Function : concurrent assertions for a req/gnt client: a request not yet
 //            granted is held in the next cycle with the same payload, unless a
-//            flush withdraws it. Bound to the store-data reader (st_rd) and to
-//            the load write stage (ld_rd, ld_wr).
+//            flush withdraws it. Bound to the port registers of the shared
+//            read ports (st_rd, ld_rd); the load write has ogv_lsu_wr_chk.
 // Latency  : none (checker).
 // Handshake: none.
 module ogv_lsu_port_chk #(

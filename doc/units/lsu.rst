@@ -32,7 +32,7 @@ Module               Function
 ``ogv_lsu_ld_carry`` carried boundary beats of consecutive unit-stride
                      loads (candidates, carry slots)
 ``ogv_lsu_ld_data``  landing buffer (a carried beat in place of its
-                     entry), load realigner, VRF write with tail
+                     entry), load realigner, VRF write register with tail
                      merge, completion
 ``ogv_lsu_idx``      index reader: index register group through a shared
                      VRF read port, element addresses (one instance for
@@ -382,38 +382,86 @@ Realigner
    with its fault.
 
 VRF write
-   Realigned beats pass through a 4-entry queue to the write stage. Beat
-   ``j`` goes to slot ``vd x BPR + j``; with ``p = par_vd[j]`` (the
-   two-bit generation before the load, of the scoreboard's four) it waits
-   until ``written[s][p]`` and ``rd_idle[s][p]`` (the old generation is
-   written and has no pending reader) or ``wr_ok[s][p + 1]`` (the scoreboard
-   reports the load's own generation as checked), then writes with the
+   Realigned beats pass through a 4-entry queue to the write stage, which
+   checks the beat at the head of the queue and moves it into the write
+   register; ``ld_wr`` (``req``, ``slot``, ``par``, ``tag``, ``wdata``,
+   ``lane_we``) leaves the unit from that register's flops. Beat ``j`` goes
+   to slot ``vd x BPR + j``; with ``p = par_vd[j]`` (the two-bit generation
+   before the load, of the scoreboard's four) it enters the register when
+   ``written[s][p]`` and ``rd_idle[s][p]`` (the old generation is written
+   and has no pending reader) or ``wr_ok[s][p + 1]`` (the scoreboard
+   reports the load's own generation as checked), and is written with the
    parity of ``p + 1``. The scoreboard marks a load writer checked as soon as
    the old generation is written and idle, without waiting for the load's
    data, so that younger writers of the beat can issue while the load's
    bursts are in flight; once the old generation's number is reused,
    ``wr_ok`` is the load's permission (see the issue chapter, Hazard rules).
-   The write request then waits only for the VRF write port, within the
-   writeback network's bound (writeback chapter, Bounded wait). Lanes with no byte
-   below ``len`` are not enabled. The lane word that holds the access's last
-   byte, when only partly below ``len`` (the tail), is merged with its old
-   value first: the stage reads the slot through ``ld_rd`` (after the
-   scoreboard check, so the old value is final; the read is offered in the
-   cycle of the merge decision and is on the port, from its register, in
-   the next cycle, as before the request was registered), merges bytewise
-   and writes
-   the whole word. An uncorrectable error (``ue``) in that old word makes the
-   load complete as MCHECK with cause ECC_UE instead of hiding the error
-   under new check bits. Requests are held with a stable payload until
-   granted. A full-lane beat is written in the cycle it reaches the head when
-   the port grants, so landed data is written every cycle when allowed.
+   The request then waits only for the VRF write port, within the
+   writeback network's bound (writeback chapter, Bounded wait), and is held
+   with its payload until granted. The network grants from the register in
+   the same cycle (its listed feed-through); the grant goes only into this
+   unit's flops (the write register, the queue's read pointer, the slot
+   table and the completion register), so a path through the grant passes
+   one feed-through. A register whose beat is granted takes the next
+   checked beat in the same cycle, so landed data are written one beat per
+   cycle while the port grants.
+
+   The check is made one cycle or more before the write, on the beat
+   entering the register, and still holds at the write: while the load's
+   write of the beat is pending it is monotonic (issue chapter, Hazard rules
+   and Generation reuse). Every reader of the old generation ``p`` issued
+   before the load (issue is in order; later readers of the slot read
+   ``p + 1``), so ``rd_idle[s][p]`` stays set once set; ``written[s][p]``
+   and ``rd_idle[s][p]`` fall only when ``p``'s number is reused, and that
+   issue waits for the load's pending bit, which clears (``wr_ok[s][p +
+   1]``) once ``p`` is written and idle; ``wr_ok[s][p + 1]`` falls only when
+   a new writer takes the number of ``p + 1``, which waits for this write.
+   The bound checker asserts the check in every cycle of a request. The
+   next beat of the queue is checked while the register's beat waits: a
+   younger load's beat of the same slot does not pass (its old generation
+   is the one in the register, not yet written), so two writes of one slot
+   never meet in the write stage.
+
+   The request is not gated by ``ctl.flush``: the flush empties the register
+   at its edge, and the writeback network grants nothing in the flush cycle
+   (writeback chapter, Checker); the stage takes no grant in that cycle.
+
+   Lanes with no byte below ``len`` are not enabled. The lane word that
+   holds the access's last byte, when only partly below ``len`` (the tail),
+   is merged with its old value first: once the head beat is checked, the
+   stage reads the slot through ``ld_rd`` (after the check, so the old value
+   is final; the read is offered in the cycle of the merge decision and is
+   on the port, from its register, in the next cycle), merges bytewise, and
+   the merged beat enters the write register when it is free and is written
+   whole. An uncorrectable error (``ue``) in that old word makes the load
+   complete as MCHECK with cause ECC_UE instead of hiding the error under
+   new check bits. A beat that is not written (every beat from a read error
+   on, and the final step of a load with an access fault: the elements the
+   MPU scan or the bus error trimmed) passes the write register without a
+   request, one cycle, so that the load's completion and the release of its
+   slot come after its last write.
+
+   Cycles: a full-lane beat at the head of the queue in cycle ``t`` whose
+   check passes is on the port in ``t + 1`` and written (granted) in
+   ``t + 1`` at the earliest, one cycle later than with the combinational
+   request of earlier releases; a landed beat is on the write request four
+   cycles after its R beat at the earliest (was three). Dependents count
+   from the write cycle ``W`` as before (data in the VRF and the written
+   flag from ``W + 1``; issue chapter, Chaining with registered write
+   events), so a load beat reaches its dependents one cycle later after
+   its data landed; a merged tail beat likewise takes one cycle more. The
+   write event and the history-buffer save of the old value are the
+   network's, in the grant cycle, from the register's slot and tag
+   (writeback chapter, Write events and History saves), so they keep their
+   order with the write.
 
 Completion
-   The load completes when its last register beat is written (or, for a
-   faulting load, when its last requested beat has been read). The
-   completion port is registered; the write stage has priority over
-   auxiliary completions (zero length, unsupported, timeout), which wait a
-   cycle.
+   The load completes when its last register beat is written (granted from
+   the write register) or, for a faulting load, when its final beat (not
+   written) passes the write register. The completion port is registered;
+   the write stage has priority over auxiliary completions (zero length,
+   unsupported, timeout), which wait a cycle. Its slot is freed in the same
+   cycle; its landing-buffer entries were freed by the read stage.
 
 Stores
 ------
@@ -970,9 +1018,13 @@ removed hung ``test_throughput_unaligned`` without firing it);
 ``ogv_lsu_buf_chk`` (store-buffer
 reservation within ``stb_depth``); ``ogv_lsu_port_chk`` on the port
 registers of both ``ogv_lsu_rd_share`` instances (``st_rd``, ``ld_rd``:
-request held with a stable slot until granted, across a flush too) and on
-``ld_wr`` (request held with a stable payload until granted unless a flush
-withdraws it); ``ogv_lsu_fwd_chk`` on the store-data
+request held with a stable slot until granted, across a flush too);
+``ogv_lsu_wr_chk`` on the write register of ``ld_wr`` (a request not
+granted is held in the next cycle with a stable payload, also when that
+cycle is a flush cycle; no request in the cycle after a flush; in every
+cycle of a request outside a flush cycle the WAW/WAR check of its beat
+holds for its slot and old generation, although it was made when the beat
+entered the register); ``ogv_lsu_fwd_chk`` on the store-data
 reader (at most one result bus matches the beat in a cycle the reader
 takes it from a bus; a bus take only of a beat not written, with
 store-buffer room, outside a flush cycle and never in a cycle the shared
@@ -1151,8 +1203,10 @@ Known weaknesses
   registers, so store data and index beats read through the VRF arrive one
   cycle later than with a combinational request (Data reader, Index
   reader), and a younger writer of a read beat waits one cycle longer for
-  its read event. The load write request (``ld_wr``) is still decided in
-  the cycle from the scoreboard view (Timing budget: a listed
-  feed-through); the grant of a shared read port returns in the same
-  cycle from the register file's arbiter, whose path from the port
-  register is timed in no unit run of this unit.
+  its read event. The load write request (``ld_wr``) leaves from the
+  write register, checked a cycle ahead (VRF write), so a landed load beat
+  is written, and reaches its dependents, one cycle later than with the
+  combinational request. The grant of a shared read port, and the grant of
+  the load write, return in the same cycle from the register file's and
+  the writeback network's arbiters, whose paths from this unit's
+  registers are timed in no unit run of this unit.

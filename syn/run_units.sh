@@ -119,6 +119,9 @@ unit_job() {  # unit_job MODULE
   fi
   if [ "$m" != ogv_top ] && [ "$mode" = all ]; then
     sta_run "$w/sta.log" "$m" "$net" || { echo "sta_failed" > "$w/status"; return 1; }
+    # a link fault, an error or an unknown warning (syn/sta_log_check.sh)
+    bash "$root/syn/sta_log_check.sh" "$w/sta.log" > "$w/sta_check.log" \
+      || { echo "sta_link_failed (see $w/sta_check.log)" > "$w/status"; return 1; }
   fi
   echo ok > "$w/status"
 }
@@ -171,7 +174,7 @@ if ! sta_run "$work/whole_sta.log" ogv_top $nets; then
 fi
 echo "units: $cfg: whole-design timing $(( $(date +%s) - s )) s (report $work/whole_sta.rpt)"
 grep -E "^ogv_sta " "$work/whole_sta.log"
-for k in setup_ws setup_tns hold_ws setup_ws_WC setup_ws_BC hold_ws_WC hold_ws_BC \
+for k in unlinked setup_ws setup_tns hold_ws setup_ws_WC setup_ws_BC hold_ws_WC hold_ws_BC \
     setup_tns_WC cdc_bounded cdc_unbounded; do
   v="$(fig "$work/whole_sta.log" "$k")"
   if ! [[ "$v" =~ ^-?[0-9]+(\.[0-9]+)?$ ]]; then
@@ -181,10 +184,19 @@ done
 [ "$(fig "$work/whole_sta.log" cdc_unbounded)" = 0 ] || {
   echo "units: FAIL: a path between the clock domains without a crossing bound"; status=1; }
 [ "$(fig "$work/whole_sta.log" done)" = 1 ] || { echo "units: FAIL: timing run incomplete"; status=1; }
-# a port of a unit that the glue names but the unit's netlist has not
-if grep -iE "^(Warning|Error).*(not found|no port|unknown)" "$work/whole_sta.log"; then
+# The link: a module or cell that no netlist defines (a black box), a port of
+# a unit that the glue names but the unit's netlist has not, an error, or a
+# warning that syn/sta_log_check.sh does not know fails. A plain grep for
+# "not found" would also match the Liberty warnings that the fast- and
+# slow-corner libraries' different timing arcs give (warning 1111), which
+# say nothing about the netlists; the script lists the warnings it accepts,
+# by number and text, with the reason for each. The leaf instances without
+# a Liberty cell are counted too (figure unlinked).
+if ! bash "$root/syn/sta_log_check.sh" "$work/whole_sta.log"; then
   echo "units: FAIL: the netlists do not link cleanly"; status=1
 fi
+[ "$(fig "$work/whole_sta.log" unlinked)" = 0 ] || {
+  echo "units: FAIL: instances without a Liberty cell (ogv_sta unlinked_instance lines)"; status=1; }
 # the targets of the architecture chapter (Timing between units): reported,
 # not a failure of the run
 ws="$(fig "$work/whole_sta.log" setup_ws)"

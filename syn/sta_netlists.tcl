@@ -6,7 +6,8 @@
 # Environment: OGV_STA_LIBS_WC, OGV_STA_LIBS_BC (Liberty files per corner),
 # OGV_STA_NETLISTS (Verilog netlists), OGV_STA_TOP (top module), OGV_STA_SDC,
 # OGV_STA_REPORT (file for the path reports).
-# Prints "ogv_sta <figure> <value>" lines (ps): worst setup slack, total
+# Prints "ogv_sta <figure> <value>" lines: the number of leaf instances
+# without a Liberty cell (unlinked); in ps, worst setup slack, total
 # negative setup slack and worst hold slack, overall and per corner; then
 # for the worst setup endpoints one "ogv_sta path" line each with slack,
 # startpoint, endpoint and the unit instances the path passes through; the
@@ -23,6 +24,22 @@ foreach netlist $::env(OGV_STA_NETLISTS) {
 link_design $::env(OGV_STA_TOP)
 read_sdc $::env(OGV_STA_SDC)
 puts "ogv_sta instances [llength [get_cells -hierarchical *]]"
+# leaf instances without a Liberty cell: the black boxes that the link makes
+# for a module or cell that no netlist and no Liberty file defines (the first
+# 20 by name, then the count; syn/run_units.sh fails on a count above 0)
+set unlinked 0
+set iter [sta::leaf_instance_iterator]
+while {[$iter has_next]} {
+  set inst [$iter next]
+  if {[$inst liberty_cell] eq "NULL"} {
+    incr unlinked
+    if {$unlinked <= 20} {
+      puts "ogv_sta unlinked_instance [get_full_name $inst] [get_property $inst ref_name]"
+    }
+  }
+}
+$iter finish
+puts "ogv_sta unlinked $unlinked"
 
 proc ogv_fmt {value} {
   return [format %.1f $value]

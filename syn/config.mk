@@ -6,7 +6,12 @@ export DESIGN_NICKNAME = ogv_$(OGV_CONFIG)_$(DESIGN_NAME)
 export PLATFORM        = asap7
 
 export SYNTH_HDL_FRONTEND = slang
-export SYNTH_ARGS         = -noabc
+# OGV_SYNTH_EXTRA adds arguments to Yosys's synth command (e.g. -noshare,
+# which skips the SAT-based resource sharing pass; measured below).
+# syn/run_synth.sh keeps a run with it in a build folder of its own; the
+# unit-by-unit synthesis does not, so set it there only on a clean build.
+OGV_SYNTH_EXTRA          ?=
+export SYNTH_ARGS         = -noabc $(OGV_SYNTH_EXTRA)
 OGV_SYN_FILES            = $(shell bash $(OGV_ROOT)/syn/filelist.sh $(OGV_ROOT) syn)
 export VERILOG_FILES      = $(if $(OGV_FILES),$(OGV_FILES),$(OGV_SYN_FILES))
 export VERILOG_DEFINES    = -D OGV_ASAP7

@@ -9,7 +9,10 @@
 # Environment: OGV_STA_LIBS_WC, OGV_FT_NETLISTS (the unit's netlist; for the
 # whole ogv_top, the glue's netlist and every unit's), OGV_FT_TOP.
 # Prints "ogv_ft ports <inputs> <outputs>", one
-# "ogv_ft path <input> <output> <delay ps>" line per pair of ports, and
+# "ogv_ft path <input> <output> <delay ps>" line per pair of ports, for a
+# netlist with hierarchy (the whole ogv_top) one "ogv_ft via <input> <output>
+# <instance>><instance>..." line per pair with the unit instances of its
+# worst path, and
 # "ogv_ft output <output> <arrival ps|none> <flop|logic|->" per output port
 # and "ogv_ft done <pairs>" at the end.
 foreach lib $::env(OGV_STA_LIBS_WC) {
@@ -93,12 +96,34 @@ foreach port $outputs {
   set_output_delay 0 -clock ogv_ft_vclk [ogv_ft_ports $port]
 }
 
+# the instances below the top that a path passes through (the first level of
+# each pin's hierarchical name; "top" for the top's own cells and ports), in
+# path order, repeats merged; empty for a flat netlist
+proc ogv_ft_via {path} {
+  set units {}
+  set hier 0
+  foreach pin [lreverse [$path pins]] {
+    set parts [split [get_full_name $pin] /]
+    if {[llength $parts] > 2} {
+      set unit [lindex $parts 0]
+      set hier 1
+    } else {
+      set unit top
+    }
+    if {[lindex $units end] ne $unit} {
+      lappend units $unit
+    }
+  }
+  return [expr {$hier ? [join $units ">"] : ""}]
+}
 set pairs 0
+set vias {}
 foreach port $inputs {
   set in_name [ogv_ft_name $port]
   set ends [find_timing_paths -from [ogv_ft_ports $port] -to [all_outputs] \
     -path_delay max -group_path_count 1000000 -endpoint_path_count 1]
   set worst {}
+  set worst_via {}
   foreach path_end $ends {
     set pin_name [get_full_name [$path_end pin]]
     if {![dict exists $out_port $pin_name]} {
@@ -108,12 +133,22 @@ foreach port $inputs {
     set delay [sta::format_time [[$path_end path] arrival] 1]
     if {![dict exists $worst $out_name] || $delay > [dict get $worst $out_name]} {
       dict set worst $out_name $delay
+      dict set worst_via $out_name [ogv_ft_via [$path_end path]]
     }
   }
   dict for {out_name delay} $worst {
     puts "ogv_ft path $in_name $out_name $delay"
     incr pairs
+    set via [dict get $worst_via $out_name]
+    if {$via ne ""} {
+      lappend vias "ogv_ft via $in_name $out_name $via"
+    }
   }
+}
+# the units of each pair's worst path (hierarchical netlists: the whole
+# ogv_top)
+foreach line $vias {
+  puts $line
 }
 
 # Outputs: the latest arrival after the clock edge of paths launched by the

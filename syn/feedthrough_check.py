@@ -11,8 +11,10 @@ continues the reason of the row above; '*' in a port name matches any text;
 a port name may be written as an inline literal (``*.req``).
 The single row "none none 0 ..." is the empty list.
 Prints each module's paths (as table rows to copy, with the delay measured
-at the slow corner) and its outputs (driven from a flop, or the latest
-arrival after the clock edge), and fails on a path that no row lists, a delay above the
+at the slow corner; for the whole ogv_top the unit instances that each
+pair's worst path passes through, from the list's "via" lines) and its
+outputs (driven from a flop, or the latest arrival after the clock edge),
+and fails on a path that no row lists, a delay above the
 budget of the row that lists it, a unit without a table, a table listed
 twice, a malformed table or list, or a list that did not finish.
 """
@@ -132,8 +134,11 @@ def pattern(text):
 
 
 def read_list(path):
-    """(inputs, outputs, [(input, output, delay)]) of one ogv_ft list."""
+    """((inputs, outputs), [(input, output, delay)], outputs, vias) of one
+    ogv_ft list; vias maps a pair of ports to the instances of its worst path
+    (hierarchical netlists only)."""
     paths = []
+    vias = {}
     outputs = []
     ports = None
     done = None
@@ -143,6 +148,8 @@ def read_list(path):
             ports = (int(f[2]), int(f[3]))
         elif f[:2] == ["ogv_ft", "path"] and len(f) == 5:
             paths.append((f[2], f[3], float(f[4])))
+        elif f[:2] == ["ogv_ft", "via"] and len(f) == 5:
+            vias[(f[2], f[3])] = f[4]
         elif f[:2] == ["ogv_ft", "output"] and len(f) == 5:
             outputs.append((f[2], f[3], f[4]))
         elif f[:2] == ["ogv_ft", "done"] and len(f) == 3:
@@ -151,7 +158,10 @@ def read_list(path):
             raise ValueError(f"{path}: unparsed line: {line}")
     if ports is None or done is None or done != len(paths) or len(outputs) != ports[1]:
         raise ValueError(f"{path}: incomplete list (no port count, outputs or end)")
-    return ports, paths, outputs
+    pairs = {(p[0], p[1]) for p in paths}
+    if any(key not in pairs for key in vias) or (vias and len(vias) != len(pairs)):
+        raise ValueError(f"{path}: the via lines do not match the paths")
+    return ports, paths, outputs, vias
 
 
 def collapse(name):
@@ -169,7 +179,7 @@ def main():
         cfg, module, unit, path = line.split()
         tag = f"{cfg} {module}"
         try:
-            (n_in, n_out), paths, outputs = read_list(path)
+            (n_in, n_out), paths, outputs, vias = read_list(path)
         except (OSError, ValueError) as exc:
             fail.append(f"{tag}: no list: {exc} (log {path}.log)")
             continue
@@ -200,6 +210,8 @@ def main():
                     else:
                         verdict = f"listed, budget {budget}"
             print(f"  {inp:<{width_in}} {outp:<{width_out}} {delay:>7.1f}  {verdict}")
+            if (inp, outp) in vias:
+                print(f"  {'':<{width_in}} worst path through {vias[(inp, outp)]}")
         # the same with array indices as wildcards, worst delay per row
         merged = {}
         for inp, outp, delay in paths:

@@ -2,6 +2,8 @@
 # Synthesis and post-synthesis timing on ASAP7 (OpenROAD-flow-scripts).
 # Usage: run_synth.sh edge|safety [top_module]
 #   top_module may be a wrapper in syn/wrap/ (e.g. ogv_misc_syn).
+#   OGV_SYNTH_EXTRA="<synth arguments>" (syn/config.mk) adds arguments to
+#   Yosys's synth command, e.g. -noshare.
 # ogv_top of the main configuration (edge, make synth) is synthesized unit by
 # unit and timed whole by syn/run_units.sh (syn/config.mk says why).
 # Otherwise runs the flow's synth and synth-report steps in
@@ -16,7 +18,10 @@ root="$(cd "$(dirname "$0")/.." && pwd)"
 if [ "$cfg" = edge ] && [ "$top" = ogv_top ]; then
   exec bash "$root/syn/run_units.sh" edge
 fi
-work="$root/build/syn/$cfg-$top"
+# a run with extra synth arguments (OGV_SYNTH_EXTRA, syn/config.mk) in a
+# folder of its own: build/syn/<config>-<top>-<arguments without the dashes>
+extra="$(tr -dc 'a-z0-9_' <<< "${OGV_SYNTH_EXTRA:-}")"
+work="$root/build/syn/$cfg-$top${extra:+-$extra}"
 mkdir -p "$work"
 # A unit with interface ports is synthesized through its flat-port wrapper in
 # syn/wrap/ (named as the top), read after the design files.

@@ -17,9 +17,9 @@
 #                units side by side (OGV_SYNTH_JOBS, default 3), and timing of
 #                the whole design from the units' netlists (syn/run_units.sh)
 #   make feedthrough   every unit's combinational input-to-output paths
-#                against the chapters' feed-through tables, both
-#                configurations (syn/feedthrough.sh; synthesizes the units;
-#                outside CI)
+#                and the whole top's port-to-port paths against the
+#                feed-through tables, both configurations
+#                (syn/feedthrough.sh; synthesizes the units; outside CI)
 #   make pnr     ASAP7 place and route of the safety-monitor configuration
 #                (unit by unit past 40,000 cells; outside CI), with the
 #                gate-level netlist test after the synthesis

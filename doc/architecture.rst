@@ -174,7 +174,8 @@ units adds up to more than a cycle. The rule that keeps it so:
   budget and its reason. No flop-to-flop path passes through more than one
   feed-through. ``syn/feedthrough.sh`` lists every input-to-output path of
   each unit's synthesized netlist, in both configurations, and fails on one
-  that the chapter does not list.
+  that the chapter does not list; it lists the top level's port-to-port
+  paths of the linked whole design the same way (integration guide).
 - A valid/ready boundary whose ready would depend on the receiver's decision
   in the same cycle gets a registered ready instead (a two-entry skid
   register or an equivalent).

@@ -98,10 +98,48 @@ output               arrival
 ==================== ===========================================================
 
 The check also lists the port-to-port paths of the whole ``ogv_top`` (its
-glue linked with every unit's netlist) against a table ``.. feed-throughs:
-ogv_top``. That list needs every unit synthesized in the configuration; it
-has not been measured yet, so the table is not written and ``make
-feedthrough`` reports it missing.
+glue linked with every unit's netlist, OpenSTA at the slow corner; for each
+path the unit instances that its worst path passes through) against the
+table ``ogv_top`` below. A top-level input that reached a top-level output
+through a unit's listed feed-through would be a row here with the units it
+crosses; one that crossed two units' feed-throughs would break the
+architecture's rule at the SoC boundary (the SoC's logic on both sides adds
+to it) and would be reported as such. Measured in the main configuration
+by ``OGV_UNITS=ogv_top bash syn/feedthrough.sh --no-synth edge`` on the
+netlists of ``make synth`` (RTL of commit 9c09c29): 29 input and 39 output
+ports, no path. Not run for
+the safety-monitor configuration (its netlists of the current RTL were not
+synthesized unit by unit).
+
+Outputs of the whole ``ogv_top`` that are not driven from a flop through
+buffers only (latest arrival after the clock edge, main configuration, same
+run; the SDC's output budget is 20% of the period, 500 ps); every other
+output is driven from a flop (at most 207.4 ps) or is a constant:
+
+==================== ===========================================================
+output               arrival
+==================== ===========================================================
+``s_cmd_tready``     231.8 ps
+``m_rsp_tvalid``     171.4 ps
+``m_rsp_tdata``      325.3 ps
+``m_axi_wvalid``     206.6 ps
+``m_axi_wdata``,     402.0 ps
+``m_axi_wstrb``
+``m_axi_wlast``      286.2 ps
+==================== ===========================================================
+
+.. feed-throughs: ogv_top
+
+=============== =============== ====== =========================================
+input           output          budget reason
+=============== =============== ====== =========================================
+none            none            0      no top-level input reaches a top-level
+                                       output in the same cycle: the bus
+                                       ports' valid and ready inputs, the
+                                       command stream, the register port and
+                                       the resets reach the outputs only
+                                       through registers
+=============== =============== ====== =========================================
 
 .. feed-throughs: ogv_perf
 

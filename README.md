@@ -144,7 +144,7 @@ piece when it ends, and any failing target fails the command.
 | `make mutants` | `dv/mutants/run_mutants.py` (`--ids m01,m02` runs some): each fault of `dv/mutants/mutants.tsv` in a copy under `build/mutants/` against its test |
 | `make test-long` | the same suites with the full iteration counts and the long seeds |
 | `make synth` | ASAP7 synthesis and timing of the main configuration unit by unit (`syn/run_units.sh edge`: the elaborated `ogv_top` split into its units and glue, each synthesized alone, OpenSTA on the linked netlists; `build/syn/edge-units/`) |
-| `make feedthrough` | every unit's input-to-output paths on its netlist against its chapter's feed-through table, both configurations (`syn/feedthrough.sh`; not in CI) |
+| `make feedthrough` | every unit's input-to-output paths on its netlist against its chapter's feed-through table, and the whole top's port-to-port paths against the integration guide's, both configurations (`syn/feedthrough.sh`; synthesizes the units; `--no-synth` and `OGV_UNITS` recheck named modules on the last netlists; not in CI) |
 | `make pnr` | layout of the safety-monitor configuration, unit by unit (`syn/run_pnr.sh safety`), with the gate-level test after its synthesis |
 | `make gls` | gate-level test alone, in Icarus, on the netlist of `bash syn/run_synth.sh safety` or `make pnr` |
 
@@ -204,7 +204,7 @@ at the ASAP7 slow corner (no placement or wires; units alone with the SDC's
 | FMA residue checks against planted faults (copies of the repository) | - | 5 of 6 flagged; the sixth changed no result and no residue | `python dv/tests/fma_lane/run.py --quick` on each copy | 782860c |
 | lane-compare tests against planted faults (copies, CONFIG 1) | - | 5 of 5 flagged (2 two-pass, 3 four-pass); 1 of 1 in the random mix (LC_RESULT.PASSES saturating at 15) | `python dv/tests/top/run.py --config 1 --tests test_lane_compare,test_lane_compare_16,test_random_mix_lcmp` on each copy | 6403be3, 9f94baf |
 | units of `ogv_top` as elaborated in the top level, each synthesized alone (`make synth` step 3; SDC I/O budget 20% on every port), CONFIG 0 | 400 MHz, >= 250 ps margin each | ogv_fma_pipe 295,735 cells, +252.5 ps; ogv_fma_pipe_1 295,165, +285.1; ogv_vrf 265,286, +1,105.7; ogv_lsu 137,457, +625.5; ogv_misc 111,601, +545.1; ogv_divsqrt 86,721, +468.0; ogv_commit 58,768, +770.1; ogv_cmd 20,623, +1,380.7; ogv_regs 8,659, +1,648.4; ogv_safety 8,309, +1,018.7; ogv_wb 4,463, +852.1; ogv_perf 755, +1,684.8 (setup WS; hold WS +10.5 to +59.8 ps); ogv_issue 85,357, +424.7 (hold +46.3), so the glue and the whole-design timing did not run | `make synth` (`bash syn/run_units.sh edge`) | 9c09c29 |
-| feed-through check on the unit netlists of `make synth`, CONFIG 0 | no unlisted path, none over its budget | pass: ogv_commit (alloc.uop to alloc.ready 729.9 ps, budget 750), ogv_vrf (22 paths), ogv_cmd, ogv_wb (271), ogv_safety, ogv_regs, ogv_perf; fail: ogv_misc (ctl.flush to wr.req 230.7 ps and to fwd_pend_o 205.9 ps, budget 200), ogv_divsqrt (ctl.flush to wr.req 202.1 ps, budget 200); ogv_fma_pipe and ogv_fma_pipe_1 (16 paths each, all listed; `beat.valid` to `perf_beat_o` 117.7 ps, budget 100); ogv_lsu (8 paths, all listed; `ctl.flush` to `ld_wr.req` 387.3 ps, budget 250); ogv_issue (121 paths, all listed, 16 over their budgets); not run: the whole ogv_top | `OGV_UNITS="..." bash syn/feedthrough.sh edge` | 9c09c29 |
+| feed-through check on the unit netlists of `make synth`, CONFIG 0 | no unlisted path, none over its budget | pass: ogv_commit (alloc.uop to alloc.ready 729.9 ps, budget 750), ogv_vrf (22 paths), ogv_cmd, ogv_wb (271), ogv_safety, ogv_regs, ogv_perf; fail: ogv_misc (ctl.flush to wr.req 230.7 ps and to fwd_pend_o 205.9 ps, budget 200), ogv_divsqrt (ctl.flush to wr.req 202.1 ps, budget 200); ogv_fma_pipe and ogv_fma_pipe_1 (16 paths each, all listed; `beat.valid` to `perf_beat_o` 117.7 ps, budget 100); ogv_lsu (8 paths, all listed; `ctl.flush` to `ld_wr.req` 387.3 ps, budget 250); ogv_issue (121 paths, all listed, 16 over their budgets); the whole ogv_top (glue and units linked, top-level port to port): no path, as its table lists (`OGV_UNITS=ogv_top bash syn/feedthrough.sh --no-synth edge`) | `OGV_UNITS="..." bash syn/feedthrough.sh edge` | 9c09c29 |
 | FMA lane alone, synthesis | 400 MHz, >= 250 ps margin | not met: 61,214 cells, 7,113 um2, setup WS +105.2 ps (S1 control registers from the format input), TNS 0, hold WS +47.5 ps; the S1 rewrite of 9292a39 not synthesized | `bash syn/run_synth.sh edge ogv_fma_lane` | 7d3550e |
 | FMA pipe alone (pipe 0 of CONFIG 0) | 400 MHz, >= 250 ps margin | 289,442 cells, 34,061 um2, setup WS +8.9 ps, TNS 0, hold WS +46.5 ps; not synthesized alone since the residue checks moved to S6 | `bash syn/run_synth.sh edge ogv_fma_pipe_syn` | 8c37353 |
 | issue unit alone | 400 MHz, >= 250 ps margin | 79,767 cells, 9,569 um2, setup WS +159.6 ps, TNS 0, hold WS +46.3 ps; not synthesized alone since the two-entry issue register and the registered write events | `bash syn/run_synth.sh edge ogv_issue_syn` | 5612914 |
@@ -240,8 +240,11 @@ Targets and sign-off checks not met or not shown:
   sequencer launch (`fma_beat.valid`, `rd_en`) and that pipe's read request
   into the register file's read register (two listed feed-throughs, issue
   and FMA pipe, on one path). The run's link check also failed on Liberty
-  warnings of the fast-corner cells (Warning 1111), which the script takes
-  for a link fault; the figures were read from its report.
+  warnings of the fast-corner cells (Warning 1111), which the script took
+  for a link fault; the figures were read from its report. The check is now
+  `syn/sta_log_check.sh` (link faults, errors and unknown warnings fail; the
+  three Liberty warnings it accepts are listed in it with their reasons);
+  on that run's log it finds no link fault.
 - `make elab` spends about 40 min (18 to 21 min of CPU) in slang reading
   CONFIG 0 (13 min for CONFIG 1), so the CI command took 48 min 40 s on the
   loaded machine (aim: half an hour); the cause in the front end was not
@@ -255,10 +258,10 @@ Targets and sign-off checks not met or not shown:
   (its flush, VRF-clear and unit-ready inputs into `alloc.valid`, the unit
   valids and the FMA launch, up to 851.5 ps against budgets of 150 to 400
   ps written before any measurement); every path found is listed. The
-  check was not run on the whole top (no
-  `ogv_top` table written) or on CONFIG 1 with the new RTL (CONFIG 1 ran on
-  the front end, writeback network, safety manager, register block and
-  performance counters of 6ab273f only), so `make feedthrough` fails.
+  whole top's port-to-port check (table `ogv_top`, integration guide) passes
+  in CONFIG 0; the check was not run on CONFIG 1 with the new RTL (CONFIG 1
+  ran on the front end, writeback network, safety manager, register block
+  and performance counters of 6ab273f only), so `make feedthrough` fails.
 - The architecture chapter's 250 ps margin per unit alone: met by the divide
   unit (+538.8 ps, 9f341db) and the load-store unit (+717.0 ps, e207822)
   after their changes; the FMA lane alone is at +105.2 ps (7d3550e, S1

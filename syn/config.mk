@@ -52,8 +52,13 @@ endif
 # 8-core machine at a load average of 22 to 29 (each job got about 30% of a
 # core): elaboration of ogv_top 62 min (18 min of CPU), safety-monitor FMA
 # pipe 43 min (11 min of CPU, ABC 69% of it; 78,778 cells). Skipping SAT
-# resource sharing (synth -noshare) was not measured; in the units measured
-# ABC, not sharing, takes most of the time.
+# resource sharing (OGV_SYNTH_EXTRA=-noshare) was measured on the front end's
+# wrapper (bash syn/run_synth.sh edge ogv_cmd_syn, RTL of commit fd61e68,
+# NUM_CORES=1, load average about 20): Yosys's synthesis step 73.2 s of CPU
+# by default, 63.3 s without sharing (ABC 59 s and 52 s of it; one run
+# each), 20,400 cells and 2,817.3 um2 by default, 20,529 cells and
+# 2,827.3 um2 without (setup WS +1,143.6 and +1,306.0 ps). Fewer seconds,
+# more cells: the default keeps sharing. Not measured on the large units.
 
 # Macros the RAM wrappers may instantiate (the safety-monitor configuration
 # forces the VRF, history, landing and store buffers into them): every shape

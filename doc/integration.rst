@@ -113,7 +113,8 @@ synthesized unit by unit).
 
 Outputs of the whole ``ogv_top`` that are not driven from a flop through
 buffers only (latest arrival after the clock edge, main configuration, same
-run; the SDC's output budget is 20% of the period, 500 ps); every other
+run; the SDC leaves 20% of the period, 500 ps, to the SoC after each
+output); every other
 output is driven from a flop (at most 207.4 ps) or is a constant:
 
 ==================== ===========================================================
@@ -123,8 +124,8 @@ output               arrival
 ``m_rsp_tvalid``     171.4 ps
 ``m_rsp_tdata``      325.3 ps
 ``m_axi_wvalid``     206.6 ps
-``m_axi_wdata``,     402.0 ps
-``m_axi_wstrb``
+``m_axi_wdata``      402.0 ps
+``m_axi_wstrb``      402.0 ps
 ``m_axi_wlast``      286.2 ps
 ==================== ===========================================================
 
@@ -136,7 +137,7 @@ input           output          budget reason
 none            none            0      no top-level input reaches a top-level
                                        output in the same cycle: the bus
                                        ports' valid and ready inputs, the
-                                       command stream, the register port and
+                                       command stream, the AXI4-Lite port and
                                        the resets reach the outputs only
                                        through registers
 =============== =============== ====== =========================================

@@ -16,7 +16,8 @@
 # 4. OpenSTA links the glue's netlist with every unit's netlist and times the
 #    whole design with the SDC at the flow's corners (slow WC, fast BC):
 #    worst setup and hold slack, total negative slack, the worst endpoints and
-#    the units the worst paths pass through (whole_sta.log).
+#    the units the worst paths pass through (whole_sta.log); the link is
+#    checked by syn/sta_log_check.sh (also on each unit's own timing log).
 # With "netlists" the run stops after the synthesis of step 3, without the
 # timing (syn/feedthrough.sh uses it). OGV_UNITS="<module> ..." restricts
 # step 3 to the modules named (no glue, no step 4).

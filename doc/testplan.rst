@@ -491,6 +491,47 @@ test_trap_restore_ecc    a double-bit error in the old word an OF-trapping FMA
 test_trap_back_to_back   traps (FP, load SLVERR, illegal) separated only by
                          CLRTRAP, FLUSHED writers between: responses and the
                          register file against the model
+test_flush_wr_fma        a flush in the cycle a writer requests its VRF
+                         write, FMA pipes' FP32 (MACC, LMUL 8) and FP16
+                         two-pass (MUL, LMUL 4) beats: trap first (an FP16
+                         LMUL 8 FMA raising NV with NV enabled, the writer
+                         moved one cycle per case over 21 cycles around the
+                         crossing of its first write and the flush, placed
+                         by a calibration case) and writer first (the
+                         NV-trapping FMA 0, 2, ... 20 cycles behind the
+                         writer);
+                         every register against the model after each case,
+                         responses in order; one flush per case, no grant
+                         and only history restores on the bank write ports
+                         from the flush to the TRAP response, each
+                         destination beat written at most once (exactly
+                         once for the older writer). Precondition: a writer
+                         write granted in the cycle before the flush, a
+                         sweep case whose writes the flush cut, and a
+                         writer-first flush within 6 cycles of its last write
+test_flush_wr_misc       the same for the misc pipe's MIN and a convert
+                         (FP32 to int32), LMUL 8
+test_flush_wr_div        the same for the divide unit's FP32 DIV and FP64
+                         SQRT (two beats); trap first: a load whose second
+                         bus beat lies in an MPU hole (LOAD_PERM), its read
+                         latency moving the flush one cycle per case
+test_flush_wr_load       the same for the load path's unit-stride (LMUL 8)
+                         and strided (LMUL 2) loads
+test_flush_wr_bp         48 random cases of those writer kinds, trap first
+                         (NV-trapping FMA of one register or an FP16 LMUL 8
+                         group, or an MPU-hole load) or writer first, 0 to
+                         20 cycles apart, under random AXI back-pressure,
+                         read latency 4 to 40 cycles with jitter, command
+                         gaps and response back-pressure; the same checks;
+                         precondition: a case whose writes the flush cut
+test_flush_wr_chain      a trap on a chained load -> FMA -> store (the FMA
+                         with NV or the load with an MPU hole in its last
+                         beats) with younger MVVV and load writers, under
+                         random back-pressure and read latency: TRAP,
+                         FLUSHED, the store never on AXI, every register
+                         restored, the flush rules above; precondition: the
+                         store read a beat before the TRAP response in two
+                         thirds of the rounds
 test_mcheck_wdog         watchdog MCHECK on a stalled load with a chained FMA
                          and store behind (FLUSHED, store never on AXI), one
                          report; registers except the unspecified

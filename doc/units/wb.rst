@@ -353,6 +353,24 @@ off (``hold_good`` always true) the same run stopped on
 ``ogv_wb_wait_chk`` (the divide writer refused more than 16 cycles in a
 row, the bound at that time).
 
+A flush in the cycle a writer requests its write is tested at the top
+level by ``test_flush_wr_fma``, ``test_flush_wr_misc``, ``test_flush_wr_div``
+and ``test_flush_wr_load`` (one sweep per writer kind: FMA FP32 and FP16
+beats, MIN and a convert, DIV and SQRT, unit-stride and strided loads),
+``test_flush_wr_bp`` (the same kinds at random under AXI back-pressure and
+random read latency) and ``test_flush_wr_chain`` (a trap on a chained load,
+FMA and store while the store has read its first beat); the test plan gives
+their cases. Each compares every register with the reference model after
+every case and, from this chapter's and the commit chapter's rules, checks
+on the writer ports, the bank writes and ``hb.rst_valid`` that nothing but
+history restores is written and no writer is granted from the
+``ctl.flush`` cycle to the TRAP response, and that each destination beat
+is written at most once. A trap-first sweep places a writer's write in the
+cycle before the flush (its save is pushed in the flush cycle) and cuts a
+multi-beat writer's writes. The writers gate their requests with
+``ctl.flush`` (Timing), so the network's own flush term on the bank
+requests is not observable while they do.
+
 The register-file bench does not drive the hold into its FMA writers; its
 load-against-FMA test covers the fixed-priority part (the load waits while
 the FMA writes its bank and is granted in the first free cycle) with FMA

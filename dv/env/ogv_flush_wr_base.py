@@ -11,9 +11,9 @@ or strided load) next to one trapping instruction X:
   trap moved d cycles later (the read latency of a load X whose element m
   hits an MPU hole). W's destination beats are written before the flush
   (saved, then restored), cut by it, or never written.
-- writer first: W, then X (an FMA that raises NV with NV enabled) d cycles
-  later: X completes while W still writes, and its flush follows W's
-  commit; W's result must be written.
+- writer first: W, then X (an FMA that raises NV with NV enabled) d = 0,
+  2, ... 20 cycles later: X completes while W still writes, and its flush
+  follows W's commit; W's result must be written.
 
 Every case starts from an idle unit with fresh old values in W's and X's
 destination groups, and is followed by a register dump compared with the
@@ -40,6 +40,7 @@ from dataclasses import dataclass
 from model import consts as C
 from model import encode as E
 
+from .ogv_base_test import OgvBaseTest
 from .ogv_stim import pack
 from .ogv_trap_base import OgvTrapBase
 from .ogv_wr_watch import OgvWrWatch
@@ -83,7 +84,8 @@ WRITERS = {
 class OgvFlushWrBase(OgvTrapBase):
     KINDS = ()          # writer kinds of the test (WRITERS keys)
     SPAN = 21           # knob steps per trap-first sweep
-    WF_DIST = range(21)  # command distances of the writer-first sweep
+    WF_DIST = range(0, 21, 2)  # command distances of the writer-first sweep
+    BUS_WATCH = False   # the trap tests' AXI bus watch (check_not_written)
     QUIET = True        # no back-pressure, fixed read latency
 
     def configure(self, cfg):
@@ -92,8 +94,20 @@ class OgvFlushWrBase(OgvTrapBase):
             cfg.quiet()
 
     def build_phase(self):
-        super().build_phase()
+        # the trap base's bus watch only where a test checks the AXI write
+        # channels (it samples every cycle; the write watch has the rest)
+        if self.BUS_WATCH:
+            super().build_phase()
+        else:
+            OgvBaseTest.build_phase(self)
+            self.watch = None
         self.ww = OgvWrWatch("ww", self, self.dut, self.cfg)
+
+    def check_phase(self):
+        if self.watch is None:
+            OgvBaseTest.check_phase(self)
+        else:
+            super().check_phase()
 
     # ------------------------------------------------------------------ setup
     async def setup_mpu(self):

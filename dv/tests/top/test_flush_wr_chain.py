@@ -27,6 +27,7 @@ A32 = 0x3FC00000  # 1.5
 @pyuvm.test()
 class TestFlushWrChain(OgvFlushWrBase):
     QUIET = False
+    BUS_WATCH = True
     ROUNDS = 12
 
     async def body(self):

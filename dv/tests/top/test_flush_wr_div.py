@@ -2,9 +2,9 @@
 divide unit's FP32 DIV and FP64 SQRT (LMUL 1, two beats each). For each
 kind, a trap-first sweep (an older trapping instruction, the writer's write
 cycles moved one cycle per case across the flush cycle) and a writer-first
-sweep (the writer older, an NV-trapping FMA 0 to 20 cycles behind it): every
-register compared with the reference model after each case, every response
-in order (TRAP, FLUSHED, OK), and the write watch's rules
+sweep (the writer older, an NV-trapping FMA 0, 2, ... 20 cycles behind it):
+every register compared with the reference model after each case, every
+response in order (TRAP, FLUSHED, OK), and the write watch's rules
 (dv/env/ogv_flush_wr_base.py)."""
 
 import pyuvm

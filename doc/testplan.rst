@@ -493,8 +493,11 @@ test_trap_back_to_back   traps (FP, load SLVERR, illegal) separated only by
                          register file against the model
 test_flush_wr_fma        a flush in the cycle a writer requests its VRF
                          write, FMA pipes' FP32 (MACC, LMUL 8) and FP16
-                         two-pass (MUL, LMUL 4) beats: trap first (an FP16
-                         LMUL 8 FMA raising NV with NV enabled, the writer
+                         two-pass (MUL, LMUL 4) beats: trap first (a load
+                         whose second bus beat lies in an MPU hole,
+                         LOAD_PERM, read latency 40: an FMA writer behind an
+                         FMA on the safety-monitor configuration's one pipe
+                         never writes before its flush; the writer
                          moved one cycle per case over 21 cycles around the
                          crossing of its first write and the flush, placed
                          by a calibration case) and writer first (the
@@ -510,13 +513,15 @@ test_flush_wr_fma        a flush in the cycle a writer requests its VRF
                          sweep case whose writes the flush cut, and a
                          writer-first flush within 6 cycles of its last write
 test_flush_wr_misc       the same for the misc pipe's MIN and a convert
-                         (FP32 to int32), LMUL 8
+                         (FP32 to int32), LMUL 8; trap first: an FP16 LMUL 8
+                         FMA (16 two-pass beats) raising NV with NV enabled
 test_flush_wr_div        the same for the divide unit's FP32 DIV and FP64
                          SQRT (two beats); trap first: a load whose second
                          bus beat lies in an MPU hole (LOAD_PERM), its read
                          latency moving the flush one cycle per case
 test_flush_wr_load       the same for the load path's unit-stride (LMUL 8)
-                         and strided (LMUL 2) loads
+                         and strided (LMUL 2) loads; trap first: the FP16
+                         LMUL 8 FMA
 test_flush_wr_bp         48 random cases of those writer kinds, trap first
                          (NV-trapping FMA of one register or an FP16 LMUL 8
                          group, or an MPU-hole load) or writer first, 0 to

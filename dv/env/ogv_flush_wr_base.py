@@ -7,10 +7,12 @@ A case puts one writer W (an FMA pipe's FP32 or FP16 beats, the misc pipe's
 MIN or a convert, the divide unit's DIV or SQRT, the load path's unit-stride
 or strided load) next to one trapping instruction X:
 
-- trap first: X, then W d cycles later on the command stream, or with the
-  trap moved d cycles later (the read latency of a load X whose element m
-  hits an MPU hole). W's destination beats are written before the flush
-  (saved, then restored), cut by it, or never written.
+- trap first: X, then W d cycles later on the command stream (X an FP16
+  LMUL 8 FMA raising NV with NV enabled, or, for an FMA writer, a load
+  whose element m hits an MPU hole, read latency 40), or with the trap
+  moved d cycles later (DIV, SQRT: the read latency of that load X). W's
+  destination beats are written before the flush (saved, then restored),
+  cut by it, or never written.
 - writer first: W, then X (an FMA that raises NV with NV enabled) d = 0,
   2, ... 20 cycles later: X completes while W still writes, and its flush
   follows W's commit; W's result must be written.
@@ -66,19 +68,23 @@ class Writer:
     sew: int
     lmul: int        # W's LMUL
     dst_regs: int    # registers of W's destination group
-    trap: str        # X of the trap-first sweep: "fma_slow" (gap knob) or "mpu" (latency)
+    trap: str        # X of the trap-first sweep: "fma_slow" or "mpu"
+    knob: str        # what the trap-first sweep moves: "gap" (W) or "latency" (X)
 
 
 WRITERS = {
-    "fma32": Writer("fma32", 32, 8, 8, "fma_slow"),
-    "fma16": Writer("fma16", 16, 4, 4, "fma_slow"),
-    "misc": Writer("misc", 32, 8, 8, "fma_slow"),
-    "cvt": Writer("cvt", 32, 8, 8, "fma_slow"),
-    "div": Writer("div", 32, 1, 1, "mpu"),
-    "sqrt": Writer("sqrt", 64, 1, 1, "mpu"),
-    "ld_unit": Writer("ld_unit", 32, 8, 8, "fma_slow"),
-    "ld_strided": Writer("ld_strided", 32, 2, 2, "fma_slow"),
+    # an FMA writer behind an FMA X on the one pipe of the safety-monitor
+    # configuration could not write before X's flush: its X is a load
+    "fma32": Writer("fma32", 32, 8, 8, "mpu", "gap"),
+    "fma16": Writer("fma16", 16, 4, 4, "mpu", "gap"),
+    "misc": Writer("misc", 32, 8, 8, "fma_slow", "gap"),
+    "cvt": Writer("cvt", 32, 8, 8, "fma_slow", "gap"),
+    "div": Writer("div", 32, 1, 1, "mpu", "latency"),
+    "sqrt": Writer("sqrt", 64, 1, 1, "mpu", "latency"),
+    "ld_unit": Writer("ld_unit", 32, 8, 8, "fma_slow", "gap"),
+    "ld_strided": Writer("ld_strided", 32, 2, 2, "fma_slow", "gap"),
 }
+XLAT = 40  # read latency of a load X in a sweep on the command distance
 
 
 class OgvFlushWrBase(OgvTrapBase):
@@ -278,23 +284,24 @@ class OgvFlushWrBase(OgvTrapBase):
     async def sweep_trap_first(self, w, n0):
         """Calibrate, then SPAN cases one cycle apart around the crossing of
         W's first write and the flush. Returns the number of cases run."""
-        if w.trap == "mpu":
+        if w.knob == "latency":
             # the flush moves with X's read latency; W does not read memory
             cal = 80
-            rec = await self.run_case(n0, w, TRAP_FIRST, "mpu", 0, latency=cal)
+            rec = await self.run_case(n0, w, TRAP_FIRST, w.trap, 0, latency=cal)
             first = rec["before"][0] if rec["before"] else None
             self.check_precondition(first is not None,
                                     f"{w.name}: calibration (read latency {cal}) wrote no "
                                     f"W beat before the flush")
             cross = cal + (first if first is not None else -cal // 2)
             lo = max(1, cross - self.SPAN // 2)
-            knobs = [("mpu", 0, lo + i) for i in range(self.SPAN)]
+            knobs = [(w.trap, 0, lo + i) for i in range(self.SPAN)]
         else:
             # W moves with its distance on the command stream; X does not
-            rec = await self.run_case(n0, w, TRAP_FIRST, w.trap, 0)
+            lat = XLAT if w.trap == "mpu" else None
+            rec = await self.run_case(n0, w, TRAP_FIRST, w.trap, 0, latency=lat)
             first = rec["before"][0] if rec["before"] else 0
             lo = max(0, -first - self.SPAN // 2)
-            knobs = [(w.trap, lo + i, None) for i in range(self.SPAN)]
+            knobs = [(w.trap, lo + i, lat) for i in range(self.SPAN)]
         recs = [rec]
         for i, (xk, gap, lat) in enumerate(knobs):
             recs.append(await self.run_case(n0 + 1 + i, w, TRAP_FIRST, xk, gap, latency=lat))

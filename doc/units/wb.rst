@@ -369,7 +369,14 @@ is written at most once. A trap-first sweep places a writer's write in the
 cycle before the flush (its save is pushed in the flush cycle) and cuts a
 multi-beat writer's writes. The writers gate their requests with
 ``ctl.flush`` (Timing), so the network's own flush term on the bank
-requests is not observable while they do.
+requests is not observable while they do. On a copy of the RTL of commit
+fd61e68 whose history push is dropped in the flush cycle
+(``hb.push_valid[b] = save_q && !flush_i``: the save of a write granted in
+the cycle before the flush is lost), ``python dv/tests/top/run.py --config
+1 --tests test_flush_wr_load,test_flush_wr_misc,test_flush_wr_fma,test_flush_wr_div``
+failed all four tests on the register comparison, in the cases with a
+writer write granted in the cycle before the flush (in the divide test
+only those two, one per kind); no checker fired.
 
 The register-file bench does not drive the hold into its FMA writers; its
 load-against-FMA test covers the fixed-priority part (the load waits while

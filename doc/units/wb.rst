@@ -376,7 +376,18 @@ the cycle before the flush is lost), ``python dv/tests/top/run.py --config
 1 --tests test_flush_wr_load,test_flush_wr_misc,test_flush_wr_fma,test_flush_wr_div``
 failed all four tests on the register comparison, in the cases with a
 writer write granted in the cycle before the flush (in the divide test
-only those two, one per kind); no checker fired.
+only those two, one per kind); no checker fired. On a copy without the
+flush term of ``breq`` (the network's own refusal in the flush cycle),
+``test_flush_wr_misc`` and ``test_flush_wr_load`` passed in that
+configuration: every writer of that RTL withdraws its request in the flush
+cycle itself, so the term has no effect there. On a copy whose misc pipe
+does not empty its result queue at the flush, ``test_flush_wr_misc`` and
+``test_flush_wr_bp`` stopped on the history buffer's checker (a push
+during the restore: the queued beat was written after the flush; the misc
+test in its first case); built without the bound checkers (``--filelist
+rtl/ogv_top.f``), ``test_flush_wr_misc`` failed on the write watch (a misc
+grant and bank write the cycle after the flush) and on the register
+comparison, in 12 trap-first cases (6 MIN, 6 convert).
 
 The register-file bench does not drive the hold into its FMA writers; its
 load-against-FMA test covers the fixed-priority part (the load waits while

@@ -387,7 +387,14 @@ during the restore: the queued beat was written after the flush; the misc
 test in its first case); built without the bound checkers (``--filelist
 rtl/ogv_top.f``), ``test_flush_wr_misc`` failed on the write watch (a misc
 grant and bank write the cycle after the flush) and on the register
-comparison, in 12 trap-first cases (6 MIN, 6 convert).
+comparison, in 12 trap-first cases (6 MIN, 6 convert). On a copy built
+the same way whose four writers no longer gate ``wr.req`` with the flush
+(FMA pipe, misc pipe, divide unit, load write stage) and whose ``breq``
+has no flush term, ``test_flush_wr_misc``, ``test_flush_wr_load``,
+``test_flush_wr_fma`` and ``test_flush_wr_div`` failed on a grant in the
+flush cycle (misc, load, FMA and divide writers), a bank write other than a
+restore and the register comparison; the same copy with the ``breq`` flush
+term kept was not run.
 
 The register-file bench does not drive the hold into its FMA writers; its
 load-against-FMA test covers the fixed-priority part (the load waits while

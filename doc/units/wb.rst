@@ -360,6 +360,49 @@ off (``hold_good`` always true) the same run stopped on
 ``ogv_wb_wait_chk`` (the divide writer refused more than 16 cycles in a
 row, the bound at that time).
 
+A flush in the cycle a writer requests its write is tested at the top
+level by ``test_flush_wr_fma``, ``test_flush_wr_misc``, ``test_flush_wr_div``
+and ``test_flush_wr_load`` (one sweep per writer kind: FMA FP32 and FP16
+beats, MIN and a convert, DIV and SQRT, unit-stride and strided loads),
+``test_flush_wr_bp`` (the same kinds at random under AXI back-pressure and
+random read latency) and ``test_flush_wr_chain`` (a trap on a chained load,
+FMA and store while the store has read its first beat); the test plan gives
+their cases. Each compares every register with the reference model after
+every case and, from this chapter's and the commit chapter's rules, checks
+on the writer ports, the bank writes and ``hb.rst_valid`` that nothing but
+history restores is written and no writer is granted from the
+``ctl.flush`` cycle to the TRAP response, and that each destination beat
+is written at most once. A trap-first sweep places a writer's write in the
+cycle before the flush (its save is pushed in the flush cycle) and cuts a
+multi-beat writer's writes. The writers gate their requests with
+``ctl.flush`` (Timing), so the network's own flush term on the bank
+requests is not observable while they do. On a copy of the RTL of commit
+fd61e68 whose history push is dropped in the flush cycle
+(``hb.push_valid[b] = save_q && !flush_i``: the save of a write granted in
+the cycle before the flush is lost), ``python dv/tests/top/run.py --config
+1 --tests test_flush_wr_load,test_flush_wr_misc,test_flush_wr_fma,test_flush_wr_div``
+failed all four tests on the register comparison, in the cases with a
+writer write granted in the cycle before the flush (in the divide test
+only those two, one per kind); no checker fired. On a copy without the
+flush term of ``breq`` (the network's own refusal in the flush cycle),
+``test_flush_wr_misc`` and ``test_flush_wr_load`` passed in that
+configuration: every writer of that RTL withdraws its request in the flush
+cycle itself, so the term has no effect there. On a copy whose misc pipe
+does not empty its result queue at the flush, ``test_flush_wr_misc`` and
+``test_flush_wr_bp`` stopped on the history buffer's checker (a push
+during the restore: the queued beat was written after the flush; the misc
+test in its first case); built without the bound checkers (``--filelist
+rtl/ogv_top.f``), ``test_flush_wr_misc`` failed on the write watch (a misc
+grant and bank write the cycle after the flush) and on the register
+comparison, in 12 trap-first cases (6 MIN, 6 convert). On a copy built
+the same way whose four writers no longer gate ``wr.req`` with the flush
+(FMA pipe, misc pipe, divide unit, load write stage) and whose ``breq``
+has no flush term, ``test_flush_wr_misc``, ``test_flush_wr_load``,
+``test_flush_wr_fma`` and ``test_flush_wr_div`` failed on a grant in the
+flush cycle (misc, load, FMA and divide writers), a bank write other than a
+restore and the register comparison; the same copy with the ``breq`` flush
+term kept was not run.
+
 The register-file bench does not drive the hold into its FMA writers; its
 load-against-FMA test covers the fixed-priority part (the load waits while
 the FMA writes its bank and is granted in the first free cycle) with FMA

@@ -732,7 +732,10 @@ in-order mode of the testbench memory; every other test uses its default,
 reordering mode (Verification below). Measured with
 ``python dv/tests/lsu/run.py --tests test_throughput,test_throughput_unaligned``
 (the same figures on the RTL of commit e207822, with the registered
-shared-port requests, in ``python dv/tests/lsu/run.py --jobs 2``):
+shared-port requests, in ``python dv/tests/lsu/run.py --jobs 2``, and on
+the RTL of commit 2fe35f6, with the load write request from the write
+register, in ``python dv/tests/lsu/run.py --jobs 1``, except the
+edge-inference unaligned figure, 0.870 / 0.952 there):
 
 ================ ======================== ===================== ============
 configuration    arrays                   busy (first AR)       bursts in
@@ -759,9 +762,11 @@ ready.
 The end-to-end figure is the top-level ``test_perf_axpy`` (per LMUL-8 strip:
 load x, load y, vector-scalar MACC into y, store y; the strips alternate
 between the register groups v0/v8 and v16/v24), measured with
-``python dv/tests/top/run.py --config 0 --tests test_perf_axpy``: 0.888
-(1,024 R beats in 1,153 cycles, first AR to last R), against the
-specification's 0.85. Two rules of the scoreboard make it (issue chapter):
+``python dv/tests/top/run.py --config 0 --tests test_perf_axpy``: 0.886
+(1,024 R beats in 1,156 cycles, first AR to last R; seed 11, RTL of
+commit 2fe35f6, the load write request from the write register), against
+the specification's 0.85; 0.888 (1,153 cycles) with the combinational
+request. Two rules of the scoreboard make it (issue chapter):
 the checked mark of a load writer (VRF write above) lets younger writers of
 a beat issue before the load's data has landed, and the four generations
 per beat let the load of y of a later strip issue, and put its bursts on
@@ -815,8 +820,31 @@ edge-inference configuration through the flat-port wrapper
 syn/run_synth.sh edge ogv_lsu_syn``, ASAP7, slow corner, post-synthesis (no
 placement, no wires, ideal clock), the flow's I/O budget of 20% of the
 period on every port (inputs arrive at 500 ps, outputs are required by
-2,000 ps). On the RTL of commit e207822 (shared-port requests and read
-events from registers), run with ``NUM_CORES=1``:
+2,000 ps). On the RTL of commit 2fe35f6 (the load write request from
+the write register), run with ``NUM_CORES=1``:
+
+- 137,704 cells, 21,628.4 um2 (macros as below);
+- setup worst slack +640.9 ps, TNS 0 (400 MHz met, above the 250 ps
+  margin of the architecture's timing rule), hold worst slack +7.5 ps
+  (no clock tree).
+
+The worst path is the one of the run below (``desc_o`` of ``u_st_ctl``
+into ``ea_awp_q`` of ``ogv_lsu_st_axi``), now 1,837.9 ps against
+2,478.9 ps required; that commit changed no store logic, and why the same
+path maps 76.1 ps slower in this netlist has not been analysed. Every
+output of ``ld_wr`` is driven from a flop (99.1 to 125.8 ps, read with
+``syn/feedthrough.tcl`` on that netlist); the only input-to-output paths
+left are ``regs.cfg`` to the AXI attributes (21.4 ps; Timing budget).
+From the inputs (at 500 ps) into registers (OpenSTA on that netlist,
+worst endpoint per input): ``sb_ld.written`` +1,261.7 ps,
+``sb_ld.rd_idle`` +1,262.2 ps and ``sb_ld.wr_ok`` +1,261.5 ps (through
+the check and the merge decision into the slot of the load's shared read
+port register), ``ld_wr.gnt`` +1,559.8 ps (into the same register),
+``ctl.flush`` +1,208.0 ps (into the store port register's slot).
+
+On the RTL of commit e207822 (shared-port requests and read events from
+registers, the load write request combinational), run with
+``NUM_CORES=1``:
 
 - 137,272 cells, 21,509.4 um2; the landing buffer in 24
   ``fakeregfile_32x46`` macros, the store buffer in 4
@@ -949,54 +977,44 @@ output                                        timing
 ``buserr.err``                                391.8 ps (report queue head)
 ``ctl.lsu_wr_idle``                           616.5 ps (store-table pointer
                                               compare)
-``ld_wr.req``                                 1,161.5 ps (token queue head,
-                                              descriptor and scoreboard
-                                              select; from the scoreboard
-                                              inputs at 500 ps: 1,044.3 ps)
-``ld_wr.lane_we``                             1,049.8 ps
-``ld_wr.tag``                                 925.8 ps
-``ld_wr.par``                                 875.1 ps
-``ld_wr.slot``                                833.0 ps
-``ld_wr.wdata``                               690.6 ps
+``ld_wr.req``, ``ld_wr.slot``                 driven from a flop (write
+                                              register of
+                                              ``ogv_lsu_ld_data``)
+``ld_wr.par``, ``ld_wr.tag``                  driven from a flop (as above)
+``ld_wr.wdata``, ``ld_wr.lane_we``            driven from a flop (as above)
 ============================================= ================================
 
-Every input-to-output path of that netlist (OpenSTA, from each input port
-to every output port; no other input reaches an output). The load write
-request is decided in its cycle from the scoreboard view, as it was before
-the shared read ports were registered; the measured combinational delays
-are 494.2 ps (``sb_ld.written``), 494.9 ps (``sb_ld.rd_idle``), 544.3 ps
-(``sb_ld.wr_ok``), 181.6 ps (``ctl.flush``) and 21.4 ps (``regs.cfg``).
+The outputs above are on the netlist of commit e207822 except the
+``ld_wr`` rows, read on the netlist of commit 2fe35f6 (``syn/feedthrough.tcl``:
+every output of ``ld_wr`` from a flop, 99.1 to 125.8 ps); the other rows
+were not read again on that netlist.
+
+Every input-to-output path of the netlist of commit 2fe35f6 (OpenSTA,
+``syn/feedthrough.tcl``, from each input port to every output port; no
+other input reaches an output): ``regs.cfg`` to ``axi.arcache``,
+``axi.arprot``, ``axi.awcache`` and ``axi.awprot``, 21.4 ps each. The load
+write request and its payload leave the write register, so the
+scoreboard view (``sb_ld.written``, ``sb_ld.rd_idle``, ``sb_ld.wr_ok``)
+and ``ctl.flush`` no longer reach an output (on the RTL of commit e207822
+they reached ``ld_wr.req`` in 494.2, 494.9, 544.3 and 181.6 ps; in the
+unit-by-unit netlist of ``make synth`` of commit 9c09c29, ``ctl.flush`` to
+``ld_wr.req`` measured 387.3 ps against its budget of 250 ps). A path from
+the issue unit's scoreboard registers now ends in this unit's write
+register; the writeback network's request-to-grant feed-through starts
+at the register, and its grant ends in this unit's flops: one
+feed-through on each path.
 
 .. feed-throughs: ogv_lsu
 
 ============== ============== ====== ========================================
 input          output         budget reason
 ============== ============== ====== ========================================
-sb_ld.written  ld_wr.req      700    the load write stage requests the VRF
-                                      write in the cycle the old generation
-                                      is written and idle (WAW, WAR)
-sb_ld.rd_idle  ld_wr.req      700    as sb_ld.written: the old generation
-                                      has no pending reader
-sb_ld.wr_ok    ld_wr.req      700    as sb_ld.written: the load's own
-                                      checks passed (checked mark)
-ctl.flush      ld_wr.req      250    a flush withdraws the write request
-                                      in its cycle
 regs.cfg       axi.arcache    50     AXI attributes from the register
                                       block's applied configuration (wires)
 regs.cfg       axi.arprot     50     as axi.arcache
 regs.cfg       axi.awcache    50     as axi.arcache
 regs.cfg       axi.awprot     50     as axi.arcache
 ============== ============== ====== ========================================
-
-Not built: the load write request is not registered. The writeback
-network grants it in the same cycle (writeback chapter), so a path from
-the scoreboard's registers through ``sb_ld.*`` and ``ld_wr.req`` to the
-grant and back into this unit's write stage passes through this unit's
-feed-through and the writeback network's request-to-grant path; if that
-one is a listed feed-through, the path has two, which the architecture's
-timing rule does not allow. Registering the request (decided a cycle
-ahead like the read ports, which needs the second entry of the
-realigned-beat queue) would remove it; it has not been done or measured.
 
 Bound checkers
 --------------
@@ -1148,7 +1166,25 @@ test_carry_order            carried boundary beat against a store between
                             shared beat read twice, twice and once
 =========================== ==================================================
 
-Result (``python dv/run_tests.py --suite lsu --jobs 2``, seed 1): 33 of 33
+Result on the RTL of commit 2fe35f6 (the load write request from the
+write register), ``python dv/tests/lsu/run.py --jobs 1`` (seed 1): 33 of
+33 tests pass in both configurations. At the top level on that RTL,
+``python dv/tests/top/run.py --config N --tests ...`` (seeds 11 and 12)
+passed ``test_perf_axpy`` (0.886 of R beats busy in the edge-inference
+configuration, 1,024 beats in 1,156 cycles; 0.246 in the safety-monitor
+configuration, 4,164 cycles, no target), ``test_perf_chain``,
+``test_ldst_fma_chain``, ``test_ldst_unit``, ``test_ldst_strided``,
+``test_gather``, ``test_load_buserr``, ``test_mpu_fault``,
+``test_random_mix``, ``test_div_flush``, ``test_div_rollback``,
+``test_misc_rollback``, ``test_reset_traffic`` and
+``test_trap_reset_restore`` in both configurations (the rest of the top
+suite was not run on it). A fault planted in a copy of the repository
+(the write stage moving a beat into the write register without its
+scoreboard check) stopped ``test_scoreboard`` and
+``test_scoreboard_passed`` (edge-inference configuration, the one run) on
+``ogv_lsu_wr_chk`` ``a_wr_checked``.
+
+Earlier result (``python dv/run_tests.py --suite lsu --jobs 2``, seed 1): 33 of 33
 tests pass in both configurations; on the RTL of commit e207822
 (registered shared-port requests and read events), ``python
 dv/tests/lsu/run.py --jobs 2``: 33 of 33 in both configurations. At the top

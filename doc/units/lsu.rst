@@ -1182,7 +1182,9 @@ suite was not run on it). A fault planted in a copy of the repository
 (the write stage moving a beat into the write register without its
 scoreboard check) stopped ``test_scoreboard`` and
 ``test_scoreboard_passed`` (edge-inference configuration, the one run) on
-``ogv_lsu_wr_chk`` ``a_wr_checked``.
+``ogv_lsu_wr_chk`` ``a_wr_checked``; another (the write register emptied
+while its request waits for the grant) stopped ``test_random`` on
+``a_wr_hold`` (``test_directed``, whose port always grants, passed it).
 
 Earlier result (``python dv/run_tests.py --suite lsu --jobs 2``, seed 1): 33 of 33
 tests pass in both configurations; on the RTL of commit e207822

@@ -186,9 +186,14 @@ def main():
                     help="the top suite's CI-mode tests on the coverage builds")
     ap.add_argument("--jobs", type=int, default=cores(),
                     help="job slots of the pool (default: the machine's cores)")
-    ap.add_argument("--timeout", type=float, default=3600,
-                    help="seconds a suite may run before it is stopped and fails")
+    ap.add_argument("--timeout", type=float, default=None,
+                    help="seconds a suite may run before it is stopped and fails (default "
+                    "3,600 in CI mode; 43,200 with --full: the full top suite runs 522 "
+                    "simulations, about 20 slot-hours on the 8-core machine, and each "
+                    "test's cycle watchdog still stops a hang)")
     args = ap.parse_args()
+    if args.timeout is None:
+        args.timeout = 43200.0 if args.full else 3600.0
     names = [n for n, *_ in SUITES]
     unknown = [n for n in args.suite or [] if n not in names]
     if unknown:

@@ -703,6 +703,22 @@ of commit 9292a39 (with the S1 exponent adders) CONFIG 1 ran
 ``test_perf_fma_latency``, ``test_trap_fp`` and ``test_fma_widen``: all
 pass; CONFIG 0 was not run on that RTL.
 
+On the RTL of commit 0d93e5c (C1 view register, VRF read requests from
+the issue unit, ``perf_beat_o`` from a flop; ``python dv/tests/top/run.py
+--config 0 --tests ... --jobs 2``, then ``--config 1``, seeds 11 and 12):
+in CONFIG 1 ``test_perf_fma_latency``, ``test_perf_fma_kernel``,
+``test_perf_chain``, ``test_perf_axpy``, ``test_fma_fp32``,
+``test_fma_fp64``, ``test_fma_fp16_bf16``, ``test_fma_widen``,
+``test_lane_compare``, ``test_lane_compare_16``, ``test_ldst_fma_chain``,
+``test_random_mix``, ``test_perf_stall``, ``test_ecc_fault`` and
+``test_residue_fault`` pass; in CONFIG 0 the same fifteen tests pass. The
+CONFIG 0 figures: dependent distances FP32, FP16 and BF16 6.00, FP64 7.00
+cycles per link; the FP32 kernel 15.733 FMAs per cycle; the FP32 axpy
+88.7% busy R beats (1,024 in 1,154 cycles); ``test_perf_chain``'s FMA
+chains 6 (FP32) and 7 (FP64) cycles. No top-level test reads the FMA beat
+counter (``PERF_FMA``); the issue bench counts its launches from
+``perf_beat_o``.
+
 Known limits: the widening streams of these tests use ADD, SUB, RSUB and MUL
 only; the widening accumulate forms (FP32 addend from the old destination)
 are run at the top level (``test_fma_widen``).

@@ -805,7 +805,9 @@ the RTL of commit 5612914 as on that of commit 8c37353 before it, 15.73
 FP32 FMAs per cycle for the kernel (1,000 instructions, first command beat
 to last response), 6.00 (FP32, FP16, BF16) and 7.00 (FP64) cycles per link
 of a dependent accumulation chain, and 88.7% busy R beats for the FP32
-axpy (1,024 R beats in 1,154 cycles). The pipe choice of commit 5612914
+axpy (1,024 R beats in 1,154 cycles); the same figures on the RTL of
+commit 0d93e5c, with the FMA read requests driven by this unit (FMA pipe
+chapter, Unit test results). The pipe choice of commit 5612914
 (``ogv_issue_pick``) is the same function of its inputs as the estimate
 and compare it replaces: a Yosys miter (``miter -equiv``) of the module and
 a copy of the earlier logic behind the same ports, kept outside the

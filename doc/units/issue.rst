@@ -781,7 +781,7 @@ lane-compare pulses and the ready start or end at flops.
 The RTL of commit 0d93e5c (FMA read requests driven by this unit, through
 the wrapper's ``fma_rd_req_o`` and ``fma_rd_rslot_o``) was not measured:
 ``TMPDIR=/tmp NUM_CORES=2 nice -n 10 bash syn/run_synth.sh edge
-ogv_issue_syn`` was stopped unfinished after 1 h 30 min, still in ABC's
+ogv_issue_syn`` was stopped unfinished after 1 h 20 min, still in ABC's
 technology mapping on the loaded machine (load average 22 to 26); the
 unit's setup slack on this RTL and the 250 ps margin are not shown, and
 ``syn/feedthrough.sh`` was not run on it.

@@ -780,6 +780,14 @@ and the decision to ``perf_stall_o``, ``lc_take_o`` and ``uop_i.ready``)
 no longer exist in this revision: the write events, the stall and
 lane-compare pulses and the ready start or end at flops.
 
+The RTL of commit 0d93e5c (FMA read requests driven by this unit, through
+the wrapper's ``fma_rd_req_o`` and ``fma_rd_rslot_o``) was not measured:
+``TMPDIR=/tmp NUM_CORES=2 nice -n 10 bash syn/run_synth.sh edge
+ogv_issue_syn`` was stopped unfinished after 1 h 20 min, still in ABC's
+technology mapping on the loaded machine (load average 22 to 26); the
+unit's setup slack on this RTL and the 250 ps margin are not shown, and
+``syn/feedthrough.sh`` was not run on it.
+
 Measured with ``python dv/tests/issue/run.py`` (both configurations, unit
 bench ``ogv_issue_tb``; the same figures on the RTL of commit fba7fea,
 with the two-entry issue register, the registered write events and the
@@ -807,7 +815,9 @@ the RTL of commit 5612914 as on that of commit 8c37353 before it, 15.73
 FP32 FMAs per cycle for the kernel (1,000 instructions, first command beat
 to last response), 6.00 (FP32, FP16, BF16) and 7.00 (FP64) cycles per link
 of a dependent accumulation chain, and 88.7% busy R beats for the FP32
-axpy (1,024 R beats in 1,154 cycles). The pipe choice of commit 5612914
+axpy (1,024 R beats in 1,154 cycles); the same figures on the RTL of
+commit 0d93e5c, with the FMA read requests driven by this unit (FMA pipe
+chapter, Unit test results). The pipe choice of commit 5612914
 (``ogv_issue_pick``) is the same function of its inputs as the estimate
 and compare it replaces: a Yosys miter (``miter -equiv``) of the module and
 a copy of the earlier logic behind the same ports, kept outside the

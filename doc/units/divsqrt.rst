@@ -531,6 +531,14 @@ corner (post-synthesis, no placement or wires) in the main configuration,
 at 400 MHz with the project's SDC (20% of the period of I/O delay on every
 port).
 
+- Whole unit, RTL of commit 7df37dd (the write request without the flush
+  gate): ``TMPDIR=/tmp nice -n 10 env NUM_CORES=2 bash syn/run_synth.sh
+  edge ogv_divsqrt_syn``: 86,575 cells, 10,416.5 um2, setup WS +571.1 ps,
+  TNS 0, hold WS +46.2 ps (the flow's post-synthesis report; about 80
+  minutes wall on the loaded machine; the script's own OpenSTA step had not
+  finished when this was written). Worst path: a lane's format register
+  ``fmt_q`` to its operand residue register ``xres_q`` of the unpack stage
+  (1,921.4 ps arrival). The unit keeps the 250 ps margin.
 - Whole unit, RTL of commit 9f341db (the recurrence check's residue trees
   registered in the round stage, the registered shared-port request):
   ``TMPDIR=/tmp nice -n 10 env NUM_CORES=1 bash syn/run_synth.sh edge

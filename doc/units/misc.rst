@@ -745,6 +745,27 @@ Limitations
 What was run
 ------------
 
+On the RTL of commit 7df37dd (write register, requests without the flush
+gate), with Verilator 5.052 and assertions on (the bound checkers above):
+``python dv/tests/top/run.py --config 0|1 --tests ...`` (seeds 11 and 12)
+ran ``test_misc_ops``, ``test_misc_cvt_fp``, ``test_misc_cvt_int``,
+``test_misc_cvt_lmul``, ``test_misc_cvt_residue``, ``test_misc_rollback``,
+``test_misc_trap``, ``test_perf_misc_latency``, ``test_random_mix_div_misc``,
+``test_store_fwd``, ``test_perf_chain`` and ``test_wb_wait_div_misc``, and
+every one of them passed in both configurations. ``test_perf_misc_latency``
+(main configuration) measured 5 cycles per link for MVVV and SGNJX and 8 for
+CVT FP32 to FP32 and to and from int32, in place also 5, 5 and 8: the
+figures of the latency table, unchanged by the write register (a beat whose
+check passes in its gather cycle enters it from the gather stage); single
+instructions, command beat to response, 12 (MVVV), 13 (SGNJX) and 15 (CVT)
+cycles, one more than the figures below of commit 9f341db, which predate the
+issue unit's push register; the cycle is not attributed by a run of the
+RTL before this change (not run). ``test_perf_chain``: a dependent FMA step
+launched 4 cycles after the producer's last take (MVVV; its write granted
+in cycle 3) and 6 (CVT), within the bounds of that test. The converter-core
+bench (``dv/tests/misc_cvt``) was not run on this RTL: ``ogv_misc_cvt`` and
+its slots did not change.
+
 The unit-level bench of the converter core (``dv/tests/misc_cvt``) and the
 top-level MISC tests (``test_misc_*``, ``test_perf_misc_latency``,
 ``test_misc_rollback``, ``test_random_mix_div_misc``) are written separately

@@ -802,6 +802,16 @@ lanes), through the flat-port wrapper ``syn/wrap/ogv_misc_syn.sv``, at the
 slow corner, post-synthesis (no placement or wires), at 400 MHz with the
 project's SDC (20% of the period of I/O delay on every port).
 
+- RTL of commit 7df37dd (the write register, requests and the pending
+  beat without the flush gate): ``TMPDIR=/tmp nice -n 10 env NUM_CORES=2
+  bash syn/run_synth.sh edge ogv_misc_syn`` was started on this RTL and was
+  still in ABC's technology mapping after 80 minutes on the loaded machine
+  when this change was handed over: no figure, so the 250 ps margin of the
+  architecture chapter is not shown met for it. By the RTL, the paths the
+  write register adds are the write check (the scoreboard view, an input,
+  through a slot and generation select) into the register's valid bit and
+  the queue's pop, and the write grant (an input) into the enables of the
+  write register (about 300 flops) and of the completion register.
 - RTL of commit 9f341db (registered shared-port request and read event,
   five result-queue entries): ``TMPDIR=/tmp nice -n 10 env NUM_CORES=1 bash
   syn/run_synth.sh edge ogv_misc_syn``: the run was started on this RTL

@@ -531,6 +531,12 @@ corner (post-synthesis, no placement or wires) in the main configuration,
 at 400 MHz with the project's SDC (20% of the period of I/O delay on every
 port).
 
+- Tests on the RTL of commit 7df37dd: ``python dv/tests/top/run.py
+  --config 0|1 --tests ...`` (seeds 11 and 12) ran every ``test_div_*``,
+  ``test_perf_div_latency``, ``test_random_mix_div_misc``,
+  ``test_random_mix``, ``test_fma_fp32``, ``test_mcheck_restore_div`` and
+  ``test_wb_wait_div_misc``, with the bound checkers on: all passed in both
+  configurations.
 - Whole unit, RTL of commit 7df37dd (the write request without the flush
   gate): ``TMPDIR=/tmp nice -n 10 env NUM_CORES=2 bash syn/run_synth.sh
   edge ogv_divsqrt_syn``: 86,575 cells, 10,416.5 um2, setup WS +571.1 ps,

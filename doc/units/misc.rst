@@ -804,14 +804,14 @@ project's SDC (20% of the period of I/O delay on every port).
 
 - RTL of commit 7df37dd (the write register, requests and the pending
   beat without the flush gate): ``TMPDIR=/tmp nice -n 10 env NUM_CORES=2
-  bash syn/run_synth.sh edge ogv_misc_syn`` was started on this RTL and was
-  still in ABC's technology mapping after 80 minutes on the loaded machine
-  when this change was handed over: no figure, so the 250 ps margin of the
-  architecture chapter is not shown met for it. By the RTL, the paths the
-  write register adds are the write check (the scoreboard view, an input,
-  through a slot and generation select) into the register's valid bit and
-  the queue's pop, and the write grant (an input) into the enables of the
-  write register (about 300 flops) and of the completion register.
+  bash syn/run_synth.sh edge ogv_misc_syn``: 112,359 cells, 13,687.0 um2,
+  setup WS +579.1 ps, hold WS +46.9 ps (the flow's post-synthesis report,
+  about 90 minutes wall on the loaded machine; the script's own OpenSTA
+  step had not finished when this was written). Worst path: inside a
+  converter slot, the stage-2 exponent register ``exp2_q`` to the stage-3
+  result register (1,910.8 ps arrival); the write register's paths (the
+  write check from the scoreboard view into its valid bit, the grant into
+  its enables) are not among the worst. The unit keeps the 250 ps margin.
 - RTL of commit 9f341db (registered shared-port request and read event,
   five result-queue entries): ``TMPDIR=/tmp nice -n 10 env NUM_CORES=1 bash
   syn/run_synth.sh edge ogv_misc_syn``: the run was started on this RTL

@@ -763,8 +763,8 @@ issue unit's push register; the cycle is not attributed by a run of the
 RTL before this change (not run). ``test_perf_chain``: a dependent FMA step
 launched 4 cycles after the producer's last take (MVVV; its write granted
 in cycle 3) and 6 (CVT), within the bounds of that test. The converter-core
-bench (``dv/tests/misc_cvt``) was not run on this RTL: ``ogv_misc_cvt`` and
-its slots did not change.
+bench (``python dv/tests/misc_cvt/run.py``, CI mode) passed on this RTL
+(``ogv_misc_cvt`` and its slots did not change).
 
 The unit-level bench of the converter core (``dv/tests/misc_cvt``) and the
 top-level MISC tests (``test_misc_*``, ``test_perf_misc_latency``,

@@ -745,6 +745,27 @@ Limitations
 What was run
 ------------
 
+On the RTL of commit 7df37dd (write register, requests without the flush
+gate), with Verilator 5.052 and assertions on (the bound checkers above):
+``python dv/tests/top/run.py --config 0|1 --tests ...`` (seeds 11 and 12)
+ran ``test_misc_ops``, ``test_misc_cvt_fp``, ``test_misc_cvt_int``,
+``test_misc_cvt_lmul``, ``test_misc_cvt_residue``, ``test_misc_rollback``,
+``test_misc_trap``, ``test_perf_misc_latency``, ``test_random_mix_div_misc``,
+``test_store_fwd``, ``test_perf_chain`` and ``test_wb_wait_div_misc``, and
+every one of them passed in both configurations. ``test_perf_misc_latency``
+(main configuration) measured 5 cycles per link for MVVV and SGNJX and 8 for
+CVT FP32 to FP32 and to and from int32, in place also 5, 5 and 8: the
+figures of the latency table, unchanged by the write register (a beat whose
+check passes in its gather cycle enters it from the gather stage); single
+instructions, command beat to response, 12 (MVVV), 13 (SGNJX) and 15 (CVT)
+cycles, one more than the figures below of commit 9f341db, which predate the
+issue unit's push register; the cycle is not attributed by a run of the
+RTL before this change (not run). ``test_perf_chain``: a dependent FMA step
+launched 4 cycles after the producer's last take (MVVV; its write granted
+in cycle 3) and 6 (CVT), within the bounds of that test. The converter-core
+bench (``python dv/tests/misc_cvt/run.py``, CI mode) passed on this RTL
+(``ogv_misc_cvt`` and its slots did not change).
+
 The unit-level bench of the converter core (``dv/tests/misc_cvt``) and the
 top-level MISC tests (``test_misc_*``, ``test_perf_misc_latency``,
 ``test_misc_rollback``, ``test_random_mix_div_misc``) are written separately
@@ -781,6 +802,16 @@ lanes), through the flat-port wrapper ``syn/wrap/ogv_misc_syn.sv``, at the
 slow corner, post-synthesis (no placement or wires), at 400 MHz with the
 project's SDC (20% of the period of I/O delay on every port).
 
+- RTL of commit 7df37dd (the write register, requests and the pending
+  beat without the flush gate): ``TMPDIR=/tmp nice -n 10 env NUM_CORES=2
+  bash syn/run_synth.sh edge ogv_misc_syn``: 112,359 cells, 13,687.0 um2,
+  setup WS +579.1 ps, hold WS +46.9 ps (the flow's post-synthesis report,
+  about 90 minutes wall on the loaded machine; the script's own OpenSTA
+  step had not finished when this was written). Worst path: inside a
+  converter slot, the stage-2 exponent register ``exp2_q`` to the stage-3
+  result register (1,910.8 ps arrival); the write register's paths (the
+  write check from the scoreboard view into its valid bit, the grant into
+  its enables) are not among the worst. The unit keeps the 250 ps margin.
 - RTL of commit 9f341db (registered shared-port request and read event,
   five result-queue entries): ``TMPDIR=/tmp nice -n 10 env NUM_CORES=1 bash
   syn/run_synth.sh edge ogv_misc_syn``: the run was started on this RTL

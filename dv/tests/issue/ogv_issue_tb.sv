@@ -248,14 +248,16 @@ module ogv_issue_tb #(
     assign cpl_trap_o[p]   = cpl_b[p].cpl.trap;
     assign cpl_mcheck_o[p] = cpl_b[p].cpl.mcheck;
     assign cpl_elem_o[p]   = cpl_b[p].cpl.elem;
-    assign fma_wr[p].gnt   = fma_wr[p].req;
-    assign w_req[p]        = fma_wr[p].req;
+    // The writeback network's rule: nothing granted or written in a flush
+    // cycle (the pipe's request may be up then).
+    assign fma_wr[p].gnt   = fma_wr[p].req && !flush_i;
+    assign w_req[p]        = fma_wr[p].req && !flush_i;
     assign w_slot[p]       = fma_wr[p].slot;
     assign w_par[p]        = fma_wr[p].par;
     assign w_tag[p]        = fma_wr[p].tag;
     assign w_data[p]       = fma_wr[p].wdata;
     assign w_we[p]         = fma_wr[p].lane_we;
-    assign wr_valid_o[p]   = fma_wr[p].req;
+    assign wr_valid_o[p]   = fma_wr[p].req && !flush_i;
     assign wr_slot_o[p]    = 7'(fma_wr[p].slot);
     assign wr_data_o[p]    = fma_wr[p].wdata;
     assign wr_we_o[p]      = fma_wr[p].lane_we;

@@ -688,6 +688,10 @@ test_perf_fma_kernel     FP32 FMA kernel, eight accumulators, 1,000
                          the same kernel with the DZ trap enabled (every
                          destination beat saved in the history buffer):
                          figure printed, no target
+test_perf_fma_count      PERF_FMA against the destination beats of batches of
+                         12 back-to-back FMA-class commands at VL = VLMAX
+                         (FP32, FP64, FP16/BF16; LMUL 1, 2, 4, 8; a 16-bit
+                         beat's two passes count once): equal
 test_perf_fma_latency    a chain of 64 dependent single-beat MACCs (the
                          accumulator is the previous result) per format:
                          cycles per link = steady-state response spacing
@@ -723,6 +727,13 @@ test_wb_wait_div_misc    the same for the divide and misc writers: an LMUL-8
                          banks: every divide and misc write granted within
                          20 refused cycles, the bank hold exercised for each
                          (main configuration), values in the register dump
+test_wr_reg_hazards      a random stream over three register groups only
+                         (misc short operations and same-width converts,
+                         FMAs, unit-stride loads with partial tails, stores,
+                         DIVs; SEW 16, 32, 64, LMUL 1 and 2): dense RAW, WAW
+                         and WAR hazards on the misc, load and divide write
+                         registers, the misc bus to FMA steps and stores;
+                         responses, registers and memory against the model
 ======================== =====================================================
 
 The performance targets are the specification's figures, set at the main

@@ -78,11 +78,12 @@ Updates, all in one cycle and summed per slot (``ogv_issue_sb``):
   write (see Chaining with registered write events).
 - ``wpend[s][p]`` clears when an FMA step writing ``s`` with generation
   ``p`` launches (``wl_gen``), when generation ``p`` is written, or, for a
-  load or divide writer (``iss_ld_i``: both check WAW and WAR at write
-  time), as soon as generation ``p - 1`` is written and has no pending
+  load or divide writer (``iss_ld_i``: both check WAW and WAR before the
+  write, the load path on the beat entering its write register), as soon as generation ``p - 1`` is written and has no pending
   reader (the unit's checks then hold until ``p - 1`` is reused, and the
   reuse waits for this bit). The unit then writes on ``wr_ok`` (below),
-  which stays set. The misc and convert pipe also checks at write time but
+  which stays set. The misc and convert pipe also checks before the write (on
+  the beat entering its write register) but
   is not in ``iss_ld_i``: its pending bit clears only with its write, so
   ``p - 1`` is not reused before it; its tail merge read of ``p - 1`` (not
   counted) comes before its write check and must find that generation.
@@ -135,7 +136,9 @@ WAW
    step's (all pipes have the same write distance, and the distance check
    covers the longer 16-bit one), when ``prev_wr[s][p]``: at most two
    writers of a slot, of different parity, are then in flight. Loads, the
-   divide unit and the misc and convert pipe check it at write time through
+   divide unit and the misc and convert pipe check it before the write (the
+   load path and the misc pipe on the beat entering their write registers,
+   a cycle or more ahead: the check cannot become false before the write) through
    ``sb_ld``, ``sb_div`` and ``sb_misc``
    (``written[s][p]`` and ``rd_idle[s][p]``, or ``wr_ok[s][p + 1]`` once the
    scoreboard has marked the writer checked); they write with the parity of
@@ -146,7 +149,7 @@ WAR
    steps check this at launch (their reads are counted as performed at
    launch: the VRF read happens in that cycle and a forwarded operand does
    not depend on the VRF); loads, the divide unit and the misc and convert
-   pipe check ``rd_idle`` at write time.
+   pipe check ``rd_idle`` before the write, as for WAW.
 Generation reuse
    A writer creates generation ``n = gen[s] + 1``, reusing the number of
    generation ``n - 4``. Issue stalls when a slot the instruction writes has

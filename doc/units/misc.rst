@@ -902,7 +902,7 @@ view go into registers only, and ``sb.evt_*`` leave from the read-event
 register.
 
 The write request is cut (Result queue, write and completion): the
-write-time WAW/WAR check on the scoreboard view (``sb.written``,
+WAW/WAR check on the scoreboard view (``sb.written``,
 ``sb.rd_idle``, ``sb.wr_ok``, flops of the issue unit) ends in the write
 register, and ``wr.req`` and its payload leave that register with no flush
 gate. The writeback network's grant, combinational from the request in its

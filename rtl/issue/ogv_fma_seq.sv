@@ -205,9 +205,10 @@ module ogv_fma_seq #(
   // generation p only when every generation older than p is written
   // (prev_wr), so no writer of p - 2 (same parity) is still in flight, and a
   // writer of p + 2 cannot launch before this read (it waits for the writer of
-  // p + 1, which waits for this read). The misc pipe shows its head beat with
-  // the whole two-bit generation, since it computes a beat before its write
-  // checks (its pending beat may be p + 2 while a reader of p waits); its copy
+  // p + 1, which waits for this read). The misc pipe shows the beat of its
+  // write register with the whole two-bit generation: a later pass of a step
+  // compares the buses again up to seven cycles after its launch, when the
+  // misc pipe may already show p + 2 (p + 1 a load written early); its copy
   // is taken under the same prev_wr rule, so no FMA bus carries p - 2 in the
   // operand cycle.
   function automatic logic fwd_hit(slot_t s, logic p);

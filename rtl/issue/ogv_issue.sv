@@ -202,7 +202,7 @@ module ogv_issue #(
     end
   end
 
-  // The divide unit's view is the load path's (its writes check at write time).
+  // The divide unit's view is the load path's (its writes check before the write).
   always_comb begin
     for (int s = 0; s < NS; s++) begin
       for (int p = 0; p < NG; p++) begin

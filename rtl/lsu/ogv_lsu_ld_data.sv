@@ -5,11 +5,11 @@
 //            (rotate by base % bus bytes), read-error tracking (lowest
 //            faulting element, merged with the scan's access fault at the
 //            load's last requested step), a 4-entry queue of realigned beats,
-//            and the VRF write stage: scoreboard check of the beat entering
-//            the write register (old generation written with no pending
-//            reader, or the load's checks passed), old-value merge read for a
-//            partly active lane word (an uncorrectable error in it makes the
-//            load MCHECK), write register, completion report.
+//            and the VRF write stage: scoreboard check of the head beat
+//            (entering the write register, or deciding its merge: old
+//            generation written with no pending reader, or the load's checks
+//            passed), old-value merge read for a partly active lane word
+//            (an uncorrectable error in it: MCHECK), write register, report.
 // Latency  : a landed beat is on the VRF write request (from the write
 //            register) 4 cycles after its R beat at the earliest; one register
 //            beat per cycle.

@@ -16,8 +16,9 @@ second-release features are not built (known issues).
 
 Release candidate: the RTL of commit 9345be9, which carries the
 architecture chapter's "Timing between units" (registered unit boundaries).
-Its sign-off is not complete (known issues: layout of five units, the long
-seeds), so no commit is named as signed off. The figures below name the
+Its sign-off is not complete (known issues: the layout of six units, the
+long seeds, the main configuration's 400 MHz), so no commit is named as
+signed off. The figures below name the
 commit of the RTL each was measured on.
 
 ## Block diagram
@@ -160,7 +161,7 @@ commit whose RTL it was measured on. Synthesis figures are post-synthesis
 at the ASAP7 slow corner (no placement or wires); a unit alone is timed with
 the SDC's 20% I/O budget on every port. Older per-unit runs and their worst
 paths are in each unit chapter's Timing section. The RTL logic of
-bb73575, 8ab3438, 395d90a and 9345be9 is the same (later commits change
+bb73575, 862765b, 8ab3438, 395d90a and 9345be9 is the same (later commits change
 comments, tests and documents).
 
 | figure | requirement | measured | command | RTL |
@@ -180,11 +181,11 @@ comments, tests and documents).
 | divide lane / converter against SoftFloat, full volume | 0 mismatches, >= 100,000 per format and operation or type pair | 822,582 / 4,817,090 elements, 0 mismatches | `python dv/tests/divsqrt/run.py --full`, `dv/tests/misc_cvt/run.py --full` | 545dd74 |
 | line and branch coverage of `rtl/` (exclusions with reasons in `dv/coverage/exclusions.txt`) | 90% lines and branches, every cover bin | lines 94.9%, branch arms 97.9%; under 90%: divsqrt and pkg lines, regs branches (known issues); cover properties 6 of 6, test-plan points 14 of 14 | `make coverage` | c5d1af4 |
 | mutants: 30 one-line faults (18 control, 12 datapath) | killed or proved equivalent by eqy or mcy, at most two waived | 27 killed, m01 proved equivalent by eqy (in `make formal`), 2 waived (m23, m25) | `make mutants` | 28aa4d8, c2e1e82 |
-| main configuration, whole design (units synthesized alone, OpenSTA on the linked netlists) | 400 MHz, no negative setup slack | not finished at this commit: the issue unit's synthesis was still in ABC (the other twelve units done); the last whole-design figure, on 9c09c29 before the FMA read-launch and write-request cuts: setup WS -681.8 ps | `make synth` | bb73575 |
-| units alone within `make synth`, CONFIG 0 | >= 250 ps setup slack each | ogv_fma_pipe +272.1, ogv_fma_pipe_1 +244.4 (miss: the lane's FP64 rounder residue check, S6), ogv_misc +516.0, ogv_divsqrt +454.4, ogv_lsu +701.0, ogv_commit +770.1, ogv_vrf +1,105.7, ogv_cmd +1,168.5, ogv_wb +852.1, ogv_safety +1,018.7, ogv_regs +1,648.4, ogv_perf +1,684.8 ps (hold WS +7.5 to +59.8 ps); ogv_issue not finished | `make synth` | bb73575 |
-| feed-through check of every unit and of `ogv_top` | every path listed, within its budget | CONFIG 0: the twelve units above pass (every path listed and within budget; FMA pipe in-flight view outputs at 131 to 284 ps, were 1,432 ps), ogv_issue and ogv_top not run on this RTL; CONFIG 1 (`bash syn/feedthrough.sh safety`, 8ab3438): every path of every unit and of ogv_top listed, 8 of ogv_issue's 91 over budget (known issues) | `bash syn/feedthrough.sh --no-synth edge` | bb73575 |
-| safety-monitor configuration, flat synthesis | 400 MHz / 100 MHz | not finished at this commit; last: 260,865 cells, setup WS +193.0 ps, hold WS +1.4 ps on 8c37353 | `bash syn/run_synth.sh safety` | 8c37353 |
-| safety-monitor netlist in Icarus (no delays) | one top-level sequence equal to the model; from X, every control output known after reset | last run on the netlist of 8c37353: pass (10 responses and 32 stored bytes equal to the model; 15 control outputs known after reset); the longer sequence (trap and restore, DIV, MISC) passes on the Yosys-flattened RTL only (`bash syn/run_gls.sh safety --rtl`) | `make gls` | 8c37353 |
+| main configuration, whole design (units synthesized alone, OpenSTA on the linked netlists) | 400 MHz, no negative setup slack | not met: setup WS -430.1 ps, TNS -762,637.2 ps, hold WS +7.5 ps (WC; BC setup +1,076.2); was -681.8 ps on 9c09c29; worst path an FMA pipe's stage record (C2..C8 in-flight view through a 20-buffer chain, 1.29 ns) through the issue unit's launch (one feed-through) into the VRF read register; 83 crossing paths bounded, none unbounded; link clean; 2 h 18 min with elaboration (37 min) | `make synth` | bb73575 |
+| units alone within `make synth`, CONFIG 0 | >= 250 ps setup slack each | ogv_fma_pipe +272.1, ogv_fma_pipe_1 +244.4 (miss: the lane's FP64 rounder residue check, S6), ogv_misc +516.0, ogv_divsqrt +454.4, ogv_lsu +701.0, ogv_commit +770.1, ogv_vrf +1,105.7, ogv_cmd +1,168.5, ogv_wb +852.1, ogv_safety +1,018.7, ogv_regs +1,648.4, ogv_perf +1,684.8, ogv_issue +351.1 ps (hold WS +7.5 to +59.8 ps) | `make synth` | bb73575 |
+| feed-through check of every unit and of `ogv_top` | every path listed, within its budget | CONFIG 0: every path of every unit listed; twelve units within budget (FMA pipe C1 view outputs at 131 to 284 ps, were 1,432 ps), ogv_issue 22 of 229 paths over budget (known issues); CONFIG 1 (`bash syn/feedthrough.sh safety`, 8ab3438): every path of every unit and of ogv_top listed (ogv_top: none), 8 of ogv_issue's 91 over budget | `bash syn/feedthrough.sh --no-synth edge` | bb73575 |
+| safety-monitor configuration, flat synthesis | 400 MHz / 100 MHz | 264,043 cells, 35,331.6 um2, setup WS +375.2 ps, TNS 0, hold WS +1.4 ps, no unbounded crossing | `bash syn/run_synth.sh safety` | 862765b |
+| safety-monitor netlist in Icarus (no delays) | one top-level sequence equal to the model; from X, every control output known after reset | pass on the netlist of that synthesis: 27 frames (a trap and its restore, a DIV and a MISC command among them), 27 responses and 112 stored bytes equal to the model; the control outputs known after reset (145 s) | `make gls` | 862765b |
 | safety-monitor layout, unit by unit | every net routed, 0 DRC, no negative slack at WC and BC | ogv_commit (16,438 cells; RTL of d175d5c): routed, 0 DRC, setup WS +512.4 / +1,041.4 ps, hold WS +69.1 / +8.7 ps (WC / BC); ogv_perf, ogv_regs, ogv_safety, ogv_wb, ogv_vrf (4276cc4): routed, 0 DRC, setup WS from +546.4 ps, hold WS from +13.2 ps; these six units' elaborated netlists are identical on the candidate. Not passed: ogv_cmd (laid out on 4276cc4, netlist changed since), ogv_divsqrt, ogv_misc, ogv_issue, ogv_lsu, ogv_fma_pipe (known issues) | `bash syn/run_pnr.sh safety <units>` | d175d5c, 4276cc4 |
 
 ## Known issues
@@ -197,27 +198,33 @@ Failing tests:
 - None: every test of `make test` passes.
 
 Targets and sign-off checks not met or not shown:
-- Main configuration at 400 MHz (`make synth`): the run on the candidate
-  had not finished when this commit landed (the issue unit in ABC); the last
-  whole-design figure (9c09c29, before the FMA read-launch and write-request
-  cuts) is setup WS -681.8 ps; an OpenSTA listing of all 5,999 violating
-  endpoints of that run found each on a path from an FMA pipe's in-flight
-  view through the issue unit, the family the cuts remove.
+- Main configuration at 400 MHz (`make synth`), missed after two attempts
+  with the unit-boundary cuts: best figure setup WS -430.1 ps (bb73575; was
+  -681.8 on 9c09c29). Every violating endpoint of both runs lies on the FMA
+  launch family: an FMA pipe's in-flight view, the issue unit's launch
+  checks, the VRF read register. The C1 view now leaves from its own
+  register (131 ps); the C2..C8 entries are still decoded from the
+  datapath's stage records, whose fields ABC buffers as a 20-stage chain
+  (1.29 ns) before the port. The next cut: a view shift register beside the
+  stage records (distance and format decoded into it), or the launch
+  checks computed a cycle ahead.
 - Unit margin of 250 ps: ogv_fma_pipe_1 has +244.4 ps (the lane's FP64
-  rounder residue check in S6; ogv_fma_pipe, the same lane logic, +272.1);
-  ogv_issue alone not measured on the candidate.
-- Feed-through budgets: the issue unit's `ctl.flush` into `alloc.valid`
-  (357.2 ps, budget 250), into the FMA launch outputs and `fma_rd[*].req`
-  (636.6 to 678.4 ps, budget 400) and `vrf_init_busy_i` into `alloc.valid`
-  (262.9 ps, budget 250) in CONFIG 1 (8ab3438); the budgets were written
-  before any measurement and are kept; CONFIG 0's issue unit and ogv_top
-  were not checked on the candidate.
+  rounder residue check in S6; ogv_fma_pipe, the same lane logic, +272.1).
+- Feed-through budgets of the issue unit (so `make feedthrough` fails):
+  CONFIG 0, 22 of 229 paths over: `ctl.flush` into `alloc.valid` (529.4 ps,
+  budget 250), into the FMA launch outputs and `fma_rd[*].req` (447.5 to
+  776.0 ps, budget 400) and into the unit-queue valids and `lc_take_o`
+  (157.5 to 161.1 ps, budget 150); the units' ready inputs and
+  `vrf_init_busy_i` into `alloc.valid` (419.3 to 599.9 ps, budgets 250 and
+  350); CONFIG 1, 8 of 91 over (the same kinds). The budgets were written
+  before any measurement and are kept; most of the delay is the buffer
+  chain of the flush net's fanout. The whole-top check of CONFIG 0 on the
+  candidate was not run (CONFIG 1: no port-to-port path).
 - `make pnr`: not passed: ogv_divsqrt and ogv_misc layouts did not finish,
   ogv_issue, ogv_lsu and ogv_fma_pipe (about 79,000 cells, beyond what the
   tool notes' 18 GB for 60,000 cells leaves on this 23 GiB machine) were not
   started, and ogv_cmd
-  was laid out on 4276cc4 (its netlist changed since with the same logic);
-  the gate-level test on a netlist of the candidate was not run.
+  was laid out on 4276cc4 (its netlist changed since with the same logic).
 - `make test-long` did not run in full: its 400 random-test simulations need
   about 20 slot-hours (CONFIG 0 230 s, CONFIG 1 102 s per simulation on the
   8-core machine); on fd61e68, 45 of them ran and passed. The runner's

@@ -502,6 +502,20 @@ to watch in the pipe; if it falls below 250 ps, the next step is
 ``REG_CHK = 1`` for it too, with its error reaching the completion one cycle
 after the beat's result.
 
+``make synth`` on the RTL of commit bb73575 (the C1 view register and the
+write request without the flush gate included), each pipe as elaborated in
+``ogv_top`` and synthesized alone with the SDC's port budgets: pipe 0
+295,161 cells, setup WS +272.1 ps; pipe 1 +244.4 ps, under the 250 ps
+margin, on the FP64 rounder's residue check in S6 of lane 0 (``nexp_w_s6``
+to ``rnd_w_err_q``), the path named above; hold WS +46.3 ps. In the whole
+design (same run) the worst path, -430.1 ps, starts at a C2..C8 stage
+record field of a pipe: the in-flight view of those stages is decoded from
+the datapath's stage records, and ABC buffers the decoded net as a chain of
+about 20 BUFx2 (1.29 ns) before the ``beat.flt_*`` port; the C1 view, from
+its own register, leaves at 131 to 284 ps. A view shift register beside the
+stage records, with distance and format decoded into it, is the next cut
+(not built).
+
 The RTL of commit 0d93e5c (the C1 view register, the VRF read requests
 driven by the issue unit, ``perf_beat_o`` from a flop) was not measured
 either: ``TMPDIR=/tmp NUM_CORES=2 nice -n 10 bash syn/run_synth.sh edge

@@ -769,6 +769,17 @@ register (one: the FMA pipe is not on the path, and the VRF's only FMA
 feed-through, request to grant, goes into no logic). The bank grant of the writeback network and the allocation ready
 end in flops of this unit.
 
+``make synth`` on the RTL of commit bb73575 (the unit as elaborated in
+``ogv_top``, synthesized alone with the SDC's port budgets): setup WS
++351.1 ps, hold WS +46.3 ps, so the unit keeps the 250 ps margin. The
+feed-through check on that netlist lists 229 paths, all in the table above;
+22 exceed their budgets (README, known issues): the ``ctl.flush`` paths
+into the FMA launch outputs and ``fma_rd[*].req`` up to 776.0 ps against
+400, the units' ready inputs into ``alloc.valid`` up to 599.9 ps against
+350. In the whole design the launch path (an FMA pipe's stage record, the
+launch checks, ``fma_rd[*].req``, the VRF read register) is the worst at
+-430.1 ps (FMA pipe chapter, Timing).
+
 Synthesis of the two-entry issue register, the registered write events
 and the unit push register (RTL of commit fba7fea; ``TMPDIR=/tmp
 NUM_CORES=1 nice -n 10 bash syn/run_synth.sh edge ogv_issue_syn``, the

@@ -22,21 +22,10 @@ foreach netlist $::env(OGV_FT_NETLISTS) {
   read_verilog $netlist
 }
 link_design $::env(OGV_FT_TOP)
-# a leaf instance without a Liberty cell is a black box that the link made
-# for a module or cell that no netlist and no Liberty file defines: the list
-# would miss the paths through it
-set unlinked 0
-set iter [sta::leaf_instance_iterator]
-while {[$iter has_next]} {
-  set inst [$iter next]
-  if {[$inst liberty_cell] eq "NULL"} {
-    incr unlinked
-    if {$unlinked <= 20} {
-      puts "unlinked instance [get_full_name $inst] ([get_property $inst ref_name])"
-    }
-  }
-}
-$iter finish
+# a leaf instance without a Liberty cell is a black box that the link made:
+# the list would miss the paths through it
+source [file join [file dirname [info script]] sta_unlinked.tcl]
+set unlinked [ogv_unlinked "unlinked instance %s (%s)"]
 if {$unlinked > 0} {
   error "feedthrough: $unlinked leaf instances without a Liberty cell (not linked)"
 }

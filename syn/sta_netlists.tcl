@@ -24,22 +24,10 @@ foreach netlist $::env(OGV_STA_NETLISTS) {
 link_design $::env(OGV_STA_TOP)
 read_sdc $::env(OGV_STA_SDC)
 puts "ogv_sta instances [llength [get_cells -hierarchical *]]"
-# leaf instances without a Liberty cell: the black boxes that the link makes
-# for a module or cell that no netlist and no Liberty file defines (the first
-# 20 by name, then the count; syn/run_units.sh fails on a count above 0)
-set unlinked 0
-set iter [sta::leaf_instance_iterator]
-while {[$iter has_next]} {
-  set inst [$iter next]
-  if {[$inst liberty_cell] eq "NULL"} {
-    incr unlinked
-    if {$unlinked <= 20} {
-      puts "ogv_sta unlinked_instance [get_full_name $inst] [get_property $inst ref_name]"
-    }
-  }
-}
-$iter finish
-puts "ogv_sta unlinked $unlinked"
+# leaf instances without a Liberty cell (the first 20 by name, then the
+# count; syn/run_units.sh fails on a count above 0)
+source [file join [file dirname [info script]] sta_unlinked.tcl]
+puts "ogv_sta unlinked [ogv_unlinked {ogv_sta unlinked_instance %s %s}]"
 
 proc ogv_fmt {value} {
   return [format %.1f $value]

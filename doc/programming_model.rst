@@ -22,8 +22,9 @@ Register group
    ``LMUL`` consecutive registers starting at a register number that is a
    multiple of ``LMUL``; an instruction operates on whole groups.
 SEW, VL, VLMAX
-   Selected element width (16, 32 or 64 bits), vector length, and
-   ``VLMAX = LMUL x VLEN / SEW``.
+   Selected element width (8, 16, 32 or 64 bits), vector length, and
+   ``VLMAX = LMUL x VLEN / SEW``. SEW 8 is legal only for loads, stores
+   and FP8 operations.
 
 Architectural state
 -------------------
@@ -91,7 +92,8 @@ Bits      Field   Meaning
 9:4       FUNCT   function within the class (tables below)
 32        SUPP    suppress the OK response (never TRAP, MCHECK or FLUSHED)
 33        IRQ     raise the completion interrupt when the command commits
-47:40     --      reserved, must be zero
+47:40     --      reserved, must be zero, except the fields of a class
+                  below (LOAD and STORE: NF, FOF)
 63:48     HTAG    host tag, echoed in the response
 ========= ======= ============================================================
 
@@ -128,7 +130,7 @@ Configuration class:
      - SETVL
      - ``SEW``, ``LMUL`` set; ``VL = min(AVL, VLMAX)``; the response result
        is the granted VL
-     - SEW [11:10] (1 e16, 2 e32, 3 e64; 0 illegal), LMUL [13:12]
+     - SEW [11:10] (0 e8, 1 e16, 2 e32, 3 e64), LMUL [13:12]
        (0..3 = 1, 2, 4, 8), AVL [31:16]
    * - 1
      - SETRM
@@ -206,6 +208,22 @@ conversions round with the instruction's rounding mode and saturate: NaN and
 positive overflow give the largest value of the type, negative overflow the
 smallest (0 for unsigned), with NV; an inexact in-range result raises NX.
 
+LOAD and STORE fields in bits 47:40 (the rest of that field stays
+reserved):
+
+========= ======= ============================================================
+Bits      Field   Meaning
+========= ======= ============================================================
+42:40     NF      fields per segment minus one (0: not segmented); unit
+                  stride and strided only (see Segmented accesses)
+43        FOF     fault-only-first; LOAD with unit stride only (see
+                  Fault-only-first loads)
+47:44     --      reserved, must be zero
+========= ======= ============================================================
+
+At SEW 8 a LOAD or STORE takes its element width from SEW and its FMT field
+is not checked (the other classes check FMT against SEW as below).
+
 LOAD and STORE classes: 0 unit stride (element ``i`` at ``base + i x
 SEW/8``, any byte-aligned base), 1 strided (``base + i x stride``), 2 indexed
 (``base + VS2[i]``, VS2 elements unsigned of width ``SEW``). Strided and
@@ -229,7 +247,9 @@ Legality
 A command is illegal, and completes as TRAP with cause ILLEGAL, when: CLASS or
 FUNCT is not listed; a reserved field is non-zero; RM is 5 or 6, or SETRM
 names a mode above 4; FMT does not match ``SEW`` (FP64 needs 64, FP32 32,
-FP16 and BF16 16) or ``SEW`` is 8; a register group (VD, and VS1/VS2 where
+FP16 and BF16 16; not checked for LOAD and STORE at SEW 8) or ``SEW`` is 8
+outside LOAD, STORE and the FP8 operations; a LOAD or STORE breaks a rule of
+Segmented accesses or Fault-only-first loads; a register group (VD, and VS1/VS2 where
 read) is not aligned to its group size; VSCALAR is set where the table above
 does not allow it; WIDEN is set outside the cases above; a MISC CVT names
 two integer types, a STYPE whose width is not ``SEW``, a destination group of
@@ -328,6 +348,71 @@ store's own response; the memory contents written by that store are then
 unspecified. A load waits for every older store whose bytes overlap it and
 that has not received its write response.
 
+Segmented accesses
+------------------
+
+A LOAD or STORE with ``NF`` (bits 42:40) ``= n - 1 > 0`` is segmented with
+``n`` fields. Field ``f`` (``0 <= f < n``) of segment ``i`` (``0 <= i < VL``)
+is element ``i`` of the register group ``VD + f x LMUL``. Segment ``i``
+starts at ``base + i x stride`` (unit stride: ``stride = n x SEW/8``, so the
+segments are packed); field ``f`` is at byte ``f x SEW/8`` inside it. In
+memory a unit-stride segmented access is the ``VL x n`` elements
+``e = i x n + f`` at ``base + e x SEW/8``, any byte-aligned base; a strided
+segmented access needs the address of every element aligned to ``SEW/8``
+(a misaligned segment faults at its lowest field). Every element width is
+legal, SEW 8 included.
+
+Legality (otherwise ILLEGAL): the function is unit stride or strided (an
+indexed access with ``NF > 0`` is illegal); ``n x LMUL <= 8``; ``VD`` is
+aligned to ``LMUL``; ``VD + n x LMUL <= 32``.
+
+Tail: in every field group the elements at index ``VL`` or above keep their
+old values, as for any load. Faults: the MPU, alignment and read-error rules
+of a load or store apply to each element; the reported element index
+(ELEM) is the lowest faulting **segment** index, ``floor(e / n)`` of the
+lowest faulting element ``e`` as the other loads define it (read error: the
+lowest-indexed element with a byte in the failing bus beat). A trapping
+segmented load restores every field group it wrote; a trapping segmented
+store writes nothing. Memory ordering treats a segmented access as one
+access of the bytes ``[base, base + VL x n x SEW/8)`` (unit stride) or of
+all of memory (strided).
+
+Fault-only-first loads
+----------------------
+
+A LOAD with FOF set (unit stride only, segmented or not; FOF on a STORE or on
+a strided or indexed LOAD is illegal) reads like a unit-stride load, except
+at a fault:
+
+- The trimming faults are MPU permission, SLVERR and DECERR (a unit-stride
+  load has no misaligned element). An AXI read timeout or an uncorrectable
+  merge read stays a machine check.
+- The fault position is the first bus beat (``64 x NLANES`` bits, aligned)
+  of the access that faults: it holds a byte that the MPU does not permit,
+  or its read returned SLVERR or DECERR. Let ``e`` be the lowest element
+  with a byte in that bus beat and ``i = floor(e / n)`` its segment
+  (``n = 1`` when not segmented). For a read error ``e`` is the element the
+  other loads report; for an MPU fault ``e`` is at or below the lowest
+  element with a byte that is not permitted (the load does not read a bus
+  beat that holds such a byte, so elements that share it are trimmed too).
+- ``i = 0``: the load traps as any load (cause LOAD_PERM, LOAD_SLVERR or
+  LOAD_DECERR, ELEM the segment index of the lowest faulting element as
+  above).
+- ``i > 0``: no trap. Segments ``0 .. i - 1`` are written in every field
+  group; elements at index ``i`` or above are not written (they keep their
+  old values); read beats past the fault are drained and discarded; ``VL``
+  becomes ``i`` for every younger command, and the response (OK) carries
+  ``i`` in RESULT.
+- Without a fault the response (OK) carries the unchanged VL in RESULT.
+  ``VL = 0``: the load completes OK with RESULT 0 and reads nothing.
+
+The new VL is part of the configuration: SEW and LMUL keep their values, a
+trap of an older command restores the configuration before the load, and
+commands behind the load (in program order) are stamped with the new VL. The
+front end holds the decode of every vector command and of SETVL behind a
+fault-only-first load until the load has committed (or was flushed); the
+other configuration commands pass (command front end chapter, Decode).
+
 Responses
 ---------
 
@@ -350,7 +435,8 @@ Bits      Field   Meaning
 63:48     SEQ     command sequence number: 0 for the first command after
                   reset, incremented per command frame, modulo 2^16
 127:64    RESULT  SETVL: granted VL; GETFLAGS: accrued flags; MISC MVFS:
-                  element 0; otherwise zero
+                  element 0; fault-only-first LOAD: the VL after it;
+                  otherwise zero
 ========= ======= ============================================================
 
 FLUSHED responses carry zero flags, cause and element. ``FLAGS`` is zero on a

@@ -736,6 +736,53 @@ test_wr_reg_hazards      a random stream over three register groups only
                          responses, registers and memory against the model
 ======================== =====================================================
 
+Segmented and fault-only-first accesses
+---------------------------------------
+
+Planned rows (the tests are written from the programming model by the
+verification side, against the reference model; the LSU bench rows by the
+load-store unit's bench in ``dv/tests/lsu``). Both configurations, the
+reordering test memory with random back-pressure unless the row says
+otherwise.
+
+============================ ==================================================
+Test                         Checks
+============================ ==================================================
+test_seg_unit                unit-stride segmented loads and stores, every NF
+                             2 to 8 with SEW 8, 16, 32, 64 and every legal
+                             LMUL, random VL (0, 1, partial beats, VLMAX),
+                             unaligned bases, bursts crossing 4 KB; registers
+                             (all field groups, tails undisturbed) and memory
+test_seg_strided             strided segmented loads and stores, positive,
+                             negative and zero strides, misaligned segments
+test_seg_illegal             NF with indexed, NF x LMUL > 8, VD + NF x LMUL >
+                             32, FOF on a store or a strided load, bits 47:44
+test_seg_faults              MPU, SLVERR and DECERR on the first and on a later
+                             segment of segmented loads (trap, ELEM = segment
+                             index, every field group restored), an MPU fault
+                             racing a bus error in one segmented load,
+                             store permission faults
+test_seg_chain               FMA chained after a segmented load (on each field
+                             group) and a segmented store of its result;
+                             flush and rollback of a younger segmented load
+test_seg_reset               reset under segmented traffic
+test_fof                     fault-only-first loads (NF 1 to 8): trim at a
+                             later segment (VL and RESULT, elements at and
+                             above it undisturbed), fault on segment 0 traps,
+                             AXI timeout stays MCHECK; the VL seen by the next
+                             SETVL-free commands
+test_fof_walk                a loop of fault-only-first loads that walks to a
+                             protected page and stops there
+test_perf_fof_hold           the decode hold behind a fault-only-first load,
+                             in cycles (printed, no target)
+test_perf_seg                unit-stride segmented FP32 loads, NF 2 and 4,
+                             100-cycle read latency (in-order memory): at least
+                             0.70 of R beats busy; the matching stores: at
+                             least 0.70 of W beats busy (main configuration)
+test_random_mix (extended)   the random mixes include segmented and
+                             fault-only-first accesses
+============================ ==================================================
+
 The performance targets are the specification's figures, set at the main
 configuration; in the safety-monitor configuration the figures are printed
 and not checked. A missed target fails the test. The figures are printed in

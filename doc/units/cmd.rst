@@ -155,7 +155,14 @@ Every uop field is filled except ``tag`` and ``par_*`` (issue fills them):
 - ``src_beats = ceil(VL x SEW / BEAT)`` and ``dst_beats`` the same, or
   ``ceil(VL x 32 / BEAT)`` for widening; both by shift and a rounding add,
   with BEAT = 64 x NLANES. For a store, ``dst_beats`` counts the beats of its
-  data group;
+  data group. A segmented LOAD or STORE (``nf = NF > 0``) counts its register
+  span instead: ``dst_beats`` and ``src_beats`` are ``nf x LMUL x BPR +
+  ceil(VL x SEW / BEAT)`` (a shift of ``nf`` by ``LMUL`` and ``log2 BPR``,
+  and an add), the beats from the first beat of field 0 to the last touched
+  beat of the last field (load-store unit chapter, Segmented and
+  fault-only-first accesses);
+- ``nf`` (bits 42:40) and ``fof`` (bit 43) of a LOAD or STORE, zero for
+  every other command;
 - ``pre_status``, ``pre_cause``, ``pre_result`` (below).
 
 Legality
@@ -167,18 +174,22 @@ legality section fails:
 
 - the frame is malformed;
 - the class is not 0 to 5, or the function is not listed for the class;
-- vector classes: bits 47:40 are not zero; RM is 5 or 6; the FMT width differs
-  from SEW (the current SEW is never 8: SETVL refuses it); VD is not aligned to
+- vector classes: bits 47:40 are not zero (LOAD and STORE: bits 47:44, or
+  bit 43 on anything but a unit-stride LOAD); RM is 5 or 6; the FMT width
+  differs from SEW (not checked for a LOAD or STORE at SEW 8), or SEW is 8 on
+  a command other than a LOAD, STORE or FP8 operation; VD is not aligned to
   its group (``2 x LMUL`` for widening), VS1 (when read) or VS2 (FMA) is not
   aligned to LMUL;
 - FMA: WIDEN outside functions 0 to 7 with FMT FP16 or BF16 and LMUL at most
   4, or a widening destination group that overlaps a source group read;
 - LOAD and STORE: VSCALAR or WIDEN set, or the base address has bits 63:32
   set; an indexed access (function 2) whose VS2 is not aligned to LMUL;
+  ``NF > 0`` on an indexed access, ``(NF + 1) x LMUL > 8`` or ``VD + (NF +
+  1) x LMUL > 32``;
 - configuration class: a bit outside CLASS, FUNCT, SUPPRESS, IRQ, HTAG and
   the function's own fields is set (the masks are built from the package's
-  named field positions and the widths of their types); SETVL with SEW 0;
-  SETRM with a mode above 4.
+  named field positions and the widths of their types); SETRM with a mode
+  above 4. SETVL accepts SEW 0 (8 bits): ``VLMAX = LMUL x VLEN / 8``.
 
 FMT is checked against SEW for every vector class, loads and stores included,
 as the legality rule is written, except for a MISC convert, whose STYPE sets
@@ -207,6 +218,27 @@ that will trap must not keep its effects. The front end keeps a copy of the
 committed configuration, loaded from ``ctl.vcfg`` on every
 ``ctl.vcfg_valid``, and on ``ctl.flush`` restores the speculative
 configuration from it (including an update in the same cycle).
+
+Fault-only-first hold
+---------------------
+
+A fault-only-first load (``fof``) changes VL when it trims, and the new VL
+is known only when it completes. When such a load (legal, not FLUSHED)
+enters the output stage, the front end sets ``fof_hold``; while it is set,
+the command at the head of the command queue is not decoded when it depends
+on VL: every command of a vector class, and SETVL (which sets VL and must
+not be overtaken by the trimmed one). The configuration commands SETRM,
+SETTRAP, CLRTRAP, FENCE, GETFLAGS and CLRFLAGS are decoded as usual. The hold
+ends when commit broadcasts the load's VL (``ctl.fof_valid`` with
+``ctl.fof_vl``, one cycle after the load's OK commit; a trapping load
+flushes instead) or on ``ctl.flush``. On ``ctl.fof_valid`` both the
+speculative and the committed configuration take ``VL = ctl.fof_vl`` (SEW,
+LMUL and the rest unchanged; no SETVL can be decoded between the load and
+its commit), so the next decoded command is stamped with the trimmed VL.
+Cost: the commands behind the load wait from the cycle after the load is
+decoded until the cycle after its VL broadcast, which is the load's
+latency to commit plus two cycles (measured in the test plan's
+fault-only-first rows); commands that do not depend on VL are not held.
 
 Trapped state and flush
 -----------------------

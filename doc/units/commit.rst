@@ -126,8 +126,16 @@ pulses ``perf_cmd_o``, and ``done_evt_o`` when the entry has IRQ set, whatever
 the status.
 
 Response result: SETVL the granted VL, GETFLAGS the accrued flags of all older
-committed commands, other OK entries the result of their report (MVFS), zero
-otherwise. FLUSHED responses carry zero flags, cause, element and result.
+committed commands, other OK entries the result of their report (MVFS; a
+fault-only-first load: the VL after it), zero otherwise.
+
+Fault-only-first loads. The entry of a load with ``fof`` set records it
+(``cq_id_t.fof``, written at allocation). Its OK retirement pulses
+``ctl.fof_valid`` one cycle later (registered, as ``vcfg_valid``) with
+``ctl.fof_vl``, the low ``VL_W`` bits of its report's result: the front end
+takes that VL into its speculative and committed configurations and ends its
+decode hold (command front end chapter, Fault-only-first hold). A trapping or
+flushed fault-only-first load pulses nothing; its flush ends the hold. FLUSHED responses carry zero flags, cause, element and result.
 
 The broadcast is registered: ``ctl.commit_valid``, ``commit_tag``,
 ``vcfg_valid`` and ``vcfg`` follow the retiring cycle by one cycle,
@@ -257,7 +265,10 @@ instruction retires OK its unused reservation is released one cycle later;
 its entries are freed (below) and leave ``occ`` when the head passes them.
 Legal configurations have ``HBD`` at least one largest instruction
 (``MAX_LMUL x BPR / 2`` entries), so an instruction alone in the queue always
-fits.
+fits. A segmented load reserves its whole register span (``dst_beats`` is the
+span count, load-store unit chapter, Segmented and fault-only-first
+accesses), at most ``NF x LMUL <= 8`` registers, so every field group it
+writes, filler beats included, is saved and restored on a trap.
 
 *Save.* When the writeback network grants bank ``b`` a write whose tag has
 ``hb_save``, the VRF reads the same word address on the bank's history read

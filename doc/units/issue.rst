@@ -280,6 +280,27 @@ through ``written``. ``perf_stall_o`` is high in each cycle the issue
 register holds a uop that does not issue, registered (one cycle late; the
 count is the same).
 
+Segmented accesses
+------------------
+
+A segmented load writes ``NF`` destination groups ``VD + f x LMUL`` and a
+segmented store reads ``NF`` data groups. They are contiguous, so issue
+treats them as one register span ``VD .. VD + NF x LMUL - 1`` (the uop's
+``dst_beats`` of a load, ``src_beats`` of a store, are the span count set by
+the front end: ``(NF - 1) x LMUL x BPR + ceil(VL x SEW / BEAT)``). Every
+span beat is marked pending-write (load) or counted as a read (store) at
+issue with its generation in ``par_vd``, exactly as the beats of one group,
+so the per-beat rules hold on every field group: RAW chaining of a dependent
+on each field beat's write, WAW (the load's write of a span beat waits for
+the older generation to be written and idle), WAR (a younger writer of a
+store's field beat waits for that beat's read event). The load-store unit
+writes (or reads) every span beat once, the beats of a field beyond its VL
+(filler beats) with no lane enabled, so no beat stays pending. The history
+buffer reservation at allocation is ``dst_beats`` and so covers every field
+group (commit chapter, History buffer). Nothing else in issue changes: the
+span fits the ``MAX_GRP_BEATS`` generation vector (``NF x LMUL <= 8``
+registers).
+
 Pipe choice
 -----------
 

@@ -50,6 +50,13 @@ Module               Function
                      instance for loads and one for stores
 ``ogv_lsu_mpu``      MPU checks: byte check of one bus beat, range check
 ``ogv_lsu_rot``      byte realigner (select a beat from two beats)
+``ogv_lsu_ld_seg``   load field distribution: stream beats of a segmented
+                     or fault-only-first load to field beats, filler
+                     beats, trim and segment index of a fault
+``ogv_lsu_st_seg``   store gather: field beats of a segmented store to
+                     stream beats in the store buffer
+``ogv_lsu_xpose`` field distribution network: two-half block buffer,
+                     table-driven byte gather (both directions)
 ``ogv_lsu_pkg``      descriptors (``acc_desc``: the one descriptor of a
                      load-queue head and a new store entry), sizing
                      functions
@@ -258,6 +265,125 @@ Shared read ports
    flag, the store-buffer reservation, the merge state) and into the read
    event register, whose output is the scoreboard read event of the next
    cycle.
+
+Segmented and fault-only-first accesses
+---------------------------------------
+
+Segmented loads and stores (``NF = n - 1 > 0``, unit stride and strided) and
+fault-only-first loads (programming model, Segmented accesses and
+Fault-only-first loads) use the burst, landing, store-buffer and AXI paths
+of the other accesses unchanged; what is new is a transposition between the
+memory order of the elements and the register groups, in
+``ogv_lsu_ld_seg`` (loads) and ``ogv_lsu_st_seg`` (stores), both built on
+the field distribution network ``ogv_lsu_xpose``.
+
+Terms. ``E = BB / esz`` elements per beat (``esz = SEW/8``), ``G = LMUL x
+BPR`` beats per register group, ``bf = ceil(VL x esz / BB)`` beats touched
+per field group. The *memory stream* of an access is its ``VL x n``
+elements ``e = i x n + f`` in memory order; for unit stride it is the bytes
+``[base, base + len)``, ``len = VL x n x esz``, exactly a unit-stride access
+of that length. The *stream beats* are its register-beat-sized pieces:
+stream beat ``q`` holds stream bytes ``[q x BB, (q + 1) x BB)``; there are
+``nq = ceil(len / BB)``. Stream beats ``k x n .. k x n + n - 1`` (block
+``k``) hold segments ``k x E .. k x E + E - 1``, which are exactly beat
+``k`` of every field group.
+
+Register span. Issue, the scoreboard, commit and the history buffer see a
+segmented access as one access of the span ``VD .. VD + n x LMUL - 1``
+(contiguous, since field ``f`` is the group ``VD + f x LMUL``): the front end
+sets ``dst_beats`` of a load and ``src_beats`` of a store to
+``(n - 1) x G + bf``, the span beats from the first beat of field 0 to the
+last touched beat of field ``n - 1``. Every span beat is checked, counted and
+written (or read) like the beat of any group: WAW and WAR per beat hold on
+every field group, and the history-buffer reservation (``dst_beats``) covers
+all of them. The span beats ``k >= bf`` of fields ``0 .. n - 2`` (none when
+``VL = VLMAX``) are *filler beats*: a load writes them with no lane enabled
+(the beat keeps its value, its write event and history save happen as for
+any write), and a store reads them (read event) without keeping the data.
+A non-segmented fault-only-first load has ``n = 1`` and no filler beats.
+
+Load memory side. The load slot's descriptor is that of a unit-stride load
+of ``len`` bytes and ``nq`` register beats (``beats``), so the scan (MPU per
+element before a burst), the burst generator (INCR bursts of up to 8 beats,
+never crossing 4 KB, read credits, landing-buffer reservation), the carried
+boundary beat, the memory-ordering check and the realigner run as for any
+unit-stride load and produce the stream beats in order, one per cycle. The
+descriptor also holds ``n``, ``LMUL``, VL, FOF and the span count. A
+strided segmented load is one burst per segment over the bus beats of its
+``n x esz`` bytes (split at 8 beats and 4 KB; a misaligned segment address
+faults at its field 0 before its burst), and the read stage packs the
+segment's bytes into the stream beats.
+
+Field distribution network (``ogv_lsu_xpose``). A block buffer of two
+halves of ``MAX_NF = 8`` beats each (2 x 8 x 32 bytes in the edge-inference
+configuration, 2 x 8 x 8 in the safety-monitor one, flops), written one
+beat per cycle, and a gather of one output beat per cycle: byte ``b`` of
+output beat ``r`` is one byte of the half being read, chosen by a byte
+index from a constant table over ``(n, SEW, r, b)``, built at elaboration
+(no divider in the logic) and registered one cycle ahead, so the data path
+is the byte index into a 512-to-1 (64-to-1) byte multiplexer into the output
+register. Load direction: output beat ``f`` byte ``b`` is stream element
+``(b div esz) x n + f`` of the block. Store direction: output beat ``r`` byte
+``b`` is field ``(e mod n)``, element ``e div n``, of the block, with ``e =
+r x E + b div esz``. One half fills while the other is read, so a block of
+``n`` beats in and ``n`` out passes at one beat per cycle in steady state.
+
+Load distribution (``ogv_lsu_ld_seg``). Sits between the realigned-beat
+queue and the VRF write stage. The stream beats of a segmented or
+fault-only-first load leave the queue into the network (other loads pass
+the queue directly to the write stage, after the network has emptied, so the
+write order stays program order). For every block ``k < bf`` it emits the
+``n`` field beats ``(k, f)``, span beat ``j = f x G + k``, one per cycle;
+then the filler beats; the last emitted beat completes the load. Each
+emitted beat carries its span beat (slot ``VD x BPR + j``, generation
+``par_vd[j]``), its field beat ``k`` and the field length ``VL' x esz``
+(``VL'``: the VL after the trim below); the write stage computes lane
+enables and the tail merge from ``k`` and that length, so each field group
+gets its own tail merge (one merge read of ``ld_rd`` per field group with a
+partial last lane word) and filler beats have no lane enabled. An
+uncorrectable old value in any of a load's merges makes it MCHECK. Dependent
+instructions chain from each field beat's write as from any load beat.
+
+Faults of a segmented or fault-only-first load. The scan and the read
+errors work on the stream as for any unit-stride load (lowest element
+``e``); the network converts ``e`` to the segment ``i = floor(e / n)``
+(multiplication by a constant reciprocal, exact for every ``e`` of a span,
+registered). A load that traps (not fault-only-first, or ``i = 0``) emits
+its remaining beats without a write and completes with the trap at segment
+``i``; every field group it wrote is restored by the history buffer at
+commit, as for any trapping load. A fault-only-first load with ``i > 0``
+goes on: its bursts stop before the faulting bus beat (MPU) or its remaining
+read beats are drained and discarded (read error), the network emits every
+remaining span beat with the field length ``i x esz`` (beats above it have
+no lane enabled, the beat holding it is merged), and the completion is OK
+with RESULT ``VL' = i``. An AXI timeout remains a machine check.
+
+Store memory side and gather (``ogv_lsu_st_seg``). The store-data reader
+takes the span beats of a segmented store block by block: ``(k, f)`` for
+``f = 0 .. n - 1`` for each ``k < bf``, then the filler beats (read event,
+data dropped), instead of in span order; each beat is taken from the VRF or
+a result bus and pulses its read event as for any store. The field beats of
+block ``k`` enter the network, which emits the block's stream beats ``k x n
+.. min(k x n + n, nq) - 1`` into the store buffer, so the store buffer holds
+the stream beats of the store in order, exactly as a unit-stride store of
+``len`` bytes at ``base``. The store table entry's descriptor is that
+store's, so release at commit, the AW burst split (INCR, up to 8 beats, never
+crossing a 4 KB boundary), the W realigner and strobes, B and the write
+order are unchanged. Store-buffer space is reserved per block (``n`` beats)
+before its first field beat is taken, and the unused reservation of a
+partial last block is returned when the block is emitted. MPU and alignment
+per element are found by the store scan before the store completes; a
+faulted store never commits and writes nothing. A strided segmented store
+is one burst per segment (split at 8 beats and 4 KB) with the strobes of its
+``n x esz`` bytes.
+
+Throughput. Unit-stride segmented FP32 loads with ``n = 2`` and ``n = 4``
+stream one bus beat per cycle through the landing buffer, the realigner and
+the network (the write stage takes one beat per cycle while the port
+grants); the stores take one field beat per cycle from the VRF into the
+network and one stream beat per cycle from the buffer to W. Targets (main
+configuration, 100-cycle read latency): at least 70% of R beats busy for the
+loads and 70% of W beats for the stores (test plan, Segmented accesses).
 
 Access faults and the MPU
 -------------------------

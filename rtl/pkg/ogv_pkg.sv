@@ -176,7 +176,7 @@ package ogv_pkg;
 
   // Selected element width (vector configuration).
   typedef enum logic [1:0] {
-    SEW_8  = 2'd0,  // reserved in the first release (illegal)
+    SEW_8  = 2'd0,  // loads, stores and FP8 operations only
     SEW_16 = 2'd1,
     SEW_32 = 2'd2,
     SEW_64 = 2'd3
@@ -274,6 +274,13 @@ package ogv_pkg;
   localparam int unsigned CMD_STYPE_LSB = 37;  // [39:37] MISC convert: source type
   localparam int unsigned CMD_RSVD_LSB = 40;  // [47:40] reserved, must be zero
   localparam int unsigned CMD_RSVD_W = 8;
+  // LOAD and STORE: segmented and fault-only-first accesses (part of the
+  // reserved field above; bits not used by a class stay reserved).
+  localparam int unsigned CMD_NF_LSB = 40;  // [42:40] NF - 1 (0: one field)
+  localparam int unsigned CMD_NF_W = 3;
+  localparam int unsigned CMD_FOF = 43;  // LOAD LS_UNIT: fault-only-first
+  localparam int unsigned MAX_NF = 8;  // fields of a segment, at most
+  localparam int unsigned NF_W = 3;  // NF - 1
   // Configuration class
   localparam int unsigned CMD_SEW_LSB = 10;  // SETVL [11:10] sew_e
   localparam int unsigned CMD_LMUL_LSB = 12;  // SETVL [13:12] lmul_e
@@ -546,6 +553,9 @@ package ogv_pkg;
     rsp_status_e            pre_status;  // ST_OK, ST_TRAP (illegal) or ST_FLUSHED
     cause_e                 pre_cause;
     logic [LANE_W-1:0]      pre_result;  // granted VL, accrued flags
+    // segmented and fault-only-first accesses (LOAD, STORE)
+    logic [NF_W-1:0]        nf;          // NF - 1: fields per segment
+    logic                   fof;         // fault-only-first load
   } uop_t;
 
   // A held uop rewritten at a flush: it still allocates and completes

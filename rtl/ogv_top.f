@@ -18,6 +18,7 @@ rtl/pkg/ogv_regs_if.sv
 rtl/pkg/ogv_wr_evt_if.sv
 rtl/pkg/ogv_buserr_if.sv
 rtl/pkg/ogv_hb_if.sv
+rtl/pkg/ogv_fof_if.sv
 -f rtl/common/common.f
 -f rtl/common/macro_models.f
 -f rtl/fma/lane.f

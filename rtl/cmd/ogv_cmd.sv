@@ -24,6 +24,8 @@ module ogv_cmd #(
            ogv_uop_if.src   uop_o,
     // commit broadcast: flush, trapped, committed configuration, progress
            ogv_ctl_if.unit  ctl,
+    // VL of a fault-only-first load after its commit
+           ogv_fof_if.cmd   fof,
     // register block: watchdog limit
            ogv_regs_if.cmd  regs,
     // watchdog
@@ -104,6 +106,26 @@ module ogv_cmd #(
   );
 
   // ---------------------------------------------------------------------------
+  // Fault-only-first hold: after a fault-only-first load is decoded, the
+  // commands that depend on VL (vector classes and SETVL) are not decoded
+  // until commit broadcasts the load's VL or a flush comes.
+  // ---------------------------------------------------------------------------
+  logic fof_hold_q;
+  logic fof_stall;
+  logic head_vl_dep;  // the command at the queue head depends on VL
+  logic dec_fof;  // a fault-only-first load enters the output stage
+
+  assign head_vl_dep = (q_head.word[CMD_CLASS_LSB+:CMD_CLASS_W] != CMD_CLASS_W'(CLS_CFG)) ||
+      (q_head.word[CMD_FUNCT_LSB+:CMD_FUNCT_W] == CMD_FUNCT_W'(CFG_SETVL));
+  assign fof_stall = fof_hold_q && head_vl_dep;
+  assign dec_fof = advance && dec_uop.fof && (dec_uop.unit == UNIT_LOAD);
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni || ctl.flush || fof.valid) fof_hold_q <= 1'b0;
+    else if (dec_fof) fof_hold_q <= 1'b1;
+  end
+
+  // ---------------------------------------------------------------------------
   // Output stage and queue pop
   // ---------------------------------------------------------------------------
   logic out_valid_q;
@@ -123,7 +145,7 @@ module ogv_cmd #(
   assign uop_o.valid = out_valid_q && !ctl.flush && !(out_clrtrap_q && ctl.cq_busy);
   assign uop_o.uop   = out_uop_q;
   assign xfer        = uop_o.valid && uop_o.ready;
-  assign advance     = !ctl.flush && !q_empty && (!out_valid_q || xfer);
+  assign advance     = !ctl.flush && !q_empty && (!out_valid_q || xfer) && !fof_stall;
   assign q_pop       = advance;
 
   always_comb begin
@@ -178,12 +200,19 @@ module ogv_cmd #(
   // ---------------------------------------------------------------------------
   // Configuration, trapped state and sequence number
   // ---------------------------------------------------------------------------
-  assign vcfg_cmt_now = ctl.vcfg_valid ? ctl.vcfg : vcfg_cmt_q;
+  // A fault-only-first load's VL replaces the committed and the speculative
+  // VL: no command that sets VL is decoded between the load and its commit.
+  always_comb begin
+    vcfg_cmt_now = ctl.vcfg_valid ? ctl.vcfg : vcfg_cmt_q;
+    if (fof.valid) vcfg_cmt_now.vl = fof.vl;
+  end
 
   always_comb begin
     vcfg_spec_d = vcfg_spec_q;
     if (ctl.flush) vcfg_spec_d = vcfg_cmt_now;
     else if (advance) vcfg_spec_d = dec_vcfg;
+    // a command decoded in the same cycle does not depend on VL (the hold)
+    if (!ctl.flush && fof.valid) vcfg_spec_d.vl = fof.vl;
   end
 
   always_comb begin

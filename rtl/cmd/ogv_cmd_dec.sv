@@ -86,6 +86,23 @@ module ogv_cmd_dec #(
     return (a >> k) == (b >> k);
   endfunction
 
+  // NF and FOF of a LOAD or STORE: NF > 0 only for unit-stride and strided
+  // accesses, with NF x LMUL <= 8 registers ending at or below v31; FOF only
+  // on a unit-stride LOAD.
+  function automatic logic ls_fields_legal(logic [CMD_CLASS_W-1:0] c, logic [CMD_FUNCT_W-1:0] f,
+                                           logic [NF_W-1:0] nf, logic fof, logic [VREG_W-1:0] d,
+                                           lmul_e lm);
+    logic          ok;
+    logic    [5:0] regs;
+    ok   = 1'b1;
+    regs = (6'(nf) + 6'd1) << lm;
+    if (nf != '0 && f != CMD_FUNCT_W'(LS_UNIT) && f != CMD_FUNCT_W'(LS_STRIDED)) ok = 1'b0;
+    if (regs > 6'(MAX_LMUL)) ok = 1'b0;
+    if (7'(d) + 7'(regs) > 7'(NVREG)) ok = 1'b0;
+    if (fof && (c != CMD_CLASS_W'(CLS_LOAD) || f != CMD_FUNCT_W'(LS_UNIT))) ok = 1'b0;
+    return ok;
+  endfunction
+
   // log2 of the element width of a conversion type (16, 32 or 64 bits).
   function automatic int unsigned type_wlog(elem_type_e t);
     case (t)
@@ -160,12 +177,13 @@ module ogv_cmd_dec #(
   always_comb begin
     cfgcmd_legal = (fn <= CMD_FUNCT_W'(CFG_CLRFLAGS));
     if ((w & ~(MASK_CFG_COMMON | cfg_mask)) != '0) cfgcmd_legal = 1'b0;
-    if (fn == CFG_SETVL && set_sew == SEW_8) cfgcmd_legal = 1'b0;
     if (fn == CFG_SETRM && set_rm > RM_W'(RM_RMM)) cfgcmd_legal = 1'b0;
   end
 
-  // VLMAX = LMUL x VLEN / SEW as shifts of the SEW-16, LMUL-1 value.
-  assign set_vlmax = (CMD_AVL_W'(VLMAX_BASE) >> (32'(set_sew) - 1)) << set_lmul;
+  // VLMAX = LMUL x VLEN / SEW as shifts of the SEW-16, LMUL-1 value (SEW 8:
+  // twice that value).
+  assign set_vlmax = (set_sew == SEW_8) ? (CMD_AVL_W'(VLMAX_BASE) << 1) << set_lmul :
+                     (CMD_AVL_W'(VLMAX_BASE) >> (32'(set_sew) - 1)) << set_lmul;
 
   always_comb begin
     vcfg_o = vcfg_i;
@@ -222,8 +240,30 @@ module ogv_cmd_dec #(
     end
   end
 
+  // LOAD and STORE: bits 47:40 hold NF and FOF (ls_fields_legal); FMT is
+  // not checked at SEW 8; the segmented register span must fit.
+  logic                  ls_common;
+  logic [      NF_W-1:0] ls_nf;
+  logic                  ls_fof;
+  logic [GRP_BEAT_W-1:0] ls_span_beats;
+
+  assign ls_nf  = w[CMD_NF_LSB+:CMD_NF_W];
+  assign ls_fof = w[CMD_FOF];
+
   always_comb begin
-    ls_legal = common_legal && (fn <= LS_FUNCT_MAX);
+    ls_common = !frame_i.malformed && ((rsvd >> (CMD_NF_W + 1)) == '0);
+    if (rm_f == RM_RSVD5 || rm_f == RM_RSVD6) ls_common = 1'b0;
+    if (vcfg_i.sew != SEW_8 && fmt_sew(fmt) != vcfg_i.sew) ls_common = 1'b0;
+    if (!ls_fields_legal(cls, fn, ls_nf, ls_fof, vd, vcfg_i.lmul)) ls_common = 1'b0;
+  end
+
+  // Span of a segmented access: NF - 1 whole field groups and the touched
+  // beats of the last one (none at VL 0: the access touches no beat).
+  assign ls_span_beats = (beats_sew == '0) ? '0 :
+      GRP_BEAT_W'((32'(ls_nf) << (grp_k + $clog2(ogv_pkg::bpr(CFG))))) + beats_sew;
+
+  always_comb begin
+    ls_legal = ls_common && (fn <= LS_FUNCT_MAX);
     if (fn == CMD_FUNCT_W'(LS_INDEXED) && !aligned(vs2, grp_k)) ls_legal = 1'b0;
     if (vscal || widen) ls_legal = 1'b0;
     if (!aligned(vd, grp_k)) ls_legal = 1'b0;
@@ -397,6 +437,12 @@ module ogv_cmd_dec #(
         CLS_LOAD: begin
           uop_o.unit   = UNIT_LOAD;
           uop_o.wr_vd  = 1'b1;
+          uop_o.nf     = ls_nf;
+          uop_o.fof    = ls_fof;
+          if (ls_nf != '0) begin
+            uop_o.src_beats = ls_span_beats;
+            uop_o.dst_beats = ls_span_beats;
+          end
           uop_o.rd_vs2 = (fn == CMD_FUNCT_W'(LS_INDEXED));
           uop_o.addr   = frame_i.scalar[0];
           if (fn == LS_STRIDED) uop_o.stride = frame_i.scalar[1];
@@ -404,6 +450,11 @@ module ogv_cmd_dec #(
         default: begin  // CLS_STORE (the only other legal vector class)
           uop_o.unit   = UNIT_STORE;
           uop_o.rd_vd  = 1'b1;
+          uop_o.nf     = ls_nf;
+          if (ls_nf != '0) begin
+            uop_o.src_beats = ls_span_beats;
+            uop_o.dst_beats = ls_span_beats;
+          end
           uop_o.rd_vs2 = (fn == CMD_FUNCT_W'(LS_INDEXED));
           uop_o.addr   = frame_i.scalar[0];
           if (fn == LS_STRIDED) uop_o.stride = frame_i.scalar[1];

@@ -29,6 +29,8 @@ module ogv_commit #(
            ogv_buserr_if.dst   buserr,
     // commit broadcast to every unit
            ogv_ctl_if.commit   ctl,
+    // VL of a fault-only-first load, to the front end
+           ogv_fof_if.commit   fof,
     // responses (AXI4-Stream manager, 128-bit)
            ogv_axis_if.src     m_rsp,
     // history buffer: save bits, saves from and restores to the writeback
@@ -352,6 +354,23 @@ module ogv_commit #(
   always_ff @(posedge clk) begin
     if (ok_commit && cfg_kind(head_id.kind)) vcfg_q <= head_vcfg;
   end
+
+  // Fault-only-first load: its VL (the result of its OK report) one cycle
+  // after its OK retirement, as the configuration broadcast.
+  logic                     fof_valid_q;
+  logic [ogv_pkg::VL_W-1:0] fof_vl_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) fof_valid_q <= 1'b0;
+    else fof_valid_q <= ok_commit && head_id.fof;
+  end
+
+  always_ff @(posedge clk) begin
+    if (ok_commit && head_id.fof) fof_vl_q <= head_res.result[ogv_pkg::VL_W-1:0];
+  end
+
+  assign fof.valid = fof_valid_q;
+  assign fof.vl    = fof_vl_q;
 
   assign ctl.commit_valid = commit_valid_q;
   assign ctl.commit_tag   = commit_tag_q;

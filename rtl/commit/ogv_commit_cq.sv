@@ -154,6 +154,7 @@ module ogv_commit_cq #(
     alloc_id.suppress = alloc.uop.suppress;
     alloc_id.irq = alloc.uop.irq;
     alloc_id.kind = kind_of(alloc.uop.unit, alloc.uop.cls, alloc.uop.funct, alloc.uop.pre_status);
+    alloc_id.fof = alloc.uop.fof && (alloc.uop.unit == UNIT_LOAD);
   end
 
   always_comb begin

@@ -9,10 +9,13 @@ rtl/lsu/ogv_lsu_ld_ar.sv
 rtl/lsu/ogv_lsu_ld_carry.sv
 rtl/lsu/ogv_lsu_ld_slots.sv
 rtl/lsu/ogv_lsu_ld_ctl.sv
+rtl/lsu/ogv_lsu_xpose.sv
+rtl/lsu/ogv_lsu_ld_seg.sv
 rtl/lsu/ogv_lsu_ld_data.sv
 rtl/lsu/ogv_lsu_idx.sv
 rtl/lsu/ogv_lsu_rd_share.sv
 rtl/lsu/ogv_lsu_st_fwd.sv
+rtl/lsu/ogv_lsu_st_seg.sv
 rtl/lsu/ogv_lsu_st_ctl.sv
 rtl/lsu/ogv_lsu_st_axi.sv
 rtl/lsu/ogv_lsu.sv

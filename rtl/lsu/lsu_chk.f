@@ -6,4 +6,6 @@ rtl/lsu/ogv_lsu_wr_chk.sv
 rtl/lsu/ogv_lsu_buf_chk.sv
 rtl/lsu/ogv_lsu_carry_chk.sv
 rtl/lsu/ogv_lsu_fwd_chk.sv
+rtl/lsu/ogv_lsu_seg_ld_chk.sv
+rtl/lsu/ogv_lsu_seg_st_chk.sv
 rtl/lsu/ogv_lsu_bind.sv

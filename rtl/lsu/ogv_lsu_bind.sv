@@ -1,8 +1,9 @@
 // ogv_lsu_bind: binds the load-store unit checkers (simulation only).
 // Function : attaches ogv_lsu_ld_chk, ogv_lsu_st_chk, ogv_lsu_buf_chk,
 //            ogv_lsu_carry_chk, ogv_lsu_fwd_chk, ogv_lsu_port_chk (the shared
-//            read ports' registers) and ogv_lsu_wr_chk (the load write
-//            register) to the LSU sub-units.
+//            read ports' registers), ogv_lsu_wr_chk (the load write
+//            register) and the field distribution checkers ogv_lsu_seg_ld_chk
+//            and ogv_lsu_seg_st_chk to the LSU sub-units.
 // Latency  : none.
 // Handshake: none.
 bind ogv_lsu_ld_ctl ogv_lsu_ld_chk #(
@@ -77,7 +78,44 @@ bind ogv_lsu_st_ctl ogv_lsu_buf_chk #(
     .rst_ni   (rst_ni),
     .res_q    (res_q),
     .wptr_q   (wptr_q),
-    .sb_rptr_i(sb_rptr_i)
+    .sb_rptr_i(sb_rptr_i),
+    .xn_busy  (xn_busy)
+);
+
+bind ogv_lsu_st_ctl ogv_lsu_seg_st_chk u_seg_st_chk (
+    .clk       (clk),
+    .rst_ni    (rst_ni),
+    .flush_i   (flush_i),
+    .direct_we (dv_q && !dv_seg_q),
+    .gather_we (xn_we),
+    .take      (rd_take),
+    .rseg      (rseg),
+    .rdat      (rdat),
+    .half_full (xn_full),
+    .take_half (tkh_q),
+    .fill_half (xn_fill_h),
+    .in_flight (dv_q && dv_seg_q)
+);
+
+bind ogv_lsu_ld_seg ogv_lsu_seg_ld_chk #(
+    .SIW(SIW)
+) u_seg_ld_chk (
+    .clk       (clk),
+    .rst_ni    (rst_ni),
+    .flush_i   (flush_i),
+    .in_valid_i(in_valid_i),
+    .in_pop_o  (in_pop_o),
+    .in_j_i    (in_j_i),
+    .start     (start),
+    .rbeats    (in_desc_i.rbeats),
+    .fill_full (full_q[hf_q]),
+    .out_valid (out_valid_o),
+    .out_pop_i (out_pop_i),
+    .out_slot  (out_slot_o),
+    .out_j     (out_j_o),
+    .out_last  (out_last_o),
+    .emit      (emit),
+    .done      (done)
 );
 
 bind ogv_lsu_st_ctl ogv_lsu_fwd_chk #(

@@ -99,6 +99,8 @@ module ogv_lsu_ld_data #(
     logic                           fault;  // read error (valid with last)
     ogv_pkg::cause_e                cause;
     logic [ogv_pkg::ELEM_IDX_W-1:0] elem;
+    logic                           xp;     // stream beat of a segmented or FOF load
+    logic [ogv_pkg::ELEM_IDX_W-1:0] telem;  // lowest element of the first faulting bus beat
     logic [BW-1:0]                  data;
   } tok_t;
 
@@ -199,6 +201,7 @@ module ogv_lsu_ld_data #(
   logic            [             BCNT_W-1:0] d_beats_q;
   logic                                      d_str_q;  // strided: one element per step
   logic                                      d_fin_q;  // the faulted load's final step
+  logic                                      d_xp_q;  // through the field distribution network
   ogv_pkg::cause_e                           d_fcause_q;
   logic            [ogv_pkg::ELEM_IDX_W-1:0] d_felem_q;
   logic                                      rd_err_first;  // the read error is the lowest fault
@@ -248,6 +251,7 @@ module ogv_lsu_ld_data #(
       d_str_q    <= rd_desc.strided;
       d_nbus_q   <= rd_desc.nbus;
       d_fin_q    <= rd_fin;
+      d_xp_q     <= rd_desc.xp;
       d_fcause_q <= slot_fcause_i[wrq_slot_i];
       d_felem_q  <= slot_felem_i[wrq_slot_i];
     end
@@ -336,12 +340,17 @@ module ogv_lsu_ld_data #(
     tok_in.cause = err_base ? err_cause_q : cause_now;
     tok_in.elem  = err_base ? err_elem_q : elem_now;
     tok_in.data  = d_str_q ? asm_d : (d_off_q == '0) ? cur : rot_data;
+    tok_in.xp    = d_xp_q;
+    tok_in.telem = tok_in.elem;
     if (d_fin_q) begin
       tok_in.fault = 1'b1;
       tok_in.wr    = 1'b0;
       tok_in.last  = 1'b1;
       tok_in.cause = rd_err_first ? err_cause_q : d_fcause_q;
       tok_in.elem  = rd_err_first ? err_elem_q : d_felem_q;
+      // a fault-only-first load trims at the first bus beat not read: the
+      // one of a read error, else the scan's faulting beat (this step)
+      tok_in.telem = err_base ? err_elem_q : elem_now;
     end
   end
 
@@ -367,6 +376,105 @@ module ogv_lsu_ld_data #(
       .empty_o(tok_empty),
       .count_o(tok_cnt)
   );
+
+  // ---------------------------------------------------------------------------
+  // Field distribution of segmented and fault-only-first loads: their stream
+  // beats leave the queue into ogv_lsu_ld_seg, which emits their span beats;
+  // while it holds a load, the write stage takes beats only from it.
+  // ---------------------------------------------------------------------------
+  logic                                      xp_busy;
+  logic                                      xp_pop;  // the network takes the queue head
+  logic                                      xo_valid;
+  logic            [                SIW-1:0] xo_slot;
+  logic            [             BCNT_W-1:0] xo_j;
+  logic            [              LEN_W-1:0] xo_jb;
+  logic            [              LEN_W-1:0] xo_len;
+  logic                                      xo_wr;
+  logic                                      xo_last;
+  logic                                      xo_fault;
+  ogv_pkg::cause_e                           xo_cause;
+  logic            [ogv_pkg::ELEM_IDX_W-1:0] xo_elem;
+  logic            [      ogv_pkg::VL_W-1:0] xo_res;
+  logic            [                 BW-1:0] xo_data;
+  logic                                      xo_pop;
+
+  ogv_lsu_ld_seg #(
+      .CFG(CFG)
+  ) u_seg (
+      .clk        (clk),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_i),
+      .in_valid_i (!tok_empty && tok.xp),
+      .in_slot_i  (tok.slot),
+      .in_j_i     (tok.j),
+      .in_last_i  (tok.last),
+      .in_fault_i (tok.fault),
+      .in_cause_i (tok.cause),
+      .in_elem_i  (tok.elem),
+      .in_telem_i (tok.telem),
+      .in_data_i  (tok.data),
+      .in_desc_i  (slot_desc_i[tok.slot]),
+      .in_pop_o   (xp_pop),
+      .busy_o     (xp_busy),
+      .out_valid_o(xo_valid),
+      .out_slot_o (xo_slot),
+      .out_j_o    (xo_j),
+      .out_jb_o   (xo_jb),
+      .out_len_o  (xo_len),
+      .out_wr_o   (xo_wr),
+      .out_last_o (xo_last),
+      .out_fault_o(xo_fault),
+      .out_cause_o(xo_cause),
+      .out_elem_o (xo_elem),
+      .out_res_o  (xo_res),
+      .out_data_o (xo_data),
+      .out_pop_i  (xo_pop)
+  );
+
+  // The beat at the write stage: the network's output while it holds a load,
+  // else the queue head of a load that does not pass the network.
+  logic                                      wt_valid;
+  logic            [                SIW-1:0] wt_slot;
+  logic            [             BCNT_W-1:0] wt_j;
+  logic            [              LEN_W-1:0] wt_jb;
+  logic            [              LEN_W-1:0] wt_len;
+  logic                                      wt_wr;
+  logic                                      wt_last;
+  logic                                      wt_fault;
+  ogv_pkg::cause_e                           wt_cause;
+  logic            [ogv_pkg::ELEM_IDX_W-1:0] wt_elem;
+  logic            [      ogv_pkg::VL_W-1:0] wt_res;
+  logic            [                 BW-1:0] wt_data;
+
+  always_comb begin
+    if (xp_busy) begin
+      wt_valid = xo_valid;
+      wt_slot  = xo_slot;
+      wt_j     = xo_j;
+      wt_jb    = xo_jb;
+      wt_len   = xo_len;
+      wt_wr    = xo_wr;
+      wt_last  = xo_last;
+      wt_fault = xo_fault;
+      wt_cause = xo_cause;
+      wt_elem  = xo_elem;
+      wt_res   = xo_res;
+      wt_data  = xo_data;
+    end else begin
+      wt_valid = !tok_empty && !tok.xp;
+      wt_slot  = tok.slot;
+      wt_j     = tok.j;
+      wt_jb    = LEN_W'(tok.j) << OFF_W;
+      wt_len   = slot_desc_i[tok.slot].len;
+      wt_wr    = tok.wr;
+      wt_last  = tok.last;
+      wt_fault = tok.fault;
+      wt_cause = tok.cause;
+      wt_elem  = tok.elem;
+      wt_res   = '0;
+      wt_data  = tok.data;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // VRF write stage: check of the head beat, old-value merge, write register
@@ -400,14 +508,16 @@ module ogv_lsu_ld_data #(
   ogv_pkg::cause_e                           wcause_q;
   logic            [ogv_pkg::ELEM_IDX_W-1:0] welem_q;
   logic                                      wmue_q;
+  logic            [      ogv_pkg::VL_W-1:0] wres_q;  // VL after a fault-only-first load
+  logic                                      mue_acc_q;  // an earlier merge of the load was uncorrectable
   logic                                      w_fin;  // the register's beat is done
   logic                                      w_free;  // the register can take a beat
   logic                                      w_load;
 
-  assign wd = slot_desc_i[tok.slot];
-  assign w_slot = ogv_pkg::slot_t'(wd.vd) * ogv_pkg::slot_t'(BPR) + ogv_pkg::slot_t'(tok.j);
-  assign w_par = wd.par[tok.j[GBEAT_W-1:0]];
-  assign w_jb = LEN_W'(tok.j) << OFF_W;
+  assign wd = slot_desc_i[wt_slot];
+  assign w_slot = ogv_pkg::slot_t'(wd.vd) * ogv_pkg::slot_t'(BPR) + ogv_pkg::slot_t'(wt_j);
+  assign w_par = wd.par[wt_j[GBEAT_W-1:0]];
+  assign w_jb = wt_jb;
 
   // WAW and WAR: the old generation is written and has no pending reader,
   // or the scoreboard reports that this load has passed those checks (younger
@@ -432,11 +542,11 @@ module ogv_lsu_ld_data #(
     for (int l = 0; l < NL; l++) begin
       logic [LEN_W:0] lo;
       lo           = (LEN_W + 1)'(w_jb) + (LEN_W + 1)'(8 * l);
-      lane_we[l]   = lo < (LEN_W + 1)'(wd.len);
-      lane_part[l] = lane_we[l] && (lo + (LEN_W + 1)'(8) > (LEN_W + 1)'(wd.len));
+      lane_we[l]   = lo < (LEN_W + 1)'(wt_len);
+      lane_part[l] = lane_we[l] && (lo + (LEN_W + 1)'(8) > (LEN_W + 1)'(wt_len));
     end
     for (int b = 0; b < BB; b++) begin
-      byte_en[b] = ((LEN_W + 1)'(w_jb) + (LEN_W + 1)'(b)) < (LEN_W + 1)'(wd.len);
+      byte_en[b] = ((LEN_W + 1)'(w_jb) + (LEN_W + 1)'(b)) < (LEN_W + 1)'(wt_len);
     end
   end
 
@@ -452,14 +562,14 @@ module ogv_lsu_ld_data #(
   // after a read error or an access fault); a partial beat enters after its
   // merge (WS_MWR).
   assign w_load = w_free && ((ws_q == WS_MWR) ||
-                  (ws_q == WS_IDLE && !tok_empty && (!tok.wr || (sb_ok && !need_merge))));
+                  (ws_q == WS_IDLE && wt_valid && (!wt_wr || (sb_ok && !need_merge))));
 
   // Merge of a partial beat: decided on the checked head beat, the old value
   // read on ld_rd, merged, then the merged beat waits for the register.
   always_comb begin
     ws_d = ws_q;
     case (ws_q)
-      WS_IDLE:  if (!tok_empty && tok.wr && sb_ok && need_merge) ws_d = WS_MRD;
+      WS_IDLE:  if (wt_valid && wt_wr && sb_ok && need_merge) ws_d = WS_MRD;
       WS_MRD:   if (rd_gnt_i) ws_d = WS_MDATA;
       WS_MDATA: ws_d = WS_MWR;
       WS_MWR:   if (w_free) ws_d = WS_IDLE;
@@ -474,14 +584,15 @@ module ogv_lsu_ld_data #(
   end
 
   // Old value of the bytes past VL, new bytes below it. Only the lane word
-  // that holds the last byte of the access is partial, so a load merges at
-  // most once, on its last register beat: an uncorrectable old value there
-  // completes the load as a machine check (its destination is then
-  // unspecified) instead of hiding the error under new check bits.
+  // that holds the last byte of the access (of each field group, for a
+  // segmented load) is partial, so a load merges at most once per group: an
+  // uncorrectable old value there completes the load as a machine check (its
+  // destination is then unspecified) instead of hiding the error under new
+  // check bits.
   always_ff @(posedge clk) begin
     if (ws_q == WS_MDATA) begin
       for (int b = 0; b < BB; b++) begin
-        merged_q[8*b+:8] <= byte_en[b] ? tok.data[8*b+:8] : rd_rdata_i[8*b+:8];
+        merged_q[8*b+:8] <= byte_en[b] ? wt_data[8*b+:8] : rd_rdata_i[8*b+:8];
       end
       merge_ue_q <= (rd_ue_i & lane_part) != '0;
     end
@@ -496,7 +607,7 @@ module ogv_lsu_ld_data #(
       wreq_q <= 1'b0;
     end else if (w_free) begin
       wv_q   <= w_load;
-      wreq_q <= w_load && tok.wr;
+      wreq_q <= w_load && wt_wr;
     end
   end
 
@@ -506,13 +617,14 @@ module ogv_lsu_ld_data #(
       wpar_q   <= !w_par[0];
       wgen_q   <= w_par;
       wtag_q   <= wd.tag;
-      wdata_q  <= (ws_q == WS_MWR) ? merged_q : tok.data;
+      wdata_q  <= (ws_q == WS_MWR) ? merged_q : wt_data;
       wlane_q  <= lane_we;
-      wls_q    <= tok.slot;
-      wlast_q  <= tok.last;
-      wfault_q <= tok.fault;
-      wcause_q <= tok.cause;
-      welem_q  <= tok.elem;
+      wls_q    <= wt_slot;
+      wlast_q  <= wt_last;
+      wfault_q <= wt_fault;
+      wcause_q <= wt_cause;
+      welem_q  <= wt_elem;
+      wres_q   <= wt_res;
       wmue_q   <= (ws_q == WS_MWR) && merge_ue_q;
     end
   end
@@ -524,7 +636,8 @@ module ogv_lsu_ld_data #(
   // write register.
   assign rd_nreq_o        = (ws_d == WS_MRD);
   assign rd_nslot_o       = w_slot;
-  assign tok_pop          = w_load;
+  assign tok_pop          = xp_pop || (w_load && !xp_busy);
+  assign xo_pop           = w_load && xp_busy;
   assign wr_req_o         = wreq_q;
   assign wr_slot_o        = wslot_q;
   assign wr_par_o         = wpar_q;
@@ -546,9 +659,16 @@ module ogv_lsu_ld_data #(
   // The load completes with the write (or drop) of its last beat.
   assign wr_cpl_v = w_fin && wlast_q && !slot_cpl_done_i[wls_q];
 
+  // Merges of the earlier field groups of a segmented load.
+  always_ff @(posedge clk) begin
+    if (!rst_ni || flush_i) mue_acc_q <= 1'b0;
+    else if (w_fin) mue_acc_q <= !wlast_q && (mue_acc_q || wmue_q);
+  end
+
   always_comb begin
-    wr_cpl     = '0;
-    wr_cpl.tag = wtag_q;
+    wr_cpl        = '0;
+    wr_cpl.tag    = wtag_q;
+    wr_cpl.result = ogv_pkg::LANE_W'(wres_q);
     if (slot_ixue_i[wls_q]) begin
       // an index beat was uncorrectable: its element addresses are unknown
       wr_cpl.mcheck = 1'b1;
@@ -557,9 +677,10 @@ module ogv_lsu_ld_data #(
       wr_cpl.trap  = 1'b1;
       wr_cpl.cause = wcause_q;
       wr_cpl.elem  = welem_q;
-    end else if (wmue_q) begin
+    end else if (wmue_q || mue_acc_q) begin
       wr_cpl.mcheck = 1'b1;
       wr_cpl.cause  = ogv_pkg::CAUSE_ECC_UE;
+      wr_cpl.result = '0;
     end
   end
 
@@ -581,6 +702,6 @@ module ogv_lsu_ld_data #(
   assign cpl_o       = cpl_q;
 
   logic unused_tok_full;
-  assign unused_tok_full = tok_full;
+  assign unused_tok_full = ^{tok_full, wt_j};
 
 endmodule

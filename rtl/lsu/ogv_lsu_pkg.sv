@@ -58,6 +58,39 @@ package ogv_lsu_pkg;
     endcase
   endfunction
 
+  // Byte length of the memory stream of a segmented access: VL segments of
+  // NF fields (nf = NF - 1), a small multiply of constants.
+  function automatic logic [LEN_W-1:0] seg_len(logic [ogv_pkg::VL_W-1:0] vl, ogv_pkg::sew_e sew,
+                                               logic [ogv_pkg::NF_W-1:0] nf);
+    logic [LEN_W-1:0] l;
+    l = acc_len(vl, sew);
+    return LEN_W'(l * (LEN_W'(nf) + 1'b1));
+  endfunction
+
+  // Segment of element e of a memory stream of NF = nf + 1 fields:
+  // floor(e / NF) as a multiply by the rounded-up reciprocal, exact for every
+  // e below 2^SEG_DIV_S / 8 = 4,096 (a stream has at most 8 registers of
+  // VLEN bits at SEW 8: 512 elements in the edge-inference configuration).
+  localparam int unsigned SEG_DIV_S = 15;
+  localparam int unsigned SEG_E_W = 12;  // stream element index bits used
+  function automatic logic [ogv_pkg::ELEM_IDX_W-1:0] seg_of(logic [ogv_pkg::ELEM_IDX_W-1:0] e,
+                                                            logic [ogv_pkg::NF_W-1:0] nf);
+    logic [SEG_DIV_S:0] m;
+    logic [SEG_E_W+SEG_DIV_S:0] p;
+    case (nf)
+      3'd0:    m = (SEG_DIV_S + 1)'(1 << SEG_DIV_S);
+      3'd1:    m = (SEG_DIV_S + 1)'(1 << (SEG_DIV_S - 1));
+      3'd2:    m = (SEG_DIV_S + 1)'(((1 << SEG_DIV_S) + 2) / 3);
+      3'd3:    m = (SEG_DIV_S + 1)'(1 << (SEG_DIV_S - 2));
+      3'd4:    m = (SEG_DIV_S + 1)'(((1 << SEG_DIV_S) + 4) / 5);
+      3'd5:    m = (SEG_DIV_S + 1)'(((1 << SEG_DIV_S) + 5) / 6);
+      3'd6:    m = (SEG_DIV_S + 1)'(((1 << SEG_DIV_S) + 6) / 7);
+      default: m = (SEG_DIV_S + 1)'(1 << (SEG_DIV_S - 3));
+    endcase
+    p = (SEG_E_W + SEG_DIV_S + 1)'(e[SEG_E_W-1:0]) * (SEG_E_W + SEG_DIV_S + 1)'(m);
+    return ogv_pkg::ELEM_IDX_W'(p >> SEG_DIV_S);
+  endfunction
+
   // log2 of the element size in bytes.
   function automatic logic [1:0] esz_log2(ogv_pkg::sew_e sew);
     case (sew)
@@ -105,13 +138,25 @@ package ogv_lsu_pkg;
     ogv_pkg::grp_par_t              par_vs2;   // par_vs2 of the uop
     logic [ogv_pkg::AXI_ADDR_W-1:0] stride;    // byte stride (low address bits)
     ogv_pkg::grp_par_t              par;       // par_vd of the uop
+    // segmented and fault-only-first accesses
+    logic [ogv_pkg::NF_W-1:0]       nf;        // NF - 1 (0: one field)
+    logic                           fof;       // fault-only-first load
+    logic                           xp;        // through the field distribution network
+    ogv_pkg::lmul_e                 lmul;      // field group size
+    logic [ogv_pkg::VL_W-1:0]       vl;        // segments (elements of a field)
+    logic [BCNT_W-1:0]              rbeats;    // register span beats written or read
+    logic [BCNT_W-1:0]              fbeats;    // beats touched per field group
   } acc_desc_t;
 
   // Descriptor of a load or store uop u, as a load slot and a store-table entry
   // hold it. beats: the register beats of the group touched (a load's
   // dst_beats, a store's src_beats); off_w: log2 of the bus-beat bytes (a
   // constant), for the bus beats a unit-stride access touches from its
-  // address offset in the first beat.
+  // address offset in the first beat. A segmented access (nf > 0) covers
+  // the NF x VL elements of its memory stream: len and nbus are those of the
+  // stream, beats its register-beat-sized pieces (ceil(len / bus bytes)), and
+  // rbeats the register span (beats, the uop's span count) that the VRF side
+  // writes or reads.
   function automatic acc_desc_t acc_desc(ogv_pkg::uop_t u, logic [BCNT_W-1:0] beats,
                                          int unsigned off_w);
     acc_desc_t           d;
@@ -131,6 +176,18 @@ package ogv_lsu_pkg;
     d.vs2      = u.vs2;
     d.par_vs2  = u.par_vs2;
     d.stride   = u.stride[ogv_pkg::AXI_ADDR_W-1:0];
+    d.nf       = u.nf;
+    d.fof      = u.fof;
+    d.xp       = (u.nf != '0) || u.fof;
+    d.lmul     = u.lmul;
+    d.vl       = u.vl;
+    d.rbeats   = beats;
+    d.fbeats   = BCNT_W'(((LEN_W + 1)'(acc_len(u.vl, u.sew)) + ((LEN_W + 1)'(1) << off_w) - 1'b1)
+                         >> off_w);
+    if (u.nf != '0) begin
+      d.len   = seg_len(u.vl, u.sew, u.nf);
+      d.beats = BCNT_W'(((LEN_W + 1)'(d.len) + ((LEN_W + 1)'(1) << off_w) - 1'b1) >> off_w);
+    end
     off        = (LEN_W + 1)'(u.addr) & (((LEN_W + 1)'(1) << off_w) - 1'b1);
     if (d.strided) begin
       d.nbus = BCNT_W'(u.vl);

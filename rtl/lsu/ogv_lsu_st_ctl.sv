@@ -167,7 +167,8 @@ module ogv_lsu_st_ctl #(
           valid_q[e] <= 1'b1;
           cmt_q[e]   <= 1'b0;
           bdone_q[e] <= 1'b0;
-          unsup_q[e] <= (uop_i.funct > ogv_pkg::CMD_FUNCT_W'(ogv_pkg::LS_INDEXED));
+          unsup_q[e] <= (uop_i.funct > ogv_pkg::CMD_FUNCT_W'(ogv_pkg::LS_INDEXED)) ||
+                        ((uop_i.nf != '0) && new_desc.strided);
         end else begin
           if (commit_hit && cm_e == NTW'(e)) begin
             cmt_q[e] <= 1'b1;
@@ -380,19 +381,75 @@ module ogv_lsu_st_ctl #(
   logic           [    BW-1:0] fw_data;
   logic                        dv_fwd_q;  // the beat arriving came from a bus
   logic           [    BW-1:0] sb_wdata;
+  // Segmented stores: the reader walks the register span block by block,
+  // position (field beat rk_q, field rf_q); span beat rf x G + rk.
+  logic                        rseg;  // the entry being read is segmented
+  logic           [       2:0] rglog;  // log2 of its field group beats
+  logic           [BCNT_W-1:0] rk_q;
+  logic           [ogv_pkg::NF_W-1:0] rf_q;
+  logic           [BCNT_W-1:0] rsq_q;  // stream beats reserved for the entry
+  logic           [ogv_pkg::NF_W-1:0] nfk;  // last field at rk_q
+  logic           [BCNT_W-1:0] nxk;  // next position
+  logic           [ogv_pkg::NF_W-1:0] nxf;
+  logic           [BCNT_W-1:0] cur_j;  // span beat of this read
+  logic           [BCNT_W-1:0] nb_j;  // ... of the next read of the entry
+  logic                        rdat;  // a field beat (not a filler)
+  logic                        rres;  // ... that reserves a stream beat
+  logic                        rbend;  // ... the last field of its block
+  logic                        nres;  // the next read of the entry reserves
+  logic                        tkh_q;  // gather half of the next field beat
+  logic                        tkh_n;  // ... after this take
+  logic                        half_ok;  // the field beat has a free half
+  logic                        nhalf_ok;  // ... the next one, after this take
+  logic                        xn_busy;  // the gather holds or receives data
+  logic                        ne_seg;  // the next entry is segmented
+  logic                        ne_go;  // the next entry may be read after this one
+  logic           [1:0]        xn_full;
+  logic                        xn_fill_h;
+  logic                        xn_busy_o;
+  logic                        xn_we;
+  logic           [    BW-1:0] xn_wdata;
+  logic                        xn_last;
+  logic           [   NTW-1:0] xn_entry;
+  logic                        dv_seg_q;
+  logic                        dv_dat_q;
+  logic                        dv_res_q;
+  logic                        dv_bend_q;
+  logic                        dv_slast_q;
+  logic           [ogv_pkg::NF_W-1:0] dv_row_q;
+  logic           [NST-1:0]    emd_q;  // a segmented entry's stream beats are all in the buffer
 
   assign rd_e      = rd_q[NTW-1:0];
   assign ne_e      = rd_e + 1'b1;
   assign rdsc      = desc_q[rd_e];
   assign rd_active = (rd_q != tail_q) && !flush_i;
-  assign rd_imm    = unsup_q[rd_e] || (rdsc.beats == '0);
+  assign rd_imm    = unsup_q[rd_e] || (rdsc.rbeats == '0);
   assign rj_nb     = rj_q + 1'b1;
-  assign dt_slot   = ogv_pkg::slot_t'(rdsc.vd) * ogv_pkg::slot_t'(BPR) + ogv_pkg::slot_t'(rj_q);
-  assign rd_par    = rdsc.par[rj_q[GBEAT_W-1:0]];
-  assign rd_last   = (rj_q == rdsc.beats - 1'b1);
+  assign rseg      = (rdsc.nf != '0);
+  assign rglog     = 3'(32'(rdsc.lmul) + $clog2(BPR));
+  assign nfk       = (rk_q < rdsc.fbeats) ? rdsc.nf : rdsc.nf - 1'b1;
+  assign nxk       = (rf_q == nfk) ? rk_q + 1'b1 : rk_q;
+  assign nxf       = (rf_q == nfk) ? '0 : rf_q + 1'b1;
+  assign cur_j     = rseg ? (BCNT_W'(rf_q) << rglog) + rk_q : rj_q;
+  assign nb_j      = rseg ? (BCNT_W'(nxf) << rglog) + nxk : rj_nb;
+  assign rdat      = !rseg || (rk_q < rdsc.fbeats);
+  assign rres      = rdat && (!rseg || (rsq_q < rdsc.beats));
+  assign rbend     = rseg && rdat && (rf_q == rdsc.nf);
+  assign nres      = !rseg || ((nxk < rdsc.fbeats) && ((rsq_q + BCNT_W'(rres)) < rdsc.beats));
+  assign tkh_n     = tkh_q ^ rbend;
+  assign half_ok   = !rseg || !rdat || !xn_full[tkh_q];
+  assign nhalf_ok  = !rseg || !(nxk < rdsc.fbeats) || !xn_full[tkh_n];
+  assign xn_busy   = xn_busy_o || (dv_q && dv_seg_q);
+  // A store that does not pass the gather starts when it has drained, so the
+  // store buffer is written in program order.
+  assign ne_seg    = (desc_q[ne_e].nf != '0);
+  assign ne_go     = ne_seg ? !xn_full[tkh_n] : (!rseg && !xn_busy);
+  assign dt_slot   = ogv_pkg::slot_t'(rdsc.vd) * ogv_pkg::slot_t'(BPR) + ogv_pkg::slot_t'(cur_j);
+  assign rd_par    = rdsc.par[cur_j[GBEAT_W-1:0]];
+  assign rd_last   = (rj_q == rdsc.rbeats - 1'b1);
   assign space     = (res_q - sb_rptr_i) < STB_CNT;
-  assign space_n   = (res_q + 1'b1 - sb_rptr_i) < STB_CNT;
-  assign rd_want   = rd_active && !rd_imm && space;
+  assign space_n   = (res_q + (SBW + 1)'(rres) - sb_rptr_i) < STB_CNT;
+  assign rd_want   = rd_active && !rd_imm && (space || !rres) && half_ok && (rseg || !xn_busy);
   assign rd_wr     = sb_written_i[dt_slot][rd_par];
   // The VRF read was requested in the cycle before, when the beat was seen
   // written with room (the registered request of ogv_lsu_rd_share); the
@@ -437,22 +494,23 @@ module ogv_lsu_st_ctl #(
   // same beat. A written flag seen now still holds in the next cycle (its
   // generation's number is reused only after this read's event), and the
   // store-buffer room only grows while no beat is taken.
-  assign nb_slot = dt_slot + 1'b1;
-  assign nb_par = rdsc.par[rj_nb[GBEAT_W-1:0]];
+  assign nb_slot = ogv_pkg::slot_t'(rdsc.vd) * ogv_pkg::slot_t'(BPR) + ogv_pkg::slot_t'(nb_j);
+  assign nb_par = rdsc.par[nb_j[GBEAT_W-1:0]];
   assign nb_ok = sb_written_i[nb_slot][nb_par];
   assign ne_slot = ogv_pkg::slot_t'(desc_q[ne_e].vd) * ogv_pkg::slot_t'(BPR);
   assign ne_par = desc_q[ne_e].par[0];
-  assign ne_ok   = (rd_q + 1'b1 != tail_q) && !unsup_q[ne_e] && (desc_q[ne_e].beats != '0) &&
+  assign ne_ok   = (rd_q + 1'b1 != tail_q) && !unsup_q[ne_e] && (desc_q[ne_e].rbeats != '0) &&
                    sb_written_i[ne_slot][ne_par];
 
   always_comb begin
     dt_nreq  = 1'b0;
     dt_nslot = dt_slot;
     if (rd_take) begin
-      dt_nreq  = space_n && (rd_last ? ne_ok : nb_ok);
+      dt_nreq  = rd_last ? (space_n && ne_ok && ne_go) :
+                           ((space_n || !nres) && nhalf_ok && nb_ok);
       dt_nslot = rd_last ? ne_slot : nb_slot;
     end else if (imm_cpl) begin
-      dt_nreq  = space && ne_ok;
+      dt_nreq  = space && ne_ok && (ne_seg ? !xn_full[tkh_q] : !xn_busy);
       dt_nslot = ne_slot;
     end else begin
       dt_nreq = rd_want && rd_wr;
@@ -512,6 +570,10 @@ module ogv_lsu_st_ctl #(
       wptr_q  <= '0;
       cwptr_q <= '0;
       dv_q    <= 1'b0;
+      rk_q    <= '0;
+      rf_q    <= '0;
+      rsq_q   <= '0;
+      tkh_q   <= 1'b0;
     end else begin
       cwptr_q <= cwptr_d;
       if (flush_i) begin
@@ -520,44 +582,89 @@ module ogv_lsu_st_ctl #(
         res_q  <= cwptr_d;
         wptr_q <= cwptr_d;
         dv_q   <= 1'b0;
+        rk_q   <= '0;
+        rf_q   <= '0;
+        rsq_q  <= '0;
+        tkh_q  <= 1'b0;
       end else begin
         dv_q <= rd_take;
         if (rd_take) begin
-          res_q <= res_q + 1'b1;
+          res_q <= res_q + (SBW + 1)'(rres);
           rj_q  <= rd_last ? '0 : rj_nb;
+          rk_q  <= rd_last ? '0 : nxk;
+          rf_q  <= rd_last ? '0 : nxf;
+          rsq_q <= rd_last ? '0 : rsq_q + BCNT_W'(rres && rseg);
+          tkh_q <= tkh_n;
           if (rd_last) rd_q <= rd_q + 1'b1;
         end else if (imm_cpl) begin
           rd_q <= rd_q + 1'b1;
         end
-        if (dv_q) wptr_q <= wptr_q + 1'b1;
+        if ((dv_q && !dv_seg_q) || xn_we) wptr_q <= wptr_q + 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (rd_take) begin
-      dv_e_q    <= rd_e;
-      dv_last_q <= rd_last;
-      dv_fwd_q  <= fw_take;
+      dv_e_q     <= rd_e;
+      dv_last_q  <= rd_last;
+      dv_fwd_q   <= fw_take;
+      dv_seg_q   <= rseg;
+      dv_dat_q   <= rdat;
+      dv_res_q   <= rres;
+      dv_bend_q  <= rbend;
+      dv_slast_q <= rk_q == rdsc.fbeats - 1'b1;
+      dv_row_q   <= rf_q;
     end
   end
 
   // Any uncorrectable lane word of store data read from the VRF makes the
-  // store MCHECK; a forwarded beat has no ECC status.
-  assign ue_now   = dv_q && !dv_fwd_q && (rd_ue_i != '0);
+  // store MCHECK; a forwarded beat has no ECC status. The filler beats of a
+  // segmented store are read for their read events only (data dropped).
+  assign ue_now   = dv_q && !dv_fwd_q && (rd_ue_i != '0) && (!dv_seg_q || dv_dat_q);
   assign sb_wdata = dv_fwd_q ? fw_data : rd_rdata_i;
+
+  // Store gather of segmented stores: field beats in, stream beats out into
+  // the store buffer.
+  ogv_lsu_st_seg #(
+      .CFG(CFG)
+  ) u_seg (
+      .clk         (clk),
+      .rst_ni      (rst_ni),
+      .flush_i     (flush_i),
+      .in_valid_i  (dv_q && dv_seg_q && dv_dat_q),
+      .in_row_i    (dv_row_q),
+      .in_res_i    (dv_res_q),
+      .in_blk_end_i(dv_bend_q),
+      .in_last_i   (dv_slast_q),
+      .in_entry_i  (dv_e_q),
+      .in_nf_i     (desc_q[dv_e_q].nf),
+      .in_sew_i    (desc_q[dv_e_q].sew),
+      .in_data_i   (sb_wdata),
+      .fill_half_o (xn_fill_h),
+      .half_full_o (xn_full),
+      .busy_o      (xn_busy_o),
+      .sb_we_o     (xn_we),
+      .sb_wdata_o  (xn_wdata),
+      .sb_last_o   (xn_last),
+      .sb_entry_o  (xn_entry)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_ni) begin
-      ue_q <= '0;
-      dd_q <= '0;
+      ue_q  <= '0;
+      dd_q  <= '0;
+      emd_q <= '0;
     end else begin
       for (int e = 0; e < NST; e++) begin
         if (alloc && tail_e == NTW'(e)) begin
-          ue_q[e] <= 1'b0;
-          dd_q[e] <= 1'b0;
+          ue_q[e]  <= 1'b0;
+          dd_q[e]  <= 1'b0;
+          emd_q[e] <= (new_desc.nf == '0) || (new_desc.rbeats == '0) ||
+                      ((uop_i.nf != '0) && new_desc.strided);
         end else begin
           if (ue_now && dv_e_q == NTW'(e)) ue_q[e] <= 1'b1;
+          if (xn_we && xn_last && !flush_i && xn_entry == NTW'(e)) emd_q[e] <= 1'b1;
           if ((d_cpl && !flush_i && dv_e_q == NTW'(e)) || (imm_cpl && rd_e == NTW'(e))) begin
             dd_q[e] <= 1'b1;
           end
@@ -573,9 +680,9 @@ module ogv_lsu_st_ctl #(
       .FORCE_MACRO(CFG.force_macro != 0)
   ) u_sbuf (
       .clk    (clk),
-      .we_i   (dv_q && !flush_i),
+      .we_i   (((dv_q && !dv_seg_q) || xn_we) && !flush_i),
       .waddr_i(wptr_q[SBW-1:0]),
-      .wdata_i(sb_wdata),
+      .wdata_i(xn_we ? xn_wdata : sb_wdata),
       .re_i   (sb_re_i),
       .raddr_i(sb_raddr_i),
       .rdata_o(sb_rdata_o)
@@ -594,7 +701,7 @@ module ogv_lsu_st_ctl #(
   ogv_pkg::cpl_t           cpl_d;
 
   assign cp_e    = cp_q[NTW-1:0];
-  assign cp_fire = (cp_q != tail_q) && dd_q[cp_e] && sc_done[cp_e] && !flush_i;
+  assign cp_fire = (cp_q != tail_q) && dd_q[cp_e] && emd_q[cp_e] && sc_done[cp_e] && !flush_i;
 
   always_ff @(posedge clk) begin
     if (!rst_ni) cp_q <= '0;
@@ -612,9 +719,10 @@ module ogv_lsu_st_ctl #(
       cpl_d.mcheck = 1'b1;
       cpl_d.cause  = ogv_pkg::CAUSE_ECC_UE;
     end else if (sc_flt[cp_e]) begin
+      // a segmented store reports the segment of the faulting element
       cpl_d.trap  = 1'b1;
       cpl_d.cause = sc_cause[cp_e];
-      cpl_d.elem  = sc_elem[cp_e];
+      cpl_d.elem  = seg_of(sc_elem[cp_e], desc_q[cp_e].nf);
     end
   end
 
@@ -653,6 +761,9 @@ module ogv_lsu_st_ctl #(
 
   assign st_cmt_o  = cmt_q;
   assign desc_o    = desc_q;
+
+  logic unused_xn;
+  assign unused_xn = ^{xn_fill_h, cur_j, nb_j};
   assign cm_ptr_o  = cm_q;
   assign wr_idle_o = (head_q == cm_q);
 

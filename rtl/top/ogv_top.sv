@@ -217,6 +217,7 @@ module ogv_top #(
   ogv_uop_if uop_dec ();  // front end -> issue
   ogv_alloc_if alloc ();  // issue -> commit
   ogv_ctl_if ctl ();  // commit -> all
+  ogv_fof_if fof ();  // commit -> front end: VL of a fault-only-first load
   ogv_uop_if ld_uop ();  // issue -> LSU load queue
   ogv_uop_if st_uop ();  // issue -> LSU store queue
   ogv_uop_if div_uop ();  // issue -> divide unit queue
@@ -277,6 +278,7 @@ module ogv_top #(
       .s_cmd         (s_cmd),
       .uop_o         (uop_dec),
       .ctl           (ctl),
+      .fof           (fof),
       .regs          (regs),
       .wdog_fault    (wdog_fault),
       .wdog_expired_o(wdog_expired)
@@ -325,6 +327,7 @@ module ogv_top #(
       .cpl       (cpl_rpt),
       .buserr    (buserr),
       .ctl       (ctl),
+      .fof       (fof),
       .m_rsp     (m_rsp),
       .hb        (hb),
       .hb_ue     (hb_ue),

@@ -30,6 +30,9 @@ module ogv_cmd_syn #(
     input  logic                                      vcfg_valid_i,
     input  ogv_pkg::vcfg_t                            vcfg_i,
     input  logic                                      cq_busy_i,
+    // VL of a fault-only-first load (commit)
+    input  logic                                      fof_valid_i,
+    input  logic                  [ogv_pkg::VL_W-1:0] fof_vl_i,
     // register block configuration
     input  ogv_pkg::core_cfg_t                        cfg_i,
     // watchdog
@@ -41,6 +44,7 @@ module ogv_cmd_syn #(
   ogv_axis_if #(.DATA_W(ogv_pkg::CMD_W)) s_cmd ();
   ogv_uop_if uop ();
   ogv_ctl_if ctl ();
+  ogv_fof_if fof ();
   ogv_regs_if #(.CFG(CFG)) regs ();
   ogv_fault_if wdog_fault ();
 
@@ -58,6 +62,8 @@ module ogv_cmd_syn #(
   assign ctl.vcfg_valid   = vcfg_valid_i;
   assign ctl.vcfg         = vcfg_i;
   assign ctl.cq_busy      = cq_busy_i;
+  assign fof.valid        = fof_valid_i;
+  assign fof.vl           = fof_vl_i;
   assign ctl.lsu_wr_idle  = 1'b0;
   assign regs.cfg         = cfg_i;
   assign regs.mpu         = '0;
@@ -74,6 +80,7 @@ module ogv_cmd_syn #(
       .s_cmd         (s_cmd),
       .uop_o         (uop),
       .ctl           (ctl),
+      .fof           (fof),
       .regs          (regs),
       .wdog_fault    (wdog_fault),
       .wdog_expired_o(wdog_expired_o)

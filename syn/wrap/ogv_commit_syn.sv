@@ -31,6 +31,8 @@ module ogv_commit_syn #(
     output logic                                                       vcfg_valid_o,
     output ogv_pkg::vcfg_t                                             vcfg_o,
     output logic                                                       cq_busy_o,
+    output logic                                                       fof_valid_o,
+    output logic                 [      ogv_pkg::VL_W-1:0]             fof_vl_o,
     input  logic                                                       lsu_wr_idle_i,
     output logic                                                       rsp_tvalid_o,
     input  logic                                                       rsp_tready_i,
@@ -59,6 +61,7 @@ module ogv_commit_syn #(
   ogv_ctl_if ctl ();
   ogv_axis_if #(.DATA_W(128)) m_rsp ();
   ogv_hb_if #(.CFG(CFG)) hb ();
+  ogv_fof_if fof ();
   ogv_fault_if hb_ue ();
 
   assign alloc.valid     = alloc_valid_i;
@@ -75,6 +78,8 @@ module ogv_commit_syn #(
   assign vcfg_valid_o    = ctl.vcfg_valid;
   assign vcfg_o          = ctl.vcfg;
   assign cq_busy_o       = ctl.cq_busy;
+  assign fof_valid_o     = fof.valid;
+  assign fof_vl_o        = fof.vl;
   assign ctl.lsu_wr_idle = lsu_wr_idle_i;
   assign rsp_tvalid_o    = m_rsp.tvalid;
   assign rsp_tdata_o     = m_rsp.tdata;
@@ -105,6 +110,7 @@ module ogv_commit_syn #(
       .cpl       (cpl),
       .buserr    (buserr),
       .ctl       (ctl),
+      .fof       (fof),
       .m_rsp     (m_rsp),
       .hb        (hb),
       .hb_ue     (hb_ue),

@@ -38,6 +38,7 @@ module ogv_cmd_tb #(
   ogv_axis_if #(.DATA_W(64)) s_cmd ();
   ogv_uop_if uop_ch ();
   ogv_ctl_if ctl ();
+  ogv_fof_if fof ();
   ogv_regs_if #(.CFG(CFG)) regs ();
   ogv_fault_if wdog ();
 
@@ -56,6 +57,8 @@ module ogv_cmd_tb #(
   assign ctl.commit_valid = ctl_commit_valid;
   assign ctl.commit_tag   = '0;
   assign ctl.lsu_wr_idle  = 1'b1;
+  assign fof.valid        = 1'b0;
+  assign fof.vl           = '0;
   assign regs.cfg         = '{wdog_limit: wdog_limit, default: '0};
   assign regs.mpu         = '0;
   assign regs.status      = '0;
@@ -71,6 +74,7 @@ module ogv_cmd_tb #(
       .s_cmd         (s_cmd),
       .uop_o         (uop_ch),
       .ctl           (ctl),
+      .fof           (fof),
       .regs          (regs),
       .wdog_fault    (wdog),
       .wdog_expired_o(wdog_expired)

@@ -71,6 +71,7 @@ module ogv_commit_tb #(
   ogv_cpl_if cpl_ch[NCPL] ();
   ogv_buserr_if buserr ();
   ogv_ctl_if ctl ();
+  ogv_fof_if fof ();
   ogv_axis_if #(.DATA_W(128)) m_rsp ();
   ogv_hb_if #(.CFG(CFG)) hb ();
   ogv_fault_if hb_ue ();
@@ -123,6 +124,7 @@ module ogv_commit_tb #(
       .cpl       (cpl_ch),
       .buserr    (buserr),
       .ctl       (ctl),
+      .fof       (fof),
       .m_rsp     (m_rsp),
       .hb        (hb),
       .hb_ue     (hb_ue),

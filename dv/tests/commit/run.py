@@ -21,7 +21,7 @@ BENCH = {
     "toplevel": "ogv_commit_tb",
     "tests": ["test_commit_random", "test_commit_backpressure", "test_commit_traps"],
     "pkg": ["ogv_pkg.sv", "ogv_axis_if.sv", "ogv_alloc_if.sv", "ogv_cpl_if.sv",
-            "ogv_buserr_if.sv", "ogv_ctl_if.sv", "ogv_hb_if.sv", "ogv_fault_if.sv"],
+            "ogv_buserr_if.sv", "ogv_ctl_if.sv", "ogv_fof_if.sv", "ogv_hb_if.sv", "ogv_fault_if.sv"],
     # the history buffer's common cells: first-entry finders, RAM wrapper
     # (macro models for the safety-monitor configuration), SECDED decoder
     "lists": ["dv/tests/commit/cells.f", "rtl/common/macro_models.f", "rtl/commit/commit.f",

@@ -26,7 +26,7 @@ BENCH = {
               "test_commit_hb_free", "test_commit_hb_odd", "test_commit_wdog_report",
               "test_commit_hb_mcheck"],
     "pkg": ["ogv_pkg.sv", "ogv_axis_if.sv", "ogv_alloc_if.sv", "ogv_cpl_if.sv",
-            "ogv_buserr_if.sv", "ogv_ctl_if.sv", "ogv_hb_if.sv", "ogv_fault_if.sv"],
+            "ogv_buserr_if.sv", "ogv_ctl_if.sv", "ogv_fof_if.sv", "ogv_hb_if.sv", "ogv_fault_if.sv"],
     # the history buffer's common cells (as the commit bench: first-entry
     # finders, RAM wrapper with the macro models, SECDED decoder)
     "lists": ["dv/tests/commit/cells.f", "rtl/common/macro_models.f", "rtl/commit/commit.f",

@@ -13,7 +13,7 @@ model's element order: misaligned element, MPU permission, read error.
 from cocotb.utils import get_sim_time
 from cocotb.triggers import ReadOnly, RisingEdge
 
-SEW_CODE = {16: 1, 32: 2, 64: 3}
+SEW_CODE = {8: 0, 16: 1, 32: 2, 64: 3}
 FUNCT_UNIT = 0
 FUNCT_STRIDED = 1
 FUNCT_INDEXED = 2
@@ -196,6 +196,9 @@ class LsuEnv:
         for p in ("ld", "st"):
             getattr(d, f"{p}_vs2").value = 0
             getattr(d, f"{p}_par_vs2").value = 0
+            getattr(d, f"{p}_nf").value = 0
+            getattr(d, f"{p}_lmul").value = 0
+        d.ld_fof.value = 0
         d.st_htag.value = 0
         d.st_seq.value = 0
         d.commit_tag.value = 0
@@ -263,7 +266,13 @@ class LsuEnv:
         self.issued += 1
         self.prog.append(ins)
         p = ins.kind
-        beats = -(-ins.nbytes // self.geo.bb)
+        # a segmented access gives its register span (``span``, the front
+        # end's count) in place of the group's beats
+        beats = getattr(ins, "span", None) or -(-ins.nbytes // self.geo.bb)
+        getattr(d, f"{p}_nf").value = getattr(ins, "nf", 0)
+        getattr(d, f"{p}_lmul").value = {1: 0, 2: 1, 4: 2, 8: 3}[ins.lmul]
+        if p == "ld":
+            d.ld_fof.value = getattr(ins, "fof", 0)
         getattr(d, f"{p}_tag").value = ins.tag
         getattr(d, f"{p}_vd").value = ins.vd
         getattr(d, f"{p}_sew").value = SEW_CODE[ins.sew]
@@ -351,6 +360,8 @@ class LsuEnv:
                                            f"nc={self.next_commit} cand={cand[-2:]}")
                         continue
                     elem = int(getattr(d, f"{p}_cpl_elem").value)
+                    if p == "ld":
+                        ins.result = int(d.ld_cpl_result.value)
                     ins.cpl = (int(getattr(d, f"{p}_cpl_trap").value),
                                int(getattr(d, f"{p}_cpl_mcheck").value),
                                int(getattr(d, f"{p}_cpl_cause").value), elem)

@@ -39,6 +39,9 @@ module ogv_lsu_harness #(
     input  logic          [                   31:0] ld_stride,
     input  logic          [                    4:0] ld_vs2,
     input  logic          [                   63:0] ld_par_vs2,
+    input  logic          [                    2:0] ld_nf,           // NF - 1
+    input  logic                                    ld_fof,
+    input  logic          [                    1:0] ld_lmul,
     // store uop
     input  logic                                    st_valid,
     output logic                                    st_ready,
@@ -55,6 +58,8 @@ module ogv_lsu_harness #(
     input  logic          [                    4:0] st_vs2,
     input  logic          [                   63:0] st_par_vs2,
     input  logic          [                   15:0] st_seq,
+    input  logic          [                    2:0] st_nf,
+    input  logic          [                    1:0] st_lmul,
     // commit
     input  logic                                    commit_valid,
     input  logic          [                    4:0] commit_tag,
@@ -67,6 +72,7 @@ module ogv_lsu_harness #(
     output logic                                    ld_cpl_mcheck,
     output logic          [                    3:0] ld_cpl_cause,
     output logic          [                   15:0] ld_cpl_elem,
+    output logic          [                   11:0] ld_cpl_result,   // VL after a FOF load
     output logic                                    st_cpl_valid,
     output logic          [                    4:0] st_cpl_tag,
     output logic                                    st_cpl_trap,
@@ -240,6 +246,9 @@ module ogv_lsu_harness #(
     ld_uop.uop.vs2       = ld_vs2;
     ld_uop.uop.rd_vs2    = (ld_funct == 6'(ogv_pkg::LS_INDEXED));
     ld_uop.uop.par_vs2   = ogv_pkg::grp_par_t'(ld_par_vs2);
+    ld_uop.uop.nf        = ld_nf;
+    ld_uop.uop.fof       = ld_fof;
+    ld_uop.uop.lmul      = ogv_pkg::lmul_e'(ld_lmul);
     st_uop.uop           = '0;
     st_uop.valid         = st_valid;
     st_uop.uop.tag       = st_tag;
@@ -259,6 +268,8 @@ module ogv_lsu_harness #(
     st_uop.uop.rd_vs2    = (st_funct == 6'(ogv_pkg::LS_INDEXED));
     st_uop.uop.par_vs2   = ogv_pkg::grp_par_t'(st_par_vs2);
     st_uop.uop.seq       = st_seq;
+    st_uop.uop.nf        = st_nf;
+    st_uop.uop.lmul      = ogv_pkg::lmul_e'(st_lmul);
   end
   assign ld_ready         = ld_uop.ready;
   assign st_ready         = st_uop.ready;
@@ -357,6 +368,7 @@ module ogv_lsu_harness #(
   assign ld_cpl_mcheck = ld_cpl.cpl.mcheck;
   assign ld_cpl_cause  = ld_cpl.cpl.cause;
   assign ld_cpl_elem   = ld_cpl.cpl.elem;
+  assign ld_cpl_result = ld_cpl.cpl.result[11:0];
   assign st_cpl_valid  = st_cpl.valid;
   assign st_cpl_tag    = st_cpl.cpl.tag;
   assign st_cpl_trap   = st_cpl.cpl.trap;

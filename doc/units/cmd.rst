@@ -160,7 +160,8 @@ Every uop field is filled except ``tag`` and ``par_*`` (issue fills them):
   ceil(VL x SEW / BEAT)`` (a shift of ``nf`` by ``LMUL`` and ``log2 BPR``,
   and an add), the beats from the first beat of field 0 to the last touched
   beat of the last field (load-store unit chapter, Segmented and
-  fault-only-first accesses);
+  fault-only-first accesses); at ``VL = 0`` both are zero (the access
+  touches no beat: no filler beat is written or read);
 - ``nf`` (bits 42:40) and ``fof`` (bit 43) of a LOAD or STORE, zero for
   every other command;
 - ``pre_status``, ``pre_cause``, ``pre_result`` (below).

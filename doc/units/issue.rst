@@ -287,7 +287,8 @@ A segmented load writes ``NF`` destination groups ``VD + f x LMUL`` and a
 segmented store reads ``NF`` data groups. They are contiguous, so issue
 treats them as one register span ``VD .. VD + NF x LMUL - 1`` (the uop's
 ``dst_beats`` of a load, ``src_beats`` of a store, are the span count set by
-the front end: ``(NF - 1) x LMUL x BPR + ceil(VL x SEW / BEAT)``). Every
+the front end: ``(NF - 1) x LMUL x BPR + ceil(VL x SEW / BEAT)``, zero at
+``VL = 0``). Every
 span beat is marked pending-write (load) or counted as a read (store) at
 issue with its generation in ``par_vd``, exactly as the beats of one group,
 so the per-beat rules hold on every field group: RAW chaining of a dependent

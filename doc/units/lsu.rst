@@ -293,7 +293,9 @@ segmented access as one access of the span ``VD .. VD + n x LMUL - 1``
 (contiguous, since field ``f`` is the group ``VD + f x LMUL``): the front end
 sets ``dst_beats`` of a load and ``src_beats`` of a store to
 ``(n - 1) x G + bf``, the span beats from the first beat of field 0 to the
-last touched beat of field ``n - 1``. Every span beat is checked, counted and
+last touched beat of field ``n - 1`` (zero at ``VL = 0``: such an access
+touches no beat, writes or reads nothing and completes OK at once, as any
+access of length zero). Every span beat is checked, counted and
 written (or read) like the beat of any group: WAW and WAR per beat hold on
 every field group, and the history-buffer reservation (``dst_beats``) covers
 all of them. The span beats ``k >= bf`` of fields ``0 .. n - 2`` (none when
@@ -309,10 +311,15 @@ never crossing 4 KB, read credits, landing-buffer reservation), the carried
 boundary beat, the memory-ordering check and the realigner run as for any
 unit-stride load and produce the stream beats in order, one per cycle. The
 descriptor also holds ``n``, ``LMUL``, VL, FOF and the span count. A
-strided segmented load is one burst per segment over the bus beats of its
-``n x esz`` bytes (split at 8 beats and 4 KB; a misaligned segment address
-faults at its field 0 before its burst), and the read stage packs the
-segment's bytes into the stream beats.
+strided segmented load is a strided access of the ``VL x n`` stream
+elements: element ``e = i x n + f`` at ``base + i x stride + f x esz``
+(the scan, the burst generator and the read stage step the address by
+``esz`` inside a segment and by ``sgap = stride - (n - 1) x esz`` after its
+last field, with a field counter each, ``ogv_lsu_pkg::str_step``), each
+checked for alignment and permission by the scan and read by a single-beat
+burst at its bus beat, as every strided element; the read stage packs the
+elements into the stream beats. The fields of one segment are therefore
+not merged into one burst (see Known weaknesses).
 
 Field distribution network (``ogv_lsu_xpose``). A block buffer of two
 halves of ``MAX_NF = 8`` beats each (2 x 8 x 32 bytes in the edge-inference
@@ -374,8 +381,9 @@ before its first field beat is taken, and the unused reservation of a
 partial last block is returned when the block is emitted. MPU and alignment
 per element are found by the store scan before the store completes; a
 faulted store never commits and writes nothing. A strided segmented store
-is one burst per segment (split at 8 beats and 4 KB) with the strobes of its
-``n x esz`` bytes.
+writes its stream elements as a strided store does, one single-beat burst
+per element with the element's strobes, at the addresses of the strided
+segmented load above.
 
 Throughput. Unit-stride segmented FP32 loads with ``n = 2`` and ``n = 4``
 stream one bus beat per cycle through the landing buffer, the realigner and
@@ -1344,6 +1352,12 @@ store's read port, and the timing of bus copies produced by real pipes
 
 Known weaknesses
 ----------------
+
+- Strided segmented loads and stores read and write one element per
+  single-beat burst, as the other strided accesses: the ``n`` fields of a
+  segment, contiguous in memory, are not merged into one burst, which the
+  architecture asks for where a burst can carry them. Unit-stride segmented
+  accesses use full bursts.
 
 - Gathers and scatters do not merge elements that fall into one bus beat: each element
   is one read burst, so the sustained rate is bounded by the read credits

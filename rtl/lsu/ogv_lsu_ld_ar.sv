@@ -74,6 +74,8 @@ module ogv_lsu_ld_ar #(
   logic [                 BA_W-1:0] cur_nba;
   logic [  ogv_pkg::AXI_ADDR_W-1:0] cur_ea;
   logic                             ar_strided;
+  logic [        ogv_pkg::NF_W-1:0] cur_f;
+  logic [        ogv_pkg::NF_W-1:0] ar_f_q;
   logic                             ar_indexed;
   logic [                      2:0] arsize_q;
   logic [               BCNT_W-1:0] cur_rem;
@@ -109,6 +111,8 @@ module ogv_lsu_ld_ar #(
   // (the scan pushed one per permitted element, ahead of sc_ok).
   assign ar_indexed = desc_i.indexed;
   assign cur_ea     = ar_indexed ? eaq_head_i : ar_first_q ? desc_i.addr : ar_ea_q;
+  // field of the element (strided segmented accesses)
+  assign cur_f      = ar_first_q ? '0 : ar_f_q;
   assign cur_nba    = cur_ea[ogv_pkg::AXI_ADDR_W-1:OFW];
   assign ar_strided = desc_i.strided;
   assign cur_rem    = ar_first_q ? desc_i.nbus : ar_rem_q;
@@ -182,7 +186,9 @@ module ogv_lsu_ld_ar #(
       ar_first_q <= 1'b1;
     end else if (ar_step) begin
       ar_first_q <= arq_pop_o;
-      ar_ea_q    <= ar_strided ? cur_ea + desc_i.stride : {cur_nba + BA_W'(step_len), OFW'(0)};
+      ar_ea_q    <= ar_strided ? cur_ea + str_step(desc_i, cur_f) :
+                                 {cur_nba + BA_W'(step_len), OFW'(0)};
+      ar_f_q     <= str_fnext(desc_i, cur_f);
       ar_rem_q   <= cur_rem - step_len;
     end
   end

@@ -149,9 +149,7 @@ module ogv_lsu_ld_ctl #(
   // Functions above indexed complete as illegal (the decoder refuses them).
   // Misaligned elements and permission faults are found by the scan, element
   // by element.
-  // Strided segmented loads are not built: they complete as illegal.
-  assign head_unsup = (lq_head.funct > ogv_pkg::CMD_FUNCT_W'(ogv_pkg::LS_INDEXED)) ||
-                      ((lq_head.nf != '0) && head_desc.strided);
+  assign head_unsup = (lq_head.funct > ogv_pkg::CMD_FUNCT_W'(ogv_pkg::LS_INDEXED));
   assign head_imm   = head_unsup || (head_desc.len == '0);
 
   // Older stores the load waits for: a unit-stride load waits for those whose

@@ -186,8 +186,21 @@ module ogv_lsu_ld_data #(
     end
   end
 
+  // field of element k (strided segmented loads)
+  logic [ogv_pkg::NF_W-1:0] rs_f;
+  logic [ogv_pkg::NF_W-1:0] rs_f_q;
+  logic [ogv_pkg::AXI_ADDR_W-1:0] rs_step_full;
+  logic [OFF_W-1:0] rs_step;  // its offset bits (the element's place in its bus beat)
+
+  assign rs_f         = (rs_k_q == '0) ? '0 : rs_f_q;
+  assign rs_step_full = str_step(rd_desc, rs_f);
+  assign rs_step      = rs_step_full[OFF_W-1:0];
+
   always_ff @(posedge clk) begin
-    if (rd_step) rs_eoff_q <= rd_eoff + rd_desc.stride[OFF_W-1:0];
+    if (rd_step) begin
+      rs_eoff_q <= rd_eoff + rs_step;
+      rs_f_q    <= str_fnext(rd_desc, rs_f);
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -702,6 +715,6 @@ module ogv_lsu_ld_data #(
   assign cpl_o       = cpl_q;
 
   logic unused_tok_full;
-  assign unused_tok_full = ^{tok_full, wt_j};
+  assign unused_tok_full = ^{tok_full, wt_j, rs_step_full};
 
 endmodule

@@ -146,7 +146,21 @@ package ogv_lsu_pkg;
     logic [ogv_pkg::VL_W-1:0]       vl;        // segments (elements of a field)
     logic [BCNT_W-1:0]              rbeats;    // register span beats written or read
     logic [BCNT_W-1:0]              fbeats;    // beats touched per field group
+    logic [ogv_pkg::AXI_ADDR_W-1:0] sgap;      // strided: address step after the last field
   } acc_desc_t;
+
+  // Strided access (segmented or not): the address step after an element of
+  // field f, the next field of the segment (one element) or, after the last
+  // field, the stride less the fields passed (sgap; the stride when NF = 1);
+  // and the field of the next element.
+  function automatic logic [ogv_pkg::AXI_ADDR_W-1:0] str_step(acc_desc_t d,
+                                                              logic [ogv_pkg::NF_W-1:0] f);
+    return (f == d.nf) ? d.sgap : (ogv_pkg::AXI_ADDR_W'(1) << esz_log2(d.sew));
+  endfunction
+  function automatic logic [ogv_pkg::NF_W-1:0] str_fnext(acc_desc_t d,
+                                                         logic [ogv_pkg::NF_W-1:0] f);
+    return (f == d.nf) ? '0 : f + 1'b1;
+  endfunction
 
   // Descriptor of a load or store uop u, as a load slot and a store-table entry
   // hold it. beats: the register beats of the group touched (a load's
@@ -184,13 +198,16 @@ package ogv_lsu_pkg;
     d.rbeats   = beats;
     d.fbeats   = BCNT_W'(((LEN_W + 1)'(acc_len(u.vl, u.sew)) + ((LEN_W + 1)'(1) << off_w) - 1'b1)
                          >> off_w);
+    d.sgap     = u.stride[ogv_pkg::AXI_ADDR_W-1:0] -
+                 (ogv_pkg::AXI_ADDR_W'(u.nf) << esz_log2(u.sew));
     if (u.nf != '0) begin
       d.len   = seg_len(u.vl, u.sew, u.nf);
       d.beats = BCNT_W'(((LEN_W + 1)'(d.len) + ((LEN_W + 1)'(1) << off_w) - 1'b1) >> off_w);
     end
     off        = (LEN_W + 1)'(u.addr) & (((LEN_W + 1)'(1) << off_w) - 1'b1);
     if (d.strided) begin
-      d.nbus = BCNT_W'(u.vl);
+      // elements of the memory stream (NF per segment)
+      d.nbus = BCNT_W'(d.len >> esz_log2(u.sew));
     end else if (d.len == '0) begin
       d.nbus = '0;
     end else begin

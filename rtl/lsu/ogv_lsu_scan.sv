@@ -100,10 +100,13 @@ module ogv_lsu_scan #(
   logic [ogv_pkg::AXI_ADDR_W-1:0] rng_hi;
   logic rng_ok;
   logic [BCNT_W-1:0] step_n;  // steps passed in this cycle
+  logic [ogv_pkg::NF_W-1:0] cur_f;
+  logic [ogv_pkg::NF_W-1:0] f_q;
   logic ix_stall;  // indexed: next address not yet there, or no room for it
 
   assign ix_stall  = in_desc_i.indexed && !(ix_valid_i && ix_room_i);
   assign cur_ea    = in_desc_i.indexed ? ix_ea_i : (k_q == '0) ? in_desc_i.addr : ea_q;
+  assign cur_f     = (k_q == '0) ? '0 : f_q;  // field (strided segmented)
   assign base_off  = in_desc_i.addr[OFF_W-1:0];
   assign end_off   = OFF_W'(in_desc_i.addr[OFF_W-1:0] + OFF_W'(in_desc_i.len) - 1'b1);
   assign esz_m     = 3'((4'd1 << esz_log2(in_desc_i.sew)) - 4'd1);
@@ -168,7 +171,9 @@ module ogv_lsu_scan #(
   // next step: the next element, or the next bus beat
   always_ff @(posedge clk) begin
     if (go) begin
-      ea_q <= in_desc_i.strided ? cur_ea + in_desc_i.stride : {cur_beat + BA_W'(step_n), OFF_W'(0)};
+      ea_q <= in_desc_i.strided ? cur_ea + str_step(in_desc_i, cur_f) :
+                                  {cur_beat + BA_W'(step_n), OFF_W'(0)};
+      f_q  <= str_fnext(in_desc_i, cur_f);
     end
   end
 

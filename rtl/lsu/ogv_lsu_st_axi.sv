@@ -134,10 +134,17 @@ module ogv_lsu_st_axi #(
   logic [EAW:0] ea_awp_q;
   logic [EAW:0] ea_awp_d;
   logic         aw_ix;
+  logic [ogv_pkg::NF_W-1:0] aw_f;
+  logic [ogv_pkg::NF_W-1:0] aw_f_q;
+  logic [ogv_pkg::NF_W-1:0] w_f;
+  logic [ogv_pkg::NF_W-1:0] w_f_q;
+  logic [ogv_pkg::AXI_ADDR_W-1:0] w_stp;
+  logic [OFF_W-1:0] w_stp_off;
   logic [  2:0] awsize_q;
 
   assign aw_ix = ad.indexed;
   assign cur_ea = aw_ix ? ea_rdata_i[0] : aw_first_q ? ad.addr : aw_ea_q;
+  assign aw_f = aw_first_q ? '0 : aw_f_q;  // field (strided segmented)
   assign cur_nba = cur_ea[ogv_pkg::AXI_ADDR_W-1:OFF_W];
   assign aw_str = ad.strided;
   assign cur_rem = aw_first_q ? ad.nbus : aw_rem_q;
@@ -196,7 +203,8 @@ module ogv_lsu_st_axi #(
         aw_first_q <= 1'b1;
       end else if (aw_load) begin
         aw_first_q <= (cur_rem == blen);
-        aw_ea_q    <= aw_str ? cur_ea + ad.stride : {cur_nba + BA_W'(blen), OFF_W'(0)};
+        aw_ea_q    <= aw_str ? cur_ea + str_step(ad, aw_f) : {cur_nba + BA_W'(blen), OFF_W'(0)};
+        aw_f_q     <= str_fnext(ad, aw_f);
         aw_rem_q   <= cur_rem - blen;
       end
     end
@@ -313,6 +321,9 @@ module ogv_lsu_st_axi #(
   assign ea_rptr_o[0] = ea_awp_q;
   assign ea_rptr_o[1] = ea_wp_q;
   assign w_spos = OFF_W'(LEN_W'(wk_q) << esz_log2(wd.sew));
+  assign w_f = (wk_q == '0) ? '0 : w_f_q;  // field (strided segmented)
+  assign w_stp = str_step(wd, w_f);
+  assign w_stp_off = w_stp[OFF_W-1:0];
   assign w_need = wd.strided ? (w_spos == '0) : (wk_q < wd.beats);
   assign w_space = ((WF_CNT_W + 1)'(wf_cnt) + (WF_CNT_W + 1)'(wd_valid_q)) <
                    (WF_CNT_W + 1)'(WF_DEPTH);
@@ -349,7 +360,8 @@ module ogv_lsu_st_axi #(
       wd_str_q  <= wd.strided;
       wd_sew_q  <= wd.sew;
       wd_spos_q <= w_spos;
-      w_eoff_q  <= w_eoff + wd.stride[OFF_W-1:0];
+      w_eoff_q  <= w_eoff + w_stp_off;
+      w_f_q     <= str_fnext(wd, w_f);
       wd_len_q  <= wd.len;
       wd_rd_q   <= w_need;
       wd_end_q  <= w_last;
@@ -520,7 +532,7 @@ module ogv_lsu_st_axi #(
   assign tmo_req_o = wtmo_req_q;
 
   logic unused_wf_full;
-  assign unused_wf_full = wf_full;
+  assign unused_wf_full = ^{wf_full, w_stp};
 
   logic unused_bid;
   assign unused_bid = ^bid_i;

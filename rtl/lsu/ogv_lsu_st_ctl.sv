@@ -167,8 +167,7 @@ module ogv_lsu_st_ctl #(
           valid_q[e] <= 1'b1;
           cmt_q[e]   <= 1'b0;
           bdone_q[e] <= 1'b0;
-          unsup_q[e] <= (uop_i.funct > ogv_pkg::CMD_FUNCT_W'(ogv_pkg::LS_INDEXED)) ||
-                        ((uop_i.nf != '0) && new_desc.strided);
+          unsup_q[e] <= (uop_i.funct > ogv_pkg::CMD_FUNCT_W'(ogv_pkg::LS_INDEXED));
         end else begin
           if (commit_hit && cm_e == NTW'(e)) begin
             cmt_q[e] <= 1'b1;
@@ -661,7 +660,7 @@ module ogv_lsu_st_ctl #(
           ue_q[e]  <= 1'b0;
           dd_q[e]  <= 1'b0;
           emd_q[e] <= (new_desc.nf == '0) || (new_desc.rbeats == '0) ||
-                      ((uop_i.nf != '0) && new_desc.strided);
+                      (uop_i.funct > ogv_pkg::CMD_FUNCT_W'(ogv_pkg::LS_INDEXED));
         end else begin
           if (ue_now && dv_e_q == NTW'(e)) ue_q[e] <= 1'b1;
           if (xn_we && xn_last && !flush_i && xn_entry == NTW'(e)) emd_q[e] <= 1'b1;

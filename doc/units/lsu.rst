@@ -212,9 +212,10 @@ Index reader
 Element-address buffer
    The store scan consumes the element addresses in order, checks each for
    alignment and write permission, and writes the address of each permitted
-   element into the element-address buffer: an ``ogv_ram_1wnr`` of ``8 x BB``
-   32-bit words (256 in the edge-inference configuration, 64 in the
-   safety-monitor one: one LMUL-8 scatter of 16-bit elements), written in
+   element into the element-address buffer: an ``ogv_ram_1wnr`` of ``16 x BB``
+   32-bit words (512 in the edge-inference configuration, 128 in the
+   safety-monitor one: one LMUL-8 scatter of 8-bit elements, since a scatter
+   commits only once all its element addresses are in), written in
    program order, with two read ports, one for AW and one for W. The scan
    checks an element only when the buffer has room for it and the results in
    its pipeline; entries are freed as both AW and W pass them. A flush
@@ -339,7 +340,11 @@ Load distribution (``ogv_lsu_ld_seg``). Sits between the realigned-beat
 queue and the VRF write stage. The stream beats of a segmented or
 fault-only-first load leave the queue into the network (other loads pass
 the queue directly to the write stage, after the network has emptied, so the
-write order stays program order). For every block ``k < bf`` it emits the
+write order stays program order). Two loads may be in the network: the next
+one starts filling a half once the previous one has all its stream beats in
+(its attributes and fault state, then final, are kept for the emitter until
+its last span beat has left), so consecutive segmented loads stream without
+a gap at their boundary. For every block ``k < bf`` it emits the
 ``n`` field beats ``(k, f)``, span beat ``j = f x G + k``, one per cycle;
 then the filler beats; the last emitted beat completes the load. Each
 emitted beat carries its span beat (slot ``VD x BPR + j``, generation

@@ -106,6 +106,8 @@ bind ogv_lsu_ld_seg ogv_lsu_seg_ld_chk #(
     .in_valid_i(in_valid_i),
     .in_pop_o  (in_pop_o),
     .in_j_i    (in_j_i),
+    .in_last_i (in_last_i),
+    .in_fault_i(in_fault_i),
     .start     (start),
     .rbeats    (in_desc_i.rbeats),
     .fill_full (full_q[hf_q]),

@@ -61,29 +61,41 @@ module ogv_lsu_ld_seg #(
   localparam int unsigned NFW = ogv_pkg::NF_W;
 
   // ---------------------------------------------------------------------------
-  // The load in the network (captured at its first stream beat)
+  // Loads in the network: the one being filled (attributes fa_q, captured at
+  // its first stream beat, its fault state updated as its beats arrive) and
+  // the one being emitted. They are the same load until a second load starts
+  // filling while the first is still emitted; its attributes, then final,
+  // are copied to ea_q, which the emitter uses until that load is done.
   // ---------------------------------------------------------------------------
-  logic                                 busy_q;
-  logic            [           SIW-1:0] slot_q;
-  logic            [           NFW-1:0] nf_q;
-  ogv_pkg::sew_e                        sew_q;
-  logic            [    BCNT_W-1:0]     g_q;  // beats per field group
-  logic            [               2:0] glog_q;  // log2 of g_q
-  logic            [    BCNT_W-1:0]     bf_q;  // field beats touched
-  logic            [ogv_pkg::VL_W-1:0]  vl_q;
-  logic                                 fof_q;
-  logic                                 in_end_q;  // its last stream beat was taken
-  logic                                 flt_q;  // a fault was seen
-  logic                                 trap_q;  // ... and the load traps
-  logic            [ogv_pkg::VL_W-1:0]  trim_q;  // segment of the first faulting bus beat
-  ogv_pkg::cause_e                      lcause_q;  // the last stream beat's fault
-  logic            [ogv_pkg::ELEM_IDX_W-1:0] lelem_q;  // ... its segment
-  logic                                 lflt_q;
+  typedef struct packed {
+    logic [SIW-1:0]                 slot;
+    logic [NFW-1:0]                 nf;
+    ogv_pkg::sew_e                  sew;
+    logic [BCNT_W-1:0]              g;      // beats per field group
+    logic [2:0]                     glog;   // log2 of g
+    logic [BCNT_W-1:0]              bf;     // field beats touched
+    logic [ogv_pkg::VL_W-1:0]       vl;
+    logic                           fof;
+    logic                           flt;    // a fault was seen
+    logic                           trap;   // ... and the load traps
+    logic [ogv_pkg::VL_W-1:0]       trim;   // segment of the first faulting bus beat
+    ogv_pkg::cause_e                lcause; // the last stream beat's fault
+    logic [ogv_pkg::ELEM_IDX_W-1:0] lelem;  // ... its segment
+  } att_t;
+
+  att_t                                 fa_q;  // load being filled
+  att_t                                 ea_q;  // load being emitted, when another fills
+  att_t                                 ta;  // attributes the emitter uses
+  logic                                 e_own_q;  // the emitter uses ea_q
+  logic                                 fbusy_q;  // a load's stream beats are being taken
+  logic [1:0]                           nld_q;  // loads in the network
   logic                                 done;  // the final span beat leaves the emitter
 
   acc_desc_t                            d;
   logic                                 start;  // first stream beat of a load
   logic                                 take;
+  logic                                 flt_now;  // the filling load has a fault
+  logic [NFW-1:0]                       fnf;  // NF - 1 of the filling load
   logic            [ogv_pkg::ELEM_IDX_W-1:0] seg_t;  // trim segment of this beat
   logic            [ogv_pkg::ELEM_IDX_W-1:0] seg_e;  // trap segment of this beat
 
@@ -97,65 +109,66 @@ module ogv_lsu_ld_seg #(
   logic                                 emit_blk_end;  // a half's last field beat is emitted
 
   assign d = in_desc_i;
-  assign start = !busy_q && in_valid_i;
-  // One load at a time: the next load's beats wait until the emitter is done.
+  // A new load starts filling when the previous one has all its stream
+  // beats in and at most one load is in the network.
+  assign start = in_valid_i && !fbusy_q;
   assign take = in_valid_i && !full_q[hf_q] && !flush_i &&
-                (!busy_q || (!in_end_q && (in_slot_i == slot_q)));
+                (fbusy_q ? (in_slot_i == fa_q.slot) : (nld_q < 2'd2));
   assign in_pop_o = take;
-  assign blk_end = take && (in_last_i || (r_q == (start ? d.nf : nf_q)));
-  assign seg_t = seg_of(in_telem_i, start ? d.nf : nf_q);
-  assign seg_e = seg_of(in_elem_i, start ? d.nf : nf_q);
+  assign fnf = start ? d.nf : fa_q.nf;
+  assign blk_end = take && (in_last_i || (r_q == fnf));
+  assign seg_t = seg_of(in_telem_i, fnf);
+  assign seg_e = seg_of(in_elem_i, fnf);
+  assign flt_now = !start && fa_q.flt;
+  assign ta = e_own_q ? ea_q : fa_q;
 
   always_ff @(posedge clk) begin
     if (!rst_ni || flush_i) begin
-      busy_q   <= 1'b0;
-      in_end_q <= 1'b0;
-      flt_q    <= 1'b0;
-      hf_q     <= 1'b0;
-      r_q      <= '0;
-      full_q   <= '0;
+      fbusy_q <= 1'b0;
+      nld_q   <= '0;
+      e_own_q <= 1'b0;
+      hf_q    <= 1'b0;
+      r_q     <= '0;
+      full_q  <= '0;
     end else begin
       if (take) begin
-        busy_q <= 1'b1;
-        if (in_last_i) in_end_q <= 1'b1;
-        if (in_fault_i) flt_q <= 1'b1;
-        r_q <= blk_end ? '0 : r_q + 1'b1;
+        fbusy_q <= !in_last_i;
+        r_q     <= blk_end ? '0 : r_q + 1'b1;
         if (blk_end) hf_q <= !hf_q;
       end
+      nld_q <= nld_q + 2'(take && start) - 2'(done);
+      if (take && start && nld_q != '0 && !done) e_own_q <= 1'b1;
+      else if (done) e_own_q <= 1'b0;
       for (int h = 0; h < 2; h++) begin
         if (blk_end && hf_q == 1'(h)) full_q[h] <= 1'b1;
         else if (emit_blk_end && he_q == 1'(h)) full_q[h] <= 1'b0;
       end
-      if (done) begin
-        busy_q   <= 1'b0;
-        in_end_q <= 1'b0;
-        flt_q    <= 1'b0;
-      end
     end
   end
 
-  // Load attributes, the first fault's trim and the final beat's fault
-  // (datapath registers with enables).
+  // Attributes (datapath registers with enables): the filling load's, its
+  // first fault's trim and its last beat's fault; the copy for the emitter.
   always_ff @(posedge clk) begin
-    if (start && take) begin
-      slot_q <= in_slot_i;
-      nf_q   <= d.nf;
-      sew_q  <= d.sew;
-      g_q    <= BCNT_W'(1) << (32'(d.lmul) + BPR_LOG);
-      glog_q <= 3'(32'(d.lmul) + BPR_LOG);
-      bf_q   <= d.fbeats;
-      vl_q   <= d.vl;
-      fof_q  <= d.fof;
+    if (take && start) begin
+      fa_q.slot <= in_slot_i;
+      fa_q.nf   <= d.nf;
+      fa_q.sew  <= d.sew;
+      fa_q.g    <= BCNT_W'(1) << (32'(d.lmul) + BPR_LOG);
+      fa_q.glog <= 3'(32'(d.lmul) + BPR_LOG);
+      fa_q.bf   <= d.fbeats;
+      fa_q.vl   <= d.vl;
+      fa_q.fof  <= d.fof;
     end
-    if (take && in_fault_i && !flt_q) begin
-      trim_q <= ogv_pkg::VL_W'(seg_t);
-      trap_q <= !(start ? d.fof : fof_q) || (seg_t == '0);
+    if (take) fa_q.flt <= flt_now || in_fault_i;
+    if (take && in_fault_i && !flt_now) begin
+      fa_q.trim <= ogv_pkg::VL_W'(seg_t);
+      fa_q.trap <= !(start ? d.fof : fa_q.fof) || (seg_t == '0);
     end
     if (take && in_last_i) begin
-      lflt_q   <= in_fault_i;
-      lcause_q <= in_cause_i;
-      lelem_q  <= seg_e;
+      fa_q.lcause <= in_cause_i;
+      fa_q.lelem  <= seg_e;
     end
+    if (take && start) ea_q <= fa_q;
   end
 
   always_ff @(posedge clk) begin
@@ -180,8 +193,8 @@ module ogv_lsu_ld_seg #(
       .wdata_i (in_data_i),
       .rh_i    (he_q),
       .rrow_i  (f_q),
-      .nf_i    (nf_q),
-      .sew_i   (sew_q),
+      .nf_i    (ta.nf),
+      .sew_i   (ta.sew),
       .gather_o(gather)
   );
 
@@ -204,17 +217,17 @@ module ogv_lsu_ld_seg #(
 
   assign o_free = !ov_q || out_pop_i;
   assign from_buf = !sweep_q && full_q[he_q];
-  assign emit = busy_q && o_free && (from_buf || sweep_q) && !flush_i;
-  assign nfk = (k_q < bf_q) ? nf_q : nf_q - 1'b1;
-  assign pos_last = (f_q == nfk) && ((nf_q == '0) ? (k_q == bf_q - 1'b1) :
-                                     (k_q == g_q - 1'b1 || (bf_q == g_q && k_q == bf_q - 1'b1)));
-  assign emit_blk_end = emit && from_buf && (f_q == nf_q);
+  assign emit = (nld_q != '0) && o_free && (from_buf || sweep_q) && !flush_i;
+  assign nfk = (k_q < ta.bf) ? ta.nf : ta.nf - 1'b1;
+  assign pos_last = (f_q == nfk) && ((ta.nf == '0) ? (k_q == ta.bf - 1'b1) :
+                                     (k_q == ta.g - 1'b1 || (ta.bf == ta.g && k_q == ta.bf - 1'b1)));
+  assign emit_blk_end = emit && from_buf && (f_q == ta.nf);
   assign done = emit && pos_last;
   // After a trimming fault the fields end at the trim segment; a trap writes
   // nothing from the fault on (the history buffer restores what was written
   // before it).
-  assign vl_eff = (flt_q && !trap_q) ? trim_q : vl_q;
-  assign wr_now = !(flt_q && trap_q);
+  assign vl_eff = (ta.flt && !ta.trap) ? ta.trim : ta.vl;
+  assign wr_now = !(ta.flt && ta.trap);
 
   always_ff @(posedge clk) begin
     if (!rst_ni || flush_i) begin
@@ -260,21 +273,21 @@ module ogv_lsu_ld_seg #(
 
   always_ff @(posedge clk) begin
     if (emit) begin
-      o_slot_q  <= slot_q;
-      o_j_q     <= (BCNT_W'(f_q) << glog_q) + k_q;
+      o_slot_q  <= ta.slot;
+      o_j_q     <= (BCNT_W'(f_q) << ta.glog) + k_q;
       o_jb_q    <= LEN_W'(k_q) << OFF_W;
-      o_len_q   <= acc_len(vl_eff, sew_q);
+      o_len_q   <= acc_len(vl_eff, ta.sew);
       o_wr_q    <= wr_now;
       o_last_q  <= pos_last;
-      o_fault_q <= pos_last && flt_q && trap_q;
-      o_cause_q <= lcause_q;
-      o_elem_q  <= lelem_q;
-      o_res_q   <= fof_q ? vl_eff : '0;
+      o_fault_q <= pos_last && ta.flt && ta.trap;
+      o_cause_q <= ta.lcause;
+      o_elem_q  <= ta.lelem;
+      o_res_q   <= ta.fof ? vl_eff : '0;
       o_data_q  <= from_buf ? gather : '0;
     end
   end
 
-  assign busy_o      = busy_q || ov_q;
+  assign busy_o      = (nld_q != '0) || ov_q;
   assign out_valid_o = ov_q;
   assign out_slot_o  = o_slot_q;
   assign out_j_o     = o_j_q;
@@ -291,6 +304,6 @@ module ogv_lsu_ld_seg #(
   // The stream beat index is checked by the bound checker only; the
   // descriptor fields read are the load's attributes.
   logic unused_in;
-  assign unused_in = ^{lflt_q, in_j_i, d};
+  assign unused_in = ^{in_j_i, d};
 
 endmodule

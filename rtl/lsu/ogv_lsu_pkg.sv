@@ -114,11 +114,12 @@ package ogv_lsu_pkg;
     return ogv_pkg::ELEM_IDX_W'(e);
   endfunction
 
-  // Element-address buffer of indexed stores: one LMUL-8 scatter of 16-bit
-  // elements (MAX_LMUL registers of bpr beats of bus-beat bytes, two bytes
-  // per element).
+  // Element-address buffer of indexed stores: one LMUL-8 scatter of 8-bit
+  // elements (MAX_LMUL registers of bpr beats of bus-beat bytes, one byte
+  // per element). A scatter commits only when its scan has put every
+  // element address in, so the buffer holds the largest one.
   function automatic int unsigned ea_depth(ogv_pkg::cfg_t c);
-    return ogv_pkg::MAX_LMUL * ogv_pkg::bpr(c) * ogv_pkg::axi_strb_w(c) / 2;
+    return ogv_pkg::MAX_LMUL * ogv_pkg::bpr(c) * ogv_pkg::axi_strb_w(c);
   endfunction
 
   // Access descriptor of a load slot or store-table entry.

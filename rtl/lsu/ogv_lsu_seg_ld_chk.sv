@@ -1,7 +1,8 @@
 // ogv_lsu_seg_ld_chk: bound checker of the load field distribution.
 // Function : concurrent assertions on ogv_lsu_ld_seg: a stream beat is taken
 //            only when offered and into a free half; the stream beats of a
-//            load are taken in order from beat 0; the output register holds
+//            load are taken in order from beat 0 (its final beat after an
+//            access fault excepted); the output register holds
 //            its beat stable until the write stage takes it; a load emits
 //            exactly its register span (rbeats) and ends with its last beat.
 // Latency  : none (checker).
@@ -15,6 +16,8 @@ module ogv_lsu_seg_ld_chk #(
     input logic                           in_valid_i,
     input logic                           in_pop_o,
     input logic [ogv_lsu_pkg::BCNT_W-1:0] in_j_i,
+    input logic                           in_last_i,
+    input logic                           in_fault_i,
     input logic                           start,
     input logic [ogv_lsu_pkg::BCNT_W-1:0] rbeats,
     input logic                           fill_full,
@@ -30,14 +33,20 @@ module ogv_lsu_seg_ld_chk #(
   localparam int unsigned BW = ogv_lsu_pkg::BCNT_W;
 
   logic [BW-1:0] next_j_q;  // stream beat expected next
-  logic [BW-1:0] span_q;  // register span of the load
+  logic [1:0][BW-1:0] span_q;  // register spans of the loads in the network (two at most)
+  logic               swp_q;  // span_q entry of the next load to start
+  logic               srp_q;  // ... of the load being emitted
   logic [BW-1:0] nemit_q;  // span beats emitted so far
 
   always_ff @(posedge clk) begin
     if (!rst_ni || flush_i) begin
       next_j_q <= '0;
       nemit_q  <= '0;
+      swp_q    <= 1'b0;
+      srp_q    <= 1'b0;
     end else begin
+      if (in_pop_o && start) swp_q <= !swp_q;
+      if (done) srp_q <= !srp_q;
       if (in_pop_o) next_j_q <= start ? BW'(1) : next_j_q + 1'b1;
       if (done) nemit_q <= '0;
       else if (emit) nemit_q <= nemit_q + 1'b1;
@@ -45,16 +54,18 @@ module ogv_lsu_seg_ld_chk #(
   end
 
   always_ff @(posedge clk) begin
-    if (in_pop_o && start) span_q <= rbeats;
+    if (in_pop_o && start) span_q[swp_q] <= rbeats;
   end
 
   a_pop_valid :
   assert property (@(posedge clk) disable iff (!rst_ni) in_pop_o |-> in_valid_i && !fill_full)
   else $error("stream beat taken without an offer or into a full half");
 
+  // (the final beat of a load that faulted at its first step of an
+  // unaligned access carries no register beat index)
   a_stream_order :
   assert property (@(posedge clk) disable iff (!rst_ni)
-      in_pop_o |-> (in_j_i == (start ? '0 : next_j_q)))
+      in_pop_o && !(in_last_i && in_fault_i) |-> (in_j_i == (start ? '0 : next_j_q)))
   else $error("stream beats of a load out of order");
 
   a_out_hold :
@@ -65,7 +76,7 @@ module ogv_lsu_seg_ld_chk #(
 
   a_span_count :
   assert property (@(posedge clk) disable iff (!rst_ni || flush_i)
-      done |-> (nemit_q + 1'b1 == span_q))
+      done |-> (nemit_q + 1'b1 == span_q[srp_q]))
   else $error("a load emitted a number of span beats other than its register span");
 
 endmodule

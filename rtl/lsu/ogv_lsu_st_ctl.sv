@@ -381,15 +381,28 @@ module ogv_lsu_st_ctl #(
   logic                        dv_fwd_q;  // the beat arriving came from a bus
   logic           [    BW-1:0] sb_wdata;
   // Segmented stores: the reader walks the register span block by block,
-  // position (field beat rk_q, field rf_q); span beat rf x G + rk.
+  // position (field beat rk_q, field rf_q); span beat rf x G + rk. The span
+  // beat of this read and the next position are registers, advanced at
+  // each take (a non-segmented store walks positions (k, 0): span beat k).
   logic                        rseg;  // the entry being read is segmented
   logic           [       2:0] rglog;  // log2 of its field group beats
   logic           [BCNT_W-1:0] rk_q;
   logic           [ogv_pkg::NF_W-1:0] rf_q;
   logic           [BCNT_W-1:0] rsq_q;  // stream beats reserved for the entry
-  logic           [ogv_pkg::NF_W-1:0] nfk;  // last field at rk_q
-  logic           [BCNT_W-1:0] nxk;  // next position
-  logic           [ogv_pkg::NF_W-1:0] nxf;
+  logic           [BCNT_W-1:0] cur_j_q;  // span beat of this read
+  logic                        rdat_q;  // ... a field beat (not a filler)
+  logic                        at0_q;  // this read is the entry's first
+  logic           [BCNT_W-1:0] nk_q;  // next position, when not at0_q
+  logic           [ogv_pkg::NF_W-1:0] nf_q;
+  logic           [BCNT_W-1:0] nj_q;
+  logic                        ndat_q;
+  logic           [BCNT_W-1:0] nk_e;  // next position
+  logic           [ogv_pkg::NF_W-1:0] nf_e;
+  logic           [BCNT_W-1:0] nj_e;
+  logic                        ndat_e;
+  logic           [ogv_pkg::NF_W-1:0] nfk2;  // last field at nk_e
+  logic           [BCNT_W-1:0] nk2;  // the position after the next
+  logic           [ogv_pkg::NF_W-1:0] nf2;
   logic           [BCNT_W-1:0] cur_j;  // span beat of this read
   logic           [BCNT_W-1:0] nb_j;  // ... of the next read of the entry
   logic                        rdat;  // a field beat (not a filler)
@@ -426,18 +439,25 @@ module ogv_lsu_st_ctl #(
   assign rj_nb     = rj_q + 1'b1;
   assign rseg      = (rdsc.nf != '0);
   assign rglog     = 3'(32'(rdsc.lmul) + $clog2(BPR));
-  assign nfk       = (rk_q < rdsc.fbeats) ? rdsc.nf : rdsc.nf - 1'b1;
-  assign nxk       = (rf_q == nfk) ? rk_q + 1'b1 : rk_q;
-  assign nxf       = (rf_q == nfk) ? '0 : rf_q + 1'b1;
-  assign cur_j     = rseg ? (BCNT_W'(rf_q) << rglog) + rk_q : rj_q;
-  assign nb_j      = rseg ? (BCNT_W'(nxf) << rglog) + nxk : rj_nb;
-  assign rdat      = !rseg || (rk_q < rdsc.fbeats);
+  // the next position: after the first, (0, 1) of a segmented store or
+  // (1, 0); later, the registered one
+  assign nk_e      = at0_q ? BCNT_W'(!rseg) : nk_q;
+  assign nf_e      = at0_q ? ogv_pkg::NF_W'(rseg) : nf_q;
+  assign nj_e      = at0_q ? (rseg ? BCNT_W'(1) << rglog : BCNT_W'(1)) : nj_q;
+  assign ndat_e    = at0_q ? 1'b1 : ndat_q;
+  // the position after it, registered at the take
+  assign nfk2      = (nk_e < rdsc.fbeats) ? rdsc.nf : rdsc.nf - 1'b1;
+  assign nk2       = (nf_e == nfk2) ? nk_e + 1'b1 : nk_e;
+  assign nf2       = (nf_e == nfk2) ? '0 : nf_e + 1'b1;
+  assign cur_j     = cur_j_q;
+  assign nb_j      = nj_e;
+  assign rdat      = !rseg || rdat_q;
   assign rres      = rdat && (!rseg || (rsq_q < rdsc.beats));
   assign rbend     = rseg && rdat && (rf_q == rdsc.nf);
-  assign nres      = !rseg || ((nxk < rdsc.fbeats) && ((rsq_q + BCNT_W'(rres)) < rdsc.beats));
+  assign nres      = !rseg || (ndat_e && ((rsq_q + BCNT_W'(rres)) < rdsc.beats));
   assign tkh_n     = tkh_q ^ rbend;
   assign half_ok   = !rseg || !rdat || !xn_full[tkh_q];
-  assign nhalf_ok  = !rseg || !(nxk < rdsc.fbeats) || !xn_full[tkh_n];
+  assign nhalf_ok  = !rseg || !ndat_e || !xn_full[tkh_n];
   assign xn_busy   = xn_busy_o || (dv_q && dv_seg_q);
   // A store that does not pass the gather starts when it has drained, so the
   // store buffer is written in program order.
@@ -573,6 +593,9 @@ module ogv_lsu_st_ctl #(
       rf_q    <= '0;
       rsq_q   <= '0;
       tkh_q   <= 1'b0;
+      cur_j_q <= '0;
+      rdat_q  <= 1'b1;
+      at0_q   <= 1'b1;
     end else begin
       cwptr_q <= cwptr_d;
       if (flush_i) begin
@@ -581,25 +604,42 @@ module ogv_lsu_st_ctl #(
         res_q  <= cwptr_d;
         wptr_q <= cwptr_d;
         dv_q   <= 1'b0;
-        rk_q   <= '0;
-        rf_q   <= '0;
-        rsq_q  <= '0;
-        tkh_q  <= 1'b0;
+        rk_q    <= '0;
+        rf_q    <= '0;
+        rsq_q   <= '0;
+        tkh_q   <= 1'b0;
+        cur_j_q <= '0;
+        rdat_q  <= 1'b1;
+        at0_q   <= 1'b1;
       end else begin
         dv_q <= rd_take;
         if (rd_take) begin
           res_q <= res_q + (SBW + 1)'(rres);
           rj_q  <= rd_last ? '0 : rj_nb;
-          rk_q  <= rd_last ? '0 : nxk;
-          rf_q  <= rd_last ? '0 : nxf;
-          rsq_q <= rd_last ? '0 : rsq_q + BCNT_W'(rres && rseg);
-          tkh_q <= tkh_n;
+          rk_q    <= rd_last ? '0 : nk_e;
+          rf_q    <= rd_last ? '0 : nf_e;
+          cur_j_q <= rd_last ? '0 : nj_e;
+          rdat_q  <= rd_last || ndat_e;
+          at0_q   <= rd_last;
+          rsq_q   <= rd_last ? '0 : rsq_q + BCNT_W'(rres && rseg);
+          tkh_q   <= tkh_n;
           if (rd_last) rd_q <= rd_q + 1'b1;
         end else if (imm_cpl) begin
           rd_q <= rd_q + 1'b1;
         end
         if ((dv_q && !dv_seg_q) || xn_we) wptr_q <= wptr_q + 1'b1;
       end
+    end
+  end
+
+  // The position after the next one (datapath registers; valid while at0_q
+  // is low).
+  always_ff @(posedge clk) begin
+    if (rd_take) begin
+      nk_q   <= nk2;
+      nf_q   <= nf2;
+      nj_q   <= (BCNT_W'(nf2) << rglog) + nk2;
+      ndat_q <= nk2 < rdsc.fbeats;
     end
   end
 

@@ -9,8 +9,8 @@ updates the configuration and trapped state as the specification says.
 from cmd_consts import (
     BF16, CAUSE_ILLEGAL, CAUSE_NONE, CLRTRAP, CLS_CFG, CLS_DIV, CLS_FMA, CLS_LOAD,
     CLS_MISC, CLS_STORE, DIV_SQRT, FMA_NMSAC, FMA_NMSUB, FMT_WIDTH, FP16, LMUL_CODE,
-    LMUL_OF_CODE, LS_INDEXED, LS_STRIDED, MISC_CVT, MISC_FLE, MISC_MVFS, MISC_MVVF, RM_DYN,
-    SETRM, SETTRAP, SETVL, SEW_CODE, SEW_OF_CODE, ST_FLUSHED, ST_OK, ST_TRAP, TYPE_I32,
+    LMUL_OF_CODE, LS_INDEXED, LS_STRIDED, LS_UNIT, MISC_CVT, MISC_FLE, MISC_MVFS, MISC_MVVF,
+    RM_DYN, SETRM, SETTRAP, SETVL, SEW_CODE, SEW_OF_CODE, ST_FLUSHED, ST_OK, ST_TRAP, TYPE_I32,
     TYPE_WIDTH, UNIT_DIV, UNIT_FMA, UNIT_LOAD, UNIT_MISC, UNIT_NONE, UNIT_STORE, field,
 )
 
@@ -69,8 +69,6 @@ class FrontEndModel:
                    SETTRAP: 0x1F << 10}.get(fn, 0)
         if (w & (((1 << 22) - 1) << 10)) & ~allowed:
             return False
-        if fn == SETVL and field(w, 10, 2) == 0:
-            return False
         if fn == SETRM and field(w, 10, 3) > 4:
             return False
         return True
@@ -80,11 +78,14 @@ class FrontEndModel:
         vd, vs1, vs2 = field(w, 10, 5), field(w, 15, 5), field(w, 20, 5)
         rm, fmt = field(w, 25, 3), field(w, 28, 2)
         vscal, widen = field(w, 30, 1), field(w, 31, 1)
-        if field(w, 40, 8) or rm in (5, 6):
+        ls = cls in (CLS_LOAD, CLS_STORE)
+        # LOAD and STORE use bits 42:40 (NF - 1) and 43 (FOF); the rest of
+        # 47:40 is reserved
+        if field(w, 44 if ls else 40, 4 if ls else 8) or rm in (5, 6):
             return False
         if cls == CLS_MISC:
             return self._misc_legal(w)
-        if FMT_WIDTH[fmt] != self.sew:
+        if FMT_WIDTH[fmt] != self.sew and not (ls and self.sew == 8):
             return False
         grp = self.lmul
         if cls == CLS_FMA:
@@ -107,6 +108,11 @@ class FrontEndModel:
             if fn > LS_INDEXED or vscal or widen:
                 return False
             if vd % grp or (fn == LS_INDEXED and vs2 % grp):
+                return False
+            nf, fof = field(w, 40, 3) + 1, field(w, 43, 1)
+            if nf > 1 and (fn == LS_INDEXED or nf * grp > 8 or vd + nf * grp > 32):
+                return False
+            if fof and (cls != CLS_LOAD or fn != LS_UNIT):
                 return False
             return (scalars[0] >> 32) == 0
         if cls == CLS_DIV:
@@ -233,7 +239,12 @@ class FrontEndModel:
                        rd_vs2=1 if fn == LS_INDEXED else 0,
                        wr_vd=1 if cls == CLS_LOAD else 0,
                        rd_vd=1 if cls == CLS_STORE else 0, addr=scalars[0] & M64,
-                       stride=scalars[1] if fn == LS_STRIDED else 0)
+                       stride=scalars[1] if fn == LS_STRIDED else 0,
+                       nf=field(w, 40, 3), fof=field(w, 43, 1))
+            if field(w, 40, 3) and nb:
+                # segmented: the register span of NF field groups
+                span = field(w, 40, 3) * self.lmul * self.vlen // self.beat_bits + nb
+                exp.update(src_beats=span, dst_beats=span)
         return exp
 
     def flush(self, held_exp):

@@ -14,6 +14,7 @@ UOP_FIELDS = [
     ("sew", 2), ("lmul", 2), ("vl", 12), ("src_beats", 6), ("dst_beats", 6),
     ("par_vd", 64), ("par_vs1", 64), ("par_vs2", 64),
     ("pre_status", 3), ("pre_cause", 4), ("pre_result", 64),
+    ("nf", 3), ("fof", 1),
 ]
 
 CPL_FIELDS = [

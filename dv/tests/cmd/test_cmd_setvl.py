@@ -1,13 +1,15 @@
-"""SETVL edge cases: every SEW and LMUL with AVL 0, 1, VLMAX-1, VLMAX,
-VLMAX+1 and 65535, each followed by an FMA and a load whose stamped
-configuration and beat counts are checked; SEW 0 is illegal."""
+"""SETVL edge cases: every SEW (8 included) and LMUL with AVL 0, 1, VLMAX-1,
+VLMAX, VLMAX+1 and 65535, each followed by an FMA (illegal at SEW 8) and a
+load whose stamped configuration and beat counts are checked; a SETVL with
+SEW 0 (8 bits) after each LMUL."""
 
 import cocotb
 
 from cmd_consts import CLS_CFG, CLS_FMA, CLS_LOAD, FP16, FP32, FP64, LMUL_CODE, SETVL, SEW_CODE
 from cmd_env import CmdEnv
 
-FMT = {16: FP16, 32: FP32, 64: FP64}
+# at SEW 8 the FMT field of a load is not checked (FP64's code is sent)
+FMT = {8: FP64, 16: FP16, 32: FP32, 64: FP64}
 
 
 @cocotb.test()
@@ -16,7 +18,7 @@ async def cmd_setvl(dut):
     env.valid_prob, env.ready_prob = 1.0, 0.9
     await env.start()
     vlen = env.model.vlen
-    for sew in (16, 32, 64):
+    for sew in (8, 16, 32, 64):
         for lmul in (1, 2, 4, 8):
             vlmax = lmul * vlen // sew
             for avl in sorted({0, 1, vlmax - 1, vlmax, vlmax + 1, 0xFFFF}):

@@ -92,8 +92,8 @@ module ogv_cmd_dec #(
   function automatic logic ls_fields_legal(logic [CMD_CLASS_W-1:0] c, logic [CMD_FUNCT_W-1:0] f,
                                            logic [NF_W-1:0] nf, logic fof, logic [VREG_W-1:0] d,
                                            lmul_e lm);
-    logic          ok;
-    logic    [5:0] regs;
+    logic       ok;
+    logic [5:0] regs;
     ok   = 1'b1;
     regs = (6'(nf) + 6'd1) << lm;
     if (nf != '0 && f != CMD_FUNCT_W'(LS_UNIT) && f != CMD_FUNCT_W'(LS_STRIDED)) ok = 1'b0;
@@ -259,8 +259,9 @@ module ogv_cmd_dec #(
 
   // Span of a segmented access: NF - 1 whole field groups and the touched
   // beats of the last one (none at VL 0: the access touches no beat).
-  assign ls_span_beats = (beats_sew == '0) ? '0 :
-      GRP_BEAT_W'((32'(ls_nf) << (grp_k + $clog2(ogv_pkg::bpr(CFG))))) + beats_sew;
+  assign ls_span_beats = (beats_sew == '0) ? '0 : GRP_BEAT_W'((32'(ls_nf) << (grp_k + $clog2(
+      ogv_pkg::bpr(CFG)
+  )))) + beats_sew;
 
   always_comb begin
     ls_legal = ls_common && (fn <= LS_FUNCT_MAX);
@@ -435,10 +436,10 @@ module ogv_cmd_dec #(
           if (vscal) uop_o.scalar = frame_i.scalar[0] & scalar_mask;
         end
         CLS_LOAD: begin
-          uop_o.unit   = UNIT_LOAD;
-          uop_o.wr_vd  = 1'b1;
-          uop_o.nf     = ls_nf;
-          uop_o.fof    = ls_fof;
+          uop_o.unit  = UNIT_LOAD;
+          uop_o.wr_vd = 1'b1;
+          uop_o.nf    = ls_nf;
+          uop_o.fof   = ls_fof;
           if (ls_nf != '0) begin
             uop_o.src_beats = ls_span_beats;
             uop_o.dst_beats = ls_span_beats;
@@ -448,9 +449,9 @@ module ogv_cmd_dec #(
           if (fn == LS_STRIDED) uop_o.stride = frame_i.scalar[1];
         end
         default: begin  // CLS_STORE (the only other legal vector class)
-          uop_o.unit   = UNIT_STORE;
-          uop_o.rd_vd  = 1'b1;
-          uop_o.nf     = ls_nf;
+          uop_o.unit  = UNIT_STORE;
+          uop_o.rd_vd = 1'b1;
+          uop_o.nf    = ls_nf;
           if (ls_nf != '0) begin
             uop_o.src_beats = ls_span_beats;
             uop_o.dst_beats = ls_span_beats;

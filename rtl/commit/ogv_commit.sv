@@ -369,8 +369,8 @@ module ogv_commit #(
     if (ok_commit && head_id.fof) fof_vl_q <= head_res.result[ogv_pkg::VL_W-1:0];
   end
 
-  assign fof.valid = fof_valid_q;
-  assign fof.vl    = fof_vl_q;
+  assign fof.valid        = fof_valid_q;
+  assign fof.vl           = fof_vl_q;
 
   assign ctl.commit_valid = commit_valid_q;
   assign ctl.commit_tag   = commit_tag_q;

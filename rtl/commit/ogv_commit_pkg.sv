@@ -27,7 +27,7 @@ package ogv_commit_pkg;
     logic                           suppress;
     logic                           irq;
     cq_kind_e                       kind;
-    logic                           fof;  // fault-only-first load: VL broadcast at commit
+    logic                           fof;       // fault-only-first load: VL broadcast at commit
   } cq_id_t;
 
   // Outcome of an entry. For configuration kinds, result holds the committed

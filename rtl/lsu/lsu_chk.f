@@ -8,4 +8,5 @@ rtl/lsu/ogv_lsu_carry_chk.sv
 rtl/lsu/ogv_lsu_fwd_chk.sv
 rtl/lsu/ogv_lsu_seg_ld_chk.sv
 rtl/lsu/ogv_lsu_seg_st_chk.sv
+rtl/lsu/ogv_lsu_seg_gather_chk.sv
 rtl/lsu/ogv_lsu_bind.sv

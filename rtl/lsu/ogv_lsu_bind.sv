@@ -83,18 +83,29 @@ bind ogv_lsu_st_ctl ogv_lsu_buf_chk #(
 );
 
 bind ogv_lsu_st_ctl ogv_lsu_seg_st_chk u_seg_st_chk (
-    .clk       (clk),
-    .rst_ni    (rst_ni),
-    .flush_i   (flush_i),
-    .direct_we (dv_q && !dv_seg_q),
-    .gather_we (xn_we),
-    .take      (rd_take),
-    .rseg      (rseg),
-    .rdat      (rdat),
-    .half_full (xn_full),
-    .take_half (tkh_q),
-    .fill_half (xn_fill_h),
-    .in_flight (dv_q && dv_seg_q)
+    .clk      (clk),
+    .rst_ni   (rst_ni),
+    .flush_i  (flush_i),
+    .direct_we(dv_q && !dv_seg_q),
+    .gather_we(xn_we),
+    .take     (rd_take),
+    .rseg     (rseg),
+    .rdat     (rdat),
+    .half_ok  (xn_ok),
+    .take_half(tkh_q),
+    .fill_half(xn_fill_h),
+    .in_flight(dv_q && dv_seg_q)
+);
+
+bind ogv_lsu_st_seg ogv_lsu_seg_gather_chk u_seg_gather_chk (
+    .clk     (clk),
+    .rst_ni  (rst_ni),
+    .flush_i (flush_i),
+    .we      (in_valid_i),
+    .wh      (hf_q),
+    .full    (full_q),
+    .he      (he_q),
+    .emit_end(emit_end)
 );
 
 bind ogv_lsu_ld_seg ogv_lsu_seg_ld_chk #(

@@ -15,7 +15,7 @@ module ogv_lsu_buf_chk #(
     input logic [SBW:0] res_q,
     input logic [SBW:0] wptr_q,
     input logic [SBW:0] sb_rptr_i,
-    input logic         xn_busy  // the store gather holds or receives data
+    input logic         xn_busy     // the store gather holds or receives data
 );
 
   localparam int unsigned GATHER_MAX = 2 * ogv_pkg::MAX_NF + 1;

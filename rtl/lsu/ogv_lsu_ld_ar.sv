@@ -186,10 +186,11 @@ module ogv_lsu_ld_ar #(
       ar_first_q <= 1'b1;
     end else if (ar_step) begin
       ar_first_q <= arq_pop_o;
-      ar_ea_q    <= ar_strided ? cur_ea + str_step(desc_i, cur_f) :
-                                 {cur_nba + BA_W'(step_len), OFW'(0)};
-      ar_f_q     <= str_fnext(desc_i, cur_f);
-      ar_rem_q   <= cur_rem - step_len;
+      ar_ea_q <= ar_strided ? cur_ea + str_step(
+          desc_i, cur_f
+      ) : {cur_nba + BA_W'(step_len), OFW'(0)};
+      ar_f_q <= str_fnext(desc_i, cur_f);
+      ar_rem_q <= cur_rem - step_len;
     end
   end
 

@@ -187,10 +187,10 @@ module ogv_lsu_ld_data #(
   end
 
   // field of element k (strided segmented loads)
-  logic [ogv_pkg::NF_W-1:0] rs_f;
-  logic [ogv_pkg::NF_W-1:0] rs_f_q;
+  logic [      ogv_pkg::NF_W-1:0] rs_f;
+  logic [      ogv_pkg::NF_W-1:0] rs_f_q;
   logic [ogv_pkg::AXI_ADDR_W-1:0] rs_step_full;
-  logic [OFF_W-1:0] rs_step;  // its offset bits (the element's place in its bus beat)
+  logic [              OFF_W-1:0] rs_step;  // its offset bits (the element's place in its bus beat)
 
   assign rs_f         = (rs_k_q == '0) ? '0 : rs_f_q;
   assign rs_step_full = str_step(rd_desc, rs_f);
@@ -492,40 +492,40 @@ module ogv_lsu_ld_data #(
   // ---------------------------------------------------------------------------
   // VRF write stage: check of the head beat, old-value merge, write register
   // ---------------------------------------------------------------------------
-  acc_desc_t                                 wd;
-  ogv_pkg::slot_t                            w_slot;
-  ogv_pkg::gen_t                             w_par;  // generation before this load
-  logic                                      sb_ok;
-  logic            [              LEN_W-1:0] w_jb;  // group byte of the beat's first byte
-  logic            [                 NL-1:0] lane_we;
-  logic            [                 NL-1:0] lane_part;
-  logic            [                 BB-1:0] byte_en;
-  logic                                      need_merge;
-  wr_state_e                                 ws_q;
-  wr_state_e                                 ws_d;
-  logic            [                 BW-1:0] merged_q;
-  logic                                      merge_ue_q;  // the merged old value was uncorrectable
+  acc_desc_t wd;
+  ogv_pkg::slot_t w_slot;
+  ogv_pkg::gen_t w_par;  // generation before this load
+  logic sb_ok;
+  logic [LEN_W-1:0] w_jb;  // group byte of the beat's first byte
+  logic [NL-1:0] lane_we;
+  logic [NL-1:0] lane_part;
+  logic [BB-1:0] byte_en;
+  logic need_merge;
+  wr_state_e ws_q;
+  wr_state_e ws_d;
+  logic [BW-1:0] merged_q;
+  logic merge_ue_q;  // the merged old value was uncorrectable
   // write register: the beat on the VRF write port (or a dropped beat, which
   // passes it so that completions keep the order of the writes)
-  logic                                      wv_q;  // holds a beat
-  logic                                      wreq_q;  // ... that is written: ld_wr.req
-  ogv_pkg::slot_t                            wslot_q;
-  logic                                      wpar_q;
-  ogv_pkg::gen_t                             wgen_q;  // generation before the load
-  ogv_pkg::tag_t                             wtag_q;
-  logic            [                 BW-1:0] wdata_q;
-  logic            [                 NL-1:0] wlane_q;
-  logic            [                SIW-1:0] wls_q;  // load slot
-  logic                                      wlast_q;
-  logic                                      wfault_q;
-  ogv_pkg::cause_e                           wcause_q;
-  logic            [ogv_pkg::ELEM_IDX_W-1:0] welem_q;
-  logic                                      wmue_q;
-  logic            [      ogv_pkg::VL_W-1:0] wres_q;  // VL after a fault-only-first load
-  logic                                      mue_acc_q;  // an earlier merge of the load was uncorrectable
-  logic                                      w_fin;  // the register's beat is done
-  logic                                      w_free;  // the register can take a beat
-  logic                                      w_load;
+  logic wv_q;  // holds a beat
+  logic wreq_q;  // ... that is written: ld_wr.req
+  ogv_pkg::slot_t wslot_q;
+  logic wpar_q;
+  ogv_pkg::gen_t wgen_q;  // generation before the load
+  ogv_pkg::tag_t wtag_q;
+  logic [BW-1:0] wdata_q;
+  logic [NL-1:0] wlane_q;
+  logic [SIW-1:0] wls_q;  // load slot
+  logic wlast_q;
+  logic wfault_q;
+  ogv_pkg::cause_e wcause_q;
+  logic [ogv_pkg::ELEM_IDX_W-1:0] welem_q;
+  logic wmue_q;
+  logic [ogv_pkg::VL_W-1:0] wres_q;  // VL after a fault-only-first load
+  logic mue_acc_q;  // an earlier merge of the load was uncorrectable
+  logic w_fin;  // the register's beat is done
+  logic w_free;  // the register can take a beat
+  logic w_load;
 
   assign wd = slot_desc_i[wt_slot];
   assign w_slot = ogv_pkg::slot_t'(wd.vd) * ogv_pkg::slot_t'(BPR) + ogv_pkg::slot_t'(wt_j);

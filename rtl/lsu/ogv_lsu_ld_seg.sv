@@ -21,36 +21,36 @@ module ogv_lsu_ld_seg #(
     localparam int unsigned   SIW = (NLS > 1) ? $clog2(NLS) : 1,
     localparam int unsigned   BW  = ogv_pkg::axi_data_w(CFG)
 ) (
-    input  logic                                                clk,
-    input  logic                                                rst_ni,
-    input  logic                                                flush_i,
+    input  logic                                             clk,
+    input  logic                                             rst_ni,
+    input  logic                                             flush_i,
     // stream beats (queue head) and the descriptor of their load slot
-    input  logic                                                in_valid_i,
-    input  logic                     [                 SIW-1:0] in_slot_i,
-    input  logic                     [ogv_lsu_pkg::BCNT_W-1:0]  in_j_i,
-    input  logic                                                in_last_i,
-    input  logic                                                in_fault_i,
-    input  ogv_pkg::cause_e                                     in_cause_i,
-    input  logic                     [ ogv_pkg::ELEM_IDX_W-1:0] in_elem_i,   // trap element
-    input  logic                     [ ogv_pkg::ELEM_IDX_W-1:0] in_telem_i,  // trim element
-    input  logic                     [                  BW-1:0] in_data_i,
-    input  ogv_lsu_pkg::acc_desc_t                              in_desc_i,
-    output logic                                                in_pop_o,
+    input  logic                                             in_valid_i,
+    input  logic                   [                SIW-1:0] in_slot_i,
+    input  logic                   [ogv_lsu_pkg::BCNT_W-1:0] in_j_i,
+    input  logic                                             in_last_i,
+    input  logic                                             in_fault_i,
+    input  ogv_pkg::cause_e                                  in_cause_i,
+    input  logic                   [ogv_pkg::ELEM_IDX_W-1:0] in_elem_i,    // trap element
+    input  logic                   [ogv_pkg::ELEM_IDX_W-1:0] in_telem_i,   // trim element
+    input  logic                   [                 BW-1:0] in_data_i,
+    input  ogv_lsu_pkg::acc_desc_t                           in_desc_i,
+    output logic                                             in_pop_o,
     // span beats to the write stage
-    output logic                                                busy_o,
-    output logic                                                out_valid_o,
-    output logic                     [                 SIW-1:0] out_slot_o,
-    output logic                     [ogv_lsu_pkg::BCNT_W-1:0]  out_j_o,     // span beat
-    output logic                     [ogv_lsu_pkg::LEN_W-1:0]   out_jb_o,    // field byte
-    output logic                     [ogv_lsu_pkg::LEN_W-1:0]   out_len_o,   // field length
-    output logic                                                out_wr_o,
-    output logic                                                out_last_o,
-    output logic                                                out_fault_o,
-    output ogv_pkg::cause_e                                     out_cause_o,
-    output logic                     [ ogv_pkg::ELEM_IDX_W-1:0] out_elem_o,
-    output logic                     [       ogv_pkg::VL_W-1:0] out_res_o,   // VL after it
-    output logic                     [                  BW-1:0] out_data_o,
-    input  logic                                                out_pop_i
+    output logic                                             busy_o,
+    output logic                                             out_valid_o,
+    output logic                   [                SIW-1:0] out_slot_o,
+    output logic                   [ogv_lsu_pkg::BCNT_W-1:0] out_j_o,      // span beat
+    output logic                   [ ogv_lsu_pkg::LEN_W-1:0] out_jb_o,     // field byte
+    output logic                   [ ogv_lsu_pkg::LEN_W-1:0] out_len_o,    // field length
+    output logic                                             out_wr_o,
+    output logic                                             out_last_o,
+    output logic                                             out_fault_o,
+    output ogv_pkg::cause_e                                  out_cause_o,
+    output logic                   [ogv_pkg::ELEM_IDX_W-1:0] out_elem_o,
+    output logic                   [      ogv_pkg::VL_W-1:0] out_res_o,    // VL after it
+    output logic                   [                 BW-1:0] out_data_o,
+    input  logic                                             out_pop_i
 );
 
   import ogv_lsu_pkg::*;
@@ -71,42 +71,42 @@ module ogv_lsu_ld_seg #(
     logic [SIW-1:0]                 slot;
     logic [NFW-1:0]                 nf;
     ogv_pkg::sew_e                  sew;
-    logic [BCNT_W-1:0]              g;      // beats per field group
-    logic [2:0]                     glog;   // log2 of g
-    logic [BCNT_W-1:0]              bf;     // field beats touched
+    logic [BCNT_W-1:0]              g;       // beats per field group
+    logic [2:0]                     glog;    // log2 of g
+    logic [BCNT_W-1:0]              bf;      // field beats touched
     logic [ogv_pkg::VL_W-1:0]       vl;
     logic                           fof;
-    logic                           flt;    // a fault was seen
-    logic                           trap;   // ... and the load traps
-    logic [ogv_pkg::VL_W-1:0]       trim;   // segment of the first faulting bus beat
-    ogv_pkg::cause_e                lcause; // the last stream beat's fault
-    logic [ogv_pkg::ELEM_IDX_W-1:0] lelem;  // ... its segment
+    logic                           flt;     // a fault was seen
+    logic                           trap;    // ... and the load traps
+    logic [ogv_pkg::VL_W-1:0]       trim;    // segment of the first faulting bus beat
+    ogv_pkg::cause_e                lcause;  // the last stream beat's fault
+    logic [ogv_pkg::ELEM_IDX_W-1:0] lelem;   // ... its segment
   } att_t;
 
-  att_t                                 fa_q;  // load being filled
-  att_t                                 ea_q;  // load being emitted, when another fills
-  att_t                                 ta;  // attributes the emitter uses
-  logic                                 e_own_q;  // the emitter uses ea_q
-  logic                                 fbusy_q;  // a load's stream beats are being taken
-  logic [1:0]                           nld_q;  // loads in the network
-  logic                                 done;  // the final span beat leaves the emitter
+  att_t                                fa_q;  // load being filled
+  att_t                                ea_q;  // load being emitted, when another fills
+  att_t                                ta;  // attributes the emitter uses
+  logic                                e_own_q;  // the emitter uses ea_q
+  logic                                fbusy_q;  // a load's stream beats are being taken
+  logic      [                    1:0] nld_q;  // loads in the network
+  logic                                done;  // the final span beat leaves the emitter
 
-  acc_desc_t                            d;
-  logic                                 start;  // first stream beat of a load
-  logic                                 take;
-  logic                                 flt_now;  // the filling load has a fault
-  logic [NFW-1:0]                       fnf;  // NF - 1 of the filling load
-  logic            [ogv_pkg::ELEM_IDX_W-1:0] seg_t;  // trim segment of this beat
-  logic            [ogv_pkg::ELEM_IDX_W-1:0] seg_e;  // trap segment of this beat
+  acc_desc_t                           d;
+  logic                                start;  // first stream beat of a load
+  logic                                take;
+  logic                                flt_now;  // the filling load has a fault
+  logic      [                NFW-1:0] fnf;  // NF - 1 of the filling load
+  logic      [ogv_pkg::ELEM_IDX_W-1:0] seg_t;  // trim segment of this beat
+  logic      [ogv_pkg::ELEM_IDX_W-1:0] seg_e;  // trap segment of this beat
 
   // fill side
-  logic                                 hf_q;  // half being filled
-  logic            [           NFW-1:0] r_q;  // row being filled
-  logic            [1:0]                full_q;  // half holds a whole block
-  logic            [1:0]                hlast_q;  // ... with the load's last stream beat
-  logic                                 blk_end;
-  logic                                 he_q;  // half being emitted
-  logic                                 emit_blk_end;  // a half's last field beat is emitted
+  logic                                hf_q;  // half being filled
+  logic      [                NFW-1:0] r_q;  // row being filled
+  logic      [                    1:0] full_q;  // half holds a whole block
+  logic      [                    1:0] hlast_q;  // ... with the load's last stream beat
+  logic                                blk_end;
+  logic                                he_q;  // half being emitted
+  logic                                emit_blk_end;  // a half's last field beat is emitted
 
   assign d = in_desc_i;
   // A new load starts filling when the previous one has all its stream
@@ -178,8 +178,8 @@ module ogv_lsu_ld_seg #(
   // ---------------------------------------------------------------------------
   // Block buffer and gather
   // ---------------------------------------------------------------------------
-  logic [BW-1:0] gather;
-  logic [NFW-1:0] f_q;  // field of the next span beat
+  logic [    BW-1:0] gather;
+  logic [   NFW-1:0] f_q;  // field of the next span beat
   logic [BCNT_W-1:0] k_q;  // field beat of the next span beat
 
   ogv_lsu_xpose #(
@@ -205,29 +205,32 @@ module ogv_lsu_ld_seg #(
   // beat every position is emitted without data (its lanes lie above the
   // field length, or the load traps and writes nothing).
   // ---------------------------------------------------------------------------
-  logic              ov_q;
-  logic              o_free;
-  logic              emit;
-  logic              from_buf;  // the position's block is in the buffer
-  logic              sweep_q;  // the half with the last stream beat was emitted
-  logic [NFW-1:0]    nfk;  // last field at this k
-  logic              pos_last;  // (k, f) is the last span position
+  logic                     ov_q;
+  logic                     o_free;
+  logic                     emit;
+  logic                     from_buf;  // the position's block is in the buffer
+  logic                     sweep_q;  // the half with the last stream beat was emitted
+  logic [          NFW-1:0] nfk;  // last field at this k
+  logic [       BCNT_W-1:0] k_last;  // field beat of the last position
+  logic                     pos_last;  // (k, f) is the last span position
   logic [ogv_pkg::VL_W-1:0] vl_eff;
-  logic              wr_now;
+  logic                     wr_now;
 
-  assign o_free = !ov_q || out_pop_i;
-  assign from_buf = !sweep_q && full_q[he_q];
-  assign emit = (nld_q != '0) && o_free && (from_buf || sweep_q) && !flush_i;
-  assign nfk = (k_q < ta.bf) ? ta.nf : ta.nf - 1'b1;
-  assign pos_last = (f_q == nfk) && ((ta.nf == '0) ? (k_q == ta.bf - 1'b1) :
-                                     (k_q == ta.g - 1'b1 || (ta.bf == ta.g && k_q == ta.bf - 1'b1)));
+  assign o_free       = !ov_q || out_pop_i;
+  assign from_buf     = !sweep_q && full_q[he_q];
+  assign emit         = (nld_q != '0) && o_free && (from_buf || sweep_q) && !flush_i;
+  assign nfk          = (k_q < ta.bf) ? ta.nf : ta.nf - 1'b1;
+  // the last position: (bf - 1, 0) with one field, else (G - 1, NF - 2), or
+  // (bf - 1, NF - 1) when every field beat is touched (no filler beat)
+  assign k_last       = (ta.nf == '0 || ta.bf == ta.g) ? ta.bf - 1'b1 : ta.g - 1'b1;
+  assign pos_last     = (f_q == nfk) && (k_q == k_last);
   assign emit_blk_end = emit && from_buf && (f_q == ta.nf);
-  assign done = emit && pos_last;
+  assign done         = emit && pos_last;
   // After a trimming fault the fields end at the trim segment; a trap writes
   // nothing from the fault on (the history buffer restores what was written
   // before it).
-  assign vl_eff = (ta.flt && !ta.trap) ? ta.trim : ta.vl;
-  assign wr_now = !(ta.flt && ta.trap);
+  assign vl_eff       = (ta.flt && !ta.trap) ? ta.trim : ta.vl;
+  assign wr_now       = !(ta.flt && ta.trap);
 
   always_ff @(posedge clk) begin
     if (!rst_ni || flush_i) begin
@@ -259,17 +262,17 @@ module ogv_lsu_ld_seg #(
   end
 
   // Output register: one span beat; the final one carries the completion.
-  logic [SIW-1:0]                 o_slot_q;
-  logic [BCNT_W-1:0]              o_j_q;
-  logic [LEN_W-1:0]               o_jb_q;
-  logic [LEN_W-1:0]               o_len_q;
-  logic                           o_wr_q;
-  logic                           o_last_q;
-  logic                           o_fault_q;
-  ogv_pkg::cause_e                o_cause_q;
-  logic [ogv_pkg::ELEM_IDX_W-1:0] o_elem_q;
-  logic [ogv_pkg::VL_W-1:0]       o_res_q;
-  logic [BW-1:0]                  o_data_q;
+  logic            [                SIW-1:0] o_slot_q;
+  logic            [             BCNT_W-1:0] o_j_q;
+  logic            [              LEN_W-1:0] o_jb_q;
+  logic            [              LEN_W-1:0] o_len_q;
+  logic                                      o_wr_q;
+  logic                                      o_last_q;
+  logic                                      o_fault_q;
+  ogv_pkg::cause_e                           o_cause_q;
+  logic            [ogv_pkg::ELEM_IDX_W-1:0] o_elem_q;
+  logic            [      ogv_pkg::VL_W-1:0] o_res_q;
+  logic            [                 BW-1:0] o_data_q;
 
   always_ff @(posedge clk) begin
     if (emit) begin

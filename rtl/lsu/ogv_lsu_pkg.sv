@@ -75,7 +75,7 @@ package ogv_lsu_pkg;
   localparam int unsigned SEG_E_W = 12;  // stream element index bits used
   function automatic logic [ogv_pkg::ELEM_IDX_W-1:0] seg_of(logic [ogv_pkg::ELEM_IDX_W-1:0] e,
                                                             logic [ogv_pkg::NF_W-1:0] nf);
-    logic [SEG_DIV_S:0] m;
+    logic [        SEG_DIV_S:0] m;
     logic [SEG_E_W+SEG_DIV_S:0] p;
     case (nf)
       3'd0:    m = (SEG_DIV_S + 1)'(1 << SEG_DIV_S);
@@ -158,8 +158,7 @@ package ogv_lsu_pkg;
                                                               logic [ogv_pkg::NF_W-1:0] f);
     return (f == d.nf) ? d.sgap : (ogv_pkg::AXI_ADDR_W'(1) << esz_log2(d.sew));
   endfunction
-  function automatic logic [ogv_pkg::NF_W-1:0] str_fnext(acc_desc_t d,
-                                                         logic [ogv_pkg::NF_W-1:0] f);
+  function automatic logic [ogv_pkg::NF_W-1:0] str_fnext(acc_desc_t d, logic [ogv_pkg::NF_W-1:0] f);
     return (f == d.nf) ? '0 : f + 1'b1;
   endfunction
 
@@ -176,36 +175,35 @@ package ogv_lsu_pkg;
                                          int unsigned off_w);
     acc_desc_t           d;
     logic      [LEN_W:0] off;
-    d          = '0;
-    d.tag      = u.tag;
+    d = '0;
+    d.tag = u.tag;
     d.host_tag = u.host_tag;
-    d.seq      = u.seq;
-    d.vd       = u.vd;
-    d.addr     = u.addr[ogv_pkg::AXI_ADDR_W-1:0];
-    d.len      = acc_len(u.vl, u.sew);
-    d.sew      = u.sew;
-    d.beats    = beats;
-    d.par      = u.par_vd;
-    d.indexed  = (u.funct == ogv_pkg::CMD_FUNCT_W'(ogv_pkg::LS_INDEXED));
-    d.strided  = (u.funct == ogv_pkg::CMD_FUNCT_W'(ogv_pkg::LS_STRIDED)) || d.indexed;
-    d.vs2      = u.vs2;
-    d.par_vs2  = u.par_vs2;
-    d.stride   = u.stride[ogv_pkg::AXI_ADDR_W-1:0];
-    d.nf       = u.nf;
-    d.fof      = u.fof;
-    d.xp       = (u.nf != '0) || u.fof;
-    d.lmul     = u.lmul;
-    d.vl       = u.vl;
-    d.rbeats   = beats;
-    d.fbeats   = BCNT_W'(((LEN_W + 1)'(acc_len(u.vl, u.sew)) + ((LEN_W + 1)'(1) << off_w) - 1'b1)
-                         >> off_w);
-    d.sgap     = u.stride[ogv_pkg::AXI_ADDR_W-1:0] -
-                 (ogv_pkg::AXI_ADDR_W'(u.nf) << esz_log2(u.sew));
+    d.seq = u.seq;
+    d.vd = u.vd;
+    d.addr = u.addr[ogv_pkg::AXI_ADDR_W-1:0];
+    d.len = acc_len(u.vl, u.sew);
+    d.sew = u.sew;
+    d.beats = beats;
+    d.par = u.par_vd;
+    d.indexed = (u.funct == ogv_pkg::CMD_FUNCT_W'(ogv_pkg::LS_INDEXED));
+    d.strided = (u.funct == ogv_pkg::CMD_FUNCT_W'(ogv_pkg::LS_STRIDED)) || d.indexed;
+    d.vs2 = u.vs2;
+    d.par_vs2 = u.par_vs2;
+    d.stride = u.stride[ogv_pkg::AXI_ADDR_W-1:0];
+    d.nf = u.nf;
+    d.fof = u.fof;
+    d.xp = (u.nf != '0) || u.fof;
+    d.lmul = u.lmul;
+    d.vl = u.vl;
+    d.rbeats = beats;
+    d.fbeats =
+        BCNT_W'(((LEN_W + 1)'(acc_len(u.vl, u.sew)) + ((LEN_W + 1)'(1) << off_w) - 1'b1) >> off_w);
+    d.sgap = u.stride[ogv_pkg::AXI_ADDR_W-1:0] - (ogv_pkg::AXI_ADDR_W'(u.nf) << esz_log2(u.sew));
     if (u.nf != '0) begin
       d.len   = seg_len(u.vl, u.sew, u.nf);
       d.beats = BCNT_W'(((LEN_W + 1)'(d.len) + ((LEN_W + 1)'(1) << off_w) - 1'b1) >> off_w);
     end
-    off        = (LEN_W + 1)'(u.addr) & (((LEN_W + 1)'(1) << off_w) - 1'b1);
+    off = (LEN_W + 1)'(u.addr) & (((LEN_W + 1)'(1) << off_w) - 1'b1);
     if (d.strided) begin
       // elements of the memory stream (NF per segment)
       d.nbus = BCNT_W'(d.len >> esz_log2(u.sew));

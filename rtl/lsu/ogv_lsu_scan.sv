@@ -171,9 +171,10 @@ module ogv_lsu_scan #(
   // next step: the next element, or the next bus beat
   always_ff @(posedge clk) begin
     if (go) begin
-      ea_q <= in_desc_i.strided ? cur_ea + str_step(in_desc_i, cur_f) :
-                                  {cur_beat + BA_W'(step_n), OFF_W'(0)};
-      f_q  <= str_fnext(in_desc_i, cur_f);
+      ea_q <= in_desc_i.strided ? cur_ea + str_step(
+          in_desc_i, cur_f
+      ) : {cur_beat + BA_W'(step_n), OFF_W'(0)};
+      f_q <= str_fnext(in_desc_i, cur_f);
     end
   end
 

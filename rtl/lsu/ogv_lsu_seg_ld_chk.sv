@@ -23,7 +23,7 @@ module ogv_lsu_seg_ld_chk #(
     input logic                           fill_full,
     input logic                           out_valid,
     input logic                           out_pop_i,
-    input logic [              SIW-1:0]   out_slot,
+    input logic [                SIW-1:0] out_slot,
     input logic [ogv_lsu_pkg::BCNT_W-1:0] out_j,
     input logic                           out_last,
     input logic                           emit,
@@ -32,11 +32,11 @@ module ogv_lsu_seg_ld_chk #(
 
   localparam int unsigned BW = ogv_lsu_pkg::BCNT_W;
 
-  logic [BW-1:0] next_j_q;  // stream beat expected next
-  logic [1:0][BW-1:0] span_q;  // register spans of the loads in the network (two at most)
-  logic               swp_q;  // span_q entry of the next load to start
-  logic               srp_q;  // ... of the load being emitted
-  logic [BW-1:0] nemit_q;  // span beats emitted so far
+  logic [BW-1:0]         next_j_q;  // stream beat expected next
+  logic [   1:0][BW-1:0] span_q;  // register spans of the loads in the network (two at most)
+  logic                  swp_q;  // span_q entry of the next load to start
+  logic                  srp_q;  // ... of the load being emitted
+  logic [BW-1:0]         nemit_q;  // span beats emitted so far
 
   always_ff @(posedge clk) begin
     if (!rst_ni || flush_i) begin
@@ -70,8 +70,13 @@ module ogv_lsu_seg_ld_chk #(
 
   a_out_hold :
   assert property (@(posedge clk) disable iff (!rst_ni || flush_i)
-      out_valid && !out_pop_i |=> out_valid && $stable(out_slot) && $stable(out_j) &&
-      $stable(out_last))
+      out_valid && !out_pop_i |=> out_valid && $stable(
+      out_slot
+  ) && $stable(
+      out_j
+  ) && $stable(
+      out_last
+  ))
   else $error("span beat dropped or changed before the write stage took it");
 
   a_span_count :

@@ -131,16 +131,16 @@ module ogv_lsu_st_axi #(
   // single-beat burst of the element's size at each element address, read
   // from the element-address buffer (port 0 is read every cycle at the
   // pointer's next value, so its data is the entry at the pointer).
-  logic [EAW:0] ea_awp_q;
-  logic [EAW:0] ea_awp_d;
-  logic         aw_ix;
-  logic [ogv_pkg::NF_W-1:0] aw_f;
-  logic [ogv_pkg::NF_W-1:0] aw_f_q;
-  logic [ogv_pkg::NF_W-1:0] w_f;
-  logic [ogv_pkg::NF_W-1:0] w_f_q;
+  logic [                  EAW:0] ea_awp_q;
+  logic [                  EAW:0] ea_awp_d;
+  logic                           aw_ix;
+  logic [      ogv_pkg::NF_W-1:0] aw_f;
+  logic [      ogv_pkg::NF_W-1:0] aw_f_q;
+  logic [      ogv_pkg::NF_W-1:0] w_f;
+  logic [      ogv_pkg::NF_W-1:0] w_f_q;
   logic [ogv_pkg::AXI_ADDR_W-1:0] w_stp;
-  logic [OFF_W-1:0] w_stp_off;
-  logic [  2:0] awsize_q;
+  logic [              OFF_W-1:0] w_stp_off;
+  logic [                    2:0] awsize_q;
 
   assign aw_ix = ad.indexed;
   assign cur_ea = aw_ix ? ea_rdata_i[0] : aw_first_q ? ad.addr : aw_ea_q;

@@ -339,97 +339,98 @@ module ogv_lsu_st_ctl #(
   // ---------------------------------------------------------------------------
   // Store-data reader
   // ---------------------------------------------------------------------------
-  logic           [   NTW-1:0] rd_e;
-  logic           [   NTW-1:0] ne_e;  // the entry after rd_e
-  acc_desc_t                   rdsc;
-  logic                        rd_active;
-  logic                        rd_imm;
-  logic           [BCNT_W-1:0] rj_q;
-  logic           [BCNT_W-1:0] rj_nb;
-  ogv_pkg::gen_t               rd_par;
-  logic                        rd_last;
-  logic           [     SBW:0] res_q;  // store-buffer entries reserved (granted reads)
-  logic           [     SBW:0] wptr_q;  // next store-buffer entry written
-  logic           [     SBW:0] cwptr_q;  // end of the data of committed stores
-  logic           [     SBW:0] cwptr_d;
-  logic                        space;
-  logic                        space_n;  // room for the next beat after a take
-  logic                        rd_take;
-  logic                        imm_cpl;
-  logic                        dv_q;  // store data arrives this cycle
-  logic           [   NTW-1:0] dv_e_q;
-  logic                        dv_last_q;
-  logic                        d_cpl;
-  logic                        ue_now;
-  ogv_pkg::slot_t              dt_slot;
-  ogv_pkg::slot_t              nb_slot;
-  ogv_pkg::slot_t              ne_slot;
-  ogv_pkg::gen_t               nb_par;
-  ogv_pkg::gen_t               ne_par;
-  logic                        dt_nreq;
-  ogv_pkg::slot_t              dt_nslot;
-  logic                        dt_gnt;
-  logic                        rd_want;  // a beat to take and store-buffer room
-  logic                        rd_wr;  // the beat is written
-  logic                        nb_ok;  // the next beat of the entry is written
-  logic                        ne_ok;  // the first beat of the next entry is written
-  logic                        vrf_take;
-  logic                        fw_take;
-  logic                        fw_hit;
-  logic                        prev_ok;
-  logic           [    BW-1:0] fw_data;
-  logic                        dv_fwd_q;  // the beat arriving came from a bus
-  logic           [    BW-1:0] sb_wdata;
+  logic [NTW-1:0] rd_e;
+  logic [NTW-1:0] ne_e;  // the entry after rd_e
+  acc_desc_t rdsc;
+  logic rd_active;
+  logic rd_imm;
+  logic [BCNT_W-1:0] rj_q;
+  logic [BCNT_W-1:0] rj_nb;
+  ogv_pkg::gen_t rd_par;
+  logic rd_last;
+  logic [SBW:0] res_q;  // store-buffer entries reserved (granted reads)
+  logic [SBW:0] wptr_q;  // next store-buffer entry written
+  logic [SBW:0] cwptr_q;  // end of the data of committed stores
+  logic [SBW:0] cwptr_d;
+  logic space;
+  logic space_n;  // room for the next beat after a take
+  logic rd_take;
+  logic imm_cpl;
+  logic dv_q;  // store data arrives this cycle
+  logic [NTW-1:0] dv_e_q;
+  logic dv_last_q;
+  logic d_cpl;
+  logic ue_now;
+  ogv_pkg::slot_t dt_slot;
+  ogv_pkg::slot_t nb_slot;
+  ogv_pkg::slot_t ne_slot;
+  ogv_pkg::gen_t nb_par;
+  ogv_pkg::gen_t ne_par;
+  logic dt_nreq;
+  ogv_pkg::slot_t dt_nslot;
+  logic dt_gnt;
+  logic rd_want;  // a beat to take and store-buffer room
+  logic rd_wr;  // the beat is written
+  logic nb_ok;  // the next beat of the entry is written
+  logic ne_ok;  // the first beat of the next entry is written
+  logic vrf_take;
+  logic fw_take;
+  logic fw_hit;
+  logic prev_ok;
+  logic [BW-1:0] fw_data;
+  logic dv_fwd_q;  // the beat arriving came from a bus
+  logic [BW-1:0] sb_wdata;
   // Segmented stores: the reader walks the register span block by block,
   // position (field beat rk_q, field rf_q); span beat rf x G + rk. The span
   // beat of this read and the next position are registers, advanced at
   // each take (a non-segmented store walks positions (k, 0): span beat k).
-  logic                        rseg;  // the entry being read is segmented
-  logic           [       2:0] rglog;  // log2 of its field group beats
-  logic           [BCNT_W-1:0] rk_q;
-  logic           [ogv_pkg::NF_W-1:0] rf_q;
-  logic           [BCNT_W-1:0] rsq_q;  // stream beats reserved for the entry
-  logic           [BCNT_W-1:0] cur_j_q;  // span beat of this read
-  logic                        rdat_q;  // ... a field beat (not a filler)
-  logic                        at0_q;  // this read is the entry's first
-  logic           [BCNT_W-1:0] nk_q;  // next position, when not at0_q
-  logic           [ogv_pkg::NF_W-1:0] nf_q;
-  logic           [BCNT_W-1:0] nj_q;
-  logic                        ndat_q;
-  logic           [BCNT_W-1:0] nk_e;  // next position
-  logic           [ogv_pkg::NF_W-1:0] nf_e;
-  logic           [BCNT_W-1:0] nj_e;
-  logic                        ndat_e;
-  logic           [ogv_pkg::NF_W-1:0] nfk2;  // last field at nk_e
-  logic           [BCNT_W-1:0] nk2;  // the position after the next
-  logic           [ogv_pkg::NF_W-1:0] nf2;
-  logic           [BCNT_W-1:0] cur_j;  // span beat of this read
-  logic           [BCNT_W-1:0] nb_j;  // ... of the next read of the entry
-  logic                        rdat;  // a field beat (not a filler)
-  logic                        rres;  // ... that reserves a stream beat
-  logic                        rbend;  // ... the last field of its block
-  logic                        nres;  // the next read of the entry reserves
-  logic                        tkh_q;  // gather half of the next field beat
-  logic                        tkh_n;  // ... after this take
-  logic                        half_ok;  // the field beat has a free half
-  logic                        nhalf_ok;  // ... the next one, after this take
-  logic                        xn_busy;  // the gather holds or receives data
-  logic                        ne_seg;  // the next entry is segmented
-  logic                        ne_go;  // the next entry may be read after this one
-  logic           [1:0]        xn_full;
-  logic                        xn_fill_h;
-  logic                        xn_busy_o;
-  logic                        xn_we;
-  logic           [    BW-1:0] xn_wdata;
-  logic                        xn_last;
-  logic           [   NTW-1:0] xn_entry;
-  logic                        dv_seg_q;
-  logic                        dv_dat_q;
-  logic                        dv_res_q;
-  logic                        dv_bend_q;
-  logic                        dv_slast_q;
-  logic           [ogv_pkg::NF_W-1:0] dv_row_q;
-  logic           [NST-1:0]    emd_q;  // a segmented entry's stream beats are all in the buffer
+  logic rseg;  // the entry being read is segmented
+  logic [2:0] rglog;  // log2 of its field group beats
+  logic [BCNT_W-1:0] rk_q;
+  logic [ogv_pkg::NF_W-1:0] rf_q;
+  logic [BCNT_W-1:0] rsq_q;  // stream beats reserved for the entry
+  logic [BCNT_W-1:0] cur_j_q;  // span beat of this read
+  logic rdat_q;  // ... a field beat (not a filler)
+  logic at0_q;  // this read is the entry's first
+  logic [BCNT_W-1:0] nk_q;  // next position, when not at0_q
+  logic [ogv_pkg::NF_W-1:0] nf_q;
+  logic [BCNT_W-1:0] nj_q;
+  logic ndat_q;
+  logic [BCNT_W-1:0] nk_e;  // next position
+  logic [ogv_pkg::NF_W-1:0] nf_e;
+  logic [BCNT_W-1:0] nj_e;
+  logic ndat_e;
+  logic [ogv_pkg::NF_W-1:0] nfk2;  // last field at nk_e
+  logic [BCNT_W-1:0] nk2;  // the position after the next
+  logic [ogv_pkg::NF_W-1:0] nf2;
+  logic [BCNT_W-1:0] cur_j;  // span beat of this read
+  logic [BCNT_W-1:0] nb_j;  // ... of the next read of the entry
+  logic rdat;  // a field beat (not a filler)
+  logic rres;  // ... that reserves a stream beat
+  logic rbend;  // ... the last field of its block
+  logic nres;  // the next read of the entry reserves
+  logic tkh_q;  // gather half of the next field beat
+  logic tkh_n;  // ... after this take
+  logic half_ok;  // the field beat has a free half
+  logic nhalf_ok;  // ... the next one, after this take
+  logic xn_busy;  // the gather holds or receives data
+  logic ne_seg;  // the next entry is segmented
+  logic ne_go;  // the next entry may be read after this one
+  logic [1:0] xn_full;
+  logic [1:0] xn_ok;  // a field beat may be taken into the half
+  logic xn_fill_h;
+  logic xn_busy_o;
+  logic xn_we;
+  logic [BW-1:0] xn_wdata;
+  logic xn_last;
+  logic [NTW-1:0] xn_entry;
+  logic dv_seg_q;
+  logic dv_dat_q;
+  logic dv_res_q;
+  logic dv_bend_q;
+  logic dv_slast_q;
+  logic [ogv_pkg::NF_W-1:0] dv_row_q;
+  logic [NST-1:0] emd_q;  // a segmented entry's stream beats are all in the buffer
 
   assign rd_e      = rd_q[NTW-1:0];
   assign ne_e      = rd_e + 1'b1;
@@ -456,13 +457,13 @@ module ogv_lsu_st_ctl #(
   assign rbend     = rseg && rdat && (rf_q == rdsc.nf);
   assign nres      = !rseg || (ndat_e && ((rsq_q + BCNT_W'(rres)) < rdsc.beats));
   assign tkh_n     = tkh_q ^ rbend;
-  assign half_ok   = !rseg || !rdat || !xn_full[tkh_q];
-  assign nhalf_ok  = !rseg || !ndat_e || !xn_full[tkh_n];
+  assign half_ok   = !rseg || !rdat || xn_ok[tkh_q];
+  assign nhalf_ok  = !rseg || !ndat_e || xn_ok[tkh_n];
   assign xn_busy   = xn_busy_o || (dv_q && dv_seg_q);
   // A store that does not pass the gather starts when it has drained, so the
   // store buffer is written in program order.
   assign ne_seg    = (desc_q[ne_e].nf != '0);
-  assign ne_go     = ne_seg ? !xn_full[tkh_n] : (!rseg && !xn_busy);
+  assign ne_go     = ne_seg ? xn_ok[tkh_n] : (!rseg && !xn_busy);
   assign dt_slot   = ogv_pkg::slot_t'(rdsc.vd) * ogv_pkg::slot_t'(BPR) + ogv_pkg::slot_t'(cur_j);
   assign rd_par    = rdsc.par[cur_j[GBEAT_W-1:0]];
   assign rd_last   = (rj_q == rdsc.rbeats - 1'b1);
@@ -525,11 +526,10 @@ module ogv_lsu_st_ctl #(
     dt_nreq  = 1'b0;
     dt_nslot = dt_slot;
     if (rd_take) begin
-      dt_nreq  = rd_last ? (space_n && ne_ok && ne_go) :
-                           ((space_n || !nres) && nhalf_ok && nb_ok);
+      dt_nreq  = rd_last ? (space_n && ne_ok && ne_go) : ((space_n || !nres) && nhalf_ok && nb_ok);
       dt_nslot = rd_last ? ne_slot : nb_slot;
     end else if (imm_cpl) begin
-      dt_nreq  = space && ne_ok && (ne_seg ? !xn_full[tkh_q] : !xn_busy);
+      dt_nreq  = space && ne_ok && (ne_seg ? xn_ok[tkh_q] : !xn_busy);
       dt_nslot = ne_slot;
     end else begin
       dt_nreq = rd_want && rd_wr;
@@ -599,11 +599,11 @@ module ogv_lsu_st_ctl #(
     end else begin
       cwptr_q <= cwptr_d;
       if (flush_i) begin
-        rd_q   <= cm_d;
-        rj_q   <= '0;
-        res_q  <= cwptr_d;
-        wptr_q <= cwptr_d;
-        dv_q   <= 1'b0;
+        rd_q    <= cm_d;
+        rj_q    <= '0;
+        res_q   <= cwptr_d;
+        wptr_q  <= cwptr_d;
+        dv_q    <= 1'b0;
         rk_q    <= '0;
         rf_q    <= '0;
         rsq_q   <= '0;
@@ -614,8 +614,8 @@ module ogv_lsu_st_ctl #(
       end else begin
         dv_q <= rd_take;
         if (rd_take) begin
-          res_q <= res_q + (SBW + 1)'(rres);
-          rj_q  <= rd_last ? '0 : rj_nb;
+          res_q   <= res_q + (SBW + 1)'(rres);
+          rj_q    <= rd_last ? '0 : rj_nb;
           rk_q    <= rd_last ? '0 : nk_e;
           rf_q    <= rd_last ? '0 : nf_e;
           cur_j_q <= rd_last ? '0 : nj_e;
@@ -682,6 +682,7 @@ module ogv_lsu_st_ctl #(
       .in_data_i   (sb_wdata),
       .fill_half_o (xn_fill_h),
       .half_full_o (xn_full),
+      .half_ok_o   (xn_ok),
       .busy_o      (xn_busy_o),
       .sb_we_o     (xn_we),
       .sb_wdata_o  (xn_wdata),
@@ -697,8 +698,8 @@ module ogv_lsu_st_ctl #(
     end else begin
       for (int e = 0; e < NST; e++) begin
         if (alloc && tail_e == NTW'(e)) begin
-          ue_q[e]  <= 1'b0;
-          dd_q[e]  <= 1'b0;
+          ue_q[e] <= 1'b0;
+          dd_q[e] <= 1'b0;
           emd_q[e] <= (new_desc.nf == '0) || (new_desc.rbeats == '0) ||
                       (uop_i.funct > ogv_pkg::CMD_FUNCT_W'(ogv_pkg::LS_INDEXED));
         end else begin
@@ -798,11 +799,11 @@ module ogv_lsu_st_ctl #(
     end
   end
 
-  assign st_cmt_o  = cmt_q;
-  assign desc_o    = desc_q;
+  assign st_cmt_o = cmt_q;
+  assign desc_o   = desc_q;
 
   logic unused_xn;
-  assign unused_xn = ^{xn_fill_h, cur_j, nb_j};
+  assign unused_xn = ^{xn_fill_h, xn_full, cur_j, nb_j};
   assign cm_ptr_o  = cm_q;
   assign wr_idle_o = (head_q == cm_q);
 

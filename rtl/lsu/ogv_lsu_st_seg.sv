@@ -7,7 +7,9 @@
 //            buffer, while the next block fills the other half. Blocks of
 //            consecutive segmented stores follow each other in order.
 // Latency  : the first stream beat of a block is on sb_we_o two cycles after
-//            its last field beat arrives; one stream beat per cycle.
+//            its last field beat arrives; one stream beat per cycle. A half
+//            takes its next block's first field beat in the cycle its last
+//            stream beat is read, so blocks of two fields stream too.
 // Handshake: in_valid_i is a field beat arriving (the reader took it when
 //            half_free_o allowed, see ogv_lsu_st_ctl); sb_we_o writes the
 //            store buffer at its write pointer. busy_o: a block is held or a
@@ -19,28 +21,32 @@ module ogv_lsu_st_seg #(
     localparam int unsigned   NTW = $clog2(NST),
     localparam int unsigned   BW  = ogv_pkg::axi_data_w(CFG)
 ) (
-    input  logic                               clk,
-    input  logic                               rst_ni,
-    input  logic                               flush_i,
+    input  logic                              clk,
+    input  logic                              rst_ni,
+    input  logic                              flush_i,
     // field beats (data of the reader's takes)
-    input  logic                               in_valid_i,
-    input  logic          [ogv_pkg::NF_W-1:0]  in_row_i,      // field
-    input  logic                               in_res_i,      // a stream beat was reserved
-    input  logic                               in_blk_end_i,  // last field of the block
-    input  logic                               in_last_i,     // ... and the store's last block
-    input  logic          [         NTW-1:0]   in_entry_i,
-    input  logic          [ogv_pkg::NF_W-1:0]  in_nf_i,
-    input  ogv_pkg::sew_e                      in_sew_i,
-    input  logic          [          BW-1:0]   in_data_i,
-    // fill half of the reader's next take
-    output logic                               fill_half_o,
-    output logic          [             1:0]   half_full_o,
+    input  logic                              in_valid_i,
+    input  logic          [ogv_pkg::NF_W-1:0] in_row_i,      // field
+    input  logic                              in_res_i,      // a stream beat was reserved
+    input  logic                              in_blk_end_i,  // last field of the block
+    input  logic                              in_last_i,     // ... and the store's last block
+    input  logic          [          NTW-1:0] in_entry_i,
+    input  logic          [ogv_pkg::NF_W-1:0] in_nf_i,
+    input  ogv_pkg::sew_e                     in_sew_i,
+    input  logic          [           BW-1:0] in_data_i,
+    // fill half of the reader's next take; a half the reader may take a
+    // field beat into (free, or emitting at most its last two stream beats,
+    // which are read before the beat's data lands at the end of the next
+    // cycle)
+    output logic                              fill_half_o,
+    output logic          [              1:0] half_full_o,
+    output logic          [              1:0] half_ok_o,
     // stream beats to the store buffer
-    output logic                               busy_o,
-    output logic                               sb_we_o,
-    output logic          [          BW-1:0]   sb_wdata_o,
-    output logic                               sb_last_o,     // the store's last stream beat
-    output logic          [         NTW-1:0]   sb_entry_o
+    output logic                              busy_o,
+    output logic                              sb_we_o,
+    output logic          [           BW-1:0] sb_wdata_o,
+    output logic                              sb_last_o,     // the store's last stream beat
+    output logic          [          NTW-1:0] sb_entry_o
 );
 
   localparam int unsigned BB = ogv_pkg::axi_strb_w(CFG);
@@ -50,16 +56,16 @@ module ogv_lsu_st_seg #(
   // ---------------------------------------------------------------------------
   // Fill side: a half per block, with the block's attributes
   // ---------------------------------------------------------------------------
-  logic                          hf_q;  // half being filled
-  logic          [CW-1:0]        cnt_q;  // stream beats reserved in the filling block
-  logic          [     1:0]      full_q;
-  logic          [1:0][CW-1:0]   nout_q;  // stream beats to emit
-  logic          [     1:0]      hlast_q;
-  logic          [1:0][NTW-1:0]  hent_q;
-  logic          [1:0][NFW-1:0]  hnf_q;
-  ogv_pkg::sew_e [     1:0]      hsew_q;
-  logic                          blk_end;
-  logic          [CW-1:0]        cnt_now;
+  logic                            hf_q;  // half being filled
+  logic          [CW-1:0]          cnt_q;  // stream beats reserved in the filling block
+  logic          [   1:0]          full_q;
+  logic          [   1:0][ CW-1:0] nout_q;  // stream beats to emit
+  logic          [   1:0]          hlast_q;
+  logic          [   1:0][NTW-1:0] hent_q;
+  logic          [   1:0][NFW-1:0] hnf_q;
+  ogv_pkg::sew_e [   1:0]          hsew_q;
+  logic                            blk_end;
+  logic          [CW-1:0]          cnt_now;
 
   assign blk_end = in_valid_i && in_blk_end_i && !flush_i;
   assign cnt_now = cnt_q + CW'(in_res_i);
@@ -67,15 +73,15 @@ module ogv_lsu_st_seg #(
   // ---------------------------------------------------------------------------
   // Emitter
   // ---------------------------------------------------------------------------
-  logic              he_q;  // half being emitted
-  logic [NFW-1:0]    er_q;  // stream beat of the block
-  logic              emit;
-  logic              emit_end;  // the block's last stream beat
-  logic [BW-1:0]     gather;
-  logic              ov_q;
-  logic [BW-1:0]     od_q;
-  logic              olast_q;
-  logic [NTW-1:0]    oent_q;
+  logic           he_q;  // half being emitted
+  logic [NFW-1:0] er_q;  // stream beat of the block
+  logic           emit;
+  logic           emit_end;  // the block's last stream beat
+  logic [ BW-1:0] gather;
+  logic           ov_q;
+  logic [ BW-1:0] od_q;
+  logic           olast_q;
+  logic [NTW-1:0] oent_q;
 
   assign emit     = full_q[he_q] && !flush_i;
   assign emit_end = emit && (CW'(er_q) + 1'b1 == nout_q[he_q]);
@@ -139,10 +145,13 @@ module ogv_lsu_st_seg #(
 
   assign fill_half_o = hf_q;
   assign half_full_o = full_q;
-  assign busy_o      = (full_q != '0) || ov_q || (cnt_q != '0);
-  assign sb_we_o     = ov_q;
-  assign sb_wdata_o  = od_q;
-  assign sb_last_o   = olast_q;
-  assign sb_entry_o  = oent_q;
+  for (genvar h = 0; h < 2; h++) begin : g_ok
+    assign half_ok_o[h] = !full_q[h] || ((he_q == 1'(h)) && ((nout_q[h] - CW'(er_q)) <= CW'(2)));
+  end
+  assign busy_o     = (full_q != '0) || ov_q || (cnt_q != '0);
+  assign sb_we_o    = ov_q;
+  assign sb_wdata_o = od_q;
+  assign sb_last_o  = olast_q;
+  assign sb_entry_o = oent_q;
 
 endmodule

@@ -11,21 +11,21 @@
 //            caller registers it); a row written in cycle t is read from t+1.
 // Handshake: none; the caller sequences the halves.
 module ogv_lsu_xpose #(
-    parameter int unsigned NBYTES = 32,  // bytes per beat
+    parameter int unsigned NBYTES = 32,   // bytes per beat
     parameter bit          STORE  = 1'b0
 ) (
-    input  logic                                clk,
+    input  logic                              clk,
     // row write
-    input  logic                                we_i,
-    input  logic                                wh_i,     // half
-    input  logic          [ogv_pkg::NF_W-1:0]   wrow_i,
-    input  logic          [     8*NBYTES-1:0]   wdata_i,
+    input  logic                              we_i,
+    input  logic                              wh_i,     // half
+    input  logic          [ogv_pkg::NF_W-1:0] wrow_i,
+    input  logic          [     8*NBYTES-1:0] wdata_i,
     // gather
-    input  logic                                rh_i,     // half
-    input  logic          [ogv_pkg::NF_W-1:0]   rrow_i,   // output row
-    input  logic          [ogv_pkg::NF_W-1:0]   nf_i,     // NF - 1
-    input  ogv_pkg::sew_e                       sew_i,
-    output logic          [     8*NBYTES-1:0]   gather_o
+    input  logic                              rh_i,     // half
+    input  logic          [ogv_pkg::NF_W-1:0] rrow_i,   // output row
+    input  logic          [ogv_pkg::NF_W-1:0] nf_i,     // NF - 1
+    input  ogv_pkg::sew_e                     sew_i,
+    output logic          [     8*NBYTES-1:0] gather_o
 );
 
   localparam int unsigned NROW = ogv_pkg::MAX_NF;
@@ -52,10 +52,10 @@ module ogv_lsu_xpose #(
       int unsigned row;
       int unsigned ne;
       int unsigned e;
-      n   = (key >> (ogv_pkg::NF_W + 2)) + 1;
-      esz = 1 << ((key >> ogv_pkg::NF_W) & 3);
-      row = key & (NROW - 1);
-      ne  = NBYTES / esz;
+      n      = (key >> (ogv_pkg::NF_W + 2)) + 1;
+      esz    = 1 << ((key >> ogv_pkg::NF_W) & 3);
+      row    = key & (NROW - 1);
+      ne     = NBYTES / esz;
       t[key] = '0;
       if (row < n) begin
         if (!STORE) begin
@@ -70,8 +70,8 @@ module ogv_lsu_xpose #(
     return t;
   endfunction
 
-  logic [1:0][NROW*NBYTES-1:0][7:0] buf_q;
-  logic [           KEY_W-1:0]      key;
+  logic [      1:0][NROW*NBYTES-1:0][7:0] buf_q;
+  logic [KEY_W-1:0]                       key;
 
   always_ff @(posedge clk) begin
     if (we_i) buf_q[wh_i][32'(wrow_i)*NBYTES+:NBYTES] <= wdata_i;

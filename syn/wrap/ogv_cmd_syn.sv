@@ -32,7 +32,7 @@ module ogv_cmd_syn #(
     input  logic                                      cq_busy_i,
     // VL of a fault-only-first load (commit)
     input  logic                                      fof_valid_i,
-    input  logic                  [ogv_pkg::VL_W-1:0] fof_vl_i,
+    input  logic                 [ ogv_pkg::VL_W-1:0] fof_vl_i,
     // register block configuration
     input  ogv_pkg::core_cfg_t                        cfg_i,
     // watchdog

@@ -32,7 +32,7 @@ module ogv_commit_syn #(
     output ogv_pkg::vcfg_t                                             vcfg_o,
     output logic                                                       cq_busy_o,
     output logic                                                       fof_valid_o,
-    output logic                 [      ogv_pkg::VL_W-1:0]             fof_vl_o,
+    output logic                 [  ogv_pkg::VL_W-1:0]                 fof_vl_o,
     input  logic                                                       lsu_wr_idle_i,
     output logic                                                       rsp_tvalid_o,
     input  logic                                                       rsp_tready_i,

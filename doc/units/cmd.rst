@@ -326,12 +326,13 @@ test                what
 =================== ===========================================================
 cmd_random          3,000 random frames near the legality boundary (about 5%
                     malformed), random s_cmd gaps and uop back-pressure
-cmd_legality        79 directed commands, one per legality rule next to a
+cmd_legality        112 directed commands, one per legality rule next to a
                     legal neighbour; the intended verdict is typed in and the
                     model must agree with it
-cmd_setvl           every SEW and LMUL with AVL 0, 1, VLMAX-1, VLMAX, VLMAX+1
-                    and 65535, each followed by an FMA and a load whose stamp
-                    and beat counts are checked; SEW 0
+cmd_setvl           every SEW (8 included) and LMUL with AVL 0, 1, VLMAX-1,
+                    VLMAX, VLMAX+1 and 65535, each followed by an FMA (illegal
+                    at SEW 8) and a load whose stamp and beat counts are
+                    checked; a SETVL with SEW 0 (8 bits) after each LMUL
 cmd_flush           60 flushes with a uop held and commands queued, committed
                     configuration updates, CLRTRAP held at the flush
 cmd_watchdog        off, front-end stall (exact cycle; the held uop becomes

@@ -1189,6 +1189,20 @@ port grants either client; a VRF grant of the data reader only for a
 written beat with room; every taken beat, from the VRF or a bus, pulses
 one read event with its slot and generation in the next cycle, and no
 event without a take in the cycle before).
+``ogv_lsu_seg_ld_chk`` on the load field distribution (a stream beat taken
+only when offered and into a free half; the stream beats of a load in order
+from beat 0, the final beat of a load that faulted at its first step
+excepted; the output register held stable until the write stage takes it;
+every load emits exactly its register span, counted per load with two loads
+in the network); ``ogv_lsu_seg_st_chk`` on the segmented-store path of the
+store control (one store-buffer writer per cycle, the reader or the gather;
+a field beat taken only into a half the gather allows; the reader's half
+equal to the gather's fill half when no field beat is in flight);
+``ogv_lsu_seg_gather_chk`` in the gather (a field beat lands only in a free
+half or in the cycle the half's last stream beat is read); and
+``ogv_lsu_buf_chk``'s in-flight bound of the store buffer (reserved and not
+yet written) is one beat, or ``2 x MAX_NF + 1`` while the gather holds
+blocks. None of these was tried against a planted fault.
 The common FIFOs and credit counters carry their own checkers. The unit test also instantiates the project's AXI4
 protocol checker (``dv/assert/ogv_axi4_chk.sv``) on the harness's manager
 port, and ``ogv_assert_ctl``, which holds every assertion off until the

@@ -12,7 +12,8 @@ from cmd_consts import (
 )
 from cmd_model import FrontEndModel
 
-FMT_OF_SEW = {64: [FP64], 32: [FP32], 16: [FP16, BF16]}
+# at SEW 8 no FMT matches (loads and stores do not check it)
+FMT_OF_SEW = {64: [FP64], 32: [FP32], 16: [FP16, BF16], 8: [FP64, FP32, FP16, BF16]}
 
 
 def _reg(rng, grp):
@@ -53,7 +54,10 @@ def vec_word(rng, model: FrontEndModel, cls):
     w |= (fn << 4) | (vd << 10) | (vs1 << 15) | (vs2 << 20) | (rm << 25) | (fmt << 28)
     w |= (vscal << 30) | (widen << 31) | (rng.randrange(64) << 34)
     if rng.random() < 0.03:
-        w |= 1 << rng.randrange(40, 48)
+        # a fault-only-first load (bit 43) would hold the decode until commit
+        # broadcasts its VL, which this bench does not model: the hold is
+        # exercised at the top level
+        w |= 1 << rng.choice([b for b in range(40, 48) if b != 43 or cls != CLS_LOAD])
     return w
 
 

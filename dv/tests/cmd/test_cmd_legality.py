@@ -140,7 +140,6 @@ CASES = [
     ([vec(CLS_LOAD, 0, vd=30, extra=(1 << 40)), A], False, "VD + NF x LMUL above 32"),
     ([vec(CLS_LOAD, 0, vd=28, extra=(1 << 40)), A], True, "VD + NF x LMUL = 32"),
     ([vec(CLS_LOAD, 2, vd=0, vs2=4, extra=(1 << 40)), A], False, "indexed with NF 2"),
-    ([vec(CLS_LOAD, 0, vd=2, extra=(1 << 43)), A], True, "fault-only-first load"),
     ([vec(CLS_LOAD, 0, vd=2, extra=(7 << 40) | (1 << 43)), A], False,
      "fault-only-first NF 8 x LMUL 2"),
     ([vec(CLS_STORE, 0, vd=2, extra=(1 << 43)), A], False, "fault-only-first store"),
@@ -152,6 +151,9 @@ CASES = [
     ([vec(CLS_STORE, 1, vd=3, fmt=2, extra=(7 << 40)), A, 8], True,
      "SEW 8 strided segmented store NF 8"),
     ([vec(CLS_FMA, 3, vd=1, vs1=3, vs2=5, fmt=FP16)], False, "FMA at SEW 8"),
+    # last: a legal fault-only-first load holds the decode of the vector
+    # commands behind it until commit broadcasts its VL (not modelled here)
+    ([vec(CLS_LOAD, 0, vd=2, extra=(1 << 43)), A], True, "fault-only-first load"),
 ]
 
 

@@ -397,6 +397,25 @@ grants); the stores take one field beat per cycle from the VRF into the
 network and one stream beat per cycle from the buffer to W. Targets (main
 configuration, 100-cycle read latency): at least 70% of R beats busy for the
 loads and 70% of W beats for the stores (test plan, Segmented accesses).
+Measured with ``python dv/tests/top/run.py --config 0 --tests
+test_perf_seg`` (seed 11, RTL of commit cae99a1, the test of the
+verification side: 16 loads of an 8-register span, then 16 stores, first
+AR to last R and first AW to last W): loads 0.715 (``n = 2``) and 0.709
+(``n = 4``) of R beats busy, stores 0.996 and 0.996 of W beats busy, all
+targets met. A run of 256 R beats behind a 100-cycle latency is at most
+256 / 356 = 0.719 busy by that definition, so the loads are within 2 and 4
+cycles of it. On the RTL of commit bf7da42 (one load at a time in the
+load network, a gather half freed only after its last stream beat) the same
+test measured 0.686, 0.658, 0.679 and 0.808 (three targets missed). The
+safety-monitor configuration was not run on this RTL.
+
+Fault-only-first decode hold, ``test_perf_fof_hold`` (same command, RTL of
+commit bf7da42; not run again): an independent FMA behind a
+fault-only-first load writes 125 cycles (no trim) and 129 cycles (trimmed)
+after the load's AR, against 5 cycles behind an ordinary load; the load's
+last R beat comes 103 cycles after its AR, so the hold ends about 22 cycles
+after the load's data (write, completion, commit, the VL broadcast, decode,
+issue).
 
 Access faults and the MPU
 -------------------------
@@ -951,6 +970,18 @@ has not been analysed. The specification sets no gather target.
 Timing
 ------
 
+The unit synthesis of the RTL with segmented and fault-only-first accesses
+(commit 0c0fdcf, ``NUM_CORES=1 bash syn/run_synth.sh edge ogv_lsu_syn``,
+started on a machine loaded about four times over) had not finished when
+this was written: Yosys had been in ABC's technology mapping for about 75
+minutes. No slack of that RTL is known; the figures below are of the RTL
+before it. The new paths are the field distribution network's table-driven
+byte gather (the byte index from the registered NF, SEW and row through a
+constant table, then a 512-to-1 byte multiplexer into the output register),
+the store reader's next-request decision (the span beat and the next
+position are registers) and the write stage's choice between the network's
+output register and the queue head.
+
 The whole unit (load control and data path with the landing buffer, both
 index readers, the store control with the store-data forwarding, the store
 AXI side, the MPU checks) is synthesized and timed alone in the
@@ -1318,6 +1349,17 @@ test_carry_order            carried boundary beat against a store between
                             AR), and a store after the second load; the
                             shared beat read twice, twice and once
 =========================== ==================================================
+
+Result on the RTL of commit cae99a1 (segmented and fault-only-first
+accesses) merged with the verification side's segmented bench tests
+(``test_seg_random``, ``test_seg_faults``), ``python dv/tests/lsu/run.py
+--jobs 1`` (seed 1): 69 of 70 pass; the 33 tests above pass in both
+configurations, ``test_seg_random`` in both and ``test_seg_faults`` in the
+edge-inference one. ``test_seg_faults`` fails in the safety-monitor
+configuration on ``a_span_count``: its MPU-race load (NF 4, SEW 32,
+LMUL 2, VL 16) is above that configuration's VLMAX of 8, which the front
+end would never pass (its field beats overrun the field groups); the test,
+not the unit, is to be corrected.
 
 Result on the RTL of commit 2fe35f6 (the load write request from the
 write register), ``python dv/tests/lsu/run.py --jobs 1`` (seed 1): 33 of

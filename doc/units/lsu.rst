@@ -409,6 +409,20 @@ load network, a gather half freed only after its last stream beat) the same
 test measured 0.686, 0.658, 0.679 and 0.808 (three targets missed). The
 safety-monitor configuration was not run on this RTL.
 
+Top level on the RTL of commit cae99a1 merged with the verification
+side's tests (commit db489a1), ``python dv/tests/top/run.py --config 0
+--tests ...`` (seed 11): ``test_seg_unit``, ``test_seg_illegal``,
+``test_seg_strided``, ``test_seg_chain``, ``test_seg_faults``,
+``test_seg_reset``, ``test_fof_walk``, ``test_perf_seg``,
+``test_perf_fof_hold``, ``test_random_mix_seg``, ``test_ldst_sew8``,
+``test_ldst_unit``, ``test_ldst_strided``, ``test_mpu_fault``,
+``test_load_buserr``, ``test_store_buserr``, ``test_perf_axpy`` (0.886),
+``test_gather`` and ``test_scatter`` pass; ``test_fof`` fails on the test's
+own worked-out expectation of a suppressed trimming load (VL 8 does not
+reach the byte not permitted in this configuration; corrected on the
+verification side after that commit, not run here). The safety-monitor
+configuration was not run at the top level on this RTL.
+
 Fault-only-first decode hold, ``test_perf_fof_hold`` (same command, RTL of
 commit bf7da42; not run again): an independent FMA behind a
 fault-only-first load writes 125 cycles (no trim) and 129 cycles (trimmed)

@@ -424,7 +424,7 @@ verification side after that commit, not run here). The safety-monitor
 configuration was not run at the top level on this RTL.
 
 Fault-only-first decode hold, ``test_perf_fof_hold`` (same command, RTL of
-commit bf7da42; not run again): an independent FMA behind a
+commits bf7da42 and cae99a1, the same figures): an independent FMA behind a
 fault-only-first load writes 125 cycles (no trim) and 129 cycles (trimmed)
 after the load's AR, against 5 cycles behind an ordinary load; the load's
 last R beat comes 103 cycles after its AR, so the hold ends about 22 cycles

@@ -146,3 +146,40 @@ def decode_rsp(word):
                rsvd=(word >> 12) & 0xF, htag=(word >> 16) & 0xFFFF,
                elem=(word >> 32) & 0xFFFF, seq=(word >> 48) & 0xFFFF,
                result=(word >> 64) & MASK64)
+
+
+# --- segmented and fault-only-first accesses -------------------------------------
+LS_FMT = {64: C.FP64, 32: C.FP32, 16: C.FP16, 8: 0}  # FMT of a load or store per SEW
+NF_LSB, FOF_BIT = 40, 43
+
+
+def seg_load(vd, base, sew=32, nf=1, funct=C.LS_UNIT, stride=0, fof=0, htag=0, supp=0,
+             irq=0):
+    """Load with NF fields per segment (NF - 1 in bits 42:40) and the
+    fault-only-first bit (43); NF = 1 and fof = 0 give an ordinary load."""
+    w = vector_word(C.CLS_LOAD, funct, vd, 0, 0, 0, LS_FMT[sew], htag=htag, supp=supp,
+                    irq=irq)
+    w |= _field(nf - 1, NF_LSB, 3) | _field(fof, FOF_BIT, 1)
+    frame = [w, base & MASK64]
+    if funct == C.LS_STRIDED:
+        frame.append(stride & MASK64)
+    return frame
+
+
+def seg_store(vd, base, sew=32, nf=1, funct=C.LS_UNIT, stride=0, fof=0, htag=0, supp=0,
+              irq=0):
+    """Store with NF fields per segment (fof only to build illegal commands)."""
+    w = vector_word(C.CLS_STORE, funct, vd, 0, 0, 0, LS_FMT[sew], htag=htag, supp=supp,
+                    irq=irq)
+    w |= _field(nf - 1, NF_LSB, 3) | _field(fof, FOF_BIT, 1)
+    frame = [w, base & MASK64]
+    if funct == C.LS_STRIDED:
+        frame.append(stride & MASK64)
+    return frame
+
+
+def setvl_any(avl, sew=32, lmul=1, htag=0, supp=0, irq=0):
+    """SETVL of any element width, SEW 8 (code 0) included."""
+    code = 0 if sew == 8 else C.SEW_CODE[sew]
+    w = common_word(C.CLS_CFG, C.SETVL, htag, supp, irq)
+    return [w | _field(code, 10, 2) | _field(C.LMUL_CODE[lmul], 12, 2) | _field(avl, 16, 16)]

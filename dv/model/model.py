@@ -42,6 +42,8 @@ from .div_class import DivClass
 from .encode import Rsp
 from .memory import MemImage
 from .misc_class import MiscClass
+from . import segment as SEG
+from .segment import SegAccess
 
 MASK64 = (1 << 64) - 1
 ALL_UNITS = frozenset({"FMA", "DIV", "MISC", "LOAD", "STORE"})
@@ -242,6 +244,7 @@ class OgvModel:
         seq = self.seq
         self._last = (seq, frame, bytearray(self.vrf), self.accrued, set(self.vrf_unspec),
                       set(self.ue_words), self.trapped)
+        self._last_vl = self.vl  # a fault-only-first load may change VL
         self.seq = (self.seq + 1) & 0xFFFF
         htag = _bits(w, 48, 63)
         supp = _bits(w, 32, 32)
@@ -293,7 +296,7 @@ class OgvModel:
         cls, funct = w & 0xF, (w >> 4) & 0x3F
         vd, widen = _bits(w, 10, 14), _bits(w, 31, 31)
         if cls == C.CLS_LOAD:
-            n = self.lmul
+            n = self.lmul * SEG.nf_of(w)
         elif cls in (C.CLS_FMA, C.CLS_DIV):
             n = self.lmul * (2 if widen else 1)
         elif cls == C.CLS_MISC:
@@ -337,6 +340,7 @@ class OgvModel:
         self.accrued = accrued
         self.vrf_unspec = unspec
         self.ue_words = ue
+        self.vl = self._last_vl
         self.trapped = True
         self._unspecify_dest(frame)
         return Rsp(status=C.ST_MCHECK, cause=cause, htag=_bits(w, 48, 63), seq=seq)
@@ -370,9 +374,10 @@ class OgvModel:
             raise Illegal("class/funct")
         if len(frame) != 1 + nb:
             raise Illegal("malformed frame")
-        if _bits(w, 40, 47):
-            raise Illegal("reserved bits 47:40")
         cls = w & 0xF
+        if _bits(w, 40, 47) and not (cls in (C.CLS_LOAD, C.CLS_STORE)
+                                     and not _bits(w, 44, 47)):
+            raise Illegal("reserved bits 47:40")  # LOAD/STORE: NF and FOF in 43:40
         if cls == C.CLS_CFG:
             return self._config(w, out)
         if cls == C.CLS_FMA:
@@ -405,9 +410,7 @@ class OgvModel:
                     "CLRFLAGS"][funct]
         if funct == C.SETVL:
             sew_c, lmul_c, avl = _bits(w, 10, 11), _bits(w, 12, 13), _bits(w, 16, 31)
-            if sew_c == 0:
-                raise Illegal("SEW 8")
-            self.sew = C.SEW_ENC[sew_c]
+            self.sew = 8 if sew_c == 0 else C.SEW_ENC[sew_c]
             self.lmul = 1 << lmul_c
             self.vl = min(avl, self.vlmax())
             return C.ST_OK, 0, 0, 0, self.vl
@@ -564,6 +567,12 @@ class OgvModel:
         self._aligned(vd, lmul, "VD")
         if funct == C.LS_INDEXED:
             self._aligned(vs2, lmul, "VS2")
+        if SEG.applies(w):  # segmented or fault-only-first (segment.py)
+            why = SegAccess.illegal(unit == "STORE", funct, SEG.nf_of(w), SEG.fof_of(w), vd,
+                                    lmul)
+            if why:
+                raise Illegal(why)
+            return SegAccess(self).run(w, funct, base, stride, out, htag, seq)
         addrs = []
         for i in range(vl):
             if funct == C.LS_UNIT:

@@ -554,7 +554,7 @@ class OgvModel:
             raise Illegal(f"{unit} function {funct} not in this build")
         if vscal or widen:
             raise Illegal("VSCALAR/WIDEN on a memory access")
-        if self.ls_check_fmt and C.FMT_WIDTH[fmt] != self.sew:
+        if self.ls_check_fmt and C.FMT_WIDTH[fmt] != self.sew and self.sew != 8:
             raise Illegal("FMT does not match SEW")
         base = frame[1]
         if base >> 32:

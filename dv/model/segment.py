@@ -1,36 +1,37 @@
 """Segmented and fault-only-first loads and stores of the reference model,
-written from the programming model chapter (LOAD and STORE classes,
-segmented accesses and fault-only-first loads).
+written from the programming model chapter (LOAD and STORE fields in bits
+47:40, Segmented accesses, Fault-only-first loads).
 
 Command word fields (LOAD and STORE classes):
 
-- NF - 1 in bits 42:40 (``CMD_NF_LSB``): NF fields per segment, 1 to 8; NF = 1
-  is an ordinary access. NF > 1 is legal with unit stride and strided
-  accesses only, with ``NF x LMUL <= 8`` and ``VD + NF x LMUL <= 32``.
-- FOF in bit 43 (``CMD_FOF``): fault-only-first; legal on a unit-stride LOAD
-  only, segmented or not.
+- NF in bits 42:40: fields per segment minus one (0: not segmented). NF > 0
+  is legal with unit stride and strided accesses only, with ``n x LMUL <=
+  8`` and ``VD + n x LMUL <= 32`` (``n = NF + 1``).
+- FOF in bit 43: fault-only-first; legal on a unit-stride LOAD only,
+  segmented or not. Bits 47:44 are reserved.
 
 Semantics:
 
-- Segment ``i`` starts at ``base + i x stride`` (unit stride: ``stride = NF x
-  SEW/8``); field ``f`` of segment ``i`` is at byte ``f x SEW/8`` of the
-  segment and is element ``i`` of the register group ``VD + f x LMUL``
-  (``SEW`` wide). Addresses wrap at 32 bits.
-- A strided segment's start must be a multiple of ``SEW/8`` (then every field
-  is aligned); a unit-stride access takes any byte base.
-- Faults are per element and reported with the segment index: segments are
-  checked in order; in a segment, a misaligned start, then a field byte that
-  the MPU does not permit, then (loads) a field byte in a bus beat that
-  answers SLVERR or DECERR (the lowest such beat gives the cause), so at one
-  segment an access fault wins over a read error and a lower segment wins
-  over a higher one.
-- Fault-only-first: a fault at segment 0 traps as usual; a fault at segment
-  ``i > 0`` (MPU permission, misalignment, SLVERR, DECERR) sets ``VL = i``,
-  writes the fields of segments ``0 .. i - 1`` only (segments ``i`` and above
-  keep their old values) and completes OK without a trap. The OK response's
-  result field is the VL in effect after the command, also when nothing was
-  trimmed. An AXI timeout stays a machine check (the testbench applies it,
-  OgvModel.machine_check_last).
+- Segment ``i`` starts at ``base + i x stride`` (unit stride: ``stride = n x
+  SEW/8``, the segments packed); field ``f`` is at byte ``f x SEW/8`` of the
+  segment and is element ``i`` of the register group ``VD + f x LMUL``.
+  Element ``e = i x n + f`` is the access's element in memory order.
+  Addresses wrap at 32 bits.
+- Faults: the rules of any load or store per element, in element order
+  ``e`` (misaligned strided address, then a byte the MPU does not permit,
+  then, for loads, a byte in a bus beat that answers SLVERR or DECERR); the
+  reported ELEM is the segment ``floor(e / n)`` of the lowest faulting
+  element, the cause is that element's.
+- Fault-only-first (unit stride): the fault position is the first bus beat
+  of the access's bytes that holds a byte the MPU does not permit or whose
+  read answers SLVERR or DECERR; ``e`` is the lowest element with a byte in
+  that beat and ``i = floor(e / n)``. ``i = 0``: the load traps as any load
+  (the per-element rule above). ``i > 0``: no trap; segments ``0 .. i - 1``
+  are written, the other elements keep their old values, ``VL`` becomes
+  ``i``, and the OK response carries ``i`` in RESULT. Without a fault the
+  OK response carries the unchanged VL; ``VL = 0`` reads nothing (RESULT 0).
+  An AXI timeout stays a machine check (the testbench applies it,
+  OgvModel.machine_check_last, which restores the VL as well).
 - Stores write the segments in segment order and the fields of a segment in
   field order, so where segments overlap (a zero stride, a stride below the
   segment size) the higher segment's byte is the one left in memory.
@@ -84,22 +85,48 @@ class SegAccess:
         step = nf * nb if funct == C.LS_UNIT else stride
         return [(base + i * step) & MASK32 for i in range(vl)]
 
-    def segment_fault(self, funct, start, nf, nb, store):
-        """Cause of a fault of the segment at start, or None."""
+    def element_fault(self, funct, addr, nb, store):
+        """Cause of a fault of the element at addr, or None (the order of the
+        programming model: misaligned, MPU permission, read error)."""
         m = self.m
-        if funct == C.LS_STRIDED and start % nb:
+        if funct == C.LS_STRIDED and addr % nb:
             return C.C_MISALIGNED
-        for f in range(nf):
-            if not m._mpu_ok((start + f * nb) & MASK32, nb, store):
-                return C.C_STORE_PERM if store else C.C_LOAD_PERM
-        if store:
-            return None
-        for k in range(nf * nb):
-            r = m.mem.rd_error((start + k) & MASK32, 1)
+        if not m._mpu_ok(addr, nb, store):
+            return C.C_STORE_PERM if store else C.C_LOAD_PERM
+        if not store:
+            r = m.mem.rd_error(addr, nb)
             if r == C.RESP_SLVERR:
                 return C.C_LOAD_SLVERR
             if r == C.RESP_DECERR:
                 return C.C_LOAD_DECERR
+        return None
+
+    def lowest_fault(self, funct, starts, nf, nb, store):
+        """(segment, cause) of the lowest faulting element, or None."""
+        for i, a in enumerate(starts):
+            for f in range(nf):
+                cause = self.element_fault(funct, (a + f * nb) & MASK32, nb, store)
+                if cause is not None:
+                    return i, cause
+        return None
+
+    def fof_position(self, base, nbytes, nf, nb):
+        """Segment of the fault position of a fault-only-first load of nbytes
+        at base, or None: the first bus beat of the access that holds a byte
+        the MPU does not permit or whose read answers an error."""
+        m = self.m
+        bb = m.g.beat_bytes
+        off = base % bb
+        nbus = (off + nbytes - 1) // bb + 1 if nbytes else 0
+        for k in range(nbus):
+            lo = max(0, k * bb - off)            # first access byte in beat k
+            hi = min(nbytes, (k + 1) * bb - off)  # past the last one
+            beat = (base - off + k * bb) & MASK32
+            bad = m.mem.rd_error(beat, 1) != C.RESP_OKAY
+            if not bad:
+                bad = not m._mpu_ok((base + lo) & MASK32, hi - lo, False)
+            if bad:
+                return (lo // nb) // nf
         return None
 
     def run(self, w, funct, base, stride, out, htag, seq):
@@ -119,15 +146,15 @@ class SegAccess:
             out.kind += " ECC_UE"
             return C.ST_MCHECK, 0, C.C_ECC_UE, 0, 0
         starts = self.segment_starts(funct, base, stride, nf, nb, vl)
-        n_ok = vl
-        fault = None
-        for i, a in enumerate(starts):
-            cause = self.segment_fault(funct, a, nf, nb, store)
-            if cause is not None:
-                n_ok, fault = i, cause
-                break
-        if fault is not None and not (fof and n_ok > 0):
-            return C.ST_TRAP, 0, fault, n_ok, 0
+        n_ok, trim = vl, None
+        if fof:
+            trim = self.fof_position(base, vl * nf * nb, nf, nb)
+        if trim is not None and trim > 0:
+            n_ok = trim
+        else:
+            fault = self.lowest_fault(funct, starts, nf, nb, store)
+            if fault is not None:
+                return C.ST_TRAP, 0, fault[1], fault[0], 0
         if store:
             self._store(groups, starts, nb, htag, seq, out)
             return C.ST_OK, 0, 0, 0, 0
@@ -138,7 +165,7 @@ class SegAccess:
             m._written(g, n_ok, sew)
             m._specify(g, n_ok, sew)
         if fof:
-            if fault is not None:
+            if trim is not None:
                 out.kind += f" trimmed at {n_ok}"
             m.vl = n_ok
             return C.ST_OK, 0, 0, 0, m.vl

@@ -78,7 +78,7 @@ def test_setvl_and_illegal():
     m = _model()
     assert m.execute(E.setvl(1000, 32, 8)).rsp.result == 128
     assert m.execute(E.setvl(0, 64, 1)).rsp.result == 0
-    r = m.execute(E.setvl_raw(0, 0, 4)).rsp
+    r = m.execute(E.setrm(6)).rsp  # SETRM above 4 (SEW 8 is legal: test_segment)
     assert (r.status, r.cause, r.seq) == (C.ST_TRAP, C.C_ILLEGAL, 2)
     assert m.execute(E.setvl(4, 32, 1)).rsp.status == C.ST_FLUSHED
     assert m.execute(E.clrtrap()).rsp.status == C.ST_OK
@@ -263,3 +263,7 @@ def test_residue_machine_check():
     assert m.execute(E.fma(C.ADD, 3, 6, 6)).rsp.status == C.ST_FLUSHED
     assert m.execute(E.clrtrap()).rsp.status == C.ST_OK
     assert m.execute(E.fma(C.ADD, 3, 6, 6)).rsp.status == C.ST_OK  # nothing left armed
+
+
+# segmented and fault-only-first accesses, SEW 8 (run with this file)
+from .test_segment import *  # noqa: E402,F401,F403

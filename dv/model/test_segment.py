@@ -120,11 +120,19 @@ def test_faults_lowest_segment():
     r = m.execute(E.seg_load(0, 0x1F0, sew=16, nf=4)).rsp
     assert (r.status, r.cause, r.elem) == (C.ST_TRAP, C.C_LOAD_SLVERR, 2)
     m.execute(E.clrtrap())
-    # same segment: field 0 in the failing beat, field 3 not permitted: MPU wins
+    # same segment: field 0 (element 8) in the failing beat, field 3 (element
+    # 11) not permitted: the lower element's read error wins
     m.mpu = [MpuRegion(0, 0x205, True, True)]
+    r = m.execute(E.seg_load(0, 0x1F0, sew=16, nf=4)).rsp
+    assert (r.status, r.cause, r.elem) == (C.ST_TRAP, C.C_LOAD_SLVERR, 2)
+    m.execute(E.clrtrap())
+    # field 0 of segment 2 (element 8) not permitted and in the failing beat:
+    # at one element the access fault wins
+    m.mpu = [MpuRegion(0, 0x1FF, True, True)]
     r = m.execute(E.seg_load(0, 0x1F0, sew=16, nf=4)).rsp
     assert (r.status, r.cause, r.elem) == (C.ST_TRAP, C.C_LOAD_PERM, 2)
     m.execute(E.clrtrap())
+    m.mem.rd_err.clear()
     # strided: segment 1 at 0x106 is misaligned for SEW 32
     m.mpu = []
     m.execute(E.setvl(4, 32, 1))
@@ -178,6 +186,23 @@ def test_fault_only_first():
     m.execute(E.setvl(8, 32, 1))
     assert m.execute(E.seg_load(2, 0x3F4, fof=1, supp=1)).rsp is None
     assert m.vl == 3
+    # the fault position is the bus beat: a byte at 0x210 is not permitted, so
+    # the trim is at the lowest element of beat 0x200 (element 4), not 8
+    m.mem.rd_err.clear()
+    m.execute(E.setvl(16, 32, 1))
+    m.mpu = [MpuRegion(0, 0x20F, True, True)]
+    r = m.execute(E.seg_load(2, 0x1F0, fof=1)).rsp
+    assert (r.status, r.result, m.vl) == (C.ST_OK, 4, 4)
+    # the first faulting beat holds element 0: a trap, ELEM by the rule of
+    # any load (element 3 holds the first byte not permitted)
+    m.execute(E.setvl(8, 32, 1))
+    r = m.execute(E.seg_load(2, 0x204, fof=1)).rsp
+    assert (r.status, r.cause, r.elem, m.vl) == (C.ST_TRAP, C.C_LOAD_PERM, 3, 8)
+    m.execute(E.clrtrap())
+    # VL = 0: OK, RESULT 0
+    m.execute(E.setvl(0, 32, 1))
+    assert m.execute(E.seg_load(2, 0x204, fof=1)).rsp.result == 0
+    m.mpu = []
     # a machine check (AXI timeout) undoes the load and keeps the old VL
     m.execute(E.setvl(8, 32, 1))
     m.execute(E.seg_load(2, 0x3F8, fof=1))

@@ -38,6 +38,7 @@ SRC_TYPES = {16: (C.T_FP16, C.T_BF16), 32: (C.T_FP32, C.T_I32, C.T_U32),
 class OgvMixBase(OgvBaseTest):
     TRAP_ENABLES = (0, 0, 0, C.OF, C.NV, C.DZ)  # one is drawn per SETTRAP
     IDX_FAULTS = False
+    SEG_MIX = False  # segmented, fault-only-first and SEW 8 accesses (new tests only)
     IDX_TABLES = 0xA000  # two index tables per element width, 0x800 bytes apart
     GATHER_BASE, GATHER_SPAN = 0x2000, 0x7000  # gathers read the operand pool
     SCATTER_BASE, SCATTER_SPAN = 0x10000, 0x20000  # scatters write the store area
@@ -76,6 +77,33 @@ class OgvMixBase(OgvBaseTest):
                     self.set_read_error(a - a % bb, C.RESP_SLVERR if t else C.RESP_DECERR)
                 self.set_memory(self.IDX_TABLES + 0x1000 * si + 0x800 * t,
                                 pack(vals, sew))
+
+    def seg_mix_frame(self, rng, sew, lmul, n, supp, store):
+        """A segmented or fault-only-first access of the current SEW and LMUL
+        (SEG_MIX): NF 1 to 8 within the register limits (one in twenty
+        beyond them: ILLEGAL), unit stride or strided (positive, negative,
+        zero strides), fault-only-first on a third of the unit-stride loads;
+        loads read the operand pool (whose read-error beats trim or trap
+        them), stores write the store area."""
+        nb = sew // 8
+        nfs = [k for k in range(1, 9) if k * lmul <= 8]
+        nf = rng.choice(nfs)
+        vds = [v for v in range(0, 32, lmul) if v + nf * lmul <= 32]
+        vd = rng.choice(vds)
+        if rng.random() < 0.05:  # an illegal register range
+            nf = rng.randint(2, 8)
+            vd = rng.randrange(0, 32, lmul)
+        strided = rng.random() < 0.3
+        fof = int(not store and not strided and rng.random() < 0.35)
+        stride = rng.choice((nf * nb, nf * nb + nb, -nf * nb, 0, 0x1000 + nb, nb * 3))
+        lo, hi = (0x10000, 0x30000) if store else (0x2000, 0x9000)
+        span = 8 * self.g.vreg_bytes * 8
+        base = rng.randrange(lo + span, hi - span)
+        if strided:
+            base -= base % nb
+        enc = E.seg_store if store else E.seg_load
+        return enc(vd, base, sew=sew, nf=nf, funct=C.LS_STRIDED if strided else C.LS_UNIT,
+                   stride=stride, fof=fof, htag=n, supp=supp)
 
     def after_frame(self, n, frame):
         """Frames to send right behind command n (override); none by default."""
@@ -160,7 +188,7 @@ class OgvMixBase(OgvBaseTest):
             elif was and not shadow.trapped:
                 vl, sew, lmul = shadow.vl, shadow.sew, shadow.lmul
                 extra = self.vrf_dump_frames(self.cfg.check_base, htag=0xC000)
-                extra.append(E.setvl(vl, sew, lmul, htag=0xC010))
+                extra.append(E.setvl_any(vl, sew, lmul, htag=0xC010))
                 for x in extra:
                     shadow.execute(x)
                 cur += extra
@@ -186,13 +214,17 @@ class OgvMixBase(OgvBaseTest):
             supp = int(rng.random() < 0.1)
             if r < 0.08:
                 sew, lmul = rng.choice((16, 32, 64)), rng.choice((1, 2, 4, 8))
+                if self.SEG_MIX and rng.random() < 0.2:
+                    sew = 8
                 vlmax = lmul * g.vlen // sew
-                f = E.setvl(rng.choice((vlmax, rng.randint(0, vlmax + 3))), sew, lmul,
-                            htag=n, supp=supp)
+                f = E.setvl_any(rng.choice((vlmax, rng.randint(0, vlmax + 3))), sew, lmul,
+                                htag=n, supp=supp)
             elif r < 0.12:
                 f = E.setrm(rng.randrange(5), htag=n, supp=supp)
             elif r < 0.14:
                 f = E.settrap(rng.choice(self.TRAP_ENABLES), htag=n)
+            elif r < 0.50 and sew == 8:  # only with SEG_MIX: no arithmetic at SEW 8
+                f = self.seg_mix_frame(rng, sew, lmul, n, supp, rng.random() < 0.3)
             elif r < 0.50:
                 unit = self.pick_unit(rng)
                 fmt = rng.choice(FMT_OF[sew])
@@ -205,11 +237,20 @@ class OgvMixBase(OgvBaseTest):
                     f = self.fma_frame(rng, fmt, sew, lmul, n, supp)
             elif r < 0.70:
                 reg = rng.randrange(0, 32, lmul)
-                f = E.load(reg, rng.randrange(0x2000, 0x9000), sew=sew, htag=n, supp=supp)
+                if self.SEG_MIX and (sew == 8 or rng.random() < 0.5):
+                    f = self.seg_mix_frame(rng, sew, lmul, n, supp, False)
+                else:
+                    f = E.load(reg, rng.randrange(0x2000, 0x9000), sew=sew, htag=n,
+                               supp=supp)
             elif r < 0.80:
                 reg = rng.randrange(0, 32, lmul)
-                f = E.store(reg, rng.randrange(0x10000, 0x30000), sew=sew, htag=n,
-                            supp=supp)
+                if self.SEG_MIX and (sew == 8 or rng.random() < 0.5):
+                    f = self.seg_mix_frame(rng, sew, lmul, n, supp, True)
+                else:
+                    f = E.store(reg, rng.randrange(0x10000, 0x30000), sew=sew, htag=n,
+                                supp=supp)
+            elif r < 0.87 and sew == 8:  # only with SEG_MIX: no index tables at SEW 8
+                f = self.seg_mix_frame(rng, sew, lmul, n, supp, rng.random() < 0.5)
             elif r < 0.87:
                 # gather from the operand pool or scatter into the store area,
                 # its index group loaded from a table just before

@@ -8,6 +8,8 @@ Expected responses, memory and register file come from the reference model
 (dv/model/segment.py) through the scoreboard; the register file is compared
 at the end of every test (the base test's dump) and where a test asks."""
 
+import copy
+
 from model import consts as C
 from model import encode as E
 
@@ -109,6 +111,12 @@ class OgvSegBase(OgvBaseTest):
                 "large": nb * rng.randint(300, 700)}[kind]
 
     # ---------------------------------------------------------------- checks
+    def predict(self, frames):
+        """The responses (None when suppressed) a copy of the scoreboard's
+        model gives for frames sent now; the model itself is not changed."""
+        shadow = copy.deepcopy(self.sb.model)
+        return [shadow.execute(f).rsp for f in frames]
+
     def expect(self, cond, msg):
         """A check of the test's own expectation of the model (hand-derived),
         so that a model defect cannot pass unnoticed."""

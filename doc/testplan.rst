@@ -776,6 +776,102 @@ depth): ``fault_level_o`` after 2 cycles and ``irq_fault_o`` after 4 in all 34
 per-block cases of each configuration (limit 8); 233 s and 38 s of wall time
 with two simulations at once on a shared machine.
 
+Segmented and fault-only-first tests
+------------------------------------
+
+Written from the programming model (Segmented accesses, Fault-only-first
+loads) and the command front end chapter (Fault-only-first hold), against
+the reference model's ``dv/model/segment.py`` (self-test
+``dv/model/test_segment.py``, run with ``test_model.py``: values worked out
+by hand for every NF layout, SEW 8, legality, the lowest-segment fault rule
+and the fault-only-first trim at the first faulting bus beat). Shared set-up
+in ``dv/env/ogv_seg_base.py``. Both configurations; the reordering memory
+with random back-pressure unless the row says otherwise. Where a test works
+out an expected RESULT, cause or element itself, it also checks the model's
+prediction against it (``expectation:`` failures), so that a model defect
+does not pass unnoticed.
+
+=========================== ===================================================
+Test                        Checks
+=========================== ===================================================
+test_seg_unit               every NF 2 to 8 with SEW 8, 16, 32, 64 and every
+                            legal LMUL of each NF, random first register,
+                            VL 0, 1, partial and VLMAX, byte-unaligned bases,
+                            accesses straddling 4 KB; each span stored back
+                            by a segmented store and read back as bytes;
+                            preloaded registers (tails undisturbed); register
+                            file compared every seven accesses
+test_seg_strided            strided segments: gaps, packed, negative, zero,
+                            page and larger strides, segments straddling
+                            4 KB at every SEW; misaligned segments trap
+                            MISALIGNED at the lowest misaligned segment, the
+                            store writes nothing, younger commands FLUSHED
+test_seg_illegal            NF with indexed, NF x LMUL > 8, VD + NF x LMUL >
+                            32, VD not aligned, FOF on a store, strided or
+                            indexed load, bits 47:44, SEW 8 on FMA, DIV and
+                            MISC: ILLEGAL; the limits legal; every load and
+                            store kind at SEW 8 with any FMT; SETVL at SEW 8
+test_seg_faults             MPU, SLVERR, DECERR on the first and a later
+                            segment (unit stride, strided), an MPU fault
+                            racing a read error (either first, and both in
+                            one segment), store permission faults, write
+                            errors of segmented stores (BUS_ERROR); register
+                            file compared after every trap (field groups
+                            restored)
+test_seg_chain              FMAs chained on each field group of segmented
+                            loads and a segmented store of their results
+                            (FP32, FP64, FP16 strips back to back); a
+                            trapping DIV with segmented loads, FMAs and
+                            segmented stores behind it (restored, no W byte
+                            of the stores); a segmented load trapping on its
+                            last beat with chained work behind it
+test_seg_reset              reset at a random cycle under segmented traffic
+                            and trimming fault-only-first loads (decode hold
+                            on), four times; a checked sequence after each
+test_fof                    trims on MPU (at the lowest element of the bus
+                            beat holding the first byte not permitted),
+                            SLVERR and DECERR, NF 1 to 8, SEW 8 to 64; the
+                            trimmed VL seen by SETVL-free stores, a strided
+                            store, a segmented store, an FMA, a MISC move and
+                            a second fault-only-first load; segment-0 faults
+                            trap with VL unchanged; no fault, VL 0 and a
+                            suppressed OK; an older FP trap flushes a
+                            trimming load (VL kept); AXI timeout MCHECK
+test_fof_walk               a host loop of fault-only-first loads that takes
+                            each strip's length from the design's RESULT and
+                            walks up to a protected page (four walks: SEW 32,
+                            SEW 16 from an odd base, NF 2 at SEW 8, NF 3 at
+                            SEW 64); the walked length against the distance
+test_perf_fof_hold          the decode hold in cycles behind a
+                            fault-only-first load (no fault and trimmed)
+                            against an ordinary load, 100-cycle latency;
+                            checked: the VL-dependent FMA is held only behind
+                            the fault-only-first load; figures printed
+test_perf_seg               segmented FP32 loads NF 2 (LMUL 4) and NF 4
+                            (LMUL 2), 100-cycle read latency, in-order
+                            memory, no back-pressure: R beats busy (first AR
+                            to last R) at least 0.70; the matching segmented
+                            stores: W beats busy (first AW to last W) at
+                            least 0.70 (main configuration; printed in the
+                            safety-monitor one)
+test_random_mix_seg         the random mix with its segmented switch on
+                            (``OgvMixBase.SEG_MIX``; off in the other mixes,
+                            whose command streams are unchanged): SEW 8,
+                            segmented and fault-only-first accesses at every
+                            SEW, read-error beats that trim them; register
+                            file compared after every trap
+test_ldst_sew8              SEW 8 unit-stride, strided and indexed loads and
+                            stores (8-bit indexes, duplicates), every LMUL;
+                            MPU and read-error faults at byte elements
+=========================== ===================================================
+
+Load-store unit bench (``dv/tests/lsu``, against the bench's byte-level
+model, segmented records in ``seg_util.py``): ``test_seg_random`` (random
+segmented and ordinary accesses, every NF and SEW pair, random VRF-port
+grants, reordering RAM with back-pressure) and ``test_seg_faults`` (faults
+and trims of segmented and fault-only-first accesses against the latency
+subordinate with read errors, an MPU fault racing a lower read error).
+
 Formal proofs
 -------------
 

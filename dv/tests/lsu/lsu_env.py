@@ -100,6 +100,9 @@ class Model:
         in element order, each when the previous one has been moved; an
         indexed access takes its index values from the register file before
         the first."""
+        if hasattr(ins, "seg_elements"):  # segmented and fault-only-first (seg_util.py)
+            yield from ins.seg_elements(self)
+            return
         g = self.group_off(ins.vd)
         esz = ins.sew // 8
         if ins.funct == FUNCT_INDEXED:

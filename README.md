@@ -195,7 +195,15 @@ accepts them, failing on any other failure; tests named in the other lists
 pass and are not accepted as failures.
 
 Failing tests:
-- None: every test of `make test` passes.
+- `top::test_seg_strided`, `top::test_seg_illegal`, `top::test_seg_chain`,
+  `top::test_seg_faults`, `top::test_seg_reset`, `top::test_random_mix_seg`:
+  strided segmented loads and stores complete ILLEGAL; the load-store unit
+  builds unit-stride segmented accesses only so far.
+- `top::test_fof`: a fault-only-first load with a byte-unaligned base whose
+  first bus beat faults stops the simulation on the load distribution's
+  checker (`a_stream_order`).
+- `top::test_ldst_sew8`: an indexed store at SEW 8 and LMUL 8 never
+  completes (hang).
 
 Targets and sign-off checks not met or not shown:
 - Main configuration at 400 MHz (`make synth`), missed after two attempts

@@ -3,9 +3,10 @@ protected page, the way a string routine would: each iteration sets AVL to
 the elements left, loads a strip with a fault-only-first load, waits for its
 response and takes the strip's length from RESULT (the host reads it from
 the design's response, not from the model), stores the strip to an output
-array and advances. Strips trim at the page (no trap) until an iteration
-starts on the page itself; that load traps (LOAD_PERM, ELEM 0), which ends
-the walk. Walks: SEW 32 from an element-aligned base, SEW 16 from an odd
+array and advances. The last strip below the page trims there (no trap;
+exactly one trimmed strip per walk is checked), and the next iteration's
+load, whose first segment reaches the page, traps (LOAD_PERM, ELEM 0),
+which ends the walk. Walks: SEW 32 from an element-aligned base, SEW 16 from an odd
 base (an element straddles the page), NF 2 segments of SEW 8, and NF 3
 segments of SEW 64. Checked: the number of elements walked equals the
 distance to the page worked out here, every RESULT equals the model's, the
@@ -68,6 +69,7 @@ class TestFofWalk(OgvSegBase):
         done = 0
         p = start
         it = 0
+        trims = 0
         while True:
             htag = 0x100 + it
             avl = min(total - done, 0xFFFF)
@@ -94,11 +96,14 @@ class TestFofWalk(OgvSegBase):
             done += n
             p += n * seg_b
             it += 1
+            trims += n < min(avl, vlmax)
             if it > 4 * want + 8:
                 self.fail(f"{label}: the walk did not stop at the page")
                 break
         self.check(done == want, f"{label}: walked {done} segments, {want} lie below the "
                                  f"page")
+        self.check(trims == 1, f"{label}: {trims} trimmed strips, expected one (the last "
+                               f"below the page)")
         self.logger.info(f"walk {label}: {done} segments in {it + 1} strips")
         await self.drain()
         await self.check_vrf_now(label)
@@ -108,10 +113,12 @@ class TestFofWalk(OgvSegBase):
         await self.shadow_apply()
         self.sb.model.mpu = self.mpu_model_regions(REGIONS)
         await self.send(self.preload_frames())
-        await self.walk("SEW 32", PAGE - 0xA40, 32, 1, 2, 0x20000)
-        await self.walk("SEW 16 odd base", PAGE - 0x7C1, 16, 1, 4, 0x22000)
+        # the starts make the last strip below the page trim in both
+        # configurations (a strip that starts on the page traps)
+        await self.walk("SEW 32", PAGE - 0xA44, 32, 1, 2, 0x20000)
+        await self.walk("SEW 16 odd base", PAGE - 0x7C7, 16, 1, 4, 0x22000)
         await self.walk("NF 2 SEW 8", PAGE - 0x333, 8, 2, 1, 0x24000)
-        await self.walk("NF 3 SEW 64", PAGE - 0x905, 64, 3, 2, 0x26000)
+        await self.walk("NF 3 SEW 64", PAGE - 0x935, 64, 3, 2, 0x26000)
         await self.mpu_write([])
         await self.shadow_apply()
         self.sb.model.mpu = []

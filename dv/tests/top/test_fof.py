@@ -167,7 +167,7 @@ class TestFof(OgvSegBase):
         base = FB - FB % bb - 12  # elements 3 and up share the beat of FB
         frames = [self.setvl(5, 16, 1), self.seg_load(4, 0x31001, 16, 3, fof=1, htag=0xA00),
                   self.setvl(0, 32, 1), self.seg_load(4, FB, 32, 2, fof=1, htag=0xA01),
-                  self.setvl(8, 32, 2),
+                  self.setvl(16, 32, 2),  # VL 16 (8 in the safety-monitor configuration)
                   self.seg_load(4, base, 32, 1, fof=1, supp=1, htag=0xA02),
                   E.store(4, 0x1D000, sew=32, htag=0xA03),
                   self.seg_load(4, 0x31000, 32, 1, fof=1, htag=0xA04)]

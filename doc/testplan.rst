@@ -865,12 +865,40 @@ test_ldst_sew8              SEW 8 unit-stride, strided and indexed loads and
                             MPU and read-error faults at byte elements
 =========================== ===================================================
 
+Results on the RTL of commit 0c0fdcf (merged with these tests), ``python
+dv/tests/top/run.py --config N --tests <the twelve tests above>`` (seeds 11
+and 12): all twelve pass in the safety-monitor configuration; in the
+main configuration eleven pass and ``test_perf_seg`` fails: R beats busy
+0.715 (NF 2) and 0.709 (NF 4), W beats busy 0.679 (NF 2, below 0.70) and
+0.808 (NF 4). The decode hold: 120 cycles behind a fault-only-first load
+without a fault and 124 behind a trimming one (main configuration; 120 and
+121 in the safety-monitor one), at a 100-cycle read latency. ``test_fof``
+in the main configuration and ``test_fof`` and ``test_fof_walk`` in the
+safety-monitor one were run again after a change of the tests (the
+expectation of one trimming load, the walks' starts); see the load-store
+unit chapter for later runs. On the RTL of commit b27bf60 (unit-stride
+segmented accesses only) the strided segmented accesses completed ILLEGAL,
+a fault-only-first load with an unaligned base faulting in its first bus
+beat stopped ``test_fof`` on ``a_stream_order``, and an SEW 8, LMUL 8
+scatter hung ``test_ldst_sew8``; all three are gone on 0c0fdcf.
+
+Each test was shown to fail on a planted fault (one line, in a copy):
+``test_seg_unit`` on the load direction of the field distribution table
+losing the byte-within-element term (RTL of b27bf60; registers differ);
+``test_fof_walk`` on the fault-only-first RESULT carrying the untrimmed VL
+and ``test_perf_fof_hold`` on the decode hold removed (both in one copy of
+0c0fdcf: RESULT 16 against the model's 9, and "the FMA wrote at 4, before
+the load's last R beat: not held"; ``test_fof`` stopped on a commit
+checker there). The tests that failed on b27bf60 failed on real faults of
+that RTL (above).
+
 Load-store unit bench (``dv/tests/lsu``, against the bench's byte-level
 model, segmented records in ``seg_util.py``): ``test_seg_random`` (random
 segmented and ordinary accesses, every NF and SEW pair, random VRF-port
 grants, reordering RAM with back-pressure) and ``test_seg_faults`` (faults
 and trims of segmented and fault-only-first accesses against the latency
 subordinate with read errors, an MPU fault racing a lower read error).
+These two bench tests have not been run yet: no result is claimed for them.
 
 Formal proofs
 -------------

@@ -195,15 +195,9 @@ accepts them, failing on any other failure; tests named in the other lists
 pass and are not accepted as failures.
 
 Failing tests:
-- `top::test_seg_strided`, `top::test_seg_illegal`, `top::test_seg_chain`,
-  `top::test_seg_faults`, `top::test_seg_reset`, `top::test_random_mix_seg`:
-  strided segmented loads and stores complete ILLEGAL; the load-store unit
-  builds unit-stride segmented accesses only so far.
-- `top::test_fof`: a fault-only-first load with a byte-unaligned base whose
-  first bus beat faults stops the simulation on the load distribution's
-  checker (`a_stream_order`).
-- `top::test_ldst_sew8`: an indexed store at SEW 8 and LMUL 8 never
-  completes (hang).
+- `top::test_perf_seg` (main configuration): segmented FP32 stores with NF 2
+  keep 0.679 of W beats busy, below the specification's 0.70 (NF 4 stores
+  0.808, loads 0.715 and 0.709 meet it); measured on the RTL of 0c0fdcf.
 
 Targets and sign-off checks not met or not shown:
 - Main configuration at 400 MHz (`make synth`), missed after two attempts

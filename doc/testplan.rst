@@ -898,7 +898,16 @@ segmented and ordinary accesses, every NF and SEW pair, random VRF-port
 grants, reordering RAM with back-pressure) and ``test_seg_faults`` (faults
 and trims of segmented and fault-only-first accesses against the latency
 subordinate with read errors, an MPU fault racing a lower read error).
-These two bench tests have not been run yet: no result is claimed for them.
+On the RTL of commit 0c0fdcf, ``python dv/tests/lsu/run.py --tests
+test_seg_random,test_seg_faults,test_directed,test_strided 1`` (seed 1):
+``test_seg_random``, ``test_directed`` and ``test_strided`` pass in the
+safety-monitor configuration; ``test_seg_faults`` stops on
+``ogv_lsu_seg_ld_chk`` ``a_span_count`` (a load emitted a number of span
+beats other than its register span) in a batch of four loads (two
+fault-only-first loads of NF 2 and 3 at SEW 8, two segmented NF 4 SEW 32
+loads, the last racing a read error against an MPU fault); whether the
+bench or the unit is at fault has not been analysed. The main configuration
+of the bench has not been run.
 
 Formal proofs
 -------------

@@ -198,6 +198,10 @@ Failing tests:
 - `top::test_perf_seg` (main configuration): segmented FP32 stores with NF 2
   keep 0.679 of W beats busy, below the specification's 0.70 (NF 4 stores
   0.808, loads 0.715 and 0.709 meet it); measured on the RTL of 0c0fdcf.
+- `lsu::test_seg_faults` (safety-monitor configuration): stops on the load
+  field distribution's checker `a_span_count` in a batch of segmented and
+  fault-only-first loads with faults (RTL of 0c0fdcf); not analysed whether
+  the bench or the unit is at fault.
 
 Targets and sign-off checks not met or not shown:
 - Main configuration at 400 MHz (`make synth`), missed after two attempts

@@ -875,8 +875,7 @@ without a fault and 124 behind a trimming one (main configuration; 120 and
 121 in the safety-monitor one), at a 100-cycle read latency. ``test_fof``
 in the main configuration and ``test_fof`` and ``test_fof_walk`` in the
 safety-monitor one were run again after a change of the tests (the
-expectation of one trimming load, the walks' starts); see the load-store
-unit chapter for later runs. On the RTL of commit b27bf60 (unit-stride
+expectation of one trimming load, the walks' starts) and passed. On the RTL of commit b27bf60 (unit-stride
 segmented accesses only) the strided segmented accesses completed ILLEGAL,
 a fault-only-first load with an unaligned base faulting in its first bus
 beat stopped ``test_fof`` on ``a_stream_order``, and an SEW 8, LMUL 8

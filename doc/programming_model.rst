@@ -174,8 +174,14 @@ FUNCT  Name   Result                       FUNCT  Name   Result
 5      NMACC  ``d = -(a x b) - d``         11     NMSUB  ``d = -(a x d) + b``
 ====== ====== ===========================  ====== ====== ===========================
 
+FMA functions 12 to 15 are the reductions (section Reductions below):
+12 REDUSUM (unordered sum, the tree order), 13 REDOSUM (ordered sum),
+14 REDMAX (maximumNumber), 15 REDMIN (minimumNumber).
+
 Widening (WIDEN = 1) is legal for ADD, SUB, RSUB, MUL, MACC, NMACC, MSAC and
-NMSAC with FMT FP16 or BF16, ``SEW`` = 16 and ``LMUL`` at most 4: sources are
+NMSAC, and for the sums REDUSUM and REDOSUM (section Reductions), with FMT
+FP16 or BF16, ``SEW`` = 16 and ``LMUL`` at most 4. For the element-wise
+functions: sources are
 16-bit groups of ``LMUL`` registers, the destination is an FP32 group of
 ``2 x LMUL`` registers (VD aligned to ``2 x LMUL``) that must not overlap a
 source group; the 16-bit operands are converted exactly and the result is
@@ -237,6 +243,110 @@ more than 8 registers, or a destination group that overlaps the source group
 when the source and destination widths differ (for CVT, FMT is not checked); a base address has
 bits 63:32 set; the frame is malformed; or the command needs a unit this
 build does not contain (see the known-issues list).
+
+Reductions
+----------
+
+A reduction (FMA functions 12 to 15) combines the VL active elements of the
+source group ``vs2`` (``LMUL`` registers, aligned to ``LMUL``) and a seed
+into one result:
+
+- the seed is element 0 of register ``vs1`` (the low ``SEW`` bits of
+  ``vs1``; widening: the low 32 bits, an FP32 value);
+- the result is element 0 of register ``vd`` (its low ``SEW`` bits;
+  widening: the low 32 bits). Every other element of ``vd`` keeps its old
+  value, whatever ``VL`` and ``LMUL`` are;
+- ``vs1`` and ``vd`` name single registers and need no alignment; ``vd``
+  may overlap ``vs1`` or the source group (the sources are read before the
+  result is written);
+- REDUSUM and REDOSUM round every add once in the instruction's rounding
+  mode (``RM``, or the dynamic mode with ``RM`` = 7), with the NaN policy,
+  tininess rule and zero signs of section Instruction semantics below;
+  REDMAX and REDMIN combine with the maximumNumber and minimumNumber rules
+  of MISC MAX and MIN (a NaN operand, quiet or signaling, loses to a
+  number; two NaNs give the canonical quiet NaN of the format; -0 is below
+  +0; NV when either operand is a signaling NaN; no other flag);
+- widening (WIDEN = 1, REDUSUM and REDOSUM only): the sources are FP16 or
+  BF16 (FMT), each element is first converted exactly to FP32 (a signaling
+  NaN stays signaling), and every add is an FP32 add; the seed and the
+  result are FP32. ``SEW`` is 16 and ``VL`` counts the 16-bit source
+  elements.
+
+Legality (in addition to the rules of section Legality): ``VSCALAR`` is
+illegal; WIDEN is illegal with REDMAX and REDMIN; a widening reduction needs
+FMT FP16 or BF16, ``SEW`` = 16 and ``LMUL`` at most 4; a non-widening one
+needs FMT to match ``SEW``; ``vs2`` must be aligned to ``LMUL``.
+
+VL = 0: ``vd`` is unchanged (the seed is not written), no flag is raised,
+no trap is taken, and the command completes OK.
+
+Flags and traps: the instruction's flags are the OR of the flags of every
+add (REDMAX, REDMIN: of every compare) that the order below performs,
+including the add of the seed. When a flag whose trap is enabled is among
+them, the instruction traps with cause FP, element index 0 and the
+instruction's flags (the whole OR), and ``vd`` is restored to its old value
+as for any trap.
+
+Ordered sum (REDOSUM): ``acc = seed``; for ``i = 0 .. VL - 1``: ``acc =
+acc + element i`` (rounded); the result is ``acc``.
+
+Tree order (REDUSUM, REDMAX, REDMIN). The elements are laid out as they sit
+in the group (widening: as the widened FP32 group, element ``i`` in FP32
+position ``i``). With ``E = BEAT / SEW`` elements per beat (``SEW`` of the
+adds: 32 when widening), element ``i`` is in beat ``i div E`` at position
+``i mod E`` of the beat; position ``q`` of a beat is in lane ``q div P``
+at position ``q mod P`` of the lane word, ``P = 64 / SEW`` positions per
+lane. An element is active when its index is below VL. ``combine(x, y)``
+is the rounded ``x + y`` (REDMAX: maximumNumber, REDMIN: minimumNumber)
+when both are active, the active one (unchanged, no flag) when only one is,
+and inactive when neither is; the result of a combine of an active element
+is active. ``combine`` takes the lower-numbered beat, lane or position as
+its first operand. Then:
+
+1. Stage A, beats. ``nb`` = the number of beats touched, ``ceil(VL / E)``;
+   ``n`` = the smallest power of two at least ``nb``. While ``n > 1``:
+   ``h = n / 2``; for every beat ``b < h`` and every position ``q``: beat
+   ``b`` position ``q`` = combine(beat ``b`` position ``q``, beat ``b + h``
+   position ``q``) (beats at or above ``nb`` hold only inactive elements);
+   ``n = h``. Beat 0 is then the result of stage A.
+2. Stage B, lanes (of beat 0). For ``d = NLANES / 2, NLANES / 4, .., 1``:
+   for every lane ``l < d`` and every position ``p`` of the lane word: lane
+   ``l`` position ``p`` = combine(lane ``l`` position ``p``, lane ``l + d``
+   position ``p``).
+3. Stage C, inside lane 0. For ``d = P / 2, P / 4, .., 1``: for every
+   position ``p < d``: position ``p`` = combine(position ``p``, position
+   ``p + d``). Position 0 of lane 0 of beat 0 is then the total (active:
+   VL > 0).
+4. Stage D: result = combine(seed, total).
+
+Written out for the two shipped configurations (``BEAT`` 256 bits, four
+lanes; ``BEAT`` 64 bits, one lane):
+
+====================== ===== =========================== ================
+configuration, format  E, P  stage B distances ``d``     stage C ``d``
+====================== ===== =========================== ================
+edge-inference, FP64   4, 1  2, 1                        none
+edge-inference, FP32   8, 2  2, 1                        1
+(and widening)
+edge-inference, 16-bit 16, 4 2, 1                        2, 1
+safety-monitor, FP64   1, 1  none                        none
+safety-monitor, FP32   2, 2  none                        1
+(and widening)
+safety-monitor, 16-bit 4, 4  none                        2, 1
+====================== ===== =========================== ================
+
+Stage A has ``log2(n)`` levels, ``n`` at most 16 (``LMUL`` 8 of FP32 at
+two beats per register; widening: at most 16 widened beats at ``LMUL`` 4).
+Example (edge-inference, FP32, ``LMUL`` 1, VL = 16, elements ``e0 .. e15``,
+beat 0 = ``e0 .. e7``, beat 1 = ``e8 .. e15``): stage A ``s_q = e_q + e_{q+8}``
+for ``q = 0 .. 7``; stage B ``t_q = s_q + s_{q+4}`` (``d`` = 2, lanes 0, 1
+take lanes 2, 3), then ``u_q = t_q + t_{q+2}`` for ``q`` = 0, 1 (``d`` = 1);
+stage C ``total = u_0 + u_1``; stage D ``result = seed + total``.
+
+The sum of ``x`` and ``y`` is the same value as ``y + x`` in IEEE 754
+(with this unit's NaN policy), so only the grouping above, not the operand
+order of an add, decides a result; a model reproduces every result bit for
+bit by computing exactly these combines, each rounded once.
 
 Instruction semantics, exceptions and traps
 -------------------------------------------

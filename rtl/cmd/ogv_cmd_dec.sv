@@ -222,6 +222,23 @@ module ogv_cmd_dec #(
     end
   end
 
+  // Reductions (FMA functions REDUSUM to REDMIN): vs2 is an aligned group;
+  // vs1 (seed) and vd (result) are single registers and may overlap it; no
+  // scalar; widening only for the sums, from FP16/BF16, LMUL at most 4.
+  logic fma_red;
+  logic red_legal;
+
+  assign fma_red = (fn >= CMD_FUNCT_W'(FMA_REDUSUM)) && (fn <= CMD_FUNCT_W'(FMA_REDMIN));
+
+  always_comb begin
+    red_legal = common_legal && fma_red && aligned(vs2, grp_k) && !vscal;
+    if (widen) begin
+      if (fn != CMD_FUNCT_W'(FMA_REDUSUM) && fn != CMD_FUNCT_W'(FMA_REDOSUM)) red_legal = 1'b0;
+      if (fmt != FMT_FP16 && fmt != FMT_BF16) red_legal = 1'b0;
+      if (vcfg_i.lmul == LMUL_8) red_legal = 1'b0;
+    end
+  end
+
   always_comb begin
     ls_legal = common_legal && (fn <= LS_FUNCT_MAX);
     if (fn == CMD_FUNCT_W'(LS_INDEXED) && !aligned(vs2, grp_k)) ls_legal = 1'b0;
@@ -287,7 +304,7 @@ module ogv_cmd_dec #(
   // Commands of a class this build does not contain are illegal.
   always_comb begin
     case (cls)
-      CLS_FMA:             vec_legal = fma_legal;
+      CLS_FMA:             vec_legal = fma_red ? red_legal : fma_legal;
       CLS_DIV:             vec_legal = div_legal;
       CLS_LOAD, CLS_STORE: vec_legal = ls_legal;
       CLS_MISC:            vec_legal = misc_legal;
@@ -371,6 +388,11 @@ module ogv_cmd_dec #(
           uop_o.rd_vd  = (fn >= CMD_FUNCT_W'(FMA_MACC));
           uop_o.wr_vd  = 1'b1;
           if (vscal) uop_o.scalar = frame_i.scalar[0] & scalar_mask;
+          // A reduction writes element 0 of vd (one beat, none at VL = 0).
+          if (fma_red) begin
+            uop_o.rd_vd     = 1'b0;
+            uop_o.dst_beats = GRP_BEAT_W'(vcfg_i.vl != '0);
+          end
         end
         CLS_MISC: begin
           uop_o.unit   = UNIT_MISC;

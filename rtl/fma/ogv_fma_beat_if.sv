@@ -20,6 +20,7 @@ interface ogv_fma_beat_if #(
   localparam int unsigned NST = ogv_issue_pkg::FMA_NST;
   localparam int unsigned NRD = ogv_issue_pkg::NRD;
   localparam int unsigned DW = ogv_issue_pkg::DIST_W;
+  typedef ogv_fma_red_pkg::red_step_t red_t;
 
   // sequencer -> pipe
   logic                                                valid;  // a step starts (C0)
@@ -46,6 +47,8 @@ interface ogv_fma_beat_if #(
   logic             [     ogv_pkg::LANE_W-1:0]         scalar;
   logic             [                4*NL-1:0]         act16;  // active 16-bit units
   logic             [ ogv_pkg::ELEM_IDX_W-1:0]         elem_base;  // index of element 0 of the beat
+  red_t                                                red;  // reduction step fields
+  logic                                                nocnt;  // not counted in the pipe load
   // pipe -> sequencers
   logic             [                 NST-1:0]         flt_valid;  // stage holds a step
   logic             [                 NST-1:0]         flt_wr;  // ... that writes a beat
@@ -80,6 +83,8 @@ interface ogv_fma_beat_if #(
       output scalar,
       output act16,
       output elem_base,
+      output red,
+      output nocnt,
       input flt_valid,
       input flt_wr,
       input flt_slot,
@@ -113,6 +118,8 @@ interface ogv_fma_beat_if #(
       input scalar,
       input act16,
       input elem_base,
+      input red,
+      input nocnt,
       output flt_valid,
       output flt_wr,
       output flt_slot,

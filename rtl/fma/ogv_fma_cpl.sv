@@ -35,6 +35,7 @@ module ogv_fma_cpl #(
     input  ogv_pkg::flags_t                                 c8_trap_en_i,
     input  logic             [ogv_pkg::ELEM_IDX_W-1:0]      c8_elem_base_i,
     input  logic                                            c8_ue_i,
+    input  logic                                            c8_red_i,
     // lane flags, residue errors and the lane-compare mismatch of the beat
     input  ogv_pkg::flags_t  [                 NL-1:0][1:0] ln_flags_i,
     input  logic             [                 NL-1:0]      ln_res_err_i,
@@ -228,7 +229,8 @@ module ogv_fma_cpl #(
       // precedes a lane-compare mismatch.
       cpl_q.cause  <= sum_mcheck ? CAUSE_ECC_UE : (sum_res ? CAUSE_RESIDUE :
           (sum_lc ? CAUSE_LANE_CMP : (sum_trap ? CAUSE_FP : CAUSE_NONE)));
-      cpl_q.elem <= (sum_trap && !sum_mcheck && !sum_res && !sum_lc) ? sum_elem : '0;
+      // A reduction reports element 0 (its flags are those of every add).
+      cpl_q.elem <= (sum_trap && !sum_mcheck && !sum_res && !sum_lc && !c8_red_i) ? sum_elem : '0;
       cpl_q.result <= '0;
     end
   end

@@ -69,6 +69,8 @@ module ogv_fma_pipe #(
     $fatal(1, "ogv_fma_pipe: illegal PIPE or configuration");
   end
 
+  typedef ogv_fma_red_pkg::red_step_t red_t;
+
   // Step record carried from C1 to C8.
   typedef struct packed {
     logic                   pass_a;     // first pass of a beat of several passes
@@ -98,6 +100,7 @@ module ogv_fma_pipe #(
     logic [ELEM_IDX_W-1:0]  elem_base;
     logic                   ue;         // uncorrectable VRF error on an operand
     logic [NRD-1:0]         half_rd;    // 16-bit first pass: operand from a half bus
+    red_t                   red;        // reduction step (ogv_fma_red)
   } rec_t;
 
   // ---------------------------------------------------------------------------
@@ -135,6 +138,7 @@ module ogv_fma_pipe #(
     rec_c0.elem_base = beat.elem_base;
     rec_c0.ue        = 1'b0;
     rec_c0.half_rd   = '0;
+    rec_c0.red       = beat.red;
   end
 
   // A beat started: counted from its C1 cycle (the launch's own valid and
@@ -296,6 +300,35 @@ module ogv_fma_pipe #(
   // C1: operand formatting and function mapping (per lane), lane inputs
   // (ogv_fma_opnd)
   // ---------------------------------------------------------------------------
+  // Reduction steps: operand sources, swap network and holds (ogv_fma_red).
+  logic [NRD-1:0][BW-1:0] opnd_x;  // operands into the function mapping
+  logic                   red_ue;  // a held reduction source had an uncorrectable error
+  logic [ BW-1:0]         early_beat;
+  logic [ BW-1:0]         final_beat;
+
+  ogv_fma_red #(
+      .CFG(CFG)
+  ) u_red (
+      .clk        (clk),
+      .c1_valid_i (c1_valid_q),
+      .c1_pass_b_i(c1_q.pass_b),
+      .c1_hidx_i  (c1_q.hidx),
+      .c1_red_i   (c1.red),
+      .c1_fmt_i   (c1.fmt),
+      .c1_widen_i (c1.widen),
+      .c1_rm_i    (c1.rm),
+      .c1_rd_en_i (c1_q.rd_en),
+      .opnd_i     (opnd),
+      .opnd_ue_i  (opnd_ue),
+      .early_i    (early_beat),
+      .final_i    (final_beat),
+      .c8_valid_i (st_valid_q[8]),
+      .c8_red_i   (st_q[8].red),
+      .c8_prem_i  (st_q[8].prem),
+      .opnd_o     (opnd_x),
+      .ue_o       (red_ue)
+  );
+
   logic                   ue_c1;
   logic                   lane_vld_q;
   fma_op_t                op_q;
@@ -304,7 +337,7 @@ module ogv_fma_pipe #(
   logic    [NL-1:0][63:0] lc_q;
 
   assign ue_c1 = c1_q.pass_b ? hold_rec_q[c1_q.hidx].ue :
-      ((|(opnd_ue[0] | opnd_ue[1] | opnd_ue[2])) && (|lane_act));
+      (((|(opnd_ue[0] | opnd_ue[1] | opnd_ue[2])) && (|lane_act)) || red_ue);
 
   ogv_fma_opnd #(
       .CFG(CFG)
@@ -323,7 +356,7 @@ module ogv_fma_pipe #(
       .half_i    (c1.half),
       .vscalar_i (c1.vscalar),
       .scalar_i  (c1.scalar),
-      .opnd_i    (opnd),
+      .opnd_i    (opnd_x),
       .lane_vld_o(lane_vld_q),
       .op_o      (op_q),
       .la_o      (la_q),
@@ -354,7 +387,7 @@ module ogv_fma_pipe #(
   always_ff @(posedge clk) begin
     if (c1_valid_q && c1_q.pass_a) begin
       hold_rec_q[c1_q.hidx]  <= rec_c1;
-      hold_opnd_q[c1_q.hidx] <= opnd;
+      hold_opnd_q[c1_q.hidx] <= {opnd[RD_VD], opnd_x[RD_VS2], opnd_x[RD_VS1]};
     end
     if (c1_valid_q && (c1_q.pass_a || c1_q.pass_b)) hold_pn_q[c1_q.hidx] <= pnum_c1;
     if (c1_valid_q && c1_q.widen && !c1_q.src_hold && !c1_q.pass_b) begin
@@ -580,8 +613,6 @@ module ogv_fma_pipe #(
   logic [   1:0][BW-1:0] mrg_q;  // merged units of a beat, per hold index
   rec_t                  r7;
   rec_t                  r8;
-  logic [BW-1:0]         early_beat;
-  logic [BW-1:0]         final_beat;
   logic [BW-1:0]         res8_units;  // C8 lane results in unit order
   logic [BW-1:0]         early7_units;  // C7 early results in unit order
   logic [NU-1:0]         own7;  // unit computed by the C7 pass
@@ -722,6 +753,7 @@ module ogv_fma_pipe #(
       .c8_trap_en_i  (r8.trap_en),
       .c8_elem_base_i(r8.elem_base),
       .c8_ue_i       (r8.ue),
+      .c8_red_i      (r8.red.red),
       .ln_flags_i    (ln_flags),
       .ln_res_err_i  (ln_res_err),
       .beat_lc_i     (beat_lc),

@@ -4,6 +4,7 @@
 rtl/issue/ogv_issue_pkg.sv
 rtl/issue/ogv_issue_sb.sv
 rtl/issue/ogv_issue_dec.sv
+rtl/issue/ogv_fma_red_seq.sv
 rtl/issue/ogv_fma_seq.sv
 rtl/issue/ogv_issue_pick.sv
 rtl/issue/ogv_issue.sv

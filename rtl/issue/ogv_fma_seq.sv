@@ -16,8 +16,9 @@
 //            write. VL = 0 is one step without reads or write. A lane-compare
 //            instruction (u.lc) runs every step as two passes like a 16-bit
 //            beat, four for FP16/BF16, each two cycles after the one before
-//            (no half results). Reports the counted reads of every launch to
-//            the scoreboard.
+//            (no half results). A reduction (VL > 0) runs the step program of
+//            ogv_fma_red_seq through the same launch checks. Reports the
+//            counted reads of every launch to the scoreboard.
 // Latency  : a queued instruction can launch the cycle after it is pushed.
 // Handshake: pop_o removes the head when its last step launches; flush_i
 //            drops the instruction in progress at once; wr_hold_i (bank hold of
@@ -115,11 +116,67 @@ module ogv_fma_seq #(
   logic                      hold_good;
   logic                      launch;
 
+  typedef ogv_fma_red_pkg::red_step_t red_t;
+
+  // Reduction step program (ogv_fma_red_seq): while red_act its registered
+  // step replaces the geometry below; the launch checks are the same.
+  logic                      red_act;
+  logic                      red_wait;
+  logic                      red_ready;
+  logic                      red_pfree;
+  logic                      red_bank;
+  slot_t   [        NRD-1:0] red_slot;
+  gen_t    [        NRD-1:0] red_par;
+  logic    [        NRD-1:0] red_rd_en;
+  logic    [        NRD-1:0] red_cnt_en;
+  logic                      red_has_dst;
+  logic                      red_last;
+  logic    [            2:0] red_np;
+  logic                      red_lc;
+  fp_fmt_e                   red_fmt;
+  logic                      red_widen;
+  logic    [CMD_FUNCT_W-1:0] red_funct;
+  logic                      red_half;
+  logic    [         NU-1:0] red_act16;
+  red_t                      red_step;
+  logic    [            5:0] nocnt_due_q;  // a due later pass is not counted in the pipe load
+
+  ogv_fma_red_seq #(
+      .CFG(CFG)
+  ) u_red (
+      .clk         (clk),
+      .rst_ni      (rst_ni),
+      .flush_i     (flush_i),
+      .head_valid_i(head_valid_i),
+      .head_i      (head_i),
+      .lc_i        (head_i.lc),
+      .launch_i    (launch),
+      .active_o    (red_act),
+      .wait_o      (red_wait),
+      .ready_o     (red_ready),
+      .pfree_o     (red_pfree),
+      .bank_o      (red_bank),
+      .slot_o      (red_slot),
+      .par_o       (red_par),
+      .rd_en_o     (red_rd_en),
+      .cnt_en_o    (red_cnt_en),
+      .has_dst_o   (red_has_dst),
+      .last_o      (red_last),
+      .np_o        (red_np),
+      .lc_o        (red_lc),
+      .fmt_o       (red_fmt),
+      .widen_o     (red_widen),
+      .funct_o     (red_funct),
+      .half_o      (red_half),
+      .act16_o     (red_act16),
+      .red_o       (red_step)
+  );
+
   assign u        = head_i;
   // 16-bit beats and the steps of a lane-compare diagnosed instruction run
   // two passes (a diagnosed 16-bit beat four); only a 16-bit first pass not
   // diagnosed takes half results.
-  assign np       = npass(u.fmt, u.widen, u.lc);
+  assign np       = red_act ? red_np : npass(u.fmt, u.widen, u.lc);
   assign two_pass = (np != 3'd1);
 
   // ---------------------------------------------------------------------------
@@ -141,8 +198,8 @@ module ogv_fma_seq #(
   end
 
   assign has_src = src_read && (src_i < STEP_W'(u.src_beats));
-  assign has_dst = dst_j < STEP_W'(u.dst_beats);
-  assign last    = (step_q == nsteps - 1'b1);
+  assign has_dst = red_act ? red_has_dst : (dst_j < STEP_W'(u.dst_beats));
+  assign last    = red_act ? red_last : (step_q == nsteps - 1'b1);
 
   always_comb begin
     slot[RD_VS1] = slot_t'(u.vs1 * BPR) + slot_t'(src_i);
@@ -151,7 +208,11 @@ module ogv_fma_seq #(
     par[RD_VS1]  = u.par_vs1[src_i[PIDX_W-1:0]];
     par[RD_VS2]  = u.par_vs2[src_i[PIDX_W-1:0]];
     par[RD_VD]   = u.par_vd[dst_j[PIDX_W-1:0]];
-    par_old      = par[RD_VD];
+    if (red_act) begin
+      slot = red_slot;
+      par  = red_par;
+    end
+    par_old = par[RD_VD];
   end
 
   // Active 16-bit units of the destination beat: element e of the beat is
@@ -181,13 +242,21 @@ module ogv_fma_seq #(
     rd_en[RD_VD]  = has_dst && (u.rd_vd || !(&act16));
     cnt_en        = rd_en;
     cnt_en[RD_VD] = has_dst && u.rd_vd;
+    if (red_act) begin
+      rd_en  = red_rd_en;
+      cnt_en = red_cnt_en;
+    end
   end
 
   // ---------------------------------------------------------------------------
   // Launch checks
   // ---------------------------------------------------------------------------
-  assign wlat       = DW'(step_wlat(np));
-  assign phase_good = phase_ok(slot[RD_VD][0], phase_i, PIPE[0], NFMA > 1);
+  assign wlat = DW'(step_wlat(np));
+  assign phase_good = red_act ? (red_pfree || phase_ok(
+      red_bank, phase_i, PIPE[0], NFMA > 1
+  )) : phase_ok(
+      slot[RD_VD][0], phase_i, PIPE[0], NFMA > 1
+  );
 
   // Writes of this pipe stay in launch order: nothing in flight writes later
   // than this step would.
@@ -292,7 +361,7 @@ module ogv_fma_seq #(
   assign hold_good = !has_dst || !wr_hold_i[slot[RD_VD][0]];
 
   assign launch = head_valid_i && !flush_i && !passb_due_q[0] && phase_good && order_good &&
-      raw_good && waw_good && war_good && hold_good;
+      raw_good && waw_good && war_good && hold_good && !red_wait && (!red_act || red_ready);
 
   always_comb begin
     for (int k = 0; k < NRD; k++) begin
@@ -309,7 +378,10 @@ module ogv_fma_seq #(
     if (!rst_ni || flush_i) begin
       step_q      <= '0;
       passb_due_q <= '0;
+      nocnt_due_q <= '0;
     end else begin
+      nocnt_due_q <= {1'b0, nocnt_due_q[5:1]} | ({6{launch && red_act && !red_last}} &
+          {np == 3'd4, 1'b0, np == 3'd4, 1'b0, two_pass, 1'b0});
       // Later passes due PASS_GAP, 2 PASS_GAP, ... cycles after the launch.
       passb_due_q <= {1'b0, passb_due_q[5:1]} |
           {launch && (np == 3'd4), 1'b0, launch && (np == 3'd4), 1'b0, launch && two_pass, 1'b0};
@@ -351,6 +423,20 @@ module ogv_fma_seq #(
     beat.scalar    = u.scalar;
     beat.act16     = act16;
     beat.elem_base = elem_base;
+    beat.red       = '0;
+    beat.nocnt     = launch ? (red_act && !red_last) : nocnt_due_q[0];
+    if (red_act) begin
+      beat.lc        = red_lc;
+      beat.src_hold  = 1'b0;
+      beat.half      = red_half;
+      beat.funct     = red_funct;
+      beat.fmt       = red_fmt;
+      beat.widen     = red_widen;
+      beat.vscalar   = 1'b0;
+      beat.act16     = red_act16;
+      beat.elem_base = '0;
+      beat.red       = red_step;
+    end
   end
 
 endmodule

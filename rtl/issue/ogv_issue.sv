@@ -328,7 +328,7 @@ module ogv_issue #(
   // beat of a diagnosed 16-bit uop).
   always_comb begin
     logic [LOAD_W-1:0] steps;
-    if (u.widen) steps = LOAD_W'({u.src_beats, 1'b0});
+    if (u.widen && !fma_is_red(u.funct)) steps = LOAD_W'({u.src_beats, 1'b0});
     else steps = LOAD_W'(u.dst_beats);
     if (steps == '0) steps = LOAD_W'(1);
     case (npass(
@@ -485,7 +485,9 @@ module ogv_issue #(
     assign flt_dist[p]  = fma_beat[p].flt_dist;
     assign flt_early[p] = fma_beat[p].flt_early;
     assign flt_half[p]  = fma_beat[p].flt_half;
-    assign step[p]      = fma_beat[p].valid;
+    // Reduction steps before the last are not counted (the uop's cost is
+    // its last step's passes).
+    assign step[p]      = fma_beat[p].valid && !fma_beat[p].nocnt;
     assign q_push[p]    = push_pend && !ctl.flush && (tgt == 1'(p));
     assign q_head[p]    = fma_uop_t'(q_rdata);
 

@@ -59,6 +59,7 @@ module ogv_issue_dec #(
   logic                       cnt_vd;
   logic                       wr_any;
   logic [GRP_BEAT_W-1:0]      vd_beats;
+  logic [GRP_BEAT_W-1:0]      vs1_beats;
   logic                       in_clrtrap;
   logic [        NS-1:0]      wr_d;
   logic [        NS-1:0][1:0] inc_d;
@@ -82,6 +83,10 @@ module ogv_issue_dec #(
   assign cnt_vd = (is_fma || is_store) && u.rd_vd;
   assign wr_any = (is_fma || is_load || is_div || is_misc) && u.wr_vd;
   assign vd_beats = u.wr_vd ? u.dst_beats : u.src_beats;
+  // A reduction reads its seed from beat 0 of vs1 only.
+  assign vs1_beats = (is_fma && ogv_issue_pkg::fma_is_red(
+      u.funct
+  ) && (u.src_beats != '0)) ? GRP_BEAT_W'(1) : u.src_beats;
 
   function automatic logic in_grp(int unsigned s, logic [VREG_W-1:0] r, logic [GRP_BEAT_W-1:0] n);
     int unsigned base;
@@ -91,7 +96,7 @@ module ogv_issue_dec #(
 
   always_comb begin
     for (int s = 0; s < NS; s++) begin
-      inc_d[s] = 2'(cnt_vs1 && in_grp(s, u.vs1, u.src_beats)) +
+      inc_d[s] = 2'(cnt_vs1 && in_grp(s, u.vs1, vs1_beats)) +
           2'(cnt_vs2 && in_grp(s, u.vs2, u.src_beats)) + 2'(cnt_vd && in_grp(s, u.vd, vd_beats));
       wr_d[s] = wr_any && in_grp(s, u.vd, u.dst_beats);
     end

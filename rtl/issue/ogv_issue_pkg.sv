@@ -78,6 +78,13 @@ package ogv_issue_pkg;
     return f;
   endfunction
 
+  // Reductions (FMA functions REDUSUM to REDMIN): one destination beat, the
+  // seed read from beat 0 of vs1 only.
+  function automatic logic fma_is_red(logic [ogv_pkg::CMD_FUNCT_W-1:0] funct);
+    return funct >= ogv_pkg::CMD_FUNCT_W'(ogv_pkg::FMA_REDUSUM) &&
+        funct <= ogv_pkg::CMD_FUNCT_W'(ogv_pkg::FMA_REDMIN);
+  endfunction
+
   // Lane-compare diagnostic: every FMA instruction but FP64 with one lane
   // (FMA pipe chapter).
   function automatic logic lc_diagnosable(ogv_pkg::fp_fmt_e fmt, logic widen, int unsigned nl);

@@ -315,13 +315,15 @@ package ogv_pkg;
     FMA_MADD  = 6'd8,   // d = +(a * d) + b
     FMA_NMADD = 6'd9,   // d = -(a * d) - b
     FMA_MSUB  = 6'd10,  // d = +(a * d) - b
-    FMA_NMSUB = 6'd11,  // d = -(a * d) + b
-    // Reductions of the group vs2 with the seed vs1[0] into vd[0]
-    FMA_REDUSUM = 6'd12,  // unordered sum in the tree order of the specification
-    FMA_REDOSUM = 6'd13,  // ordered sum: ((seed + e0) + e1) + ...
-    FMA_REDMAX  = 6'd14,  // maximumNumber in the tree order
-    FMA_REDMIN  = 6'd15   // minimumNumber in the tree order
+    FMA_NMSUB = 6'd11   // d = -(a * d) + b
   } fma_funct_e;
+
+  // FMA-pipe reductions of the group vs2 with the seed vs1[0] into vd[0]
+  // (programming model, Reductions).
+  localparam logic [5:0] FMA_REDUSUM = 6'd12;  // unordered sum, the tree order
+  localparam logic [5:0] FMA_REDOSUM = 6'd13;  // ordered sum
+  localparam logic [5:0] FMA_REDMAX = 6'd14;  // maximumNumber, the tree order
+  localparam logic [5:0] FMA_REDMIN = 6'd15;  // minimumNumber, the tree order
 
   // Divide/square-root functions.
   typedef enum logic [5:0] {

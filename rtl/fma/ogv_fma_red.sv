@@ -1,0 +1,176 @@
+// ogv_fma_red: reduction operand stage of an FMA pipe (C1) and its holds.
+// Function : for a reduction step selects the first operand x (the seed
+//            from the VRF, the source hold, this pipe's C7 or C8 result, or
+//            the partial-result hold) and the second operand y (the same
+//            sources but the VRF), passes y through the lane-crossing swap
+//            network (lane l takes the word of lane l xor dl, 16-bit unit u of
+//            the word takes unit u xor um: halves and quarters of a lane) and
+//            replaces its inactive elements by the additive identity (-0;
+//            +0 when rounding down), so that the lane's add returns the
+//            other operand exactly. A read step stores the corrected or
+//            forwarded read data of the vs1 and vs2 ports in the source hold;
+//            the last pass of a step with pw stores its C8 result in the
+//            partial hold. Operands of other steps pass unchanged.
+// Latency  : combinational in C1; holds written at the end of C1 (source)
+//            and C8 (partial).
+// Handshake: none (the sequencer orders the writes and reads of the holds).
+module ogv_fma_red #(
+    parameter  ogv_pkg::cfg_t CFG = ogv_pkg::CFG_EDGE,
+    localparam int unsigned   NL  = CFG.nlanes,
+    localparam int unsigned   BW  = ogv_pkg::beat_w(CFG),
+    localparam int unsigned   NU  = 4 * NL,
+    localparam int unsigned   NRD = ogv_issue_pkg::NRD
+) (
+    input  logic                                         clk,
+    // C1 step (the effective record; pass_b: a later pass from the pass hold)
+    input  logic                                         c1_valid_i,
+    input  logic                                         c1_pass_b_i,
+    input  logic                                         c1_hidx_i,
+    input  ogv_fma_red_pkg::red_step_t                   c1_red_i,
+    input  ogv_pkg::fp_fmt_e                             c1_fmt_i,
+    input  logic                                         c1_widen_i,
+    input  ogv_pkg::rm_e                                 c1_rm_i,
+    input  logic                       [NRD-1:0]         c1_rd_en_i,
+    // operands after forwarding and the pass hold, their VRF error bits
+    input  logic                       [NRD-1:0][BW-1:0] opnd_i,
+    input  logic                       [NRD-1:0]         opnd_ue_i,
+    // this pipe's C7 (early) and C8 (final) merged results
+    input  logic                       [ BW-1:0]         early_i,
+    input  logic                       [ BW-1:0]         final_i,
+    // C8 step record (partial-hold write)
+    input  logic                                         c8_valid_i,
+    input  ogv_fma_red_pkg::red_step_t                   c8_red_i,
+    input  logic                       [    1:0]         c8_prem_i,
+    // operands into the function mapping, uncorrectable error of a held source
+    output logic                       [NRD-1:0][BW-1:0] opnd_o,
+    output logic                                         ue_o
+);
+
+  import ogv_pkg::*;
+  import ogv_issue_pkg::*;
+  import ogv_fma_red_pkg::*;
+
+  localparam int unsigned NPH = MAX_LMUL * ogv_pkg::bpr(CFG) / 2;  // partial-hold entries
+  localparam int unsigned LOG_NL = (NL > 1) ? $clog2(NL) : 1;
+  localparam int unsigned PHI_W = $clog2(NPH);
+
+  if (NL > RED_MAX_NL || (1 << $clog2(NL)) != NL || NPH > (1 << RED_PH_W) || NPH < 2) begin : g_chk
+    $fatal(1, "ogv_fma_red: unsupported lane count or group size");
+  end
+
+  red_step_t r;
+  logic      act;  // a reduction step's first or single pass selects its operands
+
+  assign r   = c1_red_i;
+  assign act = r.red && !c1_pass_b_i;
+
+  // ---------------------------------------------------------------------------
+  // Source hold (two entries of x and y beats) and partial-result hold
+  // ---------------------------------------------------------------------------
+  logic [    1:0][BW-1:0] hx_q;
+  logic [    1:0][BW-1:0] hy_q;
+  logic [    1:0]         hx_ue_q;
+  logic [    1:0]         hy_ue_q;
+  logic [NPH-1:0][BW-1:0] ph_q;
+  logic [    1:0][BW-1:0] mac_q;  // widening ordered add: c (the sum so far) per hold index
+
+  always_ff @(posedge clk) begin
+    if (c1_valid_i && act && r.rd && c1_rd_en_i[RD_VS1]) begin
+      hx_q[r.he]    <= opnd_i[RD_VS1];
+      hx_ue_q[r.he] <= opnd_ue_i[RD_VS1];
+    end
+    if (c1_valid_i && act && r.rd && c1_rd_en_i[RD_VS2]) begin
+      hy_q[r.he]    <= opnd_i[RD_VS2];
+      hy_ue_q[r.he] <= opnd_ue_i[RD_VS2];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (c8_valid_i && c8_red_i.red && c8_red_i.pw && (c8_prem_i == '0)) begin
+      ph_q[c8_red_i.wi[PHI_W-1:0]] <= final_i;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Operand selection, swap network, identity of inactive elements
+  // ---------------------------------------------------------------------------
+  function automatic logic [BW-1:0] pick(red_src_e s, logic [RED_PH_W-1:0] i, logic he,
+                                         logic [BW-1:0] vrf);
+    case (s)
+      RSRC_HX:    return hx_q[he];
+      RSRC_HY:    return hy_q[he];
+      RSRC_EARLY: return early_i;
+      RSRC_FINAL: return final_i;
+      RSRC_PH:    return ph_q[i[PHI_W-1:0]];
+      default:    return vrf;
+    endcase
+  endfunction
+
+  logic [BW-1:0] x;
+  logic [BW-1:0] y_pre;
+  logic [BW-1:0] y_ln;  // after the lane exchange
+  logic [BW-1:0] y_sw;  // after the exchange inside the word
+  logic [BW-1:0] y;
+  logic [BW-1:0] one16;  // 1.0 in every 16-bit unit (widening ordered add)
+
+  assign x     = pick(r.xsrc, r.xi, r.he, opnd_i[RD_VS1]);
+  assign y_pre = pick(r.ysrc, r.yi, r.he, opnd_i[RD_VS2]);
+
+  always_comb begin
+    for (int l = 0; l < NL; l++) begin
+      logic [LOG_NL-1:0] src;
+      src = LOG_NL'(l) ^ LOG_NL'(r.dl);
+      if (NL == 1) src = '0;
+      y_ln[64*l+:64] = y_pre[64*int'(src)+:64];
+    end
+  end
+
+  always_comb begin
+    for (int l = 0; l < NL; l++) begin
+      for (int n = 0; n < 4; n++) begin
+        y_sw[64*l+16*n+:16] = y_ln[64*l+16*(n^int'(r.um))+:16];
+      end
+    end
+  end
+
+  // Additive identity: -0 of the format (its top unit 0x8000), +0 when the
+  // rounding mode is RDN, where -0 + +0 = -0 would change a +0 operand.
+  always_comb begin
+    for (int n = 0; n < NU; n++) begin
+      logic top;
+      if (c1_widen_i) top = 1'b1;
+      else if (c1_fmt_i == FMT_FP64) top = (n % 4 == 3);
+      else if (c1_fmt_i == FMT_FP32) top = (n % 2 == 1);
+      else top = 1'b1;
+      y[16*n+:16]     = r.yact[n] ? y_sw[16*n+:16] : {top && (c1_rm_i != RM_RDN), 15'h0};
+      one16[16*n+:16] = (c1_fmt_i == FMT_BF16) ? 16'h3F80 : 16'h3C00;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (c1_valid_i && act && r.mac) mac_q[c1_hidx_i] <= x;
+  end
+
+  always_comb begin
+    opnd_o = opnd_i;
+    if (act && !r.mac) begin
+      opnd_o[RD_VS1] = x;
+      opnd_o[RD_VS2] = y;
+    end else if (act) begin
+      opnd_o[RD_VS1] = one16;
+      opnd_o[RD_VS2] = y;
+      opnd_o[RD_VD]  = x;
+    end else if (r.red && r.mac) begin
+      opnd_o[RD_VD] = mac_q[c1_hidx_i];
+    end
+  end
+
+  always_comb begin
+    ue_o = 1'b0;
+    if (act && !r.rd) begin
+      if ((r.xsrc == RSRC_HX || r.ysrc == RSRC_HX) && hx_ue_q[r.he]) ue_o = 1'b1;
+      if ((r.xsrc == RSRC_HY || r.ysrc == RSRC_HY) && hy_ue_q[r.he]) ue_o = 1'b1;
+    end
+  end
+
+endmodule

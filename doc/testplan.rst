@@ -1173,6 +1173,45 @@ TEST-FAILURES N`` when only test cases failed, ``RESULT: BROKEN N`` when a
 build, a simulator or the model self-test failed); ``make test`` accepts the
 known-issues list's failures only under ``TEST-FAILURES``.
 
+Reductions
+----------
+
+The reductions (programming model, Reductions) are checked at the top level
+against the model's reduction code, which computes the tree order and the
+ordered order of the specification element by element with softfloatpy for
+every FP64, FP32 and FP16 add and the model's exact arithmetic with the
+ml-dtypes cross-check for BF16 (the model's usual add), and the misc
+pipe's minimumNumber / maximumNumber code for REDMAX and REDMIN. Plan, in
+both configurations:
+
+- every function (REDUSUM, REDOSUM, REDMAX, REDMIN) in FP64, FP32, FP16 and
+  BF16, and the widening sums from FP16 and BF16 in both orders, at every
+  LMUL the legality allows, with VL 0, 1, a partial beat, every number of
+  beats touched (1 to 16: each level-1 shape of the tree), VLMAX - 1 and
+  VLMAX; every rounding mode, static and dynamic; ``vd`` overlapping
+  ``vs1`` and the source group;
+- sums that overflow, underflow to subnormals, cancel exactly to +0 or -0
+  (RDN), NaN and infinity inputs, signaling NaNs in active and inactive
+  positions of a combine, inf - inf;
+- traps: an enabled flag raised by any add (element 0 reported, the flags
+  of the whole reduction, ``vd`` restored), a machine check on a source
+  beat (ECC), a residue injection and the lane-compare diagnostic on a
+  reduction;
+- a flush in the middle of a reduction (a trap of an older instruction
+  reported while the reduction's steps run), a reduction chained behind a
+  load of its source group and ahead of a store of its destination, and
+  reductions in the random mixes;
+- illegal encodings: VSCALAR, WIDEN with REDMAX/REDMIN or with FP32/FP64,
+  WIDEN at LMUL 8, FMT not matching SEW, an unaligned source group;
+- performance (main configuration, command to response): a tree FP32 sum of
+  one register (16 elements) within 60 cycles, of an LMUL-8 group (128
+  elements) within 100 cycles, an ordered FP32 sum within ``6 x VL + 20``
+  cycles.
+
+The test files are listed in the table above when they are in the suite;
+until then this section is the plan, and the list of known issues names
+what is not yet run.
+
 Not yet covered
 ---------------
 

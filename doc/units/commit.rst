@@ -249,7 +249,9 @@ destination beat in each bank it writes: the group starts on an even slot
 (beats per register is even), so bank 0 gets ``ceil(dst_beats / 2)`` and bank
 1 ``floor(dst_beats / 2)`` entries. Every writer writes each destination beat
 exactly once (a two-pass 16-bit FMA beat writes at the second pass; a load
-merges before its single write). Per bank, ``resv`` counts reserved entries
+merges before its single write; a reduction writes only beat 0 of vd, with
+``dst_beats`` 1, at its last step, and so reserves and saves one entry in
+bank 0). Per bank, ``resv`` counts reserved entries
 not yet used and ``occ`` the entries between head and tail. ``alloc.ready``
 is low while, in some bank, ``occ + resv + need > HBD`` (issue then stalls):
 the buffer never overflows. A push uses one reserved entry. When an

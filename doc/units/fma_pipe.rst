@@ -408,6 +408,151 @@ cycles after its first pass: the writeback network's drain bound counts it
 multiplexer at the end of C1 and the merge a 2:1 multiplexer per 16-bit unit
 at C7 and C8 (timed with the whole pipe: see Timing).
 
+Reductions
+----------
+
+The four reductions of the programming model (REDUSUM, REDOSUM, REDMAX,
+REDMIN; chapter Programming model, Reductions) run in an FMA pipe, all four:
+the sums through the lane's adder and rounder, the maximum and minimum
+through a compare-select in the operand stage whose result passes the lane
+unchanged. The misc and convert pipe runs none of them; REDMAX and REDMIN
+follow its maximumNumber and minimumNumber rules (misc and convert pipe
+chapter, MIN and MAX). A reduction occupies its pipe's sequencer from its
+first step to its last; the other pipe keeps executing other work.
+
+Blocks:
+
+- ``ogv_fma_red_seq`` (``rtl/issue/``, in each ``ogv_fma_seq``): the
+  reduction sequencer. For a reduction at the head of the pipe's queue with
+  VL > 0 it offers one step at a time in program order; the step's fields
+  (reads, slots, generations, write, passes, format, function, activity,
+  operand sources) are loaded into registers when the step before it
+  launches, so the sequencer's launch checks see flops, as for any step.
+  ``ogv_fma_seq`` passes the offered step through its own launch checks
+  (read after write on every read, write after write and write after read
+  on the write, bank phase of the reads and the write, write order, the
+  writeback hold) and adds one term, the presence of the step's partial
+  operands. A reduction with VL = 0 is the usual step without reads or
+  write.
+- ``ogv_fma_red`` (``rtl/fma/``, in C1 of ``ogv_fma_pipe``): the reduction
+  operand stage. It holds the source hold (two entries, each an ``x`` and a
+  ``y`` beat with their uncorrectable-error bits, written at the end of C1
+  of a read step from the corrected or forwarded read data of ports vs1 and
+  vs2) and the partial-result hold (``LMUL_max x beats per register / 2`` =
+  8 beats in both shipped configurations, written at the end of C8 of the
+  last pass of a step that keeps its result). For a reduction step it
+  selects ``x`` (port vs1: the VRF seed, a source-hold beat, this pipe's C7
+  result, its C8 result, or a partial-hold entry) and ``y`` (port vs2: the
+  same sources but the VRF), passes ``y`` through the swap network, replaces
+  the inactive elements of ``y`` by the additive identity, and for REDMAX
+  and REDMIN combines ``x`` and ``y`` by the compare-select. Its outputs
+  replace the two source operands in front of the function mapping
+  (``ogv_fma_opnd``); every other step's operands pass unchanged.
+
+Swap network. Lane ``l`` of ``y`` takes the word of lane ``l xor dl``
+(``log2(NLANES)`` levels of 2:1 multiplexers), then 16-bit unit ``u`` of
+each word takes unit ``u xor um`` (two levels: the quarters, then the
+halves of the lane word). The sequencer sets ``dl`` and ``um`` per step:
+stage B distance ``d`` is ``dl = d``, stage C distance ``d`` is ``um = d``
+in elements (``um = 2`` for FP32 ``d = 1``; ``um = 2`` then ``1`` for 16-bit
+``d = 2, 1``), the ordered sum's element ``q`` of a beat is ``dl = q div
+P``, ``um`` = the element's unit offset in its word (it moves the element to
+position 0), and the widening level-1 add of two halves of one source beat
+moves the upper half down (``dl = NLANES / 2``; one lane: ``um = 2``). The
+swap's inputs are the holds and this pipe's C7 and C8 results, never the
+VRF read data, so the VRF-to-lane-input path gains only the final
+selection multiplexer.
+
+Combine with an inactive element. The tree's ``combine(x, y)`` returns the
+active operand unchanged when only one is active. Since ``x`` is always the
+lower-numbered element, ``y`` active implies ``x`` active; an inactive
+``y`` element is replaced by the identity of the format (-0, whose top
+16-bit unit is ``0x8000``; +0 in RDN), so that the add ``x + identity``
+returns ``x`` exactly with no flag (the sum of two zeros of opposite signs
+is +0 except in RDN, hence the two identities). For a signaling NaN ``x``
+the add raises NV and returns the canonical NaN where the tree order passes
+``x`` on unchanged; every element is added again later (stage D adds the
+seed to the total), where the tree order raises the same NV and gives the
+canonical NaN, so the result and the OR of the flags are the same bit for
+bit. An element inactive in ``x`` (and so in ``y``) is computed from
+whatever the lane holds and not counted (its units are inactive in the
+step's ``act16``: no flags, not the result). REDMAX and REDMIN keep ``x``
+where ``y`` is inactive in the compare-select itself; their lane add of
+the identity returns the compare result exactly.
+
+Step program of the tree order (``nb`` beats touched in the add layout,
+``n`` the power of two at least ``nb``, ``h1 = n / 2``; widening: beats of
+the widened FP32 group, source beat ``w div 2`` half ``w mod 2``):
+
+======================= =========================================================
+level 1, ``n`` = 1      one read of beat 0 into the source hold, no add (widening:
+                        one widening add of the beat's lower half and the
+                        identity)
+level 1, ``n`` = 2      beat 0 read on port vs1, beat 1 on port vs2 (two banks:
+                        two read steps), one add into partial 0 (widening: one
+                        read, one add of the two halves with the upper half moved
+                        down by the swap)
+level 1, ``n`` >= 4     in groups: read steps of the pairs (``b``, ``b + h1``),
+                        both ports in one step (the same bank), into the two
+                        source-hold entries, then the adds of the entries into
+                        partials ``b`` (widening ``n`` >= 8: each source pair gives
+                        the adds of both halves; ``n`` = 4: the two source beats
+                        read in two steps, two adds)
+levels ``h = h1/2..1``  add of partials ``b`` and ``b + h`` into partial ``b``
+stage B ``d``           add of partial 0 and partial 0 swapped by ``dl = d``
+stage C ``d``           add of partial 0 and partial 0 swapped by ``um``
+stage D                 add of the seed (vs1 beat 0, read on port vs1) and
+                        partial 0; reads the old vd beat 0 and writes vd beat 0
+                        (only the units of element 0 active)
+======================= =========================================================
+
+A read step is a single pass with no active unit and no write: its lane
+pass computes nothing that is used (no flags, no result), and its read data
+are in the source hold at the end of its C1 cycle. A level-1 add after
+its reads takes the hold the next cycle. Each beat of the source group is
+read exactly once (the scoreboard's counted read of that beat), the seed
+once, the old vd beat 0 once (uncounted, for the tail merge).
+
+Ordered sum: a read step of source beat 0, the add of the seed (port vs1)
+and element 0, then the adds of elements 1 .. VL-1 in order, each taking
+the sum so far and element ``i`` of the source hold entry ``(i div E) mod
+2`` moved to position 0 by the swap; the read of beat ``b + 1`` follows the
+add of the first element of beat ``b`` (the entry it overwrites held beat
+``b - 1``, whose last element was added before). The last add reads the old
+vd beat 0 and writes vd beat 0. A widening ordered sum adds with the
+widening multiply-add ``1.0 x element + sum`` (the lane's accumulate form
+with the FP32 sum as its addend), which rounds once like the add.
+
+Partial operands. Each partial-hold entry has a counter of the cycles until
+its producing step's last pass has written the hold (set to
+``step_wlat(np) - 1`` when the producer launches). A step launched with the
+counter at 2 takes the partial from this pipe's C7 result in its operand
+cycle (not FP64), at 1 from the C8 result, at 0 from the hold. The
+dependent-add distance of a reduction is therefore that of the FMA
+pipe's dependent FMA: 6 cycles for FP32 and widening (7 for FP64, 8 from the
+first pass for FP16/BF16, whose beats run two passes). The step's source
+codes are fixed at its launch from the counters. Partials are not written
+to the VRF and are not on the forwarding buses of other pipes.
+
+Passes, residue, lane compare. Every add runs the lane's adder, normalizer
+and single rounder in the instruction's rounding mode, once per element, so
+every residue checker checks every pass. A lane-compare diagnosed reduction
+runs every add step (the last included) as two passes (four for FP16/BF16),
+as any diagnosed instruction, compared at C8; read steps run one pass and
+are not compared (they produce nothing that is used).
+
+Completion. The flags of every add (the units active in its ``act16``) and
+the compare's NV (REDMAX, REDMIN; carried in the step record to C8) are
+OR-ed over the steps; a reduction traps when the OR has an enabled flag,
+and reports element 0. An uncorrectable error in a source beat read into
+the source hold is carried with the entry to the add that uses it (machine
+check ECC_UE), as is one on the seed or the old vd beat. The completion is
+after the last step, as for any instruction.
+
+Issue and scoreboard: the issue chapter, Reductions. A flush clears the
+sequencer's program and the stage valids; the holds need no clearing (a
+reduction writes every entry before it reads it).
+
 Latencies
 ---------
 

@@ -540,6 +540,44 @@ of the words it reads to the safety manager (register file chapter, ECC),
 and a read of a step that never runs would report a fault of a word that
 no instruction uses, or report a word's fault a second time.
 
+Reductions
+----------
+
+A reduction (FMA functions REDUSUM to REDMIN) is an FMA uop like any
+other: issue allocates its tag, pushes it into the queue of the pipe that
+can start first and records its reads and its write per beat. The front
+end decodes it with ``rd_vs1``, ``rd_vs2`` and ``wr_vd`` set and ``rd_vd``
+clear, ``src_beats`` the source beats touched (16-bit beats when widening)
+and ``dst_beats`` 1 (0 at VL = 0). The scoreboard counts a pending read of
+every source beat of vs2 below ``src_beats``, of beat 0 of vs1 only (the
+seed; ``ogv_issue_dec``), and a pending write of beat 0 of vd; so write
+after read, write after write and chaining hold on the source beats as for
+any reader, and a younger writer of a source beat waits until the
+reduction's read step of that beat has launched. The history buffer
+reserves and saves the one destination beat (commit chapter, History
+buffer).
+
+``ogv_fma_seq`` runs the reduction's step program (``ogv_fma_red_seq``; FMA
+pipe chapter, Reductions): while a reduction is at the head, the offered
+step's reads, slots, generations, write, passes and fields come from that
+program's registers instead of the beat geometry, and go through the same
+launch checks (bank phase of the step's reads and write: a step with
+neither may start in either phase), plus the presence of its partial
+operands. The counted reads reported to the scoreboard are the step's own:
+a read step reports the beats it reads, the seed's step the seed. The
+launch of the program's first step waits one cycle after the uop reaches
+the head (its fields are registered).
+
+Pipe load: a reduction's queue cost (lane cycles) is the passes of its last
+step (``dst_beats`` = 1 times the passes per step), and only the last
+step's passes count down the pipe's queued lane cycles (``nocnt`` on the
+launch interface marks the other steps); the pipe choice thus sees a
+reduction as a short instruction (its estimate, not its run time).
+
+A flush clears the program with the sequencer's state in the flush cycle;
+the pipe clears its stages. A reduction in flight is dropped, its write not
+made (a write already made is restored by the history buffer).
+
 Timing
 ------
 

@@ -36,6 +36,7 @@ module ogv_fma_cpl #(
     input  logic             [ogv_pkg::ELEM_IDX_W-1:0]      c8_elem_base_i,
     input  logic                                            c8_ue_i,
     input  logic                                            c8_red_i,
+    input  logic                                            c8_red_nv_i,
     // lane flags, residue errors and the lane-compare mismatch of the beat
     input  ogv_pkg::flags_t  [                 NL-1:0][1:0] ln_flags_i,
     input  logic             [                 NL-1:0]      ln_res_err_i,
@@ -190,11 +191,12 @@ module ogv_fma_cpl #(
   always_comb begin
     logic prev;
     prev       = acc_valid_q;
-    sum_flags  = (prev ? acc_flags_q : '0) | beat_flags;
+    // A reduction compare's invalid flag joins the step's flags.
+    sum_flags  = (prev ? acc_flags_q : '0) | beat_flags | (flags_t'(c8_red_nv_i) << FLAG_NV);
     sum_res    = (prev && acc_res_q) || beat_res;
     sum_lc     = (prev && acc_lc_q) || beat_lc_i;
     sum_mcheck = (prev && acc_mcheck_q) || c8_ue_i;
-    sum_trap   = (prev && acc_trap_q) || beat_trap;
+    sum_trap   = (prev && acc_trap_q) || beat_trap || (c8_red_nv_i && c8_trap_en_i[FLAG_NV]);
     sum_elem   = beat_elem;
     if (prev && acc_trap_q && (!beat_trap || beat_below)) sum_elem = acc_elem_q;
   end

@@ -101,6 +101,7 @@ module ogv_fma_pipe #(
     logic                   ue;         // uncorrectable VRF error on an operand
     logic [NRD-1:0]         half_rd;    // 16-bit first pass: operand from a half bus
     red_t                   red;        // reduction step (ogv_fma_red)
+    logic                   red_nv;     // reduction compare: invalid (a signaling NaN)
   } rec_t;
 
   // ---------------------------------------------------------------------------
@@ -139,6 +140,7 @@ module ogv_fma_pipe #(
     rec_c0.ue        = 1'b0;
     rec_c0.half_rd   = '0;
     rec_c0.red       = beat.red;
+    rec_c0.red_nv    = 1'b0;
   end
 
   // A beat started: counted from its C1 cycle (the launch's own valid and
@@ -303,6 +305,7 @@ module ogv_fma_pipe #(
   // Reduction steps: operand sources, swap network and holds (ogv_fma_red).
   logic [NRD-1:0][BW-1:0] opnd_x;  // operands into the function mapping
   logic                   red_ue;  // a held reduction source had an uncorrectable error
+  logic                   red_nv;  // the reduction compare's invalid flag
   logic [ BW-1:0]         early_beat;
   logic [ BW-1:0]         final_beat;
 
@@ -326,7 +329,8 @@ module ogv_fma_pipe #(
       .c8_red_i   (st_q[8].red),
       .c8_prem_i  (st_q[8].prem),
       .opnd_o     (opnd_x),
-      .ue_o       (red_ue)
+      .ue_o       (red_ue),
+      .nv_o       (red_nv)
   );
 
   logic                   ue_c1;
@@ -378,6 +382,7 @@ module ogv_fma_pipe #(
     rec_c1.half_rd = c1_q.pass_a ? opnd_half : '0;
     rec_c1.pnum    = pnum_c1;
     rec_c1.prem    = prem_c1;
+    if (!c1_q.pass_b) rec_c1.red_nv = red_nv;
     if (c1_q.pass_b) begin
       rec_c1.pass_a = 1'b0;
       rec_c1.pass_b = 1'b1;
@@ -754,6 +759,7 @@ module ogv_fma_pipe #(
       .c8_elem_base_i(r8.elem_base),
       .c8_ue_i       (r8.ue),
       .c8_red_i      (r8.red.red),
+      .c8_red_nv_i   (r8.red_nv),
       .ln_flags_i    (ln_flags),
       .ln_res_err_i  (ln_res_err),
       .beat_lc_i     (beat_lc),

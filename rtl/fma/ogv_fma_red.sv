@@ -7,7 +7,11 @@
 //            the word takes unit u xor um: halves and quarters of a lane) and
 //            replaces its inactive elements by the additive identity (-0;
 //            +0 when rounding down), so that the lane's add returns the
-//            other operand exactly. A read step stores the corrected or
+//            other operand exactly. REDMAX and REDMIN: x and y are combined
+//            here by maximumNumber or minimumNumber per element (an inactive y
+//            leaves x) and the lane adds the identity to the result, so the
+//            value leaves the lane unchanged; nv_o is the compare's invalid
+//            flag (a signaling NaN among two active operands). A read step stores the corrected or
 //            forwarded read data of the vs1 and vs2 ports in the source hold;
 //            the last pass of a step with pw stores its C8 result in the
 //            partial hold. Operands of other steps pass unchanged.
@@ -43,7 +47,8 @@ module ogv_fma_red #(
     input  logic                       [    1:0]         c8_prem_i,
     // operands into the function mapping, uncorrectable error of a held source
     output logic                       [NRD-1:0][BW-1:0] opnd_o,
-    output logic                                         ue_o
+    output logic                                         ue_o,
+    output logic                                         nv_o
 );
 
   import ogv_pkg::*;
@@ -111,6 +116,7 @@ module ogv_fma_red #(
   logic [BW-1:0] y_ln;  // after the lane exchange
   logic [BW-1:0] y_sw;  // after the exchange inside the word
   logic [BW-1:0] y;
+  logic [BW-1:0] ident;  // the additive identity in every element
   logic [BW-1:0] one16;  // 1.0 in every 16-bit unit (widening ordered add)
 
   assign x     = pick(r.xsrc, r.xi, r.he, opnd_i[RD_VS1]);
@@ -142,7 +148,8 @@ module ogv_fma_red #(
       else if (c1_fmt_i == FMT_FP64) top = (n % 4 == 3);
       else if (c1_fmt_i == FMT_FP32) top = (n % 2 == 1);
       else top = 1'b1;
-      y[16*n+:16]     = r.yact[n] ? y_sw[16*n+:16] : {top && (c1_rm_i != RM_RDN), 15'h0};
+      ident[16*n+:16] = {top && (c1_rm_i != RM_RDN), 15'h0};
+      y[16*n+:16]     = r.yact[n] ? y_sw[16*n+:16] : ident[16*n+:16];
       one16[16*n+:16] = (c1_fmt_i == FMT_BF16) ? 16'h3F80 : 16'h3C00;
     end
   end
@@ -151,9 +158,94 @@ module ogv_fma_red #(
     if (c1_valid_i && act && r.mac) mac_q[c1_hidx_i] <= x;
   end
 
+  // ---------------------------------------------------------------------------
+  // REDMAX, REDMIN: maximumNumber / minimumNumber of x and y per element (the
+  // misc pipe chapter's rules: a NaN loses to a number, two NaNs give the
+  // canonical quiet NaN, -0 is below +0, NV for a signaling NaN operand). An
+  // element whose y is inactive keeps x (no flag).
+  // ---------------------------------------------------------------------------
+  logic          mm;  // the step combines by maximum or minimum
+  logic          is_max;
+  logic [BW-1:0] mm_res;
+  logic [NU-1:0] mm_nv;  // per element, at its lowest unit
+
+  assign mm     = r.mm;
+  assign is_max = r.mx;
+
+  // One element of w bits, exponent width ew: returns {nv, result}.
+  function automatic logic [64:0] minmax_elem(logic [63:0] a, logic [63:0] b, int unsigned w,
+                                              int unsigned ew, logic mx, logic b_act);
+    logic               sa;
+    logic               sb;
+    logic        [63:0] ma;  // magnitudes
+    logic        [63:0] mb;
+    logic               nan_a;
+    logic               nan_b;
+    logic               snan_a;
+    logic               snan_b;
+    logic               a_ge;  // a >= b as numbers (-0 below +0)
+    logic        [63:0] qnan;
+    logic        [63:0] res;
+    int unsigned        mw;
+    mw     = w - 1 - ew;
+    sa     = a[w-1];
+    sb     = b[w-1];
+    ma     = a & ((64'(1) << (w - 1)) - 1);
+    mb     = b & ((64'(1) << (w - 1)) - 1);
+    nan_a  = ((ma >> mw) == ((64'(1) << ew) - 1)) && ((ma & ((64'(1) << mw) - 1)) != 0);
+    nan_b  = ((mb >> mw) == ((64'(1) << ew) - 1)) && ((mb & ((64'(1) << mw) - 1)) != 0);
+    snan_a = nan_a && !a[mw-1];
+    snan_b = nan_b && !b[mw-1];
+    if (sa != sb) a_ge = !sa;
+    else if (!sa) a_ge = ma >= mb;
+    else a_ge = ma <= mb;
+    qnan = (((64'(1) << (ew + 1)) - 1) << (mw - 1)) & ((64'(1) << (w - 1)) - 1);
+    if (!b_act) res = a;
+    else if (nan_a && nan_b) res = qnan;
+    else if (nan_a) res = b;
+    else if (nan_b) res = a;
+    else res = (a_ge == mx) ? a : b;
+    return {b_act && (snan_a || snan_b), res};
+  endfunction
+
+  always_comb begin
+    logic [64:0] e;
+    mm_res = x;
+    mm_nv  = '0;
+    e      = '0;
+    for (int n = 0; n < NU; n++) begin
+      if (c1_fmt_i == FMT_FP64 && n % 4 == 0) begin
+        e                = minmax_elem(x[16*n+:64], y_sw[16*n+:64], 64, 11, is_max, r.yact[n]);
+        mm_res[16*n+:64] = e[63:0];
+        mm_nv[n]         = e[64];
+      end else if (c1_fmt_i == FMT_FP32 && n % 2 == 0) begin
+        e = minmax_elem(64'(x[16*n+:32]), 64'(y_sw[16*n+:32]), 32, 8, is_max, r.yact[n]);
+        mm_res[16*n+:32] = e[31:0];
+        mm_nv[n] = e[64];
+      end else if (c1_fmt_i == FMT_FP16 || c1_fmt_i == FMT_BF16) begin
+        e = minmax_elem(
+          64'(x[16*n+:16]),
+          64'(y_sw[16*n+:16]),
+          16,
+          (c1_fmt_i == FMT_BF16) ? 8 : 5,
+          is_max,
+          r.yact[n]
+        );
+        mm_res[16*n+:16] = e[15:0];
+        mm_nv[n] = e[64];
+      end
+    end
+  end
+
+  assign nv_o = act && mm && (|mm_nv);
+
   always_comb begin
     opnd_o = opnd_i;
-    if (act && !r.mac) begin
+    if (act && mm) begin
+      // The lane adds the identity to the compare result.
+      opnd_o[RD_VS1] = ident;
+      opnd_o[RD_VS2] = mm_res;
+    end else if (act && !r.mac) begin
       opnd_o[RD_VS1] = x;
       opnd_o[RD_VS2] = y;
     end else if (act) begin

@@ -36,6 +36,8 @@ package ogv_fma_red_pkg;
     logic [1:0]            um;    // y: 16-bit unit u of a word takes unit u xor um
     logic [RED_MAX_NU-1:0] yact;  // active 16-bit units of y after the swap
     logic                  mac;   // widening ordered add: a = 1.0, b = y, c = x
+    logic                  mm;    // combine by maximumNumber / minimumNumber, not by add
+    logic                  mx;    // ... maximumNumber
     logic                  pw;    // the result goes into the partial hold
     logic [RED_PH_W-1:0]   wi;    // ... at this entry
   } red_step_t;

@@ -371,6 +371,8 @@ module ogv_fma_red_seq #(
     d.red.yact     = '1;
     d.red.xsrc     = RSRC_PH;
     d.red.ysrc     = RSRC_PH;
+    d.red.mm       = (u.funct == FMA_REDMAX) || (u.funct == FMA_REDMIN);
+    d.red.mx       = (u.funct == FMA_REDMAX);
     d.slot[RD_VS1] = grp_slot(u.vs2, '0);
     d.slot[RD_VS2] = grp_slot(u.vs2, '0);
     d.slot[RD_VD]  = grp_slot(u.vd, '0);

@@ -156,6 +156,13 @@ module ogv_fma_pipe #(
 
   assign perf_beat_o = perf_beat_q;
 
+  // Reduction steps: operand sources, swap network and holds (ogv_fma_red).
+  logic [NRD-1:0][BW-1:0] opnd_x;  // operands into the function mapping
+  logic                   red_ue;  // a held reduction source had an uncorrectable error
+  logic                   red_nv;  // the reduction compare's invalid flag
+  logic [ BW-1:0]         early_beat;
+  logic [ BW-1:0]         final_beat;
+
   always_ff @(posedge clk) begin
     if (!rst_ni || ctl.flush) c1_valid_q <= 1'b0;
     else c1_valid_q <= beat.valid;
@@ -302,37 +309,6 @@ module ogv_fma_pipe #(
   // C1: operand formatting and function mapping (per lane), lane inputs
   // (ogv_fma_opnd)
   // ---------------------------------------------------------------------------
-  // Reduction steps: operand sources, swap network and holds (ogv_fma_red).
-  logic [NRD-1:0][BW-1:0] opnd_x;  // operands into the function mapping
-  logic                   red_ue;  // a held reduction source had an uncorrectable error
-  logic                   red_nv;  // the reduction compare's invalid flag
-  logic [ BW-1:0]         early_beat;
-  logic [ BW-1:0]         final_beat;
-
-  ogv_fma_red #(
-      .CFG(CFG)
-  ) u_red (
-      .clk        (clk),
-      .c1_valid_i (c1_valid_q),
-      .c1_pass_b_i(c1_q.pass_b),
-      .c1_hidx_i  (c1_q.hidx),
-      .c1_red_i   (c1.red),
-      .c1_fmt_i   (c1.fmt),
-      .c1_widen_i (c1.widen),
-      .c1_rm_i    (c1.rm),
-      .c1_rd_en_i (c1_q.rd_en),
-      .opnd_i     (opnd),
-      .opnd_ue_i  (opnd_ue),
-      .early_i    (early_beat),
-      .final_i    (final_beat),
-      .c8_valid_i (st_valid_q[8]),
-      .c8_red_i   (st_q[8].red),
-      .c8_prem_i  (st_q[8].prem),
-      .opnd_o     (opnd_x),
-      .ue_o       (red_ue),
-      .nv_o       (red_nv)
-  );
-
   logic                   ue_c1;
   logic                   lane_vld_q;
   fma_op_t                op_q;
@@ -375,6 +351,31 @@ module ogv_fma_pipe #(
   rec_t          st_q       [NST:2];
   logic [BW-1:0] old_q      [NST:2];
   rec_t          rec_c1;
+
+  ogv_fma_red #(
+      .CFG(CFG)
+  ) u_red (
+      .clk        (clk),
+      .c1_valid_i (c1_valid_q),
+      .c1_pass_b_i(c1_q.pass_b),
+      .c1_hidx_i  (c1_q.hidx),
+      .c1_red_i   (c1.red),
+      .c1_fmt_i   (c1.fmt),
+      .c1_widen_i (c1.widen),
+      .c1_rm_i    (c1.rm),
+      .c1_rd_en_i (c1_q.rd_en),
+      .opnd_i     (opnd),
+      .held_i     (hold_opnd_q[c1_q.hidx]),
+      .opnd_ue_i  (opnd_ue),
+      .early_i    (early_beat),
+      .final_i    (final_beat),
+      .c8_valid_i (st_valid_q[8]),
+      .c8_red_i   (st_q[8].red),
+      .c8_prem_i  (st_q[8].prem),
+      .opnd_o     (opnd_x),
+      .ue_o       (red_ue),
+      .nv_o       (red_nv)
+  );
 
   always_comb begin
     rec_c1         = c1;

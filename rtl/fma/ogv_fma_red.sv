@@ -37,6 +37,8 @@ module ogv_fma_red #(
     input  logic                       [NRD-1:0]         c1_rd_en_i,
     // operands after forwarding and the pass hold, their VRF error bits
     input  logic                       [NRD-1:0][BW-1:0] opnd_i,
+    // a later pass: the operands its first pass selected (the pass hold)
+    input  logic                       [NRD-1:0][BW-1:0] held_i,
     input  logic                       [NRD-1:0]         opnd_ue_i,
     // this pipe's C7 (early) and C8 (final) merged results
     input  logic                       [ BW-1:0]         early_i,
@@ -252,8 +254,12 @@ module ogv_fma_red #(
       opnd_o[RD_VS1] = one16;
       opnd_o[RD_VS2] = y;
       opnd_o[RD_VD]  = x;
-    end else if (r.red && r.mac) begin
-      opnd_o[RD_VD] = mac_q[c1_hidx_i];
+    end else if (r.red) begin
+      // A later pass takes its first pass's selection, not a bus that shows
+      // the slot of a port the step does not read.
+      opnd_o[RD_VS1] = held_i[RD_VS1];
+      opnd_o[RD_VS2] = held_i[RD_VS2];
+      if (r.mac) opnd_o[RD_VD] = mac_q[c1_hidx_i];
     end
   end
 

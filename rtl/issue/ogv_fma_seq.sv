@@ -315,8 +315,8 @@ module ogv_fma_seq #(
       logic present;
       logic on_bus;
       on_bus = fwd_hit(slot[k], par[k][0]) ||
-          (is_two_pass(u.fmt, u.widen) && !u.lc && half_hit(slot[k], par[k][0])) ||
-          (xp_valid_i && (xp_slot_i == slot[k]) && (xp_par_i == par[k]));
+          ((red_act ? (two_pass && !red_lc) : (is_two_pass(u.fmt, u.widen) && !u.lc)) && half_hit(
+           slot[k], par[k][0])) || (xp_valid_i && (xp_slot_i == slot[k]) && (xp_par_i == par[k]));
       present = written_i[slot[k]][par[k]] || (prev_wr_i[slot[k]][par[k]] && on_bus);
       if (rd_en[k] && !present) raw_good = 1'b0;
     end

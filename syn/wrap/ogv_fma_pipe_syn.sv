@@ -20,7 +20,8 @@ module ogv_fma_pipe_syn #(
     localparam int unsigned   NRD  = ogv_issue_pkg::NRD,
     localparam int unsigned   NST  = ogv_issue_pkg::FMA_NST,
     localparam int unsigned   DW   = ogv_issue_pkg::DIST_W,
-    localparam int unsigned   OTH  = 1 - PIPE                      // the other pipe
+    localparam int unsigned   RW   = $bits(ogv_fma_red_pkg::red_step_t),
+    localparam int unsigned   OTH  = 1 - PIPE                             // the other pipe
 ) (
     input  logic                                                       clk,
     input  logic                                                       rst_ni,
@@ -49,6 +50,8 @@ module ogv_fma_pipe_syn #(
     input  logic                    [     ogv_pkg::LANE_W-1:0]         beat_scalar_i,
     input  logic                    [                4*NL-1:0]         beat_act16_i,
     input  logic                    [ ogv_pkg::ELEM_IDX_W-1:0]         beat_elem_base_i,
+    input  logic                    [                  RW-1:0]         beat_red_i,
+    input  logic                                                       beat_nocnt_i,
     output logic                    [                 NST-1:0]         flt_valid_o,
     output logic                    [                 NST-1:0]         flt_wr_o,
     output ogv_pkg::slot_t          [                 NST-1:0]         flt_slot_o,
@@ -150,6 +153,8 @@ module ogv_fma_pipe_syn #(
   assign beat.scalar    = beat_scalar_i;
   assign beat.act16     = beat_act16_i;
   assign beat.elem_base = beat_elem_base_i;
+  assign beat.red       = beat_red_i;
+  assign beat.nocnt     = beat_nocnt_i;
   assign flt_valid_o    = beat.flt_valid;
   assign flt_wr_o       = beat.flt_wr;
   assign flt_slot_o     = beat.flt_slot;

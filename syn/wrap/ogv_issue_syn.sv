@@ -15,7 +15,8 @@ module ogv_issue_syn #(
     localparam int unsigned   NL    = CFG.nlanes,
     localparam int unsigned   NRD   = ogv_issue_pkg::NRD,
     localparam int unsigned   NST   = ogv_issue_pkg::FMA_NST,
-    localparam int unsigned   DW    = ogv_issue_pkg::DIST_W
+    localparam int unsigned   DW    = ogv_issue_pkg::DIST_W,
+    localparam int unsigned   RW    = $bits(ogv_fma_red_pkg::red_step_t)
 ) (
     input  logic                                                           clk,
     input  logic                                                           rst_ni,
@@ -69,6 +70,8 @@ module ogv_issue_syn #(
     output logic             [ NFMA-1:0][     ogv_pkg::LANE_W-1:0]         fma_scalar_o,
     output logic             [ NFMA-1:0][                4*NL-1:0]         fma_act16_o,
     output logic             [ NFMA-1:0][ ogv_pkg::ELEM_IDX_W-1:0]         fma_elem_base_o,
+    output logic             [ NFMA-1:0][                  RW-1:0]         fma_red_o,
+    output logic             [ NFMA-1:0]                                   fma_nocnt_o,
     input  logic             [ NFMA-1:0][                 NST-1:0]         fma_flt_valid_i,
     input  logic             [ NFMA-1:0][                 NST-1:0]         fma_flt_wr_i,
     input  ogv_pkg::slot_t   [ NFMA-1:0][                 NST-1:0]         fma_flt_slot_i,
@@ -205,6 +208,8 @@ module ogv_issue_syn #(
     assign fma_scalar_o[p]       = fma_beat[p].scalar;
     assign fma_act16_o[p]        = fma_beat[p].act16;
     assign fma_elem_base_o[p]    = fma_beat[p].elem_base;
+    assign fma_red_o[p]          = fma_beat[p].red;
+    assign fma_nocnt_o[p]        = fma_beat[p].nocnt;
     assign fma_beat[p].flt_valid = fma_flt_valid_i[p];
     assign fma_beat[p].flt_wr    = fma_flt_wr_i[p];
     assign fma_beat[p].flt_slot  = fma_flt_slot_i[p];

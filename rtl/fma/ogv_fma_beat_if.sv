@@ -49,6 +49,7 @@ interface ogv_fma_beat_if #(
   logic             [ ogv_pkg::ELEM_IDX_W-1:0]         elem_base;  // index of element 0 of the beat
   red_t                                                red;  // reduction step fields
   logic                                                nocnt;  // not counted in the pipe load
+  logic                                                ldec;  // a queued lane cycle counted down
   // pipe -> sequencers
   logic             [                 NST-1:0]         flt_valid;  // stage holds a step
   logic             [                 NST-1:0]         flt_wr;  // ... that writes a beat
@@ -85,6 +86,7 @@ interface ogv_fma_beat_if #(
       output elem_base,
       output red,
       output nocnt,
+      output ldec,
       input flt_valid,
       input flt_wr,
       input flt_slot,
@@ -120,6 +122,7 @@ interface ogv_fma_beat_if #(
       input elem_base,
       input red,
       input nocnt,
+      input ldec,
       output flt_valid,
       output flt_wr,
       output flt_slot,

@@ -48,7 +48,10 @@ module ogv_fma_red_seq #(
     output logic [ogv_pkg::CMD_FUNCT_W-1:0] funct_o,
     output logic half_o,
     output logic [NU-1:0] act16_o,
-    output ogv_fma_red_pkg::red_step_t red_o
+    output ogv_fma_red_pkg::red_step_t red_o,
+    // queue cost of the reductions started, counted down by the sequencer
+    input logic ldec_i,
+    output logic debt_o
 );
 
   import ogv_pkg::*;
@@ -609,6 +612,19 @@ module ogv_fma_red_seq #(
       end
     end
   end
+
+  // Queue cost still to count down (ogv_issue_pkg::red_cost at the start).
+  logic [LOAD_W:0] debt_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni || flush_i) debt_q <= '0;
+    else
+      debt_q <= debt_q - (LOAD_W + 1)'(ldec_i) + (start ? (LOAD_W + 1)'(red_cost(
+          u.funct, u.vl, u.src_beats, NL
+      )) : '0);
+  end
+
+  assign debt_o = (debt_q != '0);
 
   function automatic logic rdy(logic [DIST_W-1:0] r);
     return (r == '0) || (r == DIST_W'(1)) || ((r == DIST_W'(2)) && early_ok);

@@ -140,6 +140,8 @@ module ogv_fma_seq #(
   logic    [         NU-1:0] red_act16;
   red_t                      red_step;
   logic    [            5:0] nocnt_due_q;  // a due later pass is not counted in the pipe load
+  logic                      red_ldec;
+  logic                      red_debt;
 
   ogv_fma_red_seq #(
       .CFG(CFG)
@@ -169,8 +171,14 @@ module ogv_fma_seq #(
       .funct_o     (red_funct),
       .half_o      (red_half),
       .act16_o     (red_act16),
-      .red_o       (red_step)
+      .red_o       (red_step),
+      .ldec_i      (red_ldec),
+      .debt_o      (red_debt)
   );
+
+  // The reduction's queue cost is counted down one per cycle in which this
+  // pipe counts no step (its own steps are not counted).
+  assign red_ldec = red_debt && !(beat.valid && !beat.nocnt);
 
   assign u        = head_i;
   // 16-bit beats and the steps of a lane-compare diagnosed instruction run
@@ -380,7 +388,7 @@ module ogv_fma_seq #(
       passb_due_q <= '0;
       nocnt_due_q <= '0;
     end else begin
-      nocnt_due_q <= {1'b0, nocnt_due_q[5:1]} | ({6{launch && red_act && !red_last}} &
+      nocnt_due_q <= {1'b0, nocnt_due_q[5:1]} | ({6{launch && red_act}} &
           {np == 3'd4, 1'b0, np == 3'd4, 1'b0, two_pass, 1'b0});
       // Later passes due PASS_GAP, 2 PASS_GAP, ... cycles after the launch.
       passb_due_q <= {1'b0, passb_due_q[5:1]} |
@@ -424,7 +432,8 @@ module ogv_fma_seq #(
     beat.act16     = act16;
     beat.elem_base = elem_base;
     beat.red       = '0;
-    beat.nocnt     = launch ? (red_act && !red_last) : nocnt_due_q[0];
+    beat.nocnt     = launch ? red_act : nocnt_due_q[0];
+    beat.ldec      = red_ldec;
     if (red_act) begin
       beat.lc        = red_lc;
       beat.src_hold  = 1'b0;

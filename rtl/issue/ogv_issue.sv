@@ -338,6 +338,8 @@ module ogv_issue #(
       3'd2:    cost = steps << 1;
       default: cost = steps;
     endcase
+    if (fma_is_red(u.funct) && (u.vl != '0))
+      cost = red_cost(u.funct, u.vl, u.src_beats, CFG.nlanes);
   end
 
   // ---------------------------------------------------------------------------
@@ -485,9 +487,9 @@ module ogv_issue #(
     assign flt_dist[p]  = fma_beat[p].flt_dist;
     assign flt_early[p] = fma_beat[p].flt_early;
     assign flt_half[p]  = fma_beat[p].flt_half;
-    // Reduction steps before the last are not counted (the uop's cost is
-    // its last step's passes).
-    assign step[p]      = fma_beat[p].valid && !fma_beat[p].nocnt;
+    // A reduction's steps are not counted; its sequencer counts its cost down
+    // one per cycle without another counted step (ldec).
+    assign step[p]      = (fma_beat[p].valid && !fma_beat[p].nocnt) || fma_beat[p].ldec;
     assign q_push[p]    = push_pend && !ctl.flush && (tgt == 1'(p));
     assign q_head[p]    = fma_uop_t'(q_rdata);
 

@@ -85,6 +85,20 @@ package ogv_issue_pkg;
         funct <= ogv_pkg::CMD_FUNCT_W'(ogv_pkg::FMA_REDMIN);
   endfunction
 
+  // Queue cost of a reduction with VL > 0 (the pipe choice's estimate of the
+  // cycles it holds its pipe): the ordered sum one dependent-add distance per
+  // element, the tree order its source reads and one distance per level.
+  // The sequencer counts it down one per cycle without another counted step.
+  function automatic logic [LOAD_W-1:0] red_cost(
+      logic [ogv_pkg::CMD_FUNCT_W-1:0] funct, logic [ogv_pkg::VL_W-1:0] vl,
+      logic [ogv_pkg::GRP_BEAT_W-1:0] beats, int unsigned nl);
+    int unsigned c;
+    if (funct == ogv_pkg::FMA_REDOSUM) c = 6 * int'(vl) + 8;
+    else c = 2 * int'(beats) + 6 * ($clog2(int'(beats) + 1) + $clog2(nl) + 4);
+    if (c > (1 << LOAD_W) / 2) c = (1 << LOAD_W) / 2;
+    return LOAD_W'(c);
+  endfunction
+
   // Lane-compare diagnostic: every FMA instruction but FP64 with one lane
   // (FMA pipe chapter).
   function automatic logic lc_diagnosable(ogv_pkg::fp_fmt_e fmt, logic widen, int unsigned nl);

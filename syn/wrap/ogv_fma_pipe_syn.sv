@@ -52,6 +52,7 @@ module ogv_fma_pipe_syn #(
     input  logic                    [ ogv_pkg::ELEM_IDX_W-1:0]         beat_elem_base_i,
     input  logic                    [                  RW-1:0]         beat_red_i,
     input  logic                                                       beat_nocnt_i,
+    input  logic                                                       beat_ldec_i,
     output logic                    [                 NST-1:0]         flt_valid_o,
     output logic                    [                 NST-1:0]         flt_wr_o,
     output ogv_pkg::slot_t          [                 NST-1:0]         flt_slot_o,
@@ -155,6 +156,7 @@ module ogv_fma_pipe_syn #(
   assign beat.elem_base = beat_elem_base_i;
   assign beat.red       = beat_red_i;
   assign beat.nocnt     = beat_nocnt_i;
+  assign beat.ldec      = beat_ldec_i;
   assign flt_valid_o    = beat.flt_valid;
   assign flt_wr_o       = beat.flt_wr;
   assign flt_slot_o     = beat.flt_slot;

@@ -72,6 +72,7 @@ module ogv_issue_syn #(
     output logic             [ NFMA-1:0][ ogv_pkg::ELEM_IDX_W-1:0]         fma_elem_base_o,
     output logic             [ NFMA-1:0][                  RW-1:0]         fma_red_o,
     output logic             [ NFMA-1:0]                                   fma_nocnt_o,
+    output logic             [ NFMA-1:0]                                   fma_ldec_o,
     input  logic             [ NFMA-1:0][                 NST-1:0]         fma_flt_valid_i,
     input  logic             [ NFMA-1:0][                 NST-1:0]         fma_flt_wr_i,
     input  ogv_pkg::slot_t   [ NFMA-1:0][                 NST-1:0]         fma_flt_slot_i,
@@ -210,6 +211,7 @@ module ogv_issue_syn #(
     assign fma_elem_base_o[p]    = fma_beat[p].elem_base;
     assign fma_red_o[p]          = fma_beat[p].red;
     assign fma_nocnt_o[p]        = fma_beat[p].nocnt;
+    assign fma_ldec_o[p]         = fma_beat[p].ldec;
     assign fma_beat[p].flt_valid = fma_flt_valid_i[p];
     assign fma_beat[p].flt_wr    = fma_flt_wr_i[p];
     assign fma_beat[p].flt_slot  = fma_flt_slot_i[p];

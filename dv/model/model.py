@@ -42,6 +42,7 @@ from .div_class import DivClass
 from .encode import Rsp
 from .memory import MemImage
 from .misc_class import MiscClass
+from . import reduce as R
 
 MASK64 = (1 << 64) - 1
 ALL_UNITS = frozenset({"FMA", "DIV", "MISC", "LOAD", "STORE"})
@@ -106,6 +107,8 @@ def scalar_beats(w):
     if cls == C.CLS_CFG:
         return 0 if funct <= C.CLRFLAGS else None
     if cls == C.CLS_FMA:
+        if R.is_reduction(cls, funct):
+            return vscal  # VSCALAR is illegal on a reduction (reduce.execute)
         return vscal if funct <= C.NMSUB else None
     if cls == C.CLS_DIV:
         return DivClass.scalar_beats(funct, vscal)
@@ -294,6 +297,8 @@ class OgvModel:
         vd, widen = _bits(w, 10, 14), _bits(w, 31, 31)
         if cls == C.CLS_LOAD:
             n = self.lmul
+        elif R.is_reduction(cls, funct):
+            n = 1  # element 0 of VD
         elif cls in (C.CLS_FMA, C.CLS_DIV):
             n = self.lmul * (2 if widen else 1)
         elif cls == C.CLS_MISC:
@@ -391,6 +396,8 @@ class OgvModel:
         rm = self.dyn_rm if rm == C.RM_DYN else rm
         if unit in ("LOAD", "STORE"):
             return self._loadstore(frame, unit, out, htag, seq)
+        if R.is_reduction(cls, (w >> 4) & 0x3F):
+            return R.execute(self, frame, rm, out)
         return self._arith(frame, unit, rm, out)
 
     # ------------------------------------------------------------- configuration

@@ -30,10 +30,17 @@ Ordered: acc = seed; for i = 0 .. VL - 1: acc = acc + element i.
 
 Every add is one rounding in the instruction's mode through fparith (FP64,
 FP32, FP16 by softfloatpy; BF16 by the exact path, checked against ml-dtypes
-in RNE). The flags are the OR of the flags of every add or compare (and of
-the exact widening: NV for a signaling FP16 NaN source element, which the
-conversion quiets). An enabled trap reports cause FP, element 0 and the
-instruction's flags.
+in RNE). The widening is exact and raises no flag: a signaling NaN stays
+signaling (its payload shifted into the FP32 fraction), so the add that
+takes it raises NV. The flags are the OR of the flags of every add or
+compare, the seed's included. An enabled trap reports cause FP, element 0
+and the instruction's flags.
+
+Legality beyond the common rules: VSCALAR is illegal (the frame still has
+the one scalar beat the FMA class takes with VSCALAR); WIDEN only with
+REDUSUM and REDOSUM, FMT FP16 or BF16, SEW 16 and LMUL at most 4; FMT
+matches SEW; VS2 aligned to LMUL; VS1 and VD need no alignment and may
+overlap the sources.
 """
 
 from . import consts as C
@@ -122,18 +129,24 @@ def ordered(comb, elems, seed):
     return acc
 
 
+def widen_exact(fmt, bits):
+    """FP16 or BF16 bits converted exactly to FP32; a signaling NaN stays
+    signaling (sign, all-ones exponent, fraction shifted up)."""
+    if fmt == C.BF16:
+        return (bits & 0xFFFF) << 16
+    if (bits >> 10) & 0x1F == 0x1F and bits & 0x3FF:
+        return ((bits >> 15) << 31) | (0xFF << 23) | ((bits & 0x3FF) << 13)
+    r, fl = F.widen_to_f32(fmt, bits)
+    assert fl == 0, "an exact conversion of a number raises no flag"
+    return r
+
+
 def reduce_values(funct, fmt, elems, seed, rm, nlanes, widen=False):
     """Result bits and flags of a reduction of the active elements elems
     (bit patterns of FMT) with seed (FMT, or FP32 with widen) on a datapath
     of nlanes lanes. Returns (result, flags, combiner)."""
-    wfl = 0
     if widen:
-        wide = []
-        for e in elems:
-            b32, fl = F.widen_to_f32(fmt, e)
-            wide.append(b32)
-            wfl |= fl
-        elems, afmt = wide, C.FP32
+        elems, afmt = [widen_exact(fmt, e) for e in elems], C.FP32
     else:
         afmt = fmt
     comb = Combiner(funct, afmt, rm)
@@ -141,7 +154,7 @@ def reduce_values(funct, fmt, elems, seed, rm, nlanes, widen=False):
         r = ordered(comb, elems, seed)
     else:
         r = tree(comb, elems, seed, nlanes, C.FMT_WIDTH[afmt])
-    return r, comb.flags | wfl, comb
+    return r, comb.flags, comb
 
 
 def execute(m, frame, rm, out):
@@ -158,7 +171,8 @@ def execute(m, frame, rm, out):
     sew, lmul, vl = m.sew, m.lmul, m.vl
     if vscal:
         raise Illegal("VSCALAR on a reduction")
-    if widen and (funct not in (REDUSUM, REDOSUM) or fmt not in (C.FP16, C.BF16)):
+    if widen and (funct not in (REDUSUM, REDOSUM) or fmt not in (C.FP16, C.BF16)
+                  or lmul > 4):
         raise Illegal("WIDEN on a reduction")
     if C.FMT_WIDTH[fmt] != sew:
         raise Illegal("FMT does not match SEW")

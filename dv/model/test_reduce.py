@@ -126,7 +126,10 @@ def test_nan_and_infinity():
     # signaling NaN element: NV; quiet NaN seed: no flag
     assert R.reduce_values(R.REDOSUM, C.FP32, [SNAN32], ONE32, C.RNE, 4)[:2] == (QNAN32, C.NV)
     assert R.reduce_values(R.REDOSUM, C.FP32, [ONE32], QNAN32, C.RNE, 4)[:2] == (QNAN32, 0)
-    # FP16 signaling NaN widened: NV from the conversion, the sum is the NaN
+    # FP16 signaling NaN widened: stays signaling (0x7FA00000), NV from the add
+    assert R.widen_exact(C.FP16, 0x7D00) == 0x7FA00000
+    assert R.widen_exact(C.FP16, 0xFC01) == 0xFF802000
+    assert R.widen_exact(C.FP16, 0x0001) == 0x33800000  # 2^-24
     assert R.reduce_values(R.REDUSUM, C.FP16, [0x7D00], ONE32, C.RNE, 4, widen=True)[:2] == (
         QNAN32, C.NV)
     # BF16 signaling NaN widened (exact: an FP32 signaling NaN): NV from the add
@@ -229,9 +232,28 @@ def test_command_widening_writes_fp32():
     lambda: red(R.REDMAX, 6, 2, 4, fmt=C.FP16, widen=1),        # WIDEN with MAX
     lambda: [E.vector_word(C.CLS_FMA, R.REDUSUM, 6, 2, 4, 0, C.FP32, 1, 0), 0],  # VSCALAR
     lambda: red(R.REDUSUM, 6, 2, 4, fmt=C.FP64),                # FMT does not match SEW
+    lambda: red(R.REDUSUM, 6, 2, 4, fmt=C.FP16, widen=1),       # WIDEN at SEW 32
+    lambda: red(R.REDUSUM, 6, 2, 3),                            # VS2 not aligned (LMUL 2)
 ])
 def test_command_illegal(frame_fn):
+    # (LMUL 2: VS2 4 is aligned, 3 is not)
     m = _model()
-    m.execute(E.setvl(4, 32, 1))
+    m.execute(E.setvl(4, 32, 2))
     r = m.execute(frame_fn()).rsp
     assert (r.status, r.cause) == (C.ST_TRAP, C.C_ILLEGAL)
+
+
+def test_command_widening_lmul_and_alignment():
+    m = _model()
+    m.execute(E.setvl(10, 16, 8))
+    r = m.execute(red(R.REDOSUM, 6, 2, 8, fmt=C.BF16, widen=1)).rsp
+    assert (r.status, r.cause) == (C.ST_TRAP, C.C_ILLEGAL)  # WIDEN at LMUL 8
+    m.execute(E.clrtrap())
+    m.execute(E.setvl(10, 16, 4))
+    # VS1 and VD unaligned and overlapping the source group: legal
+    _fill(m, 4, [0x3F80] * 64, 16)                          # BF16 ones in v4..v7
+    m.set_elem(m.vrf, 5, 0, 32, 0x3F800000)                 # FP32 seed 1.0 in v5[0]
+    r = m.execute(red(R.REDOSUM, 5, 5, 4, fmt=C.BF16, widen=1)).rsp
+    assert (r.status, r.flags) == (C.ST_OK, 0)
+    assert m.get_elem(5, 0, 32) == 0x41300000               # 1 + 10 ones = 11.0
+    assert m.get_elem(5, 2, 16) == 0x3F80                   # the rest of v5 kept

@@ -8,7 +8,8 @@ destination group), unit-stride loads and stores at random unaligned
 addresses, gathers and scatters (the index group loaded from an index table
 just before: duplicate, descending and 4 KB-spanning offsets), FENCE,
 GETFLAGS, CLRFLAGS, CLRTRAP, suppressed responses; random back-pressure
-everywhere. OGV_ITER sets the number of commands (run.py --long raises it).
+everywhere. With REDUCTIONS set (off by default) some FMA-class draws are
+reductions (red_frame). OGV_ITER sets the number of commands (run.py --long raises it).
 A test class sets TRAP_ENABLES, may set IDX_FAULTS (index tables with
 misaligned offsets and offsets into bus beats that answer SLVERR or DECERR,
 so gathers race read errors against later misaligned elements) and may
@@ -77,6 +78,29 @@ class OgvMixBase(OgvBaseTest):
                 self.set_memory(self.IDX_TABLES + 0x1000 * si + 0x800 * t,
                                 pack(vals, sew))
 
+    # reductions among the FMA-class draws: off by default, so the mixes that
+    # do not set it keep their command streams
+    REDUCTIONS = False
+
+    @staticmethod
+    def red_frame(rng, fmt, sew, lmul, n, supp):
+        """A reduction of the current SEW: any function, VD and VS1 any
+        register, VS2 aligned to LMUL, the widening sums where legal (SEW 16,
+        LMUL at most 4); one draw in 30 an illegal form (WIDEN with REDMAX or
+        REDMIN, or VSCALAR)."""
+        funct = rng.choice((12, 13, 14, 15))
+        widen = int(sew == 16 and lmul <= 4 and funct <= 13 and rng.random() < 0.4)
+        rm = rng.choice((0, 1, 2, 3, 4, 7))
+        vd, vs1 = rng.randrange(32), rng.randrange(32)
+        vs2 = rng.randrange(0, 32, lmul)
+        if rng.random() < 1 / 30:
+            if sew == 16 and rng.random() < 0.5:
+                return E.reduction(rng.choice((14, 15)), vd, vs1, vs2, fmt=fmt, rm=rm, widen=1,
+                                   htag=n, supp=supp)
+            w = E.vector_word(C.CLS_FMA, funct, vd, vs1, vs2, rm, fmt, 1, 0, htag=n, supp=supp)
+            return [w, rand_fp(fmt, rng)]
+        return E.reduction(funct, vd, vs1, vs2, fmt=fmt, rm=rm, widen=widen, htag=n, supp=supp)
+
     def after_frame(self, n, frame):
         """Frames to send right behind command n (override); none by default."""
         return []
@@ -98,6 +122,8 @@ class OgvMixBase(OgvBaseTest):
     def fma_frame(self, rng, fmt, sew, lmul, n, supp):
         """An FMA-class command of the current SEW (a test may override it to
         add forms; these draws keep the other mixes' command streams)."""
+        if self.REDUCTIONS and rng.random() < 0.3:
+            return self.red_frame(rng, fmt, sew, lmul, n, supp)
         regs = list(range(0, 32, lmul))
         scalar = rand_fp(fmt, rng) if rng.random() < 0.3 else None
         return E.fma(rng.randrange(12), rng.choice(regs), rng.choice(regs), rng.choice(regs),

@@ -82,6 +82,13 @@ def fma(funct, vd, vs1, vs2, fmt=C.FP32, rm=C.RNE, scalar=None, widen=0, htag=0,
     return [w] + ([scalar & MASK64] if vscal else [])
 
 
+def reduction(funct, vd, vs1, vs2, fmt=C.FP32, rm=C.RNE, widen=0, htag=0, supp=0, irq=0):
+    """Reduction (FMA functions 12 to 15): vd[0] = seed vs1[0] combined with
+    the VL elements of the group vs2 (no scalar: VSCALAR is illegal)."""
+    return [vector_word(C.CLS_FMA, funct, vd, vs1, vs2, rm, fmt, 0, widen, htag=htag,
+                        supp=supp, irq=irq)]
+
+
 def div(funct, vd, vs1, vs2, fmt=C.FP32, rm=C.RNE, scalar=None, htag=0, supp=0, irq=0):
     vscal = 1 if scalar is not None else 0
     w = vector_word(C.CLS_DIV, funct, vd, vs1, vs2, rm, fmt, vscal, htag=htag,

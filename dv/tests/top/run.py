@@ -40,7 +40,7 @@ LONG_SEEDS = {0: list(range(11, 211, 10)), 1: list(range(12, 212, 10))}
 RANDOM_TESTS = {"test_random_mix", "test_random_mix_notrap", "test_fma_fp32", "test_fma_fp64",
                 "test_ldst_unit", "test_random_mix_div_misc", "test_div_fp", "test_misc_cvt_fp",
                 "test_misc_cvt_int", "test_random_mix_lcmp", "test_flush_wr_bp",
-                "test_flush_wr_chain"}
+                "test_flush_wr_chain", "test_random_mix_red"}
 # OGV_DV_BUILD moves the build folders (several people can build at once)
 BUILD_ROOT = Path(os.environ.get("OGV_DV_BUILD", str(ROOT / "build" / "dv"))).resolve()
 CHECKERS = ["dv/assert/ogv_assert_ctl.sv", "dv/assert/ogv_axis_chk.sv",
@@ -73,13 +73,15 @@ def design(config, standin=None, filelist=None, coverage=False):
 
 
 def model_selftest():
-    """The reference model's self-test (dv/model/test_model.py, pytest): the
+    """The reference model's self-test (dv/model/test_model.py and
+    test_reduce.py, pytest): the
     model is checked against softfloatpy and ml-dtypes before it checks the
     design. Returns PASS or FAIL; JUnit results in <build>/model."""
     out = BUILD_ROOT / "model"
     out.mkdir(parents=True, exist_ok=True)
     cmd = [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider",
-           f"--junitxml={out / 'results.xml'}", str(DV / "model" / "test_model.py")]
+           f"--junitxml={out / 'results.xml'}", str(DV / "model" / "test_model.py"),
+           str(DV / "model" / "test_reduce.py")]
     r = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True)
     (out / "pytest.log").write_text(r.stdout + r.stderr)
     return "PASS" if r.returncode == 0 else f"FAIL (pytest exit {r.returncode})"

@@ -76,6 +76,20 @@ Arithmetic
   and subnormals) by the model self-test ``dv/model/test_model.py``.
 - Widening operations convert the 16-bit operands exactly to FP32 and round
   once with the FP32 operation (``f32_mul_add`` of the converted values).
+- Reductions (``dv/model/reduce.py``) compute exactly the combines of the
+  programming model's Reductions section: the ordered sum element by
+  element, the tree sum, maximum and minimum beat by beat (stage A), across
+  the lanes at halving distances (stage B), inside the lane word (stage
+  C), then the seed (stage D), with the configuration's lanes and the
+  width of the adds; inactive operands pass without an add. Every add is
+  ``add2`` above (softfloatpy; BF16 by the exact path, checked against
+  ml-dtypes in RNE), maximum and minimum are MISC MAX and MIN; a widened
+  element is converted exactly (a signaling NaN stays signaling). The
+  flags are the OR over the combines; an enabled one traps at element 0.
+  The self-test ``dv/model/test_reduce.py`` checks the order of the
+  combines in both configurations as nested pairs written out by hand,
+  sums whose tree and ordered results differ, and hand-checked flags and
+  values.
 - Conversions to integers use the exact path (round in the instruction's
   mode, saturate, NV on NaN and overflow, NX on an inexact in-range result);
   conversions between FP64, FP32 and FP16 and from integers use softfloatpy;
@@ -734,6 +748,55 @@ test_wr_reg_hazards      a random stream over three register groups only
                          and WAR hazards on the misc, load and divide write
                          registers, the misc bus to FMA steps and stores;
                          responses, registers and memory against the model
+test_red_fp              reductions (REDUSUM, REDOSUM, REDMAX, REDMIN) in
+                         FP64, FP32, FP16, BF16 and the widening sums (FP16,
+                         BF16 into FP32), five static modes and the dynamic
+                         mode, over random, overflowing, subnormal-range,
+                         cancelling and nearly cancelling sums, NaNs and
+                         infinities, small integers, one large value among
+                         small ones; LMUL and VL per case; seed taken from
+                         the destination, destination in the source group;
+                         result, undisturbed rest of the destination and
+                         flags per case (``env/ogv_red_base.py``)
+test_red_vl_lmul         reductions at every VL from 0 to VLMAX at every
+                         LMUL (FP64, FP32, FP16; the widening sums at LMUL
+                         1, 2, 4), functions and modes in turn; random
+                         elements at and above VL must not count; VL = 0
+                         leaves the destination unchanged with no flags
+test_red_trap            reduction traps: OF in the tree and in the seed's
+                         add only, NV from inf - inf and signaling NaNs
+                         (ordered, tree, REDMAX, REDMIN, widened), NX; TRAP
+                         with element 0 and the whole OR of the flags,
+                         younger store and FMA FLUSHED (the store never on
+                         AXI), flags not accrued; enables the flags do not
+                         meet (DZ, UF) do not trap; the destination restored
+                         (register dump after every case)
+test_red_flush           an older load's SLVERR trap flushes a reduction in
+                         flight (ordered and tree FP32 LMUL 8, widening FP16
+                         ordered, FP64 REDMAX): the load's read latency
+                         swept across the reduction's measured duration;
+                         reduction and a younger store FLUSHED, destination
+                         kept, a fresh reduction after CLRTRAP correct;
+                         precondition: a flush between a quarter and three
+                         quarters of the duration, and one after it
+test_red_chain           load, reduction, store strips back to back (the
+                         reduction chained behind the load and ahead of the
+                         store), WAR and WAW on reused groups, a seed from
+                         the previous reduction, a reduction of an FMA's
+                         result group, an FMA reading a reduction's result
+test_red_illegal         VSCALAR, WIDEN with REDMAX/REDMIN, with FP32 or at
+                         SEW 32, at LMUL 8, FMT not matching SEW, VS2 not
+                         aligned, bit 43 set: ILLEGAL; the legal forms next
+                         to them (unaligned VD and VS1, VD in the source
+                         group, VD = VS1, VL = 0 at every LMUL)
+test_random_mix_red      the random mix with reductions among the FMA-class
+                         draws (the mix generator's REDUCTIONS switch, off
+                         for the other mixes)
+test_perf_red            reduction latency, command to response, idle unit:
+                         tree FP32 sum of one register <= 60 cycles, of an
+                         LMUL-8 group <= 100; ordered FP32 sum of VL
+                         elements <= 6 x VL + 20 (VL 1, 2, one register, 4
+                         and 8 registers); worst of three runs
 ======================== =====================================================
 
 The performance targets are the specification's figures, set at the main

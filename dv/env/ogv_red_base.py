@@ -8,10 +8,11 @@ v24 .. v31, one case per destination. A batch of up to eight cases:
 - loads the seeds (each register's low 64 bits: the seed, in its format's
   width, above it random bits) and random old values of v24 .. v31 (SEW 64,
   LMUL 8);
-- per case: loads the source group (a case may name its own, also one
-  that holds its destination, and may take its seed from its destination) with VLMAX elements (the elements at and
-  above VL are random and must not count), sets VL, SEW and LMUL, sets the
-  dynamic rounding mode when the case uses it, and sends the reduction;
+- per case: loads the source group with VLMAX elements (the elements at
+  and above VL are random and must not count), sets VL, SEW and LMUL, sets
+  the dynamic rounding mode when the case uses it, and sends the
+  reduction; a case may name its own source group (also one that holds
+  its destination) and may take its seed from its destination;
 - stores v24 .. v31 (SEW 64, LMUL 8) to a result window, waits for every
   response and compares the window with the model's memory: element 0 of
   each destination (the result) and the rest of the register (undisturbed),

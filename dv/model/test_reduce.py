@@ -257,3 +257,57 @@ def test_command_widening_lmul_and_alignment():
     assert (r.status, r.flags) == (C.ST_OK, 0)
     assert m.get_elem(5, 0, 32) == 0x41300000               # 1 + 10 ones = 11.0
     assert m.get_elem(5, 2, 16) == 0x3F80                   # the rest of v5 kept
+
+
+def _numpy_tree(vals, seed, nlanes, width, dtype):
+    """The tree of the programming model written with numpy arrays and an
+    activity mask (an independent formulation, hardware IEEE adds in RNE)."""
+    import numpy as np
+    e = 64 * nlanes // width
+    p = 64 // width
+    nb = -(-len(vals) // e)
+    n = 1 << (nb - 1).bit_length()
+    x = np.zeros(n * e, dtype=dtype)
+    act = np.zeros(n * e, dtype=bool)
+    x[:len(vals)] = vals
+    act[:len(vals)] = True
+    x, act = x.reshape(n, e), act.reshape(n, e)
+
+    def comb(a, aa, b, ba):
+        both = aa & ba
+        return np.where(both, a + b, np.where(aa, a, b)), aa | ba
+
+    while x.shape[0] > 1:
+        h = x.shape[0] // 2
+        x, act = comb(x[:h], act[:h], x[h:], act[h:])
+    x, act = x[0].reshape(nlanes, p), act[0].reshape(nlanes, p)
+    while x.shape[0] > 1:
+        d = x.shape[0] // 2
+        x, act = comb(x[:d], act[:d], x[d:], act[d:])
+    x, act = x[0], act[0]
+    while x.shape[0] > 1:
+        d = x.shape[0] // 2
+        x, act = comb(x[:d], act[:d], x[d:], act[d:])
+    return dtype(seed) + x[0]
+
+
+@pytest.mark.parametrize("nlanes", [4, 1])
+def test_tree_matches_numpy_formulation(nlanes):
+    import random
+
+    import numpy as np
+    rng = random.Random(7 + nlanes)
+    for width, dtype, fmt in ((32, np.float32, C.FP32), (64, np.float64, C.FP64)):
+        for _ in range(200):
+            vl = rng.randint(1, 8 * 64 * nlanes * 2 // width)
+            vals = np.array([rng.uniform(-1, 1) * 2.0 ** rng.randint(-30, 30)
+                             for _ in range(vl)], dtype=dtype)
+            seed = dtype(rng.uniform(-1, 1))
+            bits = [int(v) for v in vals.view(np.uint32 if width == 32 else np.uint64)]
+            sbits = int(np.array([seed], dtype=dtype).view(
+                np.uint32 if width == 32 else np.uint64)[0])
+            r, _, _ = R.reduce_values(R.REDUSUM, fmt, bits, sbits, C.RNE, nlanes)
+            ref = _numpy_tree(vals, seed, nlanes, width, dtype)
+            refb = int(np.array([ref], dtype=dtype).view(
+                np.uint32 if width == 32 else np.uint64)[0])
+            assert r == refb, (nlanes, width, vl)

@@ -752,7 +752,7 @@ test_red_fp              reductions (REDUSUM, REDOSUM, REDMAX, REDMIN) in
                          FP64, FP32, FP16, BF16 and the widening sums (FP16,
                          BF16 into FP32), five static modes and the dynamic
                          mode, over random, overflowing, subnormal-range,
-                         cancelling and nearly cancelling sums, NaNs and
+                         cancelling and nearly cancelling sums, signed zeros, NaNs and
                          infinities, small integers, one large value among
                          small ones; LMUL and VL per case; seed taken from
                          the destination, destination in the source group;

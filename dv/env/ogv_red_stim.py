@@ -1,8 +1,8 @@
 """Operand vectors for the reduction tests: random values with special
 values and subnormals, sums that overflow, that land in the subnormal range,
 that cancel (exactly and nearly), vectors with NaNs and infinities, small
-integers (exact sums), and a large value among small ones (the tree and the
-ordered sums round differently). Each generator returns n bit patterns of
+integers (exact sums), a large value among small ones (the tree and the
+ordered sums round differently), and signed zeros. Each generator returns n bit patterns of
 format fmt; the seed generators return one pattern of the seed's format."""
 
 from model import consts as C
@@ -11,7 +11,7 @@ from model.fpexact import GEOM
 from .ogv_stim import rand_fp, specials
 
 KINDS = ("random", "overflow", "subnormal", "cancel", "near_cancel", "nan_inf", "ints",
-         "big_small")
+         "big_small", "zeros")
 
 
 def _parts(fmt):
@@ -71,6 +71,11 @@ def vector(kind, fmt, n, rng):
         for _ in range(n):
             v = rng.randint(-8, 8)
             out.append(_int_bits(fmt, v))
+    elif kind == "zeros":
+        # +0 and -0 (the sign of an exact zero sum; -0 below +0), a few ones
+        for _ in range(n):
+            r = rng.random()
+            out.append(rng.choice((0, 1 << (w - 1))) if r < 0.9 else _int_bits(fmt, 1))
     elif kind == "big_small":
         out = [make(fmt, 0, bias, rng.getrandbits(mb)) for _ in range(n)]
         out[rng.randrange(n)] = make(fmt, rng.getrandbits(1), min(emax, bias + mb + 1),
@@ -98,6 +103,8 @@ def seed(kind, fmt, rng):
         return make(fmt, rng.getrandbits(1), (1 << eb) - 2, rng.getrandbits(mb))
     if kind == "subnormal":
         return make(fmt, rng.getrandbits(1), 0, rng.getrandbits(mb))
+    if kind == "zeros":
+        return rng.choice((0, 1 << (w - 1)))
     if kind in ("cancel", "ints"):
         return rng.choice((0, 1 << (w - 1), _int_bits(fmt, rng.randint(-4, 4))))
     if kind == "nan_inf" and rng.random() < 0.3:

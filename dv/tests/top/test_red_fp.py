@@ -5,7 +5,7 @@ and the dynamic mode, over source vectors of every kind of
 dv/env/ogv_red_stim.py (random with special values and subnormals, sums
 that overflow, that land in the subnormal range, that cancel exactly and
 nearly, NaNs and infinities, small integers, one large value among small
-ones), LMUL and VL drawn per case (full, partial and single-element VL).
+ones, signed zeros), LMUL and VL drawn per case (full, partial and single-element VL).
 Each result (element 0 of the destination), the undisturbed rest of the
 destination and every response's flags are compared with the reference
 model (dv/env/ogv_red_base.py); a few cases take the seed from the

@@ -1271,9 +1271,9 @@ both configurations:
   elements) within 100 cycles, an ordered FP32 sum within ``6 x VL + 20``
   cycles.
 
-The test files are listed in the table above when they are in the suite;
-until then this section is the plan, and the list of known issues names
-what is not yet run.
+The ``test_red_*`` tests, ``test_random_mix_red`` and ``test_perf_red`` of
+the table above carry out this plan; what they leave out is under Not yet
+covered.
 
 Not yet covered
 ---------------
@@ -1300,3 +1300,7 @@ Not yet covered
   injection flips both); ECC injection on a partial-beat load merge; a watchdog expiry while trapped; simultaneous read and write
   timeouts.
 - ``irq_done_o`` and the register block beyond REG_ID and REG_VERSION.
+- Reductions under the lane-compare diagnostic, with a residue injection or
+  with an uncorrectable ECC error on a source beat (the pipe's paths for
+  them are those of every FMA step, plus the source hold's error bit; no
+  top-level test arranges them).

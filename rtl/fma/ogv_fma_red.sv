@@ -119,6 +119,7 @@ module ogv_fma_red #(
   logic [BW-1:0] y_sw;  // after the exchange inside the word
   logic [BW-1:0] y;
   logic [BW-1:0] ident;  // the additive identity in every element
+  logic [BW-1:0] y_out;  // y, or the VRF read of port vs2 unswapped (all active)
   logic [BW-1:0] one16;  // 1.0 in every 16-bit unit (widening ordered add)
 
   assign x     = pick(r.xsrc, r.xi, r.he, opnd_i[RD_VS1]);
@@ -159,6 +160,10 @@ module ogv_fma_red #(
   always_ff @(posedge clk) begin
     if (c1_valid_i && act && r.mac) mac_q[c1_hidx_i] <= x;
   end
+
+  // The VRF read of port vs2 bypasses the swap network: the ordered sum's
+  // first add takes element 0 in place.
+  assign y_out = (r.ysrc == RSRC_VRF) ? opnd_i[RD_VS2] : y;
 
   // ---------------------------------------------------------------------------
   // REDMAX, REDMIN: maximumNumber / minimumNumber of x and y per element (the
@@ -249,10 +254,10 @@ module ogv_fma_red #(
       opnd_o[RD_VS2] = mm_res;
     end else if (act && !r.mac) begin
       opnd_o[RD_VS1] = x;
-      opnd_o[RD_VS2] = y;
+      opnd_o[RD_VS2] = y_out;
     end else if (act) begin
       opnd_o[RD_VS1] = one16;
-      opnd_o[RD_VS2] = y;
+      opnd_o[RD_VS2] = y_out;
       opnd_o[RD_VD]  = x;
     end else if (r.red) begin
       // A later pass takes its first pass's selection, not a bus that shows

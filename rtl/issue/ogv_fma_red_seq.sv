@@ -212,7 +212,7 @@ module ogv_fma_red_seq #(
     st_t s;
     s       = '0;
     s.ph    = ordered ? PH_ORD : PH_L1;
-    s.ordrd = ordered;
+    s.ordrd = 1'b0;
     s.pin_h = !ordered && (mode == M_NONE);
     return s;
   endfunction
@@ -285,8 +285,8 @@ module ogv_fma_red_seq #(
         else s.ph = PH_D;
       end
       PH_ORD: begin
-        // The read of beat b + 1 follows the add of the first element of
-        // beat b; an element add follows a read.
+        // The first add reads beat 0; the read of beat b + 1 follows the add
+        // of the first element of beat b; an element add follows a read.
         if (c.ordrd) begin
           s.ordrd = 1'b0;
         end else begin
@@ -544,11 +544,19 @@ module ogv_fma_red_seq #(
             d.red.mac = 1'b1;
           end
           if (s.i == '0) begin
+            // The first add reads the seed and source beat 0 (element 0 in
+            // place, the beat kept in the source hold for the next elements).
             d.red.xsrc       = RSRC_VRF;
+            d.red.ysrc       = RSRC_VRF;
+            d.red.rd         = 1'b1;
             d.slot[RD_VS1]   = grp_slot(u.vs1, '0);
             d.par[RD_VS1]    = u.par_vs1[0];
             d.rd_en[RD_VS1]  = 1'b1;
             d.cnt_en[RD_VS1] = 1'b1;
+            d.slot[RD_VS2]   = grp_slot(u.vs2, '0);
+            d.par[RD_VS2]    = u.par_vs2[0];
+            d.rd_en[RD_VS2]  = 1'b1;
+            d.cnt_en[RD_VS2] = 1'b1;
             d.pfree          = 1'b0;
             d.bank           = 1'b0;
           end

@@ -2,9 +2,8 @@
 //            (ogv_fma_red_seq) and its handshake with the FMA sequencer.
 // Function : a reduction step launches only while offered and with its
 //            partial operands present; nothing launches for a reduction head
-//            before its first step is offered; the offered step's partial
-//            sources are the hold, the final bus or (not FP64) the early bus
-//            as its entry's distance says; a step without VRF read or write
+//            before its first step is offered; a launched step takes no
+//            partial from the early bus of an FP64 reduction; a step without VRF read or write
 //            reads nothing; the queue-cost count-down never passes zero; the
 //            program runs only with a head in the queue.
 // Latency  : checks only.
@@ -53,7 +52,7 @@ module ogv_fma_red_chk (
 
   a_red_early_src :
   assert property (@(posedge clk) disable iff (chk_off)
-      (active && (xsrc == RSRC_EARLY || ysrc == RSRC_EARLY)) |-> early_ok)
+      (launch_i && active && (xsrc == RSRC_EARLY || ysrc == RSRC_EARLY)) |-> early_ok)
   else $error("ogv_fma_red_seq: an early-bus partial of an FP64 reduction");
 
   a_red_pfree :

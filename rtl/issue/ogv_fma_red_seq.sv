@@ -570,8 +570,9 @@ module ogv_fma_red_seq #(
         end
       end
     endcase
-    d.xph = (d.red.xsrc == RSRC_PH);
-    d.yph = (d.red.ysrc == RSRC_PH);
+    // A read step has no partial operand (its x and y are unused).
+    d.xph = (d.red.xsrc == RSRC_PH) && !d.red.rd;
+    d.yph = (d.red.ysrc == RSRC_PH) && !d.red.rd;
     return d;
   endfunction
 

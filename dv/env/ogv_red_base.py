@@ -132,8 +132,14 @@ class OgvRedBase(OgvBaseTest):
                 ok = self.check(False, f"{c.describe()}: result 0x{got:0{2 * nb}x}, "
                                        f"expected 0x{exp:0{2 * nb}x}")
             if rest:
+                offs = [a - lo for a in rest]
+                w0 = lo + (offs[0] // 8) * 8
+                got_w = int.from_bytes(dut[w0:w0 + 8], "little")
+                exp_w = int.from_bytes(model.data[w0:w0 + 8], "little")
                 ok = self.check(False, f"{c.describe()}: {len(rest)} bytes of the "
-                                       f"destination beyond element 0 changed")
+                                       f"destination beyond element 0 differ (register bytes "
+                                       f"{offs[0]}..{offs[-1]}; the lane word at byte "
+                                       f"{w0 - lo}: 0x{got_w:016x}, expected 0x{exp_w:016x})")
         return ok
 
     async def run_cases(self, cases, rng, name="cases"):

@@ -553,6 +553,20 @@ Issue and scoreboard: the issue chapter, Reductions. A flush clears the
 sequencer's program and the stage valids; the holds need no clearing (a
 reduction writes every entry before it reads it).
 
+Timing. The new C1 logic sits between the forwarding multiplexer and the
+function mapping: on the VRF and bus path of ports vs1 and vs2 it adds one
+2:1 multiplexer (the reduction's selection); the swap network, the
+identity and the compare-select start from the holds' registers and from
+this pipe's C7/C8 merged results. The step fields arrive with the launch
+(``ogv_fma_beat_if.red``) and end in the C0 step record, like the other
+fields; the pipe has no new output. In the issue unit the reduction step's
+reads, slots and generations are registers of ``ogv_fma_red_seq``, ahead of
+the one 2:1 multiplexer that replaces the beat geometry, so the FMA launch
+path (launch checks to ``fma_rd.req``) starts from flops as before; its
+added terms are the presence of the partial operands (from the entry
+counters, registers) and the reduction's wait at the head. The pipe's
+synthesis with the reduction stage is in Timing below.
+
 Latencies
 ---------
 

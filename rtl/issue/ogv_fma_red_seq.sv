@@ -56,7 +56,6 @@ module ogv_fma_red_seq #(
 
   import ogv_pkg::*;
   import ogv_issue_pkg::*;
-  import ogv_fma_red_pkg::*;
 
   localparam int unsigned NL = CFG.nlanes;
   localparam int unsigned BPR = ogv_pkg::bpr(CFG);
@@ -67,7 +66,7 @@ module ogv_fma_red_seq #(
   localparam int unsigned PIDX_W = $clog2(MAX_GRP_BEATS);
   localparam int unsigned BT_W = PIDX_W + 1;  // beat index of the add layout (widened: x2)
 
-  if (NL > RED_MAX_NL || NPH > (1 << RED_PH_W)) begin : g_chk
+  if (NL > ogv_fma_red_pkg::RED_MAX_NL || NPH > (1 << ogv_fma_red_pkg::RED_PH_W)) begin : g_chk
     $fatal(1, "ogv_fma_red_seq: unsupported configuration");
   end
 
@@ -309,24 +308,24 @@ module ogv_fma_red_seq #(
   // Step fields of a program state
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    slot_t [NRD-1:0]        slot;
-    gen_t [NRD-1:0]         par;
-    logic [NRD-1:0]         rd_en;
-    logic [NRD-1:0]         cnt_en;
-    logic                   has_dst;
-    logic                   last;
-    logic [2:0]             np;
-    logic                   lc;
-    fp_fmt_e                fmt;
-    logic                   widen;
-    logic [CMD_FUNCT_W-1:0] funct;
-    logic                   half;
-    logic [NU-1:0]          act16;
-    logic                   pfree;
-    logic                   bank;
-    logic                   xph;      // x is a partial (source chosen at launch)
-    logic                   yph;
-    red_step_t              red;
+    slot_t [NRD-1:0]            slot;
+    gen_t [NRD-1:0]             par;
+    logic [NRD-1:0]             rd_en;
+    logic [NRD-1:0]             cnt_en;
+    logic                       has_dst;
+    logic                       last;
+    logic [2:0]                 np;
+    logic                       lc;
+    fp_fmt_e                    fmt;
+    logic                       widen;
+    logic [CMD_FUNCT_W-1:0]     funct;
+    logic                       half;
+    logic [NU-1:0]              act16;
+    logic                       pfree;
+    logic                       bank;
+    logic                       xph;      // x is a partial (source chosen at launch)
+    logic                       yph;
+    ogv_fma_red_pkg::red_step_t red;
   } desc_t;
 
   // Active units: unit n is active when base + (n >> sh) < VL.
@@ -372,8 +371,8 @@ module ogv_fma_red_seq #(
     d.funct        = CMD_FUNCT_W'(FMA_ADD);
     d.pfree        = 1'b1;
     d.red.yact     = '1;
-    d.red.xsrc     = RSRC_PH;
-    d.red.ysrc     = RSRC_PH;
+    d.red.xsrc     = ogv_fma_red_pkg::RSRC_PH;
+    d.red.ysrc     = ogv_fma_red_pkg::RSRC_PH;
     d.red.mm       = (u.funct == FMA_REDMAX) || (u.funct == FMA_REDMIN);
     d.red.mx       = (u.funct == FMA_REDMAX);
     d.slot[RD_VS1] = grp_slot(u.vs2, '0);
@@ -435,8 +434,8 @@ module ogv_fma_red_seq #(
         end else begin
           // Level-1 add of add-layout beat w and w + h1 from the source hold.
           a          = 3'(32'(s.k) - 32'(grp_r));
-          d.red.xsrc = RSRC_HX;
-          d.red.ysrc = RSRC_HY;
+          d.red.xsrc = ogv_fma_red_pkg::RSRC_HX;
+          d.red.ysrc = ogv_fma_red_pkg::RSRC_HY;
           d.red.pw   = 1'b1;
           case (mode)
             M_PAIR: begin
@@ -455,51 +454,53 @@ module ogv_fma_red_seq #(
             W_HALF: begin
               // The second widened beat is the upper half of the same source
               // beat: the swap moves it into the lower half.
-              d.red.ysrc = RSRC_HX;
-              if (NL > 1) d.red.dl = RED_DL_W'(NL / 2);
+              d.red.ysrc = ogv_fma_red_pkg::RSRC_HX;
+              if (NL > 1) d.red.dl = ogv_fma_red_pkg::RED_DL_W'(NL / 2);
               else d.red.um = 2'b10;
             end
             default: ;  // M_SPLIT, W_ONE: w = 0
           endcase
-          d.red.wi = RED_PH_W'(w);
+          d.red.wi = ogv_fma_red_pkg::RED_PH_W'(w);
           ybase    = (VL_W + 2)'(w + h1) << le;
           if (wd) begin
             d.fmt      = u.fmt;
             d.widen    = 1'b1;
             d.np       = np_add;
-            d.red.yact = (mode == W_ONE) ? '0 : RED_MAX_NU'(act16_src(ybase));
+            d.red.yact = (mode == W_ONE) ? '0 : ogv_fma_red_pkg::RED_MAX_NU'(act16_src(ybase));
           end else begin
-            d.red.yact = RED_MAX_NU'(act_of(ybase, ashift));
+            d.red.yact = ogv_fma_red_pkg::RED_MAX_NU'(act_of(ybase, ashift));
           end
           d.act16 = act_of((VL_W + 2)'(w) << le, ashift);
         end
       end
       PH_LV: begin
-        d.red.xi   = RED_PH_W'(s.b);
-        d.red.yi   = RED_PH_W'(32'(s.b) + (32'(1) << s.lh));
-        d.red.wi   = RED_PH_W'(s.b);
-        d.red.pw   = 1'b1;
-        d.red.yact = RED_MAX_NU'(act_of((VL_W + 2)'(32'(s.b) + (32'(1) << s.lh)) << le, ashift));
-        d.act16    = act_of((VL_W + 2)'(s.b) << le, ashift);
+        d.red.xi = ogv_fma_red_pkg::RED_PH_W'(s.b);
+        d.red.yi = ogv_fma_red_pkg::RED_PH_W'(32'(s.b) + (32'(1) << s.lh));
+        d.red.wi = ogv_fma_red_pkg::RED_PH_W'(s.b);
+        d.red.pw = 1'b1;
+        d.red.yact = ogv_fma_red_pkg::RED_MAX_NU
+            '(act_of((VL_W + 2)'(32'(s.b) + (32'(1) << s.lh)) << le, ashift));
+        d.act16 = act_of((VL_W + 2)'(s.b) << le, ashift);
       end
       PH_B, PH_C: begin
         if (s.pin_h) begin
-          d.red.xsrc = RSRC_HX;
-          d.red.ysrc = RSRC_HX;
+          d.red.xsrc = ogv_fma_red_pkg::RSRC_HX;
+          d.red.ysrc = ogv_fma_red_pkg::RSRC_HX;
         end
         d.red.pw = 1'b1;
         if (s.ph == PH_B) begin
-          d.red.dl   = RED_DL_W'(32'(1) << s.lh);
-          d.red.yact = RED_MAX_NU'(act_of((VL_W + 2)'(32'(1) << s.lh) << lp, ashift));
+          d.red.dl = ogv_fma_red_pkg::RED_DL_W'(32'(1) << s.lh);
+          d.red.yact =
+              ogv_fma_red_pkg::RED_MAX_NU'(act_of((VL_W + 2)'(32'(1) << s.lh) << lp, ashift));
         end else begin
           d.red.um   = 2'((32'(1) << s.lh) << ashift);
-          d.red.yact = RED_MAX_NU'(act_of((VL_W + 2)'(32'(1) << s.lh), ashift));
+          d.red.yact = ogv_fma_red_pkg::RED_MAX_NU'(act_of((VL_W + 2)'(32'(1) << s.lh), ashift));
         end
         d.act16 = act_of('0, ashift);
       end
       PH_D: begin
-        if (s.pin_h) d.red.ysrc = RSRC_HX;
-        d.red.xsrc       = RSRC_VRF;
+        if (s.pin_h) d.red.ysrc = ogv_fma_red_pkg::RSRC_HX;
+        d.red.xsrc       = ogv_fma_red_pkg::RSRC_VRF;
         d.slot[RD_VS1]   = grp_slot(u.vs1, '0);
         d.par[RD_VS1]    = u.par_vs1[0];
         d.rd_en[RD_VS1]  = 1'b1;
@@ -531,9 +532,9 @@ module ogv_fma_red_seq #(
           d.cnt_en        = d.rd_en;
           d.bank          = xb[0];
         end else begin
-          d.red.ysrc = RSRC_HY;
+          d.red.ysrc = ogv_fma_red_pkg::RSRC_HY;
           d.red.he   = bt[0];
-          d.red.dl   = RED_DL_W'(q >> lps);
+          d.red.dl   = ogv_fma_red_pkg::RED_DL_W'(q >> lps);
           d.red.um   = 2'((q & ((VL_W'(1) << lps) - 1'b1)) << sshift);
           d.red.pw   = 1'b1;
           d.act16    = elem0(ashift);
@@ -546,8 +547,8 @@ module ogv_fma_red_seq #(
           if (s.i == '0) begin
             // The first add reads the seed and source beat 0 (element 0 in
             // place, the beat kept in the source hold for the next elements).
-            d.red.xsrc       = RSRC_VRF;
-            d.red.ysrc       = RSRC_VRF;
+            d.red.xsrc       = ogv_fma_red_pkg::RSRC_VRF;
+            d.red.ysrc       = ogv_fma_red_pkg::RSRC_VRF;
             d.red.rd         = 1'b1;
             d.slot[RD_VS1]   = grp_slot(u.vs1, '0);
             d.par[RD_VS1]    = u.par_vs1[0];
@@ -571,8 +572,8 @@ module ogv_fma_red_seq #(
       end
     endcase
     // A read step has no partial operand (its x and y are unused).
-    d.xph = (d.red.xsrc == RSRC_PH) && !d.red.rd;
-    d.yph = (d.red.ysrc == RSRC_PH) && !d.red.rd;
+    d.xph = (d.red.xsrc == ogv_fma_red_pkg::RSRC_PH) && !d.red.rd;
+    d.yph = (d.red.ysrc == ogv_fma_red_pkg::RSRC_PH) && !d.red.rd;
     return d;
   endfunction
 
@@ -639,10 +640,10 @@ module ogv_fma_red_seq #(
     return (r == '0) || (r == DIST_W'(1)) || ((r == DIST_W'(2)) && early_ok);
   endfunction
 
-  function automatic red_src_e src_of(logic [DIST_W-1:0] r);
-    if (r == DIST_W'(1)) return RSRC_FINAL;
-    if (r == DIST_W'(2)) return RSRC_EARLY;
-    return RSRC_PH;
+  function automatic ogv_fma_red_pkg::red_src_e src_of(logic [DIST_W-1:0] r);
+    if (r == DIST_W'(1)) return ogv_fma_red_pkg::RSRC_FINAL;
+    if (r == DIST_W'(2)) return ogv_fma_red_pkg::RSRC_EARLY;
+    return ogv_fma_red_pkg::RSRC_PH;
   endfunction
 
   logic [DIST_W-1:0] xrem;

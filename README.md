@@ -65,6 +65,11 @@ Each unit chapter of `doc/units/` holds the detail.
 - FMA pipes: fused multiply-add (four sign variants), add, subtract, multiply
   in FP64, paired FP32, FP16, BF16 and widening FP16/BF16 to FP32; hardware
   subnormals; one shared radix-4 Booth multiplier per lane; single rounding.
+- Reductions in the FMA pipes: unordered (tree) and ordered sums, maximum and
+  minimum, in FP64, FP32, FP16, BF16 and widening FP16/BF16 to FP32 sums, the
+  tree order fixed bit for bit by the programming model; a reduction sequencer
+  feeds partials back through the pipe's C7/C8 results and a partial hold, a
+  swap network in the operand stage gives the cross-lane steps.
 - Precise traps (lowest faulting element) and machine checks (ECC, AXI
   timeout, watchdog, residue, lane compare); a history buffer per VRF bank
   restores overwritten destinations youngest-first.
@@ -241,8 +246,8 @@ Targets and sign-off checks not met or not shown:
   reading CONFIG 0, most of the CI time; not looked into.
 
 Features not built:
-- Second release: FP8 E4M3 and E5M2 with FDOT4, ordered and tree
-  reductions, segmented and fault-only-first accesses, the register-file ECC
+- Second release: FP8 E4M3 and E5M2 with FDOT4, segmented and
+  fault-only-first accesses, the register-file ECC
   scrubber (a corrected word is reported on every read and not written back),
   clock gating with quiesce (`test_en_i` unused).
 - Divide and square root never take the lane-compare diagnostic: they are

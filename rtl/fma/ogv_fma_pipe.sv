@@ -362,6 +362,7 @@ module ogv_fma_pipe #(
       .c1_red_i   (c1.red),
       .c1_fmt_i   (c1.fmt),
       .c1_widen_i (c1.widen),
+      .c1_act16_i (c1.act16),
       .c1_rm_i    (c1.rm),
       .c1_rd_en_i (c1_q.rd_en),
       .opnd_i     (opnd),

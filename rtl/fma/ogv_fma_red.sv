@@ -25,32 +25,33 @@ module ogv_fma_red #(
     localparam int unsigned   NU  = 4 * NL,
     localparam int unsigned   NRD = ogv_issue_pkg::NRD
 ) (
-    input  logic                                         clk,
+    input logic clk,
     // C1 step (the effective record; pass_b: a later pass from the pass hold)
-    input  logic                                         c1_valid_i,
-    input  logic                                         c1_pass_b_i,
-    input  logic                                         c1_hidx_i,
-    input  ogv_fma_red_pkg::red_step_t                   c1_red_i,
-    input  ogv_pkg::fp_fmt_e                             c1_fmt_i,
-    input  logic                                         c1_widen_i,
-    input  ogv_pkg::rm_e                                 c1_rm_i,
-    input  logic                       [NRD-1:0]         c1_rd_en_i,
+    input logic c1_valid_i,
+    input logic c1_pass_b_i,
+    input logic c1_hidx_i,
+    input ogv_fma_red_pkg::red_step_t c1_red_i,
+    input ogv_pkg::fp_fmt_e c1_fmt_i,
+    input logic c1_widen_i,
+    input logic [NU-1:0] c1_act16_i,  // active units of the step's result (x)
+    input ogv_pkg::rm_e c1_rm_i,
+    input logic [NRD-1:0] c1_rd_en_i,
     // operands after forwarding and the pass hold, their VRF error bits
-    input  logic                       [NRD-1:0][BW-1:0] opnd_i,
+    input logic [NRD-1:0][BW-1:0] opnd_i,
     // a later pass: the operands its first pass selected (the pass hold)
-    input  logic                       [NRD-1:0][BW-1:0] held_i,
-    input  logic                       [NRD-1:0]         opnd_ue_i,
+    input logic [NRD-1:0][BW-1:0] held_i,
+    input logic [NRD-1:0] opnd_ue_i,
     // this pipe's C7 (early) and C8 (final) merged results
-    input  logic                       [ BW-1:0]         early_i,
-    input  logic                       [ BW-1:0]         final_i,
+    input logic [BW-1:0] early_i,
+    input logic [BW-1:0] final_i,
     // C8 step record (partial-hold write)
-    input  logic                                         c8_valid_i,
-    input  ogv_fma_red_pkg::red_step_t                   c8_red_i,
-    input  logic                       [    1:0]         c8_prem_i,
+    input logic c8_valid_i,
+    input ogv_fma_red_pkg::red_step_t c8_red_i,
+    input logic [1:0] c8_prem_i,
     // operands into the function mapping, uncorrectable error of a held source
-    output logic                       [NRD-1:0][BW-1:0] opnd_o,
-    output logic                                         ue_o,
-    output logic                                         nv_o
+    output logic [NRD-1:0][BW-1:0] opnd_o,
+    output logic ue_o,
+    output logic nv_o
 );
 
   import ogv_pkg::*;
@@ -244,7 +245,8 @@ module ogv_fma_red #(
     end
   end
 
-  assign nv_o = act && mm && (|mm_nv);
+  // Only the elements the step computes (active in x, so in its result) flag.
+  assign nv_o = act && mm && (|(mm_nv & c1_act16_i));
 
   always_comb begin
     opnd_o = opnd_i;

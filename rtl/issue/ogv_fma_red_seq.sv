@@ -471,6 +471,10 @@ module ogv_fma_red_seq #(
             d.red.yact = ogv_fma_red_pkg::RED_MAX_NU'(act_of(ybase, ashift));
           end
           d.act16 = act_of((VL_W + 2)'(w) << le, ashift);
+          // No active y element: y is the identity whatever it holds; take it
+          // from the entry's x beat, which was read (a y beat past the
+          // group was not, and its error bit is stale).
+          if (d.red.yact == '0) d.red.ysrc = ogv_fma_red_pkg::RSRC_HX;
         end
       end
       PH_LV: begin

@@ -13,7 +13,8 @@ v24 .. v31, one case per destination. A batch of up to eight cases:
   the dynamic rounding mode when the case uses it, and sends the
   reduction; a case may name its own source group (also one that holds
   its destination) and may take its seed from its destination;
-- stores v24 .. v31 (SEW 64, LMUL 8) to a result window, waits for every
+- stores v24 .. v31 (SEW 64, LMUL 8) to a result window, sends a FENCE
+  (the store's data are in memory when it completes), waits for every
   response and compares the window with the model's memory: element 0 of
   each destination (the result) and the rest of the register (undisturbed),
   one failure per case naming it.
@@ -113,7 +114,8 @@ class OgvRedBase(OgvBaseTest):
                                    widen=c.widen, htag=0x100 + k)]
             frames += list(c.extra)
         res = RES_AREA + (window % RES_WINDOWS) * 8 * vb
-        frames += [self.all_regs_setvl(), E.store(DST_REG, res, sew=64)]
+        # FENCE: the store's writes are in memory (write responses) before the check
+        frames += [self.all_regs_setvl(), E.store(DST_REG, res, sew=64), E.fence()]
         return frames, res
 
     def check_results(self, cases, res):

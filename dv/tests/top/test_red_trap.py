@@ -125,13 +125,14 @@ class TestRedTrap(OgvTrapBase):
             traps += expect
             red = lambda htag=0: E.reduction(funct, DST, SEEDS, SRC, fmt=fmt, widen=widen,  # noqa
                                              htag=htag)
-            st = STORE_AREA + (n % 16) * 0x400
+            st = STORE_AREA + n * 0x200  # an address of its own per case
             younger = [E.store(DST, st, sew=sew),
                        E.fma(C.ADD, 0 if widen else DST, SRC, SRC, fmt=fmt)]
             frames = (setup + [E.clrflags(), E.settrap(0), red(), E.settrap(en),
                                red(htag=0x100 + n)] + younger
                       + [E.getflags(), E.clrtrap(htag=0x200 + n), E.getflags(htag=0x300 + n),
                          E.settrap(0)])
+            self.watch.clear()
             await self.send(frames)
             await self.drain()
             if expect:

@@ -1243,9 +1243,7 @@ Not yet covered
   reduction's source, seed or destination beat, a residue error into one
   of its passes, or arms the lane-compare diagnostic on one (the model
   predicts them: MCHECK ECC_UE, RESIDUE, LANE_CMP with element 0); the
-  random mix with reductions programs no such injection. The reductions
-  meet FP64 partial operands through the final bus and the hold only
-  (the early bus is not used for FP64), which no test distinguishes.
+  random mix with reductions programs no such injection.
 
 - MISC commands: the ``test_misc_*``, ``test_perf_misc_latency``,
   ``test_misc_rollback`` and ``test_random_mix_div_misc`` tests add the

@@ -122,7 +122,7 @@ class OgvMixBase(OgvBaseTest):
     def fma_frame(self, rng, fmt, sew, lmul, n, supp):
         """An FMA-class command of the current SEW (a test may override it to
         add forms; these draws keep the other mixes' command streams)."""
-        if self.REDUCTIONS and rng.random() < 0.3:
+        if self.REDUCTIONS and rng.random() < 0.6:
             return self.red_frame(rng, fmt, sew, lmul, n, supp)
         regs = list(range(0, 32, lmul))
         scalar = rand_fp(fmt, rng) if rng.random() < 0.3 else None

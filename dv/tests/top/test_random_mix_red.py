@@ -1,5 +1,5 @@
 """Random command mix with reductions (dv/env/ogv_mix_base.py with
-REDUCTIONS set): three in ten FMA-class draws are reductions (every
+REDUCTIONS set): six in ten FMA-class draws are reductions (every
 function, the widening sums where legal, any destination and seed
 register, so reductions overlap their sources and chain with the loads,
 stores, FMAs, divides and misc operations around them; a few illegal

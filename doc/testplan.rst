@@ -1278,6 +1278,12 @@ covered.
 Not yet covered
 ---------------
 
+- Reductions: no top-level test injects an uncorrectable word into a
+  reduction's source, seed or destination beat, a residue error into one
+  of its passes, or arms the lane-compare diagnostic on one (the model
+  predicts them: MCHECK ECC_UE, RESIDUE, LANE_CMP with element 0); the
+  random mix with reductions programs no such injection.
+
 - MISC commands: the ``test_misc_*``, ``test_perf_misc_latency``,
   ``test_misc_rollback`` and ``test_random_mix_div_misc`` tests add the
   MISC unit to the model's build in their ``configure()``; they run against

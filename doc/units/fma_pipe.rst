@@ -618,6 +618,14 @@ valid bits and the checker inputs hold random initial values in simulation.
 Timing
 ------
 
+With the reduction operand stage (``ogv_fma_red``) and the reduction fields
+of the step record: ``TMPDIR=/tmp NUM_CORES=1 nice -n 10 bash
+syn/run_synth.sh edge ogv_fma_pipe_syn`` on the RTL of commit 5d2c2b0 was
+started and had not finished after two hours (Yosys past its resource
+sharing, machine load 35 to 40); there is no figure for it yet, so the
+250 ps margin of the pipe with the reductions is not shown. The figures
+below are of the RTL before the reductions.
+
 The pipe alone is synthesized and timed through the flat-port wrapper
 ``syn/wrap/ogv_fma_pipe_syn.sv`` (``bash syn/run_synth.sh edge
 ogv_fma_pipe_syn``: the flow's synthesis and OpenSTA at the slow corner WC,

@@ -214,7 +214,27 @@ Failing tests:
   VL 64 and 128 (targets 404 and 788); the design branch changed both
   since, not run again here.
 
+- On the reduction RTL of eb436c3 (main configuration, testbench before
+  reddv 3a6b5ef), `top::TestRedVlLmul` also ended in MCHECK ECC_UE on an
+  FP64 REDMAX: a level-1 add whose y beat lies past the group read the
+  source hold's stale error bit of that beat. 0552bdb takes such a y from
+  the entry's x beat and limits the compare's NV to the elements the step
+  computes (the NV issue above); the main configuration was not run on
+  0552bdb.
+
 Targets and sign-off checks not met or not shown:
+- Reductions, main configuration: `top::TestPerfRed` on e7a9b4b met the
+  tree targets (one register 44 cycles, target 60; LMUL 8 80 cycles, target
+  100) and the ordered sum for VL 1, 2 and 16 (20, 26, 112 cycles), and
+  missed it for VL 64 and 128 (406 and 798 cycles, targets 404 and 788):
+  every source read step waited for partial entry 0, one cycle per beat.
+  e53ddca removes the wait and 94b1130 merges the first read into the
+  first add; not measured since.
+- FMA pipe alone with the reduction operand stage (250 ps margin):
+  `TMPDIR=/tmp NUM_CORES=1 nice -n 10 bash syn/run_synth.sh edge
+  ogv_fma_pipe_syn` on the RTL of 5d2c2b0 was started at 04:14 UTC and had
+  not finished (Yosys past resource sharing, 2 h in, machine load 35 to
+  40) when this was written: no figure.
 - Main configuration at 400 MHz (`make synth`), missed after two attempts
   with the unit-boundary cuts: best figure setup WS -430.1 ps (bb73575; was
   -681.8 on 9c09c29). Every violating endpoint of both runs lies on the FMA

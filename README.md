@@ -200,11 +200,13 @@ accepts them, failing on any other failure; tests named in the other lists
 pass and are not accepted as failures.
 
 Failing tests:
-- `top::TestRedFp`, `top::TestRedVlLmul`, `top::TestRandomMixRed`
-  (safety-monitor configuration, reduction RTL of 94b1130, `python
-  dv/tests/top/run.py --config 1 --tests ...`): REDMAX and REDMIN answer
-  NV when the seed register holds a signaling NaN in an element other than
-  element 0 (the seed is element 0 only); the results are right.
+- Safety-monitor configuration, reduction RTL of 0552bdb (merge b2e0cca,
+  `python dv/tests/top/run.py --config 1 --tests ...`): `top::TestRedFp`,
+  `top::TestRedVlLmul`, `top::TestRedTrap`, `top::TestRedChain`,
+  `top::TestRedIllegal` and `top::TestPerfRed` pass (the NV of REDMAX and
+  REDMIN from the seed beat's other elements, seen on 94b1130, is gone);
+  `top::TestRedFlush` and `top::TestRandomMixRed` were still running when
+  this was written (no result).
 - The reduction tests in the main configuration were last run on the
   reduction RTL of e7a9b4b, where the step program's bound checker
   (`a_red_early_src`) stopped every test with an FP64 reduction at its

@@ -205,8 +205,8 @@ Failing tests:
   `top::TestRedVlLmul`, `top::TestRedTrap`, `top::TestRedChain`,
   `top::TestRedIllegal` and `top::TestPerfRed` pass (the NV of REDMAX and
   REDMIN from the seed beat's other elements, seen on 94b1130, is gone);
-  `top::TestRedFlush` and `top::TestRandomMixRed` were still running when
-  this was written (no result).
+  so does `top::TestRandomMixRed`; `top::TestRedFlush` was still running
+  when this was written (no result).
 - The reduction tests in the main configuration were last run on the
   reduction RTL of e7a9b4b, where the step program's bound checker
   (`a_red_early_src`) stopped every test with an FP64 reduction at its

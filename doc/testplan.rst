@@ -76,6 +76,20 @@ Arithmetic
   and subnormals) by the model self-test ``dv/model/test_model.py``.
 - Widening operations convert the 16-bit operands exactly to FP32 and round
   once with the FP32 operation (``f32_mul_add`` of the converted values).
+- Reductions (``dv/model/reduce.py``) compute exactly the combines of the
+  programming model's Reductions section: the ordered sum element by
+  element, the tree sum, maximum and minimum beat by beat (stage A), across
+  the lanes at halving distances (stage B), inside the lane word (stage
+  C), then the seed (stage D), with the configuration's lanes and the
+  width of the adds; inactive operands pass without an add. Every add is
+  ``add2`` above (softfloatpy; BF16 by the exact path, checked against
+  ml-dtypes in RNE), maximum and minimum are MISC MAX and MIN; a widened
+  element is converted exactly (a signaling NaN stays signaling). The
+  flags are the OR over the combines; an enabled one traps at element 0.
+  The self-test ``dv/model/test_reduce.py`` checks the order of the
+  combines in both configurations as nested pairs written out by hand,
+  sums whose tree and ordered results differ, and hand-checked flags and
+  values.
 - Conversions to integers use the exact path (round in the instruction's
   mode, saturate, NV on NaN and overflow, NX on an inexact in-range result);
   conversions between FP64, FP32 and FP16 and from integers use softfloatpy;
@@ -734,6 +748,55 @@ test_wr_reg_hazards      a random stream over three register groups only
                          and WAR hazards on the misc, load and divide write
                          registers, the misc bus to FMA steps and stores;
                          responses, registers and memory against the model
+test_red_fp              reductions (REDUSUM, REDOSUM, REDMAX, REDMIN) in
+                         FP64, FP32, FP16, BF16 and the widening sums (FP16,
+                         BF16 into FP32), five static modes and the dynamic
+                         mode, over random, overflowing, subnormal-range,
+                         cancelling and nearly cancelling sums, signed zeros, NaNs and
+                         infinities, small integers, one large value among
+                         small ones; LMUL and VL per case; seed taken from
+                         the destination, destination in the source group;
+                         result, undisturbed rest of the destination and
+                         flags per case (``env/ogv_red_base.py``)
+test_red_vl_lmul         reductions at every VL from 0 to VLMAX at every
+                         LMUL (FP64, FP32, FP16; the widening sums at LMUL
+                         1, 2, 4), functions and modes in turn; random
+                         elements at and above VL must not count; VL = 0
+                         leaves the destination unchanged with no flags
+test_red_trap            reduction traps: OF in the tree and in the seed's
+                         add only, NV from inf - inf and signaling NaNs
+                         (ordered, tree, REDMAX, REDMIN, widened), NX; TRAP
+                         with element 0 and the whole OR of the flags,
+                         younger store and FMA FLUSHED (the store never on
+                         AXI), flags not accrued; enables the flags do not
+                         meet (DZ, UF) do not trap; the destination restored
+                         (register dump after every case)
+test_red_flush           an older load's SLVERR trap flushes a reduction in
+                         flight (ordered and tree FP32 LMUL 8, widening FP16
+                         ordered, FP64 REDMAX): the load's read latency
+                         swept across the reduction's measured duration;
+                         reduction and a younger store FLUSHED, destination
+                         kept, a fresh reduction after CLRTRAP correct;
+                         precondition: a flush between a quarter and three
+                         quarters of the duration, and one after it
+test_red_chain           load, reduction, store strips back to back (the
+                         reduction chained behind the load and ahead of the
+                         store), WAR and WAW on reused groups, a seed from
+                         the previous reduction, a reduction of an FMA's
+                         result group, an FMA reading a reduction's result
+test_red_illegal         VSCALAR, WIDEN with REDMAX/REDMIN, with FP32 or at
+                         SEW 32, at LMUL 8, FMT not matching SEW, VS2 not
+                         aligned, bit 43 set: ILLEGAL; the legal forms next
+                         to them (unaligned VD and VS1, VD in the source
+                         group, VD = VS1, VL = 0 at every LMUL)
+test_random_mix_red      the random mix with reductions among the FMA-class
+                         draws (the mix generator's REDUCTIONS switch, off
+                         for the other mixes)
+test_perf_red            reduction latency, command to response, idle unit:
+                         tree FP32 sum of one register <= 60 cycles, of an
+                         LMUL-8 group <= 100; ordered FP32 sum of VL
+                         elements <= 6 x VL + 20 (VL 1, 2, one register, 4
+                         and 8 registers); worst of three runs
 ======================== =====================================================
 
 Segmented and fault-only-first accesses
@@ -1352,8 +1415,53 @@ TEST-FAILURES N`` when only test cases failed, ``RESULT: BROKEN N`` when a
 build, a simulator or the model self-test failed); ``make test`` accepts the
 known-issues list's failures only under ``TEST-FAILURES``.
 
+Reductions
+----------
+
+The reductions (programming model, Reductions) are checked at the top level
+against the model's reduction code, which computes the tree order and the
+ordered order of the specification element by element with softfloatpy for
+every FP64, FP32 and FP16 add and the model's exact arithmetic with the
+ml-dtypes cross-check for BF16 (the model's usual add), and the misc
+pipe's minimumNumber / maximumNumber code for REDMAX and REDMIN. Plan, in
+both configurations:
+
+- every function (REDUSUM, REDOSUM, REDMAX, REDMIN) in FP64, FP32, FP16 and
+  BF16, and the widening sums from FP16 and BF16 in both orders, at every
+  LMUL the legality allows, with VL 0, 1, a partial beat, every number of
+  beats touched (1 to 16: each level-1 shape of the tree), VLMAX - 1 and
+  VLMAX; every rounding mode, static and dynamic; ``vd`` overlapping
+  ``vs1`` and the source group;
+- sums that overflow, underflow to subnormals, cancel exactly to +0 or -0
+  (RDN), NaN and infinity inputs, signaling NaNs in active and inactive
+  positions of a combine, inf - inf;
+- traps: an enabled flag raised by any add (element 0 reported, the flags
+  of the whole reduction, ``vd`` restored), a machine check on a source
+  beat (ECC), a residue injection and the lane-compare diagnostic on a
+  reduction;
+- a flush in the middle of a reduction (a trap of an older instruction
+  reported while the reduction's steps run), a reduction chained behind a
+  load of its source group and ahead of a store of its destination, and
+  reductions in the random mixes;
+- illegal encodings: VSCALAR, WIDEN with REDMAX/REDMIN or with FP32/FP64,
+  WIDEN at LMUL 8, FMT not matching SEW, an unaligned source group;
+- performance (main configuration, command to response): a tree FP32 sum of
+  one register (16 elements) within 60 cycles, of an LMUL-8 group (128
+  elements) within 100 cycles, an ordered FP32 sum within ``6 x VL + 20``
+  cycles.
+
+The ``test_red_*`` tests, ``test_random_mix_red`` and ``test_perf_red`` of
+the table above carry out this plan; what they leave out is under Not yet
+covered.
+
 Not yet covered
 ---------------
+
+- Reductions: no top-level test injects an uncorrectable word into a
+  reduction's source, seed or destination beat, a residue error into one
+  of its passes, or arms the lane-compare diagnostic on one (the model
+  predicts them: MCHECK ECC_UE, RESIDUE, LANE_CMP with element 0); the
+  random mix with reductions programs no such injection.
 
 - MISC commands: the ``test_misc_*``, ``test_perf_misc_latency``,
   ``test_misc_rollback`` and ``test_random_mix_div_misc`` tests add the
@@ -1377,3 +1485,7 @@ Not yet covered
   injection flips both); ECC injection on a partial-beat load merge; a watchdog expiry while trapped; simultaneous read and write
   timeouts.
 - ``irq_done_o`` and the register block beyond REG_ID and REG_VERSION.
+- Reductions under the lane-compare diagnostic, with a residue injection or
+  with an uncorrectable ECC error on a source beat (the pipe's paths for
+  them are those of every FMA step, plus the source hold's error bit; no
+  top-level test arranges them).

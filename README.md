@@ -65,6 +65,11 @@ Each unit chapter of `doc/units/` holds the detail.
 - FMA pipes: fused multiply-add (four sign variants), add, subtract, multiply
   in FP64, paired FP32, FP16, BF16 and widening FP16/BF16 to FP32; hardware
   subnormals; one shared radix-4 Booth multiplier per lane; single rounding.
+- Reductions in the FMA pipes: unordered (tree) and ordered sums, maximum and
+  minimum, in FP64, FP32, FP16, BF16 and widening FP16/BF16 to FP32 sums, the
+  tree order fixed bit for bit by the programming model; a reduction sequencer
+  feeds partials back through the pipe's C7/C8 results and a partial hold, a
+  swap network in the operand stage gives the cross-lane steps.
 - Precise traps (lowest faulting element) and machine checks (ECC, AXI
   timeout, watchdog, residue, lane compare); a history buffer per VRF bank
   restores overwritten destinations youngest-first.
@@ -202,8 +207,43 @@ Failing tests:
   field distribution's checker `a_span_count` in a batch of segmented and
   fault-only-first loads with faults (RTL of 0c0fdcf); not analysed whether
   the bench or the unit is at fault.
+- Safety-monitor configuration, reduction RTL of 0552bdb (merge b2e0cca,
+  `python dv/tests/top/run.py --config 1 --tests ...`): `top::TestRedFp`,
+  `top::TestRedVlLmul`, `top::TestRedTrap`, `top::TestRedChain`,
+  `top::TestRedIllegal` and `top::TestPerfRed` pass (the NV of REDMAX and
+  REDMIN from the seed beat's other elements, seen on 94b1130, is gone);
+  so does `top::TestRandomMixRed`; `top::TestRedFlush` was still running
+  when this was written (no result).
+- The reduction tests in the main configuration were last run on the
+  reduction RTL of e7a9b4b, where the step program's bound checker
+  (`a_red_early_src`) stopped every test with an FP64 reduction at its
+  first one (`top::TestRedFp`, `top::TestRedVlLmul`, `top::TestRedTrap`,
+  `top::TestRedChain`, `top::TestRedIllegal`, `top::TestRandomMixRed`), and
+  `top::TestPerfRed` measured the ordered FP32 sum at 406 and 798 cycles for
+  VL 64 and 128 (targets 404 and 788); the design branch changed both
+  since, not run again here.
+
+- On the reduction RTL of eb436c3 (main configuration, testbench before
+  reddv 3a6b5ef), `top::TestRedVlLmul` also ended in MCHECK ECC_UE on an
+  FP64 REDMAX: a level-1 add whose y beat lies past the group read the
+  source hold's stale error bit of that beat. 0552bdb takes such a y from
+  the entry's x beat and limits the compare's NV to the elements the step
+  computes (the NV issue above); the main configuration was not run on
+  0552bdb.
 
 Targets and sign-off checks not met or not shown:
+- Reductions, main configuration: `top::TestPerfRed` on e7a9b4b met the
+  tree targets (one register 44 cycles, target 60; LMUL 8 80 cycles, target
+  100) and the ordered sum for VL 1, 2 and 16 (20, 26, 112 cycles), and
+  missed it for VL 64 and 128 (406 and 798 cycles, targets 404 and 788):
+  every source read step waited for partial entry 0, one cycle per beat.
+  e53ddca removes the wait and 94b1130 merges the first read into the
+  first add; not measured since.
+- FMA pipe alone with the reduction operand stage (250 ps margin):
+  `TMPDIR=/tmp NUM_CORES=1 nice -n 10 bash syn/run_synth.sh edge
+  ogv_fma_pipe_syn` on the RTL of 5d2c2b0 was started at 04:14 UTC and had
+  not finished (Yosys past resource sharing, 2 h in, machine load 35 to
+  40) when this was written: no figure.
 - Main configuration at 400 MHz (`make synth`), missed after two attempts
   with the unit-boundary cuts: best figure setup WS -430.1 ps (bb73575; was
   -681.8 on 9c09c29). Every violating endpoint of both runs lies on the FMA
@@ -247,8 +287,7 @@ Targets and sign-off checks not met or not shown:
   reading CONFIG 0, most of the CI time; not looked into.
 
 Features not built:
-- Second release: FP8 E4M3 and E5M2 with FDOT4, ordered and tree
-  reductions, the register-file ECC
+- Second release: FP8 E4M3 and E5M2 with FDOT4, the register-file ECC
   scrubber (a corrected word is reported on every read and not written back),
   clock gating with quiesce (`test_en_i` unused).
 - Strided segmented loads and stores move one element per single-beat

@@ -195,19 +195,20 @@ accepts them, failing on any other failure; tests named in the other lists
 pass and are not accepted as failures.
 
 Failing tests:
-- `top::TestRedFp`, `top::TestRedVlLmul`, `top::TestRandomMixRed`
-  (safety-monitor configuration, reduction RTL of 94b1130, `python
-  dv/tests/top/run.py --config 1 --tests ...`): REDMAX and REDMIN answer
-  NV when the seed register holds a signaling NaN in an element other than
-  element 0 (the seed is element 0 only); the results are right.
+- `top::TestRedFp`, `top::TestRedVlLmul` (safety-monitor configuration,
+  reduction RTL of 7d29a1c, `python dv/tests/top/run.py --config 1 --tests
+  test_red_fp,test_red_vl_lmul`): REDMAX and REDMIN answer NV when the seed
+  register holds a signaling NaN in an element other than element 0 (the
+  seed is element 0 only); the results are right. The other reduction
+  tests pass there.
 - The reduction tests in the main configuration were last run on the
   reduction RTL of e7a9b4b, where the step program's bound checker
   (`a_red_early_src`) stopped every test with an FP64 reduction at its
   first one (`top::TestRedFp`, `top::TestRedVlLmul`, `top::TestRedTrap`,
   `top::TestRedChain`, `top::TestRedIllegal`, `top::TestRandomMixRed`), and
   `top::TestPerfRed` measured the ordered FP32 sum at 406 and 798 cycles for
-  VL 64 and 128 (targets 404 and 788); the design branch changed both
-  since, not run again here.
+  VL 64 and 128 (targets 404 and 788); the design changed both in
+  e53ddca, and the main configuration was not run again on it.
 
 Targets and sign-off checks not met or not shown:
 - Main configuration at 400 MHz (`make synth`), missed after two attempts

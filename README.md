@@ -220,8 +220,8 @@ Failing tests:
   first one (`top::TestRedFp`, `top::TestRedVlLmul`, `top::TestRedTrap`,
   `top::TestRedChain`, `top::TestRedIllegal`, `top::TestRandomMixRed`), and
   `top::TestPerfRed` measured the ordered FP32 sum at 406 and 798 cycles for
-  VL 64 and 128 (targets 404 and 788); the design branch changed both
-  since, not run again here.
+  VL 64 and 128 (targets 404 and 788); the design changed both in
+  e53ddca, and the main configuration was not run again on it.
 
 - On the reduction RTL of eb436c3 (main configuration, testbench before
   reddv 3a6b5ef), `top::TestRedVlLmul` also ended in MCHECK ECC_UE on an

@@ -30,6 +30,7 @@ scrubber, clock gating with the quiesce handshake) are not part of it.
    units/lsu
    units/misc
    units/commit
+   units/cg
    units/regs
    units/safety
    testplan

@@ -33,8 +33,41 @@ its clock with the clock running. After ``rst_ni`` deasserts the block clears
 its register file (``NSLOT / 2`` cycles, 32 in both configurations) before it
 issues the first command; commands are accepted and queued meanwhile.
 
-``test_en_i`` is reserved until clock gating is built: this build has no
-clock-gate cells and nothing uses the input. Tie it low in functional mode.
+``test_en_i`` is the test-mode input of the clock gates: high, it holds
+every ``ogv_clk_gate`` of the design open (the cells' scan or test enable),
+so that every gated region is clocked by ``clk`` for scan shift and at-speed
+test. Drive it from the SoC's test-mode controller; tie it low in
+functional mode. It changes no function: the gated-cycle counters and the
+quiesce handshake use the functional enables (clock gating chapter).
+
+Clock gating and quiesce
+------------------------
+
+The datapath regions (each FMA pipe, the divide unit, the misc and convert
+pipe, the LSU's load and store data paths, the history-buffer banks) run on
+gated clocks built from ``clk`` by ``ogv_clk_gate`` cells (clock gating
+chapter). Gating is on after reset; ``CG_CTRL.DIS`` turns it off.
+
+Quiesce ports (``clk`` domain):
+
+=================== ====== ===================================================
+port                dir    function
+=================== ====== ===================================================
+``quiesce_req_i``   in     request: stop at the next command boundary, finish
+                           every accepted command, gate every region; held
+                           high until ``quiesce_ack_o`` rises, then as long as
+                           the block is to stay quiesced
+``quiesce_ack_o``   out    acknowledge (registered): high while quiesced; the
+                           block accepts no command and starts no AXI
+                           transaction, the register block answers
+=================== ====== ===================================================
+
+The handshake is four-phase: raise ``quiesce_req_i``, wait for
+``quiesce_ack_o``, drop the request to resume, and wait for the acknowledge
+to fall (the cycle after) before the next request. ``s_cmd_tready`` falls
+only at a command boundary, so a frame already started must be completed by
+the host for the drain to end; ``m_rsp`` must take every response. Tie
+``quiesce_req_i`` low when the SoC does not use it.
 
 The register block crosses between the domains through two
 ``ogv_sync_handshake`` cells (request to ``clk``, reply to ``pclk``; register

@@ -37,11 +37,13 @@ offset    name              access shadowed reset
 0x020     WDOG_LIMIT        RW     yes      0 (watchdog disabled)
 0x024     AXI_TIMEOUT       RW     yes      0 (timeout disabled)
 0x028     AXI_ATTR          RW     yes      0x00000033
+0x038     CG_CTRL           RW     no       0 (clock gating on)
 0x040     PERF_CYCLES       RO     no       core counter
 0x044     PERF_CMDS         RO     no       core counter
 0x048     PERF_FMA          RO     no       core counter
 0x04C     PERF_RBEATS       RO     no       core counter
 0x050     PERF_STALL        RO     no       core counter
+0x080+4r  PERF_GATED(r)     RO     no       core counter
 0x100+16i MPU_BASE(i)       RW     yes      0
 0x104+16i MPU_LIMIT(i)      RW     yes      0
 0x108+16i MPU_ATTR(i)       RW     yes      0 (region disabled)
@@ -61,7 +63,11 @@ Region index i runs from 0 to NMPU-1 (8 in the edge-inference
 configuration, 2 in the safety-monitor configuration); regions past NMPU and
 the fourth word of each region are unmapped. Source index s runs from 0 to 5
 (table of fault sources below); residue block index b from 0 to 11 (residue
-block codes below).
+block codes below). Clock-gating region index r runs from 0 to 6 (clock
+gating chapter): 0 FMA pipe 0, 1 FMA pipe 1 (reads 0 in the
+safety-monitor configuration, which has one pipe), 2 divide, 3 misc and
+convert, 4 LSU load data path, 5 LSU store data path, 6 history-buffer
+banks; 0x09C to 0x0BC are unmapped.
 
 Fields
 ------
@@ -91,6 +97,8 @@ STATUS        [3]          RO     WATCHDOG: the command watchdog expired
 STATUS        [4]          RO     AXI_TIMEOUT: an AXI transaction timed out
 STATUS        [5]          RO     ECC_CE: a corrected VRF error was seen
 STATUS        [6]          RO     ECC_UE: an uncorrectable VRF error was seen
+STATUS        [7]          RO     QUIESCED: ``quiesce_ack_o`` is high (the
+                                  block is quiesced; clock gating chapter)
 IRQ_EN        [0]          RW     DONE enable
 IRQ_EN        [1]          RW     FAULT enable
 IRQ_STATUS    [0]          W1C    DONE: a command with the IRQ flag committed
@@ -109,6 +117,13 @@ PERF_CMDS     [31:0]       RO     commands committed
 PERF_FMA      [31:0]       RO     FMA beats executed
 PERF_RBEATS   [31:0]       RO     AXI read data beats received
 PERF_STALL    [31:0]       RO     issue stall cycles
+CG_CTRL       [0]          RW     DIS: 1 keeps the clock of every gated
+                                  region running (gating off), except
+                                  during a quiesce request; acts about two
+                                  ``clk`` cycles after the write
+PERF_GATED(r) [31:0]       RO     ``clk`` cycles with region r's clock
+                                  gated (functional enable low), wraps
+                                  modulo 2^32
 MPU_BASE(i)   [31:0]       RW     first byte address of region i
 MPU_LIMIT(i)  [31:0]       RW     last byte address of region i (inclusive)
 MPU_ATTR(i)   [0]          RW     EN: region enabled

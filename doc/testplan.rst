@@ -736,6 +736,37 @@ test_wr_reg_hazards      a random stream over three register groups only
                          responses, registers and memory against the model
 ======================== =====================================================
 
+Clock gating and quiesce
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Gating is on after reset (``CG_CTRL`` = 0), so every top-level test runs
+with every region gated while idle, and the per-region bound checkers
+(clock gating chapter, Verification) are active in all of them; the
+performance tests (``test_perf_*``) measure their targets with gating on.
+The tests of the feature (both configurations, expected responses, memory
+and registers from the reference model, gated-cycle expectations from the
+clock gating chapter's rules, never from the design):
+
+- Gated-cycle counts: a workload that uses one pipe type only (FMA, or
+  misc, or divide, or loads and stores) reads ``PERF_GATED(r)`` before and
+  after: the unused regions count every cycle of the interval but the
+  hold time after reset or after their last use, the used ones fewer than
+  the interval; ``CG_CTRL.DIS`` = 1 stops every count; the counter of the
+  absent pipe reads 0 in the safety-monitor configuration.
+- Quiesce under traffic: a random stream of every class; the request at a
+  random cycle; ``quiesce_ack_o`` rises only after every accepted command's
+  response and every store's B; while acknowledged no command beat is
+  accepted and no AR, AW or W is valid, ``STATUS.QUIESCED`` reads 1 and the
+  registers answer; the rest of the stream runs after the request drops.
+- Quiesce with AXI back-pressure (long AR, W and B stalls), with a command
+  frame half sent (the frame's remaining beats are accepted before the
+  port stops), during a trap restore (the restore and the FLUSHED responses
+  finish first), with a fault during the drain (machine check, AXI timeout:
+  the drain ends), and back to back with resume (repeated request, ack,
+  drop).
+- Gate-level test: the safety-monitor netlist with the ASAP7 clock-gate
+  cells (gate-level netlist test below) passes with gating on.
+
 The performance targets are the specification's figures, set at the main
 configuration; in the safety-monitor configuration the figures are printed
 and not checked. A missed target fails the test. The figures are printed in

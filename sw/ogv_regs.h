@@ -18,11 +18,13 @@
 #define OGV_REG_WDOG_LIMIT    0x020u /* RW, shadowed */
 #define OGV_REG_AXI_TIMEOUT   0x024u /* RW, shadowed */
 #define OGV_REG_AXI_ATTR      0x028u /* RW, shadowed */
+#define OGV_REG_CG_CTRL       0x038u /* RW */
 #define OGV_REG_PERF_CYCLES   0x040u /* RO */
 #define OGV_REG_PERF_CMDS     0x044u /* RO */
 #define OGV_REG_PERF_FMA      0x048u /* RO */
 #define OGV_REG_PERF_RBEATS   0x04Cu /* RO */
 #define OGV_REG_PERF_STALL    0x050u /* RO */
+#define OGV_REG_PERF_GATED(r) (0x080u + 4u * (unsigned)(r)) /* RO */
 #define OGV_REG_MPU_BASE(i)   (0x100u + 16u * (unsigned)(i)) /* RW, shadowed */
 #define OGV_REG_MPU_LIMIT(i)  (0x104u + 16u * (unsigned)(i)) /* RW, shadowed */
 #define OGV_REG_MPU_ATTR(i)   (0x108u + 16u * (unsigned)(i)) /* RW, shadowed */
@@ -64,6 +66,20 @@
 #define OGV_STATUS_AXI_TIMEOUT (1u << 4)
 #define OGV_STATUS_ECC_CE      (1u << 5)
 #define OGV_STATUS_ECC_UE      (1u << 6)
+#define OGV_STATUS_QUIESCED    (1u << 7)
+
+/* CG_CTRL */
+#define OGV_CG_CTRL_DIS        (1u << 0) /* 1: every region's clock runs */
+
+/* Clock-gating regions (PERF_GATED index) */
+#define OGV_CG_FMA0            0u
+#define OGV_CG_FMA1            1u /* reads 0 where the pipe is absent */
+#define OGV_CG_DIV             2u
+#define OGV_CG_MISC            3u
+#define OGV_CG_LD_DATA         4u
+#define OGV_CG_ST_DATA         5u
+#define OGV_CG_HB              6u
+#define OGV_CG_NREGION         7u
 
 /* IRQ_EN / IRQ_STATUS */
 #define OGV_IRQ_DONE          (1u << 0)

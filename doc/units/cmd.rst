@@ -312,3 +312,16 @@ cmd_throughput      200 one-beat commands in 200 cycles, 200 two-beat loads in
 Expected uops come from ``cmd_model.py``, a Python model of the programming
 model's decode written for the test (not from the RTL). Every uop field the
 front end fills is compared in program order.
+
+Quiesce stop
+------------
+
+``stop_i`` (from a flop of the quiesce sequencer, clock gating chapter)
+stops the command port at the next command boundary: while it is high the
+frame assembler drives TREADY low whenever no beat of a frame has been
+accepted (its beat count at the command word); beats of a frame already
+started are accepted up to its TLAST as before (TREADY still follows the
+queue's room). ``idle_o`` (registered) is high when the frame assembler is
+at a boundary, the command queue is empty and the output register holds no
+uop; the quiesce sequencer's drain condition uses it. The front end runs on
+``clk`` and is never gated.

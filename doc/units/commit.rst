@@ -585,3 +585,19 @@ commit_wdog_report   a watchdog expiry at the head, then one or two cycles
 When the harness does not build (a design without the history-buffer port),
 the runner records every test of the configuration as failed with the build
 failure.
+
+Clock gating
+------------
+
+The history buffer's storage is one gated region (clock gating chapter):
+in every ``ogv_commit_hb_bank`` the saved-word RAM and the per-entry slot
+and tag registers, which change only on a save, run on ``clk_hb_i``; the
+pointers, live bits, reservation counts and the restore control stay on
+``clk``. Busy term ``hb_busy_o`` (registered in ``ogv_commit_hb``): a bank
+holds an entry, a reservation, or runs a restore. Wake: the issue register
+holds a uop of the FMA, DIV, MISC or LOAD class (a writer that may save).
+A save is always reserved at allocation, at least two cycles before its
+push, and a restore reads only entries the bank holds, so no access comes
+while the storage is gated. The completion queue, responses and the trap
+sequence are never gated; ``idle_o`` is one of the quiesce sequencer's
+drain conditions.

@@ -163,6 +163,16 @@ followed by an AND; it is the one intended latch of the design. With
 ``OGV_ASAP7`` defined the platform's integrated clock gate
 ``ICGx1_ASAP7_75t_R`` (CLK, ENA, SE, GCLK) is instantiated instead.
 
+Every clock gate of the design is an instance of ``ogv_clk_gate``: one per
+gated region, in ``ogv_cg_region`` (clock gating chapter). ``en_i`` is the
+region's enable, formed from flops of ``clk_i`` through a few gates, so it
+changes only after a rising edge and settles before the next; the latch
+passes it while ``clk_i`` is low and holds it while high, so ``clk_o`` has
+no glitch. ``test_en_i`` is the top level's ``test_en_i``. The synthesis
+flow defines ``OGV_ASAP7`` (``syn/config.mk``), so every gate of a netlist is
+an ``ICGx1_ASAP7_75t_R`` cell and the clock tree synthesis builds the gated
+clocks from the cells' outputs.
+
 SECDED (72,64)
 --------------
 

@@ -632,3 +632,16 @@ network's grant comes back into this unit's flops only (the state, the beat
 counter, the request register's decision for the next beat's source a): a
 path through the network passes its feed-through alone. ``cpl.valid`` ends
 in the commit unit's completion queue.
+
+Clock gating
+------------
+
+The divide unit is one gated region (clock gating chapter): the whole
+``ogv_divsqrt`` instance, its unit queue included, runs on the region's
+gated clock. ``idle_o`` (registered, on the gated clock) is high when the
+unit queue is empty, the state is idle, and no read request, read event,
+write request, completion report or residue report is pending; the
+region's busy term is its inverse. Wake: the issue register holds a DIV uop
+or the unit push register offers one, or the safety manager raises an
+injection request. While gated, ``uop_i.ready`` holds the value of an empty
+queue; the push arrives only with the region's clock running.

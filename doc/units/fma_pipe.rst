@@ -737,3 +737,17 @@ counter (``PERF_FMA``); the issue bench counts its launches from
 Known limits: the widening streams of these tests use ADD, SUB, RSUB and MUL
 only; the widening accumulate forms (FP32 addend from the old destination)
 are run at the top level (``test_fma_widen``).
+
+Clock gating
+------------
+
+Each FMA pipe is one gated region (clock gating chapter): the whole
+``ogv_fma_pipe`` instance runs on its region's gated clock. Busy term: the
+pipe's queue in the issue unit holds an instruction, or a stage holds a
+step (``flt_valid``, from the stage flops). Wake: the issue register holds
+an FMA uop, or the safety manager raises an injection request. Every
+output of the pipe is a flop; with no step in any stage its write, forward,
+completion, residue and lane-compare outputs are low, so the held outputs
+of a gated pipe request nothing. The pipe's inputs other than the step
+launch and the injection request (read data, forwarding buses, flush) are
+used only with a step in flight.

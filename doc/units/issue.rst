@@ -904,3 +904,27 @@ test                   content
 ====================== =====================================================
 
 Results are listed in the FMA pipe chapter.
+
+Clock-gating wake and idle
+--------------------------
+
+``ogv_issue_cg`` (instantiated in ``ogv_issue``; clock gating chapter)
+drives, from its own flops:
+
+- ``cg_wake_o[r]``: one bit per gated region, loaded every cycle: the FMA
+  regions (both pipes) when the issue register holds an FMA uop; divide,
+  misc, load data and store data when the issue register holds a uop of
+  that class or the unit push register offers one to that unit; the
+  history-buffer banks when the issue register holds an FMA, DIV, MISC or
+  LOAD uop. Not loaded in a flush cycle.
+- ``fma_busy_o[p]``: pipe p's queue holds an instruction (registered).
+- ``idle_o``: the issue register, the unit push register, the FMA push
+  register and every FMA queue are empty (registered).
+
+A uop reaches a unit or FMA queue at the earliest the cycle after it sits
+in the issue register, and a step launches at the earliest the cycle after
+its queue push, so the wake is high in the cycle of the first valid input of
+the woken region: no launch check or push waits for a gated clock, the FMA
+launch path is unchanged, and the only added load on the issue decision is
+none (the wake flops take the issue register's flops and the push
+register's). The scoreboard and issue unit themselves are never gated.

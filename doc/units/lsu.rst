@@ -1248,3 +1248,26 @@ Known weaknesses
   the load write, return in the same cycle from the register file's and
   the writeback network's arbiters, whose paths from this unit's
   registers are timed in no unit run of this unit.
+
+Clock gating
+------------
+
+Two gated regions of the load-store unit (clock gating chapter); the load
+and store control stay on ``clk``:
+
+- Load data path: ``ogv_lsu_ld_data`` (landing buffer, realigner, VRF write
+  stage) on ``clk_ld_i``. Busy term ``ld_busy_o`` (registered in
+  ``ogv_lsu_ld_ctl``): the load queue holds a load, a slot is busy or held,
+  the write queue is not empty, or an auxiliary completion is pending; or
+  the data path itself has a write, merge read or completion pending.
+  Wake: the issue unit's LOAD wake.
+- Store data path: the store buffer and the element-address buffer of
+  ``ogv_lsu_st_ctl`` (their ``ogv_ram_1wnr`` instances) on ``clk_st_i``.
+  Busy term ``st_busy_o`` (registered in ``ogv_lsu_st_ctl``): the store
+  table holds an entry (allocated, not yet freed after its B response).
+  Wake: the issue unit's STORE wake. The buffers are written only for an
+  entry of the table and read only by the AXI side of a held entry, so no
+  access comes while the table is empty.
+
+The R and B channels, AR, AW and W, the timeout counters and the memory
+ordering state are all in the ungated control.

@@ -916,3 +916,15 @@ generation, which go into the FMA sequencers' launch, also leave the write
 register without the flush gate (the sequencers block launches in a flush
 cycle themselves), so ``ctl.flush`` no longer reaches that launch through
 this unit.
+
+Clock gating
+------------
+
+The misc and convert pipe is one gated region (clock gating chapter): the
+whole ``ogv_misc`` instance, its unit queue included, runs on the region's
+gated clock. ``idle_o`` (registered, on the gated clock) is high when the
+unit queue, the sequencer, the converters and the result queue are empty
+and no read request, read event, write request, forwarding pend,
+completion or residue report is pending; the region's busy term is its
+inverse. Wake: the issue register holds a MISC uop or the unit push
+register offers one, or the safety manager raises an injection request.

@@ -635,6 +635,8 @@ package ogv_pkg;
   localparam logic [AXIL_ADDR_W-1:0] REG_LC_STATUS = 12'h284;  // RO
   localparam logic [AXIL_ADDR_W-1:0] REG_LC_PASSCNT = 12'h288;  // RO, any write clears
   localparam logic [AXIL_ADDR_W-1:0] REG_LC_RESULT = 12'h28C;  // RO
+  localparam logic [AXIL_ADDR_W-1:0] REG_CG_CTRL = 12'h038;  // RW
+  localparam logic [AXIL_ADDR_W-1:0] REG_PERF_GATED0 = 12'h080;  // region r at +4*r
 
   localparam logic [31:0] OGV_ID = 32'h4F47_5646;  // "OGVF"
   // release 1.0: VERSION [31:16] major 1, [15:8] minor 0, [7:0] patch 0
@@ -650,6 +652,9 @@ package ogv_pkg;
   localparam int unsigned STAT_AXI_TIMEOUT = 4;
   localparam int unsigned STAT_ECC_CE = 5;
   localparam int unsigned STAT_ECC_UE = 6;
+  localparam int unsigned STAT_QUIESCED = 7;
+  // REG_CG_CTRL bits
+  localparam int unsigned CG_CTRL_DIS = 0;  // 1: every gated region's clock runs
   // REG_IRQ_EN / REG_IRQ_STATUS bits
   localparam int unsigned IRQ_DONE = 0;
   localparam int unsigned IRQ_FAULT = 1;
@@ -673,6 +678,22 @@ package ogv_pkg;
     logic                  wr;     // write permitted
   } mpu_region_t;
 
+  // ---------------------------------------------------------------------------
+  // Clock gating: regions (PERF_GATED index) and the hold time
+  // ---------------------------------------------------------------------------
+  typedef enum logic [2:0] {
+    CGR_FMA0 = 3'd0,  // FMA pipe 0
+    CGR_FMA1 = 3'd1,  // FMA pipe 1 (absent with one pipe)
+    CGR_DIV  = 3'd2,  // divide and square-root unit
+    CGR_MISC = 3'd3,  // misc and convert pipe
+    CGR_LD   = 3'd4,  // LSU load data path
+    CGR_ST   = 3'd5,  // LSU store data path (store and element-address buffers)
+    CGR_HB   = 3'd6   // history-buffer bank storage
+  } cg_region_e;
+  localparam int unsigned NCGR = 7;
+  localparam int unsigned CG_HOLD = 8;  // cycles a region runs after its last busy or wake
+  localparam int unsigned CG_HOLD_W = $clog2(CG_HOLD + 1);
+
   // Status from the core domain to the register block.
   typedef struct packed {
     logic        idle;
@@ -686,6 +707,8 @@ package ogv_pkg;
     logic [31:0] perf_fma_beats;
     logic [31:0] perf_rbeats;
     logic [31:0] perf_stall;
+    logic        quiesced;                // quiesce acknowledged
+    logic [NCGR-1:0][31:0] perf_gated;    // gated cycles per region
   } core_status_t;
 
 endpackage

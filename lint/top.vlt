@@ -1,7 +1,8 @@
 `verilator_config
-// test_en_i is the architecture's clock-gate test enable; the clock gates of
-// idle pipes that would use it are not part of this build.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ogv_top.sv" -match "*test_en_i*"
+// scrub_pause is the quiesce sequencer's pause of the register-file scrubber,
+// which this build does not have (clock gating chapter, Scrubber pause
+// contract); the scrubber is its receiver.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ogv_top.sv" -match "*scrub_pause*"
 // The VRF's injection acknowledgement is for its own testbench; the safety
 // manager's request is one-shot and needs no acknowledgement.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ogv_top.sv" -match "*vrf_inj_applied*"

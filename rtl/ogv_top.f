@@ -33,4 +33,7 @@ rtl/pkg/ogv_hb_if.sv
 -f rtl/divsqrt/divsqrt.f
 -f rtl/divsqrt/unit.f
 rtl/top/ogv_perf.sv
+rtl/top/ogv_cg_region.sv
+rtl/top/ogv_quiesce.sv
+rtl/top/ogv_cg.sv
 rtl/top/ogv_top.sv

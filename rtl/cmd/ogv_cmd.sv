@@ -28,7 +28,10 @@ module ogv_cmd #(
            ogv_regs_if.cmd  regs,
     // watchdog
            ogv_fault_if.src wdog_fault,
-    output logic            wdog_expired_o
+    output logic            wdog_expired_o,
+    // quiesce: stop the command port at the next boundary; idle (registered)
+    input  logic            stop_i,
+    output logic            idle_o
 );
 
   import ogv_pkg::*;
@@ -49,6 +52,7 @@ module ogv_cmd #(
   logic   q_empty;
   frame_t q_wframe;
   frame_t q_head;
+  logic   frame_bound;  // the frame assembler is at a command boundary
 
   ogv_cmd_frame u_frame (
       .clk     (clk),
@@ -56,7 +60,9 @@ module ogv_cmd #(
       .s_cmd   (s_cmd),
       .q_full_i(q_full),
       .push_o  (q_push),
-      .frame_o (q_wframe)
+      .frame_o (q_wframe),
+      .stop_i  (stop_i),
+      .bound_o (frame_bound)
   );
 
   // The queue is never flushed: commands in it at a flush are decoded as
@@ -222,5 +228,16 @@ module ogv_cmd #(
       .expired_o   (wdog_expired_o),
       .fe_hit_o    (wdog_fe_hit)
   );
+
+  // Idle for the quiesce drain (registered): at a command boundary, queue and
+  // output stage empty.
+  logic idle_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) idle_q <= 1'b0;
+    else idle_q <= frame_bound && q_empty && !out_valid_q;
+  end
+
+  assign idle_o = idle_q;
 
 endmodule

@@ -6,7 +6,8 @@
 //            Beats past the third of a long frame are consumed and dropped.
 // Latency  : the frame is pushed in the cycle its TLAST beat is accepted.
 // Handshake: TREADY is high whenever the command queue is not full, so a
-//            malformed frame never stalls the stream.
+//            malformed frame never stalls the stream; while stop_i is high it
+//            is low at a command boundary (no beat of a frame taken yet).
 module ogv_cmd_frame (
     // clock and reset
     input  logic                clk,
@@ -16,7 +17,10 @@ module ogv_cmd_frame (
     // command queue write side
     input  logic                q_full_i,
     output logic                push_o,
-    output ogv_cmd_pkg::frame_t frame_o
+    output ogv_cmd_pkg::frame_t frame_o,
+    // quiesce: stop at the next command boundary; at a boundary, no beat now
+    input  logic                stop_i,
+    output logic                bound_o
 );
 
   import ogv_cmd_pkg::*;
@@ -32,7 +36,7 @@ module ogv_cmd_frame (
   logic [ogv_pkg::CMD_W-1:0]                     word_q;
   logic [   MAX_SCALARS-1:0][ogv_pkg::CMD_W-1:0] scalar_q;
 
-  assign s_cmd.tready = !q_full_i;
+  assign s_cmd.tready = !q_full_i && !(stop_i && cnt_q == CNT_WORD);
   assign beat         = s_cmd.tvalid && s_cmd.tready;
   assign nsc_first    = frame_scalars(s_cmd.tdata);
 
@@ -80,6 +84,9 @@ module ogv_cmd_frame (
     end
   end
 
-  assign push_o = beat && s_cmd.tlast;
+  assign push_o  = beat && s_cmd.tlast;
+
+  // Command boundary: no beat of a frame has been taken, and none is now.
+  assign bound_o = (cnt_q == CNT_WORD) && !beat;
 
 endmodule

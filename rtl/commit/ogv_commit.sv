@@ -20,6 +20,8 @@ module ogv_commit #(
     // clock and reset
     input  logic               clk,
     input  logic               rst_ni,
+    // gated clock of the history buffer's storage
+    input  logic               clk_hb_i,
     // completion-queue allocation (from issue)
            ogv_alloc_if.commit alloc,
     // completion reports: [0..NFMA-1] FMA pipes, [NFMA] load, [NFMA+1] store,
@@ -41,7 +43,8 @@ module ogv_commit #(
     output logic               done_evt_o,              // pulse: a command with IRQ set committed
     output logic               idle_o,                  // queue empty and committed stores finished
     output logic               trapped_o,
-    output logic               perf_cmd_o               // pulse per retired command
+    output logic               perf_cmd_o,              // pulse per retired command
+    output logic               hb_busy_o                // clock gating: history buffer busy
 );
 
   import ogv_pkg::*;
@@ -201,7 +204,9 @@ module ogv_commit #(
       .busy_o      (hb_busy),
       .ue_o        (hb_ue_seen),
       .hb          (hb),
-      .hb_ue       (hb_ue)
+      .hb_ue       (hb_ue),
+      .clk_ram_i   (clk_hb_i),
+      .cg_busy_o   (hb_busy_o)
   );
 
   always_comb begin

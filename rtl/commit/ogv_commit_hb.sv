@@ -23,6 +23,7 @@ module ogv_commit_hb #(
 ) (
     // clock and reset
     input  logic            clk,
+    input  logic            clk_ram_i,     // gated clock of the banks' storage
     input  logic            rst_ni,
     // allocation (the uop on the allocation interface)
     input  logic            alloc_i,       // an allocation is made
@@ -41,7 +42,9 @@ module ogv_commit_hb #(
     // saves from and restore writes to the writeback network
            ogv_hb_if.commit hb,
     // uncorrectable restored word (to the VRF's ECC report)
-           ogv_fault_if.src hb_ue
+           ogv_fault_if.src hb_ue,
+    // clock gating: a bank holds or reserves an entry or restores (registered)
+    output logic            cg_busy_o
 );
 
   import ogv_pkg::*;
@@ -157,6 +160,7 @@ module ogv_commit_hb #(
         .CFG(CFG)
     ) u_bank (
         .clk        (clk),
+        .clk_ram_i  (clk_ram_i),
         .rst_ni     (rst_ni),
         .resv_add_i (add[b]),
         .resv_rel_i (rel_q[b]),
@@ -184,6 +188,25 @@ module ogv_commit_hb #(
 
   assign fits_o = &fits_b;
   assign busy_o = |bbusy;
+
+  // Busy term of the storage's clock gate (registered): a save can come only
+  // against a reservation, a restore reads only held entries.
+  logic cg_busy_q;
+  logic cg_busy_d;
+
+  always_comb begin
+    cg_busy_d = restore_i;
+    for (int b = 0; b < NB; b++) begin
+      if (occ[b] != '0 || resv[b] != '0 || bbusy[b]) cg_busy_d = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) cg_busy_q <= 1'b1;
+    else cg_busy_q <= cg_busy_d;
+  end
+
+  assign cg_busy_o = cg_busy_q;
 
   // ---------------------------------------------------------------------------
   // Per-index state

@@ -23,6 +23,7 @@ module ogv_commit_hb_bank #(
 ) (
     // clock and reset
     input logic clk,
+    input logic clk_ram_i,  // gated clock of the saved words and entry records
     input logic rst_ni,
     // reservation bookkeeping
     input logic [CW-1:0] resv_add_i,  // reserved at allocation
@@ -162,7 +163,8 @@ module ogv_commit_hb_bank #(
       else if (here_free) live_q[i] <= 1'b0;
     end
 
-    always_ff @(posedge clk) begin
+    // Entry records: written only by a save, on the storage's gated clock.
+    always_ff @(posedge clk_ram_i) begin
       if (here_push) begin
         ent_slot_q[i] <= push_slot_i;
         ent_tag_q[i]  <= push_tag_i;
@@ -219,7 +221,7 @@ module ogv_commit_hb_bank #(
       .NREAD      (1),
       .FORCE_MACRO(CFG.force_macro != 0)
   ) u_ram (
-      .clk    (clk),
+      .clk    (clk_ram_i),
       .we_i   (push_i),
       .waddr_i(tail_q[PW-1:0]),
       .wdata_i(push_word_i),

@@ -23,22 +23,24 @@ module ogv_divsqrt #(
     parameter ogv_pkg::cfg_t CFG = ogv_pkg::CFG_EDGE
 ) (
     // clock and reset
-    input logic                    clk,
-    input logic                    rst_ni,
+    input  logic                    clk,
+    input  logic                    rst_ni,
     // unit queue input from issue
-          ogv_uop_if.dst           uop_i,
+           ogv_uop_if.dst           uop_i,
     // scoreboard view and read events
-          ogv_sb_if.client         sb,
+           ogv_sb_if.client         sb,
     // shared VRF read port client
-          ogv_vrf_rd_if.client     rd,
+           ogv_vrf_rd_if.client     rd,
     // writeback network writer
-          ogv_vrf_wr_if.client     wr,
+           ogv_vrf_wr_if.client     wr,
     // completion report and commit broadcast
-          ogv_cpl_if.unit          cpl,
-          ogv_ctl_if.unit          ctl,
+           ogv_cpl_if.unit          cpl,
+           ogv_ctl_if.unit          ctl,
     // residue faults and injection
-          ogv_fault_if.src         res_fault,
-    input ogv_safety_pkg::inject_t inj_i
+           ogv_fault_if.src         res_fault,
+    input  ogv_safety_pkg::inject_t inj_i,
+    // clock gating: idle (registered busy term of the region)
+    output logic                    idle_o
 );
 
   import ogv_pkg::*;
@@ -640,5 +642,20 @@ module ogv_divsqrt #(
     res_fault.info.block = BLK_DIV;
     res_fault.info.sub   = flt_sub_q;
   end
+
+  // Idle (clock gating, registered): queue empty, no instruction, and no read
+  // request, read event, operand take or residue report pending.
+  logic idle_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) begin
+      idle_q <= 1'b0;
+    end else begin
+      idle_q <= q_empty && (st_q == S_IDLE) && !rq_v_q && !rq_orphan_q && !evt_v_q &&
+          (rd_tgt_q == TGT_NONE) && !flt_valid_q;
+    end
+  end
+
+  assign idle_o = idle_q;
 
 endmodule

@@ -6,4 +6,5 @@ rtl/issue/ogv_issue_sb.sv
 rtl/issue/ogv_issue_dec.sv
 rtl/issue/ogv_fma_seq.sv
 rtl/issue/ogv_issue_pick.sv
+rtl/issue/ogv_issue_cg.sv
 rtl/issue/ogv_issue.sv

@@ -60,7 +60,11 @@ module ogv_issue #(
     // lane-compare diagnostic (safety manager)
     input logic lc_armed_i,  // the next FMA uop takes the diagnostic
     output logic lc_take_o,  // an FMA uop entered a queue while armed
-    output logic lc_diag_o  // ... and is diagnosed
+    output logic lc_diag_o,  // ... and is diagnosed
+    // clock gating (registered): wake per region, FMA queue busy, idle
+    output logic [ogv_pkg::NCGR-1:0] cg_wake_o,
+    output logic [NFMA-1:0] cg_fma_busy_o,
+    output logic idle_o
 );
 
   import ogv_pkg::*;
@@ -682,5 +686,26 @@ module ogv_issue #(
         .tgt_o      (tgt)
     );
   end
+
+
+  // ---------------------------------------------------------------------------
+  // Clock-gating wake and idle terms (registered)
+  // ---------------------------------------------------------------------------
+  ogv_issue_cg #(
+      .NFMA(NFMA)
+  ) u_cg (
+      .clk        (clk),
+      .rst_ni     (rst_ni),
+      .flush_i    (ctl.flush),
+      .dec_valid_i(dec_valid),
+      .dec_unit_i (u.unit),
+      .xv_i       (xv_q),
+      .xsel_i     (xsel_q),
+      .pv_i       (pv_q),
+      .q_empty_i  (q_empty),
+      .wake_o     (cg_wake_o),
+      .fma_busy_o (cg_fma_busy_o),
+      .idle_o     (idle_o)
+  );
 
 endmodule

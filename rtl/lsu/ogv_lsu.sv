@@ -20,6 +20,9 @@ module ogv_lsu #(
     // clock and reset
     input  logic                clk,
     input  logic                rst_ni,
+    // gated clocks: load data path, store and element-address buffers
+    input  logic                clk_ld_i,
+    input  logic                clk_st_i,
     // instruction queues (issue)
            ogv_uop_if.dst       ld_uop,
            ogv_uop_if.dst       st_uop,
@@ -49,7 +52,10 @@ module ogv_lsu #(
     // AXI4 manager
            ogv_axi_if.mgr       axi,
     // performance event
-    output logic                perf_rbeat_o
+    output logic                perf_rbeat_o,
+    // clock gating busy terms (registered): load path, store table
+    output logic                ld_busy_o,
+    output logic                st_busy_o
 );
 
   localparam int unsigned NLS = ogv_lsu_pkg::nld_slots(CFG);
@@ -119,6 +125,7 @@ module ogv_lsu #(
   logic mg_rd_nreq;
   ogv_pkg::slot_t mg_rd_nslot;
   logic mg_rd_gnt;
+  logic ld_ctl_busy;
 
   ogv_lsu_ld_ctl #(
       .CFG(CFG)
@@ -178,13 +185,14 @@ module ogv_lsu #(
       .aux_cpl_o       (aux_cpl),
       .aux_ack_i       (aux_ack),
       .tmo_req_o       (rd_tmo_req),
-      .tmo_ack_i       (rd_tmo_ack)
+      .tmo_ack_i       (rd_tmo_ack),
+      .busy_o          (ld_ctl_busy)
   );
 
   ogv_lsu_ld_data #(
       .CFG(CFG)
   ) u_ld_data (
-      .clk             (clk),
+      .clk             (clk_ld_i),
       .rst_ni          (rst_ni),
       .flush_i         (ctl.flush),
       .lb_we_i         (lb_we),
@@ -343,6 +351,7 @@ module ogv_lsu #(
       .CFG(CFG)
   ) u_st_ctl (
       .clk           (clk),
+      .clk_buf_i     (clk_st_i),
       .rst_ni        (rst_ni),
       .flush_i       (ctl.flush),
       .commit_valid_i(ctl.commit_valid),
@@ -385,7 +394,8 @@ module ogv_lsu #(
       .ea_re_i       (ea_re),
       .ea_raddr_i    (ea_raddr),
       .ea_rdata_o    (ea_rdata),
-      .ea_rptr_i     (ea_rptr)
+      .ea_rptr_i     (ea_rptr),
+      .busy_o        (st_busy_o)
   );
 
   ogv_lsu_st_axi #(
@@ -476,6 +486,20 @@ module ogv_lsu #(
   end
 
   assign perf_rbeat_o = perf_rbeat_q;
+
+  // ---------------------------------------------------------------------------
+  // Clock-gating busy term of the load data path (registered here for the
+  // data path's own requests): the load control's term, or a VRF write, merge
+  // read or completion of the data path pending.
+  // ---------------------------------------------------------------------------
+  logic ld_busy_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) ld_busy_q <= 1'b1;
+    else ld_busy_q <= ld_wr.req || mg_rd_nreq || ld_cpl.valid;
+  end
+
+  assign ld_busy_o = ld_busy_q || ld_ctl_busy;
 
   // Unused inputs of the shared interfaces.
   logic unused_ok;

@@ -89,7 +89,9 @@ module ogv_lsu_ld_ctl #(
     input logic aux_ack_i,
     // read timeout report
     output logic tmo_req_o,
-    input logic tmo_ack_i
+    input logic tmo_ack_i,
+    // clock gating: a load is queued or in flight (registered)
+    output logic busy_o
 );
 
   import ogv_lsu_pkg::*;
@@ -445,5 +447,18 @@ module ogv_lsu_ld_ctl #(
   assign slot_fpos_o   = sc_ok;
   assign slot_fcause_o = sc_cause;
   assign slot_felem_o  = sc_elem;
+
+
+  // Busy term of the load data path's clock gate (registered): a load in the
+  // queue, a slot busy or held by the scan, a write-queue entry or an
+  // auxiliary completion pending.
+  logic busy_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) busy_q <= 1'b1;
+    else busy_q <= !lq_empty || (|slot_busy) || (|sc_hold) || !wrq_empty || aux_valid_o;
+  end
+
+  assign busy_o = busy_q;
 
 endmodule

@@ -30,6 +30,8 @@ module ogv_lsu_st_ctl #(
 ) (
     // clock and reset
     input  logic                                                            clk,
+    // gated clock of the store and element-address buffers
+    input  logic                                                            clk_buf_i,
     input  logic                                                            rst_ni,
     // commit broadcast
     input  logic                                                            flush_i,
@@ -83,7 +85,9 @@ module ogv_lsu_st_ctl #(
     input  logic                   [         1:0]                           ea_re_i,
     input  logic                   [         1:0][                 EAW-1:0] ea_raddr_i,
     output logic                   [         1:0][ ogv_pkg::AXI_ADDR_W-1:0] ea_rdata_o,
-    input  logic                   [         1:0][                   EAW:0] ea_rptr_i
+    input  logic                   [         1:0][                   EAW:0] ea_rptr_i,
+    // clock gating: the store table holds an entry (registered)
+    output logic                                                            busy_o
 );
 
   import ogv_lsu_pkg::*;
@@ -290,7 +294,7 @@ module ogv_lsu_st_ctl #(
       .NREAD      (2),
       .FORCE_MACRO(CFG.force_macro != 0)
   ) u_eabuf (
-      .clk    (clk),
+      .clk    (clk_buf_i),
       .we_i   (ea_push && !flush_i),
       .waddr_i(ea_wp_q[EAW-1:0]),
       .wdata_i(ea_wdata),
@@ -572,7 +576,7 @@ module ogv_lsu_st_ctl #(
       .NREAD      (1),
       .FORCE_MACRO(CFG.force_macro != 0)
   ) u_sbuf (
-      .clk    (clk),
+      .clk    (clk_buf_i),
       .we_i   (dv_q && !flush_i),
       .waddr_i(wptr_q[SBW-1:0]),
       .wdata_i(sb_wdata),
@@ -655,5 +659,16 @@ module ogv_lsu_st_ctl #(
   assign desc_o    = desc_q;
   assign cm_ptr_o  = cm_q;
   assign wr_idle_o = (head_q == cm_q);
+
+  // Busy term of the buffers' clock gate (registered): the store table holds
+  // an entry; the buffers are written and read only for a held entry.
+  logic busy_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) busy_q <= 1'b1;
+    else busy_q <= (head_q != tail_q);
+  end
+
+  assign busy_o = busy_q;
 
 endmodule

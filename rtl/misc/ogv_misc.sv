@@ -45,7 +45,9 @@ module ogv_misc #(
     // converter residue checkers (index lane * CVT_NCHK + slot * CVT_NCHK_SLOT
     // + k) and the safety manager's injection request
            ogv_fault_if.src         res_fault      [NCHK],
-    input  ogv_safety_pkg::inject_t inject_i
+    input  ogv_safety_pkg::inject_t inject_i,
+    // clock gating: idle (registered busy term of the region)
+    output logic                    idle_o
 );
 
   import ogv_pkg::*;
@@ -724,5 +726,22 @@ module ogv_misc #(
       else if (rq_push && g_pass.need_old && g_pass.beat_done) old_busy_q <= 1'b0;
     end
   end
+
+  // Idle (clock gating, registered): queue empty, no read request or event,
+  // no pass decided or in a stage, converters and result queue empty, no
+  // write, forwarding pend or completion pending.
+  logic idle_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) begin
+      idle_q <= 1'b0;
+    end else begin
+      idle_q <= q_empty && !rd.req && !sb.evt_valid && !st1_v_q && !st2_v_q &&
+          (inflight_q == '0) && (cvt_busy_q == '0) && !old_busy_q && (rq_count == '0) &&
+          !wq_v_q && !cpl_v_q;
+    end
+  end
+
+  assign idle_o = idle_q;
 
 endmodule

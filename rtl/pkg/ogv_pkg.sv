@@ -696,19 +696,19 @@ package ogv_pkg;
 
   // Status from the core domain to the register block.
   typedef struct packed {
-    logic        idle;
-    logic        trapped;
-    logic        wdog_expired;
-    logic        axi_timeout;
-    logic        ecc_ce;
-    logic        ecc_ue;
-    logic [31:0] perf_cycles;
-    logic [31:0] perf_cmds;
-    logic [31:0] perf_fma_beats;
-    logic [31:0] perf_rbeats;
-    logic [31:0] perf_stall;
-    logic        quiesced;                // quiesce acknowledged
-    logic [NCGR-1:0][31:0] perf_gated;    // gated cycles per region
+    logic                  idle;
+    logic                  trapped;
+    logic                  wdog_expired;
+    logic                  axi_timeout;
+    logic                  ecc_ce;
+    logic                  ecc_ue;
+    logic [31:0]           perf_cycles;
+    logic [31:0]           perf_cmds;
+    logic [31:0]           perf_fma_beats;
+    logic [31:0]           perf_rbeats;
+    logic [31:0]           perf_stall;
+    logic                  quiesced;        // quiesce acknowledged
+    logic [NCGR-1:0][31:0] perf_gated;      // gated cycles per region
   } core_status_t;
 
 endpackage

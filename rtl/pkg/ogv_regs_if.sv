@@ -13,9 +13,11 @@ interface ogv_regs_if #(
   // core -> register block
   ogv_pkg::core_status_t                status;
   logic                                 done_evt;  // command with IRQ flag committed
+  // register block -> core, not shadowed: CG_CTRL.DIS (clock gating off)
+  logic                                 cg_dis;
 
-  modport regs(output cfg, output mpu, input status, input done_evt);
-  modport core(input cfg, input mpu, output status, output done_evt);
+  modport regs(output cfg, output mpu, input status, input done_evt, output cg_dis);
+  modport core(input cfg, input mpu, output status, output done_evt, input cg_dis);
   modport cmd(input cfg);  // front end: watchdog limit
   modport lsu(input cfg, input mpu);  // AXI attributes, timeout, MPU regions
 endinterface

@@ -173,6 +173,32 @@ module ogv_regs_file #(
   assign core.mpu = applied_mpu_q;
 
   // ---------------------------------------------------------------------------
+  // Clock gating: CG_CTRL (RW, not shadowed), registered into the core
+  // ---------------------------------------------------------------------------
+  logic cg_dis_q;
+  logic cg_dis_out_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) begin
+      cg_dis_q     <= 1'b0;
+      cg_dis_out_q <= 1'b0;
+    end else begin
+      if (wr && baddr == REG_CG_CTRL && req_i.wstrb[0]) cg_dis_q <= req_i.wdata[CG_CTRL_DIS];
+      cg_dis_out_q <= cg_dis_q;
+    end
+  end
+
+  assign core.cg_dis = cg_dis_out_q;
+
+  // Gated-cycle counters: PERF_GATED(r) at REG_PERF_GATED0 + 4 r.
+  localparam int unsigned GATED_W0 = 32'(REG_PERF_GATED0) >> 2;
+  logic                    gated_hit;
+  logic [$clog2(NCGR)-1:0] gated_idx;
+
+  assign gated_hit = (32'(addr) >= GATED_W0) && (32'(addr) < GATED_W0 + NCGR);
+  assign gated_idx = ($clog2(NCGR))'(32'(addr) - GATED_W0);
+
+  // ---------------------------------------------------------------------------
   // Interrupts: enable (RW), status (W1C; an event wins over a clear)
   // ---------------------------------------------------------------------------
   logic [NIRQ-1:0] irq_en_q;
@@ -294,6 +320,7 @@ module ogv_regs_file #(
     status_word[STAT_AXI_TIMEOUT] = core.status.axi_timeout;
     status_word[STAT_ECC_CE]      = core.status.ecc_ce;
     status_word[STAT_ECC_UE]      = core.status.ecc_ue;
+    status_word[STAT_QUIESCED]    = core.status.quiesced;
   end
 
   always_comb begin
@@ -335,6 +362,8 @@ module ogv_regs_file #(
       rdata = 32'(saf.cnt[cnt_idx]);
     end else if (rcnt_hit) begin
       rdata = 32'(saf.rcnt[rcnt_idx]);
+    end else if (gated_hit) begin
+      rdata = core.status.perf_gated[gated_idx];
     end else begin
       case (baddr)
         REG_ID:          rdata = OGV_ID;
@@ -348,6 +377,7 @@ module ogv_regs_file #(
         REG_WDOG_LIMIT:  rdata = shadow_cfg_q.wdog_limit;
         REG_AXI_TIMEOUT: rdata = shadow_cfg_q.axi_timeout;
         REG_AXI_ATTR:    rdata = attr_word;
+        REG_CG_CTRL:     rdata = 32'(cg_dis_q);
         REG_PERF_CYCLES: rdata = core.status.perf_cycles;
         REG_PERF_CMDS:   rdata = core.status.perf_cmds;
         REG_PERF_FMA:    rdata = core.status.perf_fma_beats;

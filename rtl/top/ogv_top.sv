@@ -9,7 +9,8 @@
 //            m_rsp AXI4-Stream manager (128-bit, one beat per response),
 //            m_axi AXI4 manager (64 x NLANES data bits, INCR bursts of up to
 //            8 beats), s_axil AXI4-Lite subordinate on pclk. irq_*_o and
-//            fault_level_o are registered in the clk domain.
+//            fault_level_o are registered in the clk domain; quiesce_req_i /
+//            quiesce_ack_o four-phase (quiesce_ack_o registered).
 module ogv_top #(
     parameter  int unsigned   CONFIG = ogv_pkg::CONFIG_EDGE,
     localparam ogv_pkg::cfg_t CFG    = ogv_pkg::cfg_select(CONFIG),
@@ -26,6 +27,9 @@ module ogv_top #(
     input  logic                      pclk,            // register clock
     input  logic                      prst_ni,         // register reset, active low
     input  logic                      test_en_i,       // clock-gate test enable
+    // Quiesce handshake (clk domain; clock gating chapter)
+    input  logic                      quiesce_req_i,   // stop, drain, gate every region
+    output logic                      quiesce_ack_o,   // quiesced (registered)
     // s_cmd: command stream (AXI4-Stream subordinate)
     input  logic                      s_cmd_tvalid,
     output logic                      s_cmd_tready,
@@ -255,16 +259,40 @@ module ogv_top #(
   ogv_hb_if #(.CFG(CFG)) hb ();  // history buffer: commit <-> writeback
   ogv_fault_if hb_ue ();  // uncorrectable word found by a history restore
 
-  logic            vrf_init_busy;  // VRF clear after reset
-  logic            vrf_inj_applied;  // VRF injection acknowledgement (unused here)
-  logic            wdog_expired;
-  logic            commit_idle;
-  logic            commit_trapped;
-  logic            done_evt;
-  logic            perf_stall;
-  logic            perf_cmd;
-  logic            perf_rbeat;
-  logic [NFMA-1:0] perf_fma_beat;
+  logic                     vrf_init_busy;  // VRF clear after reset
+  logic                     vrf_inj_applied;  // VRF injection acknowledgement (unused here)
+  logic                     wdog_expired;
+  logic                     commit_idle;
+  logic                     commit_trapped;
+  logic                     done_evt;
+  logic                     perf_stall;
+  logic                     perf_cmd;
+  logic                     perf_rbeat;
+  logic [         NFMA-1:0] perf_fma_beat;
+
+  // Clock gating and quiesce (ogv_cg): gated clocks, busy and wake terms
+  logic [         NFMA-1:0] clk_fma;  // gated clock per FMA pipe
+  logic                     clk_div;
+  logic                     clk_misc;
+  logic                     clk_ld;  // LSU load data path
+  logic                     clk_st;  // LSU store and element-address buffers
+  logic                     clk_hb;  // history-buffer storage
+  logic [ogv_pkg::NCGR-1:0] cg_en;  // functional enables (checkers)
+  logic [ogv_pkg::NCGR-1:0] cg_gated;  // gated flags (counters)
+  logic [ogv_pkg::NCGR-1:0] cg_wake;  // issue wake terms
+  logic [         NFMA-1:0] cg_fma_busy;  // issue: FMA queue holds a uop
+  logic [         NFMA-1:0] cg_fma_flt;  // pipe: a stage holds a step
+  logic [         NFMA-1:0] cg_fma_step;  // step launch per pipe (checkers)
+  logic                     div_idle;
+  logic                     misc_idle;
+  logic                     ld_busy;
+  logic                     st_busy;
+  logic                     hb_busy;
+  logic                     fe_idle;
+  logic                     iss_idle;
+  logic                     q_stop;  // quiesce: command port stops at a boundary
+  logic                     scrub_pause;  // quiesce: scrubber pause
+  logic                     scrub_idle;  // scrubber idle
 
   // ---------------------------------------------------------------------------
   // Command front end, issue, commit
@@ -279,7 +307,9 @@ module ogv_top #(
       .ctl           (ctl),
       .regs          (regs),
       .wdog_fault    (wdog_fault),
-      .wdog_expired_o(wdog_expired)
+      .wdog_expired_o(wdog_expired),
+      .stop_i        (q_stop),
+      .idle_o        (fe_idle)
   );
 
   logic lc_armed;  // lane-compare diagnostic armed (safety manager)
@@ -313,7 +343,10 @@ module ogv_top #(
       .perf_stall_o    (perf_stall),
       .lc_armed_i      (lc_armed),
       .lc_take_o       (lc_take),
-      .lc_diag_o       (lc_diag)
+      .lc_diag_o       (lc_diag),
+      .cg_wake_o       (cg_wake),
+      .cg_fma_busy_o   (cg_fma_busy),
+      .idle_o          (iss_idle)
   );
 
   ogv_commit #(
@@ -321,6 +354,7 @@ module ogv_top #(
   ) u_commit (
       .clk       (clk),
       .rst_ni    (rst_n),
+      .clk_hb_i  (clk_hb),
       .alloc     (alloc),
       .cpl       (cpl_rpt),
       .buserr    (buserr),
@@ -332,7 +366,8 @@ module ogv_top #(
       .done_evt_o(done_evt),
       .idle_o    (commit_idle),
       .trapped_o (commit_trapped),
-      .perf_cmd_o(perf_cmd)
+      .perf_cmd_o(perf_cmd),
+      .hb_busy_o (hb_busy)
   );
 
   // Residue checker ports of the safety manager: every checker of every FMA
@@ -359,7 +394,7 @@ module ogv_top #(
         .CFG (CFG),
         .PIPE(p)
     ) u_fma_pipe (
-        .clk         (clk),
+        .clk         (clk_fma[p]),
         .rst_ni      (rst_n),
         .beat        (fma_beat[p]),
         .rd          (fma_rd[3*p+:3]),
@@ -378,6 +413,9 @@ module ogv_top #(
         .lc_res_o    (pipe_lc_res[p]),
         .perf_beat_o (perf_fma_beat[p])
     );
+
+    assign cg_fma_flt[p]  = |fma_beat[p].flt_valid;
+    assign cg_fma_step[p] = fma_beat[p].valid;
   end
 
   // ---------------------------------------------------------------------------
@@ -386,7 +424,7 @@ module ogv_top #(
   ogv_misc #(
       .CFG(CFG)
   ) u_misc (
-      .clk            (clk),
+      .clk            (clk_misc),
       .rst_ni         (rst_n),
       .uop_i          (misc_uop),
       .sb             (sb_misc),
@@ -399,7 +437,8 @@ module ogv_top #(
       .cpl            (cpl_rpt[CPL_MISC]),
       .ctl            (ctl),
       .res_fault      (residue_fault[RES_MISC+:NCHK_MISC]),
-      .inject_i       (inject)
+      .inject_i       (inject),
+      .idle_o         (misc_idle)
   );
 
   // ---------------------------------------------------------------------------
@@ -446,6 +485,8 @@ module ogv_top #(
   ) u_lsu (
       .clk         (clk),
       .rst_ni      (rst_n),
+      .clk_ld_i    (clk_ld),
+      .clk_st_i    (clk_st),
       .ld_uop      (ld_uop),
       .st_uop      (st_uop),
       .sb_ld       (sb_ld),
@@ -463,7 +504,9 @@ module ogv_top #(
       .regs        (regs),
       .tmo_fault   (tmo_fault),
       .axi         (m_axi),
-      .perf_rbeat_o(perf_rbeat)
+      .perf_rbeat_o(perf_rbeat),
+      .ld_busy_o   (ld_busy),
+      .st_busy_o   (st_busy)
   );
 
   // ---------------------------------------------------------------------------
@@ -472,7 +515,7 @@ module ogv_top #(
   ogv_divsqrt #(
       .CFG(CFG)
   ) u_divsqrt (
-      .clk      (clk),
+      .clk      (clk_div),
       .rst_ni   (rst_n),
       .uop_i    (div_uop),
       .sb       (sb_div),
@@ -481,7 +524,8 @@ module ogv_top #(
       .cpl      (cpl_rpt[CPL_DIV]),
       .ctl      (ctl),
       .res_fault(residue_fault[RES_DIV]),
-      .inj_i    (inject)
+      .inj_i    (inject),
+      .idle_o   (div_idle)
   );
 
   // ---------------------------------------------------------------------------
@@ -568,6 +612,8 @@ module ogv_top #(
       .axi_tmo_i     (saf_regs.synd[ogv_pkg::FSRC_AXI_TMO]),
       .ecc_ce_i      (saf_regs.synd[ogv_pkg::FSRC_ECC_CE]),
       .ecc_ue_i      (saf_regs.synd[ogv_pkg::FSRC_ECC_UE]),
+      .gated_i       (cg_gated),
+      .quiesced_i    (quiesce_ack_o),
       .status_o      (regs.status)
   );
 
@@ -585,6 +631,51 @@ module ogv_top #(
       .saf        (saf_regs),
       .irq_done_o (irq_done_o),
       .irq_fault_o(irq_fault_o)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Clock gating of the datapath regions and the quiesce handshake
+  // ---------------------------------------------------------------------------
+  // The register-file scrubber pauses on scrub_pause and reports scrub_idle
+  // (clock gating chapter, Scrubber pause contract). This build has no
+  // scrubber: it never scrubs, so it is idle, and the pause has no receiver.
+  assign scrub_idle = 1'b1;
+
+  ogv_cg #(
+      .CFG(CFG)
+  ) u_cg (
+      .clk          (clk),
+      .rst_ni       (rst_n),
+      .test_en_i    (test_en_i),
+      .cg_dis_i     (regs.cg_dis),
+      .fma_qbusy_i  (cg_fma_busy),
+      .fma_flt_i    (cg_fma_flt),
+      .div_idle_i   (div_idle),
+      .misc_idle_i  (misc_idle),
+      .ld_busy_i    (ld_busy),
+      .st_busy_i    (st_busy),
+      .hb_busy_i    (hb_busy),
+      .iss_wake_i   (cg_wake),
+      .inj_i        (inject.valid),
+      .clk_fma_o    (clk_fma),
+      .clk_div_o    (clk_div),
+      .clk_misc_o   (clk_misc),
+      .clk_ld_o     (clk_ld),
+      .clk_st_o     (clk_st),
+      .clk_hb_o     (clk_hb),
+      .en_o         (cg_en),
+      .gated_o      (cg_gated),
+      .quiesce_req_i(quiesce_req_i),
+      .quiesce_ack_o(quiesce_ack_o),
+      .fe_idle_i    (fe_idle),
+      .iss_idle_i   (iss_idle),
+      .commit_idle_i(commit_idle),
+      .rsp_empty_i  (!m_rsp.tvalid),
+      .buserr_idle_i(!buserr.valid),
+      .init_done_i  (!vrf_init_busy),
+      .scrub_idle_i (scrub_idle),
+      .stop_o       (q_stop),
+      .scrub_pause_o(scrub_pause)
   );
 
 endmodule

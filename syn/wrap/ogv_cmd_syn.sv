@@ -35,7 +35,10 @@ module ogv_cmd_syn #(
     // watchdog
     output logic                                      wdog_valid_o,
     output ogv_pkg::fault_info_t                      wdog_info_o,
-    output logic                                      wdog_expired_o
+    output logic                                      wdog_expired_o,
+    // quiesce
+    input  logic                                      stop_i,
+    output logic                                      idle_o
 );
 
   ogv_axis_if #(.DATA_W(ogv_pkg::CMD_W)) s_cmd ();
@@ -76,7 +79,9 @@ module ogv_cmd_syn #(
       .ctl           (ctl),
       .regs          (regs),
       .wdog_fault    (wdog_fault),
-      .wdog_expired_o(wdog_expired_o)
+      .wdog_expired_o(wdog_expired_o),
+      .stop_i        (stop_i),
+      .idle_o        (idle_o)
   );
 
 endmodule

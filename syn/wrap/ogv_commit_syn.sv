@@ -50,7 +50,8 @@ module ogv_commit_syn #(
     output logic                                                       done_evt_o,
     output logic                                                       idle_o,
     output logic                                                       trapped_o,
-    output logic                                                       perf_cmd_o
+    output logic                                                       perf_cmd_o,
+    output logic                                                       hb_busy_o
 );
 
   ogv_alloc_if alloc ();
@@ -100,6 +101,8 @@ module ogv_commit_syn #(
       .CFG(CFG)
   ) u_commit (
       .clk       (clk),
+      // the gated clock is clk here: the gate sits outside the unit
+      .clk_hb_i  (clk),
       .rst_ni    (rst_ni),
       .alloc     (alloc),
       .cpl       (cpl),
@@ -112,7 +115,8 @@ module ogv_commit_syn #(
       .done_evt_o(done_evt_o),
       .idle_o    (idle_o),
       .trapped_o (trapped_o),
-      .perf_cmd_o(perf_cmd_o)
+      .perf_cmd_o(perf_cmd_o),
+      .hb_busy_o (hb_busy_o)
   );
 
 endmodule

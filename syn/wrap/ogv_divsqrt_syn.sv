@@ -42,7 +42,8 @@ module ogv_divsqrt_syn #(
     input  logic                                  flush_i,
     output logic                                  res_valid_o,
     output ogv_pkg::fault_info_t                  res_info_o,
-    input  ogv_safety_pkg::inject_t               inject_i
+    input  ogv_safety_pkg::inject_t               inject_i,
+    output logic                                  idle_o
 );
 
   ogv_uop_if uop ();
@@ -101,7 +102,8 @@ module ogv_divsqrt_syn #(
       .cpl      (cpl),
       .ctl      (ctl),
       .res_fault(res_fault),
-      .inj_i    (inject_i)
+      .inj_i    (inject_i),
+      .idle_o   (idle_o)
   );
 
 endmodule

@@ -141,7 +141,10 @@ module ogv_lsu_syn #(
     input  logic                                    rvalid_i,
     output logic                                    rready_o,
     // performance event
-    output logic                                    perf_rbeat_o
+    output logic                                    perf_rbeat_o,
+    // clock gating busy terms
+    output logic                                    ld_busy_o,
+    output logic                                    st_busy_o
 );
 
   ogv_uop_if ld_uop ();
@@ -286,6 +289,9 @@ module ogv_lsu_syn #(
       .CFG(CFG)
   ) u_lsu (
       .clk         (clk),
+      // the gated clocks are clk here: the gates sit outside the unit
+      .clk_ld_i    (clk),
+      .clk_st_i    (clk),
       .rst_ni      (rst_ni),
       .ld_uop      (ld_uop),
       .st_uop      (st_uop),
@@ -304,7 +310,9 @@ module ogv_lsu_syn #(
       .regs        (regs),
       .tmo_fault   (tmo_fault),
       .axi         (axi),
-      .perf_rbeat_o(perf_rbeat_o)
+      .perf_rbeat_o(perf_rbeat_o),
+      .ld_busy_o   (ld_busy_o),
+      .st_busy_o   (st_busy_o)
   );
 
 endmodule

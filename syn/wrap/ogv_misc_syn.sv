@@ -48,7 +48,8 @@ module ogv_misc_syn #(
     output logic                    [BW-1:0]      fwd_data_o,
     output logic                    [NC-1:0]      res_valid_o,
     output ogv_pkg::fault_info_t    [NC-1:0]      res_info_o,
-    input  ogv_safety_pkg::inject_t               inject_i
+    input  ogv_safety_pkg::inject_t               inject_i,
+    output logic                                  idle_o
 );
 
   ogv_uop_if uop ();
@@ -122,7 +123,8 @@ module ogv_misc_syn #(
       .cpl            (cpl),
       .ctl            (ctl),
       .res_fault      (res_fault),
-      .inject_i       (inject_i)
+      .inject_i       (inject_i),
+      .idle_o         (idle_o)
   );
 
 endmodule

@@ -44,6 +44,7 @@ module ogv_regs_syn #(
     output ogv_pkg::mpu_region_t       [                   CFG.nmpu-1:0]         mpu_o,
     input  ogv_pkg::core_status_t                                                status_i,
     input  logic                                                                 done_evt_i,
+    output logic                                                                 cg_dis_o,
     // core clock domain: safety manager
     output logic                                                                 synd_clr_o,
     output logic                       [                         NS-1:0]         synd_clr_mask_o,
@@ -97,6 +98,7 @@ module ogv_regs_syn #(
   assign mpu_o           = core.mpu;
   assign core.status     = status_i;
   assign core.done_evt   = done_evt_i;
+  assign cg_dis_o        = core.cg_dis;
 
   assign synd_clr_o      = saf.synd_clr;
   assign synd_clr_mask_o = saf.synd_clr_mask;

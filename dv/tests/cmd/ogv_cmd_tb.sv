@@ -73,7 +73,9 @@ module ogv_cmd_tb #(
       .ctl           (ctl),
       .regs          (regs),
       .wdog_fault    (wdog),
-      .wdog_expired_o(wdog_expired)
+      .wdog_expired_o(wdog_expired),
+      .stop_i        (1'b0),
+      .idle_o        ()
   );
 
 endmodule

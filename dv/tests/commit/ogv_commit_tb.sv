@@ -119,6 +119,7 @@ module ogv_commit_tb #(
   ) u_dut (
       .clk       (clk),
       .rst_ni    (rst_ni),
+      .clk_hb_i  (clk),
       .alloc     (alloc),
       .cpl       (cpl_ch),
       .buserr    (buserr),
@@ -130,7 +131,8 @@ module ogv_commit_tb #(
       .done_evt_o(done_evt),
       .idle_o    (idle),
       .trapped_o (trapped),
-      .perf_cmd_o(perf_cmd)
+      .perf_cmd_o(perf_cmd),
+      .hb_busy_o ()
   );
 
 endmodule

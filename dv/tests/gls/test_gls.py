@@ -43,7 +43,7 @@ PAYLOAD = {
                       "m_axi_arburst", "m_axi_arlock", "m_axi_arcache", "m_axi_arprot"],
 }
 # inputs driven to a known value from time 0 (the bus models take theirs over)
-INPUTS_ZERO = ["test_en_i", "s_cmd_tvalid", "s_cmd_tdata", "s_cmd_tlast", "m_rsp_tready",
+INPUTS_ZERO = ["test_en_i", "quiesce_req_i", "s_cmd_tvalid", "s_cmd_tdata", "s_cmd_tlast", "m_rsp_tready",
                "m_axi_awready", "m_axi_wready", "m_axi_bid", "m_axi_bresp", "m_axi_bvalid",
                "m_axi_arready", "m_axi_rid", "m_axi_rdata", "m_axi_rresp", "m_axi_rlast",
                "m_axi_rvalid", "s_axil_awaddr", "s_axil_awprot", "s_axil_awvalid",

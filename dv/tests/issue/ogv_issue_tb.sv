@@ -198,7 +198,10 @@ module ogv_issue_tb #(
       .perf_stall_o    (stall_o),
       .lc_armed_i      (1'b0),
       .lc_take_o       (),
-      .lc_diag_o       ()
+      .lc_diag_o       (),
+      .cg_wake_o       (),
+      .cg_fma_busy_o   (),
+      .idle_o          ()
   );
 
   logic  [NFMA-1:0]         w_req;

@@ -201,6 +201,8 @@ module ogv_lsu_harness #(
   ) u_dut (
       .clk         (clk),
       .rst_ni      (rst_ni),
+      .clk_ld_i    (clk),
+      .clk_st_i    (clk),
       .ld_uop      (ld_uop),
       .st_uop      (st_uop),
       .sb_ld       (sb_ld),
@@ -218,7 +220,9 @@ module ogv_lsu_harness #(
       .regs        (regs),
       .tmo_fault   (tmo_fault),
       .axi         (axi),
-      .perf_rbeat_o(perf_rbeat)
+      .perf_rbeat_o(perf_rbeat),
+      .ld_busy_o   (),
+      .st_busy_o   ()
   );
 
   // uops

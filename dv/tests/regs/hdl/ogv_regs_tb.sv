@@ -139,6 +139,8 @@ module ogv_regs_tb #(
   assign core.status.perf_fma_beats = st_perf_fma_i;
   assign core.status.perf_rbeats = st_perf_rbeats_i;
   assign core.status.perf_stall = st_perf_stall_i;
+  assign core.status.quiesced = 1'b0;
+  assign core.status.perf_gated = '0;
   assign core.done_evt = done_evt_i;
 
   assign cfg_wdog_limit_o = core.cfg.wdog_limit;

@@ -196,7 +196,8 @@ Ports (``clk`` domain, integration guide): ``quiesce_req_i`` from the SoC,
 3. Scrubber pause: ``scrub_pause`` is high while ``req_q`` is high; the
    drain waits for ``scrub_idle``.
 4. Gate: every region's gated flag is high (the hold counters have run
-   out; ``CG_CTRL.DIS`` is overridden while ``req_q`` is high).
+   out; ``CG_CTRL.DIS`` is overridden while ``req_q`` is high), the LSU
+   data paths excepted while an AXI timeout is recorded (below).
 5. Acknowledge: ``quiesce_ack_o`` rises in the cycle after all of the above
    hold together (``STATUS.QUIESCED`` reads the same flop).
 
@@ -219,9 +220,12 @@ Faults during the drain: a trap, a machine check (residue, ECC, watchdog,
 AXI timeout) or a bus error during the drain completes as usual (TRAP,
 MCHECK, FLUSHED responses, BUS_ERROR response, fault reports and the fault
 level); the trap sequence and history restore finish before the commit unit
-is idle. An AXI transaction that times out is given up by the load-store
-unit (load-store unit chapter, AXI timeout), so the drain ends without its
-response. The drain waits for ``m_rsp`` to take every response and for the
+is idle. An AXI transaction that times out completes its instruction
+as MCHECK but keeps its load slot or store-table entry until reset
+(load-store unit chapter): while the AXI-timeout source is set in
+``SAF_SYND`` the drain does not wait for the LSU load and store data paths
+to gate (the one holding the lost transaction stays clocked, and starts
+nothing), so the drain ends without the lost response. The drain waits for ``m_rsp`` to take every response and for the
 SoC to complete a command frame it has started.
 
 Scrubber pause contract

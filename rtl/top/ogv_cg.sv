@@ -46,6 +46,7 @@ module ogv_cg #(
     input  logic            buserr_idle_i,
     input  logic            init_done_i,
     input  logic            scrub_idle_i,
+    input  logic            tmo_seen_i,     // AXI-timeout syndrome bit set
     output logic            stop_o,         // command port stop at a boundary
     output logic            scrub_pause_o
 );
@@ -120,10 +121,22 @@ module ogv_cg #(
   assign clk_st_o   = clk_g[CGR_ST];
   assign clk_hb_o   = clk_g[CGR_HB];
 
-  // Quiesce: every present region gated.
-  logic all_gated;
+  // Quiesce: every present region gated. A transaction that timed out keeps
+  // its load slot or store entry until reset (load-store unit chapter), so
+  // with the AXI-timeout syndrome bit set the drain does not wait for the
+  // LSU data paths to gate.
+  logic [NR-1:0] drain_mask;
+  logic          all_gated;
 
-  assign all_gated = &(gated_o | ~present);
+  always_comb begin
+    drain_mask = present;
+    if (tmo_seen_i) begin
+      drain_mask[CGR_LD] = 1'b0;
+      drain_mask[CGR_ST] = 1'b0;
+    end
+  end
+
+  assign all_gated = &(gated_o | ~drain_mask);
 
   ogv_quiesce u_quiesce (
       .clk          (clk),

@@ -674,6 +674,7 @@ module ogv_top #(
       .buserr_idle_i(!buserr.valid),
       .init_done_i  (!vrf_init_busy),
       .scrub_idle_i (scrub_idle),
+      .tmo_seen_i   (saf_regs.synd[ogv_pkg::FSRC_AXI_TMO]),
       .stop_o       (q_stop),
       .scrub_pause_o(scrub_pause)
   );

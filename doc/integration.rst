@@ -81,6 +81,13 @@ domain only while no register access is outstanding.
 Timing constraints
 ------------------
 
+The gated clocks of the clock-gating regions need no constraint of their
+own: each is ``clk`` through an ``ogv_clk_gate`` cell (ASAP7
+``ICGx1_ASAP7_75t_R`` in synthesis), which the timing tools propagate the
+clock through and the clock tree synthesis builds from; a unit laid out on
+its own takes its regions' gated clocks as ports (``clk_ld_i``,
+``clk_st_i``, ``clk_hb_i``), which the SDC defines as ``clk``.
+
 ``syn/constraints.sdc`` defines both clocks, declares them asynchronous (every
 crossing is inside the register block through the common synchronizer cells)
 and puts 20% of a period of input and output delay on every port of each

@@ -5,7 +5,13 @@ set clk_period  2500
 set pclk_period 10000
 
 # ogv_top has both clock ports; a unit laid out on its own may have only clk.
-create_clock -name clk -period $clk_period [get_ports clk]
+# A unit laid out on its own also takes the gated clocks of its clock-gating
+# regions as ports (clk_ld_i and clk_st_i of the load-store unit, clk_hb_i of
+# the commit unit): they are clk, with the unit's clock gate outside it (in
+# ogv_top the gates' outputs are internal nets and the clock reaches the
+# region's registers through the integrated clock-gate cells).
+create_clock -name clk -period $clk_period \
+  [get_ports -quiet {clk clk_ld_i clk_st_i clk_hb_i}]
 if {[llength [get_ports -quiet pclk]] > 0} {
   create_clock -name pclk -period $pclk_period [get_ports pclk]
   # The two clocks are unrelated. Every crossing goes through the common

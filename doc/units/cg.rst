@@ -123,9 +123,12 @@ LSU load data   LSU load control: load queue,  issue: the issue         landing-
                 any slot busy or held, write   register holds a LOAD    write-queue head,
                 queue or auxiliary completion  uop, or the push         auxiliary completion
                 pending (registered)           register offers one
-LSU store data  LSU store control: the store   issue: as load, for      store-buffer write,
-                table holds an entry           STORE                    element-address write,
-                (registered)                                            buffer reads
+LSU store data  LSU store control: the store   issue: as load, for      store-buffer write and
+                table holds an entry           STORE                    read, element-address
+                (registered)                                            write (its read port
+                                                                        reads every cycle; the
+                                                                        data is used only for
+                                                                        a held entry)
 history buffer  commit: any bank holds an      issue: the issue         save push
                 entry, a reservation or runs a register holds a uop
                 restore (registered)           of the FMA, DIV, MISC

@@ -19,12 +19,7 @@ bind ogv_top ogv_cg_top_chk #(
     .div_push(div_uop.valid && div_uop.ready),
     .misc_push(misc_uop.valid && misc_uop.ready),
     .ld_in({u_lsu.lb_we, u_lsu.wrq_valid, u_lsu.aux_valid}),
-    .st_in({
-      u_lsu.u_st_ctl.u_sbuf.we_i,
-      u_lsu.u_st_ctl.u_sbuf.re_i,
-      u_lsu.u_st_ctl.u_eabuf.we_i,
-      |u_lsu.u_st_ctl.u_eabuf.re_i
-    }),
+    .st_in({u_lsu.u_st_ctl.u_sbuf.we_i, u_lsu.u_st_ctl.u_sbuf.re_i, u_lsu.u_st_ctl.u_eabuf.we_i}),
     .hb_in({
       u_commit.u_hb.g_bank[1].u_bank.push_i,
       u_commit.u_hb.g_bank[1].u_bank.rd_en,

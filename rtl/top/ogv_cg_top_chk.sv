@@ -3,7 +3,10 @@
 //            region's valid inputs: FMA step launch and injection request;
 //            divide and misc uop push and injection request; load data path
 //            landing-buffer write, write-queue head and auxiliary completion;
-//            store and element-address buffer writes and reads; history
+//            store-buffer write and read, element-address buffer write (its
+//            read port reads every cycle; the AXI side uses the data only
+//            for a held entry, with the clock running since the store's
+//            wake); history
 //            buffer saves and restore reads.
 // Latency  : none (observation only).
 // Handshake: none.
@@ -26,7 +29,7 @@ module ogv_cg_top_chk #(
     input logic            div_push,   // divide uop push
     input logic            misc_push,  // misc uop push
     input logic [     2:0] ld_in,      // landing write, write-queue head, aux completion
-    input logic [     3:0] st_in,      // store buffer write, read; address buffer write, read
+    input logic [     2:0] st_in,      // store buffer write, read; address buffer write
     input logic [2*NB-1:0] hb_in       // per bank: save, restore read
 );
 
@@ -84,7 +87,7 @@ module ogv_cg_top_chk #(
   );
 
   ogv_cg_chk #(
-      .NIN(4)
+      .NIN(3)
   ) u_st_chk (
       .clk     (clk),
       .rst_ni  (rst_ni),

@@ -243,8 +243,10 @@ Targets and sign-off checks not met or not shown:
 Features not built:
 - Second release: FP8 E4M3 and E5M2 with FDOT4, ordered and tree
   reductions, segmented and fault-only-first accesses, the register-file ECC
-  scrubber (a corrected word is reported on every read and not written back),
-  clock gating with quiesce (`test_en_i` unused).
+  scrubber (a corrected word is reported on every read and not written back).
+  Clock gating with the quiesce handshake is built (clock gating chapter);
+  its scrubber pause has no receiver until the scrubber is built
+  (`scrub_idle` is constant high).
 - Divide and square root never take the lane-compare diagnostic: they are
   not FMA-pipe commands, and the diagnostic arms the next FMA-pipe command.
 - Divide lane injection flips its recurrence and rounder checks together

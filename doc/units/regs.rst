@@ -31,8 +31,11 @@ Structure
 - ``ogv_regs_file`` (clk) performs the access in the cycle the request
   arrives and offers the reply the next cycle (held until the crossing takes
   it). It holds CTRL, IRQ_EN, IRQ_STATUS, the shadow and applied sets, the
-  injection fields, and reads the core status, performance counters and the
-  safety manager's state combinationally for the read multiplexer.
+  injection fields and CG_CTRL (not shadowed: its DIS bit goes to the clock
+  gating through one more register, ``core.cg_dis``), and reads the core
+  status, performance counters (the gated-cycle counters PERF_GATED among
+  them) and the safety manager's state combinationally for the read
+  multiplexer.
 
 Resets: ``prst_ni`` and ``rst_ni`` are the outputs of ``ogv_rst_sync`` in
 their own domains (the top level instantiates them); every flop resets

@@ -282,3 +282,24 @@ acknowledge falls within a cycle of the request's fall). Top-level tests
 state); gated-cycle counts of a workload of one pipe type; quiesce under
 traffic, with AXI back-pressure, with a command frame half sent, during a
 trap restore, and back to back with resume.
+
+What was run
+------------
+
+On the RTL of the branch's first complete build (commits after the
+specification; the gating logic of ``ogv_cg``, ``ogv_cg_region``,
+``ogv_quiesce`` and the unit busy terms unchanged since):
+
+- ``bash lint/run_lint.sh``: pass (Verilator -Wall and slang, both
+  configurations, Verible format, line length).
+- Synthesis alone (``NUM_CORES=1 bash syn/run_synth.sh edge ogv_cg``): 194
+  cells, 26.1 um2, seven ``ICGx1_ASAP7_75t_R`` cells (one per region: the
+  ``OGV_ASAP7`` branch of ``ogv_clk_gate``), setup WS +709.8 ps, hold WS
+  +50.8 ps. ``ogv_cmd_syn``: setup WS +1,202.8 ps (20,245 cells).
+- Top-level tests with gating on (the reset state), ``python
+  dv/tests/top/run.py --config 0 --tests ...`` and ``--config 1``: listed
+  with their figures in the README (Measured results).
+
+Not run: the layout (``make pnr``) with the gated clocks in the clock tree,
+the gate-level test on a netlist with the clock-gate cells, the other
+changed units' synthesis alone, ``bash lint/run_elab.sh``.

@@ -286,9 +286,8 @@ trap restore, and back to back with resume.
 What was run
 ------------
 
-On the RTL of the branch's first complete build (commits after the
-specification; the gating logic of ``ogv_cg``, ``ogv_cg_region``,
-``ogv_quiesce`` and the unit busy terms unchanged since):
+On the RTL of commit b12037b (synthesis: 8e60e08, before the drain's
+timeout mask):
 
 - ``bash lint/run_lint.sh``: pass (Verilator -Wall and slang, both
   configurations, Verible format, line length).

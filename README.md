@@ -188,16 +188,15 @@ comments, tests and documents).
 | safety-monitor netlist in Icarus (no delays) | one top-level sequence equal to the model; from X, every control output known after reset | pass on the netlist of that synthesis: 27 frames (a trap and its restore, a DIV and a MISC command among them), 27 responses and 112 stored bytes equal to the model; the control outputs known after reset (145 s) | `make gls` | 862765b |
 | safety-monitor layout, unit by unit | every net routed, 0 DRC, no negative slack at WC and BC | ogv_commit (16,438 cells; RTL of d175d5c): routed, 0 DRC, setup WS +512.4 / +1,041.4 ps, hold WS +69.1 / +8.7 ps (WC / BC); ogv_perf, ogv_regs, ogv_safety, ogv_wb, ogv_vrf (4276cc4): routed, 0 DRC, setup WS from +546.4 ps, hold WS from +13.2 ps; these six units' elaborated netlists are identical on the candidate. Not passed: ogv_cmd (laid out on 4276cc4, netlist changed since), ogv_divsqrt, ogv_misc, ogv_issue, ogv_lsu, ogv_fma_pipe (known issues) | `bash syn/run_pnr.sh safety <units>` | d175d5c, 4276cc4 |
 
-Clock gating and quiesce (branch work after the release candidate; RTL of
-the commit that adds this paragraph's figures' rows, gating on, the reset
-state):
+Clock gating and quiesce (after the release candidate; gating on, the
+reset state):
 
-| figure | requirement | measured | command |
-|---|---|---|---|
-| performance tests, CONFIG 0, gating on | every throughput and latency target unchanged | all 9 `test_perf_*` pass: FP32 kernel 15.733 FMAs/cycle; dependent FMA 6 / 6 / 6 / 7 (FP32, FP16, BF16, FP64); axpy 88.6% R beats busy; MISC chain 5, 5, 8; DIV chain FP64 41 / 38, FP32 27 / 23, FP16 33 / 27, BF16 31 / 23 | `python dv/tests/top/run.py --config 0 --tests test_perf_fma_kernel,test_perf_fma_latency,test_perf_axpy,test_perf_chain,test_perf_misc_latency,test_perf_div_latency,test_perf_stall,test_perf_fma_count` |
-| top-level tests, CONFIG 1, gating on | pass | test_smoke, test_perf_fma_kernel, test_perf_fma_latency, test_perf_axpy, test_perf_chain, test_perf_misc_latency, test_perf_div_latency, test_random_mix, test_trap_fp, test_ecc_fault pass | `python dv/tests/top/run.py --config 1 --tests ...` |
-| clock-gate cells through the wrapper | ASAP7 integrated clock gate | `ogv_cg` alone: 7 `ICGx1_ASAP7_75t_R` cells (one per region), setup WS +709.8 ps | `bash syn/run_synth.sh edge ogv_cg` |
-| command front end alone, CONFIG 0 | >= 250 ps setup slack | +1,202.8 ps (20,245 cells) | `bash syn/run_synth.sh edge ogv_cmd_syn` |
+| figure | requirement | measured | command | RTL |
+|---|---|---|---|---|
+| performance tests, CONFIG 0, gating on | every throughput and latency target unchanged | all 9 `test_perf_*` pass: FP32 kernel 15.733 FMAs/cycle; dependent FMA 6 / 6 / 6 / 7 (FP32, FP16, BF16, FP64); axpy 88.6% R beats busy; MISC chain 5, 5, 8; DIV chain FP64 41 / 38, FP32 27 / 23, FP16 33 / 27, BF16 31 / 23 | `python dv/tests/top/run.py --config 0 --tests test_perf_fma_kernel,test_perf_fma_latency,test_perf_axpy,test_perf_chain,test_perf_misc_latency,test_perf_div_latency,test_perf_stall,test_perf_fma_count` | b12037b |
+| top-level tests, CONFIG 1, gating on | pass | test_smoke, test_perf_fma_kernel, test_perf_fma_latency, test_perf_axpy, test_perf_chain, test_perf_misc_latency, test_perf_div_latency, test_random_mix, test_trap_fp, test_ecc_fault pass | `python dv/tests/top/run.py --config 1 --tests ...` | b12037b |
+| clock-gate cells through the wrapper | ASAP7 integrated clock gate | `ogv_cg` alone: 7 `ICGx1_ASAP7_75t_R` cells (one per region), setup WS +709.8 ps | `bash syn/run_synth.sh edge ogv_cg` | 8e60e08 (the drain's timeout mask added since) |
+| command front end alone, CONFIG 0 | >= 250 ps setup slack | +1,202.8 ps (20,245 cells) | `bash syn/run_synth.sh edge ogv_cmd_syn` | 8e60e08 |
 
 ## Known issues
 

@@ -1,5 +1,7 @@
 // ogv_cmd_chk: assertions of the command front end, bound into ogv_cmd.
-// Function : checks the s_cmd ready rule, the command queue against overflow
+// Function : checks the s_cmd ready rule (ready exactly while the queue has
+//            room, except at a command boundary while the quiesce stop is
+//            requested), the command queue against overflow
 //            and underflow, the uop handshake (valid and payload held until
 //            accepted, except at a flush and at a watchdog machine check of
 //            the held uop), that UNIT_NONE uops touch no
@@ -13,6 +15,8 @@ module ogv_cmd_chk (
     input logic          s_tvalid,
     input logic          s_tready,
     input logic          q_full,
+    input logic          stop,        // quiesce: stop at the next command boundary
+    input logic          at_word,     // no beat of a frame taken yet
     input logic          q_empty,
     input logic          q_push,
     input logic          q_pop,
@@ -32,8 +36,8 @@ module ogv_cmd_chk (
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (!rst_ni); a_tready_only_full :
-  assert property (s_tready == !q_full)
-  else $error("ogv_cmd: TREADY low while the command queue has room");
+  assert property (s_tready == (!q_full && !(stop && at_word)))
+  else $error("ogv_cmd: TREADY not as the queue's room and the quiesce stop require");
 
   a_no_overflow :
   assert property (q_push |-> !q_full)
@@ -82,6 +86,8 @@ bind ogv_cmd ogv_cmd_chk u_cmd_chk (
     .s_tvalid  (s_cmd.tvalid),
     .s_tready  (s_cmd.tready),
     .q_full    (q_full),
+    .stop      (stop_i),
+    .at_word   (u_frame.cnt_q == '0),
     .q_empty   (q_empty),
     .q_push    (q_push),
     .q_pop     (q_pop),

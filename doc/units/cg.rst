@@ -297,7 +297,11 @@ timeout mask):
   +50.8 ps. ``ogv_cmd_syn``: setup WS +1,202.8 ps (20,245 cells).
 - Top-level tests with gating on (the reset state), ``python
   dv/tests/top/run.py --config 0 --tests ...`` and ``--config 1``: listed
-  with their figures in the README (Measured results).
+  with their figures in the README (Measured results); the gated-cycle
+  test ``test_cg_counts`` passes in both configurations. The quiesce tests
+  were stopped by the front end's older TREADY checker, corrected after
+  that build to this chapter's stop rule, and were not run again (README,
+  known issues).
 
 Not run: the layout (``make pnr``) with the gated clocks in the clock tree,
 the gate-level test on a netlist with the clock-gate cells, the other

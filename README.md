@@ -193,6 +193,7 @@ reset state):
 
 | figure | requirement | measured | command | RTL |
 |---|---|---|---|---|
+| lint, both configurations | clean | pass | `bash lint/run_lint.sh` | 5139b6f |
 | performance tests, CONFIG 0, gating on | every throughput and latency target unchanged | all 9 `test_perf_*` pass: FP32 kernel 15.733 FMAs/cycle; dependent FMA 6 / 6 / 6 / 7 (FP32, FP16, BF16, FP64); axpy 88.6% R beats busy; MISC chain 5, 5, 8; DIV chain FP64 41 / 38, FP32 27 / 23, FP16 33 / 27, BF16 31 / 23 | `python dv/tests/top/run.py --config 0 --tests test_perf_fma_kernel,test_perf_fma_latency,test_perf_axpy,test_perf_chain,test_perf_misc_latency,test_perf_div_latency,test_perf_stall,test_perf_fma_count` | b12037b |
 | top-level tests, CONFIG 0, gating on | pass | test_smoke, test_random_mix, test_trap_chained_store, test_cg_counts (verification branch's test, from a copy) pass | `python dv/tests/top/run.py --config 0 --tests ...` | b12037b |
 | top-level tests, CONFIG 1, gating on | pass | test_smoke, test_perf_fma_kernel, test_perf_fma_latency, test_perf_axpy, test_perf_chain, test_perf_misc_latency, test_perf_div_latency, test_random_mix, test_trap_fp, test_ecc_fault, test_residue_fault pass | `python dv/tests/top/run.py --config 1 --tests ...` | b12037b |

@@ -216,7 +216,12 @@ Targets and sign-off checks not met or not shown:
   run was stopped by the front end's checker `a_tready_only_full` (written
   before the quiesce stop existed: TREADY exactly `!q_full`), corrected in
   5139b6f to the chapter's rule (TREADY also low at a command boundary
-  while the stop is requested); the quiesce tests were not run again on it.
+  while the stop is requested). Rerun on 5139b6f, CONFIG 1:
+  `test_quiesce_traffic`, `test_quiesce_frame`, `test_quiesce_trap`,
+  `test_quiesce_b2b` pass; `test_quiesce_axi_bp` fails: the block hangs
+  (no handshake for 20,107 cycles, 17 responses outstanding: unit-stride
+  loads, FMAs and stores after a quiesce under AXI back-pressure), cause
+  not traced. CONFIG 0 quiesce tests not rerun.
 - Clock gating: the changed units other than the front end (issue, commit,
   LSU, divide, misc, register block) were not synthesized alone after the
   change; `make elab`, `make pnr` with the gated clocks in the clock tree

@@ -33,8 +33,41 @@ its clock with the clock running. After ``rst_ni`` deasserts the block clears
 its register file (``NSLOT / 2`` cycles, 32 in both configurations) before it
 issues the first command; commands are accepted and queued meanwhile.
 
-``test_en_i`` is reserved until clock gating is built: this build has no
-clock-gate cells and nothing uses the input. Tie it low in functional mode.
+``test_en_i`` is the test-mode input of the clock gates: high, it holds
+every ``ogv_clk_gate`` of the design open (the cells' scan or test enable),
+so that every gated region is clocked by ``clk`` for scan shift and at-speed
+test. Drive it from the SoC's test-mode controller; tie it low in
+functional mode. It changes no function: the gated-cycle counters and the
+quiesce handshake use the functional enables (clock gating chapter).
+
+Clock gating and quiesce
+------------------------
+
+The datapath regions (each FMA pipe, the divide unit, the misc and convert
+pipe, the LSU's load and store data paths, the history-buffer banks) run on
+gated clocks built from ``clk`` by ``ogv_clk_gate`` cells (clock gating
+chapter). Gating is on after reset; ``CG_CTRL.DIS`` turns it off.
+
+Quiesce ports (``clk`` domain):
+
+=================== ====== ===================================================
+port                dir    function
+=================== ====== ===================================================
+``quiesce_req_i``   in     request: stop at the next command boundary, finish
+                           every accepted command, gate every region; held
+                           high until ``quiesce_ack_o`` rises, then as long as
+                           the block is to stay quiesced
+``quiesce_ack_o``   out    acknowledge (registered): high while quiesced; the
+                           block accepts no command and starts no AXI
+                           transaction, the register block answers
+=================== ====== ===================================================
+
+The handshake is four-phase: raise ``quiesce_req_i``, wait for
+``quiesce_ack_o``, drop the request to resume, and wait for the acknowledge
+to fall (the cycle after) before the next request. ``s_cmd_tready`` falls
+only at a command boundary, so a frame already started must be completed by
+the host for the drain to end; ``m_rsp`` must take every response. Tie
+``quiesce_req_i`` low when the SoC does not use it.
 
 The register block crosses between the domains through two
 ``ogv_sync_handshake`` cells (request to ``clk``, reply to ``pclk``; register
@@ -47,6 +80,13 @@ domain only while no register access is outstanding.
 
 Timing constraints
 ------------------
+
+The gated clocks of the clock-gating regions need no constraint of their
+own: each is ``clk`` through an ``ogv_clk_gate`` cell (ASAP7
+``ICGx1_ASAP7_75t_R`` in synthesis), which the timing tools propagate the
+clock through and the clock tree synthesis builds from; a unit laid out on
+its own takes its regions' gated clocks as ports (``clk_ld_i``,
+``clk_st_i``, ``clk_hb_i``), which the SDC defines as ``clk``.
 
 ``syn/constraints.sdc`` defines both clocks, declares them asynchronous (every
 crossing is inside the register block through the common synchronizer cells)

@@ -193,6 +193,18 @@ comments, tests and documents).
 | safety-monitor netlist in Icarus (no delays) | one top-level sequence equal to the model; from X, every control output known after reset | pass on the netlist of that synthesis: 27 frames (a trap and its restore, a DIV and a MISC command among them), 27 responses and 112 stored bytes equal to the model; the control outputs known after reset (145 s) | `make gls` | 862765b |
 | safety-monitor layout, unit by unit | every net routed, 0 DRC, no negative slack at WC and BC | ogv_commit (16,438 cells; RTL of d175d5c): routed, 0 DRC, setup WS +512.4 / +1,041.4 ps, hold WS +69.1 / +8.7 ps (WC / BC); ogv_perf, ogv_regs, ogv_safety, ogv_wb, ogv_vrf (4276cc4): routed, 0 DRC, setup WS from +546.4 ps, hold WS from +13.2 ps; these six units' elaborated netlists are identical on the candidate. Not passed: ogv_cmd (laid out on 4276cc4, netlist changed since), ogv_divsqrt, ogv_misc, ogv_issue, ogv_lsu, ogv_fma_pipe (known issues) | `bash syn/run_pnr.sh safety <units>` | d175d5c, 4276cc4 |
 
+Clock gating and quiesce (after the release candidate; gating on, the
+reset state):
+
+| figure | requirement | measured | command | RTL |
+|---|---|---|---|---|
+| lint, both configurations | clean | pass | `bash lint/run_lint.sh` | 5139b6f |
+| performance tests, CONFIG 0, gating on | every throughput and latency target unchanged | all 9 `test_perf_*` pass: FP32 kernel 15.733 FMAs/cycle; dependent FMA 6 / 6 / 6 / 7 (FP32, FP16, BF16, FP64); axpy 88.6% R beats busy; MISC chain 5, 5, 8; DIV chain FP64 41 / 38, FP32 27 / 23, FP16 33 / 27, BF16 31 / 23 | `python dv/tests/top/run.py --config 0 --tests test_perf_fma_kernel,test_perf_fma_latency,test_perf_axpy,test_perf_chain,test_perf_misc_latency,test_perf_div_latency,test_perf_stall,test_perf_fma_count` | b12037b |
+| top-level tests, CONFIG 0, gating on | pass | test_smoke, test_random_mix, test_trap_chained_store, test_cg_counts (verification branch's test, from a copy) pass | `python dv/tests/top/run.py --config 0 --tests ...` | b12037b |
+| top-level tests, CONFIG 1, gating on | pass | test_smoke, test_perf_fma_kernel, test_perf_fma_latency, test_perf_axpy, test_perf_chain, test_perf_misc_latency, test_perf_div_latency, test_random_mix, test_trap_fp, test_ecc_fault, test_residue_fault pass | `python dv/tests/top/run.py --config 1 --tests ...` | b12037b |
+| clock-gate cells through the wrapper | ASAP7 integrated clock gate | `ogv_cg` alone: 7 `ICGx1_ASAP7_75t_R` cells (one per region), setup WS +709.8 ps | `bash syn/run_synth.sh edge ogv_cg` | 8e60e08 (the drain's timeout mask added since) |
+| command front end alone, CONFIG 0 | >= 250 ps setup slack | +1,202.8 ps (20,245 cells) | `bash syn/run_synth.sh edge ogv_cmd_syn` | 8e60e08 |
+
 ## Known issues
 
 Tests named `suite::test` in "Failing tests" fail today and `make test`
@@ -244,6 +256,24 @@ Targets and sign-off checks not met or not shown:
   ogv_fma_pipe_syn` on the RTL of 5d2c2b0 was started at 04:14 UTC and had
   not finished (Yosys past resource sharing, 2 h in, machine load 35 to
   40) when this was written: no figure.
+- Clock gating and quiesce tests (the verification branch's
+  `test_cg_counts` and `test_quiesce_*`, run from a copy on b12037b in both
+  configurations): `test_cg_counts` passes in both; every `test_quiesce_*`
+  run was stopped by the front end's checker `a_tready_only_full` (written
+  before the quiesce stop existed: TREADY exactly `!q_full`), corrected in
+  5139b6f to the chapter's rule (TREADY also low at a command boundary
+  while the stop is requested). Rerun on 5139b6f, CONFIG 1:
+  `test_quiesce_traffic`, `test_quiesce_frame`, `test_quiesce_trap`,
+  `test_quiesce_b2b` pass; `test_quiesce_axi_bp` fails: the block hangs
+  (no handshake for 20,107 cycles, 17 responses outstanding: unit-stride
+  loads, FMAs and stores after a quiesce under AXI back-pressure), cause
+  not traced. CONFIG 0 quiesce tests not rerun.
+- Clock gating: the changed units other than the front end (issue, commit,
+  LSU, divide, misc, register block) were not synthesized alone after the
+  change; `make elab`, `make pnr` with the gated clocks in the clock tree
+  and the gate-level test on a netlist with the clock-gate cells were not
+  run; unit benches of the changed units (cmd, issue, commit, LSU, regs)
+  were not run after their port changes.
 - Main configuration at 400 MHz (`make synth`), missed after two attempts
   with the unit-boundary cuts: best figure setup WS -430.1 ps (bb73575; was
   -681.8 on 9c09c29). Every violating endpoint of both runs lies on the FMA
@@ -288,8 +318,7 @@ Targets and sign-off checks not met or not shown:
 
 Features not built:
 - Second release: FP8 E4M3 and E5M2 with FDOT4, the register-file ECC
-  scrubber (a corrected word is reported on every read and not written back),
-  clock gating with quiesce (`test_en_i` unused).
+  scrubber (a corrected word is reported on every read and not written back).
 - Strided segmented loads and stores move one element per single-beat
   burst, as the other strided accesses: the fields of a segment are not
   merged into one burst (load-store unit chapter, Known weaknesses).

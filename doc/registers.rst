@@ -37,11 +37,17 @@ offset    name              access shadowed reset
 0x020     WDOG_LIMIT        RW     yes      0 (watchdog disabled)
 0x024     AXI_TIMEOUT       RW     yes      0 (timeout disabled)
 0x028     AXI_ATTR          RW     yes      0x00000033
+0x030     SCRUB_CTRL        RW     yes      0 (scrubber disabled)
+0x034     SCRUB_INTERVAL    RW     yes      0x00000100 (256 cycles)
 0x040     PERF_CYCLES       RO     no       core counter
 0x044     PERF_CMDS         RO     no       core counter
 0x048     PERF_FMA          RO     no       core counter
 0x04C     PERF_RBEATS       RO     no       core counter
 0x050     PERF_STALL        RO     no       core counter
+0x060     SCRUB_STATUS      RO     no       0
+0x064     SCRUB_CE          RO     no       0
+0x068     SCRUB_UE          RO     no       0
+0x06C     SCRUB_UE_SLOT     RO     no       0
 0x100+16i MPU_BASE(i)       RW     yes      0
 0x104+16i MPU_LIMIT(i)      RW     yes      0
 0x108+16i MPU_ATTR(i)       RW     yes      0 (region disabled)
@@ -196,6 +202,11 @@ cycle as the clear of its source wins (the bit stays set). Each reporting
 cycle counts once per source, also when several residue ports report in that
 cycle.
 
+For the ECC sources (1 and 2), ``SAF_FIRST.SUB`` is 1 when the report
+came from the register-file scrubber's walk alone, 0 when an instruction
+read found the error (register file chapter, Scrubber, Reporting);
+``SAF_FIRST.PIPE`` and ``BLOCK`` are 0.
+
 Residue block codes (BLOCK): 0 formatter, 1 aligner (first stage), 2
 multiplier, 3 adder, 4 normalizer, 5 rounder, 6 divide, 7 convert rounder, 8
 aligner (second stage, with the bits shifted below the field), 9 leading-zero
@@ -293,6 +304,42 @@ IRQ_STATUS.FAULT and IRQ_EN.FAULT; both registered in the ``clk`` domain. A
 fault report reaches ``fault_level_o`` one ``clk`` cycle after the checker's
 report and ``irq_fault_o`` three cycles after it (the specification's limit
 is 8); both figures are measured by the register-block test.
+
+Scrubber
+--------
+
+The register-file scrubber (register file chapter, Scrubber) reads one
+register beat (slot, ``reg x BPR + beat``; 64 slots in both shipped
+configurations) every ``max(CYCLES, 16)`` cycles while ``SCRUB_CTRL.EN`` is
+applied, writes corrected lane words back, and reports its errors as ECC
+faults (above). Writing ``SCRUB_CTRL`` or ``SCRUB_INTERVAL`` changes the
+shadow set only; ``CTRL.SHADOW_APPLY`` makes it take effect at the next idle
+point. The status registers read the scrubber's state at the time of the
+access; only a reset clears them. A full pass takes at most
+``64 x max(CYCLES, 16) + 8`` cycles when it writes nothing back.
+
+================ ======= ====== ==============================================
+register         bits    access meaning
+================ ======= ====== ==============================================
+SCRUB_CTRL       [0]     RW     EN: the scrubber runs (applied with the shadow
+                                set)
+SCRUB_INTERVAL   [15:0]  RW     CYCLES: cycles between walk reads; a value
+                                below 16 (the shortest interval, 0 included)
+                                acts as 16
+SCRUB_STATUS     [15:0]  RO     POS: slot the walk reads next
+SCRUB_STATUS     [31:16] RO     PASSES: walk passes completed, saturating at
+                                65,535
+SCRUB_CE         [31:0]  RO     walk reads that found a corrected lane word
+                                and reported it, saturating at 2^32 - 1
+SCRUB_UE         [31:0]  RO     walk reads that found an uncorrectable lane
+                                word, saturating at 2^32 - 1
+SCRUB_UE_SLOT    [15:0]  RO     SLOT: slot of the last walk read with an
+                                uncorrectable lane word
+SCRUB_UE_SLOT    [31]    RO     VALID: SLOT holds a slot (set by the first
+                                such read after reset)
+================ ======= ====== ==============================================
+
+All other bits of these registers are reserved (read 0, writes ignored).
 
 Software view
 -------------

@@ -734,6 +734,36 @@ test_wr_reg_hazards      a random stream over three register groups only
                          and WAR hazards on the misc, load and divide write
                          registers, the misc bus to FMA steps and stores;
                          responses, registers and memory against the model
+test_scrub_ce            scrubber at the shortest interval (SCRUB_INTERVAL 0
+                         and 16: both act as 16): single-bit errors planted
+                         (SAF_INJECT TARGET 1) in random words of random
+                         lanes are written back within one pass (a later
+                         read finds no error), each reported once (SAF_CNT(1),
+                         SCRUB_CE), SAF_FIRST with SUB 1, register values
+                         unchanged (model)
+test_scrub_ue            a planted double-bit error: SCRUB_UE, SCRUB_UE_SLOT
+                         (slot, VALID), level 2, SAF_FIRST SRC 2 with SUB 1;
+                         the word is not written back (one report per pass),
+                         no instruction completes MCHECK until one reads it
+test_scrub_newer_write   an instruction writes the word between the scrub
+                         read and the scrub write-back (arranged from the
+                         scrub read's grant; every cycle of the window) and
+                         keeps its value; a random mix of FMA, load, store,
+                         misc and divide commands with the scrubber at its
+                         shortest interval and planted single-bit errors
+                         (model comparison, register dump)
+test_scrub_read_correct  an instruction read that corrects a word queues its
+                         write-back: repeated reads of the word report once
+test_scrub_reset_flush   reset and a trap (history restore) while a scrub read
+                         or write-back is under way; the restored words keep
+                         the restored value
+test_regs_scrub          SCRUB_CTRL and SCRUB_INTERVAL shadow read-back, apply
+                         at idle, SCRUB_STATUS position and passes, the
+                         counters and their reset values
+test_perf_scrub          FP32 kernel of ``test_perf_fma_kernel`` with the
+                         scrubber at its shortest interval (target: at least
+                         15 FMAs per cycle), and the full-pass time (target:
+                         at most NSLOT x interval + SCRUB_WAIT_LIMIT cycles)
 ======================== =====================================================
 
 The performance targets are the specification's figures, set at the main

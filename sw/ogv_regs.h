@@ -18,11 +18,17 @@
 #define OGV_REG_WDOG_LIMIT    0x020u /* RW, shadowed */
 #define OGV_REG_AXI_TIMEOUT   0x024u /* RW, shadowed */
 #define OGV_REG_AXI_ATTR      0x028u /* RW, shadowed */
+#define OGV_REG_SCRUB_CTRL    0x030u /* RW, shadowed */
+#define OGV_REG_SCRUB_INTERVAL 0x034u /* RW, shadowed */
 #define OGV_REG_PERF_CYCLES   0x040u /* RO */
 #define OGV_REG_PERF_CMDS     0x044u /* RO */
 #define OGV_REG_PERF_FMA      0x048u /* RO */
 #define OGV_REG_PERF_RBEATS   0x04Cu /* RO */
 #define OGV_REG_PERF_STALL    0x050u /* RO */
+#define OGV_REG_SCRUB_STATUS  0x060u /* RO */
+#define OGV_REG_SCRUB_CE      0x064u /* RO */
+#define OGV_REG_SCRUB_UE      0x068u /* RO */
+#define OGV_REG_SCRUB_UE_SLOT 0x06Cu /* RO */
 #define OGV_REG_MPU_BASE(i)   (0x100u + 16u * (unsigned)(i)) /* RW, shadowed */
 #define OGV_REG_MPU_LIMIT(i)  (0x104u + 16u * (unsigned)(i)) /* RW, shadowed */
 #define OGV_REG_MPU_ATTR(i)   (0x108u + 16u * (unsigned)(i)) /* RW, shadowed */
@@ -151,5 +157,14 @@
 #define OGV_LC_RES_FLAGS      (1u << 19) /* ... flags differed */
 #define OGV_LC_RES_PPB(r)     (((unsigned)(r) >> 20) & 0x7u)  /* passes per beat: 2 or 4 */
 #define OGV_LC_RES_VALID      (1u << 31)
+
+/* SCRUB_CTRL, SCRUB_INTERVAL, SCRUB_STATUS, SCRUB_UE_SLOT (VRF scrubber) */
+#define OGV_SCRUB_CTRL_EN          (1u << 0)
+#define OGV_SCRUB_INTERVAL_MIN     16u     /* smaller values act as 16 */
+#define OGV_SCRUB_INTERVAL_MASK    0xFFFFu
+#define OGV_SCRUB_STATUS_POS(v)    ((v) & 0xFFFFu)
+#define OGV_SCRUB_STATUS_PASSES(v) (((v) >> 16) & 0xFFFFu)
+#define OGV_SCRUB_UE_SLOT_SLOT(v)  ((v) & 0xFFFFu)
+#define OGV_SCRUB_UE_SLOT_VALID    (1u << 31)
 
 #endif /* OGV_REGS_H */

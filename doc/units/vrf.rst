@@ -10,9 +10,12 @@ writeback chapter) through one ``ogv_vrf_bank_if`` per bank.
 
 Files: ``rtl/vrf/vrf.f`` lists ``ogv_vrf_pkg.sv`` (definitions),
 ``ogv_vrf_bank_if.sv`` (bank write interface), ``ogv_vrf_bank.sv`` (one bank
-of all lanes with its decoders) and ``ogv_vrf.sv`` (the unit);
-``rtl/vrf/vrf_chk.f`` lists the bound checker ``ogv_vrf_chk.sv`` and its bind
-statement ``ogv_vrf_bind.sv`` (simulation only).
+of all lanes with its decoders),
+``ogv_vrf_scrub.sv`` (the scrubber, instantiated in the unit) and
+``ogv_vrf.sv`` (the unit); ``rtl/vrf/vrf_chk.f`` lists the bound checkers
+``ogv_vrf_chk.sv`` and ``ogv_vrf_scrub_chk.sv`` and their bind statement
+``ogv_vrf_bind.sv`` (simulation only). The scrubber's register interface
+``ogv_scrub_if`` is in ``rtl/pkg/``.
 
 Organisation
 ------------
@@ -78,6 +81,14 @@ hb_ue         ogv_fault_if.dst       uncorrectable word found by a history
                                      restore (from commit), merged into ecc_ue
 inj_i         ogv_vrf_pkg::vrf_inj_t ECC error injection request
 inj_applied_o out                    pulse: the armed injection was written
+scrub_wr      ogv_vrf_wr_if.client   scrubber write-back to ``ogv_wb`` (the
+                                     lowest-priority writer; Scrubber)
+scrub         ogv_scrub_if.vrf       applied scrubber configuration (enable,
+                                     interval) in, scrubber status out
+scrub_pause_i in                     no scrub read starts (the VRF clear
+                                     after reset; a quiesce request)
+scrub_idle_o  out                    no scrub read requested or in flight and
+                                     no scrub write-back requested
 ============= ====================== ==========================================
 
 ``inj_applied_o`` is an addition to the unit's published port list: the
@@ -115,8 +126,13 @@ and one shared port.
   cycle. The client count ``ogv_vrf_pkg::NSH`` (4) and the client indices
   (``SH_STORE`` store data, ``SH_LOAD`` load merge, ``SH_DIV`` divide
   operands and old values, ``SH_MISC`` misc and convert pipe operands and
-  tail merge) are in the package so that index-vector and scrubber clients
-  can be added by extending the list.
+  tail merge) are in the package so that index-vector clients can be added
+  by extending the list.
+- The scrubber is not in the round robin: it reads a bank's shared port in a
+  cycle in which no shared client requests that bank, and after a bounded
+  wait it takes one cycle from them (Scrubber, Read). A shared client that
+  holds its request is therefore granted within ``SH_WAIT_BOUND = NSH + 1``
+  cycles (``ogv_vrf_pkg``; ``NSH`` without the scrubber).
 
 Timing
 ------
@@ -248,9 +264,10 @@ The code is the common cells' (72,64) odd-weight-column (Hsiao) SECDED code
 bank read port and lane: 32 decoders in the edge-inference configuration, 8
 in the safety-monitor one). A single-bit error, in a data or a check bit, is
 corrected in ``rdata`` and flagged in ``ce`` for that lane; a double-bit error
-is flagged in ``ue`` and the data passes uncorrected. The stored word is not
-rewritten: every read of it reports again until it is written (a background
-scrubber is a later feature).
+is flagged in ``ue`` and the data passes uncorrected. With the scrubber
+disabled the stored word is not rewritten: every read of it reports again
+until it is written. With the scrubber enabled, a corrected word is written
+back (Scrubber below).
 
 Fault reports: one per interface per cycle, registered (C2), when any bank
 read port that was read in C0 returned an erroneous lane word. ``info.src``
@@ -274,6 +291,219 @@ lane enable for that lane is low does not consume it. One bit set in the
 mask makes a single-bit error, two bits a double-bit error.
 ``ogv_vrf_pkg::ecc_inj()`` builds a request for data bit 0 (single) or data
 bits 0 and 1 (double).
+
+Scrubber
+--------
+
+``ogv_vrf_scrub`` (inside ``ogv_vrf``) walks every register beat (slot) of
+the register file in order, reads it through a free bank read port, and
+writes a corrected word back through the writeback network as its
+lowest-priority writer. It also writes back the words that instruction reads
+corrected, so that one upset is reported once. It never machine-checks an
+instruction and never writes a word that any writer has written since the
+scrub read of it.
+
+The *scrub word* is one slot: the ``NLANES`` lane words of one register beat,
+read together on one bank read port. There are ``NSLOT`` scrub words (64 in
+both shipped configurations). ECC and the write-back work per lane word.
+
+Configuration (register chapter): ``SCRUB_CTRL.EN`` and
+``SCRUB_INTERVAL.CYCLES``, both shadowed: the scrubber sees the applied set
+(``scrub.cfg``), which changes only at a shadow apply with the core idle.
+Constants (``ogv_vrf_pkg``):
+
+====================== ===== ================================================
+constant               value meaning
+====================== ===== ================================================
+``SCRUB_MIN_INTERVAL`` 16    shortest interval in cycles; a programmed
+                             ``CYCLES`` below 16 (0 included) acts as 16
+``SCRUB_WAIT_LIMIT``   8     wait bound of a scrub read: refused at most 8
+                             cycles in a row, then it takes the port
+``SCRUB_QDEPTH``       4     entries of the read-correct write-back queue
+====================== ===== ================================================
+
+Walk order and interval
+~~~~~~~~~~~~~~~~~~~~~~~
+
+- The walk reads slot 0, 1, ..., ``NSLOT - 1``, then slot 0 again (both
+  banks alternate, as slot ``s`` is in bank ``s % 2``). ``SCRUB_STATUS.POS``
+  is the slot the walk reads next; it advances when that slot's read is
+  granted. When the read of slot ``NSLOT - 1`` is granted, ``POS`` returns to
+  0 and ``SCRUB_STATUS.PASSES`` counts one completed pass (saturating at
+  65,535).
+- The interval ``I = max(CYCLES, SCRUB_MIN_INTERVAL)``. While the scrubber is
+  enabled, an interval counter ticks every ``I`` cycles, counted from the
+  cycle the applied enable rose; each tick makes one walk read due. The
+  counter runs independently of the reads, so a read's wait does not add up
+  over a pass. A due read that has not started when the next tick comes
+  stays one due read (ticks do not accumulate); that happens only while a
+  write-back or the read-correct queue keeps the scrubber busy.
+- Shortest interval: 16 cycles, longer than a read's wait bound plus its two
+  cycles (request, data), so with no error to write back the word of one
+  tick is done before the next tick, and the scrubber takes at most one
+  shared-port cycle from the instructions in 16 cycles.
+- Full pass: with no error to write back, the read of every slot is granted
+  at most ``SCRUB_WAIT_LIMIT`` cycles after its tick, so a pass (from the
+  grant of slot 0's read to the grant of slot ``NSLOT - 1``'s, or from the
+  enable to the first completed pass) takes at most ``NSLOT x I +
+  SCRUB_WAIT_LIMIT`` cycles: 1,032 cycles at the shortest interval. A
+  write-back (a corrected error) delays the next read by its write wait.
+
+Read: the free-read-port rule and the wait bound
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- The scrubber drives a read request and its slot from its own registers
+  and holds them until granted. It reads on the shared port of the slot's
+  bank. It is granted in a cycle in which no shared client (store data, load
+  merge, divide, misc) requests that bank: a cycle no instruction uses. The
+  FMA ports are never used by the scrubber, so an FMA launch never waits for
+  it and the FMA launch path is not touched.
+- Wait bound: the scrubber counts the cycles its request is refused. After
+  ``SCRUB_WAIT_LIMIT`` refused cycles it raises a registered force bit; in
+  the next cycle the shared port of that bank is granted to the scrubber and
+  to no shared client (the round-robin pointer does not move). A scrub read
+  requested in cycle ``r`` is granted by cycle ``r + SCRUB_WAIT_LIMIT``.
+  Because a scrub read is due at most once per ``I >= 16`` cycles, a shared
+  client loses at most one cycle to it per wait: ``SH_WAIT_BOUND`` above.
+- The scrub read follows the unit's read timing: request and grant in C0,
+  corrected data and per-lane ``ce``/``ue`` in C1, which the scrubber
+  registers. The scrubber starts no read while ``scrub_pause_i`` is high (the
+  VRF clear after reset; a quiesce request) or while it is disabled; a read
+  already requested is completed.
+
+Write-back: the no-newer-writer rule
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- The lane words of a scrub read with ``ce`` set and ``ue`` clear are the
+  words to write back; the data is the read's corrected data.
+- From the scrub read's grant cycle (C0) on, the scrubber watches both banks'
+  write ports (``bank_wr``: every write, by any writer, including history
+  restores and injections); a bank write of the slot's bank and word address
+  removes the lanes it enables from the write-back (a write in C0 counts:
+  the read returned the word before it). The write-back request is raised
+  from C2 (the cycle after the data) with lane enables ``ce & ~ue &
+  ~written``; every later write of the slot removes its lanes in the next
+  cycle's request; when no lane is left the request is withdrawn and nothing
+  is written. So the scrubber writes a lane word only when no writer has
+  written it since the scrub read, and never overwrites newer data.
+- The write-back (``scrub_wr``) is the lowest-priority writer of the
+  writeback network (writeback chapter): it is granted in a cycle in which no
+  other writer (and no restore, clear or flush) uses the bank's write port,
+  so in its grant cycle no other write of the slot is possible and the lane
+  enables computed from the previous cycles are exact. It creates no write
+  event (the scoreboard is not involved: the value does not change) and
+  saves nothing in the history buffer. Its wait counts toward the bank's
+  hold like an arbitrated writer's, so a stream of FMA writes cannot starve
+  it; an arbitrated writer that requests the bank is always granted before
+  it.
+- The scrubber handles one word at a time: while a write-back is requested
+  no scrub read starts. A write-back happens only when an error was found,
+  so an error-free pass costs no write cycle.
+
+Read-correct write-back queue
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- When an instruction read (any FMA port, or a shared port granted to a
+  shared client) returns a lane word with ``ce`` set in C1, and the scrubber
+  is enabled, the slot is pushed into the read-correct queue
+  (``SCRUB_QDEPTH`` entries) at the end of C1, unless the slot is already
+  *pending*: in the queue, or the slot of the scrubber's word being written
+  back. At most one slot is pushed per cycle: the first of the reads of that
+  cycle in the order bank 0 then bank 1, port 0 to 3. A corrected word that
+  is not pushed (queue full, or another read's slot pushed in that cycle) is
+  reported like any other and is corrected by the walk or queued by a later
+  read.
+- The queue is served before the walk (a due walk read waits): the scrubber
+  reads the queue's oldest slot again through the same read path (free
+  port, wait bound), then writes the corrected lane words back under the
+  same no-newer-writer rule. A slot stays in the queue until its write-back
+  is written or withdrawn. A write of the slot between the instruction read
+  and the scrubber's re-read needs no care: the re-read then finds the new
+  word.
+- Reporting once: a corrected lane word that an instruction read finds in a
+  pending slot is not reported (it is the same upset, already reported by
+  the read that queued it or by the scrub read that found it); an
+  uncorrectable one is always reported. The same holds for a walk read of
+  a pending slot (its corrected lane words are not reported and not
+  counted). The scrubber's re-read of a queued slot reports nothing and
+  counts nothing.
+
+Reporting
+~~~~~~~~~
+
+- A walk read reports through the unit's ECC fault reports (``ecc_ce``,
+  ``ecc_ue``, ECC section), two cycles after its request (C2), like any read:
+  a corrected lane word gives ``FSRC_ECC_CE`` (fault level 1), an
+  uncorrectable one ``FSRC_ECC_UE`` (fault level 2), ``info.lane`` the lowest
+  erroneous lane. ``info.sub = 1`` marks a report of the scrubber: it is 1
+  when the scrub read is the only read that contributes to that cycle's
+  report on that interface, 0 when an instruction read does (the reports of
+  one cycle merge, as before). The safety manager records it as usual
+  (``SAF_FIRST.SUB``).
+- Counters (``scrub.status``, registered): ``SCRUB_CE`` counts walk reads
+  with at least one corrected lane word, ``SCRUB_UE`` walk reads with at
+  least one uncorrectable lane word; both saturate at 2^32 - 1.
+  ``SCRUB_UE_SLOT`` holds the slot of the last walk read with an
+  uncorrectable lane word, with VALID.
+- A double-bit error is left in place: it is not written back, it is found
+  again by every pass (one report and one count per pass), and it
+  machine-checks only an instruction that reads it (ECC section). The
+  scrubber itself never makes an instruction complete with MCHECK.
+
+Disable, reset and flush
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+- Disabled (``SCRUB_CTRL.EN`` applied 0, the reset value): no read starts,
+  nothing is pushed, the queue is emptied, the unit reports and behaves as
+  without a scrubber. A read or write-back already under way when the
+  applied enable falls is completed. ``POS``, ``PASSES`` and the counters
+  keep their values; enabling again continues the walk at ``POS``.
+- Reset: the scrubber's state is reset (position 0, passes and counters 0,
+  UE slot not valid, queue empty, no read or write-back), and the register
+  block's enable is 0. A read or write-back under way at the reset is
+  dropped (the clear rewrites every word). The scrubber starts no read while
+  the clear after reset runs (``scrub_pause_i``).
+- Flush (a trap or machine check restoring the history): the scrubber is not
+  flushed; it keeps its position and queue. No write is granted in a flush
+  cycle, and the history restores are bank writes, so they remove the lanes
+  they write from a pending write-back by the rule above. Scrub reads may be
+  granted during the restore sequence.
+
+Scrubber timing
+~~~~~~~~~~~~~~~
+
+====== =====================================================================
+cycle  scrub word
+====== =====================================================================
+T      tick (or a queue entry); the request register is set for T + 1
+C0     request held; granted when the bank's shared port is free, or by
+       force after ``SCRUB_WAIT_LIMIT`` refused cycles; the watch starts
+C1     corrected data, ``ce``, ``ue`` registered; queue push of instruction
+       reads of this cycle
+C2     ECC report (walk read); write-back request (lane enables from the
+       watch) when a corrected lane is left
+C2+k   write-back granted (no other writer on the bank) or withdrawn
+====== =====================================================================
+
+The scrubber's outputs (the write-back request and payload, the status) are
+driven from its flops; its grant comes from the bank's shared-port arbiter
+in the request cycle and ends in its own registers. The watch compares the
+bank write ports (inputs of the unit, from the writeback network's
+feed-through) with the registered slot into the scrubber's lane mask
+register. The report suppression compares the registered read slots of the
+bank ports with the pending slots (flops) in parallel with the decoders.
+
+Scrubber checker
+~~~~~~~~~~~~~~~~
+
+``ogv_vrf_scrub_chk`` (bound into every ``ogv_vrf_scrub``): the read request
+and slot are held until granted, a read is granted within
+``SCRUB_WAIT_LIMIT`` cycles, a forced grant only after the limit, the queue
+never overflows or underflows and holds no slot twice, the write-back
+request holds its slot and data and only narrows its lane enables until it
+is granted or withdrawn, its lanes are a subset of the read's corrected
+lanes, and (from an independent record of the bank writes) no granted
+write-back lane was written by any writer since its scrub read.
 
 Checker
 -------

@@ -25,6 +25,8 @@ fma_wr       ogv_vrf_wr_if.wb      ``[nfma]`` FMA pipe writebacks
 ld_wr        ogv_vrf_wr_if.wb      load data writes
 div_wr       ogv_vrf_wr_if.wb      divide and square-root unit writes
 misc_wr      ogv_vrf_wr_if.wb      misc and convert pipe writes
+scrub_wr     ogv_vrf_wr_if.wb      scrubber write-back (lowest priority;
+                                   no write event, no save)
 bank_wr      ogv_vrf_bank_if.wb    ``[nbank]`` bank writes to ``ogv_vrf``
 wr_evt       ogv_wr_evt_if.src     ``[nbank]`` write events (slot, par, tag)
                                    and the bank hold (``hold``)
@@ -68,6 +70,23 @@ elaboration. A unit whose writes are not reserved at launch (load data,
 divide unit, misc and convert pipe) is an arbitrated writer and gets the
 bounded wait; a unit with a fixed launch-to-write distance reserved at
 launch would join the fixed-latency writers and obey the hold below.
+
+Below the whole list is the scrubber's write-back (``scrub_wr``, register
+file chapter, Scrubber), the lowest-priority writer. It is granted a bank
+in a cycle in which no listed writer is granted that bank and no clear,
+restore or flush is under way; it is not in the round robin. Its write
+creates no write event (the scoreboard does not track it: the word's value
+does not change) and saves nothing (``bank_wr.save`` stays low). Its lane
+enables may narrow, and its request may be withdrawn, while it waits (the
+scrubber drops the lanes that another writer wrote), so the hold-payload
+rule of the arbitrated writers does not apply to it; its slot and data are
+held. Its refused cycles count toward the bank's wait counter like an
+arbitrated writer's (a cycle in which the scrubber or an arbitrated writer
+requests the bank and neither is granted), so the hold drains FMA writes
+out of the bank for it as well; an arbitrated writer's grant resets the
+count, so the scrubber never delays an arbitrated writer and the bound
+below is unchanged. The scrubber requests only after an error was found,
+so an error-free scrub pass costs the FMA pipes nothing.
 
 The history restore writer of a bank (``hb.rst_valid[b]``) is ahead of the
 whole list: while it writes, no listed writer of that bank is granted (none
@@ -303,7 +322,9 @@ Checker
 -------
 
 ``ogv_wb_chk`` (bound into every ``ogv_wb``): per bank at most one grant
-(one-hot), grants only to requesters, no two FMA writers on one bank, FMA
+(one-hot, the scrubber's write-back included), grants only to requesters, the
+scrubber only when no other writer of the bank is granted and never in a
+clear, restore or flush cycle, no write event and no save for its write, no two FMA writers on one bank, FMA
 writers always granted outside a flush cycle, no grant during the clear, a
 refused arbitrated writer (load data, divide, misc) holds ``req`` and its
 whole payload when neither cycle is a flush cycle, no grant and no bank

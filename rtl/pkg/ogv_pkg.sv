@@ -623,6 +623,13 @@ package ogv_pkg;
   localparam logic [AXIL_ADDR_W-1:0] REG_PERF_FMA = 12'h048;  // RO
   localparam logic [AXIL_ADDR_W-1:0] REG_PERF_RBEATS = 12'h04C;  // RO
   localparam logic [AXIL_ADDR_W-1:0] REG_PERF_STALL = 12'h050;  // RO
+  // VRF scrubber registers (register file chapter, Scrubber)
+  localparam logic [AXIL_ADDR_W-1:0] REG_SCRUB_CTRL = 12'h030;  // RW, shadowed
+  localparam logic [AXIL_ADDR_W-1:0] REG_SCRUB_INTERVAL = 12'h034;  // RW, shadowed
+  localparam logic [AXIL_ADDR_W-1:0] REG_SCRUB_STATUS = 12'h060;  // RO
+  localparam logic [AXIL_ADDR_W-1:0] REG_SCRUB_CE = 12'h064;  // RO
+  localparam logic [AXIL_ADDR_W-1:0] REG_SCRUB_UE = 12'h068;  // RO
+  localparam logic [AXIL_ADDR_W-1:0] REG_SCRUB_UE_SLOT = 12'h06C;  // RO
   localparam logic [AXIL_ADDR_W-1:0] REG_MPU_BASE0 = 12'h100;  // region i at +16*i
   localparam int unsigned MPU_STRIDE = 16;  // BASE +0, LIMIT +4, ATTR +8
   localparam logic [AXIL_ADDR_W-1:0] REG_SAF_SYND = 12'h200;  // W1C
@@ -653,6 +660,33 @@ package ogv_pkg;
   // REG_IRQ_EN / REG_IRQ_STATUS bits
   localparam int unsigned IRQ_DONE = 0;
   localparam int unsigned IRQ_FAULT = 1;
+
+  // VRF scrubber register fields and the register block <-> VRF view of them
+  // (ogv_scrub_if).
+  localparam int unsigned SCRUB_CTRL_EN = 0;  // REG_SCRUB_CTRL bit 0
+  localparam int unsigned SCRUB_IVL_W = 16;  // REG_SCRUB_INTERVAL [15:0]
+  localparam logic [SCRUB_IVL_W-1:0] SCRUB_IVL_RESET = 16'd256;
+  localparam int unsigned SCRUB_POS_W = 16;  // REG_SCRUB_STATUS [15:0]
+  localparam int unsigned SCRUB_PASS_LSB = 16;  // REG_SCRUB_STATUS [31:16]
+  localparam int unsigned SCRUB_PASS_W = 16;
+  localparam int unsigned SCRUB_CNT_W = 32;  // REG_SCRUB_CE, REG_SCRUB_UE
+  localparam int unsigned SCRUB_UE_VALID = 31;  // REG_SCRUB_UE_SLOT bit 31
+
+  // Applied scrubber configuration (register block -> VRF).
+  typedef struct packed {
+    logic                   en;        // scrubber enabled
+    logic [SCRUB_IVL_W-1:0] interval;  // cycles between walk reads (min applied in the VRF)
+  } scrub_cfg_t;
+
+  // Scrubber status (VRF -> register block), from the scrubber's flops.
+  typedef struct packed {
+    logic [SCRUB_POS_W-1:0]  pos;       // slot the walk reads next
+    logic [SCRUB_PASS_W-1:0] passes;    // completed passes, saturating
+    logic [SCRUB_CNT_W-1:0]  ce_cnt;    // walk reads with a corrected word, saturating
+    logic [SCRUB_CNT_W-1:0]  ue_cnt;    // walk reads with an uncorrectable word, saturating
+    logic [SCRUB_POS_W-1:0]  ue_slot;   // slot of the last uncorrectable walk read
+    logic                    ue_valid;  // ue_slot holds a slot
+  } scrub_status_t;
 
   // Configuration from the register block into the core domain.
   typedef struct packed {

@@ -15,6 +15,7 @@ rtl/pkg/ogv_vrf_wr_if.sv
 rtl/pkg/ogv_fwd_if.sv
 rtl/pkg/ogv_sb_if.sv
 rtl/pkg/ogv_regs_if.sv
+rtl/pkg/ogv_scrub_if.sv
 rtl/pkg/ogv_wr_evt_if.sv
 rtl/pkg/ogv_buserr_if.sv
 rtl/pkg/ogv_hb_if.sv

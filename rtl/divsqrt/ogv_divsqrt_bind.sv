@@ -3,7 +3,7 @@ bind ogv_divsqrt ogv_divsqrt_chk #(
     .NL(NL),
     .SW($bits(ogv_pkg::slot_t)),
     .WW($bits(ogv_pkg::slot_t) + 1 + $bits(ogv_pkg::tag_t) + BW + NL),
-    .RD_BOUND(ogv_vrf_pkg::NSH),
+    .RD_BOUND(ogv_vrf_pkg::SH_WAIT_BOUND),
     .WR_BOUND(ogv_pkg::WB_WAIT_BOUND + 1)
 ) u_divsqrt_chk (
     .clk         (clk),

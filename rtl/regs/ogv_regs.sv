@@ -22,6 +22,7 @@ module ogv_regs #(
     input  logic                   rst_ni,
            ogv_regs_if.regs        core,
            ogv_safety_regs_if.regs saf,
+           ogv_scrub_if.regs       scrub,
     // interrupts (registered, clk domain)
     output logic                   irq_done_o,
     output logic                   irq_fault_o
@@ -83,6 +84,7 @@ module ogv_regs #(
       .rsp_rdata_o(rsp_rdata_c),
       .core       (core),
       .saf        (saf),
+      .scrub      (scrub),
       .irq_done_o (irq_done_o),
       .irq_fault_o(irq_fault_o)
   );

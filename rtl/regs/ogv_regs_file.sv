@@ -4,8 +4,9 @@
 //            the shadow set (watchdog limit, AXI timeout, AXI attributes, MPU
 //            regions) and its atomic apply into the core at a safe point,
 //            read-only identification, status and performance counters, and
-//            the safety-manager and lane-compare registers. Drives the
-//            interrupt outputs.
+//            the safety-manager and lane-compare registers, and the VRF
+//            scrubber's registers (shadowed enable and interval, status).
+//            Drives the interrupt outputs.
 // Latency  : an access is performed in the cycle req_valid_i is high; its
 //            reply (read data, or zero for a write) is offered the next cycle.
 //            The shadow set is applied in the first cycle with a pending apply
@@ -29,6 +30,8 @@ module ogv_regs_file #(
            ogv_regs_if.regs                                   core,
     // safety manager
            ogv_safety_regs_if.regs                            saf,
+    // VRF scrubber
+           ogv_scrub_if.regs                                  scrub,
     // interrupts (registered)
     output logic                                              irq_done_o,
     output logic                                              irq_fault_o
@@ -171,6 +174,65 @@ module ogv_regs_file #(
 
   assign core.cfg = applied_cfg_q;
   assign core.mpu = applied_mpu_q;
+
+  // ---------------------------------------------------------------------------
+  // VRF scrubber: shadowed enable and interval, applied with the shadow set
+  // ---------------------------------------------------------------------------
+  scrub_cfg_t          scrub_shadow_q;
+  scrub_cfg_t          scrub_applied_q;
+  logic       [DW-1:0] scrub_ctrl_word;
+  logic       [DW-1:0] scrub_ivl_word;
+  logic       [DW-1:0] scrub_status_word;
+  logic       [DW-1:0] scrub_ue_slot_word;
+  logic                scrub_hit;
+  logic       [DW-1:0] scrub_rdata;
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) begin
+      scrub_shadow_q           <= '0;
+      scrub_shadow_q.interval  <= SCRUB_IVL_RESET;
+      scrub_applied_q          <= '0;
+      scrub_applied_q.interval <= SCRUB_IVL_RESET;
+    end else begin
+      if (wr && baddr == REG_SCRUB_CTRL && req_i.wstrb[0]) begin
+        scrub_shadow_q.en <= req_i.wdata[SCRUB_CTRL_EN];
+      end
+      if (wr && baddr == REG_SCRUB_INTERVAL) begin
+        scrub_shadow_q.interval <=
+            SCRUB_IVL_W'(merge(DW'(scrub_shadow_q.interval), req_i.wdata, wmask));
+      end
+      if (apply_now) scrub_applied_q <= scrub_shadow_q;
+    end
+  end
+
+  assign scrub.cfg = scrub_applied_q;
+
+  always_comb begin
+    scrub_ctrl_word                                 = '0;
+    scrub_ctrl_word[SCRUB_CTRL_EN]                  = scrub_shadow_q.en;
+    scrub_ivl_word                                  = DW'(scrub_shadow_q.interval);
+    scrub_status_word                               = '0;
+    scrub_status_word[SCRUB_POS_W-1:0]              = scrub.status.pos;
+    scrub_status_word[SCRUB_PASS_LSB+:SCRUB_PASS_W] = scrub.status.passes;
+    scrub_ue_slot_word                              = '0;
+    scrub_ue_slot_word[SCRUB_POS_W-1:0]             = scrub.status.ue_slot;
+    scrub_ue_slot_word[SCRUB_UE_VALID]              = scrub.status.ue_valid;
+  end
+
+  // Read data of the scrubber's registers (scrub_hit: one of them addressed).
+  always_comb begin
+    scrub_hit   = 1'b1;
+    scrub_rdata = '0;
+    case (baddr)
+      REG_SCRUB_CTRL:     scrub_rdata = scrub_ctrl_word;
+      REG_SCRUB_INTERVAL: scrub_rdata = scrub_ivl_word;
+      REG_SCRUB_STATUS:   scrub_rdata = scrub_status_word;
+      REG_SCRUB_CE:       scrub_rdata = DW'(scrub.status.ce_cnt);
+      REG_SCRUB_UE:       scrub_rdata = DW'(scrub.status.ue_cnt);
+      REG_SCRUB_UE_SLOT:  scrub_rdata = scrub_ue_slot_word;
+      default:            scrub_hit = 1'b0;
+    endcase
+  end
 
   // ---------------------------------------------------------------------------
   // Interrupts: enable (RW), status (W1C; an event wins over a clear)
@@ -335,6 +397,8 @@ module ogv_regs_file #(
       rdata = 32'(saf.cnt[cnt_idx]);
     end else if (rcnt_hit) begin
       rdata = 32'(saf.rcnt[rcnt_idx]);
+    end else if (scrub_hit) begin
+      rdata = scrub_rdata;
     end else begin
       case (baddr)
         REG_ID:          rdata = OGV_ID;

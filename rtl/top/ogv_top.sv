@@ -234,6 +234,9 @@ module ogv_top #(
   ogv_vrf_wr_if #(.CFG(CFG)) ld_wr ();  // load writeback
   ogv_vrf_wr_if #(.CFG(CFG)) div_wr ();  // divide writeback
   ogv_vrf_wr_if #(.CFG(CFG)) misc_wr ();  // misc pipe writeback
+  ogv_vrf_wr_if #(.CFG(CFG)) scrub_wr ();  // VRF scrubber write-back (lowest priority)
+  ogv_scrub_if scrub_regs ();  // register block <-> VRF scrubber
+  logic scrub_idle;  // VRF scrubber: no read or write-back under way
   ogv_fwd_if #(
       .CFG  (CFG),
       .PAR_W(ogv_pkg::GEN_W)
@@ -419,7 +422,11 @@ module ogv_top #(
       .ecc_ue       (ecc_ue),
       .hb_ue        (hb_ue),
       .inj_i        (vrf_inj),
-      .inj_applied_o(vrf_inj_applied)
+      .inj_applied_o(vrf_inj_applied),
+      .scrub        (scrub_regs),
+      .scrub_wr     (scrub_wr),
+      .scrub_pause_i(vrf_init_busy),
+      .scrub_idle_o (scrub_idle)
   );
 
   ogv_wb #(
@@ -431,6 +438,7 @@ module ogv_top #(
       .ld_wr      (ld_wr),
       .div_wr     (div_wr),
       .misc_wr    (misc_wr),
+      .scrub_wr   (scrub_wr),
       .bank_wr    (bank_wr),
       .wr_evt     (wr_evt),
       .hb         (hb),
@@ -583,6 +591,7 @@ module ogv_top #(
       .rst_ni     (rst_n),
       .core       (regs),
       .saf        (saf_regs),
+      .scrub      (scrub_regs),
       .irq_done_o (irq_done_o),
       .irq_fault_o(irq_fault_o)
   );

@@ -1,5 +1,6 @@
 // ogv_vrf: vector register file: banks, read-port routing and arbitration,
-// SECDED-corrected read data, ECC fault reports and ECC error injection.
+// SECDED-corrected read data, ECC fault reports, ECC error injection and the
+// background scrubber (ogv_vrf_scrub).
 // Function : NBANK banks (bank = slot % 2, word = slot / 2), each with three
 //            FMA read ports and one shared port (ogv_vrf_bank). FMA port
 //            fma_rd[3p+k] goes to port k of its slot's bank and is always
@@ -8,7 +9,9 @@
 //            Bank writes come from the writeback network (bank_wr), with an
 //            armed injection XORed into the next written word of its lane.
 //            A write with bank_wr.save also reads the old word on the bank's
-//            history port (raw, returned on bank_wr.old_word).
+//            history port (raw, returned on bank_wr.old_word). The scrubber
+//            reads a bank's shared port when no shared client requests it
+//            (forced after its wait bound) and writes back on scrub_wr.
 // Latency  : gnt in the request cycle; rdata/ce/ue the cycle after (RAM read,
 //            then decode). ecc_ce/ecc_ue report two cycles after the request
 //            (registered; a history-restore UE from hb_ue is merged in the
@@ -37,7 +40,12 @@ module ogv_vrf #(
            ogv_fault_if.dst       hb_ue,
     // ECC error injection
     input  ogv_vrf_pkg::vrf_inj_t inj_i,
-    output logic                  inj_applied_o
+    output logic                  inj_applied_o,
+    // scrubber: configuration and status, write-back, pause and idle
+           ogv_scrub_if.vrf       scrub,
+           ogv_vrf_wr_if.client   scrub_wr,
+    input  logic                  scrub_pause_i,
+    output logic                  scrub_idle_o
 );
 
   localparam int unsigned NL = CFG.nlanes;
@@ -53,6 +61,8 @@ module ogv_vrf #(
   localparam int unsigned DW = ogv_pkg::LANE_W;
   localparam int unsigned BW = ogv_pkg::beat_w(CFG);
   localparam int unsigned LIW = ogv_vrf_pkg::LANE_IDX_W;
+  localparam int unsigned QD = ogv_vrf_pkg::SCRUB_QDEPTH;
+  localparam int unsigned NBP = NBANK * NREAD;  // decoded bank read ports
 
   if (!ogv_pkg::cfg_legal(CFG) || NBANK != 2 || NRF != 3 || DEPTH < 2) begin : g_chk
     $fatal(1, "ogv_vrf: illegal configuration (two banks and three FMA ports per bank)");
@@ -90,6 +100,17 @@ module ogv_vrf #(
     assign sh_rd[c].gnt = sh_gnt[c];
   end
 
+  // Scrubber read request (from its flops) and its grant per bank.
+  logic                       sc_rd_req;
+  ogv_pkg::slot_t             sc_rd_slot;
+  logic                       sc_rd_force;
+  logic           [NBANK-1:0] sc_take;
+  logic                       sc_bank;
+  logic           [   AW-1:0] sc_addr;
+
+  assign sc_bank = sc_rd_slot[ogv_vrf_pkg::BANK_BIT];
+  assign sc_addr = sc_rd_slot[ogv_vrf_pkg::ADDR_LSB+:AW];
+
   // ---------------------------------------------------------------------------
   // Per-bank read-port routing and shared-port arbitration
   // ---------------------------------------------------------------------------
@@ -117,21 +138,30 @@ module ogv_vrf #(
     end
 
     // Shared port: round-robin among the clients whose slot is in this bank.
+    // The scrubber takes the port in a cycle no client requests the bank, or
+    // when its registered force bit says it has waited its bound; then no
+    // client is granted and the round-robin pointer stays.
     logic [NSH-1:0] sh_breq;
     logic [NSH-1:0] sh_bgnt;
     logic           sh_bvalid;
     logic [ AW-1:0] sh_baddr;
+    logic           sc_breq;
+    logic           sc_forced;
 
     for (genvar c = 0; c < NSH; c++) begin : g_sh_req
       assign sh_breq[c] = sh_req[c] && (sh_bank[c] == 1'(b));
     end
+
+    assign sc_breq    = sc_rd_req && (sc_bank == 1'(b));
+    assign sc_forced  = sc_breq && sc_rd_force;
+    assign sc_take[b] = sc_breq && (sc_rd_force || (sh_breq == '0));
 
     ogv_arb_rr #(
         .N(NSH)
     ) u_sh_arb (
         .clk        (clk),
         .rst_ni     (rst_ni),
-        .req_i      (sh_breq),
+        .req_i      (sh_breq & {NSH{!sc_forced}}),
         .adv_i      (1'b1),
         .gnt_o      (sh_bgnt),
         .gnt_idx_o  (),
@@ -146,8 +176,8 @@ module ogv_vrf #(
     end
 
     assign sh_bank_gnt[b]         = sh_bgnt;
-    assign bank_raddr[b][SH_PORT] = sh_baddr;
-    assign bank_re[b][SH_PORT]    = sh_bvalid;
+    assign bank_raddr[b][SH_PORT] = sc_take[b] ? sc_addr : sh_baddr;
+    assign bank_re[b][SH_PORT]    = sh_bvalid || sc_take[b];
   end
 
   // A client's slot is in one bank, so at most one bank grants it.
@@ -178,9 +208,14 @@ module ogv_vrf #(
   end
   assign inj_accept = inj_i.valid && (|inj_lane_oh);
 
+  logic [NBANK-1:0]         bank_wr_valid;
+  logic [NBANK-1:0][AW-1:0] bank_wr_addr;
+
   for (genvar b = 0; b < NBANK; b++) begin : g_inj_hit
-    assign bank_we[b]      = bank_wr[b].lane_we & {NL{bank_wr[b].valid}};
-    assign inj_bank_hit[b] = inj_armed_q && (|(bank_we[b] & inj_lane_q));
+    assign bank_wr_valid[b] = bank_wr[b].valid;
+    assign bank_wr_addr[b]  = bank_wr[b].addr;
+    assign bank_we[b]       = bank_wr[b].lane_we & {NL{bank_wr[b].valid}};
+    assign inj_bank_hit[b]  = inj_armed_q && (|(bank_we[b] & inj_lane_q));
   end
 
   // Lowest bank with a hit takes the injection.
@@ -298,12 +333,134 @@ module ogv_vrf #(
   end
 
   // ---------------------------------------------------------------------------
-  // ECC fault reports: any granted read that saw an error, lowest lane.
+  // Scrubber: its C1 read data, the pending slots, the read-correct push
+  // ---------------------------------------------------------------------------
+  logic           [NBANK-1:0]                    sc_rd_q;  // C1: shared port read by the scrubber
+  logic           [NBANK-1:0][NREAD-1:0][AW-1:0] raddr_q;  // C1: word address of each port
+  logic           [NBANK-1:0][NREAD-1:0]         inst_q;  // C1: the port read for an instruction
+  logic           [NBANK-1:0][NREAD-1:0]         pend_hit;  // C1: the port's slot is pending
+  logic           [     QD:0]                    pend_valid;
+  ogv_pkg::slot_t [     QD:0]                    pend_slot;
+  logic                                          sc_bank_q;
+  logic                                          sc_walk;
+  logic           [  NBP-1:0]                    push_cand;
+  logic           [  NBP-1:0]                    push_oh;
+  ogv_pkg::slot_t [  NBP-1:0]                    port_slot;
+  logic                                          push_valid;
+  ogv_pkg::slot_t                                push_slot;
+  logic           [   NL-1:0]                    sc_ce;
+  logic           [   NL-1:0]                    sc_ue;
+  logic           [   BW-1:0]                    sc_rdata;
+  logic                                          sc_pend;
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) sc_rd_q <= '0;
+    else sc_rd_q <= sc_take;
+  end
+
+  for (genvar b = 0; b < NBANK; b++) begin : g_raddr_q
+    for (genvar p = 0; p < NREAD; p++) begin : g_port
+      always_ff @(posedge clk) begin
+        if (bank_re[b][p]) raddr_q[b][p] <= bank_raddr[b][p];
+      end
+
+      // Slot read by this port in the previous cycle, and whether it is pending.
+      always_comb begin
+        port_slot[b*NREAD+p]                            = '0;
+        port_slot[b*NREAD+p][ogv_vrf_pkg::BANK_BIT]     = 1'(b);
+        port_slot[b*NREAD+p][ogv_vrf_pkg::ADDR_LSB+:AW] = raddr_q[b][p];
+        pend_hit[b][p]                                  = 1'b0;
+        for (int unsigned i = 0; i <= QD; i++) begin
+          if (pend_valid[i] && pend_slot[i] == port_slot[b*NREAD+p]) pend_hit[b][p] = 1'b1;
+        end
+      end
+
+      if (p == SH_PORT) begin : g_sh
+        assign inst_q[b][p] = bank_re_q[b][p] && !sc_rd_q[b];
+      end else begin : g_fma
+        assign inst_q[b][p] = bank_re_q[b][p];
+      end
+
+      // An instruction read that corrected a word not yet pending.
+      assign push_cand[b*NREAD+p] = inst_q[b][p] && (|bank_ce[b][p]) && !pend_hit[b][p];
+    end
+  end
+
+  // One push per cycle: the first candidate (bank 0 then bank 1, port order).
+  ogv_arb_fixed #(
+      .N(NBP)
+  ) u_push_first (
+      .req_i      (push_cand),
+      .gnt_o      (push_oh),
+      .gnt_idx_o  (),
+      .gnt_valid_o(push_valid)
+  );
+
+  always_comb begin
+    push_slot = '0;
+    for (int unsigned i = 0; i < NBP; i++) begin
+      if (push_oh[i]) push_slot = push_slot | port_slot[i];
+    end
+  end
+
+  // The scrubber's read data: the shared port of the bank it read.
+  assign sc_bank_q = sc_rd_q[1];
+  assign sc_rdata  = BW'(bank_rdata[sc_bank_q][SH_PORT]);
+  assign sc_ce     = bank_ce[sc_bank_q][SH_PORT] & {NL{|sc_rd_q}};
+  assign sc_ue     = bank_ue[sc_bank_q][SH_PORT] & {NL{|sc_rd_q}};
+  assign sc_pend   = pend_hit[sc_bank_q][SH_PORT];
+
+  ogv_vrf_scrub #(
+      .CFG(CFG)
+  ) u_scrub (
+      .clk           (clk),
+      .rst_ni        (rst_ni),
+      .cfg_i         (scrub.cfg),
+      .status_o      (scrub.status),
+      .pause_i       (scrub_pause_i),
+      .idle_o        (scrub_idle_o),
+      .rd_req_o      (sc_rd_req),
+      .rd_slot_o     (sc_rd_slot),
+      .rd_force_o    (sc_rd_force),
+      .rd_gnt_i      (|sc_take),
+      .rd_data_i     (sc_rdata),
+      .rd_ce_i       (sc_ce),
+      .rd_ue_i       (sc_ue),
+      .rd_pend_i     (sc_pend),
+      .rd_walk_o     (sc_walk),
+      .bank_valid_i  (bank_wr_valid),
+      .bank_addr_i   (bank_wr_addr),
+      .bank_lane_we_i(bank_we),
+      .push_valid_i  (push_valid),
+      .push_slot_i   (push_slot),
+      .pend_valid_o  (pend_valid),
+      .pend_slot_o   (pend_slot),
+      .wr_req_o      (scrub_wr.req),
+      .wr_slot_o     (scrub_wr.slot),
+      .wr_data_o     (scrub_wr.wdata),
+      .wr_lane_we_o  (scrub_wr.lane_we),
+      .wr_gnt_i      (scrub_wr.gnt)
+  );
+
+  // The scrubber's write is no instruction's: no generation, no tag.
+  assign scrub_wr.par = 1'b0;
+  assign scrub_wr.tag = '0;
+
+  // ---------------------------------------------------------------------------
+  // ECC fault reports: any granted read that saw an error, lowest lane. A
+  // corrected word in a pending slot (queued or being written back) is not
+  // reported again; the scrubber's re-read of a queued slot reports nothing;
+  // its walk read reports, with info.sub = 1 when no instruction read
+  // contributes to the report.
   // ---------------------------------------------------------------------------
   localparam int unsigned LW = (NL > 1) ? $clog2(NL) : 1;
 
   logic                 [NL-1:0] ce_lane;
   logic                 [NL-1:0] ue_lane;
+  logic                 [NL-1:0] ce_inst;
+  logic                 [NL-1:0] ue_inst;
+  logic                 [NL-1:0] ce_scrub;
+  logic                 [NL-1:0] ue_scrub;
   logic                 [LW-1:0] ce_lane_idx;
   logic                 [LW-1:0] ue_lane_idx;
   logic                          ce_any;
@@ -312,19 +469,26 @@ module ogv_vrf #(
   logic                          ue_valid_q;
   logic                 [LW-1:0] ce_lane_q;
   logic                 [LW-1:0] ue_lane_q;
+  logic                          ce_sub_q;
+  logic                          ue_sub_q;
   ogv_pkg::fault_info_t          ce_info;
   ogv_pkg::fault_info_t          ue_info;
 
   always_comb begin
-    ce_lane = '0;
-    ue_lane = '0;
+    ce_inst = '0;
+    ue_inst = '0;
     for (int unsigned b = 0; b < NBANK; b++) begin
       for (int unsigned p = 0; p < NREAD; p++) begin
-        ce_lane = ce_lane | (bank_ce[b][p] & {NL{bank_re_q[b][p]}});
-        ue_lane = ue_lane | (bank_ue[b][p] & {NL{bank_re_q[b][p]}});
+        ce_inst = ce_inst | (bank_ce[b][p] & {NL{inst_q[b][p] && !pend_hit[b][p]}});
+        ue_inst = ue_inst | (bank_ue[b][p] & {NL{inst_q[b][p]}});
       end
     end
   end
+
+  assign ce_scrub = sc_ce & {NL{sc_walk && !sc_pend}};
+  assign ue_scrub = sc_ue & {NL{sc_walk}};
+  assign ce_lane  = ce_inst | ce_scrub;
+  assign ue_lane  = ue_inst | ue_scrub;
 
   ogv_arb_fixed #(
       .N(NL)
@@ -355,18 +519,28 @@ module ogv_vrf #(
   end
 
   always_ff @(posedge clk) begin
-    if (ce_any) ce_lane_q <= ce_lane_idx;
-    if (ue_any) ue_lane_q <= ue_lane_idx;
-    else if (hb_ue.valid) ue_lane_q <= LW'(hb_ue.info.lane);
+    if (ce_any) begin
+      ce_lane_q <= ce_lane_idx;
+      ce_sub_q  <= (ce_inst == '0);
+    end
+    if (ue_any) begin
+      ue_lane_q <= ue_lane_idx;
+      ue_sub_q  <= (ue_inst == '0) && !hb_ue.valid;
+    end else if (hb_ue.valid) begin
+      ue_lane_q <= LW'(hb_ue.info.lane);
+      ue_sub_q  <= 1'b0;
+    end
   end
 
   always_comb begin
     ce_info      = '0;
     ce_info.src  = ogv_pkg::FSRC_ECC_CE;
     ce_info.lane = $bits(ce_info.lane)'(ce_lane_q);
+    ce_info.sub  = ce_sub_q;
     ue_info      = '0;
     ue_info.src  = ogv_pkg::FSRC_ECC_UE;
     ue_info.lane = $bits(ue_info.lane)'(ue_lane_q);
+    ue_info.sub  = ue_sub_q;
   end
 
   assign ecc_ce.valid = ce_valid_q;

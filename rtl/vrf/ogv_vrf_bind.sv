@@ -1,4 +1,5 @@
-// ogv_vrf_bind: binds ogv_vrf_chk into every ogv_vrf (simulation only).
+// ogv_vrf_bind: binds ogv_vrf_chk into every ogv_vrf and ogv_vrf_scrub_chk into
+// every ogv_vrf_scrub (simulation only).
 bind ogv_vrf ogv_vrf_chk #(
     .CFG(CFG)
 ) u_vrf_chk (
@@ -10,5 +11,30 @@ bind ogv_vrf ogv_vrf_chk #(
     .sh_req  (sh_req),
     .sh_slot (sh_slot),
     .sh_bank (sh_bank),
-    .sh_gnt  (sh_gnt)
+    .sh_gnt  (sh_gnt),
+    .sc_take (sc_take)
+);
+
+bind ogv_vrf_scrub ogv_vrf_scrub_chk #(
+    .CFG(CFG)
+) u_scrub_chk (
+    .clk           (clk),
+    .rst_ni        (rst_ni),
+    .pause_i       (pause_i),
+    .rd_req_o      (rd_req_o),
+    .rd_slot_o     (rd_slot_o),
+    .rd_force_o    (rd_force_o),
+    .rd_gnt_i      (rd_gnt_i),
+    .rd_ce_i       (rd_ce_i),
+    .rd_ue_i       (rd_ue_i),
+    .bank_valid_i  (bank_valid_i),
+    .bank_addr_i   (bank_addr_i),
+    .bank_lane_we_i(bank_lane_we_i),
+    .q_valid_q     (q_valid_q),
+    .q_slot_q      (q_slot_q),
+    .wr_req_o      (wr_req_o),
+    .wr_slot_o     (wr_slot_o),
+    .wr_data_o     (wr_data_o),
+    .wr_lane_we_o  (wr_lane_we_o),
+    .wr_gnt_i      (wr_gnt_i)
 );

@@ -2,8 +2,10 @@
 // Function : FMA read ports: every bank port has at most one pipe per cycle
 //            (the issue bank phase); slots in range. Shared ports: grant only
 //            to a requester whose slot is in the granting bank, at most one
-//            grant per bank, the client holds req and slot until gnt, and a
-//            waiting client is granted within NSH cycles (round robin).
+//            grant per bank (the scrubber's read included: never with a
+//            client's), the client holds req and slot until gnt, and a waiting
+//            client is granted within SH_WAIT_BOUND cycles (round robin, plus
+//            the one cycle a forced scrub read may take).
 // Latency  : none (checker only).
 // Handshake: observes the read-port req/gnt handshakes.
 module ogv_vrf_chk #(
@@ -13,23 +15,25 @@ module ogv_vrf_chk #(
     localparam int unsigned   NSH = ogv_vrf_pkg::NSH
 ) (
     // clock and reset
-    input logic                     clk,
-    input logic                     rst_ni,
+    input logic                           clk,
+    input logic                           rst_ni,
     // FMA read ports (flat views inside ogv_vrf)
-    input logic           [NFP-1:0] fma_req,
-    input ogv_pkg::slot_t [NFP-1:0] fma_slot,
-    input logic           [NFP-1:0] fma_bank,
+    input logic           [      NFP-1:0] fma_req,
+    input ogv_pkg::slot_t [      NFP-1:0] fma_slot,
+    input logic           [      NFP-1:0] fma_bank,
     // shared read ports
-    input logic           [NSH-1:0] sh_req,
-    input ogv_pkg::slot_t [NSH-1:0] sh_slot,
-    input logic           [NSH-1:0] sh_bank,
-    input logic           [NSH-1:0] sh_gnt
+    input logic           [      NSH-1:0] sh_req,
+    input ogv_pkg::slot_t [      NSH-1:0] sh_slot,
+    input logic           [      NSH-1:0] sh_bank,
+    input logic           [      NSH-1:0] sh_gnt,
+    // scrubber read grant per bank
+    input logic           [CFG.nbank-1:0] sc_take
 );
 
   localparam int unsigned NFMA = CFG.nfma;
   localparam int unsigned NBANK = CFG.nbank;
   localparam int unsigned NSLOT = ogv_pkg::nslot(CFG);
-  localparam int unsigned WAIT_W = $clog2(NSH + 2);
+  localparam int unsigned WAIT_W = $clog2(ogv_vrf_pkg::SH_WAIT_BOUND + 2);
 
   // Checks are off while rst_ni is low and in the cycle after its release
   // (rst_ni of the previous edge, the $past of the reset input): the design
@@ -59,7 +63,7 @@ module ogv_vrf_chk #(
       assign sh_in_bank[c] = sh_gnt[c] && (sh_bank[c] == 1'(b));
     end
     a_sh_gnt_onehot :
-    assert property (@(posedge clk) disable iff (chk_off) $onehot0(sh_in_bank))
+    assert property (@(posedge clk) disable iff (chk_off) $onehot0({sc_take[b], sh_in_bank}))
     else $error("ogv_vrf: two shared-port grants in bank %0d", b);
   end
 
@@ -98,7 +102,7 @@ module ogv_vrf_chk #(
     else $error("ogv_vrf: shared read client %0d dropped or changed a waiting request", c);
 
     a_sh_fair :
-    assert property (@(posedge clk) disable iff (chk_off) 32'(wait_q) < NSH)
+    assert property (@(posedge clk) disable iff (chk_off) 32'(wait_q) < ogv_vrf_pkg::SH_WAIT_BOUND)
     else $error("ogv_vrf: shared read client %0d waited %0d cycles", c, wait_q);
   end
 

@@ -1,7 +1,7 @@
 // ogv_vrf_pkg: definitions of the vector register file and writeback network.
 // Function : layout of a stored lane word (64 data bits, 8 SECDED check bits),
-//            the ECC error-injection request, the shared read-port client list
-//            and the bank of a register beat (slot).
+//            the ECC error-injection request, the shared read-port client list,
+//            the scrubber's constants and the bank of a register beat (slot).
 // Latency  : none (definitions only).
 // Handshake: vrf_inj_t.valid is a one-cycle request; see ogv_vrf.
 package ogv_vrf_pkg;
@@ -40,6 +40,14 @@ package ogv_vrf_pkg;
   localparam int unsigned SH_DIV = 2;  // divide unit operands and old value
   localparam int unsigned SH_MISC = 3;  // misc and convert pipe operands, tail merge
   localparam int unsigned NSH = 4;  // shared-port clients
+
+  // Scrubber (register file chapter, Scrubber).
+  localparam int unsigned SCRUB_MIN_INTERVAL = 16;  // shortest interval; smaller values act as it
+  localparam int unsigned SCRUB_WAIT_LIMIT = 8;  // refused cycles before a scrub read takes a port
+  localparam int unsigned SCRUB_QDEPTH = 4;  // read-correct write-back queue entries
+  // A held shared-port request is granted within NSH cycles of the round
+  // robin plus the one cycle a forced scrub read may take from it.
+  localparam int unsigned SH_WAIT_BOUND = NSH + 1;
 
   // FMA read-port operands of a pipe (port index 3p+k).
   localparam int unsigned OPND_A = 0;  // vs1

@@ -1,3 +1,4 @@
 // Bound assertion checker of the vector register file (simulation only).
 rtl/vrf/ogv_vrf_chk.sv
+rtl/vrf/ogv_vrf_scrub_chk.sv
 rtl/vrf/ogv_vrf_bind.sv

@@ -14,7 +14,10 @@
 //            event. A granted write whose tag has the history save bit
 //            (hb.save) reads the old word (bank_wr.save) and pushes it to the
 //            history buffer the next cycle; a history restore (hb.rst_valid,
-//            ahead of every writer) is written raw.
+//            ahead of every writer) is written raw. The scrubber's write-back
+//            (scrub_wr) is below every writer: granted a bank only when no
+//            other writer, clear, restore or flush uses it; no write event,
+//            no save; its refused cycles count toward the bank's hold.
 // Latency  : combinational: gnt, bank_wr and wr_evt are all in the writer's
 //            request cycle; a read requested in the next cycle sees the data.
 //            hold is registered.
@@ -31,6 +34,8 @@ module ogv_wb #(
            ogv_vrf_wr_if.wb   ld_wr,
            ogv_vrf_wr_if.wb   div_wr,
            ogv_vrf_wr_if.wb   misc_wr,
+    // scrubber write-back (lowest priority)
+           ogv_vrf_wr_if.wb   scrub_wr,
     // bank write ports to the VRF
            ogv_vrf_bank_if.wb bank_wr    [CFG.nbank],
     // write events to the scoreboard (same cycle as the bank write)
@@ -126,6 +131,16 @@ module ogv_wb #(
   assign wr_lane_we[WR_MISC] = misc_wr.lane_we;
   assign misc_wr.gnt         = wr_gnt[WR_MISC];
 
+  logic             sc_bank;
+  logic [   AW-1:0] sc_addr;
+  logic [NBANK-1:0] sc_gnt;
+  logic [NBANK-1:0] evt_valid;  // write event per bank (flat view)
+  logic [NBANK-1:0] save_now;  // history save per bank (flat view)
+
+  assign sc_bank      = scrub_wr.slot[ogv_vrf_pkg::BANK_BIT];
+  assign sc_addr      = scrub_wr.slot[AW:1];
+  assign scrub_wr.gnt = |sc_gnt;
+
   for (genvar i = 0; i < NWR; i++) begin : g_slot
     assign wr_bank[i] = wr_slot[i][ogv_vrf_pkg::BANK_BIT];
     assign wr_addr[i] = wr_slot[i][AW:1];
@@ -190,6 +205,7 @@ module ogv_wb #(
     logic               [    NL-1:0][DW-1:0] enc_data;
     logic                                    sel_save;
     logic                                    rst_now;
+    logic                                    sc_breq;
     logic                                    save_q;
     ogv_pkg::slot_t                          save_slot_q;
     ogv_pkg::tag_t                           save_tag_q;
@@ -202,6 +218,7 @@ module ogv_wb #(
     for (genvar i = 0; i < NWR; i++) begin : g_req
       assign breq[i] = wr_req[i] && (wr_bank[i] == 1'(b)) && !init_busy && !rst_now && !flush_i;
     end
+    assign sc_breq = scrub_wr.req && (sc_bank == 1'(b)) && !init_busy && !rst_now && !flush_i;
 
     // Fixed-latency writers first (at most one per bank by the bank phases).
     ogv_arb_fixed #(
@@ -229,13 +246,17 @@ module ogv_wb #(
 
     assign bgnt        = {arb_gnt, fix_gnt};
     assign bvalid      = fix_valid || arb_valid;
+    // The scrubber only when no listed writer is granted this bank.
+    assign sc_gnt[b]   = sc_breq && !bvalid;
 
     // Bounded wait: consecutive cycles in which an arbitrated writer of this
     // bank is refused (the bank taken by a fixed-latency writer). At the
     // limit the registered hold keeps issue from launching fixed-latency
     // beats into the bank; those in flight write within WB_HOLD_DRAIN
     // cycles, then the bank is free for the arbitrated writers.
-    assign arb_refused = (|breq[WR_ARB0+:NARB]) && !arb_valid;
+    // The scrubber's refused cycles count too (it is below every arbitrated
+    // writer, so an arbitrated grant still resets the count).
+    assign arb_refused = ((|breq[WR_ARB0+:NARB]) || sc_breq) && !arb_valid && !sc_gnt[b];
 
     always_comb begin
       wait_d = '0;
@@ -263,6 +284,11 @@ module ogv_wb #(
       sel_data = '0;
       sel_we   = '0;
       sel_save = 1'b0;
+      if (sc_gnt[b]) begin
+        sel_addr = sc_addr;
+        sel_data = scrub_wr.wdata;
+        sel_we   = scrub_wr.lane_we;
+      end
       for (int unsigned i = 0; i < NWR; i++) begin
         if (bgnt[i]) begin
           sel_save = sel_save | wr_save[i];
@@ -290,10 +316,11 @@ module ogv_wb #(
 
     // A restore writes the saved word with its stored check bits.
     assign bank_wr[b].wdata = rst_now ? hb.rst_word[b] : enc_word;
-    assign bank_wr[b].valid = bvalid || init_busy || rst_now;
+    assign bank_wr[b].valid = bvalid || sc_gnt[b] || init_busy || rst_now;
     assign bank_wr[b].addr = init_busy ? init_addr_q : (rst_now ? hb.rst_slot[b][AW:1] : sel_addr);
     assign bank_wr[b].lane_we = (init_busy || rst_now) ? '1 : sel_we;
-    assign bank_wr[b].save = bvalid && sel_save;
+    assign save_now[b] = bvalid && sel_save;
+    assign bank_wr[b].save = save_now[b];
 
     // Save: slot and tag of the write now, the old word from the VRF next.
     always_ff @(posedge clk) begin
@@ -313,7 +340,8 @@ module ogv_wb #(
     assign hb.push_tag[b]   = save_tag_q;
     assign hb.push_word[b]  = bank_wr[b].old_word;
 
-    assign wr_evt[b].valid  = bvalid;
+    assign evt_valid[b]     = bvalid;
+    assign wr_evt[b].valid  = evt_valid[b];
     assign wr_evt[b].slot   = sel_slot;
     assign wr_evt[b].par    = sel_par;
     assign wr_evt[b].tag    = sel_tag;

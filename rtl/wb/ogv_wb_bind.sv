@@ -1,4 +1,5 @@
-// ogv_wb_bind: binds ogv_wb_chk into every ogv_wb (simulation only).
+// ogv_wb_bind: binds ogv_wb_chk and ogv_wb_scrub_chk into every ogv_wb
+// (simulation only).
 bind ogv_wb ogv_wb_chk #(
     .CFG    (CFG),
     .NWR    (NWR),
@@ -20,4 +21,21 @@ bind ogv_wb ogv_wb_chk #(
     .init_busy (init_busy),
     .flush     (flush_i),
     .rst_valid (hb.rst_valid)
+);
+
+bind ogv_wb ogv_wb_scrub_chk #(
+    .CFG(CFG),
+    .NWR(NWR)
+) u_wb_scrub_chk (
+    .clk      (clk),
+    .rst_ni   (rst_ni),
+    .sc_req   (scrub_wr.req),
+    .sc_slot  (scrub_wr.slot),
+    .sc_gnt   (sc_gnt),
+    .bank_gnt (bank_gnt),
+    .evt_valid(evt_valid),
+    .save_now (save_now),
+    .init_busy(init_busy),
+    .flush    (flush_i),
+    .rst_valid(hb.rst_valid)
 );

@@ -44,6 +44,9 @@ module ogv_regs_syn #(
     output ogv_pkg::mpu_region_t       [                   CFG.nmpu-1:0]         mpu_o,
     input  ogv_pkg::core_status_t                                                status_i,
     input  logic                                                                 done_evt_i,
+    // core clock domain: VRF scrubber
+    output ogv_pkg::scrub_cfg_t                                                  scrub_cfg_o,
+    input  ogv_pkg::scrub_status_t                                               scrub_status_i,
     // core clock domain: safety manager
     output logic                                                                 synd_clr_o,
     output logic                       [                         NS-1:0]         synd_clr_mask_o,
@@ -118,6 +121,11 @@ module ogv_regs_syn #(
   assign saf.lc_passcnt  = lc_passcnt_i;
   assign saf.lc_last     = lc_last_i;
 
+  ogv_scrub_if scrub ();
+
+  assign scrub_cfg_o  = scrub.cfg;
+  assign scrub.status = scrub_status_i;
+
   ogv_regs #(
       .CFG(CFG)
   ) u_regs (
@@ -128,6 +136,7 @@ module ogv_regs_syn #(
       .rst_ni     (rst_ni),
       .core       (core),
       .saf        (saf),
+      .scrub      (scrub),
       .irq_done_o (irq_done_o),
       .irq_fault_o(irq_fault_o)
   );

@@ -16,39 +16,51 @@ module ogv_vrf_syn #(
     localparam int unsigned   DEPTH = ogv_pkg::bank_depth(CFG),
     localparam int unsigned   AW    = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-    input  logic                                      clk,
-    input  logic                                      rst_ni,
+    input  logic                                       clk,
+    input  logic                                       rst_ni,
     // FMA read ports: pipe p operand k at index 3p+k
-    input  logic                  [  NFP-1:0]         fma_req_i,
-    input  ogv_pkg::slot_t        [  NFP-1:0]         fma_slot_i,
-    output logic                  [  NFP-1:0]         fma_gnt_o,
-    output logic                  [  NFP-1:0][BW-1:0] fma_rdata_o,
-    output logic                  [  NFP-1:0][NL-1:0] fma_ce_o,
-    output logic                  [  NFP-1:0][NL-1:0] fma_ue_o,
+    input  logic                   [  NFP-1:0]         fma_req_i,
+    input  ogv_pkg::slot_t         [  NFP-1:0]         fma_slot_i,
+    output logic                   [  NFP-1:0]         fma_gnt_o,
+    output logic                   [  NFP-1:0][BW-1:0] fma_rdata_o,
+    output logic                   [  NFP-1:0][NL-1:0] fma_ce_o,
+    output logic                   [  NFP-1:0][NL-1:0] fma_ue_o,
     // shared read ports
-    input  logic                  [  NSH-1:0]         sh_req_i,
-    input  ogv_pkg::slot_t        [  NSH-1:0]         sh_slot_i,
-    output logic                  [  NSH-1:0]         sh_gnt_o,
-    output logic                  [  NSH-1:0][BW-1:0] sh_rdata_o,
-    output logic                  [  NSH-1:0][NL-1:0] sh_ce_o,
-    output logic                  [  NSH-1:0][NL-1:0] sh_ue_o,
+    input  logic                   [  NSH-1:0]         sh_req_i,
+    input  ogv_pkg::slot_t         [  NSH-1:0]         sh_slot_i,
+    output logic                   [  NSH-1:0]         sh_gnt_o,
+    output logic                   [  NSH-1:0][BW-1:0] sh_rdata_o,
+    output logic                   [  NSH-1:0][NL-1:0] sh_ce_o,
+    output logic                   [  NSH-1:0][NL-1:0] sh_ue_o,
     // bank writes from the writeback network
-    input  logic                  [NBANK-1:0]         bank_valid_i,
-    input  logic                  [NBANK-1:0][AW-1:0] bank_addr_i,
-    input  ogv_vrf_pkg::word_t    [NBANK-1:0][NL-1:0] bank_wdata_i,
-    input  logic                  [NBANK-1:0][NL-1:0] bank_lane_we_i,
-    input  logic                  [NBANK-1:0]         bank_save_i,
-    output ogv_vrf_pkg::word_t    [NBANK-1:0][NL-1:0] bank_old_word_o,
+    input  logic                   [NBANK-1:0]         bank_valid_i,
+    input  logic                   [NBANK-1:0][AW-1:0] bank_addr_i,
+    input  ogv_vrf_pkg::word_t     [NBANK-1:0][NL-1:0] bank_wdata_i,
+    input  logic                   [NBANK-1:0][NL-1:0] bank_lane_we_i,
+    input  logic                   [NBANK-1:0]         bank_save_i,
+    output ogv_vrf_pkg::word_t     [NBANK-1:0][NL-1:0] bank_old_word_o,
     // fault reports and the history-restore uncorrectable report
-    output logic                                      ecc_ce_valid_o,
-    output ogv_pkg::fault_info_t                      ecc_ce_info_o,
-    output logic                                      ecc_ue_valid_o,
-    output ogv_pkg::fault_info_t                      ecc_ue_info_o,
-    input  logic                                      hb_ue_valid_i,
-    input  ogv_pkg::fault_info_t                      hb_ue_info_i,
+    output logic                                       ecc_ce_valid_o,
+    output ogv_pkg::fault_info_t                       ecc_ce_info_o,
+    output logic                                       ecc_ue_valid_o,
+    output ogv_pkg::fault_info_t                       ecc_ue_info_o,
+    input  logic                                       hb_ue_valid_i,
+    input  ogv_pkg::fault_info_t                       hb_ue_info_i,
     // ECC error injection
-    input  ogv_vrf_pkg::vrf_inj_t                     inj_i,
-    output logic                                      inj_applied_o
+    input  ogv_vrf_pkg::vrf_inj_t                      inj_i,
+    output logic                                       inj_applied_o,
+    // scrubber: applied configuration, status, write-back, pause and idle
+    input  ogv_pkg::scrub_cfg_t                        scrub_cfg_i,
+    output ogv_pkg::scrub_status_t                     scrub_status_o,
+    output logic                                       scrub_wr_req_o,
+    output ogv_pkg::slot_t                             scrub_wr_slot_o,
+    output logic                                       scrub_wr_par_o,
+    output ogv_pkg::tag_t                              scrub_wr_tag_o,
+    output logic                   [   BW-1:0]         scrub_wr_wdata_o,
+    output logic                   [   NL-1:0]         scrub_wr_lane_we_o,
+    input  logic                                       scrub_wr_gnt_i,
+    input  logic                                       scrub_pause_i,
+    output logic                                       scrub_idle_o
 );
 
   ogv_vrf_rd_if #(.CFG(CFG)) fma_rd[NFP] ();
@@ -92,6 +104,19 @@ module ogv_vrf_syn #(
   assign hb_ue.valid    = hb_ue_valid_i;
   assign hb_ue.info     = hb_ue_info_i;
 
+  ogv_vrf_wr_if #(.CFG(CFG)) scrub_wr ();
+  ogv_scrub_if scrub ();
+
+  assign scrub.cfg          = scrub_cfg_i;
+  assign scrub_status_o     = scrub.status;
+  assign scrub_wr_req_o     = scrub_wr.req;
+  assign scrub_wr_slot_o    = scrub_wr.slot;
+  assign scrub_wr_par_o     = scrub_wr.par;
+  assign scrub_wr_tag_o     = scrub_wr.tag;
+  assign scrub_wr_wdata_o   = scrub_wr.wdata;
+  assign scrub_wr_lane_we_o = scrub_wr.lane_we;
+  assign scrub_wr.gnt       = scrub_wr_gnt_i;
+
   ogv_vrf #(
       .CFG(CFG)
   ) u_vrf (
@@ -104,7 +129,11 @@ module ogv_vrf_syn #(
       .ecc_ue       (ecc_ue),
       .hb_ue        (hb_ue),
       .inj_i        (inj_i),
-      .inj_applied_o(inj_applied_o)
+      .inj_applied_o(inj_applied_o),
+      .scrub        (scrub),
+      .scrub_wr     (scrub_wr),
+      .scrub_pause_i(scrub_pause_i),
+      .scrub_idle_o (scrub_idle_o)
   );
 
 endmodule

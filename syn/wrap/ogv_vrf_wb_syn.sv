@@ -21,58 +21,63 @@ module ogv_vrf_wb_syn #(
     localparam int unsigned   BW    = ogv_pkg::beat_w(CFG),
     localparam int unsigned   WW    = ogv_pkg::LANE_ECC_W
 ) (
-    input  logic                                                        clk,
-    input  logic                                                        rst_ni,
+    input  logic                                                         clk,
+    input  logic                                                         rst_ni,
     // writers: FMA pipes at 0 .. NFMA-1, then load, divide, misc
-    input  logic                  [            NWR-1:0]                 wr_req_i,
-    input  ogv_pkg::slot_t        [            NWR-1:0]                 wr_slot_i,
-    input  logic                  [            NWR-1:0]                 wr_par_i,
-    input  ogv_pkg::tag_t         [            NWR-1:0]                 wr_tag_i,
-    input  logic                  [            NWR-1:0][BW-1:0]         wr_wdata_i,
-    input  logic                  [            NWR-1:0][NL-1:0]         wr_lane_we_i,
-    output logic                  [            NWR-1:0]                 wr_gnt_o,
+    input  logic                   [            NWR-1:0]                 wr_req_i,
+    input  ogv_pkg::slot_t         [            NWR-1:0]                 wr_slot_i,
+    input  logic                   [            NWR-1:0]                 wr_par_i,
+    input  ogv_pkg::tag_t          [            NWR-1:0]                 wr_tag_i,
+    input  logic                   [            NWR-1:0][BW-1:0]         wr_wdata_i,
+    input  logic                   [            NWR-1:0][NL-1:0]         wr_lane_we_i,
+    output logic                   [            NWR-1:0]                 wr_gnt_o,
     // write events to the scoreboard
-    output logic                  [          NBANK-1:0]                 evt_valid_o,
-    output ogv_pkg::slot_t        [          NBANK-1:0]                 evt_slot_o,
-    output logic                  [          NBANK-1:0]                 evt_par_o,
-    output ogv_pkg::tag_t         [          NBANK-1:0]                 evt_tag_o,
-    output logic                  [          NBANK-1:0]                 evt_hold_o,
+    output logic                   [          NBANK-1:0]                 evt_valid_o,
+    output ogv_pkg::slot_t         [          NBANK-1:0]                 evt_slot_o,
+    output logic                   [          NBANK-1:0]                 evt_par_o,
+    output ogv_pkg::tag_t          [          NBANK-1:0]                 evt_tag_o,
+    output logic                   [          NBANK-1:0]                 evt_hold_o,
     // history buffer
-    input  logic                  [ogv_pkg::MAX_CQ-1:0]                 hb_save_i,
-    input  logic                  [          NBANK-1:0]                 hb_rst_valid_i,
-    input  ogv_pkg::slot_t        [          NBANK-1:0]                 hb_rst_slot_i,
-    input  logic                  [          NBANK-1:0][NL-1:0][WW-1:0] hb_rst_word_i,
-    output logic                  [          NBANK-1:0]                 hb_push_valid_o,
-    output ogv_pkg::slot_t        [          NBANK-1:0]                 hb_push_slot_o,
-    output ogv_pkg::tag_t         [          NBANK-1:0]                 hb_push_tag_o,
-    output logic                  [          NBANK-1:0][NL-1:0][WW-1:0] hb_push_word_o,
+    input  logic                   [ogv_pkg::MAX_CQ-1:0]                 hb_save_i,
+    input  logic                   [          NBANK-1:0]                 hb_rst_valid_i,
+    input  ogv_pkg::slot_t         [          NBANK-1:0]                 hb_rst_slot_i,
+    input  logic                   [          NBANK-1:0][NL-1:0][WW-1:0] hb_rst_word_i,
+    output logic                   [          NBANK-1:0]                 hb_push_valid_o,
+    output ogv_pkg::slot_t         [          NBANK-1:0]                 hb_push_slot_o,
+    output ogv_pkg::tag_t          [          NBANK-1:0]                 hb_push_tag_o,
+    output logic                   [          NBANK-1:0][NL-1:0][WW-1:0] hb_push_word_o,
     // flush and VRF clear
-    input  logic                                                        flush_i,
-    output logic                                                        init_busy_o,
+    input  logic                                                         flush_i,
+    output logic                                                         init_busy_o,
     // FMA read ports: pipe p operand k at index 3p+k
-    input  logic                  [            NFP-1:0]                 fma_req_i,
-    input  ogv_pkg::slot_t        [            NFP-1:0]                 fma_slot_i,
-    output logic                  [            NFP-1:0]                 fma_gnt_o,
-    output logic                  [            NFP-1:0][BW-1:0]         fma_rdata_o,
-    output logic                  [            NFP-1:0][NL-1:0]         fma_ce_o,
-    output logic                  [            NFP-1:0][NL-1:0]         fma_ue_o,
+    input  logic                   [            NFP-1:0]                 fma_req_i,
+    input  ogv_pkg::slot_t         [            NFP-1:0]                 fma_slot_i,
+    output logic                   [            NFP-1:0]                 fma_gnt_o,
+    output logic                   [            NFP-1:0][BW-1:0]         fma_rdata_o,
+    output logic                   [            NFP-1:0][NL-1:0]         fma_ce_o,
+    output logic                   [            NFP-1:0][NL-1:0]         fma_ue_o,
     // shared read ports
-    input  logic                  [            NSH-1:0]                 sh_req_i,
-    input  ogv_pkg::slot_t        [            NSH-1:0]                 sh_slot_i,
-    output logic                  [            NSH-1:0]                 sh_gnt_o,
-    output logic                  [            NSH-1:0][BW-1:0]         sh_rdata_o,
-    output logic                  [            NSH-1:0][NL-1:0]         sh_ce_o,
-    output logic                  [            NSH-1:0][NL-1:0]         sh_ue_o,
+    input  logic                   [            NSH-1:0]                 sh_req_i,
+    input  ogv_pkg::slot_t         [            NSH-1:0]                 sh_slot_i,
+    output logic                   [            NSH-1:0]                 sh_gnt_o,
+    output logic                   [            NSH-1:0][BW-1:0]         sh_rdata_o,
+    output logic                   [            NSH-1:0][NL-1:0]         sh_ce_o,
+    output logic                   [            NSH-1:0][NL-1:0]         sh_ue_o,
     // fault reports and the history-restore uncorrectable report
-    output logic                                                        ecc_ce_valid_o,
-    output ogv_pkg::fault_info_t                                        ecc_ce_info_o,
-    output logic                                                        ecc_ue_valid_o,
-    output ogv_pkg::fault_info_t                                        ecc_ue_info_o,
-    input  logic                                                        hb_ue_valid_i,
-    input  ogv_pkg::fault_info_t                                        hb_ue_info_i,
+    output logic                                                         ecc_ce_valid_o,
+    output ogv_pkg::fault_info_t                                         ecc_ce_info_o,
+    output logic                                                         ecc_ue_valid_o,
+    output ogv_pkg::fault_info_t                                         ecc_ue_info_o,
+    input  logic                                                         hb_ue_valid_i,
+    input  ogv_pkg::fault_info_t                                         hb_ue_info_i,
     // ECC error injection
-    input  ogv_vrf_pkg::vrf_inj_t                                       inj_i,
-    output logic                                                        inj_applied_o
+    input  ogv_vrf_pkg::vrf_inj_t                                        inj_i,
+    output logic                                                         inj_applied_o,
+    // scrubber: applied configuration, status, pause and idle
+    input  ogv_pkg::scrub_cfg_t                                          scrub_cfg_i,
+    output ogv_pkg::scrub_status_t                                       scrub_status_o,
+    input  logic                                                         scrub_pause_i,
+    output logic                                                         scrub_idle_o
 );
 
   ogv_vrf_wr_if #(.CFG(CFG)) fma_wr[NFMA] ();
@@ -162,6 +167,13 @@ module ogv_vrf_wb_syn #(
   assign hb_ue.valid    = hb_ue_valid_i;
   assign hb_ue.info     = hb_ue_info_i;
 
+  // The scrubber's write-back runs from the VRF to the writeback network.
+  ogv_vrf_wr_if #(.CFG(CFG)) scrub_wr ();
+  ogv_scrub_if scrub ();
+
+  assign scrub.cfg      = scrub_cfg_i;
+  assign scrub_status_o = scrub.status;
+
   ogv_wb #(
       .CFG(CFG)
   ) u_wb (
@@ -171,6 +183,7 @@ module ogv_vrf_wb_syn #(
       .ld_wr      (ld_wr),
       .div_wr     (div_wr),
       .misc_wr    (misc_wr),
+      .scrub_wr   (scrub_wr),
       .bank_wr    (bank_wr),
       .wr_evt     (wr_evt),
       .hb         (hb),
@@ -190,7 +203,11 @@ module ogv_vrf_wb_syn #(
       .ecc_ue       (ecc_ue),
       .hb_ue        (hb_ue),
       .inj_i        (inj_i),
-      .inj_applied_o(inj_applied_o)
+      .inj_applied_o(inj_applied_o),
+      .scrub        (scrub),
+      .scrub_wr     (scrub_wr),
+      .scrub_pause_i(scrub_pause_i),
+      .scrub_idle_o (scrub_idle_o)
   );
 
 endmodule

@@ -29,6 +29,12 @@ module ogv_wb_syn #(
     input  logic               [            NWR-1:0][BW-1:0]         wr_wdata_i,
     input  logic               [            NWR-1:0][NL-1:0]         wr_lane_we_i,
     output logic               [            NWR-1:0]                 wr_gnt_o,
+    // scrubber write-back (lowest priority)
+    input  logic                                                     sc_req_i,
+    input  ogv_pkg::slot_t                                           sc_slot_i,
+    input  logic               [             BW-1:0]                 sc_wdata_i,
+    input  logic               [             NL-1:0]                 sc_lane_we_i,
+    output logic                                                     sc_gnt_o,
     // bank write ports to the VRF
     output logic               [          NBANK-1:0]                 bank_valid_o,
     output logic               [          NBANK-1:0][AW-1:0]         bank_addr_o,
@@ -60,6 +66,15 @@ module ogv_wb_syn #(
   ogv_vrf_wr_if #(.CFG(CFG)) ld_wr ();
   ogv_vrf_wr_if #(.CFG(CFG)) div_wr ();
   ogv_vrf_wr_if #(.CFG(CFG)) misc_wr ();
+  ogv_vrf_wr_if #(.CFG(CFG)) scrub_wr ();
+
+  assign scrub_wr.req     = sc_req_i;
+  assign scrub_wr.slot    = sc_slot_i;
+  assign scrub_wr.par     = 1'b0;
+  assign scrub_wr.tag     = '0;
+  assign scrub_wr.wdata   = sc_wdata_i;
+  assign scrub_wr.lane_we = sc_lane_we_i;
+  assign sc_gnt_o         = scrub_wr.gnt;
   ogv_vrf_bank_if #(.CFG(CFG)) bank_wr[NBANK] ();
   ogv_wr_evt_if wr_evt[NBANK] ();
   ogv_hb_if #(.CFG(CFG)) hb ();
@@ -128,6 +143,7 @@ module ogv_wb_syn #(
       .ld_wr      (ld_wr),
       .div_wr     (div_wr),
       .misc_wr    (misc_wr),
+      .scrub_wr   (scrub_wr),
       .bank_wr    (bank_wr),
       .wr_evt     (wr_evt),
       .hb         (hb),

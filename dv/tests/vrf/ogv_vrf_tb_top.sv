@@ -19,7 +19,8 @@ module ogv_vrf_tb_top #(
     localparam int unsigned   TW     = $bits(ogv_pkg::tag_t),
     localparam int unsigned   FW     = $bits(ogv_pkg::fault_info_t),
     localparam int unsigned   LIW    = ogv_vrf_pkg::LANE_IDX_W,
-    localparam int unsigned   WW     = ogv_vrf_pkg::WORD_W
+    localparam int unsigned   WW     = ogv_vrf_pkg::WORD_W,
+    localparam int unsigned   STW    = $bits(ogv_pkg::scrub_status_t)
 ) (
     // clock and reset
     input  logic                clk,
@@ -70,7 +71,16 @@ module ogv_vrf_tb_top #(
     input  logic                inj_valid,
     input  logic [     LIW-1:0] inj_lane,
     input  logic [      WW-1:0] inj_flip,
-    output logic                inj_applied
+    output logic                inj_applied,
+    // scrubber: applied configuration, status, write-back, idle
+    input  logic                scrub_en,
+    input  logic [        15:0] scrub_interval,
+    output logic [     STW-1:0] scrub_status,
+    output logic                scrub_wr_req,
+    output logic                scrub_wr_gnt,
+    output logic [      SW-1:0] scrub_wr_slot,
+    output logic [      NL-1:0] scrub_wr_lane_we,
+    output logic                scrub_idle
 );
 
   ogv_vrf_rd_if #(.CFG(CFG)) fma_rd[NFP] ();
@@ -79,6 +89,8 @@ module ogv_vrf_tb_top #(
   ogv_vrf_wr_if #(.CFG(CFG)) ld_wr ();
   ogv_vrf_wr_if #(.CFG(CFG)) div_wr ();
   ogv_vrf_wr_if #(.CFG(CFG)) misc_wr ();
+  ogv_vrf_wr_if #(.CFG(CFG)) scrub_wr ();
+  ogv_scrub_if scrub ();
   ogv_vrf_bank_if #(.CFG(CFG)) bank_wr[NBANK] ();
   ogv_wr_evt_if wr_evt[NBANK] ();
   ogv_fault_if ecc_ce ();
@@ -142,14 +154,22 @@ module ogv_vrf_tb_top #(
     assign evt_tag[b*TW+:TW]  = wr_evt[b].tag;
   end
 
-  assign ecc_ce_valid = ecc_ce.valid;
-  assign ecc_ce_info  = ecc_ce.info;
-  assign ecc_ue_valid = ecc_ue.valid;
-  assign ecc_ue_info  = ecc_ue.info;
+  assign ecc_ce_valid       = ecc_ce.valid;
+  assign ecc_ce_info        = ecc_ce.info;
+  assign ecc_ue_valid       = ecc_ue.valid;
+  assign ecc_ue_info        = ecc_ue.info;
 
-  assign inj.valid    = inj_valid;
-  assign inj.lane     = inj_lane;
-  assign inj.flip     = inj_flip;
+  assign scrub.cfg.en       = scrub_en;
+  assign scrub.cfg.interval = scrub_interval;
+  assign scrub_status       = scrub.status;
+  assign scrub_wr_req       = scrub_wr.req;
+  assign scrub_wr_gnt       = scrub_wr.gnt;
+  assign scrub_wr_slot      = scrub_wr.slot;
+  assign scrub_wr_lane_we   = scrub_wr.lane_we;
+
+  assign inj.valid          = inj_valid;
+  assign inj.lane           = inj_lane;
+  assign inj.flip           = inj_flip;
 
   // The history buffer is not part of this bench: no write saves its old
   // word and no restore write is offered (commit unit bench and top level).
@@ -172,6 +192,7 @@ module ogv_vrf_tb_top #(
       .ld_wr      (ld_wr),
       .div_wr     (div_wr),
       .misc_wr    (misc_wr),
+      .scrub_wr   (scrub_wr),
       .bank_wr    (bank_wr),
       .wr_evt     (wr_evt),
       .hb         (hb),
@@ -191,7 +212,11 @@ module ogv_vrf_tb_top #(
       .ecc_ue       (ecc_ue),
       .hb_ue        (hb_ue),
       .inj_i        (inj),
-      .inj_applied_o(inj_applied)
+      .inj_applied_o(inj_applied),
+      .scrub        (scrub),
+      .scrub_wr     (scrub_wr),
+      .scrub_pause_i(init_busy),
+      .scrub_idle_o (scrub_idle)
   );
 
   // Simulation control: assertions off until the first clock edge with reset

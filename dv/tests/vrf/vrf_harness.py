@@ -58,7 +58,7 @@ class VrfHarness:
             "fma_wr_req", "fma_wr_slot", "fma_wr_par", "fma_wr_tag",
             "fma_wr_data", "fma_wr_lane_we", "ld_wr_req", "ld_wr_slot",
             "ld_wr_par", "ld_wr_tag", "ld_wr_data", "ld_wr_lane_we",
-            "inj_valid", "inj_lane", "inj_flip",
+            "inj_valid", "inj_lane", "inj_flip", "scrub_en", "scrub_interval",
         ):
             getattr(d, name).value = 0
 

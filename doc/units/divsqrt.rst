@@ -437,8 +437,9 @@ Bounded waits
 ~~~~~~~~~~~~~
 
 - Shared read port: the VRF grants the clients of a bank round-robin
-  (register file chapter): a held request is granted within ``NSH`` (4)
-  cycles.
+  (register file chapter): a held request is granted within
+  ``SH_WAIT_BOUND`` (5) cycles (``NSH`` = 4 of the round robin, plus the one
+  cycle a forced scrub read may take).
 - Writeback: the unit is an arbitrated writer of the writeback network
   (round robin with the load data writer and the misc and convert pipe); its
   wait is bounded by the network's bank hold (writeback chapter, Bounded

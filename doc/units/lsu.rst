@@ -116,7 +116,8 @@ Index reader
    for the beat (three beats: those buffered and the one in
    flight), then requests the beat through ``ld_rd``, the
    load's shared VRF read port (round-robin among the shared clients of the
-   bank, so a held request is granted within ``NSH`` cycles). The request is
+   bank, so a held request is granted within ``SH_WAIT_BOUND`` cycles, the
+   round robin's ``NSH`` plus one for the scrubber). The request is
    decided one cycle ahead and leaves the unit from a register (see Shared
    read ports): a beat seen written in cycle ``t`` is requested on the port
    in ``t + 1``, and a reader whose beat is granted in ``t`` has its next

@@ -256,8 +256,9 @@ is requested only when ``written[slot][par]`` holds (RAW through the VRF
 written flags; the generation cannot be reused while the read is pending,
 since a counted read keeps its reader count and the tail merge read is
 covered as above), and is held until ``gnt``; the
-shared port's round robin grants a held request within ``NSH = 4`` cycles
-(VRF chapter), so the wait of a read whose beat is written is bounded. A
+shared port grants a held request within ``SH_WAIT_BOUND = 5`` cycles
+(VRF chapter: the round robin's ``NSH = 4`` and one cycle a forced scrub
+read may take), so the wait of a read whose beat is written is bounded. A
 counted read (VS1, VS2) reports one read event ``(slot, par)`` in the cycle
 after its grant (below); a source beat read more than once (widening,
 ``dw = sw = 16``) reports its event on its last read only, so that its

@@ -509,9 +509,9 @@ Checker
 -------
 
 ``ogv_vrf_chk`` (bound into every ``ogv_vrf``): one pipe per bank FMA port,
-slots below NSLOT, shared grants one-hot per bank and only to requesters, a
-waiting shared client holds ``req`` and ``slot``, and waits fewer than ``NSH``
-cycles. Checks are off while ``rst_ni`` is low and in the first cycle after
+slots below NSLOT, shared grants one-hot per bank (the scrubber's read
+included) and only to requesters, a waiting shared client holds ``req`` and
+``slot``, and waits fewer than ``SH_WAIT_BOUND`` cycles. Checks are off while ``rst_ni`` is low and in the first cycle after
 its release (the reset input of the previous edge gates them); the checker
 has no state that relies on an initial value.
 

@@ -12,7 +12,8 @@ not pass through this unit.
 
 Files: ``rtl/wb/wb.f`` lists ``ogv_wb.sv`` (it needs ``rtl/vrf/vrf.f`` for
 ``ogv_vrf_pkg`` and ``ogv_vrf_bank_if``); ``rtl/wb/wb_chk.f`` lists the bound
-checker ``ogv_wb_chk.sv`` and ``ogv_wb_bind.sv`` (simulation only).
+checkers ``ogv_wb_chk.sv`` and ``ogv_wb_scrub_chk.sv`` (the scrubber's
+write-back) and ``ogv_wb_bind.sv`` (simulation only).
 
 Ports
 -----
@@ -322,9 +323,7 @@ Checker
 -------
 
 ``ogv_wb_chk`` (bound into every ``ogv_wb``): per bank at most one grant
-(one-hot, the scrubber's write-back included), grants only to requesters, the
-scrubber only when no other writer of the bank is granted and never in a
-clear, restore or flush cycle, no write event and no save for its write, no two FMA writers on one bank, FMA
+(one-hot), grants only to requesters, no two FMA writers on one bank, FMA
 writers always granted outside a flush cycle, no grant during the clear, a
 refused arbitrated writer (load data, divide, misc) holds ``req`` and its
 whole payload when neither cycle is a flush cycle, no grant and no bank
@@ -332,6 +331,12 @@ write in a flush cycle (a writer's request may be up then: writers drive it
 from their flops, without a flush gate), no request for a bank while a
 history restore writes it, slots below NSLOT.
 Checks start after the first reset.
+
+``ogv_wb_scrub_chk`` (bound into every ``ogv_wb``): the scrubber's write-back
+is granted a bank only when it requests that bank, no listed writer is
+granted the bank and no clear, restore or flush is under way, on at most one
+bank per cycle, and its write makes no write event and no history save.
+Checks are off in reset and the cycle after it.
 
 ``ogv_wb_wait_chk`` (``rtl/wb/wb_wait_chk.f``, bound by
 ``ogv_wb_wait_bind`` and listed in ``rtl/ogv_chk.f`` only): every arbitrated

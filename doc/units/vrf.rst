@@ -216,6 +216,10 @@ output                    timing
 ``ecc_ce.info``,          driven from a flop (the lane; the other fields are
 ``ecc_ue.info``           constants)
 ``inj_applied_o``         driven from a flop
+``scrub_wr.*``            driven from the scrubber's flops (request, slot,
+                          data, lane enables; ``par`` and ``tag`` constant)
+``scrub.status``          driven from the scrubber's flops
+``scrub_idle_o``          the scrubber's state register (one compare)
 ========================= ===================================================
 
 The feed-throughs (every combinational path from an input to an output, by

@@ -277,6 +277,15 @@ bank_wr[*].old_word hb.push_word       100    the raw old word that the VRF
                                               (history push)
 =================== ================== ====== ==================================
 
+The scrubber's write-back (``scrub_wr``) falls under the same rows: its
+``req``, ``slot``, ``wdata`` and ``lane_we`` reach the bank write like
+any writer's, and every listed writer's ``req`` and ``slot``, ``flush_i``
+and ``hb.rst_valid`` reach ``scrub_wr.gnt`` (it is granted only when no
+other writer is). The scrubber drives its request and payload from its
+flops and takes ``scrub_wr.gnt`` into its own state register only (register
+file chapter, Scrubber timing), so the paths through this unit keep one
+feed-through.
+
 History saves and restores
 --------------------------
 

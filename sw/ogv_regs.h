@@ -162,6 +162,7 @@
 #define OGV_SCRUB_CTRL_EN          (1u << 0)
 #define OGV_SCRUB_INTERVAL_MIN     16u     /* smaller values act as 16 */
 #define OGV_SCRUB_INTERVAL_MASK    0xFFFFu
+#define OGV_SCRUB_INTERVAL_CYCLES(v) ((v) & 0xFFFFu)
 #define OGV_SCRUB_STATUS_POS(v)    ((v) & 0xFFFFu)
 #define OGV_SCRUB_STATUS_PASSES(v) (((v) >> 16) & 0xFFFFu)
 #define OGV_SCRUB_UE_SLOT_SLOT(v)  ((v) & 0xFFFFu)

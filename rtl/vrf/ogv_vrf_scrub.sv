@@ -124,9 +124,13 @@ module ogv_vrf_scrub #(
   logic                    q_pop;
   logic                    q_push;
   logic                    q_full;
+  logic           [QD-1:0] q_valid_q_pop;
 
-  assign q_full = q_valid_q[QD-1];
-  assign q_push = en && push_valid_i && !q_full;
+  assign q_full        = q_valid_q[QD-1];
+  assign q_push        = en && push_valid_i && !q_full;
+
+  // Valid entries after the pop, before the push.
+  assign q_valid_q_pop = q_pop ? (q_valid_q >> 1) : q_valid_q;
 
   always_comb begin
     q_valid_d = q_valid_q;
@@ -138,10 +142,11 @@ module ogv_vrf_scrub #(
       end
       q_valid_d[QD-1] = 1'b0;
     end
-    // The push goes to the first free entry after the pop.
+    // The push goes to the first free entry after the pop (entries are
+    // contiguous from 0, so that is the entry after the last valid one).
     if (q_push) begin
       for (int unsigned i = 0; i < QD; i++) begin
-        if (!q_valid_d[i] && (i == 0 || q_valid_d[i-1])) begin
+        if (!q_valid_q_pop[i] && (i == 0 || q_valid_q_pop[i-1])) begin
           q_valid_d[i] = 1'b1;
           q_slot_d[i]  = push_slot_i;
         end

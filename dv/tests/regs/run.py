@@ -16,7 +16,7 @@ import unit_runner as ur  # noqa: E402
 
 BUILD = ur.REPO / "build" / "common" / "regs"
 PKG = ["rtl/pkg/" + f for f in ("ogv_pkg.sv", "ogv_axil_if.sv", "ogv_regs_if.sv",
-                                "ogv_fault_if.sv")]
+                                "ogv_fault_if.sv", "ogv_scrub_if.sv")]
 TESTS = [
     "test_regs_id", "test_regs_rw", "test_regs_traffic", "test_regs_shadow", "test_regs_irq",
     "test_safety", "test_regs_status", "test_regs_sw_map", "test_lc_regs",

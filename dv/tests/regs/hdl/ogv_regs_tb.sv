@@ -101,6 +101,10 @@ module ogv_regs_tb #(
   ogv_axil_if axil ();
   ogv_regs_if #(.CFG(CFG)) core ();
   ogv_safety_regs_if saf ();
+  // The VRF scrubber's registers are exercised at the top level (with the
+  // scrubber); here its status reads zero and its configuration is unused.
+  ogv_scrub_if scrub ();
+  assign scrub.status = '0;
   ogv_fault_if residue[NRES] ();
   ogv_fault_if ecc_ce ();
   ogv_fault_if ecc_ue ();
@@ -173,6 +177,7 @@ module ogv_regs_tb #(
       .rst_ni     (rst_sync),
       .core       (core),
       .saf        (saf),
+      .scrub      (scrub),
       .irq_done_o (irq_done_o),
       .irq_fault_o(irq_fault_o)
   );

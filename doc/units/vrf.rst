@@ -497,6 +497,21 @@ feed-through) with the registered slot into the scrubber's lane mask
 register. The report suppression compares the registered read slots of the
 bank ports with the pending slots (flops) in parallel with the decoders.
 
+Synthesis of the scrubber alone (main configuration, ASAP7 slow corner,
+post-synthesis, no wires; its ports are flat, so it is its own top):
+``TMPDIR=/tmp NUM_CORES=1 nice -n 10 bash syn/run_synth.sh edge
+ogv_vrf_scrub`` on the RTL of commit 9d4e9a0: 1,874 cells, 295.1 um2, setup
+WS +1,504.0 ps, TNS 0, hold WS +49.7 ps. The worst path runs from a bank
+write address (``bank_addr_i``, input at 500 ps) through the watch compare
+and the write-back decision to the queue's valid register. No path fails.
+The register file with the scrubber inside (``ogv_vrf_syn``) was started on
+the RTL of commit 6769fe7 and stopped unfinished after 23 minutes in Yosys
+on the loaded machine (its earlier run took 43 minutes unloaded), so the
+unit's figures above (Timing) are those of commit 8c37353 without the
+scrubber; the added paths (the scrubber's address into the shared port's
+read multiplexer, the pending-slot compare on the ``ce`` path, the push
+selection into the queue) are not timed in a unit run yet.
+
 Scrubber checker
 ~~~~~~~~~~~~~~~~
 

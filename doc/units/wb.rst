@@ -160,6 +160,15 @@ of commit 8c37353: 5,093 cells, 616.0 um2, setup WS +781.5 ps, TNS 0, hold WS
 encoder to the bank write data (``bank_wdata_o``, 1,218.5 ps arrival against
 2,000 ps required). No path fails.
 
+With the scrubber's write-back as the lowest-priority writer (its request,
+slot, data and lane enables as flat ports of the wrapper), the same run
+(``TMPDIR=/tmp NUM_CORES=1 nice -n 10 bash syn/run_synth.sh edge
+ogv_wb_syn``) on the RTL of commit 95d1bfe: 5,112 cells, 614.6 um2, setup
+WS +836.0 ps, TNS 0, hold WS +49.9 ps. The worst path runs from a history
+restore valid (``hb_rst_valid_i``, input at 500 ps) to the bank write data
+(``bank_wdata_o``, 1,164.0 ps arrival against 2,000 ps required). No path
+fails.
+
 The bank write together with the register file: ``bash syn/run_synth.sh
 edge ogv_vrf_wb_syn``, through ``syn/wrap/ogv_vrf_wb_syn.sv`` (``ogv_wb``
 and ``ogv_vrf`` connected by their bank write ports as in ``ogv_top``, every

@@ -411,8 +411,10 @@ Read-correct write-back queue
   shared client) returns a lane word with ``ce`` set in C1, and the scrubber
   is enabled, the slot is pushed into the read-correct queue
   (``SCRUB_QDEPTH`` entries) at the end of C1, unless the slot is already
-  *pending*: in the queue, or the slot of the scrubber's word being written
-  back. At most one slot is pushed per cycle: the first of the reads of that
+  *pending*: in the queue, the slot of the scrubber's word being written
+  back, or the slot whose write-back ended (written or withdrawn) in the
+  previous cycle (a read in that cycle returned the word before the
+  write-back, and its C1 is one cycle later). At most one slot is pushed per cycle: the first of the reads of that
   cycle in the order bank 0 then bank 1, port 0 to 3. A corrected word that
   is not pushed (queue full, or another read's slot pushed in that cycle) is
   reported like any other and is corrected by the walk or queued by a later

@@ -339,8 +339,8 @@ module ogv_vrf #(
   logic           [NBANK-1:0][NREAD-1:0][AW-1:0] raddr_q;  // C1: word address of each port
   logic           [NBANK-1:0][NREAD-1:0]         inst_q;  // C1: the port read for an instruction
   logic           [NBANK-1:0][NREAD-1:0]         pend_hit;  // C1: the port's slot is pending
-  logic           [     QD:0]                    pend_valid;
-  ogv_pkg::slot_t [     QD:0]                    pend_slot;
+  logic           [   QD+1:0]                    pend_valid;
+  ogv_pkg::slot_t [   QD+1:0]                    pend_slot;
   logic                                          sc_bank_q;
   logic                                          sc_walk;
   logic           [  NBP-1:0]                    push_cand;
@@ -370,7 +370,7 @@ module ogv_vrf #(
         port_slot[b*NREAD+p][ogv_vrf_pkg::BANK_BIT]     = 1'(b);
         port_slot[b*NREAD+p][ogv_vrf_pkg::ADDR_LSB+:AW] = raddr_q[b][p];
         pend_hit[b][p]                                  = 1'b0;
-        for (int unsigned i = 0; i <= QD; i++) begin
+        for (int unsigned i = 0; i <= QD + 1; i++) begin
           if (pend_valid[i] && pend_slot[i] == port_slot[b*NREAD+p]) pend_hit[b][p] = 1'b1;
         end
       end

@@ -51,9 +51,9 @@ module ogv_vrf_scrub #(
     // instruction read that corrected a word (C1), not pending
     input  logic                                       push_valid_i,
     input  ogv_pkg::slot_t                             push_slot_i,
-    // pending slots (queue entries and the write-back), from flops
-    output logic                   [     QD:0]         pend_valid_o,
-    output ogv_pkg::slot_t         [     QD:0]         pend_slot_o,
+    // pending slots (queue, write-back, the last write-back), from flops
+    output logic                   [   QD+1:0]         pend_valid_o,
+    output ogv_pkg::slot_t         [   QD+1:0]         pend_slot_o,
     // write-back to the writeback network (lowest-priority writer)
     output logic                                       wr_req_o,
     output ogv_pkg::slot_t                             wr_slot_o,
@@ -302,6 +302,23 @@ module ogv_vrf_scrub #(
   end
   assign pend_valid_o[QD] = (state_q == SC_WB);
   assign pend_slot_o[QD]  = slot_q;
+
+  // A read in the cycle the write-back ends returns the word before it (its
+  // C1 is one cycle later): the slot stays pending for that one cycle.
+  logic           last_valid_q;
+  ogv_pkg::slot_t last_slot_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) last_valid_q <= 1'b0;
+    else last_valid_q <= wb_done;
+  end
+
+  always_ff @(posedge clk) begin
+    if (wb_done) last_slot_q <= slot_q;
+  end
+
+  assign pend_valid_o[QD+1] = last_valid_q;
+  assign pend_slot_o[QD+1]  = last_slot_q;
 
   // ---------------------------------------------------------------------------
   // Counters and status (walk reads only)

@@ -12,7 +12,8 @@ not pass through this unit.
 
 Files: ``rtl/wb/wb.f`` lists ``ogv_wb.sv`` (it needs ``rtl/vrf/vrf.f`` for
 ``ogv_vrf_pkg`` and ``ogv_vrf_bank_if``); ``rtl/wb/wb_chk.f`` lists the bound
-checker ``ogv_wb_chk.sv`` and ``ogv_wb_bind.sv`` (simulation only).
+checkers ``ogv_wb_chk.sv`` and ``ogv_wb_scrub_chk.sv`` (the scrubber's
+write-back) and ``ogv_wb_bind.sv`` (simulation only).
 
 Ports
 -----
@@ -25,6 +26,8 @@ fma_wr       ogv_vrf_wr_if.wb      ``[nfma]`` FMA pipe writebacks
 ld_wr        ogv_vrf_wr_if.wb      load data writes
 div_wr       ogv_vrf_wr_if.wb      divide and square-root unit writes
 misc_wr      ogv_vrf_wr_if.wb      misc and convert pipe writes
+scrub_wr     ogv_vrf_wr_if.wb      scrubber write-back (lowest priority;
+                                   no write event, no save)
 bank_wr      ogv_vrf_bank_if.wb    ``[nbank]`` bank writes to ``ogv_vrf``
 wr_evt       ogv_wr_evt_if.src     ``[nbank]`` write events (slot, par, tag)
                                    and the bank hold (``hold``)
@@ -68,6 +71,23 @@ elaboration. A unit whose writes are not reserved at launch (load data,
 divide unit, misc and convert pipe) is an arbitrated writer and gets the
 bounded wait; a unit with a fixed launch-to-write distance reserved at
 launch would join the fixed-latency writers and obey the hold below.
+
+Below the whole list is the scrubber's write-back (``scrub_wr``, register
+file chapter, Scrubber), the lowest-priority writer. It is granted a bank
+in a cycle in which no listed writer is granted that bank and no clear,
+restore or flush is under way; it is not in the round robin. Its write
+creates no write event (the scoreboard does not track it: the word's value
+does not change) and saves nothing (``bank_wr.save`` stays low). Its lane
+enables may narrow, and its request may be withdrawn, while it waits (the
+scrubber drops the lanes that another writer wrote), so the hold-payload
+rule of the arbitrated writers does not apply to it; its slot and data are
+held. Its refused cycles count toward the bank's wait counter like an
+arbitrated writer's (a cycle in which the scrubber or an arbitrated writer
+requests the bank and neither is granted), so the hold drains FMA writes
+out of the bank for it as well; an arbitrated writer's grant resets the
+count, so the scrubber never delays an arbitrated writer and the bound
+below is unchanged. The scrubber requests only after an error was found,
+so an error-free scrub pass costs the FMA pipes nothing.
 
 The history restore writer of a bank (``hb.rst_valid[b]``) is ahead of the
 whole list: while it writes, no listed writer of that bank is granted (none
@@ -139,6 +159,15 @@ of commit 8c37353: 5,093 cells, 616.0 um2, setup WS +781.5 ps, TNS 0, hold WS
 500 ps) through the bank grant, the one-hot payload select and the SECDED
 encoder to the bank write data (``bank_wdata_o``, 1,218.5 ps arrival against
 2,000 ps required). No path fails.
+
+With the scrubber's write-back as the lowest-priority writer (its request,
+slot, data and lane enables as flat ports of the wrapper), the same run
+(``TMPDIR=/tmp NUM_CORES=1 nice -n 10 bash syn/run_synth.sh edge
+ogv_wb_syn``) on the RTL of commit 95d1bfe: 5,112 cells, 614.6 um2, setup
+WS +836.0 ps, TNS 0, hold WS +49.9 ps. The worst path runs from a history
+restore valid (``hb_rst_valid_i``, input at 500 ps) to the bank write data
+(``bank_wdata_o``, 1,164.0 ps arrival against 2,000 ps required). No path
+fails.
 
 The bank write together with the register file: ``bash syn/run_synth.sh
 edge ogv_vrf_wb_syn``, through ``syn/wrap/ogv_vrf_wb_syn.sv`` (``ogv_wb``
@@ -257,6 +286,15 @@ bank_wr[*].old_word hb.push_word       100    the raw old word that the VRF
                                               (history push)
 =================== ================== ====== ==================================
 
+The scrubber's write-back (``scrub_wr``) falls under the same rows: its
+``req``, ``slot``, ``wdata`` and ``lane_we`` reach the bank write like
+any writer's, and every listed writer's ``req`` and ``slot``, ``flush_i``
+and ``hb.rst_valid`` reach ``scrub_wr.gnt`` (it is granted only when no
+other writer is). The scrubber drives its request and payload from its
+flops and takes ``scrub_wr.gnt`` into its own state register only (register
+file chapter, Scrubber timing), so the paths through this unit keep one
+feed-through.
+
 History saves and restores
 --------------------------
 
@@ -311,6 +349,12 @@ write in a flush cycle (a writer's request may be up then: writers drive it
 from their flops, without a flush gate), no request for a bank while a
 history restore writes it, slots below NSLOT.
 Checks start after the first reset.
+
+``ogv_wb_scrub_chk`` (bound into every ``ogv_wb``): the scrubber's write-back
+is granted a bank only when it requests that bank, no listed writer is
+granted the bank and no clear, restore or flush is under way, on at most one
+bank per cycle, and its write makes no write event and no history save.
+Checks are off in reset and the cycle after it.
 
 ``ogv_wb_wait_chk`` (``rtl/wb/wb_wait_chk.f``, bound by
 ``ogv_wb_wait_bind`` and listed in ``rtl/ogv_chk.f`` only): every arbitrated

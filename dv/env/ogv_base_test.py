@@ -63,6 +63,9 @@ class OgvBaseTest(uvm_test):
         d.rst_ni.value = 0
         d.prst_ni.value = 0
         d.test_en_i.value = 0
+        # quiesce request low from the start (a build without the port has none)
+        if hasattr(d, "quiesce_req_i"):
+            d.quiesce_req_i.value = 0
         Clock(d.clk, self.cfg.clk_ps, unit="ps").start(start_high=False)
         Clock(d.pclk, self.cfg.pclk_ps, unit="ps").start(start_high=False)
         await self.reset_dut(cycles=16)

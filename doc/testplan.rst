@@ -776,6 +776,118 @@ depth): ``fault_level_o`` after 2 cycles and ``irq_fault_o`` after 4 in all 34
 per-block cases of each configuration (limit 8); 233 s and 38 s of wall time
 with two simulations at once on a shared machine.
 
+Scrubber, clock gating and quiesce tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The top-level tests of the register-file scrubber (register file chapter,
+Scrubber) and of clock gating with the quiesce handshake (clock gating
+chapter), both configurations. Their environment: ``env/ogv_vrf_backdoor.py``
+reads and flips stored 72-bit lane words of the register file (the flop
+arrays of the main configuration, every macro copy of the safety-monitor
+one), so that errors are planted in any register, beat, lane and bit;
+``env/ogv_scrub_watch.py`` records the scrub reads (shared-port reads of a
+bank with no shared client granted), the bank writes and the ECC reports;
+``env/ogv_quiesce_mon.py`` checks the handshake every cycle (acknowledge
+only with the request and after every accepted command's response, every
+B and every last R beat; while acknowledged no command beat, no AR, AW or
+W valid, nothing on R, B or m_rsp; the acknowledge falls after the
+request). Expected values: registers and memory from the reference model,
+stored code words from the SECDED code of the common cells chapter
+(``model/secded.py``), the scrubber's counts and bounds from
+``model/scrub.py`` and the gated-cycle rules from ``model/cg.py``, both
+written from the chapters.
+
+======================== =====================================================
+test                     content
+======================== =====================================================
+test_scrub_ce            single-bit errors (data or check bit) planted in
+                         random slots and lanes, one slot with two lanes,
+                         before the enable (SCRUB_INTERVAL 0, acts as 16)
+                         and while the walk runs (16): every planted word
+                         stored clean with the model's data within one
+                         pass, its write-back between its first and second
+                         scrub read, SCRUB_CE and SAF_CNT(1) = planted slots,
+                         SAF_FIRST (lowest lane of the lowest slot, SUB 1),
+                         level 1, unchanged after another pass; the first
+                         pass within its bound; every word clean at the end
+test_scrub_ue            a planted double-bit error under FMA traffic that
+                         does not read it: SCRUB_UE, SCRUB_UE_SLOT (slot,
+                         VALID), SAF_CNT(2), level 2, SAF_FIRST (SUB 1), all
+                         responses OK; the word left in place, one report per
+                         pass; a second one in a higher slot moves UE_SLOT;
+                         an FMA reading it completes MCHECK ECC_UE (model);
+                         rewritten, nothing more is reported
+test_scrub_newer_write   an FP64 FMA's write of the slot timed d = -2 .. 5
+                         cycles after its scrub read (released from the walk's
+                         read of an earlier slot, calibrated, the distance
+                         measured): the stored word is the FMA's value, no
+                         later write of that lane, SAF_CNT(1) = SCRUB_CE =
+                         trials with d >= 0; distances 0, 1, 2 required
+test_scrub_mix           the random mix with the scrubber at its shortest
+                         interval and single-bit errors planted every 150 to
+                         400 cycles: responses and register dumps against
+                         the model, every word clean at the end, no UE, the
+                         CE count bounded by the planted errors and restores
+test_scrub_read_correct  an instruction read of a corrected word queues its
+                         write-back (walk out of reach): six reads, one
+                         report (SUB 0), SCRUB_CE 0, the word clean; with the
+                         scrubber disabled every read reports and the word
+                         keeps its error
+test_scrub_reset_flush   reset 1, 2 and 3 cycles after the scrub read of a
+                         damaged slot: reset values of every scrubber
+                         register, no scrub read while disabled, every word
+                         cleared, the walk restarts at slot 0; a history
+                         restore of a damaged slot timed d = -1 .. 3 cycles
+                         after its scrub read (older load with SLVERR, younger
+                         FMA writer): the restored value stays (model), no
+                         later write; distances 0, 1, 2 required
+test_regs_scrub          reset values, read-back of the shadow set and its
+                         reserved bits, read-only status, no walk without
+                         SHADOW_APPLY, read spacing at SCRUB_INTERVAL 40 and
+                         at 0, 1, 15 (acts as 16), POS is the next slot and
+                         holds while disabled, the walk continues at POS, the
+                         pass count and the wrap to slot 0, an apply pending
+                         while a load is in flight
+test_perf_scrub          FP32 kernel of test_perf_fma_kernel with the walk at
+                         interval 16: target >= 15 FMAs/cycle (main
+                         configuration), the walk moving, a planted operand
+                         error reported once; the full pass measured idle,
+                         under the kernel and under a mixed stream: target
+                         <= NSLOT x 16 + SCRUB_WAIT_LIMIT cycles
+test_cg_counts           CG_CTRL 0 after reset; FMA, MISC, DIV, LOAD and STORE
+                         workloads in two bursts with idle gaps: the regions
+                         the class does not wake count every cycle of the
+                         window, the woken ones fewer (at least their run
+                         cycles) and at least the idle gaps; PERF_GATED(1) 0
+                         with one pipe; CG_CTRL.DIS = 1: no count moves;
+                         ``test_en_i`` high: counts unchanged
+test_quiesce_traffic     the random mix with the scrubber on and quiesce
+                         requests at random cycles: the quiesce monitor's
+                         checks, STATUS.QUIESCED, REG_ID answering, every
+                         region gated, SCRUB_STATUS held while quiesced; at
+                         least three handshakes
+test_quiesce_axi_bp      heavy random back-pressure on every AXI channel and
+                         long read latency, requests with bursts in flight;
+                         the B channel and the R channel stalled for 600
+                         cycles with transactions outstanding: no acknowledge
+                         until released
+test_quiesce_frame       the command source paused after beat 1 of 3, 2 of 3
+                         (strided load) and 1 of 2 (load, vector-scalar FMA):
+                         no acknowledge and TREADY high while the frame is
+                         half sent, the rest accepted, the next frame not
+                         before the drop; a request with no frame started
+                         stops the port before the next frame
+test_quiesce_trap        the request in the first restore cycle of an OF trap
+                         with four younger LMUL-8 writers, and a few cycles
+                         before the trap: acknowledge after the last restore
+                         write and the TRAP / FLUSHED responses; register file
+                         against the model after CLRTRAP
+test_quiesce_b2b         30 back-to-back handshakes under a continuous stream
+                         (raised again in the cycle after the acknowledge
+                         falls), progress between them; ten requests dropped
+                         before their acknowledge: no acknowledge after a drop
+======================== =====================================================
+
 Formal proofs
 -------------
 

@@ -61,13 +61,7 @@ class OgvScrubWatch(uvm_component):
         return banks, sh, [d.bank_wr[b] for b in range(NBANK)], d.hb.rst_valid, aw
 
     def nsh(self):
-        n = 0
-        while True:
-            try:
-                self.dut.sh_rd[n].req  # noqa: B018
-            except (AttributeError, IndexError, KeyError):
-                return n
-            n += 1
+        return len(self.dut.sh_rd)
 
     async def run_phase(self):
         d = self.dut

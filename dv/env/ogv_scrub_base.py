@@ -106,6 +106,15 @@ class OgvScrubBase(OgvBaseTest):
                    f"plant slot {slot} lane {lane}: planted word decodes as {kind}")
         return new
 
+    async def plant_raw(self, slot, lane, rng):
+        """A single-bit error in the stored word whatever data it holds (for
+        a plant while the model is ahead of the unit: commands already sent
+        are in the model). The stored word must be clean before (checked)."""
+        old, new = await self.backdoor().flip(slot, lane, 1 << rng.randrange(secded.DATA_W + 8))
+        self.check(secded.is_clean(old), f"plant slot {slot} lane {lane}: stored word "
+                                         f"0x{old:018x} not clean before the flip")
+        return new
+
     def stored(self, slot, lane):
         return self.backdoor().peek(slot, lane)
 

@@ -82,7 +82,8 @@ class TestScrubNewerWrite(OgvScrubBase):
                 frames = [E.fma(C.RSUB, reg, a, b, fmt=C.FP64)]
 
                 async def plant(slot=slot, lane=lane):
-                    await self.plant(slot, lane, 1, rng)
+                    # the FMA is already in the model (sent, held in the source)
+                    await self.plant_raw(slot, lane, rng)
 
                 want = d
                 for _attempt in range(3):

@@ -170,11 +170,6 @@ class TestScrubResetFlush(OgvScrubBase):
         self.env.mem.rd.latency = self.cfg.rd_latency
         await self.scrub_config(False)
 
-    async def plant_raw(self, slot, lane, rng):
-        """A single-bit error in the stored word whatever it holds now (the
-        model is ahead of the unit: the FMA's value is not yet its state)."""
-        await self.backdoor().flip(slot, lane, 1 << rng.randrange(72))
-
     async def body(self):
         rng = self.cfg.rng("scrubrf")
         await self.reset_part(rng)

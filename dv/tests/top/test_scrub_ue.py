@@ -11,8 +11,9 @@ SCRUB_UE_SLOT = the slot with VALID, SCRUB_CE 0, SAF_CNT(2) 1, SAF_SYND
 bit 2, SAF_LEVEL 2 and ``fault_level_o`` 2, SAF_FIRST = VALID, SRC 2, the
 lane, SUB 1; the stored word is still the planted one (backdoor). After a
 second pass: SCRUB_UE 2, SAF_CNT(2) 2, the word unchanged. A second
-double-bit error in a higher slot then moves SCRUB_UE_SLOT to it at the
-next pass (the last uncorrectable walk read). Finally an FMA that reads the
+double-bit error in a higher slot: SCRUB_UE_SLOT names the slot of the last
+uncorrectable walk read (of the two, from the scrub watch, with the walk
+stopped), SCRUB_UE one count per walk read of either slot. Finally an FMA that reads the
 damaged register completes MCHECK with cause ECC_UE (model: inject_ecc_ue),
 a CLRTRAP and a load rewrite the register, and the next pass reports nothing
 new for that slot."""
@@ -52,10 +53,15 @@ class TestScrubUe(OgvScrubBase):
         await self.drain()
         await self.wait_passes(1, 4 * S.pass_bound(g, 0), "first pass")
         await self.cycles(16)
+        # one report and one count per walk read of the slot (scrub watch): the
+        # walk may have reached the slot again while the registers are read
+        n0 = len(self.swatch.reads_of(slot))
         st = await self.scrub_status()
         ce, ue = await self.saf_counts()
-        self.check(st["ue"] == 1 and ue == 1, f"first pass: SCRUB_UE {st['ue']}, SAF_CNT(2) "
-                                              f"{ue}: expected 1 and 1")
+        n1 = len(self.swatch.reads_of(slot))
+        self.check(n0 >= 1 and n0 <= st["ue"] <= n1 and n0 <= ue <= n1,
+                   f"first pass: SCRUB_UE {st['ue']}, SAF_CNT(2) {ue}: expected one per walk "
+                   f"read of the slot ({n0} .. {n1})")
         self.check(st["ce"] == 0 and ce == 0, f"first pass: SCRUB_CE {st['ce']}, SAF_CNT(1) "
                                               f"{ce}: expected 0")
         exp_slot = slot | S.UE_VALID
@@ -76,10 +82,13 @@ class TestScrubUe(OgvScrubBase):
         # second pass: found again, counted again
         await self.wait_passes(st["passes"] + 1, 4 * S.pass_bound(g, 0), "second pass")
         await self.cycles(16)
+        n0 = len(self.swatch.reads_of(slot))
         st = await self.scrub_status()
         ce, ue = await self.saf_counts()
-        self.check(st["ue"] == 2 and ue == 2, f"second pass: SCRUB_UE {st['ue']}, SAF_CNT(2) "
-                                              f"{ue}: expected 2 and 2 (one per pass)")
+        n1 = len(self.swatch.reads_of(slot))
+        self.check(n0 >= 2 and n0 <= st["ue"] <= n1 and n0 <= ue <= n1,
+                   f"second pass: SCRUB_UE {st['ue']}, SAF_CNT(2) {ue}: expected one per walk "
+                   f"read of the slot ({n0} .. {n1}, at least 2)")
         got = self.stored(slot, lane)
         self.check(got == planted, "after the second pass the damaged word changed")
         # a second damaged word in a higher slot: the last UE slot follows the walk
@@ -90,13 +99,21 @@ class TestScrubUe(OgvScrubBase):
         self.sb.model.inject_ecc_ue(reg2, beat2, lane2)
         p = st["passes"]
         await self.wait_passes(p + 2, 6 * S.pass_bound(g, 0), "pass with two damaged words")
-        st = await self.scrub_status()
-        self.check(st["ue_raw"] == slot2 | S.UE_VALID,
-                   f"two damaged words: SCRUB_UE_SLOT 0x{st['ue_raw']:08x}, expected the higher "
-                   f"slot 0x{slot2 | S.UE_VALID:08x}")
-        self.check(st["ue"] >= 4, f"two damaged words over two passes: SCRUB_UE {st['ue']}")
-        # an instruction that reads the damaged register is machine-checked
+        # stop the walk, so the last walk read is known
         await self.scrub_config(False)
+        await self.cycles(16)
+        st = await self.scrub_status()
+        last = [sl for c, sl in self.swatch.scrub_reads if sl in (slot, slot2)][-1:]
+        exp = (last[0] if last else -1) | S.UE_VALID
+        self.check(st["ue_raw"] == exp,
+                   f"two damaged words: SCRUB_UE_SLOT 0x{st['ue_raw']:08x}, expected the slot of "
+                   f"the last walk read of the two (0x{exp:08x})")
+        self.check(any(sl == slot2 for c, sl in self.swatch.scrub_reads),
+                   "the second damaged slot was never read by the walk")
+        n = len(self.swatch.reads_of(slot)) + len(self.swatch.reads_of(slot2))
+        self.check(st["ue"] == n, f"two damaged words: SCRUB_UE {st['ue']}, expected {n} "
+                                  f"(one per walk read of either slot)")
+        # an instruction that reads the damaged register is machine-checked
         n32 = g.vlen // 32
         await self.send([E.setvl(n32, 32, 1), E.fma(C.ADD, 31 if reg != 31 else 30, reg, reg),
                          E.clrtrap(), E.load(reg, 0x9000), E.load(reg2, 0x9000),

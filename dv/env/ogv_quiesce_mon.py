@@ -10,8 +10,8 @@ responses, and checks the quiesce handshake of the clock gating chapter
   every AR burst its last R beat;
 - while the acknowledge is high: no s_cmd beat is accepted and no AR, AW or
   W is valid;
-- the acknowledge falls at most two sampled cycles after the request falls
-  (the chapter: in the next cycle) and never rises while the request is low.
+- the acknowledge falls in the cycle after the request falls (the chapter;
+  one sampled cycle of slack) and never rises while the request is low.
 
 Counts restart after a reset. Errors are collected in ``errors``; each
 rise and fall is recorded in ``acks`` as (rise cycle, fall cycle)."""
@@ -115,7 +115,7 @@ class OgvQuiesceMon(uvm_component):
                                    + "; ".join(probs))
             if not a and ack_prev and self.acks:
                 self.acks[-1][1] = c
-            if a and req_low_for > 2:
+            if a and req_low_for >= 2:
                 self.error(f"cycle {c}: quiesce_ack_o still high {req_low_for} cycles after "
                            f"the request fell")
             if _hi(d.s_cmd_tvalid) and _hi(d.s_cmd_tready):

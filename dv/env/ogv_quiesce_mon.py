@@ -14,7 +14,8 @@ responses, and checks the quiesce handshake of the clock gating chapter
   one sampled cycle of slack) and never rises while the request is low.
 
 Counts restart after a reset. Errors are collected in ``errors``; each
-rise and fall is recorded in ``acks`` as (rise cycle, fall cycle)."""
+rise and fall is recorded in ``acks`` as [rise cycle, fall cycle, frames
+accepted at the rise]."""
 
 from cocotb.triggers import RisingEdge
 from pyuvm import uvm_component
@@ -102,7 +103,7 @@ class OgvQuiesceMon(uvm_component):
                 if probs:
                     self.error(f"cycle {c}: quiesce_ack_o rose before the drain ended: "
                                + "; ".join(probs))
-                self.acks.append([c, None])
+                self.acks.append([c, None, self.frames])
                 # the response monitor hands a response to the scoreboard a few
                 # cycles after its beat; none may come after the rise (below)
                 deferred.append((c + 6, self.frames))

@@ -80,6 +80,9 @@ class TestQuiesceFrame(OgvCgBase):
         acc = [a for a in self.qmon.acks if a[0] == t] if t else []
         self.check(self.qmon.beats >= beats0 + len(frame) - k - 1,
                    f"{label}: the rest of the frame was not accepted")
+        self.check(bool(acc) and acc[0][2] == frames0 + 1,
+                   f"{label}: frames accepted at the acknowledge {acc[0][2] if acc else None}, "
+                   f"expected {frames0 + 1} (the started frame only, not the one behind it)")
         self.logger.info(f"{label}: frames accepted {frames0} -> {self.qmon.frames} "
                          f"(acknowledge {acc})")
         await self.drain()

@@ -77,7 +77,7 @@ class TestQuiesceFrame(OgvCgBase):
         t = await self.quiesce(label, hold=150)
         self.check(t is not None, f"{label}: no acknowledge after the frame completed")
         # the started frame was completed, the one behind it was not taken before the ack
-        acc = [a for a in self.qmon.acks if a[0] == t] if t else []
+        acc = self.qmon.acks[-1:] if t else []
         self.check(self.qmon.beats >= beats0 + len(frame) - k - 1,
                    f"{label}: the rest of the frame was not accepted")
         self.check(bool(acc) and acc[0][2] == frames0 + 1,

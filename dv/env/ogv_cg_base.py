@@ -22,7 +22,7 @@ TOL = 8
 class OgvCgBase(OgvBaseTest):
     def build_phase(self):
         super().build_phase()
-        self.qmon = OgvQuiesceMon("qmon", self, self.dut, self.cfg, self.env.sb)
+        self.qmon = OgvQuiesceMon("qmon", self, self.dut, self.cfg, self.env)
 
     def check_phase(self):
         if self.qmon.missing:

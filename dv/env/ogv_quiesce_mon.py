@@ -27,11 +27,11 @@ def _hi(sig):
 
 
 class OgvQuiesceMon(uvm_component):
-    def __init__(self, name, parent, dut, cfg, sb):
+    def __init__(self, name, parent, dut, cfg, env):
         super().__init__(name, parent)
         self.dut = dut
         self.cfg = cfg
-        self.sb = sb
+        self.env = env  # its scoreboard is built in the environment's build phase
         self.errors = []
         self.acks = []
         self.cycle = 0
@@ -55,11 +55,11 @@ class OgvQuiesceMon(uvm_component):
     def rsp_problems(self, frames):
         """Responses of the first `frames` accepted commands still expected."""
         out = []
-        pend = [e for e, _ in self.sb.expected if e.seq < frames]
+        pend = [e for e, _ in self.env.sb.expected if e.seq < frames]
         if pend:
             out.append(f"{len(pend)} accepted commands without a response (first "
                        f"{pend[0]})")
-        pend_a = [e for e in self.sb.expected_async if e.seq < frames]
+        pend_a = [e for e in self.env.sb.expected_async if e.seq < frames]
         if pend_a:
             out.append(f"{len(pend_a)} BUS_ERROR responses outstanding")
         return out

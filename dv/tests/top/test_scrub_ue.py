@@ -97,20 +97,22 @@ class TestScrubUe(OgvScrubBase):
         reg2, beat2 = self.reg_of_slot(slot2)
         await self.plant(slot2, lane2, 2, rng)
         self.sb.model.inject_ecc_ue(reg2, beat2, lane2)
+        t2 = self.swatch.cycle
         p = st["passes"]
         await self.wait_passes(p + 2, 6 * S.pass_bound(g, 0), "pass with two damaged words")
         # stop the walk, so the last walk read is known
         await self.scrub_config(False)
         await self.cycles(16)
         st = await self.scrub_status()
-        last = [sl for c, sl in self.swatch.scrub_reads if sl in (slot, slot2)][-1:]
+        last = [sl for c, sl in self.swatch.scrub_reads
+                if sl == slot or (sl == slot2 and c >= t2)][-1:]
         exp = (last[0] if last else -1) | S.UE_VALID
         self.check(st["ue_raw"] == exp,
                    f"two damaged words: SCRUB_UE_SLOT 0x{st['ue_raw']:08x}, expected the slot of "
                    f"the last walk read of the two (0x{exp:08x})")
-        self.check(any(sl == slot2 for c, sl in self.swatch.scrub_reads),
+        self.check(bool(self.swatch.reads_of(slot2, t2)),
                    "the second damaged slot was never read by the walk")
-        n = len(self.swatch.reads_of(slot)) + len(self.swatch.reads_of(slot2))
+        n = len(self.swatch.reads_of(slot)) + len(self.swatch.reads_of(slot2, t2))
         self.check(st["ue"] == n, f"two damaged words: SCRUB_UE {st['ue']}, expected {n} "
                                   f"(one per walk read of either slot)")
         # an instruction that reads the damaged register is machine-checked

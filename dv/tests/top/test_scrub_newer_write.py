@@ -39,7 +39,11 @@ class TestScrubNewerWrite(OgvScrubBase):
         cfg.quiet()
 
     def first_write(self, slot, since):
-        w = [c for c, m, rst in self.swatch.writes_of(slot, since) if not rst]
+        """First write of every lane of slot after since: the FMA's (VL
+        covers the whole register); a scrub write-back enables only the
+        corrected lanes."""
+        full = (1 << self.g.nlanes) - 1
+        w = [c for c, m, rst in self.swatch.writes_of(slot, since) if not rst and m == full]
         return w[0] if w else None
 
     async def body(self):

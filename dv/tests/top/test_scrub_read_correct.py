@@ -50,8 +50,9 @@ class TestScrubReadCorrect(OgvScrubBase):
         st = await self.scrub_status()
         self.check(ce == 1, f"SAF_CNT(1) {ce} after six reads of one corrected word, expected 1")
         self.check(st["ce"] == 0, f"SCRUB_CE {st['ce']}, expected 0 (no walk read of the slot)")
-        self.check(not self.swatch.reads_of(slot) or st["pos"] > slot,
-                   "the walk read the slot (the test expected the queue alone)")
+        self.check(st["pos"] == 0 and st["passes"] == 0,
+                   f"the walk moved (SCRUB_STATUS 0x{st['raw']:x}); the test expected the queue "
+                   f"alone to write back")
         first = await self.reg_read(C.REG_SAF_FIRST)
         exp = C.SAF_FIRST_VALID | C.FS_ECC_CE | (lane << C.SAF_LANE_LSB)
         self.check(first == exp, f"SAF_FIRST 0x{first:08x}, expected 0x{exp:08x} (SUB 0)")

@@ -195,7 +195,25 @@ accepts them, failing on any other failure; tests named in the other lists
 pass and are not accepted as failures.
 
 Failing tests:
-- None: every test of `make test` passes.
+- The scrubber and clock-gating tests fail on this branch alone, whose RTL
+  has neither feature (no SCRUB registers, no quiesce ports):
+  `top::test_scrub_ce`, `top::test_scrub_ue`, `top::test_scrub_newer_write`,
+  `top::test_scrub_mix`, `top::test_scrub_read_correct`,
+  `top::test_scrub_reset_flush`, `top::test_regs_scrub`,
+  `top::test_perf_scrub`, `top::test_cg_counts`, `top::test_quiesce_traffic`,
+  `top::test_quiesce_axi_bp`, `top::test_quiesce_frame`,
+  `top::test_quiesce_trap`, `top::test_quiesce_b2b`. On the merge with the
+  scrubber and clock-gating RTL (CONFIG 0) the following still fail:
+- `top::test_scrub_read_correct`, `top::test_perf_scrub`,
+  `top::test_scrub_mix`: the scrubber's read-correct queue wrote one push
+  into every free entry (its checker stops the simulation); with that
+  corrected, a word read by back-to-back instructions is reported twice
+  (SAF_CNT(1) 2, the specification: once).
+- `top::test_quiesce_traffic`, `top::test_quiesce_axi_bp`,
+  `top::test_quiesce_frame`, `top::test_quiesce_trap`,
+  `top::test_quiesce_b2b`: the command front end's checker
+  (`a_tready_only_full`) rejects TREADY low with room in the queue, which
+  the quiesce stop does; the first request stops the simulation.
 
 Targets and sign-off checks not met or not shown:
 - Main configuration at 400 MHz (`make synth`), missed after two attempts

@@ -117,6 +117,7 @@ module ogv_cmd #(
   // until commit broadcasts the load's VL or a flush comes.
   // ---------------------------------------------------------------------------
   logic fof_hold_q;
+  logic advance;  // a command is decoded into the output stage
   logic fof_stall;
   logic head_vl_dep;  // the command at the queue head depends on VL
   logic dec_fof;  // a fault-only-first load enters the output stage
@@ -139,7 +140,6 @@ module ogv_cmd #(
   logic out_clrtrap_q;  // the held uop is a CLRTRAP that passes as one
   uop_t out_uop_q;
   logic xfer;  // issue takes the held uop
-  logic advance;  // a command is decoded into the output stage
   logic wdog_fe_hit;  // watchdog expiry of a front-end stall
   logic wdog_mck;  // the held uop completes MCHECK WATCHDOG
 

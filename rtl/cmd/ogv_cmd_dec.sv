@@ -274,12 +274,6 @@ module ogv_cmd_dec #(
     if (!ls_fields_legal(cls, fn, ls_nf, ls_fof, vd, vcfg_i.lmul)) ls_common = 1'b0;
   end
 
-  // Span of a segmented access: NF - 1 whole field groups and the touched
-  // beats of the last one (none at VL 0: the access touches no beat).
-  assign ls_span_beats = (beats_sew == '0) ? '0 : GRP_BEAT_W'((32'(ls_nf) << (grp_k + $clog2(
-      ogv_pkg::bpr(CFG)
-  )))) + beats_sew;
-
   always_comb begin
     ls_legal = ls_common && (fn <= LS_FUNCT_MAX);
     if (fn == CMD_FUNCT_W'(LS_INDEXED) && !aligned(vs2, grp_k)) ls_legal = 1'b0;
@@ -369,6 +363,12 @@ module ogv_cmd_dec #(
   assign flushed   = flushing_i && !clrtrap_o;
   assign beats_sew = beats_of(vcfg_i.vl, vcfg_i.sew);
   assign beats_e32 = beats_of(vcfg_i.vl, SEW_32);
+
+  // Span of a segmented access: NF - 1 whole field groups and the touched
+  // beats of the last one (none at VL 0: the access touches no beat).
+  assign ls_span_beats = (beats_sew == '0) ? '0 : GRP_BEAT_W'((32'(ls_nf) << (grp_k + $clog2(
+      ogv_pkg::bpr(CFG)
+  )))) + beats_sew;
 
   always_comb begin
     case (vcfg_i.sew)

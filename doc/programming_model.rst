@@ -22,8 +22,9 @@ Register group
    ``LMUL`` consecutive registers starting at a register number that is a
    multiple of ``LMUL``; an instruction operates on whole groups.
 SEW, VL, VLMAX
-   Selected element width (16, 32 or 64 bits), vector length, and
-   ``VLMAX = LMUL x VLEN / SEW``.
+   Selected element width (8, 16, 32 or 64 bits), vector length, and
+   ``VLMAX = LMUL x VLEN / SEW``. SEW 8 exists for FP8 data only (see FP8
+   and the four-way dot product).
 
 Architectural state
 -------------------
@@ -91,7 +92,12 @@ Bits      Field   Meaning
 9:4       FUNCT   function within the class (tables below)
 32        SUPP    suppress the OK response (never TRAP, MCHECK or FLUSHED)
 33        IRQ     raise the completion interrupt when the command commits
-47:40     --      reserved, must be zero
+43:40     --      reserved, must be zero (defined by later features)
+44        F8A     FP8 format of ``a`` (FDOT4) or of the FP8 side (CVT with
+                  F8CVT): 0 E4M3, 1 E5M2
+45        F8B     FP8 format of ``b`` (FDOT4): 0 E4M3, 1 E5M2
+46        F8CVT   MISC CVT: one side of the conversion is FP8
+47        SAT     MISC CVT to FP8: overflow saturates
 63:48     HTAG    host tag, echoed in the response
 ========= ======= ============================================================
 
@@ -128,7 +134,7 @@ Configuration class:
      - SETVL
      - ``SEW``, ``LMUL`` set; ``VL = min(AVL, VLMAX)``; the response result
        is the granted VL
-     - SEW [11:10] (1 e16, 2 e32, 3 e64; 0 illegal), LMUL [13:12]
+     - SEW [11:10] (0 e8, 1 e16, 2 e32, 3 e64), LMUL [13:12]
        (0..3 = 1, 2, 4, 8), AVL [31:16]
    * - 1
      - SETRM
@@ -172,6 +178,7 @@ FUNCT  Name   Result                       FUNCT  Name   Result
 3      MUL    ``d = b x a``                9      NMADD  ``d = -(a x d) - b``
 4      MACC   ``d = +(a x b) + d``         10     MSUB   ``d = +(a x d) - b``
 5      NMACC  ``d = -(a x b) - d``         11     NMSUB  ``d = -(a x d) + b``
+16     FDOT4  ``d = d + dot4(a, b)``
 ====== ====== ===========================  ====== ====== ===========================
 
 Widening (WIDEN = 1) is legal for ADD, SUB, RSUB, MUL, MACC, NMACC, MSAC and
@@ -223,13 +230,133 @@ writes one single-beat request per element (``AWSIZE = log2(SEW/8)``,
 ``WSTRB`` the element's bytes), in element order, so of two elements with
 the same address the higher-indexed one is the value left in memory.
 
+FP8 and the four-way dot product
+--------------------------------
+
+FP8 formats (OCP 8-bit Floating Point Specification, OFP8):
+
+====== ==== ======== ===================================== =================
+Format bias fraction special values                        largest finite
+====== ==== ======== ===================================== =================
+E4M3   7    3 bits   no infinity; NaN only at S.1111.111   448 (S.1111.110)
+                     (0x7F, 0xFF); all other codes finite,
+                     subnormals 2^-9 .. 2^-6 x 0.875
+E5M2   15   2 bits   IEEE 754: S.11111.00 infinity,        57,344
+                     S.11111.01 signaling NaN,             (S.11110.11)
+                     S.11111.1x quiet NaN; subnormals
+====== ==== ======== ===================================== =================
+
+An FP8 element is one byte; SEW 8 puts eight in a 64-bit lane word, lowest
+element in the least significant byte, and ``VLMAX = LMUL x VLEN / 8``. At
+SEW 8 only loads, stores (every kind) and FP8 conversions with an FP8
+source are legal. The E4M3 NaN is quiet (no FP8 E4M3 code raises NV); an
+E5M2 signaling NaN raises NV wherever a signaling NaN does. The canonical
+FP8 NaN results are E4M3 ``0x7F`` and E5M2 ``0x7E``.
+
+FDOT4 (FMA class, FUNCT 16). For every FP32 destination element ``i < VL``::
+
+  d[i] = round( d[i] + a[4i] x b[4i] + a[4i+1] x b[4i+1]
+                     + a[4i+2] x b[4i+2] + a[4i+3] x b[4i+3] )
+
+with the four products and the sum exact and one rounding to FP32 in the
+instruction's rounding mode (all five modes). ``a`` is VS1 (format F8A) or,
+with VSCALAR, the four FP8 values in the low 32 bits of the scalar beat
+(byte ``k`` is ``a[4i+k]`` for every ``i``; bits 63:32 are ignored); ``b``
+is VS2 (format F8B); ``d`` is VD, FP32. Encoding: FMT = 1 (FP32), WIDEN = 0,
+F8A and F8B select E4M3 (0) or E5M2 (1) per source, bits 47:46 zero. Legal
+at ``SEW`` = 32 only.
+
+What VL counts: VL (granted at SEW 32) counts FP32 destination elements,
+that is dot products. Element ``i`` of FDOT4 reads the 32-bit word ``i`` of
+the VS1 and VS2 groups, which holds the SEW-8 elements ``4i .. 4i+3`` (byte
+``k`` of the word is element ``4i+k``), and element ``i`` of VD. So the
+sources are SEW-8 groups read as ``4 x VL`` FP8 elements, the destination an
+FP32 group of VL elements, and all three groups have LMUL registers and the
+same element count in 32-bit words: beat ``j`` of each source feeds beat
+``j`` of the destination, and an instruction touches beats ``0 ..
+ceil(VL x 32 / BEAT) - 1`` of each group. VD, VS1 and VS2 are aligned to
+LMUL and may overlap as for any FMA (an element reads its operands before
+its result is written). Elements at or above VL keep their old values.
+Software that loads FP8 data with SEW 8 sets SEW 32 (VL = the number of
+dot products) before FDOT4; SETVL is executed in order by the front end and
+does not drain the pipes.
+
+Special cases of FDOT4 (terms: the four products ``p_k = a[4i+k] x
+b[4i+k]`` and the addend ``c = d[i]``; products of finite operands are
+exact):
+
+======================================== ====================== ==========
+operands                                 result                 flags
+======================================== ====================== ==========
+any NaN among the eight FP8 operands     canonical FP32 qNaN    NV if any
+or c                                     ``0x7FC00000``         signaling
+                                                                NaN (E5M2
+                                                                or c), or
+                                                                a row
+                                                                below
+inf x 0 in any product (E5M2 infinity    canonical qNaN         NV
+and a zero), also with a NaN elsewhere
+infinite terms (products with an E5M2    canonical qNaN         NV
+infinity, c) of both signs (inf - inf)
+infinite terms, all of one sign, no NaN  infinity of that sign  none
+all finite, exact sum T non-zero         round(T) to FP32       OF, NX per
+                                                                IEEE 754
+all finite, T = 0, every term a zero     that sign              none
+(four zero products and c) and all five
+zero terms of one sign
+all finite, T = 0 otherwise (non-zero    +0, or -0 in RDN       none
+terms that cancel, or zeros of mixed
+sign)
+======================================== ====================== ==========
+
+A zero product ``0 x y`` (y finite) is a zero term with sign
+``sign(a) xor sign(b)``. When the four products sum to exactly zero and c
+is non-zero, the result is c exactly (no flags). Overflow gives infinity or
+the largest finite FP32 number per rounding mode, with OF and NX, as for
+FP32 FMA. Tininess is detected after rounding; since a non-zero sum of
+products is at least 2^-34 in magnitude, a tiny FP32 result can only be an
+exact c, so FDOT4 never raises UF. DZ is never raised. The E4M3 operands
+have no infinity, so the infinity rows need an E5M2 source.
+
+Flags and traps are those of FMA: per element the flags of the one fused
+operation; an instruction traps when an active element raises an enabled
+flag, reporting the lowest such destination element index ``i``; the
+history buffer restores VD. FDOT4 takes the lane-compare diagnostic like an
+FP32 FMA.
+
+FP8 conversions (MISC class, FUNCT 12 CVT with F8CVT = 1; the misc and
+convert pipe chapter gives the exact semantics):
+
+- Widening, FP8 to FP32, FP16 or BF16: SEW = 8 (the FP8 source, format
+  F8A), DTYPE 1, 2 or 3, STYPE = 0. Exact: every FP8 value is representable
+  in the three destination formats; NaN gives the canonical NaN of DTYPE
+  (NV for an E5M2 signaling NaN), infinity and zeros keep their sign.
+- Narrowing, FP32, FP16 or BF16 to FP8: SEW = the source width, STYPE 1, 2
+  or 3, DTYPE = 0, destination format F8A. Rounded once in the instruction's
+  rounding mode (all five). With SAT = 0 overflow follows IEEE 754 per
+  rounding mode toward an E5M2 infinity; for E4M3, which has no infinity,
+  a result that would be infinite is the E4M3 NaN instead; with SAT = 1 a
+  finite overflow gives the largest finite value of the sign (448 or
+  57,344), as OFP8's saturation mode defines. OF and NX on overflow in both
+  modes. An infinite source gives the E5M2 infinity, or the E4M3 NaN with
+  NV, when SAT = 0, and the largest finite value of its sign without a flag
+  when SAT = 1.
+- F8CVT with FP64 or an integer type on the other side, with both STYPE and
+  DTYPE non-zero, or SAT with a widening conversion is illegal. The
+  destination group and overlap rules are those of CVT (source width SEW,
+  destination width 8, 16 or 32).
+
+
 Legality
 --------
 
 A command is illegal, and completes as TRAP with cause ILLEGAL, when: CLASS or
 FUNCT is not listed; a reserved field is non-zero; RM is 5 or 6, or SETRM
 names a mode above 4; FMT does not match ``SEW`` (FP64 needs 64, FP32 32,
-FP16 and BF16 16) or ``SEW`` is 8; a register group (VD, and VS1/VS2 where
+FP16 and BF16 16; FDOT4: FMT FP32 and ``SEW`` 32) or ``SEW`` is 8 for a
+command other than a load, a store or an FP8 conversion (MISC CVT with
+F8CVT, FP8 source); F8A, F8B, F8CVT or SAT is set where the FP8 section
+does not define it; a register group (VD, and VS1/VS2 where
 read) is not aligned to its group size; VSCALAR is set where the table above
 does not allow it; WIDEN is set outside the cases above; a MISC CVT names
 two integer types, a STYPE whose width is not ``SEW``, a destination group of

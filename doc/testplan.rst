@@ -776,6 +776,35 @@ depth): ``fault_level_o`` after 2 cycles and ``irq_fault_o`` after 4 in all 34
 per-block cases of each configuration (limit 8); 233 s and 38 s of wall time
 with two simulations at once on a shared machine.
 
+FP8 and FDOT4 at the top level
+------------------------------
+
+Planned top-level tests of the FP8 features, both configurations, against
+the reference model (its FP8 part is written from the programming model by
+an engineer other than the designers; expected FDOT4 values and FP8
+conversions come from it):
+
+- ``test_fdot4_vv`` and ``test_fdot4_vs``: FDOT4 vector-vector and
+  vector-scalar, every format pair, VL 0, 1, a partial beat, a whole group,
+  LMUL 1 to 8, all rounding modes, tail elements undisturbed.
+- ``test_fdot4_trap``: an enabled trap (NV from ``inf x 0``, OF) on an
+  element of the second beat: lowest element index, VD restored.
+- ``test_fdot4_chain``: SEW-8 unit-stride loads of a and b, SETVL to SEW
+  32, FDOT4 and a store, chained; flush of the chain by an older trap.
+- ``test_fdot4_residue`` and ``test_fdot4_lane_compare``: residue injection
+  into the FP8 product, fixed-point sum and adder slots during an FDOT4
+  (one report each, MCHECK), and the lane-compare diagnostic on an FDOT4.
+- ``test_fp8_cvt``: every FP8 conversion pair, rounding modes and SAT.
+- ``test_sew8_ldst``: SEW-8 loads and stores of every kind.
+- ``test_perf_fdot4``: the register-resident FDOT4 kernel with eight
+  independent accumulators (at least 60 FP8 products per cycle over 1,000
+  instructions) and a dependent FDOT4 accumulation (issue within 6 cycles).
+- The random mixes include FDOT4 and FP8 conversions.
+
+None of these is written yet; they need the decode, issue and convert
+support of FP8 (known issues).
+
+
 Formal proofs
 -------------
 

@@ -93,6 +93,52 @@ Checks on every lane input
   with nothing due is an error. While idle the data inputs carry changing
   junk with ``in_valid_i`` low.
 
+FDOT4 (four-way FP8 dot product)
+--------------------------------
+
+The FDOT4 mode of the lane (``dot_i``, FMA lane chapter, Four-way FP8 dot
+product) is driven by the same bench. Stimulus: a lane input is ``a_i``,
+``b_i`` (eight FP8 bytes each, byte ``4h + k`` is element ``k`` of half
+``h``), ``c_i`` (two FP32 addends) and ``dot_i = {en, fmt_a, fmt_b}`` with
+``op_i.fmt`` FMT_FP32 and the sign and ``no_add`` bits zero; the format
+pair is counted as ``D_E4E4``, ``D_E4E5``, ``D_E5E4`` and ``D_E5E5`` (a
+format, b format). The bench packs ``dot_i`` beside ``op_i`` in its
+stimulus word (``lane_ref.pack_dot``) and checks each half's FP32 result and
+flags and the latencies as for FP32.
+
+Expected values come from ``fdot4_ref(a_bytes, b_bytes, c_bits, fmt_a,
+fmt_b, rm)`` imported from ``dv/model/fp8.py`` (four FP8 bytes each, the
+FP32 addend bits; returns the FP32 result bits and the flags). That model
+is written from the programming model's FDOT4 definition by an engineer
+other than the lane's designer: FP8 decode from ml-dtypes
+(``float8_e4m3fn``, ``float8_e5m2``), the sum of the four products and the
+addend as an exact ``Fraction``, one rounding to FP32 in the mode, the
+special-case table. Until it exists the FDOT4 tests fail (a missing model
+is a failing check, never a skip).
+
+Stimulus classes (``dv/tests/fma_lane/dot_gen.py``):
+
+- every E4M3 and E5M2 operand byte against a set of partner bytes (zeros of
+  both signs, subnormals, the largest values, NaNs, infinities), so every
+  operand pair of each format pair occurs (256 x 256 per format pair in
+  ``--full``, a stride of that grid in CI mode);
+- subnormal, NaN, infinity and zero products in one of the four positions
+  with normal products in the others, and ``inf x 0``, ``inf - inf`` among
+  products and against an infinite addend;
+- massive cancellation: products that cancel exactly or to a few low bits,
+  and an addend that cancels the largest product, leaving the smallest
+  (2^-34) or a tiny clamped addend (the ``S = 0`` pass-through);
+- results near FP32 overflow (addend at the largest finite value, products
+  pushing over it in every mode) and underflow (subnormal addends with zero
+  or cancelling products);
+- random bytes and addends with a random exponent near the products'
+  range, in all five rounding modes: at least 100,000 FDOT4 per format pair
+  in the long run (``--full``), 2,000 per pair in CI mode.
+
+Residue checks: every checker is on during the FDOT4 tests and any checker
+error fails them, as for the other formats.
+
+
 Tests
 -----
 

@@ -87,6 +87,8 @@ port                       dir   meaning
 clk, rst_ni                in    clock, synchronous active-low reset
 in_valid_i                 in    a beat is presented this cycle
 op_i                       in    ``ogv_pkg::fma_op_t``
+dot_i                      in    ``ogv_pkg::fma_dot_t``: FDOT4 beat and the FP8
+                                 formats of a and b (Four-way FP8 dot product)
 a_i, b_i, c_i              in    [64] operands
 early_valid_o              out   early result valid (32/16-bit formats)
 early_res_o                out   [64] early result
@@ -367,6 +369,152 @@ margin is not shown.
 In the pipe the lane's inputs come from the operand-stage registers, so the
 500 ps input delay of the S1 figure is an assumption of the stand-alone run.
 Placement and routing have not been run for the lane.
+
+Four-way FP8 dot product (FDOT4)
+--------------------------------
+
+With ``dot_i.en`` set the lane computes, per 32-bit sub-datapath (the wide
+path for bits [31:0], the narrow path for bits [63:32]), one FDOT4 (programming
+model, FP8 and the four-way dot product)::
+
+  res[h] = round( c[h] + a[h][0] x b[h][0] + a[h][1] x b[h][1]
+                       + a[h][2] x b[h][2] + a[h][3] x b[h][3] )
+
+``a[h][k]`` is byte ``k`` of the 32-bit half ``h`` of ``a_i`` (format
+``dot_i.fmt_a``: 0 E4M3, 1 E5M2), ``b[h][k]`` byte ``k`` of that half of
+``b_i`` (``dot_i.fmt_b``), ``c[h]`` the FP32 addend in that half of ``c_i``,
+``res[h]`` the FP32 result at the same position; one rounding with
+``op_i.rm``, flags per half in ``flags_o[h]``. The pipe sets ``op_i.fmt`` to
+FMT_FP32 and ``widen``, ``neg_prod``, ``neg_add``, ``no_add`` to zero with
+it. Latency and throughput are those of FP32: one beat (eight FP8 products)
+per cycle, ``early_valid_o`` 5 and ``out_valid_o`` 6 cycles after
+``in_valid_i``. With ``dot_i.en`` low the lane is unchanged; ``dot_i`` is
+``ogv_pkg::fma_dot_t``.
+
+Numbers. An FP8 operand is ``M x 2^q`` with a 4-bit integer significand
+``M`` and ``q`` from the biased exponent ``E`` (``E' = max(E, 1)``, the
+hidden bit ``E != 0``): E4M3 ``M = {hidden, m2, m1, m0}``, ``q = E' - 10``
+(-9 to 5); E5M2 ``M = {hidden, m1, m0, 0}``, ``q = E' - 18`` (-17 to 12).
+Infinities and NaNs have ``M = 0`` in the datapath (the formatter's special
+result replaces the value). A product is ``P x 2^(qa + qb)`` with ``P = Ma x
+Mb < 2^8`` and ``qa + qb`` in [-34, 24]; its position in the fixed-point
+frame is ``e = qa + qb + 34`` (0 to 58). The exact sum of the four signed
+products is a 69-bit two's complement number ``S`` in units of 2^-34
+(``|S| < 2^68``): every FP8 product is exact in it, so nothing is rounded
+before the FP32 rounder.
+
+Multiplier in FDOT4 mode. The shared Booth array of the split mode carries
+the eight element pairs; each pair's partial products are suppressed to its
+own multiplicand element (after "SIMD Multi Format Floating-Point Unit on the
+IBM z15", section III, applied per 8-bit element pair). Element ``m`` of half
+``h`` sits at bit ``O = 32h + 6m`` of the multiplicand field and of the
+multiplier field (bits ``O+4``, ``O+5`` of the multiplier zero), so its
+three Booth digits are ``16h + 3m .. 16h + 3m + 2`` (the top one never
+negative) and its product lands at bit ``64h + 12m`` of the 116-bit product,
+in a 12-bit slot. A row of digit ``j`` of element ``m`` sees only bits
+``[O+3:O]`` of the multiplicand, keeps only bits ``[64h+12m+11 : 2j+O]``
+(its sign extension stops at the slot's top, its bits below the row's start
+are dropped) and takes its negation +1 at bit ``2j + O``; the 3:2 tree kills
+the carry into every slot boundary. The four products of a half are added
+from the tree's last two rows by four 8-bit adders (``P`` is the slot sum
+modulo 2^8), in S3 beside the shared 116-bit adder, which is not used for
+FDOT4.
+
+Fixed-point sum (S3, ``ogv_fma_dot_sum``). Each product is shifted left by
+its ``e`` into a 66-bit field; a negative product is complemented
+(``~X = 2^66 - 1 - X``); the four rows are reduced to two carry-save rows
+``R1``, ``R2`` (4:2, two full-adder levels) and registered at the end of S3,
+so that ``R1 + R2 = S + n x 2^66`` with ``n`` the number of negative
+products (their +1s and the bias come back as a constant in S4).
+
+Adder field. The sum enters the wide-path-sized adder field (161 bits, both
+paths) as the product term: field bit ``i`` weighs 2^(i - 101), so ``S``
+occupies bits [135:67] (units 2^-34 at bit 67) and the field's top bit weighs
+2^59. The FP32 addend is aligned as in an FMA, with a shift ``sh = 59 - ec``
+(``ec`` its exponent): at ``sh <= 0`` it stays at the top (its significand's
+LSB is then at least 2^36, and ``|S| < 2^34`` lies two or more positions
+below it, so only the guard, round and sticky positions see it, as for an
+FMA's product); a shift above 137 is clamped to 137, so that the addend's 24
+bits always stay in the field (no sticky bit in FDOT4). A clamped addend is
+below 2^-77 and the clamp does not change the rounded result while ``S`` is
+non-zero (the result is then at least 2^-35, its rounding position at least
+2^-58); the one case where the clamped position matters, ``S = 0`` after
+cancellation of non-zero products, is detected in S4 and the result is the
+addend itself (``c[h]`` unchanged, no flags), selected ahead of the early
+result register. When all four products are zero the addend stays at the top
+(exact, as for a zero product in an FMA).
+
+Adder in FDOT4 mode (S4, ``ogv_fma_add``). With ``X = S x 2^67 - d`` (``d =
+1`` when the addend is added, 0 when it is subtracted) the sum is always
+formed as ``X + Y + 1`` with ``Y = C`` or ``~C``: ``R1``, ``R2`` (at bit
+67), the constant ``n x 2^67 - n x 2^133 - d`` and ``Y`` are reduced by two
+3:2 levels to the compound adder's two operands, beside the FMA operands
+(a multiplexer). The compound adder's ``r`` and ``r + 1`` give the magnitude
+``r + 1`` (result not negative) or ``~r`` (negative), and the two
+anticipators work as for an FMA subtraction; the result sign is the sign of
+the sum. Normalizer, limit, rounder and flags are the FP32 ones; the
+normalizer limit is that of FP32 from the field's top exponent (59, or the
+addend's exponent when it stays at the top).
+
+Narrow path. The FDOT4 field needs 24 + 2 + 69 bits above the clamped addend
+position (143 bits), more than the 74-bit narrow field, so the narrow path
+is built with the wide path's geometry (``PREC`` 53 for its formatter,
+aligner, adder, anticipators and normalizer, 161-bit field; FP32 and
+FP16/BF16 elements left-aligned in 53 bits as in the wide path, the high
+product at the top of a 106-bit product field). Its results are unchanged
+(exact arithmetic, one rounding, in both geometries); its PREC 24 rounder
+takes the top 26 bits of the 55-bit normalizer output and a sticky bit for
+the rest, as the wide path's low-element rounder does.
+
+Special cases (S1, ``ogv_fma_dot_fmt``): the table of the programming model
+is decided per half from the classes of the eight FP8 operands and the
+addend, and passed to the rounder as ``spec`` (qNaN, infinity, zero) with NV.
+A NaN (E4M3 ``S.1111.111``, E5M2 exponent 31 with a non-zero fraction) or
+an ``inf x 0`` or an ``inf - inf`` among the infinite terms gives qNaN; an
+E5M2 signaling NaN (fraction ``01``) or a signaling NaN addend, ``inf x 0``
+and ``inf - inf`` raise NV. Infinite terms of one sign give that infinity.
+Four zero products and a zero addend give the signed-zero rule (one common
+sign, else +0 or -0 in RDN); a cancellation to zero gives +0, or -0 in RDN,
+from the datapath as for an FMA.
+
+Residue checks of the FDOT4 blocks (``ogv_fma_res_dot``, one per path;
+identities mod 15, 2^4 = 1):
+
+=== ================= ===== ====================================================
+#   block             stage identity checked
+=== ================= ===== ====================================================
+0   FP8 operand       S2    res(multiplicand half) = sum over m of
+    fields                  res(raw_m) x 2^(6m + f) for a and for the Booth
+                            digits' value of b, with ``raw`` the element's
+                            {hidden, fraction} from the raw operand and ``f``
+                            1 for E5M2 (0 for E4M3); replaces the a and b
+                            identities of the formatter check for FDOT4 beats
+                            (the addend's is unchanged)
+3   FP8 products      S4    sum over m of res(P_m) = sum over m of res(Ma_m) x
+                            res(Mb_m): the products of the 8-bit adders against
+                            the element operands of the array (2^12 = 1)
+3   fixed-point sum   S4    res(R1) + res(R2) = sum over k of res(t_k), with
+                            ``t_k = rot(res(P_k), e_k)`` for a positive and
+                            ``3 - rot(res(P_k), e_k)`` for a negative product
+                            (2^66 - 1 = 3 mod 15)
+4   adder             S5    res(mag) = res(X) + res(Y) + 1 (not negative) or
+                            -(res(X) + res(Y)) - 1 (negative), res(X) =
+                            2^3 x (res(R1) + res(R2)) + 6n - d, res(Y) =
+                            res(C) or -res(C) - 1
+=== ================= ===== ====================================================
+
+The FP8 product and fixed-point sum checks replace the multiplier check for
+FDOT4 beats and report in the multiplier's slot (block BLK_MUL of the
+sub-datapath): both compare in S4 on the same beat, so one beat gives at
+most one report; an injection into that slot flips the observed residue of
+both. The FDOT4 adder identity replaces the FMA adder identity in slot 4
+(BLK_ADD) for FDOT4 beats. The aligner, anticipator, normalizer and rounder
+checks are unchanged. A check is active for exactly one kind of beat in a
+cycle, so the slot's error and injection timing is that of the FMA checks.
+Not covered: the FP8 exponents and the shift amounts ``e`` (as the FMA's
+exponent paths), the special cases, the ``S = 0`` detection and the addend
+pass-through.
+
 
 Simulation model
 ----------------

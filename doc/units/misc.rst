@@ -113,6 +113,59 @@ register groups checked are those written or read). The decoder sets
 ``dst_beats = ceil(VL x dw / BEAT)``; for MVFS ``src_beats = 1`` and no
 destination beat.
 
+FP8 conversions
+~~~~~~~~~~~~~~~
+
+CVT with the command bit F8CVT converts between an FP8 format (E4M3 or
+E5M2, chosen by F8A: 0 E4M3, 1 E5M2) and FP32, FP16 or BF16. The FP8 side's
+type field is zero; the other names the FP32, FP16 or BF16 side:
+
+========= ====== ====== ===== =================================================
+direction STYPE  DTYPE  SEW   destination group
+========= ====== ====== ===== =================================================
+widening  0      1/2/3  8     ``max(1, LMUL x dw / 8)`` registers, dw 32 or 16
+narrowing 1/2/3  0      32/16 ``max(1, LMUL x 8 / SEW)`` registers
+========= ====== ====== ===== =================================================
+
+Illegal: F8CVT with both type fields non-zero, with FP64 or an integer type
+on the other side, or with a SEW that does not match the source; SAT with a
+widening conversion; F8A, SAT or F8CVT set on a MISC function other than
+CVT (F8A with F8CVT only). The overlap and group rules of CVT apply with the
+widths above. VL counts elements; ``src_beats = ceil(VL x sw / BEAT)``,
+``dst_beats = ceil(VL x dw / BEAT)``.
+
+Semantics (one NaN policy and tininess rule as for every conversion):
+
+- Widening is exact: every E4M3 and E5M2 value, subnormals included, is
+  representable in FP32, FP16 and BF16 (E4M3 spans 2^-9 to 448, E5M2 2^-16
+  to 57,344). Zeros and the E5M2 infinities keep their sign; a NaN gives the
+  canonical NaN of DTYPE, with NV for an E5M2 signaling NaN
+  (``S.11111.01``). The E4M3 NaN (``S.1111.111``) is quiet. No other flag.
+- Narrowing rounds once in the instruction's rounding mode (all five),
+  through ``ogv_fp_round`` with the FP8 format's precision (4 or 3 bits) and
+  exponent range: the rounder denormalizes first, so a result in the FP8
+  subnormal range is rounded once; tininess after rounding, UF when tiny and
+  inexact, NX when inexact.
+- Overflow, SAT = 0: E5M2 follows IEEE 754 (infinity in RNE, RMM and toward
+  the sign's infinity; the largest finite value 57,344 toward zero and away
+  from it), OF and NX. E4M3 has no infinity: a result that IEEE 754 rounding
+  to a format with E4M3's finite range and an infinity would make infinite
+  is the E4M3 NaN ``0x7F`` (OF and NX); otherwise the largest finite value
+  448 (OF and NX).
+- Overflow, SAT = 1 (OFP8 saturation mode): the largest finite value of the
+  sign, 448 or 57,344, with OF and NX, in every rounding mode.
+- A source infinity: SAT = 0, the E5M2 infinity of its sign (no flag) or the
+  E4M3 NaN with NV; SAT = 1, the largest finite value of its sign, no flag.
+- A source NaN gives the canonical FP8 NaN (E4M3 ``0x7F``, E5M2 ``0x7E``),
+  with NV for a signaling NaN. Zeros keep their sign.
+
+Expected values: the reference model decodes FP8 and converts in round to
+nearest with ml-dtypes (``float8_e4m3fn``, ``float8_e5m2``) and forms the
+other modes and the saturation from its exact arithmetic, rounded once.
+The converter datapath for FP8 is specified here and not yet built (known
+issue); until it is, F8CVT commands complete as illegal.
+
+
 Converter core ``ogv_misc_cvt``
 -------------------------------
 

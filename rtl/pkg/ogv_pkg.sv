@@ -221,6 +221,20 @@ package ogv_pkg;
     logic    no_add;    // multiply only: the addend is absent
   } fma_op_t;
 
+  // FP8 formats (OCP OFP8): command bits F8A and F8B, and the lane's FDOT4
+  // control. With en set the lane computes one FDOT4 per 32-bit half: four
+  // products of the bytes of a (fmt_a) and b (fmt_b) plus the FP32 addend.
+  typedef enum logic {
+    FP8_E4M3 = 1'b0,  // bias 7, no infinity, NaN only at S.1111.111
+    FP8_E5M2 = 1'b1   // bias 15, IEEE 754 infinities and NaNs
+  } fp8_fmt_e;
+
+  typedef struct packed {
+    logic     en;     // FDOT4 beat (op fmt FP32, no negation, addend present)
+    fp8_fmt_e fmt_a;  // format of a (vs1 or the scalar)
+    fp8_fmt_e fmt_b;  // format of b (vs2)
+  } fma_dot_t;
+
   function automatic int unsigned fmt_exp_w(fp_fmt_e f);
     case (f)
       FMT_FP64: return 11;
@@ -274,6 +288,11 @@ package ogv_pkg;
   localparam int unsigned CMD_STYPE_LSB = 37;  // [39:37] MISC convert: source type
   localparam int unsigned CMD_RSVD_LSB = 40;  // [47:40] reserved, must be zero
   localparam int unsigned CMD_RSVD_W = 8;
+  // FP8 command bits (part of the field above; zero where not defined)
+  localparam int unsigned CMD_F8A = 44;  // FDOT4 a / CVT FP8 side: fp8_fmt_e
+  localparam int unsigned CMD_F8B = 45;  // FDOT4 b: fp8_fmt_e
+  localparam int unsigned CMD_F8CVT = 46;  // MISC CVT: one side is FP8
+  localparam int unsigned CMD_SAT = 47;  // MISC CVT to FP8: overflow saturates
   // Configuration class
   localparam int unsigned CMD_SEW_LSB = 10;  // SETVL [11:10] sew_e
   localparam int unsigned CMD_LMUL_LSB = 12;  // SETVL [13:12] lmul_e
@@ -315,7 +334,8 @@ package ogv_pkg;
     FMA_MADD  = 6'd8,   // d = +(a * d) + b
     FMA_NMADD = 6'd9,   // d = -(a * d) - b
     FMA_MSUB  = 6'd10,  // d = +(a * d) - b
-    FMA_NMSUB = 6'd11   // d = -(a * d) + b
+    FMA_NMSUB = 6'd11,  // d = -(a * d) + b
+    FMA_FDOT4 = 6'd16   // d = d + sum of four FP8 products (FP32 d, FP8 a and b)
   } fma_funct_e;
 
   // Divide/square-root functions.

@@ -11,18 +11,33 @@
 //            set). Two anticipators run in parallel with the adder (with and
 //            without the +1); the one matching the chosen magnitude gives
 //            lza_o, the leading-zero count of mag_o or one less.
+//            FDOT4 (dot_i, PREC 53): the product term is the signed
+//            fixed-point sum in carry-save form (dot_r1_i + dot_r2_i at bit
+//            DOT_LSB, with dot_nneg_i negative products); with d = 1 for an
+//            added addend, X = S * 2^DOT_LSB - d and the sum is always formed
+//            as X + Y + 1 (Y the addend or its complement): two 3:2 levels
+//            reduce the rows, the constant and Y to the compound adder's
+//            operands; neg_o is the sum's sign (the aligner leaves no sticky
+//            bit in FDOT4).
 // Latency  : combinational.
 // Handshake: none.
 module ogv_fma_add #(
-    parameter  int unsigned PREC = 53,
-    localparam int unsigned WF   = 3 * PREC + 2,
-    localparam int unsigned SHW  = $clog2(WF + 1)
+    parameter  int unsigned PREC    = 53,
+    localparam int unsigned WF      = 3 * PREC + 2,
+    localparam int unsigned SHW     = $clog2(WF + 1),
+    localparam int unsigned DRW     = 68,              // FDOT4 carry-save row width
+    localparam int unsigned DOT_LSB = 67               // field bit of the sum's unit 2^-34
 ) (
     // operands
     input  logic [2*PREC-1:0] prod_i,
     input  logic [    WF-1:0] add_i,
     input  logic              sticky_i,
     input  logic              eff_sub_i,
+    // FDOT4 product term (PREC 53 only; dot_i low otherwise)
+    input  logic              dot_i,
+    input  logic [   DRW-1:0] dot_r1_i,
+    input  logic [   DRW-1:0] dot_r2_i,
+    input  logic [       2:0] dot_nneg_i,
     // result
     output logic [    WF-1:0] mag_o,
     output logic              neg_o,
@@ -41,14 +56,61 @@ module ogv_fma_add #(
   logic [CNT_W-1:0] cnt_pos;
   logic [CNT_W-1:0] cnt_neg;
   logic [CNT_W-1:0] cnt_sel;
+  logic [   AW-1:0] fma_y;
+  logic [   AW-1:0] dot_k;
+  logic [   AW-1:0] dot_rows    [3];
+  logic [   AW-1:0] dot_ops     [2];
 
-  if (PREC < 2) begin : g_chk
+  if (PREC < 2 || (PREC == 53 && DOT_LSB + DRW > AW)) begin : g_chk
     $fatal(1, "ogv_fma_add: PREC must be at least 2");
   end
 
-  assign op_x     = {{(AW - 2 * PREC) {1'b0}}, prod_i};
-  assign op_y     = eff_sub_i ? ~{1'b0, add_i} : {1'b0, add_i};
-  assign carry_in = eff_sub_i & !sticky_i;
+  // FDOT4 constant n * 2^67 - n * 2^133 - d (d = 1 for an added addend): it
+  // removes the n complemented rows' bias and supplies the -1 that makes
+  // the sum X + Y + 1 in both directions.
+  function automatic logic [AW-1:0] dot_const(logic [2:0] n, logic dec);
+    logic [AW-1:0] k;
+    k = (AW'(n) << DOT_LSB) - (AW'(n) << (DOT_LSB + 66));
+    return dec ? k - AW'(1) : k;
+  endfunction
+
+  always_comb begin
+    case ({
+      dot_nneg_i, !eff_sub_i
+    })
+      4'b000_0: dot_k = dot_const(3'd0, 1'b0);
+      4'b000_1: dot_k = dot_const(3'd0, 1'b1);
+      4'b001_0: dot_k = dot_const(3'd1, 1'b0);
+      4'b001_1: dot_k = dot_const(3'd1, 1'b1);
+      4'b010_0: dot_k = dot_const(3'd2, 1'b0);
+      4'b010_1: dot_k = dot_const(3'd2, 1'b1);
+      4'b011_0: dot_k = dot_const(3'd3, 1'b0);
+      4'b011_1: dot_k = dot_const(3'd3, 1'b1);
+      4'b100_0: dot_k = dot_const(3'd4, 1'b0);
+      default:  dot_k = dot_const(3'd4, 1'b1);
+    endcase
+  end
+
+  assign fma_y       = eff_sub_i ? ~{1'b0, add_i} : {1'b0, add_i};
+
+  // FDOT4: the sum's rows (positive, below bit DOT_LSB + 68), the constant
+  // and the addend reduced to two operands.
+  assign dot_rows[0] = AW'(dot_r1_i) << DOT_LSB;
+  assign dot_rows[1] = AW'(dot_r2_i) << DOT_LSB;
+  assign dot_rows[2] = dot_k;
+
+  logic [AW-1:0] dot_s1;
+  logic [AW-1:0] dot_c1;
+
+  assign dot_s1 = dot_rows[0] ^ dot_rows[1] ^ dot_rows[2];
+  assign dot_c1     = ((dot_rows[0] & dot_rows[1]) | (dot_rows[0] & dot_rows[2]) |
+                       (dot_rows[1] & dot_rows[2])) << 1;
+  assign dot_ops[0] = dot_s1 ^ dot_c1 ^ fma_y;
+  assign dot_ops[1] = ((dot_s1 & dot_c1) | (dot_s1 & fma_y) | (dot_c1 & fma_y)) << 1;
+
+  assign op_x = dot_i ? dot_ops[0] : {{(AW - 2 * PREC) {1'b0}}, prod_i};
+  assign op_y = dot_i ? dot_ops[1] : fma_y;
+  assign carry_in = dot_i | (eff_sub_i & !sticky_i);
 
   ogv_fp_add_pp #(
       .WIDTH(AW)

@@ -23,39 +23,42 @@ module ogv_fma_format #(
     localparam int unsigned NORM_PAD = PREC + 3
 ) (
     // operation
-    input  ogv_pkg::fp_fmt_e              fmt_i,
-    input  logic                          widen_i,
-    input  ogv_pkg::rm_e                  rm_i,
-    input  logic                          neg_prod_i,
-    input  logic                          neg_add_i,
-    input  logic                          no_add_i,
+    input  ogv_pkg::fp_fmt_e                  fmt_i,
+    input  logic                              widen_i,
+    input  ogv_pkg::rm_e                      rm_i,
+    input  logic                              neg_prod_i,
+    input  logic                              neg_add_i,
+    input  logic                              no_add_i,
     // operands, element in the low bits
-    input  logic               [    63:0] a_i,
-    input  logic               [    63:0] b_i,
-    input  logic               [    63:0] c_i,
+    input  logic                   [    63:0] a_i,
+    input  logic                   [    63:0] b_i,
+    input  logic                   [    63:0] c_i,
     // normalized significands
-    output logic               [PREC-1:0] sig_a_o,
-    output logic               [PREC-1:0] sig_b_o,
-    output logic               [PREC-1:0] sig_c_o,
+    output logic                   [PREC-1:0] sig_a_o,
+    output logic                   [PREC-1:0] sig_b_o,
+    output logic                   [PREC-1:0] sig_c_o,
     // subnormal normalization shift mod 4 (0 for other classes)
-    output logic               [     1:0] nsh_a_o,
-    output logic               [     1:0] nsh_b_o,
-    output logic               [     1:0] nsh_c_o,
+    output logic                   [     1:0] nsh_a_o,
+    output logic                   [     1:0] nsh_b_o,
+    output logic                   [     1:0] nsh_c_o,
     // alignment and normalization control
-    output logic               [ SHW-1:0] align_sh_o,
-    output logic                          align_far_o,
-    output ogv_fpu_pkg::exp_t             exp_top_o,
-    output logic               [ SHW-1:0] norm_lim_o,
+    output logic                   [ SHW-1:0] align_sh_o,
+    output logic                              align_far_o,
+    output ogv_fpu_pkg::exp_t                 exp_top_o,
+    output logic                   [ SHW-1:0] norm_lim_o,
     // signs and operation
-    output logic                          sign_prod_o,
-    output logic                          sign_add_o,
-    output logic                          eff_sub_o,
-    output logic                          prod_zero_o,
-    output ogv_pkg::fp_fmt_e              res_fmt_o,
+    output logic                              sign_prod_o,
+    output logic                              sign_add_o,
+    output logic                              eff_sub_o,
+    output logic                              prod_zero_o,
+    output ogv_pkg::fp_fmt_e                  res_fmt_o,
     // special result
-    output ogv_fpu_pkg::spec_e            spec_o,
-    output logic                          spec_sign_o,
-    output ogv_pkg::flags_t               spec_flags_o
+    output ogv_fpu_pkg::spec_e                spec_o,
+    output logic                              spec_sign_o,
+    output ogv_pkg::flags_t                   spec_flags_o,
+    // the addend's exponent and class (for the FDOT4 formatter)
+    output ogv_fpu_pkg::exp_t                 exp_c_o,
+    output ogv_fpu_pkg::fp_class_t            cls_c_o
 );
 
   import ogv_pkg::*;
@@ -78,7 +81,9 @@ module ogv_fma_format #(
   fp_fmt_e              fmt_c;
 
   // Addend format: a widening operation's addend is FP32 (the result format).
-  assign fmt_c = res_fmt_o;
+  assign fmt_c   = res_fmt_o;
+  assign exp_c_o = exp_c;
+  assign cls_c_o = cls_c;
 
   ogv_fp_unpack #(
       .PREC(PREC)

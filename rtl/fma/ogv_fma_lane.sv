@@ -4,7 +4,10 @@
 //            one FP64 element or two 32-bit-format elements in the halves.
 //            One split-mode Booth array; a wide and a narrow path, each with
 //            mod-15 residue checkers on every base block; inj_i arms a
-//            one-shot residue flip. Stage map: FMA lane chapter.
+//            one-shot residue flip. Stage map: FMA lane chapter. With
+//            dot_i.en each 32-bit half computes one FDOT4 (four FP8 products
+//            and an FP32 addend, one rounding; FMA lane chapter, Four-way FP8
+//            dot product) with the latencies of FP32.
 // Latency  : out_valid_o 6 cycles after in_valid_i for every format;
 //            early_valid_o (early_res_o equals the next cycle's res_o) 5
 //            cycles after it for the 32-bit and 16-bit formats, never FP64;
@@ -18,6 +21,7 @@ module ogv_fma_lane (
     // beat input (operands registered by the pipe's operand stage)
     input logic in_valid_i,
     input ogv_pkg::fma_op_t op_i,
+    input ogv_pkg::fma_dot_t dot_i,  // FDOT4 beat and FP8 formats
     input logic [63:0] a_i,  // multiplicand
     input logic [63:0] b_i,  // multiplier
     input logic [63:0] c_i,  // addend
@@ -39,13 +43,16 @@ module ogv_fma_lane (
 
   // Path geometry: wide (FP64 / low element) and narrow (high element).
   localparam int unsigned PW_PREC = 53;
-  localparam int unsigned PN_PREC = 24;
+  localparam int unsigned PN_PREC = 24;  // narrow path: rounding precision (32-bit formats)
+  // The narrow path's blocks have the wide path's geometry (161-bit field):
+  // the FDOT4 field needs it (FMA lane chapter, Four-way FP8 dot product).
+  localparam int unsigned PN_PATH = PW_PREC;
   localparam int unsigned WF_W = 3 * PW_PREC + 2;  // 161-bit adder field
-  localparam int unsigned WF_N = 3 * PN_PREC + 2;  // 74-bit adder field
+  localparam int unsigned WF_N = 3 * PN_PATH + 2;  // 161-bit adder field
   localparam int unsigned SHW_W = $clog2(WF_W + 1);
   localparam int unsigned SHW_N = $clog2(WF_N + 1);
   localparam int unsigned SW_W = PW_PREC + 2;  // rounder input widths
-  localparam int unsigned SW_N = PN_PREC + 2;
+  localparam int unsigned SW_N = PN_PATH + 2;
   localparam int unsigned NDIG = 29;  // Booth digits of the 58-bit multiplier field
   localparam int unsigned MC_W = 56;  // multiplicand field
   localparam int unsigned MP_W = 2 * NDIG;  // multiplier field
@@ -53,6 +60,8 @@ module ogv_fma_lane (
   localparam int unsigned SPLIT_ALIGN = PW_PREC - PN_PREC;  // 29: 32-bit in the wide frame
   localparam int unsigned NC = FMA_NCHK_SUB;  // checkers per sub-datapath
   localparam int unsigned RND = NC - 1;  // rounder: last checker of a sub-datapath
+  localparam int unsigned MULC = 3;  // multiplier: checker of the FDOT4 products and sum
+  localparam int unsigned DRW = 68;  // FDOT4 carry-save sum rows
 
   // Per-path control carried down the pipeline.
   typedef struct packed {
@@ -68,6 +77,19 @@ module ogv_fma_lane (
     logic             spec_sign;
     flags_t           spec_flags;
   } path_ctl_t;
+
+  // FDOT4 control per path: product positions and signs (to S3); negative
+  // products, addend clamp and the raw addend for the exact-zero pass (to S5).
+  typedef struct packed {
+    logic [3:0][5:0] pos;
+    logic [3:0]      neg;
+  } dot_sum_ctl_t;
+
+  typedef struct packed {
+    logic [2:0]  nneg;
+    logic        clamp;
+    logic [31:0] craw;
+  } dot_add_ctl_t;
 
   // Residue checks: injection per checker (index sub * NC + checker), the
   // rounders' unregistered mismatches (all compared in S6).
@@ -103,12 +125,11 @@ module ogv_fma_lane (
   logic      [PW_PREC-1:0] sig_a_w;
   logic      [PW_PREC-1:0] sig_b_w;
   logic      [PW_PREC-1:0] sig_c_w;
-  logic      [PN_PREC-1:0] sig_a_n;
-  logic      [PN_PREC-1:0] sig_b_n;
-  logic      [PN_PREC-1:0] sig_c_n;
+  logic      [PN_PATH-1:0] sig_a_n;
+  logic      [PN_PATH-1:0] sig_b_n;
+  logic      [PN_PATH-1:0] sig_c_n;
   logic      [  SHW_W-1:0] sh_w;
   logic      [  SHW_N-1:0] sh_n;
-  logic      [  SHW_N-1:0] lim_n;
   logic                    far_w;
   logic                    far_n;
   logic      [        1:0] nsh_a_w;
@@ -117,10 +138,28 @@ module ogv_fma_lane (
   logic      [        1:0] nsh_a_n;
   logic      [        1:0] nsh_b_n;
   logic      [        1:0] nsh_c_n;
+  // FMA formatter outputs (before the FDOT4 selection)
+  path_ctl_t               ctl_fw_s1;
+  path_ctl_t               ctl_fn_s1;
+  logic      [  SHW_W-1:0] sh_fw;
+  logic      [  SHW_N-1:0] sh_fn;
+  logic      [  SHW_N-1:0] lim_fn;
+  logic                    far_fw;
+  logic                    far_fn;
+  exp_t                    exp_c_w;
+  exp_t                    exp_c_n;
+  fp_class_t               cls_c_w;
+  fp_class_t               cls_c_n;
+  logic                    dot_s1;
 
   assign is_fp64_s1 = (op_i.fmt == FMT_FP64);
+  assign dot_s1     = dot_i.en;
+
+  // The narrow path's 32-bit and 16-bit significands sit in the top 24 bits.
+  logic unused_sig_n;
+  assign unused_sig_n = ^{sig_a_n[PN_PATH-PN_PREC-1:0], sig_b_n[PN_PATH-PN_PREC-1:0]};
   // The narrow path is idle for FP64; it never sees that format.
-  assign fmt_n_s1   = is_fp64_s1 ? FMT_FP32 : op_i.fmt;
+  assign fmt_n_s1     = is_fp64_s1 ? FMT_FP32 : op_i.fmt;
 
   ogv_fma_format #(
       .PREC(PW_PREC)
@@ -140,22 +179,24 @@ module ogv_fma_lane (
       .nsh_a_o     (nsh_a_w),
       .nsh_b_o     (nsh_b_w),
       .nsh_c_o     (nsh_c_w),
-      .align_sh_o  (sh_w),
-      .align_far_o (far_w),
-      .exp_top_o   (ctl_w_s1.exp_top),
-      .norm_lim_o  (ctl_w_s1.norm_lim),
-      .sign_prod_o (ctl_w_s1.sign_prod),
-      .sign_add_o  (ctl_w_s1.sign_add),
-      .eff_sub_o   (ctl_w_s1.eff_sub),
-      .prod_zero_o (ctl_w_s1.prod_zero),
-      .res_fmt_o   (ctl_w_s1.res_fmt),
-      .spec_o      (ctl_w_s1.spec),
-      .spec_sign_o (ctl_w_s1.spec_sign),
-      .spec_flags_o(ctl_w_s1.spec_flags)
+      .align_sh_o  (sh_fw),
+      .align_far_o (far_fw),
+      .exp_top_o   (ctl_fw_s1.exp_top),
+      .norm_lim_o  (ctl_fw_s1.norm_lim),
+      .sign_prod_o (ctl_fw_s1.sign_prod),
+      .sign_add_o  (ctl_fw_s1.sign_add),
+      .eff_sub_o   (ctl_fw_s1.eff_sub),
+      .prod_zero_o (ctl_fw_s1.prod_zero),
+      .res_fmt_o   (ctl_fw_s1.res_fmt),
+      .spec_o      (ctl_fw_s1.spec),
+      .spec_sign_o (ctl_fw_s1.spec_sign),
+      .spec_flags_o(ctl_fw_s1.spec_flags),
+      .exp_c_o     (exp_c_w),
+      .cls_c_o     (cls_c_w)
   );
 
   ogv_fma_format #(
-      .PREC(PN_PREC)
+      .PREC(PN_PATH)
   ) u_format_n (
       .fmt_i       (fmt_n_s1),
       .widen_i     (op_i.widen),
@@ -172,23 +213,117 @@ module ogv_fma_lane (
       .nsh_a_o     (nsh_a_n),
       .nsh_b_o     (nsh_b_n),
       .nsh_c_o     (nsh_c_n),
-      .align_sh_o  (sh_n),
-      .align_far_o (far_n),
-      .exp_top_o   (ctl_n_s1.exp_top),
-      .norm_lim_o  (lim_n),
-      .sign_prod_o (ctl_n_s1.sign_prod),
-      .sign_add_o  (ctl_n_s1.sign_add),
-      .eff_sub_o   (ctl_n_s1.eff_sub),
-      .prod_zero_o (ctl_n_s1.prod_zero),
-      .res_fmt_o   (ctl_n_s1.res_fmt),
-      .spec_o      (ctl_n_s1.spec),
-      .spec_sign_o (ctl_n_s1.spec_sign),
-      .spec_flags_o(ctl_n_s1.spec_flags)
+      .align_sh_o  (sh_fn),
+      .align_far_o (far_fn),
+      .exp_top_o   (ctl_fn_s1.exp_top),
+      .norm_lim_o  (lim_fn),
+      .sign_prod_o (ctl_fn_s1.sign_prod),
+      .sign_add_o  (ctl_fn_s1.sign_add),
+      .eff_sub_o   (ctl_fn_s1.eff_sub),
+      .prod_zero_o (ctl_fn_s1.prod_zero),
+      .res_fmt_o   (ctl_fn_s1.res_fmt),
+      .spec_o      (ctl_fn_s1.spec),
+      .spec_sign_o (ctl_fn_s1.spec_sign),
+      .spec_flags_o(ctl_fn_s1.spec_flags),
+      .exp_c_o     (exp_c_n),
+      .cls_c_o     (cls_c_n)
   );
 
-  assign ctl_w_s1.rm       = op_i.rm;
-  assign ctl_n_s1.rm       = op_i.rm;
-  assign ctl_n_s1.norm_lim = SHW_W'(lim_n);
+  assign ctl_fw_s1.rm       = op_i.rm;
+  assign ctl_fn_s1.rm       = op_i.rm;
+  assign ctl_fn_s1.norm_lim = SHW_W'(lim_fn);
+
+  // FDOT4 formatters: one per 32-bit half; their control replaces the FMA
+  // formatter's for FDOT4 beats (the FMA formatter decodes the addend as
+  // FP32 for both).
+  logic      [     23:0]      dmc_w;
+  logic      [     23:0]      dmc_n;
+  logic      [     23:0]      dmp_w;
+  logic      [     23:0]      dmp_n;
+  logic      [      3:0][5:0] dpos_w_s1;
+  logic      [      3:0][5:0] dpos_n_s1;
+  logic      [      3:0]      dneg_w_s1;
+  logic      [      3:0]      dneg_n_s1;
+  logic      [      2:0]      dnneg_w_s1;
+  logic      [      2:0]      dnneg_n_s1;
+  logic      [SHW_W-1:0]      dsh_w;
+  logic      [SHW_W-1:0]      dsh_n;
+  logic                       dfar_w;
+  logic                       dfar_n;
+  logic                       dclamp_w_s1;
+  logic                       dclamp_n_s1;
+  path_ctl_t                  ctl_dw_s1;
+  path_ctl_t                  ctl_dn_s1;
+
+  ogv_fma_dot_fmt u_dot_fmt_w (
+      .fmt_a_i     (dot_i.fmt_a),
+      .fmt_b_i     (dot_i.fmt_b),
+      .rm_i        (op_i.rm),
+      .a_i         (a_i[31:0]),
+      .b_i         (b_i[31:0]),
+      .sign_c_i    (ctl_fw_s1.sign_add),
+      .exp_c_i     (exp_c_w),
+      .cls_c_i     (cls_c_w),
+      .mcand_o     (dmc_w),
+      .mplier_o    (dmp_w),
+      .pos_o       (dpos_w_s1),
+      .neg_o       (dneg_w_s1),
+      .nneg_o      (dnneg_w_s1),
+      .align_sh_o  (dsh_w),
+      .align_far_o (dfar_w),
+      .clamp_o     (dclamp_w_s1),
+      .exp_top_o   (ctl_dw_s1.exp_top),
+      .norm_lim_o  (ctl_dw_s1.norm_lim),
+      .eff_sub_o   (ctl_dw_s1.eff_sub),
+      .spec_o      (ctl_dw_s1.spec),
+      .spec_sign_o (ctl_dw_s1.spec_sign),
+      .spec_flags_o(ctl_dw_s1.spec_flags)
+  );
+
+  ogv_fma_dot_fmt u_dot_fmt_n (
+      .fmt_a_i     (dot_i.fmt_a),
+      .fmt_b_i     (dot_i.fmt_b),
+      .rm_i        (op_i.rm),
+      .a_i         (a_i[63:32]),
+      .b_i         (b_i[63:32]),
+      .sign_c_i    (ctl_fn_s1.sign_add),
+      .exp_c_i     (exp_c_n),
+      .cls_c_i     (cls_c_n),
+      .mcand_o     (dmc_n),
+      .mplier_o    (dmp_n),
+      .pos_o       (dpos_n_s1),
+      .neg_o       (dneg_n_s1),
+      .nneg_o      (dnneg_n_s1),
+      .align_sh_o  (dsh_n),
+      .align_far_o (dfar_n),
+      .clamp_o     (dclamp_n_s1),
+      .exp_top_o   (ctl_dn_s1.exp_top),
+      .norm_lim_o  (ctl_dn_s1.norm_lim),
+      .eff_sub_o   (ctl_dn_s1.eff_sub),
+      .spec_o      (ctl_dn_s1.spec),
+      .spec_sign_o (ctl_dn_s1.spec_sign),
+      .spec_flags_o(ctl_dn_s1.spec_flags)
+  );
+
+  // FDOT4 path control: FP32 result; the sum carries its own sign, so the
+  // result sign is the adder's (sign_prod 0, sign_add 1, no zero product).
+  assign ctl_dw_s1.res_fmt   = FMT_FP32;
+  assign ctl_dn_s1.res_fmt   = FMT_FP32;
+  assign ctl_dw_s1.rm        = op_i.rm;
+  assign ctl_dn_s1.rm        = op_i.rm;
+  assign ctl_dw_s1.sign_prod = 1'b0;
+  assign ctl_dn_s1.sign_prod = 1'b0;
+  assign ctl_dw_s1.sign_add  = 1'b1;
+  assign ctl_dn_s1.sign_add  = 1'b1;
+  assign ctl_dw_s1.prod_zero = 1'b0;
+  assign ctl_dn_s1.prod_zero = 1'b0;
+
+  assign ctl_w_s1            = dot_s1 ? ctl_dw_s1 : ctl_fw_s1;
+  assign ctl_n_s1            = dot_s1 ? ctl_dn_s1 : ctl_fn_s1;
+  assign sh_w                = dot_s1 ? dsh_w : sh_fw;
+  assign sh_n                = dot_s1 ? dsh_n : sh_fn;
+  assign far_w               = dot_s1 ? dfar_w : far_fw;
+  assign far_n               = dot_s1 ? dfar_n : far_fn;
 
   // Multiplier operand fields: FP64 right-aligned; split mode low element in
   // [23:0] and high element from bit 32 (the 32-bit significand sits in the
@@ -203,9 +338,12 @@ module ogv_fma_lane (
     if (is_fp64_s1) begin
       mcand_s1  = MC_W'(sig_a_w);
       mplier_s1 = MP_W'(sig_b_w);
+    end else if (dot_s1) begin
+      mcand_s1  = {dmc_n, 8'b0, dmc_w};
+      mplier_s1 = {2'b0, dmp_n, 8'b0, dmp_w};
     end else begin
-      mcand_s1  = {sig_a_n, 8'b0, sig_a_w[PW_PREC-1-:PN_PREC]};
-      mplier_s1 = {2'b0, sig_b_n, 8'b0, sig_b_w[PW_PREC-1-:PN_PREC]};
+      mcand_s1  = {sig_a_n[PN_PATH-1-:PN_PREC], 8'b0, sig_a_w[PW_PREC-1-:PN_PREC]};
+      mplier_s1 = {2'b0, sig_b_n[PN_PATH-1-:PN_PREC], 8'b0, sig_b_w[PW_PREC-1-:PN_PREC]};
     end
   end
 
@@ -219,22 +357,33 @@ module ogv_fma_lane (
   );
 
   // S1/S2 register.
-  logic                    is_fp64_s2;
-  path_ctl_t               ctl_w_s2;
-  path_ctl_t               ctl_n_s2;
-  logic      [   MC_W-1:0] mcand_s2;
-  logic      [   NDIG-1:0] bneg_s2;
-  logic      [   NDIG-1:0] bone_s2;
-  logic      [   NDIG-1:0] btwo_s2;
-  logic      [PW_PREC-1:0] sig_c_w_s2;
-  logic      [PN_PREC-1:0] sig_c_n_s2;
-  logic      [  SHW_W-1:0] sh_w_s2;
-  logic      [  SHW_N-1:0] sh_n_s2;
-  logic                    far_w_s2;
-  logic                    far_n_s2;
+  logic                       is_fp64_s2;
+  path_ctl_t                  ctl_w_s2;
+  path_ctl_t                  ctl_n_s2;
+  logic         [   MC_W-1:0] mcand_s2;
+  logic         [   NDIG-1:0] bneg_s2;
+  logic         [   NDIG-1:0] bone_s2;
+  logic         [   NDIG-1:0] btwo_s2;
+  logic         [PW_PREC-1:0] sig_c_w_s2;
+  logic         [PN_PATH-1:0] sig_c_n_s2;
+  logic         [  SHW_W-1:0] sh_w_s2;
+  logic         [  SHW_N-1:0] sh_n_s2;
+  logic                       far_w_s2;
+  logic                       far_n_s2;
+
+  logic                       dot_s2;
+  dot_sum_ctl_t               dsum_w_s2;
+  dot_sum_ctl_t               dsum_n_s2;
+  dot_add_ctl_t               dadd_w_s2;
+  dot_add_ctl_t               dadd_n_s2;
 
   always_ff @(posedge clk) begin
     if (in_valid_i) begin
+      dot_s2     <= dot_s1;
+      dsum_w_s2  <= '{pos: dpos_w_s1, neg: dneg_w_s1};
+      dsum_n_s2  <= '{pos: dpos_n_s1, neg: dneg_n_s1};
+      dadd_w_s2  <= '{nneg: dnneg_w_s1, clamp: dclamp_w_s1, craw: c_i[31:0]};
+      dadd_n_s2  <= '{nneg: dnneg_n_s1, clamp: dclamp_n_s1, craw: c_i[63:32]};
       is_fp64_s2 <= is_fp64_s1;
       ctl_w_s2   <= ctl_w_s1;
       ctl_n_s2   <= ctl_n_s1;
@@ -255,15 +404,16 @@ module ogv_fma_lane (
   // S2-S3: multiplier and aligners (internal S2/S3 registers)
   // ---------------------------------------------------------------------------
   logic [      PROD_W-1:0] prod_s3;
+  logic [      PROD_W-1:0] mul_rows_s3  [2];
   logic [        WF_W-1:0] add_w_s3;
   logic [        WF_N-1:0] add_n_s3;
   logic                    sticky_w_s3;
   logic                    sticky_n_s3;
   // aligner residue-check taps
   logic [WF_W+PW_PREC-1:0] coarse_w_s3;
-  logic [WF_N+PN_PREC-1:0] coarse_n_s3;
+  logic [WF_N+PN_PATH-1:0] coarse_n_s3;
   logic [     PW_PREC-1:0] ext_w_s3;
-  logic [     PN_PREC-1:0] ext_n_s3;
+  logic [     PN_PATH-1:0] ext_n_s3;
   logic [             1:0] fine_sh_w_s3;
   logic [             1:0] fine_sh_n_s3;
   logic                    far_w_s3;
@@ -280,7 +430,9 @@ module ogv_fma_lane (
       .one_i  (bone_s2),
       .two_i  (btwo_s2),
       .split_i(!is_fp64_s2),
-      .prod_o (prod_s3)
+      .dot_i  (dot_s2),
+      .prod_o (prod_s3),
+      .rows_o (mul_rows_s3)
   );
 
   ogv_fma_align #(
@@ -300,7 +452,7 @@ module ogv_fma_lane (
   );
 
   ogv_fma_align #(
-      .PREC(PN_PREC)
+      .PREC(PN_PATH)
   ) u_align_n (
       .clk      (clk),
       .en_i     (vld[1]),
@@ -316,40 +468,99 @@ module ogv_fma_lane (
   );
 
   // Control registers at the S2/S3 boundary, beside the multiplier's.
-  logic      is_fp64_s3;
-  path_ctl_t ctl_w_s3;
-  path_ctl_t ctl_n_s3;
+  logic         is_fp64_s3;
+  path_ctl_t    ctl_w_s3;
+  path_ctl_t    ctl_n_s3;
+
+  logic         dot_s3;
+  dot_sum_ctl_t dsum_w_s3;
+  dot_sum_ctl_t dsum_n_s3;
+  dot_add_ctl_t dadd_w_s3;
+  dot_add_ctl_t dadd_n_s3;
 
   always_ff @(posedge clk) begin
     if (vld[1]) begin
       is_fp64_s3 <= is_fp64_s2;
       ctl_w_s3   <= ctl_w_s2;
       ctl_n_s3   <= ctl_n_s2;
+      dot_s3     <= dot_s2;
+      dsum_w_s3  <= dsum_w_s2;
+      dsum_n_s3  <= dsum_n_s2;
+      dadd_w_s3  <= dadd_w_s2;
+      dadd_n_s3  <= dadd_n_s2;
     end
   end
+
+  // FDOT4: the four products of each half and their exact fixed-point sum in
+  // carry-save form, from the multiplier's last two rows.
+  logic [    3:0][7:0] dprod_w_s3;
+  logic [    3:0][7:0] dprod_n_s3;
+  logic [DRW-1:0]      dr1_w_s3;
+  logic [DRW-1:0]      dr2_w_s3;
+  logic [DRW-1:0]      dr1_n_s3;
+  logic [DRW-1:0]      dr2_n_s3;
+
+  ogv_fma_dot_sum #(
+      .HALF(0),
+      .PW  (PROD_W)
+  ) u_dot_sum_w (
+      .rows_i(mul_rows_s3),
+      .pos_i (dsum_w_s3.pos),
+      .neg_i (dsum_w_s3.neg),
+      .prod_o(dprod_w_s3),
+      .r1_o  (dr1_w_s3),
+      .r2_o  (dr2_w_s3)
+  );
+
+  ogv_fma_dot_sum #(
+      .HALF(1),
+      .PW  (PROD_W)
+  ) u_dot_sum_n (
+      .rows_i(mul_rows_s3),
+      .pos_i (dsum_n_s3.pos),
+      .neg_i (dsum_n_s3.neg),
+      .prod_o(dprod_n_s3),
+      .r1_o  (dr1_n_s3),
+      .r2_o  (dr2_n_s3)
+  );
 
   // Product per path: FP64 in [105:0]; the low 32-bit product moves to the
   // top of the wide path's 106-bit product field.
   logic [2*PW_PREC-1:0] prod_w_s3;
-  logic [2*PN_PREC-1:0] prod_n_s3;
+  logic [2*PN_PATH-1:0] prod_n_s3;
 
   assign prod_w_s3 = is_fp64_s3 ? prod_s3[2*PW_PREC-1:0] :
       {prod_s3[2*PN_PREC-1:0], {(2 * SPLIT_ALIGN) {1'b0}}};
-  assign prod_n_s3 = prod_s3[64+:2*PN_PREC];
+  assign prod_n_s3 = {prod_s3[64+:2*PN_PREC], {(2 * SPLIT_ALIGN) {1'b0}}};
 
   // S3/S4 register.
-  logic                      is_fp64_s4;
-  path_ctl_t                 ctl_w_s4;
-  path_ctl_t                 ctl_n_s4;
-  logic      [2*PW_PREC-1:0] prod_w_s4;
-  logic      [2*PN_PREC-1:0] prod_n_s4;
-  logic      [     WF_W-1:0] add_w_s4;
-  logic      [     WF_N-1:0] add_n_s4;
-  logic                      sticky_w_s4;
-  logic                      sticky_n_s4;
+  logic                         is_fp64_s4;
+  path_ctl_t                    ctl_w_s4;
+  path_ctl_t                    ctl_n_s4;
+  logic         [2*PW_PREC-1:0] prod_w_s4;
+  logic         [2*PN_PATH-1:0] prod_n_s4;
+  logic         [     WF_W-1:0] add_w_s4;
+  logic         [     WF_N-1:0] add_n_s4;
+  logic                         sticky_w_s4;
+  logic                         sticky_n_s4;
+
+  logic                         dot_s4;
+  dot_add_ctl_t                 dadd_w_s4;
+  dot_add_ctl_t                 dadd_n_s4;
+  logic         [      DRW-1:0] dr1_w_s4;
+  logic         [      DRW-1:0] dr2_w_s4;
+  logic         [      DRW-1:0] dr1_n_s4;
+  logic         [      DRW-1:0] dr2_n_s4;
 
   always_ff @(posedge clk) begin
     if (vld[2]) begin
+      dot_s4      <= dot_s3;
+      dadd_w_s4   <= dadd_w_s3;
+      dadd_n_s4   <= dadd_n_s3;
+      dr1_w_s4    <= dr1_w_s3;
+      dr2_w_s4    <= dr2_w_s3;
+      dr1_n_s4    <= dr1_n_s3;
+      dr2_n_s4    <= dr2_n_s3;
       is_fp64_s4  <= is_fp64_s3;
       ctl_w_s4    <= ctl_w_s3;
       ctl_n_s4    <= ctl_n_s3;
@@ -375,25 +586,33 @@ module ogv_fma_lane (
   ogv_fma_add #(
       .PREC(PW_PREC)
   ) u_add_w (
-      .prod_i   (prod_w_s4),
-      .add_i    (add_w_s4),
-      .sticky_i (sticky_w_s4),
-      .eff_sub_i(ctl_w_s4.eff_sub),
-      .mag_o    (mag_w_s4),
-      .neg_o    (neg_w_s4),
-      .lza_o    (lza_w_s4)
+      .prod_i    (prod_w_s4),
+      .add_i     (add_w_s4),
+      .sticky_i  (sticky_w_s4),
+      .eff_sub_i (ctl_w_s4.eff_sub),
+      .dot_i     (dot_s4),
+      .dot_r1_i  (dr1_w_s4),
+      .dot_r2_i  (dr2_w_s4),
+      .dot_nneg_i(dadd_w_s4.nneg),
+      .mag_o     (mag_w_s4),
+      .neg_o     (neg_w_s4),
+      .lza_o     (lza_w_s4)
   );
 
   ogv_fma_add #(
-      .PREC(PN_PREC)
+      .PREC(PN_PATH)
   ) u_add_n (
-      .prod_i   (prod_n_s4),
-      .add_i    (add_n_s4),
-      .sticky_i (sticky_n_s4),
-      .eff_sub_i(ctl_n_s4.eff_sub),
-      .mag_o    (mag_n_s4),
-      .neg_o    (neg_n_s4),
-      .lza_o    (lza_n_s4)
+      .prod_i    (prod_n_s4),
+      .add_i     (add_n_s4),
+      .sticky_i  (sticky_n_s4),
+      .eff_sub_i (ctl_n_s4.eff_sub),
+      .dot_i     (dot_s4),
+      .dot_r1_i  (dr1_n_s4),
+      .dot_r2_i  (dr2_n_s4),
+      .dot_nneg_i(dadd_n_s4.nneg),
+      .mag_o     (mag_n_s4),
+      .neg_o     (neg_n_s4),
+      .lza_o     (lza_n_s4)
   );
 
   // Normalization shift and exponent, beside the adders.
@@ -418,7 +637,7 @@ module ogv_fma_lane (
 
   ogv_fma_norm_amt #(
       .SHW(SHW_N),
-      .PAD(PN_PREC + 3)
+      .PAD(PN_PATH + 3)
   ) u_norm_amt_n (
       .lza_i    (lza_n_s4),
       .lim_i    (ctl_n_s4.norm_lim[SHW_N-1:0]),
@@ -426,6 +645,25 @@ module ogv_fma_lane (
       .shift_o  (nsh_n_s4),
       .exp_o    (nexp_n_s4),
       .limited_o(nlim_n_s4)
+  );
+
+  // FDOT4: the sum of the products is zero (the result is then the addend,
+  // exactly; the lane passes the raw addend when its alignment was clamped).
+  logic dzero_w_s4;
+  logic dzero_n_s4;
+
+  ogv_fma_dot_zero u_dot_zero_w (
+      .r1_i  (dr1_w_s4),
+      .r2_i  (dr2_w_s4),
+      .nneg_i(dadd_w_s4.nneg),
+      .zero_o(dzero_w_s4)
+  );
+
+  ogv_fma_dot_zero u_dot_zero_n (
+      .r1_i  (dr1_n_s4),
+      .r2_i  (dr2_n_s4),
+      .nneg_i(dadd_n_s4.nneg),
+      .zero_o(dzero_n_s4)
   );
 
   // S4/S5 register.
@@ -445,8 +683,19 @@ module ogv_fma_lane (
   logic                  nlim_w_s5;
   logic                  nlim_n_s5;
 
+  logic                  dot_s5;
+  logic                  dpass_w_s5;
+  logic                  dpass_n_s5;
+  logic      [     31:0] dcraw_w_s5;
+  logic      [     31:0] dcraw_n_s5;
+
   always_ff @(posedge clk) begin
     if (vld[3]) begin
+      dot_s5      <= dot_s4;
+      dpass_w_s5  <= dot_s4 && (ctl_w_s4.spec == SPEC_NONE) && dadd_w_s4.clamp && dzero_w_s4;
+      dpass_n_s5  <= dot_s4 && (ctl_n_s4.spec == SPEC_NONE) && dadd_n_s4.clamp && dzero_n_s4;
+      dcraw_w_s5  <= dadd_w_s4.craw;
+      dcraw_n_s5  <= dadd_n_s4.craw;
       nlim_w_s5   <= nlim_w_s4;
       nlim_n_s5   <= nlim_n_s4;
       is_fp64_s5  <= is_fp64_s4;
@@ -515,6 +764,10 @@ module ogv_fma_lane (
       .rnd_lo_mis_o  (rnd_lo_mis),
       .rnd_hi_mis_o  (rnd_hi_mis),
       .rnd_w_mis_o   (rnd_w_mis),
+      .pass_w_i      (dpass_w_s5),
+      .pass_n_i      (dpass_n_s5),
+      .pass_val_w_i  (dcraw_w_s5),
+      .pass_val_n_i  (dcraw_n_s5),
       .is_fp64_s6_o  (is_fp64_s6),
       .early_res_o   (early_res_o),
       .res_o         (res_o),
@@ -543,6 +796,17 @@ module ogv_fma_lane (
   logic                         rnd_hi_err_q;
   logic                         rnd_w_err_q;
   logic              [2*NC-1:0] beat_err;
+  logic              [     5:1] dot_stg;
+  ogv_fpu_pkg::res_t            dpred_a_w;
+  ogv_fpu_pkg::res_t            dpred_b_w;
+  ogv_fpu_pkg::res_t            dpred_a_n;
+  ogv_fpu_pkg::res_t            dpred_b_n;
+  ogv_fpu_pkg::res_t            dx_res_w;
+  ogv_fpu_pkg::res_t            dx_res_n;
+  logic                         dtaken_w;
+  logic                         dtaken_n;
+  logic                         derr_w;
+  logic                         derr_n;
 
   ogv_fma_res_mulop #(
       .NDIG(NDIG),
@@ -563,6 +827,71 @@ module ogv_fma_lane (
   assign split_stg = {!is_fp64_s5, !is_fp64_s4, !is_fp64_s3, !is_fp64_s2, !is_fp64_s1};
   assign en_w      = {vld[4:1], in_valid_i};
   assign en_n      = en_w & split_stg;
+  assign dot_stg   = {dot_s5, dot_s4, dot_s3, dot_s2, dot_s1};
+
+  // FDOT4 blocks: operand predictions for the formatter checks, the product
+  // and fixed-point sum checks (multiplier slot), the adder's product term.
+  ogv_fma_res_dot #(
+      .HALF(0),
+      .NDIG(NDIG),
+      .MC_W(MC_W)
+  ) u_res_dot_w (
+      .clk        (clk),
+      .rst_ni     (rst_ni),
+      .en_i       (en_w[4:2] & dot_stg[4:2]),
+      .fmt_a_i    (dot_i.fmt_a),
+      .fmt_b_i    (dot_i.fmt_b),
+      .a_i        (a_i[31:0]),
+      .b_i        (b_i[31:0]),
+      .pred_a_o   (dpred_a_w),
+      .pred_b_o   (dpred_b_w),
+      .mcand_i    (mcand_s2),
+      .neg_i      (bneg_s2),
+      .one_i      (bone_s2),
+      .two_i      (btwo_s2),
+      .prod_i     (dprod_w_s3),
+      .pos_i      (dsum_w_s3.pos),
+      .pneg_i     (dsum_w_s3.neg),
+      .r1_i       (dr1_w_s4),
+      .r2_i       (dr2_w_s4),
+      .nneg_i     (dadd_w_s4.nneg),
+      .eff_sub_i  (ctl_w_s4.eff_sub),
+      .x_res_o    (dx_res_w),
+      .inj_i      (chk_inj[MULC]),
+      .inj_taken_o(dtaken_w),
+      .err_o      (derr_w)
+  );
+
+  ogv_fma_res_dot #(
+      .HALF(1),
+      .NDIG(NDIG),
+      .MC_W(MC_W)
+  ) u_res_dot_n (
+      .clk        (clk),
+      .rst_ni     (rst_ni),
+      .en_i       (en_n[4:2] & dot_stg[4:2]),
+      .fmt_a_i    (dot_i.fmt_a),
+      .fmt_b_i    (dot_i.fmt_b),
+      .a_i        (a_i[63:32]),
+      .b_i        (b_i[63:32]),
+      .pred_a_o   (dpred_a_n),
+      .pred_b_o   (dpred_b_n),
+      .mcand_i    (mcand_s2),
+      .neg_i      (bneg_s2),
+      .one_i      (bone_s2),
+      .two_i      (btwo_s2),
+      .prod_i     (dprod_n_s3),
+      .pos_i      (dsum_n_s3.pos),
+      .pneg_i     (dsum_n_s3.neg),
+      .r1_i       (dr1_n_s4),
+      .r2_i       (dr2_n_s4),
+      .nneg_i     (dadd_n_s4.nneg),
+      .eff_sub_i  (ctl_n_s4.eff_sub),
+      .x_res_o    (dx_res_n),
+      .inj_i      (chk_inj[NC+MULC]),
+      .inj_taken_o(dtaken_n),
+      .err_o      (derr_n)
+  );
 
   ogv_fma_res_path #(
       .PREC(PW_PREC)
@@ -571,6 +900,10 @@ module ogv_fma_lane (
       .rst_ni      (rst_ni),
       .en_i        (en_w),
       .split_i     (split_stg),
+      .dot_i       (dot_stg),
+      .dot_pred_a_i(dpred_a_w),
+      .dot_pred_b_i(dpred_b_w),
+      .dot_x_res_i (dx_res_w),
       .fmt_i       (op_i.fmt),
       .cfmt_i      (ctl_w_s1.res_fmt),
       .no_add_i    (op_i.no_add),
@@ -604,12 +937,16 @@ module ogv_fma_lane (
   );
 
   ogv_fma_res_path #(
-      .PREC(PN_PREC)
+      .PREC(PN_PATH)
   ) u_res_n (
       .clk         (clk),
       .rst_ni      (rst_ni),
       .en_i        (en_n),
       .split_i     (split_stg),
+      .dot_i       (dot_stg),
+      .dot_pred_a_i(dpred_a_n),
+      .dot_pred_b_i(dpred_b_n),
+      .dot_x_res_i (dx_res_n),
       .fmt_i       (fmt_n_s1),
       .cfmt_i      (ctl_n_s1.res_fmt),
       .no_add_i    (op_i.no_add),
@@ -671,13 +1008,18 @@ module ogv_fma_lane (
   end
 
   always_comb begin
-    chk_taken         = {path_taken_n, path_taken_w};
-    chk_taken[RND]    = rnd_lo_inj || rnd_w_inj;
-    chk_taken[NC+RND] = rnd_hi_inj;
-    beat_err          = {path_err_n, path_err_w};
-    beat_err[RND]     = rnd_lo_err_q || rnd_w_err_q;
-    beat_err[NC+RND]  = rnd_hi_err_q;
-    chk_err_o         = beat_err;
+    chk_taken          = {path_taken_n, path_taken_w};
+    chk_taken[RND]     = rnd_lo_inj || rnd_w_inj;
+    chk_taken[NC+RND]  = rnd_hi_inj;
+    // FDOT4 beats: the product and sum checks in the multiplier's slot.
+    chk_taken[MULC]    = path_taken_w[MULC] || dtaken_w;
+    chk_taken[NC+MULC] = path_taken_n[MULC] || dtaken_n;
+    beat_err           = {path_err_n, path_err_w};
+    beat_err[RND]      = rnd_lo_err_q || rnd_w_err_q;
+    beat_err[NC+RND]   = rnd_hi_err_q;
+    beat_err[MULC]     = path_err_w[MULC] || derr_w;
+    beat_err[NC+MULC]  = path_err_n[MULC] || derr_n;
+    chk_err_o          = beat_err;
   end
 
   ogv_fma_res_ctl u_res_ctl (

@@ -8,18 +8,23 @@
 //            32-bit rounders register their check operands at the end of S5
 //            and compare them in S6 (REG_CHK 1), the FP64 rounder compares in
 //            S6, its own stage (REG_CHK 0: clock unused, chk_en_i tied low).
+//            pass_*_i (FDOT4 whose products sum to zero after a clamped
+//            addend alignment) replaces that element's early result by the
+//            raw FP32 addend, with no flags.
 // Latency  : early_res_o and is_fp64_s6_o registered at the end of S5
 //            (en_s5_i), res_o and flags_o at the end of S6 (en_s6_i).
 // Handshake: none: stage enables from the lane's valid pipeline.
 module ogv_fma_lane_rnd #(
     localparam int unsigned PW_PREC = 53,
     localparam int unsigned PN_PREC = 24,
+    localparam int unsigned PN_PATH = PW_PREC,           // narrow path geometry
     localparam int unsigned WF_W    = 3 * PW_PREC + 2,   // 161-bit adder field
-    localparam int unsigned WF_N    = 3 * PN_PREC + 2,   // 74-bit adder field
+    localparam int unsigned WF_N    = 3 * PN_PATH + 2,   // 161-bit adder field
     localparam int unsigned SHW_W   = $clog2(WF_W + 1),
     localparam int unsigned SHW_N   = $clog2(WF_N + 1),
-    localparam int unsigned SW_W    = PW_PREC + 2,       // rounder input widths
-    localparam int unsigned SW_N    = PN_PREC + 2
+    localparam int unsigned SW_W    = PW_PREC + 2,       // normalizer output widths
+    localparam int unsigned SW_N    = PN_PATH + 2,
+    localparam int unsigned SW_R    = PN_PREC + 2        // PREC 24 rounder input
 ) (
     input  logic                           clk,
     // stage enables: S5 (lane vld[4]) and S6 (lane vld[5])
@@ -68,6 +73,11 @@ module ogv_fma_lane_rnd #(
     output logic                           rnd_lo_mis_o,
     output logic                           rnd_hi_mis_o,
     output logic                           rnd_w_mis_o,
+    // S5: FDOT4 exact-zero sum of products: the element is the raw addend
+    input  logic                           pass_w_i,
+    input  logic                           pass_n_i,
+    input  logic               [     31:0] pass_val_w_i,
+    input  logic               [     31:0] pass_val_n_i,
     // S5/S6 register: format of the beat, early result
     output logic                           is_fp64_s6_o,
     output logic               [     63:0] early_res_o,
@@ -128,14 +138,16 @@ module ogv_fma_lane_rnd #(
     if (nzero_n) sign_n_s5 = (rm_n_i == RM_RDN);
   end
 
-  // Low element: the top SW_N bits of the wide normalizer, the rest as sticky.
+  // Both elements: the top SW_R bits of their normalizer, the rest as sticky.
   logic   [63:0] res_lo_s5;
   logic   [63:0] res_hi_s5;
   flags_t        flags_lo_s5;
   flags_t        flags_hi_s5;
   logic          sticky_lo_s5;
+  logic          sticky_hi_s5;
 
-  assign sticky_lo_s5 = nsticky_w | (|nsig_w[SW_W-SW_N-1:0]);
+  assign sticky_lo_s5 = nsticky_w | (|nsig_w[SW_W-SW_R-1:0]);
+  assign sticky_hi_s5 = nsticky_n | (|nsig_n[SW_N-SW_R-1:0]);
 
   ogv_fp_round #(
       .PREC   (PN_PREC),
@@ -148,7 +160,7 @@ module ogv_fma_lane_rnd #(
       .rm_i        (rm_w_i),
       .sign_i      (sign_w_s5),
       .exp_i       (nexp_w_i),
-      .sig_i       (nsig_w[SW_W-1-:SW_N]),
+      .sig_i       (nsig_w[SW_W-1-:SW_R]),
       .sticky_i    (sticky_lo_s5),
       .spec_i      (spec_w_i),
       .spec_sign_i (spec_sign_w_i),
@@ -170,8 +182,8 @@ module ogv_fma_lane_rnd #(
       .rm_i        (rm_n_i),
       .sign_i      (sign_n_s5),
       .exp_i       (nexp_n_i),
-      .sig_i       (nsig_n),
-      .sticky_i    (nsticky_n),
+      .sig_i       (nsig_n[SW_N-1-:SW_R]),
+      .sticky_i    (sticky_hi_s5),
       .spec_i      (spec_n_i),
       .spec_sign_i (spec_sign_n_i),
       .spec_flags_i(spec_flags_n_i),
@@ -196,18 +208,20 @@ module ogv_fma_lane_rnd #(
 
   always_ff @(posedge clk) begin
     if (en_s5_i) begin
-      is_fp64_s6_o    <= is_fp64_i;
-      early_res_q     <= {res_hi_s5[31:0], res_lo_s5[31:0]};
-      early_flags_q   <= {flags_hi_s5, flags_lo_s5};
-      res_fmt_w_s6    <= res_fmt_w_i;
-      rm_w_s6         <= rm_w_i;
-      spec_w_s6       <= spec_w_i;
-      spec_sign_w_s6  <= spec_sign_w_i;
-      spec_flags_w_s6 <= spec_flags_w_i;
-      nsig_w_s6       <= nsig_w;
-      nsticky_w_s6    <= nsticky_w;
-      nexp_w_s6       <= nexp_w_i;
-      sign_w_s6       <= sign_w_s5;
+      is_fp64_s6_o       <= is_fp64_i;
+      early_res_q[31:0]  <= pass_w_i ? pass_val_w_i : res_lo_s5[31:0];
+      early_res_q[63:32] <= pass_n_i ? pass_val_n_i : res_hi_s5[31:0];
+      early_flags_q[0]   <= pass_w_i ? flags_t'('0) : flags_lo_s5;
+      early_flags_q[1]   <= pass_n_i ? flags_t'('0) : flags_hi_s5;
+      res_fmt_w_s6       <= res_fmt_w_i;
+      rm_w_s6            <= rm_w_i;
+      spec_w_s6          <= spec_w_i;
+      spec_sign_w_s6     <= spec_sign_w_i;
+      spec_flags_w_s6    <= spec_flags_w_i;
+      nsig_w_s6          <= nsig_w;
+      nsticky_w_s6       <= nsticky_w;
+      nexp_w_s6          <= nexp_w_i;
+      sign_w_s6          <= sign_w_s5;
     end
   end
 

@@ -6,7 +6,11 @@
 //            halves of each partial product suppressed separately. S2: partial
 //            products and four 3:2 levels (30 rows to 7); register; S3: four
 //            3:2 levels (7 to 2) and the parallel-prefix carry-propagate add,
-//            with the carry into bit 64 killed in split mode.
+//            with the carry into bit 64 killed in split mode. FDOT4 mode
+//            (dot_i, with split_i): eight 4x4 products in 12-bit slots at
+//            64h + 12m (ogv_fma_mul_pp), the carry into every slot killed in
+//            the tree; the tree's last two rows (rows_o, S3) carry them to
+//            the FDOT4 sum, which adds each slot itself.
 // Latency  : one register (S2/S3 boundary) loaded when en_i is high; prod_o
 //            is combinational from that register (registered by the lane).
 // Handshake: none (fixed latency, never stalls).
@@ -23,8 +27,10 @@ module ogv_fma_mul #(
     input  logic [NDIG-1:0] one_i,
     input  logic [NDIG-1:0] two_i,
     input  logic            split_i,
-    // S3 product
-    output logic [  PW-1:0] prod_o
+    input  logic            dot_i,
+    // S3 product; the final carry-save rows (FDOT4 products)
+    output logic [  PW-1:0] prod_o,
+    output logic [  PW-1:0] rows_o [2]
 );
 
   localparam int unsigned SPLIT_POS = 64;
@@ -35,6 +41,7 @@ module ogv_fma_mul #(
   logic [PW-1:0] mid_d           [NMID];
   logic [PW-1:0] mid_q           [NMID];
   logic          split_q;
+  logic          dot_q;
   logic [PW-1:0] fin             [   2];
   logic [PW-1:0] kill_s2;
   logic [PW-1:0] kill_s3;
@@ -42,8 +49,12 @@ module ogv_fma_mul #(
   logic [PW-1:0] cpa_inc_unused;
   logic          cpa_cout_unused;
 
-  assign kill_s2  = PW'(split_i) << SPLIT_POS;
-  assign kill_s3  = PW'(split_q) << SPLIT_POS;
+  // FDOT4 slots start every 12 bits from 0 and from SPLIT_POS.
+  localparam logic [PW-1:0] DOT_KILL = (PW'(1) << 12) | (PW'(1) << 24) | (PW'(1) << 36) |
+      (PW'(1) << (SPLIT_POS + 12)) | (PW'(1) << (SPLIT_POS + 24)) | (PW'(1) << (SPLIT_POS + 36));
+
+  assign kill_s2  = (PW'(split_i) << SPLIT_POS) | (dot_i ? DOT_KILL : '0);
+  assign kill_s3  = (PW'(split_q) << SPLIT_POS) | (dot_q ? DOT_KILL : '0);
   assign cpa_kill = PW'(split_q) << (SPLIT_POS - 1);
 
   ogv_fma_mul_pp #(
@@ -58,6 +69,7 @@ module ogv_fma_mul #(
       .one_i  (one_i),
       .two_i  (two_i),
       .split_i(split_i),
+      .dot_i  (dot_i),
       .rows_o (rows)
   );
 
@@ -75,6 +87,7 @@ module ogv_fma_mul #(
     if (en_i) begin
       mid_q   <= mid_d;
       split_q <= split_i;
+      dot_q   <= dot_i;
     end
   end
 
@@ -98,5 +111,7 @@ module ogv_fma_mul #(
       .sum_inc_o(cpa_inc_unused),
       .cout_o   (cpa_cout_unused)
   );
+
+  assign rows_o = fin;
 
 endmodule

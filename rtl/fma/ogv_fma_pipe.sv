@@ -521,6 +521,7 @@ module ogv_fma_pipe #(
         .rst_ni       (rst_ni),
         .in_valid_i   (lane_vld_q),
         .op_i         (op_q),
+        .dot_i        (ogv_pkg::fma_dot_t'('0)),
         .a_i          (la_q[l]),
         .b_i          (lb_q[l]),
         .c_i          (lc_q[l]),

@@ -7,6 +7,10 @@
 //            Identities and shifted-out bits: FMA lane chapter, Residue
 //            checking. en_i[k] is stage k's valid bit and the path's activity;
 //            inj_i flips one residue bit of checker i once (inj_taken_o).
+//            FDOT4 beats (dot_i per stage): the formatter compares the FP8
+//            operand predictions (dot_pred_a_i, dot_pred_b_i) for a and b, the
+//            multiplier check is off (ogv_fma_res_dot checks the products),
+//            the adder check uses the FDOT4 identity with dot_x_res_i.
 // Latency  : err_o[i] registered, one cycle after the compare: formatter
 //            at S3, aligner first stage at S4, multiplier and aligner second
 //            stage at S5, adder and LZA at S6, normalizer (S5 output compared
@@ -24,6 +28,11 @@ module ogv_fma_res_path #(
     // stage k valid and path active; split (32-bit formats) per stage
     input  logic              [        5:1] en_i,
     input  logic              [        5:1] split_i,
+    // FDOT4 beat per stage, operand predictions (S1), product term (S5)
+    input  logic              [        5:1] dot_i,
+    input  ogv_fpu_pkg::res_t               dot_pred_a_i,
+    input  ogv_fpu_pkg::res_t               dot_pred_b_i,
+    input  ogv_fpu_pkg::res_t               dot_x_res_i,
     // S1: raw operands (element in the low bits) and formatter outputs
     input  ogv_pkg::fp_fmt_e                fmt_i,         // a, b format
     input  ogv_pkg::fp_fmt_e                cfmt_i,        // addend format
@@ -128,8 +137,8 @@ module ogv_fma_res_path #(
     pf       = (PREC == 53 && split_i[1]) ? 24 : PREC;
     frame_ab = 2'(pf - fmt_prec(fmt_i));
     frame_c  = 2'(PREC - fmt_prec(cfmt_i));
-    pred_a   = res_rot(raw_a, frame_ab + nsh_a_i);
-    pred_b   = res_rot(raw_b, frame_ab + nsh_b_i);
+    pred_a   = dot_i[1] ? dot_pred_a_i : res_rot(raw_a, frame_ab + nsh_a_i);
+    pred_b   = dot_i[1] ? dot_pred_b_i : res_rot(raw_b, frame_ab + nsh_b_i);
     pred_c   = no_add_i ? 4'h0 : res_rot(raw_c, frame_c + nsh_c_i);
   end
 
@@ -291,7 +300,7 @@ module ogv_fma_res_path #(
   ogv_fp_res_chk u_chk_mul (
       .clk        (clk),
       .rst_ni     (rst_ni),
-      .en_i       (en_i[4]),
+      .en_i       (en_i[4] && !dot_i[4]),
       .inj_i      (inj_i[3]),
       .pred_i     (pred_mul_s4),
       .obs_i      (prod_res),
@@ -331,8 +340,18 @@ module ogv_fma_res_path #(
   // Addition: prod + add. Subtraction: prod - add (r + 1), add - prod when
   // the addend was larger (~r), prod - add - 1 when the aligner's sticky bit
   // left the +1 out.
+  // FDOT4: mag = X + Y + 1, or -(X + Y) - 1 when negative; Y = C, or
+  // ~C = -C - 1 when the addend is subtracted.
+  res_t dot_y;
+  res_t dot_xy;
+
+  assign dot_y  = eff_sub_i ? res_sub(res_neg(add_res_s5), 4'h1) : add_res_s5;
+  assign dot_xy = res_add(dot_x_res_i, dot_y);
+
   always_comb begin
-    if (!eff_sub_i) begin
+    if (dot_i[5]) begin
+      pred_add = neg_i ? res_sub(res_neg(dot_xy), 4'h1) : res_add(dot_xy, 4'h1);
+    end else if (!eff_sub_i) begin
       pred_add = res_add(prod_res_s5, add_res_s5);
     end else if (neg_i) begin
       pred_add = res_sub(add_res_s5, prod_res_s5);
@@ -429,6 +448,6 @@ module ogv_fma_res_path #(
   assign inj_taken_o[7] = 1'b0;
 
   logic unused;
-  assign unused = ^{a_i[63], b_i[63], c_i[63], fmt_taken[2:1], split_i[5:3], inj_i[7]};
+  assign unused = ^{a_i[63], b_i[63], c_i[63], fmt_taken[2:1], split_i[5:3], inj_i[7], dot_i[3:2]};
 
 endmodule

@@ -33,6 +33,7 @@ STIM_OP_LSB = 1
 STIM_A_LSB = 10
 STIM_B_LSB = 74
 STIM_C_LSB = 138
+STIM_DOT_LSB = 202  # fma_dot_t {en, fmt_a, fmt_b}: FDOT4 beats (dot_gen.py)
 # Response word: {early_res, res, flags, early_valid, out_valid}.
 RESP_FLAGS_LSB = 2
 RESP_RES_LSB = 12
@@ -81,9 +82,9 @@ class LaneStats:
     """Per-format counts of element triples checked and mismatching."""
 
     def __init__(self):
-        self.vectors = {label: 0 for label in ref.LABELS}
-        self.mismatches = {label: 0 for label in ref.LABELS}
-        self.early_mismatches = {label: 0 for label in ref.LABELS}
+        self.vectors = {label: 0 for label in ref.ALL_LABELS}
+        self.mismatches = {label: 0 for label in ref.ALL_LABELS}
+        self.early_mismatches = {label: 0 for label in ref.ALL_LABELS}
         self.protocol_errors = 0
         self.residue_errors = 0
         self.reports = []
@@ -99,7 +100,7 @@ class LaneStats:
 
     def table(self):
         lines = [f"{'format':8} {'vectors':>9} {'mismatches':>11} {'early':>6}"]
-        for label in ref.LABELS:
+        for label in ref.ALL_LABELS:
             lines.append(f"{label:8} {self.vectors[label]:9d} {self.mismatches[label]:11d} "
                          f"{self.early_mismatches[label]:6d}")
         lines.append(f"protocol errors (latency, spurious or missing output): "

@@ -84,6 +84,20 @@ C_POS = dict(SRC_POS, W_FP16=RES_POS["W_FP16"], W_BF16=RES_POS["W_BF16"])
 # Formats whose result also appears on the early output (5 cycles).
 EARLY_LABELS = {"FP32", "FP16", "BF16", "W_FP16", "W_BF16"}
 
+# FDOT4 format pairs (a format, b format; 0 E4M3, 1 E5M2): four FP8 bytes of
+# a and b per 32-bit half, an FP32 addend and an FP32 result per half.
+DOT_LABELS = ["D_E4E4", "D_E4E5", "D_E5E4", "D_E5E5"]
+DOT_FMT = {"D_E4E4": (0, 0), "D_E4E5": (0, 1), "D_E5E4": (1, 0), "D_E5E5": (1, 1)}
+for _label in DOT_LABELS:
+    RES_POS[_label] = [(0, 32), (32, 32)]
+EARLY_LABELS |= set(DOT_LABELS)
+ALL_LABELS = LABELS + DOT_LABELS
+
+
+def encode_dot(fmt_a, fmt_b):
+    """Pack an fma_dot_t {en, fmt_a, fmt_b} with en set into its 3-bit integer."""
+    return 0b100 | (fmt_a << 1) | fmt_b
+
 _SF_RM = [
     sf.RoundingMode.NEAR_EVEN,
     sf.RoundingMode.MIN_MAG,

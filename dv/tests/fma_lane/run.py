@@ -12,6 +12,8 @@ complete.
     python dv/tests/fma_lane/run.py --quick    a few thousand per format
     python dv/tests/fma_lane/run.py --triples 300000 --salt 1   a longer soak run
     --jobs N: test modules simulated at once (default 2)
+    --dot-random N --dot-stride S: FDOT4 random beats per format pair and the
+    stride of the operand-pair sweep (--full: 100,000 and 1, every pair)
 """
 
 import json
@@ -35,6 +37,7 @@ TEST_MODULES = [
     "test_lane_reset",
     "test_lane_input_bits",
     "test_lane_random",
+    "test_lane_fdot4",
 ]
 # File lists that rtl/fma/lane.f names as prerequisites (the common cells).
 PREREQ_LISTS = ["rtl/common/common.f"]
@@ -72,6 +75,12 @@ def main():
     ap.add_argument("--build", default=str(REPO / "build" / "lanetb"), help="build folder")
     ap.add_argument("--triples", type=int, default=None,
                     help="random element triples per format (overrides the mode)")
+    ap.add_argument("--full", action="store_true",
+                    help="long FDOT4 run: every operand pair, 100,000 random per format pair")
+    ap.add_argument("--dot-random", type=int, default=None,
+                    help="FDOT4 random beats per format pair (two halves each)")
+    ap.add_argument("--dot-stride", type=int, default=None,
+                    help="stride of the FDOT4 operand-pair sweep (1: every pair)")
     ap.add_argument("--salt", type=int, default=0,
                     help="move the random streams to other seeds (soak runs; CI uses 0)")
     args = ap.parse_args()
@@ -108,6 +117,11 @@ def main():
         "LANE_SEED_SALT": str(args.salt),
         "LANE_CASES_DIR": str(REPO / "dv" / "tests" / "cases" / "fma_lane"),
         "LANE_SUMMARY_DIR": str(summary_dir),
+        "LANE_DOT_RANDOM": str(args.dot_random or (100_000 if args.full else
+                                                   300 if args.quick else 2_000)),
+        "LANE_DOT_STRIDE": str(args.dot_stride or (1 if args.full else
+                                                   997 if args.quick else 97)),
+        "LANE_DOT_CLASS": str(100 if args.quick else 300),
     }
     # each test module in a simulation of its own, side by side
     sims = [ur.Sim(m, [m], build / "run" / m, seed=SIM_SEED, env=env) for m in TEST_MODULES]
@@ -129,7 +143,8 @@ def main():
     found, vectors, mismatches, early, protocol, residue = collect_summaries(summary_dir)
     print("== per-format counts (element triples, all tests; early: early_res_o mismatches)")
     print(f"{'format':8} {'vectors':>9} {'mismatches':>11} {'early':>6}")
-    for label in ("FP64", "FP32", "FP16", "BF16", "W_FP16", "W_BF16"):
+    for label in ("FP64", "FP32", "FP16", "BF16", "W_FP16", "W_BF16",
+                  "D_E4E4", "D_E4E5", "D_E5E4", "D_E5E5"):
         print(f"{label:8} {vectors.get(label, 0):9d} {mismatches.get(label, 0):11d} "
               f"{early.get(label, 0):6d}")
     print(f"protocol errors (latency, spurious or missing output): {protocol}")

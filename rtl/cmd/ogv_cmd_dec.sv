@@ -222,6 +222,21 @@ module ogv_cmd_dec #(
     end
   end
 
+  // FDOT4 (FMA class): FP32 destination and SEW 32, no widening; the FP8
+  // format bits F8A and F8B are defined, the rest of the field is reserved.
+  logic                  fdot4_legal;
+  logic [CMD_RSVD_W-1:0] rsvd_fdot4;
+
+  assign rsvd_fdot4 = rsvd & ~(CMD_RSVD_W'(2'b11) << (CMD_F8A - CMD_RSVD_LSB));
+
+  always_comb begin
+    fdot4_legal = !frame_i.malformed && (rsvd_fdot4 == '0) && (fn == CMD_FUNCT_W'(FMA_FDOT4));
+    if (rm_f == RM_RSVD5 || rm_f == RM_RSVD6) fdot4_legal = 1'b0;
+    if (vcfg_i.sew != SEW_32 || fmt != FMT_FP32 || widen) fdot4_legal = 1'b0;
+    if (!aligned(vd, grp_k) || !aligned(vs2, grp_k)) fdot4_legal = 1'b0;
+    if (rd_vs1_fma && !aligned(vs1, grp_k)) fdot4_legal = 1'b0;
+  end
+
   always_comb begin
     ls_legal = common_legal && (fn <= LS_FUNCT_MAX);
     if (fn == CMD_FUNCT_W'(LS_INDEXED) && !aligned(vs2, grp_k)) ls_legal = 1'b0;
@@ -287,7 +302,7 @@ module ogv_cmd_dec #(
   // Commands of a class this build does not contain are illegal.
   always_comb begin
     case (cls)
-      CLS_FMA:             vec_legal = fma_legal;
+      CLS_FMA:             vec_legal = fma_legal || fdot4_legal;
       CLS_DIV:             vec_legal = div_legal;
       CLS_LOAD, CLS_STORE: vec_legal = ls_legal;
       CLS_MISC:            vec_legal = misc_legal;
@@ -357,6 +372,8 @@ module ogv_cmd_dec #(
       uop_o.dtype      = elem_type_e'(w[CMD_DTYPE_LSB+:ETYPE_W]);
       uop_o.widen      = widen;
       uop_o.vscalar    = vscal;
+      uop_o.f8a        = fp8_fmt_e'(w[CMD_F8A]);
+      uop_o.f8b        = fp8_fmt_e'(w[CMD_F8B]);
       uop_o.rm         = (rm_f == RM_DYN) ? vcfg_i.rm : rm_e'(rm_f);
       uop_o.vd         = vd;
       uop_o.vs1        = vs1;

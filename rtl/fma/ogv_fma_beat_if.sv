@@ -22,38 +22,40 @@ interface ogv_fma_beat_if #(
   localparam int unsigned DW = ogv_issue_pkg::DIST_W;
 
   // sequencer -> pipe
-  logic                                                valid;  // a step starts (C0)
-  logic                                                phase;  // free-running bank phase
-  logic                                                pass_a;  // first of several passes
-  logic                                                pass_b;  // a later pass
-  logic                                                lc;  // lane-compare diagnosed instruction
-  logic             [                 NRD-1:0]         rd_en;  // VRF read: vs1, vs2, vd
-  ogv_pkg::slot_t   [                 NRD-1:0]         rd_slot;
-  ogv_pkg::gen_t    [                 NRD-1:0]         rd_par;  // generation read (two bits)
-  logic                                                src_hold;  // widening: sources held
-  logic                                                half;  // widening: source half
-  logic                                                wr;  // the beat is written
-  ogv_pkg::slot_t                                      wr_slot;
-  logic                                                wr_par;  // generation written
-  ogv_pkg::tag_t                                       tag;
-  logic                                                last;  // last beat of the instruction
-  logic             [ogv_pkg::CMD_FUNCT_W-1:0]         funct;
-  ogv_pkg::fp_fmt_e                                    fmt;
-  logic                                                widen;
-  logic                                                vscalar;
-  ogv_pkg::rm_e                                        rm;
-  ogv_pkg::flags_t                                     trap_en;
-  logic             [     ogv_pkg::LANE_W-1:0]         scalar;
-  logic             [                4*NL-1:0]         act16;  // active 16-bit units
-  logic             [ ogv_pkg::ELEM_IDX_W-1:0]         elem_base;  // index of element 0 of the beat
+  logic valid;  // a step starts (C0)
+  logic phase;  // free-running bank phase
+  logic pass_a;  // first of several passes
+  logic pass_b;  // a later pass
+  logic lc;  // lane-compare diagnosed instruction
+  logic [NRD-1:0] rd_en;  // VRF read: vs1, vs2, vd
+  ogv_pkg::slot_t [NRD-1:0] rd_slot;
+  ogv_pkg::gen_t [NRD-1:0] rd_par;  // generation read (two bits)
+  logic src_hold;  // widening: sources held
+  logic half;  // widening: source half
+  logic wr;  // the beat is written
+  ogv_pkg::slot_t wr_slot;
+  logic wr_par;  // generation written
+  ogv_pkg::tag_t tag;
+  logic last;  // last beat of the instruction
+  logic [ogv_pkg::CMD_FUNCT_W-1:0] funct;
+  ogv_pkg::fp_fmt_e fmt;
+  logic widen;
+  logic vscalar;
+  ogv_pkg::fp8_fmt_e f8a;  // FDOT4 FP8 formats
+  ogv_pkg::fp8_fmt_e f8b;
+  ogv_pkg::rm_e rm;
+  ogv_pkg::flags_t trap_en;
+  logic [ogv_pkg::LANE_W-1:0] scalar;
+  logic [4*NL-1:0] act16;  // active 16-bit units
+  logic [ogv_pkg::ELEM_IDX_W-1:0] elem_base;  // index of element 0 of the beat
   // pipe -> sequencers
-  logic             [                 NST-1:0]         flt_valid;  // stage holds a step
-  logic             [                 NST-1:0]         flt_wr;  // ... that writes a beat
-  ogv_pkg::slot_t   [                 NST-1:0]         flt_slot;
-  logic             [                 NST-1:0]         flt_par;
-  logic             [                 NST-1:0][DW-1:0] flt_dist;  // cycles until the write
-  logic             [                 NST-1:0]         flt_early;  // early bus the cycle before
-  logic             [                 NST-1:0]         flt_half;  // 16-bit first pass (half result)
+  logic [NST-1:0] flt_valid;  // stage holds a step
+  logic [NST-1:0] flt_wr;  // ... that writes a beat
+  ogv_pkg::slot_t [NST-1:0] flt_slot;
+  logic [NST-1:0] flt_par;
+  logic [NST-1:0][DW-1:0] flt_dist;  // cycles until the write
+  logic [NST-1:0] flt_early;  // early bus the cycle before
+  logic [NST-1:0] flt_half;  // 16-bit first pass (half result)
 
   modport seq(
       output valid,
@@ -75,6 +77,8 @@ interface ogv_fma_beat_if #(
       output fmt,
       output widen,
       output vscalar,
+      output f8a,
+      output f8b,
       output rm,
       output trap_en,
       output scalar,
@@ -108,6 +112,8 @@ interface ogv_fma_beat_if #(
       input fmt,
       input widen,
       input vscalar,
+      input f8a,
+      input f8b,
       input rm,
       input trap_en,
       input scalar,

@@ -17,31 +17,34 @@ module ogv_fma_opnd #(
     localparam int unsigned   NRD = ogv_issue_pkg::NRD
 ) (
     // clock, reset, flush
-    input  logic                                                clk,
-    input  logic                                                rst_ni,
-    input  logic                                                flush_i,
+    input  logic                                                 clk,
+    input  logic                                                 rst_ni,
+    input  logic                                                 flush_i,
     // C1 step: valid, 16-bit half and lane-compare copy of the pass,
     // lane-compare mark, function and format
-    input  logic                                                valid_i,
-    input  logic                                                half16_i,
-    input  logic                                                copy_i,
-    input  logic                                                lc_i,
-    input  logic             [ogv_pkg::CMD_FUNCT_W-1:0]         funct_i,
-    input  ogv_pkg::fp_fmt_e                                    fmt_i,
-    input  logic                                                widen_i,
-    input  ogv_pkg::rm_e                                        rm_i,
+    input  logic                                                 valid_i,
+    input  logic                                                 half16_i,
+    input  logic                                                 copy_i,
+    input  logic                                                 lc_i,
+    input  logic              [ogv_pkg::CMD_FUNCT_W-1:0]         funct_i,
+    input  ogv_pkg::fp8_fmt_e                                    f8a_i,       // FDOT4 formats
+    input  ogv_pkg::fp8_fmt_e                                    f8b_i,
+    input  ogv_pkg::fp_fmt_e                                     fmt_i,
+    input  logic                                                 widen_i,
+    input  ogv_pkg::rm_e                                         rm_i,
     // widening source half, scalar operand
-    input  logic                                                half_i,
-    input  logic                                                vscalar_i,
-    input  logic             [     ogv_pkg::LANE_W-1:0]         scalar_i,
+    input  logic                                                 half_i,
+    input  logic                                                 vscalar_i,
+    input  logic              [     ogv_pkg::LANE_W-1:0]         scalar_i,
     // operands after forwarding and holds: vs1, vs2, old vd
-    input  logic             [                 NRD-1:0][BW-1:0] opnd_i,
+    input  logic              [                 NRD-1:0][BW-1:0] opnd_i,
     // lane inputs (registered)
-    output logic                                                lane_vld_o,
-    output ogv_pkg::fma_op_t                                    op_o,
-    output logic             [                  NL-1:0][  63:0] la_o,
-    output logic             [                  NL-1:0][  63:0] lb_o,
-    output logic             [                  NL-1:0][  63:0] lc_o
+    output logic                                                 lane_vld_o,
+    output ogv_pkg::fma_op_t                                     op_o,
+    output ogv_pkg::fma_dot_t                                    dot_o,
+    output logic              [                  NL-1:0][  63:0] la_o,
+    output logic              [                  NL-1:0][  63:0] lb_o,
+    output logic              [                  NL-1:0][  63:0] lc_o
 );
 
   import ogv_pkg::*;
@@ -51,10 +54,11 @@ module ogv_fma_opnd #(
     $fatal(1, "ogv_fma_opnd: illegal configuration");
   end
 
-  fma_op_t                op_c1;
-  logic    [NL-1:0][63:0] la_c1;
-  logic    [NL-1:0][63:0] lb_c1;
-  logic    [NL-1:0][63:0] lc_c1;
+  fma_op_t                 op_c1;
+  fma_dot_t                dot_c1;
+  logic     [NL-1:0][63:0] la_c1;
+  logic     [NL-1:0][63:0] lb_c1;
+  logic     [NL-1:0][63:0] lc_c1;
 
   always_comb begin
     op_c1.fmt      = fmt_i;
@@ -203,12 +207,18 @@ module ogv_fma_opnd #(
     else lane_vld_o <= valid_i;
   end
 
+  // FDOT4: the lane's four-way FP8 dot product per 32-bit half; the operands
+  // are placed as for an FP32 multiply-accumulate (a = vs1 or the 32-bit
+  // scalar, b = vs2, addend = old vd), and op_c1 has no negation.
+  assign dot_c1 = '{en: (funct_i == CMD_FUNCT_W'(FMA_FDOT4)), fmt_a: f8a_i, fmt_b: f8b_i};
+
   always_ff @(posedge clk) begin
     if (valid_i) begin
-      op_o <= op_c1;
-      la_o <= la_sw;
-      lb_o <= lb_sw;
-      lc_o <= lc_sw;
+      op_o  <= op_c1;
+      dot_o <= dot_c1;
+      la_o  <= la_sw;
+      lb_o  <= lb_sw;
+      lc_o  <= lc_sw;
     end
   end
 

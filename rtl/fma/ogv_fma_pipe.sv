@@ -91,6 +91,8 @@ module ogv_fma_pipe #(
     fp_fmt_e                fmt;
     logic                   widen;
     logic                   vscalar;
+    fp8_fmt_e               f8a;        // FDOT4 FP8 formats
+    fp8_fmt_e               f8b;
     rm_e                    rm;
     flags_t                 trap_en;
     logic [LANE_W-1:0]      scalar;
@@ -128,6 +130,8 @@ module ogv_fma_pipe #(
     rec_c0.fmt       = beat.fmt;
     rec_c0.widen     = beat.widen;
     rec_c0.vscalar   = beat.vscalar;
+    rec_c0.f8a       = beat.f8a;
+    rec_c0.f8b       = beat.f8b;
     rec_c0.rm        = beat.rm;
     rec_c0.trap_en   = beat.trap_en;
     rec_c0.scalar    = beat.scalar;
@@ -296,12 +300,13 @@ module ogv_fma_pipe #(
   // C1: operand formatting and function mapping (per lane), lane inputs
   // (ogv_fma_opnd)
   // ---------------------------------------------------------------------------
-  logic                   ue_c1;
-  logic                   lane_vld_q;
-  fma_op_t                op_q;
-  logic    [NL-1:0][63:0] la_q;
-  logic    [NL-1:0][63:0] lb_q;
-  logic    [NL-1:0][63:0] lc_q;
+  logic                    ue_c1;
+  logic                    lane_vld_q;
+  fma_op_t                 op_q;
+  fma_dot_t                dot_q;
+  logic     [NL-1:0][63:0] la_q;
+  logic     [NL-1:0][63:0] lb_q;
+  logic     [NL-1:0][63:0] lc_q;
 
   assign ue_c1 = c1_q.pass_b ? hold_rec_q[c1_q.hidx].ue :
       ((|(opnd_ue[0] | opnd_ue[1] | opnd_ue[2])) && (|lane_act));
@@ -317,6 +322,8 @@ module ogv_fma_pipe #(
       .copy_i    (pnum_c1[0]),
       .lc_i      (c1.lc),
       .funct_i   (c1.funct),
+      .f8a_i     (c1.f8a),
+      .f8b_i     (c1.f8b),
       .fmt_i     (c1.fmt),
       .widen_i   (c1.widen),
       .rm_i      (c1.rm),
@@ -326,6 +333,7 @@ module ogv_fma_pipe #(
       .opnd_i    (opnd),
       .lane_vld_o(lane_vld_q),
       .op_o      (op_q),
+      .dot_o     (dot_q),
       .la_o      (la_q),
       .lb_o      (lb_q),
       .lc_o      (lc_q)
@@ -521,7 +529,7 @@ module ogv_fma_pipe #(
         .rst_ni       (rst_ni),
         .in_valid_i   (lane_vld_q),
         .op_i         (op_q),
-        .dot_i        (ogv_pkg::fma_dot_t'('0)),
+        .dot_i        (dot_q),
         .a_i          (la_q[l]),
         .b_i          (lb_q[l]),
         .c_i          (lc_q[l]),

@@ -346,6 +346,8 @@ module ogv_fma_seq #(
     beat.fmt       = u.fmt;
     beat.widen     = u.widen;
     beat.vscalar   = u.vscalar;
+    beat.f8a       = u.f8a;
+    beat.f8b       = u.f8b;
     beat.rm        = u.rm;
     beat.trap_en   = u.trap_en;
     beat.scalar    = u.scalar;

@@ -34,6 +34,8 @@ package ogv_issue_pkg;
     ogv_pkg::fp_fmt_e                fmt;
     logic                            widen;
     logic                            vscalar;
+    ogv_pkg::fp8_fmt_e               f8a;        // FDOT4 FP8 formats
+    ogv_pkg::fp8_fmt_e               f8b;
     ogv_pkg::rm_e                    rm;
     ogv_pkg::flags_t                 trap_en;
     logic [ogv_pkg::VREG_W-1:0]      vd;
@@ -59,6 +61,8 @@ package ogv_issue_pkg;
     f.fmt       = u.fmt;
     f.widen     = u.widen;
     f.vscalar   = u.vscalar;
+    f.f8a       = u.f8a;
+    f.f8b       = u.f8b;
     f.rm        = u.rm;
     f.trap_en   = u.trap_en;
     f.vd        = u.vd;

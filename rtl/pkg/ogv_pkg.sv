@@ -538,6 +538,8 @@ package ogv_pkg;
     elem_type_e             dtype;       // convert destination type
     logic                   widen;
     logic                   vscalar;
+    fp8_fmt_e               f8a;         // FDOT4: FP8 format of a (command bit F8A)
+    fp8_fmt_e               f8b;         // FDOT4: FP8 format of b (command bit F8B)
     rm_e                    rm;          // resolved rounding mode (never RM_DYN)
     flags_t                 trap_en;
     // operands

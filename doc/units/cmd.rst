@@ -173,6 +173,11 @@ legality section fails:
   aligned to LMUL;
 - FMA: WIDEN outside functions 0 to 7 with FMT FP16 or BF16 and LMUL at most
   4, or a widening destination group that overlaps a source group read;
+- FMA FDOT4 (function 16): legal with FMT FP32, SEW 32, WIDEN clear, VD,
+  VS2 and VS1 (when read) aligned to LMUL, and of bits 47:40 only F8A (44)
+  and F8B (45) possibly set; the uop carries them as ``f8a`` and ``f8b``
+  (``fp8_fmt_e``), reads VD as the addend like the accumulate forms, and has
+  ``src_beats = dst_beats = ceil(VL x 32 / BEAT)`` (VL counts dot products);
 - LOAD and STORE: VSCALAR or WIDEN set, or the base address has bits 63:32
   set; an indexed access (function 2) whose VS2 is not aligned to LMUL;
 - configuration class: a bit outside CLASS, FUNCT, SUPPRESS, IRQ, HTAG and

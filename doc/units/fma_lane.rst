@@ -168,18 +168,23 @@ S5     Normalizers (shift, sticky, exact zero) and result sign; PREC 24
 S6     PREC 53 rounder (FP64); result and flag multiplexer.
 =====  ======================================================================
 
-Block widths (wide / narrow):
+Block widths (wide / narrow). The narrow path's blocks have the wide path's
+geometry, which the FDOT4 field needs (Four-way FP8 dot product, below);
+before FDOT4 they were 24-bit copies (74-bit field, 75-bit adder, 26-bit
+normalizer output):
 
 ================== ============================ ============================
-block              wide path (PREC = 53)        narrow path (PREC = 24)
+block              wide path (PREC = 53)        narrow path (PREC = 53)
 ================== ============================ ============================
-``ogv_fma_format`` significands 53, shift 8 b   significands 24, shift 7 b
-``ogv_fma_align``  field 161 + 53 sticky ext.   field 74 + 24 sticky ext.
+``ogv_fma_format`` significands 53, shift 8 b   the same; 32-bit and 16-bit
+                                                formats left-aligned
+``ogv_fma_align``  field 161 + 53 sticky ext.   field 161 + 53 sticky ext.
 ``ogv_fma_mul``    shared: 56 x 58 field,       (the same array)
                    116-bit product
-``ogv_fma_add``    162-bit compound adder,      75-bit compound adder,
-                   two 163-bit anticipators     two 76-bit anticipators
-``ogv_fma_norm``   161-bit shift, 55 out        74-bit shift, 26 out
+``ogv_fma_add``    162-bit compound adder,      162-bit compound adder,
+                   two 163-bit anticipators     two 163-bit anticipators
+``ogv_fma_norm``   161-bit shift, 55 out        161-bit shift, 55 out (top
+                                                26 to the rounder)
 ``ogv_fp_round``   PREC 53 (S6) and 24 (S5)     PREC 24 (S5)
 ================== ============================ ============================
 

@@ -23,7 +23,13 @@ and no stage:
   write, residue reports and injection routing;
 - ``ogv_fma_opnd``: C1 function mapping, widening spread and addend
   conversion (``ogv_fma_widen_cvt``), lane-compare swizzle and the lane
-  input register at the end of C1;
+  input register at the end of C1; FDOT4 (function 16) takes the operands
+  of a multiply-accumulate (a = VS1 or the scalar's low 32 bits broadcast to
+  every 32-bit word, b = VS2, addend = old VD) and sets the lane's
+  ``dot_i`` (``fma_dot_t``: FDOT4 and the FP8 formats ``f8a``, ``f8b`` that
+  the sequencer carries in the beat), registered with ``op_i``; an FDOT4 beat
+  is an FP32 beat for everything else in the pipe (one pass, early result,
+  lane compare, flags per 32-bit element);
 - ``ogv_fma_lcmp``: C8 lane-data injection, compare of the pair copies,
   the mismatch hold over the passes of a beat, the registered mismatch
   report and the result summary of a diagnosed instruction;

@@ -12,6 +12,14 @@ and ``rtl/fma/ogv_fma_pipe_chk.sv``, bound by ``ogv_issue_bind.sv``. File
 lists: ``rtl/issue/issue.f`` (before ``rtl/fma/pipe.f``) and
 ``rtl/issue/issue_chk.f``.
 
+FDOT4 (FMA function 16) is scheduled as an FP32 multiply-accumulate: it
+reads VS1 (unless VSCALAR), VS2 and VD, writes VD, and touches
+``ceil(VL x 32 / BEAT)`` beats of each group, so source beat ``j`` feeds
+destination beat ``j``; chaining, forwarding, hazards, pipe choice and the
+lane-compare passes are those of FP32. The queue record (``fma_uop_t``) and
+the beat carry its FP8 formats ``f8a`` and ``f8b`` to the pipe; nothing in
+the sequencer's launch decision reads them.
+
 Scoreboard state
 ----------------
 

@@ -195,9 +195,17 @@ accepts them, failing on any other failure; tests named in the other lists
 pass and are not accepted as failures.
 
 Failing tests:
-- None: every test of `make test` passes.
+- `fma_lane::lane_fdot4`: its expected values come from `fdot4_ref` in
+  dv/model/fp8.py, the FP8 part of the reference model, which is not written
+  yet (it is to be written from the programming model by an engineer other
+  than the lane's designer); without it the test fails at its start.
 
 Targets and sign-off checks not met or not shown:
+- FDOT4 targets (at least 60 FP8 products per cycle with eight independent
+  accumulators, a dependent FDOT4 issued within 6 cycles): not measured (no
+  top-level FDOT4 test without the reference model's FP8 part). By
+  construction FDOT4 has the FP32 FMA's beat rate and latencies in the lane
+  and the pipe.
 - Main configuration at 400 MHz (`make synth`), missed after two attempts
   with the unit-boundary cuts: best figure setup WS -430.1 ps (bb73575; was
   -681.8 on 9c09c29). Every violating endpoint of both runs lies on the FMA
@@ -241,7 +249,12 @@ Targets and sign-off checks not met or not shown:
   reading CONFIG 0, most of the CI time; not looked into.
 
 Features not built:
-- Second release: FP8 E4M3 and E5M2 with FDOT4, ordered and tree
+- Second release: FP8: the FDOT4 datapath of the FMA lane, its decode and
+  its path through issue and the FMA pipe are built, but the reference
+  model has no FDOT4 or FP8 yet, so no top-level test runs FDOT4; the FP8
+  conversions (specified in the misc and convert chapter, F8CVT commands
+  complete as illegal) and SEW-8 loads and stores are not built (SETVL with
+  SEW 8 is illegal). Ordered and tree
   reductions, segmented and fault-only-first accesses, the register-file ECC
   scrubber (a corrected word is reported on every read and not written back),
   clock gating with quiesce (`test_en_i` unused).

@@ -59,7 +59,7 @@ LOGS = ROOT / "build" / "logs"
 # order of start: longest first.
 SUITES = [
     ("top", ["dv/tests/top/run.py"], ["--quick"], ["--long"], [TOP_BUILD + "/cfg[01]"]),
-    ("fma_lane", ["dv/tests/fma_lane/run.py"], [], [], ["build/lanetb/run"]),
+    ("fma_lane", ["dv/tests/fma_lane/run.py"], [], ["--full"], ["build/lanetb/run"]),
     ("lsu", ["dv/tests/lsu/run.py"], [], [], ["build/lsu/cfg[01]"]),
     ("issue", ["dv/tests/issue/run.py"], [], [], ["build/issue/cfg[01]"]),
     ("divsqrt", ["dv/tests/divsqrt/run.py"], [], ["--full"],

@@ -717,7 +717,13 @@ Verification
 
 The lane is tested against softfloatpy (FP64, FP32, FP16 and the widening
 forms) and an exact-arithmetic model (BF16) by the lane testbench described
-in the FMA lane test plan. Lint (Verilator ``-Wall`` with ``lint/*.vlt``,
+in the FMA lane test plan. The FDOT4 mode is driven by the bench's
+``test_lane_fdot4`` (FMA lane test plan, FDOT4), whose expected values come
+from the FP8 part of the reference model (``fdot4_ref`` in
+``dv/model/fp8.py``); that part is not written yet, so the test fails (a
+known issue) and no committed run has checked an FDOT4 result. The
+existing tests of the bench pass with the FDOT4 logic in the lane (FDOT4
+control low) and the narrow path in the wide geometry. Lint (Verilator ``-Wall`` with ``lint/*.vlt``,
 slang) of ``ogv_top`` in both configurations and the Yosys elaboration check
 (``read_slang``, ``hierarchy; proc; check -assert``: no latch, loop, undriven
 or multiply driven net) of ``ogv_fma_lane`` alone are clean. Synthesis timing

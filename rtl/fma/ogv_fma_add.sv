@@ -11,14 +11,9 @@
 //            set). Two anticipators run in parallel with the adder (with and
 //            without the +1); the one matching the chosen magnitude gives
 //            lza_o, the leading-zero count of mag_o or one less.
-//            FDOT4 (dot_i, PREC 53): the product term is the signed
-//            fixed-point sum in carry-save form (dot_r1_i + dot_r2_i at bit
-//            DOT_LSB, with dot_nneg_i negative products); with d = 1 for an
-//            added addend, X = S * 2^DOT_LSB - d and the sum is always formed
-//            as X + Y + 1 (Y the addend or its complement): two 3:2 levels
-//            reduce the rows, the constant and Y to the compound adder's
-//            operands; neg_o is the sum's sign (the aligner leaves no sticky
-//            bit in FDOT4).
+//            FDOT4 (dot_i): the product term is the signed FP8 sum in
+//            carry-save rows; the sum is X + Y + 1 in both directions, neg_o
+//            its sign (FMA lane chapter, Four-way FP8 dot product).
 // Latency  : combinational.
 // Handshake: none.
 module ogv_fma_add #(
@@ -65,9 +60,11 @@ module ogv_fma_add #(
     $fatal(1, "ogv_fma_add: PREC must be at least 2");
   end
 
-  // FDOT4 constant n * 2^67 - n * 2^133 - d (d = 1 for an added addend): it
-  // removes the n complemented rows' bias and supplies the -1 that makes
-  // the sum X + Y + 1 in both directions.
+  // FDOT4: X = S * 2^DOT_LSB - d (d = 1 for an added addend) is the rows
+  // (dot_r1_i + dot_r2_i = S + n (2^66 - 1), n = dot_nneg_i) at DOT_LSB plus
+  // the constant n * 2^67 - n * 2^133 - d, which removes the complemented
+  // rows' bias; with Y = C or ~C the sum is then X + Y + 1 in both
+  // directions, and the aligner leaves no sticky bit in FDOT4.
   function automatic logic [AW-1:0] dot_const(logic [2:0] n, logic dec);
     logic [AW-1:0] k;
     k = (AW'(n) << DOT_LSB) - (AW'(n) << (DOT_LSB + 66));

@@ -78,19 +78,6 @@ module ogv_fma_lane (
     flags_t           spec_flags;
   } path_ctl_t;
 
-  // FDOT4 control per path: product positions and signs (to S3); negative
-  // products, addend clamp and the raw addend for the exact-zero pass (to S5).
-  typedef struct packed {
-    logic [3:0][5:0] pos;
-    logic [3:0]      neg;
-  } dot_sum_ctl_t;
-
-  typedef struct packed {
-    logic [2:0]  nneg;
-    logic        clamp;
-    logic [31:0] craw;
-  } dot_add_ctl_t;
-
   // Residue checks: injection per checker (index sub * NC + checker), the
   // rounders' unregistered mismatches (all compared in S6).
   logic [2*NC-1:0] chk_inj;
@@ -233,77 +220,40 @@ module ogv_fma_lane (
   assign ctl_fn_s1.rm       = op_i.rm;
   assign ctl_fn_s1.norm_lim = SHW_W'(lim_fn);
 
-  // FDOT4 formatters: one per 32-bit half; their control replaces the FMA
-  // formatter's for FDOT4 beats (the FMA formatter decodes the addend as
-  // FP32 for both).
-  logic      [     23:0]      dmc_w;
-  logic      [     23:0]      dmc_n;
-  logic      [     23:0]      dmp_w;
-  logic      [     23:0]      dmp_n;
-  logic      [      3:0][5:0] dpos_w_s1;
-  logic      [      3:0][5:0] dpos_n_s1;
-  logic      [      3:0]      dneg_w_s1;
-  logic      [      3:0]      dneg_n_s1;
-  logic      [      2:0]      dnneg_w_s1;
-  logic      [      2:0]      dnneg_n_s1;
-  logic      [SHW_W-1:0]      dsh_w;
-  logic      [SHW_W-1:0]      dsh_n;
-  logic                       dfar_w;
-  logic                       dfar_n;
-  logic                       dclamp_w_s1;
-  logic                       dclamp_n_s1;
-  path_ctl_t                  ctl_dw_s1;
-  path_ctl_t                  ctl_dn_s1;
-
-  ogv_fma_dot_fmt u_dot_fmt_w (
-      .fmt_a_i     (dot_i.fmt_a),
-      .fmt_b_i     (dot_i.fmt_b),
-      .rm_i        (op_i.rm),
-      .a_i         (a_i[31:0]),
-      .b_i         (b_i[31:0]),
-      .sign_c_i    (ctl_fw_s1.sign_add),
-      .exp_c_i     (exp_c_w),
-      .cls_c_i     (cls_c_w),
-      .mcand_o     (dmc_w),
-      .mplier_o    (dmp_w),
-      .pos_o       (dpos_w_s1),
-      .neg_o       (dneg_w_s1),
-      .nneg_o      (dnneg_w_s1),
-      .align_sh_o  (dsh_w),
-      .align_far_o (dfar_w),
-      .clamp_o     (dclamp_w_s1),
-      .exp_top_o   (ctl_dw_s1.exp_top),
-      .norm_lim_o  (ctl_dw_s1.norm_lim),
-      .eff_sub_o   (ctl_dw_s1.eff_sub),
-      .spec_o      (ctl_dw_s1.spec),
-      .spec_sign_o (ctl_dw_s1.spec_sign),
-      .spec_flags_o(ctl_dw_s1.spec_flags)
-  );
-
-  ogv_fma_dot_fmt u_dot_fmt_n (
-      .fmt_a_i     (dot_i.fmt_a),
-      .fmt_b_i     (dot_i.fmt_b),
-      .rm_i        (op_i.rm),
-      .a_i         (a_i[63:32]),
-      .b_i         (b_i[63:32]),
-      .sign_c_i    (ctl_fn_s1.sign_add),
-      .exp_c_i     (exp_c_n),
-      .cls_c_i     (cls_c_n),
-      .mcand_o     (dmc_n),
-      .mplier_o    (dmp_n),
-      .pos_o       (dpos_n_s1),
-      .neg_o       (dneg_n_s1),
-      .nneg_o      (dnneg_n_s1),
-      .align_sh_o  (dsh_n),
-      .align_far_o (dfar_n),
-      .clamp_o     (dclamp_n_s1),
-      .exp_top_o   (ctl_dn_s1.exp_top),
-      .norm_lim_o  (ctl_dn_s1.norm_lim),
-      .eff_sub_o   (ctl_dn_s1.eff_sub),
-      .spec_o      (ctl_dn_s1.spec),
-      .spec_sign_o (ctl_dn_s1.spec_sign),
-      .spec_flags_o(ctl_dn_s1.spec_flags)
-  );
+  // FDOT4 blocks of each 32-bit half (ogv_fma_dot_path, instantiated with
+  // the residue checks below): their S1 control replaces the FMA formatter's
+  // for FDOT4 beats (the FMA formatter decodes the addend as FP32).
+  logic      [      23:0] dmc_w;
+  logic      [      23:0] dmc_n;
+  logic      [      23:0] dmp_w;
+  logic      [      23:0] dmp_n;
+  logic      [ SHW_W-1:0] dsh_w;
+  logic      [ SHW_W-1:0] dsh_n;
+  logic                   dfar_w;
+  logic                   dfar_n;
+  path_ctl_t              ctl_dw_s1;
+  path_ctl_t              ctl_dn_s1;
+  logic      [   DRW-1:0] dr1_w_s4;
+  logic      [   DRW-1:0] dr2_w_s4;
+  logic      [   DRW-1:0] dr1_n_s4;
+  logic      [   DRW-1:0] dr2_n_s4;
+  logic      [       2:0] dnneg_w_s4;
+  logic      [       2:0] dnneg_n_s4;
+  logic                   dpass_w_s5;
+  logic                   dpass_n_s5;
+  logic      [      31:0] dcraw_w_s5;
+  logic      [      31:0] dcraw_n_s5;
+  res_t                   dpred_a_w;
+  res_t                   dpred_b_w;
+  res_t                   dpred_a_n;
+  res_t                   dpred_b_n;
+  res_t                   dx_res_w;
+  res_t                   dx_res_n;
+  logic                   dtaken_w;
+  logic                   dtaken_n;
+  logic                   derr_w;
+  logic                   derr_n;
+  logic      [PROD_W-1:0] mul_rows_s3[2];
 
   // FDOT4 path control: FP32 result; the sum carries its own sign, so the
   // result sign is the adder's (sign_prod 0, sign_add 1, no zero product).
@@ -357,33 +307,25 @@ module ogv_fma_lane (
   );
 
   // S1/S2 register.
-  logic                       is_fp64_s2;
-  path_ctl_t                  ctl_w_s2;
-  path_ctl_t                  ctl_n_s2;
-  logic         [   MC_W-1:0] mcand_s2;
-  logic         [   NDIG-1:0] bneg_s2;
-  logic         [   NDIG-1:0] bone_s2;
-  logic         [   NDIG-1:0] btwo_s2;
-  logic         [PW_PREC-1:0] sig_c_w_s2;
-  logic         [PN_PATH-1:0] sig_c_n_s2;
-  logic         [  SHW_W-1:0] sh_w_s2;
-  logic         [  SHW_N-1:0] sh_n_s2;
-  logic                       far_w_s2;
-  logic                       far_n_s2;
+  logic                    is_fp64_s2;
+  path_ctl_t               ctl_w_s2;
+  path_ctl_t               ctl_n_s2;
+  logic      [   MC_W-1:0] mcand_s2;
+  logic      [   NDIG-1:0] bneg_s2;
+  logic      [   NDIG-1:0] bone_s2;
+  logic      [   NDIG-1:0] btwo_s2;
+  logic      [PW_PREC-1:0] sig_c_w_s2;
+  logic      [PN_PATH-1:0] sig_c_n_s2;
+  logic      [  SHW_W-1:0] sh_w_s2;
+  logic      [  SHW_N-1:0] sh_n_s2;
+  logic                    far_w_s2;
+  logic                    far_n_s2;
 
-  logic                       dot_s2;
-  dot_sum_ctl_t               dsum_w_s2;
-  dot_sum_ctl_t               dsum_n_s2;
-  dot_add_ctl_t               dadd_w_s2;
-  dot_add_ctl_t               dadd_n_s2;
+  logic                    dot_s2;
 
   always_ff @(posedge clk) begin
     if (in_valid_i) begin
       dot_s2     <= dot_s1;
-      dsum_w_s2  <= '{pos: dpos_w_s1, neg: dneg_w_s1};
-      dsum_n_s2  <= '{pos: dpos_n_s1, neg: dneg_n_s1};
-      dadd_w_s2  <= '{nneg: dnneg_w_s1, clamp: dclamp_w_s1, craw: c_i[31:0]};
-      dadd_n_s2  <= '{nneg: dnneg_n_s1, clamp: dclamp_n_s1, craw: c_i[63:32]};
       is_fp64_s2 <= is_fp64_s1;
       ctl_w_s2   <= ctl_w_s1;
       ctl_n_s2   <= ctl_n_s1;
@@ -404,7 +346,6 @@ module ogv_fma_lane (
   // S2-S3: multiplier and aligners (internal S2/S3 registers)
   // ---------------------------------------------------------------------------
   logic [      PROD_W-1:0] prod_s3;
-  logic [      PROD_W-1:0] mul_rows_s3  [2];
   logic [        WF_W-1:0] add_w_s3;
   logic [        WF_N-1:0] add_n_s3;
   logic                    sticky_w_s3;
@@ -468,15 +409,11 @@ module ogv_fma_lane (
   );
 
   // Control registers at the S2/S3 boundary, beside the multiplier's.
-  logic         is_fp64_s3;
-  path_ctl_t    ctl_w_s3;
-  path_ctl_t    ctl_n_s3;
+  logic      is_fp64_s3;
+  path_ctl_t ctl_w_s3;
+  path_ctl_t ctl_n_s3;
 
-  logic         dot_s3;
-  dot_sum_ctl_t dsum_w_s3;
-  dot_sum_ctl_t dsum_n_s3;
-  dot_add_ctl_t dadd_w_s3;
-  dot_add_ctl_t dadd_n_s3;
+  logic      dot_s3;
 
   always_ff @(posedge clk) begin
     if (vld[1]) begin
@@ -484,45 +421,8 @@ module ogv_fma_lane (
       ctl_w_s3   <= ctl_w_s2;
       ctl_n_s3   <= ctl_n_s2;
       dot_s3     <= dot_s2;
-      dsum_w_s3  <= dsum_w_s2;
-      dsum_n_s3  <= dsum_n_s2;
-      dadd_w_s3  <= dadd_w_s2;
-      dadd_n_s3  <= dadd_n_s2;
     end
   end
-
-  // FDOT4: the four products of each half and their exact fixed-point sum in
-  // carry-save form, from the multiplier's last two rows.
-  logic [    3:0][7:0] dprod_w_s3;
-  logic [    3:0][7:0] dprod_n_s3;
-  logic [DRW-1:0]      dr1_w_s3;
-  logic [DRW-1:0]      dr2_w_s3;
-  logic [DRW-1:0]      dr1_n_s3;
-  logic [DRW-1:0]      dr2_n_s3;
-
-  ogv_fma_dot_sum #(
-      .HALF(0),
-      .PW  (PROD_W)
-  ) u_dot_sum_w (
-      .rows_i(mul_rows_s3),
-      .pos_i (dsum_w_s3.pos),
-      .neg_i (dsum_w_s3.neg),
-      .prod_o(dprod_w_s3),
-      .r1_o  (dr1_w_s3),
-      .r2_o  (dr2_w_s3)
-  );
-
-  ogv_fma_dot_sum #(
-      .HALF(1),
-      .PW  (PROD_W)
-  ) u_dot_sum_n (
-      .rows_i(mul_rows_s3),
-      .pos_i (dsum_n_s3.pos),
-      .neg_i (dsum_n_s3.neg),
-      .prod_o(dprod_n_s3),
-      .r1_o  (dr1_n_s3),
-      .r2_o  (dr2_n_s3)
-  );
 
   // Product per path: FP64 in [105:0]; the low 32-bit product moves to the
   // top of the wide path's 106-bit product field.
@@ -534,33 +434,21 @@ module ogv_fma_lane (
   assign prod_n_s3 = {prod_s3[64+:2*PN_PREC], {(2 * SPLIT_ALIGN) {1'b0}}};
 
   // S3/S4 register.
-  logic                         is_fp64_s4;
-  path_ctl_t                    ctl_w_s4;
-  path_ctl_t                    ctl_n_s4;
-  logic         [2*PW_PREC-1:0] prod_w_s4;
-  logic         [2*PN_PATH-1:0] prod_n_s4;
-  logic         [     WF_W-1:0] add_w_s4;
-  logic         [     WF_N-1:0] add_n_s4;
-  logic                         sticky_w_s4;
-  logic                         sticky_n_s4;
+  logic                      is_fp64_s4;
+  path_ctl_t                 ctl_w_s4;
+  path_ctl_t                 ctl_n_s4;
+  logic      [2*PW_PREC-1:0] prod_w_s4;
+  logic      [2*PN_PATH-1:0] prod_n_s4;
+  logic      [     WF_W-1:0] add_w_s4;
+  logic      [     WF_N-1:0] add_n_s4;
+  logic                      sticky_w_s4;
+  logic                      sticky_n_s4;
 
-  logic                         dot_s4;
-  dot_add_ctl_t                 dadd_w_s4;
-  dot_add_ctl_t                 dadd_n_s4;
-  logic         [      DRW-1:0] dr1_w_s4;
-  logic         [      DRW-1:0] dr2_w_s4;
-  logic         [      DRW-1:0] dr1_n_s4;
-  logic         [      DRW-1:0] dr2_n_s4;
+  logic                      dot_s4;
 
   always_ff @(posedge clk) begin
     if (vld[2]) begin
       dot_s4      <= dot_s3;
-      dadd_w_s4   <= dadd_w_s3;
-      dadd_n_s4   <= dadd_n_s3;
-      dr1_w_s4    <= dr1_w_s3;
-      dr2_w_s4    <= dr2_w_s3;
-      dr1_n_s4    <= dr1_n_s3;
-      dr2_n_s4    <= dr2_n_s3;
       is_fp64_s4  <= is_fp64_s3;
       ctl_w_s4    <= ctl_w_s3;
       ctl_n_s4    <= ctl_n_s3;
@@ -593,7 +481,7 @@ module ogv_fma_lane (
       .dot_i     (dot_s4),
       .dot_r1_i  (dr1_w_s4),
       .dot_r2_i  (dr2_w_s4),
-      .dot_nneg_i(dadd_w_s4.nneg),
+      .dot_nneg_i(dnneg_w_s4),
       .mag_o     (mag_w_s4),
       .neg_o     (neg_w_s4),
       .lza_o     (lza_w_s4)
@@ -609,7 +497,7 @@ module ogv_fma_lane (
       .dot_i     (dot_s4),
       .dot_r1_i  (dr1_n_s4),
       .dot_r2_i  (dr2_n_s4),
-      .dot_nneg_i(dadd_n_s4.nneg),
+      .dot_nneg_i(dnneg_n_s4),
       .mag_o     (mag_n_s4),
       .neg_o     (neg_n_s4),
       .lza_o     (lza_n_s4)
@@ -647,25 +535,6 @@ module ogv_fma_lane (
       .limited_o(nlim_n_s4)
   );
 
-  // FDOT4: the sum of the products is zero (the result is then the addend,
-  // exactly; the lane passes the raw addend when its alignment was clamped).
-  logic dzero_w_s4;
-  logic dzero_n_s4;
-
-  ogv_fma_dot_zero u_dot_zero_w (
-      .r1_i  (dr1_w_s4),
-      .r2_i  (dr2_w_s4),
-      .nneg_i(dadd_w_s4.nneg),
-      .zero_o(dzero_w_s4)
-  );
-
-  ogv_fma_dot_zero u_dot_zero_n (
-      .r1_i  (dr1_n_s4),
-      .r2_i  (dr2_n_s4),
-      .nneg_i(dadd_n_s4.nneg),
-      .zero_o(dzero_n_s4)
-  );
-
   // S4/S5 register.
   logic                  is_fp64_s5;
   path_ctl_t             ctl_w_s5;
@@ -684,18 +553,10 @@ module ogv_fma_lane (
   logic                  nlim_n_s5;
 
   logic                  dot_s5;
-  logic                  dpass_w_s5;
-  logic                  dpass_n_s5;
-  logic      [     31:0] dcraw_w_s5;
-  logic      [     31:0] dcraw_n_s5;
 
   always_ff @(posedge clk) begin
     if (vld[3]) begin
       dot_s5      <= dot_s4;
-      dpass_w_s5  <= dot_s4 && (ctl_w_s4.spec == SPEC_NONE) && dadd_w_s4.clamp && dzero_w_s4;
-      dpass_n_s5  <= dot_s4 && (ctl_n_s4.spec == SPEC_NONE) && dadd_n_s4.clamp && dzero_n_s4;
-      dcraw_w_s5  <= dadd_w_s4.craw;
-      dcraw_n_s5  <= dadd_n_s4.craw;
       nlim_w_s5   <= nlim_w_s4;
       nlim_n_s5   <= nlim_n_s4;
       is_fp64_s5  <= is_fp64_s4;
@@ -797,16 +658,6 @@ module ogv_fma_lane (
   logic                         rnd_w_err_q;
   logic              [2*NC-1:0] beat_err;
   logic              [     5:1] dot_stg;
-  ogv_fpu_pkg::res_t            dpred_a_w;
-  ogv_fpu_pkg::res_t            dpred_b_w;
-  ogv_fpu_pkg::res_t            dpred_a_n;
-  ogv_fpu_pkg::res_t            dpred_b_n;
-  ogv_fpu_pkg::res_t            dx_res_w;
-  ogv_fpu_pkg::res_t            dx_res_n;
-  logic                         dtaken_w;
-  logic                         dtaken_n;
-  logic                         derr_w;
-  logic                         derr_n;
 
   ogv_fma_res_mulop #(
       .NDIG(NDIG),
@@ -829,68 +680,105 @@ module ogv_fma_lane (
   assign en_n      = en_w & split_stg;
   assign dot_stg   = {dot_s5, dot_s4, dot_s3, dot_s2, dot_s1};
 
-  // FDOT4 blocks: operand predictions for the formatter checks, the product
-  // and fixed-point sum checks (multiplier slot), the adder's product term.
-  ogv_fma_res_dot #(
-      .HALF(0),
-      .NDIG(NDIG),
-      .MC_W(MC_W)
-  ) u_res_dot_w (
-      .clk        (clk),
-      .rst_ni     (rst_ni),
-      .en_i       (en_w[4:2] & dot_stg[4:2]),
-      .fmt_a_i    (dot_i.fmt_a),
-      .fmt_b_i    (dot_i.fmt_b),
-      .a_i        (a_i[31:0]),
-      .b_i        (b_i[31:0]),
-      .pred_a_o   (dpred_a_w),
-      .pred_b_o   (dpred_b_w),
-      .mcand_i    (mcand_s2),
-      .neg_i      (bneg_s2),
-      .one_i      (bone_s2),
-      .two_i      (btwo_s2),
-      .prod_i     (dprod_w_s3),
-      .pos_i      (dsum_w_s3.pos),
-      .pneg_i     (dsum_w_s3.neg),
-      .r1_i       (dr1_w_s4),
-      .r2_i       (dr2_w_s4),
-      .nneg_i     (dadd_w_s4.nneg),
-      .eff_sub_i  (ctl_w_s4.eff_sub),
-      .x_res_o    (dx_res_w),
-      .inj_i      (chk_inj[MULC]),
-      .inj_taken_o(dtaken_w),
-      .err_o      (derr_w)
+  // FDOT4 blocks of the two halves: formatter (its S1 outputs are used
+  // above), control to S5, products and exact sum, zero test and pass,
+  // residue checks.
+  ogv_fma_dot_path #(
+      .HALF  (0),
+      .NDIG  (NDIG),
+      .MC_W  (MC_W),
+      .PROD_W(PROD_W)
+  ) u_dot_w (
+      .clk          (clk),
+      .rst_ni       (rst_ni),
+      .ld_i         ({vld[3:1], in_valid_i}),
+      .res_en_i     (en_w[4:2] & dot_stg[4:2]),
+      .dot_i        (dot_i),
+      .rm_i         (op_i.rm),
+      .a_i          (a_i[31:0]),
+      .b_i          (b_i[31:0]),
+      .c_i          (c_i[31:0]),
+      .sign_c_i     (ctl_fw_s1.sign_add),
+      .exp_c_i      (exp_c_w),
+      .cls_c_i      (cls_c_w),
+      .mcand_o      (dmc_w),
+      .mplier_o     (dmp_w),
+      .align_sh_o   (dsh_w),
+      .align_far_o  (dfar_w),
+      .exp_top_o    (ctl_dw_s1.exp_top),
+      .norm_lim_o   (ctl_dw_s1.norm_lim),
+      .eff_sub_o    (ctl_dw_s1.eff_sub),
+      .spec_o       (ctl_dw_s1.spec),
+      .spec_sign_o  (ctl_dw_s1.spec_sign),
+      .spec_flags_o (ctl_dw_s1.spec_flags),
+      .pred_a_o     (dpred_a_w),
+      .pred_b_o     (dpred_b_w),
+      .mcand_s2_i   (mcand_s2),
+      .bneg_s2_i    (bneg_s2),
+      .bone_s2_i    (bone_s2),
+      .btwo_s2_i    (btwo_s2),
+      .rows_s3_i    (mul_rows_s3),
+      .r1_s4_o      (dr1_w_s4),
+      .r2_s4_o      (dr2_w_s4),
+      .nneg_s4_o    (dnneg_w_s4),
+      .dot_s4_i     (dot_s4),
+      .spec_s4_i    (ctl_w_s4.spec),
+      .eff_sub_s4_i (ctl_w_s4.eff_sub),
+      .pass_s5_o    (dpass_w_s5),
+      .pass_val_s5_o(dcraw_w_s5),
+      .x_res_s5_o   (dx_res_w),
+      .inj_i        (chk_inj[MULC]),
+      .inj_taken_o  (dtaken_w),
+      .err_o        (derr_w)
   );
 
-  ogv_fma_res_dot #(
-      .HALF(1),
-      .NDIG(NDIG),
-      .MC_W(MC_W)
-  ) u_res_dot_n (
-      .clk        (clk),
-      .rst_ni     (rst_ni),
-      .en_i       (en_n[4:2] & dot_stg[4:2]),
-      .fmt_a_i    (dot_i.fmt_a),
-      .fmt_b_i    (dot_i.fmt_b),
-      .a_i        (a_i[63:32]),
-      .b_i        (b_i[63:32]),
-      .pred_a_o   (dpred_a_n),
-      .pred_b_o   (dpred_b_n),
-      .mcand_i    (mcand_s2),
-      .neg_i      (bneg_s2),
-      .one_i      (bone_s2),
-      .two_i      (btwo_s2),
-      .prod_i     (dprod_n_s3),
-      .pos_i      (dsum_n_s3.pos),
-      .pneg_i     (dsum_n_s3.neg),
-      .r1_i       (dr1_n_s4),
-      .r2_i       (dr2_n_s4),
-      .nneg_i     (dadd_n_s4.nneg),
-      .eff_sub_i  (ctl_n_s4.eff_sub),
-      .x_res_o    (dx_res_n),
-      .inj_i      (chk_inj[NC+MULC]),
-      .inj_taken_o(dtaken_n),
-      .err_o      (derr_n)
+  ogv_fma_dot_path #(
+      .HALF  (1),
+      .NDIG  (NDIG),
+      .MC_W  (MC_W),
+      .PROD_W(PROD_W)
+  ) u_dot_n (
+      .clk          (clk),
+      .rst_ni       (rst_ni),
+      .ld_i         ({vld[3:1], in_valid_i}),
+      .res_en_i     (en_n[4:2] & dot_stg[4:2]),
+      .dot_i        (dot_i),
+      .rm_i         (op_i.rm),
+      .a_i          (a_i[63:32]),
+      .b_i          (b_i[63:32]),
+      .c_i          (c_i[63:32]),
+      .sign_c_i     (ctl_fn_s1.sign_add),
+      .exp_c_i      (exp_c_n),
+      .cls_c_i      (cls_c_n),
+      .mcand_o      (dmc_n),
+      .mplier_o     (dmp_n),
+      .align_sh_o   (dsh_n),
+      .align_far_o  (dfar_n),
+      .exp_top_o    (ctl_dn_s1.exp_top),
+      .norm_lim_o   (ctl_dn_s1.norm_lim),
+      .eff_sub_o    (ctl_dn_s1.eff_sub),
+      .spec_o       (ctl_dn_s1.spec),
+      .spec_sign_o  (ctl_dn_s1.spec_sign),
+      .spec_flags_o (ctl_dn_s1.spec_flags),
+      .pred_a_o     (dpred_a_n),
+      .pred_b_o     (dpred_b_n),
+      .mcand_s2_i   (mcand_s2),
+      .bneg_s2_i    (bneg_s2),
+      .bone_s2_i    (bone_s2),
+      .btwo_s2_i    (btwo_s2),
+      .rows_s3_i    (mul_rows_s3),
+      .r1_s4_o      (dr1_n_s4),
+      .r2_s4_o      (dr2_n_s4),
+      .nneg_s4_o    (dnneg_n_s4),
+      .dot_s4_i     (dot_s4),
+      .spec_s4_i    (ctl_n_s4.spec),
+      .eff_sub_s4_i (ctl_n_s4.eff_sub),
+      .pass_s5_o    (dpass_n_s5),
+      .pass_val_s5_o(dcraw_n_s5),
+      .x_res_s5_o   (dx_res_n),
+      .inj_i        (chk_inj[NC+MULC]),
+      .inj_taken_o  (dtaken_n),
+      .err_o        (derr_n)
   );
 
   ogv_fma_res_path #(

@@ -4,4 +4,5 @@ rtl/issue/ogv_issue_chk.sv
 rtl/issue/ogv_issue_sb_chk.sv
 rtl/fma/ogv_fma_pipe_chk.sv
 rtl/fma/ogv_fma_lane_chk.sv
+rtl/fma/ogv_fma_dot_chk.sv
 rtl/issue/ogv_issue_bind.sv

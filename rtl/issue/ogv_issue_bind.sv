@@ -109,3 +109,19 @@ bind ogv_fma_lane ogv_fma_lane_chk u_lane_chk (
     .taken_i(chk_taken),
     .err_i  (chk_err_o)
 );
+
+bind ogv_fma_lane ogv_fma_dot_chk u_dot_chk (
+    .clk       (clk),
+    .rst_ni    (rst_ni),
+    .in_valid_i(in_valid_i),
+    .op_i      (op_i),
+    .dot_i     (dot_i),
+    .sh_w_i    (dsh_w),
+    .sh_n_i    (dsh_n),
+    .far_w_i   (dfar_w),
+    .far_n_i   (dfar_n),
+    .s5_valid_i(vld[4]),
+    .dot_s5_i  (dot_s5),
+    .pass_w_i  (dpass_w_s5),
+    .pass_n_i  (dpass_n_s5)
+);

@@ -68,11 +68,6 @@ module ogv_fma_res_dot #(
     return (v == 4'hF) ? 4'h0 : v;
   endfunction
 
-  // Sum of four residues, two levels.
-  function automatic res_t res_sum4(res_t [3:0] r);
-    return res_add(res_add(r[0], r[1]), res_add(r[2], r[3]));
-  endfunction
-
   // ---------------------------------------------------------------------------
   // S1: predictions of the operand fields from the raw bytes
   // ---------------------------------------------------------------------------
@@ -86,22 +81,18 @@ module ogv_fma_res_dot #(
     return res4(r);
   endfunction
 
-  res_t [3:0] term_a;
-  res_t [3:0] term_b;
-
   always_comb begin
+    pred_a_o = 4'h0;
+    pred_b_o = 4'h0;
     for (int unsigned m = 0; m < 4; m++) begin
       logic [1:0] rot_a;
       logic [1:0] rot_b;
-      rot_a     = 2'(2 * m) + ((fmt_a_i == FP8_E5M2) ? 2'd1 : 2'd0);
-      rot_b     = 2'(2 * m) + ((fmt_b_i == FP8_E5M2) ? 2'd1 : 2'd0);
-      term_a[m] = res_rot(raw_res(a_i[8*m+:7], fmt_a_i), rot_a);
-      term_b[m] = res_rot(raw_res(b_i[8*m+:7], fmt_b_i), rot_b);
+      rot_a    = 2'(2 * m) + ((fmt_a_i == FP8_E5M2) ? 2'd1 : 2'd0);
+      rot_b    = 2'(2 * m) + ((fmt_b_i == FP8_E5M2) ? 2'd1 : 2'd0);
+      pred_a_o = res_add(pred_a_o, res_rot(raw_res(a_i[8*m+:7], fmt_a_i), rot_a));
+      pred_b_o = res_add(pred_b_o, res_rot(raw_res(b_i[8*m+:7], fmt_b_i), rot_b));
     end
   end
-
-  assign pred_a_o = res_sum4(term_a);
-  assign pred_b_o = res_sum4(term_b);
 
   // ---------------------------------------------------------------------------
   // S2: product prediction from the array's operands (element m: multiplicand
@@ -118,9 +109,8 @@ module ogv_fma_res_dot #(
     return n ? res_neg(v) : v;
   endfunction
 
-  res_t [3:0] term_mul;
-
   always_comb begin
+    pred_mul = 4'h0;
     for (int unsigned m = 0; m < 4; m++) begin
       res_t ra;
       res_t rb;
@@ -130,11 +120,9 @@ module ogv_fma_res_dot #(
         rb = res_add(rb, digit_res(neg_i[DIG_OFS+3*m+d], one_i[DIG_OFS+3*m+d], two_i[DIG_OFS+3*m+d],
                                    2'(2 * d)));
       end
-      term_mul[m] = res_mul(ra, rb);
+      pred_mul = res_add(pred_mul, res_mul(ra, rb));
     end
   end
-
-  assign pred_mul = res_sum4(term_mul);
 
   always_ff @(posedge clk) begin
     if (en_i[2]) pred_mul_s3 <= pred_mul;
@@ -142,46 +130,32 @@ module ogv_fma_res_dot #(
   end
 
   // ---------------------------------------------------------------------------
-  // S3: residue of each product (16 = 1 mod 15), registered with its position
-  // (mod 4) and sign; S4 forms the residue of the products (2^12 = 1) and the
-  // prediction of the sum, so that only one residue add follows the products
-  // in S3
+  // S3: residue of the products (2^12 = 1) and the prediction of the sum
   // ---------------------------------------------------------------------------
-  res_t [3:0]      prod_res_s4;
-  logic [3:0][1:0] pos_s4;
-  logic [3:0]      pneg_s4;
-  res_t            prod_sum;
-  res_t            pred_sum;
-  res_t [3:0]      term_sum;
+  res_t prod_res;
+  res_t pred_sum;
+  res_t prod_res_s4;
+  res_t pred_sum_s4;
+
+  always_comb begin
+    prod_res = 4'h0;
+    pred_sum = 4'h0;
+    for (int unsigned m = 0; m < 4; m++) begin
+      res_t rp;
+      res_t rx;
+      rp       = res_add(res4(prod_i[m][3:0]), res4(prod_i[m][7:4]));  // 16 = 1
+      rx       = res_rot(rp, pos_i[m][1:0]);
+      prod_res = res_add(prod_res, rp);
+      pred_sum = res_add(pred_sum, pneg_i[m] ? res_sub(4'h3, rx) : rx);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (en_i[3]) begin
-      for (int unsigned m = 0; m < 4; m++) begin
-        prod_res_s4[m] <= res_add(res4(prod_i[m][3:0]), res4(prod_i[m][7:4]));
-        pos_s4[m]      <= pos_i[m][1:0];
-      end
-      pneg_s4 <= pneg_i;
+      prod_res_s4 <= prod_res;
+      pred_sum_s4 <= pred_sum;
     end
   end
-
-  // A negative product's row is ~X = 2^66 - 1 - X, 3 - res(X) mod 15: the
-  // complement of res(X) plus 3 per negative product.
-  always_comb begin
-    for (int unsigned m = 0; m < 4; m++) begin
-      res_t rx;
-      rx          = res_rot(prod_res_s4[m], pos_s4[m]);
-      term_sum[m] = pneg_s4[m] ? res_neg(rx) : rx;
-    end
-  end
-
-  assign prod_sum = res_sum4(prod_res_s4);
-  assign pred_sum = res_add(
-      res_sum4(
-          term_sum
-      ),
-      res_mul(
-          4'(3'(pneg_s4[0]) + 3'(pneg_s4[1]) + 3'(pneg_s4[2]) + 3'(pneg_s4[3])), 4'h3)
-  );
 
   // ---------------------------------------------------------------------------
   // S4: checks, and the residue of the adder's product term
@@ -217,7 +191,7 @@ module ogv_fma_res_dot #(
       .en_i       (en_i[4]),
       .inj_i      (inj_i),
       .pred_i     (pred_mul_s4),
-      .obs_i      (prod_sum),
+      .obs_i      (prod_res_s4),
       .inj_taken_o(mul_taken),
       .err_o      (mul_err)
   );
@@ -227,7 +201,7 @@ module ogv_fma_res_dot #(
       .rst_ni     (rst_ni),
       .en_i       (en_i[4]),
       .inj_i      (inj_i),
-      .pred_i     (pred_sum),
+      .pred_i     (pred_sum_s4),
       .obs_i      (rows_res),
       .inj_taken_o(sum_taken),
       .err_o      (sum_err)

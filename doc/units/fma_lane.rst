@@ -375,6 +375,24 @@ In the pipe the lane's inputs come from the operand-stage registers, so the
 500 ps input delay of the S1 figure is an assumption of the stand-alone run.
 Placement and routing have not been run for the lane.
 
+With FDOT4 (RTL of commit 561e12f; the later move of the FDOT4 blocks into
+``ogv_fma_dot_path`` changes no logic and was not synthesized again), the
+lane behind the input register stage of ``syn/wrap/ogv_fma_lane_syn.sv``
+(operation, FDOT4 control and operands registered as the pipe's operand
+stage registers them, so the 500 ps input delay above no longer sits on the
+lane's S1 paths): ``TMPDIR=/tmp NUM_CORES=1 nice -n 10 bash
+syn/run_synth.sh edge ogv_fma_lane_syn`` gives 91,097 cells and 10,530.4
+square micrometres (before FDOT4, without the wrapper: 61,775 cells and
+7,196.6; the growth is the narrow path's 161-bit geometry and the FDOT4
+blocks, whose shares were not measured apart); worst setup slack +298.6 ps at
+the slow corner, total negative slack 0, worst hold slack +48.8 ps. The five
+worst endpoints: the FP64 rounder's residue check (``rnd_w_err_q``, S6,
++298.6 ps, unchanged logic), the narrow and wide paths' normalized exponents
+(``nexp_n`` +389.6 and +406.5 ps, ``nexp_w`` +415.7 ps, S4) and the narrow
+path's FDOT4 sum residue prediction (``pred_sum_s4``, S3, +415.5 ps). The
+FMA pipes (``ogv_fma_pipe_syn``) were not synthesized with FDOT4, and no
+per-stage table was made for this run.
+
 Four-way FP8 dot product (FDOT4)
 --------------------------------
 

@@ -184,6 +184,7 @@ comments, tests and documents).
 | main configuration, whole design (units synthesized alone, OpenSTA on the linked netlists) | 400 MHz, no negative setup slack | not met: setup WS -430.1 ps, TNS -762,637.2 ps, hold WS +7.5 ps (WC; BC setup +1,076.2); was -681.8 ps on 9c09c29; worst path an FMA pipe's stage record (C2..C8 in-flight view through a 20-buffer chain, 1.29 ns) through the issue unit's launch (one feed-through) into the VRF read register; 83 crossing paths bounded, none unbounded; link clean; 2 h 18 min with elaboration (37 min) | `make synth` | bb73575 |
 | units alone within `make synth`, CONFIG 0 | >= 250 ps setup slack each | ogv_fma_pipe +272.1, ogv_fma_pipe_1 +244.4 (miss: the lane's FP64 rounder residue check, S6), ogv_misc +516.0, ogv_divsqrt +454.4, ogv_lsu +701.0, ogv_commit +770.1, ogv_vrf +1,105.7, ogv_cmd +1,168.5, ogv_wb +852.1, ogv_safety +1,018.7, ogv_regs +1,648.4, ogv_perf +1,684.8, ogv_issue +351.1 ps (hold WS +7.5 to +59.8 ps) | `make synth` | bb73575 |
 | feed-through check of every unit and of `ogv_top` | every path listed, within its budget | CONFIG 0: every path of every unit listed, ogv_top no port-to-port path; twelve units within budget (FMA pipe C1 view outputs at 131 to 284 ps, were 1,432 ps), ogv_issue 22 of 229 paths over budget (known issues); CONFIG 1 (`bash syn/feedthrough.sh safety`, 8ab3438): every path of every unit and of ogv_top listed (ogv_top: none), 8 of ogv_issue's 91 over budget | `bash syn/feedthrough.sh --no-synth edge` | bb73575 |
+| FMA lane alone with FDOT4, behind an input register stage (`syn/wrap/ogv_fma_lane_syn.sv`) | >= 250 ps setup slack | 91,097 cells, 10,530.4 um2, setup WS +298.6 ps (FP64 rounder residue check, S6), TNS 0, hold WS +48.8 ps; the FDOT4 paths from +415.5 ps (narrow path's sum residue prediction, S3); the FMA pipes were not synthesized with FDOT4 | `TMPDIR=/tmp NUM_CORES=1 nice -n 10 bash syn/run_synth.sh edge ogv_fma_lane_syn` | 561e12f |
 | safety-monitor configuration, flat synthesis | 400 MHz / 100 MHz | 264,043 cells, 35,331.6 um2, setup WS +375.2 ps, TNS 0, hold WS +1.4 ps, no unbounded crossing | `bash syn/run_synth.sh safety` | 862765b |
 | safety-monitor netlist in Icarus (no delays) | one top-level sequence equal to the model; from X, every control output known after reset | pass on the netlist of that synthesis: 27 frames (a trap and its restore, a DIV and a MISC command among them), 27 responses and 112 stored bytes equal to the model; the control outputs known after reset (145 s) | `make gls` | 862765b |
 | safety-monitor layout, unit by unit | every net routed, 0 DRC, no negative slack at WC and BC | ogv_commit (16,438 cells; RTL of d175d5c): routed, 0 DRC, setup WS +512.4 / +1,041.4 ps, hold WS +69.1 / +8.7 ps (WC / BC); ogv_perf, ogv_regs, ogv_safety, ogv_wb, ogv_vrf (4276cc4): routed, 0 DRC, setup WS from +546.4 ps, hold WS from +13.2 ps; these six units' elaborated netlists are identical on the candidate. Not passed: ogv_cmd (laid out on 4276cc4, netlist changed since), ogv_divsqrt, ogv_misc, ogv_issue, ogv_lsu, ogv_fma_pipe (known issues) | `bash syn/run_pnr.sh safety <units>` | d175d5c, 4276cc4 |

@@ -265,6 +265,12 @@ Features not built:
   (both reported as BLK_DIV); the rounder check alone fired only in a probe.
 
 Weaknesses and untested areas:
+- FDOT4: the front-end bench's model (dv/tests/cmd) has no FDOT4 rule, so a
+  random frame with FMA function 16 that is legal for FDOT4 would mismatch
+  (the fixed seeds draw none); the FDOT4 exponent paths, shift amounts,
+  special cases, exact-zero test and addend pass have no residue check; the
+  FMA pipes with FDOT4 were not synthesized; `make elab` was not run with
+  FDOT4 (Yosys's check of `ogv_fma_lane` alone is clean).
 - Post-synthesis timing has no wires, and ABC maps high-fanout nets as
   linear chains of fanout-10 buffers (62% of the old worst path's delay was
   such chains); the units are laid out alone against 20% I/O budgets, so

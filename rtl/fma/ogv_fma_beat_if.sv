@@ -42,6 +42,8 @@ interface ogv_fma_beat_if #(
   ogv_pkg::fp_fmt_e                                    fmt;
   logic                                                widen;
   logic                                                vscalar;
+  ogv_pkg::fp8_fmt_e                                   f8a;  // FDOT4 FP8 formats
+  ogv_pkg::fp8_fmt_e                                   f8b;
   ogv_pkg::rm_e                                        rm;
   ogv_pkg::flags_t                                     trap_en;
   logic             [     ogv_pkg::LANE_W-1:0]         scalar;
@@ -51,13 +53,13 @@ interface ogv_fma_beat_if #(
   logic                                                nocnt;  // not counted in the pipe load
   logic                                                ldec;  // a queued lane cycle counted down
   // pipe -> sequencers
-  logic             [                 NST-1:0]         flt_valid;  // stage holds a step
-  logic             [                 NST-1:0]         flt_wr;  // ... that writes a beat
-  ogv_pkg::slot_t   [                 NST-1:0]         flt_slot;
-  logic             [                 NST-1:0]         flt_par;
-  logic             [                 NST-1:0][DW-1:0] flt_dist;  // cycles until the write
-  logic             [                 NST-1:0]         flt_early;  // early bus the cycle before
-  logic             [                 NST-1:0]         flt_half;  // 16-bit first pass (half result)
+  logic [NST-1:0] flt_valid;  // stage holds a step
+  logic [NST-1:0] flt_wr;  // ... that writes a beat
+  ogv_pkg::slot_t [NST-1:0] flt_slot;
+  logic [NST-1:0] flt_par;
+  logic [NST-1:0][DW-1:0] flt_dist;  // cycles until the write
+  logic [NST-1:0] flt_early;  // early bus the cycle before
+  logic [NST-1:0] flt_half;  // 16-bit first pass (half result)
 
   modport seq(
       output valid,
@@ -79,6 +81,8 @@ interface ogv_fma_beat_if #(
       output fmt,
       output widen,
       output vscalar,
+      output f8a,
+      output f8b,
       output rm,
       output trap_en,
       output scalar,
@@ -115,6 +119,8 @@ interface ogv_fma_beat_if #(
       input fmt,
       input widen,
       input vscalar,
+      input f8a,
+      input f8b,
       input rm,
       input trap_en,
       input scalar,

@@ -221,6 +221,20 @@ package ogv_pkg;
     logic    no_add;    // multiply only: the addend is absent
   } fma_op_t;
 
+  // FP8 formats (OCP OFP8): command bits F8A and F8B, and the lane's FDOT4
+  // control. With en set the lane computes one FDOT4 per 32-bit half: four
+  // products of the bytes of a (fmt_a) and b (fmt_b) plus the FP32 addend.
+  typedef enum logic {
+    FP8_E4M3 = 1'b0,  // bias 7, no infinity, NaN only at S.1111.111
+    FP8_E5M2 = 1'b1   // bias 15, IEEE 754 infinities and NaNs
+  } fp8_fmt_e;
+
+  typedef struct packed {
+    logic     en;     // FDOT4 beat (op fmt FP32, no negation, addend present)
+    fp8_fmt_e fmt_a;  // format of a (vs1 or the scalar)
+    fp8_fmt_e fmt_b;  // format of b (vs2)
+  } fma_dot_t;
+
   function automatic int unsigned fmt_exp_w(fp_fmt_e f);
     case (f)
       FMT_FP64: return 11;
@@ -281,6 +295,11 @@ package ogv_pkg;
   localparam int unsigned CMD_FOF = 43;  // LOAD LS_UNIT: fault-only-first
   localparam int unsigned MAX_NF = 8;  // fields of a segment, at most
   localparam int unsigned NF_W = 3;  // NF - 1
+  // FP8 command bits (part of the field above; zero where not defined)
+  localparam int unsigned CMD_F8A = 44;  // FDOT4 a / CVT FP8 side: fp8_fmt_e
+  localparam int unsigned CMD_F8B = 45;  // FDOT4 b: fp8_fmt_e
+  localparam int unsigned CMD_F8CVT = 46;  // MISC CVT: one side is FP8
+  localparam int unsigned CMD_SAT = 47;  // MISC CVT to FP8: overflow saturates
   // Configuration class
   localparam int unsigned CMD_SEW_LSB = 10;  // SETVL [11:10] sew_e
   localparam int unsigned CMD_LMUL_LSB = 12;  // SETVL [13:12] lmul_e
@@ -322,7 +341,8 @@ package ogv_pkg;
     FMA_MADD  = 6'd8,   // d = +(a * d) + b
     FMA_NMADD = 6'd9,   // d = -(a * d) - b
     FMA_MSUB  = 6'd10,  // d = +(a * d) - b
-    FMA_NMSUB = 6'd11   // d = -(a * d) + b
+    FMA_NMSUB = 6'd11,  // d = -(a * d) + b
+    FMA_FDOT4 = 6'd16   // d = d + sum of four FP8 products (FP32 d, FP8 a and b)
   } fma_funct_e;
 
   // FMA-pipe reductions of the group vs2 with the seed vs1[0] into vd[0]
@@ -532,6 +552,8 @@ package ogv_pkg;
     elem_type_e             dtype;       // convert destination type
     logic                   widen;
     logic                   vscalar;
+    fp8_fmt_e               f8a;         // FDOT4: FP8 format of a (command bit F8A)
+    fp8_fmt_e               f8b;         // FDOT4: FP8 format of b (command bit F8B)
     rm_e                    rm;          // resolved rounding mode (never RM_DYN)
     flags_t                 trap_en;
     // operands

@@ -46,7 +46,7 @@ TININESS_BINS = [f"FMA.{t}" for t in TININESS] + [f"DIV.{t}" for t in TININESS[:
 ILLEGAL_RULES = ["malformed", "class_funct", "vector_reserved_bits", "rm_reserved",
                  "fmt_sew", "align_vd", "align_vs1", "align_vs2", "widen_form",
                  "widen_overlap", "mem_vscalar_widen", "mem_base_high",
-                 "cfg_reserved_bits", "setvl_sew", "setrm_mode"]
+                 "cfg_reserved_bits", "setrm_mode"]
 ILLEGAL_REASONS = [("malformed frame", "malformed"), ("class/funct", "class_funct"),
                    ("RM 5/6", "rm_reserved"), ("FMT does not match SEW", "fmt_sew"),
                    ("VD v", "align_vd"), ("VS1 v", "align_vs1"), ("VS2 v", "align_vs2"),
@@ -56,7 +56,7 @@ ILLEGAL_REASONS = [("malformed frame", "malformed"), ("class/funct", "class_func
                    ("base address above 32 bits", "mem_base_high"),
                    ("reserved bits 47:34", "cfg_reserved_bits"),
                    ("reserved configuration bits", "cfg_reserved_bits"),
-                   ("SEW 8", "setvl_sew"), ("SETRM mode", "setrm_mode")]
+                   ("SETRM mode", "setrm_mode")]
 
 # exponent and fraction widths per format
 FMT_BITS = {C.FP64: (11, 52), C.FP32: (8, 23), C.FP16: (5, 10), C.BF16: (8, 7)}

@@ -1,7 +1,7 @@
 """Illegal commands of every kind complete as TRAP with cause ILLEGAL (host tag
 and sequence number echoed), put the unit in the trapped state (the next
 command completes FLUSHED) and are left with CLRTRAP: unknown class and
-function, reserved bits, SETVL SEW 8, SETRM above 4, RM 5 and 6, FMT not
+function, reserved bits, an FMA at SEW 8, SETRM above 4, RM 5 and 6, FMT not
 matching SEW, misaligned register groups, VSCALAR and WIDEN where not allowed,
 widening overlap, base address above 32 bits, malformed frames (early and late
 TLAST), loads and stores whose FMT does not match SEW, and commands of units
@@ -26,7 +26,7 @@ class TestIllegal(OgvBaseTest):
         illegal = [
             [E.common_word(6, 0)], [E.common_word(15, 3)],              # class
             [E.common_word(C.CLS_CFG, 7)], [E.common_word(C.CLS_CFG, 63)],
-            [_cmd(C.CLS_FMA, 12)], [_cmd(C.CLS_FMA, 40)],
+            [_cmd(C.CLS_FMA, 17)], [_cmd(C.CLS_FMA, 40)],
             [_cmd(C.CLS_LOAD, 3), 0x100], [_cmd(C.CLS_STORE, 9), 0x100],
             [E.setvl(4, 32, 1)[0] | (1 << 40)],                          # reserved 47:40
             [_cmd(C.CLS_FMA, C.ADD, fmt=C.FP32) | (1 << 47)],
@@ -34,7 +34,6 @@ class TestIllegal(OgvBaseTest):
             [E.setvl(4, 32, 1)[0] | (1 << 36)],
             [E.setrm(1)[0] | (1 << 13)], [E.settrap(1)[0] | (1 << 20)],
             [E.fence()[0] | (1 << 10)], [E.clrflags()[0] | (1 << 31)],
-            E.setvl_raw(0, 0, 8),                                          # SEW 8
             E.setrm(5), E.setrm(6), E.setrm(7),                          # SETRM > 4
             E.fma(C.ADD, 1, 2, 3, rm=5), E.fma(C.MUL, 1, 2, 3, rm=6),    # RM 5, 6
             E.fma(C.ADD, 1, 2, 3, fmt=C.FP64),                           # FMT vs SEW 32
@@ -82,6 +81,8 @@ class TestIllegal(OgvBaseTest):
         frames += [E.setvl(8, 16, 8), E.fma(C.ADD, 0, 8, 16, fmt=C.FP16, widen=1),
                    E.clrtrap()]
         frames += [E.setvl(8, 16, 1), wide[4], E.clrtrap()]
+        # SEW 8 is legal in SETVL, for loads, stores and FP8 only: an FMA there is not
+        frames += [E.setvl_raw(0, 0, 8), E.fma(C.ADD, 1, 2, 3), E.clrtrap()]
         # an illegal CLRTRAP-looking command while trapped is FLUSHED, a legal one clears
         frames += [E.setrm(5), [E.clrtrap()[0] | (1 << 40)], E.getflags(), E.clrtrap(),
                    E.getflags()]

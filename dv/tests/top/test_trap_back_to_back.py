@@ -50,7 +50,7 @@ class TestTrapBackToBack(OgvTrapBase):
                     self.set_read_error(ea - ea % bb, C.RESP_SLVERR)
                     frames.append(E.load(vd, 0xC000 + t * 0x400, htag=htag))
                 else:
-                    frames.append(E.setvl_raw(0, 0, 4, htag=htag))  # SEW 8: illegal
+                    frames.append(E.setrm(5, htag=htag))  # SETRM above 4: illegal
                 if rng.random() < 0.5:
                     frames.append(E.fma(C.ADD, rng.choice(regs), v1, v1, htag=htag + 0x100))
                 frames.append(E.clrtrap(htag=htag + 0x200))

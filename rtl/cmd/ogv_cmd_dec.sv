@@ -372,10 +372,10 @@ module ogv_cmd_dec #(
   logic [GRP_BEAT_W-1:0] beats_sew;
   logic [GRP_BEAT_W-1:0] beats_e32;
 
-  assign is_cfg    = (cls == CLS_CFG);
-  assign legal     = is_cfg ? (cfgcmd_legal && !frame_i.malformed) : vec_legal;
+  assign is_cfg = (cls == CLS_CFG);
+  assign legal = is_cfg ? (cfgcmd_legal && !frame_i.malformed) : vec_legal;
   assign clrtrap_o = is_cfg && legal && (fn == CFG_CLRTRAP);
-  assign flushed   = flushing_i && !clrtrap_o;
+  assign flushed = flushing_i && !clrtrap_o;
   assign beats_sew = beats_of(vcfg_i.vl, vcfg_i.sew);
   assign beats_e32 = beats_of(vcfg_i.vl, SEW_32);
 

@@ -23,35 +23,35 @@ interface ogv_fma_beat_if #(
   typedef ogv_fma_red_pkg::red_step_t red_t;
 
   // sequencer -> pipe
-  logic                                                valid;  // a step starts (C0)
-  logic                                                phase;  // free-running bank phase
-  logic                                                pass_a;  // first of several passes
-  logic                                                pass_b;  // a later pass
-  logic                                                lc;  // lane-compare diagnosed instruction
-  logic             [                 NRD-1:0]         rd_en;  // VRF read: vs1, vs2, vd
-  ogv_pkg::slot_t   [                 NRD-1:0]         rd_slot;
-  ogv_pkg::gen_t    [                 NRD-1:0]         rd_par;  // generation read (two bits)
-  logic                                                src_hold;  // widening: sources held
-  logic                                                half;  // widening: source half
-  logic                                                wr;  // the beat is written
-  ogv_pkg::slot_t                                      wr_slot;
-  logic                                                wr_par;  // generation written
-  ogv_pkg::tag_t                                       tag;
-  logic                                                last;  // last beat of the instruction
-  logic             [ogv_pkg::CMD_FUNCT_W-1:0]         funct;
-  ogv_pkg::fp_fmt_e                                    fmt;
-  logic                                                widen;
-  logic                                                vscalar;
-  ogv_pkg::fp8_fmt_e                                   f8a;  // FDOT4 FP8 formats
-  ogv_pkg::fp8_fmt_e                                   f8b;
-  ogv_pkg::rm_e                                        rm;
-  ogv_pkg::flags_t                                     trap_en;
-  logic             [     ogv_pkg::LANE_W-1:0]         scalar;
-  logic             [                4*NL-1:0]         act16;  // active 16-bit units
-  logic             [ ogv_pkg::ELEM_IDX_W-1:0]         elem_base;  // index of element 0 of the beat
-  red_t                                                red;  // reduction step fields
-  logic                                                nocnt;  // not counted in the pipe load
-  logic                                                ldec;  // a queued lane cycle counted down
+  logic valid;  // a step starts (C0)
+  logic phase;  // free-running bank phase
+  logic pass_a;  // first of several passes
+  logic pass_b;  // a later pass
+  logic lc;  // lane-compare diagnosed instruction
+  logic [NRD-1:0] rd_en;  // VRF read: vs1, vs2, vd
+  ogv_pkg::slot_t [NRD-1:0] rd_slot;
+  ogv_pkg::gen_t [NRD-1:0] rd_par;  // generation read (two bits)
+  logic src_hold;  // widening: sources held
+  logic half;  // widening: source half
+  logic wr;  // the beat is written
+  ogv_pkg::slot_t wr_slot;
+  logic wr_par;  // generation written
+  ogv_pkg::tag_t tag;
+  logic last;  // last beat of the instruction
+  logic [ogv_pkg::CMD_FUNCT_W-1:0] funct;
+  ogv_pkg::fp_fmt_e fmt;
+  logic widen;
+  logic vscalar;
+  ogv_pkg::fp8_fmt_e f8a;  // FDOT4 FP8 formats
+  ogv_pkg::fp8_fmt_e f8b;
+  ogv_pkg::rm_e rm;
+  ogv_pkg::flags_t trap_en;
+  logic [ogv_pkg::LANE_W-1:0] scalar;
+  logic [4*NL-1:0] act16;  // active 16-bit units
+  logic [ogv_pkg::ELEM_IDX_W-1:0] elem_base;  // index of element 0 of the beat
+  red_t red;  // reduction step fields
+  logic nocnt;  // not counted in the pipe load
+  logic ldec;  // a queued lane cycle counted down
   // pipe -> sequencers
   logic [NST-1:0] flt_valid;  // stage holds a step
   logic [NST-1:0] flt_wr;  // ... that writes a beat

@@ -1182,7 +1182,7 @@ comparison with the model.
    python dv/tests/top/run.py --tests test_fma_fp32,test_trap_fp --config 1
 
 Before the builds, ``run.py`` runs the model self-test
-(``python -m pytest dv/model/test_model.py``, results in
+(``python -m pytest dv/model/test_model.py dv/model/test_fp8.py``, results in
 ``build/dv/model``); a failing self-test fails the run. ``run.py`` exits
 non-zero when the self-test, a build or a test fails, or a test does not
 report a result; it prints each test's wall time and the simulation wall time

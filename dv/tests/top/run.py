@@ -73,13 +73,15 @@ def design(config, standin=None, filelist=None, coverage=False):
 
 
 def model_selftest():
-    """The reference model's self-test (dv/model/test_model.py, pytest): the
+    """The reference model's self-test (dv/model/test_model.py and the FP8
+    part's dv/model/test_fp8.py, pytest): the
     model is checked against softfloatpy and ml-dtypes before it checks the
     design. Returns PASS or FAIL; JUnit results in <build>/model."""
     out = BUILD_ROOT / "model"
     out.mkdir(parents=True, exist_ok=True)
     cmd = [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider",
-           f"--junitxml={out / 'results.xml'}", str(DV / "model" / "test_model.py")]
+           f"--junitxml={out / 'results.xml'}", str(DV / "model" / "test_model.py"),
+           str(DV / "model" / "test_fp8.py")]
     r = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True)
     (out / "pytest.log").write_text(r.stdout + r.stderr)
     return "PASS" if r.returncode == 0 else f"FAIL (pytest exit {r.returncode})"

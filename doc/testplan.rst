@@ -80,6 +80,23 @@ Arithmetic
   mode, saturate, NV on NaN and overflow, NX on an inexact in-range result);
   conversions between FP64, FP32 and FP16 and from integers use softfloatpy;
   conversions to BF16 use the exact path (no double rounding).
+- FP8 (``dv/model/fp8.py``): E4M3 and E5M2 values decoded from the bit
+  fields and checked against ml-dtypes (``float8_e4m3fn``, ``float8_e5m2``)
+  for all 256 codes; FDOT4 as the exact sum of the four products and the
+  addend, rounded once to FP32 by the exact path, with the programming
+  model's special-case table; widening exact; narrowing rounded once to the
+  FP8 format in every mode, with and without saturation (overflow when the
+  result rounded with an unbounded exponent range exceeds 448 or 57,344).
+  The self-test ``dv/model/test_fp8.py`` checks hand-worked values (the
+  limits, subnormal products, a cancelling sum that neither sequential FP32
+  sum, addend first or last, gives, ``inf x 0``, ``inf - inf``, signed zeros
+  in every mode), FDOT4 with
+  one or two live products against softfloatpy's FP32 fused multiply-add,
+  widening and round-to-nearest narrowing against ml-dtypes (exhaustive for
+  FP16 and BF16 sources; NaN results compared as NaN only, since ml-dtypes
+  keeps a NaN's sign where the specification gives the positive canonical
+  NaN), and narrowing in every mode and saturation setting against a search
+  among the neighbouring FP8 values.
 
 Interpretations
 ~~~~~~~~~~~~~~~

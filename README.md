@@ -196,15 +196,16 @@ accepts them, failing on any other failure; tests named in the other lists
 pass and are not accepted as failures.
 
 Failing tests:
-- `fma_lane::lane_fdot4`: its expected values come from `fdot4_ref` in
-  dv/model/fp8.py, the FP8 part of the reference model, which is not written
-  yet (it is to be written from the programming model by an engineer other
-  than the lane's designer); without it the test fails at its start.
+- None. The FMA lane bench's FDOT4 test, listed here while the FP8 part of
+  the reference model (dv/model/fp8.py) was missing, passes with it
+  (`python dv/tests/fma_lane/run.py`, RTL of c595673); `make test` was not
+  run with it.
 
 Targets and sign-off checks not met or not shown:
 - FDOT4 targets (at least 60 FP8 products per cycle with eight independent
   accumulators, a dependent FDOT4 issued within 6 cycles): not measured (no
-  top-level FDOT4 test without the reference model's FP8 part). By
+  top-level FDOT4 test: the instruction-level model does not execute FDOT4
+  yet). By
   construction FDOT4 has the FP32 FMA's beat rate and latencies in the lane
   and the pipe.
 - Main configuration at 400 MHz (`make synth`), missed after two attempts
@@ -251,8 +252,10 @@ Targets and sign-off checks not met or not shown:
 
 Features not built:
 - Second release: FP8: the FDOT4 datapath of the FMA lane, its decode and
-  its path through issue and the FMA pipe are built, but the reference
-  model has no FDOT4 or FP8 yet, so no top-level test runs FDOT4; the FP8
+  its path through issue and the FMA pipe are built; the reference model
+  has the FP8 element functions (FDOT4 and the FP8 conversions,
+  dv/model/fp8.py) but its instruction-level part does not execute FDOT4 or
+  FP8 conversions yet, so no top-level test runs FDOT4; the FP8
   conversions (specified in the misc and convert chapter, F8CVT commands
   complete as illegal) and SEW-8 loads and stores are not built (SETVL with
   SEW 8 is illegal). Ordered and tree

@@ -44,7 +44,7 @@ CASES = [
      "VS1 not read with VSCALAR"),
     ([vec(CLS_FMA, 4, vd=4, vs1=2, vs2=7)], False, "VS2 not aligned"),
     ([vec(CLS_FMA, 11, vd=4, vs1=2, vs2=6)], True, "NMSUB"),
-    ([vec(CLS_FMA, 12, vd=4, vs1=2, vs2=6)], False, "FMA function 12"),
+    ([vec(CLS_FMA, 17, vd=4, vs1=2, vs2=6)], False, "FMA function 17"),
     ([vec(CLS_FMA, 0, vd=4, vs1=2, vs2=6, widen=1)], False, "WIDEN at SEW 32"),
     ([vec(CLS_FMA, 0, vd=4, vs1=2, vs2=6, vscal=1)], False, "VSCALAR without its beat"),
     ([vec(CLS_FMA, 0, vd=4, vs1=2, vs2=6), 5], False, "scalar beat without VSCALAR"),

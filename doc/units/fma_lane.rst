@@ -738,9 +738,14 @@ forms) and an exact-arithmetic model (BF16) by the lane testbench described
 in the FMA lane test plan. The FDOT4 mode is driven by the bench's
 ``test_lane_fdot4`` (FMA lane test plan, FDOT4), whose expected values come
 from the FP8 part of the reference model (``fdot4_ref`` in
-``dv/model/fp8.py``); that part is not written yet, so the test fails (a
-known issue) and no committed run has checked an FDOT4 result. The
-existing tests of the bench pass with the FDOT4 logic in the lane (FDOT4
+``dv/model/fp8.py``, written from the programming model and checked by its
+self-test ``dv/model/test_fp8.py``). On the RTL of c595673 it passes with
+no mismatch, no early-result or protocol error and no residue checker
+error in CI mode (``python dv/tests/fma_lane/run.py``: 3,574 to 3,576
+FDOT4 elements per format pair) and in the long run (``run.py --full``:
+every operand byte pair and 100,000 random beats per format pair, 166,436
+elements per format pair); both runs simulated the FDOT4 test module
+alone. The existing tests of the bench pass with the FDOT4 logic in the lane (FDOT4
 control low) and the narrow path in the wide geometry. Lint (Verilator ``-Wall`` with ``lint/*.vlt``,
 slang) of ``ogv_top`` in both configurations and the Yosys elaboration check
 (``read_slang``, ``hierarchy; proc; check -assert``: no latch, loop, undriven

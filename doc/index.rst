@@ -9,7 +9,9 @@ pipe, load-store unit with memory protection, commit and exceptions, safety
 manager with the lane-compare diagnostic, residue checking and the register
 block. The second-release features (FP8 with the four-way dot product,
 reductions, segmented and fault-only-first accesses, the register-file ECC
-scrubber, clock gating with the quiesce handshake) are not part of it.
+scrubber, clock gating with the quiesce handshake) are not part of it: they
+are specified here and built after it, and the README's known issues say
+what of them is not yet built or not yet passing.
 
 .. toctree::
    :maxdepth: 2

@@ -5,7 +5,7 @@
 //            the adder field (the clamp), as the FMA formatter's LIMIT circuit
 //            keeps the FMA shift; and the addend pass of a half only happens on
 //            an FDOT4 beat in S5.
-// Latency  : checks every clk edge outside reset.
+// Latency  : checks every clk edge after the first reset, outside reset.
 // Handshake: none (observer only).
 module ogv_fma_dot_chk #(
     localparam int unsigned SHW = 8,
@@ -31,20 +31,29 @@ module ogv_fma_dot_chk #(
   logic unused;
   assign unused = ^{op_i.rm, dot_i.fmt_a, dot_i.fmt_b};
 
+  // Checks start with the first reset (random initial state before it).
+  logic rst_seen_q;
+  logic chk_off;
+  initial rst_seen_q = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_ni) rst_seen_q <= 1'b1;
+  end
+  assign chk_off = !rst_ni || !rst_seen_q;
+
   a_dot_op :
-  assert property (@(posedge clk) disable iff (!rst_ni)
+  assert property (@(posedge clk) disable iff (chk_off)
       (in_valid_i && dot_i.en) |-> (op_i.fmt == FMT_FP32 && !op_i.widen && !op_i.neg_prod
                                    && !op_i.neg_add && !op_i.no_add))
   else $error("ogv_fma_lane: FDOT4 beat with an operation other than FP32 fused add");
 
   a_dot_shift :
-  assert property (@(posedge clk) disable iff (!rst_ni)
+  assert property (@(posedge clk) disable iff (chk_off)
       (in_valid_i && dot_i.en) |-> ((far_w_i || sh_w_i < SHW'(WF))
                                    && (far_n_i || sh_n_i < SHW'(WF))))
   else $error("ogv_fma_lane: FDOT4 addend shift outside the adder field");
 
   a_pass_dot :
-  assert property (@(posedge clk) disable iff (!rst_ni)
+  assert property (@(posedge clk) disable iff (chk_off)
       (s5_valid_i && (pass_w_i || pass_n_i)) |-> dot_s5_i)
   else $error("ogv_fma_lane: addend pass on a beat that is not FDOT4");
 

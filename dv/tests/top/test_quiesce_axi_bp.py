@@ -9,13 +9,15 @@ each round the request is raised a random 5 to 120 cycles after the
 round's first command, while bursts are in flight. Two directed rounds
 stall a channel completely: the B channel (no write response for 600
 cycles) and the R channel (no read data for 600 cycles) with stores or
-loads outstanding: the acknowledge must not rise while the channel is
-stalled (the quiesce monitor's drain check at the rise, and no rise seen
-during the stall), and rises after it is released. The quiesce monitor
-checks every cycle as in the traffic test; while quiesced the regions are
-all gated and the registers answer. Every response and the register dump
-against the model."""
+loads outstanding, the round's commands sent while the channel stalls (the
+block back-pressures s_cmd once its queues are full): the acknowledge must
+not rise while the channel is stalled (the quiesce monitor's drain check at
+the rise, and no rise seen during the stall), and rises after it is
+released. The quiesce monitor checks every cycle as in the traffic test;
+while quiesced the regions are all gated and the registers answer. Every
+response and the register dump against the model."""
 
+import cocotb
 import pyuvm
 
 from env.ogv_cg_base import OgvCgBase
@@ -47,7 +49,11 @@ class TestQuiesceAxiBp(OgvCgBase):
         ch = getattr(self.env.mem.wr if chan == "b" else self.env.mem.rd, f"{chan}_channel")
         ch.clear_pause_generator()
         ch.pause = True
-        await self.send(self.round_frames(rng, k))
+        # The round is sent while the channel stalls, by a sender of its own:
+        # with nothing returning, the block takes commands only while its
+        # completion queue and command queue have room, then holds s_cmd_tready
+        # low; the rest of the round is taken after the release.
+        sender = cocotb.start_soon(self.send(self.round_frames(rng, k)))
         await self.cycles(150)
         acks = len(self.qmon.acks)
         self.dut.quiesce_req_i.value = 1
@@ -60,6 +66,7 @@ class TestQuiesceAxiBp(OgvCgBase):
         self.env.mem.apply_backpressure()  # release the channel, random pauses again
         ch.pause = False
         await self.quiesce(label)
+        await sender
 
     async def body(self):
         rng = self.cfg.rng("qbp")

@@ -16,12 +16,16 @@ status=0
 # source of the reset synchronizer, whose flip-flops are the intended ones
 async='t:$adff t:$adffe t:$aldff t:$aldffe t:$dffsr t:$dffsre %u %u %u %u %u'
 rst_sync='a:src=*rtl/common/ogv_rst_sync.sv:*'
+# latches (one selection), and the source of the clock-gate wrapper, whose
+# latch is the intended one (flattening drops the instance names)
+latch='t:$dlatch t:$adlatch t:$dlatchsr %u %u'
+clk_gate='a:src=*rtl/common/ogv_clk_gate.sv:*'
 # The two configurations are read side by side (one Yosys each); their
 # reports are checked in order once both have finished.
 pids=()
 for cfg in 0 1; do
   log="build/elab/elab_$cfg.log"
-  rm -f "$log" build/elab/{check,stat,latch,async,async_other}_"$cfg".txt
+  rm -f "$log" build/elab/{check,stat,latch,latch_all,async,async_other}_"$cfg".txt
   yosys -q -l "$log" -p "
     read_slang -f rtl/ogv_top.f --top ogv_top -G CONFIG=$cfg;
     hierarchy -check -top ogv_top;
@@ -30,7 +34,8 @@ for cfg in 0 1; do
     opt_clean;
     tee -o build/elab/check_$cfg.txt check;
     tee -o build/elab/stat_$cfg.txt stat;
-    tee -o build/elab/latch_$cfg.txt select -list t:\$dlatch t:\$adlatch t:\$dlatchsr;
+    tee -o build/elab/latch_all_$cfg.txt select -list $latch;
+    tee -o build/elab/latch_$cfg.txt select -list $latch $clk_gate %d;
     tee -o build/elab/async_$cfg.txt select -list $async;
     tee -o build/elab/async_other_$cfg.txt select -list $async $rst_sync %d;
   " > /dev/null 2>&1 &
@@ -48,10 +53,15 @@ for cfg in 0 1; do
     grep -iE "warning|problem" "build/elab/check_$cfg.txt" | head -40
     status=1
   fi
-  latches=$(grep -v '^$' "build/elab/latch_$cfg.txt" | grep -v 'ogv_clk_gate' || true)
+  if [ ! -f "build/elab/latch_all_$cfg.txt" ] || [ ! -f "build/elab/latch_$cfg.txt" ]; then
+    echo "elab: CONFIG=$cfg no latch list"; status=1
+  fi
+  latches=$(grep -v '^$' "build/elab/latch_$cfg.txt" 2> /dev/null || true)
   if [ -n "$latches" ]; then
     echo "elab: CONFIG=$cfg unintended latches:"; echo "$latches"; status=1
   fi
+  nlatch=$(grep -c -v '^$' "build/elab/latch_all_$cfg.txt" 2> /dev/null || true)
+  echo "elab: CONFIG=$cfg latch cells: ${nlatch:-0} (ogv_clk_gate allowed)"
   if [ ! -f "build/elab/async_$cfg.txt" ] || [ ! -f "build/elab/async_other_$cfg.txt" ]; then
     echo "elab: CONFIG=$cfg no asynchronous flip-flop list"; status=1
   fi

@@ -9,6 +9,10 @@ time their stimulus from a scrub read and check what the scrubber wrote.
   scrubber's, slot = word address x 2 + bank.
 - Bank writes: ``bank_wr[b]`` (valid, addr, lane_we), slot = addr x 2 + b,
   with the lanes written; restores are marked (``hb.rst_valid``).
+- Instruction writes: the bank writes that carry a write event
+  (``wr_evt[b].valid`` in the write cycle). Every listed writer's write makes
+  one; the scrubber's write-back, a restore and the clear make none
+  (writeback network chapter, Writers and arbitration; Write events).
 - ECC reports: the top level's ``ecc_ce`` and ``ecc_ue`` fault interfaces
   (valid, info).
 
@@ -44,6 +48,7 @@ class OgvScrubWatch(uvm_component):
     def clear(self):
         self.scrub_reads = []  # (cycle, slot)
         self.writes = []       # (cycle, slot, lane mask, restore)
+        self.inst_writes = []  # (cycle, slot, lane mask) of writes with a write event
         self.ce_reports = []   # cycle
         self.ue_reports = []   # cycle
 
@@ -58,7 +63,8 @@ class OgvScrubWatch(uvm_component):
         for p in sh:
             p.req, p.gnt, p.slot  # noqa: B018 (visibility)
         aw = (32 * (g.vlen // (64 * g.nlanes)) // NBANK - 1).bit_length()
-        return banks, sh, [d.bank_wr[b] for b in range(NBANK)], d.hb.rst_valid, aw
+        evt = [d.wr_evt[b].valid for b in range(NBANK)]
+        return banks, sh, [d.bank_wr[b] for b in range(NBANK)], d.hb.rst_valid, aw, evt
 
     def nsh(self):
         return len(self.dut.sh_rd)
@@ -66,7 +72,7 @@ class OgvScrubWatch(uvm_component):
     async def run_phase(self):
         d = self.dut
         try:
-            banks, sh, bwr, rst_valid, aw = self._handles()
+            banks, sh, bwr, rst_valid, aw, evt = self._handles()
             ce, ue = d.ecc_ce, d.ecc_ue
         except (AttributeError, IndexError, KeyError) as exc:
             self.missing = f"scrub watch: VRF ports not visible ({exc})"
@@ -96,6 +102,8 @@ class OgvScrubWatch(uvm_component):
                         rst = _int(rst_valid)
                     self.writes.append((c, _int(w.addr) * NBANK + b, _int(w.lane_we),
                                         bool(rst >> b & 1)))
+                    if _hi(evt[b]):
+                        self.inst_writes.append((c, _int(w.addr) * NBANK + b, _int(w.lane_we)))
             if _hi(ce.valid):
                 self.ce_reports.append(c)
             if _hi(ue.valid):
@@ -107,3 +115,7 @@ class OgvScrubWatch(uvm_component):
 
     def writes_of(self, slot, since=0):
         return [(c, m, r) for c, s, m, r in self.writes if s == slot and c >= since]
+
+    def inst_writes_of(self, slot, since=0):
+        """(cycle, lane mask) of the writes of slot with a write event."""
+        return [(c, m) for c, s, m in self.inst_writes if s == slot and c >= since]

@@ -15,7 +15,9 @@ in C0, C1 or C2 must remove the lane from the write-back.
 
 Checks per trial: the stored word afterwards is the FMA's result (model)
 with clean check bits (backdoor against the SECDED code); no write of that
-slot and lane follows the FMA's write (the scrubber wrote nothing stale);
+slot and lane, by any writer, follows the FMA's write (the scrubber wrote
+nothing stale; the FMA's write is the slot's first write with a write
+event, which a scrub write-back never has);
 the response against the model. Over all trials: SAF_CNT(1) and SCRUB_CE
 equal the number of trials whose FMA write came at or after the scrub read
 (the others overwrote the error before it was read: no report), and the
@@ -39,11 +41,13 @@ class TestScrubNewerWrite(OgvScrubBase):
         cfg.quiet()
 
     def first_write(self, slot, since):
-        """First write of every lane of slot after since: the FMA's (VL
-        covers the whole register); a scrub write-back enables only the
-        corrected lanes."""
+        """First write of slot after since with a write event and every lane
+        enabled: the FMA's (VL covers the whole register). A scrub write-back
+        makes no write event (writeback network chapter, Writers and
+        arbitration); its lane enables alone do not tell it apart, as with
+        one lane a write-back of the corrected lane enables every lane."""
         full = (1 << self.g.nlanes) - 1
-        w = [c for c, m, rst in self.swatch.writes_of(slot, since) if not rst and m == full]
+        w = [c for c, m in self.swatch.inst_writes_of(slot, since) if m == full]
         return w[0] if w else None
 
     async def body(self):

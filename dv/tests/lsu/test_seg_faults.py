@@ -37,7 +37,7 @@ async def test_seg_faults(dut):
         regions[1] = Region(GAP_HI + 1, 0xFFFF)
     await set_regions(env, regions)
     prog = []
-    for k in range(60):
+    for k in range(60 if CONFIG == 0 else 100):  # CONFIG 1 lacks the byte-region case
         nf = 1 + k % 8
         fof = int(k % 3 != 2)
         kind = "st" if k % 7 == 6 else "ld"
@@ -60,7 +60,11 @@ async def test_seg_faults(dut):
     # an MPU fault racing a read error on a lower segment (NF 4, SEW 32)
     race_beat = GAP_LO - 3 * bb
     rd_err[race_beat] = 2
-    race = SegInstr("ld", 0, 32, 2, 16, GAP_LO - 0xB8, 4).set_span(geo)
+    # (VL 16 where VLMAX allows it, else VLMAX with the base moved up so that
+    # the access still reaches the gap above the read error)
+    race_vl = min(16, 2 * geo.vlen // 32)
+    race_addr = GAP_LO - (0xB8 if race_vl == 16 else 0x58)
+    race = SegInstr("ld", 0, 32, 2, race_vl, race_addr, 4).set_span(geo)
     prog.append(race)
     seen = await run_seg_checked(env, model, prog, regions, rd_err)
     kinds = {"trim": 0, "trap": 0, "ok": 0}

@@ -11,15 +11,26 @@ the figures of its runs.
 ## Release 1.0
 
 This is release 1.0: the VERSION register reads `0x00010000` (major 1,
-minor 0; registers chapter). It contains every feature listed below; the
-second-release features are not built (known issues).
+minor 0; registers chapter). Release 1.0 is commit **9bb7b96**: every
+first-release feature below, and the sign-off figures of the first results
+table belong to its RTL (the RTL logic of 9345be9, bb73575, 862765b, 8ab3438
+and 395d90a is the same; the table names the commit each figure was run
+on). Its sign-off is not complete (known issues): five units of the
+safety-monitor layout, the long random seeds, coverage and mutants on this
+RTL, and the main configuration's 400 MHz.
 
-Release candidate: the RTL of commit 9345be9, which carries the
-architecture chapter's "Timing between units" (registered unit boundaries).
-Its sign-off is not complete (known issues: the layout of six units, the
-long seeds, the main configuration's 400 MHz), so no commit is named as
-signed off. The figures below name the
-commit of the RTL each was measured on.
+## Second release (on main after 9bb7b96)
+
+Main carries second-release work after the release 1.0 commit. What is
+built, and what of it passes, is below; the rest is in the known issues.
+
+| feature (architecture, second release) | built | top-level tests against the model |
+|---|---|---|
+| ordered and tree reductions (sum, max, min, widening sums) | FMA pipe reduction sequencer, partial hold and swap network; issue, scoreboard, commit; both configurations | `test_red_*`, `test_random_mix_red`, `test_perf_red` |
+| segmented and fault-only-first accesses, SEW 8 loads and stores | field distribution network in the LSU (load and store), front-end VL hold, commit VL broadcast; both configurations | `test_seg_*`, `test_fof*`, `test_ldst_sew8`, `test_random_mix_seg`, `test_perf_seg`, `test_perf_fof_hold` |
+| register-file ECC scrubber | walk, bounded-wait read, lowest-priority write-back, read-correct queue, SCRUB registers; both configurations | `test_scrub_*`, `test_regs_scrub`, `test_perf_scrub` |
+| clock gating and the quiesce handshake | seven gated regions through `ogv_clk_gate`, wake from the issue register, CG_CTRL, PERF_GATED, `quiesce_req_i` / `quiesce_ack_o`; both configurations | `test_cg_counts`, `test_quiesce_*`; the performance tests run with gating on |
+| FP8 E4M3 / E5M2 and FDOT4 | specification; the FMA lane's FDOT4 datapath with residue checks, decoded and issued as an FP32 multiply-accumulate; FP8 part of the reference model | lane bench `lane_fdot4` only; no top-level FDOT4 test; FP8 conversions not built |
 
 ## Block diagram
 
@@ -54,7 +65,7 @@ commit of the RTL each was measured on.
    s_axil (AXI4-Lite, pclk) --> regs (CDC: bit, pulse, handshake synchronizers)
 ```
 
-## Features
+## Features of release 1.0
 
 Each unit chapter of `doc/units/` holds the detail.
 
@@ -65,11 +76,6 @@ Each unit chapter of `doc/units/` holds the detail.
 - FMA pipes: fused multiply-add (four sign variants), add, subtract, multiply
   in FP64, paired FP32, FP16, BF16 and widening FP16/BF16 to FP32; hardware
   subnormals; one shared radix-4 Booth multiplier per lane; single rounding.
-- Reductions in the FMA pipes: unordered (tree) and ordered sums, maximum and
-  minimum, in FP64, FP32, FP16, BF16 and widening FP16/BF16 to FP32 sums, the
-  tree order fixed bit for bit by the programming model; a reduction sequencer
-  feeds partials back through the pipe's C7/C8 results and a partial hold, a
-  swap network in the operand stage gives the cross-lane steps.
 - Precise traps (lowest faulting element) and machine checks (ECC, AXI
   timeout, watchdog, residue, lane compare); a history buffer per VRF bank
   restores overwritten destinations youngest-first.
@@ -134,7 +140,7 @@ piece when it ends, and any failing target fails the command.
 | `make lint` | `lint/run_lint.sh`: Verilator -Wall and slang per configuration, Verible format check |
 | `make test` | `dv/run_tests.py`: every unit and top-level suite in CI mode, side by side (`TEST_JOBS=N` job slots); each suite's log in `build/logs/<suite>.log`; ends with `N passed, N failed` |
 | `make elab` | `lint/run_elab.sh`: Yosys elaboration per configuration (no latch, loop, undriven or multiply driven net) |
-| `make formal` | `dv/formal/run_formal.sh`: SymbiYosys proofs (15 tasks); a missing tool, an undecided or timed-out task fails |
+| `make formal` | `dv/formal/run_formal.sh`: SymbiYosys and eqy proofs (19 tasks); a missing tool, an undecided or timed-out task fails |
 | `make coverage` | top-level CI-mode tests on coverage builds, then `dv/coverage/report.py` (`build/coverage/summary.txt`, `uncovered.txt`); fails under 90% or on a cover bin never hit |
 | `make mutants` | `dv/mutants/run_mutants.py` (`--ids m01,m02` runs some): each fault of `dv/mutants/mutants.tsv` in a copy under `build/mutants/` against its test |
 | `make test-long` | the same suites with the full iteration counts and the long seeds |
@@ -159,7 +165,7 @@ seeds for the random tests (2,000 commands) and the full bench volumes. The
 testbench AXI memory reorders bursts, R beats and write responses across IDs
 under random latency and back-pressure (the axpy tests: in order).
 
-## Measured results
+## Measured results of release 1.0
 
 Only what was run is listed, each figure once, with its command and the
 commit whose RTL it was measured on. Synthesis figures are post-synthesis
@@ -192,19 +198,30 @@ comments, tests and documents).
 | FMA lane alone with FDOT4, behind an input register stage (`syn/wrap/ogv_fma_lane_syn.sv`) | >= 250 ps setup slack | 91,097 cells, 10,530.4 um2, setup WS +298.6 ps (FP64 rounder residue check, S6), TNS 0, hold WS +48.8 ps; the FDOT4 paths from +415.5 ps (narrow path's sum residue prediction, S3); the FMA pipes were not synthesized with FDOT4 | `TMPDIR=/tmp NUM_CORES=1 nice -n 10 bash syn/run_synth.sh edge ogv_fma_lane_syn` | 561e12f |
 | safety-monitor configuration, flat synthesis | 400 MHz / 100 MHz | 264,043 cells, 35,331.6 um2, setup WS +375.2 ps, TNS 0, hold WS +1.4 ps, no unbounded crossing | `bash syn/run_synth.sh safety` | 862765b |
 | safety-monitor netlist in Icarus (no delays) | one top-level sequence equal to the model; from X, every control output known after reset | pass on the netlist of that synthesis: 27 frames (a trap and its restore, a DIV and a MISC command among them), 27 responses and 112 stored bytes equal to the model; the control outputs known after reset (145 s) | `make gls` | 862765b |
-| safety-monitor layout, unit by unit | every net routed, 0 DRC, no negative slack at WC and BC | ogv_commit (16,438 cells; RTL of d175d5c): routed, 0 DRC, setup WS +512.4 / +1,041.4 ps, hold WS +69.1 / +8.7 ps (WC / BC); ogv_perf, ogv_regs, ogv_safety, ogv_wb, ogv_vrf (4276cc4): routed, 0 DRC, setup WS from +546.4 ps, hold WS from +13.2 ps; these six units' elaborated netlists are identical on the candidate. Not passed: ogv_cmd (laid out on 4276cc4, netlist changed since), ogv_divsqrt, ogv_misc, ogv_issue, ogv_lsu, ogv_fma_pipe (known issues) | `bash syn/run_pnr.sh safety <units>` | d175d5c, 4276cc4 |
+| safety-monitor layout, unit by unit | every net routed, 0 DRC, no negative slack at WC and BC | ogv_commit (16,438 cells; RTL of d175d5c): routed, 0 DRC, setup WS +512.4 / +1,041.4 ps, hold WS +69.1 / +8.7 ps (WC / BC); ogv_perf, ogv_regs, ogv_safety, ogv_wb, ogv_vrf (4276cc4): routed, 0 DRC, setup WS from +546.4 ps, hold WS from +13.2 ps; these six units' elaborated netlists are identical on the candidate. ogv_cmd (7,523 cells): routed, 0 DRC, setup WS +1,027.9 / +1,445.1 ps, hold WS +92.1 / +45.7 ps. Not passed: ogv_divsqrt, ogv_misc, ogv_issue, ogv_lsu, ogv_fma_pipe (known issues) | `bash syn/run_pnr.sh safety <units>` | d175d5c, 4276cc4, 9bb7b96 (ogv_cmd) |
 
-Clock gating and quiesce (after the release candidate; gating on, the
-reset state):
+## Measured results of the second-release work
+
+Run on the feature branches before they were merged into main (the RTL
+commit named is the branch's; each is an ancestor of main), unless the row
+says `make test`. Rows marked CONFIG 0 are the main configuration.
 
 | figure | requirement | measured | command | RTL |
 |---|---|---|---|---|
-| lint, both configurations | clean | pass | `bash lint/run_lint.sh` | 5139b6f |
-| performance tests, CONFIG 0, gating on | every throughput and latency target unchanged | all 9 `test_perf_*` pass: FP32 kernel 15.733 FMAs/cycle; dependent FMA 6 / 6 / 6 / 7 (FP32, FP16, BF16, FP64); axpy 88.6% R beats busy; MISC chain 5, 5, 8; DIV chain FP64 41 / 38, FP32 27 / 23, FP16 33 / 27, BF16 31 / 23 | `python dv/tests/top/run.py --config 0 --tests test_perf_fma_kernel,test_perf_fma_latency,test_perf_axpy,test_perf_chain,test_perf_misc_latency,test_perf_div_latency,test_perf_stall,test_perf_fma_count` | b12037b |
-| top-level tests, CONFIG 0, gating on | pass | test_smoke, test_random_mix, test_trap_chained_store, test_cg_counts (verification branch's test, from a copy) pass | `python dv/tests/top/run.py --config 0 --tests ...` | b12037b |
-| top-level tests, CONFIG 1, gating on | pass | test_smoke, test_perf_fma_kernel, test_perf_fma_latency, test_perf_axpy, test_perf_chain, test_perf_misc_latency, test_perf_div_latency, test_random_mix, test_trap_fp, test_ecc_fault, test_residue_fault pass | `python dv/tests/top/run.py --config 1 --tests ...` | b12037b |
-| clock-gate cells through the wrapper | ASAP7 integrated clock gate | `ogv_cg` alone: 7 `ICGx1_ASAP7_75t_R` cells (one per region), setup WS +709.8 ps | `bash syn/run_synth.sh edge ogv_cg` | 8e60e08 (the drain's timeout mask added since) |
-| command front end alone, CONFIG 0 | >= 250 ps setup slack | +1,202.8 ps (20,245 cells) | `bash syn/run_synth.sh edge ogv_cmd_syn` | 8e60e08 |
+| tree FP32 sum, CONFIG 0, command to response | one register <= 60, LMUL-8 group <= 100 cycles | 44, 80 | `python dv/tests/top/run.py --config 0 --tests test_perf_red` | e7a9b4b |
+| ordered FP32 sum, CONFIG 0 | <= 6 x VL + 20 cycles | VL 1, 2, 16: 20, 26, 112 (met); VL 64, 128: 406, 798 (missed, targets 404, 788); not measured on the final reduction RTL | same | e7a9b4b |
+| segmented FP32 loads, 100-cycle read latency, CONFIG 0 | >= 70% of R beats busy | NF 2: 71.5%, NF 4: 70.9% (the test's stream allows at most 71.9%) | `... --tests test_perf_seg` | cae99a1 |
+| segmented FP32 stores, CONFIG 0 | >= 70% of W beats busy | NF 2: 99.6%, NF 4: 99.6% (67.9% for NF 2 on 0c0fdcf, before the gather's overlap) | same | cae99a1 |
+| fault-only-first decode hold, CONFIG 0 | measured (no target) | an FMA behind a fault-only-first load writes 125 cycles after the load's AR (129 when trimmed), 5 behind an ordinary load | `... --tests test_perf_fof_hold` | cae99a1 |
+| FP32 kernel with the scrubber at its shortest interval (16 cycles), CONFIG 0 | >= 15 FMAs/cycle | 15.73 | `... --tests test_perf_scrub` | b909a79 |
+| full scrub pass, CONFIG 0 and 1 | <= words x interval + wait bound (1,032 cycles) | 1,024 idle, 1,024 / 1,025 under a load/store stream | same | b909a79 |
+| performance tests with clock gating on, CONFIG 0 | every first-release target unchanged | all nine `test_perf_*` pass with the release 1.0 figures (15.73 FMAs/cycle, 6/6/6/7, 88.6%, 5/5/8, DIV chains unchanged) | `... --tests test_perf_fma_kernel,...` | b12037b |
+| clock-gate cells | the platform's integrated clock gate through `ogv_clk_gate` | `ogv_cg` alone: 7 `ICGx1_ASAP7_75t_R` (one per region), setup WS +709.8 ps | `bash syn/run_synth.sh edge ogv_cg` | 8e60e08 |
+| FMA lane alone with FDOT4 (behind an input register stage) | >= 250 ps setup slack | 91,097 cells (61,775 before), setup WS +298.6 ps (FP64 rounder residue check), FDOT4 paths from +415.5 ps, hold +48.8 ps | `bash syn/run_synth.sh edge ogv_fma_lane_syn` | 561e12f |
+| FDOT4 in the lane bench against the exact model (`dv/model/fp8.py`) | 0 mismatches | CI volume: 0 mismatches | `python dv/tests/fma_lane/run.py` | 41c0a4b |
+| scrubber alone; writeback network with the scrubber's writer | >= 250 ps setup slack | +1,504.0 ps (1,874 cells); +836.0 ps (5,112 cells) | `bash syn/run_synth.sh edge ogv_vrf_scrub`, `... ogv_wb_syn` | 9d4e9a0, 95d1bfe |
+| command front end alone, CONFIG 0 | >= 250 ps | +1,202.8 ps | `bash syn/run_synth.sh edge ogv_cmd_syn` | 8e60e08 |
+| `.ci/run` on the merged second-release work | every target passes | not met on 61a1f96 (55 min 41 s, machine loaded by layout runs; top suite 226 tests, 3,317 s): formal 19 of 19, lint pass; `make test` 502 passed, 7 failed; `make elab` failed on the clock-gate latches. All eight were defects of tests, of one checker or of the elaboration filter, fixed after it (known issues) | `.ci/run` | 61a1f96 |
 
 ## Known issues
 
@@ -213,128 +230,92 @@ accepts them, failing on any other failure; tests named in the other lists
 pass and are not accepted as failures.
 
 Failing tests:
-- `top::test_perf_seg` (main configuration): segmented FP32 stores with NF 2
-  keep 0.679 of W beats busy, below the specification's 0.70 (NF 4 stores
-  0.808, loads 0.715 and 0.709 meet it); measured on the RTL of 0c0fdcf.
-- `lsu::test_seg_faults` (safety-monitor configuration): stops on the load
-  field distribution's checker `a_span_count` in a batch of segmented and
-  fault-only-first loads with faults (RTL of 0c0fdcf); not analysed whether
-  the bench or the unit is at fault.
-- Safety-monitor configuration, reduction RTL of 0552bdb (merge b2e0cca,
-  `python dv/tests/top/run.py --config 1 --tests ...`): `top::TestRedFp`,
-  `top::TestRedVlLmul`, `top::TestRedTrap`, `top::TestRedChain`,
-  `top::TestRedIllegal` and `top::TestPerfRed` pass (the NV of REDMAX and
-  REDMIN from the seed beat's other elements, seen on 94b1130, is gone);
-  so does `top::TestRandomMixRed`; `top::TestRedFlush` was still running
-  when this was written (no result).
-- The reduction tests in the main configuration were last run on the
-  reduction RTL of e7a9b4b, where the step program's bound checker
-  (`a_red_early_src`) stopped every test with an FP64 reduction at its
-  first one (`top::TestRedFp`, `top::TestRedVlLmul`, `top::TestRedTrap`,
-  `top::TestRedChain`, `top::TestRedIllegal`, `top::TestRandomMixRed`), and
-  `top::TestPerfRed` measured the ordered FP32 sum at 406 and 798 cycles for
-  VL 64 and 128 (targets 404 and 788); the design changed both in
-  e53ddca, and the main configuration was not run again on it.
+- None known. The last full run (61a1f96) failed seven tests and the
+  elaboration check; each was a defect of the test side or of the check,
+  fixed on main and rerun alone: the front-end bench's legality test (FMA
+  function 12 is now REDUSUM); the issue bench's flush, mix and random tests
+  (the FDOT4 checker ran before the first reset, on random initial state);
+  the LSU bench's segmented-fault test (a load above VLMAX in the
+  safety-monitor configuration); the top-level quiesce back-pressure test
+  (it waited for its own send before releasing R) and the scrub newer-write
+  test (with one lane it took the scrubber's legal write-back for the FMA's
+  write); the elaboration filter now recognizes the clock-gate latch by its
+  source file. The full `.ci/run` was not repeated after these fixes.
 
-- On the reduction RTL of eb436c3 (main configuration, testbench before
-  reddv 3a6b5ef), `top::TestRedVlLmul` also ended in MCHECK ECC_UE on an
-  FP64 REDMAX: a level-1 add whose y beat lies past the group read the
-  source hold's stale error bit of that beat. 0552bdb takes such a y from
-  the entry's x beat and limits the compare's NV to the elements the step
-  computes (the NV issue above); the main configuration was not run on
-  0552bdb.
-
-Targets and sign-off checks not met or not shown:
-- Reductions, main configuration: `top::TestPerfRed` on e7a9b4b met the
-  tree targets (one register 44 cycles, target 60; LMUL 8 80 cycles, target
-  100) and the ordered sum for VL 1, 2 and 16 (20, 26, 112 cycles), and
-  missed it for VL 64 and 128 (406 and 798 cycles, targets 404 and 788):
-  every source read step waited for partial entry 0, one cycle per beat.
-  e53ddca removes the wait and 94b1130 merges the first read into the
-  first add; not measured since.
-- FMA pipe alone with the reduction operand stage (250 ps margin):
-  `TMPDIR=/tmp NUM_CORES=1 nice -n 10 bash syn/run_synth.sh edge
-  ogv_fma_pipe_syn` on the RTL of 5d2c2b0 was started at 04:14 UTC and had
-  not finished (Yosys past resource sharing, 2 h in, machine load 35 to
-  40) when this was written: no figure.
-- Clock gating and quiesce tests (the verification branch's
-  `test_cg_counts` and `test_quiesce_*`, run from a copy on b12037b in both
-  configurations): `test_cg_counts` passes in both; every `test_quiesce_*`
-  run was stopped by the front end's checker `a_tready_only_full` (written
-  before the quiesce stop existed: TREADY exactly `!q_full`), corrected in
-  5139b6f to the chapter's rule (TREADY also low at a command boundary
-  while the stop is requested). Rerun on 5139b6f, CONFIG 1:
-  `test_quiesce_traffic`, `test_quiesce_frame`, `test_quiesce_trap`,
-  `test_quiesce_b2b` pass; `test_quiesce_axi_bp` fails: the block hangs
-  (no handshake for 20,107 cycles, 17 responses outstanding: unit-stride
-  loads, FMAs and stores after a quiesce under AXI back-pressure), cause
-  not traced. CONFIG 0 quiesce tests not rerun.
-- Clock gating: the changed units other than the front end (issue, commit,
-  LSU, divide, misc, register block) were not synthesized alone after the
-  change; `make elab`, `make pnr` with the gated clocks in the clock tree
-  and the gate-level test on a netlist with the clock-gate cells were not
-  run; unit benches of the changed units (cmd, issue, commit, LSU, regs)
-  were not run after their port changes.
+Release 1.0 sign-off, not complete:
+- `make pnr` (safety-monitor configuration, unit by unit): passed for
+  ogv_commit, ogv_perf, ogv_regs, ogv_safety, ogv_wb and ogv_vrf (netlists
+  identical on 9bb7b96). ogv_cmd passed on 9bb7b96 (7,523 cells; results table). ogv_misc (35,283 cells) was stopped in global routing and ogv_divsqrt (25,583) in its first steps at the end of the stop; ogv_issue, ogv_lsu (56,325 cells) and
+  ogv_fma_pipe (about 79,000 cells) were not laid out: the layouts that ran
+  beside the second-release work on this 23 GiB machine were stopped by the
+  kernel's out-of-memory killer or by time (the tool notes give 18 GB for
+  60,000 cells).
+- `make test-long` did not run in full: its 480 random-test simulations
+  (12 random tests, 20 seeds, 2 configurations) need about 22 slot-hours;
+  45 ran and passed on fd61e68, none on 9bb7b96.
+- Coverage (c5d1af4) was not run again on 9bb7b96; it is under 90% in
+  divsqrt and pkg lines (79.4%, 42.9%: Verilator 5.052 appears not to count
+  a `case` item's `return`) and regs branches (89.7%: no test writes
+  AXI_ATTR byte strobes, holds BREADY or RREADY low, or reads the shadowed
+  registers).
+- Mutants on 9bb7b96: m02 and m06 to m22 killed (18 mutants), m01 survives as before (proved equivalent by eqy in `make formal`); m03, m04 and m05 were stopped before their verdict and m23 to m30 were not run. The table's figure (27 killed, m01
+  proved by eqy, m23 and m25 waived, argued from the code, not proved) is of
+  28aa4d8 and c2e1e82.
 - Main configuration at 400 MHz (`make synth`), missed after two attempts
-  with the unit-boundary cuts: best figure setup WS -430.1 ps (bb73575; was
-  -681.8 on 9c09c29). Every violating endpoint of both runs lies on the FMA
-  launch family: an FMA pipe's in-flight view, the issue unit's launch
-  checks, the VRF read register. The C1 view now leaves from its own
-  register (131 ps); the C2..C8 entries are still decoded from the
-  datapath's stage records, whose fields ABC buffers as a 20-stage chain
-  (1.29 ns) before the port. The next cut: a view shift register beside the
-  stage records (distance and format decoded into it), or the launch
-  checks computed a cycle ahead.
-- Unit margin of 250 ps: ogv_fma_pipe_1 has +244.4 ps (the lane's FP64
-  rounder residue check in S6; ogv_fma_pipe, the same lane logic, +272.1).
-- Feed-through budgets of the issue unit (so `make feedthrough` fails):
-  CONFIG 0, 22 of 229 paths over: `ctl.flush` into `alloc.valid` (529.4 ps,
-  budget 250), into the FMA launch outputs and `fma_rd[*].req` (447.5 to
-  776.0 ps, budget 400) and into the unit-queue valids and `lc_take_o`
-  (157.5 to 161.1 ps, budget 150); the units' ready inputs and
-  `vrf_init_busy_i` into `alloc.valid` (419.3 to 599.9 ps, budgets 250 and
-  350); CONFIG 1, 8 of 91 over (the same kinds). The budgets were written
-  before any measurement and are kept; most of the delay is the buffer
-  chain of the flush net's fanout.
-- `make pnr`: not passed: ogv_divsqrt and ogv_misc layouts did not finish,
-  ogv_issue, ogv_lsu and ogv_fma_pipe (about 79,000 cells, beyond what the
-  tool notes' 18 GB for 60,000 cells leaves on this 23 GiB machine) were not
-  started, and ogv_cmd
-  was laid out on 4276cc4 (its netlist changed since with the same logic).
-- `make test-long` did not run in full: its 400 random-test simulations need
-  about 20 slot-hours (CONFIG 0 230 s, CONFIG 1 102 s per simulation on the
-  8-core machine); on fd61e68, 45 of them ran and passed. The runner's
-  3,600 s suite time-out, which stopped every full run, is 43,200 s with
-  `--full` since 9345be9.
-- Coverage (c5d1af4) and mutants (28aa4d8, c2e1e82) were not run again on
-  the release candidate; coverage is under 90% in divsqrt and pkg lines
-  (79.4%, 42.9%: Verilator 5.052 appears not to count a `case` item's
-  `return`) and regs branches (89.7%: no test writes AXI_ATTR byte strobes,
-  holds BREADY or RREADY low, or reads the shadowed registers).
-- Mutants m23 and m25 are waived, argued from the code, not proved; for m01
-  (eqy), that the aligner's extension reaches only the residue path is read
-  from the lane's connections.
-- `make elab` spends about 20 min (40 min on a loaded machine) in slang
-  reading CONFIG 0, most of the CI time; not looked into.
+  with the unit-boundary cuts: best figure setup WS -430.1 ps (bb73575).
+  Every violating endpoint lies on the FMA launch family: an FMA pipe's
+  C2..C8 in-flight view, decoded from the datapath's stage records (a
+  20-buffer chain, 1.29 ns), the issue unit's launch checks, the VRF read
+  register. Next cut: a view shift register beside the stage records, or
+  the launch checks a cycle ahead.
+- Unit margin of 250 ps: ogv_fma_pipe_1 +244.4 ps (the lane's FP64 rounder
+  residue check in S6).
+- Feed-through budgets of the issue unit (`make feedthrough` fails): CONFIG
+  0, 22 of 229 paths over (the flush net into `alloc.valid`, the FMA launch
+  outputs and `fma_rd[*].req`, 447.5 to 776.0 ps against 250 and 400; the
+  units' ready inputs into `alloc.valid`, up to 599.9 ps against 350);
+  CONFIG 1, 8 of 91. The budgets are kept as written.
+- `make elab` spends about 20 min (40 min loaded) in slang reading CONFIG 0.
 
-Features not built:
-- Second release: FP8 E4M3 and E5M2 with FDOT4, the register-file ECC
-  scrubber (a corrected word is reported on every read and not written back).
-- Strided segmented loads and stores move one element per single-beat
-  burst, as the other strided accesses: the fields of a segment are not
-  merged into one burst (load-store unit chapter, Known weaknesses).
-- Divide and square root never take the lane-compare diagnostic: they are
-  not FMA-pipe commands, and the diagnostic arms the next FMA-pipe command.
-- Divide lane injection flips its recurrence and rounder checks together
-  (both reported as BLK_DIV); the rounder check alone fired only in a probe.
+Second release, not built, not met or not shown:
+- FP8: the FP8 conversions (encodings specified, commands illegal), the
+  instruction-level model's FDOT4, top-level FDOT4 tests, the FDOT4
+  performance targets (60 FP8 products per cycle, dependent FDOT4 within 6
+  cycles) and the FMA pipes' synthesis with FDOT4 were not done; the
+  lane's full FDOT4 volume (100,000 per format pair) was not run. FDOT4's
+  exponents, shift amounts, special cases, exact-zero test and addend pass
+  have no residue check; the product and sum checks share the multiplier's
+  injection slot.
+- Reductions: the ordered FP32 sum missed 6 x VL + 20 at VL 64 and 128 on
+  e7a9b4b (406 and 798 cycles); the fix (a read step no longer waits for
+  partial 0) was not measured. The FMA pipe's synthesis with the reduction
+  operand stage did not finish (no 250 ps figure). No top-level test
+  injects an ECC or residue error or runs the lane-compare diagnostic on a
+  reduction. Widening reductions are limited to LMUL 4, like the other
+  widening operations.
+- Segmented accesses: strided segmented loads and stores move one element
+  per single-beat burst (the fields of a segment are not merged into one
+  burst). A fault-only-first load trims at the first bus beat that holds a
+  faulting byte, so VL can end below the first faulting element. The front
+  end holds every VL-dependent command (every vector command) behind a
+  fault-only-first load until it commits (125 cycles measured). The LSU's
+  synthesis with the segmented paths did not finish (no 250 ps figure).
+- Scrubber: the register file with the scrubber inside (about 263,000
+  cells) was not timed; the feed-through check was not rerun.
+- Clock gating: the changed units other than the front end and `ogv_cg` were not
+  synthesized alone; `make pnr` with gated clocks in the clock tree and the
+  gate-level test with the clock-gate cells were not run. The wake-up is a
+  registered flag from the issue register, so no cycle is added to the
+  scoreboard's chaining rules; both FMA pipes wake on any FMA uop. While
+  the AXI-timeout syndrome bit is set the drain does not wait for the LSU
+  data paths to gate (a lost transaction holds its slot until reset).
+- The front-end bench's own model (dv/tests/cmd) has no rules for the
+  reductions and FDOT4 (its fixed seeds draw none of functions 12 to 16).
+- The random mixes draw reductions and segmented accesses only in the new
+  mix tests (`test_random_mix_red`, `test_random_mix_seg`), so that the
+  first release's mixes keep their command streams; no mix draws FDOT4.
 
 Weaknesses and untested areas:
-- FDOT4: the front-end bench's model (dv/tests/cmd) has no FDOT4 rule, so a
-  random frame with FMA function 16 that is legal for FDOT4 would mismatch
-  (the fixed seeds draw none); the FDOT4 exponent paths, shift amounts,
-  special cases, exact-zero test and addend pass have no residue check; the
-  FMA pipes with FDOT4 were not synthesized; `make elab` was not run with
-  FDOT4 (Yosys's check of `ogv_fma_lane` alone is clean).
 - Post-synthesis timing has no wires, and ABC maps high-fanout nets as
   linear chains of fanout-10 buffers (62% of the old worst path's delay was
   such chains); the units are laid out alone against 20% I/O budgets, so

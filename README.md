@@ -202,23 +202,24 @@ comments, tests and documents).
 
 ## Measured results of the second-release work
 
-Run on the feature branches before they were merged into main (the RTL
-commit named is the branch's; each is an ancestor of main), unless the row
-says `make test`. Rows marked CONFIG 0 are the main configuration.
+Rows on 61a1f96 are of the merged work in `make test` (the last full run);
+the others were run on the feature branches before the merge (the commit
+named is the branch's, an ancestor of main). CONFIG 0 is the main
+configuration.
 
 | figure | requirement | measured | command | RTL |
 |---|---|---|---|---|
-| tree FP32 sum, CONFIG 0, command to response | one register <= 60, LMUL-8 group <= 100 cycles | 44, 80 | `python dv/tests/top/run.py --config 0 --tests test_perf_red` | e7a9b4b |
-| ordered FP32 sum, CONFIG 0 | <= 6 x VL + 20 cycles | VL 1, 2, 16: 20, 26, 112 (met); VL 64, 128: 406, 798 (missed, targets 404, 788); not measured on the final reduction RTL | same | e7a9b4b |
-| segmented FP32 loads, 100-cycle read latency, CONFIG 0 | >= 70% of R beats busy | NF 2: 71.5%, NF 4: 70.9% (the test's stream allows at most 71.9%) | `... --tests test_perf_seg` | cae99a1 |
-| segmented FP32 stores, CONFIG 0 | >= 70% of W beats busy | NF 2: 99.6%, NF 4: 99.6% (67.9% for NF 2 on 0c0fdcf, before the gather's overlap) | same | cae99a1 |
-| fault-only-first decode hold, CONFIG 0 | measured (no target) | an FMA behind a fault-only-first load writes 125 cycles after the load's AR (129 when trimmed), 5 behind an ordinary load | `... --tests test_perf_fof_hold` | cae99a1 |
-| FP32 kernel with the scrubber at its shortest interval (16 cycles), CONFIG 0 | >= 15 FMAs/cycle | 15.73 | `... --tests test_perf_scrub` | b909a79 |
-| full scrub pass, CONFIG 0 and 1 | <= words x interval + wait bound (1,032 cycles) | 1,024 idle, 1,024 / 1,025 under a load/store stream | same | b909a79 |
-| performance tests with clock gating on, CONFIG 0 | every first-release target unchanged | all nine `test_perf_*` pass with the release 1.0 figures (15.73 FMAs/cycle, 6/6/6/7, 88.6%, 5/5/8, DIV chains unchanged) | `... --tests test_perf_fma_kernel,...` | b12037b |
+| tree FP32 sum, CONFIG 0, command to response | one register <= 60, LMUL-8 group <= 100 cycles | 44, 76 | `python dv/tests/top/run.py --config 0 --tests test_perf_red` (in `make test`) | 61a1f96 |
+| ordered FP32 sum, CONFIG 0 | <= 6 x VL + 20 cycles | VL 1, 2, 16, 64, 128: 18, 24, 108, 396, 780 cycles (met) | same | 61a1f96 |
+| segmented FP32 loads, 100-cycle read latency, CONFIG 0 | >= 70% of R beats busy | NF 2: 71.5%, NF 4: 70.9% (the test's stream allows at most 71.9%) | `... --tests test_perf_seg` | 61a1f96 |
+| segmented FP32 stores, CONFIG 0 | >= 70% of W beats busy | NF 2: 99.6%, NF 4: 99.6% | same | 61a1f96 |
+| fault-only-first decode hold, CONFIG 0 | measured (no target) | 120 cycles (124 when trimmed), from the load's AR to the dependent FMA's write | `... --tests test_perf_fof_hold` | 61a1f96 |
+| FP32 kernel with the scrubber at its shortest interval (16 cycles), CONFIG 0 | >= 15 FMAs/cycle | 15.73 | `... --tests test_perf_scrub` | 61a1f96 |
+| full scrub pass, CONFIG 0 | <= words x interval + wait bound (1,032 cycles) | 1,024 idle and under a load/store stream | same | 61a1f96 |
+| first-release performance tests, CONFIG 0, clock gating on (its reset state) | targets unchanged | FP32 kernel 15.73 FMAs/cycle, dependent FMA 6 / 6 / 6 / 7, axpy 88.6%; every `test_perf_*` passes | `make test` | 61a1f96 |
 | clock-gate cells | the platform's integrated clock gate through `ogv_clk_gate` | `ogv_cg` alone: 7 `ICGx1_ASAP7_75t_R` (one per region), setup WS +709.8 ps | `bash syn/run_synth.sh edge ogv_cg` | 8e60e08 |
 | FMA lane alone with FDOT4 (behind an input register stage) | >= 250 ps setup slack | 91,097 cells (61,775 before), setup WS +298.6 ps (FP64 rounder residue check), FDOT4 paths from +415.5 ps, hold +48.8 ps | `bash syn/run_synth.sh edge ogv_fma_lane_syn` | 561e12f |
-| FDOT4 in the lane bench against the exact model (`dv/model/fp8.py`) | 0 mismatches | CI volume: 0 mismatches | `python dv/tests/fma_lane/run.py` | 41c0a4b |
+| FDOT4 in the lane bench against the exact model (`dv/model/fp8.py`) | 0 mismatches | CI volume in `make test`: 0 mismatches (61a1f96); full volume (every operand byte pair, 100,000 random per format pair; 665,744 elements): 0 mismatches (c595673) | `python dv/tests/fma_lane/run.py [--full]` | 61a1f96, c595673 |
 | scrubber alone; writeback network with the scrubber's writer | >= 250 ps setup slack | +1,504.0 ps (1,874 cells); +836.0 ps (5,112 cells) | `bash syn/run_synth.sh edge ogv_vrf_scrub`, `... ogv_wb_syn` | 9d4e9a0, 95d1bfe |
 | command front end alone, CONFIG 0 | >= 250 ps | +1,202.8 ps | `bash syn/run_synth.sh edge ogv_cmd_syn` | 8e60e08 |
 | `.ci/run` on the merged second-release work | every target passes | not met on 61a1f96 (55 min 41 s, machine loaded by layout runs; top suite 226 tests, 3,317 s): formal 19 of 19, lint pass; `make test` 502 passed, 7 failed; `make elab` failed on the clock-gate latches. All eight were defects of tests, of one checker or of the elaboration filter, fixed after it (known issues) | `.ci/run` | 61a1f96 |
@@ -286,9 +287,7 @@ Second release, not built, not met or not shown:
   exponents, shift amounts, special cases, exact-zero test and addend pass
   have no residue check; the product and sum checks share the multiplier's
   injection slot.
-- Reductions: the ordered FP32 sum missed 6 x VL + 20 at VL 64 and 128 on
-  e7a9b4b (406 and 798 cycles); the fix (a read step no longer waits for
-  partial 0) was not measured. The FMA pipe's synthesis with the reduction
+- Reductions: the FMA pipe's synthesis with the reduction
   operand stage did not finish (no 250 ps figure). No top-level test
   injects an ECC or residue error or runs the lane-compare diagnostic on a
   reduction. Widening reductions are limited to LMUL 4, like the other
@@ -298,7 +297,7 @@ Second release, not built, not met or not shown:
   burst). A fault-only-first load trims at the first bus beat that holds a
   faulting byte, so VL can end below the first faulting element. The front
   end holds every VL-dependent command (every vector command) behind a
-  fault-only-first load until it commits (125 cycles measured). The LSU's
+  fault-only-first load until it commits (120 cycles measured). The LSU's
   synthesis with the segmented paths did not finish (no 250 ps figure).
 - Scrubber: the register file with the scrubber inside (about 263,000
   cells) was not timed; the feed-through check was not rerun.

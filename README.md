@@ -222,6 +222,7 @@ configuration.
 | FDOT4 in the lane bench against the exact model (`dv/model/fp8.py`) | 0 mismatches | CI volume in `make test`: 0 mismatches (61a1f96); full volume (every operand byte pair, 100,000 random per format pair; 665,744 elements): 0 mismatches (c595673) | `python dv/tests/fma_lane/run.py [--full]` | 61a1f96, c595673 |
 | scrubber alone; writeback network with the scrubber's writer | >= 250 ps setup slack | +1,504.0 ps (1,874 cells); +836.0 ps (5,112 cells) | `bash syn/run_synth.sh edge ogv_vrf_scrub`, `... ogv_wb_syn` | 9d4e9a0, 95d1bfe |
 | command front end alone, CONFIG 0 | >= 250 ps | +1,202.8 ps | `bash syn/run_synth.sh edge ogv_cmd_syn` | 8e60e08 |
+| `.ci/run` on main (clean clone, empty `HOME`) | every target passes; aim: half an hour | pass, 37 min 10 s: lint pass, `make test` 510 passed, 0 failed, no accepted failure (top suite 226 tests, 2,212 s; 8 job slots), elab pass (7 and 6 clock-gate latches allowed), formal 19 of 19 | `.ci/run` | 20ffc4f |
 | `.ci/run` on the merged second-release work | every target passes | not met on 61a1f96 (55 min 41 s, machine loaded by layout runs; top suite 226 tests, 3,317 s): formal 19 of 19, lint pass; `make test` 502 passed, 7 failed; `make elab` failed on the clock-gate latches. All eight were defects of tests, of one checker or of the elaboration filter, fixed after it (known issues) | `.ci/run` | 61a1f96 |
 
 ## Known issues
@@ -241,7 +242,8 @@ Failing tests:
   (it waited for its own send before releasing R) and the scrub newer-write
   test (with one lane it took the scrubber's legal write-back for the FMA's
   write); the elaboration filter now recognizes the clock-gate latch by its
-  source file. The full `.ci/run` was not repeated after these fixes.
+  source file. `.ci/run` on 20ffc4f, after these fixes, passes (results
+  table).
 
 Release 1.0 sign-off, not complete:
 - `make pnr` (safety-monitor configuration, unit by unit): passed for

@@ -202,28 +202,28 @@ comments, tests and documents).
 
 ## Measured results of the second-release work
 
-Rows on 61a1f96 are of the merged work in `make test` (the last full run);
+Rows on b789786 are of the merged work in `make test` (the last full run);
 the others were run on the feature branches before the merge (the commit
 named is the branch's, an ancestor of main). CONFIG 0 is the main
 configuration.
 
 | figure | requirement | measured | command | RTL |
 |---|---|---|---|---|
-| tree FP32 sum, CONFIG 0, command to response | one register <= 60, LMUL-8 group <= 100 cycles | 44, 76 | `python dv/tests/top/run.py --config 0 --tests test_perf_red` (in `make test`) | 61a1f96 |
-| ordered FP32 sum, CONFIG 0 | <= 6 x VL + 20 cycles | VL 1, 2, 16, 64, 128: 18, 24, 108, 396, 780 cycles (met) | same | 61a1f96 |
-| segmented FP32 loads, 100-cycle read latency, CONFIG 0 | >= 70% of R beats busy | NF 2: 71.5%, NF 4: 70.9% (the test's stream allows at most 71.9%) | `... --tests test_perf_seg` | 61a1f96 |
-| segmented FP32 stores, CONFIG 0 | >= 70% of W beats busy | NF 2: 99.6%, NF 4: 99.6% | same | 61a1f96 |
-| fault-only-first decode hold, CONFIG 0 | measured (no target) | 120 cycles (124 when trimmed), from the load's AR to the dependent FMA's write | `... --tests test_perf_fof_hold` | 61a1f96 |
-| FP32 kernel with the scrubber at its shortest interval (16 cycles), CONFIG 0 | >= 15 FMAs/cycle | 15.73 | `... --tests test_perf_scrub` | 61a1f96 |
-| full scrub pass, CONFIG 0 | <= words x interval + wait bound (1,032 cycles) | 1,024 idle and under a load/store stream | same | 61a1f96 |
-| first-release performance tests, CONFIG 0, clock gating on (its reset state) | targets unchanged | FP32 kernel 15.73 FMAs/cycle, dependent FMA 6 / 6 / 6 / 7, axpy 88.6%; every `test_perf_*` passes | `make test` | 61a1f96 |
+| tree FP32 sum, CONFIG 0, command to response | one register <= 60, LMUL-8 group <= 100 cycles | 44, 76 | `python dv/tests/top/run.py --config 0 --tests test_perf_red` (in `make test`) | b789786 |
+| ordered FP32 sum, CONFIG 0 | <= 6 x VL + 20 cycles | VL 1, 2, 16, 64, 128: 18, 24, 108, 396, 780 cycles (met) | same | b789786 |
+| segmented FP32 loads, 100-cycle read latency, CONFIG 0 | >= 70% of R beats busy | NF 2: 71.5%, NF 4: 70.9% (the test's stream allows at most 71.9%) | `... --tests test_perf_seg` | b789786 |
+| segmented FP32 stores, CONFIG 0 | >= 70% of W beats busy | NF 2: 99.6%, NF 4: 99.6% | same | b789786 |
+| fault-only-first decode hold, CONFIG 0 | measured (no target) | 120 cycles (124 when trimmed), from the load's AR to the dependent FMA's write | `... --tests test_perf_fof_hold` | b789786 |
+| FP32 kernel with the scrubber at its shortest interval (16 cycles), CONFIG 0 | >= 15 FMAs/cycle | 15.73 | `... --tests test_perf_scrub` | b789786 |
+| full scrub pass, CONFIG 0 | <= words x interval + wait bound (1,032 cycles) | 1,024 idle and under a load/store stream | same | b789786 |
+| first-release performance tests, CONFIG 0, clock gating on (its reset state) | targets unchanged | FP32 kernel 15.73 FMAs/cycle, dependent FMA 6 / 6 / 6 / 7, axpy 88.6%; every `test_perf_*` passes | `make test` | b789786 |
 | clock-gate cells | the platform's integrated clock gate through `ogv_clk_gate` | `ogv_cg` alone: 7 `ICGx1_ASAP7_75t_R` (one per region), setup WS +709.8 ps | `bash syn/run_synth.sh edge ogv_cg` | 8e60e08 |
 | FMA lane alone with FDOT4 (behind an input register stage) | >= 250 ps setup slack | 91,097 cells (61,775 before), setup WS +298.6 ps (FP64 rounder residue check), FDOT4 paths from +415.5 ps, hold +48.8 ps | `bash syn/run_synth.sh edge ogv_fma_lane_syn` | 561e12f |
-| FDOT4 in the lane bench against the exact model (`dv/model/fp8.py`) | 0 mismatches | CI volume in `make test`: 0 mismatches (61a1f96); full volume (every operand byte pair, 100,000 random per format pair; 665,744 elements): 0 mismatches (c595673) | `python dv/tests/fma_lane/run.py [--full]` | 61a1f96, c595673 |
+| FDOT4 in the lane bench against the exact model (`dv/model/fp8.py`) | 0 mismatches | CI volume in `make test`: 0 mismatches (b789786); full volume (every operand byte pair, 100,000 random per format pair; 665,744 elements): 0 mismatches (c595673) | `python dv/tests/fma_lane/run.py [--full]` | b789786, c595673 |
 | scrubber alone; writeback network with the scrubber's writer | >= 250 ps setup slack | +1,504.0 ps (1,874 cells); +836.0 ps (5,112 cells) | `bash syn/run_synth.sh edge ogv_vrf_scrub`, `... ogv_wb_syn` | 9d4e9a0, 95d1bfe |
 | command front end alone, CONFIG 0 | >= 250 ps | +1,202.8 ps | `bash syn/run_synth.sh edge ogv_cmd_syn` | 8e60e08 |
-| `.ci/run` on main (clean clone, empty `HOME`) | every target passes; aim: half an hour | pass, 37 min 10 s: lint pass, `make test` 510 passed, 0 failed, no accepted failure (top suite 226 tests, 2,212 s; 8 job slots), elab pass (7 and 6 clock-gate latches allowed), formal 19 of 19 | `.ci/run` | 20ffc4f |
-| `.ci/run` on the merged second-release work | every target passes | not met on 61a1f96 (55 min 41 s, machine loaded by layout runs; top suite 226 tests, 3,317 s): formal 19 of 19, lint pass; `make test` 502 passed, 7 failed; `make elab` failed on the clock-gate latches. All eight were defects of tests, of one checker or of the elaboration filter, fixed after it (known issues) | `.ci/run` | 61a1f96 |
+| `.ci/run` on main (clean clone, empty `HOME`) | every target passes; aim: half an hour | pass, 37 min 10 s: lint pass, `make test` 510 passed, 0 failed, no accepted failure (top suite 226 tests, 2,212 s; 8 job slots), elab pass (7 and 6 clock-gate latches allowed), formal 19 of 19 | `.ci/run` | d6a0af6 |
+| `.ci/run` on the merged second-release work | every target passes | not met on b789786 (55 min 41 s, machine loaded by layout runs; top suite 226 tests, 3,317 s): formal 19 of 19, lint pass; `make test` 502 passed, 7 failed; `make elab` failed on the clock-gate latches. All eight were defects of tests, of one checker or of the elaboration filter, fixed after it (known issues) | `.ci/run` | b789786 |
 
 ## Known issues
 
@@ -232,7 +232,7 @@ accepts them, failing on any other failure; tests named in the other lists
 pass and are not accepted as failures.
 
 Failing tests:
-- None known. The last full run (61a1f96) failed seven tests and the
+- None known. The last full run (b789786) failed seven tests and the
   elaboration check; each was a defect of the test side or of the check,
   fixed on main and rerun alone: the front-end bench's legality test (FMA
   function 12 is now REDUSUM); the issue bench's flush, mix and random tests
@@ -242,7 +242,7 @@ Failing tests:
   (it waited for its own send before releasing R) and the scrub newer-write
   test (with one lane it took the scrubber's legal write-back for the FMA's
   write); the elaboration filter now recognizes the clock-gate latch by its
-  source file. `.ci/run` on 20ffc4f, after these fixes, passes (results
+  source file. `.ci/run` on d6a0af6, after these fixes, passes (results
   table).
 
 Release 1.0 sign-off, not complete:

@@ -8,6 +8,7 @@ rtl/fpu_common/ogv_fp_round_core.sv
 rtl/fpu_common/ogv_fp_round_rchk.sv
 rtl/fpu_common/ogv_fp_round.sv
 rtl/fpu_common/ogv_fp_res_chk.sv
+rtl/fma/ogv_fma_lane_pkg.sv
 rtl/fma/ogv_fma_format.sv
 rtl/fma/ogv_fma_dot_fmt.sv
 rtl/fma/ogv_fma_booth_enc.sv

@@ -12,30 +12,35 @@
 //            without the +1); the one matching the chosen magnitude gives
 //            lza_o, the leading-zero count of mag_o or one less.
 //            FDOT4 (dot_i): the product term is the signed FP8 sum in
-//            carry-save rows; the sum is X + Y + 1 in both directions, neg_o
-//            its sign (FMA lane chapter, Four-way FP8 dot product).
+//            carry-save rows at field bit DOT_LSB; the sum D is X + Y + 1 in
+//            both directions, neg_o its sign; with the aligner's sticky bit
+//            (addend bits below the field) the magnitude is |D| or |D| - 1 as
+//            the sticky bit lies towards zero or away from it (FMA lane
+//            chapter, Four-way FP8 dot product).
 // Latency  : combinational.
 // Handshake: none.
 module ogv_fma_add #(
     parameter  int unsigned PREC    = 53,
-    localparam int unsigned WF      = 3 * PREC + 2,
-    localparam int unsigned SHW     = $clog2(WF + 1),
-    localparam int unsigned DRW     = 68,              // FDOT4 carry-save row width
-    localparam int unsigned DOT_LSB = 67               // field bit of the sum's unit 2^-34
+    parameter  int unsigned WF      = 3 * PREC + 2,
+    parameter  int unsigned SHW     = $clog2(WF + 1),
+    parameter  int unsigned DOT_LSB = 67,              // field bit of the sum's unit 2^-34
+    localparam int unsigned DRW     = 68               // FDOT4 carry-save row width
 ) (
     // operands
     input  logic [2*PREC-1:0] prod_i,
     input  logic [    WF-1:0] add_i,
     input  logic              sticky_i,
     input  logic              eff_sub_i,
-    // FDOT4 product term (PREC 53 only; dot_i low otherwise)
+    // FDOT4 product term (dot_i low for the other operations)
     input  logic              dot_i,
     input  logic [   DRW-1:0] dot_r1_i,
     input  logic [   DRW-1:0] dot_r2_i,
     input  logic [       2:0] dot_nneg_i,
+    input  logic              dot_zero_i,  // the FP8 sum is zero (ogv_fma_dot_zero)
     // result
     output logic [    WF-1:0] mag_o,
     output logic              neg_o,
+    output logic              toward_o,    // FDOT4: magnitude one less, sticky towards zero
     output logic [   SHW-1:0] lza_o
 );
 
@@ -56,15 +61,15 @@ module ogv_fma_add #(
   logic [   AW-1:0] dot_rows    [3];
   logic [   AW-1:0] dot_ops     [2];
 
-  if (PREC < 2 || (PREC == 53 && DOT_LSB + DRW > AW)) begin : g_chk
-    $fatal(1, "ogv_fma_add: PREC must be at least 2");
+  if (PREC < 2 || WF < 3 * PREC + 2 || DOT_LSB + DRW > AW || (1 << SHW) <= WF + 1) begin : g_chk
+    $fatal(1, "ogv_fma_add: PREC, WF, SHW or DOT_LSB out of range");
   end
 
   // FDOT4: X = S * 2^DOT_LSB - d (d = 1 for an added addend) is the rows
   // (dot_r1_i + dot_r2_i = S + n (2^66 - 1), n = dot_nneg_i) at DOT_LSB plus
-  // the constant n * 2^67 - n * 2^133 - d, which removes the complemented
-  // rows' bias; with Y = C or ~C the sum is then X + Y + 1 in both
-  // directions, and the aligner leaves no sticky bit in FDOT4.
+  // the constant n * 2^DOT_LSB - n * 2^(DOT_LSB + 66) - d, which removes the
+  // complemented rows' bias; with Y = C or ~C the sum is then
+  // D = X + Y + 1 in both directions.
   function automatic logic [AW-1:0] dot_const(logic [2:0] n, logic dec);
     logic [AW-1:0] k;
     k = (AW'(n) << DOT_LSB) - (AW'(n) << (DOT_LSB + 66));
@@ -140,17 +145,30 @@ module ogv_fma_add #(
       .cnt_o(cnt_neg)
   );
 
+  // FDOT4 with the sticky bit (the addend's bits below the field, a value
+  // t in (0, 1) field units): the exact sum is D + t (added addend) or
+  // D - t (subtracted); when that moves it towards zero the magnitude is
+  // |D| - 1 plus the sticky bit: r = D - 1 for D > 0, ~(r + 1) = -D - 1 for
+  // D < 0, with the other anticipator (that of r, or of r + 1). An FDOT4
+  // sticky bit means |C| < 2^-36 <= |S|, so D is not zero and has the sign
+  // of S, unless S = 0: the lane then replaces the result by the addend, and
+  // the exact |D| is kept so that the residue checks still hold.
+  logic dot_toward;
+
+  assign dot_toward = dot_i & sticky_i & !dot_zero_i & (sum1[AW-1] ^ eff_sub_i);
+  assign toward_o   = dot_toward;
+
   always_comb begin
     neg_o = carry_in & sum1[AW-1];
     if (neg_o) begin
-      mag_o = ~sum0[WF-1:0];
-    end else if (carry_in) begin
+      mag_o = dot_toward ? ~sum1[WF-1:0] : ~sum0[WF-1:0];
+    end else if (carry_in && !dot_toward) begin
       mag_o = sum1[WF-1:0];
     end else begin
       mag_o = sum0[WF-1:0];
     end
     // The count includes the sign bit above the field.
-    cnt_sel = neg_o ? cnt_neg : cnt_pos;
+    cnt_sel = (neg_o ^ dot_toward) ? cnt_neg : cnt_pos;
     lza_o   = (cnt_sel == '0) ? '0 : SHW'(cnt_sel - CNT_W'(1));
   end
 

@@ -1,6 +1,6 @@
 // ogv_fma_align: two-stage addend aligner with shift limiting (S2, S3).
 // Function : places the addend significand at the top of the WF-bit adder
-//            field (WF = 3*PREC + 2) and shifts it right by sh_i, extended by
+//            field (WF bits) and shifts it right by sh_i, extended by
 //            PREC bits below the field so that every shifted-out bit reaches
 //            the sticky bit. S2 shifts by the multiple of 16 in sh_i, S3 by
 //            the remainder and ORs the extension into sticky_o. far_i (shift
@@ -12,9 +12,9 @@
 //            sticky_o are combinational from it (registered by the lane).
 // Handshake: none.
 module ogv_fma_align #(
-    parameter  int unsigned PREC = 53,
-    localparam int unsigned WF   = 3 * PREC + 2,
-    localparam int unsigned SHW  = $clog2(WF + 1)
+    parameter int unsigned PREC = 53,
+    parameter int unsigned WF   = 3 * PREC + 2,
+    parameter int unsigned SHW  = $clog2(WF + 1)
 ) (
     input  logic               clk,
     // S2 addend
@@ -42,8 +42,8 @@ module ogv_fma_align #(
   logic              nonzero_q;
   logic [    XW-1:0] fine;
 
-  if (PREC < 2 || SHW <= FINE_W) begin : g_chk
-    $fatal(1, "ogv_fma_align: PREC too small");
+  if (PREC < 2 || WF <= PREC || SHW <= FINE_W || (1 << SHW) <= WF) begin : g_chk
+    $fatal(1, "ogv_fma_align: PREC, WF or SHW out of range");
   end
 
   assign coarse_d = {sig_c_i, {(XW - PREC) {1'b0}}} >> {sh_i[SHW-1:FINE_W], {FINE_W{1'b0}}};

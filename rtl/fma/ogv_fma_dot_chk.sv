@@ -2,14 +2,16 @@
 // Function : an FDOT4 beat (dot_i.en with in_valid_i) has the operation the
 //            lane's FDOT4 mode needs (FMT_FP32, no widening, no negation, the
 //            addend present); the FDOT4 addend shift of each half stays inside
-//            the adder field (the clamp), as the FMA formatter's LIMIT circuit
-//            keeps the FMA shift; and the addend pass of a half only happens on
+//            its path's adder field (the wide path's clamp, the narrow path's
+//            far addend), as the FMA formatter's LIMIT circuit keeps the FMA
+//            shift; and the addend pass of a half only happens on
 //            an FDOT4 beat in S5.
 // Latency  : checks every clk edge after the first reset, outside reset.
 // Handshake: none (observer only).
 module ogv_fma_dot_chk #(
-    localparam int unsigned SHW = 8,
-    localparam int unsigned WF  = 161
+    localparam int unsigned SHW  = 8,
+    localparam int unsigned WF_W = ogv_fma_lane_pkg::WF_W,
+    localparam int unsigned WF_N = ogv_fma_lane_pkg::WF_N
 ) (
     input logic                        clk,
     input logic                        rst_ni,
@@ -48,8 +50,8 @@ module ogv_fma_dot_chk #(
 
   a_dot_shift :
   assert property (@(posedge clk) disable iff (chk_off)
-      (in_valid_i && dot_i.en) |-> ((far_w_i || sh_w_i < SHW'(WF))
-                                   && (far_n_i || sh_n_i < SHW'(WF))))
+      (in_valid_i && dot_i.en) |-> ((far_w_i || sh_w_i < SHW'(WF_W))
+                                   && (far_n_i || sh_n_i < SHW'(WF_N))))
   else $error("ogv_fma_lane: FDOT4 addend shift outside the adder field");
 
   a_pass_dot :

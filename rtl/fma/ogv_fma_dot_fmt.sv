@@ -4,16 +4,21 @@
 //            zero for infinities and NaNs) for the multiplier fields (element
 //            m at bit 6m), the product signs and the product positions
 //            e = qa + qb + 34 in the 2^-34 fixed-point frame; the number of
-//            negative products; the addend's alignment in the 161-bit field
-//            (bit i weighs 2^(i - 101)): shift 59 - ec, at the top for an
-//            addend at or above 2^59 or four zero products, clamped at 137
-//            (clamp_o) below; the top exponent and the normalizer limit (FP32
-//            emin); the special result of the programming model's FDOT4 table.
+//            negative products; the addend's alignment in the WF-bit field
+//            (top bit 2^59): shift 59 - ec, at the top for an addend at or
+//            above 2^59 or four zero products; below, CLAMP 1 clamps the
+//            shift at WF - 24 (clamp_o) and CLAMP 0 lets the aligner's sticky
+//            bit take the bits below the field (far from WF on); the top
+//            exponent and the normalizer limit (FP32 emin, pad PAD); the
+//            special result of the programming model's FDOT4 table.
 //            The addend (FP32) is decoded by the lane's FMA formatter.
 // Latency  : combinational.
 // Handshake: none.
 module ogv_fma_dot_fmt #(
-    localparam int unsigned SHW = 8
+    parameter int unsigned WF    = 161,   // adder field of the path
+    parameter int unsigned PAD   = 56,    // the path's normalizer pad
+    parameter bit          CLAMP = 1'b1,  // keep the addend in the field
+    parameter int unsigned SHW   = 8
 ) (
     // operation
     input  ogv_pkg::fp8_fmt_e                     fmt_a_i,
@@ -50,9 +55,14 @@ module ogv_fma_dot_fmt #(
   import ogv_fpu_pkg::*;
 
   localparam int unsigned TOP_EXP = 59;  // weight of the field's top bit
-  localparam int unsigned SH_MAX = 137;  // addend's 24 bits at [23:0]
-  localparam int unsigned LIM_MAX = 217;  // field width plus normalizer pad
-  localparam int unsigned LIM_OFS = 182;  // pad (56) minus FP32 emin (-126)
+  localparam int unsigned SH_MAX = WF - 24;  // clamped: the addend's 24 bits at [23:0]
+  localparam int unsigned LIM_MAX = WF + PAD;  // field width plus normalizer pad
+  localparam int unsigned LIM_OFS = PAD + 126;  // pad minus FP32 emin (-126)
+  localparam int unsigned SH_SPAN = TOP_EXP + 149;  // largest shift (FP32 minimum 2^-149)
+
+  if (WF < 24 + 71 || LIM_MAX >= (1 << SHW) || SH_SPAN >= (1 << SHW)) begin : g_chk
+    $fatal(1, "ogv_fma_dot_fmt: field or shift width out of range");
+  end
 
   // Per-operand decode: significand, biased exponent E' = max(E, 1), class.
   typedef struct packed {
@@ -174,18 +184,21 @@ module ogv_fma_dot_fmt #(
   end
 
   // Addend alignment: shift 59 - ec; at the top (shift 0, top exponent ec)
-  // when the addend is at or above 2^59 or the products are all zero;
-  // clamped at 137 below 2^-78 so that its 24 bits stay in the field.
+  // when the addend is at or above 2^59 or the products are all zero.
+  // CLAMP: clamped at WF - 24 so that its 24 bits stay in the field; else a
+  // shift from WF on leaves only the aligner's sticky bit (far).
   logic at_top;
+  logic beyond;
   exp_t sh_raw;
   exp_t lim_top;
 
   always_comb begin
     at_top      = !c_zero && (all_zero || (exp_c_i >= exp_t'(TOP_EXP)));
     sh_raw      = exp_t'(TOP_EXP) - exp_c_i;
-    clamp_o     = !c_zero && !at_top && (sh_raw > exp_t'(SH_MAX));
-    align_far_o = c_zero;
-    if (c_zero || at_top) begin
+    beyond      = !c_zero && !at_top && (sh_raw > exp_t'(CLAMP ? SH_MAX : WF - 1));
+    clamp_o     = CLAMP && beyond;
+    align_far_o = c_zero || (!CLAMP && beyond);
+    if (c_zero || at_top || (!CLAMP && beyond)) begin
       align_sh_o = '0;
     end else if (clamp_o) begin
       align_sh_o = SHW'(SH_MAX);

@@ -5,7 +5,8 @@
 //            clamp and raw addend to S5); S3 products and exact fixed-point
 //            sum from the shared multiplier's rows, registered at the end of
 //            S3; S4 exact-zero test of the sum, giving the S5 pass of the raw
-//            addend (clamped alignment, zero sum, no special result); the
+//            addend (an addend not exact in the field: clamped, or with the
+//            aligner's sticky bit; zero sum, no special result); the
 //            residue checks of the FDOT4 blocks (ogv_fma_res_dot). HALF 0 is
 //            the wide path (bits 31:0), HALF 1 the narrow path (63:32).
 // Latency  : S1 outputs combinational; r1/r2/nneg at S4 (registered at the
@@ -13,12 +14,16 @@
 //            err_o one cycle after its S4 compare.
 // Handshake: none: data registers load with ld_i (the lane's valid bits).
 module ogv_fma_dot_path #(
-    parameter  int unsigned HALF   = 0,
-    parameter  int unsigned NDIG   = 29,
-    parameter  int unsigned MC_W   = 56,
-    parameter  int unsigned PROD_W = 116,
-    localparam int unsigned SHW    = 8,
-    localparam int unsigned RW     = 68
+    parameter  int unsigned HALF    = 0,
+    parameter  int unsigned NDIG    = 29,
+    parameter  int unsigned MC_W    = 56,
+    parameter  int unsigned PROD_W  = 116,
+    parameter  int unsigned WF      = 161,   // the path's adder field
+    parameter  int unsigned PAD     = 56,    // the path's normalizer pad
+    parameter  bit          CLAMP   = 1'b1,  // addend clamped into the field
+    parameter  int unsigned DOT_LSB = 67,    // field bit of the sum's unit
+    localparam int unsigned SHW     = 8,
+    localparam int unsigned RW      = 68
 ) (
     input  logic                                clk,
     input  logic                                rst_ni,
@@ -59,8 +64,10 @@ module ogv_fma_dot_path #(
     output logic                   [    RW-1:0] r1_s4_o,
     output logic                   [    RW-1:0] r2_s4_o,
     output logic                   [       2:0] nneg_s4_o,
+    output logic                                zero_s4_o,
     input  logic                                dot_s4_i,
     input  ogv_fpu_pkg::spec_e                  spec_s4_i,
+    input  logic                                sticky_s4_i,
     input  logic                                eff_sub_s4_i,
     // S5: the raw addend replaces the result; the adder check's term
     output logic                                pass_s5_o,
@@ -93,7 +100,12 @@ module ogv_fma_dot_path #(
   sum_ctl_t sum_s1;
   add_ctl_t add_s1;
 
-  ogv_fma_dot_fmt u_fmt (
+  ogv_fma_dot_fmt #(
+      .WF   (WF),
+      .PAD  (PAD),
+      .CLAMP(CLAMP),
+      .SHW  (SHW)
+  ) u_fmt (
       .fmt_a_i     (dot_i.fmt_a),
       .fmt_b_i     (dot_i.fmt_b),
       .rm_i        (rm_i),
@@ -181,9 +193,11 @@ module ogv_fma_dot_path #(
       .zero_o(zero_s4)
   );
 
+  assign zero_s4_o = zero_s4;
+
   always_ff @(posedge clk) begin
     if (ld_i[4]) begin
-      pass_s5_o     <= dot_s4_i && (spec_s4_i == SPEC_NONE) && add_s4.clamp && zero_s4;
+      pass_s5_o <= dot_s4_i && (spec_s4_i == SPEC_NONE) && (add_s4.clamp || sticky_s4_i) && zero_s4;
       pass_val_s5_o <= add_s4.craw;
     end
   end
@@ -192,7 +206,8 @@ module ogv_fma_dot_path #(
   // Residue checks of the FDOT4 blocks
   // ---------------------------------------------------------------------------
   ogv_fma_res_dot #(
-      .HALF(HALF),
+      .HALF   (HALF),
+      .DOT_LSB(DOT_LSB),
       .NDIG(NDIG),
       .MC_W(MC_W)
   ) u_res (

@@ -9,18 +9,19 @@
 //            shift limit down to emin, and the special result (NaN, infinity,
 //            signed zero) with its invalid flag, and for the residue check
 //            the subnormal normalization shift of each significand mod 4.
-//            Adder field (WF = 3*PREC + 2 bits): product in [2*PREC-1:0], the
-//            unshifted addend in [WF-1:2*PREC+2]; a zero product passes the
-//            addend through unshifted; an absent or zero addend is far out.
+//            Adder field (WF >= 3*PREC + 2 bits): product in [2*PREC-1:0],
+//            the unshifted addend in [WF-1:WF-PREC]; a zero product passes
+//            the addend through unshifted; an absent or zero addend is far.
 //            PREC = 53 (wide path: FP64 or the low 32-bit element, narrower
 //            formats left-aligned) or 24 (narrow path: the high element).
 // Latency  : combinational.
 // Handshake: none.
 module ogv_fma_format #(
     parameter  int unsigned PREC     = 53,
-    localparam int unsigned WF       = 3 * PREC + 2,
-    localparam int unsigned SHW      = $clog2(WF + 1),
-    localparam int unsigned NORM_PAD = PREC + 3
+    parameter  int unsigned WF       = 3 * PREC + 2,
+    localparam int unsigned NORM_PAD = PREC + 3,
+    localparam int unsigned SHW      = $clog2(WF + NORM_PAD + 1),
+    localparam int unsigned TOP_OFS  = WF - 2 * PREC + 1           // field top over a + b
 ) (
     // operation
     input  ogv_pkg::fp_fmt_e                  fmt_i,
@@ -64,8 +65,8 @@ module ogv_fma_format #(
   import ogv_pkg::*;
   import ogv_fpu_pkg::*;
 
-  if (PREC != 53 && PREC != 24 || WF + NORM_PAD >= (1 << SHW)) begin : g_chk
-    $fatal(1, "ogv_fma_format: PREC must be 53 or 24");
+  if (PREC != 53 && PREC != 24 || WF < 3 * PREC + 2) begin : g_chk
+    $fatal(1, "ogv_fma_format: PREC must be 53 or 24, WF at least 3 * PREC + 2");
   end
 
   logic                 sign_a;
@@ -206,7 +207,7 @@ module ogv_fma_format #(
   // prefix adder each (two's complement, modulo 2^EXP_W like exp_t), so that
   // the shift's sign, which selects the top exponent and the normalizer
   // limit below, does not wait for two carry-propagate adders in a row:
-  // exp_prod_top = a + b + (PREC + 3); shift_raw = a + b + ~c + (PREC + 4).
+  // exp_prod_top = a + b + TOP_OFS; shift_raw = a + b + ~c + (TOP_OFS + 1).
   function automatic logic [2*EXP_W-1:0] csa(exp_t x, exp_t y, exp_t z);
     exp_t sum;
     exp_t carry;
@@ -225,9 +226,9 @@ module ogv_fma_format #(
   logic               unused_ptop_cout;
   logic               unused_sh_cout;
 
-  assign ptop_cs = csa(exp_a, exp_b, exp_t'(PREC + 3));
+  assign ptop_cs = csa(exp_a, exp_b, exp_t'(TOP_OFS));
   assign sh_cs1  = csa(exp_a, exp_b, ~exp_c);
-  assign sh_cs2  = csa(sh_cs1[2*EXP_W-1:EXP_W], sh_cs1[EXP_W-1:0], exp_t'(PREC + 4));
+  assign sh_cs2  = csa(sh_cs1[2*EXP_W-1:EXP_W], sh_cs1[EXP_W-1:0], exp_t'(TOP_OFS + 1));
 
   ogv_fp_add_pp #(
       .WIDTH(EXP_W)
@@ -287,7 +288,7 @@ module ogv_fma_format #(
   logic               unused_lp_cout;
   logic               unused_la_cout;
 
-  assign lim_cs = csa(exp_a, exp_b, exp_t'(PREC + 3 + NORM_PAD) - fmt_emin(res_fmt_o));
+  assign lim_cs = csa(exp_a, exp_b, exp_t'(TOP_OFS + NORM_PAD) - fmt_emin(res_fmt_o));
 
   ogv_fp_add_pp #(
       .WIDTH(EXP_W)

@@ -41,27 +41,11 @@ module ogv_fma_lane (
   import ogv_pkg::*;
   import ogv_fpu_pkg::*;
 
-  // Path geometry: wide (FP64 / low element) and narrow (high element).
-  localparam int unsigned PW_PREC = 53;
-  localparam int unsigned PN_PREC = 24;  // narrow path: rounding precision (32-bit formats)
-  // The narrow path's blocks have the wide path's geometry (161-bit field):
-  // the FDOT4 field needs it (FMA lane chapter, Four-way FP8 dot product).
-  localparam int unsigned PN_PATH = PW_PREC;
-  localparam int unsigned WF_W = 3 * PW_PREC + 2;  // 161-bit adder field
-  localparam int unsigned WF_N = 3 * PN_PATH + 2;  // 161-bit adder field
-  localparam int unsigned SHW_W = $clog2(WF_W + 1);
-  localparam int unsigned SHW_N = $clog2(WF_N + 1);
-  localparam int unsigned SW_W = PW_PREC + 2;  // rounder input widths
-  localparam int unsigned SW_N = PN_PATH + 2;
-  localparam int unsigned NDIG = 29;  // Booth digits of the 58-bit multiplier field
-  localparam int unsigned MC_W = 56;  // multiplicand field
-  localparam int unsigned MP_W = 2 * NDIG;  // multiplier field
-  localparam int unsigned PROD_W = 116;  // multiplier output
-  localparam int unsigned SPLIT_ALIGN = PW_PREC - PN_PREC;  // 29: 32-bit in the wide frame
+  import ogv_fma_lane_pkg::*;
+
   localparam int unsigned NC = FMA_NCHK_SUB;  // checkers per sub-datapath
   localparam int unsigned RND = NC - 1;  // rounder: last checker of a sub-datapath
   localparam int unsigned MULC = 3;  // multiplier: checker of the FDOT4 products and sum
-  localparam int unsigned DRW = 68;  // FDOT4 carry-save sum rows
 
   // Per-path control carried down the pipeline.
   typedef struct packed {
@@ -112,9 +96,9 @@ module ogv_fma_lane (
   logic      [PW_PREC-1:0] sig_a_w;
   logic      [PW_PREC-1:0] sig_b_w;
   logic      [PW_PREC-1:0] sig_c_w;
-  logic      [PN_PATH-1:0] sig_a_n;
-  logic      [PN_PATH-1:0] sig_b_n;
-  logic      [PN_PATH-1:0] sig_c_n;
+  logic      [PN_PREC-1:0] sig_a_n;
+  logic      [PN_PREC-1:0] sig_b_n;
+  logic      [PN_PREC-1:0] sig_c_n;
   logic      [  SHW_W-1:0] sh_w;
   logic      [  SHW_N-1:0] sh_n;
   logic                    far_w;
@@ -142,11 +126,8 @@ module ogv_fma_lane (
   assign is_fp64_s1 = (op_i.fmt == FMT_FP64);
   assign dot_s1     = dot_i.en;
 
-  // The narrow path's 32-bit and 16-bit significands sit in the top 24 bits.
-  logic unused_sig_n;
-  assign unused_sig_n = ^{sig_a_n[PN_PATH-PN_PREC-1:0], sig_b_n[PN_PATH-PN_PREC-1:0]};
   // The narrow path is idle for FP64; it never sees that format.
-  assign fmt_n_s1     = is_fp64_s1 ? FMT_FP32 : op_i.fmt;
+  assign fmt_n_s1   = is_fp64_s1 ? FMT_FP32 : op_i.fmt;
 
   ogv_fma_format #(
       .PREC(PW_PREC)
@@ -183,7 +164,8 @@ module ogv_fma_lane (
   );
 
   ogv_fma_format #(
-      .PREC(PN_PATH)
+      .PREC(PN_PREC),
+      .WF  (WF_N)
   ) u_format_n (
       .fmt_i       (fmt_n_s1),
       .widen_i     (op_i.widen),
@@ -239,6 +221,8 @@ module ogv_fma_lane (
   logic      [   DRW-1:0] dr2_n_s4;
   logic      [       2:0] dnneg_w_s4;
   logic      [       2:0] dnneg_n_s4;
+  logic                   dzero_w_s4;
+  logic                   dzero_n_s4;
   logic                   dpass_w_s5;
   logic                   dpass_n_s5;
   logic      [      31:0] dcraw_w_s5;
@@ -292,8 +276,8 @@ module ogv_fma_lane (
       mcand_s1  = {dmc_n, 8'b0, dmc_w};
       mplier_s1 = {2'b0, dmp_n, 8'b0, dmp_w};
     end else begin
-      mcand_s1  = {sig_a_n[PN_PATH-1-:PN_PREC], 8'b0, sig_a_w[PW_PREC-1-:PN_PREC]};
-      mplier_s1 = {2'b0, sig_b_n[PN_PATH-1-:PN_PREC], 8'b0, sig_b_w[PW_PREC-1-:PN_PREC]};
+      mcand_s1  = {sig_a_n, 8'b0, sig_a_w[PW_PREC-1-:PN_PREC]};
+      mplier_s1 = {2'b0, sig_b_n, 8'b0, sig_b_w[PW_PREC-1-:PN_PREC]};
     end
   end
 
@@ -315,7 +299,7 @@ module ogv_fma_lane (
   logic      [   NDIG-1:0] bone_s2;
   logic      [   NDIG-1:0] btwo_s2;
   logic      [PW_PREC-1:0] sig_c_w_s2;
-  logic      [PN_PATH-1:0] sig_c_n_s2;
+  logic      [PN_PREC-1:0] sig_c_n_s2;
   logic      [  SHW_W-1:0] sh_w_s2;
   logic      [  SHW_N-1:0] sh_n_s2;
   logic                    far_w_s2;
@@ -352,9 +336,9 @@ module ogv_fma_lane (
   logic                    sticky_n_s3;
   // aligner residue-check taps
   logic [WF_W+PW_PREC-1:0] coarse_w_s3;
-  logic [WF_N+PN_PATH-1:0] coarse_n_s3;
+  logic [WF_N+PN_PREC-1:0] coarse_n_s3;
   logic [     PW_PREC-1:0] ext_w_s3;
-  logic [     PN_PATH-1:0] ext_n_s3;
+  logic [     PN_PREC-1:0] ext_n_s3;
   logic [             1:0] fine_sh_w_s3;
   logic [             1:0] fine_sh_n_s3;
   logic                    far_w_s3;
@@ -377,7 +361,9 @@ module ogv_fma_lane (
   );
 
   ogv_fma_align #(
-      .PREC(PW_PREC)
+      .PREC(PW_PREC),
+      .WF  (WF_W),
+      .SHW (SHW_W)
   ) u_align_w (
       .clk      (clk),
       .en_i     (vld[1]),
@@ -393,7 +379,9 @@ module ogv_fma_lane (
   );
 
   ogv_fma_align #(
-      .PREC(PN_PATH)
+      .PREC(PN_PREC),
+      .WF  (WF_N),
+      .SHW (SHW_N)
   ) u_align_n (
       .clk      (clk),
       .en_i     (vld[1]),
@@ -425,20 +413,21 @@ module ogv_fma_lane (
   end
 
   // Product per path: FP64 in [105:0]; the low 32-bit product moves to the
-  // top of the wide path's 106-bit product field.
+  // top of the wide path's 106-bit product field; the high product is the
+  // narrow path's 48-bit product.
   logic [2*PW_PREC-1:0] prod_w_s3;
-  logic [2*PN_PATH-1:0] prod_n_s3;
+  logic [2*PN_PREC-1:0] prod_n_s3;
 
   assign prod_w_s3 = is_fp64_s3 ? prod_s3[2*PW_PREC-1:0] :
       {prod_s3[2*PN_PREC-1:0], {(2 * SPLIT_ALIGN) {1'b0}}};
-  assign prod_n_s3 = {prod_s3[64+:2*PN_PREC], {(2 * SPLIT_ALIGN) {1'b0}}};
+  assign prod_n_s3 = prod_s3[64+:2*PN_PREC];
 
   // S3/S4 register.
   logic                      is_fp64_s4;
   path_ctl_t                 ctl_w_s4;
   path_ctl_t                 ctl_n_s4;
   logic      [2*PW_PREC-1:0] prod_w_s4;
-  logic      [2*PN_PATH-1:0] prod_n_s4;
+  logic      [2*PN_PREC-1:0] prod_n_s4;
   logic      [     WF_W-1:0] add_w_s4;
   logic      [     WF_N-1:0] add_n_s4;
   logic                      sticky_w_s4;
@@ -468,11 +457,16 @@ module ogv_fma_lane (
   logic [ WF_N-1:0] mag_n_s4;
   logic             neg_w_s4;
   logic             neg_n_s4;
+  logic             toward_w_s4;
+  logic             toward_n_s4;
   logic [SHW_W-1:0] lza_w_s4;
   logic [SHW_N-1:0] lza_n_s4;
 
   ogv_fma_add #(
-      .PREC(PW_PREC)
+      .PREC   (PW_PREC),
+      .WF     (WF_W),
+      .SHW    (SHW_W),
+      .DOT_LSB(DOT_LSB_W)
   ) u_add_w (
       .prod_i    (prod_w_s4),
       .add_i     (add_w_s4),
@@ -482,13 +476,18 @@ module ogv_fma_lane (
       .dot_r1_i  (dr1_w_s4),
       .dot_r2_i  (dr2_w_s4),
       .dot_nneg_i(dnneg_w_s4),
+      .dot_zero_i(dzero_w_s4),
       .mag_o     (mag_w_s4),
       .neg_o     (neg_w_s4),
+      .toward_o  (toward_w_s4),
       .lza_o     (lza_w_s4)
   );
 
   ogv_fma_add #(
-      .PREC(PN_PATH)
+      .PREC   (PN_PREC),
+      .WF     (WF_N),
+      .SHW    (SHW_N),
+      .DOT_LSB(DOT_LSB_N)
   ) u_add_n (
       .prod_i    (prod_n_s4),
       .add_i     (add_n_s4),
@@ -498,8 +497,10 @@ module ogv_fma_lane (
       .dot_r1_i  (dr1_n_s4),
       .dot_r2_i  (dr2_n_s4),
       .dot_nneg_i(dnneg_n_s4),
+      .dot_zero_i(dzero_n_s4),
       .mag_o     (mag_n_s4),
       .neg_o     (neg_n_s4),
+      .toward_o  (toward_n_s4),
       .lza_o     (lza_n_s4)
   );
 
@@ -513,7 +514,7 @@ module ogv_fma_lane (
 
   ogv_fma_norm_amt #(
       .SHW(SHW_W),
-      .PAD(PW_PREC + 3)
+      .PAD(PAD_W)
   ) u_norm_amt_w (
       .lza_i    (lza_w_s4),
       .lim_i    (ctl_w_s4.norm_lim),
@@ -525,7 +526,7 @@ module ogv_fma_lane (
 
   ogv_fma_norm_amt #(
       .SHW(SHW_N),
-      .PAD(PN_PATH + 3)
+      .PAD(PAD_N)
   ) u_norm_amt_n (
       .lza_i    (lza_n_s4),
       .lim_i    (ctl_n_s4.norm_lim[SHW_N-1:0]),
@@ -543,6 +544,8 @@ module ogv_fma_lane (
   logic      [ WF_N-1:0] mag_n_s5;
   logic                  neg_w_s5;
   logic                  neg_n_s5;
+  logic                  toward_w_s5;
+  logic                  toward_n_s5;
   logic      [SHW_W-1:0] nsh_w_s5;
   logic      [SHW_N-1:0] nsh_n_s5;
   exp_t                  nexp_w;
@@ -566,6 +569,8 @@ module ogv_fma_lane (
       mag_n_s5    <= mag_n_s4;
       neg_w_s5    <= neg_w_s4;
       neg_n_s5    <= neg_n_s4;
+      toward_w_s5 <= toward_w_s4;
+      toward_n_s5 <= toward_n_s4;
       nsh_w_s5    <= nsh_w_s4;
       nsh_n_s5    <= nsh_n_s4;
       nexp_w      <= nexp_w_s4;
@@ -684,10 +689,14 @@ module ogv_fma_lane (
   // above), control to S5, products and exact sum, zero test and pass,
   // residue checks.
   ogv_fma_dot_path #(
-      .HALF  (0),
-      .NDIG  (NDIG),
-      .MC_W  (MC_W),
-      .PROD_W(PROD_W)
+      .HALF   (0),
+      .NDIG   (NDIG),
+      .MC_W   (MC_W),
+      .PROD_W (PROD_W),
+      .WF     (WF_W),
+      .PAD    (PAD_W),
+      .CLAMP  (1'b1),
+      .DOT_LSB(DOT_LSB_W)
   ) u_dot_w (
       .clk          (clk),
       .rst_ni       (rst_ni),
@@ -721,8 +730,10 @@ module ogv_fma_lane (
       .r1_s4_o      (dr1_w_s4),
       .r2_s4_o      (dr2_w_s4),
       .nneg_s4_o    (dnneg_w_s4),
+      .zero_s4_o    (dzero_w_s4),
       .dot_s4_i     (dot_s4),
       .spec_s4_i    (ctl_w_s4.spec),
+      .sticky_s4_i  (sticky_w_s4),
       .eff_sub_s4_i (ctl_w_s4.eff_sub),
       .pass_s5_o    (dpass_w_s5),
       .pass_val_s5_o(dcraw_w_s5),
@@ -733,10 +744,14 @@ module ogv_fma_lane (
   );
 
   ogv_fma_dot_path #(
-      .HALF  (1),
-      .NDIG  (NDIG),
-      .MC_W  (MC_W),
-      .PROD_W(PROD_W)
+      .HALF   (1),
+      .NDIG   (NDIG),
+      .MC_W   (MC_W),
+      .PROD_W (PROD_W),
+      .WF     (WF_N),
+      .PAD    (PAD_N),
+      .CLAMP  (1'b0),
+      .DOT_LSB(DOT_LSB_N)
   ) u_dot_n (
       .clk          (clk),
       .rst_ni       (rst_ni),
@@ -770,8 +785,10 @@ module ogv_fma_lane (
       .r1_s4_o      (dr1_n_s4),
       .r2_s4_o      (dr2_n_s4),
       .nneg_s4_o    (dnneg_n_s4),
+      .zero_s4_o    (dzero_n_s4),
       .dot_s4_i     (dot_s4),
       .spec_s4_i    (ctl_n_s4.spec),
+      .sticky_s4_i  (sticky_n_s4),
       .eff_sub_s4_i (ctl_n_s4.eff_sub),
       .pass_s5_o    (dpass_n_s5),
       .pass_val_s5_o(dcraw_n_s5),
@@ -814,6 +831,7 @@ module ogv_fma_lane (
       .neg_i       (neg_w_s5),
       .sticky_i    (sticky_w_s5),
       .eff_sub_i   (ctl_w_s5.eff_sub),
+      .toward_i    (toward_w_s5),
       .numeric_i   (ctl_w_s5.spec == SPEC_NONE),
       .nsh_i       (nsh_w_s5[1:0]),
       .limited_i   (nlim_w_s5),
@@ -825,7 +843,8 @@ module ogv_fma_lane (
   );
 
   ogv_fma_res_path #(
-      .PREC(PN_PATH)
+      .PREC(PN_PREC),
+      .WF  (WF_N)
   ) u_res_n (
       .clk         (clk),
       .rst_ni      (rst_ni),
@@ -857,6 +876,7 @@ module ogv_fma_lane (
       .neg_i       (neg_n_s5),
       .sticky_i    (sticky_n_s5),
       .eff_sub_i   (ctl_n_s5.eff_sub),
+      .toward_i    (toward_n_s5),
       .numeric_i   (ctl_n_s5.spec == SPEC_NONE),
       .nsh_i       (nsh_n_s5[1:0]),
       .limited_i   (nlim_n_s5),

@@ -15,16 +15,15 @@
 //            (en_s5_i), res_o and flags_o at the end of S6 (en_s6_i).
 // Handshake: none: stage enables from the lane's valid pipeline.
 module ogv_fma_lane_rnd #(
-    localparam int unsigned PW_PREC = 53,
-    localparam int unsigned PN_PREC = 24,
-    localparam int unsigned PN_PATH = PW_PREC,           // narrow path geometry
-    localparam int unsigned WF_W    = 3 * PW_PREC + 2,   // 161-bit adder field
-    localparam int unsigned WF_N    = 3 * PN_PATH + 2,   // 161-bit adder field
-    localparam int unsigned SHW_W   = $clog2(WF_W + 1),
-    localparam int unsigned SHW_N   = $clog2(WF_N + 1),
-    localparam int unsigned SW_W    = PW_PREC + 2,       // normalizer output widths
-    localparam int unsigned SW_N    = PN_PATH + 2,
-    localparam int unsigned SW_R    = PN_PREC + 2        // PREC 24 rounder input
+    localparam int unsigned PW_PREC = ogv_fma_lane_pkg::PW_PREC,
+    localparam int unsigned PN_PREC = ogv_fma_lane_pkg::PN_PREC,
+    localparam int unsigned WF_W    = ogv_fma_lane_pkg::WF_W,
+    localparam int unsigned WF_N    = ogv_fma_lane_pkg::WF_N,
+    localparam int unsigned SHW_W   = ogv_fma_lane_pkg::SHW_W,
+    localparam int unsigned SHW_N   = ogv_fma_lane_pkg::SHW_N,
+    localparam int unsigned SW_W    = ogv_fma_lane_pkg::SW_W,     // normalizer output widths
+    localparam int unsigned SW_N    = ogv_fma_lane_pkg::SW_N,
+    localparam int unsigned SW_R    = PN_PREC + 2                 // PREC 24 rounder input
 ) (
     input  logic                           clk,
     // stage enables: S5 (lane vld[4]) and S6 (lane vld[5])
@@ -147,7 +146,7 @@ module ogv_fma_lane_rnd #(
   logic          sticky_hi_s5;
 
   assign sticky_lo_s5 = nsticky_w | (|nsig_w[SW_W-SW_R-1:0]);
-  assign sticky_hi_s5 = nsticky_n | (|nsig_n[SW_N-SW_R-1:0]);
+  assign sticky_hi_s5 = nsticky_n;
 
   ogv_fp_round #(
       .PREC   (PN_PREC),
@@ -182,7 +181,7 @@ module ogv_fma_lane_rnd #(
       .rm_i        (rm_n_i),
       .sign_i      (sign_n_s5),
       .exp_i       (nexp_n_i),
-      .sig_i       (nsig_n[SW_N-1-:SW_R]),
+      .sig_i       (nsig_n),
       .sticky_i    (sticky_hi_s5),
       .spec_i      (spec_n_i),
       .spec_sign_i (spec_sign_n_i),

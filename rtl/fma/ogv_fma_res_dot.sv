@@ -9,16 +9,18 @@
 //            2^66 - 1 = 3 mod 15, against res(r1) + res(r2)), both compared in
 //            S4 and reported together (the multiplier's slot); an injection
 //            flips both. S4: the residue of the adder's product term
-//            X = (r1 + r2) 2^67 + n 2^67 - n 2^133 - d for the adder check.
+//            X = (r1 + r2 + n) 2^L - n 2^(L + 66) - d (L = DOT_LSB, the
+//            field bit of the sum's unit) for the adder check.
 //            Identities: FMA lane chapter, Four-way FP8 dot product.
 // Latency  : err_o registered, one cycle after the S4 compare (S5);
 //            x_res_o registered at the end of S4 (S5).
 // Handshake: none.
 module ogv_fma_res_dot #(
-    parameter  int unsigned HALF = 0,   // 0: wide path (low half), 1: narrow path
-    parameter  int unsigned NDIG = 29,
-    parameter  int unsigned MC_W = 56,
-    localparam int unsigned RW   = 68
+    parameter  int unsigned HALF    = 0,   // 0: wide path (low half), 1: narrow path
+    parameter  int unsigned DOT_LSB = 67,  // adder field bit of the sum's unit 2^-34
+    parameter  int unsigned NDIG    = 29,
+    parameter  int unsigned MC_W    = 56,
+    localparam int unsigned RW      = 68
 ) (
     input  logic                              clk,
     input  logic                              rst_ni,
@@ -212,12 +214,17 @@ module ogv_fma_res_dot #(
   assign inj_taken_o = mul_taken | sum_taken;
   assign err_o       = mul_err | sum_err;
 
-  // X = (r1 + r2) 2^67 + n (2^67 - 2^133) - d: 2^67 = 8 and 2^133 = 2 mod 15,
-  // d = 1 when the addend is added.
+  // X = (r1 + r2) 2^L + n (2^L - 2^(L + 66)) - d, d = 1 when the addend is
+  // added; 2^k = 2^(k mod 4) mod 15.
+  localparam logic [1:0] ROT_L = 2'(DOT_LSB);
+  localparam res_t POW_L = res_t'(1 << ROT_L);
+  localparam res_t POW_H = res_t'(1 << 2'(DOT_LSB + 66));
+  localparam res_t NEG_K = res_sub(POW_L, POW_H);
+
   always_comb begin
     res_t rn;
-    rn    = res_mul(4'(nneg_i), 4'h6);
-    x_res = res_add(res_rot(rows_res, 2'd3), rn);
+    rn    = res_mul(4'(nneg_i), NEG_K);
+    x_res = res_add(res_rot(rows_res, ROT_L), rn);
     if (!eff_sub_i) x_res = res_sub(x_res, 4'h1);
   end
 

@@ -19,7 +19,7 @@
 // Handshake: none.
 module ogv_fma_res_path #(
     parameter  int unsigned PREC = 53,
-    localparam int unsigned WF   = 3 * PREC + 2,
+    parameter  int unsigned WF   = 3 * PREC + 2,
     localparam int unsigned SWO  = PREC + 2,
     localparam int unsigned NC   = ogv_pkg::FMA_NCHK_SUB
 ) (
@@ -60,6 +60,7 @@ module ogv_fma_res_path #(
     input  logic                            neg_i,
     input  logic                            sticky_i,
     input  logic                            eff_sub_i,
+    input  logic                            toward_i,      // FDOT4 magnitude one less
     input  logic                            numeric_i,     // no special result
     input  logic              [        1:0] nsh_i,         // mod 4
     input  logic                            limited_i,
@@ -77,8 +78,8 @@ module ogv_fma_res_path #(
   localparam logic [1:0] WF_R = 2'(WF);  // rotations: shifts mod 4
   localparam logic [1:0] PREC_R = 2'(PREC);
 
-  if (PREC != 53 && PREC != 24) begin : g_chk
-    $fatal(1, "ogv_fma_res_path: PREC must be 53 or 24");
+  if (PREC != 53 && PREC != 24 || WF < 3 * PREC + 2) begin : g_chk
+    $fatal(1, "ogv_fma_res_path: PREC must be 53 or 24, WF at least 3 * PREC + 2");
   end
 
   // ---------------------------------------------------------------------------
@@ -341,16 +342,23 @@ module ogv_fma_res_path #(
   // the addend was larger (~r), prod - add - 1 when the aligner's sticky bit
   // left the +1 out.
   // FDOT4: mag = X + Y + 1, or -(X + Y) - 1 when negative; Y = C, or
-  // ~C = -C - 1 when the addend is subtracted.
+  // ~C = -C - 1 when the addend is subtracted; with a sticky bit towards
+  // zero (ogv_fma_add) one less: X + Y, or -(X + Y) - 2.
   res_t dot_y;
   res_t dot_xy;
+  logic dot_toward;
 
-  assign dot_y  = eff_sub_i ? res_sub(res_neg(add_res_s5), 4'h1) : add_res_s5;
-  assign dot_xy = res_add(dot_x_res_i, dot_y);
+  assign dot_y      = eff_sub_i ? res_sub(res_neg(add_res_s5), 4'h1) : add_res_s5;
+  assign dot_xy     = res_add(dot_x_res_i, dot_y);
+  assign dot_toward = toward_i;
 
   always_comb begin
     if (dot_i[5]) begin
-      pred_add = neg_i ? res_sub(res_neg(dot_xy), 4'h1) : res_add(dot_xy, 4'h1);
+      if (neg_i) begin
+        pred_add = res_sub(res_neg(dot_xy), dot_toward ? 4'h2 : 4'h1);
+      end else begin
+        pred_add = dot_toward ? dot_xy : res_add(dot_xy, 4'h1);
+      end
     end else if (!eff_sub_i) begin
       pred_add = res_add(prod_res_s5, add_res_s5);
     end else if (neg_i) begin

@@ -127,7 +127,10 @@ Stimulus classes (``dv/tests/fma_lane/dot_gen.py``):
   products and against an infinite addend;
 - massive cancellation: products that cancel exactly or to a few low bits,
   and an addend that cancels the largest product, leaving the smallest
-  (2^-34) or a tiny clamped addend (the ``S = 0`` pass-through);
+  (2^-34) or a tiny clamped addend (the ``S = 0`` pass-through); in the high
+  half (the narrow path) the same tiny addends lie partly or wholly below
+  the field and reach the aligner's sticky bit (whether both directions of
+  the sticky bit against the sum's sign are drawn is not measured);
 - results near FP32 overflow (addend at the largest finite value, products
   pushing over it in every mode) and underflow (subnormal addends with zero
   or cancelling products);

@@ -16,10 +16,10 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/fpu_common/ogv_fp_add_pp.sv" -match "*'g
 lint_off -rule UNUSEDSIGNAL -file "*rtl/fpu_common/ogv_fp_round_core.sv" -match "*'shifted'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/fpu_common/ogv_fp_round_core.sv" -match "*'exp_biased'*"
 // The lane's product bits above the high 32-bit product, the upper halves of
-// the 32-bit rounders' results (always zero) and the control fields a later
+// the 32-bit rounders' results (always zero), the control fields a later
 // stage no longer needs are left unread; synthesis removes their registers.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/fma/ogv_fma_lane.sv" -match "*'prod_s3'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/fma/ogv_fma_lane_rnd.sv" -match "*'res_lo_s5'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/fma/ogv_fma_lane_rnd.sv" -match "*'res_hi_s5'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/fma/ogv_fma_lane.sv" -match "*'ctl_n_s5'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/fma/ogv_fma_lane.sv" -match "*'ctl_w_s5'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fma/ogv_fma_lane_mul.sv" -match "*'prod_s3'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fma/ogv_fma_lane_add.sv" -match "*'res_lo_s5'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fma/ogv_fma_lane_add.sv" -match "*'res_hi_s5'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fma/ogv_fma_lane_res.sv" -match "*'ctl_n_s5_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fma/ogv_fma_lane_res.sv" -match "*'ctl_w_s5_i'*"

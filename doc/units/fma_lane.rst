@@ -8,12 +8,11 @@ lane of the beat, registers the operands in its operand stage and maps the
 command function onto the lane operation. The lane and the floating-point
 helpers it uses are listed in ``rtl/fma/lane.f`` (after ``rtl/pkg/ogv_pkg.sv``
 and the common cells, of which the lane uses ``ogv_lzc``).
-The S5-S6 stage group of both paths (normalizers, result sign, the 32-bit
-rounders, the S5/S6 register, the FP64 rounder and the result register) is
-the submodule ``ogv_fma_lane_rnd`` (``rtl/fma/ogv_fma_lane_rnd.sv``, flat
-ports connected by name); ``ogv_fma_lane`` keeps S1-S4, the stage
-registers up to S4/S5 and the residue checks. The split adds no register
-and no stage.
+``ogv_fma_lane`` only connects its stage blocks (Stage blocks, below):
+formatting and alignment, the multiplier with the FDOT4 product sum, add
+and normalize with the 32-bit rounders, FP64 round and pack, and the
+residue checkers beside them; the widths of both paths and the control
+records passed between the blocks are in ``ogv_fma_lane_pkg``.
 
 Function
 --------
@@ -136,13 +135,13 @@ and the rounding position depend on the format.
   ---------------------------------------------------------------- R2
   S3   [align_w fine]   [mul: 4 CSA + CPA] [align_n fine]
           |              (product split)     |
-          | 161 + sticky   | 106 / 48         | 74 + sticky
+          | 161 + sticky   | 106 / 48         | 119 + sticky
   ---------------------------------------------------------------- R3
   S4   [add_w + 2 LZA]                    [add_n + 2 LZA]
        [norm_amt_w]                       [norm_amt_n]
   ---------------------------------------------------------------- R4
   S5   [norm_w] -> top 26 -> [round_lo (24)]  [norm_n] -> [round_hi (24)]
-          | 55 + sticky            \                   /
+          | 55 + sticky            \         26 + sticky /
   ------------------------------------- R5 (early result) --------
   S6   [round_w (53)]   FP64 only; 32/16-bit formats pass R5
   ---------------------------------------------------------------- R6 = res_o
@@ -160,7 +159,7 @@ S3     Four 3:2 levels (7 to 2 rows), 116-bit carry-propagate add with the
        split-mode carry kill; product split into the wide path's 106-bit and
        the narrow path's 48-bit product; aligners: remaining shift and
        sticky.
-S4     162-bit and 75-bit compound adders, two anticipators per path, result
+S4     162-bit and 120-bit compound adders, two anticipators per path, result
        magnitude and sign; normalization shift (the smaller of the count and
        the limit) and the exponent of the normalized top bit.
 S5     Normalizers (shift, sticky, exact zero) and result sign; PREC 24
@@ -168,25 +167,197 @@ S5     Normalizers (shift, sticky, exact zero) and result sign; PREC 24
 S6     PREC 53 rounder (FP64); result and flag multiplexer.
 =====  ======================================================================
 
-Block widths (wide / narrow). The narrow path's blocks have the wide path's
-geometry, which the FDOT4 field needs (Four-way FP8 dot product, below);
-before FDOT4 they were 24-bit copies (74-bit field, 75-bit adder, 26-bit
-normalizer output):
+Block widths (wide / narrow). The narrow path is sized for the larger of
+the FP32 FMA field and the FDOT4 field (Narrow path, below):
 
 ================== ============================ ============================
-block              wide path (PREC = 53)        narrow path (PREC = 53)
+block              wide path (PREC = 53)        narrow path (PREC = 24)
 ================== ============================ ============================
-``ogv_fma_format`` significands 53, shift 8 b   the same; 32-bit and 16-bit
-                                                formats left-aligned
-``ogv_fma_align``  field 161 + 53 sticky ext.   field 161 + 53 sticky ext.
-``ogv_fma_mul``    shared: 56 x 58 field,       (the same array)
-                   116-bit product
-``ogv_fma_add``    162-bit compound adder,      162-bit compound adder,
-                   two 163-bit anticipators     two 163-bit anticipators
-``ogv_fma_norm``   161-bit shift, 55 out        161-bit shift, 55 out (top
-                                                26 to the rounder)
+``ogv_fma_format`` significands 53, shift 8 b   significands 24, shift 8 b;
+                                                16-bit formats left-aligned
+``ogv_fma_align``  field 161 + 53 sticky ext.   field 119 + 24 sticky ext.
+``ogv_fma_mul``    shared: 56 x 58 field,       (the same array; the high
+                   116-bit product              48-bit product)
+``ogv_fma_add``    162-bit compound adder,      120-bit compound adder,
+                   two 163-bit anticipators     two 121-bit anticipators
+``ogv_fma_norm``   161-bit field, 56-bit pad,   119-bit field, 27-bit pad,
+                   55 out                       26 out
 ``ogv_fp_round``   PREC 53 (S6) and 24 (S5)     PREC 24 (S5)
 ================== ============================ ============================
+
+Stage blocks
+~~~~~~~~~~~~
+
+``ogv_fma_lane`` only connects five blocks (one module each, named after its
+file in ``rtl/fma/``; widths and the shared control records in
+``ogv_fma_lane_pkg``). They are also the lane's layout blocks, each timed
+alone from the one SDC: every output that another block registers or
+computes with is a register of the block, except the taps and feed-throughs
+listed below with their budgets.
+
+==================== ====== ==================================================
+block                stages content
+==================== ====== ==================================================
+``ogv_fma_lane_fmt`` S1-S3  FMA formatters (wide and narrow), FDOT4 formatters
+                            of both halves, control selection, multiplier
+                            fields and Booth recoding, S1/S2 register, the
+                            two-stage aligners (S2 coarse, S3 fine), control
+                            to S4, S3/S4 register of the aligned addends
+``ogv_fma_lane_mul`` S2-S3  split-mode Booth array (``ogv_fma_mul``), product
+                            of each path, FDOT4 products and exact sums of
+                            both halves (``ogv_fma_dot_sum``), S3/S4 register
+``ogv_fma_lane_add`` S4-S5  FDOT4 zero tests, compound adders with two
+                            anticipators per path, normalization shift and
+                            exponent, S4/S5 register, normalizers, result
+                            signs, the two PREC 24 rounders (the 32-bit
+                            formats round in S5 for the early result) with
+                            their check's error registers, S5/S6 register
+                            (early result, FP64 rounder operands)
+``ogv_fma_lane_rnd`` S6     PREC 53 rounder (FP64) with its check's error
+                            register, and the result register
+``ogv_fma_lane_res`` S1-S6  residue checkers of both paths, FDOT4 checkers,
+                            the flips offered to the rounders' checks,
+                            injection and beat error (``ogv_fma_res_mulop``,
+                            ``ogv_fma_res_path``, ``ogv_fma_res_dot``,
+                            ``ogv_fma_res_ctl``), beside the stage blocks
+==================== ====== ==================================================
+
+The aligner's second stage is in S3, beside the multiplier's second half,
+so the formatting block ends at the S3/S4 register, as the multiplier block
+does; nothing else of S3 is in it.
+
+Ports between the blocks (``_sK`` is the stage the value belongs to; R:
+driven by a register of the source block):
+
+=================== ========================================== =====================
+from -> to          signals                                    kind
+=================== ========================================== =====================
+fmt -> mul          ``vld_s2``, ``is_fp64_s2``, ``dot_s2``,    R (S1/S2)
+                    ``mcand_s2``, Booth digits
+                    ``bneg/bone/btwo_s2``
+fmt -> mul          ``vld_s3``, ``dsum_w/n_s3``                R (S2/S3)
+fmt -> add          ``vld_s4``, ``is_fp64_s4``, ``dot_s4``,    R (S3/S4)
+                    ``ctl_w/n_s4``, ``add_w/n_s4``,
+                    ``sticky_w/n_s4``, ``dadd_w/n_s4``
+mul -> add          ``prod_w/n_s4``, ``dr1/dr2_w/n_s4``        R (S3/S4)
+add -> rnd          ``vld_s6``, ``is_fp64_s6``, ``early_res``, R (S5/S6)
+                    ``early_flags``, ``rnd_w_s6`` (FP64
+                    operands)
+add -> lane port    ``early_valid_o``, ``early_res_o``         R (S5/S6)
+rnd -> lane port    ``out_valid_o``, ``res_o``, ``flags_o``    R (S6/S7)
+add, rnd -> res     rounder check errors                       R (S6/S7)
+stage blocks -> res every stage register above, and ``mag``,   R, and the taps below
+                    ``neg``, ``toward``, ``sticky``, ``nsh``,
+                    ``nlim``, ``ctl_*_s5`` (add, S4/S5)
+res -> add, rnd     flips offered to the rounders' checks      tap (below)
+=================== ========================================== =====================
+
+Taps (combinational outputs read only by the residue block or by a checker
+bound to the lane) and feed-throughs, each with its budget (latest arrival
+at the block output, from the clock edge, at the slow corner; the SDC's
+500 ps output delay is the budget of every registered output):
+
+============================ ============================================= =========
+output                       path                                          budget
+============================ ============================================= =========
+fmt: ``is_fp64_s1``,         feed-through from ``op_i``, ``a_i``, ``b_i``, 1,250 ps
+``fmt_n_s1``, ``cfmt_*_s1``, ``c_i`` (formatters, unpackers); read by the
+``nsh_*_s1``                 residue block's S1 predictions
+fmt: ``dsh_*``, ``dfar_*``   feed-through from ``op_i``, ``dot_i``, the    not timed
+                             operands (FDOT4 formatter); read only by the
+                             bound FDOT4 checker (simulation), not loaded
+                             in the design
+fmt: ``ext_*_s3``            S2/S3 register through the fine shift         1,000 ps
+mul: ``dprod_*_s3``          S2/S3 register through the last 3:2 levels    1,000 ps
+                             and the 8-bit slot adds
+add: ``nsig_*``,             S4/S5 register through the normalizer shift   1,250 ps
+``ndrop_*``
+res: ``rnd_*_offer``         the armed injection's block and path compare  500 ps
+                             (``ogv_fma_res_ctl`` registers, two gates)
+res: ``chk_taken``           taken flips (residue block inputs and the     not timed
+                             offers); read only by the bound injection
+                             checker
+res: ``res_err_o``,          ORs of the checkers' error registers          500 ps
+``chk_err_o``
+============================ ============================================= =========
+
+Narrow path
+~~~~~~~~~~~
+
+The narrow path carries the high 32-bit element (FP32, FP16, BF16, the
+widening forms) and the high half's FDOT4. Its significands are 24 bits
+(``PN_PREC``), and its adder field is sized for the larger of the two fields
+that use it (``ogv_fma_lane_pkg``):
+
+- FP32 FMA: 3 x 24 + 2 = 74 bits (product 48 bits, two guard positions,
+  addend 24 bits).
+- FDOT4: 119 bits, derived below.
+
+so ``WF_N`` = 119. The wide path keeps the FP64 geometry (161 bits; its
+FDOT4 field is the clamped one of Four-way FP8 dot product).
+
+FDOT4 field of the narrow path, bit ``i`` weighing 2^(i - 59):
+
+======== ===== ====================================================
+bits     count content
+======== ===== ====================================================
+[118:95] 24    the FP32 addend C at the top (its top bit 2^59, or
+               2^ec when C is above 2^59); its LSB weighs 2^36
+[94]     1     guard: with the sum's sign bit below it, a sum under
+               an addend at the top lies two positions below the
+               addend's LSB, as the product of an FMA (it then acts
+               only on the guard, round and sticky positions)
+[93:25]  69    the exact sum S of the four FP8 products, two's
+               complement, unit 2^-34 at bit 25 (``DOT_LSB_N``):
+               every product is P x 2^(qa + qb) with P < 2^8 and
+               qa + qb in [-34, 24], so \|S\| < 4 x 2^8 x 2^24 =
+               2^34: 68 magnitude bits and a sign
+[24:0]   25    down to 2^-59, the round bit of the smallest result
+               with a non-zero sum (below)
+======== ===== ====================================================
+
+Why 2^-59 is the bottom. When S is not zero, \|S\| >= 2^-34. An addend
+with a bit below 2^-59 has its leading bit at most 23 positions higher, so
+\|C\| < 2^-36 and the result \|S + C\| > 2^-34 - 2^-36 > 2^-35: its exponent
+is at least -35, its ulp (24 bits) at least 2^-58, its round bit at least
+2^-59. Every addend bit below 2^-59 therefore lies below the round bit of
+the result, and the rounding only needs to know that such bits exist (the
+aligner's sticky bit) and on which side of the truncated sum they put the
+exact value: the adder (below) keeps the truncated magnitude or one less.
+When S is zero and the addend's bits did not all fit (sticky bit set), the
+result is the addend itself, passed raw as for the wide path's clamped
+addend. When all four products are zero the addend stays at the top
+(exact). No addend is clamped in the narrow path.
+
+Shift limits. The FDOT4 addend shift is 59 - ec, 0 to 208 (FP32 exponents
+from -149 to 127); an addend at or above 2^59 (or with four zero products)
+stays at the top with shift 0; a shift from 96 puts addend bits below the
+field, into the aligner's 24-bit sticky extension; a shift from 119 (the
+field width) is far: only the sticky bit is left. The FP32 FMA shift uses
+the same field: the formatter's field top exponent is ea + eb + WF - 2P + 1
+(ea + eb + 72, the addend at the top with a 47-bit gap above the product),
+its LIMIT circuit forces all ones above the 8-bit shift, far from 119.
+
+Widths (every one follows from ``WF_N`` = 119 and ``PN_PREC`` = 24):
+
+- aligner: 119 + 24 = 143-bit vector (sticky extension below the field),
+  8-bit shift (coarse by multiples of 16 in S2, the rest in S3);
+- adder: one sign bit above the field, a 120-bit compound parallel-prefix
+  adder (r and r + 1);
+- anticipators: two on the 120-bit operands extended by one bit (121 bits),
+  7-bit counts; the count is the magnitude's leading-zero count or one
+  less;
+- normalizer: the magnitude with a 27-bit pad above (the output width plus
+  one), a 146-bit left shift, 8-bit shift amount and limit (the limit is
+  clamped to WF + pad = 146), 26 output bits (24 bits, the one place the
+  anticipation may fall short, the round bit) and a sticky bit for the 120
+  bits below and the aligner's sticky;
+- rounder: PREC 24 on the 26 normalizer bits.
+
+Before FDOT4 the narrow path was the 74-bit FP32 field; with FDOT4 in the
+FP64 geometry it was 161 bits (a 162-bit adder, two 163-bit anticipators, a
+161-bit normalizer with 55 output bits, a 214-bit aligner and a 106-bit
+product field).
 
 Formatter (S1)
 ~~~~~~~~~~~~~~
@@ -450,8 +621,8 @@ its ``e`` into a 66-bit field; a negative product is complemented
 so that ``R1 + R2 = S + n x 2^66`` with ``n`` the number of negative
 products (their +1s and the bias come back as a constant in S4).
 
-Adder field. The sum enters the wide-path-sized adder field (161 bits, both
-paths) as the product term: field bit ``i`` weighs 2^(i - 101), so ``S``
+Adder field, wide path (the low half). The sum enters the 161-bit field as
+the product term: field bit ``i`` weighs 2^(i - 101), so ``S``
 occupies bits [135:67] (units 2^-34 at bit 67) and the field's top bit weighs
 2^59. The FP32 addend is aligned as in an FMA, with a shift ``sh = 59 - ec``
 (``ec`` its exponent): at ``sh <= 0`` it stays at the top (its significand's
@@ -465,29 +636,39 @@ non-zero (the result is then at least 2^-35, its rounding position at least
 cancellation of non-zero products, is detected in S4 and the result is the
 addend itself (``c[h]`` unchanged, no flags), selected ahead of the early
 result register. When all four products are zero the addend stays at the top
-(exact, as for a zero product in an FMA).
+(exact, as for a zero product in an FMA). The narrow path (the high half)
+has the same top bit (2^59) and the same sum position relative to it, in its
+119-bit field with the sum's unit at bit 25; it does not clamp: the bits of
+an addend below 2^-59 reach the aligner's sticky bit (Narrow path, above).
 
-Adder in FDOT4 mode (S4, ``ogv_fma_add``). With ``X = S x 2^67 - d`` (``d =
+Adder in FDOT4 mode (S4, ``ogv_fma_add``). With ``L`` the field bit of the
+sum's unit (67 wide, 25 narrow) and ``X = S x 2^L - d`` (``d =
 1`` when the addend is added, 0 when it is subtracted) the sum is always
-formed as ``X + Y + 1`` with ``Y = C`` or ``~C``: ``R1``, ``R2`` (at bit
-67), the constant ``n x 2^67 - n x 2^133 - d`` and ``Y`` are reduced by two
+formed as ``D = X + Y + 1`` with ``Y = C`` or ``~C``: ``R1``, ``R2`` (at bit
+``L``), the constant ``n x 2^L - n x 2^(L + 66) - d`` and ``Y`` are reduced by two
 3:2 levels to the compound adder's two operands, beside the FMA operands
 (a multiplexer). The compound adder's ``r`` and ``r + 1`` give the magnitude
 ``r + 1`` (result not negative) or ``~r`` (negative), and the two
 anticipators work as for an FMA subtraction; the result sign is the sign of
-the sum. Normalizer, limit, rounder and flags are the FP32 ones; the
+the sum. With the aligner's sticky bit (narrow path only: addend bits below
+the field, a value ``t`` in (0, 1) field units) the exact sum is ``D + t``
+(added addend) or ``D - t`` (subtracted); ``D`` is then not zero and has the
+sign of ``S`` (\|C\| < 2^-36 <= \|S\|), and when ``t`` lies towards zero
+(``toward``: sign of ``D`` differs from the direction of ``t``) the
+magnitude is ``|D| - 1`` plus the sticky bit: ``r`` for ``D > 0``,
+``~(r + 1)`` for ``D < 0``, with the other anticipator (that of ``r``, or of
+``r + 1``), so that the count is again exact or one short. Otherwise it is
+``|D|`` plus the sticky bit. Every value in the open interval between two
+field units rounds alike, since the round bit of every such result is at
+least one field unit (2^-59). For ``S = 0`` (``ogv_fma_dot_zero``, an input
+of the adder) ``toward`` is off and the exact ``|D|`` is kept, whose result
+the addend pass replaces. Normalizer, limit, rounder and flags are the FP32 ones; the
 normalizer limit is that of FP32 from the field's top exponent (59, or the
 addend's exponent when it stays at the top).
 
-Narrow path. The FDOT4 field needs 24 + 2 + 69 bits above the clamped addend
-position (143 bits), more than the 74-bit narrow field, so the narrow path
-is built with the wide path's geometry (``PREC`` 53 for its formatter,
-aligner, adder, anticipators and normalizer, 161-bit field; FP32 and
-FP16/BF16 elements left-aligned in 53 bits as in the wide path, the high
-product at the top of a 106-bit product field). Its results are unchanged
-(exact arithmetic, one rounding, in both geometries); its PREC 24 rounder
-takes the top 26 bits of the 55-bit normalizer output and a sticky bit for
-the rest, as the wide path's low-element rounder does.
+Narrow path: see Narrow path above for its field (119 bits, the FDOT4
+field being the larger of the two) and widths; its PREC 24 rounder takes the
+26-bit normalizer output and the sticky bit.
 
 Special cases (S1, ``ogv_fma_dot_fmt``): the table of the programming model
 is decided per half from the classes of the eight FP8 operands and the
@@ -521,9 +702,12 @@ identities mod 15, 2^4 = 1):
                             ``3 - rot(res(P_k), e_k)`` for a negative product
                             (2^66 - 1 = 3 mod 15)
 4   adder             S5    res(mag) = res(X) + res(Y) + 1 (not negative) or
-                            -(res(X) + res(Y)) - 1 (negative), res(X) =
-                            2^3 x (res(R1) + res(R2)) + 6n - d, res(Y) =
-                            res(C) or -res(C) - 1
+                            -(res(X) + res(Y)) - 1 (negative), one less with
+                            ``toward`` (res(X) + res(Y), or -(res(X) +
+                            res(Y)) - 2), res(X) = 2^L x (res(R1) + res(R2))
+                            + (2^L - 2^(L + 66)) n - d (wide: 2^3 (res(R1) +
+                            res(R2)) + 6n - d; narrow: 2^1 (...) + 9n - d),
+                            res(Y) = res(C) or -res(C) - 1
 === ================= ===== ====================================================
 
 The FP8 product and fixed-point sum checks replace the multiplier check for

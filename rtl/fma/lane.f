@@ -25,7 +25,10 @@ rtl/fma/ogv_fma_norm.sv
 rtl/fma/ogv_fma_res_mulop.sv
 rtl/fma/ogv_fma_res_path.sv
 rtl/fma/ogv_fma_res_dot.sv
-rtl/fma/ogv_fma_dot_path.sv
 rtl/fma/ogv_fma_res_ctl.sv
+rtl/fma/ogv_fma_lane_fmt.sv
+rtl/fma/ogv_fma_lane_mul.sv
+rtl/fma/ogv_fma_lane_add.sv
 rtl/fma/ogv_fma_lane_rnd.sv
+rtl/fma/ogv_fma_lane_res.sv
 rtl/fma/ogv_fma_lane.sv

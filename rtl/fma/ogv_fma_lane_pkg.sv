@@ -36,4 +36,46 @@ package ogv_fma_lane_pkg;
   localparam int unsigned SPLIT_ALIGN = PW_PREC - PN_PREC;  // 29: 32-bit in the wide frame
   localparam int unsigned DRW = 68;  // FDOT4 carry-save sum rows
 
+  // Per-path control carried down the pipeline (S1 to S5).
+  typedef struct packed {
+    ogv_pkg::fp_fmt_e   res_fmt;
+    ogv_pkg::rm_e       rm;
+    logic               sign_prod;
+    logic               sign_add;
+    logic               eff_sub;
+    logic               prod_zero;
+    ogv_fpu_pkg::exp_t  exp_top;
+    logic [SHW_W-1:0]   norm_lim;
+    ogv_fpu_pkg::spec_e spec;
+    logic               spec_sign;
+    ogv_pkg::flags_t    spec_flags;
+  } path_ctl_t;
+
+  // FDOT4 control of one half: product positions and signs (to S3).
+  typedef struct packed {
+    logic [3:0][5:0] pos;
+    logic [3:0]      neg;
+  } dot_sum_ctl_t;
+
+  // FDOT4 control of one half: negative products, addend clamp and the raw
+  // addend for the exact-zero pass (to S4).
+  typedef struct packed {
+    logic [2:0]  nneg;
+    logic        clamp;
+    logic [31:0] craw;
+  } dot_add_ctl_t;
+
+  // S6 operands of the FP64 rounder (wide path).
+  typedef struct packed {
+    ogv_pkg::fp_fmt_e   res_fmt;
+    ogv_pkg::rm_e       rm;
+    ogv_fpu_pkg::spec_e spec;
+    logic               spec_sign;
+    ogv_pkg::flags_t    spec_flags;
+    logic [SW_W-1:0]    sig;
+    logic               sticky;
+    ogv_fpu_pkg::exp_t  exp;
+    logic               sign;
+  } rnd_w_op_t;
+
 endpackage

@@ -1,7 +1,7 @@
 // ogv_fma_align_formal: formal wrapper of the FMA addend path S1 to S3.
 // Function : free operands and operation drive ogv_fma_format (S1); its
 //            alignment shift and far bit pass the S1/S2 register as in
-//            ogv_fma_lane, then ogv_fma_align (S2/S3). Proves that the
+//            ogv_fma_lane_fmt, then ogv_fma_align (S2/S3). Proves that the
 //            formatter gives a far addend or a shift below WF, and that the
 //            aligner's extension ext_o has bit 0 clear in every valid S3
 //            cycle without a far addend (the addend's lowest bit lands at
@@ -84,7 +84,7 @@ module ogv_fma_align_formal #(
     end
   end
 
-  // S1/S2 register (ogv_fma_lane: sh_w_s2, far_w_s2, sig_c_w_s2).
+  // S1/S2 register (ogv_fma_lane_fmt: sh_w_s2, far_w_s2, sig_c_w_s2_o).
   logic [PREC-1:0] sig_c_s2;
   logic [ SHW-1:0] sh_s2;
   logic            far_s2;

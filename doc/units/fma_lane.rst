@@ -255,31 +255,39 @@ res -> add, rnd     flips offered to the rounders' checks      tap (below)
 Taps (combinational outputs read only by the residue block or by a checker
 bound to the lane) and feed-throughs, each with its budget (latest arrival
 at the block output, from the clock edge, at the slow corner; the SDC's
-500 ps output delay is the budget of every registered output):
+500 ps output delay is the budget of every registered output). The budgets
+are allocations; no block has been synthesized or timed alone yet, and
+``make feedthrough`` does not list the blocks:
 
-============================ ============================================= =========
-output                       path                                          budget
-============================ ============================================= =========
-fmt: ``is_fp64_s1``,         feed-through from ``op_i``, ``a_i``, ``b_i``, 1,250 ps
+============================ ============================================== =========
+output                       path                                           budget
+============================ ============================================== =========
+fmt: ``is_fp64_s1``,         feed-through from ``op_i``, ``a_i``, ``b_i``,  1,250 ps
 ``fmt_n_s1``, ``cfmt_*_s1``, ``c_i`` (formatters, unpackers); read by the
 ``nsh_*_s1``                 residue block's S1 predictions
-fmt: ``dsh_*``, ``dfar_*``   feed-through from ``op_i``, ``dot_i``, the    not timed
+fmt: ``dsh_*``, ``dfar_*``   feed-through from ``op_i``, ``dot_i``, the     not timed
                              operands (FDOT4 formatter); read only by the
                              bound FDOT4 checker (simulation), not loaded
                              in the design
-fmt: ``ext_*_s3``            S2/S3 register through the fine shift         1,000 ps
-mul: ``dprod_*_s3``          S2/S3 register through the last 3:2 levels    1,000 ps
+fmt: ``ext_*_s3``            S2/S3 register through the fine shift          1,000 ps
+mul: ``dprod_*_s3``          S2/S3 register through the last 3:2 levels     1,000 ps
                              and the 8-bit slot adds
-add: ``nsig_*``,             S4/S5 register through the normalizer shift   1,250 ps
+add: ``nsig_*``,             S4/S5 register through the normalizer shift    1,250 ps
 ``ndrop_*``
-res: ``rnd_*_offer``         the armed injection's block and path compare  500 ps
-                             (``ogv_fma_res_ctl`` registers, two gates)
-res: ``chk_taken``           taken flips (residue block inputs and the     not timed
+res: ``rnd_*_offer``         the armed injection's block and path compare   500 ps
+                             (``ogv_fma_res_ctl`` registers, two gates);
+                             the low rounder's offer also through the FP64
+                             check bit of rnd (one gate, feed-through)
+res: ``chk_taken``           taken flips (residue block inputs and the      not timed
                              offers); read only by the bound injection
                              checker
-res: ``res_err_o``,          ORs of the checkers' error registers          500 ps
+res: ``res_err_o``,          ORs of the checkers' error registers           500 ps
 ``chk_err_o``
-============================ ============================================= =========
+rnd: ``res_err_o``           feed-through of the residue block's beat error 1,250 ps
+                             (one OR) and the FP64 rounder's S7 comparison
+                             from its check registers (residue trees and
+                             compare)
+============================ ============================================== =========
 
 Narrow path
 ~~~~~~~~~~~
@@ -459,12 +467,15 @@ Rounder (S5 and S6)
 One module, ``ogv_fp_round`` (see the rounder chapter), in three instances:
 PREC 24 in S5 for the low element (top 26 bits of the wide normalizer, the
 rest as sticky) and for the high element, PREC 53 in S6 for FP64. No value
-is rounded twice. All three residue checks compare in S6: the two PREC 24
-instances register their check's operands at the end of S5 (``REG_CHK = 1``,
-``chk_en_i`` the S5 valid bit) and compare them in S6, since in S5 they
-follow the normalizer's shift; the PREC 53 instance compares in S6, its own
-stage (``REG_CHK = 0``: the lane's clock is connected to the unused ``clk``
-port and ``chk_en_i`` is tied low).
+is rounded twice. Every residue check compares in the stage after its
+rounding, on its operands registered at the end of the rounding stage
+(``REG_CHK = 1``): the two PREC 24 instances in S6 (``chk_en_i`` the S5
+valid bit), since in S5 they follow the normalizer's shift; the PREC 53
+instance in S7 (``chk_en_i`` an FP64 beat in S6), the cycle its beat's
+result is out. The FP64 rounder's compare was in S6, after the rounder
+itself; that path, the rounder, its residue trees and the comparison in one
+cycle, missed the 250 ps unit margin in an FMA pipe's synthesis (+244.4 ps,
+README results table).
 
 Timing
 ------
@@ -851,9 +862,11 @@ result: the datapath value of an infinity or NaN operand is a zero
 significand that does not meet the adder's input contract and is discarded.
 The narrow path's checkers are off for FP64 (the path is idle); the 32-bit
 rounders check the 32-bit and 16-bit formats (their S5 rounding, compared in
-S6), the PREC 53 rounder FP64 (its S6 rounding, compared in S6), and both
-report as checker 7 of the wide path: a beat in S6 is either FP64 or not, so
-exactly one of the two is compared in a cycle.
+S6), the PREC 53 rounder FP64 (its S6 rounding, compared in S7), and both
+report as checker 7 of the wide path. Both can compare in one cycle (an FP64
+beat in S7 and a 32-bit beat behind it in S6): their errors then share the
+one report of that cycle, and a flip offered to checker 7 goes to the FP64
+check only, so that one injection gives one error.
 
 Timing: the checkers read the stage registers the datapath already has and
 their own prediction registers (loaded with the stage valid bit), and each
@@ -868,11 +881,19 @@ of the rounder chapter's Registered check) and compare in S6, gated by a
 registered copy of their S5 enable. A checker's error is visible one cycle
 after the stage it compares in (``chk_err_o``): formatter at S3, aligner
 first stage at S4, multiplier and aligner second stage at S5, adder and LZA
-at S6, normalizer and every rounder at S7, the cycle the beat's ``res_o`` is
-out. ``ogv_fma_res_ctl`` carries the earlier errors down with the beat (data
-registers loaded with the stage valid bit) so that ``res_err_o`` comes with
-the beat's ``res_o``; the S7 errors join it there directly, so the lane's
-latencies and the completion's timing are unchanged.
+at S6, normalizer and the 32-bit rounders at S7, the cycle the beat's
+``res_o`` is out, and the FP64 rounder at S8, one cycle after its beat's
+``res_o`` (it was S7 while it compared in S6). ``ogv_fma_res_ctl`` carries
+the earlier errors down with the beat (data registers loaded with the stage
+valid bit) so that ``res_err_o`` comes with the beat's ``res_o``; the S7
+errors join it there directly, and the FP64 rounder's S7 comparison joins it
+combinationally in ``ogv_fma_lane_rnd`` (its latest arrival at ``res_err_o``
+is in the Stage blocks table), so the lane's latencies and the completion's
+timing are unchanged: an FP64 beat with a rounder error still completes with
+its machine check. The safety manager receives that checker's report one
+cycle later than before; the architecture's fault latency (8 cycles from the
+checker to the fault outputs) is measured again at the top level
+(Verification).
 
 Not covered by a residue: the exponent paths, signs, classes and special
 results; the aligner for a far addend (only its sticky bit is left); the
@@ -912,7 +933,8 @@ the observed residue, which always mismatches) and disarms it, so exactly one
 mismatch is reported. Block codes that are not FMA checkers (divide,
 convert) arm nothing in the lane. For the rounder of the wide path the flip
 goes to the rounder in use (the PREC 24 rounder's check of a 32-bit or
-16-bit beat in S6, the PREC 53 rounder's of an FP64 beat in S6).
+16-bit beat in S6, the PREC 53 rounder's of an FP64 beat in S7; the FP64 one
+when both compare in a cycle).
 
 Verification
 ------------

@@ -12,7 +12,8 @@
 //            early_valid_o (early_res_o equals the next cycle's res_o) 5
 //            cycles after it for the 32-bit and 16-bit formats, never FP64;
 //            res_err_o with res_o; chk_err_o one cycle after the checker's
-//            compare stage (normalizer and rounders compare in S6). Valid
+//            compare stage (normalizer and 32-bit rounders compare in S6, the
+//            FP64 rounder in S7). Valid
 //            bits are reset; data registers load with valid.
 // Handshake: none: one beat per cycle, never stalls.
 module ogv_fma_lane (
@@ -133,6 +134,8 @@ module ogv_fma_lane (
   logic                                  rnd_lo_err;
   logic                                  rnd_hi_err;
   logic                                  rnd_w_err;
+  logic                                  rnd_w_chk;
+  logic                                  res_err_stages;  // beat error before the FP64 rounder's
 
   // ---------------------------------------------------------------------------
   // S1-S3: operand formatting and alignment
@@ -286,7 +289,10 @@ module ogv_fma_lane (
       .early_flags_i(early_flags_s6),
       .rnd_w_s6_i   (rnd_w_s6),
       .rnd_w_offer_i(rnd_w_offer),
+      .rnd_w_chk_o  (rnd_w_chk),
       .rnd_w_err_o  (rnd_w_err),
+      .res_err_i    (res_err_stages),
+      .res_err_o    (res_err_o),
       .out_valid_o  (vld[6]),
       .res_o        (res_o),
       .flags_o      (flags_o)
@@ -375,6 +381,7 @@ module ogv_fma_lane (
       .ndrop_n_i     (ndrop_n),
       .vld_s6_i      (vld[5]),
       .is_fp64_s6_i  (is_fp64_s6),
+      .rnd_w_chk_i   (rnd_w_chk),
       .rnd_lo_offer_o(rnd_lo_offer),
       .rnd_hi_offer_o(rnd_hi_offer),
       .rnd_w_offer_o (rnd_w_offer),
@@ -384,7 +391,7 @@ module ogv_fma_lane (
       .inj_i         (inj_i),
       .chk_inj_o     (chk_inj),
       .chk_taken_o   (chk_taken),
-      .res_err_o     (res_err_o),
+      .res_err_o     (res_err_stages),
       .chk_err_o     (chk_err_o)
   );
 

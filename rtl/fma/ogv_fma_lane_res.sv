@@ -9,8 +9,9 @@
 //            error. Inputs are the stage blocks' registers and taps (FMA lane
 //            chapter, Stage blocks and Residue checking).
 // Latency  : chk_err_o[i] one cycle after checker i compares (normalizer and
-//            rounders: compared in S6, error in S7); res_err_o with the beat's
-//            res_o (S7).
+//            32-bit rounders: compared in S6, error in S7; FP64 rounder:
+//            compared in S7, error in S8); res_err_o with the beat's res_o
+//            (S7), without the FP64 rounder's check (joined in the S6 block).
 // Handshake: inj_i.valid is a one-cycle request (ogv_fma_res_ctl).
 module ogv_fma_lane_res (
     input logic clk,
@@ -97,6 +98,7 @@ module ogv_fma_lane_res (
     // S6: valid, format; rounder checks (flips offered, registered errors)
     input logic vld_s6_i,
     input logic is_fp64_s6_i,
+    input logic rnd_w_chk_i,  // the FP64 rounder's check compares (S7)
     output logic rnd_lo_offer_o,
     output logic rnd_hi_offer_o,
     output logic rnd_w_offer_o,
@@ -333,29 +335,33 @@ module ogv_fma_lane_res (
   );
 
   // ---------------------------------------------------------------------------
-  // Rounders: every check compares in S6, the 32-bit ones on the operands of
-  // their S5 rounding registered at the end of S5 (a 32-bit or 16-bit beat in
-  // S6), the FP64 one on its own S6 rounding (an FP64 beat in S6); exactly
-  // one of the wide path's two rounders is checked in a cycle with a beat in
-  // S6, and the flip offered to the wide path's rounder slot goes to that one.
+  // Rounders: the 32-bit checks compare in S6 on the operands of their S5
+  // rounding registered at the end of S5 (a 32-bit or 16-bit beat in S6),
+  // the FP64 check in S7 on the operands of its S6 rounding (an FP64 beat in
+  // S7). Both can compare in one cycle (an FP64 beat followed by a 32-bit
+  // one); the flip offered to the wide path's rounder slot then goes to the
+  // FP64 check only, so that one flip gives one error.
   // ---------------------------------------------------------------------------
   logic rnd_lo_taken;
   logic rnd_hi_taken;
+  logic rnd_w_taken;
 
-  assign rnd_lo_offer_o = chk_inj[RND];
+  assign rnd_lo_offer_o = chk_inj[RND] && !rnd_w_chk_i;
   assign rnd_hi_offer_o = chk_inj[NC+RND];
   assign rnd_w_offer_o  = chk_inj[RND];
-  assign rnd_lo_taken   = vld_s6_i && chk_inj[RND];
+  assign rnd_lo_taken   = vld_s6_i && !is_fp64_s6_i && rnd_lo_offer_o;
   assign rnd_hi_taken   = vld_s6_i && !is_fp64_s6_i && chk_inj[NC+RND];
+  assign rnd_w_taken    = rnd_w_chk_i && chk_inj[RND];
 
   // ---------------------------------------------------------------------------
   // Taken flips and errors per checker; injection and beat error
   // ---------------------------------------------------------------------------
   logic [2*NC-1:0] beat_err;
+  logic [2*NC-1:0] stage_err;  // the errors that join the beat in the stages
 
   always_comb begin
     chk_taken_o          = {path_taken_n, path_taken_w};
-    chk_taken_o[RND]     = rnd_lo_taken;
+    chk_taken_o[RND]     = rnd_lo_taken || rnd_w_taken;
     chk_taken_o[NC+RND]  = rnd_hi_taken;
     // FDOT4 beats: the product and sum checks in the multiplier's slot.
     chk_taken_o[MULC]    = path_taken_w[MULC] || dtaken_w;
@@ -365,6 +371,10 @@ module ogv_fma_lane_res (
     beat_err[NC+RND]     = rnd_hi_err_i;
     beat_err[MULC]       = path_err_w[MULC] || derr_w;
     beat_err[NC+MULC]    = path_err_n[MULC] || derr_n;
+    // The FP64 rounder's error is registered a cycle after its beat's
+    // result: the S6 block joins its S7 compare to the beat instead.
+    stage_err            = beat_err;
+    stage_err[RND]       = rnd_lo_err_i;
   end
 
   assign chk_err_o = beat_err;
@@ -377,7 +387,7 @@ module ogv_fma_lane_res (
       .inj_i      (inj_i),
       .inj_taken_i(chk_taken_o),
       .inj_o      (chk_inj),
-      .err_i      (beat_err),
+      .err_i      (stage_err),
       .res_err_o  (res_err_o)
   );
 

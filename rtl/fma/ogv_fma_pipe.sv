@@ -512,6 +512,56 @@ module ogv_fma_pipe #(
     end
   end
 
+  // C2..C8 of the view: a shift register of its own beside the stage records,
+  // loaded from the C1 view register and moved with the stages (the write
+  // distance counts down by one per stage). The launch checks of both
+  // sequencers start from these flops, whose only loads are the sequencers'
+  // comparators; the stage records' valid bits and fields, which drive the
+  // enables and multiplexers of the whole datapath, reach no sequencer. The
+  // flush clears the view's valid and write bits with the stages' valid
+  // bits. ogv_fma_pipe_chk checks every stage of the view against its stage
+  // record every cycle.
+  logic  [NST:2]             vw_valid_q;  // stage c holds a step
+  logic  [NST:2]             vw_wr_q;  // ... that writes a beat
+  slot_t [NST:2]             vw_slot_q;
+  logic  [NST:2]             vw_par_q;
+  logic  [NST:2][DIST_W-1:0] vw_dist_q;
+  logic  [NST:2]             vw_early_q;
+  logic  [NST:2]             vw_half_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni || ctl.flush) begin
+      vw_valid_q <= '0;
+      vw_wr_q    <= '0;
+    end else begin
+      vw_valid_q[2] <= view_first_q || view_later_q;
+      vw_wr_q[2]    <= view_wr_q;
+      for (int c = 3; c <= NST; c++) begin
+        vw_valid_q[c] <= vw_valid_q[c-1];
+        vw_wr_q[c]    <= vw_wr_q[c-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (view_first_q || view_later_q) begin
+      vw_slot_q[2]  <= view_slot_q;
+      vw_par_q[2]   <= view_par_q;
+      vw_dist_q[2]  <= view_dist_q - 1'b1;
+      vw_early_q[2] <= view_early_q;
+      vw_half_q[2]  <= view_half_q;
+    end
+    for (int c = 3; c <= NST; c++) begin
+      if (vw_valid_q[c-1]) begin
+        vw_slot_q[c]  <= vw_slot_q[c-1];
+        vw_par_q[c]   <= vw_par_q[c-1];
+        vw_dist_q[c]  <= vw_dist_q[c-1] - 1'b1;
+        vw_early_q[c] <= vw_early_q[c-1];
+        vw_half_q[c]  <= vw_half_q[c-1];
+      end
+    end
+  end
+
   always_comb begin
     beat.flt_valid[0] = view_first_q || view_later_q;
     beat.flt_wr[0]    = view_wr_q;
@@ -521,13 +571,35 @@ module ogv_fma_pipe #(
     beat.flt_early[0] = view_early_q;
     beat.flt_half[0]  = view_half_q;
     for (int c = 2; c <= NST; c++) begin
-      beat.flt_valid[c-1] = st_valid_q[c];
-      beat.flt_wr[c-1]    = st_valid_q[c] && st_q[c].wr;
-      beat.flt_slot[c-1]  = st_q[c].wr_slot;
-      beat.flt_par[c-1]   = st_q[c].wr_par;
-      beat.flt_dist[c-1]  = DIST_W'(FMA_WLAT + PASS_GAP * int'(st_q[c].prem) - c);
-      beat.flt_early[c-1] = (st_q[c].fmt != FMT_FP64);
-      beat.flt_half[c-1]  = st_q[c].pass_a && !st_q[c].lc;
+      beat.flt_valid[c-1] = vw_valid_q[c];
+      beat.flt_wr[c-1]    = vw_wr_q[c];
+      beat.flt_slot[c-1]  = vw_slot_q[c];
+      beat.flt_par[c-1]   = vw_par_q[c];
+      beat.flt_dist[c-1]  = vw_dist_q[c];
+      beat.flt_early[c-1] = vw_early_q[c];
+      beat.flt_half[c-1]  = vw_half_q[c];
+    end
+  end
+
+  // The view as the stage records show it, for ogv_fma_pipe_chk only (it
+  // drives no output and no logic of the pipe).
+  logic  [NST:2]             rv_valid;
+  logic  [NST:2]             rv_wr;
+  slot_t [NST:2]             rv_slot;
+  logic  [NST:2]             rv_par;
+  logic  [NST:2][DIST_W-1:0] rv_dist;
+  logic  [NST:2]             rv_early;
+  logic  [NST:2]             rv_half;
+
+  always_comb begin
+    for (int c = 2; c <= NST; c++) begin
+      rv_valid[c] = st_valid_q[c];
+      rv_wr[c]    = st_valid_q[c] && st_q[c].wr;
+      rv_slot[c]  = st_q[c].wr_slot;
+      rv_par[c]   = st_q[c].wr_par;
+      rv_dist[c]  = DIST_W'(FMA_WLAT + PASS_GAP * int'(st_q[c].prem) - c);
+      rv_early[c] = (st_q[c].fmt != FMT_FP64);
+      rv_half[c]  = st_q[c].pass_a && !st_q[c].lc;
     end
   end
 

@@ -19,58 +19,75 @@ module ogv_fma_pipe_chk #(
     parameter  int unsigned   PIPE = 0,
     localparam int unsigned   NRD  = ogv_issue_pkg::NRD,
     localparam int unsigned   NL   = CFG.nlanes,
-    localparam int unsigned   DW   = ogv_issue_pkg::DIST_W
+    localparam int unsigned   DW   = ogv_issue_pkg::DIST_W,
+    localparam int unsigned   NST  = ogv_issue_pkg::FMA_NST
 ) (
     // clock and reset
-    input logic                     clk,
-    input logic                     rst_ni,
-    input logic                     flush,
+    input logic                             clk,
+    input logic                             rst_ni,
+    input logic                             flush,
     // step launch
-    input logic                     valid,
-    input logic                     phase,
-    input logic                     pass_a,
-    input logic                     pass_b,
-    input logic                     wr,
-    input logic                     wr_bank,
-    input logic           [NRD-1:0] rd_en,
-    input ogv_pkg::slot_t [NRD-1:0] rd_slot,
-    input logic                     wr_req,
-    input logic                     wr_gnt,
+    input logic                             valid,
+    input logic                             phase,
+    input logic                             pass_a,
+    input logic                             pass_b,
+    input logic                             wr,
+    input logic                             wr_bank,
+    input logic           [NRD-1:0]         rd_en,
+    input ogv_pkg::slot_t [NRD-1:0]         rd_slot,
+    input logic                             wr_req,
+    input logic                             wr_gnt,
     // 16-bit second pass in C1: first-pass operands from a half bus, and
     // operands found on a whole-beat bus now
-    input logic                     c1_pass_b,
-    input logic           [NRD-1:0] c1_half_rd,
-    input logic           [NRD-1:0] c1_whole,
+    input logic                             c1_pass_b,
+    input logic           [NRD-1:0]         c1_half_rd,
+    input logic           [NRD-1:0]         c1_whole,
     // C1: the registered in-flight view (index 0) and the fields of the C1
     // record it shows; the beat count and a writing first or single pass
-    input logic                     c1_valid,
-    input logic                     view_valid,
-    input logic                     view_wr,
-    input ogv_pkg::slot_t           view_slot,
-    input logic                     view_par,
-    input logic           [ DW-1:0] view_dist,
-    input logic                     view_early,
-    input logic                     view_half,
-    input logic                     rec_wr,
-    input ogv_pkg::slot_t           rec_slot,
-    input logic                     rec_par,
-    input logic           [    1:0] rec_prem,
-    input logic                     rec_early,
-    input logic                     rec_half,
-    input logic                     perf_beat,
-    input logic                     c1_beat,
+    input logic                             c1_valid,
+    input logic                             view_valid,
+    input logic                             view_wr,
+    input ogv_pkg::slot_t                   view_slot,
+    input logic                             view_par,
+    input logic           [ DW-1:0]         view_dist,
+    input logic                             view_early,
+    input logic                             view_half,
+    input logic                             rec_wr,
+    input ogv_pkg::slot_t                   rec_slot,
+    input logic                             rec_par,
+    input logic           [    1:0]         rec_prem,
+    input logic                             rec_early,
+    input logic                             rec_half,
+    input logic                             perf_beat,
+    input logic                             c1_beat,
+    // C2..C8: the view shift register (stage c at index c - 1) and the same
+    // fields as the stage records show them
+    input logic           [NST-1:1]         flt_valid,
+    input logic           [NST-1:1]         flt_wr,
+    input ogv_pkg::slot_t [NST-1:1]         flt_slot,
+    input logic           [NST-1:1]         flt_par,
+    input logic           [NST-1:1][DW-1:0] flt_dist,
+    input logic           [NST-1:1]         flt_early,
+    input logic           [NST-1:1]         flt_half,
+    input logic           [  NST:2]         st_valid,
+    input logic           [  NST:2]         st_wr,
+    input ogv_pkg::slot_t [  NST:2]         st_slot,
+    input logic           [  NST:2]         st_par,
+    input logic           [  NST:2][DW-1:0] st_dist,
+    input logic           [  NST:2]         st_early,
+    input logic           [  NST:2]         st_half,
     // stage records and lane outputs
-    input logic                     c7_valid,
-    input logic                     c7_early,
-    input logic                     c8_valid,
-    input logic           [ NL-1:0] ln_early_valid,
-    input logic           [ NL-1:0] ln_out_valid,
+    input logic                             c7_valid,
+    input logic                             c7_early,
+    input logic                             c8_valid,
+    input logic           [ NL-1:0]         ln_early_valid,
+    input logic           [ NL-1:0]         ln_out_valid,
     // lane-compare diagnostic: first and second pass at C8, the written
     // record's mark, the mismatch report
-    input logic                     c8_lc_a,
-    input logic                     c8_lc_b,
-    input logic                     wr_lc,
-    input logic                     lc_rep
+    input logic                             c8_lc_a,
+    input logic                             c8_lc_b,
+    input logic                             wr_lc,
+    input logic                             lc_rep
 );
 
   import ogv_issue_pkg::*;
@@ -128,6 +145,23 @@ module ogv_fma_pipe_chk #(
       (view_dist == DW'(FMA_WLAT + PASS_GAP * int'(rec_prem) - 1)) &&
       (view_early == rec_early) && (view_half == rec_half)))
   else $error("ogv_fma_pipe %0d: C1 view differs from the C1 record", PIPE);
+
+  // The C2..C8 view is a shift register of its own: it must show what the
+  // stage records show (valid and write in every cycle, the fields of a
+  // stage that holds a step).
+  for (genvar c = 2; c <= NST; c++) begin : g_view_st
+    a_view_st_valid :
+    assert property (@(posedge clk) disable iff (chk_off)
+        (flt_valid[c-1] == st_valid[c]) && (flt_wr[c-1] == st_wr[c]))
+    else $error("ogv_fma_pipe %0d: C%0d view valid or write differs from the record", PIPE, c);
+
+    a_view_st_rec :
+    assert property (@(posedge clk) disable iff (chk_off) st_valid[c] |-> (
+        (flt_slot[c-1] == st_slot[c]) && (flt_par[c-1] == st_par[c]) &&
+        (flt_dist[c-1] == st_dist[c]) && (flt_early[c-1] == st_early[c]) &&
+        (flt_half[c-1] == st_half[c])))
+    else $error("ogv_fma_pipe %0d: C%0d view differs from the stage record", PIPE, c);
+  end
 
   a_perf_beat :
   assert property (@(posedge clk) disable iff (chk_off) perf_beat == (c1_valid && c1_beat))

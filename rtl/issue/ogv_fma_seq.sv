@@ -21,9 +21,11 @@
 //            counted reads of every launch to the scoreboard.
 // Latency  : a queued instruction can launch the cycle after it is pushed.
 // Handshake: pop_o removes the head when its last step launches; flush_i
-//            drops the instruction in progress at once; wr_hold_i (bank hold of
-//            the writeback network) stops new writing steps into that bank, not
-//            a due second pass.
+//            drops the instruction in progress at once; flush_gate_i (the same
+//            flush, a copy with few loads) withdraws the step offered to the
+//            pipe in the flush cycle; wr_hold_i (bank hold of the writeback
+//            network) stops new writing steps into that bank, not a due
+//            second pass.
 module ogv_fma_seq #(
     parameter  ogv_pkg::cfg_t CFG   = ogv_pkg::CFG_EDGE,
     parameter  int unsigned   PIPE  = 0,
@@ -39,7 +41,8 @@ module ogv_fma_seq #(
     input logic clk,
     input logic rst_ni,
     // control
-    input logic flush_i,
+    input logic flush_i,  // clears the sequencer state
+    input logic flush_gate_i,  // gates the launch outputs (equal to flush_i)
     input logic phase_i,
     input logic [1:0] wr_hold_i,  // per bank
     // head of the pipe's instruction queue
@@ -114,6 +117,7 @@ module ogv_fma_seq #(
   logic                      waw_good;
   logic                      war_good;
   logic                      hold_good;
+  logic                      launch_ok;  // every launch check passes (no flush term)
   logic                      launch;
 
   typedef ogv_fma_red_pkg::red_step_t red_t;
@@ -368,8 +372,14 @@ module ogv_fma_seq #(
   // network holds. A forced second pass still runs.
   assign hold_good = !has_dst || !wr_hold_i[slot[RD_VD][0]];
 
-  assign launch = head_valid_i && !flush_i && !passb_due_q[0] && phase_good && order_good &&
-      raw_good && waw_good && war_good && hold_good && !red_wait && (!red_act || red_ready);
+  // The flush reaches the launch twice: the state below takes launch, with
+  // the flush that clears it; the step offered to the pipe and the VRF reads
+  // take launch_ok with the output copy of the flush, so that no output
+  // depends on the clearing flush net and its fan-out (issue chapter, Timing
+  // budget).
+  assign launch_ok = head_valid_i && !passb_due_q[0] && phase_good && order_good && raw_good &&
+      waw_good && war_good && hold_good && !red_wait && (!red_act || red_ready);
+  assign launch = launch_ok && !flush_i;
 
   always_comb begin
     for (int k = 0; k < NRD; k++) begin
@@ -407,12 +417,12 @@ module ogv_fma_seq #(
   // Step payload (a second pass takes everything but its kind from the hold)
   // ---------------------------------------------------------------------------
   always_comb begin
-    beat.valid     = launch || (passb_due_q[0] && !flush_i);
+    beat.valid     = (launch_ok || passb_due_q[0]) && !flush_gate_i;
     beat.phase     = phase_i;
-    beat.pass_a    = launch && two_pass;
+    beat.pass_a    = launch_ok && two_pass && !flush_gate_i;
     beat.pass_b    = passb_due_q[0];
     beat.lc        = u.lc;
-    beat.rd_en     = launch ? rd_en : '0;
+    beat.rd_en     = (launch_ok && !flush_gate_i) ? rd_en : '0;
     beat.rd_slot   = slot;
     beat.rd_par    = par;
     beat.src_hold  = u.widen && !src_read;
@@ -434,7 +444,7 @@ module ogv_fma_seq #(
     beat.act16     = act16;
     beat.elem_base = elem_base;
     beat.red       = '0;
-    beat.nocnt     = launch ? red_act : nocnt_due_q[0];
+    beat.nocnt     = launch_ok ? red_act : nocnt_due_q[0];
     beat.ldec      = red_ldec;
     if (red_act) begin
       beat.lc        = red_lc;

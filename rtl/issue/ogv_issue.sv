@@ -4,20 +4,20 @@
 //            decision on its head allocates the completion-queue entry (tag),
 //            captures the generation of every beat it reads or writes and
 //            updates the scoreboard. Load, store, DIV and MISC uops go into a
-//            unit push register and from it to the LSU, divide or misc queue;
-//            an FMA uop goes, with two pipes, to the FMA push register and, one
-//            cycle later, to the pipe that can start its first beat first;
-//            with one pipe into its queue at the decision. UNIT_NONE uops only
-//            allocate. Write events are registered before the scoreboard.
-//            Stalls: allocation, push register or pipe queue without room,
-//            a generation to be reused still pending, VRF clear.
-// Latency  : uop_i to the decision one cycle; the decision reads registers
-//            and the ready inputs. Unit queues get a uop one cycle after its
-//            decision; the scoreboard sees a VRF write one cycle after it.
+//            two-entry unit push buffer and from it to the LSU, divide or misc
+//            queue; an FMA uop goes, with two pipes, to the FMA push register
+//            and, one cycle later, to the pipe that can start its first beat
+//            first; with one pipe into its queue at the decision. UNIT_NONE
+//            uops only allocate. Write events are registered before the
+//            scoreboard. Stalls: allocation, push buffer or pipe queue without
+//            room, a generation to be reused still pending, VRF clear.
+// Latency  : uop_i to the decision one cycle; the decision reads registers.
+//            Unit queues get a uop one cycle after its decision at the
+//            earliest; the scoreboard sees a VRF write one cycle after it.
 // Handshake: uop_i valid/ready (ready: fewer than two uops held, a flop);
-//            FMA VRF reads requested at launch, always granted;
-//            alloc valid/ready; ld/st/div/misc_uop from the push register;
-//            ctl.flush clears queues, push registers, sequencers, scoreboard.
+//            FMA VRF reads requested at launch, always granted; alloc
+//            valid/ready; ld/st/div/misc_uop from the push buffer. ctl.flush
+//            clears the state; flush_gate_i (same pulse) gates the outputs.
 module ogv_issue #(
     parameter  ogv_pkg::cfg_t CFG   = ogv_pkg::CFG_EDGE,
     localparam int unsigned   NFMA  = CFG.nfma,
@@ -30,8 +30,11 @@ module ogv_issue #(
     ogv_uop_if.dst uop_i,
     // completion-queue allocation
     ogv_alloc_if.issue alloc,
-    // commit broadcast (flush)
+    // commit broadcast (flush: clears the unit's state)
     ogv_ctl_if.unit ctl,
+    // the same flush from a commit flop of its own, with few loads: gates the
+    // outputs in the flush cycle (no output depends on ctl.flush)
+    input logic flush_gate_i,
     // LSU and divide-unit instruction queues
     ogv_uop_if.src ld_uop,
     ogv_uop_if.src st_uop,
@@ -316,7 +319,7 @@ module ogv_issue #(
 
   assign lc_mark      = lc_armed_i && !lc_take_q && lc_diagnosable(u.fmt, u.widen, CFG.nlanes);
   assign fma_uop_push = issue && is_fma && !ctl.flush;
-  assign lc_take_o    = lc_take_q && !ctl.flush;
+  assign lc_take_o    = lc_take_q && !flush_gate_i;
   assign lc_diag_o    = lc_diag_q;
 
   always_ff @(posedge clk) begin
@@ -399,30 +402,37 @@ module ogv_issue #(
   // ---------------------------------------------------------------------------
   // Issue decision
   // ---------------------------------------------------------------------------
-  logic       base_ok;  // everything but the allocation and the unit queue
+  logic       base_ok;  // everything but the allocation, the unit queue and the flush
   logic       unit_ok;
-  logic       is_xunit;  // a load, store, DIV or MISC uop (through the unit push register)
-  logic       x_room;  // the unit push register can take a uop in this cycle
-  logic       x_iss;  // a uop enters the unit push register
+  logic       is_xunit;  // a load, store, DIV or MISC uop (through the unit push buffer)
+  logic       x_room;  // the unit push buffer can take a uop in this cycle
+  logic       x_iss;  // a uop enters the unit push buffer
 
-  // Unit push register: the load, store, DIV or MISC uop issued in the
-  // previous cycle, offered to its unit's queue from this flop until taken.
-  // The allocation ready thus reaches only flops of this unit, never a
-  // third unit's queue in the same cycle. One register for the four units
-  // keeps their pushes in program order; it takes a new uop in the cycle
-  // its uop is taken.
-  logic       xv_q;
-  logic [3:0] xsel_q;  // one-hot: load, store, divide, misc
+  // Unit push buffer: the load, store, DIV or MISC uops issued in earlier
+  // cycles, offered to their units' queues from flops until taken. Two
+  // entries: the head (xv_q) is offered; the skid entry (sv_q) takes a uop
+  // issued while the head waits. Its room is the skid entry's empty flop,
+  // so neither the allocation valid nor the decision depends on a unit's
+  // ready in the same cycle (the ready ends in this buffer's flops), and a
+  // uop per cycle still passes while the units take them. The allocation
+  // ready reaches only flops of this unit. One buffer for the four units
+  // keeps their pushes in program order.
+  logic       xv_q;  // head entry holds a uop
+  logic [3:0] xsel_q;  // its one-hot unit: load, store, divide, misc
   uop_t       xu_q;
-  logic       x_take;  // the unit takes the uop of the register
+  logic       sv_q;  // skid entry holds a uop
+  logic [3:0] ssel_q;
+  uop_t       su_q;
+  logic       x_take;  // the unit takes the uop of the head
+  logic       x_head_free;  // the head is empty or taken in this cycle
+  logic       x_head_load;  // the head takes the skid entry or the issued uop
 
   assign is_xunit = is_load || is_store || is_div || is_misc;
-  assign x_take = xv_q && !ctl.flush && ((xsel_q[0] && ld_uop.ready) ||
-      (xsel_q[1] && st_uop.ready) || (xsel_q[2] && div_uop.ready) ||
-      (xsel_q[3] && misc_uop.ready));
-  assign x_room = !xv_q || x_take;
+  assign x_take = xv_q && ((xsel_q[0] && ld_uop.ready) || (xsel_q[1] && st_uop.ready) ||
+      (xsel_q[2] && div_uop.ready) || (xsel_q[3] && misc_uop.ready));
+  assign x_room = !sv_q;
 
-  assign base_ok = !vrf_init_busy_i && !ctl.flush && !reuse_busy;
+  assign base_ok = !vrf_init_busy_i && !reuse_busy;
   always_comb begin
     unit_ok = 1'b0;
     if (is_none) unit_ok = 1'b1;
@@ -430,35 +440,50 @@ module ogv_issue #(
     if (is_xunit) unit_ok = x_room;
   end
 
-  assign issue       = dec_valid && base_ok && unit_ok && alloc.ready;
-  assign alloc.valid = dec_valid && base_ok && unit_ok;
+  // The decision takes the clearing flush, the allocation valid its output
+  // copy: both are the same commit pulse.
+  assign issue       = dec_valid && base_ok && unit_ok && !ctl.flush && alloc.ready;
+  assign alloc.valid = dec_valid && base_ok && unit_ok && !flush_gate_i;
   assign alloc.uop   = u_iss;
   assign x_iss       = issue && is_xunit;
+
+  assign x_head_free = !xv_q || x_take;
+  assign x_head_load = x_head_free && (sv_q || x_iss);
 
   always_ff @(posedge clk) begin
     if (!rst_ni || ctl.flush) begin
       xv_q <= 1'b0;
-    end else if (x_iss) begin
-      xv_q <= 1'b1;
-    end else if (x_take) begin
-      xv_q <= 1'b0;
+      sv_q <= 1'b0;
+    end else begin
+      if (x_head_free) xv_q <= sv_q || x_iss;
+      // The skid entry takes an issued uop the head cannot take; it moves to
+      // the head when the head frees (x_room keeps x_iss low while it holds).
+      if (x_iss && !x_head_free) sv_q <= 1'b1;
+      else if (x_head_free) sv_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (x_iss) begin
-      xu_q   <= u_iss;
-      xsel_q <= {is_misc, is_div, is_store, is_load};
+    if (x_head_load) begin
+      xu_q   <= sv_q ? su_q : u_iss;
+      xsel_q <= sv_q ? ssel_q : {is_misc, is_div, is_store, is_load};
     end
   end
 
-  assign ld_uop.valid   = xv_q && xsel_q[0] && !ctl.flush;
+  always_ff @(posedge clk) begin
+    if (x_iss && !x_head_free) begin
+      su_q   <= u_iss;
+      ssel_q <= {is_misc, is_div, is_store, is_load};
+    end
+  end
+
+  assign ld_uop.valid   = xv_q && xsel_q[0] && !flush_gate_i;
   assign ld_uop.uop     = xu_q;
-  assign st_uop.valid   = xv_q && xsel_q[1] && !ctl.flush;
+  assign st_uop.valid   = xv_q && xsel_q[1] && !flush_gate_i;
   assign st_uop.uop     = xu_q;
-  assign div_uop.valid  = xv_q && xsel_q[2] && !ctl.flush;
+  assign div_uop.valid  = xv_q && xsel_q[2] && !flush_gate_i;
   assign div_uop.uop    = xu_q;
-  assign misc_uop.valid = xv_q && xsel_q[3] && !ctl.flush;
+  assign misc_uop.valid = xv_q && xsel_q[3] && !flush_gate_i;
   assign misc_uop.uop   = xu_q;
 
   // Stall count pulse, registered (a cycle late; the same count).
@@ -532,6 +557,7 @@ module ogv_issue #(
         .clk         (clk),
         .rst_ni      (rst_ni),
         .flush_i     (ctl.flush),
+        .flush_gate_i(flush_gate_i),
         .phase_i     (phase_q),
         .wr_hold_i   (wr_hold),
         .head_valid_i(!q_empty[p]),
@@ -705,6 +731,8 @@ module ogv_issue #(
       .dec_unit_i (u.unit),
       .xv_i       (xv_q),
       .xsel_i     (xsel_q),
+      .sv_i       (sv_q),
+      .ssel_i     (ssel_q),
       .pv_i       (pv_q),
       .q_empty_i  (q_empty),
       .wake_o     (cg_wake_o),

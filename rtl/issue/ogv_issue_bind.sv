@@ -22,6 +22,8 @@ bind ogv_issue ogv_issue_chk #(
     .q_full     (q_full),
     .x_iss      (x_iss),
     .x_valid    (xv_q),
+    .x_skid     (sv_q),
+    .flush_gate (flush_gate_i),
     .ld_push    (ld_uop.valid && ld_uop.ready),
     .st_push    (st_uop.valid && st_uop.ready),
     .div_push   (div_uop.valid && div_uop.ready),

@@ -1,6 +1,6 @@
 // ogv_issue_cg: the issue unit's clock-gating wake and idle terms.
 // Function : every cycle registers which gated regions the uop of the issue
-//            register (and the uop the unit push register offers) is going
+//            register (and the uops the unit push buffer holds) is going
 //            to: both FMA pipes for an FMA uop, the divide, misc, load data
 //            or store data region for a uop of that class, the
 //            history-buffer storage for a uop that may save (FMA, DIV, MISC,
@@ -19,9 +19,12 @@ module ogv_issue_cg #(
     // issue register
     input  logic                               dec_valid_i,  // holds a uop
     input  ogv_pkg::unit_e                     dec_unit_i,   // its unit class
-    // unit push register: valid and one-hot target (load, store, div, misc)
+    // unit push buffer, head and skid entry: valid and one-hot target (load,
+    // store, div, misc)
     input  logic                               xv_i,
     input  logic           [              3:0] xsel_i,
+    input  logic                               sv_i,
+    input  logic           [              3:0] ssel_i,
     // FMA push register (two pipes) and queues
     input  logic                               pv_i,
     input  logic           [         NFMA-1:0] q_empty_i,
@@ -59,10 +62,10 @@ module ogv_issue_cg #(
     wake_d           = '0;
     wake_d[CGR_FMA0] = is_fma;
     wake_d[CGR_FMA1] = is_fma && (NFMA > 1);
-    wake_d[CGR_DIV]  = is_div || (xv_i && xsel_i[XS_DIV]);
-    wake_d[CGR_MISC] = is_misc || (xv_i && xsel_i[XS_MISC]);
-    wake_d[CGR_LD]   = is_ld || (xv_i && xsel_i[XS_LD]);
-    wake_d[CGR_ST]   = is_st || (xv_i && xsel_i[XS_ST]);
+    wake_d[CGR_DIV]  = is_div || (xv_i && xsel_i[XS_DIV]) || (sv_i && ssel_i[XS_DIV]);
+    wake_d[CGR_MISC] = is_misc || (xv_i && xsel_i[XS_MISC]) || (sv_i && ssel_i[XS_MISC]);
+    wake_d[CGR_LD]   = is_ld || (xv_i && xsel_i[XS_LD]) || (sv_i && ssel_i[XS_LD]);
+    wake_d[CGR_ST]   = is_st || (xv_i && xsel_i[XS_ST]) || (sv_i && ssel_i[XS_ST]);
     wake_d[CGR_HB]   = is_fma || is_div || is_misc || is_ld;
   end
 
@@ -80,7 +83,7 @@ module ogv_issue_cg #(
       idle_o     <= 1'b0;
     end else begin
       fma_busy_o <= ~q_empty_i;
-      idle_o     <= !dec_valid_i && !xv_i && !pv_i && (&q_empty_i);
+      idle_o     <= !dec_valid_i && !xv_i && !sv_i && !pv_i && (&q_empty_i);
     end
   end
 

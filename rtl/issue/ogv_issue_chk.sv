@@ -3,9 +3,11 @@
 //            queue; nothing issues in a flush cycle or while the VRF is being
 //            cleared; an issued FMA uop reaches one pipe queue in the next
 //            cycle with two pipes (push register), in its decision cycle with
-//            one; an issued load, store, DIV or MISC uop enters the unit push
-//            register, which offers it until its unit takes it, is refilled
-//            only as it empties and pushes one unit queue at a time; no push
+//            one; an issued load, store, DIV or MISC uop enters the two-entry
+//            unit push buffer, which offers its head until its unit takes it,
+//            takes a uop only with its skid entry empty, never holds the skid
+//            entry alone and pushes one unit queue at a time; the output
+//            flush copy equals ctl.flush; no push
 //            into a full pipe queue; only the units of this build are
 //            presented; uop_i is held until accepted and its ready is the
 //            occupancy flop but for the CLRTRAP term; a CLRTRAP enters only an
@@ -39,7 +41,9 @@ module ogv_issue_chk #(
     input logic [NFMA-1:0] q_push,
     input logic [NFMA-1:0] q_full,
     input logic x_iss,  // a load/store/DIV/MISC uop issues
-    input logic x_valid,  // the unit push register holds a uop
+    input logic x_valid,  // the unit push buffer's head holds a uop
+    input logic x_skid,  // ... and its skid entry
+    input logic flush_gate,  // the output copy of the flush
     input logic ld_push,
     input logic st_push,
     input logic div_push,
@@ -66,7 +70,7 @@ module ogv_issue_chk #(
   assert property (@(posedge clk) disable iff (chk_off) issue == (alloc_valid && alloc_ready))
   else $error("ogv_issue: issue without allocation or allocation without issue");
 
-  logic [3:0] x_pushes;  // pushes from the unit push register
+  logic [3:0] x_pushes;  // pushes from the unit push buffer
 
   assign x_pushes = {ld_push, st_push, div_push, misc_push};
 
@@ -84,20 +88,28 @@ module ogv_issue_chk #(
 
   a_xpush_from_reg :
   assert property (@(posedge clk) disable iff (chk_off) (|x_pushes) |-> (x_valid && !flush))
-  else $error("ogv_issue: unit queue push without the unit push register");
+  else $error("ogv_issue: unit queue push without the unit push buffer");
 
   a_xpush_next :
   assert property (@(posedge clk) disable iff (chk_off) x_iss |=> (x_valid || flush))
-  else $error("ogv_issue: an issued uop did not reach the unit push register");
+  else $error("ogv_issue: an issued uop did not reach the unit push buffer");
 
   a_xpush_room :
-  assert property (@(posedge clk) disable iff (chk_off) x_iss |-> (!x_valid || (|x_pushes)))
-  else $error("ogv_issue: unit push register overwritten before its uop was taken");
+  assert property (@(posedge clk) disable iff (chk_off) x_iss |-> !x_skid)
+  else $error("ogv_issue: unit push buffer overwritten before its uop was taken");
+
+  a_xpush_skid :
+  assert property (@(posedge clk) disable iff (chk_off) x_skid |-> x_valid)
+  else $error("ogv_issue: unit push buffer skid entry held behind an empty head");
+
+  a_flush_copy :
+  assert property (@(posedge clk) disable iff (chk_off) flush_gate == flush)
+  else $error("ogv_issue: the output flush copy differs from ctl.flush");
 
   a_xpush_held :
   assert property (@(posedge clk) disable iff (chk_off)
       (x_valid && !(|x_pushes) && !flush) |=> x_valid)
-  else $error("ogv_issue: unit push register dropped a uop not taken");
+  else $error("ogv_issue: unit push buffer dropped a uop not taken");
 
   a_ready_flop :
   assert property (@(posedge clk) disable iff (chk_off) uop_ready |-> full_n)

@@ -329,6 +329,7 @@ module ogv_top #(
       .uop_i           (uop_dec),
       .alloc           (alloc),
       .ctl             (ctl),
+      .flush_gate_i    (ctl.flush),
       .ld_uop          (ld_uop),
       .st_uop          (st_uop),
       .div_uop         (div_uop),

@@ -29,8 +29,9 @@ module ogv_issue_syn #(
     output ogv_pkg::uop_t alloc_uop_o,
     input logic alloc_ready_i,
     input ogv_pkg::tag_t alloc_tag_i,
-    // commit broadcast
+    // commit broadcast (flush), and its copy for the output gates
     input logic flush_i,
+    input logic flush_gate_i,
     // LSU and divide-unit instruction queues
     output logic ld_valid_o,
     output ogv_pkg::uop_t ld_uop_o,
@@ -237,6 +238,7 @@ module ogv_issue_syn #(
       .uop_i           (uop),
       .alloc           (alloc),
       .ctl             (ctl),
+      .flush_gate_i    (flush_gate_i),
       .ld_uop          (ld_uop),
       .st_uop          (st_uop),
       .div_uop         (div_uop),

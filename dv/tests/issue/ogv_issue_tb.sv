@@ -180,6 +180,7 @@ module ogv_issue_tb #(
       .uop_i           (uop_dec),
       .alloc           (alloc),
       .ctl             (ctl),
+      .flush_gate_i    (flush_i),
       .ld_uop          (ld_uop),
       .st_uop          (st_uop),
       .div_uop         (div_uop),

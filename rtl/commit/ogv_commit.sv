@@ -10,43 +10,46 @@
 // Latency  : an entry complete in cycle t retires in t+1 at the earliest; its
 //            response is on m_rsp in t+2. A trap head: flush pulse in t+2,
 //            retirement after the restore (t+4 at the earliest). ctl outputs
-//            are registered (one cycle after the deciding cycle).
+//            and the flush copies are registered (a cycle after the decision).
 // Handshake: alloc ready = queue not full; cpl valid only; buserr valid/ready
 //            (accepted whenever the response FIFO has room, ahead of commit);
 //            m_rsp AXI4-Stream, one beat per response, TLAST high.
 module ogv_commit #(
-    parameter ogv_pkg::cfg_t CFG = ogv_pkg::CFG_EDGE
+    parameter  ogv_pkg::cfg_t CFG = ogv_pkg::CFG_EDGE,
+    localparam int unsigned   NFL = ogv_commit_pkg::nflush(CFG.nfma)
 ) (
     // clock and reset
-    input  logic               clk,
-    input  logic               rst_ni,
+    input logic clk,
+    input logic rst_ni,
     // gated clock of the history buffer's storage
-    input  logic               clk_hb_i,
+    input logic clk_hb_i,
     // completion-queue allocation (from issue)
-           ogv_alloc_if.commit alloc,
+    ogv_alloc_if.commit alloc,
     // completion reports: [0..NFMA-1] FMA pipes, [NFMA] load, [NFMA+1] store,
     // [NFMA+2] divide unit, [NFMA+3] misc and convert pipe
-           ogv_cpl_if.commit   cpl       [CFG.nfma+4],
+    ogv_cpl_if.commit cpl[CFG.nfma+4],
     // asynchronous write-response errors (from the LSU)
-           ogv_buserr_if.dst   buserr,
-    // commit broadcast to every unit
-           ogv_ctl_if.commit   ctl,
+    ogv_buserr_if.dst buserr,
+    // commit broadcast to every unit; the flush also as one registered copy
+    // per destination unit (ogv_commit_pkg::FL_*), each equal to ctl.flush
+    ogv_ctl_if.commit ctl,
+    output logic [NFL-1:0] flush_rep_o,
     // VL of a fault-only-first load, to the front end
-           ogv_fof_if.commit   fof,
+    ogv_fof_if.commit fof,
     // responses (AXI4-Stream manager, 128-bit)
-           ogv_axis_if.src     m_rsp,
+    ogv_axis_if.src m_rsp,
     // history buffer: save bits, saves from and restores to the writeback
-           ogv_hb_if.commit    hb,
+    ogv_hb_if.commit hb,
     // uncorrectable word found by a restore (to the VRF's ECC report)
-           ogv_fault_if.src    hb_ue,
+    ogv_fault_if.src hb_ue,
     // watchdog expiry while the completion queue is busy (pulse)
-    input  logic               wdog_i,
+    input logic wdog_i,
     // status and events
-    output logic               done_evt_o,              // pulse: a command with IRQ set committed
-    output logic               idle_o,                  // queue empty and committed stores finished
-    output logic               trapped_o,
-    output logic               perf_cmd_o,              // pulse per retired command
-    output logic               hb_busy_o                // clock gating: history buffer busy
+    output logic done_evt_o,  // pulse: a command with IRQ set committed
+    output logic idle_o,  // queue empty and committed stores finished
+    output logic trapped_o,
+    output logic perf_cmd_o,  // pulse per retired command
+    output logic hb_busy_o  // clock gating: history buffer busy
 );
 
   import ogv_pkg::*;
@@ -332,7 +335,6 @@ module ogv_commit #(
   always_ff @(posedge clk) begin
     if (!rst_ni) begin
       commit_valid_q <= 1'b0;
-      flush_q        <= 1'b0;
       vcfg_valid_q   <= 1'b0;
       done_evt_q     <= 1'b0;
       perf_cmd_q     <= 1'b0;
@@ -341,7 +343,6 @@ module ogv_commit #(
       guard_q        <= '0;
     end else begin
       commit_valid_q <= ok_commit;
-      flush_q        <= flush_now;
       vcfg_valid_q   <= ok_commit && cfg_kind(head_id.kind);
       done_evt_q     <= retire && head_id.irq;
       perf_cmd_q     <= retire;
@@ -349,6 +350,30 @@ module ogv_commit #(
       accrued_q      <= accrued_d;
       guard_q        <= guard_d;
     end
+  end
+
+  // The flush pulse: the commit unit's own flop (ctl.flush, this unit's
+  // history buffer and completion queue) and one copy per destination unit.
+  // Each copy is a flop of its own with the same input, kept apart from the
+  // others in synthesis (keep attribute), so that each destination's loads
+  // hang on one short net and the flush reaches no unit through another
+  // unit's buffer tree.
+  (* keep *)
+  always_ff @(posedge clk) begin
+    if (!rst_ni) flush_q <= 1'b0;
+    else flush_q <= flush_now;
+  end
+
+  for (genvar d = 0; d < NFL; d++) begin : g_flush_rep
+    logic rep_q;
+
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (!rst_ni) rep_q <= 1'b0;
+      else rep_q <= flush_now;
+    end
+
+    assign flush_rep_o[d] = rep_q;
   end
 
   // Payload of the broadcast pulses (datapath: enables, no reset).

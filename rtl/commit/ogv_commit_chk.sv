@@ -5,15 +5,18 @@
 //            full and m_rsp holds a beat under back-pressure (no response is
 //            lost), bus-error reports are held until accepted, and a
 //            committed store lowers lsu_wr_idle no later than the first cycle
-//            the FENCE guard has run out (the guard's premise), and every trap
-//            or machine check retires after a whole history-buffer restore.
+//            the FENCE guard has run out (the guard's premise), every trap or
+//            machine check retires after a whole history-buffer restore, and
+//            every per-unit flush copy equals ctl.flush.
 // Latency  : none (checker only).
 // Handshake: none.
 module ogv_commit_chk #(
     parameter ogv_pkg::cfg_t CFG         = ogv_pkg::CFG_EDGE,
     parameter int unsigned   NCPL        = CFG.nfma + 4,
     // cycles after a store's commit during which commit ignores lsu_wr_idle
-    parameter int unsigned   FENCE_GUARD = 3
+    parameter int unsigned   FENCE_GUARD = 3,
+    // destinations of the flush copies
+    parameter int unsigned   NFL         = ogv_commit_pkg::nflush(CFG.nfma)
 ) (
     input logic                                          clk,
     input logic                                          rst_ni,
@@ -51,6 +54,7 @@ module ogv_commit_chk #(
     // broadcast
     input logic                                          ctl_commit_valid,
     input logic                                          ctl_flush,
+    input logic             [                   NFL-1:0] flush_rep,
     // FENCE guard
     input logic                                          store_commit,
     input logic                                          lsu_wr_idle
@@ -153,6 +157,10 @@ module ogv_commit_chk #(
   assert property (trap_retire |-> restored_q && !hb_busy)
   else $error("ogv_commit: trap or machine check retired without a whole restore");
 
+  a_flush_rep :
+  assert property (flush_rep == {NFL{ctl_flush}})
+  else $error("ogv_commit: a per-unit flush copy differs from ctl.flush");
+
   a_bus_held :
   assert property (bus_valid && !bus_ready |=> bus_valid && $stable(bus_err))
   else $error("ogv_commit: bus-error report withdrawn before it was accepted");
@@ -162,7 +170,8 @@ endmodule
 bind ogv_commit ogv_commit_chk #(
     .CFG        (CFG),
     .NCPL       (NCPL),
-    .FENCE_GUARD(FENCE_GUARD)
+    .FENCE_GUARD(FENCE_GUARD),
+    .NFL        (NFL)
 ) u_commit_chk (
     .clk             (clk),
     .rst_ni          (rst_ni),
@@ -195,6 +204,7 @@ bind ogv_commit ogv_commit_chk #(
     .bus_err         (buserr.err),
     .ctl_commit_valid(ctl.commit_valid),
     .ctl_flush       (ctl.flush),
+    .flush_rep       (flush_rep_o),
     .store_commit    (ok_commit && head_id.kind == ogv_commit_pkg::K_STORE),
     .lsu_wr_idle     (ctl.lsu_wr_idle)
 );

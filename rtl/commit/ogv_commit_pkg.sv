@@ -1,8 +1,9 @@
 // ogv_commit_pkg: definitions private to the commit unit.
 // Function : the completion-queue entry fields (identity written at
 //            allocation, result written at allocation or completion), the
-//            entry kinds that need commit-time actions, and the response-word
-//            packing of the programming model.
+//            entry kinds that need commit-time actions, the response-word
+//            packing of the programming model, and the destinations of the
+//            replicated flush register (also used by the top level's wiring).
 // Latency  : none (definitions only).
 // Handshake: none.
 package ogv_commit_pkg;
@@ -42,6 +43,23 @@ package ogv_commit_pkg;
   } cq_res_t;
 
   localparam int unsigned VCFG_W = $bits(ogv_pkg::vcfg_t);
+
+  // Destinations of the flush: one flop of the commit unit each, so that no
+  // unit's input-to-output path carries another unit's fan-out of the
+  // flush. FMA pipe p takes copy FL_FMA + p.
+  localparam int unsigned FL_CMD = 0;  // front end
+  localparam int unsigned FL_ISSUE = 1;  // issue unit: clears its state
+  localparam int unsigned FL_ISSUE_OUT = 2;  // issue unit: gates its outputs
+  localparam int unsigned FL_MISC = 3;  // misc and convert pipe
+  localparam int unsigned FL_WB = 4;  // writeback network
+  localparam int unsigned FL_LSU = 5;  // load-store unit
+  localparam int unsigned FL_DIV = 6;  // divide and square-root unit
+  localparam int unsigned FL_SAFETY = 7;  // safety manager (lane-compare diagnostic)
+  localparam int unsigned FL_FMA = 8;  // FMA pipe 0; FMA pipe p at FL_FMA + p
+
+  function automatic int unsigned nflush(int unsigned nfma);
+    return FL_FMA + nfma;
+  endfunction
 
   function automatic logic cfg_kind(cq_kind_e k);
     return k inside {K_SETVL, K_VCFG, K_CLRTRAP, K_FENCE, K_GETFLAGS, K_CLRFLAGS};

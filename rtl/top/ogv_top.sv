@@ -220,7 +220,7 @@ module ogv_top #(
   // ---------------------------------------------------------------------------
   ogv_uop_if uop_dec ();  // front end -> issue
   ogv_alloc_if alloc ();  // issue -> commit
-  ogv_ctl_if ctl ();  // commit -> all
+  ogv_ctl_if ctl ();  // commit -> all (flush: the commit unit's own copy)
   ogv_fof_if fof ();  // commit -> front end: VL of a fault-only-first load
   ogv_uop_if ld_uop ();  // issue -> LSU load queue
   ogv_uop_if st_uop ();  // issue -> LSU store queue
@@ -298,6 +298,32 @@ module ogv_top #(
   logic                     scrub_pause;  // quiesce: scrubber pause
 
   // ---------------------------------------------------------------------------
+  // Commit broadcast per unit: the commit events and state of ctl, with the
+  // flush from the unit's own copy of the commit unit's flush register
+  // (ogv_commit_pkg::FL_*), so that no unit sees the flush through another
+  // unit's fan-out. The load-store unit's idle status goes back on ctl.
+  // ---------------------------------------------------------------------------
+  localparam int unsigned NFL = ogv_commit_pkg::nflush(NFMA);
+
+  logic [NFL-1:0] flush_rep;  // registered flush copies of the commit unit
+  ogv_ctl_if ctl_u[NFL] ();  // per destination unit
+
+  for (genvar d = 0; d < NFL; d++) begin : g_ctl
+    assign ctl_u[d].commit_valid = ctl.commit_valid;
+    assign ctl_u[d].commit_tag   = ctl.commit_tag;
+    assign ctl_u[d].flush        = flush_rep[d];
+    assign ctl_u[d].trapped      = ctl.trapped;
+    assign ctl_u[d].vcfg_valid   = ctl.vcfg_valid;
+    assign ctl_u[d].vcfg         = ctl.vcfg;
+    assign ctl_u[d].cq_busy      = ctl.cq_busy;
+    if (d != ogv_commit_pkg::FL_LSU) begin : g_idle
+      assign ctl_u[d].lsu_wr_idle = 1'b1;
+    end
+  end
+
+  assign ctl.lsu_wr_idle = ctl_u[ogv_commit_pkg::FL_LSU].lsu_wr_idle;
+
+  // ---------------------------------------------------------------------------
   // Command front end, issue, commit
   // ---------------------------------------------------------------------------
   ogv_cmd #(
@@ -307,7 +333,7 @@ module ogv_top #(
       .rst_ni        (rst_n),
       .s_cmd         (s_cmd),
       .uop_o         (uop_dec),
-      .ctl           (ctl),
+      .ctl           (ctl_u[ogv_commit_pkg::FL_CMD]),
       .fof           (fof),
       .regs          (regs),
       .wdog_fault    (wdog_fault),
@@ -328,8 +354,8 @@ module ogv_top #(
       .rst_ni          (rst_n),
       .uop_i           (uop_dec),
       .alloc           (alloc),
-      .ctl             (ctl),
-      .flush_gate_i    (ctl.flush),
+      .ctl             (ctl_u[ogv_commit_pkg::FL_ISSUE]),
+      .flush_gate_i    (flush_rep[ogv_commit_pkg::FL_ISSUE_OUT]),
       .ld_uop          (ld_uop),
       .st_uop          (st_uop),
       .div_uop         (div_uop),
@@ -357,23 +383,24 @@ module ogv_top #(
   ogv_commit #(
       .CFG(CFG)
   ) u_commit (
-      .clk       (clk),
-      .rst_ni    (rst_n),
-      .clk_hb_i  (clk_hb),
-      .alloc     (alloc),
-      .cpl       (cpl_rpt),
-      .buserr    (buserr),
-      .ctl       (ctl),
-      .fof       (fof),
-      .m_rsp     (m_rsp),
-      .hb        (hb),
-      .hb_ue     (hb_ue),
-      .wdog_i    (wdog_fault.valid),
-      .done_evt_o(done_evt),
-      .idle_o    (commit_idle),
-      .trapped_o (commit_trapped),
-      .perf_cmd_o(perf_cmd),
-      .hb_busy_o (hb_busy)
+      .clk        (clk),
+      .rst_ni     (rst_n),
+      .clk_hb_i   (clk_hb),
+      .alloc      (alloc),
+      .cpl        (cpl_rpt),
+      .buserr     (buserr),
+      .ctl        (ctl),
+      .flush_rep_o(flush_rep),
+      .fof        (fof),
+      .m_rsp      (m_rsp),
+      .hb         (hb),
+      .hb_ue      (hb_ue),
+      .wdog_i     (wdog_fault.valid),
+      .done_evt_o (done_evt),
+      .idle_o     (commit_idle),
+      .trapped_o  (commit_trapped),
+      .perf_cmd_o (perf_cmd),
+      .hb_busy_o  (hb_busy)
   );
 
   // Residue checker ports of the safety manager: every checker of every FMA
@@ -411,7 +438,7 @@ module ogv_top #(
         .fwd_in_final(fwd_final),
         .fwd_in_misc (misc_fwd),
         .cpl         (cpl_rpt[p]),
-        .ctl         (ctl),
+        .ctl         (ctl_u[ogv_commit_pkg::FL_FMA+p]),
         .res_fault   (residue_fault[p*NCHK_PIPE+:NCHK_PIPE]),
         .inject_i    (inject),
         .lc_fault    (pipe_lc_fault[p]),
@@ -441,7 +468,7 @@ module ogv_top #(
       .fwd_pend_par_o (misc_pend_par),
       .fwd            (misc_fwd),
       .cpl            (cpl_rpt[CPL_MISC]),
-      .ctl            (ctl),
+      .ctl            (ctl_u[ogv_commit_pkg::FL_MISC]),
       .res_fault      (residue_fault[RES_MISC+:NCHK_MISC]),
       .inject_i       (inject),
       .idle_o         (misc_idle)
@@ -484,7 +511,7 @@ module ogv_top #(
       .bank_wr    (bank_wr),
       .wr_evt     (wr_evt),
       .hb         (hb),
-      .flush_i    (ctl.flush),
+      .flush_i    (flush_rep[ogv_commit_pkg::FL_WB]),
       .init_busy_o(vrf_init_busy)
   );
 
@@ -511,7 +538,7 @@ module ogv_top #(
       .ld_cpl      (cpl_rpt[CPL_LD]),
       .st_cpl      (cpl_rpt[CPL_ST]),
       .buserr      (buserr),
-      .ctl         (ctl),
+      .ctl         (ctl_u[ogv_commit_pkg::FL_LSU]),
       .regs        (regs),
       .tmo_fault   (tmo_fault),
       .axi         (m_axi),
@@ -533,7 +560,7 @@ module ogv_top #(
       .rd       (sh_rd[ogv_vrf_pkg::SH_DIV]),
       .wr       (div_wr),
       .cpl      (cpl_rpt[CPL_DIV]),
-      .ctl      (ctl),
+      .ctl      (ctl_u[ogv_commit_pkg::FL_DIV]),
       .res_fault(residue_fault[RES_DIV]),
       .inj_i    (inject),
       .idle_o   (div_idle)
@@ -601,7 +628,7 @@ module ogv_top #(
       .lc_diag_i    (lc_diag),
       .lc_end_i     (lc_end),
       .lc_res_i     (lc_res),
-      .lc_flush_i   (ctl.flush),
+      .lc_flush_i   (flush_rep[ogv_commit_pkg::FL_SAFETY]),
       .inject_o     (inject),
       .fault_level_o(fault_level)
   );

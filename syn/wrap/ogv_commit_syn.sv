@@ -11,7 +11,8 @@ module ogv_commit_syn #(
     localparam int unsigned   NCPL = CFG.nfma + 4,
     localparam int unsigned   NB   = CFG.nbank,
     localparam int unsigned   NL   = CFG.nlanes,
-    localparam int unsigned   WW   = ogv_pkg::LANE_ECC_W
+    localparam int unsigned   WW   = ogv_pkg::LANE_ECC_W,
+    localparam int unsigned   NFL  = ogv_commit_pkg::nflush(CFG.nfma)
 ) (
     input  logic                                                       clk,
     input  logic                                                       rst_ni,
@@ -27,6 +28,7 @@ module ogv_commit_syn #(
     output logic                                                       commit_valid_o,
     output ogv_pkg::tag_t                                              commit_tag_o,
     output logic                                                       flush_o,
+    output logic                 [            NFL-1:0]                 flush_rep_o,
     output logic                                                       ctl_trapped_o,
     output logic                                                       vcfg_valid_o,
     output ogv_pkg::vcfg_t                                             vcfg_o,
@@ -105,24 +107,25 @@ module ogv_commit_syn #(
   ogv_commit #(
       .CFG(CFG)
   ) u_commit (
-      .clk       (clk),
+      .clk        (clk),
       // the gated clock is clk here: the gate sits outside the unit
-      .clk_hb_i  (clk),
-      .rst_ni    (rst_ni),
-      .alloc     (alloc),
-      .cpl       (cpl),
-      .buserr    (buserr),
-      .ctl       (ctl),
-      .fof       (fof),
-      .m_rsp     (m_rsp),
-      .hb        (hb),
-      .hb_ue     (hb_ue),
-      .wdog_i    (wdog_i),
-      .done_evt_o(done_evt_o),
-      .idle_o    (idle_o),
-      .trapped_o (trapped_o),
-      .perf_cmd_o(perf_cmd_o),
-      .hb_busy_o (hb_busy_o)
+      .clk_hb_i   (clk),
+      .rst_ni     (rst_ni),
+      .alloc      (alloc),
+      .cpl        (cpl),
+      .buserr     (buserr),
+      .ctl        (ctl),
+      .flush_rep_o(flush_rep_o),
+      .fof        (fof),
+      .m_rsp      (m_rsp),
+      .hb         (hb),
+      .hb_ue      (hb_ue),
+      .wdog_i     (wdog_i),
+      .done_evt_o (done_evt_o),
+      .idle_o     (idle_o),
+      .trapped_o  (trapped_o),
+      .perf_cmd_o (perf_cmd_o),
+      .hb_busy_o  (hb_busy_o)
   );
 
 endmodule

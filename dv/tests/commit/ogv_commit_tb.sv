@@ -75,6 +75,8 @@ module ogv_commit_tb #(
   ogv_axis_if #(.DATA_W(128)) m_rsp ();
   ogv_hb_if #(.CFG(CFG)) hb ();
   ogv_fault_if hb_ue ();
+  // per-unit flush copies (ogv_commit_chk checks each against ctl.flush)
+  logic [ogv_commit_pkg::nflush(CFG.nfma)-1:0] flush_rep;
 
   assign alloc.valid      = alloc_valid;
   assign alloc.uop        = alloc_uop;
@@ -118,23 +120,24 @@ module ogv_commit_tb #(
   ogv_commit #(
       .CFG(CFG)
   ) u_dut (
-      .clk       (clk),
-      .rst_ni    (rst_ni),
-      .clk_hb_i  (clk),
-      .alloc     (alloc),
-      .cpl       (cpl_ch),
-      .buserr    (buserr),
-      .ctl       (ctl),
-      .fof       (fof),
-      .m_rsp     (m_rsp),
-      .hb        (hb),
-      .hb_ue     (hb_ue),
-      .wdog_i    (wdog),
-      .done_evt_o(done_evt),
-      .idle_o    (idle),
-      .trapped_o (trapped),
-      .perf_cmd_o(perf_cmd),
-      .hb_busy_o ()
+      .clk        (clk),
+      .rst_ni     (rst_ni),
+      .clk_hb_i   (clk),
+      .alloc      (alloc),
+      .cpl        (cpl_ch),
+      .buserr     (buserr),
+      .ctl        (ctl),
+      .flush_rep_o(flush_rep),
+      .fof        (fof),
+      .m_rsp      (m_rsp),
+      .hb         (hb),
+      .hb_ue      (hb_ue),
+      .wdog_i     (wdog),
+      .done_evt_o (done_evt),
+      .idle_o     (idle),
+      .trapped_o  (trapped),
+      .perf_cmd_o (perf_cmd),
+      .hb_busy_o  ()
   );
 
 endmodule

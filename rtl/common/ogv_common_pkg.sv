@@ -25,34 +25,53 @@ package ogv_common_pkg;
     return n;
   endfunction
 
-  function automatic logic [SECDED_CHECK_W-1:0] secded_col(int unsigned idx);
-    int unsigned k;
+  // The columns of all data bits (column i in bits [8i +: 8]) and the row
+  // masks of all check bits (row j in bits [64j +: 64]), one flat word each.
+  typedef logic [SECDED_DATA_W*SECDED_CHECK_W-1:0] secded_table_t;
+
+  // Column of every data bit: the weight-3 values, then the weight-5 values,
+  // each in ascending order, until all data bits have one.
+  function automatic secded_table_t secded_col_table();
+    secded_table_t t;
+    int unsigned   k;
+    t = '0;
     k = 0;
-    for (int unsigned v = 0; v < 256; v++) begin
-      if (popcount8(v) == 3) begin
-        if (k == idx) return v[SECDED_CHECK_W-1:0];
-        k++;
+    for (int unsigned w = 3; w <= 5; w += 2) begin
+      for (int unsigned v = 0; v < 256; v++) begin
+        if (popcount8(v) == w && k < SECDED_DATA_W) begin
+          t[SECDED_CHECK_W*k+:SECDED_CHECK_W] = v[SECDED_CHECK_W-1:0];
+          k++;
+        end
       end
     end
-    for (int unsigned v = 0; v < 256; v++) begin
-      if (popcount8(v) == 5) begin
-        if (k == idx) return v[SECDED_CHECK_W-1:0];
-        k++;
+    return t;
+  endfunction
+
+  // Row mask of every check bit: the data bits whose column has that bit.
+  function automatic secded_table_t secded_row_table(secded_table_t cols);
+    secded_table_t t;
+    t = '0;
+    for (int unsigned j = 0; j < SECDED_CHECK_W; j++) begin
+      for (int unsigned i = 0; i < SECDED_DATA_W; i++) begin
+        t[SECDED_DATA_W*j+i] = cols[SECDED_CHECK_W*i+j];
       end
     end
-    return '0;
+    return t;
+  endfunction
+
+  // The tables are package constants, evaluated once for the whole design;
+  // every encoder and decoder instance selects from them instead of
+  // searching the 8-bit values again.
+  localparam secded_table_t SECDED_COLS = secded_col_table();
+  localparam secded_table_t SECDED_ROWS = secded_row_table(SECDED_COLS);
+
+  function automatic logic [SECDED_CHECK_W-1:0] secded_col(int unsigned idx);
+    return (idx < SECDED_DATA_W) ? SECDED_COLS[SECDED_CHECK_W*idx+:SECDED_CHECK_W] : '0;
   endfunction
 
   // Row mask of check bit j: the data bits it covers.
   function automatic logic [SECDED_DATA_W-1:0] secded_row(logic [2:0] j);
-    logic [ SECDED_DATA_W-1:0] m;
-    logic [SECDED_CHECK_W-1:0] c;
-    m = '0;
-    for (int unsigned i = 0; i < SECDED_DATA_W; i++) begin
-      c    = secded_col(i);
-      m[i] = c[j];
-    end
-    return m;
+    return SECDED_ROWS[SECDED_DATA_W*j+:SECDED_DATA_W];
   endfunction
 
   // ---------------------------------------------------------------------------

@@ -23,12 +23,13 @@ module ogv_residue15 #(
     $fatal(1, "ogv_residue15: WIDTH must be at least 1");
   end
 
-  // Digits remaining after l levels of pairwise addition.
+  // Digits remaining after l levels of pairwise addition: ceil(NDIG / 2^l).
+  // Closed form without a loop: the elaborator also evaluates the localparams
+  // of the branch not taken at level 0, where l - 1 wraps to 2^32 - 1, and a
+  // loop up to l would run to its constant-evaluation step limit there in
+  // every instance.
   function automatic int unsigned ndig_at(int unsigned l);
-    int unsigned n;
-    n = NDIG;
-    for (int unsigned k = 0; k < l; k++) n = (n + 1) / 2;
-    return n;
+    return (l < 32) ? ((NDIG + (1 << l) - 1) >> l) : 1;
   endfunction
 
   // a + b mod 15 for a, b in 0..15 (15 = 0): the carry out is added back in;

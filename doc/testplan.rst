@@ -1301,6 +1301,63 @@ listed in the README's known issues. ``python dv/tests/common/run.py`` runs
 every twin above in Verilator (the FIFO, RAM-FIFO, arbiter and credit
 harnesses of the common suite).
 
+Three control blocks of the second release are proved the same way, each
+property taken from its chapter (clock gating chapter: Enable and Quiesce
+handshake; register file chapter: Scrubber, Read), in a wrapper of
+immediate assertions with free inputs and reset forced in the first cycle
+(``dv/formal/cg_region``, ``dv/formal/quiesce``, ``dv/formal/vrf_scrub``).
+Each proved property is also a concurrent assertion of the block's bound
+checker, on in every top-level test (``ogv_cg_chk`` is bound into every
+``ogv_cg_region`` by ``ogv_cg_bind``, ``ogv_quiesce_chk`` into ``ogv_top``
+beside the sequencer, ``ogv_vrf_scrub_chk`` into every ``ogv_vrf_scrub``).
+
+================ ======================== =====================================
+block (tasks)    proved property          concurrent assertion in Verilator
+================ ======================== =====================================
+ogv_cg_region    a_wake_open,             ogv_cg_chk: the same names (the
+(HOLD 8, 2, 3)   a_force_open,            idle-run count and the expected
+                 a_reset_open,            hold value are the checker's own
+                 a_close_after_hold,      registers, as in the wrapper)
+                 a_hold_open,
+                 a_open_cause,
+                 a_gated_flag,
+                 a_hold_range,
+                 a_hold_step (the hold
+                 counter loads HOLD in a
+                 busy, wake, force or
+                 reset cycle, else counts
+                 down to zero)
+ogv_quiesce      a_reset_idle, a_req_reg, ogv_quiesce_chk: the same names
+                 a_pause_req,             (a_ack_applied with a_ack_needs_req
+                 a_ack_applied,           for the request of the cycle before)
+                 a_ack_falls,
+                 a_ack_holds,
+                 a_ack_drained,
+                 a_ack_gated, a_ack_rises
+                 (acknowledge two cycles
+                 after the drain
+                 conditions with the
+                 request held)
+ogv_vrf_scrub    a_rd_wait_bound,         ogv_vrf_scrub_chk: the same names
+(edge, safety)   a_rd_force_at_limit,     (a_rd_force_at_limit also asserts
+                 a_rd_force_raised,       the port's grant, which the proof
+                 a_rd_hold,               assumes)
+                 a_no_start_paused,
+                 a_no_start_disabled,
+                 a_wait_track (the wait
+                 count equals the refused
+                 cycles)
+================ ======================== =====================================
+
+The scrubber proof assumes the shared read port's contract of the register
+file chapter (a grant only with a request, and the grant in the cycle the
+force bit is up; a write-back grant only with its request); at the top
+level ``a_rd_force_at_limit`` and ``a_rd_gnt_to_req`` check the register
+file's side of it. The clock-gate latch of ``ogv_clk_gate`` is in the
+region proof but no property is on the gated clock itself;
+``a_rd_slot_range`` of the scrubber checker is simulation only (its proof
+would need invariants on the walk position and the queue).
+
 Cover points
 ------------
 

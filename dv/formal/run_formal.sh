@@ -1,8 +1,10 @@
 #!/usr/bin/env bash
 # Runs every SymbiYosys proof under dv/formal (the common cells, the FMA
-# addend-path invariant and the residue path's far-addend check; all tasks of
-# each .sby) and the eqy equivalence check of the mutant m01 at both path
-# widths (dv/formal/fma_m01/run_eqy.sh p53 and p24).
+# addend-path invariant and the residue path's far-addend check, the
+# clock-gate region controller's hold counter, the quiesce sequencer's states
+# and the scrubber's read-wait bound; all tasks of each .sby) and the eqy
+# equivalence check of the mutant m01 at both path widths
+# (dv/formal/fma_m01/run_eqy.sh p53 and p24).
 # Work folders go under build/common/formal/. Exits non-zero when a tool is
 # missing, when no task is found, or when any task does not prove (FAIL,
 # UNKNOWN, ERROR or time-out all count as failures). The last line is the

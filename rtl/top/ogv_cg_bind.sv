@@ -1,10 +1,24 @@
-// ogv_cg_bind: binds the clock-gating and quiesce checkers into ogv_top
-// (simulation with assertions on).
-// Function : ogv_cg_top_chk (one ogv_cg_chk per gated region, with the
-//            region's controller terms and valid inputs) and ogv_quiesce_chk
-//            on the quiesce handshake and the top-level ports.
+// ogv_cg_bind: binds the clock-gating and quiesce checkers (simulation with
+// assertions on).
+// Function : ogv_cg_chk into every ogv_cg_region (the rules of its enable and
+//            hold counter), ogv_cg_top_chk into ogv_top (no valid input to a
+//            gated region) and ogv_quiesce_chk into ogv_top (the quiesce
+//            sequencer's states and the quiesced top-level ports).
 // Latency  : none.
 // Handshake: none (observation only).
+bind ogv_cg_region ogv_cg_chk #(
+    .HOLD(HOLD)
+) u_cg_chk (
+    .clk     (clk_i),
+    .rst_ni  (rst_ni),
+    .en      (en_o),
+    .gated   (gated_o),
+    .busy    (busy_i),
+    .wake    (wake_i),
+    .force_on(force_i),
+    .hold    (hold_q)
+);
+
 bind ogv_top ogv_cg_top_chk #(
     .CFG(CFG)
 ) u_cg_chk (
@@ -33,6 +47,8 @@ bind ogv_top ogv_quiesce_chk u_quiesce_chk (
     .rst_ni     (rst_n),
     .req        (quiesce_req_i),
     .ack        (quiesce_ack_o),
+    .req_applied(q_stop),
+    .scrub_pause(scrub_pause),
     .cmd_tready (s_cmd_tready),
     .arvalid    (m_axi_arvalid),
     .awvalid    (m_axi_awvalid),
@@ -41,5 +57,8 @@ bind ogv_top ogv_quiesce_chk u_quiesce_chk (
     .iss_idle   (iss_idle),
     .commit_idle(commit_idle),
     .rsp_valid  (m_rsp_tvalid),
+    .buserr_idle(!buserr.valid),
+    .init_done  (!vrf_init_busy),
+    .scrub_idle (scrub_idle),
     .all_gated  (u_cg.all_gated)
 );

@@ -1,7 +1,10 @@
 // ogv_vrf_scrub_chk: bound assertion checker of ogv_vrf_scrub (ogv_vrf_bind).
 // Function : the read request holds its slot until granted and is granted
-//            within SCRUB_WAIT_LIMIT refused cycles; force only at the limit;
-//            no read starts while paused; one word at a time (no read request
+//            within SCRUB_WAIT_LIMIT refused cycles; the force bit is up
+//            exactly at the limit (and then granted); the scrubber's wait
+//            count equals the refused cycles; no read starts while paused or
+//            disabled (these read-wait properties are also proved on the
+//            block by SymbiYosys, formal vrf_scrub); one word at a time (no read request
 //            with a write-back request); the read-correct queue is contiguous
 //            and holds no slot twice; the write-back holds slot and data and
 //            only narrows its lanes, its lanes are corrected lanes of its read,
@@ -15,17 +18,20 @@ module ogv_vrf_scrub_chk #(
     localparam int unsigned   NBANK = CFG.nbank,
     localparam int unsigned   AW    = $clog2(ogv_pkg::bank_depth(CFG)),
     localparam int unsigned   BW    = ogv_pkg::beat_w(CFG),
-    localparam int unsigned   QD    = ogv_vrf_pkg::SCRUB_QDEPTH
+    localparam int unsigned   QD    = ogv_vrf_pkg::SCRUB_QDEPTH,
+    localparam int unsigned   WW    = $clog2(ogv_vrf_pkg::SCRUB_WAIT_LIMIT + 1)
 ) (
     // clock and reset
     input logic                               clk,
     input logic                               rst_ni,
     input logic                               pause_i,
+    input logic                               en_i,            // applied enable
     // read
     input logic                               rd_req_o,
     input ogv_pkg::slot_t                     rd_slot_o,
     input logic                               rd_force_o,
     input logic                               rd_gnt_i,
+    input logic           [   WW-1:0]         wait_q,          // the scrubber's wait count
     input logic           [   NL-1:0]         rd_ce_i,
     input logic           [   NL-1:0]         rd_ue_i,
     // bank writes
@@ -120,6 +126,15 @@ module ogv_vrf_scrub_chk #(
       rd_req_o && rd_force_o |-> 32'(refused_q) == WL && rd_gnt_i)
   else $error("ogv_vrf_scrub: force before the wait limit, or a forced read refused");
 
+  a_rd_force_raised :
+  assert property (@(posedge clk) disable iff (chk_off)
+      rd_req_o && 32'(refused_q) == WL |-> rd_force_o)
+  else $error("ogv_vrf_scrub: no force bit at the wait limit");
+
+  a_wait_track :
+  assert property (@(posedge clk) disable iff (chk_off) 32'(wait_q) == 32'(refused_q))
+  else $error("ogv_vrf_scrub: wait count differs from the refused cycles");
+
   a_rd_slot_range :
   assert property (@(posedge clk) disable iff (chk_off) rd_req_o |-> 32'(rd_slot_o) < NSLOT)
   else $error("ogv_vrf_scrub: read slot out of range");
@@ -127,6 +142,10 @@ module ogv_vrf_scrub_chk #(
   a_no_start_paused :
   assert property (@(posedge clk) disable iff (chk_off) $rose(rd_req_o) |-> !$past(pause_i))
   else $error("ogv_vrf_scrub: a read started while paused");
+
+  a_no_start_disabled :
+  assert property (@(posedge clk) disable iff (chk_off) $rose(rd_req_o) |-> $past(en_i))
+  else $error("ogv_vrf_scrub: a read started while disabled");
 
   a_one_word :
   assert property (@(posedge clk) disable iff (chk_off) !(rd_req_o && wr_req_o))

@@ -24,8 +24,10 @@ operand registers between them when ``REG_CHK = 1``. ``res_o`` and
 Parameters and ports
 --------------------
 
-``ogv_fp_round #(PREC = 53, DENORM = 1, REG_CHK = 0)``; ``SW = PREC + 2`` is the
-significand input width. PREC is the widest precision the instance supports:
+``ogv_fp_round #(PREC = 53, DENORM = 1, REG_CHK = 0, FP8 = 0)``; ``SW = PREC +
+2`` is the significand input width. ``FP8 = 1`` adds the FP8 results (below);
+with ``FP8 = 0`` the ``f8_i`` input is unused and the rounder's logic is that
+of the formats of ``fmt_i`` alone. PREC is the widest precision the instance supports:
 53 handles FP64, FP32, FP16 and BF16; 24 handles FP32, FP16 and BF16 (FP64
 packs a zero fraction and must not be selected). ``DENORM = 0`` is for a
 caller that denormalizes itself (``exp_i`` is then never below emin): the
@@ -45,6 +47,10 @@ chk_en_i         in    load the check operand registers (``REG_CHK = 1``: the
 fmt_i            in    ``ogv_pkg::fp_fmt_e``: result format (the descriptor:
                        precision, bias, emin and emax come from
                        ``ogv_fpu_pkg::fmt_prec/fmt_bias/fmt_emin/fmt_emax``)
+f8_i             in    ``ogv_fpu_pkg::fp8_rnd_t`` {en, fmt, sat} (``FP8 = 1``):
+                       with ``en`` the result is FP8 of format ``fmt`` instead
+                       of ``fmt_i``; ``sat`` saturates; default zero (no FP8
+                       result), so the callers without FP8 leave it open
 rm_i             in    ``ogv_pkg::rm_e``: RNE, RTZ, RDN, RUP or RMM
 sign_i           in    sign of the value (also the sign of an exact zero)
 exp_i            in    ``ogv_fpu_pkg::exp_t`` (14-bit two's complement):
@@ -125,6 +131,38 @@ Algorithm
 7. Packing per format; ``spec_i`` overrides with a signed zero, a signed
    infinity or the positive canonical quiet NaN (``QNAN_*`` of ``ogv_pkg``)
    and reports ``spec_flags_i``.
+
+FP8 results (``FP8 = 1``)
+-------------------------
+
+With ``f8_i.en`` the rounder rounds to the OCP OFP8 format ``f8_i.fmt``: the
+descriptor is ``ogv_fpu_pkg::fp8_prec/fp8_bias/fp8_emin/fp8_emax`` (E4M3:
+precision 4, bias 7, emin -6, emax 8; E5M2: precision 3, bias 15, emin -14,
+emax 15), so steps 1 to 6 above are unchanged: the same denormalizing shift
+below the FP8 emin, one rounding at the FP8 LSB, tininess after rounding and
+the flags. Differences, all in packing and overflow:
+
+- E4M3 has no infinity and uses ``S.1111.111`` for its NaN, so its largest
+  finite value is ``1.110 x 2^8`` (448): a rounded value ``1.111 x 2^8`` (the
+  exponent at emax, no carry, the three fraction bits ones) is an overflow,
+  as is any exponent above emax.
+- Overflow result: E5M2 as every IEEE 754 format (infinity in the modes that
+  round to it, else the largest finite value 57,344); E4M3 the canonical NaN
+  ``0x7F`` in the modes that IEEE 754 makes infinite, else 448 of the sign;
+  with ``f8_i.sat`` the largest finite value of the sign in every mode. OF
+  and NX in every case.
+- Overrides: SPEC_QNAN is ``0x7F`` (E4M3) or ``0x7E`` (E5M2); SPEC_INF is
+  the E5M2 infinity or the E4M3 NaN, or with ``f8_i.sat`` the largest finite
+  value of ``spec_sign_i``; the flags are ``spec_flags_i`` (the caller
+  raises NV for an infinity to E4M3 without saturation).
+- The result is in ``res_o[7:0]``, zeros above.
+
+The residue check is unchanged: its LSB position (``pos``) and mask are the
+FP8 format's. The FP8 constants are multiplexed in front of the exponent,
+shift and mask logic; with ``FP8 = 0`` the multiplexers are constant and
+only the ``fmt_i`` logic remains, so the FMA lanes and the divide unit keep
+their rounder. The misc and convert pipe's converter slots use ``FP8 = 1``
+(misc and convert pipe chapter, FP8 conversions).
 
 Residue check
 -------------

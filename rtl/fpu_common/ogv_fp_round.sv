@@ -8,7 +8,9 @@
 //            and the increment; res_err_o flags a mismatch, res_inj_i flips
 //            one bit. REG_CHK = 0 compares in the rounding cycle (clk and
 //            chk_en_i unused); REG_CHK = 1 registers the check's operands when
-//            chk_en_i is high and compares them in the next cycle.
+//            chk_en_i is high and compares them in the next cycle. FP8 = 1
+//            adds the FP8 results of f8_i (ogv_fp_round_core); f8_i defaults
+//            to no FP8 result and is unused with FP8 = 0.
 // Latency  : res_o, flags_o combinational; res_err_o combinational, of this
 //            rounding (REG_CHK 0) or of the one captured a cycle earlier
 //            (REG_CHK 1); the caller gates it with its valid bit and registers
@@ -18,29 +20,31 @@ module ogv_fp_round #(
     parameter  int unsigned PREC    = 53,
     parameter  bit          DENORM  = 1'b1,
     parameter  bit          REG_CHK = 1'b0,
+    parameter  bit          FP8     = 1'b0,
     localparam int unsigned SW      = PREC + 2
 ) (
     // check operand registers (REG_CHK = 1): clock, load with the stage valid
-    input  logic                        clk,
-    input  logic                        chk_en_i,
-    // format and rounding mode
-    input  ogv_pkg::fp_fmt_e            fmt_i,
-    input  ogv_pkg::rm_e                rm_i,
+    input  logic                           clk,
+    input  logic                           chk_en_i,
+    // format and rounding mode; FP8 result instead of fmt_i (FP8 = 1 only)
+    input  ogv_pkg::fp_fmt_e               fmt_i,
+    input  ogv_fpu_pkg::fp8_rnd_t          f8_i = '0,
+    input  ogv_pkg::rm_e                   rm_i,
     // unrounded value
-    input  logic                        sign_i,
-    input  ogv_fpu_pkg::exp_t           exp_i,
-    input  logic               [SW-1:0] sig_i,
-    input  logic                        sticky_i,
+    input  logic                           sign_i,
+    input  ogv_fpu_pkg::exp_t              exp_i,
+    input  logic                  [SW-1:0] sig_i,
+    input  logic                           sticky_i,
     // special result override
-    input  ogv_fpu_pkg::spec_e          spec_i,
-    input  logic                        spec_sign_i,
-    input  ogv_pkg::flags_t             spec_flags_i,
+    input  ogv_fpu_pkg::spec_e             spec_i,
+    input  logic                           spec_sign_i,
+    input  ogv_pkg::flags_t                spec_flags_i,
     // packed result and flags
-    output logic               [  63:0] res_o,
-    output ogv_pkg::flags_t             flags_o,
+    output logic                  [  63:0] res_o,
+    output ogv_pkg::flags_t                flags_o,
     // residue check: flip one residue bit in the comparison cycle; mismatch
-    input  logic                        res_inj_i,
-    output logic                        res_err_o
+    input  logic                           res_inj_i,
+    output logic                           res_err_o
 );
 
   import ogv_fpu_pkg::*;
@@ -57,9 +61,11 @@ module ogv_fp_round #(
 
   ogv_fp_round_core #(
       .PREC  (PREC),
-      .DENORM(DENORM)
+      .DENORM(DENORM),
+      .FP8   (FP8)
   ) u_core (
       .fmt_i          (fmt_i),
+      .f8_i           (f8_i),
       .rm_i           (rm_i),
       .sign_i         (sign_i),
       .exp_i          (exp_i),

@@ -11,38 +11,42 @@
 //            per mode with OF and NX. spec_i overrides the result (signed zero,
 //            signed infinity, canonical quiet NaN) with spec_flags_i. PREC (53
 //            or 24) is the widest format; DENORM = 0 when the caller
-//            denormalizes (the shift only applies the correction). chk_*_o are
+//            denormalizes (the shift only applies the correction). FP8 = 1
+//            adds the FP8 formats (f8_i.en: E4M3 without infinity, E5M2, the
+//            saturation of f8_i.sat); with FP8 = 0 f8_i is unused. chk_*_o are
 //            the residue check's operands (ogv_fp_round_rchk).
 // Latency  : combinational.
 // Handshake: none.
 module ogv_fp_round_core #(
     parameter  int unsigned PREC   = 53,
     parameter  bit          DENORM = 1'b1,
+    parameter  bit          FP8    = 1'b0,
     localparam int unsigned SW     = PREC + 2,
     localparam int unsigned XW     = SW + 1
 ) (
-    // format and rounding mode
-    input  ogv_pkg::fp_fmt_e            fmt_i,
-    input  ogv_pkg::rm_e                rm_i,
+    // format and rounding mode; FP8 result instead of fmt_i (FP8 = 1 only)
+    input  ogv_pkg::fp_fmt_e               fmt_i,
+    input  ogv_fpu_pkg::fp8_rnd_t          f8_i,
+    input  ogv_pkg::rm_e                   rm_i,
     // unrounded value
-    input  logic                        sign_i,
-    input  ogv_fpu_pkg::exp_t           exp_i,
-    input  logic               [SW-1:0] sig_i,
-    input  logic                        sticky_i,
+    input  logic                           sign_i,
+    input  ogv_fpu_pkg::exp_t              exp_i,
+    input  logic                  [SW-1:0] sig_i,
+    input  logic                           sticky_i,
     // special result override
-    input  ogv_fpu_pkg::spec_e          spec_i,
-    input  logic                        spec_sign_i,
-    input  ogv_pkg::flags_t             spec_flags_i,
+    input  ogv_fpu_pkg::spec_e             spec_i,
+    input  logic                           spec_sign_i,
+    input  ogv_pkg::flags_t                spec_flags_i,
     // packed result and flags
-    output logic               [  63:0] res_o,
-    output ogv_pkg::flags_t             flags_o,
+    output logic                  [  63:0] res_o,
+    output ogv_pkg::flags_t                flags_o,
     // residue check operands
-    output logic               [XW-1:0] chk_rounded_o,    // rounded significand
-    output logic               [SW-1:0] chk_dropped_o,    // bits dropped by the rounding
-    output logic               [XW-1:0] chk_low_o,        // bits dropped by the shift
-    output logic                        chk_inc_o,        // increment at the format LSB
-    output logic               [   1:0] chk_rshift_lo_o,  // right shift, mod 4
-    output logic               [   1:0] chk_pos_lo_o      // LSB position + XW, mod 4
+    output logic                  [XW-1:0] chk_rounded_o,    // rounded significand
+    output logic                  [SW-1:0] chk_dropped_o,    // bits dropped by the rounding
+    output logic                  [XW-1:0] chk_low_o,        // bits dropped by the shift
+    output logic                           chk_inc_o,        // increment at the format LSB
+    output logic                  [   1:0] chk_rshift_lo_o,  // right shift, mod 4
+    output logic                  [   1:0] chk_pos_lo_o      // LSB position + XW, mod 4
 );
 
   import ogv_pkg::*;
@@ -69,23 +73,42 @@ module ogv_fp_round_core #(
     return SW - fmt_prec(f);
   endfunction
 
-  exp_t            emin;
-  exp_t            emax;
-  exp_t            bias;
-  logic            corr;  // leading one one place below the top
-  exp_t            dist0;  // emin - exp_i (no correction)
-  exp_t            dist1;  // emin - (exp_i - 1) (correction)
-  exp_t            efin0;  // exponent of the aligned top bit, no correction
-  exp_t            efin1;  // same with the correction
-  logic [2*XW-1:0] shifted;
-  logic [     1:0] rshift_lo;  // right shift of the denormalization, mod 4
-  logic [  SW-1:0] aligned;  // top bit weighs 2^exp_fin
-  logic            sticky_shift;
-  exp_t            exp_fin;
+  exp_t                   emin;
+  exp_t                   emax;
+  exp_t                   bias;
+  logic                   f8;  // FP8 result (constant zero without FP8)
+  logic                   e4m3;  // ... in E4M3
+  logic                   f8sat;  // ... saturating
+  int unsigned            pos;  // LSB position of the result in the aligned significand
+  logic                   corr;  // leading one one place below the top
+  exp_t                   dist0;  // emin - exp_i (no correction)
+  exp_t                   dist1;  // emin - (exp_i - 1) (correction)
+  exp_t                   efin0;  // exponent of the aligned top bit, no correction
+  exp_t                   efin1;  // same with the correction
+  logic        [2*XW-1:0] shifted;
+  logic        [     1:0] rshift_lo;  // right shift of the denormalization, mod 4
+  logic        [  SW-1:0] aligned;  // top bit weighs 2^exp_fin
+  logic                   sticky_shift;
+  exp_t                   exp_fin;
 
-  assign emin = fmt_emin(fmt_i);
-  assign emax = fmt_emax(fmt_i);
-  assign bias = fmt_bias(fmt_i);
+  // The FP8 formats replace the run-time format's constants; without FP8 the
+  // select is a constant and only fmt_i's logic remains.
+  if (FP8) begin : g_f8
+    assign f8    = f8_i.en;
+    assign e4m3  = f8_i.en && (f8_i.fmt == FP8_E4M3);
+    assign f8sat = f8_i.en && f8_i.sat;
+  end else begin : g_no_f8
+    logic unused_f8;
+    assign unused_f8 = ^f8_i;
+    assign f8        = 1'b0;
+    assign e4m3      = 1'b0;
+    assign f8sat     = 1'b0;
+  end
+
+  assign emin = f8 ? fp8_emin(f8_i.fmt) : fmt_emin(fmt_i);
+  assign emax = f8 ? fp8_emax(f8_i.fmt) : fmt_emax(fmt_i);
+  assign bias = f8 ? fp8_bias(f8_i.fmt) : fmt_bias(fmt_i);
+  assign pos  = f8 ? SW - fp8_prec(f8_i.fmt) : lsb_pos(fmt_i);
 
   // Denormalize before rounding, merged with the one-place correction: the
   // significand is extended by one bit and shifted right once by
@@ -145,8 +168,6 @@ module ogv_fp_round_core #(
   logic          inc;
 
   always_comb begin
-    int unsigned pos;
-    pos        = lsb_pos(fmt_i);
     keep_mask  = {SW{1'b1}} << pos;
     lsb        = aligned[pos];
     guard      = aligned[pos-1];
@@ -183,7 +204,7 @@ module ogv_fp_round_core #(
   assign chk_low_o       = shifted[XW-1:0];
   assign chk_inc_o       = inc;
   assign chk_rshift_lo_o = rshift_lo;
-  assign chk_pos_lo_o    = 2'(lsb_pos(fmt_i) + XW);
+  assign chk_pos_lo_o    = 2'(pos + XW);
 
   // Exponent candidates ahead of the rounding carry.
   exp_t exp_fin_p1;
@@ -208,13 +229,17 @@ module ogv_fp_round_core #(
   logic overflow;
   logic tiny;
   logic ovf_to_inf;
+  logic f8_top;  // E4M3: the rounded value is 1.111 x 2^emax (the NaN code)
 
   always_comb begin
     carry = rounded[SW];
     is_normal = carry | rounded[SW-1];
     exp_biased = !is_normal ? '0 : (carry ? exp_bias_p1 : exp_bias);
     inexact = guard | round_bit | sticky_all;
-    overflow = is_normal && (carry ? ovf_p1 : ovf_p0);
+    // E4M3 uses S.1111.111 for its NaN: 1.111 x 2^emax overflows (448 is
+    // the largest finite value).
+    f8_top = e4m3 && !carry && (exp_fin == emax) && (&rounded[SW-2-:3]);
+    overflow = is_normal && ((carry ? ovf_p1 : ovf_p0) || f8_top);
     // Below 2^emin before rounding, and not lifted to 2^emin by a rounding
     // at full precision with unbounded exponent (one place lower).
     tiny = !aligned[SW-1] &&
@@ -227,6 +252,19 @@ module ogv_fp_round_core #(
   logic [63:0] res_num;
   logic [63:0] res_spec;
   logic [51:0] frac64;
+  logic [ 7:0] res_f8;  // FP8 number
+  logic [ 6:0] max_f8;  // largest finite FP8 magnitude
+  logic [ 7:0] inf_f8;  // E5M2 infinity, E4M3 NaN (no infinity)
+
+  // FP8: an overflow that IEEE 754 makes infinite gives the E5M2 infinity or
+  // the E4M3 NaN, unless f8_i.sat; every other overflow the largest finite.
+  always_comb begin
+    max_f8 = e4m3 ? 7'h7E : 7'h7B;
+    inf_f8 = e4m3 ? QNAN_E4M3 : {sign_i, 7'h7C};
+    if (e4m3) res_f8 = {sign_i, exp_biased[3:0], rounded[SW-2-:3]};
+    else res_f8 = {sign_i, exp_biased[4:0], rounded[SW-2-:2]};
+    if (overflow) res_f8 = (ovf_to_inf && !f8sat) ? inf_f8 : {sign_i, max_f8};
+  end
 
   if (PREC == 53) begin : g_frac64
     assign frac64 = rounded[SW-2-:52];
@@ -274,6 +312,22 @@ module ogv_fp_round_core #(
         end
       end
     endcase
+    if (f8) res_num = 64'(res_f8);
+  end
+
+  // FP8 special results: an infinity saturates with f8_i.sat, and is the
+  // E4M3 NaN otherwise (the caller raises NV for it).
+  logic [7:0] spec_f8;
+
+  always_comb begin
+    unique case (spec_i)
+      SPEC_QNAN: spec_f8 = e4m3 ? QNAN_E4M3 : QNAN_E5M2;
+      SPEC_INF: begin
+        if (f8sat) spec_f8 = {spec_sign_i, max_f8};
+        else spec_f8 = e4m3 ? QNAN_E4M3 : {spec_sign_i, 7'h7C};
+      end
+      default:   spec_f8 = {spec_sign_i, 7'h00};
+    endcase
   end
 
   always_comb begin
@@ -300,6 +354,7 @@ module ogv_fp_round_core #(
         if (spec_i == SPEC_QNAN) res_spec = {48'b0, QNAN_BF16};
       end
     endcase
+    if (f8) res_spec = 64'(spec_f8);
   end
 
   always_comb begin

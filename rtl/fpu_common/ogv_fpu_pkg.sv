@@ -2,8 +2,9 @@
 // Function : internal exponent type, operand class record, special-result
 //            kinds and the per-format constants (precision, bias, exponent
 //            range) that the unpacker and the single-rounding rounder decode
-//            from the run-time format; mod-15 residue arithmetic of the
-//            residue checkers (4-bit residues, 4'hF and 4'h0 both zero).
+//            from the run-time format, and those of the FP8 formats; mod-15
+//            residue arithmetic of the residue checkers (4-bit residues, 4'hF
+//            and 4'h0 both zero).
 // Latency  : none (definitions only).
 // Handshake: none.
 package ogv_fpu_pkg;
@@ -48,6 +49,37 @@ package ogv_fpu_pkg;
   function automatic exp_t fmt_emax(ogv_pkg::fp_fmt_e f);
     return fmt_bias(f);
   endfunction
+
+  // FP8 result of the single-rounding rounder (OCP OFP8): with en set the
+  // rounder rounds and packs to fmt instead of its fmt_i (instances built
+  // with FP8 = 1 only).
+  typedef struct packed {
+    logic              en;   // round and pack to the FP8 format fmt
+    ogv_pkg::fp8_fmt_e fmt;  // E4M3 or E5M2
+    logic              sat;  // overflow and infinity give the largest finite value
+  } fp8_rnd_t;
+
+  // FP8 precision (hidden bit included), bias and exponent range. E4M3 uses
+  // its all-ones exponent for finite values: its largest exponent is bias + 1.
+  function automatic int unsigned fp8_prec(ogv_pkg::fp8_fmt_e f);
+    return (f == ogv_pkg::FP8_E5M2) ? 3 : 4;
+  endfunction
+
+  function automatic exp_t fp8_bias(ogv_pkg::fp8_fmt_e f);
+    return (f == ogv_pkg::FP8_E5M2) ? exp_t'(15) : exp_t'(7);
+  endfunction
+
+  function automatic exp_t fp8_emin(ogv_pkg::fp8_fmt_e f);
+    return exp_t'(1) - fp8_bias(f);
+  endfunction
+
+  function automatic exp_t fp8_emax(ogv_pkg::fp8_fmt_e f);
+    return (f == ogv_pkg::FP8_E5M2) ? exp_t'(15) : exp_t'(8);
+  endfunction
+
+  // Canonical FP8 NaNs (OFP8: E4M3 has only S.1111.111).
+  localparam logic [7:0] QNAN_E4M3 = 8'h7F;
+  localparam logic [7:0] QNAN_E5M2 = 8'h7E;
 
   // ---------------------------------------------------------------------------
   // Mod-15 residue arithmetic. A residue is 4 bits; 4'hF and 4'h0 both stand

@@ -5,7 +5,8 @@ The misc and convert pipe executes the MISC class of the programming model:
 compare (FEQ, FLT, FLE), minimum and maximum (MIN, MAX), classify (CLASS),
 sign injection (SGNJ, SGNJN, SGNJX), scalar broadcast (MVVF), register move
 (MVVV), element-to-response move (MVFS) and conversions (CVT) among FP64,
-FP32, FP16 and BF16 and to and from int32, uint32, int64 and uint64. Every
+FP32, FP16 and BF16, to and from int32, uint32, int64 and uint64, and between
+FP8 (E4M3, E5M2) and FP32, FP16 and BF16. Every
 rounded convert result goes through the shared single-rounding rounder
 ``ogv_fp_round`` (rounder chapter). The pipe has one instruction queue, one
 client of the VRF shared read port, one scoreboard client, one writer of the
@@ -26,8 +27,10 @@ Module               Function
 ``ogv_misc_lane``    short operations of one 64-bit lane word (one FP64, two
                      FP32 or four FP16/BF16 elements), combinational
 ``ogv_misc_elem``    short operations of one element of 64, 32 or 16 bits
-``ogv_misc_cvt``     converter core of one lane: two conversion slots,
-                     ``CVT_LAT`` pipeline stages
+``ogv_misc_cvt``     converter core of one lane: two conversion slots
+                     (``ogv_misc_cvt_slot``: unpack, shift and rounding
+                     stages, residue checkers; FP8 unpacker
+                     ``ogv_misc_fp8_unpack``), ``CVT_LAT`` pipeline stages
 ``ogv_misc_pkg``     latencies, conversion geometry, step and pass records
 ``ogv_misc_chk``     bound checker of the unit's handshakes
 ==================== ========================================================
@@ -159,11 +162,91 @@ Semantics (one NaN policy and tininess rule as for every conversion):
 - A source NaN gives the canonical FP8 NaN (E4M3 ``0x7F``, E5M2 ``0x7E``),
   with NV for a signaling NaN. Zeros keep their sign.
 
+Where the rules above leave a choice, the unit does this:
+
+- The E4M3 NaN of an overflow (SAT = 0, a mode that IEEE 754 makes
+  infinite) and of a source infinity is the canonical ``0x7F`` whatever the
+  sign, as every NaN result of the unit is the positive canonical NaN.
+- OF on an E4M3 overflow: the value rounded with unbounded exponent and E4M3
+  precision exceeds 448 (it would be ``S.1111.111`` or above); a value that
+  rounds to 448 (in RNE: below 464, and 464 itself, a tie to the even 448)
+  is not an overflow.
+- Underflow: the tininess and UF rules are those of every conversion
+  (tininess after rounding, with the FP8 format's emin, -6 for E4M3, -14 for
+  E5M2); SAT does not change them.
+- F8CVT with both type fields zero (FP8 on both sides) is illegal (the other
+  side would be FP64).
+
 Expected values: the reference model decodes FP8 and converts in round to
 nearest with ml-dtypes (``float8_e4m3fn``, ``float8_e5m2``) and forms the
 other modes and the saturation from its exact arithmetic, rounded once.
-The converter datapath for FP8 is specified here and not yet built (known
-issue); until it is, F8CVT commands complete as illegal.
+
+FP8 datapath
+~~~~~~~~~~~~
+
+FP8 conversions run in the converter core of every lane with the same
+stages and latency as every other conversion (``CVT_LAT = 3``, Latency):
+
+- Widening (FP8 source): stage 1 unpacks the FP8 byte with
+  ``ogv_misc_fp8_unpack`` beside ``ogv_fp_unpack`` (normalized significand
+  with a leading-zero count of at most three fraction bits, unbiased
+  exponent, class: E4M3 ``S.1111.111`` quiet NaN and no infinity, E5M2 IEEE
+  754); the stage-1 registers take the FP8 unpacker's outputs. Stage 3
+  rounds to FP32, FP16 or BF16 with ``ogv_fp_round``, which is exact here
+  (no flag); zeros, infinities and NaNs use its ``spec_i`` override (NV for
+  an E5M2 signaling NaN). An E5M2 subnormal converted to FP16 is an FP16
+  subnormal, denormalized by the rounder.
+- Narrowing (FP8 destination): stage 1 unpacks the FP32, FP16 or BF16
+  source with ``ogv_fp_unpack``; stage 3 rounds once with ``ogv_fp_round``
+  built with ``FP8 = 1`` and its ``f8_i`` set (rounder chapter, FP8
+  results): E4M3 or E5M2 precision (4 or 3 bits), bias, emin and emax, so
+  that the rounder denormalizes below the FP8 emin before its one rounding;
+  packing, overflow (E4M3: the ``S.1111.111`` code is an overflow), the
+  E4M3 NaN and the saturation are the rounder's. NV for a source infinity
+  to E4M3 without SAT comes from the slot's special-case decode with the
+  ``spec_i`` override.
+
+Both slots of a lane carry FP8 conversions (slot 0 with its PREC 53
+rounder, slot 1 with its PREC 24 rounder; both handle the FP8 formats).
+
+Passes and element positions (sequencer and spread and gather network,
+below): every FP8 conversion converts two elements per lane per cycle.
+
+========================= ============ ========================================
+conversion                passes       converter slots of lane l
+========================= ============ ========================================
+FP8 to FP32 (r = 4)       1 per        bytes 2 c, 2 c + 1 of source beat
+                          destination  ``j / 4`` (``c = (j mod 4) x NLANES +
+                          beat         l``); results are the lane word
+FP8 to FP16, BF16 (r = 2) 2 per        pass k: bytes ``4 c + 2 k``, ``4 c + 2
+                          destination  k + 1`` of source beat ``j / 2`` (``c =
+                          beat         (j mod 2) x NLANES + l``); results are
+                                       bits ``[32 k +: 32]`` of the lane word
+FP32 to FP8 (r = 4)       1 per source pass k: the lane word of source beat
+                          beat, up to  ``4 j + k``; its two bytes go to
+                          4 per        destination bits ``[k x BEAT / 4 + 16
+                          destination  l +: 16]``
+                          beat
+FP16, BF16 to FP8 (r = 2) 2 per source pass k: elements ``2 (k mod 2)``, ``2 (k
+                          beat, up to  mod 2) + 1`` of the lane word of source
+                          4 per        beat ``2 j + k / 2``; their two bytes
+                          destination  go to destination bits ``[(k / 2) x
+                          beat         BEAT / 2 + 32 l + 16 (k mod 2) +: 16]``
+========================= ============ ========================================
+
+A 16-bit source beat of a narrowing conversion is read twice (its read
+event with the second read), as for FP16 to FP16; a widening source beat
+is read by every pass that uses it, its event with the last. The tail merge
+works at byte granularity (``keep``: one bit per byte of the beat), so a
+partial last beat of FP8 elements keeps every byte at or above ``VL``.
+
+Residue checks: the rounder checker (k = 0, block 7) checks every active
+FP8 conversion of its slot, widening and narrowing (an FP or FP8
+destination), with the identity and the injection of every other rounding
+(Residue checking); its position and mask are the FP8 format's. The FP8
+unpacker, like ``ogv_fp_unpack``, has no residue check, and the FP8
+packing, overflow, NaN and saturation multiplexers are not covered (as the
+rounder's packing for every format).
 
 
 Converter core ``ogv_misc_cvt``
@@ -179,6 +262,11 @@ in_valid_i       in    one conversion (pair) per cycle, fully pipelined
 stype_i          in    ``ogv_pkg::elem_type_e``: source type
 dtype_i          in    ``ogv_pkg::elem_type_e``: destination type
 rm_i             in    ``ogv_pkg::rm_e``: resolved mode (never RM_DYN)
+f8_i             in    ``ogv_misc_pkg::cvt_f8_t`` {en, fmt, sat}: with ``en``
+                       the type field that is ``TYP_FP64`` names an FP8 side of
+                       format ``fmt`` (``ogv_pkg::fp8_fmt_e``); ``sat``: a
+                       conversion to FP8 saturates (programming model, FP8
+                       conversions)
 act_i            in    [2] active slots
 src_i            in    [64] source slots
 out_valid_o      out   ``in_valid_i`` delayed by ``ogv_misc_pkg::CVT_LAT``
@@ -206,9 +294,14 @@ their conversion, so consecutive cycles may carry different types.
 
 Packing: slot 0 holds a 64-bit type (FP64, int64, uint64) in the whole word,
 a 32-bit type (FP32, int32, uint32) in bits [31:0], a 16-bit type (FP16,
-BF16) in bits [15:0]. Slot 1 is used only when both stype and dtype are 16-
-or 32-bit types: it is bits [63:32] with the same packing inside ([47:32]
-for 16-bit types). Bits of a slot above its element are ignored on input and
+BF16) in bits [15:0], an FP8 element in bits [7:0]. Slot 1 is used only
+when neither side is a 64-bit type (an FP8 side is 8 bits): it is bits
+[63:32] with the same packing inside ([47:32] for 16-bit types, [39:32]
+for FP8). With ``f8_i.en`` the pairs are FP8 to FP32, FP16 or BF16
+(``stype_i = TYP_FP64``) and FP32, FP16 or BF16 to FP8 (``dtype_i =
+TYP_FP64``); other pairs with ``f8_i.en`` are illegal commands that never
+reach the core (their result is not specified). With ``f8_i.en`` clear,
+``f8_i.fmt`` and ``f8_i.sat`` are ignored. Bits of a slot above its element are ignored on input and
 zero on output. An inactive slot gives zero result and flags. Result: the
 conversion rounded once with rm_i (FP to FP, integer to FP), FP to integer
 rounded with rm_i and saturated per the programming model (NaN and positive
@@ -221,7 +314,9 @@ When slot 1 is not used (a 64-bit type on either side) its result and flags
 are zero whatever ``act_i[1]`` is.
 
 Datapaths: slot 0 has a PREC 53 unpacker and rounder and a 64-bit integer
-path; slot 1 a PREC 24 unpacker and rounder and a 32-bit integer path.
+path; slot 1 a PREC 24 unpacker and rounder and a 32-bit integer path. Each
+slot also has an FP8 unpacker, and its rounder is built with the FP8 results
+(FP8 conversions, FP8 datapath).
 
 - FP to FP: ``ogv_fp_unpack`` gives the normalized significand and the
   unbiased exponent; the rounder takes ``{significand, 2'b00}`` with the
@@ -298,9 +393,16 @@ of a beat, in order:
    ``dw = sw = 16``           2         j (read twice, elements 2k, 2k + 1 of
                                         every lane word)
    widening ``dw = r x sw``   1         ``j / r`` (r = 2 or 4)
+   FP8 to 16 bits (r = 2)     2         ``j / 2`` (elements 2k, 2k + 1 of
+                                        every lane word of the destination)
    narrowing ``sw = r x dw``  up to r   ``r x j + k``, for ``r x j + k <
                                         src_beats``
+   16 bits to FP8 (r = 2)     up to 4   ``2 j + k / 2``, for ``2 j + k / 2 <
+                                        src_beats`` (read twice, elements
+                                        ``2 (k mod 2)``, ``2 (k mod 2) + 1``)
    ========================== ========= =======================================
+
+   With F8CVT the FP8 side is 8 bits wide (``sw`` or ``dw`` = 8).
 
 Generations are two bits wide (four per register beat, issue chapter,
 Scoreboard state): ``par_vs1``, ``par_vs2`` and ``par_vd`` give two bits per
@@ -402,8 +504,9 @@ and writes fixed positions of the destination beat (BEAT = 64 x NLANES):
 
 The gather stage collects the passes of a beat; the last pass completes it.
 Elements at or past VL of a partial last beat take the old destination value
-(16-bit granularity: a 16-bit chunk at group bit ``p`` is new when ``p < VL
-x dw``), so a write carries whole lane words with all lane enables set.
+(byte granularity: a byte at group bit ``p`` is new when ``p < VL x dw``),
+so a write carries whole lane words with all lane enables set. The FP8
+conversions' positions are in FP8 conversions (FP8 datapath).
 
 Element index and flags
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -412,8 +515,9 @@ The element of lane l, element (or slot) e of a pass has index ``base + l x
 stride + e``: short operations ``base = j x BEAT / sw``, ``stride = 64 /
 sw``; converts with equal widths (not 16-bit) and narrowing ``base = s x
 BEAT / sw``, ``stride = 64 / sw`` (s the source beat of the pass); 16-bit
-equal widths ``base = j x BEAT / 16 + 2k``, ``stride = 4``; widening ``base =
-j x BEAT / dw``, ``stride = 64 / dw``. An element is active when its index is
+equal widths and FP8 to 16 bits ``base = j x BEAT / 16 + 2k``, ``stride =
+4``; 16 bits to FP8 ``base = s x BEAT / 16 + 2 (k mod 2)``, ``stride = 4``;
+widening ``base = j x BEAT / dw``, ``stride = 64 / dw``. An element is active when its index is
 below VL; inactive elements give no flags. The instruction's flags are the
 OR of its active elements' flags. When an active element raises a flag whose
 trap is enabled, the completion reports a trap with cause FP and the lowest
@@ -524,7 +628,7 @@ class                         write  stages
 short operations (MIN, MAX,   3      1 read data, 2 operand registers into the
 SGNJ*, FEQ, FLT, FLE, CLASS,         lane and the gather stage (result queue
 MVVF, MVVV, MVFS)                    push), 3 write request and grant
-CVT                           6      1 read data, 2 converter input, 3 .. 5
+CVT (FP8 included)            6      1 read data, 2 converter input, 3 .. 5
                                      converter stages (``CVT_LAT`` = 3), 5
                                      gather, 6 write request and grant
 ============================= ====== ==========================================

@@ -3,6 +3,7 @@
 // rtl/fma/lane.f (ogv_fpu_pkg, ogv_fp_unpack, ogv_fp_add_pp, ogv_fp_round)
 // ahead of these files.
 rtl/misc/ogv_misc_pkg.sv
+rtl/misc/ogv_misc_fp8_unpack.sv
 rtl/misc/ogv_misc_cvt_slot.sv
 rtl/misc/ogv_misc_cvt.sv
 rtl/misc/ogv_misc_elem.sv

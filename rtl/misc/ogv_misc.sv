@@ -56,7 +56,7 @@ module ogv_misc #(
   localparam int unsigned NL = CFG.nlanes;
   localparam int unsigned BW = ogv_pkg::beat_w(CFG);
   localparam int unsigned NS = ogv_pkg::nslot(CFG);
-  localparam int unsigned NCH = BW / 16;
+  localparam int unsigned NBY = BW / 8;  // bytes of a beat (tail merge granularity)
   localparam int unsigned UW = $bits(uop_t);
   localparam int unsigned RQ_CNT_W = $clog2(RQ_DEPTH + 1);
   localparam int unsigned FL_W = $clog2(RQ_DEPTH + CVT_LAT + 4);
@@ -251,9 +251,11 @@ module ogv_misc #(
   logic   [NL-1:0][ 1:0] cres_err;
   logic                  cvt_in;
   logic                  src16;
+  logic                  src8;
 
   assign cvt_in = st2_v_q && st2_pass_q.cvt;
-  assign src16  = (type_width(st2_pass_q.stype) == 16);
+  assign src8   = st2_pass_q.f8.en && (st2_pass_q.stype == TYP_FP64);
+  assign src16  = (type_width(st2_pass_q.stype) == 16) && !src8;
 
   always_comb begin
     for (int l = 0; l < NL; l++) begin
@@ -267,9 +269,15 @@ module ogv_misc #(
         if (32'(st2_pass_q.jm) == m && m < 2) p32 = opb_q[32*(m*NL+l)+:32];
         if (32'(st2_pass_q.jm) == m) p16 = opb_q[16*(m*NL+l)+:16];
       end
-      if (st2_pass_q.h16) begin
+      if (st2_pass_q.h16 || (st2_pass_q.b8 && st2_pass_q.narrow)) begin
         csrc[l] = st2_pass_q.k[0] ? {16'b0, w[63:48], 16'b0, w[47:32]} :
             {16'b0, w[31:16], 16'b0, w[15:0]};
+      end else if (src8 && st2_pass_q.rl == 2'd1) begin
+        // FP8 to 16 bits: bytes 2k and 2k + 1 of the lane's 32-bit piece
+        csrc[l] = st2_pass_q.k[0] ? {24'b0, p32[31:24], 24'b0, p32[23:16]} :
+            {24'b0, p32[15:8], 24'b0, p32[7:0]};
+      end else if (src8) begin
+        csrc[l] = {24'b0, p16[15:8], 24'b0, p16[7:0]};
       end else if (st2_pass_q.widen && st2_pass_q.rl == 2'd1) begin
         csrc[l] = src16 ? {16'b0, p32[31:16], 16'b0, p32[15:0]} : {32'b0, p32};
       end else if (st2_pass_q.widen) begin
@@ -310,6 +318,7 @@ module ogv_misc #(
         .stype_i    (st2_pass_q.stype),
         .dtype_i    (st2_pass_q.dtype),
         .rm_i       (st2_pass_q.rm),
+        .f8_i       (st2_pass_q.f8),
         .act_i      (st2_pass_q.act[l][1:0]),
         .src_i      (csrc[l]),
         .out_valid_o(cvt_ovalid[l]),
@@ -357,33 +366,44 @@ module ogv_misc #(
   assign g_pass  = g_cvt ? mp_q[CVT_LAT-1] : st2_pass_q;
 
   logic [NL-1:0][31:0] pair16;  // the two 16-bit slots of a converter result
+  logic [NL-1:0][15:0] pair8;  // the two FP8 slots of a converter result
   logic [NL-1:0][31:0] nar32;  // a lane's half-width piece when narrowing by 2
+  logic [NL-1:0][15:0] nar16;  // a lane's quarter-width piece when narrowing by 4
+  logic                dst8;
+
+  assign dst8 = g_pass.f8.en && (g_pass.dtype == TYP_FP64);
 
   always_comb begin
     for (int l = 0; l < NL; l++) begin
       pair16[l] = {cres[l][47:32], cres[l][15:0]};
+      pair8[l]  = {cres[l][39:32], cres[l][7:0]};
       nar32[l]  = (type_width(g_pass.dtype) == 32) ? cres[l][31:0] : pair16[l];
+      nar16[l]  = dst8 ? pair8[l] : cres[l][15:0];
     end
   end
 
   always_comb begin
     contrib = '0;
     cmask   = '0;
-    if (g_short || !(g_pass.h16 || g_pass.narrow)) begin
+    if (g_short || !(g_pass.h16 || g_pass.b8 || g_pass.narrow)) begin
       for (int l = 0; l < NL; l++) contrib[64*l+:64] = g_short ? sres[l] : cres[l];
       cmask = '1;
     end else begin
       for (int l = 0; l < NL; l++) begin
         for (int m = 0; m < 4; m++) begin
           if (32'(g_pass.k) == m) begin
-            if (g_pass.h16 && m < 2) begin
+            if ((g_pass.h16 || (g_pass.b8 && g_pass.widen)) && m < 2) begin
               contrib[64*l+32*m+:32] = pair16[l];
               cmask[64*l+32*m+:32]   = '1;
+            end else if (g_pass.b8 && g_pass.narrow) begin
+              // 16 to 8 bits: source beat k / 2, elements 2 (k mod 2) and up
+              contrib[(m>>1)*(BW/2)+32*l+16*(m&1)+:16] = pair8[l];
+              cmask[(m>>1)*(BW/2)+32*l+16*(m&1)+:16]   = '1;
             end else if (g_pass.narrow && g_pass.rl == 2'd1 && m < 2) begin
               contrib[m*(BW/2)+32*l+:32] = nar32[l];
               cmask[m*(BW/2)+32*l+:32]   = '1;
             end else if (g_pass.narrow && g_pass.rl == 2'd2) begin
-              contrib[m*(BW/4)+16*l+:16] = cres[l][15:0];
+              contrib[m*(BW/4)+16*l+:16] = nar16[l];
               cmask[m*(BW/4)+16*l+:16]   = '1;
             end
           end
@@ -395,8 +415,8 @@ module ogv_misc #(
   assign asm_d = (asm_q & ~cmask) | contrib;
 
   always_comb begin
-    for (int c = 0; c < NCH; c++) begin
-      beat[16*c+:16] = g_pass.keep[c] ? asm_d[16*c+:16] : old_q[16*c+:16];
+    for (int c = 0; c < NBY; c++) begin
+      beat[8*c+:8] = g_pass.keep[c] ? asm_d[8*c+:8] : old_q[8*c+:8];
     end
   end
 

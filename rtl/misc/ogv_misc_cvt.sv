@@ -4,9 +4,11 @@
 //            through ogv_fp_round, FP to integer rounded and saturated (NaN
 //            and positive overflow: largest value, negative overflow:
 //            smallest, 0 for unsigned, with NV; NX when inexact in range).
-//            Slot 0 is the whole word (64-bit types) or its low 32 or 16
-//            bits; slot 1 is bits [63:32] ([47:32] for 16-bit types), used
-//            only when both types are 16- or 32-bit. Inactive or unused slots
+//            With f8_i.en the TYP_FP64 side is FP8 (format f8_i.fmt; to FP8
+//            the saturation of f8_i.sat). Slot 0 is the whole word (64-bit
+//            types) or its low 32, 16 or 8 bits; slot 1 is bits [63:32]
+//            ([47:32], [39:32] for 16- and 8-bit types), used only when
+//            neither side is a 64-bit type. Inactive or unused slots
 //            give zero result and flags; bits above an element are zero.
 //            Three residue checkers per slot (rounder, integer-to-FP
 //            normalizer, FP-to-integer path); inj_i arms one flip, held until
@@ -22,6 +24,7 @@ module ogv_misc_cvt (
     input ogv_pkg::elem_type_e stype_i,
     input ogv_pkg::elem_type_e dtype_i,
     input ogv_pkg::rm_e rm_i,  // resolved mode (never RM_DYN)
+    input ogv_misc_pkg::cvt_f8_t f8_i,  // FP8 side (the type field TYP_FP64)
     input logic [1:0] act_i,  // active slots
     input logic [63:0] src_i,
     output logic out_valid_o,  // in_valid_i delayed by ogv_misc_pkg::CVT_LAT cycles
@@ -53,7 +56,7 @@ module ogv_misc_cvt (
 
   assign out_valid_o = vld_q[CVT_LAT-1];
 
-  // Slot 1 only when both types are 16- or 32-bit.
+  // Slot 1 only when neither side is a 64-bit type (an FP8 side is 8-bit).
   logic        pair;
   logic [ 1:0] act;
   logic [63:0] res0;
@@ -62,7 +65,7 @@ module ogv_misc_cvt (
   logic [ 2:0] slot_taken[2];
   logic [ 2:0] slot_err  [2];
 
-  assign pair = (type_width(stype_i) != 64) && (type_width(dtype_i) != 64);
+  assign pair = (side_wlog(stype_i, f8_i.en) != 3'd6) && (side_wlog(dtype_i, f8_i.en) != 3'd6);
   assign act  = {act_i[1] && pair, act_i[0]};
 
   ogv_misc_cvt_slot #(
@@ -75,6 +78,7 @@ module ogv_misc_cvt (
       .stype_i    (stype_i),
       .dtype_i    (dtype_i),
       .rm_i       (rm_i),
+      .f8_i       (f8_i),
       .act_i      (act[0]),
       .src_i      (src_i),
       .res_o      (res0),
@@ -94,6 +98,7 @@ module ogv_misc_cvt (
       .stype_i    (stype_i),
       .dtype_i    (dtype_i),
       .rm_i       (rm_i),
+      .f8_i       (f8_i),
       .act_i      (act[1]),
       .src_i      (src_i[63:32]),
       .res_o      (res1),

@@ -1,7 +1,8 @@
 // ogv_misc_cvt_slot: one conversion slot of the converter core.
 // Function : converts one element of up to IW bits (PREC 53 / IW 64: every
-//            type; PREC 24 / IW 32: 16- and 32-bit types only). Stage 1:
-//            FP unpack (ogv_fp_unpack) and integer magnitude. Stage 2:
+//            type; PREC 24 / IW 32: 8-, 16- and 32-bit types only); with
+//            f8_i.en the TYP_FP64 side is FP8 (bits [7:0]). Stage 1: FP unpack
+//            (ogv_fp_unpack, ogv_misc_fp8_unpack) and integer magnitude. Stage 2:
 //            integer normalization (ogv_lzc, left shift) or the FP-to-integer
 //            alignment shift (guard and sticky bits). Stage 3: ogv_fp_round
 //            for FP results, or the integer increment, range check and
@@ -20,22 +21,23 @@ module ogv_misc_cvt_slot #(
     parameter int unsigned IW   = 64
 ) (
     // clock, reset (checker errors) and stage enables
-    input  logic                         clk,
-    input  logic                         rst_ni,
-    input  logic                [   3:0] en_i,
+    input  logic                           clk,
+    input  logic                           rst_ni,
+    input  logic                  [   3:0] en_i,
     // conversion
-    input  ogv_pkg::elem_type_e          stype_i,
-    input  ogv_pkg::elem_type_e          dtype_i,
-    input  ogv_pkg::rm_e                 rm_i,
-    input  logic                         act_i,
-    input  logic                [IW-1:0] src_i,
+    input  ogv_pkg::elem_type_e            stype_i,
+    input  ogv_pkg::elem_type_e            dtype_i,
+    input  ogv_pkg::rm_e                   rm_i,
+    input  ogv_misc_pkg::cvt_f8_t          f8_i,
+    input  logic                           act_i,
+    input  logic                  [IW-1:0] src_i,
     // result (stage 3 registers)
-    output logic                [IW-1:0] res_o,
-    output ogv_pkg::flags_t              flags_o,
+    output logic                  [IW-1:0] res_o,
+    output ogv_pkg::flags_t                flags_o,
     // residue checkers: injection (armed level, applied), errors with en_i[3]
-    input  logic                [   2:0] inj_i,
-    output logic                [   2:0] inj_taken_o,
-    output logic                [   2:0] err_o
+    input  logic                  [   2:0] inj_i,
+    output logic                  [   2:0] inj_taken_o,
+    output logic                  [   2:0] err_o
 );
 
   import ogv_pkg::*;
@@ -60,22 +62,41 @@ module ogv_misc_cvt_slot #(
     elem_type_e dtype;
     rm_e        rm;
     logic       act;
+    logic       f8_dst;  // FP8 destination (format f8_fmt)
+    fp8_fmt_e   f8_fmt;
+    logic       f8_sat;  // to FP8: overflow and infinity saturate
   } op_t;
 
   // ---------------------------------------------------------------------------
   // Stage 1: unpack an FP source, magnitude of an integer source
   // ---------------------------------------------------------------------------
   op_t                  op_in;
+  logic                 f8_src;  // FP8 source (format f8_i.fmt)
   logic                 s1_sign;
   exp_t                 s1_exp;
   logic      [PREC-1:0] s1_sig;
   fp_class_t            s1_cls;
   logic                 up_sign;
+  exp_t                 up_exp;
+  logic      [PREC-1:0] up_sig;
+  fp_class_t            up_cls;
+  logic                 u8_sign;
+  exp_t                 u8_exp;
+  logic      [PREC-1:0] u8_sig;
+  fp_class_t            u8_cls;
   logic      [  IW-1:0] int_x;
   logic                 int_neg;
   logic      [  IW-1:0] s1_mag;
 
-  assign op_in = '{stype: stype_i, dtype: dtype_i, rm: rm_i, act: act_i};
+  assign op_in = '{
+          stype: stype_i,
+          dtype: dtype_i,
+          rm: rm_i,
+          act: act_i,
+          f8_dst: f8_i.en && (dtype_i == TYP_FP64),
+          f8_fmt: f8_i.fmt,
+          f8_sat: f8_i.sat
+      };
 
   ogv_fp_unpack #(
       .PREC(PREC)
@@ -83,10 +104,28 @@ module ogv_misc_cvt_slot #(
       .raw_i (64'(src_i)),
       .fmt_i (type_fmt(stype_i)),
       .sign_o(up_sign),
-      .exp_o (s1_exp),
-      .sig_o (s1_sig),
-      .cls_o (s1_cls)
+      .exp_o (up_exp),
+      .sig_o (up_sig),
+      .cls_o (up_cls)
   );
+
+  // An FP8 source is unpacked beside the FP formats' unpacker; the stage-1
+  // registers take one of the two.
+  ogv_misc_fp8_unpack #(
+      .PREC(PREC)
+  ) u_unpack8 (
+      .raw_i (src_i[7:0]),
+      .fmt_i (f8_i.fmt),
+      .sign_o(u8_sign),
+      .exp_o (u8_exp),
+      .sig_o (u8_sig),
+      .cls_o (u8_cls)
+  );
+
+  assign f8_src = f8_i.en && (stype_i == TYP_FP64);
+  assign s1_exp = f8_src ? u8_exp : up_exp;
+  assign s1_sig = f8_src ? u8_sig : up_sig;
+  assign s1_cls = f8_src ? u8_cls : up_cls;
 
   // A 32-bit integer ignores the bits above it.
   always_comb begin
@@ -97,7 +136,7 @@ module ogv_misc_cvt_slot #(
     end
     int_neg = type_is_signed(stype_i) && int_x[IW-1];
     s1_mag  = int_neg ? (~int_x + IW'(1)) : int_x;
-    s1_sign = type_is_int(stype_i) ? int_neg : up_sign;
+    s1_sign = type_is_int(stype_i) ? int_neg : (f8_src ? u8_sign : up_sign);
   end
 
   op_t                  op1_q;
@@ -262,7 +301,10 @@ module ogv_misc_cvt_slot #(
       spec                = SPEC_QNAN;
       spec_flags[FLAG_NV] = cls2_q.snan;
     end else if (cls2_q.infinite) begin
-      spec = SPEC_INF;
+      // To E4M3, which has no infinity, an infinity is the NaN with NV,
+      // unless the conversion saturates (the rounder packs both).
+      spec                = SPEC_INF;
+      spec_flags[FLAG_NV] = op2_q.f8_dst && (op2_q.f8_fmt == FP8_E4M3) && !op2_q.f8_sat;
     end else if (cls2_q.zero) begin
       spec = SPEC_ZERO;
     end
@@ -276,13 +318,19 @@ module ogv_misc_cvt_slot #(
   assign int_dst2 = type_is_int(op2_q.dtype);
   assign rnd_chk  = op2_q.act && !int_dst2;
 
+  fp8_rnd_t rnd_f8;
+
+  assign rnd_f8 = '{en: op2_q.f8_dst, fmt: op2_q.f8_fmt, sat: op2_q.f8_sat};
+
   ogv_fp_round #(
       .PREC   (PREC),
-      .REG_CHK(1'b1)
+      .REG_CHK(1'b1),
+      .FP8    (1'b1)
   ) u_round (
       .clk         (clk),
       .chk_en_i    (en_i[2] && rnd_chk),
       .fmt_i       (type_fmt(op2_q.dtype)),
+      .f8_i        (rnd_f8),
       .rm_i        (op2_q.rm),
       .sign_i      (sign2_q),
       .exp_i       (exp2_q),

@@ -1,7 +1,8 @@
 // ogv_misc_pkg: definitions of the misc and convert pipe.
 // Function : latencies, result-queue depth, element-type helpers of the
-//            conversions (width, integer or FP, format) and the conversion
-//            geometry (width ratio and passes per destination beat).
+//            conversions (width, integer or FP, format), the FP8 conversion
+//            control and the conversion geometry (width ratio and passes per
+//            destination beat).
 // Latency  : none (definitions only).
 // Handshake: none. The misc and convert pipe chapter of the specification
 //            gives the meaning of every figure defined here.
@@ -46,7 +47,7 @@ package ogv_misc_pkg;
     endcase
   endfunction
 
-  // log2 of the element width in bits (4, 5 or 6).
+  // log2 of the element width in bits (4, 5 or 6; FP8: side_wlog).
   function automatic logic [2:0] type_wlog(ogv_pkg::elem_type_e t);
     case (t)
       ogv_pkg::TYP_FP64, ogv_pkg::TYP_I64, ogv_pkg::TYP_U64: return 3'd6;
@@ -61,6 +62,20 @@ package ogv_misc_pkg;
 
   function automatic logic type_is_signed(ogv_pkg::elem_type_e t);
     return t inside {ogv_pkg::TYP_I32, ogv_pkg::TYP_I64};
+  endfunction
+
+  // FP8 side of a conversion (command bits F8CVT, F8A, SAT): with en set,
+  // the type field that is TYP_FP64 names the FP8 element of format fmt.
+  typedef struct packed {
+    logic              en;   // one side is FP8
+    ogv_pkg::fp8_fmt_e fmt;  // its format
+    logic              sat;  // narrowing to FP8: overflow saturates
+  } cvt_f8_t;
+
+  // log2 of the element width of a conversion side (3 for the FP8 side).
+  function automatic logic [2:0] side_wlog(ogv_pkg::elem_type_e t, logic f8);
+    if (f8 && (t == ogv_pkg::TYP_FP64)) return 3'd3;
+    return type_wlog(t);
   endfunction
 
   // FP format of an FP type (the low two bits of its encoding).
@@ -117,9 +132,11 @@ package ogv_misc_pkg;
     ogv_pkg::elem_type_e                dtype;
     ogv_pkg::rm_e                       rm;
     ogv_pkg::flags_t                    trap_en;
+    cvt_f8_t                            f8;          // FP8 side of a conversion
     logic                               widen;
     logic                               narrow;
     logic                               h16;         // 16-bit to 16-bit
+    logic                               b8;          // FP8 with FP16/BF16 (two passes a beat)
     logic [1:0]                         rl;          // log2 of the width ratio
     logic [1:0]                         k;           // pass within the beat
     logic [1:0]                         jm;          // destination beat mod ratio
@@ -132,7 +149,7 @@ package ogv_misc_pkg;
     logic                               mvfs;        // result to the completion
     ogv_pkg::slot_t                     slot;        // destination beat
     ogv_pkg::gen_t                      par;         // generation written (p + 1)
-    logic [ogv_pkg::MAX_LANES*4-1:0]    keep;        // new 16-bit chunks
+    logic [ogv_pkg::MAX_LANES*8-1:0]    keep;        // new bytes
     logic [ogv_pkg::ELEM_IDX_W-1:0]     base;        // element index of lane 0
     logic [2:0]                         stride_log;  // index step per lane
     logic [ogv_pkg::MAX_LANES-1:0][3:0] act;         // active elements

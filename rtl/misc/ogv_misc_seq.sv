@@ -62,7 +62,7 @@ module ogv_misc_seq #(
   localparam int unsigned NL = CFG.nlanes;
   localparam int unsigned BW = ogv_pkg::beat_w(CFG);
   localparam int unsigned BWL = $clog2(BW);
-  localparam int unsigned NCH = BW / 16;  // 16-bit chunks of a beat
+  localparam int unsigned NBY = BW / 8;  // bytes of a beat (tail merge granularity)
   localparam int unsigned JW = GRP_BEAT_W;
   localparam int unsigned IW = ELEM_IDX_W;
   localparam int unsigned JI = $clog2(MAX_GRP_BEATS);  // beat index in a group
@@ -82,6 +82,7 @@ module ogv_misc_seq #(
   logic            widen;
   logic            narrow;
   logic            h16;
+  logic            b8;  // FP8 with a 16-bit type: two passes per 16-bit beat
   logic [     1:0] rl;
   logic [     1:0] rmask;
   logic            nowrite;
@@ -95,13 +96,14 @@ module ogv_misc_seq #(
   assign h         = head_i;
   assign is_cvt    = (h.funct == CMD_FUNCT_W'(MISC_CVT));
   assign mvfs      = (h.funct == CMD_FUNCT_W'(MISC_MVFS));
-  assign swl       = is_cvt ? type_wlog(h.stype) : 3'(h.sew) + 3'd3;
-  assign dwl       = is_cvt ? type_wlog(h.dtype) : swl;
+  assign swl       = is_cvt ? side_wlog(h.stype, h.f8cvt) : 3'(h.sew) + 3'd3;
+  assign dwl       = is_cvt ? side_wlog(h.dtype, h.f8cvt) : swl;
   assign widen     = (dwl > swl);
   assign narrow    = (swl > dwl);
   assign rl        = 2'(widen ? dwl - swl : swl - dwl);
   assign rmask     = 2'((3'd1 << rl) - 3'd1);
   assign h16       = is_cvt && (swl == 3'd4) && (dwl == 3'd4);
+  assign b8        = is_cvt && (swl + dwl == 3'd7) && (swl[2] != dwl[2]);
   assign nowrite   = !h.wr_vd || (h.dst_beats == '0);
   assign pass_cvt  = is_cvt && !nowrite;
   assign rd_a      = h.rd_vs1 && !nowrite;
@@ -131,7 +133,11 @@ module ogv_misc_seq #(
   assign j  = started_q ? j_q : '0;
   assign k  = started_q ? k_q : '0;
 
-  // Passes of the current beat and the source beat of pass k.
+  // Passes of the current beat and the source beat of pass k. A 16-bit beat
+  // with an FP8 side holds four elements per lane word, the converter two:
+  // 8 to 16 bits runs two passes per destination beat (elements 2k, 2k + 1
+  // of every lane word), 16 to 8 bits two passes per source beat (source
+  // beat nbase + k / 2, elements 2 (k mod 2), 2 (k mod 2) + 1).
   logic [   2:0] npass;
   logic [JW+1:0] nbase;  // first source beat of a narrowing beat
   logic [JW+1:0] rem;
@@ -143,12 +149,14 @@ module ogv_misc_seq #(
     nbase = (JW + 2)'(j) << rl;
     rem   = (JW + 2)'(h.src_beats) - nbase;
     npass = 3'd1;
-    if (h16) npass = 3'd2;
+    if (h16 || (b8 && widen)) npass = 3'd2;
     else if (narrow) npass = (rem < (JW + 2)'(1 << rl)) ? 3'(rem) : 3'(3'd1 << rl);
+    if (b8 && narrow) npass = npass << 1;
     if (nowrite || !is_cvt) npass = 3'd1;
     if (mvfs || nowrite) sbeat = '0;
     else if (!is_cvt || h16 || (!widen && !narrow)) sbeat = (JW + 2)'(j);
     else if (widen) sbeat = (JW + 2)'(j >> rl);
+    else if (b8) sbeat = nbase + (JW + 2)'(k >> 1);
     else sbeat = nbase + (JW + 2)'(k);
     last_k    = (3'(k) == npass - 3'd1);
     last_beat = nowrite || (j == last_j);
@@ -171,11 +179,15 @@ module ogv_misc_seq #(
   assign sb_idx = JW'(sbeat);
 
   // A widened source beat is read by r destination beats; its event goes with
-  // the last of them (or the group's last beat).
+  // the last of them (or the group's last beat), and with its last pass when
+  // a beat takes two.
   always_comb begin
     evt_b = 1'b1;
-    if (h16) evt_b = (k == 2'd1);
-    else if (is_cvt && widen) evt_b = ((2'(j) & rmask) == rmask) || (j == last_j);
+    if (h16 || (b8 && narrow)) evt_b = k[0];
+    else if (is_cvt && widen) begin
+      evt_b = ((2'(j) & rmask) == rmask) || (j == last_j);
+      if (b8) evt_b = evt_b && k[0];
+    end
   end
 
   always_comb begin
@@ -344,8 +356,12 @@ module ogv_misc_seq #(
   logic [   2:0] epl;  // elements per lane in the pass
 
   always_comb begin
-    if (h16) begin
+    if (h16 || (b8 && widen)) begin
       base       = (IW'(j) << (BWL - 4)) + IW'({k, 1'b0});
+      stride_log = 3'd2;
+      epl        = 3'd2;
+    end else if (b8) begin
+      base       = (IW'(sbeat) << (BWL - 4)) + IW'({k[0], 1'b0});
       stride_log = 3'd2;
       epl        = 3'd2;
     end else if (is_cvt && widen) begin
@@ -370,9 +386,11 @@ module ogv_misc_seq #(
     step_pass.dtype      = h.dtype;
     step_pass.rm         = h.rm;
     step_pass.trap_en    = h.trap_en;
+    step_pass.f8         = '{en: is_cvt && h.f8cvt, fmt: h.f8a, sat: h.sat};
     step_pass.widen      = is_cvt && widen;
     step_pass.narrow     = is_cvt && narrow;
     step_pass.h16        = h16;
+    step_pass.b8         = b8;
     step_pass.rl         = rl;
     step_pass.k          = k;
     step_pass.jm         = 2'(j) & rmask;
@@ -387,8 +405,8 @@ module ogv_misc_seq #(
     step_pass.par        = h.par_vd[j[JI-1:0]] + 1'b1;
     step_pass.base       = base;
     step_pass.stride_log = stride_log;
-    for (int c = 0; c < NCH; c++) begin
-      step_pass.keep[c] = ((VL_W + 7)'(j) << (BWL - 4)) + (VL_W + 7)'(c) < (vl_bits >> 4);
+    for (int c = 0; c < NBY; c++) begin
+      step_pass.keep[c] = ((VL_W + 7)'(j) << (BWL - 3)) + (VL_W + 7)'(c) < (vl_bits >> 3);
     end
     for (int l = 0; l < NL; l++) begin
       for (int e = 0; e < 4; e++) begin

@@ -552,8 +552,10 @@ package ogv_pkg;
     elem_type_e             dtype;       // convert destination type
     logic                   widen;
     logic                   vscalar;
-    fp8_fmt_e               f8a;         // FDOT4: FP8 format of a (command bit F8A)
+    fp8_fmt_e               f8a;         // FDOT4 a, CVT FP8 side: FP8 format (bit F8A)
     fp8_fmt_e               f8b;         // FDOT4: FP8 format of b (command bit F8B)
+    logic                   f8cvt;       // MISC CVT: the TYP_FP64 side is FP8 (format f8a)
+    logic                   sat;         // MISC CVT to FP8: overflow saturates
     rm_e                    rm;          // resolved rounding mode (never RM_DYN)
     flags_t                 trap_en;
     // operands

@@ -8,7 +8,8 @@ fails the check in check_width(). Field values are plain integers.
 UOP_FIELDS = [
     ("tag", 5), ("seq", 16), ("host_tag", 16), ("suppress", 1), ("irq", 1),
     ("unit", 3), ("cls", 4), ("funct", 6), ("fmt", 2), ("stype", 3), ("dtype", 3),
-    ("widen", 1), ("vscalar", 1), ("f8a", 1), ("f8b", 1), ("rm", 3), ("trap_en", 5),
+    ("widen", 1), ("vscalar", 1), ("f8a", 1), ("f8b", 1), ("f8cvt", 1), ("sat", 1),
+    ("rm", 3), ("trap_en", 5),
     ("vd", 5), ("vs1", 5), ("vs2", 5), ("rd_vd", 1), ("rd_vs1", 1), ("rd_vs2", 1),
     ("wr_vd", 1), ("scalar", 64), ("addr", 64), ("stride", 64),
     ("sew", 2), ("lmul", 2), ("vl", 12), ("src_beats", 6), ("dst_beats", 6),

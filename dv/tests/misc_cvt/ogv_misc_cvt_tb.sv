@@ -67,6 +67,7 @@ module ogv_misc_cvt_tb #(
       .stype_i    (ogv_pkg::elem_type_e'(stype)),
       .dtype_i    (ogv_pkg::elem_type_e'(dtype)),
       .rm_i       (ogv_pkg::rm_e'(rm)),
+      .f8_i       ('0),                            // no FP8 side
       .act_i      (act),
       .src_i      (src),
       .out_valid_o(out_valid),

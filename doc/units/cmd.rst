@@ -176,7 +176,8 @@ legality section fails:
 - the frame is malformed;
 - the class is not 0 to 5, or the function is not listed for the class;
 - vector classes: bits 47:40 are not zero (LOAD and STORE: bits 47:44, or
-  bit 43 on anything but a unit-stride LOAD); RM is 5 or 6; the FMT width
+  bit 43 on anything but a unit-stride LOAD; FDOT4 and MISC CVT: below); RM
+  is 5 or 6; the FMT width
   differs from SEW (not checked for a LOAD or STORE at SEW 8), or SEW is 8 on
   a command other than a LOAD, STORE or FP8 operation; VD is not aligned to
   its group (``2 x LMUL`` for widening), VS1 (when read) or VS2 (FMA) is not
@@ -188,6 +189,16 @@ legality section fails:
   and F8B (45) possibly set; the uop carries them as ``f8a`` and ``f8b``
   (``fp8_fmt_e``), reads VD as the addend like the accumulate forms, and has
   ``src_beats = dst_beats = ceil(VL x 32 / BEAT)`` (VL counts dot products);
+- MISC CVT with F8CVT (bit 46): legal when exactly one of STYPE and DTYPE is
+  zero (the FP8 side, format F8A, bit 44) and the other is FP32, FP16 or
+  BF16; widening (STYPE zero) at SEW 8, the only MISC command legal at SEW
+  8, narrowing (DTYPE zero) at the SEW of STYPE; SAT (bit 47) only when
+  narrowing; F8B (45) and bits 43:40 reserved; F8A, F8CVT and SAT illegal on
+  every other MISC function. The group rules of CVT apply with the FP8 side
+  8 bits wide: destination group ``max(1, LMUL x dw / sw)`` registers (at
+  most 8, VD aligned to it), no overlap with the source group,
+  ``src_beats = ceil(VL x sw / BEAT)``, ``dst_beats = ceil(VL x dw / BEAT)``.
+  The uop carries ``f8cvt``, ``sat`` and ``f8a`` to the misc pipe;
 - LOAD and STORE: VSCALAR or WIDEN set, or the base address has bits 63:32
   set; an indexed access (function 2) whose VS2 is not aligned to LMUL;
   ``NF > 0`` on an indexed access, ``(NF + 1) x LMUL > 8`` or ``VD + (NF +

@@ -310,34 +310,61 @@ module ogv_cmd_dec #(
   // MISC class. A convert's source type sets SEW (FMT is not used); its
   // destination group is LMUL x dst_width / SEW registers (at least one, at
   // most 8) and must not overlap the source group when the widths differ.
-  elem_type_e  cvt_st;
-  elem_type_e  cvt_dt;
-  logic        misc_cvt;
-  logic        misc_rd_vs1;
-  logic        misc_rd_vs2;
-  logic        misc_wr_vd;
-  int          misc_dst_k;  // log2 of the destination group size
-  int unsigned misc_big_k;  // the larger of the two group sizes
+  // With F8CVT the zero type field names the FP8 side (format F8A), 8 bits
+  // wide; the other side is FP32, FP16 or BF16; SAT only toward FP8; F8B and
+  // bits 43:40 stay reserved, F8A, F8CVT and SAT are defined for CVT only.
+  elem_type_e        cvt_st;
+  elem_type_e        cvt_dt;
+  logic              misc_cvt;
+  logic              f8cvt;
+  logic              f8_src;  // F8CVT with the FP8 side as the source (widening)
+  logic              f8_dst;  // ... as the destination (narrowing)
+  logic              f8_ok;  // the F8CVT, F8A and SAT bits are legal where they are set
+  logic        [2:0] cvt_swl;  // log2 of the source and destination element widths
+  logic        [2:0] cvt_dwl;
+  logic              misc_rd_vs1;
+  logic              misc_rd_vs2;
+  logic              misc_wr_vd;
+  int                misc_dst_k;  // log2 of the destination group size
+  int unsigned       misc_big_k;  // the larger of the two group sizes
 
-  assign cvt_st      = elem_type_e'(w[CMD_STYPE_LSB+:ETYPE_W]);
-  assign cvt_dt      = elem_type_e'(w[CMD_DTYPE_LSB+:ETYPE_W]);
-  assign misc_cvt    = (fn == CMD_FUNCT_W'(MISC_CVT));
+  assign cvt_st   = elem_type_e'(w[CMD_STYPE_LSB+:ETYPE_W]);
+  assign cvt_dt   = elem_type_e'(w[CMD_DTYPE_LSB+:ETYPE_W]);
+  assign misc_cvt = (fn == CMD_FUNCT_W'(MISC_CVT));
+  assign f8cvt    = w[CMD_F8CVT];
+  assign f8_src   = f8cvt && (cvt_st == TYP_FP64);
+  assign f8_dst   = f8cvt && (cvt_dt == TYP_FP64);
+  assign cvt_swl  = f8_src ? 3'd3 : 3'(type_wlog(cvt_st));
+  assign cvt_dwl  = f8_dst ? 3'd3 : 3'(type_wlog(cvt_dt));
+
+  // The other side of an FP8 conversion is FP32, FP16 or BF16 (types 1 to 3):
+  // exactly one type field is zero.
+  always_comb begin
+    f8_ok = !w[CMD_F8B] && (rsvd[CMD_F8A-CMD_RSVD_LSB-1:0] == '0);
+    if ((w[CMD_F8A] || w[CMD_SAT]) && !f8cvt) f8_ok = 1'b0;
+    if (f8cvt && !misc_cvt) f8_ok = 1'b0;
+    if (f8cvt && (f8_src == f8_dst)) f8_ok = 1'b0;
+    if (f8_src && (cvt_dt == TYP_FP64 || cvt_dt >= TYP_I32)) f8_ok = 1'b0;
+    if (f8_dst && (cvt_st == TYP_FP64 || cvt_st >= TYP_I32)) f8_ok = 1'b0;
+    if (w[CMD_SAT] && !f8_dst) f8_ok = 1'b0;
+  end
   assign misc_rd_vs1 = (fn <= CMD_FUNCT_W'(MISC_FLE)) && !vscal;
   assign misc_rd_vs2 = (fn != CMD_FUNCT_W'(MISC_MVVF));
   assign misc_wr_vd  = (fn != CMD_FUNCT_W'(MISC_MVFS));
 
   always_comb begin
     misc_dst_k = int'(grp_k);
-    if (misc_cvt) misc_dst_k = int'(grp_k) + int'(type_wlog(cvt_dt)) - int'(type_wlog(cvt_st));
+    if (misc_cvt) misc_dst_k = int'(grp_k) + int'(cvt_dwl) - int'(cvt_swl);
     if (misc_dst_k < 0) misc_dst_k = 0;
     misc_big_k = (misc_dst_k > int'(grp_k)) ? 32'(misc_dst_k) : grp_k;
   end
 
   always_comb begin
-    misc_legal = !frame_i.malformed && (rsvd == '0) && (fn <= CMD_FUNCT_W'(MISC_CVT));
-    if (rm_f == RM_RSVD5 || rm_f == RM_RSVD6 || vcfg_i.sew == SEW_8) misc_legal = 1'b0;
+    misc_legal = !frame_i.malformed && f8_ok && (fn <= CMD_FUNCT_W'(MISC_CVT));
+    if (rm_f == RM_RSVD5 || rm_f == RM_RSVD6) misc_legal = 1'b0;
+    if (vcfg_i.sew == SEW_8 && !(misc_cvt && f8_src)) misc_legal = 1'b0;
     if (!misc_cvt && fmt_sew(fmt) != vcfg_i.sew) misc_legal = 1'b0;
-    if (misc_cvt && (type_wlog(cvt_st) != 32'(vcfg_i.sew) + 3)) misc_legal = 1'b0;
+    if (misc_cvt && (cvt_swl != 3'(vcfg_i.sew) + 3'd3)) misc_legal = 1'b0;
     if (misc_cvt && (cvt_st >= TYP_I32) && (cvt_dt >= TYP_I32)) misc_legal = 1'b0;
     if (widen) misc_legal = 1'b0;
     if (vscal && (fn > CMD_FUNCT_W'(MISC_FLE)) && (fn != CMD_FUNCT_W'(MISC_MVVF))) begin
@@ -347,8 +374,7 @@ module ogv_cmd_dec #(
     if (misc_wr_vd && !aligned(vd, 32'(misc_dst_k))) misc_legal = 1'b0;
     if (misc_rd_vs1 && !aligned(vs1, grp_k)) misc_legal = 1'b0;
     if (misc_rd_vs2 && !aligned(vs2, grp_k)) misc_legal = 1'b0;
-    if (misc_cvt && (type_wlog(cvt_dt) != type_wlog(cvt_st)) && same_group(vd, vs2, misc_big_k))
-      misc_legal = 1'b0;
+    if (misc_cvt && (cvt_dwl != cvt_swl) && same_group(vd, vs2, misc_big_k)) misc_legal = 1'b0;
   end
 
   // Commands of a class this build does not contain are illegal.
@@ -432,6 +458,8 @@ module ogv_cmd_dec #(
       uop_o.vscalar    = vscal;
       uop_o.f8a        = fp8_fmt_e'(w[CMD_F8A]);
       uop_o.f8b        = fp8_fmt_e'(w[CMD_F8B]);
+      uop_o.f8cvt      = w[CMD_F8CVT];
+      uop_o.sat        = w[CMD_SAT];
       uop_o.rm         = (rm_f == RM_DYN) ? vcfg_i.rm : rm_e'(rm_f);
       uop_o.vd         = vd;
       uop_o.vs1        = vs1;
@@ -464,7 +492,7 @@ module ogv_cmd_dec #(
             uop_o.src_beats = GRP_BEAT_W'(1);
             uop_o.dst_beats = '0;
           end else if (misc_cvt) begin
-            uop_o.dst_beats = beats_of(vcfg_i.vl, sew_e'(type_wlog(cvt_dt) - 3));
+            uop_o.dst_beats = beats_of(vcfg_i.vl, sew_e'(cvt_dwl - 3'd3));
           end
         end
         CLS_DIV: begin

@@ -17,6 +17,16 @@ model's own single rounding in fpexact) and are cross-checked:
 
 A conversion between two equal FP types returns the operand unchanged, a NaN
 as the canonical quiet NaN, with NV for a signaling NaN.
+
+FP8 conversions (CVT with F8CVT, cvt8) come from the FP8 part of the model
+(fp8.py: bit-field decode, exact widening, one rounding of the exact value in
+every mode, with or without saturation). Round-to-nearest results are
+cross-checked against ml-dtypes (float8_e4m3fn, float8_e5m2) where its
+rules are the specification's: widening of every code that is not a NaN,
+in every mode, and round-to-nearest narrowing of every source that is not a
+NaN (a NaN result compared as a NaN only, since ml-dtypes keeps the sign),
+except where SAT = 1 saturates an overflow or an infinity (ml-dtypes' astype
+does not saturate).
 """
 
 import ml_dtypes
@@ -24,6 +34,7 @@ import numpy as np
 import softfloatpy as sf
 
 from . import consts as C
+from . import fp8 as P8
 from . import fparith as F
 from . import fpexact as X
 
@@ -157,3 +168,48 @@ def cvt(stype, dtype, bits, rm, cross_check=True):
     if signed and val >> (width - 1):
         val -= 1 << width
     return int_to_fp(val, signed, width, FP_OF_TYPE[dtype], rm, cross_check)
+
+
+_NP_OF_TYPE = {C.T_FP32: (np.float32, np.uint32), C.T_FP16: (np.float16, np.uint16),
+               C.T_BF16: (ml_dtypes.bfloat16, np.uint16)}
+
+
+def _ml_widen(byte, fmt8, dtype):
+    dt, ut = _NP_OF_TYPE[dtype]
+    return int(np.array([byte], dtype=np.uint8).view(P8.NP8[fmt8]).astype(dt).view(ut)[0])
+
+
+def _cross_check8(stype, dtype, bits, fmt8, sat, res):
+    if stype == C.T_FP64:  # widening: stype is the FP8 side (type field 0)
+        if P8.decode(bits, fmt8).kind != "nan":
+            _check(res[0], _ml_widen(bits, fmt8, dtype), f"FP8 {P8.FP8_NAMES[fmt8]} widening")
+        return
+    v = X.decode(FP_OF_TYPE[stype], bits)
+    if v.kind == "nan":
+        return
+    ml = P8.ml_narrow_rne(stype, bits, fmt8)
+    if P8.decode(res[0], fmt8).kind == "nan":
+        if P8.decode(ml, fmt8).kind != "nan":
+            raise F.CrossCheckError(f"FP8 narrowing of 0x{bits:x}: model NaN, ml-dtypes "
+                                    f"0x{ml:02x}")
+        return
+    if sat and res[1] & C.OF or sat and v.kind == "inf":
+        return  # OFP8 saturation: ml-dtypes' astype does not saturate
+    _check(res[0], ml, f"{TYPE_NAMES[stype]} to FP8 {P8.FP8_NAMES[fmt8]} RNE")
+
+
+def cvt8(stype, dtype, bits, rm, fmt8, sat, cross_check=True):
+    """FP8 conversion (CVT with F8CVT) of one element: widening when stype is
+    0 (the FP8 side, format fmt8: 0 E4M3, 1 E5M2) to dtype FP32, FP16 or BF16,
+    narrowing when dtype is 0 from stype FP32, FP16 or BF16, rounded once in
+    mode rm with OFP8 saturation when sat. Returns (destination bits, flags)."""
+    if stype == C.T_FP64:
+        bits &= 0xFF
+        res = P8.fp8_to(bits, fmt8, dtype)
+    else:
+        bits &= (1 << C.TYPE_WIDTH[stype]) - 1
+        res = P8.fp8_from(stype, bits, fmt8, rm, sat)
+    # widening is exact in every mode; narrowing is compared in RNE only
+    if cross_check and (stype == C.T_FP64 or rm == C.RNE):
+        _cross_check8(stype, dtype, bits, fmt8, sat, res)
+    return res

@@ -41,7 +41,7 @@ from . import fparith as F
 from .div_class import DivClass
 from .encode import Rsp
 from .memory import MemImage
-from .misc_class import MiscClass
+from .misc_class import F8_FIELDS, F8Fields, MiscClass
 from . import segment as SEG
 from .segment import SegAccess
 from . import reduce as R
@@ -307,7 +307,9 @@ class OgvModel:
         elif cls == C.CLS_MISC:
             if funct == C.MVFS:
                 return None
-            n = self.lmul * 2  # a widening convert writes up to twice the group
+            # a widening convert writes up to four times the group (FP8 to FP32)
+            n = MiscClass.dst_regs(funct, _bits(w, 37, 39), _bits(w, 34, 36), self.sew,
+                                   self.lmul, F8Fields.of(w))
         else:
             return None
         return vd, max(1, min(n, 32 - vd))
@@ -380,8 +382,9 @@ class OgvModel:
         if len(frame) != 1 + nb:
             raise Illegal("malformed frame")
         cls = w & 0xF
-        if _bits(w, 40, 47) and not (cls in (C.CLS_LOAD, C.CLS_STORE)
-                                     and not _bits(w, 44, 47)):
+        # MISC: F8A, F8CVT and SAT are judged by MiscClass.illegal
+        rsvd = _bits(w, 40, 47) & ~(F8_FIELDS if cls == C.CLS_MISC else 0)
+        if rsvd and not (cls in (C.CLS_LOAD, C.CLS_STORE) and not _bits(w, 44, 47)):
             raise Illegal("reserved bits 47:40")  # LOAD/STORE: NF and FOF in 43:40
         if cls == C.CLS_CFG:
             return self._config(w, out)
@@ -453,8 +456,9 @@ class OgvModel:
                 raise Illegal("WIDEN")
         if C.FMT_WIDTH[fmt] != sew and not (unit == "MISC" and not MiscClass.checks_fmt(funct)):
             raise Illegal("FMT does not match SEW")
+        f8 = F8Fields.of(w) if unit == "MISC" else None  # FP8 conversion bits
         why = (DivClass.illegal(funct, vscal) if unit == "DIV" else
-               MiscClass.illegal(funct, vscal, stype, dtype, sew, lmul, vd, vs2)
+               MiscClass.illegal(funct, vscal, stype, dtype, sew, lmul, vd, vs2, f8)
                if unit == "MISC" else None)
         if why:
             raise Illegal(why)
@@ -466,7 +470,7 @@ class OgvModel:
             rd_vs1 = MiscClass.reads_vs1(funct, vscal)
             rd_vs2 = MiscClass.reads_vs2(funct)
             wr_vd = MiscClass.writes_vd(funct)
-            dw = MiscClass.dst_width(funct, dtype, sew)
+            dw = MiscClass.dst_width(funct, dtype, sew, f8, stype)
         dst_regs = max(1, lmul * dw // sew)
         self._aligned(vd, dst_regs, "VD") if wr_vd else None
         if rd_vs1:
@@ -516,7 +520,7 @@ class OgvModel:
             elif unit == "DIV":
                 r, fl = DivClass.elem(funct, efmt, a, b, rm)
             else:
-                r, fl = MiscClass.elem(funct, efmt, a, b, rm, stype, dtype, sew)
+                r, fl = MiscClass.elem(funct, efmt, a, b, rm, stype, dtype, sew, f8)
             flags_or |= fl
             if trap_elem is None and fl & self.trap_en:
                 trap_elem = i

@@ -473,3 +473,255 @@ def test_narrow_all_modes_against_neighbour_search(src, fmt):
                 assert not flags & (C.NV | C.DZ)
                 if flags & C.UF:
                     assert nx and v.mag < Fraction(2) ** P.EMIN8[fmt]
+
+
+# ------------------------------------------------------------------ instruction level
+# MISC CVT with F8CVT through the instruction-level model (model.py, misc_class,
+# cvt_arith.cvt8): element layout, VL and tail, destination groups, flags,
+# traps, legality. Expected element values come from ml-dtypes where it
+# follows the specification (widening; round-to-nearest narrowing without a
+# NaN source or a saturated result) and from fp8.py otherwise.
+from .encode import clrtrap, misc, setrm, settrap, setvl, setvl_any  # noqa: E402
+from .memory import MemImage  # noqa: E402
+from .misc_class import f8_bits  # noqa: E402
+from .model import Geometry, OgvModel  # noqa: E402
+
+_WIDTH = {C.T_FP32: 32, C.T_FP16: 16, C.T_BF16: 16}
+
+
+def _m(config=0):
+    g = Geometry.of_config(config)
+    return OgvModel(g, MemImage(1 << 16, g.beat_bytes))
+
+
+def _cvt8(vd, vs2, stype, dtype, f8a, sat=0, rm=C.RNE, htag=0, **bits):
+    f = misc(C.CVT, vd, 0, vs2, fmt=0, rm=rm, stype=stype, dtype=dtype, htag=htag)
+    f[0] |= f8_bits(f8a, sat=sat, **bits)
+    return f
+
+
+def _fill(m, reg, nregs, width, vals):
+    for i, v in enumerate(vals[: nregs * m.g.vlen // width]):
+        m.set_elem(m.vrf, reg, i, width, v)
+
+
+def _ml_of(dst, bits):
+    return np.array([bits], dtype=_UI[dst]).view(_NP[dst])
+
+
+def _illegal(m, frame):
+    r = m.execute(frame).rsp
+    m.execute(clrtrap())
+    return (r.status, r.cause) == (C.ST_TRAP, C.C_ILLEGAL)
+
+
+@pytest.mark.parametrize("config", [0, 1])
+@pytest.mark.parametrize("fmt", [E4M3, E5M2])
+@pytest.mark.parametrize("dst", [C.T_FP32, C.T_FP16, C.T_BF16])
+def test_instr_widen_every_code(config, fmt, dst):
+    """Every FP8 code widened (LMUL 1 and the largest legal LMUL), element
+    values against ml-dtypes, NaNs the canonical NaN, NV only for the E5M2
+    signaling NaN, the tail above VL kept."""
+    m = _m(config)
+    dw = _WIDTH[dst]
+    for lmul in (1, 8 * 8 // dw):
+        vlmax = lmul * m.g.vlen // 8
+        dregs = max(1, lmul * dw // 8)
+        codes = [(k * 37 + 5) & 0xFF for k in range(vlmax)]
+        codes[:min(256, vlmax)] = list(range(min(256, vlmax)))
+        for start in range(0, 256, vlmax):
+            vals = [(start + k) & 0xFF for k in range(vlmax)] if vlmax < 256 else codes
+            vl = vlmax - 3
+            m.execute(setvl_any(vlmax, 8, lmul))
+            _fill(m, 8, lmul, 8, vals)
+            _fill(m, 16, dregs, dw, [0x5A5A5A5A & ((1 << dw) - 1)] * (dregs * m.g.vlen // dw))
+            m.execute(setvl_any(vl, 8, lmul))
+            r = m.execute(_cvt8(16, 8, 0, dst, fmt)).rsp
+            want_nv = any(P.decode(b, fmt).kind == "nan" and P.decode(b, fmt).snan
+                          for b in vals[:vl])
+            assert (r.status, r.flags) == (C.ST_OK, C.NV if want_nv else 0)
+            for i in range(vl):
+                got = m.get_elem(16, i, dw)
+                ml = np.array([vals[i]], dtype=np.uint8).view(P.NP8[fmt]).astype(_NP[dst])
+                if np.isnan(ml[0]):
+                    assert got == {32: QNAN32, 16: 0x7E00 if dst == C.T_FP16 else 0x7FC0}[dw]
+                else:
+                    assert got == int(ml.view(_UI[dst])[0]), (hex(vals[i]), hex(got))
+            for i in range(vl, dregs * m.g.vlen // dw):
+                assert m.get_elem(16, i, dw) == 0x5A5A5A5A & ((1 << dw) - 1)
+
+
+@pytest.mark.parametrize("src", [C.T_FP32, C.T_FP16, C.T_BF16])
+@pytest.mark.parametrize("fmt", [E4M3, E5M2])
+def test_instr_narrow_all_modes(src, fmt):
+    """Narrowing of boundary and random sources in the five modes (static and
+    dynamic) and both SAT values: each element as fp8.py gives it, RNE
+    elements against ml-dtypes where it applies, flags the OR of the active
+    elements', the tail kept."""
+    m = _m(0)
+    rng = random.Random(0xF8C0 + 4 * src + fmt)
+    sw = _WIDTH[src]
+    lmul = 8
+    vlmax = lmul * m.g.vlen // sw
+    dregs = max(1, lmul * 8 // sw)
+    codes = list(_src_codes(src, rng))
+    codes = rng.sample(codes, min(len(codes), 4 * vlmax))
+    for k in range(0, len(codes), vlmax):
+        vals = codes[k:k + vlmax]
+        vl = len(vals) - (k // vlmax)
+        m.execute(setvl(vlmax, sw, lmul))
+        _fill(m, 0, lmul, sw, vals)
+        for rm in (C.RNE, C.RTZ, C.RDN, C.RUP, C.RMM, C.RM_DYN):
+            for sat in (0, 1):
+                if rm == C.RM_DYN:
+                    m.execute(setrm(C.RUP))
+                eff = C.RUP if rm == C.RM_DYN else rm
+                _fill(m, 8, dregs, 8, [0xA5] * (dregs * m.g.vlen // 8))
+                m.execute(setvl(vl, sw, lmul))
+                r = m.execute(_cvt8(8, 0, src, 0, fmt, sat, rm)).rsp
+                assert r.status == C.ST_OK
+                fl = 0
+                for i in range(vl):
+                    want, f = P.fp8_from(src, vals[i], fmt, eff, sat)
+                    fl |= f
+                    got = m.get_elem(8, i, 8)
+                    assert got == want, (hex(vals[i]), eff, sat)
+                    if eff == C.RNE and not sat and got != P.QNAN8[fmt]:
+                        assert got == P.ml_narrow_rne(src, vals[i], fmt)
+                assert r.flags == fl
+                assert all(m.get_elem(8, i, 8) == 0xA5 for i in range(vl, dregs * 64))
+
+
+def test_instr_trap_lowest_element_and_rollback():
+    m = _m(0)
+    m.execute(setvl(16, 32, 1))
+    vals = [_fp32(1.0)] * 16
+    vals[5] = _fp32(1000.0)     # overflow in E4M3
+    vals[9] = _fp32(2 ** -12)   # underflow
+    vals[12] = 0x7F800001       # signaling NaN
+    _fill(m, 4, 1, 32, vals)
+    _fill(m, 8, 1, 8, [0x33] * 64)
+    m.execute(settrap(C.UF | C.NV))
+    before = bytes(m.reg_bytes(8, 1))
+    r = m.execute(_cvt8(8, 4, C.T_FP32, 0, E4M3, htag=0x77)).rsp
+    assert (r.status, r.cause, r.elem, r.htag) == (C.ST_TRAP, C.C_FP, 9, 0x77)
+    assert r.flags == C.OF | C.NX | C.UF | C.NV
+    assert bytes(m.reg_bytes(8, 1)) == before and m.accrued == 0
+    m.execute(clrtrap())
+    # VL below the trapping element: no trap; SAT = 1 turns the overflow into 448
+    m.execute(settrap(C.OF))
+    m.execute(setvl(5, 32, 1))
+    assert m.execute(_cvt8(8, 4, C.T_FP32, 0, E4M3, sat=1)).rsp.status == C.ST_OK
+    m.execute(setvl(6, 32, 1))
+    r = m.execute(_cvt8(8, 4, C.T_FP32, 0, E4M3, sat=1)).rsp
+    assert (r.status, r.elem, r.flags) == (C.ST_TRAP, 5, C.OF | C.NX)
+    m.execute(clrtrap())
+    # widening: NV of the E5M2 signaling NaN traps at its element
+    m.execute(settrap(C.NV))
+    m.execute(setvl_any(40, 8, 1))
+    _fill(m, 2, 1, 8, [0x3C] * 30 + [0x7D] + [0x3C] * 33)
+    r = m.execute(_cvt8(4, 2, 0, C.T_FP32, E5M2)).rsp
+    assert (r.status, r.cause, r.elem, r.flags) == (C.ST_TRAP, C.C_FP, 30, C.NV)
+    m.execute(clrtrap())
+    r = m.execute(_cvt8(4, 2, 0, C.T_FP32, E4M3)).rsp   # the same code is finite in E4M3
+    assert (r.status, r.flags) == (C.ST_OK, 0)
+
+
+def test_instr_vl_zero_and_groups():
+    m = _m(0)
+    _fill(m, 16, 8, 32, [0x12345678] * 128)
+    before = bytes(m.vrf)
+    m.execute(setvl_any(0, 8, 2))
+    r = m.execute(_cvt8(16, 2, 0, C.T_FP32, E4M3)).rsp
+    assert (r.status, r.flags) == (C.ST_OK, 0) and bytes(m.vrf) == before
+    # LMUL 2 FP8 -> FP32: 8 destination registers, VD aligned to 8
+    m.execute(setvl_any(128, 8, 2))
+    assert m.execute(_cvt8(16, 2, 0, C.T_FP32, E4M3)).rsp.status == C.ST_OK
+    assert _illegal(m, _cvt8(12, 2, 0, C.T_FP32, E4M3))      # VD not aligned to 8
+    assert _illegal(m, _cvt8(16, 3, 0, C.T_FP32, E4M3))      # VS2 not aligned to LMUL
+    assert _illegal(m, _cvt8(16, 18, 0, C.T_FP32, E4M3))     # overlap
+    assert _illegal(m, _cvt8(16, 18, 0, C.T_FP16, E4M3))     # 4 registers at 16: overlap
+    assert not _illegal(m, _cvt8(16, 22, 0, C.T_FP16, E4M3))
+    assert not _illegal(m, _cvt8(20, 16, 0, C.T_FP16, E4M3))
+    # LMUL 4: FP16 (8 registers) is legal, FP32 (16) is not; LMUL 8 FP16 (16) not
+    m.execute(setvl_any(256, 8, 4))
+    assert not _illegal(m, _cvt8(8, 16, 0, C.T_BF16, E5M2))
+    assert _illegal(m, _cvt8(0, 16, 0, C.T_FP32, E5M2))
+    m.execute(setvl_any(512, 8, 8))
+    assert _illegal(m, _cvt8(0, 8, 0, C.T_FP16, E5M2))
+    # narrowing: LMUL 8 FP32 -> FP8 is 2 registers, FP16 -> FP8 4; VD aligned to them
+    m.execute(setvl(128, 32, 8))
+    assert not _illegal(m, _cvt8(2, 8, C.T_FP32, 0, E4M3))
+    assert _illegal(m, _cvt8(3, 8, C.T_FP32, 0, E4M3))
+    assert _illegal(m, _cvt8(10, 8, C.T_FP32, 0, E4M3))      # inside the source group
+    m.execute(setvl(256, 16, 8))
+    assert not _illegal(m, _cvt8(4, 8, C.T_FP16, 0, E5M2))
+    assert _illegal(m, _cvt8(2, 8, C.T_FP16, 0, E5M2))
+    # LMUL 1 narrowing: one destination register, overlap when VD is VS2
+    m.execute(setvl(16, 32, 1))
+    assert _illegal(m, _cvt8(4, 4, C.T_FP32, 0, E4M3))
+    assert not _illegal(m, _cvt8(5, 4, C.T_FP32, 0, E4M3))
+    # the machine-check destination of a widening FP8 convert is its whole group
+    m.execute(setvl_any(128, 8, 2))
+    assert m.dest_group(_cvt8(8, 2, 0, C.T_FP32, E4M3)) == (8, 8)
+
+
+def test_instr_legality():
+    m = _m(0)
+    m.execute(setvl_any(16, 8, 1))
+    w = _cvt8  # widening at SEW 8
+    assert not _illegal(m, w(8, 2, 0, C.T_FP32, E5M2))
+    assert _illegal(m, w(8, 2, 0, C.T_FP32, E5M2, sat=1))         # SAT on widening
+    assert _illegal(m, w(8, 2, C.T_FP16, C.T_FP32, E5M2))         # both types non-zero
+    assert _illegal(m, w(8, 2, 0, 0, E4M3))                       # FP64 on the other side
+    for t in (C.T_I32, C.T_U32, C.T_I64, C.T_U64):
+        assert _illegal(m, w(8, 2, 0, t, E4M3))
+    assert _illegal(m, w(8, 2, 0, C.T_FP32, E4M3, f8b=1))         # F8B on MISC
+    assert _illegal(m, misc(C.CVT, 8, 0, 2, stype=0, dtype=C.T_FP32))  # SEW 8, no F8CVT
+    f = misc(C.MVVV, 8, 0, 2, fmt=0)
+    assert _illegal(m, f)                                          # SEW 8, another function
+    # narrowing: SEW must be the source width
+    for sew, src, ok in ((32, C.T_FP32, True), (16, C.T_FP16, True), (16, C.T_BF16, True),
+                         (32, C.T_FP16, False), (16, C.T_FP32, False), (64, C.T_FP32, False),
+                         (8, C.T_FP32, False)):
+        m.execute(setvl_any(8, sew, 1))
+        for sat in (0, 1):
+            assert _illegal(m, w(8, 2, src, 0, E4M3, sat)) != ok, (sew, src, sat)
+    m.execute(setvl(8, 64, 1))
+    assert _illegal(m, w(8, 2, C.T_FP64, 0, E4M3))                 # FP64 source
+    m.execute(setvl(8, 32, 1))
+    for t in (C.T_I32, C.T_U32):
+        assert _illegal(m, w(8, 2, t, 0, E4M3))
+    # F8A or SAT without F8CVT; FP8 bits on another MISC function or class
+    assert not _illegal(m, misc(C.CVT, 8, 0, 2, stype=C.T_FP32, dtype=C.T_FP16))
+    for bits in (dict(f8a=1, f8cvt=0), dict(f8a=0, f8cvt=0, sat=1)):
+        f = misc(C.CVT, 8, 0, 2, stype=C.T_FP32, dtype=C.T_FP16)
+        f[0] |= f8_bits(**bits)
+        assert _illegal(m, f), bits
+    for bits in (dict(f8a=1, f8cvt=0), dict(f8a=0, f8cvt=1), dict(f8a=0, f8cvt=0, sat=1)):
+        f = misc(C.MIN, 8, 4, 2, fmt=C.FP32)
+        f[0] |= f8_bits(**bits)
+        assert _illegal(m, f), bits
+    # VSCALAR on CVT is illegal, also with F8CVT; the reserved bits 43:40 stay reserved
+    f = misc(C.CVT, 8, 0, 2, stype=C.T_FP32, dtype=0, scalar=0)
+    f[0] |= f8_bits(0)
+    assert _illegal(m, f)
+    f = _cvt8(8, 2, C.T_FP32, 0, E4M3)
+    f[0] |= 1 << 41
+    assert _illegal(m, f)
+    # FMT is not checked for CVT with F8CVT
+    f = misc(C.CVT, 8, 0, 2, fmt=C.FP64, stype=C.T_FP32, dtype=0)
+    f[0] |= f8_bits(1, sat=1)
+    assert not _illegal(m, f)
+
+
+def test_instr_safety_config_groups():
+    """The safety-monitor configuration (VLEN 128): VLMAX 16 at SEW 8 LMUL 1."""
+    m = _m(1)
+    assert m.execute(setvl_any(100, 8, 1)).rsp.result == 16
+    _fill(m, 2, 1, 8, list(range(0x30, 0x40)))
+    assert m.execute(_cvt8(4, 2, 0, C.T_FP32, E4M3)).rsp.status == C.ST_OK
+    assert [m.get_elem(4, i, 32) for i in (0, 15)] == [_fp32(0.5), _fp32(1.875)]
+    m.execute(setvl(16, 32, 4))
+    assert m.execute(_cvt8(1, 4, C.T_FP32, 0, E4M3)).rsp.status == C.ST_OK
+    assert [m.get_elem(1, i, 8) for i in (0, 15)] == [0x30, 0x3F]

@@ -111,6 +111,19 @@ Arithmetic
   keeps a NaN's sign where the specification gives the positive canonical
   NaN), and narrowing in every mode and saturation setting against a search
   among the neighbouring FP8 values.
+- FP8 conversions at the instruction level (MISC CVT with F8CVT,
+  ``misc_class.py``, ``cvt_arith.cvt8``): elements through ``fp8.py``,
+  widening in every mode and round-to-nearest narrowing cross-checked at
+  run time against ml-dtypes where its rules are the specification's; the
+  legality of F8A, F8B, F8CVT and SAT, the widths (SEW 8 for an FP8
+  source, the source width otherwise), destination groups, alignment and
+  overlap. The self-test (``test_fp8.py``, ``test_instr_*``): every FP8
+  code widened to the three formats at LMUL 1 and the largest legal LMUL
+  in both configurations' geometry, values against ml-dtypes and the tail
+  kept; narrowing in every static mode and the dynamic mode and both SAT
+  values at LMUL 8 with partial VL, the flags the OR of the active
+  elements; traps at the lowest element with the destination and accrued
+  flags unchanged; VL 0; the group and legality rules case by case.
 
 Interpretations
 ~~~~~~~~~~~~~~~
@@ -1226,15 +1239,38 @@ conversions come from it):
 - ``test_fdot4_residue`` and ``test_fdot4_lane_compare``: residue injection
   into the FP8 product, fixed-point sum and adder slots during an FDOT4
   (one report each, MCHECK), and the lane-compare diagnostic on an FDOT4.
-- ``test_fp8_cvt``: every FP8 conversion pair, rounding modes and SAT.
+- FP8 conversions (written; they run against the converter RTL when it is
+  built, and fail as illegal commands before it): ``test_cvt_fp8`` (every
+  direction and format pair, widening every FP8 code, narrowing the
+  boundary values of ``dv/env/ogv_cvt8_values.py``: every FP8 value and its
+  source-format neighbours, halfway points, the largest finite values and
+  just above them, the subnormal range and below it, NaN payloads,
+  signaling NaNs, infinities, zeros; every static mode and the dynamic
+  mode, SAT 0 and 1; a sample of two source groups per pair in CI mode,
+  every boundary value with ``OGV_ITER``), ``test_cvt_fp8_vl_lmul`` (every
+  pair and SAT at every legal LMUL, VL 0, 1, a partial last beat and
+  VLMAX, random aligned non-overlapping groups), ``test_cvt_fp8_illegal``
+  (42 illegal encodings and 9 legal neighbours, the table checked against
+  the model), ``test_cvt_fp8_trap`` (OF, NV, UF, NX traps of narrowing and
+  NV of widening, lowest element, younger work FLUSHED, no accrual, and
+  cases that must not trap), ``test_cvt_fp8_rollback`` (history-buffer
+  restore of a trapping conversion's whole destination group, trap in the
+  last source beat), ``test_cvt_fp8_chain`` (SEW-8 load, widening
+  conversion, FP32 or FP16 FMA, narrowing conversion, SEW-8 store, back to
+  back), ``test_cvt_fp8_flush`` (the flush-write sweeps with a narrowing
+  and a widening FP8 writer), ``test_cvt_fp8_residue`` (no report on a
+  clean FP8 stream; rounder-checker injection per slot on FP8 conversions
+  of every direction: MCHECK RESIDUE, one report, fault latency; the
+  injected conversion swept around a flush: one report, or the flip kept
+  for the next conversion).
 - ``test_sew8_ldst``: SEW-8 loads and stores of every kind.
 - ``test_perf_fdot4``: the register-resident FDOT4 kernel with eight
   independent accumulators (at least 60 FP8 products per cycle over 1,000
   instructions) and a dependent FDOT4 accumulation (issue within 6 cycles).
 - The random mixes include FDOT4 and FP8 conversions.
 
-None of these is written yet; they need the decode, issue and convert
-support of FP8 (known issues).
+Apart from the FP8 conversion tests, none of these is written yet; they
+need the decode, issue and convert support of FP8 (known issues).
 
 
 Formal proofs

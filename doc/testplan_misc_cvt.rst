@@ -23,7 +23,9 @@ test that does not report.
 
 Pairs: every source and destination type among FP64, FP32, FP16, BF16,
 int32, uint32, int64 and uint64 except integer to integer, equal FP types
-included (48 pairs). Random conversions per pair: 2,000 in CI mode, 100,000
+included (48 pairs), and the FP8 conversions (``f8_i.en`` set): E4M3 and
+E5M2 to FP32, FP16 and BF16 and back, the narrowing pairs with SAT 0 and 1
+counted apart (18 FP8 pair labels, ``E4M3->FP32``, ``FP16->E5M2/S``, ...). Random conversions per pair: 2,000 in CI mode, 100,000
 with ``--full`` (``CVT_RANDOM_PER_PAIR`` in ``run.py``; ``--per-pair N``
 overrides it).
 
@@ -38,7 +40,14 @@ call; BF16 from an exact computation with one rounding, cross-checked
 against softfloatpy through FP32 (BF16 widening, BF16 to integer) and
 against ml-dtypes or numpy in round-to-nearest-even (narrowing to BF16 and
 FP16, integer to BF16). A conversion between equal FP types returns the
-source, a NaN the canonical quiet NaN with NV for a signaling one.
+source, a NaN the canonical quiet NaN with NV for a signaling one. FP8
+conversions come from the model's FP8 part (``dv/model/fp8.py`` through
+``cvt_arith.cvt8``: FP8 decoded from its bit fields, widening exact,
+narrowing as one rounding of the exact value in every mode, with or without
+saturation); round-to-nearest results are cross-checked against ml-dtypes
+(``float8_e4m3fn``, ``float8_e5m2``) on every conversion where its rules
+are the specification's (widening of every non-NaN code; narrowing of every
+non-NaN source, a NaN result compared as a NaN, except saturated results).
 
 The harness is cycle-exact: an input driven before rising edge k must
 appear on ``out_valid_o``, ``res_o`` and ``flags_o`` exactly ``CVT_LAT``
@@ -82,6 +91,24 @@ cvt_residue          the residue checks (misc and convert pipe chapter,
                      one ``chk_err_o`` pulse of the checker a cycle later,
                      nothing else; a second request replaces one not taken;
                      reset clears it; slot 1 stays armed over 64-bit pairs
+cvt_fp8              FP8 conversions with the residue checks watched:
+                     every FP8 code of both formats widened to FP32, FP16
+                     and BF16 in every mode, in slot 0 and slot 1 and alone
+                     in either; narrowing from FP32, FP16 and BF16 to both
+                     formats in every mode with SAT 0 and 1 on the boundary
+                     values of ``dv/env/ogv_cvt8_values.py`` (every FP8
+                     value and its source-format neighbours, halfway
+                     points, the largest finite values and just above them,
+                     the subnormal range and below the smallest subnormal,
+                     NaN payloads, signaling NaNs, infinities, zeros), each
+                     value in both slots; random FP8 conversions
+                     (``CVT_RANDOM_PER_PAIR`` per pair label, random modes,
+                     slots and bits above the elements) mixed in consecutive
+                     cycles with random conversions of the other pairs,
+                     whose ``f8_i`` has ``en`` clear and random ``fmt`` and
+                     ``sat``; a rounder-checker injection per slot, format
+                     and direction, taken by the next FP8 conversion of
+                     that slot
 ==================== ========================================================
 
 Not covered

@@ -21,6 +21,7 @@ Random elements: any bit pattern of the source, or an exponent drawn around
 the FP8 range (2^-20 to 2^18) with a random fraction.
 """
 
+import functools
 from fractions import Fraction
 
 from model import consts as C
@@ -66,8 +67,8 @@ def _fp8_mags(fmt8):
     return sorted({P.decode(b, fmt8).mag for b in range(128) if P.decode(b, fmt8).kind == "fin"})
 
 
-def narrow_sources(stype, fmt8):
-    """Directed source encodings (sorted) of a narrowing to fmt8."""
+@functools.lru_cache(maxsize=None)
+def _narrow_sources(stype, fmt8):
     fmt = SRC_FMT[stype]
     vals = _specials(fmt)
     mags = _fp8_mags(fmt8)
@@ -81,7 +82,12 @@ def narrow_sources(stype, fmt8):
     for sign in (0, 1):
         for m in points:
             vals |= _near(fmt, sign, m)
-    return sorted(vals)
+    return tuple(sorted(vals))
+
+
+def narrow_sources(stype, fmt8):
+    """Directed source encodings (sorted, a new list) of a narrowing to fmt8."""
+    return list(_narrow_sources(stype, fmt8))
 
 
 def widen_sources(fmt8):

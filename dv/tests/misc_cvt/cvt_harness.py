@@ -32,7 +32,7 @@ from cocotb.triggers import ClockCycles, FallingEdge
 import cvt_ref as ref
 
 MAX_REPORTS = 25
-STIM_STYPE, STIM_DTYPE, STIM_RM, STIM_ACT, STIM_SRC, STIM_INJ = 1, 4, 7, 10, 12, 76
+STIM_STYPE, STIM_DTYPE, STIM_RM, STIM_ACT, STIM_SRC, STIM_INJ, STIM_F8 = 1, 4, 7, 10, 12, 76, 82
 RESP_RES, RESP_FLAGS, RESP_RES_ERR, RESP_CHK_ERR = 1, 65, 75, 77
 # converter checkers (misc and convert pipe chapter, Residue checking) and
 # their residue block codes (registers chapter)
@@ -42,9 +42,10 @@ CHK_BLOCK = {CHK_RND: 7, CHK_NORM: 10, CHK_INT: 11}
 NCHK_SLOT = 3
 
 
-def checks(chk, slot, stype, dtype, act):
-    """True when checker chk of slot checks this conversion."""
-    if slot not in ref.slots(stype, dtype) or not (act >> slot) & 1:
+def checks(chk, slot, stype, dtype, act, f8=ref.NO_F8):
+    """True when checker chk of slot checks this conversion (an FP8 side is
+    an FP type: the rounder checks every FP8 conversion)."""
+    if slot not in ref.slots(stype, dtype, f8) or not (act >> slot) & 1:
         return False
     if chk == CHK_RND:
         return ref.V.is_fp(dtype)
@@ -59,25 +60,32 @@ def inj_word(chk, slot):
 
 
 class CvtItem:
-    __slots__ = ("stype", "dtype", "rm", "act", "src", "res", "flags", "note", "stim")
+    __slots__ = ("stype", "dtype", "rm", "act", "src", "res", "flags", "note", "stim", "f8",
+                 "dwidth")
 
-    def __init__(self, stype, dtype, rm, act, src, note=""):
+    def __init__(self, stype, dtype, rm, act, src, note="", f8=ref.NO_F8):
+        """f8: the converter's f8_i {en, fmt, sat}; with en clear, fmt and sat
+        are driven as given and must be ignored."""
         self.stype, self.dtype, self.rm, self.act, self.src = stype, dtype, rm, act, src
-        self.res, self.flags = ref.expected(stype, dtype, rm, act, src)
+        self.f8 = f8 if f8[0] else ref.NO_F8
+        self.dwidth = ref.width(dtype, self.f8)
+        self.res, self.flags = ref.expected(stype, dtype, rm, act, src, self.f8)
         self.note = note
+        f8w = f8[0] << 2 | f8[1] << 1 | f8[2]
         self.stim = (1 | stype << STIM_STYPE | dtype << STIM_DTYPE | rm << STIM_RM
-                     | act << STIM_ACT | src << STIM_SRC)
+                     | act << STIM_ACT | src << STIM_SRC | f8w << STIM_F8)
 
     @property
     def label(self):
-        return ref.label(self.stype, self.dtype)
+        return ref.label(self.stype, self.dtype, self.f8)
 
     def nconv(self):
-        return sum((self.act >> s) & 1 for s in ref.slots(self.stype, self.dtype))
+        return sum((self.act >> s) & 1 for s in ref.slots(self.stype, self.dtype, self.f8))
 
     def text(self):
+        f8 = f" f8={self.f8}" if self.f8[0] else ""
         return (f"{self.label} {ref.C.RM_NAMES[self.rm]} act={self.act} src=0x{self.src:016x}"
-                + (f" [{self.note}]" if self.note else ""))
+                + f8 + (f" [{self.note}]" if self.note else ""))
 
 
 class CvtStats:
@@ -103,8 +111,9 @@ class CvtStats:
 
     def table(self):
         lines = [f"{'pair':12} {'conversions':>11} {'mismatches':>10}"]
-        for s, d in ref.PAIRS:
-            lb = ref.label(s, d)
+        order = [ref.label(s, d) for s, d in ref.PAIRS]
+        order += sorted(lb for lb in self.conv if lb not in order)
+        for lb in order:
             if self.conv[lb]:
                 lines.append(f"{lb:12} {self.conv[lb]:11d} {self.mismatches[lb]:10d}")
         lines.append(f"protocol errors: {self.protocol_errors}")
@@ -185,13 +194,14 @@ class CvtHarness:
         for s in (0, 1):
             mine = (res >> (32 * s)) & 0xFFFFFFFF
             want = (item.res >> (32 * s)) & 0xFFFFFFFF
-            if s == 0 and ref.WIDTH[item.dtype] == 64:
+            if s == 0 and item.dwidth == 64:
                 mine, want = res, item.res
-            elif s == 1 and ref.WIDTH[item.dtype] == 64:
+            elif s == 1 and item.dwidth == 64:
                 mine = want = 0
             if mine != want or flags[s] != item.flags[s]:
                 bad.append(s)
-        active = [s for s in ref.slots(item.stype, item.dtype) if (item.act >> s) & 1]
+        active = [s for s in ref.slots(item.stype, item.dtype, item.f8)
+                  if (item.act >> s) & 1]
         st.conv[item.label] += len(active)
         if bad:
             st.mismatches[item.label] += max(1, len([s for s in bad if s in active]))
@@ -214,10 +224,10 @@ class CvtHarness:
         if item is not None and self.residue:
             for k in range(NCHK_SLOT):
                 for s in (0, 1):
-                    if checks(k, s, item.stype, item.dtype, item.act):
+                    if checks(k, s, item.stype, item.dtype, item.act, item.f8):
                         self.stats.checked[k] += 1
             if self.armed is not None and checks(*self.armed, item.stype, item.dtype,
-                                                 item.act):
+                                                 item.act, item.f8):
                 k, s = self.armed
                 due = self.cycle + self.lat
                 self.err_due[due] = self.err_due.get(due, 0) | 1 << s

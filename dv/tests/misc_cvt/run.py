@@ -11,6 +11,9 @@ or a test that records no result.
 
     python dv/tests/misc_cvt/run.py           CI mode: 2,000 random conversions per pair
     python dv/tests/misc_cvt/run.py --full    100,000 random conversions per pair
+
+The FP8 pairs (test_cvt_fp8) take the same count per pair and SAT value,
+beside their exhaustive widening and narrowing boundary values.
 """
 
 import json
@@ -35,7 +38,8 @@ DESIGN_LISTS = ["rtl/common/common.f", "rtl/fma/lane.f", "rtl/misc/misc.f"]
 BENCH = {
     "here": HERE,
     "toplevel": "ogv_misc_cvt_tb",
-    "tests": ["test_cvt_directed", "test_cvt_random", "test_cvt_pipeline", "test_cvt_residue"],
+    "tests": ["test_cvt_directed", "test_cvt_random", "test_cvt_pipeline", "test_cvt_residue",
+              "test_cvt_fp8"],
     "pkg": ["ogv_pkg.sv"],
     "lists": DESIGN_LISTS,
     "pythonpath": [HERE, DV],

@@ -45,10 +45,13 @@ from .misc_class import MiscClass
 from . import segment as SEG
 from .segment import SegAccess
 from . import reduce as R
+from . import fp8 as F8
 
 MASK64 = (1 << 64) - 1
 ALL_UNITS = frozenset({"FMA", "DIV", "MISC", "LOAD", "STORE"})
 ALL_LS = frozenset({C.LS_UNIT, C.LS_STRIDED, C.LS_INDEXED})
+FDOT4 = 16  # FMA function: d = d + dot4(a, b), FP8 sources, FP32 accumulator
+F8A_BIT, F8B_BIT = 44, 45  # FP8 formats of a and b (0 E4M3, 1 E5M2)
 
 
 @dataclass
@@ -111,7 +114,7 @@ def scalar_beats(w):
     if cls == C.CLS_FMA:
         if R.is_reduction(cls, funct):
             return vscal  # VSCALAR is illegal on a reduction (reduce.execute)
-        return vscal if funct <= C.NMSUB else None
+        return vscal if funct <= C.NMSUB or funct == FDOT4 else None
     if cls == C.CLS_DIV:
         return DivClass.scalar_beats(funct, vscal)
     if cls == C.CLS_MISC:
@@ -374,6 +377,8 @@ class OgvModel:
 
     def _dispatch(self, frame, out, htag, seq):
         w = frame[0]
+        if w & 0xF == C.CLS_FMA and (w >> 4) & 0x3F == FDOT4:
+            return self._fdot4(frame, out)
         nb = scalar_beats(w)
         if nb is None:
             raise Illegal("class/funct")
@@ -540,6 +545,82 @@ class OgvModel:
             self._specify(vd, vl, dw)
         self.accrued |= flags_or
         return C.ST_OK, flags_or, 0, 0, result
+
+    # ------------------------------------------------------------- FDOT4
+    def _fdot4(self, frame, out):
+        """FDOT4 (programming model, FP8 and the four-way dot product): for every
+        FP32 element i < VL, d[i] = round(d[i] + sum over k of a[4i+k] x b[4i+k])
+        with exact products and sum (fp8.fdot4_ref). VL counts dot products at
+        SEW 32; word i of the VS1 and VS2 groups holds the FP8 elements 4i..4i+3
+        (byte k is element 4i+k); with VSCALAR byte k of the scalar's low 32 bits
+        is a[4i+k] for every i. Machine checks, traps and rollback as an FMA."""
+        w = frame[0]
+        if len(frame) != 1 + _bits(w, 30, 30):
+            raise Illegal("malformed frame")
+        if _bits(w, 40, 47) & ~((1 << (F8A_BIT - 40)) | (1 << (F8B_BIT - 40))):
+            raise Illegal("reserved bits 47:40 (FDOT4 defines F8A and F8B only)")
+        if "FMA" not in self.units:
+            raise Illegal("unit FMA not in this build")
+        rm = _bits(w, 25, 27)
+        if rm in (5, 6):
+            raise Illegal("RM 5/6")
+        rm = self.dyn_rm if rm == C.RM_DYN else rm
+        vd, vs1, vs2 = _bits(w, 10, 14), _bits(w, 15, 19), _bits(w, 20, 24)
+        fmt, vscal, widen = _bits(w, 28, 29), _bits(w, 30, 30), _bits(w, 31, 31)
+        fa, fb = _bits(w, F8A_BIT, F8A_BIT), _bits(w, F8B_BIT, F8B_BIT)
+        if widen:
+            raise Illegal("WIDEN on FDOT4")
+        if fmt != C.FP32 or self.sew != 32:
+            raise Illegal("FDOT4 needs FMT FP32 and SEW 32")
+        lmul, vl = self.lmul, self.vl
+        self._aligned(vd, lmul, "VD")
+        self._aligned(vs2, lmul, "VS2")
+        if not vscal:
+            self._aligned(vs1, lmul, "VS1")
+        groups = ([] if vscal else [(vs1, vl, 32)]) + [(vs2, vl, 32), (vd, vl, 32)]
+        name = f"FDOT4.{F8.FP8_NAMES[fa]}x{F8.FP8_NAMES[fb]}" + (".vs" if vscal else "")
+        if self._reads_ue(groups):
+            self._take_residue()
+            self._take_lc()
+            out.kind = f"{name} ECC_UE"
+            return C.ST_MCHECK, 0, C.C_ECC_UE, 0, 0
+        if self._take_residue():
+            self._take_lc()
+            out.kind = f"{name} RESIDUE"
+            return C.ST_MCHECK, 0, C.C_RESIDUE, 0, 0
+        if self._take_lc():
+            out.kind = f"{name} LANE_CMP"
+            return C.ST_MCHECK, 0, C.C_LANE_CMP, 0, 0
+        self._note_reads(groups, name)
+        sbytes = [(frame[1] >> (8 * k)) & 0xFF for k in range(4)] if vscal else None
+        new_vrf = bytearray(self.vrf)
+        flags_or = 0
+        trap_elem = None
+        for i in range(vl):
+            wa = None if vscal else self.get_elem(vs1, i, 32)
+            wb = self.get_elem(vs2, i, 32)
+            ab = sbytes or [(wa >> (8 * k)) & 0xFF for k in range(4)]
+            bb = [(wb >> (8 * k)) & 0xFF for k in range(4)]
+            r, fl = F8.fdot4_ref(ab, bb, self.get_elem(vd, i, 32), fa, fb, rm)
+            flags_or |= fl
+            if trap_elem is None and fl & self.trap_en:
+                trap_elem = i
+            self.set_elem(new_vrf, vd, i, 32, r)
+        out.kind = name
+        out.fma_elems = vl
+        if trap_elem is not None:
+            if self.ue_words and any((r, b) in self._group_beats(vd, vl, 32)
+                                     for r, b, _ in self.ue_words):
+                # reported after its last beat is written, as an FMA: the damaged
+                # old word was saved, and the restore finds it uncorrectable
+                out.kind = f"{name} TRAP, restore ECC_UE"
+                return C.ST_MCHECK, flags_or, C.C_ECC_UE, trap_elem, 0
+            return C.ST_TRAP, flags_or, C.C_FP, trap_elem, 0
+        self.vrf = new_vrf
+        self._written(vd, vl, 32)
+        self._specify(vd, vl, 32)
+        self.accrued |= flags_or
+        return C.ST_OK, flags_or, 0, 0, 0
 
     # ------------------------------------------------------------- load / store
     def _mpu_ok(self, addr, n, write):

@@ -11,6 +11,7 @@ import pytest
 from . import consts as C
 from . import encode as E
 from . import fparith as F
+from . import fp8 as P8
 from . import fpexact as X
 from .memory import MemImage
 from .model import Geometry, OgvModel
@@ -102,6 +103,224 @@ def test_fp_trap_lowest_element():
     assert (r.status, r.cause, r.elem) == (C.ST_TRAP, C.C_FP, 5)
     assert r.flags & C.OF
     assert m.get_elem(1, 0, 32) == 0  # destination unchanged
+
+
+# ---------------------------------------------------------------- FDOT4
+FDOT4 = 16
+E4M3, E5M2 = 0, 1
+
+
+def _fdot4(vd, vs1, vs2, fa=E4M3, fb=E4M3, rm=C.RNE, scalar=None, htag=0):
+    """FDOT4 frame built from the programming model's fields (F8A bit 44, F8B 45)."""
+    fr = E.fma(FDOT4, vd, vs1, vs2, fmt=C.FP32, rm=rm, scalar=scalar, htag=htag)
+    fr[0] |= (fa << 44) | (fb << 45)
+    return fr
+
+
+def _fill_bytes(m, reg, nregs, rng):
+    off = reg * m.g.vreg_bytes
+    m.vrf[off:off + nregs * m.g.vreg_bytes] = rng.randbytes(nregs * m.g.vreg_bytes)
+
+
+def test_fdot4_known_values():
+    """Hand-computed sums: E4M3 0x38 = 1.0, 0x40 = 2.0, 0x48 = 4.0, 0xB8 = -1.0;
+    E5M2 0x3C = 1.0, 0x7C = +inf."""
+    m = _model()
+    m.execute(E.setvl(2, 32, 1))
+    m.set_elem(m.vrf, 1, 0, 32, 0x38404838)  # a = 1, 4, 2, 1 (byte 0 first)
+    m.set_elem(m.vrf, 2, 0, 32, 0x38384040)  # b = 2, 2, 1, 1
+    m.set_elem(m.vrf, 3, 0, 32, 0x3F800000)  # c = 1.0
+    m.set_elem(m.vrf, 1, 1, 32, 0x000000B8)  # a = -1, 0, 0, 0
+    m.set_elem(m.vrf, 2, 1, 32, 0x00000038)  # b = 1, 0, 0, 0
+    m.set_elem(m.vrf, 3, 1, 32, 0x3F800000)  # c = 1.0: exact zero sum
+    m.set_elem(m.vrf, 3, 2, 32, 0x12345678)  # past VL: kept
+    r = m.execute(_fdot4(3, 1, 2)).rsp
+    assert (r.status, r.flags) == (C.ST_OK, 0)
+    assert m.get_elem(3, 0, 32) == 0x41600000  # 1 + (2 + 8 + 2 + 1) = 14
+    assert m.get_elem(3, 1, 32) == 0
+    assert m.get_elem(3, 2, 32) == 0x12345678
+    m.execute(E.setrm(C.RDN))
+    m.set_elem(m.vrf, 3, 1, 32, 0x3F800000)
+    m.execute(E.setvl(2, 32, 1))
+    m.execute(_fdot4(3, 1, 2, rm=C.RM_DYN))
+    assert m.get_elem(3, 1, 32) == 0x80000000  # x + (-x) is -0 in RDN
+    # E5M2 infinity times a zero: invalid, canonical NaN
+    m.set_elem(m.vrf, 4, 0, 32, 0x0000007C)
+    m.set_elem(m.vrf, 5, 0, 32, 0x00000000)
+    m.set_elem(m.vrf, 6, 0, 32, 0x3F800000)
+    m.execute(E.setvl(1, 32, 1))
+    r = m.execute(_fdot4(6, 4, 5, fa=E5M2, fb=E4M3)).rsp
+    assert (r.status, r.flags) == (C.ST_OK, C.NV)
+    assert m.get_elem(6, 0, 32) == 0x7FC00000
+
+
+@pytest.mark.parametrize("lmul", [1, 2, 4, 8])
+def test_fdot4_layout_vl_and_scalar(lmul):
+    """Element i reads word i of VS1 and VS2 (bytes 4i..4i+3 of the SEW-8
+    groups) and element i of VD; VL counts dot products at SEW 32; the
+    vector-scalar form uses the scalar's low four bytes for every element;
+    elements at or above VL keep their old values."""
+    rng = random.Random(40 + lmul)
+    m = _model()
+    vlmax = lmul * m.g.vlen // 32
+    for vl in sorted({0, 1, vlmax // 2 + 1, vlmax}):
+        for fa in (E4M3, E5M2):
+            for fb in (E4M3, E5M2):
+                for vs in (False, True):
+                    vd, va, vb = 0, 8, 16
+                    for reg in (vd, va, vb):
+                        _fill_bytes(m, reg, lmul, rng)
+                    old = bytes(m.reg_bytes(vd, lmul))
+                    scalar = rng.getrandbits(64) if vs else None
+                    rm = rng.randrange(5)
+                    m.execute(E.setvl(vl, 32, lmul))
+                    m.execute(E.settrap(0))
+                    r = m.execute(_fdot4(vd, va, vb, fa, fb, rm, scalar)).rsp
+                    flags = 0
+                    for i in range(vlmax):
+                        got = m.get_elem(vd, i, 32)
+                        c = int.from_bytes(old[4 * i:4 * i + 4], "little")
+                        if i >= vl:
+                            assert got == c
+                            continue
+                        sa = scalar if vs else m.get_elem(va, i, 32)
+                        ab = [(sa >> (8 * k)) & 0xFF for k in range(4)]
+                        wb = m.get_elem(vb, i, 32)
+                        bb = [(wb >> (8 * k)) & 0xFF for k in range(4)]
+                        want, fl = P8.fdot4_ref(ab, bb, c, fa, fb, rm)
+                        assert got == want, (vl, fa, fb, vs, i)
+                        flags |= fl
+                    assert (r.status, r.flags) == (C.ST_OK, flags)
+
+
+def test_fdot4_overlap_reads_before_write():
+    """VD may overlap a source: every element reads its operands first."""
+    m = _model()
+    m.execute(E.setvl(16, 32, 1))
+    for i in range(16):
+        m.set_elem(m.vrf, 2, i, 32, 0x38383838)  # four E4M3 ones
+    r = m.execute(_fdot4(2, 2, 2)).rsp  # d = d + 4 x (1 x 1), d read as FP32
+    assert r.status == C.ST_OK
+    want = P8.fdot4_ref([0x38] * 4, [0x38] * 4, 0x38383838, E4M3, E4M3, C.RNE)[0]
+    assert all(m.get_elem(2, i, 32) == want for i in range(16))
+
+
+def test_fdot4_illegal():
+    """FDOT4 needs SEW 32 and FMT FP32, no WIDEN, aligned groups, bits 47:46
+    and 43:40 zero; VSCALAR takes one scalar beat."""
+    m = _model()
+    cases = []
+    m.execute(E.setvl(8, 32, 2))
+    cases.append(_fdot4(1, 2, 4))                        # VD not aligned to LMUL 2
+    cases.append(_fdot4(2, 3, 4))                        # VS1 not aligned
+    cases.append(_fdot4(2, 4, 5))                        # VS2 not aligned
+    fr = _fdot4(0, 2, 4)
+    fr[0] |= 1 << 46                                     # F8CVT on FDOT4
+    cases.append(fr)
+    fr = _fdot4(0, 2, 4)
+    fr[0] |= 1 << 47                                     # SAT on FDOT4
+    cases.append(fr)
+    fr = _fdot4(0, 2, 4)
+    fr[0] |= 1 << 40
+    cases.append(fr)
+    fr = E.fma(FDOT4, 0, 2, 4, fmt=C.FP16)               # FMT not FP32
+    cases.append(fr)
+    fr = E.fma(FDOT4, 0, 2, 4, fmt=C.FP32, widen=1)      # WIDEN
+    cases.append(fr)
+    cases.append(_fdot4(0, 2, 4, rm=5))                  # RM 5
+    cases.append(_fdot4(0, 2, 4)[:1] + [0])              # scalar beat without VSCALAR
+    cases.append(_fdot4(0, 2, 4, scalar=1)[:1])          # VSCALAR without its beat
+    fr = E.fma(C.MACC, 0, 2, 4)
+    fr[0] |= 1 << 44                                     # F8A on an FP32 FMA
+    cases.append(fr)
+    for fr in cases:
+        r = m.execute(fr).rsp
+        assert (r.status, r.cause) == (C.ST_TRAP, C.C_ILLEGAL), hex(fr[0])
+        assert m.execute(E.clrtrap()).rsp.status == C.ST_OK
+    for sew in (8, 16, 64):                               # SEW 32 only
+        m.execute(E.setvl_any(4, sew, 1))
+        r = m.execute(_fdot4(0, 2, 4)).rsp
+        assert (r.status, r.cause) == (C.ST_TRAP, C.C_ILLEGAL), sew
+        m.execute(E.clrtrap())
+    m.execute(E.setvl(8, 32, 2))
+    assert m.execute(_fdot4(0, 2, 4, scalar=7)).rsp.status == C.ST_OK
+    assert m.execute(_fdot4(0, 3, 4, scalar=7)).rsp.status == C.ST_OK  # VS1 not read
+
+
+def test_fdot4_trap_lowest_element_and_rollback():
+    """An enabled flag traps at the lowest element with the instruction's
+    flags; the destination keeps its old value; flags are not accrued."""
+    m = _model()
+    m.execute(E.setvl(16, 32, 1))
+    for i in range(16):
+        m.set_elem(m.vrf, 1, i, 32, 0x38383838)
+        m.set_elem(m.vrf, 2, i, 32, 0x38383838)
+        m.set_elem(m.vrf, 3, i, 32, 0x3F800000)
+    # FLT_MAX + 4 x 448 x 448 overflows in RUP only (the sum is far below half an ulp)
+    m.set_elem(m.vrf, 1, 6, 32, 0x7E7E7E7E)
+    m.set_elem(m.vrf, 2, 6, 32, 0x7E7E7E7E)
+    m.set_elem(m.vrf, 3, 6, 32, 0x7F7FFFFF)
+    m.set_elem(m.vrf, 3, 11, 32, 0x7F7FFFFF)
+    m.set_elem(m.vrf, 1, 11, 32, 0x7E7E7E7E)
+    m.set_elem(m.vrf, 2, 11, 32, 0x7E7E7E7E)
+    m.set_elem(m.vrf, 3, 12, 32, 0x3EAAAAAB)           # 1/3 + 4: NX
+    old = bytes(m.reg_bytes(3, 1))
+    m.execute(E.settrap(C.OF))
+    r = m.execute(_fdot4(3, 1, 2)).rsp                   # RNE: NX only, no trap
+    assert (r.status, r.flags) == (C.ST_OK, C.NX)
+    assert m.get_elem(3, 6, 32) == 0x7F7FFFFF
+    m.set_elem(m.vrf, 3, 6, 32, 0x7F7FFFFF)
+    m.set_elem(m.vrf, 3, 11, 32, 0x7F7FFFFF)
+    m.set_elem(m.vrf, 3, 12, 32, 0x3EAAAAAB)
+    m.execute(E.clrflags())
+    old = bytes(m.reg_bytes(3, 1))
+    m.execute(E.setrm(C.RUP))
+    r = m.execute(_fdot4(3, 1, 2, rm=C.RM_DYN)).rsp
+    assert (r.status, r.cause, r.elem) == (C.ST_TRAP, C.C_FP, 6)
+    assert r.flags == C.OF | C.NX
+    assert bytes(m.reg_bytes(3, 1)) == old
+    assert m.execute(_fdot4(4, 1, 2)).rsp.status == C.ST_FLUSHED
+    m.execute(E.clrtrap())
+    assert m.execute(E.getflags()).rsp.result == 0
+    m.execute(E.settrap(C.NX))
+    r = m.execute(_fdot4(3, 1, 2, rm=C.RUP)).rsp
+    assert (r.status, r.elem) == (C.ST_TRAP, 6)         # OF rows are NX as well
+    m.execute(E.clrtrap())
+    m.execute(E.settrap(C.UF | C.DZ))                    # FDOT4 never raises UF or DZ
+    r = m.execute(_fdot4(3, 1, 2, rm=C.RUP)).rsp
+    assert (r.status, r.flags) == (C.ST_OK, C.OF | C.NX)
+    assert m.execute(E.getflags()).rsp.result == C.OF | C.NX
+
+
+def test_fdot4_machine_checks():
+    """Residue and lane-compare mismatches count FDOT4 as an FMA instruction;
+    an uncorrectable word in an FP8 source beat or in the accumulator (VD is
+    read) is an ECC_UE machine check, before any trap."""
+    m = _model()
+    m.execute(E.setvl(16, 32, 1))
+    m.inject_residue(nth=1)
+    assert m.execute(E.fma(C.ADD, 1, 6, 6)).rsp.status == C.ST_OK
+    r = m.execute(_fdot4(2, 6, 6)).rsp
+    assert (r.status, r.cause, r.elem, r.flags) == (C.ST_MCHECK, C.C_RESIDUE, 0, 0)
+    assert m.execute(_fdot4(3, 6, 6)).rsp.status == C.ST_FLUSHED
+    m.execute(E.clrtrap())
+    m.inject_lane_cmp()
+    r = m.execute(_fdot4(2, 6, 6, scalar=0x38)).rsp
+    assert (r.status, r.cause) == (C.ST_MCHECK, C.C_LANE_CMP)
+    m.execute(E.clrtrap())
+    m.inject_ecc_ue(7, 1, 0)                             # a source beat of VS2
+    r = m.execute(_fdot4(2, 6, 7)).rsp
+    assert (r.status, r.cause) == (C.ST_MCHECK, C.C_ECC_UE)
+    m.execute(E.clrtrap())
+    m.execute(E.setvl(8, 32, 1))                         # VL 8 touches beat 0 only
+    assert m.execute(_fdot4(2, 6, 7)).rsp.status == C.ST_OK
+    m.inject_ecc_ue(4, 0, 1)                             # the destination, not read yet
+    for i in range(8):
+        m.set_elem(m.vrf, 5, i, 32, 0x7E7E7E7E)
+    m.set_elem(m.vrf, 4, 3, 32, 0x7F7FFFFF)
+    m.execute(E.settrap(C.OF))
+    r = m.execute(_fdot4(4, 5, 5)).rsp                   # reads VD: the UE operand first
+    assert (r.status, r.cause) == (C.ST_MCHECK, C.C_ECC_UE)
 
 
 def test_int_conversion_matches_softfloat():

@@ -190,3 +190,18 @@ def setvl_any(avl, sew=32, lmul=1, htag=0, supp=0, irq=0):
     code = 0 if sew == 8 else C.SEW_CODE[sew]
     w = common_word(C.CLS_CFG, C.SETVL, htag, supp, irq)
     return [w | _field(code, 10, 2) | _field(C.LMUL_CODE[lmul], 12, 2) | _field(avl, 16, 16)]
+
+
+# --- FDOT4 (FMA function 16) ------------------------------------------------------
+FDOT4 = 16
+F8A_LSB, F8B_LSB = 44, 45  # FP8 formats of a and b: 0 E4M3, 1 E5M2
+
+
+def fdot4(vd, vs1, vs2, fa=0, fb=0, rm=C.RNE, scalar=None, htag=0, supp=0, irq=0):
+    """FDOT4: vd[i] = vd[i] + sum of four FP8 products of word i of vs1 (or
+    the scalar's low four bytes) and of vs2; FMT FP32, F8A and F8B the
+    source formats."""
+    fr = fma(FDOT4, vd, vs1, vs2, fmt=C.FP32, rm=rm, scalar=scalar, htag=htag, supp=supp,
+             irq=irq)
+    fr[0] |= _field(fa, F8A_LSB, 1) | _field(fb, F8B_LSB, 1)
+    return fr

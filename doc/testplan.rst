@@ -28,7 +28,8 @@ programming model chapter of the specification and not from the RTL.
 - Commands: every command of the programming model. Configuration (SETVL,
   SETRM, SETTRAP, CLRTRAP, FENCE, GETFLAGS, CLRFLAGS); the FMA class (all 12
   functions, vector-vector and vector-scalar, FP64, FP32, FP16, BF16,
-  widening FP16/BF16 to FP32); DIV (DIV, RDIV, SQRT); MISC (MIN, MAX, sign
+  widening FP16/BF16 to FP32; FDOT4 with E4M3 and E5M2 sources, section FP8
+  and FDOT4 at the top level); DIV (DIV, RDIV, SQRT); MISC (MIN, MAX, sign
   injection, compares, CLASS, moves, MVFS, conversions among the FP formats
   and to and from int32, uint32, int64, uint64 with saturation); LOAD and
   STORE (unit stride, strided, indexed) with misaligned-element, MPU and
@@ -1211,30 +1212,121 @@ test_quiesce_b2b         30 back-to-back handshakes under a continuous stream
 FP8 and FDOT4 at the top level
 ------------------------------
 
-Planned top-level tests of the FP8 features, both configurations, against
-the reference model (its FP8 part is written from the programming model by
-an engineer other than the designers; expected FDOT4 values and FP8
-conversions come from it):
+Top-level tests of FDOT4, both configurations, against the reference model
+(its FDOT4 is written from the programming model, FP8 and the four-way dot
+product, by an engineer other than the designers: ``OgvModel`` executes
+FDOT4 in its FMA path, element by element with ``fp8.fdot4_ref``, the exact
+sum of the four products and the accumulator rounded once). The model's
+self-test (``dv/model/test_model.py``) checks hand-computed FDOT4 sums (an
+exact sum, an exact-zero sum in RNE and RDN, ``inf x 0``), the element
+layout (word ``i`` of VS1 and VS2, the scalar's low four bytes), VL at SEW
+32 from 0 to VLMAX at LMUL 1 to 8 with the tail undisturbed, overlapping
+groups, every legality rule of FDOT4 (SEW, FMT, WIDEN, alignment, F8CVT,
+SAT and bits 43:40, RM 5, malformed frames, F8A on another FMA), traps at
+the lowest element with rollback and the accrued flags, and the residue,
+lane-compare and ECC machine checks counted as for an FMA. The operand
+generator is ``dv/env/ogv_fp8_stim.py`` (operands only). Each test is one
+file:
 
-- ``test_fdot4_vv`` and ``test_fdot4_vs``: FDOT4 vector-vector and
-  vector-scalar, every format pair, VL 0, 1, a partial beat, a whole group,
-  LMUL 1 to 8, all rounding modes, tail elements undisturbed.
-- ``test_fdot4_trap``: an enabled trap (NV from ``inf x 0``, OF) on an
-  element of the second beat: lowest element index, VD restored.
-- ``test_fdot4_chain``: SEW-8 unit-stride loads of a and b, SETVL to SEW
-  32, FDOT4 and a store, chained; flush of the chain by an older trap.
-- ``test_fdot4_residue`` and ``test_fdot4_lane_compare``: residue injection
-  into the FP8 product, fixed-point sum and adder slots during an FDOT4
-  (one report each, MCHECK), and the lane-compare diagnostic on an FDOT4.
+======================== =====================================================
+test                     what it checks
+======================== =====================================================
+test_fdot4_fp            every format pair x five static modes and the
+                         dynamic mode x vector-vector and vector-scalar, LMUL
+                         1, VL = VLMAX; sources loaded at SEW 8, accumulator
+                         at SEW 32; operand kinds (random, special codes,
+                         cancelling products, zero products, infinite terms
+                         and NaNs, the accumulator at the largest finite
+                         magnitude, tiny accumulators beside the smallest
+                         products); for every pair and mode the rows of the
+                         special-case table (NaN in a, b or the accumulator,
+                         signalling NaNs, ``inf x 0`` also beside a NaN,
+                         ``inf - inf`` among products and the accumulator,
+                         infinities of one sign, signed zero sums, a
+                         cancellation that leaves the accumulator exactly,
+                         overflow in the directed modes); results stored at
+                         SEW 32, flags in every response
+test_fdot4_vl_lmul       every VL from 0 to VLMAX at LMUL 1, 2, 4 and 8 (the
+                         accumulator group reloaded before and stored whole
+                         after each FDOT4: results, tail and beats past VL);
+                         format pair, mode (static or dynamic) and form drawn
+                         per instruction; the register groups rotate
+test_fdot4_trap          enabled traps: NV (``inf x 0``, an E5M2 signalling
+                         NaN, a signalling NaN accumulator, ``inf - inf``), OF
+                         (RUP and RDN past the largest finite value), NX, the
+                         vector-scalar form; lowest trapping element (a
+                         second one above it in half the cases), cause FP,
+                         the instruction's flags; destination restored; a
+                         chained store (never on AXI), an FMA, a load, SETVL
+                         and GETFLAGS FLUSHED until CLRTRAP; flags of the
+                         trapping FDOT4 not accrued; UF and DZ enabled: no
+                         trap (FDOT4 never raises them); register file after
+                         every case
+test_fdot4_flush         the flush-write sweeps with an FDOT4 writer (LMUL 8,
+                         vector-vector and vector-scalar): trap first (an
+                         older load into an MPU hole, the FDOT4's writes
+                         moved across the flush cycle) and writer first (an
+                         NV-trapping FMA 0 to 20 cycles behind); the write
+                         watch's rules and the register file after each case
+test_fdot4_chain         strips of SEW-8 loads of a and b, SETVL to SEW 32,
+                         FP32 accumulator load, FDOT4 and FP32 store, back to
+                         back (LMUL 8, 2, 1; every format pair; vector-scalar
+                         strips; reused groups: RAW, WAR, WAW; an FDOT4
+                         accumulating onto the previous FDOT4's result)
+test_fdot4_residue       FDOT4 without injection over every pair and operand
+                         kind: no report; an injection in every checker slot
+                         an FDOT4 beat uses (formatter with the FP8 operand
+                         identity, both aligner stages, the multiplier slot
+                         with the FP8 product and fixed-point sum identities,
+                         the FDOT4 adder identity, anticipator, normalizer,
+                         rounder), both sub-datapaths, twice, random lane and
+                         pair, a third vector-scalar: MCHECK RESIDUE (model),
+                         the younger load FLUSHED, one report (SAF_SYND,
+                         SAF_FIRST with lane, block and sub, SAF_CNT(0) = 1,
+                         SAF_RCNT of the block only, level 2, interrupt),
+                         every pipe reporting; checker stage to the fault
+                         outputs within 8 cycles
+test_fdot4_lane_compare  armed FDOT4 (every pair, both forms, partial last
+                         beats) with a dependent FDOT4 behind it: DONE, one
+                         diagnosed completion, LC_PASSCNT + 1, LC_RESULT (PPB
+                         2, PASSES 2 x beats up to VL), no report; injected
+                         result flips (sub 0 and 1): MCHECK LANE_CMP (model),
+                         a FLUSHED load, MISMATCH, one report (SAF_FIRST
+                         even lane of the pair, BLOCK 0, SUB 0), LC_RESULT
+                         (beat 0, pair, RES 1), fault outputs within 8 cycles
+                         of the compare, every pipe reporting
+test_fdot4_ecc           single-bit error in beat 0 of an SEW-8 loaded FP8
+                         source (a in vector-vector, b in vector-scalar):
+                         corrected results (model), ECC_CE once (level 1,
+                         SAF_SYND, SAF_FIRST lane, SAF_CNT(1) = 1, STATUS,
+                         interrupt); double-bit error: MCHECK ECC_UE, a
+                         younger FDOT4 and store FLUSHED (the store never on
+                         AXI), ECC_UE once (level 2); decoder to the fault
+                         outputs within 8 cycles; clearing the source
+test_random_mix_fp8      the random mix (SEG_MIX: SEW 8 in SETVL, segmented,
+                         fault-only-first and SEW-8 loads and stores) with
+                         half the SEW-32 FMA-class draws FDOT4 (random pair,
+                         mode, form, aligned registers), FDOT4 at SEW 16 and
+                         64 and with F8CVT or SAT set (ILLEGAL), SEW-8 loads
+                         of an FP8 pool behind SETVL to SEW 8, SETTRAP of NV,
+                         OF, NX; register file after every trap. A test of
+                         its own, so the other mixes keep their streams; in
+                         ``RANDOM_TESTS`` (repeated on every seed in
+                         ``--long``)
+test_perf_fdot4          main configuration: FDOT4 kernel into v0..v7 (LMUL
+                         1, VL = VLMAX), 1,000 instructions, FP8 products per
+                         cycle (4 x VL x instructions over first command beat
+                         to last response), target >= 60; the vector-scalar
+                         kernel and the kernel with DZ enabled printed; a
+                         chain of 64 dependent single-beat FDOT4s, cycles
+                         per link from link 16, target <= 6. The
+                         safety-monitor configuration prints its figures
+======================== =====================================================
+
+Still planned for FP8 (the conversions are built separately):
+
 - ``test_fp8_cvt``: every FP8 conversion pair, rounding modes and SAT.
-- ``test_sew8_ldst``: SEW-8 loads and stores of every kind.
-- ``test_perf_fdot4``: the register-resident FDOT4 kernel with eight
-  independent accumulators (at least 60 FP8 products per cycle over 1,000
-  instructions) and a dependent FDOT4 accumulation (issue within 6 cycles).
-- The random mixes include FDOT4 and FP8 conversions.
-
-None of these is written yet; they need the decode, issue and convert
-support of FP8 (known issues).
+- The random mixes include FP8 conversions.
 
 
 Formal proofs

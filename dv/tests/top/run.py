@@ -41,7 +41,7 @@ RANDOM_TESTS = {"test_random_mix", "test_random_mix_notrap", "test_fma_fp32", "t
                 "test_ldst_unit", "test_random_mix_div_misc", "test_div_fp", "test_misc_cvt_fp",
                 "test_misc_cvt_int", "test_random_mix_lcmp", "test_flush_wr_bp",
                 "test_flush_wr_chain", "test_random_mix_seg", "test_seg_unit",
-                "test_seg_strided", "test_random_mix_red"}
+                "test_seg_strided", "test_random_mix_red", "test_random_mix_fp8"}
 # OGV_DV_BUILD moves the build folders (several people can build at once)
 BUILD_ROOT = Path(os.environ.get("OGV_DV_BUILD", str(ROOT / "build" / "dv"))).resolve()
 CHECKERS = ["dv/assert/ogv_assert_ctl.sv", "dv/assert/ogv_axis_chk.sv",

@@ -1,0 +1,175 @@
+"""Residue errors in FDOT4 beats, injected through SAF_INJECT at the top level
+(FMA lane chapter, residue checks of the FDOT4 blocks). For every checker
+slot that an FDOT4 beat uses (the formatter slot with the FP8 operand-field
+identity, the aligner's two stages, the multiplier slot with the FP8
+product and fixed-point sum identities, the FDOT4 adder identity, the
+anticipator, the normalizer and the rounder), in both sub-datapaths and
+twice each (random lane, random format pair, vector-vector and
+vector-scalar): the flip is armed at that lane, block and sub-datapath of
+every FMA pipe, the one FDOT4 sent completes MCHECK with cause RESIDUE, no
+flags, element 0 (reference model), the younger load is FLUSHED until
+CLRTRAP, and the safety manager records exactly one report: SAF_SYND bit 0,
+fault level 2 on ``fault_level_o`` and SAF_LEVEL, SAF_FIRST (VALID, SRC 0,
+LANE, BLOCK, SUB as injected, a pipe of the configuration), SAF_CNT(0) = 1,
+SAF_RCNT(block) = 1 and no other block counter, IRQ_STATUS.FAULT and
+``irq_fault_o``. Every pipe must report at least once over the cases.
+
+Fault latency per case, as the FMA residue test measures it: from the
+cycle the first beat is at its checker's stage (launch in C0, lane stage
+Sk in pipe cycle C(k+1); formatter S2, first aligner stage S3, second
+aligner stage and multiplier slot S4, adder and anticipator S5, normalizer
+and rounder S6) to ``fault_level_o`` and ``irq_fault_o``: at most 8
+cycles. FDOT4 sums with no injection (every format pair, special values)
+raise no report."""
+
+import cocotb
+import pyuvm
+from cocotb.triggers import RisingEdge
+
+from env.ogv_fault_mon import sig_val as _val
+from env.ogv_fp8_stim import FORMAT_PAIRS, KINDS, dot_elem
+from env.ogv_residue_base import OgvResidueTest
+from env.ogv_stim import pack
+from model import consts as C
+from model import encode as E
+
+LIMIT = 8  # cycles, checker seeing the error to the fault outputs
+STAGE = {C.BLK_FORMAT: 2, C.BLK_ALIGN: 3, C.BLK_ALIGN2: 4, C.BLK_MUL: 4, C.BLK_ADD: 5,
+         C.BLK_LZA: 5, C.BLK_NORM: 6, C.BLK_ROUND: 6}
+
+
+
+def fin8(word):
+    """Four FP8 bytes made finite and non-zero in both formats."""
+    return (word & 0xEFEFEFEF) | 0x08080808
+
+
+@pyuvm.test()
+class TestFdot4Residue(OgvResidueTest):
+    async def monitor(self):
+        d = self.dut
+        rep = d.u_safety.res_any
+        reads = [d.fma_rd[i].req for i in range(3 * self.g.nfma)]
+        while True:
+            await RisingEdge(d.clk)
+            c = self.probe.cycle
+            if _val(rep) == 1:
+                self.reports.append(c)
+            if self.launch_watch and any(_val(r) == 1 for r in reads):
+                self.launches.append(c)
+            if self.launches and self.t_lvl is None and _val(d.fault_level_o) >= 2:
+                self.t_lvl = c
+            if self.launches and self.t_irq is None and _val(d.irq_fault_o) == 1:
+                self.t_irq = c
+
+    def reset_marks(self):
+        self.reports, self.launches = [], []
+        self.launch_watch = False
+        self.t_lvl = self.t_irq = None
+
+    def check_latency(self, label, block):
+        if not self.launches or self.t_lvl is None or self.t_irq is None:
+            self.fail(f"{label}: FDOT4 launch / level / interrupt not seen "
+                      f"({self.launches[:1]}, {self.t_lvl}, {self.t_irq})")
+            return
+        chk = self.launches[0] + 1 + STAGE[block]
+        lvl, irq = self.t_lvl - chk, self.t_irq - chk
+        self.logger.info(f"FAULT LATENCY {label}: launch {self.launches[0]}, checker stage "
+                         f"S{STAGE[block]} in {chk}; fault_level_o +{lvl}, irq_fault_o +{irq}")
+        self.perf_check(f"{label} checker to fault_level_o", lvl, f"<= {LIMIT}", lvl <= LIMIT)
+        self.perf_check(f"{label} checker to irq_fault_o", irq, f"<= {LIMIT}", irq <= LIMIT)
+
+    async def arm(self, lane, block, sub):
+        for p in range(self.g.nfma):
+            await self.inject(p, lane, block, sub)
+
+    async def disarm(self, lane):
+        for p in range(self.g.nfma):
+            await self.inject(p, lane, C.BLK_DIV, 0)
+
+    def operands(self, rng, fa, fb, base, n):
+        """FDOT4 operands at base (a, b, accumulator words): finite non-zero
+        FP8 codes (bit 4 clear: no E4M3 NaN, no E5M2 infinity or NaN; bit 3
+        set: not zero) and accumulators in [1, 2) of either sign, so that every
+        beat runs the datapath (no special result, no zero product)."""
+        elems = [dot_elem(fa, fb, rng, "random") for k in range(n)]
+        elems = [(fin8(a), fin8(b), (c & 0x807FFFFF) | (0x7F << 23)) for a, b, c in elems]
+        for k in range(3):
+            self.set_memory(base + 0x100 * k, pack([e[k] for e in elems], 32))
+
+    async def quiet_runs(self, rng):
+        """FDOT4 over every pair and operand kind with no injection: no report."""
+        n = self.g.vlen // 32
+        for m, (fa, fb) in enumerate(FORMAT_PAIRS):
+            base = 0x6000 + 0x400 * m
+            elems = [dot_elem(fa, fb, rng, rng.choice(KINDS)) for _ in range(n)]
+            for k in range(3):
+                self.set_memory(base + 0x100 * k, pack([e[k] for e in elems], 32))
+            self.reset_marks()
+            await self.send([E.setvl(n, 32, 1), E.settrap(0), E.load(1, base),
+                             E.load(2, base + 0x100), E.load(3, base + 0x200),
+                             E.fdot4(3, 1, 2, fa, fb, rm=rng.randrange(5)),
+                             E.fdot4(4, 1, 2, fa, fb, rm=rng.randrange(5),
+                                     scalar=rng.getrandbits(32)), E.fence()])
+            await self.drain()
+            await self.cycles(10)
+            await self.check_quiet(f"FDOT4 {fa}x{fb} without injection")
+
+    async def per_block(self, rng):
+        g = self.g
+        n = g.vlen // 32
+        cases = [(blk, sub) for blk in C.BLK_FMA for sub in (0, 1)] * 2
+        pipes = set()
+        for m, (blk, sub) in enumerate(cases):
+            lane = rng.randrange(g.nlanes)
+            fa, fb = FORMAT_PAIRS[rng.randrange(4)]
+            vs = m % 3 == 1
+            label = (f"block {blk} sub {sub} lane {lane} F8A {fa} F8B {fb}"
+                     + (" vector-scalar" if vs else ""))
+            base = 0x8000 + 0x400 * (m % 16)
+            self.operands(rng, fa, fb, base, n)
+            await self.send([E.setvl(n, 32, 1), E.load(6, base), E.load(7, base + 0x100),
+                             E.load(5, base + 0x200), E.fence()])
+            await self.drain()
+            self.reset_marks()
+            await self.arm(lane, blk, sub)
+            self.launch_watch = True  # the next FMA pipe read is the FDOT4's first beat
+            self.sb.model.inject_residue()
+            scalar = fin8(rng.getrandbits(32)) if vs else None
+            await self.send([E.fdot4(5, 6, 7, fa, fb, rm=rng.randrange(5), scalar=scalar,
+                                     htag=0x700 + m),
+                             E.load(9, base, htag=0x780 + m),  # FLUSHED
+                             E.clrtrap(), E.load(5, base + 0x200), E.fence()])
+            await self.drain()
+            await self.cycles(10)
+            await self.disarm(lane)
+            first = await self.reg_read(C.REG_SAF_FIRST)
+            pipe = (first >> C.SAF_PIPE_LSB) & 3
+            self.check(pipe < g.nfma, f"{label}: SAF_FIRST.PIPE {pipe} past the pipes")
+            pipes.add(pipe)
+            await self.check_safety(f"{label} pipe {pipe}", None, lane, blk, sub)
+            self.check_latency(f"RESIDUE FDOT4 {label}", blk)
+            await self.clear(blk)
+        self.check(pipes == set(range(g.nfma)),
+                   f"FDOT4 injections reached pipes {sorted(pipes)} only, not all {g.nfma}")
+
+    async def body(self):
+        rng = self.cfg.rng("fdot4_residue")
+        self.reset_marks()
+        try:
+            self.dut.u_safety.res_any  # noqa: B018 (visibility)
+            for i in range(3 * self.g.nfma):
+                self.dut.fma_rd[i].req  # noqa: B018
+        except (AttributeError, IndexError) as exc:
+            self.fail(f"cannot run: u_safety.res_any or fma_rd of ogv_top are not visible "
+                      f"({exc})")
+            return
+        cocotb.start_soon(self.monitor())
+        await self.reg_write(C.REG_IRQ_EN, C.IRQ_FAULT)
+        await self.quiet_runs(rng)
+        await self.per_block(rng)
+        # the machine-checked destination is unspecified: rewrite it
+        n = self.g.vlen // 32
+        await self.send([E.settrap(0), E.setvl(n, 32, 1), E.load(5, 0x9000),
+                         E.load(4, 0x9100), E.load(3, 0x9200), E.fence()])
+        await self.drain()

@@ -150,7 +150,9 @@ class TestFdot4Ecc(OgvTrapBase):
         frames = [E.fdot4(VC, va, VB, fa, fb, rm=rng.randrange(5), scalar=scalar,
                           htag=0xEC0 + k)]
         if double:
-            frames += [E.fdot4(VD2, VB, VB, fb, fb, htag=0xED0 + k),  # FLUSHED
+            # a younger FDOT4 that does not read the damaged word (a flushed
+            # reader of it may count the error again if it reads before the flush)
+            frames += [E.fdot4(VD2, other, other, fb, fb, htag=0xED0 + k),  # FLUSHED
                        E.store(VC, out, htag=0xEE0 + k),               # FLUSHED
                        E.clrtrap(), E.setvl_any(4 * n, 8, 1),
                        E.seg_load(target_reg, base + 0x100 * side, sew=8),

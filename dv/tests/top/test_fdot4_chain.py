@@ -12,11 +12,34 @@ import pyuvm
 from env.ogv_base_test import OgvBaseTest
 from env.ogv_fp8_stim import FORMAT_PAIRS, dot_elem
 from env.ogv_stim import pack
+from env.ogv_wr_watch import OgvWrWatch
 from model import encode as E
 
 
 @pyuvm.test()
 class TestFdot4Chain(OgvBaseTest):
+    def build_phase(self):
+        super().build_phase()
+        self.ww = OgvWrWatch("ww", self, self.dut, self.cfg)
+
+    def check_overlap(self, gy):
+        """Beat-level overlap of the first strip's load, FDOT4 and store."""
+        bpr = self.g.vlen // (64 * self.g.nlanes)
+        slots = set(range(gy * bpr, (gy + 8) * bpr))
+        ld = [c for c, n, sl, gnt in self.ww.reqs if gnt and n == "ld" and sl in slots]
+        fd = [c for c, n, sl, gnt in self.ww.reqs if gnt and n.startswith("fma")
+              and sl in slots]
+        st = [c for c, sl in self.ww.st_reads if sl in slots]
+        if not self.check(ld and fd and st, f"chain: writes or store reads of v{gy} not "
+                          f"seen (load {len(ld)}, FDOT4 {len(fd)}, store {len(st)})"):
+            return
+        self.logger.info(f"chain, first strip: accumulator load writes {ld[0]}..{ld[-1]}, "
+                         f"FDOT4 writes {fd[0]}..{fd[-1]}, store reads {st[0]}..{st[-1]}")
+        self.check(fd[0] < ld[-1], f"chain: the FDOT4's first write (cycle {fd[0]}) is not "
+                   f"before the accumulator load's last write ({ld[-1]})")
+        self.check(st[0] < fd[-1], f"chain: the store's first read (cycle {st[0]}) is not "
+                   f"before the FDOT4's last write ({fd[-1]})")
+
     async def body(self):
         rng = self.cfg.rng("fdot4_chain")
         g = self.g
@@ -48,6 +71,12 @@ class TestFdot4Chain(OgvBaseTest):
                 if s % 4 == 3:  # the next FDOT4 accumulates onto this result
                     frames.append(E.fdot4(gy, gb, ga, fb, fa, rm=rng.randrange(5)))
                 frames.append(E.store(gy, base_y + off, sew=32))
+                if lmul == 8 and s == 0:  # the first strip alone, under the write watch
+                    self.ww.clear()
+                    await self.send(frames)
+                    await self.drain()
+                    self.check_overlap(gy)
+                    frames = []
             base_a += 0x2000
             base_b += 0x2000
             base_y += 0x2000

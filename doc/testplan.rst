@@ -1272,7 +1272,11 @@ test_fdot4_chain         strips of SEW-8 loads of a and b, SETVL to SEW 32,
                          FP32 accumulator load, FDOT4 and FP32 store, back to
                          back (LMUL 8, 2, 1; every format pair; vector-scalar
                          strips; reused groups: RAW, WAR, WAW; an FDOT4
-                         accumulating onto the previous FDOT4's result)
+                         accumulating onto the previous FDOT4's result); the
+                         first LMUL-8 strip alone under the write watch: the
+                         FDOT4's first write before the accumulator load's
+                         last write, the store's first read before the
+                         FDOT4's last write (beat-level overlap)
 test_fdot4_residue       FDOT4 without injection over every pair and operand
                          kind: no report; an injection in every checker slot
                          an FDOT4 beat uses (formatter with the FP8 operand

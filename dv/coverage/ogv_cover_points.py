@@ -244,6 +244,8 @@ class CoverPoints:
         rm = pre["rm"] if rm == C.RM_DYN else rm
         if rm > C.RMM or model._last is None:
             return
+        if cls == C.CLS_FMA and funct >= len(C.FMA_NAMES):
+            return  # reductions and FDOT4 have no element function of their own here
         old = model._last[2]
         sw = 16 if widen else pre["sew"]
         dfmt = C.FP32 if widen else fmt

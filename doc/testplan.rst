@@ -1289,7 +1289,11 @@ test_fdot4_residue       FDOT4 without injection over every pair and operand
                          SAF_FIRST with lane, block and sub, SAF_CNT(0) = 1,
                          SAF_RCNT of the block only, level 2, interrupt),
                          every pipe reporting; checker stage to the fault
-                         outputs within 8 cycles
+                         outputs within 8 cycles; an adder injection into an
+                         FDOT4 sent 0 to 24 cycles behind a trapping FMA
+                         (its check before, in and after the flush cycle):
+                         one report each, TRAP and FLUSHED (model), a check
+                         in the flush cycle required
 test_fdot4_lane_compare  armed FDOT4 (every pair, both forms, partial last
                          beats) with a dependent FDOT4 behind it: DONE, one
                          diagnosed completion, LC_PASSCNT + 1, LC_RESULT (PPB

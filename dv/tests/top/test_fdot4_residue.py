@@ -20,7 +20,13 @@ Sk in pipe cycle C(k+1); formatter S2, first aligner stage S3, second
 aligner stage and multiplier slot S4, adder and anticipator S5, normalizer
 and rounder S6) to ``fault_level_o`` and ``irq_fault_o``: at most 8
 cycles. FDOT4 sums with no injection (every format pair, special values)
-raise no report."""
+raise no report.
+
+Injection in the flush cycle: an FDOT4 with an adder injection on its
+first beat is sent 0 to 24 cycles behind an FMA that traps (inf x 0, NV
+enabled), so that its check falls before, in and after the cycle of
+``ctl.flush``; every report is counted once, the FMA completes TRAP and
+the FDOT4 FLUSHED, and the sweep must hold a check in the flush cycle."""
 
 import cocotb
 import pyuvm
@@ -49,12 +55,15 @@ class TestFdot4Residue(OgvResidueTest):
     async def monitor(self):
         d = self.dut
         rep = d.u_safety.res_any
+        flush = d.ctl.flush
         reads = [d.fma_rd[i].req for i in range(3 * self.g.nfma)]
         while True:
             await RisingEdge(d.clk)
             c = self.probe.cycle
             if _val(rep) == 1:
                 self.reports.append(c)
+            if _val(flush) == 1:
+                self.flushes.append(c)
             if self.launch_watch and any(_val(r) == 1 for r in reads):
                 self.launches.append(c)
             if self.launches and self.t_lvl is None and _val(d.fault_level_o) >= 2:
@@ -63,7 +72,7 @@ class TestFdot4Residue(OgvResidueTest):
                 self.t_irq = c
 
     def reset_marks(self):
-        self.reports, self.launches = [], []
+        self.reports, self.launches, self.flushes = [], [], []
         self.launch_watch = False
         self.t_lvl = self.t_irq = None
 
@@ -153,11 +162,62 @@ class TestFdot4Residue(OgvResidueTest):
         self.check(pipes == set(range(g.nfma)),
                    f"FDOT4 injections reached pipes {sorted(pipes)} only, not all {g.nfma}")
 
+    async def flush_cycle(self, rng):
+        """An adder injection into the first beat of an FDOT4 that is younger
+        than a trapping FMA (FP32 MUL, LMUL 4, inf x 0 with NV enabled), the
+        FDOT4 sent 0 to 24 cycles after it: its check falls before, in or
+        after the flush cycle (or its beat is never launched). A report is
+        counted once (SAF_CNT(0) = 1, SAF_RCNT(adder) = 1); the FMA completes
+        TRAP and the FDOT4 FLUSHED (model); the sweep must hold a check in the
+        flush cycle itself."""
+        g = self.g
+        n4 = 4 * g.vlen // 32
+        n = g.vlen // 32
+        self.set_memory(0xA000, pack([0x7F800000] * n4, 32))
+        self.set_memory(0xA400, pack([0] * n4, 32))
+        self.operands(rng, 0, 1, 0xA800, n)
+        lane = rng.randrange(g.nlanes)
+        outcomes = []
+        for gap in range(25):
+            await self.send([E.settrap(0), E.setvl(n4, 32, 4), E.load(4, 0xA000),
+                             E.load(8, 0xA400), E.setvl(n, 32, 1), E.load(28, 0xA800),
+                             E.load(29, 0xA900), E.load(24, 0xAA00), E.settrap(C.NV),
+                             E.fence()])
+            await self.drain()
+            self.reset_marks()
+            await self.arm(lane, C.BLK_ADD, 0)
+            await self.send([E.setvl(n4, 32, 4), E.fma(C.MUL, 16, 4, 8, htag=0x7C0 + gap)])
+            await self.env.driver.idle()
+            await self.cycles(gap)
+            await self.send([E.setvl(n, 32, 1),
+                             E.fdot4(24, 28, 29, 0, 1, htag=0x7E0 + gap),  # FLUSHED
+                             E.clrtrap(), E.settrap(0)])
+            await self.drain()
+            await self.cycles(10)
+            await self.disarm(lane)  # an injection that found no beat
+            fl = self.flushes[0] if self.flushes else None
+            chk = self.reports[0] - 1 if self.reports else None
+            where = ("no check" if chk is None or fl is None else
+                     "before" if chk < fl else "same" if chk == fl else "after")
+            outcomes.append((gap, where, chk - fl if chk is not None and fl is not None
+                             else None))
+            self.check(fl is not None, f"flush sweep gap {gap}: no ctl.flush seen")
+            if chk is not None:
+                await self.check_safety(f"FDOT4 flush sweep gap {gap} ({where} the flush "
+                                        f"cycle)", None, lane, C.BLK_ADD, 0)
+            await self.clear(C.BLK_ADD)
+        self.logger.info("FDOT4 flush sweep (gap, check cycle vs flush cycle): "
+                         + ", ".join(f"{k}: {w}{'' if d is None else f' ({d:+d})'}"
+                                     for k, w, d in outcomes))
+        self.check(any(w == "same" for _, w, _ in outcomes),
+                   f"FDOT4 flush sweep: no check fell in the flush cycle ({outcomes})")
+
     async def body(self):
         rng = self.cfg.rng("fdot4_residue")
         self.reset_marks()
         try:
             self.dut.u_safety.res_any  # noqa: B018 (visibility)
+            self.dut.ctl.flush  # noqa: B018
             for i in range(3 * self.g.nfma):
                 self.dut.fma_rd[i].req  # noqa: B018
         except (AttributeError, IndexError) as exc:
@@ -168,6 +228,7 @@ class TestFdot4Residue(OgvResidueTest):
         await self.reg_write(C.REG_IRQ_EN, C.IRQ_FAULT)
         await self.quiet_runs(rng)
         await self.per_block(rng)
+        await self.flush_cycle(rng)
         # the machine-checked destination is unspecified: rewrite it
         n = self.g.vlen // 32
         await self.send([E.settrap(0), E.setvl(n, 32, 1), E.load(5, 0x9000),

@@ -895,6 +895,12 @@ Limitations
   Residue checking (normalizer: a leading-zero count too small, the exponent
   and the negation; FP to integer: the rounding decision, the range
   comparison and the saturation multiplexer; rounder: exponent and packing).
+- FP8 conversions convert two elements per lane per cycle, as the other
+  32- and 16-bit conversions: FP8 to 16 bits takes two passes per
+  destination beat and 16 bits to FP8 two per source beat (the converter has
+  two slots per lane, and an FP8 beat holds eight elements per lane word).
+  Their residue coverage is the rounder's (FP8 datapath): the FP8 unpacker,
+  the FP8 packing, overflow, NaN and saturation selects are not covered.
 - History buffer: the pipe's writes are saved like every writer's (the
   writeback network looks up the save bit of the write's tag); this unit
   has no part of its own in the trap sequence beyond dropping its work at
@@ -950,6 +956,28 @@ configurations (seeds 11 and 12, ``python dv/tests/top/run.py --config 0|1
 configuration (``python dv/tests/vrf/run.py 0``; the safety-monitor
 configuration of that bench was not run).
 
+FP8 conversions, on the RTL of commit 8fe991d (later commits of this work
+change documents and tests only), with Verilator 5.052 and assertions on:
+the converter bench (``python dv/tests/misc_cvt/run.py``, CI mode, with its
+FP8 test ``cvt_fp8``) passed: 66 conversion pairs (18 of them FP8 pairs,
+SAT counted apart), 470,663 conversions, 0 mismatches, no protocol or
+residue error without an injection. The front-end bench (``python
+dv/tests/cmd/run.py``) passed in both configurations. In the main
+configuration (``python dv/tests/top/run.py --config 0 --tests ...``, seed
+11) ``test_misc_cvt_fp``, ``test_misc_cvt_int``, ``test_perf_misc_latency``
+(CVT chain 8 cycles per link, single CVT 15 cycles, as before),
+``test_illegal``, ``test_residue_fault``, ``test_cvt_fp8_chain``,
+``test_cvt_fp8_flush``, ``test_cvt_fp8_illegal``,
+``test_cvt_fp8_residue``, ``test_cvt_fp8_rollback`` and
+``test_cvt_fp8_trap`` passed; ``test_cvt_fp8`` and ``test_cvt_fp8_vl_lmul``
+failed, each on the last store of one or two of its groups only (one or
+two bus beats of old memory at the end of that store's area, every
+response matched): the failing store is in every case the last command
+before the test compares memory, so the comparison appears to be made
+before that store's write data has reached memory (a store's response is
+sent at its commit, before its W beats and B response); this is not
+resolved here and stays a known issue.
+
 The unit's synthesis figures are in Timing.
 
 Timing
@@ -960,6 +988,17 @@ lanes), through the flat-port wrapper ``syn/wrap/ogv_misc_syn.sv``, at the
 slow corner, post-synthesis (no placement or wires), at 400 MHz with the
 project's SDC (20% of the period of I/O delay on every port).
 
+- FP8 conversions, RTL of commit 8fe991d: ``TMPDIR=/tmp NUM_CORES=1 nice
+  -n 10 bash syn/run_synth.sh edge ogv_misc_syn``: 116,103 cells,
+  14,052.2 um2, setup WS +528.8 ps, TNS 0, hold WS +47.3 ps. The same
+  command on the RTL before them (commit 1ff9df1): 112,124 cells,
+  13,585.5 um2, setup WS +444.6 ps, hold WS +46.9 ps; the FP8 datapath adds
+  3,979 cells (3.5%). In both runs the worst path is the same: a converter
+  slot's registered rounder check operands (``cmp_dropped``) through the
+  residue trees and comparison into the gather stage's machine-check bit
+  and a result-queue entry (1,962.7 ps arrival after, 2,036.4 ps before);
+  the FP8 unpacker in stage 1 and the FP8 packing in stage 3 are not among
+  the worst paths. The unit keeps the 250 ps margin.
 - RTL of commit 7df37dd (the write register, requests and the pending
   beat without the flush gate): ``TMPDIR=/tmp nice -n 10 env NUM_CORES=2
   bash syn/run_synth.sh edge ogv_misc_syn``: 112,359 cells, 13,687.0 um2,

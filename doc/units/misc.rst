@@ -976,7 +976,11 @@ response matched): the failing store is in every case the last command
 before the test compares memory, so the comparison appears to be made
 before that store's write data has reached memory (a store's response is
 sent at its commit, before its W beats and B response); this is not
-resolved here and stays a known issue.
+resolved here and stays a known issue. In the safety-monitor configuration
+(``--config 1``, seed 12) the same tests except ``test_perf_misc_latency``
+(main configuration only) gave the same verdicts: every one passed except
+``test_cvt_fp8`` and ``test_cvt_fp8_vl_lmul``, whose mismatches are again
+only in the last store before a memory comparison (1 to 4 bus beats).
 
 The unit's synthesis figures are in Timing.
 

@@ -1239,8 +1239,7 @@ conversions come from it):
 - ``test_fdot4_residue`` and ``test_fdot4_lane_compare``: residue injection
   into the FP8 product, fixed-point sum and adder slots during an FDOT4
   (one report each, MCHECK), and the lane-compare diagnostic on an FDOT4.
-- FP8 conversions (written; they run against the converter RTL when it is
-  built, and fail as illegal commands before it): ``test_cvt_fp8`` (every
+- FP8 conversions: ``test_cvt_fp8`` (every
   direction and format pair, widening every FP8 code, narrowing the
   boundary values of ``dv/env/ogv_cvt8_values.py``: every FP8 value and its
   source-format neighbours, halfway points, the largest finite values and
@@ -1249,7 +1248,9 @@ conversions come from it):
   mode, SAT 0 and 1; a sample of two source groups per pair in CI mode,
   every boundary value with ``OGV_ITER``), ``test_cvt_fp8_vl_lmul`` (every
   pair and SAT at every legal LMUL, VL 0, 1, a partial last beat and
-  VLMAX, random aligned non-overlapping groups), ``test_cvt_fp8_illegal``
+  VLMAX, random aligned non-overlapping groups), ``test_cvt_fp8_tail``
+  (every pair at its largest group, VL at VLMAX, one element and one
+  destination beat below it, and 1), ``test_cvt_fp8_illegal``
   (42 illegal encodings and 9 legal neighbours, the table checked against
   the model), ``test_cvt_fp8_trap`` (OF, NV, UF, NX traps of narrowing and
   NV of widening, lowest element, younger work FLUSHED, no accrual, and

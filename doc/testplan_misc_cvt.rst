@@ -16,7 +16,7 @@ run.py --full`` (``make test-long``). The runner runs the self-test of the
 reference model's DIV and MISC parts, builds the core with Verilator from
 ``rtl/misc/misc.f`` and its prerequisites inside the wrapper
 ``ogv_misc_cvt_tb`` (one stimulus and one response word, no logic), with
-assertions on and random initial state, runs the four cocotb tests, prints
+assertions on and random initial state, runs the five cocotb tests, prints
 per conversion pair the conversions checked and the mismatches, and exits
 non-zero on any failure, a build or simulation that does not finish, or a
 test that does not report.

@@ -117,3 +117,9 @@ Not covered
 - The misc pipe ``ogv_misc`` (short operations, sequencing, spread and
   gather network, tails, completion) is tested at the top level only
   (``test_misc_*`` in the top level test plan).
+- The FP8 passes of ``ogv_misc`` (two passes per beat for FP8 with 16-bit
+  types, byte-granular tail merge, FP8 element positions in the spread and
+  gather network) are tested at the top level only (``test_cvt_fp8*``).
+- The bench drives ``f8_i`` only with the legal FP8 pairs (an FP8 side on a
+  64-bit or integer type, or SAT on a widening conversion, never reaches the
+  core; its result is not specified).

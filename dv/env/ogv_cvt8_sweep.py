@@ -60,9 +60,6 @@ class OgvCvt8Sweep(OgvMiscSweep):
             self.frames.append(E.setvl_any(avl, sew, lmul))
             self.vtype = (avl, sew, lmul)
 
-    def room(self, nbytes):
-        return self.area + nbytes <= self.t.cfg.check_base
-
     def load_values(self, reg, vals, width, lmul):
         addr = self.alloc(max(1, len(vals)) * width // 8)
         self.t.set_memory(addr, pack(vals, width))

@@ -1354,7 +1354,8 @@ zeros; every static mode and the dynamic mode, SAT 0 and 1; a sample of two
 source groups per pair in CI mode, every boundary value with ``OGV_ITER``),
 ``test_cvt_fp8_vl_lmul`` (every pair and SAT at every legal LMUL, VL 0, 1, a
 partial last beat and VLMAX, random aligned non-overlapping groups),
-``test_cvt_fp8_illegal`` (42 illegal encodings and 9 legal neighbours, the
+``test_cvt_fp8_tail`` (every pair at its largest group, VL at VLMAX, one
+element and one destination beat below it, and 1), ``test_cvt_fp8_illegal`` (42 illegal encodings and 9 legal neighbours, the
 table checked against the model), ``test_cvt_fp8_trap`` (OF, NV, UF, NX
 traps of narrowing and NV of widening, lowest element, younger work FLUSHED,
 no accrual, and cases that must not trap), ``test_cvt_fp8_rollback``

@@ -969,18 +969,18 @@ configuration (``python dv/tests/top/run.py --config 0 --tests ...``, seed
 ``test_illegal``, ``test_residue_fault``, ``test_cvt_fp8_chain``,
 ``test_cvt_fp8_flush``, ``test_cvt_fp8_illegal``,
 ``test_cvt_fp8_residue``, ``test_cvt_fp8_rollback`` and
-``test_cvt_fp8_trap`` passed; ``test_cvt_fp8`` and ``test_cvt_fp8_vl_lmul``
-failed, each on the last store of one or two of its groups only (one or
-two bus beats of old memory at the end of that store's area, every
-response matched): the failing store is in every case the last command
-before the test compares memory, so the comparison appears to be made
-before that store's write data has reached memory (a store's response is
-sent at its commit, before its W beats and B response); this is not
-resolved here and stays a known issue. In the safety-monitor configuration
-(``--config 1``, seed 12) the same tests except ``test_perf_misc_latency``
-(main configuration only) gave the same verdicts: every one passed except
-``test_cvt_fp8`` and ``test_cvt_fp8_vl_lmul``, whose mismatches are again
-only in the last store before a memory comparison (1 to 4 bus beats).
+``test_cvt_fp8_trap`` passed; ``test_cvt_fp8``, ``test_cvt_fp8_vl_lmul``
+and ``test_cvt_fp8_tail`` failed, every mismatch in the last store before
+one of the test's memory comparisons between groups (every response
+matched). A store's OK response is sent at its commit, before its W beats
+and B response, and the comparison waits for the responses only. With a
+FENCE appended before each of those comparisons (an experiment on an
+uncommitted copy of the sweep, not the committed tests) the three tests
+passed in both configurations, so the failures are of the comparison's
+timing, not of the conversions; the committed tests still fail (known
+issue). In the safety-monitor configuration (``--config 1``, seed 12) the
+same tests except ``test_perf_misc_latency`` (main configuration only)
+gave the same verdicts.
 
 The unit's synthesis figures are in Timing.
 

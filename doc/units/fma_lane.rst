@@ -283,9 +283,9 @@ res: ``chk_taken``           taken flips (residue block inputs and the      not 
                              checker
 res: ``res_err_o``,          ORs of the checkers' error registers           500 ps
 ``chk_err_o``
-rnd: ``res_err_o``           feed-through of the residue block's beat error 1,250 ps
-                             (one OR) and the FP64 rounder's S7 comparison
-                             from its check registers (residue trees and
+rnd: ``res_err_o`` (the      feed-through of the residue block's beat error 2,000 ps
+lane's ``res_err_o``)        (one OR) and the FP64 rounder's S7 comparison  (1,691.4
+                             from its check registers (residue trees and    measured)
                              compare)
 ============================ ============================================== =========
 
@@ -574,6 +574,41 @@ worst endpoints: the FP64 rounder's residue check (``rnd_w_err_q``, S6,
 path's FDOT4 sum residue prediction (``pred_sum_s4``, S3, +415.5 ps). The
 FMA pipes (``ogv_fma_pipe_syn``) were not synthesized with FDOT4, and no
 per-stage table was made for this run.
+
+Narrow path for FP32 and FDOT4 (Narrow path, above), the same command
+(``TMPDIR=/tmp NUM_CORES=1 nice -n 10``, on the shared machine at a load
+average of 20 to 31): the RTL before it (commit 1ff9df1, the narrow path in
+the FP64 geometry) gives 90,449 cells, 10,435.2 square micrometres, 3,841
+flip-flops, worst setup slack +381.2 ps at the slow corner (the FP64
+rounder's residue check, ``nexp_w_s6`` to ``rnd_w_err_q``), total negative
+slack 0, worst hold slack +48.0 ps; the narrow path of 119 bits (commit
+2a76076) gives 84,589 cells, 9,839.2 square micrometres, 3,638
+flip-flops, worst setup slack +404.4 ps (the wide aligner's second-stage
+residue check, ``add_w_s4`` to its error register; the FP64 rounder's check
++409.2 ps), total negative slack 0, worst hold slack +47.7 ps. The
+specification's limit for the lane with FDOT4, 20% over the 61,775 cells
+before FDOT4 (74,130 cells), is not met: 84,589 cells are 36.9% over. The
+narrow path's resizing saved 5,860 cells; the rest of the growth is in the
+FDOT4 blocks and the FDOT4 operands of the shared blocks (the per-element
+partial-product suppression, eight product shifters into the 66-bit sum
+field, the sums' carry-save rows and registers, the adders' FDOT4 operand
+reduction, the FDOT4 residue checks), whose shares were not measured apart.
+
+Stage blocks and the FP64 rounder's check in S7 (commit ff812e3), the same
+command: 86,094 cells, 10,091.5 square micrometres, 3,759 flip-flops (the
+check's operand registers of the FP64 rounder added); worst setup slack
++308.6 ps at the lane's ``res_err_o`` output (the FP64 rounder's check
+registers through its residue trees and comparison to the output, arrival
+1,691.4 ps against the SDC's 500 ps output delay), total negative slack 0,
+worst hold slack +48.7 ps. Every register-to-register path has at least
++535.3 ps (the narrow FDOT4 sum's residue prediction ``pred_sum_s4``, S3;
+then the wide aligner's second-stage check +548.4 ps and the wide
+normalized exponent +549.2 ps); the FP64 rounder's check, the worst
+endpoint before (+381.2 ps on the RTL of 1ff9df1, +244.4 ps in an FMA
+pipe's synthesis), no longer ends in S6. The stage blocks were not
+synthesized alone, and the FMA pipes were not synthesized with this lane:
+the pipe's path from the lane's ``res_err_o`` (1,691.4 ps) to its completion
+registers is not timed.
 
 Four-way FP8 dot product (FDOT4)
 --------------------------------
@@ -960,3 +995,30 @@ is in the timing section above. The lane testbench runs with every residue
 checker of both paths in and fails on any checker error (``chk_err_o``) and
 on a ``res_err_o`` beat; its injection input is tied off (injection is tested
 at the top level).
+
+Narrow path, stage blocks and the FP64 rounder's check in S7. The lane
+bench in CI mode (``python dv/tests/fma_lane/run.py``) passed on the RTL of
+2a76076 (narrow path) and of 3d50ada (stage blocks): 625,621 FMA element
+triples (FP64 101,259, FP32 106,968, FP16 104,224, BF16 104,056, widening
+FP16 104,596 and BF16 104,518) and 14,298 FDOT4 elements (3,574 to 3,576
+per format pair), 0 mismatches, 0 early-result mismatches, 0 protocol
+errors, 0 residue checker errors. The first run of the narrow path found 39
+residue checker errors (adder and normalizer of the narrow path, results
+correct) on FDOT4 beats whose sum is zero after an addend that left the
+sticky bit: the adder then formed ``|D| - 1`` from ``D = 0``; the
+``toward`` case is now off for a zero sum (``dot_zero_i``). On the RTL of
+ff812e3: FULL_RUN_RESULT. Top level, CONFIG 1 (``python
+dv/tests/top/run.py --config 1 --tests test_residue_fault,test_fma_fp64,
+test_lane_compare,test_fma_fp32,test_fma_fp16_bf16,test_fma_widen --jobs
+1``, seed 12): all six pass; ``test_residue_fault`` measures 34 fault
+latencies from the stage its table names for the checker (S6 for every
+rounder), 33 at +2 cycles to ``fault_level_o`` and +4 to ``irq_fault_o``,
+and the FP64 rounder's at +3 and +5 (its compare is now in S7; within the
+8-cycle limit); the FP64 rounder's injection completes the FMA with a
+machine check as before. CONFIG 0 was not run (its build did not finish on
+the shared machine in the time available), nor
+``test_perf_fma_latency``. Formal (``dv/formal``: ``fma_align`` p53 and
+p24, ``fma_res_far`` p53 and p24, ``eqy_m01`` p53 and p24) proved on the
+RTL of 2a76076; the later commits do not change the files these tasks
+read. The Yosys elaboration check (``read_slang``; ``hierarchy; proc;
+check -assert``) of ``ogv_fma_lane`` alone passed on the RTL of ff812e3.

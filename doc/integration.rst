@@ -128,6 +128,20 @@ not ``vrf_init_busy``): gates between units, no register of their own. Each
 of these paths is one unit's output into another unit's input through a few
 gates, so it adds to the budget of the unit output that feeds it.
 
+The flush reaches every unit from a flop of its own: the commit unit
+registers one copy of the flush pulse per destination unit
+(``flush_rep_o``, commit chapter, Flush copies), and the glue gives each
+unit that takes the commit broadcast an ``ogv_ctl_if`` of its own whose
+``flush`` is that unit's copy and whose other signals are wires of
+``ctl``; the writeback network and the safety manager take their copy as
+their flush input, and the issue unit takes a second copy for its output
+gates (issue chapter, Flush). The glue adds no gate to these paths. A
+unit's flush input thus carries only the buffer tree of that unit's own
+loads, and no unit's input-to-output path carries the fan-out of the
+whole design's flush. ``ctl.flush`` itself stays the commit unit's own
+flop (its completion queue and history buffer, and the top level's
+checkers).
+
 The FMA pipes' VRF read ports ``fma_rd[3p+k]`` (pipe ``p``, operand ``k``)
 are one ``ogv_vrf_rd_if`` instance each, connected by name to three units:
 the issue unit drives the request (``req``, ``slot``; modport

@@ -147,6 +147,29 @@ drop a uop it took before the flush without allocating it (every command owes
 a response). After the flush the front end marks new commands FLUSHED until
 CLRTRAP.
 
+Flush copies
+------------
+
+The flush pulse leaves the commit unit from several flops with the same
+input (``flush_now``, the TS_IDLE decision), reset to 0: ``ctl.flush``,
+used by this unit (completion queue, history buffer, trap sequence) and by
+the top level's checkers, and one copy per destination unit on
+``flush_rep_o`` (``ogv_commit_pkg::FL_*``): the front end, the issue unit
+twice (``FL_ISSUE`` clears its state, ``FL_ISSUE_OUT`` gates its outputs in
+the flush cycle; issue chapter, Flush), the misc and convert pipe, the
+writeback network, the load-store unit, the divide unit, the safety
+manager's lane-compare diagnostic and each FMA pipe. ``ogv_top`` gives each
+of these units an ``ogv_ctl_if`` of its own (the commit events and state
+of ``ctl``, the flush from the unit's copy), or the copy alone where the
+unit takes a flush input; the units' RTL reads ``ctl.flush`` as before
+and sees no change of cycle (each copy is the same pulse as
+``ctl.flush``). Each unit's flush loads thus hang on one net driven by a
+flop, and no unit's input-to-output path carries the buffer tree of
+another unit's loads. Every copy is a flop of its own in its own
+``always_ff`` block with the ``keep`` attribute, so that synthesis does
+not merge the copies (they have the same input); ``ogv_commit_chk``
+asserts in every cycle that every copy equals ``ctl.flush``.
+
 FENCE and committed stores
 --------------------------
 
@@ -389,6 +412,7 @@ output                 driven from                                  arrival
 ``ctl.trapped``,
 ``ctl.vcfg_valid``,
 ``ctl.vcfg``
+``flush_rep_o``        flops (one per destination unit)             n. m.
 ``ctl.cq_busy``        the registered count (compare)               239
 ``buserr.ready``       the response FIFO's count (compare)          195
 ``m_rsp.tvalid``,      the response FIFO (flops, read multiplexer)  325

@@ -19,7 +19,7 @@ and no stage:
 
 - ``ogv_fma_pipe``: C0 step record and C1 view register, C1 operand collection
   (forwarding, pass and widening holds), the C2-C8 step records, the
-  in-flight view, the lanes, the C7/C8 16-bit and tail merge, buses and
+  C2-C8 view shift register beside them, the lanes, the C7/C8 16-bit and tail merge, buses and
   write, residue reports and injection routing;
 - ``ogv_fma_opnd``: C1 function mapping, widening spread and addend
   conversion (``ogv_fma_widen_cvt``), lane-compare swizzle and the lane
@@ -75,7 +75,7 @@ and completion are those of its last pass.
 
 Every step record travels with the lane (C2..C8, with the old destination
 beat for the tail merge) and is shown to every sequencer through
-``ogv_fma_beat_if.flt_*``: stage record ``c`` (C1..C8) writes slot
+``ogv_fma_beat_if.flt_*``, the in-flight view: stage ``c`` (C1..C8) writes slot
 ``flt_slot``, generation ``flt_par``, in ``flt_dist = 8 + 2 r - c``
 cycles, ``r`` being the passes of its beat still to start after it (0 for a
 single pass and a last pass; 1 for a 16-bit first pass: ``10 - c``; up to 3
@@ -97,6 +97,20 @@ view's valid is two flops (a single or first pass, a later pass), so that
 synthesis does not merge it with the C1 valid, which drives the enables of
 the whole C1 datapath. ``ogv_fma_pipe_chk`` asserts in every cycle that
 the view equals the fields of the C1 record.
+
+The view of C2..C8 is a shift register of its own beside the stage
+records (``vw_*_q`` in ``ogv_fma_pipe``): one flop per stage and field
+(valid, write, slot, generation, distance, early bus, half result),
+loaded at the end of C1 from the C1 view register and moved with the
+stages; the distance counts down by one per stage, so every field of
+every stage leaves from a flop. The flush clears its valid and write bits
+in the cycle it clears the stage valid bits. It is never decoded from the
+stage records (``st_q``), whose valid bits and fields drive the enables and
+multiplexers of the whole datapath: the view's flops have the sequencers'
+comparators as their only loads. ``ogv_fma_pipe_chk`` asserts in every
+cycle that each stage of the view has the valid and write bits of its
+stage record and, when the stage holds a step, its slot, generation,
+distance, early-bus and half-result fields.
 
 Forwarding
 ----------
@@ -606,7 +620,8 @@ bus (not in a flush cycle: the flush withdraws the buses and the beat is
 cleared), the write granted, no write in a flush cycle, the C1 view
 register equal to the C1 record's write, slot, generation, distance,
 early-bus and half-result fields whenever C1 holds a step (and its valid
-to the C1 valid in every cycle), ``perf_beat_o`` high exactly when C1
+to the C1 valid in every cycle), the C2..C8 view shift register equal to
+the stage records in the same way (``a_view_st_valid``, ``a_view_st_rec``), ``perf_beat_o`` high exactly when C1
 holds a writing single or first pass, lane
 valid outputs present for every C7/C8 record; a later lane-compare pass at
 C8 two cycles after a lane-compare pass, a lane-compare beat written only
@@ -685,9 +700,11 @@ design (same run) the worst path, -430.1 ps, starts at a C2..C8 stage
 record field of a pipe: the in-flight view of those stages is decoded from
 the datapath's stage records, and ABC buffers the decoded net as a chain of
 about 20 BUFx2 (1.29 ns) before the ``beat.flt_*`` port; the C1 view, from
-its own register, leaves at 131 to 284 ps. A view shift register beside the
-stage records, with distance and format decoded into it, is the next cut
-(not built).
+its own register, leaves at 131 to 284 ps. The C2..C8 view is now a shift
+register of its own beside the stage records (Stage map, above), so
+every view output leaves from a flop whose only loads are the sequencers'
+comparators; the whole design has not been synthesized on that RTL (see
+the figures of the pipe alone below).
 
 The RTL of commit 0d93e5c (the C1 view register, the VRF read requests
 driven by the issue unit, ``perf_beat_o`` from a flop) was not measured
@@ -753,13 +770,11 @@ register drives here); arrivals per output were not measured:
 output                                   driven from a flop, or latest arrival
 ======================================== ============================================
 ``beat.flt_valid``                       driven from a flop (C1: OR of the two view
-                                         valid flops; C2..C8: stage valid bits)
-``beat.flt_wr``, ``beat.flt_slot``,      C1: driven from a flop (the view register,
-``beat.flt_par``, ``beat.flt_dist``,     loaded at C0; no other load); C2..C8: the
-``beat.flt_early``, ``beat.flt_half``    step record registers through a few gates
-                                         (AND with the stage valid, the distance from
-                                         the passes to start, the format compare),
-                                         <= 1,432.4 ps
+                                         valid flops; C2..C8: the view shift
+                                         register's valid flops)
+``beat.flt_wr``, ``beat.flt_slot``,      driven from a flop: C1 the view register,
+``beat.flt_par``, ``beat.flt_dist``,     loaded at C0; C2..C8 the view shift
+``beat.flt_early``, ``beat.flt_half``    register (no other load than the output)
 ``wr.req``                               from the C8 record registers (no flush
                                          gate) <= 1,432.4 ps
 ``fwd_final.valid``                      feed-through from ``ctl.flush`` (table

@@ -240,11 +240,11 @@ the completion queue can allocate (``alloc.ready``) and the target queue has
 room (FMA: every pipe queue has room for it in the push cycle, so that a
 full queue never forces a dependent instruction into the other pipe; issue
 runs ahead of a dependent chain, whose queue fills first; load, store,
-DIV and MISC: the unit push register is empty or its uop is taken in this
-cycle). In that cycle issue writes the uop with its tag (``alloc.tag``)
+DIV and MISC: the skid entry of the unit push buffer is empty, a flop). In
+that cycle issue writes the uop with its tag (``alloc.tag``)
 and captured parities into the completion queue, updates the scoreboard
 and moves the uop towards its queue: a load, store, DIV or MISC uop into
-the unit push register, from which it enters the unit's queue one cycle
+the unit push buffer, from which it enters the unit's queue one cycle
 later at the earliest; with two pipes an FMA uop into the FMA push
 register, from which the pipe choice pushes it one cycle later; with one
 pipe an FMA uop into its queue (see Issue stages):
@@ -269,17 +269,25 @@ A pipe's queued lane cycles grow at push by the instruction's step count
 lane-compare diagnosed instruction: its passes, twice its steps, four times
 its beats for FP16 and BF16) and drop by one per pass the pipe starts.
 ``ld_uop.valid``, ``st_uop.valid``, ``div_uop.valid`` and
-``misc_uop.valid`` come from the unit push register (valid flop, one-hot
-unit select flops, the uop flops, gated only by ``ctl.flush``) and stay
-high until the unit takes the uop; ``alloc.valid`` includes the room of
-the target queue or push register. The allocation ready therefore reaches
-only flops of the issue unit (the scoreboard, the issue register, the push
-registers), never a third unit's queue in its cycle (commit chapter,
-Timing budget). The push register costs one cycle between the decision and
-the unit's queue for every load, store, DIV and MISC instruction; one
-register for the four units keeps their pushes in program order, and it
-takes a new uop in the cycle its uop is taken, so back-to-back uops of
-these units still issue one per cycle while the units take them. The
+``misc_uop.valid`` come from the head of the unit push buffer (valid flop,
+one-hot unit select flops, the uop flops, gated only by the output copy of
+the flush, ``flush_gate_i``) and stay high until the unit takes the uop;
+``alloc.valid`` includes the room of the target queue or push buffer,
+from flops only. The unit push buffer has two entries: the head, offered
+to its unit, and a skid entry, which takes a uop issued while the head
+waits and moves to the head when the head's uop is taken. Its room is the
+skid entry's empty flop, so a unit's ready ends in the buffer's flops and
+reaches neither the issue decision nor ``alloc.valid`` in its cycle (it
+was a feed-through into ``alloc.valid`` before the skid entry). The
+allocation ready likewise reaches only flops of the issue unit (the
+scoreboard, the issue register, the push registers), never a third unit's
+queue in its cycle (commit chapter, Timing budget). The buffer costs one
+cycle between the decision and the unit's queue for every load, store, DIV
+and MISC instruction, as the one-entry register before it did; one buffer
+for the four units keeps their pushes in program order, and back-to-back
+uops of these units still issue one per cycle while the units take them
+(the skid entry stays empty); a unit that holds its ready low lets one
+more uop issue into the skid entry before the decision stalls. The
 scoreboard treats the divide unit as a
 pipe of variable latency: its writes are checked at write time like the
 loads', so younger independent FMA, load and store instructions keep issuing
@@ -440,12 +448,20 @@ pipes a uop pushed in ``t + 1`` can start its first FMA step in ``t + 2``,
 and the sequencer's checks see its reads counted from ``t + 1``; with one
 pipe a uop pushed in ``t`` can start in ``t + 1``.
 
-Flush: ``ctl.flush`` empties the FMA and unit push registers with the
-queues, resets the sequencers and the scoreboard, and blocks issue and the
-issue register's load in its cycle. A uop in the unit push register at the
+Flush: ``ctl.flush`` empties the FMA push register and both entries of the
+unit push buffer with the queues, resets the sequencers and the
+scoreboard, and blocks issue and the issue register's load in its cycle.
+The unit takes the flush twice, from two flops of the commit unit with the
+same input (commit chapter, Flush copies): ``ctl.flush`` clears the state
+(its fan-out is every cleared flop of the unit), ``flush_gate_i`` gates
+the outputs in the flush cycle (``alloc.valid``, the four unit queue
+valids, ``lc_take_o``, the FMA step and its VRF read requests), so that no
+output of the unit depends on the clearing net and its buffer tree
+(Timing budget); ``ogv_issue_chk`` asserts that the two are equal in
+every cycle. A uop in the unit push buffer at the
 flush was allocated at the latest in the cycle before the flush, which is
 the commit unit's TS_IDLE cycle, so commit has marked it flushed and it
-needs no report; the push register's outputs are low in the flush cycle.
+needs no report; the push buffer's outputs are low in the flush cycle.
 Every uop held in the issue register at the flush (head and skid entry)
 was taken before it, so it is younger than the trap; it must still
 allocate (every command owes a response), so it is rewritten, as the front
@@ -524,7 +540,9 @@ A step is one lane pass of one destination beat:
 
 A step launches when:
 
-1. there is a head instruction, no flush and no forced second pass;
+1. there is a head instruction, no flush and no forced second pass (the
+   step's state takes the launch with ``ctl.flush``; the step offered to
+   the pipe and its VRF reads take the same checks with ``flush_gate_i``);
 2. the bank phase allows it (``ogv_issue_pkg::phase_ok``, the one place the
    rule is written): with two pipes, pipe ``p`` starts a step of bank ``k``
    only when ``(phase + p) % 2 == k``, ``phase`` being a free-running bit in
@@ -551,8 +569,8 @@ step. The in-flight view it checks comes from every pipe through
 and generation, the cycles until its write, whether its result also
 appears on the early bus, and whether it is a 16-bit first pass (half
 result on its pipe's half buses). Every entry of that view is a flop of
-the pipe or a few gates behind one (C1: the pipe's view register, loaded
-at the launch; FMA pipe chapter).
+the pipe (C1: the pipe's view register, loaded at the launch; C2..C8: the
+view shift register beside the stage records; FMA pipe chapter).
 
 The launch also drives the step's VRF reads: ``fma_rd[3p+k].req`` is pipe
 ``p``'s launch with its read enable ``k`` (``fma_beat[p].valid &&
@@ -562,7 +580,8 @@ the read slot, on the request side of the read ports (modport
 the data side of the same ports in its operand cycle). The VRF grants an
 FMA port in its request cycle (``ogv_issue_chk`` asserts it); the grant
 goes into no logic. The read request has no flush gate of its own: the
-sequencer launches nothing in a flush cycle, so no read starts in one.
+sequencer offers no step in a flush cycle (``flush_gate_i``), so no read
+starts in one.
 That gate stays, although a read of a flushed launch would change no
 state that the flush leaves (the pipe's C1 valid is cleared by the flush,
 so the data would be dropped): every FMA read also reports the ECC status
@@ -709,25 +728,28 @@ output                       driven from                                      ar
 ============================ ================================================ ========
 ``uop_i.ready``              the occupancy flop, ANDed with the CLRTRAP test  n. m.
                              of ``uop_i.uop`` (feed-through below)
-``alloc.valid``              the decision's checks from registers and the     n. m.
-                             ready inputs of the unit push register's unit
-                             (feed-through below); not ``alloc.ready``
+``alloc.valid``              the decision's checks from registers (the push   n. m.
+                             buffer's room is its skid flop), the VRF clear
+                             flag and ``flush_gate_i`` (feed-throughs
+                             below); neither ``alloc.ready`` nor a unit's
+                             ready
 ``alloc.uop``                the issue register's head (flops), the captured  n. m.
                              parities (multiplexers of the registered
                              generations) and ``alloc.tag`` (wires)
-``ld_uop.valid``,            the unit push register's valid and unit-select   n. m.
-``st_uop.valid``,            flops, gated by ``ctl.flush``
+``ld_uop.valid``,            the unit push buffer's head valid and            n. m.
+``st_uop.valid``,            unit-select flops, gated by ``flush_gate_i``
 ``div_uop.valid``,
 ``misc_uop.valid``
-``ld_uop.uop``,              a flop (the unit push register)                  n. m.
+``ld_uop.uop``,              a flop (the unit push buffer's head)             n. m.
 ``st_uop.uop``,
 ``div_uop.uop``,
 ``misc_uop.uop``
 ``fma_beat[*].valid``,       the sequencer's launch: its checks of the        n. m.
 ``fma_beat[*].pass_a``,      registered scoreboard and of the stage-record,
-``fma_beat[*].rd_en``,       misc-pending and hold inputs (feed-through
-``fma_rd[*].req``            below); ``fma_rd[*].req`` is the launch ANDed
-                             with the read enable
+``fma_beat[*].rd_en``,       misc-pending and hold inputs, gated by
+``fma_rd[*].req``            ``flush_gate_i`` (feed-throughs below);
+                             ``fma_rd[*].req`` is the launch ANDed with the
+                             read enable
 ``fma_rd[*].slot``           the sequencer's step state and the pipe queue's  n. m.
                              head (flops, the read slot's multiplexers and
                              add), the same signal as ``fma_beat[*].rd_slot``
@@ -738,13 +760,14 @@ fields                       head (flops, step multiplexers)
 ``sb_misc.*``                event), ``wr_ok`` a flop, ``rd_idle`` a zero
                              compare of the registered counts
 ``perf_stall_o``             a flop                                           n. m.
-``lc_take_o``                a flop, gated by ``ctl.flush``                   n. m.
+``lc_take_o``                a flop, gated by ``flush_gate_i``                n. m.
 ``lc_diag_o``                a flop                                           n. m.
 ============================ ================================================ ========
 
 Feed-throughs (budget: combinational delay from input to output; the
-write events' valid, slot and parity, the read events of ``sb_*`` and
-``alloc.ready`` reach no output):
+write events' valid, slot and parity, the read events of ``sb_*``,
+``alloc.ready``, the units' ready inputs and ``ctl.flush`` reach no
+output):
 
 .. feed-throughs: ogv_issue
 
@@ -757,30 +780,24 @@ uop_i.uop             uop_i.ready          250    a legal CLRTRAP enters only an
                                                   the head's valid flop); the
                                                   front end's uop is its output
                                                   register
-ld_uop.ready          alloc.valid          350    room of the unit push register:
-                                                  empty, or its uop taken in this
-                                                  cycle; the units' ready are their
-                                                  queue-full flops and alloc.valid
-                                                  ends in the commit unit's flops
-st_uop.ready          alloc.valid          350    as ld_uop.ready
-div_uop.ready         alloc.valid          350    as ld_uop.ready
-misc_uop.ready        alloc.valid          350    as ld_uop.ready
 vrf_init_busy_i       alloc.valid          250    no issue while the VRF clear runs
                                                   (a flop of the writeback network)
-ctl.flush             alloc.valid          250    no issue in the flush cycle
-                                                  (ctl.flush is a commit flop)
-ctl.flush             ld_uop.valid         150    no unit queue push in the flush
+flush_gate_i          alloc.valid          250    no issue in the flush cycle
+                                                  (flush_gate_i is a commit flop
+                                                  whose only loads are this
+                                                  unit's output gates)
+flush_gate_i          ld_uop.valid         150    no unit queue push in the flush
                                                   cycle
-ctl.flush             st_uop.valid         150    as for ld_uop.valid
-ctl.flush             div_uop.valid        150    as for ld_uop.valid
-ctl.flush             misc_uop.valid       150    as for ld_uop.valid
-ctl.flush             lc_take_o            150    a take in the flush cycle is
+flush_gate_i          st_uop.valid         150    as for ld_uop.valid
+flush_gate_i          div_uop.valid        150    as for ld_uop.valid
+flush_gate_i          misc_uop.valid       150    as for ld_uop.valid
+flush_gate_i          lc_take_o            150    a take in the flush cycle is
                                                   withdrawn (its uop is killed)
-ctl.flush             fma_beat[*].valid    400    no FMA step starts in the flush
+flush_gate_i          fma_beat[*].valid    400    no FMA step starts in the flush
                                                   cycle (a due second pass neither)
-ctl.flush             fma_beat[*].pass_a   400    as for fma_beat[*].valid
-ctl.flush             fma_beat[*].rd_en    400    as for fma_beat[*].valid
-ctl.flush             fma_rd[*].req        400    as for fma_beat[*].valid: no VRF
+flush_gate_i          fma_beat[*].pass_a   400    as for fma_beat[*].valid
+flush_gate_i          fma_beat[*].rd_en    400    as for fma_beat[*].valid
+flush_gate_i          fma_rd[*].req        400    as for fma_beat[*].valid: no VRF
                                                   read starts in the flush cycle (a
                                                   read reports its words' ECC status)
 alloc.tag             alloc.uop            150    the allocated uop carries the tag
@@ -827,8 +844,9 @@ wr_evt[*].hold        fma_rd[*].req        1300   as for fma_beat[*].valid
 
 Whole-design paths through these: the front end's output register,
 the CLRTRAP test, ``uop_i.ready``, the front end's dequeue flops (one
-feed-through); a unit's queue-full flop, ``alloc.valid``, the commit
-unit's flops (one); commit's tail flop, ``alloc.uop``, the LSU, divide
+feed-through); the commit unit's output flush copy, ``alloc.valid``, the
+commit unit's flops (one); a unit's ready ends in the unit push buffer's
+flops; commit's tail flop, ``alloc.uop``, the LSU, divide
 or misc queue (through the unit push register: none in one cycle; into
 commit's own per-index state: one); the FMA pipes' stage records, the
 launch, the FMA pipe's C0 flops (one); the FMA pipes' stage records

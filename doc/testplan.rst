@@ -1358,6 +1358,16 @@ region proof but no property is on the gated clock itself;
 ``a_rd_slot_range`` of the scrubber checker is simulation only (its proof
 would need invariants on the walk position and the queue).
 
+Run on the tree that added them: ``bash dv/formal/run_formal.sh``, 25 of 25
+tasks proved (211 s on the loaded machine); each of the three new proofs
+fails on a planted fault in a copy of its block (the hold counter not
+loaded by the wake term: ``a_hold_step``; the acknowledge without the
+request input: ``a_ack_applied``; the force bit one cycle early:
+``a_rd_force_at_limit``). The top-level tests that bind the checkers,
+``test_cg_counts``, ``test_quiesce_*`` and ``test_scrub_*``, pass in both
+configurations with the concurrent twins on (``python
+dv/tests/top/run.py --config 0|1 --tests ... --jobs 2``).
+
 Cover points
 ------------
 

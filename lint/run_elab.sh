@@ -21,30 +21,40 @@ rst_sync='a:src=*rtl/common/ogv_rst_sync.sv:*'
 latch='t:$dlatch t:$adlatch t:$dlatchsr %u %u'
 clk_gate='a:src=*rtl/common/ogv_clk_gate.sv:*'
 # The two configurations are read side by side (one Yosys each); their
-# reports are checked in order once both have finished.
+# reports are checked in order once both have finished. Each run's wall time
+# goes to build/elab/time_<cfg>.txt and is printed with Yosys's own account
+# of the time per pass (the log's "Time spent" line).
 pids=()
 for cfg in 0 1; do
   log="build/elab/elab_$cfg.log"
-  rm -f "$log" build/elab/{check,stat,latch,latch_all,async,async_other}_"$cfg".txt
-  yosys -q -l "$log" -p "
-    read_slang -f rtl/ogv_top.f --top ogv_top -G CONFIG=$cfg;
-    hierarchy -check -top ogv_top;
-    proc;
-    flatten;
-    opt_clean;
-    tee -o build/elab/check_$cfg.txt check;
-    tee -o build/elab/stat_$cfg.txt stat;
-    tee -o build/elab/latch_all_$cfg.txt select -list $latch;
-    tee -o build/elab/latch_$cfg.txt select -list $latch $clk_gate %d;
-    tee -o build/elab/async_$cfg.txt select -list $async;
-    tee -o build/elab/async_other_$cfg.txt select -list $async $rst_sync %d;
-  " > /dev/null 2>&1 &
+  rm -f "$log" build/elab/{check,stat,latch,latch_all,async,async_other,time}_"$cfg".txt
+  (
+    start=$SECONDS
+    yosys -q -l "$log" -p "
+      read_slang -f rtl/ogv_top.f --top ogv_top -G CONFIG=$cfg;
+      hierarchy -check -top ogv_top;
+      proc;
+      flatten;
+      opt_clean;
+      tee -o build/elab/check_$cfg.txt check;
+      tee -o build/elab/stat_$cfg.txt stat;
+      tee -o build/elab/latch_all_$cfg.txt select -list $latch;
+      tee -o build/elab/latch_$cfg.txt select -list $latch $clk_gate %d;
+      tee -o build/elab/async_$cfg.txt select -list $async;
+      tee -o build/elab/async_other_$cfg.txt select -list $async $rst_sync %d;
+    " > /dev/null 2>&1
+    rc=$?
+    echo "$((SECONDS - start))" > "build/elab/time_$cfg.txt"
+    exit "$rc"
+  ) &
   pids+=("$!")
 done
 for cfg in 0 1; do
   log="build/elab/elab_$cfg.log"
   wait "${pids[$cfg]}"
   rc=$?
+  echo "elab: CONFIG=$cfg yosys $(cat "build/elab/time_$cfg.txt" 2> /dev/null || echo '?') s"
+  grep -m1 "^Time spent:" "$log" 2> /dev/null | sed "s/^/elab: CONFIG=$cfg /"
   if [ "$rc" -ne 0 ] || [ ! -s "build/elab/check_$cfg.txt" ]; then
     echo "elab: CONFIG=$cfg yosys failed (rc=$rc); see $log"; tail -20 "$log"; status=1; continue
   fi

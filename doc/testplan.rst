@@ -1688,14 +1688,21 @@ report a result; it prints each test's wall time and the simulation wall time
 per configuration.
 
 ``run.py`` builds ``ogv_top`` once per configuration (both side by side
-when ``--jobs`` allows two builds of two compile jobs each) and runs every
+when ``--jobs`` allows two builds of two compile jobs each; with ``--jobs``
+6 or more each build compiles with up to four jobs, ``--jobs`` / 2) and runs every
 test, on every seed, in a simulator process of its own on that build
 (folder ``build/dv/cfgN/s<seed>/<test>``, with its own ``results.xml`` and
 ``sim.log``), ``--jobs`` of them at once (default 2). Under ``make test``
-every suite starts at once and each build and each simulation takes one of
-the job slots shared by all suites (as many as the machine's cores), so the
+every suite starts at once and shares the job slots of all suites (as many
+as the machine's cores): a simulation takes one, a build one for its
+Verilator step and one per compile job for its compile step, so the
 top-level simulations take the slots that the shorter suites leave free. A
-test's simulations start as soon as its configuration is built. The
+test's simulations wait from the moment its configuration is built in one
+queue with those of the other configuration, longest first by the table
+``dv/tests/top/durations.tsv`` (each configuration's and test's seconds on
+its CI-mode seed, written by ``dv/tests/top/durations.py`` from the
+``results.xml`` files of a run; a test without a row counts as the longest
+in the table), so that the last simulations to finish are short ones. The
 runner's last line is its verdict (``RESULT: PASS``, ``RESULT:
 TEST-FAILURES N`` when only test cases failed, ``RESULT: BROKEN N`` when a
 build, a simulator or the model self-test failed); ``make test`` accepts the

@@ -5,9 +5,14 @@ Each suite is a runner script that builds its bench with Verilator and runs
 its cocotb tests; cocotb writes one JUnit results file per simulation. All
 suites start at once and share a pool of job slots sized from the machine's
 cores (the cores this process may run on, or --jobs): a token pipe passed to every suite
-(OGV_JOBSERVER), from which each build and each simulation takes one slot
-while it runs, so the long top-level suite takes whatever slots the short
-suites leave free. Each suite writes its output to its own log file
+(OGV_JOBSERVER), from which each simulation takes one slot while it runs and
+each build one slot for its Verilator step and one per compile job for its
+compile step (several slots are taken under the lock file
+OGV_JOBSERVER_LOCK, one job at a time), so the long top-level suite takes
+whatever slots the short suites leave free. The top-level suite starts its
+longest simulations first (dv/tests/top/durations.tsv) and compiles its two
+builds with more jobs when the pool has the slots, as they are the start of
+the longest chain of work. Each suite writes its output to its own log file
 (build/logs/<suite>.log) and has its own build folders; the summary at the
 end gives per-suite counts and times.
 
@@ -98,9 +103,10 @@ def known_failures():
     return set(re.findall(r"`([\w.-]+::[\w.\[\]-]+)`", f.group(1)))
 
 
-def results_since(start, patterns):
+def results_since(start, patterns, secs=None):
     """(name, passed) of every JUnit test case written after start in the
-    files or folders (searched recursively) that the patterns match."""
+    files or folders (searched recursively) that the patterns match; with
+    secs (a list), each case's recorded time is appended to it."""
     xmls = set()
     for pattern in patterns:
         for path in map(pathlib.Path, glob.glob(str(ROOT / pattern))):
@@ -119,13 +125,18 @@ def results_since(start, patterns):
         for tc in tree.iter("testcase"):
             failed = tc.find("failure") is not None or tc.find("error") is not None
             cases.append((tc.get("name", "?"), not failed))
+            if secs is not None:
+                try:
+                    secs.append(float(tc.get("time", "0")))
+                except ValueError:
+                    secs.append(0.0)
     return cases
 
 
 class Run:
     """One suite in flight."""
 
-    def __init__(self, suite, args, slots, fds):
+    def __init__(self, suite, args, slots, fds, lock):
         self.name, cmd, ci_args, full_args, self.paths = suite
         self.slots = slots
         # the coverage mode's log does not replace the CI mode's
@@ -137,7 +148,8 @@ class Run:
         self.out = open(self.log, "w")
         self.out.write(" ".join(full[1:]) + "\n")
         self.out.flush()
-        env = dict(os.environ, OGV_JOBSERVER=f"{fds[0]},{fds[1]}")
+        env = dict(os.environ, OGV_JOBSERVER=f"{fds[0]},{fds[1]}",
+                   OGV_JOBSERVER_LOCK=str(lock))
         self.proc = subprocess.Popen(full, cwd=ROOT, start_new_session=True, stdout=self.out,
                                      stderr=subprocess.STDOUT, env=env, pass_fds=fds)
 
@@ -214,6 +226,7 @@ def main():
     slots = max(1, args.jobs)
     LOGS.mkdir(parents=True, exist_ok=True)
     n_pass = n_fail = n_known = 0
+    busy = 0.0  # seconds of test cases recorded (builds and start-up not included)
     bad = []
     times = []
     t_all = time.time()
@@ -229,10 +242,13 @@ def main():
     # the job slots: one byte per free slot
     fds = os.pipe()
     os.write(fds[1], b"+" * slots)
+    # the lock under which a job takes several slots (a build's compile step)
+    lock = LOGS / "jobserver.lock"
+    lock.touch()
     running = []
     try:
         for suite in todo:
-            r = Run(suite, args, slots, fds)
+            r = Run(suite, args, slots, fds, lock)
             running.append(r)
             print(f"=== suite {r.name} started (log {r.log.relative_to(ROOT)})", flush=True)
         while running:
@@ -245,7 +261,9 @@ def main():
                 name = r.name
                 if r.timed_out:
                     bad.append(f"{name}: stopped after the time-out of {args.timeout:.0f} s")
-                cases = results_since(r.start, r.paths)
+                case_secs = []
+                cases = results_since(r.start, r.paths, case_secs)
+                busy += sum(case_secs)
                 fails = [c for c, ok in cases if not ok]
                 n_pass += sum(1 for _, ok in cases if ok)
                 for c in fails:
@@ -278,7 +296,12 @@ def main():
     print(f"==== suites ({mode} mode, {slots} job slots)")
     for name, n, nf, rc, dt in times:
         print(f"{name:10} {n:4d} tests {nf:3d} failed  rc={rc:<3d} {dt:6.0f} s")
-    print(f"total {time.time() - t_all:.0f} s")
+    wall = time.time() - t_all
+    print(f"total {wall:.0f} s")
+    # how full the job slots were: the recorded test time against the wall
+    # time of every slot (the rest is builds, start-up and idle slots)
+    print(f"slot use: {busy:.0f} s of test cases in {wall:.0f} s x {slots} slots "
+          f"({100.0 * busy / max(1.0, wall * slots):.0f}%)")
     for b in bad:
         print(f"run_tests: FAIL {b}")
     print(f"known failures (README known issues): {n_known}")

@@ -31,16 +31,19 @@ itself failed). run_tests.py accepts known test failures only under
 
 The number of simulations run at once comes from --jobs (alone, a bench runs
 two at a time). Under run_tests.py all suites run at once and share the
-machine's job slots through a token pipe (OGV_JOBSERVER): each build and each
-simulation holds one token while it runs.
+machine's job slots through a token pipe (OGV_JOBSERVER): each simulation
+holds one token while it runs, each build one per compile job.
 """
 
 import argparse
 import copy
+import fcntl
+import heapq
 import os
 import pathlib
 import subprocess
 import sys
+import threading
 import time
 import xml.etree.ElementTree as ET
 from concurrent.futures import ThreadPoolExecutor, as_completed
@@ -124,37 +127,83 @@ def _unique(items):
     return out
 
 
-def build(top, sources, build_dir, includes=(), parameters=None, args=(), always=True):
-    """Verilates and compiles one harness; returns the cocotb runner."""
+def build(top, sources, build_dir, includes=(), parameters=None, args=(), always=True,
+          jobs=BUILD_JOBS, slots=1):
+    """Verilates and compiles one harness with `jobs` compile jobs (Verilator
+    also splits the generated code into that many compile units); returns the
+    cocotb runner. The builds of one runner process all use one value. Under
+    run_tests.py the Verilator step holds one job slot and the compile step
+    `slots` slots, each taken when the step starts and given back when it
+    ends (a build never holds slots while it waits for more)."""
     from cocotb_tools import runner as cocotb_runner
 
-    cocotb_runner.MAX_PARALLEL_BUILD_JOBS = BUILD_JOBS
+    cocotb_runner.MAX_PARALLEL_BUILD_JOBS = jobs
     r = cocotb_runner.get_runner("verilator")
-    r.build(sources=[str(s) for s in sources], includes=[str(i) for i in includes],
-            hdl_toplevel=top, build_dir=str(build_dir),
-            build_args=BASE_ARGS + ["-j", str(BUILD_JOBS)] + list(args),
-            parameters=dict(parameters or {}), always=always)
+    run_cmds = r._execute_cmds
+
+    def _execute_cmds(cmds, cwd, stdout=None):
+        for cmd in cmds:
+            with SLOT.take(slots if cmd and cmd[0] == "make" else 1):
+                run_cmds([cmd], cwd, stdout)
+    # the build's commands only: the simulations (copies of this runner)
+    # run the runner's own method, under run_sim's slot
+    r._execute_cmds = _execute_cmds
+    try:
+        r.build(sources=[str(s) for s in sources], includes=[str(i) for i in includes],
+                hdl_toplevel=top, build_dir=str(build_dir),
+                build_args=BASE_ARGS + ["-j", str(jobs)] + list(args),
+                parameters=dict(parameters or {}), always=always)
+    finally:
+        del r._execute_cmds
     return r
 
 
 class _JobServer:
     """Job slots shared by the suites of one run_tests.py run: a pipe holding
     one byte per free slot (OGV_JOBSERVER = "read fd,write fd"). Without it
-    every job may start (the bench's own --jobs limits it)."""
+    every job may start (the bench's own --jobs limits it). A simulation
+    takes one slot (`with SLOT:`); a build's compile step takes one per
+    compile job (`with SLOT.take(n):`). A job that takes several slots takes
+    them under the lock file OGV_JOBSERVER_LOCK, so that only one job at a
+    time holds some of its slots while it waits for the rest; every other
+    job holds all of its slots and gives them back when it ends, so the
+    waiting job always gets its slots (no two jobs wait on each other)."""
 
-    def __init__(self):
+    def __init__(self, n=1):
         spec = os.environ.get("OGV_JOBSERVER", "")
         self.fds = tuple(int(x) for x in spec.split(",")) if spec else None
+        self.lock = os.environ.get("OGV_JOBSERVER_LOCK", "")
+        self.n = n
+
+    def take(self, n):
+        """A context that holds n slots."""
+        return _JobServer(max(1, n))
+
+    def _read_one(self):
+        if not os.read(self.fds[0], 1):
+            raise SystemExit("unit_runner: the job-slot pipe was closed")
 
     def __enter__(self):
-        if self.fds:
-            if not os.read(self.fds[0], 1):
-                raise SystemExit("unit_runner: the job-slot pipe was closed")
+        if not self.fds:
+            return self
+        if self.n == 1:
+            self._read_one()
+            return self
+        if not self.lock:
+            raise SystemExit("unit_runner: several job slots asked for without "
+                             "OGV_JOBSERVER_LOCK")
+        with open(self.lock, "a") as lk:
+            fcntl.flock(lk, fcntl.LOCK_EX)
+            try:
+                for _ in range(self.n):
+                    self._read_one()
+            finally:
+                fcntl.flock(lk, fcntl.LOCK_UN)
         return self
 
     def __exit__(self, *exc):
         if self.fds:
-            os.write(self.fds[1], b"+")
+            os.write(self.fds[1], b"+" * self.n)
         return False
 
 
@@ -171,6 +220,7 @@ class Sim:
     cocotb_seed: int = None        # COCOTB_RANDOM_SEED, where the bench fixes it
     env: dict = field(default_factory=dict)
     expect: int = None             # tests it must record (default: one per module)
+    cost: float = 0.0              # expected seconds (run_builds starts the longest first)
 
 
 def run_sim(runner, top, build_dir, sim):
@@ -326,24 +376,29 @@ class Build:
     parameters: dict = field(default_factory=dict)
     args: list = field(default_factory=list)
     always: bool = True
+    jobs: int = BUILD_JOBS         # compile jobs (and job slots under run_tests.py)
 
 
 def run_builds(builds, jobs, name, final=True):
-    """Builds side by side (up to jobs / BUILD_JOBS at once) and runs each
+    """Builds side by side (up to jobs / Build.jobs at once) and runs each
     build's simulations as soon as it is built, `jobs` at a time in all.
-    With final (a bench whose runner does nothing else) it prints the
-    verdict line and returns the exit status; otherwise it returns 1 on a
-    failure and the runner calls verdict() at its end."""
+    The simulations of every finished build wait in one queue, longest
+    expected first (Sim.cost; equal costs in the order given), so that the
+    last simulations to start are the short ones and no long one is left
+    to run alone at the end. With final (a bench whose runner does nothing
+    else) it prints the verdict line and returns the exit status; otherwise
+    it returns 1 on a failure and the runner calls verdict() at its end."""
     fails = []
-    nbuild = max(1, min(len(builds), jobs // BUILD_JOBS))
+    # a build takes one job slot per compile job, never more than the pool
+    bjobs = max([b.jobs for b in builds] or [BUILD_JOBS])
+    nbuild = max(1, min(len(builds), jobs // bjobs))
     t0 = time.monotonic()
 
     def do_build(b):
         try:
-            with SLOT:
-                t = time.monotonic()
-                r = build(b.top, b.sources, b.build_dir, b.includes, b.parameters, b.args,
-                          b.always)
+            t = time.monotonic()
+            r = build(b.top, b.sources, b.build_dir, b.includes, b.parameters, b.args,
+                      b.always, b.jobs, min(b.jobs, max(1, jobs)))
         except BaseException as exc:  # noqa: BLE001  a build that fails is a failure
             if isinstance(exc, KeyboardInterrupt):
                 raise
@@ -352,27 +407,92 @@ def run_builds(builds, jobs, name, final=True):
         print(f"{b.label}: built in {time.monotonic() - t:.0f} s", flush=True)
         return r
 
-    with ThreadPoolExecutor(max_workers=max(1, jobs)) as sims, \
-            ThreadPoolExecutor(max_workers=nbuild) as builders:
+    ready = _SimQueue(len(builds))
+
+    def worker():
+        while True:
+            item = ready.get()
+            if item is None:
+                return
+            b, r, s = item
+            try:
+                result = run_sim(r, b.top, b.build_dir, s)
+            except BaseException as exc:  # noqa: BLE001  recorded, never lost
+                result = ([], [f"runner error ({type(exc).__name__}: {exc})"], 0.0)
+            ready.done(b, s, result)
+
+    workers = [threading.Thread(target=worker, daemon=True) for _ in range(max(1, jobs))]
+    for w in workers:
+        w.start()
+    with ThreadPoolExecutor(max_workers=nbuild) as builders:
         bfuts = {builders.submit(do_build, b): b for b in builds}
-        sfuts = {}
-        # each build's simulations start as soon as it is built
+        # each build's simulations join the queue as soon as it is built
         for f in as_completed(bfuts):
             b = bfuts[f]
             r = f.result()
             if r is None:
                 fails.append(f"{b.label}: build failed")
                 problem(f"{name} {b.label}: build failed")
-                continue
-            for s in b.sims:
-                sfuts[sims.submit(run_sim, r, b.top, b.build_dir, s)] = (b, s)
-        for f in as_completed(sfuts):
-            b, s = sfuts[f]
-            cases, notes, secs = f.result()
-            fails += _report(f"{b.label} ", s, cases, notes, secs)
+                ready.add(b, None, [])
+            else:
+                ready.add(b, r, b.sims)
+            for b2, s, (cases, notes, secs) in ready.results():
+                fails += _report(f"{b2.label} ", s, cases, notes, secs)
+    # every simulation's line as it finishes
+    while any(w.is_alive() for w in workers):
+        for b2, s, (cases, notes, secs) in ready.results(wait=1.0):
+            fails += _report(f"{b2.label} ", s, cases, notes, secs)
+    for w in workers:
+        w.join()
+    for b2, s, (cases, notes, secs) in ready.results():
+        fails += _report(f"{b2.label} ", s, cases, notes, secs)
     print(f"{name}: {time.monotonic() - t0:.0f} s", flush=True)
     rc = finish(fails, name)
     return verdict() if final else rc
+
+
+class _SimQueue:
+    """The simulations of the finished builds, longest expected first, and
+    the results of those that ran. get() returns None once every build has
+    added its simulations and none is left."""
+
+    def __init__(self, nbuilds):
+        self._cv = threading.Condition()
+        self._heap = []
+        self._seq = 0
+        self._open = nbuilds
+        self._results = []
+
+    def add(self, b, runner, sims):
+        with self._cv:
+            for s in sims:
+                heapq.heappush(self._heap, (-s.cost, self._seq, b, runner, s))
+                self._seq += 1
+            self._open -= 1
+            self._cv.notify_all()
+
+    def get(self):
+        with self._cv:
+            while not self._heap and self._open > 0:
+                self._cv.wait()
+            if not self._heap:
+                return None
+            _, _, b, runner, s = heapq.heappop(self._heap)
+            return b, runner, s
+
+    def done(self, b, s, result):
+        with self._cv:
+            self._results.append((b, s, result))
+            self._cv.notify_all()
+
+    def results(self, wait=0.0):
+        """The results recorded since the last call (waiting up to `wait`
+        seconds for one when there is none)."""
+        with self._cv:
+            if wait and not self._results:
+                self._cv.wait(wait)
+            out, self._results = self._results, []
+            return out
 
 
 def _report(label, s, cases, notes, secs):

@@ -8,7 +8,10 @@ process of its own (a hang or crash stays local), several at once.
 
 --quick (default) runs the whole suite once per configuration on fixed seeds;
 --long repeats the random tests on more seeds with longer runs. Exits non-zero
-when any test fails or cannot run.
+when any test fails or cannot run. The simulations of both configurations
+wait in one queue and start longest first, by the durations table
+durations.tsv beside this script (durations.py writes it from a run's
+result files); a test without a row counts as the longest in the table.
 
 --coverage builds each configuration with Verilator's line and branch
 coverage and the checkers' cover properties (--coverage-line --coverage-user,
@@ -29,6 +32,7 @@ DV = HERE.parent.parent
 ROOT = DV.parent
 sys.path.insert(0, str(HERE.parent))
 import unit_runner as ur  # noqa: E402
+import durations  # noqa: E402  (beside this script)
 
 # the simulator's Python imports the model and the environment from dv/
 ur.add_path(DV)
@@ -44,6 +48,8 @@ RANDOM_TESTS = {"test_random_mix", "test_random_mix_notrap", "test_fma_fp32", "t
                 "test_seg_strided", "test_random_mix_red"}
 # OGV_DV_BUILD moves the build folders (several people can build at once)
 BUILD_ROOT = Path(os.environ.get("OGV_DV_BUILD", str(ROOT / "build" / "dv"))).resolve()
+# compile jobs of each of the two builds when --jobs allows (see main)
+TOP_BUILD_JOBS = 4
 CHECKERS = ["dv/assert/ogv_assert_ctl.sv", "dv/assert/ogv_axis_chk.sv",
             "dv/assert/ogv_axi4_chk.sv", "dv/assert/ogv_axil_chk.sv", "dv/assert/top_bind.sv"]
 ARGS = ["--timescale", "1ns/1ps", "-Wno-lint", "-Wno-style"]
@@ -114,6 +120,15 @@ def main():
     if unknown:
         print(f"unknown test(s): {' '.join(unknown)}")
         return 1
+    # Expected seconds per simulation, longest started first (durations.tsv,
+    # written by durations.py from a run's result files). A test without a
+    # row counts as the longest known, so that it starts early.
+    cost = durations.read_table()
+    unknown_cost = max(cost.values(), default=0.0)
+    # The two builds start the longest chain of work (every simulation waits
+    # for them): with slots enough for both, each compiles with up to four
+    # jobs (Verilator then splits its code into as many compile units).
+    build_jobs = max(ur.BUILD_JOBS, min(TOP_BUILD_JOBS, a.jobs // 2))
     builds = []
     for cfg in a.config or [0, 1]:
         srcs, incs, bdir, args = design(cfg, a.standin, a.filelist, a.coverage)
@@ -128,9 +143,10 @@ def main():
                 if a.coverage:
                     env["OGV_COVER_FILE"] = "cover_points.json"
                 sims.append(ur.Sim(f"seed={seed} {t}", [t], bdir / f"s{seed}" / t, seed=seed,
-                                   env=env))
+                                   env=env, cost=cost.get((cfg, t), unknown_cost)))
         builds.append(ur.Build(f"CONFIG={cfg}", "ogv_top", srcs, bdir, sims, incs,
-                               {"CONFIG": cfg}, args, always=not a.reuse_build))
+                               {"CONFIG": cfg}, args, always=not a.reuse_build,
+                               jobs=build_jobs))
     selftest = None
     with ThreadPoolExecutor(max_workers=1) as ex:
         if not a.tests and not a.standin:

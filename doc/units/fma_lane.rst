@@ -1007,7 +1007,12 @@ residue checker errors (adder and normalizer of the narrow path, results
 correct) on FDOT4 beats whose sum is zero after an addend that left the
 sticky bit: the adder then formed ``|D| - 1`` from ``D = 0``; the
 ``toward`` case is now off for a zero sum (``dot_zero_i``). On the RTL of
-ff812e3: FULL_RUN_RESULT. Top level, CONFIG 1 (``python
+ff812e3 the long run (``run.py --full --jobs 1``: every operand byte pair
+and 100,000 random beats per FP8 format pair) passed: 166,436 FDOT4
+elements per format pair (665,744 in all) and 658,261 FMA element triples
+(FP32 139,608 with the FP32 beats beside FDOT4), 0 mismatches, 0
+early-result mismatches, 0 protocol errors, 0 residue checker errors
+(2,881 s). Top level, CONFIG 1 (``python
 dv/tests/top/run.py --config 1 --tests test_residue_fault,test_fma_fp64,
 test_lane_compare,test_fma_fp32,test_fma_fp16_bf16,test_fma_widen --jobs
 1``, seed 12): all six pass; ``test_residue_fault`` measures 34 fault

@@ -1020,9 +1020,10 @@ latencies from the stage its table names for the checker (S6 for every
 rounder), 33 at +2 cycles to ``fault_level_o`` and +4 to ``irq_fault_o``,
 and the FP64 rounder's at +3 and +5 (its compare is now in S7; within the
 8-cycle limit); the FP64 rounder's injection completes the FMA with a
-machine check as before. CONFIG 0 was not run (its build did not finish on
-the shared machine in the time available), nor
-``test_perf_fma_latency``. Formal (``dv/formal``: ``fma_align`` p53 and
+machine check as before. ``test_perf_fma_latency`` in CONFIG 1 (the same build,
+``--reuse-build``): dependent chains of 6 cycles for FP32, FP16 and BF16 and
+7 for FP64 (the targets are set at CONFIG 0). CONFIG 0 was not run (its
+build did not finish on the shared machine in the time available). Formal (``dv/formal``: ``fma_align`` p53 and
 p24, ``fma_res_far`` p53 and p24, ``eqy_m01`` p53 and p24) proved on the
 RTL of 2a76076; the later commits do not change the files these tasks
 read. The Yosys elaboration check (``read_slang``; ``hierarchy; proc;

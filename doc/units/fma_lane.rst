@@ -1007,7 +1007,12 @@ residue checker errors (adder and normalizer of the narrow path, results
 correct) on FDOT4 beats whose sum is zero after an addend that left the
 sticky bit: the adder then formed ``|D| - 1`` from ``D = 0``; the
 ``toward`` case is now off for a zero sum (``dot_zero_i``). On the RTL of
-ff812e3: FULL_RUN_RESULT. Top level, CONFIG 1 (``python
+ff812e3 the long run (``run.py --full --jobs 1``: every operand byte pair
+and 100,000 random beats per FP8 format pair) passed: 166,436 FDOT4
+elements per format pair (665,744 in all) and 658,261 FMA element triples
+(FP32 139,608 with the FP32 beats beside FDOT4), 0 mismatches, 0
+early-result mismatches, 0 protocol errors, 0 residue checker errors
+(2,881 s). Top level, CONFIG 1 (``python
 dv/tests/top/run.py --config 1 --tests test_residue_fault,test_fma_fp64,
 test_lane_compare,test_fma_fp32,test_fma_fp16_bf16,test_fma_widen --jobs
 1``, seed 12): all six pass; ``test_residue_fault`` measures 34 fault
@@ -1015,9 +1020,10 @@ latencies from the stage its table names for the checker (S6 for every
 rounder), 33 at +2 cycles to ``fault_level_o`` and +4 to ``irq_fault_o``,
 and the FP64 rounder's at +3 and +5 (its compare is now in S7; within the
 8-cycle limit); the FP64 rounder's injection completes the FMA with a
-machine check as before. CONFIG 0 was not run (its build did not finish on
-the shared machine in the time available), nor
-``test_perf_fma_latency``. Formal (``dv/formal``: ``fma_align`` p53 and
+machine check as before. ``test_perf_fma_latency`` in CONFIG 1 (the same build,
+``--reuse-build``): dependent chains of 6 cycles for FP32, FP16 and BF16 and
+7 for FP64 (the targets are set at CONFIG 0). CONFIG 0 was not run (its
+build did not finish on the shared machine in the time available). Formal (``dv/formal``: ``fma_align`` p53 and
 p24, ``fma_res_far`` p53 and p24, ``eqy_m01`` p53 and p24) proved on the
 RTL of 2a76076; the later commits do not change the files these tasks
 read. The Yosys elaboration check (``read_slang``; ``hierarchy; proc;

@@ -20,12 +20,15 @@ module ogv_fma_csa_tree #(
     output logic [W-1:0] rows_o    [NOUT]
 );
 
-  // Rows after l levels.
+  // Rows after l levels. The elaborator also evaluates nrows(l - 1) in the
+  // generate branch that level 0 does not take, with l - 1 wrapped to
+  // 2^32 - 1: the loop ends when the row count reaches NOUT, so that call
+  // costs no more than the last level's.
   function automatic int unsigned nrows(int unsigned l);
     int unsigned n;
     n = NIN;
-    for (int unsigned k = 0; k < l; k++) begin
-      if (n > NOUT) n = 2 * (n / 3) + (n % 3);
+    for (int unsigned k = 0; k < l && n > NOUT; k++) begin
+      n = 2 * (n / 3) + (n % 3);
     end
     return n;
   endfunction

@@ -160,7 +160,7 @@ module ogv_divsqrt #(
                                                        int unsigned l, int unsigned c);
     unique case (f)
       FMT_FP64: return ELEM_IDX_W'(int'(j) * NL + l);
-      FMT_FP32: return ELEM_IDX_W'(int'(j) * 2 * NL + 2 * l + c / 2);
+      FMT_FP32: return ELEM_IDX_W'(int'(j) * 2 * NL + 2 * l + (c >> 1));
       default:  return ELEM_IDX_W'(int'(j) * 4 * NL + 4 * l + c);
     endcase
   endfunction

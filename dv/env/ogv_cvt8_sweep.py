@@ -9,8 +9,9 @@ SEW-8 loads and stores. Responses (flags, traps) and memory are checked by
 the scoreboard against the reference model.
 
 Memory areas are used from the sweep's start upwards; flush() sends the
-frames, waits for them, compares the memory image with the model's and
-starts the areas again, so that a long sweep fits the testbench memory."""
+frames with a FENCE, waits for them, compares the memory image with the
+model's and starts the areas again, so that a long sweep fits the
+testbench memory."""
 
 from model import consts as C
 from model import encode as E
@@ -109,9 +110,12 @@ class OgvCvt8Sweep(OgvMiscSweep):
         return self.frames
 
     async def flush(self):
-        """Send the frames so far, wait for their responses, compare memory
-        with the model and start the memory areas again."""
-        await self.t.send(self.frames)
+        """Send the frames so far and a FENCE, wait for their responses,
+        compare memory with the model and start the memory areas again. A
+        store's OK response comes at its commit, before its write data reach
+        memory; the FENCE completes only when every committed store has its
+        write response, so the comparison sees every store."""
+        await self.t.send(self.frames + [E.fence()])
         await self.t.drain()
         self.t.sb.compare_memory(self.t.env.mem.mem)
         self.frames = []

@@ -1,17 +1,20 @@
 Ogive-VFU specification
 =======================
 
-This specification describes release 1.0 of Ogive-VFU (the VERSION register
-reads 0x00010000: major 1, minor 0; registers chapter). Release 1.0 has the
-whole unit: command front end, scoreboard and issue, register file, FMA
-pipes, forwarding and writeback, divide and square root, misc and convert
-pipe, load-store unit with memory protection, commit and exceptions, safety
-manager with the lane-compare diagnostic, residue checking and the register
-block. The second-release features (FP8 with the four-way dot product,
-reductions, segmented and fault-only-first accesses, the register-file ECC
-scrubber, clock gating with the quiesce handshake) are not part of it: they
-are specified here and built after it, and the README's known issues say
-what of them is not yet built or not yet passing.
+This specification describes release 2.0 of Ogive-VFU (the VERSION register
+reads 0x00020000: major 2, minor 0; registers chapter). Release 2.0 has the
+whole unit of release 1.0 (command front end, scoreboard and issue, register
+file, FMA pipes, forwarding and writeback, divide and square root, misc and
+convert pipe, load-store unit with memory protection, commit and exceptions,
+safety manager with the lane-compare diagnostic, residue checking and the
+register block) and the second-release features: FP8 E4M3 and E5M2 with the
+four-way dot product and the FP8 conversions, ordered and tree reductions,
+segmented and fault-only-first accesses, the register-file ECC scrubber, and
+clock gating with the quiesce handshake. Release 1.0 read 0x00010000. The
+third-release features (element masking, ECC on the load-store buffers,
+coalesced indexed accesses, the overlapped divide unit) are specified in the
+chapters as they are built after release 2.0; the README says which of them
+are on main and what of the release 2.0 sign-off has not run.
 
 .. toctree::
    :maxdepth: 2

@@ -27,7 +27,7 @@ Register map
 offset    name              access shadowed reset
 ========= ================= ====== ======== ======================================
 0x000     ID                RO     no       0x4F475646 ("OGVF")
-0x004     VERSION           RO     no       0x00010000 (release 1.0)
+0x004     VERSION           RO     no       0x00020000 (release 2.0)
 0x008     CFG0              RO     no       configuration (below)
 0x00C     CFG1              RO     no       configuration (below)
 0x010     CTRL              W1S    no       0
@@ -78,8 +78,8 @@ banks; 0x09C to 0x0BC are unmapped.
 Fields
 ------
 
-ID, VERSION: constants of this release. VERSION reads 0x00010000 in
-release 1.0: MAJOR 1, MINOR 0, PATCH 0 (fields below). The driver of ``sw/``
+ID, VERSION: constants of this release. VERSION reads 0x00020000 in
+release 2.0: MAJOR 2, MINOR 0, PATCH 0 (release 1.0 read 0x00010000) (fields below). The driver of ``sw/``
 accepts a VERSION whose MAJOR equals its header's.
 
 CFG0: [7:0] NLANES, [15:8] NFMA, [23:16] VLEN/64, [31:24] NMPU.
@@ -90,7 +90,7 @@ outstanding AXI read bursts, [31:24] outstanding AXI write bursts.
 ============= ============ ====== =========================================
 register      bits         access meaning
 ============= ============ ====== =========================================
-VERSION       [31:16]      RO     MAJOR: major release number (1)
+VERSION       [31:16]      RO     MAJOR: major release number (2)
 VERSION       [15:8]       RO     MINOR: minor release number (0)
 VERSION       [7:0]        RO     PATCH: patch number (0)
 CTRL          [0]          W1S    SHADOW_APPLY: apply the shadow set at the

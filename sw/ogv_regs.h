@@ -46,7 +46,7 @@
 #define OGV_REG_LC_RESULT     0x28Cu /* RO */
 
 #define OGV_ID_VALUE          0x4F475646u /* "OGVF" */
-#define OGV_VERSION_VALUE     0x00010000u /* release 1.0 (1.0.0) */
+#define OGV_VERSION_VALUE     0x00020000u /* release 2.0 (2.0.0) */
 #define OGV_VERSION_MAJOR(v)  (((v) >> 16) & 0xFFFFu)
 #define OGV_VERSION_MINOR(v)  (((v) >> 8) & 0xFFu)
 #define OGV_VERSION_PATCH(v)  ((v) & 0xFFu)

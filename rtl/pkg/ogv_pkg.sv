@@ -687,8 +687,8 @@ package ogv_pkg;
   localparam logic [AXIL_ADDR_W-1:0] REG_PERF_GATED0 = 12'h080;  // region r at +4*r
 
   localparam logic [31:0] OGV_ID = 32'h4F47_5646;  // "OGVF"
-  // release 1.0: VERSION [31:16] major 1, [15:8] minor 0, [7:0] patch 0
-  localparam logic [31:0] OGV_VERSION = 32'h0001_0000;  // 1.0.0
+  // release 2.0: VERSION [31:16] major 2, [15:8] minor 0, [7:0] patch 0
+  localparam logic [31:0] OGV_VERSION = 32'h0002_0000;  // 2.0.0
 
   // REG_CTRL bits
   localparam int unsigned CTRL_SHADOW_APPLY = 0;  // write 1: apply shadowed registers

@@ -10,11 +10,11 @@ safety manager with the lane-compare diagnostic, residue checking and the
 register block) and the second-release features: FP8 E4M3 and E5M2 with the
 four-way dot product and the FP8 conversions, ordered and tree reductions,
 segmented and fault-only-first accesses, the register-file ECC scrubber, and
-clock gating with the quiesce handshake. Release 1.0 read 0x00010000. The
-third-release features (element masking, ECC on the load-store buffers,
-coalesced indexed accesses, the overlapped divide unit) are specified in the
-chapters as they are built after release 2.0; the README says which of them
-are on main and what of the release 2.0 sign-off has not run.
+clock gating with the quiesce handshake. Release 1.0 read 0x00010000.
+Third-release work (element masking, ECC on the load-store buffers,
+coalesced indexed accesses, the overlapped divide unit) is specified and
+built after release 2.0; the README says what of it is on main, and what of
+the release 2.0 sign-off has not run.
 
 .. toctree::
    :maxdepth: 2

@@ -1696,7 +1696,7 @@ be 0 or 1:
 
 - core domain: ``s_cmd_tready``, ``m_rsp_tvalid``, ``m_axi_awvalid``,
   ``m_axi_wvalid``, ``m_axi_bready``, ``m_axi_arvalid``, ``m_axi_rready``,
-  ``irq_fault_o``, ``irq_done_o``, ``fault_level_o``;
+  ``irq_fault_o``, ``irq_done_o``, ``fault_level_o``, ``quiesce_ack_o``;
 - register domain: ``s_axil_awready``, ``s_axil_wready``, ``s_axil_bvalid``,
   ``s_axil_arready``, ``s_axil_rvalid``.
 
@@ -1707,9 +1707,13 @@ not require them known while their valid is low; the command test below
 requires them known whenever their valid is high.
 
 ``test_cmd_sequence`` (one top-level test). After a second reset of the same
-length and the register-file clear, 27 commands sent one frame after another
-on ``s_cmd`` (``frames_of`` in ``dv/tests/gls/test_gls.py``); the memory is
-a cocotbext-axi AXI RAM with random FP32 operands:
+length and the register-file clear, the test programs MPU region 0 through
+``s_axil`` (a cocotbext-axi AXI4-Lite master in the ``pclk`` domain) over
+bytes 0x0000 to 0x6003, read and write, disables the other region and
+applies the shadow set; then it sends the command sequence one frame after
+another on ``s_cmd`` (``frames_of`` in ``dv/tests/gls/test_gls.py``, then
+``later_frames`` in ``dv/tests/gls/gls_frames.py``); the memory is a
+cocotbext-axi AXI RAM with random operands:
 
 - SETVL (VL 4, SEW 32, LMUL 1), three unit-stride FP32 loads, a
   multiply-accumulate (MACC), a vector-scalar multiply, two stores, GETFLAGS
@@ -1723,23 +1727,68 @@ a cocotbext-axi AXI RAM with random FP32 operands:
   flags OF and NX), a younger ADD into the second destination, a chained
   store of the trapping destination and a GETFLAGS (all three FLUSHED, the
   store never on AXI), CLRTRAP, SETTRAP 0, stores of both destinations
-  (their loaded words, restored from the history buffer) and FENCE.
+  (their loaded words, restored from the history buffer) and FENCE;
+- FDOT4: two SEW-8 loads of random finite FP8 bytes and two FP32
+  accumulator loads, an FDOT4 vector-vector (E4M3 by E5M2) and an FDOT4
+  vector-scalar (an E5M2 scalar of four bytes by E4M3), both results stored;
+- FP8 conversions: a narrowing FP32 to E4M3 with SAT set, whose element 0
+  (1000.0) saturates to 448 (0x7E), stored at SEW 8, and a widening E4M3 to
+  FP16, stored at SEW 16;
+- a unit-stride segmented load and a segmented store with NF 2 (SEW 32),
+  and unit-stride stores of both field registers;
+- a fault-only-first unit-stride load from 0x5FF8 whose elements 2 and 3
+  lie in the bus beat that holds the region's limit (element 3 not
+  permitted): the OK response carries the trimmed VL, the trimmed register
+  is stored at that VL, then SETVL and FENCE.
+
+Two more parts follow, each after the responses of the one before:
+
+- scrub: SAF_INJECT armed for a single-bit ECC error in lane 0, a load of
+  v0 (its beat 0, the scrubber's slot 0, is stored with one flipped bit) and
+  FENCE; then SCRUB_INTERVAL 16 (the shortest interval) and SCRUB_CTRL.EN
+  through the shadow set; SCRUB_CE is polled until it counts one correction
+  (at most 2,000 cycles), and SCRUB_CE must be 1, SCRUB_UE 0, SAF_CNT of the
+  ECC_CE source 1 and ``fault_level_o`` 1. No command reads v0 before, so
+  only the scrubber can have found the error; the corrected v0 is read by
+  the quiesce part's ADD and stored. The error is planted through the
+  register block, so this part runs on a netlist as on the RTL;
+- quiesce: seven commands (an ADD and a store of v0, a load, a MUL, two
+  stores, FENCE) are queued; six cycles later ``quiesce_req_i`` rises; the
+  test waits for ``quiesce_ack_o`` (at most 2,000 cycles) and holds the
+  request 24 cycles, in which no ``s_cmd`` beat may be taken, no AR, AW or W
+  be valid and the acknowledge stay high; it drops the request, the
+  acknowledge must be low two cycles later, and the remaining commands
+  complete. The scrubber stays enabled through this part.
 
 Expected responses and the final memory come from the reference model
-(``dv/model``) executing the same frames; the test checks every response
+(``dv/model``) executing the same frames, with the MPU region in its MPU
+list; the test checks every response
 (status, flags, cause, tag, element index, sequence number, result), the
 bytes every store wrote and that the FLUSHED store wrote nothing, that no
 response beat is missing or unexpected, and that every payload output is
 known whenever its valid is high. The test also checks that the model's
 expected responses hold the intended trap (one TRAP of the multiply with
-cause FP at element 1, three FLUSHED and an OK after it) and that the
-restored registers' expected contents are their loaded words, so that a
-change of the model or of the encodings cannot leave the sequence without
-its trap. A response that differs, a stored byte that differs, an unknown
-payload output while its valid is high, an unknown control output, or not
-all responses within 3,000 cycles (time-out) fails the test.
+cause FP at element 1, three FLUSHED and an OK after it), that the
+restored registers' expected contents are their loaded words, that the
+fault-only-first load is OK with VL 2 and that the saturated E4M3 byte is
+0x7E, so that a change of the model or of the encodings cannot leave the
+sequence without its trap, trim or saturation. A response that differs, a
+stored byte that differs, an unknown payload output while its valid is
+high, an unknown control output, a register response other than OKAY, a
+scrub or quiesce check that fails, or not all responses of a part within
+3,000 cycles (time-out) fails the test.
 
-RTL mode. ``bash syn/run_gls.sh safety --rtl`` runs the same two tests on
+``test_red_sequence`` (the reductions). After a third reset and the
+register-file clear, in the same simulation: SETVL (VL 4, SEW 32), loads of
+a seed register, a source register and two destinations, a tree (REDUSUM)
+and an ordered (REDOSUM) FP32 sum of the source with the seed's element 0
+into element 0 of each destination (the rest undisturbed), stores of both
+destinations and FENCE; responses and stored bytes against the model, and
+every output known as in the command sequence. The reductions have a test
+of their own so that the command sequence does not depend on them: on the
+RTL model they fail (Last runs), and a reset clears the state they leave.
+
+RTL mode. ``bash syn/run_gls.sh safety --rtl`` runs the same three tests on
 the RTL, for use before a netlist exists (the safety-monitor synthesis
 takes about two hours). Icarus does not read the RTL's SystemVerilog (it
 stops at the package's structure assignment patterns), so the script has

@@ -2,7 +2,8 @@
 """Gate-level test of a synthesized ogv_top netlist in Icarus (test plan,
 Gate-level netlist test): compiles the netlist with the standard-cell models
 and the macro simulation models (iverilog -g2012) and runs test_gls.py on it
-with cocotb (test_reset_x, then test_cmd_sequence, in one simulation).
+with cocotb (test_reset_x, test_cmd_sequence, then test_red_sequence, in one
+simulation).
 
   run.py --netlist FILE --cells FILE[,FILE...] [--build DIR]
   run.py --netlist FILE --rtl [--build DIR]
@@ -12,7 +13,7 @@ write from the RTL file list (no standard cells; it holds the macro models
 already, and the separately compiled ones stay unused).
 
 Exits non-zero when a file is missing, the compile fails, a test fails or
-the result file does not list both tests."""
+the result file does not list every test."""
 
 import argparse
 import sys
@@ -27,7 +28,7 @@ import unit_runner as ur  # noqa: E402
 
 ur.add_path(DV, HERE)
 
-TESTS = ["test_reset_x", "test_cmd_sequence"]
+TESTS = ["test_reset_x", "test_cmd_sequence", "test_red_sequence"]
 MACRO_LIST = ROOT / "rtl" / "common" / "macro_models.f"
 
 
@@ -100,7 +101,8 @@ def main():
     t_sim = time.monotonic() - t1
     for line in log.read_text(errors="replace").splitlines() if log.exists() else []:
         if any(k in line for k in ("X check", "command sequence", "unknown", "response",
-                                   "memory at", "errors", "control outputs")):
+                                   "memory at", "errors", "control outputs", "scrub:",
+                                   "quiesce:")):
             print("gls: " + line.strip())
     cases = ur.parse_results(xml)
     if cases is None:

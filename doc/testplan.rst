@@ -1784,7 +1784,8 @@ a seed register, a source register and two destinations, a tree (REDUSUM)
 and an ordered (REDOSUM) FP32 sum of the source with the seed's element 0
 into element 0 of each destination (the rest undisturbed), stores of both
 destinations and FENCE; responses and stored bytes against the model, and
-every output known as in the command sequence. The reductions have a test
+every output known as in the command sequence; not all responses within
+600 cycles (time-out) fails the test. The reductions have a test
 of their own so that the command sequence does not depend on them: on the
 RTL model they fail (Last runs), and a reset clears the state they leave.
 
@@ -1804,18 +1805,40 @@ run. This is the RTL as Yosys elaborates it, not the netlist: it checks the
 sequence, the bench and the reference model's expectations; the netlist
 run (``make gls``) stays the sign-off check.
 
-Last runs. RTL mode (``bash syn/run_gls.sh safety --rtl``, RTL of commit
-28ae3e1, the 8-core machine at a load average of about 30): both tests
-pass; X check: 13 of the 15 control outputs X before the first clock edge,
-1,030 samples over 64 ``clk`` cycles after both resets, none X or Z;
-command sequence: 27 responses equal to the model (the TRAP with tag
-0x111, cause FP, element 1, flags OF and NX; three FLUSHED), 112 stored
-bytes equal to the model (the two restored registers hold their loaded
-words; the FLUSHED store wrote nothing), 174 cycles from the first
-command; 16 min 28 s wall (elaboration about 5.5 min, Icarus compile
-597 s, simulation 39 s). The extended sequence has not been run on a
-netlist: the last netlist runs (RTL of commits 085f92c and 8c37353) ran the
-first ten commands only.
+Last runs. RTL mode (``bash syn/run_gls.sh safety --rtl``, the RTL of the
+commit that added the later commands and the reduction test, the 8-core
+machine shared with other jobs): 6 min 47 s wall (Yosys elaboration about
+30 s, Icarus compile 330 s, simulation 47 s for the three tests).
+
+- ``test_reset_x`` passes: 14 of the 16 control outputs X before the first
+  clock edge, 1,101 samples over 64 ``clk`` cycles after both resets, none X
+  or Z.
+- ``test_cmd_sequence`` passes: 62 responses equal to the model (the TRAP
+  with tag 0x111, cause FP, element 1, flags OF and NX; three FLUSHED; the
+  fault-only-first load OK with VL 2; the saturating conversion OK with
+  flags NX, UF and OF), 284 stored bytes equal to the model; scrub:
+  SCRUB_CE 1, SCRUB_UE 0, SAF_CNT of ECC_CE 1 and ``fault_level_o`` 1, 36
+  cycles after the apply; quiesce: acknowledged 40 cycles after the
+  request, with 59 of the 62 responses sent, held 24 cycles, released, the
+  last three commands completed; 269 cycles from the first command to the
+  last response of the first part, 728 to the end of the test.
+- ``test_red_sequence`` fails: the four loads complete, then
+  ``fault_level_o`` is X from a few cycles after the first reduction beat
+  and every control output soon after; no reduction response arrives
+  within 600 cycles. Read in the simulation: the reduction unit of the FMA
+  pipe issues a valid beat to the lane whose multiplicand and addend are
+  all X (the cycle after the first beat), and later beats carry X in the
+  upper 32-bit element of the addend (the half with no active element); the
+  residue checkers' enables and errors depend on these operands (the
+  alignment check's enable on the far-path flag), so their errors are X, and
+  the safety manager's syndrome, counters and level take X. In hardware the
+  operands would be some stale value; the failure shows that the
+  reduction feeds unwritten datapath registers into valid lane beats,
+  which a netlist simulation started from X reports the same way.
+
+None of the three tests has been run on a netlist with these sequences:
+the last netlist runs (RTL of commits 085f92c and 8c37353) ran the first
+ten commands only.
 
 Seeds and runs
 --------------

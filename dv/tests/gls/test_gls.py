@@ -230,6 +230,7 @@ SCRUB_LIMIT = 2000       # cycles from the apply to SCRUB_CE = 1 (slot 0 is read
 QUIESCE_LIMIT = 2000     # cycles from the request to quiesce_ack_o
 QUIESCE_HOLD = 24        # cycles the request is held after the acknowledge
 RSP_TIMEOUT = 3000       # cycles per part of the sequence
+RED_TIMEOUT = 600        # cycles for the reduction test's ten commands (loads, two sums, stores)
 
 
 class Regs:
@@ -278,15 +279,15 @@ class Rsps:
                 self.errors.append(f"response frame of {len(frame.tdata)} beats")
             self.got += [E.decode_rsp(int(w)) for w in frame.tdata]
 
-    async def wait(self, n, label):
-        """Until n responses have arrived; a time-out is an error."""
-        for _ in range(RSP_TIMEOUT):
+    async def wait(self, n, label, limit=RSP_TIMEOUT):
+        """Until n responses have arrived; a time-out (limit cycles) is an error."""
+        for _ in range(limit):
             await RisingEdge(self.dut.clk)
             self.poll()
             if len(self.got) >= n:
                 return
         self.errors.append(f"time-out in {label}: {len(self.got)} of {n} responses after "
-                           f"{RSP_TIMEOUT} cycles")
+                           f"{limit} cycles")
 
 
 def run_model(model, frames, expected):
@@ -520,7 +521,7 @@ async def test_red_sequence(dut):
     t0 = get_sim_time("ns")
     for f in frames:
         await src.send(AxiStreamFrame(tdata=list(f)))
-    await rsps.wait(len(expected), "the reductions")
+    await rsps.wait(len(expected), "the reductions", RED_TIMEOUT)
     await ClockCycles(dut.clk, 20)
     rsps.poll()
     cycles = (get_sim_time("ns") - t0) / CLK_NS

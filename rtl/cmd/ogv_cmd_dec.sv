@@ -93,12 +93,12 @@ module ogv_cmd_dec #(
                                            logic [NF_W-1:0] nf, logic fof, logic [VREG_W-1:0] d,
                                            lmul_e lm);
     logic       ok;
-    logic [5:0] regs;
+    logic [6:0] regs;  // NF x LMUL up to 64: seven bits, so that 8 x 8 does not wrap
     ok   = 1'b1;
-    regs = (6'(nf) + 6'd1) << lm;
+    regs = (7'(nf) + 7'd1) << lm;
     if (nf != '0 && f != CMD_FUNCT_W'(LS_UNIT) && f != CMD_FUNCT_W'(LS_STRIDED)) ok = 1'b0;
-    if (regs > 6'(MAX_LMUL)) ok = 1'b0;
-    if (7'(d) + 7'(regs) > 7'(NVREG)) ok = 1'b0;
+    if (regs > 7'(MAX_LMUL)) ok = 1'b0;
+    if (8'(d) + 8'(regs) > 8'(NVREG)) ok = 1'b0;
     if (fof && (c != CMD_CLASS_W'(CLS_LOAD) || f != CMD_FUNCT_W'(LS_UNIT))) ok = 1'b0;
     return ok;
   endfunction

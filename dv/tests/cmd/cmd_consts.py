@@ -6,11 +6,15 @@ Typed in from the programming model chapter of the specification.
 CLS_CFG, CLS_FMA, CLS_DIV, CLS_MISC, CLS_LOAD, CLS_STORE = range(6)
 SETVL, SETRM, SETTRAP, CLRTRAP, FENCE, GETFLAGS, CLRFLAGS = range(7)
 FMA_NMSAC, FMA_NMSUB = 7, 11
+# reductions (programming model, Reductions) and the four-way dot product
+FMA_REDUSUM, FMA_REDOSUM, FMA_REDMAX, FMA_REDMIN, FMA_FDOT4 = 12, 13, 14, 15, 16
 MISC_FLE, MISC_MVVF, MISC_MVFS, MISC_CVT = 7, 9, 11, 12
 DIV_SQRT = 2
 LS_UNIT, LS_STRIDED, LS_INDEXED = range(3)
 FP64, FP32, FP16, BF16 = range(4)
 RM_DYN = 7
+# FP8 fields of the command word (programming model, Command word)
+BIT_F8A, BIT_F8B, BIT_F8CVT, BIT_SAT = 44, 45, 46, 47
 
 UNIT_NONE, UNIT_FMA, UNIT_DIV, UNIT_MISC, UNIT_LOAD, UNIT_STORE = range(6)
 ST_OK, ST_TRAP, ST_MCHECK, ST_FLUSHED, ST_BUS_ERROR = range(5)

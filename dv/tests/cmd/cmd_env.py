@@ -4,6 +4,11 @@ Drives command frames on s_cmd with random gaps, takes uops with random
 back-pressure, and compares every uop with the front-end reference model in
 program order. Flushes and committed-configuration updates are injected by
 the tests through flush() and commit_vcfg(); the model is told of each.
+With fof_auto set, the environment plays commit's part for fault-only-first
+loads: some cycles after such a load is taken (the uop issue took), and only while the front end
+can decode nothing (its output stage empty and the next command one that the
+hold keeps back, or no command left), it broadcasts a VL at most the load's
+on the fof port; the model takes it at that point of program order.
 """
 
 import collections
@@ -42,6 +47,11 @@ class CmdEnv:
         self.stats = collections.Counter()  # (class, pre-status) of expected uops
         self.held_kinds = collections.Counter()  # what a flush found held
         self.cycle = 0
+        self.fof_auto = False
+        self.fof_marks = {}  # uop index -> VL broadcast before its decode
+        self.fof_pending = None  # [cycles to wait, VL] of a taken load
+        self.fof_cycles = []  # cycle of every VL broadcast
+        self.kinds = collections.Counter()  # second-release commands decoded OK
 
     async def start(self):
         d = self.dut
@@ -50,7 +60,7 @@ class CmdEnv:
         cocotb.start_soon(Clock(d.clk, 10, unit="ns").start())
         for s in ("s_cmd_tvalid", "s_cmd_tdata", "s_cmd_tlast", "uop_ready", "ctl_flush",
                   "ctl_trapped", "ctl_vcfg_valid", "ctl_vcfg", "ctl_cq_busy",
-                  "ctl_commit_valid", "wdog_limit"):
+                  "ctl_commit_valid", "wdog_limit", "fof_valid", "fof_vl"):
             getattr(d, s).value = 0
         d.rst_ni.value = 0
         for _ in range(3):
@@ -59,6 +69,7 @@ class CmdEnv:
         cocotb.start_soon(self._drive())
         cocotb.start_soon(self._monitor())
         cocotb.start_soon(self._count())
+        cocotb.start_soon(self._fof_commit())
 
     async def _count(self):
         while True:
@@ -104,13 +115,77 @@ class CmdEnv:
                 self._check(unpack(UOP_FIELDS, int(d.uop_data.value)))
                 self.uop_cycles.append(self.cycle)
 
+    def _front_end_blocked(self):
+        """Nothing can be decoded at the next edge: the output stage is empty
+        and the next command in program order is held (or there is none)."""
+        if int(self.dut.u_dut.out_valid_q.value):
+            return False
+        nxt = self.received
+        return nxt >= len(self.sent) or self.model.vl_dependent(self.sent[nxt][0])
+
+    async def broadcast_fof(self, vl, limit=4000):
+        """One fof.valid pulse with VL vl, given at a falling edge while the
+        front end is blocked; the model applies it before the next uop. A
+        front end that does not block within limit cycles is an error (the
+        pulse is then given anyway, so that the run ends)."""
+        d = self.dut
+        await FallingEdge(d.clk)
+        for _ in range(limit):
+            if self._front_end_blocked():
+                break
+            await FallingEdge(d.clk)
+        else:
+            self.errors.append(f"uop {self.received}: the front end did not stop behind a "
+                               f"fault-only-first load within {limit} cycles")
+        d.fof_vl.value = vl
+        d.fof_valid.value = 1
+        self.fof_marks[self.received] = vl
+        self.committed = (vl,) + tuple(self.committed[1:])
+        self.fof_cycles.append(self.cycle)
+        await FallingEdge(d.clk)
+        d.fof_valid.value = 0
+
+    async def _fof_commit(self):
+        while True:
+            await FallingEdge(self.dut.clk)
+            if self.fof_pending is None:
+                continue
+            if self.fof_pending[0] > 0:
+                self.fof_pending[0] -= 1
+                continue
+            vl = self.fof_pending[1]
+            self.fof_pending = None
+            await self.broadcast_fof(vl)
+
+    def _trimmed_vl(self, vl):
+        """The VL commit reports for a fault-only-first load of VL vl: most
+        often a trim to 1 .. vl - 1 (a fault at segment i > 0), else vl."""
+        if vl > 1 and self.rng.random() < 0.8:
+            return self.rng.randrange(1, vl)
+        return vl
+
+    def _count_kind(self, exp):
+        if exp["pre_status"] != 0 or exp["unit"] == UNIT_NONE:
+            return
+        if exp["cls"] == 1 and 12 <= exp["funct"] <= 15:
+            self.kinds[f"reduction {exp['funct']}" + (" widening" if exp["widen"] else "")] += 1
+        elif exp["cls"] == 1 and exp["funct"] == 16:
+            self.kinds["FDOT4" + (" scalar" if exp["vscalar"] else "")] += 1
+        if exp.get("nf"):
+            self.kinds["segmented " + ("load" if exp["wr_vd"] else "store")] += 1
+        if exp.get("fof"):
+            self.kinds["fault-only-first" + (" segmented" if exp["nf"] else "")] += 1
+
     def _expect(self, idx):
+        if idx in self.fof_marks:
+            self.model.fof_commit(self.fof_marks[idx])
         mark = self.flush_marks.get(idx)
         if mark is not None and not mark[0]:
             self.model.set_committed(*mark[1])
             self.model.flush(None)
         exp = self.model.decode(self.sent[idx])
         self.stats[(exp["cls"], exp["pre_status"])] += 1
+        self._count_kind(exp)
         if mark is not None and mark[0]:
             self.held_kinds[(exp["cls"], exp["funct"], exp["pre_status"])] += 1
             self.model.set_committed(*mark[1])
@@ -129,11 +204,18 @@ class CmdEnv:
         if idx >= len(self.sent):
             self.errors.append(f"uop {idx}: no frame was sent for it")
             return
+        cfg = (self.model.vl, self.model.sew, self.model.lmul)
         exp = self._expect(idx)
         bad = {k: (got[k], v) for k, v in exp.items() if got[k] != v}
         if bad:
             frame = " ".join(f"{b:016x}" for b in self.sent[idx])
-            self.errors.append(f"uop {idx} frame [{frame}]: (got, expected) {bad}")
+            self.errors.append(f"uop {idx} frame [{frame}] (model VL, SEW, LMUL before it "
+                               f"{cfg}): (got, expected) {bad}")
+        # As commit would, answer the fault-only-first load that was issued
+        # (also one the model calls illegal: the mismatch is already recorded,
+        # and the stream goes on); only the timing comes from the design.
+        if self.fof_auto and self.model.holds_decode(got):
+            self.fof_pending = [self.rng.randrange(0, 24), self._trimmed_vl(got["vl"])]
 
     # -- events injected by tests -------------------------------------------
     async def commit_vcfg(self, vl, sew, lmul, rm, trap_en):
@@ -159,6 +241,7 @@ class CmdEnv:
         # which command the flush rewrites (timing only, not a value check).
         held = bool(int(d.u_dut.out_valid_q.value))
         self.flush_marks[self.received] = (held, self.committed)
+        self.fof_pending = None  # a flush ends the hold; no VL is broadcast
         await FallingEdge(d.clk)
         d.ctl_flush.value = 0
         self.hold_ready = False
@@ -176,6 +259,10 @@ class CmdEnv:
         log.info("%s: %d frames, %d uops, %d mismatches", name, len(self.sent),
                  self.received, len(self.errors))
         log.info("(class, pre-status) counts: %s", dict(sorted(self.stats.items())))
+        if self.kinds:
+            log.info("second-release commands decoded OK: %s", dict(sorted(self.kinds.items())))
+        if self.fof_cycles:
+            log.info("fault-only-first VL broadcasts: %d", len(self.fof_cycles))
         if self.held_kinds:
             log.info("held at a flush (class, funct, pre-status): %s",
                      dict(sorted(self.held_kinds.items())))

@@ -1,14 +1,20 @@
 """Front-end reference: the programming model's decode of one command frame.
 
 Written from the programming model chapter (command stream, command word,
-legality, configuration commands, trapped state). decode() returns the
-expected value of every uop field the front end fills for that frame and
-updates the configuration and trapped state as the specification says.
+legality, configuration commands, trapped state, reductions, FP8 and the
+four-way dot product, segmented accesses, fault-only-first loads) and the
+command front end chapter (decode, fault-only-first hold), with the register
+use and beat counts of a reduction from the issue chapter (Reductions).
+decode() returns the expected value of every uop field the front end fills
+for that frame and updates the configuration and trapped state as the
+specification says; fof_commit() applies the VL that commit broadcasts after
+a fault-only-first load.
 """
 
 from cmd_consts import (
-    BF16, CAUSE_ILLEGAL, CAUSE_NONE, CLRTRAP, CLS_CFG, CLS_DIV, CLS_FMA, CLS_LOAD,
-    CLS_MISC, CLS_STORE, DIV_SQRT, FMA_NMSAC, FMA_NMSUB, FMT_WIDTH, FP16, LMUL_CODE,
+    BF16, BIT_F8A, BIT_F8B, CAUSE_ILLEGAL, CAUSE_NONE, CLRTRAP, CLS_CFG, CLS_DIV, CLS_FMA,
+    CLS_LOAD, CLS_MISC, CLS_STORE, DIV_SQRT, FMA_FDOT4, FMA_NMSAC, FMA_NMSUB, FMA_REDMIN,
+    FMA_REDOSUM, FMA_REDUSUM, FP32, FMT_WIDTH, FP16, LMUL_CODE,
     LMUL_OF_CODE, LS_INDEXED, LS_STRIDED, LS_UNIT, MISC_CVT, MISC_FLE, MISC_MVFS, MISC_MVVF,
     RM_DYN, SETRM, SETTRAP, SETVL, SEW_CODE, SEW_OF_CODE, ST_FLUSHED, ST_OK, ST_TRAP, TYPE_I32,
     TYPE_WIDTH, UNIT_DIV, UNIT_FMA, UNIT_LOAD, UNIT_MISC, UNIT_NONE, UNIT_STORE, field,
@@ -79,15 +85,34 @@ class FrontEndModel:
         rm, fmt = field(w, 25, 3), field(w, 28, 2)
         vscal, widen = field(w, 30, 1), field(w, 31, 1)
         ls = cls in (CLS_LOAD, CLS_STORE)
-        # LOAD and STORE use bits 42:40 (NF - 1) and 43 (FOF); the rest of
-        # 47:40 is reserved
-        if field(w, 44 if ls else 40, 4 if ls else 8) or rm in (5, 6):
+        fdot4 = cls == CLS_FMA and fn == FMA_FDOT4
+        # LOAD and STORE use bits 42:40 (NF - 1) and 43 (FOF), FDOT4 bits 44
+        # (F8A) and 45 (F8B); the rest of 47:40 is reserved. F8CVT (46) and
+        # SAT (47) are not drawn by this bench on a MISC command.
+        rsvd = 0xF0 if ls else 0xFF
+        if fdot4:
+            rsvd &= ~((1 << (BIT_F8A - 40)) | (1 << (BIT_F8B - 40)))
+        if field(w, 40, 8) & rsvd or rm in (5, 6):
             return False
         if cls == CLS_MISC:
             return self._misc_legal(w)
         if FMT_WIDTH[fmt] != self.sew and not (ls and self.sew == 8):
             return False
         grp = self.lmul
+        if cls == CLS_FMA and FMA_REDUSUM <= fn <= FMA_REDMIN:
+            # Reductions: no VSCALAR; WIDEN only on the two sums, from FP16
+            # or BF16 at LMUL up to 4 (FMT against SEW is checked above);
+            # vs2 aligned to LMUL; vs1 (the seed) and vd are single registers
+            if vscal:
+                return False
+            if widen and (fn > FMA_REDOSUM or fmt not in (FP16, BF16) or grp > 4):
+                return False
+            return vs2 % grp == 0
+        if fdot4:
+            # FMT FP32 at SEW 32 (checked above), no WIDEN, groups aligned
+            if fmt != FP32 or widen:
+                return False
+            return not (vd % grp or vs2 % grp or (not vscal and vs1 % grp))
         if cls == CLS_FMA:
             if fn > FMA_NMSUB:
                 return False
@@ -213,9 +238,19 @@ class FrontEndModel:
                    vs1=field(w, 15, 5), vs2=field(w, 20, 5), src_beats=nb,
                    dst_beats=self.beats(self.vl, 32) if widen else nb,
                    scalar=0, addr=0, stride=0)
-        if cls == CLS_FMA:
+        if cls == CLS_FMA and FMA_REDUSUM <= fn <= FMA_REDMIN:
+            # issue chapter, Reductions: the seed register and the source
+            # group are read, only beat 0 of vd is written (none at VL 0);
+            # the source beats are those of SEW (16-bit beats when widening)
+            exp.update(unit=UNIT_FMA, rd_vs1=1, rd_vs2=1, wr_vd=1, rd_vd=0,
+                       src_beats=nb, dst_beats=1 if self.vl else 0)
+        elif cls == CLS_FMA:
+            # FDOT4 reads vd as its addend like the accumulate forms; VL counts
+            # FP32 dot products, so its beats are those of SEW 32
             exp.update(unit=UNIT_FMA, rd_vs1=1 - vscal, rd_vs2=1, wr_vd=1,
                        rd_vd=1 if fn >= 4 else 0)
+            if fn == FMA_FDOT4:
+                exp.update(f8a=field(w, BIT_F8A, 1), f8b=field(w, BIT_F8B, 1))
             if vscal:
                 exp["scalar"] = scalars[0] & ((1 << self.sew) - 1)
         elif cls == CLS_MISC:
@@ -246,6 +281,26 @@ class FrontEndModel:
                 span = field(w, 40, 3) * self.lmul * self.vlen // self.beat_bits + nb
                 exp.update(src_beats=span, dst_beats=span)
         return exp
+
+    @staticmethod
+    def vl_dependent(word):
+        """Held behind a fault-only-first load (command front end chapter,
+        Fault-only-first hold): every command of a vector class, and SETVL."""
+        cls = field(word, 0, 4)
+        return CLS_FMA <= cls <= CLS_STORE or (cls == CLS_CFG and field(word, 4, 6) == SETVL)
+
+    @staticmethod
+    def holds_decode(exp):
+        """A decoded uop that sets the fault-only-first hold: a legal, not
+        FLUSHED fault-only-first load."""
+        return exp["pre_status"] == ST_OK and exp["unit"] == UNIT_LOAD and exp.get("fof") == 1
+
+    def fof_commit(self, vl):
+        """Commit broadcasts the VL after a fault-only-first load: both the
+        speculative and the committed configuration take it, the rest of
+        each unchanged."""
+        self.vl = vl
+        self.committed = (vl,) + tuple(self.committed[1:])
 
     def flush(self, held_exp):
         """A flush arrives. held_exp is the expectation of the uop then held in

@@ -26,6 +26,9 @@ module ogv_cmd_tb #(
     input  logic [      $bits(ogv_pkg::vcfg_t)-1:0] ctl_vcfg,
     input  logic                                    ctl_cq_busy,
     input  logic                                    ctl_commit_valid,
+    // VL broadcast after a fault-only-first load
+    input  logic                                    fof_valid,
+    input  logic [               ogv_pkg::VL_W-1:0] fof_vl,
     // watchdog
     input  logic [                            31:0] wdog_limit,
     output logic                                    wdog_fault_valid,
@@ -57,8 +60,8 @@ module ogv_cmd_tb #(
   assign ctl.commit_valid = ctl_commit_valid;
   assign ctl.commit_tag   = '0;
   assign ctl.lsu_wr_idle  = 1'b1;
-  assign fof.valid        = 1'b0;
-  assign fof.vl           = '0;
+  assign fof.valid        = fof_valid;
+  assign fof.vl           = fof_vl;
   assign regs.cfg         = '{wdog_limit: wdog_limit, default: '0};
   assign regs.mpu         = '0;
   assign regs.status      = '0;

@@ -20,7 +20,7 @@ BENCH = {
     "here": HERE,
     "toplevel": "ogv_cmd_tb",
     "tests": ["test_cmd_random", "test_cmd_legality", "test_cmd_setvl", "test_cmd_flush",
-              "test_cmd_watchdog", "test_cmd_throughput"],
+              "test_cmd_watchdog", "test_cmd_throughput", "test_cmd_fof"],
     "pkg": ["ogv_pkg.sv", "ogv_axis_if.sv", "ogv_uop_if.sv", "ogv_ctl_if.sv", "ogv_fof_if.sv",
             "ogv_regs_if.sv", "ogv_fault_if.sv"],
     "lists": ["rtl/cmd/cmd.f", "rtl/cmd/cmd_chk.f"],

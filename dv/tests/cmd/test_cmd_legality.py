@@ -2,8 +2,9 @@
 next to a legal neighbour: reserved fields, rounding modes, FMT against SEW,
 group alignment of the registers read, VSCALAR and WIDEN rules, the base
 address, unknown classes and functions, the MISC rules (VSCALAR, CVT types,
-destination group and overlap), DIV, indexed LOAD/STORE,
-configuration reserved bits and values, early and late TLAST."""
+destination group and overlap), DIV, indexed LOAD/STORE, reductions,
+FDOT4, segmented and fault-only-first accesses, configuration reserved
+bits and values, early and late TLAST."""
 
 import cocotb
 
@@ -151,8 +152,60 @@ CASES = [
     ([vec(CLS_STORE, 1, vd=3, fmt=2, extra=(7 << 40)), A, 8], True,
      "SEW 8 strided segmented store NF 8"),
     ([vec(CLS_FMA, 3, vd=1, vs1=3, vs2=5, fmt=FP16)], False, "FMA at SEW 8"),
+    ([setvl(32, 8, 64)], True, "SEW 32, LMUL 8"),
+    ([vec(CLS_LOAD, 0, vd=0, extra=(1 << 40)), A], False, "NF 2 x LMUL 8"),
+    ([vec(CLS_LOAD, 0, vd=0, extra=(7 << 40)), A], False, "NF 8 x LMUL 8"),
+    ([vec(CLS_LOAD, 0, vd=0, extra=(7 << 40) | (1 << 43)), A], False,
+     "fault-only-first NF 8 x LMUL 8"),
+    ([vec(CLS_STORE, 1, vd=8, extra=(3 << 40)), A, 64], False, "strided store NF 4 x LMUL 8"),
+    ([setvl(32, 4, 64)], True, "SEW 32, LMUL 4"),
+    ([vec(CLS_LOAD, 0, vd=0, extra=(1 << 40)), A], True, "NF 2 x LMUL 4"),
+    ([vec(CLS_LOAD, 0, vd=0, extra=(3 << 40)), A], False, "NF 4 x LMUL 4"),
+    ([vec(CLS_LOAD, 0, vd=28, extra=(1 << 40)), A], False, "NF 2 x LMUL 4 from v28"),
+    # reductions (FMA 12 to 15) and FDOT4 (FMA 16)
+    ([setvl(32, 2, 10)], True, "SEW 32, LMUL 2"),
+    ([vec(CLS_FMA, 12, vd=3, vs1=5, vs2=6)], True, "REDUSUM, vd and vs1 unaligned"),
+    ([vec(CLS_FMA, 13, vd=6, vs1=6, vs2=6)], True, "REDOSUM, vd overlaps the sources"),
+    ([vec(CLS_FMA, 14, vd=1, vs1=1, vs2=4, rm=7)], True, "REDMAX"),
+    ([vec(CLS_FMA, 15, vd=31, vs1=0, vs2=30)], True, "REDMIN"),
+    ([vec(CLS_FMA, 12, vd=3, vs1=5, vs2=7)], False, "REDUSUM vs2 not aligned"),
+    ([vec(CLS_FMA, 13, vd=3, vs2=6, vscal=1), 5], False, "REDOSUM with VSCALAR"),
+    ([vec(CLS_FMA, 14, vd=3, vs1=5, vs2=6, fmt=FP64)], False, "REDMAX FP64 at SEW 32"),
+    ([vec(CLS_FMA, 12, vd=3, vs1=5, vs2=6, widen=1)], False, "widening REDUSUM at SEW 32"),
+    ([vec(CLS_FMA, 12, vd=3, vs1=5, vs2=6, extra=1 << 40)], False, "REDUSUM bit 40"),
+    ([vec(CLS_FMA, 12, vd=3, vs1=5, vs2=6, extra=1 << 44)], False, "REDUSUM with F8A"),
+    ([vec(CLS_FMA, 16, vd=2, vs1=4, vs2=6)], True, "FDOT4 E4M3 x E4M3"),
+    ([vec(CLS_FMA, 16, vd=2, vs1=4, vs2=6, extra=3 << 44)], True, "FDOT4 E5M2 x E5M2"),
+    ([vec(CLS_FMA, 16, vd=2, vs1=3, vs2=6, vscal=1, extra=1 << 45), 0x3840_3C38],
+     True, "FDOT4 vector-scalar, VS1 not read"),
+    ([vec(CLS_FMA, 16, vd=3, vs1=4, vs2=6)], False, "FDOT4 VD not aligned"),
+    ([vec(CLS_FMA, 16, vd=2, vs1=5, vs2=6)], False, "FDOT4 VS1 not aligned"),
+    ([vec(CLS_FMA, 16, vd=2, vs1=4, vs2=7)], False, "FDOT4 VS2 not aligned"),
+    ([vec(CLS_FMA, 16, vd=2, vs1=4, vs2=6, extra=1 << 46)], False, "FDOT4 bit 46"),
+    ([vec(CLS_FMA, 16, vd=2, vs1=4, vs2=6, extra=1 << 47)], False, "FDOT4 bit 47"),
+    ([vec(CLS_FMA, 16, vd=2, vs1=4, vs2=6, extra=1 << 43)], False, "FDOT4 bit 43"),
+    ([vec(CLS_FMA, 16, vd=4, vs1=0, vs2=8, widen=1)], False, "FDOT4 with WIDEN"),
+    ([vec(CLS_FMA, 3, vd=2, vs1=4, vs2=6, extra=1 << 44)], False, "MUL with F8A"),
+    ([setvl(16, 4, 40)], True, "SEW 16, LMUL 4"),
+    ([vec(CLS_FMA, 12, vd=5, vs1=7, vs2=4, fmt=FP16, widen=1)], True, "widening REDUSUM"),
+    ([vec(CLS_FMA, 13, vd=4, vs1=4, vs2=4, fmt=BF16, widen=1)], True,
+     "widening REDOSUM BF16, vd overlaps"),
+    ([vec(CLS_FMA, 14, vd=5, vs1=7, vs2=4, fmt=FP16, widen=1)], False, "widening REDMAX"),
+    ([vec(CLS_FMA, 15, vd=5, vs1=7, vs2=4, fmt=FP16)], True, "REDMIN FP16"),
+    ([vec(CLS_FMA, 16, vd=4, vs1=8, vs2=12, fmt=FP16)], False, "FDOT4 FMT FP16"),
+    ([vec(CLS_FMA, 16, vd=4, vs1=8, vs2=12)], False, "FDOT4 at SEW 16"),
+    ([setvl(16, 8, 40)], True, "SEW 16, LMUL 8"),
+    ([vec(CLS_FMA, 12, vd=5, vs1=7, vs2=8, fmt=FP16, widen=1)], False,
+     "widening REDUSUM LMUL 8"),
+    ([setvl(64, 1, 3)], True, "SEW 64, LMUL 1"),
+    ([vec(CLS_FMA, 16, vd=4, vs1=8, vs2=12, fmt=FP64)], False, "FDOT4 at SEW 64"),
+    ([vec(CLS_FMA, 12, vd=4, vs1=8, vs2=12, fmt=FP64)], True, "REDUSUM FP64"),
+    ([setvl(8, 1, 64)], True, "SEW 8"),
+    ([vec(CLS_FMA, 12, vd=4, vs1=8, vs2=12, fmt=FP64)], False, "REDUSUM at SEW 8"),
+    ([vec(CLS_FMA, 16, vd=4, vs1=8, vs2=12)], False, "FDOT4 at SEW 8"),
+    ([setvl(32, 2, 10)], True, "SEW 32, LMUL 2"),
     # last: a legal fault-only-first load holds the decode of the vector
-    # commands behind it until commit broadcasts its VL (not modelled here)
+    # commands behind it until commit broadcasts its VL (test_cmd_fof)
     ([vec(CLS_LOAD, 0, vd=2, extra=(1 << 43)), A], True, "fault-only-first load"),
 ]
 
@@ -161,6 +214,9 @@ CASES = [
 async def cmd_legality(dut):
     env = CmdEnv(dut, seed=16)
     env.valid_prob, env.ready_prob = 0.9, 0.8
+    # commit's VL broadcast after a fault-only-first load that was issued,
+    # so that a load decoded legal against the model does not stop the run
+    env.fof_auto = True
     await env.start()
     # The intended verdict of each case is typed in; the model must agree
     # with it, and the design with the model.

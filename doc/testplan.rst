@@ -1095,6 +1095,70 @@ fault-only-first loads of NF 2 and 3 at SEW 8, two segmented NF 4 SEW 32
 loads, the last racing a read error against an MPU fault); whether the
 bench or the unit is at fault has not been analysed. The main configuration
 of the bench has not been run.
+
+Command front-end bench, second-release commands
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/tests/cmd`` (harness ``ogv_cmd_tb``, both configurations) compares
+every uop field the front end fills with the bench's own model
+``cmd_model.py``, written from the programming model (Reductions, FP8 and
+the four-way dot product, Segmented accesses, Fault-only-first loads,
+Legality), the command front end chapter (Decode, Legality,
+Fault-only-first hold) and, for a reduction's register use and beat counts,
+the issue chapter (Reductions). The environment plays commit's VL broadcast
+(``fof`` port) for every fault-only-first load that issue takes, at a cycle
+in which the front end can decode nothing, and the model takes that VL at
+the same point of program order. No FP8 conversion (MISC CVT with F8CVT) is
+drawn, and ``f8a``/``f8b`` are compared on FDOT4 uops only.
+
+==================== ==========================================================
+test                 second-release checks
+==================== ==========================================================
+cmd_random           3,000 frames; FMA functions 0 to 16 (a quarter of the FMA
+                     draws among REDUSUM, REDOSUM, REDMAX, REDMIN and FDOT4),
+                     reductions with unaligned seed and destination registers
+                     and widening sums, FDOT4 with random F8A and F8B and with
+                     VSCALAR, segmented loads and stores (NF 2 to 8, near the
+                     ``NF x LMUL`` and register-32 limits, indexed with NF),
+                     fault-only-first loads (5% of the loads) with a trimmed
+                     or unchanged VL broadcast; no frame of an unknown class
+                     is drawn between a fault-only-first load and the next
+                     held command (the chapter does not say whether the hold
+                     keeps such a frame back)
+cmd_legality         typed-in verdicts: reductions (alignment of vs2 only,
+                     VSCALAR, FMT, widening sums at SEW 16 and LMUL up to 4,
+                     no widening REDMAX, bits 40 and 44), FDOT4 (FMT FP32 at
+                     SEW 32, alignment, VSCALAR, bits 43, 46 and 47, WIDEN,
+                     SEW 8, 16 and 64), F8A on MUL, NF against LMUL 4 and 8
+                     and register 32
+cmd_fof              behind a legal fault-only-first load: FMA, SETVL, store,
+                     illegal FMA, load and reduction held for 30 cycles while
+                     SETRM, SETTRAP, GETFLAGS, FENCE, CLRFLAGS and CLRTRAP
+                     pass; the held command offered at most 3 cycles after
+                     the broadcast and stamped with the broadcast VL (VL 0
+                     included); a segmented fault-only-first load holds; an
+                     illegal one (strided, NF 8 from v30) holds nothing; a
+                     flush ends the hold and the committed configuration keeps
+                     the broadcast VL; a load held in the output stage at a
+                     flush holds nothing
+==================== ==========================================================
+
+Results on the RTL of commit 1ff9df1, ``python dv/tests/cmd/run.py --jobs
+2``: in each configuration 5 of 7 tests pass (``cmd_setvl``, ``cmd_flush``,
+``cmd_watchdog``, ``cmd_throughput``, ``cmd_fof``; the held command is
+offered 2 cycles after the broadcast). ``cmd_legality`` and ``cmd_random``
+fail on one rule: the front end accepts a segmented access with ``NF`` 8 at
+``LMUL`` 8 (``8 x 8 = 64`` registers, above 8, and past register 32), which
+the programming model's Segmented accesses make illegal; ``cmd_legality``
+uops 113 and 114 (NF 8 at LMUL 8, plain and fault-only-first), and
+``cmd_random`` uop 1403 (frame ``0d580fc01f060004``, a fault-only-first NF 8
+load at SEW 32, LMUL 8), each decoded as a legal load where the model
+expects ILLEGAL. NF 2 at LMUL 8 and NF 4 at LMUL 4 are rejected as they
+should be. Every other uop of both tests matched. Decoded OK by
+``cmd_random`` (main configuration): 52 REDUSUM (3 widening), 29 REDOSUM (4
+widening), 41 REDMAX, 51 REDMIN, 16 FDOT4 (7 vector-scalar), 30 segmented
+loads, 29 segmented stores, 8 fault-only-first loads (2 segmented); 9 VL
+broadcasts (one for the NF 8 load the front end accepted).
 =======
 Scrubber, clock gating and quiesce tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -1158,7 +1158,11 @@ should be. Every other uop of both tests matched. Decoded OK by
 ``cmd_random`` (main configuration): 52 REDUSUM (3 widening), 29 REDOSUM (4
 widening), 41 REDMAX, 51 REDMIN, 16 FDOT4 (7 vector-scalar), 30 segmented
 loads, 29 segmented stores, 8 fault-only-first loads (2 segmented); 9 VL
-broadcasts (one for the NF 8 load the front end accepted).
+broadcasts (one for the NF 8 load the front end accepted). With the decode
+hold removed (one line, ``fof_stall`` tied low, in a copy of 1ff9df1; main
+configuration) ``cmd_fof`` fails (every held command passes before the
+broadcast) and ``cmd_random`` reports five more uops stamped with the VL
+from before the broadcast.
 =======
 Scrubber, clock gating and quiesce tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

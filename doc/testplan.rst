@@ -906,7 +906,7 @@ test_perf_seg                unit-stride segmented FP32 loads, NF 2 and 4,
 test_random_mix (extended)   the random mixes include segmented and
                              fault-only-first accesses
 ============================ ==================================================
-=======
+
 Clock gating and quiesce
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1177,7 +1177,7 @@ hold removed (one line, ``fof_stall`` tied low, in a copy of 1ff9df1; main
 configuration) ``cmd_fof`` fails (every held command passes before the
 broadcast) and ``cmd_random`` reports five more uops stamped with the VL
 from before the broadcast.
-=======
+
 Scrubber, clock gating and quiesce tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1289,7 +1289,7 @@ test_quiesce_b2b         30 back-to-back handshakes under a continuous stream
                          falls), progress between them; ten requests dropped
                          before their acknowledge: no acknowledge after a drop
 ======================== =====================================================
-=======
+
 FP8 and FDOT4 at the top level
 ------------------------------
 

@@ -42,3 +42,4 @@ the release 2.0 sign-off has not run.
    testplan_fma_lane
    testplan_divsqrt
    testplan_misc_cvt
+   results

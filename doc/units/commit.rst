@@ -393,6 +393,16 @@ input-to-output paths below were read from that netlist with OpenSTA
 output, slow corner, the ports' 20% budgets: an input arrives at 500 ps,
 an output is required at 2,000 ps).
 
+With the per-unit flush copies (RTL of commit 68458e9; ``TMPDIR=/tmp
+NUM_CORES=1 nice -n 10 bash syn/run_synth.sh edge ogv_commit_syn``):
+59,225 cells, 9,999.6 um2, setup worst slack +805.1 ps, TNS 0, hold worst
+slack +10.5 ps; the worst path is the one above (``alloc.uop`` through the
+fit check to ``alloc.ready``). The same run on the RTL of commit 1ff9df1,
+before the copies: 59,132 cells, 9,985.6 um2, +805.3 ps, hold +10.5 ps, the
+same worst path. In that netlist the flush is eleven separate flops
+(``ctl.flush`` and the ten copies of the main configuration, each a
+``DFFHQx4`` cell on the same D net), so the copies were not merged.
+
 Timing budget
 ~~~~~~~~~~~~~
 
@@ -412,7 +422,8 @@ output                 driven from                                  arrival
 ``ctl.trapped``,
 ``ctl.vcfg_valid``,
 ``ctl.vcfg``
-``flush_rep_o``        flops (one per destination unit)             n. m.
+``flush_rep_o``        flops (one per destination unit, a buffer    n. m.
+                       each in the netlist of commit 68458e9)
 ``ctl.cq_busy``        the registered count (compare)               239
 ``buserr.ready``       the response FIFO's count (compare)          195
 ``m_rsp.tvalid``,      the response FIFO (flops, read multiplexer)  325

@@ -716,6 +716,13 @@ the view's outputs leave from their own flops, whose only loads are the
 output ports, and no output is behind the C1 hold select;
 the 250 ps margin of the pipe stays to be shown by that run.
 
+With the C2..C8 view shift register (RTL of commit 68458e9): ``TMPDIR=/tmp
+NUM_CORES=1 nice -n 10 bash syn/run_synth.sh edge ogv_fma_pipe_syn`` was
+started and stopped after 1 h 32 min, still in Yosys's resource sharing on
+the loaded machine; it gave no figure, so the pipe's 250 ps margin on this
+RTL is not shown. By the RTL, every ``beat.flt_*`` output now leaves from a
+flop whose only load is the output.
+
 Earlier result, on the RTL of commit 8c37353 (wrapper of commit dec4d09), run with
 ``NUM_CORES=1`` on the shared 8-core machine (the synthesis took about 1 h
 30 min at a load average of 16 to 26): 289,442 cells, 34,061 square

@@ -949,6 +949,24 @@ cycles; on it the issue unit bench passed ``test_issue_smoke``,
 ``test_issue_mix`` and ``test_issue_flush`` in CONFIG 0; its other tests,
 CONFIG 1 and the top-level tests have not been run on it.
 
+With the output copy of the flush and the two-entry unit push buffer
+(RTL of commit 68458e9): ``python dv/tests/issue/run.py --jobs 2`` passed
+all nine tests in both configurations (dependent launch distances 6, 7, 6,
+6 for FP32, FP64, FP16, BF16 in both; ``test_issue_kernel`` 15.98 FMAs per
+cycle in CONFIG 0, 2.00 in CONFIG 1); ``python dv/tests/top/run.py --config
+0 --tests test_perf_fma_kernel,test_perf_fma_latency,test_perf_red,...
+--jobs 2`` measured 15.73 FP32 FMAs per cycle (1,017 cycles, also with the
+DZ trap enabled), 6.00 cycles per link for FP32, FP16 and BF16 and 7.00
+for FP64, and the reduction figures of the FMA pipe chapter's targets
+(tree FP32 sum 44 and 76 cycles, ordered sums within 6 VL + 20). The
+synthesis of this RTL (``bash syn/run_synth.sh edge ogv_issue_syn``) and
+the feed-through check on its netlist (``OGV_UNITS=ogv_issue bash
+syn/feedthrough.sh edge`` and ``safety``) were started and had not
+finished when this was written (the main configuration's elaboration of
+``ogv_top`` still in the slang front end after 1 h 40 min on the loaded
+machine, and stopped); the feed-through figures of this revision, the
+unit's setup slack and the 250 ps margin are therefore not shown here.
+
 Verification
 ------------
 

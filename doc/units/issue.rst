@@ -959,13 +959,20 @@ cycle in CONFIG 0, 2.00 in CONFIG 1); ``python dv/tests/top/run.py --config
 DZ trap enabled), 6.00 cycles per link for FP32, FP16 and BF16 and 7.00
 for FP64, and the reduction figures of the FMA pipe chapter's targets
 (tree FP32 sum 44 and 76 cycles, ordered sums within 6 VL + 20). The
-synthesis of this RTL (``bash syn/run_synth.sh edge ogv_issue_syn``) and
-the feed-through check on its netlist (``OGV_UNITS=ogv_issue bash
-syn/feedthrough.sh edge`` and ``safety``) were started and had not
-finished when this was written (the main configuration's elaboration of
-``ogv_top`` still in the slang front end after 1 h 40 min on the loaded
-machine, and stopped); the feed-through figures of this revision, the
-unit's setup slack and the 250 ps margin are therefore not shown here.
+synthesis of this RTL (``bash syn/run_synth.sh edge ogv_issue_syn``) was
+stopped unfinished after 2 h on the loaded machine, so the unit's setup
+slack and the 250 ps margin are not shown. The feed-through check of the
+safety-monitor configuration (``OGV_UNITS=ogv_issue bash syn/feedthrough.sh
+safety``, RTL of 68458e9) fails: of its 112 paths, every listed path is
+within its budget (the flush into ``alloc.valid`` 8.1 ps against 250, into
+the unit queue valids and ``lc_take_o`` 80 ps against 150, into the FMA
+outputs and ``fma_rd[*].req`` up to 179.3 ps against 400; ``flt_*`` into
+``fma_rd[*].req`` up to 550 ps against 1,300; no ready input reaches
+``alloc.valid``), but 25 paths into ``fma_beat[0].nocnt`` and
+``fma_beat[0].ldec`` (from ``flt_*``, ``misc_pend_*``, ``wr_evt.hold`` and
+``flush_gate_i``, 96 to 558 ps) are not in the table; the pipe reads
+neither signal. The check of the main configuration was stopped in the
+elaboration of ``ogv_top`` and has no figure.
 
 Verification
 ------------

@@ -420,10 +420,18 @@ module ogv_fma_pipe #(
     end
   end
 
+  // Old destination value, merged into the result's inactive elements. A
+  // reduction step that does not read vd merges zero: the port's read data
+  // (and a later pass's held copy of it) was never written, and the step's
+  // partial result carries its inactive elements into later steps' operands.
+  logic [BW-1:0] old_c1;
+
+  assign old_c1 = (c1.red.red && !c1.rd_en[RD_VD]) ? '0 : opnd[RD_VD];
+
   always_ff @(posedge clk) begin
     if (c1_valid_q) begin
       st_q[2]  <= rec_c1;
-      old_q[2] <= opnd[RD_VD];
+      old_q[2] <= old_c1;
     end
     for (int c = 3; c <= NST; c++) begin
       if (st_valid_q[c-1]) begin

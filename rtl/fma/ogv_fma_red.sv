@@ -14,7 +14,10 @@
 //            flag (a signaling NaN among two active operands). A read step stores the corrected or
 //            forwarded read data of the vs1 and vs2 ports in the source hold;
 //            the last pass of a step with pw stores its C8 result in the
-//            partial hold. Operands of other steps pass unchanged.
+//            partial hold. Every operand word of a reduction step is defined:
+//            a read step's x and y are zero (it reads no partial), and port
+//            vd is zero unless the step accumulates (widening ordered add).
+//            Operands of other steps pass unchanged.
 // Latency  : combinational in C1; holds written at the end of C1 (source)
 //            and C8 (partial).
 // Handshake: none (the sequencer orders the writes and reads of the holds).
@@ -102,14 +105,17 @@ module ogv_fma_red #(
   // ---------------------------------------------------------------------------
   // Operand selection, swap network, identity of inactive elements
   // ---------------------------------------------------------------------------
-  function automatic logic [BW-1:0] pick(red_src_e s, logic [RED_PH_W-1:0] i, logic he,
+  // A read step names the partial hold but takes no partial (the sequencer
+  // keeps no order for it): the entry may never have been written, so the
+  // step takes zero instead.
+  function automatic logic [BW-1:0] pick(red_src_e s, logic [RED_PH_W-1:0] i, logic he, logic rd,
                                          logic [BW-1:0] vrf);
     case (s)
       RSRC_HX:    return hx_q[he];
       RSRC_HY:    return hy_q[he];
       RSRC_EARLY: return early_i;
       RSRC_FINAL: return final_i;
-      RSRC_PH:    return ph_q[i[PHI_W-1:0]];
+      RSRC_PH:    return rd ? '0 : ph_q[i[PHI_W-1:0]];
       default:    return vrf;
     endcase
   endfunction
@@ -123,8 +129,8 @@ module ogv_fma_red #(
   logic [BW-1:0] y_out;  // y, or the VRF read of port vs2 unswapped (all active)
   logic [BW-1:0] one16;  // 1.0 in every 16-bit unit (widening ordered add)
 
-  assign x     = pick(r.xsrc, r.xi, r.he, opnd_i[RD_VS1]);
-  assign y_pre = pick(r.ysrc, r.yi, r.he, opnd_i[RD_VS2]);
+  assign x     = pick(r.xsrc, r.xi, r.he, r.rd, opnd_i[RD_VS1]);
+  assign y_pre = pick(r.ysrc, r.yi, r.he, r.rd, opnd_i[RD_VS2]);
 
   always_comb begin
     for (int l = 0; l < NL; l++) begin
@@ -248,15 +254,20 @@ module ogv_fma_red #(
   // Only the elements the step computes (active in x, so in its result) flag.
   assign nv_o = act && mm && (|(mm_nv & c1_act16_i));
 
+  // Port vd of a step that does not accumulate is zero: the port is not read
+  // (its VRF read data and its held copy were never written), and the add
+  // form does not take it.
   always_comb begin
     opnd_o = opnd_i;
     if (act && mm) begin
       // The lane adds the identity to the compare result.
       opnd_o[RD_VS1] = ident;
       opnd_o[RD_VS2] = mm_res;
+      opnd_o[RD_VD]  = '0;
     end else if (act && !r.mac) begin
       opnd_o[RD_VS1] = x;
       opnd_o[RD_VS2] = y_out;
+      opnd_o[RD_VD]  = '0;
     end else if (act) begin
       opnd_o[RD_VS1] = one16;
       opnd_o[RD_VS2] = y_out;
@@ -266,7 +277,7 @@ module ogv_fma_red #(
       // the slot of a port the step does not read.
       opnd_o[RD_VS1] = held_i[RD_VS1];
       opnd_o[RD_VS2] = held_i[RD_VS2];
-      if (r.mac) opnd_o[RD_VD] = mac_q[c1_hidx_i];
+      opnd_o[RD_VD]  = r.mac ? mac_q[c1_hidx_i] : '0;
     end
   end
 

@@ -106,8 +106,8 @@ module ogv_fma_red #(
   // Operand selection, swap network, identity of inactive elements
   // ---------------------------------------------------------------------------
   // A read step names the partial hold but takes no partial (the sequencer
-  // keeps no order for it): the entry may never have been written, so the
-  // step takes zero instead.
+  // does not wait for the entry): the entry may never have been written, so
+  // the step takes zero instead.
   function automatic logic [BW-1:0] pick(red_src_e s, logic [RED_PH_W-1:0] i, logic he, logic rd,
                                          logic [BW-1:0] vrf);
     case (s)
@@ -254,9 +254,10 @@ module ogv_fma_red #(
   // Only the elements the step computes (active in x, so in its result) flag.
   assign nv_o = act && mm && (|(mm_nv & c1_act16_i));
 
-  // Port vd of a step that does not accumulate is zero: the port is not read
-  // (its VRF read data and its held copy were never written), and the add
-  // form does not take it.
+  // Port vd of a step that does not accumulate is zero: the add form does not
+  // take it, and only the last step reads the port (for the old value, taken
+  // beside the lanes); elsewhere its read data and held copy were never
+  // written.
   always_comb begin
     opnd_o = opnd_i;
     if (act && mm) begin

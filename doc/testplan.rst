@@ -1900,19 +1900,16 @@ machine shared with other jobs): 6 min 47 s wall (Yosys elaboration about
   request, with 59 of the 62 responses sent, held 24 cycles, released, the
   last three commands completed; 269 cycles from the first command to the
   last response of the first part, 728 to the end of the test.
-- ``test_red_sequence`` fails: the four loads complete, then
-  ``fault_level_o`` is X from a few cycles after the first reduction beat
-  and every control output soon after; no reduction response arrives
-  within 600 cycles. Read in the simulation: the reduction unit of the FMA
-  pipe issues a valid beat to the lane whose multiplicand and addend are
-  all X (the cycle after the first beat), and later beats carry X in the
-  upper 32-bit element of the addend (the half with no active element); the
-  residue checkers' enables and errors depend on these operands (the
-  alignment check's enable on the far-path flag), so their errors are X, and
-  the safety manager's syndrome, counters and level take X. In hardware the
-  operands would be some stale value; the failure shows that the
-  reduction feeds unwritten datapath registers into valid lane beats,
-  which a netlist simulation started from X reports the same way.
+- ``test_red_sequence``: on the RTL of the commit that added it, it
+  failed: the reduction unit of the FMA pipe issued valid lane beats whose
+  unread operand words (the partial hold named by a read step, the vd port
+  of a step that does not accumulate) had never been written, so the
+  residue checkers' enables and errors took X and the safety manager's
+  state after them. With every operand word of a reduction step defined
+  (FMA pipe chapter, Reductions), a later RTL-mode run passes all three
+  tests (Icarus compile 290 s, simulation 42 s): ``test_red_sequence``
+  10 frames, 10 responses and 32 stored bytes equal to the model in 103
+  cycles; ``test_reset_x`` and ``test_cmd_sequence`` as above.
 
 None of the three tests has been run on a netlist with these sequences:
 the last netlist runs (RTL of commits 085f92c and 8c37353) ran the first

@@ -467,7 +467,15 @@ Blocks:
   the inactive elements of ``y`` by the additive identity, and for REDMAX
   and REDMIN combines ``x`` and ``y`` by the compare-select. Its outputs
   replace the two source operands in front of the function mapping
-  (``ogv_fma_opnd``); every other step's operands pass unchanged.
+  (``ogv_fma_opnd``); every other step's operands pass unchanged. Every
+  operand word of a reduction step is defined: a read step, which names
+  the partial hold but takes no partial (the sequencer does not wait for
+  the entry), takes zero for ``x`` and ``y``; port vd is zero for every
+  step that does not accumulate (a later ``mac`` pass takes the
+  accumulator hold); and a step that does not read vd merges zero, not the
+  unread port's data, into its result's inactive elements, which later
+  steps take as operands. No result changes; the gate-level test, started
+  from X, shows that no unwritten register reaches a valid lane beat.
 
 Swap network. Lane ``l`` of ``y`` takes the word of lane ``l xor dl``
 (``log2(NLANES)`` levels of 2:1 multiplexers), then 16-bit unit ``u`` of

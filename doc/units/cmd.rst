@@ -341,8 +341,10 @@ both configurations with assertions on and random initial state, and runs:
 test                what
 =================== ===========================================================
 cmd_random          3,000 random frames near the legality boundary (about 5%
-                    malformed), random s_cmd gaps and uop back-pressure
-cmd_legality        112 directed commands, one per legality rule next to a
+                    malformed; reductions, FDOT4, segmented and fault-only-
+                    first accesses among them, no FP8 conversion), random
+                    s_cmd gaps and uop back-pressure
+cmd_legality        159 directed commands, one per legality rule next to a
                     legal neighbour; the intended verdict is typed in and the
                     model must agree with it
 cmd_setvl           every SEW (8 included) and LMUL with AVL 0, 1, VLMAX-1,
@@ -357,6 +359,9 @@ cmd_watchdog        off, front-end stall (exact cycle; the held uop becomes
                     sticky status, no report while trapped
 cmd_throughput      200 one-beat commands in 200 cycles, 200 two-beat loads in
                     399 cycles
+cmd_fof             the decode hold behind a fault-only-first load: what it
+                    holds and what passes, the release after commit's VL
+                    broadcast, VL 0, a flush during the hold
 =================== ===========================================================
 
 Expected uops come from ``cmd_model.py``, a Python model of the programming

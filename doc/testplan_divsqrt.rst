@@ -109,6 +109,41 @@ operation at the chapter's latencies (FP64 32 / 29, FP32 18 / 14, FP16
 operands), no mismatch. The counts of the last runs are in the README's
 measured results.
 
+Overlapped schedule: design features
+------------------------------------
+
+The overlapped unit's features (divide and square root chapter, Lane core:
+Pipeline; Divide unit: Overlapped schedule, Flush, Faults and injection),
+with the design element that carries each and the assertions of the bound
+checker ``ogv_divsqrt_chk`` that watch it in every top-level test. The
+tests that exercise them are listed in the test rows.
+
+=========================== ================================ ==================================
+feature                     design element                   bound assertions
+=========================== ================================ ==================================
+lane pipeline, five stages  ``ogv_div_lane``: A, I, T, R, O  (lane bench only; the unit's
+                            valid bits, in-order advance     ``a_out_held``, ``a_take_parity``)
+back-to-back recurrence     ``in_ready_o`` with two digits   ``a_pass_held``, ``a_pass_once``
+                            left; ``iter_o`` / ``ln_iter``   ``a_iter_ctx``
+early exit between          special operation waits for an   ``a_take_parity`` (order)
+iterating beats             empty recurrence stage
+operand read of beat j + 1  front, request register, operand ``a_rd_hold``, ``a_rd_bounded``,
+while beat j iterates       buffer                           ``a_src_into_empty``,
+                                                             ``a_evt_granted``
+write of beat j while       write buffer, B_WCHK to B_WR     ``a_wr_hold``, ``a_wr_bounded``,
+beat j + 1 iterates                                          ``a_old_in_row``
+write-port back-pressure    lane output hold, stage fill,    ``a_out_held``, ``a_pass_held``
+                            recurrence hold
+two instructions in flight  context FIFO, parity tags        ``a_cx_push``, ``a_cx_pop``,
+                                                             ``a_cx_inflight``, ``a_cpl_ctx``
+flush in every phase        every buffer and stage cleared   ``a_wr_no_gnt_flush``,
+                            in one cycle                     ``a_wr_drop_after_flush``
+residue mismatch of the     ``res_err_tag_o``, ``res_mc_q``  ``a_err_before_cpl``
+right instruction           per parity
+completion order            back sequencer, one report per   ``a_cpl_once``, ``a_cpl_ctx``
+                            instruction
+=========================== ================================ ==================================
+
 Not covered
 -----------
 

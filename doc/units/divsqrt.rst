@@ -54,6 +54,7 @@ Ports
       output logic            [1:0] res_err_o,    // mismatch per half, registered pulse
       output logic      [TAG_W-1:0] res_err_tag_o,// tag_i of the checked operation
       input  logic            [1:0] res_inj_i,    // flip a residue bit of the half's next check
+      output logic                  busy_o,       // an operation or a residue check pending
       // observable
       output logic                  iter_o        // the recurrence computes a digit this cycle
   );
@@ -63,6 +64,9 @@ Ports
 (valid in the cycle ``res_err_o`` is non-zero); the lane never decodes it.
 The divide unit tags each operation with the parity of its instruction
 (Divide unit, Instruction contexts). A bench may leave the tag ports open.
+
+``busy_o`` is high while any stage holds an operation or a residue check
+or its error pulse is pending (the unit's idle term for clock gating).
 
 ``iter_o`` is the lane's recurrence-busy observable: it is 1 in every cycle
 in which the recurrence stage holds an operation and computes one of its
@@ -385,7 +389,7 @@ Files: ``rtl/divsqrt/divsqrt.f`` lists the lane core (``ogv_div_tab_pkg``,
 ``ogv_div_pkg``, ``ogv_div_step``, ``ogv_div_prep``, ``ogv_div_res_chk``,
 ``ogv_div_lane``; it needs the packages, the common cells and the
 floating-point helpers of ``rtl/fma/lane.f``); ``rtl/divsqrt/unit.f`` lists
-the unit ``ogv_divsqrt`` (it needs the interfaces of ``rtl/pkg`` and the
+the write buffer ``ogv_div_wbuf`` and the unit ``ogv_divsqrt`` (it needs the interfaces of ``rtl/pkg`` and the
 safety manager's package); ``rtl/divsqrt/divsqrt_chk.f`` lists the bound
 checker ``ogv_divsqrt_chk`` and its ``bind`` (simulation only).
 
@@ -470,10 +474,10 @@ operand buffer   1 beat    ``a`` and ``b`` of one beat (``opa_q``, ``opb_q``,
                            ``ob_v_q``), its beat and pass, and the lanes that
                            took the current pass (``ob_took_q``)
 lane stages      5 passes  per lane: A, I, T, R, O (Lane core, Pipeline)
-write buffer     1 beat    the lanes' results and flags of one beat, both
-                           passes (``wb_res_q``, ``wb_fl_q``), the lanes
-                           collected of the current pass (``wb_got_q``), the
-                           old destination word (``old_q``)
+write buffer     1 beat    ``ogv_div_wbuf``: the lanes' results and flags of
+                           one beat, both passes; beside it the lanes
+                           collected of the current pass (``wb_got_q``) and
+                           the old destination word (``old_q``)
 ================ ========= ====================================================
 
 Instruction contexts: the front starts (allocates) an instruction when the

@@ -1,24 +1,25 @@
-// ogv_divsqrt: divide and square-root unit (DIV class).
-// Function : unit queue of DIV uops; the head instruction runs beat by beat:
-//            source reads through the VRF's shared read port after the
-//            scoreboard's RAW check (a read event per counted read), the
-//            beat's elements in parallel over NLANES lane cores (FP16/BF16:
-//            two passes), the write of destination beat j after the WAW/WAR
-//            check at write time (merged with the old value when the beat is
-//            partial), generation par_vd[j] + 1, through the writeback
-//            arbitration; then one completion report (flags OR, lowest
-//            element of an enabled flag with cause FP, residue mismatch or
-//            uncorrectable operand as a machine check). Residue mismatches
-//            are reported to the safety manager; residue injections from it
-//            arm the chosen lane and half.
-// Latency  : variable: per beat two or three shared-port reads, the lane
-//            latency per pass (see ogv_div_lane), the write.
+// ogv_divsqrt: divide and square-root unit (DIV class), overlapped beats.
+// Function : unit queue of DIV uops. The front starts the next instruction
+//            (front register, context FIFO) and reads sources a and b of
+//            beat j through the VRF's shared read port after the scoreboard's
+//            RAW check (a read event per counted read) into the operand
+//            buffer; each of the NLANES lane pipelines takes the beat's pass
+//            (FP16/BF16: two passes) when it can start it; the back collects
+//            the lanes' results of the oldest beat in the write buffer,
+//            checks WAW/WAR at write time (merged with the old value when the
+//            beat is partial), writes generation par_vd[j] + 1 through the
+//            writeback arbitration and sends one completion report per
+//            instruction (flags OR, lowest element of an enabled flag,
+//            residue mismatch or uncorrectable operand as a machine check).
+//            Residue mismatches go to the safety manager; injections arm
+//            the chosen lane and half.
+// Latency  : variable; a beat's reads, its lanes' recurrence and its write
+//            overlap with the neighbouring beats (divide chapter, Latency).
 // Handshake: uop_i valid/ready (ready = queue not full); rd req and slot from
-//            the request register (decided a cycle ahead), held until gnt
-//            also across a flush (its grant then discarded), read events
-//            registered; wr req (from the state register) held until gnt, up
-//            in a flush cycle (never granted then); cpl valid only; ctl.flush
-//            drops queue, instruction in flight and lane operations at once.
+//            the request register, held until gnt also across a flush; read
+//            events registered; wr req (back state) held until gnt, up in a
+//            flush cycle (never granted then); cpl valid only; ctl.flush
+//            drops every instruction and lane operation at once.
 module ogv_divsqrt #(
     parameter ogv_pkg::cfg_t CFG = ogv_pkg::CFG_EDGE
 ) (
@@ -44,34 +45,38 @@ module ogv_divsqrt #(
 );
 
   import ogv_pkg::*;
+  import ogv_div_pkg::*;
 
   localparam int unsigned NL = CFG.nlanes;
   localparam int unsigned BW = beat_w(CFG);
   localparam int unsigned BPR = bpr(CFG);
   localparam int unsigned NS = nslot(CFG);
+  localparam int unsigned NS_W = $clog2(NS);
   localparam int unsigned UW = $bits(uop_t);
   localparam int unsigned LANE_IDX_W = $clog2(MAX_LANES);
+  localparam int unsigned JI = $clog2(MAX_GRP_BEATS);  // beat index in the generation lists
+  localparam int unsigned CTX_DEPTH = 2;  // instructions started and not completed
   localparam logic [1:0] DIV_PIPE = 2'd3;  // fault-report pipe index of divide/convert
 
   if (!cfg_legal(CFG) || NL > MAX_LANES || CFG.uq_depth < 1) begin : g_chk
     $fatal(1, "ogv_divsqrt: illegal configuration");
   end
 
-  typedef enum logic [3:0] {
-    S_IDLE   = 4'd0,   // no instruction
-    S_RDA    = 4'd1,   // read source a (vs1) of beat j
-    S_RDB    = 4'd2,   // read source b (vs2) of beat j
-    S_RDW    = 4'd3,   // the last source read is presented until granted
-    S_RDD    = 4'd12,  // the last source data arrives
-    S_LAUNCH = 4'd4,   // start a pass on every lane
-    S_WAIT   = 4'd5,   // collect the lanes' results
-    S_SUM    = 4'd6,   // accumulate the pass's flags
-    S_WCHK   = 4'd7,   // WAW/WAR check of destination beat j
-    S_RDO    = 4'd8,   // the old destination read is presented until granted
-    S_ROW    = 4'd9,   // old value arrives
-    S_WR     = 4'd10,  // write request until granted
-    S_CPL    = 4'd11   // completion report
-  } seq_state_e;
+  typedef enum logic [1:0] {
+    F_IDLE = 2'd0,  // no instruction being read; start the next one
+    F_RDA  = 2'd1,  // decide the read of source a (or b without a) of beat j
+    F_RDB  = 2'd2,  // decide the read of source b of beat j
+    F_RDW  = 2'd3   // wait for source b's data
+  } fr_state_e;
+
+  typedef enum logic [2:0] {
+    B_COL  = 3'd0,  // collect the lanes' results of beat j
+    B_WCHK = 3'd1,  // WAW/WAR check of destination beat j
+    B_RDO  = 3'd2,  // the old destination read is presented until granted
+    B_ROW  = 3'd3,  // the old value arrives
+    B_WR   = 3'd4,  // write request until granted
+    B_CPL  = 3'd5   // completion report
+  } bk_state_e;
 
   typedef enum logic [1:0] {
     TGT_NONE = 2'd0,
@@ -80,14 +85,49 @@ module ogv_divsqrt #(
     TGT_OLD  = 2'd3
   } rd_tgt_e;
 
+  // What the back end needs of an instruction (context FIFO entry).
+  typedef struct packed {
+    tag_t                  tag;
+    fp_fmt_e               fmt;
+    flags_t                trap_en;
+    logic [VREG_W-1:0]     vd;
+    logic [VL_W-1:0]       vl;
+    logic [GRP_BEAT_W-1:0] dst_beats;
+    grp_par_t              par_vd;
+  } bk_ctx_t;
+
+  localparam int unsigned CW = $bits(bk_ctx_t);
+
+  // What the front and the lanes need of an instruction (front register).
+  typedef struct packed {
+    logic [CMD_FUNCT_W-1:0] funct;
+    fp_fmt_e                fmt;
+    logic                   vscalar;
+    rm_e                    rm;
+    logic [VREG_W-1:0]      vs1;
+    logic [VREG_W-1:0]      vs2;
+    logic                   rd_vs1;
+    logic [LANE_W-1:0]      scalar;
+    logic [VL_W-1:0]        vl;
+    logic [GRP_BEAT_W-1:0]  dst_beats;
+    grp_par_t               par_vs1;
+    grp_par_t               par_vs2;
+  } fr_t;
+
   // ---------------------------------------------------------------------------
-  // Unit queue
+  // Unit queue and context FIFO
   // ---------------------------------------------------------------------------
-  logic          q_full;
-  logic          q_empty;
-  logic          q_pop;
-  logic [UW-1:0] q_rdata;
-  uop_t          hd;
+  logic             q_full;
+  logic             q_empty;
+  logic    [UW-1:0] q_rdata;
+  uop_t             hd;  // the unit queue's head
+  logic             f_start;  // the front starts the queue's head instruction
+  logic             cx_full;
+  logic             cx_empty;
+  logic    [CW-1:0] cx_rdata;
+  bk_ctx_t          cx_wdata;
+  bk_ctx_t          bk;  // the back end's instruction
+  logic             bk_pop;
 
   ogv_fifo #(
       .WIDTH(UW),
@@ -99,7 +139,7 @@ module ogv_divsqrt #(
       .push_i (uop_i.valid && !q_full),
       .wdata_i(UW'(uop_i.uop)),
       .full_o (q_full),
-      .pop_i  (q_pop),
+      .pop_i  (f_start),
       .rdata_o(q_rdata),
       .empty_o(q_empty),
       .count_o()
@@ -108,182 +148,162 @@ module ogv_divsqrt #(
   assign uop_i.ready = !q_full;
   assign hd          = uop_t'(q_rdata);
 
-  // ---------------------------------------------------------------------------
-  // Instruction decode of the head
-  // ---------------------------------------------------------------------------
-  seq_state_e                  st_q;
-  seq_state_e                  st_d;
-  logic       [GRP_BEAT_W-1:0] j_q;
-  logic                        pass_q;
-  logic                        is_sqrt;
-  logic                        is_rdiv;
-  logic                        two_pass;
-  logic                        last_beat;
-  slot_t                       slot_a;
-  slot_t                       slot_b;
-  slot_t                       slot_d;
-  gen_t                        par_a;
-  gen_t                        par_b;
-  gen_t                        par_d;
-  gen_t                        gen_w;  // generation this beat's write completes
-  logic                        sb_ok;
-
-  assign is_sqrt = (hd.funct == CMD_FUNCT_W'(DIV_SQRT));
-  assign is_rdiv = (hd.funct == CMD_FUNCT_W'(DIV_RDIV));
-  assign two_pass = (hd.fmt == FMT_FP16) || (hd.fmt == FMT_BF16);
-  assign last_beat = (j_q == hd.dst_beats - GRP_BEAT_W'(1));
-  assign slot_a = slot_t'(int'(hd.vs1) * BPR) + slot_t'(j_q);
-  assign slot_b = slot_t'(int'(hd.vs2) * BPR) + slot_t'(j_q);
-  assign slot_d = slot_t'(int'(hd.vd) * BPR) + slot_t'(j_q);
-  assign par_a = hd.par_vs1[j_q[$clog2(MAX_GRP_BEATS)-1:0]];
-  assign par_b = hd.par_vs2[j_q[$clog2(MAX_GRP_BEATS)-1:0]];
-  assign par_d = hd.par_vd[j_q[$clog2(MAX_GRP_BEATS)-1:0]];
-  assign gen_w = par_d + 1'b1;
-
-  // WAW and WAR at write time, as the load path: generation p before this
-  // instruction is written and has no pending reader, or this writer (of
-  // generation p + 1) has passed those checks already (younger writers of the
-  // slot may have issued since, and generation p may have been reused).
-  assign sb_ok = (sb.written[slot_d[$clog2(
-      NS
-  )-1:0]][par_d] && sb.rd_idle[slot_d[$clog2(
-      NS
-  )-1:0]][par_d]) || sb.wr_ok[slot_d[$clog2(
-      NS
-  )-1:0]][gen_w];
-
-  // ---------------------------------------------------------------------------
-  // Element geometry of beat j, pass p
-  // ---------------------------------------------------------------------------
-  // Element of lane l, 16-bit chunk c (0..3) of the lane word.
-  function automatic logic [ELEM_IDX_W-1:0] chunk_elem(fp_fmt_e f, logic [GRP_BEAT_W-1:0] j,
-                                                       int unsigned l, int unsigned c);
-    unique case (f)
-      FMT_FP64: return ELEM_IDX_W'(int'(j) * NL + l);
-      FMT_FP32: return ELEM_IDX_W'(int'(j) * 2 * NL + 2 * l + c / 2);
-      default:  return ELEM_IDX_W'(int'(j) * 4 * NL + 4 * l + c);
-    endcase
-  endfunction
-
-  // Element computed by half h of lane l in pass p.
-  function automatic logic [ELEM_IDX_W-1:0] lane_elem(fp_fmt_e f, logic [GRP_BEAT_W-1:0] j,
-                                                      int unsigned l, int unsigned h, logic p);
-    return chunk_elem(f, j, l, 2 * h + ((f == FMT_FP16 || f == FMT_BF16) ? int'(p) : 0));
-  endfunction
-
-  logic [NL-1:0][3:0] chunk_act;  // 16-bit chunk holds an element below VL
-
   always_comb begin
-    for (int l = 0; l < NL; l++) begin
-      for (int c = 0; c < 4; c++) begin
-        chunk_act[l][c] = chunk_elem(hd.fmt, j_q, l, c) < ELEM_IDX_W'(hd.vl);
-      end
-    end
+    cx_wdata           = '0;
+    cx_wdata.tag       = hd.tag;
+    cx_wdata.fmt       = hd.fmt;
+    cx_wdata.trap_en   = hd.trap_en;
+    cx_wdata.vd        = hd.vd;
+    cx_wdata.vl        = hd.vl;
+    cx_wdata.dst_beats = hd.dst_beats;
+    cx_wdata.par_vd    = hd.par_vd;
   end
 
-  logic [NL-1:0] lane_we;
-  logic          need_merge;
+  ogv_fifo #(
+      .WIDTH(CW),
+      .DEPTH(CTX_DEPTH)
+  ) u_ctx (
+      .clk    (clk),
+      .rst_ni (rst_ni),
+      .flush_i(ctl.flush),
+      .push_i (f_start),
+      .wdata_i(cx_wdata),
+      .full_o (cx_full),
+      .pop_i  (bk_pop),
+      .rdata_o(cx_rdata),
+      .empty_o(cx_empty),
+      .count_o()
+  );
 
-  always_comb begin
-    need_merge = 1'b0;
-    for (int l = 0; l < NL; l++) begin
-      lane_we[l] = |chunk_act[l];
-      if (lane_we[l] && !(&chunk_act[l])) need_merge = 1'b1;
-    end
-  end
+  assign bk = bk_ctx_t'(cx_rdata);
 
   // ---------------------------------------------------------------------------
-  // Shared read port: sources a, b and the old destination value
+  // Front: instruction register and read sequencer
   // ---------------------------------------------------------------------------
-  logic    [BW-1:0] opa_q;
-  logic    [BW-1:0] opb_q;
-  logic    [BW-1:0] old_q;
-  rd_tgt_e          rd_tgt;
-  rd_tgt_e          rd_tgt_q;
-  logic             rd_take;
-  logic             ue_q;  // an operand or old value was uncorrectable
+  fr_state_e                  fr_st_q;
+  fr_t                        fr_q;
+  logic                       fr_par_q;  // parity of the front's instruction
+  logic      [GRP_BEAT_W-1:0] fr_j_q;
+  logic                       fr_last;
+  slot_t                      slot_a;
+  slot_t                      slot_b;
+  gen_t                       par_a;
+  gen_t                       par_b;
+  logic                       ob_v_q;  // operand buffer valid
+  logic                       rd_free;  // the request register can take a decision
+  logic                       want_f;  // the front decides a read in this cycle
+  logic                       want_b;  // the back decides the old-value read
+  logic                       load_f;
+  logic                       load_b;
+  rd_tgt_e                    tgt_f;
+  rd_tgt_e                    rd_tgt_q;  // target of the data arriving in this cycle
+  logic                       b_arrive;
 
-  // Request register: the shared-port request and slot come from it. A read
-  // is decided a cycle ahead (rd_load) into an empty register or one whose
-  // request is granted in this cycle, so that source b is requested in the
-  // cycle after source a's grant when the port is free.
-  logic             rd_want;  // the sequencer decides a read in this cycle
-  slot_t            rd_slot;
-  gen_t             rd_par;
-  logic             rd_free;  // the request register can take a decision
-  logic             rd_load;
-  logic             rq_v_q;  // a request is presented
-  rd_tgt_e          rq_tgt_q;
-  slot_t            rq_slot_q;
-  gen_t             rq_par_q;
-  logic             rq_orphan_q;  // the presented request was withdrawn by a flush
-  logic             evt_v_q;
-  slot_t            evt_slot_q;
-  gen_t             evt_par_q;
+  assign fr_last  = (fr_j_q == fr_q.dst_beats - GRP_BEAT_W'(1));
+  assign slot_a   = slot_t'(int'(fr_q.vs1) * BPR) + slot_t'(fr_j_q);
+  assign slot_b   = slot_t'(int'(fr_q.vs2) * BPR) + slot_t'(fr_j_q);
+  assign par_a    = fr_q.par_vs1[fr_j_q[JI-1:0]];
+  assign par_b    = fr_q.par_vs2[fr_j_q[JI-1:0]];
 
-  // Source a of the next beat, decided in the write-grant cycle of beat j.
-  localparam int unsigned JI = $clog2(MAX_GRP_BEATS);  // beat index in the generation lists
+  // The front register also drives the lanes' operation fields, so the next
+  // instruction starts only when the operand buffer is empty.
+  assign f_start  = (fr_st_q == F_IDLE) && !q_empty && !cx_full && !ob_v_q && !ctl.flush;
+  assign b_arrive = (rd_tgt_q == TGT_B);
 
-  slot_t          slot_a_nx;
-  gen_t           par_a_nx;
-  logic  [JI-1:0] j_nx;
-
-  assign j_nx      = j_q[JI-1:0] + JI'(1);
-  assign slot_a_nx = slot_a + slot_t'(1);
-  assign par_a_nx  = hd.par_vs1[j_nx];
-
-  // Reads are decided where the sequencer used to request them, a cycle
-  // earlier: source a of beat 0 with the instruction's start (S_IDLE), source
-  // a of beat j + 1 in the write-grant cycle of beat j (S_WR), source b in
-  // S_RDB (or in S_RDA when a is not read), the old value with the passed
-  // write check (S_WCHK). Each grant then comes in the cycle the earlier
-  // sequence had its request in, so a beat takes as many cycles as before.
+  // Source a is read only into an empty operand buffer; b follows a.
   always_comb begin
-    rd_want = 1'b0;
-    rd_slot = slot_b;
-    rd_par  = par_b;
-    rd_tgt  = TGT_B;
-    unique case (st_q)
-      S_IDLE: begin
-        rd_want = !q_empty && (hd.dst_beats != '0) && hd.rd_vs1 &&
-            sb.written[slot_a[$clog2(NS)-1:0]][par_a];
-        rd_slot = slot_a;
-        rd_par = par_a;
-        rd_tgt = TGT_A;
-      end
-      S_RDA: begin
-        if (hd.rd_vs1) begin
-          rd_want = sb.written[slot_a[$clog2(NS)-1:0]][par_a];
-          rd_slot = slot_a;
-          rd_par  = par_a;
-          rd_tgt  = TGT_A;
+    want_f = 1'b0;
+    tgt_f  = TGT_B;
+    unique case (fr_st_q)
+      F_RDA: begin
+        if (fr_q.rd_vs1) begin
+          want_f = !ob_v_q && sb.written[slot_a[NS_W-1:0]][par_a];
+          tgt_f  = TGT_A;
         end else begin
-          rd_want = sb.written[slot_b[$clog2(NS)-1:0]][par_b];
+          want_f = !ob_v_q && sb.written[slot_b[NS_W-1:0]][par_b];
         end
       end
-      S_RDB:   rd_want = sb.written[slot_b[$clog2(NS)-1:0]][par_b];
-      S_WCHK: begin
-        rd_want = sb_ok && need_merge;
-        rd_slot = slot_d;
-        rd_par  = par_d;
-        rd_tgt  = TGT_OLD;
-      end
-      S_WR: begin
-        rd_want = wr.gnt && !last_beat && hd.rd_vs1 &&
-            sb.written[slot_a_nx[$clog2(NS)-1:0]][par_a_nx];
-        rd_slot = slot_a_nx;
-        rd_par = par_a_nx;
-        rd_tgt = TGT_A;
-      end
+      F_RDB:   want_f = sb.written[slot_b[NS_W-1:0]][par_b];
       default: ;
     endcase
   end
+
+  // The back's old-value read has priority over the front's reads.
+  assign load_b = want_b && rd_free && !ctl.flush;
+  assign load_f = want_f && rd_free && !want_b && !ctl.flush;
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni || ctl.flush) begin
+      fr_st_q  <= F_IDLE;
+      fr_par_q <= 1'b1;
+      fr_j_q   <= '0;
+    end else begin
+      unique case (fr_st_q)
+        F_IDLE: begin
+          if (f_start) begin
+            fr_par_q <= !fr_par_q;
+            fr_j_q   <= '0;
+            if (hd.dst_beats != '0) fr_st_q <= F_RDA;
+          end
+        end
+        F_RDA:   if (load_f) fr_st_q <= fr_q.rd_vs1 ? F_RDB : F_RDW;
+        F_RDB:   if (load_f) fr_st_q <= F_RDW;
+        F_RDW: begin
+          if (b_arrive) begin
+            fr_j_q  <= fr_j_q + GRP_BEAT_W'(1);
+            fr_st_q <= fr_last ? F_IDLE : F_RDA;
+          end
+        end
+        default: fr_st_q <= F_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (f_start) begin
+      fr_q.funct     <= hd.funct;
+      fr_q.fmt       <= hd.fmt;
+      fr_q.vscalar   <= hd.vscalar;
+      fr_q.rm        <= hd.rm;
+      fr_q.vs1       <= hd.vs1;
+      fr_q.vs2       <= hd.vs2;
+      fr_q.rd_vs1    <= hd.rd_vs1;
+      fr_q.scalar    <= hd.scalar;
+      fr_q.vl        <= hd.vl;
+      fr_q.dst_beats <= hd.dst_beats;
+      fr_q.par_vs1   <= hd.par_vs1;
+      fr_q.par_vs2   <= hd.par_vs2;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Shared read port: request register, read events, data arrival
+  // ---------------------------------------------------------------------------
+  slot_t   slot_d;
+  gen_t    par_d;
+  logic    rd_load;
+  rd_tgt_e rd_tgt;
+  slot_t   rd_slot;
+  gen_t    rd_par;
+  logic    rd_take;
+  logic    rq_v_q;  // a request is presented
+  rd_tgt_e rq_tgt_q;
+  slot_t   rq_slot_q;
+  gen_t    rq_par_q;
+  logic    rq_orphan_q;  // the presented request was withdrawn by a flush
+  logic    evt_v_q;
+  slot_t   evt_slot_q;
+  gen_t    evt_par_q;
+
+  assign rd_load = load_b || load_f;
+  assign rd_tgt  = load_b ? TGT_OLD : tgt_f;
+  assign rd_slot = load_b ? slot_d : ((tgt_f == TGT_A) ? slot_a : slot_b);
+  assign rd_par  = load_b ? par_d : ((tgt_f == TGT_A) ? par_a : par_b);
 
   // VRF port rule: a presented request stays presented, with its slot, until
   // granted, also across a flush; the grant of an orphaned request (waiting
   // at a flush) is discarded, and no new request is decided before it.
   assign rd_free = !rq_v_q || rd.gnt;
-  assign rd_load = rd_want && rd_free && !ctl.flush;
   assign rd.req  = rq_v_q;
   assign rd.slot = rq_slot_q;
   assign rd_take = rq_v_q && rd.gnt && !rq_orphan_q && !ctl.flush;
@@ -325,12 +345,24 @@ module ogv_divsqrt #(
   assign sb.evt_par   = evt_par_q;
 
   always_ff @(posedge clk) begin
-    if (!rst_ni) begin
-      rd_tgt_q <= TGT_NONE;
-    end else begin
-      rd_tgt_q <= rd_take ? rq_tgt_q : TGT_NONE;
-    end
+    if (!rst_ni) rd_tgt_q <= TGT_NONE;
+    else rd_tgt_q <= rd_take ? rq_tgt_q : TGT_NONE;
   end
+
+  // ---------------------------------------------------------------------------
+  // Operand buffer: one beat, presented to the lanes pass by pass
+  // ---------------------------------------------------------------------------
+  logic [        BW-1:0] opa_q;
+  logic [        BW-1:0] opb_q;
+  logic [        BW-1:0] old_q;
+  logic [GRP_BEAT_W-1:0] ob_j_q;
+  logic                  ob_pass_q;
+  logic [        NL-1:0] ob_took_q;  // lanes that took the current pass
+  logic [        NL-1:0] ln_in_valid;
+  logic [        NL-1:0] ln_in_ready;
+  logic [        NL-1:0] ln_acc;
+  logic                  ob_pass_done;
+  logic                  ob_two_pass;
 
   always_ff @(posedge clk) begin
     if (rd_tgt_q == TGT_A) opa_q <= rd.rdata;
@@ -338,26 +370,57 @@ module ogv_divsqrt #(
     if (rd_tgt_q == TGT_OLD) old_q <= rd.rdata;
   end
 
+  assign ob_two_pass  = is_two_pass(fr_q.fmt);
+  assign ln_acc       = ln_in_valid & ln_in_ready;
+  assign ob_pass_done = &(ob_took_q | ln_acc);
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni || ctl.flush) begin
+      ob_v_q    <= 1'b0;
+      ob_pass_q <= 1'b0;
+      ob_took_q <= '0;
+    end else if (b_arrive) begin
+      ob_v_q    <= 1'b1;
+      ob_pass_q <= 1'b0;
+      ob_took_q <= '0;
+    end else if (ob_v_q && ob_pass_done) begin
+      ob_v_q    <= ob_two_pass && !ob_pass_q;
+      ob_pass_q <= 1'b1;
+      ob_took_q <= '0;
+    end else begin
+      ob_took_q <= ob_took_q | ln_acc;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (b_arrive) ob_j_q <= fr_j_q;
+  end
+
   // ---------------------------------------------------------------------------
   // Lane cores
   // ---------------------------------------------------------------------------
-  logic   [NL-1:0]       ln_in_valid;
-  logic   [NL-1:0]       ln_in_ready;
   logic   [NL-1:0]       ln_out_valid;
+  logic   [NL-1:0]       ln_out_ready;
   logic   [NL-1:0][63:0] ln_res;
   flags_t [NL-1:0][ 1:0] ln_flags;
+  logic   [NL-1:0]       ln_tag;
   logic   [NL-1:0][ 1:0] ln_res_err;
+  logic   [NL-1:0]       ln_err_tag;
   logic   [NL-1:0][ 1:0] ln_res_inj;
-  logic   [NL-1:0]       done_q;
-  logic   [NL-1:0][63:0] res_q;
-  flags_t [NL-1:0][ 1:0] fl_q;
+  logic   [NL-1:0]       ln_busy;
+  logic   [NL-1:0]       ln_iter;  // per lane: the recurrence iterates (observable)
   logic   [  63:0]       scalar_b;  // the scalar broadcast to every element
+  logic                  is_sqrt;
+  logic                  is_rdiv;
+
+  assign is_sqrt = (fr_q.funct == CMD_FUNCT_W'(DIV_SQRT));
+  assign is_rdiv = (fr_q.funct == CMD_FUNCT_W'(DIV_RDIV));
 
   always_comb begin
-    unique case (hd.fmt)
-      FMT_FP64: scalar_b = hd.scalar;
-      FMT_FP32: scalar_b = {2{hd.scalar[31:0]}};
-      default:  scalar_b = {4{hd.scalar[15:0]}};
+    unique case (fr_q.fmt)
+      FMT_FP64: scalar_b = fr_q.scalar;
+      FMT_FP32: scalar_b = {2{fr_q.scalar[31:0]}};
+      default:  scalar_b = {4{fr_q.scalar[15:0]}};
     endcase
   end
 
@@ -370,7 +433,7 @@ module ogv_divsqrt #(
     logic [63:0] y_l;
     logic [ 1:0] act;
 
-    assign a_w = hd.vscalar ? scalar_b : opa_q[64*l+:64];
+    assign a_w = fr_q.vscalar ? scalar_b : opa_q[64*l+:64];
     assign b_w = opb_q[64*l+:64];
     assign x_w = is_rdiv ? a_w : b_w;
     assign y_w = is_rdiv ? b_w : a_w;
@@ -379,19 +442,19 @@ module ogv_divsqrt #(
     always_comb begin
       x_l = x_w;
       y_l = y_w;
-      if (two_pass) begin
+      if (ob_two_pass) begin
         for (int h = 0; h < 2; h++) begin
-          x_l[32*h+:32] = {16'b0, x_w[32*h+16*int'(pass_q)+:16]};
-          y_l[32*h+:32] = {16'b0, y_w[32*h+16*int'(pass_q)+:16]};
+          x_l[32*h+:32] = {16'b0, x_w[32*h+16*int'(ob_pass_q)+:16]};
+          y_l[32*h+:32] = {16'b0, y_w[32*h+16*int'(ob_pass_q)+:16]};
         end
       end
       for (int h = 0; h < 2; h++) begin
-        act[h] = lane_elem(hd.fmt, j_q, l, h, pass_q) < ELEM_IDX_W'(hd.vl);
+        act[h] = lane_elem(fr_q.fmt, ob_j_q, NL, l, h, ob_pass_q) < ELEM_IDX_W'(fr_q.vl);
       end
-      if (hd.fmt == FMT_FP64) act[1] = 1'b0;
+      if (fr_q.fmt == FMT_FP64) act[1] = 1'b0;
     end
 
-    assign ln_in_valid[l] = (st_q == S_LAUNCH) && (&ln_in_ready) && !ctl.flush;
+    assign ln_in_valid[l] = ob_v_q && !ob_took_q[l] && !ctl.flush;
 
     always_comb begin
       for (int h = 0; h < 2; h++) begin
@@ -401,191 +464,233 @@ module ogv_divsqrt #(
       end
     end
 
-    ogv_div_lane u_lane (
-        .clk        (clk),
-        .rst_ni     (rst_ni),
-        .flush_i    (ctl.flush),
-        .in_valid_i (ln_in_valid[l]),
-        .in_ready_o (ln_in_ready[l]),
-        .fmt_i      (hd.fmt),
-        .sqrt_i     (is_sqrt),
-        .rm_i       (hd.rm),
-        .act_i      (act),
-        .x_i        (x_l),
-        .y_i        (y_l),
-        .out_valid_o(ln_out_valid[l]),
-        .out_ready_i(1'b1),
-        .res_o      (ln_res[l]),
-        .flags_o    (ln_flags[l]),
-        .res_err_o  (ln_res_err[l]),
-        .res_inj_i  (ln_res_inj[l])
+    ogv_div_lane #(
+        .TAG_W(1)
+    ) u_lane (
+        .clk          (clk),
+        .rst_ni       (rst_ni),
+        .flush_i      (ctl.flush),
+        .in_valid_i   (ln_in_valid[l]),
+        .in_ready_o   (ln_in_ready[l]),
+        .fmt_i        (fr_q.fmt),
+        .sqrt_i       (is_sqrt),
+        .rm_i         (fr_q.rm),
+        .act_i        (act),
+        .x_i          (x_l),
+        .y_i          (y_l),
+        .tag_i        (fr_par_q),
+        .out_valid_o  (ln_out_valid[l]),
+        .out_ready_i  (ln_out_ready[l]),
+        .res_o        (ln_res[l]),
+        .flags_o      (ln_flags[l]),
+        .tag_o        (ln_tag[l]),
+        .res_err_o    (ln_res_err[l]),
+        .res_err_tag_o(ln_err_tag[l]),
+        .res_inj_i    (ln_res_inj[l]),
+        .busy_o       (ln_busy[l]),
+        .iter_o       (ln_iter[l])
     );
+  end
 
-    // Results of the pass: FP16/BF16 pass p fills the 16-bit element p of
-    // each half.
-    always_ff @(posedge clk) begin
-      if (ln_out_valid[l] && (st_q == S_WAIT)) begin
-        fl_q[l] <= ln_flags[l];
-        if (two_pass) begin
-          for (int h = 0; h < 2; h++) begin
-            res_q[l][32*h+16*int'(pass_q)+:16] <= ln_res[l][32*h+:16];
+  // ---------------------------------------------------------------------------
+  // Back: collection of the lanes' results of beat j into the write buffer
+  // ---------------------------------------------------------------------------
+  bk_state_e                  bk_st_q;
+  logic                       bk_par_q;  // parity of the back's instruction
+  logic      [GRP_BEAT_W-1:0] bk_j_q;
+  logic                       bk_pass_q;
+  logic      [        NL-1:0] wb_got_q;  // lanes delivered the current pass
+  logic                       bk_two_pass;
+  logic                       bk_col;  // the back collects results
+  logic      [        NL-1:0] ln_take;
+  logic                       col_done;
+  logic                       bk_last;
+
+  assign bk_two_pass  = is_two_pass(bk.fmt);
+  assign bk_last      = (bk_j_q == bk.dst_beats - GRP_BEAT_W'(1));
+  assign bk_col       = (bk_st_q == B_COL) && !cx_empty && (bk.dst_beats != '0);
+  assign ln_out_ready = bk_col ? ~wb_got_q : '0;
+  assign ln_take      = ln_out_valid & ln_out_ready;
+  assign col_done     = bk_col && (&(wb_got_q | ln_take));
+
+  // ---------------------------------------------------------------------------
+  // Back: destination beat j, write check and write
+  // ---------------------------------------------------------------------------
+  gen_t gen_w;  // generation this beat's write completes
+  logic sb_ok;
+
+  assign slot_d = slot_t'(int'(bk.vd) * BPR) + slot_t'(bk_j_q);
+  assign par_d = bk.par_vd[bk_j_q[JI-1:0]];
+  assign gen_w = par_d + 1'b1;
+
+  // WAW and WAR at write time, as the load path: generation p before this
+  // instruction is written and has no pending reader, or this writer (of
+  // generation p + 1) has passed those checks already (younger writers of the
+  // slot may have issued since, and generation p may have been reused).
+  assign sb_ok = (sb.written[slot_d[NS_W-1:0]][par_d] && sb.rd_idle[slot_d[NS_W-1:0]][par_d]) ||
+      sb.wr_ok[slot_d[NS_W-1:0]][gen_w];
+
+  logic   [        NL-1:0] lane_we;
+  logic                    need_merge;
+  logic   [        BW-1:0] wdata;
+  flags_t                  beat_flags;
+  logic                    beat_trap;
+  logic   [ELEM_IDX_W-1:0] beat_elem;
+
+  ogv_div_wbuf #(
+      .NL(NL)
+  ) u_wbuf (
+      .clk         (clk),
+      .fmt_i       (bk.fmt),
+      .j_i         (bk_j_q),
+      .vl_i        (bk.vl),
+      .trap_en_i   (bk.trap_en),
+      .pass_i      (bk_pass_q),
+      .take_i      (ln_take),
+      .res_i       (ln_res),
+      .flags_i     (ln_flags),
+      .old_i       (old_q),
+      .wdata_o     (wdata),
+      .lane_we_o   (lane_we),
+      .need_merge_o(need_merge),
+      .flags_o     (beat_flags),
+      .trap_o      (beat_trap),
+      .elem_o      (beat_elem)
+  );
+
+  assign want_b = (bk_st_q == B_WCHK) && sb_ok && need_merge;
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni || ctl.flush) begin
+      bk_st_q   <= B_COL;
+      bk_par_q  <= 1'b0;
+      bk_j_q    <= '0;
+      bk_pass_q <= 1'b0;
+      wb_got_q  <= '0;
+    end else begin
+      unique case (bk_st_q)
+        B_COL: begin
+          if (!cx_empty && (bk.dst_beats == '0)) begin
+            bk_st_q <= B_CPL;
+          end else if (col_done) begin
+            wb_got_q  <= '0;
+            bk_pass_q <= bk_two_pass && !bk_pass_q;
+            if (!bk_two_pass || bk_pass_q) bk_st_q <= B_WCHK;
+          end else begin
+            wb_got_q <= wb_got_q | ln_take;
           end
-        end else begin
-          res_q[l] <= ln_res[l];
         end
-      end
-    end
-  end
-
-  // Lanes finished in the current pass.
-  always_ff @(posedge clk) begin
-    if (!rst_ni) begin
-      done_q <= '0;
-    end else if (st_q == S_LAUNCH || ctl.flush) begin
-      done_q <= '0;
-    end else if (st_q == S_WAIT) begin
-      done_q <= done_q | ln_out_valid;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Flags, lowest trapping element, machine checks of the instruction
-  // ---------------------------------------------------------------------------
-  flags_t                  acc_flags_q;
-  logic                    trap_q;
-  logic   [ELEM_IDX_W-1:0] elem_q;
-  logic                    res_mc_q;  // a residue mismatch in this instruction
-  flags_t                  pass_flags;
-  logic                    pass_trap;
-  logic   [ELEM_IDX_W-1:0] pass_elem;
-
-  // Elements of a pass in (lane, half) order have increasing indices.
-  always_comb begin
-    pass_flags = '0;
-    pass_trap  = 1'b0;
-    pass_elem  = '0;
-    for (int l = 0; l < NL; l++) begin
-      for (int h = 0; h < 2; h++) begin
-        pass_flags = pass_flags | fl_q[l][h];
-        if (!pass_trap && ((fl_q[l][h] & hd.trap_en) != '0)) begin
-          pass_trap = 1'b1;
-          pass_elem = lane_elem(hd.fmt, j_q, l, h, pass_q);
+        B_WCHK: begin
+          if (sb_ok && !need_merge) bk_st_q <= B_WR;
+          else if (load_b) bk_st_q <= B_RDO;
         end
-      end
-    end
-  end
-
-  logic start_instr;
-
-  assign start_instr = (st_q == S_IDLE) && !q_empty;
-
-  always_ff @(posedge clk) begin
-    if (!rst_ni || ctl.flush || start_instr) begin
-      acc_flags_q <= '0;
-      trap_q      <= 1'b0;
-      elem_q      <= '0;
-      res_mc_q    <= 1'b0;
-      ue_q        <= 1'b0;
-    end else begin
-      if (st_q == S_SUM) begin
-        acc_flags_q <= acc_flags_q | pass_flags;
-        if (pass_trap && (!trap_q || (pass_elem < elem_q))) begin
-          trap_q <= 1'b1;
-          elem_q <= pass_elem;
+        B_RDO:   if (rd_take) bk_st_q <= B_ROW;
+        B_ROW:   bk_st_q <= B_WR;
+        B_WR: begin
+          if (wr.gnt) begin
+            bk_st_q <= bk_last ? B_CPL : B_COL;
+            bk_j_q  <= bk_j_q + GRP_BEAT_W'(1);
+          end
         end
-      end
-      if (|ln_res_err) res_mc_q <= 1'b1;
-      if ((rd_tgt_q != TGT_NONE) && (|rd.ue)) ue_q <= 1'b1;
+        B_CPL: begin
+          bk_st_q  <= B_COL;
+          bk_j_q   <= '0;
+          bk_par_q <= !bk_par_q;
+        end
+        default: bk_st_q <= B_COL;
+      endcase
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // Sequencer
-  // ---------------------------------------------------------------------------
-  always_comb begin
-    st_d = st_q;
-    unique case (st_q)
-      S_IDLE:   if (!q_empty) st_d = (hd.dst_beats == '0) ? S_CPL : (rd_load ? S_RDB : S_RDA);
-      S_RDA:    if (rd_load) st_d = hd.rd_vs1 ? S_RDB : S_RDW;
-      S_RDB:    if (rd_load) st_d = S_RDW;
-      S_RDW:    if (rd_take) st_d = S_RDD;
-      S_RDD:    st_d = S_LAUNCH;
-      S_LAUNCH: if (&ln_in_ready) st_d = S_WAIT;
-      S_WAIT:   if (&(done_q | ln_out_valid)) st_d = S_SUM;
-      S_SUM:    st_d = (two_pass && !pass_q) ? S_LAUNCH : S_WCHK;
-      S_WCHK: begin
-        if (sb_ok && !need_merge) st_d = S_WR;
-        else if (rd_load) st_d = S_RDO;
-      end
-      S_RDO:    if (rd_take) st_d = S_ROW;
-      S_ROW:    st_d = S_WR;
-      S_WR:     if (wr.gnt) st_d = last_beat ? S_CPL : (rd_load ? S_RDB : S_RDA);
-      S_CPL:    st_d = S_IDLE;
-      default:  st_d = S_IDLE;
-    endcase
-    if (ctl.flush) st_d = S_IDLE;
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_ni) begin
-      st_q   <= S_IDLE;
-      j_q    <= '0;
-      pass_q <= 1'b0;
-    end else begin
-      st_q <= st_d;
-      if (st_d == S_IDLE) begin
-        j_q    <= '0;
-        pass_q <= 1'b0;
-      end else if (st_q == S_SUM && st_d == S_LAUNCH) begin
-        pass_q <= 1'b1;
-      end else if (st_q == S_WR && wr.gnt) begin
-        j_q    <= j_q + GRP_BEAT_W'(1);
-        pass_q <= 1'b0;
-      end
-    end
-  end
-
-  assign q_pop = (st_q == S_CPL) && !ctl.flush;
-
-  // ---------------------------------------------------------------------------
-  // Destination write: result elements below VL, old value above
-  // ---------------------------------------------------------------------------
-  logic [BW-1:0] wdata;
-
-  always_comb begin
-    for (int l = 0; l < NL; l++) begin
-      for (int c = 0; c < 4; c++) begin
-        wdata[64*l+16*c+:16] = chunk_act[l][c] ? res_q[l][16*c+:16] : old_q[64*l+16*c+:16];
-      end
-    end
-  end
+  assign bk_pop     = (bk_st_q == B_CPL) && !ctl.flush;
 
   // The request is the state flop's decode, without the flush: the writeback
   // network grants nothing in a flush cycle, and the flush clears the state,
   // so the request drops in the next cycle.
-  assign wr.req     = (st_q == S_WR);
+  assign wr.req     = (bk_st_q == B_WR);
   assign wr.slot    = slot_d;
   assign wr.par     = gen_w[0];
-  assign wr.tag     = hd.tag;
+  assign wr.tag     = bk.tag;
   assign wr.wdata   = wdata;
   assign wr.lane_we = lane_we;
 
   // ---------------------------------------------------------------------------
+  // Flags, lowest trapping element, machine checks
+  // ---------------------------------------------------------------------------
+  flags_t                  acc_flags_q;
+  logic                    trap_q;
+  logic   [ELEM_IDX_W-1:0] elem_q;
+  logic   [           1:0] res_mc_q;  // per parity: a residue mismatch
+  logic   [           1:0] ue_q;  // per parity: an operand or old value was uncorrectable
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni || ctl.flush || (bk_st_q == B_CPL)) begin
+      acc_flags_q <= '0;
+      trap_q      <= 1'b0;
+      elem_q      <= '0;
+    end else if ((bk_st_q == B_WR) && wr.gnt) begin
+      acc_flags_q <= acc_flags_q | beat_flags;
+      if (beat_trap && (!trap_q || (beat_elem < elem_q))) begin
+        trap_q <= 1'b1;
+        elem_q <= beat_elem;
+      end
+    end
+  end
+
+  // A residue mismatch belongs to the instruction of its tag; an
+  // uncorrectable source to the front's, an old value's to the back's. The
+  // bits of a parity clear when an instruction of that parity starts (every
+  // report of the previous one has arrived before its completion).
+  logic [1:0] mc_set;
+  logic [1:0] ue_set;
+
+  always_comb begin
+    mc_set = '0;
+    ue_set = '0;
+    for (int l = 0; l < NL; l++) begin
+      if (ln_res_err[l] != '0) mc_set[ln_err_tag[l]] = 1'b1;
+    end
+    if ((rd_tgt_q == TGT_A || rd_tgt_q == TGT_B) && (|rd.ue)) ue_set[fr_par_q] = 1'b1;
+    if ((rd_tgt_q == TGT_OLD) && (|rd.ue)) ue_set[bk_par_q] = 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni || ctl.flush) begin
+      res_mc_q <= '0;
+      ue_q     <= '0;
+    end else begin
+      for (int t = 0; t < 2; t++) begin
+        if (f_start && (1'(t) != fr_par_q)) begin
+          res_mc_q[t] <= 1'b0;
+          ue_q[t]     <= 1'b0;
+        end else begin
+          res_mc_q[t] <= res_mc_q[t] || mc_set[t];
+          ue_q[t]     <= ue_q[t] || ue_set[t];
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Completion report
   // ---------------------------------------------------------------------------
+  logic mc_res;
+  logic mc_ue;
   logic mcheck;
 
-  assign mcheck = res_mc_q || ue_q;
+  assign mc_res = res_mc_q[bk_par_q];
+  assign mc_ue  = ue_q[bk_par_q];
+  assign mcheck = mc_res || mc_ue;
 
   always_comb begin
     cpl.cpl        = '0;
-    cpl.cpl.tag    = hd.tag;
+    cpl.cpl.tag    = bk.tag;
     cpl.cpl.flags  = mcheck ? '0 : acc_flags_q;  // a machine check reports no flags
     cpl.cpl.trap   = trap_q && !mcheck;
     cpl.cpl.mcheck = mcheck;
-    if (res_mc_q) begin
+    if (mc_res) begin
       cpl.cpl.cause = CAUSE_RESIDUE;
-    end else if (ue_q) begin
+    end else if (mc_ue) begin
       cpl.cpl.cause = CAUSE_ECC_UE;
     end else begin
       cpl.cpl.cause = trap_q ? CAUSE_FP : CAUSE_NONE;
@@ -593,7 +698,7 @@ module ogv_divsqrt #(
     cpl.cpl.elem = (trap_q && !mcheck) ? elem_q : '0;
   end
 
-  assign cpl.valid = (st_q == S_CPL) && !ctl.flush;
+  assign cpl.valid = (bk_st_q == B_CPL) && !ctl.flush;
 
   // ---------------------------------------------------------------------------
   // Residue fault report: every mismatch once, the lowest lane and half of a
@@ -619,11 +724,8 @@ module ogv_divsqrt #(
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_ni) begin
-      flt_valid_q <= 1'b0;
-    end else begin
-      flt_valid_q <= |ln_res_err;
-    end
+    if (!rst_ni) flt_valid_q <= 1'b0;
+    else flt_valid_q <= |ln_res_err;
   end
 
   always_ff @(posedge clk) begin
@@ -643,16 +745,17 @@ module ogv_divsqrt #(
     res_fault.info.sub   = flt_sub_q;
   end
 
-  // Idle (clock gating, registered): queue empty, no instruction, and no read
-  // request, read event, operand take or residue report pending.
+  // Idle (clock gating, registered): no instruction queued or started, no
+  // lane operation or residue check pending, and no read request, read data,
+  // read event or residue report pending.
   logic idle_q;
 
   always_ff @(posedge clk) begin
     if (!rst_ni) begin
       idle_q <= 1'b0;
     end else begin
-      idle_q <= q_empty && (st_q == S_IDLE) && !rq_v_q && !rq_orphan_q && !evt_v_q &&
-          (rd_tgt_q == TGT_NONE) && !flt_valid_q;
+      idle_q <= q_empty && cx_empty && (fr_st_q == F_IDLE) && !ob_v_q && (ln_busy == '0) &&
+          !rq_v_q && !rq_orphan_q && !evt_v_q && (rd_tgt_q == TGT_NONE) && !flt_valid_q;
     end
   end
 

@@ -22,6 +22,11 @@ out_valid_o must be low in a flush cycle.
 
 Latency of an operation: cycles from the rising edge that accepted it to the
 first cycle its out_valid_o is high (1 = valid right after the accepting edge).
+
+Every operation carries a tag (tag_i, its sequence number modulo 16) which
+must come back on tag_o with its result (lane chapter: the tag rides with the
+operation); the cycles in which iter_o (the recurrence-busy observable) is
+high and the tag of every res_err_o pulse (res_err_tag_o) are recorded.
 """
 
 import collections
@@ -34,12 +39,13 @@ import div_config as cfg
 import div_ref as ref
 
 MAX_REPORTS = 25
+TAG_MASK = 0xF  # the wrapper's TAG_W = 4
 
 
 class DivOp:
     """One lane operation and its expected result."""
 
-    __slots__ = ("fmt", "sqrt", "rm", "act", "x", "y", "res", "flags", "note", "kind")
+    __slots__ = ("fmt", "sqrt", "rm", "act", "x", "y", "res", "flags", "note", "kind", "tag")
 
     def __init__(self, fmt, sqrt, rm, act, x, y, note="", kind="random"):
         self.fmt, self.sqrt, self.rm, self.act = fmt, bool(sqrt), rm, act
@@ -47,6 +53,7 @@ class DivOp:
         self.res, self.flags = ref.expected(fmt, sqrt, rm, act, x, y)
         self.note = note
         self.kind = kind
+        self.tag = None
 
     @property
     def label(self):
@@ -87,6 +94,8 @@ class DivStats:
         self.errors = []
         self.flushes = collections.Counter()  # 'recurrence' | 'held' | 'idle'
         self.res_err_pulses = []  # (cycle, half)
+        self.res_err_tags = {}  # cycle -> res_err_tag_o
+        self.iter_cycles = []  # cycles with iter_o high
 
     def error(self, msg):
         if len(self.errors) < MAX_REPORTS:
@@ -138,6 +147,7 @@ class DivHarness:
         self.expect_pulses = [0, 0]
         self.valid_cycle = {}  # id(op) -> cycle its out_valid_o rose
         self.flush_cycles = []  # cycles with flush_i high
+        self.next_tag = 0
 
     async def start(self):
         d = self.dut
@@ -149,6 +159,7 @@ class DivHarness:
         d.x_i.value = 0
         d.y_i.value = 0
         d.res_inj_i.value = 0
+        d.tag_i.value = 0
         d.rst_ni.value = 0
         Clock(d.clk, 10, unit="ns").start(start_high=False)
         await ClockCycles(d.clk, 5)
@@ -157,6 +168,10 @@ class DivHarness:
 
     def _drive_op(self, op):
         d = self.dut
+        if op.tag is None:
+            op.tag = self.next_tag
+            self.next_tag = (self.next_tag + 1) & TAG_MASK
+        d.tag_i.value = op.tag
         d.in_valid_i.value = 1
         d.fmt_i.value = op.fmt
         d.sqrt_i.value = int(op.sqrt)
@@ -184,19 +199,29 @@ class DivHarness:
         for h in (0, 1):
             if (err >> h) & 1:
                 self.stats.res_err_pulses.append((self.cycle, h))
+        if err:
+            self.stats.res_err_tags[self.cycle] = int(d.res_err_tag_o.value)
+        if int(d.iter_o.value):
+            self.stats.iter_cycles.append(self.cycle)
         accepted = op is not None and bool(int(d.in_ready_o.value))
+        self.observe(op, rdy, flush, inject, accepted)
         if flush:
             if int(d.out_valid_o.value):
                 self.stats.error(f"cycle {self.cycle}: out_valid_o high in a flush cycle")
             return False
         if int(d.out_valid_o.value):
-            self._check_output(int(d.res_o.value), int(d.flags_o.value), rdy)
+            self._check_output(int(d.res_o.value), int(d.flags_o.value), rdy,
+                               int(d.tag_o.value))
         if accepted:
             self.outstanding.append([op, self.cycle, None])
             self.last_progress = self.cycle
         return accepted
 
-    def _check_output(self, res, flags_word, consumed):
+    def observe(self, op, ready, flush, inject, accepted):
+        """Hook of a cycle's observation (read-only phase, before the
+        output check); the overlap harness checks its stage model here."""
+
+    def _check_output(self, res, flags_word, consumed, tag=None):
         st = self.stats
         if not self.outstanding:
             st.error(f"cycle {self.cycle}: out_valid_o with no operation outstanding "
@@ -220,6 +245,9 @@ class DivHarness:
                         st.mismatches[op.label] += 1
             if op.fmt == 0 and flags[1] != 0:
                 bad.append(1)
+            if tag is not None and tag != op.tag:
+                st.error(f"cycle {self.cycle}: {op.text()}: tag_o {tag}, the operation's tag "
+                         f"is {op.tag}")
             if bad:
                 st.error(f"cycle {self.cycle}: {op.text()}: res=0x{res:016x} flags="
                          f"{flags[0]:02x}/{flags[1]:02x}, expected res=0x{op.res:016x} flags="

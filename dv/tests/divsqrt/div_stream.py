@@ -86,3 +86,45 @@ def is_special(fmt, bits, sqrt):
     e = (bits >> mb) & ((1 << eb) - 1)
     negative = (bits >> (ref.ELEM_W[fmt] - 1)) & 1
     return e == 0 or e == (1 << eb) - 1 or bool(sqrt and negative)
+
+
+# Special operands per format: zeros, infinity, quiet and signaling NaN.
+SPECIALS = {
+    C.FP64: [0, 0x8000000000000000, 0x7FF0000000000000, 0x7FF8000000000000, 0x7FF0000000000001],
+    C.FP32: [0, 0x80000000, 0x7F800000, 0x7FC00000, 0x7F800001],
+    C.FP16: [0, 0x8000, 0x7C00, 0x7E00, 0x7C01],
+    C.BF16: [0, 0x8000, 0x7F80, 0x7FC0, 0x7F81],
+}
+ONE = {C.FP64: 0x3FF0000000000000, C.FP32: 0x3F800000, C.FP16: 0x3C00, C.BF16: 0x3F80}
+NEG_ONE = {f: v | (1 << (ref.ELEM_W[f] - 1)) for f, v in ONE.items()}
+
+
+def special_elem(fmt, sqrt, rng):
+    """(x, y) of one special-case element."""
+    s = rng.choice(SPECIALS[fmt])
+    if sqrt:
+        return (NEG_ONE[fmt] + 5 if rng.random() < 0.2 else s), 0
+    if rng.random() < 0.3:
+        return ONE[fmt] + 1, 0  # x / 0: DZ
+    return (s, ONE[fmt] + 3) if rng.random() < 0.5 else (ONE[fmt] + 3, s)
+
+
+def special_op(fmt, sqrt, rng):
+    x0, y0 = special_elem(fmt, sqrt, rng)
+    if fmt == C.FP64:
+        return DivOp(fmt, sqrt, rng.randrange(5), 1, x0, y0, kind="special")
+    x1, y1 = special_elem(fmt, sqrt, rng)
+    act = rng.choice([3, 3, 1, 2, 0])
+    return DivOp(fmt, sqrt, rng.randrange(5), act, ref.pack({0: x0, 1: x1}, fmt),
+                 ref.pack({0: y0, 1: y1}, fmt), kind="special")
+
+
+def mixed_op(fmt, sqrt, gen, rng):
+    """A pair with one special half and one iterating half."""
+    n = gen.normal_op(fmt, sqrt, act=3)
+    h = rng.randrange(2)
+    xs, ys = special_elem(fmt, sqrt, rng)
+    xe = {k: ref.elem(n.x, fmt, k) for k in (0, 1)}
+    ye = {k: ref.elem(n.y, fmt, k) for k in (0, 1)}
+    xe[h], ye[h] = xs, ys
+    return DivOp(fmt, sqrt, n.rm, 3, ref.pack(xe, fmt), ref.pack(ye, fmt), kind="mixed")

@@ -640,6 +640,47 @@ test_perf_div_latency    per format and operation: one single-beat
                          (at most L + 10 cycles a link with one pass,
                          2 L + 12 with two) and not below the lane latency
                          times the passes per beat
+test_div_stream          overlapped divide unit: per format (FP64, FP32,
+                         FP16, BF16) an LMUL-8 stream of DIV, SQRT, RDIV
+                         and DIV (vector-scalar) and SQRT back to back, each
+                         with its own mode, destinations alternating, each
+                         stored by a chained store; operand beats that all
+                         iterate, all exit early (zero, infinite or NaN
+                         dividends and radicands) or are biased random, the
+                         early-exit beats between iterating ones and at the
+                         group's ends
+test_div_stream_dep      dependent DIV-class instructions back to back in
+                         every format: an LMUL-8 DIV, SQRT, DIV chain; the
+                         last register of an LMUL-8 quotient read at LMUL 1
+                         (SQRT, then DIV on both); the second register of an
+                         LMUL-2 quotient read at LMUL 1 (RDIV, SQRT); FMA into
+                         and out of the divide unit at LMUL 8
+test_div_stream_flush    a load into v24 whose last bus beat is SLVERR,
+                         with its read latency swept from 4 to 700 cycles,
+                         traps while two younger LMUL-8 DIV-class
+                         instructions and an FMA run behind it: all three
+                         FLUSHED, their destinations restored, the same
+                         instructions correct after CLRTRAP; three
+                         back-to-back LMUL-8 divisions with DZ enabled, the
+                         second dividing by zero in its first, middle, last
+                         or a random beat: TRAP with its destination
+                         restored, the third and an FMA FLUSHED
+test_div_stream_residue  SAF_INJECT residue injection (a lane and
+                         sub-datapath) before a stream of three LMUL-8
+                         DIV-class instructions, the first checked element
+                         of that lane and half in the first instruction's
+                         first, middle or last beat or the second's first
+                         beat: that instruction MCHECK RESIDUE, older OK,
+                         younger FLUSHED, one safety report with the
+                         injected fields; the stream again with no report
+test_perf_div_stream     main configuration: independent LMUL-8 DIV and SQRT
+                         streams in FP64, FP32 and both alternating, every
+                         element iterating, no back-pressure: per lane the
+                         cycles with ``u_divsqrt.ln_iter`` high over the
+                         cycles from its first to its last high cycle, at
+                         least 90% (the specification's target); the
+                         safety-monitor configuration prints its figures;
+                         fails when the observable is not visible
 test_misc_ops            every short MISC operation in every format,
                          vector-vector and vector-scalar, operands from a
                          pool of NaN payloads and signs, signed zeros,

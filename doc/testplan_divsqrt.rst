@@ -24,7 +24,7 @@ Running it
    no logic), with ``--assert``, ``--x-assign unique`` and ``--x-initial
    unique``, at most two compile jobs; the lane has no configuration
    parameter, so there is one build;
-3. runs the seven cocotb tests with random initial state;
+3. runs the thirteen cocotb tests with random initial state;
 4. prints, per format and operation, the elements checked, the mismatches
    and the latency (minimum, maximum, mean), and exits non-zero on any
    failure, a build or simulation that does not finish, or a test that does
@@ -45,6 +45,18 @@ exact computation (fractions, one rounding), cross-checked in
 round-to-nearest-even against ml-dtypes' rounding of the float64 quotient or
 root (a first rounding to 53 bits never changes an 8-bit round-to-nearest
 result of a division or square root). Nothing comes from the RTL.
+
+The six overlap tests run on ``div_overlap_harness.py``: every cycle it
+checks ``in_ready_o`` (with an operation presented), ``out_valid_o`` and
+``iter_o`` against ``div_stage_model.py``, a cycle model of the lane's five
+stages written from the chapter (Handshake, latency and abort; Pipeline;
+Residue check), and every ``res_err_o`` pulse against the check the model
+says consumes the injection. Operations carry a tag (``tag_i``, their
+sequence number modulo 16; the wrapper's ``TAG_W`` is 4) that must come
+back on ``tag_o`` with the result and on ``res_err_tag_o`` with a check.
+Injections are made only in cycles with no operation in the round stage or
+its check cycle, where the chapter leaves the consumer of an injection in
+the same cycle open.
 
 The harness drives inputs after the falling edge and reads outputs in the
 read-only phase; an operation is accepted on ``in_valid_i && in_ready_o``,
@@ -101,6 +113,43 @@ div_reset            ``rst_ni`` low for 1 to 3 cycles with an operation in
                      with injections armed: idle after reset, no
                      ``out_valid_o`` or ``res_err_o`` for what was dropped,
                      the next operations correct
+div_overlap          the five-stage pipeline: per format and operation 12
+                     iterating operations back to back, each accepted when
+                     its predecessor has two digits left (acceptances N
+                     cycles apart), each at latency L, ``iter_o`` high in
+                     12 N consecutive cycles; then 1,500 random operations
+                     of every kind back to back, ``out_ready_i`` high 70%
+div_early_exit       special operations between iterating ones: a special
+                     waits until the recurrence is empty (``iter_o`` low
+                     the cycle after its acceptance) and never overtakes,
+                     specials back to back one per cycle, L = 4 for each,
+                     a pair with one special half at the iterating latency,
+                     an operation with no active half
+div_dependent        chains of 24 links per format and operation, each
+                     dividend or radicand the previous result, presented
+                     the cycle after it is taken: accepted at once, single
+                     operation latency; links turning special (division by
+                     zero in the chains) exit early
+div_overlap_flush    240 flushes placed by the stage model's occupancy, in
+                     turn with an operation in preparation (A), iteration
+                     (I), remain (T), round (R), its first output cycle and
+                     a result held by back-pressure, at least two
+                     operations in the lane, an operation presented in the
+                     flush cycle: everything dropped, the lane empty next
+                     cycle, the following operations correct
+div_overlap_residue  300 injections (half 0, 1 or both) placed by
+                     occupancy: an operation in preparation, iteration,
+                     remain, a held (already checked) result, an empty
+                     lane; with flushes in every phase in half the
+                     streams: each ``res_err_o`` pulse exactly where the
+                     stage model puts the consuming check (half, cycle,
+                     ``res_err_tag_o``), none elsewhere, nothing armed at
+                     the end
+div_overlap_bp       result back-pressure: ``out_ready_i`` low up to 60
+                     cycles with short high runs, then 25% random: the
+                     pipeline fills (five operations inside at least 20
+                     cycles), ``in_ready_o`` drops, the recurrence holds
+                     its last digit, no loss or reordering
 ==================== ========================================================
 
 Measured with ``python dv/tests/divsqrt/run.py``: every format and
@@ -113,7 +162,12 @@ Not covered
 -----------
 
 - The divide unit ``ogv_divsqrt`` (sequencing, VRF reads, writeback,
-  completion) is tested at the top level only (``test_div_*`` in the top
-  level test plan).
+  completion; the overlapped schedule's front, operand buffer, context FIFO,
+  write buffer and back end) is tested at the top level only (``test_div_*``
+  and ``test_perf_div_stream`` in the top level test plan), where the phase
+  of each beat at a flush or an injection is not observed, only swept.
+- No injection is made in the cycle an operation of that half is in the
+  round stage or in its check cycle (the chapter does not say which check
+  an injection of that cycle reaches).
 - A wrong quotient digit that keeps the residue relation is not a residue
   mismatch (the chapter's limit); the bench checks the results instead.

@@ -2,24 +2,25 @@
 (divide and square root chapter, Flush; the programming model's trap rules;
 commit chapter, history buffer).
 
-Older trap, swept in time: a load whose last bus beat returns SLVERR traps
-while two younger LMUL-8 DIV-class instructions (every beat iterating, or
-early-exit beats among them) run back to back in the divide unit. The
-load's read latency is set per case, from a few cycles to past the end of
-the stream, so that the flush meets the stream in each of its phases: the
-first beat's operand preparation, an iteration with the next beat prepared,
-a beat's write with the next one iterating, the second instruction's start,
-and its last beat. Both divisions and a younger FMA complete FLUSHED; after
-CLRTRAP the destinations hold the values they had before the load (the
-divide unit's writes before the flush are restored from the history buffer),
-and the same instructions, run again, complete correctly (the unit was left
-idle and consistent).
+Older trap, swept in time: an LMUL-8 load into v24 whose last bus beat
+returns SLVERR traps while two younger LMUL-8 DIV-class instructions (a DIV
+and a SQRT into v0, every beat iterating, or early-exit beats among them)
+run back to back in the divide unit, and a younger FMA into v0 waits behind
+them. The load's read latency is set per case, from a few cycles to past the
+end of the stream, so that the flush meets the stream at every point: the
+first beat's operand read and preparation, an iteration with the next beat
+prepared, a beat's write with the next one iterating, the second
+instruction's start and its last beat. The three younger instructions
+complete FLUSHED; after CLRTRAP v0 and v24 hold the values they had before
+the load (the divide unit's writes before the flush are restored from the
+history buffer), and a DIV into v0 and a SQRT into v24, run again, complete
+correctly (the unit was left idle and consistent).
 
 Trap inside the stream: three back-to-back LMUL-8 divisions with DZ
 enabled, the second of which divides by zero in a chosen beat; the second
 reports TRAP with the lowest element and its destination is restored, the
 third (already started behind it) and a younger FMA complete FLUSHED with no
-trace, and the same three run again after CLRTRAP with the trap disabled.
+trace, and the second and third run again after CLRTRAP with the trap disabled.
 
 Every response is checked in order, every destination group is stored and
 compared with the reference model after each case, and the end-of-test

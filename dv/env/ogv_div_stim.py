@@ -19,6 +19,7 @@ packing) is ``lane_half``; the tests use it to place iterating elements in
 a chosen lane and half."""
 
 from model import consts as C
+from model.fpexact import GEOM
 
 from .ogv_stim import pack, rand_fp
 
@@ -41,8 +42,7 @@ def lane_half(fmt, e_in_beat):
 def normal_value(fmt, rng, spread=6, positive=False):
     """A finite normal operand with an exponent within spread of one."""
     w = ELEM_W[fmt]
-    eb = {C.FP64: 11, C.FP32: 8, C.FP16: 5, C.BF16: 8}[fmt]
-    mb = w - 1 - eb
+    eb, mb = GEOM[fmt]
     bias = (1 << (eb - 1)) - 1
     e = bias + rng.randint(-spread, spread)
     sign = 0 if positive else rng.getrandbits(1)
@@ -52,8 +52,7 @@ def normal_value(fmt, rng, spread=6, positive=False):
 def special_value(fmt, rng):
     """A zero, infinity, quiet or signaling NaN of either sign."""
     w = ELEM_W[fmt]
-    eb = {C.FP64: 11, C.FP32: 8, C.FP16: 5, C.BF16: 8}[fmt]
-    mb = w - 1 - eb
+    eb, mb = GEOM[fmt]
     einf = ((1 << eb) - 1) << mb
     sign = rng.getrandbits(1) << (w - 1)
     return sign | rng.choice([0, einf, einf | (1 << (mb - 1)), einf | 1,

@@ -29,11 +29,9 @@ res_err_o in the cycle after the check cycle. An operation in R at a flush
 is checked as if it had moved (pulse two cycles after the flush), one in
 its check cycle at a flush is checked (pulse in the next cycle)."""
 
+import div_config as cfg
 import div_ref as ref
-from model import consts as C
-
-ITER = {C.FP64: (28, 25), C.FP32: (14, 10), C.FP16: (7, 4), C.BF16: (6, 2)}
-GEOM = {C.FP64: (11, 52), C.FP32: (8, 23), C.FP16: (5, 10), C.BF16: (8, 7)}
+from model.fpexact import GEOM
 
 
 def _finite_nonzero(fmt, bits):
@@ -67,7 +65,8 @@ def iterates(op):
 
 
 def iterations(op):
-    return ITER[op.fmt][int(op.sqrt)]
+    """The chapter's iteration count: its latency L less the four stages."""
+    return cfg.CHAPTER_LAT[op.fmt][int(op.sqrt)] - cfg.SPECIAL_LAT
 
 
 class StageModel:

@@ -112,7 +112,7 @@ class TestPerfDivStream(OgvBaseTest):
                                     rm=rng.randrange(5)))
             await self.send(frames)
             await self.drain()
-            task.kill()
+            task.cancel()
             self.check(not log["unresolved"], f"{name}: ln_iter unresolved in "
                                               f"{log['unresolved']} cycles")
             for ln, busy in enumerate(self.figures(log, name)):

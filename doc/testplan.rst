@@ -656,11 +656,14 @@ test_div_stream_dep      dependent DIV-class instructions back to back in
                          LMUL-2 quotient read at LMUL 1 (RDIV, SQRT); FMA into
                          and out of the divide unit at LMUL 8
 test_div_stream_flush    a load into v24 whose last bus beat is SLVERR,
-                         with its read latency swept from 4 to 700 cycles,
+                         with its read latency swept from 1 to 2,500 cycles,
                          traps while two younger LMUL-8 DIV-class
                          instructions and an FMA run behind it: all three
                          FLUSHED, their destinations restored, the same
-                         instructions correct after CLRTRAP; three
+                         instructions correct after CLRTRAP; by the divide
+                         unit's write grants the sweep meets the stream
+                         with no beat, part of either instruction and all
+                         of it written; three
                          back-to-back LMUL-8 divisions with DZ enabled, the
                          second dividing by zero in its first, middle, last
                          or a random beat: TRAP with its destination

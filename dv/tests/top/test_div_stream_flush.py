@@ -24,9 +24,17 @@ trace, and the second and third run again after CLRTRAP with the trap disabled.
 
 Every response is checked in order, every destination group is stored and
 compared with the reference model after each case, and the end-of-test
-register dump is compared as well."""
+register dump is compared as well. Where the flush met the stream is shown
+by the divide unit's writes (its request and grant on the writeback
+network, ``u_wb.wr_req`` and ``wr_gnt``) in each sweep case: of its 32
+destination beats (both instructions run again after CLRTRAP), the beats
+written before the flush. The sweep must meet the stream with no beat
+written, with some of the first instruction's beats written, with some of
+the second's, and after the whole stream was written."""
 
+import cocotb
 import pyuvm
+from cocotb.triggers import ReadOnly, RisingEdge
 
 from env.ogv_base_test import OgvBaseTest
 from env.ogv_div_stim import ELEM_W, elems_per_beat, group_bytes, group_operands
@@ -35,8 +43,10 @@ from model import consts as C
 from model import encode as E
 
 FMTS = (C.FP32, C.FP64, C.FP16, C.BF16)
-# read latency of the trapping load, per case (cycles from its AR)
-LATENCIES = list(range(4, 300, 14)) + [340, 420, 520, 700]
+# read latency of the trapping load per case (cycles from its AR), and the
+# stream's format: FP64 first (its first write comes latest), then in turn
+LATENCIES = [1, 2] + list(range(4, 300, 14)) + [340, 420, 520, 700, 900, 1300, 1800, 2500]
+CASE_FMTS = [C.FP64, C.FP64] + [FMTS[n % len(FMTS)] for n in range(len(LATENCIES) - 2)]
 SRC_A, SRC_B, OLD0, OLD24, LOADSRC, OUT = 0x4000, 0x5000, 0x6000, 0x7000, 0x8000, 0x20000
 
 
@@ -61,10 +71,24 @@ class TestDivStreamFlush(OgvBaseTest):
         self.set_memory(SRC_B, group_bytes(b, fmt))
         return a
 
+    async def count_writes(self):
+        """Count the divide unit's granted writes (writer list: FMA pipes,
+        load data, divide unit, misc pipe)."""
+        wb = self.dut.u_wb
+        idx = self.g.nfma + 1
+        while True:
+            await RisingEdge(self.dut.clk)
+            await ReadOnly()
+            if (int(wb.wr_req.value) >> idx) & (int(wb.wr_gnt.value) >> idx) & 1:
+                self.div_writes += 1
+
     async def body(self):
         self.rng = self.cfg.rng("div_stream_flush")
         self.out = OUT
+        self.div_writes = 0
+        watcher = cocotb.start_soon(self.count_writes())
         await self.older_trap_sweep()
+        watcher.cancel()
         await self.trap_in_stream()
 
     def store_dests(self, sew, frames):
@@ -80,8 +104,8 @@ class TestDivStreamFlush(OgvBaseTest):
         grp = 8 * g.vreg_bytes
         # the trapping load fills group v24; its last bus beat returns SLVERR
         self.set_read_error(LOADSRC + grp - g.beat_bytes, C.RESP_SLVERR)
-        for n, lat in enumerate(LATENCIES):
-            fmt = FMTS[n % len(FMTS)]
+        before_flush = []
+        for n, (lat, fmt) in enumerate(zip(LATENCIES, CASE_FMTS)):
             sew = ELEM_W[fmt]
             vl = 8 * g.vlen // sew
             classes = ["iter"] * beats if n % 3 else \
@@ -95,6 +119,7 @@ class TestDivStreamFlush(OgvBaseTest):
             await self.send(frames)
             await self.drain()
             self.env.mem.rd.latency = lat
+            w0 = self.div_writes
             div = E.div(C.DIV, 0, 8, 16, fmt=fmt, rm=rng.randrange(5))
             sqrt = E.div(C.SQRT, 24, 0, 16, fmt=fmt, rm=rng.randrange(5))
             frames = [E.load(24, LOADSRC, sew=sew, htag=0x100 + n),   # TRAP (SLVERR)
@@ -109,6 +134,15 @@ class TestDivStreamFlush(OgvBaseTest):
             await self.send(frames)
             await self.drain()
             self.env.mem.rd.latency = self.cfg.rd_latency
+            before_flush.append(self.div_writes - w0 - 2 * beats)
+        self.logger.info(f"divide beats written before the flush, per read latency: "
+                         f"{list(zip(LATENCIES, before_flush))}")
+        for lo, hi, what in ((0, 0, "no beat written"),
+                             (1, beats - 1, "part of the first instruction written"),
+                             (beats, 2 * beats - 1, "part of the second instruction written"),
+                             (2 * beats, 2 * beats, "the whole stream written")):
+            self.check(any(lo <= n <= hi for n in before_flush),
+                       f"no sweep case met the stream with {what} ({before_flush})")
 
     async def trap_in_stream(self):
         rng, g = self.rng, self.g

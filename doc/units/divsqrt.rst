@@ -341,7 +341,10 @@ full output stage makes no check until then, so every iterated element is
 checked exactly once. A pulse on ``res_inj_i[h]`` arms an injection that flips bit 0 of
 the residual's residue and bit 0 of that half's rounder residue in the next
 check of that half, once (one pulse); it stays armed across operations and
-flushes until a check of that half consumes it. The checks of an operation
+flushes until a check of that half consumes it. A pulse in a check cycle of
+that half (the cycle after a round cycle, including the cycle after a flush
+that found an iterated operation in the round stage) is consumed by that
+check. The checks of an operation
 whose round cycle has passed are reported even when ``flush_i`` is high in
 the check cycle (or in the round cycle); an operation flushed earlier is not
 checked.
@@ -775,9 +778,23 @@ Both configurations contain the unit.
 Timing
 ~~~~~~
 
-The overlapped unit (this chapter's schedule) has not yet been synthesized
-or tested when this is written; the figures below are of the unit before
-the overlap (one destination beat at a time) and are kept as its record.
+- Overlapped unit (this chapter's schedule), RTL of commit 48dfa4d:
+  ``TMPDIR=/tmp NUM_CORES=1 nice -n 10 bash syn/run_synth.sh edge
+  ogv_divsqrt_syn``: 96,139 cells, 12,103.8 um2, setup WS +529.2 ps, TNS 0,
+  hold WS +47.6 ps, no unbounded crossing (the script's OpenSTA step; about
+  60 minutes wall on the loaded machine). The same command on the unit
+  before the overlap (RTL of commit 1ff9df1, run beside it): 85,801 cells,
+  10,355.9 um2, setup WS +514.0 ps, TNS 0, hold WS +46.2 ps. The overlap
+  adds 10,338 cells (12%) and 1,748 um2 (17%), mostly the remain and round
+  stages' copies of the recurrence words and operation record in every
+  lane. Worst endpoint: from a lane's round-stage record register
+  (``r_rec_q``) through the rounder into a check operand register
+  (1,960.7 ps arrival), then the recurrence registers' load of the next
+  operation's start values (``i_rec_q``, +547.9 ps). The unit keeps the
+  250 ps margin.
+
+The figures below are of the unit before the overlap (one destination beat
+at a time) and are kept as its record.
 
 Both the lane core and the whole unit are synthesized alone at the slow
 corner (post-synthesis, no placement or wires) in the main configuration,

@@ -642,6 +642,21 @@ exit):
   ``L + 8`` cycles with one pass (the same as before the overlap, or one
   cycle less) and ``L + N + 8`` with two; both stay within the figures.
 
+Measured on the RTL of commit 48dfa4d (``python dv/tests/top/run.py
+--config 0 --tests test_perf_div_latency,test_perf_div_stream``, seed 11;
+the same figures with ``--config 1``): cycles per link FP64 38 / 35, FP32
+24 / 20, FP16 24 / 18, BF16 22 / 14 (division / square root; within
+``L + 10`` and ``2 L + 12``); a single instruction from its command beat to
+its response FP64 47 / 43, FP32 33 / 28, FP16 33 / 26, BF16 31 / 22 (FP64
+and FP32 divisions one cycle above the unit before the overlap, which
+decided the read of source ``a`` in its start cycle, where F_IDLE only
+starts the instruction; the square roots as before, the two-pass formats
+faster; the specification gives no figure). ``top::TestPerfDivStream`` (LMUL-8 streams of
+independent FP64, FP32 and mixed divisions and square roots): every
+lane's recurrence busy in 100% of the cycles from its first to its last
+iteration (``ln_iter``), both configurations; the specification's target
+is 90% in the main configuration.
+
 Bounded waits
 ~~~~~~~~~~~~~
 
@@ -778,6 +793,17 @@ Both configurations contain the unit.
 Timing
 ~~~~~~
 
+- Tests of the overlapped unit, RTL of commit 48dfa4d with the overlap
+  tests merged: ``python dv/tests/top/run.py --config 0|1 --tests ...
+  --jobs 1`` (seeds 11 and 12) ran every ``test_div_*`` (the stream tests
+  included), ``test_perf_div_stream``, ``test_perf_div_latency``,
+  ``test_mcheck_restore_div``, ``test_flush_wr_div`` and
+  ``test_random_mix_div_misc`` with the bound checkers on: all passed in
+  both configurations (17 tests each). ``python dv/tests/divsqrt/run.py``:
+  12 of 13 lane tests passed; ``div_overlap_residue`` failed (an injection
+  in the check cycle that follows a flush of an operation in the round
+  stage is consumed by that check, Residue check; the test's stage model
+  expects the next operation to consume it).
 - Overlapped unit (this chapter's schedule), RTL of commit 48dfa4d:
   ``TMPDIR=/tmp NUM_CORES=1 nice -n 10 bash syn/run_synth.sh edge
   ogv_divsqrt_syn``: 96,139 cells, 12,103.8 um2, setup WS +529.2 ps, TNS 0,

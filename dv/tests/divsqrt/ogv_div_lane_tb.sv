@@ -32,6 +32,7 @@ module ogv_div_lane_tb #(
     output logic [      1:0] res_err_o,
     output logic [TAG_W-1:0] res_err_tag_o,
     input  logic [      1:0] res_inj_i,
+    output logic             busy_o,
     // observable
     output logic             iter_o
 );
@@ -70,6 +71,7 @@ module ogv_div_lane_tb #(
       .res_err_o    (res_err_o),
       .res_err_tag_o(res_err_tag_o),
       .res_inj_i    (res_inj_i),
+      .busy_o       (busy_o),
       .iter_o       (iter_o)
   );
 

@@ -46,4 +46,6 @@ def finish(dut, test_name, stats, extra_errors=()):
     dut._log.info("%s counts:\n%s", test_name, stats.table())
     write_summary(test_name, stats)
     errors = list(stats.errors) + list(extra_errors)
+    for e in errors:
+        dut._log.error("%s: %s", test_name, e)
     assert not errors, f"{test_name}: {len(errors)} errors (first: {errors[0]})"

@@ -10,8 +10,10 @@ injection pulse on res_inj_i[h] arms half h, and the model's next check of
 an iterated element of half h consumes it; the lane must pulse res_err_o[h]
 exactly in the cycle the model predicts, with the operation's tag on
 res_err_tag_o, and nowhere else. An injection is made only in a cycle with
-no operation in the round stage or in its check cycle (the policy's
-request waits for the next such cycle), so no check is next to its arming.
+no operation in the round stage or in its check cycle, and not in the
+cycle after a flush that found an operation in the round stage (that
+operation's check cycle); the policy's request waits for the next such
+cycle, so no check is next to its arming.
 
 Phases: when a flush is raised the occupied stages are recorded (A prepare,
 I iterate, T remain, R round, O1 output in its check cycle, Oh output held
@@ -36,6 +38,9 @@ class OverlapHarness(DivHarness):
         self.accept_cycles = {}  # id(op) -> cycle
         self.mismatches = collections.Counter()  # per output: cycles differing
         self.pending_inject = 0
+        self.tag_ops = {}  # tag -> the last operation accepted with it
+        self.late_check_cycle = -1  # check cycle of an operation a flush found in R
+        self.inject_log = []  # (cycle, mask) of every injection made
 
     def phases(self):
         st = self.model.st
@@ -73,8 +78,13 @@ class OverlapHarness(DivHarness):
         got = {h for c, h in self.stats.res_err_pulses if c == self.cycle}
         want = self.expected_pulses.pop(self.cycle, {})
         if got != set(want):
+            tag = self.stats.res_err_tags.get(self.cycle)
+            top = self.tag_ops.get(tag)
+            who = f"; res_err_tag_o {tag}: {top.text()} ({top.kind}, iterating halves " \
+                  f"{iterating_halves(top)})" if got and top is not None else ""
             self.stats.error(f"cycle {self.cycle}: res_err_o halves {sorted(got)}, expected "
-                             f"{sorted(want)}")
+                             f"{sorted(want)}{who}; injections so far "
+                             f"{self.inject_log[-3:]}")
         elif want:
             tag = self.stats.res_err_tags.get(self.cycle)
             exp_tag = next(iter(want.values()))
@@ -83,12 +93,17 @@ class OverlapHarness(DivHarness):
                                  f"operation's tag is {exp_tag}")
         if accepted:
             self.accept_cycles[id(op)] = self.cycle
+            self.tag_ops[op.tag] = op
         checks, _ = m.step(op if accepted else None, ready, flush)
         for cop, delay in checks:
+            if delay == 2:
+                self.late_check_cycle = self.cycle + 1
             for h in iterating_halves(cop):
                 if self.armed[h]:
                     self.armed[h] -= 1
                     self.expected_pulses.setdefault(self.cycle + delay, {})[h] = cop.tag
+        if inject:
+            self.inject_log.append((self.cycle, inject))
         for h in (0, 1):
             if (inject >> h) & 1:
                 self.armed[h] = 1
@@ -96,9 +111,11 @@ class OverlapHarness(DivHarness):
     def check_cycle_now(self):
         """Whether this cycle (before its outputs are read) may hold a round
         cycle or a residue check: an operation in R, or in its first output
-        cycle. Injections wait for a cycle without either."""
+        cycle, or the check of an operation that the flush of the previous
+        cycle found in R. Injections wait for a cycle without any."""
         m = self.model
-        return m.st["R"] is not None or (m.st["O"] is not None and m.o_first)
+        return m.st["R"] is not None or (m.st["O"] is not None and m.o_first) or \
+            self.late_check_cycle == self.cycle + 1
 
     async def stream(self, ops, ready_fn=None, event_fn=None, max_cycles=200_000, tail=6):
         """Present ops back to back (each until accepted; a None item is one

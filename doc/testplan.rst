@@ -676,6 +676,15 @@ test_div_stream_residue  SAF_INJECT residue injection (a lane and
                          beat: that instruction MCHECK RESIDUE, older OK,
                          younger FLUSHED, one safety report with the
                          injected fields; the stream again with no report
+test_div_stream_wb       an LMUL-8 FP32 DIV and SQRT back to back under 48
+                         LMUL-4 MACCs that keep both FMA pipes writing both
+                         banks, behind a load whose last bus beat is SLVERR
+                         (read latency swept from 20 to 230 cycles): all
+                         FLUSHED with no trace, the stream correct after
+                         CLRTRAP; every divide write within the writeback
+                         bound (20 refused cycles); main configuration: the
+                         divide write refused at least 4 cycles in a row,
+                         and a flush that finds a divide write refused
 test_perf_div_stream     main configuration: independent LMUL-8 DIV and SQRT
                          streams in FP64, FP32 and both alternating, every
                          element iterating, no back-pressure: per lane the

@@ -158,6 +158,19 @@ operation at the chapter's latencies (FP64 32 / 29, FP32 18 / 14, FP16
 operands), no mismatch. The counts of the last runs are in the README's
 measured results.
 
+The overlap tests on the five-stage lane (RTL of commit 48dfa4d, ``python
+dv/tests/divsqrt/run.py``, CI mode): all thirteen tests pass, 53,331
+elements with no mismatch, and the lane equals the stage model in every
+cycle of every overlap test (no difference in ``in_ready_o``,
+``out_valid_o`` or ``iter_o``). Back to back, every format and operation is
+accepted every N cycles (FP64 28 / 25, FP32 14 / 10, FP16 7 / 4, BF16 6 / 2
+for division / square root) at latency L, with ``iter_o`` high in every
+cycle of the run (100%). Flushes met A 74, I 210, T 80, R 73, O1 48 and Oh
+62 times (240 flushes; a flush counts for every occupied stage);
+injections met A 72, I 176, T 64, Oh 65 and the empty lane 71 times (300
+injections, 301 pulses, each where the model put it); the lane held five
+operations in 1,648 cycles of ``div_overlap_bp``.
+
 Overlapped schedule: design features
 ------------------------------------
 

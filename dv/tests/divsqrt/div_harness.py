@@ -252,10 +252,11 @@ class DivHarness:
                 st.error(f"cycle {self.cycle}: {op.text()}: res=0x{res:016x} flags="
                          f"{flags[0]:02x}/{flags[1]:02x}, expected res=0x{op.res:016x} flags="
                          f"{op.flags[0]:02x}/{op.flags[1]:02x} (halves {bad})")
-            entry[2] = (res, flags_word)
-        elif seen != (res, flags_word):
-            st.error(f"cycle {self.cycle}: {op.text()}: held result changed before it was "
-                     f"accepted (0x{seen[0]:016x} -> 0x{res:016x})")
+            entry[2] = (res, flags_word, tag)
+        elif seen != (res, flags_word, tag):
+            st.error(f"cycle {self.cycle}: {op.text()}: held result, flags or tag changed "
+                     f"before it was accepted (0x{seen[0]:016x} -> 0x{res:016x}, tag "
+                     f"{seen[2]} -> {tag})")
         if consumed:
             self.outstanding.popleft()
             self.last_progress = self.cycle

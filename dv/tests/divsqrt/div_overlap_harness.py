@@ -9,11 +9,10 @@ is counted, the first three per output reported). Residue checks: an
 injection pulse on res_inj_i[h] arms half h, and the model's next check of
 an iterated element of half h consumes it; the lane must pulse res_err_o[h]
 exactly in the cycle the model predicts, with the operation's tag on
-res_err_tag_o, and nowhere else. An injection is made only in a cycle with
-no operation in the round stage or in its check cycle, and not in the
-cycle after a flush that found an operation in the round stage (that
-operation's check cycle); the policy's request waits for the next such
-cycle, so no check is next to its arming.
+res_err_tag_o, and nowhere else. An injection pulse in a check cycle of
+that half is consumed by that check (the chapter's rule; this includes the
+cycle after a flush that found an iterated operation in the round stage),
+so injections may be made in any cycle, flush cycles included.
 
 Phases: when a flush is raised the occupied stages are recorded (A prepare,
 I iterate, T remain, R round, O1 output in its check cycle, Oh output held
@@ -37,9 +36,8 @@ class OverlapHarness(DivHarness):
         self.inject_phases = collections.Counter()
         self.accept_cycles = {}  # id(op) -> cycle
         self.mismatches = collections.Counter()  # per output: cycles differing
-        self.pending_inject = 0
         self.tag_ops = {}  # tag -> the last operation accepted with it
-        self.late_check_cycle = -1  # check cycle of an operation a flush found in R
+        self.late_checks = []  # operations a flush found in R: checked in the next cycle
         self.inject_log = []  # (cycle, mask) of every injection made
 
     def phases(self):
@@ -94,35 +92,37 @@ class OverlapHarness(DivHarness):
         if accepted:
             self.accept_cycles[id(op)] = self.cycle
             self.tag_ops[op.tag] = op
-        checks, _ = m.step(op if accepted else None, ready, flush)
-        for cop, delay in checks:
-            if delay == 2:
-                self.late_check_cycle = self.cycle + 1
-            for h in iterating_halves(cop):
-                if self.armed[h]:
-                    self.armed[h] -= 1
-                    self.expected_pulses.setdefault(self.cycle + delay, {})[h] = cop.tag
+        # an injection of this cycle reaches a check made in this cycle
         if inject:
             self.inject_log.append((self.cycle, inject))
         for h in (0, 1):
             if (inject >> h) & 1:
                 self.armed[h] = 1
+        # the check of an operation the previous cycle's flush found in R
+        late, self.late_checks = self.late_checks, []
+        for cop in late:
+            self._consume(cop)
+        checks, _ = m.step(op if accepted else None, ready, flush)
+        for cop, delay in checks:
+            if delay == 2:
+                self.late_checks.append(cop)  # its check cycle is the next one
+            else:
+                self._consume(cop)
 
-    def check_cycle_now(self):
-        """Whether this cycle (before its outputs are read) may hold a round
-        cycle or a residue check: an operation in R, or in its first output
-        cycle, or the check of an operation that the flush of the previous
-        cycle found in R. Injections wait for a cycle without any."""
-        m = self.model
-        return m.st["R"] is not None or (m.st["O"] is not None and m.o_first) or \
-            self.late_check_cycle == self.cycle + 1
+    def _consume(self, cop):
+        """A check of cop in this cycle: each iterated half takes its armed
+        injection, which shows on res_err_o in the next cycle."""
+        for h in iterating_halves(cop):
+            if self.armed[h]:
+                self.armed[h] = 0
+                self.expected_pulses.setdefault(self.cycle + 1, {})[h] = cop.tag
 
     async def stream(self, ops, ready_fn=None, event_fn=None, max_cycles=200_000, tail=6):
         """Present ops back to back (each until accepted; a None item is one
         cycle with nothing presented). Per cycle
         ready_fn(h) gives out_ready_i (default: the harness's p_ready) and
-        event_fn(h) gives (flush, inject mask); an injection is held back
-        to a cycle without a check. A flush drops what is outstanding.
+        event_fn(h) gives (flush, inject mask). A flush drops what is
+        outstanding.
         Returns after the last result is taken and tail more cycles."""
         ops = list(ops)
         k = 0
@@ -141,12 +141,11 @@ class OverlapHarness(DivHarness):
             op = ops[k] if k < len(ops) else None
             rdy = ready_fn(self) if ready_fn else None
             flush, inj = event_fn(self) if event_fn else (0, 0)
-            self.pending_inject |= inj
-            inj = 0
-            if self.pending_inject and not self.check_cycle_now() and not flush:
-                inj, self.pending_inject = self.pending_inject, 0
+            if inj:
                 for p in self.phases() or {"idle"}:
                     self.inject_phases[p] += 1
+                if self.late_checks:
+                    self.inject_phases["late"] += 1
             accepted = await self._cycle(op=op, ready=rdy, flush=flush, inject=inj)
             if flush:
                 self.flush_cycles.append(self.cycle)

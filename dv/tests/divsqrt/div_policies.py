@@ -25,7 +25,9 @@ class Bursts:
 class PhaseEvents:
     """Raises an event (a flush, or an injection of a random half set) when
     the target phase is occupied, targets in turn; "idle" is the empty lane,
-    min_occ the number of operations the lane must hold besides. A target
+    "late" the cycle after a flush that found an operation in the round
+    stage (its check cycle; taken at once), min_occ the number of
+    operations the lane must hold besides. A target
     not met within patience cycles is skipped (counted in skipped)."""
 
     def __init__(self, rng, targets, total, kind, min_occ=0, p=0.5, patience=2000):
@@ -38,14 +40,18 @@ class PhaseEvents:
 
     def event(self, h):
         """(flush, inject mask) of this cycle."""
-        if self.done >= self.total or (self.kind == "inject" and h.pending_inject):
+        if self.done >= self.total:
             return 0, 0
         target = self.targets[self.k % len(self.targets)]
         ph = h.phases()
-        hit = (not ph) if target == "idle" else \
-            (target in ph and len(h.model.occupancy()) >= self.min_occ)
+        if target == "idle":
+            hit = not ph
+        elif target == "late":  # the check cycle after a flush that found R
+            hit = bool(h.late_checks)
+        else:
+            hit = target in ph and len(h.model.occupancy()) >= self.min_occ
         self.waited += 1
-        if hit and self.rng.random() < self.p:
+        if hit and (target == "late" or self.rng.random() < self.p):
             self.k += 1
             self.done += 1
             self.waited = 0
@@ -58,7 +64,8 @@ class PhaseEvents:
 
 
 class Both:
-    """Flush events and injection events together (a flush wins its cycle)."""
+    """Flush events and injection events together (both may fall in one
+    cycle)."""
 
     def __init__(self, *policies):
         self.policies = policies
@@ -69,7 +76,7 @@ class Both:
             f, i = p.event(h)
             flush |= f
             inj |= i
-        return flush, 0 if flush else inj
+        return flush, inj
 
 
 def random_stream(gen, rng, n, p_special=0.15, p_gap=0.0, gap=40):

@@ -1,6 +1,7 @@
 """Residue injection in every phase of the overlapped lane (divide and
 square root chapter, Residue check: a pulse on res_inj_i[h] arms the next
-check of half h, once, across operations and flushes; every iterated element
+check of half h (a pulse in a check cycle is consumed by that check),
+once, across operations and flushes; every iterated element
 is checked exactly once, in the cycle after it leaves the round stage, with
 res_err_o the cycle after and its tag on res_err_tag_o; the checks of an
 operation in its round or check cycle at a flush are still reported, those
@@ -10,13 +11,15 @@ Streams of random iterating and special operations, every format and
 operation, with idle gaps long enough to empty the lane, are presented
 under out_ready_i bursts. Injections on half 0, half 1 or both are made
 when the stage model shows the target phase occupied, targets in turn: A
-(an operation in preparation), I (iteration), T (remain), Oh (a result held
-by back-pressure, already checked: a later operation of that half consumes
-the injection) and the empty lane. An injection waits for a cycle with no
-operation in the round stage or its check cycle, so that the chapter
-defines its consumer; injections in those two cycles are not made. Every
-other stream also raises flushes in every phase (as div_overlap_flush), so
-armed injections meet flushes and checks in the flush cycle. Checked every
+(an operation in preparation), I (iteration), T (remain), R (round: the
+check comes in the next cycle), O1 (a result in its check cycle: the
+chapter has a pulse in a check cycle consumed by that check), Oh (a result
+held by back-pressure, already checked: a later operation of that half
+consumes the injection) and the empty lane. Every other stream also raises
+flushes in every phase (as div_overlap_flush), so armed injections meet
+flushes, injections fall in flush cycles, and an injection is made in every
+cycle after a flush that found an operation in the round stage (that
+operation's check cycle; at least MIN_LATE such). Checked every
 cycle: the stage model, and res_err_o against the model's prediction (the
 half, the cycle and the tag of the consuming operation, nothing else);
 results against the reference model; each injection target met at least
@@ -32,9 +35,11 @@ from div_overlap_harness import OverlapHarness
 from div_policies import Both, Bursts, PhaseEvents, random_stream
 from div_stream import FMTS, StreamGen
 
-TARGETS = ("A", "I", "T", "Oh", "idle")
-INJECTIONS = 300
+TARGETS = ("A", "I", "T", "R", "O1", "Oh", "idle")
+LATE_TARGETS = ("late",)  # in the flushing streams only
+INJECTIONS = 420
 MIN_PER_PHASE = 30
+MIN_LATE = 5
 
 
 @cocotb.test()
@@ -44,12 +49,13 @@ async def div_overlap_residue(dut):
     h = OverlapHarness(dut)
     await h.start()
     inj = PhaseEvents(rng, TARGETS, INJECTIONS, "inject", p=0.3)
+    late = PhaseEvents(rng, LATE_TARGETS, 10 ** 6, "inject")
     flusher = PhaseEvents(rng, ("A", "I", "T", "R", "O1", "Oh"), 10 ** 6, "flush",
                           min_occ=1, p=0.05)
     rounds = 0
     while inj.done < INJECTIONS and rounds < 300:
         rounds += 1
-        policy = Both(inj, flusher) if rounds % 2 == 0 else Both(inj)
+        policy = Both(inj, flusher, late) if rounds % 2 == 0 else Both(inj)
         await h.stream(random_stream(gen, rng, 30, p_gap=0.08), ready_fn=Bursts(rng),
                        event_fn=policy)
     # consume what is still armed: iterating operations of both halves
@@ -59,6 +65,9 @@ async def div_overlap_residue(dut):
         if h.inject_phases[p] < MIN_PER_PHASE:
             errors.append(f"only {h.inject_phases[p]} injections met phase {p} "
                           f"(at least {MIN_PER_PHASE} wanted)")
+    if h.inject_phases["late"] < MIN_LATE:
+        errors.append(f"only {h.inject_phases['late']} injections in the check cycle after a "
+                      f"flush that found an operation in the round stage (at least {MIN_LATE})")
     if any(h.armed):
         errors.append(f"injections still armed at the end: {h.armed}")
     pulses = len(h.stats.res_err_pulses)

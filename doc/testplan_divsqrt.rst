@@ -54,9 +54,9 @@ Residue check), and every ``res_err_o`` pulse against the check the model
 says consumes the injection. Operations carry a tag (``tag_i``, their
 sequence number modulo 16; the wrapper's ``TAG_W`` is 4) that must come
 back on ``tag_o`` with the result and on ``res_err_tag_o`` with a check.
-Injections are made only in cycles with no operation in the round stage or
-its check cycle, where the chapter leaves the consumer of an injection in
-the same cycle open.
+An injection in a check cycle is consumed by that check (the chapter's
+rule, also in the cycle after a flush that found an operation in the round
+stage), so injections are made in any cycle.
 
 The harness drives inputs after the falling edge and reads outputs in the
 read-only phase; an operation is accepted on ``in_valid_i && in_ready_o``,
@@ -137,14 +137,16 @@ div_overlap_flush    240 flushes placed by the stage model's occupancy, in
                      operations in the lane, an operation presented in the
                      flush cycle: everything dropped, the lane empty next
                      cycle, the following operations correct
-div_overlap_residue  300 injections (half 0, 1 or both) placed by
+div_overlap_residue  420 injections (half 0, 1 or both) placed by
                      occupancy: an operation in preparation, iteration,
-                     remain, a held (already checked) result, an empty
-                     lane; with flushes in every phase in half the
-                     streams: each ``res_err_o`` pulse exactly where the
-                     stage model puts the consuming check (half, cycle,
-                     ``res_err_tag_o``), none elsewhere, nothing armed at
-                     the end
+                     remain, round, its check cycle, a held (already
+                     checked) result, an empty lane; with flushes in every
+                     phase in half the streams, injections in flush cycles
+                     and in every check cycle after a flush that found an
+                     operation in the round stage: each ``res_err_o`` pulse
+                     exactly where the stage model puts the consuming check
+                     (half, cycle, ``res_err_tag_o``), none elsewhere,
+                     nothing armed at the end
 div_overlap_bp       result back-pressure: ``out_ready_i`` low up to 60
                      cycles with short high runs, then 25% random: the
                      pipeline fills (five operations inside at least 20
@@ -159,7 +161,7 @@ operands), no mismatch. The counts of the last runs are in the README's
 measured results.
 
 The overlap tests on the five-stage lane (RTL of commit 48dfa4d, ``python
-dv/tests/divsqrt/run.py``, CI mode): all thirteen tests pass, 53,331
+dv/tests/divsqrt/run.py``, CI mode): all thirteen tests pass, 53,641
 elements with no mismatch, and the lane equals the stage model in every
 cycle of every overlap test (no difference in ``in_ready_o``,
 ``out_valid_o`` or ``iter_o``). Back to back, every format and operation is
@@ -167,9 +169,10 @@ accepted every N cycles (FP64 28 / 25, FP32 14 / 10, FP16 7 / 4, BF16 6 / 2
 for division / square root) at latency L, with ``iter_o`` high in every
 cycle of the run (100%). Flushes met A 74, I 210, T 80, R 73, O1 48 and Oh
 62 times (240 flushes; a flush counts for every occupied stage);
-injections met A 72, I 176, T 64, Oh 65 and the empty lane 71 times (300
-injections, 301 pulses, each where the model put it); the lane held five
-operations in 1,648 cycles of ``div_overlap_bp``.
+injections met A 97, I 266, T 119, R 130, O1 78, Oh 128, the empty lane 77
+times and the check cycle after a flush 20 times (420 injections, 390
+pulses, each where the model put it); the lane held five operations in
+1,648 cycles of ``div_overlap_bp``.
 
 Overlapped schedule: design features
 ------------------------------------
@@ -214,8 +217,5 @@ Not covered
   write buffer and back end) is tested at the top level only (``test_div_*``
   and ``test_perf_div_stream`` in the top level test plan), where the phase
   of each beat at a flush or an injection is not observed, only swept.
-- No injection is made in the cycle an operation of that half is in the
-  round stage or in its check cycle (the chapter does not say which check
-  an injection of that cycle reaches).
 - A wrong quotient digit that keeps the residue relation is not a residue
   mismatch (the chapter's limit); the bench checks the results instead.

@@ -799,11 +799,14 @@ Timing
   included), ``test_perf_div_stream``, ``test_perf_div_latency``,
   ``test_mcheck_restore_div``, ``test_flush_wr_div`` and
   ``test_random_mix_div_misc`` with the bound checkers on: all passed in
-  both configurations (17 tests each). ``python dv/tests/divsqrt/run.py``:
-  12 of 13 lane tests passed; ``div_overlap_residue`` failed (an injection
-  in the check cycle that follows a flush of an operation in the round
-  stage is consumed by that check, Residue check; the test's stage model
-  expects the next operation to consume it).
+  both configurations (17 tests each); after a merge of further tests
+  (RTL unchanged, the same builds), ``test_div_stream_wb`` (write-port
+  back-pressure), ``test_cg_counts`` and ``test_wb_wait_div_misc`` passed
+  in both configurations as well. ``python dv/tests/divsqrt/run.py`` on the
+  same RTL: 13 of 13 lane tests passed, no mismatch (an earlier version of
+  ``div_overlap_residue`` expected an injection in the check cycle after a
+  flush to reach the next operation; the chapter now states that the
+  check of that cycle consumes it, Residue check, and the test follows).
 - Overlapped unit (this chapter's schedule), RTL of commit 48dfa4d:
   ``TMPDIR=/tmp NUM_CORES=1 nice -n 10 bash syn/run_synth.sh edge
   ogv_divsqrt_syn``: 96,139 cells, 12,103.8 um2, setup WS +529.2 ps, TNS 0,

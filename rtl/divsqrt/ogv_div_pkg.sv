@@ -117,7 +117,7 @@ package ogv_div_pkg;
       int unsigned c);
     unique case (f)
       ogv_pkg::FMT_FP64: return ogv_pkg::ELEM_IDX_W'(int'(j) * nl + l);
-      ogv_pkg::FMT_FP32: return ogv_pkg::ELEM_IDX_W'(int'(j) * 2 * nl + 2 * l + c / 2);
+      ogv_pkg::FMT_FP32: return ogv_pkg::ELEM_IDX_W'(int'(j) * 2 * nl + 2 * l + (c >> 1));
       default:           return ogv_pkg::ELEM_IDX_W'(int'(j) * 4 * nl + 4 * l + c);
     endcase
   endfunction

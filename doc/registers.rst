@@ -79,8 +79,9 @@ Fields
 ------
 
 ID, VERSION: constants of this release. VERSION reads 0x00020000 in
-release 2.0: MAJOR 2, MINOR 0, PATCH 0 (release 1.0 read 0x00010000) (fields below). The driver of ``sw/``
-accepts a VERSION whose MAJOR equals its header's.
+release 2.0: MAJOR 2, MINOR 0, PATCH 0 (fields below); release 1.0 read
+0x00010000. The driver of ``sw/`` accepts a VERSION whose MAJOR equals its
+header's.
 
 CFG0: [7:0] NLANES, [15:8] NFMA, [23:16] VLEN/64, [31:24] NMPU.
 

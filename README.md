@@ -8,29 +8,21 @@ clock. The specification is in `doc/` (reStructuredText, start at
 `doc/index.rst`); each unit chapter has the unit's timing, its budgets and
 the figures of its runs.
 
-## Release 1.0
+## Releases
 
-This is release 1.0: the VERSION register reads `0x00010000` (major 1,
-minor 0; registers chapter). Release 1.0 is commit **9bb7b96**: every
-first-release feature below, and the sign-off figures of the first results
-table belong to its RTL (the RTL logic of 9345be9, bb73575, 862765b, 8ab3438
-and 395d90a is the same; the table names the commit each figure was run
-on). Its sign-off is not complete (known issues): five units of the
-safety-monitor layout, the long random seeds, coverage and mutants on this
-RTL, and the main configuration's 400 MHz.
-
-## Second release (on main after 9bb7b96)
-
-Main carries second-release work after the release 1.0 commit. What is
-built, and what of it passes, is below; the rest is in the known issues.
-
-| feature (architecture, second release) | built | top-level tests against the model |
-|---|---|---|
-| ordered and tree reductions (sum, max, min, widening sums) | FMA pipe reduction sequencer, partial hold and swap network; issue, scoreboard, commit; both configurations | `test_red_*`, `test_random_mix_red`, `test_perf_red` |
-| segmented and fault-only-first accesses, SEW 8 loads and stores | field distribution network in the LSU (load and store), front-end VL hold, commit VL broadcast; both configurations | `test_seg_*`, `test_fof*`, `test_ldst_sew8`, `test_random_mix_seg`, `test_perf_seg`, `test_perf_fof_hold` |
-| register-file ECC scrubber | walk, bounded-wait read, lowest-priority write-back, read-correct queue, SCRUB registers; both configurations | `test_scrub_*`, `test_regs_scrub`, `test_perf_scrub` |
-| clock gating and the quiesce handshake | seven gated regions through `ogv_clk_gate`, wake from the issue register, CG_CTRL, PERF_GATED, `quiesce_req_i` / `quiesce_ack_o`; both configurations | `test_cg_counts`, `test_quiesce_*`; the performance tests run with gating on |
-| FP8 E4M3 / E5M2 and FDOT4 | specification; the FMA lane's FDOT4 datapath with residue checks, decoded and issued as an FP32 multiply-accumulate; FP8 part of the reference model | lane bench `lane_fdot4` only; no top-level FDOT4 test; FP8 conversions not built |
+- **Release 1.0** is commit **9bb7b96** (VERSION `0x00010000`). Its figures
+  and the parts of its sign-off that did not run are in the chapter
+  "Measured results of earlier commits" (`doc/results.rst`); no more runs go
+  to its RTL.
+- **Release 2.0 candidate** is commit **c015353** (VERSION `0x00020000`): the
+  first- and second-release features on one commit, with FP8 (FDOT4 and the
+  FP8 conversions) at the top level, the FMA lane's stage blocks and narrow
+  path, the FMA pipe's in-flight view shift register and the flush copies.
+  Its sign-off has not run in full: what ran is in the results table, what
+  did not is in the known issues. The release is not signed off.
+- **Third-release work on main after c015353:** the overlapped divide and
+  square-root unit. Element masking, ECC on the load-store buffers and
+  coalesced indexed accesses are not built.
 
 ## Block diagram
 
@@ -65,25 +57,28 @@ built, and what of it passes, is below; the rest is in the known issues.
    s_axil (AXI4-Lite, pclk) --> regs (CDC: bit, pulse, handshake synchronizers)
 ```
 
-## Features of release 1.0
+## Features
 
 Each unit chapter of `doc/units/` holds the detail.
 
+First release:
 - Commands: a 64-bit word plus scalar beats; one response each, in order (OK,
   TRAP, MCHECK, FLUSHED), BUS_ERROR for a late store write error.
-- Per-command VL, SEW 16/32/64, LMUL 1 to 8; five rounding modes, static or
-  dynamic; trap enables, clear trap, fence.
-- FMA pipes: fused multiply-add (four sign variants), add, subtract, multiply
-  in FP64, paired FP32, FP16, BF16 and widening FP16/BF16 to FP32; hardware
-  subnormals; one shared radix-4 Booth multiplier per lane; single rounding.
+- Per-command VL, SEW 8/16/32/64, LMUL 1 to 8; five rounding modes, static
+  or dynamic; trap enables, clear trap, fence.
+- FMA pipes: fused multiply-add (four sign variants), add, subtract,
+  multiply in FP64, paired FP32, FP16, BF16 and widening FP16/BF16 to FP32;
+  hardware subnormals; one shared radix-4 Booth multiplier per lane; a wide
+  (FP64) and a narrow (32-bit formats and FDOT4) path; single rounding.
 - Precise traps (lowest faulting element) and machine checks (ECC, AXI
   timeout, watchdog, residue, lane compare); a history buffer per VRF bank
   restores overwritten destinations youngest-first.
 - Mod-15 residue checks with error injection on every FMA lane block, the
   divide recurrence and rounder, and the converters.
 - Misc and convert pipe (compare, min/max, classify, sign injection, moves,
-  conversions among FP64/32/16, BF16, int32/64, uint32/64); divide and square
-  root on a radix-4 digit-recurrence core per lane with early exit and abort.
+  conversions among FP64/32/16, BF16, FP8, int32/64, uint32/64); divide and
+  square root on a radix-4 digit-recurrence core per lane with early exit
+  and abort.
 - Lane-compare diagnostic: the next FMA-pipe command runs in two passes (four
   for FP16/BF16) on lane pairs, compared at writeback.
 - Scoreboard per register beat (RAW, WAW, WAR), in-order issue of one
@@ -95,6 +90,23 @@ Each unit chapter of `doc/units/` holds the detail.
 - Safety manager (syndrome, first error, counters, injection, fault level and
   interrupt); register block on `pclk` with shadowed configuration; register
   header and driver in `sw/`.
+
+Second release (all in both configurations, wired into `ogv_top`):
+
+| feature | built | top-level tests against the model |
+|---|---|---|
+| FP8 E4M3 / E5M2: FDOT4 (vector-vector and vector-scalar) | the FMA lane's FDOT4 datapath (products from the shared Booth array, exact fixed-point sum, the narrow path's adder, normalizer and rounder) with residue checks; issued as an FP32 multiply-accumulate | `test_fdot4_*`, `test_random_mix_fp8`, `test_perf_fdot4` |
+| FP8 conversions to and from FP32, FP16, BF16, with saturation | the converter's FP8 unpacker and the single-rounding rounder's FP8 mode; front-end legality | `test_cvt_fp8*` |
+| ordered and tree reductions (sum, max, min, widening sums) | FMA pipe reduction sequencer, partial hold and swap network | `test_red_*`, `test_random_mix_red`, `test_perf_red` |
+| segmented and fault-only-first accesses, SEW 8 loads and stores | field distribution network in the LSU, front-end VL hold, commit VL broadcast | `test_seg_*`, `test_fof*`, `test_ldst_sew8`, `test_random_mix_seg`, `test_perf_seg`, `test_perf_fof_hold` |
+| register-file ECC scrubber | walk, bounded-wait read, lowest-priority write-back, read-correct queue, SCRUB registers | `test_scrub_*`, `test_regs_scrub`, `test_perf_scrub` |
+| clock gating and the quiesce handshake | seven gated regions through `ogv_clk_gate`, CG_CTRL, PERF_GATED, `quiesce_req_i` / `quiesce_ack_o` | `test_cg_counts`, `test_quiesce_*`; the performance tests run with gating on |
+
+Third release, on main after the candidate:
+
+| feature | built | tests |
+|---|---|---|
+| overlapped divide and square root | a five-stage lane pipeline that takes the next element with two digits left; operand buffer, context FIFO and write buffer in the unit | lane bench `test_div_overlap*`, top level `test_div_stream*`, `test_perf_div_stream` |
 
 ## Configurations
 
@@ -138,16 +150,16 @@ piece when it ends, and any failing target fails the command.
 | target | what it runs |
 |---|---|
 | `make lint` | `lint/run_lint.sh`: Verilator -Wall and slang per configuration, Verible format check |
-| `make test` | `dv/run_tests.py`: every unit and top-level suite in CI mode, side by side (`TEST_JOBS=N` job slots); each suite's log in `build/logs/<suite>.log`; ends with `N passed, N failed` |
-| `make elab` | `lint/run_elab.sh`: Yosys elaboration per configuration (no latch, loop, undriven or multiply driven net) |
-| `make formal` | `dv/formal/run_formal.sh`: SymbiYosys and eqy proofs (19 tasks); a missing tool, an undecided or timed-out task fails |
+| `make test` | `dv/run_tests.py`: every unit and top-level suite in CI mode, side by side (`TEST_JOBS=N` job slots; the top-level simulations longest first, from `dv/tests/top/durations.tsv`); each suite's log in `build/logs/<suite>.log`; ends with `N passed, N failed` |
+| `make elab` | `lint/run_elab.sh`: Yosys elaboration per configuration (no latch, loop, undriven or multiply driven net); prints each configuration's wall time |
+| `make formal` | `dv/formal/run_formal.sh`: SymbiYosys and eqy proofs (25 tasks); a missing tool, an undecided or timed-out task fails |
 | `make coverage` | top-level CI-mode tests on coverage builds, then `dv/coverage/report.py` (`build/coverage/summary.txt`, `uncovered.txt`); fails under 90% or on a cover bin never hit |
 | `make mutants` | `dv/mutants/run_mutants.py` (`--ids m01,m02` runs some): each fault of `dv/mutants/mutants.tsv` in a copy under `build/mutants/` against its test |
 | `make test-long` | the same suites with the full iteration counts and the long seeds |
-| `make synth` | ASAP7 synthesis and timing of the main configuration unit by unit (`syn/run_units.sh edge`: the elaborated `ogv_top` split into its units and glue, each synthesized alone, OpenSTA on the linked netlists; `build/syn/edge-units/`) |
-| `make feedthrough` | every unit's input-to-output paths on its netlist against its chapter's feed-through table, and the whole top's port-to-port paths against the integration guide's, both configurations (`syn/feedthrough.sh`; synthesizes the units; `--no-synth` and `OGV_UNITS` recheck named modules on the last netlists; not in CI) |
+| `make synth` | ASAP7 synthesis and timing of the main configuration unit by unit (`syn/run_units.sh edge`) |
+| `make feedthrough` | every unit's input-to-output paths on its netlist against its chapter's feed-through table, and the whole top's port-to-port paths against the integration guide's, both configurations (`syn/feedthrough.sh`; not in CI) |
 | `make pnr` | layout of the safety-monitor configuration, unit by unit (`syn/run_pnr.sh safety`), with the gate-level test after its synthesis |
-| `make gls` | gate-level test alone, in Icarus, on the netlist of `bash syn/run_synth.sh safety` or `make pnr` |
+| `make gls` | gate-level test alone, in Icarus, on the netlist of `bash syn/run_synth.sh safety` or `make pnr`; `bash syn/run_gls.sh safety --rtl` runs it on the RTL |
 
 `make coverage` and `make mutants` are not in the CI command (see known
 issues). One suite alone: `python dv/tests/<suite>/run.py [--jobs N]`, or
@@ -165,65 +177,43 @@ seeds for the random tests (2,000 commands) and the full bench volumes. The
 testbench AXI memory reorders bursts, R beats and write responses across IDs
 under random latency and back-pressure (the axpy tests: in order).
 
-## Measured results of release 1.0
+## Measured results
 
 Only what was run is listed, each figure once, with its command and the
-commit whose RTL it was measured on. Synthesis figures are post-synthesis
-at the ASAP7 slow corner (no placement or wires); a unit alone is timed with
-the SDC's 20% I/O budget on every port. Older per-unit runs and their worst
-paths are in each unit chapter's Timing section. The RTL logic of
-bb73575, 862765b, 8ab3438, 395d90a and 9345be9 is the same (later commits change
-comments, tests and documents).
+commit whose RTL it ran on. Rows on 9d231fc come from the `.ci/run` of
+main, whose RTL is the candidate's (c015353) with the overlapped divide
+unit; the other rows were run on the feature's own commit before the merge,
+with the same RTL of that unit unless the row says otherwise. Synthesis figures are
+post-synthesis at the ASAP7 slow corner (no placement or wires); a unit
+alone is timed with the SDC's 20% I/O budget on every port. CONFIG 0 is
+the main configuration. Figures of release 1.0 and of the second-release
+work before the candidate are in `doc/results.rst`.
 
 | figure | requirement | measured | command | RTL |
 |---|---|---|---|---|
-| lint | Verilator -Wall, slang, Verible format: clean | pass | `make lint` | 395d90a |
-| self-checking tests, both configurations | every test passes | 437 passed, 0 failed, no accepted failure (top suite 158 tests, 1,905 s; 8 job slots) | `make test` | 395d90a |
-| elaboration | no latch, loop, undriven or multiply driven net | pass | `make elab` | 395d90a |
-| formal: FIFO, arbiters, credit counter, FMA addend path, residue path, m01 by eqy | every proof decided and passing | 19 of 19 tasks proved | `make formal` | 395d90a |
-| CI command (clean clone, empty `HOME`, packages installed) | aim: half an hour | 37 min 54 s, exit 0, on the 8-core machine loaded by synthesis and layout runs (`make elab` most of it) | `.ci/run` | 395d90a |
-| FP32 FMA kernel, 8 accumulators, 1,000 instructions, CONFIG 0 | >= 15 FMAs/cycle | 15.73 (1,017 cycles; the same with the DZ trap enabled) | `python dv/tests/top/run.py --config 0 --tests test_perf_fma_kernel` | 8ab3438 |
-| dependent FMA issue distance, CONFIG 0 | FP32/FP16/BF16 <= 6, FP64 <= 7 cycles | 6 / 6 / 6, 7 | `... --tests test_perf_fma_latency` | 8ab3438 |
-| FP32 axpy, 100-cycle read latency, CONFIG 0 | >= 85% of R beats busy | 88.6% (1,024 R beats in 1,156 cycles) | `... --tests test_perf_axpy` | 8ab3438 |
-| ECC, residue and lane-compare error to fault level / interrupt, both configurations | within 8 cycles | 2 / 4 cycles each | `... --tests test_ecc_fault,test_residue_fault,test_lane_compare` | 8ab3438 |
-| dependent MISC chain, CONFIG 0 | misc chapter: MVVV, SGNJX <= 5, CVT <= 8 cycles per link | 5, 5, 8 | `... --tests test_perf_misc_latency` | 8ab3438 |
-| dependent DIV chain, CONFIG 0 (division / square root) | divide chapter: L + 10, 2 L + 12 | FP64 41 / 38, FP32 27 / 23, FP16 33 / 27, BF16 31 / 23 | `... --tests test_perf_div_latency` | 8ab3438 |
-| FMA lane against SoftFloat and ml-dtypes | 0 mismatches | 624,923 element triples, 0 mismatches | `python dv/tests/fma_lane/run.py` | 961144d |
-| divide lane / converter against SoftFloat, full volume | 0 mismatches, >= 100,000 per format and operation or type pair | 822,582 / 4,817,090 elements, 0 mismatches | `python dv/tests/divsqrt/run.py --full`, `dv/tests/misc_cvt/run.py --full` | 545dd74 |
-| line and branch coverage of `rtl/` (exclusions with reasons in `dv/coverage/exclusions.txt`) | 90% lines and branches, every cover bin | lines 94.9%, branch arms 97.9%; under 90%: divsqrt and pkg lines, regs branches (known issues); cover properties 6 of 6, test-plan points 14 of 14 | `make coverage` | c5d1af4 |
-| mutants: 30 one-line faults (18 control, 12 datapath) | killed or proved equivalent by eqy or mcy, at most two waived | 27 killed, m01 proved equivalent by eqy (in `make formal`), 2 waived (m23, m25) | `make mutants` | 28aa4d8, c2e1e82 |
-| main configuration, whole design (units synthesized alone, OpenSTA on the linked netlists) | 400 MHz, no negative setup slack | not met: setup WS -430.1 ps, TNS -762,637.2 ps, hold WS +7.5 ps (WC; BC setup +1,076.2); was -681.8 ps on 9c09c29; worst path an FMA pipe's stage record (C2..C8 in-flight view through a 20-buffer chain, 1.29 ns) through the issue unit's launch (one feed-through) into the VRF read register; 83 crossing paths bounded, none unbounded; link clean; 2 h 18 min with elaboration (37 min) | `make synth` | bb73575 |
-| units alone within `make synth`, CONFIG 0 | >= 250 ps setup slack each | ogv_fma_pipe +272.1, ogv_fma_pipe_1 +244.4 (miss: the lane's FP64 rounder residue check, S6), ogv_misc +516.0, ogv_divsqrt +454.4, ogv_lsu +701.0, ogv_commit +770.1, ogv_vrf +1,105.7, ogv_cmd +1,168.5, ogv_wb +852.1, ogv_safety +1,018.7, ogv_regs +1,648.4, ogv_perf +1,684.8, ogv_issue +351.1 ps (hold WS +7.5 to +59.8 ps) | `make synth` | bb73575 |
-| feed-through check of every unit and of `ogv_top` | every path listed, within its budget | CONFIG 0: every path of every unit listed, ogv_top no port-to-port path; twelve units within budget (FMA pipe C1 view outputs at 131 to 284 ps, were 1,432 ps), ogv_issue 22 of 229 paths over budget (known issues); CONFIG 1 (`bash syn/feedthrough.sh safety`, 8ab3438): every path of every unit and of ogv_top listed (ogv_top: none), 8 of ogv_issue's 91 over budget | `bash syn/feedthrough.sh --no-synth edge` | bb73575 |
-| FMA lane alone with FDOT4, behind an input register stage (`syn/wrap/ogv_fma_lane_syn.sv`) | >= 250 ps setup slack | 91,097 cells, 10,530.4 um2, setup WS +298.6 ps (FP64 rounder residue check, S6), TNS 0, hold WS +48.8 ps; the FDOT4 paths from +415.5 ps (narrow path's sum residue prediction, S3); the FMA pipes were not synthesized with FDOT4 | `TMPDIR=/tmp NUM_CORES=1 nice -n 10 bash syn/run_synth.sh edge ogv_fma_lane_syn` | 561e12f |
-| safety-monitor configuration, flat synthesis | 400 MHz / 100 MHz | 264,043 cells, 35,331.6 um2, setup WS +375.2 ps, TNS 0, hold WS +1.4 ps, no unbounded crossing | `bash syn/run_synth.sh safety` | 862765b |
-| safety-monitor netlist in Icarus (no delays) | one top-level sequence equal to the model; from X, every control output known after reset | pass on the netlist of that synthesis: 27 frames (a trap and its restore, a DIV and a MISC command among them), 27 responses and 112 stored bytes equal to the model; the control outputs known after reset (145 s) | `make gls` | 862765b |
-| safety-monitor layout, unit by unit | every net routed, 0 DRC, no negative slack at WC and BC | ogv_commit (16,438 cells; RTL of d175d5c): routed, 0 DRC, setup WS +512.4 / +1,041.4 ps, hold WS +69.1 / +8.7 ps (WC / BC); ogv_perf, ogv_regs, ogv_safety, ogv_wb, ogv_vrf (4276cc4): routed, 0 DRC, setup WS from +546.4 ps, hold WS from +13.2 ps; these six units' elaborated netlists are identical on the candidate. ogv_cmd (7,523 cells): routed, 0 DRC, setup WS +1,027.9 / +1,445.1 ps, hold WS +92.1 / +45.7 ps. Not passed: ogv_divsqrt, ogv_misc, ogv_issue, ogv_lsu, ogv_fma_pipe (known issues) | `bash syn/run_pnr.sh safety <units>` | d175d5c, 4276cc4, 9bb7b96 (ogv_cmd) |
-
-## Measured results of the second-release work
-
-Rows on b789786 are of the merged work in `make test` (the last full run);
-the others were run on the feature branches before the merge (the commit
-named is the branch's, an ancestor of main). CONFIG 0 is the main
-configuration.
-
-| figure | requirement | measured | command | RTL |
-|---|---|---|---|---|
-| tree FP32 sum, CONFIG 0, command to response | one register <= 60, LMUL-8 group <= 100 cycles | 44, 76 | `python dv/tests/top/run.py --config 0 --tests test_perf_red` (in `make test`) | b789786 |
-| ordered FP32 sum, CONFIG 0 | <= 6 x VL + 20 cycles | VL 1, 2, 16, 64, 128: 18, 24, 108, 396, 780 cycles (met) | same | b789786 |
-| segmented FP32 loads, 100-cycle read latency, CONFIG 0 | >= 70% of R beats busy | NF 2: 71.5%, NF 4: 70.9% (the test's stream allows at most 71.9%) | `... --tests test_perf_seg` | b789786 |
-| segmented FP32 stores, CONFIG 0 | >= 70% of W beats busy | NF 2: 99.6%, NF 4: 99.6% | same | b789786 |
-| fault-only-first decode hold, CONFIG 0 | measured (no target) | 120 cycles (124 when trimmed), from the load's AR to the dependent FMA's write | `... --tests test_perf_fof_hold` | b789786 |
-| FP32 kernel with the scrubber at its shortest interval (16 cycles), CONFIG 0 | >= 15 FMAs/cycle | 15.73 | `... --tests test_perf_scrub` | b789786 |
-| full scrub pass, CONFIG 0 | <= words x interval + wait bound (1,032 cycles) | 1,024 idle and under a load/store stream | same | b789786 |
-| first-release performance tests, CONFIG 0, clock gating on (its reset state) | targets unchanged | FP32 kernel 15.73 FMAs/cycle, dependent FMA 6 / 6 / 6 / 7, axpy 88.6%; every `test_perf_*` passes | `make test` | b789786 |
-| clock-gate cells | the platform's integrated clock gate through `ogv_clk_gate` | `ogv_cg` alone: 7 `ICGx1_ASAP7_75t_R` (one per region), setup WS +709.8 ps | `bash syn/run_synth.sh edge ogv_cg` | 8e60e08 |
-| FMA lane alone with FDOT4 (behind an input register stage) | >= 250 ps setup slack | 91,097 cells (61,775 before), setup WS +298.6 ps (FP64 rounder residue check), FDOT4 paths from +415.5 ps, hold +48.8 ps | `bash syn/run_synth.sh edge ogv_fma_lane_syn` | 561e12f |
-| FDOT4 in the lane bench against the exact model (`dv/model/fp8.py`) | 0 mismatches | CI volume in `make test`: 0 mismatches (b789786); full volume (every operand byte pair, 100,000 random per format pair; 665,744 elements): 0 mismatches (c595673) | `python dv/tests/fma_lane/run.py [--full]` | b789786, c595673 |
-| scrubber alone; writeback network with the scrubber's writer | >= 250 ps setup slack | +1,504.0 ps (1,874 cells); +836.0 ps (5,112 cells) | `bash syn/run_synth.sh edge ogv_vrf_scrub`, `... ogv_wb_syn` | 9d4e9a0, 95d1bfe |
-| command front end alone, CONFIG 0 | >= 250 ps | +1,202.8 ps | `bash syn/run_synth.sh edge ogv_cmd_syn` | 8e60e08 |
-| `.ci/run` on main (clean clone, empty `HOME`) | every target passes; aim: half an hour | pass, 37 min 10 s: lint pass, `make test` 510 passed, 0 failed, no accepted failure (top suite 226 tests, 2,212 s; 8 job slots), elab pass (7 and 6 clock-gate latches allowed), formal 19 of 19 | `.ci/run` | d6a0af6 |
-| `.ci/run` on the merged second-release work | every target passes | not met on b789786 (55 min 41 s, machine loaded by layout runs; top suite 226 tests, 3,317 s): formal 19 of 19, lint pass; `make test` 502 passed, 7 failed; `make elab` failed on the clock-gate latches. All eight were defects of tests, of one checker or of the elaboration filter, fixed after it (known issues) | `.ci/run` | b789786 |
+| `.ci/run` on main (clean clone, empty `HOME`) | every target passes; aim: half an hour | not passing on 9d231fc, 44 min 54 s: lint, elab (CONFIG 0 407 s, CONFIG 1 170 s) and formal (25 of 25) pass; `make test` 567 passed, 2 failed: `regs::test_regs_id` in both configurations, whose register map still expected VERSION 0x00010000; corrected in the next commit, after which `python dv/run_tests.py --suite regs` passes 18 of 18 (the top suite: 276 tests, 0 failed, 2,652 s on 8 job slots) | `.ci/run` | 9d231fc |
+| elaboration time, `make elab` | a few minutes per configuration | CONFIG 0 146 s, CONFIG 1 50 s, side by side, load average about 28 (were 42 min 53 s and 8 min 10 s on 1ff9df1 at a load of about 24); the construct was a constant function in the residue generator's untaken generate branch, run to the elaborator's step limit in every instance, and the SECDED column search per bit; the netlist's `stat` is identical | `bash lint/run_elab.sh` | 43566f4 |
+| formal | every proof decided and passing | 25 of 25 tasks proved (211 s), the clock-gate region's hold counter, the quiesce sequencer and the scrubber's read-wait bound among them | `make formal` | df05620 |
+| FDOT4 kernel, 8 accumulators, 1,000 instructions, CONFIG 0 | >= 60 FP8 products/cycle | 62.93 (1,000 instructions in 1,017 cycles; 31.7 vector-scalar, two stream beats per command) | `python dv/tests/top/run.py --config 0 --tests test_perf_fdot4` | 9d231fc |
+| dependent FDOT4 accumulation, CONFIG 0 | <= 6 cycles | 6.00 cycles | same | 9d231fc |
+| FP32 FMA kernel, CONFIG 0 | >= 15 FMAs/cycle | 15.73 (the same with the DZ trap enabled) | `... --tests test_perf_fma_kernel` | 9d231fc |
+| dependent FMA issue distance, CONFIG 0 | FP32/FP16/BF16 <= 6, FP64 <= 7 cycles | 6 / 6 / 6, 7 | `... --tests test_perf_fma_latency` | 9d231fc |
+| FP32 axpy, 100-cycle read latency, CONFIG 0 | >= 85% of R beats busy | 88.6% | `... --tests test_perf_axpy` | 9d231fc |
+| tree / ordered FP32 sums, CONFIG 0 | 16 elements <= 60, 128 <= 100; ordered <= 6 VL + 20 cycles | tree 44, 76; ordered VL 1, 2, 16, 64, 128: 18, 24, 108, 396, 780 cycles | `... --tests test_perf_red` | 9d231fc |
+| segmented FP32 loads / stores, CONFIG 0 | >= 70% of R / W beats busy | loads NF 2 71.5%, NF 4 70.9%; stores 99.6%, 99.6% | `... --tests test_perf_seg` | 9d231fc |
+| FP32 kernel with the scrubber at 16 cycles, CONFIG 0 | >= 15 FMAs/cycle | 15.73; a full pass 1,024 cycles idle and under a stream (bound 1,032) | `... --tests test_perf_scrub` | 9d231fc |
+| residue / ECC error to fault level and interrupt | within 8 cycles | residue 2 / 4 cycles for every block, the FP64 rounder's check 3 / 5 (it compares a cycle later, in S7; CONFIG 1, ff812e3); FDOT4 checkers 2 / 4 in every slot (1ff9df1) | `... --tests test_residue_fault,test_fdot4_residue` | ff812e3, 1ff9df1 |
+| FMA lane against SoftFloat, ml-dtypes and the exact FP8 model, full volume | 0 mismatches; >= 100,000 FDOT4 per format pair | 658,261 FMA triples, 665,744 FDOT4 elements (166,436 per format pair), 0 mismatches, 0 residue errors | `python dv/tests/fma_lane/run.py --full` | ff812e3 |
+| FMA lane alone with FDOT4 (behind an input register stage) | FDOT4 adds <= 20% to 61,775 cells (<= 74,130); >= 250 ps setup slack | not met on cells: 86,094 cells (90,449 on 1ff9df1; the narrow path's 119-bit field saved 5,860), 10,091.5 um2, setup WS +308.6 ps (the lane's `res_err_o` output), hold WS +48.7 ps | `bash syn/run_synth.sh edge ogv_fma_lane_syn` | ff812e3 |
+| converter against SoftFloat, ml-dtypes and the exact FP8 model | 0 mismatches, every FP8 pair, mode and SAT | CI volume 470,663 conversions (66 pairs, 18 of them FP8), full volume 12,064,853, 0 mismatches | `python dv/tests/misc_cvt/run.py [--full]` | 8fe991d |
+| misc and convert pipe alone, CONFIG 0 | >= 250 ps setup slack | 116,103 cells (112,124 before FP8), 14,052.2 um2, setup WS +528.8 ps, hold WS +47.3 ps | `bash syn/run_synth.sh edge ogv_misc_syn` | 8fe991d |
+| commit unit alone with the flush copies, CONFIG 0 | >= 250 ps setup slack | 59,225 cells, setup WS +805.1 ps, hold WS +10.5 ps; the netlist keeps the 11 flush flops apart | `bash syn/run_synth.sh edge ogv_commit_syn` | 68458e9 |
+| issue unit's feed-through paths, CONFIG 1 | every path listed and within its budget | not met: of 112 paths every listed one is within budget (the flush into `alloc.valid` 8.1 ps against 250; no ready input reaches `alloc.valid`), 25 paths into `fma_beat[0].nocnt` and `.ldec` are not listed | `OGV_UNITS=ogv_issue bash syn/feedthrough.sh safety` | 68458e9 |
+| gate-level test sequence on the RTL (Icarus) | from X every control output known after reset; the sequence equal to the model | 3 of 3 pass: FDOT4, FP8 conversions, segmented and fault-only-first accesses, a scrubber correction, quiesce and resume, tree and ordered reductions (Icarus compile 290 s, simulation 42 s) | `bash syn/run_gls.sh safety --rtl` | 510d2f0 |
+| overlapped divide: recurrence busy from first to last iteration, LMUL-8 streams, CONFIG 0 | >= 90% per lane | 100.0% on every lane (FP64 1,696 of 1,696 cycles, FP32 768 of 768, mixed 1,232 of 1,232); 70.8% / 52.4% on the unit before it | `... --tests test_perf_div_stream` | 48dfa4d |
+| dependent DIV chain, CONFIG 0 (division / square root) | divide chapter: L + 10, 2 L + 12 | FP64 38 / 35, FP32 24 / 20, FP16 24 / 18, BF16 22 / 14 | `... --tests test_perf_div_latency` | 48dfa4d |
+| divide unit alone, overlapped, CONFIG 0 | >= 250 ps setup slack | 96,139 cells (85,801 before), 12,103.8 um2, setup WS +529.2 ps, hold WS +47.6 ps | `bash syn/run_synth.sh edge ogv_divsqrt_syn` | 48dfa4d |
+| safety-monitor layout of ogv_divsqrt | every net routed, 0 DRC, no negative slack at WC and BC | 25,788 cells, routed, 0 DRC, setup WS +144.5 / +1,344.5 ps, hold WS +87.9 / +41.7 ps (WC / BC); the candidate's elaborated unit differs from this one (known issues) | `bash syn/run_pnr.sh safety ogv_divsqrt` | 1ff9df1 |
 
 ## Known issues
 
@@ -232,95 +222,119 @@ accepts them, failing on any other failure; tests named in the other lists
 pass and are not accepted as failures.
 
 Failing tests:
-- None known. The last full run (b789786) failed seven tests and the
-  elaboration check; each was a defect of the test side or of the check,
-  fixed on main and rerun alone: the front-end bench's legality test (FMA
-  function 12 is now REDUSUM); the issue bench's flush, mix and random tests
-  (the FDOT4 checker ran before the first reset, on random initial state);
-  the LSU bench's segmented-fault test (a load above VLMAX in the
-  safety-monitor configuration); the top-level quiesce back-pressure test
-  (it waited for its own send before releasing R) and the scrub newer-write
-  test (with one lane it took the scrubber's legal write-back for the FMA's
-  write); the elaboration filter now recognizes the clock-gate latch by its
-  source file. `.ci/run` on d6a0af6, after these fixes, passes (results
-  table).
+- None known. The last full run (9d231fc, results table) failed only the register bench's VERSION test in both configurations, a stale expectation (0x00010000) corrected after it; the register suite then passed alone (18 of 18).
 
-Release 1.0 sign-off, not complete:
-- `make pnr` (safety-monitor configuration, unit by unit): passed for
-  ogv_commit, ogv_perf, ogv_regs, ogv_safety, ogv_wb and ogv_vrf (netlists
-  identical on 9bb7b96). ogv_cmd passed on 9bb7b96 (7,523 cells; results table). ogv_misc (35,283 cells) was stopped in global routing and ogv_divsqrt (25,583) in its first steps at the end of the stop; ogv_issue, ogv_lsu (56,325 cells) and
-  ogv_fma_pipe (about 79,000 cells) were not laid out: the layouts that ran
-  beside the second-release work on this 23 GiB machine were stopped by the
-  kernel's out-of-memory killer or by time (the tool notes give 18 GB for
-  60,000 cells).
-- `make test-long` did not run in full: its 480 random-test simulations
-  (12 random tests, 20 seeds, 2 configurations) need about 22 slot-hours;
-  45 ran and passed on fd61e68, none on 9bb7b96.
-- Coverage (c5d1af4) was not run again on 9bb7b96; it is under 90% in
-  divsqrt and pkg lines (79.4%, 42.9%: Verilator 5.052 appears not to count
-  a `case` item's `return`) and regs branches (89.7%: no test writes
-  AXI_ATTR byte strobes, holds BREADY or RREADY low, or reads the shadowed
-  registers).
-- Mutants on 9bb7b96: m02 and m06 to m22 killed (18 mutants), m01 survives as before (proved equivalent by eqy in `make formal`); m03, m04 and m05 were stopped before their verdict and m23 to m30 were not run. The table's figure (27 killed, m01
-  proved by eqy, m23 and m25 waived, argued from the code, not proved) is of
-  28aa4d8 and c2e1e82.
-- Main configuration at 400 MHz (`make synth`), missed after two attempts
-  with the unit-boundary cuts: best figure setup WS -430.1 ps (bb73575).
-  Every violating endpoint lies on the FMA launch family: an FMA pipe's
-  C2..C8 in-flight view, decoded from the datapath's stage records (a
-  20-buffer chain, 1.29 ns), the issue unit's launch checks, the VRF read
-  register. Next cut: a view shift register beside the stage records, or
-  the launch checks a cycle ahead.
-- Unit margin of 250 ps: ogv_fma_pipe_1 +244.4 ps (the lane's FP64 rounder
-  residue check in S6).
-- Feed-through budgets of the issue unit (`make feedthrough` fails): CONFIG
-  0, 22 of 229 paths over (the flush net into `alloc.valid`, the FMA launch
-  outputs and `fma_rd[*].req`, 447.5 to 776.0 ps against 250 and 400; the
-  units' ready inputs into `alloc.valid`, up to 599.9 ps against 350);
-  CONFIG 1, 8 of 91. The budgets are kept as written.
-- `make elab` spends about 20 min (40 min loaded) in slang reading CONFIG 0.
+Release 2.0 sign-off, not complete (the candidate c015353):
+- `make pnr`: only ogv_divsqrt was attempted, on the RTL of 1ff9df1 (the
+  candidate's divide unit differs only in a shift for a divide by two and
+  the rounder's new FP8 parameter, tied off there; that the netlists are
+  identical is not checked): the first run was killed by the kernel's
+  out-of-memory killer in detailed routing (5.5 GB, beside eight engineers'
+  builds), the second resumed from global routing, passed on 1ff9df1 (results table). The candidate's elaborated ogv_divsqrt is not the same netlist (the rounder's new FP8 input tied to zero, the shift for the divide by two; equivalence not proved), so the unit is laid out again on the candidate. On the candidate ogv_cg, ogv_perf, ogv_safety, ogv_vrf and ogv_wb elaborate to the same netlists as on 1ff9df1; ogv_cmd, ogv_commit, ogv_issue, ogv_lsu, ogv_misc, ogv_fma_pipe and ogv_regs differ. No other unit, and no lane stage block of the
+  FMA pipe, was laid out; the clock tree has not built the gated clocks.
+  The layout's work folders are outside the repository; `syn/run_pnr.sh
+  safety <unit>` resumes a unit from its last finished step.
+- `make gls` on the candidate's netlist did not run (the sequence passes
+  on the RTL, results table); the netlist was not synthesized.
+- `make test-long` did not run on the candidate (0 of its random-test
+  simulations); coverage did not run on the candidate; the 30 mutants were
+  not re-run and the ten second-release mutants not drawn.
+- `make synth` (the main configuration at 400 MHz) was not run on the
+  candidate: the in-flight view shift register and the flush copies are
+  in, but no whole-design figure exists after them (best figure: setup WS
+  -430.1 ps on bb73575). The issue unit's and the FMA pipes' synthesis alone
+  were stopped unfinished after 2 h and 1 h 32 min on the shared machine, so
+  their 250 ps margin is not shown; the launch check a cycle ahead was not
+  built, its need not measured.
+- `make feedthrough`: the issue unit fails in CONFIG 1 on 25 unlisted paths
+  into `fma_beat[0].nocnt` and `.ldec` (the pipe reads neither; results
+  table); CONFIG 0 was stopped in the elaboration and has no figure.
+- CI within half an hour: not met: 44 min 54 s on 9d231fc (8 cores, an ogv_divsqrt layout on two threads beside it the whole time); the top suite took 2,652 s, its last simulation (`test_red_vl_lmul` of CONFIG 0, about 14 min) starting late because the durations table lacks it; the CONFIG 0 top-level build takes most of the rest
+- The candidate's register bench still expects VERSION 0x00010000, so
+  `make test` fails its VERSION test on c015353; the expectation is
+  corrected in 84ff8e6 (a test-only change).
 
-Second release, not built, not met or not shown:
-- FP8: the FP8 conversions (encodings specified, commands illegal), the
-  instruction-level model's FDOT4, top-level FDOT4 tests, the FDOT4
-  performance targets (60 FP8 products per cycle, dependent FDOT4 within 6
-  cycles) and the FMA pipes' synthesis with FDOT4 were not done; the
-  lane's full FDOT4 volume (100,000 per format pair) was not run. FDOT4's
-  exponents, shift amounts, special cases, exact-zero test and addend pass
-  have no residue check; the product and sum checks share the multiplier's
-  injection slot.
-- Reductions: the FMA pipe's synthesis with the reduction
-  operand stage did not finish (no 250 ps figure). No top-level test
-  injects an ECC or residue error or runs the lane-compare diagnostic on a
-  reduction. Widening reductions are limited to LMUL 4, like the other
-  widening operations.
-- Segmented accesses: strided segmented loads and stores move one element
-  per single-beat burst (the fields of a segment are not merged into one
-  burst). A fault-only-first load trims at the first bus beat that holds a
-  faulting byte, so VL can end below the first faulting element. The front
-  end holds every VL-dependent command (every vector command) behind a
-  fault-only-first load until it commits (120 cycles measured). The LSU's
-  synthesis with the segmented paths did not finish (no 250 ps figure).
-- Scrubber: the register file with the scrubber inside (about 263,000
-  cells) was not timed; the feed-through check was not rerun.
-- Clock gating: the changed units other than the front end and `ogv_cg` were not
-  synthesized alone; `make pnr` with gated clocks in the clock tree and the
-  gate-level test with the clock-gate cells were not run. The wake-up is a
-  registered flag from the issue register, so no cycle is added to the
-  scoreboard's chaining rules; both FMA pipes wake on any FMA uop. While
-  the AXI-timeout syndrome bit is set the drain does not wait for the LSU
-  data paths to gate (a lost transaction holds its slot until reset).
-- The front-end bench's own model (dv/tests/cmd) has no rules for the
-  reductions and FDOT4 (its fixed seeds draw none of functions 12 to 16).
-- The random mixes draw reductions and segmented accesses only in the new
-  mix tests (`test_random_mix_red`, `test_random_mix_seg`), so that the
-  first release's mixes keep their command streams; no mix draws FDOT4.
+Second release, not met or not shown:
+- FMA lane area: with FDOT4 the lane is 86,094 cells against the limit of
+  74,130 (20% over 61,775); the narrow path sized for FP32 and FDOT4 (a
+  119-bit field) saved 5,860 cells, the rest of the growth is in the FDOT4
+  blocks themselves (per-element suppression, the eight product shifters,
+  the sum rows, the adder's operand reduction, the FDOT4 residue checks;
+  shares not measured). One attempt; an FDOT4 datapath redesign is next.
+  The FP32 FMA also runs in the 119-bit field, wider than the 74 bits it
+  needs.
+- FDOT4's exponents, shift amounts, special cases, exact-zero test and
+  addend pass have no residue check, and the FP8 product and fixed-point
+  sum checks share the multiplier's injection slot. The converter's FP8
+  unpacker, packing, overflow, NaN and saturation selects have no residue
+  check.
+- Fault-only-first loads trim at the first bus beat that holds a faulting
+  byte, so VL can end below the first faulting element, and a load whose
+  element 0 shares a bus beat with a forbidden byte of a later element
+  traps although element 0 is permitted. Strided segmented loads and
+  stores move one element per single-beat burst. The front end holds every
+  VL-dependent command behind a fault-only-first load until it commits
+  (120 cycles measured on b789786).
+- Widening reductions are limited to LMUL 4, like the other widening
+  operations. No top-level test injects an ECC or residue error or runs the
+  lane-compare diagnostic on a reduction.
+- Issue: an FMA uop waits for room in every FMA queue, and both FMA pipes
+  wake on any FMA uop.
+- No random mix draws every command kind of both releases together; no mix
+  draws FP8 conversions.
+- The register file with the scrubber inside was not timed; the LSU with
+  the segmented paths was not synthesized to the end (no 250 ps figure).
+- While the AXI-timeout syndrome bit is set the quiesce drain does not wait
+  for the LSU data paths to gate (a lost transaction holds its slot until
+  reset).
 
 Weaknesses and untested areas:
+- FMA lane stage blocks: every residue checker sits in one block
+  (`ogv_fma_lane_res`, S1 to S6) with combinational taps from the others;
+  the formatter block has S1 feed-through outputs that only the bound FDOT4
+  checker reads; the lane's `res_err_o` is a late output, not a register;
+  the two rounder checks can compare in one cycle and then share a report
+  bit (an injection goes to the FP64 check only). The narrow path's FDOT4
+  addend takes a sticky bit where the wide path clamps; the argument that
+  the difference is then never zero is on paper (FMA lane chapter), not
+  proved.
+- FMA pipe: its own flush clears its state through its own fan-out
+  (unmeasured); checker-only record-decode signals remain. A reduction
+  step's hold entries are read only after a read of the same program wrote
+  them (read from the sequencer's program, not proved).
+- FDOT4 tests: residue injections use finite non-zero operands only;
+  lane-compare cases use no trap enables and never overlap; the chain test
+  checks beat-level overlap on its first strip; the performance tests run
+  without back-pressure; FDOT4 beside the scrubber or a quiesce is not
+  tested. Whether a second, flushed reader of a damaged word counts the
+  ECC report again is not specified (the test lets one instruction read
+  it).
+- FP8 conversion tests: the CI run narrows two source groups of boundary
+  values per pair (all with `--long`); the instruction-level self-test
+  compares the directed modes with the model's own FP8 arithmetic (the
+  element-level test against ml-dtypes' round to nearest and a neighbour
+  search is the independent check).
+- Overlapped divide: the lane's `in_ready_o` depends on a class decode of
+  the presented operands; one operand buffer, so the recurrence idles when
+  the reads take longer than the iteration (FP16 and BF16 square roots and
+  BF16 division between beats, heavy shared-port contention; not
+  measured); a context FIFO of two instructions; a division takes one
+  cycle more than before; `ogv_divsqrt.sv` has about 600 lines of logic and
+  `ogv_misc.sv` about 575. At the top level a beat's phase at a flush or
+  an injection is swept, not observed, and the residue injection is made
+  while the unit is idle.
+- Front-end bench: commit's VL broadcast comes only while the front end is
+  blocked; whether the hold keeps back unknown-class frames is not
+  specified.
+- Gate-level test: no delays, netlist before placement; the AXI memory
+  has no back-pressure there; the quiesce part watches the ports only.
+- `dv/tests/top/durations.tsv` (the order of the top-level simulations)
+  holds 56 of the suite's tests; the others start after them in name order.
+  The new formal properties' concurrent twins were not shown to fire on a
+  planted fault in Verilator.
 - Post-synthesis timing has no wires, and ABC maps high-fanout nets as
-  linear chains of fanout-10 buffers (62% of the old worst path's delay was
-  such chains); the units are laid out alone against 20% I/O budgets, so
-  paths between units are not laid out together.
+  linear chains of fanout-10 buffers; the units are laid out alone against
+  20% I/O budgets, so paths between units are not laid out together.
 - Residue checks miss FMA exponent, sign and special results, a far addend
   past its sticky bit, rounder exponent and packing, result muxes, operand
   and hold registers, converter negation, exponent, sticky, rounding
@@ -328,27 +342,23 @@ Weaknesses and untested areas:
 - Lane compare covers results and flags at writeback (not operand stage,
   holds or merges); `top::TestRandomMixLcmp` never overlaps diagnostics and
   uses no trap enables or read errors; LC_PASSCNT saturation not run.
-- Gate-level test: no delays, netlist before placement; no register or error
-  path; relies on Icarus ordering cell outputs after macro-model blocks.
 - Unit-boundary checkers (`rtl/top/ogv_top_*_chk.sv`): `a_ready_occ` and
   `a_evt_after_take` fired on planted faults; the others were never shown to
   fire on a fault.
 - The registered shared-port requests cost a cycle per dependent misc link
-  (MVVV and SGNJX 5, CVT 8 cycles, was 4 and 7); a single MISC instruction
-  takes a cycle more than the misc chapter's figure (cause not traced); a
-  load beat is written one cycle later behind its write register; store data
-  read through the VRF and index chaining one cycle later (chapters).
+  (MVVV and SGNJX 5, CVT 8 cycles); a single MISC instruction takes a cycle
+  more than the misc chapter's figure (cause not traced); a load beat is
+  written one cycle later behind its write register; store data read
+  through the VRF and index chaining one cycle later (chapters).
 - Machine-check restore: LMUL-8 stalls on the fit check are unmeasured; a
   damaged word may be reported twice, or sit under a younger FLUSHED writer
   (neither arranged); a store cannot be undone, so tests arrange its checks.
 - History-buffer bench: a retirement without `ctl.commit_valid` leaves its
   save bit unchecked; `alloc.ready` cycles, DIV and MISC reservations and the
   one-cycle freeing delay are not checked.
-- Issue: an FMA uop waits for room in every FMA queue; misc writes are not
-  reserved at a fixed latency (WAW, WAR at write time); the pipe choice's tie
-  rules appear never to matter (reasoning, no test).
-- The divide unit runs one destination beat at a time (beat j + 1 reads wait
-  for the write of beat j); no throughput is specified for the class.
+- Issue: misc writes are not reserved at a fixed latency (WAW, WAR at write
+  time); the pipe choice's tie rules appear never to matter (reasoning, no
+  test).
 - The load write-port bound (20 refused cycles) excludes the scoreboard wait
   and is asserted only at the top level.
 - LSU: a lost AXI response holds its slot until reset (the timeout reports
@@ -371,6 +381,5 @@ Weaknesses and untested areas:
   compare a registered expected state, as `|=>` with `$past` failed there
   without a design fault (cause not found).
 - Formal induction invariants on internal pointers have no concurrent twin.
-- `make test`: a suite stopped at its time-out loses its job slots; a
-  Verilator build holds one slot but compiles with two jobs.
+- `make test`: a suite stopped at its time-out loses its job slots.
 - The 100-column check covers `rtl/` only; `doc/` has longer lines.

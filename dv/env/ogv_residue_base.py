@@ -3,7 +3,10 @@ injection request, the check of one residue report in the safety registers
 and outputs, the check of a run without reports and the clear of the
 residue source. A test keeps ``self.reports`` (cycles of residue reports at
 the safety manager) and ``reset_marks()``, with a monitor of its own or the
-one here (``start_report_monitor``)."""
+one here (``start_report_monitor``). ``OgvFmaResidueTest`` adds what the
+FMA-pipe residue tests share: the monitor of reports, flushes, FMA launches
+and the fault outputs, the fault-latency check from the checker's lane
+stage, and the injection armed in every FMA pipe."""
 
 import cocotb
 from cocotb.triggers import RisingEdge
@@ -11,6 +14,22 @@ from cocotb.triggers import RisingEdge
 from env.ogv_base_test import OgvBaseTest
 from env.ogv_fault_mon import sig_val
 from model import consts as C
+
+LIMIT = 8  # cycles, checker seeing the error to the fault outputs
+
+
+def check_stage(block):
+    """Lane stage (FMA lane chapter, residue checking) in which the block's
+    checker compares (the same for every format and for FDOT4)."""
+    if block == C.BLK_FORMAT:
+        return 2
+    if block == C.BLK_ALIGN:
+        return 3
+    if block in (C.BLK_ALIGN2, C.BLK_MUL):
+        return 4
+    if block in (C.BLK_NORM, C.BLK_ROUND):
+        return 6  # S5 operands registered, compared in S6 (every format)
+    return 5  # adder, LZA
 
 
 class OgvResidueTest(OgvBaseTest):
@@ -93,3 +112,68 @@ class OgvResidueTest(OgvBaseTest):
                    f"after clearing: level {lvl}, SAF_FIRST 0x{first:x}, SAF_RCNT({block}) "
                    f"{nb}, irq_fault_o {sig_val(self.dut.irq_fault_o)}")
         self.reset_marks()
+
+
+class OgvFmaResidueTest(OgvResidueTest):
+    """Residue tests of the FMA pipes: start ``monitor()``, set
+    ``launch_watch`` before the instruction whose first beat is measured."""
+
+    def reset_marks(self):
+        self.reports, self.flushes, self.launches = [], [], []
+        self.launch_watch = False
+        self.t_lvl = self.t_irq = None
+
+    def sample(self, cycle):
+        """Called by the monitor at the end of every cycle (a test with more
+        marks overrides it)."""
+
+    async def monitor(self):
+        """Cycles of residue reports, flushes, FMA launches (a VRF read
+        driven by an FMA pipe) and the fault outputs after the first launch."""
+        d = self.dut
+        rep = d.u_safety.res_any
+        flush = d.ctl.flush
+        reads = [d.fma_rd[i].req for i in range(3 * self.g.nfma)]
+        while True:
+            await RisingEdge(d.clk)
+            c = self.probe.cycle
+            if sig_val(rep) == 1:
+                self.reports.append(c)
+            if sig_val(flush) == 1:
+                self.flushes.append(c)
+            if self.launch_watch and any(sig_val(r) == 1 for r in reads):
+                self.launches.append(c)
+            if self.launches and self.t_lvl is None and sig_val(d.fault_level_o) >= 2:
+                self.t_lvl = c
+            if self.launches and self.t_irq is None and sig_val(d.irq_fault_o) == 1:
+                self.t_irq = c
+            self.sample(c)
+
+    def check_latency(self, label, block, what="FMA"):
+        """Checker stage of the first launched beat to fault_level_o and
+        irq_fault_o, at most LIMIT cycles each."""
+        if not self.launches or self.t_lvl is None or self.t_irq is None:
+            self.fail(f"{label}: {what} launch / level / interrupt not seen "
+                      f"({self.launches[:1]}, {self.t_lvl}, {self.t_irq})")
+            return
+        launch = self.launches[0]
+        stage = check_stage(block)
+        chk = launch + 1 + stage  # lane stage Sk is pipe cycle C(k+1)
+        lvl, irq = self.t_lvl - chk, self.t_irq - chk
+        self.logger.info(f"FAULT LATENCY {label}: first beat launched at cycle {launch}, at "
+                         f"the checker's stage S{stage} in {chk}; "
+                         f"fault_level_o +{lvl}, irq_fault_o +{irq} cycles (limit {LIMIT})")
+        self.perf_check(f"{label} checker to fault_level_o", lvl, f"<= {LIMIT}", lvl <= LIMIT)
+        self.perf_check(f"{label} checker to irq_fault_o", irq, f"<= {LIMIT}", irq <= LIMIT)
+
+    async def arm(self, lane, block, sub):
+        """Arms the flip in every FMA pipe: which pipe an instruction takes is
+        issue's choice (estimated start, bank phase), not the test's."""
+        for p in range(self.g.nfma):
+            await self.inject(p, lane, block, sub)
+
+    async def disarm(self, lane):
+        """A new request replaces one not applied yet; block 6 (divide) arms no
+        FMA checker."""
+        for p in range(self.g.nfma):
+            await self.inject(p, lane, C.BLK_DIV, 0)

@@ -30,18 +30,13 @@ the FDOT4 FLUSHED, and the sweep must hold a check in the flush cycle."""
 
 import cocotb
 import pyuvm
-from cocotb.triggers import RisingEdge
 
-from env.ogv_fault_mon import sig_val as _val
 from env.ogv_fp8_stim import FORMAT_PAIRS, KINDS, dot_elem
-from env.ogv_residue_base import OgvResidueTest
+from env.ogv_residue_base import OgvFmaResidueTest
 from env.ogv_stim import pack
 from model import consts as C
 from model import encode as E
 
-LIMIT = 8  # cycles, checker seeing the error to the fault outputs
-STAGE = {C.BLK_FORMAT: 2, C.BLK_ALIGN: 3, C.BLK_ALIGN2: 4, C.BLK_MUL: 4, C.BLK_ADD: 5,
-         C.BLK_LZA: 5, C.BLK_NORM: 6, C.BLK_ROUND: 6}
 
 
 
@@ -51,51 +46,7 @@ def fin8(word):
 
 
 @pyuvm.test()
-class TestFdot4Residue(OgvResidueTest):
-    async def monitor(self):
-        d = self.dut
-        rep = d.u_safety.res_any
-        flush = d.ctl.flush
-        reads = [d.fma_rd[i].req for i in range(3 * self.g.nfma)]
-        while True:
-            await RisingEdge(d.clk)
-            c = self.probe.cycle
-            if _val(rep) == 1:
-                self.reports.append(c)
-            if _val(flush) == 1:
-                self.flushes.append(c)
-            if self.launch_watch and any(_val(r) == 1 for r in reads):
-                self.launches.append(c)
-            if self.launches and self.t_lvl is None and _val(d.fault_level_o) >= 2:
-                self.t_lvl = c
-            if self.launches and self.t_irq is None and _val(d.irq_fault_o) == 1:
-                self.t_irq = c
-
-    def reset_marks(self):
-        self.reports, self.launches, self.flushes = [], [], []
-        self.launch_watch = False
-        self.t_lvl = self.t_irq = None
-
-    def check_latency(self, label, block):
-        if not self.launches or self.t_lvl is None or self.t_irq is None:
-            self.fail(f"{label}: FDOT4 launch / level / interrupt not seen "
-                      f"({self.launches[:1]}, {self.t_lvl}, {self.t_irq})")
-            return
-        chk = self.launches[0] + 1 + STAGE[block]
-        lvl, irq = self.t_lvl - chk, self.t_irq - chk
-        self.logger.info(f"FAULT LATENCY {label}: launch {self.launches[0]}, checker stage "
-                         f"S{STAGE[block]} in {chk}; fault_level_o +{lvl}, irq_fault_o +{irq}")
-        self.perf_check(f"{label} checker to fault_level_o", lvl, f"<= {LIMIT}", lvl <= LIMIT)
-        self.perf_check(f"{label} checker to irq_fault_o", irq, f"<= {LIMIT}", irq <= LIMIT)
-
-    async def arm(self, lane, block, sub):
-        for p in range(self.g.nfma):
-            await self.inject(p, lane, block, sub)
-
-    async def disarm(self, lane):
-        for p in range(self.g.nfma):
-            await self.inject(p, lane, C.BLK_DIV, 0)
-
+class TestFdot4Residue(OgvFmaResidueTest):
     def operands(self, rng, fa, fb, base, n):
         """FDOT4 operands at base (a, b, accumulator words): finite non-zero
         FP8 codes (bit 4 clear: no E4M3 NaN, no E5M2 infinity or NaN; bit 3
@@ -157,7 +108,7 @@ class TestFdot4Residue(OgvResidueTest):
             self.check(pipe < g.nfma, f"{label}: SAF_FIRST.PIPE {pipe} past the pipes")
             pipes.add(pipe)
             await self.check_safety(f"{label} pipe {pipe}", None, lane, blk, sub)
-            self.check_latency(f"RESIDUE FDOT4 {label}", blk)
+            self.check_latency(f"RESIDUE FDOT4 {label}", blk, "FDOT4")
             await self.clear(blk)
         self.check(pipes == set(range(g.nfma)),
                    f"FDOT4 injections reached pipes {sorted(pipes)} only, not all {g.nfma}")

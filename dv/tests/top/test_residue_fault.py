@@ -50,93 +50,29 @@ checker)."""
 
 import cocotb
 import pyuvm
-from cocotb.triggers import RisingEdge
 
 from env.ogv_fault_mon import sig_val as _val
-from env.ogv_residue_base import OgvResidueTest
+from env.ogv_residue_base import OgvFmaResidueTest
 from env.ogv_stim import pack
 from model import consts as C
 from model import encode as E
 
-LIMIT = 8  # cycles, checker seeing the error to the fault outputs
-
-
-def check_stage(block, fmt):
-    """Lane stage (FMA lane chapter, residue checking) in which the block's
-    checker compares."""
-    if block == C.BLK_FORMAT:
-        return 2
-    if block == C.BLK_ALIGN:
-        return 3
-    if block in (C.BLK_ALIGN2, C.BLK_MUL):
-        return 4
-    if block in (C.BLK_NORM, C.BLK_ROUND):
-        return 6  # S5 operands registered, compared in S6 (every format)
-    return 5  # adder, LZA
 ONE32, INF32, ZERO32, QNAN32 = 0x3F800000, 0x7F800000, 0, 0x7FC00000
 
 
 
 @pyuvm.test()
-class TestResidueFault(OgvResidueTest):
+class TestResidueFault(OgvFmaResidueTest):
     # ------------------------------------------------------------ monitors
-    async def monitor(self):
-        """Cycles of residue reports, flushes, FMA launches (a VRF read
-        driven by an FMA pipe) and the fault outputs after the first launch."""
-        d = self.dut
-        rep = d.u_safety.res_any
-        flush = d.ctl.flush
-        reads = [d.fma_rd[i].req for i in range(3 * self.g.nfma)]
-        while True:
-            await RisingEdge(d.clk)
-            c = self.probe.cycle
-            if _val(rep) == 1:
-                self.reports.append(c)
-            if _val(flush) == 1:
-                self.flushes.append(c)
-            if self.launch_watch and any(_val(r) == 1 for r in reads):
-                self.launches.append(c)
-            if self.launches and self.t_lvl is None and _val(d.fault_level_o) >= 2:
-                self.t_lvl = c
-            if self.launches and self.t_irq is None and _val(d.irq_fault_o) == 1:
-                self.t_irq = c
-            if self.port_watch:
-                self.ports += [i for i, v in enumerate(self.res_ports) if _val(v) == 1]
+    def sample(self, cycle):
+        if self.port_watch:
+            self.ports += [i for i, v in enumerate(self.res_ports) if _val(v) == 1]
 
     def reset_marks(self):
+        super().reset_marks()
         self.ports, self.port_watch = [], False
-        self.reports, self.flushes, self.launches = [], [], []
-        self.launch_watch = False
-        self.t_lvl = self.t_irq = None
-
-    # ------------------------------------------------------------ registers
-    def check_latency(self, label, block, fmt):
-        if not self.launches or self.t_lvl is None or self.t_irq is None:
-            self.fail(f"{label}: FMA launch / level / interrupt not seen "
-                      f"({self.launches[:1]}, {self.t_lvl}, {self.t_irq})")
-            return
-        launch = self.launches[0]
-        chk = launch + 1 + check_stage(block, fmt)  # lane stage Sk is pipe cycle C(k+1)
-        lvl, irq = self.t_lvl - chk, self.t_irq - chk
-        self.logger.info(f"FAULT LATENCY {label}: first beat launched at cycle {launch}, at "
-                         f"the checker's stage S{check_stage(block, fmt)} in {chk}; "
-                         f"fault_level_o +{lvl}, irq_fault_o +{irq} cycles (limit {LIMIT})")
-        self.perf_check(f"{label} checker to fault_level_o", lvl, f"<= {LIMIT}", lvl <= LIMIT)
-        self.perf_check(f"{label} checker to irq_fault_o", irq, f"<= {LIMIT}", irq <= LIMIT)
 
     # ------------------------------------------------------------ parts
-    async def arm(self, lane, block, sub):
-        """Arms the flip in every FMA pipe: which pipe an instruction takes is
-        issue's choice (estimated start, bank phase), not the test's."""
-        for p in range(self.g.nfma):
-            await self.inject(p, lane, block, sub)
-
-    async def disarm(self, lane):
-        """A new request replaces one not applied yet; block 6 (divide) arms no
-        FMA checker."""
-        for p in range(self.g.nfma):
-            await self.inject(p, lane, C.BLK_DIV, 0)
-
     async def per_block(self, rng):
         """One injection per FMA block and sub-datapath, then FP64 at the rounder."""
         g = self.g
@@ -168,7 +104,7 @@ class TestResidueFault(OgvResidueTest):
             self.check(pipe < g.nfma, f"{label}: SAF_FIRST.PIPE {pipe} past the pipes")
             pipes.add(pipe)
             await self.check_safety(f"{label} pipe {pipe}", None, lane, blk, sub)
-            self.check_latency(f"RESIDUE {label}", blk, fmt)
+            self.check_latency(f"RESIDUE {label}", blk)
             await self.clear(blk)
         self.logger.info(f"per-block injections reported by pipes {sorted(pipes)}")
         self.check(pipes == set(range(g.nfma)),

@@ -66,7 +66,8 @@ Command                                        Scalar beats
 configuration                                  none
 FMA, DIV (except SQRT), MISC MIN/MAX/SGNJ*/     one FP scalar when ``VSCALAR``
 FEQ/FLT/FLE                                    is set, else none
-MISC MVVF                                      one FP scalar
+MISC MVVF                                      one FP scalar (``VSCALAR``
+                                               ignored)
 other MISC, DIV SQRT                           none (``VSCALAR`` is illegal)
 LOAD/STORE unit stride, indexed                one base address
 LOAD/STORE strided                             base address, then byte stride
@@ -114,8 +115,8 @@ Bits      Field   Meaning
 29:28     FMT     0 FP64, 1 FP32, 2 FP16, 3 BF16 (source format)
 30        VSCAL   ``a`` is the FP scalar beat, broadcast to every element
 31        WIDEN   widening: 16-bit sources, FP32 destination
-36:34     DTYPE   MISC CVT destination type
-39:37     STYPE   MISC CVT source type
+36:34     DTYPE   MISC CVT destination type; ignored by every other command
+39:37     STYPE   MISC CVT source type; ignored by every other command
 ========= ======= ============================================================
 
 Element types for DTYPE/STYPE: 0 FP64, 1 FP32, 2 FP16, 3 BF16, 4 int32,
@@ -319,8 +320,11 @@ or c                                     ``0x7FC00000``         signaling
                                                                 below
 inf x 0 in any product (E5M2 infinity    canonical qNaN         NV
 and a zero), also with a NaN elsewhere
-infinite terms (products with an E5M2    canonical qNaN         NV
-infinity, c) of both signs (inf - inf)
+infinite terms (products of an E5M2      canonical qNaN         NV
+infinity and a non-zero finite value,
+and an infinite c; a product with a NaN
+operand is a NaN, not an infinite term)
+of both signs (inf - inf)
 infinite terms, all of one sign, no NaN  infinity of that sign  none
 all finite, exact sum T non-zero         round(T) to FP32       OF, NX per
                                                                 IEEE 754
@@ -549,10 +553,22 @@ destination is unspecified, the destinations of younger instructions are
 restored (they complete FLUSHED and leave no trace), younger work is flushed
 and the unit is trapped as above. Every
 machine check is also reported to the safety manager, exactly once, also when
-the instruction is flushed in the same cycle.
+the instruction is flushed in the same cycle. An uncorrectable error in any
+lane word of a beat that an instruction reads from the VRF makes that
+instruction MCHECK with cause ECC_UE, whether or not the word holds an
+active element (a lane past VL, the seed's and the kept destination words of
+a reduction, the old destination word of a tail merge).
 
 - Watchdog: when the oldest command makes no progress for ``WDOG_LIMIT``
-  cycles, the command it names completes MCHECK with cause WATCHDOG. If that
+  cycles, the command it names completes MCHECK with cause WATCHDOG.
+  Progress is a commit, or issue taking a uop while nothing is in flight. A
+  legal command can run for a long time without one, so ``WDOG_LIMIT`` must
+  exceed the longest run of one command plus the memory latency. The
+  longest is an ordered FP16 or BF16 sum at VLMAX: 8 cycles per element
+  (FMA pipe chapter, Reductions), about ``8 x VLMAX + 20`` cycles: about
+  2,070 cycles in the main configuration (VLMAX 256) and 530 in the
+  safety-monitor configuration (VLMAX 64); these figures are computed from
+  the dependent-add distance, not measured. If that
   command has issued (it is in the completion queue), commit completes it
   MCHECK, whatever its unit reports later; if it has not issued, the front
   end completes it MCHECK without executing it. An operation still under
@@ -631,9 +647,10 @@ at a fault:
   other loads report; for an MPU fault ``e`` is at or below the lowest
   element with a byte that is not permitted (the load does not read a bus
   beat that holds such a byte, so elements that share it are trimmed too).
-- ``i = 0``: the load traps as any load (cause LOAD_PERM, LOAD_SLVERR or
-  LOAD_DECERR, ELEM the segment index of the lowest faulting element as
-  above).
+- ``i = 0``: the load traps as any load: cause LOAD_PERM, LOAD_SLVERR or
+  LOAD_DECERR, and ELEM the segment index of the lowest element that faults
+  as for any load (MPU: the lowest element with a byte that is not
+  permitted), not that of ``e``.
 - ``i > 0``: no trap. Segments ``0 .. i - 1`` are written in every field
   group; elements at index ``i`` or above are not written (they keep their
   old values); read beats past the fault are drained and discarded; ``VL``

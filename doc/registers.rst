@@ -3,7 +3,9 @@ Registers
 
 The register block is an AXI4-Lite subordinate (32-bit data, 12-bit byte
 address) on ``pclk``. Every register is 32 bits wide at a word-aligned
-address; byte strobes are honoured for the read/write fields. Every access
+address; address bits 1:0 are ignored (an access goes to the word that
+holds its address, with the strobes as sent); byte strobes are honoured
+for the read/write fields. Every access
 responds OKAY: unmapped addresses read 0 and ignore writes, and writes to
 read-only registers or fields are ignored. One read and one write may be
 outstanding; the register block performs them one at a time.
@@ -104,6 +106,9 @@ STATUS        [3]          RO     WATCHDOG: the command watchdog expired
 STATUS        [4]          RO     AXI_TIMEOUT: an AXI transaction timed out
 STATUS        [5]          RO     ECC_CE: a corrected VRF error was seen
 STATUS        [6]          RO     ECC_UE: an uncorrectable VRF error was seen
+                                  (bits 3 to 6: each reads the safety
+                                  manager's syndrome bit of its source, held
+                                  until software clears it in SAF_SYND)
 STATUS        [7]          RO     QUIESCED: ``quiesce_ack_o`` is high (the
                                   block is quiesced; clock gating chapter)
 IRQ_EN        [0]          RW     DONE enable
@@ -112,7 +117,10 @@ IRQ_STATUS    [0]          W1C    DONE: a command with the IRQ flag committed
 IRQ_STATUS    [1]          W1C    FAULT: the safety manager received a fault
                                   report
 WDOG_LIMIT    [31:0]       RW     watchdog limit in ``clk`` cycles; 0
-                                  disables the watchdog
+                                  disables the watchdog; must exceed the
+                                  longest run of one command plus the
+                                  memory latency (programming model,
+                                  Machine checks)
 AXI_TIMEOUT   [31:0]       RW     AXI transaction timeout in ``clk`` cycles;
                                   0 disables it
 AXI_ATTR      [3:0]        RW     ARCACHE (reset 0011: normal, bufferable)
@@ -120,7 +128,8 @@ AXI_ATTR      [7:4]        RW     AWCACHE (reset 0011)
 AXI_ATTR      [10:8]       RW     ARPROT (reset 0)
 AXI_ATTR      [14:12]      RW     AWPROT (reset 0)
 PERF_CYCLES   [31:0]       RO     ``clk`` cycles counted by the core
-PERF_CMDS     [31:0]       RO     commands committed
+PERF_CMDS     [31:0]       RO     commands retired, whatever the status
+                                  (OK, TRAP, MCHECK, FLUSHED)
 PERF_FMA      [31:0]       RO     FMA beats executed
 PERF_RBEATS   [31:0]       RO     AXI read data beats received
 PERF_STALL    [31:0]       RO     issue stall cycles
@@ -175,7 +184,7 @@ LC_PASSCNT    [15:0]       RO, WC diagnosed instructions that completed
                                   any write clears it
 LC_RESULT     [7:0]        RO     PASSES: passes the last diagnostic
                                   compared (all passes of all beats of its
-                                  instruction)
+                                  instruction), saturating at 255
 LC_RESULT     [11:8]       RO     BEAT: destination beat index (mod 16) of
                                   the first mismatching pass
 LC_RESULT     [14:12]      RO     PAIR: even lane of the lowest mismatching
@@ -252,8 +261,9 @@ the next valid beat it checks (for a narrow-path checker: the next beat of a
 32-bit or 16-bit format), and reports one residue error: SAF_SYND bit 0,
 SAF_FIRST with PIPE, LANE, BLOCK and SUB as written, SAF_CNT(0) and
 SAF_RCNT(BLOCK) + 1, and the instruction of that beat completes MCHECK with
-cause RESIDUE (unless it is flushed). A new arming write replaces a flip not
-yet applied.
+cause RESIDUE (unless it is flushed). A later arming write naming the same
+FMA pipe and lane replaces that lane's flip not yet applied; with a BLOCK
+that is no FMA checker it then arms nothing.
 
 TARGET 0 with PIPE 3, a LANE below NLANES and BLOCK 6 (divide) arms both
 residue checks of that divide lane's half SUB (divide and square root
@@ -266,9 +276,12 @@ and reports one residue error: SAF_SYND bit 0, SAF_FIRST with PIPE 3, LANE,
 BLOCK and SUB as written, SAF_CNT(0) and SAF_RCNT(BLOCK) + 1, and the
 instruction of that conversion completes MCHECK with cause RESIDUE (unless
 it is flushed, or an uncorrectable VRF error of the instruction makes it
-MCHECK with cause ECC_UE). A new arming write for that lane with a convert
-block replaces a flip not yet applied (misc and convert pipe chapter,
-Residue checking). Other PIPE, LANE or BLOCK values inject nothing.
+MCHECK with cause ECC_UE). A later arming write naming the converter of
+that lane with BLOCK 7, 10 or 11 replaces that converter's flip not yet
+applied (misc and convert pipe chapter, Residue checking); a divide half is
+armed by a write naming it. Any other arming write (another PIPE, a LANE at
+or above NLANES, PIPE 3 with another BLOCK) injects nothing and leaves every
+armed flip as it was.
 
 TARGET 3 (lane data) with an FMA pipe, a LANE below NLANES and SUB arms a
 flip of result bit ``32 x SUB`` of that lane at the pipe's writeback stage,

@@ -11,6 +11,3 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/divsqrt/ogv_divsqrt.sv" -match "*'hd'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/divsqrt/ogv_div_prep.sv" -match "*'?_cls'*"
 // The upper 32 bits of the 32-bit rounder's packed result are always zero.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/divsqrt/ogv_div_lane.sv" -match "*'rnd_res1'*"
-// The rounders' own residue checks are left unused in the divide lane: after
-// the rounder in the round stage they miss the cycle (see the chapter).
-lint_off -rule PINCONNECTEMPTY -file "*rtl/divsqrt/ogv_div_lane.sv" -match "*res_err_o*"

@@ -2,6 +2,3 @@
 // The VRF's injection acknowledgement is for its own testbench; the safety
 // manager's request is one-shot and needs no acknowledgement.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ogv_top.sv" -match "*vrf_inj_applied*"
-// The residue-injection fields (pipe, block, sub) of the injection request
-// have no consumer until the FMA residue checkers are built.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ogv_top.sv" -match "*'inject'*"

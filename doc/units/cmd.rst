@@ -288,8 +288,8 @@ queue or the output stage. A cycle is a stall cycle when
 
 - ``ctl.cq_busy`` is high, the unit is not trapped, and ``ctl.commit_valid``
   is low; or
-- the completion queue is empty (or the unit trapped), a command waits in the
-  front end, and issue does not take a uop.
+- the completion queue is empty (or the unit trapped), a complete command
+  frame waits in the front end, and issue does not take a uop.
 
 Any other cycle (a commit, issue taking a uop, nothing in flight) clears the
 count. While trapped the completion queue retires FLUSHED entries without

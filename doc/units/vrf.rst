@@ -303,9 +303,10 @@ Scrubber
 the register file in order, reads it through a free bank read port, and
 writes a corrected word back through the writeback network as its
 lowest-priority writer. It also writes back the words that instruction reads
-corrected, so that one upset is reported once. It never machine-checks an
-instruction and never writes a word that any writer has written since the
-scrub read of it.
+corrected, so that one upset is reported once (a word that finds the queue
+full is reported again at its next read, Read-correct write-back queue). It
+never machine-checks an instruction and never writes a word that any writer
+has written since the scrub read of it.
 
 The *scrub word* is one slot: the ``NLANES`` lane words of one register beat,
 read together on one bank read port. There are ``NSLOT`` scrub words (64 in

@@ -374,7 +374,9 @@ Weaknesses and untested areas:
 - `top::TestPerfStall` takes its stall count from internal handshakes;
   fault-latency tests start at the stimulus as the testbench places it.
 - A front-end watchdog expiry completes MCHECK only when the uop is in the
-  output stage; an incomplete frame gets the report, no response.
+  output stage. A frame that the host leaves incomplete gets no watchdog
+  report (it is not a command of the queue yet) and completes normally once
+  the host finishes it.
 - VRF macros and the history read assume a same-cycle read and write of one
   address return the old word (safety-monitor configuration).
 - Verilator is two-state (`$isunknown` cannot fire); several checkers

@@ -149,6 +149,15 @@ Index reader
    load complete as MCHECK with cause ECC_UE (before an access fault or a
    read error); its elements are still checked and requested. An index
    beat that is not yet read when a faulting load completes is not checked.
+   The reader keeps the error as a flag of the load slot (of the
+   store-table entry, for the store's reader) that belongs to the access
+   holding the entry and to no other: the flag is cleared whenever the
+   entry is allocated to an access of any kind and at every flush (the
+   accesses whose index beats are still read are all flushed; an access
+   that survives a flush has completed without the flag), so only the
+   indexed access that read the uncorrectable beat completes MCHECK, and
+   every later access of the slot or entry completes on its own status
+   (``ogv_lsu_idx_chk``).
 
 Requests (no merging)
    An indexed load is one step per element, like a strided load: the scan
@@ -1219,7 +1228,10 @@ slot, a carried beat supplied only after a landing read; not yet tried
 against a planted fault: a copy with the landing-entry match of the read
 removed hung ``test_throughput_unaligned`` without firing it);
 ``ogv_lsu_buf_chk`` (store-buffer
-reservation within ``stb_depth``); ``ogv_lsu_port_chk`` on the port
+reservation within ``stb_depth``); ``ogv_lsu_idx_chk`` on the index-error
+flags of both index readers against the descriptors of the load slots and
+of the store-table entries (a flag only for an entry that holds an indexed
+access, no flag in the cycle after a flush); ``ogv_lsu_port_chk`` on the port
 registers of both ``ogv_lsu_rd_share`` instances (``st_rd``, ``ld_rd``:
 request held with a stable slot until granted, across a flush too);
 ``ogv_lsu_wr_chk`` on the write register of ``ld_wr`` (a request not
@@ -1325,6 +1337,11 @@ test_scatter                random scatters (duplicate indexes: the later
 test_scatter_faults         misaligned and permission faults, B errors
 test_index_ue               uncorrectable index beat: gather and scatter
                             MCHECK ECC_UE, the scatter never reaches AW
+test_index_ue_clear         after a gather or scatter with an uncorrectable
+                            index beat, machine-checked or flushed before it
+                            completes: clean unit-stride, strided and indexed
+                            loads and stores, one at a time and back to
+                            back, complete OK
 test_gather                 random gathers (duplicate, descending, 4 KB
                             spanning indexes), index chaining, back-pressure
 test_gather_faults          misaligned and MPU faults against read errors

@@ -106,6 +106,7 @@ module ogv_lsu #(
   logic wr_tmo_req;
   logic wr_tmo_ack;
   logic ix_push;
+  logic ix_clr;
   logic [SIW-1:0] ix_idx;
   logic [SIW-1:0] ix_cur;
   ogv_lsu_pkg::acc_desc_t ix_desc;
@@ -155,6 +156,7 @@ module ogv_lsu #(
       .rresp_i         (axi.rresp),
       .rlast_i         (axi.rlast),
       .ix_push_o       (ix_push),
+      .ix_clr_o        (ix_clr),
       .ix_idx_o        (ix_idx),
       .ix_cur_i        (ix_cur),
       .ix_desc_o       (ix_desc),
@@ -250,6 +252,8 @@ module ogv_lsu #(
       .flush_i     (ctl.flush),
       .in_push_i   (ix_push),
       .in_idx_i    (ix_idx),
+      .clr_i       (ix_clr),
+      .clr_idx_i   (ix_idx),
       .cur_idx_o   (ix_cur),
       .cur_desc_i  (ix_desc),
       .sb_written_i(sb_ld.written),

@@ -2,8 +2,10 @@
 // Function : attaches ogv_lsu_ld_chk, ogv_lsu_st_chk, ogv_lsu_buf_chk,
 //            ogv_lsu_carry_chk, ogv_lsu_fwd_chk, ogv_lsu_port_chk (the shared
 //            read ports' registers), ogv_lsu_wr_chk (the load write
-//            register) and the field distribution checkers ogv_lsu_seg_ld_chk
-//            and ogv_lsu_seg_st_chk to the LSU sub-units.
+//            register), the field distribution checkers ogv_lsu_seg_ld_chk
+//            and ogv_lsu_seg_st_chk and the index-error flag checkers
+//            ogv_lsu_idx_chk (load slots, store-table entries) to the LSU
+//            sub-units.
 // Latency  : none.
 // Handshake: none.
 bind ogv_lsu_ld_ctl ogv_lsu_ld_chk #(
@@ -188,4 +190,26 @@ bind ogv_lsu_ld_data ogv_lsu_wr_chk #(
     .written(sb_written_i),
     .rd_idle(sb_rd_idle_i),
     .wr_ok  (sb_wr_ok_i)
+);
+
+// The index readers' error flags against the descriptors of the load slots
+// and of the store-table entries.
+bind ogv_lsu ogv_lsu_idx_chk #(
+    .NENT(NLS)
+) u_ld_idx_chk (
+    .clk    (clk),
+    .rst_ni (rst_ni),
+    .flush_i(ctl.flush),
+    .ue     (ix_ue),
+    .desc   (slot_desc)
+);
+
+bind ogv_lsu_st_ctl ogv_lsu_idx_chk #(
+    .NENT(NST)
+) u_st_idx_chk (
+    .clk    (clk),
+    .rst_ni (rst_ni),
+    .flush_i(flush_i),
+    .ue     (ix_ue),
+    .desc   (desc_q)
 );

@@ -5,7 +5,8 @@
 //            take) to the user, which registers the scoreboard event, keeps up
 //            to IXB_DEPTH index beats and emits the element addresses
 //            base + VS2[i] in element order. An uncorrectable error in an
-//            index beat is flagged per entry.
+//            index beat is flagged per entry; the flag is cleared when the
+//            entry is allocated to any access (clr_i) and at a flush.
 // Latency  : the read is offered (rd_nreq_o) in the cycle the beat is seen
 //            written with buffer room, for the port register of the next
 //            cycle; beat one cycle after the grant; first element address one
@@ -29,6 +30,9 @@ module ogv_lsu_idx #(
     // indexed accesses in program order
     input  logic                                                                in_push_i,
     input  logic                   [                 IW-1:0]                    in_idx_i,
+    // entry allocated to an access of any kind (indexed or not)
+    input  logic                                                                clr_i,
+    input  logic                   [                 IW-1:0]                    clr_idx_i,
     output logic                   [                 IW-1:0]                    cur_idx_o,
     input  ogv_lsu_pkg::acc_desc_t                                              cur_desc_i,
     // scoreboard: generation written; the granted read (registered by the
@@ -47,7 +51,7 @@ module ogv_lsu_idx #(
     output logic                                                                ea_valid_o,
     output logic                   [ogv_pkg::AXI_ADDR_W-1:0]                    ea_o,
     input  logic                                                                ea_pop_i,
-    // uncorrectable index beat seen, per entry (cleared at in_push_i)
+    // uncorrectable index beat seen, per entry (cleared at clr_i and flush_i)
     output logic                   [               NENT-1:0]                    ue_o
 );
 
@@ -226,7 +230,13 @@ module ogv_lsu_idx #(
 
   // ---------------------------------------------------------------------------
   // Uncorrectable index beats (the beat belongs to the head access: the head
-  // leaves only after its last element, which follows its last beat)
+  // leaves only after its last element, which follows its last beat). The
+  // flag belongs to the access that holds the entry: it is cleared when the
+  // entry is allocated, to an indexed access or not, so a later access of the
+  // entry never sees it, and at a flush, which removes every access whose
+  // index beats are still read (an access that survives a flush has completed
+  // without the flag). The head is an allocated entry, so a set never meets
+  // the clear of its own entry.
   // ---------------------------------------------------------------------------
   logic [NENT-1:0] ue_q;
 
@@ -235,8 +245,8 @@ module ogv_lsu_idx #(
       ue_q <= '0;
     end else begin
       for (int e = 0; e < NENT; e++) begin
-        if (in_push_i && in_idx_i == IW'(e)) ue_q[e] <= 1'b0;
-        else if (pend_q && !flush_i && rd_ue_i != '0 && cur_idx_o == IW'(e)) ue_q[e] <= 1'b1;
+        if (flush_i || (clr_i && clr_idx_i == IW'(e))) ue_q[e] <= 1'b0;
+        else if (pend_q && rd_ue_i != '0 && cur_idx_o == IW'(e)) ue_q[e] <= 1'b1;
       end
     end
   end

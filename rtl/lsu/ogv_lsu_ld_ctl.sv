@@ -53,8 +53,10 @@ module ogv_lsu_ld_ctl #(
     input logic [BW-1:0] rdata_i,
     input logic [1:0] rresp_i,
     input logic rlast_i,
-    // index reader (indexed loads): accesses in order, element addresses
+    // index reader (indexed loads): accesses in order, element addresses;
+    // ix_clr_o: a slot (ix_idx_o) is allocated to a load of any kind
     output logic ix_push_o,
+    output logic ix_clr_o,
     output logic [SIW-1:0] ix_idx_o,
     input logic [SIW-1:0] ix_cur_i,
     output ogv_lsu_pkg::acc_desc_t ix_desc_o,
@@ -274,8 +276,10 @@ module ogv_lsu_ld_ctl #(
       .eaq_head_o (eaq_head)
   );
 
-  // Index reader feed: indexed loads in allocation order.
+  // Index reader feed: indexed loads in allocation order; every allocation
+  // clears the slot's index-error flag.
   assign ix_push_o = alloc && head_desc.indexed;
+  assign ix_clr_o  = alloc;
   assign ix_idx_o  = free_idx;
   assign ix_desc_o = desc[ix_cur_i];
 

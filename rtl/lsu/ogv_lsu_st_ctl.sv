@@ -245,6 +245,8 @@ module ogv_lsu_st_ctl #(
       .flush_i     (flush_i),
       .in_push_i   (ix_push),
       .in_idx_i    (tail_e),
+      .clr_i       (alloc),
+      .clr_idx_i   (tail_e),
       .cur_idx_o   (ix_cur),
       .cur_desc_i  (desc_q[ix_cur]),
       .sb_written_i(sb_written_i),

@@ -807,9 +807,18 @@ Write side
    ``b`` of bus beat ``k`` is strobed exactly when group byte
    ``k x BB + b - off`` lies in ``[0, len)``; a strided element is strobed
    alone in its single-beat burst. WLAST is set on the last beat of the
-   8-beat block or of the store. W beats of a burst are sent only after its
-   AW was accepted; W beats go in AW order (AXI4 has no WID). ``bready`` is
-   1. ``lsu_wr_idle`` is high when no committed store waits for AW, W or B.
+   8-beat block or of the store. W beats go in AW order (AXI4 has no WID).
+   The manager waits for neither AWREADY nor WREADY before it raises AWVALID
+   or WVALID (AMBA AXI protocol specification, Dependencies between channel
+   handshake signals): the W beats of a burst are offered from the first
+   cycle its AW is presented (AWVALID high), whether or not the AW has been
+   accepted, so a subordinate may raise AWREADY only with WVALID, or accept
+   all the W beats of a burst, WLAST included, before its AW. No W beat of a
+   burst is offered before that burst's AW is presented: the W stage counts
+   the bursts whose AW was loaded into the AW register less the WLAST
+   handshakes (at most ``nwr_out``, the bursts holding a write credit), and
+   the queue head is offered while the count is nonzero. ``bready`` is 1.
+   ``lsu_wr_idle`` is high when no committed store waits for AW, W or B.
 
 Write IDs
    The AWID of every burst of a store is the index of its store-table entry
@@ -1218,7 +1227,9 @@ until ready, at most 8 beats, bus-aligned, no 4 KB crossing, at most
 ``nrd_out`` outstanding, R only for an ID in use and with a burst
 outstanding, slot allocation only of a free slot, landing-buffer reservation
 within its size); ``ogv_lsu_st_chk`` (the same for AW, W valid and payload
-stability, W only after its AW, WLAST exactly on the last beat of each
+stability, no W beat of a burst before that burst's AW is presented, no
+more WLAST handshakes than AWs presented, at most ``nwr_out`` presented AWs
+without their WLAST, WLAST exactly on the last beat of each
 burst, at most ``nwr_out`` outstanding, B only with a burst outstanding,
 AWID a store-table entry, B only for an ID with a burst outstanding,
 bus-error report held until ready); ``ogv_lsu_carry_chk`` (a carried
@@ -1314,6 +1325,14 @@ test_random                 120 random unit-stride loads and stores with
 test_write_order            stores overlapping an older store wait for its
                             B (AW order against B under a memory that
                             holds B); disjoint stores overlap
+test_aw_wait_w              write-channel dependencies: against a
+                            subordinate that takes an AW only with WVALID
+                            (or after the burst's WLAST), one that raises
+                            WREADY only after the AW, and both, with random
+                            AWREADY gaps: unit-stride stores of 1 to 8
+                            beats, aligned and unaligned, strided, indexed
+                            and segmented stores, one at a time and back to
+                            back with loads; WLAST accepted before its AW
 test_strided                random strided and unit-stride mix (positive,
                             negative, zero strides)
 test_strided_order          strided loads wait for older stores; loads wait

@@ -12,8 +12,9 @@
 //            outstanding counted per entry, one bus-error report per store,
 //            and the write timeout.
 // Latency  : AW is valid the cycle after the store commits; W beats follow
-//            two cycles after their store-buffer read, one per cycle; W of a
-//            burst is sent only after its AW was accepted.
+//            two cycles after their store-buffer read, one per cycle; the W
+//            beats of a burst are offered from the first cycle its AW is
+//            valid, without waiting for AWREADY or for the AW handshake.
 // Handshake: AW and W valid held with a stable payload until ready; buserr
 //            held until ready; timeout report held until acknowledged.
 module ogv_lsu_st_axi #(
@@ -430,13 +431,20 @@ module ogv_lsu_st_axi #(
       .count_o(wf_cnt)
   );
 
-  // W of a burst waits for its AW handshake.
-  logic [AHEAD_W-1:0] aw_ahead_q;
-  logic               aw_hs;
+  // W order and the AW dependency (AXI4 has no WID, so W beats follow the
+  // order of the AW addresses). w_open_q counts the bursts whose AW was
+  // loaded into the AW register (presented: AWVALID is high from the next
+  // cycle until its handshake) less the WLAST handshakes. The W beats at the
+  // queue head belong to the oldest burst without its WLAST, so they are
+  // offered once that burst's AW is presented and never wait for AWREADY: a
+  // subordinate may raise AWREADY only with WVALID, or accept every W beat of
+  // a burst, WLAST included, before its AW. At most nwr_out bursts hold a
+  // write credit from the AW load to their B, which follows their WLAST, so
+  // the count stays within nwr_out.
+  logic [AHEAD_W-1:0] w_open_q;
   logic               wlast_hs;
 
-  assign aw_hs    = awvalid_q && awready_i;
-  assign wvalid_o = !wf_empty && (aw_ahead_q != '0);
+  assign wvalid_o = !wf_empty && (w_open_q != '0);
   assign wf_pop   = wvalid_o && wready_i;
   assign wlast_hs = wf_pop && wf_out[BW+SW];
   assign wdata_o  = wf_out[BW-1:0];
@@ -444,8 +452,8 @@ module ogv_lsu_st_axi #(
   assign wlast_o  = wf_out[BW+SW];
 
   always_ff @(posedge clk) begin
-    if (!rst_ni) aw_ahead_q <= '0;
-    else aw_ahead_q <= aw_ahead_q + AHEAD_W'(aw_hs) - AHEAD_W'(wlast_hs);
+    if (!rst_ni) w_open_q <= '0;
+    else w_open_q <= w_open_q + AHEAD_W'(aw_load) - AHEAD_W'(wlast_hs);
   end
 
   // ---------------------------------------------------------------------------

@@ -2,8 +2,11 @@
 // Function : concurrent assertions: AW and W valid held until ready with a
 //            stable payload, AW bursts of at most 8 beats aligned to their
 //            size (a narrow burst, of an indexed element, is one beat) and
-//            not crossing 4 KB, WLAST exactly on the last beat of each burst
-//            (lengths kept in AW order), at most nwr_out write bursts
+//            not crossing 4 KB, no W beat of a burst before that burst's
+//            AW is presented (AWVALID; its handshake may come later), no
+//            more WLAST handshakes than AWs presented, WLAST exactly on the
+//            last beat of each burst (lengths kept in AW order, taken when
+//            the AW is presented), at most nwr_out write bursts
 //            outstanding, AWID a store-table entry, B only for an ID with a
 //            burst outstanding, bus-error report held until ready with a
 //            stable payload.
@@ -36,7 +39,7 @@ module ogv_lsu_st_chk #(
 );
 
   localparam int unsigned OFF_W = $clog2(SW);
-  localparam int unsigned NQ = CFG.nwr_out + 2;  // AW lengths not yet matched by W
+  localparam int unsigned NQ = CFG.nwr_out + 2;  // AW lengths not yet matched by WLAST
   localparam int unsigned QW = $clog2(NQ);
   localparam int unsigned CNT_W = $clog2(CFG.nwr_out + 2);
 
@@ -48,10 +51,18 @@ module ogv_lsu_st_chk #(
   logic [      7:0] wbeat_q;
   logic             aw_hs;
   logic             w_hs;
+  logic             awv_q;  // AWVALID in the cycle before
+  logic             aw_hs_q;  // AW handshake in the cycle before
+  logic             aw_new;  // an AW is presented in this cycle (first cycle of AWVALID)
+  logic [     QW:0] open_now;  // AWs presented up to this cycle less WLAST handshakes
+  logic [      7:0] cur_len;  // AWLEN of the burst whose W beats are sent
   logic [CNT_W-1:0] id_out_q[NST];  // bursts outstanding per AWID (handshake to B)
 
-  assign aw_hs = awvalid_o && awready_i;
-  assign w_hs  = wvalid_o && wready_i;
+  assign aw_hs    = awvalid_o && awready_i;
+  assign w_hs     = wvalid_o && wready_i;
+  assign aw_new   = awvalid_o && (!awv_q || aw_hs_q);
+  assign open_now = cnt_q + (QW + 1)'(aw_new);
+  assign cur_len  = (cnt_q == '0) ? awlen_o : len_q[rd_q];
 
   always_ff @(posedge clk) begin
     if (!rst_ni) begin
@@ -60,19 +71,23 @@ module ogv_lsu_st_chk #(
       rd_q    <= '0;
       cnt_q   <= '0;
       wbeat_q <= '0;
+      awv_q   <= 1'b0;
+      aw_hs_q <= 1'b0;
       for (int i = 0; i < NST; i++) id_out_q[i] <= '0;
     end else begin
+      awv_q   <= awvalid_o;
+      aw_hs_q <= aw_hs;
       outst_q <= outst_q + CNT_W'(aw_hs) - CNT_W'(bvalid_i);
       for (int i = 0; i < NST; i++) begin
         id_out_q[i] <= id_out_q[i] + CNT_W'(aw_hs && 32'(awid_o) == i) -
                        CNT_W'(bvalid_i && 32'(bid_i) == i);
       end
-      if (aw_hs) begin
+      if (aw_new) begin
         len_q[wr_q] <= awlen_o;
         wr_q        <= (wr_q == QW'(NQ - 1)) ? '0 : wr_q + 1'b1;
       end
       if (w_hs && wlast_o) rd_q <= (rd_q == QW'(NQ - 1)) ? '0 : rd_q + 1'b1;
-      cnt_q <= cnt_q + (QW + 1)'(aw_hs) - (QW + 1)'(w_hs && wlast_o);
+      cnt_q <= open_now - (QW + 1)'(w_hs && wlast_o);
       if (w_hs) wbeat_q <= wlast_o ? '0 : wbeat_q + 1'b1;
     end
   end
@@ -117,13 +132,21 @@ module ogv_lsu_st_chk #(
   ))
   else $error("W payload changed while stalled");
 
-  a_w_after_aw :
-  assert property (@(posedge clk) disable iff (!rst_ni) wvalid_o |-> cnt_q != '0)
-  else $error("W beat before its AW was accepted");
+  a_w_after_aw_presented :
+  assert property (@(posedge clk) disable iff (!rst_ni) wvalid_o |-> open_now != '0)
+  else $error("W beat before its burst's AW was presented");
+
+  a_wlast_count :
+  assert property (@(posedge clk) disable iff (!rst_ni) w_hs && wlast_o |-> open_now != '0)
+  else $error("more WLAST handshakes than AWs presented");
+
+  a_w_open :
+  assert property (@(posedge clk) disable iff (!rst_ni) open_now <= (QW + 1)'(CFG.nwr_out))
+  else $error("more than nwr_out presented AWs without their WLAST");
 
   a_wlast :
   assert property (@(posedge clk) disable iff (!rst_ni)
-      wvalid_o && cnt_q != '0 |-> wlast_o == (wbeat_q == len_q[rd_q]))
+      wvalid_o && open_now != '0 |-> wlast_o == (wbeat_q == cur_len))
   else $error("WLAST not on the last beat of the burst");
 
   a_wr_outstanding :

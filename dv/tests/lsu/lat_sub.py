@@ -16,8 +16,13 @@ response code; reads of addresses in `hang` are accepted and never answered.
 Writes apply WSTRB to the memory and answer B (BID = AWID) `b_latency` cycles
 after WLAST, plus a random 0..`b_jitter` in reorder mode, where the B of
 different IDs may overtake each other, except bursts whose address is in
-`b_hang`, which are never answered. ARREADY, AWREADY and WREADY stay 1 (tests
-drive them). The memory image repeats across the address space (an address
+`b_hang`, which are never answered. W beats may arrive before their AW (the
+manager does not wait for AWREADY): they are held and written once the AW
+arrives, in AW order. ARREADY, AWREADY and WREADY stay 1 (tests drive them),
+except that with `w_after_aw` WREADY is high only while an accepted AW still
+has W beats to come (set each cycle from the bursts received so far). The
+AW handshake is taken from the harness's `awready_to_lsu`, which with its
+`aw_wait_w` input is AWREADY only while WVALID. The memory image repeats across the address space (an address
 selects byte address mod its size). With `read_at="ar"` a read burst takes
 its data from the memory at its AR handshake, so a write that lands later is
 not seen by it (AXI4 orders a read and a write of different IDs in neither
@@ -37,12 +42,13 @@ from cocotb.triggers import ReadOnly, RisingEdge
 class LatSub:
     def __init__(self, dut, mem, bb, latency=100, rd_err=None, wr_err=None, hang=None,
                  b_latency=5, b_hang=None, order="reorder", jitter=8, r_gap=0.2, stay=0.5,
-                 b_jitter=8, seed=0, read_at="r"):
+                 b_jitter=8, seed=0, read_at="r", w_after_aw=False):
         if order not in ("reorder", "in_order"):
             raise ValueError(f"order {order!r}")
         if read_at not in ("r", "ar"):
             raise ValueError(f"read_at {read_at!r}")
         self.read_at = read_at
+        self.w_after_aw = w_after_aw
         self.order = order
         self.jitter = jitter
         self.r_gap = r_gap
@@ -66,6 +72,7 @@ class LatSub:
         self.b_hang = b_hang or set()  # write bursts never answered
         self.cycle = 0
         self.awq = deque()
+        self.wq = deque()  # W beats received before their AW
         self.bq = deque()
         self.cur = None
         self.wbeat = 0
@@ -75,7 +82,7 @@ class LatSub:
         d = self.dut
         d.m_axi_arready.value = 1
         d.m_axi_awready.value = 1
-        d.m_axi_wready.value = 1
+        d.m_axi_wready.value = 0 if self.w_after_aw else 1
         d.m_axi_rvalid.value = 0
         d.m_axi_rlast.value = 0
         d.m_axi_rdata.value = 0
@@ -95,6 +102,7 @@ class LatSub:
                 # the subordinate is reset together with the manager
                 self.rd_by_id.clear()
                 self.awq.clear()
+                self.wq.clear()
                 self.bq.clear()
                 self.cur = None
                 self.wbeat = 0
@@ -113,21 +121,23 @@ class LatSub:
                     self.rd_by_id.setdefault(rid, deque()).append(
                         [self.seq, self.cycle + self.latency + extra, rid, a, n, 0, snap])
                     self.seq += 1
-            if int(d.m_axi_awvalid.value) and int(d.m_axi_awready.value):
+            if int(d.m_axi_awvalid.value) and int(d.awready_to_lsu.value):
                 # a narrow write's strobes are lanes of its whole bus beat
                 self.awq.append([int(d.m_axi_awaddr.value) // bb * bb,
                                  int(d.m_axi_awlen.value) + 1, int(d.m_axi_awid.value)])
             if int(d.m_axi_wvalid.value) and int(d.m_axi_wready.value):
+                self.wq.append((int(d.m_axi_wdata.value).to_bytes(bb, "little"),
+                                int(d.m_axi_wstrb.value), int(d.m_axi_wlast.value)))
+            while self.awq and self.wq:
                 a0, n, wid = self.awq[0]
                 a = a0 + self.wbeat * bb
-                data = int(d.m_axi_wdata.value).to_bytes(bb, "little")
-                strb = int(d.m_axi_wstrb.value)
+                data, strb, wlast = self.wq.popleft()
                 for b in range(bb):
                     if (strb >> b) & 1:
                         self.mem[(a + b) % len(self.mem)] = data[b]
                 self.wresp = max(self.wresp, self.wr_err.get(a, 0))
                 self.wbeat += 1
-                if int(d.m_axi_wlast.value):
+                if wlast:
                     if a0 not in self.b_hang:
                         extra = 0
                         if self.order == "reorder" and self.b_jitter:
@@ -137,6 +147,8 @@ class LatSub:
                     self.wbeat = 0
                     self.wresp = 0
             await RisingEdge(d.clk)
+            if self.w_after_aw:
+                d.m_axi_wready.value = int(bool(self.awq))
             # read data
             d.m_axi_rvalid.value = 0
             d.m_axi_rlast.value = 0

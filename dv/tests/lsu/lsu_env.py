@@ -202,6 +202,7 @@ class LsuEnv:
             getattr(d, f"{p}_nf").value = 0
             getattr(d, f"{p}_lmul").value = 0
         d.ld_fof.value = 0
+        d.aw_wait_w.value = 0
         d.st_htag.value = 0
         d.st_seq.value = 0
         d.commit_tag.value = 0
@@ -397,7 +398,7 @@ class LsuEnv:
                     self.errors.append(f"AR narrow burst {a:#x} size {size} len {n}")
             else:
                 self._check_burst("AR", a, n)
-        if int(d.m_axi_awvalid.value) and int(d.m_axi_awready.value):
+        if int(d.m_axi_awvalid.value) and int(d.awready_to_lsu.value):
             a = int(d.m_axi_awaddr.value)
             n = int(d.m_axi_awlen.value) + 1
             size = int(d.m_axi_awsize.value)

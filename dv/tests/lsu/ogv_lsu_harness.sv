@@ -11,7 +11,11 @@
 //            except one generation the testbench holds, and no writer as
 //            checked, except optionally the next generation of the held one.
 //            One result bus (FMA early or final of a pipe, or misc) carries a
-//            beat the testbench drives; the others are idle.
+//            beat the testbench drives; the others are idle. With
+//            aw_wait_w the subordinate waits for W before it takes an AW:
+//            its AWREADY reaches the manager only while WVALID is high or
+//            once the W beats of the presented AW's burst were all taken
+//            (awready_to_lsu is the AWREADY the manager sees).
 // Latency  : VRF reads return data the cycle after the grant.
 // Handshake: as ogv_lsu.
 module ogv_lsu_harness #(
@@ -123,6 +127,11 @@ module ogv_lsu_harness #(
     output logic                                    ld_wr_fire,
     output logic          [    ogv_pkg::SLOT_W-1:0] ld_wr_slot,
     output logic                                    ld_wr_par,
+    // subordinate mode: AWREADY only while WVALID is high or after the
+    // burst's WLAST; the AWREADY the manager sees (the AW handshake is
+    // m_axi_awvalid && awready_to_lsu)
+    input  logic                                    aw_wait_w,
+    output logic                                    awready_to_lsu,
     // AXI4 manager
     output logic          [  ogv_pkg::AXI_ID_W-1:0] m_axi_awid,
     output logic          [ogv_pkg::AXI_ADDR_W-1:0] m_axi_awaddr,
@@ -386,6 +395,23 @@ module ogv_lsu_harness #(
   assign berr_cause    = buserr.err.cause;
   assign tmo_valid     = tmo_fault.valid;
 
+  // Subordinate that waits for W before AW: the W beats of the presented
+  // AW's burst were all taken when the WLAST handshakes are ahead of the AW
+  // handshakes (W beats follow AW order).
+  logic signed [4:0] wl_ahead_q;  // WLAST handshakes less AW handshakes
+  logic              aw_data_in;
+
+  assign aw_data_in = (wl_ahead_q > 0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) begin
+      wl_ahead_q <= '0;
+    end else begin
+      wl_ahead_q <= wl_ahead_q + 5'(axi.wvalid && axi.wready && axi.wlast) -
+                    5'(axi.awvalid && axi.awready);
+    end
+  end
+
   // AXI
   assign m_axi_awid    = axi.awid;
   assign m_axi_awaddr  = axi.awaddr;
@@ -396,7 +422,8 @@ module ogv_lsu_harness #(
   assign m_axi_awcache = axi.awcache;
   assign m_axi_awprot  = axi.awprot;
   assign m_axi_awvalid = axi.awvalid;
-  assign axi.awready   = m_axi_awready;
+  assign axi.awready   = m_axi_awready && (!aw_wait_w || axi.wvalid || aw_data_in);
+  assign awready_to_lsu = axi.awready;
   assign m_axi_wdata   = axi.wdata;
   assign m_axi_wstrb   = axi.wstrb;
   assign m_axi_wlast   = axi.wlast;
@@ -427,8 +454,9 @@ module ogv_lsu_harness #(
   ogv_axi4_chk #(
       .CONFIG(CONFIG)
   ) u_axi_chk (
-      .clk   (clk),
-      .rst_ni(rst_ni),
+      .clk          (clk),
+      .rst_ni       (rst_ni),
+      .m_axi_awready(axi.awready),
       .*
   );
 

@@ -1232,7 +1232,9 @@ more WLAST handshakes than AWs presented, at most ``nwr_out`` presented AWs
 without their WLAST, WLAST exactly on the last beat of each
 burst, at most ``nwr_out`` outstanding, B only with a burst outstanding,
 AWID a store-table entry, B only for an ID with a burst outstanding,
-bus-error report held until ready); ``ogv_lsu_carry_chk`` (a carried
+bus-error report held until ready; a copy whose W valid ignored the count
+of presented AWs fired ``a_w_after_aw_presented`` in ``test_directed`` and
+``test_write_order`` (safety-monitor configuration)); ``ogv_lsu_carry_chk`` (a carried
 beat claimed only on a hit, at most one carry slot taking a beat and one
 read per cycle, no two claimed slots for one landing entry or one load
 slot, a carried beat supplied only after a landing read; not yet tried
@@ -1242,7 +1244,9 @@ removed hung ``test_throughput_unaligned`` without firing it);
 reservation within ``stb_depth``); ``ogv_lsu_idx_chk`` on the index-error
 flags of both index readers against the descriptors of the load slots and
 of the store-table entries (a flag only for an entry that holds an indexed
-access, no flag in the cycle after a flush); ``ogv_lsu_port_chk`` on the port
+access, no flag in the cycle after a flush; the index reader without the
+allocation and flush clears fired ``a_ue_flush`` in
+``test_index_ue_clear`` (safety-monitor configuration)); ``ogv_lsu_port_chk`` on the port
 registers of both ``ogv_lsu_rd_share`` instances (``st_rd``, ``ld_rd``:
 request held with a stable slot until granted, across a flush too);
 ``ogv_lsu_wr_chk`` on the write register of ``ld_wr`` (a request not
@@ -1271,7 +1275,8 @@ equal to the gather's fill half when no field beat is in flight);
 half or in the cycle the half's last stream beat is read); and
 ``ogv_lsu_buf_chk``'s in-flight bound of the store buffer (reserved and not
 yet written) is one beat, or ``2 x MAX_NF + 1`` while the gather holds
-blocks. None of these was tried against a planted fault.
+blocks. Apart from the two planted faults named above, none of these was
+tried against a planted fault.
 The common FIFOs and credit counters carry their own checkers. The unit test also instantiates the project's AXI4
 protocol checker (``dv/assert/ogv_axi4_chk.sv``) on the harness's manager
 port, and ``ogv_assert_ctl``, which holds every assertion off until the

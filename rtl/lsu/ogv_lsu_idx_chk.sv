@@ -8,12 +8,12 @@
 module ogv_lsu_idx_chk #(
     parameter int unsigned NENT = 8
 ) (
-    input logic                                    clk,
-    input logic                                    rst_ni,
-    input logic                                    flush_i,
+    input logic                              clk,
+    input logic                              rst_ni,
+    input logic                              flush_i,
     // per-entry flag and the descriptor of the access holding the entry
-    input logic                   [NENT-1:0]       ue,
-    input ogv_lsu_pkg::acc_desc_t [NENT-1:0]       desc
+    input logic                   [NENT-1:0] ue,
+    input ogv_lsu_pkg::acc_desc_t [NENT-1:0] desc
 );
 
   for (genvar e = 0; e < NENT; e++) begin : g_ent

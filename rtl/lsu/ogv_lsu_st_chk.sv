@@ -44,18 +44,18 @@ module ogv_lsu_st_chk #(
   localparam int unsigned CNT_W = $clog2(CFG.nwr_out + 2);
 
   logic [CNT_W-1:0] outst_q;
-  logic [      7:0] len_q   [ NQ];
-  logic [   QW-1:0] wr_q;
-  logic [   QW-1:0] rd_q;
-  logic [     QW:0] cnt_q;
-  logic [      7:0] wbeat_q;
-  logic             aw_hs;
-  logic             w_hs;
-  logic             awv_q;  // AWVALID in the cycle before
-  logic             aw_hs_q;  // AW handshake in the cycle before
-  logic             aw_new;  // an AW is presented in this cycle (first cycle of AWVALID)
-  logic [     QW:0] open_now;  // AWs presented up to this cycle less WLAST handshakes
-  logic [      7:0] cur_len;  // AWLEN of the burst whose W beats are sent
+  logic [7:0] len_q[NQ];
+  logic [QW-1:0] wr_q;
+  logic [QW-1:0] rd_q;
+  logic [QW:0] cnt_q;
+  logic [7:0] wbeat_q;
+  logic aw_hs;
+  logic w_hs;
+  logic awv_q;  // AWVALID in the cycle before
+  logic aw_hs_q;  // AW handshake in the cycle before
+  logic aw_new;  // first cycle of an AW: presented
+  logic [QW:0] open_now;  // AWs presented, WLAST not yet taken
+  logic [7:0] cur_len;  // AWLEN of the burst of the W beats
   logic [CNT_W-1:0] id_out_q[NST];  // bursts outstanding per AWID (handshake to B)
 
   assign aw_hs    = awvalid_o && awready_i;

@@ -401,7 +401,8 @@ module ogv_lsu_harness #(
   logic signed [4:0] wl_ahead_q;  // WLAST handshakes less AW handshakes
   logic              aw_data_in;
 
-  assign aw_data_in = (wl_ahead_q > 0);
+  assign aw_data_in     = (wl_ahead_q > 0);
+  assign awready_to_lsu = axi.awready;
 
   always_ff @(posedge clk) begin
     if (!rst_ni) begin
@@ -423,7 +424,6 @@ module ogv_lsu_harness #(
   assign m_axi_awprot  = axi.awprot;
   assign m_axi_awvalid = axi.awvalid;
   assign axi.awready   = m_axi_awready && (!aw_wait_w || axi.wvalid || aw_data_in);
-  assign awready_to_lsu = axi.awready;
   assign m_axi_wdata   = axi.wdata;
   assign m_axi_wstrb   = axi.wstrb;
   assign m_axi_wlast   = axi.wlast;

@@ -149,6 +149,15 @@ Index reader
    load complete as MCHECK with cause ECC_UE (before an access fault or a
    read error); its elements are still checked and requested. An index
    beat that is not yet read when a faulting load completes is not checked.
+   The reader keeps the error as a flag of the load slot (of the
+   store-table entry, for the store's reader) that belongs to the access
+   holding the entry and to no other: the flag is cleared whenever the
+   entry is allocated to an access of any kind and at every flush (the
+   accesses whose index beats are still read are all flushed; an access
+   that survives a flush has completed without the flag), so only the
+   indexed access that read the uncorrectable beat completes MCHECK, and
+   every later access of the slot or entry completes on its own status
+   (``ogv_lsu_idx_chk``).
 
 Requests (no merging)
    An indexed load is one step per element, like a strided load: the scan
@@ -798,9 +807,18 @@ Write side
    ``b`` of bus beat ``k`` is strobed exactly when group byte
    ``k x BB + b - off`` lies in ``[0, len)``; a strided element is strobed
    alone in its single-beat burst. WLAST is set on the last beat of the
-   8-beat block or of the store. W beats of a burst are sent only after its
-   AW was accepted; W beats go in AW order (AXI4 has no WID). ``bready`` is
-   1. ``lsu_wr_idle`` is high when no committed store waits for AW, W or B.
+   8-beat block or of the store. W beats go in AW order (AXI4 has no WID).
+   The manager waits for neither AWREADY nor WREADY before it raises AWVALID
+   or WVALID (AMBA AXI protocol specification, Dependencies between channel
+   handshake signals): the W beats of a burst are offered from the first
+   cycle its AW is presented (AWVALID high), whether or not the AW has been
+   accepted, so a subordinate may raise AWREADY only with WVALID, or accept
+   all the W beats of a burst, WLAST included, before its AW. No W beat of a
+   burst is offered before that burst's AW is presented: the W stage counts
+   the bursts whose AW was loaded into the AW register less the WLAST
+   handshakes (at most ``nwr_out``, the bursts holding a write credit), and
+   the queue head is offered while the count is nonzero. ``bready`` is 1.
+   ``lsu_wr_idle`` is high when no committed store waits for AW, W or B.
 
 Write IDs
    The AWID of every burst of a store is the index of its store-table entry
@@ -1209,17 +1227,26 @@ until ready, at most 8 beats, bus-aligned, no 4 KB crossing, at most
 ``nrd_out`` outstanding, R only for an ID in use and with a burst
 outstanding, slot allocation only of a free slot, landing-buffer reservation
 within its size); ``ogv_lsu_st_chk`` (the same for AW, W valid and payload
-stability, W only after its AW, WLAST exactly on the last beat of each
+stability, no W beat of a burst before that burst's AW is presented, no
+more WLAST handshakes than AWs presented, at most ``nwr_out`` presented AWs
+without their WLAST, WLAST exactly on the last beat of each
 burst, at most ``nwr_out`` outstanding, B only with a burst outstanding,
 AWID a store-table entry, B only for an ID with a burst outstanding,
-bus-error report held until ready); ``ogv_lsu_carry_chk`` (a carried
+bus-error report held until ready; a copy whose W valid ignored the count
+of presented AWs fired ``a_w_after_aw_presented`` in ``test_directed`` and
+``test_write_order`` (safety-monitor configuration)); ``ogv_lsu_carry_chk`` (a carried
 beat claimed only on a hit, at most one carry slot taking a beat and one
 read per cycle, no two claimed slots for one landing entry or one load
 slot, a carried beat supplied only after a landing read; not yet tried
 against a planted fault: a copy with the landing-entry match of the read
 removed hung ``test_throughput_unaligned`` without firing it);
 ``ogv_lsu_buf_chk`` (store-buffer
-reservation within ``stb_depth``); ``ogv_lsu_port_chk`` on the port
+reservation within ``stb_depth``); ``ogv_lsu_idx_chk`` on the index-error
+flags of both index readers against the descriptors of the load slots and
+of the store-table entries (a flag only for an entry that holds an indexed
+access, no flag in the cycle after a flush; the index reader without the
+allocation and flush clears fired ``a_ue_flush`` in
+``test_index_ue_clear`` (safety-monitor configuration)); ``ogv_lsu_port_chk`` on the port
 registers of both ``ogv_lsu_rd_share`` instances (``st_rd``, ``ld_rd``:
 request held with a stable slot until granted, across a flush too);
 ``ogv_lsu_wr_chk`` on the write register of ``ld_wr`` (a request not
@@ -1248,7 +1275,8 @@ equal to the gather's fill half when no field beat is in flight);
 half or in the cycle the half's last stream beat is read); and
 ``ogv_lsu_buf_chk``'s in-flight bound of the store buffer (reserved and not
 yet written) is one beat, or ``2 x MAX_NF + 1`` while the gather holds
-blocks. None of these was tried against a planted fault.
+blocks. Apart from the two planted faults named above, none of these was
+tried against a planted fault.
 The common FIFOs and credit counters carry their own checkers. The unit test also instantiates the project's AXI4
 protocol checker (``dv/assert/ogv_axi4_chk.sv``) on the harness's manager
 port, and ``ogv_assert_ctl``, which holds every assertion off until the
@@ -1302,6 +1330,14 @@ test_random                 120 random unit-stride loads and stores with
 test_write_order            stores overlapping an older store wait for its
                             B (AW order against B under a memory that
                             holds B); disjoint stores overlap
+test_aw_wait_w              write-channel dependencies: against a
+                            subordinate that takes an AW only with WVALID
+                            (or after the burst's WLAST), one that raises
+                            WREADY only after the AW, and both, with random
+                            AWREADY gaps: unit-stride stores of 1 to 8
+                            beats, aligned and unaligned, strided, indexed
+                            and segmented stores, one at a time and back to
+                            back with loads; WLAST accepted before its AW
 test_strided                random strided and unit-stride mix (positive,
                             negative, zero strides)
 test_strided_order          strided loads wait for older stores; loads wait
@@ -1325,6 +1361,11 @@ test_scatter                random scatters (duplicate indexes: the later
 test_scatter_faults         misaligned and permission faults, B errors
 test_index_ue               uncorrectable index beat: gather and scatter
                             MCHECK ECC_UE, the scatter never reaches AW
+test_index_ue_clear         after a gather or scatter with an uncorrectable
+                            index beat, machine-checked or flushed before it
+                            completes: clean unit-stride, strided and indexed
+                            loads and stores, one at a time and back to
+                            back, complete OK
 test_gather                 random gathers (duplicate, descending, 4 KB
                             spanning indexes), index chaining, back-pressure
 test_gather_faults          misaligned and MPU faults against read errors

@@ -1,14 +1,22 @@
 // ogv_sync_handshake: multi-bit transfer between two unrelated clocks.
-// Function : two-phase request/acknowledge. The source registers the word and
-//            toggles a request level; the destination, on seeing the toggle
-//            through ogv_sync_bit, captures the word (stable since the source
-//            holds it until the acknowledge returns), pulses dst_valid_o and
-//            returns the request level as acknowledge.
-// Latency  : dst_valid_o 3 to 4 dst_clk cycles after the accepted transfer;
-//            src_ready_o again 2 to 3 src_clk cycles after that.
+// Function : four-phase request/acknowledge. The source registers the word and
+//            raises the request; the destination, on seeing it high through
+//            ogv_sync_bit, captures the word, pulses dst_valid_o and raises
+//            the acknowledge; the source then drops the request and the
+//            destination the acknowledge. Each side's reset puts it in the
+//            acknowledged phase (the source takes the acknowledge as high, the
+//            destination the request as high and taken), so a side acts only
+//            on a level it has seen low since its reset: a reset of one side
+//            with no transfer pending neither captures nor delivers a word.
+// Latency  : dst_valid_o high for one dst_clk cycle from the third dst_clk
+//            edge after the src_clk edge that accepts the transfer;
+//            src_ready_o high again from the 2nd src_clk edge after the 3rd
+//            dst_clk edge after the 3rd src_clk edge after that dst_clk edge
+//            (one edge more wherever a synchronizer resolves late).
 // Handshake: a transfer starts when src_valid_i and src_ready_o are high;
 //            dst_valid_o is a one-cycle pulse and dst_data_o holds the word
-//            until the next transfer.
+//            until the next transfer. src_ready_o is low in the source's reset
+//            and while the acknowledge is seen high.
 module ogv_sync_handshake #(
     parameter int unsigned WIDTH = 32
 ) (
@@ -29,9 +37,13 @@ module ogv_sync_handshake #(
     $fatal(1, "ogv_sync_handshake: WIDTH must be at least 1");
   end
 
+  // Reset phase of each side: acknowledged (request and acknowledge taken high).
+  localparam bit ACKED = 1'b1;
+
   // source domain
   logic             src_req_q;
   logic             src_ack;
+  logic             src_take;
   logic [WIDTH-1:0] src_data_q;
   // destination domain
   logic             dst_req;
@@ -40,24 +52,29 @@ module ogv_sync_handshake #(
   logic [WIDTH-1:0] dst_data_q;
   logic             dst_new;
 
-  assign src_ready_o = (src_req_q == src_ack);
+  // Ready only in the idle phase: request low and acknowledge seen low.
+  assign src_ready_o = !src_req_q && !src_ack;
+  assign src_take    = src_valid_i && src_ready_o;
 
+  // Raised on an accepted transfer, dropped once the acknowledge is seen high.
   always_ff @(posedge src_clk) begin
     if (!src_rst_ni) begin
       src_req_q <= 1'b0;
-    end else if (src_valid_i && src_ready_o) begin
-      src_req_q <= !src_req_q;
+    end else if (src_take) begin
+      src_req_q <= 1'b1;
+    end else if (src_ack) begin
+      src_req_q <= 1'b0;
     end
   end
 
-  // Held stable from the request toggle until the acknowledge returns.
+  // Held stable from the request until the acknowledge is seen low again.
   always_ff @(posedge src_clk) begin
-    if (src_valid_i && src_ready_o) src_data_q <= src_data_i;
+    if (src_take) src_data_q <= src_data_i;
   end
 
   ogv_sync_bit #(
       .STAGES   (2),
-      .RESET_VAL(1'b0)
+      .RESET_VAL(ACKED)
   ) u_req_sync (
       .clk   (dst_clk),
       .rst_ni(dst_rst_ni),
@@ -65,11 +82,12 @@ module ogv_sync_handshake #(
       .q_o   (dst_req)
   );
 
-  assign dst_new = (dst_req != dst_ack_q);
+  // A new transfer is a request seen high after the acknowledge was low.
+  assign dst_new = dst_req && !dst_ack_q;
 
   always_ff @(posedge dst_clk) begin
     if (!dst_rst_ni) begin
-      dst_ack_q   <= 1'b0;
+      dst_ack_q   <= ACKED;
       dst_valid_q <= 1'b0;
     end else begin
       dst_ack_q   <= dst_req;
@@ -84,7 +102,7 @@ module ogv_sync_handshake #(
 
   ogv_sync_bit #(
       .STAGES   (2),
-      .RESET_VAL(1'b0)
+      .RESET_VAL(ACKED)
   ) u_ack_sync (
       .clk   (src_clk),
       .rst_ni(src_rst_ni),

@@ -52,7 +52,7 @@ CASES = [
     ("arb", "ogv_arb_tb", "test_arb", {}, [HDL / "ogv_arb_tb.sv"]),
     ("credit_m6", "ogv_credit", "test_credit", {"MAX": 6, "INIT": 6}, []),
     ("credit_m8_i0", "ogv_credit", "test_credit", {"MAX": 8, "INIT": 0}, []),
-    ("sync", "ogv_sync_tb", "test_sync", {}, [HDL / "ogv_sync_tb.sv"]),
+    ("sync", "ogv_sync_tb", ["test_sync", "test_sync_reset"], {}, [HDL / "ogv_sync_tb.sv"]),
 ]
 
 # CASES tops that ogv_cells_tb holds, with the group the tests look up there

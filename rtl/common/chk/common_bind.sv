@@ -74,6 +74,7 @@ bind ogv_sync_handshake ogv_sync_handshake_chk #(
     .src_valid_i(src_valid_i),
     .src_ready_o(src_ready_o),
     .src_req_q  (src_req_q),
+    .src_ack    (src_ack),
     .src_data_q (src_data_q),
     .dst_clk    (dst_clk),
     .dst_rst_ni (dst_rst_ni),

@@ -17,7 +17,7 @@ if {[llength [get_ports -quiet pclk]] > 0} {
   # The two clocks are unrelated. Every crossing goes through the common
   # synchronizer cells: two-flop level and pulse synchronizers, and the
   # request/acknowledge handshake, whose source word is held stable from the
-  # request toggle until the acknowledge returns. The clocks are declared
+  # request until the acknowledge returns. The clocks are declared
   # asynchronous, and that is the only declaration about the crossings; it
   # keeps -allow_paths because OpenSTA lets an asynchronous clock group
   # override every path-delay exception between its clocks, which would leave

@@ -83,19 +83,80 @@ STAGES cycles plus up to one.
 
 ``ogv_sync_pulse`` (``src_clk``, ``src_rst_ni``, ``pulse_i``, ``dst_clk``,
 ``dst_rst_ni``, ``pulse_o``): a source toggle flop, a 2-flop synchronizer and
-an edge detector; one destination pulse per source pulse, 3 to 4 destination
-cycles later. Pulses must be at least three destination cycles plus one source
-cycle apart, otherwise they merge.
+an edge detector. ``pulse_o`` is the synchronizer's output XOR its registered
+copy: for a ``pulse_i`` taken at a ``src_clk`` edge it is high for one
+destination cycle starting at the second ``dst_clk`` edge after that source
+edge (1 to 2 destination periods after it in simulation; one edge more when
+the first synchronizer flop resolves late). Pulses must be at least three
+destination cycles plus one source cycle apart, otherwise they merge. Both
+levels are toggles that their side's reset clears, so reset both sides
+together: a reset of one side alone after an odd number of pulses leaves the
+levels different and gives one ``pulse_o`` with no ``pulse_i``. No unit of the
+design instantiates the cell.
 
 ``ogv_sync_handshake #(WIDTH)`` (``src_clk``, ``src_rst_ni``, ``src_valid_i``,
 ``src_ready_o``, ``src_data_i``, ``dst_clk``, ``dst_rst_ni``, ``dst_valid_o``,
-``dst_data_o``): two-phase request/acknowledge crossing. A transfer starts when
-``src_valid_i`` and ``src_ready_o`` are high; the word is held in a source
-register until the acknowledge returns. ``dst_valid_o`` is a one-cycle pulse
-3 to 4 destination cycles later; ``dst_data_o`` holds the word until the next
-transfer. ``src_ready_o`` returns 2 to 3 source cycles after the destination
-captured the word; one transfer takes about 3 destination plus 3 source
-cycles.
+``dst_data_o``): four-phase (return-to-zero) request/acknowledge crossing, a
+2-flop synchronizer (``ogv_sync_bit``) for each level. A transfer starts when
+``src_valid_i`` and ``src_ready_o`` are high at a ``src_clk`` edge (the
+accepting edge): the source registers the word and raises its request; the
+destination, seeing the request high after its acknowledge was low, captures
+the word, pulses ``dst_valid_o`` and raises its acknowledge (it follows the
+request); the source drops the request once it sees the acknowledge high, the
+destination its acknowledge once it sees the request low, and the source is
+ready again once it sees the acknowledge low (``src_ready_o`` is request low
+and acknowledge seen low). The source register holds the word from the
+accepting edge until the next transfer; ``dst_data_o`` holds the word until
+the next transfer.
+
+Latency, with every synchronizer resolving in its first cycle (one edge of
+its clock more for each one that resolves late): ``dst_valid_o`` is high for
+one destination cycle starting at the third ``dst_clk`` edge after the
+accepting edge (2 to 3 destination periods after it in simulation).
+``src_ready_o`` is high again from the second ``src_clk`` edge after the
+third ``dst_clk`` edge after the third ``src_clk`` edge after the one that
+raised ``dst_valid_o`` (3 source plus 2 destination to 5 source plus 3
+destination periods after that edge); a next transfer is accepted at a
+``src_clk`` edge from then on. The return to idle is the cost of the
+four-phase protocol: a two-phase (toggle) handshake on the same synchronizers
+is ready again at the second ``src_clk`` edge after the capture, 2 to 3
+source plus 2 to 3 destination cycles earlier. Measured in the common-cell
+bench (``test_sync_reset``; accepting edge to ``dst_valid_o`` and to
+``src_ready_o``): 15.6 to 21.3 ns and 70 to 90 ns with ``src_clk`` 10 ns and
+``dst_clk`` 7.3 ns; 5.8 ns and 50 ns with 10 ns and 2.5 ns (the register
+block's request crossing at 100 and 400 MHz); 23.6 ns and 57.5 ns with 2.5 ns
+and 10 ns (its reply crossing). A two-phase cell on the same synchronizers,
+in the same runs, is ready after 30 to 40 ns, 20 ns and 32.5 ns.
+
+Reset. Each side's reset puts it in the acknowledged phase: the source's
+request resets low and its acknowledge synchronizer high, so ``src_ready_o``
+is low until the source has seen the acknowledge low; the destination's
+request synchronizer and acknowledge reset high, so the destination has
+taken the request as high and captures only a request it has seen low and
+then high again since its reset. ``dst_valid_o`` is low in the
+destination's reset. A transfer is pending from its accepting edge until the
+destination captures it (the ``dst_clk`` edge that raises ``dst_valid_o``).
+The rule: a reset of one side alone while no transfer is pending, with no
+transfer started while it is asserted, captures and delivers no word, and the
+transfers after it arrive once each, in order. Whatever phase the other side
+is in (idle, or still returning to idle after the last capture), the reset
+side starts acknowledged, and the protocol continues from there: the
+destination captures only after it has seen the request low, which the
+source raises again only on an accepted transfer; the source is ready only
+after it has seen the acknowledge low, which the destination lowers only
+after it has seen the request low. After a reset of the source alone the
+destination sees the request low and drops its acknowledge, and the source
+becomes ready; after a reset of the destination alone the source sees the
+acknowledge high (``src_ready_o`` falls), drops its request if still high,
+and becomes ready once the destination has seen the request low. A transfer
+pending during a reset of one side is delivered at most once: dropped (a
+destination reset takes it as captured) or delivered once (a source reset
+after the destination saw the request); a transfer started during a reset of
+the destination can be dropped the same way. A reset of both sides together,
+and the start from unknown flop values, end with every control output known:
+every control flop is reset, ``src_ready_o`` and ``dst_valid_o`` are low in
+reset, and after the later release the destination sees the request low and
+the source becomes ready.
 
 ``ogv_rst_sync`` (``clk``, ``rst_ni``, ``rst_no``): asserts ``rst_no``
 asynchronously with ``rst_ni`` and releases it after two rising edges of
@@ -227,16 +288,22 @@ consistent, count step, INIT in the first cycle after reset), ``ogv_sync_pulse``
 (``ogv_sync_pulse_chk``: a new ``pulse_i`` only once the previous toggle has
 reached the destination edge-detector register, so that no two pulses merge;
 ``pulse_o`` lasts one cycle) and ``ogv_sync_handshake``
-(``ogv_sync_handshake_chk``: the request level toggles only on an accepted
-transfer, ``src_ready_o`` stays low from an accepted transfer until its
-acknowledge returns, the source word register is stable while the request is
-pending, the destination captures the word only while the source still holds
-it, ``dst_valid_o`` lasts one cycle and presents the word captured the cycle
-before). The two synchronizer checkers observe both clock domains (each
-property is clocked by the domain of the signal it constrains) and are off
-while either reset is low. ``src_valid_i`` high while ``src_ready_o`` is low
-is not an error: the cell's handshake starts a transfer only with both high,
-and the cell test drives that case.
+(``ogv_sync_handshake_chk``: the request rises only on an accepted transfer
+and falls only with the acknowledge seen high, ``src_ready_o`` stays low from
+an accepted transfer until the return to idle, the source word register is
+stable meanwhile, the destination captures the word only while the source
+holds its request (``a_dst_capture_pending``), ``dst_valid_o`` lasts one cycle
+and presents the word captured the cycle before, and two transfer counts,
+accepted transfers in the source domain and captured words in the destination
+domain, show no capture without a new accepted transfer (no replay) and no
+``src_ready_o`` before the last accepted word was captured (no loss); a reset
+of one side alone makes its count equal to the other side's, forgetting a
+transfer pending then, and a reset of both clears them). The two synchronizer
+checkers observe both clock domains (each property is clocked by the domain of
+the signal it constrains) and are off while either reset is low (the handshake
+checker also before the first reset of each side). ``src_valid_i`` high while ``src_ready_o`` is low is not an error: the
+cell's handshake starts a transfer only with both high, and the cell test
+drives that case.
 
 ``dv/formal/`` proves the same properties with SymbiYosys (smtbmc with yices,
 mode prove, k-induction), each in a wrapper with immediate assertions:
@@ -255,19 +322,26 @@ Unit tests
 
 ``dv/tests/common/run.py`` builds and runs, with Verilator and the checkers
 bound: SECDED (every single-bit error of 43 words corrected, 600 random
-double-bit errors detected, no report on clean words, expected values from
-the code definition in Python), residue (widths 4, 27, 64, against ``% 15``),
-LZC (widths 1, 53, 64), ``ogv_fifo`` (DEPTH 1, 5) and ``ogv_fifo_ram``
-(DEPTH 1, 7, 96, and 16 forced into macros) with random push, pop and flush
-against a deque, the RAM wrappers (flop, forced macro and size-mapped macro,
-1RW and 4-read 1WNR) against a dictionary, the arbiters against a Python
-round-robin model (N 1, 4, 5), the credit counter against a counter (MAX 6
-and 8, INIT MAX and 0), and the crossing cells, reset synchronizer and clock
-gate with two unrelated clocks (10 ns and 7.3 ns). The combinational cells
-share one harness (``ogv_comb_tb``), the arbiters another (``ogv_arb_tb``),
-the crossing cells a third (``ogv_sync_tb``); the other cells are built as
-their own top level per parameter set. Every run starts from random initial
-flop values (``+verilator+rand+reset+2``) with a fixed seed.
+double-bit errors detected, no report on clean words, expected values from the
+code definition in Python), residue (widths 4, 27, 64, against ``% 15``), LZC
+(widths 1, 53, 64), ``ogv_fifo`` (DEPTH 1, 5) and ``ogv_fifo_ram`` (DEPTH 1,
+7, 96, and 16 forced into macros) with random push, pop and flush against a
+deque, the RAM wrappers (flop, forced macro and size-mapped macro, 1RW and
+4-read 1WNR) against a dictionary, the arbiters against a Python round-robin
+model (N 1, 4, 5), the credit counter against a counter (MAX 6 and 8, INIT MAX
+and 0), and the crossing cells, reset synchronizer and clock gate with two
+unrelated clocks (10 ns and 7.3 ns). The handshake cell is also driven alone
+with a reset of one side (``test_sync_reset``, the same in both modes): three
+clock pairs (10 and 7.3 ns, 2.5 and 10 ns, 10 and 2.5 ns), each side reset
+after one, two and three transfers, at 0, 1, 2, 4 and 7 source cycles after
+the delivery of the last word and once the crossing is idle, three words after
+each reset; it checks that the reset delivers no word, that every word arrives
+once and in order, and both latency figures above edge by edge (expected from
+the clock edges the test records). The combinational cells share one harness
+(``ogv_comb_tb``), the arbiters another (``ogv_arb_tb``), the crossing cells a
+third (``ogv_sync_tb``); the other cells are built as their own top level per
+parameter set. Every run starts from random initial flop values
+(``+verilator+rand+reset+2``) with a fixed seed.
 
 These are the full runs (``run.py --full``, part of ``make test-long``). The
 CI mode (``run.py``, part of ``make test``) runs every test with every check

@@ -39,11 +39,25 @@ Structure
 
 Resets: ``prst_ni`` and ``rst_ni`` are the outputs of ``ogv_rst_sync`` in
 their own domains (the top level instantiates them); every flop resets
-synchronously. A reset of one domain alone is not supported while an access
-is in flight: each ``ogv_sync_handshake`` has a source and a destination
-reset, and resetting one side of its two-phase handshake during an access
-can replay or drop the access (the integration guide states the rule for
-the SoC).
+synchronously. Each ``ogv_sync_handshake`` has a source and a destination
+reset; it is a four-phase handshake whose sides each leave their own reset in
+the acknowledged phase (common cells chapter, Clock and reset crossings). The
+rule: a reset of one domain alone while no access is outstanding (from the
+complete AXI4-Lite request to its response) and with no access started while
+it is asserted performs no access again and delivers no reply. After a reset
+of ``rst_ni`` alone the request crossing captures no request and the reply
+crossing delivers no reply, and so after a reset of ``prst_ni`` alone; the
+registers keep the values of their own domain's reset or of the last completed
+write, and the next access is performed once and answered with its own word.
+While ``rst_ni`` is low alone the request crossing is not ready (it sees the
+acknowledge high), so an access that the front end takes then waits and is
+performed after the release. An access may start at once after the release: it
+reaches the request crossing at least one ``pclk`` cycle after its address
+handshake, after the core side has sampled the request low, which takes three
+``clk`` edges after the release of ``rst_ni``, as long as a ``pclk`` period is
+at least three ``clk`` periods (100 and 400 MHz). An access outstanding at a
+reset of one domain alone is performed at most once, and its AXI4-Lite
+response may not return (the integration guide states the rule for the SoC).
 
 Latency: about 4 ``clk`` plus 4 ``pclk`` cycles per access (request crossing
 about 3 ``clk``, reply crossing about 3 ``pclk``, one cycle each in the front

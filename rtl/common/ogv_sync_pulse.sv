@@ -2,9 +2,13 @@
 // Function : pulse_i toggles a source-domain level; ogv_sync_bit carries it to
 //            the destination, where an edge detector emits one pulse per
 //            toggle.
-// Latency  : 3 to 4 dst_clk cycles after the pulse_i cycle.
+// Latency  : pulse_o (synchronizer output XOR its registered copy) is high
+//            for one dst_clk cycle from the second dst_clk edge after the
+//            src_clk edge that takes pulse_i (one edge more when the first
+//            synchronizer flop resolves late).
 // Handshake: none. Pulses closer than three destination cycles plus one
-//            source cycle merge; the sender keeps them further apart.
+//            source cycle merge; the sender keeps them further apart. The
+//            toggles reset to 0: reset both sides together.
 module ogv_sync_pulse (
     // source domain
     input  logic src_clk,

@@ -33,6 +33,21 @@ its clock with the clock running. After ``rst_ni`` deasserts the block clears
 its register file (``NSLOT / 2`` cycles, 32 in both configurations) before it
 issues the first command; commands are accepted and queued meanwhile.
 
+The register block crosses between the domains through two
+``ogv_sync_handshake`` cells (request to ``clk``, reply to ``pclk``; register
+block chapter), each with a separate source and destination reset. Assert
+``rst_ni`` and ``prst_ni`` together, or reset one domain only while no
+register access is outstanding (from the AXI4-Lite request to its response)
+and start none while that reset is asserted. Such a reset performs no access
+again and returns no reply: the cell is a four-phase handshake whose sides
+each leave their own reset in the acknowledged phase (common cells chapter,
+Clock and reset crossings), and every register holds its reset value (a reset
+of ``rst_ni``) or its last written value (``prst_ni``). An access may start at
+once after the release (at 100 and 400 MHz, and whenever a ``pclk`` period is
+at least three ``clk`` periods). An access outstanding during a reset of one
+domain alone is performed at most once, and its AXI4-Lite response may never
+return.
+
 ``test_en_i`` is the test-mode input of the clock gates: high, it holds
 every ``ogv_clk_gate`` of the design open (the cells' scan or test enable),
 so that every gated region is clocked by ``clk`` for scan shift and at-speed
@@ -68,15 +83,6 @@ to fall (the cycle after) before the next request. ``s_cmd_tready`` falls
 only at a command boundary, so a frame already started must be completed by
 the host for the drain to end; ``m_rsp`` must take every response. Tie
 ``quiesce_req_i`` low when the SoC does not use it.
-
-The register block crosses between the domains through two
-``ogv_sync_handshake`` cells (request to ``clk``, reply to ``pclk``; register
-block chapter), each with a separate source and destination reset. The cell
-is a two-phase (toggle) handshake: resetting one domain alone while a
-register access is in the crossing can replay the access (a write performed
-twice, or a stale request taken again) or drop it (its AXI4-Lite response
-never returns). Assert ``rst_ni`` and ``prst_ni`` together, or reset one
-domain only while no register access is outstanding.
 
 Timing constraints
 ------------------

@@ -43,25 +43,28 @@ synchronously. Each ``ogv_sync_handshake`` has a source and a destination
 reset; it is a four-phase handshake whose sides each leave their own reset in
 the acknowledged phase (common cells chapter, Clock and reset crossings). The
 rule: a reset of one domain alone while no access is outstanding (from the
-complete AXI4-Lite request to its response) and with no access started while
-it is asserted performs no access again and delivers no reply. After a reset
-of ``rst_ni`` alone the request crossing captures no request and the reply
-crossing delivers no reply, and so after a reset of ``prst_ni`` alone; the
-registers keep the values of their own domain's reset or of the last completed
-write, and the next access is performed once and answered with its own word.
-While ``rst_ni`` is low alone the request crossing is not ready (it sees the
-acknowledge high), so an access that the front end takes then waits and is
-performed after the release. An access may start at once after the release: it
-reaches the request crossing at least one ``pclk`` cycle after its address
-handshake, after the core side has sampled the request low, which takes three
-``clk`` edges after the release of ``rst_ni``, as long as a ``pclk`` period is
-at least three ``clk`` periods (100 and 400 MHz). An access outstanding at a
-reset of one domain alone is performed at most once, and its AXI4-Lite
-response may not return (the integration guide states the rule for the SoC).
+complete AXI4-Lite request to its response), with no access started while it
+is asserted, performs no access again and delivers no reply. After a reset of
+``rst_ni`` alone or of ``prst_ni`` alone the request crossing captures no
+request and the reply crossing delivers no reply; every register then holds
+its reset value (``rst_ni``) or its last written value (``prst_ni``), and the
+next access is performed once and answered with its own word. An access may
+start at once after the release of ``rst_ni``: the front end offers it to the
+request crossing one ``pclk`` cycle after its address handshake at the
+earliest, and the core side samples the request low at the third ``clk`` edge
+after the release, which comes first whenever a ``pclk`` period is at least
+three ``clk`` periods (100 and 400 MHz). An access outstanding at a reset of
+one domain alone is performed at most once, and its AXI4-Lite response may not
+return (the integration guide states the rule for the SoC).
 
 Latency: about 4 ``clk`` plus 4 ``pclk`` cycles per access (request crossing
 about 3 ``clk``, reply crossing about 3 ``pclk``, one cycle each in the front
-end and the register file). Register accesses are rare, so one access at a
+end and the register file). Each crossing returns to idle before it takes the
+next word: the request crossing is ready again 50 ns after it took a request
+and the reply crossing 57.5 ns after it took a reply (common cells chapter,
+measured at 100 and 400 MHz), about as long as a prompt master takes from one
+request to the next; the register bench's tests take the same simulated time
+as with a two-phase crossing. Register accesses are rare, so one access at a
 time is enough; the crossing is not a throughput path.
 
 Shadowed configuration
@@ -237,4 +240,6 @@ with an unrelated phase:
 
 Not verified here: AXI4-Lite protocol checkers are not bound on the bench
 (the project's protocol checkers live with the top-level environment); reset
-of one domain during an access is not tested.
+of one domain during an access is not tested. A reset of one side alone
+between transfers is tested on the crossing cell alone (common cells chapter,
+Unit tests).

@@ -591,6 +591,25 @@ test_mcheck_ecc_operand  uncorrectable VRF word on an FMA operand: MCHECK
                          SAF_CNT count, registers except the unspecified
                          destinations; a reader of the word flushed by an
                          older trap counts at most once
+test_idx_ue_gather       a double-bit error (SAF_INJECT) in an index beat: the
+                         gather reading it MCHECK ECC_UE, one SAF_CNT(2)
+                         count with the lane in SAF_FIRST; after CLRTRAP
+                         clean unit-stride, strided and indexed loads and
+                         stores, one at a time and back to back (more loads
+                         than load slots, pairs of loads, each store kind on
+                         every store-table entry), all as the model, the
+                         register file as the model, no further report
+test_idx_ue_scatter      the same with a scatter: MCHECK ECC_UE, nothing on
+                         AW or W, one count; the same clean accesses
+test_idx_ue_flushed_st   a scatter with a damaged index beat right behind a
+                         load whose first beat answers SLVERR 150 cycles
+                         late: TRAP LOAD_SLVERR, the scatter FLUSHED and
+                         writing nothing, its index read counted at most
+                         once (precondition: index read event before the
+                         flush, one count); the same clean accesses
+test_idx_ue_flushed_ld   the same with a gather in the next load slot
+                         (precondition: one count); the same clean accesses,
+                         pairs of loads also after clean gathers
 test_mcheck_restore_div  a division with an injected residue error (MCHECK
                          RESIDUE) and an independent FMA and load behind it
                          that write before ``ctl.flush`` (VRF write ports):

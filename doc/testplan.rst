@@ -172,7 +172,9 @@ OgvMemAgent        testbench memory on ``m_axi``: OgvAxiRamRead and
                    (``mem_order`` reorder) read bursts of different IDs
                    return out of order and their R beats interleave, and B
                    responses of different IDs return out of order (see
-                   Memory order)
+                   Memory order); per test, AWREADY dependent on WVALID or
+                   WREADY on the accepted AW (see Write-channel
+                   dependencies)
 OgvRegAgent        AxiLiteMaster on ``s_axil`` in the ``pclk`` domain
 OgvProbe           samples the handshakes every core cycle: cycle stamps for
                    the performance checks, s_cmd stall cycles, last cycle of
@@ -252,6 +254,33 @@ than the figure's. The same holds for the LSU bench's ``test_throughput``
 and ``test_throughput_unaligned``. The other performance tests
 (``test_perf_fma_kernel``, ``test_perf_fma_latency``) load their operands
 before the measured part and run with the default.
+
+Write-channel dependencies
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+AXI4 (Dependencies between channel handshake signals) forbids a manager to
+wait for AWREADY or WREADY before it asserts AWVALID or WVALID, and lets a
+subordinate wait for WVALID before it asserts AWREADY, or for the AW before
+it asserts WREADY. By default (``wr_dep`` none) the testbench memory accepts
+AW and W independently, each under its own random back-pressure. A test may
+choose one of two dependent subordinates:
+
+- ``aw_after_w``: AWREADY is high only while WVALID is high, or while the
+  memory holds W beats beyond those of the addresses it has accepted (the
+  W beats of the waiting burst came first). It still accepts W beats before
+  their AW, up to its two-beat W buffer.
+- ``w_after_aw``: WREADY is high only for a W beat whose burst's AW it
+  accepted in an earlier cycle.
+
+The gated READY is driven 1 ps after each ``clk`` edge from that edge's
+handshakes, the current WVALID, the channel buffer and the channel's random
+back-pressure, so it behaves as a combinational READY. In every mode the
+memory gives W beats to bursts in AW order (AXI4 has no WID), whether they
+arrived before or after the address; it counts the bursts with a W beat
+accepted before their AW, and a handshake that breaks its mode's rule is a
+protocol error of the memory. ``test_axi_aw_after_w`` and
+``test_axi_w_after_aw`` use the two modes with a hang watchdog of 3,000
+cycles.
 
 Protocol checkers
 -----------------
@@ -475,6 +504,24 @@ test_axi_timeout         AXI_TIMEOUT 300 through the shadow set; a load with
                          after AWVALID, the store completes OK; level 3,
                          SAF_SYND/SAF_FIRST/SAF_CNT, STATUS.AXI_TIMEOUT,
                          interrupt; clearing drops the level
+test_axi_aw_after_w      the write channel against a memory whose AWREADY waits
+                         for WVALID (Write-channel dependencies,
+                         ``aw_after_w``; hang watchdog 3,000 cycles): W
+                         offered without waiting for AWREADY; unit-stride
+                         stores giving bursts of each length 1 to 8 from an
+                         8-beat block and from byte-unaligned bases; random
+                         unit-stride stores (SEW 16/32/64, LMUL 1..8, none
+                         crossing 4 KB) back to back, some overlapping;
+                         strided (positive, negative, zero stride), indexed,
+                         segmented (NF 2 to 4, unit stride and strided) and
+                         SEW 8 stores; a FENCE and read-back loads after each
+                         group, register file against the model after each;
+                         SLVERR on B of a committed store, its B held behind
+                         a younger store's: BUS_ERROR response; every burst
+                         length 1 to 8 seen, some bursts with W before AW
+test_axi_w_after_aw      the same traffic and checks against a memory whose
+                         WREADY waits for the burst's AW (``w_after_aw``); no
+                         W beat accepted before its AW
 test_illegal             every legality rule (FMT against SEW for loads and
                          stores too), malformed frames (early and late TLAST),
                          commands of absent units, trapped state

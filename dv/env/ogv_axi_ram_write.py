@@ -24,22 +24,60 @@ that nothing overtakes within `limit` cycles is released anyway (no B is held
 forever) and counted in `holds_expired`; `holds_overtaken` counts the holds
 that were overtaken.
 Without the call the B path and its random draws are unchanged.
+
+Channel dependency modes (`wr_dep`), both legal for a subordinate (AMBA AXI4,
+Dependencies between channel handshake signals):
+- "none" (the default): AW and W are accepted independently, each under its
+  own random back-pressure.
+- "aw_after_w": AWREADY is high only while WVALID is high, or while W beats
+  beyond those of the addresses already accepted are held (the W beats of the
+  burst whose AW waits came first): the subordinate waits for a W beat before
+  it accepts an address. It still takes W beats before their AW (up to the W
+  channel's two-beat buffer), so a master that waits for AWREADY before it
+  offers W hangs.
+- "w_after_aw": WREADY is high only while the memory holds the address of the
+  burst of the next W beat (its AW was accepted in an earlier cycle).
+The gated READY is driven 1 ps after each clock edge, from the handshakes of
+that edge, the current WVALID (first mode), the channel's two-beat buffer and
+its random back-pressure, so the gate is combinational as seen by the design.
+W beats go to the bursts in AW order (AXI4 has no WID) in every mode: the
+package takes each burst's address first and then its beats, in order, from
+the W buffer, whether they arrived before or after the address.
+`w_early` counts the bursts with a W beat accepted before their AW,
+`w_ahead_max` the most W beats held ahead of their addresses, `burst_beats`
+the completed bursts by their number of beats; a handshake against its
+mode's rule is a protocol error (a defect of the gate).
 """
 
-from collections import deque
+from collections import Counter, deque
 
 import cocotb
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import RisingEdge, Timer
 from cocotbext.axi import AxiRamWrite
 from cocotbext.axi.constants import AxiResp
 
 ORDERS = ("reorder", "in_order")
+WR_DEPS = ("none", "aw_after_w", "w_after_aw")
+
+
+def _hi(sig):
+    v = sig.value
+    return v.is_resolvable and int(v) == 1
 
 
 class OgvAxiRamWrite(AxiRamWrite):
-    def __init__(self, bus, clock, reset, size, mem, rng=None, order="reorder", b_jitter=8):
+    def __init__(self, bus, clock, reset, size, mem, rng=None, order="reorder", b_jitter=8,
+                 wr_dep="none"):
         if order not in ORDERS:
             raise ValueError(f"write order {order!r} is not one of {ORDERS}")
+        if wr_dep not in WR_DEPS:
+            raise ValueError(f"write dependency {wr_dep!r} is not one of {WR_DEPS}")
+        self.wr_dep = wr_dep
+        self.burst_beats = Counter()
+        self.aw_beats = 0      # beats of the bursts whose AW was accepted
+        self.w_beats = 0       # W beats accepted
+        self.w_early = 0
+        self.w_ahead_max = 0
         self.err_map = {}
         self.protocol_errors = []
         self.bursts = 0
@@ -89,6 +127,61 @@ class OgvAxiRamWrite(AxiRamWrite):
         self.aw_channel.recv = aw_recv
         self.b_channel.send = b_send
         cocotb.start_soon(self._count_cycles())
+        if wr_dep != "none":
+            gated = self.aw_channel if wr_dep == "aw_after_w" else self.w_channel
+            cond = self._aw_gate if wr_dep == "aw_after_w" else self._w_gate
+            self._gate_channel(gated, cond)
+            cocotb.start_soon(self._count_handshakes())
+
+    # ------------------------------------------------------ dependency modes
+    def _aw_gate(self):
+        return _hi(self.w_channel.valid) or self.w_beats > self.aw_beats
+
+    def _w_gate(self):
+        return self.aw_beats > self.w_beats
+
+    def _gate_channel(self, ch, cond):
+        """Replace the sink loop of channel ch by one that samples the
+        handshake at each edge, as the package's does, and drives READY 1 ps
+        later from cond(), the channel's buffer and its back-pressure."""
+        clock = self.clock
+
+        async def run():
+            edge = RisingEdge(clock)
+            while True:
+                await edge
+                if _hi(ch.ready) and _hi(ch.valid):
+                    obj = ch._transaction_obj()
+                    ch.bus.sample(obj)
+                    ch.queue.put_nowait(obj)
+                    ch.active_event.set()
+                await Timer(1, unit="ps")
+                ch.ready.value = int(cond() and not ch.full() and not ch.pause)
+
+        ch._run = run
+        if ch._run_cr is not None:
+            ch._run_cr.kill()
+            ch._run_cr = cocotb.start_soon(run())
+
+    async def _count_handshakes(self):
+        aw, w = self.aw_channel, self.w_channel
+        awlen = aw.bus.awlen
+        while True:
+            await RisingEdge(self.clock)
+            aw_prev, w_prev = self.aw_beats, self.w_beats   # before this edge
+            if _hi(aw.valid) and _hi(aw.ready):
+                if w_prev > aw_prev:   # W beats of this burst came first
+                    self.w_early += 1
+                elif self.wr_dep == "aw_after_w" and not _hi(w.valid):
+                    self.protocol_errors.append(
+                        f"cycle {self._cycle}: AW accepted with no W beat offered or held")
+                self.aw_beats += int(awlen.value) + 1
+            if _hi(w.valid) and _hi(w.ready):
+                if self.wr_dep == "w_after_aw" and aw_prev <= w_prev:
+                    self.protocol_errors.append(
+                        f"cycle {self._cycle}: W beat accepted before its AW")
+                self.w_beats += 1
+            self.w_ahead_max = max(self.w_ahead_max, self.w_beats - self.aw_beats)
 
     async def _count_cycles(self):
         while True:
@@ -100,6 +193,7 @@ class OgvAxiRamWrite(AxiRamWrite):
         beats = int(aw.awlen) + 1
         nbytes = 2 ** int(aw.awsize)
         self.bursts += 1
+        self.burst_beats[beats] += 1
         if int(aw.awburst) != 1:
             self.protocol_errors.append(f"AW burst type {int(aw.awburst)} is not INCR")
         cur = addr - addr % nbytes
@@ -159,6 +253,7 @@ class OgvAxiRamWrite(AxiRamWrite):
     def _handle_reset(self, state):
         super()._handle_reset(state)
         if state:
+            self.aw_beats = self.w_beats = 0
             self._aw_log.clear()
             self._held.clear()
             self._hold_armed = None

@@ -2,8 +2,9 @@
 write sides), random back-pressure on AR/R/AW/W/B, random read latency,
 out-of-order return (cfg.mem_order: "reorder", the default, returns read
 bursts and write responses of different IDs out of order and interleaves R
-beats of different IDs; "in_order" keeps AR order), and error maps for chosen
-read and write beats."""
+beats of different IDs; "in_order" keeps AR order), an optional dependency
+of AWREADY on WVALID or of WREADY on the accepted AW (cfg.wr_dep, see
+OgvAxiRamWrite), and error maps for chosen read and write beats."""
 
 import logging
 
@@ -29,7 +30,8 @@ class OgvMemAgent(uvm_component):
                                 self.mem, c.rng("rdlat"), c.rd_latency, c.rd_jitter,
                                 order=c.mem_order)
         self.wr = OgvAxiRamWrite(bus.write, self.dut.clk, self.dut.rst_ni, c.mem_size,
-                                 self.mem, c.rng("bresp"), order=c.mem_order)
+                                 self.mem, c.rng("bresp"), order=c.mem_order,
+                                 wr_dep=c.wr_dep)
         self.rd.log.setLevel(logging.WARNING)
         self.wr.log.setLevel(logging.WARNING)
         self.apply_backpressure()
@@ -61,6 +63,9 @@ class OgvMemAgent(uvm_component):
         line = (f"memory {self.rd.order}: {self.rd.bursts} read bursts, {self.rd.reordered} "
                 f"returned before an older burst of another ID, {self.rd.interleaved} R beats "
                 f"interleaved, {self.wr.reordered} B responses out of order")
+        if self.wr.wr_dep != "none":
+            line += (f"; write dependency {self.wr.wr_dep}: {self.wr.w_early} bursts with W "
+                     f"before AW, at most {self.wr.w_ahead_max} W beats ahead")
         if self.wr.holds_overtaken or self.wr.holds_expired:
             line += (f"; directed B holds: {self.wr.holds_overtaken} overtaken, "
                      f"{self.wr.holds_expired} expired")

@@ -31,6 +31,10 @@ class TbCfg:
     # different IDs out of order, R beats of different IDs interleaved) or
     # "in_order" (AR order; the axpy figure's fixed-latency memory)
     mem_order: str = "reorder"
+    # testbench memory AW/W dependency: "none" (AW and W accepted
+    # independently), "aw_after_w" (AWREADY only with a W beat offered or
+    # held), "w_after_aw" (WREADY only after the burst's AW was accepted)
+    wr_dep: str = "none"
     mem_size: int = 1 << 18
     dump_base: int = 0x3F000  # end-of-test VRF dump area (4 KB)
     check_base: int = 0x3E000  # VRF dump area of the checks during a test (4 KB)

@@ -37,9 +37,11 @@ Dependencies between channel handshake signals):
   offers W hangs.
 - "w_after_aw": WREADY is high only while the memory holds the address of the
   burst of the next W beat (its AW was accepted in an earlier cycle).
-The gated READY is driven 1 ps after each clock edge, from the handshakes of
-that edge, the current WVALID (first mode), the channel's two-beat buffer and
-its random back-pressure, so the gate is combinational as seen by the design.
+The gated READY comes from the handshakes of each clock edge, the channel's
+two-beat buffer and its random back-pressure; in the first mode also from
+the current WVALID, driven 1 ps after the edge, so that AWREADY is
+combinational as seen by the design; in the second mode it is driven at the
+edge (registered, as the package's READY).
 W beats go to the bursts in AW order (AXI4 has no WID) in every mode: the
 package takes each burst's address first and then its beats, in order, from
 the W buffer, whether they arrived before or after the address.
@@ -130,8 +132,7 @@ class OgvAxiRamWrite(AxiRamWrite):
         if wr_dep != "none":
             gated = self.aw_channel if wr_dep == "aw_after_w" else self.w_channel
             cond = self._aw_gate if wr_dep == "aw_after_w" else self._w_gate
-            self._gate_channel(gated, cond)
-            cocotb.start_soon(self._count_handshakes())
+            self._gate_channel(gated, cond, settle=wr_dep == "aw_after_w")
 
     # ------------------------------------------------------ dependency modes
     def _aw_gate(self):
@@ -140,48 +141,52 @@ class OgvAxiRamWrite(AxiRamWrite):
     def _w_gate(self):
         return self.aw_beats > self.w_beats
 
-    def _gate_channel(self, ch, cond):
+    def _gate_channel(self, ch, cond, settle):
         """Replace the sink loop of channel ch by one that samples the
-        handshake at each edge, as the package's does, and drives READY 1 ps
-        later from cond(), the channel's buffer and its back-pressure."""
+        handshakes at each edge (the channel's as the package's loop does,
+        and the counts of both channels) and drives READY from cond(), the
+        channel's buffer and its back-pressure: at the edge, or with settle
+        1 ps later (cond then sees the design's outputs of the new cycle)."""
         clock = self.clock
 
         async def run():
             edge = RisingEdge(clock)
             while True:
                 await edge
+                self._count_handshakes()
                 if _hi(ch.ready) and _hi(ch.valid):
                     obj = ch._transaction_obj()
                     ch.bus.sample(obj)
                     ch.queue.put_nowait(obj)
                     ch.active_event.set()
-                await Timer(1, unit="ps")
-                ch.ready.value = int(cond() and not ch.full() and not ch.pause)
+                if settle:
+                    await Timer(1, unit="ps")
+                ready = int(cond() and not ch.full() and not ch.pause)
+                cur = ch.ready.value
+                if not cur.is_resolvable or int(cur) != ready:
+                    ch.ready.value = ready
 
         ch._run = run
         if ch._run_cr is not None:
             ch._run_cr.kill()
             ch._run_cr = cocotb.start_soon(run())
 
-    async def _count_handshakes(self):
+    def _count_handshakes(self):
+        """The AW and W handshakes of this edge (called by the gate loop)."""
         aw, w = self.aw_channel, self.w_channel
-        awlen = aw.bus.awlen
-        while True:
-            await RisingEdge(self.clock)
-            aw_prev, w_prev = self.aw_beats, self.w_beats   # before this edge
-            if _hi(aw.valid) and _hi(aw.ready):
-                if w_prev > aw_prev:   # W beats of this burst came first
-                    self.w_early += 1
-                elif self.wr_dep == "aw_after_w" and not _hi(w.valid):
-                    self.protocol_errors.append(
-                        f"cycle {self._cycle}: AW accepted with no W beat offered or held")
-                self.aw_beats += int(awlen.value) + 1
-            if _hi(w.valid) and _hi(w.ready):
-                if self.wr_dep == "w_after_aw" and aw_prev <= w_prev:
-                    self.protocol_errors.append(
-                        f"cycle {self._cycle}: W beat accepted before its AW")
-                self.w_beats += 1
-            self.w_ahead_max = max(self.w_ahead_max, self.w_beats - self.aw_beats)
+        aw_prev, w_prev = self.aw_beats, self.w_beats   # before this edge
+        if _hi(aw.valid) and _hi(aw.ready):
+            if w_prev > aw_prev:   # W beats of this burst came first
+                self.w_early += 1
+            elif self.wr_dep == "aw_after_w" and not _hi(w.valid):
+                self.protocol_errors.append(
+                    f"cycle {self._cycle}: AW accepted with no W beat offered or held")
+            self.aw_beats += int(aw.bus.awlen.value) + 1
+        if _hi(w.valid) and _hi(w.ready):
+            if self.wr_dep == "w_after_aw" and aw_prev <= w_prev:
+                self.protocol_errors.append(f"cycle {self._cycle}: W beat accepted before its AW")
+            self.w_beats += 1
+        self.w_ahead_max = max(self.w_ahead_max, self.w_beats - self.aw_beats)
 
     async def _count_cycles(self):
         while True:

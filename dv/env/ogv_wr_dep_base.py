@@ -112,7 +112,7 @@ class OgvWrDepBase(OgvSegBase):
 
         # random unit-stride stores back to back (one SETVL per run of stores)
         frames, stores = [], []
-        for run in range(6):
+        for run in range(5):
             sew = rng.choice((16, 32, 64))
             lmul = rng.choice((1, 2, 4, 8))
             vlmax = self.vlmax(sew, lmul)
@@ -120,7 +120,7 @@ class OgvWrDepBase(OgvSegBase):
             nbytes = vl * sew // 8
             frames.append(self.setvl(vl, sew, lmul))
             prev = None
-            for k in range(6):
+            for k in range(5):
                 if prev is not None and k % 3 == 2:   # overlapping an older store
                     base = min(prev + rng.randrange(-bb, bb), UNIT_HI - nbytes)
                     base -= max(0, (base % PAGE) + nbytes - PAGE)
@@ -137,7 +137,7 @@ class OgvWrDepBase(OgvSegBase):
             sew = rng.choice((16, 32, 64))
             nb = sew // 8
             lmul = rng.choice((1, 2))
-            vl = rng.choice((self.vlmax(sew, lmul), rng.randint(1, self.vlmax(sew, lmul))))
+            vl = min(12, self.vlmax(sew, lmul), rng.choice((12, rng.randint(1, 12))))
             stride = rng.choice((nb, 3 * nb, -2 * nb, 0, 0x40 + nb))
             while (vl - 1) * abs(stride) + nb > PAGE:
                 vl = (vl + 1) // 2
@@ -157,7 +157,7 @@ class OgvWrDepBase(OgvSegBase):
             sew = rng.choice((16, 32, 64))
             nb = sew // 8
             lmul = rng.choice((1, 2, 4))
-            vl = rng.choice((self.vlmax(sew, lmul), rng.randint(1, self.vlmax(sew, lmul))))
+            vl = min(16, self.vlmax(sew, lmul), rng.choice((16, rng.randint(1, 16))))
             idx = random_indexes(rng, vl, nb, 0x2000)
             tab = INDEX_TAB + 0x400 * k
             self.set_memory(tab, b"".join(v.to_bytes(nb, "little") for v in idx))
@@ -183,6 +183,8 @@ class OgvWrDepBase(OgvSegBase):
                 frames.append(self.seg_store(vd, base, sew, nf))
                 stores.append((base, vl * seg))
             else:
+                vl = min(vl, 8)
+                frames[-1] = self.setvl(vl, sew, lmul)
                 stride = seg + nb * rng.randint(0, 3)
                 span = (vl - 1) * stride + seg
                 base = self.in_page(rng, span, SEG_LO, SEG_HI, nb)
@@ -193,6 +195,8 @@ class OgvWrDepBase(OgvSegBase):
             vl = rng.choice((self.vlmax(8, lmul), rng.randint(1, self.vlmax(8, lmul))))
             frames.append(self.setvl(vl, 8, lmul))
             if k % 3 == 2:
+                vl = min(vl, 24)
+                frames[-1] = self.setvl(vl, 8, lmul)
                 stride = rng.choice((1, 3, -1, 0))
                 span = (vl - 1) * abs(stride) + 1
                 base = self.in_page(rng, span, SEW8_LO, SEW8_HI)

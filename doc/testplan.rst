@@ -296,7 +296,10 @@ bound checkers (``rtl/ogv_chk.f``):
   beat.
 - ``ogv_axi4_chk`` on ``m_axi``: per channel VALID held and payload stable
   while stalled; bursts INCR, at most 8 beats, size within the bus, no 4 KB
-  crossing; WLAST on the last W beat of each burst; outstanding reads and
+  crossing; WLAST on the last W beat of each burst, W beats matched to AW
+  bursts in order whether a burst's W beats lead or follow its AW (a W
+  burst completed before its AW must have the AWLEN that arrives, and no
+  more W beats may precede an AW than its AWLEN allows); outstanding reads and
   writes within the configuration's limits (16/8 or 4/2); R and B IDs with a
   request outstanding; R and B always accepted.
 - ``ogv_axil_chk`` on ``s_axil`` (``pclk``): VALID held and payload stable on

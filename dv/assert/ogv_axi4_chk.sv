@@ -10,9 +10,9 @@
 //            carries an ID with a request outstanding; R and B always accepted.
 // Latency  : none (concurrent assertions sampled on clk; the outstanding
 //            counters update on the handshakes).
-// Handshake: AXI4 VALID/READY per channel. W beats are matched to AW bursts
-//            in order (a W beat ahead of its AW is checked once the AW arrives
-//            only for its count of beats, not for WLAST).
+// Handshake: AXI4 VALID/READY per channel; W may lead or follow its AW. W
+//            bursts are matched to AW bursts in order; a W burst completed
+//            before its AW has its beat count checked against AWLEN then.
 module ogv_axi4_chk #(
     parameter  int unsigned   CONFIG = 0,
     localparam ogv_pkg::cfg_t CFG    = ogv_pkg::cfg_select(CONFIG),
@@ -101,11 +101,13 @@ module ogv_axi4_chk #(
   // ---------------------------------------------------------------- counters
   logic [CNT_W-1:0] rd_out;
   logic [CNT_W-1:0] wr_out;
-  logic [CNT_W-1:0] rd_id_out                                      [      NID];
-  logic [CNT_W-1:0] wr_id_out                                      [      NID];
-  logic [      7:0] awq_len                                        [AWQ_DEPTH];
-  logic [  AWQ_W:0] awq_wr;
-  logic [  AWQ_W:0] awq_rd;
+  logic [CNT_W-1:0] rd_id_out                                           [      NID];
+  logic [CNT_W-1:0] wr_id_out                                           [      NID];
+  logic [      7:0] awq_len                                             [AWQ_DEPTH];
+  logic [      7:0] wq_len                                              [AWQ_DEPTH];
+  logic [  AWQ_W:0] awq_wr;  // AW bursts accepted
+  logic [  AWQ_W:0] awq_rd;  // W bursts completed (WLAST accepted)
+  logic [  AWQ_W:0] aw_pend;  // awq_wr - awq_rd: negative while W leads
   logic [      8:0] w_beat;  // beats of the current W burst so far
 
   always_ff @(posedge clk) begin
@@ -144,13 +146,22 @@ module ogv_axi4_chk #(
     if (aw_hs) begin
       awq_len[awq_wr[AWQ_W-1:0]] <= m_axi_awlen;
     end
+    if (w_hs && m_axi_wlast) begin
+      wq_len[awq_rd[AWQ_W-1:0]] <= w_beat[7:0];
+    end
   end
 
-  // AW of the W burst in progress is known (received earlier, or this cycle)
+  // AW of the W burst in progress is known (received earlier, or this cycle);
+  // an AW that arrives while W leads belongs to a W burst already completed
+  logic       aw_lead;
   logic       w_aw_known;
   logic [7:0] w_aw_len;
-  assign w_aw_known = (awq_wr != awq_rd) || aw_hs;
-  assign w_aw_len   = (awq_wr != awq_rd) ? awq_len[awq_rd[AWQ_W-1:0]] : m_axi_awlen;
+  logic       aw_w_done;
+  assign aw_pend    = awq_wr - awq_rd;
+  assign aw_lead    = !aw_pend[AWQ_W] && (aw_pend != '0);
+  assign w_aw_known = aw_lead || (aw_pend == '0 && aw_hs);
+  assign w_aw_len   = aw_lead ? awq_len[awq_rd[AWQ_W-1:0]] : m_axi_awlen;
+  assign aw_w_done  = aw_pend[AWQ_W];
 
   // ------------------------------------------- stalled channels and payloads
   logic                aw_stall;
@@ -266,6 +277,16 @@ module ogv_axi4_chk #(
   assert property (@(posedge clk) disable iff (!rst_ni)
       w_hs && w_aw_known |-> m_axi_wlast == (w_beat == {1'b0, w_aw_len}))
   else $error("AXI4: WLAST not on the last beat of its burst");
+
+  a_w_lead_len :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      aw_hs && aw_w_done |-> m_axi_awlen == wq_len[awq_wr[AWQ_W-1:0]])
+  else $error("AXI4: W burst sent before its AW has another length than AWLEN");
+
+  a_w_lead_over :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      aw_hs && aw_pend == '0 |-> w_beat <= {1'b0, m_axi_awlen})
+  else $error("AXI4: more W beats sent before their AW than AWLEN allows");
 
   a_w_len :
   assert property (@(posedge clk) disable iff (!rst_ni)

@@ -220,6 +220,21 @@ with an unrelated phase:
   busy is ignored; a write clears LC_PASSCNT; LC_RESULT ignores writes. Not
   run: the counter's saturation and a clear in the cycle of an increment
   (asserted by the safety manager's checker).
+- ``test_regs_rst_odd``, ``test_regs_rst_even``, ``test_regs_prst_odd``,
+  ``test_regs_prst_even``: a reset of one domain alone with no access
+  outstanding (integration guide, Clocks and resets), ``rst_ni`` for 4
+  ``clk`` cycles or ``prst_ni`` for 5 ``pclk`` cycles, 60 ``clk`` cycles
+  after an odd or an even number of completed accesses, the last a read of
+  VERSION or a write (CG_CTRL; with ``prst_ni`` an LC_CTRL.ARM with a
+  diagnostic that ends cleanly after it, or an IRQ_STATUS W1C with a
+  command-done event after it). Each case starts from a reset of both
+  domains. The first read right after the release returns the addressed
+  register (ID after VERSION; the written register), 300 ``clk`` cycles
+  later every modelled register reads its value, and writes and reads go on:
+  after ``rst_ni`` alone the reset values (CG_CTRL, IRQ_EN, IRQ_STATUS,
+  WDOG_LIMIT, AXI_TIMEOUT, AXI_ATTR, LC_STATUS, LC_PASSCNT, LC_RESULT), after
+  ``prst_ni`` alone the values before the reset (LC_STATUS DONE, not BUSY
+  again; IRQ_STATUS DONE, not cleared again). Every access has a 2 us limit.
 
 Not verified here: AXI4-Lite protocol checkers are not bound on the bench
 (the project's protocol checkers live with the top-level environment); reset

@@ -55,6 +55,41 @@ class RegsEnv:
         dut.rst_ni.value = 1
         await ClockCycles(dut.pclk, 4)
 
+    async def reset_both(self, cycles=4):
+        """Both resets low together for cycles pclk cycles, as at the start;
+        returns 4 pclk cycles after the release."""
+        dut = self.dut
+        await FallingEdge(dut.pclk)
+        dut.prst_ni.value = 0
+        dut.rst_ni.value = 0
+        await ClockCycles(dut.pclk, cycles)
+        dut.prst_ni.value = 1
+        dut.rst_ni.value = 1
+        await ClockCycles(dut.pclk, 4)
+
+    async def reset_core(self, cycles=4):
+        """rst_ni alone low for cycles clk cycles (prst_ni stays high); returns
+        at the release, with the core domain's synchronized reset still low."""
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        dut.rst_ni.value = 0
+        await ClockCycles(dut.clk, cycles, rising=False)
+        dut.rst_ni.value = 1
+
+    async def reset_reg_domain(self, cycles=5):
+        """prst_ni alone low for cycles pclk cycles (rst_ni stays high); returns
+        at the first pclk edge after the release that sees the register
+        domain's synchronized reset (and with it the AXI4-Lite master's) high."""
+        dut = self.dut
+        await FallingEdge(dut.pclk)
+        dut.prst_ni.value = 0
+        await ClockCycles(dut.pclk, cycles, rising=False)
+        dut.prst_ni.value = 1
+        while True:
+            await RisingEdge(dut.pclk)
+            if str(dut.prst_no.value) == "1":
+                return
+
     async def read(self, addr):
         r = await self.axil.read(addr, 4)
         assert r.resp == AxiResp.OKAY, f"read {addr:#x}: response {r.resp}"

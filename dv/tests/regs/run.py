@@ -20,6 +20,7 @@ PKG = ["rtl/pkg/" + f for f in ("ogv_pkg.sv", "ogv_axil_if.sv", "ogv_regs_if.sv"
 TESTS = [
     "test_regs_id", "test_regs_rw", "test_regs_traffic", "test_regs_shadow", "test_regs_irq",
     "test_safety", "test_regs_status", "test_regs_sw_map", "test_lc_regs",
+    "test_regs_rst_odd", "test_regs_rst_even", "test_regs_prst_odd", "test_regs_prst_even",
 ]
 ur.add_path(HERE)
 

@@ -488,6 +488,30 @@ test_queue_full          ``m_rsp`` TREADY held low, then a load with a
                          every response follows in order afterwards
 test_reset_traffic       reset asserted with loads, FMAs and stores in flight;
                          reset state and a checked sequence afterwards
+test_rst_alone_cg_ctrl   a write CG_CTRL = 1, then ``rst_ni`` alone (4 ``clk``
+                         cycles, 60 after the write, ``prst_ni`` high, no
+                         access outstanding): 300 cycles later CG_CTRL reads
+                         0 twice (reset value, the write not performed
+                         again), writes and reads go on, ID; a load and an
+                         ADD against the model
+test_rst_alone_id        a read of VERSION, then ``rst_ni`` alone: a read of
+                         ID started right after the release reads
+                         0x4F475646, not the word before the reset; VERSION,
+                         ID, CG_CTRL 0 afterwards; no unrequested AXI4-Lite
+                         response (protocol checker)
+test_prst_alone_lc       LC_CTRL.ARM, a diagnosed FP32 ADD at VL = VLMAX
+                         completed, then ``prst_ni`` alone (5 ``pclk``
+                         cycles, ``rst_ni`` high, 100 ``clk`` cycles of quiet
+                         on each side): LC_STATUS DONE (not armed again),
+                         LC_PASSCNT 1, LC_RESULT VALID, PPB 2, PASSES 2 x
+                         beats; a second ADD is not diagnosed
+test_reset_alone_even    ``rst_ni`` alone and ``prst_ni`` alone after two
+                         accesses, the last a write (CG_CTRL; LC_CTRL.ARM
+                         with a diagnosed ADD) or a read of VERSION, each
+                         from a reset of both domains: CG_CTRL 0 after the
+                         core reset, 1 after the register-domain reset,
+                         LC_STATUS DONE, ID 0x4F475646 right after the
+                         release
 test_random_mix          random mix of every command of the build, random
                          back-pressure (``OGV_ITER`` commands), gathers and
                          scatters with index groups loaded from index

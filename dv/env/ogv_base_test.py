@@ -132,6 +132,31 @@ class OgvBaseTest(uvm_test):
         await ClockCycles(d.clk, 2)
         await ClockCycles(d.pclk, 2)
 
+    async def reset_core_domain(self, cycles=4):
+        """Assert rst_ni alone (prst_ni stays high) for cycles core clock
+        cycles: the core domain, the command stream, the responses and the
+        memory model reset, the AXI4-Lite master does not. Frames not yet sent
+        and every expectation are dropped as in reset_dut. The test continues
+        two clk edges after the release."""
+        d = self.dut
+        d.rst_ni.value = 0
+        await ClockCycles(d.clk, cycles)
+        self.env.driver.flush()
+        self.env.sb.flush()
+        d.rst_ni.value = 1
+        await ClockCycles(d.clk, 2)
+
+    async def reset_reg_domain(self, cycles=5):
+        """Assert prst_ni alone (rst_ni stays high) for cycles register clock
+        cycles: the register domain and the AXI4-Lite master reset, the core
+        and its expectations do not. The test continues two pclk edges after
+        the release (the AXI reset rule, as in reset_dut)."""
+        d = self.dut
+        d.prst_ni.value = 0
+        await ClockCycles(d.pclk, cycles)
+        d.prst_ni.value = 1
+        await ClockCycles(d.pclk, 2)
+
     async def guarded(self, coro):
         """Run coro under the hang watchdog (no handshake progress for
         watchdog_cycles while work is outstanding, or the absolute limit)."""

@@ -255,6 +255,7 @@ with an unrelated phase:
 
 Not verified here: AXI4-Lite protocol checkers are not bound on the bench
 (the project's protocol checkers live with the top-level environment); reset
-of one domain during an access is not tested. A reset of one side alone
-between transfers is tested on the crossing cell alone (common cells chapter,
-Unit tests).
+of one domain during an access is not tested. A reset of one domain alone
+between accesses is tested here (above) and at the top level (test plan),
+and a reset of one side alone between transfers on the crossing cell alone
+(common cells chapter, Unit tests).

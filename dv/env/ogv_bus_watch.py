@@ -39,6 +39,7 @@ class OgvBusWatch(uvm_component):
         self.b = []           # (cycle, bresp)
         self.vrf_wr = []      # (cycle, slot) of VRF bank writes
         self._aws = []
+        self._wq = []
         self._cur = None
 
     async def run_phase(self):
@@ -54,6 +55,7 @@ class OgvBusWatch(uvm_component):
             c = self.cycle
             if not _hi(d.rst_ni):
                 self._aws = []
+                self._wq = []
                 self._cur = None
                 continue
             if _hi(d.m_axi_awvalid) and _hi(d.m_axi_awready):
@@ -63,18 +65,17 @@ class OgvBusWatch(uvm_component):
                 self.aw.append((c, addr, beats, size))
                 self._aws.append([addr - addr % size, size])
             if _hi(d.m_axi_wvalid) and _hi(d.m_axi_wready):
+                self._wq.append((c, int(d.m_axi_wstrb.value), _hi(d.m_axi_wlast)))
+            while self._wq and (self._cur is not None or self._aws):
+                wc, strb, wl = self._wq.pop(0)
                 if self._cur is None:
-                    if not self._aws:
-                        self.errors.append(f"cycle {c}: W beat before its AW")
-                        continue
                     self._cur = self._aws.pop(0)
-                strb = int(d.m_axi_wstrb.value)
                 lane0 = self._cur[0] - self._cur[0] % bb
                 for b in range(bb):
                     if strb >> b & 1:
-                        self.w_bytes.append((c, lane0 + b))
+                        self.w_bytes.append((wc, lane0 + b))
                 self._cur[0] += self._cur[1]
-                if _hi(d.m_axi_wlast):
+                if wl:
                     self._cur = None
             if _hi(d.m_axi_arvalid) and _hi(d.m_axi_arready):
                 self.ar.append((c, int(d.m_axi_araddr.value), int(d.m_axi_arlen.value) + 1))
@@ -93,6 +94,11 @@ class OgvBusWatch(uvm_component):
                 self.rsp.append((c, int(d.m_rsp_tdata.value)))
 
     # ------------------------------------------------------------------ queries
+    def w_unmatched(self):
+        """Errors for W beats still waiting for an AW handshake (AXI4 lets a
+        W beat go before its AW; every one must be followed by its AW)."""
+        return [f"cycle {c}: W beat never followed by its AW" for c, _, _ in self._wq]
+
     def written_in(self, lo, hi):
         """Byte addresses in [lo, hi) written by any W beat so far."""
         return sorted({a for _, a in self.w_bytes if lo <= a < hi})

@@ -35,5 +35,5 @@ class OgvTrapBase(OgvBaseTest):
         return self.check(cond, f"scenario precondition not met: {what}")
 
     def check_phase(self):
-        self.failures += self.watch.errors
+        self.failures += self.watch.errors + self.watch.w_unmatched()
         super().check_phase()

@@ -55,6 +55,7 @@ class TestMpuFault(OgvBaseTest):
         """Strobed bytes of every W beat, addressed from its burst's AW."""
         d = self.dut
         aws = []
+        wq = []
         cur = None
         bb = self.g.beat_bytes
         while True:
@@ -62,19 +63,18 @@ class TestMpuFault(OgvBaseTest):
             if _hi(d.m_axi_awvalid) and _hi(d.m_axi_awready):
                 aws.append((int(d.m_axi_awaddr.value), 1 << int(d.m_axi_awsize.value)))
             if _hi(d.m_axi_wvalid) and _hi(d.m_axi_wready):
+                wq.append((int(d.m_axi_wstrb.value), _hi(d.m_axi_wlast)))
+            while wq and (cur is not None or aws):
+                strb, wl = wq.pop(0)
                 if cur is None:
-                    if not aws:
-                        self.fail("W beat before its AW")
-                        continue
                     addr, size = aws.pop(0)
                     cur = [addr - addr % size, size]
-                strb = int(d.m_axi_wstrb.value)
                 lane0 = cur[0] - cur[0] % bb
                 for b in range(bb):
                     if strb >> b & 1:
                         self.written.append(lane0 + b)
                 cur[0] += cur[1]
-                if _hi(d.m_axi_wlast):
+                if wl:
                     cur = None
 
     def check_written(self, regions):

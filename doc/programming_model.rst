@@ -542,14 +542,14 @@ completes MCHECK with cause ECC_UE instead of TRAP (flags and element as for
 the trap), the error is reported to the safety manager once, and the
 destinations are unspecified.
 
-Machine checks (uncorrectable VRF error on an operand, on store data or on a
-load's merge read, residue mismatch, watchdog, AXI read timeout, lane-compare
-mismatch) complete the affected instruction as MCHECK with its cause; its
-destination is unspecified, the destinations of younger instructions are
-restored (they complete FLUSHED and leave no trace), younger work is flushed
-and the unit is trapped as above. Every
-machine check is also reported to the safety manager, exactly once, also when
-the instruction is flushed in the same cycle.
+Machine checks (uncorrectable VRF error on an operand, on store data or on
+the merge read of a destination's old bytes, residue mismatch, watchdog, AXI
+read timeout, lane-compare mismatch) complete the affected instruction as
+MCHECK with its cause; its destination is unspecified, the destinations of
+younger instructions are restored (they complete FLUSHED and leave no
+trace), younger work is flushed and the unit is trapped as above. Every
+machine check is also reported to the safety manager, exactly once, also
+when the instruction is flushed in the same cycle.
 
 - Watchdog: when the oldest command makes no progress for ``WDOG_LIMIT``
   cycles, the command it names completes MCHECK with cause WATCHDOG. If that

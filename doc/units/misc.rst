@@ -517,16 +517,23 @@ sw``; converts with equal widths (not 16-bit) and narrowing ``base = s x
 BEAT / sw``, ``stride = 64 / sw`` (s the source beat of the pass); 16-bit
 equal widths and FP8 to 16 bits ``base = j x BEAT / 16 + 2k``, ``stride =
 4``; 16 bits to FP8 ``base = s x BEAT / 16 + 2 (k mod 2)``, ``stride = 4``;
-widening ``base = j x BEAT / dw``, ``stride = 64 / dw``. An element is active when its index is
-below VL; inactive elements give no flags. The instruction's flags are the
-OR of its active elements' flags. When an active element raises a flag whose
-trap is enabled, the completion reports a trap with cause FP and the lowest
-such element index. An uncorrectable VRF error on a counted source read
-makes the completion a machine check with cause ECC_UE (it takes precedence
-over an FP trap); a residue mismatch of a convert pass makes it a machine
-check with cause RESIDUE (Residue checking). A machine-check completion
-(either cause) carries zero flags and element 0, like the FMA pipes' and the
-divide unit's: the computation is not trusted.
+widening ``base = j x BEAT / dw``, ``stride = 64 / dw``. An element is
+active when its index is below VL; inactive elements give no flags. The
+instruction's flags are the OR of its active elements' flags. When an active
+element raises a flag whose trap is enabled, the completion reports a trap
+with cause FP and the lowest such element index. An uncorrectable VRF error
+on a counted source read, or on the tail merge read in a lane word that
+keeps old bytes (a lane word wholly at or above VL, or partly active), makes
+the completion a machine check with cause ECC_UE (it takes precedence over
+an FP trap): the merge would otherwise write the damaged bytes under new
+check bits. The error bit of the merge read is kept with the merge value and
+joins every pass of its beat. A lane word that the beat writes whole keeps
+nothing of the old value: an error there makes no machine check (the
+register file reports it to the safety manager, as on every read). A residue
+mismatch of a convert pass makes it a machine check with cause RESIDUE
+(Residue checking). A machine-check completion (either cause) carries zero
+flags and element 0, like the FMA pipes' and the divide unit's: the
+computation is not trusted.
 
 Result queue, write and completion
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -180,7 +180,9 @@ module ogv_misc #(
   logic  [BW-1:0] opb_q;
   logic  [BW-1:0] old_q;
   logic           ue_a_q;
+  logic           ue_old_q;  // the merge read is uncorrectable in a lane word it merges
   logic           rd_ue;
+  logic  [NL-1:0] old_lane;  // lane words of the merge beat that keep old bytes
 
   always_ff @(posedge clk) begin
     if (!rst_ni || flush) st1_v_q <= 1'b0;
@@ -199,12 +201,19 @@ module ogv_misc #(
 
   assign rd_ue = |rd.ue;
 
+  // A lane word merges old bytes when some byte of it is at or above VL: a
+  // whole lane word past VL or a partly active one.
+  always_comb begin
+    for (int l = 0; l < NL; l++) old_lane[l] = !(&st1_pass_q.keep[8*l+:8]);
+  end
+
   always_ff @(posedge clk) begin
     if (st1_v_q && st1_kind_q == STEP_A) opa_q <= rd.rdata;
     else if (st1_v_q && st1_launch_q && st1_usc_q) opa_q <= {NL{st1_scalar_q}};
     if (st1_v_q && st1_kind_q == STEP_B) opb_q <= rd.rdata;
     if (st1_v_q && st1_kind_q == STEP_OLD) old_q <= rd.rdata;
     if (st1_v_q && st1_kind_q == STEP_A) ue_a_q <= rd_ue;
+    if (st1_v_q && st1_kind_q == STEP_OLD) ue_old_q <= (rd.ue & old_lane) != '0;
   end
 
   // ---------------------------------------------------------------------------
@@ -214,9 +223,14 @@ module ogv_misc #(
   pass_t st2_pass_q;
   pass_t st2_pass_d;
 
+  // An uncorrectable old value is the instruction's machine check like an
+  // uncorrectable operand: the merge would hide it under new check bits.
+  // Every pass of the merged beat carries it (the beat's merge read came
+  // first and is held until the beat leaves the gather stage).
   always_comb begin
-    st2_pass_d    = st1_pass_q;
-    st2_pass_d.ue = ((st1_kind_q == STEP_B) && rd_ue) || (st1_pass_q.has_a && ue_a_q);
+    st2_pass_d = st1_pass_q;
+    st2_pass_d.ue = ((st1_kind_q == STEP_B) && rd_ue) || (st1_pass_q.has_a && ue_a_q) ||
+        (st1_pass_q.need_old && ue_old_q);
   end
 
   always_ff @(posedge clk) begin

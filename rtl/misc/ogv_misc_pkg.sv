@@ -153,7 +153,7 @@ package ogv_misc_pkg;
     logic [ogv_pkg::ELEM_IDX_W-1:0]     base;        // element index of lane 0
     logic [2:0]                         stride_log;  // index step per lane
     logic [ogv_pkg::MAX_LANES-1:0][3:0] act;         // active elements
-    logic                               ue;          // uncorrectable operand
+    logic                               ue;          // uncorrectable operand or old value
   } pass_t;
 
 endpackage

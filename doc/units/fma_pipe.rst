@@ -528,7 +528,9 @@ level 1, ``n`` >= 4     in groups: read steps of the pairs (``b``, ``b + h1``),
                         read in two steps, two adds)
 levels ``h = h1/2..1``  add of partials ``b`` and ``b + h`` into partial ``b``
 stage B ``d``           add of partial 0 and partial 0 swapped by ``dl = d``
+                        (flags of lanes ``l < d`` only)
 stage C ``d``           add of partial 0 and partial 0 swapped by ``um``
+                        (flags of positions ``p < d`` of lane 0 only)
 stage D                 add of the seed (vs1 beat 0, read on port vs1) and
                         partial 0; reads the old vd beat 0 and writes vd beat 0
                         (only the units of element 0 active)
@@ -569,13 +571,26 @@ runs every add step (the last included) as two passes (four for FP16/BF16),
 as any diagnosed instruction, compared at C8; read steps run one pass and
 are not compared (they produce nothing that is used).
 
-Completion. The flags of every add (the units active in its ``act16``) and
-the compare's NV (REDMAX, REDMIN; carried in the step record to C8) are
-OR-ed over the steps; a reduction traps when the OR has an enabled flag,
-and reports element 0. An uncorrectable error in a source beat read into
-the source hold is carried with the entry to the add that uses it (machine
-check ECC_UE), as is one on the seed or the old vd beat. The completion is
-after the last step, as for any instruction.
+Completion. The flags of every add that the tree order performs and the
+compare's NV (REDMAX, REDMIN; carried in the step record to C8) are OR-ed
+over the steps; a reduction traps when the OR has an enabled flag, and
+reports element 0. A step's flags come from the units active in its
+``act16`` that are also its flag units (``ogv_fma_red_pkg::flag_units`` of
+the step fields ``flim`` and ``flog``): every unit, except in stages B and C
+(``flim`` set), where only the units below ``2^flog`` count, the units of
+the combines the order performs: at stage B distance ``d`` the lanes ``l <
+d`` (``flog = log2(d) + 2``, four units a lane), at stage C distance ``d``
+the positions ``p < d`` of lane 0 (``flog = log2(d) + log2(W / 16)``). The
+other lanes and positions compute sums or compares of values the order
+throws away (a lane ``l >= d`` adds the word of lane ``l xor d``); they
+raise no flag and take no trap. ``act16`` of a stage B or C step keeps every
+unit of an element below VL: it selects the step's results into the partial
+hold, whose units outside the flag units no later step reads. The flag units
+are a decode of the step record's flops, beside the unit flags at C8 and
+beside the compare's NV at C1. An uncorrectable error in a source beat read
+into the source hold is carried with the entry to the add that uses it
+(machine check ECC_UE), as is one on the seed or the old vd beat. The
+completion is after the last step, as for any instruction.
 
 Issue and scoreboard: the issue chapter, Reductions. A flush clears the
 sequencer's program and the stage valids; the holds need no clearing (a

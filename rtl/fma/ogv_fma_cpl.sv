@@ -3,7 +3,8 @@
 //            beat per hold index; collects the flags of the active elements
 //            of a beat (each unit from the pass that computed it: a 16-bit
 //            beat from both passes, a lane-compare beat from the written
-//            copy) and its lowest trapping element; accumulates flags, the
+//            copy; a reduction step: the units of its combines, c8_fen_i)
+//            and its lowest trapping element; accumulates flags, the
 //            lowest trapping element, ECC, residue and lane-compare machine
 //            checks over the beats of an instruction and registers the
 //            completion after its last beat (a machine check reports no
@@ -32,6 +33,8 @@ module ogv_fma_cpl #(
     input  ogv_pkg::fp_fmt_e                                c8_fmt_i,
     input  logic                                            c8_widen_i,
     input  logic             [                 NU-1:0]      c8_act16_i,
+    // units whose flags count (a reduction step: the units of its combines)
+    input  logic             [                 NU-1:0]      c8_fen_i,
     input  ogv_pkg::flags_t                                 c8_trap_en_i,
     input  logic             [ogv_pkg::ELEM_IDX_W-1:0]      c8_elem_base_i,
     input  logic                                            c8_ue_i,
@@ -98,7 +101,7 @@ module ogv_fma_cpl #(
       own[n]    = ogv_issue_pkg::unit_pass(two16, c8_lc_i, NL == 1, 1'(l % 2), 2'(u4)) == c8_pnum_i;
       // A later pass takes the units of the earlier passes from the hold.
       uflags[n] = (c8_pass_b_i && !own[n]) ? uflags_h_q[c8_hidx_i][n] : uflags_live[n];
-      ustart[n] = c8_act16_i[n] && ((n & ((1 << ushift) - 1)) == 0);
+      ustart[n] = c8_act16_i[n] && c8_fen_i[n] && ((n & ((1 << ushift) - 1)) == 0);
     end
   end
 

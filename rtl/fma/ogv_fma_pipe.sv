@@ -829,6 +829,12 @@ module ogv_fma_pipe #(
   // ---------------------------------------------------------------------------
   // C8: flags, lowest trapping element, completion (ogv_fma_cpl)
   // ---------------------------------------------------------------------------
+  // Units whose flags count: all but the units of a reduction step whose
+  // results the tree order does not use (decoded from the record's flops).
+  logic [ogv_fma_red_pkg::RED_MAX_NU-1:0] c8_fen;
+
+  assign c8_fen = ogv_fma_red_pkg::flag_units(r8.red);
+
   ogv_fma_cpl #(
       .CFG(CFG)
   ) u_cpl (
@@ -846,6 +852,7 @@ module ogv_fma_pipe #(
       .c8_fmt_i      (r8.fmt),
       .c8_widen_i    (r8.widen),
       .c8_act16_i    (r8.act16),
+      .c8_fen_i      (c8_fen[NU-1:0]),
       .c8_trap_en_i  (r8.trap_en),
       .c8_elem_base_i(r8.elem_base),
       .c8_ue_i       (r8.ue),

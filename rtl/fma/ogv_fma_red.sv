@@ -251,8 +251,12 @@ module ogv_fma_red #(
     end
   end
 
-  // Only the elements the step computes (active in x, so in its result) flag.
-  assign nv_o = act && mm && (|(mm_nv & c1_act16_i));
+  // Only the elements of the combines the step performs (active in x, so in
+  // its result, and among its flag units) flag.
+  logic [RED_MAX_NU-1:0] fen;
+
+  assign fen  = flag_units(r);
+  assign nv_o = act && mm && (|(mm_nv & c1_act16_i & fen[NU-1:0]));
 
   // Port vd of a step that does not accumulate is zero: the add form does not
   // take it, and only the last step reads the port (for the old value, taken

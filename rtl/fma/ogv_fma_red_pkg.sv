@@ -3,8 +3,9 @@
 // Function : the operand sources of a reduction step (VRF seed, the pipe's
 //            reduction source hold, this pipe's early or final result, the
 //            partial-result hold), the lane-crossing swap of the second
-//            operand, the activity of its elements, and the source-hold and
-//            partial-hold writes (FMA pipe chapter, Reductions).
+//            operand, the activity of its elements, the units whose flags
+//            count, and the source-hold and partial-hold writes (FMA pipe
+//            chapter, Reductions).
 // Latency  : none (definitions only).
 // Handshake: none.
 package ogv_fma_red_pkg;
@@ -40,6 +41,17 @@ package ogv_fma_red_pkg;
     logic                  mx;    // ... maximumNumber
     logic                  pw;    // the result goes into the partial hold
     logic [RED_PH_W-1:0]   wi;    // ... at this entry
+    logic                  flim;  // only the units below 2^flog combine (stages B and C):
+    logic [2:0]            flog;  // the others give no flags and no trap
   } red_step_t;
+
+  // Units whose flags and traps count: every unit, or for a step with flim
+  // the units of the combines the tree order performs (stage B distance d:
+  // lanes l < d, 4 d units; stage C: positions p < d of lane 0).
+  function automatic logic [RED_MAX_NU-1:0] flag_units(red_step_t r);
+    logic [RED_MAX_NU-1:0] m;
+    for (int n = 0; n < RED_MAX_NU; n++) m[n] = !r.flim || (n < (1 << r.flog));
+    return m;
+  endfunction
 
 endpackage

@@ -500,7 +500,13 @@ module ogv_fma_red_seq #(
           d.red.um   = 2'((32'(1) << s.lh) << ashift);
           d.red.yact = ogv_fma_red_pkg::RED_MAX_NU'(act_of((VL_W + 2)'(32'(1) << s.lh), ashift));
         end
-        d.act16 = act_of('0, ashift);
+        // Every unit of an element below VL computes, but only lanes l < d
+        // (stage B) or positions p < d of lane 0 (stage C) perform a combine
+        // of the order; the other units' results are never used and their
+        // flags do not count.
+        d.act16    = act_of('0, ashift);
+        d.red.flim = 1'b1;
+        d.red.flog = (s.ph == PH_B) ? 3'(s.lh) + 3'd2 : 3'(s.lh) + 3'(ashift);
       end
       PH_D: begin
         if (s.pin_h) d.red.ysrc = ogv_fma_red_pkg::RSRC_HX;

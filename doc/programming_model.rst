@@ -546,18 +546,21 @@ completes MCHECK with cause ECC_UE instead of TRAP (flags and element as for
 the trap), the error is reported to the safety manager once, and the
 destinations are unspecified.
 
-Machine checks (uncorrectable VRF error on an operand, on store data or on a
-load's merge read, residue mismatch, watchdog, AXI read timeout, lane-compare
-mismatch) complete the affected instruction as MCHECK with its cause; its
-destination is unspecified, the destinations of younger instructions are
-restored (they complete FLUSHED and leave no trace), younger work is flushed
-and the unit is trapped as above. Every
-machine check is also reported to the safety manager, exactly once, also when
-the instruction is flushed in the same cycle. An uncorrectable error in any
-lane word of a beat that an instruction reads from the VRF makes that
-instruction MCHECK with cause ECC_UE, whether or not the word holds an
-active element (a lane past VL, the seed's and the kept destination words of
-a reduction, the old destination word of a tail merge).
+Machine checks (uncorrectable VRF error on an operand, on store data or on
+the merge read of a destination's old bytes, residue mismatch, watchdog, AXI
+read timeout, lane-compare mismatch) complete the affected instruction as
+MCHECK with its cause; its destination is unspecified, the destinations of
+younger instructions are restored (they complete FLUSHED and leave no
+trace), younger work is flushed and the unit is trapped as above. Every
+machine check is also reported to the safety manager, exactly once, also
+when the instruction is flushed in the same cycle. An uncorrectable error in
+any lane word of a source beat that an instruction reads from the VRF makes
+that instruction MCHECK with cause ECC_UE, whether or not the word holds an
+active element (a lane past VL; the seed's and the kept destination words of
+a reduction). On the merge read of a destination's old bytes, an error in a
+lane word that keeps old bytes makes the instruction MCHECK, or the unit
+leaves that word unwritten so that its next reader machine-checks; a damaged
+word is never written back under new check bits (unit chapters).
 
 - Watchdog: when the oldest command makes no progress for ``WDOG_LIMIT``
   cycles, the command it names completes MCHECK with cause WATCHDOG.

@@ -21,10 +21,15 @@
 #                feed-through tables, both configurations
 #                (syn/feedthrough.sh; synthesizes the units; outside CI)
 #   make pnr     ASAP7 place and route of the safety-monitor configuration
-#                (unit by unit past 40,000 cells; outside CI), with the
-#                gate-level netlist test after the synthesis
+#                (syn/run_pnr.sh; outside CI): the unit-by-unit synthesis,
+#                the gate-level netlist test on its linked netlists, then
+#                each unit laid out from its netlist (past 40,000 cells)
 #   make gls     gate-level netlist test of the safety-monitor configuration in
-#                Icarus, on the netlist of syn/run_synth.sh safety or make pnr
+#                Icarus, on the glue's netlist linked with every unit's
+#                netlist of the unit-by-unit synthesis (make pnr, or
+#                bash syn/run_units.sh safety netlists); syn/run_gls.sh
+#                --flat runs it on the flat netlist of syn/run_synth.sh
+#                safety, --rtl on the RTL
 PYTHON ?= python3
 TEST_JOBS ?=
 # with -j, the output of each target stays together

@@ -175,8 +175,7 @@ to it) and would be reported as such. Measured in the main configuration
 by ``OGV_UNITS=ogv_top bash syn/feedthrough.sh --no-synth edge`` on the
 netlists of ``make synth`` (RTL of commit 9c09c29): 29 input and 39 output
 ports, no path. Not run for
-the safety-monitor configuration (its netlists of the current RTL were not
-synthesized unit by unit).
+the safety-monitor configuration.
 
 Outputs of the whole ``ogv_top`` that are not driven from a flop through
 buffers only (latest arrival after the clock edge, main configuration, same

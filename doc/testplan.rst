@@ -1801,15 +1801,30 @@ Gate-level netlist test
 The requirements' sign-off asks that the synthesized netlist of the smallest
 shipped configuration (the safety monitor, ``CONFIG = 1``) pass one
 top-level test and, started from X in Icarus, leave reset with every control
-output known. ``syn/run_gls.sh`` (``make gls``; ``syn/run_pnr.sh`` calls it
-after its synthesis) runs it on the netlist the flow wrote
-(``results/.../1_2_yosys.v`` in ``build/syn/<config>-ogv_top/``, made by
-``bash syn/run_synth.sh safety`` or ``make pnr``). The script compiles it
-with Icarus (``iverilog -g2012``) together with the ASAP7 standard-cell
-Verilog models of the flow's platform folder (``$FLOW_HOME/platforms/asap7/
-verilog/stdcell``, the RVT files, read where they are) and the project's
-macro simulation models (``rtl/common/macro_models.f``), and runs
-``dv/tests/gls/test_gls.py`` on it with cocotb (``dv/tests/gls/run.py``).
+output known. The test runs on the netlists that are laid out.
+``syn/run_gls.sh`` (``make gls``; ``syn/run_pnr.sh`` calls it after the
+unit-by-unit synthesis and before any layout) links the glue's netlist
+(module ``ogv_top``: the two reset synchronizers, the error-injection
+decode, the lane-compare merge and result select, the core idle term) with
+the netlist of every unit module of the unit-by-unit synthesis
+(``syn/run_units.sh``; ``results/.../1_2_yosys.v`` in
+``build/syn/<config>-units/<module>/``, each module synthesized once), as
+the timing of the whole design links them. ``make pnr`` lays out each unit
+module from that same file, in its synthesis folder, and fails a module
+whose netlist is not the one simulated (the SHA-256 of every simulated file
+is kept with the result in ``build/gls/<config>/``). The glue is simulated
+but laid out nowhere, so no layout runs its reset synchronizers' recovery
+and removal checks. A unit module whose synthesis did not finish, a
+missing netlist, a netlist older than its unit's split file, or two files
+that define the same module fail the run. ``bash syn/run_gls.sh safety
+--flat`` runs the same test on the flat netlist of ``bash syn/run_synth.sh
+safety`` (``build/syn/safety-ogv_top/``), which no layout uses. The script
+compiles the netlists with Icarus (``iverilog -g2012``) together with the
+ASAP7 standard-cell Verilog models of the flow's platform folder
+(``$FLOW_HOME/platforms/asap7/verilog/stdcell``, the RVT files, read where
+they are) and the project's macro simulation models
+(``rtl/common/macro_models.f``), and runs ``dv/tests/gls/test_gls.py`` on
+them with cocotb (``dv/tests/gls/run.py``).
 The simulation has no delays: the cells' specify blocks are not used, and
 Icarus ignores the edge-sensitive ``ifnone`` paths of the cells with
 asynchronous set and reset (a warning, not read as an error). A missing

@@ -1,6 +1,6 @@
 # OpenROAD-flow-scripts design configuration of ogv_top on ASAP7.
 # OGV_ROOT (repository root) and OGV_CONFIG (edge or safety) are set by
-# syn/run_synth.sh and syn/run_pnr.sh.
+# syn/run_synth.sh, syn/run_units.sh and syn/run_pnr.sh.
 export DESIGN_NAME     = $(if $(OGV_TOP),$(OGV_TOP),ogv_top)
 export DESIGN_NICKNAME = ogv_$(OGV_CONFIG)_$(DESIGN_NAME)
 export PLATFORM        = asap7
@@ -30,15 +30,26 @@ endif
 endif
 endif
 
-# Whole-design synthesis. The safety-monitor configuration (about 260,000
-# cells) is synthesized flat as one design (syn/run_synth.sh safety; its
-# netlist is the one of the gate-level test and of the layout). The main
-# configuration (make synth, syn/run_synth.sh edge) is synthesized unit by
-# unit (syn/run_units.sh): syn/split_units.tcl writes every unit module of the
+# Whole-design synthesis. Both configurations are synthesized unit by unit
+# (syn/run_units.sh; make synth for the main configuration, make pnr for the
+# safety-monitor one): syn/split_units.tcl writes every unit module of the
 # elaborated ogv_top and the glue (ogv_top with the units as black boxes),
-# the flow synthesizes each of them flat on its own, several at a time, and
-# OpenSTA times the glue's netlist linked with every unit's netlist against
-# this SDC. Why not the others:
+# the flow synthesizes each of them flat on its own, once, several at a time,
+# in build/syn/<config>-units/<module>/, and OpenSTA times the glue's netlist
+# linked with every unit's netlist against this SDC. These netlists are the
+# ones of the sign-off: the gate-level test (syn/run_gls.sh, make gls) runs
+# on the glue's netlist linked with every unit's, and make pnr
+# (syn/run_pnr.sh) lays out each unit module from its own netlist, in its
+# synthesis folder, where the flow continues from the synthesis result. The
+# glue (the two reset synchronizers, the error-injection decode, the
+# lane-compare merge and result select, the core idle term) is simulated but
+# laid out nowhere (alone it would take the units' boundary nets as pins, or
+# the units as macros around it; neither is set up): no layout runs the
+# recovery and removal checks of the reset synchronizers after placement. syn/run_synth.sh safety synthesizes
+# the safety-monitor ogv_top flat (about 260,000 cells); that netlist is laid
+# out nowhere and is not the gate-level test's default (syn/run_gls.sh
+# --flat runs the test on it). Why not the others for the main
+# configuration:
 # - flat: Yosys's SAT-based resource sharing pass on the whole design had not
 #   ended after 75 minutes;
 # - hierarchical (SYNTH_HIERARCHICAL): 3 h 03 min of Yosys plus 35 min of

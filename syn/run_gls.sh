@@ -1,13 +1,24 @@
 #!/usr/bin/env bash
 # Gate-level netlist test in Icarus (test plan, Gate-level netlist test).
-# Usage: run_gls.sh [safety|edge] [--rtl]   (make gls: safety)
-# Takes the netlist the flow wrote for ogv_top in build/syn/<config>-ogv_top/
-# (results/.../1_2_yosys.v, from syn/run_synth.sh or syn/run_pnr.sh), the
-# ASAP7 RVT standard-cell Verilog models of $FLOW_HOME/platforms/asap7 (read
-# in place) and the macro models of rtl/common/macro_models.f, and runs
-# dv/tests/gls/run.py: the X check after reset and one command sequence
-# against the reference model. Fails when the netlist or a model file is
-# missing, the compile fails, an output is unknown or a check mismatches.
+# Usage: run_gls.sh [safety|edge] [--flat|--rtl]   (make gls: safety)
+# By default the test runs on the netlists of the unit-by-unit synthesis
+# (syn/run_units.sh, in build/syn/<config>-units/), the ones syn/run_pnr.sh
+# lays out: the glue's netlist (module ogv_top) linked with every unit
+# module's netlist listed in split/modules.txt (results/.../1_2_yosys.v of
+# each module's folder), as syn/sta_netlists.tcl links them for timing. A
+# module whose synthesis did not end well (its status file) or whose netlist
+# is missing fails the run; nothing is synthesized here. With --flat it runs
+# on the flat netlist of ogv_top in build/syn/<config>-ogv_top/ (from
+# syn/run_synth.sh safety), which no layout uses.
+# The netlists are compiled with the ASAP7 RVT standard-cell Verilog models
+# of $FLOW_HOME/platforms/asap7 (read in place) and the macro models of
+# rtl/common/macro_models.f, and dv/tests/gls/run.py runs the X check after
+# reset and the command sequences against the reference model, in
+# build/gls/<config>/ (build/gls/<config>-flat/ with --flat). The SHA-256 of
+# every netlist file simulated is written to netlists.sha256 there and the
+# verdict (PASS or FAIL) to result, for syn/run_pnr.sh to compare with the
+# netlists it lays out. Fails when a netlist or a model file is missing, the
+# compile fails, an output is unknown or a check mismatches.
 # With --rtl the same test runs on the RTL instead of a netlist: Icarus does
 # not read the RTL's SystemVerilog (assignment patterns of the package's
 # structures), so Yosys reads rtl/ogv_top.f with the synthesis front end
@@ -19,16 +30,20 @@
 set -uo pipefail
 cfg="safety"
 rtl=0
+flat=0
 for arg in "$@"; do
   case "$arg" in
     --rtl) rtl=1 ;;
+    --flat) flat=1 ;;
     safety|edge) cfg="$arg" ;;
     *) echo "gls: FAIL: unknown argument $arg"; exit 1 ;;
   esac
 done
+if [ "$rtl" -eq 1 ] && [ "$flat" -eq 1 ]; then
+  echo "gls: FAIL: --rtl and --flat exclude each other"; exit 1
+fi
 root="$(cd "$(dirname "$0")/.." && pwd)"
 PYTHON="${PYTHON:-python3}"
-work="$root/build/syn/$cfg-ogv_top"
 if [ "$cfg" != safety ]; then
   echo "gls: FAIL: the test is written for the safety-monitor configuration (CONFIG 1)"
   exit 1
@@ -56,11 +71,45 @@ if [ "$rtl" -eq 1 ]; then
   exec "$PYTHON" "$root/dv/tests/gls/run.py" --netlist "$model" --rtl --build "$out"
 fi
 : "${FLOW_HOME:?FLOW_HOME must point to OpenROAD-flow-scripts/flow}"
-netlist="$(find "$work/results" -name '1_2_yosys.v' 2> /dev/null | head -1)"
-if [ -z "$netlist" ]; then
-  echo "gls: FAIL: no synthesized netlist of ogv_top in $work/results"
-  echo "gls: run 'bash syn/run_synth.sh $cfg' or 'make pnr' first"
-  exit 1
+results() { echo "$1/results/asap7/ogv_${cfg}_$2/base/1_2_yosys.v"; }
+netlists=()
+if [ "$flat" -eq 1 ]; then
+  out="$root/build/gls/$cfg-flat"
+  work="$root/build/syn/$cfg-ogv_top"
+  netlist="$(results "$work" ogv_top)"
+  if [ ! -s "$netlist" ]; then
+    echo "gls: FAIL: no flat netlist of ogv_top ($netlist)"
+    echo "gls: run 'bash syn/run_synth.sh $cfg' first"
+    exit 1
+  fi
+  netlists=("$netlist")
+else
+  out="$root/build/gls/$cfg"
+  work="$root/build/syn/$cfg-units"
+  list="$work/split/modules.txt"
+  if [ ! -s "$list" ]; then
+    echo "gls: FAIL: no unit list $list"
+    echo "gls: run 'bash syn/run_units.sh $cfg netlists' (or make pnr) first"
+    exit 1
+  fi
+  for m in ogv_top $(awk '{print $1}' "$list"); do
+    st="$(cat "$work/$m/status" 2> /dev/null)"
+    netlist="$(results "$work/$m" "$m")"
+    if [ "$st" != ok ] || [ ! -s "$netlist" ]; then
+      echo "gls: FAIL: $m: no finished synthesis (status ${st:-none}, netlist $netlist)"
+      echo "gls: run 'bash syn/run_units.sh $cfg netlists' (or make pnr) first"
+      exit 1
+    fi
+    # a netlist older than its split file is from another design
+    src="$work/split/$m.v"
+    [ "$m" = ogv_top ] && src="$work/split/glue.v"
+    if [ "$src" -nt "$netlist" ]; then
+      echo "gls: FAIL: $m: the netlist is older than $src"
+      echo "gls: run 'bash syn/run_units.sh $cfg netlists' (or make pnr) first"
+      exit 1
+    fi
+    netlists+=("$netlist")
+  done
 fi
 cell_dir="$FLOW_HOME/platforms/asap7/verilog/stdcell"
 cells=""
@@ -72,6 +121,19 @@ for group in AO INVBUF OA SEQ SIMPLE; do
   fi
   cells="$cells${cells:+,}$f"
 done
-echo "gls: netlist $netlist ($(grep -c '_ASAP7_75t_R ' "$netlist") standard-cell instances)"
-exec "$PYTHON" "$root/dv/tests/gls/run.py" --netlist "$netlist" --cells "$cells" \
-  --build "$root/build/gls/$cfg"
+mkdir -p "$out"
+rm -f "$out/result"
+sha256sum "${netlists[@]}" > "$out/netlists.sha256"
+total=0
+for n in "${netlists[@]}"; do
+  c="$(grep -c '_ASAP7_75t_R ' "$n")"
+  total=$((total + c))
+  echo "gls: netlist $n ($c standard-cell instances)"
+done
+echo "gls: ${#netlists[@]} netlist files, $total standard-cell instances (a unit module" \
+  "instantiated twice counts once)"
+"$PYTHON" "$root/dv/tests/gls/run.py" --netlist "${netlists[@]}" --cells "$cells" \
+  --build "$out"
+rc=$?
+[ "$rc" -eq 0 ] && echo PASS > "$out/result" || echo FAIL > "$out/result"
+exit "$rc"

@@ -5,7 +5,10 @@
 #   OGV_SYNTH_EXTRA="<synth arguments>" (syn/config.mk) adds arguments to
 #   Yosys's synth command, e.g. -noshare.
 # ogv_top of the main configuration (edge, make synth) is synthesized unit by
-# unit and timed whole by syn/run_units.sh (syn/config.mk says why).
+# unit and timed whole by syn/run_units.sh (syn/config.mk says why). ogv_top
+# of the safety-monitor configuration is synthesized flat here; that netlist
+# is laid out nowhere (make pnr lays out the unit-by-unit netlists) and only
+# the gate-level test's --flat mode (syn/run_gls.sh safety --flat) runs on it.
 # Otherwise runs the flow's synth and synth-report steps in
 # build/syn/<config>-<top>/ and prints the worst negative slack and total
 # negative slack of the slow corner. Fails when a step fails or the report

@@ -3,7 +3,7 @@
 # design from the units' netlists (OpenROAD-flow-scripts and its OpenSTA).
 # Usage: run_units.sh edge|safety [netlists]
 # 1. The flow elaborates ogv_top in build/syn/<config>-ogv_top/ (the folder
-#    that syn/run_pnr.sh uses).
+#    of syn/run_synth.sh).
 # 2. syn/split_units.tcl writes every unit module (a repeated unit with other
 #    parameters is another module) and the glue (ogv_top with the units as
 #    black boxes) to build/syn/<config>-units/split/; a file that did not
@@ -19,7 +19,12 @@
 #    the units the worst paths pass through (whole_sta.log); the link is
 #    checked by syn/sta_log_check.sh (also on each unit's own timing log).
 # With "netlists" the run stops after the synthesis of step 3, without the
-# timing (syn/feedthrough.sh uses it). OGV_UNITS="<module> ..." restricts
+# timing (syn/feedthrough.sh and syn/run_pnr.sh use it). The netlists of
+# step 3 are the sign-off's: syn/run_gls.sh runs the gate-level test on the
+# glue's linked with every unit's, and syn/run_pnr.sh lays out each unit
+# module from its own, in its folder of step 3 (the flow continues from its
+# synthesis result there). Each module is synthesized once; a run resumes
+# from the modules already synthesized. OGV_UNITS="<module> ..." restricts
 # step 3 to the modules named (no glue, no step 4).
 # Prints one line per unit (cells, area, wall time of its synthesis, setup
 # and hold slack alone) and the figures of the whole design. Fails when a

@@ -1,11 +1,12 @@
 # Splits the flow's elaborated design (the canonical RTLIL that synthesis of
 # ogv_top reads, hierarchy kept) into one Verilog file per unit, for the
-# unit-by-unit synthesis (syn/run_units.sh) and layout (syn/run_pnr.sh), run
-# by yosys -c. Every module instantiated directly in ogv_top other than the
-# reset synchronizers is a unit. A unit instantiated more than once with
-# different parameters (the FMA pipes, PIPE 0 and 1) elaborates into
-# different modules: each is written, the first under the unit's module name,
-# the others as <name>_1, <name>_2, ... in instance order. Each file holds the
+# unit-by-unit synthesis (syn/run_units.sh, whose netlists the gate-level
+# test simulates and syn/run_pnr.sh lays out), run by yosys -c. Every module
+# instantiated directly in ogv_top other than the reset synchronizers is a
+# unit. A unit instantiated more than once with different parameters (the
+# FMA pipes, PIPE 0 and 1) elaborates into different modules: each is
+# written, the first under the unit's module name, the others as <name>_1,
+# <name>_2, ... in instance order. Each file holds the
 # unit, as elaborated in the configuration, renamed, and everything below it;
 # interface ports become flat ports named <interface>.<signal>.
 # Instance names that Verilog would have to escape are rewritten with
@@ -13,12 +14,12 @@
 # are mapped to logic (bwmuxmap), so that the flow's front end reads the file.
 # glue.v holds ogv_top itself with every unit as a black box (its port list
 # only): the glue logic and the reset synchronizers, synthesized on their own
-# and linked with the units' netlists for the timing of the whole design.
+# and linked with the units' netlists for the timing and the gate-level test
+# of the whole design.
 # Environment: OGV_RTLIL (input), OGV_UNITS_DIR (output folder). Writes
-# <module>.v per unit module, glue.v, units.txt (one line per unit, the first
-# module of a repeated one, for the layout: name and the number of cells of
-# its top module before synthesis) and modules.txt (one line per module:
-# name, unit, cells, instance names in ogv_top).
+# <module>.v per unit module, glue.v and modules.txt (one line per module:
+# name, unit, cells of its top module before synthesis, instance names in
+# ogv_top).
 yosys -import
 
 set rtlil $::env(OGV_RTLIL)
@@ -62,7 +63,6 @@ dict for {type base} $types {
   }
 }
 
-set list_fh [open $out_dir/units.txt w]
 set mod_fh [open $out_dir/modules.txt w]
 dict for {type base} $types {
   set name [dict get $names $type]
@@ -74,12 +74,8 @@ dict for {type base} $types {
   opt_clean -purge
   regexp {(\d+)} [tee -q -s result.string select -count $name/c:*] -> ncells
   write_verilog -noattr $out_dir/$name.v
-  if {$name eq $base} {
-    puts $list_fh "$base $ncells"
-  }
   puts $mod_fh "$name $base $ncells [join [dict get $insts $type] { }]"
 }
-close $list_fh
 close $mod_fh
 
 # the glue: ogv_top with the unit modules renamed and turned into black boxes

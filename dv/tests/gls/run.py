@@ -1,13 +1,18 @@
 #!/usr/bin/env python3
-"""Gate-level test of a synthesized ogv_top netlist in Icarus (test plan,
-Gate-level netlist test): compiles the netlist with the standard-cell models
-and the macro simulation models (iverilog -g2012) and runs test_gls.py on it
+"""Gate-level test of a synthesized ogv_top in Icarus (test plan, Gate-level
+netlist test): compiles the netlist files with the standard-cell models and
+the macro simulation models (iverilog -g2012) and runs test_gls.py on them
 with cocotb (test_reset_x, test_cmd_sequence, then test_red_sequence, in one
 simulation).
 
-  run.py --netlist FILE --cells FILE[,FILE...] [--build DIR]
+  run.py --netlist FILE [FILE...] --cells FILE[,FILE...] [--build DIR]
   run.py --netlist FILE --rtl [--build DIR]
 
+The netlist files are linked under ogv_top: one flat netlist, or the glue's
+netlist of the unit-by-unit synthesis (module ogv_top) and every unit's
+netlist (syn/run_gls.sh). --netlist may be given more than once. Two files
+that define the same module fail the run (Icarus would stop on it later, or
+one definition would hide the other).
 With --rtl the file is the RTL model that syn/run_gls.sh --rtl has Yosys
 write from the RTL file list (no standard cells; it holds the macro models
 already, and the separately compiled ones stay unused).
@@ -16,6 +21,7 @@ Exits non-zero when a file is missing, the compile fails, a test fails or
 the result file does not list every test."""
 
 import argparse
+import re
 import sys
 import time
 from pathlib import Path
@@ -37,17 +43,39 @@ def fail(msg):
     return 1
 
 
+MODULE_RE = re.compile(r"^\s*module\s+\\?([^\s(;#]+)", re.M)
+
+
+def modules_of(path):
+    """Names of the modules a Verilog netlist defines."""
+    return MODULE_RE.findall(path.read_text(errors="replace"))
+
+
 def main():
     ap = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    ap.add_argument("--netlist", required=True)
+    ap.add_argument("--netlist", required=True, action="extend", nargs="+",
+                    help="netlist files linked under ogv_top")
     ap.add_argument("--cells", default="", help="standard-cell model files, comma-separated")
     ap.add_argument("--rtl", action="store_true",
                     help="the file is the Yosys-written RTL model: no standard-cell models")
     ap.add_argument("--build", default=str(ROOT / "build" / "gls"))
     a = ap.parse_args()
-    netlist = Path(a.netlist)
-    if not netlist.is_file():
-        return fail(f"no netlist {netlist}")
+    netlists = [Path(n) for n in a.netlist]
+    for n in netlists:
+        if not n.is_file():
+            return fail(f"no netlist {n}")
+    if len(set(n.resolve() for n in netlists)) != len(netlists):
+        return fail("a netlist file is given twice")
+    if a.rtl and len(netlists) != 1:
+        return fail("--rtl takes one model file")
+    defined = {}
+    for n in netlists:
+        for m in modules_of(n):
+            if m in defined:
+                return fail(f"module {m} defined in {defined[m]} and in {n}")
+            defined[m] = n
+    if "ogv_top" not in defined:
+        return fail("no netlist defines ogv_top")
     cells = [Path(c) for c in a.cells.split(",") if c]
     if a.rtl and cells:
         return fail("--rtl takes no standard-cell model files")
@@ -72,7 +100,7 @@ def main():
     from cocotb_tools import runner as cocotb_runner
 
     r = cocotb_runner.get_runner("icarus")
-    sources = [str(netlist)] + [str(m) for m in macros] + [str(c) for c in cells]
+    sources = [str(n) for n in netlists] + [str(m) for m in macros] + [str(c) for c in cells]
     t0 = time.monotonic()
     try:
         r.build(sources=sources, hdl_toplevel="ogv_top", build_dir=str(build),
@@ -83,8 +111,8 @@ def main():
             raise
         return fail(f"Icarus compile failed ({type(exc).__name__}); see {build / 'build.log'}")
     t_build = time.monotonic() - t0
-    print(f"gls: compiled in {t_build:.0f} s ({len(cells)} cell model files, "
-          f"{len(macros)} macro models)", flush=True)
+    print(f"gls: compiled in {t_build:.0f} s ({len(netlists)} netlist files, "
+          f"{len(cells)} cell model files, {len(macros)} macro models)", flush=True)
     xml = build / "results.xml"
     log = build / "sim.log"
     for f in (xml, log):

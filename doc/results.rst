@@ -152,6 +152,12 @@ comments, tests and documents).
      - ``make gls``
      - 862765b
 
+   * - safety-monitor configuration, unit by unit (the netlists that ``make pnr`` lays out)
+     - one top-level sequence equal to the model; from X, every control output known after reset
+     - 361,654 cells in 13 unit netlists and the glue (45 cells), synthesized in 71 min 33 s (two jobs); Icarus on the glue's netlist linked with every unit's: 3 of 3 pass, 62 + 10 responses and 284 + 32 stored bytes equal to the model, the control outputs known after reset (compile 51 s, simulation 137 s); the glue is laid out nowhere
+     - ``bash syn/run_units.sh safety netlists``, ``make gls``
+     - cab4ad1
+
    * - safety-monitor layout, unit by unit
      - every net routed, 0 DRC, no negative slack at WC and BC
      - ogv_commit (16,438 cells; RTL of d175d5c): routed, 0 DRC, setup WS +512.4 / +1,041.4 ps, hold WS +69.1 / +8.7 ps (WC / BC); ogv_perf, ogv_regs, ogv_safety, ogv_wb, ogv_vrf (4276cc4): routed, 0 DRC, setup WS from +546.4 ps, hold WS from +13.2 ps; these six units' elaborated netlists are identical on the candidate. ogv_cmd (7,523 cells): routed, 0 DRC, setup WS +1,027.9 / +1,445.1 ps, hold WS +92.1 / +45.7 ps. Not passed: ogv_divsqrt, ogv_misc, ogv_issue, ogv_lsu, ogv_fma_pipe (known issues)

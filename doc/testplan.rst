@@ -1936,8 +1936,9 @@ of their own so that the command sequence does not depend on them: on the
 RTL model they fail (Last runs), and a reset clears the state they leave.
 
 RTL mode. ``bash syn/run_gls.sh safety --rtl`` runs the same three tests on
-the RTL, for use before a netlist exists (the safety-monitor synthesis
-takes about two hours). Icarus does not read the RTL's SystemVerilog (it
+the RTL, for use before a netlist exists (the unit-by-unit synthesis of
+the safety-monitor configuration took 72 minutes with two jobs, Last
+runs). Icarus does not read the RTL's SystemVerilog (it
 stops at the package's structure assignment patterns), so the script has
 Yosys read ``rtl/ogv_top.f`` with the synthesis front end (``read_slang``,
 ``CONFIG = 1``), elaborate processes and memories (``proc``, no synthesis,
@@ -1978,10 +1979,31 @@ machine shared with other jobs): 6 min 47 s wall (Yosys elaboration about
   tests (Icarus compile 290 s, simulation 42 s): ``test_red_sequence``
   10 frames, 10 responses and 32 stored bytes equal to the model in 103
   cycles; ``test_reset_x`` and ``test_cmd_sequence`` as above.
+- On the RTL of commit cab4ad1: 3 of 3 pass, the responses, stored bytes
+  and X-check samples as above, 258 cycles from the first command to the
+  last response of the first part and 716 to the end (Icarus compile
+  368 s, simulation 37 s, 7 min 4 s wall).
 
-None of the three tests has been run on a netlist with these sequences:
-the last netlist runs (RTL of commits 085f92c and 8c37353) ran the first
-ten commands only.
+Netlists of the unit-by-unit synthesis (``bash syn/run_units.sh safety
+netlists`` with ``NUM_CORES=1 OGV_SYNTH_JOBS=2``, then ``bash
+syn/run_gls.sh safety``; the RTL of commit cab4ad1, the 8-core machine
+shared with other jobs, load average up to 21). Synthesis 71 min
+33 s wall for the elaboration (65 s) and the 14 jobs, two at a time; cells
+per module (each instantiated once): ogv_fma_pipe 108,869, ogv_lsu 86,520,
+ogv_issue 58,720, ogv_misc 35,463, ogv_divsqrt 29,345, ogv_commit 16,537,
+ogv_cmd 8,150, ogv_vrf 7,258, ogv_regs 4,998, ogv_safety 2,224, ogv_perf
+1,778, ogv_wb 1,564, ogv_cg 183, the glue 45 (58 with its 13 unit
+instances); 361,654 in all. The longest jobs: ogv_issue 55 min,
+ogv_fma_pipe 41 min, ogv_lsu 20 min. Icarus linked the 14 netlist files
+(361,618 standard-cell instances) and compiled them in 51 s; the three
+tests took 137 s of simulation and all three pass, with the figures of the
+RTL-mode run of commit cab4ad1: ``test_reset_x`` 14 of the 16 control outputs X
+before the first clock edge, 1,101 samples after both resets, none X or
+Z; ``test_cmd_sequence`` 62 responses and 284 stored bytes equal to the
+model (the TRAP, the three FLUSHED, the scrubber's correction 36 cycles
+after the apply, quiesce acknowledged after 40 cycles);
+``test_red_sequence`` 10 responses and 32 stored bytes equal to the
+model. No layout was run on these netlists.
 
 Seeds and runs
 --------------

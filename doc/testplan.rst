@@ -1894,15 +1894,30 @@ Gate-level netlist test
 The requirements' sign-off asks that the synthesized netlist of the smallest
 shipped configuration (the safety monitor, ``CONFIG = 1``) pass one
 top-level test and, started from X in Icarus, leave reset with every control
-output known. ``syn/run_gls.sh`` (``make gls``; ``syn/run_pnr.sh`` calls it
-after its synthesis) runs it on the netlist the flow wrote
-(``results/.../1_2_yosys.v`` in ``build/syn/<config>-ogv_top/``, made by
-``bash syn/run_synth.sh safety`` or ``make pnr``). The script compiles it
-with Icarus (``iverilog -g2012``) together with the ASAP7 standard-cell
-Verilog models of the flow's platform folder (``$FLOW_HOME/platforms/asap7/
-verilog/stdcell``, the RVT files, read where they are) and the project's
-macro simulation models (``rtl/common/macro_models.f``), and runs
-``dv/tests/gls/test_gls.py`` on it with cocotb (``dv/tests/gls/run.py``).
+output known. The test runs on the netlists that are laid out.
+``syn/run_gls.sh`` (``make gls``; ``syn/run_pnr.sh`` calls it after the
+unit-by-unit synthesis and before any layout) links the glue's netlist
+(module ``ogv_top``: the two reset synchronizers, the error-injection
+decode, the lane-compare merge and result select, the core idle term) with
+the netlist of every unit module of the unit-by-unit synthesis
+(``syn/run_units.sh``; ``results/.../1_2_yosys.v`` in
+``build/syn/<config>-units/<module>/``, each module synthesized once), as
+the timing of the whole design links them. ``make pnr`` lays out each unit
+module from that same file, in its synthesis folder, and fails a module
+whose netlist is not the one simulated (the SHA-256 of every simulated file
+is kept with the result in ``build/gls/<config>/``). The glue is simulated
+but laid out nowhere, so no layout runs its reset synchronizers' recovery
+and removal checks. A unit module whose synthesis did not finish, a
+missing netlist, a netlist older than its unit's split file, or two files
+that define the same module fail the run. ``bash syn/run_gls.sh safety
+--flat`` runs the same test on the flat netlist of ``bash syn/run_synth.sh
+safety`` (``build/syn/safety-ogv_top/``), which no layout uses. The script
+compiles the netlists with Icarus (``iverilog -g2012``) together with the
+ASAP7 standard-cell Verilog models of the flow's platform folder
+(``$FLOW_HOME/platforms/asap7/verilog/stdcell``, the RVT files, read where
+they are) and the project's macro simulation models
+(``rtl/common/macro_models.f``), and runs ``dv/tests/gls/test_gls.py`` on
+them with cocotb (``dv/tests/gls/run.py``).
 The simulation has no delays: the cells' specify blocks are not used, and
 Icarus ignores the edge-sensitive ``ifnone`` paths of the cells with
 asynchronous set and reset (a warning, not read as an error). A missing
@@ -2014,8 +2029,9 @@ of their own so that the command sequence does not depend on them: on the
 RTL model they fail (Last runs), and a reset clears the state they leave.
 
 RTL mode. ``bash syn/run_gls.sh safety --rtl`` runs the same three tests on
-the RTL, for use before a netlist exists (the safety-monitor synthesis
-takes about two hours). Icarus does not read the RTL's SystemVerilog (it
+the RTL, for use before a netlist exists (the unit-by-unit synthesis of
+the safety-monitor configuration took 72 minutes with two jobs, Last
+runs). Icarus does not read the RTL's SystemVerilog (it
 stops at the package's structure assignment patterns), so the script has
 Yosys read ``rtl/ogv_top.f`` with the synthesis front end (``read_slang``,
 ``CONFIG = 1``), elaborate processes and memories (``proc``, no synthesis,
@@ -2056,10 +2072,31 @@ machine shared with other jobs): 6 min 47 s wall (Yosys elaboration about
   tests (Icarus compile 290 s, simulation 42 s): ``test_red_sequence``
   10 frames, 10 responses and 32 stored bytes equal to the model in 103
   cycles; ``test_reset_x`` and ``test_cmd_sequence`` as above.
+- On the RTL of commit cab4ad1: 3 of 3 pass, the responses, stored bytes
+  and X-check samples as above, 258 cycles from the first command to the
+  last response of the first part and 716 to the end (Icarus compile
+  368 s, simulation 37 s, 7 min 4 s wall).
 
-None of the three tests has been run on a netlist with these sequences:
-the last netlist runs (RTL of commits 085f92c and 8c37353) ran the first
-ten commands only.
+Netlists of the unit-by-unit synthesis (``bash syn/run_units.sh safety
+netlists`` with ``NUM_CORES=1 OGV_SYNTH_JOBS=2``, then ``bash
+syn/run_gls.sh safety``; the RTL of commit cab4ad1, the 8-core machine
+shared with other jobs, load average up to 21). Synthesis 71 min
+33 s wall for the elaboration (65 s) and the 14 jobs, two at a time; cells
+per module (each instantiated once): ogv_fma_pipe 108,869, ogv_lsu 86,520,
+ogv_issue 58,720, ogv_misc 35,463, ogv_divsqrt 29,345, ogv_commit 16,537,
+ogv_cmd 8,150, ogv_vrf 7,258, ogv_regs 4,998, ogv_safety 2,224, ogv_perf
+1,778, ogv_wb 1,564, ogv_cg 183, the glue 45 (58 with its 13 unit
+instances); 361,654 in all. The longest jobs: ogv_issue 55 min,
+ogv_fma_pipe 41 min, ogv_lsu 20 min. Icarus linked the 14 netlist files
+(361,618 standard-cell instances) and compiled them in 51 s; the three
+tests took 137 s of simulation and all three pass, with the figures of the
+RTL-mode run of commit cab4ad1: ``test_reset_x`` 14 of the 16 control outputs X
+before the first clock edge, 1,101 samples after both resets, none X or
+Z; ``test_cmd_sequence`` 62 responses and 284 stored bytes equal to the
+model (the TRAP, the three FLUSHED, the scrubber's correction 36 cycles
+after the apply, quiesce acknowledged after 40 cycles);
+``test_red_sequence`` 10 responses and 32 stored bytes equal to the
+model. No layout was run on these netlists.
 
 Seeds and runs
 --------------

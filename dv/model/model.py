@@ -15,6 +15,10 @@ Traps and machine checks (programming model, traps and machine checks):
 - A trapping FMA whose destination beats hold an uncorrectable word (the old
   word it overwrote, saved with its check bits) completes MCHECK with cause
   ECC_UE and the trap's flags and element: the restore finds the word.
+- A MISC instruction whose partial last destination beat holds an
+  uncorrectable lane word that keeps old bytes (every byte at or above the
+  last element, or some: the partly active lane word) completes MCHECK with
+  cause ECC_UE: its tail merge reads that word (_merge_reads_ue).
 - MCHECK: the machine-checked instruction's destination is unspecified; the
   younger instructions flushed behind it (until CLRTRAP) leave no trace, as
   behind a trap (commit chapter, Machine checks: the history buffer restores
@@ -232,6 +236,29 @@ class OgvModel:
         for reg, nelem, width in groups:
             beats |= self._group_beats(reg, nelem, width)
         return any((r, b) in beats for r, b, _ in self.ue_words)
+
+    def _merge_reads_ue(self, reg, nelem, width):
+        """True when the tail merge of a MISC destination group at reg with
+        elements [0, nelem) of width bits keeps bytes of an uncorrectable
+        word (programming model, Element layout and Machine checks; misc and
+        convert pipe chapter): a partial last beat is merged with the old
+        destination beat before ECC encoding, so a damaged lane word of that
+        beat that holds a byte at or above the last element (a lane word
+        wholly past VL, or the partly active one) would be written back under
+        new check bits; the instruction completes MCHECK with cause ECC_UE
+        instead. Beats past the last one are not written (the word stays
+        damaged for its next reader)."""
+        if not self.ue_words or not nelem:
+            return False
+        bb, rb = self.g.beat_bytes, self.g.vreg_bytes
+        nbytes = nelem * width // 8
+        if nbytes % bb == 0:
+            return False  # no partial beat: nothing merged
+        end = reg * rb + nbytes  # first byte of the group that is kept
+        beat_lo = end - nbytes % bb
+        return any(beat_lo <= r * rb + b * bb + 8 * ln < beat_lo + bb
+                   and r * rb + b * bb + 8 * ln + 8 > end
+                   for r, b, ln in self.ue_words)
 
     def _written(self, reg, nelem, width):
         """Forget uncorrectable words wholly rewritten by elements [0, nelem)."""
@@ -492,7 +519,8 @@ class OgvModel:
         groups = [(vs1, vl, sw)] if rd_vs1 else []
         groups += [(vs2, vl, sw)] if rd_vs2 else []
         groups += [(vd, vl, dw)] if rd_vd else []
-        if self._reads_ue(groups):
+        if self._reads_ue(groups) or (unit == "MISC" and wr_vd
+                                      and self._merge_reads_ue(vd, vl, dw)):
             if unit == "FMA":
                 self._take_residue()
                 self._take_lc()

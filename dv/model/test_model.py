@@ -361,6 +361,65 @@ def test_ecc_ue_operand_and_rewrite():
     assert m.execute(E.store(6, 0x300, sew=32)).rsp.status == C.ST_OK
 
 
+def _misc_cvt8(vd, vs2, htag=0):
+    """CVT FP32 to E4M3 (F8CVT, DTYPE 0)."""
+    from .misc_class import f8_bits
+    fr = E.misc(C.CVT, vd, 0, vs2, stype=C.T_FP32, dtype=0, htag=htag)
+    fr[0] |= f8_bits(f8a=0, f8cvt=1)
+    return fr
+
+
+def test_misc_tail_merge_ue():
+    """A MISC writer whose partial last destination beat merges old bytes of
+    an uncorrectable lane word (a lane word wholly at or above VL, or the
+    partly active one) completes MCHECK with cause ECC_UE; a full last beat
+    rewrites the word whole (it is clean again); a beat past the last one is
+    not written, so the word stays damaged for its next full reader."""
+    m = _model()                   # four lanes: eight FP32 per beat, two per lane word
+    mc, ok = C.ST_MCHECK, C.ST_OK
+    cvt64 = E.misc(C.CVT, 4, 0, 7, stype=C.T_FP32, dtype=C.T_FP64)
+    cases = [  # (VL, damaged (reg, beat, lane), frame, its status, the next reader's)
+        (2, (4, 0, 1), E.misc(C.MVVV, 4, 0, 7), mc, None),     # lane 1 wholly past VL
+        (3, (4, 0, 1), E.misc(C.MAX, 4, 6, 7), mc, None),      # lane 1 partly active
+        (6, (4, 0, 3), E.misc(C.CLASS, 4, 0, 7), mc, None),
+        (2, (4, 0, 1), E.misc(C.MVVF, 4, 0, 0, scalar=1), mc, None),
+        (1, (4, 0, 1), cvt64, mc, None),                       # one FP64 element: lane 0
+        (9, (4, 0, 1), _misc_cvt8(4, 7), mc, None),            # byte 8 active, 9..15 kept
+        (4, (4, 1, 0), E.misc(C.MVVV, 4, 0, 7), ok, mc),       # beat 1 not written
+        (0, (4, 0, 1), E.misc(C.MVVV, 4, 0, 7), ok, mc),       # VL 0: nothing written
+        (2, (4, 0, 1), E.misc(C.MVFS, 0, 0, 7), ok, mc),       # no destination
+        (8, (4, 0, 1), E.misc(C.SGNJ, 4, 6, 7), ok, ok),       # beat 0 written whole
+        (4, (4, 0, 1), cvt64, ok, ok),                         # four FP64: a whole beat
+    ]
+    for vl, word, frame, status, nxt in cases:
+        m.reset()
+        m.execute(E.setvl(16, 32, 1))
+        m.inject_ecc_ue(*word)
+        m.execute(E.setvl(vl, 32, 1))
+        r = m.execute(frame).rsp
+        assert r.status == status, (vl, word, r)
+        if status == C.ST_MCHECK:
+            assert (r.cause, r.flags, r.elem) == (C.C_ECC_UE, 0, 0)
+            assert m.execute(E.misc(C.MVVV, 5, 0, 4)).rsp.status == C.ST_FLUSHED
+            continue
+        m.execute(E.setvl(16, 32, 1))                          # the next full reader
+        r = m.execute(E.misc(C.MVVV, 5, 0, 4)).rsp
+        assert r.status == nxt, (vl, word, r)
+    # the safety-monitor configuration: one lane, a beat is one lane word
+    g = Geometry.of_config(1)
+    m = OgvModel(g, MemImage(1 << 16, g.beat_bytes))
+    for vl, sew, status in ((1, 32, C.ST_MCHECK), (3, 16, C.ST_MCHECK), (2, 32, C.ST_OK)):
+        m.reset()
+        m.execute(E.setvl(4, 32, 1))
+        m.inject_ecc_ue(4, 0, 0)
+        m.execute(E.setvl(vl, sew, 1))
+        fmt = C.FP32 if sew == 32 else C.FP16
+        r = m.execute(E.misc(C.MVVV, 4, 0, 7, fmt=fmt)).rsp
+        assert (r.status, r.cause) == (status, C.C_ECC_UE if status == C.ST_MCHECK else 0)
+        if status == C.ST_OK:
+            assert m.execute(E.store(4, 0x100, sew=32)).rsp.status == C.ST_OK
+
+
 def test_trap_rollback_leaves_no_trace():
     """A trapping instruction and the FLUSHED ones behind it change no register;
     the next instruction after CLRTRAP sees the old values."""

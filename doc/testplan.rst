@@ -712,6 +712,18 @@ test_misc_ops            every short MISC operation in every format,
                          pool of NaN payloads and signs, signed zeros,
                          infinities, subnormals and equal numbers; LMUL 2, 4,
                          8 with random VL; MVFS at VL 0, 1, 3 and every SEW
+test_misc_merge_ue       a double-bit error (SAF_INJECT TARGET 2) in a lane
+                         word of beat 0 of a MISC destination, wholly at or
+                         above VL (main configuration) or partly active
+                         (both), under every short-operation writer and the
+                         CVTs FP32 to FP32, FP64 to FP32, FP32 to FP64, FP32
+                         to FP16, FP16 to FP32, FP32 to I32, FP32 to E4M3,
+                         E4M3 to FP16: the tail merge completes MCHECK
+                         ECC_UE, the next full read (MVVV, store) FLUSHED,
+                         the store never on AXI, the error reported; VL 0
+                         and a word past the last beat stay damaged (the
+                         next reader machine-checks); a whole last beat
+                         rewrites the word (model)
 test_misc_cvt_fp         CVT between every pair of FP formats (equal formats
                          included), every static mode and the dynamic mode,
                          the directed elements of ``dv/env/ogv_cvt_values.py``
@@ -855,6 +867,17 @@ test_red_trap            reduction traps: OF in the tree and in the seed's
                          AXI), flags not accrued; enables the flags do not
                          meet (DZ, UF) do not trap; the destination restored
                          (register dump after every case)
+test_red_tree_flags      tree-order flags are those of the combines the order
+                         performs: REDUSUM of [qNaN, 1, inf, -inf] (FP32,
+                         FP16) and [qNaN, 1, MAX, MAX] (FP32), seed 1, VL 4,
+                         without and with NV|OF enabled (no trap; with NX
+                         enabled the second traps); drawn vectors for
+                         REDUSUM, REDMAX, REDMIN in every format and the
+                         widening sums whose left-out combines (lanes at or
+                         above the distance, other positions and lanes in
+                         stage C, elements at or above VL) would raise NV,
+                         OF or NX while the performed ones do not, without
+                         and with that flag's trap enabled (model)
 test_red_flush           an older load's SLVERR trap flushes a reduction in
                          flight (ordered and tree FP32 LMUL 8, widening FP16
                          ordered, FP64 REDMAX): the load's read latency

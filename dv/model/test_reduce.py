@@ -137,6 +137,35 @@ def test_nan_and_infinity():
         QNAN32, C.NV)
 
 
+def test_flags_only_of_performed_combines():
+    # REDUSUM, VL 4, seed 1: [qNaN, 1, inf, -inf] adds qNaN + inf and 1 + -inf,
+    # then qNaN + -inf and the seed: inf + -inf is never added (no NV); with
+    # [qNaN, 1, MAX, MAX] the adds are qNaN + MAX, 1 + MAX (NX), then NaNs: no
+    # MAX + MAX (no OF); the same in both geometries and in FP16
+    inf, ninf = 0x7F800000, 0xFF800000
+    for nlanes in (4, 1):
+        r = R.reduce_values(R.REDUSUM, C.FP32, [QNAN32, ONE32, inf, ninf], ONE32, C.RNE,
+                            nlanes)
+        assert r[:2] == (QNAN32, 0)
+        r = R.reduce_values(R.REDUSUM, C.FP16, [0x7E00, 0x3C00, 0x7C00, 0xFC00], 0x3C00,
+                            C.RNE, nlanes)
+        assert r[:2] == (0x7E00, 0)
+        r = R.reduce_values(R.REDUSUM, C.FP32, [QNAN32, ONE32, MAX32, MAX32], ONE32, C.RNE,
+                            nlanes)
+        assert r[:2] == (QNAN32, C.NX)
+    # elements at or above VL take part in no compare: a signaling NaN there
+    # raises nothing (REDMAX, VL 3 of a four-lane FP64 beat)
+    snan64 = 0x7FF0000000000001
+    r = R.reduce_values(R.REDMAX, C.FP64, [0x3FF0000000000000] * 3, 0, C.RNE, 4)
+    assert r[1] == 0
+    m = _model()
+    m.execute(E.setvl(8, 64, 1))
+    _fill(m, 4, [0x3FF0000000000000] * 3 + [snan64] * 5, 64)
+    m.execute(E.setvl(3, 64, 1))
+    rsp = m.execute(red(R.REDMAX, 6, 2, 4, fmt=C.FP64)).rsp
+    assert (rsp.status, rsp.flags) == (C.ST_OK, 0)
+
+
 def test_max_min_rules():
     # a quiet NaN loses; -0 < +0; two NaNs give the canonical NaN; sNaN: NV
     assert R.reduce_values(R.REDMAX, C.FP32, [QNAN32, 0xBF800000], 0xC0000000, C.RNE, 4)[:2] \

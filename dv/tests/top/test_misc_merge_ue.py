@@ -23,7 +23,7 @@ the next full reader machine-checks); and a last beat written whole (the
 damaged word is rewritten with new data: the reader and the store complete
 OK with the model's data). Every case with a read of the damaged word
 also checks that the safety manager saw the uncorrectable error (SAF_SYND
-bit 2), and clears it. Responses, the stored data and the final register
+bit 2), and clears that bit. Responses, the stored data and the final register
 file are compared with the model."""
 
 import pyuvm
@@ -143,12 +143,14 @@ class TestMiscMergeUe(OgvTrapBase):
             self.set_memory(area, pack([rand_fp(C.FP32, rng) for _ in range(vmax32)], 32))
             await self.reg_write(C.REG_SAF_INJECT,
                                  (lane << 8) | (C.INJ_ECC_DOUBLE << 1) | C.INJ_ARM)
+            # the load completes before the writer is sent: an independent
+            # writer (a word past the last beat) must not take the injection
             await self.send([E.setvl(vmax32, 32, 1), E.load(reg, area), E.fence()])
             await self.drain()
             self.sb.model.inject_ecc_ue(reg, 0, lane)  # the first word the load wrote there
+            self.watch.clear()
             self.logger.info(f"case {n}: {label}, VL {vl}, lane {lane}, damaged v{reg}: "
                              f"expected {outcome}")
-            self.watch.clear()
             await self.send(self.frames_of(n, case, area))
             await self.drain()
             what = f"case {n} ({label}, VL {vl}, lane {lane})"
@@ -159,8 +161,6 @@ class TestMiscMergeUe(OgvTrapBase):
                            f"{what}: SAF_SYND 0x{synd:x}, the uncorrectable error (bit "
                            f"{C.FS_ECC_UE}) was not reported")
             await self.reg_write(C.REG_SAF_SYND, 1 << C.FS_ECC_UE)
-            await self.reg_write(C.REG_SAF_CNT0 + 4 * C.FS_ECC_UE, 0)
-            await self.reg_write(C.REG_IRQ_STATUS, C.IRQ_FAULT)
             if outcome != "mcheck":
                 await self.check_vrf_now(what)
         self.logger.info(f"{len(cases)} cases: {counts}")

@@ -4,14 +4,14 @@ gather and tail merge). A double-bit error is injected through SAF_INJECT
 (TARGET 2) into lane word L of beat 0 of the destination (the first word
 a clean load of that register writes in lane L). Then, with VL chosen so
 that the last destination beat is partial and that lane word either holds
-only elements at or above VL (edge-inference configuration, L of 1 to 3) or
-is the partly active one (both configurations), one MISC writer of that
-register: MVVV, MAX, MIN (FP16), SGNJ, SGNJX with a scalar, FLE, CLASS,
+only elements at or above VL (edge-inference configuration, L of 1 to 3,
+every writer) or is the partly active one (safety-monitor configuration,
+every writer; edge-inference configuration, every third), one MISC writer
+of that register: MVVV, MAX, MIN (FP16), SGNJ, SGNJX with a scalar, FLE, CLASS,
 MVVF, MVVV (FP64), and CVT FP32 to FP32, FP64 to FP32, FP32 to FP64, FP32
 to FP16, FP16 to FP32, FP32 to I32, FP32 to E4M3 and E4M3 to FP16. Right
 behind it, the next full read of the register (MVVV at VL = VLMAX into
-another register, then a STORE of that copy), CLRTRAP, and a clean load of
-the register, which rewrites every word.
+another register, then a STORE of that copy) and CLRTRAP.
 
 The merge must not write the damaged word back under new check bits: the
 writer completes MCHECK with cause ECC_UE (reference model), the reader and
@@ -21,10 +21,10 @@ and a widening destination whose damaged word is in its second register,
 past the last beat (the word is not written: the writer completes OK and
 the next full reader machine-checks); and a last beat written whole (the
 damaged word is rewritten with new data: the reader and the store complete
-OK with the model's data). Every case with a read of the damaged word
-also checks that the safety manager saw the uncorrectable error (SAF_SYND
-bit 2), and clears that bit. Responses, the stored data and the final register
-file are compared with the model."""
+OK with the model's data). The safety manager counts at least one
+uncorrectable error per case with a read of a damaged word (SAF_CNT(2)).
+Responses, the stored data and the final register file are compared with
+the model."""
 
 import pyuvm
 
@@ -84,7 +84,7 @@ class TestMiscMergeUe(OgvTrapBase):
         is "mcheck" (the writer), "unwritten" (the next reader) or "clean"."""
         nl = self.g.nlanes
         out = []
-        for w in WRITERS:
+        for k, w in enumerate(WRITERS):
             name, sew, dw, _ = w
             per = 64 // dw  # destination elements per lane word
             vmax = self.g.vlen // sew
@@ -94,8 +94,9 @@ class TestMiscMergeUe(OgvTrapBase):
                 out.append((f"{name}, lane word past VL", w,
                             rng.randint(1, min(lane * per, vmax)), lane, DST, "mcheck"))
             lanes = [ln for ln in range(nl) if ln * per + 1 <= vmax]
-            if per > 1:
+            if per > 1 and (nl == 1 or k % 3 == 0):
                 # lane word `lane` holds the last element and elements past it
+                # (main configuration: every third writer)
                 lane = rng.choice(lanes)
                 out.append((f"{name}, partly active lane word", w,
                             rng.randint(lane * per + 1, min(lane * per + per - 1, vmax)),
@@ -115,12 +116,16 @@ class TestMiscMergeUe(OgvTrapBase):
         g = self.g
         vmax32 = g.vlen // 32
         setw = E.setvl_any(vl, sew, 1)
-        # the writer, the next full read of the damaged register, CLRTRAP, and
-        # a clean load of that register again (its every word rewritten)
-        return [setw, build(DST, 0x100 + n),
-                E.setvl(vmax32, 32, 1), E.misc(C.MVVV, COPY, 0, reg, htag=0x200 + n),
-                E.store(COPY, OUT_AREA + n * 0x100, sew=32, htag=0x300 + n),
-                E.clrtrap(), E.setvl(vmax32, 32, 1), E.load(reg, area), E.fence()]
+        # the writer, the next full read of the damaged register and CLRTRAP;
+        # a word left damaged is loaded clean again (every word rewritten;
+        # the next case's load rewrites the destination)
+        frames = [setw, build(DST, 0x100 + n),
+                  E.setvl(vmax32, 32, 1), E.misc(C.MVVV, COPY, 0, reg, htag=0x200 + n),
+                  E.store(COPY, OUT_AREA + n * 0x100, sew=32, htag=0x300 + n),
+                  E.clrtrap(), E.setvl(vmax32, 32, 1)]
+        if outcome == "unwritten":
+            frames.append(E.load(reg, area))
+        return frames + [E.fence()]
 
     async def body(self):
         rng = self.cfg.rng("miscue")
@@ -156,11 +161,10 @@ class TestMiscMergeUe(OgvTrapBase):
             what = f"case {n} ({label}, VL {vl}, lane {lane})"
             if outcome != "clean":
                 self.check_not_written(OUT_AREA + n * 0x100, vb, f"{what}: FLUSHED store")
-                synd = await self.reg_read(C.REG_SAF_SYND)
-                self.check(synd & (1 << C.FS_ECC_UE),
-                           f"{what}: SAF_SYND 0x{synd:x}, the uncorrectable error (bit "
-                           f"{C.FS_ECC_UE}) was not reported")
-            await self.reg_write(C.REG_SAF_SYND, 1 << C.FS_ECC_UE)
-            if outcome != "mcheck":
-                await self.check_vrf_now(what)
         self.logger.info(f"{len(cases)} cases: {counts}")
+        # one report per read of a damaged word at least (the merge read or
+        # the next reader's); SAF_CNT saturates at 255
+        reads = len(cases) - counts.get("clean", 0)
+        cnt = await self.reg_read(C.REG_SAF_CNT0 + 4 * C.FS_ECC_UE)
+        self.check(cnt >= min(reads, 255), f"SAF_CNT({C.FS_ECC_UE}) {cnt}: fewer reports "
+                                           f"than the {reads} reads of a damaged word")

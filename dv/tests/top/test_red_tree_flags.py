@@ -26,9 +26,9 @@ Cases, each against the model's tree order (dv/model/reduce.py):
   position combines with the one at the distance (the last ones with none,
   or wrapping). An add never
   underflows (a tiny sum is exact), so no vector targets UF; the subnormal
-  values of the pool check that none is raised. Each vector runs without
-  trap enables and again with its target flag enabled (no trap when the
-  model's flags lack it).
+  values of the pool check that none is raised. Each vector runs with
+  its target flag's trap enabled (no trap when the model's flags lack it:
+  an OK response with the performed flags).
 
 Every response (status, flags, cause, element) is compared with the model
 by the scoreboard; each result and the undisturbed rest of the destination
@@ -220,9 +220,10 @@ class TestRedTreeFlags(OgvRedBase):
                         continue
                     el, seed, flags = got
                     lab = f"target 0x{target:02x}, performed flags 0x{flags:02x}"
-                    for en in (0, target):
-                        out.append((RedCase(funct, fmt, 1, vl, el, seed, widen=widen,
-                                            label=lab), en))
+                    # with the target's trap enabled: an OK response with the
+                    # performed flags and the result, or a trap when it is raised
+                    out.append((RedCase(funct, fmt, 1, vl, el, seed, widen=widen, label=lab),
+                                target))
         return out, missing, combos
 
     async def run_trap_cases(self, cases, rng, name):

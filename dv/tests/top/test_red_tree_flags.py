@@ -39,7 +39,6 @@ import pyuvm
 from env.ogv_red_base import OgvRedBase, RedCase
 from model import consts as C
 from model import encode as E
-from model import fparith as F
 from model import reduce as R
 from model.fpexact import GEOM
 

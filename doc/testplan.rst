@@ -722,7 +722,8 @@ test_misc_merge_ue       a double-bit error (SAF_INJECT TARGET 2) in a lane
                          ECC_UE, the next full read (MVVV, store) FLUSHED,
                          the store never on AXI, the error reported; VL 0
                          and a word past the last beat stay damaged (the
-                         next reader machine-checks); a whole last beat
+                         next reader machine-checks); a whole last beat,
+                         or a lane word the merged beat writes whole,
                          rewrites the word (model)
 test_misc_cvt_fp         CVT between every pair of FP formats (equal formats
                          included), every static mode and the dynamic mode,

@@ -372,8 +372,9 @@ def _misc_cvt8(vd, vs2, htag=0):
 def test_misc_tail_merge_ue():
     """A MISC writer whose partial last destination beat merges old bytes of
     an uncorrectable lane word (a lane word wholly at or above VL, or the
-    partly active one) completes MCHECK with cause ECC_UE; a full last beat
-    rewrites the word whole (it is clean again); a beat past the last one is
+    partly active one) completes MCHECK with cause ECC_UE; a full last beat,
+    or a lane word of the merged beat that is wholly active, rewrites the
+    word whole (it is clean again); a beat past the last one is
     not written, so the word stays damaged for its next full reader."""
     m = _model()                   # four lanes: eight FP32 per beat, two per lane word
     mc, ok = C.ST_MCHECK, C.ST_OK
@@ -389,6 +390,7 @@ def test_misc_tail_merge_ue():
         (0, (4, 0, 1), E.misc(C.MVVV, 4, 0, 7), ok, mc),       # VL 0: nothing written
         (2, (4, 0, 1), E.misc(C.MVFS, 0, 0, 7), ok, mc),       # no destination
         (8, (4, 0, 1), E.misc(C.SGNJ, 4, 6, 7), ok, ok),       # beat 0 written whole
+        (3, (4, 0, 0), E.misc(C.MVVV, 4, 0, 7), ok, ok),       # lane 0 written whole
         (4, (4, 0, 1), cvt64, ok, ok),                         # four FP64: a whole beat
     ]
     for vl, word, frame, status, nxt in cases:

@@ -19,9 +19,10 @@ the store behind it are FLUSHED, and the store never reaches AXI. Three
 kinds of case check the other side of the rule: VL 0 (nothing is written)
 and a widening destination whose damaged word is in its second register,
 past the last beat (the word is not written: the writer completes OK and
-the next full reader machine-checks); and a last beat written whole (the
-damaged word is rewritten with new data: the reader and the store complete
-OK with the model's data). The safety manager counts at least one
+the next full reader machine-checks); and a last beat written whole, or a
+damaged lane word wholly active in the merged beat (main configuration; the
+word is rewritten with new data: the reader and the store complete OK with
+the model's data). The safety manager counts at least one
 uncorrectable error per case with a read of a damaged word (SAF_CNT(2)).
 Responses, the stored data and the final register file are compared with
 the model."""
@@ -109,6 +110,10 @@ class TestMiscMergeUe(OgvTrapBase):
                     DST + 1, "unwritten"))
         # a whole last beat: the damaged word is rewritten
         out.append(("MVVV, last beat whole", mvvv, 2 * nl, lane, DST, "clean"))
+        if nl > 1:
+            # the merged beat writes lane 0 whole: nothing of that word is kept
+            out.append(("MVVV, lane word wholly active in the merged beat", mvvv, 3, 0, DST,
+                        "clean"))
         return out
 
     def frames_of(self, n, case, area):

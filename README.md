@@ -19,7 +19,25 @@ the figures of its runs.
   FP8 conversions) at the top level, the FMA lane's stage blocks and narrow
   path, the FMA pipe's in-flight view shift register and the flush copies.
   Its sign-off has not run in full: what ran is in the results table, what
-  did not is in the known issues. The release is not signed off.
+  did not is in the known issues. The release is not signed off, and it
+  cannot be on that commit: it carries the defects listed below, among them
+  a store hang and a silent data corruption, which are mended on main only.
+- **Mended on main after c015353** (each with top-level tests in both
+  configurations that fail on the candidate's RTL):
+  - an uncorrectable error in an index beat machine-checked every later
+    clean load or store of that load slot or store entry
+    (`test_idx_ue_*`);
+  - the AXI4 W channel waited for AWREADY, so stores hung against a
+    subordinate that raises AWREADY only with WVALID; W is now offered once
+    its AW is presented (`test_axi_aw_after_w`, `test_axi_w_after_aw`);
+  - a reset of one clock domain alone replayed the last register access or
+    delivered a stale reply; the register crossing is now a four-phase
+    handshake (`test_rst_alone_*`, `test_prst_alone_lc`,
+    `test_reset_alone_even`, register bench `test_regs_*rst_*`);
+  - the misc pipe wrote an uncorrectable tail-merge word back under new
+    check bits; it is now a machine check (`test_misc_merge_ue*`);
+  - tree reductions raised the flags and traps of combines the tree order
+    does not perform (`test_red_tree_flags*`).
 - **Third-release work on main after c015353:** the overlapped divide and
   square-root unit. Element masking, ECC on the load-store buffers and
   coalesced indexed accesses are not built.
@@ -158,8 +176,8 @@ piece when it ends, and any failing target fails the command.
 | `make test-long` | the same suites with the full iteration counts and the long seeds |
 | `make synth` | ASAP7 synthesis and timing of the main configuration unit by unit (`syn/run_units.sh edge`) |
 | `make feedthrough` | every unit's input-to-output paths on its netlist against its chapter's feed-through table, and the whole top's port-to-port paths against the integration guide's, both configurations (`syn/feedthrough.sh`; not in CI) |
-| `make pnr` | layout of the safety-monitor configuration, unit by unit (`syn/run_pnr.sh safety`), with the gate-level test after its synthesis |
-| `make gls` | gate-level test alone, in Icarus, on the netlist of `bash syn/run_synth.sh safety` or `make pnr`; `bash syn/run_gls.sh safety --rtl` runs it on the RTL |
+| `make pnr` | layout of the safety-monitor configuration (`syn/run_pnr.sh safety`): the unit-by-unit synthesis (`syn/run_units.sh safety netlists`), the gate-level test on the glue's netlist linked with every unit's, then each unit module laid out from that same netlist in its synthesis folder; the glue is not laid out |
+| `make gls` | gate-level test alone, in Icarus, on the glue's netlist linked with the unit netlists of `bash syn/run_units.sh safety netlists` or `make pnr`; `bash syn/run_gls.sh safety --flat` runs it on the flat netlist of `bash syn/run_synth.sh safety` (laid out nowhere), `--rtl` on the RTL |
 
 `make coverage` and `make mutants` are not in the CI command (see known
 issues). One suite alone: `python dv/tests/<suite>/run.py [--jobs N]`, or
@@ -234,8 +252,16 @@ Release 2.0 sign-off, not complete (the candidate c015353):
   FMA pipe, was laid out; the clock tree has not built the gated clocks.
   The layout's work folders are outside the repository; `syn/run_pnr.sh
   safety <unit>` resumes a unit from its last finished step.
-- `make gls` on the candidate's netlist did not run (the sequence passes
-  on the RTL, results table); the netlist was not synthesized.
+- `make gls` on the candidate's netlists did not run. It passes on the
+  unit netlists of cab4ad1 (results table), the netlists `make pnr` lays
+  out. No unit has been laid out from those netlists yet: the earlier
+  layout of ogv_divsqrt was of a netlist synthesized again from the split,
+  which was never simulated.
+- The glue logic of `ogv_top` (the two reset synchronizers, the
+  error-injection decode, the lane-compare merge and result select, the
+  core idle term; 45 cells) is not laid out: `make pnr` lays out the unit
+  modules only, so the reset synchronizers' recovery and removal checks
+  after placement are not run. The glue is in the gate-level test.
 - `make test-long` did not run on the candidate (0 of its random-test
   simulations); coverage did not run on the candidate; the 30 mutants were
   not re-run and the ten second-release mutants not drawn.

@@ -37,6 +37,8 @@ are compared where they land (dv/env/ogv_red_base.py)."""
 import pyuvm
 
 from env.ogv_red_base import OgvRedBase, RedCase
+from env.ogv_red_full_tree import FullTree
+from env.ogv_red_pair_trace import PairTrace
 from model import consts as C
 from model import encode as E
 from model import reduce as R
@@ -58,74 +60,6 @@ def vals(fmt):
     return dict(qnan=einf | (1 << (mb - 1)), snan=einf | 1, inf=einf, ninf=s | einf,
                 max=einf - 1, nmax=s | (einf - 1), one=bias << mb, none=s | (bias << mb),
                 tiny=(bias - mb - 2) << mb, zero=0, sub=1, nsub=s | 3)
-
-
-class FullTree:
-    """The selection's tree of every combine a datapath of nlanes lanes
-    could do at each stage: stage A as the order, then in stage B every lane
-    l combines with lane l + d and in stage C every position p of every lane
-    with position p + d, all from the stage's old values; a lane or position
-    past the last one is taken as inactive (wrap False) or as the one at
-    (l + d) mod NLANES, (p + d) mod P (wrap True). run() returns the OR of
-    the flags."""
-
-    def __init__(self, funct, fmt, rm, wrap):
-        self.comb = R.Combiner(funct, fmt, rm)
-        self.wrap = wrap
-
-    def run(self, elems, nlanes, width):
-        comb, wrap = self.comb, self.wrap
-        per_beat, per_lane = 64 * nlanes // width, 64 // width
-        nbeats = -(-len(elems) // per_beat)
-        n = 1
-        while n < nbeats:
-            n *= 2
-        beats = [[elems[b * per_beat + p] if b * per_beat + p < len(elems) else None
-                  for p in range(per_beat)] for b in range(n)]
-        while n > 1:
-            h = n // 2
-            for b in range(h):
-                beats[b] = [comb(x, y) for x, y in zip(beats[b], beats[b + h])]
-            n = h
-        word = beats[0]
-
-        def at(seq, i, size):
-            if i < size:
-                return seq(i)
-            return seq(i % size) if wrap else None
-
-        d = nlanes // 2
-        while d >= 1:
-            old = list(word)
-            word = [comb(old[ln * per_lane + q],
-                         at(lambda k: old[k * per_lane + q], ln + d, nlanes))
-                    for ln in range(nlanes) for q in range(per_lane)]
-            d //= 2
-        d = per_lane // 2
-        while d >= 1:
-            old = list(word)
-            word = [comb(old[ln * per_lane + p],
-                         at(lambda k: old[ln * per_lane + k], p + d, per_lane))
-                    for ln in range(nlanes) for p in range(per_lane)]
-            d //= 2
-        return comb.flags
-
-
-class PairTrace:
-    """A combiner over sets of element indices that records the pairs it
-    combines (the shape of a tree, without arithmetic)."""
-
-    def __init__(self):
-        self.pairs = set()
-        self.flags = 0
-
-    def __call__(self, x, y):
-        if x is None:
-            return y
-        if y is None:
-            return x
-        self.pairs.add(frozenset((x, y)))
-        return x | y
 
 
 def has_discarded(elems, nlanes, width):

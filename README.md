@@ -228,6 +228,7 @@ work before the candidate are in `doc/results.rst`.
 | commit unit alone with the flush copies, CONFIG 0 | >= 250 ps setup slack | 59,225 cells, setup WS +805.1 ps, hold WS +10.5 ps; the netlist keeps the 11 flush flops apart | `bash syn/run_synth.sh edge ogv_commit_syn` | 68458e9 |
 | issue unit's feed-through paths, CONFIG 1 | every path listed and within its budget | not met: of 112 paths every listed one is within budget (the flush into `alloc.valid` 8.1 ps against 250; no ready input reaches `alloc.valid`), 25 paths into `fma_beat[0].nocnt` and `.ldec` are not listed | `OGV_UNITS=ogv_issue bash syn/feedthrough.sh safety` | 68458e9 |
 | gate-level test sequence on the RTL (Icarus) | from X every control output known after reset; the sequence equal to the model | 3 of 3 pass: FDOT4, FP8 conversions, segmented and fault-only-first accesses, a scrubber correction, quiesce and resume, tree and ordered reductions (Icarus compile 290 s, simulation 42 s) | `bash syn/run_gls.sh safety --rtl` | 510d2f0 |
+| gate-level test on the safety-monitor unit netlists (the netlists `make pnr` lays out) | from X every control output known after reset; the sequence equal to the model | 3 of 3 pass on the glue's netlist linked with the 13 unit netlists, 361,654 cells (unit synthesis 71 min 33 s, two jobs; Icarus compile 51 s, simulation 137 s); the same tests fail, outputs X from 9.75 ns, with the core reset synchronizer's reset pins tied high in a copy of the glue netlist | `bash syn/run_units.sh safety netlists`, then `make gls` | cab4ad1 |
 | overlapped divide: recurrence busy from first to last iteration, LMUL-8 streams, CONFIG 0 | >= 90% per lane | 100.0% on every lane (FP64 1,696 of 1,696 cycles, FP32 768 of 768, mixed 1,232 of 1,232); 70.8% / 52.4% on the unit before it | `... --tests test_perf_div_stream` | 48dfa4d |
 | dependent DIV chain, CONFIG 0 (division / square root) | divide chapter: L + 10, 2 L + 12 | FP64 38 / 35, FP32 24 / 20, FP16 24 / 18, BF16 22 / 14 | `... --tests test_perf_div_latency` | 48dfa4d |
 | divide unit alone, overlapped, CONFIG 0 | >= 250 ps setup slack | 96,139 cells (85,801 before), 12,103.8 um2, setup WS +529.2 ps, hold WS +47.6 ps | `bash syn/run_synth.sh edge ogv_divsqrt_syn` | 48dfa4d |
@@ -355,7 +356,8 @@ Weaknesses and untested areas:
 - Gate-level test: no delays, netlist before placement; the AXI memory
   has no back-pressure there; the quiesce part watches the ports only.
 - `dv/tests/top/durations.tsv` (the order of the top-level simulations)
-  holds 56 of the suite's tests; the others start after them in name order.
+  holds 56 of the suite's tests, none of the tests of the mends; a test
+  without a row starts first.
   The new formal properties' concurrent twins were not shown to fire on a
   planted fault in Verilator.
 - Post-synthesis timing has no wires, and ABC maps high-fanout nets as
@@ -377,8 +379,33 @@ Weaknesses and untested areas:
   written one cycle later behind its write register; store data read
   through the VRF and index chaining one cycle later (chapters).
 - Machine-check restore: LMUL-8 stalls on the fit check are unmeasured; a
-  damaged word may be reported twice, or sit under a younger FLUSHED writer
-  (neither arranged); a store cannot be undone, so tests arrange its checks.
+  damaged word may sit under a younger FLUSHED writer (not arranged); a
+  store cannot be undone, so tests arrange its checks.
+- An uncorrectable old word that a MISC instruction's merge read reports is
+  reported a second time when the machine-checked instruction's own saved
+  destination beat is restored (SAF_CNT(2) = 2 where the write was saved:
+  the instruction may trap, or an older one was in flight), against the
+  programming model's "exactly once"; responses and data are right. Seen in
+  a throwaway check of the misc mend; `top::TestMiscMergeUe` checks at
+  least one report per case, not exactly one. The FMA, divide and load
+  merge reads were not checked for the same.
+- Reference model: a load's merge read of a damaged, partly active lane
+  word is not a machine check in the model (the LSU chapter makes it one),
+  and an FMA writer whose damaged old word is partly active is predicted
+  OK; no top-level test draws either case.
+- Register block: an access started while one domain alone is in reset may
+  be dropped, and its AXI4-Lite response then never returns (integration
+  guide, Clocks and resets: start no access during such a reset).
+  `ogv_sync_pulse`, which no unit instantiates, replays a pulse after a
+  reset of one side alone (reset both sides together). The four-phase
+  register crossing returns `src_ready_o` 2 to 3 source plus 2 to 3
+  destination cycles later than the two-phase one did (common cells
+  chapter); the register bench's simulated access times did not change.
+- New tests of the mends: `ogv_idx_ue_base` copies the load-slot and
+  store-table sizes from the LSU chapter (no register reports them); the
+  AXI4 checker's new assertions for a W burst ahead of its AW
+  (`a_w_lead_len`, `a_w_lead_over`) were not shown to fire on a fault; no
+  reduction vector can target UF (an add of a tiny sum is exact).
 - History-buffer bench: a retirement without `ctl.commit_valid` leaves its
   save bit unchecked; `alloc.ready` cycles, DIV and MISC reservations and the
   one-cycle freeing delay are not checked.

@@ -228,7 +228,7 @@ work before the candidate are in `doc/results.rst`.
 | commit unit alone with the flush copies, CONFIG 0 | >= 250 ps setup slack | 59,225 cells, setup WS +805.1 ps, hold WS +10.5 ps; the netlist keeps the 11 flush flops apart | `bash syn/run_synth.sh edge ogv_commit_syn` | 68458e9 |
 | issue unit's feed-through paths, CONFIG 1 | every path listed and within its budget | not met: of 112 paths every listed one is within budget (the flush into `alloc.valid` 8.1 ps against 250; no ready input reaches `alloc.valid`), 25 paths into `fma_beat[0].nocnt` and `.ldec` are not listed | `OGV_UNITS=ogv_issue bash syn/feedthrough.sh safety` | 68458e9 |
 | gate-level test sequence on the RTL (Icarus) | from X every control output known after reset; the sequence equal to the model | 3 of 3 pass: FDOT4, FP8 conversions, segmented and fault-only-first accesses, a scrubber correction, quiesce and resume, tree and ordered reductions (Icarus compile 290 s, simulation 42 s) | `bash syn/run_gls.sh safety --rtl` | 510d2f0 |
-| gate-level test on the safety-monitor unit netlists (the netlists `make pnr` lays out) | from X every control output known after reset; the sequence equal to the model | 3 of 3 pass on the glue's netlist linked with the 13 unit netlists, 361,654 cells (unit synthesis 71 min 33 s, two jobs; Icarus compile 51 s, simulation 137 s); the same tests fail, outputs X from 9.75 ns, with the core reset synchronizer's reset pins tied high in a copy of the glue netlist | `bash syn/run_units.sh safety netlists`, then `make gls` | cab4ad1 |
+| gate-level test on the safety-monitor unit netlists (the netlists `make pnr` lays out) | from X every control output known after reset; the sequence equal to the model | 3 of 3 pass on the glue's netlist linked with the 13 unit netlists, 362,053 cells (unit synthesis 43 min, two jobs; Icarus compile 63 s, simulation 167 s); the same 3 of 3 on cab4ad1 (361,654 cells), where a copy of the glue netlist with the core reset synchronizer's reset pins tied high fails all three (outputs X from 9.75 ns) | `bash syn/run_units.sh safety netlists`, then `make gls` | c5652f7 (the RTL of main), cab4ad1 |
 | overlapped divide: recurrence busy from first to last iteration, LMUL-8 streams, CONFIG 0 | >= 90% per lane | 100.0% on every lane (FP64 1,696 of 1,696 cycles, FP32 768 of 768, mixed 1,232 of 1,232); 70.8% / 52.4% on the unit before it | `... --tests test_perf_div_stream` | 48dfa4d |
 | dependent DIV chain, CONFIG 0 (division / square root) | divide chapter: L + 10, 2 L + 12 | FP64 38 / 35, FP32 24 / 20, FP16 24 / 18, BF16 22 / 14 | `... --tests test_perf_div_latency` | 48dfa4d |
 | divide unit alone, overlapped, CONFIG 0 | >= 250 ps setup slack | 96,139 cells (85,801 before), 12,103.8 um2, setup WS +529.2 ps, hold WS +47.6 ps | `bash syn/run_synth.sh edge ogv_divsqrt_syn` | 48dfa4d |
@@ -254,8 +254,8 @@ Release 2.0 sign-off, not complete (the candidate c015353):
   The layout's work folders are outside the repository; `syn/run_pnr.sh
   safety <unit>` resumes a unit from its last finished step.
 - `make gls` on the candidate's netlists did not run. It passes on the
-  unit netlists of cab4ad1 (results table), the netlists `make pnr` lays
-  out. No unit has been laid out from those netlists yet: the earlier
+  unit netlists of cab4ad1 and of main's RTL (results table), the netlists
+  `make pnr` lays out. No unit has been laid out from those netlists yet: the earlier
   layout of ogv_divsqrt was of a netlist synthesized again from the split,
   which was never simulated.
 - The glue logic of `ogv_top` (the two reset synchronizers, the

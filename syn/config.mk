@@ -45,11 +45,11 @@ endif
 # lane-compare merge and result select, the core idle term) is simulated but
 # laid out nowhere (alone it would take the units' boundary nets as pins, or
 # the units as macros around it; neither is set up): no layout runs the
-# recovery and removal checks of the reset synchronizers after placement. syn/run_synth.sh safety synthesizes
-# the safety-monitor ogv_top flat (about 260,000 cells); that netlist is laid
-# out nowhere and is not the gate-level test's default (syn/run_gls.sh
-# --flat runs the test on it). Why not the others for the main
-# configuration:
+# recovery and removal checks of the reset synchronizers after placement.
+# syn/run_synth.sh safety synthesizes the safety-monitor ogv_top flat (about
+# 260,000 cells); that netlist is laid out nowhere and is not the gate-level
+# test's default (syn/run_gls.sh --flat runs the test on it). Why not the
+# others for the main configuration:
 # - flat: Yosys's SAT-based resource sharing pass on the whole design had not
 #   ended after 75 minutes;
 # - hierarchical (SYNTH_HIERARCHICAL): 3 h 03 min of Yosys plus 35 min of

@@ -209,7 +209,7 @@ work before the candidate are in `doc/results.rst`.
 
 | figure | requirement | measured | command | RTL |
 |---|---|---|---|---|
-| `.ci/run` on main (clean clone, empty `HOME`) | every target passes; aim: half an hour | passes in 46 min 8 s on a6492d7 (the RTL and tests of main; later commits change the README, and move two helper classes of `test_red_tree_flags` into environment files, after which that test passed alone in both configurations): lint, elab (CONFIG 0 425 s, CONFIG 1 123 s) and formal (25 of 25, 309 s) pass; `make test` 606 passed, 0 failed (the top suite 300 simulations in 2,743 s on 8 job slots, beside a two-job unit synthesis for the first half hour) | `.ci/run` | a6492d7 |
+| `.ci/run` on main (clean clone, empty `HOME`) | every target passes; aim: half an hour | passes in 39 min 14 s on f685cfe (later commits change only the README and a flow-settings comment), the machine otherwise idle: lint, elab (CONFIG 0 155 s, CONFIG 1 67 s) and formal (25 of 25, 137 s) pass; `make test` 606 passed, 0 failed (the top suite 300 simulations in 2,338 s on 8 job slots; CONFIG 0 build 722 s). The same on a6492d7 (the same RTL and tests but for two helper classes of `test_red_tree_flags` moved into environment files) in 46 min 8 s beside a two-job synthesis | `.ci/run` | f685cfe, a6492d7 |
 | elaboration time, `make elab` | a few minutes per configuration | CONFIG 0 146 s, CONFIG 1 50 s, side by side, load average about 28 (were 42 min 53 s and 8 min 10 s on 1ff9df1 at a load of about 24); the construct was a constant function in the residue generator's untaken generate branch, run to the elaborator's step limit in every instance, and the SECDED column search per bit; the netlist's `stat` is identical | `bash lint/run_elab.sh` | 43566f4 |
 | formal | every proof decided and passing | 25 of 25 tasks proved (211 s), the clock-gate region's hold counter, the quiesce sequencer and the scrubber's read-wait bound among them | `make formal` | df05620 |
 | FDOT4 kernel, 8 accumulators, 1,000 instructions, CONFIG 0 | >= 60 FP8 products/cycle | 62.93 (1,000 instructions in 1,017 cycles; 31.7 vector-scalar, two stream beats per command) | `python dv/tests/top/run.py --config 0 --tests test_perf_fdot4` | 9d231fc |
@@ -241,7 +241,7 @@ accepts them, failing on any other failure; tests named in the other lists
 pass and are not accepted as failures.
 
 Failing tests:
-- None known. The last full run (a6492d7, results table) passed every test.
+- None known. The last full run (f685cfe, results table) passed every test.
 
 Release 2.0 sign-off, not complete (the candidate c015353):
 - `make pnr`: only ogv_divsqrt was attempted, on the RTL of 1ff9df1 (the
@@ -276,7 +276,7 @@ Release 2.0 sign-off, not complete (the candidate c015353):
 - `make feedthrough`: the issue unit fails in CONFIG 1 on 25 unlisted paths
   into `fma_beat[0].nocnt` and `.ldec` (the pipe reads neither; results
   table); CONFIG 0 was stopped in the elaboration and has no figure.
-- CI within half an hour: not met: 46 min 8 s on a6492d7 (8 cores, a two-job unit synthesis beside it for the first half hour); the top suite took 2,743 s, its last simulation (`test_red_vl_lmul` of CONFIG 0, about 14 min) starting late because the durations table lacks it; the CONFIG 0 top-level build takes 988 s of it
+- CI within half an hour: not met: 39 min 14 s on f685cfe (8 cores, nothing else running); the top suite took 2,338 s, its last simulation (`test_red_vl_lmul` of CONFIG 0, about 14 min) starting late because the durations table lacks it; the CONFIG 0 top-level build takes 722 s of it
 - The candidate's register bench still expects VERSION 0x00010000, so
   `make test` fails its VERSION test on c015353; the expectation is
   corrected in 84ff8e6 (a test-only change).

@@ -20,19 +20,8 @@ class FullTree:
 
     def run(self, elems, nlanes, width):
         comb, wrap = self.comb, self.wrap
-        per_beat, per_lane = 64 * nlanes // width, 64 // width
-        nbeats = -(-len(elems) // per_beat)
-        n = 1
-        while n < nbeats:
-            n *= 2
-        beats = [[elems[b * per_beat + p] if b * per_beat + p < len(elems) else None
-                  for p in range(per_beat)] for b in range(n)]
-        while n > 1:
-            h = n // 2
-            for b in range(h):
-                beats[b] = [comb(x, y) for x, y in zip(beats[b], beats[b + h])]
-            n = h
-        word = beats[0]
+        per_lane = 64 // width
+        word = R.fold_beats(comb, elems, nlanes, width)
 
         def at(seq, i, size):
             if i < size:

@@ -84,12 +84,11 @@ class Combiner:
         return r
 
 
-def tree(comb, elems, seed, nlanes, width):
-    """Tree reduction of elems (the active elements, index order) of width
-    bits over nlanes 64-bit lanes, then the seed: the result bits (the
-    combiner collects the flags)."""
+def fold_beats(comb, elems, nlanes, width):
+    """Stage A of the tree order: the beats of elems (index order, width
+    bits, nlanes 64-bit lanes; padded with None to a power of two) combined
+    elementwise, halving the distance; returns the one beat left."""
     per_beat = 64 * nlanes // width
-    per_lane = 64 // width
     vl = len(elems)
     nbeats = -(-vl // per_beat)
     n = 1
@@ -97,13 +96,21 @@ def tree(comb, elems, seed, nlanes, width):
         n *= 2
     beats = [[elems[b * per_beat + p] if b * per_beat + p < vl else None
               for p in range(per_beat)] for b in range(n)]
-    # stage A: beats, halving the distance
     while n > 1:
         h = n // 2
         for b in range(h):
             beats[b] = [comb(x, y) for x, y in zip(beats[b], beats[b + h])]
         n = h
-    word = beats[0]
+    return beats[0]
+
+
+def tree(comb, elems, seed, nlanes, width):
+    """Tree reduction of elems (the active elements, index order) of width
+    bits over nlanes 64-bit lanes, then the seed: the result bits (the
+    combiner collects the flags)."""
+    per_lane = 64 // width
+    # stage A: beats, halving the distance
+    word = fold_beats(comb, elems, nlanes, width)
     # stage B: lanes, lane l with lane l + d
     d = nlanes // 2
     while d >= 1:

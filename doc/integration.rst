@@ -30,11 +30,13 @@ specification (Dependencies between channel handshake signals): it waits
 for neither AWREADY nor WREADY before it raises AWVALID or WVALID, nor for
 ARREADY before it raises ARVALID. The W beats of a write
 burst are offered from the first cycle its AW is presented (AWVALID high),
-without waiting for the AW handshake, so a subordinate may raise AWREADY
-only while WVALID is high, raise WREADY only after the AW handshake, or
-accept all the W beats of a burst, WLAST included, before its AW. No W beat
-of a burst is offered before that burst's AW is presented, and W beats
-follow the order of the AW addresses (AXI4 has no WID). RREADY and BREADY
+without waiting for the AW handshake, so a subordinate may wait for the
+burst's write data before it raises AWREADY (AWREADY only while WVALID is
+high or once it holds W beats of that burst), raise WREADY only after the
+AW handshake, or accept all the W beats of a burst, WLAST included, before
+its AW. No W beat of a burst is offered before that burst's AW is
+presented, and W beats follow the order of the AW addresses (AXI4 has no
+WID). RREADY and BREADY
 are always high. The manager relies on the subordinate's own dependencies
 only as the specification states them: B after both the AW handshake and
 the WLAST handshake of its burst, R after the AR handshake.

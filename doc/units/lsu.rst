@@ -812,10 +812,12 @@ Write side
    or WVALID (AMBA AXI protocol specification, Dependencies between channel
    handshake signals): the W beats of a burst are offered from the first
    cycle its AW is presented (AWVALID high), whether or not the AW has been
-   accepted, so a subordinate may raise AWREADY only with WVALID, or accept
-   all the W beats of a burst, WLAST included, before its AW. No W beat of a
-   burst is offered before that burst's AW is presented: the W stage counts
-   the bursts whose AW was loaded into the AW register less the WLAST
+   accepted, so a subordinate may wait for the burst's write data before it
+   raises AWREADY (AWREADY only while WVALID is high or once it holds W
+   beats of that burst), or accept all the W beats of a burst, WLAST
+   included, before its AW. No W beat of a burst is offered before that
+   burst's AW is presented: the W stage counts the bursts whose AW was
+   loaded into the AW register less the WLAST
    handshakes (at most ``nwr_out``, the bursts holding a write credit), and
    the queue head is offered while the count is nonzero. ``bready`` is 1.
    ``lsu_wr_idle`` is high when no committed store waits for AW, W or B.

@@ -437,10 +437,11 @@ module ogv_lsu_st_axi #(
   // cycle until its handshake) less the WLAST handshakes. The W beats at the
   // queue head belong to the oldest burst without its WLAST, so they are
   // offered once that burst's AW is presented and never wait for AWREADY: a
-  // subordinate may raise AWREADY only with WVALID, or accept every W beat of
-  // a burst, WLAST included, before its AW. At most nwr_out bursts hold a
-  // write credit from the AW load to their B, which follows their WLAST, so
-  // the count stays within nwr_out.
+  // subordinate may wait for the burst's write data before it raises AWREADY
+  // (AWREADY only while WVALID is high or once it holds W beats of that
+  // burst), or accept every W beat of a burst, WLAST included, before its AW.
+  // At most nwr_out bursts hold a write credit from the AW load to their B,
+  // which follows their WLAST, so the count stays within nwr_out.
   logic [AHEAD_W-1:0] w_open_q;
   logic               wlast_hs;
 

@@ -354,10 +354,15 @@ after, written back to its slot through the writeback network's restore
 writer, raw (the stored check bits are written unchanged), ahead of every
 other writer; dead entries are skipped in one cycle. No write event goes to
 the scoreboard: the flush has already reset it. Each restored lane word is
-decoded on the way; an uncorrectable word is reported to the safety manager
-once per restore (``hb_ue``, merged into the VRF's ``ecc_ue`` report). It
-turns a TRAP into MCHECK with cause ECC_UE (flags and element of the trap
-are kept); an MCHECK head keeps its response (MCHECK with its own cause,
+decoded on the way. Each saved beat carries, per lane word, the saving
+write's ``old_ue`` (``hb.push_rep``): the writing instruction read that old
+word from the VRF and found it uncorrectable, so the VRF has already reported
+it (as that instruction's machine check). The first uncorrectable restored
+word without that mark is reported to the safety manager, once per restore
+(``hb_ue``, merged into the VRF's ``ecc_ue`` report); a marked word is
+written back without a report. Any uncorrectable restored word, marked or
+not, turns a TRAP into MCHECK with cause ECC_UE (flags and element of the
+trap are kept); an MCHECK head keeps its response (MCHECK with its own cause,
 flags and element; WATCHDOG with zero flags and element). The restore takes
 at most ``HBD + 2`` cycles per bank, both banks in parallel.
 

@@ -135,7 +135,11 @@ The hold is per bank: FMA beats into the other bank keep launching.
 
 A writer's lane words are whole 64-bit words: a writer that owns only part of
 a lane word (tail elements past VL) has merged it with the old value before
-presenting it; ``lane_we`` selects the lane words written.
+presenting it; ``lane_we`` selects the lane words written. ``old_ue`` marks
+the lane words whose old value the writer read from the VRF and found
+uncorrectable (already reported); a saving write passes it to the history
+buffer with the saved word (``hb.push_rep``, registered with the slot and
+tag).
 
 Timing
 ------

@@ -3,7 +3,9 @@
 //            that instruction save the old word (save). The writeback network
 //            pushes per bank the slot, tag and raw old word of every saving
 //            write; commit writes restored words back per bank through the
-//            network (raw 72-bit lane words, check bits as stored).
+//            network (raw 72-bit lane words, check bits as stored). push_rep
+//            is the saving write's old_ue: lane words whose error the VRF
+//            has already reported; their restore makes no second report.
 // Latency  : a push is valid the cycle after the saving write's grant; a
 //            restore write is performed in the cycle it is valid.
 // Handshake: valid only: at most one push and one restore write per bank per
@@ -26,6 +28,7 @@ interface ogv_hb_if #(
   ogv_pkg::slot_t [             NB-1:0]                 push_slot;
   ogv_pkg::tag_t  [             NB-1:0]                 push_tag;
   logic           [             NB-1:0][NL-1:0][WW-1:0] push_word;
+  logic           [             NB-1:0][NL-1:0]         push_rep;  // error already reported
 
   modport commit(
       output save,
@@ -35,7 +38,8 @@ interface ogv_hb_if #(
       input push_valid,
       input push_slot,
       input push_tag,
-      input push_word
+      input push_word,
+      input push_rep
   );
   modport wb(
       input save,
@@ -45,6 +49,7 @@ interface ogv_hb_if #(
       output push_valid,
       output push_slot,
       output push_tag,
-      output push_word
+      output push_word,
+      output push_rep
   );
 endinterface

@@ -30,7 +30,8 @@ buserr       ogv_buserr_if.dst      write-response errors of committed stores
 ctl          ogv_ctl_if.commit      commit broadcast; ``lsu_wr_idle`` in
 m_rsp        ogv_axis_if.src        128-bit responses, TLAST on every beat
 hb           ogv_hb_if.commit       history buffer: ``save`` per queue index,
-                                    saves pushed by ``ogv_wb``, restore
+                                    saves pushed by ``ogv_wb`` (slot, tag,
+                                    raw word, ``push_rep``), restore
                                     writes to ``ogv_wb``
 hb_ue        ogv_fault_if.src       uncorrectable word found by a restore
 wdog_i       in                     pulse: watchdog expiry while the queue
@@ -248,8 +249,9 @@ architecture chapter gives the reason). Storage per bank: an ``ogv_ram_1wnr``
 of HBD words of ``NLANES x 72`` bits (the saved word with its stored check
 bits, never re-encoded; ``FORCE_MACRO = CFG.force_macro``, else the
 4,096-bit rule: 36,864 bits per bank in the edge-inference configuration,
-so macros in both). Per-entry control in flops: slot, writer tag and a live
-bit (written, not freed).
+so macros in both). Per-entry control in flops: slot, writer tag, the
+reported lanes (``push_rep``, one bit per lane word) and a live bit
+(written, not freed).
 
 *May trap.* Decided from the allocated uop alone. An instruction may trap
 when
@@ -298,8 +300,9 @@ writes, filler beats included, is saved and restored on a trap.
 *Save.* When the writeback network grants bank ``b`` a write whose tag has
 ``hb_save``, the VRF reads the same word address on the bank's history read
 port in that cycle (the old word: a read in the write cycle does not see the
-write) and the network pushes slot, tag and the raw word into bank ``b``'s
-buffer the next cycle, at the tail.
+write) and the network pushes slot, tag, the raw word and the write's
+``old_ue`` (``push_rep``) into bank ``b``'s buffer the next cycle, at the
+tail.
 
 *Ordering of saves and reports.* A unit reports an instruction complete no
 earlier than the cycle after the grant of its last destination write (the
@@ -357,10 +360,10 @@ the scoreboard: the flush has already reset it. Each restored lane word is
 decoded on the way. Each saved beat carries, per lane word, the saving
 write's ``old_ue`` (``hb.push_rep``): the writing instruction read that old
 word from the VRF and found it uncorrectable, so the VRF has already reported
-it (as that instruction's machine check). The first uncorrectable restored
-word without that mark is reported to the safety manager, once per restore
-(``hb_ue``, merged into the VRF's ``ecc_ue`` report); a marked word is
-written back without a report. Any uncorrectable restored word, marked or
+it with that read. The first uncorrectable restored word without that mark
+is reported to the safety manager, once per restore (``hb_ue``, merged into
+the VRF's ``ecc_ue`` report); a marked word is written back without a
+report. Any uncorrectable restored word, marked or
 not, turns a TRAP into MCHECK with cause ECC_UE (flags and element of the
 trap are kept); an MCHECK head keeps its response (MCHECK with its own cause,
 flags and element; WATCHDOG with zero flags and element). The restore takes

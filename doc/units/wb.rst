@@ -27,12 +27,13 @@ ld_wr        ogv_vrf_wr_if.wb      load data writes
 div_wr       ogv_vrf_wr_if.wb      divide and square-root unit writes
 misc_wr      ogv_vrf_wr_if.wb      misc and convert pipe writes
 scrub_wr     ogv_vrf_wr_if.wb      scrubber write-back (lowest priority;
-                                   no write event, no save)
+                                   no write event, no save; ``old_ue`` 0)
 bank_wr      ogv_vrf_bank_if.wb    ``[nbank]`` bank writes to ``ogv_vrf``
 wr_evt       ogv_wr_evt_if.src     ``[nbank]`` write events (slot, par, tag)
                                    and the bank hold (``hold``)
 hb           ogv_hb_if.wb          history buffer: ``save`` bit per queue
-                                   index (in), saves pushed to commit (out),
+                                   index (in), saves pushed to commit (slot,
+                                   tag, old word, ``push_rep``; out),
                                    restore writes from commit (in)
 flush_i      in                    ``ctl.flush``: nothing is granted or
                                    written (a writer's request may be up)
@@ -139,7 +140,9 @@ presenting it; ``lane_we`` selects the lane words written. ``old_ue`` marks
 the lane words whose old value the writer read from the VRF and found
 uncorrectable (already reported); a saving write passes it to the history
 buffer with the saved word (``hb.push_rep``, registered with the slot and
-tag).
+tag), for every lane word, written or not: the saved beat holds every lane
+word and the restore writes them all back, and a lane word that the writer
+read but does not write is the word the VRF reported.
 
 Timing
 ------
@@ -221,6 +224,7 @@ output                   arrival
 ``hb.push_valid``        driven from a flop
 ``hb.push_slot``         driven from a flop
 ``hb.push_tag``          driven from a flop
+``hb.push_rep``          driven from a flop
 ``hb.push_word``         no register: the feed-through from ``bank_wr[*].old_word``
 ``init_busy_o``          driven from a flop
 ======================== =======================================================

@@ -9,8 +9,9 @@
 //            ogv_commit_hb_bank per VRF bank; an OK retirement's tag and
 //            unused reservation, and a trap retirement's clear, are
 //            registered and reach the banks in the next cycle. A restore runs
-//            every bank in parallel; the first uncorrectable restored word of
-//            a restore is reported once (hb_ue) and kept in ue_o.
+//            every bank in parallel; an uncorrectable restored word sets ue_o;
+//            the first one not marked reported (push_rep) is reported (hb_ue),
+//            once per restore.
 // Latency  : fits_o is combinational on the allocation's uop; pushes and
 //            reservations act at the clock edge; a retirement in cycle t
 //            frees and releases in t+1 and a clear empties in t+1; restore:
@@ -114,6 +115,7 @@ module ogv_commit_hb #(
   logic [   NB-1:0][CW-1:0] rel;
   logic [   NB-1:0]         bbusy;
   logic [   NB-1:0][NL-1:0] bue;
+  logic [   NB-1:0][NL-1:0] bue_unrep;
   logic [IDX_W-1:0]         ret_idx;
 
   assign ret_idx = retire_tag_i.idx[IDX_W-1:0];
@@ -159,26 +161,28 @@ module ogv_commit_hb #(
     ogv_commit_hb_bank #(
         .CFG(CFG)
     ) u_bank (
-        .clk        (clk),
-        .clk_ram_i  (clk_ram_i),
-        .rst_ni     (rst_ni),
-        .resv_add_i (add[b]),
-        .resv_rel_i (rel_q[b]),
-        .clear_i    (clear_q),
-        .occ_o      (occ_b),
-        .resv_o     (resv[b]),
-        .push_i     (hb.push_valid[b]),
-        .push_slot_i(hb.push_slot[b]),
-        .push_tag_i (hb.push_tag[b]),
-        .push_word_i(hb.push_word[b]),
-        .free_i     (free_q),
-        .free_tag_i (free_tag_q),
-        .start_i    (restore_i),
-        .busy_o     (bbusy[b]),
-        .wr_valid_o (hb.rst_valid[b]),
-        .wr_slot_o  (hb.rst_slot[b]),
-        .wr_word_o  (hb.rst_word[b]),
-        .wr_ue_o    (bue[b])
+        .clk          (clk),
+        .clk_ram_i    (clk_ram_i),
+        .rst_ni       (rst_ni),
+        .resv_add_i   (add[b]),
+        .resv_rel_i   (rel_q[b]),
+        .clear_i      (clear_q),
+        .occ_o        (occ_b),
+        .resv_o       (resv[b]),
+        .push_i       (hb.push_valid[b]),
+        .push_slot_i  (hb.push_slot[b]),
+        .push_tag_i   (hb.push_tag[b]),
+        .push_word_i  (hb.push_word[b]),
+        .push_rep_i   (hb.push_rep[b]),
+        .free_i       (free_q),
+        .free_tag_i   (free_tag_q),
+        .start_i      (restore_i),
+        .busy_o       (bbusy[b]),
+        .wr_valid_o   (hb.rst_valid[b]),
+        .wr_slot_o    (hb.rst_slot[b]),
+        .wr_word_o    (hb.rst_word[b]),
+        .wr_ue_o      (bue[b]),
+        .wr_ue_unrep_o(bue_unrep[b])
     );
 
     assign occ[b]    = occ_b;
@@ -249,41 +253,54 @@ module ogv_commit_hb #(
   end
 
   // ---------------------------------------------------------------------------
-  // Uncorrectable restored words: one report per restore
+  // Uncorrectable restored words: the status from every such word, one report
+  // per restore from the words not marked reported at their save (the saving
+  // write's own read made the VRF report them).
   // ---------------------------------------------------------------------------
   logic [NL-1:0] ue_lanes;
+  logic [NL-1:0] rep_lanes;
   logic          ue_any;
-  logic [LW-1:0] ue_idx;
+  logic          rep_any;
+  logic [LW-1:0] rep_idx;
   logic          ue_q;
+  logic          rep_done_q;
   logic          rep_q;
   logic [LW-1:0] rep_lane_q;
 
   always_comb begin
-    ue_lanes = '0;
-    for (int unsigned b = 0; b < NB; b++) ue_lanes = ue_lanes | bue[b];
+    ue_lanes  = '0;
+    rep_lanes = '0;
+    for (int unsigned b = 0; b < NB; b++) begin
+      ue_lanes  = ue_lanes | bue[b];
+      rep_lanes = rep_lanes | bue_unrep[b];
+    end
   end
+
+  assign ue_any = |ue_lanes;
 
   ogv_arb_fixed #(
       .N(NL)
-  ) u_ue_first (
-      .req_i      (ue_lanes),
+  ) u_rep_first (
+      .req_i      (rep_lanes),
       .gnt_o      (),
-      .gnt_idx_o  (ue_idx),
-      .gnt_valid_o(ue_any)
+      .gnt_idx_o  (rep_idx),
+      .gnt_valid_o(rep_any)
   );
 
   always_ff @(posedge clk) begin
     if (!rst_ni || clear_q || restore_i) begin
-      ue_q  <= 1'b0;
-      rep_q <= 1'b0;
+      ue_q       <= 1'b0;
+      rep_done_q <= 1'b0;
+      rep_q      <= 1'b0;
     end else begin
-      ue_q  <= ue_q || ue_any;
-      rep_q <= ue_any && !ue_q;
+      ue_q       <= ue_q || ue_any;
+      rep_done_q <= rep_done_q || rep_any;
+      rep_q      <= rep_any && !rep_done_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (ue_any && !ue_q) rep_lane_q <= ue_idx;
+    if (rep_any && !rep_done_q) rep_lane_q <= rep_idx;
   end
 
   assign ue_o = ue_q;

@@ -1,13 +1,13 @@
 // ogv_commit_hb_bank: one VRF bank's history buffer.
 // Function : a circular buffer of HBD saved beats in push order: the raw old
 //            word (NLANES x 72 bits, check bits as stored) in an ogv_ram_1wnr,
-//            slot, writer tag and live bit (saved, not freed) in flops. Keeps
+//            slot, writer tag, reported lanes (push_rep) and live bit in flops. Keeps
 //            the count of reserved, unused entries. A free request (the
 //            parent's registered OK retirement) frees the tag's entries; the
 //            head moves to the first live entry (find-first) or to the tail.
 //            A restore walks from the tail down to the head, one entry per
 //            cycle, and writes every live entry back (youngest first),
-//            decoding it on the way (uncorrectable lanes reported).
+//            decoding it on the way (uncorrectable lanes; those not marked).
 // Latency  : a push, free or clear acts at the clock edge (the head follows a
 //            free one cycle later); a restore write follows the read of its
 //            entry by one cycle; a restore of n entries takes n + 2 cycles
@@ -36,6 +36,7 @@ module ogv_commit_hb_bank #(
     input ogv_pkg::slot_t push_slot_i,
     input ogv_pkg::tag_t push_tag_i,
     input logic [CFG.nlanes-1:0][ogv_pkg::LANE_ECC_W-1:0] push_word_i,
+    input logic [CFG.nlanes-1:0] push_rep_i,  // lane error already reported
     // freeing: the instruction with free_tag_i retired OK (registered request)
     input logic free_i,
     input ogv_pkg::tag_t free_tag_i,
@@ -45,7 +46,8 @@ module ogv_commit_hb_bank #(
     output logic wr_valid_o,  // restore write
     output ogv_pkg::slot_t wr_slot_o,
     output logic [CFG.nlanes-1:0][ogv_pkg::LANE_ECC_W-1:0] wr_word_o,
-    output logic [CFG.nlanes-1:0] wr_ue_o  // lane uncorrectable
+    output logic [CFG.nlanes-1:0] wr_ue_o,  // lane uncorrectable (status)
+    output logic [CFG.nlanes-1:0] wr_ue_unrep_o  // ... and not marked reported (report)
 );
 
   localparam int unsigned NL = CFG.nlanes;
@@ -77,6 +79,7 @@ module ogv_commit_hb_bank #(
   logic           [HBD-1:0] live_q;
   ogv_pkg::slot_t           ent_slot_q[HBD];
   ogv_pkg::tag_t            ent_tag_q [HBD];
+  logic           [ NL-1:0] ent_rep_q [HBD];
   logic           [ CW-1:0] resv_q;
   logic           [ CW-1:0] resv_d;
   logic                     rs_busy_q;
@@ -168,6 +171,7 @@ module ogv_commit_hb_bank #(
       if (here_push) begin
         ent_slot_q[i] <= push_slot_i;
         ent_tag_q[i]  <= push_tag_i;
+        ent_rep_q[i]  <= push_rep_i;
       end
     end
   end
@@ -182,6 +186,7 @@ module ogv_commit_hb_bank #(
   logic                    rd_en;
   logic                    rd_q;
   ogv_pkg::slot_t          rd_slot_q;
+  logic           [NL-1:0] rd_rep_q;
   logic           [PW-1:0] rd_idx;
 
   assign step    = rs_busy_q && (rp_q != head_q);
@@ -207,7 +212,10 @@ module ogv_commit_hb_bank #(
   end
 
   always_ff @(posedge clk) begin
-    if (rd_en) rd_slot_q <= ent_slot_q[rd_idx];
+    if (rd_en) begin
+      rd_slot_q <= ent_slot_q[rd_idx];
+      rd_rep_q  <= ent_rep_q[rd_idx];
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -236,7 +244,8 @@ module ogv_commit_hb_bank #(
   assign wr_word_o  = ram_rdata;
 
   // Decode of the restored word: only the uncorrectable status is used (the
-  // word is written back as stored).
+  // word is written back as stored). A lane marked at the push was reported
+  // by the saving write's own read: status only, no report.
   for (genvar l = 0; l < NL; l++) begin : g_dec
     logic dec_ue;
 
@@ -249,7 +258,8 @@ module ogv_commit_hb_bank #(
         .syndrome_o()
     );
 
-    assign wr_ue_o[l] = rd_q && dec_ue;
+    assign wr_ue_o[l]       = rd_q && dec_ue;
+    assign wr_ue_unrep_o[l] = rd_q && dec_ue && !rd_rep_q[l];
   end
 
 endmodule

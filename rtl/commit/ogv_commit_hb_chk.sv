@@ -4,7 +4,9 @@
 //            never above HBD, no push without a reservation, no push while
 //            full, no push and no freeing during a restore, the restore
 //            pointer between head and tail, restore reads in strictly
-//            decreasing push order (youngest first) and only of live entries.
+//            decreasing push order (youngest first) and only of live entries;
+//            a restored lane reported as new (wr_ue_unrep_o) is exactly an
+//            uncorrectable lane (wr_ue_o) that its push did not mark (push_rep).
 // Latency  : none (checker only).
 // Handshake: none.
 module ogv_commit_hb_chk #(
@@ -13,21 +15,25 @@ module ogv_commit_hb_chk #(
     localparam int unsigned   PW  = $clog2(HBD),
     localparam int unsigned   CW  = $clog2(HBD + 1)
 ) (
-    input logic           clk,
-    input logic           rst_ni,
-    input logic           clear_i,
-    input logic [   PW:0] head_q,
-    input logic [   PW:0] tail_q,
-    input logic [   PW:0] rp_q,
-    input logic [   PW:0] rp_step,
-    input logic [ CW-1:0] resv_q,
-    input logic [ CW-1:0] resv_add_i,
-    input logic           push_i,
-    input logic           free_i,
-    input logic           start_i,
-    input logic           rs_busy_q,
-    input logic           rd_en,
-    input logic [HBD-1:0] live_q
+    input logic                  clk,
+    input logic                  rst_ni,
+    input logic                  clear_i,
+    input logic [          PW:0] head_q,
+    input logic [          PW:0] tail_q,
+    input logic [          PW:0] rp_q,
+    input logic [          PW:0] rp_step,
+    input logic [        CW-1:0] resv_q,
+    input logic [        CW-1:0] resv_add_i,
+    input logic                  push_i,
+    input logic                  free_i,
+    input logic                  start_i,
+    input logic                  rs_busy_q,
+    input logic                  rd_en,
+    input logic [       HBD-1:0] live_q,
+    // marks of the pushes and the restore's uncorrectable lanes
+    input logic [CFG.nlanes-1:0] push_rep_i,
+    input logic [CFG.nlanes-1:0] wr_ue_o,
+    input logic [CFG.nlanes-1:0] wr_ue_unrep_o
 );
 
   default clocking cb @(posedge clk);
@@ -55,6 +61,16 @@ module ogv_commit_hb_chk #(
 
   always_ff @(posedge clk) begin
     if (rd_en) prev_dist_q <= step_dist;
+  end
+
+  // Marks per entry as pushed (checker copy), and the mark of the entry whose
+  // restore write is in this cycle (read the cycle before).
+  logic [CFG.nlanes-1:0] mark_q    [HBD];
+  logic [CFG.nlanes-1:0] rd_mark_q;
+
+  always_ff @(posedge clk) begin
+    if (push_i) mark_q[tail_q[PW-1:0]] <= push_rep_i;
+    if (rd_en) rd_mark_q <= mark_q[rp_step[PW-1:0]];
   end
 
   a_ptr_bound :
@@ -89,24 +105,35 @@ module ogv_commit_hb_chk #(
   assert property (rd_en && prev_q |-> step_dist < prev_dist_q)
   else $error("ogv_commit_hb: restore not youngest-first");
 
+  a_rep_mask :
+  assert property (wr_ue_unrep_o == (wr_ue_o & ~rd_mark_q))
+  else $error("ogv_commit_hb: restored uncorrectable lanes to report are not the unmarked ones");
+
+  a_rep_in_ue :
+  assert property ((wr_ue_unrep_o & ~wr_ue_o) == '0)
+  else $error("ogv_commit_hb: a lane to report that is not uncorrectable");
+
 endmodule
 
 bind ogv_commit_hb_bank ogv_commit_hb_chk #(
     .CFG(CFG)
 ) u_hb_chk (
-    .clk       (clk),
-    .rst_ni    (rst_ni),
-    .clear_i   (clear_i),
-    .head_q    (head_q),
-    .tail_q    (tail_q),
-    .rp_q      (rp_q),
-    .rp_step   (rp_step),
-    .resv_q    (resv_q),
-    .resv_add_i(resv_add_i),
-    .push_i    (push_i),
-    .free_i    (free_i),
-    .start_i   (start_i),
-    .rs_busy_q (rs_busy_q),
-    .rd_en     (rd_en),
-    .live_q    (live_q)
+    .clk          (clk),
+    .rst_ni       (rst_ni),
+    .clear_i      (clear_i),
+    .head_q       (head_q),
+    .tail_q       (tail_q),
+    .rp_q         (rp_q),
+    .rp_step      (rp_step),
+    .resv_q       (resv_q),
+    .resv_add_i   (resv_add_i),
+    .push_i       (push_i),
+    .free_i       (free_i),
+    .start_i      (start_i),
+    .rs_busy_q    (rs_busy_q),
+    .rd_en        (rd_en),
+    .live_q       (live_q),
+    .push_rep_i   (push_rep_i),
+    .wr_ue_o      (wr_ue_o),
+    .wr_ue_unrep_o(wr_ue_unrep_o)
 );

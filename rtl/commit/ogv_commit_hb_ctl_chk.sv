@@ -10,7 +10,11 @@
 //            group's share (no overflow), one entry less per push of the
 //            instruction's own tag, never a push with no entry left (no
 //            underflow), zero after the instruction retires or the buffer is
-//            cleared, unchanged otherwise.
+//            cleared, unchanged otherwise. Restore reports: hb_ue at most once
+//            per restore, only after an uncorrectable restored word that its
+//            save did not mark reported, and always after the first such word
+//            (none in a restore whose uncorrectable words are all marked);
+//            ue_o set after any uncorrectable restored word, marked or not.
 // Latency  : none (checker only).
 // Handshake: none.
 module ogv_commit_hb_ctl_chk #(
@@ -22,24 +26,30 @@ module ogv_commit_hb_ctl_chk #(
     localparam int unsigned   CW       = $clog2(HBD + 1),
     localparam int unsigned   MAX_NEED = (ogv_pkg::MAX_LMUL * ogv_pkg::bpr(CFG) + NB - 1) / NB
 ) (
-    input logic                                                           clk,
-    input logic                                                           rst_ni,
-    input logic                                                           alloc_i,
-    input logic                 [              IDX_W-1:0]                 alloc_idx,
+    input logic                                                                   clk,
+    input logic                                                                   rst_ni,
+    input logic                                                                   alloc_i,
+    input logic                 [              IDX_W-1:0]                         alloc_idx,
     // the allocated uop's fields that the save decision and reservation use
-    input ogv_pkg::unit_e                                                 alloc_unit,
-    input ogv_pkg::flags_t                                                alloc_trap_en,
-    input ogv_pkg::rsp_status_e                                           alloc_pre_status,
-    input logic                                                           alloc_wr_vd,
-    input logic                 [ogv_pkg::GRP_BEAT_W-1:0]                 alloc_dst_beats,
-    input logic                                                           cq_busy,
-    input logic                                                           retire_i,
-    input logic                 [              IDX_W-1:0]                 ret_idx,
-    input logic                                                           clear_i,
-    input logic                 [                 NB-1:0]                 push_valid,
-    input ogv_pkg::tag_t        [                 NB-1:0]                 push_tag,
-    input logic                 [              DEPTH-1:0][NB-1:0][CW-1:0] left_q,
-    input logic                 [              DEPTH-1:0]                 save_q
+    input ogv_pkg::unit_e                                                         alloc_unit,
+    input ogv_pkg::flags_t                                                        alloc_trap_en,
+    input ogv_pkg::rsp_status_e                                                   alloc_pre_status,
+    input logic                                                                   alloc_wr_vd,
+    input logic                 [ogv_pkg::GRP_BEAT_W-1:0]                         alloc_dst_beats,
+    input logic                                                                   cq_busy,
+    input logic                                                                   retire_i,
+    input logic                 [              IDX_W-1:0]                         ret_idx,
+    input logic                                                                   clear_i,
+    input logic                 [                 NB-1:0]                         push_valid,
+    input ogv_pkg::tag_t        [                 NB-1:0]                         push_tag,
+    input logic                 [              DEPTH-1:0][        NB-1:0][CW-1:0] left_q,
+    input logic                 [              DEPTH-1:0]                         save_q,
+    // restore: uncorrectable lanes of the banks' restore writes (all; not marked)
+    input logic                                                                   restore_i,
+    input logic                 [                 NB-1:0][CFG.nlanes-1:0]         bue,
+    input logic                 [                 NB-1:0][CFG.nlanes-1:0]         bue_unrep,
+    input logic                                                                   hb_ue_valid,
+    input logic                                                                   ue_o
 );
 
   import ogv_pkg::*;
@@ -162,6 +172,44 @@ module ogv_commit_hb_ctl_chk #(
     end
   end
 
+  // Restore reports, since the restore's start (or a clear).
+  logic ue_now;
+  logic unrep_now;
+  logic ue_seen_q;
+  logic unrep_seen_q;
+  logic rep_seen_q;
+
+  assign ue_now    = (bue != '0);
+  assign unrep_now = (bue_unrep != '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni || clear_i || restore_i) begin
+      ue_seen_q    <= 1'b0;
+      unrep_seen_q <= 1'b0;
+      rep_seen_q   <= 1'b0;
+    end else begin
+      ue_seen_q    <= ue_seen_q || ue_now;
+      unrep_seen_q <= unrep_seen_q || unrep_now;
+      rep_seen_q   <= rep_seen_q || hb_ue_valid;
+    end
+  end
+
+  a_rep_once :
+  assert property (hb_ue_valid |-> !rep_seen_q)
+  else $error("ogv_commit_hb: second uncorrectable-word report in one restore");
+
+  a_rep_unmarked :
+  assert property (hb_ue_valid |-> unrep_seen_q)
+  else $error("ogv_commit_hb: restore report without an unmarked uncorrectable word");
+
+  a_rep_made :
+  assert property (unrep_now && !unrep_seen_q && !clear_i && !restore_i |=> hb_ue_valid)
+  else $error("ogv_commit_hb: unmarked uncorrectable restored word not reported");
+
+  a_ue_status :
+  assert property (ue_o == ue_seen_q)
+  else $error("ogv_commit_hb: restore status not set by every uncorrectable restored word");
+
 endmodule
 
 bind ogv_commit_hb ogv_commit_hb_ctl_chk #(
@@ -183,5 +231,10 @@ bind ogv_commit_hb ogv_commit_hb_ctl_chk #(
     .push_valid      (hb.push_valid),
     .push_tag        (hb.push_tag),
     .left_q          (left_q),
-    .save_q          (save_q)
+    .save_q          (save_q),
+    .restore_i       (restore_i),
+    .bue             (bue),
+    .bue_unrep       (bue_unrep),
+    .hb_ue_valid     (hb_ue.valid),
+    .ue_o            (ue_o)
 );

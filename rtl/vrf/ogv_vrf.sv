@@ -442,9 +442,11 @@ module ogv_vrf #(
       .wr_gnt_i      (scrub_wr.gnt)
   );
 
-  // The scrubber's write is no instruction's: no generation, no tag.
-  assign scrub_wr.par = 1'b0;
-  assign scrub_wr.tag = '0;
+  // The scrubber's write is no instruction's: no generation, no tag, no
+  // history save (old_ue unused).
+  assign scrub_wr.par    = 1'b0;
+  assign scrub_wr.tag    = '0;
+  assign scrub_wr.old_ue = '0;
 
   // ---------------------------------------------------------------------------
   // ECC fault reports: any granted read that saw an error, lowest lane. A

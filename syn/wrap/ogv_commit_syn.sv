@@ -48,6 +48,7 @@ module ogv_commit_syn #(
     input  ogv_pkg::slot_t       [             NB-1:0]                 hb_push_slot_i,
     input  ogv_pkg::tag_t        [             NB-1:0]                 hb_push_tag_i,
     input  logic                 [             NB-1:0][NL-1:0][WW-1:0] hb_push_word_i,
+    input  logic                 [             NB-1:0][NL-1:0]         hb_push_rep_i,
     output logic                                                       hb_ue_valid_o,
     output ogv_pkg::fault_info_t                                       hb_ue_info_o,
     input  logic                                                       wdog_i,
@@ -96,6 +97,7 @@ module ogv_commit_syn #(
   assign hb.push_slot    = hb_push_slot_i;
   assign hb.push_tag     = hb_push_tag_i;
   assign hb.push_word    = hb_push_word_i;
+  assign hb.push_rep     = hb_push_rep_i;
   assign hb_ue_valid_o   = hb_ue.valid;
   assign hb_ue_info_o    = hb_ue.info;
 

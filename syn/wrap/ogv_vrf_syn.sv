@@ -58,6 +58,7 @@ module ogv_vrf_syn #(
     output ogv_pkg::tag_t                              scrub_wr_tag_o,
     output logic                   [   BW-1:0]         scrub_wr_wdata_o,
     output logic                   [   NL-1:0]         scrub_wr_lane_we_o,
+    output logic                   [   NL-1:0]         scrub_wr_old_ue_o,
     input  logic                                       scrub_wr_gnt_i,
     input  logic                                       scrub_pause_i,
     output logic                                       scrub_idle_o
@@ -115,6 +116,7 @@ module ogv_vrf_syn #(
   assign scrub_wr_tag_o     = scrub_wr.tag;
   assign scrub_wr_wdata_o   = scrub_wr.wdata;
   assign scrub_wr_lane_we_o = scrub_wr.lane_we;
+  assign scrub_wr_old_ue_o  = scrub_wr.old_ue;
   assign scrub_wr.gnt       = scrub_wr_gnt_i;
 
   ogv_vrf #(

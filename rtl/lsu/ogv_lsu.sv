@@ -232,6 +232,7 @@ module ogv_lsu #(
       .wr_tag_o        (ld_wr.tag),
       .wr_wdata_o      (ld_wr.wdata),
       .wr_lane_we_o    (ld_wr.lane_we),
+      .wr_old_ue_o     (ld_wr.old_ue),
       .wr_gnt_i        (ld_wr.gnt),
       .aux_valid_i     (aux_valid),
       .aux_cpl_i       (aux_cpl),

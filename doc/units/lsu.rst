@@ -567,7 +567,7 @@ VRF write
    Realigned beats pass through a 4-entry queue to the write stage, which
    checks the beat at the head of the queue and moves it into the write
    register; ``ld_wr`` (``req``, ``slot``, ``par``, ``tag``, ``wdata``,
-   ``lane_we``) leaves the unit from that register's flops. Beat ``j`` goes
+   ``lane_we``, ``old_ue``) leaves the unit from that register's flops. Beat ``j`` goes
    to slot ``vd x BPR + j``; with ``p = par_vd[j]`` (the two-bit generation
    before the load, of the scoreboard's four) it enters the register when
    ``written[s][p]`` and ``rd_idle[s][p]`` (the old generation is written
@@ -617,7 +617,13 @@ VRF write
    the merged beat enters the write register when it is free and is written
    whole. An uncorrectable error (``ue``) in that old word makes the load
    complete as MCHECK with cause ECC_UE instead of hiding the error under
-   new check bits. A beat that is not written (every beat from a read error
+   new check bits. ``ld_wr.old_ue`` marks every lane word that the merge
+   read found uncorrectable (``ue`` of any lane of the beat: the VRF has
+   reported it, so the history buffer's restore does not report it again);
+   it is zero for a beat written without a merge read (segmented: one
+   merge read per field group; fault-only-first: the beat that holds the
+   trimmed length). The index read of an indexed load is not marked (see
+   Known weaknesses). A beat that is not written (every beat from a read error
    on, and the final step of a load with an access fault: the elements the
    MPU scan or the bus error trimmed) passes the write register without a
    request, one cycle, so that the load's completion and the release of its
@@ -1185,6 +1191,9 @@ output                                        timing
                                               ``ogv_lsu_ld_data``)
 ``ld_wr.par``, ``ld_wr.tag``                  driven from a flop (as above)
 ``ld_wr.wdata``, ``ld_wr.lane_we``            driven from a flop (as above)
+``ld_wr.old_ue``                              driven from a flop (as above;
+                                              by the RTL, not read on a
+                                              netlist)
 ============================================= ================================
 
 The outputs above are on the netlist of commit e207822 except the
@@ -1475,6 +1484,11 @@ Known weaknesses
   segment, contiguous in memory, are not merged into one burst, which the
   architecture asks for where a burst can carry them. Unit-stride segmented
   accesses use full bursts.
+
+- An indexed load whose ``VS2`` is its ``VD`` reads its index beats from
+  the slots it writes; an uncorrectable index word makes it MCHECK and is
+  reported by the VRF, but ``ld_wr.old_ue`` marks only the merge read, so
+  a history-buffer restore of that beat reports the same word again.
 
 - Gathers and scatters do not merge elements that fall into one bus beat: each element
   is one read burst, so the sustained rate is bounded by the read credits

@@ -9,8 +9,8 @@
 //            (entering the write register, or deciding its merge: old
 //            generation written with no pending reader, or the load's checks
 //            passed), old-value merge read for a partly active lane word
-//            (an uncorrectable error in it: MCHECK; every lane word that read
-//            found uncorrectable on wr_old_ue_o), write register, report.
+//            (an uncorrectable error in it: MCHECK; wr_old_ue_o: lane words it,
+//            or a VS2 = VD index read, found uncorrectable), write register, report.
 // Latency  : a landed beat is on the VRF write request (from the write
 //            register) 4 cycles after its R beat at the earliest; one beat a cycle.
 // Handshake: ld_rd: the old-value read is offered (rd_nreq_o) for the port
@@ -53,6 +53,9 @@ module ogv_lsu_ld_data #(
     input logic lb_ovr_i,  // carried beat in place of the landing word read last cycle
     input logic [LBW-1:0] lb_ovr_data_i,
     input logic [NLS-1:0] slot_ixue_i,
+    // indexed load with VS2 = VD: lane words its index read of the slot's
+    // beat j found uncorrectable, at slot x MAX_GRP_BEATS + j (ogv_lsu_idx)
+    input logic [NLS*ogv_pkg::MAX_GRP_BEATS-1:0][NL-1:0] slot_ixoue_i,
     output logic slot_done_o,
     output logic [SIW-1:0] slot_done_slot_o,
     // scoreboard view
@@ -90,6 +93,10 @@ module ogv_lsu_ld_data #(
   localparam int unsigned BPR = ogv_pkg::bpr(CFG);
   localparam int unsigned TOK_DEPTH = 4;
   localparam int unsigned TOK_CNT_W = $clog2(TOK_DEPTH + 1);
+
+  if ((1 << GBEAT_W) != ogv_pkg::MAX_GRP_BEATS || (1 << SIW) < NLS) begin : g_chk
+    $fatal(1, "ogv_lsu_ld_data: group beats not a power of two");
+  end
 
   // Realigned register beat on its way to the VRF.
   typedef struct packed {
@@ -628,6 +635,14 @@ module ogv_lsu_ld_data #(
     end
   end
 
+  // Lane words of the beat whose old value this load read uncorrectable:
+  // the tail-merge read, and for an indexed load with VS2 = VD the index
+  // read of the same slot (ogv_lsu_idx). Registered with the beat.
+  logic [NL-1:0] w_old_ue;
+
+  assign w_old_ue = ((ws_q == WS_MWR) ? merge_rue_q : '0) |
+      slot_ixoue_i[{wt_slot, wt_j[GBEAT_W-1:0]}];
+
   always_ff @(posedge clk) begin
     if (w_load) begin
       wslot_q   <= w_slot;
@@ -643,7 +658,7 @@ module ogv_lsu_ld_data #(
       welem_q   <= wt_elem;
       wres_q    <= wt_res;
       wmue_q    <= (ws_q == WS_MWR) && merge_ue_q;
-      wold_ue_q <= (ws_q == WS_MWR) ? merge_rue_q : '0;
+      wold_ue_q <= w_old_ue;
     end
   end
 

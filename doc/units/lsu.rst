@@ -567,13 +567,13 @@ VRF write
    Realigned beats pass through a 4-entry queue to the write stage, which
    checks the beat at the head of the queue and moves it into the write
    register; ``ld_wr`` (``req``, ``slot``, ``par``, ``tag``, ``wdata``,
-   ``lane_we``, ``old_ue``) leaves the unit from that register's flops. Beat ``j`` goes
-   to slot ``vd x BPR + j``; with ``p = par_vd[j]`` (the two-bit generation
-   before the load, of the scoreboard's four) it enters the register when
-   ``written[s][p]`` and ``rd_idle[s][p]`` (the old generation is written
-   and has no pending reader) or ``wr_ok[s][p + 1]`` (the scoreboard
-   reports the load's own generation as checked), and is written with the
-   parity of ``p + 1``. The scoreboard marks a load writer checked as soon as
+   ``lane_we``, ``old_ue``) leaves the unit from that register's flops.
+   Beat ``j`` goes to slot ``vd x BPR + j``; with ``p = par_vd[j]`` (the
+   two-bit generation before the load, of the scoreboard's four) it enters
+   the register when ``written[s][p]`` and ``rd_idle[s][p]`` (the old
+   generation is written and has no pending reader) or ``wr_ok[s][p + 1]``
+   (the scoreboard reports the load's own generation as checked), and is
+   written with the parity of ``p + 1``. The scoreboard marks a load writer checked as soon as
    the old generation is written and idle, without waiting for the load's
    data, so that younger writers of the beat can issue while the load's
    bursts are in flight; once the old generation's number is reused,
@@ -617,17 +617,21 @@ VRF write
    the merged beat enters the write register when it is free and is written
    whole. An uncorrectable error (``ue``) in that old word makes the load
    complete as MCHECK with cause ECC_UE instead of hiding the error under
-   new check bits. ``ld_wr.old_ue`` marks every lane word that the merge
-   read found uncorrectable (``ue`` of any lane of the beat: the VRF has
-   reported it, so the history buffer's restore does not report it again);
-   it is zero for a beat written without a merge read (segmented: one
-   merge read per field group; fault-only-first: the beat that holds the
-   trimmed length). The index read of an indexed load is not marked (see
-   Known weaknesses). A beat that is not written (every beat from a read error
-   on, and the final step of a load with an access fault: the elements the
-   MPU scan or the bus error trimmed) passes the write register without a
-   request, one cycle, so that the load's completion and the release of its
-   slot come after its last write.
+   new check bits. ``ld_wr.old_ue`` marks the lane words whose old value
+   the load read and found uncorrectable (the VRF has reported them, so the
+   history buffer's restore does not report them again): every uncorrectable
+   lane word of the merge read (one merge read per field group of a
+   segmented load; for a fault-only-first load, of the beat that holds the
+   trimmed length), and, for an indexed load whose ``VS2`` is its ``VD``
+   (both aligned to LMUL, so the same group), the lane words its read of
+   index beat ``j`` found uncorrectable, which the index reader keeps per
+   load slot and beat until the slot is allocated again or a flush. No
+   other read of the load path reads a slot it writes. A beat that is not
+   written (every beat from a read error on, and the final step of a load
+   with an access fault: the elements the MPU scan or the bus error
+   trimmed) passes the write register without a request, one cycle, so
+   that the load's completion and the release of its slot come after its
+   last write.
 
    Cycles: a full-lane beat at the head of the queue in cycle ``t`` whose
    check passes is on the port in ``t + 1`` and written (granted) in
@@ -1484,11 +1488,6 @@ Known weaknesses
   segment, contiguous in memory, are not merged into one burst, which the
   architecture asks for where a burst can carry them. Unit-stride segmented
   accesses use full bursts.
-
-- An indexed load whose ``VS2`` is its ``VD`` reads its index beats from
-  the slots it writes; an uncorrectable index word makes it MCHECK and is
-  reported by the VRF, but ``ld_wr.old_ue`` marks only the merge read, so
-  a history-buffer restore of that beat reports the same word again.
 
 - Gathers and scatters do not merge elements that fall into one bus beat: each element
   is one read burst, so the sustained rate is bounded by the read credits

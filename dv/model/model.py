@@ -12,13 +12,19 @@ Traps and machine checks (programming model, traps and machine checks):
 - TRAP: the trapping instruction and every younger one leave no trace (the
   history-buffer rollback restores every destination beat they wrote), so the
   model simply does not write their results.
-- A trapping FMA whose destination beats hold an uncorrectable word (the old
-  word it overwrote, saved with its check bits) completes MCHECK with cause
-  ECC_UE and the trap's flags and element: the restore finds the word.
-- A MISC instruction whose partial last destination beat holds an
-  uncorrectable lane word that keeps old bytes (every byte at or above the
-  last element, or some: the partly active lane word) completes MCHECK with
-  cause ECC_UE: its tail merge reads that word (_merge_reads_ue).
+- A trapping FMA, DIV or MISC instruction whose destination beats hold an
+  uncorrectable word (the old word it overwrote, or a word of a written beat
+  that it left unwritten, saved with its check bits) completes MCHECK with
+  cause ECC_UE and the trap's flags and element: the restore finds the word
+  (_restore_finds_ue).
+- A writer whose merge read of its partial last destination beat finds an
+  uncorrectable word completes MCHECK with cause ECC_UE, zero flags and
+  element 0, before any trap; which words each unit reads is in
+  _merge_reads_ue (MISC: a lane word that keeps old bytes; FMA: any lane word
+  of the beat; DIV: any lane word of the beat when one is partly active;
+  LOAD, each field group of a segmented one: the partly active lane word).
+  A reduction reads the old vd beat 0 as an operand.
+- The model does not count safety-manager reports.
 - MCHECK: the machine-checked instruction's destination is unspecified; the
   younger instructions flushed behind it (until CLRTRAP) leave no trace, as
   behind a trap (commit chapter, Machine checks: the history buffer restores
@@ -237,16 +243,35 @@ class OgvModel:
             beats |= self._group_beats(reg, nelem, width)
         return any((r, b) in beats for r, b, _ in self.ue_words)
 
-    def _merge_reads_ue(self, reg, nelem, width):
-        """True when the tail merge of a MISC destination group at reg with
-        elements [0, nelem) of width bits keeps bytes of an uncorrectable
-        word (programming model, Element layout and Machine checks; misc and
-        convert pipe chapter): a partial last beat is merged with the old
-        destination beat before ECC encoding, so a damaged lane word of that
-        beat that holds a byte at or above the last element (a lane word
-        wholly past VL, or the partly active one) would be written back under
-        new check bits; the instruction completes MCHECK with cause ECC_UE
-        instead. Beats past the last one are not written (the word stays
+    def _merge_reads_ue(self, reg, nelem, width, unit):
+        """True when the merge read of the partial last beat of a destination
+        group at reg with elements [0, nelem) of width bits finds an
+        uncorrectable word that makes the writer unit MCHECK with cause
+        ECC_UE (programming model, Element layout and Machine checks: a
+        partial beat is merged with the old destination word before ECC
+        encoding, and a damaged word is never written back under new check
+        bits). Which words count is the unit's (unit chapters):
+
+        - MISC: a damaged lane word of that beat that keeps old bytes (wholly
+          at or above VL, or partly active); a lane word the beat writes
+          whole keeps nothing old (misc and convert pipe chapter, Element
+          index and flags).
+        - FMA: any damaged lane word of that beat: a partial beat always
+          reads the old destination on its operand port (FMA pipe chapter,
+          Tail merge), and an uncorrectable error in a lane word of a read
+          beat with an active element is a machine check (Completion).
+        - DIV: the old destination beat is read only when a lane word of it
+          is partly active, and an uncorrectable old-value read (any lane
+          word of that beat) is a machine check (divide and square root
+          chapter, Overlapped schedule and Completion, traps and machine
+          checks); with no partly active lane word nothing is read, and lane
+          words wholly past VL are not written.
+        - LOAD: only the partly active lane word (the one holding the
+          access's last byte, partly below the length) is read and merged
+          (load-store unit chapter, Loads: the VRF write stage); lanes with no
+          byte below the length are not enabled.
+
+        Beats past the last one are not written (a damaged word there stays
         damaged for its next reader)."""
         if not self.ue_words or not nelem:
             return False
@@ -256,9 +281,27 @@ class OgvModel:
             return False  # no partial beat: nothing merged
         end = reg * rb + nbytes  # first byte of the group that is kept
         beat_lo = end - nbytes % bb
-        return any(beat_lo <= r * rb + b * bb + 8 * ln < beat_lo + bb
-                   and r * rb + b * bb + 8 * ln + 8 > end
-                   for r, b, ln in self.ue_words)
+        part = end - end % 8 if end % 8 else None  # the partly active lane word
+        if unit in ("DIV", "LOAD") and part is None:
+            return False  # no partly active lane word: no old-value read
+        for r, b, ln in self.ue_words:
+            lo = r * rb + b * bb + 8 * ln
+            if not beat_lo <= lo < beat_lo + bb:
+                continue
+            if (unit == "MISC" and lo + 8 > end or unit in ("FMA", "DIV")
+                    or unit == "LOAD" and lo == part):
+                return True
+        return False
+
+    def _restore_finds_ue(self, reg, nelem, width):
+        """True when a beat that elements [0, nelem) of width bits of the
+        group at reg touch holds an uncorrectable word: a trapping writer has
+        written (and saved) every such beat before it completes, so the
+        restore finds the word and the trap becomes MCHECK with cause ECC_UE,
+        the trap's flags and element (programming model, Instruction
+        semantics, exceptions and traps; commit chapter, History buffer)."""
+        return bool(self.ue_words) and any(
+            (r, b) in self._group_beats(reg, nelem, width) for r, b, _ in self.ue_words)
 
     def _written(self, reg, nelem, width):
         """Forget uncorrectable words wholly rewritten by elements [0, nelem)."""
@@ -519,8 +562,7 @@ class OgvModel:
         groups = [(vs1, vl, sw)] if rd_vs1 else []
         groups += [(vs2, vl, sw)] if rd_vs2 else []
         groups += [(vd, vl, dw)] if rd_vd else []
-        if self._reads_ue(groups) or (unit == "MISC" and wr_vd
-                                      and self._merge_reads_ue(vd, vl, dw)):
+        if self._reads_ue(groups) or (wr_vd and self._merge_reads_ue(vd, vl, dw, unit)):
             if unit == "FMA":
                 self._take_residue()
                 self._take_lc()
@@ -564,10 +606,7 @@ class OgvModel:
         out.kind = f"{unit}.{funct}"
         out.fma_elems = vl if unit == "FMA" else 0
         if trap_elem is not None:
-            if wr_vd and self.ue_words and unit == "FMA" and any(
-                    (r, b) in self._group_beats(vd, vl, dw) for r, b, _ in self.ue_words):
-                # an FMA reports after its last beat is written, so the damaged
-                # old word was saved: the restore finds it uncorrectable
+            if wr_vd and self._restore_finds_ue(vd, vl, dw):
                 out.kind = f"{unit}.{funct} TRAP, restore ECC_UE"
                 return C.ST_MCHECK, flags_or, C.C_ECC_UE, trap_elem, 0
             return C.ST_TRAP, flags_or, C.C_FP, trap_elem, 0
@@ -641,10 +680,7 @@ class OgvModel:
         out.kind = name
         out.fma_elems = vl
         if trap_elem is not None:
-            if self.ue_words and any((r, b) in self._group_beats(vd, vl, 32)
-                                     for r, b, _ in self.ue_words):
-                # reported after its last beat is written, as an FMA: the damaged
-                # old word was saved, and the restore finds it uncorrectable
+            if self._restore_finds_ue(vd, vl, 32):
                 out.kind = f"{name} TRAP, restore ECC_UE"
                 return C.ST_MCHECK, flags_or, C.C_ECC_UE, trap_elem, 0
             return C.ST_TRAP, flags_or, C.C_FP, trap_elem, 0
@@ -723,7 +759,10 @@ class OgvModel:
                 elif r == C.RESP_DECERR:
                     cause = C.C_LOAD_DECERR
             if cause is not None:
-                return C.ST_TRAP, 0, cause, i, 0
+                return C.ST_TRAP, 0, cause, i, 0  # the tail beat is not written: no merge
+        if not store and self._merge_reads_ue(vd, vl, sew, "LOAD"):
+            out.kind += " merge ECC_UE"
+            return C.ST_MCHECK, 0, C.C_ECC_UE, 0, 0
         if store:
             err = C.RESP_OKAY
             for i, a in enumerate(addrs):

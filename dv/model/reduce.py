@@ -187,7 +187,11 @@ def execute(m, frame, rm, out):
         raise Illegal(f"VS2 v{vs2} not aligned to {lmul}")
     sw = sew
     dw = 32 if widen else sew
-    groups = [(vs2, vl, sw), (vs1, 1, dw)] if vl else []
+    # the sources, the seed and the old vd beat 0 (the kept destination words,
+    # read for the merge of element 0): any uncorrectable lane word of them
+    # is a machine check (programming model, Machine checks; FMA pipe
+    # chapter, Reductions)
+    groups = [(vs2, vl, sw), (vs1, 1, dw), (vd, 1, dw)] if vl else []
     name = NAMES[funct] + (".W" if widen else "")
     if m._reads_ue(groups):
         m._take_residue()
@@ -204,7 +208,7 @@ def execute(m, frame, rm, out):
     out.kind = f"FMA.{name}"
     if vl == 0:
         return C.ST_OK, 0, 0, 0, 0
-    m._note_reads(groups, out.kind)
+    m._note_reads(groups[:2], out.kind)  # the old vd bytes are kept or overwritten
     elems = [m.get_elem(vs2, i, sw) for i in range(vl)]
     seed = m.get_elem(vs1, 0, dw)
     r, flags, comb = reduce_values(funct, fmt, elems, seed, rm, m.g.nlanes, widen)

@@ -155,6 +155,12 @@ class SegAccess:
             fault = self.lowest_fault(funct, starts, nf, nb, store)
             if fault is not None:
                 return C.ST_TRAP, 0, fault[1], fault[0], 0
+        # one tail merge per field group, at the (trimmed) field length: an
+        # uncorrectable old value in any of them makes the load MCHECK
+        # (load-store unit chapter, Segmented and fault-only-first accesses)
+        if not store and any(m._merge_reads_ue(g, n_ok, sew, "LOAD") for g in groups):
+            out.kind += " merge ECC_UE"
+            return C.ST_MCHECK, 0, C.C_ECC_UE, 0, 0
         if store:
             self._store(groups, starts, nb, htag, seq, out)
             return C.ST_OK, 0, 0, 0, 0

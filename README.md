@@ -389,10 +389,10 @@ Weaknesses and untested areas:
   a throwaway check of the misc mend; `top::TestMiscMergeUe` checks at
   least one report per case, not exactly one. The FMA, divide and load
   merge reads were not checked for the same.
-- Reference model: a load's merge read of a damaged, partly active lane
-  word is not a machine check in the model (the LSU chapter makes it one),
-  and an FMA writer whose damaged old word is partly active is predicted
-  OK; no top-level test draws either case.
+- Reference model: a load that traps after writing a beat that held an
+  uncorrectable word is predicted TRAP, where the restore makes it MCHECK
+  ECC_UE with the trap's element (programming model, traps); which beats a
+  faulting load writes is not modelled. No top-level test draws the case.
 - Register block: an access started while one domain alone is in reset may
   be dropped, and its AXI4-Lite response then never returns (integration
   guide, Clocks and resets: start no access during such a reset).

@@ -607,6 +607,18 @@ test_trap_reset_restore  rst_ni asserted 1 to 9 cycles after ``ctl.flush``,
 test_trap_restore_ecc    a double-bit error in the old word an OF-trapping FMA
                          overwrites: the restore finds it, MCHECK ECC_UE with
                          the trap's flags and element, one SAF_CNT count
+test_ecc_report_once     a double-bit error (SAF_INJECT TARGET 2) in lane word
+                         L of beat 0 of v4, partly active or (main
+                         configuration) wholly past VL, under the writers FMA
+                         ADD, MVVV, MAX, CVT FP64 to FP32, FP16 MACC, DIV,
+                         SQRT, FDOT4, unit-stride and strided LOAD, each
+                         alone, with all FP trap enables and behind a load
+                         whose data return 150 cycles late; a writer that
+                         leaves the word unread is followed by its next
+                         reader; and DIV with NX trapping, the word past VL,
+                         found by the restore: responses and register file
+                         against the model, SAF_CNT(2) exactly 1, SAF_SYND
+                         ECC_UE alone, no other source counted, per case
 test_trap_back_to_back   traps (FP, load SLVERR, illegal) separated only by
                          CLRTRAP, FLUSHED writers between: responses and the
                          register file against the model

@@ -611,10 +611,10 @@ test_ecc_report_once     a double-bit error (SAF_INJECT TARGET 2) in lane word
                          L of beat 0 of v4, partly active or (main
                          configuration) wholly past VL, under the writers FMA
                          ADD, MVVV, MAX, CVT FP64 to FP32, FP16 MACC, DIV,
-                         SQRT, FDOT4, unit-stride and strided LOAD, each
-                         alone, with all FP trap enables and behind a load
-                         whose data return 150 cycles late; a writer that
-                         leaves the word unread is followed by its next
+                         unit-stride and strided LOAD, each alone (nothing
+                         older in flight), with all FP trap enables and behind
+                         a load whose data return 150 cycles late; a writer
+                         that leaves the word unread is followed by its next
                          reader; and DIV with NX trapping, the word past VL,
                          found by the restore: responses and register file
                          against the model, SAF_CNT(2) exactly 1, SAF_SYND

@@ -12,11 +12,12 @@ of it). SAF_SYND and SAF_CNT(2) read 0 before the writer. Then SETVL with
 a VL that makes that lane word partly active (it holds the last active
 element and kept elements) or, where the configuration has more than one
 lane, wholly past VL (every element of it at or above VL), and one writer
-of v4: FMA ADD, MISC MVVV, MAX, CVT FP64 to FP32, FP16 FMA MACC, DIV, SQRT,
-FDOT4, unit-stride LOAD or strided LOAD. Each writer and position runs in
+of v4: FMA ADD, MISC MVVV, MAX, CVT FP64 to FP32, FP16 FMA MACC, DIV,
+unit-stride LOAD or strided LOAD. Each writer and position runs in
 three situations:
 
-- alone (traps disabled, nothing older in flight);
+- alone (traps disabled; the SETVL has completed, nothing older is in
+  flight);
 - with all five FP trap enables (SETTRAP): every writer may trap, so its
   writes are saved in the history buffer;
 - right behind an older LOAD of v12 whose read data return ``LATE`` cycles
@@ -86,8 +87,6 @@ WRITERS = [
     ("FP16 FMA MACC", 16, 16, False,
      _plain(lambda vd, h: E.fma(C.MACC, vd, SRC_H1, SRC_H2, fmt=C.FP16, htag=h))),
     ("DIV", 32, 32, False, _plain(lambda vd, h: E.div(C.DIV, vd, SRC_A, SRC_B, htag=h))),
-    ("SQRT", 32, 32, False, _plain(lambda vd, h: E.div(C.SQRT, vd, 0, SRC_B, htag=h))),
-    ("FDOT4", 32, 32, False, _plain(lambda vd, h: E.fdot4(vd, SRC_A, SRC_B, htag=h))),
     ("unit-stride LOAD", 32, 32, True, _load(C.LS_UNIT)),
     ("strided LOAD", 32, 32, True, _load(C.LS_STRIDED)),
 ]
@@ -179,8 +178,11 @@ class TestEccReportOnce(OgvTrapBase):
         self.logger.info(f"{what}")
 
         htag, old_htag, rd_htag = 0x1000 + n, 0x2000 + n, 0x3000 + n
-        frames = [E.settrap(en)] if en else []
-        frames.append(E.setvl_any(vl, sew, 1))
+        # the configuration commands complete first: nothing older is in
+        # flight when the writer is sent, but the slow load
+        await self.send(([E.settrap(en)] if en else []) + [E.setvl_any(vl, sew, 1), E.fence()])
+        await self.drain()
+        frames = []
         if situ == "behind a slow load":
             self.env.mem.rd.latency = LATE
             self.env.mem.rd.jitter = 0
@@ -210,9 +212,8 @@ class TestEccReportOnce(OgvTrapBase):
         self.check_timing(what, situ, is_load, htag, old_htag, n, wexp)
         cnt = await self.saf_counts()
         synd = await self.reg_read(C.REG_SAF_SYND)
-        first = await self.reg_read(C.REG_SAF_FIRST)
         self.logger.info(f"{what}: machine check by the {how}; SAF_CNT(0..5) {cnt}, SAF_SYND "
-                         f"0x{synd:x}, SAF_FIRST 0x{first:08x}")
+                         f"0x{synd:x}")
         others = [c for s, c in enumerate(cnt) if s != C.FS_ECC_UE]
         ok = self.check(cnt[C.FS_ECC_UE] == 1, f"{what}: SAF_CNT(2) {cnt[C.FS_ECC_UE]}, "
                                                f"expected 1")

@@ -1,9 +1,10 @@
 """One safety-manager report per machine check of a damaged old destination
-word (programming model, Traps and Machine checks: every machine check is
-reported to the safety manager exactly once, and a restored word whose
-error the overwriting instruction already reported is not reported again;
-registers chapter, SAF_INJECT, SAF_SYND and SAF_CNT; the unit chapters'
-tail merges and the commit chapter's restore).
+word (programming model, Instruction semantics, exceptions and traps:
+every machine check is reported to the safety manager exactly once, and a
+restored word whose error the overwriting instruction already reported is
+not reported again; registers chapter, SAF_INJECT, SAF_SYND, SAF_CNT and
+Error injection; the unit chapters' tail merges and the commit chapter's
+History buffer restore).
 
 Each case arms SAF_INJECT (TARGET 2, double bit) for lane L and loads the
 destination v4 clean at SEW 32, VL = VLMAX: the first word that load

@@ -5,15 +5,17 @@ chapter (History buffer, Trap sequence, Machine checks).
 One clocked loop, driven at the falling edge and sampled in the read-only
 phase after driving: it plays issue (queued allocations, held until
 accepted), the units (reports scheduled at a cycle), the writeback network
-(history pushes scheduled at a cycle, at most one per bank per cycle, and
-optionally one push in the ctl.flush cycle), the watchdog (pulses at a
+(history pushes scheduled at a cycle, at most one per bank per cycle, each
+with its per-lane ``push_rep`` mark, and optionally one push in the
+ctl.flush cycle), the watchdog (pulses at a
 cycle) and an always-ready response sink. Issue follows the front end's
 flush rules (a held uop and every later one become FLUSHED shortcuts until a
 CLRTRAP; a CLRTRAP waits for an empty queue). It records every allocation with
 its tag and save bit (``hb.save`` of its index in the cycle after the
 allocation), the retirement cycle of every OK retirement (the cycle before
 its ``ctl.commit_valid`` pulse, which the chapter registers), every restore
-write (cycle, bank, slot, word), every response, the flush cycles and the
+write (cycle, bank, slot, word), every ``hb_ue`` report (cycle and fault
+record), every response, the flush cycles and the
 alloc.ready trace. ``exp_save()`` predicts an allocation's save bit from the
 chapter's save decision alone: the instruction may trap, or the completion
 queue holds an entry in the allocation cycle (one that retires in that cycle
@@ -45,6 +47,9 @@ GEOM = {0: dict(nfma=2, cq=16, hbd=128, nl=4, bpr=2),   # architecture chapter,
         1: dict(nfma=1, cq=4, hbd=32, nl=1, bpr=2)}     # configuration table
 NB = 2
 TAG_W = 5
+# ogv_pkg::fault_info_t packed {src[2:0], pipe[1:0], lane[2:0], block[3:0], sub}
+FI_SRC_LSB, FI_LANE_LSB = 10, 5
+FSRC_ECC_UE = 2
 
 
 class HbEnv:
@@ -66,13 +71,15 @@ class HbEnv:
         self.reports = collections.defaultdict(list)   # cycle -> [(port, cpl)]
         self.pushes = collections.defaultdict(list)    # cycle -> [(bank, slot, tag, word)]
         self.pushed = []        # (cycle, bank, slot, tag, word)
+        self.push_rep = {}      # (slot, word) -> push_rep lane mask of that push
         self.wdog = set()
         self.flush_push = []    # pushes to make in the next ctl.flush cycle
         self.restores = []      # (cycle, bank, slot, word)
         self.rsps = []          # (cycle, rsp dict)
         self.flushes = []
         self.ready = []         # (cycle, alloc_ready, alloc_valid)
-        self.hb_ue = []
+        self.hb_ue = []         # cycles of hb_ue.valid
+        self.hb_ue_info = []    # (cycle, src, lane) of each hb_ue report
         self.seq = 0
         self._save_next = []
         self.flushing = False
@@ -96,7 +103,7 @@ class HbEnv:
         cocotb.start_soon(Clock(d.clk, 10, unit="ns").start())
         for s in ("alloc_valid", "alloc_uop", "cpl_valid", "cpl_data", "buserr_valid",
                   "buserr_err", "hb_push_valid", "hb_push_slot", "hb_push_tag",
-                  "hb_push_word", "wdog"):
+                  "hb_push_word", "hb_push_rep", "wdog"):
             getattr(d, s).value = 0
         d.m_rsp_tready.value = 1
         d.lsu_wr_idle.value = 1
@@ -156,28 +163,28 @@ class HbEnv:
         self.reports[at].append((free[0], rec, dict(flags=flags, trap=trap, mcheck=mcheck,
                                                     cause=cause, elem=elem, result=0)))
 
-    def codeword(self, bad_lane=None):
+    def codeword(self, bad_lane=None, bad_lanes=()):
         """A raw saved beat: per lane 64 random data bits and their SECDED check
-        bits (common cells chapter); bad_lane gets two data bits flipped (an
-        uncorrectable word)."""
+        bits (common cells chapter); bad_lane and every lane in bad_lanes get
+        two data bits flipped (an uncorrectable word)."""
         w = 0
         for ln in range(self.nl):
             data = self.rng.getrandbits(64)
             lw = (secded(data) << 64) | data
-            if ln == bad_lane:
+            if ln == bad_lane or ln in bad_lanes:
                 lw ^= 0b11 << self.rng.randrange(62)
             w |= lw << (72 * ln)
         return w
 
-    def push(self, at, rec, slot, word=None):
+    def push(self, at, rec, slot, word=None, rep=0):
         """A history push of slot for rec at cycle at (or the next free cycle of
-        the slot's bank); returns the word pushed (a valid codeword unless
-        given)."""
+        the slot's bank) with push_rep lane mask rep (the writer's old_ue);
+        returns the word pushed (a valid codeword unless given)."""
         bank = slot % NB
         word = self.codeword() if word is None else word
         while any(b == bank for b, *_ in self.pushes[at]):
             at += 1
-        self.pushes[at].append((bank, slot, rec, word))
+        self.pushes[at].append((bank, slot, rec, word, rep))
         rec["last_push"] = max(rec.get("last_push", 0), at)
         return word
 
@@ -235,7 +242,7 @@ class HbEnv:
             d.cpl_valid.value = cv
             d.cpl_data.value = cd
             # writeback network: pushes
-            pv, ps, pt, pw = 0, 0, 0, 0
+            pv, ps, pt, pw, pr = 0, 0, 0, 0, 0
             todo = self.pushes.pop(c, [])
             if flush_now and self.flush_push:
                 todo += self.flush_push
@@ -243,7 +250,8 @@ class HbEnv:
             banks = [b for b, *_ in todo]
             if len(set(banks)) != len(banks):
                 self.error(f"cycle {c}: bench error: two pushes on one bank")
-            for bank, slot, rec, word in todo:
+            for bank, slot, rec, word, *mark in todo:
+                rep = mark[0] if mark else 0
                 if rec["tag"] is None:
                     self.error(f"cycle {c}: push for an entry not allocated yet")
                     continue
@@ -259,11 +267,14 @@ class HbEnv:
                 ps |= slot << (bank * self.sw)
                 pt |= rec["tag"] << (bank * TAG_W)
                 pw |= word << (bank * self.ww)
+                pr |= rep << (bank * self.nl)
                 self.pushed.append((c, bank, slot, rec["tag"], word))
+                self.push_rep[(slot, word)] = rep
             d.hb_push_valid.value = pv
             d.hb_push_slot.value = ps
             d.hb_push_tag.value = pt
             d.hb_push_word.value = pw
+            d.hb_push_rep.value = pr
             d.wdog.value = int(c in self.wdog)
             await ReadOnly()
             # sample
@@ -305,6 +316,8 @@ class HbEnv:
                 self.rsps.append((c, unpack_rsp(int(d.m_rsp_tdata.value))))
             if int(d.hb_ue_valid.value):
                 self.hb_ue.append(c)
+                info = int(d.hb_ue_info.value)
+                self.hb_ue_info.append((c, info >> FI_SRC_LSB & 0x7, info >> FI_LANE_LSB & 0x7))
 
     # ------------------------------------------------------ save decision
     @staticmethod

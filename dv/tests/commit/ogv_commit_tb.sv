@@ -5,7 +5,8 @@
 //            plain ports; uop, cpl_t, buserr_t, vcfg_t and fault_info_t
 //            travel as packed ogv_pkg records, the completion ports
 //            concatenated (port p at bits p x CPL_W), the history-buffer
-//            ports per bank concatenated (bank b at b x width).
+//            ports per bank concatenated (bank b at b x width; push_rep
+//            one bit per lane word, bank b at b x NLANES).
 // Latency  : none (wires).
 // Handshake: those of ogv_commit.
 module ogv_commit_tb #(
@@ -16,7 +17,8 @@ module ogv_commit_tb #(
     localparam int unsigned   NB     = CFG.nbank,
     localparam int unsigned   SW     = $bits(ogv_pkg::slot_t),
     localparam int unsigned   TW     = $bits(ogv_pkg::tag_t),
-    localparam int unsigned   HW     = CFG.nlanes * ogv_pkg::LANE_ECC_W
+    localparam int unsigned   NL     = CFG.nlanes,
+    localparam int unsigned   HW     = NL * ogv_pkg::LANE_ECC_W
 ) (
     // clock and reset
     input  logic                                    clk,
@@ -53,6 +55,7 @@ module ogv_commit_tb #(
     input  logic [                       NB*SW-1:0] hb_push_slot,
     input  logic [                       NB*TW-1:0] hb_push_tag,
     input  logic [                       NB*HW-1:0] hb_push_word,
+    input  logic [                       NB*NL-1:0] hb_push_rep,
     output logic [                          NB-1:0] hb_rst_valid,
     output logic [                       NB*SW-1:0] hb_rst_slot,
     output logic [                       NB*HW-1:0] hb_rst_word,
@@ -107,6 +110,7 @@ module ogv_commit_tb #(
     assign hb.push_slot[b]       = hb_push_slot[b*SW+:SW];
     assign hb.push_tag[b]        = hb_push_tag[b*TW+:TW];
     assign hb.push_word[b]       = hb_push_word[b*HW+:HW];
+    assign hb.push_rep[b]        = hb_push_rep[b*NL+:NL];
     assign hb_rst_valid[b]       = hb.rst_valid[b];
     assign hb_rst_slot[b*SW+:SW] = hb.rst_slot[b];
     assign hb_rst_word[b*HW+:HW] = hb.rst_word[b];

@@ -15,8 +15,9 @@ round's case asks:
 - marked: every damaged lane word is marked (some clean lanes as well);
 - unmarked: no damaged lane word is marked;
 - mixed: the youngest entry of each bank (restored first) holds marked
-  damaged lane words, older entries unmarked ones, in one word of the main
-  configuration next to a marked damaged lane below them;
+  damaged lane words; in one bank the next entry holds the first unmarked
+  one (in the main configuration on a lane above a marked damaged lane 0 of
+  the same word) and older entries more unmarked ones;
 - clean: no damaged word, marks on clean lane words.
 
 A load head's own entries carry marked damage only (the old words its own
@@ -85,23 +86,28 @@ def damage(env, case, work, head, rng):
             d = lanes(rng.randrange(1, nl + 1))
             plan[k] = (d, rng.getrandbits(nl) & full & ~d)
         return plan
-    # mixed: the last push of each bank marked, older ones unmarked
+    # mixed: the last push of each bank (restored first) marked; in one bank
+    # the youngest other entry that may hold unmarked damage holds, in the
+    # main configuration, marked damage on lane 0 and unmarked damage on a
+    # lane above it (the first unmarked word of the restore), and older
+    # entries of that bank unmarked damage
     last = {}
     for k, (_, s) in enumerate(work):
         last[s % 2] = k
     for k in last.values():
         d = lanes(rng.randrange(1, nl + 1))
         plan[k] = (d, d)
-    older = [k for k in idx if k not in last.values() and
-             (work[k][0] is not head or head["uop"]["unit"] == UNIT_FMA)]
-    for n, k in enumerate(rng.sample(older, min(3, len(older)))):
-        if nl > 1 and n == 0:
-            # marked damage on the lowest lane, unmarked damage above it
-            hi = rng.randrange(1, nl)
-            plan[k] = (1 | 1 << hi, 1)
-        else:
-            d = lanes(rng.randrange(1, nl + 1))
-            plan[k] = (d, 0)
+    free = [k for k in idx if k not in last.values() and
+            (work[k][0] is not head or head["uop"]["unit"] == UNIT_FMA)]
+    bank = rng.choice(sorted({work[k][1] % 2 for k in free}))
+    mine = [k for k in free if work[k][1] % 2 == bank]
+    first = mine[-1]
+    if nl > 1:
+        plan[first] = (1 | 1 << rng.randrange(1, nl), 1)
+    else:
+        plan[first] = (1, 0)
+    for k in rng.sample(mine[:-1], min(2, len(mine) - 1)):
+        plan[k] = (lanes(rng.randrange(1, nl + 1)), 0)
     return plan
 
 

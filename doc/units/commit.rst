@@ -582,8 +582,9 @@ commit_traps         2,000 commands, allocation every cycle, frequent traps,
 report and the watchdog input) in a build folder of its own, for both
 configurations. Its
 environment (``hb_env.py``) plays issue, the units, the writeback network's
-history pushes (raw words: random data with their SECDED check bits, one
-push per bank per cycle and one in the ``ctl.flush`` cycle) and the watchdog,
+history pushes (raw words: random data with their SECDED check bits, each
+with its per-lane ``push_rep`` mark, one push per bank per cycle and one in
+the ``ctl.flush`` cycle) and the watchdog,
 with issue fed as the command front end does at a flush, and records the save bit of every
 allocation, every restore write and every response. Expected values come from
 this chapter's rules, not from the design:
@@ -633,6 +634,18 @@ commit_wdog_report   a watchdog expiry at the head, then one or two cycles
                      later (before the trap sequence ends) a trap report of
                      the load with cause LOAD_SLVERR, element 5 and flags:
                      MCHECK WATCHDOG with zero element and flags
+commit_hb_rep        restores (trap head, and MCHECK head whose own entries
+                     hold marked damage only) whose words hold uncorrectable
+                     lane words, on several lanes, entries and tags of both
+                     banks, all marked (``push_rep``), none marked, mixed
+                     (marked ones restored first), or none damaged: one
+                     ``hb_ue`` report per restore exactly when an unmarked
+                     one is restored, with the lane of an unmarked one of
+                     the earliest restore cycle holding one (the order
+                     within a cycle is not fixed) and after that cycle;
+                     the trap completes MCHECK ECC_UE when any restored
+                     word is uncorrectable, marked or not; an older
+                     committed instruction's damaged word is never reported
 ==================== ==========================================================
 
 When the harness does not build (a design without the history-buffer port),

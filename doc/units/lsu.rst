@@ -1403,6 +1403,12 @@ test_store_fwd              store beats not written taken from each result
                             took a forwarded beat and is flushed writes
                             nothing
 test_merge_ue               uncorrectable old value in the tail merge
+test_merge_old_ue           ``ld_wr.old_ue`` of every load write: the merged
+                            tail beat's write carries the lanes its merge
+                            read returned uncorrectable, every other write
+                            none; MCHECK ECC_UE exactly when the tail lane
+                            word is uncorrectable (directed, then random
+                            unit-stride and strided loads)
 test_wr_outstanding         write bursts reach ``nwr_out``; RREADY and BREADY
                             always high
 test_throughput             FP32 axpy stream, aligned arrays (target checked

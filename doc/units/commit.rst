@@ -300,9 +300,9 @@ writes, filler beats included, is saved and restored on a trap.
 *Save.* When the writeback network grants bank ``b`` a write whose tag has
 ``hb_save``, the VRF reads the same word address on the bank's history read
 port in that cycle (the old word: a read in the write cycle does not see the
-write) and the network pushes slot, tag, the raw word and the write's
-``old_ue`` (``push_rep``) into bank ``b``'s buffer the next cycle, at the
-tail.
+write) and the network pushes slot, tag, the raw word and the VRF's mark
+of it (``bank_wr.old_rep``, ``push_rep``) into bank ``b``'s buffer the next
+cycle, at the tail.
 
 *Ordering of saves and reports.* A unit reports an instruction complete no
 earlier than the cycle after the grant of its last destination write (the
@@ -357,11 +357,12 @@ after, written back to its slot through the writeback network's restore
 writer, raw (the stored check bits are written unchanged), ahead of every
 other writer; dead entries are skipped in one cycle. No write event goes to
 the scoreboard: the flush has already reset it. Each restored lane word is
-decoded on the way. Each saved beat carries, per lane word, the saving
-write's ``old_ue`` (``hb.push_rep``): the writing instruction read that old
-word from the VRF and found it uncorrectable, so the VRF has already reported
-it with that read. The first uncorrectable restored word without that mark
-is reported to the safety manager, once per restore (``hb_ue``, merged into
+decoded on the way. Each saved beat carries, per lane word, the VRF's mark
+(``hb.push_rep``): a read that the VRF's ECC report covers (an
+instruction's, the saving writer's own included, or the scrubber's) found
+that word uncorrectable after it was last written and no later than the
+save, so the VRF has already reported it. The first uncorrectable restored
+word without that mark is reported to the safety manager, once per restore (``hb_ue``, merged into
 the VRF's ``ecc_ue`` report); a marked word is written back without a
 report. Any uncorrectable restored word, marked or
 not, turns a TRAP into MCHECK with cause ECC_UE (flags and element of the

@@ -136,13 +136,10 @@ The hold is per bank: FMA beats into the other bank keep launching.
 
 A writer's lane words are whole 64-bit words: a writer that owns only part of
 a lane word (tail elements past VL) has merged it with the old value before
-presenting it; ``lane_we`` selects the lane words written. ``old_ue`` marks
-the lane words whose old value the writer read from the VRF and found
-uncorrectable (already reported); a saving write passes it to the history
-buffer with the saved word (``hb.push_rep``, registered with the slot and
-tag), for every lane word, written or not: the saved beat holds every lane
-word and the restore writes them all back, and a lane word that the writer
-read but does not write is the word the VRF reported.
+presenting it; ``lane_we`` selects the lane words written. A saving write
+pushes the old word with the VRF's mark of it (``bank_wr.old_rep`` to
+``hb.push_rep``, in the cycle after the grant, with the old word): the lane
+words that a read had reported uncorrectable since they were last written.
 
 Timing
 ------

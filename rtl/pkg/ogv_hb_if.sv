@@ -4,8 +4,9 @@
 //            pushes per bank the slot, tag and raw old word of every saving
 //            write; commit writes restored words back per bank through the
 //            network (raw 72-bit lane words, check bits as stored). push_rep
-//            is the saving write's old_ue: lane words whose error the VRF
-//            has already reported; their restore makes no second report.
+//            is the VRF's mark of the saved word (bank_wr.old_rep): lane words
+//            whose error a read has already reported; their restore makes no
+//            second report.
 // Latency  : a push is valid the cycle after the saving write's grant; a
 //            restore write is performed in the cycle it is valid.
 // Handshake: valid only: at most one push and one restore write per bank per

@@ -4,11 +4,15 @@
 //            the low 64 bits, SECDED check bits above) and per-lane write
 //            enables. The VRF may XOR an injected error into a lane word.
 //            save asks the VRF to read the old word of addr on the bank's
-//            history read port; old_word returns it raw (72 bits per lane).
+//            history read port; old_word returns it raw (72 bits per lane)
+//            and old_rep its mark per lane: a read that the VRF's ECC report
+//            covers (an instruction's or the scrubber's) found that lane word
+//            uncorrectable after it was last written, so it has been reported.
 // Latency  : the RAM is written at the end of the cycle in which valid is
 //            high; a read requested in the next cycle returns the new word.
-//            old_word is valid the cycle after save (the word before the
-//            write of the save cycle).
+//            old_word and old_rep are valid the cycle after save (the word
+//            before the write of the save cycle; the mark includes a report
+//            of that word formed in that cycle).
 // Handshake: valid only (the writeback network has already arbitrated).
 interface ogv_vrf_bank_if #(
     parameter ogv_pkg::cfg_t CFG = ogv_pkg::CFG_EDGE
@@ -23,7 +27,24 @@ interface ogv_vrf_bank_if #(
   logic               [NL-1:0] lane_we;
   logic                        save;  // read the old word of addr (history port)
   ogv_vrf_pkg::word_t [NL-1:0] old_word;  // raw old word, the cycle after save
+  logic               [NL-1:0] old_rep;  // its lane words already reported uncorrectable
 
-  modport wb(output valid, output addr, output wdata, output lane_we, output save, input old_word);
-  modport vrf(input valid, input addr, input wdata, input lane_we, input save, output old_word);
+  modport wb(
+      output valid,
+      output addr,
+      output wdata,
+      output lane_we,
+      output save,
+      input old_word,
+      input old_rep
+  );
+  modport vrf(
+      input valid,
+      input addr,
+      input wdata,
+      input lane_we,
+      input save,
+      output old_word,
+      output old_rep
+  );
 endinterface

@@ -543,30 +543,41 @@ Verification
 ``dv/tests/vrf/run.py`` builds ``ogv_vrf_tb_top`` (``ogv_vrf`` and
 ``ogv_wb`` with flat ports) in both configurations (the safety-monitor one
 with its forced macros and the macro simulation models) with assertions on
-and random initial state, and runs five cocotb tests on fixed seeds against a
-Python model of the register contents (``vrf_model.py``); the harness
-(``vrf_harness.py``) checks every cycle every grant, write event, read data
-word, ``ce``/``ue`` bit, fault report and injection pulse.
+and random initial state, and runs six cocotb tests on fixed seeds against a
+Python model of the register contents and save marks (``vrf_model.py``); the
+harness (``vrf_harness.py``) checks every cycle every grant, write event, read
+data word, ``ce``/``ue`` bit, fault report and injection pulse, and every
+history push (slot, tag, raw old word, ``bank_wr.old_rep`` and
+``hb.push_rep``) of the writes whose tag has its save bit; it drives the save
+bits and restore writes in place of the history buffer.
 
-=============== ===========================================================
-test            content
-=============== ===========================================================
-test_vrf_clear  clear after reset from random RAM contents: length NSLOT/2
-                cycles, a load write held off during it, then every slot
-                read through every port: zero, no error, no report
-test_vrf_random 3,000 cycles of random reads and writes on every port,
-                tail lane enables, shared-port and write-port contention,
-                then 1,500 more with random single- and double-bit
-                injections (both banks writing the injected lane included)
-test_vrf_tail   lane write enables, read in the write cycle (old data) and
-                in the next cycle (merged data)
-test_vrf_arb    round-robin fairness with every shared client on one bank,
-                parallel grants on two banks, a load held off by FMA writes
-test_vrf_ecc    60 injections (single, double, check-bit), correction and
-                reports with the right lane, injection held until a write
-                enables its lane, lowest lane of two erroneous lanes read in
-                one cycle, rewrite clears the error, no report on clean data
-=============== ===========================================================
+================ ===========================================================
+test             content
+================ ===========================================================
+test_vrf_clear   clear after reset from random RAM contents: length NSLOT/2
+                 cycles, a load write held off during it, then every slot
+                 read through every port: zero, no error, no report
+test_vrf_random  3,000 cycles of random reads and writes on every port,
+                 tail lane enables, shared-port and write-port contention,
+                 then 1,500 more with random single- and double-bit
+                 injections (both banks writing the injected lane included)
+test_vrf_tail    lane write enables, read in the write cycle (old data) and
+                 in the next cycle (merged data)
+test_vrf_arb     round-robin fairness with every shared client on one bank,
+                 parallel grants on two banks, a load held off by FMA writes
+test_vrf_ecc     60 injections (single, double, check-bit), correction and
+                 reports with the right lane, injection held until a write
+                 enables its lane, lowest lane of two erroneous lanes read in
+                 one cycle, rewrite clears the error, no report on clean data
+test_vrf_ue_mark save marks on double-bit errors in random lanes of both
+                 banks: read then saved (marked), read then written (the
+                 written lanes unmarked), read in the saving write's cycle
+                 and the cycle before it (marked), a write of the word in the
+                 read's report cycle or address cycle (unmarked), a word
+                 never read (unmarked), a restore write (clears; a read after
+                 it marks again), the scrubber's walk read (marks); then 2,000
+                 cycles of random traffic with saves and injections
+================ ===========================================================
 
 Not covered here: the read ports of several pipes under real issue timing
 (top-level tests), and the flop/macro RAM mappings themselves (common-cell

@@ -2,7 +2,9 @@
 // Function : instantiates the VRF read, write, bank and event interfaces of
 //            one configuration (CONFIG: 0 edge-inference, 1 safety-monitor),
 //            connects ogv_wb to ogv_vrf and exposes every port as a flat
-//            vector (port i of an array in bits [i*W +: W]); assertions are
+//            vector (port i of an array in bits [i*W +: W]); the history
+//            buffer's side of ogv_hb_if (save bits, restore writes, pushes)
+//            and the banks' save marks are flat ports too; assertions are
 //            enabled at the first reset (ogv_assert_ctl).
 // Latency  : that of ogv_vrf and ogv_wb.
 // Handshake: that of ogv_vrf_rd_if and ogv_vrf_wr_if.
@@ -20,7 +22,9 @@ module ogv_vrf_tb_top #(
     localparam int unsigned   FW     = $bits(ogv_pkg::fault_info_t),
     localparam int unsigned   LIW    = ogv_vrf_pkg::LANE_IDX_W,
     localparam int unsigned   WW     = ogv_vrf_pkg::WORD_W,
-    localparam int unsigned   STW    = $bits(ogv_pkg::scrub_status_t)
+    localparam int unsigned   STW    = $bits(ogv_pkg::scrub_status_t),
+    localparam int unsigned   NCQ    = ogv_pkg::MAX_CQ,
+    localparam int unsigned   HWW    = NBANK * NL * WW
 ) (
     // clock and reset
     input  logic                clk,
@@ -80,7 +84,20 @@ module ogv_vrf_tb_top #(
     output logic                scrub_wr_gnt,
     output logic [      SW-1:0] scrub_wr_slot,
     output logic [      NL-1:0] scrub_wr_lane_we,
-    output logic                scrub_idle
+    output logic                scrub_idle,
+    // history buffer side: save bits per queue index, restore writes per bank
+    input  logic [     NCQ-1:0] hb_save,
+    input  logic [   NBANK-1:0] hb_rst_valid,
+    input  logic [NBANK*SW-1:0] hb_rst_slot,
+    input  logic [     HWW-1:0] hb_rst_word,
+    // history pushes per bank (the cycle after a saving write's grant)
+    output logic [   NBANK-1:0] hb_push_valid,
+    output logic [NBANK*SW-1:0] hb_push_slot,
+    output logic [NBANK*TW-1:0] hb_push_tag,
+    output logic [     HWW-1:0] hb_push_word,
+    output logic [NBANK*NL-1:0] hb_push_rep,
+    // the VRF's save mark per bank (bank_wr.old_rep, the cycle after save)
+    output logic [NBANK*NL-1:0] bank_old_rep
 );
 
   ogv_vrf_rd_if #(.CFG(CFG)) fma_rd[NFP] ();
@@ -171,17 +188,29 @@ module ogv_vrf_tb_top #(
   assign inj.lane           = inj_lane;
   assign inj.flip           = inj_flip;
 
-  // The history buffer is not part of this bench: no write saves its old
-  // word and no restore write is offered (commit unit bench and top level).
+  // The history buffer (commit) is not part of this bench: the bench drives
+  // its save bits and restore writes and observes the pushes; no restore
+  // report (hb_ue) is offered.
   ogv_hb_if #(.CFG(CFG)) hb ();
   ogv_fault_if hb_ue ();
 
-  assign hb.save      = '0;
-  assign hb.rst_valid = '0;
-  assign hb.rst_slot  = '0;
-  assign hb.rst_word  = '0;
+  assign hb.save      = hb_save;
+  assign hb.rst_valid = hb_rst_valid;
   assign hb_ue.valid  = 1'b0;
   assign hb_ue.info   = '0;
+
+  for (genvar b = 0; b < NBANK; b++) begin : g_hb
+    assign hb.rst_slot[b]         = hb_rst_slot[b*SW+:SW];
+    assign hb_push_valid[b]       = hb.push_valid[b];
+    assign hb_push_slot[b*SW+:SW] = hb.push_slot[b];
+    assign hb_push_tag[b*TW+:TW]  = hb.push_tag[b];
+    assign hb_push_rep[b*NL+:NL]  = hb.push_rep[b];
+    assign bank_old_rep[b*NL+:NL] = bank_wr[b].old_rep;
+    for (genvar l = 0; l < NL; l++) begin : g_lane
+      assign hb.rst_word[b][l]             = hb_rst_word[(b*NL+l)*WW+:WW];
+      assign hb_push_word[(b*NL+l)*WW+:WW] = hb.push_word[b][l];
+    end
+  end
 
   ogv_wb #(
       .CFG(CFG)

@@ -12,6 +12,7 @@ class VrfGeometry:
 
     SLOT_W = 7  # register beat index width (32 registers x up to 4 beats)
     TAG_W = 5  # completion-queue tag: wrap bit and 4 index bits
+    MAX_CQ = 16  # save bits of the history buffer: one per tag index
     LANE_W = 64
     WORD_W = 72  # stored lane word: 64 data + 8 check bits
     NREAD_FMA = 3

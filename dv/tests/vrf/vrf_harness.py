@@ -12,7 +12,26 @@ A plan is a dict with any of:
   sh_rd:  {client: slot}          new shared read request (client must be idle)
   ld_wr:  write                   new load write request (must be idle)
   inj:    (lane, flip)            injection request pulse
-where write = (slot, par, tag, [lane words], lane_we).
+  rst:    {bank: restore}         history restore write of the bank this cycle
+  scrub:  (en, interval)          scrubber configuration from this cycle on
+where write = (slot, par, tag, [lane words], lane_we) and restore = (slot,
+[lane words], [lane flip masks]): the raw words written are the encoded data
+with the flip masks XORed in.
+
+History saves: a granted write whose tag index has its bit set in hb_save
+saves its old word; the push of the next cycle is checked (slot, tag, raw old
+word, old_rep on the bank interface and push_rep) against the model. The save
+mark follows the bank write interface: a read of slot w addressed in cycle t
+reports in t+1; its uncorrectable lanes mark w unless the lane is written in
+t or t+1; every write of a lane word clears its mark; a save in cycle t
+returns the mark as of t, the reports formed in t (reads of t-1 whose lane
+was not written in t-1) and the reports of the reads of w in t.
+
+Scrubber walk reads (scrub_en set by a test) are seen from SCRUB_STATUS.POS,
+which advances in the cycle after the walk read's grant; they report and mark
+like any read. The harness models walk reads of words without corrected
+errors only (no write-back queue), and a test that enables the scrubber
+issues no shared read while it runs.
 """
 
 import random
@@ -22,8 +41,12 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 
+from model import secded
 from vrf_geometry import VrfGeometry
 from vrf_model import VrfModel
+
+SCRUB_POS_LSB = 97  # scrub_status_t: pos is the top field (16 bits of 113)
+SCRUB_POS_W = 16
 
 
 class VrfHarness:
@@ -47,6 +70,17 @@ class VrfHarness:
         self.init_busy = False
         self.recent = deque(maxlen=8)
         self.last_reads = []
+        self.hb_save = 0  # save bit per completion-queue index (driven each cycle)
+        self.scrub_track = False  # model the scrubber's walk reads
+        self.pushes = []  # (cycle, bank, slot, expected old_rep) of every checked push
+        self._hist_reset()
+
+    def _hist_reset(self):
+        self.push_chk = [None] * self.geo.NBANK
+        self.rd_ue_prev = {}  # slot -> qualifying UE lanes of the reads of last cycle
+        self.written_prev = {}  # slot -> lanes written last cycle
+        self.err_prev = {}  # the model's flip masks before last cycle's writes
+        self.scrub_pos = None
 
     # ------------------------------------------------------------------
     # Set-up
@@ -59,6 +93,7 @@ class VrfHarness:
             "fma_wr_data", "fma_wr_lane_we", "ld_wr_req", "ld_wr_slot",
             "ld_wr_par", "ld_wr_tag", "ld_wr_data", "ld_wr_lane_we",
             "inj_valid", "inj_lane", "inj_flip", "scrub_en", "scrub_interval",
+            "hb_save", "hb_rst_valid", "hb_rst_slot", "hb_rst_word",
         ):
             getattr(d, name).value = 0
 
@@ -93,6 +128,7 @@ class VrfHarness:
         self.fault_chk.clear()
         self.inj_armed = None
         self.inj_due = None
+        self._hist_reset()
         await ReadOnly()
         assert self.dut.init_busy.value == 1, "init_busy low right after reset"
         busy = 1  # the cycle in which reset is released writes the first word
@@ -193,6 +229,7 @@ class VrfHarness:
         self._check_reads()
         self._check_faults()
         self._check_inj()
+        self._check_push()
         self._sample(plan)
         self.cycle += 1
 
@@ -241,6 +278,25 @@ class VrfHarness:
         d.inj_valid.value = int(inj is not None)
         d.inj_lane.value = inj[0] if inj else 0
         d.inj_flip.value = inj[1] if inj else 0
+        d.hb_save.value = self.hb_save
+        if plan.get("scrub") is not None:
+            d.scrub_en.value, d.scrub_interval.value = plan["scrub"]
+        rst = plan.get("rst", {})
+        self.cur_rst = rst
+        assert not rst or self.inj_armed is None, "test error: restore with an armed injection"
+        nb, nl, ww = geo.NBANK, geo.nlanes, geo.WORD_W
+        d.hb_rst_valid.value = self._pack([int(b in rst) for b in range(nb)], 1)
+        d.hb_rst_slot.value = self._pack([rst[b][0] if b in rst else 0 for b in range(nb)],
+                                         geo.SLOT_W)
+        raw = []
+        for b in range(nb):
+            if b in rst:
+                slot, words, flips = rst[b]
+                assert VrfGeometry.bank(slot) == b, "test error: restore slot in another bank"
+                raw += [secded.encode(words[l]) ^ flips[l] for l in range(nl)]
+            else:
+                raw += [0] * nl
+        d.hb_rst_word.value = self._pack(raw, ww)
 
     def _sample(self, plan):
         geo, d = self.geo, self.dut
@@ -297,8 +353,10 @@ class VrfHarness:
         per_bank = [None] * geo.NBANK
         for p in range(geo.nfma):
             w = fw.get(p)
-            assert ((wgnt >> p) & 1) == int(w is not None and not busy), f"FMA writer {p} grant"
-            if w is not None:
+            rst_b = w is not None and VrfGeometry.bank(w[0]) in self.cur_rst
+            exp = int(w is not None and not busy and not rst_b)
+            assert ((wgnt >> p) & 1) == exp, f"FMA writer {p} grant"
+            if exp:
                 b = VrfGeometry.bank(w[0])
                 assert per_bank[b] is None, "test error: two FMA writes on one bank"
                 per_bank[b] = w
@@ -306,7 +364,7 @@ class VrfHarness:
         lg = int(d.ld_wr_gnt.value)
         if self.ld_held is not None:
             b = VrfGeometry.bank(self.ld_held[0])
-            exp = int(per_bank[b] is None and not busy)
+            exp = int(per_bank[b] is None and not busy and b not in self.cur_rst)
             assert lg == exp, f"load grant {lg}, expected {exp}"
             if lg:
                 per_bank[b] = self.ld_held
@@ -332,6 +390,8 @@ class VrfHarness:
                 assert self._field(epar, b, 1) == w[1], f"bank {b} event par"
                 assert self._field(etag, b, geo.TAG_W) == w[2], f"bank {b} event tag"
 
+        self._sample_hist(reads, per_bank)
+
         # Apply writes; an armed injection goes to the lowest bank writing its lane.
         applied = False
         for b in range(geo.NBANK):
@@ -345,12 +405,121 @@ class VrfHarness:
                 self.stats["inj_applied"] += 1
             self.model.write(w[0], w[3], w[4], flip_lane, flip)
             self.recent.append(w[0])
+        for b, (slot, words, flips) in self.cur_rst.items():
+            if not busy:
+                self.model.write_raw(slot, words, flips)
+                self.recent.append(slot)
+                self.stats["restores"] += 1
+        if self.cur_scrub_wr is not None:
+            slot, lane_we = self.cur_scrub_wr
+            self.model.write(slot, list(self.model.mem[slot]), lane_we)
+            self.stats["scrub_writes"] += 1
         if applied:
             self.inj_armed = None
             self.inj_due = self.cycle + 1
         inj = plan.get("inj")
         if inj is not None and inj[0] < geo.nlanes:
             self.inj_armed = inj
+
+    def _sample_hist(self, reads, per_bank):
+        """Save marks and expected pushes of this cycle (before its writes)."""
+        geo, d, model = self.geo, self.dut, self.model
+        busy = self.init_busy
+        # Lanes written this cycle, by any writer.
+        written = {}
+        for w in per_bank:
+            if w is not None:
+                written[w[0]] = written.get(w[0], 0) | w[4]
+        if not busy:
+            for slot, _, _ in self.cur_rst.values():
+                written[slot] = (1 << geo.nlanes) - 1
+        self.cur_scrub_wr = None
+        if int(d.scrub_wr_gnt.value):
+            slot = self._get("scrub_wr_slot")
+            lane_we = self._get("scrub_wr_lane_we")
+            self.cur_scrub_wr = (slot, lane_we)
+            written[slot] = written.get(slot, 0) | lane_we
+        # UE lanes of the reads of this cycle (their report is formed next cycle).
+        rd_ue = {}
+        for _, _, slot in reads:
+            _, status = model.read(slot)
+            m = sum(1 << l for l, st in enumerate(status) if st == "ue")
+            if m:
+                rd_ue[slot] = rd_ue.get(slot, 0) | m
+        # Reports formed this cycle: last cycle's instruction reads, and a
+        # walk read granted last cycle (POS has moved).
+        formed = dict(self.rd_ue_prev)
+        if self.scrub_track:
+            pos = self._field(self._get("scrub_status"), 0, SCRUB_POS_LSB + SCRUB_POS_W)
+            pos >>= SCRUB_POS_LSB
+            if self.scrub_pos is not None and pos != self.scrub_pos:
+                slot = self.scrub_pos
+                assert pos == (slot + 1) % geo.nslot, f"scrub POS {slot} to {pos}"
+                ue, ce = 0, 0
+                for lane in range(geo.nlanes):
+                    n = bin(self.err_prev.get((slot, lane), 0)).count("1")
+                    ue |= int(n == 2) << lane
+                    ce |= int(n == 1) << lane
+                assert not ce, "test error: walk read of a corrected word (not modelled)"
+                q = ue & ~self.written_prev.get(slot, 0)
+                if q:
+                    formed[slot] = formed.get(slot, 0) | q
+                if ue:
+                    self._expect_fault(self.cycle + 1, set(),
+                                       {l for l in range(geo.nlanes) if (ue >> l) & 1})
+                self.stats["walk_reads"] += 1
+            self.scrub_pos = pos
+        # Saves of this cycle: the push of the next cycle.
+        for b in range(geo.NBANK):
+            w = per_bank[b]
+            self.push_chk[b] = None
+            if w is None or not (self.hb_save >> (w[2] & (geo.MAX_CQ - 1))) & 1:
+                continue
+            slot = w[0]
+            rep = model.mark[slot] | formed.get(slot, 0) | rd_ue.get(slot, 0)
+            self.push_chk[b] = (slot, w[2], model.raw(slot), rep)
+            self.stats["saves"] += 1
+        # Marks at the end of this cycle: reports formed now, unless the lane
+        # is written now (the writes then clear their lanes).
+        for slot, m in formed.items():
+            model.mark[slot] |= m & ~written.get(slot, 0)
+        self.rd_ue_prev = {s: m & ~written.get(s, 0) for s, m in rd_ue.items()}
+        self.written_prev = written
+        self.err_prev = dict(model.err)
+
+    def _expect_fault(self, due, ce_lanes, ue_lanes):
+        self.fault_chk.append((due, set(ce_lanes), set(ue_lanes)))
+
+    def _check_push(self):
+        geo = self.geo
+        valid = self._get("hb_push_valid")
+        slots, tags = self._get("hb_push_slot"), self._get("hb_push_tag")
+        words, reps = self._get("hb_push_word"), self._get("hb_push_rep")
+        old_rep = self._get("bank_old_rep")
+        for b in range(geo.NBANK):
+            exp = self.push_chk[b]
+            where = f"cycle {self.cycle} bank {b}"
+            assert ((valid >> b) & 1) == int(exp is not None), f"{where}: push valid"
+            if exp is None:
+                continue
+            slot, tag, raw, rep = exp
+            assert self._field(slots, b, geo.SLOT_W) == slot, f"{where}: push slot"
+            assert self._field(tags, b, geo.TAG_W) == tag, f"{where}: push tag"
+            for lane in range(geo.nlanes):
+                got = self._field(words, b * geo.nlanes + lane, geo.WORD_W)
+                assert got == raw[lane], (
+                    f"{where} slot {slot} lane {lane}: old word {got:#020x}, "
+                    f"expected {raw[lane]:#020x}")
+            got_bank = self._field(old_rep, b, geo.nlanes)
+            got_push = self._field(reps, b, geo.nlanes)
+            assert got_bank == rep, (
+                f"{where} slot {slot}: old_rep {got_bank:#x}, expected {rep:#x}")
+            assert got_push == rep, (
+                f"{where} slot {slot}: push_rep {got_push:#x}, expected {rep:#x}")
+            self.pushes.append((self.cycle, b, slot, rep))
+            if rep:
+                self.stats["saves_marked"] += 1
+            self.push_chk[b] = None
 
     def _check_reads(self):
         geo = self.geo
@@ -388,10 +557,11 @@ class VrfHarness:
     def _check_faults(self):
         geo = self.geo
         exp_ce, exp_ue = set(), set()
-        while self.fault_chk and self.fault_chk[0][0] <= self.cycle:
-            due, c, u = self.fault_chk.popleft()
+        for due, c, u in self.fault_chk:
             if due == self.cycle:
-                exp_ce, exp_ue = c, u
+                exp_ce |= c
+                exp_ue |= u
+        self.fault_chk = deque(e for e in self.fault_chk if e[0] > self.cycle)
         for name, exp, src in (("ecc_ce", exp_ce, geo.FSRC_ECC_CE),
                                ("ecc_ue", exp_ue, geo.FSRC_ECC_UE)):
             valid = self._get(name + "_valid")

@@ -5,7 +5,13 @@ enable is set; a read returns the contents before the writes of its own cycle.
 An injected flip mask stays with a stored lane word until the word is written
 again. The SECDED outcome depends only on the number of flipped bits of the
 72-bit word: one is corrected (CE), two are detected (UE).
+
+The save mark of each lane word (the bank write interface's old_rep) is kept
+here as a bit per lane and slot; the harness sets it from the reads that
+report a lane word uncorrectable, and every write of the lane word clears it.
 """
+
+from model import secded
 
 
 class VrfModel:
@@ -19,6 +25,7 @@ class VrfModel:
         """State after the clear that follows reset: all zero, no errors."""
         self.mem = [[0] * self.geo.nlanes for _ in range(self.geo.nslot)]
         self.err = {}  # (slot, lane) -> flip mask of the stored word
+        self.mark = [0] * self.geo.nslot  # per slot: lanes reported uncorrectable
 
     def read(self, slot):
         """Lane words and per-lane error class: None, 'ce' or 'ue'."""
@@ -37,8 +44,21 @@ class VrfModel:
                 raise ValueError("only single and double errors are modelled")
         return words, status
 
+    def raw(self, slot):
+        """Stored 72-bit lane words: the encoded data with its flip mask."""
+        return [secded.encode(self.mem[slot][lane]) ^ self.err.get((slot, lane), 0)
+                for lane in range(self.geo.nlanes)]
+
+    def write_raw(self, slot, words, flips):
+        """A restore: every lane word with the given data and flip mask."""
+        self.write(slot, words, (1 << self.geo.nlanes) - 1)
+        for lane, flip in enumerate(flips):
+            if flip:
+                self.err[(slot, lane)] = flip
+
     def write(self, slot, words, lane_we, flip_lane=None, flip=0):
         """Write the enabled lanes; flip_lane receives the injected mask."""
+        self.mark[slot] &= ~lane_we
         for lane in range(self.geo.nlanes):
             if (lane_we >> lane) & 1:
                 self.mem[slot][lane] = words[lane]

@@ -63,8 +63,7 @@ Ports
 ``tag_o`` with its result and on ``res_err_tag_o`` with its residue check
 (valid in the cycle ``res_err_o`` is non-zero); the lane never decodes it.
 The divide unit tags each operation with the parity of its instruction
-and its source-read mark (Divide unit, Instruction contexts). A bench may
-leave the tag ports open.
+(Divide unit, Instruction contexts). A bench may leave the tag ports open.
 
 ``busy_o`` is high while any stage holds an operation or a residue check
 or its error pulse is pending (the unit's idle term for clock gating).
@@ -491,11 +490,10 @@ the back end's fields into the context FIFO. Each started instruction
 carries a one-bit parity (``fr_par_q``, alternating per start; the back
 end's head has ``bk_par_q``, alternating per completion): with at most two
 instructions started and not completed, the parity names the instruction.
-Every lane operation is tagged with it and with its lane word's source-read
-mark (``tag_i = {mark, parity}``, ``TAG_W`` 2; the mark is below), and the
-lanes return the tag with every result and residue check. An instruction
-with no destination beat (``VL = 0``) is started and completed without a
-read or a lane operation.
+Every lane operation is tagged with it (``tag_i``), and the lanes return it
+with every result and residue check. An instruction with no destination
+beat (``VL = 0``) is started and completed without a read or a lane
+operation.
 
 Front (``fr_st_q``):
 
@@ -689,16 +687,6 @@ the instruction's writes are history-buffer saves like any writer's (the
 network looks the save bit up by the write's tag), and a trap or a machine
 check of an older instruction restores them (commit chapter, Machine
 checks).
-
-``wr.old_ue`` marks, per lane word of the written beat, an uncorrectable
-error that a read of this instruction found in that slot's old value: the
-old-value read of a partial beat (every lane word, written or not) and a
-source read of the destination group (``vs1`` or ``vs2`` equal to ``vd``:
-source beat ``j`` is destination beat ``j``). A source read's mark travels
-with the lane operation (its tag) to the back end, which ORs it over the
-beat's passes with the old-value read's in a register beside the write
-buffer. A beat with neither read leaves it zero, also in a lane word wholly
-past ``VL`` (neither read nor written).
 
 Flush
 ~~~~~
@@ -912,8 +900,6 @@ output                          timing
 ``wr.tag``                      read pointer) and the back beat counter
 ``wr.wdata``, ``wr.lane_we``    the write buffer and old-word registers merged
                                 per element below VL
-``wr.old_ue``                   driven from a flop (the back end's mark
-                                register)
 ``cpl.valid``                   feed-through of ``ctl.flush`` (below); else
                                 the back state
 ``cpl.cpl``                     the context FIFO head's tag, the

@@ -247,17 +247,6 @@ needs that generation written for WAW anyway). At C7 and C8 the result is
 merged per 16-bit unit with the old value; ``lane_we`` is set for every lane
 word with an active unit, so the written words are always whole.
 
-``wr.old_ue`` marks, per lane, the lane words of the written slot that the
-writing step read from the VRF and found uncorrectable (``rd[k].ue`` of any
-port ``k`` whose slot is the write slot, whatever the lane's activity: the
-old vd of a tail merge or an accumulation, MACC and FDOT4 included, a source
-that is the destination, a reduction's seed or old vd at its writing step);
-an operand taken from a bus is no VRF read and marks nothing. The bits are
-formed in C1 beside the operand error bits, travel in the step record (a
-later pass takes its first pass's bits from the pass hold) and leave at C8
-from the record's flops; the VRF has reported those errors, so the history
-buffer does not report the saved words again.
-
 Completion
 ----------
 
@@ -822,8 +811,7 @@ output                                   driven from a flop, or latest arrival
                                          below); from the C8 record registers
                                          <= 1,432.4 ps
 ``wr.slot``, ``wr.par``, ``wr.tag``,     driven from a flop (C8 step record)
-``wr.old_ue``, ``fwd_final.slot``,
-``fwd_final.par``
+``fwd_final.slot``, ``fwd_final.par``
 ``wr.wdata``, ``fwd_final.data``         <= 1,432.4 ps (C8: lane-data injection,
                                          the merge of the passes, the tail merge)
 ``wr.lane_we``, ``fwd_final.lane_we``    <= 1,432.4 ps (OR of the C8 record's unit

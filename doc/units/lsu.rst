@@ -567,13 +567,13 @@ VRF write
    Realigned beats pass through a 4-entry queue to the write stage, which
    checks the beat at the head of the queue and moves it into the write
    register; ``ld_wr`` (``req``, ``slot``, ``par``, ``tag``, ``wdata``,
-   ``lane_we``, ``old_ue``) leaves the unit from that register's flops.
-   Beat ``j`` goes to slot ``vd x BPR + j``; with ``p = par_vd[j]`` (the
-   two-bit generation before the load, of the scoreboard's four) it enters
-   the register when ``written[s][p]`` and ``rd_idle[s][p]`` (the old
-   generation is written and has no pending reader) or ``wr_ok[s][p + 1]``
-   (the scoreboard reports the load's own generation as checked), and is
-   written with the parity of ``p + 1``. The scoreboard marks a load writer checked as soon as
+   ``lane_we``) leaves the unit from that register's flops. Beat ``j`` goes
+   to slot ``vd x BPR + j``; with ``p = par_vd[j]`` (the two-bit generation
+   before the load, of the scoreboard's four) it enters the register when
+   ``written[s][p]`` and ``rd_idle[s][p]`` (the old generation is written
+   and has no pending reader) or ``wr_ok[s][p + 1]`` (the scoreboard
+   reports the load's own generation as checked), and is written with the
+   parity of ``p + 1``. The scoreboard marks a load writer checked as soon as
    the old generation is written and idle, without waiting for the load's
    data, so that younger writers of the beat can issue while the load's
    bursts are in flight; once the old generation's number is reused,
@@ -617,21 +617,11 @@ VRF write
    the merged beat enters the write register when it is free and is written
    whole. An uncorrectable error (``ue``) in that old word makes the load
    complete as MCHECK with cause ECC_UE instead of hiding the error under
-   new check bits. ``ld_wr.old_ue`` marks the lane words whose old value
-   the load read and found uncorrectable (the VRF has reported them, so the
-   history buffer's restore does not report them again): every uncorrectable
-   lane word of the merge read (one merge read per field group of a
-   segmented load; for a fault-only-first load, of the beat that holds the
-   trimmed length), and, for an indexed load whose ``VS2`` is its ``VD``
-   (both aligned to LMUL, so the same group), the lane words its read of
-   index beat ``j`` found uncorrectable, which the index reader keeps per
-   load slot and beat until the slot is allocated again or a flush. No
-   other read of the load path reads a slot it writes. A beat that is not
-   written (every beat from a read error on, and the final step of a load
-   with an access fault: the elements the MPU scan or the bus error
-   trimmed) passes the write register without a request, one cycle, so
-   that the load's completion and the release of its slot come after its
-   last write.
+   new check bits. A beat that is not written (every beat from a read error
+   on, and the final step of a load with an access fault: the elements the
+   MPU scan or the bus error trimmed) passes the write register without a
+   request, one cycle, so that the load's completion and the release of its
+   slot come after its last write.
 
    Cycles: a full-lane beat at the head of the queue in cycle ``t`` whose
    check passes is on the port in ``t + 1`` and written (granted) in
@@ -1197,9 +1187,6 @@ output                                        timing
                                               ``ogv_lsu_ld_data``)
 ``ld_wr.par``, ``ld_wr.tag``                  driven from a flop (as above)
 ``ld_wr.wdata``, ``ld_wr.lane_we``            driven from a flop (as above)
-``ld_wr.old_ue``                              driven from a flop (as above;
-                                              by the RTL, not read on a
-                                              netlist)
 ============================================= ================================
 
 The outputs above are on the netlist of commit e207822 except the
@@ -1409,12 +1396,6 @@ test_store_fwd              store beats not written taken from each result
                             took a forwarded beat and is flushed writes
                             nothing
 test_merge_ue               uncorrectable old value in the tail merge
-test_merge_old_ue           ``ld_wr.old_ue`` of every load write: the merged
-                            tail beat's write carries the lanes its merge
-                            read returned uncorrectable, every other write
-                            none; MCHECK ECC_UE exactly when the tail lane
-                            word is uncorrectable (directed, then random
-                            unit-stride and strided loads)
 test_wr_outstanding         write bursts reach ``nwr_out``; RREADY and BREADY
                             always high
 test_throughput             FP32 axpy stream, aligned arrays (target checked

@@ -529,12 +529,7 @@ an FP trap): the merge would otherwise write the damaged bytes under new
 check bits. The error bit of the merge read is kept with the merge value and
 joins every pass of its beat. A lane word that the beat writes whole keeps
 nothing of the old value: an error there makes no machine check (the
-register file reports it to the safety manager, as on every read). The
-write's ``old_ue`` marks, per lane word, an uncorrectable error that a read
-of this instruction found in the destination beat's old value: the merge
-read (every lane word of the beat, merged or written whole) and a VS1 or VS2
-read of the same slot; the OR over the beat's passes, carried with the beat
-through the result queue and the write register. A residue
+register file reports it to the safety manager, as on every read). A residue
 mismatch of a convert pass makes it a machine check with cause RESIDUE
 (Residue checking). A machine-check completion (either cause) carries zero
 flags and element 0, like the FMA pipes' and the divide unit's: the
@@ -554,15 +549,15 @@ generation ``p + 1`` (modulo 4; the VRF write port and the write event carry
 its parity).
 
 Write register. The write request and its payload (``wr.req``, ``slot``,
-``par``, ``tag``, ``wdata``, ``old_ue``; ``lane_we`` is constant) leave a
-register of the pipe, so that the writeback network's same-cycle grant
-(writeback chapter, Timing) is the only feed-through on a path through it
-(architecture chapter, Timing between units). A beat enters the register
-when it passes its WAW/WAR check in that cycle: generation ``p`` is written
-and has no pending reader (``written[slot][p] && rd_idle[slot][p]``), or the
-scoreboard reports that this writer has passed those checks
-(``wr_ok[slot][p + 1]``), like the load path and the divide unit. The check
-is made on the beat that enters:
+``par``, ``tag``, ``wdata``; ``lane_we`` is constant) leave a register of
+the pipe, so that the writeback network's same-cycle grant (writeback
+chapter, Timing) is the only feed-through on a path through it (architecture
+chapter, Timing between units). A beat enters the register when it passes
+its WAW/WAR check in that cycle: generation ``p`` is written and has no
+pending reader (``written[slot][p] && rd_idle[slot][p]``), or the scoreboard
+reports that this writer has passed those checks (``wr_ok[slot][p + 1]``),
+like the load path and the divide unit. The check is made on the beat that
+enters:
 
 - the head of the result queue, or
 - when the queue holds nothing older (empty, or only the beat that entered
@@ -1077,8 +1072,7 @@ output                          timing
 ``wr.req``                      driven from a flop (the write register's
                                 valid bit)
 ``wr.slot``, ``wr.par``,        driven from a flop (the write register)
-``wr.tag``, ``wr.wdata``,
-``wr.old_ue``
+``wr.tag``, ``wr.wdata``
 ``wr.lane_we``                  constant (all lanes)
 ``fwd_pend_o``                  driven from a flop (the write register's
                                 valid bit; no flush gate)

@@ -11,10 +11,12 @@ writeback chapter) through one ``ogv_vrf_bank_if`` per bank.
 Files: ``rtl/vrf/vrf.f`` lists ``ogv_vrf_pkg.sv`` (definitions),
 ``ogv_vrf_bank_if.sv`` (bank write interface), ``ogv_vrf_bank.sv`` (one bank
 of all lanes with its decoders),
-``ogv_vrf_scrub.sv`` (the scrubber, instantiated in the unit) and
-``ogv_vrf.sv`` (the unit); ``rtl/vrf/vrf_chk.f`` lists the bound checkers
-``ogv_vrf_chk.sv`` and ``ogv_vrf_scrub_chk.sv`` and their bind statement
-``ogv_vrf_bind.sv`` (simulation only). The scrubber's register interface
+``ogv_vrf_scrub.sv`` (the scrubber, instantiated in the unit),
+``ogv_vrf_ue_mark.sv`` (one bank's reported-since-written marks, one
+instance per bank) and ``ogv_vrf.sv`` (the unit); ``rtl/vrf/vrf_chk.f``
+lists the bound checkers ``ogv_vrf_chk.sv``, ``ogv_vrf_scrub_chk.sv`` and
+``ogv_vrf_ue_mark_chk.sv`` and their bind statement ``ogv_vrf_bind.sv``
+(simulation only). The scrubber's register interface
 ``ogv_scrub_if`` is in ``rtl/pkg/``.
 
 Organisation
@@ -37,7 +39,8 @@ raises ``bank_wr[b].save`` with a write that must save the old word, the
 port reads the write address in that cycle (so it returns the word before
 the write) and ``bank_wr[b].old_word`` carries the raw 72-bit lane words in
 the next cycle, with no decode and no ECC report (an error in a saved word is
-found when it is restored). It costs the FMA pipes none of their operand
+found when it is restored), and ``bank_wr[b].old_rep`` the mark of each of
+those lane words (Reported-since-written marks). It costs the FMA pipes none of their operand
 ports. In the edge-inference configuration it is one more read multiplexer
 on the flop array; in the safety-monitor configuration one more 1R1W macro
 copy per bank (five copies written together instead of four).
@@ -73,7 +76,8 @@ fma_rd        ogv_vrf_rd_if.vrf      ``[nfma x 3]``; pipe p operand k at 3p+k
                                      launch, read data to FMA pipe p
 sh_rd         ogv_vrf_rd_if.vrf      ``[NSH = 4]``: 0 store data, 1 load merge,
                                      2 divide, 3 misc
-bank_wr       ogv_vrf_bank_if.vrf    ``[nbank]`` bank writes from ``ogv_wb``
+bank_wr       ogv_vrf_bank_if.vrf    ``[nbank]`` bank writes from ``ogv_wb``;
+                                     a save's old word and its mark back
 ecc_ce        ogv_fault_if.src       corrected error seen on a granted read
 ecc_ue        ogv_fault_if.src       uncorrectable error seen on a granted read,
                                      or found by a history restore
@@ -211,6 +215,11 @@ output                    timing
 ``bank_wr[*].old_word``   the history port's RAM read register through its
                           read multiplexer, without a decoder (not measured
                           on its own; a part of the ``rdata`` path)
+``bank_wr[*].old_rep``    a flop per lane ORed with the read ports' ``ue``
+                          of that cycle, each gated by a compare of two
+                          registered word addresses: the ``ue`` path plus
+                          an AND and a five-input OR (by the RTL, not
+                          measured on a netlist)
 ``ecc_ce.valid``,         driven from a flop
 ``ecc_ue.valid``
 ``ecc_ce.info``,          driven from a flop (the lane; the other fields are
@@ -280,6 +289,72 @@ among all ports that cycle; ``pipe``, ``block`` and ``sub`` are zero. A CE and
 a UE in the same cycle give one report on each interface. Only reads that were
 granted are reported; lanes past VL of a tail beat are reported like any
 other (the word is read whole).
+
+Reported-since-written marks
+----------------------------
+
+Every bank keeps one mark per word and lane (``ogv_vrf_ue_mark``): the lane
+word has been reported uncorrectable (``ecc_ue``) by a read since it was
+last written. The history buffer takes the mark of a saved word with it
+(``bank_wr[b].old_rep``, ``hb.push_rep``), so that its restore does not
+report that upset a second time (commit chapter, History buffer: restore).
+The reads that set a mark are exactly those the ``ecc_ue`` report takes:
+instruction reads on every port (granted shared-port reads and FMA port
+reads, whether or not the reader uses the data, flushed readers included)
+and the scrubber's walk reads; the scrubber's re-read of a queued slot and
+the history port set nothing. Per lane word ``(w, l)`` of a bank, with a
+read addressed in cycle ``t`` and its ``ue`` in ``t + 1``:
+
+- set at the end of ``t + 1`` when that read of word ``w`` returned lane
+  ``l`` uncorrectable, unless ``(w, l)`` was written in ``t`` (the read
+  returned the word before that write) or is written in ``t + 1``;
+- cleared at the end of every cycle that writes ``(w, l)`` (its lane enable
+  set): instruction writes, the scrubber's write-back, the clear after reset
+  and history restores alike; the clear wins over a set in the same cycle;
+- reset: all marks clear (control state).
+
+``old_rep`` of a save of word ``w`` in cycle ``t`` (valid in ``t + 1``,
+with ``old_word``), per lane, lane enable set or not (every lane word of
+the beat is saved and restored): the mark of ``w`` held in ``t``, OR a set
+of ``w`` formed in ``t`` (a read addressed in ``t - 1``, not suppressed by a
+write in ``t - 1``), OR a ``ue`` in ``t + 1`` of a read of ``w`` addressed
+in ``t`` (that read returned exactly the saved word; it sets no mark, as
+the save's own write clears it).
+
+Timing: the set decodes the registered word addresses of the bank's four
+read ports (``raddr_q``) against every word and suppresses a port whose
+address equals the registered address of the previous cycle's write; the
+clear decodes the bank write's address and lane enables, as the RAM does.
+In the save cycle one flop per lane takes the mark selected by the write
+address ORed with that cycle's sets of the same word; in the next cycle
+``old_rep`` is that flop ORed with the ports' ``ue`` gated by a compare of
+their registered address with the registered save address. No path goes
+from an input of the unit to ``old_rep``.
+
+Cost per bank: ``DEPTH x NLANES`` mark flops, the previous write's lane
+enables and address, and the save's flop per lane and address (``AW =
+log2(DEPTH) = 5``):
+
+================================ ============== ===============
+                                 Edge inference Safety monitor
+================================ ============== ===============
+mark flops (2 banks)             2 x 32 x 4     2 x 32 x 1
+                                 = 256          = 64
+write and save registers         2 x (4 + 5 +   2 x (1 + 5 +
+(2 banks)                        4 + 5) = 36    1 + 5) = 24
+total flops                      292            88
+================================ ============== ===============
+
+``ogv_vrf_ue_mark_chk`` (bound into every ``ogv_vrf_ue_mark``) keeps its
+own record per word and lane: the cycle of the last write and the latest
+read cycle of a read that reported the lane word uncorrectable. It checks
+that a mark rises only in the cycle after such a report of that word, that
+a mark is clear in the cycle after a write of that lane word, that every
+mark equals "a reporting read after the last write", and that in the cycle
+after every save ``old_rep`` equals, per lane, "a reporting read of the
+saved word after its last write and no later than the save cycle".
+``ogv_vrf_chk`` checks that the per-port reports that feed the marks are
+the ``ecc_ue`` report's lanes.
 
 Error injection
 ---------------
@@ -533,7 +608,9 @@ Checker
 ``ogv_vrf_chk`` (bound into every ``ogv_vrf``): one pipe per bank FMA port,
 slots below NSLOT, shared grants one-hot per bank (the scrubber's read
 included) and only to requesters, a waiting shared client holds ``req`` and
-``slot``, and waits fewer than ``SH_WAIT_BOUND`` cycles. Checks are off while ``rst_ni`` is low and in the first cycle after
+``slot``, and waits fewer than ``SH_WAIT_BOUND`` cycles; the marks' reports
+are the ECC_UE report's lanes (Reported-since-written marks, with the marks'
+own checker). Checks are off while ``rst_ni`` is low and in the first cycle after
 its release (the reset input of the previous edge gates them); the checker
 has no state that relies on an initial value.
 

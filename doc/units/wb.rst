@@ -27,7 +27,7 @@ ld_wr        ogv_vrf_wr_if.wb      load data writes
 div_wr       ogv_vrf_wr_if.wb      divide and square-root unit writes
 misc_wr      ogv_vrf_wr_if.wb      misc and convert pipe writes
 scrub_wr     ogv_vrf_wr_if.wb      scrubber write-back (lowest priority;
-                                   no write event, no save; ``old_ue`` 0)
+                                   no write event, no save)
 bank_wr      ogv_vrf_bank_if.wb    ``[nbank]`` bank writes to ``ogv_vrf``
 wr_evt       ogv_wr_evt_if.src     ``[nbank]`` write events (slot, par, tag)
                                    and the bank hold (``hold``)
@@ -136,10 +136,7 @@ The hold is per bank: FMA beats into the other bank keep launching.
 
 A writer's lane words are whole 64-bit words: a writer that owns only part of
 a lane word (tail elements past VL) has merged it with the old value before
-presenting it; ``lane_we`` selects the lane words written. A saving write
-pushes the old word with the VRF's mark of it (``bank_wr.old_rep`` to
-``hb.push_rep``, in the cycle after the grant, with the old word): the lane
-words that a read had reported uncorrectable since they were last written.
+presenting it; ``lane_we`` selects the lane words written.
 
 Timing
 ------
@@ -221,8 +218,8 @@ output                   arrival
 ``hb.push_valid``        driven from a flop
 ``hb.push_slot``         driven from a flop
 ``hb.push_tag``          driven from a flop
-``hb.push_rep``          driven from a flop
 ``hb.push_word``         no register: the feed-through from ``bank_wr[*].old_word``
+``hb.push_rep``          no register: the feed-through from ``bank_wr[*].old_rep``
 ``init_busy_o``          driven from a flop
 ======================== =======================================================
 
@@ -289,6 +286,11 @@ bank_wr[*].old_word hb.push_word       100    the raw old word that the VRF
                                               returns in the cycle after a save
                                               goes to commit in that cycle
                                               (history push)
+bank_wr[*].old_rep  hb.push_rep        100    the VRF's mark of the saved
+                                              word (lane words already reported
+                                              uncorrectable), returned with
+                                              ``old_word``, goes to commit with
+                                              it (history push)
 =================== ================== ====== ==================================
 
 The scrubber's write-back (``scrub_wr``) falls under the same rows: its
@@ -308,9 +310,13 @@ tag before arbitration; when bank ``b`` grants a writer whose bit is set, the
 network raises ``bank_wr[b].save``: the VRF reads the word at the write
 address on the bank's history read port in that cycle and returns the raw
 stored word (check bits included, before the write) on
-``bank_wr[b].old_word`` in the next cycle. The network registers slot and tag
-of the write and, in that next cycle, pushes slot, tag and raw word to commit
-(``hb.push_valid[b]``): at most one push per bank per cycle, one cycle after
+``bank_wr[b].old_word`` in the next cycle, with the VRF's mark of it
+(``bank_wr[b].old_rep``: per lane word, written or not, a read that the VRF's
+ECC report covers found it uncorrectable since it was last written; register
+file chapter, Reported-since-written marks). The network registers slot and
+tag of the write and, in that next cycle, pushes slot, tag, raw word and mark
+to commit (``hb.push_valid[b]``, ``hb.push_rep[b]`` wired from
+``bank_wr[b].old_rep``): at most one push per bank per cycle, one cycle after
 the grant. The clear after reset and restore writes save nothing.
 
 *Restore.* ``hb.rst_valid[b]`` with ``hb.rst_slot[b]`` and ``hb.rst_word[b]``

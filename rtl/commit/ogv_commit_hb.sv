@@ -254,8 +254,8 @@ module ogv_commit_hb #(
 
   // ---------------------------------------------------------------------------
   // Uncorrectable restored words: the status from every such word, one report
-  // per restore from the words not marked reported at their save (the saving
-  // write's own read made the VRF report them).
+  // per restore from the words not marked reported at their save (a read since
+  // their last write made the VRF report them).
   // ---------------------------------------------------------------------------
   logic [NL-1:0] ue_lanes;
   logic [NL-1:0] rep_lanes;

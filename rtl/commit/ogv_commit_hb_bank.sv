@@ -245,7 +245,7 @@ module ogv_commit_hb_bank #(
 
   // Decode of the restored word: only the uncorrectable status is used (the
   // word is written back as stored). A lane marked at the push was reported
-  // by the saving write's own read: status only, no report.
+  // by a read since its last write: status only, no report.
   for (genvar l = 0; l < NL; l++) begin : g_dec
     logic dec_ue;
 

@@ -107,8 +107,6 @@ module ogv_divsqrt #(
     logic [VREG_W-1:0]      vs1;
     logic [VREG_W-1:0]      vs2;
     logic                   rd_vs1;
-    logic                   a_dst;      // source a is the destination group
-    logic                   b_dst;      // source b is the destination group
     logic [LANE_W-1:0]      scalar;
     logic [VL_W-1:0]        vl;
     logic [GRP_BEAT_W-1:0]  dst_beats;
@@ -270,8 +268,6 @@ module ogv_divsqrt #(
       fr_q.vs1       <= hd.vs1;
       fr_q.vs2       <= hd.vs2;
       fr_q.rd_vs1    <= hd.rd_vs1;
-      fr_q.a_dst     <= hd.rd_vs1 && !hd.vscalar && (hd.vs1 == hd.vd);
-      fr_q.b_dst     <= (hd.vs2 == hd.vd);
       fr_q.scalar    <= hd.scalar;
       fr_q.vl        <= hd.vl;
       fr_q.dst_beats <= hd.dst_beats;
@@ -368,21 +364,10 @@ module ogv_divsqrt #(
   logic                  ob_pass_done;
   logic                  ob_two_pass;
 
-  // Source beat j feeds destination beat j: a source read of the destination
-  // group reads the old value of the written slot. Its uncorrectable lane
-  // words (reported by the VRF) go with the beat's lane operations (their
-  // tag) to the write's old_ue.
-  logic [        NL-1:0] sue_a_q;  // source a: uncorrectable lane words
-  logic [        NL-1:0] ob_sue_q;  // the beat's source reads of the destination slot
-
   always_ff @(posedge clk) begin
     if (rd_tgt_q == TGT_A) opa_q <= rd.rdata;
     if (rd_tgt_q == TGT_B) opb_q <= rd.rdata;
     if (rd_tgt_q == TGT_OLD) old_q <= rd.rdata;
-    if (rd_tgt_q == TGT_A) sue_a_q <= rd.ue;
-    if (rd_tgt_q == TGT_B) begin
-      ob_sue_q <= (sue_a_q & {NL{fr_q.a_dst}}) | (rd.ue & {NL{fr_q.b_dst}});
-    end
   end
 
   assign ob_two_pass  = is_two_pass(fr_q.fmt);
@@ -419,8 +404,6 @@ module ogv_divsqrt #(
   logic   [NL-1:0][63:0] ln_res;
   flags_t [NL-1:0][ 1:0] ln_flags;
   logic   [NL-1:0]       ln_tag;
-  logic   [NL-1:0]       ln_sue;  // per lane: the result's destination word was read uncorrectable
-  logic   [NL-1:0]       unused_err_sue;  // the residue check's copy of ln_sue
   logic   [NL-1:0][ 1:0] ln_res_err;
   logic   [NL-1:0]       ln_err_tag;
   logic   [NL-1:0][ 1:0] ln_res_inj;
@@ -481,10 +464,8 @@ module ogv_divsqrt #(
       end
     end
 
-    // Lane tag: {source read of the destination found this lane word
-    // uncorrectable, instruction parity}.
     ogv_div_lane #(
-        .TAG_W(2)
+        .TAG_W(1)
     ) u_lane (
         .clk          (clk),
         .rst_ni       (rst_ni),
@@ -497,14 +478,14 @@ module ogv_divsqrt #(
         .act_i        (act),
         .x_i          (x_l),
         .y_i          (y_l),
-        .tag_i        ({ob_sue_q[l], fr_par_q}),
+        .tag_i        (fr_par_q),
         .out_valid_o  (ln_out_valid[l]),
         .out_ready_i  (ln_out_ready[l]),
         .res_o        (ln_res[l]),
         .flags_o      (ln_flags[l]),
-        .tag_o        ({ln_sue[l], ln_tag[l]}),
+        .tag_o        (ln_tag[l]),
         .res_err_o    (ln_res_err[l]),
-        .res_err_tag_o({unused_err_sue[l], ln_err_tag[l]}),
+        .res_err_tag_o(ln_err_tag[l]),
         .res_inj_i    (ln_res_inj[l]),
         .busy_o       (ln_busy[l]),
         .iter_o       (ln_iter[l])
@@ -579,20 +560,6 @@ module ogv_divsqrt #(
 
   assign want_b = (bk_st_q == B_WCHK) && sb_ok && need_merge;
 
-  // old_ue of the beat: lane words whose old value a read of this instruction
-  // found uncorrectable: a source read of the destination slot (the lane
-  // results' tag, both passes) and the merge read (every lane, written or
-  // not). A beat without a merge read and without such a source read leaves
-  // it zero, also for a lane word wholly past VL (neither read nor written).
-  logic [NL-1:0] bk_oue_q;
-
-  always_ff @(posedge clk) begin
-    for (int l = 0; l < NL; l++) begin
-      if (ln_take[l]) bk_oue_q[l] <= (bk_pass_q && bk_oue_q[l]) || ln_sue[l];
-      else if (rd_tgt_q == TGT_OLD) bk_oue_q[l] <= bk_oue_q[l] || rd.ue[l];
-    end
-  end
-
   always_ff @(posedge clk) begin
     if (!rst_ni || ctl.flush) begin
       bk_st_q   <= B_COL;
@@ -646,7 +613,6 @@ module ogv_divsqrt #(
   assign wr.tag     = bk.tag;
   assign wr.wdata   = wdata;
   assign wr.lane_we = lane_we;
-  assign wr.old_ue  = bk_oue_q;
 
   // ---------------------------------------------------------------------------
   // Flags, lowest trapping element, machine checks

@@ -2,7 +2,7 @@
 bind ogv_divsqrt ogv_divsqrt_chk #(
     .NL(NL),
     .SW($bits(ogv_pkg::slot_t)),
-    .WW($bits(ogv_pkg::slot_t) + 1 + $bits(ogv_pkg::tag_t) + BW + 2 * NL),
+    .WW($bits(ogv_pkg::slot_t) + 1 + $bits(ogv_pkg::tag_t) + BW + NL),
     .OW(ogv_pkg::GRP_BEAT_W + 2),
     .RD_BOUND(ogv_vrf_pkg::SH_WAIT_BOUND),
     .WR_BOUND(ogv_pkg::WB_WAIT_BOUND + 1)
@@ -19,7 +19,7 @@ bind ogv_divsqrt ogv_divsqrt_chk #(
     .old_arrive  (rd_tgt_q == TGT_OLD),
     .wr_req      (wr.req),
     .wr_gnt      (wr.gnt),
-    .wr_payload  ({wr.slot, wr.par, wr.tag, wr.wdata, wr.lane_we, wr.old_ue}),
+    .wr_payload  ({wr.slot, wr.par, wr.tag, wr.wdata, wr.lane_we}),
     .cpl_valid   (cpl.valid),
     .q_push      (uop_i.valid && uop_i.ready),
     .q_full      (q_full),

@@ -101,7 +101,6 @@ module ogv_fma_pipe #(
     logic [NU-1:0]          act16;
     logic [ELEM_IDX_W-1:0]  elem_base;
     logic                   ue;         // uncorrectable VRF error on an operand
-    logic [NL-1:0]          old_ue;     // lane words of wr_slot read from the VRF uncorrectable
     logic [NRD-1:0]         half_rd;    // 16-bit first pass: operand from a half bus
     red_t                   red;        // reduction step (ogv_fma_red)
     logic                   red_nv;     // reduction compare: invalid (a signaling NaN)
@@ -143,7 +142,6 @@ module ogv_fma_pipe #(
     rec_c0.act16     = beat.act16;
     rec_c0.elem_base = beat.elem_base;
     rec_c0.ue        = 1'b0;
-    rec_c0.old_ue    = '0;
     rec_c0.half_rd   = '0;
     rec_c0.red       = beat.red;
     rec_c0.red_nv    = 1'b0;
@@ -236,7 +234,6 @@ module ogv_fma_pipe #(
   rec_t c1;  // effective record in C1
   logic [NRD-1:0][BW-1:0] opnd;  // operands after forwarding and holds
   logic [NRD-1:0] opnd_ue;
-  logic [NRD-1:0] opnd_vrf;  // operand read from the VRF (no bus, no hold)
   logic [NRD-1:0] opnd_half;  // operand from a half bus only
   logic [NRD-1:0] opnd_whole;  // operand from a whole-beat bus
   logic [NL-1:0] lane_act;
@@ -297,13 +294,11 @@ module ogv_fma_pipe #(
       end
       opnd_half[k]  = c1_q.rd_en[k] && half_hit && !whole_hit;
       opnd_whole[k] = whole_hit;
-      opnd_vrf[k]   = c1_q.rd_en[k] && !half_hit && !whole_hit;
-      opnd_ue[k]    = opnd_vrf[k] && (|vrf_ue[k]);
+      opnd_ue[k]    = c1_q.rd_en[k] && !half_hit && !whole_hit && (|vrf_ue[k]);
       // (a second pass's operands are its first pass's, from the hold)
       if (c1_q.src_hold && !c1_q.pass_b && k != RD_VD) begin
-        opnd[k]     = src_hold_q[k];
-        opnd_vrf[k] = 1'b0;
-        opnd_ue[k]  = 1'b0;
+        opnd[k]    = src_hold_q[k];
+        opnd_ue[k] = 1'b0;
       end
     end
   end
@@ -311,23 +306,6 @@ module ogv_fma_pipe #(
   always_comb begin
     for (int l = 0; l < NL; l++) begin
       lane_act[l] = c1.widen ? (|c1.act16) : (|c1.act16[4*l+:4]);
-    end
-  end
-
-  // Lane words of the written slot that this step read from the VRF and
-  // found uncorrectable, on any port whose slot is the write slot (the old
-  // vd of a merge or an accumulation, a source that is the destination, a
-  // reduction's seed or old vd at its writing step), whatever the lanes'
-  // activity: the VRF reports every read error, so the history buffer's
-  // restore of this write does not report these words again. A bus operand
-  // was no VRF read. A later pass takes its first pass's bits from the hold
-  // (the write is at the last pass).
-  logic [NL-1:0] old_ue_c1;
-
-  always_comb begin
-    old_ue_c1 = '0;
-    for (int k = 0; k < NRD; k++) begin
-      if (opnd_vrf[k] && (c1_q.rd_slot[k] == c1_q.wr_slot)) old_ue_c1 = old_ue_c1 | vrf_ue[k];
     end
   end
 
@@ -415,7 +393,6 @@ module ogv_fma_pipe #(
     rec_c1.pnum    = pnum_c1;
     rec_c1.prem    = prem_c1;
     if (!c1_q.pass_b) rec_c1.red_nv = red_nv;
-    if (!c1_q.pass_b) rec_c1.old_ue = old_ue_c1;
     if (c1_q.pass_b) begin
       rec_c1.pass_a = 1'b0;
       rec_c1.pass_b = 1'b1;
@@ -833,7 +810,6 @@ module ogv_fma_pipe #(
   assign wr.tag = r8.tag;
   assign wr.wdata = final_beat;
   assign wr.lane_we = lane_we;
-  assign wr.old_ue = r8.old_ue;
 
   assign fwd_final.valid = wr_step && !ctl.flush;
   assign fwd_final.slot = r8.wr_slot;

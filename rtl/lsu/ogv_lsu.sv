@@ -114,7 +114,6 @@ module ogv_lsu #(
   logic [ogv_pkg::AXI_ADDR_W-1:0] ix_ea;
   logic ix_pop;
   logic [NLS-1:0] ix_ue;
-  logic [NLS*ogv_pkg::MAX_GRP_BEATS-1:0][CFG.nlanes-1:0] ix_oue;  // index errors, VS2 = VD
   logic [$clog2(ogv_pkg::axi_strb_w(CFG))-1:0] lb_eoff;
   logic lb_ovr;
   logic [ogv_pkg::axi_data_w(CFG)+1:0] lb_ovr_data;
@@ -217,7 +216,6 @@ module ogv_lsu #(
       .lb_ovr_i        (lb_ovr),
       .lb_ovr_data_i   (lb_ovr_data),
       .slot_ixue_i     (ix_ue),
-      .slot_ixoue_i    (ix_oue),
       .slot_done_o     (slot_done),
       .slot_done_slot_o(slot_done_slot),
       .sb_written_i    (sb_ld.written),
@@ -234,7 +232,6 @@ module ogv_lsu #(
       .wr_tag_o        (ld_wr.tag),
       .wr_wdata_o      (ld_wr.wdata),
       .wr_lane_we_o    (ld_wr.lane_we),
-      .wr_old_ue_o     (ld_wr.old_ue),
       .wr_gnt_i        (ld_wr.gnt),
       .aux_valid_i     (aux_valid),
       .aux_cpl_i       (aux_cpl),
@@ -248,8 +245,7 @@ module ogv_lsu #(
   // is part of the write and is not reported.
   ogv_lsu_idx #(
       .CFG (CFG),
-      .NENT(NLS),
-      .LOAD(1'b1)
+      .NENT(NLS)
   ) u_idx (
       .clk         (clk),
       .rst_ni      (rst_ni),
@@ -272,8 +268,7 @@ module ogv_lsu #(
       .ea_valid_o  (ix_valid),
       .ea_o        (ix_ea),
       .ea_pop_i    (ix_pop),
-      .ue_o        (ix_ue),
-      .oue_o       (ix_oue)
+      .ue_o        (ix_ue)
   );
 
   // Read event of the index reader, registered: the cycle after the grant.

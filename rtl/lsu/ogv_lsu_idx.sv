@@ -6,8 +6,7 @@
 //            to IXB_DEPTH index beats and emits the element addresses
 //            base + VS2[i] in element order. An uncorrectable error in an
 //            index beat is flagged per entry; the flag is cleared when the
-//            entry is allocated to any access (clr_i) and at a flush. LOAD:
-//            per entry and beat, its uncorrectable lane words when VS2 is VD.
+//            entry is allocated to any access (clr_i) and at a flush.
 // Latency  : the read is offered (rd_nreq_o) in the cycle the beat is seen
 //            written with buffer room, for the port register of the next
 //            cycle; beat one cycle after the grant; first element address one
@@ -19,12 +18,10 @@
 module ogv_lsu_idx #(
     parameter  ogv_pkg::cfg_t CFG  = ogv_pkg::CFG_EDGE,
     parameter  int unsigned   NENT = 8,
-    parameter  bit            LOAD = 1'b0,
     localparam int unsigned   IW   = (NENT > 1) ? $clog2(NENT) : 1,
     localparam int unsigned   NS   = ogv_pkg::nslot(CFG),
     localparam int unsigned   BW   = ogv_pkg::beat_w(CFG),
-    localparam int unsigned   NL   = CFG.nlanes,
-    localparam int unsigned   NGB  = ogv_pkg::MAX_GRP_BEATS
+    localparam int unsigned   NL   = CFG.nlanes
 ) (
     // clock and reset
     input  logic                                                                clk,
@@ -55,11 +52,7 @@ module ogv_lsu_idx #(
     output logic                   [ogv_pkg::AXI_ADDR_W-1:0]                    ea_o,
     input  logic                                                                ea_pop_i,
     // uncorrectable index beat seen, per entry (cleared at clr_i and flush_i)
-    output logic                   [               NENT-1:0]                    ue_o,
-    // LOAD (the load's reader) and VS2 = VD: per entry, per index beat, the
-    // lane words the read of that beat (a slot the load writes) found
-    // uncorrectable, entry e beat j at e x NGB + j (cleared as ue_o)
-    output logic                   [           NENT*NGB-1:0][           NL-1:0] oue_o
+    output logic                   [               NENT-1:0]                    ue_o
 );
 
   import ogv_lsu_pkg::*;
@@ -259,45 +252,6 @@ module ogv_lsu_idx #(
   end
 
   assign ue_o = ue_q;
-
-  // An indexed load whose index group is its destination (both aligned to
-  // LMUL: the same group or disjoint) reads index beat j from the slot its
-  // data beat j is written to: the write stage marks the lane words this
-  // read found uncorrectable as already reported (ld_wr.old_ue). Cleared
-  // like the flag above; the index read of beat j precedes the write of
-  // data beat j, whose elements' addresses come from it.
-  if (LOAD) begin : g_oue
-    logic [ GBEAT_W-1:0]         pj_q;  // beat of the read granted last cycle
-    logic                        povl_q;  // ... of an access with VS2 = VD
-    logic [NENT*NGB-1:0][NL-1:0] oue_q;
-
-    always_ff @(posedge clk) begin
-      if (take) begin
-        pj_q   <= rj_q[GBEAT_W-1:0];
-        povl_q <= (cd.vs2 == cd.vd);
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (!rst_ni) begin
-        oue_q <= '0;
-      end else begin
-        for (int e = 0; e < NENT; e++) begin
-          for (int j = 0; j < NGB; j++) begin
-            if (flush_i || (clr_i && clr_idx_i == IW'(e))) begin
-              oue_q[e*NGB+j] <= '0;
-            end else if (pend_q && povl_q && cur_idx_o == IW'(e) && pj_q == GBEAT_W'(j)) begin
-              oue_q[e*NGB+j] <= rd_ue_i;
-            end
-          end
-        end
-      end
-    end
-
-    assign oue_o = oue_q;
-  end else begin : g_no_oue
-    assign oue_o = '0;
-  end
 
   // descriptor fields of other uses (tag, destination, length, stride)
   logic unused_e;

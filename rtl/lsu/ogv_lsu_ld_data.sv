@@ -9,10 +9,10 @@
 //            (entering the write register, or deciding its merge: old
 //            generation written with no pending reader, or the load's checks
 //            passed), old-value merge read for a partly active lane word
-//            (an uncorrectable error in it: MCHECK; wr_old_ue_o: lane words it,
-//            or a VS2 = VD index read, found uncorrectable), write register, report.
+//            (an uncorrectable error in it: MCHECK), write register, report.
 // Latency  : a landed beat is on the VRF write request (from the write
-//            register) 4 cycles after its R beat at the earliest; one beat a cycle.
+//            register) 4 cycles after its R beat at the earliest; one register
+//            beat per cycle.
 // Handshake: ld_rd: the old-value read is offered (rd_nreq_o) for the port
 //            register of ogv_lsu_rd_share in the cycle the merge is decided and
 //            while it waits, rd_gnt_i the grant of the loaded request; ld_wr:
@@ -53,9 +53,6 @@ module ogv_lsu_ld_data #(
     input logic lb_ovr_i,  // carried beat in place of the landing word read last cycle
     input logic [LBW-1:0] lb_ovr_data_i,
     input logic [NLS-1:0] slot_ixue_i,
-    // indexed load with VS2 = VD: lane words its index read of the slot's
-    // beat j found uncorrectable, at slot x MAX_GRP_BEATS + j (ogv_lsu_idx)
-    input logic [NLS*ogv_pkg::MAX_GRP_BEATS-1:0][NL-1:0] slot_ixoue_i,
     output logic slot_done_o,
     output logic [SIW-1:0] slot_done_slot_o,
     // scoreboard view
@@ -75,7 +72,6 @@ module ogv_lsu_ld_data #(
     output ogv_pkg::tag_t wr_tag_o,
     output logic [BW-1:0] wr_wdata_o,
     output logic [NL-1:0] wr_lane_we_o,
-    output logic [NL-1:0] wr_old_ue_o,
     input logic wr_gnt_i,
     // auxiliary completions (ogv_lsu_ld_ctl)
     input logic aux_valid_i,
@@ -93,10 +89,6 @@ module ogv_lsu_ld_data #(
   localparam int unsigned BPR = ogv_pkg::bpr(CFG);
   localparam int unsigned TOK_DEPTH = 4;
   localparam int unsigned TOK_CNT_W = $clog2(TOK_DEPTH + 1);
-
-  if ((1 << GBEAT_W) != ogv_pkg::MAX_GRP_BEATS || (1 << SIW) < NLS) begin : g_chk
-    $fatal(1, "ogv_lsu_ld_data: group beats not a power of two");
-  end
 
   // Realigned register beat on its way to the VRF.
   typedef struct packed {
@@ -513,7 +505,6 @@ module ogv_lsu_ld_data #(
   wr_state_e ws_d;
   logic [BW-1:0] merged_q;
   logic merge_ue_q;  // the merged old value was uncorrectable
-  logic [NL-1:0] merge_rue_q;  // lane words of the merge read found uncorrectable
   // write register: the beat on the VRF write port (or a dropped beat, which
   // passes it so that completions keep the order of the writes)
   logic wv_q;  // holds a beat
@@ -524,7 +515,6 @@ module ogv_lsu_ld_data #(
   ogv_pkg::tag_t wtag_q;
   logic [BW-1:0] wdata_q;
   logic [NL-1:0] wlane_q;
-  logic [NL-1:0] wold_ue_q;  // lane words whose old value the merge read found uncorrectable
   logic [SIW-1:0] wls_q;  // load slot
   logic wlast_q;
   logic wfault_q;
@@ -617,8 +607,7 @@ module ogv_lsu_ld_data #(
       for (int b = 0; b < BB; b++) begin
         merged_q[8*b+:8] <= byte_en[b] ? wt_data[8*b+:8] : rd_rdata_i[8*b+:8];
       end
-      merge_ue_q  <= (rd_ue_i & lane_part) != '0;
-      merge_rue_q <= rd_ue_i;
+      merge_ue_q <= (rd_ue_i & lane_part) != '0;
     end
   end
 
@@ -635,30 +624,21 @@ module ogv_lsu_ld_data #(
     end
   end
 
-  // Lane words of the beat whose old value this load read uncorrectable:
-  // the tail-merge read, and for an indexed load with VS2 = VD the index
-  // read of the same slot (ogv_lsu_idx). Registered with the beat.
-  logic [NL-1:0] w_old_ue;
-
-  assign w_old_ue = ((ws_q == WS_MWR) ? merge_rue_q : '0) |
-      slot_ixoue_i[{wt_slot, wt_j[GBEAT_W-1:0]}];
-
   always_ff @(posedge clk) begin
     if (w_load) begin
-      wslot_q   <= w_slot;
-      wpar_q    <= !w_par[0];
-      wgen_q    <= w_par;
-      wtag_q    <= wd.tag;
-      wdata_q   <= (ws_q == WS_MWR) ? merged_q : wt_data;
-      wlane_q   <= lane_we;
-      wls_q     <= wt_slot;
-      wlast_q   <= wt_last;
-      wfault_q  <= wt_fault;
-      wcause_q  <= wt_cause;
-      welem_q   <= wt_elem;
-      wres_q    <= wt_res;
-      wmue_q    <= (ws_q == WS_MWR) && merge_ue_q;
-      wold_ue_q <= w_old_ue;
+      wslot_q  <= w_slot;
+      wpar_q   <= !w_par[0];
+      wgen_q   <= w_par;
+      wtag_q   <= wd.tag;
+      wdata_q  <= (ws_q == WS_MWR) ? merged_q : wt_data;
+      wlane_q  <= lane_we;
+      wls_q    <= wt_slot;
+      wlast_q  <= wt_last;
+      wfault_q <= wt_fault;
+      wcause_q <= wt_cause;
+      welem_q  <= wt_elem;
+      wres_q   <= wt_res;
+      wmue_q   <= (ws_q == WS_MWR) && merge_ue_q;
     end
   end
 
@@ -677,7 +657,6 @@ module ogv_lsu_ld_data #(
   assign wr_tag_o         = wtag_q;
   assign wr_wdata_o       = wdata_q;
   assign wr_lane_we_o     = wlane_q;
-  assign wr_old_ue_o      = wold_ue_q;
 
   assign slot_done_o      = w_fin && wlast_q;
   assign slot_done_slot_o = wls_q;

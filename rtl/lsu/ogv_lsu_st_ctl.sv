@@ -236,9 +236,6 @@ module ogv_lsu_st_ctl #(
   logic                                     ix_push;
   assign ix_push = alloc && new_desc.indexed && (new_desc.nbus != '0);
 
-  // index errors of a destination overlap: loads only (zero here)
-  logic [NST*ogv_pkg::MAX_GRP_BEATS-1:0][NL-1:0] unused_ix_oue;
-
   ogv_lsu_idx #(
       .CFG (CFG),
       .NENT(NST)
@@ -264,8 +261,7 @@ module ogv_lsu_st_ctl #(
       .ea_valid_o  (ix_valid),
       .ea_o        (ix_ea),
       .ea_pop_i    (ix_pop),
-      .ue_o        (ix_ue),
-      .oue_o       (unused_ix_oue)
+      .ue_o        (ix_ue)
   );
 
   // Room for the checked addresses: both AXI-side readers must have passed
@@ -812,8 +808,6 @@ module ogv_lsu_st_ctl #(
   assign st_cmt_o = cmt_q;
   assign desc_o   = desc_q;
 
-  logic unused_ix_oue_r;
-  assign unused_ix_oue_r = ^unused_ix_oue;
   logic unused_xn;
   assign unused_xn = ^{xn_fill_h, xn_full, cur_j, nb_j};
   assign cm_ptr_o  = cm_q;

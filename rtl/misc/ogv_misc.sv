@@ -78,7 +78,6 @@ module ogv_misc #(
     logic                  mcheck;
     logic                  res;     // machine check by a residue mismatch
     logic [ELEM_IDX_W-1:0] elem;
-    logic [NL-1:0]         old_ue;  // lane words whose old value a read found uncorrectable
     logic [BW-1:0]         data;    // beat, or the MVFS result in [63:0]
   } rq_t;
   localparam int unsigned RQW = $bits(rq_t);
@@ -177,7 +176,6 @@ module ogv_misc #(
   pass_t          st1_pass_q;
   logic           st1_usc_q;
   logic  [  63:0] st1_scalar_q;
-  slot_t          st1_slot_q;  // slot of the read whose data arrives
   logic  [BW-1:0] opa_q;
   logic  [BW-1:0] opb_q;
   logic  [BW-1:0] old_q;
@@ -185,9 +183,6 @@ module ogv_misc #(
   logic           ue_old_q;  // the merge read is uncorrectable in a lane word it merges
   logic           rd_ue;
   logic  [NL-1:0] old_lane;  // lane words of the merge beat that keep old bytes
-  logic  [NL-1:0] oue_old_q;  // merge read: uncorrectable lane words (all reported)
-  logic  [NL-1:0] oue_a_q;  // VS1 read of the destination beat: uncorrectable lane words
-  logic           rd_dst;  // the arriving read is of the pass's destination beat
 
   always_ff @(posedge clk) begin
     if (!rst_ni || flush) st1_v_q <= 1'b0;
@@ -201,12 +196,10 @@ module ogv_misc #(
       st1_pass_q   <= s_pass;
       st1_usc_q    <= s_usc;
       st1_scalar_q <= s_scalar;
-      st1_slot_q   <= rd.slot;
     end
   end
 
-  assign rd_ue  = |rd.ue;
-  assign rd_dst = (st1_slot_q == st1_pass_q.slot);
+  assign rd_ue = |rd.ue;
 
   // A lane word merges old bytes when some byte of it is at or above VL: a
   // whole lane word past VL or a partly active one.
@@ -221,8 +214,6 @@ module ogv_misc #(
     if (st1_v_q && st1_kind_q == STEP_OLD) old_q <= rd.rdata;
     if (st1_v_q && st1_kind_q == STEP_A) ue_a_q <= rd_ue;
     if (st1_v_q && st1_kind_q == STEP_OLD) ue_old_q <= (rd.ue & old_lane) != '0;
-    if (st1_v_q && st1_kind_q == STEP_OLD) oue_old_q <= rd.ue;
-    if (st1_v_q && st1_kind_q == STEP_A) oue_a_q <= rd.ue & {NL{rd_dst}};
   end
 
   // ---------------------------------------------------------------------------
@@ -240,15 +231,6 @@ module ogv_misc #(
     st2_pass_d = st1_pass_q;
     st2_pass_d.ue = ((st1_kind_q == STEP_B) && rd_ue) || (st1_pass_q.has_a && ue_a_q) ||
         (st1_pass_q.need_old && ue_old_q);
-    // old_ue: every uncorrectable lane word that a read of the destination
-    // beat's old value found (the VRF reported it): the merge read (all lanes,
-    // merged or not) and a VS1 or VS2 read of the same slot.
-    st2_pass_d.old_ue = '0;
-    if (st1_pass_q.need_old) st2_pass_d.old_ue[NL-1:0] = oue_old_q;
-    if (st1_pass_q.has_a) st2_pass_d.old_ue[NL-1:0] = st2_pass_d.old_ue[NL-1:0] | oue_a_q;
-    if ((st1_kind_q == STEP_B) && rd_dst) begin
-      st2_pass_d.old_ue[NL-1:0] = st2_pass_d.old_ue[NL-1:0] | rd.ue;
-    end
   end
 
   always_ff @(posedge clk) begin
@@ -456,16 +438,6 @@ module ogv_misc #(
     if (g_valid) asm_q <= asm_d;
   end
 
-  // old_ue of the beat: the OR over its passes (pass k = 0 starts a beat).
-  logic [NL-1:0] beat_oue_q;
-  logic [NL-1:0] beat_oue_d;
-
-  assign beat_oue_d = ((g_pass.k == '0) ? '0 : beat_oue_q) | g_pass.old_ue[NL-1:0];
-
-  always_ff @(posedge clk) begin
-    if (g_valid) beat_oue_q <= beat_oue_d;
-  end
-
   // Flags of the active elements, lowest trapping element of the pass.
   flags_t                  pass_flags;
   logic                    pass_trap;
@@ -568,7 +540,6 @@ module ogv_misc #(
     // A machine check carries zero flags and element 0.
     rq_in.flags  = rq_in.mcheck ? '0 : acc_flags_d;
     rq_in.elem   = rq_in.trap ? acc_idx_d : '0;
-    rq_in.old_ue = beat_oue_d;
     rq_in.data   = beat;
     if (!g_pass.beat_done) rq_in.data = g_pass.mvfs ? BW'(mvfs_res) : '0;
   end
@@ -675,7 +646,6 @@ module ogv_misc #(
   assign wr.tag     = wq_q.tag;
   assign wr.wdata   = wq_q.data;
   assign wr.lane_we = '1;
-  assign wr.old_ue  = wq_q.old_ue;
 
   // Forwarding: the beat in the write register is the final value of its
   // generation (whole merged lane words), granted or not. A reader that sees

@@ -154,7 +154,6 @@ package ogv_misc_pkg;
     logic [2:0]                         stride_log;  // index step per lane
     logic [ogv_pkg::MAX_LANES-1:0][3:0] act;         // active elements
     logic                               ue;          // uncorrectable operand or old value
-    logic [ogv_pkg::MAX_LANES-1:0]      old_ue;      // destination's old word read uncorrectable
   } pass_t;
 
 endpackage

@@ -9,14 +9,15 @@
 //            Bank writes come from the writeback network (bank_wr), with an
 //            armed injection XORed into the next written word of its lane.
 //            A write with bank_wr.save also reads the old word on the bank's
-//            history port (raw, returned on bank_wr.old_word). The scrubber
-//            reads a bank's shared port when no shared client requests it
-//            (forced after its wait bound) and writes back on scrub_wr.
+//            history port (raw, on bank_wr.old_word, with old_rep: its lane
+//            words reported uncorrectable since written, ogv_vrf_ue_mark). The
+//            scrubber reads a bank's shared port when no shared client
+//            requests it (forced after its wait bound), writes on scrub_wr.
 // Latency  : gnt in the request cycle; rdata/ce/ue the cycle after (RAM read,
 //            then decode). ecc_ce/ecc_ue report two cycles after the request
 //            (registered; a history-restore UE from hb_ue is merged in the
 //            same register). inj_applied_o pulses the cycle after the write
-//            that carried the injected error. old_word: the cycle after save.
+//            that carried the injected error. old_word, old_rep: save + 1.
 // Handshake: shared clients drive req and slot from registers and hold them
 //            until gnt; the grant is combinational from them and the arbiters'
 //            pointers (the unit's listed feed-through). Fault reports are
@@ -338,6 +339,8 @@ module ogv_vrf #(
   logic           [NBANK-1:0]                    sc_rd_q;  // C1: shared port read by the scrubber
   logic           [NBANK-1:0][NREAD-1:0][AW-1:0] raddr_q;  // C1: word address of each port
   logic           [NBANK-1:0][NREAD-1:0]         inst_q;  // C1: the port read for an instruction
+  logic           [NBANK-1:0][NREAD-1:0]         rep_q;  // C1: the port's read reports UE
+  logic           [NBANK-1:0][NREAD-1:0][NL-1:0] ue_rep;  // C1: its uncorrectable lanes
   logic           [NBANK-1:0][NREAD-1:0]         pend_hit;  // C1: the port's slot is pending
   logic           [   QD+1:0]                    pend_valid;
   ogv_pkg::slot_t [   QD+1:0]                    pend_slot;
@@ -375,11 +378,16 @@ module ogv_vrf #(
         end
       end
 
+      // The reads the ECC_UE report takes: instruction reads and, on the
+      // shared port, the scrubber's walk reads.
       if (p == SH_PORT) begin : g_sh
         assign inst_q[b][p] = bank_re_q[b][p] && !sc_rd_q[b];
+        assign rep_q[b][p]  = inst_q[b][p] || (sc_rd_q[b] && sc_walk);
       end else begin : g_fma
         assign inst_q[b][p] = bank_re_q[b][p];
+        assign rep_q[b][p]  = inst_q[b][p];
       end
+      assign ue_rep[b][p]         = bank_ue[b][p] & {NL{rep_q[b][p]}};
 
       // An instruction read that corrected a word not yet pending.
       assign push_cand[b*NREAD+p] = inst_q[b][p] && (|bank_ce[b][p]) && !pend_hit[b][p];
@@ -442,11 +450,30 @@ module ogv_vrf #(
       .wr_gnt_i      (scrub_wr.gnt)
   );
 
-  // The scrubber's write is no instruction's: no generation, no tag, no
-  // history save (old_ue unused).
-  assign scrub_wr.par    = 1'b0;
-  assign scrub_wr.tag    = '0;
-  assign scrub_wr.old_ue = '0;
+  // The scrubber's write is no instruction's: no generation, no tag.
+  assign scrub_wr.par = 1'b0;
+  assign scrub_wr.tag = '0;
+
+  // ---------------------------------------------------------------------------
+  // Reported-since-written marks per bank (ogv_vrf_ue_mark): set by the reads
+  // the ECC_UE report takes, cleared by every bank write, returned with the
+  // old word of a save (bank_wr.old_rep).
+  // ---------------------------------------------------------------------------
+  for (genvar b = 0; b < NBANK; b++) begin : g_mark
+    ogv_vrf_ue_mark #(
+        .CFG  (CFG),
+        .NREAD(NREAD)
+    ) u_mark (
+        .clk       (clk),
+        .rst_ni    (rst_ni),
+        .we_i      (bank_we[b]),
+        .waddr_i   (bank_wr[b].addr),
+        .save_i    (bank_wr[b].save),
+        .rep_i     (ue_rep[b]),
+        .rep_addr_i(raddr_q[b]),
+        .old_rep_o (bank_wr[b].old_rep)
+    );
+  end
 
   // ---------------------------------------------------------------------------
   // ECC fault reports: any granted read that saw an error, lowest lane. A

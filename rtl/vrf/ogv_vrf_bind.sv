@@ -1,5 +1,6 @@
-// ogv_vrf_bind: binds ogv_vrf_chk into every ogv_vrf and ogv_vrf_scrub_chk into
-// every ogv_vrf_scrub (simulation only).
+// ogv_vrf_bind: binds ogv_vrf_chk into every ogv_vrf, ogv_vrf_scrub_chk into
+// every ogv_vrf_scrub and ogv_vrf_ue_mark_chk into every ogv_vrf_ue_mark
+// (simulation only).
 bind ogv_vrf ogv_vrf_chk #(
     .CFG(CFG)
 ) u_vrf_chk (
@@ -12,7 +13,9 @@ bind ogv_vrf ogv_vrf_chk #(
     .sh_slot (sh_slot),
     .sh_bank (sh_bank),
     .sh_gnt  (sh_gnt),
-    .sc_take (sc_take)
+    .sc_take (sc_take),
+    .ue_rep  (ue_rep),
+    .ue_lane (ue_lane)
 );
 
 bind ogv_vrf_scrub ogv_vrf_scrub_chk #(
@@ -39,4 +42,19 @@ bind ogv_vrf_scrub ogv_vrf_scrub_chk #(
     .wr_data_o     (wr_data_o),
     .wr_lane_we_o  (wr_lane_we_o),
     .wr_gnt_i      (wr_gnt_i)
+);
+
+bind ogv_vrf_ue_mark ogv_vrf_ue_mark_chk #(
+    .CFG  (CFG),
+    .NREAD(NREAD)
+) u_ue_mark_chk (
+    .clk       (clk),
+    .rst_ni    (rst_ni),
+    .we_i      (we_i),
+    .waddr_i   (waddr_i),
+    .save_i    (save_i),
+    .rep_i     (rep_i),
+    .rep_addr_i(rep_addr_i),
+    .mark_q    (mark_q),
+    .old_rep_o (old_rep_o)
 );

@@ -5,29 +5,34 @@
 //            grant per bank (the scrubber's read included: never with a
 //            client's), the client holds req and slot until gnt, and a waiting
 //            client is granted within SH_WAIT_BOUND cycles (round robin, plus
-//            the one cycle a forced scrub read may take).
+//            the one cycle a forced scrub read may take). The per-port UE
+//            reports that feed the marks (ue_rep) are the ECC_UE report's lanes.
 // Latency  : none (checker only).
 // Handshake: observes the read-port req/gnt handshakes.
 module ogv_vrf_chk #(
     parameter  ogv_pkg::cfg_t CFG = ogv_pkg::CFG_EDGE,
     localparam int unsigned   NRF = CFG.nread_fma,
     localparam int unsigned   NFP = CFG.nfma * CFG.nread_fma,
-    localparam int unsigned   NSH = ogv_vrf_pkg::NSH
+    localparam int unsigned   NSH = ogv_vrf_pkg::NSH,
+    localparam int unsigned   NL  = CFG.nlanes
 ) (
     // clock and reset
-    input logic                           clk,
-    input logic                           rst_ni,
+    input logic                                          clk,
+    input logic                                          rst_ni,
     // FMA read ports (flat views inside ogv_vrf)
-    input logic           [      NFP-1:0] fma_req,
-    input ogv_pkg::slot_t [      NFP-1:0] fma_slot,
-    input logic           [      NFP-1:0] fma_bank,
+    input logic           [      NFP-1:0]                fma_req,
+    input ogv_pkg::slot_t [      NFP-1:0]                fma_slot,
+    input logic           [      NFP-1:0]                fma_bank,
     // shared read ports
-    input logic           [      NSH-1:0] sh_req,
-    input ogv_pkg::slot_t [      NSH-1:0] sh_slot,
-    input logic           [      NSH-1:0] sh_bank,
-    input logic           [      NSH-1:0] sh_gnt,
+    input logic           [      NSH-1:0]                sh_req,
+    input ogv_pkg::slot_t [      NSH-1:0]                sh_slot,
+    input logic           [      NSH-1:0]                sh_bank,
+    input logic           [      NSH-1:0]                sh_gnt,
     // scrubber read grant per bank
-    input logic           [CFG.nbank-1:0] sc_take
+    input logic           [CFG.nbank-1:0]                sc_take,
+    // uncorrectable lanes per bank port that set the marks, and the report's
+    input logic           [CFG.nbank-1:0][NRF:0][NL-1:0] ue_rep,
+    input logic           [       NL-1:0]                ue_lane
 );
 
   localparam int unsigned NFMA = CFG.nfma;
@@ -66,6 +71,19 @@ module ogv_vrf_chk #(
     assert property (@(posedge clk) disable iff (chk_off) $onehot0({sc_take[b], sh_in_bank}))
     else $error("ogv_vrf: two shared-port grants in bank %0d", b);
   end
+
+  // The marks follow exactly the reads the ECC_UE report takes.
+  logic [NL-1:0] ue_rep_any;
+  always_comb begin
+    ue_rep_any = '0;
+    for (int unsigned b = 0; b < NBANK; b++) begin
+      for (int unsigned p = 0; p <= NRF; p++) ue_rep_any = ue_rep_any | ue_rep[b][p];
+    end
+  end
+
+  a_mark_reads :
+  assert property (@(posedge clk) disable iff (chk_off) ue_rep_any == ue_lane)
+  else $error("ogv_vrf: the mark reports differ from the ECC_UE report's lanes");
 
   for (genvar i = 0; i < NFP; i++) begin : g_fma
     a_fma_slot_range :

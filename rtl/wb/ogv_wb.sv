@@ -12,12 +12,12 @@
 //            (zero data, valid check bits), both banks in parallel, in NSLOT/2
 //            cycles, with init_busy_o high and no writer granted and no write
 //            event. A granted write whose tag has the history save bit
-//            (hb.save) reads the old word (bank_wr.save) and pushes it with the
-//            write's old_ue (hb.push_rep) the next cycle; a restore (hb.rst_valid,
-//            ahead of every writer) is written raw. The scrubber's write-back
-//            (scrub_wr) is below every writer: granted a bank only when no
-//            other writer, clear, restore or flush uses it; no write event,
-//            no save; its refused cycles count toward the bank's hold.
+//            (hb.save) reads the old word (bank_wr.save) and pushes it and the
+//            VRF's mark of it (bank_wr.old_rep) the next cycle; a history
+//            restore (hb.rst_valid, ahead of every writer) is written raw. The
+//            scrubber's write-back (scrub_wr) is below every writer: granted a
+//            bank only when no other writer, clear, restore or flush uses it;
+//            no write event, no save; its refused cycles count toward the hold.
 // Latency  : combinational: gnt, bank_wr and wr_evt are all in the writer's
 //            request cycle; a read requested in the next cycle sees the data.
 //            hold is registered.
@@ -95,7 +95,6 @@ module ogv_wb #(
   ogv_pkg::tag_t  [NWR-1:0]                 wr_tag;
   logic           [NWR-1:0][NL-1:0][DW-1:0] wr_data;
   logic           [NWR-1:0][NL-1:0]         wr_lane_we;
-  logic           [NWR-1:0][NL-1:0]         wr_old_ue;
   logic           [NWR-1:0]                 wr_save;
 
   for (genvar p = 0; p < NFMA; p++) begin : g_fma_in
@@ -105,7 +104,6 @@ module ogv_wb #(
     assign wr_tag[WR_FMA0+p]     = fma_wr[p].tag;
     assign wr_data[WR_FMA0+p]    = fma_wr[p].wdata;
     assign wr_lane_we[WR_FMA0+p] = fma_wr[p].lane_we;
-    assign wr_old_ue[WR_FMA0+p]  = fma_wr[p].old_ue;
     assign fma_wr[p].gnt         = wr_gnt[WR_FMA0+p];
   end
 
@@ -115,7 +113,6 @@ module ogv_wb #(
   assign wr_tag[WR_LD]       = ld_wr.tag;
   assign wr_data[WR_LD]      = ld_wr.wdata;
   assign wr_lane_we[WR_LD]   = ld_wr.lane_we;
-  assign wr_old_ue[WR_LD]    = ld_wr.old_ue;
   assign ld_wr.gnt           = wr_gnt[WR_LD];
 
   assign wr_req[WR_DIV]      = div_wr.req;
@@ -124,7 +121,6 @@ module ogv_wb #(
   assign wr_tag[WR_DIV]      = div_wr.tag;
   assign wr_data[WR_DIV]     = div_wr.wdata;
   assign wr_lane_we[WR_DIV]  = div_wr.lane_we;
-  assign wr_old_ue[WR_DIV]   = div_wr.old_ue;
   assign div_wr.gnt          = wr_gnt[WR_DIV];
 
   assign wr_req[WR_MISC]     = misc_wr.req;
@@ -133,7 +129,6 @@ module ogv_wb #(
   assign wr_tag[WR_MISC]     = misc_wr.tag;
   assign wr_data[WR_MISC]    = misc_wr.wdata;
   assign wr_lane_we[WR_MISC] = misc_wr.lane_we;
-  assign wr_old_ue[WR_MISC]  = misc_wr.old_ue;
   assign misc_wr.gnt         = wr_gnt[WR_MISC];
 
   logic             sc_bank;
@@ -207,7 +202,6 @@ module ogv_wb #(
     ogv_pkg::tag_t                           sel_tag;
     logic               [    NL-1:0][DW-1:0] sel_data;
     logic               [    NL-1:0]         sel_we;
-    logic               [    NL-1:0]         sel_old_ue;
     logic               [    NL-1:0][DW-1:0] enc_data;
     logic                                    sel_save;
     logic                                    rst_now;
@@ -215,7 +209,6 @@ module ogv_wb #(
     logic                                    save_q;
     ogv_pkg::slot_t                          save_slot_q;
     ogv_pkg::tag_t                           save_tag_q;
-    logic               [    NL-1:0]         save_rep_q;
     ogv_vrf_pkg::word_t [    NL-1:0]         enc_word;
 
     // No writer is granted while the clear runs (nothing issues then) or
@@ -284,14 +277,13 @@ module ogv_wb #(
 
     // One-hot AND-OR select of the granted writer's payload.
     always_comb begin
-      sel_addr   = '0;
-      sel_slot   = '0;
-      sel_par    = 1'b0;
-      sel_tag    = '0;
-      sel_data   = '0;
-      sel_we     = '0;
-      sel_old_ue = '0;
-      sel_save   = 1'b0;
+      sel_addr = '0;
+      sel_slot = '0;
+      sel_par  = 1'b0;
+      sel_tag  = '0;
+      sel_data = '0;
+      sel_we   = '0;
+      sel_save = 1'b0;
       if (sc_gnt[b]) begin
         sel_addr = sc_addr;
         sel_data = scrub_wr.wdata;
@@ -299,14 +291,13 @@ module ogv_wb #(
       end
       for (int unsigned i = 0; i < NWR; i++) begin
         if (bgnt[i]) begin
-          sel_save   = sel_save | wr_save[i];
-          sel_addr   = sel_addr | wr_addr[i];
-          sel_slot   = sel_slot | wr_slot[i];
-          sel_par    = sel_par | wr_par[i];
-          sel_tag    = sel_tag | wr_tag[i];
-          sel_data   = sel_data | wr_data[i];
-          sel_we     = sel_we | wr_lane_we[i];
-          sel_old_ue = sel_old_ue | wr_old_ue[i];
+          sel_save = sel_save | wr_save[i];
+          sel_addr = sel_addr | wr_addr[i];
+          sel_slot = sel_slot | wr_slot[i];
+          sel_par  = sel_par | wr_par[i];
+          sel_tag  = sel_tag | wr_tag[i];
+          sel_data = sel_data | wr_data[i];
+          sel_we   = sel_we | wr_lane_we[i];
         end
       end
     end
@@ -331,10 +322,8 @@ module ogv_wb #(
     assign save_now[b] = bvalid && sel_save;
     assign bank_wr[b].save = save_now[b];
 
-    // Save: slot, tag and old_ue of the write now, the old word from the VRF
-    // next. old_ue is taken for every lane, lane_we or not: the saved beat
-    // holds every lane word and the restore writes them all back, and a lane
-    // word the writer read but does not write is the word the VRF reported.
+    // Save: slot and tag of the write now, the old word and its mark (lane
+    // words already reported uncorrectable) from the VRF next.
     always_ff @(posedge clk) begin
       if (!rst_ni) save_q <= 1'b0;
       else save_q <= bvalid && sel_save;
@@ -344,7 +333,6 @@ module ogv_wb #(
       if (bvalid && sel_save) begin
         save_slot_q <= sel_slot;
         save_tag_q  <= sel_tag;
-        save_rep_q  <= sel_old_ue;
       end
     end
 
@@ -352,7 +340,7 @@ module ogv_wb #(
     assign hb.push_slot[b]  = save_slot_q;
     assign hb.push_tag[b]   = save_tag_q;
     assign hb.push_word[b]  = bank_wr[b].old_word;
-    assign hb.push_rep[b]   = save_rep_q;
+    assign hb.push_rep[b]   = bank_wr[b].old_rep;
 
     assign evt_valid[b]     = bvalid;
     assign wr_evt[b].valid  = evt_valid[b];

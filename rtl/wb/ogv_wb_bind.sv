@@ -17,14 +17,10 @@ bind ogv_wb ogv_wb_chk #(
     .wr_tag    (wr_tag),
     .wr_data   (wr_data),
     .wr_lane_we(wr_lane_we),
-    .wr_old_ue (wr_old_ue),
     .bank_gnt  (bank_gnt),
     .init_busy (init_busy),
     .flush     (flush_i),
-    .rst_valid (hb.rst_valid),
-    .save_now  (save_now),
-    .push_valid(hb.push_valid),
-    .push_rep  (hb.push_rep)
+    .rst_valid (hb.rst_valid)
 );
 
 bind ogv_wb ogv_wb_scrub_chk #(
@@ -35,7 +31,6 @@ bind ogv_wb ogv_wb_scrub_chk #(
     .rst_ni   (rst_ni),
     .sc_req   (scrub_wr.req),
     .sc_slot  (scrub_wr.slot),
-    .sc_old_ue(scrub_wr.old_ue),
     .sc_gnt   (sc_gnt),
     .bank_gnt (bank_gnt),
     .evt_valid(evt_valid),

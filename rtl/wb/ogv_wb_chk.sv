@@ -6,8 +6,7 @@
 //            divide) holds req and payload (unless a flush withdraws it), slots
 //            in range, nothing granted in a flush cycle (a writer's request
 //            may still be up: it drives req from its own flops), no request
-//            for a bank while a history restore writes it, a history push
-//            carries the saving write's old_ue (push_rep).
+//            for a bank while a history restore writes it.
 // Latency  : none (checker only).
 // Handshake: observes the writer req/gnt handshakes.
 module ogv_wb_chk #(
@@ -32,17 +31,12 @@ module ogv_wb_chk #(
     input ogv_pkg::tag_t  [  NWR-1:0]          wr_tag,
     input logic           [  NWR-1:0][ BW-1:0] wr_data,
     input logic           [  NWR-1:0][ NL-1:0] wr_lane_we,
-    input logic           [  NWR-1:0][ NL-1:0] wr_old_ue,
     // per-bank grants
     input logic           [NBANK-1:0][NWR-1:0] bank_gnt,
     // clear after reset
     input logic                                init_busy,
     input logic                                flush,
-    input logic           [NBANK-1:0]          rst_valid,
-    // history saves and pushes
-    input logic           [NBANK-1:0]          save_now,
-    input logic           [NBANK-1:0]          push_valid,
-    input logic           [NBANK-1:0][ NL-1:0] push_rep
+    input logic           [NBANK-1:0]          rst_valid
 );
 
   localparam int unsigned NFMA = CFG.nfma;
@@ -126,35 +120,8 @@ module ogv_wb_chk #(
         wr_data[I]
     ) && $stable(
         wr_lane_we[I]
-    ) && $stable(
-        wr_old_ue[I]
     ))
     else $error("ogv_wb: variable writer %0d dropped or changed a waiting request", I);
-  end
-
-  // The push of a save carries the old_ue of the write granted in the cycle
-  // before (every lane, written or not).
-  for (genvar b = 0; b < NBANK; b++) begin : g_push
-    logic [NL-1:0] exp_rep;
-    logic [NL-1:0] exp_rep_q;
-    logic          save_q;
-
-    always_comb begin
-      exp_rep = '0;
-      for (int unsigned i = 0; i < NWR; i++) begin
-        if (bank_gnt[b][i]) exp_rep = exp_rep | wr_old_ue[i];
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      save_q    <= save_now[b];
-      exp_rep_q <= exp_rep;
-    end
-
-    a_push_rep :
-    assert property (@(posedge clk) disable iff (chk_off)
-        push_valid[b] && save_q |-> push_rep[b] == exp_rep_q)
-    else $error("ogv_wb: history push on bank %0d without the saving write's old_ue", b);
   end
 
 endmodule

@@ -3,14 +3,13 @@
 // Function : the scrubber is granted a bank only when it requests that bank,
 //            no listed writer is granted it, and no clear, restore or flush is
 //            under way; at most one scrubber grant per cycle; its write makes
-//            no write event and no history save; it marks no old_ue.
+//            no write event and no history save.
 // Latency  : none (checker only).
 // Handshake: observes scrub_wr.req and the per-bank scrubber grant.
 module ogv_wb_scrub_chk #(
     parameter  ogv_pkg::cfg_t CFG   = ogv_pkg::CFG_EDGE,
     parameter  int unsigned   NWR   = 3,
-    localparam int unsigned   NBANK = CFG.nbank,
-    localparam int unsigned   NL    = CFG.nlanes
+    localparam int unsigned   NBANK = CFG.nbank
 ) (
     // clock and reset
     input logic                                clk,
@@ -18,7 +17,6 @@ module ogv_wb_scrub_chk #(
     // scrubber write-back request and its grant per bank
     input logic                                sc_req,
     input ogv_pkg::slot_t                      sc_slot,
-    input logic           [   NL-1:0]          sc_old_ue,
     input logic           [NBANK-1:0]          sc_gnt,
     // listed writers' grants, write events and saves per bank
     input logic           [NBANK-1:0][NWR-1:0] bank_gnt,
@@ -41,10 +39,6 @@ module ogv_wb_scrub_chk #(
   a_sc_gnt_onehot :
   assert property (@(posedge clk) disable iff (chk_off) $onehot0(sc_gnt))
   else $error("ogv_wb: scrubber granted on two banks");
-
-  a_sc_no_old_ue :
-  assert property (@(posedge clk) disable iff (chk_off) sc_req |-> sc_old_ue == '0)
-  else $error("ogv_wb: scrubber write-back with an old_ue mark");
 
   for (genvar b = 0; b < NBANK; b++) begin : g_bank
     a_sc_gnt_req :

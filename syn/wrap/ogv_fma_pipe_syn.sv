@@ -70,7 +70,6 @@ module ogv_fma_pipe_syn #(
     output ogv_pkg::tag_t                                              wr_tag_o,
     output logic                    [                  BW-1:0]         wr_wdata_o,
     output logic                    [                  NL-1:0]         wr_lane_we_o,
-    output logic                    [                  NL-1:0]         wr_old_ue_o,
     // this pipe's result buses
     output logic                                                       early_valid_o,
     output ogv_pkg::slot_t                                             early_slot_o,
@@ -178,7 +177,6 @@ module ogv_fma_pipe_syn #(
   assign wr_tag_o               = wr.tag;
   assign wr_wdata_o             = wr.wdata;
   assign wr_lane_we_o           = wr.lane_we;
-  assign wr_old_ue_o            = wr.old_ue;
   assign wr.gnt                 = 1'b1;
 
   // This pipe's buses drive its own forwarding inputs (entry PIPE) and the

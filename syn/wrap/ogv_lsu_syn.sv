@@ -63,7 +63,6 @@ module ogv_lsu_syn #(
     output ogv_pkg::tag_t                           ld_wr_tag_o,
     output logic                 [  BW-1:0]         ld_wr_wdata_o,
     output logic                 [  NL-1:0]         ld_wr_lane_we_o,
-    output logic                 [  NL-1:0]         ld_wr_old_ue_o,
     input  logic                                    ld_wr_gnt_i,
     // result buses: FMA early and final (one entry per pipe), misc
     input  logic                 [NFMA-1:0]         fwd_early_valid_i,
@@ -208,7 +207,6 @@ module ogv_lsu_syn #(
   assign ld_wr_tag_o       = ld_wr.tag;
   assign ld_wr_wdata_o     = ld_wr.wdata;
   assign ld_wr_lane_we_o   = ld_wr.lane_we;
-  assign ld_wr_old_ue_o    = ld_wr.old_ue;
   assign ld_wr.gnt         = ld_wr_gnt_i;
 
   for (genvar p = 0; p < NFMA; p++) begin : g_fwd

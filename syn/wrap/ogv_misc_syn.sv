@@ -35,7 +35,6 @@ module ogv_misc_syn #(
     output ogv_pkg::tag_t                         wr_tag_o,
     output logic                    [BW-1:0]      wr_wdata_o,
     output logic                    [NL-1:0]      wr_lane_we_o,
-    output logic                    [NL-1:0]      wr_old_ue_o,
     input  logic                                  wr_gnt_i,
     output logic                                  cpl_valid_o,
     output ogv_pkg::cpl_t                         cpl_o,
@@ -96,7 +95,6 @@ module ogv_misc_syn #(
   assign wr_tag_o         = wr.tag;
   assign wr_wdata_o       = wr.wdata;
   assign wr_lane_we_o     = wr.lane_we;
-  assign wr_old_ue_o      = wr.old_ue;
   assign wr.gnt           = wr_gnt_i;
   assign cpl_valid_o      = cpl.valid;
   assign cpl_o            = cpl.cpl;

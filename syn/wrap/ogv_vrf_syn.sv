@@ -39,6 +39,7 @@ module ogv_vrf_syn #(
     input  logic                   [NBANK-1:0][NL-1:0] bank_lane_we_i,
     input  logic                   [NBANK-1:0]         bank_save_i,
     output ogv_vrf_pkg::word_t     [NBANK-1:0][NL-1:0] bank_old_word_o,
+    output logic                   [NBANK-1:0][NL-1:0] bank_old_rep_o,
     // fault reports and the history-restore uncorrectable report
     output logic                                       ecc_ce_valid_o,
     output ogv_pkg::fault_info_t                       ecc_ce_info_o,
@@ -58,7 +59,6 @@ module ogv_vrf_syn #(
     output ogv_pkg::tag_t                              scrub_wr_tag_o,
     output logic                   [   BW-1:0]         scrub_wr_wdata_o,
     output logic                   [   NL-1:0]         scrub_wr_lane_we_o,
-    output logic                   [   NL-1:0]         scrub_wr_old_ue_o,
     input  logic                                       scrub_wr_gnt_i,
     input  logic                                       scrub_pause_i,
     output logic                                       scrub_idle_o
@@ -96,6 +96,7 @@ module ogv_vrf_syn #(
     assign bank_wr[b].lane_we = bank_lane_we_i[b];
     assign bank_wr[b].save    = bank_save_i[b];
     assign bank_old_word_o[b] = bank_wr[b].old_word;
+    assign bank_old_rep_o[b]  = bank_wr[b].old_rep;
   end
 
   assign ecc_ce_valid_o = ecc_ce.valid;
@@ -116,7 +117,6 @@ module ogv_vrf_syn #(
   assign scrub_wr_tag_o     = scrub_wr.tag;
   assign scrub_wr_wdata_o   = scrub_wr.wdata;
   assign scrub_wr_lane_we_o = scrub_wr.lane_we;
-  assign scrub_wr_old_ue_o  = scrub_wr.old_ue;
   assign scrub_wr.gnt       = scrub_wr_gnt_i;
 
   ogv_vrf #(

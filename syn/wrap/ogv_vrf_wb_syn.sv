@@ -30,7 +30,6 @@ module ogv_vrf_wb_syn #(
     input  ogv_pkg::tag_t          [            NWR-1:0]                 wr_tag_i,
     input  logic                   [            NWR-1:0][BW-1:0]         wr_wdata_i,
     input  logic                   [            NWR-1:0][NL-1:0]         wr_lane_we_i,
-    input  logic                   [            NWR-1:0][NL-1:0]         wr_old_ue_i,
     output logic                   [            NWR-1:0]                 wr_gnt_o,
     // write events to the scoreboard
     output logic                   [          NBANK-1:0]                 evt_valid_o,
@@ -102,7 +101,6 @@ module ogv_vrf_wb_syn #(
     assign fma_wr[p].tag     = wr_tag_i[p];
     assign fma_wr[p].wdata   = wr_wdata_i[p];
     assign fma_wr[p].lane_we = wr_lane_we_i[p];
-    assign fma_wr[p].old_ue  = wr_old_ue_i[p];
     assign wr_gnt_o[p]       = fma_wr[p].gnt;
   end
 
@@ -112,7 +110,6 @@ module ogv_vrf_wb_syn #(
   assign ld_wr.tag        = wr_tag_i[NFMA];
   assign ld_wr.wdata      = wr_wdata_i[NFMA];
   assign ld_wr.lane_we    = wr_lane_we_i[NFMA];
-  assign ld_wr.old_ue     = wr_old_ue_i[NFMA];
   assign wr_gnt_o[NFMA]   = ld_wr.gnt;
   assign div_wr.req       = wr_req_i[NFMA+1];
   assign div_wr.slot      = wr_slot_i[NFMA+1];
@@ -120,7 +117,6 @@ module ogv_vrf_wb_syn #(
   assign div_wr.tag       = wr_tag_i[NFMA+1];
   assign div_wr.wdata     = wr_wdata_i[NFMA+1];
   assign div_wr.lane_we   = wr_lane_we_i[NFMA+1];
-  assign div_wr.old_ue    = wr_old_ue_i[NFMA+1];
   assign wr_gnt_o[NFMA+1] = div_wr.gnt;
   assign misc_wr.req      = wr_req_i[NFMA+2];
   assign misc_wr.slot     = wr_slot_i[NFMA+2];
@@ -128,7 +124,6 @@ module ogv_vrf_wb_syn #(
   assign misc_wr.tag      = wr_tag_i[NFMA+2];
   assign misc_wr.wdata    = wr_wdata_i[NFMA+2];
   assign misc_wr.lane_we  = wr_lane_we_i[NFMA+2];
-  assign misc_wr.old_ue   = wr_old_ue_i[NFMA+2];
   assign wr_gnt_o[NFMA+2] = misc_wr.gnt;
 
   for (genvar b = 0; b < NBANK; b++) begin : g_evt

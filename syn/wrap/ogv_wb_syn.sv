@@ -28,7 +28,6 @@ module ogv_wb_syn #(
     input  ogv_pkg::tag_t      [            NWR-1:0]                 wr_tag_i,
     input  logic               [            NWR-1:0][BW-1:0]         wr_wdata_i,
     input  logic               [            NWR-1:0][NL-1:0]         wr_lane_we_i,
-    input  logic               [            NWR-1:0][NL-1:0]         wr_old_ue_i,
     output logic               [            NWR-1:0]                 wr_gnt_o,
     // scrubber write-back (lowest priority)
     input  logic                                                     sc_req_i,
@@ -43,6 +42,7 @@ module ogv_wb_syn #(
     output logic               [          NBANK-1:0][NL-1:0]         bank_lane_we_o,
     output logic               [          NBANK-1:0]                 bank_save_o,
     input  ogv_vrf_pkg::word_t [          NBANK-1:0][NL-1:0]         bank_old_word_i,
+    input  logic               [          NBANK-1:0][NL-1:0]         bank_old_rep_i,
     // write events to the scoreboard
     output logic               [          NBANK-1:0]                 evt_valid_o,
     output ogv_pkg::slot_t     [          NBANK-1:0]                 evt_slot_o,
@@ -76,7 +76,6 @@ module ogv_wb_syn #(
   assign scrub_wr.tag     = '0;
   assign scrub_wr.wdata   = sc_wdata_i;
   assign scrub_wr.lane_we = sc_lane_we_i;
-  assign scrub_wr.old_ue  = '0;
   assign sc_gnt_o         = scrub_wr.gnt;
   ogv_vrf_bank_if #(.CFG(CFG)) bank_wr[NBANK] ();
   ogv_wr_evt_if wr_evt[NBANK] ();
@@ -89,7 +88,6 @@ module ogv_wb_syn #(
     assign fma_wr[p].tag     = wr_tag_i[p];
     assign fma_wr[p].wdata   = wr_wdata_i[p];
     assign fma_wr[p].lane_we = wr_lane_we_i[p];
-    assign fma_wr[p].old_ue  = wr_old_ue_i[p];
     assign wr_gnt_o[p]       = fma_wr[p].gnt;
   end
 
@@ -99,7 +97,6 @@ module ogv_wb_syn #(
   assign ld_wr.tag        = wr_tag_i[NFMA];
   assign ld_wr.wdata      = wr_wdata_i[NFMA];
   assign ld_wr.lane_we    = wr_lane_we_i[NFMA];
-  assign ld_wr.old_ue     = wr_old_ue_i[NFMA];
   assign wr_gnt_o[NFMA]   = ld_wr.gnt;
   assign div_wr.req       = wr_req_i[NFMA+1];
   assign div_wr.slot      = wr_slot_i[NFMA+1];
@@ -107,7 +104,6 @@ module ogv_wb_syn #(
   assign div_wr.tag       = wr_tag_i[NFMA+1];
   assign div_wr.wdata     = wr_wdata_i[NFMA+1];
   assign div_wr.lane_we   = wr_lane_we_i[NFMA+1];
-  assign div_wr.old_ue    = wr_old_ue_i[NFMA+1];
   assign wr_gnt_o[NFMA+1] = div_wr.gnt;
   assign misc_wr.req      = wr_req_i[NFMA+2];
   assign misc_wr.slot     = wr_slot_i[NFMA+2];
@@ -115,7 +111,6 @@ module ogv_wb_syn #(
   assign misc_wr.tag      = wr_tag_i[NFMA+2];
   assign misc_wr.wdata    = wr_wdata_i[NFMA+2];
   assign misc_wr.lane_we  = wr_lane_we_i[NFMA+2];
-  assign misc_wr.old_ue   = wr_old_ue_i[NFMA+2];
   assign wr_gnt_o[NFMA+2] = misc_wr.gnt;
 
   for (genvar b = 0; b < NBANK; b++) begin : g_bank
@@ -125,6 +120,7 @@ module ogv_wb_syn #(
     assign bank_lane_we_o[b]   = bank_wr[b].lane_we;
     assign bank_save_o[b]      = bank_wr[b].save;
     assign bank_wr[b].old_word = bank_old_word_i[b];
+    assign bank_wr[b].old_rep  = bank_old_rep_i[b];
     assign evt_valid_o[b]      = wr_evt[b].valid;
     assign evt_slot_o[b]       = wr_evt[b].slot;
     assign evt_par_o[b]        = wr_evt[b].par;

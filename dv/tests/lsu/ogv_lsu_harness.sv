@@ -127,8 +127,6 @@ module ogv_lsu_harness #(
     output logic                                    ld_wr_fire,
     output logic          [    ogv_pkg::SLOT_W-1:0] ld_wr_slot,
     output logic                                    ld_wr_par,
-    // lane words whose old value the write's merge read found uncorrectable
-    output logic          [                 NL-1:0] ld_wr_old_ue,
     // subordinate mode: AWREADY only while WVALID is high or after the
     // burst's WLAST; the AWREADY the manager sees (the AW handshake is
     // m_axi_awvalid && awready_to_lsu)
@@ -343,7 +341,6 @@ module ogv_lsu_harness #(
   assign ld_wr_fire    = ld_wr.req && ld_wr.gnt;
   assign ld_wr_slot    = ld_wr.slot;
   assign ld_wr_par     = ld_wr.par;
-  assign ld_wr_old_ue  = ld_wr.old_ue;
 
   // behavioural VRF
   logic [BW-1:0] vrf_q      [1<<ogv_pkg::SLOT_W];  // indexed by the full slot

@@ -1,0 +1,132 @@
+// ogv_vrf_ue_mark_chk: bound assertion checker of ogv_vrf_ue_mark (bound by
+// ogv_vrf_bind).
+// Function : from its own record, per word and lane, of the cycle of the last
+//            write and of the latest read cycle whose read reported the lane
+//            uncorrectable: a mark rises only in the cycle after such a report
+//            of that word, a mark is clear in the cycle after a write of that
+//            lane word, every mark equals "a report of a read after the last
+//            write", and old_rep equals "a read after the saved word's last
+//            write and no later than the save reported it" in the cycle after
+//            every save, for every lane.
+// Latency  : none (checker only).
+// Handshake: observes the bank write, the saves and the read reports.
+module ogv_vrf_ue_mark_chk #(
+    parameter  ogv_pkg::cfg_t CFG   = ogv_pkg::CFG_EDGE,
+    parameter  int unsigned   NREAD = 4,
+    localparam int unsigned   NL    = CFG.nlanes,
+    localparam int unsigned   DEPTH = ogv_pkg::bank_depth(CFG),
+    localparam int unsigned   AW    = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    // clock and reset
+    input logic                     clk,
+    input logic                     rst_ni,
+    // the checked module's inputs, mark array and output
+    input logic [   NL-1:0]         we_i,
+    input logic [   AW-1:0]         waddr_i,
+    input logic                     save_i,
+    input logic [NREAD-1:0][NL-1:0] rep_i,
+    input logic [NREAD-1:0][AW-1:0] rep_addr_i,
+    input logic [DEPTH-1:0][NL-1:0] mark_q,
+    input logic [   NL-1:0]         old_rep_o
+);
+
+  localparam int unsigned CW = 32;  // cycle stamps (0: never)
+
+  // Checks are off while rst_ni is low and in the cycle after its release
+  // (rst_ni of the previous edge): the record is reset with the design.
+  logic rst_past_q;
+  logic chk_off;
+  always_ff @(posedge clk) begin
+    rst_past_q <= rst_ni;
+  end
+  assign chk_off = !rst_ni || !rst_past_q;
+
+  // cyc_q: this cycle's stamp. wr_cyc_q: the cycle of the last write of each
+  // lane word (before this cycle). rd_cyc_q: the latest read cycle of a read
+  // that reported the lane word uncorrectable, from reports before this cycle.
+  logic [   CW-1:0]                 cyc_q;
+  logic [DEPTH-1:0][NL-1:0][CW-1:0] wr_cyc_q;
+  logic [DEPTH-1:0][NL-1:0][CW-1:0] rd_cyc_q;
+  logic [DEPTH-1:0][NL-1:0][CW-1:0] rd_cyc_now;  // with this cycle's reports
+  logic [DEPTH-1:0][NL-1:0]         rep_now;  // reported this cycle
+  logic [DEPTH-1:0][NL-1:0]         wr_now;  // written this cycle
+  logic                             save_q;
+  logic [   AW-1:0]                 sav_addr_q;
+  logic [   NL-1:0][CW-1:0]         sav_wr_cyc_q;  // saved word's last write
+
+  always_comb begin
+    for (int unsigned w = 0; w < DEPTH; w++) begin
+      for (int unsigned l = 0; l < NL; l++) begin
+        rep_now[w][l] = 1'b0;
+        for (int unsigned p = 0; p < NREAD; p++) begin
+          if (rep_i[p][l] && rep_addr_i[p] == AW'(w)) rep_now[w][l] = 1'b1;
+        end
+        // The read of this cycle's report was addressed in the previous cycle.
+        rd_cyc_now[w][l] = rep_now[w][l] ? cyc_q - 1'b1 : rd_cyc_q[w][l];
+        wr_now[w][l]     = we_i[l] && waddr_i == AW'(w);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) begin
+      cyc_q    <= CW'(2);
+      wr_cyc_q <= '0;
+      rd_cyc_q <= '0;
+      save_q   <= 1'b0;
+    end else begin
+      cyc_q    <= cyc_q + 1'b1;
+      rd_cyc_q <= rd_cyc_now;
+      save_q   <= save_i;
+      for (int unsigned w = 0; w < DEPTH; w++) begin
+        for (int unsigned l = 0; l < NL; l++) begin
+          if (wr_now[w][l]) wr_cyc_q[w][l] <= cyc_q;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (save_i) begin
+      sav_addr_q   <= waddr_i;
+      sav_wr_cyc_q <= wr_cyc_q[waddr_i];
+    end
+  end
+
+  for (genvar w = 0; w < DEPTH; w++) begin : g_word
+    for (genvar l = 0; l < NL; l++) begin : g_lane
+      a_set_after_report :
+      assert property (@(posedge clk) disable iff (chk_off) $rose(
+          mark_q[w][l]
+      ) |-> $past(
+          rep_now[w][l]
+      ))
+      else $error("ogv_vrf_ue_mark: word %0d lane %0d marked without a report", w, l);
+
+      a_clear_after_write :
+      assert property (@(posedge clk) disable iff (chk_off) wr_now[w][l] |=> !mark_q[w][l])
+      else $error("ogv_vrf_ue_mark: word %0d lane %0d marked after a write", w, l);
+
+      // The mark as the record gives it: a reporting read after the last write.
+      a_mark_exact :
+      assert property (@(posedge clk) disable iff (chk_off)
+          mark_q[w][l] == (rd_cyc_q[w][l] > wr_cyc_q[w][l]))
+      else $error("ogv_vrf_ue_mark: word %0d lane %0d mark differs from its reports", w, l);
+    end
+  end
+
+  // old_rep: a reporting read of the saved word after its last write and no
+  // later than the save cycle (this cycle's reports included).
+  for (genvar l = 0; l < NL; l++) begin : g_rep
+    logic exp_rep;
+    assign exp_rep = rd_cyc_now[sav_addr_q][l] > sav_wr_cyc_q[l];
+
+    a_old_rep :
+    assert property (@(posedge clk) disable iff (chk_off) save_q |-> old_rep_o[l] == exp_rep)
+    else
+      $error(
+          "ogv_vrf_ue_mark: old_rep lane %0d is %0b, its reports give %0b", l, old_rep_o[l], exp_rep
+      );
+  end
+
+endmodule

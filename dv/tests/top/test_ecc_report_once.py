@@ -46,7 +46,7 @@ file against the model, and (at the next case's start) no report since."""
 import pyuvm
 
 from env.ogv_stim import pack, rand_fp
-from env.ogv_trap_base import OgvTrapBase
+from env.ogv_ue_report_base import OgvUeReportBase
 from model import consts as C
 from model import encode as E
 
@@ -95,7 +95,7 @@ SITUATIONS = ("alone", "FP traps enabled", "behind a slow load")
 
 
 @pyuvm.test()
-class TestEccReportOnce(OgvTrapBase):
+class TestEccReportOnce(OgvUeReportBase):
     def configure(self, cfg):
         cfg.units = cfg.units | {"FMA", "DIV", "MISC", "LOAD"}
         cfg.ls_functs = cfg.ls_functs | {C.LS_UNIT, C.LS_STRIDED}
@@ -126,41 +126,6 @@ class TestEccReportOnce(OgvTrapBase):
                         div, lane * 2, lane, "restore", C.NX))
         return out
 
-    # ------------------------------------------------------------------ helpers
-    def expected(self, htag):
-        """The model's expected response with host tag htag among those not
-        yet matched, or None."""
-        for rsp, _ in self.sb.expected:
-            if rsp.htag == htag:
-                return rsp
-        return None
-
-    @staticmethod
-    def is_ue(rsp):
-        return rsp is not None and rsp.status == C.ST_MCHECK and rsp.cause == C.C_ECC_UE
-
-    async def saf_counts(self):
-        return [await self.reg_read(C.REG_SAF_CNT0 + 4 * s) for s in range(6)]
-
-    async def clear_saf(self, counts=None):
-        """Clear SAF_SYND, the fault interrupt status and SAF_CNT(2), and every
-        other source's counter unless counts (as read) shows it at 0."""
-        await self.reg_write(C.REG_SAF_SYND, 0x3F)
-        for s in range(6):
-            if s == C.FS_ECC_UE or counts is None or counts[s]:
-                await self.reg_write(C.REG_SAF_CNT0 + 4 * s, 0)
-        await self.reg_write(C.REG_IRQ_STATUS, C.IRQ_FAULT)
-
-    async def check_no_report(self, label):
-        """SAF_SYND and SAF_CNT(2) read 0: nothing reported since the last
-        clear. Clears whatever was reported."""
-        synd = await self.reg_read(C.REG_SAF_SYND)
-        ue = await self.reg_read(C.REG_SAF_CNT0 + 4 * C.FS_ECC_UE)
-        if not self.check(synd == 0 and ue == 0,
-                          f"{label}: SAF_SYND 0x{synd:x}, SAF_CNT(2) {ue}; expected no "
-                          f"report since the last clear"):
-            await self.clear_saf()
-
     # ------------------------------------------------------------------ one case
     async def run_case(self, n, case, rng):
         label, (name, sew, dw, is_load, build), vl, lane, situ, en = case
@@ -169,12 +134,7 @@ class TestEccReportOnce(OgvTrapBase):
         what = f"case {n} ({label}; VL {vl}, lane {lane})"
         area = CLEAN_AREA + (n % 16) * g.vreg_bytes
         self.set_memory(area, pack([rand_fp(C.FP32, rng) for _ in range(vmax32)], 32))
-        # the damaged word: beat 0, lane `lane` of v4
-        await self.reg_write(C.REG_SAF_INJECT,
-                             (lane << C.SAF_LANE_LSB) | (C.INJ_ECC_DOUBLE << 1) | C.INJ_ARM)
-        await self.send([E.setvl(vmax32, 32, 1), E.load(DST, area), E.fence()])
-        await self.drain()
-        self.sb.model.inject_ecc_ue(DST, 0, lane)
+        await self.damage(DST, lane, area)  # the damaged word: beat 0, lane `lane` of v4
         await self.check_no_report(f"{what}: before the writer")
         self.logger.info(f"{what}")
 
@@ -211,17 +171,9 @@ class TestEccReportOnce(OgvTrapBase):
         self.check_precondition(how != "none", f"{what}: the model predicts no MCHECK ECC_UE "
                                                f"(writer {wexp}, reader {rexp})")
         self.check_timing(what, situ, is_load, htag, old_htag, n, wexp)
-        cnt = await self.saf_counts()
-        synd = await self.reg_read(C.REG_SAF_SYND)
+        ok, cnt, synd = await self.check_one_report(what)
         self.logger.info(f"{what}: machine check by the {how}; SAF_CNT(0..5) {cnt}, SAF_SYND "
                          f"0x{synd:x}")
-        others = [c for s, c in enumerate(cnt) if s != C.FS_ECC_UE]
-        ok = self.check(cnt[C.FS_ECC_UE] == 1, f"{what}: SAF_CNT(2) {cnt[C.FS_ECC_UE]}, "
-                                               f"expected 1")
-        ok &= self.check(others == [0] * 5, f"{what}: SAF_CNT(0..5) {cnt}, expected no source "
-                                            f"but ECC_UE")
-        ok &= self.check(synd == 1 << C.FS_ECC_UE, f"{what}: SAF_SYND 0x{synd:x}, expected "
-                                                   f"0x{1 << C.FS_ECC_UE:x}")
         self.results.append((n, label, how, cnt[C.FS_ECC_UE], ok))
         await self.clear_saf(cnt)
         # v4 (the damaged word or an unspecified destination) and v10 loaded clean

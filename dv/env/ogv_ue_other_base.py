@@ -44,7 +44,7 @@ STORE_AREA = 0x6000    # a STORE reader's data (never written: it machine-checks
 SRC_AREA = 0x3000      # v6, v7
 SLOW_AREA = 0x10000    # the older slow load's data, 0x100 per case
 LATE = 150             # read latency of the older load (cycles)
-EARLY = 60             # cycles after the commands to the early SAF_CNT(2) read
+EARLY = 100            # cycles after the commands to the early SAF_CNT(2) read
 SETTLE = 60            # cycles from the last response to the counter reads
 HT_OLD = 0x2000        # host tags: older load, first command, second command
 HT_FIRST = 0x1000
@@ -63,6 +63,7 @@ class OtherCase:
     scrub: bool = False   # the scrubber's walk reads the damaged word first
     traps: int = 0        # FP trap enables during the commands
     early: bool = False   # the reporter is flushed: SAF_CNT(2) = 1 before the old response
+    lane_min: int = 0     # the damaged lane is drawn from [lane_min, lanes)
 
 
 def fma_add(vd, a, b):
@@ -88,7 +89,7 @@ def one(cmd):
 
 class OgvUeOtherBase(OgvUeReportBase, OgvScrubBase):
     def configure(self, cfg):
-        cfg.units = cfg.units | {"FMA", "MISC", "LOAD"}
+        cfg.units = cfg.units | {"FMA", "MISC", "DIV", "LOAD"}
         cfg.ls_functs = cfg.ls_functs | {C.LS_UNIT}
 
     def cases(self):
@@ -109,7 +110,7 @@ class OgvUeOtherBase(OgvUeReportBase, OgvScrubBase):
         self.results = []
         cases = self.cases()
         for n, case in enumerate(cases):
-            await self.run_case(n, case, rng.randrange(g.nlanes), rng)
+            await self.run_case(n, case, rng.randrange(case.lane_min, g.nlanes), rng)
         await self.check_no_report("after the last case")
         bad = [r for r in self.results if not r[3]]
         self.logger.info(f"{len(cases)} cases, {len(bad)} with a wrong safety-manager count")
@@ -187,7 +188,7 @@ class OgvUeOtherBase(OgvUeReportBase, OgvScrubBase):
         t_fl = self.watch.rsp_cycle(tags[case.flusher])
         w = self.watch.writes_to({self.slot(DST, 0)}, hi=t_fl)
         self.check_precondition(t_fl is not None and w,
-                                f"{what}: the whole writer ({case.writer} command) wrote no "
+                                f"{what}: the writer of v{DST} ({case.writer} command) wrote no "
                                 f"beat 0 of v{DST} before the {case.flusher} command's "
                                 f"response (at {t_fl})")
         ok, cnt, synd = await self.check_one_report(what)

@@ -28,8 +28,8 @@ the figures of its runs.
     clean load or store of that load slot or store entry
     (`test_idx_ue_*`);
   - the AXI4 W channel waited for AWREADY, so stores hung against a
-    subordinate that raises AWREADY only with WVALID; W is now offered once
-    its AW is presented (`test_axi_aw_after_w`, `test_axi_w_after_aw`);
+    subordinate that waits for a burst's write data before it raises
+    AWREADY; W is now offered once its AW is presented (`test_axi_aw_after_w`, `test_axi_w_after_aw`);
   - a reset of one clock domain alone replayed the last register access or
     delivered a stale reply; the register crossing is now a four-phase
     handshake (`test_rst_alone_*`, `test_prst_alone_lc`,
@@ -37,7 +37,13 @@ the figures of its runs.
   - the misc pipe wrote an uncorrectable tail-merge word back under new
     check bits; it is now a machine check (`test_misc_merge_ue*`);
   - tree reductions raised the flags and traps of combines the tree order
-    does not perform (`test_red_tree_flags*`).
+    does not perform (`test_red_tree_flags*`);
+  - an uncorrectable old destination word that an instruction's own read
+    (merge read or source) reported was reported a second time by the
+    history buffer's restore of its saved copy; a write now marks the lane
+    words its own read reported, and the restore does not report them again
+    (`test_ecc_report_once`, history-buffer bench `test_commit_hb_rep`, LSU
+    bench `test_merge_old_ue`).
 - **Third-release work on main after c015353:** the overlapped divide and
   square-root unit. Element masking, ECC on the load-store buffers and
   coalesced indexed accesses are not built.
@@ -356,8 +362,8 @@ Weaknesses and untested areas:
 - Gate-level test: no delays, netlist before placement; the AXI memory
   has no back-pressure there; the quiesce part watches the ports only.
 - `dv/tests/top/durations.tsv` (the order of the top-level simulations)
-  holds 56 of the suite's tests, none of the tests of the mends; a test
-  without a row starts first.
+  holds 29 of the suite's tests in each configuration, none of the tests of
+  the earlier mends; a test without a row starts first.
   The new formal properties' concurrent twins were not shown to fire on a
   planted fault in Verilator.
 - Post-synthesis timing has no wires, and ABC maps high-fanout nets as
@@ -381,18 +387,40 @@ Weaknesses and untested areas:
 - Machine-check restore: LMUL-8 stalls on the fit check are unmeasured; a
   damaged word may sit under a younger FLUSHED writer (not arranged); a
   store cannot be undone, so tests arrange its checks.
-- An uncorrectable old word that a MISC instruction's merge read reports is
-  reported a second time when the machine-checked instruction's own saved
-  destination beat is restored (SAF_CNT(2) = 2 where the write was saved:
-  the instruction may trap, or an older one was in flight), against the
-  programming model's "exactly once"; responses and data are right. Seen in
-  a throwaway check of the misc mend; `top::TestMiscMergeUe` checks at
-  least one report per case, not exactly one. The FMA, divide and load
-  merge reads were not checked for the same.
+- ECC_UE reports that still break "exactly once" (programming model,
+  Machine checks), each seen in a throwaway top-level probe on the RTL
+  before the old-word mark (SAF_CNT(2) read back) or found by reading; the
+  mark covers only the overwriting writer's own read:
+  - a damaged word that a store's data read, an older machine-checked
+    reader or a reader flushed by an older trap has reported, and that a
+    younger writer then overwrites without reading it, is reported again
+    when the restore writes it back (2); so is a word that the divide unit
+    left unread when a flushed reader reads it after the save;
+  - a MISC or divide instruction that reads one damaged lane word in two
+    steps (VS1 = VS2, a 16-bit or widening source beat, the merge read and
+    a source in the destination) reports it twice (2); the VRF reports
+    every read;
+  - a damaged word read by a machine-checked instruction and by a younger
+    one that it flushes is counted once per read cycle (1 or 2, by timing);
+  - an FMA operand taken from the forwarding bus still reads the VRF, so a
+    damaged stale word there is reported with no machine check (1);
+  - a restore that writes back several damaged words reports one (one
+    report per restore); the others are reported when read or scrubbed
+    later;
+  - the VRF's report counts cycles, not errors: a restore's report and a
+    read error in the same cycle count once (read only);
+  - a shared-port read left presented at a flush still reports the error of
+    the word it is granted after the flush (read only);
+  - a double-bit word that the scrubber finds is reported once per pass
+    and again by every instruction that reads it (the scrubber chapter's
+    rule; "one upset is reported once" is written for corrected words).
 - Reference model: a load that traps after writing a beat that held an
   uncorrectable word is predicted TRAP, where the restore makes it MCHECK
   ECC_UE with the trap's element (programming model, traps); which beats a
   faulting load writes is not modelled. No top-level test draws the case.
+  Likewise a trap whose restore writes back a damaged word saved by a
+  younger writer is predicted TRAP; the RTL completes MCHECK ECC_UE when
+  the younger writer wrote before the flush (timing; seen in a probe).
 - Register block: an access started while one domain alone is in reset may
   be dropped, and its AXI4-Lite response then never returns (integration
   guide, Clocks and resets: start no access during such a reset).

@@ -95,11 +95,11 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export ADDER_MAP_FILE :=
 
 # The writeback network is pin-limited when laid out alone (every writer's
-# beat in, every bank's write out: about 1,000 pins in the safety-monitor
-# configuration, more than the 896 pin positions of the die that 40%
+# beat in, every bank's write out: 1,084 pins in the safety-monitor
+# configuration, more than the 1,064 pin positions of the die that 30%
 # utilization gives); its die is sized for the pins instead.
 ifeq ($(DESIGN_NAME),ogv_wb)
-export CORE_UTILIZATION ?= 30
+export CORE_UTILIZATION ?= 20
 endif
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.60

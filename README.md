@@ -38,12 +38,14 @@ the figures of its runs.
     check bits; it is now a machine check (`test_misc_merge_ue*`);
   - tree reductions raised the flags and traps of combines the tree order
     does not perform (`test_red_tree_flags*`);
-  - an uncorrectable old destination word that an instruction's own read
-    (merge read or source) reported was reported a second time by the
-    history buffer's restore of its saved copy; a write now marks the lane
-    words its own read reported, and the restore does not report them again
-    (`test_ecc_report_once`, history-buffer bench `test_commit_hb_rep`, LSU
-    bench `test_merge_old_ue`).
+  - an uncorrectable word that a read had already reported (the
+    machine-checked instruction's own merge or source read, a store's data
+    read, an older or a flushed reader, the scrubber) was reported again by
+    the history buffer's restore of its saved copy; the VRF now marks each
+    lane word that a read reported since its last write, the mark is saved
+    with the word, and the restore does not report a marked word
+    (`test_ecc_report_once`, `test_ecc_report_other_reader`, history-buffer
+    bench `test_commit_hb_rep`, VRF bench `test_vrf_ue_mark`).
 - **Third-release work on main after c015353:** the overlapped divide and
   square-root unit. Element masking, ECC on the load-store buffers and
   coalesced indexed accesses are not built.
@@ -389,13 +391,13 @@ Weaknesses and untested areas:
   store cannot be undone, so tests arrange its checks.
 - ECC_UE reports that still break "exactly once" (programming model,
   Machine checks), each seen in a throwaway top-level probe on the RTL
-  before the old-word mark (SAF_CNT(2) read back) or found by reading; the
-  mark covers only the overwriting writer's own read:
-  - a damaged word that a store's data read, an older machine-checked
-    reader or a reader flushed by an older trap has reported, and that a
-    younger writer then overwrites without reading it, is reported again
-    when the restore writes it back (2); so is a word that the divide unit
-    left unread when a flushed reader reads it after the save;
+  before the mend (SAF_CNT(2) read back) or found by reading:
+  - the mark is taken at the save: a lane word that the saving write leaves
+    unwritten (the divide unit's lane word wholly past VL) and that a
+    younger reader, flushed by an older trap, reports after the save is
+    reported again by the restore (2; `top::TestEccReportTrapRestore`);
+    a restore write clears the mark, so a restored damaged word that is
+    saved and restored again with no read between is reported again;
   - a MISC or divide instruction that reads one damaged lane word in two
     steps (VS1 = VS2, a 16-bit or widening source beat, the merge read and
     a source in the destination) reports it twice (2); the VRF reports

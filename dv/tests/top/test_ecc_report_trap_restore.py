@@ -1,6 +1,6 @@
-"""A trap's restore writes back a damaged lane word that a younger whole
-writer overwrote, without a read, under a saved write, after a read had
-reported it: the trapping command completes as the model predicts and the
+"""A trap's restore writes back a damaged lane word that a read had
+reported and that a younger writer saved without reading it (overwritten
+whole, or left unwritten in a written beat): the trapping command completes as the model predicts and the
 word is not reported again (programming model, Instruction semantics,
 exceptions and traps, the paragraph on restored words: a restored word
 that holds an uncorrectable error makes the trapping command MCHECK with

@@ -546,8 +546,8 @@ completes MCHECK with cause ECC_UE instead of TRAP (flags and element as for
 the trap), the error is reported to the safety manager once, and the
 destinations are unspecified. A restored word whose error was already
 reported, because an instruction (the one that overwrote it included) or
-the scrubber read it after it was last written and before it was
-overwritten, is not reported again.
+the scrubber read it after it was last written and no later than the save
+that the restore undoes, is not reported again.
 
 Machine checks (uncorrectable VRF error on an operand, on store data or on
 the merge read of a destination's old bytes, residue mismatch, watchdog, AXI

@@ -178,7 +178,7 @@ class HbEnv:
 
     def push(self, at, rec, slot, word=None, rep=0):
         """A history push of slot for rec at cycle at (or the next free cycle of
-        the slot's bank) with push_rep lane mask rep (the writer's old_ue);
+        the slot's bank) with push_rep lane mask rep (the VRF's mark of the word);
         returns the word pushed (a valid codeword unless given)."""
         bank = slot % NB
         word = self.codeword() if word is None else word

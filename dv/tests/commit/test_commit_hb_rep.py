@@ -1,5 +1,6 @@
-"""Restored uncorrectable words and the writers' marks (commit chapter,
-History buffer: restore; writeback chapter: old_ue and ``hb.push_rep``).
+"""Restored uncorrectable words and their marks (commit chapter, History
+buffer: save and restore; register file chapter: the reported-since-written
+marks, ``hb.push_rep``).
 
 Each round: an older instruction O (trap-enabled FMA) pushes its beats, one
 word with an unmarked uncorrectable lane word, commits and is freed (its

@@ -110,6 +110,21 @@ class OgvScoreboard(uvm_component):
         self.expected.append((exp, f"machine check {note}"))
         self.pending_seq.add(seq)
 
+    def flushed_writes_saved(self, seqs):
+        """The younger commands with sequence numbers seqs, flushed behind the
+        last TRAP, wrote their destination beats before the flush (the test
+        has seen it): the trap's restore writes back the old values they
+        saved, and the trapping command's expected response (not yet
+        matched) becomes what OgvModel.flushed_writes_saved gives. Returns it."""
+        exp = self.model.flushed_writes_saved(seqs)
+        for k, (rsp, note) in enumerate(self.expected):
+            if rsp.seq == exp.seq and rsp.htag == exp.htag:
+                if rsp != exp:
+                    self.expected[k] = (exp, f"{note}, restore of saved younger writes")
+                return exp
+        raise ValueError(f"flushed_writes_saved: the response of seq {exp.seq} was matched "
+                         f"already")
+
     def outstanding(self):
         return len(self.expected) + len(self.expected_async)
 

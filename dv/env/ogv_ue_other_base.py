@@ -23,7 +23,12 @@ case's reporting reader (when it names one); the whole writer wrote beat 0
 of v4 before the response of the instruction whose machine check or trap
 flushes or restores it (the write was saved before the restore); where a
 flushed reader is the reporter, SAF_CNT(2) reads 1 before the older load's
-response (its read reported the word before the trap)."""
+response (its read reported the word before the trap); where the case
+says the whole writer's write is saved under an older trap, that write
+of beat 0 of v4 came before the trapping load's response, seen EARLY
+cycles after the commands: the test then tells the model
+(flushed_writes_saved), whose restore then also writes back the old value
+that write saved."""
 
 from dataclasses import dataclass
 from typing import Callable, Optional
@@ -64,6 +69,7 @@ class OtherCase:
     traps: int = 0        # FP trap enables during the commands
     early: bool = False   # the reporter is flushed: SAF_CNT(2) = 1 before the old response
     lane_min: int = 0     # the damaged lane is drawn from [lane_min, lanes)
+    saved: bool = False   # the writer's write is saved under the older load's trap
 
 
 def fma_add(vd, a, b):
@@ -162,14 +168,24 @@ class OgvUeOtherBase(OgvUeReportBase, OgvScrubBase):
         self.watch.clear()
         await self.send(frames)
         exp = {k: self.expected(h) for k, h in tags.items()}
-        if case.early:
+        if case.early or case.saved:
             await self.cycles(EARLY)
+        if case.early:
             ue = await self.reg_read(C.REG_SAF_CNT0 + 4 * C.FS_ECC_UE)
             t_old = self.watch.rsp_cycle(h_old)
             self.check_precondition(ue == 1 and t_old is None,
                                     f"{what}: SAF_CNT(2) {ue} before the older load's "
                                     f"response (at {t_old}), expected 1: the flushed reader "
                                     f"reported the word")
+        if case.saved:
+            w = self.watch.writes_to({self.slot(DST, 0)})
+            t_old = self.watch.rsp_cycle(h_old)
+            if self.check_precondition(bool(w) and t_old is None,
+                                       f"{what}: the writer of v{DST} ({case.writer} command) "
+                                       f"wrote no beat 0 of v{DST} before the older load's "
+                                       f"response (at {t_old})"):
+                self.sb.flushed_writes_saved([exp[case.writer].seq])
+                exp = {k: self.expected(h) for k, h in tags.items()}
         await self.send([E.clrtrap()] + ([E.settrap(0)] if case.traps else []) + [E.fence()])
         await self.drain()
         if case.slow:

@@ -24,6 +24,12 @@ Traps and machine checks (programming model, traps and machine checks):
   of the beat; DIV: any lane word of the beat when one is partly active;
   LOAD, each field group of a segmented one: the partly active lane word).
   A reduction reads the old vd beat 0 as an operand.
+- A trap's restore also writes back the beats that younger (flushed)
+  writers wrote before the flush, with the old values they saved. Whether a
+  younger writer wrote before the flush is timing that only the testbench
+  knows: flushed_writes_saved() states it for given younger commands, and
+  the trap becomes MCHECK with cause ECC_UE (the trap's flags and element)
+  when a saved old value holds an uncorrectable word.
 - The model does not count safety-manager reports.
 - MCHECK: the machine-checked instruction's destination is unspecified; the
   younger instructions flushed behind it (until CLRTRAP) leave no trace, as
@@ -44,7 +50,7 @@ Traps and machine checks (programming model, traps and machine checks):
   FLUSHED complete MCHECK with the cause instead of executing.
 """
 
-from dataclasses import dataclass, field
+from dataclasses import dataclass, field, replace
 
 from . import consts as C
 from . import fparith as F
@@ -166,6 +172,9 @@ class OgvModel:
         self.forced_mcheck = None  # cause the next executed command completes MCHECK with
         self.residue_next = set()  # k: the k-th next FMA instruction has a residue error
         self.lc_next = set()  # k: the k-th next FMA instruction has a lane-compare mismatch
+        self._trap = None  # (response, frame, state) of the last TRAP while trapped
+        self._flushed = []  # (seq, frame) of the commands flushed behind that trap
+        self._saved = None  # (register, beat) pairs written, while replaying (None: not)
 
     def vlmax(self, sew=None, lmul=None):
         return (lmul or self.lmul) * self.g.vlen // (sew or self.sew)
@@ -305,6 +314,8 @@ class OgvModel:
 
     def _written(self, reg, nelem, width):
         """Forget uncorrectable words wholly rewritten by elements [0, nelem)."""
+        if self._saved is not None:
+            self._saved |= self._group_beats(reg, nelem, width)
         if not self.ue_words:
             return
         bb, rb = self.g.beat_bytes, self.g.vreg_bytes
@@ -335,11 +346,13 @@ class OgvModel:
         if self.trapped:
             if self._is_legal_clrtrap(frame):
                 self.trapped = False
+                self._trap, self._flushed = None, []
                 out.kind = "CLRTRAP"
                 out.rsp = None if supp else rsp(C.ST_OK)
             else:
                 out.kind = "FLUSHED"
                 out.rsp = rsp(C.ST_FLUSHED)  # no register or memory write (restored)
+                self._flushed.append((seq, frame))
             return out
         if self.forced_mcheck is not None:
             cause, self.forced_mcheck = self.forced_mcheck, None
@@ -354,6 +367,7 @@ class OgvModel:
             out.kind = f"ILLEGAL({e})"
             self.trapped = True
             out.rsp = rsp(C.ST_TRAP, cause=C.C_ILLEGAL)
+            self._note_trap(out.rsp, frame)
             return out
         if status == C.ST_OK:
             out.rsp = None if supp else rsp(C.ST_OK, flags, 0, 0, result)
@@ -362,7 +376,86 @@ class OgvModel:
             out.rsp = rsp(status, flags, cause, elem)
             if status == C.ST_MCHECK:
                 self._unspecify_dest(frame)
+            else:
+                self._note_trap(out.rsp, frame)
         return out
+
+    # ------------------------------------------------------------------ trap restore
+    def _note_trap(self, rsp, frame):
+        """A command trapped: keep its response and the state its younger
+        commands see (the restore's target) for flushed_writes_saved()."""
+        state = dict(self.__dict__)
+        state.update(vrf=bytearray(self.vrf), ue_words=set(self.ue_words),
+                     vrf_unspec=set(self.vrf_unspec))
+        self._trap = (rsp, frame, state)
+        self._flushed = []
+
+    def flushed_writes_saved(self, seqs):
+        """The younger commands with sequence numbers seqs, flushed behind the
+        last TRAP (the model still trapped), wrote their destination beats
+        before the flush: the history buffer saved the old value of each such
+        beat (the register state before that command, in program order, under
+        the configuration it was stamped with) and the trap's restore writes
+        it back. When one of those old values holds an uncorrectable word,
+        the trapping command completes MCHECK with cause ECC_UE instead of
+        TRAP, with the trap's flags and element, and the destinations (the
+        trapping command's and those writers') are unspecified (programming
+        model, Instruction semantics, exceptions and traps, the paragraph on
+        restored words; commit chapter, Save and Restore). Whether a younger
+        command wrote before the flush is timing, which the caller knows and
+        this model does not.
+
+        Returns the trapping command's expected response (the TRAP unchanged
+        when no saved value is damaged). Raises ValueError when the model is
+        not trapped by a TRAP, when a sequence number is not that of a command
+        flushed behind it, or when the model cannot tell which beats a named
+        command wrote (replayed, it is not an OK writer of the VRF)."""
+        if not self.trapped or self._trap is None:
+            raise ValueError("flushed_writes_saved: the model is not trapped by a TRAP")
+        rsp, frame, state = self._trap
+        seqs = set(seqs)
+        missing = seqs - {q for q, _ in self._flushed}
+        if missing:
+            raise ValueError(f"flushed_writes_saved: {sorted(missing)} not flushed behind "
+                             f"the trap (seq {rsp.seq})")
+        # replay the flushed commands in program order on a copy of the state
+        sim = OgvModel.__new__(OgvModel)
+        sim.__dict__.update(state)
+        sim.vrf, sim.ue_words = bytearray(state["vrf"]), set(state["ue_words"])
+        sim.vrf_unspec, sim.unspec_reads = set(state["vrf_unspec"]), []
+        sim.residue_next, sim.lc_next = set(state["residue_next"]), set(state["lc_next"])
+        sim.trapped, sim.forced_mcheck, sim._trap, sim._flushed = False, None, None, []
+        damaged = False
+        dests = []
+        for q, fr in self._flushed:
+            named = q in seqs
+            if fr[0] & 0xF == C.CLS_STORE and not named:
+                continue  # writes no register (the model's memory is not replayed)
+            if fr[0] & 0xF == C.CLS_STORE:
+                raise ValueError(f"flushed_writes_saved: seq {q} is a store")
+            before = set(sim.ue_words)
+            grp = sim.dest_group(fr)
+            sim._saved = set() if named else None
+            out = sim.execute(fr)
+            wrote, sim._saved = sim._saved, None
+            sim.trapped = False  # speculative: flushed commands do not stop each other
+            if not named:
+                continue
+            if out.rsp is not None and out.rsp.status != C.ST_OK or not wrote:
+                raise ValueError(f"flushed_writes_saved: seq {q} ({out.kind}) is not a "
+                                 f"writer whose written beats the model knows")
+            damaged |= any((r, b) in wrote for r, b, _ in before)
+            dests.append(grp)
+        if not damaged:
+            return rsp
+        new = replace(rsp, status=C.ST_MCHECK, cause=C.C_ECC_UE)
+        self._trap = (new, frame, state)
+        self._unspecify_dest(frame)
+        rb = self.g.vreg_bytes
+        for grp in dests:
+            if grp is not None:
+                self.vrf_unspec.update(range(grp[0] * rb, (grp[0] + grp[1]) * rb))
+        return new
 
     # ------------------------------------------------------------------ machine checks
     def dest_group(self, frame):

@@ -515,6 +515,7 @@ class OgvModel:
         self.ue_words = ue
         self.vl = self._last_vl
         self.trapped = True
+        self._trap, self._flushed = None, []  # a machine check, not a trap
         self._unspecify_dest(frame)
         return Rsp(status=C.ST_MCHECK, cause=cause, htag=_bits(w, 48, 63), seq=seq)
 

@@ -183,3 +183,9 @@ def test_refusals():
     q2 = _flushed(m2, E.fma(C.ADD, DST, SRC_A, SRC_B))
     with pytest.raises(ValueError):
         m2.flushed_writes_saved([q2])
+    m3 = _model()
+    _trap(m3)
+    m3.machine_check_last(C.C_AXI_TIMEOUT)  # the trapping load machine-checks instead
+    q3 = _flushed(m3, E.fma(C.ADD, DST, SRC_A, SRC_B))
+    with pytest.raises(ValueError):
+        m3.flushed_writes_saved([q3])

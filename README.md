@@ -44,8 +44,9 @@ the figures of its runs.
     the history buffer's restore of its saved copy; the VRF now marks each
     lane word that a read reported since its last write, the mark is saved
     with the word, and the restore does not report a marked word
-    (`test_ecc_report_once`, `test_ecc_report_other_reader`, history-buffer
-    bench `test_commit_hb_rep`, VRF bench `test_vrf_ue_mark`).
+    (`test_ecc_report_once`, `test_ecc_report_other_reader`,
+    `test_ecc_report_trap_restore`, history-buffer bench
+    `test_commit_hb_rep`, VRF bench `test_vrf_ue_mark`).
 - **Third-release work on main after c015353:** the overlapped divide and
   square-root unit. Element masking, ECC on the load-store buffers and
   coalesced indexed accesses are not built.
@@ -249,7 +250,12 @@ accepts them, failing on any other failure; tests named in the other lists
 pass and are not accepted as failures.
 
 Failing tests:
-- None known. The last full run (f685cfe, results table) passed every test.
+- `top::TestEccReportAfterSave`: in CONFIG 0 a lane word that a divide's
+  saved write leaves unwritten (wholly past VL) and that a flushed reader
+  reports after the save is reported again by the trap's restore
+  (SAF_CNT(2) = 2, against 1): the mark is taken at the save. In CONFIG 1
+  the case cannot be built (one lane word per beat), and the test fails as
+  not run.
 
 Release 2.0 sign-off, not complete (the candidate c015353):
 - `make pnr`: only ogv_divsqrt was attempted, on the RTL of 1ff9df1 (the
@@ -364,7 +370,7 @@ Weaknesses and untested areas:
 - Gate-level test: no delays, netlist before placement; the AXI memory
   has no back-pressure there; the quiesce part watches the ports only.
 - `dv/tests/top/durations.tsv` (the order of the top-level simulations)
-  holds 29 of the suite's tests in each configuration, none of the tests of
+  holds 32 of the suite's 154 tests in each configuration, none of the tests of
   the earlier mends; a test without a row starts first.
   The new formal properties' concurrent twins were not shown to fire on a
   planted fault in Verilator.
@@ -395,7 +401,7 @@ Weaknesses and untested areas:
   - the mark is taken at the save: a lane word that the saving write leaves
     unwritten (the divide unit's lane word wholly past VL) and that a
     younger reader, flushed by an older trap, reports after the save is
-    reported again by the restore (2; `top::TestEccReportTrapRestore`);
+    reported again by the restore (2; `top::TestEccReportAfterSave`);
     a restore write clears the mark, so a restored damaged word that is
     saved and restored again with no read between is reported again;
   - a MISC or divide instruction that reads one damaged lane word in two
@@ -420,9 +426,10 @@ Weaknesses and untested areas:
   uncorrectable word is predicted TRAP, where the restore makes it MCHECK
   ECC_UE with the trap's element (programming model, traps); which beats a
   faulting load writes is not modelled. No top-level test draws the case.
-  Likewise a trap whose restore writes back a damaged word saved by a
-  younger writer is predicted TRAP; the RTL completes MCHECK ECC_UE when
-  the younger writer wrote before the flush (timing; seen in a probe).
+  A trap whose restore writes back a damaged word saved by a younger
+  writer completes MCHECK ECC_UE only when that writer wrote before the
+  flush (timing): the model predicts it only when the test states those
+  writes (`flushed_writes_saved`, after checking them), and TRAP otherwise.
 - Register block: an access started while one domain alone is in reset may
   be dropped, and its AXI4-Lite response then never returns (integration
   guide, Clocks and resets: start no access during such a reset).

@@ -370,8 +370,8 @@ Weaknesses and untested areas:
 - Gate-level test: no delays, netlist before placement; the AXI memory
   has no back-pressure there; the quiesce part watches the ports only.
 - `dv/tests/top/durations.tsv` (the order of the top-level simulations)
-  holds 32 of the suite's 154 tests in each configuration, none of the tests of
-  the earlier mends; a test without a row starts first.
+  holds 32 of the suite's 154 tests in each configuration, none of the
+  tests of the earlier mends; a test without a row starts first.
   The new formal properties' concurrent twins were not shown to fire on a
   planted fault in Verilator.
 - Post-synthesis timing has no wires, and ABC maps high-fanout nets as

@@ -1,27 +1,23 @@
 // ogv_vrf: vector register file: banks, read-port routing and arbitration,
-// SECDED-corrected read data, ECC fault reports, ECC error injection and the
-// background scrubber (ogv_vrf_scrub).
+// SECDED-corrected read data, ECC fault reports, ECC error injection, the
+// background scrubber (ogv_vrf_scrub) and the reported-since-written marks.
 // Function : NBANK banks (bank = slot % 2, word = slot / 2), each with three
 //            FMA read ports and one shared port (ogv_vrf_bank). FMA port
-//            fma_rd[3p+k] goes to port k of its slot's bank and is always
-//            granted (the issue bank phase keeps pipes off each other's ports).
-//            Shared clients sh_rd[c] are arbitrated round-robin per bank.
-//            Bank writes come from the writeback network (bank_wr), with an
-//            armed injection XORed into the next written word of its lane.
-//            A write with bank_wr.save also reads the old word on the bank's
-//            history port (raw, on bank_wr.old_word, with old_rep: its lane
-//            words reported uncorrectable since written, ogv_vrf_ue_mark). The
-//            scrubber reads a bank's shared port when no shared client
-//            requests it (forced after its wait bound), writes on scrub_wr.
-// Latency  : gnt in the request cycle; rdata/ce/ue the cycle after (RAM read,
-//            then decode). ecc_ce/ecc_ue report two cycles after the request
-//            (registered; a history-restore UE from hb_ue is merged in the
-//            same register). inj_applied_o pulses the cycle after the write
-//            that carried the injected error. old_word, old_rep: save + 1.
-// Handshake: shared clients drive req and slot from registers and hold them
-//            until gnt; the grant is combinational from them and the arbiters'
-//            pointers (the unit's listed feed-through). Fault reports are
-//            valid-only, at most one per interface per cycle.
+//            fma_rd[3p+k] goes to port k of its slot's bank, always granted
+//            (the issue bank phase keeps pipes apart); shared clients sh_rd[c]
+//            are arbitrated round-robin per bank. Bank writes come from the
+//            writeback network (bank_wr), an armed injection XORed into the
+//            next written word of its lane; bank_wr.save reads the old word on
+//            the history port (bank_wr.old_word, raw, and old_rep, its lanes
+//            reported uncorrectable since written: ogv_vrf_ue_mark). The
+//            scrubber reads a shared port that no client requests (forced
+//            after its wait bound) and writes back on scrub_wr.
+// Latency  : gnt in the request cycle; rdata/ce/ue the cycle after; ecc_ce and
+//            ecc_ue two cycles after the request (registered, a restore's
+//            hb_ue merged); inj_applied_o the cycle after the injected write;
+//            old_word and old_rep the cycle after save.
+// Handshake: shared clients hold req and slot (from registers) until gnt; the
+//            grant is combinational (the listed feed-through); reports valid-only.
 module ogv_vrf #(
     parameter ogv_pkg::cfg_t CFG = ogv_pkg::CFG_EDGE
 ) (

@@ -1,26 +1,21 @@
 // ogv_wb: writeback network: VRF write arbitration, ECC encode, VRF clear.
-// Function : per bank, the writers whose slot is in that bank (bank = slot % 2):
-//            the fixed-latency writers (FMA pipes, slot reserved at beat
-//            launch) are always granted; otherwise the arbitrated writers (load
-//            data, divide unit, misc and convert pipe) share the bank round
-//            robin. A bank whose arbitrated writer was refused WB_WAIT_LIMIT
-//            cycles in a row raises wr_evt.hold until one is granted; issue then
-//            launches no fixed-latency beat into it, so the bank drains. The
-//            granted beat is SECDED-encoded per lane word and written with its
-//            lane enables (bank_wr); a write event names its slot, generation
-//            parity and tag (wr_evt). After reset a sequencer clears every slot
-//            (zero data, valid check bits), both banks in parallel, in NSLOT/2
-//            cycles, with init_busy_o high and no writer granted and no write
-//            event. A granted write whose tag has the history save bit
-//            (hb.save) reads the old word (bank_wr.save) and pushes it and the
-//            VRF's mark of it (bank_wr.old_rep) the next cycle; a history
-//            restore (hb.rst_valid, ahead of every writer) is written raw. The
-//            scrubber's write-back (scrub_wr) is below every writer: granted a
-//            bank only when no other writer, clear, restore or flush uses it;
-//            no write event, no save; its refused cycles count toward the hold.
-// Latency  : combinational: gnt, bank_wr and wr_evt are all in the writer's
-//            request cycle; a read requested in the next cycle sees the data.
-//            hold is registered.
+// Function : per bank (bank = slot % 2) the fixed-latency writers (FMA pipes,
+//            slot reserved at beat launch) are always granted; the arbitrated
+//            writers (load data, divide unit, misc pipe) share it round robin.
+//            An arbitrated writer refused WB_WAIT_LIMIT cycles in a row raises
+//            wr_evt.hold (registered) until one is granted (issue launches no fixed-latency
+//            beat into the bank meanwhile). The granted beat is SECDED-encoded
+//            per lane word and written with its lane enables (bank_wr); a
+//            write event gives slot, generation parity and tag (wr_evt). After
+//            reset every slot is cleared (zero data, valid check bits), both
+//            banks in parallel, in NSLOT/2 cycles (init_busy_o, nothing
+//            granted). A write with the save bit (hb.save) reads the old word
+//            (bank_wr.save) and pushes it with the VRF's mark (old_rep) the
+//            next cycle; a restore (hb.rst_valid, ahead of every writer) is
+//            written raw. The scrubber's write-back (scrub_wr) gets a bank only
+//            when no writer, clear, restore or flush uses it; no write event,
+//            no save; its refused cycles count toward the hold.
+// Latency  : gnt, bank_wr and wr_evt in the request cycle (a read next cycle sees the data).
 // Handshake: req/gnt; a refused writer holds req and payload until gnt or a
 //            flush (flush_i) withdraws it; nothing is granted at a flush.
 module ogv_wb #(

@@ -109,10 +109,6 @@ module ogv_commit_hb_chk #(
   assert property (wr_ue_unrep_o == (wr_ue_o & ~rd_mark_q))
   else $error("ogv_commit_hb: restored uncorrectable lanes to report are not the unmarked ones");
 
-  a_rep_in_ue :
-  assert property ((wr_ue_unrep_o & ~wr_ue_o) == '0)
-  else $error("ogv_commit_hb: a lane to report that is not uncorrectable");
-
 endmodule
 
 bind ogv_commit_hb_bank ogv_commit_hb_chk #(

@@ -4,6 +4,8 @@
 // Latency  : the entry is valid in commit the cycle after the transfer.
 // Handshake: commit drives ready (queue not full) and the tag the next
 //            allocation receives; the entry is allocated when valid and ready.
+//            mon: an observer of allocations (the VRF clears its record of
+//            the tag's ECC report).
 interface ogv_alloc_if;
   logic          valid;
   logic          ready;
@@ -12,4 +14,5 @@ interface ogv_alloc_if;
 
   modport issue(output valid, output uop, input ready, input tag);
   modport commit(input valid, input uop, output ready, output tag);
+  modport mon(input valid, input ready, input tag);
 endinterface

@@ -8,11 +8,14 @@
 //            and old_rep its mark per lane: a read that the VRF's ECC report
 //            covers (an instruction's or the scrubber's) found that lane word
 //            uncorrectable after it was last written, so it has been reported.
+//            rst marks a history restore write: the marks of its lane words
+//            become rst_ue (restored word uncorrectable: reported, by a read
+//            or by the restore), and old_rep returns the marks before it.
 // Latency  : the RAM is written at the end of the cycle in which valid is
 //            high; a read requested in the next cycle returns the new word.
-//            old_word and old_rep are valid the cycle after save (the word
-//            before the write of the save cycle; the mark includes a report
-//            of that word formed in that cycle).
+//            old_word and old_rep are valid the cycle after save, old_rep
+//            also the cycle after rst (the word and marks before the write of
+//            that cycle; the mark includes a report formed in that cycle).
 // Handshake: valid only (the writeback network has already arbitrated).
 interface ogv_vrf_bank_if #(
     parameter ogv_pkg::cfg_t CFG = ogv_pkg::CFG_EDGE
@@ -26,6 +29,8 @@ interface ogv_vrf_bank_if #(
   ogv_vrf_pkg::word_t [NL-1:0] wdata;
   logic               [NL-1:0] lane_we;
   logic                        save;  // read the old word of addr (history port)
+  logic                        rst;  // restore write: install the marks rst_ue
+  logic               [NL-1:0] rst_ue;  // restored lane word uncorrectable
   ogv_vrf_pkg::word_t [NL-1:0] old_word;  // raw old word, the cycle after save
   logic               [NL-1:0] old_rep;  // its lane words already reported uncorrectable
 
@@ -35,6 +40,8 @@ interface ogv_vrf_bank_if #(
       output wdata,
       output lane_we,
       output save,
+      output rst,
+      output rst_ue,
       input old_word,
       input old_rep
   );
@@ -44,6 +51,8 @@ interface ogv_vrf_bank_if #(
       input wdata,
       input lane_we,
       input save,
+      input rst,
+      input rst_ue,
       output old_word,
       output old_rep
   );

@@ -8,16 +8,16 @@
 //            are arbitrated round-robin per bank. Bank writes come from the
 //            writeback network (bank_wr), an armed injection XORed into the
 //            next written word of its lane; bank_wr.save reads the old word on
-//            the history port (bank_wr.old_word, raw, and old_rep, its lanes
-//            reported uncorrectable since written: ogv_vrf_ue_mark). The
-//            scrubber reads a shared port that no client requests (forced
-//            after its wait bound) and writes back on scrub_wr.
+//            the history port (old_word raw; old_rep, also after a restore
+//            write: ogv_vrf_ue_mark). ECC_UE reports once per reading
+//            instruction (read tag; alloc clears its record; orphaned reads
+//            report nothing), counted (ogv_vrf_ue_report). The scrubber reads
+//            a shared port no client requests and writes back on scrub_wr.
 // Latency  : gnt in the request cycle; rdata/ce/ue the cycle after; ecc_ce and
-//            ecc_ue two cycles after the request (registered, a restore's
-//            hb_ue merged); inj_applied_o the cycle after the injected write;
-//            old_word and old_rep the cycle after save.
-// Handshake: shared clients hold req and slot (from registers) until gnt; the
-//            grant is combinational (the listed feed-through); reports valid-only.
+//            a first ecc_ue two cycles after the request (registered);
+//            inj_applied_o the cycle after the injected write; old_word and
+//            old_rep the cycle after save (old_rep also after rst).
+// Handshake: shared clients hold req, slot and tag until gnt (combinational).
 module ogv_vrf #(
     parameter ogv_pkg::cfg_t CFG = ogv_pkg::CFG_EDGE
 ) (
@@ -28,6 +28,8 @@ module ogv_vrf #(
            ogv_vrf_rd_if.vrf      fma_rd       [CFG.nfma*CFG.nread_fma],
     // shared read ports: 0 store data, 1 load merge, 2 divide, 3 misc
            ogv_vrf_rd_if.vrf      sh_rd        [      ogv_vrf_pkg::NSH],
+    // completion-queue allocations (clear the tag's ECC_UE record)
+           ogv_alloc_if.mon       alloc,
     // bank writes from the writeback network
            ogv_vrf_bank_if.vrf    bank_wr      [             CFG.nbank],
     // fault reports to the safety manager
@@ -60,6 +62,7 @@ module ogv_vrf #(
   localparam int unsigned LIW = ogv_vrf_pkg::LANE_IDX_W;
   localparam int unsigned QD = ogv_vrf_pkg::SCRUB_QDEPTH;
   localparam int unsigned NBP = NBANK * NREAD;  // decoded bank read ports
+  localparam int unsigned IW = $clog2(CFG.cq_depth);  // completion-queue index
 
   if (!ogv_pkg::cfg_legal(CFG) || NBANK != 2 || NRF != 3 || DEPTH < 2) begin : g_chk
     $fatal(1, "ogv_vrf: illegal configuration (two banks and three FMA ports per bank)");
@@ -80,9 +83,16 @@ module ogv_vrf #(
   logic           [NSH-1:0]         sh_bank;
   logic           [NSH-1:0][AW-1:0] sh_addr;
   logic           [NSH-1:0]         sh_gnt;
+  logic           [NFP-1:0][IW-1:0] fma_idx;
+  logic           [NFP-1:0]         fma_orphan;
+  ogv_pkg::tag_t  [NSH-1:0]         sh_tag;
+  logic           [NSH-1:0][IW-1:0] sh_idx;
+  logic           [NSH-1:0]         sh_orphan;
 
   for (genvar i = 0; i < NFP; i++) begin : g_fma_in
     assign fma_req[i]    = fma_rd[i].req;
+    assign fma_idx[i]    = fma_rd[i].tag.idx[IW-1:0];
+    assign fma_orphan[i] = fma_rd[i].orphan;
     assign fma_slot[i]   = fma_rd[i].slot;
     assign fma_bank[i]   = fma_rd[i].slot[ogv_vrf_pkg::BANK_BIT];
     assign fma_addr[i]   = fma_rd[i].slot[ogv_vrf_pkg::ADDR_LSB+:AW];
@@ -91,6 +101,9 @@ module ogv_vrf #(
 
   for (genvar c = 0; c < NSH; c++) begin : g_sh_in
     assign sh_req[c]    = sh_rd[c].req;
+    assign sh_tag[c]    = sh_rd[c].tag;
+    assign sh_idx[c]    = sh_tag[c].idx[IW-1:0];
+    assign sh_orphan[c] = sh_rd[c].orphan;
     assign sh_slot[c]   = sh_rd[c].slot;
     assign sh_bank[c]   = sh_rd[c].slot[ogv_vrf_pkg::BANK_BIT];
     assign sh_addr[c]   = sh_rd[c].slot[ogv_vrf_pkg::ADDR_LSB+:AW];
@@ -117,21 +130,33 @@ module ogv_vrf #(
   logic [NBANK-1:0][NREAD-1:0][NL-1:0]         bank_ce;
   logic [NBANK-1:0][NREAD-1:0][NL-1:0]         bank_ue;
   logic [NBANK-1:0][  NSH-1:0]                 sh_bank_gnt;
+  logic [NBANK-1:0][NREAD-1:0][IW-1:0]         bank_idx;  // the reading instruction's tag
+  logic [NBANK-1:0][NREAD-1:0]                 bank_orphan;  // the read is orphaned
 
   for (genvar b = 0; b < NBANK; b++) begin : g_route
     // FMA ports: at most one pipe per bank port (asserted in ogv_vrf_chk).
     for (genvar k = 0; k < NRF; k++) begin : g_fport
       logic [NFMA-1:0] sel;
       logic [  AW-1:0] addr;
+      logic [  IW-1:0] idx;
+      logic            orphan;
       always_comb begin
-        addr = '0;
+        addr   = '0;
+        idx    = '0;
+        orphan = 1'b0;
         for (int unsigned p = 0; p < NFMA; p++) begin
           sel[p] = fma_req[p*NRF+k] && (fma_bank[p*NRF+k] == 1'(b));
-          if (sel[p]) addr = addr | fma_addr[p*NRF+k];
+          if (sel[p]) begin
+            addr   = addr | fma_addr[p*NRF+k];
+            idx    = idx | fma_idx[p*NRF+k];
+            orphan = orphan | fma_orphan[p*NRF+k];
+          end
         end
       end
-      assign bank_raddr[b][k] = addr;
-      assign bank_re[b][k]    = |sel;
+      assign bank_raddr[b][k]  = addr;
+      assign bank_re[b][k]     = |sel;
+      assign bank_idx[b][k]    = idx;
+      assign bank_orphan[b][k] = orphan;
     end
 
     // Shared port: round-robin among the clients whose slot is in this bank.
@@ -142,6 +167,8 @@ module ogv_vrf #(
     logic [NSH-1:0] sh_bgnt;
     logic           sh_bvalid;
     logic [ AW-1:0] sh_baddr;
+    logic [ IW-1:0] sh_bidx;
+    logic           sh_borphan;
     logic           sc_breq;
     logic           sc_forced;
 
@@ -165,16 +192,25 @@ module ogv_vrf #(
         .gnt_valid_o(sh_bvalid)
     );
 
+    // The tag and orphan bit follow the client granted on the port.
     always_comb begin
-      sh_baddr = '0;
+      sh_baddr   = '0;
+      sh_bidx    = '0;
+      sh_borphan = 1'b0;
       for (int unsigned c = 0; c < NSH; c++) begin
-        if (sh_bgnt[c]) sh_baddr = sh_baddr | sh_addr[c];
+        if (sh_bgnt[c]) begin
+          sh_baddr   = sh_baddr | sh_addr[c];
+          sh_bidx    = sh_bidx | sh_idx[c];
+          sh_borphan = sh_borphan | sh_orphan[c];
+        end
       end
     end
 
-    assign sh_bank_gnt[b]         = sh_bgnt;
-    assign bank_raddr[b][SH_PORT] = sc_take[b] ? sc_addr : sh_baddr;
-    assign bank_re[b][SH_PORT]    = sh_bvalid || sc_take[b];
+    assign sh_bank_gnt[b]          = sh_bgnt;
+    assign bank_idx[b][SH_PORT]    = sh_bidx;
+    assign bank_orphan[b][SH_PORT] = sh_borphan;
+    assign bank_raddr[b][SH_PORT]  = sc_take[b] ? sc_addr : sh_baddr;
+    assign bank_re[b][SH_PORT]     = sh_bvalid || sc_take[b];
   end
 
   // A client's slot is in one bank, so at most one bank grants it.
@@ -316,17 +352,22 @@ module ogv_vrf #(
     end
   end
 
+  logic [NFP-1:0][NL-1:0] fma_ue;
+  logic [NSH-1:0][NL-1:0] sh_ue;
+
   for (genvar i = 0; i < NFP; i++) begin : g_fma_out
     localparam int unsigned K = i % NRF;  // bank port of this operand
+    assign fma_ue[i]       = bank_ue[fma_bank_q[i]][K] & {NL{fma_vld_q[i]}};
     assign fma_rd[i].rdata = BW'(bank_rdata[fma_bank_q[i]][K]);
     assign fma_rd[i].ce    = bank_ce[fma_bank_q[i]][K] & {NL{fma_vld_q[i]}};
-    assign fma_rd[i].ue    = bank_ue[fma_bank_q[i]][K] & {NL{fma_vld_q[i]}};
+    assign fma_rd[i].ue    = fma_ue[i];
   end
 
   for (genvar c = 0; c < NSH; c++) begin : g_sh_out
+    assign sh_ue[c]       = bank_ue[sh_bank_q[c]][SH_PORT] & {NL{sh_vld_q[c]}};
     assign sh_rd[c].rdata = BW'(bank_rdata[sh_bank_q[c]][SH_PORT]);
     assign sh_rd[c].ce    = bank_ce[sh_bank_q[c]][SH_PORT] & {NL{sh_vld_q[c]}};
-    assign sh_rd[c].ue    = bank_ue[sh_bank_q[c]][SH_PORT] & {NL{sh_vld_q[c]}};
+    assign sh_rd[c].ue    = sh_ue[c];
   end
 
   // ---------------------------------------------------------------------------
@@ -335,7 +376,10 @@ module ogv_vrf #(
   logic           [NBANK-1:0]                    sc_rd_q;  // C1: shared port read by the scrubber
   logic           [NBANK-1:0][NREAD-1:0][AW-1:0] raddr_q;  // C1: word address of each port
   logic           [NBANK-1:0][NREAD-1:0]         inst_q;  // C1: the port read for an instruction
-  logic           [NBANK-1:0][NREAD-1:0]         rep_q;  // C1: the port's read reports UE
+  logic           [NBANK-1:0][NREAD-1:0][IW-1:0] idx_q;  // C1: the reading instruction's tag
+  logic           [NBANK-1:0][NREAD-1:0]         orphan_q;  // C1: the read is orphaned
+  logic           [NBANK-1:0][NREAD-1:0]         live_q;  // C1: instruction read, not orphaned
+  logic           [NBANK-1:0][NREAD-1:0]         mark_q;  // C1: the port's read sets marks
   logic           [NBANK-1:0][NREAD-1:0][NL-1:0] ue_rep;  // C1: its uncorrectable lanes
   logic           [NBANK-1:0][NREAD-1:0]         pend_hit;  // C1: the port's slot is pending
   logic           [   QD+1:0]                    pend_valid;
@@ -360,7 +404,11 @@ module ogv_vrf #(
   for (genvar b = 0; b < NBANK; b++) begin : g_raddr_q
     for (genvar p = 0; p < NREAD; p++) begin : g_port
       always_ff @(posedge clk) begin
-        if (bank_re[b][p]) raddr_q[b][p] <= bank_raddr[b][p];
+        if (bank_re[b][p]) begin
+          raddr_q[b][p]  <= bank_raddr[b][p];
+          idx_q[b][p]    <= bank_idx[b][p];
+          orphan_q[b][p] <= bank_orphan[b][p];
+        end
       end
 
       // Slot read by this port in the previous cycle, and whether it is pending.
@@ -374,16 +422,17 @@ module ogv_vrf #(
         end
       end
 
-      // The reads the ECC_UE report takes: instruction reads and, on the
-      // shared port, the scrubber's walk reads.
+      // The reads that set the marks: instruction reads that are not
+      // orphaned and, on the shared port, the scrubber's walk reads.
       if (p == SH_PORT) begin : g_sh
         assign inst_q[b][p] = bank_re_q[b][p] && !sc_rd_q[b];
-        assign rep_q[b][p]  = inst_q[b][p] || (sc_rd_q[b] && sc_walk);
+        assign mark_q[b][p] = live_q[b][p] || (sc_rd_q[b] && sc_walk);
       end else begin : g_fma
         assign inst_q[b][p] = bank_re_q[b][p];
-        assign rep_q[b][p]  = inst_q[b][p];
+        assign mark_q[b][p] = live_q[b][p];
       end
-      assign ue_rep[b][p]         = bank_ue[b][p] & {NL{rep_q[b][p]}};
+      assign live_q[b][p]         = inst_q[b][p] && !orphan_q[b][p];
+      assign ue_rep[b][p]         = bank_ue[b][p] & {NL{mark_q[b][p]}};
 
       // An instruction read that corrected a word not yet pending.
       assign push_cand[b*NREAD+p] = inst_q[b][p] && (|bank_ce[b][p]) && !pend_hit[b][p];
@@ -451,9 +500,10 @@ module ogv_vrf #(
   assign scrub_wr.tag = '0;
 
   // ---------------------------------------------------------------------------
-  // Reported-since-written marks per bank (ogv_vrf_ue_mark): set by the reads
-  // the ECC_UE report takes, cleared by every bank write, returned with the
-  // old word of a save (bank_wr.old_rep).
+  // Reported-since-written marks per bank (ogv_vrf_ue_mark): set by the
+  // uncorrectable lanes of the reads that the ECC_UE report covers (ue_rep),
+  // cleared by every bank write, installed by a restore write (rst_ue), returned
+  // with the old word of a save and after a restore write (bank_wr.old_rep).
   // ---------------------------------------------------------------------------
   for (genvar b = 0; b < NBANK; b++) begin : g_mark
     ogv_vrf_ue_mark #(
@@ -465,6 +515,8 @@ module ogv_vrf #(
         .we_i      (bank_we[b]),
         .waddr_i   (bank_wr[b].addr),
         .save_i    (bank_wr[b].save),
+        .rst_i     (bank_wr[b].rst),
+        .rst_ue_i  (bank_wr[b].rst_ue),
         .rep_i     (ue_rep[b]),
         .rep_addr_i(raddr_q[b]),
         .old_rep_o (bank_wr[b].old_rep)
@@ -472,7 +524,67 @@ module ogv_vrf #(
   end
 
   // ---------------------------------------------------------------------------
-  // ECC fault reports: any granted read that saw an error, lowest lane. A
+  // ECC_UE report (ogv_vrf_ue_report): once per reading instruction, from the
+  // per-port lanes ue_rep (those of the live reads make the instruction
+  // reports, the scrubber's port those of its walk read), plus the restore's
+  // report; several new reports of a cycle are counted and leave one a cycle.
+  // ---------------------------------------------------------------------------
+  logic [NL-1:0] ue_walk;  // C1: uncorrectable lanes of a walk read
+
+  always_comb begin
+    ue_walk = '0;
+    for (int unsigned b = 0; b < NBANK; b++) begin
+      ue_walk = ue_walk | (ue_rep[b][SH_PORT] & {NL{sc_rd_q[b]}});
+    end
+  end
+
+  logic                           alloc_valid;
+  logic                           alloc_ready;
+  logic                 [ IW-1:0] alloc_idx;
+  logic                           hb_ue_valid;
+  logic                 [LIW-1:0] hb_ue_lane;
+  logic                           ue_valid;
+  logic                 [LIW-1:0] ue_lane;
+  logic                           ue_sub;
+  ogv_pkg::fault_info_t           ue_info;
+
+  assign alloc_valid = alloc.valid;
+  assign alloc_ready = alloc.ready;
+  assign alloc_idx   = alloc.tag.idx[IW-1:0];
+  assign hb_ue_valid = hb_ue.valid;
+  assign hb_ue_lane  = LIW'(hb_ue.info.lane);
+
+  ogv_vrf_ue_report #(
+      .CFG  (CFG),
+      .NPORT(NBP)
+  ) u_ue_report (
+      .clk        (clk),
+      .rst_ni     (rst_ni),
+      .alloc_i    (alloc_valid && alloc_ready),
+      .alloc_idx_i(alloc_idx),
+      .live_i     (live_q),
+      .idx_i      (idx_q),
+      .ue_i       (ue_rep),
+      .walk_ue_i  (ue_walk),
+      .hb_valid_i (hb_ue_valid),
+      .hb_lane_i  (hb_ue_lane),
+      .valid_o    (ue_valid),
+      .lane_o     (ue_lane),
+      .sub_o      (ue_sub)
+  );
+
+  always_comb begin
+    ue_info      = '0;
+    ue_info.src  = ogv_pkg::FSRC_ECC_UE;
+    ue_info.lane = $bits(ue_info.lane)'(ue_lane);
+    ue_info.sub  = ue_sub;
+  end
+
+  assign ecc_ue.valid = ue_valid;
+  assign ecc_ue.info  = ue_info;
+
+  // ---------------------------------------------------------------------------
+  // ECC_CE report: any granted read that corrected a word, lowest lane. A
   // corrected word in a pending slot (queued or being written back) is not
   // reported again; the scrubber's re-read of a queued slot reports nothing;
   // its walk read reports, with info.sub = 1 when no instruction read
@@ -481,39 +593,26 @@ module ogv_vrf #(
   localparam int unsigned LW = (NL > 1) ? $clog2(NL) : 1;
 
   logic                 [NL-1:0] ce_lane;
-  logic                 [NL-1:0] ue_lane;
   logic                 [NL-1:0] ce_inst;
-  logic                 [NL-1:0] ue_inst;
   logic                 [NL-1:0] ce_scrub;
-  logic                 [NL-1:0] ue_scrub;
   logic                 [LW-1:0] ce_lane_idx;
-  logic                 [LW-1:0] ue_lane_idx;
   logic                          ce_any;
-  logic                          ue_any;
   logic                          ce_valid_q;
-  logic                          ue_valid_q;
   logic                 [LW-1:0] ce_lane_q;
-  logic                 [LW-1:0] ue_lane_q;
   logic                          ce_sub_q;
-  logic                          ue_sub_q;
   ogv_pkg::fault_info_t          ce_info;
-  ogv_pkg::fault_info_t          ue_info;
 
   always_comb begin
     ce_inst = '0;
-    ue_inst = '0;
     for (int unsigned b = 0; b < NBANK; b++) begin
       for (int unsigned p = 0; p < NREAD; p++) begin
         ce_inst = ce_inst | (bank_ce[b][p] & {NL{inst_q[b][p] && !pend_hit[b][p]}});
-        ue_inst = ue_inst | (bank_ue[b][p] & {NL{inst_q[b][p]}});
       end
     end
   end
 
   assign ce_scrub = sc_ce & {NL{sc_walk && !sc_pend}};
-  assign ue_scrub = sc_ue & {NL{sc_walk}};
   assign ce_lane  = ce_inst | ce_scrub;
-  assign ue_lane  = ue_inst | ue_scrub;
 
   ogv_arb_fixed #(
       .N(NL)
@@ -524,36 +623,15 @@ module ogv_vrf #(
       .gnt_valid_o(ce_any)
   );
 
-  ogv_arb_fixed #(
-      .N(NL)
-  ) u_ue_first (
-      .req_i      (ue_lane),
-      .gnt_o      (),
-      .gnt_idx_o  (ue_lane_idx),
-      .gnt_valid_o(ue_any)
-  );
-
   always_ff @(posedge clk) begin
-    if (!rst_ni) begin
-      ce_valid_q <= 1'b0;
-      ue_valid_q <= 1'b0;
-    end else begin
-      ce_valid_q <= ce_any;
-      ue_valid_q <= ue_any || hb_ue.valid;
-    end
+    if (!rst_ni) ce_valid_q <= 1'b0;
+    else ce_valid_q <= ce_any;
   end
 
   always_ff @(posedge clk) begin
     if (ce_any) begin
       ce_lane_q <= ce_lane_idx;
       ce_sub_q  <= (ce_inst == '0);
-    end
-    if (ue_any) begin
-      ue_lane_q <= ue_lane_idx;
-      ue_sub_q  <= (ue_inst == '0) && !hb_ue.valid;
-    end else if (hb_ue.valid) begin
-      ue_lane_q <= LW'(hb_ue.info.lane);
-      ue_sub_q  <= 1'b0;
     end
   end
 
@@ -562,15 +640,9 @@ module ogv_vrf #(
     ce_info.src  = ogv_pkg::FSRC_ECC_CE;
     ce_info.lane = $bits(ce_info.lane)'(ce_lane_q);
     ce_info.sub  = ce_sub_q;
-    ue_info      = '0;
-    ue_info.src  = ogv_pkg::FSRC_ECC_UE;
-    ue_info.lane = $bits(ue_info.lane)'(ue_lane_q);
-    ue_info.sub  = ue_sub_q;
   end
 
   assign ecc_ce.valid = ce_valid_q;
   assign ecc_ce.info  = ce_info;
-  assign ecc_ue.valid = ue_valid_q;
-  assign ecc_ue.info  = ue_info;
 
 endmodule

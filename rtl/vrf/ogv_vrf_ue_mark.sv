@@ -1,17 +1,18 @@
 // ogv_vrf_ue_mark: one bank's "reported since written" mark per word and lane.
 // Function : mark (w, l) is set when a read of word w addressed in cycle t
 //            reports lane l uncorrectable in t+1 (rep_i: the reads that the
-//            VRF's ECC_UE report takes), unless the bank wrote (w, l) in t (the
-//            read returned the word before that write) or writes it in t+1
-//            (clear wins); every write of (w, l) clears it (we_i: instruction,
-//            scrubber, clear and restore writes alike). For a save of word w
-//            in cycle t, old_rep_o in t+1 holds per lane (written or not) the
-//            mark of w held in t, OR a set of w formed in t, OR a report formed
-//            in t+1 by a read of w addressed in t (it returned the saved word).
-// Latency  : the mark changes at the end of the write cycle (clear) and of the
-//            report cycle (set); old_rep_o is valid the cycle after save_i:
-//            one flop per lane ORed with that cycle's reports of the saved
-//            word (registered addresses compared; the reports' decode ahead).
+//            VRF's ECC_UE report covers), unless the bank wrote (w, l) in t
+//            (the read returned the word before that write) or writes it in
+//            t+1 (the write wins); a write of (w, l) clears it (instruction,
+//            scrubber and clear writes), a restore write (rst_i) sets it to
+//            rst_ue_i[l]. For a save or a restore write of word w in cycle t,
+//            old_rep_o in t+1 holds per lane the mark of w held in t, OR a set
+//            of w formed in t, OR a report formed in t+1 by a read of w
+//            addressed in t (it returned the word before the write).
+// Latency  : the mark changes at the end of the write cycle (clear, install)
+//            and of the report cycle (set); old_rep_o is valid the cycle after
+//            save_i or rst_i: one flop per lane ORed with that cycle's reports
+//            of the word (registered addresses compared; the decode ahead).
 // Handshake: none (follows the bank's write port and read reports).
 module ogv_vrf_ue_mark #(
     parameter  ogv_pkg::cfg_t CFG   = ogv_pkg::CFG_EDGE,
@@ -27,11 +28,14 @@ module ogv_vrf_ue_mark #(
     input  logic [   NL-1:0]         we_i,
     input  logic [   AW-1:0]         waddr_i,
     input  logic                     save_i,
+    // restore write (with the write) and its restored lanes' uncorrectable status
+    input  logic                     rst_i,
+    input  logic [   NL-1:0]         rst_ue_i,
     // uncorrectable lanes reported this cycle per read port, and the word
     // address each port read in the previous cycle (registered)
     input  logic [NREAD-1:0][NL-1:0] rep_i,
     input  logic [NREAD-1:0][AW-1:0] rep_addr_i,
-    // mark of the word saved in the previous cycle
+    // mark of the word saved or restored in the previous cycle
     output logic [   NL-1:0]         old_rep_o
 );
 
@@ -60,7 +64,8 @@ module ogv_vrf_ue_mark #(
     assign set_ok[p] = rep_i[p] & ~(wr_we_q &{NL{rep_addr_i[p] == wr_addr_q}});
   end
 
-  // Mark array: set by the qualifying reports, cleared by the write (it wins).
+  // Mark array: set by the qualifying reports; a write of the lane word wins:
+  // it clears the mark, or installs rst_ue_i for a restore write.
   logic [DEPTH-1:0][NL-1:0] mark_q;
   logic [DEPTH-1:0][NL-1:0] set_w;
 
@@ -74,18 +79,20 @@ module ogv_vrf_ue_mark #(
   end
 
   for (genvar w = 0; w < DEPTH; w++) begin : g_word
-    logic [NL-1:0] clr;
-    assign clr = we_i & {NL{waddr_i == AW'(w)}};
+    logic [NL-1:0] hit;
+    logic [NL-1:0] inst;
+    assign hit  = we_i & {NL{waddr_i == AW'(w)}};
+    assign inst = rst_ue_i & {NL{rst_i}};
 
     always_ff @(posedge clk) begin
       if (!rst_ni) mark_q[w] <= '0;
-      else mark_q[w] <= (mark_q[w] | set_w[w]) & ~clr;
+      else mark_q[w] <= ((mark_q[w] | set_w[w]) & ~hit) | (inst & hit);
     end
   end
 
-  // Save: the mark of the saved word in its write cycle with the sets of that
-  // cycle, then the reports of the next cycle by reads addressed in the save
-  // cycle.
+  // Save or restore write: the mark of the word in its write cycle with the
+  // sets of that cycle, then the reports of the next cycle by reads addressed
+  // in the write cycle.
   logic [NL-1:0] sav_mark;
   logic [NL-1:0] sav_set;
   logic [NL-1:0] sav_rep_q;
@@ -104,7 +111,7 @@ module ogv_vrf_ue_mark #(
   end
 
   always_ff @(posedge clk) begin
-    if (save_i) begin
+    if (save_i || rst_i) begin
       sav_rep_q  <= sav_mark | sav_set;
       sav_addr_q <= waddr_i;
     end

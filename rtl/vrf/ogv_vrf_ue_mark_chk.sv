@@ -1,15 +1,18 @@
 // ogv_vrf_ue_mark_chk: bound assertion checker of ogv_vrf_ue_mark (bound by
 // ogv_vrf_bind).
 // Function : from its own record, per word and lane, of the cycle of the last
-//            write and of the latest read cycle whose read reported the lane
+//            write, the value that write installed (a restore write's rst_ue,
+//            else 0) and the latest read cycle whose read reported the lane
 //            uncorrectable: a mark rises only in the cycle after such a report
-//            of that word, a mark is clear in the cycle after a write of that
-//            lane word, every mark equals "a report of a read after the last
-//            write", and old_rep equals "a read after the saved word's last
-//            write and no later than the save reported it" in the cycle after
-//            every save, for every lane.
+//            of that word or after a restore write installing it, a mark
+//            equals the installed value in the cycle after a write of that lane
+//            word, every mark equals "installed, or a report of a read after
+//            the last write", and old_rep equals "installed by the word's last
+//            write, or a read after that write and no later than the save or
+//            restore write reported it" in the cycle after every save and
+//            restore write, for every lane.
 // Latency  : none (checker only).
-// Handshake: observes the bank write, the saves and the read reports.
+// Handshake: observes the bank write, the saves, restores and read reports.
 module ogv_vrf_ue_mark_chk #(
     parameter  ogv_pkg::cfg_t CFG   = ogv_pkg::CFG_EDGE,
     parameter  int unsigned   NREAD = 4,
@@ -24,6 +27,8 @@ module ogv_vrf_ue_mark_chk #(
     input logic [   NL-1:0]         we_i,
     input logic [   AW-1:0]         waddr_i,
     input logic                     save_i,
+    input logic                     rst_i,
+    input logic [   NL-1:0]         rst_ue_i,
     input logic [NREAD-1:0][NL-1:0] rep_i,
     input logic [NREAD-1:0][AW-1:0] rep_addr_i,
     input logic [DEPTH-1:0][NL-1:0] mark_q,
@@ -50,9 +55,12 @@ module ogv_vrf_ue_mark_chk #(
   logic [DEPTH-1:0][NL-1:0][CW-1:0] rd_cyc_now;  // with this cycle's reports
   logic [DEPTH-1:0][NL-1:0]         rep_now;  // reported this cycle
   logic [DEPTH-1:0][NL-1:0]         wr_now;  // written this cycle
+  logic [DEPTH-1:0][NL-1:0]         inst_q;  // value installed by the last write
+  logic [   NL-1:0]                 inst_now;  // value this cycle's write installs
   logic                             save_q;
   logic [   AW-1:0]                 sav_addr_q;
   logic [   NL-1:0][CW-1:0]         sav_wr_cyc_q;  // saved word's last write
+  logic [   NL-1:0]                 sav_inst_q;  // and the value it installed
 
   always_comb begin
     for (int unsigned w = 0; w < DEPTH; w++) begin
@@ -66,6 +74,7 @@ module ogv_vrf_ue_mark_chk #(
         wr_now[w][l]     = we_i[l] && waddr_i == AW'(w);
       end
     end
+    inst_now = rst_ue_i & {NL{rst_i}};
   end
 
   always_ff @(posedge clk) begin
@@ -73,23 +82,28 @@ module ogv_vrf_ue_mark_chk #(
       cyc_q    <= CW'(2);
       wr_cyc_q <= '0;
       rd_cyc_q <= '0;
+      inst_q   <= '0;
       save_q   <= 1'b0;
     end else begin
       cyc_q    <= cyc_q + 1'b1;
       rd_cyc_q <= rd_cyc_now;
-      save_q   <= save_i;
+      save_q   <= save_i || rst_i;
       for (int unsigned w = 0; w < DEPTH; w++) begin
         for (int unsigned l = 0; l < NL; l++) begin
-          if (wr_now[w][l]) wr_cyc_q[w][l] <= cyc_q;
+          if (wr_now[w][l]) begin
+            wr_cyc_q[w][l] <= cyc_q;
+            inst_q[w][l]   <= inst_now[l];
+          end
         end
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (save_i) begin
+    if (save_i || rst_i) begin
       sav_addr_q   <= waddr_i;
       sav_wr_cyc_q <= wr_cyc_q[waddr_i];
+      sav_inst_q   <= inst_q[waddr_i];
     end
   end
 
@@ -99,27 +113,32 @@ module ogv_vrf_ue_mark_chk #(
       assert property (@(posedge clk) disable iff (chk_off) $rose(
           mark_q[w][l]
       ) |-> $past(
-          rep_now[w][l]
+          rep_now[w][l] || (wr_now[w][l] && inst_now[l])
       ))
       else $error("ogv_vrf_ue_mark: word %0d lane %0d marked without a report", w, l);
 
-      a_clear_after_write :
-      assert property (@(posedge clk) disable iff (chk_off) wr_now[w][l] |=> !mark_q[w][l])
-      else $error("ogv_vrf_ue_mark: word %0d lane %0d marked after a write", w, l);
+      // A write clears the mark; a restore write installs its rst_ue.
+      a_write_installs :
+      assert property (@(posedge clk) disable iff (chk_off) wr_now[w][l] |=> mark_q[w][l] == $past(
+          inst_now[l]
+      ))
+      else $error("ogv_vrf_ue_mark: word %0d lane %0d mark after a write", w, l);
 
-      // The mark as the record gives it: a reporting read after the last write.
+      // The mark as the record gives it: installed by the last write, or a
+      // reporting read after it.
       a_mark_exact :
       assert property (@(posedge clk) disable iff (chk_off)
-          mark_q[w][l] == (rd_cyc_q[w][l] > wr_cyc_q[w][l]))
+          mark_q[w][l] == (inst_q[w][l] || rd_cyc_q[w][l] > wr_cyc_q[w][l]))
       else $error("ogv_vrf_ue_mark: word %0d lane %0d mark differs from its reports", w, l);
     end
   end
 
-  // old_rep: a reporting read of the saved word after its last write and no
-  // later than the save cycle (this cycle's reports included).
+  // old_rep after a save or a restore write: the value installed by the
+  // word's last write before it, or a reporting read of the word after that
+  // write and no later than the save cycle (this cycle's reports included).
   for (genvar l = 0; l < NL; l++) begin : g_rep
     logic exp_rep;
-    assign exp_rep = rd_cyc_now[sav_addr_q][l] > sav_wr_cyc_q[l];
+    assign exp_rep = sav_inst_q[l] || rd_cyc_now[sav_addr_q][l] > sav_wr_cyc_q[l];
 
     a_old_rep :
     assert property (@(posedge clk) disable iff (chk_off) save_q |-> old_rep_o[l] == exp_rep)

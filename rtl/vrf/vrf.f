@@ -6,4 +6,5 @@ rtl/vrf/ogv_vrf_bank_if.sv
 rtl/vrf/ogv_vrf_bank.sv
 rtl/vrf/ogv_vrf_scrub.sv
 rtl/vrf/ogv_vrf_ue_mark.sv
+rtl/vrf/ogv_vrf_ue_report.sv
 rtl/vrf/ogv_vrf.sv

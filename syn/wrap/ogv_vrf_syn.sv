@@ -21,6 +21,8 @@ module ogv_vrf_syn #(
     // FMA read ports: pipe p operand k at index 3p+k
     input  logic                   [  NFP-1:0]         fma_req_i,
     input  ogv_pkg::slot_t         [  NFP-1:0]         fma_slot_i,
+    input  ogv_pkg::tag_t          [  NFP-1:0]         fma_tag_i,
+    input  logic                   [  NFP-1:0]         fma_orphan_i,
     output logic                   [  NFP-1:0]         fma_gnt_o,
     output logic                   [  NFP-1:0][BW-1:0] fma_rdata_o,
     output logic                   [  NFP-1:0][NL-1:0] fma_ce_o,
@@ -28,16 +30,24 @@ module ogv_vrf_syn #(
     // shared read ports
     input  logic                   [  NSH-1:0]         sh_req_i,
     input  ogv_pkg::slot_t         [  NSH-1:0]         sh_slot_i,
+    input  ogv_pkg::tag_t          [  NSH-1:0]         sh_tag_i,
+    input  logic                   [  NSH-1:0]         sh_orphan_i,
     output logic                   [  NSH-1:0]         sh_gnt_o,
     output logic                   [  NSH-1:0][BW-1:0] sh_rdata_o,
     output logic                   [  NSH-1:0][NL-1:0] sh_ce_o,
     output logic                   [  NSH-1:0][NL-1:0] sh_ue_o,
+    // completion-queue allocations
+    input  logic                                       alloc_valid_i,
+    input  logic                                       alloc_ready_i,
+    input  ogv_pkg::tag_t                              alloc_tag_i,
     // bank writes from the writeback network
     input  logic                   [NBANK-1:0]         bank_valid_i,
     input  logic                   [NBANK-1:0][AW-1:0] bank_addr_i,
     input  ogv_vrf_pkg::word_t     [NBANK-1:0][NL-1:0] bank_wdata_i,
     input  logic                   [NBANK-1:0][NL-1:0] bank_lane_we_i,
     input  logic                   [NBANK-1:0]         bank_save_i,
+    input  logic                   [NBANK-1:0]         bank_rst_i,
+    input  logic                   [NBANK-1:0][NL-1:0] bank_rst_ue_i,
     output ogv_vrf_pkg::word_t     [NBANK-1:0][NL-1:0] bank_old_word_o,
     output logic                   [NBANK-1:0][NL-1:0] bank_old_rep_o,
     // fault reports and the history-restore uncorrectable report
@@ -70,23 +80,33 @@ module ogv_vrf_syn #(
   ogv_fault_if ecc_ce ();
   ogv_fault_if ecc_ue ();
   ogv_fault_if hb_ue ();
+  ogv_alloc_if alloc ();
+
+  assign alloc.valid = alloc_valid_i;
+  assign alloc.ready = alloc_ready_i;
+  assign alloc.tag   = alloc_tag_i;
+  assign alloc.uop   = '0;
 
   for (genvar i = 0; i < NFP; i++) begin : g_fma
-    assign fma_rd[i].req  = fma_req_i[i];
-    assign fma_rd[i].slot = fma_slot_i[i];
-    assign fma_gnt_o[i]   = fma_rd[i].gnt;
-    assign fma_rdata_o[i] = fma_rd[i].rdata;
-    assign fma_ce_o[i]    = fma_rd[i].ce;
-    assign fma_ue_o[i]    = fma_rd[i].ue;
+    assign fma_rd[i].req    = fma_req_i[i];
+    assign fma_rd[i].slot   = fma_slot_i[i];
+    assign fma_rd[i].tag    = fma_tag_i[i];
+    assign fma_rd[i].orphan = fma_orphan_i[i];
+    assign fma_gnt_o[i]     = fma_rd[i].gnt;
+    assign fma_rdata_o[i]   = fma_rd[i].rdata;
+    assign fma_ce_o[i]      = fma_rd[i].ce;
+    assign fma_ue_o[i]      = fma_rd[i].ue;
   end
 
   for (genvar c = 0; c < NSH; c++) begin : g_sh
-    assign sh_rd[c].req  = sh_req_i[c];
-    assign sh_rd[c].slot = sh_slot_i[c];
-    assign sh_gnt_o[c]   = sh_rd[c].gnt;
-    assign sh_rdata_o[c] = sh_rd[c].rdata;
-    assign sh_ce_o[c]    = sh_rd[c].ce;
-    assign sh_ue_o[c]    = sh_rd[c].ue;
+    assign sh_rd[c].req    = sh_req_i[c];
+    assign sh_rd[c].slot   = sh_slot_i[c];
+    assign sh_rd[c].tag    = sh_tag_i[c];
+    assign sh_rd[c].orphan = sh_orphan_i[c];
+    assign sh_gnt_o[c]     = sh_rd[c].gnt;
+    assign sh_rdata_o[c]   = sh_rd[c].rdata;
+    assign sh_ce_o[c]      = sh_rd[c].ce;
+    assign sh_ue_o[c]      = sh_rd[c].ue;
   end
 
   for (genvar b = 0; b < NBANK; b++) begin : g_bank
@@ -95,6 +115,8 @@ module ogv_vrf_syn #(
     assign bank_wr[b].wdata   = bank_wdata_i[b];
     assign bank_wr[b].lane_we = bank_lane_we_i[b];
     assign bank_wr[b].save    = bank_save_i[b];
+    assign bank_wr[b].rst     = bank_rst_i[b];
+    assign bank_wr[b].rst_ue  = bank_rst_ue_i[b];
     assign bank_old_word_o[b] = bank_wr[b].old_word;
     assign bank_old_rep_o[b]  = bank_wr[b].old_rep;
   end
@@ -126,6 +148,7 @@ module ogv_vrf_syn #(
       .rst_ni       (rst_ni),
       .fma_rd       (fma_rd),
       .sh_rd        (sh_rd),
+      .alloc        (alloc),
       .bank_wr      (bank_wr),
       .ecc_ce       (ecc_ce),
       .ecc_ue       (ecc_ue),

@@ -3,9 +3,12 @@
 //            one configuration (CONFIG: 0 edge-inference, 1 safety-monitor),
 //            connects ogv_wb to ogv_vrf and exposes every port as a flat
 //            vector (port i of an array in bits [i*W +: W]); the history
-//            buffer's side of ogv_hb_if (save bits, restore writes, pushes)
-//            and the banks' save marks are flat ports too; assertions are
-//            enabled at the first reset (ogv_assert_ctl).
+//            buffer's side of ogv_hb_if (save bits, restore writes and their
+//            uncorrectable lanes, pushes), its restore report (hb_ue), the
+//            completion-queue allocations and the banks' marks are flat ports
+//            too; a restore write's mark inputs (bank_wr.rst, rst_ue) are
+//            driven here from the restore as the writeback network defines
+//            them; assertions are enabled at the first reset (ogv_assert_ctl).
 // Latency  : that of ogv_vrf and ogv_wb.
 // Handshake: that of ogv_vrf_rd_if and ogv_vrf_wr_if.
 module ogv_vrf_tb_top #(
@@ -32,6 +35,8 @@ module ogv_vrf_tb_top #(
     // FMA read ports
     input  logic [     NFP-1:0] fma_rd_req,
     input  logic [  NFP*SW-1:0] fma_rd_slot,
+    input  logic [  NFP*TW-1:0] fma_rd_tag,
+    input  logic [     NFP-1:0] fma_rd_orphan,
     output logic [     NFP-1:0] fma_rd_gnt,
     output logic [  NFP*BW-1:0] fma_rd_data,
     output logic [  NFP*NL-1:0] fma_rd_ce,
@@ -39,10 +44,16 @@ module ogv_vrf_tb_top #(
     // shared read ports
     input  logic [     NSH-1:0] sh_rd_req,
     input  logic [  NSH*SW-1:0] sh_rd_slot,
+    input  logic [  NSH*TW-1:0] sh_rd_tag,
+    input  logic [     NSH-1:0] sh_rd_orphan,
     output logic [     NSH-1:0] sh_rd_gnt,
     output logic [  NSH*BW-1:0] sh_rd_data,
     output logic [  NSH*NL-1:0] sh_rd_ce,
     output logic [  NSH*NL-1:0] sh_rd_ue,
+    // completion-queue allocations
+    input  logic                alloc_valid,
+    input  logic                alloc_ready,
+    input  logic [      TW-1:0] alloc_tag,
     // FMA writers
     input  logic [    NFMA-1:0] fma_wr_req,
     input  logic [ NFMA*SW-1:0] fma_wr_slot,
@@ -90,13 +101,17 @@ module ogv_vrf_tb_top #(
     input  logic [   NBANK-1:0] hb_rst_valid,
     input  logic [NBANK*SW-1:0] hb_rst_slot,
     input  logic [     HWW-1:0] hb_rst_word,
+    input  logic [NBANK*NL-1:0] hb_rst_ue,
+    // restore report (merged into ecc_ue)
+    input  logic                hb_ue_valid,
+    input  logic [     LIW-1:0] hb_ue_lane,
     // history pushes per bank (the cycle after a saving write's grant)
     output logic [   NBANK-1:0] hb_push_valid,
     output logic [NBANK*SW-1:0] hb_push_slot,
     output logic [NBANK*TW-1:0] hb_push_tag,
     output logic [     HWW-1:0] hb_push_word,
     output logic [NBANK*NL-1:0] hb_push_rep,
-    // the VRF's save mark per bank (bank_wr.old_rep, the cycle after save)
+    // the VRF's marks per bank (bank_wr.old_rep, the cycle after save or rst)
     output logic [NBANK*NL-1:0] bank_old_rep
 );
 
@@ -108,7 +123,9 @@ module ogv_vrf_tb_top #(
   ogv_vrf_wr_if #(.CFG(CFG)) misc_wr ();
   ogv_vrf_wr_if #(.CFG(CFG)) scrub_wr ();
   ogv_scrub_if scrub ();
+  ogv_vrf_bank_if #(.CFG(CFG)) wb_bank[NBANK] ();
   ogv_vrf_bank_if #(.CFG(CFG)) bank_wr[NBANK] ();
+  ogv_alloc_if alloc ();
   ogv_wr_evt_if wr_evt[NBANK] ();
   ogv_fault_if ecc_ce ();
   ogv_fault_if ecc_ue ();
@@ -117,6 +134,8 @@ module ogv_vrf_tb_top #(
   for (genvar i = 0; i < NFP; i++) begin : g_fma_rd
     assign fma_rd[i].req         = fma_rd_req[i];
     assign fma_rd[i].slot        = fma_rd_slot[i*SW+:SW];
+    assign fma_rd[i].tag         = fma_rd_tag[i*TW+:TW];
+    assign fma_rd[i].orphan      = fma_rd_orphan[i];
     assign fma_rd_gnt[i]         = fma_rd[i].gnt;
     assign fma_rd_data[i*BW+:BW] = fma_rd[i].rdata;
     assign fma_rd_ce[i*NL+:NL]   = fma_rd[i].ce;
@@ -126,6 +145,8 @@ module ogv_vrf_tb_top #(
   for (genvar c = 0; c < NSH; c++) begin : g_sh_rd
     assign sh_rd[c].req         = sh_rd_req[c];
     assign sh_rd[c].slot        = sh_rd_slot[c*SW+:SW];
+    assign sh_rd[c].tag         = sh_rd_tag[c*TW+:TW];
+    assign sh_rd[c].orphan      = sh_rd_orphan[c];
     assign sh_rd_gnt[c]         = sh_rd[c].gnt;
     assign sh_rd_data[c*BW+:BW] = sh_rd[c].rdata;
     assign sh_rd_ce[c*NL+:NL]   = sh_rd[c].ce;
@@ -189,18 +210,42 @@ module ogv_vrf_tb_top #(
   assign inj.flip           = inj_flip;
 
   // The history buffer (commit) is not part of this bench: the bench drives
-  // its save bits and restore writes and observes the pushes; no restore
-  // report (hb_ue) is offered.
+  // its save bits, restore writes and restore report and observes the pushes.
   ogv_hb_if #(.CFG(CFG)) hb ();
   ogv_fault_if hb_ue ();
 
   assign hb.save      = hb_save;
   assign hb.rst_valid = hb_rst_valid;
-  assign hb_ue.valid  = 1'b0;
-  assign hb_ue.info   = '0;
+  assign hb_ue.valid  = hb_ue_valid;
+  always_comb begin
+    hb_ue.info      = '0;
+    hb_ue.info.src  = ogv_pkg::FSRC_ECC_UE;
+    hb_ue.info.lane = hb_ue_lane;
+  end
+
+  assign alloc.valid = alloc_valid;
+  assign alloc.ready = alloc_ready;
+  assign alloc.tag   = alloc_tag;
+  assign alloc.uop   = '0;
+
+  // The writeback network's bank writes to the VRF; a restore write (no
+  // writer is granted with it, none during the clear) carries the restored
+  // lanes' uncorrectable status.
+  for (genvar b = 0; b < NBANK; b++) begin : g_bank_wr
+    assign bank_wr[b].valid    = wb_bank[b].valid;
+    assign bank_wr[b].addr     = wb_bank[b].addr;
+    assign bank_wr[b].wdata    = wb_bank[b].wdata;
+    assign bank_wr[b].lane_we  = wb_bank[b].lane_we;
+    assign bank_wr[b].save     = wb_bank[b].save;
+    assign bank_wr[b].rst      = hb_rst_valid[b] && !init_busy;
+    assign bank_wr[b].rst_ue   = hb_rst_ue[b*NL+:NL];
+    assign wb_bank[b].old_word = bank_wr[b].old_word;
+    assign wb_bank[b].old_rep  = bank_wr[b].old_rep;
+  end
 
   for (genvar b = 0; b < NBANK; b++) begin : g_hb
     assign hb.rst_slot[b]         = hb_rst_slot[b*SW+:SW];
+    assign hb.rst_ue[b]           = hb_rst_ue[b*NL+:NL];
     assign hb_push_valid[b]       = hb.push_valid[b];
     assign hb_push_slot[b*SW+:SW] = hb.push_slot[b];
     assign hb_push_tag[b*TW+:TW]  = hb.push_tag[b];
@@ -222,7 +267,7 @@ module ogv_vrf_tb_top #(
       .div_wr     (div_wr),
       .misc_wr    (misc_wr),
       .scrub_wr   (scrub_wr),
-      .bank_wr    (bank_wr),
+      .bank_wr    (wb_bank),
       .wr_evt     (wr_evt),
       .hb         (hb),
       .flush_i    (1'b0),
@@ -236,6 +281,7 @@ module ogv_vrf_tb_top #(
       .rst_ni       (rst_ni),
       .fma_rd       (fma_rd),
       .sh_rd        (sh_rd),
+      .alloc        (alloc),
       .bank_wr      (bank_wr),
       .ecc_ce       (ecc_ce),
       .ecc_ue       (ecc_ue),

@@ -2,30 +2,54 @@
 
 Every cycle the harness drives the plan of the cycle, lets the combinational
 logic settle, checks the read data of the previous cycle's granted reads, the
-fault reports due from reads two cycles back and the injection status, then
-checks grants and write events against the rules of the unit chapter.
-Expected values come from VrfModel, never from the design.
+fault reports due and the injection status, then checks grants and write
+events against the rules of the unit chapter. Expected values come from
+VrfModel and the report rules below, never from the design.
 
 A plan is a dict with any of:
-  fma_rd: {port: slot}            FMA read port 3p+k reads slot this cycle
+  fma_rd: {port: read}            FMA read port 3p+k reads this cycle
   fma_wr: {pipe: write}           FMA pipe writes this cycle
-  sh_rd:  {client: slot}          new shared read request (client must be idle)
+  sh_rd:  {client: read}          new shared read request (client must be idle)
+  sh_orphan: [client, ...]        held shared requests orphaned from this cycle
   ld_wr:  write                   new load write request (must be idle)
   inj:    (lane, flip)            injection request pulse
   rst:    {bank: restore}         history restore write of the bank this cycle
+  hb_ue:  lane                    a restore's ECC_UE report this cycle
+  alloc:  tag or None             allocation this cycle (default: automatic)
   scrub:  (en, interval)          scrubber configuration from this cycle on
-where write = (slot, par, tag, [lane words], lane_we) and restore = (slot,
-[lane words], [lane flip masks]): the raw words written are the encoded data
-with the flip masks XORed in.
+where read = slot or (slot, tag, orphan), write = (slot, par, tag, [lane
+words], lane_we) and restore = (slot, [lane words], [lane flip masks]): the
+raw words written are the encoded data with the flip masks XORed in; the
+restore's uncorrectable lanes (two flipped bits) are driven as hb_rst_ue.
+
+Read tags: without a plan entry "alloc" the harness allocates one tag per
+cycle (the index counts through the completion-queue depth, the wrap bit
+toggles at each turn), and a read given as a slot takes the tag allocated in
+the previous cycle: the reads requested in one cycle are one instruction,
+allocated just before them.
+
+ECC_UE reports (register file chapter, Fault reports): per completion-queue
+index a reported bit, cleared at the end of a cycle that allocates the index,
+set at the end of a cycle in which a read of that tag that is not orphaned
+returns an uncorrectable lane word (the allocation wins). In a read's data
+cycle every tag whose bit is clear and whose reads return an uncorrectable
+word makes one new report, and so do a scrubber walk read that returns one
+and a restore report; a cycle's new reports leave from the next cycle, one a
+cycle, new ones first, a pending count for the rest. A report cycle with new
+ones carries the lowest uncorrectable lane among those reports' reads, walk
+read and restore (sub set when the walk read is the only source); a cycle
+that only drains the count repeats the info of the last one with new reports.
 
 History saves: a granted write whose tag index has its bit set in hb_save
 saves its old word; the push of the next cycle is checked (slot, tag, raw old
 word, old_rep on the bank interface and push_rep) against the model. The save
 mark follows the bank write interface: a read of slot w addressed in cycle t
-reports in t+1; its uncorrectable lanes mark w unless the lane is written in
-t or t+1; every write of a lane word clears its mark; a save in cycle t
-returns the mark as of t, the reports formed in t (reads of t-1 whose lane
-was not written in t-1) and the reports of the reads of w in t.
+that is not orphaned reports in t+1; its uncorrectable lanes mark w unless
+the lane is written in t or t+1; every write of a lane word clears its mark
+and a restore write sets it to the restored lane word's uncorrectable
+status; a save in cycle t returns the mark as of t, the reports formed in t
+(reads of t-1 whose lane was not written in t-1) and the reports of the reads
+of w in t.
 
 Scrubber walk reads (scrub_en set by a test) are seen from SCRUB_STATUS.POS,
 which advances in the cycle after the walk read's grant; they report and mark
@@ -73,7 +97,20 @@ class VrfHarness:
         self.hb_save = 0  # save bit per completion-queue index (driven each cycle)
         self.scrub_track = False  # model the scrubber's walk reads
         self.pushes = []  # (cycle, bank, slot, expected old_rep) of every checked push
+        self.sh_tag = [0] * self.geo.NSH  # tag and orphan bit of each held request
+        self.sh_orphan = [0] * self.geo.NSH
+        self.alloc_next = 0  # automatic allocations: index count, wrap bit above it
+        self.cur_tag = 0  # the tag the automatic allocation gave in the previous cycle
         self._hist_reset()
+        self._ue_reset()
+
+    def _ue_reset(self):
+        self.rec = [False] * self.geo.cq_depth  # reported bit per queue index
+        self.prev_reads = []  # (slot, tag, orphan, ue mask) granted last cycle
+        self.ue_due = {}  # cycle -> (new reports, lane mask, sub)
+        self.ue_pend = 0
+        self.ue_last = None  # (lane, sub) of the last report cycle with new reports
+        self.walk_ue = 0  # uncorrectable lanes of a walk read returning this cycle
 
     def _hist_reset(self):
         self.push_chk = [None] * self.geo.NBANK
@@ -94,6 +131,9 @@ class VrfHarness:
             "ld_wr_par", "ld_wr_tag", "ld_wr_data", "ld_wr_lane_we",
             "inj_valid", "inj_lane", "inj_flip", "scrub_en", "scrub_interval",
             "hb_save", "hb_rst_valid", "hb_rst_slot", "hb_rst_word",
+            "fma_rd_tag", "fma_rd_orphan", "sh_rd_tag", "sh_rd_orphan",
+            "alloc_valid", "alloc_ready", "alloc_tag", "hb_rst_ue",
+            "hb_ue_valid", "hb_ue_lane",
         ):
             getattr(d, name).value = 0
 
@@ -128,7 +168,10 @@ class VrfHarness:
         self.fault_chk.clear()
         self.inj_armed = None
         self.inj_due = None
+        self.sh_tag = [0] * self.geo.NSH
+        self.sh_orphan = [0] * self.geo.NSH
         self._hist_reset()
+        self._ue_reset()
         await ReadOnly()
         assert self.dut.init_busy.value == 1, "init_busy low right after reset"
         busy = 1  # the cycle in which reset is released writes the first word
@@ -241,22 +284,53 @@ class VrfHarness:
         for _ in range(cycles):
             await self.step({})
 
+    def _read(self, rd):
+        """(slot, tag, orphan) of a plan's read entry."""
+        if isinstance(rd, tuple):
+            return rd
+        return rd, self.cur_tag, 0
+
     def _drive(self, plan):
         geo, d = self.geo, self.dut
-        for c, slot in plan.get("sh_rd", {}).items():
+        for c, rd in plan.get("sh_rd", {}).items():
             assert self.sh_held[c] is None, f"shared client {c} busy"
-            self.sh_held[c] = slot
+            self.sh_held[c], self.sh_tag[c], self.sh_orphan[c] = self._read(rd)
             self.sh_wait[c] = 0
+        for c in plan.get("sh_orphan", []):
+            assert self.sh_held[c] is not None, f"test error: shared client {c} holds no request"
+            self.sh_orphan[c] = 1
         if plan.get("ld_wr") is not None:
             assert self.ld_held is None, "load writer busy"
             self.ld_held = plan["ld_wr"]
             self.ld_wait = 0
-        fr = plan.get("fma_rd", {})
+        fr = {i: self._read(rd) for i, rd in plan.get("fma_rd", {}).items()}
         self.cur_fma_rd = fr
         d.fma_rd_req.value = self._pack([int(i in fr) for i in range(geo.nfp)], 1)
-        d.fma_rd_slot.value = self._pack([fr.get(i, 0) for i in range(geo.nfp)], geo.SLOT_W)
+        d.fma_rd_slot.value = self._pack([fr[i][0] if i in fr else 0 for i in range(geo.nfp)],
+                                         geo.SLOT_W)
+        d.fma_rd_tag.value = self._pack([fr[i][1] if i in fr else 0 for i in range(geo.nfp)],
+                                        geo.TAG_W)
+        d.fma_rd_orphan.value = self._pack([fr[i][2] if i in fr else 0 for i in range(geo.nfp)],
+                                           1)
         d.sh_rd_req.value = self._pack([int(s is not None) for s in self.sh_held], 1)
         d.sh_rd_slot.value = self._pack([s or 0 for s in self.sh_held], geo.SLOT_W)
+        d.sh_rd_tag.value = self._pack(self.sh_tag, geo.TAG_W)
+        d.sh_rd_orphan.value = self._pack(self.sh_orphan, 1)
+        # Allocation of this cycle: the plan's, or the next automatic tag.
+        if "alloc" in plan:
+            self.cur_alloc = plan["alloc"]
+        else:
+            cq = geo.cq_depth
+            n = self.alloc_next
+            self.cur_alloc = ((n // cq) & 1) << (geo.TAG_W - 1) | (n % cq)
+            self.alloc_next = (n + 1) % (2 * cq)
+        d.alloc_valid.value = int(self.cur_alloc is not None)
+        d.alloc_ready.value = int(self.cur_alloc is not None)
+        d.alloc_tag.value = self.cur_alloc or 0
+        hb = plan.get("hb_ue")
+        self.cur_hb_ue = hb
+        d.hb_ue_valid.value = int(hb is not None)
+        d.hb_ue_lane.value = hb or 0
         fw = plan.get("fma_wr", {})
         self.cur_fma_wr = fw
         wl = [fw.get(p) for p in range(geo.nfma)]
@@ -288,15 +362,18 @@ class VrfHarness:
         d.hb_rst_valid.value = self._pack([int(b in rst) for b in range(nb)], 1)
         d.hb_rst_slot.value = self._pack([rst[b][0] if b in rst else 0 for b in range(nb)],
                                          geo.SLOT_W)
-        raw = []
+        raw, rst_ue = [], []
         for b in range(nb):
             if b in rst:
                 slot, words, flips = rst[b]
                 assert VrfGeometry.bank(slot) == b, "test error: restore slot in another bank"
                 raw += [secded.encode(words[l]) ^ flips[l] for l in range(nl)]
+                rst_ue += [int(bin(flips[l]).count("1") == 2) for l in range(nl)]
             else:
                 raw += [0] * nl
+                rst_ue += [0] * nl
         d.hb_rst_word.value = self._pack(raw, ww)
+        d.hb_rst_ue.value = self._pack(rst_ue, 1)
 
     def _sample(self, plan):
         geo, d = self.geo, self.dut
@@ -310,7 +387,7 @@ class VrfHarness:
         for i in range(geo.nfp):
             assert ((fgnt >> i) & 1) == int(i in fr), f"FMA read port {i} grant"
         sgnt = int(d.sh_rd_gnt.value)
-        reads = [("fma", i, s) for i, s in fr.items()]
+        reads = [("fma", i, s, t, o) for i, (s, t, o) in fr.items()]
         for b in range(geo.NBANK):
             reqs = [c for c in range(geo.NSH)
                     if self.sh_held[c] is not None and VrfGeometry.bank(self.sh_held[c]) == b]
@@ -325,7 +402,7 @@ class VrfHarness:
                 assert not g, f"shared client {c} granted without request"
                 continue
             if g:
-                reads.append(("sh", c, self.sh_held[c]))
+                reads.append(("sh", c, self.sh_held[c], self.sh_tag[c], self.sh_orphan[c]))
                 self.stats[f"sh_gnt{c}"] += 1
                 self.stats["sh_wait_max"] = max(self.stats["sh_wait_max"], self.sh_wait[c])
                 self.sh_held[c] = None
@@ -335,17 +412,15 @@ class VrfHarness:
 
         # Expected read data: contents before this cycle's writes.
         self.read_chk = []
-        ce_lanes, ue_lanes = set(), set()
-        for kind, idx, slot in reads:
+        ce_lanes = set()
+        for kind, idx, slot, _, _ in reads:
             words, status = self.model.read(slot)
             self.read_chk.append((kind, idx, slot, words, status))
             for lane, st in enumerate(status):
                 if st == "ce":
                     ce_lanes.add(lane)
-                elif st == "ue":
-                    ue_lanes.add(lane)
             self.stats["reads"] += 1
-        self.fault_chk.append((self.cycle + 2, ce_lanes, ue_lanes))
+        self.fault_chk.append((self.cycle + 2, ce_lanes))
         self.last_reads = reads
 
         # Write grants: FMA always; load when its bank has no FMA write.
@@ -391,6 +466,7 @@ class VrfHarness:
                 assert self._field(etag, b, geo.TAG_W) == w[2], f"bank {b} event tag"
 
         self._sample_hist(reads, per_bank)
+        self._sample_ue(reads)
 
         # Apply writes; an armed injection goes to the lowest bank writing its lane.
         applied = False
@@ -439,9 +515,12 @@ class VrfHarness:
             lane_we = self._get("scrub_wr_lane_we")
             self.cur_scrub_wr = (slot, lane_we)
             written[slot] = written.get(slot, 0) | lane_we
-        # UE lanes of the reads of this cycle (their report is formed next cycle).
+        # UE lanes of this cycle's reads that are not orphaned (their report
+        # is formed next cycle).
         rd_ue = {}
-        for _, _, slot in reads:
+        for _, _, slot, _, orphan in reads:
+            if orphan:
+                continue
             _, status = model.read(slot)
             m = sum(1 << l for l, st in enumerate(status) if st == "ue")
             if m:
@@ -449,6 +528,7 @@ class VrfHarness:
         # Reports formed this cycle: last cycle's instruction reads, and a
         # walk read granted last cycle (POS has moved).
         formed = dict(self.rd_ue_prev)
+        self.walk_ue = 0
         if self.scrub_track:
             pos = self._field(self._get("scrub_status"), 0, SCRUB_POS_LSB + SCRUB_POS_W)
             pos >>= SCRUB_POS_LSB
@@ -464,9 +544,7 @@ class VrfHarness:
                 q = ue & ~self.written_prev.get(slot, 0)
                 if q:
                     formed[slot] = formed.get(slot, 0) | q
-                if ue:
-                    self._expect_fault(self.cycle + 1, set(),
-                                       {l for l in range(geo.nlanes) if (ue >> l) & 1})
+                self.walk_ue = ue
                 self.stats["walk_reads"] += 1
             self.scrub_pos = pos
         # Saves of this cycle: the push of the next cycle.
@@ -487,8 +565,40 @@ class VrfHarness:
         self.written_prev = written
         self.err_prev = dict(model.err)
 
-    def _expect_fault(self, due, ce_lanes, ue_lanes):
-        self.fault_chk.append((due, set(ce_lanes), set(ue_lanes)))
+    def _sample_ue(self, reads):
+        """ECC_UE reports formed this cycle (the data cycle of last cycle's
+        reads), then the record's update and this cycle's reads for the next."""
+        cq = self.geo.cq_depth
+        ue_tag = {}  # queue index -> lanes of its reads that are not orphaned
+        for _, tag, orphan, ue in self.prev_reads:
+            if ue and not orphan:
+                x = tag % cq
+                ue_tag[x] = ue_tag.get(x, 0) | ue
+        new = [x for x in ue_tag if not self.rec[x]]
+        lanes = 0
+        for x in new:
+            lanes |= ue_tag[x]
+        n = len(new)
+        if self.walk_ue:
+            n += 1
+            lanes |= self.walk_ue
+        if self.cur_hb_ue is not None:
+            n += 1
+            lanes |= 1 << self.cur_hb_ue
+        if n:
+            sub = int(bool(self.walk_ue) and not new and self.cur_hb_ue is None)
+            self.ue_due[self.cycle + 1] = (n, lanes, sub)
+            self.stats["ue_new_reports"] += n
+        for x in ue_tag:
+            self.rec[x] = True
+        if self.cur_alloc is not None:
+            self.rec[self.cur_alloc % cq] = False
+            self.cur_tag = self.cur_alloc
+        self.prev_reads = []
+        for _, _, slot, tag, orphan in reads:
+            _, status = self.model.read(slot)
+            ue = sum(1 << l for l, st in enumerate(status) if st == "ue")
+            self.prev_reads.append((slot, tag, orphan, ue))
 
     def _check_push(self):
         geo = self.geo
@@ -556,23 +666,47 @@ class VrfHarness:
 
     def _check_faults(self):
         geo = self.geo
-        exp_ce, exp_ue = set(), set()
-        for due, c, u in self.fault_chk:
+        exp_ce = set()
+        for due, c in self.fault_chk:
             if due == self.cycle:
                 exp_ce |= c
-                exp_ue |= u
         self.fault_chk = deque(e for e in self.fault_chk if e[0] > self.cycle)
-        for name, exp, src in (("ecc_ce", exp_ce, geo.FSRC_ECC_CE),
-                               ("ecc_ue", exp_ue, geo.FSRC_ECC_UE)):
-            valid = self._get(name + "_valid")
-            assert valid == int(bool(exp)), f"cycle {self.cycle}: {name} valid {valid}"
-            if valid:
-                info = self._get(name + "_info")
-                src_got = (info >> geo.FAULT_SRC_LSB) & 7
-                lane_got = (info >> geo.FAULT_LANE_LSB) & 7
-                assert src_got == src, f"{name} source {src_got}"
-                assert lane_got == min(exp), f"{name} lane {lane_got}, expected {min(exp)}"
-                self.stats[name + "_reports"] += 1
+        valid = self._get("ecc_ce_valid")
+        assert valid == int(bool(exp_ce)), f"cycle {self.cycle}: ecc_ce valid {valid}"
+        if valid:
+            info = self._get("ecc_ce_info")
+            src_got = (info >> geo.FAULT_SRC_LSB) & 7
+            lane_got = (info >> geo.FAULT_LANE_LSB) & 7
+            assert src_got == geo.FSRC_ECC_CE, f"ecc_ce source {src_got}"
+            assert lane_got == min(exp_ce), f"ecc_ce lane {lane_got}, expected {min(exp_ce)}"
+            self.stats["ecc_ce_reports"] += 1
+        # ECC_UE: this cycle's new reports first, then the pending ones.
+        n, lanes, sub = self.ue_due.pop(self.cycle, (0, 0, 0))
+        if n:
+            lane = (lanes & -lanes).bit_length() - 1
+            self.ue_last = (lane, sub)
+            self.ue_pend += n - 1
+            self.stats["ue_pend_max"] = max(self.stats["ue_pend_max"], self.ue_pend)
+            exp = True
+        elif self.ue_pend:
+            self.ue_pend -= 1
+            exp = True
+        else:
+            exp = False
+        valid = self._get("ecc_ue_valid")
+        assert valid == int(exp), (
+            f"cycle {self.cycle}: ecc_ue valid {valid}, expected {int(exp)} "
+            f"(new {n}, pending {self.ue_pend})")
+        if valid:
+            info = self._get("ecc_ue_info")
+            src_got = (info >> geo.FAULT_SRC_LSB) & 7
+            lane_got = (info >> geo.FAULT_LANE_LSB) & 7
+            sub_got = info & 1
+            assert src_got == geo.FSRC_ECC_UE, f"ecc_ue source {src_got}"
+            assert (lane_got, sub_got) == self.ue_last, (
+                f"cycle {self.cycle}: ecc_ue lane {lane_got} sub {sub_got}, "
+                f"expected {self.ue_last}")
+            self.stats["ecc_ue_reports"] += 1
 
     def _check_inj(self):
         got = self._get("inj_applied")

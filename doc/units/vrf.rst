@@ -13,9 +13,11 @@ Files: ``rtl/vrf/vrf.f`` lists ``ogv_vrf_pkg.sv`` (definitions),
 of all lanes with its decoders),
 ``ogv_vrf_scrub.sv`` (the scrubber, instantiated in the unit),
 ``ogv_vrf_ue_mark.sv`` (one bank's reported-since-written marks, one
-instance per bank) and ``ogv_vrf.sv`` (the unit); ``rtl/vrf/vrf_chk.f``
-lists the bound checkers ``ogv_vrf_chk.sv``, ``ogv_vrf_scrub_chk.sv`` and
-``ogv_vrf_ue_mark_chk.sv`` and their bind statement ``ogv_vrf_bind.sv``
+instance per bank), ``ogv_vrf_ue_report.sv`` (the ECC_UE report: per-tag
+record and report count) and ``ogv_vrf.sv`` (the unit);
+``rtl/vrf/vrf_chk.f`` lists the bound checkers ``ogv_vrf_chk.sv``,
+``ogv_vrf_scrub_chk.sv``, ``ogv_vrf_ue_mark_chk.sv`` and
+``ogv_vrf_ue_report_chk.sv`` and their bind statement ``ogv_vrf_bind.sv``
 (simulation only). The scrubber's register interface
 ``ogv_scrub_if`` is in ``rtl/pkg/``.
 
@@ -75,12 +77,20 @@ fma_rd        ogv_vrf_rd_if.vrf      ``[nfma x 3]``; pipe p operand k at 3p+k
                                      requested by the issue unit at the
                                      launch, read data to FMA pipe p
 sh_rd         ogv_vrf_rd_if.vrf      ``[NSH = 4]``: 0 store data, 1 load merge,
-                                     2 divide, 3 misc
+                                     2 divide, 3 misc; every read port carries
+                                     the reader's completion-queue ``tag`` and
+                                     ``orphan`` (ECC section)
+alloc         ogv_alloc_if.mon       completion-queue allocations (``valid &&
+                                     ready``, ``tag``): clear the tag's ECC_UE
+                                     record
 bank_wr       ogv_vrf_bank_if.vrf    ``[nbank]`` bank writes from ``ogv_wb``;
-                                     a save's old word and its mark back
+                                     a save's old word and its mark back, a
+                                     restore write's marks (``rst``,
+                                     ``rst_ue``) in and its old marks back
 ecc_ce        ogv_fault_if.src       corrected error seen on a granted read
-ecc_ue        ogv_fault_if.src       uncorrectable error seen on a granted read,
-                                     or found by a history restore
+ecc_ue        ogv_fault_if.src       uncorrectable error: an instruction's
+                                     first, a walk read's, a history
+                                     restore's; one report each
 hb_ue         ogv_fault_if.dst       uncorrectable word found by a history
                                      restore (from commit), merged into ecc_ue
 inj_i         ogv_vrf_pkg::vrf_inj_t ECC error injection request
@@ -119,9 +129,10 @@ and one shared port.
 - Shared port: per bank, an ``ogv_arb_rr`` over the shared clients whose slot
   is in that bank; the grant is in the request cycle and the pointer moves
   past every granted client, so a client that holds its request is granted
-  within ``NSH`` cycles. The clients drive ``req`` and ``slot`` from their
-  own registers and hold them until ``gnt`` (architecture chapter, Timing
-  between units); the arbiter grants from them and its pointer in the same
+  within ``NSH`` cycles. The clients drive ``req``, ``slot``, ``tag`` and
+  ``orphan`` from their own registers and hold ``req``, ``slot`` and
+  ``tag`` until ``gnt`` (architecture chapter, Timing between units;
+  ``orphan`` may rise while the request is held, never fall); the arbiter grants from them and its pointer in the same
   cycle, the one combinational path through the register file from a
   client's request to its grant (Timing budget). A client uses the grant
   only into its own registers (its next request, its state, its read event
@@ -144,11 +155,14 @@ Timing
 ====== ====================================================================
 cycle  event
 ====== ====================================================================
-C0     request: ``req``/``slot``; ``gnt`` (FMA: always; shared: arbitrated);
-       the bank port is read (RAM address registered)
+C0     request: ``req``/``slot``/``tag``/``orphan``; ``gnt`` (FMA: always;
+       shared: arbitrated); the bank port is read (RAM address, tag and
+       orphan bit registered per bank port)
 C1     RAM data out, SECDED decode per lane word, ``rdata`` (corrected),
-       ``ce``, ``ue`` valid for the request of C0; the client registers it
-C2     ``ecc_ce`` / ``ecc_ue`` report (registered) for errors seen in C1
+       ``ce``, ``ue`` valid for the request of C0; the client registers it;
+       the ECC_UE new-report flags, record and marks are set
+C2     ``ecc_ce`` / ``ecc_ue`` report (registered) for errors seen in C1;
+       further new ECC_UE reports of that C1 leave in C3, C4, ... (counted)
 ====== ====================================================================
 
 A read in C0 returns every write of earlier cycles; a write in C0 itself is
@@ -222,8 +236,8 @@ output                    timing
                           measured on a netlist)
 ``ecc_ce.valid``,         driven from a flop
 ``ecc_ue.valid``
-``ecc_ce.info``,          driven from a flop (the lane; the other fields are
-``ecc_ue.info``           constants)
+``ecc_ce.info``,          driven from flops (the lane and ``sub``; the other
+``ecc_ue.info``           fields are constants)
 ``inj_applied_o``         driven from a flop
 ``scrub_wr.*``            driven from the scrubber's flops (request, slot,
                           data, lane enables; ``par`` and ``tag`` constant)
@@ -258,12 +272,15 @@ back into the client's own registers only (Read-port budget; the misc and
 divide chapters, and the load-store unit's chapter for its readers), so no
 flop-to-flop path holds a second feed-through on it.
 
-The register file's RTL of this change is that of commit 8c37353 except
-comments (the interface's and the unit's handshake notes on the registered
-requests; the common cells it uses are unchanged in function), so the
-figures above stand for it. A new run, ``TMPDIR=/tmp nice -n 10 env
-NUM_CORES=1 bash syn/run_synth.sh edge ogv_vrf_syn`` on the RTL of commit
-28ae3e1 (the same design), was stopped unfinished after 52 minutes in ABC's
+The figures above are those of the RTL of commit 8c37353. The register
+file has since gained the scrubber (Scrubber timing), the read tags and
+orphan bits, the ECC_UE report of ``ogv_vrf_ue_report`` and the restore
+marks (ECC, Report timing; Reported-since-written marks); no unit run has
+timed them. The new inputs add no feed-through: ``tag`` and ``orphan`` end
+in the bank ports' registers, ``alloc`` in the reported bits, ``rst`` and
+``rst_ue`` in the marks. A run, ``TMPDIR=/tmp nice -n 10 env NUM_CORES=1
+bash syn/run_synth.sh edge ogv_vrf_syn`` on the RTL of commit 28ae3e1 (the
+design of 8c37353), was stopped unfinished after 52 minutes in ABC's
 mapping on the loaded machine, to leave the cores to the divide unit's and
 the misc pipe's runs; it gave no figure. ``syn/feedthrough.sh`` has not been
 run on the unit's netlist here (it lands separately); the table is written
@@ -282,51 +299,140 @@ disabled the stored word is not rewritten: every read of it reports again
 until it is written. With the scrubber enabled, a corrected word is written
 back (Scrubber below).
 
-Fault reports: one per interface per cycle, registered (C2), when any bank
-read port that was read in C0 returned an erroneous lane word. ``info.src``
-is ``FSRC_ECC_CE`` or ``FSRC_ECC_UE``, ``info.lane`` the lowest erroneous lane
-among all ports that cycle; ``pipe``, ``block`` and ``sub`` are zero. A CE and
-a UE in the same cycle give one report on each interface. Only reads that were
-granted are reported; lanes past VL of a tail beat are reported like any
-other (the word is read whole).
+Fault reports, corrected errors (``ecc_ce``, ``FSRC_ECC_CE``): one per
+cycle, registered (C2), when any bank read port that was read in C0
+returned a corrected lane word (except one of a pending slot, Scrubber);
+``info.lane`` is the lowest such lane among all ports that cycle, ``sub`` is
+1 when the walk read is the only contributor, ``pipe`` and ``block`` are
+zero. Only reads that were granted are reported; lanes past VL of a tail
+beat are reported like any other (the word is read whole).
+
+Fault reports, uncorrectable errors (``ecc_ue``, ``FSRC_ECC_UE``): every
+machine check is reported once (programming model, Machine checks).
+
+- One report per reading instruction. A read belongs to the instruction
+  whose completion-queue tag its client drives on ``ogv_vrf_rd_if.tag``
+  with the request. Per completion-queue index (``CFG.cq_depth`` entries,
+  index ``tag.idx`` modulo the depth) the unit keeps a *reported* bit:
+  cleared at the end of a cycle that allocates that index (``alloc.valid &&
+  alloc.ready``, ``alloc.tag``), set at the end of the data cycle (C1) of a
+  read of that tag that is not orphaned and returns an uncorrectable lane
+  word; an allocation and a set of one index in one cycle leave it clear.
+  The reads of a tag whose bit is clear in their C1 make one new report
+  together, whatever their ports, lanes and words; every later read of the
+  tag (the same word again, another word or beat, another port, a merge or
+  old-value read, a second pass) makes none until the index is allocated
+  again. Another instruction that reads the damaged word later is a machine
+  check of its own and is reported.
+- Orphaned reads report nothing. A shared-port request that its client
+  still holds after its instruction was flushed carries ``orphan = 1``
+  from the cycle after the flush until its grant: its errors make no
+  report, set no reported bit and no mark. A read granted in the flush
+  cycle is not orphaned. FMA ports drive ``orphan = 0``.
+- A scrubber walk read that returns an uncorrectable lane word is one
+  report (Scrubber, Reporting), and so is a history restore's report
+  (``hb_ue``, commit chapter, History buffer: restore).
+- Reports are counted. A C1 with ``n`` new reports raises ``ecc_ue.valid``
+  in C2 and adds ``n - 1`` to a pending count; a cycle without a new report
+  and with a pending report raises it and takes one off. New reports never
+  wait behind pending ones, so an instruction's first report always leaves
+  in C2. ``info.lane`` is the lowest uncorrectable lane among the sources of
+  that C1's new reports (the reads of the reporting tags, the walk read, the
+  restore's lane), ``info.sub`` is 1 when the walk read is the only source,
+  ``pipe`` and ``block`` are zero; a pending report repeats the info of the
+  last cycle that had new reports.
+- The count has ``PEND_W = clog2(cq_depth + NSRC + 1)`` bits, with ``NSRC
+  = NBANK x NREAD + 2 = 10`` sources (the eight bank read ports, the walk
+  read, the restore): 5 bits (up to 31) in the edge-inference configuration,
+  4 (up to 15) in the safety-monitor one. It holds one report per
+  completion-queue entry (each instruction reports once between two
+  allocations of its tag) plus one cycle in which every source reports
+  (the ports of one FMA pipe read for one instruction and a bank's shared
+  port serves one client or the scrubber, so a cycle brings at most
+  ``nfma + NBANK + 1`` in practice). It saturates at its maximum;
+  ``ogv_vrf_ue_report_chk`` asserts that it never reaches it.
+
+Report timing: the tag index and the orphan bit are registered per bank
+read port with the read address (those of the shared port follow the
+client granted on it), so C1 starts with the early terms ready: per port
+*live* (an instruction read, not orphaned) and *eligible* (live, and the
+reported bit selected by the registered index clear), and per pair of
+ports "the lower one is eligible with the same tag". After the decoders'
+late ``ue``: the OR of a port's lanes, an AND with the early terms and an
+OR over the eight ports into the ``valid`` flop; the new-report flag per
+port (one more AND-OR over the lower ports); the reported bits' sets (the
+port's decoded index ANDed, ORed over the ports); the lanes of the eligible
+ports, ORed, through a priority chain of ``NLANES`` into the lane flop. The
+count (a 10-input population count, an add and the saturation) runs in C2
+from the flags' flops, away from the decode path; ``valid`` for C2 is
+registered in C1 from "a new report now" OR "the count after this cycle's
+update is non-zero" (the latter from flops). The ECC_UE report lanes and
+the marks' sets come from one per-port lane vector (``ue_rep``: the
+decoder's ``ue`` of a live read or a walk read). Not timed on a netlist.
+
+Cost of the ECC_UE report (flops; the valid, lane and ``sub`` flops were
+there before):
+
+================================ ============== ===============
+                                 Edge inference Safety monitor
+================================ ============== ===============
+tag index and orphan bit per     8 x (4 + 1)    8 x (2 + 1)
+bank read port                   = 40           = 24
+reported bits (``cq_depth``)     16             4
+new-report flags                 10             10
+pending count                    5              4
+added                            71             42
+valid, lane, ``sub``             1 + 2 + 1 = 4  1 + 1 + 1 = 3
+total                            75             45
+================================ ============== ===============
 
 Reported-since-written marks
 ----------------------------
 
 Every bank keeps one mark per word and lane (``ogv_vrf_ue_mark``): the lane
-word has been reported uncorrectable (``ecc_ue``) by a read since it was
-last written. The history buffer takes the mark of a saved word with it
-(``bank_wr[b].old_rep``, ``hb.push_rep``), so that its restore does not
-report that upset a second time (commit chapter, History buffer: restore).
-The reads that set a mark are exactly those the ``ecc_ue`` report takes:
-instruction reads on every port (granted shared-port reads and FMA port
-reads, whether or not the reader uses the data, flushed readers included)
-and the scrubber's walk reads; the scrubber's re-read of a queued slot and
-the history port set nothing. Per lane word ``(w, l)`` of a bank, with a
-read addressed in cycle ``t`` and its ``ue`` in ``t + 1``:
+word's error has been reported (``ecc_ue``) since the word was last
+written. The history buffer takes the mark of a saved word with it
+(``bank_wr[b].old_rep`` after the save, ``hb.push_rep``) and the mark a
+restore write overwrites (``old_rep`` after the restore write,
+``hb.rst_rep``), so that a restore does not report that upset a second time
+(commit chapter, History buffer: restore). The reads that set a mark are
+every instruction read that is not orphaned (granted shared-port reads and
+FMA port reads, whether or not the reader uses the data, whether or not its
+own report was made: its instruction may have reported earlier) and the
+scrubber's walk reads; orphaned reads, the scrubber's re-read of a queued
+slot and the history port set nothing. Per lane word ``(w, l)`` of a bank,
+with a read addressed in cycle ``t`` and its ``ue`` in ``t + 1``:
 
 - set at the end of ``t + 1`` when that read of word ``w`` returned lane
   ``l`` uncorrectable, unless ``(w, l)`` was written in ``t`` (the read
   returned the word before that write) or is written in ``t + 1``;
 - cleared at the end of every cycle that writes ``(w, l)`` (its lane enable
-  set): instruction writes, the scrubber's write-back, the clear after reset
-  and history restores alike; the clear wins over a set in the same cycle;
+  set): instruction writes, the scrubber's write-back and the clear after
+  reset; the clear wins over a set in the same cycle;
+- a history restore write (``bank_wr[b].rst``) sets the mark of every lane
+  word it writes (a restore writes every lane) to ``bank_wr[b].rst_ue``:
+  a restored uncorrectable word counts as reported, by the read that had
+  reported it or by the restore's own report. It wins over a set in the
+  same cycle;
 - reset: all marks clear (control state).
 
-``old_rep`` of a save of word ``w`` in cycle ``t`` (valid in ``t + 1``,
-with ``old_word``), per lane, lane enable set or not (every lane word of
-the beat is saved and restored): the mark of ``w`` held in ``t``, OR a set
-of ``w`` formed in ``t`` (a read addressed in ``t - 1``, not suppressed by a
-write in ``t - 1``), OR a ``ue`` in ``t + 1`` of a read of ``w`` addressed
-in ``t`` (that read returned exactly the saved word; it sets no mark, as
-the save's own write clears it).
+``old_rep`` of a save or of a restore write of word ``w`` in cycle ``t``
+(valid in ``t + 1``, with ``old_word`` after a save), per lane, lane enable
+set or not (every lane word of the beat is saved and restored): the mark of
+``w`` held in ``t``, OR a set of ``w`` formed in ``t`` (a read addressed in
+``t - 1``, not suppressed by a write in ``t - 1``), OR a ``ue`` in ``t + 1``
+of a read of ``w`` addressed in ``t`` (that read returned exactly the word
+before the write; it sets no mark, as the write of ``t`` clears or
+installs it).
 
 Timing: the set decodes the registered word addresses of the bank's four
 read ports (``raddr_q``) against every word and suppresses a port whose
 address equals the registered address of the previous cycle's write; the
 clear decodes the bank write's address and lane enables, as the RAM does.
-In the save cycle one flop per lane takes the mark selected by the write
-address ORed with that cycle's sets of the same word; in the next cycle
+The install is the write's own decode with ``rst_ue`` as the written value.
+In the save or restore cycle one flop per lane takes the mark selected by
+the write address ORed with that cycle's sets of the same word; in the next
+cycle
 ``old_rep`` is that flop ORed with the ports' ``ue`` gated by a compare of
 their registered address with the registered save address. No path goes
 from an input of the unit to ``old_rep``.
@@ -346,15 +452,19 @@ total flops                      292            88
 ================================ ============== ===============
 
 ``ogv_vrf_ue_mark_chk`` (bound into every ``ogv_vrf_ue_mark``) keeps its
-own record per word and lane: the cycle of the last write and the latest
-read cycle of a read that reported the lane word uncorrectable. It checks
-that a mark rises only in the cycle after such a report of that word, that
-a mark is clear in the cycle after a write of that lane word, that every
-mark equals "a reporting read after the last write", and that in the cycle
-after every save ``old_rep`` equals, per lane, "a reporting read of the
-saved word after its last write and no later than the save cycle".
-``ogv_vrf_chk`` checks that the per-port reports that feed the marks are
-the ``ecc_ue`` report's lanes.
+own record per word and lane: the cycle of the last write, the value that
+write installed (``rst_ue`` of a restore write, else 0) and the latest read
+cycle of a read that reported the lane word uncorrectable. It checks that a
+mark rises only in the cycle after such a report of that word or after a
+restore write installing it, that in the cycle after a write of the lane
+word the mark is the installed value, that every mark equals "installed,
+or a reporting read after the last write", and that in the cycle after
+every save and every restore write ``old_rep`` equals, per lane,
+"installed by the word's last write, or a reporting read of the word after
+that write and no later than the save or restore cycle". ``ogv_vrf_chk``
+checks that, per bank word, the lanes the bank ports set are the
+uncorrectable lanes of that word's live client reads and walk read
+(orphaned reads set none).
 
 Error injection
 ---------------
@@ -505,7 +615,8 @@ Read-correct write-back queue
 - Reporting once: a corrected lane word that an instruction read finds in a
   pending slot is not reported (it is the same upset, already reported by
   the read that queued it or by the scrub read that found it); an
-  uncorrectable one is always reported. The same holds for a walk read of
+  uncorrectable one is reported by the ECC_UE rules (once per reading
+  instruction, ECC section). The same holds for a walk read of
   a pending slot (its corrected lane words are not reported and not
   counted). The scrubber's re-read of a queued slot reports nothing and
   counts nothing.
@@ -517,10 +628,13 @@ Reporting
   ``ecc_ue``, ECC section), two cycles after its request (C2), like any read:
   a corrected lane word gives ``FSRC_ECC_CE`` (fault level 1), an
   uncorrectable one ``FSRC_ECC_UE`` (fault level 2), ``info.lane`` the lowest
-  erroneous lane. ``info.sub = 1`` marks a report of the scrubber: it is 1
-  when the scrub read is the only read that contributes to that cycle's
-  report on that interface, 0 when an instruction read does (the reports of
-  one cycle merge, as before). The safety manager records it as usual
+  erroneous lane. ``info.sub = 1`` marks a report of the scrubber: on
+  ``ecc_ce`` it is 1 when the scrub read is the only read that contributes
+  to that cycle's report, 0 when an instruction read does (the corrected
+  reports of one cycle merge); on ``ecc_ue`` the walk read is a report of
+  its own, counted with the instructions' and a restore's new reports of
+  that cycle, and ``sub`` is 1 when it is the only new report of the cycle
+  (ECC section). The safety manager records it as usual
   (``SAF_FIRST.SUB``).
 - Counters (``scrub.status``, registered): ``SCRUB_CE`` counts walk reads
   with at least one corrected lane word, ``SCRUB_UE`` walk reads with at
@@ -606,11 +720,24 @@ Checker
 -------
 
 ``ogv_vrf_chk`` (bound into every ``ogv_vrf``): one pipe per bank FMA port,
-slots below NSLOT, shared grants one-hot per bank (the scrubber's read
-included) and only to requesters, a waiting shared client holds ``req`` and
-``slot``, and waits fewer than ``SH_WAIT_BOUND`` cycles; the marks' reports
-are the ECC_UE report's lanes (Reported-since-written marks, with the marks'
-own checker). Checks are off while ``rst_ni`` is low and in the first cycle after
+slots below NSLOT, FMA requests with ``orphan`` low, shared grants one-hot
+per bank (the scrubber's read included) and only to requesters, a waiting
+shared client holds ``req``, ``slot`` and ``tag`` and never lowers
+``orphan``, and waits fewer than ``SH_WAIT_BOUND`` cycles; the marks' sets
+(Reported-since-written marks, with the marks' own checker). ECC_UE, from
+the client ports alone (each read registered at its request or grant, its
+``ue`` output of the next cycle) with the checker's own reported bit per
+completion-queue index and its own unbounded pending count: in every cycle
+``ecc_ue.valid`` and ``info`` equal what the report rules above give (the
+tags that first read an uncorrectable word, the walk read, the restore
+report; one report a cycle, new ones first; the lowest lane and ``sub``).
+``ogv_vrf_ue_report_chk`` (bound into every ``ogv_vrf_ue_report``), with
+its own record of the tags that have reported since their allocation: a
+port's new report is a live uncorrectable read, a tag is reported at most
+once between two of its allocations and exactly in the cycle in which a
+live read of it first returns an uncorrectable word, the pending count
+never reaches its saturation value, and ``valid`` is high exactly when a
+registered new report or the count is non-zero. Checks are off while ``rst_ni`` is low and in the first cycle after
 its release (the reset input of the previous edge gates them); the checker
 has no state that relies on an initial value.
 
@@ -626,7 +753,15 @@ harness (``vrf_harness.py``) checks every cycle every grant, write event, read
 data word, ``ce``/``ue`` bit, fault report and injection pulse, and every
 history push (slot, tag, raw old word, ``bank_wr.old_rep`` and
 ``hb.push_rep``) of the writes whose tag has its save bit; it drives the save
-bits and restore writes in place of the history buffer.
+bits, restore writes (with their uncorrectable lanes), restore reports and
+completion-queue allocations in place of the history buffer and commit, and
+a tag and an orphan bit with every read. Unless a test says otherwise it
+allocates one tag per cycle and gives the reads requested in a cycle the
+tag allocated in the cycle before (one instruction per cycle); it checks
+``ecc_ue`` against the report rules (per-tag reported bits, counted
+reports). The wrapper drives the VRF's ``bank_wr.rst`` and ``rst_ue`` from
+the restore write (``hb.rst_valid`` outside the clear, ``hb.rst_ue``), as
+the writeback network drives them.
 
 ================ ===========================================================
 test             content
@@ -651,9 +786,11 @@ test_vrf_ue_mark save marks on double-bit errors in random lanes of both
                  written lanes unmarked), read in the saving write's cycle
                  and the cycle before it (marked), a write of the word in the
                  read's report cycle or address cycle (unmarked), a word
-                 never read (unmarked), a restore write (clears; a read after
-                 it marks again), the scrubber's walk read (marks); then 2,000
-                 cycles of random traffic with saves and injections
+                 never read (unmarked), a restore write of the word with the
+                 errors of some of its lanes (those marked, the others
+                 clear; a read after it), the scrubber's walk read (marks);
+                 then 2,000 cycles of random traffic with saves and
+                 injections
 ================ ===========================================================
 
 Not covered here: the read ports of several pipes under real issue timing

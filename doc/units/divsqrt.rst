@@ -567,8 +567,12 @@ the unit's request register (architecture chapter, Timing between units). A
 read is decided one cycle before it is presented: in the states above the
 sequencer checks the read's condition on the state of that cycle and, when
 the request register is empty or its request is granted in that cycle,
-loads the target (``a``, ``b`` or the old word), slot and generation into
-it; the request is presented from the next cycle and held until ``gnt``.
+loads the target (``a``, ``b`` or the old word), slot, generation and tag
+into it; the request is presented from the next cycle and held until
+``gnt``. ``rd.tag`` is the completion-queue tag of the reading instruction
+(the front register's instruction for ``a`` and ``b``, the back's for the
+old word), by which the register file reports an uncorrectable read once
+per instruction.
 The front and the back share the register: the back's old-word decision
 has priority, and the front decides no read in a cycle the back decides
 one. The grant (the take) feeds only the unit's registers: the request
@@ -724,6 +728,11 @@ takes no data, reports no read event and advances no state, and the unit
 decides no new read before that grant (so the next request is presented in
 the cycle after it). No read is decided in a flush cycle, and a request
 register that holds no waiting request is cleared by the flush.
+``rd.orphan`` is the unit's orphan flop: 1 from the cycle after the flush
+until the grant of the waiting request, 0 otherwise; the register file
+reports no error of an orphaned read. A request granted in the flush cycle
+itself carries ``orphan = 0``: its instruction is flushed in that cycle and
+its errors are reported.
 
 Faults and injection
 ~~~~~~~~~~~~~~~~~~~~
@@ -921,8 +930,9 @@ ctl.flush    cpl.valid       200    no completion report in a flush cycle
                                     (one gate behind the input)
 ============ =============== ====== =========================================
 
-The shared read port has no feed-through in this unit: ``rd.req`` and
-``rd.slot`` leave from the request register, ``rd.gnt`` and the scoreboard
+The shared read port has no feed-through in this unit: ``rd.req``,
+``rd.slot``, ``rd.tag`` and ``rd.orphan`` leave from the request register,
+``rd.gnt`` and the scoreboard
 view go into registers only, and ``sb.evt_*`` leave from the read-event
 register. The write request leaves the state register with no flush gate
 (the writeback network withholds every grant in a flush cycle itself, and

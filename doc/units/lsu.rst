@@ -275,7 +275,14 @@ Shared read ports
    into the client's own registers (its beat pointer, the data-arrival
    flag, the store-buffer reservation, the merge state) and into the read
    event register, whose output is the scoreboard read event of the next
-   cycle.
+   cycle. Each offer carries the completion-queue tag of its access (the
+   load of the merge, the load or store of the index beat, the store of the
+   data beat), which the register drives on the port's ``tag`` with the
+   slot; the register file reports an uncorrectable read once per tag. The
+   port's ``orphan`` is the register's orphan flop: 1 from the cycle after a
+   flush that found the loaded request waiting until its grant, and 0
+   otherwise (a request granted in the flush cycle is not orphaned), so the
+   register file reports no error of a read whose access was flushed.
 
 Segmented and fault-only-first accesses
 ---------------------------------------

@@ -440,8 +440,10 @@ The shared port's ``req`` and ``slot`` come from a register of the pipe
    occupancy and the merge register at its decision, so that the step
    decided in D + 1 sees the reservation. The last step of an instruction
    pops it from the instruction queue at its decision.
-2. Request (cycle D + 1 and later): a read step presents ``req`` and
-   ``slot`` from the step register and holds them until ``gnt``; the grant
+2. Request (cycle D + 1 and later): a read step presents ``req``,
+   ``slot`` and ``tag`` (the completion-queue tag of the step's
+   instruction, from its pass record) from the step register and holds
+   them until ``gnt``; the grant
    cycle is the take (``fire``): the step enters the operand stage (stage 1
    registers the read data in the next cycle, as before) and the step
    register empties, so the next step may be decided in that same cycle and
@@ -475,7 +477,11 @@ and not granted in the flush cycle: the port's hold rule (register file
 chapter, Checker) keeps it presented, with its slot, until the VRF grants
 it. Such a request is orphaned: its grant takes no data, reports no read
 event and advances no state, and the next step is decided no earlier than
-that grant (so it is requested in the cycle after it).
+that grant (so it is requested in the cycle after it). The port's
+``orphan`` is the sequencer's orphan flop (``orphan_q``): 1 from the cycle
+after the flush until that grant, 0 otherwise (a request granted in the
+flush cycle is not orphaned), so the register file reports no error of an
+orphaned read; errors of the other reads it reports once per tag.
 
 The decision cycle is the cost of the cut: a step is granted one cycle after
 the cycle in which it could first have been requested. A dependent
@@ -1104,8 +1110,9 @@ ctl.flush    cpl.valid       200    no completion report in a flush cycle
                                     (one gate behind the input)
 ============ =============== ====== =========================================
 
-The shared read port has no feed-through in this unit: ``rd.req`` and
-``rd.slot`` leave from the step register, ``rd.gnt`` and the scoreboard
+The shared read port has no feed-through in this unit: ``rd.req``,
+``rd.slot``, ``rd.tag`` and ``rd.orphan`` leave from the step register,
+``rd.gnt`` and the scoreboard
 view go into registers only, and ``sb.evt_*`` leave from the read-event
 register.
 

@@ -112,6 +112,7 @@ module ogv_divsqrt #(
     logic [GRP_BEAT_W-1:0]  dst_beats;
     grp_par_t               par_vs1;
     grp_par_t               par_vs2;
+    tag_t                   tag;        // the reading instruction of the front's reads
   } fr_t;
 
   // ---------------------------------------------------------------------------
@@ -273,6 +274,7 @@ module ogv_divsqrt #(
       fr_q.dst_beats <= hd.dst_beats;
       fr_q.par_vs1   <= hd.par_vs1;
       fr_q.par_vs2   <= hd.par_vs2;
+      fr_q.tag       <= hd.tag;
     end
   end
 
@@ -290,23 +292,28 @@ module ogv_divsqrt #(
   rd_tgt_e rq_tgt_q;
   slot_t   rq_slot_q;
   gen_t    rq_par_q;
+  tag_t    rq_tag_q;  // the reading instruction (front or back)
   logic    rq_orphan_q;  // the presented request was withdrawn by a flush
   logic    evt_v_q;
   slot_t   evt_slot_q;
   gen_t    evt_par_q;
 
-  assign rd_load = load_b || load_f;
-  assign rd_tgt  = load_b ? TGT_OLD : tgt_f;
-  assign rd_slot = load_b ? slot_d : ((tgt_f == TGT_A) ? slot_a : slot_b);
-  assign rd_par  = load_b ? par_d : ((tgt_f == TGT_A) ? par_a : par_b);
+  assign rd_load   = load_b || load_f;
+  assign rd_tgt    = load_b ? TGT_OLD : tgt_f;
+  assign rd_slot   = load_b ? slot_d : ((tgt_f == TGT_A) ? slot_a : slot_b);
+  assign rd_par    = load_b ? par_d : ((tgt_f == TGT_A) ? par_a : par_b);
 
-  // VRF port rule: a presented request stays presented, with its slot, until
-  // granted, also across a flush; the grant of an orphaned request (waiting
-  // at a flush) is discarded, and no new request is decided before it.
-  assign rd_free = !rq_v_q || rd.gnt;
-  assign rd.req  = rq_v_q;
-  assign rd.slot = rq_slot_q;
-  assign rd_take = rq_v_q && rd.gnt && !rq_orphan_q && !ctl.flush;
+  // VRF port rule: a presented request stays presented, with its slot and
+  // tag, until granted, also across a flush; the grant of an orphaned request
+  // (waiting at a flush) is discarded, and no new request is decided before
+  // it. rd.orphan is the orphan flop: 1 from the cycle after that flush until
+  // the grant, 0 for a request granted in the flush cycle.
+  assign rd_free   = !rq_v_q || rd.gnt;
+  assign rd.req    = rq_v_q;
+  assign rd.slot   = rq_slot_q;
+  assign rd.tag    = rq_tag_q;
+  assign rd.orphan = rq_orphan_q;
+  assign rd_take   = rq_v_q && rd.gnt && !rq_orphan_q && !ctl.flush;
 
   always_ff @(posedge clk) begin
     if (!rst_ni) begin
@@ -323,6 +330,7 @@ module ogv_divsqrt #(
       rq_tgt_q  <= rd_tgt;
       rq_slot_q <= rd_slot;
       rq_par_q  <= rd_par;
+      rq_tag_q  <= load_b ? bk.tag : fr_q.tag;
     end
   end
 

@@ -527,11 +527,16 @@ module ogv_issue #(
     // in-flight views, end in the VRF's read registers. No flush gate of its
     // own: the sequencer launches nothing in a flush cycle, and a read must not
     // start then, as every read reports its ECC status to the safety manager.
+    // The tag is the launched instruction's (the queue head, a flop of the
+    // queue); an FMA read is granted in its request cycle, so it is never
+    // held across a flush and never orphaned.
     for (genvar k = 0; k < NRD; k++) begin : g_rd
-      assign fma_rd[p*NRD+k].req  = fma_beat[p].valid && fma_beat[p].rd_en[k];
-      assign fma_rd[p*NRD+k].slot = fma_beat[p].rd_slot[k];
-      assign fma_rd_req[p][k]     = fma_rd[p*NRD+k].req;
-      assign fma_rd_gnt[p][k]     = fma_rd[p*NRD+k].gnt;
+      assign fma_rd[p*NRD+k].req    = fma_beat[p].valid && fma_beat[p].rd_en[k];
+      assign fma_rd[p*NRD+k].slot   = fma_beat[p].rd_slot[k];
+      assign fma_rd[p*NRD+k].tag    = fma_beat[p].tag;
+      assign fma_rd[p*NRD+k].orphan = 1'b0;
+      assign fma_rd_req[p][k]       = fma_rd[p*NRD+k].req;
+      assign fma_rd_gnt[p][k]       = fma_rd[p*NRD+k].gnt;
     end
 
     ogv_fifo #(

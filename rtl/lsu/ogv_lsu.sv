@@ -119,12 +119,14 @@ module ogv_lsu #(
   logic [ogv_pkg::axi_data_w(CFG)+1:0] lb_ovr_data;
   logic ix_rd_nreq;
   ogv_pkg::slot_t ix_rd_nslot;
+  ogv_pkg::tag_t ix_rd_ntag;
   logic ix_rd_gnt;
   logic ix_take;
   ogv_pkg::slot_t ix_take_slot;
   ogv_pkg::gen_t ix_take_par;
   logic mg_rd_nreq;
   ogv_pkg::slot_t mg_rd_nslot;
+  ogv_pkg::tag_t mg_rd_ntag;
   logic mg_rd_gnt;
   logic ld_ctl_busy;
 
@@ -223,6 +225,7 @@ module ogv_lsu #(
       .sb_wr_ok_i      (sb_ld.wr_ok),
       .rd_nreq_o       (mg_rd_nreq),
       .rd_nslot_o      (mg_rd_nslot),
+      .rd_ntag_o       (mg_rd_ntag),
       .rd_gnt_i        (mg_rd_gnt),
       .rd_rdata_i      (ld_rd.rdata),
       .rd_ue_i         (ld_rd.ue),
@@ -262,6 +265,7 @@ module ogv_lsu #(
       .take_par_o  (ix_take_par),
       .rd_nreq_o   (ix_rd_nreq),
       .rd_nslot_o  (ix_rd_nslot),
+      .rd_ntag_o   (ix_rd_ntag),
       .rd_gnt_i    (ix_rd_gnt),
       .rd_rdata_i  (ld_rd.rdata),
       .rd_ue_i     (ld_rd.ue),
@@ -297,18 +301,22 @@ module ogv_lsu #(
   // and the index reader; the port request is a register of
   // ogv_lsu_rd_share, loaded from their offers (alternating when both offer).
   ogv_lsu_rd_share u_ld_rd_share (
-      .clk       (clk),
-      .rst_ni    (rst_ni),
-      .flush_i   (ctl.flush),
-      .c0_nreq_i (mg_rd_nreq),
-      .c0_nslot_i(mg_rd_nslot),
-      .c0_gnt_o  (mg_rd_gnt),
-      .c1_nreq_i (ix_rd_nreq),
-      .c1_nslot_i(ix_rd_nslot),
-      .c1_gnt_o  (ix_rd_gnt),
-      .rd_req_o  (ld_rd.req),
-      .rd_slot_o (ld_rd.slot),
-      .rd_gnt_i  (ld_rd.gnt)
+      .clk        (clk),
+      .rst_ni     (rst_ni),
+      .flush_i    (ctl.flush),
+      .c0_nreq_i  (mg_rd_nreq),
+      .c0_nslot_i (mg_rd_nslot),
+      .c0_ntag_i  (mg_rd_ntag),
+      .c0_gnt_o   (mg_rd_gnt),
+      .c1_nreq_i  (ix_rd_nreq),
+      .c1_nslot_i (ix_rd_nslot),
+      .c1_ntag_i  (ix_rd_ntag),
+      .c1_gnt_o   (ix_rd_gnt),
+      .rd_req_o   (ld_rd.req),
+      .rd_slot_o  (ld_rd.slot),
+      .rd_tag_o   (ld_rd.tag),
+      .rd_orphan_o(ld_rd.orphan),
+      .rd_gnt_i   (ld_rd.gnt)
   );
 
   // ---------------------------------------------------------------------------
@@ -371,6 +379,8 @@ module ogv_lsu #(
       .evt_par_o     (sb_st.evt_par),
       .rd_req_o      (st_rd.req),
       .rd_slot_o     (st_rd.slot),
+      .rd_tag_o      (st_rd.tag),
+      .rd_orphan_o   (st_rd.orphan),
       .rd_gnt_i      (st_rd.gnt),
       .rd_rdata_i    (st_rd.rdata),
       .rd_ue_i       (st_rd.ue),

@@ -160,16 +160,17 @@ bind ogv_lsu_st_ctl ogv_lsu_fwd_chk #(
 );
 
 // The shared read ports' requests are registers of ogv_lsu_rd_share: held
-// with their slot until granted, also across a flush (flush input tied low).
+// with their slot and tag until granted, also across a flush (flush input
+// tied low).
 bind ogv_lsu_rd_share ogv_lsu_port_chk #(
-    .PW($bits(ogv_pkg::slot_t))
+    .PW($bits(ogv_pkg::slot_t) + $bits(ogv_pkg::tag_t))
 ) u_rd_port_chk (
     .clk    (clk),
     .rst_ni (rst_ni),
     .flush_i(1'b0),
     .req    (rd_req_o),
     .gnt    (rd_gnt_i),
-    .payload(rd_slot_o)
+    .payload({rd_slot_o, rd_tag_o})
 );
 
 // The load write request is the write register of ogv_lsu_ld_data: held

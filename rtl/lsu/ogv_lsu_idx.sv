@@ -44,6 +44,7 @@ module ogv_lsu_idx #(
     // shared VRF read port (through ogv_lsu_rd_share)
     output logic                                                                rd_nreq_o,
     output ogv_pkg::slot_t                                                      rd_nslot_o,
+    output ogv_pkg::tag_t                                                       rd_ntag_o,
     input  logic                                                                rd_gnt_i,
     input  logic                   [                 BW-1:0]                    rd_rdata_i,
     input  logic                   [                 NL-1:0]                    rd_ue_i,
@@ -133,6 +134,7 @@ module ogv_lsu_idx #(
   // decided in the next cycle.
   assign rd_nreq_o   = !q_empty && !q_pop && room_n && (take ? nb_ok : cur_ok) && !flush_i;
   assign rd_nslot_o  = take ? nb_slot : r_slot;
+  assign rd_ntag_o   = cd.tag;
   assign take_o      = take;
   assign take_slot_o = r_slot;
   assign take_par_o  = r_par;
@@ -253,7 +255,7 @@ module ogv_lsu_idx #(
 
   assign ue_o = ue_q;
 
-  // descriptor fields of other uses (tag, destination, length, stride)
+  // descriptor fields of other uses (destination, length, stride)
   logic unused_e;
   assign unused_e = ^{e_val[63:ogv_pkg::AXI_ADDR_W], cd};
 

@@ -62,6 +62,7 @@ module ogv_lsu_ld_data #(
     // old-value read port (shared VRF port, through ogv_lsu_rd_share)
     output logic rd_nreq_o,
     output ogv_pkg::slot_t rd_nslot_o,
+    output ogv_pkg::tag_t rd_ntag_o,  // the load's tag (the read's instruction)
     input logic rd_gnt_i,
     input logic [BW-1:0] rd_rdata_i,
     input logic [NL-1:0] rd_ue_i,
@@ -649,6 +650,7 @@ module ogv_lsu_ld_data #(
   // write register.
   assign rd_nreq_o        = (ws_d == WS_MRD);
   assign rd_nslot_o       = w_slot;
+  assign rd_ntag_o        = wd.tag;
   assign tok_pop          = xp_pop || (w_load && !xp_busy);
   assign xo_pop           = w_load && xp_busy;
   assign wr_req_o         = wreq_q;

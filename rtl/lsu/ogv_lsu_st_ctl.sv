@@ -52,6 +52,8 @@ module ogv_lsu_st_ctl #(
     // store-data read port (shared VRF port)
     output logic                                                            rd_req_o,
     output ogv_pkg::slot_t                                                  rd_slot_o,
+    output ogv_pkg::tag_t                                                   rd_tag_o,
+    output logic                                                            rd_orphan_o,
     input  logic                                                            rd_gnt_i,
     input  logic                   [      BW-1:0]                           rd_rdata_i,
     input  logic                   [      NL-1:0]                           rd_ue_i,
@@ -219,6 +221,7 @@ module ogv_lsu_st_ctl #(
   logic           [                NTW-1:0] ix_cur;
   logic                                     ix_nreq;
   ogv_pkg::slot_t                           ix_nslot;
+  ogv_pkg::tag_t                            ix_ntag;
   logic                                     ix_gnt;
   logic                                     ix_evt;  // index beat taken (granted)
   ogv_pkg::slot_t                           ix_evt_slot;
@@ -255,6 +258,7 @@ module ogv_lsu_st_ctl #(
       .take_par_o  (ix_evt_par),
       .rd_nreq_o   (ix_nreq),
       .rd_nslot_o  (ix_nslot),
+      .rd_ntag_o   (ix_ntag),
       .rd_gnt_i    (ix_gnt),
       .rd_rdata_i  (rd_rdata_i),
       .rd_ue_i     (rd_ue_i),
@@ -374,6 +378,7 @@ module ogv_lsu_st_ctl #(
   ogv_pkg::gen_t ne_par;
   logic dt_nreq;
   ogv_pkg::slot_t dt_nslot;
+  ogv_pkg::tag_t dt_ntag;  // the store of the offered beat
   logic dt_gnt;
   logic rd_want;  // a beat to take and store-buffer room
   logic rd_wr;  // the beat is written
@@ -531,12 +536,15 @@ module ogv_lsu_st_ctl #(
   always_comb begin
     dt_nreq  = 1'b0;
     dt_nslot = dt_slot;
+    dt_ntag  = rdsc.tag;
     if (rd_take) begin
       dt_nreq  = rd_last ? (space_n && ne_ok && ne_go) : ((space_n || !nres) && nhalf_ok && nb_ok);
       dt_nslot = rd_last ? ne_slot : nb_slot;
+      dt_ntag  = rd_last ? desc_q[ne_e].tag : rdsc.tag;
     end else if (imm_cpl) begin
       dt_nreq  = space && ne_ok && (ne_seg ? xn_ok[tkh_q] : !xn_busy);
       dt_nslot = ne_slot;
+      dt_ntag  = desc_q[ne_e].tag;
     end else begin
       dt_nreq = rd_want && rd_wr;
     end
@@ -571,18 +579,22 @@ module ogv_lsu_st_ctl #(
   // loaded from the data reader's or the index reader's offer (they alternate
   // when both offer).
   ogv_lsu_rd_share u_rd_share (
-      .clk       (clk),
-      .rst_ni    (rst_ni),
-      .flush_i   (flush_i),
-      .c0_nreq_i (dt_nreq),
-      .c0_nslot_i(dt_nslot),
-      .c0_gnt_o  (dt_gnt),
-      .c1_nreq_i (ix_nreq),
-      .c1_nslot_i(ix_nslot),
-      .c1_gnt_o  (ix_gnt),
-      .rd_req_o  (rd_req_o),
-      .rd_slot_o (rd_slot_o),
-      .rd_gnt_i  (rd_gnt_i)
+      .clk        (clk),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_i),
+      .c0_nreq_i  (dt_nreq),
+      .c0_nslot_i (dt_nslot),
+      .c0_ntag_i  (dt_ntag),
+      .c0_gnt_o   (dt_gnt),
+      .c1_nreq_i  (ix_nreq),
+      .c1_nslot_i (ix_nslot),
+      .c1_ntag_i  (ix_ntag),
+      .c1_gnt_o   (ix_gnt),
+      .rd_req_o   (rd_req_o),
+      .rd_slot_o  (rd_slot_o),
+      .rd_tag_o   (rd_tag_o),
+      .rd_orphan_o(rd_orphan_o),
+      .rd_gnt_i   (rd_gnt_i)
   );
 
   assign cwptr_d = commit_hit ? cwptr_q + (SBW + 1)'(desc_q[cm_e].beats) : cwptr_q;

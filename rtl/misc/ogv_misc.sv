@@ -147,6 +147,8 @@ module ogv_misc #(
       .old_free_i  (old_free),
       .rd_req_o    (rd.req),
       .rd_slot_o   (rd.slot),
+      .rd_tag_o    (rd.tag),
+      .rd_orphan_o (rd.orphan),
       .rd_gnt_i    (rd.gnt),
       .evt_valid_o (sb.evt_valid),
       .evt_slot_o  (sb.evt_slot),

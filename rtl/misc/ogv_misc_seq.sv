@@ -6,11 +6,12 @@
 //            generation is written; a pass launch with result-queue room and,
 //            for a short operation, an idle converter), in a cycle the
 //            register is empty or empties, so reads stream one per cycle.
-//            req and slot come from the step register, held until gnt; a
-//            counted read's event comes from a register the cycle after its
+//            req, slot and tag come from the step register, held until gnt;
+//            a counted read's event comes from a register the cycle after its
 //            grant (a beat read more than once: on its last read). The uop is
 //            popped when its last step is decided. A request waiting at a
-//            flush stays until granted, its data dropped; other steps clear.
+//            flush stays until granted, its data dropped, with orphan set
+//            from the next cycle on; other steps clear.
 // Latency  : one step per cycle at most; decide_o the decision cycle, fire_o
 //            the grant (or, without a read, the cycle after the decision),
 //            evt_valid_o the cycle after fire_o.
@@ -37,6 +38,8 @@ module ogv_misc_seq #(
     // shared read port
     output logic rd_req_o,
     output ogv_pkg::slot_t rd_slot_o,
+    output ogv_pkg::tag_t rd_tag_o,  // the reading instruction
+    output logic rd_orphan_o,  // held across a flush: its errors are not reported
     input logic rd_gnt_i,
     // scoreboard read event
     output logic evt_valid_o,
@@ -254,13 +257,17 @@ module ogv_misc_seq #(
   pass_t        step_pass;
   logic  [63:0] scalar;
 
-  assign go        = stv_q && (!st_reads_q || rd_gnt_i);
-  assign free      = !stv_q || go;
-  assign want      = head_valid_i && !flush_i && cond && (!reads || raw_ok);
-  assign dec       = want && free;
-  assign rd_req_o  = stv_q && st_reads_q;
-  assign rd_slot_o = st_slot_q;
-  assign fire_o    = go && !orphan_q && !flush_i;
+  assign go          = stv_q && (!st_reads_q || rd_gnt_i);
+  assign free        = !stv_q || go;
+  assign want        = head_valid_i && !flush_i && cond && (!reads || raw_ok);
+  assign dec         = want && free;
+  assign rd_req_o    = stv_q && st_reads_q;
+  assign rd_slot_o   = st_slot_q;
+  assign rd_tag_o    = st_pass_q.tag;
+  // 1 from the cycle after the flush that found the request waiting until its
+  // grant; 0 for a request granted in the flush cycle.
+  assign rd_orphan_o = orphan_q;
+  assign fire_o      = go && !orphan_q && !flush_i;
 
   always_ff @(posedge clk) begin
     if (!rst_ni) begin

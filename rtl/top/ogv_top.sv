@@ -219,7 +219,7 @@ module ogv_top #(
   // Unit interconnect
   // ---------------------------------------------------------------------------
   ogv_uop_if uop_dec ();  // front end -> issue
-  ogv_alloc_if alloc ();  // issue -> commit
+  ogv_alloc_if alloc ();  // issue -> commit (the VRF observes allocated tags)
   ogv_ctl_if ctl ();  // commit -> all (flush: the commit unit's own copy)
   ogv_fof_if fof ();  // commit -> front end: VL of a fault-only-first load
   ogv_uop_if ld_uop ();  // issue -> LSU load queue
@@ -287,6 +287,8 @@ module ogv_top #(
   logic [         NFMA-1:0] cg_fma_busy;  // issue: FMA queue holds a uop
   logic [         NFMA-1:0] cg_fma_flt;  // pipe: a stage holds a step
   logic [         NFMA-1:0] cg_fma_step;  // step launch per pipe (checkers)
+  logic [       3*NFMA-1:0] fma_rd_req;  // FMA read requests, port 3p+k (checkers)
+  logic [       3*NFMA-1:0] fma_rd_orphan;  // ... their orphan bits (checkers)
   logic                     div_idle;
   logic                     misc_idle;
   logic                     ld_busy;
@@ -449,6 +451,10 @@ module ogv_top #(
 
     assign cg_fma_flt[p]  = |fma_beat[p].flt_valid;
     assign cg_fma_step[p] = fma_beat[p].valid;
+    for (genvar k = 0; k < 3; k++) begin : g_rd
+      assign fma_rd_req[3*p+k]    = fma_rd[3*p+k].req;
+      assign fma_rd_orphan[3*p+k] = fma_rd[3*p+k].orphan;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -484,6 +490,7 @@ module ogv_top #(
   ) u_vrf (
       .clk          (clk),
       .rst_ni       (rst_n),
+      .alloc        (alloc),
       .fma_rd       (fma_rd),
       .sh_rd        (sh_rd),
       .bank_wr      (bank_wr),

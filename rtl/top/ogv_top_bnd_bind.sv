@@ -1,7 +1,8 @@
 // ogv_top_bnd_bind: binds the unit-boundary checkers into ogv_top
 // (simulation with assertions on).
 // Function : ogv_top_uop_chk on the front end's uop channel into issue and
-//            the allocation handshake; one ogv_top_shrd_chk per client of the
+//            the allocation handshake; ogv_top_fma_rd_chk on the FMA read
+//            ports (never orphaned); one ogv_top_shrd_chk per client of the
 //            VRF's shared read port with the scoreboard event interface it
 //            reports on: store data and store index reads (sb_st, also from
 //            the result buses), load merge and load index reads (sb_ld),
@@ -24,6 +25,15 @@ bind ogv_top ogv_top_uop_chk u_uop_chk (
     .alloc_seq     (alloc.uop.seq)
 );
 
+bind ogv_top ogv_top_fma_rd_chk #(
+    .NP(3 * CFG.nfma)
+) u_fma_rd_chk (
+    .clk   (clk),
+    .rst_ni(rst_n),
+    .req   (fma_rd_req),
+    .orphan(fma_rd_orphan)
+);
+
 bind ogv_top ogv_top_shrd_chk #(
     .CFG     (CFG),
     .CLIENT  (ogv_vrf_pkg::SH_STORE),
@@ -35,6 +45,8 @@ bind ogv_top ogv_top_shrd_chk #(
     .req(sh_rd[ogv_vrf_pkg::SH_STORE].req),
     .gnt(sh_rd[ogv_vrf_pkg::SH_STORE].gnt),
     .slot(sh_rd[ogv_vrf_pkg::SH_STORE].slot),
+    .tag(sh_rd[ogv_vrf_pkg::SH_STORE].tag),
+    .orphan(sh_rd[ogv_vrf_pkg::SH_STORE].orphan),
     .written(sb_st.written),
     .evt_valid(sb_st.evt_valid),
     .evt_slot(sb_st.evt_slot),
@@ -62,6 +74,8 @@ bind ogv_top ogv_top_shrd_chk #(
     .req      (sh_rd[ogv_vrf_pkg::SH_LOAD].req),
     .gnt      (sh_rd[ogv_vrf_pkg::SH_LOAD].gnt),
     .slot     (sh_rd[ogv_vrf_pkg::SH_LOAD].slot),
+    .tag      (sh_rd[ogv_vrf_pkg::SH_LOAD].tag),
+    .orphan   (sh_rd[ogv_vrf_pkg::SH_LOAD].orphan),
     .written  (sb_ld.written),
     .evt_valid(sb_ld.evt_valid),
     .evt_slot (sb_ld.evt_slot),
@@ -85,6 +99,8 @@ bind ogv_top ogv_top_shrd_chk #(
     .req      (sh_rd[ogv_vrf_pkg::SH_DIV].req),
     .gnt      (sh_rd[ogv_vrf_pkg::SH_DIV].gnt),
     .slot     (sh_rd[ogv_vrf_pkg::SH_DIV].slot),
+    .tag      (sh_rd[ogv_vrf_pkg::SH_DIV].tag),
+    .orphan   (sh_rd[ogv_vrf_pkg::SH_DIV].orphan),
     .written  (sb_div.written),
     .evt_valid(sb_div.evt_valid),
     .evt_slot (sb_div.evt_slot),
@@ -108,6 +124,8 @@ bind ogv_top ogv_top_shrd_chk #(
     .req      (sh_rd[ogv_vrf_pkg::SH_MISC].req),
     .gnt      (sh_rd[ogv_vrf_pkg::SH_MISC].gnt),
     .slot     (sh_rd[ogv_vrf_pkg::SH_MISC].slot),
+    .tag      (sh_rd[ogv_vrf_pkg::SH_MISC].tag),
+    .orphan   (sh_rd[ogv_vrf_pkg::SH_MISC].orphan),
     .written  (sb_misc.written),
     .evt_valid(sb_misc.evt_valid),
     .evt_slot (sb_misc.evt_slot),

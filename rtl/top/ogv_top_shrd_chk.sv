@@ -1,16 +1,18 @@
 // ogv_top_shrd_chk: boundary checker of one client of the VRF's shared read
 // port and its scoreboard read events (bound into ogv_top by
 // ogv_top_bnd_bind, one instance per client).
-// Function : take = req && gnt. Asserts: a refused request holds req and
-//            slot until its grant, also across a flush; in the cycle after a
-//            flush the only request is one held from the flush cycle; every
-//            read event comes one cycle after a take of its slot whose
-//            generation was written in the take cycle, the take neither in a
-//            flush cycle nor the grant of a request orphaned by a flush, and
-//            no event comes in the cycle after a flush. BUS_TAKE (store-data
-//            reader): an event may instead come one cycle after a result bus
-//            carried the beat (FMA buses compare the generation's parity, the
-//            misc bus the whole generation), outside a flush cycle.
+// Function : take = req && gnt. Asserts: a refused request holds req, slot
+//            and tag until its grant, also across a flush; orphan is 1 from
+//            the cycle after a flush that found a request refused until its
+//            grant, 0 otherwise; in the cycle after a flush the only request
+//            is one held from the flush cycle; every read event comes one
+//            cycle after a take of its slot whose generation was written in
+//            the take cycle, the take neither in a flush cycle nor the grant
+//            of a request orphaned by a flush, and no event comes in the
+//            cycle after a flush. BUS_TAKE (store-data reader): an event may
+//            instead come one cycle after a result bus carried the beat (FMA
+//            buses compare the generation's parity, the misc bus the whole
+//            generation), outside a flush cycle.
 // Latency  : none (checker only); the take, the written flags and the buses
 //            are registered and compared with the event in the next cycle.
 // Handshake: observes one ogv_vrf_rd_if client and its ogv_sb_if events.
@@ -30,6 +32,8 @@ module ogv_top_shrd_chk #(
     input logic                             req,
     input logic                             gnt,
     input ogv_pkg::slot_t                   slot,
+    input ogv_pkg::tag_t                    tag,
+    input logic                             orphan,
     // scoreboard: written flags and the client's read events
     input logic           [ NS-1:0][NG-1:0] written,
     input logic                             evt_valid,
@@ -57,6 +61,8 @@ module ogv_top_shrd_chk #(
   logic                             take;
   logic                             wait_q;  // refused request last cycle
   ogv_pkg::slot_t                   slot_q;  // its slot
+  ogv_pkg::tag_t                    tag_q;  // its tag
+  logic                             orphan_q;  // last cycle's orphan
   logic                             orph_q;  // a request held across a flush
   logic                             orph_d;
   logic                             live_q;  // last cycle's take may report
@@ -78,6 +84,7 @@ module ogv_top_shrd_chk #(
     if (!rst_ni) begin
       wait_q     <= 1'b0;
       orph_q     <= 1'b0;
+      orphan_q   <= 1'b0;
       live_q     <= 1'b0;
       flush_q    <= 1'b0;
       fb_valid_q <= '0;
@@ -85,6 +92,7 @@ module ogv_top_shrd_chk #(
     end else begin
       wait_q     <= req && !gnt;
       orph_q     <= orph_d;
+      orphan_q   <= orphan;
       live_q     <= take && !flush && !orph_q;
       flush_q    <= flush;
       fb_valid_q <= BUS_TAKE && !flush ? fb_valid : '0;
@@ -94,6 +102,7 @@ module ogv_top_shrd_chk #(
 
   always_ff @(posedge clk) begin
     slot_q      <= slot;
+    tag_q       <= tag;
     take_slot_q <= slot;
     written_q   <= written;
     fb_slot_q   <= fb_slot;
@@ -119,6 +128,29 @@ module ogv_top_shrd_chk #(
   a_req_hold :
   assert property (@(posedge clk) disable iff (chk_off) wait_q |-> req && (slot == slot_q))
   else $error("ogv_top: shared read client %0d dropped or changed a refused request", CLIENT);
+
+  a_tag_hold :
+  assert property (@(posedge clk) disable iff (chk_off) wait_q |-> (tag == tag_q))
+  else $error("ogv_top: shared read client %0d changed the tag of a refused request", CLIENT);
+
+  // Orphan: set the cycle after a flush that found the request refused, held
+  // until the grant (its grant cycle included), and only then.
+  a_orphan_set :
+  assert property (@(posedge clk) disable iff (chk_off) flush_q && wait_q |-> orphan)
+  else $error("ogv_top: shared read client %0d request held across a flush not orphaned", CLIENT);
+
+  a_orphan_hold :
+  assert property (@(posedge clk) disable iff (chk_off) orphan_q && wait_q |-> orphan)
+  else $error("ogv_top: shared read client %0d orphan fell before the grant", CLIENT);
+
+  a_orphan_only :
+  assert property (@(posedge clk) disable iff (chk_off) orphan |-> req && orph_q)
+  else
+    $error(
+        "ogv_top: shared read client %0d orphan set on a request %s",
+        CLIENT,
+        "not held across a flush"
+    );
 
   a_req_after_flush :
   assert property (@(posedge clk) disable iff (chk_off) flush_q && req |-> wait_q)

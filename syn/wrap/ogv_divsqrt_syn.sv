@@ -26,6 +26,8 @@ module ogv_divsqrt_syn #(
     output ogv_pkg::gen_t                         sb_evt_par_o,
     output logic                                  rd_req_o,
     output ogv_pkg::slot_t                        rd_slot_o,
+    output ogv_pkg::tag_t                         rd_tag_o,
+    output logic                                  rd_orphan_o,
     input  logic                                  rd_gnt_i,
     input  logic                    [BW-1:0]      rd_rdata_i,
     input  logic                    [NL-1:0]      rd_ce_i,
@@ -68,6 +70,8 @@ module ogv_divsqrt_syn #(
   assign sb_evt_par_o     = sb.evt_par;
   assign rd_req_o         = rd.req;
   assign rd_slot_o        = rd.slot;
+  assign rd_tag_o         = rd.tag;
+  assign rd_orphan_o      = rd.orphan;
   assign rd.gnt           = rd_gnt_i;
   assign rd.rdata         = rd_rdata_i;
   assign rd.ce            = rd_ce_i;

@@ -84,6 +84,8 @@ module ogv_issue_syn #(
     // VRF read requests of the FMA pipes (always granted)
     output logic [NFMA-1:0][NRD-1:0] fma_rd_req_o,
     output ogv_pkg::slot_t [NFMA-1:0][NRD-1:0] fma_rd_rslot_o,
+    output ogv_pkg::tag_t [NFMA-1:0][NRD-1:0] fma_rd_tag_o,
+    output logic [NFMA-1:0][NRD-1:0] fma_rd_orphan_o,
     // scoreboard views and read events of the LSU and the divide unit
     output logic [NS-1:0][NG-1:0] sb_written_o,
     output logic [NS-1:0][NG-1:0] sb_rd_idle_o,
@@ -224,9 +226,11 @@ module ogv_issue_syn #(
     assign fma_beat[p].flt_early = fma_flt_early_i[p];
     assign fma_beat[p].flt_half  = fma_flt_half_i[p];
     for (genvar k = 0; k < NRD; k++) begin : g_rd
-      assign fma_rd_req_o[p][k]   = fma_rd[p*NRD+k].req;
-      assign fma_rd_rslot_o[p][k] = fma_rd[p*NRD+k].slot;
-      assign fma_rd[p*NRD+k].gnt  = 1'b1;
+      assign fma_rd_req_o[p][k]    = fma_rd[p*NRD+k].req;
+      assign fma_rd_rslot_o[p][k]  = fma_rd[p*NRD+k].slot;
+      assign fma_rd_tag_o[p][k]    = fma_rd[p*NRD+k].tag;
+      assign fma_rd_orphan_o[p][k] = fma_rd[p*NRD+k].orphan;
+      assign fma_rd[p*NRD+k].gnt   = 1'b1;
     end
   end
 

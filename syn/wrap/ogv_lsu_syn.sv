@@ -46,12 +46,16 @@ module ogv_lsu_syn #(
     // VRF shared read ports: store data, load old value and index
     output logic                                    st_rd_req_o,
     output ogv_pkg::slot_t                          st_rd_slot_o,
+    output ogv_pkg::tag_t                           st_rd_tag_o,
+    output logic                                    st_rd_orphan_o,
     input  logic                                    st_rd_gnt_i,
     input  logic                 [  BW-1:0]         st_rd_rdata_i,
     input  logic                 [  NL-1:0]         st_rd_ce_i,
     input  logic                 [  NL-1:0]         st_rd_ue_i,
     output logic                                    ld_rd_req_o,
     output ogv_pkg::slot_t                          ld_rd_slot_o,
+    output ogv_pkg::tag_t                           ld_rd_tag_o,
+    output logic                                    ld_rd_orphan_o,
     input  logic                                    ld_rd_gnt_i,
     input  logic                 [  BW-1:0]         ld_rd_rdata_i,
     input  logic                 [  NL-1:0]         ld_rd_ce_i,
@@ -190,12 +194,16 @@ module ogv_lsu_syn #(
 
   assign st_rd_req_o       = st_rd.req;
   assign st_rd_slot_o      = st_rd.slot;
+  assign st_rd_tag_o       = st_rd.tag;
+  assign st_rd_orphan_o    = st_rd.orphan;
   assign st_rd.gnt         = st_rd_gnt_i;
   assign st_rd.rdata       = st_rd_rdata_i;
   assign st_rd.ce          = st_rd_ce_i;
   assign st_rd.ue          = st_rd_ue_i;
   assign ld_rd_req_o       = ld_rd.req;
   assign ld_rd_slot_o      = ld_rd.slot;
+  assign ld_rd_tag_o       = ld_rd.tag;
+  assign ld_rd_orphan_o    = ld_rd.orphan;
   assign ld_rd.gnt         = ld_rd_gnt_i;
   assign ld_rd.rdata       = ld_rd_rdata_i;
   assign ld_rd.ce          = ld_rd_ce_i;

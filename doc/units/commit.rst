@@ -31,8 +31,10 @@ ctl          ogv_ctl_if.commit      commit broadcast; ``lsu_wr_idle`` in
 m_rsp        ogv_axis_if.src        128-bit responses, TLAST on every beat
 hb           ogv_hb_if.commit       history buffer: ``save`` per queue index,
                                     saves pushed by ``ogv_wb`` (slot, tag,
-                                    raw word, ``push_rep``), restore
-                                    writes to ``ogv_wb``
+                                    raw word, ``push_we``, ``push_rep``),
+                                    restore writes to ``ogv_wb`` (slot, raw
+                                    word, ``rst_ue``) and the VRF's marks
+                                    they overwrote (``rst_rep``, in)
 hb_ue        ogv_fault_if.src       uncorrectable word found by a restore
 wdog_i       in                     pulse: watchdog expiry while the queue
                                     is busy
@@ -250,8 +252,9 @@ of HBD words of ``NLANES x 72`` bits (the saved word with its stored check
 bits, never re-encoded; ``FORCE_MACRO = CFG.force_macro``, else the
 4,096-bit rule: 36,864 bits per bank in the edge-inference configuration,
 so macros in both). Per-entry control in flops: slot, writer tag, the
-reported lanes (``push_rep``, one bit per lane word) and a live bit
-(written, not freed).
+saving write's lane enables (``push_we``) and the reported lanes
+(``push_rep``), each one bit per lane word, and a live bit (written, not
+freed).
 
 *May trap.* Decided from the allocated uop alone. An instruction may trap
 when
@@ -300,8 +303,9 @@ writes, filler beats included, is saved and restored on a trap.
 *Save.* When the writeback network grants bank ``b`` a write whose tag has
 ``hb_save``, the VRF reads the same word address on the bank's history read
 port in that cycle (the old word: a read in the write cycle does not see the
-write) and the network pushes slot, tag, the raw word and the VRF's mark
-of it (``bank_wr.old_rep``, ``push_rep``) into bank ``b``'s buffer the next
+write) and the network pushes slot, tag, the write's lane enables
+(``bank_wr.lane_we``, ``push_we``), the raw word and the VRF's mark of it
+(``bank_wr.old_rep``, ``push_rep``) into bank ``b``'s buffer the next
 cycle, at the tail.
 
 *Ordering of saves and reports.* A unit reports an instruction complete no
@@ -357,18 +361,59 @@ after, written back to its slot through the writeback network's restore
 writer, raw (the stored check bits are written unchanged), ahead of every
 other writer; dead entries are skipped in one cycle. No write event goes to
 the scoreboard: the flush has already reset it. Each restored lane word is
-decoded on the way. Each saved beat carries, per lane word, the VRF's mark
-(``hb.push_rep``): a read that the VRF's ECC report covers (an
-instruction's, the saving writer's own included, or the scrubber's) found
-that word uncorrectable after it was last written and no later than the
-save, so the VRF has already reported it. The first uncorrectable restored
-word without that mark is reported to the safety manager, once per restore (``hb_ue``, merged into
-the VRF's ``ecc_ue`` report); a marked word is written back without a
-report. Any uncorrectable restored word, marked or
-not, turns a TRAP into MCHECK with cause ECC_UE (flags and element of the
-trap are kept); an MCHECK head keeps its response (MCHECK with its own cause,
-flags and element; WATCHDOG with zero flags and element). The restore takes
-at most ``HBD + 2`` cycles per bank, both banks in parallel.
+decoded on the way, in its write cycle: ``hb.rst_ue`` (lane word
+uncorrectable) goes with the write, and the VRF sets the restored lane
+words' reported-since-written marks to it (register file chapter): a
+restored uncorrectable word counts as reported, by a read before or by
+this restore.
+
+*Restore report.* Lane ``l`` of a restored entry is *marked* (its error
+already reported) when
+
+- the saving write wrote lane ``l`` (``push_we``): the mark at the save
+  (``push_rep``; a read that the VRF's ECC report covers, an
+  instruction's, the saving writer's own included, or the scrubber's,
+  found the word uncorrectable after it was last written and no later
+  than the save). Reads after the save read the newer data, not the saved
+  word;
+- the saving write did not write lane ``l``: the VRF's mark of that lane
+  word just before the restore write (``hb.rst_rep``, the VRF's
+  ``bank_wr.old_rep`` of the restore write, the cycle after it). The saved
+  copy of such a lane word is the word still in the register file (a
+  younger save of it is restored first and installs its marks), so that
+  mark covers the reads before and after the save.
+
+The decision for a restore write in cycle ``t`` is made in ``t + 1``, when
+``rst_rep`` arrives, from the write cycle's status, lane enables and marks
+registered in ``t``. The first uncorrectable restored lane word found not
+marked is reported to the safety manager, once per restore, in the cycle
+after its decision (``hb_ue``, merged into the VRF's ``ecc_ue`` report as a
+report of its own), with the lowest such lane of that decision cycle (both
+banks together). The restore's busy covers the decision cycle of its last
+write, and the report is reset neither by the clear nor by a new restore,
+which may come from the cycle after that decision on. The restore's status
+is any uncorrectable restored lane word, marked or not, written by the
+saver or not: it turns a TRAP into MCHECK with cause ECC_UE (flags and
+element of the trap are kept); an MCHECK head keeps its response (MCHECK
+with its own cause, flags and element; WATCHDOG with zero flags and
+element). The restore takes at most ``HBD + 3`` cycles per bank (the walk,
+the write of the last entry and its decision), both banks in parallel.
+
+Cost of the restore decision, per bank: ``HBD x NLANES`` lane-enable flops
+beside the marks, the read entry's lane enables (``NLANES``) and the
+decision register (``2 x NLANES + 1``: per lane uncorrectable and written
+by the save unmarked, uncorrectable and not written by the save; a write in
+the cycle before):
+
+================================ ============== ===============
+                                 Edge inference Safety monitor
+================================ ============== ===============
+entry lane enables (2 banks)     2 x 128 x 4    2 x 32 x 1
+                                 = 1,024        = 64
+read entry and decision          2 x (4 + 9)    2 x (1 + 3)
+(2 banks)                        = 26           = 8
+total flops added                1,050          72
+================================ ============== ===============
 
 Timing
 ------
@@ -535,7 +580,13 @@ reservation (``resv`` not zero, and the writer's own count not zero), no push
 while full, no push and no freeing during a restore, the restore pointer
 between head and tail and moving down by one per step, the restore writes
 in strictly decreasing push order (youngest first), and no restore write
-outside TS_RESTORE.
+outside TS_RESTORE. It keeps its own copy of every entry's ``push_we`` and
+``push_rep`` and checks, in every cycle, that the lanes the bank reports
+as not marked are exactly the uncorrectable lanes of the previous cycle's
+restore write whose mark (the copy's ``push_rep`` where the copy's
+``push_we`` is set, else the ``rst_rep`` of this cycle) is clear, and none
+in a cycle after no restore write; and that the bank is busy in the cycle
+after every restore write (its decision).
 
 ``ogv_commit_hb_ctl_chk`` (bound into ``ogv_commit_hb``) checks each queue
 index's save bit against the save decision, recomputed from the allocated
@@ -548,7 +599,14 @@ bank 1 for a destination writer with ``hb_save``, else zero, never above
 ``MAX_LMUL x BPR / 2``
 (no overflow), one less per push with the index's tag, never a push with no
 entry left (no underflow), zero after the index retires or the buffer is
-cleared (the registered clear), unchanged otherwise.
+cleared (the registered clear), unchanged otherwise. Restore reports: no
+restore starts and no clear comes while the buffer is busy; ``hb_ue`` at
+most once per restore (counted from its start), only after a decision
+found an unmarked uncorrectable lane word, always in the cycle after the
+first such decision of the restore (whatever follows it), with source
+ECC_UE and the lowest unmarked lane of that decision cycle; ``ue_o`` set
+after any uncorrectable restored word, marked or not, since the restore's
+start or the last clear.
 
 Verification
 ------------
@@ -587,8 +645,12 @@ report and the watchdog input) in a build folder of its own, for both
 configurations. Its
 environment (``hb_env.py``) plays issue, the units, the writeback network's
 history pushes (raw words: random data with their SECDED check bits, each
-with its per-lane ``push_rep`` mark, one push per bank per cycle and one in
-the ``ctl.flush`` cycle) and the watchdog,
+with its per-lane ``push_rep`` mark and ``push_we`` lane enables, all lanes
+unless a test gives them, one push per bank per cycle and one in the
+``ctl.flush`` cycle), the VRF's marks returned after each restore write
+(``rst_rep``, from a per-slot record that a test may set, that a push
+clears on its written lanes and that a restore write sets to its
+``rst_ue``) and the watchdog,
 with issue fed as the command front end does at a flush, and records the save bit of every
 allocation, every restore write and every response. Expected values come from
 this chapter's rules, not from the design:

@@ -29,12 +29,16 @@ misc_wr      ogv_vrf_wr_if.wb      misc and convert pipe writes
 scrub_wr     ogv_vrf_wr_if.wb      scrubber write-back (lowest priority;
                                    no write event, no save)
 bank_wr      ogv_vrf_bank_if.wb    ``[nbank]`` bank writes to ``ogv_vrf``
+                                   (a restore write with ``rst`` and
+                                   ``rst_ue``)
 wr_evt       ogv_wr_evt_if.src     ``[nbank]`` write events (slot, par, tag)
                                    and the bank hold (``hold``)
 hb           ogv_hb_if.wb          history buffer: ``save`` bit per queue
                                    index (in), saves pushed to commit (slot,
-                                   tag, old word, ``push_rep``; out),
-                                   restore writes from commit (in)
+                                   tag, old word, ``push_we``, ``push_rep``;
+                                   out), restore writes from commit (slot,
+                                   word, ``rst_ue``; in) and the marks they
+                                   overwrote (``rst_rep``; out)
 flush_i      in                    ``ctl.flush``: nothing is granted or
                                    written (a writer's request may be up)
 init_busy_o  out                   VRF clear after reset in progress
@@ -211,6 +215,9 @@ output                   arrival
 ``bank_wr[*].wdata``     705.4 / 659.7 ps
 ``bank_wr[*].lane_we``   577.7 / 527.6 ps
 ``bank_wr[*].save``      620.0 / 585.2 ps
+``bank_wr[*].rst``       the feed-through from ``hb.rst_valid`` (not measured
+                         on a netlist)
+``bank_wr[*].rst_ue``    no register: the feed-through from ``hb.rst_ue``
 ``fma_wr[*].gnt``        473.0 / 435.6 ps
 ``ld_wr.gnt``            540.3 / 483.3 ps
 ``div_wr.gnt``           535.2 / 485.4 ps
@@ -218,8 +225,10 @@ output                   arrival
 ``hb.push_valid``        driven from a flop
 ``hb.push_slot``         driven from a flop
 ``hb.push_tag``          driven from a flop
+``hb.push_we``           driven from a flop
 ``hb.push_word``         no register: the feed-through from ``bank_wr[*].old_word``
 ``hb.push_rep``          no register: the feed-through from ``bank_wr[*].old_rep``
+``hb.rst_rep``           no register: the feed-through from ``bank_wr[*].old_rep``
 ``init_busy_o``          driven from a flop
 ======================== =======================================================
 
@@ -286,11 +295,20 @@ bank_wr[*].old_word hb.push_word       100    the raw old word that the VRF
                                               returns in the cycle after a save
                                               goes to commit in that cycle
                                               (history push)
+hb.rst_ue           bank_wr[*].rst_ue  100    the restored word's status
+                                              (lane words uncorrectable),
+                                              decoded by the history buffer in
+                                              the restore cycle, sets the VRF's
+                                              marks of the restored lane words
 bank_wr[*].old_rep  hb.push_rep        100    the VRF's mark of the saved
                                               word (lane words already reported
                                               uncorrectable), returned with
                                               ``old_word``, goes to commit with
                                               it (history push)
+bank_wr[*].old_rep  hb.rst_rep         100    the VRF's marks that a restore
+                                              write overwrote, returned the
+                                              cycle after it, go to the history
+                                              buffer's report decision
 =================== ================== ====== ==================================
 
 The scrubber's write-back (``scrub_wr``) falls under the same rows: its
@@ -314,15 +332,25 @@ stored word (check bits included, before the write) on
 (``bank_wr[b].old_rep``: per lane word, written or not, a read that the VRF's
 ECC report covers found it uncorrectable since it was last written; register
 file chapter, Reported-since-written marks). The network registers slot and
-tag of the write and, in that next cycle, pushes slot, tag, raw word and mark
-to commit (``hb.push_valid[b]``, ``hb.push_rep[b]`` wired from
-``bank_wr[b].old_rep``): at most one push per bank per cycle, one cycle after
-the grant. The clear after reset and restore writes save nothing.
+tag of the write and, in that next cycle, pushes slot, tag, the write's lane
+enables, raw word and mark to commit (``hb.push_valid[b]``,
+``hb.push_we[b]`` registered with slot and tag from ``bank_wr[b].lane_we``,
+``hb.push_rep[b]`` wired from ``bank_wr[b].old_rep``): at most one push per
+bank per cycle, one cycle after the grant. The clear after reset and restore
+writes save nothing.
 
 *Restore.* ``hb.rst_valid[b]`` with ``hb.rst_slot[b]`` and ``hb.rst_word[b]``
 (per lane 72 raw bits) writes that word to the bank unchanged: all lanes
 enabled, the encoder bypassed, no write event (the scoreboard was reset by
-the flush), no save.
+the flush), no save. The write carries ``bank_wr[b].rst`` with
+``bank_wr[b].rst_ue = hb.rst_ue[b]`` (the restored lane words'
+uncorrectable status, from the history buffer's decode in that cycle): the
+VRF sets the written lane words' marks to it. The cycle after, the VRF
+returns the marks the write overwrote on ``bank_wr[b].old_rep``, wired to
+``hb.rst_rep[b]`` for the history buffer's report decision (commit
+chapter, History buffer: restore report). ``old_rep`` serves the push and
+the restore on one wire: no writer, and so no save, is granted from the
+flush on, and a restore runs only after it.
 
 Write events
 ------------
@@ -358,7 +386,10 @@ refused arbitrated writer (load data, divide, misc) holds ``req`` and its
 whole payload when neither cycle is a flush cycle, no grant and no bank
 write in a flush cycle (a writer's request may be up then: writers drive it
 from their flops, without a flush gate), no request for a bank while a
-history restore writes it, slots below NSLOT.
+history restore writes it, slots below NSLOT; a restore write (``rst``) is
+a valid bank write of every lane with no save, and no push comes in the
+cycle after it (``old_rep`` then carries the restore's marks); every push
+comes in the cycle after its save and carries that write's lane enables.
 Checks start after the first reset.
 
 ``ogv_wb_scrub_chk`` (bound into every ``ogv_wb``): the scrubber's write-back

@@ -10,12 +10,12 @@
 //            unused reservation, and a trap retirement's clear, are
 //            registered and reach the banks in the next cycle. A restore runs
 //            every bank in parallel; an uncorrectable restored word sets ue_o;
-//            the first one not marked reported (push_rep) is reported (hb_ue),
-//            once per restore.
+//            the first one not marked reported (the bank's decision, the cycle
+//            after its write) is reported (hb_ue), once per restore.
 // Latency  : fits_o is combinational on the allocation's uop; pushes and
 //            reservations act at the clock edge; a retirement in cycle t
 //            frees and releases in t+1 and a clear empties in t+1; restore:
-//            see the bank.
+//            see the bank; hb_ue the cycle after the decision.
 // Handshake: none (valid-only inputs from the commit unit).
 module ogv_commit_hb #(
     parameter  ogv_pkg::cfg_t CFG = ogv_pkg::CFG_EDGE,
@@ -173,6 +173,7 @@ module ogv_commit_hb #(
         .push_slot_i  (hb.push_slot[b]),
         .push_tag_i   (hb.push_tag[b]),
         .push_word_i  (hb.push_word[b]),
+        .push_we_i    (hb.push_we[b]),
         .push_rep_i   (hb.push_rep[b]),
         .free_i       (free_q),
         .free_tag_i   (free_tag_q),
@@ -182,12 +183,16 @@ module ogv_commit_hb #(
         .wr_slot_o    (hb.rst_slot[b]),
         .wr_word_o    (hb.rst_word[b]),
         .wr_ue_o      (bue[b]),
+        .rst_rep_i    (hb.rst_rep[b]),
         .wr_ue_unrep_o(bue_unrep[b])
     );
 
-    assign occ[b]    = occ_b;
+    // The restored lane words' status, to the VRF's marks in the write cycle.
+    assign hb.rst_ue[b] = bue[b];
+
+    assign occ[b]       = occ_b;
     // HBD + CW-bit values: compare one bit wider to avoid a wrap.
-    assign fits_b[b] = ({1'b0, occ[b]} + {1'b0, resv[b]} + {1'b0, need[b]}) <= (CW + 1)'(HBD);
+    assign fits_b[b]    = ({1'b0, occ[b]} + {1'b0, resv[b]} + {1'b0, need[b]}) <= (CW + 1)'(HBD);
   end
 
   assign fits_o = &fits_b;
@@ -254,8 +259,11 @@ module ogv_commit_hb #(
 
   // ---------------------------------------------------------------------------
   // Uncorrectable restored words: the status from every such word, one report
-  // per restore from the words not marked reported at their save (a read since
-  // their last write made the VRF report them).
+  // per restore from the words not marked reported (the banks' decisions, a
+  // cycle after the writes: a read since the word's last write made the VRF
+  // report it). The report of a restore's last decision comes in the cycle
+  // after its busy has fallen, when a clear or a new restore may already
+  // come: neither resets the report.
   // ---------------------------------------------------------------------------
   logic [NL-1:0] ue_lanes;
   logic [NL-1:0] rep_lanes;
@@ -288,15 +296,18 @@ module ogv_commit_hb #(
   );
 
   always_ff @(posedge clk) begin
-    if (!rst_ni || clear_q || restore_i) begin
-      ue_q       <= 1'b0;
-      rep_done_q <= 1'b0;
-      rep_q      <= 1'b0;
-    end else begin
-      ue_q       <= ue_q || ue_any;
-      rep_done_q <= rep_done_q || rep_any;
-      rep_q      <= rep_any && !rep_done_q;
-    end
+    if (!rst_ni || clear_q || restore_i) ue_q <= 1'b0;
+    else ue_q <= ue_q || ue_any;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni || restore_i) rep_done_q <= 1'b0;
+    else rep_done_q <= rep_done_q || rep_any;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) rep_q <= 1'b0;
+    else rep_q <= rep_any && !rep_done_q;
   end
 
   always_ff @(posedge clk) begin

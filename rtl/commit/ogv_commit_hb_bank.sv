@@ -1,20 +1,23 @@
 // ogv_commit_hb_bank: one VRF bank's history buffer.
 // Function : a circular buffer of HBD saved beats in push order: the raw old
 //            word (NLANES x 72 bits, check bits as stored) in an ogv_ram_1wnr,
-//            slot, writer tag, reported lanes (push_rep) and live bit in flops. Keeps
-//            the count of reserved, unused entries. A free request (the
-//            parent's registered OK retirement) frees the tag's entries; the
-//            head moves to the first live entry (find-first) or to the tail.
-//            A restore walks from the tail down to the head, one entry per
-//            cycle, and writes every live entry back (youngest first),
-//            decoding it on the way (uncorrectable lanes; those not marked).
+//            slot, writer tag, the save's lane enables (push_we), reported
+//            lanes (push_rep) and live bit in flops. Keeps the count of
+//            reserved, unused entries. A free request (the parent's registered
+//            OK retirement) frees the tag's entries; the head moves to the
+//            first live entry (find-first) or to the tail. A restore walks from
+//            the tail down to the head, one entry per cycle, and writes every
+//            live entry back (youngest first) with its decode (wr_ue_o: lanes
+//            uncorrectable); the cycle after, wr_ue_unrep_o gives those lanes
+//            not marked: by push_rep where the save wrote the lane, else by
+//            the VRF's mark that the restore write overwrote (rst_rep_i).
 // Latency  : a push, free or clear acts at the clock edge (the head follows a
 //            free one cycle later); a restore write follows the read of its
-//            entry by one cycle; a restore of n entries takes n + 2 cycles
-//            after start_i.
+//            entry by one cycle, its decision the write by one; busy_o falls
+//            at most n + 3 cycles after start_i for n entries (2 for none).
 // Handshake: none (valid-only inputs): the parent admits an allocation only
 //            when occ_o + resv_o + its need fits HBD; start_i only while no
-//            push, free or allocation can happen.
+//            push, free or allocation can happen and busy_o is low.
 module ogv_commit_hb_bank #(
     parameter  ogv_pkg::cfg_t CFG = ogv_pkg::CFG_EDGE,
     localparam int unsigned   HBD = CFG.hb_depth / CFG.nbank,
@@ -36,6 +39,7 @@ module ogv_commit_hb_bank #(
     input ogv_pkg::slot_t push_slot_i,
     input ogv_pkg::tag_t push_tag_i,
     input logic [CFG.nlanes-1:0][ogv_pkg::LANE_ECC_W-1:0] push_word_i,
+    input logic [CFG.nlanes-1:0] push_we_i,  // lane written by the saving write
     input logic [CFG.nlanes-1:0] push_rep_i,  // lane error already reported
     // freeing: the instruction with free_tag_i retired OK (registered request)
     input logic free_i,
@@ -46,8 +50,9 @@ module ogv_commit_hb_bank #(
     output logic wr_valid_o,  // restore write
     output ogv_pkg::slot_t wr_slot_o,
     output logic [CFG.nlanes-1:0][ogv_pkg::LANE_ECC_W-1:0] wr_word_o,
-    output logic [CFG.nlanes-1:0] wr_ue_o,  // lane uncorrectable (status)
-    output logic [CFG.nlanes-1:0] wr_ue_unrep_o  // ... and not marked reported (report)
+    output logic [CFG.nlanes-1:0] wr_ue_o,  // lane uncorrectable (status, write cycle)
+    input logic [CFG.nlanes-1:0] rst_rep_i,  // VRF marks overwritten (cycle after the write)
+    output logic [CFG.nlanes-1:0] wr_ue_unrep_o  // ... not marked (report, cycle after)
 );
 
   localparam int unsigned NL = CFG.nlanes;
@@ -79,6 +84,7 @@ module ogv_commit_hb_bank #(
   logic           [HBD-1:0] live_q;
   ogv_pkg::slot_t           ent_slot_q[HBD];
   ogv_pkg::tag_t            ent_tag_q [HBD];
+  logic           [ NL-1:0] ent_we_q  [HBD];
   logic           [ NL-1:0] ent_rep_q [HBD];
   logic           [ CW-1:0] resv_q;
   logic           [ CW-1:0] resv_d;
@@ -171,6 +177,7 @@ module ogv_commit_hb_bank #(
       if (here_push) begin
         ent_slot_q[i] <= push_slot_i;
         ent_tag_q[i]  <= push_tag_i;
+        ent_we_q[i]   <= push_we_i;
         ent_rep_q[i]  <= push_rep_i;
       end
     end
@@ -186,6 +193,7 @@ module ogv_commit_hb_bank #(
   logic                    rd_en;
   logic                    rd_q;
   ogv_pkg::slot_t          rd_slot_q;
+  logic           [NL-1:0] rd_we_q;
   logic           [NL-1:0] rd_rep_q;
   logic           [PW-1:0] rd_idx;
 
@@ -214,6 +222,7 @@ module ogv_commit_hb_bank #(
   always_ff @(posedge clk) begin
     if (rd_en) begin
       rd_slot_q <= ent_slot_q[rd_idx];
+      rd_we_q   <= ent_we_q[rd_idx];
       rd_rep_q  <= ent_rep_q[rd_idx];
     end
   end
@@ -238,28 +247,54 @@ module ogv_commit_hb_bank #(
       .rdata_o(ram_rdata)
   );
 
-  assign busy_o     = rs_busy_q || rd_q;
-  assign wr_valid_o = rd_q;
-  assign wr_slot_o  = rd_slot_q;
-  assign wr_word_o  = ram_rdata;
+  // ---------------------------------------------------------------------------
+  // Decode of the restored word and the report decision
+  // ---------------------------------------------------------------------------
+  // Only the uncorrectable status is used (the word is written back as
+  // stored); it goes out in the write cycle (status, and the VRF's marks of
+  // the restored lane words). A lane that the saving write wrote is marked by
+  // its mark at the save (reads after the save read newer data); a lane it
+  // did not write is the word still in the VRF, marked by the VRF's mark that
+  // the restore write overwrites, which the VRF returns the cycle after. So
+  // the write cycle's terms are registered and the decision is made in the
+  // next cycle, with rst_rep_i.
+  logic          dec_q;  // a restore write was made in the cycle before
+  logic [NL-1:0] unrep_save_q;  // uncorrectable, written by the save, not marked
+  logic [NL-1:0] unrep_vrf_q;  // uncorrectable, not written by the save
+  logic [NL-1:0] dec_ue;
 
-  // Decode of the restored word: only the uncorrectable status is used (the
-  // word is written back as stored). A lane marked at the push was reported
-  // by a read since its last write: status only, no report.
   for (genvar l = 0; l < NL; l++) begin : g_dec
-    logic dec_ue;
-
     ogv_secded_dec u_dec (
         .data_i    (ram_rdata[l*WW+:DW]),
         .check_i   (ram_rdata[l*WW+DW+:EW]),
         .data_o    (),
         .ce_o      (),
-        .ue_o      (dec_ue),
+        .ue_o      (dec_ue[l]),
         .syndrome_o()
     );
-
-    assign wr_ue_o[l]       = rd_q && dec_ue;
-    assign wr_ue_unrep_o[l] = rd_q && dec_ue && !rd_rep_q[l];
   end
+
+  assign wr_ue_o = {NL{rd_q}} & dec_ue;
+
+  // Not reset by a clear: a decision and its report are never cut short (the
+  // parent clears or restarts only after busy_o has fallen).
+  always_ff @(posedge clk) begin
+    if (!rst_ni) begin
+      dec_q        <= 1'b0;
+      unrep_save_q <= '0;
+      unrep_vrf_q  <= '0;
+    end else begin
+      dec_q        <= rd_q;
+      unrep_save_q <= wr_ue_o & rd_we_q & ~rd_rep_q;
+      unrep_vrf_q  <= wr_ue_o & ~rd_we_q;
+    end
+  end
+
+  assign wr_ue_unrep_o = unrep_save_q | (unrep_vrf_q & ~rst_rep_i);
+
+  assign busy_o        = rs_busy_q || rd_q || dec_q;
+  assign wr_valid_o    = rd_q;
+  assign wr_slot_o     = rd_slot_q;
+  assign wr_word_o     = ram_rdata;
 
 endmodule

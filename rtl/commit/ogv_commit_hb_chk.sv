@@ -5,8 +5,11 @@
 //            full, no push and no freeing during a restore, the restore
 //            pointer between head and tail, restore reads in strictly
 //            decreasing push order (youngest first) and only of live entries;
-//            a restored lane reported as new (wr_ue_unrep_o) is exactly an
-//            uncorrectable lane (wr_ue_o) that its push did not mark (push_rep).
+//            a restored lane reported as new (wr_ue_unrep_o, the cycle after
+//            its write) is exactly an uncorrectable lane (wr_ue_o) not marked:
+//            its push's mark (push_rep) where the push's lane enable
+//            (push_we) is set, else the VRF's mark returned then (rst_rep_i);
+//            busy_o covers that decision cycle.
 // Latency  : none (checker only).
 // Handshake: none.
 module ogv_commit_hb_chk #(
@@ -31,9 +34,13 @@ module ogv_commit_hb_chk #(
     input logic                  rd_en,
     input logic [       HBD-1:0] live_q,
     // marks of the pushes and the restore's uncorrectable lanes
+    input logic [CFG.nlanes-1:0] push_we_i,
     input logic [CFG.nlanes-1:0] push_rep_i,
+    input logic                  wr_valid_o,
     input logic [CFG.nlanes-1:0] wr_ue_o,
-    input logic [CFG.nlanes-1:0] wr_ue_unrep_o
+    input logic [CFG.nlanes-1:0] rst_rep_i,
+    input logic [CFG.nlanes-1:0] wr_ue_unrep_o,
+    input logic                  busy_o
 );
 
   default clocking cb @(posedge clk);
@@ -63,15 +70,36 @@ module ogv_commit_hb_chk #(
     if (rd_en) prev_dist_q <= step_dist;
   end
 
-  // Marks per entry as pushed (checker copy), and the mark of the entry whose
-  // restore write is in this cycle (read the cycle before).
-  logic [CFG.nlanes-1:0] mark_q    [HBD];
+  // Lane enables and marks per entry as pushed (checker copy), those of the
+  // entry whose restore write is in this cycle (read the cycle before), and
+  // those with the write's uncorrectable lanes in the cycle after the write.
+  logic [CFG.nlanes-1:0] we_q       [HBD];
+  logic [CFG.nlanes-1:0] mark_q     [HBD];
+  logic [CFG.nlanes-1:0] rd_we_q;
   logic [CFG.nlanes-1:0] rd_mark_q;
+  logic [CFG.nlanes-1:0] dec_we_q;
+  logic [CFG.nlanes-1:0] dec_mark_q;
+  logic [CFG.nlanes-1:0] dec_ue_q;
+  logic                  dec_q;
+  logic [CFG.nlanes-1:0] exp_marked;
 
   always_ff @(posedge clk) begin
-    if (push_i) mark_q[tail_q[PW-1:0]] <= push_rep_i;
-    if (rd_en) rd_mark_q <= mark_q[rp_step[PW-1:0]];
+    if (push_i) begin
+      we_q[tail_q[PW-1:0]]   <= push_we_i;
+      mark_q[tail_q[PW-1:0]] <= push_rep_i;
+    end
+    if (rd_en) begin
+      rd_we_q   <= we_q[rp_step[PW-1:0]];
+      rd_mark_q <= mark_q[rp_step[PW-1:0]];
+    end
+    dec_we_q   <= rd_we_q;
+    dec_mark_q <= rd_mark_q;
+    dec_ue_q   <= wr_valid_o ? wr_ue_o : '0;
+    dec_q      <= wr_valid_o;
   end
+
+  // Marked: by the save where the saving write wrote the lane, else by the VRF.
+  assign exp_marked = (dec_we_q & dec_mark_q) | (~dec_we_q & rst_rep_i);
 
   a_ptr_bound :
   assert property (32'(occ) <= HBD)
@@ -106,8 +134,12 @@ module ogv_commit_hb_chk #(
   else $error("ogv_commit_hb: restore not youngest-first");
 
   a_rep_mask :
-  assert property (wr_ue_unrep_o == (wr_ue_o & ~rd_mark_q))
+  assert property (wr_ue_unrep_o == (dec_ue_q & ~exp_marked))
   else $error("ogv_commit_hb: restored uncorrectable lanes to report are not the unmarked ones");
+
+  a_busy_dec :
+  assert property (dec_q |-> busy_o)
+  else $error("ogv_commit_hb: restore not busy in the report decision of its last write");
 
 endmodule
 
@@ -129,7 +161,11 @@ bind ogv_commit_hb_bank ogv_commit_hb_chk #(
     .rs_busy_q    (rs_busy_q),
     .rd_en        (rd_en),
     .live_q       (live_q),
+    .push_we_i    (push_we_i),
     .push_rep_i   (push_rep_i),
+    .wr_valid_o   (wr_valid_o),
     .wr_ue_o      (wr_ue_o),
-    .wr_ue_unrep_o(wr_ue_unrep_o)
+    .rst_rep_i    (rst_rep_i),
+    .wr_ue_unrep_o(wr_ue_unrep_o),
+    .busy_o       (busy_o)
 );

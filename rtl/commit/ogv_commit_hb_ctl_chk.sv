@@ -1,5 +1,4 @@
-// ogv_commit_hb_ctl_chk: assertions of the history-buffer control, bound into
-// ogv_commit_hb.
+// ogv_commit_hb_ctl_chk: assertions of ogv_commit_hb (bound into it).
 // Function : checks the per-instruction save bits (save_q) against the commit
 //            chapter's save decision (set at allocation when the instruction
 //            may trap or the completion queue holds an entry, clear after
@@ -11,15 +10,17 @@
 //            instruction's own tag, never a push with no entry left (no
 //            underflow), zero after the instruction retires or the buffer is
 //            cleared, unchanged otherwise. Restore reports: hb_ue at most once
-//            per restore, only after an uncorrectable restored word that its
-//            save did not mark reported, and always after the first such word
-//            (none in a restore whose uncorrectable words are all marked);
+//            per restore, only after a bank's decision found an uncorrectable
+//            restored lane word not marked, always in the cycle after the
+//            first such decision (whatever follows), ECC_UE with the lowest
+//            such lane of that cycle; no restore start or clear while busy;
 //            ue_o set after any uncorrectable restored word, marked or not.
 // Latency  : none (checker only).
 // Handshake: none.
 module ogv_commit_hb_ctl_chk #(
     parameter  ogv_pkg::cfg_t CFG      = ogv_pkg::CFG_EDGE,
     localparam int unsigned   NB       = CFG.nbank,
+    localparam int unsigned   NL       = CFG.nlanes,
     localparam int unsigned   DEPTH    = CFG.cq_depth,
     localparam int unsigned   IDX_W    = $clog2(DEPTH),
     localparam int unsigned   HBD      = CFG.hb_depth / CFG.nbank,
@@ -49,6 +50,8 @@ module ogv_commit_hb_ctl_chk #(
     input logic                 [                 NB-1:0][CFG.nlanes-1:0]         bue,
     input logic                 [                 NB-1:0][CFG.nlanes-1:0]         bue_unrep,
     input logic                                                                   hb_ue_valid,
+    input ogv_pkg::fault_info_t                                                   hb_ue_info,
+    input logic                                                                   busy_o,
     input logic                                                                   ue_o
 );
 
@@ -172,27 +175,63 @@ module ogv_commit_hb_ctl_chk #(
     end
   end
 
-  // Restore reports, since the restore's start (or a clear).
-  logic ue_now;
-  logic unrep_now;
-  logic ue_seen_q;
-  logic unrep_seen_q;
-  logic rep_seen_q;
+  // Restore reports, since the restore's start. A restore starts, and a
+  // clear comes, only when the previous restore's decisions are over, so a
+  // report in a start cycle is the previous restore's (counted before the
+  // reset of the record).
+  logic                              ue_now;
+  logic                              unrep_now;
+  logic                              ue_seen_q;
+  logic                              unrep_seen_q;
+  logic                              rep_seen_q;
+  logic [                    NL-1:0] unrep_lanes;
+  logic [$bits(hb_ue_info.lane)-1:0] first_lane;
+  logic [$bits(hb_ue_info.lane)-1:0] first_lane_q;
 
   assign ue_now    = (bue != '0);
   assign unrep_now = (bue_unrep != '0);
 
+  always_comb begin
+    unrep_lanes = '0;
+    for (int unsigned b = 0; b < NB; b++) unrep_lanes = unrep_lanes | bue_unrep[b];
+    first_lane = '0;
+    for (int l = NL - 1; l >= 0; l--) begin
+      if (unrep_lanes[l]) first_lane = $bits(first_lane)'(l);
+    end
+  end
+
   always_ff @(posedge clk) begin
-    if (!rst_ni || clear_i || restore_i) begin
-      ue_seen_q    <= 1'b0;
+    if (!rst_ni || clear_i || restore_i) ue_seen_q <= 1'b0;
+    else ue_seen_q <= ue_seen_q || ue_now;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni || restore_i) begin
       unrep_seen_q <= 1'b0;
       rep_seen_q   <= 1'b0;
     end else begin
-      ue_seen_q    <= ue_seen_q || ue_now;
       unrep_seen_q <= unrep_seen_q || unrep_now;
       rep_seen_q   <= rep_seen_q || hb_ue_valid;
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (unrep_now && !unrep_seen_q) first_lane_q <= first_lane;
+  end
+
+  // The report's record: ECC_UE with the lane, no pipe, block or sub-datapath
+  // (the scrubber's reports alone have sub set).
+  fault_info_t exp_info;
+
+  always_comb begin
+    exp_info      = '0;
+    exp_info.src  = FSRC_ECC_UE;
+    exp_info.lane = first_lane_q;
+  end
+
+  a_start_idle :
+  assert property (restore_i || clear_i |-> !busy_o)
+  else $error("ogv_commit_hb: restore start or clear while a restore is busy");
 
   a_rep_once :
   assert property (hb_ue_valid |-> !rep_seen_q)
@@ -203,8 +242,12 @@ module ogv_commit_hb_ctl_chk #(
   else $error("ogv_commit_hb: restore report without an unmarked uncorrectable word");
 
   a_rep_made :
-  assert property (unrep_now && !unrep_seen_q && !clear_i && !restore_i |=> hb_ue_valid)
+  assert property (unrep_now && !unrep_seen_q |=> hb_ue_valid)
   else $error("ogv_commit_hb: unmarked uncorrectable restored word not reported");
+
+  a_rep_lane :
+  assert property (hb_ue_valid |-> hb_ue_info == exp_info)
+  else $error("ogv_commit_hb: restore report not of the first unmarked uncorrectable lane");
 
   a_ue_status :
   assert property (ue_o == ue_seen_q)
@@ -236,5 +279,7 @@ bind ogv_commit_hb ogv_commit_hb_ctl_chk #(
     .bue             (bue),
     .bue_unrep       (bue_unrep),
     .hb_ue_valid     (hb_ue.valid),
+    .hb_ue_info      (hb_ue.info),
+    .busy_o          (busy_o),
     .ue_o            (ue_o)
 );

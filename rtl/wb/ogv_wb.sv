@@ -1,20 +1,20 @@
 // ogv_wb: writeback network: VRF write arbitration, ECC encode, VRF clear.
 // Function : per bank (bank = slot % 2) the fixed-latency writers (FMA pipes,
 //            slot reserved at beat launch) are always granted; the arbitrated
-//            writers (load data, divide unit, misc pipe) share it round robin.
-//            An arbitrated writer refused WB_WAIT_LIMIT cycles in a row raises
-//            wr_evt.hold (registered) until one is granted (issue launches no fixed-latency
-//            beat into the bank meanwhile). The granted beat is SECDED-encoded
-//            per lane word and written with its lane enables (bank_wr); a
-//            write event gives slot, generation parity and tag (wr_evt). After
-//            reset every slot is cleared (zero data, valid check bits), both
-//            banks in parallel, in NSLOT/2 cycles (init_busy_o, nothing
-//            granted). A write with the save bit (hb.save) reads the old word
-//            (bank_wr.save) and pushes it with the VRF's mark (old_rep) the
-//            next cycle; a restore (hb.rst_valid, ahead of every writer) is
-//            written raw. The scrubber's write-back (scrub_wr) gets a bank only
-//            when no writer, clear, restore or flush uses it; no write event,
-//            no save; its refused cycles count toward the hold.
+//            writers (load, divide, misc) share it round robin. One refused
+//            WB_WAIT_LIMIT cycles in a row raises wr_evt.hold (registered; no
+//            FMA beat launches into the bank) until one is granted. The granted
+//            beat is SECDED-encoded per lane word and written with its lane
+//            enables (bank_wr); a write event gives slot, generation parity and
+//            tag (wr_evt). After reset both banks clear every slot (zero data,
+//            valid check bits; NSLOT/2 cycles, init_busy_o, nothing granted). A
+//            write with the save bit (hb.save) reads the old word and pushes
+//            it with its lane enables and the VRF's mark (old_rep) the next
+//            cycle; a restore (hb.rst_valid, ahead of every writer) is written
+//            raw with bank_wr.rst and rst_ue, and old_rep returns the next
+//            cycle on hb.rst_rep. The scrubber's write-back gets a bank only
+//            when no writer, clear, restore or flush uses it (no write event,
+//            no save); its refused cycles count toward the hold.
 // Latency  : gnt, bank_wr and wr_evt in the request cycle (a read next cycle sees the data).
 // Handshake: req/gnt; a refused writer holds req and payload until gnt or a
 //            flush (flush_i) withdraws it; nothing is granted at a flush.
@@ -126,11 +126,14 @@ module ogv_wb #(
   assign wr_lane_we[WR_MISC] = misc_wr.lane_we;
   assign misc_wr.gnt         = wr_gnt[WR_MISC];
 
-  logic             sc_bank;
-  logic [   AW-1:0] sc_addr;
-  logic [NBANK-1:0] sc_gnt;
-  logic [NBANK-1:0] evt_valid;  // write event per bank (flat view)
-  logic [NBANK-1:0] save_now;  // history save per bank (flat view)
+  logic                     sc_bank;
+  logic [   AW-1:0]         sc_addr;
+  logic [NBANK-1:0]         sc_gnt;
+  logic [NBANK-1:0]         evt_valid;  // write event per bank (flat view)
+  logic [NBANK-1:0]         save_now;  // history save per bank (flat view)
+  logic [NBANK-1:0]         bank_valid;  // bank write per bank (flat view)
+  logic [NBANK-1:0]         bank_rst;  // restore write per bank (flat view)
+  logic [NBANK-1:0][NL-1:0] bank_we;  // bank write lane enables (flat view)
 
   assign sc_bank      = scrub_wr.slot[ogv_vrf_pkg::BANK_BIT];
   assign sc_addr      = scrub_wr.slot[AW:1];
@@ -204,6 +207,7 @@ module ogv_wb #(
     logic                                    save_q;
     ogv_pkg::slot_t                          save_slot_q;
     ogv_pkg::tag_t                           save_tag_q;
+    logic               [    NL-1:0]         save_we_q;
     ogv_vrf_pkg::word_t [    NL-1:0]         enc_word;
 
     // No writer is granted while the clear runs (nothing issues then) or
@@ -314,11 +318,18 @@ module ogv_wb #(
     assign bank_wr[b].valid = bvalid || sc_gnt[b] || init_busy || rst_now;
     assign bank_wr[b].addr = init_busy ? init_addr_q : (rst_now ? hb.rst_slot[b][AW:1] : sel_addr);
     assign bank_wr[b].lane_we = (init_busy || rst_now) ? '1 : sel_we;
+    assign bank_valid[b] = bank_wr[b].valid;
+    assign bank_we[b] = bank_wr[b].lane_we;
+    assign bank_rst[b] = rst_now;
     assign save_now[b] = bvalid && sel_save;
     assign bank_wr[b].save = save_now[b];
+    // A restore write installs the VRF's marks of its lane words from the
+    // restored word's status (decoded by the history buffer in this cycle).
+    assign bank_wr[b].rst = rst_now;
+    assign bank_wr[b].rst_ue = hb.rst_ue[b];
 
-    // Save: slot and tag of the write now, the old word and its mark (lane
-    // words already reported uncorrectable) from the VRF next.
+    // Save: slot, tag and lane enables of the write now, the old word and its
+    // mark (lane words already reported uncorrectable) from the VRF next.
     always_ff @(posedge clk) begin
       if (!rst_ni) save_q <= 1'b0;
       else save_q <= bvalid && sel_save;
@@ -328,14 +339,20 @@ module ogv_wb #(
       if (bvalid && sel_save) begin
         save_slot_q <= sel_slot;
         save_tag_q  <= sel_tag;
+        save_we_q   <= sel_we;
       end
     end
 
+    // old_rep is the mark the cycle after a save (push) and the cycle after
+    // a restore write (rst_rep); a bank never does both in one cycle, as no
+    // writer is granted from the flush on.
     assign hb.push_valid[b] = save_q;
     assign hb.push_slot[b]  = save_slot_q;
     assign hb.push_tag[b]   = save_tag_q;
+    assign hb.push_we[b]    = save_we_q;
     assign hb.push_word[b]  = bank_wr[b].old_word;
     assign hb.push_rep[b]   = bank_wr[b].old_rep;
+    assign hb.rst_rep[b]    = bank_wr[b].old_rep;
 
     assign evt_valid[b]     = bvalid;
     assign wr_evt[b].valid  = evt_valid[b];

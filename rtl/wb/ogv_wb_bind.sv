@@ -20,7 +20,13 @@ bind ogv_wb ogv_wb_chk #(
     .bank_gnt  (bank_gnt),
     .init_busy (init_busy),
     .flush     (flush_i),
-    .rst_valid (hb.rst_valid)
+    .rst_valid (hb.rst_valid),
+    .bank_valid(bank_valid),
+    .bank_we   (bank_we),
+    .bank_rst  (bank_rst),
+    .save_now  (save_now),
+    .push_valid(hb.push_valid),
+    .push_we   (hb.push_we)
 );
 
 bind ogv_wb ogv_wb_scrub_chk #(

@@ -6,7 +6,10 @@
 //            divide) holds req and payload (unless a flush withdraws it), slots
 //            in range, nothing granted in a flush cycle (a writer's request
 //            may still be up: it drives req from its own flops), no request
-//            for a bank while a history restore writes it.
+//            for a bank while a history restore writes it; a restore write
+//            (bank_wr.rst) is a valid write of every lane and saves nothing,
+//            and no push follows it (old_rep then returns its marks); a push
+//            carries the lane enables of its save's write.
 // Latency  : none (checker only).
 // Handshake: observes the writer req/gnt handshakes.
 module ogv_wb_chk #(
@@ -36,7 +39,14 @@ module ogv_wb_chk #(
     // clear after reset
     input logic                                init_busy,
     input logic                                flush,
-    input logic           [NBANK-1:0]          rst_valid
+    input logic           [NBANK-1:0]          rst_valid,
+    // bank writes and history pushes (flat views inside ogv_wb)
+    input logic           [NBANK-1:0]          bank_valid,
+    input logic           [NBANK-1:0][ NL-1:0] bank_we,
+    input logic           [NBANK-1:0]          bank_rst,
+    input logic           [NBANK-1:0]          save_now,
+    input logic           [NBANK-1:0]          push_valid,
+    input logic           [NBANK-1:0][ NL-1:0] push_we
 );
 
   localparam int unsigned NFMA = CFG.nfma;
@@ -104,6 +114,23 @@ module ogv_wb_chk #(
     a_no_req_in_restore :
     assert property (@(posedge clk) disable iff (chk_off) rst_valid[b] |-> (in_bank == '0))
     else $error("ogv_wb: writer request on bank %0d during a history restore write", b);
+
+    a_rst_full :
+    assert property (@(posedge clk) disable iff (chk_off)
+        bank_rst[b] |-> bank_valid[b] && (bank_we[b] == '1) && !save_now[b])
+    else $error("ogv_wb: bank %0d restore write not of every lane, or with a save", b);
+
+    // old_rep of the cycle after a restore write is the restore's, not a push's.
+    a_rst_no_push :
+    assert property (@(posedge clk) disable iff (chk_off) bank_rst[b] |=> !push_valid[b])
+    else $error("ogv_wb: bank %0d history push in the cycle after a restore write", b);
+
+    a_push_we :
+    assert property (@(posedge clk) disable iff (chk_off)
+        save_now[b] |=> push_valid[b] && (push_we[b] == $past(
+        bank_we[b]
+    )))
+    else $error("ogv_wb: bank %0d push without the lane enables of its save's write", b);
   end
 
   for (genvar v = 0; v < NVAR; v++) begin : g_var

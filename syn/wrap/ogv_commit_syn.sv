@@ -44,10 +44,13 @@ module ogv_commit_syn #(
     output logic                 [             NB-1:0]                 hb_rst_valid_o,
     output ogv_pkg::slot_t       [             NB-1:0]                 hb_rst_slot_o,
     output logic                 [             NB-1:0][NL-1:0][WW-1:0] hb_rst_word_o,
+    output logic                 [             NB-1:0][NL-1:0]         hb_rst_ue_o,
+    input  logic                 [             NB-1:0][NL-1:0]         hb_rst_rep_i,
     input  logic                 [             NB-1:0]                 hb_push_valid_i,
     input  ogv_pkg::slot_t       [             NB-1:0]                 hb_push_slot_i,
     input  ogv_pkg::tag_t        [             NB-1:0]                 hb_push_tag_i,
     input  logic                 [             NB-1:0][NL-1:0][WW-1:0] hb_push_word_i,
+    input  logic                 [             NB-1:0][NL-1:0]         hb_push_we_i,
     input  logic                 [             NB-1:0][NL-1:0]         hb_push_rep_i,
     output logic                                                       hb_ue_valid_o,
     output ogv_pkg::fault_info_t                                       hb_ue_info_o,
@@ -93,10 +96,13 @@ module ogv_commit_syn #(
   assign hb_rst_valid_o  = hb.rst_valid;
   assign hb_rst_slot_o   = hb.rst_slot;
   assign hb_rst_word_o   = hb.rst_word;
+  assign hb_rst_ue_o     = hb.rst_ue;
+  assign hb.rst_rep      = hb_rst_rep_i;
   assign hb.push_valid   = hb_push_valid_i;
   assign hb.push_slot    = hb_push_slot_i;
   assign hb.push_tag     = hb_push_tag_i;
   assign hb.push_word    = hb_push_word_i;
+  assign hb.push_we      = hb_push_we_i;
   assign hb.push_rep     = hb_push_rep_i;
   assign hb_ue_valid_o   = hb_ue.valid;
   assign hb_ue_info_o    = hb_ue.info;

@@ -42,17 +42,22 @@ module ogv_vrf_wb_syn #(
     input  logic                   [          NBANK-1:0]                 hb_rst_valid_i,
     input  ogv_pkg::slot_t         [          NBANK-1:0]                 hb_rst_slot_i,
     input  logic                   [          NBANK-1:0][NL-1:0][WW-1:0] hb_rst_word_i,
+    input  logic                   [          NBANK-1:0][NL-1:0]         hb_rst_ue_i,
     output logic                   [          NBANK-1:0]                 hb_push_valid_o,
     output ogv_pkg::slot_t         [          NBANK-1:0]                 hb_push_slot_o,
     output ogv_pkg::tag_t          [          NBANK-1:0]                 hb_push_tag_o,
     output logic                   [          NBANK-1:0][NL-1:0][WW-1:0] hb_push_word_o,
+    output logic                   [          NBANK-1:0][NL-1:0]         hb_push_we_o,
     output logic                   [          NBANK-1:0][NL-1:0]         hb_push_rep_o,
+    output logic                   [          NBANK-1:0][NL-1:0]         hb_rst_rep_o,
     // flush and VRF clear
     input  logic                                                         flush_i,
     output logic                                                         init_busy_o,
     // FMA read ports: pipe p operand k at index 3p+k
     input  logic                   [            NFP-1:0]                 fma_req_i,
     input  ogv_pkg::slot_t         [            NFP-1:0]                 fma_slot_i,
+    input  ogv_pkg::tag_t          [            NFP-1:0]                 fma_tag_i,
+    input  logic                   [            NFP-1:0]                 fma_orphan_i,
     output logic                   [            NFP-1:0]                 fma_gnt_o,
     output logic                   [            NFP-1:0][BW-1:0]         fma_rdata_o,
     output logic                   [            NFP-1:0][NL-1:0]         fma_ce_o,
@@ -60,10 +65,16 @@ module ogv_vrf_wb_syn #(
     // shared read ports
     input  logic                   [            NSH-1:0]                 sh_req_i,
     input  ogv_pkg::slot_t         [            NSH-1:0]                 sh_slot_i,
+    input  ogv_pkg::tag_t          [            NSH-1:0]                 sh_tag_i,
+    input  logic                   [            NSH-1:0]                 sh_orphan_i,
     output logic                   [            NSH-1:0]                 sh_gnt_o,
     output logic                   [            NSH-1:0][BW-1:0]         sh_rdata_o,
     output logic                   [            NSH-1:0][NL-1:0]         sh_ce_o,
     output logic                   [            NSH-1:0][NL-1:0]         sh_ue_o,
+    // completion-queue allocations (the VRF's record of reported tags)
+    input  logic                                                         alloc_valid_i,
+    input  logic                                                         alloc_ready_i,
+    input  ogv_pkg::tag_t                                                alloc_tag_i,
     // fault reports and the history-restore uncorrectable report
     output logic                                                         ecc_ce_valid_o,
     output ogv_pkg::fault_info_t                                         ecc_ce_info_o,
@@ -93,6 +104,7 @@ module ogv_vrf_wb_syn #(
   ogv_fault_if ecc_ce ();
   ogv_fault_if ecc_ue ();
   ogv_fault_if hb_ue ();
+  ogv_alloc_if alloc ();
 
   for (genvar p = 0; p < NFMA; p++) begin : g_fma_wr
     assign fma_wr[p].req     = wr_req_i[p];
@@ -138,28 +150,35 @@ module ogv_vrf_wb_syn #(
   assign hb.rst_valid    = hb_rst_valid_i;
   assign hb.rst_slot     = hb_rst_slot_i;
   assign hb.rst_word     = hb_rst_word_i;
+  assign hb.rst_ue       = hb_rst_ue_i;
   assign hb_push_valid_o = hb.push_valid;
   assign hb_push_slot_o  = hb.push_slot;
   assign hb_push_tag_o   = hb.push_tag;
   assign hb_push_word_o  = hb.push_word;
+  assign hb_push_we_o    = hb.push_we;
   assign hb_push_rep_o   = hb.push_rep;
+  assign hb_rst_rep_o    = hb.rst_rep;
 
   for (genvar i = 0; i < NFP; i++) begin : g_fma_rd
-    assign fma_rd[i].req  = fma_req_i[i];
-    assign fma_rd[i].slot = fma_slot_i[i];
-    assign fma_gnt_o[i]   = fma_rd[i].gnt;
-    assign fma_rdata_o[i] = fma_rd[i].rdata;
-    assign fma_ce_o[i]    = fma_rd[i].ce;
-    assign fma_ue_o[i]    = fma_rd[i].ue;
+    assign fma_rd[i].req    = fma_req_i[i];
+    assign fma_rd[i].slot   = fma_slot_i[i];
+    assign fma_rd[i].tag    = fma_tag_i[i];
+    assign fma_rd[i].orphan = fma_orphan_i[i];
+    assign fma_gnt_o[i]     = fma_rd[i].gnt;
+    assign fma_rdata_o[i]   = fma_rd[i].rdata;
+    assign fma_ce_o[i]      = fma_rd[i].ce;
+    assign fma_ue_o[i]      = fma_rd[i].ue;
   end
 
   for (genvar c = 0; c < NSH; c++) begin : g_sh_rd
-    assign sh_rd[c].req  = sh_req_i[c];
-    assign sh_rd[c].slot = sh_slot_i[c];
-    assign sh_gnt_o[c]   = sh_rd[c].gnt;
-    assign sh_rdata_o[c] = sh_rd[c].rdata;
-    assign sh_ce_o[c]    = sh_rd[c].ce;
-    assign sh_ue_o[c]    = sh_rd[c].ue;
+    assign sh_rd[c].req    = sh_req_i[c];
+    assign sh_rd[c].slot   = sh_slot_i[c];
+    assign sh_rd[c].tag    = sh_tag_i[c];
+    assign sh_rd[c].orphan = sh_orphan_i[c];
+    assign sh_gnt_o[c]     = sh_rd[c].gnt;
+    assign sh_rdata_o[c]   = sh_rd[c].rdata;
+    assign sh_ce_o[c]      = sh_rd[c].ce;
+    assign sh_ue_o[c]      = sh_rd[c].ue;
   end
 
   assign ecc_ce_valid_o = ecc_ce.valid;
@@ -168,6 +187,9 @@ module ogv_vrf_wb_syn #(
   assign ecc_ue_info_o  = ecc_ue.info;
   assign hb_ue.valid    = hb_ue_valid_i;
   assign hb_ue.info     = hb_ue_info_i;
+  assign alloc.valid    = alloc_valid_i;
+  assign alloc.ready    = alloc_ready_i;
+  assign alloc.tag      = alloc_tag_i;
 
   // The scrubber's write-back runs from the VRF to the writeback network.
   ogv_vrf_wr_if #(.CFG(CFG)) scrub_wr ();
@@ -201,6 +223,7 @@ module ogv_vrf_wb_syn #(
       .fma_rd       (fma_rd),
       .sh_rd        (sh_rd),
       .bank_wr      (bank_wr),
+      .alloc        (alloc),
       .ecc_ce       (ecc_ce),
       .ecc_ue       (ecc_ue),
       .hb_ue        (hb_ue),

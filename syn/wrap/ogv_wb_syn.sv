@@ -41,6 +41,8 @@ module ogv_wb_syn #(
     output ogv_vrf_pkg::word_t [          NBANK-1:0][NL-1:0]         bank_wdata_o,
     output logic               [          NBANK-1:0][NL-1:0]         bank_lane_we_o,
     output logic               [          NBANK-1:0]                 bank_save_o,
+    output logic               [          NBANK-1:0]                 bank_rst_o,
+    output logic               [          NBANK-1:0][NL-1:0]         bank_rst_ue_o,
     input  ogv_vrf_pkg::word_t [          NBANK-1:0][NL-1:0]         bank_old_word_i,
     input  logic               [          NBANK-1:0][NL-1:0]         bank_old_rep_i,
     // write events to the scoreboard
@@ -54,11 +56,14 @@ module ogv_wb_syn #(
     input  logic               [          NBANK-1:0]                 hb_rst_valid_i,
     input  ogv_pkg::slot_t     [          NBANK-1:0]                 hb_rst_slot_i,
     input  logic               [          NBANK-1:0][NL-1:0][WW-1:0] hb_rst_word_i,
+    input  logic               [          NBANK-1:0][NL-1:0]         hb_rst_ue_i,
     output logic               [          NBANK-1:0]                 hb_push_valid_o,
     output ogv_pkg::slot_t     [          NBANK-1:0]                 hb_push_slot_o,
     output ogv_pkg::tag_t      [          NBANK-1:0]                 hb_push_tag_o,
     output logic               [          NBANK-1:0][NL-1:0][WW-1:0] hb_push_word_o,
+    output logic               [          NBANK-1:0][NL-1:0]         hb_push_we_o,
     output logic               [          NBANK-1:0][NL-1:0]         hb_push_rep_o,
+    output logic               [          NBANK-1:0][NL-1:0]         hb_rst_rep_o,
     // flush and VRF clear
     input  logic                                                     flush_i,
     output logic                                                     init_busy_o
@@ -119,6 +124,8 @@ module ogv_wb_syn #(
     assign bank_wdata_o[b]     = bank_wr[b].wdata;
     assign bank_lane_we_o[b]   = bank_wr[b].lane_we;
     assign bank_save_o[b]      = bank_wr[b].save;
+    assign bank_rst_o[b]       = bank_wr[b].rst;
+    assign bank_rst_ue_o[b]    = bank_wr[b].rst_ue;
     assign bank_wr[b].old_word = bank_old_word_i[b];
     assign bank_wr[b].old_rep  = bank_old_rep_i[b];
     assign evt_valid_o[b]      = wr_evt[b].valid;
@@ -132,11 +139,14 @@ module ogv_wb_syn #(
   assign hb.rst_valid    = hb_rst_valid_i;
   assign hb.rst_slot     = hb_rst_slot_i;
   assign hb.rst_word     = hb_rst_word_i;
+  assign hb.rst_ue       = hb_rst_ue_i;
   assign hb_push_valid_o = hb.push_valid;
   assign hb_push_slot_o  = hb.push_slot;
   assign hb_push_tag_o   = hb.push_tag;
   assign hb_push_word_o  = hb.push_word;
+  assign hb_push_we_o    = hb.push_we;
   assign hb_push_rep_o   = hb.push_rep;
+  assign hb_rst_rep_o    = hb.rst_rep;
 
   ogv_wb #(
       .CFG(CFG)

@@ -85,7 +85,8 @@ class CommitEnv:
         cocotb.start_soon(Clock(d.clk, 10, unit="ns").start())
         for s in ("alloc_valid", "alloc_uop", "cpl_valid", "cpl_data", "buserr_valid",
                   "buserr_err", "m_rsp_tready", "hb_push_valid", "hb_push_slot",
-                  "hb_push_tag", "hb_push_word", "hb_push_rep", "wdog"):
+                  "hb_push_tag", "hb_push_word", "hb_push_we", "hb_push_rep", "hb_rst_rep",
+                  "wdog"):
             getattr(d, s).value = 0
         d.lsu_wr_idle.value = 1
         d.rst_ni.value = 0

@@ -6,15 +6,19 @@ One clocked loop, driven at the falling edge and sampled in the read-only
 phase after driving: it plays issue (queued allocations, held until
 accepted), the units (reports scheduled at a cycle), the writeback network
 (history pushes scheduled at a cycle, at most one per bank per cycle, each
-with its per-lane ``push_rep`` mark, and optionally one push in the
-ctl.flush cycle), the watchdog (pulses at a
-cycle) and an always-ready response sink. Issue follows the front end's
+with its per-lane ``push_rep`` mark and ``push_we`` lane enables, all lanes
+unless given, and optionally one push in the ctl.flush cycle; and, the cycle
+after each restore write, ``hb.rst_rep``: the VRF's mark of the restored
+slot, from ``vrf_rep``, which a test may set, which a push clears on the
+lanes of its saving write and which the restore write then installs from
+its ``hb.rst_ue``, as the register file chapter says), the watchdog (pulses at a cycle) and an always-ready response sink. Issue follows the front end's
 flush rules (a held uop and every later one become FLUSHED shortcuts until a
 CLRTRAP; a CLRTRAP waits for an empty queue). It records every allocation with
 its tag and save bit (``hb.save`` of its index in the cycle after the
 allocation), the retirement cycle of every OK retirement (the cycle before
 its ``ctl.commit_valid`` pulse, which the chapter registers), every restore
-write (cycle, bank, slot, word), every ``hb_ue`` report (cycle and fault
+write (cycle, bank, slot, word; and its ``hb.rst_ue`` lanes and the
+``hb.rst_rep`` driven for it), every ``hb_ue`` report (cycle and fault
 record), every response, the flush cycles and the
 alloc.ready trace. ``exp_save()`` predicts an allocation's save bit from the
 chapter's save decision alone: the instruction may trap, or the completion
@@ -72,6 +76,10 @@ class HbEnv:
         self.pushes = collections.defaultdict(list)    # cycle -> [(bank, slot, tag, word)]
         self.pushed = []        # (cycle, bank, slot, tag, word)
         self.push_rep = {}      # (slot, word) -> push_rep lane mask of that push
+        self.push_we = {}       # (slot, word) -> push_we lane mask of that push
+        self.vrf_rep = {}       # slot -> VRF mark returned after a restore write (0 if absent)
+        self.rst_marks = []     # (cycle, bank, slot, rst_ue, rst_rep) per restore write
+        self._rst_prev = []     # restore writes of the previous cycle: (bank, slot, rst_ue)
         self.wdog = set()
         self.flush_push = []    # pushes to make in the next ctl.flush cycle
         self.restores = []      # (cycle, bank, slot, word)
@@ -103,7 +111,7 @@ class HbEnv:
         cocotb.start_soon(Clock(d.clk, 10, unit="ns").start())
         for s in ("alloc_valid", "alloc_uop", "cpl_valid", "cpl_data", "buserr_valid",
                   "buserr_err", "hb_push_valid", "hb_push_slot", "hb_push_tag",
-                  "hb_push_word", "hb_push_rep", "wdog"):
+                  "hb_push_word", "hb_push_we", "hb_push_rep", "hb_rst_rep", "wdog"):
             getattr(d, s).value = 0
         d.m_rsp_tready.value = 1
         d.lsu_wr_idle.value = 1
@@ -176,15 +184,17 @@ class HbEnv:
             w |= lw << (72 * ln)
         return w
 
-    def push(self, at, rec, slot, word=None, rep=0):
+    def push(self, at, rec, slot, word=None, rep=0, we=None):
         """A history push of slot for rec at cycle at (or the next free cycle of
-        the slot's bank) with push_rep lane mask rep (the VRF's mark of the word);
-        returns the word pushed (a valid codeword unless given)."""
+        the slot's bank) with push_rep lane mask rep (the VRF's mark of the word)
+        and push_we lane mask we (the saving write's lane enables; every lane
+        unless given); returns the word pushed (a valid codeword unless given)."""
         bank = slot % NB
         word = self.codeword() if word is None else word
+        we = (1 << self.nl) - 1 if we is None else we
         while any(b == bank for b, *_ in self.pushes[at]):
             at += 1
-        self.pushes[at].append((bank, slot, rec, word, rep))
+        self.pushes[at].append((bank, slot, rec, word, rep, we))
         rec["last_push"] = max(rec.get("last_push", 0), at)
         return word
 
@@ -242,7 +252,7 @@ class HbEnv:
             d.cpl_valid.value = cv
             d.cpl_data.value = cd
             # writeback network: pushes
-            pv, ps, pt, pw, pr = 0, 0, 0, 0, 0
+            pv, ps, pt, pw, pr, pe = 0, 0, 0, 0, 0, 0
             todo = self.pushes.pop(c, [])
             if flush_now and self.flush_push:
                 todo += self.flush_push
@@ -252,6 +262,7 @@ class HbEnv:
                 self.error(f"cycle {c}: bench error: two pushes on one bank")
             for bank, slot, rec, word, *mark in todo:
                 rep = mark[0] if mark else 0
+                we = mark[1] if len(mark) > 1 else (1 << self.nl) - 1
                 if rec["tag"] is None:
                     self.error(f"cycle {c}: push for an entry not allocated yet")
                     continue
@@ -268,13 +279,28 @@ class HbEnv:
                 pt |= rec["tag"] << (bank * TAG_W)
                 pw |= word << (bank * self.ww)
                 pr |= rep << (bank * self.nl)
+                pe |= we << (bank * self.nl)
                 self.pushed.append((c, bank, slot, rec["tag"], word))
                 self.push_rep[(slot, word)] = rep
+                self.push_we[(slot, word)] = we
+                # the saving write cleared the VRF's marks of the lanes it wrote
+                self.vrf_rep[slot] = self.vrf_rep.get(slot, 0) & ~we
             d.hb_push_valid.value = pv
             d.hb_push_slot.value = ps
             d.hb_push_tag.value = pt
             d.hb_push_word.value = pw
             d.hb_push_rep.value = pr
+            d.hb_push_we.value = pe
+            # the VRF's marks that the previous cycle's restore writes
+            # overwrote, then the marks those writes install (their rst_ue)
+            rr = 0
+            for bank, slot, ue in self._rst_prev:
+                mark = self.vrf_rep.get(slot, 0)
+                rr |= mark << (bank * self.nl)
+                self.rst_marks.append((c - 1, bank, slot, ue, mark))
+                self.vrf_rep[slot] = ue
+            self._rst_prev = []
+            d.hb_rst_rep.value = rr
             d.wdog.value = int(c in self.wdog)
             await ReadOnly()
             # sample
@@ -311,7 +337,9 @@ class HbEnv:
                 if rv >> b & 1:
                     slot = (int(d.hb_rst_slot.value) >> (b * self.sw)) & ((1 << self.sw) - 1)
                     word = (int(d.hb_rst_word.value) >> (b * self.ww)) & ((1 << self.ww) - 1)
+                    ue = (int(d.hb_rst_ue.value) >> (b * self.nl)) & ((1 << self.nl) - 1)
                     self.restores.append((c, b, slot, word))
+                    self._rst_prev.append((b, slot, ue))
             if int(d.m_rsp_tvalid.value) and int(d.m_rsp_tready.value):
                 self.rsps.append((c, unpack_rsp(int(d.m_rsp_tdata.value))))
             if int(d.hb_ue_valid.value):

@@ -5,8 +5,9 @@
 //            plain ports; uop, cpl_t, buserr_t, vcfg_t and fault_info_t
 //            travel as packed ogv_pkg records, the completion ports
 //            concatenated (port p at bits p x CPL_W), the history-buffer
-//            ports per bank concatenated (bank b at b x width; push_rep
-//            one bit per lane word, bank b at b x NLANES).
+//            ports per bank concatenated (bank b at b x width; push_we,
+//            push_rep, rst_ue and rst_rep one bit per lane word, bank b at
+//            b x NLANES).
 // Latency  : none (wires).
 // Handshake: those of ogv_commit.
 module ogv_commit_tb #(
@@ -55,10 +56,13 @@ module ogv_commit_tb #(
     input  logic [                       NB*SW-1:0] hb_push_slot,
     input  logic [                       NB*TW-1:0] hb_push_tag,
     input  logic [                       NB*HW-1:0] hb_push_word,
+    input  logic [                       NB*NL-1:0] hb_push_we,
     input  logic [                       NB*NL-1:0] hb_push_rep,
     output logic [                          NB-1:0] hb_rst_valid,
     output logic [                       NB*SW-1:0] hb_rst_slot,
     output logic [                       NB*HW-1:0] hb_rst_word,
+    output logic [                       NB*NL-1:0] hb_rst_ue,
+    input  logic [                       NB*NL-1:0] hb_rst_rep,
     output logic                                    hb_ue_valid,
     output logic [$bits(ogv_pkg::fault_info_t)-1:0] hb_ue_info,
     // watchdog expiry (pulse)
@@ -110,10 +114,13 @@ module ogv_commit_tb #(
     assign hb.push_slot[b]       = hb_push_slot[b*SW+:SW];
     assign hb.push_tag[b]        = hb_push_tag[b*TW+:TW];
     assign hb.push_word[b]       = hb_push_word[b*HW+:HW];
+    assign hb.push_we[b]         = hb_push_we[b*NL+:NL];
     assign hb.push_rep[b]        = hb_push_rep[b*NL+:NL];
+    assign hb.rst_rep[b]         = hb_rst_rep[b*NL+:NL];
     assign hb_rst_valid[b]       = hb.rst_valid[b];
     assign hb_rst_slot[b*SW+:SW] = hb.rst_slot[b];
     assign hb_rst_word[b*HW+:HW] = hb.rst_word[b];
+    assign hb_rst_ue[b*NL+:NL]   = hb.rst_ue[b];
   end
 
   for (genvar p = 0; p < NCPL; p++) begin : g_cpl

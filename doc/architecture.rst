@@ -95,10 +95,12 @@ common     ogv_*                 FIFOs, arbiters, credits, synchronizers, RAM
 
 The units talk through SystemVerilog interfaces with modports, defined in
 ``rtl/pkg``: ``ogv_uop_if`` (micro-instructions), ``ogv_alloc_if``
-(completion-queue allocation), ``ogv_cpl_if`` (completion reports),
-``ogv_ctl_if`` (commit broadcast: commit events, flush, trapped state,
-committed configuration), ``ogv_vrf_rd_if`` and ``ogv_vrf_wr_if`` (register
-file ports), ``ogv_fwd_if`` (result buses), ``ogv_sb_if`` and
+(completion-queue allocation, observed by the register file),
+``ogv_cpl_if`` (completion reports), ``ogv_ctl_if`` (commit broadcast:
+commit events, flush, trapped state, committed configuration),
+``ogv_vrf_rd_if`` and ``ogv_vrf_wr_if`` (register file ports; a read names
+its beat and the reading instruction's completion-queue tag), ``ogv_hb_if``
+(history buffer), ``ogv_fwd_if`` (result buses), ``ogv_sb_if`` and
 ``ogv_wr_evt_if`` (scoreboard), ``ogv_axi_if``, ``ogv_axil_if``,
 ``ogv_axis_if`` (ports), ``ogv_regs_if`` (register block), ``ogv_fault_if``
 (fault reports) and ``ogv_buserr_if`` (asynchronous bus errors).
@@ -158,7 +160,11 @@ instruction as MCHECK; both flush all uncommitted work and leave the unit
 trapped until a CLRTRAP command. Fault reports (ECC, watchdog, AXI timeout,
 residue, lane compare) go to the safety manager, which keeps syndrome,
 first-error and counter registers and drives ``fault_level_o`` and
-``irq_fault_o``. The programming model chapter gives the software view.
+``irq_fault_o``. Each machine check is reported once, by the unit that
+finds it: the register file reports uncorrectable reads once per reading
+instruction (by the tag each read carries), nothing for a read request held
+after its instruction's flush (``orphan``), and a restored word only when no
+read has reported it. The programming model chapter gives the software view.
 
 Timing between units
 --------------------
@@ -194,11 +200,11 @@ cycle:
   check and the issue decision use only the registered event (issue
   chapter, Chaining).
 - Shared VRF read ports (misc pipe, divide unit, LSU store-data and index
-  readers): the client drives ``req`` and ``slot`` from flops; the VRF's
-  arbiter grants from them and its own state in the same cycle (a listed
-  feed-through of the register file); the client's take goes into its own
-  flops only, and its scoreboard read event comes from a flop, one cycle
-  after the take.
+  readers): the client drives ``req``, ``slot``, ``tag`` and ``orphan``
+  from flops; the VRF's arbiter grants from them and its own state in the
+  same cycle (a listed feed-through of the register file); the client's
+  take goes into its own flops only, and its scoreboard read event comes
+  from a flop, one cycle after the take.
 - The allocation handshake and the pushes into the unit queues are arranged
   so that no path from the issue register through the commit unit's fit
   check comes back through the issue unit into a third unit (issue and

@@ -169,16 +169,21 @@ checkers).
 
 The FMA pipes' VRF read ports ``fma_rd[3p+k]`` (pipe ``p``, operand ``k``)
 are one ``ogv_vrf_rd_if`` instance each, connected by name to three units:
-the issue unit drives the request (``req``, ``slot``; modport
-``client_req``) from the launch of pipe ``p``'s sequencer, the register
-file serves it (modport ``vrf``), and pipe ``p`` takes the read data and
-error bits (modport ``client_data``) in its operand cycle. The FMA read
-launch thus runs from the pipes' in-flight view registers through the
-issue unit's launch checks into the register file's read registers, with
-the issue unit as its one feed-through (issue chapter, Timing budget); no
-path of it passes through an FMA pipe. The FMA beat events into
-``ogv_perf`` leave from a flop of each pipe, in the beat's C1 cycle (FMA
-pipe chapter), and ``ogv_perf`` registers them again.
+the issue unit drives the request (``req``, ``slot``, ``tag``, and
+``orphan`` at 0; modport ``client_req``) from the launch of pipe ``p``'s
+sequencer, the register file serves it (modport ``vrf``), and pipe ``p``
+takes the read data and error bits (modport ``client_data``) in its operand
+cycle. The FMA read launch thus runs from the pipes' in-flight view
+registers through the issue unit's launch checks into the register file's
+read registers, with the issue unit as its one feed-through (issue chapter,
+Timing budget); no path of it passes through an FMA pipe. The FMA beat
+events into ``ogv_perf`` leave from a flop of each pipe, in the beat's C1
+cycle (FMA pipe chapter), and ``ogv_perf`` registers them again.
+
+The allocation interface ``alloc`` likewise reaches three units: the issue
+unit offers (modport ``issue``), commit accepts (``commit``), and the
+register file observes the transfer (``mon``) into the flops of its per-tag
+record of ECC_UE reports only.
 
 Outputs of ``ogv_perf`` (main configuration / safety-monitor
 configuration):

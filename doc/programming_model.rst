@@ -543,11 +543,15 @@ only.
 If a restored word holds an uncorrectable error (it was damaged while it sat
 in the history buffer or before it was overwritten), the trapping command
 completes MCHECK with cause ECC_UE instead of TRAP (flags and element as for
-the trap), the error is reported to the safety manager once, and the
-destinations are unspecified. A restored word whose error was already
-reported, because an instruction (the one that overwrote it included) or
-the scrubber read it after it was last written and no later than the save
-that the restore undoes, is not reported again.
+the trap), and the destinations are unspecified. A restored word whose error
+was already reported, because an instruction (the one that overwrote it
+included) or the scrubber read it after it was last written, before or after
+the save that the restore undoes, is not reported again. A restore that
+finds a damaged word whose error was not reported reports it to the safety
+manager, once per restore however many such words it writes back. A word
+that a restore writes back damaged counts as reported (by that restore or by
+an earlier read) until it is next written, so a later restore of it does not
+report it again.
 
 Machine checks (uncorrectable VRF error on an operand, on store data or on
 the merge read of a destination's old bytes, residue mismatch, watchdog, AXI
@@ -556,7 +560,18 @@ MCHECK with its cause; its destination is unspecified, the destinations of
 younger instructions are restored (they complete FLUSHED and leave no
 trace), younger work is flushed and the unit is trapped as above. Every
 machine check is also reported to the safety manager, exactly once, also
-when the instruction is flushed in the same cycle. An uncorrectable error in
+when the instruction is flushed in the same cycle. For cause ECC_UE that is
+one report per instruction whose register-file reads return an
+uncorrectable lane word, in the cycle of its first such read, however many
+reads, words, beats or ports it uses (its merge read and a second pass
+included). A flushed instruction's reads granted up to and including its
+flush cycle are reported; a read request of it still waiting after the flush
+(held until its grant) reports nothing. Another instruction that reads the
+same word makes a report of its own: a later command that machine-checks on
+it (after CLRTRAP), or a younger reader that an older fault flushes. Reports
+formed in one cycle are each counted: the first keeps the fault latency
+(Interrupts and fault outputs), the others follow one per cycle (registers
+chapter, Fault sources and levels). An uncorrectable error in
 any lane word of a source beat that an instruction reads from the VRF makes
 that instruction MCHECK with cause ECC_UE, whether or not the word holds an
 active element (a lane past VL; the seed's and the kept destination words of

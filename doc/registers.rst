@@ -163,8 +163,9 @@ SAF_INJECT    [5:4]        RW     PIPE: FMA pipe, 3 for divide/convert
 SAF_INJECT    [10:8]       RW     LANE
 SAF_INJECT    [15:12]      RW     BLOCK (residue target, block codes below)
 SAF_INJECT    [16]         RW     SUB: 32-bit sub-datapath (residue target)
-SAF_CNT(s)    [7:0]        RO, WC reports of source s, saturating at 255; any
-                                  write clears it
+SAF_CNT(s)    [7:0]        RO, WC reports of source s (what one report is:
+                                  Fault sources and levels), saturating at
+                                  255; any write clears it
 SAF_RCNT(b)   [7:0]        RO, WC residue reports of block code b (any pipe,
                                   lane, sub-datapath), saturating at 255;
                                   any write clears it
@@ -229,8 +230,19 @@ cycle.
 
 For the ECC sources (1 and 2), ``SAF_FIRST.SUB`` is 1 when the report
 came from the register-file scrubber's walk alone, 0 when an instruction
-read found the error (register file chapter, Scrubber, Reporting);
-``SAF_FIRST.PIPE`` and ``BLOCK`` are 0.
+read or a history restore found the error (register file chapter, Scrubber,
+Reporting); ``SAF_FIRST.PIPE`` and ``BLOCK`` are 0.
+
+ECC_UE (source 2) makes one report per instruction whose register-file
+reads return an uncorrectable lane word, however many such reads it makes
+(a read request held after its instruction's flush reports nothing), one
+per scrubber walk read that finds one (once per pass), and one per history
+restore that writes back an uncorrectable word not yet reported
+(programming model, Instruction semantics, exceptions and traps, and
+Machine checks). Reports formed in one cycle are each counted: the register
+file presents the first in that cycle, with the fault latency of
+Interrupts, and the others in the following cycles, one per cycle;
+SAF_CNT(2) counts every one.
 
 Residue block codes (BLOCK): 0 formatter, 1 aligner (first stage), 2
 multiplier, 3 adder, 4 normalizer, 5 rounder, 6 divide, 7 convert rounder, 8

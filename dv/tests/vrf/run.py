@@ -15,7 +15,9 @@ import unit_runner as ur  # noqa: E402
 ROOT = ur.REPO
 TOP = "ogv_vrf_tb_top"
 SEEDS = {"test_vrf_clear": 11, "test_vrf_random": 12, "test_vrf_tail": 13,
-         "test_vrf_arb": 14, "test_vrf_ecc": 15, "test_vrf_ue_mark": 16}
+         "test_vrf_arb": 14, "test_vrf_ecc": 15, "test_vrf_ue_mark": 16,
+         "test_vrf_ue_once": 17, "test_vrf_ue_count": 18, "test_vrf_ue_orphan": 19,
+         "test_vrf_ue_restore_mark": 20, "test_vrf_ue_report_random": 21}
 ur.add_path(TEST_DIR, ROOT / "dv")
 
 

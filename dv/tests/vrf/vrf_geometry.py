@@ -28,9 +28,9 @@ class VrfGeometry:
     def __init__(self, config):
         self.config = config
         if config == 0:  # edge-inference
-            self.nlanes, self.nfma, self.vlen = 4, 2, 512
+            self.nlanes, self.nfma, self.vlen, self.cq_depth = 4, 2, 512, 16
         elif config == 1:  # safety-monitor
-            self.nlanes, self.nfma, self.vlen = 1, 1, 128
+            self.nlanes, self.nfma, self.vlen, self.cq_depth = 1, 1, 128, 4
         else:
             raise ValueError(f"unknown configuration {config}")
         self.bpr = self.vlen // (self.LANE_W * self.nlanes)

@@ -1,0 +1,114 @@
+"""Random traffic against the report model: reads on every port with
+completion-queue tags (one tag per FMA pipe and cycle), allocations in
+queue order (and handshakes without valid or ready), shared requests held
+under contention whose orphan bit rises while held, instruction and load
+writes with double-bit injections, saves, restore writes of random words
+(some lanes uncorrectable) and restore reports (hb_ue). The harness checks
+every cycle the ecc_ue report (valid, lane, sub), read data and status,
+grants, write events, and old_rep after every save and restore write
+against UeReportModel. Two phases on the fixed seed: moderate traffic, then
+dense traffic with more orphans and restores."""
+
+import cocotb
+
+from vrf_report_harness import ReportHarness
+
+
+class Traffic:
+    """Plans of random cycles."""
+
+    def __init__(self, h, p_alloc, p_rd, p_sh, p_orphan, p_wr, p_ld, p_inj, p_rst, p_hb):
+        self.h = h
+        self.p = dict(alloc=p_alloc, rd=p_rd, sh=p_sh, orphan=p_orphan, wr=p_wr, ld=p_ld,
+                      inj=p_inj, rst=p_rst, hb=p_hb)
+        self.next_idx = 0
+
+    def _tag(self):
+        h = self.h
+        return h.tags[h.rng.randrange(h.geo.cq_depth)]
+
+    def _slot(self, bank=None):
+        """Damaged slots are chosen more often than others."""
+        h = self.h
+        bad = sorted({s for s, _ in h.model.err})
+        if bank is not None:
+            bad = [s for s in bad if s & 1 == bank]
+        if bad and h.rng.random() < 0.4:
+            return h.rng.choice(bad)
+        return h.random_slot(bank)
+
+    def plan(self):
+        h, p, geo = self.h, self.p, self.h.geo
+        rng = h.rng
+        plan = {}
+        r = rng.random()
+        if r < p["alloc"]:
+            h.alloc_plan(plan, self.next_idx)
+            self.next_idx = (self.next_idx + 1) % geo.cq_depth
+        elif r < p["alloc"] + 0.02:
+            tag = h.tags[self.next_idx] ^ (1 << 4)
+            plan["alloc"] = rng.choice([(1, 0, tag), (0, 1, tag)])
+        rst_bank = None
+        if h.inj_armed is None and rng.random() < p["rst"]:
+            rst_bank = rng.getrandbits(1)
+            ue = [l for l in range(geo.nlanes) if rng.random() < 0.4]
+            h.restore_plan(plan, self._slot(rst_bank), ue)
+        for pipe in range(geo.nfma):
+            bank = h.fma_bank(pipe)
+            if bank is None:
+                bank_rd, bank_wr = rng.getrandbits(1), rng.getrandbits(1)
+            else:
+                bank_rd = bank_wr = bank
+            if rng.random() < p["rd"]:
+                tag = self._tag()
+                for k in range(geo.NREAD_FMA):
+                    if rng.random() < 0.6:
+                        port = pipe * geo.NREAD_FMA + k
+                        plan.setdefault("fma_rd", {})[port] = self._slot(bank_rd)
+                        plan.setdefault("fma_tag", {})[port] = tag
+            if bank_wr != rst_bank and rng.random() < p["wr"]:
+                plan.setdefault("fma_wr", {})[pipe] = h.random_write(h.random_slot(bank_wr))
+        orphan = []
+        for c in range(geo.NSH):
+            if h.sh_held[c] is None:
+                if rng.random() < p["sh"]:
+                    h.sh_read(plan, c, self._slot(), self._tag())
+            elif not h.sh_orphan[c] and rng.random() < p["orphan"]:
+                orphan.append(c)
+        if orphan:
+            plan["orphan"] = orphan
+        if h.ld_held is None and rng.random() < p["ld"]:
+            plan["ld_wr"] = h.random_write(h.random_slot())
+        if rst_bank is None and rng.random() < p["inj"]:
+            plan["inj"] = (rng.randrange(geo.nlanes), h.flip2())
+        if rng.random() < p["hb"]:
+            plan["hb_ue"] = rng.randrange(geo.nlanes)
+        return plan
+
+    async def run(self, cycles):
+        for i in range(cycles):
+            if i % 200 == 0:
+                self.h.hb_save = self.h.rng.getrandbits(self.h.geo.MAX_CQ)
+            await self.h.step(self.plan())
+
+
+@cocotb.test()
+async def test_vrf_ue_report_random(dut):
+    h = ReportHarness(dut)
+    await h.start()
+    await h.reset()
+    await h.allocate_all()
+    await Traffic(h, p_alloc=0.08, p_rd=0.5, p_sh=0.3, p_orphan=0.3, p_wr=0.4, p_ld=0.3,
+                  p_inj=0.08, p_rst=0.02, p_hb=0.01).run(1500)
+    await Traffic(h, p_alloc=0.12, p_rd=0.9, p_sh=0.7, p_orphan=0.5, p_wr=0.6, p_ld=0.5,
+                  p_inj=0.12, p_rst=0.04, p_hb=0.02).run(1500)
+    await h.settle()
+    s = h.stats
+    dut._log.info("ue_report_random: %s, max pending %d", dict(s), h.rm.max_pending)
+    assert s["ecc_ue_reports"] == len(h.reports) == h.rm.formed
+    assert s["ecc_ue_reports"] >= 150, "too few reports"
+    assert s["tagged_ue_reads"] >= 3 * s["ecc_ue_reports"], "too few reads of reported tags"
+    assert s["orphan_ue_reads"] >= 30, "too few orphaned damaged reads"
+    assert s["restores"] >= 60 and sum(1 for r in h.rst_reps if r[3]) >= 10
+    assert s["saves"] >= 200 and s["saves_marked"] >= 20
+    assert h.rm.max_pending >= 2, "no report waited behind another"

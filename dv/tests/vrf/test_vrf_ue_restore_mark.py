@@ -1,0 +1,209 @@
+"""Restore writes install the reported-since-written marks: a history
+restore write (bank_wr.rst) sets the mark of every lane word it writes to
+its rst_ue (the restored lane word is uncorrectable), and bank_wr.old_rep
+the cycle after it returns the marks before it, as after a save.
+
+Directed cases on random slots of both banks, restored words with
+double-bit errors in random lanes (rst_ue those lanes), each checked by the
+harness against its model (old_rep after every restore write and save,
+ecc_ue every cycle) and here against the lanes the case intends:
+  a restore of an uncorrectable word over an unmarked one (old_rep 0),
+  then a save with no read between (old_rep the restored lanes), in the
+  cycle after the restore or later; a restore over a word that a read
+  marked (old_rep its marks), of a clean word (a later save: 0) or of an
+  uncorrectable one (the restored lanes); a read whose set falls in the
+  restore cycle (old_rep has it, the install wins: a later save has the
+  restored lanes only); a read in the restore cycle itself (returns the old
+  word: old_rep has it, it marks nothing); two restores of the word with no
+  read between (the second's old_rep: the first's lanes); after a restore,
+  an instruction write of some lanes clears their marks; a read of the
+  restored word by a tag that has not reported reports and keeps the
+  marks."""
+
+import cocotb
+
+from vrf_report_harness import ReportHarness
+
+SAVE_IDX = 3  # completion-queue index whose writes save
+SAVE_TAG = SAVE_IDX
+
+
+def _slot(h, bank=None):
+    if bank is None:
+        bank = h.rng.getrandbits(1)
+    return 2 * h.rng.randrange(h.geo.nslot // 2) + bank
+
+
+def _lanes(h, empty=False):
+    nl = h.geo.nlanes
+    lanes = [l for l in range(nl) if h.rng.getrandbits(1)]
+    return lanes if lanes or empty else [h.rng.randrange(nl)]
+
+
+def _mask(lanes):
+    return sum(1 << l for l in lanes)
+
+
+class Tags:
+    """Tag indices handed out in turn, each freshly allocated."""
+
+    def __init__(self, h):
+        self.h = h
+        self.next = 0
+
+    async def take(self):
+        tag = await self.h.allocate(self.next)
+        self.next = (self.next + 1) % self.h.geo.cq_depth
+        return tag
+
+
+async def _restore(h, slot, ue_lanes, plan=None):
+    """A restore write of slot now (with plan); returns the checked old_rep
+    of the next cycle."""
+    n = len(h.rst_reps)
+    await h.step(h.restore_plan(plan or {}, slot, ue_lanes))
+    await h.step({})
+    assert len(h.rst_reps) == n + 1 and h.rst_reps[-1][2] == slot, "restore write not checked"
+    return h.rst_reps[-1][3]
+
+
+async def _save(h, slot, lane_we=None):
+    """A saving write of slot now; returns the checked old_rep."""
+    if lane_we is None:
+        lane_we = h.random_lane_we()
+    n = len(h.pushes)
+    await h.step(h.write_plan({}, slot, lane_we, SAVE_TAG))
+    await h.step({})
+    assert len(h.pushes) == n + 1 and h.pushes[-1][2] == slot, "saving write pushed nothing"
+    return h.pushes[-1][3]
+
+
+async def _clean(h, slot):
+    full = (1 << h.geo.nlanes) - 1
+    await h.step(h.write_plan({}, slot, full))
+    await h.drain(1)
+
+
+async def _read_report(h, slot, tag):
+    await h.step(h.fma_read({}, slot, tag))
+    await h.settle()
+
+
+async def install_then_save(h, tags):
+    """Uncorrectable word restored over a clean unmarked one; saved with no
+    read between, 1 to 3 cycles after the restore."""
+    d, u = _slot(h), _lanes(h)
+    await _clean(h, d)
+    assert await _restore(h, d, u) == 0
+    await h.drain(h.rng.randint(0, 2))
+    assert await _save(h, d) == _mask(u), "restored uncorrectable lanes not marked"
+
+
+async def save_right_after(h, tags):
+    """The save in the cycle right after the restore write."""
+    d, u = _slot(h), _lanes(h)
+    await _clean(h, d)
+    n = len(h.pushes)
+    await h.step(h.restore_plan({}, d, u))
+    await h.step(h.write_plan({}, d, h.random_lane_we(), SAVE_TAG))
+    assert h.rst_reps[-1][2] == d and h.rst_reps[-1][3] == 0
+    await h.step({})
+    assert len(h.pushes) == n + 1 and h.pushes[-1][3] == _mask(u)
+
+
+async def over_marked(h, tags):
+    """A restore over a word a read marked: old_rep the marks; the install
+    replaces them (clean word: none; uncorrectable: its lanes)."""
+    d, m = _slot(h), _lanes(h)
+    await h.damage(d, m)
+    await _read_report(h, d, await tags.take())
+    u = _lanes(h, empty=True)
+    assert await _restore(h, d, u) == _mask(m), "old_rep after the restore lacks the marks"
+    assert await _save(h, d) == _mask(u)
+
+
+async def set_in_restore_cycle(h, tags):
+    """A read in t - 1 forms its set in t, the restore write's cycle: old_rep
+    has it, the install wins."""
+    d, m = _slot(h), _lanes(h)
+    await h.damage(d, m)
+    await h.settle()
+    tag = await tags.take()
+    await h.step(h.fma_read({}, d, tag))
+    u = _lanes(h, empty=True)
+    assert await _restore(h, d, u) == _mask(m), "old_rep lacks the set of its cycle"
+    await h.settle()
+    assert await _save(h, d) == _mask(u), "a read's set beat the restore's install"
+
+
+async def read_in_restore_cycle(h, tags):
+    """A read in the restore write's cycle returns the old word: old_rep has
+    its lanes; it sets no mark (the restore wrote the word)."""
+    d, m = _slot(h), _lanes(h)
+    await h.damage(d, m)
+    await h.settle()
+    tag = await tags.take()
+    u = _lanes(h, empty=True)
+    n0, t = h.n_reports(), h.cycle
+    assert await _restore(h, d, u, h.fma_read({}, d, tag)) == _mask(m)
+    await h.settle()
+    assert h.reports[n0:] == [(t + 2, m[0], 0)], f"reports {h.reports[n0:]}"
+    assert await _save(h, d) == _mask(u)
+
+
+async def restore_twice(h, tags):
+    """A word restored twice with no read between: the second restore sees
+    the first's marks."""
+    d, u = _slot(h), _lanes(h)
+    await _clean(h, d)
+    assert await _restore(h, d, u) == 0
+    await h.drain(h.rng.randint(0, 3))
+    u2 = u if h.rng.getrandbits(1) else _lanes(h, empty=True)
+    assert await _restore(h, d, u2) == _mask(u), "second restore: marks of the first missing"
+    assert await _save(h, d) == _mask(u2)
+
+
+async def write_after_restore(h, tags):
+    """An instruction write after the restore clears the lanes it writes."""
+    d, u = _slot(h), _lanes(h)
+    await _clean(h, d)
+    await _restore(h, d, u)
+    we = h.random_lane_we()
+    await h.step(h.write_plan({}, d, we))
+    assert await _save(h, d) == _mask(u) & ~we
+
+
+async def read_after_restore(h, tags):
+    """A tag that has not reported reads the restored uncorrectable word:
+    a report (its own machine check); the marks stay."""
+    d, u = _slot(h), _lanes(h)
+    await _clean(h, d)
+    await _restore(h, d, u)
+    tag = await tags.take()
+    n0, t = h.n_reports(), h.cycle
+    await _read_report(h, d, tag)
+    assert h.reports[n0:] == [(t + 2, u[0], 0)], f"reports {h.reports[n0:]}"
+    assert await _save(h, d) == _mask(u)
+
+
+CASES = [install_then_save, save_right_after, over_marked, set_in_restore_cycle,
+         read_in_restore_cycle, restore_twice, write_after_restore, read_after_restore]
+
+
+@cocotb.test()
+async def test_vrf_ue_restore_mark(dut):
+    h = ReportHarness(dut)
+    await h.start()
+    await h.reset()
+    h.hb_save = 1 << SAVE_IDX
+    await h.allocate_all()
+    tags = Tags(h)
+    for trial in range(12):
+        for case in CASES:
+            await case(h, tags)
+    await h.settle()
+    s = h.stats
+    dut._log.info("ue_restore_mark: %s", dict(s))
+    assert len(h.rst_reps) >= 12 * 9
+    assert sum(1 for r in h.rst_reps if r[3]) >= 12 * 3, "too few restores over marked words"
+    assert s["ecc_ue_reports"] == len(h.reports) == h.rm.formed

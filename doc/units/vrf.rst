@@ -620,41 +620,106 @@ Verification
 ``dv/tests/vrf/run.py`` builds ``ogv_vrf_tb_top`` (``ogv_vrf`` and
 ``ogv_wb`` with flat ports) in both configurations (the safety-monitor one
 with its forced macros and the macro simulation models) with assertions on
-and random initial state, and runs six cocotb tests on fixed seeds against a
+and random initial state, and runs eleven cocotb tests on fixed seeds against a
 Python model of the register contents and save marks (``vrf_model.py``); the
 harness (``vrf_harness.py``) checks every cycle every grant, write event, read
 data word, ``ce``/``ue`` bit, fault report and injection pulse, and every
 history push (slot, tag, raw old word, ``bank_wr.old_rep`` and
 ``hb.push_rep``) of the writes whose tag has its save bit; it drives the save
-bits and restore writes in place of the history buffer.
+bits and restore writes in place of the history buffer. The five
+``test_vrf_ue_*`` tests after ``test_vrf_ue_mark`` run on a harness of their
+own (``vrf_report_harness.py``), which also drives every read's tag and
+orphan bit, the allocations, the restore writes' ``rst_ue`` and the restore
+report ``hb_ue``, and checks every cycle ``ecc_ue`` (valid, lane, ``sub``),
+and ``old_rep`` after every save and restore write, against a model of the
+reports and marks written from Fault reports and Reported-since-written marks
+(``vrf_report_model.py``: reported bit per tag index, pending report count,
+marks).
 
-================ ===========================================================
-test             content
-================ ===========================================================
-test_vrf_clear   clear after reset from random RAM contents: length NSLOT/2
-                 cycles, a load write held off during it, then every slot
-                 read through every port: zero, no error, no report
-test_vrf_random  3,000 cycles of random reads and writes on every port,
-                 tail lane enables, shared-port and write-port contention,
-                 then 1,500 more with random single- and double-bit
-                 injections (both banks writing the injected lane included)
-test_vrf_tail    lane write enables, read in the write cycle (old data) and
-                 in the next cycle (merged data)
-test_vrf_arb     round-robin fairness with every shared client on one bank,
-                 parallel grants on two banks, a load held off by FMA writes
-test_vrf_ecc     60 injections (single, double, check-bit), correction and
-                 reports with the right lane, injection held until a write
-                 enables its lane, lowest lane of two erroneous lanes read in
-                 one cycle, rewrite clears the error, no report on clean data
-test_vrf_ue_mark save marks on double-bit errors in random lanes of both
-                 banks: read then saved (marked), read then written (the
-                 written lanes unmarked), read in the saving write's cycle
-                 and the cycle before it (marked), a write of the word in the
-                 read's report cycle or address cycle (unmarked), a word
-                 never read (unmarked), a restore write (clears; a read after
-                 it marks again), the scrubber's walk read (marks); then 2,000
-                 cycles of random traffic with saves and injections
-================ ===========================================================
+========================= =====================================================
+test                      content
+========================= =====================================================
+test_vrf_clear            clear after reset from random RAM contents: length
+                          NSLOT/2 cycles, a load write held off during it, then
+                          every slot read through every port: zero, no error,
+                          no report
+test_vrf_random           3,000 cycles of random reads and writes on every
+                          port, tail lane enables, shared-port and write-port
+                          contention, then 1,500 more with random single- and
+                          double-bit injections (both banks writing the
+                          injected lane included)
+test_vrf_tail             lane write enables, read in the write cycle (old
+                          data) and in the next cycle (merged data)
+test_vrf_arb              round-robin fairness with every shared client on one
+                          bank, parallel grants on two banks, a load held off
+                          by FMA writes
+test_vrf_ecc              60 injections (single, double, check-bit), correction
+                          and reports with the right lane, injection held until
+                          a write enables its lane, lowest lane of two
+                          erroneous lanes read in one cycle, rewrite clears the
+                          error, no report on clean data
+test_vrf_ue_mark          save marks on double-bit errors in random lanes of
+                          both banks: read then saved (marked), read then
+                          written (the written lanes unmarked), read in the
+                          saving write's cycle and the cycle before it
+                          (marked), a write of the word in the read's report
+                          cycle or address cycle (unmarked), a word never read
+                          (unmarked), a restore write (clears; a read after it
+                          marks again), the scrubber's walk read (marks); then
+                          2,000 cycles of random traffic with saves and
+                          injections
+test_vrf_ue_once          one report per reading instruction (tag), directed on
+                          double-bit errors in random lanes of both banks: the
+                          same word twice on one shared port (consecutive
+                          cycles), on one FMA port, on two FMA ports in one
+                          cycle, on an FMA and a shared port (one cycle and
+                          consecutive cycles), two damaged words (consecutive
+                          cycles and one cycle): one report in C2 of the first
+                          read, the lowest lane of that cycle; later reads,
+                          also of the word written and damaged again, and after
+                          an allocation of another index or a handshake without
+                          valid or ready: none; after an allocation of the
+                          index: one again; an allocation in the first read's
+                          C1 wins over its set; a clean read first; another tag
+                          reading the same word reports
+test_vrf_ue_count         reports counted: two tags' first damaged reads in one
+                          cycle (two reports, C2 and C2 + 1, the cycle's lowest
+                          lane), the most first reads one cycle holds (one per
+                          FMA pipe and per bank's shared port), such a burst
+                          and another tag's first read in the next cycle (its
+                          report in its C2, the pending ones after it with its
+                          info), a tag that has reported beside another's first
+                          read (one); a scrubber walk read of a damaged word in
+                          the cycle of an FMA read of another (two, ``sub`` 0)
+                          and alone (one, ``sub`` 1); a restore report
+                          (``hb_ue``) in a first read's C1 (two) and alone
+                          (one)
+test_vrf_ue_orphan        orphaned reads (a shared request held under
+                          contention, its orphan bit raised while held): no
+                          report, no reported bit (the tag's next damaged read
+                          reports), no mark (a later save, a save in the grant
+                          cycle and in the cycle after: ``old_rep`` 0); beside
+                          another tag's first read on the other bank (one
+                          report, that read's lane) and beside an FMA read of
+                          the same word (one report, the word marked)
+test_vrf_ue_restore_mark  restore writes install the marks (``rst_ue``):
+                          ``old_rep`` the cycle after a restore write is the
+                          marks before it (unmarked, marked by a read, a read's
+                          set formed in the restore cycle, a read in the
+                          restore cycle, a second restore with no read
+                          between); a save after a restore of an uncorrectable
+                          word with no read between (the next cycle or later)
+                          has its lanes; the install wins over a read's set in
+                          its cycle; an instruction write clears the installed
+                          lanes it writes; a read of the restored word by a tag
+                          that has not reported reports
+test_vrf_ue_report_random 6,000 cycles of random tagged reads on every port
+                          (one tag per FMA pipe and cycle), allocations in
+                          queue order, held shared requests turning orphan,
+                          writes with double-bit injections, saves, restore
+                          writes of random words with uncorrectable lanes and
+                          restore reports, every cycle against the report model
+========================= =====================================================
 
 Not covered here: the read ports of several pipes under real issue timing
 (top-level tests), and the flop/macro RAM mappings themselves (common-cell

@@ -6,8 +6,8 @@ writes with double-bit injections, saves, restore writes of random words
 (some lanes uncorrectable) and restore reports (hb_ue). The harness checks
 every cycle the ecc_ue report (valid, lane, sub), read data and status,
 grants, write events, and old_rep after every save and restore write
-against UeReportModel. Two phases on the fixed seed: moderate traffic, then
-dense traffic with more orphans and restores."""
+against UeReportModel. Two phases of 3,000 cycles on the fixed seed: moderate
+traffic, then dense traffic with more orphans, allocations and restores."""
 
 import cocotb
 
@@ -48,9 +48,12 @@ class Traffic:
         elif r < p["alloc"] + 0.02:
             tag = h.tags[self.next_idx] ^ (1 << 4)
             plan["alloc"] = rng.choice([(1, 0, tag), (0, 1, tag)])
+        # A restore write: no armed injection, and no writer requests its bank
+        # (the load writer's held request included).
         rst_bank = None
+        held_bank = None if h.ld_held is None else h.ld_held[0] & 1
         if h.inj_armed is None and rng.random() < p["rst"]:
-            rst_bank = rng.getrandbits(1)
+            rst_bank = rng.choice([b for b in (0, 1) if b != held_bank])
             ue = [l for l in range(geo.nlanes) if rng.random() < 0.4]
             h.restore_plan(plan, self._slot(rst_bank), ue)
         for pipe in range(geo.nfma):
@@ -78,7 +81,8 @@ class Traffic:
         if orphan:
             plan["orphan"] = orphan
         if h.ld_held is None and rng.random() < p["ld"]:
-            plan["ld_wr"] = h.random_write(h.random_slot())
+            bank = None if rst_bank is None else 1 - rst_bank
+            plan["ld_wr"] = h.random_write(h.random_slot(bank))
         if rst_bank is None and rng.random() < p["inj"]:
             plan["inj"] = (rng.randrange(geo.nlanes), h.flip2())
         if rng.random() < p["hb"]:
@@ -99,16 +103,18 @@ async def test_vrf_ue_report_random(dut):
     await h.reset()
     await h.allocate_all()
     await Traffic(h, p_alloc=0.08, p_rd=0.5, p_sh=0.3, p_orphan=0.3, p_wr=0.4, p_ld=0.3,
-                  p_inj=0.08, p_rst=0.02, p_hb=0.01).run(1500)
-    await Traffic(h, p_alloc=0.12, p_rd=0.9, p_sh=0.7, p_orphan=0.5, p_wr=0.6, p_ld=0.5,
-                  p_inj=0.12, p_rst=0.04, p_hb=0.02).run(1500)
+                  p_inj=0.08, p_rst=0.02, p_hb=0.01).run(3000)
+    await Traffic(h, p_alloc=0.25, p_rd=0.9, p_sh=0.7, p_orphan=0.5, p_wr=0.6, p_ld=0.5,
+                  p_inj=0.12, p_rst=0.04, p_hb=0.04).run(3000)
     await h.settle()
     s = h.stats
-    dut._log.info("ue_report_random: %s, max pending %d", dict(s), h.rm.max_pending)
+    dut._log.info("ue_report_random: %s; reports formed %d, most pending %d, restore "
+                  "writes over marks %d", dict(s), h.rm.formed, h.rm.max_pending,
+                  sum(1 for r in h.rst_reps if r[3]))
     assert s["ecc_ue_reports"] == len(h.reports) == h.rm.formed
-    assert s["ecc_ue_reports"] >= 150, "too few reports"
+    assert s["ecc_ue_reports"] >= 500, "too few reports"
     assert s["tagged_ue_reads"] >= 3 * s["ecc_ue_reports"], "too few reads of reported tags"
-    assert s["orphan_ue_reads"] >= 30, "too few orphaned damaged reads"
-    assert s["restores"] >= 60 and sum(1 for r in h.rst_reps if r[3]) >= 10
-    assert s["saves"] >= 200 and s["saves_marked"] >= 20
+    assert s["orphan_ue_reads"] >= 200, "too few orphaned damaged reads"
+    assert s["restores"] >= 100 and sum(1 for r in h.rst_reps if r[3]) >= 20
+    assert s["saves"] >= 1000 and s["saves_marked"] >= 100
     assert h.rm.max_pending >= 2, "no report waited behind another"

@@ -627,14 +627,14 @@ data word, ``ce``/``ue`` bit, fault report and injection pulse, and every
 history push (slot, tag, raw old word, ``bank_wr.old_rep`` and
 ``hb.push_rep``) of the writes whose tag has its save bit; it drives the save
 bits and restore writes in place of the history buffer. The five
-``test_vrf_ue_*`` tests after ``test_vrf_ue_mark`` run on a harness of their
-own (``vrf_report_harness.py``), which also drives every read's tag and
-orphan bit, the allocations, the restore writes' ``rst_ue`` and the restore
-report ``hb_ue``, and checks every cycle ``ecc_ue`` (valid, lane, ``sub``),
-and ``old_rep`` after every save and restore write, against a model of the
-reports and marks written from Fault reports and Reported-since-written marks
-(``vrf_report_model.py``: reported bit per tag index, pending report count,
-marks).
+``test_vrf_ue_*`` tests after ``test_vrf_ue_mark`` name every read's tag,
+orphan bit and every allocation handshake (also without valid or ready)
+themselves and run on a harness of their own (``vrf_report_harness.py``, on
+top of ``vrf_harness.py``), which checks every cycle the whole ``ecc_ue``
+info, and ``old_rep`` after every save and restore write, against a second
+model of the reports and marks written from Fault reports and
+Reported-since-written marks (``vrf_report_model.py``: reported bit per tag
+index, pending report count, marks).
 
 ========================= =====================================================
 test                      content
@@ -664,9 +664,10 @@ test_vrf_ue_mark          save marks on double-bit errors in random lanes of
                           saving write's cycle and the cycle before it
                           (marked), a write of the word in the read's report
                           cycle or address cycle (unmarked), a word never read
-                          (unmarked), a restore write (clears; a read after it
-                          marks again), the scrubber's walk read (marks); then
-                          2,000 cycles of random traffic with saves and
+                          (unmarked), a restore write with errors in some of
+                          the word's lanes (those marked, the others clear) and
+                          a read after it, the scrubber's walk read (marks);
+                          then 2,000 cycles of random traffic with saves and
                           injections
 test_vrf_ue_once          one report per reading instruction (tag), directed on
                           double-bit errors in random lanes of both banks: the

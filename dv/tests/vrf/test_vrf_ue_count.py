@@ -101,8 +101,9 @@ def _burst_banks(h):
     return [0, 0, 1, 1]
 
 
-def _check(got, expected):
-    assert [(c, l, s) for c, l, s in got] == expected, f"reports {got}, expected {expected}"
+def _check(h, n0, expected):
+    got = h.reports[n0:]
+    assert got == expected, f"reports {got}, expected {expected}" + h._trace_text()
 
 
 async def two_tags(h, tg):
@@ -117,7 +118,7 @@ async def two_tags(h, tg):
         await _step(h, h.fma_read(plan, words[1][0], tags[1]))
     await h.settle()
     lane = min(words[0][1] + words[1][1])
-    _check(h.reports[n0:], [(t + 2, lane, 0), (t + 3, lane, 0)])
+    _check(h, n0, [(t + 2, lane, 0), (t + 3, lane, 0)])
 
 
 async def full_burst(h, tg):
@@ -128,7 +129,7 @@ async def full_burst(h, tg):
     await _step(h, _burst_plan(h, words, tags))
     await h.settle()
     lane = min(sum((l for _, l in words), []))
-    _check(h.reports[n0:], [(t + 2 + i, lane, 0) for i in range(len(words))])
+    _check(h, n0, [(t + 2 + i, lane, 0) for i in range(len(words))])
 
 
 async def new_behind_pending(h, tg):
@@ -150,7 +151,7 @@ async def new_behind_pending(h, tg):
     assert nl == 1 or la != lb
     exp = [(t + 2, la, 0), (t + 3, lb, 0)]
     exp += [(t + 4 + i, lb, 0) for i in range(len(words) - 1)]
-    _check(h.reports[n0:], exp)
+    _check(h, n0, exp)
 
 
 async def one_tag_two_ports_and_other(h, tg):
@@ -174,9 +175,9 @@ async def one_tag_two_ports_and_other(h, tg):
     await h.settle()
     lane = min(words[0][1] + words[1][1])
     if t_b == t:
-        _check(h.reports[n0:], [(t + 2, lane, 0), (t + 3, lane, 0)])
+        _check(h, n0, [(t + 2, lane, 0), (t + 3, lane, 0)])
     else:
-        _check(h.reports[n0:], [(t + 2, lane, 0), (t + 3, min(words[0][1]), 0)])
+        _check(h, n0, [(t + 2, lane, 0), (t + 3, min(words[0][1]), 0)])
 
 
 async def reported_beside_new(h, tg):
@@ -193,7 +194,7 @@ async def reported_beside_new(h, tg):
     await _step(h, h.fma_read(plan, wb_[0], b))
     await h.settle()
     assert nl == 1 or min(wa[1]) >= min(wb_[1])
-    _check(h.reports[n0:], [(t + 2, min(wb_[1]), 0)])
+    _check(h, n0, [(t + 2, min(wb_[1]), 0)])
 
 
 async def _walk_grants(h, n):
@@ -241,7 +242,7 @@ async def scrubber(h, tg):
     (g4, s4), = await _walk_grants(h, 1)
     assert (g4, s4) == (g3 + SCRUB_INTERVAL, alone)
     await h.drain(3)
-    _check(h.reports[n0:], [(g3 + 2, lane, 0), (g3 + 3, lane, 0), (g4 + 2, lanes_a[0], 1)])
+    _check(h, n0, [(g3 + 2, lane, 0), (g3 + 3, lane, 0), (g4 + 2, lanes_a[0], 1)])
     await _step(h, {"scrub": (0, SCRUB_INTERVAL)})
     await h.drain(24)  # a walk read already requested completes
     await h.settle()
@@ -263,7 +264,7 @@ async def restore_report(h, tg):
     t2 = h.cycle
     await _step(h, {"hb_ue": hb_lane})
     await h.settle()
-    _check(h.reports[n0:], [(t + 2, lane, 0), (t + 3, lane, 0), (t2 + 1, hb_lane, 0)])
+    _check(h, n0, [(t + 2, lane, 0), (t + 3, lane, 0), (t2 + 1, hb_lane, 0)])
 
 
 CASES = [two_tags, full_burst, new_behind_pending, one_tag_two_ports_and_other,

@@ -175,8 +175,8 @@ async def other_allocations(h, idx):
     await h.drain(2)
     other = (idx + 1 + h.rng.randrange(geo.cq_depth - 1)) % geo.cq_depth
     await h.allocate(other)
-    await _step(h, {"alloc": (1, 0, c.tag ^ (1 << 4))})
-    await _step(h, {"alloc": (0, 1, c.tag ^ (1 << 4))})
+    await _step(h, {"alloc_hs": (1, 0, c.tag ^ (1 << 4))})
+    await _step(h, {"alloc_hs": (0, 1, c.tag ^ (1 << 4))})
     await h.drain(1)
     await _step(h, h.fma_read({}, d, c.tag))
     await _step(h, h.sh_read({}, h.rng.randrange(geo.NSH), d, c.tag))

@@ -105,7 +105,7 @@ async def _orphaned(h, tags, ncomp=None, lanes=None, bank=None, at_grant=None):
             h.stats["orphan_retries"] += 1
             await h.settle()
             continue
-        plan = {"orphan": [cd]}
+        plan = {"sh_orphan": [cd]}
         if at_grant is not None:
             at_grant(plan, d)
         while True:

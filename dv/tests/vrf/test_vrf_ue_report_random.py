@@ -47,7 +47,7 @@ class Traffic:
             self.next_idx = (self.next_idx + 1) % geo.cq_depth
         elif r < p["alloc"] + 0.02:
             tag = h.tags[self.next_idx] ^ (1 << 4)
-            plan["alloc"] = rng.choice([(1, 0, tag), (0, 1, tag)])
+            plan["alloc_hs"] = rng.choice([(1, 0, tag), (0, 1, tag)])
         # A restore write: no armed injection, and no writer requests its bank
         # (the load writer's held request included).
         rst_bank = None
@@ -67,8 +67,7 @@ class Traffic:
                 for k in range(geo.NREAD_FMA):
                     if rng.random() < 0.6:
                         port = pipe * geo.NREAD_FMA + k
-                        plan.setdefault("fma_rd", {})[port] = self._slot(bank_rd)
-                        plan.setdefault("fma_tag", {})[port] = tag
+                        plan.setdefault("fma_rd", {})[port] = (self._slot(bank_rd), tag, 0)
             if bank_wr != rst_bank and rng.random() < p["wr"]:
                 plan.setdefault("fma_wr", {})[pipe] = h.random_write(h.random_slot(bank_wr))
         orphan = []
@@ -79,7 +78,7 @@ class Traffic:
             elif not h.sh_orphan[c] and rng.random() < p["orphan"]:
                 orphan.append(c)
         if orphan:
-            plan["orphan"] = orphan
+            plan["sh_orphan"] = orphan
         if h.ld_held is None and rng.random() < p["ld"]:
             bank = None if rst_bank is None else 1 - rst_bank
             plan["ld_wr"] = h.random_write(h.random_slot(bank))

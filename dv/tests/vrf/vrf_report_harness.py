@@ -1,26 +1,23 @@
-"""VrfHarness with the reading instruction's tag and orphan bit on every
-read port, completion-queue allocations, the restore's lane status
-(hb_rst_ue) and the restore report input (hb_ue); the ecc_ue report and the
-save and restore marks (bank_wr.old_rep) are checked every cycle against
-UeReportModel, never against the design.
+"""VrfHarness with the ECC_UE reports and the save and restore marks
+(bank_wr.old_rep) checked every cycle against UeReportModel as well, never
+against the design.
 
-Plan keys beyond VrfHarness's:
-  fma_tag: {port: tag}         tag of each FMA read of the cycle (required)
-  sh_tag:  {client: tag}       tag of each new shared request (required)
-  orphan:  [client, ...]       held shared requests whose orphan bit rises
-                               in this cycle (it stays set until the grant)
-  alloc:   (valid, ready, tag) allocation handshake of the cycle
-  hb_ue:   lane                restore report (hb_ue.valid) in this cycle
-A restore write's hb_rst_ue is the lanes of its word with a double-bit
-flip mask (the history buffer's decode of the word it restores).
+Plans as VrfHarness's, with these rules: every read names its tag
+((slot, tag, 0) for FMA ports and new shared requests; sh_orphan raises the
+orphan bit of a held request); no automatic allocation, the allocation
+handshake of a cycle is the plan entry alloc_hs: (valid, ready, tag) (none
+without it); hb_ue: lane, as VrfHarness's. A restore write's hb_rst_ue is
+the lanes of its word with a double-bit flip mask (the history buffer's
+decode of the word it restores).
 
-Checks added: ecc_ue valid and info (source, lane, sub; pipe and block
-zero) every cycle; old_rep the cycle after every restore write (and after
-every save, in place of the harness's own save-mark rule). The scrubber's
-walk reads are seen from SCRUB_STATUS.POS, as in VrfHarness; a test that
-enables the scrubber issues no shared read while it runs. Double-bit
-errors only: no test of this harness reads a single-bit error on an
-orphaned read.
+Checks added to VrfHarness's: ecc_ue valid and the whole info (source, lane,
+sub; pipe and block zero) every cycle against UeReportModel (before
+VrfHarness's own report check, which runs too); old_rep the cycle after
+every restore write, and after every save in place of VrfHarness's
+save-mark rule. The scrubber's walk reads are seen from SCRUB_STATUS.POS, as
+in VrfHarness; a test that enables the scrubber issues no shared read while
+it runs. Double-bit errors only: no test of this harness reads a single-bit
+error on an orphaned read.
 """
 
 from collections import deque
@@ -30,8 +27,6 @@ from vrf_report_model import UeReportModel
 
 TAG_IDX_W = 4  # tag_t: wrap bit above four index bits
 PLAIN_TAG = 0  # tag of a bench write whose index saves nothing (hb_save bit 0 clear)
-INPUTS = ("fma_rd_tag", "fma_rd_orphan", "sh_rd_tag", "sh_rd_orphan", "alloc_valid",
-          "alloc_ready", "alloc_tag", "hb_rst_ue", "hb_ue_valid", "hb_ue_info")
 
 
 def popcount(x):
@@ -39,32 +34,23 @@ def popcount(x):
 
 
 class ReportHarness(VrfHarness):
-    """Drives tags, orphan bits, allocations and restore status; checks the
-    ECC_UE report count, info and the marks against UeReportModel."""
+    """Drives the plan's allocation handshakes; checks the ECC_UE reports
+    (count, cycle, info) and the marks against UeReportModel."""
 
     def _hist_reset(self):
         super()._hist_reset()
         geo = self.geo
         self.rm = UeReportModel(geo.nslot, geo.nlanes, geo.cq_depth)
-        self.sh_tag = [0] * geo.NSH
-        self.sh_orphan = [0] * geo.NSH
-        self.cur_fma_tag = {}
-        self.cur_alloc = None
-        self.cur_hb_ue = None
+        self.cur_alloc_idx = None
         self.tags = list(range(geo.cq_depth))  # tag of each index's latest allocation
         self.rst_chk = [None] * geo.NBANK
         self.rst_reps = []  # (cycle, bank, slot, expected old_rep) of every restore write
         self.walk_prev = None  # (slot, ue) of the walk read granted last cycle
         self.err_snap = {}
         self.pos_prev = None
-        self.ue_due = {}  # cycle -> (lane, sub) of the expected ecc_ue report
+        self.rm_due = {}  # cycle -> (lane, sub) of the expected ecc_ue report
         self.reports = []  # (cycle, lane, sub) of every ecc_ue report seen
         self.trace = deque(maxlen=12)
-
-    def _idle_inputs(self):
-        super()._idle_inputs()
-        for name in INPUTS:
-            getattr(self.dut, name).value = 0
 
     # ------------------------------------------------------------------
     # Helpers for tests
@@ -76,14 +62,14 @@ class ReportHarness(VrfHarness):
         return self.tags[idx]
 
     def alloc_plan(self, plan, idx):
-        plan["alloc"] = (1, 1, self.new_tag(idx))
+        plan["alloc_hs"] = (1, 1, self.new_tag(idx))
         return plan
 
     async def allocate(self, idx, plan=None):
         """One cycle with an allocation of index idx; returns the new tag."""
         plan = self.alloc_plan(plan or {}, idx)
         await self.step(plan)
-        return plan["alloc"][2]
+        return plan["alloc_hs"][2]
 
     async def allocate_all(self):
         for idx in range(self.geo.cq_depth):
@@ -102,13 +88,11 @@ class ReportHarness(VrfHarness):
             k = self.rng.randrange(self.geo.NREAD_FMA)
         port = self.pipe(slot & 1) * self.geo.NREAD_FMA + k
         assert port not in plan.get("fma_rd", {}), "test error: FMA port used twice"
-        plan.setdefault("fma_rd", {})[port] = slot
-        plan.setdefault("fma_tag", {})[port] = tag
+        plan.setdefault("fma_rd", {})[port] = (slot, tag, 0)
         return plan
 
     def sh_read(self, plan, client, slot, tag):
-        plan.setdefault("sh_rd", {})[client] = slot
-        plan.setdefault("sh_tag", {})[client] = tag
+        plan.setdefault("sh_rd", {})[client] = (slot, tag, 0)
         return plan
 
     def write_plan(self, plan, slot, lane_we, tag=PLAIN_TAG, words=None):
@@ -142,9 +126,11 @@ class ReportHarness(VrfHarness):
         return plan
 
     async def settle(self, extra=2):
-        """Idle cycles until no shared request is held and no report is due."""
+        """Idle cycles until no shared request is held and no report is due
+        (two at least: the reads of the last cycle reach their report)."""
+        await self.drain(2)
         limit = 64
-        while any(s is not None for s in self.sh_held) or self.ue_due or self.rm.pending:
+        while any(s is not None for s in self.sh_held) or self.rm_due or self.rm.pending:
             await self.step({})
             limit -= 1
             assert limit > 0, "reports still pending after 64 idle cycles"
@@ -159,38 +145,22 @@ class ReportHarness(VrfHarness):
     def _drive(self, plan):
         geo, d = self.geo, self.dut
         new_sh = plan.get("sh_rd", {})
-        for c in plan.get("orphan", ()):
+        for c in plan.get("sh_orphan", ()):
             assert self.sh_held[c] is not None and c not in new_sh, (
                 "test error: orphan bit on a request that is not held")
-            self.sh_orphan[c] = 1
-        for c in new_sh:
-            self.sh_tag[c] = plan["sh_tag"][c]
-            self.sh_orphan[c] = 0
+        for rd in list(new_sh.values()) + list(plan.get("fma_rd", {}).values()):
+            assert isinstance(rd, tuple), "test error: a read without its tag"
+        for rd in plan.get("fma_rd", {}).values():
+            assert rd[2] == 0, "test error: an orphaned FMA read"
+        valid, ready, tag = plan.get("alloc_hs", (0, 0, 0))
+        plan["alloc"] = tag if (valid and ready) else None
         super()._drive(plan)
-        ft = dict(plan.get("fma_tag", {}))
-        for i in plan.get("fma_rd", {}):
-            assert i in ft, "test error: FMA read without a tag"
-        self.cur_fma_tag = ft
-        d.fma_rd_tag.value = self._pack([ft.get(i, 0) for i in range(geo.nfp)], geo.TAG_W)
-        d.fma_rd_orphan.value = 0
-        d.sh_rd_tag.value = self._pack(self.sh_tag, geo.TAG_W)
-        d.sh_rd_orphan.value = self._pack(
-            [self.sh_orphan[c] if self.sh_held[c] is not None else 0 for c in range(geo.NSH)], 1)
-        valid, ready, tag = plan.get("alloc", (0, 0, 0))
         d.alloc_valid.value = valid
         d.alloc_ready.value = ready
         d.alloc_tag.value = tag
         idx = tag & ((1 << TAG_IDX_W) - 1)
         assert idx < geo.cq_depth, "test error: tag index past the queue depth"
-        self.cur_alloc = idx if (valid and ready) else None
-        lane = plan.get("hb_ue")
-        self.cur_hb_ue = lane
-        d.hb_ue_valid.value = int(lane is not None)
-        d.hb_ue_info.value = 0 if lane is None else self._info(lane, 0)
-        ue = [0] * geo.NBANK
-        for b, (_, _, flips) in self.cur_rst.items():
-            ue[b] = sum(1 << l for l, f in enumerate(flips) if popcount(f) == 2)
-        d.hb_rst_ue.value = self._pack(ue, geo.nlanes)
+        self.cur_alloc_idx = idx if (valid and ready) else None
 
     def _info(self, lane, sub):
         geo = self.geo
@@ -227,20 +197,7 @@ class ReportHarness(VrfHarness):
         return "\ntrace (cycle: events | model):\n" + "\n".join(self.trace)
 
     def _check_faults(self):
-        geo = self.geo
-        exp_ce = set()
-        for due, ce, _ in self.fault_chk:
-            if due == self.cycle:
-                exp_ce |= ce
-        self.fault_chk = deque(e for e in self.fault_chk if e[0] > self.cycle)
-        valid = self._get("ecc_ce_valid")
-        assert valid == int(bool(exp_ce)), f"cycle {self.cycle}: ecc_ce valid {valid}"
-        if valid:
-            info = self._get("ecc_ce_info")
-            assert (info >> geo.FAULT_SRC_LSB) & 7 == geo.FSRC_ECC_CE, "ecc_ce source"
-            assert (info >> geo.FAULT_LANE_LSB) & 7 == min(exp_ce), "ecc_ce lane"
-            self.stats["ecc_ce_reports"] += 1
-        exp = self.ue_due.pop(self.cycle, None)
+        exp = self.rm_due.pop(self.cycle, None)
         valid = self._get("ecc_ue_valid")
         info = self._get("ecc_ue_info")
         want = "none" if exp is None else f"lane {exp[0]} sub {exp[1]} (info {self._info(*exp):#x})"
@@ -250,7 +207,7 @@ class ReportHarness(VrfHarness):
         if valid:
             assert info == self._info(*exp), msg
             self.reports.append((self.cycle, exp[0], exp[1]))
-            self.stats["ecc_ue_reports"] += 1
+        super()._check_faults()
 
     def _check_push(self):
         geo = self.geo
@@ -297,13 +254,9 @@ class ReportHarness(VrfHarness):
             self.cur_scrub_wr = (slot, lane_we)
             written[slot] = written.get(slot, 0) | lane_we
         rd = []
-        for kind, idx, slot in reads:
+        for _, _, slot, tag, orphan in reads:
             _, status = model.read(slot)
             ue = sum(1 << l for l, st in enumerate(status) if st == "ue")
-            if kind == "fma":
-                tag, orphan = self.cur_fma_tag[idx], 0
-            else:
-                tag, orphan = self.sh_tag[idx], self.sh_orphan[idx]
             tidx = tag & ((1 << TAG_IDX_W) - 1)
             rd.append((slot, tidx, orphan, ue))
             if orphan:
@@ -314,8 +267,10 @@ class ReportHarness(VrfHarness):
         saving = [b for b in range(geo.NBANK) if per_bank[b] is not None
                   and (self.hb_save >> (per_bank[b][2] & (geo.MAX_CQ - 1))) & 1]
         slots = [per_bank[b][0] for b in saving] + list(restores)
-        reps = self.rm.cycle(rd, self.walk_prev, written, restores, self.cur_alloc,
+        reps = self.rm.cycle(rd, self.walk_prev, written, restores, self.cur_alloc_idx,
                              self.cur_hb_ue, slots)
+        # VrfHarness's own report rules take the walk read from here.
+        self.walk_ue = 0 if self.walk_prev is None else self.walk_prev[1]
         for b in range(geo.NBANK):
             self.push_chk[b] = None
             self.rst_chk[b] = None
@@ -327,12 +282,12 @@ class ReportHarness(VrfHarness):
             for b, (slot, _, _) in self.cur_rst.items():
                 self.rst_chk[b] = (slot, reps[slot])
         if self.rm.out is not None:
-            self.ue_due[self.cycle + 1] = self.rm.out
+            self.rm_due[self.cycle + 1] = self.rm.out
         self.err_snap = dict(model.err)
         ev = [f"{k}{i}:s{s}/t{t}{'/orph' if o else ''}{f'/ue{u:x}' if u else ''}"
-              for (k, i, _), (s, t, o, u) in zip(reads, rd)]
-        if self.cur_alloc is not None:
-            ev.append(f"alloc {self.cur_alloc}")
+              for (k, i, _, _, _), (s, t, o, u) in zip(reads, rd)]
+        if self.cur_alloc_idx is not None:
+            ev.append(f"alloc {self.cur_alloc_idx}")
         if self.walk_prev is not None:
             ev.append(f"walk(t-1) s{self.walk_prev[0]}/ue{self.walk_prev[1]:x}")
         if self.cur_hb_ue is not None:

@@ -43,21 +43,6 @@ async def _step(h, plan):
     assert all(s is None for s in h.sh_held), "shared read not granted in its cycle"
 
 
-class Tags:
-    """Tag indices handed out in turn, each freshly allocated."""
-
-    def __init__(self, h):
-        self.h = h
-        self.next = 0
-
-    async def take(self, n):
-        tags = []
-        for _ in range(n):
-            tags.append(await self.h.allocate(self.next))
-            self.next = (self.next + 1) % self.h.geo.cq_depth
-        return tags
-
-
 async def _damaged(h, banks, avoid=(), lo=0, lane0=False):
     """Damaged words in the given banks: lanes from lo up (lane 0 among
     them with lane0)."""
@@ -106,9 +91,9 @@ def _check(h, n0, expected):
     assert got == expected, f"reports {got}, expected {expected}" + h._trace_text()
 
 
-async def two_tags(h, tg):
+async def two_tags(h):
     words = await _damaged(h, [0, 1])
-    tags = await tg.take(2)
+    tags = await h.take_tags(2)
     await h.settle()
     n0, t = h.n_reports(), h.cycle
     if h.rng.getrandbits(1):
@@ -121,9 +106,9 @@ async def two_tags(h, tg):
     _check(h, n0, [(t + 2, lane, 0), (t + 3, lane, 0)])
 
 
-async def full_burst(h, tg):
+async def full_burst(h):
     words = await _damaged(h, _burst_banks(h))
-    tags = await tg.take(len(words))
+    tags = await h.take_tags(len(words))
     await h.settle()
     n0, t = h.n_reports(), h.cycle
     await _step(h, _burst_plan(h, words, tags))
@@ -132,14 +117,14 @@ async def full_burst(h, tg):
     _check(h, n0, [(t + 2 + i, lane, 0) for i in range(len(words))])
 
 
-async def new_behind_pending(h, tg):
+async def new_behind_pending(h):
     """A burst in t, another tag's first read in t + 1: its report comes in
     t + 3 (its C2), the burst's others after it with its info."""
     nl = h.geo.nlanes
     words = await _damaged(h, _burst_banks(h), lo=nl // 2)
     # The late word's lowest lane (0) is below the burst's (main configuration).
     late = await _damaged(h, [h.rng.getrandbits(1)], avoid=[w for w, _ in words], lane0=True)
-    tags = await tg.take(len(words) + 1)
+    tags = await h.take_tags(len(words) + 1)
     await h.settle()
     n0, t = h.n_reports(), h.cycle
     await _step(h, _burst_plan(h, words, tags[:-1]))
@@ -154,9 +139,9 @@ async def new_behind_pending(h, tg):
     _check(h, n0, exp)
 
 
-async def one_tag_two_ports_and_other(h, tg):
+async def one_tag_two_ports_and_other(h):
     words = await _damaged(h, [0, 1])
-    a, b = await tg.take(2)
+    a, b = await h.take_tags(2)
     await h.settle()
     n0, t = h.n_reports(), h.cycle
     # Tag a: FMA read of word 0 and shared read of word 1; tag b: FMA read
@@ -180,13 +165,13 @@ async def one_tag_two_ports_and_other(h, tg):
         _check(h, n0, [(t + 2, lane, 0), (t + 3, min(words[0][1]), 0)])
 
 
-async def reported_beside_new(h, tg):
+async def reported_beside_new(h):
     """Tag a has reported; in one cycle a reads again beside tag b's first
     damaged read: one report. Tag a's word has lanes no lower than b's."""
     nl = h.geo.nlanes
     wb_, = await _damaged(h, [0], lo=0)
     wa, = await _damaged(h, [1], lo=min(wb_[1]))
-    a, b = await tg.take(2)
+    a, b = await h.take_tags(2)
     await _step(h, h.fma_read({}, wa[0], a))
     await h.settle()
     n0, t = h.n_reports(), h.cycle
@@ -212,13 +197,13 @@ async def _walk_grants(h, n):
     return grants
 
 
-async def scrubber(h, tg):
+async def scrubber(h):
     """Walk reads every SCRUB_INTERVAL cycles with the shared ports idle: a
     walk read of a damaged word in the cycle of an FMA read of another one
     (two reports, sub 0), then a walk read alone (sub 1)."""
     geo = h.geo
     d, = await _damaged(h, [h.rng.getrandbits(1)])
-    tag, = await tg.take(1)
+    tag, = await h.take_tags(1)
     await h.settle()
     await _step(h, {"scrub": (1, SCRUB_INTERVAL)})
     (g1, _), (g2, s2) = await _walk_grants(h, 2)
@@ -248,12 +233,12 @@ async def scrubber(h, tg):
     await h.settle()
 
 
-async def restore_report(h, tg):
+async def restore_report(h):
     """A restore report (hb_ue) in the C1 cycle of a first damaged read: two
     reports with the lower of their lanes; hb_ue alone: one, its lane."""
     geo = h.geo
     d, = await _damaged(h, [h.rng.getrandbits(1)])
-    tag, = await tg.take(1)
+    tag, = await h.take_tags(1)
     await h.settle()
     n0, t = h.n_reports(), h.cycle
     hb_lane = h.rng.randrange(geo.nlanes)
@@ -277,12 +262,11 @@ async def test_vrf_ue_count(dut):
     await h.start()
     await h.reset()
     await h.allocate_all()
-    tg = Tags(h)
     for trial in range(8):
         for case in CASES:
-            await case(h, tg)
+            await case(h)
     for trial in range(2):
-        await scrubber(h, tg)
+        await scrubber(h)
     await h.settle()
     s = h.stats
     dut._log.info("ue_count: %s", dict(s))

@@ -18,6 +18,8 @@ against the count and cycle the case intends:
   the next read reports); a clean read first (the first damaged read
   reports); another tag reading the same word (its own report)."""
 
+from types import SimpleNamespace
+
 import cocotb
 
 from vrf_report_harness import ReportHarness
@@ -56,32 +58,26 @@ async def _expect(h, n0, count, first=None):
     return got
 
 
-class Case:
-    """One directed case: a tag index freshly allocated and damaged words."""
-
-    def __init__(self, h, idx):
-        self.h = h
-        self.idx = idx
-
-    async def start(self, nwords=1, banks=None):
-        h = self.h
-        self.tag = await h.allocate(self.idx)
-        banks = banks or [h.rng.getrandbits(1) for _ in range(nwords)]
-        self.words = []
-        for b in banks:
+async def _start(h, idx, nwords=1, banks=None):
+    """A case's start: index idx freshly allocated, nwords damaged words
+    (random lanes, in the given banks or random ones); returns its tag, the
+    words and lanes, and the report count before the case's reads."""
+    tag = await h.allocate(idx)
+    banks = banks or [h.rng.getrandbits(1) for _ in range(nwords)]
+    words = []
+    for b in banks:
+        s = _slot(h, b)
+        while s in [w for w, _ in words]:
             s = _slot(h, b)
-            while s in [w for w, _ in self.words]:
-                s = _slot(h, b)
-            lanes = _lanes(h)
-            await h.damage(s, lanes)
-            self.words.append((s, lanes))
-        await h.settle()
-        self.n0 = h.n_reports()
-        return self
+        lanes = _lanes(h)
+        await h.damage(s, lanes)
+        words.append((s, lanes))
+    await h.settle()
+    return SimpleNamespace(tag=tag, words=words, n0=h.n_reports())
 
 
 async def same_shared_port(h, idx):
-    c = await Case(h, idx).start()
+    c = await _start(h, idx)
     (d, lanes), = c.words
     cl = h.rng.randrange(h.geo.NSH)
     t = h.cycle
@@ -92,7 +88,7 @@ async def same_shared_port(h, idx):
 
 
 async def same_fma_port(h, idx):
-    c = await Case(h, idx).start()
+    c = await _start(h, idx)
     (d, lanes), = c.words
     k = h.rng.randrange(h.geo.NREAD_FMA)
     t = h.cycle
@@ -104,7 +100,7 @@ async def same_fma_port(h, idx):
 
 
 async def two_fma_ports(h, idx):
-    c = await Case(h, idx).start()
+    c = await _start(h, idx)
     (d, _), = c.words
     k0, k1 = h.rng.sample(range(h.geo.NREAD_FMA), 2)
     t = h.cycle
@@ -113,7 +109,7 @@ async def two_fma_ports(h, idx):
 
 
 async def fma_and_shared_same_cycle(h, idx):
-    c = await Case(h, idx).start()
+    c = await _start(h, idx)
     (d, _), = c.words
     t = h.cycle
     await _step(h, h.sh_read(h.fma_read({}, d, c.tag), h.rng.randrange(h.geo.NSH), d, c.tag))
@@ -121,7 +117,7 @@ async def fma_and_shared_same_cycle(h, idx):
 
 
 async def fma_then_shared(h, idx):
-    c = await Case(h, idx).start()
+    c = await _start(h, idx)
     (d, _), = c.words
     t = h.cycle
     await _step(h, h.fma_read({}, d, c.tag))
@@ -131,7 +127,7 @@ async def fma_then_shared(h, idx):
 
 
 async def two_words_two_cycles(h, idx):
-    c = await Case(h, idx).start(nwords=2)
+    c = await _start(h, idx, nwords=2)
     (d0, l0), (d1, _) = c.words
     t = h.cycle
     await _step(h, h.fma_read({}, d0, c.tag))
@@ -141,7 +137,7 @@ async def two_words_two_cycles(h, idx):
 
 
 async def two_words_one_cycle(h, idx):
-    c = await Case(h, idx).start(nwords=2, banks=[0, 1])
+    c = await _start(h, idx, nwords=2, banks=[0, 1])
     (d0, l0), (d1, l1) = c.words
     t = h.cycle
     cl = h.rng.randrange(h.geo.NSH)
@@ -153,7 +149,7 @@ async def two_words_one_cycle(h, idx):
 async def later_and_rewritten(h, idx):
     """Much later, and after the word is written and damaged again: the
     instruction has reported; no report."""
-    c = await Case(h, idx).start()
+    c = await _start(h, idx)
     (d, lanes), = c.words
     t = h.cycle
     await _step(h, h.fma_read({}, d, c.tag))
@@ -168,7 +164,7 @@ async def other_allocations(h, idx):
     """Another index allocated; the same index offered without ready and
     ready without valid: no allocation of this index, no report again."""
     geo = h.geo
-    c = await Case(h, idx).start()
+    c = await _start(h, idx)
     (d, _), = c.words
     t = h.cycle
     await _step(h, h.fma_read({}, d, c.tag))
@@ -186,7 +182,7 @@ async def other_allocations(h, idx):
 async def reallocated(h, idx):
     """A new allocation of the index: its next damaged read reports again,
     once."""
-    c = await Case(h, idx).start()
+    c = await _start(h, idx)
     (d, _), = c.words
     t0 = h.cycle
     await _step(h, h.fma_read({}, d, c.tag))
@@ -203,7 +199,7 @@ async def reallocated(h, idx):
 async def alloc_with_set(h, idx):
     """The read in t returns its word in t + 1, where the allocation of the
     same index falls: the allocation wins, the next read reports."""
-    c = await Case(h, idx).start()
+    c = await _start(h, idx)
     (d, _), = c.words
     t = h.cycle
     await _step(h, h.fma_read({}, d, c.tag))
@@ -216,7 +212,7 @@ async def alloc_with_set(h, idx):
 
 async def clean_first(h, idx):
     """A clean read of the tag sets nothing: its first damaged read reports."""
-    c = await Case(h, idx).start()
+    c = await _start(h, idx)
     (d, _), = c.words
     clean = _clean(h, h.rng.getrandbits(1))
     await _step(h, h.fma_read({}, clean, c.tag))
@@ -231,7 +227,7 @@ async def other_tag(h, idx):
     """Another instruction reading the same damaged word later is its own
     machine check: reported once more."""
     geo = h.geo
-    c = await Case(h, idx).start()
+    c = await _start(h, idx)
     (d, _), = c.words
     other = (idx + 1) % geo.cq_depth
     tag_b = await h.allocate(other)

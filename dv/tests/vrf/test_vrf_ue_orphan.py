@@ -54,19 +54,6 @@ def _lanes(h):
     return sorted(h.rng.sample(range(nl), h.rng.randint(1, nl)))
 
 
-class Tags:
-    """Tag indices handed out in turn, each freshly allocated."""
-
-    def __init__(self, h):
-        self.h = h
-        self.next = 0
-
-    async def take(self):
-        tag = await self.h.allocate(self.next)
-        self.next = (self.next + 1) % self.h.geo.cq_depth
-        return tag
-
-
 async def _save(h, slot):
     """A saving write of slot now; returns the checked old_rep."""
     n = len(h.pushes)
@@ -76,7 +63,7 @@ async def _save(h, slot):
     return h.pushes[-1][3]
 
 
-async def _orphaned(h, tags, ncomp=None, lanes=None, bank=None, at_grant=None):
+async def _orphaned(h, ncomp=None, lanes=None, bank=None, at_grant=None):
     """Damages a word and reads it on an orphaned shared request: requested
     against ncomp clients of its bank (clean words), its orphan bit raised
     in the next cycle, held until granted. at_grant(plan, slot) adds to the
@@ -92,7 +79,7 @@ async def _orphaned(h, tags, ncomp=None, lanes=None, bank=None, at_grant=None):
         d = _slot(h, b)
         ln = lanes or _lanes(h)
         await h.damage(d, ln)
-        tag, comp = await tags.take(), await tags.take()
+        tag, comp = await h.take_tag(), await h.take_tag()
         await h.settle()
         n0 = h.n_reports()
         clients = h.rng.sample(range(geo.NSH), ncomp + 1)
@@ -120,8 +107,8 @@ async def _orphaned(h, tags, ncomp=None, lanes=None, bank=None, at_grant=None):
     raise AssertionError(f"the damaged request was granted at once {TRIES} times")
 
 
-async def plain(h, tags):
-    o = await _orphaned(h, tags)
+async def plain(h):
+    o = await _orphaned(h)
     await h.settle()
     assert h.n_reports() == o.n0, "orphaned read reported"
     assert await _save(h, o.slot) == 0, "orphaned read marked the word"
@@ -135,8 +122,8 @@ async def plain(h, tags):
     assert h.reports[n1:] == [(t + 2, 0, 0)], f"reports {h.reports[n1:]}"
 
 
-async def save_in_grant_cycle(h, tags):
-    o = await _orphaned(h, tags, ncomp=1, at_grant=lambda plan, d: h.write_plan(
+async def save_in_grant_cycle(h):
+    o = await _orphaned(h, ncomp=1, at_grant=lambda plan, d: h.write_plan(
         plan, d, h.random_lane_we(), SAVE_TAG))
     n = len(h.pushes)
     await h.step({})
@@ -146,14 +133,14 @@ async def save_in_grant_cycle(h, tags):
     assert h.n_reports() == o.n0, "orphaned read reported"
 
 
-async def save_after_grant(h, tags):
-    o = await _orphaned(h, tags, ncomp=1)
+async def save_after_grant(h):
+    o = await _orphaned(h, ncomp=1)
     assert await _save(h, o.slot) == 0, "the orphaned read of the cycle before marked the save"
     await h.settle()
     assert h.n_reports() == o.n0, "orphaned read reported"
 
 
-async def beside_report(h, tags):
+async def beside_report(h):
     """In the orphaned read's grant cycle another tag's first damaged read
     (FMA port, other bank): one report, the lane of that read, though the
     orphaned word's lane is lower (main configuration)."""
@@ -163,8 +150,8 @@ async def beside_report(h, tags):
     d3 = _slot(h, 1 - bank)
     l3 = sorted(h.rng.sample(range(lo, geo.nlanes), h.rng.randint(1, geo.nlanes - lo)))
     await h.damage(d3, l3)
-    tag3 = await tags.take()
-    o = await _orphaned(h, tags, ncomp=1, lanes=[0], bank=bank,
+    tag3 = await h.take_tag()
+    o = await _orphaned(h, ncomp=1, lanes=[0], bank=bank,
                         at_grant=lambda plan, d: h.fma_read(plan, d3, tag3))
     await h.settle()
     assert h.reports[o.n0:] == [(o.grant + 2, l3[0], 0)], f"reports {h.reports[o.n0:]}"
@@ -172,11 +159,11 @@ async def beside_report(h, tags):
     assert await _save(h, d3) == _mask(l3), "the FMA read did not mark its word"
 
 
-async def same_word_fma(h, tags):
+async def same_word_fma(h):
     """An orphaned read and another tag's FMA read of the same word in one
     cycle: one report; the FMA read marks the word."""
-    tag_f = await tags.take()
-    o = await _orphaned(h, tags, ncomp=1,
+    tag_f = await h.take_tag()
+    o = await _orphaned(h, ncomp=1,
                         at_grant=lambda plan, d: h.fma_read(plan, d, tag_f))
     await h.settle()
     assert h.reports[o.n0:] == [(o.grant + 2, o.lanes[0], 0)], f"reports {h.reports[o.n0:]}"
@@ -193,10 +180,9 @@ async def test_vrf_ue_orphan(dut):
     await h.reset()
     h.hb_save = 1 << SAVE_IDX
     await h.allocate_all()
-    tags = Tags(h)
     for trial in range(10):
         for case in CASES:
-            await case(h, tags)
+            await case(h)
     await h.settle()
     s = h.stats
     dut._log.info("ue_orphan: %s", dict(s))

@@ -14,85 +14,77 @@ import cocotb
 from vrf_report_harness import ReportHarness
 
 
-class Traffic:
-    """Plans of random cycles."""
+def _tag(h):
+    return h.tags[h.rng.randrange(h.geo.cq_depth)]
 
-    def __init__(self, h, p_alloc, p_rd, p_sh, p_orphan, p_wr, p_ld, p_inj, p_rst, p_hb):
-        self.h = h
-        self.p = dict(alloc=p_alloc, rd=p_rd, sh=p_sh, orphan=p_orphan, wr=p_wr, ld=p_ld,
-                      inj=p_inj, rst=p_rst, hb=p_hb)
-        self.next_idx = 0
 
-    def _tag(self):
-        h = self.h
-        return h.tags[h.rng.randrange(h.geo.cq_depth)]
+def _slot(h, bank=None):
+    """Damaged slots are chosen more often than others."""
+    bad = sorted({s for s, _ in h.model.err})
+    if bank is not None:
+        bad = [s for s in bad if s & 1 == bank]
+    if bad and h.rng.random() < 0.4:
+        return h.rng.choice(bad)
+    return h.random_slot(bank)
 
-    def _slot(self, bank=None):
-        """Damaged slots are chosen more often than others."""
-        h = self.h
-        bad = sorted({s for s, _ in h.model.err})
-        if bank is not None:
-            bad = [s for s in bad if s & 1 == bank]
-        if bad and h.rng.random() < 0.4:
-            return h.rng.choice(bad)
-        return h.random_slot(bank)
 
-    def plan(self):
-        h, p, geo = self.h, self.p, self.h.geo
-        rng = h.rng
-        plan = {}
-        r = rng.random()
-        if r < p["alloc"]:
-            h.alloc_plan(plan, self.next_idx)
-            self.next_idx = (self.next_idx + 1) % geo.cq_depth
-        elif r < p["alloc"] + 0.02:
-            tag = h.tags[self.next_idx] ^ (1 << 4)
-            plan["alloc_hs"] = rng.choice([(1, 0, tag), (0, 1, tag)])
-        # A restore write: no armed injection, and no writer requests its bank
-        # (the load writer's held request included).
-        rst_bank = None
-        held_bank = None if h.ld_held is None else h.ld_held[0] & 1
-        if h.inj_armed is None and rng.random() < p["rst"]:
-            rst_bank = rng.choice([b for b in (0, 1) if b != held_bank])
-            ue = [l for l in range(geo.nlanes) if rng.random() < 0.4]
-            h.restore_plan(plan, self._slot(rst_bank), ue)
-        for pipe in range(geo.nfma):
-            bank = h.fma_bank(pipe)
-            if bank is None:
-                bank_rd, bank_wr = rng.getrandbits(1), rng.getrandbits(1)
-            else:
-                bank_rd = bank_wr = bank
-            if rng.random() < p["rd"]:
-                tag = self._tag()
-                for k in range(geo.NREAD_FMA):
-                    if rng.random() < 0.6:
-                        port = pipe * geo.NREAD_FMA + k
-                        plan.setdefault("fma_rd", {})[port] = (self._slot(bank_rd), tag, 0)
-            if bank_wr != rst_bank and rng.random() < p["wr"]:
-                plan.setdefault("fma_wr", {})[pipe] = h.random_write(h.random_slot(bank_wr))
-        orphan = []
-        for c in range(geo.NSH):
-            if h.sh_held[c] is None:
-                if rng.random() < p["sh"]:
-                    h.sh_read(plan, c, self._slot(), self._tag())
-            elif not h.sh_orphan[c] and rng.random() < p["orphan"]:
-                orphan.append(c)
-        if orphan:
-            plan["sh_orphan"] = orphan
-        if h.ld_held is None and rng.random() < p["ld"]:
-            bank = None if rst_bank is None else 1 - rst_bank
-            plan["ld_wr"] = h.random_write(h.random_slot(bank))
-        if rst_bank is None and rng.random() < p["inj"]:
-            plan["inj"] = (rng.randrange(geo.nlanes), h.flip2())
-        if rng.random() < p["hb"]:
-            plan["hb_ue"] = rng.randrange(geo.nlanes)
-        return plan
+def _plan(h, p):
+    """The plan of one random cycle; p: the probabilities."""
+    geo, rng = h.geo, h.rng
+    plan = {}
+    r = rng.random()
+    if r < p["alloc"]:
+        h.alloc_plan(plan, h.next_idx)
+        h.next_idx = (h.next_idx + 1) % geo.cq_depth
+    elif r < p["alloc"] + 0.02:
+        tag = h.tags[h.next_idx] ^ (1 << 4)
+        plan["alloc_hs"] = rng.choice([(1, 0, tag), (0, 1, tag)])
+    # A restore write: no armed injection, and no writer requests its bank
+    # (the load writer's held request included).
+    rst_bank = None
+    held_bank = None if h.ld_held is None else h.ld_held[0] & 1
+    if h.inj_armed is None and rng.random() < p["rst"]:
+        rst_bank = rng.choice([b for b in (0, 1) if b != held_bank])
+        ue = [l for l in range(geo.nlanes) if rng.random() < 0.4]
+        h.restore_plan(plan, _slot(h, rst_bank), ue)
+    for pipe in range(geo.nfma):
+        bank = h.fma_bank(pipe)
+        if bank is None:
+            bank_rd, bank_wr = rng.getrandbits(1), rng.getrandbits(1)
+        else:
+            bank_rd = bank_wr = bank
+        if rng.random() < p["rd"]:
+            tag = _tag(h)
+            for k in range(geo.NREAD_FMA):
+                if rng.random() < 0.6:
+                    port = pipe * geo.NREAD_FMA + k
+                    plan.setdefault("fma_rd", {})[port] = (_slot(h, bank_rd), tag, 0)
+        if bank_wr != rst_bank and rng.random() < p["wr"]:
+            plan.setdefault("fma_wr", {})[pipe] = h.random_write(h.random_slot(bank_wr))
+    orphan = []
+    for c in range(geo.NSH):
+        if h.sh_held[c] is None:
+            if rng.random() < p["sh"]:
+                h.sh_read(plan, c, _slot(h), _tag(h))
+        elif not h.sh_orphan[c] and rng.random() < p["orphan"]:
+            orphan.append(c)
+    if orphan:
+        plan["sh_orphan"] = orphan
+    if h.ld_held is None and rng.random() < p["ld"]:
+        bank = None if rst_bank is None else 1 - rst_bank
+        plan["ld_wr"] = h.random_write(h.random_slot(bank))
+    if rst_bank is None and rng.random() < p["inj"]:
+        plan["inj"] = (rng.randrange(geo.nlanes), h.flip2())
+    if rng.random() < p["hb"]:
+        plan["hb_ue"] = rng.randrange(geo.nlanes)
+    return plan
 
-    async def run(self, cycles):
-        for i in range(cycles):
-            if i % 200 == 0:
-                self.h.hb_save = self.h.rng.getrandbits(self.h.geo.MAX_CQ)
-            await self.h.step(self.plan())
+
+async def _run(h, cycles, **p):
+    for i in range(cycles):
+        if i % 200 == 0:
+            h.hb_save = h.rng.getrandbits(h.geo.MAX_CQ)
+        await h.step(_plan(h, p))
 
 
 @cocotb.test()
@@ -101,10 +93,10 @@ async def test_vrf_ue_report_random(dut):
     await h.start()
     await h.reset()
     await h.allocate_all()
-    await Traffic(h, p_alloc=0.08, p_rd=0.5, p_sh=0.3, p_orphan=0.3, p_wr=0.4, p_ld=0.3,
-                  p_inj=0.08, p_rst=0.02, p_hb=0.01).run(3000)
-    await Traffic(h, p_alloc=0.25, p_rd=0.9, p_sh=0.7, p_orphan=0.5, p_wr=0.6, p_ld=0.5,
-                  p_inj=0.12, p_rst=0.04, p_hb=0.04).run(3000)
+    await _run(h, 3000, alloc=0.08, rd=0.5, sh=0.3, orphan=0.3, wr=0.4, ld=0.3, inj=0.08,
+               rst=0.02, hb=0.01)
+    await _run(h, 3000, alloc=0.25, rd=0.9, sh=0.7, orphan=0.5, wr=0.6, ld=0.5, inj=0.12,
+               rst=0.04, hb=0.04)
     await h.settle()
     s = h.stats
     dut._log.info("ue_report_random: %s; reports formed %d, most pending %d, restore "

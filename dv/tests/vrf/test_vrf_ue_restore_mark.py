@@ -44,19 +44,6 @@ def _mask(lanes):
     return sum(1 << l for l in lanes)
 
 
-class Tags:
-    """Tag indices handed out in turn, each freshly allocated."""
-
-    def __init__(self, h):
-        self.h = h
-        self.next = 0
-
-    async def take(self):
-        tag = await self.h.allocate(self.next)
-        self.next = (self.next + 1) % self.h.geo.cq_depth
-        return tag
-
-
 async def _restore(h, slot, ue_lanes, plan=None):
     """A restore write of slot now (with plan); returns the checked old_rep
     of the next cycle."""
@@ -89,7 +76,7 @@ async def _read_report(h, slot, tag):
     await h.settle()
 
 
-async def install_then_save(h, tags):
+async def install_then_save(h):
     """Uncorrectable word restored over a clean unmarked one; saved with no
     read between, 1 to 3 cycles after the restore."""
     d, u = _slot(h), _lanes(h)
@@ -99,7 +86,7 @@ async def install_then_save(h, tags):
     assert await _save(h, d) == _mask(u), "restored uncorrectable lanes not marked"
 
 
-async def save_right_after(h, tags):
+async def save_right_after(h):
     """The save in the cycle right after the restore write."""
     d, u = _slot(h), _lanes(h)
     await _clean(h, d)
@@ -111,24 +98,24 @@ async def save_right_after(h, tags):
     assert len(h.pushes) == n + 1 and h.pushes[-1][3] == _mask(u)
 
 
-async def over_marked(h, tags):
+async def over_marked(h):
     """A restore over a word a read marked: old_rep the marks; the install
     replaces them (clean word: none; uncorrectable: its lanes)."""
     d, m = _slot(h), _lanes(h)
     await h.damage(d, m)
-    await _read_report(h, d, await tags.take())
+    await _read_report(h, d, await h.take_tag())
     u = _lanes(h, empty=True)
     assert await _restore(h, d, u) == _mask(m), "old_rep after the restore lacks the marks"
     assert await _save(h, d) == _mask(u)
 
 
-async def set_in_restore_cycle(h, tags):
+async def set_in_restore_cycle(h):
     """A read in t - 1 forms its set in t, the restore write's cycle: old_rep
     has it, the install wins."""
     d, m = _slot(h), _lanes(h)
     await h.damage(d, m)
     await h.settle()
-    tag = await tags.take()
+    tag = await h.take_tag()
     await h.step(h.fma_read({}, d, tag))
     u = _lanes(h, empty=True)
     assert await _restore(h, d, u) == _mask(m), "old_rep lacks the set of its cycle"
@@ -136,13 +123,13 @@ async def set_in_restore_cycle(h, tags):
     assert await _save(h, d) == _mask(u), "a read's set beat the restore's install"
 
 
-async def read_in_restore_cycle(h, tags):
+async def read_in_restore_cycle(h):
     """A read in the restore write's cycle returns the old word: old_rep has
     its lanes; it sets no mark (the restore wrote the word)."""
     d, m = _slot(h), _lanes(h)
     await h.damage(d, m)
     await h.settle()
-    tag = await tags.take()
+    tag = await h.take_tag()
     u = _lanes(h, empty=True)
     n0, t = h.n_reports(), h.cycle
     assert await _restore(h, d, u, h.fma_read({}, d, tag)) == _mask(m)
@@ -151,7 +138,7 @@ async def read_in_restore_cycle(h, tags):
     assert await _save(h, d) == _mask(u)
 
 
-async def restore_twice(h, tags):
+async def restore_twice(h):
     """A word restored twice with no read between: the second restore sees
     the first's marks."""
     d, u = _slot(h), _lanes(h)
@@ -163,7 +150,7 @@ async def restore_twice(h, tags):
     assert await _save(h, d) == _mask(u2)
 
 
-async def write_after_restore(h, tags):
+async def write_after_restore(h):
     """An instruction write after the restore clears the lanes it writes."""
     d, u = _slot(h), _lanes(h)
     await _clean(h, d)
@@ -173,13 +160,13 @@ async def write_after_restore(h, tags):
     assert await _save(h, d) == _mask(u) & ~we
 
 
-async def read_after_restore(h, tags):
+async def read_after_restore(h):
     """A tag that has not reported reads the restored uncorrectable word:
     a report (its own machine check); the marks stay."""
     d, u = _slot(h), _lanes(h)
     await _clean(h, d)
     await _restore(h, d, u)
-    tag = await tags.take()
+    tag = await h.take_tag()
     n0, t = h.n_reports(), h.cycle
     await _read_report(h, d, tag)
     assert h.reports[n0:] == [(t + 2, u[0], 0)], f"reports {h.reports[n0:]}"
@@ -197,10 +184,9 @@ async def test_vrf_ue_restore_mark(dut):
     await h.reset()
     h.hb_save = 1 << SAVE_IDX
     await h.allocate_all()
-    tags = Tags(h)
     for trial in range(12):
         for case in CASES:
-            await case(h, tags)
+            await case(h)
     await h.settle()
     s = h.stats
     dut._log.info("ue_restore_mark: %s", dict(s))

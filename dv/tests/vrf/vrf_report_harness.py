@@ -43,6 +43,7 @@ class ReportHarness(VrfHarness):
         self.rm = UeReportModel(geo.nslot, geo.nlanes, geo.cq_depth)
         self.cur_alloc_idx = None
         self.tags = list(range(geo.cq_depth))  # tag of each index's latest allocation
+        self.next_idx = 0  # the index take_tags allocates next
         self.rst_chk = [None] * geo.NBANK
         self.rst_reps = []  # (cycle, bank, slot, expected old_rep) of every restore write
         self.walk_prev = None  # (slot, ue) of the walk read granted last cycle
@@ -70,6 +71,17 @@ class ReportHarness(VrfHarness):
         plan = self.alloc_plan(plan or {}, idx)
         await self.step(plan)
         return plan["alloc_hs"][2]
+
+    async def take_tags(self, n):
+        """n indices in turn, each freshly allocated; returns their tags."""
+        tags = []
+        for _ in range(n):
+            tags.append(await self.allocate(self.next_idx))
+            self.next_idx = (self.next_idx + 1) % self.geo.cq_depth
+        return tags
+
+    async def take_tag(self):
+        return (await self.take_tags(1))[0]
 
     async def allocate_all(self):
         for idx in range(self.geo.cq_depth):

@@ -457,6 +457,20 @@ same worst path. In that netlist the flush is eleven separate flops
 (``ctl.flush`` and the ten copies of the main configuration, each a
 ``DFFHQx4`` cell on the same D net), so the copies were not merged.
 
+With the restore decision from the entry's lane enables and ``rst_rep``
+(History buffer: restore report; RTL of commit 7a70dd6, the same command):
+70,449 cells, 11,547.3 um2, setup worst slack +647.3 ps, TNS 0, hold worst
+slack +10.5 ps; the worst path is ``alloc.uop`` through the fit check to
+``alloc.ready`` (852.7 ps from the input). The same run on the RTL of
+commit 8ff7720, before the decision: 64,279 cells, 10,733.3 um2, +667.2 ps,
+hold +10.5 ps, the same worst path (832.8 ps from the input). The new paths
+in that netlist (OpenSTA ``report_checks`` from and to the ports): the
+history RAM's read data (a ``fakeregfile_128x64`` macro, 218.0 ps) through
+the SECDED decoder to ``hb.rst_ue`` 939.4 ps; ``hb.rst_rep`` (input at
+500 ps) through the decision and the first-lane select to the report flop
+675.1 ps, slack +1,817.2 ps; ``hb.push_we`` into the entry flops 651.0 ps;
+no path from ``hb.rst_rep`` or ``hb.push_we`` to an output.
+
 Timing budget
 ~~~~~~~~~~~~~
 
@@ -487,6 +501,8 @@ output                 driven from                                  arrival
 ``hb.rst_valid``,      the restore flops and the history RAM's      218
 ``hb.rst_slot``,       read data
 ``hb.rst_word``
+``hb.rst_ue``          the history RAM's read data through the      939
+                       SECDED decoder (RTL of commit 7a70dd6)
 ``hb_ue.valid``,       flops                                        99
 ``hb_ue.info``
 ``idle_o``             feed-through: ``ctl.lsu_wr_idle`` with the   567
@@ -524,6 +540,12 @@ register, unit and FMA push registers, registered stall and lane-compare
 pulses): one feed-through. The load, store, divide and misc queues are
 pushed from the issue unit's unit push register one cycle later, so the
 fit check never reaches a third unit in its cycle.
+
+Paths of the restore marks: ``hb.rst_ue`` (939 ps) passes the writeback
+network's feed-through to ``bank_wr.rst_ue`` and ends in the VRF's mark
+flops; the VRF's ``bank_wr.old_rep`` passes the same network's
+feed-through to ``hb.rst_rep`` and ends in this unit's report flop: one
+feed-through each.
 
 Machine checks
 --------------

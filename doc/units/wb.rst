@@ -174,6 +174,19 @@ restore valid (``hb_rst_valid_i``, input at 500 ps) to the bank write data
 (``bank_wdata_o``, 1,164.0 ps arrival against 2,000 ps required). No path
 fails.
 
+With the restore marks (``bank_wr.rst`` and ``rst_ue``, ``hb.push_we``
+and ``hb.rst_rep`` as flat ports of the wrapper), the same run on the RTL
+of commit 7a70dd6: 5,223 cells, 621.1 um2, setup WS +785.2 ps, TNS 0, hold
+WS +47.2 ps; the worst path runs from the load writer's request
+(``wr_req_i``, input at 500 ps) through the grant, the payload select and
+the encoder to ``bank_wdata_o`` (1,214.8 ps). The same run on the RTL of
+commit 8ff7720, before them: 4,800 cells, 603.5 um2, +862.9 ps, hold
++47.2 ps (the RTL adds the eight ``push_we`` flops and wires). The new
+paths in that netlist: ``hb.rst_valid`` to ``bank_wr.rst`` 239.9 ps,
+``hb.rst_ue`` to ``bank_wr.rst_ue`` and ``bank_wr.old_rep`` to
+``hb.rst_rep`` 21.4 ps each (buffers), ``hb.push_we`` from its flops
+99.4 ps.
+
 The bank write together with the register file: ``bash syn/run_synth.sh
 edge ogv_vrf_wb_syn``, through ``syn/wrap/ogv_vrf_wb_syn.sv`` (``ogv_wb``
 and ``ogv_vrf`` connected by their bank write ports as in ``ogv_top``, every
@@ -215,8 +228,8 @@ output                   arrival
 ``bank_wr[*].wdata``     705.4 / 659.7 ps
 ``bank_wr[*].lane_we``   577.7 / 527.6 ps
 ``bank_wr[*].save``      620.0 / 585.2 ps
-``bank_wr[*].rst``       the feed-through from ``hb.rst_valid`` (not measured
-                         on a netlist)
+``bank_wr[*].rst``       the feed-through from ``hb.rst_valid`` (not in that
+                         netlist)
 ``bank_wr[*].rst_ue``    no register: the feed-through from ``hb.rst_ue``
 ``fma_wr[*].gnt``        473.0 / 435.6 ps
 ``ld_wr.gnt``            540.3 / 483.3 ps

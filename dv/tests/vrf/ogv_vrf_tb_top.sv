@@ -6,9 +6,7 @@
 //            buffer's side of ogv_hb_if (save bits, restore writes and their
 //            uncorrectable lanes, pushes), its restore report (hb_ue), the
 //            completion-queue allocations and the banks' marks are flat ports
-//            too; a restore write's mark inputs (bank_wr.rst, rst_ue) are
-//            driven here from the restore as the writeback network defines
-//            them; assertions are enabled at the first reset (ogv_assert_ctl).
+//            too; assertions are enabled at the first reset (ogv_assert_ctl).
 // Latency  : that of ogv_vrf and ogv_wb.
 // Handshake: that of ogv_vrf_rd_if and ogv_vrf_wr_if.
 module ogv_vrf_tb_top #(
@@ -123,7 +121,6 @@ module ogv_vrf_tb_top #(
   ogv_vrf_wr_if #(.CFG(CFG)) misc_wr ();
   ogv_vrf_wr_if #(.CFG(CFG)) scrub_wr ();
   ogv_scrub_if scrub ();
-  ogv_vrf_bank_if #(.CFG(CFG)) wb_bank[NBANK] ();
   ogv_vrf_bank_if #(.CFG(CFG)) bank_wr[NBANK] ();
   ogv_alloc_if alloc ();
   ogv_wr_evt_if wr_evt[NBANK] ();
@@ -228,21 +225,6 @@ module ogv_vrf_tb_top #(
   assign alloc.tag   = alloc_tag;
   assign alloc.uop   = '0;
 
-  // The writeback network's bank writes to the VRF; a restore write (no
-  // writer is granted with it, none during the clear) carries the restored
-  // lanes' uncorrectable status.
-  for (genvar b = 0; b < NBANK; b++) begin : g_bank_wr
-    assign bank_wr[b].valid    = wb_bank[b].valid;
-    assign bank_wr[b].addr     = wb_bank[b].addr;
-    assign bank_wr[b].wdata    = wb_bank[b].wdata;
-    assign bank_wr[b].lane_we  = wb_bank[b].lane_we;
-    assign bank_wr[b].save     = wb_bank[b].save;
-    assign bank_wr[b].rst      = hb_rst_valid[b] && !init_busy;
-    assign bank_wr[b].rst_ue   = hb_rst_ue[b*NL+:NL];
-    assign wb_bank[b].old_word = bank_wr[b].old_word;
-    assign wb_bank[b].old_rep  = bank_wr[b].old_rep;
-  end
-
   for (genvar b = 0; b < NBANK; b++) begin : g_hb
     assign hb.rst_slot[b]         = hb_rst_slot[b*SW+:SW];
     assign hb.rst_ue[b]           = hb_rst_ue[b*NL+:NL];
@@ -267,7 +249,7 @@ module ogv_vrf_tb_top #(
       .div_wr     (div_wr),
       .misc_wr    (misc_wr),
       .scrub_wr   (scrub_wr),
-      .bank_wr    (wb_bank),
+      .bank_wr    (bank_wr),
       .wr_evt     (wr_evt),
       .hb         (hb),
       .flush_i    (1'b0),

@@ -587,11 +587,17 @@ report and the watchdog input) in a build folder of its own, for both
 configurations. Its
 environment (``hb_env.py``) plays issue, the units, the writeback network's
 history pushes (raw words: random data with their SECDED check bits, each
-with its per-lane ``push_rep`` mark, one push per bank per cycle and one in
-the ``ctl.flush`` cycle) and the watchdog,
+with its lane enables ``push_we`` and per-lane ``push_rep`` mark, one push
+per bank per cycle and one in the ``ctl.flush`` cycle), the VRF's answer
+``rst_rep`` the cycle after every restore write (from a responder the test
+sets) and the watchdog,
 with issue fed as the command front end does at a flush, and records the save bit of every
-allocation, every restore write and every response. Expected values come from
-this chapter's rules, not from the design:
+allocation, every restore write with its ``rst_ue`` and every response. The
+tests of the restore's report take their expected values from the bench's
+model ``hb_model.py`` (per entry slot, tag, word, lane enables and mark;
+live entries restored youngest first per bank; a lane word marked by
+``rep`` where the saving write wrote it, by ``rst_rep`` where it did not).
+Expected values come from this chapter's rules, not from the design:
 
 ==================== ==========================================================
 test                 what
@@ -650,6 +656,41 @@ commit_hb_rep        restores (trap head, and MCHECK head whose own entries
                      the trap completes MCHECK ECC_UE when any restored
                      word is uncorrectable, marked or not; an older
                      committed instruction's damaged word is never reported
+commit_hb_rep_we0    an entry whose saving write left lane l unwritten holds
+                     an uncorrectable word on lane l (every lane, both
+                     banks, trap head and machine-check head, both values of
+                     ``push_rep`` and ``rst_rep``): ``rst_rep`` set, no
+                     report; clear, one ``hb_ue`` report naming lane l two
+                     cycles after the restore write; MCHECK either way;
+                     ``hb.rst_ue`` names lane l in the restore write cycle
+commit_hb_rep_we1    the same with lane l written by the save: ``push_rep``
+                     decides, ``rst_rep`` is ignored for that lane
+commit_hb_rep_order  restores of a trap or MCHECK head and three younger
+                     instructions (one saving the head's slots a second
+                     time) over both banks, an older committed one's damage
+                     never restored: marked damage restored before the first
+                     unmarked word, through either mark, then any: one
+                     report two cycles after the earliest restore cycle with
+                     an unmarked word, naming one of its lanes; all damage
+                     marked: no report, MCHECK ECC_UE; no damage: no report,
+                     TRAP; ``hb.rst_ue`` of every restore write
+commit_hb_rep_end    the only uncorrectable lane word is in the restore's last
+                     write (the oldest entry of the bank that restores most;
+                     trap and MCHECK heads; unmarked through either mark, or
+                     marked): the report comes two cycles after that write
+                     although the restore ends and the buffer is cleared at
+                     once, and none for a marked word; the response no
+                     earlier than two cycles after that write
+commit_hb_rep_random episodes of one to five instructions (random kinds,
+                     LMUL and shared destinations; random damage, lane
+                     enables, marks and ``rst_rep``, or ``rst_rep`` from a
+                     model of the VRF's marks) that all commit, or in which
+                     one traps or takes a machine check: per bank the live
+                     entries youngest first, none of a committed one's; one
+                     report per restore exactly when an unmarked
+                     uncorrectable lane word is restored, at the model's
+                     cycle and lane; no report without a restore; every
+                     response
 ==================== ==========================================================
 
 When the harness does not build (a design without the history-buffer port),

@@ -6,15 +6,18 @@ One clocked loop, driven at the falling edge and sampled in the read-only
 phase after driving: it plays issue (queued allocations, held until
 accepted), the units (reports scheduled at a cycle), the writeback network
 (history pushes scheduled at a cycle, at most one per bank per cycle, each
-with its per-lane ``push_rep`` mark, and optionally one push in the
-ctl.flush cycle), the watchdog (pulses at a
-cycle) and an always-ready response sink. Issue follows the front end's
+with its per-lane lane enables ``push_we`` and ``push_rep`` mark, and
+optionally one push in the ctl.flush cycle; per bank, in the cycle after
+every restore write, the VRF's mark ``rst_rep`` of the word it overwrote,
+from a responder the test sets, and random bits in other cycles), the
+watchdog (pulses at a cycle) and an always-ready response sink. Issue follows the front end's
 flush rules (a held uop and every later one become FLUSHED shortcuts until a
 CLRTRAP; a CLRTRAP waits for an empty queue). It records every allocation with
 its tag and save bit (``hb.save`` of its index in the cycle after the
 allocation), the retirement cycle of every OK retirement (the cycle before
 its ``ctl.commit_valid`` pulse, which the chapter registers), every restore
-write (cycle, bank, slot, word), every ``hb_ue`` report (cycle and fault
+write (cycle, bank, slot, word; its ``rst_ue`` and the ``rst_rep`` given
+for it), every push with its lane enables and mark, every ``hb_ue`` report (cycle and fault
 record), every response, the flush cycles and the
 alloc.ready trace. ``exp_save()`` predicts an allocation's save bit from the
 chapter's save decision alone: the instruction may trap, or the completion
@@ -72,6 +75,17 @@ class HbEnv:
         self.pushes = collections.defaultdict(list)    # cycle -> [(bank, slot, tag, word)]
         self.pushed = []        # (cycle, bank, slot, tag, word)
         self.push_rep = {}      # (slot, word) -> push_rep lane mask of that push
+        self.push_info = []     # dicts: cycle, bank, slot, rec, tag, word, we, rep
+        # restore-write responder: (cycle, bank, slot, word) -> rst_rep lane
+        # mask for that write (None: random bits)
+        self.rst_rep_fn = None
+        self.rst_rep_sent = {}  # (restore write cycle, bank) -> rst_rep driven
+        self.rst_ue_got = {}    # (restore write cycle, bank) -> hb.rst_ue sampled
+        self._rst_prev = []     # restore writes of the previous cycle (bank, slot, word)
+        # bits the bench drives where a value is not defined (rst_rep outside
+        # the cycle after a restore write); a stream of its own, so that the
+        # tests' stimulus does not depend on it
+        self.junk = random.Random(seed * 7919 + 17)
         self.wdog = set()
         self.flush_push = []    # pushes to make in the next ctl.flush cycle
         self.restores = []      # (cycle, bank, slot, word)
@@ -100,10 +114,12 @@ class HbEnv:
         check_width(d.alloc_uop, UOP_FIELDS, "alloc_uop")
         assert len(d.cpl_data) == self.ncpl * width(CPL_FIELDS), "cpl_data width"
         assert len(d.hb_rst_word) == NB * self.ww, "hb_rst_word width"
+        for s in ("hb_push_we", "hb_push_rep", "hb_rst_rep", "hb_rst_ue"):
+            assert len(getattr(d, s)) == NB * self.nl, f"{s} width"
         cocotb.start_soon(Clock(d.clk, 10, unit="ns").start())
         for s in ("alloc_valid", "alloc_uop", "cpl_valid", "cpl_data", "buserr_valid",
                   "buserr_err", "hb_push_valid", "hb_push_slot", "hb_push_tag",
-                  "hb_push_word", "hb_push_rep", "wdog"):
+                  "hb_push_word", "hb_push_we", "hb_push_rep", "hb_rst_rep", "wdog"):
             getattr(d, s).value = 0
         d.m_rsp_tready.value = 1
         d.lsu_wr_idle.value = 1
@@ -176,15 +192,17 @@ class HbEnv:
             w |= lw << (72 * ln)
         return w
 
-    def push(self, at, rec, slot, word=None, rep=0):
+    def push(self, at, rec, slot, word=None, rep=0, we=None):
         """A history push of slot for rec at cycle at (or the next free cycle of
-        the slot's bank) with push_rep lane mask rep (the VRF's mark of the word);
-        returns the word pushed (a valid codeword unless given)."""
+        the slot's bank) with push_rep lane mask rep (the VRF's mark of the word)
+        and push_we lane mask we (the saving write's lane enables; every lane
+        unless given); returns the word pushed (a valid codeword unless given)."""
         bank = slot % NB
         word = self.codeword() if word is None else word
+        we = (1 << self.nl) - 1 if we is None else we
         while any(b == bank for b, *_ in self.pushes[at]):
             at += 1
-        self.pushes[at].append((bank, slot, rec, word, rep))
+        self.pushes[at].append((bank, slot, rec, word, rep, we))
         rec["last_push"] = max(rec.get("last_push", 0), at)
         return word
 
@@ -242,7 +260,7 @@ class HbEnv:
             d.cpl_valid.value = cv
             d.cpl_data.value = cd
             # writeback network: pushes
-            pv, ps, pt, pw, pr = 0, 0, 0, 0, 0
+            pv, ps, pt, pw, pr, pe = 0, 0, 0, 0, 0, 0
             todo = self.pushes.pop(c, [])
             if flush_now and self.flush_push:
                 todo += self.flush_push
@@ -252,6 +270,7 @@ class HbEnv:
                 self.error(f"cycle {c}: bench error: two pushes on one bank")
             for bank, slot, rec, word, *mark in todo:
                 rep = mark[0] if mark else 0
+                we = mark[1] if len(mark) > 1 else (1 << self.nl) - 1
                 if rec["tag"] is None:
                     self.error(f"cycle {c}: push for an entry not allocated yet")
                     continue
@@ -268,13 +287,31 @@ class HbEnv:
                 pt |= rec["tag"] << (bank * TAG_W)
                 pw |= word << (bank * self.ww)
                 pr |= rep << (bank * self.nl)
+                pe |= we << (bank * self.nl)
                 self.pushed.append((c, bank, slot, rec["tag"], word))
                 self.push_rep[(slot, word)] = rep
+                self.push_info.append(dict(cycle=c, bank=bank, slot=slot, rec=rec,
+                                           tag=rec["tag"], word=word, we=we, rep=rep))
             d.hb_push_valid.value = pv
             d.hb_push_slot.value = ps
             d.hb_push_tag.value = pt
             d.hb_push_word.value = pw
             d.hb_push_rep.value = pr
+            d.hb_push_we.value = pe
+            # the VRF's mark of each word a restore wrote in the previous cycle
+            rr = 0
+            for b in range(NB):
+                prev = [x for x in self._rst_prev if x[0] == b]
+                if prev:
+                    _, slot, word = prev[0]
+                    m = self.rst_rep_fn(c - 1, b, slot, word) if self.rst_rep_fn else None
+                    m = self.junk.getrandbits(self.nl) if m is None else m
+                    self.rst_rep_sent[(c - 1, b)] = m
+                else:
+                    m = self.junk.getrandbits(self.nl)
+                rr |= m << (b * self.nl)
+            d.hb_rst_rep.value = rr
+            self._rst_prev = []
             d.wdog.value = int(c in self.wdog)
             await ReadOnly()
             # sample
@@ -312,6 +349,9 @@ class HbEnv:
                     slot = (int(d.hb_rst_slot.value) >> (b * self.sw)) & ((1 << self.sw) - 1)
                     word = (int(d.hb_rst_word.value) >> (b * self.ww)) & ((1 << self.ww) - 1)
                     self.restores.append((c, b, slot, word))
+                    self._rst_prev.append((b, slot, word))
+                    self.rst_ue_got[(c, b)] = (int(d.hb_rst_ue.value) >> (b * self.nl)) & (
+                        (1 << self.nl) - 1)
             if int(d.m_rsp_tvalid.value) and int(d.m_rsp_tready.value):
                 self.rsps.append((c, unpack_rsp(int(d.m_rsp_tdata.value))))
             if int(d.hb_ue_valid.value):

@@ -24,7 +24,9 @@ BENCH = {
     "toplevel": "ogv_commit_tb",
     "tests": ["test_commit_hb_full", "test_commit_hb_restore", "test_commit_hb_flush",
               "test_commit_hb_free", "test_commit_hb_odd", "test_commit_wdog_report",
-              "test_commit_hb_mcheck", "test_commit_hb_rep"],
+              "test_commit_hb_mcheck", "test_commit_hb_rep", "test_commit_hb_rep_we0",
+              "test_commit_hb_rep_we1", "test_commit_hb_rep_order", "test_commit_hb_rep_end",
+              "test_commit_hb_rep_random"],
     "pkg": ["ogv_pkg.sv", "ogv_axis_if.sv", "ogv_alloc_if.sv", "ogv_cpl_if.sv",
             "ogv_buserr_if.sv", "ogv_ctl_if.sv", "ogv_fof_if.sv", "ogv_hb_if.sv", "ogv_fault_if.sv"],
     # the history buffer's common cells (as the commit bench: first-entry

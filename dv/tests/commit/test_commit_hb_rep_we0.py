@@ -1,0 +1,37 @@
+"""The restore's mark of a lane word the saving write did not write (commit
+chapter, History buffer: restore). An entry whose saving write left lane l
+unwritten (``push_we`` clear on lane l) holds an uncorrectable word on lane
+l: its saved copy is the word still in the register file, so the VRF's
+mark of the word the restore overwrites (``rst_rep``, the cycle after the
+restore write) decides, whatever the mark at the save (``push_rep``) says.
+Every lane, both banks, both values of ``push_rep`` and of ``rst_rep`` on
+lane l, with a trap head (the writer) and with a machine-check head (an
+FMA that saves nothing, taking a RESIDUE report or a watchdog expiry; the
+writer is younger). Expected per round (hb_lane_round): ``rst_rep`` set: no
+hb_ue report; clear: one report naming lane l, two cycles after the restore
+write; the head completes MCHECK (a trap: cause ECC_UE with its element);
+hb.rst_ue names lane l in the restore write cycle."""
+
+import cocotb
+
+from hb_env import HbEnv
+from hb_lane_round import lane_round, setup
+
+
+@cocotb.test()
+async def commit_hb_rep_we0(dut):
+    env = HbEnv(dut, seed=73)
+    await env.start()
+    await env.cycles(5)
+    setup(env)
+    rnd = 0
+    for lane, bank in ((ln, b) for ln in range(env.nl) for b in (0, 1)):
+        for rst in (1, 0):
+            for rep in (0, 1):
+                head = "trap" if rnd % 3 != 2 else "mcheck"
+                mc = "watchdog" if rnd % 2 else "residue"
+                label = (f"round {rnd} (lane {lane}, bank {bank}, we 0, rep {rep}, rst_rep "
+                         f"{rst}, {head} head)")
+                await lane_round(env, label, lane, bank, 0, rep, rst, head=head, mc=mc)
+                rnd += 1
+    env.finish("commit_hb_rep_we0")

@@ -6,18 +6,23 @@ One clocked loop, driven at the falling edge and sampled in the read-only
 phase after driving: it plays issue (queued allocations, held until
 accepted), the units (reports scheduled at a cycle), the writeback network
 (history pushes scheduled at a cycle, at most one per bank per cycle, each
-with its per-lane lane enables ``push_we`` and ``push_rep`` mark, and
-optionally one push in the ctl.flush cycle; per bank, in the cycle after
-every restore write, the VRF's mark ``rst_rep`` of the word it overwrote,
-from a responder the test sets, and random bits in other cycles), the
-watchdog (pulses at a cycle) and an always-ready response sink. Issue follows the front end's
+with its per-lane ``push_rep`` mark and ``push_we`` lane enables, all lanes
+unless given, and optionally one push in the ctl.flush cycle; and, the cycle
+after each restore write, ``hb.rst_rep``: the VRF's mark of the restored
+slot, from ``vrf_rep``, which a test may set, which a push clears on the
+lanes of its saving write and which the restore write then installs from
+its ``hb.rst_ue``, as the register file chapter says, or from a responder
+``rst_rep_fn`` that a test sets; random bits in the cycles that follow no
+restore write of the bank), the watchdog (pulses at a cycle) and an
+always-ready response sink. Issue follows the front end's
 flush rules (a held uop and every later one become FLUSHED shortcuts until a
 CLRTRAP; a CLRTRAP waits for an empty queue). It records every allocation with
 its tag and save bit (``hb.save`` of its index in the cycle after the
 allocation), the retirement cycle of every OK retirement (the cycle before
 its ``ctl.commit_valid`` pulse, which the chapter registers), every restore
-write (cycle, bank, slot, word; its ``rst_ue`` and the ``rst_rep`` given
-for it), every push with its lane enables and mark, every ``hb_ue`` report (cycle and fault
+write (cycle, bank, slot, word; and its ``hb.rst_ue`` lanes and the
+``hb.rst_rep`` driven for it), every push with its lane enables and mark,
+every ``hb_ue`` report (cycle and fault
 record), every response, the flush cycles and the
 alloc.ready trace. ``exp_save()`` predicts an allocation's save bit from the
 chapter's save decision alone: the instruction may trap, or the completion
@@ -75,16 +80,17 @@ class HbEnv:
         self.pushes = collections.defaultdict(list)    # cycle -> [(bank, slot, tag, word)]
         self.pushed = []        # (cycle, bank, slot, tag, word)
         self.push_rep = {}      # (slot, word) -> push_rep lane mask of that push
+        self.push_we = {}       # (slot, word) -> push_we lane mask of that push
+        self.vrf_rep = {}       # slot -> VRF mark returned after a restore write (0 if absent)
+        self.rst_marks = []     # (cycle, bank, slot, rst_ue, rst_rep) per restore write
+        self._rst_prev = []     # the previous cycle's restore writes: (bank, slot, rst_ue, word)
         self.push_info = []     # dicts: cycle, bank, slot, rec, tag, word, we, rep
         # restore-write responder: (cycle, bank, slot, word) -> rst_rep lane
-        # mask for that write (None: random bits)
+        # mask for that write (None: from vrf_rep)
         self.rst_rep_fn = None
-        self.rst_rep_sent = {}  # (restore write cycle, bank) -> rst_rep driven
-        self.rst_ue_got = {}    # (restore write cycle, bank) -> hb.rst_ue sampled
-        self._rst_prev = []     # restore writes of the previous cycle (bank, slot, word)
-        # bits the bench drives where a value is not defined (rst_rep outside
-        # the cycle after a restore write); a stream of its own, so that the
-        # tests' stimulus does not depend on it
+        # bits the bench drives where a value is not defined (rst_rep in a
+        # cycle that follows no restore write of the bank); a stream of its
+        # own, so that the tests' stimulus does not depend on it
         self.junk = random.Random(seed * 7919 + 17)
         self.wdog = set()
         self.flush_push = []    # pushes to make in the next ctl.flush cycle
@@ -290,6 +296,9 @@ class HbEnv:
                 pe |= we << (bank * self.nl)
                 self.pushed.append((c, bank, slot, rec["tag"], word))
                 self.push_rep[(slot, word)] = rep
+                self.push_we[(slot, word)] = we
+                # the saving write cleared the VRF's marks of the lanes it wrote
+                self.vrf_rep[slot] = self.vrf_rep.get(slot, 0) & ~we
                 self.push_info.append(dict(cycle=c, bank=bank, slot=slot, rec=rec,
                                            tag=rec["tag"], word=word, we=we, rep=rep))
             d.hb_push_valid.value = pv
@@ -298,20 +307,19 @@ class HbEnv:
             d.hb_push_word.value = pw
             d.hb_push_rep.value = pr
             d.hb_push_we.value = pe
-            # the VRF's mark of each word a restore wrote in the previous cycle
+            # the VRF's marks that the previous cycle's restore writes
+            # overwrote, then the marks those writes install (their rst_ue)
             rr = 0
-            for b in range(NB):
-                prev = [x for x in self._rst_prev if x[0] == b]
-                if prev:
-                    _, slot, word = prev[0]
-                    m = self.rst_rep_fn(c - 1, b, slot, word) if self.rst_rep_fn else None
-                    m = self.junk.getrandbits(self.nl) if m is None else m
-                    self.rst_rep_sent[(c - 1, b)] = m
-                else:
-                    m = self.junk.getrandbits(self.nl)
-                rr |= m << (b * self.nl)
-            d.hb_rst_rep.value = rr
+            for bank, slot, ue, word in self._rst_prev:
+                mark = self.rst_rep_fn(c - 1, bank, slot, word) if self.rst_rep_fn else None
+                mark = self.vrf_rep.get(slot, 0) if mark is None else mark
+                rr |= mark << (bank * self.nl)
+                self.rst_marks.append((c - 1, bank, slot, ue, mark))
+                self.vrf_rep[slot] = ue
+            for bank in sorted(set(range(NB)) - {x[0] for x in self._rst_prev}):
+                rr |= self.junk.getrandbits(self.nl) << (bank * self.nl)
             self._rst_prev = []
+            d.hb_rst_rep.value = rr
             d.wdog.value = int(c in self.wdog)
             await ReadOnly()
             # sample
@@ -348,10 +356,9 @@ class HbEnv:
                 if rv >> b & 1:
                     slot = (int(d.hb_rst_slot.value) >> (b * self.sw)) & ((1 << self.sw) - 1)
                     word = (int(d.hb_rst_word.value) >> (b * self.ww)) & ((1 << self.ww) - 1)
+                    ue = (int(d.hb_rst_ue.value) >> (b * self.nl)) & ((1 << self.nl) - 1)
                     self.restores.append((c, b, slot, word))
-                    self._rst_prev.append((b, slot, word))
-                    self.rst_ue_got[(c, b)] = (int(d.hb_rst_ue.value) >> (b * self.nl)) & (
-                        (1 << self.nl) - 1)
+                    self._rst_prev.append((b, slot, ue, word))
             if int(d.m_rsp_tvalid.value) and int(d.m_rsp_tready.value):
                 self.rsps.append((c, unpack_rsp(int(d.m_rsp_tdata.value))))
             if int(d.hb_ue_valid.value):

@@ -116,17 +116,17 @@ def decide(env, writes, label):
     unmarked one). Checks hb.rst_ue of every write on the way."""
     any_ue = False
     first = None
+    seen = {(c, b): (ue, rr) for c, b, _, ue, rr in env.rst_marks}
     for c, b, ent in writes:
         if ent is None:
             continue
         ue = word_ue(ent["word"], env.nl)
-        got = env.rst_ue_got.get((c, b))
-        env.check(got == ue, f"{label}: cycle {c} bank {b} (slot {ent['slot']}): hb.rst_ue "
-                             f"{got} in the restore write cycle, expected {ue}")
-        rr = env.rst_rep_sent.get((c, b))
-        if not env.check(rr is not None, f"{label}: cycle {c} bank {b}: no rst_rep given "
+        if not env.check((c, b) in seen, f"{label}: cycle {c} bank {b}: no rst_rep given "
                                          f"for the restore write"):
             continue
+        got, rr = seen[(c, b)]
+        env.check(got == ue, f"{label}: cycle {c} bank {b} (slot {ent['slot']}): hb.rst_ue "
+                             f"{got} in the restore write cycle, expected {ue}")
         open_ = ue & ~marked(ent, rr)
         any_ue = any_ue or ue != 0
         lanes = {ln for ln in range(env.nl) if open_ >> ln & 1}
@@ -162,8 +162,9 @@ def check_report(env, first, n_ue0, label):
 
 
 class ScriptedRep:
-    """rst_rep responder: per pushed entry (bank, slot, word) the lane mask
-    the test planned; random bits for a write of any other word."""
+    """rst_rep responder (hb_env rst_rep_fn): per pushed entry (bank, slot,
+    word) the lane mask the test planned; for a write of any other word the
+    environment's record of the VRF's marks."""
 
     def __init__(self, env):
         self.env = env
@@ -174,29 +175,6 @@ class ScriptedRep:
 
     def __call__(self, cycle, bank, slot, word):
         return self.plan.get((bank, slot, word))
-
-
-class VrfMarks:
-    """rst_rep responder that plays the VRF's marks: per slot and lane, the
-    mark before the restore write (reads before the restore left each lane's
-    mark set or clear: random at the slot's first restore write), and a
-    restore write installs the restored word's uncorrectable lanes as the
-    slot's mark (register file chapter, reported-since-written marks)."""
-
-    def __init__(self, env, rng):
-        self.env = env
-        self.rng = rng
-        self.mark = {}
-
-    def reset(self):
-        self.mark = {}
-
-    def __call__(self, cycle, bank, slot, word):
-        old = self.mark.get(slot)
-        if old is None:
-            old = self.rng.getrandbits(self.env.nl)
-        self.mark[slot] = word_ue(word, self.env.nl)
-        return old
 
 
 def plan_marks(rng, nl, dmg, open_):

@@ -8,9 +8,10 @@ trap enables, loads; random destinations, destinations shared between
 instructions, random LMUL, within the buffer's depth so that nothing
 waits). Every instruction that saves (the bench's save prediction, checked)
 pushes every destination beat, interleaved at random over both banks (the
-saves of one slot oldest writer first), each word with uncorrectable lane
-words on random lanes in about a third of the entries, random lane enables
-(``push_we``) and marks (``push_rep``). In a quarter of the episodes all
+saves of one slot oldest writer first), with random lane enables
+(``push_we``) and marks (``push_rep``); the words of none, a tenth or a
+third of the entries (a rate per episode) hold uncorrectable lane words on
+random lanes. In a quarter of the episodes all
 commit OK (their entries are freed and never restored); otherwise one of
 them takes a trap (an FMA with trap enables: FP; a load: LOAD_SLVERR) or a
 machine check (a report with the mcheck bit, RESIDUE or ECC_UE; a watchdog
@@ -18,9 +19,10 @@ expiry when it is the oldest) after every push of the episode, the older
 ones commit OK before it, the younger ones report OK or not at all. The
 bench answers every restore write with ``rst_rep``: per planned entry a
 random mask (with the damaged lanes marked or not at random through either
-mark), or, in some episodes, the VRF's marks (random before the restore; a
-restore write installs the restored word's uncorrectable lanes, so a slot
-saved twice finds the younger restore's marks).
+mark), or, in some episodes, the environment's record of the VRF's marks
+(random at the episode's start; a save clears the lanes it wrote, a restore
+write installs its ``rst_ue``, so a slot saved twice finds the younger
+restore's marks).
 
 Expected, from the model (hb_model: per entry slot, tag, word, lane enables
 and mark; the live entries restored youngest first per bank; lane l marked
@@ -39,10 +41,10 @@ import cocotb
 
 from hb_env import (C_ECC_UE, C_FP, C_LOAD_SLVERR, C_RESIDUE, C_WATCHDOG, NB, ST_FLUSHED,
                     ST_MCHECK, ST_OK, ST_TRAP, UNIT_FMA, UNIT_LOAD, HbEnv)
-from hb_model import (HbModel, ScriptedRep, VrfMarks, age_order, check_report, decide,
-                      match_restore, plan_marks)
+from hb_model import (HbModel, ScriptedRep, age_order, check_report, decide, match_restore,
+                      plan_marks)
 
-EPISODES = {0: 400, 1: 400}
+EPISODES = {0: 1600, 1: 2400}
 
 
 def prune(env, model):
@@ -55,8 +57,8 @@ def prune(env, model):
     env.pushed.clear()
     env.push_info.clear()
     env.push_rep.clear()
-    env.rst_rep_sent.clear()
-    env.rst_ue_got.clear()
+    env.push_we.clear()
+    env.rst_marks.clear()
     model._n = 0
 
 
@@ -90,14 +92,16 @@ async def commit_hb_rep_random(dut):
     rng = env.rng
     model = HbModel(env.nl)
     script = ScriptedRep(env)
-    vrf = VrfMarks(env, rng)
     stats = dict(trap=0, trap_clean=0, mcheck=0, ok=0, writes=0, reports=0, ue=0,
                  marked_only=0)
     for ep in range(EPISODES[env.config]):
         mode = "vrf" if ep % 4 == 3 else "script"
-        env.rst_rep_fn = vrf if mode == "vrf" else script
-        vrf.reset()
+        env.rst_rep_fn = None if mode == "vrf" else script
         script.plan.clear()
+        if mode == "vrf":
+            # the marks that reads before the episode left
+            env.vrf_rep = {s: rng.getrandbits(env.nl) for s in range(32 * env.bpr)}
+        p_dmg = rng.choice([0.0, 0.1, 0.35, 0.35])
         n = rng.randint(1, min(5, env.cq))
         recs = [env.alloc(u) for u in pick(env, rng, n)]
         label = f"episode {ep} ({len(recs)} instructions, rst_rep {mode})"
@@ -116,7 +120,7 @@ async def commit_hb_rep_random(dut):
         tk = t
         for k, (r, s) in enumerate(work):
             dmg = 0
-            if rng.random() < 0.35:
+            if rng.random() < p_dmg:
                 dmg = sum(1 << ln for ln in range(env.nl) if rng.random() < 0.5) or (
                     1 << rng.randrange(env.nl))
             opn = dmg & rng.getrandbits(env.nl)

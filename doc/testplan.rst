@@ -619,6 +619,36 @@ test_ecc_report_once     a double-bit error (SAF_INJECT TARGET 2) in lane word
                          found by the restore: responses and register file
                          against the model, SAF_CNT(2) exactly 1, SAF_SYND
                          ECC_UE alone, no other source counted, per case
+test_ecc_report_save_nx  main configuration only (one lane: fails as not
+                         run): lane word L >= 1 of beat 0 of v4 damaged; NX
+                         enabled; at VL 2 DIV v4 = 1.0 / 3.0 saves beat 0
+                         with lane word L past VL, then at VL = VLMAX MVVV
+                         v8 = v4 reads the word after the save: DIV MCHECK
+                         ECC_UE, flags NX, element 0, MVVV FLUSHED, SAF_CNT(2)
+                         exactly 1, SAF_SYND ECC_UE alone; every L >= 1;
+                         precondition: a read of the damaged word between
+                         the divide's write and the flush (VRF read ports)
+test_ecc_report_twice    one command reading the damaged word twice, alone:
+                         MAX v8 = max(v4, v4), DIV v8 = v4 / v4, MAX v4 =
+                         max(v4, v6) at VL = 2 x L + 1 (merge and source
+                         read), CVT FP16 to FP32 v8 = v4 (one source beat,
+                         two destination beats): MCHECK ECC_UE, SAF_CNT(2)
+                         exactly 1, SAF_SYND ECC_UE alone, per case
+test_ecc_report_fma_rd   an LMUL 2 FMA ADD whose group has a damaged word in
+                         two beats, and a lane-compare diagnosed FP32 and
+                         FP16 ADD reading a damaged word: MCHECK ECC_UE,
+                         SAF_CNT(2) exactly 1, no lane-compare report
+test_ecc_report_restore2 the same NX-trapping writer of v4 twice (FMA ADD at
+                         VL = VLMAX writing the damaged word; main
+                         configuration also DIV at VL 2, the word past VL),
+                         nothing reading the word between: both MCHECK
+                         ECC_UE (flags NX, element 0), SAF_CNT(2) 1 after the
+                         first restore and still 1 after the second
+test_ecc_report_again    2 x CQ_DEPTH + 1 readers of one damaged word (MVVV,
+                         FMA ADD, MAX with VS1 = VS2, DIV), each followed by
+                         CLRTRAP: each MCHECK ECC_UE and reported, SAF_CNT(2)
+                         1 and 2 after the first two, the number of readers
+                         at the end
 test_trap_back_to_back   traps (FP, load SLVERR, illegal) separated only by
                          CLRTRAP, FLUSHED writers between: responses and the
                          register file against the model

@@ -619,8 +619,9 @@ test_ecc_report_once     a double-bit error (SAF_INJECT TARGET 2) in lane word
                          found by the restore: responses and register file
                          against the model, SAF_CNT(2) exactly 1, SAF_SYND
                          ECC_UE alone, no other source counted, per case
-test_ecc_report_save_nx  main configuration only (one lane: fails as not
-                         run): lane word L >= 1 of beat 0 of v4 damaged; NX
+test_ecc_report_save_nx  main configuration only (``run.py`` ONE_CONFIG:
+                         one lane word per beat in the safety-monitor
+                         one): lane word L >= 1 of beat 0 of v4 damaged; NX
                          enabled; at VL 2 DIV v4 = 1.0 / 3.0 saves beat 0
                          with lane word L past VL, then at VL = VLMAX MVVV
                          v8 = v4 reads the word after the save: DIV MCHECK
@@ -1071,6 +1072,33 @@ test_perf_scrub          FP32 kernel of ``test_perf_fma_kernel`` with the
                          15 FMAs per cycle), and the full-pass time (target:
                          at most NSLOT x interval + SCRUB_WAIT_LIMIT cycles)
 ======================== =====================================================
+
+Three more top-level tests of the reports of one uncorrectable VRF word
+(programming model, Machine checks and the paragraph on restored words),
+each against the reference model with SAF_CNT(2) exactly 1 and SAF_SYND
+ECC_UE alone per case (base ``dv/env/ogv_ue_other_base.py``):
+
+============================ ==================================================
+Test                         Features
+============================ ==================================================
+test_ecc_report_other_reader a reader (STORE, MVVV or FMA, machine-checked,
+                             or the scrubber's walk read) reports the damaged
+                             word; a younger writer overwrites it whole,
+                             unread, and is saved; the restore writes it
+                             back with no second report
+test_ecc_report_trap_restore a flushed MVVV or FMA reader, or the walk read,
+                             reports the word; a younger writer saves it
+                             while overwriting it whole; an older LOAD's late
+                             SLVERR restores it: LOAD MCHECK ECC_UE with the
+                             trap's element, no second report
+test_ecc_report_after_save   main configuration only (``run.py`` ONE_CONFIG):
+                             at VL 2 a divide saves beat 0 of v4 with the
+                             damaged lane word L >= 1 past VL; a younger
+                             MVVV, flushed by an older LOAD's late SLVERR,
+                             reads the word after the save; the LOAD
+                             completes MCHECK ECC_UE (element 0), the restore
+                             makes no second report
+============================ ==================================================
 
 Segmented and fault-only-first accesses
 ---------------------------------------

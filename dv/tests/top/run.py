@@ -8,7 +8,10 @@ process of its own (a hang or crash stays local), several at once.
 
 --quick (default) runs the whole suite once per configuration on fixed seeds;
 --long repeats the random tests on more seeds with longer runs. Exits non-zero
-when any test fails or cannot run. The simulations of both configurations
+when any test fails or cannot run. A test whose case exists in one
+configuration only (ONE_CONFIG, with its reason) runs only there; the run
+prints that it is not run in the other, and naming it there with --tests
+fails. The simulations of both configurations
 wait in one queue and start longest first, by the durations table
 durations.tsv beside this script (durations.py writes it from a run's
 result files); a test without a row counts as the longest in the table.
@@ -46,6 +49,14 @@ RANDOM_TESTS = {"test_random_mix", "test_random_mix_notrap", "test_fma_fp32", "t
                 "test_misc_cvt_int", "test_random_mix_lcmp", "test_flush_wr_bp",
                 "test_flush_wr_chain", "test_random_mix_seg", "test_seg_unit",
                 "test_seg_strided", "test_random_mix_red", "test_random_mix_fp8"}
+# tests whose case exists in one configuration only, with the reason; the
+# other configuration does not run them, and naming one there fails
+ONE_CONFIG = {
+    "test_ecc_report_after_save": (0, "the case needs a lane word wholly past VL 2 in a "
+                                      "written beat: more than one lane per beat"),
+    "test_ecc_report_save_nx": (0, "the case needs a lane word wholly past VL 2 in a "
+                                   "written beat: more than one lane per beat"),
+}
 # OGV_DV_BUILD moves the build folders (several people can build at once)
 BUILD_ROOT = Path(os.environ.get("OGV_DV_BUILD", str(ROOT / "build" / "dv"))).resolve()
 # compile jobs of each of the two builds when --jobs allows (see main)
@@ -131,11 +142,21 @@ def main():
     build_jobs = max(ur.BUILD_JOBS, min(TOP_BUILD_JOBS, a.jobs // 2))
     builds = []
     for cfg in a.config or [0, 1]:
+        named = [t for t in a.tests.split(",") if t]
+        wrong = [t for t in named if ONE_CONFIG.get(t, (cfg,))[0] != cfg]
+        if wrong:
+            for t in wrong:
+                print(f"{t} cannot run in CONFIG {cfg}: {ONE_CONFIG[t][1]}")
+            return 1
+        for t in tests:
+            if ONE_CONFIG.get(t, (cfg,))[0] != cfg:
+                print(f"CONFIG={cfg}: {t} not run here ({ONE_CONFIG[t][1]})")
+        cfg_tests = [t for t in tests if ONE_CONFIG.get(t, (cfg,))[0] == cfg]
         srcs, incs, bdir, args = design(cfg, a.standin, a.filelist, a.coverage)
         seeds = [a.seed] if a.seed is not None else (LONG_SEEDS if a.long else QUICK_SEEDS)[cfg]
         sims = []
         for k, seed in enumerate(seeds):
-            for t in tests if k == 0 else [t for t in tests if t in RANDOM_TESTS]:
+            for t in cfg_tests if k == 0 else [t for t in cfg_tests if t in RANDOM_TESTS]:
                 env = {"OGV_CONFIG": str(cfg), "OGV_SEED": str(seed), "OGV_UNITS": a.units,
                        "OGV_LS_FUNCTS": a.ls_functs}
                 if a.long:

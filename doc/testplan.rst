@@ -1109,7 +1109,7 @@ load-store unit's bench in ``dv/tests/lsu``). Both configurations, the
 reordering test memory with random back-pressure unless the row says
 otherwise.
 
-============================ ===========================================
+============================ ==================================================
 Test                         Checks
 ============================ ==================================================
 test_seg_unit                unit-stride segmented loads and stores, every NF
@@ -1233,7 +1233,7 @@ out an expected RESULT, cause or element itself, it also checks the model's
 prediction against it (``expectation:`` failures), so that a model defect
 does not pass unnoticed.
 
-=========================== =====================================
+=========================== ===================================================
 Test                        Checks
 =========================== ===================================================
 test_seg_unit               every NF 2 to 8 with SEW 8, 16, 32, 64 and every

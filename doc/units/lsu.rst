@@ -55,7 +55,7 @@ Module               Function
                      beats, trim and segment index of a fault
 ``ogv_lsu_st_seg``   store gather: field beats of a segmented store to
                      stream beats in the store buffer
-``ogv_lsu_xpose`` field distribution network: two-half block buffer,
+``ogv_lsu_xpose``    field distribution network: two-half block buffer,
                      table-driven byte gather (both directions)
 ``ogv_lsu_pkg``      descriptors (``acc_desc``: the one descriptor of a
                      load-queue head and a new store entry), sizing

@@ -46,7 +46,20 @@ the figures of its runs.
     with the word, and the restore does not report a marked word
     (`test_ecc_report_once`, `test_ecc_report_other_reader`,
     `test_ecc_report_trap_restore`, history-buffer bench
-    `test_commit_hb_rep`, VRF bench `test_vrf_ue_mark`).
+    `test_commit_hb_rep`, VRF bench `test_vrf_ue_mark`);
+  - the same upset was still reported twice when a read came after the
+    save of a lane word that the saving write left unwritten, when a
+    restored word was saved and restored again, and when one instruction
+    read the word in two cycles (VS1 = VS2, a merge and a source read, a
+    widening source beat). The VRF now reports once per reading
+    instruction (the read ports carry its tag), counts reports instead of
+    cycles, reports nothing for a read held past its instruction's flush,
+    a restore write installs its words' marks, and the restore takes the
+    mark of a lane word the saving write left unwritten from the VRF
+    (`test_ecc_report_after_save`, `test_ecc_report_save_nx`,
+    `test_ecc_report_twice`, `test_ecc_report_fma_rd`,
+    `test_ecc_report_restore2`, `test_ecc_report_again`; VRF bench
+    `test_vrf_ue_*`, history-buffer bench `test_commit_hb_rep_*`).
 - **Third-release work on main after c015353:** the overlapped divide and
   square-root unit. Element masking, ECC on the load-store buffers and
   coalesced indexed accesses are not built.
@@ -251,12 +264,12 @@ accepts them, failing on any other failure; tests named in the other lists
 pass and are not accepted as failures.
 
 Failing tests:
-- `top::TestEccReportAfterSave`: in CONFIG 0 a lane word that a divide's
-  saved write leaves unwritten (wholly past VL) and that a flushed reader
-  reports after the save is reported again by the trap's restore
-  (SAF_CNT(2) = 2, against 1): the mark is taken at the save. In CONFIG 1
-  the case cannot be built (one lane word per beat), and the test fails as
-  not run.
+- none.
+
+Tests run in one configuration only (`dv/tests/top/run.py`, ONE_CONFIG):
+`test_ecc_report_after_save` and `test_ecc_report_save_nx` run in CONFIG 0
+only; their case needs a lane word wholly past VL 2 in a written beat, and
+CONFIG 1 has one lane word per beat.
 
 Release 2.0 sign-off, not complete (the candidate c015353):
 - `make pnr`: only ogv_divsqrt was attempted, on the RTL of 1ff9df1 (the
@@ -360,9 +373,7 @@ Weaknesses and untested areas:
   lane-compare cases use no trap enables and never overlap; the chain test
   checks beat-level overlap on its first strip; the performance tests run
   without back-pressure; FDOT4 beside the scrubber or a quiesce is not
-  tested. Whether a second, flushed reader of a damaged word counts the
-  ECC report again is not specified (the test lets one instruction read
-  it).
+  tested; the FDOT4 ECC test lets one instruction read the damaged word.
 - FP8 conversion tests: the CI run narrows two source groups of boundary
   values per pair (all with `--long`); the instruction-level self-test
   compares the directed modes with the model's own FP8 arithmetic (the
@@ -408,33 +419,22 @@ Weaknesses and untested areas:
 - Machine-check restore: LMUL-8 stalls on the fit check are unmeasured; a
   damaged word may sit under a younger FLUSHED writer (not arranged); a
   store cannot be undone, so tests arrange its checks.
-- ECC_UE reports that still break "exactly once" (programming model,
-  Machine checks), each seen in a throwaway top-level probe on the RTL
-  before the mend (SAF_CNT(2) read back) or found by reading:
-  - the mark is taken at the save: a lane word that the saving write leaves
-    unwritten (the divide unit's lane word wholly past VL) and that a
-    younger reader, flushed by an older trap, reports after the save is
-    reported again by the restore (2; `top::TestEccReportAfterSave`);
-    a restore write clears the mark, so a restored damaged word that is
-    saved and restored again with no read between is reported again;
-  - a MISC or divide instruction that reads one damaged lane word in two
-    steps (VS1 = VS2, a 16-bit or widening source beat, the merge read and
-    a source in the destination) reports it twice (2); the VRF reports
-    every read;
-  - a damaged word read by a machine-checked instruction and by a younger
-    one that it flushes is counted once per read cycle (1 or 2, by timing);
+- ECC_UE reports (programming model, Machine checks):
   - an FMA operand taken from the forwarding bus still reads the VRF, so a
-    damaged stale word there is reported with no machine check (1);
-  - a restore that writes back several damaged words reports one (one
-    report per restore); the others are reported when read or scrubbed
-    later;
-  - the VRF's report counts cycles, not errors: a restore's report and a
-    read error in the same cycle count once (read only);
-  - a shared-port read left presented at a flush still reports the error of
-    the word it is granted after the flush (read only);
-  - a double-bit word that the scrubber finds is reported once per pass
-    and again by every instruction that reads it (the scrubber chapter's
-    rule; "one upset is reported once" is written for corrected words).
+    damaged stale word there is reported with no machine check (1; seen in
+    a throwaway top-level probe before the per-instruction report);
+  - a younger instruction that an older machine check flushes reports its
+    own read of the same damaged word when that read came before or in the
+    flush cycle, so the count is 1 or 2 by timing (the programming model's
+    rule: a flushed instruction's reads up to its flush are reported);
+  - a damaged word that the scrubber finds is reported on every pass and by
+    every instruction that reads it (the scrubber chapter's rule: "one upset
+    is reported once" is written for corrected words);
+  - a restore reports once however many unreported damaged words it writes
+    back, and marks them all reported: a later restore of one of them makes
+    no report; a later reader still reports it (its own machine check);
+  - a read that is orphaned by a flush still reports a corrected word on
+    ECC_CE (the corrected-error report is per read, as before).
 - Reference model: a load that traps after writing a beat that held an
   uncorrectable word is predicted TRAP, where the restore makes it MCHECK
   ECC_UE with the trap's element (programming model, traps); which beats a

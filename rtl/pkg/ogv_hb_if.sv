@@ -4,9 +4,10 @@
 //            pushes per bank the slot, tag, raw old word and lane enables of
 //            every saving write; commit writes restored words back per bank
 //            through the network (raw 72-bit lane words, check bits as stored,
-//            rst_ue: lane word uncorrectable). push_rep and rst_rep are the
-//            VRF's marks (bank_wr.old_rep) of the saved word at the save and of
-//            the word a restore overwrites: lane words whose error a read has
+//            with the marks to put back: rst_mark on the lanes rst_mark_we
+//            that the saving write wrote). push_rep and rst_rep are the VRF's
+//            marks (bank_wr.old_rep) of the saved word at the save and of the
+//            word a restore overwrites: lane words whose error a read has
 //            already reported; their restore makes no second report.
 // Latency  : a push is valid the cycle after the saving write's grant; a
 //            restore write is performed in the cycle it is valid, rst_rep is
@@ -26,7 +27,8 @@ interface ogv_hb_if #(
   logic [NB-1:0] rst_valid;  // restore write per bank
   ogv_pkg::slot_t [NB-1:0] rst_slot;
   logic [NB-1:0][NL-1:0][WW-1:0] rst_word;
-  logic [NB-1:0][NL-1:0] rst_ue;  // restored lane uncorrectable
+  logic [NB-1:0][NL-1:0] rst_mark_we;  // restore: lanes the saving write wrote
+  logic [NB-1:0][NL-1:0] rst_mark;  // ... their marks at the save
   // writeback network -> commit
   logic [NB-1:0] push_valid;  // saved old word per bank
   ogv_pkg::slot_t [NB-1:0] push_slot;
@@ -41,7 +43,8 @@ interface ogv_hb_if #(
       output rst_valid,
       output rst_slot,
       output rst_word,
-      output rst_ue,
+      output rst_mark_we,
+      output rst_mark,
       input push_valid,
       input push_slot,
       input push_tag,
@@ -55,7 +58,8 @@ interface ogv_hb_if #(
       input rst_valid,
       input rst_slot,
       input rst_word,
-      input rst_ue,
+      input rst_mark_we,
+      input rst_mark,
       output push_valid,
       output push_slot,
       output push_tag,

@@ -4,13 +4,13 @@
 //            the low 64 bits, SECDED check bits above) and per-lane write
 //            enables. The VRF may XOR an injected error into a lane word.
 //            save asks the VRF to read the old word of addr on the bank's
-//            history read port; old_word returns it raw (72 bits per lane)
-//            and old_rep its mark per lane: a read that the VRF's ECC report
-//            covers (an instruction's or the scrubber's) found that lane word
-//            uncorrectable after it was last written, so it has been reported.
-//            rst marks a history restore write: the marks of its lane words
-//            become rst_ue (restored word uncorrectable: reported, by a read
-//            or by the restore), and old_rep returns the marks before it.
+//            history port; old_word returns it raw and old_rep its mark per
+//            lane (a read that the ECC report covers found the lane word
+//            uncorrectable after it was last written: it has been reported).
+//            rst marks a history restore write: it puts back the marks of
+//            the save, rst_mark on the lanes rst_mark_we (those the saving
+//            write wrote), keeps the other marks (those lane words were never
+//            overwritten), and old_rep returns the marks before it.
 // Latency  : the RAM is written at the end of the cycle in which valid is
 //            high; a read requested in the next cycle returns the new word.
 //            old_word and old_rep are valid the cycle after save, old_rep
@@ -29,8 +29,9 @@ interface ogv_vrf_bank_if #(
   ogv_vrf_pkg::word_t [NL-1:0] wdata;
   logic               [NL-1:0] lane_we;
   logic                        save;  // read the old word of addr (history port)
-  logic                        rst;  // restore write: install the marks rst_ue
-  logic               [NL-1:0] rst_ue;  // restored lane word uncorrectable
+  logic                        rst;  // restore write: put back the saved marks
+  logic               [NL-1:0] rst_mark_we;  // lanes whose mark the restore sets
+  logic               [NL-1:0] rst_mark;  // their marks at the save
   ogv_vrf_pkg::word_t [NL-1:0] old_word;  // raw old word, the cycle after save
   logic               [NL-1:0] old_rep;  // its lane words already reported uncorrectable
 
@@ -41,7 +42,8 @@ interface ogv_vrf_bank_if #(
       output lane_we,
       output save,
       output rst,
-      output rst_ue,
+      output rst_mark_we,
+      output rst_mark,
       input old_word,
       input old_rep
   );
@@ -52,7 +54,8 @@ interface ogv_vrf_bank_if #(
       input lane_we,
       input save,
       input rst,
-      input rst_ue,
+      input rst_mark_we,
+      input rst_mark,
       output old_word,
       output old_rep
   );

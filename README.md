@@ -48,14 +48,14 @@ the figures of its runs.
     `test_ecc_report_trap_restore`, history-buffer bench
     `test_commit_hb_rep`, VRF bench `test_vrf_ue_mark`);
   - the same upset was still reported twice when a read came after the
-    save of a lane word that the saving write left unwritten, when a
-    restored word was saved and restored again, and when one instruction
+    save of a lane word that the saving write left unwritten, when a word
+    that a read had reported was restored twice, and when one instruction
     read the word in two cycles (VS1 = VS2, a merge and a source read, a
     widening source beat). The VRF now reports once per reading
     instruction (the read ports carry its tag), counts reports instead of
     cycles, reports nothing for a read held past its instruction's flush,
-    a restore write installs its words' marks, and the restore takes the
-    mark of a lane word the saving write left unwritten from the VRF
+    a restore write puts back the marks of the save, and the restore takes
+    the mark of a lane word the saving write left unwritten from the VRF
     (`test_ecc_report_after_save`, `test_ecc_report_save_nx`,
     `test_ecc_report_twice`, `test_ecc_report_fma_rd`,
     `test_ecc_report_restore2`, `test_ecc_report_again`; VRF bench
@@ -431,8 +431,8 @@ Weaknesses and untested areas:
     every instruction that reads it (the scrubber chapter's rule: "one upset
     is reported once" is written for corrected words);
   - a restore reports once however many unreported damaged words it writes
-    back, and marks them all reported: a later restore of one of them makes
-    no report; a later reader still reports it (its own machine check);
+    back (one machine check); the others are reported by their next
+    reader, scrubber pass or restore;
   - a read that is orphaned by a flush still reports a corrected word on
     ECC_CE (the corrected-error report is per read, as before).
 - Reference model: a load that traps after writing a beat that held an

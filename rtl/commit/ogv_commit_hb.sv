@@ -9,7 +9,9 @@
 //            ogv_commit_hb_bank per VRF bank; an OK retirement's tag and
 //            unused reservation, and a trap retirement's clear, are
 //            registered and reach the banks in the next cycle. A restore runs
-//            every bank in parallel; an uncorrectable restored word sets ue_o;
+//            every bank in parallel, each write with its entry's lane enables
+//            and marks (hb.rst_mark_we, hb.rst_mark: the VRF puts them back);
+//            an uncorrectable restored word sets ue_o;
 //            the first one not marked reported (the bank's decision, the cycle
 //            after its write) is reported (hb_ue), once per restore.
 // Latency  : fits_o is combinational on the allocation's uop; pushes and
@@ -183,16 +185,15 @@ module ogv_commit_hb #(
         .wr_slot_o    (hb.rst_slot[b]),
         .wr_word_o    (hb.rst_word[b]),
         .wr_ue_o      (bue[b]),
+        .wr_mark_we_o (hb.rst_mark_we[b]),
+        .wr_mark_o    (hb.rst_mark[b]),
         .rst_rep_i    (hb.rst_rep[b]),
         .wr_ue_unrep_o(bue_unrep[b])
     );
 
-    // The restored lane words' status, to the VRF's marks in the write cycle.
-    assign hb.rst_ue[b] = bue[b];
-
-    assign occ[b]       = occ_b;
+    assign occ[b]    = occ_b;
     // HBD + CW-bit values: compare one bit wider to avoid a wrap.
-    assign fits_b[b]    = ({1'b0, occ[b]} + {1'b0, resv[b]} + {1'b0, need[b]}) <= (CW + 1)'(HBD);
+    assign fits_b[b] = ({1'b0, occ[b]} + {1'b0, resv[b]} + {1'b0, need[b]}) <= (CW + 1)'(HBD);
   end
 
   assign fits_o = &fits_b;

@@ -7,10 +7,10 @@
 //            OK retirement) frees the tag's entries; the head moves to the
 //            first live entry (find-first) or to the tail. A restore walks from
 //            the tail down to the head, one entry per cycle, and writes every
-//            live entry back (youngest first) with its decode (wr_ue_o: lanes
-//            uncorrectable); the cycle after, wr_ue_unrep_o gives those lanes
-//            not marked: by push_rep where the save wrote the lane, else by
-//            the VRF's mark that the restore write overwrote (rst_rep_i).
+//            live entry back (youngest first) with its decode (wr_ue_o: lanes uncorrectable)
+//            and its marks (wr_mark_we_o, wr_mark_o: push_we, push_rep); the cycle after,
+//            wr_ue_unrep_o gives those lanes not marked: by push_rep where the save wrote
+//            the lane, else by the VRF's mark that the restore write kept (rst_rep_i).
 // Latency  : a push, free or clear acts at the clock edge (the head follows a
 //            free one cycle later); a restore write follows the read of its
 //            entry by one cycle, its decision the write by one; busy_o falls
@@ -51,6 +51,8 @@ module ogv_commit_hb_bank #(
     output ogv_pkg::slot_t wr_slot_o,
     output logic [CFG.nlanes-1:0][ogv_pkg::LANE_ECC_W-1:0] wr_word_o,
     output logic [CFG.nlanes-1:0] wr_ue_o,  // lane uncorrectable (status, write cycle)
+    output logic [CFG.nlanes-1:0] wr_mark_we_o,  // lane written by the saving write
+    output logic [CFG.nlanes-1:0] wr_mark_o,  // ... its mark at the save (to put back)
     input logic [CFG.nlanes-1:0] rst_rep_i,  // VRF marks overwritten (cycle after the write)
     output logic [CFG.nlanes-1:0] wr_ue_unrep_o  // ... not marked (report, cycle after)
 );
@@ -251,13 +253,13 @@ module ogv_commit_hb_bank #(
   // Decode of the restored word and the report decision
   // ---------------------------------------------------------------------------
   // Only the uncorrectable status is used (the word is written back as
-  // stored); it goes out in the write cycle (status, and the VRF's marks of
-  // the restored lane words). A lane that the saving write wrote is marked by
-  // its mark at the save (reads after the save read newer data); a lane it
-  // did not write is the word still in the VRF, marked by the VRF's mark that
-  // the restore write overwrites, which the VRF returns the cycle after. So
-  // the write cycle's terms are registered and the decision is made in the
-  // next cycle, with rst_rep_i.
+  // stored); it goes out in the write cycle (status). A lane that the saving
+  // write wrote is marked by its mark at the save (reads after the save read
+  // newer data), which the restore write puts back in the VRF; a lane it did
+  // not write is the word still in the VRF, marked by the VRF's mark, which
+  // the restore write keeps and the VRF returns the cycle after. So the write
+  // cycle's terms are registered and the decision is made in the next cycle,
+  // with rst_rep_i.
   logic          dec_q;  // a restore write was made in the cycle before
   logic [NL-1:0] unrep_save_q;  // uncorrectable, written by the save, not marked
   logic [NL-1:0] unrep_vrf_q;  // uncorrectable, not written by the save
@@ -274,7 +276,9 @@ module ogv_commit_hb_bank #(
     );
   end
 
-  assign wr_ue_o = {NL{rd_q}} & dec_ue;
+  assign wr_ue_o      = {NL{rd_q}} & dec_ue;
+  assign wr_mark_we_o = {NL{rd_q}} & rd_we_q;
+  assign wr_mark_o    = {NL{rd_q}} & rd_rep_q;
 
   // Not reset by a clear: a decision and its report are never cut short (the
   // parent clears or restarts only after busy_o has fallen).

@@ -5,6 +5,8 @@
 //            full, no push and no freeing during a restore, the restore
 //            pointer between head and tail, restore reads in strictly
 //            decreasing push order (youngest first) and only of live entries;
+//            a restore write carries its entry's push_we and push_rep as the
+//            marks to put back (wr_mark_we_o, wr_mark_o; zero between writes);
 //            a restored lane reported as new (wr_ue_unrep_o, the cycle after
 //            its write) is exactly an uncorrectable lane (wr_ue_o) not marked:
 //            its push's mark (push_rep) where the push's lane enable
@@ -38,6 +40,8 @@ module ogv_commit_hb_chk #(
     input logic [CFG.nlanes-1:0] push_rep_i,
     input logic                  wr_valid_o,
     input logic [CFG.nlanes-1:0] wr_ue_o,
+    input logic [CFG.nlanes-1:0] wr_mark_we_o,
+    input logic [CFG.nlanes-1:0] wr_mark_o,
     input logic [CFG.nlanes-1:0] rst_rep_i,
     input logic [CFG.nlanes-1:0] wr_ue_unrep_o,
     input logic                  busy_o
@@ -133,6 +137,11 @@ module ogv_commit_hb_chk #(
   assert property (rd_en && prev_q |-> step_dist < prev_dist_q)
   else $error("ogv_commit_hb: restore not youngest-first");
 
+  a_mark_back :
+  assert property (wr_valid_o ? (wr_mark_we_o == rd_we_q && wr_mark_o == rd_mark_q) :
+      (wr_mark_we_o == '0 && wr_mark_o == '0))
+  else $error("ogv_commit_hb: restore write marks differ from its entry's lane enables and marks");
+
   a_rep_mask :
   assert property (wr_ue_unrep_o == (dec_ue_q & ~exp_marked))
   else $error("ogv_commit_hb: restored uncorrectable lanes to report are not the unmarked ones");
@@ -165,6 +174,8 @@ bind ogv_commit_hb_bank ogv_commit_hb_chk #(
     .push_rep_i   (push_rep_i),
     .wr_valid_o   (wr_valid_o),
     .wr_ue_o      (wr_ue_o),
+    .wr_mark_we_o (wr_mark_we_o),
+    .wr_mark_o    (wr_mark_o),
     .rst_rep_i    (rst_rep_i),
     .wr_ue_unrep_o(wr_ue_unrep_o),
     .busy_o       (busy_o)

@@ -502,7 +502,8 @@ module ogv_vrf #(
   // ---------------------------------------------------------------------------
   // Reported-since-written marks per bank (ogv_vrf_ue_mark): set by the
   // uncorrectable lanes of the reads that the ECC_UE report covers (ue_rep),
-  // cleared by every bank write, installed by a restore write (rst_ue), returned
+  // cleared by every bank write; a restore write puts back the marks of the
+  // save (rst_mark on the lanes rst_mark_we) and keeps the others. Returned
   // with the old word of a save and after a restore write (bank_wr.old_rep).
   // ---------------------------------------------------------------------------
   for (genvar b = 0; b < NBANK; b++) begin : g_mark
@@ -510,16 +511,17 @@ module ogv_vrf #(
         .CFG  (CFG),
         .NREAD(NREAD)
     ) u_mark (
-        .clk       (clk),
-        .rst_ni    (rst_ni),
-        .we_i      (bank_we[b]),
-        .waddr_i   (bank_wr[b].addr),
-        .save_i    (bank_wr[b].save),
-        .rst_i     (bank_wr[b].rst),
-        .rst_ue_i  (bank_wr[b].rst_ue),
-        .rep_i     (ue_rep[b]),
-        .rep_addr_i(raddr_q[b]),
-        .old_rep_o (bank_wr[b].old_rep)
+        .clk          (clk),
+        .rst_ni       (rst_ni),
+        .we_i         (bank_we[b]),
+        .waddr_i      (bank_wr[b].addr),
+        .save_i       (bank_wr[b].save),
+        .rst_i        (bank_wr[b].rst),
+        .rst_mark_we_i(bank_wr[b].rst_mark_we),
+        .rst_mark_i   (bank_wr[b].rst_mark),
+        .rep_i        (ue_rep[b]),
+        .rep_addr_i   (raddr_q[b]),
+        .old_rep_o    (bank_wr[b].old_rep)
     );
   end
 

@@ -64,17 +64,18 @@ bind ogv_vrf_ue_mark ogv_vrf_ue_mark_chk #(
     .CFG  (CFG),
     .NREAD(NREAD)
 ) u_ue_mark_chk (
-    .clk       (clk),
-    .rst_ni    (rst_ni),
-    .we_i      (we_i),
-    .waddr_i   (waddr_i),
-    .save_i    (save_i),
-    .rst_i     (rst_i),
-    .rst_ue_i  (rst_ue_i),
-    .rep_i     (rep_i),
-    .rep_addr_i(rep_addr_i),
-    .mark_q    (mark_q),
-    .old_rep_o (old_rep_o)
+    .clk          (clk),
+    .rst_ni       (rst_ni),
+    .we_i         (we_i),
+    .waddr_i      (waddr_i),
+    .save_i       (save_i),
+    .rst_i        (rst_i),
+    .rst_mark_we_i(rst_mark_we_i),
+    .rst_mark_i   (rst_mark_i),
+    .rep_i        (rep_i),
+    .rep_addr_i   (rep_addr_i),
+    .mark_q       (mark_q),
+    .old_rep_o    (old_rep_o)
 );
 
 bind ogv_vrf_ue_report ogv_vrf_ue_report_chk #(

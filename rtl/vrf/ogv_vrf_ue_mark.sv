@@ -4,12 +4,13 @@
 //            VRF's ECC_UE report covers), unless the bank wrote (w, l) in t
 //            (the read returned the word before that write) or writes it in
 //            t+1 (the write wins); a write of (w, l) clears it (instruction,
-//            scrubber and clear writes), a restore write (rst_i) sets it to
-//            rst_ue_i[l]. For a save or a restore write of word w in cycle t,
-//            old_rep_o in t+1 holds per lane the mark of w held in t, OR a set
-//            of w formed in t, OR a report formed in t+1 by a read of w
-//            addressed in t (it returned the word before the write).
-// Latency  : the mark changes at the end of the write cycle (clear, install)
+//            scrubber and clear writes). A restore write (rst_i) sets it to
+//            rst_mark_i[l] on the lanes of rst_mark_we_i and leaves the other
+//            lanes as if unwritten (their lane words were never overwritten).
+//            For a save or a restore write of word w in cycle t, old_rep_o in
+//            t+1 holds per lane the mark of w held in t, OR a set of w formed
+//            in t, OR a report formed in t+1 by a read of w addressed in t.
+// Latency  : the mark changes at the end of the write cycle (clear, restore)
 //            and of the report cycle (set); old_rep_o is valid the cycle after
 //            save_i or rst_i: one flop per lane ORed with that cycle's reports
 //            of the word (registered addresses compared; the decode ahead).
@@ -28,9 +29,10 @@ module ogv_vrf_ue_mark #(
     input  logic [   NL-1:0]         we_i,
     input  logic [   AW-1:0]         waddr_i,
     input  logic                     save_i,
-    // restore write (with the write) and its restored lanes' uncorrectable status
+    // restore write (with the write): lanes whose mark it puts back, and those marks
     input  logic                     rst_i,
-    input  logic [   NL-1:0]         rst_ue_i,
+    input  logic [   NL-1:0]         rst_mark_we_i,
+    input  logic [   NL-1:0]         rst_mark_i,
     // uncorrectable lanes reported this cycle per read port, and the word
     // address each port read in the previous cycle (registered)
     input  logic [NREAD-1:0][NL-1:0] rep_i,
@@ -43,18 +45,27 @@ module ogv_vrf_ue_mark #(
     $fatal(1, "ogv_vrf_ue_mark: NREAD must be at least 1 and the bank at least 2 words deep");
   end
 
-  // The bank write of the previous cycle (a read in that cycle returned the
+  // Lanes whose mark this cycle's write sets: every written lane, but of a
+  // restore write only those the saving write wrote (rst_mark_we_i); a lane
+  // word a restore writes back unchanged keeps its mark and its reads' sets.
+  logic [NL-1:0] mark_we;
+  logic [NL-1:0] mark_val;
+
+  assign mark_we  = rst_i ? (we_i & rst_mark_we_i) : we_i;
+  assign mark_val = rst_i ? rst_mark_i : '0;
+
+  // The mark write of the previous cycle (a read in that cycle returned the
   // word before it).
   logic [NL-1:0] wr_we_q;
   logic [AW-1:0] wr_addr_q;
 
   always_ff @(posedge clk) begin
     if (!rst_ni) wr_we_q <= '0;
-    else wr_we_q <= we_i;
+    else wr_we_q <= mark_we;
   end
 
   always_ff @(posedge clk) begin
-    if (|we_i) wr_addr_q <= waddr_i;
+    if (|mark_we) wr_addr_q <= waddr_i;
   end
 
   // Reports that may set the mark: not of a word written in their read cycle.
@@ -64,8 +75,8 @@ module ogv_vrf_ue_mark #(
     assign set_ok[p] = rep_i[p] & ~(wr_we_q &{NL{rep_addr_i[p] == wr_addr_q}});
   end
 
-  // Mark array: set by the qualifying reports; a write of the lane word wins:
-  // it clears the mark, or installs rst_ue_i for a restore write.
+  // Mark array: set by the qualifying reports; a mark write of the lane word
+  // wins: it clears the mark, or puts back rst_mark_i for a restore write.
   logic [DEPTH-1:0][NL-1:0] mark_q;
   logic [DEPTH-1:0][NL-1:0] set_w;
 
@@ -80,13 +91,11 @@ module ogv_vrf_ue_mark #(
 
   for (genvar w = 0; w < DEPTH; w++) begin : g_word
     logic [NL-1:0] hit;
-    logic [NL-1:0] inst;
-    assign hit  = we_i & {NL{waddr_i == AW'(w)}};
-    assign inst = rst_ue_i & {NL{rst_i}};
+    assign hit = mark_we & {NL{waddr_i == AW'(w)}};
 
     always_ff @(posedge clk) begin
       if (!rst_ni) mark_q[w] <= '0;
-      else mark_q[w] <= ((mark_q[w] | set_w[w]) & ~hit) | (inst & hit);
+      else mark_q[w] <= ((mark_q[w] | set_w[w]) & ~hit) | (mark_val & hit);
     end
   end
 

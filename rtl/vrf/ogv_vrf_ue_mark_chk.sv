@@ -1,16 +1,17 @@
 // ogv_vrf_ue_mark_chk: bound assertion checker of ogv_vrf_ue_mark (bound by
 // ogv_vrf_bind).
 // Function : from its own record, per word and lane, of the cycle of the last
-//            write, the value that write installed (a restore write's rst_ue,
-//            else 0) and the latest read cycle whose read reported the lane
-//            uncorrectable: a mark rises only in the cycle after such a report
-//            of that word or after a restore write installing it, a mark
-//            equals the installed value in the cycle after a write of that lane
-//            word, every mark equals "installed, or a report of a read after
-//            the last write", and old_rep equals "installed by the word's last
-//            write, or a read after that write and no later than the save or
-//            restore write reported it" in the cycle after every save and
-//            restore write, for every lane.
+//            mark write (a write of the lane, but of a restore write only the
+//            lanes of rst_mark_we), the value it set (a restore write's
+//            rst_mark, else 0) and the latest read cycle whose read reported
+//            the lane uncorrectable: a mark rises only in the cycle after such
+//            a report of that word or after a restore write setting it; after
+//            a mark write the mark equals the value set; a restore write keeps
+//            the marks of its other lanes; every mark equals "set by the last
+//            mark write, or a report of a read after it"; and old_rep equals
+//            "set by the word's last mark write, or a read after that write
+//            and no later than the save or restore write reported it" in the
+//            cycle after every save and restore write, for every lane.
 // Latency  : none (checker only).
 // Handshake: observes the bank write, the saves, restores and read reports.
 module ogv_vrf_ue_mark_chk #(
@@ -28,7 +29,8 @@ module ogv_vrf_ue_mark_chk #(
     input logic [   AW-1:0]         waddr_i,
     input logic                     save_i,
     input logic                     rst_i,
-    input logic [   NL-1:0]         rst_ue_i,
+    input logic [   NL-1:0]         rst_mark_we_i,
+    input logic [   NL-1:0]         rst_mark_i,
     input logic [NREAD-1:0][NL-1:0] rep_i,
     input logic [NREAD-1:0][AW-1:0] rep_addr_i,
     input logic [DEPTH-1:0][NL-1:0] mark_q,
@@ -46,21 +48,22 @@ module ogv_vrf_ue_mark_chk #(
   end
   assign chk_off = !rst_ni || !rst_past_q;
 
-  // cyc_q: this cycle's stamp. wr_cyc_q: the cycle of the last write of each
-  // lane word (before this cycle). rd_cyc_q: the latest read cycle of a read
+  // cyc_q: this cycle's stamp. wr_cyc_q: the cycle of the last mark write of
+  // each lane word (before this cycle). rd_cyc_q: the latest read cycle of a read
   // that reported the lane word uncorrectable, from reports before this cycle.
   logic [   CW-1:0]                 cyc_q;
   logic [DEPTH-1:0][NL-1:0][CW-1:0] wr_cyc_q;
   logic [DEPTH-1:0][NL-1:0][CW-1:0] rd_cyc_q;
   logic [DEPTH-1:0][NL-1:0][CW-1:0] rd_cyc_now;  // with this cycle's reports
   logic [DEPTH-1:0][NL-1:0]         rep_now;  // reported this cycle
-  logic [DEPTH-1:0][NL-1:0]         wr_now;  // written this cycle
-  logic [DEPTH-1:0][NL-1:0]         inst_q;  // value installed by the last write
-  logic [   NL-1:0]                 inst_now;  // value this cycle's write installs
+  logic [DEPTH-1:0][NL-1:0]         wr_now;  // mark written this cycle
+  logic [DEPTH-1:0][NL-1:0]         kept_now;  // written back by a restore, mark kept
+  logic [DEPTH-1:0][NL-1:0]         inst_q;  // value set by the last mark write
+  logic [   NL-1:0]                 inst_now;  // value this cycle's mark write sets
   logic                             save_q;
   logic [   AW-1:0]                 sav_addr_q;
   logic [   NL-1:0][CW-1:0]         sav_wr_cyc_q;  // saved word's last write
-  logic [   NL-1:0]                 sav_inst_q;  // and the value it installed
+  logic [   NL-1:0]                 sav_inst_q;  // and the value it set
 
   always_comb begin
     for (int unsigned w = 0; w < DEPTH; w++) begin
@@ -71,10 +74,11 @@ module ogv_vrf_ue_mark_chk #(
         end
         // The read of this cycle's report was addressed in the previous cycle.
         rd_cyc_now[w][l] = rep_now[w][l] ? cyc_q - 1'b1 : rd_cyc_q[w][l];
-        wr_now[w][l]     = we_i[l] && waddr_i == AW'(w);
+        wr_now[w][l]     = we_i[l] && waddr_i == AW'(w) && (!rst_i || rst_mark_we_i[l]);
+        kept_now[w][l]   = we_i[l] && waddr_i == AW'(w) && rst_i && !rst_mark_we_i[l];
       end
     end
-    inst_now = rst_ue_i & {NL{rst_i}};
+    inst_now = rst_mark_i & {NL{rst_i}};
   end
 
   always_ff @(posedge clk) begin
@@ -117,14 +121,20 @@ module ogv_vrf_ue_mark_chk #(
       ))
       else $error("ogv_vrf_ue_mark: word %0d lane %0d marked without a report", w, l);
 
-      // A write clears the mark; a restore write installs its rst_ue.
-      a_write_installs :
+      // A mark write clears the mark; a restore write puts back its rst_mark.
+      a_write_sets :
       assert property (@(posedge clk) disable iff (chk_off) wr_now[w][l] |=> mark_q[w][l] == $past(
           inst_now[l]
       ))
       else $error("ogv_vrf_ue_mark: word %0d lane %0d mark after a write", w, l);
 
-      // The mark as the record gives it: installed by the last write, or a
+      // A lane a restore write writes back with its mark kept: not cleared.
+      a_restore_keeps :
+      assert property (@(posedge clk) disable iff (chk_off)
+          kept_now[w][l] && mark_q[w][l] |=> mark_q[w][l])
+      else $error("ogv_vrf_ue_mark: word %0d lane %0d mark lost by a restore write", w, l);
+
+      // The mark as the record gives it: set by the last mark write, or a
       // reporting read after it.
       a_mark_exact :
       assert property (@(posedge clk) disable iff (chk_off)
@@ -133,8 +143,8 @@ module ogv_vrf_ue_mark_chk #(
     end
   end
 
-  // old_rep after a save or a restore write: the value installed by the
-  // word's last write before it, or a reporting read of the word after that
+  // old_rep after a save or a restore write: the value set by the word's
+  // last mark write before it, or a reporting read of the word after that
   // write and no later than the save cycle (this cycle's reports included).
   for (genvar l = 0; l < NL; l++) begin : g_rep
     logic exp_rep;

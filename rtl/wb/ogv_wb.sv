@@ -11,10 +11,10 @@
 //            write with the save bit (hb.save) reads the old word and pushes
 //            it with its lane enables and the VRF's mark (old_rep) the next
 //            cycle; a restore (hb.rst_valid, ahead of every writer) is written
-//            raw with bank_wr.rst and rst_ue, and old_rep returns the next
-//            cycle on hb.rst_rep. The scrubber's write-back gets a bank only
-//            when no writer, clear, restore or flush uses it (no write event,
-//            no save); its refused cycles count toward the hold.
+//            raw with bank_wr.rst and the saved marks (rst_mark_we, rst_mark),
+//            and old_rep returns the next cycle on hb.rst_rep. The scrubber's
+//            write-back gets a bank only when no writer, clear, restore or flush
+//            uses it (no write event, no save); its refused cycles count toward the hold.
 // Latency  : gnt, bank_wr and wr_evt in the request cycle (a read next cycle sees the data).
 // Handshake: req/gnt; a refused writer holds req and payload until gnt or a
 //            flush (flush_i) withdraws it; nothing is granted at a flush.
@@ -323,10 +323,11 @@ module ogv_wb #(
     assign bank_rst[b] = rst_now;
     assign save_now[b] = bvalid && sel_save;
     assign bank_wr[b].save = save_now[b];
-    // A restore write installs the VRF's marks of its lane words from the
-    // restored word's status (decoded by the history buffer in this cycle).
+    // A restore write puts back the VRF's marks of the lanes the saving write
+    // wrote, as they were at the save (the history buffer's entry record).
     assign bank_wr[b].rst = rst_now;
-    assign bank_wr[b].rst_ue = hb.rst_ue[b];
+    assign bank_wr[b].rst_mark_we = hb.rst_mark_we[b];
+    assign bank_wr[b].rst_mark = hb.rst_mark[b];
 
     // Save: slot, tag and lane enables of the write now, the old word and its
     // mark (lane words already reported uncorrectable) from the VRF next.

@@ -44,7 +44,8 @@ module ogv_commit_syn #(
     output logic                 [             NB-1:0]                 hb_rst_valid_o,
     output ogv_pkg::slot_t       [             NB-1:0]                 hb_rst_slot_o,
     output logic                 [             NB-1:0][NL-1:0][WW-1:0] hb_rst_word_o,
-    output logic                 [             NB-1:0][NL-1:0]         hb_rst_ue_o,
+    output logic                 [             NB-1:0][NL-1:0]         hb_rst_mark_we_o,
+    output logic                 [             NB-1:0][NL-1:0]         hb_rst_mark_o,
     input  logic                 [             NB-1:0][NL-1:0]         hb_rst_rep_i,
     input  logic                 [             NB-1:0]                 hb_push_valid_i,
     input  ogv_pkg::slot_t       [             NB-1:0]                 hb_push_slot_i,
@@ -71,41 +72,42 @@ module ogv_commit_syn #(
   ogv_fof_if fof ();
   ogv_fault_if hb_ue ();
 
-  assign alloc.valid     = alloc_valid_i;
-  assign alloc.uop       = alloc_uop_i;
-  assign alloc_ready_o   = alloc.ready;
-  assign alloc_tag_o     = alloc.tag;
-  assign buserr.valid    = buserr_valid_i;
-  assign buserr.err      = buserr_err_i;
-  assign buserr_ready_o  = buserr.ready;
-  assign commit_valid_o  = ctl.commit_valid;
-  assign commit_tag_o    = ctl.commit_tag;
-  assign flush_o         = ctl.flush;
-  assign ctl_trapped_o   = ctl.trapped;
-  assign vcfg_valid_o    = ctl.vcfg_valid;
-  assign vcfg_o          = ctl.vcfg;
-  assign cq_busy_o       = ctl.cq_busy;
-  assign fof_valid_o     = fof.valid;
-  assign fof_vl_o        = fof.vl;
-  assign ctl.lsu_wr_idle = lsu_wr_idle_i;
-  assign rsp_tvalid_o    = m_rsp.tvalid;
-  assign rsp_tdata_o     = m_rsp.tdata;
-  assign rsp_tlast_o     = m_rsp.tlast;
-  assign m_rsp.tready    = rsp_tready_i;
-  assign hb_save_o       = hb.save;
-  assign hb_rst_valid_o  = hb.rst_valid;
-  assign hb_rst_slot_o   = hb.rst_slot;
-  assign hb_rst_word_o   = hb.rst_word;
-  assign hb_rst_ue_o     = hb.rst_ue;
-  assign hb.rst_rep      = hb_rst_rep_i;
-  assign hb.push_valid   = hb_push_valid_i;
-  assign hb.push_slot    = hb_push_slot_i;
-  assign hb.push_tag     = hb_push_tag_i;
-  assign hb.push_word    = hb_push_word_i;
-  assign hb.push_we      = hb_push_we_i;
-  assign hb.push_rep     = hb_push_rep_i;
-  assign hb_ue_valid_o   = hb_ue.valid;
-  assign hb_ue_info_o    = hb_ue.info;
+  assign alloc.valid      = alloc_valid_i;
+  assign alloc.uop        = alloc_uop_i;
+  assign alloc_ready_o    = alloc.ready;
+  assign alloc_tag_o      = alloc.tag;
+  assign buserr.valid     = buserr_valid_i;
+  assign buserr.err       = buserr_err_i;
+  assign buserr_ready_o   = buserr.ready;
+  assign commit_valid_o   = ctl.commit_valid;
+  assign commit_tag_o     = ctl.commit_tag;
+  assign flush_o          = ctl.flush;
+  assign ctl_trapped_o    = ctl.trapped;
+  assign vcfg_valid_o     = ctl.vcfg_valid;
+  assign vcfg_o           = ctl.vcfg;
+  assign cq_busy_o        = ctl.cq_busy;
+  assign fof_valid_o      = fof.valid;
+  assign fof_vl_o         = fof.vl;
+  assign ctl.lsu_wr_idle  = lsu_wr_idle_i;
+  assign rsp_tvalid_o     = m_rsp.tvalid;
+  assign rsp_tdata_o      = m_rsp.tdata;
+  assign rsp_tlast_o      = m_rsp.tlast;
+  assign m_rsp.tready     = rsp_tready_i;
+  assign hb_save_o        = hb.save;
+  assign hb_rst_valid_o   = hb.rst_valid;
+  assign hb_rst_slot_o    = hb.rst_slot;
+  assign hb_rst_word_o    = hb.rst_word;
+  assign hb_rst_mark_we_o = hb.rst_mark_we;
+  assign hb_rst_mark_o    = hb.rst_mark;
+  assign hb.rst_rep       = hb_rst_rep_i;
+  assign hb.push_valid    = hb_push_valid_i;
+  assign hb.push_slot     = hb_push_slot_i;
+  assign hb.push_tag      = hb_push_tag_i;
+  assign hb.push_word     = hb_push_word_i;
+  assign hb.push_we       = hb_push_we_i;
+  assign hb.push_rep      = hb_push_rep_i;
+  assign hb_ue_valid_o    = hb_ue.valid;
+  assign hb_ue_info_o     = hb_ue.info;
 
   for (genvar p = 0; p < NCPL; p++) begin : g_cpl
     assign cpl[p].valid = cpl_valid_i[p];

@@ -47,7 +47,8 @@ module ogv_vrf_syn #(
     input  logic                   [NBANK-1:0][NL-1:0] bank_lane_we_i,
     input  logic                   [NBANK-1:0]         bank_save_i,
     input  logic                   [NBANK-1:0]         bank_rst_i,
-    input  logic                   [NBANK-1:0][NL-1:0] bank_rst_ue_i,
+    input  logic                   [NBANK-1:0][NL-1:0] bank_rst_mark_we_i,
+    input  logic                   [NBANK-1:0][NL-1:0] bank_rst_mark_i,
     output ogv_vrf_pkg::word_t     [NBANK-1:0][NL-1:0] bank_old_word_o,
     output logic                   [NBANK-1:0][NL-1:0] bank_old_rep_o,
     // fault reports and the history-restore uncorrectable report
@@ -110,15 +111,16 @@ module ogv_vrf_syn #(
   end
 
   for (genvar b = 0; b < NBANK; b++) begin : g_bank
-    assign bank_wr[b].valid   = bank_valid_i[b];
-    assign bank_wr[b].addr    = bank_addr_i[b];
-    assign bank_wr[b].wdata   = bank_wdata_i[b];
-    assign bank_wr[b].lane_we = bank_lane_we_i[b];
-    assign bank_wr[b].save    = bank_save_i[b];
-    assign bank_wr[b].rst     = bank_rst_i[b];
-    assign bank_wr[b].rst_ue  = bank_rst_ue_i[b];
-    assign bank_old_word_o[b] = bank_wr[b].old_word;
-    assign bank_old_rep_o[b]  = bank_wr[b].old_rep;
+    assign bank_wr[b].valid       = bank_valid_i[b];
+    assign bank_wr[b].addr        = bank_addr_i[b];
+    assign bank_wr[b].wdata       = bank_wdata_i[b];
+    assign bank_wr[b].lane_we     = bank_lane_we_i[b];
+    assign bank_wr[b].save        = bank_save_i[b];
+    assign bank_wr[b].rst         = bank_rst_i[b];
+    assign bank_wr[b].rst_mark_we = bank_rst_mark_we_i[b];
+    assign bank_wr[b].rst_mark    = bank_rst_mark_i[b];
+    assign bank_old_word_o[b]     = bank_wr[b].old_word;
+    assign bank_old_rep_o[b]      = bank_wr[b].old_rep;
   end
 
   assign ecc_ce_valid_o = ecc_ce.valid;

@@ -42,7 +42,8 @@ module ogv_vrf_wb_syn #(
     input  logic                   [          NBANK-1:0]                 hb_rst_valid_i,
     input  ogv_pkg::slot_t         [          NBANK-1:0]                 hb_rst_slot_i,
     input  logic                   [          NBANK-1:0][NL-1:0][WW-1:0] hb_rst_word_i,
-    input  logic                   [          NBANK-1:0][NL-1:0]         hb_rst_ue_i,
+    input  logic                   [          NBANK-1:0][NL-1:0]         hb_rst_mark_we_i,
+    input  logic                   [          NBANK-1:0][NL-1:0]         hb_rst_mark_i,
     output logic                   [          NBANK-1:0]                 hb_push_valid_o,
     output ogv_pkg::slot_t         [          NBANK-1:0]                 hb_push_slot_o,
     output ogv_pkg::tag_t          [          NBANK-1:0]                 hb_push_tag_o,
@@ -150,7 +151,8 @@ module ogv_vrf_wb_syn #(
   assign hb.rst_valid    = hb_rst_valid_i;
   assign hb.rst_slot     = hb_rst_slot_i;
   assign hb.rst_word     = hb_rst_word_i;
-  assign hb.rst_ue       = hb_rst_ue_i;
+  assign hb.rst_mark_we  = hb_rst_mark_we_i;
+  assign hb.rst_mark     = hb_rst_mark_i;
   assign hb_push_valid_o = hb.push_valid;
   assign hb_push_slot_o  = hb.push_slot;
   assign hb_push_tag_o   = hb.push_tag;

@@ -42,7 +42,8 @@ module ogv_wb_syn #(
     output logic               [          NBANK-1:0][NL-1:0]         bank_lane_we_o,
     output logic               [          NBANK-1:0]                 bank_save_o,
     output logic               [          NBANK-1:0]                 bank_rst_o,
-    output logic               [          NBANK-1:0][NL-1:0]         bank_rst_ue_o,
+    output logic               [          NBANK-1:0][NL-1:0]         bank_rst_mark_we_o,
+    output logic               [          NBANK-1:0][NL-1:0]         bank_rst_mark_o,
     input  ogv_vrf_pkg::word_t [          NBANK-1:0][NL-1:0]         bank_old_word_i,
     input  logic               [          NBANK-1:0][NL-1:0]         bank_old_rep_i,
     // write events to the scoreboard
@@ -56,7 +57,8 @@ module ogv_wb_syn #(
     input  logic               [          NBANK-1:0]                 hb_rst_valid_i,
     input  ogv_pkg::slot_t     [          NBANK-1:0]                 hb_rst_slot_i,
     input  logic               [          NBANK-1:0][NL-1:0][WW-1:0] hb_rst_word_i,
-    input  logic               [          NBANK-1:0][NL-1:0]         hb_rst_ue_i,
+    input  logic               [          NBANK-1:0][NL-1:0]         hb_rst_mark_we_i,
+    input  logic               [          NBANK-1:0][NL-1:0]         hb_rst_mark_i,
     output logic               [          NBANK-1:0]                 hb_push_valid_o,
     output ogv_pkg::slot_t     [          NBANK-1:0]                 hb_push_slot_o,
     output ogv_pkg::tag_t      [          NBANK-1:0]                 hb_push_tag_o,
@@ -119,27 +121,29 @@ module ogv_wb_syn #(
   assign wr_gnt_o[NFMA+2] = misc_wr.gnt;
 
   for (genvar b = 0; b < NBANK; b++) begin : g_bank
-    assign bank_valid_o[b]     = bank_wr[b].valid;
-    assign bank_addr_o[b]      = bank_wr[b].addr;
-    assign bank_wdata_o[b]     = bank_wr[b].wdata;
-    assign bank_lane_we_o[b]   = bank_wr[b].lane_we;
-    assign bank_save_o[b]      = bank_wr[b].save;
-    assign bank_rst_o[b]       = bank_wr[b].rst;
-    assign bank_rst_ue_o[b]    = bank_wr[b].rst_ue;
-    assign bank_wr[b].old_word = bank_old_word_i[b];
-    assign bank_wr[b].old_rep  = bank_old_rep_i[b];
-    assign evt_valid_o[b]      = wr_evt[b].valid;
-    assign evt_slot_o[b]       = wr_evt[b].slot;
-    assign evt_par_o[b]        = wr_evt[b].par;
-    assign evt_tag_o[b]        = wr_evt[b].tag;
-    assign evt_hold_o[b]       = wr_evt[b].hold;
+    assign bank_valid_o[b]       = bank_wr[b].valid;
+    assign bank_addr_o[b]        = bank_wr[b].addr;
+    assign bank_wdata_o[b]       = bank_wr[b].wdata;
+    assign bank_lane_we_o[b]     = bank_wr[b].lane_we;
+    assign bank_save_o[b]        = bank_wr[b].save;
+    assign bank_rst_o[b]         = bank_wr[b].rst;
+    assign bank_rst_mark_we_o[b] = bank_wr[b].rst_mark_we;
+    assign bank_rst_mark_o[b]    = bank_wr[b].rst_mark;
+    assign bank_wr[b].old_word   = bank_old_word_i[b];
+    assign bank_wr[b].old_rep    = bank_old_rep_i[b];
+    assign evt_valid_o[b]        = wr_evt[b].valid;
+    assign evt_slot_o[b]         = wr_evt[b].slot;
+    assign evt_par_o[b]          = wr_evt[b].par;
+    assign evt_tag_o[b]          = wr_evt[b].tag;
+    assign evt_hold_o[b]         = wr_evt[b].hold;
   end
 
   assign hb.save         = hb_save_i;
   assign hb.rst_valid    = hb_rst_valid_i;
   assign hb.rst_slot     = hb_rst_slot_i;
   assign hb.rst_word     = hb_rst_word_i;
-  assign hb.rst_ue       = hb_rst_ue_i;
+  assign hb.rst_mark_we  = hb_rst_mark_we_i;
+  assign hb.rst_mark     = hb_rst_mark_i;
   assign hb_push_valid_o = hb.push_valid;
   assign hb_push_slot_o  = hb.push_slot;
   assign hb_push_tag_o   = hb.push_tag;

@@ -6,8 +6,8 @@
 //            travel as packed ogv_pkg records, the completion ports
 //            concatenated (port p at bits p x CPL_W), the history-buffer
 //            ports per bank concatenated (bank b at b x width; push_we,
-//            push_rep, rst_ue and rst_rep one bit per lane word, bank b at
-//            b x NLANES).
+//            push_rep, rst_mark_we, rst_mark and rst_rep one bit per lane
+//            word, bank b at b x NLANES).
 // Latency  : none (wires).
 // Handshake: those of ogv_commit.
 module ogv_commit_tb #(
@@ -61,7 +61,8 @@ module ogv_commit_tb #(
     output logic [                          NB-1:0] hb_rst_valid,
     output logic [                       NB*SW-1:0] hb_rst_slot,
     output logic [                       NB*HW-1:0] hb_rst_word,
-    output logic [                       NB*NL-1:0] hb_rst_ue,
+    output logic [                       NB*NL-1:0] hb_rst_mark_we,
+    output logic [                       NB*NL-1:0] hb_rst_mark,
     input  logic [                       NB*NL-1:0] hb_rst_rep,
     output logic                                    hb_ue_valid,
     output logic [$bits(ogv_pkg::fault_info_t)-1:0] hb_ue_info,
@@ -110,17 +111,18 @@ module ogv_commit_tb #(
   assign hb_ue_info       = hb_ue.info;
 
   for (genvar b = 0; b < NB; b++) begin : g_hb
-    assign hb.push_valid[b]      = hb_push_valid[b];
-    assign hb.push_slot[b]       = hb_push_slot[b*SW+:SW];
-    assign hb.push_tag[b]        = hb_push_tag[b*TW+:TW];
-    assign hb.push_word[b]       = hb_push_word[b*HW+:HW];
-    assign hb.push_we[b]         = hb_push_we[b*NL+:NL];
-    assign hb.push_rep[b]        = hb_push_rep[b*NL+:NL];
-    assign hb.rst_rep[b]         = hb_rst_rep[b*NL+:NL];
-    assign hb_rst_valid[b]       = hb.rst_valid[b];
-    assign hb_rst_slot[b*SW+:SW] = hb.rst_slot[b];
-    assign hb_rst_word[b*HW+:HW] = hb.rst_word[b];
-    assign hb_rst_ue[b*NL+:NL]   = hb.rst_ue[b];
+    assign hb.push_valid[b]         = hb_push_valid[b];
+    assign hb.push_slot[b]          = hb_push_slot[b*SW+:SW];
+    assign hb.push_tag[b]           = hb_push_tag[b*TW+:TW];
+    assign hb.push_word[b]          = hb_push_word[b*HW+:HW];
+    assign hb.push_we[b]            = hb_push_we[b*NL+:NL];
+    assign hb.push_rep[b]           = hb_push_rep[b*NL+:NL];
+    assign hb.rst_rep[b]            = hb_rst_rep[b*NL+:NL];
+    assign hb_rst_valid[b]          = hb.rst_valid[b];
+    assign hb_rst_slot[b*SW+:SW]    = hb.rst_slot[b];
+    assign hb_rst_word[b*HW+:HW]    = hb.rst_word[b];
+    assign hb_rst_mark_we[b*NL+:NL] = hb.rst_mark_we[b];
+    assign hb_rst_mark[b*NL+:NL]    = hb.rst_mark[b];
   end
 
   for (genvar p = 0; p < NCPL; p++) begin : g_cpl

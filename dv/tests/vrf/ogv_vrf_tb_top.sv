@@ -3,8 +3,8 @@
 //            one configuration (CONFIG: 0 edge-inference, 1 safety-monitor),
 //            connects ogv_wb to ogv_vrf and exposes every port as a flat
 //            vector (port i of an array in bits [i*W +: W]); the history
-//            buffer's side of ogv_hb_if (save bits, restore writes and their
-//            uncorrectable lanes, pushes), its restore report (hb_ue), the
+//            buffer's side of ogv_hb_if (save bits, restore writes and the
+//            marks they put back, pushes), its restore report (hb_ue), the
 //            completion-queue allocations and the banks' marks are flat ports
 //            too; assertions are enabled at the first reset (ogv_assert_ctl).
 // Latency  : that of ogv_vrf and ogv_wb.
@@ -99,7 +99,8 @@ module ogv_vrf_tb_top #(
     input  logic [   NBANK-1:0] hb_rst_valid,
     input  logic [NBANK*SW-1:0] hb_rst_slot,
     input  logic [     HWW-1:0] hb_rst_word,
-    input  logic [NBANK*NL-1:0] hb_rst_ue,
+    input  logic [NBANK*NL-1:0] hb_rst_mark_we,
+    input  logic [NBANK*NL-1:0] hb_rst_mark,
     // restore report (merged into ecc_ue)
     input  logic                hb_ue_valid,
     input  logic [     LIW-1:0] hb_ue_lane,
@@ -227,7 +228,8 @@ module ogv_vrf_tb_top #(
 
   for (genvar b = 0; b < NBANK; b++) begin : g_hb
     assign hb.rst_slot[b]         = hb_rst_slot[b*SW+:SW];
-    assign hb.rst_ue[b]           = hb_rst_ue[b*NL+:NL];
+    assign hb.rst_mark_we[b]      = hb_rst_mark_we[b*NL+:NL];
+    assign hb.rst_mark[b]         = hb_rst_mark[b*NL+:NL];
     assign hb_push_valid[b]       = hb.push_valid[b];
     assign hb_push_slot[b*SW+:SW] = hb.push_slot[b];
     assign hb_push_tag[b*TW+:TW]  = hb.push_tag[b];

@@ -33,8 +33,10 @@ hb           ogv_hb_if.commit       history buffer: ``save`` per queue index,
                                     saves pushed by ``ogv_wb`` (slot, tag,
                                     raw word, ``push_we``, ``push_rep``),
                                     restore writes to ``ogv_wb`` (slot, raw
-                                    word, ``rst_ue``) and the VRF's marks
-                                    they overwrote (``rst_rep``, in)
+                                    word, the marks to put back:
+                                    ``rst_mark_we``, ``rst_mark``) and the
+                                    VRF's marks before them (``rst_rep``,
+                                    in)
 hb_ue        ogv_fault_if.src       uncorrectable word found by a restore
 wdog_i       in                     pulse: watchdog expiry while the queue
                                     is busy
@@ -361,11 +363,16 @@ after, written back to its slot through the writeback network's restore
 writer, raw (the stored check bits are written unchanged), ahead of every
 other writer; dead entries are skipped in one cycle. No write event goes to
 the scoreboard: the flush has already reset it. Each restored lane word is
-decoded on the way, in its write cycle: ``hb.rst_ue`` (lane word
-uncorrectable) goes with the write, and the VRF sets the restored lane
-words' reported-since-written marks to it (register file chapter): a
-restored uncorrectable word counts as reported, by a read before or by
-this restore.
+decoded on the way, in its write cycle, for the restore's status and
+report (below). With the write go the entry's lane enables and marks,
+``hb.rst_mark_we`` (``push_we``) and ``hb.rst_mark`` (``push_rep``): the
+VRF puts back the mark at the save on the lanes the saving write wrote and
+keeps the marks of the other lanes, whose words were never overwritten
+(register file chapter, Reported-since-written marks). The restore's own
+report sets no mark, so a damaged word that no read has reported is
+reported again by a later restore of it, a machine check of its own (after
+CLRTRAP), while a word that a read reported stays marked through any
+number of saves and restores.
 
 *Restore report.* Lane ``l`` of a restored entry is *marked* (its error
 already reported) when
@@ -380,7 +387,7 @@ already reported) when
   word just before the restore write (``hb.rst_rep``, the VRF's
   ``bank_wr.old_rep`` of the restore write, the cycle after it). The saved
   copy of such a lane word is the word still in the register file (a
-  younger save of it is restored first and installs its marks), so that
+  younger save of it is restored first and puts back its marks), so that
   mark covers the reads before and after the save.
 
 The decision for a restore write in cycle ``t`` is made in ``t + 1``, when
@@ -464,12 +471,15 @@ slack +10.5 ps; the worst path is ``alloc.uop`` through the fit check to
 ``alloc.ready`` (852.7 ps from the input). The same run on the RTL of
 commit 8ff7720, before the decision: 64,279 cells, 10,733.3 um2, +667.2 ps,
 hold +10.5 ps, the same worst path (832.8 ps from the input). The new paths
-in that netlist (OpenSTA ``report_checks`` from and to the ports): the
-history RAM's read data (a ``fakeregfile_128x64`` macro, 218.0 ps) through
-the SECDED decoder to ``hb.rst_ue`` 939.4 ps; ``hb.rst_rep`` (input at
-500 ps) through the decision and the first-lane select to the report flop
-675.1 ps, slack +1,817.2 ps; ``hb.push_we`` into the entry flops 651.0 ps;
-no path from ``hb.rst_rep`` or ``hb.push_we`` to an output.
+in that netlist (OpenSTA ``report_checks`` from and to the ports):
+``hb.rst_rep`` (input at 500 ps) through the decision and the first-lane
+select to the report flop 675.1 ps, slack +1,817.2 ps; ``hb.push_we`` into
+the entry flops 651.0 ps; no path from ``hb.rst_rep`` or ``hb.push_we`` to
+an output. The restore writes' marks (``hb.rst_mark_we``,
+``hb.rst_mark``) leave from the entry records read the cycle before
+(flops) through one AND with the write's valid flop; the SECDED decoder of
+the restored word ends in this unit's status and decision flops only. No
+synthesis run has timed that RTL.
 
 Timing budget
 ~~~~~~~~~~~~~
@@ -501,8 +511,8 @@ output                 driven from                                  arrival
 ``hb.rst_valid``,      the restore flops and the history RAM's      218
 ``hb.rst_slot``,       read data
 ``hb.rst_word``
-``hb.rst_ue``          the history RAM's read data through the      939
-                       SECDED decoder (RTL of commit 7a70dd6)
+``hb.rst_mark_we``,    flops (the entry's lane enables and marks)   n. m.
+``hb.rst_mark``        ANDed with the write's valid flop
 ``hb_ue.valid``,       flops                                        99
 ``hb_ue.info``
 ``idle_o``             feed-through: ``ctl.lsu_wr_idle`` with the   567
@@ -541,8 +551,9 @@ pulses): one feed-through. The load, store, divide and misc queues are
 pushed from the issue unit's unit push register one cycle later, so the
 fit check never reaches a third unit in its cycle.
 
-Paths of the restore marks: ``hb.rst_ue`` (939 ps) passes the writeback
-network's feed-through to ``bank_wr.rst_ue`` and ends in the VRF's mark
+Paths of the restore marks: ``hb.rst_mark_we`` and ``hb.rst_mark`` (from
+flops) pass the writeback network's feed-through to
+``bank_wr.rst_mark_we`` and ``bank_wr.rst_mark`` and end in the VRF's mark
 flops; the VRF's ``bank_wr.old_rep`` passes the same network's
 feed-through to ``hb.rst_rep`` and ends in this unit's report flop: one
 feed-through each.
@@ -603,7 +614,10 @@ while full, no push and no freeing during a restore, the restore pointer
 between head and tail and moving down by one per step, the restore writes
 in strictly decreasing push order (youngest first), and no restore write
 outside TS_RESTORE. It keeps its own copy of every entry's ``push_we`` and
-``push_rep`` and checks, in every cycle, that the lanes the bank reports
+``push_rep`` and checks that every restore write carries the copy's
+``push_we`` and ``push_rep`` of its entry as ``hb.rst_mark_we`` and
+``hb.rst_mark`` (both zero in a cycle without a restore write), and, in
+every cycle, that the lanes the bank reports
 as not marked are exactly the uncorrectable lanes of the previous cycle's
 restore write whose mark (the copy's ``push_rep`` where the copy's
 ``push_we`` is set, else the ``rst_rep`` of this cycle) is clear, and none
@@ -671,10 +685,11 @@ with its per-lane ``push_rep`` mark and ``push_we`` lane enables, all lanes
 unless a test gives them, one push per bank per cycle and one in the
 ``ctl.flush`` cycle), the VRF's marks returned after each restore write
 (``rst_rep``, from a per-slot record that a test may set, that a push
-clears on its written lanes and that a restore write sets to its
-``rst_ue``, or from a responder a test sets) and the watchdog,
-with issue fed as the command front end does at a flush, and records the save bit of every
-allocation, every restore write with its ``rst_ue`` and every response. The
+clears on its written lanes and on which a restore write puts back
+``rst_mark`` on its ``rst_mark_we`` lanes, or from a responder a test sets)
+and the watchdog, with issue fed as the command front end does at a flush,
+and records the save bit of every allocation, every restore write with its
+``rst_mark_we`` and ``rst_mark`` and every response. The
 tests of the restore's report take their expected values from the bench's
 model ``hb_model.py`` (per entry slot, tag, word, lane enables and mark;
 live entries restored youngest first per bank; a lane word marked by

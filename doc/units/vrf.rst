@@ -85,8 +85,9 @@ alloc         ogv_alloc_if.mon       completion-queue allocations (``valid &&
                                      record
 bank_wr       ogv_vrf_bank_if.vrf    ``[nbank]`` bank writes from ``ogv_wb``;
                                      a save's old word and its mark back, a
-                                     restore write's marks (``rst``,
-                                     ``rst_ue``) in and its old marks back
+                                     restore write's saved marks (``rst``,
+                                     ``rst_mark_we``, ``rst_mark``) in and
+                                     its old marks back
 ecc_ce        ogv_fault_if.src       corrected error seen on a granted read
 ecc_ue        ogv_fault_if.src       uncorrectable error: an instruction's
                                      first, a walk read's, a history
@@ -277,12 +278,13 @@ file has since gained the scrubber (Scrubber timing), the read tags and
 orphan bits, the ECC_UE report of ``ogv_vrf_ue_report`` and the restore
 marks (ECC, Report timing; Reported-since-written marks); no unit run has
 timed them. The new inputs add no feed-through: ``tag`` and ``orphan`` end
-in the bank ports' registers, ``alloc`` in the reported bits, ``rst`` and
-``rst_ue`` in the marks. A run, ``TMPDIR=/tmp nice -n 10 env NUM_CORES=1
-bash syn/run_synth.sh edge ogv_vrf_syn`` on the RTL of commit 28ae3e1 (the
-design of 8c37353), was stopped unfinished after 52 minutes in ABC's
-mapping on the loaded machine, to leave the cores to the divide unit's and
-the misc pipe's runs; it gave no figure. ``syn/feedthrough.sh`` has not been
+in the bank ports' registers, ``alloc`` in the reported bits, ``rst``,
+``rst_mark_we`` and ``rst_mark`` in the marks. A run,
+``TMPDIR=/tmp nice -n 10 env NUM_CORES=1 bash syn/run_synth.sh edge
+ogv_vrf_syn`` on the RTL of commit 28ae3e1 (the design of 8c37353), was
+stopped unfinished after 52 minutes in ABC's mapping on the loaded machine,
+to leave the cores to the divide unit's and the misc pipe's runs; it gave no
+figure. ``syn/feedthrough.sh`` has not been
 run on the unit's netlist here (it lands separately); the table is written
 from the RTL and the figure above.
 
@@ -392,8 +394,8 @@ Reported-since-written marks
 Every bank keeps one mark per word and lane (``ogv_vrf_ue_mark``): the lane
 word's error has been reported (``ecc_ue``) since the word was last
 written. The history buffer takes the mark of a saved word with it
-(``bank_wr[b].old_rep`` after the save, ``hb.push_rep``) and the mark a
-restore write overwrites (``old_rep`` after the restore write,
+(``bank_wr[b].old_rep`` after the save, ``hb.push_rep``) and the mark of
+the word a restore write writes back (``old_rep`` after the restore write,
 ``hb.rst_rep``), so that a restore does not report that upset a second time
 (commit chapter, History buffer: restore). The reads that set a mark are
 every instruction read that is not orphaned (granted shared-port reads and
@@ -405,15 +407,24 @@ with a read addressed in cycle ``t`` and its ``ue`` in ``t + 1``:
 
 - set at the end of ``t + 1`` when that read of word ``w`` returned lane
   ``l`` uncorrectable, unless ``(w, l)`` was written in ``t`` (the read
-  returned the word before that write) or is written in ``t + 1``;
+  returned the word before that write) or is written in ``t + 1``; a
+  restore write counts as a write here only on its ``rst_mark_we`` lanes;
 - cleared at the end of every cycle that writes ``(w, l)`` (its lane enable
   set): instruction writes, the scrubber's write-back and the clear after
   reset; the clear wins over a set in the same cycle;
-- a history restore write (``bank_wr[b].rst``) sets the mark of every lane
-  word it writes (a restore writes every lane) to ``bank_wr[b].rst_ue``:
-  a restored uncorrectable word counts as reported, by the read that had
-  reported it or by the restore's own report. It wins over a set in the
-  same cycle;
+- a history restore write (``bank_wr[b].rst``, which writes every lane of
+  the beat) puts back the marks of the save: on the lanes of
+  ``bank_wr[b].rst_mark_we`` (those the saving write wrote) the mark
+  becomes ``bank_wr[b].rst_mark`` (the lane word's mark at the save), which
+  wins over a set in the same cycle; a lane outside ``rst_mark_we`` keeps
+  its mark and takes the sets of its reads as if it were not written: that
+  lane word was never overwritten (younger saves of it are restored first),
+  so its mark covers every read of it since its last instruction write, and
+  an uncorrectable one is the same upset in the VRF and in the saved copy
+  (the scrubber writes no uncorrectable lane word back). A restore's report
+  sets no mark: a damaged word that only a restore reported stays unmarked,
+  so a later restore of it, a machine check of its own, reports it again; a
+  word that a read reported stays marked;
 - reset: all marks clear (control state).
 
 ``old_rep`` of a save or of a restore write of word ``w`` in cycle ``t``
@@ -422,14 +433,18 @@ set or not (every lane word of the beat is saved and restored): the mark of
 ``w`` held in ``t``, OR a set of ``w`` formed in ``t`` (a read addressed in
 ``t - 1``, not suppressed by a write in ``t - 1``), OR a ``ue`` in ``t + 1``
 of a read of ``w`` addressed in ``t`` (that read returned exactly the word
-before the write; it sets no mark, as the write of ``t`` clears or
-installs it).
+before the write; it sets no mark on a lane that the write of ``t`` clears
+or puts back, and sets the mark of a lane that a restore write keeps).
 
 Timing: the set decodes the registered word addresses of the bank's four
 read ports (``raddr_q``) against every word and suppresses a port whose
 address equals the registered address of the previous cycle's write; the
 clear decodes the bank write's address and lane enables, as the RAM does.
-The install is the write's own decode with ``rst_ue`` as the written value.
+A restore write decodes the same way with its lane enables ANDed with
+``rst_mark_we`` and ``rst_mark`` as the written value; those lanes are also
+the previous write's lane enables that suppress a set. ``rst_mark_we`` and
+``rst_mark`` come from the history buffer's entry registers through the
+writeback network's feed-through (no decode on the way).
 In the save or restore cycle one flop per lane takes the mark selected by
 the write address ORed with that cycle's sets of the same word; in the next
 cycle
@@ -452,16 +467,19 @@ total flops                      292            88
 ================================ ============== ===============
 
 ``ogv_vrf_ue_mark_chk`` (bound into every ``ogv_vrf_ue_mark``) keeps its
-own record per word and lane: the cycle of the last write, the value that
-write installed (``rst_ue`` of a restore write, else 0) and the latest read
-cycle of a read that reported the lane word uncorrectable. It checks that a
-mark rises only in the cycle after such a report of that word or after a
-restore write installing it, that in the cycle after a write of the lane
-word the mark is the installed value, that every mark equals "installed,
-or a reporting read after the last write", and that in the cycle after
-every save and every restore write ``old_rep`` equals, per lane,
-"installed by the word's last write, or a reporting read of the word after
-that write and no later than the save or restore cycle". ``ogv_vrf_chk``
+own record per word and lane: the cycle of the last mark write (a write of
+the lane; of a restore write only the lanes of ``rst_mark_we``), the value
+that write set (``rst_mark`` of a restore write, else 0) and the latest
+read cycle of a read that reported the lane word uncorrectable. It checks
+that a mark rises only in the cycle after such a report of that word or
+after a restore write setting it, that in the cycle after a mark write the
+mark is the value set (``rst_mark`` on the ``rst_mark_we`` lanes of a
+restore write), that a restore write clears no mark of its other lanes,
+that every mark equals "set by the last mark write, or a reporting read
+after it", and that in the cycle after every save and every restore write
+``old_rep`` equals, per lane, "set by the word's last mark write, or a
+reporting read of the word after that write and no later than the save or
+restore cycle". ``ogv_vrf_chk``
 checks that, per bank word, the lanes the bank ports set are the
 uncorrectable lanes of that word's live client reads and walk read
 (orphaned reads set none).
@@ -753,15 +771,16 @@ harness (``vrf_harness.py``) checks every cycle every grant, write event, read
 data word, ``ce``/``ue`` bit, fault report and injection pulse, and every
 history push (slot, tag, raw old word, ``bank_wr.old_rep`` and
 ``hb.push_rep``) of the writes whose tag has its save bit; it drives the save
-bits, restore writes (with their uncorrectable lanes), restore reports and
+bits, restore writes (with the marks they put back), restore reports and
 completion-queue allocations in place of the history buffer and commit, and a
 tag and an orphan bit with every read. Unless a test says otherwise it
 allocates one tag per cycle and gives the reads requested in a cycle the tag
 allocated in the cycle before (one instruction per cycle); it checks
 ``ecc_ue`` against the report rules (per-tag reported bits, counted reports).
-The wrapper drives the VRF's ``bank_wr.rst`` and ``rst_ue`` from the restore
-write (``hb.rst_valid`` outside the clear, ``hb.rst_ue``), as the writeback
-network drives them. The five ``test_vrf_ue_*`` tests after
+The wrapper drives the VRF's ``bank_wr.rst``, ``rst_mark_we`` and
+``rst_mark`` from the restore write (``hb.rst_valid`` outside the clear,
+``hb.rst_mark_we``, ``hb.rst_mark``), as the writeback network drives
+them. The five ``test_vrf_ue_*`` tests after
 ``test_vrf_ue_mark`` name every read's tag, orphan bit and every allocation
 handshake (also without valid or ready) themselves and run on a harness of
 their own (``vrf_report_harness.py``, on top of ``vrf_harness.py``), which

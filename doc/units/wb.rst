@@ -29,16 +29,18 @@ misc_wr      ogv_vrf_wr_if.wb      misc and convert pipe writes
 scrub_wr     ogv_vrf_wr_if.wb      scrubber write-back (lowest priority;
                                    no write event, no save)
 bank_wr      ogv_vrf_bank_if.wb    ``[nbank]`` bank writes to ``ogv_vrf``
-                                   (a restore write with ``rst`` and
-                                   ``rst_ue``)
+                                   (a restore write with ``rst`` and the
+                                   marks to put back, ``rst_mark_we``,
+                                   ``rst_mark``)
 wr_evt       ogv_wr_evt_if.src     ``[nbank]`` write events (slot, par, tag)
                                    and the bank hold (``hold``)
 hb           ogv_hb_if.wb          history buffer: ``save`` bit per queue
                                    index (in), saves pushed to commit (slot,
                                    tag, old word, ``push_we``, ``push_rep``;
                                    out), restore writes from commit (slot,
-                                   word, ``rst_ue``; in) and the marks they
-                                   overwrote (``rst_rep``; out)
+                                   word, ``rst_mark_we``, ``rst_mark``; in)
+                                   and the VRF's marks before them
+                                   (``rst_rep``; out)
 flush_i      in                    ``ctl.flush``: nothing is granted or
                                    written (a writer's request may be up)
 init_busy_o  out                   VRF clear after reset in progress
@@ -174,18 +176,20 @@ restore valid (``hb_rst_valid_i``, input at 500 ps) to the bank write data
 (``bank_wdata_o``, 1,164.0 ps arrival against 2,000 ps required). No path
 fails.
 
-With the restore marks (``bank_wr.rst`` and ``rst_ue``, ``hb.push_we``
-and ``hb.rst_rep`` as flat ports of the wrapper), the same run on the RTL
-of commit 7a70dd6: 5,223 cells, 621.1 um2, setup WS +785.2 ps, TNS 0, hold
-WS +47.2 ps; the worst path runs from the load writer's request
+With the restore marks (``bank_wr.rst`` and one vector per lane from the
+history buffer to the VRF, ``hb.push_we`` and ``hb.rst_rep`` as flat
+ports of the wrapper), the same run on the RTL of commit 7a70dd6: 5,223
+cells, 621.1 um2, setup WS +785.2 ps, TNS 0, hold WS +47.2 ps; the worst path runs from the load writer's request
 (``wr_req_i``, input at 500 ps) through the grant, the payload select and
 the encoder to ``bank_wdata_o`` (1,214.8 ps). The same run on the RTL of
 commit 8ff7720, before them: 4,800 cells, 603.5 um2, +862.9 ps, hold
 +47.2 ps (the RTL adds the eight ``push_we`` flops and wires). The new
-paths in that netlist: ``hb.rst_valid`` to ``bank_wr.rst`` 239.9 ps,
-``hb.rst_ue`` to ``bank_wr.rst_ue`` and ``bank_wr.old_rep`` to
+paths in that netlist: ``hb.rst_valid`` to ``bank_wr.rst`` 239.9 ps, the
+per-lane vector from ``hb`` to ``bank_wr`` and ``bank_wr.old_rep`` to
 ``hb.rst_rep`` 21.4 ps each (buffers), ``hb.push_we`` from its flops
-99.4 ps.
+99.4 ps. That vector is now two, ``hb.rst_mark_we`` to
+``bank_wr.rst_mark_we`` and ``hb.rst_mark`` to ``bank_wr.rst_mark``, wires
+of the same kind; no run has timed them.
 
 The bank write together with the register file: ``bash syn/run_synth.sh
 edge ogv_vrf_wb_syn``, through ``syn/wrap/ogv_vrf_wb_syn.sv`` (``ogv_wb``
@@ -215,35 +219,36 @@ counters, the clear sequencer; main configuration / safety-monitor
 configuration); the grant, bank write and write event also carry the
 feed-throughs below, from the writers' registers:
 
-======================== =======================================================
-output                   arrival
-======================== =======================================================
-``wr_evt[*].valid``      561.4 / 485.6 ps
-``wr_evt[*].slot``       597.5 / 497.2 ps
-``wr_evt[*].par``        564.8 / 494.1 ps
-``wr_evt[*].tag``        597.5 / 497.2 ps
-``wr_evt[*].hold``       driven from a flop
-``bank_wr[*].valid``     599.3 / 527.5 ps
-``bank_wr[*].addr``      639.6 / 557.4 ps
-``bank_wr[*].wdata``     705.4 / 659.7 ps
-``bank_wr[*].lane_we``   577.7 / 527.6 ps
-``bank_wr[*].save``      620.0 / 585.2 ps
-``bank_wr[*].rst``       the feed-through from ``hb.rst_valid`` (not in that
-                         netlist)
-``bank_wr[*].rst_ue``    no register: the feed-through from ``hb.rst_ue``
-``fma_wr[*].gnt``        473.0 / 435.6 ps
-``ld_wr.gnt``            540.3 / 483.3 ps
-``div_wr.gnt``           535.2 / 485.4 ps
-``misc_wr.gnt``          493.9 / 458.6 ps
-``hb.push_valid``        driven from a flop
-``hb.push_slot``         driven from a flop
-``hb.push_tag``          driven from a flop
-``hb.push_we``           driven from a flop
-``hb.push_word``         no register: the feed-through from ``bank_wr[*].old_word``
-``hb.push_rep``          no register: the feed-through from ``bank_wr[*].old_rep``
-``hb.rst_rep``           no register: the feed-through from ``bank_wr[*].old_rep``
-``init_busy_o``          driven from a flop
-======================== =======================================================
+=========================== =======================================================
+output                      arrival
+=========================== =======================================================
+``wr_evt[*].valid``         561.4 / 485.6 ps
+``wr_evt[*].slot``          597.5 / 497.2 ps
+``wr_evt[*].par``           564.8 / 494.1 ps
+``wr_evt[*].tag``           597.5 / 497.2 ps
+``wr_evt[*].hold``          driven from a flop
+``bank_wr[*].valid``        599.3 / 527.5 ps
+``bank_wr[*].addr``         639.6 / 557.4 ps
+``bank_wr[*].wdata``        705.4 / 659.7 ps
+``bank_wr[*].lane_we``      577.7 / 527.6 ps
+``bank_wr[*].save``         620.0 / 585.2 ps
+``bank_wr[*].rst``          the feed-through from ``hb.rst_valid`` (not in that
+                            netlist)
+``bank_wr[*].rst_mark_we``, no register: the feed-through from ``hb.rst_mark_we``
+``bank_wr[*].rst_mark``     and ``hb.rst_mark``
+``fma_wr[*].gnt``           473.0 / 435.6 ps
+``ld_wr.gnt``               540.3 / 483.3 ps
+``div_wr.gnt``              535.2 / 485.4 ps
+``misc_wr.gnt``             493.9 / 458.6 ps
+``hb.push_valid``           driven from a flop
+``hb.push_slot``            driven from a flop
+``hb.push_tag``             driven from a flop
+``hb.push_we``              driven from a flop
+``hb.push_word``            no register: the feed-through from ``bank_wr[*].old_word``
+``hb.push_rep``             no register: the feed-through from ``bank_wr[*].old_rep``
+``hb.rst_rep``              no register: the feed-through from ``bank_wr[*].old_rep``
+``init_busy_o``             driven from a flop
+=========================== =======================================================
 
 Feed-throughs (Timing above: everything is in the writer's request cycle).
 Measured at most (main / safety-monitor configuration): request or slot to
@@ -261,68 +266,70 @@ end of that cycle.
 
 .. feed-throughs: ogv_wb
 
-=================== ================== ====== ==================================
-input               output             budget reason
-=================== ================== ====== ==================================
-``*.req``           ``*.gnt``          600    write grant in the writer's
-                                              request cycle: FMA writers always,
-                                              the others round robin per bank
-``*.req``           bank_wr[*].*       800    the granted write reaches the bank
-                                              in its request cycle: grant,
-                                              one-hot payload select, SECDED
-                                              encode
-``*.req``           wr_evt[*].*        700    the write event names the write
-                                              the bank performs in this cycle
-``*.slot``          ``*.gnt``          600    the slot's low bit selects the
-                                              bank whose arbiter grants
-``*.slot``          bank_wr[*].*       800    bank select and word address of
-                                              the granted write
-``*.slot``          wr_evt[*].*        700    the slot of the write in its write
-                                              event
-flush_i             ``*.gnt``          600    nothing is granted in a flush
-                                              cycle
-flush_i             bank_wr[*].*       800    nothing is written in a flush
-                                              cycle (every request masked)
-flush_i             wr_evt[*].*        700    no write event in a flush cycle
-hb.rst_valid        ``*.gnt``          600    a history restore writes ahead of
-                                              every writer
-hb.rst_valid        bank_wr[*].*       800    the restore word is written in its
-                                              cycle
-hb.rst_valid        wr_evt[*].*        700    a restore has no write event
-hb.rst_slot         bank_wr[*].addr    250    restore address, selected in the
-                                              restore cycle
-hb.rst_word         bank_wr[*].wdata   250    restore word, written raw (encoder
-                                              bypassed)
-hb.save             bank_wr[*].save    600    the save bit of the granted
-                                              writer's tag, looked up before
-                                              arbitration
-``*.tag``           bank_wr[*].save    600    the tag indexes the save bits
-``*.tag``           wr_evt[*].tag      250    the granted writer's tag in the
-                                              write event
-``*.par``           wr_evt[*].par      250    the granted writer's generation
-                                              parity in the write event
-``*.wdata``         bank_wr[*].wdata   500    payload select and SECDED encode
-                                              of the granted writer
-``*.lane_we``       bank_wr[*].lane_we 250    lane enables of the granted writer
-bank_wr[*].old_word hb.push_word       100    the raw old word that the VRF
-                                              returns in the cycle after a save
-                                              goes to commit in that cycle
-                                              (history push)
-hb.rst_ue           bank_wr[*].rst_ue  100    the restored word's status
-                                              (lane words uncorrectable),
-                                              decoded by the history buffer in
-                                              the restore cycle, sets the VRF's
-                                              marks of the restored lane words
-bank_wr[*].old_rep  hb.push_rep        100    the VRF's mark of the saved
-                                              word (lane words already reported
-                                              uncorrectable), returned with
-                                              ``old_word``, goes to commit with
-                                              it (history push)
-bank_wr[*].old_rep  hb.rst_rep         100    the VRF's marks that a restore
-                                              write overwrote, returned the
-                                              cycle after it, go to the history
-                                              buffer's report decision
-=================== ================== ====== ==================================
+=================== ====================== ====== ==================================
+input               output                 budget reason
+=================== ====================== ====== ==================================
+``*.req``           ``*.gnt``              600    write grant in the writer's
+                                                  request cycle: FMA writers always,
+                                                  the others round robin per bank
+``*.req``           bank_wr[*].*           800    the granted write reaches the bank
+                                                  in its request cycle: grant,
+                                                  one-hot payload select, SECDED
+                                                  encode
+``*.req``           wr_evt[*].*            700    the write event names the write
+                                                  the bank performs in this cycle
+``*.slot``          ``*.gnt``              600    the slot's low bit selects the
+                                                  bank whose arbiter grants
+``*.slot``          bank_wr[*].*           800    bank select and word address of
+                                                  the granted write
+``*.slot``          wr_evt[*].*            700    the slot of the write in its write
+                                                  event
+flush_i             ``*.gnt``              600    nothing is granted in a flush
+                                                  cycle
+flush_i             bank_wr[*].*           800    nothing is written in a flush
+                                                  cycle (every request masked)
+flush_i             wr_evt[*].*            700    no write event in a flush cycle
+hb.rst_valid        ``*.gnt``              600    a history restore writes ahead of
+                                                  every writer
+hb.rst_valid        bank_wr[*].*           800    the restore word is written in its
+                                                  cycle
+hb.rst_valid        wr_evt[*].*            700    a restore has no write event
+hb.rst_slot         bank_wr[*].addr        250    restore address, selected in the
+                                                  restore cycle
+hb.rst_word         bank_wr[*].wdata       250    restore word, written raw (encoder
+                                                  bypassed)
+hb.save             bank_wr[*].save        600    the save bit of the granted
+                                                  writer's tag, looked up before
+                                                  arbitration
+``*.tag``           bank_wr[*].save        600    the tag indexes the save bits
+``*.tag``           wr_evt[*].tag          250    the granted writer's tag in the
+                                                  write event
+``*.par``           wr_evt[*].par          250    the granted writer's generation
+                                                  parity in the write event
+``*.wdata``         bank_wr[*].wdata       500    payload select and SECDED encode
+                                                  of the granted writer
+``*.lane_we``       bank_wr[*].lane_we     250    lane enables of the granted writer
+bank_wr[*].old_word hb.push_word           100    the raw old word that the VRF
+                                                  returns in the cycle after a save
+                                                  goes to commit in that cycle
+                                                  (history push)
+hb.rst_mark_we      bank_wr[*].rst_mark_we 100    the saving write's lane enables
+                                                  of the restored entry (history
+                                                  buffer flops, restore cycle):
+                                                  the lanes whose VRF mark the
+                                                  restore write puts back
+hb.rst_mark         bank_wr[*].rst_mark    100    those lanes' marks at the save,
+                                                  which the VRF's marks take
+bank_wr[*].old_rep  hb.push_rep            100    the VRF's mark of the saved
+                                                  word (lane words already reported
+                                                  uncorrectable), returned with
+                                                  ``old_word``, goes to commit with
+                                                  it (history push)
+bank_wr[*].old_rep  hb.rst_rep             100    the VRF's marks before a restore
+                                                  write, returned the cycle after
+                                                  it, go to the history buffer's
+                                                  report decision
+=================== ====================== ====== ==================================
 
 The scrubber's write-back (``scrub_wr``) falls under the same rows: its
 ``req``, ``slot``, ``wdata`` and ``lane_we`` reach the bank write like
@@ -356,12 +363,15 @@ writes save nothing.
 (per lane 72 raw bits) writes that word to the bank unchanged: all lanes
 enabled, the encoder bypassed, no write event (the scoreboard was reset by
 the flush), no save. The write carries ``bank_wr[b].rst`` with
-``bank_wr[b].rst_ue = hb.rst_ue[b]`` (the restored lane words'
-uncorrectable status, from the history buffer's decode in that cycle): the
-VRF sets the written lane words' marks to it. The cycle after, the VRF
-returns the marks the write overwrote on ``bank_wr[b].old_rep``, wired to
-``hb.rst_rep[b]`` for the history buffer's report decision (commit
-chapter, History buffer: restore report). ``old_rep`` serves the push and
+``bank_wr[b].rst_mark_we = hb.rst_mark_we[b]`` and ``bank_wr[b].rst_mark =
+hb.rst_mark[b]`` (the restored entry's saving lane enables and its marks
+at the save, from the history buffer's entry record): the VRF puts back
+those marks on the lanes the saving write wrote and keeps the marks of the
+others (register file chapter, Reported-since-written marks). The cycle
+after, the VRF returns the marks before the write on
+``bank_wr[b].old_rep``, wired to ``hb.rst_rep[b]`` for the history
+buffer's report decision (commit chapter, History buffer: restore
+report). ``old_rep`` serves the push and
 the restore on one wire: no writer, and so no save, is granted from the
 flush on, and a restore runs only after it.
 

@@ -548,10 +548,12 @@ was already reported, because an instruction (the one that overwrote it
 included) or the scrubber read it after it was last written, before or after
 the save that the restore undoes, is not reported again. A restore that
 finds a damaged word whose error was not reported reports it to the safety
-manager, once per restore however many such words it writes back. A word
-that a restore writes back damaged counts as reported (by that restore or by
-an earlier read) until it is next written, so a later restore of it does not
-report it again.
+manager, once per restore however many such words it writes back. A restore
+puts each word back as it was, reported state included: a damaged word that
+a read reported stays reported until it is next written, so no later restore
+of it reports it again, while a damaged word that only a restore reported is
+reported again by every later restore that writes it back (each is a machine
+check of its own).
 
 Machine checks (uncorrectable VRF error on an operand, on store data or on
 the merge read of a destination's old bytes, residue mismatch, watchdog, AXI

@@ -643,8 +643,11 @@ test_ecc_report_restore2 the same NX-trapping writer of v4 twice (FMA ADD at
                          VL = VLMAX writing the damaged word; main
                          configuration also DIV at VL 2, the word past VL),
                          nothing reading the word between: both MCHECK
-                         ECC_UE (flags NX, element 0), SAF_CNT(2) 1 after the
-                         first restore and still 1 after the second
+                         ECC_UE (flags NX, element 0); no read before them:
+                         SAF_CNT(2) 1 after the first restore and 2 after
+                         the second (each restore reports the word); read
+                         first by MVVV v8 = v4 (MCHECK ECC_UE, SAF_CNT(2) 1):
+                         still 1 after each restore
 test_ecc_report_again    2 x CQ_DEPTH + 1 readers of one damaged word (MVVV,
                          FMA ADD, MAX with VS1 = VS2, DIV), each followed by
                          CLRTRAP: each MCHECK ECC_UE and reported, SAF_CNT(2)

@@ -744,7 +744,8 @@ commit_hb_rep_we0    an entry whose saving write left lane l unwritten holds
                      ``push_rep`` and ``rst_rep``): ``rst_rep`` set, no
                      report; clear, one ``hb_ue`` report naming lane l two
                      cycles after the restore write; MCHECK either way;
-                     ``hb.rst_ue`` names lane l in the restore write cycle
+                     in the restore write cycle ``hb.rst_mark_we`` and
+                     ``hb.rst_mark`` are the entry's lane enables and mark
 commit_hb_rep_we1    the same with lane l written by the save: ``push_rep``
                      decides, ``rst_rep`` is ignored for that lane
 commit_hb_rep_order  restores of a trap or MCHECK head and three younger
@@ -755,7 +756,8 @@ commit_hb_rep_order  restores of a trap or MCHECK head and three younger
                      report two cycles after the earliest restore cycle with
                      an unmarked word, naming one of its lanes; all damage
                      marked: no report, MCHECK ECC_UE; no damage: no report,
-                     TRAP; ``hb.rst_ue`` of every restore write
+                     TRAP; ``hb.rst_mark_we`` and ``hb.rst_mark`` of every
+                     restore write (the entry's lane enables and mark)
 commit_hb_rep_end    the only uncorrectable lane word is in the restore's last
                      write (the oldest entry of the bank that restores most;
                      trap and MCHECK heads; unmarked through either mark, or
@@ -766,13 +768,15 @@ commit_hb_rep_end    the only uncorrectable lane word is in the restore's last
 commit_hb_rep_random episodes of one to five instructions (random kinds,
                      LMUL and shared destinations; random damage, lane
                      enables, marks and ``rst_rep``, or ``rst_rep`` from the
-                     record of the VRF's marks) that all commit, or in which
-                     one traps or takes a machine check: per bank the live
-                     entries youngest first, none of a committed one's; one
-                     report per restore exactly when an unmarked
-                     uncorrectable lane word is restored, at the model's
-                     cycle and lane; no report without a restore; every
-                     response
+                     record of the VRF's marks, on which each restore write
+                     puts back ``hb.rst_mark`` on ``hb.rst_mark_we``) that
+                     all commit, or in which one traps or takes a machine
+                     check: per bank the live entries youngest first, none
+                     of a committed one's; one report per restore exactly
+                     when an unmarked uncorrectable lane word is restored,
+                     at the model's cycle and lane; ``hb.rst_mark_we`` and
+                     ``hb.rst_mark`` of every restore write; no report
+                     without a restore; every response
 ==================== ==========================================================
 
 When the harness does not build (a design without the history-buffer port),

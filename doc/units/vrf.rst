@@ -799,10 +799,11 @@ test_vrf_ue_mark          save marks on double-bit errors in random lanes of
                           (marked), a write of the word in the read's report
                           cycle or address cycle (unmarked), a word never read
                           (unmarked), a restore write of the word with the
-                          errors of some of its lanes (those marked, the others
-                          clear; a read after it), the scrubber's walk read
-                          (marks); then 2,000 cycles of random traffic with
-                          saves and injections
+                          errors of some of its lanes and random marks to put
+                          back (``rst_mark`` on the lanes ``rst_mark_we``, the
+                          read's marks on the others; a read after it), the
+                          scrubber's walk read (marks); then 2,000 cycles of
+                          random traffic with saves and injections
 test_vrf_ue_once          one report per reading instruction (tag), directed on
                           double-bit errors in random lanes of both banks: the
                           same word twice on one shared port (consecutive
@@ -837,23 +838,30 @@ test_vrf_ue_orphan        orphaned reads (a shared request held under
                           another tag's first read on the other bank (one
                           report, that read's lane) and beside an FMA read of
                           the same word (one report, the word marked)
-test_vrf_ue_restore_mark  restore writes install the marks (``rst_ue``):
-                          ``old_rep`` the cycle after a restore write is the
-                          marks before it (unmarked, marked by a read, a read's
-                          set formed in the restore cycle, a read in the
-                          restore cycle, a second restore with no read
-                          between); a save after a restore of an uncorrectable
-                          word with no read between (the next cycle or later)
-                          has its lanes; the install wins over a read's set in
-                          its cycle; an instruction write clears the installed
-                          lanes it writes; a read of the restored word by a tag
-                          that has not reported reports
+test_vrf_ue_restore_mark  restore writes put back the marks of the save
+                          (``rst_mark`` on the lanes ``rst_mark_we``, random
+                          pairs; the other lanes keep theirs, whatever the
+                          restored word's errors): ``old_rep`` the cycle after
+                          a restore write is the marks before it (unmarked,
+                          marked by a read, a read's set formed in the restore
+                          cycle, a read in the restore cycle, a second restore
+                          with no read between); a save after a restore with
+                          no read between (the next cycle or later) has
+                          ``rst_mark`` on ``rst_mark_we``; ``rst_mark`` wins
+                          over a read's set in its cycle on those lanes, the
+                          set stays on the others; an uncorrectable word
+                          restored twice with ``rst_mark`` 0 stays unmarked,
+                          with ``rst_mark`` set on its damaged lanes marked;
+                          an instruction write clears the lanes it writes; a
+                          read of the restored word by a tag that has not
+                          reported reports and marks it
 test_vrf_ue_report_random 6,000 cycles of random tagged reads on every port
                           (one tag per FMA pipe and cycle), allocations in
                           queue order, held shared requests turning orphan,
                           writes with double-bit injections, saves, restore
                           writes of random words with uncorrectable lanes and
-                          restore reports, every cycle against the report model
+                          random marks to put back, restore reports, every
+                          cycle against the report model
 ========================= =====================================================
 
 Not covered here: the read ports of several pipes under real issue timing

@@ -10,24 +10,24 @@ with its per-lane ``push_rep`` mark and ``push_we`` lane enables, all lanes
 unless given, and optionally one push in the ctl.flush cycle; and, the cycle
 after each restore write, ``hb.rst_rep``: the VRF's mark of the restored
 slot, from ``vrf_rep``, which a test may set, which a push clears on the
-lanes of its saving write and which the restore write then installs from
-its ``hb.rst_ue``, as the register file chapter says, or from a responder
-``rst_rep_fn`` that a test sets; random bits in the cycles that follow no
-restore write of the bank), the watchdog (pulses at a cycle) and an
-always-ready response sink. Issue follows the front end's
-flush rules (a held uop and every later one become FLUSHED shortcuts until a
-CLRTRAP; a CLRTRAP waits for an empty queue). It records every allocation with
-its tag and save bit (``hb.save`` of its index in the cycle after the
-allocation), the retirement cycle of every OK retirement (the cycle before
-its ``ctl.commit_valid`` pulse, which the chapter registers), every restore
-write (cycle, bank, slot, word; and its ``hb.rst_ue`` lanes and the
-``hb.rst_rep`` driven for it), every push with its lane enables and mark,
-every ``hb_ue`` report (cycle and fault
-record), every response, the flush cycles and the
-alloc.ready trace. ``exp_save()`` predicts an allocation's save bit from the
-chapter's save decision alone: the instruction may trap, or the completion
-queue holds an entry in the allocation cycle (one that retires in that cycle
-counts)."""
+lanes of its saving write and on which the restore write then puts back the
+marks of the save, ``hb.rst_mark`` on the lanes ``hb.rst_mark_we``, the
+other lanes keeping theirs, as the register file chapter says, or from a
+responder ``rst_rep_fn`` that a test sets; random bits in the cycles that
+follow no restore write of the bank), the watchdog (pulses at a cycle) and
+an always-ready response sink. Issue follows the front end's flush rules (a
+held uop and every later one become FLUSHED shortcuts until a CLRTRAP; a
+CLRTRAP waits for an empty queue). It records every allocation with its tag
+and save bit (``hb.save`` of its index in the cycle after the allocation),
+the retirement cycle of every OK retirement (the cycle before its
+``ctl.commit_valid`` pulse, which the chapter registers), every restore
+write (cycle, bank, slot, word; and its ``hb.rst_mark_we`` and
+``hb.rst_mark`` lanes and the ``hb.rst_rep`` driven for it), every push with
+its lane enables and mark, every ``hb_ue`` report (cycle and fault record),
+every response, the flush cycles and the alloc.ready trace. ``exp_save()``
+predicts an allocation's save bit from the chapter's save decision alone:
+the instruction may trap, or the completion queue holds an entry in the
+allocation cycle (one that retires in that cycle counts)."""
 
 import collections
 import os
@@ -82,8 +82,10 @@ class HbEnv:
         self.push_rep = {}      # (slot, word) -> push_rep lane mask of that push
         self.push_we = {}       # (slot, word) -> push_we lane mask of that push
         self.vrf_rep = {}       # slot -> VRF mark returned after a restore write (0 if absent)
-        self.rst_marks = []     # (cycle, bank, slot, rst_ue, rst_rep) per restore write
-        self._rst_prev = []     # the previous cycle's restore writes: (bank, slot, rst_ue, word)
+        # (cycle, bank, slot, rst_mark_we, rst_mark, rst_rep) per restore write
+        self.rst_marks = []
+        # the previous cycle's restore writes: (bank, slot, rst_mark_we, rst_mark, word)
+        self._rst_prev = []
         self.push_info = []     # dicts: cycle, bank, slot, rec, tag, word, we, rep
         # restore-write responder: (cycle, bank, slot, word) -> rst_rep lane
         # mask for that write (None: from vrf_rep)
@@ -120,7 +122,7 @@ class HbEnv:
         check_width(d.alloc_uop, UOP_FIELDS, "alloc_uop")
         assert len(d.cpl_data) == self.ncpl * width(CPL_FIELDS), "cpl_data width"
         assert len(d.hb_rst_word) == NB * self.ww, "hb_rst_word width"
-        for s in ("hb_push_we", "hb_push_rep", "hb_rst_rep", "hb_rst_ue"):
+        for s in ("hb_push_we", "hb_push_rep", "hb_rst_rep", "hb_rst_mark_we", "hb_rst_mark"):
             assert len(getattr(d, s)) == NB * self.nl, f"{s} width"
         cocotb.start_soon(Clock(d.clk, 10, unit="ns").start())
         for s in ("alloc_valid", "alloc_uop", "cpl_valid", "cpl_data", "buserr_valid",
@@ -308,14 +310,15 @@ class HbEnv:
             d.hb_push_rep.value = pr
             d.hb_push_we.value = pe
             # the VRF's marks that the previous cycle's restore writes
-            # overwrote, then the marks those writes install (their rst_ue)
+            # overwrote, then the marks those writes put back (rst_mark on
+            # the lanes rst_mark_we; the other lanes keep theirs)
             rr = 0
-            for bank, slot, ue, word in self._rst_prev:
+            for bank, slot, mwe, mk, word in self._rst_prev:
                 mark = self.rst_rep_fn(c - 1, bank, slot, word) if self.rst_rep_fn else None
                 mark = self.vrf_rep.get(slot, 0) if mark is None else mark
                 rr |= mark << (bank * self.nl)
-                self.rst_marks.append((c - 1, bank, slot, ue, mark))
-                self.vrf_rep[slot] = ue
+                self.rst_marks.append((c - 1, bank, slot, mwe, mk, mark))
+                self.vrf_rep[slot] = (self.vrf_rep.get(slot, 0) & ~mwe) | (mk & mwe)
             for bank in sorted(set(range(NB)) - {x[0] for x in self._rst_prev}):
                 rr |= self.junk.getrandbits(self.nl) << (bank * self.nl)
             self._rst_prev = []
@@ -356,9 +359,11 @@ class HbEnv:
                 if rv >> b & 1:
                     slot = (int(d.hb_rst_slot.value) >> (b * self.sw)) & ((1 << self.sw) - 1)
                     word = (int(d.hb_rst_word.value) >> (b * self.ww)) & ((1 << self.ww) - 1)
-                    ue = (int(d.hb_rst_ue.value) >> (b * self.nl)) & ((1 << self.nl) - 1)
+                    lm = (1 << self.nl) - 1
+                    mwe = (int(d.hb_rst_mark_we.value) >> (b * self.nl)) & lm
+                    mk = (int(d.hb_rst_mark.value) >> (b * self.nl)) & lm
                     self.restores.append((c, b, slot, word))
-                    self._rst_prev.append((b, slot, ue, word))
+                    self._rst_prev.append((b, slot, mwe, mk, word))
             if int(d.m_rsp_tvalid.value) and int(d.m_rsp_tready.value):
                 self.rsps.append((c, unpack_rsp(int(d.m_rsp_tdata.value))))
             if int(d.hb_ue_valid.value):

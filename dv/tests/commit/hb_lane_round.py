@@ -17,13 +17,13 @@ with W a younger FMA. With ``last`` the damaged entry is its bank's oldest
 (``odd``: W has an odd number of beats, bank 0 one more), so that its
 restore write is the restore's last.
 
-Expected, from the bench's model (hb_model): the restore writes; hb.rst_ue;
-one hb_ue report naming ``lane``, two cycles after the damaged entry's
-restore write, exactly when the lane word is not marked (``we = 1``: rep
-clear; ``we = 0``: rst clear), none otherwise; the head completes MCHECK
-(a trap head: cause ECC_UE with the trap's element, the restored word being
-uncorrectable; a machine-check head: its own cause). Each round ends with
-CLRTRAP."""
+Expected, from the bench's model (hb_model): the restore writes;
+hb.rst_mark_we and hb.rst_mark (the entry's lane enables and mark); one
+hb_ue report naming ``lane``, two cycles after the damaged entry's restore
+write, exactly when the lane word is not marked (``we = 1``: rep clear;
+``we = 0``: rst clear), none otherwise; the head completes MCHECK (a trap head:
+cause ECC_UE with the trap's element, the restored word being uncorrectable;
+a machine-check head: its own cause). Each round ends with CLRTRAP."""
 
 from hb_env import C_ECC_UE, C_FP, C_RESIDUE, C_WATCHDOG, ST_FLUSHED, ST_MCHECK
 from hb_model import HbModel, ScriptedRep, check_report, decide, match_restore

@@ -7,20 +7,20 @@ word, the saving write's lane enables (``we``) and the VRF's mark at the save
 (``rep``), for the live entries (pushed, the writer not retired OK): an OK
 retirement frees its writer's entries; a trap or machine-check retirement
 clears the buffer. A restore writes, per bank, the live entries youngest
-first.
+first, each with the marks the VRF is to put back: ``hb.rst_mark_we`` the
+entry's ``we`` and ``hb.rst_mark`` its ``rep``, in the write cycle.
 
 The report decision, per restore write: a lane word is uncorrectable when
-the bench's SECDED reference decodes it so (``hb.rst_ue`` in the write
-cycle); lane l is marked when the saving write wrote it and the save's mark
-is set (``we = 1``: ``rep``), or, when it did not (``we = 0``), when the
-VRF's mark of the word the restore overwrote is set (``rst_rep``, given in
-the cycle after the write). The restore reports once, the cycle after the
-decision (two cycles after the write), for the first uncorrectable lane word
-not marked in restore order; the chapter fixes no order among the lane
-words and the two banks of one cycle, so the report may name any of those of
-the earliest restore cycle that holds one. Every uncorrectable restored lane
-word, marked or not, makes the restore's status (a TRAP becomes MCHECK with
-cause ECC_UE)."""
+the bench's SECDED reference decodes it so; lane l is marked when the saving
+write wrote it and the save's mark is set (``we = 1``: ``rep``), or, when it
+did not (``we = 0``), when the VRF's mark of the word the restore overwrote
+is set (``rst_rep``, given in the cycle after the write). The restore
+reports once, the cycle after the decision (two cycles after the write), for
+the first uncorrectable lane word not marked in restore order; the chapter
+fixes no order among the lane words and the two banks of one cycle, so the
+report may name any of those of the earliest restore cycle that holds one.
+Every uncorrectable restored lane word, marked or not, makes the restore's
+status (a TRAP becomes MCHECK with cause ECC_UE)."""
 
 from hb_env import FSRC_ECC_UE, NB
 from secded_ref import COLS, syndrome
@@ -113,10 +113,11 @@ def decide(env, writes, label):
     """The model's decision over matched restore writes (cycle, bank, entry),
     with the rst_rep the bench gave for each: (any uncorrectable lane word
     restored, None or (cycle, lanes) of the earliest restore cycle holding an
-    unmarked one). Checks hb.rst_ue of every write on the way."""
+    unmarked one). Checks hb.rst_mark_we and hb.rst_mark of every write on
+    the way (the entry's we and rep)."""
     any_ue = False
     first = None
-    seen = {(c, b): (ue, rr) for c, b, _, ue, rr in env.rst_marks}
+    seen = {(c, b): (mwe, mk, rr) for c, b, _, mwe, mk, rr in env.rst_marks}
     for c, b, ent in writes:
         if ent is None:
             continue
@@ -124,9 +125,11 @@ def decide(env, writes, label):
         if not env.check((c, b) in seen, f"{label}: cycle {c} bank {b}: no rst_rep given "
                                          f"for the restore write"):
             continue
-        got, rr = seen[(c, b)]
-        env.check(got == ue, f"{label}: cycle {c} bank {b} (slot {ent['slot']}): hb.rst_ue "
-                             f"{got} in the restore write cycle, expected {ue}")
+        mwe, mk, rr = seen[(c, b)]
+        env.check(mwe == ent["we"] and mk == ent["rep"],
+                  f"{label}: cycle {c} bank {b} (slot {ent['slot']}): hb.rst_mark_we "
+                  f"{mwe:#x}, hb.rst_mark {mk:#x} in the restore write cycle, expected the "
+                  f"entry's lane enables {ent['we']:#x} and mark {ent['rep']:#x}")
         open_ = ue & ~marked(ent, rr)
         any_ue = any_ue or ue != 0
         lanes = {ln for ln in range(env.nl) if open_ >> ln & 1}

@@ -25,13 +25,14 @@ A load head's own entries hold marked damage or none (its destination is
 unspecified: they may or may not be restored). Expected, from the bench's
 model (hb_model: live entries, youngest first per bank; per lane marked as
 ``we ? rep : rst_rep``): the restore writes; in every restore write cycle
-hb.rst_ue equals the restored word's uncorrectable lanes; one hb_ue report
-exactly when an unmarked uncorrectable lane word is restored, two cycles
-after the earliest restore cycle that holds one, naming one of that cycle's
-(the chapter fixes no order within a cycle), none otherwise; a trap head
-completes MCHECK ECC_UE (the trap's element) when any restored lane word is
-uncorrectable, marked or not, and TRAP otherwise; a machine-check head
-keeps its cause. Each round ends with CLRTRAP."""
+hb.rst_mark_we and hb.rst_mark equal the entry's lane enables and mark (the
+marks the VRF puts back); one hb_ue report exactly when an unmarked
+uncorrectable lane word is restored, two cycles after the earliest restore
+cycle that holds one, naming one of that cycle's (the chapter fixes no order
+within a cycle), none otherwise; a trap head completes MCHECK ECC_UE (the
+trap's element) when any restored lane word is uncorrectable, marked or not,
+and TRAP otherwise; a machine-check head keeps its cause. Each round ends
+with CLRTRAP."""
 
 import cocotb
 

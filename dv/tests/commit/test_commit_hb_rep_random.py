@@ -21,15 +21,17 @@ bench answers every restore write with ``rst_rep``: per planned entry a
 random mask (with the damaged lanes marked or not at random through either
 mark), or, in some episodes, the environment's record of the VRF's marks
 (random at the episode's start; a save clears the lanes it wrote, a restore
-write installs its ``rst_ue``, so a slot saved twice finds the younger
-restore's marks).
+write puts back its ``hb.rst_mark`` on the lanes ``hb.rst_mark_we`` and the
+other lanes keep theirs, so a slot saved twice finds, on the lanes the
+younger save wrote, the marks the younger restore put back).
 
 Expected, from the model (hb_model: per entry slot, tag, word, lane enables
 and mark; the live entries restored youngest first per bank; lane l marked
 as ``we ? rep : rst_rep``): per bank exactly the live entries of the
 trapping and younger instructions, none of a committed one's (a
-machine-checked head's own entries in their place or left out); hb.rst_ue of
-every restore write; one hb_ue report per restore exactly when an unmarked
+machine-checked head's own entries in their place or left out);
+hb.rst_mark_we and hb.rst_mark of every restore write (the entry's lane
+enables and mark); one hb_ue report per restore exactly when an unmarked
 uncorrectable lane word is restored, two cycles after the earliest restore
 cycle holding one, naming one of that cycle's lanes; no hb_ue report
 without a restore; the responses: older OK, a trap head MCHECK ECC_UE (its

@@ -10,7 +10,8 @@ FMA that saves nothing, taking a RESIDUE report or a watchdog expiry; the
 writer is younger). Expected per round (hb_lane_round): ``rst_rep`` set: no
 hb_ue report; clear: one report naming lane l, two cycles after the restore
 write; the head completes MCHECK (a trap: cause ECC_UE with its element);
-hb.rst_ue names lane l in the restore write cycle."""
+in every restore write cycle hb.rst_mark_we and hb.rst_mark are the entry's
+lane enables and mark (lane l clear in hb.rst_mark_we)."""
 
 import cocotb
 

@@ -9,8 +9,9 @@ both values of ``push_rep`` and of ``rst_rep`` on lane l, with a trap head
 taking a RESIDUE report or a watchdog expiry; the writer is younger).
 Expected per round (hb_lane_round): ``push_rep`` set: no hb_ue report;
 clear: one report naming lane l, two cycles after the restore write; the
-head completes MCHECK (a trap: cause ECC_UE with its element); hb.rst_ue
-names lane l in the restore write cycle."""
+head completes MCHECK (a trap: cause ECC_UE with its element); in every
+restore write cycle hb.rst_mark_we and hb.rst_mark are the entry's lane
+enables and mark (lane l set in hb.rst_mark_we, push_rep in hb.rst_mark)."""
 
 import cocotb
 

@@ -1,7 +1,8 @@
 """Save marks (old_rep of the bank write interface): a lane word that a read
 reported uncorrectable after its last write is marked in the push of its save;
 a write of the lane word (instruction, scrubber) clears the mark, a restore
-write sets it to the restored lane word's uncorrectable status.
+write puts back the marks of the save (rst_mark on the lanes rst_mark_we,
+the other lanes keep theirs).
 
 Directed cases on random slots of both banks and random lane sets, each saved
 through a saving write and checked twice: by the harness against its cycle
@@ -13,8 +14,10 @@ against the lanes the case intends:
   and the lanes not written keep the mark; read with a write of the word in
   its report cycle or in its address cycle (the written lanes, damaged again
   by the write, are not marked); a damaged word never read (not marked); a
-  restore write of the word with errors in some of its lanes (those marked,
-  the others clear) and a read after it; the scrubber's walk read marks.
+  restore write of the word with errors in some of its lanes and random
+  marks to put back (the lanes rst_mark_we take rst_mark, the others keep
+  the read's marks, whatever the restored word's errors) and a read after
+  it; the scrubber's walk read marks.
   Then random traffic with saves and single- and double-bit injections,
   every push checked against the model."""
 
@@ -171,28 +174,33 @@ async def case_never_read(h, slot, lanes):
     assert rep == 0
 
 
-async def case_restore_installs(h, slot, lanes):
+async def case_restore_puts_back(h, slot, lanes):
     """A read marks the damaged word; a restore of it with the errors of only
     some of those lanes (every other one, the first or the second in turn)
-    leaves exactly those marked; a read after it keeps them."""
+    and random marks to put back: the lanes rst_mark_we hold rst_mark, the
+    others the read's marks; a read after it marks the damaged lanes the
+    saving write left."""
+    nl = h.geo.nlanes
     await _damage(h, slot, lanes)
     await _step(h, _add_read(h, {}, slot))
     await h.drain(2)
     keep = lanes[h.stats["restores"] % 2::2]
     words = list(h.model.mem[slot])
-    flips = [h.model.err.get((slot, l), 0) if l in keep else 0 for l in range(h.geo.nlanes)]
-    await _step(h, {"rst": {slot & 1: (slot, words, flips)}})
+    flips = [h.model.err.get((slot, l), 0) if l in keep else 0 for l in range(nl)]
+    m_we, m = h.rng.getrandbits(nl), h.rng.getrandbits(nl)
+    await _step(h, {"rst": {slot & 1: (slot, words, flips, m_we, m)}})
+    put = (m & m_we) | (_mask(lanes) & ~m_we)
     rep, we = await _save(h, slot)
-    assert rep == _mask(keep)
+    assert rep == put
     await _step(h, _add_read(h, {}, slot))
     await h.drain(1)
     rep, _ = await _save(h, slot)
-    assert rep == _mask(keep) & ~we
+    assert rep == (put | _mask(keep)) & ~we
 
 
 CASES = [case_read_save, case_read_write_save, case_report_in_save_cycle,
          case_read_in_save_cycle, case_write_in_report_cycle,
-         case_write_in_address_cycle, case_never_read, case_restore_installs]
+         case_write_in_address_cycle, case_never_read, case_restore_puts_back]
 
 
 async def scrub_walk(h):

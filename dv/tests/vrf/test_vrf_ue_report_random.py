@@ -3,7 +3,8 @@ completion-queue tags (one tag per FMA pipe and cycle), allocations in
 queue order (and handshakes without valid or ready), shared requests held
 under contention whose orphan bit rises while held, instruction and load
 writes with double-bit injections, saves, restore writes of random words
-(some lanes uncorrectable) and restore reports (hb_ue). The harness checks
+(some lanes uncorrectable) with random marks to put back (rst_mark_we,
+rst_mark) and restore reports (hb_ue). The harness checks
 every cycle the ecc_ue report (valid, lane, sub), read data and status,
 grants, write events, and old_rep after every save and restore write
 against UeReportModel. Two phases of 3,000 cycles on the fixed seed: moderate

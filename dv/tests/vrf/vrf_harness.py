@@ -18,9 +18,11 @@ A plan is a dict with any of:
   alloc:  tag or None             allocation this cycle (default: automatic)
   scrub:  (en, interval)          scrubber configuration from this cycle on
 where read = slot or (slot, tag, orphan), write = (slot, par, tag, [lane
-words], lane_we) and restore = (slot, [lane words], [lane flip masks]): the
-raw words written are the encoded data with the flip masks XORed in; the
-restore's uncorrectable lanes (two flipped bits) are driven as hb_rst_ue.
+words], lane_we) and restore = (slot, [lane words], [lane flip masks],
+mark_we, mark): the raw words written are the encoded data with the flip
+masks XORed in; mark_we and mark (lane masks: the lanes the saving write
+wrote, their marks at the save) are driven as hb_rst_mark_we and
+hb_rst_mark.
 
 Read tags: without a plan entry "alloc" the harness allocates one tag per
 cycle (the index counts through the completion-queue depth, the wrap bit
@@ -45,11 +47,13 @@ saves its old word; the push of the next cycle is checked (slot, tag, raw old
 word, old_rep on the bank interface and push_rep) against the model. The save
 mark follows the bank write interface: a read of slot w addressed in cycle t
 that is not orphaned reports in t+1; its uncorrectable lanes mark w unless
-the lane is written in t or t+1; every write of a lane word clears its mark
-and a restore write sets it to the restored lane word's uncorrectable
-status; a save in cycle t returns the mark as of t, the reports formed in t
-(reads of t-1 whose lane was not written in t-1) and the reports of the reads
-of w in t.
+the lane is written in t or t+1; every write of a lane word clears its mark;
+a restore write puts back the marks of the save: the mark of a lane in
+mark_we becomes that lane's bit of mark, and a lane outside mark_we keeps
+its mark as if it were not written (a read's mark of it is not suppressed);
+a save in cycle t returns the mark as of t, the reports formed in t (reads of
+t-1 whose lane was not written in t-1) and the reports of the reads of w in
+t.
 
 Scrubber walk reads (scrub_en set by a test) are seen from SCRUB_STATUS.POS,
 which advances in the cycle after the walk read's grant; they report and mark
@@ -132,7 +136,7 @@ class VrfHarness:
             "inj_valid", "inj_lane", "inj_flip", "scrub_en", "scrub_interval",
             "hb_save", "hb_rst_valid", "hb_rst_slot", "hb_rst_word",
             "fma_rd_tag", "fma_rd_orphan", "sh_rd_tag", "sh_rd_orphan",
-            "alloc_valid", "alloc_ready", "alloc_tag", "hb_rst_ue",
+            "alloc_valid", "alloc_ready", "alloc_tag", "hb_rst_mark_we", "hb_rst_mark",
             "hb_ue_valid", "hb_ue_lane",
         ):
             getattr(d, name).value = 0
@@ -362,18 +366,21 @@ class VrfHarness:
         d.hb_rst_valid.value = self._pack([int(b in rst) for b in range(nb)], 1)
         d.hb_rst_slot.value = self._pack([rst[b][0] if b in rst else 0 for b in range(nb)],
                                          geo.SLOT_W)
-        raw, rst_ue = [], []
+        raw, mark_we, mark = [], [], []
         for b in range(nb):
             if b in rst:
-                slot, words, flips = rst[b]
+                slot, words, flips, m_we, m = rst[b]
                 assert VrfGeometry.bank(slot) == b, "test error: restore slot in another bank"
                 raw += [secded.encode(words[l]) ^ flips[l] for l in range(nl)]
-                rst_ue += [int(bin(flips[l]).count("1") == 2) for l in range(nl)]
+                mark_we.append(m_we)
+                mark.append(m)
             else:
                 raw += [0] * nl
-                rst_ue += [0] * nl
+                mark_we.append(0)
+                mark.append(0)
         d.hb_rst_word.value = self._pack(raw, ww)
-        d.hb_rst_ue.value = self._pack(rst_ue, 1)
+        d.hb_rst_mark_we.value = self._pack(mark_we, nl)
+        d.hb_rst_mark.value = self._pack(mark, nl)
 
     def _sample(self, plan):
         geo, d = self.geo, self.dut
@@ -481,9 +488,9 @@ class VrfHarness:
                 self.stats["inj_applied"] += 1
             self.model.write(w[0], w[3], w[4], flip_lane, flip)
             self.recent.append(w[0])
-        for b, (slot, words, flips) in self.cur_rst.items():
+        for b, (slot, words, flips, m_we, m) in self.cur_rst.items():
             if not busy:
-                self.model.write_raw(slot, words, flips)
+                self.model.write_raw(slot, words, flips, m_we, m)
                 self.recent.append(slot)
                 self.stats["restores"] += 1
         if self.cur_scrub_wr is not None:
@@ -501,14 +508,15 @@ class VrfHarness:
         """Save marks and expected pushes of this cycle (before its writes)."""
         geo, d, model = self.geo, self.dut, self.model
         busy = self.init_busy
-        # Lanes written this cycle, by any writer.
+        # Lanes written this cycle, by any writer, as the marks see them: a
+        # restore write's lanes outside its mark_we count as not written.
         written = {}
         for w in per_bank:
             if w is not None:
                 written[w[0]] = written.get(w[0], 0) | w[4]
         if not busy:
-            for slot, _, _ in self.cur_rst.values():
-                written[slot] = (1 << geo.nlanes) - 1
+            for slot, _, _, m_we, _ in self.cur_rst.values():
+                written[slot] = written.get(slot, 0) | m_we
         self.cur_scrub_wr = None
         if int(d.scrub_wr_gnt.value):
             slot = self._get("scrub_wr_slot")

@@ -9,7 +9,8 @@ again. The SECDED outcome depends only on the number of flipped bits of the
 The save mark of each lane word (the bank write interface's old_rep) is kept
 here as a bit per lane and slot; the harness sets it from the reads that
 report a lane word uncorrectable, every write of the lane word clears it and
-a restore write sets it to the restored lane word's uncorrectable status.
+a restore write puts back the marks of the save: rst_mark on the lanes
+rst_mark_we, the other lanes keep theirs (as if not written).
 """
 
 from model import secded
@@ -50,15 +51,15 @@ class VrfModel:
         return [secded.encode(self.mem[slot][lane]) ^ self.err.get((slot, lane), 0)
                 for lane in range(self.geo.nlanes)]
 
-    def write_raw(self, slot, words, flips):
+    def write_raw(self, slot, words, flips, mark_we, mark):
         """A restore: every lane word with the given data and flip mask; the
-        mark of each lane word becomes its uncorrectable status."""
+        marks of the lanes mark_we become mark, the others stay."""
+        old = self.mark[slot]
         self.write(slot, words, (1 << self.geo.nlanes) - 1)
         for lane, flip in enumerate(flips):
             if flip:
                 self.err[(slot, lane)] = flip
-            if bin(flip).count("1") == 2:
-                self.mark[slot] |= 1 << lane
+        self.mark[slot] = (old & ~mark_we) | (mark & mark_we)
 
     def write(self, slot, words, lane_we, flip_lane=None, flip=0):
         """Write the enabled lanes; flip_lane receives the injected mask."""

@@ -6,9 +6,11 @@ Plans as VrfHarness's, with these rules: every read names its tag
 ((slot, tag, 0) for FMA ports and new shared requests; sh_orphan raises the
 orphan bit of a held request); no automatic allocation, the allocation
 handshake of a cycle is the plan entry alloc_hs: (valid, ready, tag) (none
-without it); hb_ue: lane, as VrfHarness's. A restore write's hb_rst_ue is
-the lanes of its word with a double-bit flip mask (the history buffer's
-decode of the word it restores).
+without it); hb_ue: lane, as VrfHarness's. A restore write carries its
+marks to put back (hb_rst_mark_we, hb_rst_mark: the lanes the saving write
+wrote and their marks at the save), which restore_plan draws at random
+unless a test gives them: the VRF is tested alone, so any pair is one a
+history entry may hold.
 
 Checks added to VrfHarness's: ecc_ue valid and the whole info (source, lane,
 sub; pipe and block zero) every cycle against UeReportModel (before
@@ -130,11 +132,15 @@ class ReportHarness(VrfHarness):
         for lane in range(self.geo.nlanes):
             assert (status[lane] == "ue") == (lane in lanes)
 
-    def restore_plan(self, plan, slot, ue_lanes=()):
+    def restore_plan(self, plan, slot, ue_lanes=(), mark_we=None, mark=None):
         """A restore write of slot: random data, a double-bit flip mask in
-        ue_lanes."""
-        flips = [self.flip2() if l in ue_lanes else 0 for l in range(self.geo.nlanes)]
-        plan.setdefault("rst", {})[slot & 1] = (slot, self.random_words(), flips)
+        ue_lanes; the marks to put back (lane masks mark_we and mark) random
+        unless given."""
+        nl = self.geo.nlanes
+        flips = [self.flip2() if l in ue_lanes else 0 for l in range(nl)]
+        mark_we = self.rng.getrandbits(nl) if mark_we is None else mark_we
+        mark = self.rng.getrandbits(nl) if mark is None else mark
+        plan.setdefault("rst", {})[slot & 1] = (slot, self.random_words(), flips, mark_we, mark)
         return plan
 
     async def settle(self, extra=2):
@@ -256,9 +262,9 @@ class ReportHarness(VrfHarness):
             if w is not None:
                 written[w[0]] = written.get(w[0], 0) | w[4]
         if not busy:
-            for slot, _, flips in self.cur_rst.values():
-                written[slot] = full
-                restores[slot] = sum(1 << l for l, f in enumerate(flips) if popcount(f) == 2)
+            for slot, _, _, mark_we, mark in self.cur_rst.values():
+                written[slot] = written.get(slot, 0) | mark_we
+                restores[slot] = (mark_we & full, mark & full)
         self.cur_scrub_wr = None
         if int(d.scrub_wr_gnt.value):
             slot = self._get("scrub_wr_slot")
@@ -291,7 +297,7 @@ class ReportHarness(VrfHarness):
             self.push_chk[b] = (w[0], w[2], model.raw(w[0]), reps[w[0]])
             self.stats["saves"] += 1
         if not busy:
-            for b, (slot, _, _) in self.cur_rst.items():
+            for b, (slot, *_) in self.cur_rst.items():
                 self.rst_chk[b] = (slot, reps[slot])
         if self.rm.out is not None:
             self.rm_due[self.cycle + 1] = self.rm.out
@@ -305,7 +311,7 @@ class ReportHarness(VrfHarness):
         if self.cur_hb_ue is not None:
             ev.append(f"hb_ue lane {self.cur_hb_ue}")
         ev += [f"wr s{s}/{m:x}" for s, m in written.items()]
-        ev += [f"rst s{s}/ue{m:x}" for s, m in restores.items()]
+        ev += [f"rst s{s}/we{we:x}/mark{m:x}" for s, (we, m) in restores.items()]
         ev += [f"save s{per_bank[b][0]}" for b in saving]
         self.trace.append(
             f"{self.cycle}: {' '.join(ev) or '-'} | new {len(self.rm.sources)} "

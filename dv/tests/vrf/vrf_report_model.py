@@ -24,7 +24,10 @@ unit (request and grant in C0, ue in C1, report in C2):
 - marks per slot and lane: set at the end of C1 by a non-orphan read (or a
   walk read) that returned the lane word uncorrectable, unless the lane word
   was written in C0 or is written in C1; cleared by every write of the lane
-  word; a restore write installs its rst_ue (wins over a set in its cycle);
+  word; a restore write puts back the marks of the save: on the lanes of its
+  rst_mark_we the mark becomes rst_mark (wins over a set in its cycle); a
+  lane outside rst_mark_we keeps its mark as if it were not written (a set
+  in C1, or of a read whose C0 is the restore cycle, still takes it);
 - old_rep of a save or a restore write in cycle t: the mark held in t, OR
   the sets of that slot formed in t, OR the uncorrectable lanes of the
   non-orphan reads (and walk reads) of that slot addressed in t.
@@ -65,8 +68,9 @@ class UeReportModel:
                   (ue: mask of the lanes the read returns uncorrectable);
         walk:     (slot, ue) of the scrubber walk read addressed in t - 1, or
                   None;
-        written:  {slot: lanes} written in t by any writer, restores included;
-        restores: {slot: rst_ue} restore writes of t;
+        written:  {slot: lanes} written in t by any writer, as the marks see
+                  them (a restore write: its rst_mark_we lanes);
+        restores: {slot: (rst_mark_we, rst_mark)} restore writes of t;
         alloc:    tag index allocated in t, or None;
         hb_ue:    lane of a restore report valid in t, or None;
         saves:    slots saved or restored in t (their old_rep).
@@ -128,8 +132,8 @@ class UeReportModel:
             self.mark[slot] |= m
         for slot, lanes in written.items():
             self.mark[slot] &= ~lanes
-        for slot, rst_ue in restores.items():
-            self.mark[slot] = rst_ue & full
+        for slot, (mark_we, mark) in restores.items():
+            self.mark[slot] = ((self.mark[slot] & ~mark_we) | (mark & mark_we)) & full
         self.prev_reads = list(reads)
         self.prev_written = dict(written)
         return reps

@@ -21,6 +21,8 @@ against the lanes the case intends:
   Then random traffic with saves and single- and double-bit injections,
   every push checked against the model."""
 
+import random
+
 import cocotb
 
 from vrf_harness import VrfHarness
@@ -187,7 +189,7 @@ async def case_restore_puts_back(h, slot, lanes):
     keep = lanes[h.stats["restores"] % 2::2]
     words = list(h.model.mem[slot])
     flips = [h.model.err.get((slot, l), 0) if l in keep else 0 for l in range(nl)]
-    m_we, m = h.rng.getrandbits(nl), h.rng.getrandbits(nl)
+    m_we, m = h.mark_rng.getrandbits(nl), h.mark_rng.getrandbits(nl)
     await _step(h, {"rst": {slot & 1: (slot, words, flips, m_we, m)}})
     put = (m & m_we) | (_mask(lanes) & ~m_we)
     rep, we = await _save(h, slot)
@@ -236,6 +238,9 @@ async def scrub_walk(h):
 @cocotb.test()
 async def test_vrf_ue_mark(dut):
     h = VrfHarness(dut)
+    # the marks the restores put back come from a stream of their own, so that
+    # the traffic of the harness's seed is independent of them
+    h.mark_rng = random.Random(cocotb.RANDOM_SEED * 7919 + 16)
     geo = h.geo
     await h.start()
     await h.reset()

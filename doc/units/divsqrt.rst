@@ -932,15 +932,15 @@ ctl.flush    cpl.valid       200    no completion report in a flush cycle
 
 The shared read port has no feed-through in this unit: ``rd.req``,
 ``rd.slot``, ``rd.tag`` and ``rd.orphan`` leave from the request register,
-``rd.gnt`` and the scoreboard
-view go into registers only, and ``sb.evt_*`` leave from the read-event
-register. The write request leaves the state register with no flush gate
-(the writeback network withholds every grant in a flush cycle itself, and
-the flush clears the state, so the request drops in the next cycle); the
-network's grant comes back into this unit's flops only (the back state, the
-beat counter, the write buffer's collect bits and the accumulation
-registers): a path through the network passes its feed-through alone. ``cpl.valid`` ends
-in the commit unit's completion queue.
+``rd.gnt`` and the scoreboard view go into registers only, and ``sb.evt_*``
+leave from the read-event register. The write request leaves the state
+register with no flush gate (the writeback network withholds every grant in
+a flush cycle itself, and the flush clears the state, so the request drops
+in the next cycle); the network's grant comes back into this unit's flops
+only (the back state, the beat counter, the write buffer's collect bits and
+the accumulation registers): a path through the network passes its
+feed-through alone. ``cpl.valid`` ends in the commit unit's completion
+queue.
 
 Clock gating
 ------------

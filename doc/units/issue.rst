@@ -578,14 +578,13 @@ fma_beat[p].rd_en[k]``; 0 vs1, 1 vs2, 2 old vd), ``fma_rd[3p+k].slot``
 the read slot and ``fma_rd[3p+k].tag`` the launched instruction's
 completion-queue tag (``fma_beat[p].tag``, from the queue head's flops; the
 register file reports an uncorrectable read once per tag), on the request
-side of the read ports (modport
-``client_req`` of ``ogv_vrf_rd_if``; the FMA pipe takes the read data on
-the data side of the same ports in its operand cycle). The VRF grants an
-FMA port in its request cycle (``ogv_issue_chk`` asserts it); the grant
-goes into no logic. No FMA request is held, so none is held across a flush:
-``fma_rd[3p+k].orphan`` is 0. The read request has no flush gate of its own: the
-sequencer offers no step in a flush cycle (``flush_gate_i``), so no read
-starts in one.
+side of the read ports (modport ``client_req`` of ``ogv_vrf_rd_if``; the
+FMA pipe takes the read data on the data side of the same ports in its
+operand cycle). The VRF grants an FMA port in its request cycle
+(``ogv_issue_chk`` asserts it); the grant goes into no logic. No FMA
+request is held, so none is held across a flush: ``fma_rd[3p+k].orphan``
+is 0. The read request has no flush gate of its own: the sequencer offers
+no step in a flush cycle (``flush_gate_i``), so no read starts in one.
 That gate stays, although a read of a flushed launch would change no
 state that the flush leaves (the pipe's C1 valid is cleared by the flush,
 so the data would be dropped): every FMA read also reports the ECC status

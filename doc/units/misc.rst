@@ -443,11 +443,10 @@ The shared port's ``req`` and ``slot`` come from a register of the pipe
 2. Request (cycle D + 1 and later): a read step presents ``req``,
    ``slot`` and ``tag`` (the completion-queue tag of the step's
    instruction, from its pass record) from the step register and holds
-   them until ``gnt``; the grant
-   cycle is the take (``fire``): the step enters the operand stage (stage 1
-   registers the read data in the next cycle, as before) and the step
-   register empties, so the next step may be decided in that same cycle and
-   requested in the next. A step without a read (MVVF, a step of an
+   them until ``gnt``; the grant cycle is the take (``fire``): the step
+   enters the operand stage (stage 1 registers the read data in the next
+   cycle, as before) and the step register empties, so the next step may be
+   decided in that same cycle and requested in the next. A step without a read (MVVF, a step of an
    instruction with no destination beat and no read) is taken in D + 1.
 
 The grant feeds only the pipe's own registers: the step register, the
@@ -1112,9 +1111,8 @@ ctl.flush    cpl.valid       200    no completion report in a flush cycle
 
 The shared read port has no feed-through in this unit: ``rd.req``,
 ``rd.slot``, ``rd.tag`` and ``rd.orphan`` leave from the step register,
-``rd.gnt`` and the scoreboard
-view go into registers only, and ``sb.evt_*`` leave from the read-event
-register.
+``rd.gnt`` and the scoreboard view go into registers only, and
+``sb.evt_*`` leave from the read-event register.
 
 The write request is cut (Result queue, write and completion): the
 WAW/WAR check on the scoreboard view (``sb.written``,

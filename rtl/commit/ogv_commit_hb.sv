@@ -2,18 +2,17 @@
 // Function : per completion-queue index: the save decision (hb_save: the
 //            instruction may trap, or the completion queue already holds an
 //            older entry, which may take a machine check) and per bank the
-//            reserved entries it has not used yet. At
-//            allocation an instruction with hb_save that writes its
-//            destination reserves one entry per destination beat and bank;
-//            fits_o is low while that does not fit. Holds one
-//            ogv_commit_hb_bank per VRF bank; an OK retirement's tag and
-//            unused reservation, and a trap retirement's clear, are
-//            registered and reach the banks in the next cycle. A restore runs
-//            every bank in parallel, each write with its entry's lane enables
-//            and marks (hb.rst_mark_we, hb.rst_mark: the VRF puts them back);
-//            an uncorrectable restored word sets ue_o;
-//            the first one not marked reported (the bank's decision, the cycle
-//            after its write) is reported (hb_ue), once per restore.
+//            reserved entries it has not used yet. At allocation an
+//            instruction with hb_save that writes its destination reserves
+//            one entry per destination beat and bank; fits_o is low while
+//            that does not fit. Holds one ogv_commit_hb_bank per VRF bank; an
+//            OK retirement's tag and unused reservation, and a trap
+//            retirement's clear, reach the banks in the next cycle. A restore
+//            runs every bank in parallel, each write with its entry's lane
+//            enables and marks (hb.rst_mark_we, hb.rst_mark: the VRF puts them
+//            back); an uncorrectable restored word sets ue_o; the first one
+//            not marked reported (the bank's decision, the cycle after its
+//            write) is reported (hb_ue), once per restore.
 // Latency  : fits_o is combinational on the allocation's uop; pushes and
 //            reservations act at the clock edge; a retirement in cycle t
 //            frees and releases in t+1 and a clear empties in t+1; restore:

@@ -394,10 +394,10 @@ Weaknesses and untested areas:
 - Gate-level test: no delays, netlist before placement; the AXI memory
   has no back-pressure there; the quiesce part watches the ports only.
 - `dv/tests/top/durations.tsv` (the order of the top-level simulations)
-  holds 32 of the suite's 154 tests in each configuration, none of the
-  tests of the earlier mends; a test without a row starts first.
-  The new formal properties' concurrent twins were not shown to fire on a
-  planted fault in Verilator.
+  was measured in a CI run beside a two-core layout, so its seconds are
+  loaded figures; the longest CONFIG 0 test, `test_red_vl_lmul`, took
+  1,333 s there. The formal properties' concurrent twins added with the
+  second release were not shown to fire on a planted fault in Verilator.
 - Post-synthesis timing has no wires, and ABC maps high-fanout nets as
   linear chains of fanout-10 buffers; the units are laid out alone against
   20% I/O budgets, so paths between units are not laid out together.
@@ -434,7 +434,16 @@ Weaknesses and untested areas:
     back (one machine check); the others are reported by their next
     reader, scrubber pass or restore;
   - a read that is orphaned by a flush still reports a corrected word on
-    ECC_CE (the corrected-error report is per read, as before).
+    ECC_CE (the corrected-error report is per read, as before);
+  - no top-level test holds a shared-port request across a flush (the case
+    did not occur in any top-level or LSU bench run), so the orphaned
+    read is exercised in the VRF bench only; nothing checks that a read's
+    tag names a live completion-queue entry (a wrong tag would lose or
+    merge reports).
+- Commit unit: alone, the path from `alloc.uop` to `alloc.ready` takes
+  853 ps against the commit chapter's 750 ps feed-through budget (833 ps
+  before the per-instruction report; `bash syn/run_synth.sh edge
+  ogv_commit_syn`, main configuration); `make feedthrough` was not run.
 - Reference model: a load that traps after writing a beat that held an
   uncorrectable word is predicted TRAP, where the restore makes it MCHECK
   ECC_UE with the trap's element (programming model, traps); which beats a

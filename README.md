@@ -231,7 +231,7 @@ work before the candidate are in `doc/results.rst`.
 
 | figure | requirement | measured | command | RTL |
 |---|---|---|---|---|
-| `.ci/run` on main (clean clone, empty `HOME`) | every target passes; aim: half an hour | passes in 38 min 56 s on 169d220 beside a unit layout (two cores): lint, elab (CONFIG 0 188 s, CONFIG 1 71 s) and formal (25 of 25, 154 s) pass; `make test` 616 passed, 0 failed, and the two known failures of `top::TestEccReportAfterSave` (the top suite 308 simulations in 2,308 s on 8 job slots; CONFIG 0 build 775 s) | `.ci/run` | 169d220 |
+| `.ci/run` on main (clean clone, empty `HOME`) | every target passes; aim: half an hour | passes in 55 min 54 s on 03784e5 beside a unit layout (two cores): lint, elab (CONFIG 0 274 s, CONFIG 1 103 s) and formal (25 of 25, 228 s) pass; `make test` 646 passed, 0 failed, no known failure (the top suite 316 simulations in 3,331 s on 8 job slots, against its 3,600 s time-out; CONFIG 0 build 1,099 s); the later commits change only the durations table and this README | `.ci/run` | 03784e5 |
 | elaboration time, `make elab` | a few minutes per configuration | CONFIG 0 146 s, CONFIG 1 50 s, side by side, load average about 28 (were 42 min 53 s and 8 min 10 s on 1ff9df1 at a load of about 24); the construct was a constant function in the residue generator's untaken generate branch, run to the elaborator's step limit in every instance, and the SECDED column search per bit; the netlist's `stat` is identical | `bash lint/run_elab.sh` | 43566f4 |
 | formal | every proof decided and passing | 25 of 25 tasks proved (211 s), the clock-gate region's hold counter, the quiesce sequencer and the scrubber's read-wait bound among them | `make formal` | df05620 |
 | FDOT4 kernel, 8 accumulators, 1,000 instructions, CONFIG 0 | >= 60 FP8 products/cycle | 62.93 (1,000 instructions in 1,017 cycles; 31.7 vector-scalar, two stream beats per command) | `python dv/tests/top/run.py --config 0 --tests test_perf_fdot4` | 9d231fc |
@@ -251,7 +251,8 @@ work before the candidate are in `doc/results.rst`.
 | issue unit's feed-through paths, CONFIG 1 | every path listed and within its budget | not met: of 112 paths every listed one is within budget (the flush into `alloc.valid` 8.1 ps against 250; no ready input reaches `alloc.valid`), 25 paths into `fma_beat[0].nocnt` and `.ldec` are not listed | `OGV_UNITS=ogv_issue bash syn/feedthrough.sh safety` | 68458e9 |
 | gate-level test sequence on the RTL (Icarus) | from X every control output known after reset; the sequence equal to the model | 3 of 3 pass: FDOT4, FP8 conversions, segmented and fault-only-first accesses, a scrubber correction, quiesce and resume, tree and ordered reductions (Icarus compile 290 s, simulation 42 s) | `bash syn/run_gls.sh safety --rtl` | 510d2f0 |
 | safety-monitor layout of ogv_cg, ogv_perf, ogv_safety, ogv_regs, ogv_cmd (unit netlists of the gate-level test; their RTL is unchanged on main) | every net routed, 0 DRC, no negative slack at WC and BC | each routed, 0 DRC; setup WS WC / BC, hold WS WC / BC (ps): ogv_cg (183 cells) +624.7 / +691.6, +98.1 / +48.0; ogv_perf (1,778) +1,500.0 / +1,500.0, +110.8 / +50.2; ogv_safety (2,224) +1,281.6 / +1,666.8, +102.7 / +50.5; ogv_regs (5,056) +1,361.7 / +1,709.6, +94.3 / +45.4; ogv_cmd (8,150) +974.1 / +1,421.0, +94.7 / +47.5 | `make pnr` | 9e98660 |
-| gate-level test on the safety-monitor unit netlists (the netlists `make pnr` lays out) | from X every control output known after reset; the sequence equal to the model | 3 of 3 pass on 9e98660 (the same 362,053 cells; compile 64 s, simulation 149 s). 3 of 3 pass on the glue's netlist linked with the 13 unit netlists, 362,053 cells (unit synthesis 43 min, two jobs; Icarus compile 63 s, simulation 167 s); the same 3 of 3 on cab4ad1 (361,654 cells), where a copy of the glue netlist with the core reset synchronizer's reset pins tied high fails all three (outputs X from 9.75 ns) | `bash syn/run_units.sh safety netlists`, then `make gls` | 9e98660, c5652f7, cab4ad1 |
+| safety-monitor layout of ogv_wb, ogv_vrf, ogv_commit, ogv_divsqrt (unit netlists of the gate-level test of e23a6f5) | every net routed, 0 DRC, no negative slack at WC and BC | each routed, 0 DRC; setup WS WC / BC, hold WS WC / BC (ps): ogv_wb (1,624 cells, 20% utilization) +552.4 / +1,065.8, +104.1 / +51.3; ogv_vrf (8,735) +493.2 / +1,156.0, +100.4 / +9.1; ogv_commit (17,206) +602.5 / +1,081.3, +97.7 / +29.8; ogv_divsqrt (29,316; resumed from global routing on eight cores, 10 GB) +183.7 / +1,381.3, +91.0 / +43.9 | `bash syn/run_pnr.sh safety ogv_wb,ogv_vrf,ogv_commit`, then `... safety ogv_divsqrt` | e23a6f5 |
+| gate-level test on the safety-monitor unit netlists (the netlists `make pnr` lays out) | from X every control output known after reset; the sequence equal to the model | 3 of 3 pass on the glue's netlist linked with the 13 unit netlists, 364,974 cells (unit synthesis 1,976 s with two jobs, then 276 s for the units the restore-mark change touched; Icarus compile 59 s, simulation 145 s); on 9e98660, 362,053 cells, the same 3 of 3 passed, and on cab4ad1 a copy of the glue netlist with the core reset synchronizer's reset pins tied high fails all three (outputs X from 9.75 ns) | `bash syn/run_units.sh safety netlists`, then `make gls` | e23a6f5, 9e98660, cab4ad1 |
 | overlapped divide: recurrence busy from first to last iteration, LMUL-8 streams, CONFIG 0 | >= 90% per lane | 100.0% on every lane (FP64 1,696 of 1,696 cycles, FP32 768 of 768, mixed 1,232 of 1,232); 70.8% / 52.4% on the unit before it | `... --tests test_perf_div_stream` | 48dfa4d |
 | dependent DIV chain, CONFIG 0 (division / square root) | divide chapter: L + 10, 2 L + 12 | FP64 38 / 35, FP32 24 / 20, FP16 24 / 18, BF16 22 / 14 | `... --tests test_perf_div_latency` | 48dfa4d |
 | divide unit alone, overlapped, CONFIG 0 | >= 250 ps setup slack | 96,139 cells (85,801 before), 12,103.8 um2, setup WS +529.2 ps, hold WS +47.6 ps | `bash syn/run_synth.sh edge ogv_divsqrt_syn` | 48dfa4d |
@@ -278,26 +279,29 @@ Release 2.0 sign-off, not complete (the candidate c015353):
   identical is not checked): the first run was killed by the kernel's
   out-of-memory killer in detailed routing (5.5 GB, beside eight engineers'
   builds), the second resumed from global routing, passed on 1ff9df1 (results table). The candidate's elaborated ogv_divsqrt is not the same netlist (the rounder's new FP8 input tied to zero, the shift for the divide by two; equivalence not proved), so the unit is laid out again on the candidate. On the candidate ogv_cg, ogv_perf, ogv_safety, ogv_vrf and ogv_wb elaborate to the same netlists as on 1ff9df1; ogv_cmd, ogv_commit, ogv_issue, ogv_lsu, ogv_misc, ogv_fma_pipe and ogv_regs differ.
-  `make pnr` on 9e98660 (main's RTL but for the VRF, the writeback network
-  and the history buffer, changed since) laid out ogv_cg, ogv_perf,
-  ogv_safety, ogv_regs and ogv_cmd from the gate-level test's netlists
-  (results table); the writeback network's pin placement failed (1,084
-  pins, 1,064 positions at 30% utilization; the flow settings now give it
-  20%, not run again). The run was stopped before the units above 45,000
-  cells (ogv_issue, ogv_lsu, ogv_fma_pipe), which the flow would lay out
-  whole: their layout as sub-blocks (lane stage blocks and control) is not
-  built. ogv_commit, ogv_vrf and ogv_wb were not laid out on
-  main's RTL, and no lane stage block of the FMA pipe was laid out; the
-  clock tree has not built the gated clocks.
+  `make pnr` on main: the unit netlists of e23a6f5 (the per-instruction
+  ECC report) pass the gate-level test (results table), and ogv_wb,
+  ogv_vrf, ogv_commit and ogv_divsqrt were laid out from them (results
+  table; ogv_wb's pin placement, which failed at 30% utilization on
+  9e98660, fits at the 20% of the flow settings); ogv_misc was not laid
+  out on main's RTL.
+  ogv_cg, ogv_perf, ogv_safety, ogv_regs and ogv_cmd were laid out from
+  the netlists of 9e98660, whose RTL of those units is main's. The run was
+  stopped before the units above 45,000 cells (ogv_issue, ogv_lsu,
+  ogv_fma_pipe), which the flow would lay out whole: their layout as
+  sub-blocks (lane stage blocks and control) is not built, and no lane
+  stage block of the FMA pipe was laid out; the clock tree has not built
+  the gated clocks.
   The layout's work folders are outside the repository; `syn/run_pnr.sh
   safety <unit>` resumes a unit from its last finished step.
 - `make gls` on the candidate's netlists did not run. It passes on the
-  unit netlists of cab4ad1, c5652f7 and 9e98660 (results table), the
-  netlists `make pnr` lays out; five units were laid out from those of
-  9e98660. Main's VRF, writeback and history-buffer netlists (changed
-  since) were neither simulated at gate level nor laid out. The earlier
-  layout of ogv_divsqrt was of a netlist synthesized again from the split,
-  which was never simulated.
+  unit netlists of main (e23a6f5) and of cab4ad1, c5652f7 and 9e98660
+  (results table), the netlists `make pnr` lays out.
+- On main's RTL of the per-instruction ECC report (e23a6f5) `make synth`,
+  `make feedthrough`, `make test-long`, `make coverage` and `make mutants`
+  did not run; its new paths (the VRF's report and marks, the history
+  buffer's delayed decision) have the layout figures above in the
+  safety-monitor configuration only.
 - The glue logic of `ogv_top` (the two reset synchronizers, the
   error-injection decode, the lane-compare merge and result select, the
   core idle term; 45 cells) is not laid out: `make pnr` lays out the unit
@@ -316,7 +320,7 @@ Release 2.0 sign-off, not complete (the candidate c015353):
 - `make feedthrough`: the issue unit fails in CONFIG 1 on 25 unlisted paths
   into `fma_beat[0].nocnt` and `.ldec` (the pipe reads neither; results
   table); CONFIG 0 was stopped in the elaboration and has no figure.
-- CI within half an hour: not met: 39 min 14 s on f685cfe (8 cores, nothing else running); the top suite took 2,338 s, its last simulation (`test_red_vl_lmul` of CONFIG 0, about 14 min) starting late because the durations table lacks it; the CONFIG 0 top-level build takes 722 s of it
+- CI within half an hour: not met: 39 min 14 s on f685cfe (8 cores, nothing else running; the top suite 2,338 s, the CONFIG 0 top-level build 722 s of it), 55 min 54 s on 03784e5 beside a two-core layout (the top suite 3,331 s against its 3,600 s time-out, the CONFIG 0 build 1,099 s). The durations table now has a row for every test, so `test_red_vl_lmul` (CONFIG 0, 1,333 s there) starts first
 - The candidate's register bench still expects VERSION 0x00010000, so
   `make test` fails its VERSION test on c015353; the expectation is
   corrected in 84ff8e6 (a test-only change).
